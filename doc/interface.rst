@@ -1,0 +1,552 @@
+Husum-IFU interface specification
+=================================
+
+Husum-IFU delivers decoded RV64GC micro-ops to rename in program order, as
+predicted, and repairs itself when the backend redirects it. This document
+gives what is seen at the ports of ``hf_ifu`` and at the ports of the
+predictor units that the testbench monitors. It is the reference for the
+transaction-level models and the tests. Field positions and numeric codes are
+defined once, in ``rtl/include/hf_defs.vh``, and are repeated here only where
+a rule needs them.
+
+All ports are synchronous to ``clk``. A transfer on a valid/ready pair happens
+in a cycle where both are high. Build P is described; build E differs only in
+the widths listed in its own section when it exists.
+
+Terms
+-----
+
+Window
+   The naturally aligned 32-byte region of a fetch address, 16 parcels of
+   16 bits. Parcel offsets (0 to 15) are window-relative.
+
+Fetch block
+   A run of parcels of one window, from a start parcel to an end parcel
+   inclusive. The end is the last parcel of the block's exit instruction when
+   the block ends in a predicted-taken control transfer, and parcel 15
+   otherwise. An instruction belongs to the block in which its first parcel
+   lies.
+
+FTQ pointer
+   A 7-bit value ``{wrap, index}`` with index 0 to 47 naming a fetch target
+   queue entry. Pointer ``a`` is younger than ``b`` when
+   ``a.wrap != b.wrap ? a.index < b.index : a.index > b.index``.
+
+Control-transfer kind (CFI)
+   ``NONE`` 0, ``BR`` 1 (conditional branch), ``JAL`` 2 (jal without link),
+   ``CALL`` 3 (jal with rd x1 or x5), ``JALR`` 4 (jalr that is neither call
+   nor return), ``ICALL`` 5 (jalr with rd x1 or x5), ``RET`` 6 (jalr with rd
+   not a link register and rs1 x1 or x5). Compressed forms take the kind of
+   their expansion. A jalr whose rd and rs1 are both link registers is an
+   ``ICALL``.
+
+Ports of hf_ifu
+---------------
+
+Clock, reset and configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================  ======  =====  ==================================================
+Port               Dir     Width  Description
+=================  ======  =====  ==================================================
+clk                in      1      Clock, 400 MHz target
+rst_n              in      1      Synchronous reset, active low
+reset_pc           in      64     First fetch address after reset; held stable
+priv               in      2      Privilege of fetch (0 U, 1 S, 3 M)
+satp               in      64     MODE[63:60], ASID[59:44], PPN[43:0]
+context_switch     in      1      Pulse; requests a predictor flush when enabled
+=================  ======  =====  ==================================================
+
+``priv`` and ``satp`` may change only in a cycle in which a flush or restart
+redirect is presented, or while no fetch block is outstanding. Instruction
+fetch is untranslated in machine mode and in Bare mode.
+
+Rename port
+~~~~~~~~~~~
+
+=================  ======  =========  ==============================================
+Port               Dir     Width      Description
+=================  ======  =========  ==============================================
+m_uop_valid        out     8          Lane valid; valid lanes are contiguous from 0
+m_uop_ready        in      1          Rename accepts every valid lane
+m_uop_data         out     8 x 137    Lane ``i`` at bits ``[137*i +: 137]``
+=================  ======  =========  ==============================================
+
+A group is transferred when ``m_uop_ready`` is high and at least one lane is
+valid. While ``m_uop_ready`` is low the group is held unchanged unless a
+redirect arrives, which may withdraw it. Lane 0 is the oldest micro-op.
+Micro-ops appear in program order as predicted. A group may hold micro-ops of
+several blocks.
+
+Micro-op format
+~~~~~~~~~~~~~~~
+
+Every instruction becomes exactly one micro-op.
+
+==============  =======  ========================================================
+Field           Bits     Meaning
+==============  =======  ========================================================
+pc              47:0     Address of the instruction's first parcel (sign-extend bit 47)
+ftq             54:48    FTQ pointer of the block the instruction belongs to
+op              62:55    Operation code (``HF_OP_*``); 254 for a fault
+rd              68:63    Destination; bit 5 selects the floating-point file
+rs1             74:69    Source 1; bit 5 selects the floating-point file
+rs2             80:75    Source 2; bit 5 selects the floating-point file
+rs3             86:81    Source 3 (fused multiply-add only)
+rd_en           87       rd is written (never set for x0)
+rs1_en          88       rs1 is read
+rs2_en          89       rs2 is read
+rs3_en          90       rs3 is read
+imm             122:91   Immediate, see below
+rm              125:123  Floating-point rounding mode field of the instruction
+rvc             126      The instruction was compressed
+cfi             129:127  Control-transfer kind
+pred_taken      130      The instruction is its block's predicted-taken exit
+xcpt            131      Fault micro-op
+cause           135:132  1 access fault, 2 illegal instruction, 12 page fault
+tval_next       136      The fault lies in the instruction's second parcel
+==============  =======  ========================================================
+
+The immediate is the sign-extended 32-bit immediate of the base-ISA format
+(I, S, B, U with the low 12 bits zero, J). For shifts it is the shift amount.
+For CSR instructions ``imm[11:0]`` is the CSR address and the 5-bit immediate
+of the ``*I`` forms is placed in the ``rs1`` field with ``rs1_en`` low. For
+``FENCE`` it holds ``fm``, ``pred`` and ``succ`` in bits 11:0 as encoded. For
+atomics ``imm[1:0]`` is ``{aq, rl}``. Compressed instructions carry the fields
+of their 32-bit expansion. Unused fields are zero.
+
+For an instruction whose fetch failed, ``op`` is 254, ``xcpt`` is set and
+``cause`` is 1 or 12; the trap value is ``pc``, or ``pc + 2`` when
+``tval_next`` is set. For an illegal encoding ``op`` is 254, ``cause`` is 2 and
+``imm`` holds the raw instruction bits (16 bits zero-extended for a compressed
+encoding). A fault micro-op is the last micro-op of its block that is
+delivered. Decoding follows the RISC-V unprivileged specification for RV64GC
+(I, M, A, F, D, C, Zicsr, Zifencei) plus ``MRET``, ``SRET``, ``WFI`` and
+``SFENCE.VMA``. Encodings reserved in the specification are illegal.
+
+Backend redirect
+~~~~~~~~~~~~~~~~
+
+=====================  ======  =====  ============================================
+Port                   Dir     Width  Description
+=====================  ======  =====  ============================================
+s_redirect_valid       in      1      Redirect this cycle; always accepted
+s_redirect_kind        in      2      0 mispredict, 1 replay, 2 flush, 3 restart
+s_redirect_ptr         in      7      Block of the redirecting instruction
+s_redirect_offset      in      4      Window parcel of the instruction's first parcel
+s_redirect_rvc         in      1      The instruction is compressed
+s_redirect_first       in      1      The instruction is the first of its block
+s_redirect_cfi         in      3      Kind of the instruction (mispredict only)
+s_redirect_taken       in      1      Resolved direction (mispredict only)
+s_redirect_target      in      64     Next fetch address
+=====================  ======  =====  ============================================
+
+A mispredict names a control-transfer instruction whose direction or target
+differed from the prediction. The named block is rewritten to end at that
+instruction with the resolved outcome, every younger block is discarded, and
+fetch restarts at ``s_redirect_target`` (the resolved target, or the
+fall-through address when not taken). Mispredicts may arrive in any order;
+an older one arriving after a younger one simply repairs from the older block.
+
+A replay names an instruction to be fetched again. A flush does the same and
+may be raised only when every older block has been committed. If
+``s_redirect_first`` is set, the named block is discarded together with every
+younger block and the new block reuses its pointer. Otherwise the named block
+is cut to end before the instruction, not taken, and the new block starts at
+``s_redirect_target`` in the next pointer.
+
+A restart names no block. Every block is discarded, history and return stack
+are cleared, and fetch starts at ``s_redirect_target``. A restart in the
+first cycle after reset replaces ``reset_pc``.
+
+A redirect target must be 2-byte aligned. A target that is not a valid fetch
+address for the current translation mode (bits 63:47 not all equal; in Sv39
+bits 47:38 not all equal; in Bare mode or machine mode bits 63:44 not zero)
+produces one fault micro-op at the target with cause 12 under translation
+and 1 otherwise, and no further micro-op until the next redirect. The micro-op
+``pc`` holds bits 47:0 of the target.
+
+The backend sends at most one redirect per cycle. Micro-ops delivered in the
+cycle a redirect is presented, and later micro-ops of discarded blocks, are
+not valid at rename.
+
+Block commit
+~~~~~~~~~~~~
+
+=================  ======  =====  ============================================
+Port               Dir     Width  Description
+=================  ======  =====  ============================================
+s_commit_valid     in      1      The named block has retired
+s_commit_ptr       in      7      Oldest uncommitted block
+=================  ======  =====  ============================================
+
+Blocks are committed one per cycle in FTQ order, each once, after all of
+their micro-ops have retired. A commit may name a block that a redirect in the
+same cycle rewrites; the commit then uses the rewritten end. A commit never
+names a block discarded by a redirect. Training of the predictors follows
+commit and is not visible at these ports.
+
+Fences
+~~~~~~
+
+=====================  ======  =====  ============================================
+Port                   Dir     Width  Description
+=====================  ======  =====  ============================================
+s_fence_valid          in      1      Fence request; held until accepted
+s_fence_ready          out     1      The fence has completed
+s_fence_kind           in      1      0 ``fence.i``, 1 ``sfence.vma``
+s_fence_addr_valid     in      1      ``sfence.vma`` with rs1 not x0
+s_fence_addr           in      64     Virtual address of rs1
+s_fence_asid_valid     in      1      ``sfence.vma`` with rs2 not x0
+s_fence_asid           in      16     ASID of rs2
+=====================  ======  =====  ============================================
+
+On acceptance of a fence, fetch, decode and the micro-op cache fill path are
+emptied and fetch is held. ``fence.i`` invalidates every icache line and the
+micro-op cache, and marks every busy miss buffer, including one allocated in
+the same cycle, so that it installs nothing. ``sfence.vma`` invalidates the
+matching ITLB entries (all; by address; by ASID keeping global pages; or by
+address and ASID keeping global pages), marks walks in flight so that their
+responses are dropped, and invalidates the micro-op cache. ``s_fence_ready``
+is then asserted for one cycle. Fetch stays held until the next backend
+redirect, which the backend sends after the fence (normally a flush to the
+instruction after the fence). No micro-op fetched before the fence is
+delivered after it.
+
+Page-table walker
+~~~~~~~~~~~~~~~~~
+
+=====================  ======  =====  ============================================
+Port                   Dir     Width  Description
+=====================  ======  =====  ============================================
+m_ptw_req_valid        out     1      Walk request
+m_ptw_req_ready        in      1      Walker accepts
+m_ptw_req_id           out     1      Request tag; at most one walk per tag
+m_ptw_req_vpn          out     36     VA[47:12]
+s_ptw_rsp_valid        in      1      Response; always accepted
+s_ptw_rsp_id           in      1      Tag of the answered request
+s_ptw_rsp_status       in      2      0 success, 1 page fault, 2 access fault
+s_ptw_rsp_level        in      2      Leaf level: 0 4 KiB, 1 2 MiB, 2 1 GiB, 3 512 GiB
+s_ptw_rsp_pte          in      64     Leaf PTE
+=====================  ======  =====  ============================================
+
+The walker uses ``satp`` as it stands. At most two walks are outstanding and
+responses may come in either order. A successful response carries a leaf PTE
+with V set; the ITLB checks X and U against ``priv`` itself, and a failed
+check is a page fault. Accessed and dirty bits are the walker's concern.
+
+AXI4 read master
+~~~~~~~~~~~~~~~~
+
+The icache refills over an AXI4 read channel with 44-bit addresses and
+128-bit data. Every request is a 4-beat INCR burst of 16-byte beats
+(``ARLEN`` 3, ``ARSIZE`` 4, ``ARBURST`` 1) to a 64-byte aligned address,
+with ``ARCACHE`` 4'b0010 and ``ARPROT`` 3'b100 (instruction, secure,
+unprivileged). Each of the eight miss buffers uses its own ``ARID``, so at
+most one burst per ID is outstanding. R beats of different IDs may
+interleave. ``RREADY`` is high whenever the master is out of reset.
+
+An ``RRESP`` of SLVERR or DECERR on any beat installs nothing. Every block
+waiting on that line is delivered as one access-fault micro-op at its first
+instruction in the line (cause 1).
+
+APB slave
+~~~~~~~~~
+
+APB4 with a 12-bit address, 32-bit data, no wait states (``PREADY`` high in
+the access phase) and no strobes. Reads of write-only fields return zero.
+A write to an unmapped address or to a read-only register completes with
+``PSLVERR`` and changes nothing. A read of an unmapped address returns zero
+with ``PSLVERR``.
+
+==========  ========  ======  =========================================================
+Address     Name      Access  Fields
+==========  ========  ======  =========================================================
+0x000       ID        RO      0x4846_0001
+0x004       CONFIG    RO      [3:0] decode width, [11:4] fetch bytes, [15:12] icache ways,
+                              [23:16] icache KiB, [24] micro-op cache (0 loop buffer)
+0x008       CTRL      RW      [0] micro-op cache enable, [1] way prediction enable,
+                              [2] prefetch enable, [3] predictor flush on
+                              ``context_switch``; reset 0x7
+0x00C       CMD       WO      [0] predictor flush, [1] clear counters
+0x010       STATUS    RO      [0] predictor initialization or flush in progress,
+                              [1] fence in progress
+0x100+8n    CNTn_LO   RO      Counter n bits 31:0
+0x104+8n    CNTn_HI   RO      Counter n bits 63:32
+==========  ========  ======  =========================================================
+
+Counters are 64 bits, cleared by reset and by CMD[1], and wrap. Reading the
+low half does not latch the high half.
+
+===  =============================================================================
+n    Counted event
+===  =============================================================================
+0    Committed blocks
+1    Conditional branches in the history bits of committed blocks
+2    Mispredict redirects of conditional branches
+3    Mispredict redirects of returns
+4    Mispredict redirects of other indirect jumps
+5    Blocks at F2 that missed in the BTB
+6    F2 overrides
+7    Early redirects from predecode
+8    Fetch blocks started at IF0
+9    Icache accesses
+10   Icache misses (one per miss-buffer allocation)
+11   Icache data-way reads (one or four per access)
+12   ITLB misses
+13   Way-mispredict replays
+14   Blocks delivered from the micro-op cache
+===  =============================================================================
+
+Reset
+-----
+
+``rst_n`` is synchronous. While it is low no port accepts or starts a
+transfer: ``m_uop_valid``, ``m_axi_arvalid``, ``m_ptw_req_valid``,
+``s_fence_ready`` and ``s_apb_pready`` are low, and backend inputs are
+ignored. The AXI slave, the walker and the backend share this reset, so no
+response to a request made before reset arrives after it. Control state and
+valid bits are reset. Predictor arrays are then written to their initial
+state by a sweep of 1,024 cycles, during which STATUS[0] reads 1.
+
+In the first cycle after reset the block accepts an APB access and a
+restart redirect. Fetch starts when the sweep ends, at the restart target if
+one was given and at ``reset_pc`` otherwise.
+
+Predictor flush
+---------------
+
+A predictor flush is requested by CMD[0] or, when CTRL[3] is set, by a
+``context_switch`` pulse. The request waits for the next flush redirect. The
+front end then holds prediction, takes the commit of the block named by that
+redirect if the redirect kept it, drops entries that are committed but not
+trained, clears the micro-BTB, the BTB valid bits, the return stack and both
+copies of the history, sweeps every predictor array to its initial state in
+1,024 cycles, and starts fetch at the saved redirect target. STATUS[0] is set
+from the request until fetch restarts.
+
+Outcomes where requests meet
+----------------------------
+
+=============================================  ===============================================
+Case                                           Outcome
+=============================================  ===============================================
+Redirect and commit name one block in a cycle  The commit sees the rewritten block
+Older mispredict after a younger one           Repair from the older block; the younger is gone
+Backend, early and override redirects          Backend first, then predecode, then F2; the
+in one cycle                                   others are dropped
+F2 result and a redirect rewriting the         The redirect's end, direction and target win;
+same block in one cycle                        F2's metadata is kept
+Fence with misses outstanding                  Bursts complete on AXI; their lines are not
+                                               installed; later misses to the line allocate a
+                                               new buffer
+Fence with walks outstanding                   Responses of stale walks are dropped
+Two misses to one line                         The second merges into the first buffer
+Prediction read and update on one bank         The read goes first; the update is queued and
+                                               visible to reads one cycle after acceptance
+Decay in the cycle of another update           See the TAGE rules below
+APB access during the sweep                    Served normally
+Redirect during the sweep                      Only a restart is recorded; fetch starts when the
+                                               sweep ends
+=============================================  ===============================================
+
+Block prediction
+----------------
+
+The prediction pipeline has three stages. F0 looks up the micro-BTB and
+chooses the next fetch address in the same cycle. F1 reads the BTB, the
+bimodal table, the tagged tables and ITTAGE. F2 compares tags, forms the
+final prediction, writes it into the block's FTQ entry, and overrides F0 when
+its result differs. After a backend or predecode redirect the first block is
+started by the micro-BTB in the following cycle and its main-predictor reads
+start one cycle later, when the repaired history is ready.
+
+Final prediction at F2
+~~~~~~~~~~~~~~~~~~~~~~
+
+Let ``s`` be the block's start parcel. The BTB entry of the window, if it
+hits, lists up to two branches (slot 0 and slot 1, in parcel order), each
+with its parcel, kind, compressed flag, target and target icache way.
+
+#. Consider each valid slot whose parcel is at or after ``s``, in order.
+#. A ``BR`` slot is taken when the tagged tables were read for this block and
+   TAGE-SC-L predicts taken. It is not taken when the tables were not read.
+   Every other kind is taken.
+#. The first taken slot is the exit. The block ends at the exit's last
+   parcel; its target is the slot target for ``BR``, ``JAL`` and ``CALL``,
+   the top of the return stack for ``RET``, and the ITTAGE prediction for
+   ``JALR`` and ``ICALL`` when ITTAGE provides one, else the slot target.
+#. With no exit the block ends at parcel 15 and continues at the next window.
+#. The block's history bits are the directions of the ``BR`` slots that were
+   considered and lie at or before the end, in parcel order (zero, one or
+   two bits).
+
+A branch whose last parcel lies in the next window is never stored in the
+BTB and never predicted taken. When such a branch is taken it is repaired by
+a mispredict redirect each time.
+
+F2 overrides F0 when the end, the direction, the target or the history bits
+differ. An override keeps the F2 block, discards the blocks in F0 and F1 and
+every younger block in fetch and decode, and restarts F0 at the F2 target in
+the next cycle with the history of the F2 block plus its final bits.
+
+Micro-BTB
+~~~~~~~~~
+
+64 entries, fully associative, tagged by start address bits 24:1. An entry
+holds the block's end, direction, target, exit kind, history bits, target
+icache way, and three flags: the block contains a conditional branch, an
+indirect jump, a return. A hit predicts the entry; a miss predicts a
+sequential block ending at parcel 15 with no history bits.
+
+At F2 the entry for the block's start address is written when F2 overrides,
+or when the flags differ from what F2 found. A missing entry is allocated
+only for a block that has a ``BR`` slot or a taken exit. The victim is the
+lowest-numbered invalid entry, else the entry named by a round-robin pointer
+that advances on each allocation. A block that hits an entry without the
+conditional-branch flag reads no bimodal, tagged or corrector table; one
+without the indirect flag reads no ITTAGE table. After a miss every table is
+read.
+
+BTB
+~~~
+
+1,024 sets of 4 ways, indexed by window address bits 14:5, with a 12-bit tag
+``addr[26:15] ^ addr[38:27]``. An entry holds two slots and the icache way of
+the fall-through window. The BTB is read for every block.
+
+At training, for block ``B`` in window ``w`` with start ``s`` and final end
+``e``, the new entry is formed from the predecoded control transfers of
+``B`` with parcels in ``[s, e]`` (at most two, in order), followed by slots
+of the entry read at prediction whose parcels lie before ``s``, keeping the
+first two in parcel order. Direct targets come from predecode; the target of
+the indirect exit is the block's final target. The exit slot's target way and
+the fall-through way are the hit way of the next block when known. A block
+with no control transfer writes nothing. On a hit the entry is rewritten in
+its way. On a miss the way is the lowest invalid way read at prediction,
+else the way named by a round-robin pointer of the BTB that advances on each
+allocation.
+
+Global history
+~~~~~~~~~~~~~~
+
+The history is a sequence of direction bits, newest first (``h[0]``), one per
+history bit of each block in program order. The path history is 16 bits, a
+shift register that takes ``addr[1] ^ addr[5]`` of the last parcel of each
+block that ends in a taken exit, newest in bit 0.
+
+For a table with history length ``L`` and a fold of width ``W``, the folded
+history is
+
+``fold(L, W) = XOR over k in [0, L) of h[k] << (k mod W)``
+
+Folds are kept up to date by rotating left by one, inserting the new bit at
+bit 0, and removing ``h[L]`` at bit ``L mod W`` for every bit shifted in. The
+speculative history includes every predicted block up to the block being
+predicted. A mispredict or replay of block ``B`` restores the history before
+``B`` and shifts in ``B``'s corrected bits: the ``BR`` slots considered at
+prediction with parcels before the named instruction as not taken, followed
+by the named instruction's direction if it is a conditional branch, keeping
+the last two. A flush restores the committed history (the bits of every
+committed block) and shifts in the same corrected bits of ``B``. A restart
+clears both copies.
+
+TAGE
+~~~~
+
+Eight tagged tables ``T1`` to ``T8`` with history lengths 4, 8, 17, 35, 72,
+150, 310 and 640 and tag widths 8, 9, 9, 10, 11, 11, 12 and 13. Each table
+has 512 rows of two entries, one per BTB slot. An entry holds a tag, a 3-bit
+direction counter ``ctr`` (taken when ``ctr >= 4``) and a 2-bit usefulness
+counter ``u``. The bimodal table has 4,096 rows of two 2-bit counters (taken
+when the counter is 2 or 3).
+
+For a block starting at address ``a``, with ``b = a[47:5]``:
+
+* bimodal row: ``b[11:0]``
+* row of ``Ti``: ``b[8:0] ^ b[17:9] ^ fold(Li, 9) ^ p9(i)``, where ``p``
+  is the path history with bits at and above ``min(Li, 16)`` cleared and
+  ``p9 = p[8:0] ^ {2'b0, p[15:9]}``
+* tag of ``Ti``: ``(b[Wi-1:0] ^ fold(Li, Wi) ^ (fold(Li, Wi-1) << 1))``
+  truncated to ``Wi`` bits
+
+For each slot, the provider is the highest-numbered table whose entry tag
+equals the computed tag, and the alternate is the next lower matching table,
+else the bimodal counter. The prediction is the provider's counter, or the
+bimodal counter when no table matches.
+
+A training update is made for each ``BR`` slot that was considered at
+prediction, lies at or before the block's final end, and whose tables were
+read. Its outcome is taken only for the block's taken exit. From the values
+read at prediction:
+
+#. With a provider, its ``ctr`` steps toward the outcome (saturating). If the
+   alternate's prediction differs from the provider's, the provider's ``u``
+   steps up when the provider was right and down otherwise (saturating).
+   Without a provider the bimodal counter steps toward the outcome.
+#. When the prediction was wrong and the provider is not ``T8``, the tables
+   above the provider (all tables without a provider) are the candidates.
+   The lowest candidate whose ``u`` is zero is allocated: its tag is set,
+   ``ctr`` is 4 for taken and 3 for not taken, and ``u`` is 0. The
+   allocation-failure counter (8 bits) then steps down, saturating at 0.
+#. When every candidate's ``u`` is non-zero, every candidate's ``u`` steps
+   down and the failure counter steps up. When it reaches 255, every ``u``
+   of every table loses one bit plane, the high bit at the first decay and
+   the low and high bits alternately after that, and the counter returns
+   to 0.
+
+A row is written whole, so the entry of the other slot is written back with
+the value read at prediction. An update accepted in cycle ``t`` is applied
+in full, including any decay it triggers, before every prediction read of
+cycle ``t + 1``; a prediction read in cycle ``t`` does not see it. One
+update is accepted per cycle. A decay clears the plane in the entries as they stand when it is
+applied, including writes still queued in the arrays; a row written by a
+later update holds exactly what that update computed.
+
+After reset and after a predictor flush every tagged entry holds tag 0,
+``ctr`` 3 and ``u`` 0, every bimodal counter is 1, and the failure counter is
+0.
+
+Return stack
+~~~~~~~~~~~~
+
+The stack is a circular buffer of 32 entries with a top pointer. A push
+advances the pointer and writes the address after the exit instruction; a pop
+reads the entry at the pointer and steps it back. A block whose exit is a
+``CALL`` or ``ICALL`` pushes and one whose exit is a ``RET`` pops, in
+prediction order at F2 and again at commit. The return address predicted for
+a block at F2 is the top of the committed stack with the pushes and pops of
+every older uncommitted block applied in order. Thirty-three nested calls
+therefore overwrite the oldest entry, and only the return that reaches it
+mispredicts. A redirect of block ``B`` restores the stack seen by ``B`` at F2
+and applies ``B``'s corrected push or pop.
+
+Fetch target queue
+------------------
+
+The FTQ holds 48 blocks between prediction and training. A block is
+allocated at F0, delivered to fetch in allocation order, written by F2, by
+predecode and by redirects, committed by the backend in order, and trained
+one block per cycle. An entry is freed only when its training update has been
+accepted. A full FTQ holds F0. No block is lost, duplicated or reordered
+between allocation, delivery to rename and training, except those a redirect
+discards.
+
+Micro-ops of a block pass to rename only after F2 has written the block.
+Micro-ops past the block's final end are dropped at that point, and a block
+whose final end lies past what was fetched is fetched again.
+
+Errors
+------
+
+==========================================  ===========================================
+Condition                                   Outcome
+==========================================  ===========================================
+AXI SLVERR or DECERR                        Access-fault micro-op, nothing installed
+Walker page fault, or X or U check failed   Page-fault micro-op (cause 12)
+Walker access fault                         Access-fault micro-op (cause 1)
+Fault on the second half of an instruction  Fault micro-op at the instruction,
+straddling windows, lines or pages          ``tval_next`` set
+Invalid fetch address                       See the backend redirect
+Illegal encoding                            Illegal-instruction micro-op with raw bits
+==========================================  ===========================================

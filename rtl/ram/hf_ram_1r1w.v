@@ -1,0 +1,30 @@
+module hf_ram_1r1w #(
+    parameter DEPTH = 48,
+    parameter WIDTH = 64,
+    parameter ADDR_W = 6
+) (
+    input wire clk,
+    input wire re,
+    input wire [ADDR_W-1:0] raddr,
+    output wire [WIDTH-1:0] rdata,
+    input wire we,
+    input wire [ADDR_W-1:0] waddr,
+    input wire [WIDTH-1:0] wdata
+);
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_reg;
+
+  // a read of the address written in the same cycle returns the old word
+  always @(posedge clk) begin
+    if (re) begin
+      rdata_reg <= mem[raddr];
+    end
+    if (we) begin
+      mem[waddr] <= wdata;
+    end
+  end
+
+  assign rdata = rdata_reg;
+
+endmodule
