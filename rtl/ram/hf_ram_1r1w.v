@@ -12,19 +12,46 @@ module hf_ram_1r1w #(
     input wire [WIDTH-1:0] wdata
 );
 
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
-  reg [WIDTH-1:0] rdata_reg;
+  // arrays above 4,096 bits map onto ASAP7 macros in synthesis
+`ifdef HF_ASAP7_MACROS
+  localparam USE_MACRO = (DEPTH * WIDTH > 4096);
+`else
+  localparam USE_MACRO = 0;
+`endif
 
-  // a read of the address written in the same cycle returns the old word
-  always @(posedge clk) begin
-    if (re) begin
-      rdata_reg <= mem[raddr];
-    end
-    if (we) begin
-      mem[waddr] <= wdata;
-    end
-  end
+  generate
+    if (USE_MACRO) begin : g_macro
+`ifdef HF_ASAP7_MACROS
+      hf_ram_1r1w_asap7 #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH),
+          .ADDR_W(ADDR_W)
+      ) u_tiles (
+          .clk(clk),
+          .re(re),
+          .raddr(raddr),
+          .rdata(rdata),
+          .we(we),
+          .waddr(waddr),
+          .wdata(wdata)
+      );
+`endif
+    end else begin : g_flops
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
 
-  assign rdata = rdata_reg;
+      // a read of the address written in the same cycle returns the old word
+      always @(posedge clk) begin
+        if (re) begin
+          rdata_reg <= mem[raddr];
+        end
+        if (we) begin
+          mem[waddr] <= wdata;
+        end
+      end
+
+      assign rdata = rdata_reg;
+    end
+  endgenerate
 
 endmodule

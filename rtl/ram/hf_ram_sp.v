@@ -11,20 +11,46 @@ module hf_ram_sp #(
     output wire [WIDTH-1:0] rdata
 );
 
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
-  reg [WIDTH-1:0] rdata_reg;
+  // arrays above 4,096 bits map onto ASAP7 macros in synthesis
+`ifdef HF_ASAP7_MACROS
+  localparam USE_MACRO = (DEPTH * WIDTH > 4096);
+`else
+  localparam USE_MACRO = 0;
+`endif
 
-  // read data holds while the array is idle
-  always @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata_reg <= mem[addr];
+  generate
+    if (USE_MACRO) begin : g_macro
+`ifdef HF_ASAP7_MACROS
+      hf_ram_sp_asap7 #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH),
+          .ADDR_W(ADDR_W)
+      ) u_tiles (
+          .clk(clk),
+          .en(en),
+          .we(we),
+          .addr(addr),
+          .wdata(wdata),
+          .rdata(rdata)
+      );
+`endif
+    end else begin : g_flops
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
+
+      // read data holds while the array is idle
+      always @(posedge clk) begin
+        if (en) begin
+          if (we) begin
+            mem[addr] <= wdata;
+          end else begin
+            rdata_reg <= mem[addr];
+          end
+        end
       end
-    end
-  end
 
-  assign rdata = rdata_reg;
+      assign rdata = rdata_reg;
+    end
+  endgenerate
 
 endmodule

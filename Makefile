@@ -1,0 +1,26 @@
+BUILD ?= build
+RTL_F := rtl/hf_ifu_p.f
+TOP := hf_ifu
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+TESTS :=
+
+.PHONY: all lint test elab clean
+all: lint test elab
+
+-include dv/progs.mk
+-include dv/*/tests.mk
+
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
+	$(SLANG) -f $(RTL_F) --top $(TOP) -Wextra
+
+elab:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+test: $(TESTS)
+
+clean:
+	rm -rf $(BUILD)
