@@ -1,0 +1,392 @@
+`include "hf_defs.vh"
+
+module hf_ghist (
+    input wire clk,
+    input wire rst_n,
+    output wire [`HF_TAGE_TABLES*`HF_TAGE_ROW_W-1:0] fold_idx,
+    output wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag1,
+    output wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag2,
+    output wire [`HF_PHIST_W-1:0] phist,
+    output wire [`HF_ITTAGE_TABLES*8-1:0] it_fold_idx,
+    output wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_TAG_W-1:0] it_fold_tag1,
+    output wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_TAG_W-1:0] it_fold_tag2,
+    input wire spec_valid,
+    // the wrap bit of a pointer does not address the checkpoint store
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`HF_FTQ_PTR_W-1:0] spec_ptr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [1:0] spec_cnt,
+    input wire [1:0] spec_bits,
+    input wire spec_taken,
+    input wire spec_pathbit,
+    input wire ovr_valid,
+    input wire [1:0] ovr_cnt,
+    input wire [1:0] ovr_bits,
+    input wire ovr_taken,
+    input wire ovr_pathbit,
+    input wire rec_valid,
+    input wire [1:0] rec_src,
+    // nor does the wrap bit of the recovery pointer
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`HF_FTQ_PTR_W-1:0] rec_ptr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [1:0] rec_cnt,
+    input wire [1:0] rec_bits,
+    input wire rec_taken,
+    input wire rec_pathbit,
+    input wire cm_valid,
+    input wire [1:0] cm_cnt,
+    input wire [1:0] cm_bits,
+    input wire cm_taken,
+    input wire cm_pathbit
+);
+
+  // table geometry: TAGE tables first, then ITTAGE
+  function integer table_len(input integer num);
+    begin
+      case (num)
+        0: table_len = 4;
+        1: table_len = 8;
+        2: table_len = 17;
+        3: table_len = 35;
+        4: table_len = 72;
+        5: table_len = 150;
+        6: table_len = 310;
+        7: table_len = 640;
+        default: table_len = 8 << (num - `HF_TAGE_TABLES);
+      endcase
+    end
+  endfunction
+
+  function integer table_idx_w(input integer num);
+    begin
+      table_idx_w = (num < `HF_TAGE_TABLES) ? `HF_TAGE_ROW_W : 8;
+    end
+  endfunction
+
+  function integer table_tag_w(input integer num);
+    begin
+      case (num)
+        0: table_tag_w = 8;
+        1: table_tag_w = 9;
+        2: table_tag_w = 9;
+        3: table_tag_w = 10;
+        4: table_tag_w = 11;
+        5: table_tag_w = 11;
+        6: table_tag_w = 12;
+        7: table_tag_w = 13;
+        default: table_tag_w = `HF_ITTAGE_TAG_W;
+      endcase
+    end
+  endfunction
+
+  function integer table_lsb(input integer num);
+    integer k;
+    begin
+      table_lsb = 0;
+      for (k = 0; k < num; k = k + 1) begin
+        table_lsb = table_lsb + table_idx_w(k) + 2 * table_tag_w(k) - 1;
+      end
+    end
+  endfunction
+
+  localparam TAGE_TABLES = `HF_TAGE_TABLES;
+  localparam TABLES = `HF_TAGE_TABLES + `HF_ITTAGE_TABLES;
+  localparam HIST_LEN = `HF_GHIST_LEN;
+  localparam HEAD_W = `HF_GHIST_PTR_W;
+  localparam PHIST_W = `HF_PHIST_W;
+  localparam FOLD_W = table_lsb(TABLES);
+  localparam EVICT_W = 2 * TABLES;
+  localparam CKPT_HEAD_LSB = FOLD_W;
+  localparam CKPT_PHIST_LSB = CKPT_HEAD_LSB + HEAD_W;
+  localparam CKPT_EVICT_LSB = CKPT_PHIST_LSB + PHIST_W;
+  localparam CKPT_W = CKPT_EVICT_LSB + EVICT_W;
+  localparam CKPT_ADDR_W = `HF_FTQ_IDX_W;
+  localparam TAG_MAX = `HF_TAGE_TAG_MAX;
+  localparam IT_TAG_W = `HF_ITTAGE_TAG_W;
+
+  function [1:0] bit_count(input [1:0] cnt);
+    begin
+      bit_count = {cnt[1], cnt[0] & ~cnt[1]};
+    end
+  endfunction
+
+  // speculative copy
+  reg [HIST_LEN-1:0] hist_reg;
+  reg [HEAD_W-1:0] head_reg;
+  reg [FOLD_W-1:0] fold_reg;
+  reg [PHIST_W-1:0] phist_reg;
+
+  // commit copy, with its own buffer so that a flush does not rely on the
+  // speculative bits of committed blocks still being in place
+  reg [HIST_LEN-1:0] cm_hist_reg;
+  reg [HEAD_W-1:0] cm_head_reg;
+  reg [FOLD_W-1:0] cm_fold_reg;
+  reg [PHIST_W-1:0] cm_phist_reg;
+
+  // recovery in flight
+  reg rec_pend_reg;
+  reg rec_ckpt_reg;
+  reg [1:0] rec_cnt_reg;
+  reg [1:0] rec_bits_reg;
+  reg rec_taken_reg;
+  reg rec_pathbit_reg;
+
+  // pointers of blocks in F1 and F2
+  reg f1_valid_reg;
+  reg [CKPT_ADDR_W-1:0] f1_ptr_reg;
+  reg f2_valid_reg;
+  reg [CKPT_ADDR_W-1:0] f2_ptr_reg;
+
+  wire rec_from_ckpt = rec_src == `HF_GHIST_REC_CKPT;
+  wire rec_from_commit = rec_src == `HF_GHIST_REC_COMMIT;
+  wire rec_clear = rec_valid && !rec_from_ckpt && !rec_from_commit;
+  wire rec_load_commit = rec_valid && rec_from_commit;
+  wire rec_read_ckpt = rec_valid && rec_from_ckpt;
+
+  // spec and override are ignored in both recovery cycles
+  wire spec_take = spec_valid && !rec_valid && !rec_pend_reg;
+  wire ovr_take = ovr_valid && !rec_valid && !rec_pend_reg;
+
+  // checkpoint store
+  wire [CKPT_W-1:0] ckpt_rdata;
+  wire [CKPT_W-1:0] ckpt_wdata;
+  wire ckpt_re = rec_read_ckpt || f2_valid_reg;
+  wire [CKPT_ADDR_W-1:0] ckpt_raddr = rec_read_ckpt ? rec_ptr[CKPT_ADDR_W-1:0] : f2_ptr_reg;
+
+  hf_ram_1r1w #(
+      .DEPTH (`HF_FTQ_DEPTH),
+      .WIDTH (CKPT_W),
+      .ADDR_W(CKPT_ADDR_W)
+  ) u_ckpt (
+      .clk  (clk),
+      .re   (ckpt_re),
+      .raddr(ckpt_raddr),
+      .rdata(ckpt_rdata),
+      .we   (spec_take),
+      .waddr(spec_ptr[CKPT_ADDR_W-1:0]),
+      .wdata(ckpt_wdata)
+  );
+
+  wire [FOLD_W-1:0] ram_fold = ckpt_rdata[FOLD_W-1:0];
+  wire [HEAD_W-1:0] ram_head = ckpt_rdata[CKPT_HEAD_LSB+:HEAD_W];
+  wire [PHIST_W-1:0] ram_phist = ckpt_rdata[CKPT_PHIST_LSB+:PHIST_W];
+  wire [EVICT_W-1:0] ram_evict = ckpt_rdata[CKPT_EVICT_LSB+:EVICT_W];
+
+  // first shift: override or recovery bits onto the restored base
+  wire use_ram = rec_pend_reg ? rec_ckpt_reg : ovr_take;
+  wire [1:0] first_cnt = rec_pend_reg ? bit_count(
+      rec_cnt_reg
+  ) : (ovr_take ? bit_count(
+      ovr_cnt
+  ) : 2'd0);
+  wire [1:0] first_bits = rec_pend_reg ? rec_bits_reg : ovr_bits;
+  wire first_taken = rec_pend_reg ? rec_taken_reg : (ovr_take && ovr_taken);
+  wire first_pathbit = rec_pend_reg ? rec_pathbit_reg : ovr_pathbit;
+
+  wire [FOLD_W-1:0] base_fold = use_ram ? ram_fold : fold_reg;
+  wire [HEAD_W-1:0] base_head = use_ram ? ram_head : head_reg;
+  wire [PHIST_W-1:0] base_phist = use_ram ? ram_phist : phist_reg;
+
+  // the evicted bits of the spec shift are read at the head after the override
+  wire [HEAD_W-1:0] tap_head = ovr_take ? ram_head + {{(HEAD_W - 2) {1'b0}}, first_cnt} : head_reg;
+  wire [EVICT_W-1:0] tap_evict;
+  wire [EVICT_W-1:0] cm_evict;
+  wire [EVICT_W-1:0] first_evict = use_ram ? ram_evict : tap_evict;
+
+  wire [FOLD_W-1:0] cur_fold;
+  wire [HEAD_W-1:0] cur_head = base_head + {{(HEAD_W - 2) {1'b0}}, first_cnt};
+  wire [PHIST_W-1:0] cur_phist = first_taken ? {base_phist[PHIST_W-2:0], first_pathbit} :
+      base_phist;
+
+  // second shift: the bits of the block issued this cycle
+  wire [1:0] second_cnt = spec_take ? bit_count(spec_cnt) : 2'd0;
+  wire [FOLD_W-1:0] next_fold;
+  wire [HEAD_W-1:0] next_head = cur_head + {{(HEAD_W - 2) {1'b0}}, second_cnt};
+  wire [PHIST_W-1:0] next_phist = (spec_take && spec_taken) ?
+      {cur_phist[PHIST_W-2:0], spec_pathbit} : cur_phist;
+
+  // commit copy shift
+  wire [FOLD_W-1:0] cm_next_fold;
+  wire [1:0] cm_count = bit_count(cm_cnt);
+
+  genvar t;
+  generate
+    for (t = 0; t < TABLES; t = t + 1) begin : g_table
+      localparam LEN = table_len(t);
+      localparam IDX_W = table_idx_w(t);
+      localparam TAG_W = table_tag_w(t);
+      localparam LSB = table_lsb(t);
+      localparam WIDTH = IDX_W + 2 * TAG_W - 1;
+      localparam [HEAD_W-1:0] BACK = LEN[HEAD_W-1:0];
+
+      wire [HEAD_W-1:0] tap_oldest = tap_head - BACK;
+      wire [HEAD_W-1:0] tap_next = tap_head - BACK + 1'b1;
+      wire [HEAD_W-1:0] cm_oldest = cm_head_reg - BACK;
+      wire [HEAD_W-1:0] cm_next = cm_head_reg - BACK + 1'b1;
+
+      assign tap_evict[2*t] = hist_reg[tap_oldest];
+      assign tap_evict[2*t+1] = hist_reg[tap_next];
+      assign cm_evict[2*t] = cm_hist_reg[cm_oldest];
+      assign cm_evict[2*t+1] = cm_hist_reg[cm_next];
+
+      hf_ghist_shift #(
+          .LEN  (LEN),
+          .IDX_W(IDX_W),
+          .TAG_W(TAG_W)
+      ) u_first (
+          .folds_in (base_fold[LSB+:WIDTH]),
+          .cnt      (first_cnt),
+          .bits     (first_bits),
+          .evict    (first_evict[2*t+:2]),
+          .folds_out(cur_fold[LSB+:WIDTH])
+      );
+
+      hf_ghist_shift #(
+          .LEN  (LEN),
+          .IDX_W(IDX_W),
+          .TAG_W(TAG_W)
+      ) u_second (
+          .folds_in (cur_fold[LSB+:WIDTH]),
+          .cnt      (second_cnt),
+          .bits     (spec_bits),
+          .evict    (tap_evict[2*t+:2]),
+          .folds_out(next_fold[LSB+:WIDTH])
+      );
+
+      hf_ghist_shift #(
+          .LEN  (LEN),
+          .IDX_W(IDX_W),
+          .TAG_W(TAG_W)
+      ) u_commit (
+          .folds_in (cm_fold_reg[LSB+:WIDTH]),
+          .cnt      (cm_count),
+          .bits     (cm_bits),
+          .evict    (cm_evict[2*t+:2]),
+          .folds_out(cm_next_fold[LSB+:WIDTH])
+      );
+
+      // output fields
+      if (t < TAGE_TABLES) begin : g_tage
+        assign fold_idx[IDX_W*t+:IDX_W] = cur_fold[LSB+:IDX_W];
+        assign fold_tag1[TAG_MAX*t+:TAG_MAX] = {
+          {(TAG_MAX - TAG_W) {1'b0}}, cur_fold[LSB+IDX_W+:TAG_W]
+        };
+        assign fold_tag2[TAG_MAX*t+:TAG_MAX] = {
+          {(TAG_MAX - TAG_W + 1) {1'b0}}, cur_fold[LSB+IDX_W+TAG_W+:TAG_W-1]
+        };
+      end else begin : g_ittage
+        localparam IT = t - TAGE_TABLES;
+        assign it_fold_idx[IDX_W*IT+:IDX_W] = cur_fold[LSB+:IDX_W];
+        assign it_fold_tag1[IT_TAG_W*IT+:IT_TAG_W] = cur_fold[LSB+IDX_W+:TAG_W];
+        assign it_fold_tag2[IT_TAG_W*IT+:IT_TAG_W] = {1'b0, cur_fold[LSB+IDX_W+TAG_W+:TAG_W-1]};
+      end
+    end
+  endgenerate
+
+  assign phist = cur_phist;
+  assign ckpt_wdata = {tap_evict, cur_phist, cur_head, cur_fold};
+
+  // buffer writes from base_head, first shift before spec
+  wire [2:0] write_cnt = {1'b0, first_cnt} + {1'b0, second_cnt};
+  reg  [3:0] write_bits;
+  always @* begin
+    case (first_cnt)
+      2'd0: write_bits = {2'b00, spec_bits};
+      2'd1: write_bits = {1'b0, spec_bits, first_bits[0]};
+      default: write_bits = {spec_bits, first_bits};
+    endcase
+  end
+
+  wire [HIST_LEN-1:0] write_at = {{(HIST_LEN - 1) {1'b0}}, 1'b1} << base_head;
+  wire [HIST_LEN-1:0] cm_write_at = {{(HIST_LEN - 1) {1'b0}}, cm_valid} << cm_head_reg;
+  wire [HIST_LEN-1:0] cm_hist_next;
+  wire [3:0] write_mask = {write_cnt > 3'd3, write_cnt > 3'd2, write_cnt > 3'd1, write_cnt > 3'd0};
+  wire [HIST_LEN-1:0] hist_next;
+
+  genvar pos;
+  generate
+    for (pos = 0; pos < HIST_LEN; pos = pos + 1) begin : g_hist
+      wire [3:0] hit = write_mask & {
+        write_at[(pos+HIST_LEN-3)%HIST_LEN],
+        write_at[(pos+HIST_LEN-2)%HIST_LEN],
+        write_at[(pos+HIST_LEN-1)%HIST_LEN],
+        write_at[pos]
+      };
+      assign hist_next[pos] = hit[0] ? write_bits[0] : hit[1] ? write_bits[1] :
+          hit[2] ? write_bits[2] : hit[3] ? write_bits[3] : hist_reg[pos];
+
+      wire [1:0] cm_hit = {cm_count[1], |cm_count} & {
+        cm_write_at[(pos+HIST_LEN-1)%HIST_LEN], cm_write_at[pos]
+      };
+      assign cm_hist_next[pos] = cm_hit[0] ? cm_bits[0] : cm_hit[1] ? cm_bits[1] : cm_hist_reg[pos];
+    end
+  endgenerate
+
+  // speculative state
+  always @(posedge clk) begin
+    if (!rst_n || rec_clear) begin
+      hist_reg  <= {HIST_LEN{1'b0}};
+      head_reg  <= {HEAD_W{1'b0}};
+      fold_reg  <= {FOLD_W{1'b0}};
+      phist_reg <= {PHIST_W{1'b0}};
+    end else if (rec_load_commit) begin
+      hist_reg  <= cm_hist_reg;
+      head_reg  <= cm_head_reg;
+      fold_reg  <= cm_fold_reg;
+      phist_reg <= cm_phist_reg;
+    end else begin
+      hist_reg <= hist_next;
+      if (rec_pend_reg || ovr_take || spec_take) begin
+        head_reg  <= next_head;
+        fold_reg  <= next_fold;
+        phist_reg <= next_phist;
+      end
+    end
+  end
+
+  // commit copy, which a flush reads as it stood before a same-cycle commit
+  always @(posedge clk) begin
+    if (!rst_n || rec_clear) begin
+      cm_hist_reg  <= {HIST_LEN{1'b0}};
+      cm_head_reg  <= {HEAD_W{1'b0}};
+      cm_fold_reg  <= {FOLD_W{1'b0}};
+      cm_phist_reg <= {PHIST_W{1'b0}};
+    end else if (cm_valid) begin
+      cm_hist_reg  <= cm_hist_next;
+      cm_head_reg  <= cm_head_reg + {{(HEAD_W - 2) {1'b0}}, cm_count};
+      cm_fold_reg  <= cm_next_fold;
+      cm_phist_reg <= cm_taken ? {cm_phist_reg[PHIST_W-2:0], cm_pathbit} : cm_phist_reg;
+    end
+  end
+
+  // recovery and snapshot pipelines
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_pend_reg <= 1'b0;
+      f1_valid_reg <= 1'b0;
+      f2_valid_reg <= 1'b0;
+    end else begin
+      rec_pend_reg <= rec_valid;
+      f1_valid_reg <= spec_take;
+      f2_valid_reg <= f1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rec_valid) begin
+      rec_ckpt_reg <= rec_from_ckpt;
+      rec_cnt_reg <= rec_cnt;
+      rec_bits_reg <= rec_bits;
+      rec_taken_reg <= rec_taken;
+      rec_pathbit_reg <= rec_pathbit;
+    end
+    if (spec_take) begin
+      f1_ptr_reg <= spec_ptr[CKPT_ADDR_W-1:0];
+    end
+    if (f1_valid_reg) begin
+      f2_ptr_reg <= f1_ptr_reg;
+    end
+  end
+
+endmodule

@@ -1,0 +1,452 @@
+`include "hf_defs.vh"
+
+module hf_tage (
+    input wire clk,
+    input wire rst_n,
+    input wire sweep_valid,
+    input wire [9:0] sweep_idx,
+    input wire req_valid,
+    // only the bits of the index and tag hashes are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`HF_VA_W-1:0] req_pc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`HF_TAGE_TABLES*`HF_TAGE_ROW_W-1:0] req_fold_idx,
+    // tag folds narrower than the field leave its upper bits unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] req_fold_tag1,
+    input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] req_fold_tag2,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`HF_PHIST_W-1:0] req_phist,
+    output wire hold,
+    output wire [`HF_BTB_SLOTS-1:0] resp_taken,
+    output wire [`HF_BTB_SLOTS-1:0] resp_provided,
+    output wire [`HF_TAGE_META_W-1:0] resp_meta,
+    input wire upd_valid,
+    output wire upd_ready,
+    input wire [`HF_BTB_SLOTS-1:0] upd_mask,
+    input wire [`HF_BTB_SLOTS-1:0] upd_taken,
+    // bits above the TAGE fields belong to the corrector and loop predictor
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`HF_TAGE_META_W-1:0] upd_meta
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam TABLES = `HF_TAGE_TABLES;
+  localparam SLOTS = `HF_BTB_SLOTS;
+  localparam IDX_W = `HF_TAGE_ROW_W;
+  localparam TAG_MAX = `HF_TAGE_TAG_MAX;
+  localparam ENTRY_MAX = TAG_MAX + `HF_TAGE_CTR_W + `HF_TAGE_U_W;
+  localparam ROW_MAX = 2 * ENTRY_MAX;
+  localparam BIM_W = `HF_BIM_ROW_W;
+  localparam META_W = `HF_TAGE_META_W;
+  localparam QUEUE_DEPTH = 4;
+
+  localparam META_READ = 0;
+  localparam META_SLOT_LSB = 1;
+  localparam META_SLOT_W = 10;
+  localparam META_PROV_HIT = 0;
+  localparam META_PROV_TABLE = 1;
+  localparam META_ALT_HIT = 4;
+  localparam META_ALT_TABLE = 5;
+  localparam META_PRED = 8;
+  localparam META_ALT_PRED = 9;
+  localparam META_BIM_IDX = 21;
+  localparam META_BIM_ROW = 33;
+  localparam META_T1 = 37;
+  localparam META_T2 = 80;
+  localparam META_T3 = 126;
+  localparam META_T4 = 172;
+  localparam META_T5 = 221;
+  localparam META_T6 = 273;
+  localparam META_T7 = 325;
+  localparam META_T8 = 380;
+  localparam META_USED = 438;
+  localparam META_TABLE_IDX = 0;
+  localparam META_TABLE_TAG = 9;
+
+  function integer table_len(input integer num);
+    begin
+      case (num)
+        0: table_len = 4;
+        1: table_len = 8;
+        2: table_len = 17;
+        3: table_len = 35;
+        4: table_len = 72;
+        5: table_len = 150;
+        6: table_len = 310;
+        default: table_len = 640;
+      endcase
+    end
+  endfunction
+
+  function integer table_tag_w(input integer num);
+    begin
+      case (num)
+        0: table_tag_w = 8;
+        1: table_tag_w = 9;
+        2: table_tag_w = 9;
+        3: table_tag_w = 10;
+        4: table_tag_w = 11;
+        5: table_tag_w = 11;
+        6: table_tag_w = 12;
+        default: table_tag_w = 13;
+      endcase
+    end
+  endfunction
+
+  function integer meta_table_lsb(input integer num);
+    begin
+      case (num)
+        0: meta_table_lsb = META_T1;
+        1: meta_table_lsb = META_T2;
+        2: meta_table_lsb = META_T3;
+        3: meta_table_lsb = META_T4;
+        4: meta_table_lsb = META_T5;
+        5: meta_table_lsb = META_T6;
+        6: meta_table_lsb = META_T7;
+        default: meta_table_lsb = META_T8;
+      endcase
+    end
+  endfunction
+
+  function [2:0] ctr_step(input [2:0] ctr, input taken);
+    begin
+      if (taken) begin
+        ctr_step = (ctr == 3'd7) ? ctr : ctr + 3'd1;
+      end else begin
+        ctr_step = (ctr == 3'd0) ? ctr : ctr - 3'd1;
+      end
+    end
+  endfunction
+
+  function [1:0] two_bit_step(input [1:0] value, input up);
+    begin
+      if (up) begin
+        two_bit_step = (value == 2'd3) ? value : value + 2'd1;
+      end else begin
+        two_bit_step = (value == 2'd0) ? value : value - 2'd1;
+      end
+    end
+  endfunction
+
+  // F0: hashes and array reads
+  wire [17:0] block = req_pc[22:5];
+  wire [BIM_W-1:0] f0_bim_idx = req_pc[16:5];
+  wire [TABLES*IDX_W-1:0] f0_idx;
+  wire [TABLES*TAG_MAX-1:0] f0_tag;
+
+  // F1 rows as read, F2 pipeline
+  wire [TABLES*ROW_MAX-1:0] f1_row;
+  wire [3:0] f1_bim_row;
+  reg f1_valid_reg;
+  reg [TABLES*IDX_W-1:0] f1_idx_reg;
+  reg [TABLES*TAG_MAX-1:0] f1_tag_reg;
+  reg [BIM_W-1:0] f1_bim_idx_reg;
+  reg f2_valid_reg;
+  reg [TABLES*IDX_W-1:0] f2_idx_reg;
+  reg [BIM_W-1:0] f2_bim_idx_reg;
+  reg [3:0] f2_bim_row_reg;
+
+  // per-table fields are padded to the widest table and the padding is never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [TABLES*TAG_MAX-1:0] f2_tag_reg;
+  reg [TABLES*ROW_MAX-1:0] f2_row_reg;
+  wire [TABLES*ROW_MAX-1:0] upd_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // update writes
+  wire [TABLES-1:0] upd_write;
+  wire [TABLES*IDX_W-1:0] upd_idx;
+  wire upd_bim_write;
+  wire [3:0] upd_bim_row;
+  wire [BIM_W-1:0] upd_bim_idx = upd_meta[META_BIM_IDX+:BIM_W];
+  wire [TABLES-1:0] table_full;
+  wire bim_full;
+  reg decay;
+  reg decay_low_reg;
+
+  wire init_tables = sweep_valid && sweep_idx[9:8] == 2'b00;
+
+  // F2 compare results, slot-major
+  wire [SLOTS*TABLES-1:0] hit;
+  wire [SLOTS*TABLES-1:0] ctr_taken;
+
+  // update decode, slot-major
+  wire [SLOTS-1:0] upd_active;
+  wire [SLOTS*TABLES-1:0] upd_cand;
+  wire [SLOTS*TABLES-1:0] upd_free;
+  wire [SLOTS*TABLES-1:0] upd_alloc;
+  wire [SLOTS-1:0] upd_alloc_ok;
+  wire [SLOTS-1:0] upd_fail;
+
+  genvar t;
+  genvar s;
+  generate
+    for (t = 0; t < TABLES; t = t + 1) begin : g_table
+      localparam LEN = table_len(t);
+      localparam TAG_W = table_tag_w(t);
+      localparam ENTRY_W = TAG_W + `HF_TAGE_CTR_W + `HF_TAGE_U_W;
+      localparam ROW_BITS = 2 * ENTRY_W;
+      localparam META_LSB = meta_table_lsb(t);
+      localparam META_ROW = META_LSB + META_TABLE_TAG + TAG_W;
+
+      // index and tag hashes
+      wire [`HF_PHIST_W-1:0] path;
+      if (LEN < `HF_PHIST_W) begin : g_short_path
+        assign path = {{(`HF_PHIST_W - LEN) {1'b0}}, req_phist[LEN-1:0]};
+      end else begin : g_full_path
+        assign path = req_phist;
+      end
+      wire [IDX_W-1:0] path9 = path[8:0] ^ {2'b00, path[15:9]};
+      assign f0_idx[IDX_W*t+:IDX_W] = block[8:0] ^ block[17:9] ^
+          req_fold_idx[IDX_W*t+:IDX_W] ^ path9;
+      wire [TAG_W-1:0] tag = block[TAG_W-1:0] ^ req_fold_tag1[TAG_MAX*t+:TAG_W] ^
+          {req_fold_tag2[TAG_MAX*t+:TAG_W-1], 1'b0};
+      if (TAG_W < TAG_MAX) begin : g_tag_pad
+        assign f0_tag[TAG_MAX*t+:TAG_MAX] = {{(TAG_MAX - TAG_W) {1'b0}}, tag};
+        assign f1_row[ROW_MAX*t+ROW_BITS+:ROW_MAX-ROW_BITS] = {(ROW_MAX - ROW_BITS) {1'b0}};
+      end else begin : g_tag_full
+        assign f0_tag[TAG_MAX*t+:TAG_MAX] = tag;
+      end
+
+      hf_tage_table #(
+          .TAG_W(TAG_W),
+          .DEPTH(QUEUE_DEPTH)
+      ) u_table (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .flush      (sweep_valid),
+          .init_valid (init_tables),
+          .init_addr  (sweep_idx[IDX_W-2:0]),
+          .rd_valid   (req_valid),
+          .rd_idx     (f0_idx[IDX_W*t+:IDX_W]),
+          .rd_row     (f1_row[ROW_MAX*t+:ROW_BITS]),
+          .wr_valid   (upd_write[t]),
+          .wr_idx     (upd_idx[IDX_W*t+:IDX_W]),
+          .wr_row     (upd_row[ROW_MAX*t+:ROW_BITS]),
+          .decay_valid(decay),
+          .decay_low  (decay_low_reg),
+          .full       (table_full[t])
+      );
+
+      // F2 metadata fields of this table
+      assign resp_meta[META_LSB+META_TABLE_IDX+:IDX_W] = f2_idx_reg[IDX_W*t+:IDX_W];
+      assign resp_meta[META_LSB+META_TABLE_TAG+:TAG_W] = f2_tag_reg[TAG_MAX*t+:TAG_W];
+      assign resp_meta[META_ROW+:ROW_BITS] = f2_row_reg[ROW_MAX*t+:ROW_BITS];
+
+      // update fields of this table
+      wire [TAG_W-1:0] upd_tag = upd_meta[META_LSB+META_TABLE_TAG+:TAG_W];
+      wire [ROW_BITS-1:0] upd_row_old = upd_meta[META_ROW+:ROW_BITS];
+      wire [ROW_BITS-1:0] upd_row_new;
+      wire [SLOTS-1:0] upd_touch;
+      assign upd_idx[IDX_W*t+:IDX_W] = upd_meta[META_LSB+META_TABLE_IDX+:IDX_W];
+
+      for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
+        localparam ENTRY_LSB = ROW_MAX * t + ENTRY_W * s;
+        assign hit[TABLES*s+t] = f2_row_reg[ENTRY_LSB+5+:TAG_W] == f2_tag_reg[TAG_MAX*t+:TAG_W];
+        assign ctr_taken[TABLES*s+t] = f2_row_reg[ENTRY_LSB+4];
+
+        // training of this entry
+        wire [META_SLOT_W-1:0] slot = upd_meta[META_SLOT_LSB+META_SLOT_W*s+:META_SLOT_W];
+        wire train_prov_hit = slot[META_PROV_HIT];
+        wire [2:0] train_prov_table = slot[META_PROV_TABLE+:3];
+        wire train_pred = slot[META_PRED];
+        wire train_alt_pred = slot[META_ALT_PRED];
+        wire taken = upd_taken[s];
+        wire [ENTRY_W-1:0] old = upd_row_old[ENTRY_W*s+:ENTRY_W];
+        wire [1:0] old_u = old[1:0];
+        wire [2:0] old_ctr = old[4:2];
+        wire provider = train_prov_hit && train_prov_table == t;
+        wire above;
+        if (t == 0) begin : g_first
+          assign above = !train_prov_hit;
+        end else begin : g_upper
+          assign above = !train_prov_hit || train_prov_table < t;
+        end
+
+        assign upd_cand[TABLES*s+t] = (train_pred != taken) && above;
+        assign upd_free[TABLES*s+t] = (train_pred != taken) && above && old_u == 2'd0;
+
+        reg [ENTRY_W-1:0] new_entry;
+        always @* begin
+          if (provider) begin
+            new_entry = {
+              old[ENTRY_W-1:5],
+              ctr_step(old_ctr, taken),
+              (train_alt_pred != train_pred) ? two_bit_step(old_u, train_pred == taken) : old_u
+            };
+          end else if (upd_alloc[TABLES*s+t]) begin
+            new_entry = {upd_tag, taken ? 3'd4 : 3'd3, 2'd0};
+          end else begin
+            new_entry = {old[ENTRY_W-1:2], two_bit_step(old_u, 1'b0)};
+          end
+        end
+
+        assign upd_touch[s] = upd_active[s] &&
+            (provider || upd_alloc[TABLES*s+t] || (upd_fail[s] && upd_cand[TABLES*s+t]));
+        assign upd_row_new[ENTRY_W*s+:ENTRY_W] = upd_touch[s] ? new_entry : old;
+      end
+
+      assign upd_write[t] = |upd_touch;
+      assign upd_row[ROW_MAX*t+:ROW_BITS] = upd_row_new;
+      if (ROW_BITS < ROW_MAX) begin : g_row_pad
+        assign upd_row[ROW_MAX*t+ROW_BITS+:ROW_MAX-ROW_BITS] = {(ROW_MAX - ROW_BITS) {1'b0}};
+      end
+    end
+  endgenerate
+
+  hf_tage_bim #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_bim (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (sweep_valid),
+      .init_valid(sweep_valid),
+      .init_addr (sweep_idx),
+      .rd_valid  (req_valid),
+      .rd_idx    (f0_bim_idx),
+      .rd_row    (f1_bim_row),
+      .wr_valid  (upd_bim_write),
+      .wr_idx    (upd_bim_idx),
+      .wr_row    (upd_bim_row),
+      .full      (bim_full)
+  );
+
+  // a full queue stops reads so that it drains
+  assign hold = |table_full || bim_full;
+  assign upd_ready = !hold;
+
+  // F1 and F2 registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f1_valid_reg <= 1'b0;
+      f2_valid_reg <= 1'b0;
+    end else begin
+      f1_valid_reg <= req_valid;
+      f2_valid_reg <= f1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (req_valid) begin
+      f1_idx_reg <= f0_idx;
+      f1_tag_reg <= f0_tag;
+      f1_bim_idx_reg <= f0_bim_idx;
+    end
+    if (f1_valid_reg) begin
+      f2_idx_reg <= f1_idx_reg;
+      f2_tag_reg <= f1_tag_reg;
+      f2_bim_idx_reg <= f1_bim_idx_reg;
+      f2_row_reg <= f1_row;
+      f2_bim_row_reg <= f1_bim_row;
+    end
+  end
+
+  // F2: provider, alternate and direction per slot
+  reg [SLOTS-1:0] prov_hit;
+  reg [SLOTS*3-1:0] prov_table;
+  reg [SLOTS-1:0] alt_hit;
+  reg [SLOTS*3-1:0] alt_table;
+  reg [SLOTS-1:0] pred;
+  reg [SLOTS-1:0] alt_pred;
+  integer slot_num;
+  integer table_num;
+  always @* begin
+    for (slot_num = 0; slot_num < SLOTS; slot_num = slot_num + 1) begin
+      prov_hit[slot_num] = 1'b0;
+      prov_table[3*slot_num+:3] = 3'd0;
+      alt_hit[slot_num] = 1'b0;
+      alt_table[3*slot_num+:3] = 3'd0;
+      pred[slot_num] = f2_bim_row_reg[2*slot_num+1];
+      alt_pred[slot_num] = f2_bim_row_reg[2*slot_num+1];
+      for (table_num = 0; table_num < TABLES; table_num = table_num + 1) begin
+        if (hit[TABLES*slot_num+table_num]) begin
+          alt_hit[slot_num] = prov_hit[slot_num];
+          alt_table[3*slot_num+:3] = prov_table[3*slot_num+:3];
+          alt_pred[slot_num] = pred[slot_num];
+          prov_hit[slot_num] = 1'b1;
+          prov_table[3*slot_num+:3] = table_num[2:0];
+          pred[slot_num] = ctr_taken[TABLES*slot_num+table_num];
+        end
+      end
+    end
+  end
+
+  assign resp_taken = pred;
+  assign resp_provided = prov_hit;
+
+  assign resp_meta[META_READ] = f2_valid_reg;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot_meta
+      localparam SLOT_LSB = META_SLOT_LSB + META_SLOT_W * s;
+      assign resp_meta[SLOT_LSB+META_PROV_HIT] = prov_hit[s];
+      assign resp_meta[SLOT_LSB+META_PROV_TABLE+:3] = prov_table[3*s+:3];
+      assign resp_meta[SLOT_LSB+META_ALT_HIT] = alt_hit[s];
+      assign resp_meta[SLOT_LSB+META_ALT_TABLE+:3] = alt_table[3*s+:3];
+      assign resp_meta[SLOT_LSB+META_PRED] = pred[s];
+      assign resp_meta[SLOT_LSB+META_ALT_PRED] = alt_pred[s];
+    end
+  endgenerate
+  assign resp_meta[META_BIM_IDX+:BIM_W] = f2_bim_idx_reg;
+  assign resp_meta[META_BIM_ROW+:4] = f2_bim_row_reg;
+  assign resp_meta[META_W-1:META_USED] = {(META_W - META_USED) {1'b0}};
+
+  // update: allocation choice and bimodal per slot
+  wire upd_go = upd_valid && upd_ready && upd_meta[META_READ];
+  wire [SLOTS-1:0] upd_prov_hit;
+  wire [SLOTS-1:0] bim_touch;
+  wire [3:0] bim_old = upd_meta[META_BIM_ROW+:4];
+
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot_update
+      wire [TABLES-1:0] cand = upd_cand[TABLES*s+:TABLES];
+      wire [TABLES-1:0] free = upd_free[TABLES*s+:TABLES];
+      assign upd_active[s] = upd_go && upd_mask[s];
+      assign upd_prov_hit[s] = upd_meta[META_SLOT_LSB+META_SLOT_W*s+META_PROV_HIT];
+      assign upd_alloc[TABLES*s+:TABLES] = free & (~free + 1'b1);
+      assign upd_alloc_ok[s] = |free;
+      assign upd_fail[s] = |cand && !(|free);
+      assign bim_touch[s] = upd_active[s] && !upd_prov_hit[s];
+      assign upd_bim_row[2*s+:2] = bim_touch[s] ? two_bit_step(
+          bim_old[2*s+:2], upd_taken[s]
+      ) : bim_old[2*s+:2];
+    end
+  endgenerate
+
+  assign upd_bim_write = |bim_touch;
+
+  // allocation-failure counter, slot 0 first
+  // A decay is applied after the row writes of its own update, so those rows lose the plane too.
+  reg [7:0] fail_count_reg;
+  reg [7:0] fail_count;
+  integer step_slot;
+  always @* begin
+    fail_count = fail_count_reg;
+    decay = 1'b0;
+    for (step_slot = 0; step_slot < SLOTS; step_slot = step_slot + 1) begin
+      if (upd_active[step_slot] && upd_alloc_ok[step_slot]) begin
+        fail_count = (fail_count == 8'd0) ? fail_count : fail_count - 8'd1;
+      end else if (upd_active[step_slot] && upd_fail[step_slot]) begin
+        if (fail_count == 8'd254) begin
+          fail_count = 8'd0;
+          decay = 1'b1;
+        end else begin
+          fail_count = fail_count + 8'd1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || sweep_valid) begin
+      fail_count_reg <= 8'd0;
+      decay_low_reg  <= 1'b0;
+    end else begin
+      fail_count_reg <= fail_count;
+      if (decay) begin
+        decay_low_reg <= !decay_low_reg;
+      end
+    end
+  end
+
+endmodule
