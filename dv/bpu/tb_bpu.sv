@@ -1,0 +1,683 @@
+`timescale 1ns / 1ps
+`include "hf_defs.vh"
+
+module tb_bpu;
+
+  localparam VA_W = `HF_VA_W;
+  localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam OFF_W = `HF_OFF_W;
+  localparam CFI_W = `HF_CFI_W;
+  localparam SLOTS = `HF_BTB_SLOTS;
+  localparam DEPTH = `HF_FTQ_DEPTH;
+  localparam WATCHDOG = 20000;
+  localparam SWEEP_CYCLES = 1024;
+
+  localparam [VA_W-1:0] RESET_PC = 48'h0000_8000_0000;
+  localparam [VA_W-1:0] RESTART_PC = 48'h0000_8000_1000;
+  localparam [VA_W-1:0] W_PC = 48'h0000_8000_2000;
+  localparam [VA_W-1:0] T_PC = 48'h0000_8000_3040;
+  localparam [VA_W-1:0] X_PC = 48'h0000_8000_4020;
+  localparam [VA_W-1:0] F_PC = 48'h0000_8000_5000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // backend and predecode
+  logic be_rd_valid;
+  logic [`HF_RDK_W-1:0] be_rd_kind;
+  logic [PTR_W-1:0] be_rd_ptr;
+  logic [OFF_W-1:0] be_rd_offset;
+  logic be_rd_rvc;
+  logic be_rd_first;
+  logic [CFI_W-1:0] be_rd_cfi;
+  logic be_rd_taken;
+  logic [63:0] be_rd_target;
+  logic er_valid;
+  logic [PTR_W-1:0] er_ptr;
+  logic [OFF_W-1:0] er_end;
+  logic er_taken;
+  logic [VA_W-1:0] er_target;
+  logic [CFI_W-1:0] er_cfi;
+
+  // dut outputs
+  wire alloc_valid;
+  logic alloc_ready;
+  logic [PTR_W-1:0] alloc_ptr;
+  wire [VA_W-1:0] alloc_start_pc;
+  wire alloc_va_bad;
+  wire [OFF_W-1:0] alloc_end;
+  wire alloc_taken;
+  wire [VA_W-1:0] alloc_target;
+  wire alloc_way_valid;
+  wire [1:0] alloc_way;
+  wire f2_valid;
+  wire [PTR_W-1:0] f2_ptr;
+  wire [OFF_W-1:0] f2_end;
+  wire f2_taken;
+  wire [VA_W-1:0] f2_target;
+  wire [CFI_W-1:0] f2_cfi;
+  wire [1:0] f2_hcnt;
+  wire [1:0] f2_hbits;
+  wire [SLOTS-1:0] f2_slot_valid;
+  wire [SLOTS*OFF_W-1:0] f2_slot_off;
+  wire [SLOTS*CFI_W-1:0] f2_slot_cfi;
+  wire [`HF_BPU_META_W-1:0] f2_meta;
+  wire rd_valid;
+  wire rd_all;
+  wire rd_keep;
+  wire rd_flush_self;
+  wire [PTR_W-1:0] rd_ptr;
+  wire [OFF_W-1:0] rd_end;
+  wire rd_taken;
+  wire [VA_W-1:0] rd_target;
+  wire [CFI_W-1:0] rd_cfi;
+  wire [1:0] rd_hcnt;
+  wire [1:0] rd_hbits;
+  wire rd_mispred;
+  wire [PTR_W-1:0] lk_ptr;
+  logic [VA_W-1:0] lk_start_pc;
+  logic [SLOTS-1:0] lk_slot_valid;
+  logic [SLOTS*OFF_W-1:0] lk_slot_off;
+  logic [SLOTS*CFI_W-1:0] lk_slot_cfi;
+
+  // commit and training
+  logic cm_valid;
+  logic [PTR_W-1:0] cm_ptr;
+  logic tr_valid;
+  wire tr_ready;
+  logic [VA_W-1:0] tr_start_pc;
+  logic [OFF_W-1:0] tr_end;
+  logic tr_taken;
+  logic [VA_W-1:0] tr_target;
+  logic [CFI_W-1:0] tr_cfi;
+  logic [SLOTS-1:0] tr_pd_valid;
+  logic [SLOTS*OFF_W-1:0] tr_pd_off;
+  logic [SLOTS*CFI_W-1:0] tr_pd_cfi;
+  logic [SLOTS-1:0] tr_pd_rvc;
+  logic [SLOTS*VA_W-1:0] tr_pd_target;
+  logic tr_next_way_valid;
+  logic [1:0] tr_next_way;
+  logic pred_flush_req;
+  wire pred_flush_busy;
+  wire init_busy;
+  wire [`HF_EV_W-1:0] events;
+
+  hf_bpu u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_pc(RESET_PC),
+      .priv(2'd3),
+      .satp(64'd0),
+      .be_rd_valid(be_rd_valid),
+      .be_rd_kind(be_rd_kind),
+      .be_rd_ptr(be_rd_ptr),
+      .be_rd_offset(be_rd_offset),
+      .be_rd_rvc(be_rd_rvc),
+      .be_rd_first(be_rd_first),
+      .be_rd_cfi(be_rd_cfi),
+      .be_rd_taken(be_rd_taken),
+      .be_rd_target(be_rd_target),
+      .er_valid(er_valid),
+      .er_ptr(er_ptr),
+      .er_end(er_end),
+      .er_taken(er_taken),
+      .er_target(er_target),
+      .er_cfi(er_cfi),
+      .alloc_valid(alloc_valid),
+      .alloc_ready(alloc_ready),
+      .alloc_ptr(alloc_ptr),
+      .alloc_start_pc(alloc_start_pc),
+      .alloc_va_bad(alloc_va_bad),
+      .alloc_end(alloc_end),
+      .alloc_taken(alloc_taken),
+      .alloc_target(alloc_target),
+      .alloc_way_valid(alloc_way_valid),
+      .alloc_way(alloc_way),
+      .f2_valid(f2_valid),
+      .f2_ptr(f2_ptr),
+      .f2_end(f2_end),
+      .f2_taken(f2_taken),
+      .f2_target(f2_target),
+      .f2_cfi(f2_cfi),
+      .f2_hcnt(f2_hcnt),
+      .f2_hbits(f2_hbits),
+      .f2_slot_valid(f2_slot_valid),
+      .f2_slot_off(f2_slot_off),
+      .f2_slot_cfi(f2_slot_cfi),
+      .f2_meta(f2_meta),
+      .rd_valid(rd_valid),
+      .rd_all(rd_all),
+      .rd_keep(rd_keep),
+      .rd_flush_self(rd_flush_self),
+      .rd_ptr(rd_ptr),
+      .rd_end(rd_end),
+      .rd_taken(rd_taken),
+      .rd_target(rd_target),
+      .rd_cfi(rd_cfi),
+      .rd_hcnt(rd_hcnt),
+      .rd_hbits(rd_hbits),
+      .rd_mispred(rd_mispred),
+      .lk_ptr(lk_ptr),
+      .lk_start_pc(lk_start_pc),
+      .lk_slot_valid(lk_slot_valid),
+      .lk_slot_off(lk_slot_off),
+      .lk_slot_cfi(lk_slot_cfi),
+      .cm_valid(cm_valid),
+      .cm_ptr(cm_ptr),
+      .cm_hcnt(2'd0),
+      .cm_hbits(2'd0),
+      .cm_taken(1'b0),
+      .cm_cfi(`HF_CFI_NONE),
+      .cm_exit_pc('0),
+      .cm_ret_addr('0),
+      .tr_valid(tr_valid),
+      .tr_ready(tr_ready),
+      .tr_ptr('0),
+      .tr_start_pc(tr_start_pc),
+      .tr_end(tr_end),
+      .tr_taken(tr_taken),
+      .tr_target(tr_target),
+      .tr_cfi(tr_cfi),
+      .tr_mispred(1'b0),
+      .tr_slot_valid('0),
+      .tr_slot_off('0),
+      .tr_slot_cfi('0),
+      .tr_pd_valid(tr_pd_valid),
+      .tr_pd_off(tr_pd_off),
+      .tr_pd_cfi(tr_pd_cfi),
+      .tr_pd_rvc(tr_pd_rvc),
+      .tr_pd_target(tr_pd_target),
+      .tr_way_valid(1'b0),
+      .tr_way(2'd0),
+      .tr_next_way_valid(tr_next_way_valid),
+      .tr_next_way(tr_next_way),
+      .tr_meta('0),
+      .pred_flush_req(pred_flush_req),
+      .pred_flush_busy(pred_flush_busy),
+      .init_busy(init_busy),
+      .cfg_ctrl(`HF_CTRL_RESET),
+      .events(events)
+  );
+
+  // FTQ pointer model
+  function automatic [PTR_W-1:0] ptr_inc(input [PTR_W-1:0] p);
+    if (p[PTR_W-2:0] == DEPTH - 1) return {~p[PTR_W-1], {(PTR_W - 1) {1'b0}}};
+    return p + 1'b1;
+  endfunction
+
+  logic [PTR_W-1:0] enq_reg;
+  logic [PTR_W-1:0] cmt_reg;
+  logic [VA_W-1:0] entry_pc[0:DEPTH-1];
+  logic [SLOTS-1:0] entry_slot_valid[0:DEPTH-1];
+  logic [SLOTS*OFF_W-1:0] entry_slot_off[0:DEPTH-1];
+  logic [SLOTS*CFI_W-1:0] entry_slot_cfi[0:DEPTH-1];
+
+  always_comb begin
+    alloc_ptr = enq_reg;
+    if (rd_valid) alloc_ptr = rd_all ? cmt_reg : rd_keep ? ptr_inc(rd_ptr) : rd_ptr;
+    lk_start_pc   = entry_pc[lk_ptr[PTR_W-2:0]];
+    lk_slot_valid = entry_slot_valid[lk_ptr[PTR_W-2:0]];
+    lk_slot_off   = entry_slot_off[lk_ptr[PTR_W-2:0]];
+    lk_slot_cfi   = entry_slot_cfi[lk_ptr[PTR_W-2:0]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enq_reg <= '0;
+      cmt_reg <= '0;
+    end else begin
+      enq_reg <= (alloc_valid && alloc_ready) ? ptr_inc(alloc_ptr) : alloc_ptr;
+      if (alloc_valid && alloc_ready) entry_pc[alloc_ptr[PTR_W-2:0]] <= alloc_start_pc;
+      if (f2_valid) begin
+        entry_slot_valid[f2_ptr[PTR_W-2:0]] <= f2_slot_valid;
+        entry_slot_off[f2_ptr[PTR_W-2:0]]   <= f2_slot_off;
+        entry_slot_cfi[f2_ptr[PTR_W-2:0]]   <= f2_slot_cfi;
+      end
+    end
+  end
+
+  // cycle log
+  int cycle;
+  int errors;
+  int alloc_cycle[$];
+  logic [VA_W-1:0] alloc_pc_log[$];
+  logic [PTR_W-1:0] alloc_ptr_log[$];
+  logic alloc_taken_log[$];
+  logic alloc_bad_log[$];
+  int rd_cycle[$];
+  int f2_cycle[$];
+  int busy_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (alloc_valid && alloc_ready) begin
+        alloc_cycle.push_back(cycle);
+        alloc_pc_log.push_back(alloc_start_pc);
+        alloc_ptr_log.push_back(alloc_ptr);
+        alloc_taken_log.push_back(alloc_taken);
+        alloc_bad_log.push_back(alloc_va_bad);
+      end
+      if (rd_valid) rd_cycle.push_back(cycle);
+      if (f2_valid) f2_cycle.push_back(cycle);
+      if (init_busy) busy_count <= busy_count + 1;
+    end
+  end
+
+  initial begin
+    #(WATCHDOG * 10);
+    $display("FAIL watchdog after %0d cycles", WATCHDOG);
+    $finish(1);
+  end
+
+  task automatic check(input bit cond, input string what);
+    if (!cond) begin
+      errors++;
+      $display("  error at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic clear_logs();
+    alloc_cycle.delete();
+    alloc_pc_log.delete();
+    alloc_ptr_log.delete();
+    alloc_taken_log.delete();
+    alloc_bad_log.delete();
+    rd_cycle.delete();
+    f2_cycle.delete();
+    busy_count = 0;
+  endtask
+
+  task automatic idle_inputs();
+    be_rd_valid = 1'b0;
+    be_rd_kind = `HF_RDK_RESTART;
+    be_rd_ptr = '0;
+    be_rd_offset = '0;
+    be_rd_rvc = 1'b0;
+    be_rd_first = 1'b0;
+    be_rd_cfi = `HF_CFI_NONE;
+    be_rd_taken = 1'b0;
+    be_rd_target = '0;
+    er_valid = 1'b0;
+    er_ptr = '0;
+    er_end = '0;
+    er_taken = 1'b0;
+    er_target = '0;
+    er_cfi = `HF_CFI_NONE;
+    cm_valid = 1'b0;
+    cm_ptr = '0;
+    tr_valid = 1'b0;
+    tr_start_pc = '0;
+    tr_end = '0;
+    tr_taken = 1'b0;
+    tr_target = '0;
+    tr_cfi = `HF_CFI_NONE;
+    tr_pd_valid = '0;
+    tr_pd_off = '0;
+    tr_pd_cfi = '0;
+    tr_pd_rvc = '0;
+    tr_pd_target = '0;
+    tr_next_way_valid = 1'b0;
+    tr_next_way = 2'd0;
+    pred_flush_req = 1'b0;
+    alloc_ready = 1'b1;
+  endtask
+
+  // drive one backend redirect for a cycle; returns its cycle number
+  task automatic backend(
+      input [`HF_RDK_W-1:0] kind, input [PTR_W-1:0] ptr, input [OFF_W-1:0] offset, input bit rvc,
+      input bit first, input [CFI_W-1:0] cfi, input bit taken, input [63:0] target, output int at);
+    @(negedge clk);
+    be_rd_valid = 1'b1;
+    be_rd_kind = kind;
+    be_rd_ptr = ptr;
+    be_rd_offset = offset;
+    be_rd_rvc = rvc;
+    be_rd_first = first;
+    be_rd_cfi = cfi;
+    be_rd_taken = taken;
+    be_rd_target = target;
+    at = cycle;
+    clear_logs();
+    @(negedge clk);
+    be_rd_valid = 1'b0;
+  endtask
+
+  task automatic restart(input [VA_W-1:0] target, output int at);
+    backend(`HF_RDK_RESTART, '0, '0, 1'b0, 1'b0, `HF_CFI_NONE, 1'b0, {16'd0, target}, at);
+  endtask
+
+  // one training block with a single control transfer
+  task automatic train(input [VA_W-1:0] start, input [OFF_W-1:0] off, input bit rvc,
+                       input [CFI_W-1:0] cfi, input [VA_W-1:0] target);
+    @(negedge clk);
+    tr_valid = 1'b1;
+    tr_start_pc = start;
+    tr_end = off + (rvc ? 0 : 1);
+    tr_taken = 1'b1;
+    tr_target = target;
+    tr_cfi = cfi;
+    tr_pd_valid = 2'b01;
+    tr_pd_off = {4'd0, off};
+    tr_pd_cfi = {`HF_CFI_NONE, cfi};
+    tr_pd_rvc = {1'b0, rvc};
+    tr_pd_target = {48'd0, target};
+    tr_next_way_valid = 1'b1;
+    tr_next_way = 2'd2;
+    @(posedge clk);
+    while (!tr_ready) @(posedge clk);
+    @(negedge clk);
+    tr_valid = 1'b0;
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic int count_rd_between(input int from, input int to);
+    int n = 0;
+    foreach (rd_cycle[i]) if (rd_cycle[i] >= from && rd_cycle[i] <= to) n++;
+    return n;
+  endfunction
+
+  function automatic int first_rd_after(input int at);
+    foreach (rd_cycle[i]) if (rd_cycle[i] > at) return rd_cycle[i];
+    return -1;
+  endfunction
+
+  function automatic int find_alloc(input int at);
+    foreach (alloc_cycle[i]) if (alloc_cycle[i] == at) return i;
+    return -1;
+  endfunction
+
+  task automatic report(input string name, input int start_errors);
+    if (errors == start_errors) $display("PASS %s", name);
+    else $display("FAIL %s (%0d errors)", name, errors - start_errors);
+  endtask
+
+  // tests
+  task automatic t_reset_sweep();
+    int start_errors = errors;
+    clear_logs();
+    rst_n = 1'b0;
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    // restart in the first cycle after reset replaces reset_pc
+    be_rd_valid = 1'b1;
+    be_rd_kind = `HF_RDK_RESTART;
+    be_rd_target = {16'd0, RESTART_PC};
+    @(negedge clk);
+    be_rd_valid = 1'b0;
+    while (init_busy) begin
+      check(!alloc_valid, "allocation during the sweep");
+      @(negedge clk);
+    end
+    check(busy_count == SWEEP_CYCLES, $sformatf("sweep lasted %0d cycles", busy_count));
+    wait_cycles(6);
+    check(alloc_cycle.size() > 2, "no allocation after the sweep");
+    if (alloc_cycle.size() > 2) begin
+      check(alloc_pc_log[0] == RESTART_PC, $sformatf("first block at %h", alloc_pc_log[0]));
+      check(alloc_cycle[1] == alloc_cycle[0] + 2, "second block not two cycles after the first");
+      check(alloc_pc_log[1] == RESTART_PC + 32, "second block not sequential");
+    end
+    report("reset_sweep_restart", start_errors);
+  endtask
+
+  task automatic t_sequential();
+    int start_errors = errors;
+    int at;
+    clear_logs();
+    restart(X_PC, at);
+    wait_cycles(20);
+    check(alloc_cycle.size() >= 17, $sformatf("only %0d blocks in 20 cycles", alloc_cycle.size()));
+    for (int i = 1; i < alloc_cycle.size(); i++) begin
+      if (i >= 2) check(alloc_cycle[i] == alloc_cycle[i-1] + 1, "gap in sequential allocation");
+      check(alloc_pc_log[i] == {alloc_pc_log[i-1][VA_W-1:5] + 1'b1, 5'd0},
+            "sequential block address");
+      check(!alloc_taken_log[i], "taken prediction on an empty micro-BTB");
+    end
+    check(count_rd_between(at + 1, at + 20) == 0, "override on straight-line code");
+    report("sequential_one_per_cycle", start_errors);
+  endtask
+
+  task automatic t_override(input string name);
+    int start_errors = errors;
+    int at;
+    int i0;
+    int io;
+    clear_logs();
+    // jal at parcel 4 of W to T, known only to the BTB
+    train(W_PC, 4'd4, 1'b0, `HF_CFI_JAL, T_PC);
+    wait_cycles(2);
+    clear_logs();
+    restart(W_PC, at);
+    wait_cycles(12);
+    i0 = find_alloc(at + 1);
+    check(i0 >= 0 && alloc_pc_log[i0] == W_PC, "first block not at W in cycle 1");
+    check(count_rd_between(at + 1, at + 4) == 0, "early override");
+    check(first_rd_after(at) == at + 5, $sformatf(
+          "override in cycle %0d, expected %0d", first_rd_after(at), at + 5));
+    io = find_alloc(at + 5);
+    check(io >= 0 && alloc_pc_log[io] == T_PC, "no allocation at T in the override cycle");
+    if (io >= 0 && i0 >= 0)
+      check(alloc_ptr_log[io] == ptr_inc(alloc_ptr_log[i0]),
+            "override allocation does not follow W");
+    // the micro-BTB now knows W
+    clear_logs();
+    restart(W_PC, at);
+    wait_cycles(12);
+    i0 = find_alloc(at + 1);
+    check(i0 >= 0 && alloc_taken_log[i0], "micro-BTB did not learn W");
+    io = find_alloc(at + 3);
+    check(io >= 0 && alloc_pc_log[io] == T_PC, "T not allocated in cycle 3");
+    check(count_rd_between(at + 1, at + 12) == 0, "override after micro-BTB training");
+    check(alloc_cycle.size() >= 9, "micro-BTB loop W to T below one block per cycle");
+    report(name, start_errors);
+  endtask
+
+  task automatic t_loop();
+    int start_errors = errors;
+    int at;
+    int start;
+    int n;
+    // compressed jump at parcel 0 of T back to W
+    train(T_PC, 4'd0, 1'b1, `HF_CFI_JAL, W_PC);
+    wait_cycles(2);
+    restart(W_PC, at);
+    wait_cycles(20);
+    clear_logs();
+    start = cycle;
+    wait_cycles(30);
+    n = alloc_cycle.size();
+    check(n >= 29, $sformatf("%0d blocks in 30 loop cycles", n));
+    for (int i = 1; i < n; i++) begin
+      check(alloc_cycle[i] == alloc_cycle[i-1] + 1, "bubble in the loop");
+      check(alloc_pc_log[i] == (alloc_pc_log[i-1] == W_PC ? T_PC : W_PC), "loop order");
+    end
+    check(rd_cycle.size() == 0, "redirect while looping");
+    report("loop_one_block_per_cycle", start_errors);
+  endtask
+
+  task automatic t_backend_timing();
+    int start_errors = errors;
+    int at;
+    logic [PTR_W-1:0] p;
+    int i1;
+    // a block with not-taken branches at parcels 2 and 8, mispredicted at 8
+    clear_logs();
+    restart(X_PC, at);
+    wait_cycles(8);
+    p = alloc_ptr_log[1];
+    entry_slot_valid[p[PTR_W-2:0]] = 2'b11;
+    entry_slot_off[p[PTR_W-2:0]] = {4'd8, 4'd2};
+    entry_slot_cfi[p[PTR_W-2:0]] = {`HF_CFI_BR, `HF_CFI_BR};
+    clear_logs();
+    @(negedge clk);
+    be_rd_valid = 1'b1;
+    be_rd_kind = `HF_RDK_MISPRED;
+    be_rd_ptr = p;
+    be_rd_offset = 4'd8;
+    be_rd_rvc = 1'b0;
+    be_rd_first = 1'b0;
+    be_rd_cfi = `HF_CFI_BR;
+    be_rd_taken = 1'b1;
+    be_rd_target = {16'd0, T_PC};
+    at = cycle;
+    #1;
+    check(rd_valid && rd_keep && rd_mispred && rd_flush_self && rd_ptr == p,
+          "mispredict broadcast");
+    check(rd_end == 4'd9 && rd_taken && rd_cfi == `HF_CFI_BR, "mispredict end or direction");
+    check(rd_hcnt == 2'd2 && rd_hbits == 2'b10, $sformatf("repair bits %0d/%b", rd_hcnt, rd_hbits));
+    check(!alloc_valid, "allocation in the redirect cycle");
+    @(negedge clk);
+    be_rd_valid = 1'b0;
+    wait_cycles(8);
+    check(find_alloc(at) < 0, "allocation in cycle 0");
+    i1 = find_alloc(at + 1);
+    check(i1 >= 0 && alloc_pc_log[i1] == T_PC && alloc_ptr_log[i1] == ptr_inc(p),
+          "first block in cycle 1");
+    check(find_alloc(at + 2) < 0, "allocation in cycle 2");
+    check(find_alloc(at + 3) >= 0, "no allocation in cycle 3");
+    report("backend_redirect_timing", start_errors);
+  endtask
+
+  task automatic t_early();
+    int start_errors = errors;
+    int at;
+    logic [PTR_W-1:0] p;
+    clear_logs();
+    restart(X_PC, at);
+    wait_cycles(8);
+    p = alloc_ptr_log[2];
+    entry_slot_valid[p[PTR_W-2:0]] = 2'b00;
+    clear_logs();
+    @(negedge clk);
+    er_valid = 1'b1;
+    er_ptr = p;
+    er_end = 4'd5;
+    er_taken = 1'b1;
+    er_target = F_PC;
+    er_cfi = `HF_CFI_JAL;
+    at = cycle;
+    #1;
+    check(rd_valid && rd_keep && !rd_flush_self && !rd_mispred && rd_ptr == p, "early broadcast");
+    check(rd_hcnt == 2'd0 && rd_end == 4'd5 && rd_cfi == `HF_CFI_JAL, "early fields");
+    @(negedge clk);
+    er_valid = 1'b0;
+    wait_cycles(6);
+    check(find_alloc(at + 1) >= 0 && alloc_pc_log[find_alloc(at+1)] == F_PC,
+          "early redirect target not allocated in cycle 1");
+    check(find_alloc(at + 2) < 0, "allocation in cycle 2 after early redirect");
+    report("early_redirect", start_errors);
+  endtask
+
+  task automatic t_bad_target();
+    int start_errors = errors;
+    int at;
+    int i1;
+    clear_logs();
+    backend(`HF_RDK_MISPRED, alloc_ptr, 4'd3, 1'b1, 1'b0, `HF_CFI_JALR, 1'b1,
+            64'h8000_0000_0000_1000, at);
+    wait_cycles(20);
+    i1 = find_alloc(at + 1);
+    check(i1 >= 0 && alloc_bad_log[i1], "bad block not allocated with va_bad");
+    check(alloc_cycle.size() == 1, $sformatf("%0d blocks after a bad target", alloc_cycle.size()));
+    check(f2_cycle.size() >= 1 && f2_cycle[f2_cycle.size()-1] == at + 4,
+          "bad block not written at F2");
+    check(rd_cycle.size() == 1, "redirect after a bad block");
+    clear_logs();
+    restart(X_PC, at);
+    wait_cycles(6);
+    check(alloc_cycle.size() >= 3 && !alloc_bad_log[0], "prediction did not resume");
+    report("bad_target_stops", start_errors);
+  endtask
+
+  task automatic t_ftq_full();
+    int start_errors = errors;
+    int at;
+    clear_logs();
+    restart(X_PC, at);
+    wait_cycles(4);
+    @(negedge clk);
+    alloc_ready = 1'b0;
+    wait_cycles(6);
+    check(alloc_valid, "allocation dropped while the FTQ is full");
+    clear_logs();
+    @(negedge clk);
+    alloc_ready = 1'b1;
+    wait_cycles(6);
+    check(alloc_cycle.size() >= 5, "allocation did not resume");
+    report("ftq_full_hold", start_errors);
+  endtask
+
+  task automatic t_pred_flush(input bit kept);
+    int start_errors = errors;
+    int at;
+    logic [PTR_W-1:0] p;
+    clear_logs();
+    restart(W_PC, at);
+    wait_cycles(6);
+    check(alloc_taken_log.size() > 0 && alloc_taken_log[0],
+          "W not predicted taken before the flush");
+    @(negedge clk);
+    pred_flush_req = 1'b1;
+    @(negedge clk);
+    pred_flush_req = 1'b0;
+    wait_cycles(3);
+    check(pred_flush_busy, "flush not busy after the request");
+    check(alloc_valid, "prediction stopped before the flush redirect");
+    p = alloc_ptr;
+    backend(`HF_RDK_FLUSH, p, kept ? 4'd4 : 4'd0, 1'b0, !kept, `HF_CFI_NONE, 1'b0, {16'd0, F_PC},
+            at);
+    if (kept) begin
+      wait_cycles(10);
+      check(!init_busy, "sweep started before the kept block committed");
+      @(negedge clk);
+      cm_valid = 1'b1;
+      cm_ptr   = p;
+      @(negedge clk);
+      cm_valid = 1'b0;
+    end
+    wait_cycles(3);
+    check(init_busy, "no sweep after the flush");
+    while (init_busy) @(negedge clk);
+    check(busy_count == SWEEP_CYCLES, $sformatf("flush sweep of %0d cycles", busy_count));
+    wait_cycles(4);
+    check(!pred_flush_busy, "flush still busy after the sweep");
+    check(alloc_cycle.size() > 0 && alloc_pc_log[0] == F_PC, "fetch did not restart at the target");
+    clear_logs();
+    restart(W_PC, at);
+    wait_cycles(10);
+    check(alloc_cycle.size() > 0 && !alloc_taken_log[0], "micro-BTB not cleared");
+    check(rd_cycle.size() == 1, "BTB not cleared");
+    report(kept ? "pred_flush_kept" : "pred_flush", start_errors);
+  endtask
+
+  initial begin
+    errors = 0;
+    idle_inputs();
+    t_reset_sweep();
+    t_sequential();
+    t_override("override_timing");
+    t_loop();
+    t_backend_timing();
+    t_early();
+    t_bad_target();
+    t_ftq_full();
+    t_pred_flush(1'b0);
+    t_override("override_after_flush");
+    t_pred_flush(1'b1);
+    if (errors == 0) begin
+      $display("PASS tb_bpu");
+      $finish(0);
+    end else begin
+      $display("FAIL tb_bpu (%0d errors)", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
