@@ -1,0 +1,332 @@
+`include "hf_defs.vh"
+
+module hf_ftq_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic alloc_valid,
+    input logic alloc_ready,
+    input logic [`HF_FTQ_PTR_W-1:0] alloc_ptr,
+    input logic [`HF_VA_W-1:0] alloc_start_pc,
+    input logic [`HF_OFF_W-1:0] alloc_end,
+    input logic alloc_taken,
+    input logic [`HF_VA_W-1:0] alloc_target,
+    input logic f2_valid,
+    input logic [`HF_FTQ_PTR_W-1:0] f2_ptr,
+    input logic [`HF_OFF_W-1:0] f2_end,
+    input logic f2_taken,
+    input logic [`HF_VA_W-1:0] f2_target,
+    input logic [`HF_CFI_W-1:0] f2_cfi,
+    input logic [1:0] f2_hcnt,
+    input logic [1:0] f2_hbits,
+    input logic [`HF_BPU_META_W-1:0] f2_meta,
+    input logic rd_valid,
+    input logic rd_all,
+    input logic rd_keep,
+    input logic [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input logic [`HF_OFF_W-1:0] rd_end,
+    input logic rd_taken,
+    input logic [`HF_VA_W-1:0] rd_target,
+    input logic [`HF_CFI_W-1:0] rd_cfi,
+    input logic [1:0] rd_hcnt,
+    input logic [1:0] rd_hbits,
+    input logic rd_mispred,
+    input logic fq_valid,
+    input logic fq_ready,
+    input logic [`HF_FTQ_PTR_W-1:0] fq_ptr,
+    input logic [`HF_VA_W-1:0] fq_start_pc,
+    input logic be_commit_valid,
+    input logic [`HF_FTQ_PTR_W-1:0] be_commit_ptr,
+    input logic cm_valid,
+    input logic [`HF_FTQ_PTR_W-1:0] cm_ptr,
+    input logic [1:0] cm_hcnt,
+    input logic [1:0] cm_hbits,
+    input logic cm_taken,
+    input logic [`HF_CFI_W-1:0] cm_cfi,
+    input logic [`HF_VA_W-1:0] cm_exit_pc,
+    input logic cm_mispred,
+    input logic tr_valid,
+    input logic tr_ready,
+    input logic [`HF_FTQ_PTR_W-1:0] tr_ptr,
+    input logic [`HF_VA_W-1:0] tr_start_pc,
+    input logic [`HF_OFF_W-1:0] tr_end,
+    input logic tr_taken,
+    input logic [`HF_VA_W-1:0] tr_target,
+    input logic [`HF_CFI_W-1:0] tr_cfi,
+    input logic tr_mispred,
+    input logic [`HF_BPU_META_W-1:0] tr_meta,
+    input logic pred_flush
+);
+
+  localparam int DEPTH = `HF_FTQ_DEPTH;
+  localparam int IDX_W = `HF_FTQ_IDX_W;
+  localparam int PTR_W = `HF_FTQ_PTR_W;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  typedef struct {
+    longint seq;
+    logic [`HF_VA_W-1:0] start_pc;
+    logic [`HF_OFF_W-1:0] end_off;
+    logic taken;
+    logic [`HF_VA_W-1:0] target;
+    logic [`HF_CFI_W-1:0] cfi;
+    logic [1:0] hcnt;
+    logic [1:0] hbits;
+    logic mispred;
+    bit meta_written;
+    logic [`HF_BPU_META_W-1:0] meta;
+  } entry_t;
+
+  function automatic ptr_t ptr_inc(ptr_t p);
+    if (p[IDX_W-1:0] == IDX_W'(DEPTH - 1)) return {~p[PTR_W-1], {IDX_W{1'b0}}};
+    return {p[PTR_W-1], p[IDX_W-1:0] + 1'b1};
+  endfunction
+
+  function automatic bit younger(ptr_t a, ptr_t b);
+    if (a[PTR_W-1] != b[PTR_W-1]) return a[IDX_W-1:0] < b[IDX_W-1:0];
+    return a[IDX_W-1:0] > b[IDX_W-1:0];
+  endfunction
+
+  function automatic int occupancy(ptr_t head, ptr_t tail);
+    int h = int'(head[IDX_W-1:0]);
+    int t = int'(tail[IDX_W-1:0]);
+    if (head[PTR_W-1] == tail[PTR_W-1]) return h - t;
+    return h + DEPTH - t;
+  endfunction
+
+  // reference pointers, following the rewind rules of the contract
+  ptr_t ref_enq;
+  ptr_t ref_fetch;
+  ptr_t ref_commit;
+  ptr_t ref_train;
+  entry_t ref_entry[DEPTH];
+  longint seq_count;
+  longint last_fetch_seq;
+  longint last_commit_seq;
+  longint committed[$];
+
+  ptr_t commit_next;
+  ptr_t enq_now;
+  ptr_t fetch_now;
+  always_comb begin
+    commit_next = be_commit_valid ? ptr_inc(ref_commit) : ref_commit;
+    enq_now = ref_enq;
+    if (rd_valid) enq_now = rd_all ? commit_next : rd_keep ? ptr_inc(rd_ptr) : rd_ptr;
+    fetch_now = (rd_valid && younger(ref_fetch, enq_now)) ? enq_now : ref_fetch;
+  end
+
+  wire rd_write = rd_valid && !rd_all && rd_keep;
+  wire alloc_fire = alloc_valid && alloc_ready;
+  wire fetch_fire = fq_valid && fq_ready;
+  wire train_fire = tr_valid && tr_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_enq <= '0;
+      ref_fetch <= '0;
+      ref_commit <= '0;
+      ref_train <= '0;
+      seq_count = 0;
+      last_fetch_seq = 0;
+      last_commit_seq = 0;
+      committed.delete();
+    end else begin
+      automatic ptr_t enq_after = alloc_fire ? ptr_inc(enq_now) : enq_now;
+      automatic ptr_t fetch_after = fetch_fire ? ptr_inc(fetch_now) : fetch_now;
+      automatic ptr_t train_after = ref_train;
+      automatic int   cidx = int'(ref_commit[IDX_W-1:0]);
+
+      // allocation
+      assert (alloc_ready == (occupancy(ref_enq, ref_train) < DEPTH))
+      else
+        $error(
+            "ftq: alloc_ready %0d with %0d entries held", alloc_ready, occupancy(ref_enq, ref_train)
+        );
+      assert (alloc_ptr == enq_now)
+      else $error("ftq: alloc_ptr %h, expected %h", alloc_ptr, enq_now);
+
+      // fetch follows allocation order
+      if (fetch_fire) begin
+        automatic longint fseq;
+        assert (fq_ptr == fetch_now)
+        else $error("ftq: fetch of %h, expected %h", fq_ptr, fetch_now);
+        if (fetch_now == enq_now) begin
+          assert (alloc_fire)
+          else $error("ftq: bypass fetch without an allocation");
+          fseq = seq_count + 1;
+          assert (fq_start_pc == alloc_start_pc)
+          else $error("ftq: bypass start pc %h, expected %h", fq_start_pc, alloc_start_pc);
+        end else begin
+          fseq = ref_entry[fq_ptr[IDX_W-1:0]].seq;
+          assert (fq_start_pc == ref_entry[fq_ptr[IDX_W-1:0]].start_pc)
+          else
+            $error(
+                "ftq: fetch start pc %h, expected %h",
+                fq_start_pc,
+                ref_entry[fq_ptr[IDX_W-1:0]].start_pc
+            );
+        end
+        assert (fseq > last_fetch_seq)
+        else $error("ftq: block %0d fetched after block %0d", fseq, last_fetch_seq);
+        last_fetch_seq = fseq;
+      end else if (fq_valid) begin
+        assert (fq_ptr == fetch_now)
+        else $error("ftq: fetch head %h, expected %h", fq_ptr, fetch_now);
+      end
+
+      // commit in order, seeing a same-cycle rewrite
+      if (be_commit_valid) begin
+        automatic entry_t ce = ref_entry[cidx];
+        if (rd_write && rd_ptr == ref_commit) begin
+          ce.end_off = rd_end;
+          ce.taken = rd_taken;
+          ce.cfi = rd_cfi;
+          ce.hcnt = rd_hcnt;
+          ce.hbits = rd_hbits;
+          ce.mispred = ce.mispred | rd_mispred;
+        end
+        assert (be_commit_ptr == ref_commit && cm_valid && cm_ptr == ref_commit)
+        else
+          $error(
+              "ftq: commit of %h (cm %0d %h), expected %h",
+              be_commit_ptr,
+              cm_valid,
+              cm_ptr,
+              ref_commit
+          );
+        assert (ref_commit != ref_fetch && ce.seq > last_commit_seq && ce.seq <= last_fetch_seq)
+        else
+          $error(
+              "ftq: block %0d committed out of order (last commit %0d, last fetch %0d, commit %h fetch %h)",
+              ce.seq,
+              last_commit_seq,
+              last_fetch_seq,
+              ref_commit,
+              ref_fetch
+          );
+        assert (cm_hcnt == ce.hcnt && cm_hbits == ce.hbits && cm_taken == ce.taken &&
+                cm_cfi == ce.cfi && cm_mispred == ce.mispred &&
+                cm_exit_pc == {ce.start_pc[`HF_VA_W-1:`HF_WIN_OFF_W], ce.end_off, 1'b0})
+        else $error("ftq: commit fields of block %0d differ", ce.seq);
+        last_commit_seq = ce.seq;
+        committed.push_back(ce.seq);
+      end else begin
+        assert (!cm_valid)
+        else $error("ftq: cm_valid without a commit");
+      end
+
+      // training follows commit order and carries the f2 metadata
+      if (train_fire) begin
+        automatic int tidx = int'(tr_ptr[IDX_W-1:0]);
+        assert (!pred_flush && tr_ptr == ref_train && committed.size() > 0)
+        else $error("ftq: training of %h, expected %h", tr_ptr, ref_train);
+        if (committed.size() > 0) begin
+          automatic longint tseq = committed.pop_front();
+          assert (ref_entry[tidx].seq == tseq)
+          else $error("ftq: trained block %0d, expected %0d", ref_entry[tidx].seq, tseq);
+        end
+        assert (ref_entry[tidx].meta_written && tr_meta == ref_entry[tidx].meta)
+        else $error("ftq: training metadata of block %0d differs", ref_entry[tidx].seq);
+        assert (tr_start_pc == ref_entry[tidx].start_pc && tr_end == ref_entry[tidx].end_off &&
+                tr_taken == ref_entry[tidx].taken && tr_target == ref_entry[tidx].target &&
+                tr_cfi == ref_entry[tidx].cfi && tr_mispred == ref_entry[tidx].mispred)
+        else $error("ftq: training fields of block %0d differ", ref_entry[tidx].seq);
+        train_after = ptr_inc(ref_train);
+      end
+      if (pred_flush) begin
+        committed.delete();
+        train_after = commit_next;
+      end
+
+      // entry updates: allocation, then redirect, then f2
+      if (f2_valid) begin
+        automatic int fidx = int'(f2_ptr[IDX_W-1:0]);
+        ref_entry[fidx].meta_written = 1'b1;
+        ref_entry[fidx].meta = f2_meta;
+        if (!(rd_write && rd_ptr[IDX_W-1:0] == f2_ptr[IDX_W-1:0])) begin
+          ref_entry[fidx].end_off = f2_end;
+          ref_entry[fidx].taken = f2_taken;
+          ref_entry[fidx].target = f2_target;
+          ref_entry[fidx].cfi = f2_cfi;
+          ref_entry[fidx].hcnt = f2_hcnt;
+          ref_entry[fidx].hbits = f2_hbits;
+        end
+      end
+      if (rd_write) begin
+        automatic int ridx = int'(rd_ptr[IDX_W-1:0]);
+        ref_entry[ridx].end_off = rd_end;
+        ref_entry[ridx].taken = rd_taken;
+        ref_entry[ridx].target = rd_target;
+        ref_entry[ridx].cfi = rd_cfi;
+        ref_entry[ridx].hcnt = rd_hcnt;
+        ref_entry[ridx].hbits = rd_hbits;
+        ref_entry[ridx].mispred = ref_entry[ridx].mispred | rd_mispred;
+      end
+      if (alloc_fire) begin
+        automatic int aidx = int'(enq_now[IDX_W-1:0]);
+        seq_count++;
+        ref_entry[aidx].seq = seq_count;
+        ref_entry[aidx].start_pc = alloc_start_pc;
+        ref_entry[aidx].end_off = alloc_end;
+        ref_entry[aidx].taken = alloc_taken;
+        ref_entry[aidx].target = alloc_target;
+        ref_entry[aidx].cfi = `HF_CFI_NONE;
+        ref_entry[aidx].hcnt = 2'd0;
+        ref_entry[aidx].hbits = 2'd0;
+        ref_entry[aidx].mispred = 1'b0;
+        ref_entry[aidx].meta_written = 1'b0;
+      end
+
+      ref_enq <= enq_after;
+      ref_fetch <= fetch_after;
+      ref_commit <= commit_next;
+      ref_train <= train_after;
+    end
+  end
+
+  // pointer ranges
+  property ptr_in_range(logic valid, ptr_t ptr);
+    @(posedge clk) disable iff (!rst_n) valid |-> ptr[IDX_W-1:0] < IDX_W'(DEPTH);
+  endproperty
+
+  assert property (ptr_in_range(1'b1, alloc_ptr));
+  assert property (ptr_in_range(fq_valid, fq_ptr));
+  assert property (ptr_in_range(f2_valid, f2_ptr));
+  assert property (ptr_in_range(rd_valid && !rd_all, rd_ptr));
+  assert property (ptr_in_range(cm_valid, cm_ptr));
+  assert property (ptr_in_range(tr_valid, tr_ptr));
+
+  // queue order: train <= commit <= fetch <= enqueue
+  assert property (@(posedge clk) disable iff (!rst_n) !younger(
+      ref_train, ref_commit
+  ) && !younger(
+      ref_commit, ref_fetch
+  ) && !younger(
+      ref_fetch, ref_enq
+  ) && occupancy(
+      ref_enq, ref_train
+  ) <= DEPTH);
+
+  // training handshake holds until accepted, unless a predictor flush drops it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_valid && !tr_ready && !pred_flush |=> pred_flush || (tr_valid && $stable(
+      tr_ptr
+  ) && $stable(
+      tr_meta
+  ) && $stable(
+      tr_end
+  ) && $stable(
+      tr_target
+  )));
+
+  assert property (@(posedge clk) disable iff (!rst_n) pred_flush |-> !tr_valid);
+
+  // a committed block is never fetched again or discarded
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_all |-> younger(
+      rd_ptr, ref_commit
+  ) || (rd_ptr == ref_commit) && (rd_keep || !be_commit_valid))
+  else $error("ftq: redirect of %h names a committed block (commit %h)", rd_ptr, ref_commit);
+
+endmodule
+
+bind hf_ftq hf_ftq_checker u_ftq_checker (.*);

@@ -1,0 +1,286 @@
+`include "hf_defs.vh"
+
+module hf_ctl (
+    input wire clk,
+    input wire rst_n,
+    input wire s_apb_psel,
+    input wire s_apb_penable,
+    input wire s_apb_pwrite,
+    input wire [11:0] s_apb_paddr,
+    input wire [31:0] s_apb_pwdata,
+    output wire [31:0] s_apb_prdata,
+    output wire s_apb_pready,
+    output wire s_apb_pslverr,
+    input wire s_fence_valid,
+    output wire s_fence_ready,
+    input wire s_fence_kind,
+    input wire s_fence_addr_valid,
+    input wire [`HF_VA_W-1:0] s_fence_addr,
+    input wire s_fence_asid_valid,
+    input wire [`HF_ASID_W-1:0] s_fence_asid,
+    input wire be_rd_valid,
+    input wire context_switch,
+    output wire fence_hold,
+    output wire ic_inv_all,
+    output wire ic_nofill_all,
+    output wire tlb_flush_valid,
+    output wire tlb_flush_addr_valid,
+    output wire [`HF_VA_W-1:0] tlb_flush_addr,
+    output wire tlb_flush_asid_valid,
+    output wire [`HF_ASID_W-1:0] tlb_flush_asid,
+    output wire uc_inv_all,
+    output wire pred_flush_req,
+    input wire pred_flush_busy,
+    input wire init_busy,
+    output wire [31:0] cfg_ctrl,
+    // spare event positions are not counted
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`HF_EV_W-1:0] events_bpu,
+    input wire [`HF_EV_W-1:0] events_ftq,
+    input wire [`HF_EV_W-1:0] events_fetch,
+    input wire [`HF_EV_W-1:0] events_dec
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam ADDR_W = 12;
+  localparam DATA_W = 32;
+  localparam COUNTERS = 15;
+  localparam COUNT_W = 64;
+  localparam COUNT_IDX_W = 5;
+  localparam INC_W = 3;
+  localparam CTRL_W = 4;
+  localparam VA_W = `HF_VA_W;
+  localparam ASID_W = `HF_ASID_W;
+
+  // register map
+  localparam [ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam [ADDR_W-1:0] ADDR_CONFIG = 12'h004;
+  localparam [ADDR_W-1:0] ADDR_CTRL = 12'h008;
+  localparam [ADDR_W-1:0] ADDR_CMD = 12'h00C;
+  localparam [ADDR_W-1:0] ADDR_STATUS = 12'h010;
+  localparam [3:0] COUNT_PAGE = 4'h1;
+
+  localparam CMD_PRED_FLUSH = 0;
+  localparam CMD_CLEAR_COUNTERS = 1;
+  localparam [DATA_W-1:0] CTRL_RESET = `HF_CTRL_RESET;
+
+  // identification and build constants
+  localparam [DATA_W-1:0] ID_VALUE = 32'h4846_0001;
+  localparam [3:0] CONFIG_DEC_W = `HF_DEC_W;
+  localparam [7:0] CONFIG_FETCH_BYTES = `HF_WIN_BYTES;
+  localparam [3:0] CONFIG_IC_WAYS = `HF_IC_WAYS;
+  localparam integer IC_KIB = (`HF_IC_WAYS * `HF_IC_SETS * `HF_IC_LINE_BYTES) / 1024;
+  localparam [7:0] CONFIG_IC_KIB = IC_KIB[7:0];
+  localparam CONFIG_UOP_CACHE = 1'b1;
+  localparam [DATA_W-1:0] CONFIG_VALUE = {
+    7'd0, CONFIG_UOP_CACHE, CONFIG_IC_KIB, CONFIG_IC_WAYS, CONFIG_FETCH_BYTES, CONFIG_DEC_W
+  };
+
+  // fence sequencer states, one-hot
+  localparam FENCE_STATES = 4;
+  localparam FENCE_IDLE = 0;
+  localparam FENCE_HOLD = 1;
+  localparam FENCE_INVAL = 2;
+  localparam FENCE_DONE = 3;
+  localparam [FENCE_STATES-1:0] FENCE_IDLE_ONEHOT = 4'b0001;
+
+  integer n;
+
+  // apb decode
+  wire apb_access = rst_n & s_apb_psel & s_apb_penable;
+  wire apb_write = apb_access & s_apb_pwrite;
+  wire apb_read = apb_access & ~s_apb_pwrite;
+  wire [COUNT_IDX_W-1:0] count_index = s_apb_paddr[7:3];
+  wire count_hit = (s_apb_paddr[11:8] == COUNT_PAGE) && (count_index < COUNTERS) &&
+      (s_apb_paddr[1:0] == 2'b00);
+
+  reg [CTRL_W-1:0] ctrl_reg;
+  reg [COUNT_W-1:0] count_reg[0:COUNTERS-1];
+  reg pred_flush_req_reg;
+  reg [FENCE_STATES-1:0] fence_state_reg;
+  reg [FENCE_STATES-1:0] fence_state_next;
+  reg fence_hold_reg;
+  reg fence_hold_next;
+  reg fence_redirect_reg;
+  reg fence_kind_reg;
+  reg fence_addr_valid_reg;
+  reg [VA_W-1:0] fence_addr_reg;
+  reg fence_asid_valid_reg;
+  reg [ASID_W-1:0] fence_asid_reg;
+
+  wire fence_busy = ~fence_state_reg[FENCE_IDLE];
+  wire [DATA_W-1:0] status_value = {
+    30'd0, fence_busy, init_busy | pred_flush_busy | pred_flush_req_reg
+  };
+  wire [3:0] count_slot = count_index[3:0];
+
+  reg [DATA_W-1:0] read_data;
+  reg read_error;
+  reg write_error;
+  reg ctrl_write;
+  reg cmd_write;
+
+  always @(*) begin
+    read_data   = {DATA_W{1'b0}};
+    read_error  = 1'b0;
+    write_error = 1'b1;
+    ctrl_write  = 1'b0;
+    cmd_write   = 1'b0;
+    case (s_apb_paddr)
+      ADDR_ID: read_data = ID_VALUE;
+      ADDR_CONFIG: read_data = CONFIG_VALUE;
+      ADDR_CTRL: begin
+        read_data   = {{(DATA_W - CTRL_W) {1'b0}}, ctrl_reg};
+        write_error = 1'b0;
+        ctrl_write  = 1'b1;
+      end
+      ADDR_CMD: begin
+        write_error = 1'b0;
+        cmd_write   = 1'b1;
+      end
+      ADDR_STATUS: read_data = status_value;
+      default: begin
+        if (count_hit) begin
+          read_data = s_apb_paddr[2] ? count_reg[count_slot][COUNT_W-1:DATA_W] :
+              count_reg[count_slot][DATA_W-1:0];
+        end else begin
+          read_error = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  assign s_apb_pready  = rst_n;
+  assign s_apb_prdata  = apb_read ? read_data : {DATA_W{1'b0}};
+  assign s_apb_pslverr = apb_write ? write_error : (apb_read & read_error);
+
+  wire ctrl_we = apb_write & ctrl_write;
+  wire cmd_we = apb_write & cmd_write;
+  wire counters_clear = cmd_we & s_apb_pwdata[CMD_CLEAR_COUNTERS];
+
+  // control register and flush request
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_reg <= CTRL_RESET[CTRL_W-1:0];
+      pred_flush_req_reg <= 1'b0;
+    end else begin
+      if (ctrl_we) begin
+        ctrl_reg <= s_apb_pwdata[CTRL_W-1:0];
+      end
+      pred_flush_req_reg <= (cmd_we & s_apb_pwdata[CMD_PRED_FLUSH]) |
+          (context_switch & ctrl_reg[`HF_CTRL_CTXFLUSH_EN]);
+    end
+  end
+
+  assign cfg_ctrl = {{(DATA_W - CTRL_W) {1'b0}}, ctrl_reg};
+  assign pred_flush_req = pred_flush_req_reg;
+
+  // event counters
+  wire [INC_W-1:0] count_inc[0:COUNTERS-1];
+
+  assign count_inc[0]  = {2'd0, events_ftq[`HF_EVQ_COMMIT]};
+  assign count_inc[1]  = {2'd0, events_ftq[`HF_EVQ_COND0]} + {2'd0, events_ftq[`HF_EVQ_COND1]};
+  assign count_inc[2]  = {2'd0, events_bpu[`HF_EVB_BR_MISS]};
+  assign count_inc[3]  = {2'd0, events_bpu[`HF_EVB_RET_MISS]};
+  assign count_inc[4]  = {2'd0, events_bpu[`HF_EVB_IND_MISS]};
+  assign count_inc[5]  = {2'd0, events_bpu[`HF_EVB_BTB_MISS]};
+  assign count_inc[6]  = {2'd0, events_bpu[`HF_EVB_OVERRIDE]};
+  assign count_inc[7]  = {2'd0, events_bpu[`HF_EVB_EARLY]};
+  assign count_inc[8]  = {2'd0, events_fetch[`HF_EVF_BLOCK]};
+  assign count_inc[9]  = {2'd0, events_fetch[`HF_EVF_IC_ACCESS]};
+  assign count_inc[10] = {2'd0, events_fetch[`HF_EVF_IC_MISS]};
+  assign count_inc[11] = {events_fetch[`HF_EVF_WAY4], 1'b0, events_fetch[`HF_EVF_WAY1]};
+  assign count_inc[12] = {2'd0, events_fetch[`HF_EVF_TLB_MISS]};
+  assign count_inc[13] = {2'd0, events_fetch[`HF_EVF_WAY_REPLAY]};
+  assign count_inc[14] = {2'd0, events_dec[`HF_EVD_UC_HIT]};
+
+  // the clear command wins over an event in the same cycle
+  always @(posedge clk) begin
+    for (n = 0; n < COUNTERS; n = n + 1) begin
+      if (!rst_n || counters_clear) begin
+        count_reg[n] <= {COUNT_W{1'b0}};
+      end else begin
+        count_reg[n] <= count_reg[n] + {{(COUNT_W - INC_W) {1'b0}}, count_inc[n]};
+      end
+    end
+  end
+
+  // fence sequencing
+  wire fence_accept = fence_state_reg[FENCE_IDLE] & s_fence_valid;
+  wire redirect_seen = be_rd_valid | fence_redirect_reg;
+
+  always @(*) begin
+    fence_state_next = fence_state_reg;
+    fence_hold_next  = fence_hold_reg;
+    case (1'b1)
+      fence_state_reg[FENCE_HOLD]: begin
+        fence_state_next = 4'b0100;
+        fence_hold_next  = 1'b1;
+      end
+      fence_state_reg[FENCE_INVAL]: begin
+        fence_state_next = 4'b1000;
+        fence_hold_next  = 1'b1;
+      end
+      // a redirect seen during the sequence releases the hold only once the fence is done
+      fence_state_reg[FENCE_DONE]: begin
+        fence_state_next = FENCE_IDLE_ONEHOT;
+        fence_hold_next  = ~redirect_seen;
+      end
+      default: begin
+        if (fence_accept) begin
+          fence_state_next = 4'b0010;
+          fence_hold_next  = 1'b1;
+        end else begin
+          fence_state_next = FENCE_IDLE_ONEHOT;
+          fence_hold_next  = fence_hold_reg & ~be_rd_valid;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fence_state_reg <= FENCE_IDLE_ONEHOT;
+      fence_hold_reg <= 1'b0;
+      fence_redirect_reg <= 1'b0;
+    end else begin
+      fence_state_reg <= fence_state_next;
+      fence_hold_reg <= fence_hold_next;
+      fence_redirect_reg <= fence_busy & ~fence_state_reg[FENCE_DONE] & redirect_seen;
+    end
+  end
+
+  // request fields held for the invalidate cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fence_kind_reg <= `HF_FENCE_I;
+      fence_addr_valid_reg <= 1'b0;
+      fence_asid_valid_reg <= 1'b0;
+    end else if (fence_accept) begin
+      fence_kind_reg <= s_fence_kind;
+      fence_addr_valid_reg <= s_fence_addr_valid;
+      fence_asid_valid_reg <= s_fence_asid_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fence_accept) begin
+      fence_addr_reg <= s_fence_addr;
+      fence_asid_reg <= s_fence_asid;
+    end
+  end
+
+  wire fence_inval = fence_state_reg[FENCE_INVAL];
+
+  assign fence_hold = fence_hold_reg;
+  assign ic_inv_all = fence_inval & (fence_kind_reg == `HF_FENCE_I);
+  assign ic_nofill_all = fence_inval & (fence_kind_reg == `HF_FENCE_I);
+  assign uc_inv_all = fence_inval;
+  assign tlb_flush_valid = fence_inval & (fence_kind_reg == `HF_FENCE_VMA);
+  assign tlb_flush_addr_valid = fence_addr_valid_reg;
+  assign tlb_flush_addr = fence_addr_reg;
+  assign tlb_flush_asid_valid = fence_asid_valid_reg;
+  assign tlb_flush_asid = fence_asid_reg;
+  assign s_fence_ready = rst_n & fence_state_reg[FENCE_DONE];
+
+endmodule

@@ -1,0 +1,59 @@
+#ifndef HF_IFU_REGS_H
+#define HF_IFU_REGS_H
+
+/* offsets from the APB base of the instruction-fetch unit */
+#define HF_IFU_ID 0x000u
+#define HF_IFU_CONFIG 0x004u
+#define HF_IFU_CTRL 0x008u
+#define HF_IFU_CMD 0x00Cu
+#define HF_IFU_STATUS 0x010u
+#define HF_IFU_CNT_LO(n) (0x100u + 8u * (n))
+#define HF_IFU_CNT_HI(n) (0x104u + 8u * (n))
+
+#define HF_IFU_ID_VALUE 0x48460001u
+
+/* CONFIG, read only */
+#define HF_IFU_CONFIG_DEC_WIDTH_SHIFT 0
+#define HF_IFU_CONFIG_DEC_WIDTH_MASK 0x0000000Fu
+#define HF_IFU_CONFIG_FETCH_BYTES_SHIFT 4
+#define HF_IFU_CONFIG_FETCH_BYTES_MASK 0x00000FF0u
+#define HF_IFU_CONFIG_IC_WAYS_SHIFT 12
+#define HF_IFU_CONFIG_IC_WAYS_MASK 0x0000F000u
+#define HF_IFU_CONFIG_IC_KIB_SHIFT 16
+#define HF_IFU_CONFIG_IC_KIB_MASK 0x00FF0000u
+#define HF_IFU_CONFIG_UOP_CACHE (1u << 24)
+
+/* CTRL, read and write */
+#define HF_IFU_CTRL_UC_EN (1u << 0)
+#define HF_IFU_CTRL_WAYPRED_EN (1u << 1)
+#define HF_IFU_CTRL_PREFETCH_EN (1u << 2)
+#define HF_IFU_CTRL_CTXFLUSH_EN (1u << 3)
+#define HF_IFU_CTRL_RESET 0x00000007u
+
+/* CMD, write only */
+#define HF_IFU_CMD_PRED_FLUSH (1u << 0)
+#define HF_IFU_CMD_CLEAR_COUNTERS (1u << 1)
+
+/* STATUS, read only */
+#define HF_IFU_STATUS_PRED_BUSY (1u << 0)
+#define HF_IFU_STATUS_FENCE_BUSY (1u << 1)
+
+/* event counters */
+#define HF_IFU_CNT_COMMIT_BLOCKS 0u
+#define HF_IFU_CNT_COMMIT_COND 1u
+#define HF_IFU_CNT_MISS_COND 2u
+#define HF_IFU_CNT_MISS_RET 3u
+#define HF_IFU_CNT_MISS_INDIRECT 4u
+#define HF_IFU_CNT_BTB_MISS 5u
+#define HF_IFU_CNT_OVERRIDE 6u
+#define HF_IFU_CNT_EARLY_REDIRECT 7u
+#define HF_IFU_CNT_FETCH_BLOCKS 8u
+#define HF_IFU_CNT_IC_ACCESS 9u
+#define HF_IFU_CNT_IC_MISS 10u
+#define HF_IFU_CNT_IC_WAY_READS 11u
+#define HF_IFU_CNT_ITLB_MISS 12u
+#define HF_IFU_CNT_WAY_REPLAY 13u
+#define HF_IFU_CNT_UC_BLOCKS 14u
+#define HF_IFU_COUNTERS 15u
+
+#endif
