@@ -1,0 +1,305 @@
+Fetch units
+===========
+
+The fetch pipeline ``hf_fetch`` instantiates the instruction TLB
+``hf_itlb`` and the instruction cache ``hf_icache``. This section gives the
+behaviour of the two inner units as seen at their ports, so that they can be
+tested on their own, and then the fetch pipeline that drives them. All ports
+are synchronous to ``clk``. Reset (``rst_n`` low) is synchronous and clears
+every valid bit and every busy flag.
+
+hf_itlb
+-------
+
+The ITLB holds 48 translations in flops, fully associative. A lookup is
+combinational: it answers in the cycle of the request from the entries as
+they stand at the start of that cycle. A miss under translation starts a
+page-table walk, and the walked leaf is written into an entry so that a
+later lookup hits.
+
+Ports
+~~~~~
+
+====================  ===  =====  ==========================================================
+Port                  Dir  Width  Description
+====================  ===  =====  ==========================================================
+clk                   in   1      Clock
+rst_n                 in   1      Synchronous reset, active low
+priv                  in   2      Privilege of fetch (0 U, 1 S, 3 M)
+satp                  in   64     MODE[63:60], ASID[59:44]; PPN is not used
+lk_valid              in   1      A lookup of ``lk_va`` that may start a walk
+lk_va                 in   48     Virtual fetch address
+lk_hit                out  1      The answer is final: ``lk_ppn`` or a fault
+lk_fault              out  1      The fetch faults (valid with ``lk_hit``)
+lk_cause              out  4      1 access fault, 12 page fault
+lk_ppn                out  32     PA[43:12] (valid with ``lk_hit`` and not ``lk_fault``)
+lk_wait               out  1      Miss; walk ``lk_walk_id`` will answer for this page
+lk_walk_id            out  1      Walk to wait for
+wk_done               out  1      A walk response arrived (stale ones included)
+wk_done_id            out  1      Its tag
+wk_done_fault         out  1      The walk failed; the waiting fetch faults
+wk_done_cause         out  4      1 access fault, 12 page fault
+flush_valid           in   1      ``sfence.vma`` pulse
+flush_addr_valid      in   1      Invalidate by address
+flush_addr            in   48     Virtual address of rs1
+flush_asid_valid      in   1      Invalidate by ASID
+flush_asid            in   16     ASID of rs2
+m_ptw_req_*           out         Walker request, as in the interface specification
+s_ptw_rsp_*           in          Walker response, as in the interface specification
+ev_miss               out  1      A walk was started this cycle
+====================  ===  =====  ==========================================================
+
+The outputs ``lk_*`` are combinational functions of ``lk_va``, ``priv``,
+``satp`` and the state, and do not depend on ``lk_valid``. A lookup with
+``lk_hit``, ``lk_wait`` and the retry case below all low is a retry: the
+caller looks up again later.
+
+Lookup
+~~~~~~
+
+Translation is active when ``priv`` is not M and ``satp`` MODE is 8 (Sv39)
+or 9 (Sv48). Other MODE values are treated as Bare.
+
+=====================================================  ======================================
+Condition (first match)                                Answer
+=====================================================  ======================================
+No translation, ``lk_va[47:44]`` not zero               hit, fault, cause 1
+No translation                                          hit, ``lk_ppn = lk_va[43:12]``
+Sv39 and ``lk_va[47:38]`` not all equal                 hit, fault, cause 12
+An entry matches                                        hit; fault with cause 12 if the entry's
+                                                        X is 0, or ``priv`` is U and U is 0, or
+                                                        ``priv`` is S and U is 1
+A walk in flight, not stale, covers the page and its    ``lk_wait``, ``lk_walk_id`` = its tag
+response is not arriving this cycle
+A walk in flight covers the page and its response is    retry
+arriving this cycle
+A walk can be started this cycle (below)                ``lk_wait``, ``lk_walk_id`` = the new tag
+Otherwise                                               retry
+=====================================================  ======================================
+
+An entry matches when it is valid, its Sv48 flag equals the current mode, its
+global bit is set or its ASID equals ``satp`` ASID, and its virtual page
+number equals ``lk_va[47:12]`` in the bits above its page size (level 0
+compares bits 47:12, level 1 bits 47:21, level 2 bits 47:30, level 3 bits
+47:39). A walk covers a page when its virtual page number equals
+``lk_va[47:12]`` in all 36 bits. The physical page is PTE PPN bits 31:0 with
+the bits below the page size taken from ``lk_va``; PTE PPN bits 43:32 and the
+low PPN bits of a superpage are ignored.
+
+Walks
+~~~~~
+
+There are two walk tags, 0 and 1, each busy from the cycle after its start
+until its response. A walk is started when ``lk_valid`` is high, translation
+is active, the address is canonical, no entry matches, no busy tag covers
+the page and a tag is free. The lowest free tag is used. Its request, with
+``m_ptw_req_id`` and ``m_ptw_req_vpn = lk_va[47:12]``, is presented from the
+next cycle when the port is idle or its request is accepted in the start
+cycle, else as soon as that request is accepted. Requests are presented in
+the order the walks started, and ``m_ptw_req_valid`` stays high with a
+stable payload until ``m_ptw_req_ready``. ``m_ptw_req_valid`` is low while
+``rst_n`` is low.
+
+Every response frees its tag and raises ``wk_done`` in the same cycle. A
+response of a stale walk (see sfence.vma) writes nothing and has
+``wk_done_fault`` low. Otherwise status 1 gives ``wk_done_fault`` with cause
+12, status 2 with cause 1, and status 0 writes the leaf into an entry with
+``wk_done_fault`` low; the entry is visible to lookups from the next cycle.
+The written entry takes the ASID and mode of ``satp`` and G, X and U from
+the PTE. A leaf whose X or U bits fail the check is still written, so the
+next lookup hits with a page fault.
+
+The entry written is the first of:
+
+#. the lowest-numbered valid entry that matches the walked address (so no two
+   entries ever match one address),
+#. the lowest-numbered invalid entry,
+#. the entry named by a round-robin pointer, which then advances by one and
+   wraps from 47 to 0.
+
+sfence.vma
+~~~~~~~~~~
+
+``flush_valid`` acts at the end of its cycle. Every walk then in flight, and
+one started in the same cycle, is marked stale. Entries are invalidated as
+follows. An entry covers the flush address when its page, at its own size,
+contains ``flush_addr``.
+
+===========  ===========  ===============================================
+addr_valid   asid_valid   Entries invalidated
+===========  ===========  ===============================================
+0            0            All
+1            0            Those covering ``flush_addr``, global included
+0            1            Those with ASID ``flush_asid`` and G clear
+1            1            Those covering ``flush_addr`` with ASID
+                          ``flush_asid`` and G clear
+===========  ===========  ===============================================
+
+A fill from a response in the same cycle as ``flush_valid`` is dropped
+because that walk is stale.
+
+hf_icache
+---------
+
+The cache holds 64 KiB in 4 ways of 256 sets with 64-byte lines. The set
+index is ``VA[13:6]``, so bits 13:12 come from the virtual address, and the
+tag is ``PA[43:12]``. Each way has one 256 x 32-bit tag array and two
+256 x 256-bit data arrays, one per half line, all single-port
+(``hf_ram_sp``). Valid bits are flops. A read takes one cycle and its result
+is compared in the next.
+
+Ports
+~~~~~
+
+==================  ===  =====  ==============================================================
+Port                Dir  Width  Description
+==================  ===  =====  ==============================================================
+clk                 in   1      Clock
+rst_n               in   1      Synchronous reset, active low
+rd_valid            in   1      Read the four tags and the data of ``rd_ways``
+rd_ready            out  1      Low in a cycle that installs a line; no read then
+rd_set              in   8      ``VA[13:6]``
+rd_half             in   1      ``VA[5]``: which 32-byte half of the line
+rd_ways             in   4      Data ways to read (one or all four)
+cmp_valid           in   1      The previous read belongs to a live fetch; a miss allocates
+cmp_tag             in   32     ``PA[43:12]`` of the previous read
+cmp_hit             out  1      A valid way holds the line
+cmp_way             out  2      The hit way
+cmp_way_read        out  1      The hit way was among ``rd_ways``
+cmp_data            out  256    The half line from the hit way (with ``cmp_way_read``)
+cmp_wait            out  1      Miss; the block waits for buffer ``cmp_id``
+cmp_id              out  3      Miss buffer (also the ARID)
+cmp_alloc           out  1      This miss allocated a new buffer
+fl_valid            out  1      Buffer ``fl_id`` completed and is freed
+fl_id               out  3      The buffer
+fl_install          out  1      The line was installed in way ``fl_way``
+fl_way              out  2      Way written
+fl_error            out  1      A beat had SLVERR or DECERR; nothing installed
+inv_all             in   1      ``fence.i``: invalidate every line
+nofill_all          in   1      ``fence.i``: mark every busy buffer no-fill
+m_axi_ar*           out         Read address channel
+m_axi_r*                        Read data channel
+==================  ===  =====  ==============================================================
+
+Read and compare
+~~~~~~~~~~~~~~~~
+
+A read is performed in a cycle with ``rd_valid`` and ``rd_ready`` high.
+Every other cycle leaves the arrays idle, and the ``cmp_*`` outputs then
+keep referring to the last read. In the cycle after a read, ``cmp_hit`` is
+set when a way whose valid bit is set in that cycle holds ``cmp_tag``. A
+read in the cycle of ``inv_all`` or later sees no line. A line installed in a
+cycle is seen by reads of the following cycles. ``cmp_data`` holds parcel
+``i`` of the half line at bits ``[16i+15:16i]``.
+
+Miss buffers
+~~~~~~~~~~~~
+
+In a compare cycle with ``cmp_valid`` high and ``cmp_hit`` low, the eight
+buffers are searched for the line ``{cmp_tag, set}``. The set is part of the
+key because a line can be cached under two virtual colours. The outcome is
+the first that applies:
+
+================================================  ==========================================
+Condition                                         Outcome
+================================================  ==========================================
+A busy buffer that is not no-fill holds the       Merge: ``cmp_wait``, ``cmp_id`` = that buffer
+line and does not complete in this cycle
+Such a buffer completes in this cycle             Retry: all outputs low
+A buffer is free                                  Allocate the lowest free buffer:
+                                                  ``cmp_wait``, ``cmp_alloc``, ``cmp_id``
+Otherwise                                         Retry
+================================================  ==========================================
+
+A no-fill buffer never matches, so a later miss to its line allocates a
+fresh buffer. A buffer is busy from its allocation to the end of its
+``fl_valid`` cycle.
+
+Refill
+~~~~~~
+
+Every allocated buffer issues one read burst with ``ARID`` equal to its
+index, ``ARADDR = {cmp_tag, set[5:0], 6'b0}``, ``ARLEN`` 3, ``ARSIZE`` 4,
+``ARBURST`` 1, ``ARCACHE`` 4'b0010 and ``ARPROT`` 3'b100. ``ARVALID`` is held
+with a stable payload until ``ARREADY``. Bursts are issued in order of
+allocation; one allocated while the address channel is idle is presented in
+the next cycle. ``ARVALID`` is low while ``rst_n`` is low and ``RREADY``
+equals ``rst_n``.
+
+R beats are accepted in any interleaving of IDs and counted per buffer; beat
+``k`` holds bytes ``16k`` to ``16k+15`` of the line. One cycle after the
+fourth beat of a buffer, ``fl_valid`` pulses for it. In that cycle, if no
+beat had an error and the buffer is not no-fill, the line is written into
+the set it was allocated for, its valid bit is set, ``fl_install`` is high
+and ``rd_ready`` is low. With an error, ``fl_error`` is high and nothing is
+written. A no-fill buffer completes with ``fl_install`` and ``fl_error``
+low.
+
+The way written is the lowest-numbered invalid way of the set, else the way
+named by a 2-bit round-robin pointer, which advances by one on every install
+that found no invalid way.
+
+fence.i
+~~~~~~~
+
+``inv_all`` clears every valid bit at the end of its cycle; an install in
+the same cycle sets no valid bit. ``nofill_all`` marks no-fill every buffer
+that is busy in its cycle and a buffer allocated in that cycle. A no-fill
+buffer keeps accepting its beats and completes as above.
+
+Fetch pipeline
+--------------
+
+``hf_fetch`` takes blocks from the FTQ head and delivers one 32-byte window
+per block to predecode, in FTQ order. A micro-op cache hit would bypass the
+icache read in IF1 and IF2; the micro-op cache is not part of build P yet.
+
+========  ====================================================================
+Stage     Work
+========  ====================================================================
+IF0       Dequeue the FTQ head into the fetch buffer, or pick a buffered
+          block for replay; choose the predicted way
+IF1       ITLB lookup, icache tag and data read (one data way when a way is
+          known or predicted and way prediction is enabled, else four)
+IF2       Physical tag compare, miss handling, delivery into the output queue
+========  ====================================================================
+
+Every dequeued block is held in a four-entry fetch buffer until it is
+delivered, so a block that misses, waits for a walk or reads the wrong way
+can be replayed without asking the FTQ again. Blocks are delivered strictly
+from the head of the buffer. A block that is not at the head when it reaches
+IF2 only records its outcome (a probe), which lets a miss of a younger block
+start its refill, or merge, while an older block waits. A block waiting for a
+walk or a refill is woken by ``wk_done`` or ``fl_valid`` and then issued
+again from the head. When IF2 finds the line in a way that was not read, the
+block goes straight back to IF1 with that way, which costs one cycle.
+
+The predicted way is the FTQ's way when it gives one. Otherwise, for a block
+that follows the previous block sequentially, it is that block's way when
+both lie in one line, and the next-line way table's entry for the previous
+block's set and way when the block starts a new line. The table holds a
+valid bit and a way for each of the 1,024 lines. It is read in the block's
+IF0 from flops that hold the set and predicted way of the previously
+dequeued block, and it is written when IF2 delivers a block that starts the
+line after the one delivered before it.
+
+Delivered blocks wait in a four-entry output queue for ``fp_ready``. Issue
+into IF1 is allowed only while the queue and the two stages cannot overflow
+it, so IF2 never stalls. A redirect removes the discarded blocks from every
+stage, the fetch buffer and the output queue in its own cycle, and
+``fence_hold`` empties all of them.
+
+Events
+~~~~~~
+
+=================  ==========================================================
+Event              Raised
+=================  ==========================================================
+HF_EVF_BLOCK       A block is dequeued from the FTQ
+HF_EVF_IC_ACCESS   An icache read is performed (replays included)
+HF_EVF_IC_MISS     A miss buffer is allocated
+HF_EVF_WAY1        An icache read of one data way
+HF_EVF_WAY4        An icache read of four data ways
+HF_EVF_TLB_MISS    A walk is started
+HF_EVF_WAY_REPLAY  IF2 found the line in a way that was not read
+=================  ==========================================================

@@ -1,0 +1,40 @@
+bind hf_icache hf_icache_checker u_icache_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rd_ready(rd_ready),
+    .cmp_wait(cmp_wait),
+    .cmp_alloc(cmp_alloc),
+    .cmp_id(cmp_id),
+    .fl_valid(fl_valid),
+    .fl_install(fl_install),
+    .fl_error(fl_error),
+    .busy_reg(busy_reg),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_arsize(m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot(m_axi_arprot),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_rid(m_axi_rid),
+    .m_axi_rlast(m_axi_rlast)
+);
+
+bind hf_itlb hf_itlb_checker u_itlb_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lk_match(lk_match),
+    .lk_hit(lk_hit),
+    .lk_wait(lk_wait),
+    .walk_busy_reg(walk_busy_reg),
+    .m_ptw_req_valid(m_ptw_req_valid),
+    .m_ptw_req_ready(m_ptw_req_ready),
+    .m_ptw_req_id(m_ptw_req_id),
+    .m_ptw_req_vpn(m_ptw_req_vpn),
+    .s_ptw_rsp_valid(s_ptw_rsp_valid),
+    .s_ptw_rsp_id(s_ptw_rsp_id)
+);

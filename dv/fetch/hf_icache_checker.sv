@@ -1,0 +1,87 @@
+`include "hf_defs.vh"
+
+module hf_icache_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire rd_ready,
+    input wire cmp_wait,
+    input wire cmp_alloc,
+    input wire [`HF_AXI_ID_W-1:0] cmp_id,
+    input wire fl_valid,
+    input wire fl_install,
+    input wire fl_error,
+    input wire [`HF_IC_MSHR-1:0] busy_reg,
+    input wire m_axi_arvalid,
+    input wire m_axi_arready,
+    input wire [`HF_AXI_ID_W-1:0] m_axi_arid,
+    input wire [`HF_PA_W-1:0] m_axi_araddr,
+    input wire [7:0] m_axi_arlen,
+    input wire [2:0] m_axi_arsize,
+    input wire [1:0] m_axi_arburst,
+    input wire [3:0] m_axi_arcache,
+    input wire [2:0] m_axi_arprot,
+    input wire m_axi_rvalid,
+    input wire m_axi_rready,
+    input wire [`HF_AXI_ID_W-1:0] m_axi_rid,
+    input wire m_axi_rlast
+);
+
+  localparam IDS = 1 << `HF_AXI_ID_W;
+
+  // outstanding bursts and beat counts seen on the bus
+  reg [IDS-1:0] outstanding;
+  reg [2:0] beats[0:IDS-1];
+  integer i;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      for (i = 0; i < IDS; i = i + 1) beats[i] <= 3'd0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) outstanding[m_axi_arid] <= 1'b1;
+      if (m_axi_rvalid && m_axi_rready) begin
+        beats[m_axi_rid] <= m_axi_rlast ? 3'd0 : beats[m_axi_rid] + 3'd1;
+        if (m_axi_rlast) outstanding[m_axi_rid] <= 1'b0;
+      end
+    end
+  end
+
+  // address channel
+  a_ar_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid);
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ));
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arlen == 8'd3 && m_axi_arsize == 3'd4 && m_axi_arburst == 2'd1 &&
+      m_axi_arcache == 4'b0010 && m_axi_arprot == 3'b100 && m_axi_araddr[5:0] == 6'd0);
+  a_ar_one_per_id :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> !outstanding[m_axi_arid]);
+
+  // data channel
+  a_rready :
+  assert property (@(posedge clk) m_axi_rready == rst_n);
+  a_r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> outstanding[m_axi_rid]);
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid |-> m_axi_rlast == (beats[m_axi_rid] == 3'd3));
+
+  // miss buffers and installs
+  a_alloc_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_alloc |-> cmp_wait);
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_alloc |-> !busy_reg[cmp_id]);
+  a_merge_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_wait && !cmp_alloc |-> busy_reg[cmp_id]);
+  a_stall_on_install :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_ready |-> fl_valid && !fl_error);
+  a_install_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_install |-> fl_valid && !fl_error);
+
+endmodule

@@ -1,0 +1,17 @@
+FETCH_BUILD := $(BUILD)/fetch
+FETCH_RTL := rtl/ram/hf_ram_sp.v rtl/hf_itlb.v rtl/hf_icache.v rtl/hf_fetch_outq.v rtl/hf_fetch.v
+FETCH_DV := dv/fetch/hf_icache_checker.sv dv/fetch/hf_itlb_checker.sv dv/fetch/hf_fetch_bind.sv \
+	dv/fetch/tb_fetch.sv
+
+.PHONY: test-fetch
+test-fetch: $(FETCH_BUILD)/tb_fetch/Vtb_fetch
+	$(FETCH_BUILD)/tb_fetch/Vtb_fetch +verilator+rand+reset+2 +verilator+seed+7
+
+$(FETCH_BUILD)/tb_fetch/Vtb_fetch: $(FETCH_RTL) $(FETCH_DV) rtl/include/hf_defs.vh dv/fetch/tests.mk
+	mkdir -p $(FETCH_BUILD)
+	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -Irtl/include \
+		--x-assign unique --x-initial unique \
+		--top-module tb_fetch -Mdir $(FETCH_BUILD)/tb_fetch -o Vtb_fetch \
+		$(FETCH_RTL) $(FETCH_DV)
+
+TESTS += test-fetch
