@@ -1,0 +1,63 @@
+`include "hf_defs.vh"
+
+module hf_pdec_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic fp_valid,
+    input logic fp_ready,
+    input logic [`HF_VA_W-1:0] fp_pc,
+    input logic rd_valid,
+    input logic fence_hold,
+    input logic er_valid,
+    input logic [`HF_FTQ_PTR_W-1:0] er_ptr,
+    input logic pd_valid,
+    input logic pd_ready,
+    input logic [`HF_FTQ_PTR_W-1:0] pd_ptr,
+    input logic [`HF_PARCELS-1:0] pd_start,
+    input logic [`HF_PARCELS-1:0] pd_fault,
+    input logic [`HF_PARCELS-1:0] pd_tval_next,
+    input logic stitch,
+    input logic accept,
+    input logic [`HF_VA_W-1:0] hold_pc_reg
+);
+
+  // lowest fault and everything above it
+  logic [`HF_PARCELS-1:0] fault_low;
+  logic [`HF_PARCELS-1:0] after_fault;
+  assign fault_low   = pd_fault & (~pd_fault + 1'b1);
+  assign after_fault = ~((fault_low << 1) - 1'b1) & {`HF_PARCELS{pd_fault != 0}};
+
+  // block transfer
+  a_pd_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) pd_valid |-> !rd_valid && !fence_hold);
+  a_pd_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) pd_valid |-> pd_start != 0);
+  a_pd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pd_valid && !pd_ready && fp_valid |=> rd_valid || fence_hold || (pd_valid && $stable(
+      pd_ptr
+  )));
+
+  // fault flags
+  a_fault_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) pd_valid |-> (pd_fault & ~pd_start) == 0);
+  a_fault_ends_block :
+  assert property (@(posedge clk) disable iff (!rst_n) pd_valid |-> (pd_start & after_fault) == 0);
+  a_tval_on_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) pd_valid |-> (pd_tval_next & ~pd_fault) == 0);
+
+  // a straddle is completed only by the next window, from its first parcel
+  a_stitch_sequential :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stitch && accept |-> fp_pc == {hold_pc_reg[`HF_VA_W-1:5] + 1'b1, 5'd0});
+
+  // one early redirect per block
+  a_early_once :
+  assert property (@(posedge clk) disable iff (!rst_n) er_valid |=> !er_valid || er_ptr != $past(
+      er_ptr
+  ));
+
+  a_fp_no_accept_in_redirect :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !fence_hold |-> !fp_ready);
+
+endmodule

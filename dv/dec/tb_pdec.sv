@@ -1,0 +1,639 @@
+`include "hf_defs.vh"
+
+// predecode and decode together, fed by a fetch model and an ftq model
+module tb_pdec;
+
+  localparam int PTR_W = `HF_FTQ_PTR_W;
+  localparam int VA_W = `HF_VA_W;
+  localparam int LANES = `HF_DEC_W;
+  localparam int UOP_W = `HF_UOP_W;
+  localparam int WATCHDOG = 20000;
+
+  typedef struct {
+    logic [PTR_W-1:0] ptr;
+    logic [VA_W-1:0] pc;
+    logic [3:0] last;
+    bit taken;
+    logic [VA_W-1:0] target;
+    bit fault;
+    logic [3:0] cause;
+    int final_delay;
+    bit wrong_path;
+    bit expect_early;
+    logic [3:0] early_end;
+    bit early_taken;
+    logic [VA_W-1:0] early_target;
+    logic [2:0] early_cfi;
+  } block_t;
+
+  typedef struct {
+    logic [VA_W-1:0] pc;
+    logic [PTR_W-1:0] ptr;
+    bit rvc;
+    bit pred_taken;
+    bit xcpt;
+    logic [3:0] cause;
+    bit tval_next;
+  } uop_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // fetch side
+  logic fp_valid;
+  logic fp_ready;
+  logic [PTR_W-1:0] fp_ptr;
+  logic [VA_W-1:0] fp_pc;
+  logic [255:0] fp_data;
+  logic fp_fault;
+  logic [3:0] fp_cause;
+  logic [3:0] fp_end;
+  logic fp_taken;
+  logic [VA_W-1:0] fp_target;
+
+  // redirect broadcast
+  logic rd_valid;
+  logic rd_all;
+  logic rd_keep;
+  logic rd_flush_self;
+  logic [PTR_W-1:0] rd_ptr;
+  logic restart;
+
+  // ftq reads
+  logic [PTR_W-1:0] pe_ptr;
+  logic [PTR_W-1:0] de_ptr;
+  logic er_valid;
+  logic [PTR_W-1:0] er_ptr;
+  logic [3:0] er_end;
+  logic er_taken;
+  logic [VA_W-1:0] er_target;
+  logic [2:0] er_cfi;
+  logic pw_valid;
+  logic [PTR_W-1:0] pw_ptr;
+  logic [1:0] pw_slot_valid;
+  logic [7:0] pw_slot_off;
+  logic [5:0] pw_slot_cfi;
+  logic [1:0] pw_slot_rvc;
+  logic [2*VA_W-1:0] pw_slot_target;
+
+  // predecode to decode
+  logic pd_valid;
+  logic pd_ready;
+  logic [PTR_W-1:0] pd_ptr;
+  logic [VA_W-1:0] pd_pc;
+  logic [15:0] pd_start;
+  logic [511:0] pd_insn;
+  logic [15:0] pd_fault;
+  logic [63:0] pd_cause;
+  logic [15:0] pd_tval_next;
+
+  logic [LANES-1:0] m_uop_valid;
+  logic m_uop_ready;
+  logic [LANES*UOP_W-1:0] m_uop_data;
+  logic [7:0] events;
+
+  // ftq model
+  bit ftq_final[64];
+  logic [3:0] ftq_end[64];
+  bit ftq_taken[64];
+  logic [VA_W-1:0] ftq_target[64];
+  int ftq_delay[64];
+
+  assign rd_valid = restart || er_valid;
+  assign rd_all = restart;
+  assign rd_keep = 1'b1;
+  assign rd_flush_self = 1'b0;
+  assign rd_ptr = er_ptr;
+
+  hf_pdec u_pdec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fp_valid(fp_valid),
+      .fp_ready(fp_ready),
+      .fp_ptr(fp_ptr),
+      .fp_pc(fp_pc),
+      .fp_data(fp_data),
+      .fp_fault(fp_fault),
+      .fp_cause(fp_cause),
+      .fp_end(fp_end),
+      .fp_taken(fp_taken),
+      .fp_target(fp_target),
+      .rd_valid(rd_valid),
+      .rd_all(rd_all),
+      .rd_keep(rd_keep),
+      .rd_flush_self(rd_flush_self),
+      .rd_ptr(rd_ptr),
+      .fence_hold(1'b0),
+      .pe_ptr(pe_ptr),
+      .pe_final(ftq_final[pe_ptr[5:0]]),
+      .pe_end(ftq_end[pe_ptr[5:0]]),
+      .pe_taken(ftq_taken[pe_ptr[5:0]]),
+      .pe_target(ftq_target[pe_ptr[5:0]]),
+      .pe_cfi(3'd0),
+      .er_valid(er_valid),
+      .er_ptr(er_ptr),
+      .er_end(er_end),
+      .er_taken(er_taken),
+      .er_target(er_target),
+      .er_cfi(er_cfi),
+      .pw_valid(pw_valid),
+      .pw_ptr(pw_ptr),
+      .pw_slot_valid(pw_slot_valid),
+      .pw_slot_off(pw_slot_off),
+      .pw_slot_cfi(pw_slot_cfi),
+      .pw_slot_rvc(pw_slot_rvc),
+      .pw_slot_target(pw_slot_target),
+      .pd_valid(pd_valid),
+      .pd_ready(pd_ready),
+      .pd_ptr(pd_ptr),
+      .pd_pc(pd_pc),
+      .pd_start(pd_start),
+      .pd_insn(pd_insn),
+      .pd_fault(pd_fault),
+      .pd_cause(pd_cause),
+      .pd_tval_next(pd_tval_next)
+  );
+
+  hf_uopc u_uopc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pd_valid(pd_valid),
+      .pd_ready(pd_ready),
+      .pd_ptr(pd_ptr),
+      .pd_pc(pd_pc),
+      .pd_start(pd_start),
+      .pd_insn(pd_insn),
+      .pd_fault(pd_fault),
+      .pd_cause(pd_cause),
+      .pd_tval_next(pd_tval_next),
+      .rd_valid(rd_valid),
+      .rd_all(rd_all),
+      .rd_keep(rd_keep),
+      .rd_flush_self(rd_flush_self),
+      .rd_ptr(rd_ptr),
+      .fence_hold(1'b0),
+      .uc_inv_all(1'b0),
+      .de_ptr(de_ptr),
+      .de_final(ftq_final[de_ptr[5:0]]),
+      .de_end(ftq_end[de_ptr[5:0]]),
+      .de_taken(ftq_taken[de_ptr[5:0]]),
+      .de_target(ftq_target[de_ptr[5:0]]),
+      .de_cfi(3'd0),
+      .m_uop_valid(m_uop_valid),
+      .m_uop_ready(m_uop_ready),
+      .m_uop_data(m_uop_data),
+      .events(events)
+  );
+
+  // program memory, one 16-bit parcel per even address
+  logic [15:0] memory[longint];
+  block_t fetch_queue[$];
+  block_t path[$];
+  uop_t expected[$];
+  int errors = 0;
+  int delivered = 0;
+  int early_seen = 0;
+  int early_wanted = 0;
+  logic [PTR_W-1:0] next_ptr = '0;
+
+  function automatic logic [15:0] parcel_at(logic [VA_W-1:0] addr);
+    return memory.exists(addr >> 1) ? memory[addr>>1] : 16'h0001;
+  endfunction
+
+  function automatic void put16(logic [VA_W-1:0] addr, logic [15:0] bits);
+    memory[addr>>1] = bits;
+  endfunction
+
+  function automatic void put32(logic [VA_W-1:0] addr, logic [31:0] bits);
+    memory[addr>>1] = bits[15:0];
+    memory[(addr>>1)+1] = bits[31:16];
+  endfunction
+
+  function automatic logic [31:0] random_addi();
+    logic [31:0] w;
+    w = $urandom;
+    return {w[31:7], 7'b0010011} & 32'hffff_8fff;
+  endfunction
+
+  function automatic logic [15:0] random_cli();
+    logic [15:0] h;
+    h = $urandom;
+    h[15:13] = 3'b010;
+    h[1:0] = 2'b01;
+    if (h[11:7] == 0) h[11:7] = 5'd10;
+    return h;
+  endfunction
+
+  // straight-line code from start up to the end address, 16-bit at the tail
+  function automatic void fill(logic [VA_W-1:0] start, logic [VA_W-1:0] stop);
+    logic [VA_W-1:0] addr;
+    addr = start;
+    while (addr < stop) begin
+      if (addr + 4 <= stop - 4 && $urandom_range(0, 1) == 1) begin
+        put32(addr, random_addi());
+        addr += 4;
+      end else begin
+        put16(addr, random_cli());
+        addr += 2;
+      end
+    end
+  endfunction
+
+  function automatic logic [31:0] jal(int offset, int rd);
+    logic [20:0] imm;
+    imm = offset[20:0];
+    return {imm[20], imm[10:1], imm[11], imm[19:12], rd[4:0], 7'b1101111};
+  endfunction
+
+  function automatic logic [PTR_W-1:0] allocate();
+    logic [PTR_W-1:0] p;
+    p = next_ptr;
+    next_ptr = next_ptr[5:0] == 6'd47 ? {~next_ptr[6], 6'd0} : next_ptr + 1'b1;
+    return p;
+  endfunction
+
+  function automatic block_t make_block(logic [VA_W-1:0] pc, logic [3:0] last, bit taken,
+                                        logic [VA_W-1:0] target, int final_delay);
+    block_t b;
+    b = '{default: '0};
+    b.ptr = allocate();
+    b.pc = pc;
+    b.last = last;
+    b.taken = taken;
+    b.target = taken ? target : {pc[VA_W-1:5] + 1'b1, 5'd0};
+    b.final_delay = final_delay;
+    return b;
+  endfunction
+
+  // the reference: instructions belong to the block holding their first parcel
+  logic [VA_W-1:0] walk_pc;
+  bit walk_started = 0;
+
+  function automatic void expect_block(block_t b);
+    logic [VA_W-1:0] base;
+    logic [VA_W-1:0] limit;
+    uop_t u;
+    bit last32;
+    base  = {b.pc[VA_W-1:5], 5'd0};
+    limit = base + 2 * b.last;
+    if (!walk_started || walk_pc < b.pc) walk_pc = b.pc;
+    walk_started = 1;
+    if (b.fault) begin
+      u = '{
+          pc: walk_pc,
+          ptr: b.ptr,
+          rvc: 0,
+          pred_taken: 0,
+          xcpt: 1,
+          cause: b.cause,
+          tval_next: 0
+      };
+      expected.push_back(u);
+      walk_pc = limit + 2;
+      return;
+    end
+    while (walk_pc <= limit) begin
+      last32 = parcel_at(walk_pc) [1:0] == 2'b11;
+      u = '{
+          pc: walk_pc,
+          ptr: b.ptr,
+          rvc: !last32,
+          pred_taken: 0,
+          xcpt: 0,
+          cause: 0,
+          tval_next: 0
+      };
+      u.pred_taken = b.taken && (walk_pc + (last32 ? 2 : 0) == limit);
+      expected.push_back(u);
+      walk_pc += last32 ? 4 : 2;
+    end
+    if (b.taken) walk_pc = b.target;
+  endfunction
+
+  function automatic void expect_straddle_fault(logic [VA_W-1:0] pc, logic [PTR_W-1:0] ptr,
+                                                logic [3:0] cause);
+    uop_t u;
+    u = '{pc: pc, ptr: ptr, rvc: 0, pred_taken: 0, xcpt: 1, cause: cause, tval_next: 1};
+    expected.push_back(u);
+  endfunction
+
+  function automatic void send(block_t b, bit correct = 1);
+    b.wrong_path = !correct;
+    fetch_queue.push_back(b);
+    if (correct) begin
+      path.push_back(b);
+      expect_block(b);
+    end
+  endfunction
+
+  // ftq entry contents as F2 writes them, possibly late
+  always @(posedge clk) begin
+    for (int i = 0; i < 48; i++) begin
+      if (ftq_delay[i] > 0) begin
+        ftq_delay[i]--;
+        if (ftq_delay[i] == 0) ftq_final[i] = 1;
+      end
+    end
+    if (er_valid && !restart) begin
+      ftq_end[er_ptr[5:0]] = er_end;
+      ftq_taken[er_ptr[5:0]] = er_taken;
+      ftq_target[er_ptr[5:0]] = er_target;
+    end
+  end
+
+  // fetch model, presented from the falling edge
+  always @(negedge clk) begin
+    fp_valid = fetch_queue.size() != 0 && rst_n;
+    fp_ptr = '0;
+    fp_pc = '0;
+    fp_data = '0;
+    fp_fault = 0;
+    fp_cause = 0;
+    fp_end = 4'd15;
+    fp_taken = 0;
+    fp_target = '0;
+    if (fetch_queue.size() != 0) begin
+      fp_ptr = fetch_queue[0].ptr;
+      fp_pc = fetch_queue[0].pc;
+      fp_fault = fetch_queue[0].fault;
+      fp_cause = fetch_queue[0].cause;
+      fp_end = fetch_queue[0].last;
+      fp_taken = fetch_queue[0].taken;
+      fp_target = fetch_queue[0].target;
+      for (int i = 0; i < 16; i++) begin
+        fp_data[16*i+:16] = fetch_queue[0].fault ? 16'hxxxx :
+            parcel_at({fetch_queue[0].pc[VA_W-1:5], 5'd0} + 2 * i);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fp_valid && fp_ready) begin
+      if (fetch_queue[0].wrong_path) begin
+        errors++;
+        $display("FAIL wrong-path block %0d accepted", fetch_queue[0].ptr);
+      end
+      ftq_final[fetch_queue[0].ptr[5:0]] = fetch_queue[0].final_delay == 0;
+      ftq_end[fetch_queue[0].ptr[5:0]] = fetch_queue[0].last;
+      ftq_taken[fetch_queue[0].ptr[5:0]] = fetch_queue[0].taken;
+      ftq_target[fetch_queue[0].ptr[5:0]] = fetch_queue[0].target;
+      ftq_delay[fetch_queue[0].ptr[5:0]] = fetch_queue[0].final_delay;
+      void'(fetch_queue.pop_front());
+    end
+    if (er_valid) begin
+      while (fetch_queue.size() != 0 && fetch_queue[0].wrong_path) void'(fetch_queue.pop_front());
+    end
+  end
+
+  // early redirects against the blocks that expect one
+  always @(posedge clk) begin
+    if (rst_n && er_valid) begin
+      bit found;
+      found = 0;
+      early_seen++;
+      foreach (path[i]) begin
+        if (path[i].ptr == er_ptr && path[i].expect_early) begin
+          found = 1;
+          if (er_end !== path[i].early_end || er_taken !== path[i].early_taken ||
+              er_target !== path[i].early_target || er_cfi !== path[i].early_cfi) begin
+            errors++;
+            $display("FAIL early redirect of %0d: end %0d taken %0d target %h cfi %0d", er_ptr,
+                     er_end, er_taken, er_target, er_cfi);
+          end
+        end
+      end
+      if (!found) begin
+        errors++;
+        $display("FAIL unexpected early redirect of block %0d", er_ptr);
+      end
+    end
+  end
+
+  // rename side scoreboard
+  always @(posedge clk) begin
+    if (rst_n && m_uop_ready && !rd_all) begin
+      for (int k = 0; k < LANES; k++) begin
+        if (m_uop_valid[k]) begin
+          logic [UOP_W-1:0] u;
+          uop_t want;
+          u = m_uop_data[UOP_W*k+:UOP_W];
+          delivered++;
+          if (expected.size() == 0) begin
+            errors++;
+            $display("FAIL extra micro-op pc %h", u[47:0]);
+          end else begin
+            want = expected.pop_front();
+            if (u[47:0] !== want.pc || u[54:48] !== want.ptr || u[`HF_UOP_RVC] !== (want.xcpt ? 1'b0 : want.rvc) ||
+                u[`HF_UOP_PRED_TAKEN] !== want.pred_taken || u[`HF_UOP_XCPT] !== want.xcpt ||
+                (want.xcpt && (u[135:132] !== want.cause || u[136] !== want.tval_next)) ||
+                (!want.xcpt && u[62:55] == `HF_OP_FAULT)) begin
+              errors++;
+              $display("FAIL micro-op pc %h ptr %0d rvc %0d pt %0d x %0d c %0d tn %0d op %0d",
+                       u[47:0], u[54:48], u[126], u[130], u[131], u[135:132], u[136], u[62:55]);
+              $display("     expected pc %h ptr %0d rvc %0d pt %0d x %0d c %0d tn %0d", want.pc,
+                       want.ptr, want.rvc, want.pred_taken, want.xcpt, want.cause, want.tval_next);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // valid lanes contiguous, group held while stalled
+  logic [LANES-1:0] last_valid;
+  logic [LANES*UOP_W-1:0] last_data;
+  logic last_stalled = 0;
+
+  function automatic bit same_group(logic [LANES*UOP_W-1:0] data, logic [LANES*UOP_W-1:0] held);
+    for (int k = 0; k < LANES; k++) begin
+      if (m_uop_valid[k] && data[UOP_W*k+:UOP_W] !== held[UOP_W*k+:UOP_W]) return 0;
+    end
+    return 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ((m_uop_valid & (m_uop_valid + 1'b1)) != 0) begin
+        errors++;
+        $display("FAIL lanes not contiguous: %b", m_uop_valid);
+      end
+      if (last_stalled && !rd_valid && (m_uop_valid !== last_valid || !same_group(
+              m_uop_data, last_data
+          ))) begin
+        errors++;
+        $display("FAIL group changed while stalled");
+      end
+    end
+    last_valid <= m_uop_valid;
+    for (int k = 0; k < LANES; k++)
+    last_data[UOP_W*k+:UOP_W] <= m_uop_valid[k] ? m_uop_data[UOP_W*k+:UOP_W] : '0;
+    last_stalled <= rst_n && m_uop_valid != 0 && !m_uop_ready;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && m_uop_valid != 0) begin
+      errors++;
+      $display("FAIL micro-op valid in reset");
+    end
+  end
+
+  always @(posedge clk) m_uop_ready <= $urandom_range(0, 9) < 7;
+
+  task automatic drain(string phase);
+    int cycles;
+    cycles = 0;
+    while ((fetch_queue.size() != 0 || expected.size() != 0) && cycles < WATCHDOG) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (cycles >= WATCHDOG) begin
+      $display("FAIL %s: watchdog, %0d blocks and %0d micro-ops outstanding", phase,
+               fetch_queue.size(), expected.size());
+      $fatal(1);
+    end
+    repeat (20) @(posedge clk);
+    $display("%s %s", errors == 0 ? "PASS" : "FAIL", phase);
+  endtask
+
+  task automatic restart_all();
+    @(negedge clk);
+    restart = 1;
+    @(negedge clk);
+    restart = 0;
+    path.delete();
+    walk_started = 0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  initial begin
+    block_t b;
+    restart = 0;
+    m_uop_ready = 0;
+    repeat (3) @(posedge clk);
+    rst_n = 1;
+
+    // sequential windows with straddles, some finalized late
+    fill(48'h1000, 48'h1200);
+    for (int w = 0; w < 16; w++) begin
+      b = make_block(48'h1000 + 32 * w, 4'd15, 0, 0,
+                     $urandom_range(0, 3) == 0 ? $urandom_range(1, 8) : 0);
+      send(b);
+    end
+    // a straddle held until its block is final
+    put32(48'h121e, random_addi());
+    fill(48'h1200, 48'h121e);
+    fill(48'h1222, 48'h1240);
+    send(make_block(48'h1200, 4'd15, 0, 0, 12));
+    send(make_block(48'h1220, 4'd15, 0, 0, 0));
+    drain("sequential blocks and straddles");
+
+    // predicted-taken jump and a target block that starts mid-window
+    fill(48'h2000, 48'h2006);
+    put32(48'h2006, jal(32'h1000, 0));
+    fill(48'h200a, 48'h2020);
+    fill(48'h3006, 48'h3020);
+    send(make_block(48'h2000, 4'd4, 1, 48'h3006, 0));
+    send(make_block(48'h3006, 4'd15, 0, 0, 0));
+    drain("taken jump");
+
+    // call missed by the prediction: early redirect to its target
+    fill(48'h4000, 48'h4004);
+    put32(48'h4004, jal(32'h0ffc, 1));
+    fill(48'h4008, 48'h4020);
+    fill(48'h5000, 48'h5020);
+    b = make_block(48'h4000, 4'd15, 0, 0, 0);
+    b.expect_early = 1;
+    b.early_end = 4'd3;
+    b.early_taken = 1;
+    b.early_target = 48'h5000;
+    b.early_cfi = `HF_CFI_CALL;
+    fetch_queue.push_back(b);
+    path.push_back(b);
+    b.last   = 4'd3;
+    b.taken  = 1;
+    b.target = 48'h5000;
+    expect_block(b);
+    early_wanted++;
+    send(make_block(48'h4020, 4'd15, 0, 0, 0), 0);
+    next_ptr = b.ptr + 1'b1;
+    send(make_block(48'h5000, 4'd15, 0, 0, 0));
+    drain("early redirect for a missed call");
+
+    // taken exit predicted where no control transfer ends
+    fill(48'h6000, 48'h6020);
+    fill(48'h6020, 48'h6040);
+    b = make_block(48'h6000, 4'd6, 1, 48'h7000, 0);
+    b.expect_early = 1;
+    b.early_end = 4'd15;
+    b.early_taken = 0;
+    b.early_target = 48'h6020;
+    b.early_cfi = `HF_CFI_NONE;
+    fetch_queue.push_back(b);
+    path.push_back(b);
+    b.last  = 4'd15;
+    b.taken = 0;
+    expect_block(b);
+    early_wanted++;
+    send(make_block(48'h7000, 4'd15, 0, 0, 0), 0);
+    next_ptr = b.ptr + 1'b1;
+    send(make_block(48'h6020, 4'd15, 0, 0, 0));
+    drain("early redirect for a bogus exit");
+
+    // predicted target of a direct jump differs from the decoded one
+    put16(48'h8000, random_cli());
+    put32(48'h8002, jal(32'h0ffe, 0));
+    fill(48'h8006, 48'h8020);
+    fill(48'h9000, 48'h9020);
+    b = make_block(48'h8000, 4'd2, 1, 48'h9100, 0);
+    b.expect_early = 1;
+    b.early_end = 4'd2;
+    b.early_taken = 1;
+    b.early_target = 48'h9000;
+    b.early_cfi = `HF_CFI_JAL;
+    fetch_queue.push_back(b);
+    path.push_back(b);
+    b.target = 48'h9000;
+    expect_block(b);
+    early_wanted++;
+    send(make_block(48'h9100, 4'd15, 0, 0, 0), 0);
+    next_ptr = b.ptr + 1'b1;
+    send(make_block(48'h9000, 4'd15, 0, 0, 0));
+    drain("early redirect for a wrong target");
+
+    // fetch fault on a window
+    restart_all();
+    b = make_block(48'ha006, 4'd15, 0, 0, 0);
+    b.fault = 1;
+    b.cause = `HF_XC_IPF;
+    send(b);
+    drain("fetch fault");
+
+    // fault on the second half of a straddling instruction
+    restart_all();
+    fill(48'hb000, 48'hb01e);
+    put32(48'hb01e, random_addi());
+    send(make_block(48'hb000, 4'd15, 0, 0, 0));
+    void'(expected.pop_back());
+    expect_straddle_fault(48'hb01e, path[0].ptr, `HF_XC_IAF);
+    b = make_block(48'hb020, 4'd15, 0, 0, 0);
+    b.fault = 1;
+    b.cause = `HF_XC_IAF;
+    fetch_queue.push_back(b);
+    expected.push_back('{pc: 48'hb022, ptr: b.ptr, rvc: 0, pred_taken: 0, xcpt: 1,
+                       cause: `HF_XC_IAF, tval_next: 0});
+    drain("fault on a straddle");
+
+    if (early_seen != early_wanted) begin
+      errors++;
+      $display("FAIL %0d early redirects seen, %0d expected", early_seen, early_wanted);
+    end
+    if (errors != 0) begin
+      $display("FAIL tb_pdec: %0d errors, %0d micro-ops delivered", errors, delivered);
+      $fatal(1);
+    end
+    $display("PASS tb_pdec: %0d micro-ops delivered", delivered);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,19 @@
+DEC_BUILD := $(BUILD)/dec
+DEC_VFLAGS := --binary --timing -Irtl/include --x-assign unique --x-initial unique --assert -Wno-fatal
+DEC_RTL := rtl/hf_pdec.v rtl/hf_uopc.v rtl/hf_uopc_ibuf.v rtl/hf_uopc_queue.v rtl/hf_uopc_decode.v rtl/hf_uopc_rvc.v
+DEC_CHECKERS := dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv dv/dec/dec_bind.sv
+
+.PHONY: test-dec
+test-dec: $(DEC_BUILD)/tb_decode/tb_decode $(DEC_BUILD)/tb_pdec/tb_pdec
+	$(DEC_BUILD)/tb_decode/tb_decode +verilator+rand+reset+2
+	$(DEC_BUILD)/tb_pdec/tb_pdec +verilator+rand+reset+2 +verilator+seed+7
+
+$(DEC_BUILD)/tb_decode/tb_decode: dv/dec/tb_decode.sv rtl/hf_uopc_decode.v rtl/hf_uopc_rvc.v rtl/include/hf_defs.vh
+	$(VERILATOR) $(DEC_VFLAGS) --top-module tb_decode -Mdir $(DEC_BUILD)/tb_decode -o tb_decode \
+		dv/dec/tb_decode.sv rtl/hf_uopc_decode.v rtl/hf_uopc_rvc.v
+
+$(DEC_BUILD)/tb_pdec/tb_pdec: dv/dec/tb_pdec.sv $(DEC_RTL) $(DEC_CHECKERS) rtl/include/hf_defs.vh
+	$(VERILATOR) $(DEC_VFLAGS) --top-module tb_pdec -Mdir $(DEC_BUILD)/tb_pdec -o tb_pdec \
+		dv/dec/tb_pdec.sv $(DEC_CHECKERS) $(DEC_RTL)
+
+TESTS += test-dec

@@ -1,0 +1,471 @@
+`include "hf_defs.vh"
+
+module hf_pdec (
+    input wire clk,
+    input wire rst_n,
+    input wire fp_valid,
+    output wire fp_ready,
+    input wire [`HF_FTQ_PTR_W-1:0] fp_ptr,
+    input wire [`HF_VA_W-1:0] fp_pc,
+    input wire [`HF_WIN_BYTES*8-1:0] fp_data,
+    input wire fp_fault,
+    input wire [`HF_XC_W-1:0] fp_cause,
+    input wire [`HF_OFF_W-1:0] fp_end,
+    input wire fp_taken,
+    input wire [`HF_VA_W-1:0] fp_target,
+    input wire rd_valid,
+    input wire rd_all,
+    input wire rd_keep,
+    input wire rd_flush_self,
+    input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire fence_hold,
+    output wire [`HF_FTQ_PTR_W-1:0] pe_ptr,
+    input wire pe_final,
+    input wire [`HF_OFF_W-1:0] pe_end,
+    input wire pe_taken,
+    input wire [`HF_VA_W-1:0] pe_target,
+    input wire [`HF_CFI_W-1:0] pe_cfi,
+    output wire er_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] er_ptr,
+    output wire [`HF_OFF_W-1:0] er_end,
+    output wire er_taken,
+    output wire [`HF_VA_W-1:0] er_target,
+    output wire [`HF_CFI_W-1:0] er_cfi,
+    output wire pw_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] pw_ptr,
+    output wire [`HF_BTB_SLOTS-1:0] pw_slot_valid,
+    output wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] pw_slot_off,
+    output wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] pw_slot_cfi,
+    output wire [`HF_BTB_SLOTS-1:0] pw_slot_rvc,
+    output wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] pw_slot_target,
+    output wire pd_valid,
+    input wire pd_ready,
+    output wire [`HF_FTQ_PTR_W-1:0] pd_ptr,
+    output wire [`HF_VA_W-1:0] pd_pc,
+    output wire [`HF_PARCELS-1:0] pd_start,
+    output wire [`HF_PARCELS*`HF_INSN_W-1:0] pd_insn,
+    output wire [`HF_PARCELS-1:0] pd_fault,
+    output wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
+    output wire [`HF_PARCELS-1:0] pd_tval_next
+);
+
+  localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam IDX_W = `HF_FTQ_IDX_W;
+  localparam VA_W = `HF_VA_W;
+  localparam OFF_W = `HF_OFF_W;
+  localparam CFI_W = `HF_CFI_W;
+  localparam XC_W = `HF_XC_W;
+  localparam INSN_W = `HF_INSN_W;
+  localparam PARCELS = `HF_PARCELS;
+  localparam SLOTS = `HF_BTB_SLOTS;
+  localparam LAST = PARCELS - 1;
+  localparam HI_W = VA_W - 22;
+
+  // pe_cfi is not needed: the exit kind is taken from the decoded instruction
+  wire unused_pe_cfi = ^pe_cfi;
+
+  // pointer age
+  function younger;
+    input [PTR_W-1:0] a;
+    input [PTR_W-1:0] b;
+    begin
+      if (a[PTR_W-1] != b[PTR_W-1]) begin
+        younger = a[IDX_W-1:0] < b[IDX_W-1:0];
+      end else begin
+        younger = a[IDX_W-1:0] > b[IDX_W-1:0];
+      end
+    end
+  endfunction
+
+  function link_reg;
+    input [4:0] r;
+    link_reg = r == 5'd1 || r == 5'd5;
+  endfunction
+
+  // control-transfer kind of the instruction starting with these bits
+  function [CFI_W-1:0] cfi_kind;
+    input [19:0] w;
+    begin
+      cfi_kind = `HF_CFI_NONE;
+      if (w[1:0] == 2'b11) begin
+        if (w[6:0] == 7'b1101111) begin
+          cfi_kind = link_reg(w[11:7]) ? `HF_CFI_CALL : `HF_CFI_JAL;
+        end else if (w[6:0] == 7'b1100111 && w[14:12] == 3'b000) begin
+          if (link_reg(w[11:7])) begin
+            cfi_kind = `HF_CFI_ICALL;
+          end else if (link_reg(w[19:15])) begin
+            cfi_kind = `HF_CFI_RET;
+          end else begin
+            cfi_kind = `HF_CFI_JALR;
+          end
+        end else if (w[6:0] == 7'b1100011 && w[14:13] != 2'b01) begin
+          cfi_kind = `HF_CFI_BR;
+        end
+      end else if (w[1:0] == 2'b01) begin
+        if (w[15:13] == 3'b101) begin
+          cfi_kind = `HF_CFI_JAL;
+        end else if (w[15:14] == 2'b11) begin
+          cfi_kind = `HF_CFI_BR;
+        end
+      end else if (w[1:0] == 2'b10 && w[15:13] == 3'b100 && w[6:2] == 5'd0 && w[11:7] != 5'd0) begin
+        if (w[12]) begin
+          cfi_kind = `HF_CFI_ICALL;
+        end else if (link_reg(w[11:7])) begin
+          cfi_kind = `HF_CFI_RET;
+        end else begin
+          cfi_kind = `HF_CFI_JALR;
+        end
+      end
+    end
+  endfunction
+
+  // direct offset of the instruction, 21 bits signed
+  function [20:0] direct_offset;
+    input [31:0] w;
+    begin
+      if (w[1:0] == 2'b11) begin
+        if (w[2]) begin
+          direct_offset = {w[31], w[19:12], w[20], w[30:21], 1'b0};
+        end else begin
+          direct_offset = {{9{w[31]}}, w[7], w[30:25], w[11:8], 1'b0};
+        end
+      end else if (w[14]) begin
+        direct_offset = {{13{w[12]}}, w[6:5], w[2], w[11:10], w[4:3], 1'b0};
+      end else begin
+        direct_offset = {{10{w[12]}}, w[8], w[10:9], w[6], w[7], w[2], w[11], w[5:3], 1'b0};
+      end
+    end
+  endfunction
+
+  // hold register: a block waiting for its straddle or for the output
+  reg hold_valid_reg;
+  reg hold_wait_reg;
+  reg hold_resolved_reg;
+  reg hold_taken_reg;
+  reg [PTR_W-1:0] hold_ptr_reg;
+  reg [VA_W-1:0] hold_pc_reg;
+  reg [PARCELS-1:0] hold_start_reg;
+  reg [PARCELS*INSN_W-1:0] hold_insn_reg;
+  reg [PARCELS-1:0] hold_fault_reg;
+  reg [PARCELS*XC_W-1:0] hold_cause_reg;
+  reg [PARCELS-1:0] hold_tval_reg;
+
+  wire hold_complete = hold_valid_reg && (!hold_wait_reg || (hold_resolved_reg && hold_taken_reg));
+  wire stitch = hold_valid_reg && hold_wait_reg && hold_resolved_reg && !hold_taken_reg;
+  wire hold_unresolved = hold_valid_reg && hold_wait_reg && !hold_resolved_reg;
+
+  assign pe_ptr = hold_unresolved ? hold_ptr_reg : fp_ptr;
+
+  // window scan
+  wire [VA_W-1:0] base = {fp_pc[VA_W-1:5], 5'd0};
+  wire [OFF_W-1:0] start_off = fp_pc[4:1];
+  wire [OFF_W-1:0] first = {start_off[OFF_W-1:1], start_off[0] | (stitch && start_off == 0)};
+  wire [HI_W-1:0] base_hi = base[VA_W-1:22];
+  wire [HI_W-1:0] base_hi_inc = base_hi + 1'b1;
+  wire [HI_W-1:0] base_hi_dec = base_hi - 1'b1;
+  wire [VA_W-1:0] next_base = {base[VA_W-1:5] + 1'b1, 5'd0};
+
+  reg [15:0] parcel[0:LAST];
+  reg [31:0] word[0:LAST];
+  reg [PARCELS-1:0] len32;
+  reg [PARCELS-1:0] starts;
+  reg [CFI_W-1:0] kind[0:LAST];
+  reg [VA_W-1:0] target[0:LAST];
+  reg [20:0] jump_offset;
+  reg [21:0] offset;
+  reg [22:0] low_sum;
+
+
+  always @* begin : window_scan
+    integer i;
+    for (i = 0; i < PARCELS; i = i + 1) begin
+      parcel[i] = fp_data[16*i+:16];
+    end
+    for (i = 0; i < PARCELS; i = i + 1) begin
+      word[i] = {i == LAST ? 16'd0 : parcel[(i+1)%PARCELS], parcel[i]};
+      len32[i] = parcel[i][1:0] == 2'b11;
+      kind[i] = cfi_kind(word[i][19:0]);
+      jump_offset = direct_offset(word[i]);
+      offset = {jump_offset[20], jump_offset} + {17'd0, i[3:0], 1'b0};
+      low_sum = {1'b0, base[21:0]} + {1'b0, offset};
+      if (low_sum[22] && !offset[21]) begin
+        target[i] = {base_hi_inc, low_sum[21:0]};
+      end else if (!low_sum[22] && offset[21]) begin
+        target[i] = {base_hi_dec, low_sum[21:0]};
+      end else begin
+        target[i] = {base_hi, low_sum[21:0]};
+      end
+    end
+
+    // boundary chain from the first parcel of the block
+    for (i = 0; i < PARCELS; i = i + 1) begin
+      starts[i] = first == i[OFF_W-1:0];
+      if (i >= 1 && starts[(i+LAST)%PARCELS] && !len32[(i+LAST)%PARCELS]) begin
+        starts[i] = 1'b1;
+      end
+      if (i >= 2 && starts[(i+PARCELS-2)%PARCELS] && len32[(i+PARCELS-2)%PARCELS]) begin
+        starts[i] = 1'b1;
+      end
+    end
+  end
+
+  wire dangling = !fp_fault && starts[LAST] && len32[LAST];
+
+  // instruction ends, by last parcel
+  reg [PARCELS-1:0] ends_at;
+  reg [CFI_W-1:0] end_kind[0:LAST];
+  reg [VA_W-1:0] end_target[0:LAST];
+  reg [PARCELS-1:0] cfi_start;
+
+  always @* begin : end_scan
+    integer i;
+    for (i = 0; i < PARCELS; i = i + 1) begin
+      ends_at[i] = 1'b0;
+      end_kind[i] = `HF_CFI_NONE;
+      end_target[i] = target[i];
+      if (starts[i] && !len32[i]) begin
+        ends_at[i]  = !fp_fault;
+        end_kind[i] = kind[i];
+      end else if (i >= 1 && starts[(i+LAST)%PARCELS] && len32[(i+LAST)%PARCELS]) begin
+        ends_at[i] = !fp_fault;
+        end_kind[i] = kind[(i+LAST)%PARCELS];
+        end_target[i] = target[(i+LAST)%PARCELS];
+      end
+      if (!ends_at[i]) begin
+        end_kind[i] = `HF_CFI_NONE;
+      end
+      cfi_start[i] = starts[i] && kind[i] != `HF_CFI_NONE && !fp_fault && !(i == LAST && len32[i]);
+    end
+  end
+
+  // prediction to check
+  wire [OFF_W-1:0] pred_end = pe_final ? pe_end : fp_end;
+  wire pred_taken = pe_final ? pe_taken : fp_taken;
+  wire [VA_W-1:0] pred_target = pe_final ? pe_target : fp_target;
+
+  wire [CFI_W-1:0] exit_kind = end_kind[pred_end];
+  wire [VA_W-1:0] exit_target = end_target[pred_end];
+  wire exit_direct = exit_kind == `HF_CFI_BR || exit_kind == `HF_CFI_JAL ||
+      exit_kind == `HF_CFI_CALL;
+  wire bogus = pred_taken && exit_kind == `HF_CFI_NONE;
+
+  // first unconditional direct jump before the exit
+  reg [PARCELS-1:0] jump_mask;
+  reg jump_found;
+  reg [OFF_W-1:0] jump_end;
+
+  always @* begin : jump_scan
+    integer i;
+    for (i = 0; i < PARCELS; i = i + 1) begin
+      jump_mask[i] = (end_kind[i] == `HF_CFI_JAL || end_kind[i] == `HF_CFI_CALL) &&
+          (!pred_taken || bogus || i[OFF_W-1:0] < pred_end);
+    end
+    jump_found = 1'b0;
+    jump_end   = {OFF_W{1'b0}};
+    for (i = LAST; i >= 0; i = i - 1) begin
+      if (jump_mask[i]) begin
+        jump_found = 1'b1;
+        jump_end   = i[OFF_W-1:0];
+      end
+    end
+  end
+
+  wire target_wrong = pred_taken && exit_direct && exit_target != pred_target;
+  wire early_fire = !fp_fault && (jump_found || bogus || target_wrong);
+  wire [OFF_W-1:0] early_end = jump_found ? jump_end : bogus ? LAST[OFF_W-1:0] : pred_end;
+  wire early_taken = jump_found || !bogus;
+  wire [VA_W-1:0] early_target = jump_found ? end_target[jump_end] : bogus ? next_base : exit_target;
+  wire [CFI_W-1:0] early_cfi = jump_found ? end_kind[jump_end] : bogus ? `HF_CFI_NONE : exit_kind;
+
+  // first two control transfers for the ftq
+  reg [SLOTS-1:0] slot_valid;
+  reg [SLOTS*OFF_W-1:0] slot_off;
+  reg [SLOTS*CFI_W-1:0] slot_cfi;
+  reg [SLOTS-1:0] slot_rvc;
+  reg [SLOTS*VA_W-1:0] slot_target;
+  reg [PARCELS-1:0] after_first;
+  reg seen;
+
+  always @* begin : slot_scan
+    integer i;
+    after_first = {PARCELS{1'b0}};
+    seen = 1'b0;
+    for (i = 0; i < PARCELS; i = i + 1) begin
+      after_first[i] = cfi_start[i] && seen;
+      seen = seen || cfi_start[i];
+    end
+    slot_valid  = {SLOTS{1'b0}};
+    slot_off    = {SLOTS * OFF_W{1'b0}};
+    slot_cfi    = {SLOTS * CFI_W{1'b0}};
+    slot_rvc    = {SLOTS{1'b0}};
+    slot_target = {SLOTS * VA_W{1'b0}};
+    for (i = LAST; i >= 0; i = i - 1) begin
+      if (after_first[i]) begin
+        slot_valid[1] = 1'b1;
+        slot_off[OFF_W+:OFF_W] = i[OFF_W-1:0];
+        slot_cfi[CFI_W+:CFI_W] = kind[i];
+        slot_rvc[1] = !len32[i];
+        slot_target[VA_W+:VA_W] = kind[i] <= `HF_CFI_CALL ? target[i] : {VA_W{1'b0}};
+      end
+    end
+    for (i = LAST; i >= 0; i = i - 1) begin
+      if (cfi_start[i] && !after_first[i]) begin
+        slot_valid[0] = 1'b1;
+        slot_off[0+:OFF_W] = i[OFF_W-1:0];
+        slot_cfi[0+:CFI_W] = kind[i];
+        slot_rvc[0] = !len32[i];
+        slot_target[0+:VA_W] = kind[i] <= `HF_CFI_CALL ? target[i] : {VA_W{1'b0}};
+      end
+    end
+  end
+
+  // block record of the arriving window
+  reg [PARCELS-1:0] new_start;
+  reg [PARCELS*INSN_W-1:0] new_insn;
+  reg [PARCELS-1:0] new_fault;
+  reg [PARCELS*XC_W-1:0] new_cause;
+
+  always @* begin : record_build
+    integer i;
+    new_start = fp_fault ? ({{PARCELS - 1{1'b0}}, 1'b1} << first) : starts;
+    new_fault = fp_fault ? ({{PARCELS - 1{1'b0}}, 1'b1} << first) : {PARCELS{1'b0}};
+    for (i = 0; i < PARCELS; i = i + 1) begin
+      new_insn[INSN_W*i+:INSN_W] = fp_fault ? {INSN_W{1'b0}} :
+          len32[i] ? word[i] : {16'd0, parcel[i]};
+      new_cause[XC_W*i+:XC_W] = new_fault[i] ? fp_cause : {XC_W{1'b0}};
+    end
+  end
+
+  // held block with its straddle completed, or dropped when the block exits before it
+  wire [PARCELS*INSN_W-1:0] stitched_insn = {
+    parcel[0], hold_insn_reg[INSN_W*LAST+:16], hold_insn_reg[INSN_W*LAST-1:0]
+  };
+  wire [PARCELS-1:0] straddle_bit = {1'b1, {PARCELS - 1{1'b0}}};
+  wire [PARCELS-1:0] stitched_fault = hold_fault_reg | (fp_fault ? straddle_bit : 0);
+  wire [PARCELS*XC_W-1:0] stitched_cause = {
+    fp_fault ? fp_cause : hold_cause_reg[XC_W*LAST+:XC_W], hold_cause_reg[XC_W*LAST-1:0]
+  };
+  wire [PARCELS-1:0] stitched_tval = hold_tval_reg | (fp_fault ? straddle_bit : 0);
+
+  // redirect and fence
+  wire hold_killed = rd_valid && (rd_all || younger(
+      hold_ptr_reg, rd_ptr
+  ) || (hold_ptr_reg == rd_ptr && (rd_flush_self || !rd_keep)));
+  wire hold_named = rd_valid && !rd_all && rd_keep && !rd_flush_self && hold_ptr_reg == rd_ptr;
+  wire quiet = !rd_valid && !fence_hold;
+
+  // handshakes
+  wire use_hold = hold_complete || stitch;
+  assign fp_ready = fence_hold || (!rd_valid && (!hold_valid_reg || (use_hold && pd_ready)));
+  assign pd_valid = quiet && (hold_complete || (stitch && fp_valid) ||
+      (!hold_valid_reg && fp_valid && !dangling));
+
+  wire accept = fp_valid && fp_ready && !fence_hold;
+  wire pd_fire = pd_valid && pd_ready;
+  wire new_to_hold = accept && !(pd_fire && !hold_valid_reg);
+  wire new_resolved = early_fire || pe_final;
+  wire new_taken = early_fire ? early_taken : pe_taken;
+
+  assign pd_ptr = hold_valid_reg ? hold_ptr_reg : fp_ptr;
+  assign pd_pc = hold_valid_reg ? hold_pc_reg : fp_pc;
+  assign pd_start = !hold_valid_reg ? new_start :
+      stitch ? hold_start_reg : hold_start_reg & ~(hold_wait_reg ? straddle_bit : 0);
+  assign pd_insn = !hold_valid_reg ? new_insn : stitch ? stitched_insn : hold_insn_reg;
+  assign pd_fault = !hold_valid_reg ? new_fault : stitch ? stitched_fault : hold_fault_reg;
+  assign pd_cause = !hold_valid_reg ? new_cause : stitch ? stitched_cause : hold_cause_reg;
+  assign pd_tval_next = !hold_valid_reg ? {PARCELS{1'b0}} : stitch ? stitched_tval : hold_tval_reg;
+
+  // hold register
+  always @(posedge clk) begin
+    if (!rst_n || fence_hold) begin
+      hold_valid_reg <= 1'b0;
+      hold_wait_reg <= 1'b0;
+      hold_resolved_reg <= 1'b0;
+      hold_taken_reg <= 1'b0;
+    end else if (rd_valid) begin
+      if (hold_killed) begin
+        hold_valid_reg <= 1'b0;
+      end else if (hold_named && !er_valid) begin
+        hold_resolved_reg <= 1'b0;
+      end
+    end else if (new_to_hold) begin
+      hold_valid_reg <= 1'b1;
+      hold_wait_reg <= dangling;
+      hold_resolved_reg <= new_resolved;
+      hold_taken_reg <= new_taken;
+    end else if (pd_fire) begin
+      hold_valid_reg <= 1'b0;
+    end else if (hold_unresolved) begin
+      hold_resolved_reg <= pe_final;
+      hold_taken_reg <= pe_taken;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (new_to_hold) begin
+      hold_ptr_reg <= fp_ptr;
+      hold_pc_reg <= fp_pc;
+      hold_start_reg <= new_start;
+      hold_insn_reg <= new_insn;
+      hold_fault_reg <= new_fault;
+      hold_cause_reg <= new_cause;
+      hold_tval_reg <= {PARCELS{1'b0}};
+    end
+  end
+
+  // early redirect and ftq write-back
+  reg er_valid_reg;
+  reg [PTR_W-1:0] er_ptr_reg;
+  reg [OFF_W-1:0] er_end_reg;
+  reg er_taken_reg;
+  reg [VA_W-1:0] er_target_reg;
+  reg [CFI_W-1:0] er_cfi_reg;
+  reg pw_valid_reg;
+  reg [PTR_W-1:0] pw_ptr_reg;
+  reg [SLOTS-1:0] pw_slot_valid_reg;
+  reg [SLOTS*OFF_W-1:0] pw_slot_off_reg;
+  reg [SLOTS*CFI_W-1:0] pw_slot_cfi_reg;
+  reg [SLOTS-1:0] pw_slot_rvc_reg;
+  reg [SLOTS*VA_W-1:0] pw_slot_target_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      er_valid_reg <= 1'b0;
+      pw_valid_reg <= 1'b0;
+    end else begin
+      er_valid_reg <= accept && early_fire;
+      pw_valid_reg <= accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      er_ptr_reg <= fp_ptr;
+      er_end_reg <= early_end;
+      er_taken_reg <= early_taken;
+      er_target_reg <= early_taken ? early_target : next_base;
+      er_cfi_reg <= early_taken ? early_cfi : `HF_CFI_NONE;
+      pw_ptr_reg <= fp_ptr;
+      pw_slot_valid_reg <= slot_valid;
+      pw_slot_off_reg <= slot_off;
+      pw_slot_cfi_reg <= slot_cfi;
+      pw_slot_rvc_reg <= slot_rvc;
+      pw_slot_target_reg <= slot_target;
+    end
+  end
+
+  assign er_valid = er_valid_reg;
+  assign er_ptr = er_ptr_reg;
+  assign er_end = er_end_reg;
+  assign er_taken = er_taken_reg;
+  assign er_target = er_target_reg;
+  assign er_cfi = er_cfi_reg;
+  assign pw_valid = pw_valid_reg;
+  assign pw_ptr = pw_ptr_reg;
+  assign pw_slot_valid = pw_slot_valid_reg;
+  assign pw_slot_off = pw_slot_off_reg;
+  assign pw_slot_cfi = pw_slot_cfi_reg;
+  assign pw_slot_rvc = pw_slot_rvc_reg;
+  assign pw_slot_target = pw_slot_target_reg;
+
+endmodule

@@ -1,0 +1,303 @@
+`include "hf_defs.vh"
+
+module hf_uopc_ibuf (
+    input wire clk,
+    input wire rst_n,
+    input wire pd_valid,
+    output wire pd_ready,
+    input wire [`HF_FTQ_PTR_W-1:0] pd_ptr,
+    input wire [`HF_VA_W-1:0] pd_pc,
+    input wire [`HF_PARCELS-1:0] pd_start,
+    input wire [`HF_PARCELS*`HF_INSN_W-1:0] pd_insn,
+    input wire [`HF_PARCELS-1:0] pd_fault,
+    input wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
+    input wire [`HF_PARCELS-1:0] pd_tval_next,
+    input wire rd_valid,
+    input wire rd_all,
+    input wire rd_keep,
+    input wire rd_flush_self,
+    input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire fence_hold,
+    output wire [`HF_FTQ_PTR_W-1:0] de_ptr,
+    input wire de_final,
+    input wire [`HF_OFF_W-1:0] de_end,
+    input wire de_taken,
+    input wire issue_allow,
+    output reg [`HF_DEC_W-1:0] lane_valid,
+    output reg [`HF_DEC_W*`HF_INSN_W-1:0] lane_insn,
+    output reg [`HF_DEC_W*`HF_VA_W-1:0] lane_pc,
+    output reg [`HF_DEC_W*`HF_FTQ_PTR_W-1:0] lane_ptr,
+    output reg [`HF_DEC_W-1:0] lane_fault,
+    output reg [`HF_DEC_W*`HF_XC_W-1:0] lane_cause,
+    output reg [`HF_DEC_W-1:0] lane_tval_next,
+    output reg [`HF_DEC_W-1:0] lane_pred_taken
+);
+
+  localparam DEPTH = 4;
+  localparam SLOT_W = 2;
+  localparam CNT_W = 3;
+  localparam LANES = `HF_DEC_W;
+  localparam PARCELS = `HF_PARCELS;
+  localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam IDX_W = `HF_FTQ_IDX_W;
+  localparam VA_W = `HF_VA_W;
+  localparam BASE_W = VA_W - 5;
+  localparam OFF_W = `HF_OFF_W;
+  localparam INSN_W = `HF_INSN_W;
+  localparam XC_W = `HF_XC_W;
+
+  // start parcels arrive in pd_start, so the offset bits of pd_pc are not needed
+  wire unused_pd_offset = ^pd_pc[4:0];
+
+  function younger;
+    input [PTR_W-1:0] a;
+    input [PTR_W-1:0] b;
+    begin
+      if (a[PTR_W-1] != b[PTR_W-1]) begin
+        younger = a[IDX_W-1:0] < b[IDX_W-1:0];
+      end else begin
+        younger = a[IDX_W-1:0] > b[IDX_W-1:0];
+      end
+    end
+  endfunction
+
+  function killed;
+    input [PTR_W-1:0] ptr;
+    killed = rd_valid && (rd_all || younger(
+        ptr, rd_ptr
+    ) || (ptr == rd_ptr && (rd_flush_self || !rd_keep)));
+  endfunction
+
+  function [4:0] count_ones;
+    input [PARCELS-1:0] bits;
+    integer b;
+    begin
+      count_ones = 5'd0;
+      for (b = 0; b < PARCELS; b = b + 1) begin
+        count_ones = count_ones + {4'd0, bits[b]};
+      end
+    end
+  endfunction
+
+  // parcels at or before the end
+  function [PARCELS-1:0] up_to;
+    input [OFF_W-1:0] last;
+    integer b;
+    begin
+      up_to = {PARCELS{1'b0}};
+      for (b = 0; b < PARCELS; b = b + 1) begin
+        up_to[b] = b[OFF_W-1:0] <= last;
+      end
+    end
+  endfunction
+
+  // block entries
+  reg [SLOT_W-1:0] head_reg;
+  reg [CNT_W-1:0] count_reg;
+  reg [DEPTH-1:0] final_reg;
+  reg [PTR_W-1:0] ptr_reg[0:DEPTH-1];
+  reg [BASE_W-1:0] base_reg[0:DEPTH-1];
+  reg [PARCELS-1:0] rem_reg[0:DEPTH-1];
+  reg [PARCELS*INSN_W-1:0] insn_reg[0:DEPTH-1];
+  reg [PARCELS-1:0] fault_reg[0:DEPTH-1];
+  reg [XC_W-1:0] cause_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] tval_reg;
+  reg [OFF_W-1:0] end_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] taken_reg;
+
+  assign pd_ready = count_reg < DEPTH;
+
+
+  // entry order, kill and final lookup
+  reg [DEPTH-1:0] occupied;
+  reg [DEPTH-1:0] kill;
+  reg [DEPTH-1:0] named;
+  reg [CNT_W-1:0] survivors;
+  reg lookup_hit;
+  reg [SLOT_W-1:0] lookup_slot;
+  reg [SLOT_W-1:0] slot;
+
+  always @* begin : entry_scan
+    integer r;
+    occupied = {DEPTH{1'b0}};
+    kill = {DEPTH{1'b0}};
+    named = {DEPTH{1'b0}};
+    survivors = {CNT_W{1'b0}};
+    lookup_hit = 1'b0;
+    lookup_slot = head_reg;
+    for (r = DEPTH - 1; r >= 0; r = r - 1) begin
+      slot = head_reg + r[SLOT_W-1:0];
+      if (r < count_reg) begin
+        occupied[slot] = 1'b1;
+        if (!final_reg[slot]) begin
+          lookup_hit  = 1'b1;
+          lookup_slot = slot;
+        end
+      end
+    end
+    for (r = 0; r < DEPTH; r = r + 1) begin
+      kill[r] = occupied[r] && killed(ptr_reg[r]);
+      named[r] = occupied[r] && rd_valid && !rd_all && rd_keep && !rd_flush_self &&
+          ptr_reg[r] == rd_ptr;
+      survivors = survivors + {{CNT_W - 1{1'b0}}, occupied[r] && !kill[r]};
+    end
+  end
+
+  assign de_ptr = lookup_hit ? ptr_reg[lookup_slot] : pd_ptr;
+
+  wire quiet = !rd_valid && !fence_hold;
+  wire write = pd_valid && pd_ready && !fence_hold && !killed(pd_ptr);
+  wire [SLOT_W-1:0] tail = head_reg + count_reg[SLOT_W-1:0];
+
+  // head and next block
+  wire [SLOT_W-1:0] head_slot = head_reg;
+  wire [SLOT_W-1:0] next_slot = head_reg + 1'b1;
+  wire head_final = final_reg[head_slot] || de_final;
+  wire [OFF_W-1:0] head_end = final_reg[head_slot] ? end_reg[head_slot] : de_end;
+  wire head_taken = final_reg[head_slot] ? taken_reg[head_slot] : de_taken;
+  wire go = quiet && issue_allow;
+  wire head_ready = go && count_reg != 0 && head_final;
+  wire next_ready = count_reg > 1 && final_reg[next_slot];
+
+  wire [PARCELS-1:0] elig_head = head_ready ? rem_reg[head_slot] & up_to(head_end) : 0;
+  wire [4:0] head_count = count_ones(elig_head);
+  wire head_done = head_ready && head_count <= LANES;
+  wire [PARCELS-1:0] elig_next = head_done && next_ready ? rem_reg[next_slot] & up_to(
+      end_reg[next_slot]
+  ) : 0;
+  wire [4:0] next_room = LANES - head_count;
+  wire [4:0] next_count = count_ones(elig_next);
+  wire next_done = head_done && next_ready && next_count <= next_room;
+
+  // lane positions by prefix count
+  reg [4:0] head_rank[0:PARCELS-1];
+  reg [4:0] next_rank[0:PARCELS-1];
+  reg [PARCELS-1:0] head_issue;
+  reg [PARCELS-1:0] next_issue;
+  reg [PARCELS-1:0] head_exit;
+  reg [PARCELS-1:0] next_exit;
+
+  always @* begin : rank_scan
+    integer p;
+    for (p = 0; p < PARCELS; p = p + 1) begin
+      head_rank[p] = count_ones(elig_head & ((16'd1 << p) - 16'd1));
+      next_rank[p] = count_ones(elig_next & ((16'd1 << p) - 16'd1));
+      head_issue[p] = elig_head[p] && head_rank[p] < LANES;
+      next_issue[p] = elig_next[p] && next_rank[p] < next_room;
+      head_exit[p] = head_taken && !fault_reg[head_slot][p] &&
+          {1'b0, p[OFF_W-1:0]} + {4'd0, insn_reg[head_slot][INSN_W*p+:2] == 2'b11} ==
+          {1'b0, head_end};
+      next_exit[p] = taken_reg[next_slot] && !fault_reg[next_slot][p] &&
+          {1'b0, p[OFF_W-1:0]} + {4'd0, insn_reg[next_slot][INSN_W*p+:2] == 2'b11} ==
+          {1'b0, end_reg[next_slot]};
+    end
+  end
+
+  // lane mux
+  reg [4:0] lane_rank;
+
+  always @* begin : lane_select
+    integer p;
+    integer k;
+    lane_valid = {LANES{1'b0}};
+    lane_insn = {LANES * INSN_W{1'b0}};
+    lane_pc = {LANES * VA_W{1'b0}};
+    lane_ptr = {LANES * PTR_W{1'b0}};
+    lane_fault = {LANES{1'b0}};
+    lane_cause = {LANES * XC_W{1'b0}};
+    lane_tval_next = {LANES{1'b0}};
+    lane_pred_taken = {LANES{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_rank = k[4:0] - head_count;
+      for (p = 0; p < PARCELS; p = p + 1) begin
+        if (head_issue[p] && head_rank[p] == k[4:0]) begin
+          lane_valid[k] = 1'b1;
+          lane_insn[INSN_W*k+:INSN_W] = insn_reg[head_slot][INSN_W*p+:INSN_W];
+          lane_pc[VA_W*k+:VA_W] = {base_reg[head_slot], p[OFF_W-1:0], 1'b0};
+          lane_ptr[PTR_W*k+:PTR_W] = ptr_reg[head_slot];
+          lane_fault[k] = fault_reg[head_slot][p];
+          lane_cause[XC_W*k+:XC_W] = cause_reg[head_slot];
+          lane_tval_next[k] = tval_reg[head_slot];
+          lane_pred_taken[k] = head_exit[p];
+        end
+        if (next_issue[p] && k[4:0] >= head_count && next_rank[p] == lane_rank) begin
+          lane_valid[k] = 1'b1;
+          lane_insn[INSN_W*k+:INSN_W] = insn_reg[next_slot][INSN_W*p+:INSN_W];
+          lane_pc[VA_W*k+:VA_W] = {base_reg[next_slot], p[OFF_W-1:0], 1'b0};
+          lane_ptr[PTR_W*k+:PTR_W] = ptr_reg[next_slot];
+          lane_fault[k] = fault_reg[next_slot][p];
+          lane_cause[XC_W*k+:XC_W] = cause_reg[next_slot];
+          lane_tval_next[k] = tval_reg[next_slot];
+          lane_pred_taken[k] = next_exit[p];
+        end
+      end
+    end
+  end
+
+  // incoming block fields
+  reg [XC_W-1:0] in_cause;
+
+  always @* begin : cause_merge
+    integer p;
+    in_cause = {XC_W{1'b0}};
+    for (p = 0; p < PARCELS; p = p + 1) begin
+      if (pd_fault[p]) begin
+        in_cause = in_cause | pd_cause[XC_W*p+:XC_W];
+      end
+    end
+  end
+
+  // pointers and valid state
+  wire [1:0] freed = head_done ? (next_done ? 2'd2 : 2'd1) : 2'd0;
+
+  always @(posedge clk) begin : state_update
+    integer r;
+    if (!rst_n || fence_hold) begin
+      head_reg  <= {SLOT_W{1'b0}};
+      count_reg <= {CNT_W{1'b0}};
+      final_reg <= {DEPTH{1'b0}};
+    end else begin
+      head_reg  <= head_reg + {{SLOT_W - 2{1'b0}}, freed};
+      count_reg <= survivors - {1'b0, freed} + {{CNT_W - 1{1'b0}}, write};
+      for (r = 0; r < DEPTH; r = r + 1) begin
+        if (named[r]) begin
+          final_reg[r] <= 1'b0;
+        end else if (quiet && lookup_hit && lookup_slot == r[SLOT_W-1:0] && de_final) begin
+          final_reg[r] <= 1'b1;
+        end
+      end
+      if (write) begin
+        final_reg[tail] <= quiet && !lookup_hit && de_final;
+      end
+    end
+  end
+
+  // entry contents
+  always @(posedge clk) begin : entry_update
+    integer r;
+    for (r = 0; r < DEPTH; r = r + 1) begin
+      if (quiet && lookup_hit && lookup_slot == r[SLOT_W-1:0]) begin
+        end_reg[r]   <= de_end;
+        taken_reg[r] <= de_taken;
+      end
+    end
+    if (head_ready) begin
+      rem_reg[head_slot] <= rem_reg[head_slot] & ~head_issue;
+    end
+    if (head_done && next_ready) begin
+      rem_reg[next_slot] <= rem_reg[next_slot] & ~next_issue;
+    end
+    if (write) begin
+      ptr_reg[tail]   <= pd_ptr;
+      base_reg[tail]  <= pd_pc[VA_W-1:5];
+      rem_reg[tail]   <= pd_start;
+      insn_reg[tail]  <= pd_insn;
+      fault_reg[tail] <= pd_fault;
+      cause_reg[tail] <= in_cause;
+      tval_reg[tail]  <= |(pd_tval_next & pd_fault);
+      end_reg[tail]   <= de_end;
+      taken_reg[tail] <= de_taken;
+    end
+  end
+
+endmodule
