@@ -390,6 +390,26 @@ differ. An override keeps the F2 block, discards the blocks in F0 and F1 and
 every younger block in fetch and decode, and restarts F0 at the F2 target in
 the next cycle with the history of the F2 block plus its final bits.
 
+Early redirect
+~~~~~~~~~~~~~~
+
+Predecode checks every block fetched through the icache against its
+prediction and redirects from IF3 when:
+
+* a ``JAL`` or ``CALL`` starts before the predicted exit (anywhere in the
+  block when the exit is not taken): the block ends at it, taken to its
+  target;
+* the predicted exit is taken, but no instruction ends at the predicted end
+  or the one that does is not a control transfer: the block runs to parcel 15
+  not taken, unless the first rule applies;
+* the predicted exit is a direct control transfer whose target differs from
+  the decoded one: the block keeps its end with the decoded target.
+
+The BTB entry that named a branch where there is none is rewritten at
+training from the predecoded branches. Blocks delivered from the micro-op
+cache carry the branch positions and kinds stored with the line, which are
+written to the FTQ on delivery and checked by the same rules.
+
 Micro-BTB
 ~~~~~~~~~
 
@@ -451,6 +471,11 @@ the last two. A flush restores the committed history (the bits of every
 committed block) and shifts in the same corrected bits of ``B``. A restart
 clears both copies.
 
+The committed bits of a block always equal the bits of its last speculative
+prediction or repair, because both come from its FTQ entry. When a flush and
+the commit of the flushed block arrive in one cycle, the flush restores the
+committed history as it stood before that commit.
+
 TAGE
 ~~~~
 
@@ -494,6 +519,11 @@ read at prediction:
    of every table loses one bit plane, the high bit at the first decay and
    the low and high bits alternately after that, and the counter returns
    to 0.
+
+When both slots of a block train, slot 0 is applied before slot 1, and each
+steps the failure counter in that order. A decay is applied after every row
+write of the update that triggered it, so those rows lose the plane as well.
+The plane order restarts with the high plane after every sweep.
 
 A row is written whole, so the entry of the other slot is written back with
 the value read at prediction. An update accepted in cycle ``t`` is applied

@@ -2,11 +2,11 @@ yosys -import
 
 read_slang -f rtl/hf_ifu_p.f --top hf_ifu
 hierarchy -check -top hf_ifu
-proc
+yosys proc
 flatten
 opt_clean
 
 # latches, loops, undriven and multiply driven nets all fail the run
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+select -assert-none {t:$dlatch t:$adlatch t:$dlatchsr t:$sr}
 check -assert
 tee -o build/elab/stat.txt stat

@@ -90,6 +90,7 @@
 
 // prediction metadata carried by the ftq
 `define HF_TAGE_META_W 512
+`define HF_BTB_META_W 192
 `define HF_BPU_OWN_META_W 512
 `define HF_BPU_META_W 1024
 

@@ -1,0 +1,27 @@
++incdir+rtl/include
+rtl/ram/hf_ram_sp.v
+rtl/ram/hf_ram_1r1w.v
+rtl/hf_ubtb.v
+rtl/hf_btb.v
+rtl/hf_tage_bank.v
+rtl/hf_tage_bim.v
+rtl/hf_tage_table.v
+rtl/hf_tage.v
+rtl/hf_ghist_fold.v
+rtl/hf_ghist_shift.v
+rtl/hf_ghist.v
+rtl/hf_ras.v
+rtl/hf_bpu.v
+rtl/hf_ftq.v
+rtl/hf_itlb.v
+rtl/hf_icache.v
+rtl/hf_fetch_outq.v
+rtl/hf_fetch.v
+rtl/hf_pdec.v
+rtl/hf_uopc_rvc.v
+rtl/hf_uopc_decode.v
+rtl/hf_uopc_ibuf.v
+rtl/hf_uopc_queue.v
+rtl/hf_uopc.v
+rtl/hf_ctl.v
+rtl/hf_ifu.v
