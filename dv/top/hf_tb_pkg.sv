@@ -1,0 +1,126 @@
+package hf_tb_pkg;
+
+  localparam logic [63:0] PROG_BASE = 64'h0000_0000_8000_0000;
+  localparam logic [35:0] PROG_VPN = 36'h0_0008_0000;
+
+  // program window: 16 MiB from PROG_BASE, mapped page by page
+  localparam int WINDOW_PAGE_BITS = 12;
+  localparam int WINDOW_PAGES = 1 << WINDOW_PAGE_BITS;
+  localparam int SUPER_PAGE_BITS = 9;
+  localparam int WINDOW_SUPERPAGES = WINDOW_PAGES >> SUPER_PAGE_BITS;
+
+  // physical regions of the scrambled pages, apart from the identity window
+  localparam logic [31:0] SCRAMBLE_PPN_4K = 32'h0400_0000;
+  localparam logic [31:0] SCRAMBLE_PPN_2M = 32'h0800_0000;
+
+  // 1 MiB of backing memory, the RAM size the programs are linked for
+  localparam int MEM_WORDS = 1 << 16;
+
+  // pte bits
+  localparam int PTE_V = 0;
+  localparam int PTE_R = 1;
+  localparam int PTE_X = 3;
+  localparam int PTE_U = 4;
+  localparam int PTE_A = 6;
+
+  typedef struct packed {
+    logic [31:0] ppn;
+    logic [1:0]  level;
+    logic [7:0]  perm;
+  } hf_tb_map_t;
+
+  typedef struct packed {
+    logic [63:0] pc;
+    logic [31:0] insn;
+  } hf_tb_trace_t;
+
+  // bijection on 12 bits: rotate left by 5, then flip a fixed pattern
+  function automatic logic [11:0] permute12(input logic [11:0] value);
+    logic [11:0] rotated;
+    rotated = {value[6:0], value[11:7]};
+    return rotated ^ 12'hA5C;
+  endfunction
+
+  function automatic logic [11:0] unpermute12(input logic [11:0] value);
+    logic [11:0] flipped;
+    flipped = value ^ 12'hA5C;
+    return {flipped[4:0], flipped[11:5]};
+  endfunction
+
+  function automatic bit in_window(input logic [35:0] vpn);
+    return vpn >= PROG_VPN && vpn < PROG_VPN + 36'(WINDOW_PAGES);
+  endfunction
+
+  // ppn of a 4 KiB page of the window
+  function automatic logic [31:0] page_scramble(input logic [35:0] vpn);
+    logic [11:0] index;
+    index = 12'(vpn - PROG_VPN);
+    return SCRAMBLE_PPN_4K | 32'(permute12(index));
+  endfunction
+
+  // leaf ppn of the 2 MiB page holding vpn (low 9 bits zero)
+  function automatic logic [31:0] superpage_scramble(input logic [35:0] vpn);
+    logic [11:0] index;
+    index = 12'((vpn - PROG_VPN) >> SUPER_PAGE_BITS);
+    return SCRAMBLE_PPN_2M | (32'(permute12(index)) << SUPER_PAGE_BITS);
+  endfunction
+
+  // program address behind a physical address, from any of the three regions
+  function automatic bit pa_to_prog(input logic [43:0] pa, output logic [63:0] addr);
+    logic [31:0] ppn;
+    logic [11:0] index;
+    ppn  = pa[43:12];
+    addr = '0;
+    if (64'(pa) >= PROG_BASE && 64'(pa) < PROG_BASE + (64'(WINDOW_PAGES) << 12)) begin
+      addr = 64'(pa);
+      return 1'b1;
+    end
+    if (ppn >= SCRAMBLE_PPN_4K && ppn < SCRAMBLE_PPN_4K + WINDOW_PAGES) begin
+      index = unpermute12(ppn[11:0]);
+      addr  = PROG_BASE + (64'(index) << 12) + 64'(pa[11:0]);
+      return 1'b1;
+    end
+    if (ppn >= SCRAMBLE_PPN_2M && ppn < SCRAMBLE_PPN_2M + (WINDOW_PAGES << SUPER_PAGE_BITS)) begin
+      index = unpermute12(ppn[20:9]);
+      if (32'(index) >= WINDOW_SUPERPAGES) return 1'b0;
+      addr = PROG_BASE + (64'(index) << 21) + (64'(ppn[8:0]) << 12) + 64'(pa[11:0]);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [63:0] make_pte(input logic [31:0] ppn, input logic [7:0] perm);
+    return {10'b0, 12'b0, ppn, 2'b0, perm};
+  endfunction
+
+  function automatic logic [63:0] make_satp(input logic [3:0] mode, input logic [15:0] asid,
+                                            input logic [43:0] root_ppn);
+    return {mode, asid, root_ppn};
+  endfunction
+
+  // reads "<pc> <insn>" lines; returns 0 when the file cannot be opened or a line is malformed
+  function automatic bit read_trace(input string path, ref hf_tb_trace_t entries[$]);
+    int fd;
+    int count;
+    string line;
+    logic [63:0] pc;
+    logic [31:0] insn;
+    entries.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() <= 1) continue;
+      count = $sscanf(line, "%h %h", pc, insn);
+      if (count != 2) begin
+        $fclose(fd);
+        return 1'b0;
+      end
+      entries.push_back('{pc: pc, insn: insn});
+    end
+    $fclose(fd);
+    return entries.size() != 0;
+  endfunction
+
+endpackage
