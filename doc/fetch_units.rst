@@ -50,7 +50,9 @@ ev_miss               out  1      A walk was started this cycle
 ====================  ===  =====  ==========================================================
 
 The outputs ``lk_*`` are combinational functions of ``lk_va``, ``priv``,
-``satp`` and the state, and do not depend on ``lk_valid``. A lookup with
+``satp`` and the state, and do not depend on ``lk_valid``, except that the
+answer for a walk started in this cycle requires ``lk_valid``; without it
+that case is a retry. A lookup with
 ``lk_hit``, ``lk_wait`` and the retry case below all low is a retry: the
 caller looks up again later.
 
@@ -71,8 +73,8 @@ An entry matches                                        hit; fault with cause 12
                                                         ``priv`` is S and U is 1
 A walk in flight, not stale, covers the page and its    ``lk_wait``, ``lk_walk_id`` = its tag
 response is not arriving this cycle
-A walk in flight covers the page and its response is    retry
-arriving this cycle
+A walk in flight, not stale, covers the page and its   retry
+response is arriving this cycle
 A walk can be started this cycle (below)                ``lk_wait``, ``lk_walk_id`` = the new tag
 Otherwise                                               retry
 =====================================================  ======================================
@@ -90,10 +92,11 @@ Walks
 ~~~~~
 
 There are two walk tags, 0 and 1, each busy from the cycle after its start
-until its response. A walk is started when ``lk_valid`` is high, translation
-is active, the address is canonical, no entry matches, no busy tag covers
-the page and a tag is free. The lowest free tag is used. Its request, with
-``m_ptw_req_id`` and ``m_ptw_req_vpn = lk_va[47:12]``, is presented from the
+to the end of its response cycle. A walk is started when ``lk_valid`` is
+high, translation is active, the address is canonical, no entry matches, no
+busy tag that is not stale covers the page and a tag is free. A stale walk of
+the same page does not block a new walk, because its response will be
+dropped. The lowest free tag is used. Its request, with ``m_ptw_req_id`` and ``m_ptw_req_vpn = lk_va[47:12]``, is presented from the
 next cycle when the port is idle or its request is accepted in the start
 cycle, else as soon as that request is accepted. Requests are presented in
 the order the walks started, and ``m_ptw_req_valid`` stays high with a
@@ -221,9 +224,10 @@ Refill
 Every allocated buffer issues one read burst with ``ARID`` equal to its
 index, ``ARADDR = {cmp_tag, set[5:0], 6'b0}``, ``ARLEN`` 3, ``ARSIZE`` 4,
 ``ARBURST`` 1, ``ARCACHE`` 4'b0010 and ``ARPROT`` 3'b100. ``ARVALID`` is held
-with a stable payload until ``ARREADY``. Bursts are issued in order of
-allocation; one allocated while the address channel is idle is presented in
-the next cycle. ``ARVALID`` is low while ``rst_n`` is low and ``RREADY``
+with a stable payload until ``ARREADY``. Bursts of different buffers may be
+issued in any order; each allocated buffer issues exactly one, and one
+allocated while the address channel is idle is presented in the next
+cycle. ``ARVALID`` is low while ``rst_n`` is low and ``RREADY``
 equals ``rst_n``.
 
 R beats are accepted in any interleaving of IDs and counted per buffer; beat
@@ -233,7 +237,8 @@ beat had an error and the buffer is not no-fill, the line is written into
 the set it was allocated for, its valid bit is set, ``fl_install`` is high
 and ``rd_ready`` is low. With an error, ``fl_error`` is high and nothing is
 written. A no-fill buffer completes with ``fl_install`` and ``fl_error``
-low.
+low, whether or not a beat had an error. ``nofill_all`` in a buffer's
+completion cycle does not change that completion.
 
 The way written is the lowest-numbered invalid way of the set, else the way
 named by a 2-bit round-robin pointer, which advances by one on every install
@@ -242,8 +247,9 @@ that found no invalid way.
 fence.i
 ~~~~~~~
 
-``inv_all`` clears every valid bit at the end of its cycle; an install in
-the same cycle sets no valid bit. ``nofill_all`` marks no-fill every buffer
+``inv_all`` clears every valid bit at the end of its cycle. A buffer that
+completes in the cycle of ``inv_all`` installs nothing and reports
+``fl_install`` and ``fl_error`` low, as a no-fill buffer does. ``nofill_all`` marks no-fill every buffer
 that is busy in its cycle and a buffer allocated in that cycle. A no-fill
 buffer keeps accepting its beats and completes as above.
 

@@ -88,7 +88,9 @@ module hf_icache (
   reg rd_half_reg;
 
   // install
-  wire done_fill = done_reg && !nofill_reg[done_id_reg] && !error_reg[done_id_reg];
+  // a completion under a fence.i invalidate installs nothing, like a no-fill buffer
+  wire done_quiet = nofill_reg[done_id_reg] || inv_all;
+  wire done_fill = done_reg && !done_quiet && !error_reg[done_id_reg];
   wire [SET_W-1:0] inst_set = ms_set_reg[done_id_reg];
   wire [WAYS-1:0] inst_set_valid = line_valid_reg[inst_set];
   wire inst_has_free = !(&inst_set_valid);
@@ -361,9 +363,9 @@ module hf_icache (
 
   assign fl_valid = done_reg;
   assign fl_id = done_id_reg;
-  assign fl_install = done_fill && !inv_all;
+  assign fl_install = done_fill;
   assign fl_way = inst_way;
-  assign fl_error = done_reg && error_reg[done_id_reg];
+  assign fl_error = done_reg && !done_quiet && error_reg[done_id_reg];
 
   // rlast is implied by the beat count
   wire unused_ok = &{1'b0, m_axi_rlast, m_axi_rresp[0]};
