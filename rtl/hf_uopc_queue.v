@@ -41,8 +41,11 @@ module hf_uopc_queue (
     end
   endfunction
 
-  // entry j lives in bank j % 8, row j / 8
-  reg [UOP_W-1:0] mem[0:DEPTH-1];
+  // entry j lives in bank j % 8, row j / 8; rows 0-1 and 2-3 are separate arrays
+  // so that each stays under the 4,096-bit flop limit
+  localparam HALF = DEPTH / 2;
+  reg [UOP_W-1:0] mem_low[0:HALF-1];
+  reg [UOP_W-1:0] mem_high[0:HALF-1];
   reg [POS_W-1:0] head_reg;
   reg [CNT_W-1:0] count_reg;
   reg [BANK_W:0] shown_reg;
@@ -50,7 +53,7 @@ module hf_uopc_queue (
   assign count = count_reg;
 
 
-  // group at the rename port
+  // group at the rename port, held while stalled; only a flush may withdraw it
   wire [BANK_W:0] avail = count_reg > LANES ? LANES[BANK_W:0] : count_reg[BANK_W:0];
   wire [BANK_W:0] group = shown_reg != 0 ? shown_reg : avail;
   wire flush = rd_valid && (rd_all || rd_flush_self);
@@ -67,7 +70,8 @@ module hf_uopc_queue (
     integer k;
     for (bank = 0; bank < LANES; bank = bank + 1) begin
       read_row = head_reg[POS_W-1:BANK_W] + {{ROW_W - 1{1'b0}}, bank[BANK_W-1:0] < head_reg[BANK_W-1:0]};
-      bank_out[bank] = mem[{read_row, bank[BANK_W-1:0]}];
+      bank_out[bank] = read_row[ROW_W-1] ? mem_high[{read_row[0], bank[BANK_W-1:0]}] :
+          mem_low[{read_row[0], bank[BANK_W-1:0]}];
     end
     for (k = 0; k < LANES; k = k + 1) begin
       m_uop_data[UOP_W*k+:UOP_W] = bank_out[(head_reg[BANK_W-1:0]+k[BANK_W-1:0])%LANES];
@@ -85,7 +89,7 @@ module hf_uopc_queue (
     survivors = {CNT_W{1'b0}};
     for (j = 0; j < DEPTH; j = j + 1) begin
       offset = j[POS_W-1:0] - head_reg;
-      entry_ptr = mem[j][FTQ_LSB+:PTR_W];
+      entry_ptr = j < HALF ? mem_low[j%HALF][FTQ_LSB+:PTR_W] : mem_high[j%HALF][FTQ_LSB+:PTR_W];
       kill[j] = rd_valid && (rd_all || younger(entry_ptr, rd_ptr) ||
                              (entry_ptr == rd_ptr && (rd_flush_self || !rd_keep)));
       if ({1'b0, offset} < count_reg && !kill[j]) begin
@@ -120,7 +124,11 @@ module hf_uopc_queue (
     integer bank;
     for (bank = 0; bank < LANES; bank = bank + 1) begin
       if (in_valid[write_lane[bank]] && !fence_hold) begin
-        mem[{write_row[bank], bank[BANK_W-1:0]}] <= in_uop[UOP_W*write_lane[bank]+:UOP_W];
+        if (write_row[bank][ROW_W-1]) begin
+          mem_high[{write_row[bank][0], bank[BANK_W-1:0]}] <= in_uop[UOP_W*write_lane[bank]+:UOP_W];
+        end else begin
+          mem_low[{write_row[bank][0], bank[BANK_W-1:0]}] <= in_uop[UOP_W*write_lane[bank]+:UOP_W];
+        end
       end
     end
   end
@@ -134,7 +142,7 @@ module hf_uopc_queue (
       head_reg <= head_reg + (take ? {{POS_W - BANK_W - 1{1'b0}}, group} : {POS_W{1'b0}});
       count_reg <= survivors - (take ? {{CNT_W - BANK_W - 1{1'b0}}, group} : {CNT_W{1'b0}}) +
           in_count;
-      shown_reg <= !rd_valid && group != 0 && !m_uop_ready ? group : {BANK_W + 1{1'b0}};
+      shown_reg <= !flush && group != 0 && !m_uop_ready ? group : {BANK_W + 1{1'b0}};
     end
   end
 

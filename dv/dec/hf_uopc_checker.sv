@@ -53,7 +53,7 @@ module hf_uopc_checker (
   assert property (@(posedge clk) disable iff (!rst_n) (m_uop_valid & (m_uop_valid + 1'b1)) == 0);
   a_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_uop_valid != 0 && !m_uop_ready |=> rd_valid || fence_hold ||
+      m_uop_valid != 0 && !m_uop_ready |=> $past(rd_valid) || rd_valid || fence_hold ||
       ($stable(
       m_uop_valid
   ) && $stable(
