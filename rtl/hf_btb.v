@@ -278,7 +278,8 @@ module hf_btb (
     integer j;
     for (i = 0; i < SLOTS; i = i + 1) begin
       old_slot[i] = old_entry[E_SLOT+i*SLOT_W+:SLOT_W];
-      old_keep[i] = meta_hit && old_slot[i][S_VALID] && old_slot[i][S_OFF+:OFF_W] < start_off;
+      old_keep[i] = meta_hit && old_slot[i][S_VALID] &&
+          (old_slot[i][S_OFF+:OFF_W] < start_off || old_slot[i][S_OFF+:OFF_W] > upd_end);
     end
     for (i = 0; i < SLOTS; i = i + 1) begin
       pd_off = upd_pd_off[i*OFF_W+:OFF_W];
@@ -309,8 +310,9 @@ module hf_btb (
     end
   end
 
-  // New slots go first and old slots before the start fill the rest.
-  // The two kept are stored in parcel order.
+  // New slots go first and old slots outside the block fill the rest, so blocks
+  // that start and end inside one window keep each other's branches. The two
+  // kept are stored in parcel order.
   reg [SLOT_W-1:0] merged[0:SLOTS-1];
   reg [SLOT_W-1:0] new_first;
   reg [SLOT_W-1:0] old_first;
@@ -322,9 +324,14 @@ module hf_btb (
     if (new_in[0] && new_in[1]) begin
       merged[0] = new_slot[0];
       merged[1] = new_slot[1];
-    end else if (|old_keep) begin
-      merged[0] = old_first;
-      merged[1] = new_first;
+    end else if (|old_keep && |new_in) begin
+      if (old_first[S_OFF+:OFF_W] < new_first[S_OFF+:OFF_W]) begin
+        merged[0] = old_first;
+        merged[1] = new_first;
+      end else begin
+        merged[0] = new_first;
+        merged[1] = old_first;
+      end
     end else begin
       merged[0] = new_first;
       merged[1] = {SLOT_W{1'b0}};
@@ -338,7 +345,8 @@ module hf_btb (
   end
 
   assign upd_entry = {ft_way, ft_valid, merged[1], merged[0], tag_of(upd_pc)};
-  assign upd_write = |new_in;
+  // an unchanged entry is not rewritten, which keeps the queue free for taken loops
+  assign upd_write = |new_in && !(meta_hit && upd_entry == old_entry);
 
   // write way
   reg [1:0] free_way;
