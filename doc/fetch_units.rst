@@ -280,14 +280,25 @@ walk or a refill is woken by ``wk_done`` or ``fl_valid`` and then issued
 again from the head. When IF2 finds the line in a way that was not read, the
 block goes straight back to IF1 with that way, which costs one cycle.
 
-The predicted way is the FTQ's way when it gives one. Otherwise, for a block
-that follows the previous block sequentially, it is that block's way when
-both lie in one line, and the next-line way table's entry for the previous
-block's set and way when the block starts a new line. The table holds a
-valid bit and a way for each of the 1,024 lines. It is read in the block's
-IF0 from flops that hold the set and predicted way of the previously
-dequeued block, and it is written when IF2 delivers a block that starts the
-line after the one delivered before it.
+The predicted way is the FTQ's way when it gives one. hf_bpu gives the FTQ
+the way that the micro-BTB entry of the preceding block holds for its
+successor, or, for the first block after an override, the target or
+fall-through way that the BTB returned at F2. Otherwise, for a block that
+follows the previous block sequentially, it is that block's way when both lie
+in one line, and the next-line way table's entry for the previous block's set
+and way when the block starts a new line. The table holds a valid bit and a
+way for each of the 1,024 lines. It is read in the block's IF0 from flops
+that hold the set and predicted way of the previously dequeued block, and it
+is written when IF2 delivers a block that starts the line after the one
+delivered before it.
+
+A block that none of these rules covers, such as the first block after a
+backend or predecode redirect, takes the set way table's entry for its own
+set. This table holds a valid bit and the hit way of the last block delivered
+from each of the 256 sets, and it is written whenever IF2 delivers a block
+without a fault. It is read in IF0 with the block's start address. Its
+valid bits are cleared only by reset, because a stale way costs a replay and
+nothing else.
 
 Delivered blocks wait in a four-entry output queue for ``fp_ready``. Issue
 into IF1 is allowed only while the queue and the two stages cannot overflow

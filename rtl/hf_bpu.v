@@ -58,6 +58,7 @@ module hf_bpu (
     output wire [1:0] rd_hcnt,
     output wire [1:0] rd_hbits,
     output wire rd_mispred,
+    output wire rd_exit_next,
     output wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
     // only the window base and bit 5 are used
     // verilator lint_off UNUSEDSIGNAL
@@ -207,6 +208,8 @@ module hf_bpu (
   reg [1:0] ovr_hcnt_reg;
   reg [1:0] ovr_hbits_reg;
   reg ovr_pathbit_reg;
+  reg ovr_way_valid_reg;
+  reg [1:0] ovr_way_reg;
 
   wire be_take = rst_n && be_rd_valid;
   wire er_take = rst_n && er_valid && !be_take;
@@ -275,6 +278,9 @@ module hf_bpu (
   assign rd_hcnt = be_take ? be_hcnt : er_take ? er_hcnt : ovr_hcnt_reg;
   assign rd_hbits = be_take ? be_hbits : er_take ? er_hbits : ovr_hbits_reg;
   assign rd_mispred = be_take && be_mispred;
+  // a taken 32-bit instruction at the last parcel ends in the next window
+  assign rd_exit_next = be_take && be_mispred && be_taken && be_rd_offset == LAST_PARCEL &&
+      !be_rd_rvc;
 
   // return stack repair of the named block
   wire [VA_W-1:0] be_ret_addr = lk_base + {{(VA_W - 6) {1'b0}}, be_rd_offset, 1'b0} +
@@ -449,8 +455,14 @@ module hf_bpu (
   assign alloc_end = f0_rec[R_END+:OFF_W];
   assign alloc_taken = ub_taken;
   assign alloc_target = f0_next_pc;
-  assign alloc_way_valid = ub_hit && ub_way_valid;
-  assign alloc_way = ub_way;
+
+  // The way read at F0 belongs to the block that follows, so it is held until
+  // the next allocation. A block started by an override takes the F2 way.
+  reg next_way_valid_reg;
+  reg [1:0] next_way_reg;
+
+  assign alloc_way_valid = ovr_win ? ovr_way_valid_reg : f0_mode == F0_RUN && next_way_valid_reg;
+  assign alloc_way = ovr_win ? ovr_way_reg : next_way_reg;
 
   always @* begin
     f0_mode_next = f0_mode;
@@ -508,6 +520,25 @@ module hf_bpu (
     pc_reg <= pc_next;
     if (alloc_fire && !issue_direct) begin
       pend_reg <= f0_rec;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || be_take || er_take || !f0_run) begin
+      next_way_valid_reg <= 1'b0;
+    end else if (alloc_fire) begin
+      next_way_valid_reg <= ub_hit && ub_way_valid;
+    end else if (ovr_win) begin
+      next_way_valid_reg <= ovr_way_valid_reg;
+    end
+  end
+
+  // a stalled override block keeps the F2 way for its retry
+  always @(posedge clk) begin
+    if (alloc_fire) begin
+      next_way_reg <= ub_way;
+    end else if (ovr_win) begin
+      next_way_reg <= ovr_way_reg;
     end
   end
 
@@ -617,6 +648,10 @@ module hf_bpu (
   wire [VA_W-1:0] fin_ret_addr = {s2_pc[VA_W-1:5], 5'd0} +
       {{(VA_W - 6) {1'b0}}, {1'b0, fin_end} + 5'd1, 1'b0};
 
+  // icache way of the following block
+  wire ub_wr_way_valid = fin_taken ? btb_slot_tway_valid[exit_sel] : btb_ft_way_valid;
+  wire [1:0] ub_wr_way = fin_taken ? btb_slot_tway[exit_sel*2+:2] : btb_ft_way;
+
   // override when F0 saw a different block
   wire differs = s2_rec_reg[R_END+:OFF_W] != fin_end || s2_rec_reg[R_TAKEN] != fin_taken ||
       (fin_taken && s2_rec_reg[R_TARGET+:VA_W] != fin_target) ||
@@ -643,6 +678,8 @@ module hf_bpu (
       ovr_hcnt_reg <= fin_hcnt;
       ovr_hbits_reg <= fin_hbits;
       ovr_pathbit_reg <= fin_end[0] ^ s2_pc[5];
+      ovr_way_valid_reg <= ub_wr_way_valid;
+      ovr_way_reg <= ub_wr_way;
     end
   end
 
@@ -667,8 +704,6 @@ module hf_bpu (
   // micro-BTB write
   wire ub_wr = s2_live && !s2_bad &&
       (s2_hit ? (differs || flags_differ) : (fin_has_br || fin_taken));
-  wire ub_wr_way_valid = fin_taken ? btb_slot_tway_valid[exit_sel] : btb_ft_way_valid;
-  wire [1:0] ub_wr_way = fin_taken ? btb_slot_tway[exit_sel*2+:2] : btb_ft_way;
 
   // training
 

@@ -79,7 +79,8 @@ module hf_fetch (
   localparam ID_W = `HF_AXI_ID_W;
   localparam WAYS = `HF_IC_WAYS;
   localparam WIN_MSB = VA_W - `HF_WIN_OFF_W - 1;
-  localparam NL_LINES = `HF_IC_SETS * `HF_IC_WAYS;
+  localparam SETS = `HF_IC_SETS;
+  localparam NL_LINES = SETS * `HF_IC_WAYS;
 
   // fetch buffer
   localparam FB_DEPTH = 4;
@@ -168,6 +169,8 @@ module hf_fetch (
   reg [1:0] del_way_reg;
   reg [NL_LINES-1:0] nl_valid_reg;
   reg [1:0] nl_way_reg[0:NL_LINES-1];
+  reg [SETS-1:0] set_valid_reg;
+  reg [1:0] set_way_reg[0:SETS-1];
 
   // itlb and icache
   wire tlb_hit;
@@ -247,8 +250,12 @@ module hf_fetch (
   wire same_line = fq_start_pc[`HF_WIN_OFF_W];
   wire [9:0] nl_index = {last_set_reg, last_way_reg};
   wire nl_hit = nl_valid_reg[nl_index];
-  wire new_way_valid = fq_way_valid || (seq_block && last_way_valid_reg && (same_line || nl_hit));
-  wire [1:0] new_way = fq_way_valid ? fq_way : same_line ? last_way_reg : nl_way_reg[nl_index];
+  wire seq_way_valid = seq_block && last_way_valid_reg && (same_line || nl_hit);
+  wire [1:0] seq_way = same_line ? last_way_reg : nl_way_reg[nl_index];
+  wire [7:0] new_set = fq_start_pc[13:6];
+  wire set_hit = set_valid_reg[new_set];
+  wire new_way_valid = fq_way_valid || seq_way_valid || set_hit;
+  wire [1:0] new_way = fq_way_valid ? fq_way : seq_way_valid ? seq_way : set_way_reg[new_set];
   wire [XC_W-1:0] bad_cause = translate ? `HF_XC_IPF : `HF_XC_IAF;
 
   // fetch buffer update
@@ -527,7 +534,21 @@ module hf_fetch (
     end
   end
 
+  // last hit way of each set
+  wire [7:0] hw_set = if2_va_reg[13:6];
+
   always @(posedge clk) begin
+    if (!rst_n) begin
+      set_valid_reg <= {SETS{1'b0}};
+    end else if (hw_valid) begin
+      set_valid_reg[hw_set] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hw_valid) begin
+      set_way_reg[hw_set] <= ic_cmp_way;
+    end
     if (nl_write) begin
       nl_way_reg[nl_write_index] <= ic_cmp_way;
     end

@@ -39,6 +39,7 @@ module hf_ftq (
     input wire [1:0] rd_hcnt,
     input wire [1:0] rd_hbits,
     input wire rd_mispred,
+    input wire rd_exit_next,
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
     // verilator lint_on UNUSEDSIGNAL
@@ -184,11 +185,15 @@ module hf_ftq (
   reg [SLOTS*OFF_W-1:0] pd_off_reg[0:DEPTH-1];
   reg [SLOTS*CFI_W-1:0] pd_cfi_reg[0:DEPTH-1];
   reg [SLOTS-1:0] pd_rvc_reg[0:DEPTH-1];
-  reg [SLOTS*VA_W-1:0] pd_target_reg[0:DEPTH-1];
+  // one array per slot keeps each flop array under the 4,096-bit limit
+  reg [VA_W-1:0] pd_target0_reg[0:DEPTH-1];
+  reg [VA_W-1:0] pd_target1_reg[0:DEPTH-1];
   reg [DEPTH-1:0] hit_way_valid_reg;
   reg [1:0] hit_way_reg[0:DEPTH-1];
   reg [DEPTH-1:0] final_reg;
   reg [DEPTH-1:0] mispred_reg;
+  // the exit's second parcel lies in the next window (a taken 32-bit branch at parcel 15)
+  reg [DEPTH-1:0] exit_next_reg;
 
   // pointers
   reg [PTR_W-1:0] enq_reg;
@@ -353,6 +358,7 @@ module hf_ftq (
       taken_reg   <= {DEPTH{1'b0}};
       final_reg   <= {DEPTH{1'b0}};
       mispred_reg <= {DEPTH{1'b0}};
+      exit_next_reg <= {DEPTH{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
         cfi_reg[i] <= `HF_CFI_NONE;
         hcnt_reg[i] <= 2'd0;
@@ -368,6 +374,7 @@ module hf_ftq (
           hbits_reg[i] <= 2'd0;
           final_reg[i] <= 1'b0;
           mispred_reg[i] <= 1'b0;
+          exit_next_reg[i] <= 1'b0;
           slot_valid_reg[i] <= {SLOTS{1'b0}};
         end else begin
           if (rd_we[i]) begin
@@ -376,7 +383,9 @@ module hf_ftq (
             hcnt_reg[i] <= rd_hcnt;
             hbits_reg[i] <= rd_hbits;
             mispred_reg[i] <= mispred_reg[i] | rd_mispred;
+            exit_next_reg[i] <= rd_exit_next;
           end else if (f2_we[i]) begin
+            exit_next_reg[i] <= 1'b0;
             taken_reg[i] <= f2_taken;
             cfi_reg[i]   <= f2_cfi;
             hcnt_reg[i]  <= f2_hcnt;
@@ -400,7 +409,8 @@ module hf_ftq (
         pd_off_reg[i] <= pw_slot_off;
         pd_cfi_reg[i] <= pw_slot_cfi;
         pd_rvc_reg[i] <= pw_slot_rvc;
-        pd_target_reg[i] <= pw_slot_target;
+        pd_target0_reg[i] <= pw_slot_target[0+:VA_W];
+        pd_target1_reg[i] <= pw_slot_target[VA_W+:VA_W];
       end
       if (hw_we[i]) begin
         hit_way_reg[i] <= hw_way;
@@ -469,7 +479,9 @@ module hf_ftq (
   assign cm_cfi = commit_rewrite ? rd_cfi : cfi_reg[commit_index];
   assign cm_mispred = mispred_reg[commit_index] | (commit_rewrite & rd_mispred);
   assign cm_exit_pc = {commit_line, commit_end, 1'b0};
-  assign cm_ret_addr = (commit_end == LAST_PARCEL) ? {commit_line_next, {WIN_OFF_W{1'b0}}} :
+  wire commit_exit_next = commit_rewrite ? rd_exit_next : exit_next_reg[commit_index];
+  assign cm_ret_addr = commit_exit_next ? {commit_line_next, {(WIN_OFF_W - 2) {1'b0}}, 2'b10} :
+      (commit_end == LAST_PARCEL) ? {commit_line_next, {WIN_OFF_W{1'b0}}} :
       {commit_line, commit_end_next, 1'b0};
 
   // training view of the oldest committed entry
@@ -487,7 +499,7 @@ module hf_ftq (
   assign tr_pd_off = pd_off_reg[train_index];
   assign tr_pd_cfi = pd_cfi_reg[train_index];
   assign tr_pd_rvc = pd_rvc_reg[train_index];
-  assign tr_pd_target = pd_target_reg[train_index];
+  assign tr_pd_target = {pd_target1_reg[train_index], pd_target0_reg[train_index]};
   assign tr_way_valid = hit_way_valid_reg[train_index];
   assign tr_way = hit_way_reg[train_index];
   assign tr_next_way_valid = (train_follow != enq_reg) && hit_way_valid_reg[follow_index];

@@ -131,6 +131,7 @@ module hf_ifu (
   wire [1:0] rd_hcnt;
   wire [1:0] rd_hbits;
   wire rd_mispred;
+  wire rd_exit_next;
 
   // ftq lookup for redirect repair
   wire [PTR_W-1:0] lk_ptr;
@@ -322,6 +323,7 @@ module hf_ifu (
       .rd_hcnt(rd_hcnt),
       .rd_hbits(rd_hbits),
       .rd_mispred(rd_mispred),
+      .rd_exit_next(rd_exit_next),
       .lk_ptr(lk_ptr),
       .lk_start_pc(lk_start_pc),
       .lk_slot_valid(lk_slot_valid),
@@ -400,6 +402,7 @@ module hf_ifu (
       .rd_hcnt(rd_hcnt),
       .rd_hbits(rd_hbits),
       .rd_mispred(rd_mispred),
+      .rd_exit_next(rd_exit_next),
       .lk_ptr(lk_ptr),
       .lk_start_pc(lk_start_pc),
       .lk_slot_valid(lk_slot_valid),
