@@ -1,0 +1,162 @@
+`include "hf_defs.vh"
+
+module hf_btb_mon (
+    input wire clk,
+    input wire rst_n,
+    input wire sweep_valid,
+    input wire [9:0] sweep_idx,
+    input wire req_valid,
+    input wire [`HF_VA_W-1:0] req_pc,
+    input wire hold,
+    input wire resp_hit,
+    input wire [1:0] resp_way,
+    input wire [`HF_BTB_SLOTS-1:0] resp_slot_valid,
+    input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] resp_slot_off,
+    input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] resp_slot_cfi,
+    input wire [`HF_BTB_SLOTS-1:0] resp_slot_rvc,
+    input wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] resp_slot_target,
+    input wire [`HF_BTB_SLOTS-1:0] resp_slot_tway_valid,
+    input wire [`HF_BTB_SLOTS*2-1:0] resp_slot_tway,
+    input wire resp_ft_way_valid,
+    input wire [1:0] resp_ft_way,
+    input wire [`HF_BTB_META_W-1:0] resp_meta,
+    input wire upd_valid,
+    input wire upd_ready,
+    input wire [`HF_VA_W-1:0] upd_pc,
+    input wire [`HF_OFF_W-1:0] upd_end,
+    input wire upd_taken,
+    input wire [`HF_VA_W-1:0] upd_target,
+    input wire [`HF_BTB_SLOTS-1:0] upd_pd_valid,
+    input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] upd_pd_off,
+    input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] upd_pd_cfi,
+    input wire [`HF_BTB_SLOTS-1:0] upd_pd_rvc,
+    input wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] upd_pd_target,
+    input wire upd_next_way_valid,
+    input wire [1:0] upd_next_way,
+    input wire [`HF_BTB_META_W-1:0] upd_meta
+);
+  import hf_tlm_pkg::*;
+
+  hf_btb_model model = new();
+  hf_btb_read in_flight[2];
+  hf_btb_read awaiting[$];
+  bit sweeping;
+
+  task automatic report(string text);
+    mon_errors++;
+    $error("%m: %s", text);
+  endtask
+
+  task automatic check(hf_btb_read r);
+    mon_checks++;
+    if (resp_hit !== r.hit) begin
+      report($sformatf("pc %h: hit %b, model %b", r.pc, resp_hit, r.hit));
+      return;
+    end
+    // two ways holding one tag leave the choice open
+    if (!r.hit || r.ambiguous) return;
+    if (resp_way !== 2'(r.way))
+      report($sformatf("pc %h: way %0d, model %0d", r.pc, resp_way, r.way));
+    for (int k = 0; k < Slots; k++) begin
+      hf_btb_slot slot = r.entry.slot[k];
+      if (resp_slot_valid[k] !== slot.valid) begin
+        report($sformatf(
+               "pc %h slot %0d: valid %b, model %b", r.pc, k, resp_slot_valid[k], slot.valid));
+        continue;
+      end
+      if (!slot.valid) continue;
+      if (resp_slot_off[4*k+:4] !== slot.off || resp_slot_cfi[3*k+:3] !== slot.cfi ||
+          resp_slot_rvc[k] !== slot.rvc)
+        report($sformatf(
+               "pc %h slot %0d: parcel %0d kind %0d rvc %b, model %0d %0d %b",
+               r.pc,
+               k,
+               resp_slot_off[4*k+:4],
+               resp_slot_cfi[3*k+:3],
+               resp_slot_rvc[k],
+               slot.off,
+               slot.cfi,
+               slot.rvc
+               ));
+      if (slot.target_known && resp_slot_target[VaW*k+:VaW] !== slot.target)
+        report($sformatf(
+               "pc %h slot %0d: target %h, model %h",
+               r.pc,
+               k,
+               resp_slot_target[VaW*k+:VaW],
+               slot.target
+               ));
+      if (slot.tway_known && (resp_slot_tway_valid[k] !== slot.tway_valid ||
+                              (slot.tway_valid && resp_slot_tway[2*k+:2] !== slot.tway)))
+        report($sformatf(
+               "pc %h slot %0d: target way %b/%0d, model %b/%0d",
+               r.pc,
+               k,
+               resp_slot_tway_valid[k],
+               resp_slot_tway[2*k+:2],
+               slot.tway_valid,
+               slot.tway
+               ));
+    end
+    if (r.entry.ft_known && (resp_ft_way_valid !== r.entry.ft_way_valid ||
+                             (r.entry.ft_way_valid && resp_ft_way !== r.entry.ft_way)))
+      report($sformatf(
+             "pc %h: fall-through way %b/%0d, model %b/%0d",
+             r.pc,
+             resp_ft_way_valid,
+             resp_ft_way,
+             r.entry.ft_way_valid,
+             r.entry.ft_way
+             ));
+  endtask
+
+  always @(posedge clk) begin
+    int match;
+    hf_btb_read read;
+
+    if (!rst_n) begin
+      foreach (in_flight[i]) in_flight[i] = null;
+      awaiting.delete();
+      model.reset();
+      sweeping <= 0;
+    end else begin
+      if (sweep_valid && !sweeping) begin
+        model.reset();
+        awaiting.delete();
+      end
+      sweeping <= sweep_valid;
+      if (sweep_valid && (req_valid || upd_valid)) report("request or update during the sweep");
+      if (req_valid && hold) report("req_valid issued while hold is high");
+
+      // responses two cycles after the read
+      if (in_flight[1] != null) begin
+        check(in_flight[1]);
+        in_flight[1].meta = resp_meta;
+        awaiting.push_back(in_flight[1]);
+        if (awaiting.size() > 4 * `HF_FTQ_DEPTH) void'(awaiting.pop_front());
+      end
+      in_flight[1] = in_flight[0];
+      in_flight[0] = null;
+      if (req_valid && !sweep_valid) in_flight[0] = model.predict(req_pc);
+
+      // training
+      if (upd_valid && upd_ready) begin
+        match = -1;
+        foreach (awaiting[i])
+        if (awaiting[i].meta == upd_meta && awaiting[i].pc[`HF_VA_W-1:5] == upd_pc[`HF_VA_W-1:5]) begin
+          match = i;
+          break;
+        end
+        if (match < 0)
+          report($sformatf("update of pc %h with metadata never returned at F2", upd_pc));
+        else begin
+          read = awaiting[match];
+          for (int i = 0; i <= match; i++) void'(awaiting.pop_front());
+          model.update(read, upd_pc, upd_end, upd_taken, upd_target, upd_pd_valid, upd_pd_off,
+                       upd_pd_cfi, upd_pd_rvc, upd_pd_target, upd_next_way_valid, upd_next_way);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+bind hf_tage hf_tage_mon u_tage_mon (.*);
+bind hf_btb hf_btb_mon u_btb_mon (.*);
+bind hf_ubtb hf_ubtb_mon u_ubtb_mon (.*);
+bind hf_ras hf_ras_mon u_ras_mon (.*);

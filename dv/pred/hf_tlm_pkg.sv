@@ -1,0 +1,844 @@
+`include "hf_defs.vh"
+
+package hf_tlm_pkg;
+
+  localparam int TageTables = `HF_TAGE_TABLES;
+  localparam int TageRows = `HF_TAGE_ROWS;
+  localparam int TageRowW = `HF_TAGE_ROW_W;
+  localparam int TagMax = `HF_TAGE_TAG_MAX;
+  localparam int BimRows = `HF_BIM_ROWS;
+  localparam int Slots = `HF_BTB_SLOTS;
+  localparam int HistLen = `HF_GHIST_LEN;
+  localparam int PathW = `HF_PHIST_W;
+  localparam int IttTables = `HF_ITTAGE_TABLES;
+  localparam int IttTagW = `HF_ITTAGE_TAG_W;
+  localparam int VaW = `HF_VA_W;
+  localparam int FtqDepth = `HF_FTQ_DEPTH;
+  localparam int PtrW = `HF_FTQ_PTR_W;
+  localparam int BtbSets = `HF_BTB_SETS;
+  localparam int BtbWays = `HF_BTB_WAYS;
+  localparam int BtbTagW = `HF_BTB_TAG_W;
+  localparam int UbtbEntries = `HF_UBTB_ENTRIES;
+  localparam int RasDepth = `HF_RAS_DEPTH;
+  localparam int FailMax = 255;
+
+  typedef bit [VaW-1:0] va_t;
+  typedef bit [PtrW-1:0] ptr_t;
+
+  // mismatches seen by the bound monitors
+  int unsigned mon_errors;
+  int unsigned mon_checks;
+
+  function automatic int tage_hist_len(int table_index);
+    case (table_index)
+      0: return 4;
+      1: return 8;
+      2: return 17;
+      3: return 35;
+      4: return 72;
+      5: return 150;
+      6: return 310;
+      default: return 640;
+    endcase
+  endfunction
+
+  function automatic int tage_tag_width(int table_index);
+    case (table_index)
+      0: return 8;
+      1, 2: return 9;
+      3: return 10;
+      4, 5: return 11;
+      6: return 12;
+      default: return 13;
+    endcase
+  endfunction
+
+  function automatic int ittage_hist_len(int table_index);
+    return 8 << table_index;
+  endfunction
+
+  // ftq pointer arithmetic
+  function automatic ptr_t ptr_inc(ptr_t ptr);
+    ptr_t next;
+    if (ptr[PtrW-2:0] == FtqDepth - 1) begin
+      next[PtrW-1]   = !ptr[PtrW-1];
+      next[PtrW-2:0] = '0;
+    end else begin
+      next = ptr;
+      next[PtrW-2:0] = ptr[PtrW-2:0] + 1'b1;
+    end
+    return next;
+  endfunction
+
+  function automatic bit ptr_younger(ptr_t a, ptr_t b);
+    if (a[PtrW-1] != b[PtrW-1]) return a[PtrW-2:0] < b[PtrW-2:0];
+    return a[PtrW-2:0] > b[PtrW-2:0];
+  endfunction
+
+  function automatic int ptr_distance(ptr_t from, ptr_t to);
+    int from_linear = from[PtrW-1] * FtqDepth + from[PtrW-2:0];
+    int to_linear = to[PtrW-1] * FtqDepth + to[PtrW-2:0];
+    return (to_linear - from_linear + 2 * FtqDepth) % (2 * FtqDepth);
+  endfunction
+
+  function automatic string ptr_str(ptr_t ptr);
+    return $sformatf("%0d.%0d", ptr[PtrW-1], ptr[PtrW-2:0]);
+  endfunction
+
+  // ---------------------------------------------------------------
+  // global history
+
+  class hf_hist;
+    bit [HistLen-1:0] dirs;
+    bit [  PathW-1:0] path;
+
+    function void clear();
+      dirs = '0;
+      path = '0;
+    endfunction
+
+    function hf_hist copy();
+      hf_hist other = new();
+      other.dirs = dirs;
+      other.path = path;
+      return other;
+    endfunction
+
+    // bit 0 of bits goes in first, so it ends up older
+    function void shift(bit [1:0] count, bit [1:0] bits, bit taken, bit pathbit);
+      for (int i = 0; i < count && i < 2; i++) dirs = {dirs[HistLen-2:0], bits[i]};
+      if (taken) path = {path[PathW-2:0], pathbit};
+    endfunction
+
+    function bit [TagMax-1:0] fold(int len, int width);
+      bit [TagMax-1:0] result = '0;
+      for (int k = 0; k < len; k++) if (dirs[k]) result[k%width] ^= 1'b1;
+      return result;
+    endfunction
+
+    function bit same(hf_hist other);
+      return dirs == other.dirs && path == other.path;
+    endfunction
+  endclass
+
+  class hf_folds;
+    bit [TageTables*TageRowW-1:0] idx;
+    bit [TageTables*TagMax-1:0] tag1;
+    bit [TageTables*TagMax-1:0] tag2;
+    bit [PathW-1:0] path;
+    bit [IttTables*8-1:0] it_idx;
+    bit [IttTables*IttTagW-1:0] it_tag1;
+    bit [IttTables*IttTagW-1:0] it_tag2;
+
+    function void compute(hf_hist hist);
+      bit [TagMax-1:0] value;
+      for (int i = 0; i < TageTables; i++) begin
+        value = hist.fold(tage_hist_len(i), TageRowW);
+        idx[TageRowW*i+:TageRowW] = value[TageRowW-1:0];
+        tag1[TagMax*i+:TagMax] = hist.fold(tage_hist_len(i), tage_tag_width(i));
+        tag2[TagMax*i+:TagMax] = hist.fold(tage_hist_len(i), tage_tag_width(i) - 1);
+      end
+      for (int i = 0; i < IttTables; i++) begin
+        value = hist.fold(ittage_hist_len(i), 8);
+        it_idx[8*i+:8] = value[7:0];
+        value = hist.fold(ittage_hist_len(i), IttTagW);
+        it_tag1[IttTagW*i+:IttTagW] = value[IttTagW-1:0];
+        value = hist.fold(ittage_hist_len(i), IttTagW - 1);
+        it_tag2[IttTagW*i+:IttTagW] = value[IttTagW-1:0];
+      end
+      path = hist.path;
+    endfunction
+  endclass
+
+  class hf_ghist_model;
+    hf_hist spec;
+    hf_hist commit;
+    hf_hist ckpt[FtqDepth];
+    // state written by spec_valid in each of the last three cycles, newest first
+    hf_hist spec_pipe[3];
+
+    function new();
+      spec   = new();
+      commit = new();
+      foreach (ckpt[i]) ckpt[i] = null;
+      reset();
+    endfunction
+
+    function void reset();
+      spec.clear();
+      commit.clear();
+      foreach (spec_pipe[i]) spec_pipe[i] = null;
+    endfunction
+
+    // state the outputs must show in the current cycle
+    function hf_hist visible(bit ovr_valid, bit [1:0] ovr_cnt, bit [1:0] ovr_bits, bit ovr_taken,
+                             bit ovr_pathbit);
+      hf_hist state;
+      if (!ovr_valid) return spec;
+      if (spec_pipe[2] == null) return null;
+      state = spec_pipe[2].copy();
+      state.shift(ovr_cnt, ovr_bits, ovr_taken, ovr_pathbit);
+      return state;
+    endfunction
+
+    function string step(bit spec_valid, ptr_t spec_ptr, bit [1:0] spec_cnt, bit [1:0] spec_bits,
+                         bit spec_taken, bit spec_pathbit, bit ovr_valid, bit [1:0] ovr_cnt,
+                         bit [1:0] ovr_bits, bit ovr_taken, bit ovr_pathbit, bit rec_valid,
+                         bit [1:0] rec_src, ptr_t rec_ptr, bit [1:0] rec_cnt, bit [1:0] rec_bits,
+                         bit rec_taken, bit rec_pathbit, bit cm_valid, bit [1:0] cm_cnt,
+                         bit [1:0] cm_bits, bit cm_taken, bit cm_pathbit);
+      string  problem = "";
+      hf_hist restored;
+      hf_hist written = null;
+
+      if (rec_valid) begin
+        // the commit copy is taken as it stood before this cycle's commit
+        case (rec_src)
+          `HF_GHIST_REC_CKPT: begin
+            restored = new();
+            if (ckpt[rec_ptr[PtrW-2:0]] == null) problem = "restore from an unwritten checkpoint";
+            else restored = ckpt[rec_ptr[PtrW-2:0]].copy();
+          end
+          `HF_GHIST_REC_COMMIT: restored = commit.copy();
+          default: begin
+            restored = new();
+            commit.clear();
+          end
+        endcase
+        restored.shift(rec_cnt, rec_bits, rec_taken, rec_pathbit);
+        spec = restored;
+      end else begin
+        if (ovr_valid) begin
+          restored = visible(ovr_valid, ovr_cnt, ovr_bits, ovr_taken, ovr_pathbit);
+          if (restored == null) problem = "override without a block three cycles earlier";
+          else spec = restored;
+        end
+        if (spec_valid) begin
+          ckpt[spec_ptr[PtrW-2:0]] = spec.copy();
+          written = spec.copy();
+          spec.shift(spec_cnt, spec_bits, spec_taken, spec_pathbit);
+        end
+      end
+      spec_pipe[2] = spec_pipe[1];
+      spec_pipe[1] = spec_pipe[0];
+      spec_pipe[0] = written;
+
+      if (cm_valid) commit.shift(cm_cnt, cm_bits, cm_taken, cm_pathbit);
+      return problem;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------
+  // TAGE with bimodal
+
+  class hf_tage_read;
+    va_t pc;
+    int unsigned rows[TageTables];
+    bit [TagMax-1:0] tags[TageTables];
+    int unsigned bim_row;
+    bit [TagMax-1:0] rd_tag[TageTables][Slots];
+    bit [2:0] rd_ctr[TageTables][Slots];
+    bit [1:0] rd_u[TageTables][Slots];
+    bit [1:0] rd_bim[Slots];
+    int provider[Slots];
+    int alternate[Slots];
+    bit pred[Slots];
+    bit alt_pred[Slots];
+    bit [Slots-1:0] taken;
+    bit [Slots-1:0] provided;
+    // opaque metadata the design returned for this read
+    bit [`HF_TAGE_META_W-1:0] meta;
+    longint unsigned serial;
+  endclass
+
+  class hf_tage_model;
+    bit [TagMax-1:0] tag[TageTables][TageRows][Slots];
+    bit [2:0] ctr[TageTables][TageRows][Slots];
+    bit [1:0] u[TageTables][TageRows][Slots];
+    bit [1:0] bim[BimRows][Slots];
+    int unsigned fail_count;
+    bit decay_low_next;
+    int unsigned decays;
+    int unsigned allocations;
+    int unsigned alloc_failures;
+    longint unsigned serial;
+
+    function new();
+      reset();
+      decay_low_next = 0;
+    endfunction
+
+    function void reset();
+      for (int i = 0; i < TageTables; i++)
+      for (int r = 0; r < TageRows; r++)
+      for (int k = 0; k < Slots; k++) begin
+        tag[i][r][k] = '0;
+        ctr[i][r][k] = 3'd3;
+        u[i][r][k]   = 2'd0;
+      end
+      for (int r = 0; r < BimRows; r++) for (int k = 0; k < Slots; k++) bim[r][k] = 2'd1;
+      fail_count = 0;
+    endfunction
+
+    function void reset_plane();
+      decay_low_next = 0;
+    endfunction
+
+    static function int unsigned row_of(
+        va_t pc, int table_index, bit [TageTables*TageRowW-1:0] fold_idx, bit [PathW-1:0] phist);
+      bit [VaW-6:0] b = pc[VaW-1:5];
+      bit [PathW-1:0] p = phist;
+      bit [8:0] p9;
+      int keep = tage_hist_len(table_index) < PathW ? tage_hist_len(table_index) : PathW;
+      for (int j = keep; j < PathW; j++) p[j] = 1'b0;
+      p9 = p[8:0] ^ {2'b00, p[15:9]};
+      return b[8:0] ^ b[17:9] ^ fold_idx[TageRowW*table_index+:TageRowW] ^ p9;
+    endfunction
+
+    static function bit [TagMax-1:0] tag_of(va_t pc, int table_index,
+                                            bit [TageTables*TagMax-1:0] fold_tag1,
+                                            bit [TageTables*TagMax-1:0] fold_tag2);
+      bit [VaW-6:0] b = pc[VaW-1:5];
+      int width = tage_tag_width(table_index);
+      bit [TagMax-1:0] mask = (TagMax'(1) << width) - 1'b1;
+      bit [TagMax:0] value;
+      value = {1'b0, TagMax'(b)} ^ {1'b0, fold_tag1[TagMax*table_index+:TagMax]}
+            ^ ({1'b0, fold_tag2[TagMax*table_index+:TagMax]} << 1);
+      return value[TagMax-1:0] & mask;
+    endfunction
+
+    function hf_tage_read predict(va_t pc, bit [TageTables*TageRowW-1:0] fold_idx,
+                                  bit [TageTables*TagMax-1:0] fold_tag1,
+                                  bit [TageTables*TagMax-1:0] fold_tag2, bit [PathW-1:0] phist);
+      hf_tage_read r = new();
+      bit [VaW-6:0] b = pc[VaW-1:5];
+      r.pc = pc;
+      r.serial = serial++;
+      r.bim_row = b[11:0];
+      for (int i = 0; i < TageTables; i++) begin
+        r.rows[i] = row_of(pc, i, fold_idx, phist);
+        r.tags[i] = tag_of(pc, i, fold_tag1, fold_tag2);
+        for (int k = 0; k < Slots; k++) begin
+          r.rd_tag[i][k] = tag[i][r.rows[i]][k];
+          r.rd_ctr[i][k] = ctr[i][r.rows[i]][k];
+          r.rd_u[i][k]   = u[i][r.rows[i]][k];
+        end
+      end
+      for (int k = 0; k < Slots; k++) begin
+        r.rd_bim[k] = bim[r.bim_row][k];
+        r.provider[k] = -1;
+        r.alternate[k] = -1;
+        for (int i = TageTables - 1; i >= 0; i--) begin
+          if (r.rd_tag[i][k] == r.tags[i]) begin
+            if (r.provider[k] < 0) r.provider[k] = i;
+            else if (r.alternate[k] < 0) r.alternate[k] = i;
+          end
+        end
+        r.alt_pred[k] = r.alternate[k] >= 0 ? r.rd_ctr[r.alternate[k]][k] >= 4 : r.rd_bim[k] >= 2;
+        r.pred[k] = r.provider[k] >= 0 ? r.rd_ctr[r.provider[k]][k] >= 4 : r.rd_bim[k] >= 2;
+        r.taken[k] = r.pred[k];
+        r.provided[k] = r.provider[k] >= 0;
+      end
+      return r;
+    endfunction
+
+    static function bit [2:0] step_ctr(bit [2:0] value, bit up);
+      if (up) return value == 3'd7 ? value : value + 1'b1;
+      return value == 3'd0 ? value : value - 1'b1;
+    endfunction
+
+    static function bit [1:0] step2(bit [1:0] value, bit up);
+      if (up) return value == 2'd3 ? value : value + 1'b1;
+      return value == 2'd0 ? value : value - 1'b1;
+    endfunction
+
+    // returns 1 when the update triggered a decay
+    function bit update(hf_tage_read r, bit [Slots-1:0] mask, bit [Slots-1:0] outcome);
+      bit [TagMax-1:0] new_tag[TageTables][Slots];
+      bit [2:0] new_ctr[TageTables][Slots];
+      bit [1:0] new_u[TageTables][Slots];
+      bit [1:0] new_bim[Slots];
+      bit row_written[TageTables];
+      bit bim_written = 0;
+      bit decay = 0;
+
+      for (int i = 0; i < TageTables; i++) begin
+        row_written[i] = 0;
+        for (int k = 0; k < Slots; k++) begin
+          new_tag[i][k] = r.rd_tag[i][k];
+          new_ctr[i][k] = r.rd_ctr[i][k];
+          new_u[i][k]   = r.rd_u[i][k];
+        end
+      end
+      for (int k = 0; k < Slots; k++) new_bim[k] = r.rd_bim[k];
+
+      for (int k = 0; k < Slots; k++) begin
+        int p = r.provider[k];
+        int alloc_table = -1;
+        bit taken = outcome[k];
+        if (!mask[k]) continue;
+
+        // provider or bimodal
+        if (p >= 0) begin
+          new_ctr[p][k] = step_ctr(r.rd_ctr[p][k], taken);
+          if (r.alt_pred[k] != r.pred[k]) new_u[p][k] = step2(r.rd_u[p][k], r.pred[k] == taken);
+          row_written[p] = 1;
+        end else begin
+          new_bim[k]  = step2(r.rd_bim[k], taken);
+          bim_written = 1;
+        end
+
+        // allocation
+        if (r.pred[k] != taken && p != TageTables - 1) begin
+          for (int i = p + 1; i < TageTables; i++) begin
+            if (r.rd_u[i][k] == 2'd0) begin
+              alloc_table = i;
+              break;
+            end
+          end
+          if (alloc_table >= 0) begin
+            new_tag[alloc_table][k] = r.tags[alloc_table];
+            new_ctr[alloc_table][k] = taken ? 3'd4 : 3'd3;
+            new_u[alloc_table][k] = 2'd0;
+            row_written[alloc_table] = 1;
+            if (fail_count > 0) fail_count--;
+            allocations++;
+          end else begin
+            for (int i = p + 1; i < TageTables; i++) begin
+              new_u[i][k] = step2(r.rd_u[i][k], 1'b0);
+              row_written[i] = 1;
+            end
+            alloc_failures++;
+            fail_count++;
+            if (fail_count >= FailMax) begin
+              decay = 1;
+              fail_count = 0;
+            end
+          end
+        end
+      end
+
+      // rows are written whole
+      for (int i = 0; i < TageTables; i++) begin
+        if (!row_written[i]) continue;
+        for (int k = 0; k < Slots; k++) begin
+          tag[i][r.rows[i]][k] = new_tag[i][k];
+          ctr[i][r.rows[i]][k] = new_ctr[i][k];
+          u[i][r.rows[i]][k]   = new_u[i][k];
+        end
+      end
+      if (bim_written) for (int k = 0; k < Slots; k++) bim[r.bim_row][k] = new_bim[k];
+
+      if (decay) apply_decay();
+      return decay;
+    endfunction
+
+    function void apply_decay();
+      for (int i = 0; i < TageTables; i++)
+      for (int row = 0; row < TageRows; row++)
+      for (int k = 0; k < Slots; k++) begin
+        if (decay_low_next) u[i][row][k][0] = 1'b0;
+        else u[i][row][k][1] = 1'b0;
+      end
+      decay_low_next = !decay_low_next;
+      decays++;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------
+  // BTB
+
+  class hf_btb_slot;
+    bit valid;
+    bit [3:0] off;
+    bit [2:0] cfi;
+    bit rvc;
+    va_t target;
+    bit target_known;
+    bit tway_valid;
+    bit [1:0] tway;
+    bit tway_known;
+
+    function hf_btb_slot copy();
+      hf_btb_slot other = new();
+      other.valid = valid;
+      other.off = off;
+      other.cfi = cfi;
+      other.rvc = rvc;
+      other.target = target;
+      other.target_known = target_known;
+      other.tway_valid = tway_valid;
+      other.tway = tway;
+      other.tway_known = tway_known;
+      return other;
+    endfunction
+  endclass
+
+  class hf_btb_entry;
+    bit valid;
+    bit [BtbTagW-1:0] tag;
+    hf_btb_slot slot[Slots];
+    bit ft_way_valid;
+    bit [1:0] ft_way;
+    bit ft_known;
+
+    function new();
+      foreach (slot[k]) slot[k] = new();
+    endfunction
+
+    function hf_btb_entry copy();
+      hf_btb_entry other = new();
+      other.valid = valid;
+      other.tag   = tag;
+      foreach (slot[k]) other.slot[k] = slot[k].copy();
+      other.ft_way_valid = ft_way_valid;
+      other.ft_way = ft_way;
+      other.ft_known = ft_known;
+      return other;
+    endfunction
+  endclass
+
+  class hf_btb_read;
+    va_t pc;
+    bit hit;
+    bit ambiguous;
+    int way;
+    bit [BtbWays-1:0] valid;
+    hf_btb_entry entry;
+    bit [`HF_BTB_META_W-1:0] meta;
+  endclass
+
+  class hf_btb_model;
+    hf_btb_entry ways[BtbSets][BtbWays];
+    int unsigned rr;
+
+    function new();
+      for (int s = 0; s < BtbSets; s++) for (int w = 0; w < BtbWays; w++) ways[s][w] = new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int s = 0; s < BtbSets; s++) for (int w = 0; w < BtbWays; w++) ways[s][w].valid = 0;
+      rr = 0;
+    endfunction
+
+    static function int unsigned set_of(va_t pc);
+      return pc[14:5];
+    endfunction
+
+    static function bit [BtbTagW-1:0] tag_of(va_t pc);
+      return pc[26:15] ^ pc[38:27];
+    endfunction
+
+    function hf_btb_read predict(va_t pc);
+      hf_btb_read r = new();
+      int s = set_of(pc);
+      r.pc  = pc;
+      r.way = -1;
+      for (int w = 0; w < BtbWays; w++) begin
+        r.valid[w] = ways[s][w].valid;
+        if (ways[s][w].valid && ways[s][w].tag == tag_of(pc)) begin
+          if (r.way < 0) r.way = w;
+          else r.ambiguous = 1;
+        end
+      end
+      r.hit = r.way >= 0;
+      if (r.hit) r.entry = ways[s][r.way].copy();
+      else r.entry = new();
+      return r;
+    endfunction
+
+    // fields whose value the model does not know are taken as unchanged, because the design
+    // copies them from the entry it hit
+    static function bit same_entry(hf_btb_entry a, hf_btb_entry b);
+      if (a.valid != b.valid || a.tag != b.tag) return 0;
+      if (a.ft_known && b.ft_known &&
+          (a.ft_way_valid != b.ft_way_valid || (a.ft_way_valid && a.ft_way != b.ft_way)))
+        return 0;
+      for (int k = 0; k < Slots; k++) begin
+        if (a.slot[k].valid != b.slot[k].valid) return 0;
+        if (!a.slot[k].valid) continue;
+        if (a.slot[k].off != b.slot[k].off || a.slot[k].cfi != b.slot[k].cfi ||
+            a.slot[k].rvc != b.slot[k].rvc)
+          return 0;
+        if (a.slot[k].target_known && b.slot[k].target_known &&
+            a.slot[k].target != b.slot[k].target)
+          return 0;
+        if (a.slot[k].tway_known && b.slot[k].tway_known &&
+            (a.slot[k].tway_valid != b.slot[k].tway_valid ||
+             (a.slot[k].tway_valid && a.slot[k].tway != b.slot[k].tway)))
+          return 0;
+      end
+      return 1;
+    endfunction
+
+    function void update(hf_btb_read r, va_t pc, bit [3:0] block_end, bit taken, va_t target,
+                         bit [Slots-1:0] pd_valid, bit [Slots*4-1:0] pd_off,
+                         bit [Slots*3-1:0] pd_cfi, bit [Slots-1:0] pd_rvc,
+                         bit [Slots*VaW-1:0] pd_target, bit next_way_valid, bit [1:0] next_way);
+      hf_btb_slot list[$];
+      hf_btb_entry entry = new();
+      int start = pc[4:1];
+      int s = set_of(pc);
+      int way;
+      bit any_new = 0;
+
+      // predecoded transfers of the block
+      for (int k = 0; k < Slots; k++) begin
+        hf_btb_slot slot;
+        int last;
+        if (!pd_valid[k] || pd_off[4*k+:4] < start || pd_off[4*k+:4] > block_end) continue;
+        slot = new();
+        slot.valid = 1;
+        slot.off = pd_off[4*k+:4];
+        slot.cfi = pd_cfi[3*k+:3];
+        slot.rvc = pd_rvc[k];
+        last = slot.off + (slot.rvc ? 0 : 1);
+        // the indirect exit takes the block's final target, every other slot its predecoded one
+        slot.target = (slot.cfi != `HF_CFI_BR && slot.cfi != `HF_CFI_JAL &&
+                       slot.cfi != `HF_CFI_CALL && taken && last == block_end) ?
+            target : pd_target[VaW*k+:VaW];
+        slot.target_known = 1;
+        // the target way stays with a slot of the same parcel and kind, and the exit takes
+        // the next block's way when it is known
+        slot.tway_valid = 0;
+        slot.tway = 0;
+        slot.tway_known = 1;
+        if (r.hit)
+          for (int j = 0; j < Slots; j++)
+          if (r.entry.slot[j].valid && r.entry.slot[j].off == slot.off &&
+              r.entry.slot[j].cfi == slot.cfi) begin
+            slot.tway_valid = r.entry.slot[j].tway_valid;
+            slot.tway = r.entry.slot[j].tway;
+          end
+        if (taken && last == block_end && next_way_valid) begin
+          slot.tway_valid = 1;
+          slot.tway = next_way;
+        end
+        list.push_back(slot);
+        any_new = 1;
+      end
+      if (!any_new) return;
+
+      // the block's own transfers first, then older slots of the window outside it
+      if (r.hit)
+        for (int k = 0; k < Slots; k++)
+        if (r.entry.slot[k].valid && (r.entry.slot[k].off < start || r.entry.slot[k].off > block_end))
+          list.push_back(r.entry.slot[k].copy());
+      while (list.size() > Slots) void'(list.pop_back());
+      list.sort(x) with (x.off);
+
+      entry.valid = 1;
+      entry.tag   = tag_of(pc);
+      for (int k = 0; k < Slots; k++) begin
+        if (k < list.size()) entry.slot[k] = list[k];
+        else begin
+          entry.slot[k].valid = 0;
+        end
+      end
+      // the fall-through way is kept unless a not-taken block knows the next way
+      entry.ft_way_valid = r.hit && r.entry.ft_way_valid;
+      entry.ft_way = r.hit ? r.entry.ft_way : 2'd0;
+      entry.ft_known = 1;
+      if (!taken && next_way_valid) begin
+        entry.ft_way_valid = 1;
+        entry.ft_way = next_way;
+      end
+
+      // an entry equal to the one hit at prediction is not written
+      if (r.hit && same_entry(entry, r.entry)) return;
+
+      if (r.hit) way = r.way;
+      else begin
+        way = -1;
+        for (int w = 0; w < BtbWays; w++)
+        if (!r.valid[w]) begin
+          way = w;
+          break;
+        end
+        if (way < 0) way = rr;
+        rr = (rr + 1) % BtbWays;
+      end
+      ways[s][way] = entry;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------
+  // micro-BTB
+
+  class hf_ubtb_entry;
+    bit valid;
+    bit [23:0] tag;
+    bit [3:0] block_end;
+    bit taken;
+    va_t target;
+    bit [2:0] cfi;
+    bit [1:0] hcnt;
+    bit [1:0] hbits;
+    bit way_valid;
+    bit [1:0] way;
+    bit way_known;
+    bit has_br;
+    bit has_ind;
+    bit has_ret;
+  endclass
+
+  class hf_ubtb_model;
+    hf_ubtb_entry entries[UbtbEntries];
+    int unsigned  rr;
+
+    function new();
+      foreach (entries[i]) entries[i] = new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (entries[i]) entries[i].valid = 0;
+      rr = 0;
+    endfunction
+
+    function int find(va_t pc);
+      foreach (entries[i]) if (entries[i].valid && entries[i].tag == pc[24:1]) return i;
+      return -1;
+    endfunction
+
+    function void write(va_t pc, bit [3:0] block_end, bit taken, va_t target, bit [2:0] cfi,
+                        bit [1:0] hcnt, bit [1:0] hbits, bit way_valid, bit [1:0] way, bit has_br,
+                        bit has_ind, bit has_ret);
+      int index = find(pc);
+      hf_ubtb_entry entry;
+      if (index < 0) begin
+        foreach (entries[i])
+        if (!entries[i].valid) begin
+          index = i;
+          break;
+        end
+        if (index < 0) index = rr;
+        rr = (rr + 1) % UbtbEntries;
+      end
+      entry = entries[index];
+      entry.valid = 1;
+      entry.tag = pc[24:1];
+      entry.block_end = block_end;
+      entry.taken = taken;
+      entry.target = target;
+      entry.cfi = cfi;
+      entry.hcnt = hcnt;
+      entry.hbits = hbits;
+      entry.way_valid = way_valid;
+      entry.way = way;
+      entry.way_known = 1;
+      entry.has_br = has_br;
+      entry.has_ind = has_ind;
+      entry.has_ret = has_ret;
+    endfunction
+
+    function void set_way(va_t pc, bit [1:0] way);
+      int index = find(pc);
+      if (index < 0) return;
+      entries[index].way_valid = 1;
+      entries[index].way = way;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------
+  // return stack
+
+  class hf_ras_op;
+    ptr_t ptr;
+    bit   push;
+    bit   pop;
+    va_t  addr;
+  endclass
+
+  class hf_ras_stack;
+    va_t addr[RasDepth];
+    bit known[RasDepth];
+    int unsigned top;
+
+    function void clear();
+      foreach (known[i]) known[i] = 0;
+      top = 0;
+    endfunction
+
+    function hf_ras_stack copy();
+      hf_ras_stack other = new();
+      other.addr  = addr;
+      other.known = known;
+      other.top   = top;
+      return other;
+    endfunction
+
+    function void apply(bit push, bit pop, va_t push_addr);
+      if (push) begin
+        top = (top + 1) % RasDepth;
+        addr[top] = push_addr;
+        known[top] = 1;
+      end else if (pop) begin
+        top = (top + RasDepth - 1) % RasDepth;
+      end
+    endfunction
+  endclass
+
+  class hf_ras_model;
+    hf_ras_stack committed;
+    hf_ras_op pending[$];
+    bit in_sync;
+
+    function new();
+      committed = new();
+      reset();
+    endfunction
+
+    function void reset();
+      committed.clear();
+      pending.delete();
+      in_sync = 1;
+    endfunction
+
+    // top of the committed stack with every uncommitted op applied
+    function bit top(output va_t value);
+      hf_ras_stack view = committed.copy();
+      foreach (pending[i]) view.apply(pending[i].push, pending[i].pop, pending[i].addr);
+      value = view.addr[view.top];
+      return view.known[view.top] && in_sync;
+    endfunction
+
+    function int position(ptr_t ptr);
+      foreach (pending[i]) if (pending[i].ptr == ptr) return i;
+      return -1;
+    endfunction
+
+    function void predict_op(ptr_t ptr, bit push, bit pop, va_t push_addr);
+      hf_ras_op op = new();
+      int at = position(ptr);
+      if (at >= 0) while (pending.size() > at) void'(pending.pop_back());
+      op.ptr  = ptr;
+      op.push = push;
+      op.pop  = pop;
+      op.addr = push_addr;
+      pending.push_back(op);
+    endfunction
+
+    function void repair(ptr_t ptr, bit push, bit pop, va_t push_addr);
+      int at = position(ptr);
+      if (at < 0) begin
+        pending.delete();
+        return;
+      end
+      while (pending.size() > at + 1) void'(pending.pop_back());
+      pending[at].push = push;
+      pending[at].pop  = pop;
+      pending[at].addr = push_addr;
+    endfunction
+
+    // returns 0 when no uncommitted op was known for the committed block
+    function bit commit(bit push, bit pop, va_t push_addr);
+      committed.apply(push, pop, push_addr);
+      if (pending.size() == 0) return 0;
+      void'(pending.pop_front());
+      return 1;
+    endfunction
+  endclass
+
+endpackage

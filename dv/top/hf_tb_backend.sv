@@ -1,0 +1,697 @@
+`include "hf_defs.vh"
+
+interface hf_tb_backend_if (
+    input logic clk
+);
+  logic rst_n;
+  logic [`HF_DEC_W-1:0] uop_valid;
+  logic uop_ready;
+  logic [`HF_DEC_W*`HF_UOP_W-1:0] uop_data;
+  logic redirect_valid;
+  logic [`HF_RDK_W-1:0] redirect_kind;
+  logic [`HF_FTQ_PTR_W-1:0] redirect_ptr;
+  logic [`HF_OFF_W-1:0] redirect_offset;
+  logic redirect_rvc;
+  logic redirect_first;
+  logic [`HF_CFI_W-1:0] redirect_cfi;
+  logic redirect_taken;
+  logic [63:0] redirect_target;
+  logic commit_valid;
+  logic [`HF_FTQ_PTR_W-1:0] commit_ptr;
+  logic fence_valid;
+  logic fence_ready;
+  logic fence_kind;
+  logic fence_addr_valid;
+  logic [63:0] fence_addr;
+  logic fence_asid_valid;
+  logic [`HF_ASID_W-1:0] fence_asid;
+  int axi_outstanding;
+endinterface
+
+class hf_tb_backend;
+
+  typedef bit [`HF_UOP_W-1:0] uop_t;
+  typedef bit [`HF_FTQ_PTR_W-1:0] ptr_t;
+
+  typedef struct {
+    int unsigned idx;
+    bit [63:0] pc;
+    ptr_t ftq;
+    bit first;
+    bit rvc;
+    bit [2:0] cfi;
+    longint unsigned due;
+  } record_t;
+
+  typedef struct {
+    ptr_t ptr;
+    int unsigned delivered;
+    int unsigned retired;
+    bit closed;
+  } block_t;
+
+  virtual hf_tb_backend_if vif;
+  hf_tb_scoreboard sb;
+  hf_tb_refdec refdec;
+
+  bit [63:0] trace_pc[$];
+  bit [31:0] trace_insn[$];
+
+  // settings
+  int ready_pct;
+  int retire_min;
+  int retire_max;
+  int inject_period;
+  int fence_period;
+  int fence_count;
+  bit fence_vma;
+  bit [`HF_ASID_W-1:0] asid;
+  int lat_mode;
+  int lat_gap;
+  bit restart_on_reset;
+  bit [63:0] start_pc;
+  bit bad_target_mode;
+  bit [63:0] bad_target;
+  bit [3:0] bad_cause;
+  int unsigned watchdog_limit;
+  bit uop_log;
+  int fault_stop;
+  bit [3:0] fault_page_cause[bit [63:0]];
+
+  // progress
+  longint unsigned cycle;
+  int unsigned exp_idx;
+  record_t pending[$];
+  block_t blocks[$];
+  bit have_last_good;
+  record_t last_good;
+  bit wrong_pending;
+  record_t wrong_uop;
+  longint unsigned wrong_due;
+  bit fault_pending;
+  longint unsigned fault_due;
+  bit redirect_now;
+  bit in_reset;
+  longint unsigned last_retire_cycle;
+  bit trace_done;
+  longint unsigned trace_done_cycle;
+  bit done;
+  bit hold;
+  bit failed;
+  string fail_reason;
+
+  // fences and predictor flush
+  bit fence_busy;
+  bit fence_wait_redirect;
+  longint unsigned fence_start_cycle;
+  longint unsigned fence_due;
+  longint unsigned fence_ready_cycle;
+  longint unsigned next_fence_cycle;
+  int fences_done;
+  int fences_with_misses;
+  bit pflush_request;
+  bit pflush_sent;
+  bit pflush_check;
+  longint unsigned pflush_cycle;
+  int pflushes_done;
+
+  // invalid redirect target
+  bit bad_active;
+  bit bad_seen;
+  longint unsigned bad_until;
+
+  // redirect latency
+  bit lat_pending;
+  longint unsigned lat_cycle;
+  bit lat_straddle;
+  longint unsigned next_lat_cycle;
+  int lat_samples;
+  int lat_max;
+  int lat_straddle_samples;
+  int lat_straddle_max;
+  longint lat_sum;
+  int unsigned hot_start[bit [63:0]];
+
+  // block rate window
+  bit in_window;
+  longint unsigned window_cycles;
+  longint unsigned window_blocks;
+
+  // statistics, cleared by reset like the counters
+  int unsigned commits;
+  int unsigned br_mispredicts;
+  int unsigned mispredicts;
+  int unsigned replays;
+  int unsigned flushes;
+  int unsigned restarts;
+  int unsigned injections;
+  int unsigned faults_seen;
+  longint unsigned retired_total;
+  int unsigned same_cycle_commits;
+
+  function new(virtual hf_tb_backend_if vif, hf_tb_scoreboard sb);
+    this.vif = vif;
+    this.sb = sb;
+    refdec = sb.refdec;
+    ready_pct = 100;
+    retire_min = 1;
+    retire_max = 8;
+    inject_period = 0;
+    fence_period = 0;
+    fence_count = 0;
+    fence_vma = 0;
+    asid = 0;
+    lat_mode = 0;
+    lat_gap = 48;
+    restart_on_reset = 0;
+    start_pc = 64'h8000_0000;
+    bad_target_mode = 0;
+    bad_target = 0;
+    bad_cause = 0;
+    watchdog_limit = 20000;
+    uop_log = $test$plusargs("uop_log");
+    fault_stop = 2;
+    cycle = 0;
+    in_reset = 1;
+    done = 0;
+    hold = 0;
+    failed = 0;
+    fail_reason = "";
+    pflush_request = 0;
+    fences_done = 0;
+    fences_with_misses = 0;
+    pflushes_done = 0;
+    lat_samples = 0;
+    lat_max = 0;
+    lat_straddle_samples = 0;
+    lat_straddle_max = 0;
+    lat_sum = 0;
+    window_cycles = 0;
+    window_blocks = 0;
+    next_fence_cycle = 0;
+    clear_state();
+  endfunction
+
+  function void fail(string reason);
+    if (!failed) fail_reason = reason;
+    failed = 1;
+    sb.error(reason);
+  endfunction
+
+  function bit load_trace(string path);
+    int fd;
+    int n;
+    bit [63:0] pc;
+    bit [31:0] insn;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 0;
+    while (!$feof(
+        fd
+    )) begin
+      n = $fscanf(fd, "%h %h\n", pc, insn);
+      if (n != 2) break;
+      trace_pc.push_back(pc);
+      trace_insn.push_back(insn);
+    end
+    $fclose(fd);
+    return trace_pc.size() > 0;
+  endfunction
+
+  function void clear_state();
+    exp_idx = 0;
+    pending.delete();
+    blocks.delete();
+    have_last_good = 0;
+    wrong_pending = 0;
+    fault_pending = 0;
+    redirect_now = 0;
+    trace_done = 0;
+    fence_busy = 0;
+    fence_wait_redirect = 0;
+    pflush_sent = 0;
+    pflush_check = 0;
+    bad_active = 0;
+    bad_seen = 0;
+    lat_pending = 0;
+    next_lat_cycle = cycle + 200;
+    in_window = 0;
+    commits = 0;
+    br_mispredicts = 0;
+    mispredicts = 0;
+    replays = 0;
+    flushes = 0;
+    restarts = 0;
+    injections = 0;
+    faults_seen = 0;
+    retired_total = 0;
+    same_cycle_commits = 0;
+    last_retire_cycle = cycle;
+    sb.redirected(start_pc, 0, 0);
+  endfunction
+
+  // output defaults for the coming clock edge
+  function void drive_idle();
+    vif.uop_ready = 1'b0;
+    vif.redirect_valid = 1'b0;
+    vif.redirect_kind = '0;
+    vif.redirect_ptr = '0;
+    vif.redirect_offset = '0;
+    vif.redirect_rvc = 1'b0;
+    vif.redirect_first = 1'b0;
+    vif.redirect_cfi = '0;
+    vif.redirect_taken = 1'b0;
+    vif.redirect_target = '0;
+    vif.commit_valid = 1'b0;
+    vif.commit_ptr = '0;
+    if (!fence_busy) begin
+      vif.fence_valid = 1'b0;
+      vif.fence_kind = 1'b0;
+      vif.fence_addr_valid = 1'b0;
+      vif.fence_addr = '0;
+      vif.fence_asid_valid = 1'b0;
+      vif.fence_asid = '0;
+    end
+  endfunction
+
+  task run();
+    forever begin
+      @(negedge vif.clk);
+      if (vif.rst_n !== 1'b1) begin
+        fence_busy = 0;
+        drive_idle();
+        if (!in_reset) clear_state();
+        in_reset = 1;
+        continue;
+      end
+      cycle++;
+      step(in_reset);
+      in_reset = 0;
+      #1;
+      observe();
+    end
+  endtask
+
+  // expected fetch fault of trace entry idx
+  function bit [3:0] fault_of(int unsigned idx, output bit second);
+    bit [63:0] pc;
+    second = 0;
+    pc = trace_pc[idx];
+    if (fault_page_cause.exists(pc >> 12)) return fault_page_cause[pc>>12];
+    if (trace_insn[idx][1:0] == 2'b11 && ((pc + 2) >> 12) != (pc >> 12) && fault_page_cause.exists(
+            (pc + 2) >> 12
+        )) begin
+      second = 1;
+      return fault_page_cause[(pc+2)>>12];
+    end
+    return 0;
+  endfunction
+
+  function int unsigned insn_len(bit [31:0] insn);
+    return hf_tb_refdec::insn_bytes(insn);
+  endfunction
+
+  function int find_block(ptr_t ptr);
+    for (int i = blocks.size() - 1; i >= 0; i--) if (blocks[i].ptr == ptr) return i;
+    return -1;
+  endfunction
+
+  function void present(bit [1:0] kind, ptr_t ptr, bit [3:0] offset, bit rvc, bit first,
+                        bit [2:0] cfi, bit taken, bit [63:0] target, bit ptr_known, ptr_t next_ptr);
+    if (uop_log)
+      $display(
+          "RDR %0d kind=%0d ptr=%0d.%0d off=%0d rvc=%b first=%b cfi=%0d taken=%b target=%h",
+          cycle,
+          kind,
+          ptr[6],
+          ptr[5:0],
+          offset,
+          rvc,
+          first,
+          cfi,
+          taken,
+          target
+      );
+    vif.redirect_valid = 1'b1;
+    vif.redirect_kind = kind;
+    vif.redirect_ptr = ptr;
+    vif.redirect_offset = offset;
+    vif.redirect_rvc = rvc;
+    vif.redirect_first = first;
+    vif.redirect_cfi = cfi;
+    vif.redirect_taken = taken;
+    vif.redirect_target = target;
+    redirect_now = 1;
+    wrong_pending = 0;
+    have_last_good = 0;
+    sb.redirected(target, ptr_known, next_ptr);
+    lat_pending = 0;
+    if (fence_wait_redirect) begin
+      fence_wait_redirect = 0;
+      next_fence_cycle = cycle + $urandom_range(2, fence_period);
+    end
+  endfunction
+
+  function void send_restart(bit [63:0] target, int unsigned idx);
+    present(`HF_RDK_RESTART, 0, 0, 0, 0, 0, 0, target, 0, 0);
+    pending.delete();
+    blocks.delete();
+    exp_idx = idx;
+    trace_done = 0;
+    fault_pending = 0;
+    restarts++;
+  endfunction
+
+  // replay or flush naming a delivered, unretired micro-op, which squashes it and every younger one
+  function void send_refetch(bit [1:0] kind, int position);
+    record_t r;
+    int b;
+    int removed;
+    r = pending[position];
+    removed = 0;
+    for (int i = position; i < pending.size(); i++) if (pending[i].ftq == r.ftq) removed++;
+    while (pending.size() > position) void'(pending.pop_back());
+    b = find_block(r.ftq);
+    if (b < 0) begin
+      fail($sformatf("backend lost the block of pc %h", r.pc));
+      return;
+    end
+    while (blocks.size() > b + 1) void'(blocks.pop_back());
+    if (r.first) void'(blocks.pop_back());
+    else begin
+      blocks[b].delivered -= removed;
+      blocks[b].closed = 1;
+    end
+    present(kind, r.ftq, r.pc[4:1], r.rvc, r.first, 0, 0, r.pc, 1,
+            r.first ? r.ftq : hf_tb_scoreboard::ptr_next(r.ftq));
+    exp_idx = r.idx;
+    trace_done = 0;
+    if (kind == `HF_RDK_FLUSH) flushes++;
+    else replays++;
+  endfunction
+
+  // resolution of a detected wrong path
+  function void resolve();
+    bit [63:0] target;
+    int b;
+    target = trace_pc[exp_idx];
+    if (!have_last_good) begin
+      send_restart(target, exp_idx);
+      return;
+    end
+    b = find_block(last_good.ftq);
+    if (b >= 0) begin
+      while (blocks.size() > b + 1) void'(blocks.pop_back());
+      blocks[b].closed = 1;
+    end
+    if (last_good.cfi != `HF_CFI_NONE) begin
+      bit taken;
+      taken = target != last_good.pc + (last_good.rvc ? 2 : 4);
+      present(`HF_RDK_MISPRED, last_good.ftq, last_good.pc[4:1], last_good.rvc, last_good.first,
+              last_good.cfi, taken, target, 1, hf_tb_scoreboard::ptr_next(last_good.ftq));
+      mispredicts++;
+      if (last_good.cfi == `HF_CFI_BR) br_mispredicts++;
+    end else begin
+      present(`HF_RDK_REPLAY, wrong_uop.ftq, wrong_uop.pc[4:1], wrong_uop.rvc, wrong_uop.first, 0,
+              0, target, 1, wrong_uop.first ? wrong_uop.ftq : hf_tb_scoreboard::ptr_next(
+              wrong_uop.ftq));
+      replays++;
+    end
+  endfunction
+
+  // oldest unretired micro-op, when every older block is committed
+  function bit flush_candidate();
+    return pending.size() > 0 && blocks.size() > 0 && pending[0].ftq == blocks[0].ptr;
+  endfunction
+
+  function int pick_latency_candidate();
+    int picks[$];
+    if (lat_mode == 1) begin
+      foreach (pending[i]) if (!pending[i].rvc && pending[i].pc[4:1] == 4'hf) picks.push_back(i);
+      if (picks.size() == 0 || $urandom_range(0, 3) == 0) foreach (pending[i]) picks.push_back(i);
+    end else begin
+      foreach (pending[i])
+      if (pending[i].first && hot_start.exists(pending[i].pc) && hot_start[pending[i].pc] >= 4)
+        picks.push_back(i);
+    end
+    if (picks.size() == 0) return -1;
+    return picks[$urandom_range(0, picks.size()-1)];
+  endfunction
+
+  // a fence holds retirement, so the flush after it has an instruction to name
+  function void retire();
+    if (fence_busy || fence_wait_redirect) return;
+    while (pending.size() > 0 && pending[0].due <= cycle) begin
+      record_t r;
+      int b;
+      r = pending.pop_front();
+      b = find_block(r.ftq);
+      if (b < 0) fail($sformatf("retired micro-op at pc %h has no block", r.pc));
+      else blocks[b].retired++;
+      retired_total++;
+      last_retire_cycle = cycle;
+    end
+  endfunction
+
+  function void commit();
+    if (blocks.size() == 0) return;
+    if (!blocks[0].closed || blocks[0].retired != blocks[0].delivered) return;
+    vif.commit_valid = 1'b1;
+    vif.commit_ptr   = blocks[0].ptr;
+    if (redirect_now && vif.redirect_ptr == blocks[0].ptr) same_cycle_commits++;
+    void'(blocks.pop_front());
+    commits++;
+  endfunction
+
+  function void start_fence();
+    fence_busy = 1;
+    fence_start_cycle = cycle;
+    if (vif.axi_outstanding > 0) fences_with_misses++;
+    vif.fence_valid = 1'b1;
+    vif.fence_kind = fence_vma ? `HF_FENCE_VMA : `HF_FENCE_I;
+    vif.fence_addr_valid = 1'b0;
+    vif.fence_addr = '0;
+    vif.fence_asid_valid = 1'b0;
+    vif.fence_asid = '0;
+    if (fence_vma) begin
+      vif.fence_addr_valid = $urandom_range(0, 1);
+      vif.fence_addr = trace_pc[exp_idx<trace_pc.size()?exp_idx : 0];
+      vif.fence_asid_valid = $urandom_range(0, 1);
+      vif.fence_asid = $urandom_range(0, 1) ? asid : asid + 1;
+    end
+  endfunction
+
+  function void step(bit first_cycle);
+    bit [1:0] kind;
+    redirect_now = 0;
+    drive_idle();
+    vif.uop_ready = $urandom_range(0, 99) < ready_pct;
+    retire();
+    if (hold) return;
+
+    if (cycle - last_retire_cycle > watchdog_limit && !done)
+      fail($sformatf("no micro-op retired for %0d cycles", watchdog_limit));
+    if (fence_busy && cycle - fence_start_cycle > 20000 && !done)
+      fail("fence not completed within 20000 cycles");
+
+    // one redirect per cycle, by priority
+    if (first_cycle && bad_target_mode) begin
+      send_restart(bad_target, 0);
+      bad_active = 1;
+      bad_seen   = 0;
+      bad_until  = cycle + 1500;
+    end else if (first_cycle && restart_on_reset) begin
+      send_restart(start_pc, 0);
+    end else if (bad_active) begin
+      if (cycle >= bad_until) begin
+        if (!bad_seen) fail($sformatf("no fault micro-op for invalid target %h", bad_target));
+        bad_active = 0;
+        send_restart(start_pc, 0);
+      end
+    end else
+    if (fence_busy) begin
+    end else if (fence_wait_redirect) begin
+      if (cycle >= fence_due && flush_candidate()) send_refetch(`HF_RDK_FLUSH, 0);
+      else if (cycle >= fence_due + 64)
+        send_restart(trace_pc[exp_idx<trace_pc.size()?exp_idx : 0], exp_idx);
+    end else if (fault_pending) begin
+      if (cycle >= fault_due) send_restart(start_pc, 0);
+    end else if (wrong_pending) begin
+      if (cycle >= wrong_due) resolve();
+    end else if (pflush_request && flush_candidate()) begin
+      send_refetch(`HF_RDK_FLUSH, 0);
+      pflush_request = 0;
+      pflush_sent = 1;
+      pflush_check = 1;
+      pflush_cycle = cycle;
+      pflushes_done++;
+    end else if (lat_mode != 0 && cycle >= next_lat_cycle && !trace_done) begin
+      int position;
+      position = pick_latency_candidate();
+      if (position >= 0) begin
+        lat_straddle = !pending[position].rvc && pending[position].pc[4:1] == 4'hf;
+        send_refetch(`HF_RDK_REPLAY, position);
+        lat_pending = 1;
+        lat_cycle = cycle;
+        next_lat_cycle = cycle + lat_gap;
+        injections++;
+      end
+    end else if (inject_period > 0 && pending.size() > 0 && $urandom_range(
+            1, inject_period
+        ) == 1) begin
+      if ($urandom_range(0, 1) && flush_candidate()) send_refetch(`HF_RDK_FLUSH, 0);
+      else send_refetch(`HF_RDK_REPLAY, $urandom_range(0, pending.size() - 1));
+      injections++;
+    end else if (fence_period > 0 && fences_done < fence_count && cycle >= next_fence_cycle &&
+                 (vif.axi_outstanding > 0 || cycle >= next_fence_cycle + 300) && pending.size() > 0 &&
+                 !trace_done) begin
+      start_fence();
+    end
+
+    commit();
+  endfunction
+
+  function void take(uop_t u);
+    record_t r;
+    bit [3:0] cause;
+    bit second;
+    bit [47:0] pc;
+    pc = hf_tb_scoreboard::pc_of(u);
+    if (uop_log)
+      $display(
+          "UOP %0d %s%s %s",
+          cycle,
+          wrong_pending || fault_pending ? "w" : "c",
+          exp_idx < trace_pc.size() ? $sformatf(
+              " exp=%h", trace_pc[exp_idx][47:0]
+          ) : "",
+          hf_tb_scoreboard::fmt_uop(
+              u
+          )
+      );
+    sb.order(u);
+
+    if (lat_pending) begin
+      int latency;
+      lat_pending = 0;
+      latency = int'(cycle - lat_cycle);
+      lat_samples++;
+      lat_sum += latency;
+      if (latency > lat_max) lat_max = latency;
+      if (lat_straddle) begin
+        lat_straddle_samples++;
+        if (latency > lat_straddle_max) lat_straddle_max = latency;
+      end
+    end
+
+    if (pflush_check) begin
+      pflush_check = 0;
+      if (cycle - pflush_cycle < 1024)
+        sb.error($sformatf(
+                 "fetch restarted %0d cycles after a predictor flush, before the sweep",
+                 cycle - pflush_cycle
+                 ));
+    end
+
+    if (bad_active) begin
+      if (!bad_seen) begin
+        void'(sb.compare(u, bad_target, 0, bad_cause, 0));
+        bad_seen = 1;
+      end else sb.error($sformatf("micro-op at pc %h after an invalid-target fault", pc));
+      return;
+    end
+
+    if (wrong_pending || fault_pending) return;
+
+    if (exp_idx >= trace_pc.size()) begin
+      if (blocks.size() > 0 && blocks[$].ptr != hf_tb_scoreboard::ftq_of(u)) blocks[$].closed = 1;
+      return;
+    end
+
+    if (pc != trace_pc[exp_idx][47:0]) begin
+      wrong_pending = 1;
+      wrong_uop.idx = exp_idx;
+      wrong_uop.pc = {{16{pc[47]}}, pc};
+      wrong_uop.ftq = hf_tb_scoreboard::ftq_of(u);
+      wrong_uop.first = !have_last_good || wrong_uop.ftq != last_good.ftq;
+      wrong_uop.rvc = u[`HF_UOP_RVC];
+      wrong_uop.cfi = hf_tb_scoreboard::cfi_of(u);
+      wrong_due = cycle + $urandom_range(0, 6);
+      return;
+    end
+
+    cause = fault_of(exp_idx, second);
+    void'(sb.compare(u, trace_pc[exp_idx], trace_insn[exp_idx], cause, second));
+
+    r.idx = exp_idx;
+    r.pc = trace_pc[exp_idx];
+    r.ftq = hf_tb_scoreboard::ftq_of(u);
+    r.first = !have_last_good || r.ftq != last_good.ftq;
+    r.rvc = trace_insn[exp_idx][1:0] != 2'b11;
+    r.cfi = refdec.cfi_of(trace_insn[exp_idx]);
+    r.due = cycle + $urandom_range(retire_min, retire_max);
+    if (r.first) begin
+      block_t nb;
+      if (blocks.size() > 0) blocks[$].closed = 1;
+      nb.ptr = r.ftq;
+      nb.delivered = 1;
+      nb.retired = 0;
+      nb.closed = 0;
+      blocks.push_back(nb);
+      if (hot_start.exists(r.pc)) hot_start[r.pc]++;
+      else hot_start[r.pc] = 1;
+      if (in_window) window_blocks++;
+    end else begin
+      if (blocks.size() == 0 || blocks[$].ptr != r.ftq) fail("backend block list out of step");
+      else blocks[$].delivered++;
+    end
+    pending.push_back(r);
+    last_good = r;
+    have_last_good = 1;
+    exp_idx++;
+
+    if (cause != 0) begin
+      faults_seen++;
+      fault_pending = 1;
+      fault_due = cycle + $urandom_range(1, 6);
+      if (faults_seen >= fault_stop) done = 1;
+    end
+
+    if (exp_idx == trace_pc.size()) begin
+      trace_done = 1;
+      trace_done_cycle = cycle;
+    end
+  endfunction
+
+  function void observe();
+    bit [`HF_DEC_W-1:0] valid;
+    if (fence_busy && vif.fence_ready === 1'b1) begin
+      fence_busy = 0;
+      fences_done++;
+      fence_wait_redirect = 1;
+      fence_ready_cycle = cycle;
+      fence_due = cycle + $urandom_range(1, 6);
+    end else if (fence_wait_redirect && !redirect_now && vif.uop_valid !== '0) begin
+      sb.error($sformatf(
+               "micro-ops valid at rename %0d cycles after the fence completed",
+               cycle - fence_ready_cycle
+               ));
+    end
+
+    // window for the block-rate figures
+    in_window = trace_pc.size() > 0 && exp_idx >= trace_pc.size() * 2 / 5 &&
+        exp_idx < trace_pc.size() * 4 / 5 && lat_mode == 0;
+    if (in_window) window_cycles++;
+
+    if (trace_done && !done && (blocks.size() == 0 || cycle - trace_done_cycle > 2000)) done = 1;
+    if (trace_done && fault_page_cause.size() > 0 && !done)
+      fail("program completed without the expected fault micro-op");
+
+    if (redirect_now || vif.uop_ready !== 1'b1) return;
+    valid = vif.uop_valid;
+    for (int i = 0; i < `HF_DEC_W; i++) begin
+      if (valid[i] !== 1'b1) break;
+      take(vif.uop_data[i*`HF_UOP_W+:`HF_UOP_W]);
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,715 @@
+`include "hf_defs.vh"
+
+module tb_top;
+
+  localparam int ClockHalf = 5;
+  localparam bit [31:0] IdValue = 32'h4846_0001;
+  localparam bit [11:0] AddrId = 12'h000;
+  localparam bit [11:0] AddrConfig = 12'h004;
+  localparam bit [11:0] AddrCtrl = 12'h008;
+  localparam bit [11:0] AddrCmd = 12'h00c;
+  localparam bit [11:0] AddrStatus = 12'h010;
+  localparam bit [11:0] AddrCounter = 12'h100;
+  localparam bit [11:0] AddrUnmapped = 12'h020;
+
+  logic clk;
+  logic rst_n;
+  logic [63:0] reset_pc;
+  logic [1:0] priv;
+  logic [63:0] satp;
+  logic context_switch;
+
+  // walker
+  logic m_ptw_req_valid;
+  logic m_ptw_req_ready;
+  logic m_ptw_req_id;
+  logic [`HF_VPN_W-1:0] m_ptw_req_vpn;
+  logic s_ptw_rsp_valid;
+  logic s_ptw_rsp_id;
+  logic [1:0] s_ptw_rsp_status;
+  logic [1:0] s_ptw_rsp_level;
+  logic [63:0] s_ptw_rsp_pte;
+
+  // axi
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [`HF_AXI_ID_W-1:0] m_axi_arid;
+  logic [`HF_PA_W-1:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [`HF_AXI_ID_W-1:0] m_axi_rid;
+  logic [`HF_AXI_DATA_W-1:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+
+  // apb
+  logic s_apb_psel;
+  logic s_apb_penable;
+  logic s_apb_pwrite;
+  logic [11:0] s_apb_paddr;
+  logic [31:0] s_apb_pwdata;
+  logic [31:0] s_apb_prdata;
+  logic s_apb_pready;
+  logic s_apb_pslverr;
+
+  hf_tb_backend_if bif (.clk(clk));
+
+  hf_ifu u_ifu (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_pc(reset_pc),
+      .m_uop_valid(bif.uop_valid),
+      .m_uop_ready(bif.uop_ready),
+      .m_uop_data(bif.uop_data),
+      .s_redirect_valid(bif.redirect_valid),
+      .s_redirect_kind(bif.redirect_kind),
+      .s_redirect_ptr(bif.redirect_ptr),
+      .s_redirect_offset(bif.redirect_offset),
+      .s_redirect_rvc(bif.redirect_rvc),
+      .s_redirect_first(bif.redirect_first),
+      .s_redirect_cfi(bif.redirect_cfi),
+      .s_redirect_taken(bif.redirect_taken),
+      .s_redirect_target(bif.redirect_target),
+      .s_commit_valid(bif.commit_valid),
+      .s_commit_ptr(bif.commit_ptr),
+      .s_fence_valid(bif.fence_valid),
+      .s_fence_ready(bif.fence_ready),
+      .s_fence_kind(bif.fence_kind),
+      .s_fence_addr_valid(bif.fence_addr_valid),
+      .s_fence_addr(bif.fence_addr),
+      .s_fence_asid_valid(bif.fence_asid_valid),
+      .s_fence_asid(bif.fence_asid),
+      .priv(priv),
+      .satp(satp),
+      .context_switch(context_switch),
+      .m_ptw_req_valid(m_ptw_req_valid),
+      .m_ptw_req_ready(m_ptw_req_ready),
+      .m_ptw_req_id(m_ptw_req_id),
+      .m_ptw_req_vpn(m_ptw_req_vpn),
+      .s_ptw_rsp_valid(s_ptw_rsp_valid),
+      .s_ptw_rsp_id(s_ptw_rsp_id),
+      .s_ptw_rsp_status(s_ptw_rsp_status),
+      .s_ptw_rsp_level(s_ptw_rsp_level),
+      .s_ptw_rsp_pte(s_ptw_rsp_pte),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr)
+  );
+
+  hf_tb_axi_l2 u_l2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axi_arvalid(m_axi_arvalid),
+      .s_axi_arready(m_axi_arready),
+      .s_axi_arid(m_axi_arid),
+      .s_axi_araddr(m_axi_araddr),
+      .s_axi_arlen(m_axi_arlen),
+      .s_axi_arsize(m_axi_arsize),
+      .s_axi_arburst(m_axi_arburst),
+      .s_axi_arcache(m_axi_arcache),
+      .s_axi_arprot(m_axi_arprot),
+      .s_axi_rvalid(m_axi_rvalid),
+      .s_axi_rready(m_axi_rready),
+      .s_axi_rid(m_axi_rid),
+      .s_axi_rdata(m_axi_rdata),
+      .s_axi_rresp(m_axi_rresp),
+      .s_axi_rlast(m_axi_rlast)
+  );
+
+  hf_tb_ptw u_ptw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .satp(satp),
+      .m_ptw_req_valid(m_ptw_req_valid),
+      .m_ptw_req_ready(m_ptw_req_ready),
+      .m_ptw_req_id(m_ptw_req_id),
+      .m_ptw_req_vpn(m_ptw_req_vpn),
+      .s_ptw_rsp_valid(s_ptw_rsp_valid),
+      .s_ptw_rsp_id(s_ptw_rsp_id),
+      .s_ptw_rsp_status(s_ptw_rsp_status),
+      .s_ptw_rsp_level(s_ptw_rsp_level),
+      .s_ptw_rsp_pte(s_ptw_rsp_pte)
+  );
+
+  assign bif.rst_n = rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClockHalf) clk = ~clk;
+  end
+
+  hf_tb_scoreboard sb;
+  hf_tb_backend be;
+  hf_tb_gshare gshare;
+  string test_name;
+  string run_name;
+  longint unsigned tb_cycle;
+  int unsigned port_errors;
+  int unsigned axi_outstanding;
+  int unsigned ptw_outstanding;
+  longint unsigned window_allocs;
+  longint unsigned window_full;
+
+  // outstanding bursts and walks
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      axi_outstanding <= 0;
+      ptw_outstanding <= 0;
+    end else begin
+      axi_outstanding <= axi_outstanding + (m_axi_arvalid && m_axi_arready)
+          - (m_axi_rvalid && m_axi_rready && m_axi_rlast);
+      ptw_outstanding <= ptw_outstanding + (m_ptw_req_valid && m_ptw_req_ready) - s_ptw_rsp_valid;
+    end
+  end
+  assign bif.axi_outstanding = axi_outstanding;
+
+  always @(posedge clk) begin
+    tb_cycle <= tb_cycle + 1;
+    if (be != null && be.in_window && u_ifu.alloc_valid && u_ifu.alloc_ready)
+      window_allocs <= window_allocs + 1;
+    if (be != null && be.in_window && u_ifu.alloc_valid && !u_ifu.alloc_ready)
+      window_full <= window_full + 1;
+  end
+
+  function automatic void port_error(string msg, bit always_print = 0);
+    port_errors++;
+    if (port_errors <= 20 || always_print) $display("[%0t] ERROR %s", $time, msg);
+  endfunction
+
+  // port rules
+  logic [`HF_DEC_W-1:0] held_valid;
+  logic [`HF_DEC_W*`HF_UOP_W-1:0] held_data;
+  logic held;
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) held <= 1'b0;
+    else begin
+      if (held) begin
+        for (int i = 0; i < `HF_DEC_W; i++)
+        if (held_valid[i] && (bif.uop_valid[i] !== 1'b1 ||
+                              bif.uop_data[i*`HF_UOP_W+:`HF_UOP_W] !==
+                              held_data[i*`HF_UOP_W+:`HF_UOP_W]))
+          port_error($sformatf("rename lane %0d changed while held without redirect", i));
+        if ((bif.uop_valid & ~held_valid) != 0)
+          port_error("rename group grew while held without redirect");
+      end
+      held <= (bif.uop_valid != 0) && !bif.uop_ready && !bif.redirect_valid;
+      held_valid <= bif.uop_valid;
+      held_data <= bif.uop_data;
+    end
+  end
+
+  a_lanes_contiguous :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    ((bif.uop_valid & (bif.uop_valid + 1'b1)) == 0))
+  else port_error($sformatf("rename lanes not contiguous: %b", bif.uop_valid));
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) (rst_n === 1'b0 && $past(
+      rst_n
+  ) === 1'b0) |-> (bif.uop_valid == 0 && !m_axi_arvalid && !m_ptw_req_valid && !bif.fence_ready &&
+                   !s_apb_pready))
+  else port_error("a port is active while reset is asserted");
+
+  a_apb_no_wait :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (s_apb_psel && s_apb_penable) |-> s_apb_pready)
+  else port_error("apb access phase with pready low");
+
+  a_fence_ready_request :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) bif.fence_ready |-> bif.fence_valid)
+  else port_error("s_fence_ready without a fence request");
+
+  a_fence_ready_pulse :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) bif.fence_ready |=> !bif.fence_ready)
+  else port_error("s_fence_ready longer than one cycle");
+
+  // apb master, driven on the falling edge
+  task automatic apb_xfer(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
+                          output bit [31:0] rdata, output bit err);
+    int waits;
+    @(negedge clk);
+    s_apb_psel = 1'b1;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = write;
+    s_apb_paddr = addr;
+    s_apb_pwdata = wdata;
+    @(negedge clk);
+    s_apb_penable = 1'b1;
+    #1;
+    waits = 0;
+    while (s_apb_pready !== 1'b1 && waits < 16) begin
+      @(negedge clk);
+      #1;
+      waits++;
+    end
+    if (s_apb_pready !== 1'b1) port_error($sformatf("apb access to %h never completed", addr));
+    rdata = s_apb_prdata;
+    err   = s_apb_pslverr === 1'b1;
+    @(posedge clk);
+    s_apb_psel <= 1'b0;
+    s_apb_penable <= 1'b0;
+    s_apb_pwrite <= 1'b0;
+  endtask
+
+  task automatic apb_read(input bit [11:0] addr, output bit [31:0] data);
+    bit err;
+    apb_xfer(0, addr, 0, data, err);
+    if (err) port_error($sformatf("apb read of %h answered with pslverr", addr));
+  endtask
+
+  task automatic apb_write(input bit [11:0] addr, input bit [31:0] data);
+    bit [31:0] unused;
+    bit err;
+    apb_xfer(1, addr, data, unused, err);
+    if (err) port_error($sformatf("apb write of %h answered with pslverr", addr));
+  endtask
+
+  task automatic apb_expect(input bit [11:0] addr, input bit [31:0] mask, input bit [31:0] value,
+                            input string what);
+    bit [31:0] data;
+    apb_read(addr, data);
+    if ((data & mask) != value)
+      port_error($sformatf(
+                 "%s: read %h from %h, expected %h under mask %h", what, data, addr, value, mask));
+  endtask
+
+  task automatic read_counter(input int n, output longint unsigned value);
+    bit [31:0] low;
+    bit [31:0] high;
+    apb_read(AddrCounter + 12'(8 * n), low);
+    apb_read(AddrCounter + 12'(8 * n + 4), high);
+    value = {high, low};
+  endtask
+
+  function automatic bit [31:0] config_value();
+    bit [31:0] value;
+    value = 0;
+    value[3:0] = `HF_DEC_W;
+    value[11:4] = `HF_WIN_BYTES;
+    value[15:12] = `HF_IC_WAYS;
+    value[23:16] = `HF_IC_SETS * `HF_IC_WAYS * `HF_IC_LINE_BYTES / 1024;
+    value[24] = 1'b1;
+    return value;
+  endfunction
+
+  task automatic reset_cycles(int n);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (n) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // register checks while the predictor arrays are swept
+  task automatic check_registers();
+    bit [31:0] data;
+    bit err;
+    apb_expect(AddrStatus, 32'h1, 32'h1, "STATUS[0] during the initial sweep");
+    apb_expect(AddrConfig, 32'hffff_ffff, config_value(), "CONFIG");
+    apb_expect(AddrCtrl, 32'hffff_ffff, `HF_CTRL_RESET, "CTRL reset value");
+    apb_xfer(1, AddrId, 32'h1234_5678, data, err);
+    if (!err) port_error("write to ID completed without pslverr");
+    apb_expect(AddrId, 32'hffff_ffff, IdValue, "ID after a refused write");
+    apb_xfer(0, AddrUnmapped, 0, data, err);
+    if (!err || data != 0) port_error($sformatf("unmapped read gave %h, pslverr %b", data, err));
+  endtask
+
+  // synthetic programs for the block-rate and latency figures
+  function automatic void write_program(string dir, string name, bit [7:0] image[bit [63:0]],
+                                        bit [63:0] pcs[$], bit [31:0] insns[$]);
+    int fd;
+    bit [63:0] last;
+    last = 64'h8000_0000;
+    foreach (image[a]) if (a > last) last = a;
+    fd = $fopen({dir, "/", name, ".mem"}, "w");
+    for (bit [63:0] word = 64'h8000_0000; word <= last; word += 16) begin
+      bit [127:0] value;
+      for (int k = 0; k < 16; k++) value[8*k+:8] = image.exists(word + k) ? image[word+k] : 8'h00;
+      $fwrite(fd, "%032h\n", value);
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/", name, ".trace"}, "w");
+    foreach (pcs[i]) $fwrite(fd, "%016h %08h\n", pcs[i], insns[i]);
+    $fclose(fd);
+  endfunction
+
+  function automatic void put_insn(ref bit [7:0] image[bit [63:0]], input bit [63:0] pc,
+                                   input bit [31:0] insn);
+    int bytes;
+    bytes = hf_tb_refdec::insn_bytes(insn);
+    for (int k = 0; k < bytes; k++) image[pc+k] = insn[8*k+:8];
+  endfunction
+
+  function automatic void gen_jump_chain(string dir, string name, int blocks, int length);
+    bit [ 7:0] image[bit [63:0]];
+    bit [63:0] pcs  [$];
+    bit [31:0] insns[$];
+    bit [63:0] base;
+    base = 64'h8000_0000;
+    for (int i = 0; i < blocks; i++) begin
+      bit [20:0] offset;
+      offset = i == blocks - 1 ? 21'(-(blocks - 1) * 64) : 21'd64;
+      put_insn(image, base + 64 * i, hf_tb_refdec::enc_j(offset, 5'd0));
+    end
+    for (int n = 0; n < length; n++) begin
+      bit [63:0] pc;
+      pc = base + 64 * (n % blocks);
+      pcs.push_back(pc);
+      insns.push_back({image[pc+3], image[pc+2], image[pc+1], image[pc]});
+    end
+    write_program(dir, name, image, pcs, insns);
+  endfunction
+
+  // four windows looped by a jal, with a 32-bit addi across each of the first three window ends
+  function automatic void gen_straddle_loop(string dir, string name, int iterations);
+    bit [7:0] image[bit [63:0]];
+    bit [63:0] body_pc[$];
+    bit [31:0] body_insn[$];
+    bit [63:0] pcs[$];
+    bit [31:0] insns[$];
+    bit [63:0] base;
+    bit [63:0] pc;
+    base = 64'h8000_0000;
+    pc   = base;
+    for (int window = 0; window < 4; window++) begin
+      while (pc < base + 32 * window + 30 - (window == 3 ? 2 : 0)) begin
+        body_pc.push_back(pc);
+        body_insn.push_back(32'h0000_0505);
+        pc += 2;
+      end
+      body_pc.push_back(pc);
+      if (window == 3) body_insn.push_back(hf_tb_refdec::enc_j(21'(base - pc), 5'd0));
+      else body_insn.push_back(32'h0015_8593);
+      pc += 4;
+    end
+    foreach (body_pc[i]) put_insn(image, body_pc[i], body_insn[i]);
+    for (int n = 0; n < iterations; n++)
+    foreach (body_pc[i]) begin
+      pcs.push_back(body_pc[i]);
+      insns.push_back(body_insn[i]);
+    end
+    write_program(dir, name, image, pcs, insns);
+  endfunction
+
+  task automatic finish_test(bit pass);
+    // predictor models bound to hf_tage, hf_btb, hf_ubtb and hf_ras
+    $display("PRED MONITORS: %0d checks, %0d mismatches", hf_tlm_pkg::mon_checks,
+             hf_tlm_pkg::mon_errors);
+    if (hf_tlm_pkg::mon_errors != 0) pass = 0;
+    if (pass) begin
+      $display("PASS %s", run_name);
+      $finish;
+    end else begin
+      $display("FAIL %s", run_name);
+      $fatal(1, "test %s failed", run_name);
+    end
+  endtask
+
+  task automatic report_end(bit measure);
+    longint unsigned committed;
+    longint unsigned br_misses;
+    longint unsigned blocks_started;
+    longint unsigned way_reads;
+    longint unsigned ic_misses;
+    longint unsigned uc_blocks;
+    be.hold = 1;
+    repeat (120) @(posedge clk);
+    read_counter(0, committed);
+    read_counter(2, br_misses);
+    read_counter(8, blocks_started);
+    read_counter(11, way_reads);
+    read_counter(10, ic_misses);
+    read_counter(14, uc_blocks);
+    $display(
+        "METRIC %s counters committed=%0d br_mispredicts=%0d blocks=%0d way_reads=%0d ic_misses=%0d uc_blocks=%0d",
+        run_name, committed, br_misses, blocks_started, way_reads, ic_misses, uc_blocks);
+    if (committed != be.commits)
+      port_error(
+          $sformatf(
+          "counter 0 reads %0d committed blocks, %0d commits were sent", committed, be.commits), 1);
+    if (br_misses != be.br_mispredicts)
+      port_error($sformatf(
+                 "counter 2 reads %0d, %0d conditional-branch mispredicts were sent",
+                 br_misses,
+                 be.br_mispredicts
+                 ), 1);
+    $display(
+        "STATS %s retired=%0d checked=%0d commits=%0d mispredicts=%0d replays=%0d flushes=%0d restarts=%0d injections=%0d same_cycle_commits=%0d cycles=%0d",
+        run_name, be.retired_total, sb.checked, be.commits, be.mispredicts, be.replays, be.flushes,
+        be.restarts, be.injections, be.same_cycle_commits, be.cycle);
+    if (measure) begin
+      gshare.run(be.trace_pc, be.trace_insn, sb.refdec);
+      $display("METRIC %s cond_miss tage=%0d cnt2=%0d gshare=%0d branches=%0d gshare_bits=%0d",
+               run_name, be.br_mispredicts, br_misses, gshare.mispredicts, gshare.branches,
+               gshare.index_bits);
+      $display("METRIC %s dataway blocks=%0d reads=%0d", run_name, blocks_started, way_reads);
+    end
+  endtask
+
+  // predictor flush, by CMD[0] or by context_switch with CTRL[3]
+  task automatic predictor_flush(bit by_context);
+    if (by_context) begin
+      apb_write(AddrCtrl, `HF_CTRL_RESET | (32'h1 << `HF_CTRL_CTXFLUSH_EN));
+      @(negedge clk);
+      context_switch = 1'b1;
+      @(negedge clk);
+      context_switch = 1'b0;
+    end else apb_write(AddrCmd, 32'h1);
+    apb_expect(AddrStatus, 32'h1, 32'h1, "STATUS[0] after a predictor flush request");
+    be.pflush_sent = 0;
+    be.pflush_request = 1;
+    while (!(be.pflush_sent || be.failed)) @(posedge clk);
+    while (!(!be.pflush_check || be.failed)) @(posedge clk);
+    apb_expect(AddrStatus, 32'h1, 32'h0, "STATUS[0] after fetch restarted");
+  endtask
+
+  task automatic run_test();
+    string trace_file;
+    int value;
+    bit [63:0] page;
+    int satp_mode;
+    longint unsigned max_cycles;
+    bit measure;
+
+    if (!$value$plusargs("trace=%s", trace_file) || !be.load_trace(trace_file)) begin
+      $display("ERROR trace file missing or empty: %s", trace_file);
+      finish_test(0);
+    end
+
+    // translation and privilege
+    if (!$value$plusargs("satp_mode=%d", satp_mode)) satp_mode = 0;
+    be.asid = 16'h0005;
+    if (satp_mode == 0) begin
+      satp = '0;
+      priv = `HF_PRIV_M;
+    end else begin
+      satp = {4'(satp_mode), be.asid, 44'h0008_0400};
+      priv = `HF_PRIV_S;
+    end
+    if ($value$plusargs("priv=%d", value)) priv = 2'(value);
+
+    be.start_pc = be.trace_pc[0];
+    reset_pc = be.trace_pc[0];
+    if ($value$plusargs("ready_pct=%d", value)) be.ready_pct = value;
+    else be.ready_pct = 75;
+    if ($value$plusargs("inject_period=%d", value)) be.inject_period = value;
+    if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
+    else max_cycles = 64'd60 * be.trace_pc.size() + 100000;
+    measure = 0;
+
+    // expected fetch faults
+    if ($value$plusargs("axi_err_page=%h", page)) be.fault_page_cause[page] = `HF_XC_IAF;
+    if ($value$plusargs("axi_decerr_page=%h", page)) be.fault_page_cause[page] = `HF_XC_IAF;
+    if ($value$plusargs("ptw_pf_page=%h", page)) be.fault_page_cause[page] = `HF_XC_IPF;
+    if ($value$plusargs("ptw_af_page=%h", page)) be.fault_page_cause[page] = `HF_XC_IAF;
+    if ($value$plusargs("ptw_nox_page=%h", page)) be.fault_page_cause[page] = `HF_XC_IPF;
+
+    case (test_name)
+      "run": measure = satp_mode == 0 && be.inject_period == 0;
+      "reset": begin
+        be.restart_on_reset = 1;
+        reset_pc = be.trace_pc[0] + 64;
+      end
+      "fence": begin
+        be.fence_period = 60;
+        be.fence_count = 4;
+        be.next_fence_cycle = 1100;
+        be.fence_vma = satp_mode != 0;
+        be.retire_min = 4;
+        be.retire_max = 24;
+      end
+      "pflush": ;
+      "fault": begin
+        if (be.fault_page_cause.size() == 0) begin
+          $display("ERROR fault test without a fault page plusarg");
+          finish_test(0);
+        end
+      end
+      "badpc": begin
+        be.bad_target_mode = 1;
+        if (satp_mode == 0) begin
+          be.bad_target = 64'h0000_1000_8000_0000;
+          be.bad_cause  = `HF_XC_IAF;
+        end else begin
+          be.bad_target = 64'h0000_0100_8000_0000;
+          be.bad_cause  = `HF_XC_IPF;
+        end
+      end
+      "rate": begin
+        be.ready_pct  = 100;
+        be.retire_min = 1;
+        be.retire_max = 2;
+      end
+      "lat_ic", "lat_uc": begin
+        be.ready_pct  = 100;
+        be.retire_min = 8;
+        be.retire_max = 30;
+        be.lat_mode   = test_name == "lat_ic" ? 1 : 2;
+      end
+      default: begin
+        $display("ERROR unknown test %s", test_name);
+        finish_test(0);
+      end
+    endcase
+
+    fork
+      be.run();
+    join_none
+
+    // reset alone, then an APB access in the first cycle after it
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    apb_expect(AddrId, 32'hffff_ffff, IdValue, "ID in the first cycle after reset");
+    check_registers();
+    if (test_name == "lat_ic") apb_write(AddrCtrl, `HF_CTRL_RESET & ~(32'h1 << `HF_CTRL_UC_EN));
+
+    // the inner fork keeps disable fork away from the backend process
+    fork
+      begin
+        fork
+          begin
+            while (!(be.done || be.failed)) @(posedge clk);
+          end
+          begin
+            while (!(tb_cycle > max_cycles)) @(posedge clk);
+            be.fail($sformatf(
+                    "cycle limit %0d reached at trace entry %0d of %0d",
+                    max_cycles,
+                    be.exp_idx,
+                    be.trace_pc.size()
+                    ));
+          end
+          begin
+            if (test_name == "reset") begin
+              longint unsigned deadline;
+              bit walks;
+              while (!(be.exp_idx > 0)) @(posedge clk);
+              deadline = tb_cycle + 4000;
+              while (!((axi_outstanding > 0 && ptw_outstanding > 0) || tb_cycle > deadline))
+              @(posedge clk);
+              if (axi_outstanding == 0) while (!(axi_outstanding > 0)) @(posedge clk);
+              walks = ptw_outstanding > 0;
+              $display("NOTE %s reset at trace entry %0d with %0d bursts and %0d walks outstanding",
+                       run_name, be.exp_idx, axi_outstanding, ptw_outstanding);
+              if (!walks && satp != 0)
+                $display(
+                    "COVERAGE-MISS %s no walk was outstanding when reset was asserted", run_name
+                );
+              reset_cycles(6);
+              apb_expect(AddrId, 32'hffff_ffff, IdValue, "ID in the first cycle after reset");
+              apb_expect(AddrStatus, 32'h1, 32'h1, "STATUS[0] during the sweep after reset");
+            end
+            if (test_name == "pflush") begin
+              while (!(be.exp_idx > be.trace_pc.size() / 4)) @(posedge clk);
+              predictor_flush(0);
+              while (!(be.exp_idx > be.trace_pc.size() / 2)) @(posedge clk);
+              predictor_flush(1);
+            end
+            while (!(be.done || be.failed)) @(posedge clk);
+          end
+        join_any
+        disable fork;
+      end
+    join
+
+    if (test_name == "pflush" && be.pflushes_done < 2 && !be.failed)
+      be.fail($sformatf("only %0d predictor flushes completed", be.pflushes_done));
+    if (test_name == "fence" && be.fences_done < be.fence_count && !be.failed)
+      be.fail($sformatf("only %0d of %0d fences completed", be.fences_done, be.fence_count));
+    if (test_name == "fence" && be.fences_with_misses == 0 && !be.failed)
+      be.fail("no fence was raised with bursts outstanding");
+    if (test_name == "fence")
+      $display(
+          "NOTE %s %0d fences, %0d with bursts outstanding",
+          run_name,
+          be.fences_done,
+          be.fences_with_misses
+      );
+
+    if (!be.done && !be.failed) be.fail("test ended before the program completed");
+    if (sb.checked == 0 && !be.failed) be.fail("no micro-op was checked");
+    if (!be.failed) report_end(measure);
+
+    if (test_name == "rate")
+      $display(
+          "METRIC %s block_rate cycles=%0d blocks=%0d allocs=%0d ftq_full=%0d",
+          run_name,
+          be.window_cycles,
+          be.window_blocks,
+          window_allocs,
+          window_full
+      );
+    if (test_name == "lat_ic" || test_name == "lat_uc")
+      $display(
+          "METRIC %s latency samples=%0d max=%0d mean=%0.2f straddle_samples=%0d straddle_max=%0d",
+          run_name,
+          be.lat_samples,
+          be.lat_max,
+          be.lat_samples ? real'(be.lat_sum) / be.lat_samples : 0.0,
+          be.lat_straddle_samples,
+          be.lat_straddle_max
+      );
+
+    if (be.failed) $display("ERROR %s: %s", run_name, be.fail_reason);
+    $display("RESULT %s checked=%0d errors=%0d port_errors=%0d", run_name, sb.checked, sb.errors,
+             port_errors);
+    finish_test(!be.failed && sb.errors == 0 && port_errors == 0);
+  endtask
+
+  initial begin
+    string gen_dir;
+
+    rst_n = 1'b0;
+    context_switch = 1'b0;
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = 1'b0;
+    s_apb_paddr = '0;
+    s_apb_pwdata = '0;
+    tb_cycle = 0;
+    port_errors = 0;
+    window_allocs = 0;
+    window_full = 0;
+
+    sb = new;
+    be = new(bif, sb);
+    gshare = new;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "run";
+    if (!$value$plusargs("name=%s", run_name)) run_name = test_name;
+
+    if (test_name == "gen") begin
+      if (!$value$plusargs("gen_dir=%s", gen_dir)) gen_dir = ".";
+      gen_jump_chain(gen_dir, "jchain8", 8, 4000);
+      gen_jump_chain(gen_dir, "jchain128", 128, 4096);
+      gen_straddle_loop(gen_dir, "straddle", 200);
+      finish_test(1);
+    end else begin
+      run_test();
+    end
+  end
+
+endmodule

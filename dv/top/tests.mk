@@ -1,0 +1,173 @@
+TOP_BUILD := $(BUILD)/top
+TOP_BIN := $(TOP_BUILD)/obj/Vtb_top
+TOP_LOGS_DIR := $(TOP_BUILD)/logs
+TOP_GEN := $(TOP_BUILD)/gen
+TOP_TIMEOUT ?= 900
+TOP_JOBS ?= 8
+
+TOP_RTL := $(shell grep -v '^+' $(RTL_F) 2>/dev/null)
+TOP_MODELS ?= dv/top/hf_tb_pkg.sv dv/top/hf_tb_axi_l2.sv dv/top/hf_tb_ptw.sv
+TOP_PRED := dv/pred/hf_tlm_pkg.sv dv/pred/hf_tage_mon.sv dv/pred/hf_btb_mon.sv \
+	dv/pred/hf_ubtb_mon.sv dv/pred/hf_ras_mon.sv dv/pred/hf_pred_bind.sv
+TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_checker.sv \
+	dv/ghist/hf_ghist_checker.sv dv/ras/hf_ras_checker.sv dv/tage/hf_tage_checker.sv \
+	dv/fetch/hf_icache_checker.sv dv/fetch/hf_itlb_checker.sv dv/fetch/hf_fetch_bind.sv \
+	dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
+	dv/dec/dec_bind.sv
+TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \
+	dv/top/hf_tb_backend.sv dv/top/tb_top.sv
+
+# known failures are reported as XFAIL and do not fail the target; none are open
+TOP_XFAIL ?=
+
+TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+	--top-module tb_top -Mdir $(TOP_BUILD)/obj -o Vtb_top
+
+$(TOP_BIN): $(TOP_SRC) $(TOP_MODELS) $(TOP_RTL) $(RTL_F) rtl/include/hf_defs.vh
+	@mkdir -p $(TOP_BUILD)
+	$(VERILATOR) $(TOP_VFLAGS) -j $(TOP_JOBS) -f $(RTL_F) $(TOP_MODELS) $(TOP_SRC) \
+		> $(TOP_BUILD)/verilator.log 2>&1 || { tail -40 $(TOP_BUILD)/verilator.log; exit 1; }
+
+$(TOP_GEN)/.done: $(TOP_BIN)
+	@mkdir -p $(TOP_GEN)
+	$(TOP_BIN) +test=gen +gen_dir=$(TOP_GEN) > $(TOP_GEN)/gen.log 2>&1 || { cat $(TOP_GEN)/gen.log; exit 1; }
+	@touch $@
+
+TOP_PROG_ARGS = +trace=$(PROGS_OUT)/$(1).trace +mem=$(PROGS_OUT)/$(1).mem
+TOP_GEN_ARGS = +trace=$(TOP_GEN)/$(1).trace +mem=$(TOP_GEN)/$(1).mem
+
+# second page of a 32-bit instruction across a page end, else the page of the middle entry
+TOP_FAULT_PAGE = $$$$(awk 'prev != "" && substr(prev, 14, 3) == "ffe" && substr(insn, 8, 1) ~ /[37bf]/ \
+	&& substr($$$$1, 14, 3) == "002" { print substr($$$$1, 1, 13); found = 1; exit } \
+	{ prev = $$$$1; insn = $$$$2; all[NR] = $$$$1 } \
+	END { if (!found) print substr(all[int(NR / 2) + 1], 1, 13) }' $(PROGS_OUT)/$(1).trace)
+
+# name, seed, plusargs, prerequisites
+define TOP_TEST
+$(TOP_LOGS_DIR)/$(1).log: $(TOP_BIN) $(4)
+	@mkdir -p $(TOP_LOGS_DIR)
+	@echo "  top $(1)"
+	@timeout $(TOP_TIMEOUT) $(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$(2) +name=$(1) $(3) \
+		> $$@.tmp 2>&1; echo "EXIT $$$$?" >> $$@.tmp; mv $$@.tmp $$@
+TOP_LOGS += $(TOP_LOGS_DIR)/$(1).log
+endef
+
+TOP_PROG_DEPS = $(PROGS_OUT)/$(1).trace $(PROGS_OUT)/$(1).mem
+
+# machine mode, every program
+$(foreach p,$(PROGS),$(eval $(call TOP_TEST,bare_$(p),11,+test=run $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
+
+# translated fetch with scrambled pages
+$(foreach p,loops rvc_edge pages,$(eval $(call TOP_TEST,sv39_$(p),23,+test=run +satp_mode=8 $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
+$(foreach p,branchy pages,$(eval $(call TOP_TEST,sv48_$(p),29,+test=run +satp_mode=9 $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
+$(eval $(call TOP_TEST,sv39_super_dispatch,31,+test=run +satp_mode=8 +ptw_superpage=1 $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
+
+# backpressure and random redirects
+$(eval $(call TOP_TEST,stall_recurse,37,+test=run +ready_pct=30 $(call TOP_PROG_ARGS,recurse),$(call TOP_PROG_DEPS,recurse)))
+$(foreach p,branchy dispatch,$(eval $(call TOP_TEST,inject_$(p),41,+test=run +inject_period=40 $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
+$(eval $(call TOP_TEST,inject_sv39_rvc_edge,43,+test=run +satp_mode=8 +inject_period=25 $(call TOP_PROG_ARGS,rvc_edge),$(call TOP_PROG_DEPS,rvc_edge)))
+
+# reset in mid-traffic, fences and predictor flushes
+$(eval $(call TOP_TEST,reset_sv39_pages,47,+test=reset +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
+$(eval $(call TOP_TEST,reset_bare_pages,53,+test=reset $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
+$(eval $(call TOP_TEST,fence_branchy,59,+test=fence $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
+$(eval $(call TOP_TEST,sfence_sv39_pages,61,+test=fence +satp_mode=8 $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
+$(eval $(call TOP_TEST,pflush_branchy,67,+test=pflush $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
+
+# fetch faults
+$(eval $(call TOP_TEST,axierr_pages,71,+test=fault +axi_err_page=$(call TOP_FAULT_PAGE,pages) $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
+$(eval $(call TOP_TEST,decerr_rvc_edge,73,+test=fault +axi_decerr_page=$(call TOP_FAULT_PAGE,rvc_edge) $(call TOP_PROG_ARGS,rvc_edge),$(call TOP_PROG_DEPS,rvc_edge)))
+$(eval $(call TOP_TEST,ptwpf_sv39_pages,79,+test=fault +satp_mode=8 +ptw_pf_page=$(call TOP_FAULT_PAGE,pages) $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
+$(eval $(call TOP_TEST,ptwaf_sv48_pages,83,+test=fault +satp_mode=9 +ptw_af_page=$(call TOP_FAULT_PAGE,pages) $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
+$(eval $(call TOP_TEST,ptwnox_sv39_loops,89,+test=fault +satp_mode=8 +ptw_nox_page=$(call TOP_FAULT_PAGE,loops) $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
+$(eval $(call TOP_TEST,badpc_bare_loops,97,+test=badpc $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
+$(eval $(call TOP_TEST,badpc_sv39_loops,101,+test=badpc +satp_mode=8 $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
+
+# synthetic programs for the block-rate and redirect-latency figures
+$(eval $(call TOP_TEST,rate_jchain8,103,+test=rate $(call TOP_GEN_ARGS,jchain8),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,rate_jchain128,107,+test=rate $(call TOP_GEN_ARGS,jchain128),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,lat_ic_straddle,109,+test=lat_ic $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,lat_uc_straddle,113,+test=lat_uc $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
+
+define TOP_SUMMARY_AWK
+function field(line, key,    parts, i, kv) {
+  n_parts = split(line, parts, " ")
+  for (i = 1; i <= n_parts; i++) {
+    split(parts[i], kv, "=")
+    if (kv[1] == key) return kv[2] + 0
+  }
+  return -1
+}
+function verdict(value, limit) { return value <= limit ? "met" : "MISS" }
+FNR == 1 {
+  name = FILENAME; sub(/.*\//, "", name); sub(/\.log$$/, "", name)
+  order[++count] = name; passed[name] = 0; exited[name] = -1
+}
+$$1 == "PASS" && $$2 == name { passed[name] = 1 }
+$$1 == "EXIT" { exited[name] = $$2 + 0 }
+$$1 == "COVERAGE-MISS" { coverage[name] = $$0 }
+$$1 == "METRIC" { metric[name, $$3] = $$0 }
+END {
+  split(xfail, listed, " ")
+  for (i in listed) known[listed[i]] = 1
+  pass = 0; fail = 0; xf = 0
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (passed[t] && exited[t] == 0) { state = "PASS"; pass++ }
+    else if (t in known) { state = "XFAIL"; xf++ }
+    else { state = "FAIL"; fail++ }
+    printf "%-28s %s\n", t, state
+    if (t in coverage) print "  " coverage[t]
+  }
+
+  print ""
+  print "Measured by make test-top:"
+  tage = 0; gsh = 0; blocks = 0; reads = 0; runs = 0; detail = ""
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (t !~ /^bare_/ || !passed[t]) continue
+    runs++
+    tage += field(metric[t, "cond_miss"], "tage"); gsh += field(metric[t, "cond_miss"], "gshare")
+    detail = detail sprintf("    %-24s TAGE-SC-L %d (counter 2 %d), gshare %d of %d conditional branches\n", t, field(metric[t, "cond_miss"], "tage"), field(metric[t, "cond_miss"], "cnt2"), field(metric[t, "cond_miss"], "gshare"), field(metric[t, "cond_miss"], "branches"))
+    blocks += field(metric[t, "dataway"], "blocks"); reads += field(metric[t, "dataway"], "reads")
+  }
+  if (runs > 0 && gsh > 0)
+    printf "  TAGE-SC-L conditional mispredicts vs gshare: %d / %d = %.1f%% over %d programs (target at most 60%%) %s\n", tage, gsh, 100 * tage / gsh, runs, verdict(tage / gsh, 0.6)
+  else print "  TAGE-SC-L conditional mispredicts vs gshare: not measured, no passing machine-mode run"
+  printf "%s", detail
+  if (runs > 0 && blocks > 0)
+    printf "  icache data-way reads per fetch block: %d / %d = %.3f over %d programs (target at most 1.2) %s\n", reads, blocks, reads / blocks, runs, verdict(reads / blocks, 1.2)
+  else print "  icache data-way reads per fetch block: not measured, no passing machine-mode run"
+  m = metric["rate_jchain8", "block_rate"]
+  if (passed["rate_jchain8"] && field(m, "blocks") > 0)
+    printf "  micro-BTB taken branches: %.3f cycles per block, %d allocations in %d cycles (target 1 block per cycle) %s\n", field(m, "cycles") / field(m, "blocks"), field(m, "allocs"), field(m, "cycles"), verdict(field(m, "cycles") / field(m, "blocks"), 1)
+  else print "  micro-BTB taken branches: not measured, rate_jchain8 did not pass"
+  m = metric["rate_jchain128", "block_rate"]
+  if (passed["rate_jchain128"] && field(m, "blocks") > 0)
+    printf "  main-BTB-only taken branches: %.2f bubbles per block (target at most 2) %s\n", field(m, "cycles") / field(m, "blocks") - 1, verdict(field(m, "cycles") / field(m, "blocks") - 1, 2)
+  else print "  main-BTB-only taken branches: not measured, rate_jchain128 did not pass"
+  m = metric["lat_ic_straddle", "latency"]
+  if (passed["lat_ic_straddle"] && field(m, "samples") > 0 && field(m, "straddle_samples") > 0)
+    printf "  redirect to rename, icache hit: max %d cycles over %d redirects, max %d over %d at a window-end 32-bit instruction (target at most 8) %s\n", field(m, "max"), field(m, "samples"), field(m, "straddle_max"), field(m, "straddle_samples"), verdict(field(m, "max"), 8)
+  else print "  redirect to rename, icache hit: not measured, lat_ic_straddle did not pass or sampled no window-end instruction"
+  m = metric["lat_uc_straddle", "latency"]
+  if (passed["lat_uc_straddle"] && field(metric["lat_uc_straddle", "counters"], "uc_blocks") <= 0)
+    print "  redirect to rename, micro-op cache hit: not measured, counter 14 shows no block delivered from the micro-op cache"
+  else if (passed["lat_uc_straddle"] && field(m, "samples") > 0)
+    printf "  redirect to rename, micro-op cache hit: max %d cycles over %d redirects (target at most 5) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 5)
+  else print "  redirect to rename, micro-op cache hit: not measured, lat_uc_straddle did not pass"
+
+  print ""
+  if (xf > 0) printf "top: %d known failures listed in TOP_XFAIL\n", xf
+  printf "top: %d passed, %d failed\n", pass, fail
+  exit (fail > 0 ? 1 : 0)
+}
+endef
+export TOP_SUMMARY_AWK
+
+.PHONY: test-top
+test-top: $(TOP_LOGS)
+	@awk -v xfail="$(TOP_XFAIL)" "$$TOP_SUMMARY_AWK" $(TOP_LOGS)
+
+TESTS += test-top
