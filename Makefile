@@ -11,10 +11,11 @@ all: lint test elab
 
 -include dv/progs.mk
 -include dv/*/tests.mk
+include syn/synth.mk
 
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
-	$(SLANG) -f $(RTL_F) --top $(TOP) -Wextra
+	$(SLANG) -f $(RTL_F) --top $(TOP) -Wextra -Werror
 
 elab:
 	mkdir -p $(BUILD)/elab

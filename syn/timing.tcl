@@ -1,0 +1,64 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set design $::env(DESIGN_NAME)
+set report $::env(REPORTS_DIR)/hf_timing.rpt
+set summary $::env(REPORTS_DIR)/hf_summary.txt
+file delete -force $report $summary
+
+# cell and macro counts
+set cell_count 0
+set macro_count 0
+foreach inst [[ord::get_db_block] getInsts] {
+  incr cell_count
+  if { [[$inst getMaster] isBlock] } {
+    incr macro_count
+  }
+}
+if { $cell_count == 0 } {
+  error "$design has no cells"
+}
+
+# setup problems make the slack figures meaningless
+check_setup -verbose -no_clock -unconstrained_endpoints -loops -no_input_delay -no_output_delay > $report.setup
+if { [file size $report.setup] != 0 } {
+  error "check_setup reported problems for $design, see $report.setup"
+}
+
+# worst slack and total negative slack per corner, setup then hold
+set row [list $design $cell_count $macro_count]
+set worst_paths {}
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  if { $scene == "NULL" } {
+    error "corner $corner not defined"
+  }
+  foreach min_max {max min} {
+    lappend row [sta::format_time [sta::worst_slack_scene $scene $min_max] 1]
+    lappend row [sta::format_time [sta::total_negative_slack_scene_cmd $scene $min_max] 1]
+
+    set channel [open $report a]
+    puts $channel "\n$corner $min_max\n"
+    close $channel
+    report_checks -scenes $corner -path_delay $min_max -group_path_count 3 \
+      -format summary >> $report
+    report_checks -scenes $corner -path_delay $min_max -format full_clock \
+      -fields {fanout input_pin} -digits 1 >> $report
+
+    if { $corner == "WC" && $min_max == "max" } {
+      foreach path_end [find_timing_paths -scenes $corner -path_delay max -group_path_count 3] {
+        lappend worst_paths [list [format %.1f [get_property $path_end slack]] \
+          [get_full_name [get_property $path_end startpoint]] \
+          [get_full_name [get_property $path_end endpoint]]]
+      }
+    }
+  }
+}
+
+set channel [open $summary w]
+puts $channel $row
+foreach path $worst_paths {
+  puts $channel "  $path"
+}
+close $channel
+puts "summary: $row"
