@@ -94,9 +94,9 @@ rs1             74:69    Source 1; bit 5 selects the floating-point file
 rs2             80:75    Source 2; bit 5 selects the floating-point file
 rs3             86:81    Source 3 (fused multiply-add only)
 rd_en           87       rd is written (never set for x0)
-rs1_en          88       rs1 is read
-rs2_en          89       rs2 is read
-rs3_en          90       rs3 is read
+rs1_en          88       The format has an rs1 operand (set for x0 too)
+rs2_en          89       The format has an rs2 operand (set for x0 too)
+rs3_en          90       The format has an rs3 operand
 imm             122:91   Immediate, see below
 rm              125:123  Floating-point rounding mode field of the instruction
 rvc             126      The instruction was compressed
@@ -119,10 +119,14 @@ For an instruction whose fetch failed, ``op`` is 254, ``xcpt`` is set and
 ``cause`` is 1 or 12; the trap value is ``pc``, or ``pc + 2`` when
 ``tval_next`` is set. For an illegal encoding ``op`` is 254, ``cause`` is 2 and
 ``imm`` holds the raw instruction bits (16 bits zero-extended for a compressed
-encoding). A fault micro-op is the last micro-op of its block that is
-delivered. Decoding follows the RISC-V unprivileged specification for RV64GC
+encoding). A fetch fault (cause 1 or 12) ends its block, so its micro-op is
+the last of the block that is delivered. An illegal-instruction micro-op does
+not end its block; the instructions after it are delivered as predicted. Decoding follows the RISC-V unprivileged specification for RV64GC
 (I, M, A, F, D, C, Zicsr, Zifencei) plus ``MRET``, ``SRET``, ``WFI`` and
-``SFENCE.VMA``. Encodings reserved in the specification are illegal.
+``SFENCE.VMA``. Encodings reserved in the specification are illegal, and so
+are the static rounding modes 101 and 110. ``FENCE`` and ``FENCE.I`` ignore
+their unused register and immediate fields. ``rm`` is zero for
+floating-point operations without a rounding mode.
 
 Backend redirect
 ~~~~~~~~~~~~~~~~
@@ -435,15 +439,19 @@ BTB
 ``addr[26:15] ^ addr[38:27]``. An entry holds two slots and the icache way of
 the fall-through window. The BTB is read for every block.
 
-At training, for block ``B`` in window ``w`` with start ``s`` and final end
-``e``, the new entry is formed from the predecoded control transfers of
-``B`` with parcels in ``[s, e]`` (at most two, in order), followed by slots
-of the entry read at prediction whose parcels lie before ``s``, keeping the
-first two in parcel order. Direct targets come from predecode; the target of
+Predecode reports for each block the first two control transfers that start
+at or after ``s`` and end inside the window. At training, for block ``B`` in
+window ``w`` with start ``s`` and final end ``e``, the new entry is formed
+from those reported transfers with parcels in ``[s, e]``, followed by the
+slots of the entry read at prediction whose parcels lie outside ``[s, e]``
+(lowest parcel first), keeping the first two and storing them in parcel
+order. Blocks that start or end inside one window therefore keep each
+other's branches. Direct targets come from predecode; the target of
 the indirect exit is the block's final target. The exit slot's target way and
 the fall-through way are the hit way of the next block when known. A block
-with no control transfer writes nothing. On a hit the entry is rewritten in
-its way. On a miss the way is the lowest invalid way read at prediction,
+with no control transfer writes nothing, and neither does one whose new entry
+equals the entry it hit at prediction. Otherwise, on a hit, the entry is
+rewritten in its way. On a miss the way is the lowest invalid way read at prediction,
 else the way named by a round-robin pointer of the BTB that advances on each
 allocation.
 
