@@ -1,0 +1,205 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+self=$(cd "$(dirname "$0")" && pwd)/$(basename "$0")
+
+# verilator stand-in inside a copy: a failed build leaves a marker, so it is never taken for a kill
+if [ "${1:-}" = "--verilator" ]; then
+  marker=$2
+  shift 2
+  "$MUT_VERILATOR" "$@"
+  status=$?
+  [ $status -eq 0 ] || touch "$marker"
+  exit $status
+fi
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/table.tsv
+waivers=$root/dv/mutants/waivers.tsv
+out=$root/build/mutants
+limit=${MUT_TIMEOUT:-3600}
+base_limit=${MUT_BASE_TIMEOUT:-}
+joined_only=0
+ids=()
+
+while [ $# -gt 0 ]; do
+  case $1 in
+    --table) table=$(realpath "$2"); shift 2 ;;
+    --waivers) waivers=$(realpath "$2"); shift 2 ;;
+    --timeout) limit=$2; shift 2 ;;
+    --joined) joined_only=1; shift ;;
+    -h|--help)
+      echo "usage: $0 [--table FILE] [--waivers FILE] [--timeout SECONDS] [--joined] [ID ...]"
+      exit 0 ;;
+    -*) echo "run: unknown option $1" >&2; exit 2 ;;
+    *) ids+=("$1"); shift ;;
+  esac
+done
+
+base_limit=${base_limit:-$limit}
+[ -f "$table" ] || { echo "run: no mutant table at $table" >&2; exit 1; }
+MUT_VERILATOR=$(command -v "${VERILATOR:-verilator}") || { echo "run: verilator is missing" >&2; exit 1; }
+export MUT_VERILATOR
+mkdir -p "$out"
+
+# copies, baselines and programs are shared, so a second runner must wait for the first
+exec 9> "$out/.lock"
+flock -n 9 || { echo "run: another runner is active in $out" >&2; exit 1; }
+
+# rows to run
+selected=$(awk -F '\t' -v joined="$joined_only" -v ids=" ${ids[*]-} " '
+  /^#/ || $1 == "id" || NF == 0 { next }
+  NF != 9 { print "run: malformed table row: " $0 > "/dev/stderr"; bad = 1; next }
+  ids != "  " && index(ids, " " $1 " ") == 0 { next }
+  joined && $9 != "yes" { next }
+  { print }
+  END { exit bad }' "$table") || exit 1
+for id in "${ids[@]}"; do
+  grep -q "^$id"$'\t' <<<"$selected" || { echo "run: row $id is not in $table" >&2; exit 1; }
+done
+if [ -z "$selected" ]; then
+  echo "mutants: no rows selected (joined only: $joined_only), nothing was run"
+  exit 0
+fi
+
+# waived rows, at most two
+waived_count=0
+if [ -f "$waivers" ]; then
+  waived_count=$(awk -F '\t' '!/^#/ && $2 == "waived"' "$waivers" | wc -l)
+fi
+if [ "$waived_count" -gt 2 ]; then
+  echo "run: $waived_count rows are waived in $waivers, at most two are allowed" >&2
+  exit 1
+fi
+
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+}
+
+# prints the exit status of the target; its output goes to $2/run.log
+run_target() {
+  local dir=$1 target=$2 seconds=$3
+  rm -f "$dir/.build-failed"
+  (cd "$dir" && timeout -k 30 "$seconds" make --no-print-directory "$target" BUILD=build \
+    VERILATOR="$self --verilator $dir/.build-failed" \
+    PROGS_OUT="$out/progs" SPIKE_VENV="$out/venv") < /dev/null > "$dir/run.log" 2>&1
+  echo $?
+}
+
+# the cycle watchdog first, then the last verdict line of the testbench
+failure() {
+  local own
+  own=$(grep -v -e "^$self" -e '^make' -e '^mkdir' -e '^ *top ' "$1")
+  grep -m 1 -i 'watchdog' <<<"$own" \
+    || grep -E '^(FAIL|ERROR)' <<<"$own" | tail -n 1 | grep . \
+    || grep -m 1 -E '%(Fatal|Error)' <<<"$own" \
+    || tail -n 1 "$1"
+}
+
+# every target must pass on an unmutated copy first, otherwise a failure proves nothing
+declare -A base_ok
+for target in $(cut -f 8 <<<"$selected" | sort -u); do
+  dir=$out/base/$target
+  copy_tree "$dir"
+  echo "base    $target"
+  status=$(run_target "$dir" "$target" "$base_limit")
+  if [ "$status" -eq 0 ]; then
+    base_ok[$target]=1
+  else
+    echo "base    $target failed with status $status, see $dir/run.log"
+  fi
+done
+
+results=$(mktemp "$out/results.XXXXXX")
+failed=0
+while IFS=$'\t' read -r id unit file line class old new target joined; do
+  dir=$out/$id
+  start=$(date +%s)
+  detail=""
+
+  if [ -z "${base_ok[$target]:-}" ]; then
+    result=unchecked
+    detail="$target fails without the mutant"
+  else
+    copy_tree "$dir"
+    at=$(LINE="$line" OLD="$old" NEW="$new" awk '
+      function trim(s) { sub(/^[ \t]+/, "", s); sub(/[ \t]+$/, "", s); return s }
+      { text[NR] = $0 }
+      trim($0) == ENVIRON["OLD"] {
+        distance = NR - ENVIRON["LINE"]; if (distance < 0) distance = -distance
+        if (best == "" || distance < nearest) { best = NR; nearest = distance }
+      }
+      END {
+        if (best == "") exit 3
+        for (i = 1; i <= NR; i++) {
+          if (i != best) { print text[i] > FILENAME ".new"; continue }
+          match(text[i], /^[ \t]*/)
+          print substr(text[i], 1, RLENGTH) ENVIRON["NEW"] > FILENAME ".new"
+        }
+        print best
+      }' "$dir/$file")
+    if [ -z "$at" ]; then
+      result=gone
+      detail="old text not found in $file"
+    else
+      mv "$dir/$file.new" "$dir/$file"
+      [ "$at" = "$line" ] || detail="line moved to $at; "
+      if cmp -s "$root/$file" "$dir/$file"; then
+        result=unchanged
+        detail="${detail}the copy equals the original"
+      else
+        status=$(run_target "$dir" "$target" "$limit")
+        if [ "$status" -eq 0 ]; then
+          result=survived
+        elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+          result=timeout
+          detail="${detail}wall-clock limit of $limit s"
+        elif [ -e "$dir/.build-failed" ]; then
+          result=invalid
+          detail="${detail}$(grep -m 1 '%Error' "$dir/run.log" || echo 'build failed')"
+        else
+          result=killed
+          detail="${detail}$(failure "$dir/run.log")"
+        fi
+      fi
+    fi
+  fi
+
+  if [ "$result" = survived ] && [ -f "$waivers" ]; then
+    waiver=$(awk -F '\t' -v id="$id" '!/^#/ && $1 == id && ($2 == "equivalent" || $2 == "waived") {
+      print $2 "\t" $3; exit }' "$waivers")
+    if [ -n "$waiver" ]; then
+      result=${waiver%%$'\t'*}
+      detail="${detail}${waiver#*$'\t'}"
+    fi
+  fi
+  case $result in
+    killed|equivalent|waived) ;;
+    *) failed=1 ;;
+  esac
+
+  seconds=$(( $(date +%s) - start ))
+  printf '%-4s %-9s %-12s %-10s %s\n' "$id" "$class" "$target" "$result" "${detail:0:100}"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$target" "$result" "$seconds" "${detail//$'\t'/ }" \
+    >> "$results"
+done <<<"$selected"
+
+cut -f 4 "$results" | sort | uniq -c | sed 's/^ */mutants: /'
+
+# merge with earlier results of rows not run this time
+{
+  printf 'id\tunit\ttest\tresult\tseconds\tdetail\n'
+  {
+    if [ -f "$out/results.tsv" ]; then
+      awk -F '\t' 'NR == FNR { fresh[$1] = 1; next } FNR > 1 && !($1 in fresh)' \
+        "$results" "$out/results.tsv"
+    fi
+    cat "$results"
+  } | sort -t $'\t' -k 1,1 -s
+} > "$results.all"
+mv "$results.all" "$out/results.tsv"
+rm -f "$results"
+
+exit $failed
