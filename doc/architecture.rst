@@ -99,6 +99,13 @@ checkpoints the head pointer, path history and all folds, and a redirect
 restores any checkpoint. A commit copy of the folds advances with committed
 blocks and is the source for flushes.
 
+The BTB is trained from predecode: predecode writes the first two control
+transfers of each block into its FTQ entry, and training merges them with the
+slots of the entry read at prediction that lie outside the block, so blocks
+that start or end inside one window keep each other's branches. An entry that
+would not change is not rewritten, which keeps the BTB write queue free for
+prediction reads in tight loops.
+
 The tagged tables are single-port arrays in two banks with short write queues.
 Prediction reads have priority and forward from queued writes, so reads and
 updates never collide and an update is visible one cycle after it is
@@ -125,6 +132,19 @@ A block's micro-ops enter decode only after F2 has written its FTQ entry, and
 those past the final end are dropped there. This keeps a block fetched before
 its F2 result from delivering instructions past a branch that F2 predicts
 taken.
+
+Each block reads one data way when a way is predicted. The way comes from the
+micro-BTB entry of the preceding block, from the BTB way returned at F2 for
+the first block after an override, from the previous block for a sequential
+block in the same line, from a next-line way table for a sequential block in
+a new line, and otherwise from a table holding the last hit way of each set.
+A wrong way costs one replay cycle. The rules are given in the fetch units
+section (``doc/fetch_units.rst``).
+
+Every fetched block is held in a four-entry fetch buffer until it is
+delivered, so a block that misses, waits for a walk or reads the wrong way is
+replayed from the buffer without going back to the FTQ. Younger blocks behind
+a waiting block still probe the cache, so their misses start refills early.
 
 Fences and flushes
 ------------------

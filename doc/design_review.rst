@@ -36,8 +36,8 @@ part concerned is not built.
      - F2 also overrides when the history bits differ. Micro-BTB entries
        carry the number of conditional branches and are refreshed when the
        branch kinds change.
-     - ``test-bpu``, fold checker of ``hf_ghist`` bound in ``test-ghist``
-       and the top-level tests, ``test-tage``
+     - ``test-bpu``, fold checker of ``hf_ghist`` bound in the top-level
+       tests, TAGE model monitor in the top-level tests, ``test-tage``
    * - 3
      - A loop block cached in the micro-op cache up to its taken branch is
        hit on the exit iteration, and the instructions after the branch are
@@ -52,7 +52,7 @@ part concerned is not built.
      - high
      - Flushes are raised only when older blocks have committed, and the
        commit copy is restored with the block's bits before the flush point.
-     - ``test-ghist`` (flush restore), ``test-top`` (inject_branchy,
+     - ``test-ghist`` (flush_restart), ``test-top`` (inject_branchy,
        inject_dispatch), fold checker
    * - 5
      - Straight-line code reads about 2.5 data ways per block because a
@@ -129,7 +129,8 @@ part concerned is not built.
      - high
      - Micro-ops of a block enter decode only after F2 has written the
        block, and those past the final end are dropped there.
-     - ``test-dec`` (late final end), ``test-top`` (lat_ic_straddle)
+     - ``test-dec`` (tb_pdec, sequential blocks finalized late), ``test-top``
+       (lat_ic_straddle)
    * - B2
      - A taken prediction on an instruction that is not a control transfer
        (another process's BTB entry, or an alias) is never corrected.
