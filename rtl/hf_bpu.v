@@ -122,7 +122,6 @@ module hf_bpu (
 
   localparam VA_W = `HF_VA_W;
   localparam PTR_W = `HF_FTQ_PTR_W;
-  localparam IDX_W = `HF_FTQ_IDX_W;
   localparam OFF_W = `HF_OFF_W;
   localparam CFI_W = `HF_CFI_W;
   localparam SLOTS = `HF_BTB_SLOTS;
@@ -162,17 +161,7 @@ module hf_bpu (
   localparam R_HBITS = R_HCNT + 2;
   localparam REC_W = R_HBITS + 2;
 
-  function younger;
-    input [PTR_W-1:0] a;
-    input [PTR_W-1:0] b;
-    begin
-      if (a[PTR_W-1] != b[PTR_W-1]) begin
-        younger = a[IDX_W-1:0] < b[IDX_W-1:0];
-      end else begin
-        younger = a[IDX_W-1:0] > b[IDX_W-1:0];
-      end
-    end
-  endfunction
+  `include "hf_ftq_ptr.vh"
 
   function is_call;
     input [CFI_W-1:0] cfi;

@@ -154,18 +154,7 @@ module hf_ftq (
     end
   endfunction
 
-  // a is younger than b
-  function younger;
-    input [PTR_W-1:0] a;
-    input [PTR_W-1:0] b;
-    begin
-      if (a[PTR_W-1] != b[PTR_W-1]) begin
-        younger = a[IDX_W-1:0] < b[IDX_W-1:0];
-      end else begin
-        younger = a[IDX_W-1:0] > b[IDX_W-1:0];
-      end
-    end
-  endfunction
+  `include "hf_ftq_ptr.vh"
 
   // entry fields
   reg [VA_W-1:0] start_pc_reg[0:DEPTH-1];

@@ -33,7 +33,6 @@ module hf_uopc (
 
   localparam LANES = `HF_DEC_W;
   localparam PTR_W = `HF_FTQ_PTR_W;
-  localparam IDX_W = `HF_FTQ_IDX_W;
   localparam VA_W = `HF_VA_W;
   localparam INSN_W = `HF_INSN_W;
   localparam XC_W = `HF_XC_W;
@@ -45,17 +44,7 @@ module hf_uopc (
 
   assign events = {`HF_EV_W{1'b0}};
 
-  function younger;
-    input [PTR_W-1:0] a;
-    input [PTR_W-1:0] b;
-    begin
-      if (a[PTR_W-1] != b[PTR_W-1]) begin
-        younger = a[IDX_W-1:0] < b[IDX_W-1:0];
-      end else begin
-        younger = a[IDX_W-1:0] > b[IDX_W-1:0];
-      end
-    end
-  endfunction
+  `include "hf_ftq_ptr.vh"
 
   // D0: instruction buffer and alignment
   wire issue_allow;

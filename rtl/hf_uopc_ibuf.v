@@ -39,7 +39,6 @@ module hf_uopc_ibuf (
   localparam LANES = `HF_DEC_W;
   localparam PARCELS = `HF_PARCELS;
   localparam PTR_W = `HF_FTQ_PTR_W;
-  localparam IDX_W = `HF_FTQ_IDX_W;
   localparam VA_W = `HF_VA_W;
   localparam BASE_W = VA_W - 5;
   localparam OFF_W = `HF_OFF_W;
@@ -49,17 +48,7 @@ module hf_uopc_ibuf (
   // start parcels arrive in pd_start, so the offset bits of pd_pc are not needed
   wire unused_pd_offset = ^pd_pc[4:0];
 
-  function younger;
-    input [PTR_W-1:0] a;
-    input [PTR_W-1:0] b;
-    begin
-      if (a[PTR_W-1] != b[PTR_W-1]) begin
-        younger = a[IDX_W-1:0] < b[IDX_W-1:0];
-      end else begin
-        younger = a[IDX_W-1:0] > b[IDX_W-1:0];
-      end
-    end
-  endfunction
+  `include "hf_ftq_ptr.vh"
 
   function killed;
     input [PTR_W-1:0] ptr;

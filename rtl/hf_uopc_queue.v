@@ -26,20 +26,9 @@ module hf_uopc_queue (
   localparam CNT_W = POS_W + 1;
   localparam UOP_W = `HF_UOP_W;
   localparam PTR_W = `HF_FTQ_PTR_W;
-  localparam IDX_W = `HF_FTQ_IDX_W;
   localparam FTQ_LSB = `HF_UOP_FTQ_LSB;
 
-  function younger;
-    input [PTR_W-1:0] a;
-    input [PTR_W-1:0] b;
-    begin
-      if (a[PTR_W-1] != b[PTR_W-1]) begin
-        younger = a[IDX_W-1:0] < b[IDX_W-1:0];
-      end else begin
-        younger = a[IDX_W-1:0] > b[IDX_W-1:0];
-      end
-    end
-  endfunction
+  `include "hf_ftq_ptr.vh"
 
   // entry j lives in bank j % 8, row j / 8; rows 0-1 and 2-3 are separate arrays
   // so that each stays under the 4,096-bit flop limit
