@@ -50,7 +50,6 @@ module hf_pdec (
 );
 
   localparam PTR_W = `HF_FTQ_PTR_W;
-  localparam IDX_W = `HF_FTQ_IDX_W;
   localparam VA_W = `HF_VA_W;
   localparam OFF_W = `HF_OFF_W;
   localparam CFI_W = `HF_CFI_W;
@@ -65,17 +64,7 @@ module hf_pdec (
   wire unused_pe_cfi = ^pe_cfi;
 
   // pointer age
-  function younger;
-    input [PTR_W-1:0] a;
-    input [PTR_W-1:0] b;
-    begin
-      if (a[PTR_W-1] != b[PTR_W-1]) begin
-        younger = a[IDX_W-1:0] < b[IDX_W-1:0];
-      end else begin
-        younger = a[IDX_W-1:0] > b[IDX_W-1:0];
-      end
-    end
-  endfunction
+  `include "hf_ftq_ptr.vh"
 
   function link_reg;
     input [4:0] r;
