@@ -9,10 +9,12 @@ test-dec: $(DEC_BUILD)/tb_decode/tb_decode $(DEC_BUILD)/tb_pdec/tb_pdec
 	$(DEC_BUILD)/tb_pdec/tb_pdec +verilator+rand+reset+2 +verilator+seed+7
 
 $(DEC_BUILD)/tb_decode/tb_decode: dv/dec/tb_decode.sv rtl/hf_uopc_decode.v rtl/hf_uopc_rvc.v rtl/include/hf_defs.vh
+	mkdir -p $(DEC_BUILD)
 	$(VERILATOR) $(DEC_VFLAGS) --top-module tb_decode -Mdir $(DEC_BUILD)/tb_decode -o tb_decode \
 		dv/dec/tb_decode.sv rtl/hf_uopc_decode.v rtl/hf_uopc_rvc.v
 
 $(DEC_BUILD)/tb_pdec/tb_pdec: dv/dec/tb_pdec.sv $(DEC_RTL) $(DEC_CHECKERS) rtl/include/hf_defs.vh
+	mkdir -p $(DEC_BUILD)
 	$(VERILATOR) $(DEC_VFLAGS) --top-module tb_pdec -Mdir $(DEC_BUILD)/tb_pdec -o tb_pdec \
 		dv/dec/tb_pdec.sv $(DEC_CHECKERS) $(DEC_RTL)
 

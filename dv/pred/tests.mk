@@ -10,14 +10,17 @@ PRED_SEEDS ?= 1 2
 TESTS += test-tage test-ghist test-ftq
 
 $(PRED_BUILD)/tage/Vtb_tage: dv/pred/tb_tage.sv dv/pred/hf_tage_mon.sv $(PRED_DEPS)
+	mkdir -p $(PRED_BUILD)
 	$(VERILATOR) $(PRED_VFLAGS) --top-module tb_tage --Mdir $(@D) -o Vtb_tage \
 		$(PRED_PKG) dv/pred/hf_tage_mon.sv dv/pred/tb_tage.sv rtl/hf_tage.v
 
 $(PRED_BUILD)/ghist/Vtb_ghist: dv/pred/tb_ghist.sv $(PRED_DEPS)
+	mkdir -p $(PRED_BUILD)
 	$(VERILATOR) $(PRED_VFLAGS) --top-module tb_ghist --Mdir $(@D) -o Vtb_ghist \
 		$(PRED_PKG) dv/pred/tb_ghist.sv rtl/hf_ghist.v
 
 $(PRED_BUILD)/ftq/Vtb_ftq: dv/pred/tb_ftq.sv $(PRED_DEPS)
+	mkdir -p $(PRED_BUILD)
 	$(VERILATOR) $(PRED_VFLAGS) --top-module tb_ftq --Mdir $(@D) -o Vtb_ftq \
 		$(PRED_PKG) dv/pred/tb_ftq.sv rtl/hf_ftq.v
 
