@@ -21,7 +21,9 @@ elab:
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
+# reached only when every test target has passed
 test: $(TESTS)
+	@echo "test: $(words $(TESTS)) passed, 0 failed"
 
 clean:
 	rm -rf $(BUILD)
