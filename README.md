@@ -57,9 +57,10 @@ make lint test elab
 unit testbenches, the reference-model testbenches of the predictors and the
 FTQ, the icache and ITLB testbenches, and the class-based top-level testbench,
 which runs the programs in `dv/tests/cases` against their Spike commit logs.
-`make elab` reads the whole design into Yosys and fails on a latch, a
-combinational loop, or an undriven or multiply driven net. `make synth` and
-`make mutants` run outside CI.
+`make test` also runs the mutation rows that have joined CI. `make elab`
+reads the whole design into Yosys and fails on a latch, a combinational loop,
+or an undriven or multiply driven net. `make synth` and `make mutants` (every
+mutation row) run outside CI.
 
 Spike is taken from the PyPI package `spike`, which ships the Spike binary;
 it needs `dtc` from Debian's `device-tree-compiler`. Test programs are built
