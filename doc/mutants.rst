@@ -201,9 +201,25 @@ with ``make mutants``.
 Results
 -------
 
-``dv/mutants/run.sh --joined`` was run on the joined rows. Rows m06, m07,
-m08, m09, m10, m18 and m19 are killed, and m17 survives. The line of m17
-drives ``unused_ok``, a lint sink read by nothing, and ``eqy`` proves the
-mutant equal to the original (``dv/mutants/m17.eqy``), so it is entered as
-equivalent. The 22 rows that are not joined had not been run when this
-section was written.
+The results below come from ``dv/mutants/run.sh`` on the joined rows and on
+the rows that are not joined, in the order of the table. A test target is
+first run on an unmutated copy, and every one of them passed there.
+
+========  ===========  ==========================================================
+Result    Rows         Notes
+========  ===========  ==========================================================
+killed    m01, m02,    Joined rows m06 to m10, m18 and m19 are killed in CI
+          m06 to m10,
+          m12 to m16,
+          m18 to m26
+equiv.    m17          The line drives ``unused_ok``, a lint sink read by
+                       nothing; ``eqy`` proves the mutant equal to the original
+                       (``dv/mutants/m17.eqy``)
+survived  m03, m04,    ``test-bpu`` does not catch a wrong return flag at F2, a
+          m05          training handshake held open during the sweep, or a
+                       reset term lost from the training register; these need
+                       new tests
+removed   m11          Its line, inside the FTQ pointer age function, is gone
+                       since that function moved to ``rtl/include/hf_ftq_ptr.vh``
+not run   m27 to m31   The run was stopped for lack of time; m31 replaces m11
+========  ===========  ==========================================================

@@ -122,10 +122,11 @@ All figures are printed by `make test-top` over the program set in
   mispredict resolving after a younger one is tested at the history unit, not
   at the top level.
 - No SymbiYosys proofs and no coverage measurement exist yet.
-- Mutation testing: 8 of the 30 rows are part of CI (`doc/mutants.rst`);
-  the 22 rows of the prediction, FTQ and decode units run only with
-  `make mutants` because of the CI time budget, and had not been run when this
-  list was written.
+- Mutation testing (`doc/mutants.rst`): 8 of the 30 rows are part of CI;
+  the rows of the prediction, FTQ and decode units run only with
+  `make mutants` because of the CI time budget. Rows m03, m04 and m05
+  (`hf_bpu`) survive `test-bpu` and need new tests; m27 to m31 have not been
+  run.
 - A second attempt at the straddle latency (allocating the second block in
   the first block's read cycle, resolving a held straddle on the live F2
   result, and letting decode ignore overrides of younger blocks) reached 8
