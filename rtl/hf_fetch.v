@@ -70,7 +70,6 @@ module hf_fetch (
 );
 
   localparam PTR_W = `HF_FTQ_PTR_W;
-  localparam IDX_MSB = PTR_W - 2;
   localparam VA_W = `HF_VA_W;
   localparam OFF_W = `HF_OFF_W;
   localparam XC_W = `HF_XC_W;
@@ -102,15 +101,8 @@ module hf_fetch (
       (satp_mode == `HF_SATP_SV39 || satp_mode == `HF_SATP_SV48);
 
   // redirect kill by ftq age
-  function automatic discarded;
-    input [PTR_W-1:0] ptr;
-    begin
-      discarded = rd_valid && (rd_all ||
-          (ptr[PTR_W-1] != rd_ptr[PTR_W-1] ? ptr[IDX_MSB:0] < rd_ptr[IDX_MSB:0] :
-                                             ptr[IDX_MSB:0] > rd_ptr[IDX_MSB:0]) ||
-          (ptr == rd_ptr && (!rd_keep || rd_flush_self)));
-    end
-  endfunction
+  `include "hf_ftq_ptr.vh"
+  `include "hf_ftq_drop.vh"
 
   // fetch buffer state
   reg [FB_W-1:0] fb_head_reg;
@@ -206,7 +198,7 @@ module hf_fetch (
   // is still in IF1 or IF2 after its slot was reused is ignored.
   wire [FB_W-1:0] if2_offset = if2_slot_reg - fb_head_reg;
   wire if2_live = if2_valid_reg && ({1'b0, if2_offset} < fb_count_reg) &&
-      fb_epoch_reg[if2_slot_reg] == if2_epoch_reg && !discarded(
+      fb_epoch_reg[if2_slot_reg] == if2_epoch_reg && !dropped(
       if2_ptr_reg
   ) && !fence_hold;
   wire if2_head = if2_slot_reg == fb_head_reg;
@@ -219,7 +211,7 @@ module hf_fetch (
   wire head_fail = if2_live && if2_head && !deliver;
 
   // IF1 progress
-  wire if1_kill = discarded(if1_ptr_reg) || fence_hold;
+  wire if1_kill = dropped(if1_ptr_reg) || fence_hold;
   wire if1_read = if1_valid_reg && !if1_fault_reg && !if1_kill;
   wire if1_hold = if1_read && !ic_rd_ready;
   wire if1_advance = if1_valid_reg && !if1_hold;
@@ -230,7 +222,7 @@ module hf_fetch (
   wire [FB_W-1:0] issue_slot = fb_head_reg + fb_issue_reg[FB_W-1:0];
   wire issue_status_ok = fb_status_reg[issue_slot] == ST_READY ||
       fb_status_reg[issue_slot] == ST_FAULT;
-  wire fb_candidate = fb_issue_reg < fb_count_reg && issue_status_ok && !discarded(
+  wire fb_candidate = fb_issue_reg < fb_count_reg && issue_status_ok && !dropped(
       fb_ptr_reg[issue_slot]
   );
   wire [2:0] out_count;
@@ -269,7 +261,7 @@ module hf_fetch (
     fb_alive = 1'b1;
     for (i = 0; i < FB_DEPTH; i = i + 1) begin
       fb_slot  = fb_head_reg + i[FB_W-1:0];
-      fb_alive = fb_alive && (i < fb_count_reg) && !discarded(fb_ptr_reg[fb_slot]);
+      fb_alive = fb_alive && (i < fb_count_reg) && !dropped(fb_ptr_reg[fb_slot]);
       if (fb_alive) begin
         survive = survive + 3'd1;
       end

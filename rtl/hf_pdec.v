@@ -65,6 +65,7 @@ module hf_pdec (
 
   // pointer age
   `include "hf_ftq_ptr.vh"
+  `include "hf_ftq_drop.vh"
 
   function link_reg;
     input [4:0] r;
@@ -337,9 +338,7 @@ module hf_pdec (
   wire [PARCELS-1:0] stitched_tval = hold_tval_reg | (fp_fault ? straddle_bit : 0);
 
   // redirect and fence
-  wire hold_killed = rd_valid && (rd_all || younger(
-      hold_ptr_reg, rd_ptr
-  ) || (hold_ptr_reg == rd_ptr && (rd_flush_self || !rd_keep)));
+  wire hold_killed = dropped(hold_ptr_reg);
   wire hold_named = rd_valid && !rd_all && rd_keep && !rd_flush_self && hold_ptr_reg == rd_ptr;
   wire quiet = !rd_valid && !fence_hold;
 

@@ -45,6 +45,7 @@ module hf_uopc (
   assign events = {`HF_EV_W{1'b0}};
 
   `include "hf_ftq_ptr.vh"
+  `include "hf_ftq_drop.vh"
 
   // D0: instruction buffer and alignment
   wire issue_allow;
@@ -146,8 +147,7 @@ module hf_uopc (
     d1_count = 4'd0;
     for (k = 0; k < LANES; k = k + 1) begin
       d1_live[k] = d1_valid_reg[k] && !fence_hold &&
-          !(rd_valid && (rd_all || younger(d1_ptr_reg[PTR_W*k+:PTR_W], rd_ptr) ||
-                         (d1_ptr_reg[PTR_W*k+:PTR_W] == rd_ptr && (rd_flush_self || !rd_keep))));
+          !dropped(d1_ptr_reg[PTR_W*k+:PTR_W]);
       d1_count = d1_count + {3'd0, d1_valid_reg[k]};
     end
   end

@@ -50,12 +50,7 @@ module hf_uopc_ibuf (
 
   `include "hf_ftq_ptr.vh"
 
-  function killed;
-    input [PTR_W-1:0] ptr;
-    killed = rd_valid && (rd_all || younger(
-        ptr, rd_ptr
-    ) || (ptr == rd_ptr && (rd_flush_self || !rd_keep)));
-  endfunction
+  `include "hf_ftq_drop.vh"
 
   function [4:0] count_ones;
     input [PARCELS-1:0] bits;
@@ -125,7 +120,7 @@ module hf_uopc_ibuf (
       end
     end
     for (r = 0; r < DEPTH; r = r + 1) begin
-      kill[r] = occupied[r] && killed(ptr_reg[r]);
+      kill[r] = occupied[r] && dropped(ptr_reg[r]);
       named[r] = occupied[r] && rd_valid && !rd_all && rd_keep && !rd_flush_self &&
           ptr_reg[r] == rd_ptr;
       survivors = survivors + {{CNT_W - 1{1'b0}}, occupied[r] && !kill[r]};
@@ -135,7 +130,7 @@ module hf_uopc_ibuf (
   assign de_ptr = lookup_hit ? ptr_reg[lookup_slot] : pd_ptr;
 
   wire quiet = !rd_valid && !fence_hold;
-  wire write = pd_valid && pd_ready && !fence_hold && !killed(pd_ptr);
+  wire write = pd_valid && pd_ready && !fence_hold && !dropped(pd_ptr);
   wire [SLOT_W-1:0] tail = head_reg + count_reg[SLOT_W-1:0];
 
   // head and next block

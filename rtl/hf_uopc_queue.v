@@ -29,6 +29,7 @@ module hf_uopc_queue (
   localparam FTQ_LSB = `HF_UOP_FTQ_LSB;
 
   `include "hf_ftq_ptr.vh"
+  `include "hf_ftq_drop.vh"
 
   // entry j lives in bank j % 8, row j / 8; rows 0-1 and 2-3 are separate arrays
   // so that each stays under the 4,096-bit flop limit
@@ -79,8 +80,7 @@ module hf_uopc_queue (
     for (j = 0; j < DEPTH; j = j + 1) begin
       offset = j[POS_W-1:0] - head_reg;
       entry_ptr = j < HALF ? mem_low[j%HALF][FTQ_LSB+:PTR_W] : mem_high[j%HALF][FTQ_LSB+:PTR_W];
-      kill[j] = rd_valid && (rd_all || younger(entry_ptr, rd_ptr) ||
-                             (entry_ptr == rd_ptr && (rd_flush_self || !rd_keep)));
+      kill[j] = dropped(entry_ptr);
       if ({1'b0, offset} < count_reg && !kill[j]) begin
         survivors = survivors + 1'b1;
       end
