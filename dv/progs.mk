@@ -8,6 +8,18 @@ SPIKE := $(SPIKE_VENV)/spike-bin
 
 PROGS := loops loops_os branchy branchy_o1 dispatch dispatch_os recurse fp_amo rvc_edge pages traps
 
+# kernels measured for the predictor and micro-op cache figures
+PROGS_BRANCH := br_sort br_interp br_hash
+PROGS_LOOP := lp_checksum lp_matrix lp_strscan
+PROGS_ALL = $(PROGS) $(PROGS_BRANCH) $(PROGS_LOOP)
+
+# constrained-random programs, named by seed
+PROGS_GEN := gen_3 gen_7 gen_11
+GEN_INSNS ?= 20000
+LIMIT_GEN := --max 40000
+PROGEN_DIR := $(BUILD)/progen
+PROGEN_BIN := $(PROGEN_DIR)/obj/Vtb_progen
+
 PROG_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -static -nostdlib -nostartfiles \
 	-ffreestanding -fno-tree-loop-distribute-patterns -fno-math-errno -Wall -Werror \
 	-Wl,--no-warn-rwx-segments -T $(PROGS_SRC)/link.ld
@@ -36,8 +48,28 @@ OPT_pages :=
 SRC_traps := traps.S
 OPT_traps :=
 
-PROGS_TRACES := $(PROGS:%=$(PROGS_OUT)/%.trace)
-PROGS_MEMS := $(PROGS:%=$(PROGS_OUT)/%.mem)
+# branch kernels, each past 100,000 conditional branches
+SRC_br_sort := br_sort.c
+OPT_br_sort := -O2
+LIMIT_br_sort := --max 700000 --min-branches 100000
+SRC_br_interp := br_interp.c
+OPT_br_interp := -O2 -fno-jump-tables
+LIMIT_br_interp := --max 700000 --min-branches 100000
+SRC_br_hash := br_hash.c
+OPT_br_hash := -O2
+LIMIT_br_hash := --max 700000 --min-branches 100000
+
+SRC_lp_checksum := lp_checksum.c
+OPT_lp_checksum := -O2
+LIMIT_lp_checksum := --max 100000
+SRC_lp_matrix := lp_matrix.c
+OPT_lp_matrix := -O2
+LIMIT_lp_matrix := --max 100000
+SRC_lp_strscan := lp_strscan.c
+OPT_lp_strscan := -O2
+
+PROGS_TRACES = $(PROGS_ALL:%=$(PROGS_OUT)/%.trace) $(PROGS_GEN:%=$(PROGS_OUT)/%.trace)
+PROGS_MEMS = $(PROGS_ALL:%=$(PROGS_OUT)/%.mem) $(PROGS_GEN:%=$(PROGS_OUT)/%.mem)
 
 .PHONY: progs progs-tools
 progs: $(PROGS_TRACES) $(PROGS_MEMS)
@@ -62,12 +94,29 @@ $(PROGS_OUT)/$(1).elf: $(addprefix $(PROGS_SRC)/,$(SRC_$(1)) crt0.S link.ld comm
 	$(RISCV_PREFIX)gcc $(PROG_CFLAGS) $(OPT_$(1)) -o $$@ $(PROGS_SRC)/crt0.S $(addprefix $(PROGS_SRC)/,$(SRC_$(1)))
 	$(RISCV_PREFIX)objdump -d $$@ > $(PROGS_OUT)/$(1).dis
 endef
-$(foreach prog,$(PROGS),$(eval $(call PROG_RULES,$(prog))))
+$(foreach prog,$(PROGS_ALL),$(eval $(call PROG_RULES,$(prog))))
+
+$(PROGEN_BIN): dv/progen/hf_progen_pkg.sv dv/progen/tb_progen.sv
+	@mkdir -p $(PROGEN_DIR)
+	$(VERILATOR) --binary -j 2 -Wno-fatal -Wno-lint -Wno-style --top-module tb_progen \
+		-Mdir $(PROGEN_DIR)/obj -o Vtb_progen $^ > $(PROGEN_DIR)/verilator.log 2>&1 \
+		|| { tail -20 $(PROGEN_DIR)/verilator.log; exit 1; }
+
+# generated source, kept in the build folder with its generator log
+$(PROGS_OUT)/gen_%.S: $(PROGEN_BIN)
+	@mkdir -p $(PROGS_OUT)
+	$(PROGEN_BIN) +verilator+seed+$* +seed=$* +insns=$(GEN_INSNS) +out=$@.tmp > $(PROGS_OUT)/gen_$*.progen.log 2>&1 \
+		|| { cat $(PROGS_OUT)/gen_$*.progen.log; exit 1; }
+	mv $@.tmp $@
+
+$(PROGS_OUT)/gen_%.elf: $(PROGS_OUT)/gen_%.S $(PROGS_SRC)/crt0.S $(PROGS_SRC)/link.ld | progs-tools
+	$(RISCV_PREFIX)gcc $(PROG_CFLAGS) -o $@ $(PROGS_SRC)/crt0.S $<
+	$(RISCV_PREFIX)objdump -d $@ > $(PROGS_OUT)/gen_$*.dis
 
 # the log is kept only until the trace is written
 $(PROGS_OUT)/%.trace: $(PROGS_OUT)/%.elf $(SPIKE) dv/scripts/commit_trace.py | progs-tools
 	timeout 120 $(SPIKE) --isa=rv64gc --log-commits -l --log=$(PROGS_OUT)/$*.log $<
-	$(PYTHON) dv/scripts/commit_trace.py $(PROGS_OUT)/$*.log $@.tmp
+	$(PYTHON) dv/scripts/commit_trace.py $(if $(filter gen_%,$*),$(LIMIT_GEN),$(LIMIT_$*)) $(PROGS_OUT)/$*.log $@.tmp
 	mv $@.tmp $@
 	rm -f $(PROGS_OUT)/$*.log
 

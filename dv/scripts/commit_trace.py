@@ -16,6 +16,13 @@ def fail(message):
     sys.exit(1)
 
 
+def is_branch(insn):
+    if insn & 3 == 3:
+        return insn & 0x7F == 0x63
+    # c.beqz and c.bnez
+    return insn & 3 == 1 and (insn >> 13) & 7 in (6, 7)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("log")
@@ -23,6 +30,7 @@ def main():
     parser.add_argument("--base", type=lambda text: int(text, 0), default=0x80000000)
     parser.add_argument("--min", type=int, default=2000)
     parser.add_argument("--max", type=int, default=30000)
+    parser.add_argument("--min-branches", type=int, default=0)
     args = parser.parse_args()
 
     entries = []
@@ -76,11 +84,15 @@ def main():
     if not args.min <= len(entries) <= args.max:
         fail(f"{len(entries)} instructions, expected {args.min} to {args.max}")
 
+    branches = sum(1 for _, insn in entries if is_branch(insn))
+    if branches < args.min_branches:
+        fail(f"{branches} conditional branches, expected at least {args.min_branches}")
+
     with open(args.trace, "w") as trace:
         for pc, insn in entries:
             width = 32 if insn & 3 == 3 else 16
             trace.write(f"{pc:016x} {insn & ((1 << width) - 1):08x}\n")
-    print(f"commit_trace: {args.trace}: {len(entries)} instructions")
+    print(f"commit_trace: {args.trace}: {len(entries)} instructions, {branches} conditional branches")
 
 
 if __name__ == "__main__":

@@ -90,6 +90,18 @@ $(eval $(call TOP_TEST,rate_jchain128,107,+test=rate $(call TOP_GEN_ARGS,jchain1
 $(eval $(call TOP_TEST,lat_ic_straddle,109,+test=lat_ic $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_straddle,113,+test=lat_uc $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 
+# measured kernels: branch kernels at full rename bandwidth for the predictor figure, loop
+# kernels for the micro-op cache figure
+TOP_BRANCH_TESTS := $(PROGS_BRANCH:%=bare_%)
+TOP_LOOP_TESTS := $(PROGS_LOOP:%=bare_%)
+$(foreach p,$(PROGS_BRANCH),$(eval $(call TOP_TEST,bare_$(p),127,+test=run +ready_pct=100 $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
+$(foreach p,$(PROGS_LOOP),$(eval $(call TOP_TEST,bare_$(p),131,+test=run $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
+
+# constrained-random programs in every translation mode
+$(foreach p,$(PROGS_GEN),$(eval $(call TOP_TEST,bare_$(p),137,+test=run $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
+$(eval $(call TOP_TEST,sv39_gen_7,139,+test=run +satp_mode=8 $(call TOP_PROG_ARGS,gen_7),$(call TOP_PROG_DEPS,gen_7)))
+$(eval $(call TOP_TEST,sv48_gen_11,149,+test=run +satp_mode=9 $(call TOP_PROG_ARGS,gen_11),$(call TOP_PROG_DEPS,gen_11)))
+
 define TOP_SUMMARY_AWK
 function field(line, key,    parts, i, kv) {
   n_parts = split(line, parts, " ")
@@ -124,21 +136,36 @@ END {
   print ""
   print "Measured by make test-top:"
   tage = 0; gsh = 0; blocks = 0; reads = 0; runs = 0; detail = ""
+  n_branch = split(branch_set, branch_tests, " "); branch_runs = 0; branch_missing = ""
+  for (i = 1; i <= n_branch; i++) {
+    t = branch_tests[i]
+    if (!passed[t] || metric[t, "cond_miss"] == "") { branch_missing = branch_missing " " t; continue }
+    branch_runs++
+    tage += field(metric[t, "cond_miss"], "tage"); gsh += field(metric[t, "cond_miss"], "gshare")
+    detail = detail sprintf("    %-24s TAGE-SC-L %d (counter 2 %d), gshare %d of %d conditional branches\n", t, field(metric[t, "cond_miss"], "tage"), field(metric[t, "cond_miss"], "cnt2"), field(metric[t, "cond_miss"], "gshare"), field(metric[t, "cond_miss"], "branches"))
+  }
   for (i = 1; i <= count; i++) {
     t = order[i]
     if (t !~ /^bare_/ || !passed[t]) continue
     runs++
-    tage += field(metric[t, "cond_miss"], "tage"); gsh += field(metric[t, "cond_miss"], "gshare")
-    detail = detail sprintf("    %-24s TAGE-SC-L %d (counter 2 %d), gshare %d of %d conditional branches\n", t, field(metric[t, "cond_miss"], "tage"), field(metric[t, "cond_miss"], "cnt2"), field(metric[t, "cond_miss"], "gshare"), field(metric[t, "cond_miss"], "branches"))
     blocks += field(metric[t, "dataway"], "blocks"); reads += field(metric[t, "dataway"], "reads")
   }
-  if (runs > 0 && gsh > 0)
-    printf "  TAGE-SC-L conditional mispredicts vs gshare: %d / %d = %.1f%% over %d programs (target at most 60%%) %s\n", tage, gsh, 100 * tage / gsh, runs, verdict(tage / gsh, 0.6)
-  else print "  TAGE-SC-L conditional mispredicts vs gshare: not measured, no passing machine-mode run"
+  if (n_branch > 0 && branch_missing == "" && gsh > 0)
+    printf "  TAGE-SC-L conditional mispredicts vs gshare: %d / %d = %.1f%% over the %d branch kernels (target at most 60%%) %s\n", tage, gsh, 100 * tage / gsh, branch_runs, verdict(tage / gsh, 0.6)
+  else print "  TAGE-SC-L conditional mispredicts vs gshare: not measured, branch kernels without a result:" branch_missing
   printf "%s", detail
   if (runs > 0 && blocks > 0)
     printf "  icache data-way reads per fetch block: %d / %d = %.3f over %d programs (target at most 1.2) %s\n", reads, blocks, reads / blocks, runs, verdict(reads / blocks, 1.2)
   else print "  icache data-way reads per fetch block: not measured, no passing machine-mode run"
+  n_loop = split(loop_set, loop_tests, " "); uc = 0; loop_blocks = 0; loop_missing = ""
+  for (i = 1; i <= n_loop; i++) {
+    t = loop_tests[i]
+    if (!passed[t] || metric[t, "counters"] == "") { loop_missing = loop_missing " " t; continue }
+    uc += field(metric[t, "counters"], "uc_blocks"); loop_blocks += field(metric[t, "counters"], "blocks")
+  }
+  if (n_loop > 0 && loop_missing == "" && loop_blocks > 0)
+    printf "  blocks from the micro-op cache on the loop kernels (counter 14 / counter 8): %d / %d = %.1f%%; the micro-op share (target at least 85%%) has no counter and is not measured\n", uc, loop_blocks, 100 * uc / loop_blocks
+  else print "  blocks from the micro-op cache on the loop kernels: not measured, loop kernels without a result:" loop_missing
   m = metric["rate_jchain8", "block_rate"]
   if (passed["rate_jchain8"] && field(m, "blocks") > 0)
     printf "  micro-BTB taken branches: %.3f cycles per block, %d allocations in %d cycles (target 1 block per cycle) %s\n", field(m, "cycles") / field(m, "blocks"), field(m, "allocs"), field(m, "cycles"), verdict(field(m, "cycles") / field(m, "blocks"), 1)
@@ -168,6 +195,7 @@ export TOP_SUMMARY_AWK
 
 .PHONY: test-top
 test-top: $(TOP_LOGS)
-	@awk -v xfail="$(TOP_XFAIL)" "$$TOP_SUMMARY_AWK" $(TOP_LOGS)
+	@awk -v xfail="$(TOP_XFAIL)" -v branch_set="$(TOP_BRANCH_TESTS)" -v loop_set="$(TOP_LOOP_TESTS)" \
+		"$$TOP_SUMMARY_AWK" $(TOP_LOGS)
 
 TESTS += test-top

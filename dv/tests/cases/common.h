@@ -5,7 +5,9 @@ typedef unsigned long u64;
 typedef long i64;
 typedef unsigned int u32;
 typedef int i32;
+typedef unsigned short u16;
 typedef unsigned char u8;
+typedef signed char i8;
 
 static inline u32 lcg_next(u32 *state)
 {
