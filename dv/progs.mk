@@ -11,7 +11,9 @@ PROGS := loops loops_os branchy branchy_o1 dispatch dispatch_os recurse fp_amo r
 # kernels measured for the predictor and micro-op cache figures
 PROGS_BRANCH := br_sort br_interp br_hash
 PROGS_LOOP := lp_checksum lp_matrix lp_strscan
-PROGS_ALL = $(PROGS) $(PROGS_BRANCH) $(PROGS_LOOP)
+# directed programs for fetch corner cases; the self-modifying ones run only in +test=smc
+PROGS_DIRECTED := loop_straddle ras_deep big_code top_edge smc_fencei smc_remap
+PROGS_ALL = $(PROGS) $(PROGS_BRANCH) $(PROGS_LOOP) $(PROGS_DIRECTED)
 
 # constrained-random programs, named by seed
 PROGS_GEN := gen_3 gen_7 gen_11
@@ -68,6 +70,15 @@ LIMIT_lp_matrix := --max 100000
 SRC_lp_strscan := lp_strscan.c
 OPT_lp_strscan := -O2
 
+SRC_loop_straddle := loop_straddle.S
+SRC_ras_deep := ras_deep.c
+OPT_ras_deep := -O2 -fno-optimize-sibling-calls -fno-inline
+SRC_big_code := big_code.S
+LIMIT_big_code := --max 60000
+SRC_top_edge := top_edge.S
+SRC_smc_fencei := smc_fencei.S
+SRC_smc_remap := smc_remap.S
+
 PROGS_TRACES = $(PROGS_ALL:%=$(PROGS_OUT)/%.trace) $(PROGS_GEN:%=$(PROGS_OUT)/%.trace)
 PROGS_MEMS = $(PROGS_ALL:%=$(PROGS_OUT)/%.mem) $(PROGS_GEN:%=$(PROGS_OUT)/%.mem)
 
@@ -116,7 +127,8 @@ $(PROGS_OUT)/gen_%.elf: $(PROGS_OUT)/gen_%.S $(PROGS_SRC)/crt0.S $(PROGS_SRC)/li
 # the log is kept only until the trace is written
 $(PROGS_OUT)/%.trace: $(PROGS_OUT)/%.elf $(SPIKE) dv/scripts/commit_trace.py | progs-tools
 	timeout 120 $(SPIKE) --isa=rv64gc --log-commits -l --log=$(PROGS_OUT)/$*.log $<
-	$(PYTHON) dv/scripts/commit_trace.py $(if $(filter gen_%,$*),$(LIMIT_GEN),$(LIMIT_$*)) $(PROGS_OUT)/$*.log $@.tmp
+	$(PYTHON) dv/scripts/commit_trace.py $(if $(filter gen_%,$*),$(LIMIT_GEN),$(LIMIT_$*)) $(PROGS_OUT)/$*.log $@.tmp \
+		--stores $(PROGS_OUT)/$*.stores
 	mv $@.tmp $@
 	rm -f $(PROGS_OUT)/$*.log
 

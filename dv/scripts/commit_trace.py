@@ -8,6 +8,7 @@ import sys
 EXEC_RE = re.compile(r"^core\s+(\d+): 0x([0-9a-f]{16}) \(0x([0-9a-f]{4,8})\)\s")
 COMMIT_RE = re.compile(r"^core\s+(\d+): (\d) 0x([0-9a-f]{16}) \(0x([0-9a-f]{4,8})\)")
 TRAP_RE = re.compile(r"^core\s+(\d+): exception \S+, epc 0x([0-9a-f]{16})$")
+STORE_RE = re.compile(r"mem 0x([0-9a-f]+) 0x([0-9a-f]+)")
 IGNORED_RE = re.compile(r"^core\s+\d+: (>>>>  \S+|\s+tval 0x[0-9a-f]{16})$")
 
 
@@ -31,9 +32,11 @@ def main():
     parser.add_argument("--min", type=int, default=2000)
     parser.add_argument("--max", type=int, default=30000)
     parser.add_argument("--min-branches", type=int, default=0)
+    parser.add_argument("--stores", help="also write the committed stores: index, address, bytes, data")
     args = parser.parse_args()
 
     entries = []
+    stores = []
     pending = None
     started = False
     finished = False
@@ -56,6 +59,9 @@ def main():
                 if pending is None or pending[0] != pc:
                     fail(f"line {number}: commit without a matching execute line")
                 pending = None
+                if started or pc == args.base:
+                    for address, data in STORE_RE.findall(line):
+                        stores.append((len(entries), int(address, 16), (len(data)) // 2, int(data, 16)))
             else:
                 # a trapping instruction is kept, because the front end delivers it
                 match = TRAP_RE.match(line)
@@ -92,6 +98,10 @@ def main():
         for pc, insn in entries:
             width = 32 if insn & 3 == 3 else 16
             trace.write(f"{pc:016x} {insn & ((1 << width) - 1):08x}\n")
+    if args.stores:
+        with open(args.stores, "w") as out:
+            for index, address, size, data in stores:
+                out.write(f"{index} {address:016x} {size} {data:0{2 * size}x}\n")
     print(f"commit_trace: {args.trace}: {len(entries)} instructions, {branches} conditional branches")
 
 

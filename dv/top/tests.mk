@@ -102,6 +102,10 @@ $(foreach p,$(PROGS_GEN),$(eval $(call TOP_TEST,bare_$(p),137,+test=run $(call T
 $(eval $(call TOP_TEST,sv39_gen_7,139,+test=run +satp_mode=8 $(call TOP_PROG_ARGS,gen_7),$(call TOP_PROG_DEPS,gen_7)))
 $(eval $(call TOP_TEST,sv48_gen_11,149,+test=run +satp_mode=9 $(call TOP_PROG_ARGS,gen_11),$(call TOP_PROG_DEPS,gen_11)))
 
+# directed fetch corner cases
+$(foreach p,loop_straddle ras_deep big_code top_edge,$(eval $(call TOP_TEST,bare_$(p),151,+test=run $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
+$(eval $(call TOP_TEST,sv39_loop_straddle,157,+test=run +satp_mode=8 $(call TOP_PROG_ARGS,loop_straddle),$(call TOP_PROG_DEPS,loop_straddle)))
+
 define TOP_SUMMARY_AWK
 function field(line, key,    parts, i, kv) {
   n_parts = split(line, parts, " ")
