@@ -120,6 +120,7 @@ $(PROGS_OUT)/gen_%.S: $(PROGEN_BIN)
 		|| { cat $(PROGS_OUT)/gen_$*.progen.log; exit 1; }
 	mv $@.tmp $@
 
+.SECONDARY: $(PROGS_GEN:%=$(PROGS_OUT)/%.S) $(PROGS_GEN:%=$(PROGS_OUT)/%.elf)
 $(PROGS_OUT)/gen_%.elf: $(PROGS_OUT)/gen_%.S $(PROGS_SRC)/crt0.S $(PROGS_SRC)/link.ld | progs-tools
 	$(RISCV_PREFIX)gcc $(PROG_CFLAGS) -o $@ $(PROGS_SRC)/crt0.S $<
 	$(RISCV_PREFIX)objdump -d $@ > $(PROGS_OUT)/gen_$*.dis

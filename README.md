@@ -62,6 +62,35 @@ reads the whole design into Yosys and fails on a latch, a combinational loop,
 or an undriven or multiply driven net. `make synth` and `make mutants` (every
 mutation row) run outside CI.
 
+The test programs are of four kinds. Hand-written programs exercise
+decode, traps, pages and instruction boundaries. Branch kernels (`br_sort`,
+a quicksort, merge and binary search; `br_interp`, a register-machine
+interpreter compiled without jump tables; `br_hash`, LZ77 compression with
+hash chains and a word-count hash table) each run more than 100,000
+conditional branches and are the measured set of the predictor figure.
+Loop kernels (`lp_checksum`, Adler-32 and the internet checksum;
+`lp_matrix`, a nested fixed-point matrix multiply that calls a saturating
+multiply; `lp_strscan`, string length, character and word counts) are the set
+of the micro-op cache figure. Directed programs cover self-modifying code
+(`smc_fencei`, `smc_remap`), loop back edges that straddle a window
+(`loop_straddle`), recursion past the return-stack depth (`ras_deep`), code
+larger than the icache (`big_code`) and fetch past the last parcel of a page
+(`top_edge`).
+
+Constrained-random programs are written at build time by SystemVerilog
+classes (`dv/progen`, a Verilator top of its own) from a fixed seed per
+program (`gen_3`, `gen_7`, `gen_11`). Each is a random call graph of
+functions built from straight-line code with mixed 16-bit and 32-bit
+instructions, if and if-else regions, bounded loops, direct and indirect
+calls, jump-table switches and jumps over dead bytes. Branch conditions come
+from a linear congruential generator with a random bias, from the recorded
+outcomes of up to 62 earlier biased branches, or from the outer iteration
+count. Padding places 32-bit instructions, branches among them, across
+window, line and page ends, and a recursion to a depth of 20 to 51 runs in
+every pass. The main loop ends once `minstret` reaches 20,000, so every
+program terminates. The generated assembly goes through the same compiler,
+Spike and scoreboard flow as the hand-written programs.
+
 Spike is taken from the PyPI package `spike`, which ships the Spike binary;
 it needs `dtc` from Debian's `device-tree-compiler`. Test programs are built
 with Debian's `gcc-riscv64-unknown-elf`. Verilator 5.052, slang and Yosys are
