@@ -269,7 +269,7 @@ package hf_progen_pkg;
       w.put32($sformatf("addi %s, %s, %0d", RegLcg, RegLcg, 2 * $urandom_range(1000) + 1));
     endfunction
 
-    // condition into dest: 1 means the branch below is taken
+    // condition into dest as zero or one
     function void condition(hf_progen_item item, string dest);
       case (item.cond)
         COND_BIASED: begin

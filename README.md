@@ -42,8 +42,9 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
 
 The specification is `doc/interface.rst`; the microarchitecture is described
 in `doc/architecture.rst`, the fetch units in `doc/fetch_units.rst`, the
-design review in `doc/design_review.rst`, synthesis in `doc/synthesis.rst` and
-mutation testing in `doc/mutants.rst`.
+design review in `doc/design_review.rst`, synthesis in `doc/synthesis.rst`,
+mutation testing in `doc/mutants.rst` and the top-level test programs and
+their runtimes in `doc/test_programs.rst`.
 
 ## Building and testing
 
@@ -107,9 +108,9 @@ All figures are printed by `make test-top` over the program set in
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.0 bubbles | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 9 cycles (32-bit instruction at the last parcel of its window) | missed |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured | micro-op cache not built |
-| Micro-ops from the micro-op cache on loop kernels | at least 85% | not measured | micro-op cache not built |
+| Micro-ops from the micro-op cache on the loop kernels | at least 85% | not measured | micro-op cache not built; no counter of micro-ops |
 | Icache data-way reads per fetch block | at most 1.2 | 0.84 | met |
-| TAGE mispredicts relative to same-storage gshare | at most 60% | 85.9% | missed |
+| TAGE mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 157.6% | missed |
 
 ## Known issues
 
@@ -120,12 +121,31 @@ All figures are printed by `make test-top` over the program set in
   instruction in the last parcel of its window, against 8 required. The
   first block is allocated in cycle 1 and its table reads take cycle 2, so
   the second window is allocated in cycle 3 rather than 2.
-- TAGE mispredicts 85.9% as many conditional branches as gshare computed on
-  the same traces, against at most 60%. The statistical corrector and loop
-  predictor are not built. Updates are computed from the values read
-  at prediction, so a branch that is predicted again before its previous
-  instance trains learns slowly, and the test programs are short
-  (2,000 to 30,000 instructions).
+- TAGE mispredicts 157.6% as many conditional branches as gshare computed on
+  the same traces of the three branch kernels, against at most 60%
+  (89.2% on br_sort, 1,210% on br_interp, 159.7% on br_hash). The statistical corrector and loop predictor are not built.
+  Updates are computed from the values read at prediction, so a branch that
+  is predicted again before its previous instance trains learns slowly; the
+  interpreter kernel, whose dispatch tree gshare predicts almost perfectly,
+  shows this most.
+- The three branch kernels run about 1.2 million cycles together, more
+  than half of the top-level simulation time, so `make test` on two cores
+  takes longer than ten minutes (see the runtime table in
+  `doc/test_programs.rst`).
+- The micro-op cache figure is a share of micro-ops, but no counter or port
+  shows which micro-ops came from the micro-op cache. The `make test-top`
+  summary prints the share of blocks (counter 14 over counter 8) on the loop
+  kernels instead, which is not the required figure.
+- `smc_fencei` and `smc_remap` (self-modifying code, and a page remapped
+  under `sfence.vma`) are built but run in no test yet; they need a
+  testbench mode that applies the program's stores to the L2 model, sends
+  its `fence.i` and `sfence.vma` to the front end and, for the remap,
+  changes the walker's mapping. `top_edge` runs only at its link address;
+  running its page at the top of the valid fetch range needs the same kind
+  of testbench support.
+- Verilator's `randomize()` calls an external solver, so a generated program
+  of about 250 constructs takes from a few seconds to half a minute to
+  write on a loaded machine.
 - A taken 32-bit branch whose second parcel lies in the next window is never
   predicted taken and costs a mispredict each time it is taken.
 - The icache's per-set way table is only a guess on code with real set
