@@ -15,32 +15,38 @@ The port-level behaviour is specified in the interface specification
 Units
 -----
 
-=============  ==============================================================
-Unit           Contents
-=============  ==============================================================
-hf_ifu         Top level of build P
-hf_bpu         Prediction pipeline F0 to F2, next-address selection, override,
-               redirect arbitration and repair, initialization sweep and
-               predictor flush; instantiates the predictors below
-hf_ubtb        64-entry fully associative micro-BTB in flops
-hf_btb         4,096-entry, 4-way BTB with partial tags and two slots an entry
-hf_tage        8K-entry bimodal base and eight tagged tables
-hf_ghist       1,024-bit circular global history, path history, speculative and
-               commit folded histories, 48-entry checkpoint store
-hf_ras         32-entry committed return stack with a speculative overlay
-hf_ftq         48-entry FTQ with enqueue, fetch, commit and train pointers and
-               the prediction metadata store
-hf_fetch       Fetch pipeline IF0 to IF2; instantiates hf_itlb and hf_icache
-hf_itlb        48-entry fully associative ITLB, Sv39 and Sv48
-hf_icache      64 KiB, 4-way VIPT instruction cache with eight miss buffers and
-               an AXI4 read master
-hf_pdec        Predecode (IF3): parcel boundaries, straddle stitching, early
-               redirect, branch write-back to the FTQ
-hf_uopc        Instruction buffer, eight decoders and the micro-op queue
-hf_ctl         APB registers, event counters, fence sequencing
-hf_ram_sp,     RAM wrappers: single-port and one-read-one-write
+=================  ==============================================================
+Unit               Contents
+=================  ==============================================================
+hf_ifu             Top level of build P
+hf_bpu             Prediction pipeline top; instantiates the four parts below,
+                   the micro-BTB, the history and the return stack
+hf_bpu_f0          Next-address selection, F0 allocation and the pending block of
+                   a held table read
+hf_bpu_pred        F1 and F2: the BTB and TAGE, final block prediction, override
+                   decision, FTQ write and training requests
+hf_bpu_redirect    Redirect arbitration, rewritten block end and history bits,
+                   history and return-stack repair requests
+hf_bpu_sweep       Initialization sweep and predictor flush sequencing
+hf_ubtb            64-entry fully associative micro-BTB in flops
+hf_btb             4,096-entry, 4-way BTB with partial tags and two slots an entry
+hf_tage            8K-entry bimodal base and eight tagged tables
+hf_ghist           1,024-bit circular global history, path history, speculative and
+                   commit folded histories, 48-entry checkpoint store
+hf_ras             32-entry committed return stack with a speculative overlay
+hf_ftq             48-entry FTQ with enqueue, fetch, commit and train pointers and
+                   the prediction metadata store
+hf_fetch           Fetch pipeline IF0 to IF2; instantiates hf_itlb and hf_icache
+hf_itlb            48-entry fully associative ITLB, Sv39 and Sv48
+hf_icache          64 KiB, 4-way VIPT instruction cache with eight miss buffers and
+                   an AXI4 read master
+hf_pdec            Predecode (IF3): parcel boundaries, straddle stitching, early
+                   redirect, branch write-back to the FTQ
+hf_uopc            Instruction buffer, eight decoders and the micro-op queue
+hf_ctl             APB registers, event counters, fence sequencing
+hf_ram_sp,         RAM wrappers: single-port and one-read-one-write
 hf_ram_1r1w
-=============  ==============================================================
+=================  ==============================================================
 
 Prediction pipeline
 -------------------

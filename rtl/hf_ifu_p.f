@@ -11,6 +11,10 @@ rtl/hf_ghist_fold.v
 rtl/hf_ghist_shift.v
 rtl/hf_ghist.v
 rtl/hf_ras.v
+rtl/hf_bpu_redirect.v
+rtl/hf_bpu_sweep.v
+rtl/hf_bpu_f0.v
+rtl/hf_bpu_pred.v
 rtl/hf_bpu.v
 rtl/hf_ftq.v
 rtl/hf_itlb.v

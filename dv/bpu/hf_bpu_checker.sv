@@ -37,11 +37,6 @@ module hf_bpu_checker (
     input wire tr_valid,
     input wire tr_ready,
     input wire [`HF_VA_W-1:0] tr_start_pc,
-    input wire btb_upd_valid,
-    input wire btb_upd_ready,
-    input wire tage_upd_valid,
-    input wire tage_upd_ready,
-    input wire [`HF_BTB_SLOTS-1:0] upd_mask,
     input wire sweeping,
     input wire pred_flush_busy
 );
@@ -132,6 +127,27 @@ module hf_bpu_checker (
   // training handshakes
   a_tr_valid_held :
   assert property (tr_valid && !tr_ready && !pred_flush_busy |=> tr_valid && $stable(tr_start_pc));
+endmodule
+
+bind hf_bpu hf_bpu_checker u_checker (.*);
+
+module hf_bpu_train_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire pred_flush_busy,
+    input wire tr_valid,
+    input wire tr_ready,
+    input wire btb_upd_valid,
+    input wire btb_upd_ready,
+    input wire tage_upd_valid,
+    input wire tage_upd_ready,
+    input wire [`HF_BTB_SLOTS-1:0] upd_mask
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   a_btb_upd_held :
   assert property (btb_upd_valid && !btb_upd_ready && !pred_flush_busy |=> btb_upd_valid);
   a_tage_upd_held :
@@ -156,4 +172,15 @@ module hf_bpu_checker (
 
 endmodule
 
-bind hf_bpu hf_bpu_checker u_checker (.*);
+bind hf_bpu hf_bpu_train_checker u_train_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pred_flush_busy(pred_flush_busy),
+    .tr_valid(tr_valid),
+    .tr_ready(tr_ready),
+    .btb_upd_valid(u_pred.btb_upd_valid),
+    .btb_upd_ready(u_pred.btb_upd_ready),
+    .tage_upd_valid(u_pred.tage_upd_valid),
+    .tage_upd_ready(u_pred.tage_upd_ready),
+    .upd_mask(u_pred.upd_mask)
+);

@@ -94,6 +94,9 @@
 `define HF_BPU_OWN_META_W 512
 `define HF_BPU_META_W 1024
 
+// block record from F0 to F2 (fields in hf_bpu_rec.vh)
+`define HF_BPU_REC_W (`HF_FTQ_PTR_W + 2 * `HF_VA_W + `HF_OFF_W + `HF_CFI_W + 11)
+
 // event vectors into the counters
 `define HF_EV_W 8
 `define HF_EVB_OVERRIDE 0

@@ -1,0 +1,215 @@
+`include "hf_defs.vh"
+
+module hf_bpu_f0 (
+    input wire clk,
+    input wire rst_n,
+    input wire f0_run,
+    input wire sweep_done,
+    input wire [`HF_VA_W-1:0] start_pc,
+    input wire start_bad,
+    input wire be_take,
+    input wire be_restart,
+    input wire [`HF_VA_W-1:0] be_target,
+    input wire be_target_bad,
+    input wire er_take,
+    input wire [`HF_VA_W-1:0] er_target,
+    input wire ovr_win,
+    input wire [`HF_VA_W-1:0] ovr_target,
+    input wire ovr_way_valid,
+    input wire [1:0] ovr_way,
+    input wire read_hold,
+    output wire lookup_valid,
+    output wire [`HF_VA_W-1:0] lookup_pc,
+    input wire ub_hit_raw,
+    input wire [`HF_OFF_W-1:0] ub_end,
+    input wire ub_taken_raw,
+    input wire [`HF_VA_W-1:0] ub_target,
+    input wire [`HF_CFI_W-1:0] ub_cfi,
+    input wire [1:0] ub_hcnt,
+    input wire [1:0] ub_hbits,
+    input wire ub_way_valid,
+    input wire [1:0] ub_way,
+    input wire ub_has_br,
+    input wire ub_has_ind,
+    input wire ub_has_ret,
+    output wire alloc_valid,
+    input wire alloc_ready,
+    input wire [`HF_FTQ_PTR_W-1:0] alloc_ptr,
+    output wire [`HF_VA_W-1:0] alloc_start_pc,
+    output wire alloc_va_bad,
+    output wire [`HF_OFF_W-1:0] alloc_end,
+    output wire alloc_taken,
+    output wire [`HF_VA_W-1:0] alloc_target,
+    output wire alloc_way_valid,
+    output wire [1:0] alloc_way,
+    output wire issue_valid,
+    output wire [`HF_BPU_REC_W-1:0] issue_rec
+);
+
+  localparam VA_W = `HF_VA_W;
+  localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam OFF_W = `HF_OFF_W;
+  localparam CFI_W = `HF_CFI_W;
+  localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
+
+  // F0 modes
+  localparam [1:0] F0_RUN = 2'd0;
+  localparam [1:0] F0_FIRST = 2'd1;
+  localparam [1:0] F0_READ = 2'd2;
+  localparam [1:0] F0_STOP = 2'd3;
+
+  `include "hf_bpu_rec.vh"
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the window offset bits are dropped
+  function [VA_W-1:0] next_window;
+    input [VA_W-1:0] pc;
+    begin
+      next_window = {pc[VA_W-1:5] + 1'b1, 5'd0};
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  reg [1:0] f0_mode_reg;
+  reg [1:0] f0_mode_next;
+  reg [VA_W-1:0] pc_reg;
+  reg [VA_W-1:0] pc_next;
+  reg bad_reg;
+  reg bad_next;
+  reg [REC_W-1:0] pend_reg;
+
+  wire [1:0] f0_mode = ovr_win ? F0_RUN : f0_mode_reg;
+  wire [VA_W-1:0] pc_f0 = ovr_win ? ovr_target : pc_reg;
+  wire bad_f0 = f0_mode == F0_FIRST && bad_reg;
+  wire f0_alloc_mode = f0_mode == F0_RUN || f0_mode == F0_FIRST;
+
+  assign lookup_valid = f0_run && f0_alloc_mode;
+  assign lookup_pc = pc_f0;
+
+  // next-address select
+  wire ub_hit = ub_hit_raw && !bad_f0;
+  wire ub_taken = ub_hit && ub_taken_raw;
+  wire [VA_W-1:0] seq_pc = next_window(pc_f0);
+  wire [VA_W-1:0] f0_next_pc = ub_taken ? ub_target : seq_pc;
+  wire f0_tage = !bad_f0 && !(ub_hit && !ub_has_br);
+
+  wire [REC_W-1:0] f0_rec = {
+    ub_hit ? ub_hbits : 2'd0,
+    ub_hit ? ub_hcnt : 2'd0,
+    ub_taken ? ub_cfi : `HF_CFI_NONE,
+    f0_next_pc,
+    ub_taken,
+    ub_hit ? ub_end : LAST_PARCEL,
+    ub_hit && ub_has_ret,
+    ub_hit && ub_has_ind,
+    ub_hit && ub_has_br,
+    ub_hit,
+    f0_tage,
+    bad_f0,
+    pc_f0,
+    alloc_ptr
+  };
+
+  // A block whose table reads are held is still allocated and issues its reads
+  // from pend_reg later, so alloc_valid never depends on the table holds.
+  assign alloc_valid = f0_run && f0_alloc_mode && !be_take && !er_take;
+  wire alloc_fire = alloc_valid && alloc_ready;
+  wire issue_direct = alloc_fire && f0_mode == F0_RUN && !read_hold;
+  wire issue_pending = f0_run && f0_mode == F0_READ && !read_hold && !be_take && !er_take;
+
+  assign issue_valid = issue_direct || issue_pending;
+  assign issue_rec = issue_pending ? pend_reg : f0_rec;
+
+  assign alloc_start_pc = pc_f0;
+  assign alloc_va_bad = bad_f0;
+  assign alloc_end = f0_rec[R_END+:OFF_W];
+  assign alloc_taken = ub_taken;
+  assign alloc_target = f0_next_pc;
+
+  // The way read at F0 belongs to the block that follows, so it is held until
+  // the next allocation. A block started by an override takes the F2 way.
+  reg next_way_valid_reg;
+  reg [1:0] next_way_reg;
+
+  assign alloc_way_valid = ovr_win ? ovr_way_valid : f0_mode == F0_RUN && next_way_valid_reg;
+  assign alloc_way = ovr_win ? ovr_way : next_way_reg;
+
+  always @* begin
+    f0_mode_next = f0_mode;
+    pc_next = pc_reg;
+    bad_next = bad_reg;
+    if (sweep_done) begin
+      f0_mode_next = F0_FIRST;
+      pc_next = (be_take && be_restart) ? be_target : start_pc;
+      bad_next = (be_take && be_restart) ? be_target_bad : start_bad;
+    end else if (be_take) begin
+      f0_mode_next = F0_FIRST;
+      pc_next = be_target;
+      bad_next = be_target_bad;
+    end else if (er_take) begin
+      f0_mode_next = F0_FIRST;
+      pc_next = er_target;
+      bad_next = 1'b0;
+    end else begin
+      case (f0_mode)
+        F0_RUN: begin
+          pc_next = alloc_fire ? f0_next_pc : pc_f0;
+          if (alloc_fire && read_hold) begin
+            f0_mode_next = F0_READ;
+          end
+        end
+        F0_FIRST: begin
+          if (alloc_fire) begin
+            pc_next = f0_next_pc;
+            f0_mode_next = F0_READ;
+          end
+        end
+        F0_READ: begin
+          if (issue_pending) begin
+            f0_mode_next = pend_reg[R_BAD] ? F0_STOP : F0_RUN;
+          end
+        end
+        default: begin
+          f0_mode_next = F0_STOP;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f0_mode_reg <= F0_STOP;
+      bad_reg <= 1'b0;
+    end else begin
+      f0_mode_reg <= f0_mode_next;
+      bad_reg <= bad_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    pc_reg <= pc_next;
+    if (alloc_fire && !issue_direct) begin
+      pend_reg <= f0_rec;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || be_take || er_take || !f0_run) begin
+      next_way_valid_reg <= 1'b0;
+    end else if (alloc_fire) begin
+      next_way_valid_reg <= ub_hit && ub_way_valid;
+    end else if (ovr_win) begin
+      next_way_valid_reg <= ovr_way_valid;
+    end
+  end
+
+  // a stalled override block keeps the F2 way for its retry
+  always @(posedge clk) begin
+    if (alloc_fire) begin
+      next_way_reg <= ub_way;
+    end else if (ovr_win) begin
+      next_way_reg <= ovr_way;
+    end
+  end
+
+endmodule

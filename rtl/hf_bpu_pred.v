@@ -1,0 +1,417 @@
+`include "hf_defs.vh"
+
+module hf_bpu_pred (
+    input wire clk,
+    input wire rst_n,
+    input wire sweeping,
+    input wire [9:0] sweep_idx,
+    input wire issue_valid,
+    input wire [`HF_BPU_REC_W-1:0] issue_rec,
+    output wire read_hold,
+    input wire rd_valid,
+    input wire rd_all,
+    input wire rd_keep,
+    input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire [`HF_TAGE_TABLES*`HF_TAGE_ROW_W-1:0] fold_idx,
+    input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag1,
+    input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag2,
+    input wire [`HF_PHIST_W-1:0] phist,
+    input wire [`HF_VA_W-1:0] ras_top,
+    output wire f2_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
+    output wire [`HF_VA_W-1:0] f2_pc,
+    output wire [`HF_OFF_W-1:0] f2_end,
+    output wire f2_taken,
+    output wire [`HF_VA_W-1:0] f2_target,
+    output wire [`HF_CFI_W-1:0] f2_cfi,
+    output wire [1:0] f2_hcnt,
+    output wire [1:0] f2_hbits,
+    output wire [`HF_BTB_SLOTS-1:0] f2_slot_valid,
+    output wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] f2_slot_off,
+    output wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] f2_slot_cfi,
+    output wire [`HF_BPU_META_W-1:0] f2_meta,
+    output wire f2_btb_miss,
+    output wire ras_op_push,
+    output wire ras_op_pop,
+    output wire [`HF_VA_W-1:0] ras_op_push_addr,
+    output wire ub_wr_valid,
+    output wire ub_wr_way_valid,
+    output wire [1:0] ub_wr_way,
+    output wire ub_wr_has_br,
+    output wire ub_wr_has_ind,
+    output wire ub_wr_has_ret,
+    output wire ovr_pending,
+    output wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
+    output wire [`HF_OFF_W-1:0] ovr_end,
+    output wire ovr_taken,
+    output wire [`HF_VA_W-1:0] ovr_target,
+    output wire [`HF_CFI_W-1:0] ovr_cfi,
+    output wire [1:0] ovr_hcnt,
+    output wire [1:0] ovr_hbits,
+    output wire ovr_pathbit,
+    output wire ovr_way_valid,
+    output wire [1:0] ovr_way,
+    input wire tr_valid,
+    output wire tr_ready,
+    input wire [`HF_VA_W-1:0] tr_start_pc,
+    input wire [`HF_OFF_W-1:0] tr_end,
+    input wire tr_taken,
+    input wire [`HF_VA_W-1:0] tr_target,
+    input wire [`HF_CFI_W-1:0] tr_cfi,
+    input wire [`HF_BTB_SLOTS-1:0] tr_slot_valid,
+    input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] tr_slot_off,
+    input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] tr_slot_cfi,
+    input wire [`HF_BTB_SLOTS-1:0] tr_pd_valid,
+    input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] tr_pd_off,
+    input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] tr_pd_cfi,
+    input wire [`HF_BTB_SLOTS-1:0] tr_pd_rvc,
+    input wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] tr_pd_target,
+    input wire tr_next_way_valid,
+    input wire [1:0] tr_next_way,
+    // the metadata is wider than what the tables return
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`HF_BPU_META_W-1:0] tr_meta
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam VA_W = `HF_VA_W;
+  localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam OFF_W = `HF_OFF_W;
+  localparam CFI_W = `HF_CFI_W;
+  localparam SLOTS = `HF_BTB_SLOTS;
+  localparam TAGE_META_W = `HF_TAGE_META_W;
+  localparam BTB_META_W = `HF_BTB_META_W;
+  localparam OWN_META_W = `HF_BPU_OWN_META_W;
+  localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
+
+  `include "hf_ftq_ptr.vh"
+  `include "hf_bpu_rec.vh"
+
+  function is_call;
+    input [CFI_W-1:0] cfi;
+    begin
+      is_call = cfi == `HF_CFI_CALL || cfi == `HF_CFI_ICALL;
+    end
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the window offset bits are dropped
+  function [VA_W-1:0] next_window;
+    input [VA_W-1:0] pc;
+    begin
+      next_window = {pc[VA_W-1:5] + 1'b1, 5'd0};
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // discard test against this cycle's redirect
+  function discarded;
+    input [PTR_W-1:0] ptr;
+    begin
+      discarded = rd_valid && (rd_all || younger(ptr, rd_ptr) || (ptr == rd_ptr && !rd_keep));
+    end
+  endfunction
+
+  // F1 and F2 stages
+
+  reg s1_valid_reg;
+  reg [REC_W-1:0] s1_rec_reg;
+  reg s2_valid_reg;
+  reg [REC_W-1:0] s2_rec_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= issue_valid;
+      s2_valid_reg <= s1_valid_reg && !discarded(s1_rec_reg[R_PTR+:PTR_W]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_valid) begin
+      s1_rec_reg <= issue_rec;
+    end
+    if (s1_valid_reg) begin
+      s2_rec_reg <= s1_rec_reg;
+    end
+  end
+
+  wire [PTR_W-1:0] s2_ptr = s2_rec_reg[R_PTR+:PTR_W];
+  wire [VA_W-1:0] s2_pc = s2_rec_reg[R_PC+:VA_W];
+  wire s2_bad = s2_rec_reg[R_BAD];
+  wire s2_tage = s2_rec_reg[R_TAGE];
+  wire s2_hit = s2_rec_reg[R_HIT];
+  wire [OFF_W-1:0] s2_start = s2_pc[1+:OFF_W];
+  wire s2_live = s2_valid_reg && !discarded(s2_ptr);
+
+  // table responses
+  wire btb_hit;
+  // the hit way and provider flags travel in the metadata
+  // verilator lint_off UNUSEDSIGNAL
+  wire [1:0] btb_way;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [SLOTS-1:0] btb_slot_valid;
+  wire [SLOTS*OFF_W-1:0] btb_slot_off;
+  wire [SLOTS*CFI_W-1:0] btb_slot_cfi;
+  wire [SLOTS-1:0] btb_slot_rvc;
+  wire [SLOTS*VA_W-1:0] btb_slot_target;
+  wire [SLOTS-1:0] btb_slot_tway_valid;
+  wire [SLOTS*2-1:0] btb_slot_tway;
+  wire btb_ft_way_valid;
+  wire [1:0] btb_ft_way;
+  wire [BTB_META_W-1:0] btb_meta;
+  wire [SLOTS-1:0] tage_taken;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [SLOTS-1:0] tage_provided;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [TAGE_META_W-1:0] tage_meta;
+
+  // final prediction
+  reg [SLOTS-1:0] cons;
+  reg [SLOTS-1:0] slot_br;
+  reg [SLOTS-1:0] slot_ind;
+  reg [SLOTS-1:0] slot_ret;
+  reg [SLOTS-1:0] slot_taken;
+  reg [OFF_W-1:0] slot_last[0:SLOTS-1];
+  reg [CFI_W-1:0] kind;
+  always @* begin : f2_slots
+    integer i;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      kind = btb_slot_cfi[i*CFI_W+:CFI_W];
+      cons[i] = !s2_bad && btb_slot_valid[i] && btb_slot_off[i*OFF_W+:OFF_W] >= s2_start;
+      slot_br[i] = kind == `HF_CFI_BR;
+      slot_ind[i] = kind == `HF_CFI_JALR || kind == `HF_CFI_ICALL;
+      slot_ret[i] = kind == `HF_CFI_RET;
+      slot_taken[i] = cons[i] && (!slot_br[i] || (s2_tage && tage_taken[i]));
+      slot_last[i] = btb_slot_off[i*OFF_W+:OFF_W] + {{(OFF_W - 1) {1'b0}}, !btb_slot_rvc[i]};
+    end
+  end
+
+  wire exit0 = slot_taken[0];
+  wire exit1 = !slot_taken[0] && slot_taken[1];
+  wire fin_taken = exit0 || exit1;
+  wire exit_sel = exit1;
+  wire [OFF_W-1:0] fin_end = fin_taken ? slot_last[exit_sel] : LAST_PARCEL;
+  wire [CFI_W-1:0] fin_cfi = fin_taken ? btb_slot_cfi[exit_sel*CFI_W+:CFI_W] : `HF_CFI_NONE;
+  wire fin_ret = fin_cfi == `HF_CFI_RET;
+  wire [VA_W-1:0] fin_target = !fin_taken ? next_window(
+      s2_pc
+  ) : fin_ret ? ras_top : btb_slot_target[exit_sel*VA_W+:VA_W];
+
+  // history bits of the branches up to the exit, in parcel order
+  wire hist0 = cons[0] && slot_br[0];
+  wire hist1 = cons[1] && slot_br[1] && !exit0;
+  wire [1:0] fin_hcnt = {1'b0, hist0} + {1'b0, hist1};
+  wire [1:0] fin_hbits = (hist0 && hist1) ? {slot_taken[1], slot_taken[0]} :
+      hist0 ? {1'b0, slot_taken[0]} : hist1 ? {1'b0, slot_taken[1]} : 2'd0;
+
+  wire fin_has_br = hist0 || hist1;
+  wire fin_has_ind = (cons[0] && slot_ind[0]) || (cons[1] && slot_ind[1] && !exit0);
+  wire fin_has_ret = (cons[0] && slot_ret[0]) || (cons[1] && slot_ret[1] && !exit0);
+
+  wire [VA_W-1:0] fin_ret_addr = {s2_pc[VA_W-1:5], 5'd0} +
+      {{(VA_W - 6) {1'b0}}, {1'b0, fin_end} + 5'd1, 1'b0};
+
+  // icache way of the following block
+  assign ub_wr_way_valid = fin_taken ? btb_slot_tway_valid[exit_sel] : btb_ft_way_valid;
+  assign ub_wr_way = fin_taken ? btb_slot_tway[exit_sel*2+:2] : btb_ft_way;
+
+  // override when F0 saw a different block
+  wire differs = s2_rec_reg[R_END+:OFF_W] != fin_end || s2_rec_reg[R_TAKEN] != fin_taken ||
+      (fin_taken && s2_rec_reg[R_TARGET+:VA_W] != fin_target) ||
+      s2_rec_reg[R_HCNT+:2] != fin_hcnt || s2_rec_reg[R_HBITS+:2] != fin_hbits;
+  wire flags_differ = s2_rec_reg[R_HAS_BR] != fin_has_br ||
+      s2_rec_reg[R_HAS_IND] != fin_has_ind || s2_rec_reg[R_HAS_RET] != fin_has_ret;
+  wire override_fire = s2_live && !s2_bad && differs && !rd_valid;
+
+  reg ovr_pending_reg;
+  reg [PTR_W-1:0] ovr_ptr_reg;
+  reg [OFF_W-1:0] ovr_end_reg;
+  reg ovr_taken_reg;
+  reg [VA_W-1:0] ovr_target_reg;
+  reg [CFI_W-1:0] ovr_cfi_reg;
+  reg [1:0] ovr_hcnt_reg;
+  reg [1:0] ovr_hbits_reg;
+  reg ovr_pathbit_reg;
+  reg ovr_way_valid_reg;
+  reg [1:0] ovr_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ovr_pending_reg <= 1'b0;
+    end else begin
+      ovr_pending_reg <= override_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (override_fire) begin
+      ovr_ptr_reg <= s2_ptr;
+      ovr_end_reg <= fin_end;
+      ovr_taken_reg <= fin_taken;
+      ovr_target_reg <= fin_target;
+      ovr_cfi_reg <= fin_cfi;
+      ovr_hcnt_reg <= fin_hcnt;
+      ovr_hbits_reg <= fin_hbits;
+      ovr_pathbit_reg <= fin_end[0] ^ s2_pc[5];
+      ovr_way_valid_reg <= ub_wr_way_valid;
+      ovr_way_reg <= ub_wr_way;
+    end
+  end
+
+  assign ovr_pending = ovr_pending_reg;
+  assign ovr_ptr = ovr_ptr_reg;
+  assign ovr_end = ovr_end_reg;
+  assign ovr_taken = ovr_taken_reg;
+  assign ovr_target = ovr_target_reg;
+  assign ovr_cfi = ovr_cfi_reg;
+  assign ovr_hcnt = ovr_hcnt_reg;
+  assign ovr_hbits = ovr_hbits_reg;
+  assign ovr_pathbit = ovr_pathbit_reg;
+  assign ovr_way_valid = ovr_way_valid_reg;
+  assign ovr_way = ovr_way_reg;
+
+  // FTQ write
+  assign f2_valid = s2_live;
+  assign f2_ptr = s2_ptr;
+  assign f2_pc = s2_pc;
+  assign f2_end = fin_end;
+  assign f2_taken = fin_taken;
+  assign f2_target = fin_target;
+  assign f2_cfi = fin_cfi;
+  assign f2_hcnt = fin_hcnt;
+  assign f2_hbits = fin_hbits;
+  assign f2_slot_valid = cons;
+  assign f2_slot_off = btb_slot_off;
+  assign f2_slot_cfi = btb_slot_cfi;
+  assign f2_meta = {
+    {(OWN_META_W - BTB_META_W) {1'b0}},
+    s2_bad ? {BTB_META_W{1'b0}} : btb_meta,
+    s2_tage ? tage_meta : {TAGE_META_W{1'b0}}
+  };
+  assign f2_btb_miss = s2_live && !s2_bad && !btb_hit;
+
+  // return stack and micro-BTB writes
+  assign ras_op_push = fin_taken && is_call(fin_cfi);
+  assign ras_op_pop = fin_taken && fin_ret;
+  assign ras_op_push_addr = fin_ret_addr;
+
+  assign ub_wr_valid = s2_live && !s2_bad &&
+      (s2_hit ? (differs || flags_differ) : (fin_has_br || fin_taken));
+  assign ub_wr_has_br = fin_has_br;
+  assign ub_wr_has_ind = fin_has_ind;
+  assign ub_wr_has_ret = fin_has_ret;
+
+  // training
+
+  wire [TAGE_META_W-1:0] tr_tage_meta = tr_meta[0+:TAGE_META_W];
+  wire [BTB_META_W-1:0] tr_btb_meta = tr_meta[TAGE_META_W+:BTB_META_W];
+
+  reg [SLOTS-1:0] upd_mask;
+  reg [SLOTS-1:0] at_exit;
+  reg [OFF_W-1:0] tr_off;
+  always @* begin : train_mask
+    integer i;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      tr_off = tr_slot_off[i*OFF_W+:OFF_W];
+      upd_mask[i] = tr_tage_meta[0] && tr_slot_valid[i] &&
+          tr_slot_cfi[i*CFI_W+:CFI_W] == `HF_CFI_BR && tr_off <= tr_end;
+      at_exit[i] = tr_off == tr_end || tr_off + 1'b1 == tr_end;
+    end
+  end
+
+  // the taken exit is the last trained slot that ends at the final end
+  wire tr_br_exit = tr_taken && tr_cfi == `HF_CFI_BR;
+  wire [SLOTS-1:0] upd_taken = {
+    tr_br_exit && upd_mask[1] && at_exit[1],
+    tr_br_exit && upd_mask[0] && at_exit[0] && !(upd_mask[1] && at_exit[1])
+  };
+
+  reg btb_done_reg;
+  reg tage_done_reg;
+  wire btb_upd_ready;
+  wire tage_upd_ready;
+  wire tage_need = |upd_mask;
+  wire btb_upd_valid = tr_valid && !btb_done_reg && !sweeping;
+  wire tage_upd_valid = tr_valid && tage_need && !tage_done_reg && !sweeping;
+  assign tr_ready = !sweeping && (btb_done_reg || btb_upd_ready) &&
+      (!tage_need || tage_done_reg || tage_upd_ready);
+  wire tr_fire = tr_valid && tr_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n || tr_fire || !tr_valid) begin
+      btb_done_reg  <= 1'b0;
+      tage_done_reg <= 1'b0;
+    end else begin
+      btb_done_reg  <= btb_done_reg || (btb_upd_valid && btb_upd_ready);
+      tage_done_reg <= tage_done_reg || (tage_upd_valid && tage_upd_ready);
+    end
+  end
+
+  // predictors
+
+  wire btb_hold;
+  wire tage_hold;
+  assign read_hold = btb_hold || tage_hold;
+
+  hf_btb u_btb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sweep_valid(sweeping),
+      .sweep_idx(sweep_idx),
+      .req_valid(issue_valid && !issue_rec[R_BAD]),
+      .req_pc(issue_rec[R_PC+:VA_W]),
+      .hold(btb_hold),
+      .resp_hit(btb_hit),
+      .resp_way(btb_way),
+      .resp_slot_valid(btb_slot_valid),
+      .resp_slot_off(btb_slot_off),
+      .resp_slot_cfi(btb_slot_cfi),
+      .resp_slot_rvc(btb_slot_rvc),
+      .resp_slot_target(btb_slot_target),
+      .resp_slot_tway_valid(btb_slot_tway_valid),
+      .resp_slot_tway(btb_slot_tway),
+      .resp_ft_way_valid(btb_ft_way_valid),
+      .resp_ft_way(btb_ft_way),
+      .resp_meta(btb_meta),
+      .upd_valid(btb_upd_valid),
+      .upd_ready(btb_upd_ready),
+      .upd_pc(tr_start_pc),
+      .upd_end(tr_end),
+      .upd_taken(tr_taken),
+      .upd_target(tr_target),
+      .upd_pd_valid(tr_pd_valid),
+      .upd_pd_off(tr_pd_off),
+      .upd_pd_cfi(tr_pd_cfi),
+      .upd_pd_rvc(tr_pd_rvc),
+      .upd_pd_target(tr_pd_target),
+      .upd_next_way_valid(tr_next_way_valid),
+      .upd_next_way(tr_next_way),
+      .upd_meta(tr_btb_meta)
+  );
+
+  hf_tage u_tage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sweep_valid(sweeping),
+      .sweep_idx(sweep_idx),
+      .req_valid(issue_valid && issue_rec[R_TAGE]),
+      .req_pc(issue_rec[R_PC+:VA_W]),
+      .req_fold_idx(fold_idx),
+      .req_fold_tag1(fold_tag1),
+      .req_fold_tag2(fold_tag2),
+      .req_phist(phist),
+      .hold(tage_hold),
+      .resp_taken(tage_taken),
+      .resp_provided(tage_provided),
+      .resp_meta(tage_meta),
+      .upd_valid(tage_upd_valid),
+      .upd_ready(tage_upd_ready),
+      .upd_mask(upd_mask),
+      .upd_taken(upd_taken),
+      .upd_meta(tr_tage_meta)
+  );
+
+endmodule

@@ -1,0 +1,191 @@
+`include "hf_defs.vh"
+
+module hf_bpu_redirect (
+    input wire rst_n,
+    input wire [1:0] priv,
+    // only the translation mode of satp matters here
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [63:0] satp,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire clearing,
+    input wire be_rd_valid,
+    input wire [`HF_RDK_W-1:0] be_rd_kind,
+    input wire [`HF_FTQ_PTR_W-1:0] be_rd_ptr,
+    input wire [`HF_OFF_W-1:0] be_rd_offset,
+    input wire be_rd_rvc,
+    input wire be_rd_first,
+    input wire [`HF_CFI_W-1:0] be_rd_cfi,
+    input wire be_rd_taken,
+    input wire [63:0] be_rd_target,
+    input wire er_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] er_ptr,
+    input wire [`HF_OFF_W-1:0] er_end,
+    input wire er_taken,
+    input wire [`HF_VA_W-1:0] er_target,
+    input wire [`HF_CFI_W-1:0] er_cfi,
+    input wire ovr_pending,
+    input wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
+    input wire [`HF_OFF_W-1:0] ovr_end,
+    input wire ovr_taken,
+    input wire [`HF_VA_W-1:0] ovr_target,
+    input wire [`HF_CFI_W-1:0] ovr_cfi,
+    input wire [1:0] ovr_hcnt,
+    input wire [1:0] ovr_hbits,
+    output wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
+    // only the window base and bit 5 are used
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`HF_VA_W-1:0] lk_start_pc,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire [`HF_BTB_SLOTS-1:0] lk_slot_valid,
+    input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] lk_slot_off,
+    input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] lk_slot_cfi,
+    output wire be_take,
+    output wire er_take,
+    output wire ovr_win,
+    output wire be_mispred,
+    output wire be_flush,
+    output wire be_restart,
+    output wire be_keep,
+    output wire be_target_bad,
+    output wire rd_valid,
+    output wire rd_all,
+    output wire rd_keep,
+    output wire rd_flush_self,
+    output wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    output wire [`HF_OFF_W-1:0] rd_end,
+    output wire rd_taken,
+    output wire [`HF_VA_W-1:0] rd_target,
+    output wire [`HF_CFI_W-1:0] rd_cfi,
+    output wire [1:0] rd_hcnt,
+    output wire [1:0] rd_hbits,
+    output wire rd_mispred,
+    output wire rd_exit_next,
+    output wire rec_valid,
+    output wire [1:0] rec_src,
+    output wire [1:0] rec_cnt,
+    output wire [1:0] rec_bits,
+    output wire rec_taken,
+    output wire rec_pathbit,
+    output wire ras_rep_valid,
+    output wire ras_rep_clear,
+    output wire ras_rep_push,
+    output wire ras_rep_pop,
+    output wire [`HF_VA_W-1:0] ras_rep_push_addr
+);
+
+  localparam VA_W = `HF_VA_W;
+  localparam OFF_W = `HF_OFF_W;
+  localparam CFI_W = `HF_CFI_W;
+  localparam SLOTS = `HF_BTB_SLOTS;
+  localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
+
+  function is_call;
+    input [CFI_W-1:0] cfi;
+    begin
+      is_call = cfi == `HF_CFI_CALL || cfi == `HF_CFI_ICALL;
+    end
+  endfunction
+
+  // invalid fetch address for the translation mode
+  wire untranslated = priv == `HF_PRIV_M || satp[63:60] == `HF_SATP_BARE;
+  wire high_bad = !(&be_rd_target[63:47] || ~|be_rd_target[63:47]);
+  wire sv39_bad = satp[63:60] == `HF_SATP_SV39 && !(&be_rd_target[47:38] || ~|be_rd_target[47:38]);
+  assign be_target_bad = high_bad || (untranslated ? |be_rd_target[63:44] : sv39_bad);
+
+  // source priority
+  assign be_take = rst_n && be_rd_valid;
+  assign er_take = rst_n && er_valid && !be_take;
+  assign ovr_win = rst_n && ovr_pending && !be_take && !er_take;
+
+  assign be_mispred = be_rd_kind == `HF_RDK_MISPRED;
+  assign be_flush = be_rd_kind == `HF_RDK_FLUSH;
+  assign be_restart = be_rd_kind == `HF_RDK_RESTART;
+  assign be_keep = !be_restart && (be_mispred || !be_rd_first);
+
+  assign lk_ptr = be_take ? be_rd_ptr : er_ptr;
+  wire [ VA_W-1:0] lk_base = {lk_start_pc[VA_W-1:5], 5'd0};
+
+  // repaired history bits from the slots recorded at F2
+  reg  [SLOTS-1:0] be_br_before;
+  reg  [SLOTS-1:0] er_br_upto;
+  always @* begin : repair_slots
+    integer i;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      be_br_before[i] = lk_slot_valid[i] && lk_slot_cfi[i*CFI_W+:CFI_W] == `HF_CFI_BR &&
+          lk_slot_off[i*OFF_W+:OFF_W] < be_rd_offset;
+      er_br_upto[i] = lk_slot_valid[i] && lk_slot_cfi[i*CFI_W+:CFI_W] == `HF_CFI_BR &&
+          lk_slot_off[i*OFF_W+:OFF_W] <= er_end;
+    end
+  end
+
+  wire [1:0] be_nbefore = {1'b0, be_br_before[0]} + {1'b0, be_br_before[1]};
+  wire be_own = be_mispred && be_rd_cfi == `HF_CFI_BR;
+  reg [1:0] be_hcnt;
+  reg [1:0] be_hbits;
+  always @* begin
+    be_hcnt  = 2'd0;
+    be_hbits = 2'd0;
+    if (be_keep) begin
+      if (be_own) begin
+        be_hcnt  = be_nbefore == 2'd0 ? 2'd1 : 2'd2;
+        be_hbits = be_nbefore == 2'd0 ? {1'b0, be_rd_taken} : {be_rd_taken, 1'b0};
+      end else begin
+        be_hcnt = be_nbefore;
+      end
+    end
+  end
+
+  wire [1:0] er_hcnt = {1'b0, er_br_upto[0]} + {1'b0, er_br_upto[1]};
+  wire er_last_taken = er_taken && er_cfi == `HF_CFI_BR;
+  wire [1:0] er_hbits = er_hcnt == 2'd2 ? {er_last_taken, 1'b0} :
+      er_hcnt == 2'd1 ? {1'b0, er_last_taken} : 2'd0;
+
+  // rewritten end, direction and target of the named block
+  wire [OFF_W-1:0] be_last = (be_rd_offset == LAST_PARCEL) ? LAST_PARCEL :
+      be_rd_offset + {{(OFF_W - 1) {1'b0}}, !be_rd_rvc};
+  wire [OFF_W-1:0] be_end = be_mispred ? be_last : be_rd_offset - 1'b1;
+  wire be_taken = be_mispred && be_rd_taken;
+  wire [CFI_W-1:0] be_cfi = be_taken ? be_rd_cfi : `HF_CFI_NONE;
+  wire [CFI_W-1:0] er_cfi_out = er_taken ? er_cfi : `HF_CFI_NONE;
+
+  // broadcast
+  assign rd_valid = be_take || er_take || ovr_win;
+  assign rd_all = be_take && be_restart;
+  assign rd_keep = be_take ? be_keep : 1'b1;
+  assign rd_flush_self = be_take;
+  assign rd_ptr = be_take ? be_rd_ptr : er_take ? er_ptr : ovr_ptr;
+  assign rd_end = be_take ? be_end : er_take ? er_end : ovr_end;
+  assign rd_taken = be_take ? be_taken : er_take ? er_taken : ovr_taken;
+  assign rd_target = be_take ? be_rd_target[VA_W-1:0] : er_take ? er_target : ovr_target;
+  assign rd_cfi = be_take ? be_cfi : er_take ? er_cfi_out : ovr_cfi;
+  assign rd_hcnt = be_take ? be_hcnt : er_take ? er_hcnt : ovr_hcnt;
+  assign rd_hbits = be_take ? be_hbits : er_take ? er_hbits : ovr_hbits;
+  assign rd_mispred = be_take && be_mispred;
+  // a taken 32-bit instruction at the last parcel ends in the next window
+  assign rd_exit_next = be_take && be_mispred && be_taken && be_rd_offset == LAST_PARCEL &&
+      !be_rd_rvc;
+
+  // history repair
+  wire rec_shift = !clearing && rd_keep && !rd_all;
+  assign rec_valid = be_take || er_take || clearing;
+  assign rec_src = (clearing || (be_take && be_restart)) ? `HF_GHIST_REC_CLEAR :
+      (be_take && be_flush) ? `HF_GHIST_REC_COMMIT : `HF_GHIST_REC_CKPT;
+  assign rec_cnt = rec_shift ? rd_hcnt : 2'd0;
+  assign rec_bits = rec_shift ? rd_hbits : 2'd0;
+  assign rec_taken = rec_shift && rd_taken;
+  assign rec_pathbit = rd_end[0] ^ lk_start_pc[5];
+
+  // return stack repair of the named block
+  wire [VA_W-1:0] be_ret_addr = lk_base + {{(VA_W - 6) {1'b0}}, be_rd_offset, 1'b0} +
+      {{(VA_W - 3) {1'b0}}, be_rd_rvc ? 3'd2 : 3'd4};
+  wire [VA_W-1:0] er_ret_addr = lk_base + {{(VA_W - 6) {1'b0}}, {1'b0, er_end} + 5'd1, 1'b0};
+  wire rep_taken = be_take ? be_taken : er_taken;
+  wire [CFI_W-1:0] rep_cfi = be_take ? be_rd_cfi : er_cfi;
+
+  assign ras_rep_valid = be_take || er_take || clearing;
+  assign ras_rep_clear = clearing || (be_take && be_restart);
+  assign ras_rep_push = rec_shift && rep_taken && is_call(rep_cfi);
+  assign ras_rep_pop = rec_shift && rep_taken && rep_cfi == `HF_CFI_RET;
+  assign ras_rep_push_addr = be_take ? be_ret_addr : er_ret_addr;
+
+endmodule

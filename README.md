@@ -110,7 +110,7 @@ All figures are printed by `make test-top` over the program set in
   2,500 ps at the slow corner; `hf_ghist` misses by 697 ps on a path from the
   recovery inputs to the fold outputs as constrained at the unit boundary; the
   other units did not finish synthesis in the time given (`doc/synthesis.rst`).
-- `hf_bpu.v` and `hf_uopc_decode.v` are past the 600-line guide for one file.
+- `hf_uopc_decode.v` is past the 600-line guide for one file.
 - A block waiting for a refill reads the cache again after the fill instead
   of taking the data from the miss buffer; four installs into the same set
   in between make it miss again. No bound on such repeats has been shown.
