@@ -86,12 +86,73 @@ the fetch and decode stages must drop what they hold of it. Stages compare
 their blocks' pointers with the named pointer, using the wrap bit, and drop
 every younger block.
 
-After a backend or predecode redirect the first block is allocated and
-handed to fetch in the next cycle from the micro-BTB, which needs no history.
-Its table reads start one cycle later, when hf_ghist has read the block's
-checkpoint and shifted in the corrected bits. The history bits of a repaired
-block are computed from the branch slots that F2 recorded in its FTQ entry.
-The return stack restores its checkpoint in the redirect cycle.
+The history bits of a repaired block are computed from the branch slots that
+F2 recorded in its FTQ entry. The return stack restores its checkpoint in the
+redirect cycle.
+
+Redirect timing and history restore
+-----------------------------------
+
+A block is issued in the cycle its table reads are addressed, normally the
+cycle it is allocated. At issue it writes one row of the checkpoint store
+(a one-read-one-write macro indexed by FTQ entry) and one entry of a head
+copy in flops:
+
+==============  ===============================================================
+Stored          Content
+==============  ===============================================================
+Checkpoint row  Every speculative fold (TAGE and ITTAGE) and the path history
+                before the block's bits, and two evict bits per table (the
+                buffer bits at ``head - L`` and ``head - L + 1``)
+Head copy       The head pointer before the block's bits
+==============  ===============================================================
+
+The buffer holds 1,024 bits, more than the longest history plus two bits
+for every block in flight, so the stored evict bits stay equal to the
+buffer while the block is live.
+
+==========  ===================================================================
+Cycle       Work after a backend or predecode redirect naming block B
+==========  ===================================================================
+0           Arbitration, FTQ rewrite of B, return-stack restore; checkpoint
+            read addressed at B, head register loaded from the head copy,
+            B's corrected bits registered; no allocation
+1           Hash folds = checkpoint folds with B's corrected bits shifted in
+            using the stored evict bits; first block N allocated and issued;
+            N's own bits shifted in with evict bits tapped at the registered
+            head plus B's count; N's row and head written
+2           Block N+1 allocated and issued from the registered folds
+==========  ===================================================================
+
+A flush loads the speculative copy from the commit copy in cycle 0 and
+registers the commit copy's evict bits, which are the ones B's corrected bits
+remove, so cycle 1 is the same with registers in place of the macro. An F2
+override restores in its broadcast cycle in the same way: the F2 block's row
+is read while it is at F2, and its head travels with it through F1 and F2.
+No recovery input and no macro output reaches a 1,024-to-1 tap multiplexer;
+those see only the head register plus a two-bit count.
+
+A block whose reads are held in cycle 1 is allocated, and the restored state
+is registered in cycle 1 for its later issue. An early redirect is taken only
+when the named block has been written by F2. Until then it waits in a
+one-entry register, from which a backend redirect or override that discards
+the block removes it.
+
+Straddling exits
+----------------
+
+A control transfer is predicted by the window that holds its last parcel. A
+32-bit transfer starting at parcel 15 of window W is a slot of window W+1
+at parcel 0, stored in the BTB as a compressed slot at parcel 0. The block
+holding parcel 15 of W runs to its end not taken, and its sequential
+successor B at W+1 parcel 0 predicts the slot like any other and, when it is
+taken, ends at parcel 0. B shifts the history bit, updates the return stack
+and trains the tables. The instruction still belongs to the earlier block,
+which delivers its micro-op stitched with B's parcel 0 and predicted taken
+when B ends at parcel 0 taken. B then delivers no micro-op and is committed
+after the block before it. A mispredict of the instruction names the earlier
+block at parcel 15; hf_bpu applies it to B at parcel 0 when the next FTQ entry
+starts at parcel 0, so that B is rewritten and trains the outcome.
 
 Global history and TAGE
 -----------------------
