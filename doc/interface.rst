@@ -164,11 +164,7 @@ are cleared, and fetch starts at ``s_redirect_target``. A restart in the
 first cycle after reset replaces ``reset_pc``.
 
 A redirect target must be 2-byte aligned. A target that is not a valid fetch
-address for the current translation mode (bits 63:47 not all equal; in Sv39
-bits 47:38 not all equal; in Bare mode or machine mode bits 63:44 not zero)
-produces one fault micro-op at the target with cause 12 under translation
-and 1 otherwise, and no further micro-op until the next redirect. The micro-op
-``pc`` holds bits 47:0 of the target.
+address is handled as described under invalid fetch addresses below.
 
 The backend sends at most one redirect per cycle. Micro-ops delivered in the
 cycle a redirect is presented, and later micro-ops of discarded blocks, are
@@ -585,6 +581,25 @@ Walker page fault, or X or U check failed   Page-fault micro-op (cause 12)
 Walker access fault                         Access-fault micro-op (cause 1)
 Fault on the second half of an instruction  Fault micro-op at the instruction,
 straddling windows, lines or pages          ``tval_next`` set
-Invalid fetch address                       See the backend redirect
+Invalid fetch address                       See below
 Illegal encoding                            Illegal-instruction micro-op with raw bits
 ==========================================  ===========================================
+
+Invalid fetch addresses
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every fetch block starts at an address that is checked against the
+translation mode in force when the block is predicted. The address is not
+valid when bits 63:47 are not all equal; in Sv39, also when bits 47:38 are
+not all equal; in Bare mode or machine mode, when bits 63:44 are not zero.
+The rule applies to every block start: a backend redirect target, the start
+of the next window after a block that ends not taken, and the target of a
+predicted or early-redirected taken exit. Sequential fetch from the last
+window below 2^47 (in Sv48) continues at 2^47, which is not valid.
+
+A block that starts at an invalid address produces one fault micro-op at its
+start with cause 12 under translation and 1 otherwise, and no further
+micro-op until the next redirect. The micro-op ``pc`` holds bits 47:0 of the
+start address. A block predicted on a path that is later redirected
+produces nothing, like any other discarded block.
+

@@ -57,6 +57,7 @@ module hf_bpu (
     output wire rd_mispred,
     output wire rd_exit_next,
     output wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
+    input wire lk_final,
     input wire [`HF_VA_W-1:0] lk_start_pc,
     input wire [`HF_BTB_SLOTS-1:0] lk_slot_valid,
     input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] lk_slot_off,
@@ -163,6 +164,7 @@ module hf_bpu (
   wire clearing;
 
   hf_bpu_redirect u_redirect (
+      .clk(clk),
       .rst_n(rst_n),
       .priv(priv),
       .satp(satp),
@@ -191,6 +193,7 @@ module hf_bpu (
       .ovr_hcnt(ovr_hcnt),
       .ovr_hbits(ovr_hbits),
       .lk_ptr(lk_ptr),
+      .lk_final(lk_final),
       .lk_start_pc(lk_start_pc),
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
@@ -286,6 +289,8 @@ module hf_bpu (
   hf_bpu_f0 u_f0 (
       .clk(clk),
       .rst_n(rst_n),
+      .priv(priv),
+      .satp(satp),
       .f0_run(f0_run),
       .sweep_done(sweep_done),
       .start_pc(start_pc),
@@ -295,7 +300,8 @@ module hf_bpu (
       .be_target(be_rd_target[VA_W-1:0]),
       .be_target_bad(be_target_bad),
       .er_take(er_take),
-      .er_target(er_target),
+      .rd_target(rd_target),
+      .rd_taken(rd_taken),
       .ovr_win(ovr_win),
       .ovr_target(ovr_target),
       .ovr_way_valid(ovr_way_valid),
@@ -461,9 +467,7 @@ module hf_bpu (
 
   // no ITTAGE in this build, so indirect targets come from the BTB
   // verilator lint_off UNUSEDSIGNAL
-  wire [`HF_ITTAGE_TABLES*8-1:0] it_fold_idx;
-  wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_TAG_W-1:0] it_fold_tag1;
-  wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_TAG_W-1:0] it_fold_tag2;
+  wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] spec_itt_folds;
   // verilator lint_on UNUSEDSIGNAL
 
   hf_ghist u_ghist (
@@ -473,9 +477,7 @@ module hf_bpu (
       .fold_tag1(fold_tag1),
       .fold_tag2(fold_tag2),
       .phist(phist),
-      .it_fold_idx(it_fold_idx),
-      .it_fold_tag1(it_fold_tag1),
-      .it_fold_tag2(it_fold_tag2),
+      .spec_itt_folds(spec_itt_folds),
       .spec_valid(s1_in_valid),
       .spec_ptr(s1_in_rec[R_PTR+:PTR_W]),
       .spec_cnt(s1_in_rec[R_HCNT+:2]),

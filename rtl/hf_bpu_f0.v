@@ -3,6 +3,11 @@
 module hf_bpu_f0 (
     input wire clk,
     input wire rst_n,
+    input wire [1:0] priv,
+    // only the translation mode of satp matters here
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [63:0] satp,
+    // verilator lint_on UNUSEDSIGNAL
     input wire f0_run,
     input wire sweep_done,
     input wire [`HF_VA_W-1:0] start_pc,
@@ -12,7 +17,8 @@ module hf_bpu_f0 (
     input wire [`HF_VA_W-1:0] be_target,
     input wire be_target_bad,
     input wire er_take,
-    input wire [`HF_VA_W-1:0] er_target,
+    input wire [`HF_VA_W-1:0] rd_target,
+    input wire rd_taken,
     input wire ovr_win,
     input wire [`HF_VA_W-1:0] ovr_target,
     input wire ovr_way_valid,
@@ -60,6 +66,25 @@ module hf_bpu_f0 (
 
   `include "hf_bpu_rec.vh"
 
+  // sequential fetch past 2^47 lands here, and the true address is invalid in every mode
+  localparam [VA_W-1:0] SEQ_WRAP = {1'b1, {(VA_W - 1) {1'b0}}};
+
+  // start address outside the translation mode, on the 48 bits kept
+  function mode_bad;
+    input [VA_W-1:38] va;
+    input bare;
+    input short;
+    begin
+      if (bare) begin
+        mode_bad = |va[VA_W-1:44];
+      end else if (short) begin
+        mode_bad = !(&va[VA_W-1:38] || ~|va[VA_W-1:38]);
+      end else begin
+        mode_bad = 1'b0;
+      end
+    end
+  endfunction
+
   // verilator lint_off UNUSEDSIGNAL
   // the window offset bits are dropped
   function [VA_W-1:0] next_window;
@@ -76,11 +101,17 @@ module hf_bpu_f0 (
   reg [VA_W-1:0] pc_next;
   reg bad_reg;
   reg bad_next;
+  reg seq_reg;
+  reg seq_next;
   reg [REC_W-1:0] pend_reg;
 
   wire [1:0] f0_mode = ovr_win ? F0_RUN : f0_mode_reg;
   wire [VA_W-1:0] pc_f0 = ovr_win ? ovr_target : pc_reg;
-  wire bad_f0 = f0_mode == F0_FIRST && bad_reg;
+  wire untranslated = priv == `HF_PRIV_M || satp[63:60] == `HF_SATP_BARE;
+  wire sv39 = satp[63:60] == `HF_SATP_SV39;
+  wire seq_f0 = ovr_win ? !rd_taken : seq_reg;
+  wire bad_f0 = (f0_mode == F0_FIRST && bad_reg) || mode_bad(pc_f0[VA_W-1:38], untranslated, sv39) ||
+      (seq_f0 && pc_f0 == SEQ_WRAP);
   wire f0_alloc_mode = f0_mode == F0_RUN || f0_mode == F0_FIRST;
 
   assign lookup_valid = f0_run && f0_alloc_mode;
@@ -138,29 +169,39 @@ module hf_bpu_f0 (
     f0_mode_next = f0_mode;
     pc_next = pc_reg;
     bad_next = bad_reg;
+    seq_next = seq_f0;
     if (sweep_done) begin
       f0_mode_next = F0_FIRST;
       pc_next = (be_take && be_restart) ? be_target : start_pc;
       bad_next = (be_take && be_restart) ? be_target_bad : start_bad;
+      seq_next = 1'b0;
     end else if (be_take) begin
       f0_mode_next = F0_FIRST;
       pc_next = be_target;
       bad_next = be_target_bad;
+      seq_next = 1'b0;
     end else if (er_take) begin
       f0_mode_next = F0_FIRST;
-      pc_next = er_target;
+      pc_next = rd_target;
       bad_next = 1'b0;
+      seq_next = !rd_taken;
     end else begin
       case (f0_mode)
         F0_RUN: begin
           pc_next = alloc_fire ? f0_next_pc : pc_f0;
+          if (alloc_fire) begin
+            seq_next = !ub_taken;
+          end
           if (alloc_fire && read_hold) begin
             f0_mode_next = F0_READ;
+          end else if (alloc_fire && bad_f0) begin
+            f0_mode_next = F0_STOP;
           end
         end
         F0_FIRST: begin
           if (alloc_fire) begin
             pc_next = f0_next_pc;
+            seq_next = !ub_taken;
             f0_mode_next = F0_READ;
           end
         end
@@ -180,9 +221,11 @@ module hf_bpu_f0 (
     if (!rst_n) begin
       f0_mode_reg <= F0_STOP;
       bad_reg <= 1'b0;
+      seq_reg <= 1'b0;
     end else begin
       f0_mode_reg <= f0_mode_next;
       bad_reg <= bad_next;
+      seq_reg <= seq_next;
     end
   end
 

@@ -1,6 +1,7 @@
 `include "hf_defs.vh"
 
 module hf_bpu_redirect (
+    input wire clk,
     input wire rst_n,
     input wire [1:0] priv,
     // only the translation mode of satp matters here
@@ -32,6 +33,7 @@ module hf_bpu_redirect (
     input wire [1:0] ovr_hcnt,
     input wire [1:0] ovr_hbits,
     output wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
+    input wire lk_final,
     // only the window base and bit 5 are used
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_VA_W-1:0] lk_start_pc,
@@ -74,10 +76,13 @@ module hf_bpu_redirect (
 );
 
   localparam VA_W = `HF_VA_W;
+  localparam PTR_W = `HF_FTQ_PTR_W;
   localparam OFF_W = `HF_OFF_W;
   localparam CFI_W = `HF_CFI_W;
   localparam SLOTS = `HF_BTB_SLOTS;
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
+
+  `include "hf_ftq_ptr.vh"
 
   function is_call;
     input [CFI_W-1:0] cfi;
@@ -92,17 +97,54 @@ module hf_bpu_redirect (
   wire sv39_bad = satp[63:60] == `HF_SATP_SV39 && !(&be_rd_target[47:38] || ~|be_rd_target[47:38]);
   assign be_target_bad = high_bad || (untranslated ? |be_rd_target[63:44] : sv39_bad);
 
+  // early redirect waiting for the F2 write of its block
+  reg er_wait_reg;
+  reg [PTR_W-1:0] er_wait_ptr_reg;
+  reg [OFF_W-1:0] er_wait_end_reg;
+  reg er_wait_taken_reg;
+  reg [VA_W-1:0] er_wait_target_reg;
+  reg [CFI_W-1:0] er_wait_cfi_reg;
+
+  // a new request while one waits names a younger block and is dropped
+  wire er_any = er_wait_reg || er_valid;
+  wire [PTR_W-1:0] er_cur_ptr = er_wait_reg ? er_wait_ptr_reg : er_ptr;
+  wire [OFF_W-1:0] er_cur_end = er_wait_reg ? er_wait_end_reg : er_end;
+  wire er_cur_taken = er_wait_reg ? er_wait_taken_reg : er_taken;
+  wire [VA_W-1:0] er_cur_target = er_wait_reg ? er_wait_target_reg : er_target;
+  wire [CFI_W-1:0] er_cur_cfi = er_wait_reg ? er_wait_cfi_reg : er_cfi;
+
   // source priority
   assign be_take = rst_n && be_rd_valid;
-  assign er_take = rst_n && er_valid && !be_take;
+  assign er_take = rst_n && er_any && !be_take && lk_final;
   assign ovr_win = rst_n && ovr_pending && !be_take && !er_take;
+
+  // The backend names blocks older than any predecode request, and an override
+  // names a block older than a waiting one, so both discard it.
+  wire er_drop = be_take || ovr_win || clearing;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      er_wait_reg <= 1'b0;
+    end else begin
+      er_wait_reg <= er_any && !er_take && !er_drop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (er_valid && !er_wait_reg) begin
+      er_wait_ptr_reg <= er_ptr;
+      er_wait_end_reg <= er_end;
+      er_wait_taken_reg <= er_taken;
+      er_wait_target_reg <= er_target;
+      er_wait_cfi_reg <= er_cfi;
+    end
+  end
 
   assign be_mispred = be_rd_kind == `HF_RDK_MISPRED;
   assign be_flush = be_rd_kind == `HF_RDK_FLUSH;
   assign be_restart = be_rd_kind == `HF_RDK_RESTART;
   assign be_keep = !be_restart && (be_mispred || !be_rd_first);
 
-  assign lk_ptr = be_take ? be_rd_ptr : er_ptr;
+  assign lk_ptr = be_take ? be_rd_ptr : er_cur_ptr;
   wire [ VA_W-1:0] lk_base = {lk_start_pc[VA_W-1:5], 5'd0};
 
   // repaired history bits from the slots recorded at F2
@@ -114,7 +156,7 @@ module hf_bpu_redirect (
       be_br_before[i] = lk_slot_valid[i] && lk_slot_cfi[i*CFI_W+:CFI_W] == `HF_CFI_BR &&
           lk_slot_off[i*OFF_W+:OFF_W] < be_rd_offset;
       er_br_upto[i] = lk_slot_valid[i] && lk_slot_cfi[i*CFI_W+:CFI_W] == `HF_CFI_BR &&
-          lk_slot_off[i*OFF_W+:OFF_W] <= er_end;
+          lk_slot_off[i*OFF_W+:OFF_W] <= er_cur_end;
     end
   end
 
@@ -136,7 +178,7 @@ module hf_bpu_redirect (
   end
 
   wire [1:0] er_hcnt = {1'b0, er_br_upto[0]} + {1'b0, er_br_upto[1]};
-  wire er_last_taken = er_taken && er_cfi == `HF_CFI_BR;
+  wire er_last_taken = er_cur_taken && er_cur_cfi == `HF_CFI_BR;
   wire [1:0] er_hbits = er_hcnt == 2'd2 ? {er_last_taken, 1'b0} :
       er_hcnt == 2'd1 ? {1'b0, er_last_taken} : 2'd0;
 
@@ -146,17 +188,17 @@ module hf_bpu_redirect (
   wire [OFF_W-1:0] be_end = be_mispred ? be_last : be_rd_offset - 1'b1;
   wire be_taken = be_mispred && be_rd_taken;
   wire [CFI_W-1:0] be_cfi = be_taken ? be_rd_cfi : `HF_CFI_NONE;
-  wire [CFI_W-1:0] er_cfi_out = er_taken ? er_cfi : `HF_CFI_NONE;
+  wire [CFI_W-1:0] er_cfi_out = er_cur_taken ? er_cur_cfi : `HF_CFI_NONE;
 
   // broadcast
   assign rd_valid = be_take || er_take || ovr_win;
   assign rd_all = be_take && be_restart;
   assign rd_keep = be_take ? be_keep : 1'b1;
   assign rd_flush_self = be_take;
-  assign rd_ptr = be_take ? be_rd_ptr : er_take ? er_ptr : ovr_ptr;
-  assign rd_end = be_take ? be_end : er_take ? er_end : ovr_end;
-  assign rd_taken = be_take ? be_taken : er_take ? er_taken : ovr_taken;
-  assign rd_target = be_take ? be_rd_target[VA_W-1:0] : er_take ? er_target : ovr_target;
+  assign rd_ptr = be_take ? be_rd_ptr : er_take ? er_cur_ptr : ovr_ptr;
+  assign rd_end = be_take ? be_end : er_take ? er_cur_end : ovr_end;
+  assign rd_taken = be_take ? be_taken : er_take ? er_cur_taken : ovr_taken;
+  assign rd_target = be_take ? be_rd_target[VA_W-1:0] : er_take ? er_cur_target : ovr_target;
   assign rd_cfi = be_take ? be_cfi : er_take ? er_cfi_out : ovr_cfi;
   assign rd_hcnt = be_take ? be_hcnt : er_take ? er_hcnt : ovr_hcnt;
   assign rd_hbits = be_take ? be_hbits : er_take ? er_hbits : ovr_hbits;
@@ -178,9 +220,9 @@ module hf_bpu_redirect (
   // return stack repair of the named block
   wire [VA_W-1:0] be_ret_addr = lk_base + {{(VA_W - 6) {1'b0}}, be_rd_offset, 1'b0} +
       {{(VA_W - 3) {1'b0}}, be_rd_rvc ? 3'd2 : 3'd4};
-  wire [VA_W-1:0] er_ret_addr = lk_base + {{(VA_W - 6) {1'b0}}, {1'b0, er_end} + 5'd1, 1'b0};
-  wire rep_taken = be_take ? be_taken : er_taken;
-  wire [CFI_W-1:0] rep_cfi = be_take ? be_rd_cfi : er_cfi;
+  wire [VA_W-1:0] er_ret_addr = lk_base + {{(VA_W - 6) {1'b0}}, {1'b0, er_cur_end} + 5'd1, 1'b0};
+  wire rep_taken = be_take ? be_taken : er_cur_taken;
+  wire [CFI_W-1:0] rep_cfi = be_take ? be_rd_cfi : er_cur_cfi;
 
   assign ras_rep_valid = be_take || er_take || clearing;
   assign ras_rep_clear = clearing || (be_take && be_restart);

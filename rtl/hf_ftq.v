@@ -43,6 +43,7 @@ module hf_ftq (
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
     // verilator lint_on UNUSEDSIGNAL
+    output wire lk_final,
     output wire [`HF_VA_W-1:0] lk_start_pc,
     output wire [`HF_BTB_SLOTS-1:0] lk_slot_valid,
     output wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] lk_slot_off,
@@ -435,6 +436,7 @@ module hf_ftq (
   wire [IDX_W-1:0] pe_index = pe_ptr[IDX_W-1:0];
   wire [IDX_W-1:0] de_index = de_ptr[IDX_W-1:0];
 
+  assign lk_final = final_reg[lk_index];
   assign lk_start_pc = start_pc_reg[lk_index];
   assign lk_slot_valid = slot_valid_reg[lk_index];
   assign lk_slot_off = slot_off_reg[lk_index];

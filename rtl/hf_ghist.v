@@ -7,9 +7,7 @@ module hf_ghist (
     output wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag1,
     output wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag2,
     output wire [`HF_PHIST_W-1:0] phist,
-    output wire [`HF_ITTAGE_TABLES*8-1:0] it_fold_idx,
-    output wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_TAG_W-1:0] it_fold_tag1,
-    output wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_TAG_W-1:0] it_fold_tag2,
+    output wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] spec_itt_folds,
     input wire spec_valid,
     // the wrap bit of a pointer does not address the checkpoint store
     /* verilator lint_off UNUSEDSIGNAL */
@@ -103,7 +101,7 @@ module hf_ghist (
   localparam CKPT_W = CKPT_EVICT_LSB + EVICT_W;
   localparam CKPT_ADDR_W = `HF_FTQ_IDX_W;
   localparam TAG_MAX = `HF_TAGE_TAG_MAX;
-  localparam IT_TAG_W = `HF_ITTAGE_TAG_W;
+  localparam ITT_FOLDS_W = `HF_ITTAGE_FOLDS_W;
 
   function [1:0] bit_count(input [1:0] cnt);
     begin
@@ -276,10 +274,9 @@ module hf_ghist (
           {(TAG_MAX - TAG_W + 1) {1'b0}}, cur_fold[LSB+IDX_W+TAG_W+:TAG_W-1]
         };
       end else begin : g_ittage
+        // {tag fold of n - 1, tag fold of n, index fold}, as kept here
         localparam IT = t - TAGE_TABLES;
-        assign it_fold_idx[IDX_W*IT+:IDX_W] = cur_fold[LSB+:IDX_W];
-        assign it_fold_tag1[IT_TAG_W*IT+:IT_TAG_W] = cur_fold[LSB+IDX_W+:TAG_W];
-        assign it_fold_tag2[IT_TAG_W*IT+:IT_TAG_W] = {1'b0, cur_fold[LSB+IDX_W+TAG_W+:TAG_W-1]};
+        assign spec_itt_folds[ITT_FOLDS_W*IT+:ITT_FOLDS_W] = cur_fold[LSB+:WIDTH];
       end
     end
   endgenerate

@@ -135,6 +135,7 @@ module hf_ifu (
 
   // ftq lookup for redirect repair
   wire [PTR_W-1:0] lk_ptr;
+  wire lk_final;
   wire [VA_W-1:0] lk_start_pc;
   wire [SLOTS-1:0] lk_slot_valid;
   wire [SLOTS*OFF_W-1:0] lk_slot_off;
@@ -325,6 +326,7 @@ module hf_ifu (
       .rd_mispred(rd_mispred),
       .rd_exit_next(rd_exit_next),
       .lk_ptr(lk_ptr),
+      .lk_final(lk_final),
       .lk_start_pc(lk_start_pc),
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
@@ -404,6 +406,7 @@ module hf_ifu (
       .rd_mispred(rd_mispred),
       .rd_exit_next(rd_exit_next),
       .lk_ptr(lk_ptr),
+      .lk_final(lk_final),
       .lk_start_pc(lk_start_pc),
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),

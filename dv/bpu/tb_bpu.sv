@@ -23,6 +23,9 @@ module tb_bpu;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
+  logic [1:0] priv = 2'd3;
+  logic [63:0] satp = 64'd0;
+
   // backend and predecode
   logic be_rd_valid;
   logic [`HF_RDK_W-1:0] be_rd_kind;
@@ -76,6 +79,7 @@ module tb_bpu;
   wire [1:0] rd_hbits;
   wire rd_mispred;
   wire [PTR_W-1:0] lk_ptr;
+  logic lk_final;
   logic [VA_W-1:0] lk_start_pc;
   logic [SLOTS-1:0] lk_slot_valid;
   logic [SLOTS*OFF_W-1:0] lk_slot_off;
@@ -107,8 +111,8 @@ module tb_bpu;
       .clk(clk),
       .rst_n(rst_n),
       .reset_pc(RESET_PC),
-      .priv(2'd3),
-      .satp(64'd0),
+      .priv(priv),
+      .satp(satp),
       .be_rd_valid(be_rd_valid),
       .be_rd_kind(be_rd_kind),
       .be_rd_ptr(be_rd_ptr),
@@ -159,6 +163,7 @@ module tb_bpu;
       .rd_hbits(rd_hbits),
       .rd_mispred(rd_mispred),
       .lk_ptr(lk_ptr),
+      .lk_final(lk_final),
       .lk_start_pc(lk_start_pc),
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
@@ -209,6 +214,7 @@ module tb_bpu;
   logic [PTR_W-1:0] enq_reg;
   logic [PTR_W-1:0] cmt_reg;
   logic [VA_W-1:0] entry_pc[0:DEPTH-1];
+  logic [DEPTH-1:0] entry_final;
   logic [SLOTS-1:0] entry_slot_valid[0:DEPTH-1];
   logic [SLOTS*OFF_W-1:0] entry_slot_off[0:DEPTH-1];
   logic [SLOTS*CFI_W-1:0] entry_slot_cfi[0:DEPTH-1];
@@ -216,6 +222,7 @@ module tb_bpu;
   always_comb begin
     alloc_ptr = enq_reg;
     if (rd_valid) alloc_ptr = rd_all ? cmt_reg : rd_keep ? ptr_inc(rd_ptr) : rd_ptr;
+    lk_final      = entry_final[lk_ptr[PTR_W-2:0]];
     lk_start_pc   = entry_pc[lk_ptr[PTR_W-2:0]];
     lk_slot_valid = entry_slot_valid[lk_ptr[PTR_W-2:0]];
     lk_slot_off   = entry_slot_off[lk_ptr[PTR_W-2:0]];
@@ -226,10 +233,16 @@ module tb_bpu;
     if (!rst_n) begin
       enq_reg <= '0;
       cmt_reg <= '0;
+      entry_final <= '0;
     end else begin
       enq_reg <= (alloc_valid && alloc_ready) ? ptr_inc(alloc_ptr) : alloc_ptr;
-      if (alloc_valid && alloc_ready) entry_pc[alloc_ptr[PTR_W-2:0]] <= alloc_start_pc;
+      if (alloc_valid && alloc_ready) begin
+        entry_pc[alloc_ptr[PTR_W-2:0]] <= alloc_start_pc;
+        entry_final[alloc_ptr[PTR_W-2:0]] <= 1'b0;
+      end
+      if (rd_valid && !rd_all && rd_keep) entry_final[rd_ptr[PTR_W-2:0]] <= 1'b1;
       if (f2_valid) begin
+        entry_final[f2_ptr[PTR_W-2:0]] <= 1'b1;
         entry_slot_valid[f2_ptr[PTR_W-2:0]] <= f2_slot_valid;
         entry_slot_off[f2_ptr[PTR_W-2:0]]   <= f2_slot_off;
         entry_slot_cfi[f2_ptr[PTR_W-2:0]]   <= f2_slot_cfi;
@@ -657,6 +670,111 @@ module tb_bpu;
     report(kept ? "pred_flush_kept" : "pred_flush", start_errors);
   endtask
 
+
+  // table-read holds keep a block from F2; its early redirect waits for the F2 write
+  task automatic t_early_wait(input bit dropped);
+    int start_errors = errors;
+    int at;
+    int f2_at;
+    logic [PTR_W-1:0] p;
+    clear_logs();
+    restart(X_PC, at);
+    wait_cycles(6);
+    @(negedge clk);
+    force u_dut.u_pred.tage_hold = 1'b1;
+    clear_logs();
+    wait_cycles(3);
+    check(alloc_cycle.size() == 1, $sformatf("%0d blocks allocated under a hold", alloc_cycle.size()));
+    p = alloc_ptr_log[alloc_ptr_log.size()-1];
+    @(negedge clk);
+    er_valid = 1'b1;
+    er_ptr = p;
+    er_end = 4'd5;
+    er_taken = 1'b1;
+    er_target = F_PC;
+    er_cfi = `HF_CFI_JAL;
+    #1;
+    check(!rd_valid, "early redirect taken before the F2 write");
+    @(negedge clk);
+    er_valid = 1'b0;
+    wait_cycles(4);
+    check(rd_cycle.size() == 0, "early redirect taken while the block is held");
+    if (dropped) begin
+      backend(`HF_RDK_MISPRED, p, 4'd2, 1'b1, 1'b0, `HF_CFI_BR, 1'b1, {16'd0, T_PC}, at);
+      release u_dut.u_pred.tage_hold;
+      wait_cycles(10);
+      check(rd_cycle.size() == 1 && rd_cycle[0] == at, "waiting early redirect not dropped");
+      report("early_wait_dropped", start_errors);
+      return;
+    end
+    @(negedge clk);
+    release u_dut.u_pred.tage_hold;
+    while (!(f2_valid && f2_ptr == p)) @(negedge clk);
+    f2_at = cycle;
+    check(!rd_valid, "early redirect in the F2 cycle of its block");
+    @(negedge clk);
+    check(rd_valid && rd_ptr == p && rd_keep && !rd_flush_self && rd_end == 4'd5 && rd_taken &&
+          rd_target == F_PC && rd_cfi == `HF_CFI_JAL, "waiting early redirect fields");
+    wait_cycles(4);
+    check(rd_cycle.size() == 1 && rd_cycle[0] == f2_at + 1, "early redirect not one cycle after F2");
+    check(find_alloc(f2_at + 2) >= 0 && alloc_pc_log[find_alloc(f2_at+2)] == F_PC,
+          "early redirect target not allocated");
+    report("early_wait_for_f2", start_errors);
+  endtask
+
+  // sequential fetch off the top of the valid range ends in one bad block
+  task automatic t_bad_sequential(input string name, input [1:0] mode_priv, input [63:0] mode_satp,
+                                  input [VA_W-1:0] last_good);
+    int start_errors = errors;
+    int at;
+    int n;
+    @(negedge clk);
+    priv = mode_priv;
+    satp = mode_satp;
+    clear_logs();
+    restart(last_good - 64, at);
+    wait_cycles(12);
+    n = alloc_cycle.size();
+    check(n == 4, $sformatf("%0d blocks allocated", n));
+    if (n == 4) begin
+      check(!alloc_bad_log[0] && !alloc_bad_log[1] && !alloc_bad_log[2], "valid block marked bad");
+      check(alloc_pc_log[2] == last_good, "last valid block");
+      check(alloc_bad_log[3] && alloc_pc_log[3] == last_good + 32, "block past the range not bad");
+    end
+    check(rd_cycle.size() == 1, "redirect or override after a bad block");
+    report(name, start_errors);
+  endtask
+
+  // a trained jump whose target is valid in Sv48 and not in Bare mode
+  task automatic t_bad_trained();
+    int start_errors = errors;
+    int at;
+    int i1;
+    localparam [VA_W-1:0] FAR_PC = 48'h1000_0000_0040;
+    @(negedge clk);
+    priv = 2'd1;
+    satp = {4'd9, 60'd0};
+    train(W_PC, 4'd4, 1'b0, `HF_CFI_JAL, FAR_PC);
+    wait_cycles(2);
+    restart(W_PC, at);
+    wait_cycles(12);
+    i1 = -1;
+    foreach (alloc_pc_log[i]) if (alloc_pc_log[i] == FAR_PC && i1 < 0) i1 = i;
+    check(i1 >= 0 && !alloc_bad_log[i1], "jump target not fetched in Sv48");
+    @(negedge clk);
+    priv = 2'd3;
+    satp = 64'd0;
+    clear_logs();
+    restart(W_PC, at);
+    wait_cycles(12);
+    check(alloc_cycle.size() == 2, $sformatf("%0d blocks in machine mode", alloc_cycle.size()));
+    if (alloc_cycle.size() == 2) begin
+      check(alloc_taken_log[0] && alloc_pc_log[1] == FAR_PC, "micro-BTB did not predict the jump");
+      check(alloc_bad_log[1], "invalid jump target not bad");
+    end
+    report("bad_trained_target", start_errors);
+  endtask
+
   initial begin
     errors = 0;
     idle_inputs();
@@ -671,6 +789,12 @@ module tb_bpu;
     t_pred_flush(1'b0);
     t_override("override_after_flush");
     t_pred_flush(1'b1);
+    t_early_wait(1'b0);
+    t_early_wait(1'b1);
+    t_bad_sequential("bad_sequential_bare", 2'd3, 64'd0, 48'h0fff_ffff_ffe0);
+    t_bad_sequential("bad_sequential_sv39", 2'd1, {4'd8, 60'd0}, 48'h003f_ffff_ffe0);
+    t_bad_sequential("bad_sequential_sv48", 2'd0, {4'd9, 60'd0}, 48'h7fff_ffff_ffe0);
+    t_bad_trained();
     if (errors == 0) begin
       $display("PASS tb_bpu");
       $finish(0);

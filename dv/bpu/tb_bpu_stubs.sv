@@ -39,9 +39,7 @@ module hf_ghist (
     output wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag1,
     output wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag2,
     output wire [`HF_PHIST_W-1:0] phist,
-    output wire [`HF_ITTAGE_TABLES*8-1:0] it_fold_idx,
-    output wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_TAG_W-1:0] it_fold_tag1,
-    output wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_TAG_W-1:0] it_fold_tag2,
+    output wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] spec_itt_folds,
     input wire spec_valid,
     input wire [`HF_FTQ_PTR_W-1:0] spec_ptr,
     input wire [1:0] spec_cnt,
@@ -70,9 +68,7 @@ module hf_ghist (
   assign fold_tag1 = '0;
   assign fold_tag2 = '0;
   assign phist = '0;
-  assign it_fold_idx = '0;
-  assign it_fold_tag1 = '0;
-  assign it_fold_tag2 = '0;
+  assign spec_itt_folds = '0;
 endmodule
 
 module hf_ras (

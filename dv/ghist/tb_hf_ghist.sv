@@ -11,9 +11,7 @@ module tb_hf_ghist;
   wire [103:0] fold_tag1;
   wire [103:0] fold_tag2;
   wire [15:0] phist;
-  wire [39:0] it_fold_idx;
-  wire [44:0] it_fold_tag1;
-  wire [44:0] it_fold_tag2;
+  wire [124:0] spec_itt_folds;
   bit spec_valid = 0;
   bit [6:0] spec_ptr = 0;
   bit [1:0] spec_cnt = 0;
@@ -112,11 +110,11 @@ module tb_hf_ghist;
         fail($sformatf("tag fold 2 T%0d", t + 1));
     end
     for (int j = 0; j < 5; j++) begin
-      if (it_fold_idx[8*j+:8] !== 8'(fold(hist, lens[8+j], 8)))
+      if (spec_itt_folds[25*j+:8] !== 8'(fold(hist, lens[8+j], 8)))
         fail($sformatf("ITTAGE index fold %0d", j));
-      if (it_fold_tag1[9*j+:9] !== 9'(fold(hist, lens[8+j], 9)))
+      if (spec_itt_folds[25*j+8+:9] !== 9'(fold(hist, lens[8+j], 9)))
         fail($sformatf("ITTAGE tag fold 1 %0d", j));
-      if (it_fold_tag2[9*j+:9] !== 9'(fold(hist, lens[8+j], 8)))
+      if (spec_itt_folds[25*j+17+:8] !== 8'(fold(hist, lens[8+j], 8)))
         fail($sformatf("ITTAGE tag fold 2 %0d", j));
     end
     if (phist !== path) fail("path history");

@@ -432,6 +432,14 @@ module tb_ghist;
 
   tb_ghist_if bus (.clk(clk));
 
+  // ITTAGE folds, table t at [25 t +: 25] as {tag fold 8, tag fold 9, index fold 8}
+  wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] itt_folds;
+  for (genvar t = 0; t < `HF_ITTAGE_TABLES; t++) begin : g_itt
+    assign bus.it_fold_idx[8*t+:8] = itt_folds[25*t+:8];
+    assign bus.it_fold_tag1[9*t+:9] = itt_folds[25*t+8+:9];
+    assign bus.it_fold_tag2[9*t+:9] = {1'b0, itt_folds[25*t+17+:8]};
+  end
+
   hf_ghist dut (
       .clk(clk),
       .rst_n(bus.rst_n),
@@ -439,9 +447,7 @@ module tb_ghist;
       .fold_tag1(bus.fold_tag1),
       .fold_tag2(bus.fold_tag2),
       .phist(bus.phist),
-      .it_fold_idx(bus.it_fold_idx),
-      .it_fold_tag1(bus.it_fold_tag1),
-      .it_fold_tag2(bus.it_fold_tag2),
+      .spec_itt_folds(itt_folds),
       .spec_valid(bus.spec_valid),
       .spec_ptr(bus.spec_ptr),
       .spec_cnt(bus.spec_cnt),

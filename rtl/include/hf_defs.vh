@@ -87,6 +87,7 @@
 `define HF_ITTAGE_TABLES 5
 `define HF_ITTAGE_ROWS 256
 `define HF_ITTAGE_TAG_W 9
+`define HF_ITTAGE_FOLDS_W 25
 
 // prediction metadata carried by the ftq
 `define HF_TAGE_META_W 512

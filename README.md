@@ -101,11 +101,10 @@ All figures are printed by `make test-top` over the program set in
   predicted taken and costs a mispredict each time it is taken.
 - The icache's per-set way table is only a guess on code with real set
   conflicts; the data-way figure above comes from small programs.
-- An early redirect of a block whose F2 has not happened yet (possible only
-  when table-read holds delay F2 by two cycles or more) would use a history
-  and return-stack checkpoint that does not exist yet.
-- The invalid-fetch-address check is applied to backend redirect targets
-  only, not to sequential, early-redirect or override targets.
+- Predicted and early-redirect jump targets are kept in 48 bits, so a direct
+  jump whose 64-bit target crosses 2^47 (valid in Sv48 only below it) is
+  fetched at the sign-extended address instead of faulting. Sequential fetch
+  across 2^47 is detected.
 - `make synth` has not completed for the whole design. `hf_tage` meets
   2,500 ps at the slow corner; `hf_ghist` misses by 697 ps on a path from the
   recovery inputs to the fold outputs as constrained at the unit boundary; the
