@@ -112,6 +112,15 @@ The written entry takes the ASID and mode of ``satp`` and G, X and U from
 the PTE. A leaf whose X or U bits fail the check is still written, so the
 next lookup hits with a page fault.
 
+A change of ``satp`` MODE or ASID from one cycle to the next acts on the
+walks as ``flush_valid`` does and leaves the entries alone. Every walk in
+flight in that cycle is marked stale, a response in that cycle is dropped,
+and no walk in flight covers a page for a lookup in that cycle, so the lookup
+may start a new walk. A walk started in that cycle is not stale. A filled
+entry therefore always carries the MODE and ASID under which its walk
+started. The PPN field is not compared, because software must execute
+``sfence.vma`` before it points an ASID at other tables.
+
 The entry written is the first of:
 
 #. the lowest-numbered valid entry that matches the walked address (so no two

@@ -235,7 +235,11 @@ s_ptw_rsp_pte          in      64     Leaf PTE
 =====================  ======  =====  ============================================
 
 The walker uses ``satp`` as it stands. At most two walks are outstanding and
-responses may come in either order. A successful response carries a leaf PTE
+responses may come in either order. A walk still in flight when ``satp``
+MODE or ASID changes installs nothing: its response is dropped, and a block
+waiting on it is walked again under the new ``satp``. A fetch after the
+change is therefore never translated through a walk of the previous address
+space. A successful response carries a leaf PTE
 with V set; the ITLB checks X and U against ``priv`` itself, and a failed
 check is a page fault. Accessed and dirty bits are the walker's concern.
 
@@ -345,6 +349,8 @@ Fence with misses outstanding                  Bursts complete on AXI; their lin
                                                installed; later misses to the line allocate a
                                                new buffer
 Fence with walks outstanding                   Responses of stale walks are dropped
+``satp`` change with walks outstanding         Their responses are dropped; the pages are
+                                               walked again under the new ``satp``
 Two misses to one line                         The second merges into the first buffer
 Prediction read and update on one bank         The read goes first; the update is queued and
                                                visible to reads one cycle after acceptance

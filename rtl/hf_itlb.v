@@ -66,6 +66,7 @@ module hf_itlb (
   reg req_pending_reg;
   reg req_id_reg;
   reg [VPN_W-1:0] req_vpn_reg;
+  reg [3+ASID_W:0] space_last_reg;
 
   // translation mode
   wire [3:0] satp_mode = satp[63:60];
@@ -73,6 +74,12 @@ module hf_itlb (
   wire mode_sv39 = satp_mode == `HF_SATP_SV39;
   wire mode_sv48 = satp_mode == `HF_SATP_SV48;
   wire translate = (priv != `HF_PRIV_M) && (mode_sv39 || mode_sv48);
+
+  // A walk in flight across a change of MODE or ASID may have read the old tables, so
+  // it is made stale like an sfence.vma, and a response in the cycle of the change is
+  // dropped as well.
+  wire space_switch = satp[63:44] != space_last_reg;
+  wire walk_drop = flush_valid || space_switch;
 
   // page number compare at the entry's page size
   function automatic page_match;
@@ -135,7 +142,8 @@ module hf_itlb (
   generate
     for (w = 0; w < WALKS; w = w + 1) begin : g_walk
       assign rsp_now[w] = s_ptw_rsp_valid && (s_ptw_rsp_id == w);
-      assign walk_cover[w] = walk_busy_reg[w] && !walk_stale_reg[w] && (walk_vpn_reg[w] == lk_vpn);
+      assign walk_cover[w] = walk_busy_reg[w] && !walk_stale_reg[w] && !space_switch &&
+          (walk_vpn_reg[w] == lk_vpn);
     end
   endgenerate
 
@@ -157,7 +165,7 @@ module hf_itlb (
   assign lk_walk_id = cover_any ? cover_id : free_id;
 
   // walk response
-  wire rsp_stale = flush_valid || walk_stale_reg[s_ptw_rsp_id];
+  wire rsp_stale = walk_drop || walk_stale_reg[s_ptw_rsp_id];
   wire rsp_fill = s_ptw_rsp_valid && !rsp_stale && s_ptw_rsp_status == `HF_PTW_OK;
   assign wk_done = s_ptw_rsp_valid;
   assign wk_done_id = s_ptw_rsp_id;
@@ -259,7 +267,7 @@ module hf_itlb (
           if (rsp_now[s]) begin
             walk_busy_reg[s] <= 1'b0;
           end
-          if (flush_valid) begin
+          if (walk_drop) begin
             walk_stale_reg[s] <= 1'b1;
           end
         end
@@ -275,6 +283,11 @@ module hf_itlb (
         end
       end
     end
+  end
+
+  // loaded in reset too, so the first cycle after reset sees no change
+  always @(posedge clk) begin
+    space_last_reg <= satp[63:44];
   end
 
   always @(posedge clk) begin

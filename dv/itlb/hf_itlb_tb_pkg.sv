@@ -115,6 +115,9 @@ package hf_itlb_tb_pkg;
     vpn_t wvpn[Tags];
     longint wstart[Tags];
 
+    // satp MODE and ASID of the previous cycle, reset cycles included
+    bit [19:0] space_last;
+
     bit req_id[$];
     vpn_t req_vpn[$];
     longint req_born[$];
@@ -166,6 +169,7 @@ package hf_itlb_tb_pkg;
       m.stale = stale;
       m.wvpn = wvpn;
       m.wstart = wstart;
+      m.space_last = space_last;
       m.req_id = req_id;
       m.req_vpn = req_vpn;
       m.req_born = req_born;
@@ -210,14 +214,20 @@ package hf_itlb_tb_pkg;
     // a fill needs the replacement pointer
     function bit needs_rr(tl_cycle c);
       if (!c.rst_n || !c.rsp_valid || !busy[c.rsp_id]) return 0;
-      if (stale[c.rsp_id] || c.flush_valid || c.rsp_status != `HF_PTW_OK) return 0;
+      if (stale[c.rsp_id] || c.flush_valid || space_switch(c) || c.rsp_status != `HF_PTW_OK)
+        return 0;
       if (lowest_match({wvpn[c.rsp_id], 12'b0}, c.satp) >= 0) return 0;
       return valid_count() == Entries && !rr_known;
+    endfunction
+
+    function bit space_switch(tl_cycle c);
+      return c.satp[63:44] != space_last;
     endfunction
 
     function void predict(tl_cycle c);
       va_t va = c.lk_va;
       bit [3:0] mode = satp_mode(c.satp);
+      bit switching = space_switch(c);
       int live;
 
       e_hit = 0;
@@ -260,13 +270,14 @@ package hf_itlb_tb_pkg;
             );
         end
         // a stale walk of the page neither answers nor blocks a new walk, even in the
-        // cycle of its response
+        // cycle of its response; a change of MODE or ASID makes every walk stale at once
         live = -1;
         for (int t = 0; t < Tags; t++) begin
+          bit dead = stale[t] || switching;
           if (busy[t] && wvpn[t] == va[47:12]) begin
-            if (!stale[t] && live < 0) live = t;
-            if (stale[t]) e_stale_cover = 1;
-            if (stale[t] && c.rsp_valid && c.rsp_id == t) e_stale_arriving = 1;
+            if (!dead && live < 0) live = t;
+            if (dead) e_stale_cover = 1;
+            if (dead && c.rsp_valid && c.rsp_id == t) e_stale_arriving = 1;
           end
         end
         if (e_entry >= 0) begin
@@ -303,7 +314,7 @@ package hf_itlb_tb_pkg;
           model_errors++;
           $display("[%0d] MODEL response for idle tag %0d", c.cycle, c.rsp_id);
         end
-        e_done_stale = stale[c.rsp_id] || c.flush_valid;
+        e_done_stale = stale[c.rsp_id] || c.flush_valid || switching;
         e_done_fault = !e_done_stale && c.rsp_status != `HF_PTW_OK;
         e_done_cause = c.rsp_status == `HF_PTW_PF ? `HF_XC_IPF : `HF_XC_IAF;
         if (!e_done_stale && c.rsp_status == `HF_PTW_OK) begin
@@ -321,6 +332,8 @@ package hf_itlb_tb_pkg;
     endfunction
 
     function void update(tl_cycle c);
+      bit switching = space_switch(c);
+      space_last = c.satp[63:44];
       if (!c.rst_n) begin
         reset_state();
         return;
@@ -361,6 +374,7 @@ package hf_itlb_tb_pkg;
         end
         foreach (busy[t]) if (busy[t]) stale[t] = 1;
       end
+      if (switching) foreach (busy[t]) if (busy[t]) stale[t] = 1;
 
       // walker request port
       if (c.req_valid && c.req_ready && req_id.size() > 0 && req_born[0] < c.cycle) begin
@@ -601,8 +615,10 @@ package hf_itlb_tb_pkg;
       end else if (m.e_kind == LK_START) count("start_without_valid");
       if (c.req_valid && !c.req_ready) count("req_stall");
       if (c.req_valid && c.req_ready && m.req_id.size() > 1) count("req_queued");
+      if (m.space_switch(c) && !m.walks_idle()) count("switch_walks");
       if (c.rsp_valid) begin
         if (m.e_done_stale) count("rsp_stale");
+        if (m.busy[c.rsp_id] && !m.stale[c.rsp_id] && m.space_switch(c)) count("rsp_at_switch");
         if (c.flush_valid) count("rsp_in_flush");
         if (m.e_done_fault) count(c.rsp_status == `HF_PTW_PF ? "rsp_pf" : "rsp_af");
         if (m.e_fill) begin
@@ -653,6 +669,7 @@ package hf_itlb_tb_pkg;
     typedef struct {
       bit id;
       vpn_t vpn;
+      bit [63:0] satp;
       longint ready_at;
       bit go;
     } walk_t;
@@ -709,7 +726,7 @@ package hf_itlb_tb_pkg;
           bit [1:0] level;
           bit [63:0] pte;
           int roll = $urandom_range(99);
-          leaf(walks[k].vpn, vif.satp, level, pte);
+          leaf(walks[k].vpn, walks[k].satp, level, pte);
           vif.s_ptw_rsp_valid = 1;
           vif.s_ptw_rsp_id = walks[k].id;
           vif.s_ptw_rsp_status = roll < pf_pct ? `HF_PTW_PF :
@@ -746,6 +763,7 @@ package hf_itlb_tb_pkg;
         end
         w.id = c.req_id;
         w.vpn = c.req_vpn;
+        w.satp = c.satp;
         w.ready_at = c.cycle + $urandom_range(lat_max, lat_min);
         w.go = 0;
         walks.push_back(w);
@@ -767,6 +785,11 @@ package hf_itlb_tb_pkg;
     int noncanon_pct = 5;
     int pool_pct = 90;
     int satp_pct = 2;
+    // satp changes that do not wait for the walks to drain, per thousand cycles
+    int switch_pct = 0;
+    // check every hit against the walker's tables of the current address space
+    bit check_table;
+    int table_errors;
     vpn_t page_pool[$];
     asid_t asid_pool[$];
     bit [3:0] mode_pool[$];
@@ -847,6 +870,16 @@ package hf_itlb_tb_pkg;
       sb.mbx.put(c);
       wait (sb.done_cycle == cycle);
       walker.observe(c);
+      if (check_table && c.rst_n && c.lk_hit && !c.lk_fault && translating(c.priv, c.satp)) begin
+        bit [1:0] level;
+        bit [63:0] pte;
+        walker.leaf(c.lk_va[47:12], c.satp, level, pte);
+        if (c.lk_ppn != compose_ppn(pte, level, c.lk_va)) begin
+          table_errors++;
+          sb.fail(cycle, $sformatf(" %h translated to %h, the tables of satp %h give %h", c.lk_va,
+                                   c.lk_ppn, c.satp, compose_ppn(pte, level, c.lk_va)), "table");
+        end
+      end
       cycle++;
     endtask
 
@@ -969,9 +1002,9 @@ package hf_itlb_tb_pkg;
 
     task run_random(int n);
       repeat (n) begin
-        if (model().walks_idle() && walker.outstanding() == 0 && $urandom_range(
+        if ((model().walks_idle() && walker.outstanding() == 0 && $urandom_range(
                 999
-            ) < satp_pct * 10) begin
+            ) < satp_pct * 10) || $urandom_range(999) < switch_pct) begin
           int p = $urandom_range(9);
           priv = p < 4 ? `HF_PRIV_U : p < 8 ? `HF_PRIV_S : `HF_PRIV_M;
           satp = {

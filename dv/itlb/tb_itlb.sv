@@ -437,6 +437,96 @@ module tb_itlb;
     need("start_at_stale_response", 1);
   endtask
 
+  // satp changes while walks are in flight
+  task automatic test_switch();
+    va_t a;
+    va_t b;
+    bit [63:0] first;
+    bit [63:0] second;
+
+    env.reset(2);
+    env.check_table = 1;
+    env.walker.pf_pct = 0;
+    env.walker.af_pct = 0;
+    env.walker.nox_pct = 0;
+    env.walker.global_pct = 0;
+    env.set_context(`HF_PRIV_S, `HF_SATP_SV39, 16'h0011);
+    first = env.satp;
+    second = {`HF_SATP_SV39, 16'h0022, 44'($urandom)};
+
+    // the old walk answers after the switch; the same page walks again
+    repeat (3) begin
+      a = page_va(vpn_t'({$urandom, $urandom}));
+      env.walker.hold = 1;
+      env.lookup(a);
+      env.idle(3);
+      env.satp = second;
+      env.lookup(a);
+      env.idle(2);
+      env.walker.release_tag(0);
+      env.idle(2);
+      env.walker.release_tag(1);
+      env.walker.hold = 0;
+      env.translate(a);
+      env.translate(a);
+      env.satp = first;
+      env.translate(a);
+      env.drain();
+    end
+
+    // the response arrives in the cycle of the switch
+    repeat (3) begin
+      a = page_va(vpn_t'({$urandom, $urandom}));
+      env.walker.hold = 1;
+      env.lookup(a);
+      env.idle(3);
+      env.walker.release_tag(env.model().busy[1]);
+      env.satp = second;
+      env.lookup(a);
+      env.walker.hold = 0;
+      env.translate(a);
+      env.satp = first;
+      env.translate(a);
+      env.drain();
+    end
+
+    // a mode change alone, and a switch there and back before the response
+    a = page_va(vpn_t'({$urandom, $urandom}));
+    b = page_va(vpn_t'({$urandom, $urandom}));
+    env.walker.hold = 1;
+    env.lookup(a);
+    env.lookup(b);
+    env.idle(3);
+    env.satp = {`HF_SATP_SV48, first[59:0]};
+    env.idle();
+    env.satp = first;
+    env.idle(2);
+    env.walker.hold = 0;
+    env.drain();
+    env.translate(a);
+    env.translate(b);
+
+    // switches under traffic
+    env.walker.ready_pct = 60;
+    env.walker.lat_max = 25;
+    env.walker.global_pct = 20;
+    env.retable();
+    env.asid_pool = '{16'h0011, 16'h0022, 16'h0033};
+    env.mode_pool = '{`HF_SATP_SV39, `HF_SATP_SV48};
+    env.satp_pct = 0;
+    env.switch_pct = 15;
+    env.make_pool(2, 6);
+    env.run_random(6000);
+    env.switch_pct = 0;
+    env.drain();
+
+    need("switch_walks", 20);
+    need("rsp_at_switch", 3);
+    need("rsp_stale", 20);
+    need("start_over_stale", 3);
+    need("LK_HIT", 1000);
+  endtask
+
   task automatic test_reset();
     va_t a = va_t'({$urandom, $urandom});
 
@@ -548,6 +638,7 @@ module tb_itlb;
       "walks": test_walks();
       "replace": test_replace();
       "sfence": test_sfence();
+      "switch": test_switch();
       "reset": test_reset();
       "random": test_random();
       default: begin

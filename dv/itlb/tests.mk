@@ -2,7 +2,7 @@ ITLB_BUILD := $(BUILD)/itlb
 ITLB_RTL := rtl/ram/hf_ram_sp.v rtl/ram/hf_ram_1r1w.v rtl/hf_itlb.v
 ITLB_DV := dv/itlb/hf_itlb_if.sv dv/itlb/hf_itlb_tb_pkg.sv dv/fetch/hf_itlb_checker.sv \
 	dv/itlb/tb_itlb.sv
-ITLB_TESTS := bare sv39 sv48 asid walks replace sfence reset random
+ITLB_TESTS := bare sv39 sv48 asid walks replace sfence switch reset random
 ITLB_RUN := +verilator+rand+reset+2 +verilator+seed+13
 
 # Known issues of the RTL, as a comma-separated list of mismatch classes. A test whose only
