@@ -5,7 +5,7 @@ export DESIGN_NAME ?= hf_ifu
 
 # sources
 HF_RAM_MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x34 \
-                fakeram7_256x32 fakeram7_2048x39 fakeram7_64x256 \
+                fakeram7_256x32 fakeram7_2048x39 fakeram7_64x256 fakeram_512x8 \
                 fakeregfile_64x64 fakeregfile_128x64
 
 HF_RTL_FILES = $(addprefix $(HF_ROOT)/,$(filter-out +incdir+%,$(shell cat $(HF_ROOT)/rtl/hf_ifu_p.f)))

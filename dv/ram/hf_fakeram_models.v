@@ -123,6 +123,17 @@ module fakeram7_2048x39 (
   hf_fake_sp_model #(.DEPTH(2048), .WIDTH(39), .ADDR_W(11)) u_model (.*);
 endmodule
 
+module fakeram_512x8 (
+    output wire [7:0] rd_out,
+    input wire [8:0] addr_in,
+    input wire we_in,
+    input wire [7:0] wd_in,
+    input wire clk,
+    input wire ce_in
+);
+  hf_fake_sp_model #(.DEPTH(512), .WIDTH(8), .ADDR_W(9)) u_model (.*);
+endmodule
+
 module fakeram7_64x256 (
     output wire [255:0] rd_out,
     input wire [5:0] addr_in,

@@ -155,7 +155,7 @@ endmodule
 
 module tb_ram;
 
-  localparam CHECKS = 12;
+  localparam CHECKS = 14;
 
   logic clk = 0;
   logic [CHECKS-1:0] done;
@@ -175,6 +175,8 @@ module tb_ram;
   hf_ram_1r1w_check #(.DEPTH(48), .WIDTH(1024), .ADDR_W(6)) c9 (.clk(clk), .done(done[9]), .errors(errors[9]));
   hf_ram_1r1w_check #(.DEPTH(48), .WIDTH(390), .ADDR_W(6)) c10 (.clk(clk), .done(done[10]), .errors(errors[10]));
   hf_ram_1r1w_check #(.DEPTH(256), .WIDTH(70), .ADDR_W(8)) c11 (.clk(clk), .done(done[11]), .errors(errors[11]));
+  hf_ram_sp_check #(.DEPTH(1024), .WIDTH(4), .ADDR_W(10)) c12 (.clk(clk), .done(done[12]), .errors(errors[12]));
+  hf_ram_sp_check #(.DEPTH(512), .WIDTH(8), .ADDR_W(9)) c13 (.clk(clk), .done(done[13]), .errors(errors[13]));
 
   initial begin
     int total;

@@ -12,9 +12,9 @@ module hf_ram_1r1w #(
     input wire [WIDTH-1:0] wdata
 );
 
-  // arrays above 4,096 bits map onto ASAP7 macros in synthesis
+  // arrays of 4,096 bits and more map onto ASAP7 macros in synthesis
 `ifdef HF_ASAP7_MACROS
-  localparam USE_MACRO = (DEPTH * WIDTH > 4096);
+  localparam USE_MACRO = (DEPTH * WIDTH >= 4096);
 `else
   localparam USE_MACRO = 0;
 `endif

@@ -19,20 +19,25 @@ module hf_ram_sp_asap7 #(
   localparam SHAPE_256X32 = 4;
   localparam SHAPE_2048X39 = 5;
   localparam SHAPE_64X256 = 6;
+  localparam SHAPE_512X8 = 7;
 
   localparam SHAPE = (DEPTH <= 64 && WIDTH > 128) ? SHAPE_64X256 :
+                     (DEPTH > 256 && WIDTH <= 8) ? SHAPE_512X8 :
                      (DEPTH > 256 && WIDTH <= 39) ? SHAPE_2048X39 :
                      (WIDTH > 128) ? SHAPE_256X256 :
                      (WIDTH > 64) ? SHAPE_256X128 :
                      (WIDTH > 34) ? SHAPE_256X64 :
                      (WIDTH > 32) ? SHAPE_256X34 : SHAPE_256X32;
-  localparam MACRO_DEPTH = (SHAPE == SHAPE_2048X39) ? 2048 : (SHAPE == SHAPE_64X256) ? 64 : 256;
-  localparam MACRO_ADDR_W = (SHAPE == SHAPE_2048X39) ? 11 : (SHAPE == SHAPE_64X256) ? 6 : 8;
+  localparam MACRO_DEPTH = (SHAPE == SHAPE_2048X39) ? 2048 : (SHAPE == SHAPE_512X8) ? 512 :
+                           (SHAPE == SHAPE_64X256) ? 64 : 256;
+  localparam MACRO_ADDR_W = (SHAPE == SHAPE_2048X39) ? 11 : (SHAPE == SHAPE_512X8) ? 9 :
+                            (SHAPE == SHAPE_64X256) ? 6 : 8;
   localparam MACRO_WIDTH = (SHAPE == SHAPE_256X256 || SHAPE == SHAPE_64X256) ? 256 :
                            (SHAPE == SHAPE_256X128) ? 128 :
                            (SHAPE == SHAPE_256X64) ? 64 :
                            (SHAPE == SHAPE_2048X39) ? 39 :
-                           (SHAPE == SHAPE_256X34) ? 34 : 32;
+                           (SHAPE == SHAPE_256X34) ? 34 :
+                           (SHAPE == SHAPE_512X8) ? 8 : 32;
   localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam ROW_W = (ROWS > 1) ? ADDR_W - MACRO_ADDR_W : 1;
@@ -118,6 +123,15 @@ module hf_ram_sp_asap7 #(
           );
         end else if (SHAPE == SHAPE_2048X39) begin : g_2048x39
           fakeram7_2048x39 u_macro (
+              .rd_out(tile_rdata),
+              .addr_in(macro_addr),
+              .we_in(we),
+              .wd_in(tile_wdata),
+              .clk(clk),
+              .ce_in(row_enable)
+          );
+        end else if (SHAPE == SHAPE_512X8) begin : g_512x8
+          fakeram_512x8 u_macro (
               .rd_out(tile_rdata),
               .addr_in(macro_addr),
               .we_in(we),
