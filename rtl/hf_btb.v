@@ -161,7 +161,9 @@ module hf_btb (
       s1_tag_reg <= tag_of(req_pc);
       s1_vbits_reg <= valid_reg[req_set];
       s1_fwd_hit_reg <= fwd_hit;
-      for (k = 0; k < WAYS; k = k + 1) begin
+    end
+    for (k = 0; k < WAYS; k = k + 1) begin
+      if (req_valid && fwd_hit[k]) begin
         s1_fwd_data_reg[k] <= fwd_data[k];
       end
     end

@@ -81,7 +81,7 @@ module hf_tage_bank #(
   end
 
   always @(posedge clk) begin
-    if (rd_valid) begin
+    if (rd_valid && fwd_hit) begin
       fwd_data_reg <= fwd_data;
     end
   end
@@ -94,6 +94,7 @@ module hf_tage_bank #(
   reg [DEPTH*ADDR_W-1:0] addr_next;
   reg [DEPTH*DATA_W-1:0] data_next;
   reg [DEPTH-1:0] push_at;
+  reg [DEPTH-1:0] entry_load;
   always @* begin
     valid_next = valid_reg;
     addr_next  = addr_reg;
@@ -114,6 +115,12 @@ module hf_tage_bank #(
       end
     end
     valid_next = valid_next | push_at;
+
+    // an entry loads only when a queued write moves into it or a decay clears it
+    entry_load = push_at | (clear_valid ? valid_next : {DEPTH{1'b0}});
+    if (drain_valid) begin
+      entry_load = entry_load | (valid_reg >> 1);
+    end
   end
 
   always @(posedge clk) begin
@@ -124,9 +131,14 @@ module hf_tage_bank #(
     end
   end
 
+  integer entry;
   always @(posedge clk) begin
-    addr_reg <= addr_next;
-    data_reg <= data_next;
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (entry_load[entry]) begin
+        addr_reg[entry*ADDR_W+:ADDR_W] <= addr_next[entry*ADDR_W+:ADDR_W];
+        data_reg[entry*DATA_W+:DATA_W] <= data_next[entry*DATA_W+:DATA_W];
+      end
+    end
   end
 
 endmodule

@@ -22,9 +22,9 @@ module hf_tage_table #(
     output wire full
 );
 
-  localparam ROWS = `HF_TAGE_ROWS;
   localparam IDX_W = `HF_TAGE_ROW_W;
   localparam BANK_W = IDX_W - 1;
+  localparam BANK_ROWS = `HF_TAGE_ROWS / 2;
   localparam [ENTRY_W-1:0] ENTRY_INIT = {{TAG_W{1'b0}}, 3'd3, 2'd0};
   localparam [ENTRY_W-1:0] ENTRY_U_HIGH = {{(TAG_W + 3) {1'b0}}, 2'b10};
   localparam [ENTRY_W-1:0] ENTRY_U_LOW = {{(TAG_W + 3) {1'b0}}, 2'b01};
@@ -72,22 +72,37 @@ module hf_tage_table #(
 
   assign full = |bank_full;
 
-  // stale u planes per row, cleared when the row reaches the array
-  reg [ROWS-1:0] stale_high_reg;
-  reg [ROWS-1:0] stale_low_reg;
-  wire [ROWS-1:0] drain_rows =
-      ({{(ROWS - 1) {1'b0}}, bank_drain[0]} << {bank_drain_addr[0+:BANK_W], 1'b0}) |
-      ({{(ROWS - 1) {1'b0}}, bank_drain[1]} << {bank_drain_addr[BANK_W+:BANK_W], 1'b1});
+  // Stale u planes per row, set in every row by a decay and cleared when the row is
+  // written to the array. The sweep writes every row, so the flags need no reset.
+  wire decay_high = decay_valid && !decay_low && !flush;
+  wire decay_plane_low = decay_valid && decay_low && !flush;
+  wire [1:0] stale_high;
+  wire [1:0] stale_low;
+  wire read_bank = rd_idx[0];
+  wire [BANK_W-1:0] read_row = rd_idx[IDX_W-1:1];
 
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      stale_high_reg <= {ROWS{1'b0}};
-      stale_low_reg  <= {ROWS{1'b0}};
-    end else begin
-      stale_high_reg <= (decay_valid && !decay_low) ? {ROWS{1'b1}} : stale_high_reg & ~drain_rows;
-      stale_low_reg  <= (decay_valid && decay_low) ? {ROWS{1'b1}} : stale_low_reg & ~drain_rows;
+  genvar r;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_stale
+      reg [BANK_ROWS-1:0] high_reg;
+      reg [BANK_ROWS-1:0] low_reg;
+      wire row_written = init_valid || bank_drain[b];
+      wire [BANK_W-1:0] written_addr = init_valid ? init_addr : bank_drain_addr[b*BANK_W+:BANK_W];
+      wire [BANK_ROWS-1:0] written;
+
+      for (r = 0; r < BANK_ROWS; r = r + 1) begin : g_row
+        assign written[r] = row_written && written_addr == r;
+      end
+
+      always @(posedge clk) begin
+        high_reg <= decay_high ? {BANK_ROWS{1'b1}} : high_reg & ~written;
+        low_reg  <= decay_plane_low ? {BANK_ROWS{1'b1}} : low_reg & ~written;
+      end
+
+      assign stale_high[b] = high_reg[read_row];
+      assign stale_low[b]  = low_reg[read_row];
     end
-  end
+  endgenerate
 
   // flags are sampled with the read so that a decay in the read cycle is not seen
   reg bank_reg;
@@ -95,9 +110,9 @@ module hf_tage_table #(
   reg stale_low_f1_reg;
   always @(posedge clk) begin
     if (rd_valid) begin
-      bank_reg <= rd_idx[0];
-      stale_high_f1_reg <= stale_high_reg[rd_idx];
-      stale_low_f1_reg <= stale_low_reg[rd_idx];
+      bank_reg <= read_bank;
+      stale_high_f1_reg <= stale_high[read_bank];
+      stale_low_f1_reg <= stale_low[read_bank];
     end
   end
 

@@ -81,16 +81,16 @@ module hf_ubtb (
   reg [1:0] lk_way_sel;
   reg lk_way_valid_sel;
 
-  // tag match and one-hot read
+  // tag match and one-hot read, quiet without a lookup
   always @* begin : match
     integer i;
     lk_data = {DATA_W{1'b0}};
     lk_way_sel = 2'd0;
     lk_way_valid_sel = 1'b0;
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      lk_match[i] = valid_reg[i] && tag_reg[i] == lk_tag;
+      lk_match[i] = lk_valid && valid_reg[i] && tag_reg[i] == lk_tag;
       wr_match[i] = valid_reg[i] && tag_reg[i] == wr_tag;
-      wt_match[i] = valid_reg[i] && tag_reg[i] == wt_tag;
+      wt_match[i] = wt_valid && valid_reg[i] && tag_reg[i] == wt_tag;
       if (lk_match[i]) begin
         lk_data = lk_data | data_reg[i];
         lk_way_sel = lk_way_sel | way_reg[i];
@@ -99,7 +99,7 @@ module hf_ubtb (
     end
   end
 
-  assign lk_hit = lk_valid && |lk_match;
+  assign lk_hit = |lk_match;
   assign lk_end = lk_data[F_END+:OFF_W];
   assign lk_taken = lk_data[F_TAKEN];
   assign lk_target = lk_data[F_TARGET+:VA_W];
@@ -166,7 +166,7 @@ module hf_ubtb (
         data_reg[i] <= wr_data;
         way_valid_reg[i] <= wr_way_valid;
         way_reg[i] <= wr_way;
-      end else if (wt_valid && wt_match[i]) begin
+      end else if (wt_match[i]) begin
         way_valid_reg[i] <= 1'b1;
         way_reg[i] <= wt_way;
       end

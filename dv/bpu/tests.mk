@@ -5,14 +5,15 @@ BPU_RUN := +verilator+rand+reset+2 +verilator+seed+1
 BPU_CORE := rtl/ram/hf_ram_sp.v rtl/hf_ubtb.v rtl/hf_btb.v rtl/hf_bpu.v
 BPU_NEIGHBOURS := rtl/ram/hf_ram_1r1w.v rtl/hf_ras.v $(wildcard rtl/hf_ghist*.v) \
   $(wildcard rtl/hf_tage*.v)
-BPU_TB := dv/bpu/hf_bpu_checker.sv dv/bpu/tb_bpu.sv
+BPU_TB := dv/bpu/hf_bpu_checker.sv dv/ram/hf_pred_power_checker.sv dv/bpu/tb_bpu.sv
 
 # tb_bpu runs twice: with the timing stubs of tb_bpu_stubs.sv and with the real neighbours
 .PHONY: test-bpu
 test-bpu:
 	mkdir -p $(BPU_BUILD)
 	$(VERILATOR) $(BPU_VFLAGS) --top-module tb_btb --Mdir $(BPU_BUILD)/btb -o tb_btb \
-	  rtl/ram/hf_ram_sp.v rtl/hf_btb.v dv/bpu/tb_btb.sv > $(BPU_BUILD)/build_btb.log
+	  rtl/ram/hf_ram_sp.v rtl/hf_btb.v dv/ram/hf_pred_power_checker.sv dv/bpu/tb_btb.sv \
+	  > $(BPU_BUILD)/build_btb.log
 	$(BPU_BUILD)/btb/tb_btb $(BPU_RUN)
 	$(VERILATOR) $(BPU_VFLAGS) --top-module tb_bpu --Mdir $(BPU_BUILD)/stub -o tb_bpu \
 	  $(BPU_CORE) dv/bpu/tb_bpu_stubs.sv $(BPU_TB) > $(BPU_BUILD)/build_stub.log

@@ -10,3 +10,15 @@ test-ram:
 	$(RAM_BUILD)/tb_ram +verilator+seed+1
 
 TESTS += test-ram
+
+.PHONY: test-tage-table
+test-tage-table:
+	mkdir -p $(RAM_BUILD)/tage_table
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Irtl/include --top-module tb_tage_table \
+	  --x-assign unique --x-initial unique --Mdir $(RAM_BUILD)/tage_table -o tb_tage_table \
+	  rtl/ram/hf_ram_sp.v rtl/hf_tage_bank.v rtl/hf_tage_table.v dv/tage/hf_tage_checker.sv \
+	  dv/ram/hf_pred_power_checker.sv \
+	  dv/ram/tb_tage_table.sv > $(RAM_BUILD)/tage_table/build.log
+	$(RAM_BUILD)/tage_table/tb_tage_table +verilator+rand+reset+2 +verilator+seed+3
+
+TESTS += test-tage-table
