@@ -300,7 +300,18 @@ n    Counted event
 12   ITLB misses
 13   Way-mispredict replays
 14   Blocks delivered from the micro-op cache
+15   Micro-op cache misses: blocks delivered through the icache while CTRL[0] is set
+16   Micro-op cache fills (blocks installed)
+17   Micro-op cache invalidations (one per ``fence.i`` or ``sfence.vma``)
+18   Micro-ops written into the micro-op queue from the micro-op cache
+19   Micro-ops written into the micro-op queue by the decoders
+20   Reserved for the prefetcher; reads 0
+21   Reserved for the prefetcher; reads 0
+22   Reserved for the prefetcher; reads 0
+23   Reserved for the prefetcher; reads 0
 ===  =============================================================================
+
+Counters 24 to 31 are unmapped.
 
 Reset
 -----
@@ -573,6 +584,56 @@ discards.
 Micro-ops of a block pass to rename only after F2 has written the block.
 Micro-ops past the block's final end are dropped at that point, and a block
 whose final end lies past what was fetched is fetched again.
+
+Micro-op cache
+--------------
+
+The micro-op cache keeps the micro-ops of decoded blocks, so that a block
+fetched again reaches rename without an icache read or decode. It holds 1,536
+micro-ops in 32 sets of 6 ways. A way holds up to 8 micro-ops, and a block of
+9 to 16 micro-ops takes two ways of its set. Blocks are looked up by their
+start address, and the set is ``VA[9:5]``.
+
+A block is delivered from the micro-op cache when every condition below holds,
+and through the icache and the decoders otherwise:
+
+* CTRL[0] is set.
+* A block with the same start address, privilege, translation mode and, under
+  translation, ASID was filled, and no fence has been accepted since.
+* The filled block ends at or beyond the block's final end.
+* The filled block passes the checks of the early redirect section against
+  the final prediction: no ``JAL`` or ``CALL`` before the exit (anywhere when
+  the exit is not taken), a taken exit ends at a control transfer, and a
+  direct exit has the predicted target. A block that fails is fetched through
+  the icache, where predecode raises the early redirect and the BTB and
+  micro-BTB are corrected as for any other block.
+* The filled block starts where icache fetch would start: one parcel in when
+  the previous block was delivered from the micro-op cache and ends with the
+  first half of a 32-bit instruction, and at the start address otherwise.
+* Predecode does not hold a previous block that waits for this block's first
+  parcel.
+
+The micro-ops delivered on a hit are those whose first parcel lies at or
+before the block's final end. They equal in every field the micro-ops the
+decoders produce for the block, including ``pred_taken``. On delivery the
+first two control transfers of the filled block are written into the FTQ
+entry, as predecode does for a block fetched through the icache.
+
+A block is filled when its last micro-op leaves the decoders if CTRL[0] is
+set, none of its micro-ops is a fault micro-op, and no redirect named or
+discarded it and no fence was accepted while it was decoded. A fill replaces
+every earlier fill of the same block. Fills are a performance matter and may
+be skipped (at most one block is filled per cycle).
+
+Blocks reach rename in FTQ order, whichever path each takes. A block
+delivered from the micro-op cache waits until every older block has left the
+decoders. On acceptance of ``fence.i`` or ``sfence.vma`` every block is
+invalidated in the invalidate cycle, and a block decoded before the fence is
+never filled after it. Clearing CTRL[0] stops lookups and fills; blocks
+already filled stay valid and are used again when CTRL[0] is set.
+
+From a backend redirect in cycle 0 to the first micro-op at rename on a
+micro-op cache hit takes at most 5 cycles when rename is ready.
 
 Errors
 ------

@@ -38,16 +38,18 @@ module hf_ctl (
     input wire [`HF_EV_W-1:0] events_bpu,
     input wire [`HF_EV_W-1:0] events_ftq,
     input wire [`HF_EV_W-1:0] events_fetch,
-    input wire [`HF_EV_W-1:0] events_dec
+    input wire [`HF_EV_W-1:0] events_dec,
     // verilator lint_on UNUSEDSIGNAL
+    input wire [`HF_UC_CNT_W-1:0] uc_delivered,
+    input wire [3:0] dec_delivered
 );
 
   localparam ADDR_W = 12;
   localparam DATA_W = 32;
-  localparam COUNTERS = 15;
+  localparam COUNTERS = 24;
   localparam COUNT_W = 64;
   localparam COUNT_IDX_W = 5;
-  localparam INC_W = 3;
+  localparam INC_W = 5;
   localparam CTRL_W = 4;
   localparam VA_W = `HF_VA_W;
   localparam ASID_W = `HF_ASID_W;
@@ -112,7 +114,7 @@ module hf_ctl (
   wire [DATA_W-1:0] status_value = {
     30'd0, fence_busy, init_busy | pred_flush_busy | pred_flush_req_reg
   };
-  wire [3:0] count_slot = count_index[3:0];
+  wire [COUNT_IDX_W-1:0] count_slot = count_index;
 
   reg [DATA_W-1:0] read_data;
   reg read_error;
@@ -178,21 +180,32 @@ module hf_ctl (
   // event counters
   wire [INC_W-1:0] count_inc[0:COUNTERS-1];
 
-  assign count_inc[0]  = {2'd0, events_ftq[`HF_EVQ_COMMIT]};
-  assign count_inc[1]  = {2'd0, events_ftq[`HF_EVQ_COND0]} + {2'd0, events_ftq[`HF_EVQ_COND1]};
-  assign count_inc[2]  = {2'd0, events_bpu[`HF_EVB_BR_MISS]};
-  assign count_inc[3]  = {2'd0, events_bpu[`HF_EVB_RET_MISS]};
-  assign count_inc[4]  = {2'd0, events_bpu[`HF_EVB_IND_MISS]};
-  assign count_inc[5]  = {2'd0, events_bpu[`HF_EVB_BTB_MISS]};
-  assign count_inc[6]  = {2'd0, events_bpu[`HF_EVB_OVERRIDE]};
-  assign count_inc[7]  = {2'd0, events_bpu[`HF_EVB_EARLY]};
-  assign count_inc[8]  = {2'd0, events_fetch[`HF_EVF_BLOCK]};
-  assign count_inc[9]  = {2'd0, events_fetch[`HF_EVF_IC_ACCESS]};
-  assign count_inc[10] = {2'd0, events_fetch[`HF_EVF_IC_MISS]};
-  assign count_inc[11] = {events_fetch[`HF_EVF_WAY4], 1'b0, events_fetch[`HF_EVF_WAY1]};
-  assign count_inc[12] = {2'd0, events_fetch[`HF_EVF_TLB_MISS]};
-  assign count_inc[13] = {2'd0, events_fetch[`HF_EVF_WAY_REPLAY]};
-  assign count_inc[14] = {2'd0, events_dec[`HF_EVD_UC_HIT]};
+  assign count_inc[0]  = {4'd0, events_ftq[`HF_EVQ_COMMIT]};
+  assign count_inc[1]  = {4'd0, events_ftq[`HF_EVQ_COND0]} + {4'd0, events_ftq[`HF_EVQ_COND1]};
+  assign count_inc[2]  = {4'd0, events_bpu[`HF_EVB_BR_MISS]};
+  assign count_inc[3]  = {4'd0, events_bpu[`HF_EVB_RET_MISS]};
+  assign count_inc[4]  = {4'd0, events_bpu[`HF_EVB_IND_MISS]};
+  assign count_inc[5]  = {4'd0, events_bpu[`HF_EVB_BTB_MISS]};
+  assign count_inc[6]  = {4'd0, events_bpu[`HF_EVB_OVERRIDE]};
+  assign count_inc[7]  = {4'd0, events_bpu[`HF_EVB_EARLY]};
+  assign count_inc[8]  = {4'd0, events_fetch[`HF_EVF_BLOCK]};
+  assign count_inc[9]  = {4'd0, events_fetch[`HF_EVF_IC_ACCESS]};
+  assign count_inc[10] = {4'd0, events_fetch[`HF_EVF_IC_MISS]};
+  assign count_inc[11] = {2'd0, events_fetch[`HF_EVF_WAY4], 1'b0, events_fetch[`HF_EVF_WAY1]};
+  assign count_inc[12] = {4'd0, events_fetch[`HF_EVF_TLB_MISS]};
+  assign count_inc[13] = {4'd0, events_fetch[`HF_EVF_WAY_REPLAY]};
+  assign count_inc[14] = {4'd0, events_dec[`HF_EVD_UC_HIT]};
+  assign count_inc[15] = {4'd0, events_fetch[`HF_EVF_UC_MISS]};
+  assign count_inc[16] = {4'd0, events_dec[`HF_EVD_UC_FILL]};
+  assign count_inc[17] = {4'd0, events_dec[`HF_EVD_UC_INVAL]};
+  assign count_inc[18] = uc_delivered;
+  assign count_inc[19] = {1'b0, dec_delivered};
+
+  // counters 20 to 23 are reserved for the prefetcher and count nothing yet
+  assign count_inc[20] = {INC_W{1'b0}};
+  assign count_inc[21] = {INC_W{1'b0}};
+  assign count_inc[22] = {INC_W{1'b0}};
+  assign count_inc[23] = {INC_W{1'b0}};
 
   // the clear command wins over an event in the same cycle
   always @(posedge clk) begin

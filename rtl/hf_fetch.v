@@ -33,6 +33,29 @@ module hf_fetch (
     output wire [`HF_OFF_W-1:0] fp_end,
     output wire fp_taken,
     output wire [`HF_VA_W-1:0] fp_target,
+    output wire fp_skip,
+    output wire [`HF_VA_W-1:0] uc_lk_va,
+    output wire [`HF_OFF_W-1:0] uc_lk_end,
+    input wire uc_lk_hit,
+    input wire [`HF_UC_WAY_W-1:0] uc_lk_way,
+    input wire uc_lk_pair,
+    input wire [`HF_UC_WAY_W-1:0] uc_lk_pair_way,
+    output wire uc_rd_valid,
+    output wire [`HF_UC_SET_W-1:0] uc_rd_set,
+    output wire [`HF_UC_WAY_W-1:0] uc_rd_way,
+    output wire uc_rd_pair,
+    output wire [`HF_UC_WAY_W-1:0] uc_rd_pair_way,
+    output wire [`HF_VA_W-1:0] uc_if2_va,
+    input wire uc_cmp_ok,
+    output wire uc_take,
+    output wire [`HF_FTQ_PTR_W-1:0] uc_take_ptr,
+    output wire [`HF_OFF_W-1:0] uc_take_end,
+    output wire uc_head_skip,
+    output wire outq_busy,
+    input wire uc_busy,
+    input wire uc_pop,
+    input wire uc_fail,
+    input wire uc_dangle,
     input wire fence_hold,
     input wire ic_inv_all,
     input wire ic_nofill_all,
@@ -93,7 +116,9 @@ module hf_fetch (
   localparam [1:0] ST_FAULT = 2'd3;
 
   localparam OUT_DEPTH = 4;
-  localparam OUT_W = 2 * VA_W + WIN_W + XC_W + OFF_W + 2;
+  localparam OUT_W = 2 * VA_W + WIN_W + XC_W + OFF_W + 3;
+  localparam UC_WAY_W = `HF_UC_WAY_W;
+  localparam UC_SET_W = `HF_UC_SET_W;
 
   wire way_pred_en = cfg_ctrl[`HF_CTRL_WAYPRED_EN];
   wire [3:0] satp_mode = satp[63:60];
@@ -120,6 +145,7 @@ module hf_fetch (
   reg [ID_W-1:0] fb_wait_id_reg[0:FB_DEPTH-1];
   reg [XC_W-1:0] fb_cause_reg[0:FB_DEPTH-1];
   reg [EPOCH_W-1:0] fb_epoch_reg[0:FB_DEPTH-1];
+  reg [FB_DEPTH-1:0] fb_no_uc_reg;
 
   // IF1
   reg if1_valid_reg;
@@ -131,6 +157,10 @@ module hf_fetch (
   reg [1:0] if1_way_reg;
   reg if1_fault_reg;
   reg [XC_W-1:0] if1_cause_reg;
+  reg if1_uc_reg;
+  reg [UC_WAY_W-1:0] if1_uc_way_reg;
+  reg if1_uc_pair_reg;
+  reg [UC_WAY_W-1:0] if1_uc_pair_way_reg;
 
   // IF2
   reg if2_valid_reg;
@@ -146,6 +176,15 @@ module hf_fetch (
   reg [PPN_W-1:0] if2_tlb_ppn_reg;
   reg if2_tlb_wait_reg;
   reg if2_tlb_walk_reg;
+  reg if2_uc_reg;
+
+  // last block delivered, for straddles across the two paths
+  reg dl_valid_reg;
+  reg dl_uc_reg;
+  reg dl_dangle_reg;
+  reg dl_taken_reg;
+  reg [WIN_MSB:0] dl_next_win_reg;
+  reg [PTR_W-1:0] dl_ptr_reg;
 
   // way prediction state
   reg last_valid_reg;
@@ -201,22 +240,31 @@ module hf_fetch (
       fb_epoch_reg[if2_slot_reg] == if2_epoch_reg && !dropped(
       if2_ptr_reg
   ) && !fence_hold;
-  wire if2_head = if2_slot_reg == fb_head_reg;
+  wire if2_ic = !if2_uc_reg;
   wire if2_tlb_ok = if2_tlb_hit_reg && !if2_tlb_fault_reg;
-  wire if2_fault = if2_fault_reg || (if2_tlb_hit_reg && if2_tlb_fault_reg);
+  wire if2_fault = if2_ic && (if2_fault_reg || (if2_tlb_hit_reg && if2_tlb_fault_reg));
   wire [XC_W-1:0] if2_fault_cause = if2_fault_reg ? if2_cause_reg : if2_tlb_cause_reg;
-  wire if2_data_ok = !if2_fault && if2_tlb_ok && ic_cmp_hit && ic_cmp_way_read;
-  wire if2_way_miss = !if2_fault && if2_tlb_ok && ic_cmp_hit && !ic_cmp_way_read;
-  wire deliver = if2_live && if2_head && (if2_fault || if2_data_ok);
-  wire head_fail = if2_live && if2_head && !deliver;
+  wire if2_data_ok = if2_ic && !if2_fault && if2_tlb_ok && ic_cmp_hit && ic_cmp_way_read;
+  wire if2_way_miss = if2_ic && !if2_fault && if2_tlb_ok && ic_cmp_hit && !ic_cmp_way_read;
+
+  // While the micro-op cache delivery stage holds the head, the block behind it may
+  // only follow it into that stage, in the cycle the head leaves.
+  wire [FB_W-1:0] head_after = fb_head_reg + 1'b1;
+  wire if2_turn = uc_busy ? uc_pop && if2_slot_reg == head_after : if2_slot_reg == fb_head_reg;
+  wire deliver = if2_live && if2_turn && !uc_busy && (if2_fault || if2_data_ok);
+  wire uc_take_now = if2_live && if2_uc_reg && if2_turn && uc_cmp_ok;
+  wire next_wait = if2_live && uc_busy && !uc_pop && !uc_fail && if2_slot_reg == head_after;
+  wire head_fail = (if2_live && if2_turn && !deliver && !uc_take_now) || next_wait;
+  wire pop = deliver || uc_pop;
+  wire head_held = uc_busy && !uc_pop && !uc_fail;
 
   // IF1 progress
   wire if1_kill = dropped(if1_ptr_reg) || fence_hold;
-  wire if1_read = if1_valid_reg && !if1_fault_reg && !if1_kill;
+  wire if1_read = if1_valid_reg && !if1_fault_reg && !if1_kill && !if1_uc_reg;
   wire if1_hold = if1_read && !ic_rd_ready;
   wire if1_advance = if1_valid_reg && !if1_hold;
   // a head block that hit in a way it did not read goes straight back to IF1
-  wire replay_now = head_fail && if2_way_miss && !if1_hold;
+  wire replay_now = head_fail && if2_way_miss && !if1_hold && !uc_busy;
 
   // IF0 selection
   wire [FB_W-1:0] issue_slot = fb_head_reg + fb_issue_reg[FB_W-1:0];
@@ -250,6 +298,13 @@ module hf_fetch (
   wire [1:0] new_way = fq_way_valid ? fq_way : seq_way_valid ? seq_way : set_way_reg[new_set];
   wire [XC_W-1:0] bad_cause = translate ? `HF_XC_IPF : `HF_XC_IAF;
 
+  // micro-op cache lookup of the block about to issue
+  assign uc_lk_va = fb_candidate ? fb_va_reg[issue_slot] : fq_start_pc;
+  assign uc_lk_end = fb_candidate ? fb_end_reg[issue_slot] : fq_end;
+  wire uc_allowed = fb_candidate ? !fb_no_uc_reg[issue_slot] &&
+      fb_status_reg[issue_slot] == ST_READY : !fq_va_bad;
+  wire issue_uc = uc_lk_hit && uc_allowed;
+
   // fetch buffer update
   reg [2:0] survive;
   reg fb_alive;
@@ -268,13 +323,14 @@ module hf_fetch (
     end
   end
 
-  wire [2:0] kept = fence_hold ? 3'd0 : survive - {2'd0, deliver};
-  wire [FB_W-1:0] head_next = fb_head_reg + {{(FB_W - 1) {1'b0}}, deliver};
+  wire [2:0] kept = fence_hold ? 3'd0 : survive - {2'd0, pop};
+  wire [FB_W-1:0] head_next = fb_head_reg + {{(FB_W - 1) {1'b0}}, pop};
   wire [FB_W-1:0] alloc_slot = head_next + kept[FB_W-1:0];
-  wire [2:0] issue_a = head_fail ? {2'd0, replay_now} : fb_issue_reg + {2'd0, issue_fb};
+  wire [2:0] issue_a = uc_fail ? 3'd0 : head_fail ?
+      {2'd0, pop} + {2'd0, head_held} + {2'd0, replay_now} : fb_issue_reg + {2'd0, issue_fb};
   wire [2:0] issue_b = fence_hold ? 3'd0 : (issue_a < survive ? issue_a : survive);
-  wire [2:0] issue_c = issue_b + {2'd0, issue_new && streaming && !head_fail};
-  wire [2:0] issue_d = (deliver && issue_c != 3'd0) ? issue_c - 3'd1 : issue_c;
+  wire [2:0] issue_c = issue_b + {2'd0, issue_new && streaming && !head_fail && !uc_fail};
+  wire [2:0] issue_d = (pop && issue_c != 3'd0) ? issue_c - 3'd1 : issue_c;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -295,6 +351,7 @@ module hf_fetch (
   reg [XC_W-1:0] st_cause[0:FB_DEPTH-1];
   reg [FB_DEPTH-1:0] st_known;
   reg [1:0] st_way[0:FB_DEPTH-1];
+  reg [FB_DEPTH-1:0] st_no_uc;
 
   always @(*) begin
     for (s = 0; s < FB_DEPTH; s = s + 1) begin
@@ -303,9 +360,16 @@ module hf_fetch (
       st_cause[s] = fb_cause_reg[s];
       st_known[s] = fb_way_known_reg[s];
       st_way[s] = fb_way_reg[s];
+      st_no_uc[s] = fb_no_uc_reg[s];
+
+      // a block the micro-op cache could not deliver goes through the icache next time
+      if ((if2_live && if2_uc_reg && !uc_cmp_ok && if2_slot_reg == s[FB_W-1:0]) ||
+          (uc_fail && fb_head_reg == s[FB_W-1:0])) begin
+        st_no_uc[s] = 1'b1;
+      end
 
       // IF2 result
-      if (if2_live && !deliver && if2_slot_reg == s[FB_W-1:0]) begin
+      if (if2_live && if2_ic && !deliver && if2_slot_reg == s[FB_W-1:0]) begin
         if (if2_fault) begin
           st_next[s]  = ST_FAULT;
           st_cause[s] = if2_fault_cause;
@@ -342,6 +406,7 @@ module hf_fetch (
         st_cause[s] = bad_cause;
         st_known[s] = 1'b0;
         st_way[s]   = new_way;
+        st_no_uc[s] = 1'b0;
       end
     end
   end
@@ -354,6 +419,7 @@ module hf_fetch (
       fb_cause_reg[t] <= st_cause[t];
       fb_way_known_reg[t] <= st_known[t];
       fb_way_reg[t] <= st_way[t];
+      fb_no_uc_reg[t] <= st_no_uc[t];
       if (new_alloc && alloc_slot == t[FB_W-1:0]) begin
         fb_epoch_reg[t] <= fb_epoch_reg[t] + 1'b1;
         fb_ptr_reg[t] <= fq_ptr;
@@ -391,6 +457,7 @@ module hf_fetch (
       if1_way_reg <= ic_cmp_way;
       if1_fault_reg <= 1'b0;
       if1_cause_reg <= if2_cause_reg;
+      if1_uc_reg <= 1'b0;
     end else if (issue_fb) begin
       if1_slot_reg <= issue_slot;
       if1_epoch_reg <= fb_epoch_reg[issue_slot];
@@ -401,6 +468,7 @@ module hf_fetch (
       if1_way_reg <= fb_way_reg[issue_slot];
       if1_fault_reg <= fb_status_reg[issue_slot] == ST_FAULT;
       if1_cause_reg <= fb_cause_reg[issue_slot];
+      if1_uc_reg <= issue_uc;
     end else if (issue_new) begin
       if1_slot_reg <= alloc_slot;
       if1_epoch_reg <= fb_epoch_reg[alloc_slot] + 1'b1;
@@ -410,6 +478,15 @@ module hf_fetch (
       if1_way_reg <= new_way;
       if1_fault_reg <= fq_va_bad;
       if1_cause_reg <= bad_cause;
+      if1_uc_reg <= issue_uc;
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((issue_fb || issue_new) && !replay_now && issue_uc) begin
+      if1_uc_way_reg <= uc_lk_way;
+      if1_uc_pair_reg <= uc_lk_pair;
+      if1_uc_pair_way_reg <= uc_lk_pair_way;
     end
   end
 
@@ -436,6 +513,13 @@ module hf_fetch (
   assign ic_rd_valid = if1_read;
   assign ic_rd_ways  = if1_one_way_reg ? (4'b0001 << if1_way_reg) : 4'b1111;
 
+  // micro-op cache data read in place of the icache and ITLB
+  assign uc_rd_valid = if1_valid_reg && if1_uc_reg && !if1_kill;
+  assign uc_rd_set = if1_va_reg[UC_SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
+  assign uc_rd_way = if1_uc_way_reg;
+  assign uc_rd_pair = if1_uc_pair_reg;
+  assign uc_rd_pair_way = if1_uc_pair_way_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       if2_valid_reg <= 1'b0;
@@ -452,6 +536,9 @@ module hf_fetch (
       if2_va_reg <= if1_va_reg;
       if2_fault_reg <= if1_fault_reg;
       if2_cause_reg <= if1_cause_reg;
+      if2_uc_reg <= if1_uc_reg;
+    end
+    if (if1_advance && !if1_uc_reg) begin
       if2_tlb_hit_reg <= tlb_hit;
       if2_tlb_fault_reg <= tlb_fault;
       if2_tlb_cause_reg <= tlb_cause;
@@ -462,10 +549,49 @@ module hf_fetch (
   end
 
   // IF2 compare and delivery
-  assign ic_cmp_valid = if2_live && !if2_fault_reg && if2_tlb_ok;
+  assign ic_cmp_valid = if2_live && if2_ic && !if2_fault_reg && if2_tlb_ok;
+
+  // hand-over to the micro-op cache delivery stage
+  assign uc_if2_va = if2_va_reg;
+  assign uc_take = uc_take_now;
+  assign uc_take_ptr = if2_ptr_reg;
+  assign uc_take_end = fb_end_reg[if2_slot_reg];
+  assign outq_busy = out_count != 3'd0;
+
+  // straddle continuation after a block from the micro-op cache
+  wire [VA_W-1:0] head_va = fb_va_reg[fb_head_reg];
+  wire head_seq = dl_valid_reg && !dl_taken_reg && head_va[VA_W-1:`HF_WIN_OFF_W] == dl_next_win_reg &&
+      head_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
+  wire head_skip = head_seq && dl_uc_reg && dl_dangle_reg;
+  assign uc_head_skip = head_skip;
+
+  wire [PTR_W-1:0] head_ptr = fb_ptr_reg[fb_head_reg];
+  wire dl_cut = rd_valid && (dropped(dl_ptr_reg) || rd_ptr == dl_ptr_reg);
+  wire dl_new_cut = rd_valid && (dropped(head_ptr) || rd_ptr == head_ptr);
+
+  always @(posedge clk) begin
+    if (!rst_n || fence_hold) begin
+      dl_valid_reg <= 1'b0;
+    end else if (pop) begin
+      dl_valid_reg <= !dl_new_cut;
+    end else if (dl_cut) begin
+      dl_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      dl_uc_reg <= uc_pop;
+      dl_dangle_reg <= uc_pop && uc_dangle;
+      dl_taken_reg <= fb_taken_reg[fb_head_reg];
+      dl_next_win_reg <= head_va[VA_W-1:`HF_WIN_OFF_W] + 1'b1;
+      dl_ptr_reg <= head_ptr;
+    end
+  end
 
   wire [FB_W-1:0] if2_slot = if2_slot_reg;
   wire [OUT_W-1:0] out_entry = {
+    head_skip,
     if2_va_reg,
     if2_fault ? {WIN_W{1'b0}} : ic_cmp_data,
     if2_fault,
@@ -500,7 +626,7 @@ module hf_fetch (
   );
 
   assign fp_valid = out_head_valid;
-  assign {fp_pc, fp_data, fp_fault, fp_cause, fp_end, fp_taken, fp_target} = head_entry;
+  assign {fp_skip, fp_pc, fp_data, fp_fault, fp_cause, fp_end, fp_taken, fp_target} = head_entry;
 
   assign hw_valid = deliver && !if2_fault;
   assign hw_ptr = if2_ptr_reg;
@@ -522,6 +648,8 @@ module hf_fetch (
       end
       if (deliver) begin
         del_valid_reg <= !if2_fault;
+      end else if (uc_pop) begin
+        del_valid_reg <= 1'b0;
       end
     end
   end
@@ -639,6 +767,7 @@ module hf_fetch (
     ev[`HF_EVF_WAY4] = ic_read && !if1_one_way_reg;
     ev[`HF_EVF_TLB_MISS] = tlb_ev_miss;
     ev[`HF_EVF_WAY_REPLAY] = head_fail && if2_way_miss;
+    ev[`HF_EVF_UC_MISS] = deliver && cfg_ctrl[`HF_CTRL_UC_EN];
   end
   assign events = ev;
 

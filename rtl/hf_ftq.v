@@ -73,6 +73,13 @@ module hf_ftq (
     output wire de_taken,
     output wire [`HF_VA_W-1:0] de_target,
     output wire [`HF_CFI_W-1:0] de_cfi,
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`HF_FTQ_PTR_W-1:0] ue_ptr,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire ue_final,
+    output wire [`HF_OFF_W-1:0] ue_end,
+    output wire ue_taken,
+    output wire [`HF_VA_W-1:0] ue_target,
     input wire pw_valid,
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] pw_ptr,
@@ -430,7 +437,7 @@ module hf_ftq (
     end
   end
 
-  // read ports for repair, predecode and decode
+  // read ports for repair, predecode, decode and micro-op cache delivery
   wire [IDX_W-1:0] lk_index = lk_ptr[IDX_W-1:0];
   wire [IDX_W-1:0] pe_index = pe_ptr[IDX_W-1:0];
   wire [IDX_W-1:0] de_index = de_ptr[IDX_W-1:0];
@@ -451,6 +458,13 @@ module hf_ftq (
   assign de_taken = taken_reg[de_index];
   assign de_target = target_reg[de_index];
   assign de_cfi = cfi_reg[de_index];
+
+  // micro-op cache delivery stage
+  wire [IDX_W-1:0] ue_index = ue_ptr[IDX_W-1:0];
+  assign ue_final = final_reg[ue_index];
+  assign ue_end = end_reg[ue_index];
+  assign ue_taken = taken_reg[ue_index];
+  assign ue_target = target_reg[ue_index];
 
   // commit, seeing a rewrite of the same block in this cycle
   wire [IDX_W-1:0] commit_index = commit_reg[IDX_W-1:0];

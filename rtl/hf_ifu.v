@@ -204,6 +204,56 @@ module hf_ifu (
   wire [VA_W-1:0] de_target;
   wire [CFI_W-1:0] de_cfi;
 
+  // micro-op cache path
+  wire fp_skip;
+  wire [VA_W-1:0] uc_lk_va;
+  wire [OFF_W-1:0] uc_lk_end;
+  wire uc_lk_hit;
+  wire [`HF_UC_WAY_W-1:0] uc_lk_way;
+  wire uc_lk_pair;
+  wire [`HF_UC_WAY_W-1:0] uc_lk_pair_way;
+  wire uc_rd_valid;
+  wire [`HF_UC_SET_W-1:0] uc_rd_set;
+  wire [`HF_UC_WAY_W-1:0] uc_rd_way;
+  wire uc_rd_pair;
+  wire [`HF_UC_WAY_W-1:0] uc_rd_pair_way;
+  wire [VA_W-1:0] uc_if2_va;
+  wire uc_cmp_ok;
+  wire uc_take;
+  wire [PTR_W-1:0] uc_take_ptr;
+  wire [OFF_W-1:0] uc_take_end;
+  wire uc_head_skip;
+  wire outq_busy;
+  wire pdec_busy;
+  wire pdec_wait;
+  wire uc_busy;
+  wire uc_pop;
+  wire uc_fail;
+  wire uc_dangle;
+  wire [PTR_W-1:0] ue_ptr;
+  wire ue_final;
+  wire [OFF_W-1:0] ue_end;
+  wire ue_taken;
+  wire [VA_W-1:0] ue_target;
+  wire [`HF_UC_CNT_W-1:0] uc_delivered;
+  wire [3:0] dec_delivered;
+
+  // branch positions from predecode or from a micro-op cache line, never in one cycle
+  wire pd_pw_valid;
+  wire [PTR_W-1:0] pd_pw_ptr;
+  wire [SLOTS-1:0] pd_pw_slot_valid;
+  wire [SLOTS*OFF_W-1:0] pd_pw_slot_off;
+  wire [SLOTS*CFI_W-1:0] pd_pw_slot_cfi;
+  wire [SLOTS-1:0] pd_pw_slot_rvc;
+  wire [SLOTS*VA_W-1:0] pd_pw_slot_target;
+  wire uw_valid;
+  wire [PTR_W-1:0] uw_ptr;
+  wire [SLOTS-1:0] uw_slot_valid;
+  wire [SLOTS*OFF_W-1:0] uw_slot_off;
+  wire [SLOTS*CFI_W-1:0] uw_slot_cfi;
+  wire [SLOTS-1:0] uw_slot_rvc;
+  wire [SLOTS*VA_W-1:0] uw_slot_target;
+
   // predecode write-back
   wire pw_valid;
   wire [PTR_W-1:0] pw_ptr;
@@ -212,6 +262,15 @@ module hf_ifu (
   wire [SLOTS*CFI_W-1:0] pw_slot_cfi;
   wire [SLOTS-1:0] pw_slot_rvc;
   wire [SLOTS*VA_W-1:0] pw_slot_target;
+
+  assign pw_valid = pd_pw_valid || uw_valid;
+  assign pw_ptr = uw_valid ? uw_ptr : pd_pw_ptr;
+  assign pw_slot_valid = uw_valid ? uw_slot_valid : pd_pw_slot_valid;
+  assign pw_slot_off = uw_valid ? uw_slot_off : pd_pw_slot_off;
+  assign pw_slot_cfi = uw_valid ? uw_slot_cfi : pd_pw_slot_cfi;
+  assign pw_slot_rvc = uw_valid ? uw_slot_rvc : pd_pw_slot_rvc;
+  assign pw_slot_target = uw_valid ? uw_slot_target : pd_pw_slot_target;
+
   wire hw_valid;
   wire [PTR_W-1:0] hw_ptr;
   wire [1:0] hw_way;
@@ -430,6 +489,11 @@ module hf_ifu (
       .de_taken(de_taken),
       .de_target(de_target),
       .de_cfi(de_cfi),
+      .ue_ptr(ue_ptr),
+      .ue_final(ue_final),
+      .ue_end(ue_end),
+      .ue_taken(ue_taken),
+      .ue_target(ue_target),
       .pw_valid(pw_valid),
       .pw_ptr(pw_ptr),
       .pw_slot_valid(pw_slot_valid),
@@ -510,6 +574,29 @@ module hf_ifu (
       .fp_end(fp_end),
       .fp_taken(fp_taken),
       .fp_target(fp_target),
+      .fp_skip(fp_skip),
+      .uc_lk_va(uc_lk_va),
+      .uc_lk_end(uc_lk_end),
+      .uc_lk_hit(uc_lk_hit),
+      .uc_lk_way(uc_lk_way),
+      .uc_lk_pair(uc_lk_pair),
+      .uc_lk_pair_way(uc_lk_pair_way),
+      .uc_rd_valid(uc_rd_valid),
+      .uc_rd_set(uc_rd_set),
+      .uc_rd_way(uc_rd_way),
+      .uc_rd_pair(uc_rd_pair),
+      .uc_rd_pair_way(uc_rd_pair_way),
+      .uc_if2_va(uc_if2_va),
+      .uc_cmp_ok(uc_cmp_ok),
+      .uc_take(uc_take),
+      .uc_take_ptr(uc_take_ptr),
+      .uc_take_end(uc_take_end),
+      .uc_head_skip(uc_head_skip),
+      .outq_busy(outq_busy),
+      .uc_busy(uc_busy),
+      .uc_pop(uc_pop),
+      .uc_fail(uc_fail),
+      .uc_dangle(uc_dangle),
       .fence_hold(fence_hold),
       .ic_inv_all(ic_inv_all),
       .ic_nofill_all(ic_nofill_all),
@@ -559,6 +646,7 @@ module hf_ifu (
       .fp_end(fp_end),
       .fp_taken(fp_taken),
       .fp_target(fp_target),
+      .fp_skip(fp_skip),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
@@ -577,13 +665,13 @@ module hf_ifu (
       .er_taken(er_taken),
       .er_target(er_target),
       .er_cfi(er_cfi),
-      .pw_valid(pw_valid),
-      .pw_ptr(pw_ptr),
-      .pw_slot_valid(pw_slot_valid),
-      .pw_slot_off(pw_slot_off),
-      .pw_slot_cfi(pw_slot_cfi),
-      .pw_slot_rvc(pw_slot_rvc),
-      .pw_slot_target(pw_slot_target),
+      .pw_valid(pd_pw_valid),
+      .pw_ptr(pd_pw_ptr),
+      .pw_slot_valid(pd_pw_slot_valid),
+      .pw_slot_off(pd_pw_slot_off),
+      .pw_slot_cfi(pd_pw_slot_cfi),
+      .pw_slot_rvc(pd_pw_slot_rvc),
+      .pw_slot_target(pd_pw_slot_target),
       .pd_valid(pd_valid),
       .pd_ready(pd_ready),
       .pd_ptr(pd_ptr),
@@ -592,7 +680,9 @@ module hf_ifu (
       .pd_insn(pd_insn),
       .pd_fault(pd_fault),
       .pd_cause(pd_cause),
-      .pd_tval_next(pd_tval_next)
+      .pd_tval_next(pd_tval_next),
+      .busy(pdec_busy),
+      .straddle_wait(pdec_wait)
   );
 
   hf_uopc u_uopc (
@@ -614,6 +704,52 @@ module hf_ifu (
       .rd_ptr(rd_ptr),
       .fence_hold(fence_hold),
       .uc_inv_all(uc_inv_all),
+      .priv(priv),
+      .satp(satp),
+      .cfg_ctrl(cfg_ctrl),
+      .uc_lk_va(uc_lk_va),
+      .uc_lk_end(uc_lk_end),
+      .uc_lk_hit(uc_lk_hit),
+      .uc_lk_way(uc_lk_way),
+      .uc_lk_pair(uc_lk_pair),
+      .uc_lk_pair_way(uc_lk_pair_way),
+      .uc_rd_valid(uc_rd_valid),
+      .uc_rd_set(uc_rd_set),
+      .uc_rd_way(uc_rd_way),
+      .uc_rd_pair(uc_rd_pair),
+      .uc_rd_pair_way(uc_rd_pair_way),
+      .uc_if2_va(uc_if2_va),
+      .uc_cmp_ok(uc_cmp_ok),
+      .uc_take(uc_take),
+      .uc_take_ptr(uc_take_ptr),
+      .uc_take_end(uc_take_end),
+      .uc_head_skip(uc_head_skip),
+      .outq_busy(outq_busy),
+      .pdec_busy(pdec_busy),
+      .pdec_wait(pdec_wait),
+      .uc_busy(uc_busy),
+      .uc_pop(uc_pop),
+      .uc_fail(uc_fail),
+      .uc_dangle(uc_dangle),
+      .ue_ptr(ue_ptr),
+      .ue_final(ue_final),
+      .ue_end(ue_end),
+      .ue_taken(ue_taken),
+      .ue_target(ue_target),
+      .f2_valid(f2_valid),
+      .f2_ptr(f2_ptr),
+      .f2_end(f2_end),
+      .f2_taken(f2_taken),
+      .f2_target(f2_target),
+      .uw_valid(uw_valid),
+      .uw_ptr(uw_ptr),
+      .uw_slot_valid(uw_slot_valid),
+      .uw_slot_off(uw_slot_off),
+      .uw_slot_cfi(uw_slot_cfi),
+      .uw_slot_rvc(uw_slot_rvc),
+      .uw_slot_target(uw_slot_target),
+      .uc_delivered(uc_delivered),
+      .dec_delivered(dec_delivered),
       .de_ptr(de_ptr),
       .de_final(de_final),
       .de_end(de_end),
@@ -662,7 +798,9 @@ module hf_ifu (
       .events_bpu(events_bpu),
       .events_ftq(events_ftq),
       .events_fetch(events_fetch),
-      .events_dec(events_dec)
+      .events_dec(events_dec),
+      .uc_delivered(uc_delivered),
+      .dec_delivered(dec_delivered)
   );
 
 endmodule

@@ -22,6 +22,9 @@ rtl/hf_uopc_rvc.v
 rtl/hf_uopc_decode.v
 rtl/hf_uopc_ibuf.v
 rtl/hf_uopc_queue.v
+rtl/hf_uopc_cache.v
+rtl/hf_uopc_fill.v
+rtl/hf_uopc_deliver.v
 rtl/hf_uopc.v
 rtl/hf_ctl.v
 rtl/hf_ifu.v

@@ -13,6 +13,7 @@ module hf_pdec (
     input wire [`HF_OFF_W-1:0] fp_end,
     input wire fp_taken,
     input wire [`HF_VA_W-1:0] fp_target,
+    input wire fp_skip,
     input wire rd_valid,
     input wire rd_all,
     input wire rd_keep,
@@ -46,7 +47,9 @@ module hf_pdec (
     output wire [`HF_PARCELS*`HF_INSN_W-1:0] pd_insn,
     output wire [`HF_PARCELS-1:0] pd_fault,
     output wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
-    output wire [`HF_PARCELS-1:0] pd_tval_next
+    output wire [`HF_PARCELS-1:0] pd_tval_next,
+    output wire busy,
+    output wire straddle_wait
 );
 
   localparam PTR_W = `HF_FTQ_PTR_W;
@@ -145,11 +148,16 @@ module hf_pdec (
   wire hold_unresolved = hold_valid_reg && hold_wait_reg && !hold_resolved_reg;
 
   assign pe_ptr = hold_unresolved ? hold_ptr_reg : fp_ptr;
+  assign busy = hold_valid_reg;
+  assign straddle_wait = hold_valid_reg && hold_wait_reg && !(hold_resolved_reg && hold_taken_reg);
 
   // window scan
   wire [VA_W-1:0] base = {fp_pc[VA_W-1:5], 5'd0};
   wire [OFF_W-1:0] start_off = fp_pc[4:1];
-  wire [OFF_W-1:0] first = {start_off[OFF_W-1:1], start_off[0] | (stitch && start_off == 0)};
+  // a block after a straddle delivered from the micro-op cache starts one parcel in
+  wire [OFF_W-1:0] first = {
+    start_off[OFF_W-1:1], start_off[0] | ((stitch || fp_skip) && start_off == 0)
+  };
   wire [HI_W-1:0] base_hi = base[VA_W-1:22];
   wire [HI_W-1:0] base_hi_inc = base_hi + 1'b1;
   wire [HI_W-1:0] base_hi_dec = base_hi - 1'b1;

@@ -19,6 +19,52 @@ module hf_uopc (
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
     input wire fence_hold,
     input wire uc_inv_all,
+    input wire [1:0] priv,
+    input wire [63:0] satp,
+    input wire [31:0] cfg_ctrl,
+    input wire [`HF_VA_W-1:0] uc_lk_va,
+    input wire [`HF_OFF_W-1:0] uc_lk_end,
+    output wire uc_lk_hit,
+    output wire [`HF_UC_WAY_W-1:0] uc_lk_way,
+    output wire uc_lk_pair,
+    output wire [`HF_UC_WAY_W-1:0] uc_lk_pair_way,
+    input wire uc_rd_valid,
+    input wire [`HF_UC_SET_W-1:0] uc_rd_set,
+    input wire [`HF_UC_WAY_W-1:0] uc_rd_way,
+    input wire uc_rd_pair,
+    input wire [`HF_UC_WAY_W-1:0] uc_rd_pair_way,
+    input wire [`HF_VA_W-1:0] uc_if2_va,
+    output wire uc_cmp_ok,
+    input wire uc_take,
+    input wire [`HF_FTQ_PTR_W-1:0] uc_take_ptr,
+    input wire [`HF_OFF_W-1:0] uc_take_end,
+    input wire uc_head_skip,
+    input wire outq_busy,
+    input wire pdec_busy,
+    input wire pdec_wait,
+    output wire uc_busy,
+    output wire uc_pop,
+    output wire uc_fail,
+    output wire uc_dangle,
+    output wire [`HF_FTQ_PTR_W-1:0] ue_ptr,
+    input wire ue_final,
+    input wire [`HF_OFF_W-1:0] ue_end,
+    input wire ue_taken,
+    input wire [`HF_VA_W-1:0] ue_target,
+    input wire f2_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
+    input wire [`HF_OFF_W-1:0] f2_end,
+    input wire f2_taken,
+    input wire [`HF_VA_W-1:0] f2_target,
+    output wire uw_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] uw_ptr,
+    output wire [`HF_BTB_SLOTS-1:0] uw_slot_valid,
+    output wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] uw_slot_off,
+    output wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] uw_slot_cfi,
+    output wire [`HF_BTB_SLOTS-1:0] uw_slot_rvc,
+    output wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] uw_slot_target,
+    output wire [`HF_UC_CNT_W-1:0] uc_delivered,
+    output wire [3:0] dec_delivered,
     output wire [`HF_FTQ_PTR_W-1:0] de_ptr,
     input wire de_final,
     input wire [`HF_OFF_W-1:0] de_end,
@@ -37,12 +83,16 @@ module hf_uopc (
   localparam INSN_W = `HF_INSN_W;
   localparam XC_W = `HF_XC_W;
   localparam UOP_W = `HF_UOP_W;
+  localparam OFF_W = `HF_OFF_W;
+  localparam SLOT_W = `HF_UC_SLOT_W;
+  localparam UC_UOPS = `HF_UC_BLOCK_UOPS;
+  localparam CNT_W = `HF_UC_CNT_W;
   localparam QUEUE_DEPTH = 32;
 
-  // the micro-op cache is not built yet, so its invalidate, the exit target and kind go unused
-  wire unused_inputs = uc_inv_all ^ (^de_target) ^ (^de_cfi);
-
-  assign events = {`HF_EV_W{1'b0}};
+  // the exit target and kind are checked in predecode, not here
+  wire unused_inputs = (^de_target) ^ (^de_cfi);
+  wire uc_enable = cfg_ctrl[`HF_CTRL_UC_EN];
+  wire unused_ctrl = ^cfg_ctrl[31:1];
 
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
@@ -57,6 +107,9 @@ module hf_uopc (
   wire [LANES*XC_W-1:0] align_cause;
   wire [LANES-1:0] align_tval_next;
   wire [LANES-1:0] align_pred_taken;
+  wire [LANES-1:0] align_last;
+  wire [LANES*OFF_W-1:0] align_start;
+  wire ibuf_empty;
 
   hf_uopc_ibuf u_ibuf (
       .clk(clk),
@@ -88,7 +141,10 @@ module hf_uopc (
       .lane_fault(align_fault),
       .lane_cause(align_cause),
       .lane_tval_next(align_tval_next),
-      .lane_pred_taken(align_pred_taken)
+      .lane_pred_taken(align_pred_taken),
+      .lane_last(align_last),
+      .lane_start(align_start),
+      .empty(ibuf_empty)
   );
 
   // D1 stage registers
@@ -100,6 +156,8 @@ module hf_uopc (
   reg [LANES*XC_W-1:0] d1_cause_reg;
   reg [LANES-1:0] d1_tval_next_reg;
   reg [LANES-1:0] d1_pred_taken_reg;
+  reg [LANES-1:0] d1_last_reg;
+  reg [LANES*OFF_W-1:0] d1_start_reg;
 
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
@@ -118,6 +176,8 @@ module hf_uopc (
       d1_cause_reg <= align_cause;
       d1_tval_next_reg <= align_tval_next;
       d1_pred_taken_reg <= align_pred_taken;
+      d1_last_reg <= align_last;
+      d1_start_reg <= align_start;
     end
   end
 
@@ -125,6 +185,7 @@ module hf_uopc (
   wire [LANES*UOP_W-1:0] d1_uop;
   reg [LANES-1:0] d1_live;
   reg [3:0] d1_count;
+  reg [3:0] d1_live_count;
   integer k;
 
   genvar lane;
@@ -145,21 +206,174 @@ module hf_uopc (
 
   always @* begin
     d1_count = 4'd0;
+    d1_live_count = 4'd0;
     for (k = 0; k < LANES; k = k + 1) begin
       d1_live[k] = d1_valid_reg[k] && !fence_hold &&
           !dropped(d1_ptr_reg[PTR_W*k+:PTR_W]);
       d1_count = d1_count + {3'd0, d1_valid_reg[k]};
+      d1_live_count = d1_live_count + {3'd0, d1_live[k]};
     end
   end
 
-  // Q: micro-op queue to rename
+  // micro-op cache fill from D1
+  wire fill_valid;
+  wire [`HF_VA_W-1:0] fill_va;
+  wire [UC_UOPS-1:0] fill_mask;
+  wire [UC_UOPS*SLOT_W-1:0] fill_uops;
+  wire [OFF_W-1:0] fill_end;
+  wire fill_skip;
+  wire fill_dangle;
+  wire [`HF_PARCELS-1:0] fill_cfi_end;
+  wire fill_jal_valid;
+  wire [OFF_W-1:0] fill_jal_end;
+
+  hf_uopc_fill u_fill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(uc_enable),
+      .rd_valid(rd_valid),
+      .rd_all(rd_all),
+      .rd_keep(rd_keep),
+      .rd_flush_self(rd_flush_self),
+      .rd_ptr(rd_ptr),
+      .fence_hold(fence_hold),
+      .inv_all(uc_inv_all),
+      .lane_valid(d1_live),
+      .lane_uop(d1_uop),
+      .lane_last(d1_last_reg),
+      .lane_start(d1_start_reg),
+      .fill_valid(fill_valid),
+      .fill_va(fill_va),
+      .fill_mask(fill_mask),
+      .fill_uops(fill_uops),
+      .fill_end(fill_end),
+      .fill_skip(fill_skip),
+      .fill_dangle(fill_dangle),
+      .fill_cfi_end(fill_cfi_end),
+      .fill_jal_valid(fill_jal_valid),
+      .fill_jal_end(fill_jal_end)
+  );
+
+  // micro-op cache arrays
+  wire [UC_UOPS-1:0] cmp_mask;
+  wire [UC_UOPS*SLOT_W-1:0] cmp_uops;
+  wire [OFF_W-1:0] cmp_end;
+  wire cmp_skip;
+  wire cmp_dangle;
+  wire [`HF_PARCELS-1:0] cmp_cfi_end;
+  wire cmp_jal_valid;
+  wire [OFF_W-1:0] cmp_jal_end;
+  wire ev_fill;
+
+  hf_uopc_cache u_cache (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(uc_enable),
+      .priv(priv),
+      .satp(satp),
+      .lk_va(uc_lk_va),
+      .lk_end(uc_lk_end),
+      .lk_hit(uc_lk_hit),
+      .lk_way(uc_lk_way),
+      .lk_pair(uc_lk_pair),
+      .lk_pair_way(uc_lk_pair_way),
+      .rd_valid(uc_rd_valid),
+      .rd_set(uc_rd_set),
+      .rd_way(uc_rd_way),
+      .rd_pair(uc_rd_pair),
+      .rd_pair_way(uc_rd_pair_way),
+      .cmp_va(uc_if2_va),
+      .cmp_ok(uc_cmp_ok),
+      .cmp_mask(cmp_mask),
+      .cmp_uops(cmp_uops),
+      .cmp_end(cmp_end),
+      .cmp_skip(cmp_skip),
+      .cmp_dangle(cmp_dangle),
+      .cmp_cfi_end(cmp_cfi_end),
+      .cmp_jal_valid(cmp_jal_valid),
+      .cmp_jal_end(cmp_jal_end),
+      .fill_valid(fill_valid),
+      .fill_va(fill_va),
+      .fill_mask(fill_mask),
+      .fill_uops(fill_uops),
+      .fill_end(fill_end),
+      .fill_skip(fill_skip),
+      .fill_dangle(fill_dangle),
+      .fill_cfi_end(fill_cfi_end),
+      .fill_jal_valid(fill_jal_valid),
+      .fill_jal_end(fill_jal_end),
+      .inv_all(uc_inv_all),
+      .ev_fill(ev_fill)
+  );
+
+  // delivery stage of micro-op cache blocks, behind every older block in the decoders
   wire [5:0] queue_count;
+  wire decode_busy = outq_busy || pdec_busy || !ibuf_empty || |d1_valid_reg;
+  wire [UC_UOPS-1:0] uc_out_valid;
+  wire [UC_UOPS*UOP_W-1:0] uc_out_uop;
+  wire [CNT_W-1:0] uc_out_count;
+
+  hf_uopc_deliver u_deliver (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_valid(rd_valid),
+      .rd_all(rd_all),
+      .rd_keep(rd_keep),
+      .rd_flush_self(rd_flush_self),
+      .rd_ptr(rd_ptr),
+      .fence_hold(fence_hold),
+      .take(uc_take),
+      .take_ptr(uc_take_ptr),
+      .take_va(uc_if2_va),
+      .take_end(uc_take_end),
+      .line_mask(cmp_mask),
+      .line_uops(cmp_uops),
+      .line_end(cmp_end),
+      .line_skip(cmp_skip),
+      .line_dangle(cmp_dangle),
+      .line_cfi_end(cmp_cfi_end),
+      .line_jal_valid(cmp_jal_valid),
+      .line_jal_end(cmp_jal_end),
+      .head_skip(uc_head_skip),
+      .head_forbid(pdec_wait),
+      .ue_ptr(ue_ptr),
+      .ue_final(ue_final),
+      .ue_end(ue_end),
+      .ue_taken(ue_taken),
+      .ue_target(ue_target),
+      .f2_valid(f2_valid),
+      .f2_ptr(f2_ptr),
+      .f2_end(f2_end),
+      .f2_taken(f2_taken),
+      .f2_target(f2_target),
+      .decode_busy(decode_busy),
+      .queue_count(queue_count),
+      .busy(uc_busy),
+      .pop(uc_pop),
+      .fail(uc_fail),
+      .dangle(uc_dangle),
+      .out_valid(uc_out_valid),
+      .out_uop(uc_out_uop),
+      .out_count(uc_out_count),
+      .uw_valid(uw_valid),
+      .uw_ptr(uw_ptr),
+      .uw_slot_valid(uw_slot_valid),
+      .uw_slot_off(uw_slot_off),
+      .uw_slot_cfi(uw_slot_cfi),
+      .uw_slot_rvc(uw_slot_rvc),
+      .uw_slot_target(uw_slot_target)
+  );
+
+  // Q: micro-op queue to rename, written by D1 or by the delivery stage, never both
+  wire [UC_UOPS-1:0] queue_in_valid = uc_pop ? uc_out_valid : {{(UC_UOPS - LANES) {1'b0}}, d1_live};
+  wire [UC_UOPS*UOP_W-1:0] queue_in_uop = uc_pop ? uc_out_uop :
+      {{((UC_UOPS - LANES) * UOP_W) {1'b0}}, d1_uop};
 
   hf_uopc_queue u_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(d1_live),
-      .in_uop(d1_uop),
+      .in_valid(queue_in_valid),
+      .in_uop(queue_in_uop),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
@@ -174,5 +388,18 @@ module hf_uopc (
 
   // issue only when the queue can take a full group behind the one in D1
   assign issue_allow = {1'b0, queue_count} + {3'd0, d1_count} <= QUEUE_DEPTH - LANES;
+
+  // events and micro-op counts
+  reg [`HF_EV_W-1:0] ev;
+  always @* begin
+    ev = {`HF_EV_W{1'b0}};
+    ev[`HF_EVD_UC_HIT] = uc_pop;
+    ev[`HF_EVD_UC_FILL] = ev_fill;
+    ev[`HF_EVD_UC_INVAL] = uc_inv_all;
+  end
+
+  assign events = ev;
+  assign uc_delivered = uc_out_count;
+  assign dec_delivered = d1_live_count;
 
 endmodule

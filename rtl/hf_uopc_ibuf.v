@@ -30,7 +30,10 @@ module hf_uopc_ibuf (
     output reg [`HF_DEC_W-1:0] lane_fault,
     output reg [`HF_DEC_W*`HF_XC_W-1:0] lane_cause,
     output reg [`HF_DEC_W-1:0] lane_tval_next,
-    output reg [`HF_DEC_W-1:0] lane_pred_taken
+    output reg [`HF_DEC_W-1:0] lane_pred_taken,
+    output reg [`HF_DEC_W-1:0] lane_last,
+    output reg [`HF_DEC_W*`HF_OFF_W-1:0] lane_start,
+    output wire empty
 );
 
   localparam DEPTH = 4;
@@ -45,8 +48,7 @@ module hf_uopc_ibuf (
   localparam INSN_W = `HF_INSN_W;
   localparam XC_W = `HF_XC_W;
 
-  // start parcels arrive in pd_start, so the offset bits of pd_pc are not needed
-  wire unused_pd_offset = ^pd_pc[4:0];
+  wire unused_pd_offset = pd_pc[0];
 
   `include "hf_ftq_ptr.vh"
 
@@ -81,6 +83,7 @@ module hf_uopc_ibuf (
   reg [DEPTH-1:0] final_reg;
   reg [PTR_W-1:0] ptr_reg[0:DEPTH-1];
   reg [BASE_W-1:0] base_reg[0:DEPTH-1];
+  reg [OFF_W-1:0] start_reg[0:DEPTH-1];
   reg [PARCELS-1:0] rem_reg[0:DEPTH-1];
   reg [PARCELS*INSN_W-1:0] insn_reg[0:DEPTH-1];
   reg [PARCELS-1:0] fault_reg[0:DEPTH-1];
@@ -90,6 +93,7 @@ module hf_uopc_ibuf (
   reg [DEPTH-1:0] taken_reg;
 
   assign pd_ready = count_reg < DEPTH;
+  assign empty = count_reg == {CNT_W{1'b0}};
 
 
   // entry order, kill and final lookup
@@ -191,7 +195,15 @@ module hf_uopc_ibuf (
     lane_cause = {LANES * XC_W{1'b0}};
     lane_tval_next = {LANES{1'b0}};
     lane_pred_taken = {LANES{1'b0}};
+    lane_last = {LANES{1'b0}};
+    lane_start = {LANES * OFF_W{1'b0}};
     for (k = 0; k < LANES; k = k + 1) begin
+      if (head_done && k[4:0] + 5'd1 == head_count) begin
+        lane_last[k] = 1'b1;
+      end
+      if (next_done && k[4:0] + 5'd1 == head_count + next_count) begin
+        lane_last[k] = 1'b1;
+      end
       lane_rank = k[4:0] - head_count;
       for (p = 0; p < PARCELS; p = p + 1) begin
         if (head_issue[p] && head_rank[p] == k[4:0]) begin
@@ -203,6 +215,7 @@ module hf_uopc_ibuf (
           lane_cause[XC_W*k+:XC_W] = cause_reg[head_slot];
           lane_tval_next[k] = tval_reg[head_slot];
           lane_pred_taken[k] = head_exit[p];
+          lane_start[OFF_W*k+:OFF_W] = start_reg[head_slot];
         end
         if (next_issue[p] && k[4:0] >= head_count && next_rank[p] == lane_rank) begin
           lane_valid[k] = 1'b1;
@@ -213,6 +226,7 @@ module hf_uopc_ibuf (
           lane_cause[XC_W*k+:XC_W] = cause_reg[next_slot];
           lane_tval_next[k] = tval_reg[next_slot];
           lane_pred_taken[k] = next_exit[p];
+          lane_start[OFF_W*k+:OFF_W] = start_reg[next_slot];
         end
       end
     end
@@ -274,6 +288,7 @@ module hf_uopc_ibuf (
     if (write) begin
       ptr_reg[tail]   <= pd_ptr;
       base_reg[tail]  <= pd_pc[VA_W-1:5];
+      start_reg[tail] <= pd_pc[OFF_W:1];
       rem_reg[tail]   <= pd_start;
       insn_reg[tail]  <= pd_insn;
       fault_reg[tail] <= pd_fault;

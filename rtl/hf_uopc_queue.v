@@ -3,8 +3,8 @@
 module hf_uopc_queue (
     input wire clk,
     input wire rst_n,
-    input wire [`HF_DEC_W-1:0] in_valid,
-    input wire [`HF_DEC_W*`HF_UOP_W-1:0] in_uop,
+    input wire [`HF_UC_BLOCK_UOPS-1:0] in_valid,
+    input wire [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] in_uop,
     input wire rd_valid,
     input wire rd_all,
     input wire rd_keep,
@@ -18,6 +18,7 @@ module hf_uopc_queue (
 );
 
   localparam LANES = `HF_DEC_W;
+  localparam IN_LANES = `HF_UC_BLOCK_UOPS;
   localparam BANK_W = 3;
   localparam ROWS = 4;
   localparam ROW_W = 2;
@@ -87,36 +88,29 @@ module hf_uopc_queue (
     end
   end
 
-  // write from the decoders, lanes contiguous from 0
+  // write from the decoders or the micro-op cache, lanes contiguous from 0
   wire [POS_W-1:0] tail = head_reg + count_reg[POS_W-1:0];
   reg [CNT_W-1:0] in_count;
-  reg [BANK_W-1:0] write_lane[0:LANES-1];
-  reg [ROW_W-1:0] write_row[0:LANES-1];
 
   always @* begin : input_count
     integer k;
     in_count = {CNT_W{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) begin
+    for (k = 0; k < IN_LANES; k = k + 1) begin
       in_count = in_count + {{CNT_W - 1{1'b0}}, in_valid[k]};
     end
   end
 
-  always @* begin : write_select
-    integer bank;
-    for (bank = 0; bank < LANES; bank = bank + 1) begin
-      write_lane[bank] = bank[BANK_W-1:0] - tail[BANK_W-1:0];
-      write_row[bank]  = tail[POS_W-1:BANK_W] + {{ROW_W - 1{1'b0}}, bank[BANK_W-1:0] < tail[BANK_W-1:0]};
-    end
-  end
-
+  // lane k goes to position tail + k: bank (tail + k) % 8, row (tail + k) / 8
   always @(posedge clk) begin : bank_write
-    integer bank;
-    for (bank = 0; bank < LANES; bank = bank + 1) begin
-      if (in_valid[write_lane[bank]] && !fence_hold) begin
-        if (write_row[bank][ROW_W-1]) begin
-          mem_high[{write_row[bank][0], bank[BANK_W-1:0]}] <= in_uop[UOP_W*write_lane[bank]+:UOP_W];
+    integer k;
+    reg [POS_W-1:0] position;
+    for (k = 0; k < IN_LANES; k = k + 1) begin
+      position = tail + k[POS_W-1:0];
+      if (in_valid[k] && !fence_hold) begin
+        if (position[POS_W-1]) begin
+          mem_high[position[POS_W-2:0]] <= in_uop[UOP_W*k+:UOP_W];
         end else begin
-          mem_low[{write_row[bank][0], bank[BANK_W-1:0]}] <= in_uop[UOP_W*write_lane[bank]+:UOP_W];
+          mem_low[position[POS_W-2:0]] <= in_uop[UOP_W*k+:UOP_W];
         end
       end
     end

@@ -3,7 +3,7 @@
 module tb_hf_ctl;
 
   localparam int WATCHDOG_CYCLES = 20000;
-  localparam int COUNTERS = 15;
+  localparam int COUNTERS = 24;
   localparam int VA_W = `HF_VA_W;
   localparam int ASID_W = `HF_ASID_W;
   localparam int EV_W = `HF_EV_W;
@@ -56,6 +56,8 @@ module tb_hf_ctl;
   logic [EV_W-1:0] events_ftq;
   logic [EV_W-1:0] events_fetch;
   logic [EV_W-1:0] events_dec;
+  logic [4:0] uc_delivered;
+  logic [3:0] dec_delivered;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -96,7 +98,9 @@ module tb_hf_ctl;
       .events_bpu(events_bpu),
       .events_ftq(events_ftq),
       .events_fetch(events_fetch),
-      .events_dec(events_dec)
+      .events_dec(events_dec),
+      .uc_delivered(uc_delivered),
+      .dec_delivered(dec_delivered)
   );
 
   int cycle;
@@ -133,6 +137,8 @@ module tb_hf_ctl;
     events_ftq = '0;
     events_fetch = '0;
     events_dec = '0;
+    uc_delivered = '0;
+    dec_delivered = '0;
   endtask
 
   task automatic do_reset(int cycles);
@@ -218,7 +224,7 @@ module tb_hf_ctl;
 
   task automatic test_errors_cases();
     logic [11:0] unmapped[9];
-    unmapped = '{12'h014, 12'h0FC, 12'h178, 12'h17C, 12'h200, 12'hFFC, 12'h001, 12'h00A, 12'h102};
+    unmapped = '{12'h014, 12'h0FC, 12'h1C0, 12'h1FC, 12'h200, 12'hFFC, 12'h001, 12'h00A, 12'h102};
     do_reset(2);
     // writes to read-only registers change nothing
     write_expect(ADDR_ID, 32'h1234_5678, 1'b1);
@@ -265,10 +271,15 @@ module tb_hf_ctl;
       events_fetch[`HF_EVF_TLB_MISS] = round < 14;
       events_fetch[`HF_EVF_WAY_REPLAY] = round < 15;
       events_dec[`HF_EVD_UC_HIT] = round < 16;
+      events_fetch[`HF_EVF_UC_MISS] = round < 17;
+      events_dec[`HF_EVD_UC_FILL] = round < 18;
+      events_dec[`HF_EVD_UC_INVAL] = round < 19;
+      uc_delivered = round < 4 ? 5'd16 : 5'd0;
+      dec_delivered = round < 5 ? 4'd8 : round == 5 ? 4'd3 : 4'd0;
     end
     @(negedge clk);
     idle_inputs();
-    expected = '{3, 7, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 14, 15, 16};
+    expected = '{3, 7, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 14, 15, 16, 17, 18, 19, 64, 43, 0, 0, 0, 0};
     for (int n = 0; n < COUNTERS; n++) begin
       read_counter(n, value);
       check($sformatf("counter %0d", n), value, 64'(expected[n]));

@@ -112,7 +112,10 @@
 `define HF_EVF_WAY4 4
 `define HF_EVF_TLB_MISS 5
 `define HF_EVF_WAY_REPLAY 6
+`define HF_EVF_UC_MISS 7
 `define HF_EVD_UC_HIT 0
+`define HF_EVD_UC_FILL 1
+`define HF_EVD_UC_INVAL 2
 
 // control register fields
 `define HF_CTRL_UC_EN 0
@@ -132,8 +135,16 @@
 
 // micro-op cache
 `define HF_UC_SETS 32
+`define HF_UC_SET_W 5
 `define HF_UC_WAYS 6
+`define HF_UC_WAY_W 3
 `define HF_UC_LINE_UOPS 8
+`define HF_UC_BLOCK_UOPS 16
+`define HF_UC_PTAG_W 20
+`define HF_UC_CNT_W 5
+// a stored micro-op drops pc, ftq and pred_taken and adds its window parcel
+`define HF_UC_STORE_W 81
+`define HF_UC_SLOT_W 85
 
 // rename port
 `define HF_DEC_W 8
