@@ -269,8 +269,8 @@ module tb_bpu;
 
   initial begin
     #(WATCHDOG * 10);
-    $display("FAIL watchdog after %0d cycles", WATCHDOG);
-    $finish(1);
+    // $finish(1) would exit with status 0, so a hang must end in $fatal
+    $fatal(1, "FAIL watchdog after %0d cycles", WATCHDOG);
   end
 
   task automatic check(input bit cond, input string what);
@@ -671,6 +671,8 @@ module tb_bpu;
     t_pred_flush(1'b0);
     t_override("override_after_flush");
     t_pred_flush(1'b1);
+    t_return_target();
+    t_training_back_to_back();
     if (errors == 0) begin
       $display("PASS tb_bpu");
       $finish(0);
@@ -680,4 +682,213 @@ module tb_bpu;
     end
   end
 
+  // return-stack ports and F2 results, sampled every cycle
+  typedef struct {
+    int cycle;
+    logic [PTR_W-1:0] ptr;
+    logic push;
+    logic pop;
+    logic [VA_W-1:0] addr;
+  } ras_op_t;
+
+  typedef struct {
+    int cycle;
+    logic [PTR_W-1:0] ptr;
+    logic [OFF_W-1:0] end_off;
+    logic taken;
+    logic [CFI_W-1:0] cfi;
+    logic [VA_W-1:0] target;
+    logic [VA_W-1:0] ras_top;
+  } f2_event_t;
+
+  ras_op_t ras_op_log[$];
+  f2_event_t f2_log[$];
+  logic [VA_W-1:0] rd_target_at[int];
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (tb_bpu_probe_pkg::ras_op_valid)
+        ras_op_log.push_back('{cycle, tb_bpu_probe_pkg::ras_op_ptr, tb_bpu_probe_pkg::ras_op_push,
+                               tb_bpu_probe_pkg::ras_op_pop, tb_bpu_probe_pkg::ras_op_addr});
+      if (f2_valid)
+        f2_log.push_back('{cycle, f2_ptr, f2_end, f2_taken, f2_cfi, f2_target,
+                           tb_bpu_probe_pkg::ras_top});
+      if (rd_valid) rd_target_at[cycle] = rd_target;
+    end
+  end
+
+  function automatic int find_alloc_pc(input [VA_W-1:0] pc);
+    for (int i = alloc_pc_log.size() - 1; i >= 0; i--) if (alloc_pc_log[i] == pc) return i;
+    return -1;
+  endfunction
+
+  function automatic int find_f2(input [PTR_W-1:0] ptr);
+    for (int i = f2_log.size() - 1; i >= 0; i--) if (f2_log[i].ptr == ptr) return i;
+    return -1;
+  endfunction
+
+  // training held valid from one block to the next, with a bound on each handshake
+  task automatic train_stream(input [VA_W-1:0] start[], input [OFF_W-1:0] off[],
+                              input [VA_W-1:0] target[]);
+    @(negedge clk);
+    foreach (start[k]) begin
+      int waited = 0;
+      tr_valid = 1'b1;
+      tr_start_pc = start[k];
+      tr_end = off[k] + 1'b1;
+      tr_taken = 1'b1;
+      tr_target = target[k];
+      tr_cfi = `HF_CFI_JAL;
+      tr_pd_valid = 2'b01;
+      tr_pd_off = {4'd0, off[k]};
+      tr_pd_cfi = {`HF_CFI_NONE, `HF_CFI_JAL};
+      tr_pd_rvc = 2'b00;
+      tr_pd_target = {48'd0, target[k]};
+      tr_next_way_valid = 1'b1;
+      tr_next_way = 2'd1;
+      // ready is sampled before the edge, so a training is never sent twice
+      while (!tr_ready && waited < 200) begin
+        waited++;
+        @(negedge clk);
+      end
+      check(waited < 200, $sformatf("training of %h not accepted in 200 cycles", start[k]));
+      @(negedge clk);
+    end
+    tr_valid = 1'b0;
+  endtask
+
+  // a return takes the top of the return stack; only calls push and only returns pop
+  task automatic t_return_target();
+    localparam [VA_W-1:0] CALLER = 48'h0000_8000_6000;
+    localparam [VA_W-1:0] CALLEE = 48'h0000_8000_7000;
+    localparam [VA_W-1:0] TAIL = 48'h0000_8000_7400;
+    localparam [VA_W-1:0] STALE = 48'h0000_8000_9000;
+    int start_errors = errors;
+    int at;
+    int blocks[3];
+    int events[3];
+    logic [VA_W-1:0] pcs[3] = '{CALLER, CALLEE, TAIL};
+
+    train(CALLER, 4'd2, 1'b0, `HF_CFI_CALL, CALLEE);
+    train(CALLEE, 4'd0, 1'b0, `HF_CFI_JAL, TAIL);
+    // the trained target of a return is only its last resolved target
+    train(TAIL, 4'd1, 1'b1, `HF_CFI_RET, STALE);
+    wait_cycles(2);
+    clear_logs();
+    ras_op_log.delete();
+    f2_log.delete();
+    restart(CALLER, at);
+    wait_cycles(30);
+
+    foreach (pcs[k]) begin
+      blocks[k] = find_alloc_pc(pcs[k]);
+      events[k] = blocks[k] < 0 ? -1 : find_f2(alloc_ptr_log[blocks[k]]);
+      check(events[k] >= 0, $sformatf("block at %h did not reach F2", pcs[k]));
+    end
+
+    if (events[0] >= 0) begin
+      f2_event_t e = f2_log[events[0]];
+      check(e.taken && e.cfi == `HF_CFI_CALL && e.target == CALLEE && e.end_off == 4'd3,
+            "call block prediction");
+    end
+    if (events[1] >= 0) begin
+      f2_event_t e = f2_log[events[1]];
+      check(e.taken && e.cfi == `HF_CFI_JAL && e.target == TAIL, "jump block prediction");
+    end
+    if (events[2] >= 0) begin
+      f2_event_t e = f2_log[events[2]];
+      check(e.taken && e.cfi == `HF_CFI_RET && e.end_off == 4'd1, "return block prediction");
+      check(e.target == e.ras_top, $sformatf(
+            "return target %h, return stack top %h", e.target, e.ras_top));
+      check(e.target != STALE, "return predicted to its trained target");
+    end
+
+    // return-stack operations, by block
+    foreach (pcs[k]) begin
+      int pushes = 0;
+      int pops = 0;
+      logic [VA_W-1:0] addr = '0;
+      if (blocks[k] < 0) continue;
+      foreach (ras_op_log[i]) begin
+        if (ras_op_log[i].ptr != alloc_ptr_log[blocks[k]]) continue;
+        if (ras_op_log[i].cycle < alloc_cycle[blocks[k]]) continue;
+        pushes += int'(ras_op_log[i].push);
+        pops += int'(ras_op_log[i].pop);
+        if (ras_op_log[i].push) addr = ras_op_log[i].addr;
+      end
+      case (k)
+        0: check(pushes == 1 && pops == 0 && addr == CALLER + 48'd8, $sformatf(
+                 "call block: %0d pushes of %h, %0d pops", pushes, addr, pops));
+        1: check(pushes == 0 && pops == 0, $sformatf(
+                 "jump block: %0d pushes, %0d pops", pushes, pops));
+        default: check(pushes == 0 && pops == 1, $sformatf(
+                       "return block: %0d pushes, %0d pops", pushes, pops));
+      endcase
+    end
+    report("return_target", start_errors);
+  endtask
+
+  // trainings back to back while prediction reads the BTB; every block must reach it
+  task automatic t_training_back_to_back();
+    localparam int N = 8;
+    int start_errors = errors;
+    int at;
+    logic [VA_W-1:0] start[] = new[N];
+    logic [OFF_W-1:0] off[] = new[N];
+    logic [VA_W-1:0] target[] = new[N];
+    for (int k = 0; k < N; k++) begin
+      start[k] = 48'h0000_8000_a000 + 48'h400 * k;
+      off[k] = OFF_W'(k + 3);
+      target[k] = 48'h0000_8001_0000 + 48'h140 * k;
+    end
+    restart(X_PC, at);
+    wait_cycles(3);
+    train_stream(start, off, target);
+    wait_cycles(4);
+
+    for (int k = 0; k < N; k++) begin
+      clear_logs();
+      rd_target_at.delete();
+      restart(start[k], at);
+      wait_cycles(10);
+      check(first_rd_after(at) == at + 5, $sformatf(
+            "block %0d: no override from the BTB (first redirect in cycle %0d)", k,
+            first_rd_after(at) - at));
+      check(rd_target_at.exists(at + 5) && rd_target_at[at+5] == target[k], $sformatf(
+            "block %0d: override to %h, trained %h", k,
+            rd_target_at.exists(at + 5) ? rd_target_at[at+5] : '0, target[k]));
+    end
+    report("training_back_to_back", start_errors);
+  endtask
+
 endmodule
+
+package tb_bpu_probe_pkg;
+  logic [`HF_VA_W-1:0] ras_top;
+  logic ras_op_valid;
+  logic [`HF_FTQ_PTR_W-1:0] ras_op_ptr;
+  logic ras_op_push;
+  logic ras_op_pop;
+  logic [`HF_VA_W-1:0] ras_op_addr;
+endpackage
+
+// copies the return-stack ports, stub or real, to the package for tb_bpu
+module tb_bpu_ras_probe (
+    input wire [`HF_VA_W-1:0] top_addr,
+    input wire op_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] op_ptr,
+    input wire op_push,
+    input wire op_pop,
+    input wire [`HF_VA_W-1:0] op_push_addr
+);
+  always_comb begin
+    tb_bpu_probe_pkg::ras_top = top_addr;
+    tb_bpu_probe_pkg::ras_op_valid = op_valid;
+    tb_bpu_probe_pkg::ras_op_ptr = op_ptr;
+    tb_bpu_probe_pkg::ras_op_push = op_push;
+    tb_bpu_probe_pkg::ras_op_pop = op_pop;
+    tb_bpu_probe_pkg::ras_op_addr = op_push_addr;
+  end
+endmodule
+
+bind hf_ras tb_bpu_ras_probe u_tb_probe (.*);

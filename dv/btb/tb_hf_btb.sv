@@ -1,0 +1,456 @@
+`timescale 1ns / 1ps
+`include "hf_defs.vh"
+
+module tb_hf_btb;
+  import hf_btb_tb_pkg::*;
+
+  localparam int OffW = `HF_OFF_W;
+  localparam int CfiW = `HF_CFI_W;
+  localparam int WatchdogCycles = 60000;
+  localparam int SweepCycles = 1024;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic sweep_valid;
+  logic [9:0] sweep_idx;
+  logic req_valid;
+  addr_t req_pc;
+  wire hold;
+  wire resp_hit;
+  wire [1:0] resp_way;
+  wire [Slots-1:0] resp_slot_valid;
+  wire [Slots*OffW-1:0] resp_slot_off;
+  wire [Slots*CfiW-1:0] resp_slot_cfi;
+  wire [Slots-1:0] resp_slot_rvc;
+  wire [Slots*VaW-1:0] resp_slot_target;
+  wire [Slots-1:0] resp_slot_tway_valid;
+  wire [Slots*2-1:0] resp_slot_tway;
+  wire resp_ft_way_valid;
+  wire [1:0] resp_ft_way;
+  wire [MetaW-1:0] resp_meta;
+  logic upd_valid;
+  wire upd_ready;
+  addr_t upd_pc;
+  logic [OffW-1:0] upd_end;
+  logic upd_taken;
+  addr_t upd_target;
+  logic [Slots-1:0] upd_pd_valid;
+  logic [Slots*OffW-1:0] upd_pd_off;
+  logic [Slots*CfiW-1:0] upd_pd_cfi;
+  logic [Slots-1:0] upd_pd_rvc;
+  logic [Slots*VaW-1:0] upd_pd_target;
+  logic upd_next_way_valid;
+  logic [1:0] upd_next_way;
+  logic [MetaW-1:0] upd_meta;
+
+  hf_btb u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sweep_valid(sweep_valid),
+      .sweep_idx(sweep_idx),
+      .req_valid(req_valid),
+      .req_pc(req_pc),
+      .hold(hold),
+      .resp_hit(resp_hit),
+      .resp_way(resp_way),
+      .resp_slot_valid(resp_slot_valid),
+      .resp_slot_off(resp_slot_off),
+      .resp_slot_cfi(resp_slot_cfi),
+      .resp_slot_rvc(resp_slot_rvc),
+      .resp_slot_target(resp_slot_target),
+      .resp_slot_tway_valid(resp_slot_tway_valid),
+      .resp_slot_tway(resp_slot_tway),
+      .resp_ft_way_valid(resp_ft_way_valid),
+      .resp_ft_way(resp_ft_way),
+      .resp_meta(resp_meta),
+      .upd_valid(upd_valid),
+      .upd_ready(upd_ready),
+      .upd_pc(upd_pc),
+      .upd_end(upd_end),
+      .upd_taken(upd_taken),
+      .upd_target(upd_target),
+      .upd_pd_valid(upd_pd_valid),
+      .upd_pd_off(upd_pd_off),
+      .upd_pd_cfi(upd_pd_cfi),
+      .upd_pd_rvc(upd_pd_rvc),
+      .upd_pd_target(upd_pd_target),
+      .upd_next_way_valid(upd_next_way_valid),
+      .upd_next_way(upd_next_way),
+      .upd_meta(upd_meta)
+  );
+
+  btb_model model = new();
+  btb_scoreboard board = new();
+
+  int cycle = 0;
+  int hold_cycles;
+  int full_cycles;
+  int errors = 0;
+
+  // last prediction read of every window, for the training that follows it
+  btb_read seen[addr_t];
+  btb_read in_flight[2];
+  btb_update pending;
+
+  initial begin
+    wait (cycle == WatchdogCycles);
+    $fatal(1, "FAIL watchdog: %0d cycles", WatchdogCycles);
+  end
+
+  // monitor: responses two cycles after the read; a read does not see an update of its own cycle
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n || sweep_valid) begin
+      in_flight[0] = null;
+      in_flight[1] = null;
+    end else begin
+      if (in_flight[1] != null) begin
+        in_flight[1].meta = resp_meta;
+        board.compare(in_flight[1], resp_hit, resp_way, resp_slot_valid, resp_slot_off,
+                      resp_slot_cfi, resp_slot_rvc, resp_slot_target, resp_slot_tway_valid,
+                      resp_slot_tway, resp_ft_way_valid, resp_ft_way);
+        seen[{in_flight[1].pc[VaW-1:1], 1'b0}] = in_flight[1];
+      end
+      in_flight[1] = in_flight[0];
+      in_flight[0] = null;
+      if (req_valid) begin
+        if (hold) board.fail($sformatf("read issued in cycle %0d while hold is high", cycle));
+        in_flight[0] = model.predict(req_pc, cycle);
+      end
+      if (hold) hold_cycles++;
+      if (upd_valid && !upd_ready) full_cycles++;
+      if (upd_valid && upd_ready) begin
+        if (pending == null) board.fail("update accepted with nothing pending");
+        else model.update(pending);
+        pending = null;
+      end
+    end
+  end
+
+  task automatic idle_inputs();
+    sweep_valid = 1'b0;
+    sweep_idx = '0;
+    req_valid = 1'b0;
+    req_pc = '0;
+    upd_valid = 1'b0;
+    upd_pc = '0;
+    upd_end = '0;
+    upd_taken = 1'b0;
+    upd_target = '0;
+    upd_pd_valid = '0;
+    upd_pd_off = '0;
+    upd_pd_cfi = '0;
+    upd_pd_rvc = '0;
+    upd_pd_target = '0;
+    upd_next_way_valid = 1'b0;
+    upd_next_way = '0;
+    upd_meta = '0;
+  endtask
+
+  task automatic reset_and_sweep();
+    @(negedge clk);
+    idle_inputs();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    sweep_valid = 1'b1;
+    for (int i = 0; i < SweepCycles; i++) begin
+      sweep_idx = i[9:0];
+      @(negedge clk);
+    end
+    sweep_valid = 1'b0;
+    model.clear();
+    seen.delete();
+  endtask
+
+  // one prediction read, waiting out a hold
+  task automatic read(addr_t pc);
+    @(negedge clk);
+    while (hold) @(negedge clk);
+    req_valid = 1'b1;
+    req_pc = pc;
+    @(negedge clk);
+    req_valid = 1'b0;
+  endtask
+
+  task automatic settle();
+    repeat (3) @(negedge clk);
+  endtask
+
+  // a transfer reported by predecode
+  typedef struct {
+    bit [3:0] off;
+    bit [2:0] cfi;
+    bit rvc;
+    addr_t target;
+  } xfer_t;
+
+  function automatic btb_update make_update(addr_t pc, bit [3:0] end_off, bit taken, addr_t target,
+                                            xfer_t xfers[$], bit [1:0] next_way);
+    btb_update u = new();
+    addr_t key = {pc[VaW-1:1], 1'b0};
+    u.pc = pc;
+    u.end_off = end_off;
+    u.taken = taken;
+    u.target = target;
+    for (int k = 0; k < Slots; k++) begin
+      u.pd_valid[k] = k < xfers.size();
+      u.pd_off[k] = k < xfers.size() ? xfers[k].off : 4'd0;
+      u.pd_cfi[k] = k < xfers.size() ? xfers[k].cfi : `HF_CFI_NONE;
+      u.pd_rvc[k] = k < xfers.size() ? xfers[k].rvc : 1'b0;
+      u.pd_target[k] = k < xfers.size() ? xfers[k].target : '0;
+    end
+    u.next_way_valid = 1'b1;
+    u.next_way = next_way;
+    u.seen = seen.exists(key) ? seen[key] : null;
+    return u;
+  endfunction
+
+  // ready is sampled before the edge; returns at the negedge after acceptance
+  task automatic wait_accept();
+    bit accepted;
+    do begin
+      accepted = upd_ready;
+      @(negedge clk);
+    end while (!accepted);
+  endtask
+
+  task automatic drive_update(btb_update u);
+    upd_valid = 1'b1;
+    upd_pc = u.pc;
+    upd_end = u.end_off;
+    upd_taken = u.taken;
+    upd_target = u.target;
+    for (int k = 0; k < Slots; k++) begin
+      upd_pd_valid[k] = u.pd_valid[k];
+      upd_pd_off[4*k+:4] = u.pd_off[k];
+      upd_pd_cfi[3*k+:3] = u.pd_cfi[k];
+      upd_pd_rvc[k] = u.pd_rvc[k];
+      upd_pd_target[VaW*k+:VaW] = u.pd_target[k];
+    end
+    upd_next_way_valid = u.next_way_valid;
+    upd_next_way = u.next_way;
+    upd_meta = u.seen.meta;
+    pending = u;
+  endtask
+
+  // predict the block's window, then train it with what that read returned
+  task automatic train(addr_t pc, bit [3:0] end_off, bit taken, addr_t target, xfer_t xfers[$],
+                       bit [1:0] next_way = 2'd1);
+    btb_update u;
+    read(pc);
+    settle();
+    u = make_update(pc, end_off, taken, target, xfers, next_way);
+    @(negedge clk);
+    drive_update(u);
+    wait_accept();
+    upd_valid = 1'b0;
+  endtask
+
+  function automatic xfer_t jal(bit [3:0] off, addr_t target);
+    return '{off, `HF_CFI_JAL, 1'b0, target};
+  endfunction
+
+  function automatic xfer_t branch(bit [3:0] off, addr_t target);
+    return '{off, `HF_CFI_BR, 1'b1, target};
+  endfunction
+
+  // read back every window and compare with the model
+  task automatic read_all(addr_t pcs[$]);
+    foreach (pcs[i]) read(pcs[i]);
+    settle();
+  endtask
+
+  function automatic addr_t window_in_set(int set, int n);
+    // distinct tags in one set: bits 26:15 step, bits 38:27 stay zero
+    return addr_t'(48'h0000_0000_0000 | (64'(set) << 5) | (64'(n + 1) << 15));
+  endfunction
+
+  task automatic finish_test(string name, int start);
+    int now = board.errors;
+    if (now == start) $display("PASS %s", name);
+    else $display("FAIL %s: %0d mismatches", name, now - start);
+  endtask
+
+  // five and more windows on one set: lowest invalid way first, then the round-robin pointer
+  task automatic test_set_conflict();
+    int start = board.errors;
+    addr_t pcs[$];
+    reset_and_sweep();
+    for (int n = 0; n < 7; n++) begin
+      pcs.push_back(window_in_set(37, n));
+      train(pcs[n], 4'd5, 1'b1, 48'h0000_0010_0000 + 48'h40 * n, '{jal(4'd4, 48'h0000_0010_0000 + 48'h40 * n)});
+      read_all(pcs);
+    end
+    if (model.allocations != 7) board.fail($sformatf("%0d allocations", model.allocations));
+    finish_test("btb_set_conflict", start);
+  endtask
+
+  // a window re-trained after eviction comes back in the way the pointer names
+  task automatic test_refill_after_eviction();
+    int start = board.errors;
+    addr_t pcs[$];
+    reset_and_sweep();
+    for (int n = 0; n < 5; n++) pcs.push_back(window_in_set(511, n));
+    foreach (pcs[n]) train(pcs[n], 4'd1, 1'b1, 48'h0000_0020_0000, '{jal(4'd0, 48'h0000_0020_0000)});
+    read_all(pcs);
+    train(pcs[0], 4'd3, 1'b1, 48'h0000_0030_0000, '{jal(4'd2, 48'h0000_0030_0000)});
+    read_all(pcs);
+    finish_test("btb_refill_after_eviction", start);
+  endtask
+
+  // two branches in one block, and the merge with slots outside the block
+  task automatic test_two_branches();
+    int start = board.errors;
+    addr_t w = 48'h0000_8000_2000;
+    addr_t t1 = 48'h0000_8000_3000;
+    addr_t t2 = 48'h0000_8000_3100;
+    addr_t t3 = 48'h0000_8000_3200;
+    reset_and_sweep();
+    // not-taken branch at parcel 2 and taken jump at parcel 6
+    train(w, 4'd7, 1'b1, t2, '{branch(4'd2, t1), jal(4'd6, t2)});
+    read_all('{w});
+    // a block from parcel 8 with a taken branch at 12 keeps the slot before it, the lower one
+    train(w + 48'd16, 4'd12, 1'b1, t3, '{branch(4'd12, t3)});
+    read_all('{w, w + 48'd16});
+    // a block from parcel 0 that falls through with both branches not taken
+    train(w, 4'd15, 1'b0, '0, '{branch(4'd2, t1), branch(4'd12, t3)}, 2'd3);
+    read_all('{w});
+    // the first two reported transfers win over the old slots outside the block
+    train(w + 48'd6, 4'd11, 1'b1, t2, '{branch(4'd5, t1), jal(4'd10, t2)});
+    read_all('{w});
+    // an indirect exit stores the final target
+    train(w + 48'd2, 4'd4, 1'b1, t1, '{'{4'd3, `HF_CFI_RET, 1'b0, 48'h0}});
+    read_all('{w});
+    // no transfer inside the block writes nothing
+    train(w + 48'd28, 4'd15, 1'b0, '0, '{branch(4'd13, t3)});
+    read_all('{w});
+    finish_test("btb_two_branches", start);
+  endtask
+
+  // windows that differ only above the tag fold alias to one entry
+  task automatic test_partial_tag_alias();
+    int start = board.errors;
+    addr_t a = 48'h0000_1234_5660;
+    addr_t b = a ^ (48'h1 << 15) ^ (48'h1 << 27);
+    addr_t c = a ^ (48'h1 << 40);
+    addr_t d = a ^ (48'h1 << 15);
+    reset_and_sweep();
+    if (tag_of(a) != tag_of(b) || set_of(a) != set_of(b)) board.fail("alias addresses");
+    train(a, 4'd9, 1'b1, 48'h0000_4000_0000, '{jal(4'd8, 48'h0000_4000_0000)});
+    // b and c hit a's entry; d has another tag
+    read_all('{a, b, c, d});
+    train(b, 4'd3, 1'b1, 48'h0000_4100_0000, '{jal(4'd2, 48'h0000_4100_0000)});
+    read_all('{a, b, c, d});
+    train(d, 4'd1, 1'b1, 48'h0000_4200_0000, '{jal(4'd0, 48'h0000_4200_0000)});
+    read_all('{a, b, c, d});
+    finish_test("btb_partial_tag_alias", start);
+  endtask
+
+  // reads every cycle while trainings stream in: the write queue fills and prediction holds
+  task automatic test_queue_full();
+    int start = board.errors;
+    int holds_before;
+    int full_before;
+    addr_t hot = 48'h0000_8000_2000;
+    addr_t pcs[$];
+    btb_update updates[$];
+    reset_and_sweep();
+    for (int n = 0; n < 12; n++) begin
+      pcs.push_back(48'h0000_8000_4000 + 48'h20 * n);
+      read(pcs[n]);
+    end
+    read(hot);
+    settle();
+    foreach (pcs[n])
+      updates.push_back(make_update(pcs[n], 4'd1, 1'b1, 48'h0000_9000_0000 + 48'h100 * n,
+                                    '{jal(4'd0, 48'h0000_9000_0000 + 48'h100 * n)}, 2'(n)));
+    holds_before = hold_cycles;
+    full_before = full_cycles;
+    fork
+      begin
+        // back-to-back updates
+        @(negedge clk);
+        foreach (updates[n]) begin
+          drive_update(updates[n]);
+          wait_accept();
+        end
+        upd_valid = 1'b0;
+      end
+      begin
+        // a read in every cycle that hold allows, on the updated windows and the hot one
+        repeat (40) begin
+          @(negedge clk);
+          req_valid = !hold;
+          req_pc = ($urandom % 2) ? hot : pcs[$urandom % pcs.size()];
+        end
+        @(negedge clk);
+        req_valid = 1'b0;
+      end
+    join
+    settle();
+    read_all(pcs);
+    if (hold_cycles == holds_before) board.fail("hold never asserted");
+    if (full_cycles == full_before) board.fail("update never refused");
+    $display("  queue: %0d hold cycles, %0d refused update cycles", hold_cycles - holds_before,
+             full_cycles - full_before);
+    finish_test("btb_queue_full_hold", start);
+  endtask
+
+  // random reads and trainings over a few sets, every response checked
+  task automatic test_random(int count);
+    int start = board.errors;
+    addr_t pcs[$];
+    reset_and_sweep();
+    for (int n = 0; n < 24; n++)
+      pcs.push_back(window_in_set(n % 3 * 200, n / 3) | addr_t'($urandom % 3 == 0 ? 48'h1 << 27 : 0));
+    repeat (count) begin
+      addr_t pc = pcs[$urandom % pcs.size()] | addr_t'(($urandom % 16) * 2);
+      bit [3:0] s = pc[4:1];
+      xfer_t xfers[$];
+      bit [3:0] end_off;
+      bit taken;
+      addr_t target = addr_t'({$urandom, $urandom}) & 48'h7fff_ffff_fffe;
+      int n = $urandom % 3;
+      bit [3:0] at = s;
+      for (int k = 0; k < n && at < 4'd14; k++) begin
+        xfer_t x;
+        x.off = at + 4'($urandom % (16 - at - 1));
+        x.rvc = $urandom % 2;
+        x.cfi = 3'(1 + $urandom % 6);
+        x.target = x.cfi == `HF_CFI_BR || x.cfi == `HF_CFI_JAL || x.cfi == `HF_CFI_CALL ?
+            target : '0;
+        xfers.push_back(x);
+        at = x.off + (x.rvc ? 4'd1 : 4'd2);
+        if (x.cfi != `HF_CFI_BR || at > 4'd13) break;
+      end
+      taken = xfers.size() > 0 && (xfers[$].cfi != `HF_CFI_BR || $urandom % 2);
+      end_off = taken ? xfers[$].off + (xfers[$].rvc ? 4'd0 : 4'd1) : 4'd15;
+      train(pc, end_off, taken, target, xfers, 2'($urandom));
+      if ($urandom % 4 == 0) read_all('{pcs[$urandom % pcs.size()]});
+    end
+    read_all(pcs);
+    $display("  random: %0d writes, %0d allocations", model.writes, model.allocations);
+    finish_test("btb_random", start);
+  endtask
+
+  initial begin
+    idle_inputs();
+    test_set_conflict();
+    test_refill_after_eviction();
+    test_two_branches();
+    test_partial_tag_alias();
+    test_queue_full();
+    test_random(400);
+    $display("  %0d responses checked", board.checks);
+    if (board.errors != 0 || board.checks < 500) begin
+      $display("FAIL tb_hf_btb: %0d mismatches, %0d checks", board.errors, board.checks);
+      $fatal(1);
+    end
+    $display("PASS tb_hf_btb");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,16 @@
+BTB_BUILD := $(BUILD)/btb
+BTB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -Irtl/include
+BTB_RTL := rtl/ram/hf_ram_sp.v rtl/hf_btb.v
+BTB_DV := dv/btb/hf_btb_tb_pkg.sv dv/btb/tb_hf_btb.sv
+
+.PHONY: test-btb
+test-btb: $(BTB_BUILD)/obj/tb_hf_btb
+	$(BTB_BUILD)/obj/tb_hf_btb +verilator+rand+reset+2 +verilator+seed+3
+
+$(BTB_BUILD)/obj/tb_hf_btb: $(BTB_RTL) $(BTB_DV) rtl/include/hf_defs.vh dv/btb/tests.mk
+	mkdir -p $(BTB_BUILD)
+	$(VERILATOR) $(BTB_VFLAGS) --top-module tb_hf_btb --Mdir $(BTB_BUILD)/obj -o tb_hf_btb \
+	  $(BTB_RTL) $(BTB_DV) > $(BTB_BUILD)/build.log 2>&1 || (tail -n 40 $(BTB_BUILD)/build.log; exit 1)
+
+TESTS += test-btb
