@@ -37,26 +37,57 @@ module hf_ghist_checker #(
     return kind == 1 ? 9 : 8;
   endfunction
 
-  // every fold recomputed from the buffer, newest bit just below the head
+  // every fold recomputed from the buffer, newest bit just below the head; a fold is the xor of
+  // w-bit slices of the buffer taken downward from the head, bit-reversed once at the end
   function automatic bit [FOLD_W-1:0] reference(bit [`HF_GHIST_LEN-1:0] hist,
                                                 bit [`HF_GHIST_PTR_W-1:0] head);
     bit [FOLD_W-1:0] folds = '0;
+    bit [2*`HF_GHIST_LEN-1:0] doubled = {hist, hist};
     int lsb = 0;
     for (int t = 0; t < TABLES; t++) begin
       for (int kind = 0; kind < 3; kind++) begin
         int width = fold_width(t, kind);
-        for (int k = 0; k < table_len(t); k++) begin
-          bit [`HF_GHIST_PTR_W-1:0] pos = head - `HF_GHIST_PTR_W'(k + 1);
-          if (hist[pos]) folds[lsb+(k%width)] ^= 1'b1;
+        int len = table_len(t);
+        bit [15:0] mask = (16'h1 << width) - 16'h1;
+        bit [15:0] value = '0;
+        for (int base = 0; base < len; base += width) begin
+          bit [15:0] slice = doubled[int'(head)+`HF_GHIST_LEN-base-width+:16] & mask;
+          if (len - base < width) slice &= mask & ~((16'h1 << (base + width - len)) - 16'h1);
+          value ^= slice;
         end
+        for (int b = 0; b < width; b++) folds[lsb+b] = value[width-1-b];
         lsb += width;
       end
     end
     return folds;
   endfunction
 
-  wire spec_match = fold_reg == reference(hist_reg, head_reg);
-  wire commit_match = cm_fold_reg == reference(cm_hist_reg, cm_head_reg);
+  // the folds are registers, so one evaluation per cycle on the falling edge is exact, and a
+  // history that did not change keeps its reference folds
+  bit spec_match;
+  bit commit_match;
+  bit [`HF_GHIST_LEN-1:0] spec_hist_seen;
+  bit [`HF_GHIST_PTR_W-1:0] spec_head_seen;
+  bit [FOLD_W-1:0] spec_ref;
+  bit [`HF_GHIST_LEN-1:0] cm_hist_seen;
+  bit [`HF_GHIST_PTR_W-1:0] cm_head_seen;
+  bit [FOLD_W-1:0] cm_ref;
+  bit refs_valid = 1'b0;
+  always @(negedge clk) begin
+    if (!refs_valid || hist_reg !== spec_hist_seen || head_reg !== spec_head_seen) begin
+      spec_hist_seen = hist_reg;
+      spec_head_seen = head_reg;
+      spec_ref = reference(hist_reg, head_reg);
+    end
+    if (!refs_valid || cm_hist_reg !== cm_hist_seen || cm_head_reg !== cm_head_seen) begin
+      cm_hist_seen = cm_hist_reg;
+      cm_head_seen = cm_head_reg;
+      cm_ref = reference(cm_hist_reg, cm_head_reg);
+    end
+    refs_valid = 1'b1;
+    spec_match = fold_reg == spec_ref;
+    commit_match = cm_fold_reg == cm_ref;
+  end
 
   a_spec_folds :
   assert property (@(posedge clk) disable iff (!rst_n) spec_match);

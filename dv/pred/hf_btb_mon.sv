@@ -110,6 +110,66 @@ module hf_btb_mon (
              ));
   endtask
 
+  // predecoded transfers of the port inside the block, for comparison with the commit stream
+  function automatic string port_transfers(int start, int block_end);
+    string text = "";
+    for (int k = 0; k < Slots; k++)
+    if (upd_pd_valid[k] && upd_pd_off[4*k+:4] >= start && upd_pd_off[4*k+:4] <= block_end)
+      text = {text, $sformatf(" %0d:%0d:%b", upd_pd_off[4*k+:4], upd_pd_cfi[3*k+:3], upd_pd_rvc[k])};
+    return text;
+  endfunction
+
+  function automatic string stream_transfers(hf_block_outcome o);
+    string text = "";
+    for (int k = 0; k < Slots; k++)
+    if (o.pd_valid[k])
+      text = {text, $sformatf(" %0d:%0d:%b", o.pd_off[4*k+:4], o.pd_cfi[3*k+:3], o.pd_rvc[k])};
+    return text;
+  endfunction
+
+  task automatic train_from_commits();
+    hf_btb_expect expect_block;
+    hf_block_outcome o;
+    hf_btb_entry entry;
+    int match = -1;
+    foreach (btb_expect[i])
+    if (btb_expect[i].read.meta == upd_meta &&
+        btb_expect[i].read.pc[`HF_VA_W-1:5] == upd_pc[`HF_VA_W-1:5]) begin
+      match = i;
+      break;
+    end
+    if (match < 0) begin
+      train_error($sformatf("BTB update of pc %h with no committed block to train", upd_pc));
+      return;
+    end
+    for (int i = 0; i < match; i++) begin
+      expect_block = btb_expect.pop_front();
+      if (expect_block.writes)
+        train_error($sformatf("block %s (%s) changes its BTB entry but was not written",
+                              ptr_str(expect_block.ptr), expect_block.block.str()));
+    end
+    expect_block = btb_expect.pop_front();
+    o = expect_block.block;
+    train_checks++;
+    if (!o.known) begin
+      model.update(expect_block.read, upd_pc, upd_end, upd_taken, upd_target, upd_pd_valid,
+                   upd_pd_off, upd_pd_cfi, upd_pd_rvc, upd_pd_target, upd_next_way_valid,
+                   upd_next_way);
+      return;
+    end
+    if (upd_pc !== o.start || upd_end !== 4'(o.block_end) || upd_taken !== o.taken ||
+        (o.taken && upd_target !== o.target) ||
+        port_transfers(o.start_parcel, o.block_end) != stream_transfers(o))
+      train_error($sformatf(
+                  "block %s: BTB update pc %h end %0d taken %b target %h transfers%s, commit stream %s transfers%s",
+                  ptr_str(expect_block.ptr), upd_pc, upd_end, upd_taken, upd_target,
+                  port_transfers(o.start_parcel, o.block_end), o.str(), stream_transfers(o)));
+    entry = model.form(expect_block.read, o.start, 4'(o.block_end), o.taken, o.target, o.pd_valid,
+                       o.pd_off, o.pd_cfi, o.pd_rvc, o.pd_target, upd_next_way_valid, upd_next_way);
+    // every trained block reaches the port; the unit writes only a changed entry
+    if (entry != null) model.write(expect_block.read, entry);
+  endtask
+
   always @(posedge clk) begin
     int match;
     hf_btb_read read;
@@ -132,6 +192,8 @@ module hf_btb_mon (
       if (in_flight[1] != null) begin
         check(in_flight[1]);
         in_flight[1].meta = resp_meta;
+        btb_f2_read = in_flight[1];
+        btb_f2_time = $realtime;
         awaiting.push_back(in_flight[1]);
         if (awaiting.size() > 4 * `HF_FTQ_DEPTH) void'(awaiting.pop_front());
       end
@@ -139,8 +201,9 @@ module hf_btb_mon (
       in_flight[0] = null;
       if (req_valid && !sweep_valid) in_flight[0] = model.predict(req_pc);
 
-      // training
-      if (upd_valid && upd_ready) begin
+      // training, checked against the commit stream when there is one
+      if (upd_valid && upd_ready && commit_stream_on) train_from_commits();
+      else if (upd_valid && upd_ready) begin
         match = -1;
         foreach (awaiting[i])
         if (awaiting[i].meta == upd_meta && awaiting[i].pc[`HF_VA_W-1:5] == upd_pc[`HF_VA_W-1:5]) begin

@@ -33,7 +33,10 @@ module hf_ras_mon (
   always @(posedge clk) begin
     va_t expected;
     hf_ras_op op;
-    if (!rst_n) model.reset();
+    if (!rst_n) begin
+      model.reset();
+      ras_expect.delete();
+    end
     else begin
       // the address a popping block at F2 uses
       if (op_valid && op_pop && model.top(expected)) begin
@@ -53,6 +56,28 @@ module hf_ras_mon (
       if (cm_clear) begin
         model.committed.clear();
         if (model.pending.size() != 0) model.in_sync = 0;
+      end else if (cm_valid && commit_stream_on) begin
+        // the committed stack follows the commit stream; the block's F2 or repaired operation
+        // and the commit port must both agree with it
+        hf_ras_expect e;
+        if (ras_expect.size() == 0) begin
+          train_error("return-stack commit with no committed block");
+          void'(model.commit(cm_push, cm_pop, cm_push_addr));
+        end else begin
+          e = ras_expect.pop_front();
+          train_checks++;
+          if (cm_push !== e.push || cm_pop !== e.pop || (e.push && cm_push_addr !== e.addr))
+            train_error($sformatf("commit of block %s: push %b pop %b address %h, commit stream %b %b %h",
+                                  ptr_str(e.ptr), cm_push, cm_pop, cm_push_addr, e.push, e.pop,
+                                  e.addr));
+          if (model.pending.size() > 0) begin
+            op = model.pending[0];
+            if (op.push !== e.push || op.pop !== e.pop || (op.push && op.addr !== e.addr))
+              report($sformatf("block %s: F2 or repair op %b %b %h, commit stream %b %b %h",
+                               ptr_str(e.ptr), op.push, op.pop, op.addr, e.push, e.pop, e.addr));
+          end else if (model.in_sync) report("commit of a block whose F2 operation was never seen");
+          void'(model.commit(e.push, e.pop, e.addr));
+        end
       end else if (cm_valid) begin
         // the committed stack follows the block's own F2 or repaired operation
         if (model.pending.size() == 0) begin

@@ -29,6 +29,10 @@ package hf_tlm_pkg;
   int unsigned mon_errors;
   int unsigned mon_checks;
 
+  // training checks against the commit stream
+  int unsigned train_checks;
+  int unsigned train_errors;
+
   function automatic int tage_hist_len(int table_index);
     case (table_index)
       0: return 4;
@@ -572,15 +576,15 @@ package hf_tlm_pkg;
       return 1;
     endfunction
 
-    function void update(hf_btb_read r, va_t pc, bit [3:0] block_end, bit taken, va_t target,
-                         bit [Slots-1:0] pd_valid, bit [Slots*4-1:0] pd_off,
-                         bit [Slots*3-1:0] pd_cfi, bit [Slots-1:0] pd_rvc,
-                         bit [Slots*VaW-1:0] pd_target, bit next_way_valid, bit [1:0] next_way);
+    // the entry training writes, or null when nothing is written
+    static function hf_btb_entry form(hf_btb_read r, va_t pc, bit [3:0] block_end, bit taken, va_t target,
+                               bit [Slots-1:0] pd_valid, bit [Slots*4-1:0] pd_off,
+                               bit [Slots*3-1:0] pd_cfi, bit [Slots-1:0] pd_rvc,
+                               bit [Slots*VaW-1:0] pd_target, bit next_way_valid,
+                               bit [1:0] next_way, bit way_known = 1);
       hf_btb_slot list[$];
       hf_btb_entry entry = new();
       int start = pc[4:1];
-      int s = set_of(pc);
-      int way;
       bit any_new = 0;
 
       // predecoded transfers of the block
@@ -603,7 +607,7 @@ package hf_tlm_pkg;
         // the next block's way when it is known
         slot.tway_valid = 0;
         slot.tway = 0;
-        slot.tway_known = 1;
+        slot.tway_known = way_known;
         if (r.hit)
           for (int j = 0; j < Slots; j++)
           if (r.entry.slot[j].valid && r.entry.slot[j].off == slot.off &&
@@ -618,7 +622,7 @@ package hf_tlm_pkg;
         list.push_back(slot);
         any_new = 1;
       end
-      if (!any_new) return;
+      if (!any_new) return null;
 
       // the block's own transfers first, then older slots of the window outside it
       if (r.hit)
@@ -639,15 +643,20 @@ package hf_tlm_pkg;
       // the fall-through way is kept unless a not-taken block knows the next way
       entry.ft_way_valid = r.hit && r.entry.ft_way_valid;
       entry.ft_way = r.hit ? r.entry.ft_way : 2'd0;
-      entry.ft_known = 1;
+      entry.ft_known = way_known;
       if (!taken && next_way_valid) begin
         entry.ft_way_valid = 1;
         entry.ft_way = next_way;
       end
 
       // an entry equal to the one hit at prediction is not written
-      if (r.hit && same_entry(entry, r.entry)) return;
+      if (r.hit && same_entry(entry, r.entry)) return null;
+      return entry;
+    endfunction
 
+    function void write(hf_btb_read r, hf_btb_entry entry);
+      int s = set_of(r.pc);
+      int way;
       if (r.hit) way = r.way;
       else begin
         way = -1;
@@ -660,6 +669,15 @@ package hf_tlm_pkg;
         rr = (rr + 1) % BtbWays;
       end
       ways[s][way] = entry;
+    endfunction
+
+    function void update(hf_btb_read r, va_t pc, bit [3:0] block_end, bit taken, va_t target,
+                         bit [Slots-1:0] pd_valid, bit [Slots*4-1:0] pd_off,
+                         bit [Slots*3-1:0] pd_cfi, bit [Slots-1:0] pd_rvc,
+                         bit [Slots*VaW-1:0] pd_target, bit next_way_valid, bit [1:0] next_way);
+      hf_btb_entry entry = form(r, pc, block_end, taken, target, pd_valid, pd_off, pd_cfi, pd_rvc,
+                                pd_target, next_way_valid, next_way);
+      if (entry != null) write(r, entry);
     endfunction
   endclass
 
@@ -840,5 +858,182 @@ package hf_tlm_pkg;
       return 1;
     endfunction
   endclass
+
+  `include "hf_sc_model.svh"
+  `include "hf_loop_model.svh"
+  `include "hf_ittage_model.svh"
+
+  // ---------------------------------------------------------------
+  // commit stream and training expectations
+
+  class hf_commit_insn;
+    va_t pc;
+    bit rvc;
+    bit [2:0] cfi;
+    va_t target;
+    va_t next_pc;
+  endclass
+
+  class hf_commit_block;
+    ptr_t ptr;
+    hf_commit_insn insns[$];
+    bit next_known;
+  endclass
+
+  // what training must see of a committed block, from its instructions alone
+  class hf_block_outcome;
+    va_t start;
+    int start_parcel;
+    int block_end;
+    bit taken;
+    bit [2:0] exit_cfi;
+    int exit_parcel;
+    va_t target;
+    bit known;
+    bit [Slots-1:0] pd_valid;
+    bit [Slots*4-1:0] pd_off;
+    bit [Slots*3-1:0] pd_cfi;
+    bit [Slots-1:0] pd_rvc;
+    bit [Slots*VaW-1:0] pd_target;
+
+    function string str();
+      return $sformatf("start %h end %0d taken %b exit %0d at %0d target %h", start, block_end,
+                       taken, exit_cfi, exit_parcel, target);
+    endfunction
+  endclass
+
+  class hf_pred_snapshot;
+    ptr_t ptr;
+    hf_btb_read btb;
+    hf_tage_read tage;
+    hf_ittage_read ittage;
+  endclass
+
+  class hf_ittage_expect;
+    ptr_t ptr;
+    hf_ittage_read read;
+    hf_block_outcome block;
+  endclass
+
+  class hf_tage_expect;
+    ptr_t ptr;
+    hf_tage_read read;
+    hf_block_outcome block;
+    bit [Slots-1:0] mask;
+    bit [Slots-1:0] outcome;
+  endclass
+
+  class hf_btb_expect;
+    ptr_t ptr;
+    hf_btb_read read;
+    hf_block_outcome block;
+    bit writes;
+  endclass
+
+  bit commit_stream_on;
+  hf_commit_block commit_stream[$];
+
+  // reads answered at F2, published by the table monitors with the time of their clock edge
+  hf_tage_read tage_f2_read;
+  realtime tage_f2_time;
+  hf_btb_read btb_f2_read;
+  realtime btb_f2_time;
+  hf_ittage_read ittage_f2_read;
+  realtime ittage_f2_time;
+  hf_sc_read sc_f2_read;
+  realtime sc_f2_time;
+
+  // the TAGE update of the current edge as the commit stream has it, for the corrector and loop
+  // monitors, which train on the same slots
+  realtime tage_upd_time;
+  bit [Slots-1:0] tage_upd_mask;
+  bit [Slots-1:0] tage_upd_outcome;
+  bit [Slots-1:0] tage_upd_pred;
+  hf_ittage_expect ittage_expect[$];
+
+  // return-stack operation of every committed block, in commit order
+  class hf_ras_expect;
+    ptr_t ptr;
+    bit push;
+    bit pop;
+    va_t addr;
+  endclass
+  hf_ras_expect ras_expect[$];
+
+  hf_tage_expect tage_expect[$];
+  hf_btb_expect btb_expect[$];
+  int unsigned trained_blocks;
+  int unsigned untrained_blocks;
+  int unsigned f2_without_btb;
+
+  // usefulness decay, as the TAGE model trained from the commit stream sees it
+  int unsigned tage_decays;
+  int unsigned tage_decays_with_alloc;
+  int unsigned tage_decays_after_alloc;
+  int unsigned tage_allocations;
+  int unsigned tage_alloc_failures;
+
+  function automatic void train_error(string text);
+    train_errors++;
+    if (train_errors <= 20) $display("[%0t] ERROR training: %s", $time, text);
+  endfunction
+
+  function automatic int unsigned parcels_of(bit rvc);
+    return rvc ? 1 : 2;
+  endfunction
+
+  function automatic hf_block_outcome block_outcome(hf_commit_block block, va_t start);
+    hf_block_outcome o = new();
+    hf_commit_insn last;
+    int count = 0;
+    o.start = start;
+    o.start_parcel = start[4:1];
+    o.pd_valid = '0;
+    o.pd_off = '0;
+    o.pd_cfi = '0;
+    o.pd_rvc = '0;
+    o.pd_target = '0;
+    o.known = block.next_known && block.insns.size() > 0;
+    if (block.insns.size() == 0) return o;
+    last = block.insns[$];
+    o.block_end = last.pc[4:1] + parcels_of(last.rvc) - 1;
+    if (o.block_end > 15) o.block_end = 15;
+    o.exit_cfi = last.cfi;
+    o.exit_parcel = last.pc[4:1];
+    o.taken = last.cfi != `HF_CFI_NONE &&
+        (last.cfi != `HF_CFI_BR || last.next_pc != last.pc + 2 * parcels_of(last.rvc));
+    o.target = last.next_pc;
+
+    // transfers that predecode reports and training keeps
+    foreach (block.insns[i]) begin
+      hf_commit_insn insn = block.insns[i];
+      if (insn.cfi == `HF_CFI_NONE || count == Slots) continue;
+      if (insn.pc[VaW-1:5] != start[VaW-1:5] || insn.pc[4:1] < o.start_parcel) continue;
+      if (insn.pc[4:1] + parcels_of(insn.rvc) - 1 > 15) continue;
+      o.pd_valid[count] = 1'b1;
+      o.pd_off[4*count+:4] = insn.pc[4:1];
+      o.pd_cfi[3*count+:3] = insn.cfi;
+      o.pd_rvc[count] = insn.rvc;
+      o.pd_target[VaW*count+:VaW] = insn.target;
+      count++;
+    end
+    return o;
+  endfunction
+
+  // the slots a block's TAGE update trains and their outcomes
+  function automatic void tage_training(hf_btb_read btb, hf_block_outcome o,
+                                        output bit [Slots-1:0] mask,
+                                        output bit [Slots-1:0] outcome);
+    mask = '0;
+    outcome = '0;
+    if (btb == null || !btb.hit) return;
+    for (int k = 0; k < Slots; k++) begin
+      hf_btb_slot slot = btb.entry.slot[k];
+      if (!slot.valid || slot.cfi != `HF_CFI_BR) continue;
+      if (slot.off < o.start_parcel || slot.off > o.block_end) continue;
+      mask[k] = 1'b1;
+      outcome[k] = o.taken && o.exit_cfi == `HF_CFI_BR && slot.off == o.exit_parcel;
+    end
+  endfunction
 
 endpackage

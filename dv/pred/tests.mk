@@ -1,13 +1,13 @@
 PRED_BUILD := $(BUILD)/pred
 PRED_PKG := dv/pred/hf_tlm_pkg.sv
-PRED_DEPS := $(PRED_PKG) rtl/include/hf_defs.vh $(wildcard rtl/*.v) $(wildcard rtl/ram/*.v)
+PRED_DEPS := $(PRED_PKG) $(wildcard dv/pred/*.svh) rtl/include/hf_defs.vh $(wildcard rtl/*.v) $(wildcard rtl/ram/*.v)
 PRED_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -Irtl/include -Idv/pred -y rtl -y rtl/ram
 PRED_RUN := +verilator+rand+reset+2 +verilator+seed+7 +verilator+error+limit+100000
 PRED_SEEDS ?= 1 2
 
-.PHONY: test-tage test-ghist test-ftq
-TESTS += test-tage test-ghist test-ftq
+.PHONY: test-tage test-ghist test-ftq test-pred-models
+TESTS += test-tage test-ghist test-ftq test-pred-models
 
 $(PRED_BUILD)/tage/Vtb_tage: dv/pred/tb_tage.sv dv/pred/hf_tage_mon.sv $(PRED_DEPS)
 	mkdir -p $(PRED_BUILD)
@@ -32,3 +32,11 @@ test-ghist: $(PRED_BUILD)/ghist/Vtb_ghist
 
 test-ftq: $(PRED_BUILD)/ftq/Vtb_ftq
 	set -e; for seed in $(PRED_SEEDS); do $< +seed=$$seed $(PRED_RUN); done
+
+$(PRED_BUILD)/models/Vtb_pred_models: dv/pred/tb_pred_models.sv $(PRED_PKG) $(wildcard dv/pred/*.svh)
+	mkdir -p $(PRED_BUILD)
+	$(VERILATOR) $(PRED_VFLAGS) --top-module tb_pred_models --Mdir $(@D) -o Vtb_pred_models \
+		$(PRED_PKG) dv/pred/tb_pred_models.sv
+
+test-pred-models: $(PRED_BUILD)/models/Vtb_pred_models
+	$<

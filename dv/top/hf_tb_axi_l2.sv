@@ -2,6 +2,7 @@
 
 // +mem=<file>            $readmemh image of 128-bit words from 0x80000000
 // +axi_lat_max=<n>       largest delay in cycles from AR acceptance to the first R beat (default 16)
+// +axi_lat_min=<n>       smallest such delay (default 0)
 // +axi_arready_pct=<p>   percentage of cycles with ARREADY high (default 70)
 // +axi_err_page=<hex>    PA page (PA[43:12]) answered with SLVERR
 // +axi_decerr_page=<hex> PA page answered with DECERR
@@ -36,9 +37,16 @@ module hf_tb_axi_l2 (
   logic [1:0] page_resp[logic [31:0]];
 
   int lat_max = 16;
+  int lat_min = 0;
   int arready_pct = 70;
 
+  // fetches of another address space than the current one read as zero after a switch
+  int current_space = 0;
+  bit poison_other_spaces = 0;
+  int poisoned_bursts;
+
   // burst table, one entry per id
+  bit burst_poisoned[IDS];
   bit burst_busy[IDS];
   logic [`HF_PA_W-1:0] burst_addr[IDS];
   int burst_beat[IDS];
@@ -60,6 +68,7 @@ module hf_tb_axi_l2 (
     if ($value$plusargs("mem=%s", mem_file)) $readmemh(mem_file, mem);
     else $display("hf_tb_axi_l2: no +mem given, memory reads as zero");
     void'($value$plusargs("axi_lat_max=%d", lat_max));
+    void'($value$plusargs("axi_lat_min=%d", lat_min));
     void'($value$plusargs("axi_arready_pct=%d", arready_pct));
     if ($value$plusargs("axi_err_page=%h", page)) page_resp[page] = RESP_SLVERR;
     if ($value$plusargs("axi_decerr_page=%h", page)) page_resp[page] = RESP_DECERR;
@@ -122,6 +131,15 @@ module hf_tb_axi_l2 (
       logic [`HF_PA_W-1:0] addr;
       cycle++;
 
+      // committed stores of the program
+      while (store_queue.size() > 0) begin
+        hf_tb_store_t store;
+        logic [63:0] offset;
+        store  = store_queue.pop_front();
+        offset = store.addr - PROG_BASE;
+        if (offset < 64'(MEM_WORDS) * 16) mem[16'(offset>>4)][8*offset[3:0]+:8] = store.data;
+      end
+
       // beat taken by the master
       if (beat_pending && s_axi_rready) begin
         beats_sent++;
@@ -135,7 +153,10 @@ module hf_tb_axi_l2 (
         burst_busy[s_axi_arid] = 1'b1;
         burst_addr[s_axi_arid] = s_axi_araddr;
         burst_beat[s_axi_arid] = 0;
-        burst_due[s_axi_arid]  = cycle + longint'($urandom_range(lat_max));
+        burst_due[s_axi_arid]  = cycle + longint'($urandom_range(lat_max, lat_min));
+        burst_poisoned[s_axi_arid] = poison_other_spaces && space_of(s_axi_araddr) >= 0 &&
+            space_of(s_axi_araddr) != current_space;
+        if (burst_poisoned[s_axi_arid]) poisoned_bursts++;
         bursts_accepted++;
       end
       s_axi_arready <= $urandom_range(99) < arready_pct;
@@ -155,7 +176,7 @@ module hf_tb_axi_l2 (
           beat_id = id[`HF_AXI_ID_W-1:0];
           s_axi_rvalid <= 1'b1;
           s_axi_rid <= id[`HF_AXI_ID_W-1:0];
-          s_axi_rdata <= beat_data(addr);
+          s_axi_rdata <= burst_poisoned[id] ? '0 : beat_data(addr);
           s_axi_rresp <= beat_resp(addr);
           s_axi_rlast <= beat == BEATS - 1;
         end else begin

@@ -26,6 +26,8 @@ interface hf_tb_backend_if (
   logic fence_asid_valid;
   logic [`HF_ASID_W-1:0] fence_asid;
   int axi_outstanding;
+  int ptw_outstanding;
+  logic [63:0] satp;
 endinterface
 
 class hf_tb_backend;
@@ -45,6 +47,7 @@ class hf_tb_backend;
 
   typedef struct {
     ptr_t ptr;
+    int unsigned first_idx;
     int unsigned delivered;
     int unsigned retired;
     bit closed;
@@ -77,6 +80,29 @@ class hf_tb_backend;
   bit uop_log;
   int fault_stop;
   bit [3:0] fault_page_cause[bit [63:0]];
+  int ooo_pct;
+
+  // fetch running into an invalid address: the trace ends one parcel before it, and the fault
+  // micro-op at runoff_pc is expected next, then silence until the restart
+  bit runoff_mode;
+  bit [63:0] runoff_pc;
+  bit [3:0] runoff_cause;
+  int runoff_rounds;
+  int unsigned runoff_restart_idx;
+  int runoff_done;
+  bit runoff_seen;
+  longint unsigned runoff_due;
+
+  // satp written with a restart when delivery reaches satp_switch_idx
+  bit satp_switch_pending;
+  int unsigned satp_switch_idx;
+  bit [63:0] satp_switch_value;
+
+  // address-space switches with a flush, each to a new ASID, preferably with a walk in flight
+  int asid_switch_max;
+  int asid_switches;
+  int asid_switches_with_walks;
+  longint unsigned next_switch_cycle;
 
   // progress
   longint unsigned cycle;
@@ -114,6 +140,20 @@ class hf_tb_backend;
   bit pflush_check;
   longint unsigned pflush_cycle;
   int pflushes_done;
+
+  // younger wrong-path branches resolved ahead of the older mispredict
+  bit have_last_any;
+  ptr_t last_any_ftq;
+  record_t wrong_branch;
+  bit wrong_branch_valid;
+  bit wrong_branch_pred_taken;
+  bit [63:0] wrong_branch_target;
+  bit ooo_sent;
+  int unsigned ooo_pairs;
+  int unsigned ooo_candidates;
+
+  // control transfers repaired by a mispredict, by trace entry
+  bit mispredicted[int unsigned];
 
   // invalid redirect target
   bit bad_active;
@@ -171,6 +211,21 @@ class hf_tb_backend;
     watchdog_limit = 20000;
     uop_log = $test$plusargs("uop_log");
     fault_stop = 2;
+    ooo_pct = 0;
+    program_fences = 0;
+    program_fences_done = 0;
+    fences_i_with_misses = 0;
+    runoff_mode = 0;
+    runoff_rounds = 0;
+    runoff_restart_idx = 0;
+    runoff_done = 0;
+    satp_switch_pending = 0;
+    asid_switch_max = 0;
+    asid_switches = 0;
+    asid_switches_with_walks = 0;
+    next_switch_cycle = 0;
+    ooo_pairs = 0;
+    ooo_candidates = 0;
     cycle = 0;
     in_reset = 1;
     done = 0;
@@ -196,6 +251,39 @@ class hf_tb_backend;
     if (!failed) fail_reason = reason;
     failed = 1;
     sb.error(reason);
+  endfunction
+
+  // committed stores by trace entry, as bytes for the memory model
+  hf_tb_pkg::hf_tb_store_t stores[int unsigned][$];
+  bit program_fences;
+  int program_fences_done;
+  int fences_i_with_misses;
+
+  function bit load_stores(string path);
+    int fd;
+    int unsigned index;
+    bit [63:0] addr;
+    int size;
+    bit [63:0] data;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 0;
+    while ($fscanf(fd, "%d %h %d %h\n", index, addr, size, data) == 4)
+    for (int k = 0; k < size; k++) begin
+      hf_tb_pkg::hf_tb_store_t store;
+      store.addr = addr + k;
+      store.data = data[8*k+:8];
+      stores[index].push_back(store);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  static function bit is_fence_i(bit [31:0] insn);
+    return (insn & 32'h0000_707f) == 32'h0000_100f;
+  endfunction
+
+  static function bit is_sfence_vma(bit [31:0] insn);
+    return (insn & 32'hfe00_7fff) == 32'h1200_0073;
   endfunction
 
   function bit load_trace(string path);
@@ -225,6 +313,10 @@ class hf_tb_backend;
     wrong_pending = 0;
     fault_pending = 0;
     redirect_now = 0;
+    runoff_seen = 0;
+    have_last_any = 0;
+    wrong_branch_valid = 0;
+    ooo_sent = 0;
     trace_done = 0;
     fence_busy = 0;
     fence_wait_redirect = 0;
@@ -306,6 +398,10 @@ class hf_tb_backend;
     return 0;
   endfunction
 
+  static function bit [2:0] cfi_of_uop(uop_t u);
+    return u[`HF_UOP_CFI_LSB+:`HF_CFI_W];
+  endfunction
+
   function int unsigned insn_len(bit [31:0] insn);
     return hf_tb_refdec::insn_bytes(insn);
   endfunction
@@ -343,6 +439,9 @@ class hf_tb_backend;
     redirect_now = 1;
     wrong_pending = 0;
     have_last_good = 0;
+    have_last_any = 0;
+    wrong_branch_valid = 0;
+    ooo_sent = 0;
     sb.redirected(target, ptr_known, next_ptr);
     lat_pending = 0;
     if (fence_wait_redirect) begin
@@ -389,6 +488,31 @@ class hf_tb_backend;
     else replays++;
   endfunction
 
+  // a younger wrong-path branch resolves first, against its prediction; the older mispredict
+  // that follows must repair from its own block
+  function void resolve_younger();
+    bit taken;
+    bit [63:0] target;
+    record_t saved_good;
+    record_t saved_wrong;
+    taken = !wrong_branch_pred_taken;
+    target = taken ? wrong_branch_target : wrong_branch.pc + (wrong_branch.rvc ? 2 : 4);
+    saved_good = last_good;
+    saved_wrong = wrong_uop;
+    present(`HF_RDK_MISPRED, wrong_branch.ftq, wrong_branch.pc[4:1], wrong_branch.rvc,
+            wrong_branch.first, `HF_CFI_BR, taken, target, 1,
+            hf_tb_scoreboard::ptr_next(wrong_branch.ftq));
+    last_good = saved_good;
+    have_last_good = 1;
+    wrong_uop = saved_wrong;
+    wrong_pending = 1;
+    ooo_sent = 1;
+    wrong_due = cycle + $urandom_range(2, 12);
+    mispredicts++;
+    br_mispredicts++;
+    ooo_pairs++;
+  endfunction
+
   // resolution of a detected wrong path
   function void resolve();
     bit [63:0] target;
@@ -410,6 +534,7 @@ class hf_tb_backend;
               last_good.cfi, taken, target, 1, hf_tb_scoreboard::ptr_next(last_good.ftq));
       mispredicts++;
       if (last_good.cfi == `HF_CFI_BR) br_mispredicts++;
+      mispredicted[last_good.idx] = 1;
     end else begin
       present(`HF_RDK_REPLAY, wrong_uop.ftq, wrong_uop.pc[4:1], wrong_uop.rvc, wrong_uop.first, 0,
               0, target, 1, wrong_uop.first ? wrong_uop.ftq : hf_tb_scoreboard::ptr_next(
@@ -449,7 +574,38 @@ class hf_tb_backend;
       else blocks[b].retired++;
       retired_total++;
       last_retire_cycle = cycle;
+      if (stores.exists(r.idx)) foreach (stores[r.idx][k]) hf_tb_pkg::store_queue.push_back(stores[r.idx][k]);
+
+      // the program's own fence.i and sfence.vma go to the front end when they retire
+      if (program_fences && (is_fence_i(trace_insn[r.idx]) || is_sfence_vma(trace_insn[r.idx]))) begin
+        start_fence(is_sfence_vma(trace_insn[r.idx]));
+        program_fences_done++;
+        if (vif.axi_outstanding > 0) fences_i_with_misses++;
+        break;
+      end
     end
+  endfunction
+
+  // the block's instructions as the predictor models train on them
+  function hf_tlm_pkg::hf_commit_block commit_record(block_t b);
+    hf_tlm_pkg::hf_commit_block record = new();
+    record.ptr = b.ptr;
+    record.next_known = b.first_idx + b.delivered < trace_pc.size();
+    for (int unsigned i = b.first_idx; i < b.first_idx + b.delivered; i++) begin
+      hf_tlm_pkg::hf_commit_insn insn = new();
+      uop_t u;
+      insn.pc = trace_pc[i][`HF_VA_W-1:0];
+      insn.rvc = trace_insn[i][1:0] != 2'b11;
+      insn.cfi = refdec.cfi_of(trace_insn[i]);
+      insn.target = '0;
+      if (insn.cfi == `HF_CFI_BR || insn.cfi == `HF_CFI_JAL || insn.cfi == `HF_CFI_CALL) begin
+        u = refdec.decode(trace_pc[i], trace_insn[i]);
+        insn.target = insn.pc + `HF_VA_W'(signed'(u[`HF_UOP_IMM_LSB+:`HF_UOP_IMM_W]));
+      end
+      insn.next_pc = i + 1 < trace_pc.size() ? trace_pc[i+1][`HF_VA_W-1:0] : '0;
+      record.insns.push_back(insn);
+    end
+    return record;
   endfunction
 
   function void commit();
@@ -457,22 +613,41 @@ class hf_tb_backend;
     if (!blocks[0].closed || blocks[0].retired != blocks[0].delivered) return;
     vif.commit_valid = 1'b1;
     vif.commit_ptr   = blocks[0].ptr;
+    if (hf_tlm_pkg::commit_stream_on) begin
+      hf_tlm_pkg::hf_commit_block record;
+      hf_tlm_pkg::hf_ras_expect ras;
+      record = commit_record(blocks[0]);
+      hf_tlm_pkg::commit_stream.push_back(record);
+      ras = new();
+      ras.ptr = record.ptr;
+      ras.push = 0;
+      ras.pop = 0;
+      ras.addr = '0;
+      if (record.insns.size() > 0) begin
+        hf_tlm_pkg::hf_commit_insn last;
+        last = record.insns[$];
+        ras.push = last.cfi == `HF_CFI_CALL || last.cfi == `HF_CFI_ICALL;
+        ras.pop = last.cfi == `HF_CFI_RET;
+        ras.addr = last.pc + (last.rvc ? 2 : 4);
+      end
+      hf_tlm_pkg::ras_expect.push_back(ras);
+    end
     if (redirect_now && vif.redirect_ptr == blocks[0].ptr) same_cycle_commits++;
     void'(blocks.pop_front());
     commits++;
   endfunction
 
-  function void start_fence();
+  function void start_fence(bit vma);
     fence_busy = 1;
     fence_start_cycle = cycle;
     if (vif.axi_outstanding > 0) fences_with_misses++;
     vif.fence_valid = 1'b1;
-    vif.fence_kind = fence_vma ? `HF_FENCE_VMA : `HF_FENCE_I;
+    vif.fence_kind = vma ? `HF_FENCE_VMA : `HF_FENCE_I;
     vif.fence_addr_valid = 1'b0;
     vif.fence_addr = '0;
     vif.fence_asid_valid = 1'b0;
     vif.fence_asid = '0;
-    if (fence_vma) begin
+    if (vma && !program_fences) begin
       vif.fence_addr_valid = $urandom_range(0, 1);
       vif.fence_addr = trace_pc[exp_idx<trace_pc.size()?exp_idx : 0];
       vif.fence_asid_valid = $urandom_range(0, 1);
@@ -501,6 +676,27 @@ class hf_tb_backend;
       bad_until  = cycle + 1500;
     end else if (first_cycle && restart_on_reset) begin
       send_restart(start_pc, 0);
+    end else if (runoff_mode && runoff_seen) begin
+      if (cycle >= runoff_due) begin
+        runoff_seen = 0;
+        runoff_done++;
+        if (runoff_done >= runoff_rounds) done = 1;
+        else send_restart(trace_pc[runoff_restart_idx], runoff_restart_idx);
+      end
+    end else if (satp_switch_pending && exp_idx >= satp_switch_idx && !wrong_pending) begin
+      satp_switch_pending = 0;
+      send_restart(trace_pc[satp_switch_idx], satp_switch_idx);
+      vif.satp = satp_switch_value;
+      runoff_restart_idx = satp_switch_idx;
+    end else if (asid_switches < asid_switch_max && cycle >= next_switch_cycle &&
+                 !wrong_pending && !fault_pending && flush_candidate() &&
+                 (vif.ptw_outstanding > 0 || cycle >= next_switch_cycle + 3000)) begin
+      if (vif.ptw_outstanding > 0) asid_switches_with_walks++;
+      asid_switches++;
+      send_refetch(`HF_RDK_FLUSH, 0);
+      vif.satp[59:44] = vif.satp[59:44] + 1'b1;
+      vif.satp[43:0] = vif.satp[43:0] + 1'b1;
+      next_switch_cycle = cycle + $urandom_range(100, 400);
     end else if (bad_active) begin
       if (cycle >= bad_until) begin
         if (!bad_seen) fail($sformatf("no fault micro-op for invalid target %h", bad_target));
@@ -516,7 +712,9 @@ class hf_tb_backend;
     end else if (fault_pending) begin
       if (cycle >= fault_due) send_restart(start_pc, 0);
     end else if (wrong_pending) begin
-      if (cycle >= wrong_due) resolve();
+      if (cycle >= wrong_due && wrong_branch_valid && !ooo_sent && $urandom_range(0, 99) < ooo_pct)
+        resolve_younger();
+      else if (cycle >= wrong_due) resolve();
     end else if (pflush_request && flush_candidate()) begin
       send_refetch(`HF_RDK_FLUSH, 0);
       pflush_request = 0;
@@ -544,7 +742,7 @@ class hf_tb_backend;
     end else if (fence_period > 0 && fences_done < fence_count && cycle >= next_fence_cycle &&
                  (vif.axi_outstanding > 0 || cycle >= next_fence_cycle + 300) && pending.size() > 0 &&
                  !trace_done) begin
-      start_fence();
+      start_fence(fence_vma);
     end
 
     commit();
@@ -600,7 +798,32 @@ class hf_tb_backend;
       return;
     end
 
+    if (wrong_pending && !ooo_sent && !wrong_branch_valid && cfi_of_uop(u) == `HF_CFI_BR &&
+        u[`HF_UOP_XCPT] == 1'b0) begin
+      wrong_branch.pc = {{16{pc[47]}}, pc};
+      wrong_branch.ftq = hf_tb_scoreboard::ftq_of(u);
+      wrong_branch.first = !have_last_any || wrong_branch.ftq != last_any_ftq;
+      wrong_branch.rvc = u[`HF_UOP_RVC];
+      wrong_branch_pred_taken = u[`HF_UOP_PRED_TAKEN];
+      wrong_branch_target = wrong_branch.pc +
+          64'(signed'(u[`HF_UOP_IMM_LSB+:`HF_UOP_IMM_W]));
+      wrong_branch_valid = 1;
+      ooo_candidates++;
+    end
+    have_last_any = 1;
+    last_any_ftq = hf_tb_scoreboard::ftq_of(u);
+
     if (wrong_pending || fault_pending) return;
+
+    if (runoff_mode && exp_idx >= trace_pc.size()) begin
+      if (runoff_seen) sb.error($sformatf("micro-op at pc %h after the fault at %h", pc, runoff_pc));
+      else begin
+        void'(sb.compare(u, runoff_pc, 0, runoff_cause, 0));
+        runoff_seen = 1;
+        runoff_due  = cycle + 300;
+      end
+      return;
+    end
 
     if (exp_idx >= trace_pc.size()) begin
       if (blocks.size() > 0 && blocks[$].ptr != hf_tb_scoreboard::ftq_of(u)) blocks[$].closed = 1;
@@ -633,6 +856,7 @@ class hf_tb_backend;
       block_t nb;
       if (blocks.size() > 0) blocks[$].closed = 1;
       nb.ptr = r.ftq;
+      nb.first_idx = exp_idx;
       nb.delivered = 1;
       nb.retired = 0;
       nb.closed = 0;
@@ -682,7 +906,11 @@ class hf_tb_backend;
         exp_idx < trace_pc.size() * 4 / 5 && lat_mode == 0;
     if (in_window) window_cycles++;
 
-    if (trace_done && !done && (blocks.size() == 0 || cycle - trace_done_cycle > 2000)) done = 1;
+    if (trace_done && !done && !runoff_mode &&
+        (blocks.size() == 0 || cycle - trace_done_cycle > 2000))
+      done = 1;
+    if (runoff_mode && trace_done && !runoff_seen && cycle - trace_done_cycle > 3000 && !failed)
+      fail($sformatf("no fault micro-op at %h after the last instruction before it", runoff_pc));
     if (trace_done && fault_page_cause.size() > 0 && !done)
       fail("program completed without the expected fault micro-op");
 

@@ -65,10 +65,40 @@ package hf_tb_pkg;
     return SCRAMBLE_PPN_2M | (32'(permute12(index)) << SUPER_PAGE_BITS);
   endfunction
 
-  // program address behind a physical address, from any of the three regions
-  function automatic bit pa_to_prog(input logic [43:0] pa, output logic [63:0] addr);
+  // address spaces after a switch map the window to further 4 KiB regions, one per ASID step
+  localparam int SPACES = 3;
+  localparam logic [31:0] SPACE_STRIDE = 32'h0100_0000;
+
+  // physical pages that stand in for other pages, and stores to apply to the memory model
+  logic [31:0] alias_page[logic [31:0]];
+
+  typedef struct {
+    logic [63:0] addr;
+    logic [7:0]  data;
+  } hf_tb_store_t;
+  hf_tb_store_t store_queue[$];
+
+  // address space of a scrambled physical page, or -1
+  function automatic int space_of(input logic [43:0] pa);
+    logic [31:0] ppn;
+    ppn = pa[43:12];
+    for (int space = 0; space < SPACES; space++)
+    if (ppn >= SCRAMBLE_PPN_4K + 32'(space) * SPACE_STRIDE &&
+        ppn < SCRAMBLE_PPN_4K + 32'(space) * SPACE_STRIDE + WINDOW_PAGES)
+      return space;
+    return -1;
+  endfunction
+
+  // program address behind a physical address, from any of the regions
+  function automatic bit pa_to_prog(input logic [43:0] pa_in, output logic [63:0] addr);
     logic [31:0] ppn;
     logic [11:0] index;
+    logic [43:0] pa;
+    int space;
+    pa = pa_in;
+    if (alias_page.exists(pa[43:12])) pa = {alias_page[pa[43:12]], pa[11:0]};
+    space = space_of(pa);
+    if (space > 0) pa[43:12] = pa[43:12] - 32'(space) * SPACE_STRIDE;
     ppn  = pa[43:12];
     addr = '0;
     if (64'(pa) >= PROG_BASE && 64'(pa) < PROG_BASE + (64'(WINDOW_PAGES) << 12)) begin

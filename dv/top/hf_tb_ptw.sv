@@ -39,7 +39,14 @@ module hf_tb_ptw (
   bit superpage = 1'b0;
   bit user_pages = 1'b0;
 
+  // pages mapped although their VPN is not valid for the mode, to catch fetches that should fault
+  bit force_valid[logic [35:0]];
+  // with spaces on, ASID 5 + n maps the window into address space n
+  bit spaces = 1'b0;
+  int stale_answers;
+
   // one slot per request tag
+  logic [63:0] slot_satp[2];
   bit slot_busy[2];
   logic [35:0] slot_vpn[2];
   logic [3:0] slot_mode[2];
@@ -158,6 +165,7 @@ module hf_tb_ptw (
         slot_busy[m_ptw_req_id]  = 1'b1;
         slot_vpn[m_ptw_req_id]   = m_ptw_req_vpn;
         slot_mode[m_ptw_req_id]  = satp[63:60];
+        slot_satp[m_ptw_req_id]  = satp;
         slot_due[m_ptw_req_id]   = cycle + longint'($urandom_range(lat_max));
         slot_order[m_ptw_req_id] = walk_count++;
         walks_accepted++;
@@ -169,15 +177,20 @@ module hf_tb_ptw (
       if (tag >= 0) begin
         if (slot_busy[1-tag] && slot_order[1-tag] < slot_order[tag]) reordered_responses++;
         entry = lookup(slot_vpn[tag]);
+        if (spaces && entry.level == LEVEL_4K && space_of({entry.ppn, 12'h0}) == 0) begin
+          int space;
+          space = int'(slot_satp[tag][59:44]) - 5;
+          if (space > 0 && space < SPACES) entry.ppn = entry.ppn + 32'(space) * SPACE_STRIDE;
+        end
+        if (slot_satp[tag] != satp) stale_answers++;
         s_ptw_rsp_valid <= 1'b1;
         s_ptw_rsp_id <= tag[0];
         s_ptw_rsp_level <= '0;
         s_ptw_rsp_pte <= '0;
         if (fault_map.exists(slot_vpn[tag])) begin
           s_ptw_rsp_status <= fault_map[slot_vpn[tag]];
-        end else if (!vpn_valid(
-                slot_vpn[tag][35:26], slot_mode[tag]
-            ) || entry.level == LEVEL_NONE) begin
+        end else if ((!vpn_valid(slot_vpn[tag][35:26], slot_mode[tag]) &&
+                      !force_valid.exists(slot_vpn[tag])) || entry.level == LEVEL_NONE) begin
           s_ptw_rsp_status <= `HF_PTW_PF;
         end else begin
           s_ptw_rsp_status <= `HF_PTW_OK;

@@ -16,7 +16,7 @@ module tb_top;
   logic rst_n;
   logic [63:0] reset_pc;
   logic [1:0] priv;
-  logic [63:0] satp;
+  wire [63:0] satp;
   logic context_switch;
 
   // walker
@@ -168,6 +168,7 @@ module tb_top;
   hf_tb_gshare gshare;
   string test_name;
   string run_name;
+  bit prefetch_on;
   longint unsigned tb_cycle;
   int unsigned port_errors;
   int unsigned axi_outstanding;
@@ -187,6 +188,11 @@ module tb_top;
     end
   end
   assign bif.axi_outstanding = axi_outstanding;
+  assign bif.ptw_outstanding = ptw_outstanding;
+  assign satp = bif.satp;
+
+  // the memory model reads other address spaces than the current one as zero
+  always @(bif.satp) u_l2.current_space = int'(bif.satp[59:44]) - 5;
 
   always @(posedge clk) begin
     tb_cycle <= tb_cycle + 1;
@@ -415,11 +421,231 @@ module tb_top;
     write_program(dir, name, image, pcs, insns);
   endfunction
 
+  // a loop whose back edge is a 32-bit bne at parcel 15, so it straddles into the next window
+  function automatic void gen_straddle_branch(string dir, string name, int trips, int rounds);
+    bit [7:0] image[bit [63:0]];
+    bit [63:0] pcs[$];
+    bit [31:0] insns[$];
+    bit [63:0] base;
+    bit [63:0] branch_pc;
+    bit [63:0] exit_pc;
+    bit [31:0] branch;
+    bit [31:0] back;
+    base = 64'h8000_0000;
+    for (int k = 0; k < 15; k++) put_insn(image, base + 2 * k, 32'h0000_0505);
+    branch_pc = base + 30;
+    branch = hf_tb_refdec::enc_b(13'(base - branch_pc), 5'd11, 5'd10, 3'b001);
+    put_insn(image, branch_pc, branch);
+    exit_pc = branch_pc + 4;
+    back = hf_tb_refdec::enc_j(21'(base - exit_pc), 5'd0);
+    put_insn(image, exit_pc, back);
+    for (int r = 0; r < rounds; r++)
+    for (int t = 0; t < trips; t++) begin
+      for (int k = 0; k < 15; k++) begin
+        pcs.push_back(base + 2 * k);
+        insns.push_back(32'h0000_0505);
+      end
+      pcs.push_back(branch_pc);
+      insns.push_back(branch);
+      if (t == trips - 1) begin
+        pcs.push_back(exit_pc);
+        insns.push_back(back);
+      end
+    end
+    write_program(dir, name, image, pcs, insns);
+  endfunction
+
+  // straight-line code far larger than the icache, run twice
+  function automatic void gen_large_code(string dir, string name, int kib, int passes);
+    bit [7:0] image[bit [63:0]];
+    bit [63:0] pcs[$];
+    bit [31:0] insns[$];
+    bit [63:0] base;
+    bit [63:0] last;
+    bit [31:0] addi;
+    bit [31:0] back;
+    base = 64'h8000_0000;
+    last = base + 64'(kib) * 1024 - 4;
+    addi = hf_tb_refdec::enc_i(12'd1, 5'd10, 3'b000, 5'd10, 7'h13);
+    for (bit [63:0] pc = base; pc < last; pc += 4) put_insn(image, pc, addi);
+    back = hf_tb_refdec::enc_j(21'(base - last), 5'd0);
+    put_insn(image, last, back);
+    for (int p = 0; p < passes; p++) begin
+      for (bit [63:0] pc = base; pc < last; pc += 4) begin
+        pcs.push_back(pc);
+        insns.push_back(addi);
+      end
+      pcs.push_back(last);
+      insns.push_back(back);
+    end
+    write_program(dir, name, image, pcs, insns);
+  endfunction
+
+  // program bytes written straight into the memory model
+  function automatic void poke(bit [63:0] prog_addr, bit [31:0] insn);
+    int bytes;
+    bytes = hf_tb_refdec::insn_bytes(insn);
+    for (int k = 0; k < bytes; k++) begin
+      bit [63:0] offset;
+      offset = prog_addr + k - hf_tb_pkg::PROG_BASE;
+      u_l2.mem[16'(offset>>4)][8*offset[3:0]+:8] = insn[8*k+:8];
+    end
+  endfunction
+
+  // a page of compressed addi at program page prog_page
+  function automatic void fill_page(bit [63:0] prog_page);
+    for (int k = 0; k < 2048; k++) poke(prog_page + 2 * k, 32'h0000_0505);
+  endfunction
+
+  // sequential fetch from two windows below the first invalid address; the page just past it is
+  // mapped to code, so a fetch that goes on instead of faulting delivers instructions
+  task automatic build_runoff(int satp_mode);
+    bit [63:0] boundary;
+    bit [63:0] start;
+    boundary = satp_mode == 0 ? 64'h0000_1000_0000_0000 :
+        satp_mode == 8 ? 64'h0000_0040_0000_0000 : 64'h0000_8000_0000_0000;
+    start = boundary - 64;
+    // after the memory and walker models have initialized at time 0
+    #1;
+    fill_page(64'h8000_1000);
+    fill_page(64'h8000_2000);
+    if (satp_mode == 0) begin
+      hf_tb_pkg::alias_page[32'((boundary - 4096) >> 12)] = 32'h0008_0001;
+      hf_tb_pkg::alias_page[32'h0] = 32'h0008_0002;
+    end else begin
+      u_ptw.map_page(36'((boundary - 4096) >> 12), '{ppn: 32'h0008_0001, level: 2'd0,
+                                                      perm: u_ptw.leaf_perm()});
+      u_ptw.map_page(36'(boundary >> 12), '{ppn: 32'h0008_0002, level: 2'd0,
+                                             perm: u_ptw.leaf_perm()});
+      u_ptw.force_valid[36'(boundary>>12)] = 1;
+    end
+    for (int k = 0; k < 32; k++) begin
+      be.trace_pc.push_back(start + 2 * k);
+      be.trace_insn.push_back(32'h0000_0505);
+    end
+    be.runoff_pc = boundary;
+    be.runoff_cause = satp_mode == 0 ? `HF_XC_IAF : `HF_XC_IPF;
+  endtask
+
+  // an indirect jump trained under Sv48 to a target that Sv39 does not allow
+  task automatic build_badjump();
+    bit [63:0] start;
+    bit [63:0] target;
+    bit [31:0] jump_out;
+    bit [31:0] jump_back;
+    start = 64'h8000_0000;
+    target = 64'h0000_0040_0000_0000;
+    jump_out = 32'h0002_8067;
+    jump_back = 32'h0003_0067;
+    #1;
+    for (int k = 0; k < 3; k++) poke(start + 2 * k, 32'h0000_0505);
+    poke(start + 6, jump_out);
+    poke(64'h8000_3000, jump_back);
+    u_ptw.map_page(36'(target >> 12), '{ppn: 32'h0008_0003, level: 2'd0, perm: u_ptw.leaf_perm()});
+    u_ptw.force_valid[36'(target>>12)] = 1;
+    for (int round = 0; round <= 40; round++) begin
+      for (int k = 0; k < 3; k++) begin
+        be.trace_pc.push_back(start + 2 * k);
+        be.trace_insn.push_back(32'h0000_0505);
+      end
+      be.trace_pc.push_back(start + 6);
+      be.trace_insn.push_back(jump_out);
+      if (round == 40) break;
+      be.trace_pc.push_back(target);
+      be.trace_insn.push_back(jump_back);
+    end
+    be.satp_switch_pending = 1;
+    be.satp_switch_idx = 40 * 5;
+    be.satp_switch_value = {4'(`HF_SATP_SV39), 16'h0006, 44'h0008_0401};
+    be.runoff_pc = target;
+    be.runoff_cause = `HF_XC_IPF;
+  endtask
+
+  // 32-entry circular return stack run over the committed calls and returns; the pop addresses
+  // themselves are checked by the return-stack monitor
+  task automatic check_return_stack();
+    bit [63:0] stack[32];
+    bit known[32];
+    int top = 0;
+    int depth = 0;
+    int overflows = 0;
+    int overwritten_returns = 0;
+    int overwritten_repaired = 0;
+    int returns_below = 0;
+    int returns_below_repaired = 0;
+    foreach (known[i]) known[i] = 0;
+    for (int i = 0; i + 1 < be.trace_pc.size(); i++) begin
+      bit [2:0] cfi;
+      cfi = sb.refdec.cfi_of(be.trace_insn[i]);
+      if (cfi == `HF_CFI_CALL || cfi == `HF_CFI_ICALL) begin
+        top = (top + 1) % 32;
+        if (depth == 32) overflows++;
+        else depth++;
+        stack[top] = be.trace_pc[i] + hf_tb_refdec::insn_bytes(be.trace_insn[i]);
+        known[top] = 1;
+      end else if (cfi == `HF_CFI_RET) begin
+        bit right;
+        right = known[top] && stack[top] == be.trace_pc[i+1];
+        if (depth > 0) depth--;
+        top = (top + 31) % 32;
+        if (overflows > 0 && !right) begin
+          overwritten_returns++;
+          if (be.mispredicted.exists(i)) overwritten_repaired++;
+        end
+        if (overflows > 0 && right && depth > 0) begin
+          returns_below++;
+          if (be.mispredicted.exists(i)) returns_below_repaired++;
+        end
+      end
+    end
+    $display(
+        "METRIC %s return_stack overflows=%0d overwritten_returns=%0d repaired=%0d returns_below=%0d repaired_below=%0d",
+        run_name, overflows, overwritten_returns, overwritten_repaired, returns_below,
+        returns_below_repaired);
+    cover_point("return_stack_overflow", overflows, 1);
+    cover_point("return_to_overwritten_entry", overwritten_returns, 1);
+    cover_point("return_below_overflow", returns_below, 1);
+    if (overwritten_repaired != overwritten_returns)
+      be.fail($sformatf(
+              "%0d of %0d returns to an overwritten entry were not repaired; the stack holds more than 32",
+              overwritten_returns - overwritten_repaired, overwritten_returns));
+  endtask
+
+  // after warm-up, the straddling back edge must be predicted taken
+  task automatic check_straddle_branch();
+    int taken_instances = 0;
+    int repaired = 0;
+    for (int i = be.trace_pc.size() / 2; i + 1 < be.trace_pc.size(); i++) begin
+      if (be.trace_pc[i][4:1] != 4'hf || be.trace_insn[i][1:0] != 2'b11) continue;
+      if (sb.refdec.cfi_of(be.trace_insn[i]) != `HF_CFI_BR) continue;
+      if (be.trace_pc[i+1] == be.trace_pc[i] + 4) continue;
+      taken_instances++;
+      if (be.mispredicted.exists(i)) repaired++;
+    end
+    $display("METRIC %s straddle_branch taken=%0d mispredicted=%0d", run_name, taken_instances,
+             repaired);
+    if (taken_instances == 0) be.fail("no taken straddling branch in the second half");
+    else if (repaired * 20 > taken_instances)
+      be.fail($sformatf("%0d of %0d taken straddling back edges mispredicted after warm-up",
+                        repaired, taken_instances));
+  endtask
+
+  // cover points, each printed, and a miss fails the test when the test requires the point
+  function automatic void cover_point(string point, longint unsigned hits, bit required);
+    $display("COVERAGE %s %s hits=%0d", run_name, point, hits);
+    if (hits == 0 && required) begin
+      $display("COVERAGE-MISS %s %s", run_name, point);
+      be.fail($sformatf("cover point %s not hit", point));
+    end
+  endfunction
+
   task automatic finish_test(bit pass);
     // predictor models bound to hf_tage, hf_btb, hf_ubtb and hf_ras
     $display("PRED MONITORS: %0d checks, %0d mismatches", hf_tlm_pkg::mon_checks,
              hf_tlm_pkg::mon_errors);
-    if (hf_tlm_pkg::mon_errors != 0) pass = 0;
+    $display("TRAINING: %0d updates checked against the commit stream, %0d errors, %0d F2 without a BTB read",
+             hf_tlm_pkg::train_checks, hf_tlm_pkg::train_errors, hf_tlm_pkg::f2_without_btb);
+    if (hf_tlm_pkg::mon_errors != 0 || hf_tlm_pkg::train_errors != 0) pass = 0;
     if (pass) begin
       $display("PASS %s", run_name);
       $finish;
@@ -438,6 +664,13 @@ module tb_top;
     longint unsigned uc_blocks;
     be.hold = 1;
     repeat (120) @(posedge clk);
+    foreach (hf_tlm_pkg::tage_expect[i])
+    if (hf_tlm_pkg::tage_expect[i].block.known)
+      hf_tlm_pkg::train_error($sformatf(
+                              "block %s (%s) committed but not trained at the end",
+                              hf_tlm_pkg::ptr_str(hf_tlm_pkg::tage_expect[i].ptr),
+                              hf_tlm_pkg::tage_expect[i].block.str()
+                              ));
     read_counter(0, committed);
     read_counter(2, br_misses);
     read_counter(8, blocks_started);
@@ -461,6 +694,36 @@ module tb_top;
         "STATS %s retired=%0d checked=%0d commits=%0d mispredicts=%0d replays=%0d flushes=%0d restarts=%0d injections=%0d same_cycle_commits=%0d cycles=%0d",
         run_name, be.retired_total, sb.checked, be.commits, be.mispredicts, be.replays, be.flushes,
         be.restarts, be.injections, be.same_cycle_commits, be.cycle);
+    cover_point("tage_decay_with_alloc", hf_tlm_pkg::tage_decays_with_alloc, test_name == "decay");
+    cover_point("tage_decay_after_alloc", hf_tlm_pkg::tage_decays_after_alloc, 0);
+    $display("METRIC %s tage allocations=%0d failures=%0d decays=%0d", run_name,
+             hf_tlm_pkg::tage_allocations, hf_tlm_pkg::tage_alloc_failures, hf_tlm_pkg::tage_decays);
+    if (test_name == "kernel") begin
+      longint unsigned uc_uops;
+      longint unsigned all_uops;
+      read_counter(18, uc_uops);
+      read_counter(19, all_uops);
+      $display("METRIC %s uc_share uc=%0d total=%0d", run_name, uc_uops, all_uops);
+      if (all_uops == 0 || uc_uops * 100 < 85 * all_uops)
+        port_error($sformatf("micro-op cache share %0d of %0d micro-ops, below 85%%", uc_uops,
+                             all_uops), 1);
+    end
+    if (test_name == "prefetch") begin
+      longint unsigned stall_cycles;
+      read_counter(23, stall_cycles);
+      $display("METRIC %s prefetch on=%0d stall=%0d insns=%0d cycles=%0d", run_name, prefetch_on,
+               stall_cycles, be.retired_total, be.cycle);
+      if (stall_cycles > be.cycle)
+        port_error($sformatf("counter 23 reads %0d stall cycles in a run of %0d cycles",
+                             stall_cycles, be.cycle), 1);
+    end
+    if (test_name == "lat_uc_hit") begin
+      if (uc_blocks == 0) port_error("counter 14 shows no block from the micro-op cache", 1);
+      else if (be.lat_samples == 0) port_error("no redirect latency was sampled", 1);
+      else if (be.lat_max > 5)
+        port_error($sformatf("redirect to rename took %0d cycles on a micro-op cache hit",
+                             be.lat_max), 1);
+    end
     if (measure) begin
       gshare.run(be.trace_pc, be.trace_insn, sb.refdec);
       $display("METRIC %s cond_miss tage=%0d cnt2=%0d gshare=%0d branches=%0d gshare_bits=%0d",
@@ -495,25 +758,29 @@ module tb_top;
     longint unsigned max_cycles;
     bit measure;
 
-    if (!$value$plusargs("trace=%s", trace_file) || !be.load_trace(trace_file)) begin
+    hf_tlm_pkg::commit_stream_on = 1;
+    if (!$value$plusargs("satp_mode=%d", satp_mode)) satp_mode = 0;
+    if (test_name == "runoff") build_runoff(satp_mode);
+    else if (test_name == "badjump") build_badjump();
+    else if (!$value$plusargs("trace=%s", trace_file) || !be.load_trace(trace_file)) begin
       $display("ERROR trace file missing or empty: %s", trace_file);
       finish_test(0);
     end
 
     // translation and privilege
-    if (!$value$plusargs("satp_mode=%d", satp_mode)) satp_mode = 0;
     be.asid = 16'h0005;
     if (satp_mode == 0) begin
-      satp = '0;
+      bif.satp = '0;
       priv = `HF_PRIV_M;
     end else begin
-      satp = {4'(satp_mode), be.asid, 44'h0008_0400};
+      bif.satp = {4'(satp_mode), be.asid, 44'h0008_0400};
       priv = `HF_PRIV_S;
     end
     if ($value$plusargs("priv=%d", value)) priv = 2'(value);
 
     be.start_pc = be.trace_pc[0];
     reset_pc = be.trace_pc[0];
+    sb.redirected(be.start_pc, 0, 0);
     if ($value$plusargs("ready_pct=%d", value)) be.ready_pct = value;
     else be.ready_pct = 75;
     if ($value$plusargs("inject_period=%d", value)) be.inject_period = value;
@@ -564,12 +831,39 @@ module tb_top;
         be.retire_min = 1;
         be.retire_max = 2;
       end
-      "lat_ic", "lat_uc": begin
+      "lat_ic", "lat_uc", "lat_uc_hit": begin
         be.ready_pct  = 100;
         be.retire_min = 8;
         be.retire_max = 30;
         be.lat_mode   = test_name == "lat_ic" ? 1 : 2;
       end
+      "ooo": begin
+        if ($value$plusargs("ooo_pct=%d", value)) be.ooo_pct = value;
+        else be.ooo_pct = 70;
+      end
+      "rasovf", "decay", "kernel", "straddle_loop": ;
+      "smc": begin
+        string stores_file;
+        if (!$value$plusargs("stores=%s", stores_file) || !be.load_stores(stores_file)) begin
+          $display("ERROR smc test without a readable +stores file");
+          finish_test(0);
+        end
+        be.program_fences = 1;
+        be.retire_min = 4;
+        be.retire_max = 24;
+      end
+      "runoff", "badjump": begin
+        be.runoff_mode = 1;
+        be.runoff_rounds = 6;
+        be.ready_pct = 100;
+      end
+      "asid": begin
+        be.asid_switch_max = 2;
+        be.next_switch_cycle = 2500;
+        u_ptw.spaces = 1;
+        u_l2.poison_other_spaces = 1;
+      end
+      "prefetch": be.ready_pct = 100;
       default: begin
         $display("ERROR unknown test %s", test_name);
         finish_test(0);
@@ -586,6 +880,14 @@ module tb_top;
     apb_expect(AddrId, 32'hffff_ffff, IdValue, "ID in the first cycle after reset");
     check_registers();
     if (test_name == "lat_ic") apb_write(AddrCtrl, `HF_CTRL_RESET & ~(32'h1 << `HF_CTRL_UC_EN));
+    if (test_name == "prefetch") begin
+      if (!$value$plusargs("prefetch=%d", value)) value = 1;
+      prefetch_on = value != 0;
+      apb_write(AddrCtrl, prefetch_on ? `HF_CTRL_RESET :
+                `HF_CTRL_RESET & ~(32'h1 << `HF_CTRL_PREFETCH_EN));
+      apb_expect(AddrCtrl, 32'h1 << `HF_CTRL_PREFETCH_EN, prefetch_on << `HF_CTRL_PREFETCH_EN,
+                 "CTRL[2] after the prefetch setting");
+    end
 
     // the inner fork keeps disable fork away from the backend process
     fork
@@ -650,6 +952,33 @@ module tb_top;
           be.fences_with_misses
       );
 
+    if (test_name == "ooo") begin
+      $display("NOTE %s %0d younger mispredicts sent ahead of an older one, %0d candidates",
+               run_name, be.ooo_pairs, be.ooo_candidates);
+      if (be.ooo_pairs < 10 && !be.failed)
+        be.fail($sformatf("only %0d out-of-order mispredict pairs", be.ooo_pairs));
+    end
+    if (test_name == "rasovf" && be.done && !be.failed) check_return_stack();
+    if ((test_name == "runoff" || test_name == "badjump") && be.runoff_done < be.runoff_rounds &&
+        !be.failed)
+      be.fail($sformatf("only %0d of %0d faults at %h", be.runoff_done, be.runoff_rounds,
+                        be.runoff_pc));
+    if (test_name == "smc") begin
+      $display("NOTE %s %0d program fences, %0d with bursts outstanding", run_name,
+               be.program_fences_done, be.fences_i_with_misses);
+      cover_point("program_fence", be.program_fences_done, 1);
+      cover_point("program_fence_with_misses", be.fences_i_with_misses, 1);
+    end
+    if (test_name == "asid") begin
+      $display("NOTE %s %0d address-space switches, %0d with a walk in flight, %0d stale walk answers, %0d bursts read as zero",
+               run_name, be.asid_switches, be.asid_switches_with_walks, u_ptw.stale_answers,
+               u_l2.poisoned_bursts);
+      if (be.asid_switches < be.asid_switch_max && !be.failed)
+        be.fail($sformatf("only %0d address-space switches", be.asid_switches));
+      cover_point("switch_with_walk_in_flight", be.asid_switches_with_walks, 1);
+    end
+    if (test_name == "straddle_loop" && be.done && !be.failed) check_straddle_branch();
+
     if (!be.done && !be.failed) be.fail("test ended before the program completed");
     if (sb.checked == 0 && !be.failed) be.fail("no micro-op was checked");
     if (!be.failed) report_end(measure);
@@ -706,6 +1035,8 @@ module tb_top;
       gen_jump_chain(gen_dir, "jchain8", 8, 4000);
       gen_jump_chain(gen_dir, "jchain128", 128, 4096);
       gen_straddle_loop(gen_dir, "straddle", 200);
+      gen_straddle_branch(gen_dir, "straddle_branch", 40, 25);
+      gen_large_code(gen_dir, "large_code", 72, 2);
       finish_test(1);
     end else begin
       run_test();

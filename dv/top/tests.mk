@@ -8,7 +8,7 @@ TOP_JOBS ?= 8
 TOP_RTL := $(shell grep -v '^+' $(RTL_F) 2>/dev/null)
 TOP_MODELS ?= dv/top/hf_tb_pkg.sv dv/top/hf_tb_axi_l2.sv dv/top/hf_tb_ptw.sv
 TOP_PRED := dv/pred/hf_tlm_pkg.sv dv/pred/hf_tage_mon.sv dv/pred/hf_btb_mon.sv \
-	dv/pred/hf_ubtb_mon.sv dv/pred/hf_ras_mon.sv dv/pred/hf_pred_bind.sv
+	dv/pred/hf_ubtb_mon.sv dv/pred/hf_ras_mon.sv dv/pred/hf_train_mon.sv dv/pred/hf_pred_bind.sv
 TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_checker.sv \
 	dv/ghist/hf_ghist_checker.sv dv/ras/hf_ras_checker.sv dv/tage/hf_tage_checker.sv \
 	dv/fetch/hf_icache_checker.sv dv/fetch/hf_itlb_checker.sv dv/fetch/hf_fetch_bind.sv \
@@ -17,14 +17,18 @@ TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_
 TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \
 	dv/top/hf_tb_backend.sv dv/top/tb_top.sv
 
-# known failures are reported as XFAIL and do not fail the target; none are open
-TOP_XFAIL ?=
+# known failures are reported as XFAIL and do not fail the target, one reason each
+# lat_uc_hit: the micro-op cache delivers no block yet, so no hit latency exists
+# kernel_loops, kernel_loops_os: counters 18 and 19 and the micro-op cache are not built
+# straddle_loop: a taken 32-bit branch across a window end is never predicted taken
+# prefetch_off, prefetch_on: counter 23 (demand-miss stall cycles) does not exist yet
+TOP_XFAIL ?= lat_uc_hit kernel_loops kernel_loops_os straddle_loop prefetch_off prefetch_on
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
 	--top-module tb_top -Mdir $(TOP_BUILD)/obj -o Vtb_top
 
-$(TOP_BIN): $(TOP_SRC) $(TOP_MODELS) $(TOP_RTL) $(RTL_F) rtl/include/hf_defs.vh
+$(TOP_BIN): $(TOP_SRC) $(TOP_MODELS) $(TOP_RTL) $(RTL_F) rtl/include/hf_defs.vh $(wildcard dv/pred/*.svh)
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) $(TOP_VFLAGS) -j $(TOP_JOBS) -f $(RTL_F) $(TOP_MODELS) $(TOP_SRC) \
 		> $(TOP_BUILD)/verilator.log 2>&1 || { tail -40 $(TOP_BUILD)/verilator.log; exit 1; }
@@ -89,6 +93,28 @@ $(eval $(call TOP_TEST,rate_jchain8,103,+test=rate $(call TOP_GEN_ARGS,jchain8),
 $(eval $(call TOP_TEST,rate_jchain128,107,+test=rate $(call TOP_GEN_ARGS,jchain128),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_ic_straddle,109,+test=lat_ic $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_straddle,113,+test=lat_uc $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,lat_uc_hit,127,+test=lat_uc_hit $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
+
+# redirect order, return stack overflow, usefulness decay
+$(eval $(call TOP_TEST,ooo_branchy,131,+test=ooo $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
+$(eval $(call TOP_TEST,ooo_sv39_dispatch,137,+test=ooo +satp_mode=8 $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
+$(eval $(call TOP_TEST,rasovf_recurse,139,+test=rasovf $(call TOP_PROG_ARGS,recurse),$(call TOP_PROG_DEPS,recurse)))
+$(eval $(call TOP_TEST,decay_branchy_o1,149,+test=decay $(call TOP_PROG_ARGS,branchy_o1),$(call TOP_PROG_DEPS,branchy_o1)))
+
+# invalid fetch addresses, address-space switch with walks in flight
+$(eval $(call TOP_TEST,runoff_bare,167,+test=runoff,))
+$(eval $(call TOP_TEST,runoff_sv39,173,+test=runoff +satp_mode=8,))
+$(eval $(call TOP_TEST,runoff_sv48,179,+test=runoff +satp_mode=9,))
+$(eval $(call TOP_TEST,badjump_sv48,181,+test=badjump +satp_mode=9,))
+$(eval $(call TOP_TEST,asid_sv39_branchy,191,+test=asid +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
+
+# micro-op cache share on the loop kernels, straddling back edge, prefetch
+TOP_KERNELS := loops loops_os
+$(foreach p,$(TOP_KERNELS),$(eval $(call TOP_TEST,kernel_$(p),151,+test=kernel $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
+$(eval $(call TOP_TEST,straddle_loop,157,+test=straddle_loop $(call TOP_GEN_ARGS,straddle_branch),$(TOP_GEN)/.done))
+TOP_PF_ARGS := +test=prefetch +axi_lat_min=40 +axi_lat_max=60 $(call TOP_GEN_ARGS,large_code)
+$(eval $(call TOP_TEST,prefetch_off,163,$(TOP_PF_ARGS) +prefetch=0,$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,prefetch_on,163,$(TOP_PF_ARGS) +prefetch=1,$(TOP_GEN)/.done))
 
 define TOP_SUMMARY_AWK
 function field(line, key,    parts, i, kv) {
@@ -157,6 +183,33 @@ END {
   else if (passed["lat_uc_straddle"] && field(m, "samples") > 0)
     printf "  redirect to rename, micro-op cache hit: max %d cycles over %d redirects (target at most 5) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 5)
   else print "  redirect to rename, micro-op cache hit: not measured, lat_uc_straddle did not pass"
+  m = metric["lat_uc_hit", "latency"]
+  if (passed["lat_uc_hit"] && field(m, "samples") > 0)
+    printf "  redirect to rename, micro-op cache hit (lat_uc_hit): max %d cycles over %d redirects (target at most 5) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 5)
+  else print "  redirect to rename, micro-op cache hit (lat_uc_hit): not measured, lat_uc_hit did not pass"
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (t !~ /^kernel_/) continue
+    m = metric[t, "uc_share"]
+    if (field(m, "total") > 0)
+      printf "  micro-ops from the micro-op cache, kernel %s: %d / %d = %.1f%% (target at least 85%%) %s\n", substr(t, 8), field(m, "uc"), field(m, "total"), 100 * field(m, "uc") / field(m, "total"), field(m, "uc") >= 0.85 * field(m, "total") ? "met" : "MISS"
+    else printf "  micro-ops from the micro-op cache, kernel %s: not measured, %s did not read counters 18 and 19\n", substr(t, 8), t
+  }
+  m = metric["straddle_loop", "straddle_branch"]
+  if (field(m, "taken") > 0)
+    printf "  straddling 32-bit back edge: %d of %d taken instances mispredicted after warm-up (no requirement figure; the test allows 5%%)\n", field(m, "mispredicted"), field(m, "taken")
+  else print "  straddling 32-bit back edge: not measured, straddle_loop did not finish"
+  m = metric["prefetch_off", "prefetch"]; n = metric["prefetch_on", "prefetch"]
+  if (field(m, "insns") > 0 && field(n, "insns") > 0) {
+    printf "  demand-miss stall cycles per 1,000 instructions, prefetch off %.1f, on %.1f (no requirement figure; on must be lower) %s\n", 1000 * field(m, "stall") / field(m, "insns"), 1000 * field(n, "stall") / field(n, "insns"), field(n, "stall") / field(n, "insns") < field(m, "stall") / field(m, "insns") ? "met" : "MISS"
+    if (!(field(n, "stall") / field(n, "insns") < field(m, "stall") / field(m, "insns")) && passed["prefetch_on"] && passed["prefetch_off"]) { print "  prefetch comparison FAIL"; fail++ }
+  }
+  else print "  demand-miss stall cycles per 1,000 instructions: not measured, prefetch_off or prefetch_on did not read counter 23"
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (t !~ /^decay_/) continue
+    printf "  usefulness decay in the cycle of an allocation, %s: %s\n", t, passed[t] ? "hit" : "not hit or run failed"
+  }
 
   print ""
   if (xf > 0) printf "top: %d known failures listed in TOP_XFAIL\n", xf

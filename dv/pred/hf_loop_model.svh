@@ -1,0 +1,201 @@
+  // ---------------------------------------------------------------
+  // loop predictor
+
+  localparam int LoopEntries = 32;
+  localparam int LoopCountMax = 1023;
+
+  class hf_loop_entry;
+    bit valid;
+    bit [15:0] tag;
+    int slot;
+    bit dir;
+    int unsigned trip;
+    int unsigned spec;
+    int unsigned iter;
+    int unsigned conf;
+    int unsigned age;
+
+    function hf_loop_entry copy();
+      hf_loop_entry other = new();
+      other.valid = valid;
+      other.tag = tag;
+      other.slot = slot;
+      other.dir = dir;
+      other.trip = trip;
+      other.spec = spec;
+      other.iter = iter;
+      other.conf = conf;
+      other.age = age;
+      return other;
+    endfunction
+  endclass
+
+  class hf_loop_lookup;
+    va_t pc;
+    bit [15:0] tag;
+    bit [Slots-1:0] hit;
+    bit [Slots-1:0] used;
+    bit [Slots-1:0] taken;
+    int entry[Slots];
+    bit [31:0] meta;
+  endclass
+
+  class hf_loop_ckpt;
+    bit valid;
+    int entry;
+    int unsigned spec;
+    int pos;
+  endclass
+
+  class hf_loop_model;
+    hf_loop_entry entries[LoopEntries];
+    hf_loop_ckpt ckpt[FtqDepth];
+    int unsigned pointer;
+    // entries the update of the current cycle allocated or freed
+    bit touched[LoopEntries];
+    int unsigned allocations;
+    int unsigned frees;
+    int unsigned confident;
+
+    function new();
+      foreach (entries[i]) entries[i] = new();
+      foreach (ckpt[i]) ckpt[i] = new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (entries[i]) entries[i].valid = 0;
+      foreach (ckpt[i]) ckpt[i].valid = 0;
+      pointer = 0;
+      foreach (touched[i]) touched[i] = 0;
+    endfunction
+
+    static function bit [15:0] tag_of(va_t pc);
+      bit [VaW-6:0] b = pc[VaW-1:5];
+      return b[15:0] ^ b[31:16];
+    endfunction
+
+    function hf_loop_lookup lookup(va_t pc);
+      hf_loop_lookup l = new();
+      l.pc = pc;
+      l.tag = tag_of(pc);
+      l.hit = '0;
+      l.used = '0;
+      l.taken = '0;
+      for (int k = 0; k < Slots; k++) begin
+        l.entry[k] = -1;
+        foreach (entries[e])
+        if (entries[e].valid && entries[e].tag == l.tag && entries[e].slot == k) begin
+          l.entry[k] = e;
+          break;
+        end
+        if (l.entry[k] < 0) continue;
+        l.hit[k] = 1;
+        l.used[k] = entries[l.entry[k]].conf == 3;
+        l.taken[k] = entries[l.entry[k]].spec == entries[l.entry[k]].trip ?
+            !entries[l.entry[k]].dir : entries[l.entry[k]].dir;
+      end
+      return l;
+    endfunction
+
+    function void free(int e);
+      entries[e].valid = 0;
+      touched[e] = 1;
+      frees++;
+    endfunction
+
+    static function int unsigned step_spec(int unsigned spec, bit same);
+      if (!same) return 0;
+      return spec == LoopCountMax ? spec : spec + 1;
+    endfunction
+
+    // final: TAGE-SC direction recorded at prediction
+    function void update(hf_loop_lookup l, bit [Slots-1:0] mask, bit [Slots-1:0] outcome,
+                         bit [Slots-1:0] final_dir);
+      bit tried = 0;
+      for (int k = 0; k < Slots; k++) begin
+        int e = l.entry[k];
+        bit y = outcome[k];
+        bit hit;
+        if (!mask[k]) continue;
+        hit = l.hit[k] && e >= 0 && entries[e].valid && entries[e].tag == l.tag &&
+            entries[e].slot == k;
+        if (hit) begin
+          hf_loop_entry entry = entries[e];
+          if (l.used[k] && l.taken[k] != y) begin
+            free(e);
+            continue;
+          end
+          if (l.used[k] && l.taken[k] == y && final_dir[k] != y && entry.age < 7) entry.age++;
+          if (y == entry.dir) begin
+            entry.iter++;
+            if (entry.iter >= LoopCountMax) free(e);
+          end else begin
+            if (entry.iter == entry.trip) begin
+              if (entry.conf < 3) entry.conf++;
+              if (entry.conf == 3) confident++;
+            end else begin
+              entry.trip = entry.iter;
+              entry.conf = 0;
+            end
+            entry.iter = 0;
+          end
+        end else if (final_dir[k] != y && !tried) begin
+          hf_loop_entry victim = entries[pointer];
+          tried = 1;
+          if (!victim.valid || victim.age == 0) begin
+            victim.valid = 1;
+            victim.tag = l.tag;
+            victim.slot = k;
+            victim.dir = !y;
+            victim.trip = 0;
+            victim.spec = 0;
+            victim.iter = 0;
+            victim.conf = 0;
+            victim.age = 7;
+            touched[pointer] = 1;
+            allocations++;
+          end else victim.age--;
+          pointer = (pointer + 1) % LoopEntries;
+        end
+      end
+    endfunction
+
+    function void repair(ptr_t ptr, bit clear, bit [1:0] count, bit [1:0] bits);
+      hf_loop_ckpt c = ckpt[ptr[PtrW-2:0]];
+      if (clear) begin
+        foreach (entries[e]) entries[e].spec = entries[e].iter;
+        return;
+      end
+      if (!c.valid) return;
+      entries[c.entry].spec = c.spec;
+      if (c.pos < count)
+        entries[c.entry].spec = step_spec(c.spec, bits[c.pos] == entries[c.entry].dir);
+    endfunction
+
+    // step of a kept F2 block; taken holds the TAGE-SC-L directions
+    function void spec_step(hf_loop_lookup l, ptr_t ptr, bit [Slots-1:0] hist_mask,
+                            bit [Slots-1:0] taken);
+      hf_loop_ckpt c = new();
+      int pos = 0;
+      c.valid = 0;
+      for (int k = 0; k < Slots; k++) begin
+        if (!hist_mask[k]) continue;
+        if (l.hit[k]) begin
+          c.valid = 1;
+          c.entry = l.entry[k];
+          c.spec = entries[l.entry[k]].spec;
+          c.pos = pos;
+          if (!touched[c.entry])
+            entries[c.entry].spec = step_spec(entries[c.entry].spec, taken[k] == entries[c.entry].dir);
+          break;
+        end
+        pos++;
+      end
+      ckpt[ptr[PtrW-2:0]] = c;
+    endfunction
+
+    function void end_cycle();
+      foreach (touched[i]) touched[i] = 0;
+    endfunction
+  endclass

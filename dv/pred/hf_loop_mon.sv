@@ -1,0 +1,137 @@
+`include "hf_defs.vh"
+
+module hf_loop_mon (
+    input wire clk,
+    input wire rst_n,
+    input wire sweep_valid,
+    input wire req_valid,
+    input wire [`HF_VA_W-1:0] req_pc,
+    input wire [`HF_BTB_SLOTS-1:0] resp_hit,
+    input wire [`HF_BTB_SLOTS-1:0] resp_used,
+    input wire [`HF_BTB_SLOTS-1:0] resp_taken,
+    input wire [`HF_LOOP_META_W-1:0] resp_meta,
+    input wire spec_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] spec_ptr,
+    input wire [`HF_BTB_SLOTS-1:0] spec_mask,
+    input wire [`HF_BTB_SLOTS-1:0] spec_taken,
+    input wire rep_valid,
+    input wire rep_clear,
+    input wire [`HF_FTQ_PTR_W-1:0] rep_ptr,
+    input wire [1:0] rep_cnt,
+    input wire [1:0] rep_bits,
+    input wire upd_valid,
+    input wire [`HF_BTB_SLOTS-1:0] upd_mask,
+    input wire [`HF_BTB_SLOTS-1:0] upd_taken,
+    input wire [`HF_BTB_SLOTS-1:0] upd_final,
+    input wire [`HF_LOOP_META_W-1:0] upd_meta
+);
+  import hf_tlm_pkg::*;
+
+  hf_loop_model model = new();
+  hf_loop_lookup awaiting[$];
+  hf_loop_lookup lookup_now;
+  realtime edge_time;
+  bit clear_seen;
+  bit spec_seen;
+  ptr_t spec_ptr_seen;
+  bit [Slots-1:0] spec_mask_seen;
+  bit [Slots-1:0] spec_taken_seen;
+  bit rep_seen;
+  bit rep_clear_seen;
+  ptr_t rep_ptr_seen;
+  bit [1:0] rep_cnt_seen;
+  bit [1:0] rep_bits_seen;
+  bit upd_seen;
+  bit [Slots-1:0] upd_mask_seen;
+  bit [Slots-1:0] upd_taken_seen;
+  bit [Slots-1:0] upd_final_seen;
+  bit [31:0] upd_meta_seen;
+
+  task automatic report(string text);
+    mon_errors++;
+    $error("%m: %s", text);
+  endtask
+
+  // lookups see the state before the cycle; the cycle's update, repair and step follow on negedge
+  always @(posedge clk) begin
+    edge_time = $realtime;
+    clear_seen = !rst_n || sweep_valid;
+    lookup_now = null;
+    if (!clear_seen) begin
+      if (spec_valid && !req_valid) report("speculative step without a lookup");
+      if (req_valid) begin
+        lookup_now = model.lookup(req_pc);
+        mon_checks++;
+        if (resp_hit !== lookup_now.hit || (resp_used & resp_hit) !== (lookup_now.used & lookup_now.hit) ||
+            (resp_taken & resp_hit) !== (lookup_now.taken & lookup_now.hit))
+          report($sformatf("pc %h: hit %b used %b taken %b, model %b %b %b", req_pc, resp_hit,
+                           resp_used, resp_taken, lookup_now.hit, lookup_now.used,
+                           lookup_now.taken));
+        lookup_now.meta = 32'(resp_meta);
+        awaiting.push_back(lookup_now);
+        if (awaiting.size() > 4 * FtqDepth) void'(awaiting.pop_front());
+      end
+    end
+    spec_seen = spec_valid;
+    spec_ptr_seen = spec_ptr;
+    spec_mask_seen = spec_mask;
+    spec_taken_seen = spec_taken;
+    rep_seen = rep_valid;
+    rep_clear_seen = rep_clear;
+    rep_ptr_seen = rep_ptr;
+    rep_cnt_seen = rep_cnt;
+    rep_bits_seen = rep_bits;
+    upd_seen = upd_valid;
+    upd_mask_seen = upd_mask;
+    upd_taken_seen = upd_taken;
+    upd_final_seen = upd_final;
+    upd_meta_seen = 32'(upd_meta);
+  end
+
+  always @(negedge clk) begin
+    if (clear_seen) begin
+      awaiting.delete();
+      model.reset();
+    end else begin
+      if (upd_seen) train();
+      if (rep_seen) model.repair(rep_ptr_seen, rep_clear_seen, rep_cnt_seen, rep_bits_seen);
+      if (spec_seen && lookup_now != null)
+        model.spec_step(lookup_now, spec_ptr_seen, spec_mask_seen, spec_taken_seen);
+      model.end_cycle();
+    end
+  end
+
+  task automatic train();
+    int match = -1;
+    hf_loop_lookup l;
+    bit [Slots-1:0] mask;
+    bit [Slots-1:0] outcome;
+    // the lookup of this cycle's own F2 is not a candidate
+    for (int i = 0; i < awaiting.size(); i++)
+    if (awaiting[i] != lookup_now && awaiting[i].meta == upd_meta_seen) begin
+      match = i;
+      break;
+    end
+    if (match < 0) begin
+      report("loop update whose metadata was never returned at F2");
+      return;
+    end
+    l = awaiting[match];
+    for (int i = 0; i <= match; i++) void'(awaiting.pop_front());
+    mask = upd_mask_seen;
+    outcome = upd_taken_seen & upd_mask_seen;
+    if (commit_stream_on) begin
+      if (tage_upd_time != edge_time) begin
+        report("loop update in a cycle without a TAGE update");
+        return;
+      end
+      if (mask !== tage_upd_mask || outcome !== tage_upd_outcome)
+        train_error($sformatf("loop update of %h: slots %b outcomes %b, commit stream %b %b", l.pc,
+                              mask, outcome, tage_upd_mask, tage_upd_outcome));
+      mask = tage_upd_mask;
+      outcome = tage_upd_outcome;
+    end
+    model.update(l, mask, outcome, upd_final_seen);
+  endtask
+
+endmodule

@@ -1,0 +1,129 @@
+  // ---------------------------------------------------------------
+  // statistical corrector
+
+  localparam int ScTables = 4;
+  localparam int ScRows = 128;
+  localparam int ScThetaInit = 32;
+
+  typedef bit signed [5:0] sc_ctr_t;
+
+  class hf_sc_read;
+    va_t pc;
+    int unsigned rows[ScTables];
+    // counters read, by table, TAGE outcome and slot
+    sc_ctr_t ctr[ScTables][2][Slots];
+    int sum[Slots][2];
+    bit [Slots-1:0] flip[2];
+    int unsigned theta;
+    bit [127:0] meta;
+  endclass
+
+  class hf_sc_model;
+    sc_ctr_t ctr[ScTables][ScRows][2][Slots];
+    int unsigned theta;
+    int tc;
+    int unsigned row_writes;
+    int unsigned theta_steps;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int j = 0; j < ScTables; j++)
+      for (int r = 0; r < ScRows; r++)
+      for (int o = 0; o < 2; o++) for (int k = 0; k < Slots; k++) ctr[j][r][o][k] = '0;
+      theta = ScThetaInit;
+      tc = 0;
+    endfunction
+
+    // fold j-1 of the port is the 9-bit index fold of TAGE table j
+    static function int unsigned row_of(va_t pc, int table_index, bit [26:0] folds);
+      bit [VaW-6:0] b = pc[VaW-1:5];
+      bit [6:0] row = b[6:0] ^ b[13:7];
+      bit [8:0] fold;
+      if (table_index == 0) return row;
+      fold = folds[9*(table_index-1)+:9];
+      return row ^ fold[6:0] ^ {5'b0, fold[8:7]};
+    endfunction
+
+    static function int sum_of(hf_sc_read r, int k, int o);
+      int total = 0;
+      for (int j = 0; j < ScTables; j++) total += 2 * int'(r.ctr[j][o][k]) + 1;
+      return total;
+    endfunction
+
+    static function int magnitude(int value);
+      return value < 0 ? -value : value;
+    endfunction
+
+    function hf_sc_read predict(va_t pc, bit [26:0] folds);
+      hf_sc_read r = new();
+      r.pc = pc;
+      r.theta = theta;
+      for (int j = 0; j < ScTables; j++) begin
+        r.rows[j] = row_of(pc, j, folds);
+        for (int o = 0; o < 2; o++) for (int k = 0; k < Slots; k++) r.ctr[j][o][k] = ctr[j][r.rows[j]][o][k];
+      end
+      for (int o = 0; o < 2; o++) r.flip[o] = '0;
+      for (int k = 0; k < Slots; k++)
+      for (int o = 0; o < 2; o++) begin
+        r.sum[k][o] = sum_of(r, k, o);
+        r.flip[o][k] = (r.sum[k][o] >= 0) != o[0] && magnitude(r.sum[k][o]) >= int'(theta);
+      end
+      return r;
+    endfunction
+
+    static function sc_ctr_t step_ctr(sc_ctr_t value, bit up);
+      if (up) return value == 6'sd31 ? value : value + 6'sd1;
+      return value == -6'sd32 ? value : value - 6'sd1;
+    endfunction
+
+    // pred holds the TAGE direction of each slot recorded at prediction
+    function void update(hf_sc_read r, bit [Slots-1:0] mask, bit [Slots-1:0] outcome,
+                         bit [Slots-1:0] pred);
+      sc_ctr_t next[ScTables][2][Slots];
+      int unsigned theta_before = theta;
+      bit write = 0;
+      for (int j = 0; j < ScTables; j++)
+      for (int o = 0; o < 2; o++) for (int k = 0; k < Slots; k++) next[j][o][k] = r.ctr[j][o][k];
+
+      for (int k = 0; k < Slots; k++) begin
+        int o = pred[k];
+        int total;
+        bit d;
+        bit y = outcome[k];
+        if (!mask[k]) continue;
+        total = sum_of(r, k, o);
+        d = total >= 0;
+
+        // counters
+        if (d != y || magnitude(total) < int'(theta_before)) begin
+          for (int j = 0; j < ScTables; j++) next[j][o][k] = step_ctr(r.ctr[j][o][k], y);
+          write = 1;
+        end
+
+        // threshold
+        if (d != o[0]) begin
+          if (d != y) begin
+            if (tc == 31) begin
+              tc = 0;
+              if (theta < 255) theta++;
+              theta_steps++;
+            end else tc++;
+          end else begin
+            if (tc == -32) begin
+              tc = 0;
+              if (theta > 0) theta--;
+              theta_steps++;
+            end else tc--;
+          end
+        end
+      end
+
+      if (!write) return;
+      row_writes++;
+      for (int j = 0; j < ScTables; j++)
+      for (int o = 0; o < 2; o++) for (int k = 0; k < Slots; k++) ctr[j][r.rows[j]][o][k] = next[j][o][k];
+    endfunction
+  endclass

@@ -1,0 +1,166 @@
+`include "hf_defs.vh"
+
+module tb_pred_models;
+  import hf_tlm_pkg::*;
+
+  int errors = 0;
+  int checks = 0;
+
+  function automatic void expect_int(string what, longint got, longint want);
+    checks++;
+    if (got != want) begin
+      errors++;
+      $display("ERROR %s: %0d, expected %0d", what, got, want);
+    end
+  endfunction
+
+  // statistical corrector
+  task automatic check_sc();
+    hf_sc_model sc = new();
+    hf_sc_read r;
+    va_t pc = 48'h0000_8000_1240;
+    bit [26:0] folds = {9'h1a5, 9'h03c, 9'h111};
+    int row;
+
+    r = sc.predict(pc, folds);
+    expect_int("sc initial sum", r.sum[0][0], 4);
+    expect_int("sc initial flip", r.flip[0][0], 0);
+    expect_int("sc initial theta", sc.theta, 32);
+    row = (pc[11:5] ^ pc[18:12]) ^ 7'h11 ^ 7'((9'h111 >> 7) & 3);
+    expect_int("sc row of S1", r.rows[1], row);
+
+    // TAGE said not taken and was right: SC direction wrong, counters step down, TC up
+    sc.update(r, 2'b01, 2'b00, 2'b00);
+    expect_int("sc counter after one step", sc.ctr[0][r.rows[0]][0][0], -1);
+    expect_int("sc other slot untouched", sc.ctr[0][r.rows[0]][0][1], 0);
+    expect_int("sc tc after a wrong corrector", sc.tc, 1);
+    r = sc.predict(pc, folds);
+    expect_int("sc sum after one step", r.sum[0][0], -4);
+
+    // a right corrector keeps training only while the sum is below theta
+    repeat (20) begin
+      r = sc.predict(pc, folds);
+      sc.update(r, 2'b01, 2'b00, 2'b00);
+    end
+    expect_int("sc counter stops at theta", sc.ctr[1][r.rows[1]][0][0], -5);
+    expect_int("sc tc unchanged while SC agrees with TAGE", sc.tc, 1);
+    r = sc.predict(pc, folds);
+    expect_int("sc sum past theta", r.sum[0][0], -36);
+
+    // TAGE taken, sum strongly negative: SC reverses it
+    expect_int("sc reverses taken", r.flip[1][0], 0);
+    r = sc.predict(pc, folds);
+    for (int j = 0; j < ScTables; j++) sc.ctr[j][r.rows[j]][1][0] = -20;
+    r = sc.predict(pc, folds);
+    expect_int("sc sum of outcome 1", r.sum[0][1], 4 * -39);
+    expect_int("sc flips a taken TAGE prediction", r.flip[1][0], 1);
+
+    // theta steps after 32 wrong corrections from TC 0
+    sc.reset();
+    for (int n = 0; n < 32; n++) begin
+      r = sc.predict(pc, folds);
+      sc.update(r, 2'b01, 2'b00, 2'b00);
+      for (int j = 0; j < ScTables; j++) sc.ctr[j][r.rows[j]][0][0] = 0;
+    end
+    expect_int("sc theta after TC overflow", sc.theta, 33);
+    expect_int("sc tc after overflow", sc.tc, 0);
+  endtask
+
+  // loop predictor
+  task automatic check_loop();
+    hf_loop_model lp = new();
+    hf_loop_lookup l;
+    va_t pc = 48'h0000_8000_2000;
+    ptr_t ptr = 0;
+    int trip = 6;
+
+    // a loop branch in slot 1, taken trip times and then not taken; TAGE always says taken
+    l = lp.lookup(pc);
+    expect_int("loop miss", l.hit, 0);
+    lp.update(l, 2'b10, 2'b00, 2'b10);
+    expect_int("loop allocation on a TAGE miss", lp.allocations, 1);
+    expect_int("loop entry direction", lp.entries[0].dir, 1);
+    expect_int("loop entry slot", lp.entries[0].slot, 1);
+    expect_int("loop pointer advanced", lp.pointer, 1);
+
+    for (int round = 0; round < 5; round++) begin
+      for (int n = 0; n <= trip; n++) begin
+        bit y = n < trip;
+        bit predicted;
+        l = lp.lookup(pc);
+        predicted = l.used[1] ? l.taken[1] : 1'b1;
+        lp.spec_step(l, ptr, 2'b10, {predicted, 1'b0});
+        lp.end_cycle();
+        if (predicted != y) lp.repair(ptr, 0, 2'd1, {1'b0, y});
+        if (round == 4) begin
+          expect_int($sformatf("loop used in round 4 at %0d", n), l.used[1], 1);
+          expect_int($sformatf("loop direction in round 4 at %0d", n), l.taken[1], y);
+        end
+        lp.update(l, 2'b10, {y, 1'b0}, 2'b10);
+        lp.end_cycle();
+        ptr = ptr_inc(ptr);
+      end
+    end
+    expect_int("loop trip count", lp.entries[0].trip, trip);
+    expect_int("loop confidence", lp.entries[0].conf, 3);
+
+    // a repair restores the checkpoint and steps with the corrected bit
+    l = lp.lookup(pc);
+    lp.spec_step(l, ptr, 2'b10, 2'b10);
+    expect_int("loop spec after a step", lp.entries[0].spec, 1);
+    lp.repair(ptr, 0, 2'd1, 2'b00);
+    expect_int("loop spec after a not-taken repair", lp.entries[0].spec, 0);
+    lp.repair(ptr, 0, 2'd1, 2'b01);
+    expect_int("loop spec after a taken repair", lp.entries[0].spec, 1);
+    lp.repair(ptr, 1, 2'd0, 2'b00);
+    expect_int("loop spec after a restart", lp.entries[0].spec, lp.entries[0].iter);
+
+    // a used prediction that is wrong frees the entry
+    l = lp.lookup(pc);
+    lp.entries[0].spec = 0;
+    l = lp.lookup(pc);
+    lp.update(l, 2'b10, 2'b00, 2'b10);
+    expect_int("loop entry freed by a wrong used prediction", lp.entries[0].valid, 0);
+  endtask
+
+  // ITTAGE
+  task automatic check_ittage();
+    hf_ittage_model it = new();
+    hf_ittage_read r;
+    va_t pc = 48'h0000_8000_3040;
+    va_t base = 48'h0000_8000_5000;
+    va_t dest = 48'h0000_8000_6000;
+    bit [IttTables*25-1:0] folds = '0;
+
+    for (int i = 0; i < IttTables; i++) folds[25*i+:25] = 25'(i * 25'h0123457);
+    r = it.predict(pc, folds, base);
+    expect_int("ittage miss predicts the base", r.target, base);
+    expect_int("ittage miss", r.hit, 0);
+    void'(it.update(r, dest));
+    expect_int("ittage allocates in I1", it.valid[0][r.rows[0]], 1);
+    r = it.predict(pc, folds, base);
+    expect_int("ittage provider", r.provider, 0);
+    expect_int("ittage target from I1", r.target, dest);
+
+    // a wrong provider with conf 0 allocates above and replaces its own target
+    void'(it.update(r, base + 48'h40));
+    expect_int("ittage second allocation", it.valid[1][r.rows[1]], 1);
+    expect_int("ittage provider target replaced", it.target[0][r.rows[0]], base + 48'h40);
+    r = it.predict(pc, folds, base);
+    expect_int("ittage longer provider", r.provider, 1);
+    void'(it.update(r, base + 48'h40));
+    expect_int("ittage conf steps up", it.conf[1][r.rows[1]], 1);
+    expect_int("ittage u unchanged when the alternate agrees", it.u[1][r.rows[1]], 0);
+  endtask
+
+  initial begin
+    check_sc();
+    check_loop();
+    check_ittage();
+    $display("pred models: %0d checks, %0d errors", checks, errors);
+    if (errors != 0 || checks == 0) $fatal(1, "model self-test failed");
+    $display("PASS tb_pred_models");
+    $finish;
+  end
+
+endmodule
