@@ -108,7 +108,7 @@ All figures are printed by `make test-top` over the program set in
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.0 bubbles | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 9 cycles (32-bit instruction at the last parcel of its window) | missed |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured | micro-op cache not built |
-| Micro-ops from the micro-op cache on the loop kernels | at least 85% | not measured | micro-op cache not built; no counter of micro-ops |
+| Micro-ops from the micro-op cache on the loop kernels | at least 85% | not measured | micro-op cache not built |
 | Icache data-way reads per fetch block | at most 1.2 | 0.84 | met |
 | TAGE mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 157.6% | missed |
 
@@ -132,17 +132,15 @@ All figures are printed by `make test-top` over the program set in
   than half of the top-level simulation time, so `make test` on two cores
   takes longer than ten minutes (see the runtime table in
   `doc/test_programs.rst`).
-- The micro-op cache figure is a share of micro-ops, but no counter or port
-  shows which micro-ops came from the micro-op cache. The `make test-top`
-  summary prints the share of blocks (counter 14 over counter 8) on the loop
-  kernels instead, which is not the required figure.
-- `smc_fencei` and `smc_remap` (self-modifying code, and a page remapped
-  under `sfence.vma`) are built but run in no test yet; they need a
-  testbench mode that applies the program's stores to the L2 model, sends
-  its `fence.i` and `sfence.vma` to the front end and, for the remap,
-  changes the walker's mapping. `top_edge` runs only at its link address;
-  running its page at the top of the valid fetch range needs the same kind
-  of testbench support.
+- `kernel_lp_checksum`, `kernel_lp_matrix` and `kernel_lp_strscan` are
+  listed in `TOP_XFAIL`. They measure the micro-op share of the loop kernels
+  from counters 18 and 19, and neither those counters nor the micro-op cache
+  are built.
+- `smc_remap` runs in Bare mode, where it checks code rewritten across a
+  whole page with `sfence.vma` and `fence.i`, but not a remapped page; the
+  walker model does not change a mapping when `sfence.vma` retires.
+  `top_edge` runs only at its link address; running its page at the top of
+  the valid fetch range needs the trace relocated by the testbench.
 - Verilator's `randomize()` calls an external solver, so a generated program
   of about 250 constructs takes from a few seconds to half a minute to
   write on a loaded machine.
