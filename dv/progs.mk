@@ -11,6 +11,7 @@ PROGS := loops loops_os branchy branchy_o1 dispatch dispatch_os recurse fp_amo r
 # kernels measured for the predictor and micro-op cache figures
 PROGS_BRANCH := br_sort br_interp br_hash
 PROGS_LOOP := lp_checksum lp_matrix lp_strscan
+
 # directed programs for fetch corner cases; the self-modifying ones run only in +test=smc
 PROGS_DIRECTED := loop_straddle ras_deep big_code top_edge smc_fencei smc_remap
 PROGS_ALL = $(PROGS) $(PROGS_BRANCH) $(PROGS_LOOP) $(PROGS_DIRECTED)

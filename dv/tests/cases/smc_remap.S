@@ -35,6 +35,11 @@ main:
   bnez a2, 2b
   sfence.vma zero, zero
   fence.i
+  j remap_cold
+
+  # cold code, so that a refill is outstanding when the fences retire
+  .balign 4096
+remap_cold:
   run_page
 
   # 60 per call before the copy, 490 after

@@ -134,8 +134,16 @@ All figures are printed by `make test-top` over the program set in
   `doc/test_programs.rst`).
 - `kernel_lp_checksum`, `kernel_lp_matrix` and `kernel_lp_strscan` are
   listed in `TOP_XFAIL`. They measure the micro-op share of the loop kernels
-  from counters 18 and 19, and neither those counters nor the micro-op cache
-  are built.
+  from counters 18 and 19, and the micro-op cache is held off, so counter 18
+  reads 0.
+- `smc_fencei`, `smc_sv39_fencei` and `smc_remap` are listed in
+  `TOP_XFAIL`. The testbench compares the micro-ops that the front end
+  fetches past a program `fence.i` before the backend has sent that fence,
+  which may legally be the old code. `smc_sv39_fencei` also reports a group
+  at rename that changes while held when a fence is accepted, and reaches no
+  program fence with a refill outstanding. `smc_remap` also sees a micro-op
+  with `pred_taken` set on a non-branch where rewritten code replaced a
+  trained taken branch (a wrong-path micro-op).
 - `smc_remap` runs in Bare mode, where it checks code rewritten across a
   whole page with `sfence.vma` and `fence.i`, but not a remapped page; the
   walker model does not change a mapping when `sfence.vma` retires.
