@@ -136,6 +136,12 @@ All figures are printed by `make test-top` over the program set in
   listed in `TOP_XFAIL`. They measure the micro-op share of the loop kernels
   from counters 18 and 19, and the micro-op cache is held off, so counter 18
   reads 0.
+- The generated-program tests (`bare_gen_3`, `bare_gen_7`, `bare_gen_11`,
+  `sv39_gen_7`, `sv48_gen_11`, `inject_gen_3`, `stall_sv48_gen_7`) are
+  listed in `TOP_XFAIL`. The training monitor finds BTB updates that mark a
+  block ending in a taken indirect jump as not taken, and the BTB model then
+  disagrees with the BTB; the same check fails `bare_dispatch` and
+  `bare_rvc_edge` on the present main.
 - `smc_fencei`, `smc_sv39_fencei` and `smc_remap` are listed in
   `TOP_XFAIL`. The testbench compares the micro-ops that the front end
   fetches past a program `fence.i` before the backend has sent that fence,
