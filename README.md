@@ -110,7 +110,7 @@ All figures are printed by `make test-top` over the program set in
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured | micro-op cache not built |
 | Micro-ops from the micro-op cache on the loop kernels | at least 85% | not measured | micro-op cache not built |
 | Icache data-way reads per fetch block | at most 1.2 | 0.84 | met |
-| TAGE mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 157.6% | missed |
+| TAGE mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 158.6% | missed |
 
 ## Known issues
 
@@ -121,13 +121,14 @@ All figures are printed by `make test-top` over the program set in
   instruction in the last parcel of its window, against 8 required. The
   first block is allocated in cycle 1 and its table reads take cycle 2, so
   the second window is allocated in cycle 3 rather than 2.
-- TAGE mispredicts 157.6% as many conditional branches as gshare computed on
-  the same traces of the three branch kernels, against at most 60%
-  (89.2% on br_sort, 1,210% on br_interp, 159.7% on br_hash). The statistical corrector and loop predictor are not built.
-  Updates are computed from the values read at prediction, so a branch that
-  is predicted again before its previous instance trains learns slowly; the
-  interpreter kernel, whose dispatch tree gshare predicts almost perfectly,
-  shows this most.
+- TAGE mispredicts 158.6% as many conditional branches as gshare computed on
+  the same traces of the three branch kernels, against at most 60% (89.8% on
+  br_sort, 1,221% on br_interp, 159.9% on br_hash). The statistical corrector
+  and loop predictor are not built. Updates are computed from the values read
+  at prediction, so a branch that is predicted again before its previous
+  instance trains learns slowly. The interpreter kernel, whose dispatch tree
+  gshare predicts almost perfectly, shows the largest gap; its cause has not
+  been isolated.
 - The three branch kernels run about 1.2 million cycles together, more
   than half of the top-level simulation time, so `make test` on two cores
   takes longer than ten minutes (see the runtime table in
