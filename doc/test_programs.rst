@@ -45,68 +45,93 @@ enclosing loops, passes 1,500 instructions.
 Runtime
 -------
 
-Instructions are those retired by the program, cycles are the testbench's
-count to the end of the test, and seconds are wall-clock times of single
-runs with ``make build/top/logs/<test>.log``, two at a time, on a shared
-8-core machine that was running other jobs. At about 2,300 cycles per
-second on an idle core, the 1.8 million cycles take about 13 minutes of CPU
-time, of which the three branch kernels take 9.
+Instructions are those retired by the program and cycles the testbench's
+count to the end of the test; both are blank for a test stopped by an
+assertion. Seconds are wall-clock times of single runs with
+``make build/top/logs/<test>.log``, two at a time, on a shared 8-core machine
+that was running other jobs, with main of 20 December merged. The 76 tests
+took 1,232 seconds in two streams, about 10 minutes, before the Verilator
+build and the unit tests. The three branch kernels take 1.2 of the 2.0
+million cycles.
 
-====================  ============  ==========  =======
-Test                  Instructions  Cycles      Seconds
-====================  ============  ==========  =======
-bare_loops                  18,652      12,786       13
-bare_loops_os               22,976      15,244       14
-bare_branchy                24,296      35,304       40
-bare_branchy_o1             26,987      36,099       47
-bare_dispatch                9,986      11,618       12
-bare_dispatch_os             9,255      12,264       14
-bare_recurse                 8,688       7,835        8
-bare_fp_amo                  2,470       2,437        3
-bare_rvc_edge                3,614       3,242        3
-bare_pages                   2,556       3,189        4
-bare_traps                   2,237       6,642        7
-sv39_loops                  18,652      12,756       16
-sv39_rvc_edge                3,614       3,297        4
-sv39_pages                   2,556       3,284        4
-sv48_branchy                24,296      35,817       56
-sv48_pages                   2,556       3,300        4
-sv39_super_dispatch          9,986      11,429        7
-stall_recurse                8,688       8,683        6
-inject_branchy              24,296      39,685       26
-inject_dispatch              9,986      13,642        8
-inject_sv39_rvc_edge         3,614       3,939        2
-reset_sv39_pages             2,556       4,591        2
-reset_bare_pages             2,556       3,197        2
-fence_branchy               24,296      35,898       24
-sfence_sv39_pages            2,556       3,502        2
-pflush_branchy              24,296      38,921       28
-axierr_pages                   122       1,505        1
-decerr_rvc_edge                288       1,504        1
-ptwpf_sv39_pages               127       1,570        1
-ptwaf_sv48_pages               127       1,610        1
-ptwnox_sv39_loops                1       1,190        1
-badpc_bare_loops            18,652      13,123        9
-badpc_sv39_loops            18,652      13,329        9
-rate_jchain8                 4,000       5,317        3
-rate_jchain128               4,096      15,005        7
-lat_ic_straddle             12,000       4,130        3
-lat_uc_straddle             12,000       4,156        2
-bare_br_sort               571,041     484,079      600
-bare_br_interp             383,326     398,709  not timed
-bare_br_hash               515,653     315,791      348
-bare_lp_checksum            41,540      15,100       28
-bare_lp_matrix              35,942      12,725       13
-bare_lp_strscan             25,588      15,215       26
-bare_gen_3                  20,566      14,960  not timed
-bare_gen_7                  20,516      13,025  not timed
-bare_gen_11                 21,161      13,044       12
-sv39_gen_7                  20,516      13,088       12
-sv48_gen_11                 21,161      13,145        9
-bare_loop_straddle          12,379      10,441       11
-bare_ras_deep               26,381      22,595       22
-bare_big_code               46,267      29,833       12
-bare_top_edge                2,017       1,949        3
-sv39_loop_straddle          12,379      10,412       10
-Total                    2,142,719   1,815,151
-====================  ============  ==========  =======
+====================  ============  ==========  =======  =======
+Test                  Instructions  Cycles      Seconds  Result
+====================  ============  ==========  =======  =======
+bare_loops                  18,652      12,691        4  pass
+bare_loops_os               22,976      15,219        4  pass
+bare_branchy                24,296      35,550       11  pass
+bare_branchy_o1             26,987      36,175       10  pass
+bare_dispatch                                         1  fail
+bare_dispatch_os                                      1  fail
+bare_recurse                 8,688       7,608        2  pass
+bare_fp_amo                  2,470       2,438        1  pass
+bare_rvc_edge                3,614       3,246        1  fail
+bare_pages                   2,556       3,138        1  pass
+bare_traps                   2,237       6,603        2  pass
+sv39_loops                  18,652      12,561        4  pass
+sv39_rvc_edge                3,614       3,294        1  fail
+sv39_pages                   2,556       3,302        1  pass
+sv48_branchy                24,296      35,567       13  pass
+sv48_pages                   2,556       3,292        1  pass
+sv39_super_dispatch                                   1  fail
+stall_recurse                8,688       8,993        3  pass
+inject_branchy              24,296      39,979       16  pass
+inject_dispatch                                       1  fail
+inject_sv39_rvc_edge         3,614       3,870        1  fail
+reset_sv39_pages             2,556       4,530        1  pass
+reset_bare_pages             2,556       3,190        1  pass
+fence_branchy               24,296      35,958       11  pass
+sfence_sv39_pages            2,556       3,433        3  pass
+pflush_branchy              24,296      38,929       22  pass
+axierr_pages                   124       1,533        1  pass
+decerr_rvc_edge                288       1,509        1  pass
+ptwpf_sv39_pages               122       1,566        1  pass
+ptwaf_sv48_pages               122       1,577        1  pass
+ptwnox_sv39_loops                1       1,190        1  pass
+badpc_bare_loops            18,652      13,348        8  pass
+badpc_sv39_loops            18,652      13,242        9  pass
+rate_jchain8                 4,000       5,317        5  pass
+rate_jchain128               4,096      15,005        8  pass
+lat_ic_straddle             12,000       4,130        3  pass
+lat_uc_straddle             12,000       4,156        2  pass
+lat_uc_hit                  12,000       3,946        2  fail
+ooo_branchy                 24,296      42,152       24  pass
+ooo_sv39_dispatch                                     1  fail
+rasovf_recurse               8,688       7,645        4  pass
+decay_branchy_o1            26,987      35,292       18  fail
+runoff_bare                    192       3,049        2  pass
+runoff_sv39                    192       3,072        1  pass
+runoff_sv48                    192       3,066        2  pass
+badjump_sv48                                          2  fail
+asid_sv39_branchy                                    19  fail
+kernel_loops                18,652      12,596        9  fail
+kernel_loops_os             22,976      15,138       10  fail
+straddle_loop                                         8  fail
+prefetch_off                36,864      54,437       28  pass
+prefetch_on                 36,864      54,437       28  pass
+bare_br_sort               571,041     485,274      307  pass
+bare_br_interp             383,326     394,748      251  pass
+bare_br_hash               515,653     319,328      221  pass
+bare_lp_checksum            41,540      15,124       10  pass
+bare_lp_matrix              35,942      12,682       10  pass
+bare_lp_strscan             25,588      15,567        9  pass
+kernel_lp_checksum          41,540      15,109       11  fail
+kernel_lp_matrix            35,942      12,687        9  fail
+kernel_lp_strscan           25,588      15,490       11  fail
+bare_gen_3                                            3  fail
+bare_gen_7                                            3  fail
+bare_gen_11                                           1  fail
+sv39_gen_7                                            3  fail
+sv48_gen_11                                           2  fail
+inject_gen_3                                          4  fail
+stall_sv48_gen_7                                      2  fail
+bare_loop_straddle          12,379      10,433        7  pass
+bare_ras_deep               26,381      22,591       17  pass
+bare_big_code               46,267      29,833       19  pass
+bare_top_edge                2,017       1,955        1  pass
+sv39_loop_straddle          12,379      10,415        6  pass
+smc_fencei                  15,720       5,390        4  fail
+smc_sv39_fencei                                       5  fail
+smc_remap                                             2  fail
+Total                    2,306,271   1,983,595     1232
+====================  ============  ==========  =======  =======
