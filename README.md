@@ -95,7 +95,8 @@ Spike and scoreboard flow as the hand-written programs.
 Spike is taken from the PyPI package `spike`, which ships the Spike binary;
 it needs `dtc` from Debian's `device-tree-compiler`. Test programs are built
 with Debian's `gcc-riscv64-unknown-elf`. Verilator 5.052, slang and Yosys are
-expected on the path.
+expected on the path, and so is `z3`, which Verilator calls for `randomize()`
+in the program generator.
 
 ## Measured results
 
@@ -108,9 +109,9 @@ All figures are printed by `make test-top` over the program set in
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.0 bubbles | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 9 cycles (32-bit instruction at the last parcel of its window) | missed |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured | micro-op cache not built |
-| Micro-ops from the micro-op cache on the loop kernels | at least 85% | not measured | micro-op cache not built |
+| Micro-ops from the micro-op cache on the loop kernels (`lp_checksum`, `lp_matrix`, `lp_strscan`, `loops`, `loops_os`) | at least 85% | not measured | micro-op cache not built |
 | Icache data-way reads per fetch block | at most 1.2 | 0.84 | met |
-| TAGE mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 158.6% | missed |
+| TAGE mispredicts relative to same-storage gshare on the branch kernels (`br_sort`, `br_interp`, `br_hash`) | at most 60% | 158.6% | missed |
 
 ## Known issues
 
