@@ -35,6 +35,14 @@ s0, s1, a0 to a5, t3 to t6  Random data
 t0 to t2, a5                Branch conditions and jump-table addresses
 ==========================  ================================================
 
+Besides calls through ``ra``, a function calls short leaves through ``t0``
+(``jal t0`` and a return by ``jr t0``) and through ``jalr ra, 0(ra)``, the
+form that the specification counts as an indirect call. The recursion
+function and a third of the other functions start a few parcels before a
+page end, so that a prologue instruction crosses it, and
+``commit_trace.py --min-page-straddles 1`` fails a generated program that
+executes no instruction across a page end.
+
 Calls go only from a function to a higher-numbered one, loops have a
 constant or a data-dependent trip count of at most 9, and the main loop ends
 once ``minstret`` reaches ``GEN_INSNS`` (20,000), so every program

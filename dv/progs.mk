@@ -19,7 +19,7 @@ PROGS_ALL = $(PROGS) $(PROGS_BRANCH) $(PROGS_LOOP) $(PROGS_DIRECTED)
 # constrained-random programs, named by seed
 PROGS_GEN := gen_3 gen_7 gen_11
 GEN_INSNS ?= 20000
-LIMIT_GEN := --max 40000
+LIMIT_GEN := --max 40000 --min-page-straddles 1
 PROGEN_DIR := $(BUILD)/progen
 PROGEN_BIN := $(PROGEN_DIR)/obj/Vtb_progen
 

@@ -25,6 +25,7 @@ package hf_progen_pkg;
   localparam string RegDepth = "s8";
   localparam string RegBuffer = "s9";
   localparam string RegLoop[2] = '{"s6", "s7"};
+  localparam int LeafCount = 3;
 
   // x8 to x15 for compressed forms, then t3 to t6
   localparam string DataRegs[12] = '{
@@ -388,6 +389,21 @@ package hf_progen_pkg;
 
         ITEM_CALL: begin
           int unsigned callee;
+          // leaves linked through t0, and an indirect call with ra as both link and base
+          case ($urandom_range(5))
+            0: begin
+              if (item.straddle) w.pad_to_straddle();
+              w.put32($sformatf("jal t0, gen_leaf_t0_%0d", $urandom_range(LeafCount - 1)));
+              return 12;
+            end
+            1: begin
+              load_address("ra", $sformatf("gen_leaf_ra_%0d", $urandom_range(LeafCount - 1)));
+              if (item.straddle) w.pad_to_straddle();
+              w.put32("jalr ra, 0(ra)");
+              return 14;
+            end
+            default: ;
+          endcase
           callee = $urandom_range(current + 1, functions - 1);
           if (loop_scale * cost[callee] > cost_cap) return 0;
           if (item.straddle) w.pad_to_straddle();
@@ -467,18 +483,21 @@ package hf_progen_pkg;
       w.put32("ld t1, 0(t1)");
     endfunction
 
+    // start so that a prologue instruction crosses the next page end
+    function void place_across_page();
+      longint unsigned gap;
+      gap = (2 * 4096 - 4 * $urandom_range(0, 3) - 2 - w.offset % 4096) % 4096;
+      w.raw($sformatf("  .skip %0d", gap));
+      w.offset += gap;
+    endfunction
+
     // callees are generated first, so every call goes to a function of known cost
     function void make_function(int unsigned index);
       int unsigned body;
       current = index;
       w.raw("");
-      if ($urandom_range(2) == 0) begin
-        // start so that a prologue instruction crosses the page end
-        longint unsigned gap;
-        gap = (2 * 4096 - 4 * $urandom_range(0, 3) - 2 - w.offset % 4096) % 4096;
-        w.raw($sformatf("  .skip %0d", gap));
-        w.offset += gap;
-      end else if ($urandom_range(1)) begin
+      if ($urandom_range(2) == 0) place_across_page();
+      else if ($urandom_range(1)) begin
         w.raw("  .balign 4");
         w.offset = (w.offset + 3) & ~64'd3;
       end
@@ -503,6 +522,7 @@ package hf_progen_pkg;
       string base;
       base = w.new_label("base");
       w.raw("");
+      place_across_page();
       w.label("gen_recurse");
       w.put32("addi sp, sp, -64");
       w.put32("sd ra, 56(sp)");
@@ -516,6 +536,22 @@ package hf_progen_pkg;
       w.put32("ld ra, 56(sp)");
       w.put32("addi sp, sp, 64");
       w.put16("c.jr ra");
+    endfunction
+
+    // short leaves that return through t0 or ra
+    function void make_leaves();
+      for (int k = 0; k < LeafCount; k++) begin
+        w.raw("");
+        w.label($sformatf("gen_leaf_t0_%0d", k));
+        w.straight($urandom_range(2, 8));
+        if (w.pick_wide()) w.put32("jalr zero, 0(t0)");
+        else w.put16("c.jr t0");
+        w.raw("");
+        w.label($sformatf("gen_leaf_ra_%0d", k));
+        w.straight($urandom_range(2, 8));
+        if (w.pick_wide()) w.put32("jalr zero, 0(ra)");
+        else w.put16("c.jr ra");
+      end
     endfunction
 
     function void make_program(longint unsigned seed_value, int unsigned budget);
@@ -552,6 +588,7 @@ package hf_progen_pkg;
       w.put32("ret");
 
       make_recursion();
+      make_leaves();
       for (int i = int'(functions) - 1; i >= 0; i--) make_function(i);
 
       w.raw("");

@@ -32,6 +32,7 @@ def main():
     parser.add_argument("--min", type=int, default=2000)
     parser.add_argument("--max", type=int, default=30000)
     parser.add_argument("--min-branches", type=int, default=0)
+    parser.add_argument("--min-page-straddles", type=int, default=0)
     parser.add_argument("--stores", help="also write the committed stores: index, address, bytes, data")
     args = parser.parse_args()
 
@@ -93,6 +94,11 @@ def main():
     branches = sum(1 for _, insn in entries if is_branch(insn))
     if branches < args.min_branches:
         fail(f"{branches} conditional branches, expected at least {args.min_branches}")
+
+    # 32-bit instructions whose second parcel lies in the next page
+    straddles = sum(1 for pc, insn in entries if insn & 3 == 3 and pc & 0xFFF == 0xFFE)
+    if straddles < args.min_page_straddles:
+        fail(f"{straddles} instructions across a page end, expected at least {args.min_page_straddles}")
 
     with open(args.trace, "w") as trace:
         for pc, insn in entries:
