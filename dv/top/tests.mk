@@ -230,7 +230,7 @@ END {
     if (t !~ /^kernel_/) continue
     m = metric[t, "uc_share"]
     if (field(m, "total") > 0)
-      printf "  micro-ops from the micro-op cache, kernel %s: %d / %d = %.1f%% (target at least 85%%) %s\n", substr(t, 8), field(m, "uc"), field(m, "total"), 100 * field(m, "uc") / field(m, "total"), field(m, "uc") >= 0.85 * field(m, "total") ? "met" : "MISS"
+      printf "  micro-ops from the micro-op cache, kernel %s: %d / %d = %.1f%% (target at least 85%%) %s\n", substr(t, 8), field(m, "uc"), field(m, "total"), 100 * field(m, "uc") / field(m, "total"), (field(m, "uc") >= 0.85 * field(m, "total") ? "met" : "MISS")
     else printf "  micro-ops from the micro-op cache, kernel %s: not measured, %s did not read counters 18 and 19\n", substr(t, 8), t
   }
   m = metric["straddle_loop", "straddle_branch"]
