@@ -58,7 +58,7 @@ count to the end of the test; both are blank for a test stopped by an
 assertion. Seconds are wall-clock times of single runs with
 ``make build/top/logs/<test>.log``, two at a time, on a shared 8-core machine
 that was running other jobs, with main of 20 December merged. The 76 tests
-took 1,232 seconds in two streams, about 10 minutes, before the Verilator
+took 1,121 seconds in two streams, about 9.5 minutes, before the Verilator
 build and the unit tests. The three branch kernels take 1.2 of the 2.0
 million cycles.
 
@@ -66,80 +66,80 @@ million cycles.
 Test                  Instructions  Cycles      Seconds  Result
 ====================  ============  ==========  =======  =======
 bare_loops                  18,652      12,691        4  pass
-bare_loops_os               22,976      15,219        4  pass
-bare_branchy                24,296      35,550       11  pass
-bare_branchy_o1             26,987      36,175       10  pass
-bare_dispatch                                         1  fail
-bare_dispatch_os                                      1  fail
+bare_loops_os               22,976      15,219        5  pass
+bare_branchy                24,296      35,550       12  pass
+bare_branchy_o1             26,987      36,175       12  pass
+bare_dispatch                                            fail
+bare_dispatch_os                                         fail
 bare_recurse                 8,688       7,608        2  pass
 bare_fp_amo                  2,470       2,438        1  pass
 bare_rvc_edge                3,614       3,246        1  fail
-bare_pages                   2,556       3,138        1  pass
-bare_traps                   2,237       6,603        2  pass
+bare_pages                   2,556       3,138        2  pass
+bare_traps                   2,237       6,603        3  pass
 sv39_loops                  18,652      12,561        4  pass
 sv39_rvc_edge                3,614       3,294        1  fail
 sv39_pages                   2,556       3,302        1  pass
-sv48_branchy                24,296      35,567       13  pass
+sv48_branchy                24,296      35,567       11  pass
 sv48_pages                   2,556       3,292        1  pass
 sv39_super_dispatch                                   1  fail
 stall_recurse                8,688       8,993        3  pass
-inject_branchy              24,296      39,979       16  pass
+inject_branchy              24,296      39,979       12  pass
 inject_dispatch                                       1  fail
 inject_sv39_rvc_edge         3,614       3,870        1  fail
 reset_sv39_pages             2,556       4,530        1  pass
 reset_bare_pages             2,556       3,190        1  pass
-fence_branchy               24,296      35,958       11  pass
+fence_branchy               24,296      35,958       12  pass
 sfence_sv39_pages            2,556       3,433        3  pass
-pflush_branchy              24,296      38,929       22  pass
+pflush_branchy              24,296      38,929       29  pass
 axierr_pages                   124       1,533        1  pass
 decerr_rvc_edge                288       1,509        1  pass
 ptwpf_sv39_pages               122       1,566        1  pass
 ptwaf_sv48_pages               122       1,577        1  pass
 ptwnox_sv39_loops                1       1,190        1  pass
-badpc_bare_loops            18,652      13,348        8  pass
-badpc_sv39_loops            18,652      13,242        9  pass
-rate_jchain8                 4,000       5,317        5  pass
-rate_jchain128               4,096      15,005        8  pass
-lat_ic_straddle             12,000       4,130        3  pass
-lat_uc_straddle             12,000       4,156        2  pass
-lat_uc_hit                  12,000       3,946        2  fail
-ooo_branchy                 24,296      42,152       24  pass
+badpc_bare_loops            18,652      13,348       11  pass
+badpc_sv39_loops            18,652      13,242       10  pass
+rate_jchain8                 4,000       5,317           pass
+rate_jchain128               4,096      15,005           pass
+lat_ic_straddle             12,000       4,130           pass
+lat_uc_straddle             12,000       4,156           pass
+lat_uc_hit                  12,000       3,946           fail
+ooo_branchy                 24,296      42,152       29  pass
 ooo_sv39_dispatch                                     1  fail
-rasovf_recurse               8,688       7,645        4  pass
-decay_branchy_o1            26,987      35,292       18  fail
-runoff_bare                    192       3,049        2  pass
-runoff_sv39                    192       3,072        1  pass
-runoff_sv48                    192       3,066        2  pass
-badjump_sv48                                          2  fail
-asid_sv39_branchy                                    19  fail
-kernel_loops                18,652      12,596        9  fail
-kernel_loops_os             22,976      15,138       10  fail
-straddle_loop                                         8  fail
-prefetch_off                36,864      54,437       28  pass
-prefetch_on                 36,864      54,437       28  pass
-bare_br_sort               571,041     485,274      307  pass
-bare_br_interp             383,326     394,748      251  pass
-bare_br_hash               515,653     319,328      221  pass
-bare_lp_checksum            41,540      15,124       10  pass
+rasovf_recurse               8,688       7,645        5  pass
+decay_branchy_o1            26,987      35,292       23  fail
+runoff_bare                    192       3,049           pass
+runoff_sv39                    192       3,072           pass
+runoff_sv48                    192       3,066           pass
+badjump_sv48                                             fail
+asid_sv39_branchy                                    23  fail
+kernel_loops                18,652      12,596       10  fail
+kernel_loops_os             22,976      15,138       11  fail
+straddle_loop                                            fail
+prefetch_off                36,864      54,437           pass
+prefetch_on                 36,864      54,437           pass
+bare_br_sort               571,041     485,274      325  pass
+bare_br_interp             383,326     394,748      213  pass
+bare_br_hash               515,653     319,328      193  pass
+bare_lp_checksum            41,540      15,124       11  pass
 bare_lp_matrix              35,942      12,682       10  pass
-bare_lp_strscan             25,588      15,567        9  pass
-kernel_lp_checksum          41,540      15,109       11  fail
-kernel_lp_matrix            35,942      12,687        9  fail
+bare_lp_strscan             25,588      15,567       16  pass
+kernel_lp_checksum          41,540      15,109       15  fail
+kernel_lp_matrix            35,942      12,687       10  fail
 kernel_lp_strscan           25,588      15,490       11  fail
-bare_gen_3                                            3  fail
-bare_gen_7                                            3  fail
+bare_gen_3                                            2  fail
+bare_gen_7                                            2  fail
 bare_gen_11                                           1  fail
-sv39_gen_7                                            3  fail
+sv39_gen_7                                            1  fail
 sv48_gen_11                                           2  fail
-inject_gen_3                                          4  fail
-stall_sv48_gen_7                                      2  fail
-bare_loop_straddle          12,379      10,433        7  pass
-bare_ras_deep               26,381      22,591       17  pass
-bare_big_code               46,267      29,833       19  pass
+inject_gen_3                                          2  fail
+stall_sv48_gen_7                                      1  fail
+bare_loop_straddle          12,379      10,433        5  pass
+bare_ras_deep               26,381      22,591       13  pass
+bare_big_code               46,267      29,833       16  pass
 bare_top_edge                2,017       1,955        1  pass
 sv39_loop_straddle          12,379      10,415        6  pass
-smc_fencei                  15,720       5,390        4  fail
-smc_sv39_fencei                                       5  fail
+smc_fencei                  15,720       5,390        3  fail
+smc_sv39_fencei                                       4  fail
 smc_remap                                             2  fail
-Total                    2,306,271   1,983,595     1232
+Total                    2,306,271   1,983,595     1121
 ====================  ============  ==========  =======  =======
