@@ -57,7 +57,7 @@ Instructions are those retired by the program and cycles the testbench's
 count to the end of the test; both are blank for a test stopped by an
 assertion. Seconds are wall-clock times of single runs with
 ``make build/top/logs/<test>.log``, two at a time, on a shared 8-core machine
-that was running other jobs, with main of 20 December merged. The 76 tests
+that was running other jobs, with the main branch merged. The 76 tests
 took 1,121 seconds in two streams, about 9.5 minutes, before the Verilator
 build and the unit tests. The three branch kernels take 1.2 of the 2.0
 million cycles.
