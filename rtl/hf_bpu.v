@@ -484,7 +484,7 @@ module hf_bpu (
       .spec_bits(s1_in_rec[R_HBITS+:2]),
       .spec_taken(s1_in_rec[R_TAKEN]),
       .spec_pathbit(s1_in_rec[R_END] ^ s1_in_rec[R_PC+5]),
-      .ovr_valid(ovr_win),
+      .ovr_valid(ovr_pending),
       .ovr_cnt(ovr_hcnt),
       .ovr_bits(ovr_hbits),
       .ovr_taken(ovr_taken),

@@ -142,10 +142,11 @@ module hf_bpu_f0 (
   };
 
   // A block whose table reads are held is still allocated and issues its reads
-  // from pend_reg later, so alloc_valid never depends on the table holds.
+  // from pend_reg later, so alloc_valid never depends on the table holds. The
+  // first block after a redirect issues in its allocation cycle like any other.
   assign alloc_valid = f0_run && f0_alloc_mode && !be_take && !er_take;
   wire alloc_fire = alloc_valid && alloc_ready;
-  wire issue_direct = alloc_fire && f0_mode == F0_RUN && !read_hold;
+  wire issue_direct = alloc_fire && !read_hold;
   wire issue_pending = f0_run && f0_mode == F0_READ && !read_hold && !be_take && !er_take;
 
   assign issue_valid = issue_direct || issue_pending;
@@ -202,7 +203,7 @@ module hf_bpu_f0 (
           if (alloc_fire) begin
             pc_next = f0_next_pc;
             seq_next = !ub_taken;
-            f0_mode_next = F0_READ;
+            f0_mode_next = read_hold ? F0_READ : bad_f0 ? F0_STOP : F0_RUN;
           end
         end
         F0_READ: begin
@@ -229,8 +230,13 @@ module hf_bpu_f0 (
     end
   end
 
+  // the address moves only when a block is allocated or a redirect loads it
+  wire pc_load = sweep_done || be_take || er_take || ovr_win || alloc_fire;
+
   always @(posedge clk) begin
-    pc_reg <= pc_next;
+    if (pc_load) begin
+      pc_reg <= pc_next;
+    end
     if (alloc_fire && !issue_direct) begin
       pend_reg <= f0_rec;
     end

@@ -329,16 +329,33 @@ module hf_bpu_pred (
     tr_br_exit && upd_mask[0] && at_exit[0] && !(upd_mask[1] && at_exit[1])
   };
 
+  // Updates are offered only to a queue with room and never in a redirect
+  // cycle or the one after, so the first two blocks after a redirect find a
+  // free slot and are not held.
   reg btb_done_reg;
   reg tage_done_reg;
+  reg rd_quiet_reg;
+  wire btb_hold;
+  wire tage_hold;
   wire btb_upd_ready;
   wire tage_upd_ready;
+  wire train_quiet = rd_valid || rd_quiet_reg;
   wire tage_need = |upd_mask;
-  wire btb_upd_valid = tr_valid && !btb_done_reg && !sweeping;
-  wire tage_upd_valid = tr_valid && tage_need && !tage_done_reg && !sweeping;
-  assign tr_ready = !sweeping && (btb_done_reg || btb_upd_ready) &&
-      (!tage_need || tage_done_reg || tage_upd_ready);
+  wire btb_upd_valid = tr_valid && !btb_done_reg && !sweeping && !train_quiet && !btb_hold;
+  wire tage_upd_valid = tr_valid && tage_need && !tage_done_reg && !sweeping && !train_quiet &&
+      !tage_hold;
+  wire btb_sent = btb_done_reg || (btb_upd_valid && btb_upd_ready);
+  wire tage_sent = !tage_need || tage_done_reg || (tage_upd_valid && tage_upd_ready);
+  assign tr_ready = !sweeping && btb_sent && tage_sent;
   wire tr_fire = tr_valid && tr_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_quiet_reg <= 1'b0;
+    end else begin
+      rd_quiet_reg <= rd_valid;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || tr_fire || !tr_valid) begin
@@ -352,8 +369,6 @@ module hf_bpu_pred (
 
   // predictors
 
-  wire btb_hold;
-  wire tage_hold;
   assign read_hold = btb_hold || tage_hold;
 
   hf_btb u_btb (

@@ -95,8 +95,7 @@ module hf_ghist (
   localparam PHIST_W = `HF_PHIST_W;
   localparam FOLD_W = table_lsb(TABLES);
   localparam EVICT_W = 2 * TABLES;
-  localparam CKPT_HEAD_LSB = FOLD_W;
-  localparam CKPT_PHIST_LSB = CKPT_HEAD_LSB + HEAD_W;
+  localparam CKPT_PHIST_LSB = FOLD_W;
   localparam CKPT_EVICT_LSB = CKPT_PHIST_LSB + PHIST_W;
   localparam CKPT_W = CKPT_EVICT_LSB + EVICT_W;
   localparam CKPT_ADDR_W = `HF_FTQ_IDX_W;
@@ -129,6 +128,7 @@ module hf_ghist (
   reg [1:0] rec_bits_reg;
   reg rec_taken_reg;
   reg rec_pathbit_reg;
+  reg [EVICT_W-1:0] rec_evict_reg;
 
   // pointers of blocks in F1 and F2
   reg f1_valid_reg;
@@ -136,14 +136,19 @@ module hf_ghist (
   reg f2_valid_reg;
   reg [CKPT_ADDR_W-1:0] f2_ptr_reg;
 
+  // head of the block a restore or override starts from
+  reg [HEAD_W-1:0] head_copy_reg[0:`HF_FTQ_DEPTH-1];
+  reg [HEAD_W-1:0] restore_head_reg;
+
   wire rec_from_ckpt = rec_src == `HF_GHIST_REC_CKPT;
   wire rec_from_commit = rec_src == `HF_GHIST_REC_COMMIT;
   wire rec_clear = rec_valid && !rec_from_ckpt && !rec_from_commit;
   wire rec_load_commit = rec_valid && rec_from_commit;
   wire rec_read_ckpt = rec_valid && rec_from_ckpt;
 
-  // spec and override are ignored in both recovery cycles
-  wire spec_take = spec_valid && !rec_valid && !rec_pend_reg;
+  // The block of a restore cycle issues from the restored folds. An override
+  // loses to a redirect of the same cycle.
+  wire spec_take = spec_valid && !rec_valid;
   wire ovr_take = ovr_valid && !rec_valid && !rec_pend_reg;
 
   // checkpoint store
@@ -167,35 +172,48 @@ module hf_ghist (
   );
 
   wire [FOLD_W-1:0] ram_fold = ckpt_rdata[FOLD_W-1:0];
-  wire [HEAD_W-1:0] ram_head = ckpt_rdata[CKPT_HEAD_LSB+:HEAD_W];
   wire [PHIST_W-1:0] ram_phist = ckpt_rdata[CKPT_PHIST_LSB+:PHIST_W];
   wire [EVICT_W-1:0] ram_evict = ckpt_rdata[CKPT_EVICT_LSB+:EVICT_W];
 
-  // first shift: override or recovery bits onto the restored base
-  wire use_ram = rec_pend_reg ? rec_ckpt_reg : ovr_take;
+  // First shift: override or recovery bits onto the restored base. The fold
+  // source is chosen from registers alone; in a cycle where a redirect drops
+  // the override no block issues and nothing below is stored.
+  wire ovr_shift = ovr_valid && !rec_pend_reg;
+  wire use_ram = rec_pend_reg ? rec_ckpt_reg : ovr_shift;
   wire [1:0] first_cnt = rec_pend_reg ? bit_count(
       rec_cnt_reg
-  ) : (ovr_take ? bit_count(
+  ) : (ovr_shift ? bit_count(
       ovr_cnt
   ) : 2'd0);
   wire [1:0] first_bits = rec_pend_reg ? rec_bits_reg : ovr_bits;
-  wire first_taken = rec_pend_reg ? rec_taken_reg : (ovr_take && ovr_taken);
+  wire first_taken = rec_pend_reg ? rec_taken_reg : (ovr_shift && ovr_taken);
   wire first_pathbit = rec_pend_reg ? rec_pathbit_reg : ovr_pathbit;
 
   wire [FOLD_W-1:0] base_fold = use_ram ? ram_fold : fold_reg;
-  wire [HEAD_W-1:0] base_head = use_ram ? ram_head : head_reg;
+  wire [HEAD_W-1:0] base_head = use_ram ? restore_head_reg : head_reg;
   wire [PHIST_W-1:0] base_phist = use_ram ? ram_phist : phist_reg;
 
-  // the evicted bits of the spec shift are read at the head after the override
-  wire [HEAD_W-1:0] tap_head = ovr_take ? ram_head + {{(HEAD_W - 2) {1'b0}}, first_cnt} : head_reg;
+  // a flush or clear shifts with the evict bits registered with its load
   wire [EVICT_W-1:0] tap_evict;
   wire [EVICT_W-1:0] cm_evict;
-  wire [EVICT_W-1:0] first_evict = use_ram ? ram_evict : tap_evict;
+  wire [EVICT_W-1:0] first_evict = use_ram ? ram_evict : rec_evict_reg;
 
   wire [FOLD_W-1:0] cur_fold;
   wire [HEAD_W-1:0] cur_head = base_head + {{(HEAD_W - 2) {1'b0}}, first_cnt};
+  wire [HEAD_W-1:0] tap_head = cur_head;
   wire [PHIST_W-1:0] cur_phist = first_taken ? {base_phist[PHIST_W-2:0], first_pathbit} :
       base_phist;
+
+  // Heads are kept in flops and read with the macro, so that the taps
+  // see only registers and never the macro output.
+  always @(posedge clk) begin
+    if (spec_take) begin
+      head_copy_reg[spec_ptr[CKPT_ADDR_W-1:0]] <= cur_head;
+    end
+    if (ckpt_re) begin
+      restore_head_reg <= head_copy_reg[ckpt_raddr];
+    end
+  end
 
   // second shift: the bits of the block issued this cycle
   wire [1:0] second_cnt = spec_take ? bit_count(spec_cnt) : 2'd0;
@@ -282,10 +300,11 @@ module hf_ghist (
   endgenerate
 
   assign phist = cur_phist;
-  assign ckpt_wdata = {tap_evict, cur_phist, cur_head, cur_fold};
+  assign ckpt_wdata = {tap_evict, cur_phist, cur_fold};
 
   // buffer writes from base_head, first shift before spec
-  wire [2:0] write_cnt = {1'b0, first_cnt} + {1'b0, second_cnt};
+  wire shift_now = rec_pend_reg || ovr_take || spec_take;
+  wire [2:0] write_cnt = shift_now ? {1'b0, first_cnt} + {1'b0, second_cnt} : 3'd0;
   reg  [3:0] write_bits;
   always @* begin
     case (first_cnt)
@@ -334,7 +353,7 @@ module hf_ghist (
       phist_reg <= cm_phist_reg;
     end else begin
       hist_reg <= hist_next;
-      if (rec_pend_reg || ovr_take || spec_take) begin
+      if (shift_now) begin
         head_reg  <= next_head;
         fold_reg  <= next_fold;
         phist_reg <= next_phist;
@@ -377,6 +396,9 @@ module hf_ghist (
       rec_bits_reg <= rec_bits;
       rec_taken_reg <= rec_taken;
       rec_pathbit_reg <= rec_pathbit;
+    end
+    if (rec_valid && !rec_from_ckpt) begin
+      rec_evict_reg <= rec_clear ? {EVICT_W{1'b0}} : cm_evict;
     end
     if (spec_take) begin
       f1_ptr_reg <= spec_ptr[CKPT_ADDR_W-1:0];

@@ -115,8 +115,8 @@ module hf_bpu_checker (
   ) && $stable(
       alloc_va_bad
   )));
-  a_no_reads_after_redirect :
-  assert property (be_take || er_take |=> !s1_in_valid);
+  a_alloc_issues :
+  assert property (alloc_valid && alloc_ready && !read_hold |-> s1_in_valid);
   a_no_reads_on_redirect :
   assert property (be_take || er_take |-> !s1_in_valid);
   a_bad_block_sequential :

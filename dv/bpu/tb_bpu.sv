@@ -434,7 +434,7 @@ module tb_bpu;
     check(alloc_cycle.size() > 2, "no allocation after the sweep");
     if (alloc_cycle.size() > 2) begin
       check(alloc_pc_log[0] == RESTART_PC, $sformatf("first block at %h", alloc_pc_log[0]));
-      check(alloc_cycle[1] == alloc_cycle[0] + 2, "second block not two cycles after the first");
+      check(alloc_cycle[1] == alloc_cycle[0] + 1, "second block not one cycle after the first");
       check(alloc_pc_log[1] == RESTART_PC + 32, "second block not sequential");
     end
     report("reset_sweep_restart", start_errors);
@@ -471,10 +471,10 @@ module tb_bpu;
     wait_cycles(12);
     i0 = find_alloc(at + 1);
     check(i0 >= 0 && alloc_pc_log[i0] == W_PC, "first block not at W in cycle 1");
-    check(count_rd_between(at + 1, at + 4) == 0, "early override");
-    check(first_rd_after(at) == at + 5, $sformatf(
-          "override in cycle %0d, expected %0d", first_rd_after(at), at + 5));
-    io = find_alloc(at + 5);
+    check(count_rd_between(at + 1, at + 3) == 0, "early override");
+    check(first_rd_after(at) == at + 4, $sformatf(
+          "override in cycle %0d, expected %0d", first_rd_after(at), at + 4));
+    io = find_alloc(at + 4);
     check(io >= 0 && alloc_pc_log[io] == T_PC, "no allocation at T in the override cycle");
     if (io >= 0 && i0 >= 0)
       check(alloc_ptr_log[io] == ptr_inc(alloc_ptr_log[i0]),
@@ -485,8 +485,8 @@ module tb_bpu;
     wait_cycles(12);
     i0 = find_alloc(at + 1);
     check(i0 >= 0 && alloc_taken_log[i0], "micro-BTB did not learn W");
-    io = find_alloc(at + 3);
-    check(io >= 0 && alloc_pc_log[io] == T_PC, "T not allocated in cycle 3");
+    io = find_alloc(at + 2);
+    check(io >= 0 && alloc_pc_log[io] == T_PC, "T not allocated in cycle 2");
     check(count_rd_between(at + 1, at + 12) == 0, "override after micro-BTB training");
     check(alloc_cycle.size() >= 9, "micro-BTB loop W to T below one block per cycle");
     report(name, start_errors);
@@ -553,8 +553,8 @@ module tb_bpu;
     i1 = find_alloc(at + 1);
     check(i1 >= 0 && alloc_pc_log[i1] == T_PC && alloc_ptr_log[i1] == ptr_inc(p),
           "first block in cycle 1");
-    check(find_alloc(at + 2) < 0, "allocation in cycle 2");
-    check(find_alloc(at + 3) >= 0, "no allocation in cycle 3");
+    check(find_alloc(at + 2) >= 0 && alloc_ptr_log[find_alloc(at+2)] == ptr_inc(ptr_inc(p)),
+          "second block not allocated in cycle 2");
     report("backend_redirect_timing", start_errors);
   endtask
 
@@ -584,7 +584,7 @@ module tb_bpu;
     wait_cycles(6);
     check(find_alloc(at + 1) >= 0 && alloc_pc_log[find_alloc(at+1)] == F_PC,
           "early redirect target not allocated in cycle 1");
-    check(find_alloc(at + 2) < 0, "allocation in cycle 2 after early redirect");
+    check(find_alloc(at + 2) >= 0, "no allocation in cycle 2 after early redirect");
     report("early_redirect", start_errors);
   endtask
 
@@ -599,7 +599,7 @@ module tb_bpu;
     i1 = find_alloc(at + 1);
     check(i1 >= 0 && alloc_bad_log[i1], "bad block not allocated with va_bad");
     check(alloc_cycle.size() == 1, $sformatf("%0d blocks after a bad target", alloc_cycle.size()));
-    check(f2_cycle.size() >= 1 && f2_cycle[f2_cycle.size()-1] == at + 4,
+    check(f2_cycle.size() >= 1 && f2_cycle[f2_cycle.size()-1] == at + 3,
           "bad block not written at F2");
     check(rd_cycle.size() == 1, "redirect after a bad block");
     clear_logs();

@@ -74,10 +74,8 @@ module hf_ghist_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) cm_valid |-> cm_cnt != 2'd3);
   a_rec_source :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_src != 2'd3);
-  a_no_spec_after_rec :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_pend_reg |-> !spec_valid);
-  a_ovr_not_in_rec :
-  assert property (@(posedge clk) disable iff (!rst_n) ovr_valid |-> !rec_valid && !rec_pend_reg);
+  a_ovr_not_after_rec :
+  assert property (@(posedge clk) disable iff (!rst_n) ovr_valid |-> !rec_pend_reg);
   a_ovr_has_snapshot :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 ovr_valid |-> $past(f2_valid_reg));
 

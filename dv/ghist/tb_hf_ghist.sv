@@ -146,7 +146,8 @@ module tb_hf_ghist;
       cm_valid   = 0;
 
       // redirect from the backend or predecode
-      if (cycle - last_rec > 1 && $urandom_range(99) < 3) begin
+      // back-to-back redirects are allowed; the restore cycle issues a block
+      if ($urandom_range(99) < 3) begin
         automatic int kind = $urandom_range(99);
         if (kind < 5) begin
           do_rec = 1;
@@ -216,7 +217,7 @@ module tb_hf_ghist;
       end
 
       // next block
-      if (!do_rec && cycle - last_rec > 1 && live.size() < 44 && $urandom_range(99) < 80) begin
+      if (!do_rec && live.size() < 44 && $urandom_range(99) < 80) begin
         automatic block_t b;
         o = pick();
         b.ptr = next_ptr;
@@ -257,7 +258,7 @@ module tb_hf_ghist;
 
       // outputs follow the override combinationally
       #1;
-      if (!do_rec && cycle - last_rec > 1) check_outputs(vis_hist, vis_path);
+      if (!do_rec) check_outputs(vis_hist, vis_path);
 
       if (cycle > WATCHDOG) begin
         $display("FAIL tb_hf_ghist: watchdog");

@@ -76,7 +76,7 @@ All figures are printed by `make test-top` over the program set in
 |---|---|---|---|
 | Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle | met |
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.0 bubbles | met |
-| Redirect to first micro-op, icache hit | at most 8 cycles | 9 cycles (32-bit instruction at the last parcel of its window) | missed |
+| Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles (32-bit instruction at the last parcel of its window) | met |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured | micro-op cache not built |
 | Micro-ops from the micro-op cache on loop kernels | at least 85% | not measured | micro-op cache not built |
 | Icache data-way reads per fetch block | at most 1.2 | 0.84 | met |
@@ -87,10 +87,6 @@ All figures are printed by `make test-top` over the program set in
 - The micro-op cache, the loop buffer, the statistical corrector, the loop
   predictor, ITTAGE and build E are not built. Indirect targets come from the
   BTB.
-- Redirect-to-rename latency is 9 cycles when the redirect target is a 32-bit
-  instruction in the last parcel of its window, against 8 required. The
-  first block is allocated in cycle 1 and its table reads take cycle 2, so
-  the second window is allocated in cycle 3 rather than 2.
 - TAGE mispredicts 85.9% as many conditional branches as gshare computed on
   the same traces, against at most 60%. The statistical corrector and loop
   predictor are not built. Updates are computed from the values read
@@ -106,9 +102,11 @@ All figures are printed by `make test-top` over the program set in
   fetched at the sign-extended address instead of faulting. Sequential fetch
   across 2^47 is detected.
 - `make synth` has not completed for the whole design. `hf_tage` meets
-  2,500 ps at the slow corner; `hf_ghist` misses by 697 ps on a path from the
-  recovery inputs to the fold outputs as constrained at the unit boundary; the
-  other units did not finish synthesis in the time given (`doc/synthesis.rst`).
+  2,500 ps at the slow corner; `hf_ghist` missed by 697 ps on a path from the
+  recovery inputs through the tap multiplexers to the fold outputs, and has
+  not been synthesized again since the restore path was rebuilt to keep the
+  taps behind registers; the other units did not finish synthesis in the time
+  given (`doc/synthesis.rst`).
 - `hf_uopc_decode.v` is past the 600-line guide for one file.
 - A block waiting for a refill reads the cache again after the fill instead
   of taking the data from the miss buffer; four installs into the same set
@@ -126,11 +124,6 @@ All figures are printed by `make test-top` over the program set in
   `make mutants` because of the CI time budget. Rows m03, m04 and m05
   (`hf_bpu`) survive `test-bpu` and need new tests; m27 to m31 have not been
   run.
-- A second attempt at the straddle latency (allocating the second block in
-  the first block's read cycle, resolving a held straddle on the live F2
-  result, and letting decode ignore overrides of younger blocks) reached 8
-  cycles but broke two checker assertions (predecode stitching and the
-  return-stack repair order) and was withdrawn.
-- `hf_ghist` has about 52 1,024-to-1 tap multiplexers and `hf_tage` 8,192
-  stale-flag flops; `hf_ras` feeds a 48-way search into its top register on a
+- `hf_ghist` has about 52 1,024-to-1 tap multiplexers (their selects now come
+  from registers only) and `hf_tage` 8,192 stale-flag flops; `hf_ras` feeds a 48-way search into its top register on a
   redirect. None of these has been timed in the full design.
