@@ -4,7 +4,8 @@ Husum-IFU microarchitecture
 Husum-IFU is the instruction-fetch front end of an RV64GC core. A prediction
 pipeline writes fetch blocks into a fetch target queue (FTQ). A fetch
 pipeline takes blocks from the FTQ, translates them, reads them from the
-instruction cache, predecodes and decodes them, and hands up to eight
+micro-op cache or from the instruction cache, predecodes and decodes them,
+and hands up to eight
 micro-ops per cycle to rename in program order. The backend returns
 redirects and block commits, and the predictors train from the FTQ after
 commit. Everything runs on one clock at 400 MHz with one synchronous reset.
@@ -36,7 +37,8 @@ hf_icache      64 KiB, 4-way VIPT instruction cache with eight miss buffers and
                an AXI4 read master
 hf_pdec        Predecode (IF3): parcel boundaries, straddle stitching, early
                redirect, branch write-back to the FTQ
-hf_uopc        Instruction buffer, eight decoders and the micro-op queue
+hf_uopc        Instruction buffer, eight decoders, micro-op cache and the
+               micro-op queue
 hf_ctl         APB registers, event counters, fence sequencing
 hf_ram_sp,     RAM wrappers: single-port and one-read-one-write
 hf_ram_1r1w
@@ -119,12 +121,16 @@ Fetch pipeline
 ========  ====================================================================
 Stage     Work
 ========  ====================================================================
-IF0       FTQ head (with a bypass from allocation), ITLB lookup, icache tag and
-          data addresses; one data way when a way is predicted
-IF1       Array reads
-IF2       Physical tag compare, way-mispredict replay, miss handling, faults
+IF0       FTQ head (with a bypass from allocation), micro-op cache partial
+          tags; on a miss ITLB lookup, icache tag and data addresses, one data
+          way when a way is predicted
+IF1       Array reads (micro-op cache data, or ITLB and icache)
+IF2       Micro-op cache full tag check; physical tag compare,
+          way-mispredict replay, miss handling, faults
 IF3       Predecode, straddle stitching, early redirect, FTQ write-back
-D0, D1    Final-end gating, alignment of up to eight instructions, decode
+D0, D1    Final-end gating, alignment of up to eight instructions, decode,
+          micro-op cache fill
+U         Micro-op cache delivery stage: final-end gating and checks of a hit
 Q         Micro-op queue to rename
 ========  ====================================================================
 
@@ -140,6 +146,14 @@ block in the same line, from a next-line way table for a sequential block in
 a new line, and otherwise from a table holding the last hit way of each set.
 A wrong way costs one replay cycle. The rules are given in the fetch units
 section (``doc/fetch_units.rst``).
+
+A micro-op cache hit leaves the ITLB, the icache, predecode and the
+decoders idle. It waits in the delivery stage U for the block's final end,
+for the decoders to empty of older blocks and for room in the queue, and is
+written into the queue in U, one cycle after IF2, so that rename sees it five
+cycles after a backend redirect rather than in the fourth cycle of the plan's
+count: the first block's F2 result is only ready in cycle 4. The rules are
+in the fetch units section.
 
 Every fetched block is held in a four-entry fetch buffer until it is
 delivered, so a block that misses, waits for a walk or reads the wrong way is

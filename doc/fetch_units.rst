@@ -256,18 +256,23 @@ buffer keeps accepting its beats and completes as above.
 Fetch pipeline
 --------------
 
-``hf_fetch`` takes blocks from the FTQ head and delivers one 32-byte window
-per block to predecode, in FTQ order. A micro-op cache hit would bypass the
-icache read in IF1 and IF2; the micro-op cache is not part of build P yet.
+``hf_fetch`` takes blocks from the FTQ head and delivers them in FTQ order,
+either as one 32-byte window per block to predecode or, on a micro-op cache
+hit, to the delivery stage of the micro-op cache in ``hf_uopc``.
 
 ========  ====================================================================
 Stage     Work
 ========  ====================================================================
 IF0       Dequeue the FTQ head into the fetch buffer, or pick a buffered
-          block for replay; choose the predicted way
-IF1       ITLB lookup, icache tag and data read (one data way when a way is
-          known or predicted and way prediction is enabled, else four)
-IF2       Physical tag compare, miss handling, delivery into the output queue
+          block for replay; choose the predicted way; look up the micro-op
+          cache tags
+IF1       On a micro-op cache hit, read its data ways and leave the ITLB and
+          icache idle; otherwise ITLB lookup, icache tag and data read (one
+          data way when a way is known or predicted and way prediction is
+          enabled, else four)
+IF2       Micro-op cache full tag check and hand-over to its delivery stage;
+          or physical tag compare, miss handling, delivery into the output
+          queue
 ========  ====================================================================
 
 Every dequeued block is held in a four-entry fetch buffer until it is
@@ -306,6 +311,102 @@ it, so IF2 never stalls. A redirect removes the discarded blocks from every
 stage, the fetch buffer and the output queue in its own cycle, and
 ``fence_hold`` empties all of them.
 
+Micro-op cache
+--------------
+
+The micro-op cache is part of ``hf_uopc``. ``hf_uopc_cache`` holds the
+arrays, ``hf_uopc_fill`` collects decoded blocks, and ``hf_uopc_deliver`` is
+the delivery stage that writes hits into the micro-op queue.
+
+Organisation
+~~~~~~~~~~~~
+
+There are 32 sets of 6 ways. The tag state of each way is kept in flops: a
+valid bit, a 20-bit partial tag, the block's start and end parcels, a pair
+flag, a tail flag and the way of its partner. The partial tag is
+``VA[29:10] ^ VA[47:30] ^ {ASID, priv, mode}``, with the ASID and mode taken
+as zero without translation. The partial tags take 3,840 bits.
+
+Each way's data is a 32 x 784-bit ``hf_ram_1r1w``, so a fill never waits for
+a read. A data line holds the full tag (``VA[47:5]``, ASID, privilege and
+mode), the start parcel, a part bit (first or second way of a block), a pair
+bit, a valid mask and eight micro-op slots, followed by the block facts:
+end parcel, a skip flag (the first micro-op starts one parcel after the block
+start), a dangle flag (the last instruction is a 32-bit instruction in parcel
+15), a 16-bit mask of the parcels at which a control transfer ends, and the
+end of the first ``JAL`` or ``CALL``. A slot is 85 bits: the micro-op
+without its ``pc``, ``ftq`` and ``pred_taken`` fields, and its window parcel.
+Those three fields are rebuilt on delivery.
+
+Lookup and delivery
+~~~~~~~~~~~~~~~~~~~
+
+IF0 compares the partial tag, the start parcel and ``end >= FTQ end`` of the
+six head ways of the set. A way filled at parcel 0 with its skip flag set
+also matches a block that starts at parcel 1, because its micro-ops begin
+there. This serves a redirect to the instruction after a straddle from the
+line that sequential fetch filled. A hit that the fetch buffer has not marked as
+uncacheable, on a block without a fetch fault, issues into IF1 as a micro-op
+cache block. IF1 reads the head way and, for a two-way block, its partner,
+with the read enable of no other way. IF2 compares the full tag, start and
+part bits of both lines. A mismatch (a partial-tag alias or a line replaced
+since the lookup) marks the fetch-buffer entry uncacheable and the block is
+issued again through the icache.
+
+The delivery stage holds the head block of the fetch buffer, which is not
+popped until the stage writes the queue. It reads the block's final end,
+direction and target from the FTQ, or from F2 in the cycle F2 writes them,
+and delivers when the block is final, no redirect or fence is present, the
+decoders, predecode and the fetch output queue are empty, and the queue has
+room for the whole line. It writes up to 16 micro-ops into the queue in one
+cycle and, one cycle later, the first two control transfers into the FTQ
+through the predecode write-back port. The exit target of a direct exit is
+added in IF2 for the end that fetch saw and compared in the delivery stage;
+a different final end fails the check. A failed check marks the entry
+uncacheable and the fetch buffer issues the block again from IF0.
+
+While the delivery stage holds the head, the next block may only follow it
+into the stage in the cycle the head leaves, so a sequence of hits delivers
+one block per cycle. A block behind a waiting head is issued again.
+
+Straddles
+~~~~~~~~~
+
+``hf_fetch`` keeps the last delivered block: its path, its dangle flag (from
+the micro-op cache only), its predicted direction and its window. A block
+that starts at parcel 0 of the following window, behind a not-taken block,
+expects skip when the previous block came from the micro-op cache with its
+dangle flag set. The delivery stage requires the line's skip flag to equal
+that expectation, and an icache block with the expectation is passed to
+predecode with ``fp_skip``, which starts the boundary chain at parcel 1.
+When the previous block went through the icache, predecode knows whether it
+holds a straddle. The delivery stage fails while predecode waits for a
+straddle, so the block goes through the icache and is stitched there. The
+record is cleared when a redirect names or discards the last block.
+
+Fill
+~~~~
+
+Two collectors take the decoded lanes of D1. A D1 group holds at most two
+blocks, the rest of one block and the start of the next. The instruction
+buffer marks the last lane of each block and gives each lane its block's
+start parcel. A block that finds no free collector, contains a fault
+micro-op, or is named or discarded by a redirect while collected is not
+filled. Lanes of other blocks are collected in a redirect cycle too, because
+they still reach the queue. A finished collector writes in the next cycle,
+one per cycle. A collector whose block ends without a marked last lane (its
+end was cut after it was issued) is freed when the next block starts.
+
+The victim for a fill is chosen in the set of the block: lines of the same
+block (same partial tag and start) are replaced first, then invalid ways,
+then the way of a round-robin pointer that advances on every fill that
+evicted a valid line. A two-way block takes two ways. Evicting one way of a
+pair invalidates its partner.
+
+``fence_hold`` clears the collectors and the delivery stage, and the
+invalidate cycle clears every valid bit, so nothing decoded before a fence
+is filled after it.
+
 Events
 ~~~~~~
 
@@ -319,4 +420,6 @@ HF_EVF_WAY1        An icache read of one data way
 HF_EVF_WAY4        An icache read of four data ways
 HF_EVF_TLB_MISS    A walk is started
 HF_EVF_WAY_REPLAY  IF2 found the line in a way that was not read
+HF_EVF_UC_MISS     A block is delivered through the icache while the micro-op
+                   cache is enabled
 =================  ==========================================================

@@ -594,12 +594,15 @@ micro-ops in 32 sets of 6 ways. A way holds up to 8 micro-ops, and a block of
 9 to 16 micro-ops takes two ways of its set. Blocks are looked up by their
 start address, and the set is ``VA[9:5]``.
 
-A block is delivered from the micro-op cache when every condition below holds,
-and through the icache and the decoders otherwise:
+A block is delivered from the micro-op cache only when every condition below
+holds, and through the icache and the decoders otherwise:
 
 * CTRL[0] is set.
-* A block with the same start address, privilege, translation mode and, under
-  translation, ASID was filled, and no fence has been accepted since.
+* A block of the same window, privilege, translation mode and, under
+  translation, ASID was filled, and no fence has been accepted since. Its
+  start address is the block's start address, or parcel 0 of the window when
+  the block starts at parcel 1 and the filled block's first instruction is at
+  parcel 1.
 * The filled block ends at or beyond the block's final end.
 * The filled block passes the checks of the early redirect section against
   the final prediction: no ``JAL`` or ``CALL`` before the exit (anywhere when

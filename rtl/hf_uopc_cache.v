@@ -41,22 +41,315 @@ module hf_uopc_cache (
     output wire ev_fill
 );
 
-  // the micro-op cache is not enabled in this build step
-  assign lk_hit = '0;
-  assign lk_way = '0;
-  assign lk_pair = '0;
-  assign lk_pair_way = '0;
-  assign cmp_ok = '0;
-  assign cmp_mask = '0;
-  assign cmp_uops = '0;
-  assign cmp_end = '0;
-  assign cmp_skip = '0;
-  assign cmp_dangle = '0;
-  assign cmp_cfi_end = '0;
-  assign cmp_jal_valid = '0;
-  assign cmp_jal_end = '0;
-  assign ev_fill = '0;
+  localparam VA_W = `HF_VA_W;
+  localparam OFF_W = `HF_OFF_W;
+  localparam SETS = `HF_UC_SETS;
+  localparam SET_W = `HF_UC_SET_W;
+  localparam WAYS = `HF_UC_WAYS;
+  localparam WAY_W = `HF_UC_WAY_W;
+  localparam LINES = SETS * WAYS;
+  localparam LINE_UOPS = `HF_UC_LINE_UOPS;
+  localparam SLOT_W = `HF_UC_SLOT_W;
+  localparam PTAG_W = `HF_UC_PTAG_W;
+  localparam PARCELS = `HF_PARCELS;
+  localparam ASID_W = `HF_ASID_W;
+  localparam WIN_MSB = VA_W - `HF_WIN_OFF_W - 1;
+  localparam [WAY_W-1:0] LAST_WAY = WAYS - 1;
+  localparam INDEX_W = 8;
 
-  wire unused_inputs = ^{clk, rst_n, enable, priv, satp, lk_va, lk_end, rd_valid, rd_set, rd_way, rd_pair, rd_pair_way, cmp_va, fill_valid, fill_va, fill_mask, fill_uops, fill_end, fill_skip, fill_dangle, fill_cfi_end, fill_jal_valid, fill_jal_end, inv_all};
+  // full tag: window address, asid, privilege and translation mode
+  localparam TAG_W = WIN_MSB + 1 + ASID_W + 4;
+
+  // line fields, lsb first
+  localparam L_TAG = 0;
+  localparam L_START = L_TAG + TAG_W;
+  localparam L_PART = L_START + OFF_W;
+  localparam L_PAIR = L_PART + 1;
+  localparam L_MASK = L_PAIR + 1;
+  localparam L_SLOTS = L_MASK + LINE_UOPS;
+  localparam L_END = L_SLOTS + LINE_UOPS * SLOT_W;
+  localparam L_SKIP = L_END + OFF_W;
+  localparam L_DANGLE = L_SKIP + 1;
+  localparam L_CFI_END = L_DANGLE + 1;
+  localparam L_JAL_VALID = L_CFI_END + PARCELS;
+  localparam L_JAL_END = L_JAL_VALID + 1;
+  localparam LINE_W = L_JAL_END + OFF_W;
+
+  // translation context of fetch
+  wire [3:0] satp_mode = satp[63:60];
+  wire sv39 = satp_mode == `HF_SATP_SV39;
+  wire sv48 = satp_mode == `HF_SATP_SV48;
+  wire translate = priv != `HF_PRIV_M && (sv39 || sv48);
+  wire [1:0] mode = translate ? {sv48, sv39} : 2'd0;
+  wire [ASID_W-1:0] asid = translate ? satp[59:44] : {ASID_W{1'b0}};
+  wire [ASID_W+3:0] context_bits = {asid, priv, mode};
+
+  wire unused_bits = (^satp[43:0]) ^ lk_va[0] ^ cmp_va[0] ^ fill_va[0];
+
+  // the set index bits are left out of the partial tag
+  localparam HIGH_W = VA_W - `HF_WIN_OFF_W - SET_W;
+  function automatic [PTAG_W-1:0] partial_tag;
+    input [HIGH_W-1:0] high;
+    begin
+      partial_tag = high[PTAG_W-1:0] ^ {{(2 * PTAG_W - HIGH_W) {1'b0}}, high[HIGH_W-1:PTAG_W]} ^
+          context_bits;
+    end
+  endfunction
+
+  function automatic [TAG_W-1:0] full_tag;
+    input [WIN_MSB:0] window;
+    begin
+      full_tag = {context_bits, window};
+    end
+  endfunction
+
+  function automatic [INDEX_W-1:0] line_index;
+    input [SET_W-1:0] set;
+    input [WAY_W-1:0] way;
+    begin
+      line_index = {{(INDEX_W - SET_W) {1'b0}}, set} * WAYS[INDEX_W-1:0] +
+          {{(INDEX_W - WAY_W) {1'b0}}, way};
+    end
+  endfunction
+
+  // tag state in flops
+  reg [LINES-1:0] valid_reg;
+  reg [LINES-1:0] tail_reg;
+  reg [LINES-1:0] pair_reg;
+  reg [LINES-1:0] skip_reg;
+  reg [PTAG_W-1:0] ptag_reg[0:LINES-1];
+  reg [OFF_W-1:0] start_reg[0:LINES-1];
+  reg [OFF_W-1:0] end_reg[0:LINES-1];
+  reg [WAY_W-1:0] link_reg[0:LINES-1];
+  reg [WAY_W-1:0] victim_reg;
+
+  // A block filled after a straddle starts one parcel in, so its micro-ops also serve a
+  // block that starts at parcel 1 of the window, such as the target of a redirect.
+  localparam [OFF_W-1:0] SECOND_PARCEL = 1;
+
+  // lookup
+  wire [ SET_W-1:0] lk_set = lk_va[SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
+  wire [PTAG_W-1:0] lk_ptag = partial_tag(lk_va[VA_W-1:`HF_WIN_OFF_W+SET_W]);
+  reg  [  WAYS-1:0] lk_match;
+  reg  [ WAY_W-1:0] lk_first;
+
+  always @* begin : lookup
+    integer w;
+    reg [INDEX_W-1:0] e;
+    lk_first = {WAY_W{1'b0}};
+    for (w = WAYS - 1; w >= 0; w = w - 1) begin
+      e = line_index(lk_set, w[WAY_W-1:0]);
+      lk_match[w] = valid_reg[e] && !tail_reg[e] && ptag_reg[e] == lk_ptag &&
+          (start_reg[e] == lk_va[OFF_W:1] || (skip_reg[e] && start_reg[e] == {OFF_W{1'b0}} &&
+          lk_va[OFF_W:1] == SECOND_PARCEL)) &&
+          end_reg[e] >= lk_end;
+      if (lk_match[w]) begin
+        lk_first = w[WAY_W-1:0];
+      end
+    end
+  end
+
+  wire [INDEX_W-1:0] lk_line = line_index(lk_set, lk_first);
+
+  assign lk_hit = enable && |lk_match;
+  assign lk_way = lk_first;
+  assign lk_pair = pair_reg[lk_line];
+  assign lk_pair_way = link_reg[lk_line];
+
+  // fill victims: lines of the same block are replaced, then free ways, then round robin
+  wire [SET_W-1:0] fill_set = fill_va[SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
+  wire [PTAG_W-1:0] fill_ptag = partial_tag(fill_va[VA_W-1:`HF_WIN_OFF_W+SET_W]);
+  wire fill_two = |fill_mask[`HF_UC_BLOCK_UOPS-1:LINE_UOPS];
+  wire do_fill = fill_valid && enable && !inv_all;
+  reg [WAYS-1:0] same;
+  reg [WAYS-1:0] free;
+  reg free_any;
+  reg free_two;
+  reg [WAY_W-1:0] first_free;
+  reg [WAY_W-1:0] second_free;
+
+  always @* begin : victims
+    integer w;
+    reg [INDEX_W-1:0] e;
+    same = {WAYS{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      e = line_index(fill_set, w[WAY_W-1:0]);
+      if (valid_reg[e] && !tail_reg[e] && ptag_reg[e] == fill_ptag &&
+          start_reg[e] == fill_va[OFF_W:1]) begin
+        same[w] = 1'b1;
+      end
+    end
+    free = {WAYS{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      e = line_index(fill_set, w[WAY_W-1:0]);
+      free[w] = !valid_reg[e] || same[w] || (pair_reg[e] && same[link_reg[e]]);
+    end
+    free_any = 1'b0;
+    free_two = 1'b0;
+    first_free = {WAY_W{1'b0}};
+    second_free = {WAY_W{1'b0}};
+    for (w = WAYS - 1; w >= 0; w = w - 1) begin
+      if (free[w]) begin
+        second_free = first_free;
+        free_two = free_any;
+        first_free = w[WAY_W-1:0];
+        free_any = 1'b1;
+      end
+    end
+  end
+
+  wire [WAY_W-1:0] victim_next = victim_reg == LAST_WAY ? {WAY_W{1'b0}} : victim_reg + 1'b1;
+  wire [WAY_W-1:0] head_way = free_any ? first_free : victim_reg;
+  wire [WAY_W-1:0] spare_way = victim_reg != head_way ? victim_reg : victim_next;
+  wire [WAY_W-1:0] tail_way = free_two ? second_free : spare_way;
+  wire evict = !free_any || (fill_two && !free_two);
+
+  // a replaced line that was half of a pair takes its partner with it
+  wire [INDEX_W-1:0] head_line = line_index(fill_set, head_way);
+  wire [INDEX_W-1:0] tail_line = line_index(fill_set, tail_way);
+  wire head_partner = do_fill && valid_reg[head_line] && pair_reg[head_line];
+  wire tail_partner = do_fill && fill_two && valid_reg[tail_line] && pair_reg[tail_line];
+  wire [WAY_W-1:0] head_partner_way = link_reg[head_line];
+  wire [WAY_W-1:0] tail_partner_way = link_reg[tail_line];
+
+  // valid bits cleared and set by this fill
+  reg [LINES-1:0] clear_lines;
+  reg [LINES-1:0] set_lines;
+  always @* begin : fill_valid_bits
+    integer w;
+    clear_lines = {LINES{1'b0}};
+    set_lines   = {LINES{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      if (same[w] || (head_partner && head_partner_way == w[WAY_W-1:0]) ||
+          (tail_partner && tail_partner_way == w[WAY_W-1:0])) begin
+        clear_lines[line_index(fill_set, w[WAY_W-1:0])] = 1'b1;
+      end
+    end
+    set_lines[head_line] = 1'b1;
+    if (fill_two) begin
+      set_lines[tail_line] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || inv_all) begin
+      valid_reg  <= {LINES{1'b0}};
+      victim_reg <= {WAY_W{1'b0}};
+    end else if (do_fill) begin
+      valid_reg <= (valid_reg & ~clear_lines) | set_lines;
+      if (evict) begin
+        victim_reg <= victim_next;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (do_fill) begin
+      tail_reg[head_line]  <= 1'b0;
+      pair_reg[head_line]  <= fill_two;
+      ptag_reg[head_line]  <= fill_ptag;
+      start_reg[head_line] <= fill_va[OFF_W:1];
+      skip_reg[head_line]  <= fill_skip;
+      end_reg[head_line]   <= fill_end;
+      link_reg[head_line]  <= tail_way;
+      if (fill_two) begin
+        tail_reg[tail_line]  <= 1'b1;
+        pair_reg[tail_line]  <= 1'b1;
+        ptag_reg[tail_line]  <= fill_ptag;
+        start_reg[tail_line] <= fill_va[OFF_W:1];
+        skip_reg[tail_line]  <= fill_skip;
+        end_reg[tail_line]   <= fill_end;
+        link_reg[tail_line]  <= head_way;
+      end
+    end
+  end
+
+  // line images
+  wire [TAG_W-1:0] fill_tag = full_tag(fill_va[VA_W-1:`HF_WIN_OFF_W]);
+  wire [LINE_W-L_END-1:0] fill_meta = {
+    fill_jal_end, fill_jal_valid, fill_cfi_end, fill_dangle, fill_skip, fill_end
+  };
+  wire [LINE_W-1:0] head_image = {
+    fill_meta,
+    fill_uops[0+:LINE_UOPS*SLOT_W],
+    fill_mask[0+:LINE_UOPS],
+    fill_two,
+    1'b0,
+    fill_va[OFF_W:1],
+    fill_tag
+  };
+  wire [LINE_W-1:0] tail_image = {
+    fill_meta,
+    fill_uops[LINE_UOPS*SLOT_W+:LINE_UOPS*SLOT_W],
+    fill_mask[LINE_UOPS+:LINE_UOPS],
+    fill_two,
+    1'b1,
+    fill_va[OFF_W:1],
+    fill_tag
+  };
+
+  // data ways, one read and one write port each
+  reg [WAY_W-1:0] read_way_reg;
+  reg read_pair_reg;
+  reg [WAY_W-1:0] read_pair_way_reg;
+  wire [LINE_W-1:0] way_data[0:WAYS-1];
+
+  always @(posedge clk) begin
+    if (rd_valid) begin
+      read_way_reg <= rd_way;
+      read_pair_reg <= rd_pair;
+      read_pair_way_reg <= rd_pair_way;
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < WAYS; g = g + 1) begin : g_way
+      wire read_this = rd_valid && (rd_way == g || (rd_pair && rd_pair_way == g));
+      wire write_head = do_fill && head_way == g;
+      wire write_tail = do_fill && fill_two && tail_way == g;
+
+      hf_ram_1r1w #(
+          .DEPTH (SETS),
+          .WIDTH (LINE_W),
+          .ADDR_W(SET_W)
+      ) u_data (
+          .clk(clk),
+          .re(read_this),
+          .raddr(rd_set),
+          .rdata(way_data[g]),
+          .we(write_head || write_tail),
+          .waddr(fill_set),
+          .wdata(write_head ? head_image : tail_image)
+      );
+    end
+  endgenerate
+
+  // full check of the line or pair read in the previous cycle
+  wire [LINE_W-1:0] head_data = way_data[read_way_reg];
+  wire [LINE_W-1:0] tail_data = way_data[read_pair_way_reg];
+  wire [TAG_W-1:0] cmp_tag = full_tag(cmp_va[VA_W-1:`HF_WIN_OFF_W]);
+  wire head_exact = head_data[L_START+:OFF_W] == cmp_va[OFF_W:1];
+  wire head_after = head_data[L_SKIP] && head_data[L_START+:OFF_W] == {OFF_W{1'b0}} &&
+      cmp_va[OFF_W:1] == SECOND_PARCEL;
+  wire head_ok = head_data[L_TAG+:TAG_W] == cmp_tag && (head_exact || head_after) &&
+      !head_data[L_PART] && head_data[L_PAIR] == read_pair_reg;
+  wire tail_ok = tail_data[L_TAG+:TAG_W] == cmp_tag &&
+      tail_data[L_START+:OFF_W] == head_data[L_START+:OFF_W] &&
+      tail_data[L_PART];
+
+  assign cmp_ok = head_ok && (!read_pair_reg || tail_ok);
+  assign cmp_mask = {
+    read_pair_reg ? tail_data[L_MASK+:LINE_UOPS] : {LINE_UOPS{1'b0}}, head_data[L_MASK+:LINE_UOPS]
+  };
+  assign cmp_uops = {tail_data[L_SLOTS+:LINE_UOPS*SLOT_W], head_data[L_SLOTS+:LINE_UOPS*SLOT_W]};
+  assign cmp_end = head_data[L_END+:OFF_W];
+  assign cmp_skip = head_data[L_SKIP] && head_exact;
+  assign cmp_dangle = head_data[L_DANGLE];
+  assign cmp_cfi_end = head_data[L_CFI_END+:PARCELS];
+  assign cmp_jal_valid = head_data[L_JAL_VALID];
+  assign cmp_jal_end = head_data[L_JAL_END+:OFF_W];
+
+  assign ev_fill = do_fill;
 
 endmodule

@@ -40,7 +40,7 @@ module hf_uopc_deliver (
     output wire fail,
     output wire dangle,
     output wire [`HF_UC_BLOCK_UOPS-1:0] out_valid,
-    output wire [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] out_uop,
+    output reg [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] out_uop,
     output wire [`HF_UC_CNT_W-1:0] out_count,
     output wire uw_valid,
     output wire [`HF_FTQ_PTR_W-1:0] uw_ptr,
@@ -51,23 +51,261 @@ module hf_uopc_deliver (
     output wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] uw_slot_target
 );
 
-  // the micro-op cache is not enabled in this build step
-  assign ue_ptr = '0;
-  assign busy = '0;
-  assign pop = '0;
-  assign fail = '0;
-  assign dangle = '0;
-  assign out_valid = '0;
-  assign out_uop = '0;
-  assign out_count = '0;
-  assign uw_valid = '0;
-  assign uw_ptr = '0;
-  assign uw_slot_valid = '0;
-  assign uw_slot_off = '0;
-  assign uw_slot_cfi = '0;
-  assign uw_slot_rvc = '0;
-  assign uw_slot_target = '0;
+  localparam UOPS = `HF_UC_BLOCK_UOPS;
+  localparam SLOT_W = `HF_UC_SLOT_W;
+  localparam UOP_W = `HF_UOP_W;
+  localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam VA_W = `HF_VA_W;
+  localparam OFF_W = `HF_OFF_W;
+  localparam CFI_W = `HF_CFI_W;
+  localparam CNT_W = `HF_UC_CNT_W;
+  localparam PARCELS = `HF_PARCELS;
+  localparam SLOTS = `HF_BTB_SLOTS;
+  localparam BASE_W = VA_W - `HF_WIN_OFF_W;
+  localparam IMM_W = `HF_UOP_IMM_W;
+  localparam QUEUE_DEPTH = 32;
 
-  wire unused_inputs = ^{clk, rst_n, rd_valid, rd_all, rd_keep, rd_flush_self, rd_ptr, fence_hold, take, take_ptr, take_va, take_end, line_mask, line_uops, line_end, line_skip, line_dangle, line_cfi_end, line_jal_valid, line_jal_end, head_skip, head_forbid, ue_final, ue_end, ue_taken, ue_target, f2_valid, f2_ptr, f2_end, f2_taken, f2_target, decode_busy, queue_count};
+  // stored slot fields
+  localparam S_PARCEL = 0;
+  localparam S_OP = OFF_W;
+  localparam S_RVC = S_OP + `HF_UOP_RVC - `HF_UOP_OP_LSB;
+  localparam S_CFI = S_OP + `HF_UOP_CFI_LSB - `HF_UOP_OP_LSB;
+  localparam S_IMM = S_OP + `HF_UOP_IMM_LSB - `HF_UOP_OP_LSB;
+  localparam S_HIGH = S_OP + `HF_UOP_PRED_TAKEN - `HF_UOP_OP_LSB;
+
+  `include "hf_ftq_ptr.vh"
+  `include "hf_ftq_drop.vh"
+
+  wire unused_offset = ^take_va[`HF_WIN_OFF_W-1:0];
+
+  function automatic [OFF_W:0] slot_last;
+    input [SLOT_W-1:0] stored;
+    begin
+      slot_last = {1'b0, stored[S_PARCEL+:OFF_W]} + {{OFF_W{1'b0}}, !stored[S_RVC]};
+    end
+  endfunction
+
+  // the exit target for the end fetch saw, so that the check at delivery needs no adder
+  reg exit_found;
+  reg exit_direct;
+  reg [VA_W-1:0] exit_target;
+
+  always @* begin : exit_scan
+    integer j;
+    reg [SLOT_W-1:0] slot;
+    reg [CFI_W-1:0] kind;
+    reg [VA_W-1:0] pc;
+    reg [IMM_W-1:0] imm;
+    exit_found = 1'b0;
+    exit_direct = 1'b0;
+    pc = {VA_W{1'b0}};
+    imm = {IMM_W{1'b0}};
+    for (j = 0; j < UOPS; j = j + 1) begin
+      slot = line_uops[SLOT_W*j+:SLOT_W];
+      kind = slot[S_CFI+:CFI_W];
+      if (line_mask[j] && slot_last(slot) == {1'b0, take_end}) begin
+        exit_found = 1'b1;
+        exit_direct = kind == `HF_CFI_BR || kind == `HF_CFI_JAL || kind == `HF_CFI_CALL;
+        pc = {take_va[VA_W-1:`HF_WIN_OFF_W], slot[S_PARCEL+:OFF_W], 1'b0};
+        imm = slot[S_IMM+:IMM_W];
+      end
+    end
+    exit_target = pc + {{(VA_W - IMM_W) {imm[IMM_W-1]}}, imm};
+  end
+
+  // delivery stage
+  reg valid_reg;
+  reg [PTR_W-1:0] ptr_reg;
+  reg [BASE_W-1:0] base_reg;
+  reg [OFF_W-1:0] fetch_end_reg;
+  reg [UOPS-1:0] mask_reg;
+  reg [UOPS*SLOT_W-1:0] uops_reg;
+  reg [OFF_W-1:0] line_end_reg;
+  reg skip_reg;
+  reg dangle_reg;
+  reg [PARCELS-1:0] cfi_end_reg;
+  reg jal_valid_reg;
+  reg [OFF_W-1:0] jal_end_reg;
+  reg exit_found_reg;
+  reg exit_direct_reg;
+  reg [VA_W-1:0] exit_target_reg;
+  reg [CNT_W-1:0] line_count_reg;
+
+  // final block end, forwarded from F2 in the cycle it is written
+  wire f2_here = f2_valid && f2_ptr == ptr_reg;
+  wire final_known = f2_here || ue_final;
+  wire [OFF_W-1:0] final_end = f2_here ? f2_end : ue_end;
+  wire final_taken = f2_here ? f2_taken : ue_taken;
+  wire [VA_W-1:0] final_target = f2_here ? f2_target : ue_target;
+
+  assign ue_ptr = ptr_reg;
+
+  // checks against the final prediction
+  wire covered = final_end <= line_end_reg;
+  wire bogus = final_taken && !cfi_end_reg[final_end];
+  wire jump_before = jal_valid_reg && (jal_end_reg < final_end || !final_taken);
+  wire target_wrong = final_taken && (final_end != fetch_end_reg || !exit_found_reg ||
+      (exit_direct_reg && exit_target_reg != final_target));
+  // a straddle held in predecode needs this window from the icache
+  wire straddle_ok = !head_forbid && skip_reg == head_skip;
+  wire checks_ok = covered && !bogus && !jump_before && !target_wrong && straddle_ok;
+
+  wire quiet = !rd_valid && !fence_hold;
+  wire stage_dropped = dropped(ptr_reg);
+  wire decided = valid_reg && quiet && final_known;
+  wire room = {1'b0, queue_count} + {{(7 - CNT_W) {1'b0}}, line_count_reg} <= QUEUE_DEPTH;
+
+  assign busy = valid_reg;
+  assign pop = decided && checks_ok && !decode_busy && room;
+  assign fail = decided && !checks_ok;
+  assign dangle = dangle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || fence_hold) begin
+      valid_reg <= 1'b0;
+    end else if (take) begin
+      valid_reg <= 1'b1;
+    end else if (pop || fail || stage_dropped) begin
+      valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin : load
+    integer j;
+    reg [CNT_W-1:0] count;
+    if (take) begin
+      count = {CNT_W{1'b0}};
+      for (j = 0; j < UOPS; j = j + 1) begin
+        count = count + {{(CNT_W - 1) {1'b0}}, line_mask[j]};
+      end
+      ptr_reg <= take_ptr;
+      base_reg <= take_va[VA_W-1:`HF_WIN_OFF_W];
+      fetch_end_reg <= take_end;
+      mask_reg <= line_mask;
+      uops_reg <= line_uops;
+      line_end_reg <= line_end;
+      skip_reg <= line_skip;
+      dangle_reg <= line_dangle;
+      cfi_end_reg <= line_cfi_end;
+      jal_valid_reg <= line_jal_valid;
+      jal_end_reg <= line_jal_end;
+      exit_found_reg <= exit_found;
+      exit_direct_reg <= exit_direct;
+      exit_target_reg <= exit_target;
+      line_count_reg <= count;
+    end
+  end
+
+  // micro-ops up to the final end, rebuilt with pc, ftq pointer and exit flag
+  reg [ UOPS-1:0] keep;
+  reg [CNT_W-1:0] keep_count;
+
+  always @* begin : rebuild
+    integer j;
+    reg [SLOT_W-1:0] slot;
+    keep_count = {CNT_W{1'b0}};
+    for (j = 0; j < UOPS; j = j + 1) begin
+      slot = uops_reg[SLOT_W*j+:SLOT_W];
+      keep[j] = mask_reg[j] && slot[S_PARCEL+:OFF_W] <= final_end;
+      keep_count = keep_count + {{(CNT_W - 1) {1'b0}}, keep[j]};
+      out_uop[UOP_W*j+:UOP_W] = {
+        slot[SLOT_W-1:S_HIGH],
+        final_taken && slot_last(slot) == {1'b0, final_end},
+        slot[S_HIGH-1:S_OP],
+        ptr_reg,
+        base_reg,
+        slot[S_PARCEL+:OFF_W],
+        1'b0
+      };
+    end
+  end
+
+  assign out_valid = pop ? keep : {UOPS{1'b0}};
+  assign out_count = pop ? keep_count : {CNT_W{1'b0}};
+
+  // first two control transfers of the line, written to the ftq as predecode does
+  reg [SLOTS-1:0] slot_valid;
+  reg [SLOTS*OFF_W-1:0] slot_off;
+  reg [SLOTS*CFI_W-1:0] slot_cfi;
+  reg [SLOTS-1:0] slot_rvc;
+  reg [SLOTS*IMM_W-1:0] slot_imm;
+
+  always @* begin : slot_scan
+    integer j;
+    reg [SLOT_W-1:0] slot;
+    reg [CFI_W-1:0] kind;
+    reg [OFF_W:0] last;
+    reg [1:0] found;
+    found = 2'd0;
+    slot_valid = {SLOTS{1'b0}};
+    slot_off = {SLOTS * OFF_W{1'b0}};
+    slot_cfi = {SLOTS * CFI_W{1'b0}};
+    slot_rvc = {SLOTS{1'b0}};
+    slot_imm = {SLOTS * IMM_W{1'b0}};
+    for (j = 0; j < UOPS; j = j + 1) begin
+      slot = uops_reg[SLOT_W*j+:SLOT_W];
+      kind = slot[S_CFI+:CFI_W];
+      last = slot_last(slot);
+      if (mask_reg[j] && kind != `HF_CFI_NONE && !last[OFF_W] && found != 2'd2) begin
+        slot_valid[found[0]] = 1'b1;
+        slot_off[OFF_W*found[0]+:OFF_W] = slot[S_PARCEL+:OFF_W];
+        slot_cfi[CFI_W*found[0]+:CFI_W] = kind;
+        slot_rvc[found[0]] = slot[S_RVC];
+        slot_imm[IMM_W*found[0]+:IMM_W] = kind <= `HF_CFI_CALL ? slot[S_IMM+:IMM_W] : {IMM_W{1'b0}};
+        found = found + 2'd1;
+      end
+    end
+  end
+
+  reg uw_valid_reg;
+  reg [PTR_W-1:0] uw_ptr_reg;
+  reg [BASE_W-1:0] uw_base_reg;
+  reg [SLOTS-1:0] uw_slot_valid_reg;
+  reg [SLOTS*OFF_W-1:0] uw_slot_off_reg;
+  reg [SLOTS*CFI_W-1:0] uw_slot_cfi_reg;
+  reg [SLOTS-1:0] uw_slot_rvc_reg;
+  reg [SLOTS*IMM_W-1:0] uw_slot_imm_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      uw_valid_reg <= 1'b0;
+    end else begin
+      uw_valid_reg <= pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      uw_ptr_reg <= ptr_reg;
+      uw_base_reg <= base_reg;
+      uw_slot_valid_reg <= slot_valid;
+      uw_slot_off_reg <= slot_off;
+      uw_slot_cfi_reg <= slot_cfi;
+      uw_slot_rvc_reg <= slot_rvc;
+      uw_slot_imm_reg <= slot_imm;
+    end
+  end
+
+  // direct targets, added after the register
+  reg [SLOTS*VA_W-1:0] target_sum;
+  always @* begin : targets
+    integer i;
+    reg [VA_W-1:0] pc;
+    reg [IMM_W-1:0] imm;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      pc = {uw_base_reg, uw_slot_off_reg[OFF_W*i+:OFF_W], 1'b0};
+      imm = uw_slot_imm_reg[IMM_W*i+:IMM_W];
+      target_sum[VA_W*i+:VA_W] = uw_slot_valid_reg[i] && uw_slot_cfi_reg[CFI_W*i+:CFI_W] <= `HF_CFI_CALL ?
+          pc + {{(VA_W - IMM_W) {imm[IMM_W-1]}}, imm} : {VA_W{1'b0}};
+    end
+  end
+
+  assign uw_valid = uw_valid_reg;
+  assign uw_ptr = uw_ptr_reg;
+  assign uw_slot_valid = uw_slot_valid_reg;
+  assign uw_slot_off = uw_slot_off_reg;
+  assign uw_slot_cfi = uw_slot_cfi_reg;
+  assign uw_slot_rvc = uw_slot_rvc_reg;
+  assign uw_slot_target = target_sum;
 
 endmodule

@@ -90,7 +90,7 @@ module hf_uopc_queue (
 
   // write from the decoders or the micro-op cache, lanes contiguous from 0
   wire [POS_W-1:0] tail = head_reg + count_reg[POS_W-1:0];
-  reg [CNT_W-1:0] in_count;
+  reg  [CNT_W-1:0] in_count;
 
   always @* begin : input_count
     integer k;

@@ -1,0 +1,364 @@
+`include "hf_defs.vh"
+
+module tb_uopc_cache;
+
+  localparam int VA_W = `HF_VA_W;
+  localparam int OFF_W = `HF_OFF_W;
+  localparam int UOPS = `HF_UC_BLOCK_UOPS;
+  localparam int SLOT_W = `HF_UC_SLOT_W;
+  localparam int WAY_W = `HF_UC_WAY_W;
+  localparam int SET_W = `HF_UC_SET_W;
+
+  typedef struct {
+    logic [VA_W-1:0] va;
+    logic [1:0] priv;
+    logic [63:0] satp;
+    int count;
+    logic [OFF_W-1:0] block_end;
+    logic skip;
+    logic dangle;
+    logic [15:0] cfi_end;
+    logic jal_valid;
+    logic [OFF_W-1:0] jal_end;
+    logic [UOPS*SLOT_W-1:0] uops;
+  } block_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic enable = 1'b1;
+  logic [1:0] priv = 2'd3;
+  logic [63:0] satp = '0;
+  logic [VA_W-1:0] lk_va = '0;
+  logic [OFF_W-1:0] lk_end = '0;
+  wire lk_hit;
+  wire [WAY_W-1:0] lk_way;
+  wire lk_pair;
+  wire [WAY_W-1:0] lk_pair_way;
+  logic rd_valid = 1'b0;
+  logic [SET_W-1:0] rd_set = '0;
+  logic [WAY_W-1:0] rd_way = '0;
+  logic rd_pair = 1'b0;
+  logic [WAY_W-1:0] rd_pair_way = '0;
+  logic [VA_W-1:0] cmp_va = '0;
+  wire cmp_ok;
+  wire [UOPS-1:0] cmp_mask;
+  wire [UOPS*SLOT_W-1:0] cmp_uops;
+  wire [OFF_W-1:0] cmp_end;
+  wire cmp_skip;
+  wire cmp_dangle;
+  wire [15:0] cmp_cfi_end;
+  wire cmp_jal_valid;
+  wire [OFF_W-1:0] cmp_jal_end;
+  logic fill_valid = 1'b0;
+  logic [VA_W-1:0] fill_va = '0;
+  logic [UOPS-1:0] fill_mask = '0;
+  logic [UOPS*SLOT_W-1:0] fill_uops = '0;
+  logic [OFF_W-1:0] fill_end = '0;
+  logic fill_skip = 1'b0;
+  logic fill_dangle = 1'b0;
+  logic [15:0] fill_cfi_end = '0;
+  logic fill_jal_valid = 1'b0;
+  logic [OFF_W-1:0] fill_jal_end = '0;
+  logic inv_all = 1'b0;
+  wire ev_fill;
+
+  always #5 clk = ~clk;
+
+  hf_uopc_cache dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(enable),
+      .priv(priv),
+      .satp(satp),
+      .lk_va(lk_va),
+      .lk_end(lk_end),
+      .lk_hit(lk_hit),
+      .lk_way(lk_way),
+      .lk_pair(lk_pair),
+      .lk_pair_way(lk_pair_way),
+      .rd_valid(rd_valid),
+      .rd_set(rd_set),
+      .rd_way(rd_way),
+      .rd_pair(rd_pair),
+      .rd_pair_way(rd_pair_way),
+      .cmp_va(cmp_va),
+      .cmp_ok(cmp_ok),
+      .cmp_mask(cmp_mask),
+      .cmp_uops(cmp_uops),
+      .cmp_end(cmp_end),
+      .cmp_skip(cmp_skip),
+      .cmp_dangle(cmp_dangle),
+      .cmp_cfi_end(cmp_cfi_end),
+      .cmp_jal_valid(cmp_jal_valid),
+      .cmp_jal_end(cmp_jal_end),
+      .fill_valid(fill_valid),
+      .fill_va(fill_va),
+      .fill_mask(fill_mask),
+      .fill_uops(fill_uops),
+      .fill_end(fill_end),
+      .fill_skip(fill_skip),
+      .fill_dangle(fill_dangle),
+      .fill_cfi_end(fill_cfi_end),
+      .fill_jal_valid(fill_jal_valid),
+      .fill_jal_end(fill_jal_end),
+      .inv_all(inv_all),
+      .ev_fill(ev_fill)
+  );
+
+  int errors = 0;
+  int hits = 0;
+  int misses = 0;
+  int aliases = 0;
+  int pairs = 0;
+  int after_hits = 0;
+
+  // the newest fill of every block, keyed by context and start address
+  block_t model[string];
+
+  function automatic string key_of(logic [VA_W-1:0] va, logic [1:0] p, logic [63:0] s);
+    return $sformatf("%0d_%h_%h", p, s[63:44], va);
+  endfunction
+
+  function automatic block_t random_block(logic [VA_W-1:0] va);
+    block_t b;
+    b.va = va;
+    b.priv = priv;
+    b.satp = satp;
+    b.count = $urandom_range(1, UOPS);
+    b.block_end = OFF_W'($urandom_range(va[4:1], 15));
+    b.skip = va[4:1] == 4'd0 && $urandom_range(0, 1) == 0;
+    b.dangle = $urandom_range(0, 3) == 0;
+    b.cfi_end = 16'($urandom);
+    b.jal_valid = $urandom_range(0, 1);
+    b.jal_end = OFF_W'($urandom);
+    for (int i = 0; i < UOPS * SLOT_W; i += 32) b.uops[i+:32] = $urandom;
+    for (int i = b.count; i < UOPS; i++) b.uops[SLOT_W*i+:SLOT_W] = '0;
+    return b;
+  endfunction
+
+  task automatic fill(block_t b);
+    @(negedge clk);
+    fill_valid = 1'b1;
+    fill_va = b.va;
+    fill_mask = UOPS'((32'd1 << b.count) - 1);
+    fill_uops = b.uops;
+    fill_end = b.block_end;
+    fill_skip = b.skip;
+    fill_dangle = b.dangle;
+    fill_cfi_end = b.cfi_end;
+    fill_jal_valid = b.jal_valid;
+    fill_jal_end = b.jal_end;
+    @(posedge clk);
+    #1;
+    if (!ev_fill && enable) begin
+      $display("ERROR fill of %h not reported", b.va);
+      errors++;
+    end
+    fill_valid = 1'b0;
+    if (enable) model[key_of(b.va, b.priv, b.satp)] = b;
+  endtask
+
+  // IF0 lookup, IF1 read, IF2 compare; returns the lookup hit and the full check
+  task automatic access(input logic [VA_W-1:0] va, input logic [OFF_W-1:0] block_end,
+                        output logic hit, output logic ok);
+    @(negedge clk);
+    lk_va = va;
+    lk_end = block_end;
+    #1;
+    hit = lk_hit;
+    rd_valid = lk_hit;
+    rd_set = va[SET_W+4:5];
+    rd_way = lk_way;
+    rd_pair = lk_pair;
+    rd_pair_way = lk_pair_way;
+    @(negedge clk);
+    rd_valid = 1'b0;
+    cmp_va = va;
+    #1;
+    ok = hit && cmp_ok;
+  endtask
+
+  // a block filled at parcel 0 that starts one parcel in also serves a block at parcel 1
+  function automatic bit line_matches(block_t b, logic [VA_W-1:0] va, logic [OFF_W-1:0] block_end);
+    bit after;
+    after = b.va != va;
+    if (b.block_end < block_end) return 0;
+    if (cmp_mask != UOPS'((32'd1 << b.count) - 1) || cmp_end != b.block_end ||
+        cmp_skip != (b.skip && !after) || cmp_dangle != b.dangle || cmp_cfi_end != b.cfi_end ||
+        cmp_jal_valid != b.jal_valid || cmp_jal_end != b.jal_end)
+      return 0;
+    for (int i = 0; i < b.count; i++) if (cmp_uops[SLOT_W*i+:SLOT_W] != b.uops[SLOT_W*i+:SLOT_W]) return 0;
+    return 1;
+  endfunction
+
+  task automatic check(logic [VA_W-1:0] va, logic [OFF_W-1:0] block_end);
+    logic hit;
+    logic ok;
+    block_t candidates[$];
+    string key;
+    bit matched;
+    bit after;
+    after = 0;
+    key = key_of(va, priv, satp);
+    if (enable && model.exists(key)) candidates.push_back(model[key]);
+    key = key_of(va - 2, priv, satp);
+    if (enable && va[4:1] == 4'd1 && model.exists(key) && model[key].skip)
+      candidates.push_back(model[key]);
+    access(va, block_end, hit, ok);
+    if (ok) begin
+      hits++;
+      matched = 0;
+      foreach (candidates[i])
+      if (line_matches(candidates[i], va, block_end)) begin
+        matched = 1;
+        if (candidates[i].va != va) after = 1;
+      end
+      if (candidates.size() == 0) begin
+        $display("ERROR hit on %h, never filled in this context", va);
+        errors++;
+      end else if (!matched) begin
+        $display("ERROR line delivered for %h (end %0d) matches no newest fill that covers it", va,
+                 block_end);
+        errors++;
+      end else if (cmp_mask[UOPS-1:8] != 0) pairs++;
+      if (matched && after) after_hits++;
+    end else begin
+      misses++;
+      if (hit) aliases++;
+    end
+  endtask
+
+  // every block that was just filled hits
+  task automatic fill_and_hit(logic [VA_W-1:0] va);
+    block_t b;
+    logic hit;
+    logic ok;
+    b = random_block(va);
+    fill(b);
+    access(va, b.block_end, hit, ok);
+    if (!ok) begin
+      $display("ERROR block %h missed right after its fill", va);
+      errors++;
+    end
+    check(va, OFF_W'($urandom_range(va[4:1], 15)));
+  endtask
+
+  logic [VA_W-1:0] pool[$];
+
+  initial begin
+    logic hit;
+    logic ok;
+    logic [VA_W-1:0] va;
+    logic [VA_W-1:0] alias_va;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    // random fills and lookups over a small pool, so sets overflow; some pairs of
+    // addresses share a window at parcels 0 and 1
+    for (int i = 0; i < 48; i++) begin
+      va = {16'h0, 32'($urandom)};
+      va[0] = 1'b0;
+      va[9:5] = 5'($urandom_range(0, 3));
+      if (i % 4 == 1) va[4:1] = 4'd0;
+      pool.push_back(va);
+      if (i % 4 == 1) pool.push_back(va + 2);
+    end
+    for (int n = 0; n < 3000; n++) begin
+      va = pool[$urandom_range(0, pool.size() - 1)];
+      case ($urandom_range(0, 9))
+        0, 1, 2: fill_and_hit(va);
+        default: check(va, OFF_W'($urandom_range(va[4:1], 15)));
+      endcase
+    end
+
+    // a partial-tag alias with another full tag hits at lookup and fails the full check
+    va = 48'h0000_1234_5640;
+    alias_va = va ^ (48'h1 << 30) ^ (48'h1 << 10);
+    fill_and_hit(va);
+    begin
+      block_t b;
+      b = random_block(alias_va);
+      access(alias_va, b.va[4:1], hit, ok);
+      if (!hit || ok) begin
+        $display("ERROR alias %h: lookup hit %b, full check %b (expected 1, 0)", alias_va, hit, ok);
+        errors++;
+      end
+    end
+
+    // a change of privilege or address space misses
+    priv = 2'd1;
+    satp = {4'd8, 16'h0042, 44'h0};
+    access(va, va[4:1], hit, ok);
+    if (ok) begin
+      $display("ERROR line of machine mode delivered under Sv39");
+      errors++;
+    end
+    fill_and_hit(va);
+    satp = {4'd8, 16'h0043, 44'h0};
+    access(va, va[4:1], hit, ok);
+    if (ok) begin
+      $display("ERROR line of ASID 0x42 delivered under ASID 0x43");
+      errors++;
+    end
+    priv = 2'd3;
+    satp = '0;
+
+    // a longer block replaces the short line of the same start
+    va = 48'h0000_0000_8004;
+    begin
+      block_t b;
+      b = random_block(va);
+      b.block_end = 4'd5;
+      fill(b);
+      access(va, 4'd9, hit, ok);
+      if (ok) begin
+        $display("ERROR line ending at 5 delivered for a block ending at 9");
+        errors++;
+      end
+      b = random_block(va);
+      b.block_end = 4'd12;
+      b.count = 12;
+      for (int i = 12; i < UOPS; i++) b.uops[SLOT_W*i+:SLOT_W] = '0;
+      fill(b);
+      check(va, 4'd9);
+      check(va, 4'd3);
+    end
+
+    // fence invalidation
+    @(negedge clk);
+    inv_all = 1'b1;
+    @(negedge clk);
+    inv_all = 1'b0;
+    model.delete();
+    foreach (pool[i]) check(pool[i], pool[i][4:1]);
+
+    // disabled: no hit, no fill
+    enable = 1'b0;
+    fill_and_hit_disabled : begin
+      block_t b;
+      b = random_block(pool[0]);
+      fill(b);
+      access(pool[0], pool[0][4:1], hit, ok);
+      if (hit || ev_fill) begin
+        $display("ERROR micro-op cache hit or filled while disabled");
+        errors++;
+      end
+    end
+
+    $display("tb_uopc_cache: %0d hits, %0d misses, %0d partial-tag aliases, %0d two-line hits, %0d hits at parcel 1 from a line that starts one parcel in",
+             hits, misses, aliases, pairs, after_hits);
+    if (hits < 500 || pairs < 50 || after_hits < 5) begin
+      $display("ERROR too few hits to be a test");
+      errors++;
+    end
+    if (errors == 0) $display("PASS tb_uopc_cache");
+    else $fatal(1, "FAIL tb_uopc_cache: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $fatal(1, "FAIL tb_uopc_cache: watchdog");
+  end
+
+endmodule

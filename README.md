@@ -37,6 +37,9 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
   buffers and an AXI4 read master.
 - Predecode with straddle stitching across windows, lines and pages, eight
   RV64GC decoders into the micro-op format, a micro-op queue to rename.
+- 1,536-micro-op cache (32 sets of 6 ways of 8 micro-ops, partial tags in
+  flops, full tags in the data lines) filled from the decoders; a hit leaves
+  the ITLB, icache, predecode and decoders idle and keeps FTQ order.
 - APB registers, 64-bit event counters and a C register header
   (`sw/hf_ifu_regs.h`).
 
@@ -77,16 +80,29 @@ All figures are printed by `make test-top` over the program set in
 | Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle | met |
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.0 bubbles | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 9 cycles (32-bit instruction at the last parcel of its window) | missed |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured | micro-op cache not built |
-| Micro-ops from the micro-op cache on loop kernels | at least 85% | not measured | micro-op cache not built |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles | met |
+| Micro-ops from the micro-op cache on loop kernels | at least 85% | not measured | the loop kernels are not in the program set yet |
 | Icache data-way reads per fetch block | at most 1.2 | 0.84 | met |
 | TAGE mispredicts relative to same-storage gshare | at most 60% | 85.9% | missed |
 
 ## Known issues
 
-- The micro-op cache, the loop buffer, the statistical corrector, the loop
-  predictor, ITTAGE and build E are not built. Indirect targets come from the
-  BTB.
+- The loop buffer, the statistical corrector, the loop predictor, ITTAGE and
+  build E are not built. Indirect targets come from the BTB.
+- A micro-op cache hit reaches rename 5 cycles after a backend redirect, with
+  no slack: the first block's F2 result is ready only in cycle 4, so it is
+  forwarded into the delivery stage's final-end check and queue write. That
+  path has not been timed.
+- On a micro-op cache hit the predicted-exit checks do not raise the early
+  redirect themselves. A block that fails them, or whose taken exit is at an
+  end other than the one fetch saw, is fetched again through the icache,
+  where predecode redirects it. This costs a few cycles per such block.
+- The micro-op cache fills from two collectors with one write per cycle; a
+  block that finds no free collector is not filled. A cyclic working set
+  larger than a set (the 128-block jump chain) never hits.
+- A block that follows a not-taken block delivered through the icache waits
+  in the micro-op cache delivery stage until that block has left the
+  decoders, and goes through the icache if predecode holds a straddle for it.
 - Redirect-to-rename latency is 9 cycles when the redirect target is a 32-bit
   instruction in the last parcel of its window, against 8 required. The
   first block is allocated in cycle 1 and its table reads take cycle 2, so
@@ -110,7 +126,8 @@ All figures are printed by `make test-top` over the program set in
   2,500 ps at the slow corner; `hf_ghist` misses by 697 ps on a path from the
   recovery inputs to the fold outputs as constrained at the unit boundary; the
   other units did not finish synthesis in the time given (`doc/synthesis.rst`).
-- `hf_bpu.v` and `hf_uopc_decode.v` are past the 600-line guide for one file.
+- `hf_bpu.v`, `hf_fetch.v` and `hf_uopc_decode.v` are past the 600-line guide
+  for one file.
 - A block waiting for a refill reads the cache again after the fill instead
   of taking the data from the miss buffer; four installs into the same set
   in between make it miss again. No bound on such repeats has been shown.
