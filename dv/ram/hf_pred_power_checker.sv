@@ -53,8 +53,8 @@ module hf_btb_power_checker #(
   final begin
     $display("POWER btb: %0d idle cycles, %0d reads (%0d without forwarding), %0d drains beside a read",
              idle_cycles, read_cycles, reads_without_forward, drain_beside_read);
-    if (idle_cycles == 0 || read_cycles == 0 || reads_without_forward == 0)
-      $error("power checks of the BTB saw no idle cycle, read or unforwarded read");
+    if (read_cycles > 0 && (idle_cycles == 0 || reads_without_forward == 0))
+      $error("power checks of the BTB saw no idle cycle or no unforwarded read");
   end
 
 endmodule

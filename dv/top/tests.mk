@@ -13,7 +13,7 @@ TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_
 	dv/ghist/hf_ghist_checker.sv dv/ras/hf_ras_checker.sv dv/tage/hf_tage_checker.sv \
 	dv/fetch/hf_icache_checker.sv dv/fetch/hf_itlb_checker.sv dv/fetch/hf_fetch_bind.sv \
 	dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
-	dv/dec/dec_bind.sv
+	dv/dec/dec_bind.sv dv/ram/hf_pred_power_checker.sv dv/top/hf_power_mon.sv
 TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \
 	dv/top/hf_tb_backend.sv dv/top/tb_top.sv
 
@@ -139,6 +139,34 @@ END {
   if (runs > 0 && blocks > 0)
     printf "  icache data-way reads per fetch block: %d / %d = %.3f over %d programs (target at most 1.2) %s\n", reads, blocks, reads / blocks, runs, verdict(reads / blocks, 1.2)
   else print "  icache data-way reads per fetch block: not measured, no passing machine-mode run"
+  aruns = 0; nkeys = 0
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (t !~ /^bare_/ || !passed[t] || !((t, "array_reads") in metric)) continue
+    aruns++
+    n_reads = split(metric[t, "array_reads"], reads_kv, " ")
+    for (j = 4; j <= n_reads; j++) {
+      split(reads_kv[j], pair, "=")
+      if (!(pair[1] in rsum)) { keys[++nkeys] = pair[1]; rsum[pair[1]] = 0 }
+      rsum[pair[1]] += pair[2]
+    }
+  }
+  if (aruns > 0 && rsum["predicted_blocks"] > 0 && rsum["fetched_blocks"] > 0) {
+    printf "  array reads per block over %d programs, %d predicted and %d fetched blocks:\n", aruns, rsum["predicted_blocks"], rsum["fetched_blocks"]
+    n_known = split("ubtb btb bim t1 t2 t3 t4 t5 t6 t7 t8 ic_tag ic_data", known_keys, " ")
+    n_shown = 0
+    for (j = 1; j <= n_known; j++) if (known_keys[j] in rsum) shown[++n_shown] = known_keys[j]
+    for (j = 1; j <= nkeys; j++) if (keys[j] !~ /_blocks$$/) {
+      listed_known = 0
+      for (m_k = 1; m_k <= n_known; m_k++) if (known_keys[m_k] == keys[j]) listed_known = 1
+      if (!listed_known) shown[++n_shown] = keys[j]
+    }
+    for (j = 1; j <= n_shown; j++) {
+      k = shown[j]
+      kind = (k ~ /^ic_/ || k ~ /^fetch[.]/) ? "fetched" : "predicted"
+      printf "    %-16s %.3f per %s block (%d reads)\n", k, rsum[k] / rsum[kind "_blocks"], kind, rsum[k]
+    }
+  } else print "  array reads per block: not measured, no passing machine-mode run printed them"
   m = metric["rate_jchain8", "block_rate"]
   if (passed["rate_jchain8"] && field(m, "blocks") > 0)
     printf "  micro-BTB taken branches: %.3f cycles per block, %d allocations in %d cycles (target 1 block per cycle) %s\n", field(m, "cycles") / field(m, "blocks"), field(m, "allocs"), field(m, "cycles"), verdict(field(m, "cycles") / field(m, "blocks"), 1)
