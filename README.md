@@ -62,6 +62,35 @@ reads the whole design into Yosys and fails on a latch, a combinational loop,
 or an undriven or multiply driven net. `make synth` and `make mutants` (every
 mutation row) run outside CI.
 
+The test programs are of four kinds. Hand-written programs exercise
+decode, traps, pages and instruction boundaries. Branch kernels (`br_sort`,
+a quicksort, merge and binary search; `br_interp`, a register-machine
+interpreter compiled without jump tables; `br_hash`, LZ77 compression with
+hash chains and a word-count hash table) each run more than 100,000
+conditional branches and are the measured set of the predictor figure.
+Loop kernels (`lp_checksum`, Adler-32 and the internet checksum;
+`lp_matrix`, a nested fixed-point matrix multiply that calls a saturating
+multiply; `lp_strscan`, string length, character and word counts) are the set
+of the micro-op cache figure. Directed programs cover self-modifying code
+(`smc_fencei`, `smc_remap`), loop back edges that straddle a window
+(`loop_straddle`), recursion past the return-stack depth (`ras_deep`), code
+larger than the icache (`big_code`) and fetch past the last parcel of a page
+(`top_edge`).
+
+Constrained-random programs are written at build time by SystemVerilog
+classes (`dv/progen`, a Verilator top of its own) from a fixed seed per
+program (`gen_3`, `gen_7`, `gen_11`). Each is a random call graph of
+functions built from straight-line code with mixed 16-bit and 32-bit
+instructions, if and if-else regions, bounded loops, direct and indirect
+calls, jump-table switches and jumps over dead bytes. Branch conditions come
+from a linear congruential generator with a random bias, from the recorded
+outcomes of up to 62 earlier biased branches, or from the outer iteration
+count. Padding places 32-bit instructions, branches among them, across
+window, line and page ends, and a recursion to a depth of 20 to 51 runs in
+every pass. The main loop ends once `minstret` reaches 20,000, so every
+program terminates. The generated assembly goes through the same compiler,
+Spike and scoreboard flow as the hand-written programs.
+
 Spike is taken from the PyPI package `spike`, which ships the Spike binary;
 it needs `dtc` from Debian's `device-tree-compiler`. Test programs are built
 with Debian's `gcc-riscv64-unknown-elf`. Verilator 5.052, slang and Yosys are
@@ -101,16 +130,15 @@ All figures are printed by `make test-top` over the program set in
   predicted taken and costs a mispredict each time it is taken.
 - The icache's per-set way table is only a guess on code with real set
   conflicts; the data-way figure above comes from small programs.
-- An early redirect of a block whose F2 has not happened yet (possible only
-  when table-read holds delay F2 by two cycles or more) would use a history
-  and return-stack checkpoint that does not exist yet.
-- The invalid-fetch-address check is applied to backend redirect targets
-  only, not to sequential, early-redirect or override targets.
+- Predicted and early-redirect jump targets are kept in 48 bits, so a direct
+  jump whose 64-bit target crosses 2^47 (valid in Sv48 only below it) is
+  fetched at the sign-extended address instead of faulting. Sequential fetch
+  across 2^47 is detected.
 - `make synth` has not completed for the whole design. `hf_tage` meets
   2,500 ps at the slow corner; `hf_ghist` misses by 697 ps on a path from the
   recovery inputs to the fold outputs as constrained at the unit boundary; the
   other units did not finish synthesis in the time given (`doc/synthesis.rst`).
-- `hf_bpu.v` and `hf_uopc_decode.v` are past the 600-line guide for one file.
+- `hf_uopc_decode.v` is past the 600-line guide for one file.
 - A block waiting for a refill reads the cache again after the fill instead
   of taking the data from the miss buffer; four installs into the same set
   in between make it miss again. No bound on such repeats has been shown.
