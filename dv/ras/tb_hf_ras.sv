@@ -286,6 +286,69 @@ module tb_hf_ras;
     finish_test("ras_deep_repair");
   endtask
 
+  // speculative calls past a full committed stack, repaired younger first and then older
+  task automatic test_overflow_repair();
+    test_errors = 0;
+    do_reset();
+    for (int n = 1; n <= 30; n++) begin
+      f2_block(1, 0, call_addr(n), n == 1 ? '0 : call_addr(n - 1), "committed call");
+      commit_oldest();
+    end
+    // calls 32 to 40 wrap and overwrite the entries of calls 1 to 8
+    for (int n = 31; n <= 40; n++) f2_block(1, 0, call_addr(n), call_addr(n - 1), "speculative call");
+    // call 38 was a return, then call 33 was a plain block
+    repair(7, 0, 1, '0);
+    @(negedge clk);
+    expect_top("after the younger repair", call_addr(36));
+    repair(2, 0, 0, '0);
+    @(negedge clk);
+    expect_top("after the older repair", call_addr(32));
+    // the repaired path returns through every entry, the restored ones included
+    for (int n = 32; n >= 1; n--) begin
+      f2_block(0, 1, '0, call_addr(n), "return after the repair");
+      if (inflight.size() > 40) commit_oldest();
+    end
+    f2_block(0, 1, '0, call_addr(32), "return below the stack");
+    while (inflight.size() > 0) commit_oldest();
+    @(negedge clk);
+    expect_top("all committed", call_addr(31));
+    finish_test("ras_overflow_repair");
+  endtask
+
+  // a redirect that discards the block it names, in the cycle of a commit, over a wrapped stack
+  task automatic test_discard_with_commit();
+    test_errors = 0;
+    do_reset();
+    for (int n = 1; n <= 36; n++) f2_block(1, 0, call_addr(n), n == 1 ? '0 : call_addr(n - 1), "call");
+    for (int n = 0; n < 20; n++) commit_oldest();
+    f2_block(0, 1, '0, call_addr(36), "return");
+    f2_block(0, 1, '0, call_addr(35), "return");
+    // the block of call 24 is discarded with everything younger while call 21 commits
+    @(negedge clk);
+    idle_inputs();
+    rep_valid = 1'b1;
+    rep_ptr = inflight[3].ptr;
+    cm_valid = 1'b1;
+    cm_push = inflight[0].push;
+    cm_pop = inflight[0].pop;
+    cm_push_addr = inflight[0].addr;
+    next_ptr = inflight[3].ptr;
+    while (inflight.size() > 4) void'(inflight.pop_back());
+    void'(inflight.pop_back());
+    void'(inflight.pop_front());
+    @(posedge clk);
+    #1 idle_inputs();
+    @(negedge clk);
+    expect_top("after the discard", call_addr(23));
+    // calls 33 to 36 were discarded, so the entries of calls 1 to 4 are intact
+    for (int n = 23; n >= 1; n--) begin
+      f2_block(0, 1, '0, call_addr(n), "return after the discard");
+      if (inflight.size() > 40) commit_oldest();
+    end
+    while (inflight.size() > 0) commit_oldest();
+    finish_test("ras_discard_with_commit");
+  endtask
+
   // random traffic, checked against the reference in the bound checker
   task automatic test_random();
     int reps = 0;
@@ -365,6 +428,8 @@ module tb_hf_ras;
     test_overflow(1'b0);
     test_nested_repair();
     test_deep_repair();
+    test_overflow_repair();
+    test_discard_with_commit();
     test_random();
     if (errors != 0) begin
       $display("FAIL tb_hf_ras: %0d mismatches", errors);
