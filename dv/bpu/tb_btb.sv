@@ -91,8 +91,8 @@ module tb_btb;
 
   initial begin
     #(WATCHDOG * 10);
-    $display("FAIL watchdog after %0d cycles", WATCHDOG);
-    $finish(1);
+    // $finish(1) would exit with status 0, so a hang must end in $fatal
+    $fatal(1, "FAIL watchdog after %0d cycles", WATCHDOG);
   end
 
   task automatic check(input bit cond, input string what);

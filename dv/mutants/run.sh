@@ -16,9 +16,10 @@ fi
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 waivers=$root/dv/mutants/waivers.tsv
-out=$root/build/mutants
+out=${MUT_OUT:-$root/build/mutants}
 limit=${MUT_TIMEOUT:-3600}
 base_limit=${MUT_BASE_TIMEOUT:-}
+jobs=${MUT_JOBS:-1}
 joined_only=0
 ids=()
 
@@ -27,9 +28,10 @@ while [ $# -gt 0 ]; do
     --table) table=$(realpath "$2"); shift 2 ;;
     --waivers) waivers=$(realpath "$2"); shift 2 ;;
     --timeout) limit=$2; shift 2 ;;
+    --jobs) jobs=$2; shift 2 ;;
     --joined) joined_only=1; shift ;;
     -h|--help)
-      echo "usage: $0 [--table FILE] [--waivers FILE] [--timeout SECONDS] [--joined] [ID ...]"
+      echo "usage: $0 [--table FILE] [--waivers FILE] [--timeout SECONDS] [--jobs N] [--joined] [ID ...]"
       exit 0 ;;
     -*) echo "run: unknown option $1" >&2; exit 2 ;;
     *) ids+=("$1"); shift ;;
@@ -78,13 +80,24 @@ copy_tree() {
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
 }
 
-# prints the exit status of the target; its output goes to $2/run.log
+# prints the exit status of the target; its output goes to $2/run.log and the
+# processor seconds of the target and its children to $2/cpu
 run_target() {
   local dir=$1 target=$2 seconds=$3
   rm -f "$dir/.build-failed"
-  (cd "$dir" && timeout -k 30 "$seconds" make --no-print-directory "$target" BUILD=build \
-    VERILATOR="$self --verilator $dir/.build-failed" \
-    PROGS_OUT="$out/progs" SPIKE_VENV="$out/venv") < /dev/null > "$dir/run.log" 2>&1
+  (
+    cd "$dir" && timeout -k 30 "$seconds" make --no-print-directory "$target" BUILD=build \
+      VERILATOR="$self --verilator $dir/.build-failed" \
+      PROGS_OUT="$out/progs" SPIKE_VENV="$out/venv" < /dev/null > "$dir/run.log" 2>&1
+    status=$?
+    # times must run in this shell, not in a pipeline, to see the children
+    times > "$dir/times"
+    awk 'NR == 2 {
+      total = 0
+      for (i = 1; i <= 2; i++) { split($i, t, /[ms]/); total += t[1] * 60 + t[2] }
+      printf "%d\n", total + 0.5 }' "$dir/times" > "$dir/cpu"
+    exit $status
+  )
   echo $?
 }
 
@@ -100,24 +113,43 @@ failure() {
 
 # every target must pass on an unmutated copy first, otherwise a failure proves nothing
 declare -A base_ok
+base_cpu=0
+run_start=$(date +%s)
+running=0
+for target in $(cut -f 8 <<<"$selected" | sort -u); do
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$(( running - 1 ))
+  fi
+  (
+    dir=$out/base/$target
+    copy_tree "$dir"
+    start=$(date +%s)
+    status=$(run_target "$dir" "$target" "$base_limit")
+    echo "$status" > "$dir/status"
+    if [ "$status" -eq 0 ]; then
+      echo "base    $target passed in $(( $(date +%s) - start )) s, $(cat "$dir/cpu") s processor time"
+    else
+      echo "base    $target failed with status $status, see $dir/run.log"
+    fi
+  ) &
+  running=$(( running + 1 ))
+done
+wait
 for target in $(cut -f 8 <<<"$selected" | sort -u); do
   dir=$out/base/$target
-  copy_tree "$dir"
-  echo "base    $target"
-  status=$(run_target "$dir" "$target" "$base_limit")
-  if [ "$status" -eq 0 ]; then
-    base_ok[$target]=1
-  else
-    echo "base    $target failed with status $status, see $dir/run.log"
-  fi
+  [ "$(cat "$dir/status" 2>/dev/null)" = 0 ] && base_ok[$target]=1
+  base_cpu=$(( base_cpu + $(cat "$dir/cpu" 2>/dev/null || echo 0) ))
 done
 
 results=$(mktemp "$out/results.XXXXXX")
-failed=0
-while IFS=$'\t' read -r id unit file line class old new target joined; do
-  dir=$out/$id
+rows=$(mktemp -d "$out/rows.XXXXXX")
+
+# one row: copy, mutate, run; the result line goes to $rows/<id>
+run_row() {
+  local id=$1 unit=$2 file=$3 line=$4 class=$5 old=$6 new=$7 target=$8
+  local dir=$out/$id start detail="" result at status waiver seconds cpu="-"
   start=$(date +%s)
-  detail=""
 
   if [ -z "${base_ok[$target]:-}" ]; then
     result=unchecked
@@ -151,6 +183,7 @@ while IFS=$'\t' read -r id unit file line class old new target joined; do
         detail="${detail}the copy equals the original"
       else
         status=$(run_target "$dir" "$target" "$limit")
+        cpu=$(cat "$dir/cpu" 2>/dev/null || echo -)
         if [ "$status" -eq 0 ]; then
           result=survived
         elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
@@ -175,22 +208,48 @@ while IFS=$'\t' read -r id unit file line class old new target joined; do
       detail="${detail}${waiver#*$'\t'}"
     fi
   fi
-  case $result in
+
+  seconds=$(( $(date +%s) - start ))
+  printf '%-4s %-9s %-16s %-10s %5s s %5s s cpu  %s\n' "$id" "$class" "$target" "$result" "$seconds" \
+    "$cpu" "${detail:0:90}"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$target" "$result" "$seconds" "$cpu" \
+    "${detail//$'\t'/ }" > "$rows/$id"
+}
+
+# rows run in parallel up to --jobs; each copy has its own build folder
+running=0
+while IFS=$'\t' read -r id unit file line class old new target joined; do
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$(( running - 1 ))
+  fi
+  run_row "$id" "$unit" "$file" "$line" "$class" "$old" "$new" "$target" &
+  running=$(( running + 1 ))
+done <<<"$selected"
+wait
+
+failed=0
+while IFS=$'\t' read -r id rest; do
+  if [ ! -f "$rows/$id" ]; then
+    printf '%s\t-\t-\tlost\t0\t-\tno result was written\n' "$id" >> "$results"
+    failed=1
+    continue
+  fi
+  cat "$rows/$id" >> "$results"
+  case $(cut -f 4 "$rows/$id") in
     killed|equivalent|waived) ;;
     *) failed=1 ;;
   esac
-
-  seconds=$(( $(date +%s) - start ))
-  printf '%-4s %-9s %-12s %-10s %s\n' "$id" "$class" "$target" "$result" "${detail:0:100}"
-  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$target" "$result" "$seconds" "${detail//$'\t'/ }" \
-    >> "$results"
 done <<<"$selected"
+rm -rf "$rows"
 
 cut -f 4 "$results" | sort | uniq -c | sed 's/^ */mutants: /'
+row_cpu=$(awk -F '\t' '$6 ~ /^[0-9]+$/ { total += $6 } END { print total + 0 }' "$results")
+echo "mutants: $(( $(date +%s) - run_start )) s wall clock with $jobs jobs, processor time $base_cpu s in baselines and $row_cpu s in rows"
 
 # merge with earlier results of rows not run this time
 {
-  printf 'id\tunit\ttest\tresult\tseconds\tdetail\n'
+  printf 'id\tunit\ttest\tresult\tseconds\tcpu\tdetail\n'
   {
     if [ -f "$out/results.tsv" ]; then
       awk -F '\t' 'NR == FNR { fresh[$1] = 1; next } FNR > 1 && !($1 in fresh)' \
