@@ -64,7 +64,7 @@ module hf_tage_mon (
     tage_upd_time = $realtime;
     tage_upd_mask = expect_block.block.known ? expect_block.mask : upd_mask;
     tage_upd_outcome = expect_block.block.known ? expect_block.outcome : upd_taken & upd_mask;
-    for (int k = 0; k < Slots; k++) tage_upd_pred[k] = expect_block.read.pred[k];
+    for (int k = 0; k < Slots; k++) tage_upd_pred[k] = expect_block.read.taken[k];
     if (!expect_block.block.known) begin
       // the last block of a trace has no successor, so the port's outcome is taken
       void'(model.update(expect_block.read, upd_mask, upd_taken));

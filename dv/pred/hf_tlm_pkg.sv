@@ -248,6 +248,9 @@ package hf_tlm_pkg;
     int alternate[Slots];
     bit pred[Slots];
     bit alt_pred[Slots];
+    bit new_provider[Slots];
+    bit alt_used[Slots];
+    // TAGE direction, the alternate's prediction for a new provider while use_alt is 8 or more
     bit [Slots-1:0] taken;
     bit [Slots-1:0] provided;
     // opaque metadata the design returned for this read
@@ -255,11 +258,22 @@ package hf_tlm_pkg;
     longint unsigned serial;
   endclass
 
+  // a remembered row write of one table; table TageTables stands for the bimodal table
+  class hf_tage_row_write;
+    int unsigned row;
+    bit [TagMax-1:0] tag[Slots];
+    bit [2:0] ctr[Slots];
+    bit [1:0] u[Slots];
+    bit [1:0] bim[Slots];
+  endclass
+
   class hf_tage_model;
     bit [TagMax-1:0] tag[TageTables][TageRows][Slots];
     bit [2:0] ctr[TageTables][TageRows][Slots];
     bit [1:0] u[TageTables][TageRows][Slots];
     bit [1:0] bim[BimRows][Slots];
+    bit [3:0] use_alt;
+    hf_tage_row_write recent[TageTables+1][$];
     int unsigned fail_count;
     bit decay_low_next;
     int unsigned decays;
@@ -282,6 +296,21 @@ package hf_tlm_pkg;
       end
       for (int r = 0; r < BimRows; r++) for (int k = 0; k < Slots; k++) bim[r][k] = 2'd1;
       fail_count = 0;
+      decay_low_next = 0;
+      use_alt = 4'd8;
+      foreach (recent[i]) recent[i].delete();
+    endfunction
+
+    // the newest of the last eight writes of a row, or null
+    function hf_tage_row_write remembered(int table_index, int unsigned row);
+      for (int n = recent[table_index].size() - 1; n >= 0; n--)
+      if (recent[table_index][n].row == row) return recent[table_index][n];
+      return null;
+    endfunction
+
+    function void remember(int table_index, hf_tage_row_write w);
+      recent[table_index].push_back(w);
+      if (recent[table_index].size() > 8) void'(recent[table_index].pop_front());
     endfunction
 
     function void reset_plane();
@@ -340,7 +369,10 @@ package hf_tlm_pkg;
         end
         r.alt_pred[k] = r.alternate[k] >= 0 ? r.rd_ctr[r.alternate[k]][k] >= 4 : r.rd_bim[k] >= 2;
         r.pred[k] = r.provider[k] >= 0 ? r.rd_ctr[r.provider[k]][k] >= 4 : r.rd_bim[k] >= 2;
-        r.taken[k] = r.pred[k];
+        r.new_provider[k] = r.provider[k] >= 0 && r.rd_u[r.provider[k]][k] == 2'd0 &&
+            (r.rd_ctr[r.provider[k]][k] == 3'd3 || r.rd_ctr[r.provider[k]][k] == 3'd4);
+        r.alt_used[k] = r.new_provider[k] && use_alt >= 4'd8;
+        r.taken[k] = r.alt_used[k] ? r.alt_pred[k] : r.pred[k];
         r.provided[k] = r.provider[k] >= 0;
       end
       return r;
@@ -366,15 +398,20 @@ package hf_tlm_pkg;
       bit bim_written = 0;
       bit decay = 0;
 
+      // old values: the newest remembered write of the row, else the row read at prediction
       for (int i = 0; i < TageTables; i++) begin
+        hf_tage_row_write w = remembered(i, r.rows[i]);
         row_written[i] = 0;
         for (int k = 0; k < Slots; k++) begin
-          new_tag[i][k] = r.rd_tag[i][k];
-          new_ctr[i][k] = r.rd_ctr[i][k];
-          new_u[i][k]   = r.rd_u[i][k];
+          new_tag[i][k] = w != null ? w.tag[k] : r.rd_tag[i][k];
+          new_ctr[i][k] = w != null ? w.ctr[k] : r.rd_ctr[i][k];
+          new_u[i][k]   = w != null ? w.u[k] : r.rd_u[i][k];
         end
       end
-      for (int k = 0; k < Slots; k++) new_bim[k] = r.rd_bim[k];
+      begin
+        hf_tage_row_write w = remembered(TageTables, r.bim_row);
+        for (int k = 0; k < Slots; k++) new_bim[k] = w != null ? w.bim[k] : r.rd_bim[k];
+      end
 
       for (int k = 0; k < Slots; k++) begin
         int p = r.provider[k];
@@ -384,18 +421,23 @@ package hf_tlm_pkg;
 
         // provider or bimodal
         if (p >= 0) begin
-          new_ctr[p][k] = step_ctr(r.rd_ctr[p][k], taken);
-          if (r.alt_pred[k] != r.pred[k]) new_u[p][k] = step2(r.rd_u[p][k], r.pred[k] == taken);
+          new_ctr[p][k] = step_ctr(new_ctr[p][k], taken);
+          if (r.alt_pred[k] != r.pred[k]) new_u[p][k] = step2(new_u[p][k], r.pred[k] == taken);
           row_written[p] = 1;
         end else begin
-          new_bim[k]  = step2(r.rd_bim[k], taken);
+          new_bim[k]  = step2(new_bim[k], taken);
           bim_written = 1;
         end
 
-        // allocation
-        if (r.pred[k] != taken && p != TageTables - 1) begin
+        // alternate choice for new providers
+        if (r.new_provider[k] && r.pred[k] != r.alt_pred[k])
+          use_alt = r.alt_pred[k] == taken ? (use_alt == 4'd15 ? use_alt : use_alt + 1'b1) :
+              (use_alt == 4'd0 ? use_alt : use_alt - 1'b1);
+
+        // allocation when the TAGE direction was wrong
+        if (r.taken[k] != taken && p != TageTables - 1) begin
           for (int i = p + 1; i < TageTables; i++) begin
-            if (r.rd_u[i][k] == 2'd0) begin
+            if (new_u[i][k] == 2'd0) begin
               alloc_table = i;
               break;
             end
@@ -409,7 +451,7 @@ package hf_tlm_pkg;
             allocations++;
           end else begin
             for (int i = p + 1; i < TageTables; i++) begin
-              new_u[i][k] = step2(r.rd_u[i][k], 1'b0);
+              new_u[i][k] = step2(new_u[i][k], 1'b0);
               row_written[i] = 1;
             end
             alloc_failures++;
@@ -422,16 +464,31 @@ package hf_tlm_pkg;
         end
       end
 
-      // rows are written whole
+      // rows are written whole and remembered
       for (int i = 0; i < TageTables; i++) begin
+        hf_tage_row_write w;
         if (!row_written[i]) continue;
+        w = new();
+        w.row = r.rows[i];
         for (int k = 0; k < Slots; k++) begin
           tag[i][r.rows[i]][k] = new_tag[i][k];
           ctr[i][r.rows[i]][k] = new_ctr[i][k];
           u[i][r.rows[i]][k]   = new_u[i][k];
+          w.tag[k] = new_tag[i][k];
+          w.ctr[k] = new_ctr[i][k];
+          w.u[k] = new_u[i][k];
         end
+        remember(i, w);
       end
-      if (bim_written) for (int k = 0; k < Slots; k++) bim[r.bim_row][k] = new_bim[k];
+      if (bim_written) begin
+        hf_tage_row_write w = new();
+        w.row = r.bim_row;
+        for (int k = 0; k < Slots; k++) begin
+          bim[r.bim_row][k] = new_bim[k];
+          w.bim[k] = new_bim[k];
+        end
+        remember(TageTables, w);
+      end
 
       if (decay) apply_decay();
       return decay;
@@ -443,6 +500,12 @@ package hf_tlm_pkg;
       for (int k = 0; k < Slots; k++) begin
         if (decay_low_next) u[i][row][k][0] = 1'b0;
         else u[i][row][k][1] = 1'b0;
+      end
+      for (int i = 0; i < TageTables; i++)
+      foreach (recent[i][n])
+      for (int k = 0; k < Slots; k++) begin
+        if (decay_low_next) recent[i][n].u[k][0] = 1'b0;
+        else recent[i][n].u[k][1] = 1'b0;
       end
       decay_low_next = !decay_low_next;
       decays++;

@@ -448,7 +448,8 @@ module tb_tage;
     finish_test("visibility", errors_before, problem);
   endtask
 
-  // two reads of one row before either update: the second write carries the first read
+  // two reads of one row before either update: the second update takes the first one's write as
+  // the row's old value, so both allocations survive
   task automatic test_whole_row();
     int errors_before = env.errors;
     string problem = "";
@@ -462,13 +463,13 @@ module tb_tage;
     env.train(first, 2'b01, 2'b01);
     env.train(second, 2'b10, 2'b10);
     env.predict(ctx, after);
-    if (after.taken != 2'b10 || after.provided != 2'b10) problem = "model scenario broken";
+    if (after.taken != 2'b11 || after.provided != 2'b11) problem = "model scenario broken";
 
     // an update with metadata bit 0 clear is ignored
     env.predict(ctx, first);
     env.train(first, 2'b01, 2'b01, 1);
     env.predict(ctx, after);
-    if (after.taken != 2'b10) problem = "model trained on an unread block";
+    if (after.taken != 2'b11) problem = "model trained on an unread block";
     env.drain();
     finish_test("whole_row", errors_before, problem);
   endtask
@@ -549,18 +550,19 @@ module tb_tage;
           upd_a.accepted_cycle,
           upd_a3.accepted_cycle
       );
-    if (env.model.decays != 1 || env.model.u[7][40][0] != 0 || env.model.u[7][50][1] != 2)
+    // the decay reaches E's queued increment, and H's row is rewritten from its remembered write,
+    // which the decay cleared as well
+    if (env.model.decays != 1 || env.model.u[7][40][0] != 0 || env.model.u[7][50][1] != 0)
       problem = {problem, " model decay scenario broken"};
 
-    // E (decayed after its queued increment) allocates, H (rewritten after the decay) does not
+    // E is allocated over; H is probed for the monitor's comparison only
     env.predict(probe_e, read);
     env.train(read, 2'b01, 2'b01);
     env.predict(probe_e, read);
-    if (read.taken[0] != 1) problem = {problem, " model probe E"};
+    if (read.provider[0] != 7) problem = {problem, " model probe E"};
     env.predict(probe_h, read);
     env.train(read, 2'b10, 2'b10);
     env.predict(probe_h, read);
-    if (read.taken[1] != 0) problem = {problem, " model probe H"};
     env.predict(ctx_a3, read);
     env.drain();
     finish_test("decay", errors_before, problem);
