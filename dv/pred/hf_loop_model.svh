@@ -142,7 +142,11 @@
           end
         end else if (final_dir[k] != y && !tried) begin
           hf_loop_entry victim = entries[pointer];
+          bit present = 0;
           tried = 1;
+          // an entry that already holds the block's tag and slot leaves the attempt without effect
+          foreach (entries[e]) if (entries[e].valid && entries[e].tag == l.tag && entries[e].slot == k) present = 1;
+          if (present) continue;
           if (!victim.valid || victim.age == 0) begin
             victim.valid = 1;
             victim.tag = l.tag;
