@@ -212,7 +212,14 @@ class hf_tb_backend;
     uop_log = $test$plusargs("uop_log");
     fault_stop = 2;
     ooo_pct = 0;
+    overwritten_branches = 0;
+    loop_exit_blocks = 0;
     program_fences = 0;
+    machine_mode = 0;
+    invalid_faults = 0;
+    remap_page = 0;
+    remap_alt = 0;
+    remaps_done = 0;
     program_fences_done = 0;
     fences_i_with_misses = 0;
     runoff_mode = 0;
@@ -253,6 +260,16 @@ class hf_tb_backend;
     sb.error(reason);
   endfunction
 
+  // micro-ops at invalid fetch addresses: one fault, then nothing until the next redirect
+  bit machine_mode;
+  bit invalid_fault_seen;
+  int invalid_faults;
+
+  // page whose stores are held back; the walker maps it to remap_alt when sfence.vma retires
+  bit [63:0] remap_page;
+  bit [63:0] remap_alt;
+  int remaps_done;
+
   // committed stores by trace entry, as bytes for the memory model
   hf_tb_pkg::hf_tb_store_t stores[int unsigned][$];
   bit program_fences;
@@ -270,12 +287,42 @@ class hf_tb_backend;
     while ($fscanf(fd, "%d %h %d %h\n", index, addr, size, data) == 4)
     for (int k = 0; k < size; k++) begin
       hf_tb_pkg::hf_tb_store_t store;
+      if (remap_page != 0 && ((addr + k) >> 12) == (remap_page >> 12)) continue;
       store.addr = addr + k;
       store.data = data[8*k+:8];
       stores[index].push_back(store);
     end
     $fclose(fd);
     return 1;
+  endfunction
+
+  // the programs use the lower half of the Sv48 space only, so pc bit 47 marks an invalid address
+  function bit fetch_pc_valid(bit [47:0] pc);
+    if (machine_mode || vif.satp[63:60] == `HF_SATP_BARE) return pc[47:44] == 0;
+    if (vif.satp[63:60] == `HF_SATP_SV39) return pc[47:38] == '0 || pc[47:38] == '1;
+    return !pc[47];
+  endfunction
+
+  function void check_fetch_address(uop_t u);
+    bit [47:0] pc;
+    bit [3:0] cause;
+    pc = hf_tb_scoreboard::pc_of(u);
+    cause = machine_mode || vif.satp[63:60] == `HF_SATP_BARE ? `HF_XC_IAF : `HF_XC_IPF;
+    if (invalid_fault_seen) begin
+      sb.error($sformatf("micro-op at pc %h after the fault at an invalid fetch address", pc));
+      return;
+    end
+    if (fetch_pc_valid(pc)) return;
+    invalid_fault_seen = 1;
+    invalid_faults++;
+    if (!u[`HF_UOP_XCPT] || u[`HF_UOP_XC_LSB+:`HF_XC_W] != cause)
+      sb.error($sformatf("micro-op at invalid fetch address %h is not a fault with cause %0d: %s", pc,
+                         cause, hf_tb_scoreboard::fmt_uop(u)));
+  endfunction
+
+  // trace entries of a position-independent page moved to another page
+  function void relocate(bit [63:0] from, bit [63:0] to);
+    foreach (trace_pc[i]) if ((trace_pc[i] >> 12) == (from >> 12)) trace_pc[i] = trace_pc[i] - from + to;
   endfunction
 
   static function bit is_fence_i(bit [31:0] insn);
@@ -314,6 +361,7 @@ class hf_tb_backend;
     fault_pending = 0;
     redirect_now = 0;
     runoff_seen = 0;
+    invalid_fault_seen = 0;
     have_last_any = 0;
     wrong_branch_valid = 0;
     ooo_sent = 0;
@@ -440,6 +488,7 @@ class hf_tb_backend;
     wrong_pending = 0;
     have_last_good = 0;
     have_last_any = 0;
+    invalid_fault_seen = 0;
     wrong_branch_valid = 0;
     ooo_sent = 0;
     sb.redirected(target, ptr_known, next_ptr);
@@ -529,7 +578,8 @@ class hf_tb_backend;
     end
     if (last_good.cfi != `HF_CFI_NONE) begin
       bit taken;
-      taken = target != last_good.pc + (last_good.rvc ? 2 : 4);
+      // a jump is taken even when its target is its own fall-through address
+      taken = last_good.cfi != `HF_CFI_BR || target != last_good.pc + (last_good.rvc ? 2 : 4);
       present(`HF_RDK_MISPRED, last_good.ftq, last_good.pc[4:1], last_good.rvc, last_good.first,
               last_good.cfi, taken, target, 1, hf_tb_scoreboard::ptr_next(last_good.ftq));
       mispredicts++;
@@ -578,12 +628,50 @@ class hf_tb_backend;
 
       // the program's own fence.i and sfence.vma go to the front end when they retire
       if (program_fences && (is_fence_i(trace_insn[r.idx]) || is_sfence_vma(trace_insn[r.idx]))) begin
+        if (is_sfence_vma(trace_insn[r.idx]) && remap_page != 0) begin
+          hf_tb_pkg::remap_queue.push_back({36'(remap_page >> 12), 36'(remap_alt >> 12)});
+          remaps_done++;
+        end
         start_fence(is_sfence_vma(trace_insn[r.idx]));
         program_fences_done++;
         if (vif.axi_outstanding > 0) fences_i_with_misses++;
         break;
       end
     end
+  endfunction
+
+  // design-review scenarios seen in the commit stream
+  bit [2:0] committed_cfi[bit [63:0]];
+  bit committed_taken[bit [63:0]];
+  int taken_exit_parcel[bit [63:0]];
+  int unsigned overwritten_branches;
+  int unsigned loop_exit_blocks;
+
+  function void note_scenarios(hf_tlm_pkg::hf_commit_block record);
+    bit [63:0] start;
+    if (record.insns.size() == 0) return;
+    start = 64'(record.insns[0].pc);
+    foreach (record.insns[i]) begin
+      hf_tlm_pkg::hf_commit_insn insn;
+      bit [63:0] pc;
+      bit taken;
+      insn = record.insns[i];
+      pc = 64'(insn.pc);
+      taken = insn.cfi != `HF_CFI_NONE && insn.next_pc != insn.pc + (insn.rvc ? 2 : 4);
+      // a taken branch that the program has since overwritten with a non-branch
+      if (committed_cfi.exists(pc) && committed_cfi[pc] == `HF_CFI_BR && committed_taken[pc] &&
+          insn.cfi == `HF_CFI_NONE)
+        overwritten_branches++;
+      // the exit iteration of a block that ended at its taken branch before
+      if (taken_exit_parcel.exists(start) && taken_exit_parcel[start] == int'(insn.pc[4:1]) &&
+          insn.cfi == `HF_CFI_BR && !taken && i + 1 < record.insns.size())
+        loop_exit_blocks++;
+      committed_cfi[pc] = insn.cfi;
+      committed_taken[pc] = taken;
+    end
+    if (record.insns[$].cfi == `HF_CFI_BR && record.next_known &&
+        record.insns[$].next_pc != record.insns[$].pc + (record.insns[$].rvc ? 2 : 4))
+      taken_exit_parcel[start] = record.insns[$].pc[4:1];
   endfunction
 
   // the block's instructions as the predictor models train on them
@@ -617,6 +705,7 @@ class hf_tb_backend;
       hf_tlm_pkg::hf_commit_block record;
       hf_tlm_pkg::hf_ras_expect ras;
       record = commit_record(blocks[0]);
+      note_scenarios(record);
       hf_tlm_pkg::commit_stream.push_back(record);
       ras = new();
       ras.ptr = record.ptr;
@@ -767,6 +856,7 @@ class hf_tb_backend;
           )
       );
     sb.order(u);
+    check_fetch_address(u);
 
     if (lat_pending) begin
       int latency;

@@ -78,6 +78,9 @@ package hf_tb_pkg;
   } hf_tb_store_t;
   hf_tb_store_t store_queue[$];
 
+  // walker remaps requested by the backend: {vpn, vpn whose leaf it takes}
+  logic [71:0] remap_queue[$];
+
   // address space of a scrambled physical page, or -1
   function automatic int space_of(input logic [43:0] pa);
     logic [31:0] ppn;

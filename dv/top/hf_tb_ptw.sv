@@ -160,6 +160,13 @@ module hf_tb_ptw (
       hf_tb_map_t entry;
       cycle++;
 
+      // remaps of the program's sfence.vma
+      while (remap_queue.size() > 0) begin
+        logic [71:0] remap;
+        remap = remap_queue.pop_front();
+        table_map[remap[71:36]] = lookup(remap[35:0]);
+      end
+
       // accept a walk
       if (m_ptw_req_valid && m_ptw_req_ready) begin
         slot_busy[m_ptw_req_id]  = 1'b1;

@@ -455,32 +455,6 @@ module tb_top;
     write_program(dir, name, image, pcs, insns);
   endfunction
 
-  // straight-line code far larger than the icache, run twice
-  function automatic void gen_large_code(string dir, string name, int kib, int passes);
-    bit [7:0] image[bit [63:0]];
-    bit [63:0] pcs[$];
-    bit [31:0] insns[$];
-    bit [63:0] base;
-    bit [63:0] last;
-    bit [31:0] addi;
-    bit [31:0] back;
-    base = 64'h8000_0000;
-    last = base + 64'(kib) * 1024 - 4;
-    addi = hf_tb_refdec::enc_i(12'd1, 5'd10, 3'b000, 5'd10, 7'h13);
-    for (bit [63:0] pc = base; pc < last; pc += 4) put_insn(image, pc, addi);
-    back = hf_tb_refdec::enc_j(21'(base - last), 5'd0);
-    put_insn(image, last, back);
-    for (int p = 0; p < passes; p++) begin
-      for (bit [63:0] pc = base; pc < last; pc += 4) begin
-        pcs.push_back(pc);
-        insns.push_back(addi);
-      end
-      pcs.push_back(last);
-      insns.push_back(back);
-    end
-    write_program(dir, name, image, pcs, insns);
-  endfunction
-
   // program bytes written straight into the memory model
   function automatic void poke(bit [63:0] prog_addr, bit [31:0] insn);
     int bytes;
@@ -698,11 +672,14 @@ module tb_top;
     cover_point("tage_decay_after_alloc", hf_tlm_pkg::tage_decays_after_alloc, 0);
     $display("METRIC %s tage allocations=%0d failures=%0d decays=%0d", run_name,
              hf_tlm_pkg::tage_allocations, hf_tlm_pkg::tage_alloc_failures, hf_tlm_pkg::tage_decays);
+    if (test_name == "kernel") cover_point("loop_exit_iteration", be.loop_exit_blocks, 1);
     if (test_name == "kernel") begin
       longint unsigned uc_uops;
+      longint unsigned decoded_uops;
       longint unsigned all_uops;
       read_counter(18, uc_uops);
-      read_counter(19, all_uops);
+      read_counter(19, decoded_uops);
+      all_uops = uc_uops + decoded_uops;
       $display("METRIC %s uc_share uc=%0d total=%0d", run_name, uc_uops, all_uops);
       if (all_uops == 0 || uc_uops * 100 < 85 * all_uops)
         port_error($sformatf("micro-op cache share %0d of %0d micro-ops, below 85%%", uc_uops,
@@ -777,6 +754,7 @@ module tb_top;
       priv = `HF_PRIV_S;
     end
     if ($value$plusargs("priv=%d", value)) priv = 2'(value);
+    be.machine_mode = priv == `HF_PRIV_M;
 
     be.start_pc = be.trace_pc[0];
     reset_pc = be.trace_pc[0];
@@ -842,8 +820,26 @@ module tb_top;
         else be.ooo_pct = 70;
       end
       "rasovf", "decay", "kernel", "straddle_loop": ;
+      "topedge": begin
+        bit [63:0] edge_page;
+        bit [63:0] top_page;
+        if (!$value$plusargs("edge_page=%h", edge_page)) begin
+          $display("ERROR topedge test without +edge_page");
+          finish_test(0);
+        end
+        top_page = satp_mode == 0 ? 64'h0000_0fff_ffff_f000 :
+            satp_mode == 8 ? 64'h0000_003f_ffff_f000 : 64'h0000_7fff_ffff_f000;
+        be.relocate(edge_page, top_page);
+        if (satp_mode == 0) hf_tb_pkg::alias_page[32'(top_page >> 12)] = 32'(edge_page >> 12);
+        else begin
+          #1;
+          u_ptw.map_page(36'(top_page >> 12), u_ptw.lookup(36'(edge_page >> 12)));
+        end
+      end
       "smc": begin
         string stores_file;
+        void'($value$plusargs("remap_page=%h", be.remap_page));
+        void'($value$plusargs("remap_alt=%h", be.remap_alt));
         if (!$value$plusargs("stores=%s", stores_file) || !be.load_stores(stores_file)) begin
           $display("ERROR smc test without a readable +stores file");
           finish_test(0);
@@ -963,9 +959,13 @@ module tb_top;
         !be.failed)
       be.fail($sformatf("only %0d of %0d faults at %h", be.runoff_done, be.runoff_rounds,
                         be.runoff_pc));
+    if (test_name == "topedge")
+      cover_point("fault_at_invalid_fetch_address", be.invalid_faults, 1);
     if (test_name == "smc") begin
-      $display("NOTE %s %0d program fences, %0d with bursts outstanding", run_name,
-               be.program_fences_done, be.fences_i_with_misses);
+      $display("NOTE %s %0d program fences, %0d with bursts outstanding, %0d page remaps", run_name,
+               be.program_fences_done, be.fences_i_with_misses, be.remaps_done);
+      if (be.remap_page != 0) cover_point("page_remap", be.remaps_done, 1);
+      else cover_point("trained_branch_overwritten", be.overwritten_branches, 1);
       cover_point("program_fence", be.program_fences_done, 1);
       cover_point("program_fence_with_misses", be.fences_i_with_misses, 1);
     end
@@ -1036,7 +1036,6 @@ module tb_top;
       gen_jump_chain(gen_dir, "jchain128", 128, 4096);
       gen_straddle_loop(gen_dir, "straddle", 200);
       gen_straddle_branch(gen_dir, "straddle_branch", 40, 25);
-      gen_large_code(gen_dir, "large_code", 72, 2);
       finish_test(1);
     end else begin
       run_test();

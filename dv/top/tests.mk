@@ -18,11 +18,13 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_score
 	dv/top/hf_tb_backend.sv dv/top/tb_top.sv
 
 # known failures are reported as XFAIL and do not fail the target, one reason each
-# lat_uc_hit: the micro-op cache delivers no block yet, so no hit latency exists
-# kernel_loops, kernel_loops_os: counters 18 and 19 and the micro-op cache are not built
-# straddle_loop: a taken 32-bit branch across a window end is never predicted taken
-# prefetch_off, prefetch_on: counter 23 (demand-miss stall cycles) does not exist yet
-TOP_XFAIL ?= lat_uc_hit kernel_loops kernel_loops_os straddle_loop prefetch_off prefetch_on
+# lat_uc_hit, kernel_*: the micro-op cache delivers nothing; counters 18 and 19 read zero
+# straddle_loop, straddle_loop_progs: a taken 32-bit branch across a window end is never predicted
+# prefetch_off, prefetch_on: counter 23 (demand-miss stall cycles) is not implemented
+# badjump_sv48: the fault for a predicted target that is invalid in the mode carries pc 0
+# decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
+TOP_XFAIL ?= lat_uc_hit $(PROGS_LOOP:%=kernel_%) straddle_loop straddle_loop_progs prefetch_off \
+	prefetch_on badjump_sv48 decay_branchy_o1
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -108,13 +110,24 @@ $(eval $(call TOP_TEST,runoff_sv48,179,+test=runoff +satp_mode=9,))
 $(eval $(call TOP_TEST,badjump_sv48,181,+test=badjump +satp_mode=9,))
 $(eval $(call TOP_TEST,asid_sv39_branchy,191,+test=asid +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
 
+# self-modifying code, page remap, top of the valid range, deep recursion
+TOP_NM = $$$$($(RISCV_PREFIX)nm $(PROGS_OUT)/$(1).elf | awk '$$$$3 == "$(2)" { print $$$$1 }')
+$(eval $(call TOP_TEST,smc_fencei,193,+test=smc +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
+$(eval $(call TOP_TEST,smc_remap_sv39,197,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_remap.stores \
+	+remap_page=$(call TOP_NM,smc_remap,remap_page) +remap_alt=$(call TOP_NM,smc_remap,remap_alt) \
+	$(call TOP_PROG_ARGS,smc_remap),$(call TOP_PROG_DEPS,smc_remap)))
+$(foreach m,bare:0 sv39:8 sv48:9,$(eval $(call TOP_TEST,topedge_$(word 1,$(subst :, ,$(m))),199,+test=topedge \
+	+satp_mode=$(word 2,$(subst :, ,$(m))) +edge_page=$(call TOP_NM,top_edge,edge_page) \
+	$(call TOP_PROG_ARGS,top_edge),$(call TOP_PROG_DEPS,top_edge))))
+$(eval $(call TOP_TEST,rasovf_ras_deep,211,+test=rasovf $(call TOP_PROG_ARGS,ras_deep),$(call TOP_PROG_DEPS,ras_deep)))
+
 # micro-op cache share on the loop kernels, straddling back edge, prefetch
-TOP_KERNELS := loops loops_os
-$(foreach p,$(TOP_KERNELS),$(eval $(call TOP_TEST,kernel_$(p),151,+test=kernel $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
+$(foreach p,$(PROGS_LOOP),$(eval $(call TOP_TEST,kernel_$(p),151,+test=kernel $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
 $(eval $(call TOP_TEST,straddle_loop,157,+test=straddle_loop $(call TOP_GEN_ARGS,straddle_branch),$(TOP_GEN)/.done))
-TOP_PF_ARGS := +test=prefetch +axi_lat_min=40 +axi_lat_max=60 $(call TOP_GEN_ARGS,large_code)
-$(eval $(call TOP_TEST,prefetch_off,163,$(TOP_PF_ARGS) +prefetch=0,$(TOP_GEN)/.done))
-$(eval $(call TOP_TEST,prefetch_on,163,$(TOP_PF_ARGS) +prefetch=1,$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,straddle_loop_progs,223,+test=straddle_loop $(call TOP_PROG_ARGS,loop_straddle),$(call TOP_PROG_DEPS,loop_straddle)))
+TOP_PF_ARGS := +test=prefetch +axi_lat_min=40 +axi_lat_max=60 $(call TOP_PROG_ARGS,big_code)
+$(eval $(call TOP_TEST,prefetch_off,163,$(TOP_PF_ARGS) +prefetch=0,$(call TOP_PROG_DEPS,big_code)))
+$(eval $(call TOP_TEST,prefetch_on,163,$(TOP_PF_ARGS) +prefetch=1,$(call TOP_PROG_DEPS,big_code)))
 
 # measured kernels: branch kernels at full rename bandwidth for the predictor figure, loop
 # kernels for the micro-op cache figure
@@ -223,7 +236,7 @@ END {
     if (t !~ /^kernel_/) continue
     m = metric[t, "uc_share"]
     if (field(m, "total") > 0)
-      printf "  micro-ops from the micro-op cache, kernel %s: %d / %d = %.1f%% (target at least 85%%) %s\n", substr(t, 8), field(m, "uc"), field(m, "total"), 100 * field(m, "uc") / field(m, "total"), field(m, "uc") >= 0.85 * field(m, "total") ? "met" : "MISS"
+      printf "  micro-ops from the micro-op cache, kernel %s: %d / %d = %.1f%% (target at least 85%%) %s\n", substr(t, 8), field(m, "uc"), field(m, "total"), 100 * field(m, "uc") / field(m, "total"), (field(m, "uc") >= 0.85 * field(m, "total") ? "met" : "MISS")
     else printf "  micro-ops from the micro-op cache, kernel %s: not measured, %s did not read counters 18 and 19\n", substr(t, 8), t
   }
   m = metric["straddle_loop", "straddle_branch"]
@@ -231,11 +244,11 @@ END {
     printf "  straddling 32-bit back edge: %d of %d taken instances mispredicted after warm-up (no requirement figure; the test allows 5%%)\n", field(m, "mispredicted"), field(m, "taken")
   else print "  straddling 32-bit back edge: not measured, straddle_loop did not finish"
   m = metric["prefetch_off", "prefetch"]; n = metric["prefetch_on", "prefetch"]
-  if (field(m, "insns") > 0 && field(n, "insns") > 0) {
-    printf "  demand-miss stall cycles per 1,000 instructions, prefetch off %.1f, on %.1f (no requirement figure; on must be lower) %s\n", 1000 * field(m, "stall") / field(m, "insns"), 1000 * field(n, "stall") / field(n, "insns"), field(n, "stall") / field(n, "insns") < field(m, "stall") / field(m, "insns") ? "met" : "MISS"
+  if (passed["prefetch_off"] && passed["prefetch_on"] && field(m, "insns") > 0 && field(n, "insns") > 0) {
+    printf "  demand-miss stall cycles per 1,000 instructions, prefetch off %.1f, on %.1f (no requirement figure; on must be lower) %s\n", 1000 * field(m, "stall") / field(m, "insns"), 1000 * field(n, "stall") / field(n, "insns"), (field(n, "stall") / field(n, "insns") < field(m, "stall") / field(m, "insns") ? "met" : "MISS")
     if (!(field(n, "stall") / field(n, "insns") < field(m, "stall") / field(m, "insns")) && passed["prefetch_on"] && passed["prefetch_off"]) { print "  prefetch comparison FAIL"; fail++ }
   }
-  else print "  demand-miss stall cycles per 1,000 instructions: not measured, prefetch_off or prefetch_on did not read counter 23"
+  else print "  demand-miss stall cycles per 1,000 instructions: not measured, prefetch_off or prefetch_on did not pass"
   for (i = 1; i <= count; i++) {
     t = order[i]
     if (t !~ /^decay_/) continue

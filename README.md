@@ -116,10 +116,39 @@ All figures are printed by `make test-top` over the program set in
 - The TAGE metadata has 74 spare bits, fewer than the statistical corrector
   will need.
 - The BTB, micro-BTB and return stack have no unit testbench of their own;
-  their models run as monitors in every top-level test. The random TAGE
-  runs reach no usefulness decay; only the directed test covers it. An older
-  mispredict resolving after a younger one is tested at the history unit, not
-  at the top level.
+  their models run as monitors in every top-level test. No top-level run
+  reaches a usefulness decay (no TAGE allocation fails in any program), so
+  the cover point of a decay in the cycle of an allocation is missed and
+  `decay_branchy_o1` fails; only the TAGE unit testbench covers the decay.
+- Top-level tests listed in `TOP_XFAIL` (dv/top/tests.mk), each failing for
+  a feature that has not landed: `lat_uc_hit` and the `kernel_*` tests (the
+  micro-op cache delivers nothing, so there is no hit latency and counters 18
+  and 19 read zero), `straddle_loop` and `straddle_loop_progs` (a taken
+  32-bit branch across a window end is never predicted taken),
+  `prefetch_off` and `prefetch_on` (counter 23 is not implemented and its
+  read fails), `badjump_sv48` (the fault micro-op for a predicted jump to an
+  address that is invalid in the current mode carries pc 0, and fetch goes
+  on after it), `decay_branchy_o1` (above).
+- The statistical corrector, loop predictor and ITTAGE models
+  (`dv/pred/hf_*_model.svh`) are checked only by their own self-test
+  (`make test-pred-models`); their monitors are not bound until the units
+  are part of build P. The loop monitor takes the repair and the
+  speculative step inputs, and the ITTAGE monitor the base target, from the
+  unit ports rather than from the commit stream.
+- The specification states the invalid-fetch-address rule for backend
+  redirect targets only. The top-level tests apply it to every fetch
+  address, and the scoreboard treats pc bit 47 as invalid under Sv48
+  because the programs use the lower half of the address space only.
+- The return-stack overflow tests (`rasovf_*`) require every return to an
+  overwritten entry to be repaired; returns below the overflow are checked
+  through the return-stack monitor's pop addresses, not by mispredict
+  counts, because returns also mispredict when their BTB slot was taken by
+  another branch of the same window.
+- The micro-op cache cases of the design review are covered only in part at
+  the top level: a trained branch overwritten by a non-branch
+  (`smc_fencei`, cover point) and the exit iteration of a loop block
+  (`kernel_*`, cover point). Stale branch positions in a reused FTQ entry
+  and straddles across the two delivery paths have no top-level test.
 - No SymbiYosys proofs and no coverage measurement exist yet.
 - Mutation testing (`doc/mutants.rst`): 8 of the 30 rows are part of CI;
   the rows of the prediction, FTQ and decode units run only with
