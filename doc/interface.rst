@@ -545,6 +545,252 @@ After reset and after a predictor flush every tagged entry holds tag 0,
 ``ctr`` 3 and ``u`` 0, every bimodal counter is 1, and the failure counter is
 0.
 
+Statistical corrector
+~~~~~~~~~~~~~~~~~~~~~
+
+The statistical corrector (SC) can reverse the TAGE direction of a ``BR``
+slot. It has four tables ``S0`` to ``S3`` of 128 rows. A row holds four 6-bit
+two's complement counters (-32 to 31), one for each TAGE outcome ``o`` and
+slot ``k``, at row bits ``[12*o + 6*k +: 6]``, so a table has 256 entries of
+two slots. ``S0`` is the bias table. ``S1``, ``S2`` and ``S3`` use the
+histories of ``T1``, ``T2`` and ``T3`` (4, 8 and 17 branches) through their
+9-bit index folds ``F1``, ``F2`` and ``F3``. With ``b = a[47:5]``:
+
+* row of ``S0``: ``b[6:0] ^ b[13:7]``
+* row of ``Sj`` (j = 1 to 3): ``b[6:0] ^ b[13:7] ^ Fj[6:0] ^ {5'b0, Fj[8:7]}``
+
+The SC tables are read whenever the TAGE tables are read, in the same cycle.
+For each slot ``k`` and each outcome ``o`` the sum is
+
+``S(k, o) = sum over j of (2 * c_j(o, k) + 1)``
+
+a value from -252 to 252. The SC direction is ``S >= 0``. The threshold
+``theta`` is an 8-bit unsigned register and ``TC`` a 6-bit two's complement
+register. ``theta`` is read in the cycle of the table read. For TAGE direction
+``o`` of slot ``k``, SC reverses the direction when the SC direction differs
+from ``o`` and ``|S(k, o)| >= theta``. The result is the TAGE-SC direction.
+
+A training update of a ``BR`` slot (the same slots as TAGE) with outcome
+``y`` uses the TAGE direction ``o`` read at prediction and the counters
+``c_j(o, k)`` read at prediction, from which ``S`` and the SC direction
+``d`` are formed again.
+
+#. When ``d != y`` or ``|S| < theta``, each ``c_j(o, k)`` steps toward
+   ``y`` (up for taken), saturating at -32 and 31.
+#. When ``d != o``, ``TC`` steps up if ``d != y`` and down otherwise. A step
+   up from 31 sets ``TC`` to 0 and steps ``theta`` up, saturating at 255. A
+   step down from -32 sets ``TC`` to 0 and steps ``theta`` down, saturating at
+   0.
+
+Step 1 uses ``theta`` as it stood before the update, for both slots. The
+steps of ``TC`` and ``theta`` are applied for slot 0 before slot 1. When step
+1 applies to at least one trained slot, every SC table writes its row whole:
+the stepped counters, and every other counter with the value read at
+prediction. Otherwise no SC row is written. The visibility of an update is
+that of TAGE: it is seen by every read issued in the cycle after it was
+accepted. After reset and after a predictor flush every counter is 0,
+``theta`` is 32 and ``TC`` is 0.
+
+Loop predictor
+~~~~~~~~~~~~~~
+
+The loop predictor has 32 fully associative entries. An entry holds a valid
+bit, a 16-bit tag, the slot ``k`` it belongs to, the loop direction ``dir``,
+a 10-bit trip count ``trip``, a 10-bit speculative iteration count
+``spec``, a 10-bit committed iteration count ``iter``, a 2-bit confidence
+``conf`` and a 3-bit age. The tag of a block is ``b[15:0] ^ b[31:16]``. Slot
+``k`` hits entry ``e`` when ``e`` is valid and holds the block's tag and
+``k``. At most one entry hits a slot.
+
+The loop predictor is looked up at F2 for every block whose TAGE tables were
+read, from its state before that cycle. For a hit, the loop direction is
+``!dir`` when ``spec == trip`` and ``dir`` otherwise. The loop predictor is
+used when ``conf`` is 3, and its direction then replaces the TAGE-SC
+direction. The result is the TAGE-SC-L direction of the slot.
+
+Speculative step
+   When the F2 block is kept, let ``k`` be the lowest slot among the block's
+   history bits (the ``BR`` slots considered up to the exit) that hit, and
+   ``pos`` its position among those bits (0 or 1). The checkpoint of the
+   block's FTQ entry records ``{valid, e, spec, pos}`` with ``spec`` before
+   the step. Then ``spec`` becomes ``spec + 1`` (saturating at 1023) when the
+   TAGE-SC-L direction of ``k`` equals ``dir``, and 0 otherwise. With no such
+   slot the checkpoint records invalid and nothing steps.
+
+Repair
+   A mispredict, replay, flush or early redirect of a block with a valid
+   checkpoint sets ``spec`` of entry ``e`` to the recorded value and, when
+   ``pos`` is less than the number of corrected history bits of the block,
+   steps it with corrected bit ``pos`` as above. Other entries keep their
+   ``spec``, so the counts of loops hit only by discarded younger blocks are
+   not repaired. An override needs no repair, because the step used the F2
+   direction. A restart sets ``spec`` to ``iter`` in every entry.
+
+A training update uses the TAGE-SC direction ``f`` and the loop lookup of
+each trained slot recorded at prediction (hit, entry, loop direction ``l``,
+used). Slot 0 is trained before slot 1. A recorded hit counts only if the
+entry is still valid with the same tag and slot.
+
+#. A hit that was used with ``l != y`` frees the entry. Nothing else is done
+   for the slot.
+#. A hit that was used with ``l == y`` while ``f != y`` steps the age up,
+   saturating at 7.
+#. For a hit, an outcome equal to ``dir`` steps ``iter`` up; reaching 1023
+   frees the entry. An outcome differing from ``dir`` ends the loop: when
+   ``iter == trip`` the confidence steps up, saturating at 3, otherwise
+   ``trip`` takes ``iter`` and ``conf`` becomes 0. ``iter`` then becomes 0.
+#. Without a hit, when ``f != y`` and no allocation was tried earlier in the
+   same update, the entry at the replacement pointer is tried. If it is
+   invalid or its age is 0 it is allocated with the block's tag, slot ``k``,
+   ``dir = !y``, ``trip``, ``spec`` and ``iter`` 0, ``conf`` 0 and age 7.
+   Otherwise its age steps down. The 5-bit pointer then advances by one.
+
+In a cycle the training update is applied first, then a repair, then the
+speculative step. A step of an entry that the update of the same cycle
+allocated or freed is dropped, while the checkpoint is still written. After
+reset and after a predictor flush every entry and checkpoint is invalid and
+the pointer is 0.
+
+ITTAGE
+~~~~~~
+
+ITTAGE predicts the target of a block whose exit is a ``JALR`` or ``ICALL``.
+Its five tagged tables ``I1`` to ``I5`` use history lengths 8, 16, 32, 64
+and 128 and have 256 entries of one slot. An entry holds a valid bit, a 9-bit
+tag, a 2-bit confidence ``conf``, a 1-bit usefulness ``u`` and a target
+(``a[47:1]``). The base prediction is the BTB target of the first considered
+slot of kind ``JALR`` or ``ICALL``.
+
+For table ``Ii`` the history folds are ``G8 = fold(Li, 8)`` and
+``G9 = fold(Li, 9)``:
+
+* index: ``b[7:0] ^ b[15:8] ^ G8``
+* tag: ``(b[8:0] ^ G9 ^ (G8 << 1))`` truncated to 9 bits
+
+The provider is the highest table whose entry is valid with an equal tag, and
+the alternate is the next lower such table, else the base. The prediction is
+the provider's target, or the base target without a provider. ITTAGE is read
+for every block whose micro-BTB entry does not mark it free of indirect jumps.
+The metadata records the indices, tags, provider, the provider's ``conf``,
+the ``u`` of every table's entry, the predicted target and whether the
+alternate's target equals the provider's.
+
+A training update is made for a block whose final exit is a taken ``JALR``
+or ``ICALL`` and whose ITTAGE tables were read. With ``t`` the final target:
+
+#. With a provider, when the alternate's target differs from the provider's,
+   ``u`` of the provider becomes 1 if the prediction equals ``t`` and 0
+   otherwise.
+#. With a provider that predicted ``t``, ``conf`` steps up (saturating at 3).
+   With one that did not, ``conf`` steps down when non-zero, and when it is 0
+   the target is replaced by ``t``. The entry keeps its tag and is valid.
+#. When the prediction differs from ``t`` and the provider is not ``I5``,
+   the tables above the provider (all tables without a provider) are the
+   candidates. The lowest candidate whose recorded ``u`` is 0 is allocated
+   with the tag, ``conf`` 0, ``u`` 0 and target ``t``, and an 8-bit
+   allocation-failure counter steps down, saturating at 0. When every
+   candidate's ``u`` is 1, every candidate's ``u`` becomes 0 and the counter
+   steps up. When it reaches 255 every ``u`` of every table becomes 0, after
+   the writes of the update, and the counter returns to 0.
+
+Entries are written whole from the values read at prediction, with the same
+banking, write queue and visibility as the TAGE tables. After reset and after
+a predictor flush every entry is invalid with ``u`` 0 and the failure counter
+is 0.
+
+Predictor unit ports
+~~~~~~~~~~~~~~~~~~~~
+
+The testbench monitors the predictor units at their own ports. A read
+request of ``hf_tage``, ``hf_tage_sc`` or ``hf_ittage`` in cycle ``t``
+returns its result in cycle ``t + 2`` (F2) and sees every update accepted
+before cycle ``t``. The loop predictor answers a lookup in the same cycle. An update is accepted in a cycle
+where ``upd_valid`` and ``upd_ready`` are high. No request is made while
+``hold`` is high or during the sweep. The metadata a result returns comes
+back unchanged with the update of that block.
+
+``hf_tage`` keeps its TAGE ports. ``resp_taken`` stays the TAGE direction and
+the following ports are added.
+
+================  ===  =====  ====================================================
+Port              Dir  Width  Description
+================  ===  =====  ====================================================
+resp_final        out  2      F2: TAGE-SC-L direction per slot
+f2_keep           in   1      F2: the block is kept (speculative step and checkpoint)
+f2_ptr            in   7      F2: FTQ pointer of the block
+f2_hist_mask      in   2      F2: slots among the block's history bits
+rep_valid         in   1      Loop repair of a mispredict, replay, flush or early redirect
+rep_clear         in   1      Repair is a restart
+rep_ptr           in   7      Redirected block
+rep_cnt           in   2      Corrected history bit count of the block
+rep_bits          in   2      Corrected history bits, first in bit 0
+================  ===  =====  ====================================================
+
+``hf_tage_sc`` (inside ``hf_tage``):
+
+================  ===  =====  ====================================================
+Port              Dir  Width  Description
+================  ===  =====  ====================================================
+req_valid         in   1      Read, same cycle as the TAGE read
+req_pc            in   48     Block start address
+req_fold          in   27     ``F1``, ``F2``, ``F3``; ``Fj`` at ``[9*(j-1) +: 9]``
+resp_sum          out  36     F2: ``S(k, o)`` at ``[9*(2*k+o) +: 9]``
+resp_flip         out  4      F2: bit ``2*k+o`` set when SC reverses outcome ``o`` of slot ``k``
+resp_meta         out  126    F2: metadata
+upd_valid         in   1      Update accepted by ``hf_tage`` this cycle
+upd_mask          in   2      Trained slots
+upd_taken         in   2      Outcomes
+upd_pred          in   2      TAGE directions recorded at prediction
+upd_meta          in   126    Metadata of the block
+================  ===  =====  ====================================================
+
+``hf_tage_loop`` (inside ``hf_tage``):
+
+================  ===  =====  ====================================================
+Port              Dir  Width  Description
+================  ===  =====  ====================================================
+req_valid         in   1      F2 lookup of a block whose TAGE tables were read
+req_pc            in   48     Block start address
+resp_hit          out  2      Slot hits an entry
+resp_used         out  2      Hit with ``conf`` 3
+resp_taken        out  2      Loop direction
+spec_valid        in   1      Step and checkpoint of the F2 block; only with req_valid
+spec_ptr          in   7      FTQ pointer of the block
+spec_mask         in   2      Slots among the block's history bits
+spec_taken        in   2      TAGE-SC-L direction per slot
+rep_valid         in   1      Repair, as at ``hf_tage``
+rep_clear         in   1      Repair is a restart
+rep_ptr           in   7      Redirected block
+rep_cnt           in   2      Corrected history bit count
+rep_bits          in   2      Corrected history bits
+resp_meta         out  32     F2: metadata
+upd_valid         in   1      Update accepted by ``hf_tage`` this cycle
+upd_mask          in   2      Trained slots
+upd_taken         in   2      Outcomes
+upd_final         in   2      TAGE-SC directions recorded at prediction
+upd_meta          in   32     Metadata of the block
+================  ===  =====  ====================================================
+
+``hf_ittage``:
+
+================  ===  =====  ====================================================
+Port              Dir  Width  Description
+================  ===  =====  ====================================================
+sweep_valid       in   1      Initialization sweep in progress
+req_valid         in   1      Read request
+req_pc            in   48     Block start address
+req_folds         in   125    Table ``i`` at ``[25*i +: 25]`` as ``{G8, G9, G8}``
+hold              out  1      A write queue is full; no request may be made
+resp_base         in   48     F2: base target
+resp_hit          out  1      F2: a table provides
+resp_target       out  48     F2: predicted target
+resp_meta         out  160    F2: metadata
+upd_valid         in   1      Update request
+upd_ready         out  1      Update accepted when both are high
+upd_target        in   48     Final target of the block
+upd_meta          in   160    Metadata of the block
+================  ===  =====  ====================================================
+
 Return stack
 ~~~~~~~~~~~~
 
