@@ -505,20 +505,33 @@ For a block starting at address ``a``, with ``b = a[47:5]``:
 
 For each slot, the provider is the highest-numbered table whose entry tag
 equals the computed tag, and the alternate is the next lower matching table,
-else the bimodal counter. The prediction is the provider's counter, or the
-bimodal counter when no table matches.
+else the bimodal counter. The provider's prediction is its counter, or the
+bimodal counter when no table matches. A provider whose ``ctr`` is 3 or 4
+and whose ``u`` is 0 is new. For a new provider the TAGE direction is the
+alternate's prediction when the 4-bit counter ``use_alt`` is 8 or more, as
+read in the cycle of the table read. Otherwise the TAGE direction is the
+provider's prediction.
 
 A training update is made for each ``BR`` slot that was considered at
 prediction, lies at or before the block's final end, and whose tables were
-read. Its outcome is taken only for the block's taken exit. From the values
-read at prediction:
+read. Its outcome is taken only for the block's taken exit. The provider,
+the alternate and their predictions are those of the prediction. The old
+value of a row is the row as written by the most recent of the last eight
+row writes of that table, when one of them wrote the row, and otherwise the
+row read at prediction. Each tagged table and the bimodal table keep their
+own last eight writes, counting every row write of an update (counter steps,
+allocations and usefulness steps). From these old values:
 
 #. With a provider, its ``ctr`` steps toward the outcome (saturating). If the
    alternate's prediction differs from the provider's, the provider's ``u``
    steps up when the provider was right and down otherwise (saturating).
    Without a provider the bimodal counter steps toward the outcome.
-#. When the prediction was wrong and the provider is not ``T8``, the tables
-   above the provider (all tables without a provider) are the candidates.
+#. For a new provider whose prediction differs from the alternate's,
+   ``use_alt`` steps up when the alternate's prediction equals the outcome
+   and down otherwise, saturating at 0 and 15.
+#. When the TAGE direction was wrong and the provider is not ``T8``, the
+   tables above the provider (all tables without a provider) are the
+   candidates.
    The lowest candidate whose ``u`` is zero is allocated: its tag is set,
    ``ctr`` is 4 for taken and 3 for not taken, and ``u`` is 0. The
    allocation-failure counter (8 bits) then steps down, saturating at 0.
@@ -534,16 +547,17 @@ write of the update that triggered it, so those rows lose the plane as well.
 The plane order restarts with the high plane after every sweep.
 
 A row is written whole, so the entry of the other slot is written back with
-the value read at prediction. An update accepted in cycle ``t`` is applied
+its old value. An update accepted in cycle ``t`` is applied
 in full, including any decay it triggers, before every prediction read of
 cycle ``t + 1``; a prediction read in cycle ``t`` does not see it. One
 update is accepted per cycle. A decay clears the plane in the entries as they stand when it is
 applied, including writes still queued in the arrays; a row written by a
 later update holds exactly what that update computed.
 
-After reset and after a predictor flush every tagged entry holds tag 0,
-``ctr`` 3 and ``u`` 0, every bimodal counter is 1, and the failure counter is
-0.
+A decay also clears the plane in the remembered writes. After reset and
+after a predictor flush every tagged entry holds tag 0, ``ctr`` 3 and ``u``
+0, every bimodal counter is 1, the failure counter is 0, ``use_alt`` is 8 and
+no write is remembered.
 
 Statistical corrector
 ~~~~~~~~~~~~~~~~~~~~~
@@ -612,8 +626,8 @@ Speculative step
    When the F2 block is kept, let ``k`` be the lowest slot among the block's
    history bits (the ``BR`` slots considered up to the exit) that hit, and
    ``pos`` its position among those bits (0 or 1). The checkpoint of the
-   block's FTQ entry records ``{valid, e, spec, pos}`` with ``spec`` before
-   the step. Then ``spec`` becomes ``spec + 1`` (saturating at 1023) when the
+   block's FTQ entry records ``{valid, e, spec, pos}`` with ``spec`` as it
+   stands after the training update and repair of the cycle. Then ``spec`` becomes ``spec + 1`` (saturating at 1023) when the
    TAGE-SC-L direction of ``k`` equals ``dir``, and 0 otherwise. With no such
    slot the checkpoint records invalid and nothing steps.
 
@@ -640,10 +654,12 @@ entry is still valid with the same tag and slot.
    ``iter == trip`` the confidence steps up, saturating at 3, otherwise
    ``trip`` takes ``iter`` and ``conf`` becomes 0. ``iter`` then becomes 0.
 #. Without a hit, when ``f != y`` and no allocation was tried earlier in the
-   same update, the entry at the replacement pointer is tried. If it is
-   invalid or its age is 0 it is allocated with the block's tag, slot ``k``,
-   ``dir = !y``, ``trip``, ``spec`` and ``iter`` 0, ``conf`` 0 and age 7.
-   Otherwise its age steps down. The 5-bit pointer then advances by one.
+   same update, an allocation is tried. It does nothing when a valid entry
+   already holds the block's tag and ``k`` (a younger instance allocated it).
+   Otherwise the entry at the 5-bit replacement pointer is taken if it is
+   invalid or its age is 0, with the block's tag, slot ``k``, ``dir = !y``,
+   ``trip``, ``spec`` and ``iter`` 0, ``conf`` 0 and age 7, and its age steps
+   down if not. The pointer then advances by one.
 
 In a cycle the training update is applied first, then a repair, then the
 speculative step. A step of an entry that the update of the same cycle
@@ -709,7 +725,7 @@ where ``upd_valid`` and ``upd_ready`` are high. No request is made while
 ``hold`` is high or during the sweep. The metadata a result returns comes
 back unchanged with the update of that block.
 
-``hf_tage`` keeps its TAGE ports. ``resp_taken`` stays the TAGE direction and
+``hf_tage`` keeps its TAGE ports. ``resp_taken`` is the TAGE direction and
 the following ports are added.
 
 ================  ===  =====  ====================================================
@@ -736,12 +752,12 @@ req_pc            in   48     Block start address
 req_fold          in   27     ``F1``, ``F2``, ``F3``; ``Fj`` at ``[9*(j-1) +: 9]``
 resp_sum          out  36     F2: ``S(k, o)`` at ``[9*(2*k+o) +: 9]``
 resp_flip         out  4      F2: bit ``2*k+o`` set when SC reverses outcome ``o`` of slot ``k``
-resp_meta         out  126    F2: metadata
+resp_meta         out  128    F2: metadata
 upd_valid         in   1      Update accepted by ``hf_tage`` this cycle
 upd_mask          in   2      Trained slots
 upd_taken         in   2      Outcomes
 upd_pred          in   2      TAGE directions recorded at prediction
-upd_meta          in   126    Metadata of the block
+upd_meta          in   128    Metadata of the block
 ================  ===  =====  ====================================================
 
 ``hf_tage_loop`` (inside ``hf_tage``):

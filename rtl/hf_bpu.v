@@ -127,6 +127,7 @@ module hf_bpu (
   localparam SLOTS = `HF_BTB_SLOTS;
   localparam TAGE_META_W = `HF_TAGE_META_W;
   localparam BTB_META_W = `HF_BTB_META_W;
+  localparam ITT_META_W = `HF_ITTAGE_META_W;
   localparam OWN_META_W = `HF_BPU_OWN_META_W;
   localparam SWEEP_W = 10;
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
@@ -430,7 +431,8 @@ module hf_bpu (
 
   wire btb_hold;
   wire tage_hold;
-  wire read_hold = btb_hold || tage_hold;
+  wire itt_hold;
+  wire read_hold = btb_hold || tage_hold || itt_hold;
 
   // A block whose table reads are held is still allocated and issues its reads
   // from pend_reg later, so alloc_valid never depends on the table holds.
@@ -565,6 +567,7 @@ module hf_bpu (
   wire s2_bad = s2_rec_reg[R_BAD];
   wire s2_tage = s2_rec_reg[R_TAGE];
   wire s2_hit = s2_rec_reg[R_HIT];
+  wire s2_itt = !s2_bad && !(s2_hit && !s2_rec_reg[R_HAS_IND]);
   wire [OFF_W-1:0] s2_start = s2_pc[1+:OFF_W];
   wire s2_live = s2_valid_reg && !discarded(s2_ptr);
 
@@ -584,11 +587,16 @@ module hf_bpu (
   wire btb_ft_way_valid;
   wire [1:0] btb_ft_way;
   wire [BTB_META_W-1:0] btb_meta;
-  wire [SLOTS-1:0] tage_taken;
+  wire [SLOTS-1:0] tage_final;
+  // the TAGE direction alone and the provider flags are seen by the monitors only
   // verilator lint_off UNUSEDSIGNAL
+  wire [SLOTS-1:0] tage_taken;
   wire [SLOTS-1:0] tage_provided;
+  wire itt_hit;
   // verilator lint_on UNUSEDSIGNAL
   wire [TAGE_META_W-1:0] tage_meta;
+  wire [VA_W-1:0] itt_target;
+  wire [ITT_META_W-1:0] itt_meta;
   wire [VA_W-1:0] ras_top;
 
   // final prediction
@@ -607,7 +615,7 @@ module hf_bpu (
       slot_br[i] = kind == `HF_CFI_BR;
       slot_ind[i] = kind == `HF_CFI_JALR || kind == `HF_CFI_ICALL;
       slot_ret[i] = kind == `HF_CFI_RET;
-      slot_taken[i] = cons[i] && (!slot_br[i] || (s2_tage && tage_taken[i]));
+      slot_taken[i] = cons[i] && (!slot_br[i] || (s2_tage && tage_final[i]));
       slot_last[i] = btb_slot_off[i*OFF_W+:OFF_W] + {{(OFF_W - 1) {1'b0}}, !btb_slot_rvc[i]};
     end
   end
@@ -619,9 +627,14 @@ module hf_bpu (
   wire [OFF_W-1:0] fin_end = fin_taken ? slot_last[exit_sel] : LAST_PARCEL;
   wire [CFI_W-1:0] fin_cfi = fin_taken ? btb_slot_cfi[exit_sel*CFI_W+:CFI_W] : `HF_CFI_NONE;
   wire fin_ret = fin_cfi == `HF_CFI_RET;
+  wire fin_ind = fin_cfi == `HF_CFI_JALR || fin_cfi == `HF_CFI_ICALL;
   wire [VA_W-1:0] fin_target = !fin_taken ? next_window(
       s2_pc
-  ) : fin_ret ? ras_top : btb_slot_target[exit_sel*VA_W+:VA_W];
+  ) : fin_ret ? ras_top : (fin_ind && s2_itt) ? itt_target : btb_slot_target[exit_sel*VA_W+:VA_W];
+
+  // ITTAGE base: the first considered indirect slot, which is the exit whenever an indirect is
+  wire itt_base_sel = !(cons[0] && slot_ind[0]);
+  wire [VA_W-1:0] itt_base = btb_slot_target[itt_base_sel*VA_W+:VA_W];
 
   // history bits of the branches up to the exit, in parcel order
   wire hist0 = cons[0] && slot_br[0];
@@ -685,7 +698,8 @@ module hf_bpu (
   assign f2_slot_off = btb_slot_off;
   assign f2_slot_cfi = btb_slot_cfi;
   assign f2_meta = {
-    {(OWN_META_W - BTB_META_W) {1'b0}},
+    {(OWN_META_W - BTB_META_W - ITT_META_W) {1'b0}},
+    s2_itt ? itt_meta : {ITT_META_W{1'b0}},
     s2_bad ? {BTB_META_W{1'b0}} : btb_meta,
     s2_tage ? tage_meta : {TAGE_META_W{1'b0}}
   };
@@ -698,6 +712,7 @@ module hf_bpu (
 
   wire [TAGE_META_W-1:0] tr_tage_meta = tr_meta[0+:TAGE_META_W];
   wire [BTB_META_W-1:0] tr_btb_meta = tr_meta[TAGE_META_W+:BTB_META_W];
+  wire [ITT_META_W-1:0] tr_itt_meta = tr_meta[TAGE_META_W+BTB_META_W+:ITT_META_W];
 
   reg [SLOTS-1:0] upd_mask;
   reg [SLOTS-1:0] at_exit;
@@ -721,22 +736,29 @@ module hf_bpu (
 
   reg btb_done_reg;
   reg tage_done_reg;
+  reg itt_done_reg;
   wire btb_upd_ready;
   wire tage_upd_ready;
+  wire itt_upd_ready;
   wire tage_need = |upd_mask;
+  wire itt_need = tr_itt_meta[0] && tr_taken && (tr_cfi == `HF_CFI_JALR || tr_cfi == `HF_CFI_ICALL);
   wire btb_upd_valid = tr_valid && !btb_done_reg && !sweeping;
   wire tage_upd_valid = tr_valid && tage_need && !tage_done_reg && !sweeping;
+  wire itt_upd_valid = tr_valid && itt_need && !itt_done_reg && !sweeping;
   assign tr_ready = !sweeping && (btb_done_reg || btb_upd_ready) &&
-      (!tage_need || tage_done_reg || tage_upd_ready);
+      (!tage_need || tage_done_reg || tage_upd_ready) &&
+      (!itt_need || itt_done_reg || itt_upd_ready);
   wire tr_fire = tr_valid && tr_ready;
 
   always @(posedge clk) begin
     if (!rst_n || tr_fire || !tr_valid) begin
       btb_done_reg  <= 1'b0;
       tage_done_reg <= 1'b0;
+      itt_done_reg  <= 1'b0;
     end else begin
       btb_done_reg  <= btb_done_reg || (btb_upd_valid && btb_upd_ready);
       tage_done_reg <= tage_done_reg || (tage_upd_valid && tage_upd_ready);
+      itt_done_reg  <= itt_done_reg || (itt_upd_valid && itt_upd_ready);
     end
   end
 
@@ -820,12 +842,28 @@ module hf_bpu (
   wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag1;
   wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag2;
   wire [`HF_PHIST_W-1:0] phist;
-  // no ITTAGE in this build, so indirect targets come from the BTB
-  // verilator lint_off UNUSEDSIGNAL
   wire [`HF_ITTAGE_TABLES*8-1:0] it_fold_idx;
   wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_TAG_W-1:0] it_fold_tag1;
+  // the n-1 tag fold sits in the low eight bits of its field
+  // verilator lint_off UNUSEDSIGNAL
   wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_TAG_W-1:0] it_fold_tag2;
   // verilator lint_on UNUSEDSIGNAL
+  wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLD_W-1:0] itt_folds;
+
+  genvar it;
+  generate
+    for (it = 0; it < `HF_ITTAGE_TABLES; it = it + 1) begin : g_itt_folds
+      assign itt_folds[`HF_ITTAGE_FOLD_W*it+:`HF_ITTAGE_FOLD_W] = {
+        it_fold_tag2[`HF_ITTAGE_TAG_W*it+:8],
+        it_fold_tag1[`HF_ITTAGE_TAG_W*it+:`HF_ITTAGE_TAG_W],
+        it_fold_idx[8*it+:8]
+      };
+    end
+  endgenerate
+
+  // loop predictor repair follows backend and predecode redirects, not overrides
+  wire loop_rep_valid = be_take || er_take;
+  wire loop_rep_shift = rd_keep && !rd_all;
 
   hf_tage u_tage (
       .clk(clk),
@@ -841,12 +879,40 @@ module hf_bpu (
       .hold(tage_hold),
       .resp_taken(tage_taken),
       .resp_provided(tage_provided),
+      .resp_final(tage_final),
       .resp_meta(tage_meta),
+      .f2_keep(s2_live),
+      .f2_ptr(s2_ptr),
+      .f2_hist_mask({hist1, hist0}),
+      .rep_valid(loop_rep_valid),
+      .rep_clear(be_take && be_restart),
+      .rep_ptr(rd_ptr),
+      .rep_cnt(loop_rep_shift ? rd_hcnt : 2'd0),
+      .rep_bits(loop_rep_shift ? rd_hbits : 2'd0),
       .upd_valid(tage_upd_valid),
       .upd_ready(tage_upd_ready),
       .upd_mask(upd_mask),
       .upd_taken(upd_taken),
       .upd_meta(tr_tage_meta)
+  );
+
+  hf_ittage u_ittage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sweep_valid(sweeping),
+      .sweep_idx(sweep_cnt_reg),
+      .req_valid(s1_in_valid && !s1_in_rec[R_BAD] && !(s1_in_rec[R_HIT] && !s1_in_rec[R_HAS_IND])),
+      .req_pc(s1_in_rec[R_PC+:VA_W]),
+      .req_folds(itt_folds),
+      .hold(itt_hold),
+      .resp_base(itt_base),
+      .resp_hit(itt_hit),
+      .resp_target(itt_target),
+      .resp_meta(itt_meta),
+      .upd_valid(itt_upd_valid),
+      .upd_ready(itt_upd_ready),
+      .upd_target(tr_target),
+      .upd_meta(tr_itt_meta)
   );
 
   // history repair

@@ -6,7 +6,12 @@ rtl/hf_btb.v
 rtl/hf_tage_bank.v
 rtl/hf_tage_bim.v
 rtl/hf_tage_table.v
+rtl/hf_tage_fwd.v
+rtl/hf_tage_sc.v
+rtl/hf_tage_loop.v
 rtl/hf_tage.v
+rtl/hf_ittage_table.v
+rtl/hf_ittage.v
 rtl/hf_ghist_fold.v
 rtl/hf_ghist_shift.v
 rtl/hf_ghist.v

@@ -20,12 +20,21 @@ module hf_tage (
     output wire hold,
     output wire [`HF_BTB_SLOTS-1:0] resp_taken,
     output wire [`HF_BTB_SLOTS-1:0] resp_provided,
+    output wire [`HF_BTB_SLOTS-1:0] resp_final,
     output wire [`HF_TAGE_META_W-1:0] resp_meta,
+    input wire f2_keep,
+    input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
+    input wire [`HF_BTB_SLOTS-1:0] f2_hist_mask,
+    input wire rep_valid,
+    input wire rep_clear,
+    input wire [`HF_FTQ_PTR_W-1:0] rep_ptr,
+    input wire [1:0] rep_cnt,
+    input wire [1:0] rep_bits,
     input wire upd_valid,
     output wire upd_ready,
     input wire [`HF_BTB_SLOTS-1:0] upd_mask,
     input wire [`HF_BTB_SLOTS-1:0] upd_taken,
-    // bits above the TAGE fields belong to the corrector and loop predictor
+    // the spare bits between and above the fields are not read
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`HF_TAGE_META_W-1:0] upd_meta
     /* verilator lint_on UNUSEDSIGNAL */
@@ -60,7 +69,15 @@ module hf_tage (
   localparam META_T6 = 273;
   localparam META_T7 = 325;
   localparam META_T8 = 380;
-  localparam META_USED = 438;
+  localparam META_NEW = 438;
+  localparam META_ALT_USED = 440;
+  localparam FWD_DEPTH = 8;
+  localparam META_SC = `HF_TAGE_META_SC;
+  localparam META_LOOP = `HF_TAGE_META_LOOP;
+  localparam SC_META_W = `HF_SC_META_W;
+  localparam LOOP_META_W = `HF_LOOP_META_W;
+  localparam META_END = META_LOOP + LOOP_META_W;
+  localparam SC_META_FLIP = SC_META_W - 2 * `HF_BTB_SLOTS;
   localparam META_TABLE_IDX = 0;
   localparam META_TABLE_TAG = 9;
 
@@ -167,9 +184,13 @@ module hf_tage (
 
   wire init_tables = sweep_valid && sweep_idx[9:8] == 2'b00;
 
+  // an update is taken when the tables accept it
+  wire upd_go = upd_valid && upd_ready && upd_meta[META_READ];
+
   // F2 compare results, slot-major
   wire [SLOTS*TABLES-1:0] hit;
   wire [SLOTS*TABLES-1:0] ctr_taken;
+  wire [SLOTS*TABLES-1:0] entry_new;
 
   // update decode, slot-major
   wire [SLOTS-1:0] upd_active;
@@ -236,8 +257,32 @@ module hf_tage (
 
       // update fields of this table
       wire [TAG_W-1:0] upd_tag = upd_meta[META_LSB+META_TABLE_TAG+:TAG_W];
-      wire [ROW_BITS-1:0] upd_row_old = upd_meta[META_ROW+:ROW_BITS];
+      wire [ROW_BITS-1:0] upd_row_read = upd_meta[META_ROW+:ROW_BITS];
       wire [ROW_BITS-1:0] upd_row_new;
+      wire fwd_hit;
+      wire [ROW_BITS-1:0] fwd_row;
+
+      // rows written since the prediction read are taken from the recent writes
+      hf_tage_fwd #(
+          .IDX_W (IDX_W),
+          .DATA_W(ROW_BITS),
+          .DEPTH (FWD_DEPTH)
+      ) u_fwd (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .flush      (sweep_valid),
+          .push_valid (upd_write[t]),
+          .push_idx   (upd_idx[IDX_W*t+:IDX_W]),
+          .push_data  (upd_row_new),
+          .clear_valid(decay),
+          .clear_mask (decay_low_reg ? {2{{(ENTRY_W - 2) {1'b0}}, 2'b01}} :
+                                       {2{{(ENTRY_W - 2) {1'b0}}, 2'b10}}),
+          .look_idx   (upd_idx[IDX_W*t+:IDX_W]),
+          .look_hit   (fwd_hit),
+          .look_data  (fwd_row)
+      );
+
+      wire [ROW_BITS-1:0] upd_row_old = fwd_hit ? fwd_row : upd_row_read;
       wire [SLOTS-1:0] upd_touch;
       assign upd_idx[IDX_W*t+:IDX_W] = upd_meta[META_LSB+META_TABLE_IDX+:IDX_W];
 
@@ -245,6 +290,8 @@ module hf_tage (
         localparam ENTRY_LSB = ROW_MAX * t + ENTRY_W * s;
         assign hit[TABLES*s+t] = f2_row_reg[ENTRY_LSB+5+:TAG_W] == f2_tag_reg[TAG_MAX*t+:TAG_W];
         assign ctr_taken[TABLES*s+t] = f2_row_reg[ENTRY_LSB+4];
+        assign entry_new[TABLES*s+t] = (f2_row_reg[ENTRY_LSB+2+:3] == 3'd3 ||
+            f2_row_reg[ENTRY_LSB+2+:3] == 3'd4) && f2_row_reg[ENTRY_LSB+:2] == 2'd0;
 
         // training of this entry
         wire [META_SLOT_W-1:0] slot = upd_meta[META_SLOT_LSB+META_SLOT_W*s+:META_SLOT_W];
@@ -252,6 +299,7 @@ module hf_tage (
         wire [2:0] train_prov_table = slot[META_PROV_TABLE+:3];
         wire train_pred = slot[META_PRED];
         wire train_alt_pred = slot[META_ALT_PRED];
+        wire train_dir = upd_meta[META_ALT_USED+s] ? train_alt_pred : train_pred;
         wire taken = upd_taken[s];
         wire [ENTRY_W-1:0] old = upd_row_old[ENTRY_W*s+:ENTRY_W];
         wire [1:0] old_u = old[1:0];
@@ -264,8 +312,8 @@ module hf_tage (
           assign above = !train_prov_hit || train_prov_table < t;
         end
 
-        assign upd_cand[TABLES*s+t] = (train_pred != taken) && above;
-        assign upd_free[TABLES*s+t] = (train_pred != taken) && above && old_u == 2'd0;
+        assign upd_cand[TABLES*s+t] = (train_dir != taken) && above;
+        assign upd_free[TABLES*s+t] = (train_dir != taken) && above && old_u == 2'd0;
 
         reg [ENTRY_W-1:0] new_entry;
         always @* begin
@@ -327,13 +375,20 @@ module hf_tage (
     end
   end
 
+  // use-alt-on-new-alloc counter, read with the tables
+  reg [3:0] use_alt_reg;
+  reg f1_use_alt_reg;
+  reg f2_use_alt_reg;
+
   always @(posedge clk) begin
     if (req_valid) begin
       f1_idx_reg <= f0_idx;
       f1_tag_reg <= f0_tag;
       f1_bim_idx_reg <= f0_bim_idx;
+      f1_use_alt_reg <= use_alt_reg[3];
     end
     if (f1_valid_reg) begin
+      f2_use_alt_reg <= f1_use_alt_reg;
       f2_idx_reg <= f1_idx_reg;
       f2_tag_reg <= f1_tag_reg;
       f2_bim_idx_reg <= f1_bim_idx_reg;
@@ -349,11 +404,13 @@ module hf_tage (
   reg [SLOTS*3-1:0] alt_table;
   reg [SLOTS-1:0] pred;
   reg [SLOTS-1:0] alt_pred;
+  reg [SLOTS-1:0] prov_new;
   integer slot_num;
   integer table_num;
   always @* begin
     for (slot_num = 0; slot_num < SLOTS; slot_num = slot_num + 1) begin
       prov_hit[slot_num] = 1'b0;
+      prov_new[slot_num] = 1'b0;
       prov_table[3*slot_num+:3] = 3'd0;
       alt_hit[slot_num] = 1'b0;
       alt_table[3*slot_num+:3] = 3'd0;
@@ -367,13 +424,107 @@ module hf_tage (
           prov_hit[slot_num] = 1'b1;
           prov_table[3*slot_num+:3] = table_num[2:0];
           pred[slot_num] = ctr_taken[TABLES*slot_num+table_num];
+          prov_new[slot_num] = entry_new[TABLES*slot_num+table_num];
         end
       end
     end
   end
 
-  assign resp_taken = pred;
+  // a weak provider with no usefulness may give way to the alternate
+  wire [SLOTS-1:0] alt_used = prov_new & {SLOTS{f2_use_alt_reg}};
+  wire [SLOTS-1:0] tage_dir = (alt_used & alt_pred) | (~alt_used & pred);
+
+  assign resp_taken = tage_dir;
   assign resp_provided = prov_hit;
+
+  // statistical corrector on the T1 to T3 index folds
+  wire [2*SLOTS-1:0] sc_flip;
+  wire [SC_META_W-1:0] sc_meta;
+  // the sums are seen by the monitors only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOTS*2*9-1:0] sc_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOTS-1:0] upd_pred;
+  wire [SLOTS-1:0] upd_sc_dir;
+
+  hf_tage_sc u_sc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sweep_valid(sweep_valid),
+      .sweep_idx(sweep_idx),
+      .req_valid(req_valid),
+      .req_pc(req_pc),
+      .req_fold(req_fold_idx[0+:3*IDX_W]),
+      .resp_sum(sc_sum),
+      .resp_flip(sc_flip),
+      .resp_meta(sc_meta),
+      .upd_valid(upd_go),
+      .upd_mask(upd_mask),
+      .upd_taken(upd_taken),
+      .upd_pred(upd_pred),
+      .upd_meta(upd_meta[META_SC+:SC_META_W])
+  );
+
+  // loop predictor at F2 on the block address carried down the pipeline
+  reg [31:0] f1_block_reg;
+  reg [31:0] f2_block_reg;
+  always @(posedge clk) begin
+    if (req_valid) begin
+      f1_block_reg <= req_pc[36:5];
+    end
+    if (f1_valid_reg) begin
+      f2_block_reg <= f1_block_reg;
+    end
+  end
+
+  wire [SLOTS-1:0] sc_dir;
+  wire [SLOTS-1:0] loop_used;
+  wire [SLOTS-1:0] loop_taken;
+  wire [LOOP_META_W-1:0] loop_meta;
+  // hits that are not used only reach the metadata
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOTS-1:0] loop_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hf_tage_loop u_loop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sweep_valid(sweep_valid),
+      .req_valid(f2_valid_reg),
+      .req_pc({11'd0, f2_block_reg, 5'd0}),
+      .resp_hit(loop_hit),
+      .resp_used(loop_used),
+      .resp_taken(loop_taken),
+      .resp_meta(loop_meta),
+      .spec_valid(f2_valid_reg && f2_keep),
+      .spec_ptr(f2_ptr),
+      .spec_mask(f2_hist_mask),
+      .spec_taken(resp_final),
+      .rep_valid(rep_valid),
+      .rep_clear(rep_clear),
+      .rep_ptr(rep_ptr),
+      .rep_cnt(rep_cnt),
+      .rep_bits(rep_bits),
+      .upd_valid(upd_go),
+      .upd_mask(upd_mask),
+      .upd_taken(upd_taken),
+      .upd_final(upd_sc_dir),
+      .upd_meta(upd_meta[META_LOOP+:LOOP_META_W])
+  );
+
+  // TAGE-SC and TAGE-SC-L directions
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_final
+      assign sc_dir[s] = tage_dir[s] ^ sc_flip[2*s+tage_dir[s]];
+      assign upd_pred[s] = upd_meta[META_ALT_USED+s] ?
+          upd_meta[META_SLOT_LSB+META_SLOT_W*s+META_ALT_PRED] :
+          upd_meta[META_SLOT_LSB+META_SLOT_W*s+META_PRED];
+      assign upd_sc_dir[s] = upd_pred[s] ^
+          upd_meta[META_SC+SC_META_FLIP+2*s+upd_pred[s]];
+    end
+  endgenerate
+
+  assign resp_final = (loop_used & loop_taken) | (~loop_used & sc_dir);
 
   assign resp_meta[META_READ] = f2_valid_reg;
   generate
@@ -389,13 +540,36 @@ module hf_tage (
   endgenerate
   assign resp_meta[META_BIM_IDX+:BIM_W] = f2_bim_idx_reg;
   assign resp_meta[META_BIM_ROW+:4] = f2_bim_row_reg;
-  assign resp_meta[META_W-1:META_USED] = {(META_W - META_USED) {1'b0}};
+  assign resp_meta[META_NEW+:SLOTS] = prov_new;
+  assign resp_meta[META_ALT_USED+:SLOTS] = alt_used;
+  assign resp_meta[META_SC+:SC_META_W] = sc_meta;
+  assign resp_meta[META_LOOP+:LOOP_META_W] = loop_meta;
+  assign resp_meta[META_W-1:META_END] = {(META_W - META_END) {1'b0}};
 
   // update: allocation choice and bimodal per slot
-  wire upd_go = upd_valid && upd_ready && upd_meta[META_READ];
   wire [SLOTS-1:0] upd_prov_hit;
   wire [SLOTS-1:0] bim_touch;
-  wire [3:0] bim_old = upd_meta[META_BIM_ROW+:4];
+  wire bim_fwd_hit;
+  wire [3:0] bim_fwd_row;
+  wire [3:0] bim_old = bim_fwd_hit ? bim_fwd_row : upd_meta[META_BIM_ROW+:4];
+
+  hf_tage_fwd #(
+      .IDX_W (BIM_W),
+      .DATA_W(4),
+      .DEPTH (FWD_DEPTH)
+  ) u_bim_fwd (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (sweep_valid),
+      .push_valid (upd_bim_write),
+      .push_idx   (upd_bim_idx),
+      .push_data  (upd_bim_row),
+      .clear_valid(1'b0),
+      .clear_mask (4'b0000),
+      .look_idx   (upd_bim_idx),
+      .look_hit   (bim_fwd_hit),
+      .look_data  (bim_fwd_row)
+  );
 
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot_update
@@ -434,6 +608,32 @@ module hf_tage (
           fail_count = fail_count + 8'd1;
         end
       end
+    end
+  end
+
+  // use-alt counter, slot 0 first
+  reg [3:0] use_alt_next;
+  always @* begin : use_alt_update
+    integer slot;
+    reg [META_SLOT_W-1:0] fields;
+    use_alt_next = use_alt_reg;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      fields = upd_meta[META_SLOT_LSB+META_SLOT_W*slot+:META_SLOT_W];
+      if (upd_active[slot] && upd_meta[META_NEW+slot] && fields[META_ALT_PRED] != fields[META_PRED]) begin
+        if (fields[META_ALT_PRED] == upd_taken[slot]) begin
+          use_alt_next = (use_alt_next == 4'd15) ? use_alt_next : use_alt_next + 4'd1;
+        end else begin
+          use_alt_next = (use_alt_next == 4'd0) ? use_alt_next : use_alt_next - 4'd1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || sweep_valid) begin
+      use_alt_reg <= 4'd8;
+    end else begin
+      use_alt_reg <= use_alt_next;
     end
   end
 

@@ -16,7 +16,16 @@ module hf_tage (
     output wire hold,
     output wire [`HF_BTB_SLOTS-1:0] resp_taken,
     output wire [`HF_BTB_SLOTS-1:0] resp_provided,
+    output wire [`HF_BTB_SLOTS-1:0] resp_final,
     output wire [`HF_TAGE_META_W-1:0] resp_meta,
+    input wire f2_keep,
+    input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
+    input wire [`HF_BTB_SLOTS-1:0] f2_hist_mask,
+    input wire rep_valid,
+    input wire rep_clear,
+    input wire [`HF_FTQ_PTR_W-1:0] rep_ptr,
+    input wire [1:0] rep_cnt,
+    input wire [1:0] rep_bits,
     input wire upd_valid,
     output wire upd_ready,
     input wire [`HF_BTB_SLOTS-1:0] upd_mask,
@@ -28,7 +37,35 @@ module hf_tage (
   assign hold = 1'b0;
   assign resp_taken = '0;
   assign resp_provided = '0;
+  assign resp_final = '0;
   assign resp_meta = {{(`HF_TAGE_META_W - 1) {1'b0}}, read_q[1]};
+  assign upd_ready = 1'b1;
+endmodule
+
+module hf_ittage (
+    input wire clk,
+    input wire rst_n,
+    input wire sweep_valid,
+    input wire [9:0] sweep_idx,
+    input wire req_valid,
+    input wire [`HF_VA_W-1:0] req_pc,
+    input wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLD_W-1:0] req_folds,
+    output wire hold,
+    input wire [`HF_VA_W-1:0] resp_base,
+    output wire resp_hit,
+    output wire [`HF_VA_W-1:0] resp_target,
+    output wire [`HF_ITTAGE_META_W-1:0] resp_meta,
+    input wire upd_valid,
+    output wire upd_ready,
+    input wire [`HF_VA_W-1:0] upd_target,
+    input wire [`HF_ITTAGE_META_W-1:0] upd_meta
+);
+  logic [1:0] read_q;
+  always_ff @(posedge clk) read_q <= {read_q[0], req_valid && rst_n};
+  assign hold = 1'b0;
+  assign resp_hit = 1'b0;
+  assign resp_target = resp_base;
+  assign resp_meta = {{(`HF_ITTAGE_META_W - 1) {1'b0}}, read_q[1]};
   assign upd_ready = 1'b1;
 endmodule
 

@@ -88,3 +88,27 @@ bind hf_tage_bank hf_tage_bank_checker #(
     .ADDR_W(ADDR_W),
     .DEPTH (DEPTH)
 ) u_bank_checker (.*);
+
+module hf_tage_sc_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire sweep_valid,
+    input wire req_valid,
+    input wire upd_valid,
+    input wire upd_write,
+    input wire init,
+    input wire [7:0] theta_reg
+);
+
+  // corrector arrays are enabled only for a read, an update write or the sweep
+  a_write_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_write |-> upd_valid && !sweep_valid);
+  a_no_read_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) init |-> !req_valid);
+
+  c_theta_moved :
+  cover property (@(posedge clk) disable iff (!rst_n) theta_reg != `HF_SC_THETA_INIT);
+
+endmodule
+
+bind hf_tage_sc hf_tage_sc_checker u_sc_checker (.*);

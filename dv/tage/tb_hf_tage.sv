@@ -12,7 +12,9 @@ module tb_hf_tage;
   localparam META_SLOT_W = 10;
   localparam META_BIM_IDX = 21;
   localparam META_BIM_ROW = 33;
-  localparam META_USED = 438;
+  localparam META_USED = 442;
+  localparam META_NEW = 438;
+  localparam META_ALT_USED = 440;
 
   int table_len[TABLES] = '{4, 8, 17, 35, 72, 150, 310, 640};
   int tag_w[TABLES] = '{8, 9, 9, 10, 11, 11, 12, 13};
@@ -37,6 +39,15 @@ module tb_hf_tage;
   bit [1:0] upd_mask = 0;
   bit [1:0] upd_taken = 0;
   bit [META_W-1:0] upd_meta = 0;
+  wire [1:0] resp_final;
+  bit f2_keep = 0;
+  bit [`HF_FTQ_PTR_W-1:0] f2_ptr = 0;
+  bit [1:0] f2_hist_mask = 0;
+  bit rep_valid = 0;
+  bit rep_clear = 0;
+  bit [`HF_FTQ_PTR_W-1:0] rep_ptr = 0;
+  bit [1:0] rep_cnt = 0;
+  bit [1:0] rep_bits = 0;
 
   hf_tage dut (.*);
 
@@ -48,6 +59,11 @@ module tb_hf_tage;
   bit [1:0] ref_u[TABLES][512][2];
   bit [1:0] ref_bim[4096][2];
   int ref_fail;
+  int ref_use_alt;
+  // rows of each table (the bimodal last) written by the last eight row writes
+  int recent[TABLES+1][$];
+  int alt_uses;
+  int forwards;
   bit ref_decay_low;
   int decays;
   int allocations;
@@ -111,6 +127,10 @@ module tb_hf_tage;
       end
       pred = prov >= 0 ? ref_ctr[prov][idx[prov]][s][2] : ref_bim[bidx][s][1];
       alt_pred = alt >= 0 ? ref_ctr[alt][idx[alt]][s][2] : ref_bim[bidx][s][1];
+      if (prov >= 0) begin
+        meta[META_NEW+s] = (ref_ctr[prov][idx[prov]][s] inside {3, 4}) && ref_u[prov][idx[prov]][s] == 0;
+        meta[META_ALT_USED+s] = meta[META_NEW+s] && ref_use_alt >= 8;
+      end
       meta[f] = prov >= 0;
       meta[f+1+:3] = prov >= 0 ? 3'(prov) : 3'd0;
       meta[f+4] = alt >= 0;
@@ -121,9 +141,14 @@ module tb_hf_tage;
     return meta;
   endfunction
 
-  function automatic bit [1:0] get_u(bit [META_W-1:0] meta, int t, int s);
-    int e = meta_lsb[t] + 9 + tag_w[t] + s * (tag_w[t] + 5);
-    return meta[e+:2];
+  function automatic bit fwd(int t, int idx);
+    foreach (recent[t][i]) if (recent[t][i] == idx) return 1;
+    return 0;
+  endfunction
+
+  function automatic void wrote(int t, int idx);
+    recent[t].push_back(idx);
+    if (recent[t].size() > 8) void'(recent[t].pop_front());
   endfunction
 
   // training rules, applied in the cycle the update is accepted
@@ -137,26 +162,38 @@ module tb_hf_tage;
     bit do_decay = 0;
     bit [11:0] bidx = meta[META_BIM_IDX+:12];
     if (!meta[0]) return;
+    // old rows: the latest recent write of the row, else the values read at prediction
     for (int t = 0; t < TABLES; t++) begin
+      bit [8:0] ridx = meta[meta_lsb[t]+:9];
+      bit live = fwd(t, ridx);
+      forwards += live;
       touch[t] = 0;
       for (int s = 0; s < 2; s++) begin
         int e = meta_lsb[t] + 9 + tag_w[t] + s * (tag_w[t] + 5);
-        nu[t][s]   = meta[e+:2];
-        nctr[t][s] = meta[e+2+:3];
+        nu[t][s]   = live ? ref_u[t][ridx][s] : meta[e+:2];
+        nctr[t][s] = live ? ref_ctr[t][ridx][s] : meta[e+2+:3];
         ntag[t][s] = 0;
         for (int k = 0; k < tag_w[t]; k++) ntag[t][s][k] = meta[e+5+k];
+        if (live) ntag[t][s] = ref_tag[t][ridx][s];
       end
     end
-    nbim[0] = meta[META_BIM_ROW+:2];
-    nbim[1] = meta[META_BIM_ROW+2+:2];
+    nbim[0] = fwd(TABLES, bidx) ? ref_bim[bidx][0] : meta[META_BIM_ROW+:2];
+    nbim[1] = fwd(TABLES, bidx) ? ref_bim[bidx][1] : meta[META_BIM_ROW+2+:2];
     for (int s = 0; s < 2; s++) begin
       int f = META_SLOT_LSB + META_SLOT_W * s;
       bit prov_hit = meta[f];
       int prov = meta[f+1+:3];
       bit pred = meta[f+8];
       bit alt_pred = meta[f+9];
+      bit dir = meta[META_ALT_USED+s] ? alt_pred : pred;
       bit o = taken[s];
+      bit cand_u[TABLES];
       if (!mask[s]) continue;
+      for (int t = 0; t < TABLES; t++) cand_u[t] = nu[t][s] == 0;
+      if (meta[META_NEW+s] && alt_pred != pred) begin
+        if (alt_pred == o && ref_use_alt < 15) ref_use_alt++;
+        if (alt_pred != o && ref_use_alt > 0) ref_use_alt--;
+      end
       if (prov_hit) begin
         touch[prov] = 1;
         if (o && nctr[prov][s] != 7) nctr[prov][s]++;
@@ -170,11 +207,11 @@ module tb_hf_tage;
         if (o && nbim[s] != 3) nbim[s]++;
         if (!o && nbim[s] != 0) nbim[s]--;
       end
-      if (pred != o && !(prov_hit && prov == 7)) begin
+      if (dir != o && !(prov_hit && prov == 7)) begin
         int first = prov_hit ? prov + 1 : 0;
         int pick = -1;
         for (int t = first; t < TABLES; t++) begin
-          if (pick < 0 && get_u(meta, t, s) == 0) pick = t;
+          if (pick < 0 && cand_u[t]) pick = t;
         end
         if (pick >= 0) begin
           int lsb = meta_lsb[pick];
@@ -202,6 +239,7 @@ module tb_hf_tage;
     for (int t = 0; t < TABLES; t++) begin
       bit [8:0] idx = meta[meta_lsb[t]+:9];
       if (!touch[t]) continue;
+      wrote(t, idx);
       for (int s = 0; s < 2; s++) begin
         ref_tag[t][idx][s] = ntag[t][s];
         ref_ctr[t][idx][s] = nctr[t][s];
@@ -209,6 +247,7 @@ module tb_hf_tage;
       end
     end
     if (bim_touch) begin
+      wrote(TABLES, bidx);
       ref_bim[bidx][0] = nbim[0];
       ref_bim[bidx][1] = nbim[1];
     end
@@ -265,6 +304,8 @@ module tb_hf_tage;
     for (int r = 0; r < 4096; r++) ref_bim[r] = '{2'd1, 2'd1};
     ref_fail = 0;
     ref_decay_low = 0;
+    ref_use_alt = 8;
+    foreach (recent[t]) recent[t].delete();
     exp_valid = '{0, 0};
 
     repeat (3) @(negedge clk);
@@ -284,13 +325,16 @@ module tb_hf_tage;
       // F2 response of the read issued two cycles ago
       if (exp_valid[1]) begin
         checks++;
-        if (resp_meta !== exp_meta[1]) begin
-          fail($sformatf(
-               "meta mismatch cycle %0d, differing bits %h", cycle, resp_meta ^ exp_meta[1]));
+        // the corrector and loop fields above the TAGE fields have their own testbenches
+        if (resp_meta[META_USED-1:0] !== exp_meta[1][META_USED-1:0]) begin
+          fail($sformatf("meta mismatch cycle %0d, differing bits %h", cycle,
+                         resp_meta[META_USED-1:0] ^ exp_meta[1][META_USED-1:0]));
         end
         for (int s = 0; s < 2; s++) begin
           automatic int f = META_SLOT_LSB + META_SLOT_W * s;
-          if (resp_taken[s] !== exp_meta[1][f+8]) fail($sformatf("taken slot %0d", s));
+          if (resp_taken[s] !== (exp_meta[1][META_ALT_USED+s] ? exp_meta[1][f+9] : exp_meta[1][f+8]))
+            fail($sformatf("taken slot %0d", s));
+          alt_uses += exp_meta[1][META_ALT_USED+s];
           if (resp_provided[s] !== exp_meta[1][f]) fail($sformatf("provided slot %0d", s));
           if (resp_provided[s]) provided++;
         end
@@ -346,7 +390,9 @@ module tb_hf_tage;
     $display(
         "tb_hf_tage: %0d reads checked, %0d updates, %0d provided slots, %0d allocations, %0d failures, %0d decays, %0d hold cycles",
         checks, updates, provided, allocations, failures, decays, hold_cycles);
+    $display("tb_hf_tage: %0d alternate uses, %0d forwarded rows", alt_uses, forwards);
     if (decays < 2) fail("fewer than two decays exercised");
+    if (alt_uses == 0 || forwards == 0) fail("no alternate use or no forwarded row exercised");
     if (errors == 0) begin
       $display("PASS tb_hf_tage");
       $finish;

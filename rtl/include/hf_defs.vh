@@ -86,12 +86,27 @@
 `define HF_RAS_SPEC 48
 `define HF_ITTAGE_TABLES 5
 `define HF_ITTAGE_ROWS 256
+`define HF_ITTAGE_ROW_W 8
 `define HF_ITTAGE_TAG_W 9
+`define HF_ITTAGE_FOLD_W 25
+`define HF_SC_TABLES 4
+`define HF_SC_ROWS 128
+`define HF_SC_ROW_W 7
+`define HF_SC_CTR_W 6
+`define HF_SC_THETA_INIT 8'd32
+`define HF_LOOP_ENTRIES 32
+`define HF_LOOP_TAG_W 16
+`define HF_LOOP_CNT_W 10
 
 // prediction metadata carried by the ftq
-`define HF_TAGE_META_W 512
+`define HF_TAGE_META_W 640
+`define HF_TAGE_META_SC 442
+`define HF_TAGE_META_LOOP 570
+`define HF_SC_META_W 128
+`define HF_LOOP_META_W 32
 `define HF_BTB_META_W 192
-`define HF_BPU_OWN_META_W 512
+`define HF_ITTAGE_META_W 160
+`define HF_BPU_OWN_META_W 384
 `define HF_BPU_META_W 1024
 
 // event vectors into the counters

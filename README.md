@@ -27,6 +27,11 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
 - TAGE with an 8K-entry bimodal base and eight tagged tables (histories 4 to
   640), write queues that forward to prediction reads, allocation only over
   entries with zero usefulness and one-cycle usefulness decay.
+- Statistical corrector (bias table and three global-history tables with an
+  adaptive threshold) and a 32-entry loop predictor with per-block
+  checkpoints of its speculative iteration counts.
+- ITTAGE with five tagged tables (histories 8 to 128) over the BTB target for
+  indirect jumps and calls.
 - 1,024-bit circular global history with folded histories kept by eviction
   and insertion, a 48-entry checkpoint store, a commit copy for flushes.
 - 32-entry return stack with a speculative overlay repaired in one cycle.
@@ -84,9 +89,7 @@ All figures are printed by `make test-top` over the program set in
 
 ## Known issues
 
-- The micro-op cache, the loop buffer, the statistical corrector, the loop
-  predictor, ITTAGE and build E are not built. Indirect targets come from the
-  BTB.
+- The micro-op cache, the loop buffer and build E are not built.
 - Redirect-to-rename latency is 9 cycles when the redirect target is a 32-bit
   instruction in the last parcel of its window, against 8 required. The
   first block is allocated in cycle 1 and its table reads take cycle 2, so
@@ -114,8 +117,16 @@ All figures are printed by `make test-top` over the program set in
 - A block waiting for a refill reads the cache again after the fill instead
   of taking the data from the miss buffer; four installs into the same set
   in between make it miss again. No bound on such repeats has been shown.
-- The TAGE metadata has 74 spare bits, fewer than the statistical corrector
-  will need.
+- The loop predictor repairs on a redirect only the entry that the
+  redirected block itself stepped, so the counts of other loops stepped by
+  discarded younger blocks stay advanced until the loop exits or its entry
+  is replaced.
+- The ITTAGE unit testbench (`test-pred-units`) never reaches the
+  usefulness decay; only allocation, confidence and replacement are
+  exercised.
+- The corrector, loop predictor and ITTAGE are checked against their own
+  reference models in `test-pred-units` only; their transaction-level models
+  do not run in the top-level tests yet.
 - The BTB, micro-BTB and return stack have no unit testbench of their own;
   their models run as monitors in every top-level test. The random TAGE
   runs reach no usefulness decay; only the directed test covers it. An older
