@@ -120,8 +120,10 @@ part concerned is not built.
      - F2 fits the clock only if the corrector's threshold compares run in
        parallel with the tag compares.
      - low
-     - The compares are placed in parallel.
-     - Not built: the statistical corrector is not part of this release
+     - The corrector sums both outcomes in F1 and registers their
+       magnitudes, so F2 has only the two threshold compares, beside the tag
+       compares, and a final multiplexer.
+     - Not run: ``make synth`` has not timed ``hf_tage`` with the corrector
    * - B1
      - After a redirect the first block can reach rename before F2 has fixed
        its end, and the instructions past a branch that F2 predicts taken

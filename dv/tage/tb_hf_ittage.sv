@@ -163,6 +163,20 @@ module tb_hf_ittage;
     end
   endtask
 
+  // an update that cannot allocate: no provider, every table useful, wrong target
+  function automatic read_t craft_failure(read_t r);
+    r.provider = -1;
+    r.conf = 0;
+    r.alt_same = 0;
+    foreach (r.u[t]) r.u[t] = 1;
+    r.meta[86] = 0;
+    r.meta[87+:3] = 0;
+    r.meta[90+:2] = 0;
+    r.meta[92] = 0;
+    r.meta[93+:TABLES] = '1;
+    return r;
+  endfunction
+
   function automatic bit [58:0] entry_of(int t, bit [7:0] i);
     return {e_valid[t][i], e_tag[t][i], e_conf[t][i], e_target[t][i]};
   endfunction
@@ -225,10 +239,15 @@ module tb_hf_ittage;
         upd_valid = waiting.size() > 8 || (waiting.size() > 0 && $urandom_range(0, 2) == 0);
         if (upd_valid) begin
           r = waiting[0];
-          upd_meta = r.meta;
           // targets follow the index most of the time
           upd_target = $urandom_range(0, 3) != 0 ? target_pool[r.idx[0] % 6] :
               target_pool[$urandom_range(0, 5)];
+          if (cycle >= CYCLES - 20000 && cycle < CYCLES - 10000 && $urandom_range(0, 9) != 0) begin
+            r = craft_failure(r);
+            waiting[0] = r;
+            upd_target = {r.target + 47'd1, 1'b0};
+          end
+          upd_meta = r.meta;
         end
       end else r = waiting[0];
       #1;
@@ -242,7 +261,8 @@ module tb_hf_ittage;
 
     $display("tb_hf_ittage: %0d checks, %0d hits, %0d allocations, %0d decays, %0d errors",
              checks, hits, allocs, decays, errors);
-    if (checks < CYCLES / 2 || hits == 0 || allocs == 0) fail("stimulus reached too little");
+    if (checks < CYCLES / 2 || hits == 0 || allocs == 0 || decays < 2)
+      fail("stimulus reached too little");
     if (errors == 0) $display("PASS tb_hf_ittage");
     else $fatal(1, "FAIL tb_hf_ittage");
     $finish;

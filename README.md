@@ -121,9 +121,6 @@ All figures are printed by `make test-top` over the program set in
   redirected block itself stepped, so the counts of other loops stepped by
   discarded younger blocks stay advanced until the loop exits or its entry
   is replaced.
-- The ITTAGE unit testbench (`test-pred-units`) never reaches the
-  usefulness decay; only allocation, confidence and replacement are
-  exercised.
 - The corrector, loop predictor and ITTAGE are checked against their own
   reference models in `test-pred-units` only; their transaction-level models
   do not run in the top-level tests yet.
