@@ -164,11 +164,7 @@ are cleared, and fetch starts at ``s_redirect_target``. A restart in the
 first cycle after reset replaces ``reset_pc``.
 
 A redirect target must be 2-byte aligned. A target that is not a valid fetch
-address for the current translation mode (bits 63:47 not all equal; in Sv39
-bits 47:38 not all equal; in Bare mode or machine mode bits 63:44 not zero)
-produces one fault micro-op at the target with cause 12 under translation
-and 1 otherwise, and no further micro-op until the next redirect. The micro-op
-``pc`` holds bits 47:0 of the target.
+address is handled as described under invalid fetch addresses below.
 
 The backend sends at most one redirect per cycle. Micro-ops delivered in the
 cycle a redirect is presented, and later micro-ops of discarded blocks, are
@@ -235,7 +231,11 @@ s_ptw_rsp_pte          in      64     Leaf PTE
 =====================  ======  =====  ============================================
 
 The walker uses ``satp`` as it stands. At most two walks are outstanding and
-responses may come in either order. A successful response carries a leaf PTE
+responses may come in either order. A walk still in flight when ``satp``
+MODE or ASID changes installs nothing: its response is dropped, and a block
+waiting on it is walked again under the new ``satp``. A fetch after the
+change is therefore never translated through a walk of the previous address
+space. A successful response carries a leaf PTE
 with V set; the ITLB checks X and U against ``priv`` itself, and a failed
 check is a page fault. Accessed and dirty bits are the walker's concern.
 
@@ -345,6 +345,8 @@ Fence with misses outstanding                  Bursts complete on AXI; their lin
                                                installed; later misses to the line allocate a
                                                new buffer
 Fence with walks outstanding                   Responses of stale walks are dropped
+``satp`` change with walks outstanding         Their responses are dropped; the pages are
+                                               walked again under the new ``satp``
 Two misses to one line                         The second merges into the first buffer
 Prediction read and update on one bank         The read goes first; the update is queued and
                                                visible to reads one cycle after acceptance
@@ -847,6 +849,25 @@ Walker page fault, or X or U check failed   Page-fault micro-op (cause 12)
 Walker access fault                         Access-fault micro-op (cause 1)
 Fault on the second half of an instruction  Fault micro-op at the instruction,
 straddling windows, lines or pages          ``tval_next`` set
-Invalid fetch address                       See the backend redirect
+Invalid fetch address                       See below
 Illegal encoding                            Illegal-instruction micro-op with raw bits
 ==========================================  ===========================================
+
+Invalid fetch addresses
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every fetch block starts at an address that is checked against the
+translation mode in force when the block is predicted. The address is not
+valid when bits 63:47 are not all equal; in Sv39, also when bits 47:38 are
+not all equal; in Bare mode or machine mode, when bits 63:44 are not zero.
+The rule applies to every block start: a backend redirect target, the start
+of the next window after a block that ends not taken, and the target of a
+predicted or early-redirected taken exit. Sequential fetch from the last
+window below 2^47 (in Sv48) continues at 2^47, which is not valid.
+
+A block that starts at an invalid address produces one fault micro-op at its
+start with cause 12 under translation and 1 otherwise, and no further
+micro-op until the next redirect. The micro-op ``pc`` holds bits 47:0 of the
+start address. A block predicted on a path that is later redirected
+produces nothing, like any other discarded block.
+

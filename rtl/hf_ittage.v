@@ -10,7 +10,7 @@ module hf_ittage (
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`HF_VA_W-1:0] req_pc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLD_W-1:0] req_folds,
+    input wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] req_folds,
     output wire hold,
     // targets are parcel aligned
     /* verilator lint_off UNUSEDSIGNAL */
@@ -30,7 +30,7 @@ module hf_ittage (
   localparam TABLES = `HF_ITTAGE_TABLES;
   localparam IDX_W = `HF_ITTAGE_ROW_W;
   localparam TAG_W = `HF_ITTAGE_TAG_W;
-  localparam FOLD_W = `HF_ITTAGE_FOLD_W;
+  localparam FOLD_W = `HF_ITTAGE_FOLDS_W;
   localparam ROWS = `HF_ITTAGE_ROWS;
   localparam TGT_W = `HF_VA_W - 1;
   localparam META_W = `HF_ITTAGE_META_W;

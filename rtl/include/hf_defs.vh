@@ -88,7 +88,7 @@
 `define HF_ITTAGE_ROWS 256
 `define HF_ITTAGE_ROW_W 8
 `define HF_ITTAGE_TAG_W 9
-`define HF_ITTAGE_FOLD_W 25
+`define HF_ITTAGE_FOLDS_W 25
 `define HF_SC_TABLES 4
 `define HF_SC_ROWS 128
 `define HF_SC_ROW_W 7
@@ -108,6 +108,9 @@
 `define HF_ITTAGE_META_W 160
 `define HF_BPU_OWN_META_W 384
 `define HF_BPU_META_W 1024
+
+// block record from F0 to F2 (fields in hf_bpu_rec.vh)
+`define HF_BPU_REC_W (`HF_FTQ_PTR_W + 2 * `HF_VA_W + `HF_OFF_W + `HF_CFI_W + 11)
 
 // event vectors into the counters
 `define HF_EV_W 8
