@@ -725,7 +725,9 @@ returns its result in cycle ``t + 2`` (F2) and sees every update accepted
 before cycle ``t``. The loop predictor answers a lookup in the same cycle. An update is accepted in a cycle
 where ``upd_valid`` and ``upd_ready`` are high. No request is made while
 ``hold`` is high or during the sweep. The metadata a result returns comes
-back unchanged with the update of that block.
+back unchanged with the update of that block. Besides the ports listed, every
+unit has ``clk``, ``rst_n`` and ``sweep_valid``, and those with arrays have
+``sweep_idx``.
 
 ``hf_tage`` keeps its TAGE ports. ``resp_taken`` is the TAGE direction and
 the following ports are added.
