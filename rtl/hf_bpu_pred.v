@@ -355,8 +355,7 @@ module hf_bpu_pred (
   wire tage_upd_ready;
   wire itt_upd_ready;
   wire tage_need = |upd_mask;
-  wire itt_need = tr_itt_meta[0] && tr_taken &&
-      (tr_cfi == `HF_CFI_JALR || tr_cfi == `HF_CFI_ICALL);
+  wire itt_need = tr_itt_meta[0] && tr_taken && (tr_cfi == `HF_CFI_JALR || tr_cfi == `HF_CFI_ICALL);
   wire btb_upd_valid = tr_valid && !btb_done_reg && !sweeping;
   wire tage_upd_valid = tr_valid && tage_need && !tage_done_reg && !sweeping;
   wire itt_upd_valid = tr_valid && itt_need && !itt_done_reg && !sweeping;

@@ -2,7 +2,7 @@
 
 module hf_ittage_table #(
     parameter ENTRY_W = 59,
-    parameter DEPTH = 4
+    parameter DEPTH   = 4
 ) (
     input wire clk,
     input wire rst_n,

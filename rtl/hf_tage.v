@@ -268,18 +268,18 @@ module hf_tage (
           .DATA_W(ROW_BITS),
           .DEPTH (FWD_DEPTH)
       ) u_fwd (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .flush      (sweep_valid),
-          .push_valid (upd_write[t]),
-          .push_idx   (upd_idx[IDX_W*t+:IDX_W]),
-          .push_data  (upd_row_new),
+          .clk(clk),
+          .rst_n(rst_n),
+          .flush(sweep_valid),
+          .push_valid(upd_write[t]),
+          .push_idx(upd_idx[IDX_W*t+:IDX_W]),
+          .push_data(upd_row_new),
           .clear_valid(decay),
           .clear_mask (decay_low_reg ? {2{{(ENTRY_W - 2) {1'b0}}, 2'b01}} :
                                        {2{{(ENTRY_W - 2) {1'b0}}, 2'b10}}),
-          .look_idx   (upd_idx[IDX_W*t+:IDX_W]),
-          .look_hit   (fwd_hit),
-          .look_data  (fwd_row)
+          .look_idx(upd_idx[IDX_W*t+:IDX_W]),
+          .look_hit(fwd_hit),
+          .look_data(fwd_row)
       );
 
       wire [ROW_BITS-1:0] upd_row_old = fwd_hit ? fwd_row : upd_row_read;
@@ -519,8 +519,7 @@ module hf_tage (
       assign upd_pred[s] = upd_meta[META_ALT_USED+s] ?
           upd_meta[META_SLOT_LSB+META_SLOT_W*s+META_ALT_PRED] :
           upd_meta[META_SLOT_LSB+META_SLOT_W*s+META_PRED];
-      assign upd_sc_dir[s] = upd_pred[s] ^
-          upd_meta[META_SC+SC_META_FLIP+2*s+upd_pred[s]];
+      assign upd_sc_dir[s] = upd_pred[s] ^ upd_meta[META_SC+SC_META_FLIP+2*s+upd_pred[s]];
     end
   endgenerate
 

@@ -1,7 +1,7 @@
 module hf_tage_fwd #(
-    parameter IDX_W = 9,
+    parameter IDX_W  = 9,
     parameter DATA_W = 36,
-    parameter DEPTH = 8
+    parameter DEPTH  = 8
 ) (
     input wire clk,
     input wire rst_n,

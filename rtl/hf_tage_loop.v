@@ -106,16 +106,15 @@ module hf_tage_loop (
     end
   end
 
-  assign resp_hit = hit;
-  assign resp_used = hit & hit_conf;
+  assign resp_hit   = hit;
+  assign resp_used  = hit & hit_conf;
   assign resp_taken = hit_dir ^ hit_at_trip;
 
   genvar s;
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_meta
       assign resp_meta[META_SLOT+META_SLOT_W*s+META_HIT] = hit[s];
-      assign resp_meta[META_SLOT+META_SLOT_W*s+META_ENTRY+:ENTRY_W] =
-          hit_entry[ENTRY_W*s+:ENTRY_W];
+      assign resp_meta[META_SLOT+META_SLOT_W*s+META_ENTRY+:ENTRY_W] = hit_entry[ENTRY_W*s+:ENTRY_W];
       assign resp_meta[META_SLOT+META_SLOT_W*s+META_PRED] = resp_taken[s];
       assign resp_meta[META_SLOT+META_SLOT_W*s+META_USED] = resp_used[s];
     end
@@ -256,7 +255,8 @@ module hf_tage_loop (
     end else if (rep_valid && rep_ckpt_valid) begin
       spec_next[CNT_W*rep_entry+:CNT_W] = rep_spec;
       if ({1'b0, rep_pos} < rep_cnt) begin
-        spec_next[CNT_W*rep_entry+:CNT_W] = spec_step(rep_spec, rep_bits[rep_pos] == dir_next[rep_entry]);
+        spec_next[CNT_W*rep_entry+:CNT_W] =
+            spec_step(rep_spec, rep_bits[rep_pos] == dir_next[rep_entry]);
       end
     end
 
@@ -268,23 +268,23 @@ module hf_tage_loop (
 
   always @(posedge clk) begin
     if (!rst_n || sweep_valid) begin
-      valid_reg <= {ENTRIES{1'b0}};
+      valid_reg  <= {ENTRIES{1'b0}};
       victim_reg <= {ENTRY_W{1'b0}};
     end else begin
-      valid_reg <= valid_next;
+      valid_reg  <= valid_next;
       victim_reg <= victim_next;
     end
   end
 
   always @(posedge clk) begin
-    tag_reg <= tag_next;
+    tag_reg  <= tag_next;
     slot_reg <= slot_next;
-    dir_reg <= dir_next;
+    dir_reg  <= dir_next;
     trip_reg <= trip_next;
     spec_reg <= spec_next;
     iter_reg <= iter_next;
     conf_reg <= conf_next;
-    age_reg <= age_next;
+    age_reg  <= age_next;
   end
 
   // checkpoint write at F2

@@ -154,8 +154,7 @@ module hf_tage_sc (
           {{2{f1_rows[2*DATA_W+LSB+CTR_W-1]}}, f1_rows[2*DATA_W+LSB+:CTR_W], 1'b0} +
           {{2{f1_rows[3*DATA_W+LSB+CTR_W-1]}}, f1_rows[3*DATA_W+LSB+:CTR_W], 1'b0};
       assign f1_sum[SUM_W*m+:SUM_W] = sum;
-      assign f1_mag[(SUM_W-1)*m+:SUM_W-1] = sum[SUM_W-1] ? ~sum[SUM_W-2:0] + 1'b1 :
-          sum[SUM_W-2:0];
+      assign f1_mag[(SUM_W-1)*m+:SUM_W-1] = sum[SUM_W-1] ? ~sum[SUM_W-2:0] + 1'b1 : sum[SUM_W-2:0];
     end
   endgenerate
 

@@ -85,7 +85,7 @@ All figures are printed by `make test-top` over the program set in
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured | micro-op cache not built |
 | Micro-ops from the micro-op cache on loop kernels | at least 85% | not measured | micro-op cache not built |
 | Icache data-way reads per fetch block | at most 1.2 | 0.84 | met |
-| TAGE mispredicts relative to same-storage gshare | at most 60% | 85.9% | missed |
+| TAGE-SC-L mispredicts relative to same-storage gshare (branch kernels) | at most 60% | 156.2% | missed |
 
 ## Known issues
 
@@ -94,12 +94,21 @@ All figures are printed by `make test-top` over the program set in
   instruction in the last parcel of its window, against 8 required. The
   first block is allocated in cycle 1 and its table reads take cycle 2, so
   the second window is allocated in cycle 3 rather than 2.
-- TAGE mispredicts 85.9% as many conditional branches as gshare computed on
-  the same traces, against at most 60%. The statistical corrector and loop
-  predictor are not built. Updates are computed from the values read
-  at prediction, so a branch that is predicted again before its previous
-  instance trains learns slowly, and the test programs are short
-  (2,000 to 30,000 instructions).
+- TAGE-SC-L mispredicts 156.2% as many conditional branches as the
+  same-storage gshare over the three branch kernels (54,575 against 34,931),
+  against at most 60%. The figure was taken with `make test-top`'s kernel
+  runs and the TAGE monitor unbound, because the monitor's model does not
+  yet have the forwarding and use-alt-on-new-alloc rules. Two attempts were
+  measured on the eleven short programs: the statistical corrector and loop
+  predictor gave 87.1% (85.9% before), and forwarding of recent row writes
+  to updates with use-alt-on-new-alloc then gave 85.8%. Most of the gap is
+  not TAGE's: a block holds at most two BTB slots and predecode reports only
+  the first two control transfers from the block start, so the third and
+  later conditional branches of a 32-byte window never enter the BTB, and
+  every taken instance of one is a mispredict redirect. `br_interp` keeps
+  its dispatch in windows of six and seven consecutive conditional
+  branches. TAGE also trains at commit, so a branch predicted again many
+  times before its first update commits repeats its mispredict.
 - A taken 32-bit branch whose second parcel lies in the next window is never
   predicted taken and costs a mispredict each time it is taken.
 - The icache's per-set way table is only a guess on code with real set
