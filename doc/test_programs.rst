@@ -57,89 +57,92 @@ Instructions are those retired by the program and cycles the testbench's
 count to the end of the test; both are blank for a test stopped by an
 assertion. Seconds are wall-clock times of single runs with
 ``make build/top/logs/<test>.log``, two at a time, on a shared 8-core machine
-that was running other jobs, with the main branch merged. The 76 tests
-took 1,121 seconds in two streams, about 9.5 minutes, before the Verilator
-build and the unit tests. The three branch kernels take 1.2 of the 2.0
-million cycles.
+that was running other jobs, with the main branch merged. The 79 tests took
+1,708 seconds in two streams, about 14 minutes, before the Verilator build
+and the unit tests. The three branch kernels take 1.24 of the 2.21 million
+cycles.
 
 ====================  ============  ==========  =======  =======
 Test                  Instructions  Cycles      Seconds  Result
 ====================  ============  ==========  =======  =======
-bare_loops                  18,652      12,691        4  pass
-bare_loops_os               22,976      15,219        5  pass
-bare_branchy                24,296      35,550       12  pass
-bare_branchy_o1             26,987      36,175       12  pass
-bare_dispatch                                            fail
-bare_dispatch_os                                         fail
-bare_recurse                 8,688       7,608        2  pass
-bare_fp_amo                  2,470       2,438        1  pass
-bare_rvc_edge                3,614       3,246        1  fail
-bare_pages                   2,556       3,138        2  pass
-bare_traps                   2,237       6,603        3  pass
-sv39_loops                  18,652      12,561        4  pass
-sv39_rvc_edge                3,614       3,294        1  fail
-sv39_pages                   2,556       3,302        1  pass
-sv48_branchy                24,296      35,567       11  pass
-sv48_pages                   2,556       3,292        1  pass
-sv39_super_dispatch                                   1  fail
-stall_recurse                8,688       8,993        3  pass
-inject_branchy              24,296      39,979       12  pass
-inject_dispatch                                       1  fail
-inject_sv39_rvc_edge         3,614       3,870        1  fail
-reset_sv39_pages             2,556       4,530        1  pass
-reset_bare_pages             2,556       3,190        1  pass
-fence_branchy               24,296      35,958       12  pass
-sfence_sv39_pages            2,556       3,433        3  pass
-pflush_branchy              24,296      38,929       29  pass
-axierr_pages                   124       1,533        1  pass
-decerr_rvc_edge                288       1,509        1  pass
-ptwpf_sv39_pages               122       1,566        1  pass
-ptwaf_sv48_pages               122       1,577        1  pass
+bare_loops                  18,652      14,305        9  pass
+bare_loops_os               22,976      16,328       13  pass
+bare_branchy                24,296      36,073       32  pass
+bare_branchy_o1             26,987      36,109       27  pass
+bare_dispatch                9,986       8,714        3  pass
+bare_dispatch_os             9,255       8,182        4  pass
+bare_recurse                 8,688       9,664        5  pass
+bare_fp_amo                  2,470       2,319        1  pass
+bare_rvc_edge                3,614       2,989        1  fail
+bare_pages                   2,556       3,496        1  pass
+bare_traps                   2,237       6,710        2  pass
+sv39_loops                  18,652      14,173        6  pass
+sv39_rvc_edge                3,614       3,134        1  fail
+sv39_pages                   2,556       3,589        2  pass
+sv48_branchy                24,296      36,546       15  pass
+sv48_pages                   2,556       3,564        2  pass
+sv39_super_dispatch          9,986       8,689        3  pass
+stall_recurse                8,688      10,761        4  pass
+inject_branchy              24,296      41,198       16  pass
+inject_dispatch              9,986      10,042        3  pass
+inject_sv39_rvc_edge         3,614       3,907        1  fail
+reset_sv39_pages             2,556       4,795        1  pass
+reset_bare_pages             2,556       3,501        2  pass
+fence_branchy               24,296      36,294       13  pass
+sfence_sv39_pages            2,556       3,778        1  pass
+pflush_branchy              24,296      39,699       35  pass
+axierr_pages                   123       1,504        1  pass
+decerr_rvc_edge                285       1,516        1  pass
+ptwpf_sv39_pages               123       1,571        1  pass
+ptwaf_sv48_pages               127       1,586        1  pass
 ptwnox_sv39_loops                1       1,190        1  pass
-badpc_bare_loops            18,652      13,348       11  pass
-badpc_sv39_loops            18,652      13,242       10  pass
-rate_jchain8                 4,000       5,317           pass
-rate_jchain128               4,096      15,005           pass
-lat_ic_straddle             12,000       4,130           pass
-lat_uc_straddle             12,000       4,156           pass
-lat_uc_hit                  12,000       3,946           fail
-ooo_branchy                 24,296      42,152       29  pass
-ooo_sv39_dispatch                                     1  fail
-rasovf_recurse               8,688       7,645        5  pass
-decay_branchy_o1            26,987      35,292       23  fail
-runoff_bare                    192       3,049           pass
-runoff_sv39                    192       3,072           pass
-runoff_sv48                    192       3,066           pass
-badjump_sv48                                             fail
-asid_sv39_branchy                                    23  fail
-kernel_loops                18,652      12,596       10  fail
-kernel_loops_os             22,976      15,138       11  fail
-straddle_loop                                            fail
-prefetch_off                36,864      54,437           pass
-prefetch_on                 36,864      54,437           pass
-bare_br_sort               571,041     485,274      325  pass
-bare_br_interp             383,326     394,748      213  pass
-bare_br_hash               515,653     319,328      193  pass
-bare_lp_checksum            41,540      15,124       11  pass
-bare_lp_matrix              35,942      12,682       10  pass
-bare_lp_strscan             25,588      15,567       16  pass
-kernel_lp_checksum          41,540      15,109       15  fail
-kernel_lp_matrix            35,942      12,687       10  fail
-kernel_lp_strscan           25,588      15,490       11  fail
-bare_gen_3                                            2  fail
-bare_gen_7                                            2  fail
-bare_gen_11                                           1  fail
-sv39_gen_7                                            1  fail
-sv48_gen_11                                           2  fail
-inject_gen_3                                          2  fail
-stall_sv48_gen_7                                      1  fail
-bare_loop_straddle          12,379      10,433        5  pass
-bare_ras_deep               26,381      22,591       13  pass
-bare_big_code               46,267      29,833       16  pass
-bare_top_edge                2,017       1,955        1  pass
-sv39_loop_straddle          12,379      10,415        6  pass
-smc_fencei                  15,720       5,390        3  fail
-smc_sv39_fencei                                       4  fail
-smc_remap                                             2  fail
-Total                    2,306,271   1,983,595     1121
+badpc_bare_loops            18,652      14,643       12  pass
+badpc_sv39_loops            18,652      14,775       12  pass
+rate_jchain8                 4,000       5,294        4  pass
+rate_jchain128               4,096      14,976       12  pass
+lat_ic_straddle             12,000       3,997        4  pass
+lat_uc_straddle             12,000       3,785        3  pass
+lat_uc_hit                  12,000       3,754        2  fail
+ooo_branchy                 24,296      43,733       34  pass
+ooo_sv39_dispatch            9,986       9,176        8  pass
+rasovf_recurse               8,688       9,513        7  pass
+decay_branchy_o1            26,987      36,524       28  fail
+runoff_bare                    192       3,054        2  pass
+runoff_sv39                    192       3,077        2  pass
+runoff_sv48                    192       3,071        2  pass
+badjump_sv48                                          2  fail
+asid_sv39_branchy                                    31  fail
+smc_fencei                  15,720       5,433        4  fail
+smc_remap_sv39                                        3  fail
+topedge_bare                 2,017       1,942        2  pass
+topedge_sv39                 2,017       2,023        1  pass
+topedge_sv48                 2,017       2,023        2  pass
+rasovf_ras_deep             26,381      20,541       20  pass
+kernel_lp_checksum          41,540      15,014       13  pass
+kernel_lp_matrix            35,942      13,476       11  pass
+kernel_lp_strscan           25,588      15,274       12  pass
+straddle_loop                                         8  fail
+straddle_loop_progs                                   6  fail
+prefetch_off                46,267      74,306       34  pass
+prefetch_on                 46,267      74,306       35  pass
+bare_br_sort               571,041     482,212      413  pass
+bare_br_interp             383,326     430,424      319  pass
+bare_br_hash               515,653     326,923      300  pass
+bare_lp_checksum            41,540      14,991       11  pass
+bare_lp_matrix              35,942      13,376       11  pass
+bare_lp_strscan             25,588      15,398       10  pass
+bare_gen_3                  20,401       9,993        7  pass
+bare_gen_7                  20,988      12,537        7  pass
+bare_gen_11                 20,461      10,601        6  pass
+sv39_gen_7                  20,988      12,651        7  pass
+sv48_gen_11                 20,461      10,694        9  pass
+inject_gen_3                20,401      12,424        9  pass
+stall_sv48_gen_7            20,988      16,817       13  pass
+bare_loop_straddle          12,379       8,210        7  pass
+bare_ras_deep               26,381      20,548       17  pass
+bare_big_code               46,267      29,598       25  pass
+bare_top_edge                2,017       2,002        2  pass
+sv39_loop_straddle          12,379       8,267        5  pass
+smc_sv39_fencei             15,720       5,471        3  pass
+Total                    2,525,490   2,212,773     1708
 ====================  ============  ==========  =======  =======

@@ -45,8 +45,9 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
 
 The specification is `doc/interface.rst`; the microarchitecture is described
 in `doc/architecture.rst`, the fetch units in `doc/fetch_units.rst`, the
-design review in `doc/design_review.rst`, synthesis in `doc/synthesis.rst` and
-mutation testing in `doc/mutants.rst`.
+design review in `doc/design_review.rst`, synthesis in `doc/synthesis.rst`,
+mutation testing in `doc/mutants.rst` and the top-level test programs with
+their runtimes in `doc/test_programs.rst`.
 
 ## Building and testing
 
@@ -97,7 +98,8 @@ Spike and scoreboard flow as the hand-written programs.
 Spike is taken from the PyPI package `spike`, which ships the Spike binary;
 it needs `dtc` from Debian's `device-tree-compiler`. Test programs are built
 with Debian's `gcc-riscv64-unknown-elf`. Verilator 5.052, slang and Yosys are
-expected on the path.
+expected on the path, and so is `z3`, which Verilator calls for `randomize()`
+in the program generator.
 
 ## Measured results
 
@@ -110,9 +112,9 @@ All figures are printed by `make test-top` over the program set in
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.0 bubbles | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles (32-bit instruction at the last parcel of its window) | met |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles | met |
-| Micro-ops from the micro-op cache on loop kernels | at least 85% | not measured | the loop kernels are not in the program set yet |
-| Icache data-way reads per fetch block | at most 1.2 | 0.84 | met |
-| TAGE mispredicts relative to same-storage gshare | at most 60% | 85.9% | missed |
+| Micro-ops from the micro-op cache on the loop kernels (`lp_checksum`, `lp_matrix`, `lp_strscan`) | at least 85% | 98.9%, 95.9%, 93.8% | met |
+| Icache data-way reads per fetch block | at most 1.2 | 0.19 | met |
+| TAGE mispredicts relative to same-storage gshare on the branch kernels (`br_sort`, `br_interp`, `br_hash`) | at most 60% | 154.1% | missed |
 
 ## Known issues
 
@@ -132,12 +134,26 @@ All figures are printed by `make test-top` over the program set in
 - A block that follows a not-taken block delivered through the icache waits
   in the micro-op cache delivery stage until that block has left the
   decoders, and goes through the icache if predecode holds a straddle for it.
-- TAGE mispredicts 85.9% as many conditional branches as gshare computed on
-  the same traces, against at most 60%. The statistical corrector and loop
-  predictor are not built. Updates are computed from the values read
-  at prediction, so a branch that is predicted again before its previous
-  instance trains learns slowly, and the test programs are short
-  (2,000 to 30,000 instructions).
+- TAGE mispredicts 154.1% as many conditional branches as gshare computed
+  on the same traces of the three branch kernels, against at most 60%
+  (87.2% on br_sort, 1,184% on br_interp, 155.9% on br_hash). The
+  statistical corrector and loop predictor are not built. Updates are
+  computed from the values read at prediction, so a branch that is
+  predicted again before its previous instance trains learns slowly. The
+  interpreter kernel, whose dispatch tree gshare predicts almost perfectly,
+  shows the largest gap; its cause has not been isolated.
+- The three branch kernels run about 1.2 million cycles together, more than
+  half of the top-level simulation time, so `make test` on two cores takes
+  longer than ten minutes (runtime table in `doc/test_programs.rst`).
+- `smc_fencei` and `smc_remap_sv39` are listed in `TOP_XFAIL`. The testbench
+  compares the micro-ops that the front end fetches past a program
+  `fence.i` before the backend has sent that fence, which may legally be the
+  old code, and `smc_remap_sv39` reports a group at rename that changes
+  while held when a fence is accepted. An earlier run of the page rewrite in
+  Bare mode also showed a wrong-path micro-op with `pred_taken` set on a
+  non-branch where rewritten code replaced a trained taken branch.
+- Verilator's `randomize()` calls `z3`, so a generated program of about 250
+  constructs takes from a few seconds to half a minute to write.
 - A taken 32-bit branch whose second parcel lies in the next window is never
   predicted taken and costs a mispredict each time it is taken.
 - The icache's per-set way table is only a guess on code with real set
