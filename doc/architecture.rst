@@ -28,12 +28,14 @@ hf_tage        8K-entry bimodal base and eight tagged tables
 hf_ghist       1,024-bit circular global history, path history, speculative and
                commit folded histories, 48-entry checkpoint store
 hf_ras         32-entry committed return stack with a speculative overlay
-hf_ftq         48-entry FTQ with enqueue, fetch, commit and train pointers and
-               the prediction metadata store
-hf_fetch       Fetch pipeline IF0 to IF2; instantiates hf_itlb and hf_icache
+hf_ftq         48-entry FTQ with enqueue, fetch, prefetch, commit and train
+               pointers and the prediction metadata store
+hf_fetch       Fetch pipeline IF0 to IF2; instantiates hf_itlb, hf_icache and
+               hf_prefetch
+hf_prefetch    Fetch-directed prefetch probes of blocks ahead of fetch
 hf_itlb        48-entry fully associative ITLB, Sv39 and Sv48
-hf_icache      64 KiB, 4-way VIPT instruction cache with eight miss buffers and
-               an AXI4 read master
+hf_icache      64 KiB, 4-way VIPT instruction cache with pseudo-LRU replacement
+               and an AXI4 read master; eight miss buffers in hf_icache_mshr
 hf_pdec        Predecode (IF3): parcel boundaries, straddle stitching, early
                redirect, branch write-back to the FTQ
 hf_uopc        Instruction buffer, eight decoders and the micro-op queue
@@ -145,6 +147,12 @@ Every fetched block is held in a four-entry fetch buffer until it is
 delivered, so a block that misses, waits for a walk or reads the wrong way is
 replayed from the buffer without going back to the FTQ. Younger blocks behind
 a waiting block still probe the cache, so their misses start refills early.
+A block woken by a refill takes its data from the miss buffer, which is kept
+until the block leaves fetch.
+
+Blocks between the fetch and enqueue pointers of the FTQ are translated and
+probed in the icache tags in cycles when fetch does not read them, and a
+probe that misses starts a refill that installs without a waiting block.
 
 Fences and flushes
 ------------------

@@ -13,7 +13,9 @@ hf_itlb
 
 The ITLB holds 48 translations in flops, fully associative. A lookup is
 combinational: it answers in the cycle of the request from the entries as
-they stand at the start of that cycle. A miss under translation starts a
+they stand at the start of that cycle. Its registers load only when a walk
+starts, a request is sent, a response fills an entry or ``satp`` MODE or
+ASID changes. A miss under translation starts a
 page-table walk, and the walked leaf is written into an entry so that a
 later lookup hits.
 
@@ -173,6 +175,8 @@ rd_ready            out  1      Low in a cycle that installs a line; no read the
 rd_set              in   8      ``VA[13:6]``
 rd_half             in   1      ``VA[5]``: which 32-byte half of the line
 rd_ways             in   4      Data ways to read (one or all four)
+rd_probe            in   1      The read is a prefetch probe: tags only, no data way
+pf_room             out  1      At least two miss buffers are free
 cmp_valid           in   1      The previous read belongs to a live fetch; a miss allocates
 cmp_tag             in   32     ``PA[43:12]`` of the previous read
 cmp_hit             out  1      A valid way holds the line
@@ -187,6 +191,11 @@ fl_id               out  3      The buffer
 fl_install          out  1      The line was installed in way ``fl_way``
 fl_way              out  2      Way written
 fl_error            out  1      A beat had SLVERR or DECERR; nothing installed
+hold                in   8      Held buffers still needed by a woken block (bit per buffer)
+ev_pf_issue         out  1      A probe allocated a miss buffer
+ev_pf_used          out  1      A demand access used a prefetched line
+ev_pf_evict         out  1      An install replaced a prefetched line that was never used
+ev_pf_drop          out  1      One prefetched line invalidated unused is counted
 inv_all             in   1      ``fence.i``: invalidate every line
 nofill_all          in   1      ``fence.i``: mark every busy buffer no-fill
 m_axi_ar*           out         Read address channel
@@ -196,21 +205,29 @@ m_axi_r*                        Read data channel
 Read and compare
 ~~~~~~~~~~~~~~~~
 
-A read is performed in a cycle with ``rd_valid`` and ``rd_ready`` high.
-Every other cycle leaves the arrays idle, and the ``cmp_*`` outputs then
-keep referring to the last read. In the cycle after a read, ``cmp_hit`` is
-set when a way whose valid bit is set in that cycle holds ``cmp_tag``. A
-read in the cycle of ``inv_all`` or later sees no line. A line installed in a
-cycle is seen by reads of the following cycles. ``cmp_data`` holds parcel
-``i`` of the half line at bits ``[16i+15:16i]``.
+A read is performed in a cycle with ``rd_valid`` and ``rd_ready`` high. It
+enables the four tag arrays and the data arrays of ``rd_ways`` for the half
+``rd_half``, or no data array for a probe. Every other cycle leaves the
+arrays idle, and the ``cmp_*`` outputs then keep referring to the last read.
+
+In the cycle after a read, ``cmp_hit`` is set when a way whose valid bit is
+set in that cycle holds ``cmp_tag``, or when a held miss buffer (below) holds
+the line ``{cmp_tag, set}``. A held buffer takes precedence: ``cmp_way`` is
+the way it installed, ``cmp_way_read`` is 1 and ``cmp_data`` comes from the
+buffer. A read in the cycle of ``inv_all`` or later sees no line in the
+arrays. A line installed in a cycle is seen by reads of the following cycles.
+``cmp_data`` holds parcel ``i`` of the half line at bits ``[16i+15:16i]``.
+A probe reads no data way, so ``cmp_way_read`` is 0 after a probe that hits
+in the arrays.
 
 Miss buffers
 ~~~~~~~~~~~~
 
-In a compare cycle with ``cmp_valid`` high and ``cmp_hit`` low, the eight
-buffers are searched for the line ``{cmp_tag, set}``. The set is part of the
-key because a line can be cached under two virtual colours. The outcome is
-the first that applies:
+A buffer is free, busy (allocated and waiting for its burst) or held. In a
+compare cycle of a demand read with ``cmp_valid`` high and ``cmp_hit`` low,
+the busy buffers are searched for the line ``{cmp_tag, set}``. The set is
+part of the key because a line can be cached under two virtual colours. The
+outcome is the first that applies:
 
 ================================================  ==========================================
 Condition                                         Outcome
@@ -226,6 +243,30 @@ Otherwise                                         Retry
 A no-fill buffer never matches, so a later miss to its line allocates a
 fresh buffer. A buffer is busy from its allocation to the end of its
 ``fl_valid`` cycle.
+
+A buffer whose line is installed is held from the cycle after ``fl_valid``.
+It stays held while its bit of ``hold`` is high and is freed at the end of
+the first cycle in which that bit is low or ``inv_all`` is high. A held
+buffer answers compares of its line as described above, so a block woken by
+the install reads its data from the buffer even when later installs have
+replaced the line in the arrays. A held buffer is not free for allocation.
+
+A compare of a probe (``cmp_valid`` high after a read with ``rd_probe``)
+never waits and never raises ``cmp_wait`` or ``cmp_alloc``:
+
+================================================  ==========================================
+Condition (first match)                           Outcome
+================================================  ==========================================
+``cmp_hit``                                       Nothing
+A busy buffer that is not no-fill holds the line  Nothing
+``pf_room`` (two or more buffers free)            Allocate the lowest free buffer as a
+                                                  prefetch buffer, ``ev_pf_issue``
+Otherwise                                         Nothing
+================================================  ==========================================
+
+A prefetch buffer issues its burst and installs like any other. A demand
+miss that merges into it turns it into a demand buffer and raises
+``ev_pf_used``.
 
 Refill
 ~~~~~~
@@ -249,14 +290,36 @@ written. A no-fill buffer completes with ``fl_install`` and ``fl_error``
 low, whether or not a beat had an error. ``nofill_all`` in a buffer's
 completion cycle does not change that completion.
 
-The way written is the lowest-numbered invalid way of the set, else the way
-named by a 2-bit round-robin pointer, which advances by one on every install
-that found no invalid way.
+The way written is the lowest-numbered invalid way of the set, else the
+pseudo-LRU victim of the set. Each set has three bits ``b2 b1 b0``, cleared
+by reset and left alone by ``inv_all``. The victim is way ``{1, b0}`` when
+``b2`` is set and way ``{0, b1}`` otherwise. A use of way ``w`` sets ``b2``
+to ``!w[1]`` and then ``b0`` (for ``w[1]`` set) or ``b1`` (for ``w[1]``
+clear) to ``!w[0]``. Every compare with ``cmp_valid`` and ``cmp_hit`` high
+is a use of ``cmp_way`` (a hit through a predicted way, a probe hit and a
+held-buffer hit included), and every install is a use of the way written.
+The victim is taken from the state at the start of the install cycle, and a
+compare hit in that cycle is applied before the install.
+
+Prefetched lines
+~~~~~~~~~~~~~~~~
+
+Each line has a prefetch bit, cleared by reset and ``inv_all``. An install
+from a prefetch buffer sets it and any other install clears it. A demand
+compare (``cmp_valid`` after a read without ``rd_probe``) that hits a line
+with the bit set in the arrays, and not in a held buffer, clears it and
+raises ``ev_pf_used``. An install that replaces a valid line whose bit is
+still set raises ``ev_pf_evict``, unless the demand compare of the same
+cycle has just used that line. At ``inv_all`` the lines whose bit is set,
+after that cycle's compare, are added to a drain count, which raises
+``ev_pf_drop`` in each following cycle and counts down by one, so every
+prefetched line ends as used, evicted or dropped exactly once.
 
 fence.i
 ~~~~~~~
 
-``inv_all`` clears every valid bit at the end of its cycle. A buffer that
+``inv_all`` clears every valid bit and prefetch bit at the end of its
+cycle and frees every held buffer. A buffer that
 completes in the cycle of ``inv_all`` installs nothing and reports
 ``fl_install`` and ``fl_error`` low, as a no-fill buffer does. ``nofill_all`` marks no-fill every buffer
 that is busy in its cycle and a buffer allocated in that cycle. A no-fill
@@ -288,6 +351,28 @@ start its refill, or merge, while an older block waits. A block waiting for a
 walk or a refill is woken by ``wk_done`` or ``fl_valid`` and then issued
 again from the head. When IF2 finds the line in a way that was not read, the
 block goes straight back to IF1 with that way, which costs one cycle.
+
+A block woken by an install keeps the miss buffer it waited on. The fetch
+pipeline drives the buffer's bit of ``hold`` while the block is in the fetch
+buffer with status ready, so the buffer stays held and the block's next read
+takes its data from the buffer. Installs into the same set in the meantime
+cannot make it miss again. A block at the head of the fetch buffer that
+waits on a refill is pushed into the output queue at most 12 cycles after
+the refill's last R beat, not counting cycles in which the output queue
+holds a block that predecode does not take. The exception is a block whose
+translation has left the ITLB in the meantime and must be walked again.
+The bound is checked by ``a_refill_delivery_bound`` in
+``dv/fetch/hf_refill_checker.sv``, and the largest value seen is printed at
+the end of every run that has one. Without other traffic the block is pushed
+4 cycles after the last beat: woken in the cycle after it, issued, read and
+compared in the next three. Each install in between holds IF1 for a cycle.
+
+Prefetch probes (below) share the ITLB lookup and the tag port. A probe is
+issued only in a cycle without a demand read (``rd_valid`` low) in which
+``rd_ready`` is high, and the ITLB is then looked up with the probe's
+address and ``lk_valid`` low, so a probe never starts a walk. The compare of
+a probe takes the cycle after it, in which no demand compare can occur.
+Micro-op cache hits leave the tag port idle and so leave it to probes.
 
 The predicted way is the FTQ's way when it gives one. hf_bpu gives the FTQ
 the way that the micro-BTB entry of the preceding block holds for its
@@ -322,10 +407,51 @@ Events
 Event              Raised
 =================  ==========================================================
 HF_EVF_BLOCK       A block is dequeued from the FTQ
-HF_EVF_IC_ACCESS   An icache read is performed (replays included)
-HF_EVF_IC_MISS     A miss buffer is allocated
+HF_EVF_IC_ACCESS   A demand icache read is performed (replays included)
+HF_EVF_IC_MISS     A demand miss allocates a miss buffer
 HF_EVF_WAY1        An icache read of one data way
 HF_EVF_WAY4        An icache read of four data ways
 HF_EVF_TLB_MISS    A walk is started
 HF_EVF_WAY_REPLAY  IF2 found the line in a way that was not read
+HF_EVF_PF_ISSUE    ``ev_pf_issue`` of the icache
+HF_EVF_PF_USED     ``ev_pf_used`` of the icache
+HF_EVF_PF_EVICT    ``ev_pf_evict`` of the icache
+HF_EVF_PF_DROP     ``ev_pf_drop`` of the icache
+HF_EVF_MISS_STALL  The head of the fetch buffer waits for a refill
 =================  ==========================================================
+
+Prefetch
+--------
+
+The FTQ keeps a prefetch pointer besides its fetch pointer. In each cycle
+the effective pointer is the stored one, raised to the fetch pointer when
+fetch has passed it and lowered to the enqueue pointer after a redirect has
+pulled that back. The FTQ presents the block at that pointer
+(``pf_valid``, ``pf_start_pc``) while it lies before the enqueue pointer and
+fewer than ``HF_PF_DIST`` (16) blocks after the fetch pointer, and advances
+the pointer when ``hf_prefetch`` takes the block (``pf_ready``).
+
+``hf_prefetch`` holds one block taken from the FTQ and probes it in two
+stages:
+
+========  ====================================================================
+Stage     Work
+========  ====================================================================
+P1        ITLB lookup of the block and tag read of its set, when the tag port
+          is free and the icache reports ``pf_room``
+P2        Tag compare in the icache with the physical tag from P1; a miss
+          allocates a prefetch buffer (see Miss buffers)
+========  ====================================================================
+
+A block whose line is the line of the last block probed or skipped is
+skipped without a read, so a line is never probed twice in a row. When the
+ITLB does not translate the block in P1, because the page is not in the ITLB
+or the entry faults, the block is parked and no compare follows. A parked
+block waits until a walk response (``wk_done``) or a redirect, and is then
+tried again. Prefetch therefore never goes past the first page that the
+ITLB cannot translate, never starts a walk and never reports a fault.
+
+A redirect of any kind, ``fence_hold`` or a clear CTRL[2] empties the held
+block and cancels a probe in P2, and no block is taken while any of them
+lasts. The last probed line is kept across them.
+

@@ -258,6 +258,34 @@ An ``RRESP`` of SLVERR or DECERR on any beat installs nothing. Every block
 waiting on that line is delivered as one access-fault micro-op at its first
 instruction in the line (cause 1).
 
+A block that waits for a refill takes its instructions from the miss buffer,
+so installs into the same set after its refill cannot make it miss again.
+The oldest block in fetch that waits on a line leaves the fetch stage for
+predecode at most 12 cycles after the last R beat of that line, not counting
+cycles in which predecode does not accept a block. A block whose translation
+has been replaced in the ITLB in the meantime is walked again first and is
+exempt. With no other traffic the block enters predecode 4 cycles after the
+last beat.
+
+Fetch-directed prefetch
+~~~~~~~~~~~~~~~~~~~~~~~
+
+While CTRL[2] is set, the front end reads ahead the lines of predicted
+blocks that fetch has not taken yet, among the 16 blocks that follow the
+last block taken by fetch. A prefetch uses the same bursts as a demand
+miss (one of the eight ``ARID`` values each) and installs its line without
+delivering anything. A demand access to a line that is being prefetched
+waits for that burst and issues none of its own. Prefetch keeps at least one
+miss buffer free for demand misses and probes a line only in cycles in which
+fetch does not read the icache tags.
+
+Prefetch translates through the ITLB entries only. It never sends a walker
+request, never produces a fault micro-op and never goes past the first block
+whose page the ITLB does not translate, until a walk completes. It stops at
+every redirect and during a fence and resumes from the blocks that follow
+the redirect. A line is never prefetched twice in a row. With CTRL[2] clear,
+every burst on the AXI port is for a line of a block that fetch has taken.
+
 APB slave
 ~~~~~~~~~
 
@@ -304,7 +332,21 @@ n    Counted event
 12   ITLB misses
 13   Way-mispredict replays
 14   Blocks delivered from the micro-op cache
+20   Prefetches issued (a prefetch that starts a burst)
+21   Prefetches used: a demand access that hits a prefetched line not used before,
+     or that waits on a prefetch burst
+22   Prefetched lines replaced or invalidated before any demand access used them
+23   Cycles in which the oldest block in fetch waits for a refill
 ===  =============================================================================
+
+Every prefetch counted by counter 20 whose line is installed is later counted
+exactly once by counter 21 or counter 22, or is still in the icache unused.
+A prefetch whose burst was merged into by a demand access is counted by 21
+and not again. Lines invalidated by ``fence.i`` are added to counter 22 one
+per cycle after the invalidation, so the count is complete 1,024 cycles
+after a ``fence.i`` at the latest. Counter 23 counts a cycle whenever the
+oldest block that fetch holds has missed in the icache and waits for its
+refill, whether or not prefetch is enabled.
 
 Reset
 -----

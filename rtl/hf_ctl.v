@@ -44,7 +44,7 @@ module hf_ctl (
 
   localparam ADDR_W = 12;
   localparam DATA_W = 32;
-  localparam COUNTERS = 15;
+  localparam COUNTERS = 24;
   localparam COUNT_W = 64;
   localparam COUNT_IDX_W = 5;
   localparam INC_W = 3;
@@ -112,7 +112,7 @@ module hf_ctl (
   wire [DATA_W-1:0] status_value = {
     30'd0, fence_busy, init_busy | pred_flush_busy | pred_flush_req_reg
   };
-  wire [3:0] count_slot = count_index[3:0];
+  wire [COUNT_IDX_W-1:0] count_slot = count_index;
 
   reg [DATA_W-1:0] read_data;
   reg read_error;
@@ -193,6 +193,16 @@ module hf_ctl (
   assign count_inc[12] = {2'd0, events_fetch[`HF_EVF_TLB_MISS]};
   assign count_inc[13] = {2'd0, events_fetch[`HF_EVF_WAY_REPLAY]};
   assign count_inc[14] = {2'd0, events_dec[`HF_EVD_UC_HIT]};
+  assign count_inc[15] = {INC_W{1'b0}};
+  assign count_inc[16] = {INC_W{1'b0}};
+  assign count_inc[17] = {INC_W{1'b0}};
+  assign count_inc[18] = {INC_W{1'b0}};
+  assign count_inc[19] = {INC_W{1'b0}};
+  assign count_inc[20] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_ISSUE]};
+  assign count_inc[21] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_USED]};
+  assign count_inc[22] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_EVICT]} +
+      {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_DROP]};
+  assign count_inc[23] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_MISS_STALL]};
 
   // the clear command wins over an event in the same cycle
   always @(posedge clk) begin

@@ -15,6 +15,9 @@ module hf_fetch (
     input wire [`HF_VA_W-1:0] fq_target,
     input wire fq_way_valid,
     input wire [1:0] fq_way,
+    input wire pf_valid,
+    input wire [`HF_VA_W-1:0] pf_start_pc,
+    output wire pf_ready,
     input wire rd_valid,
     input wire rd_all,
     input wire rd_keep,
@@ -552,13 +555,75 @@ module hf_fetch (
     end
   end
 
+  // prefetch probes use the lookup and tag port in cycles without a demand read
+  wire pf_probe_valid;
+  wire [VA_W-1:0] pf_probe_va;
+  wire pf_cmp_probe;
+  wire pf_cmp_valid;
+  wire [PPN_W-1:0] pf_cmp_tag;
+  wire ic_pf_room;
+  wire ic_ev_pf_issue;
+  wire ic_ev_pf_used;
+  wire ic_ev_pf_evict;
+  wire ic_ev_pf_drop;
+  wire [VA_W-1:0] tlb_lk_va = if1_read ? if1_va_reg : pf_probe_va;
+
+  hf_prefetch u_prefetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(cfg_ctrl[`HF_CTRL_PREFETCH_EN]),
+      .stop(rd_valid || fence_hold),
+      .fq_valid(pf_valid),
+      .fq_start_pc(pf_start_pc),
+      .fq_ready(pf_ready),
+      .port_free(!ic_rd_valid && ic_rd_ready),
+      .room(ic_pf_room),
+      .lk_hit(tlb_hit),
+      .lk_fault(tlb_fault),
+      .lk_ppn(tlb_ppn),
+      .wk_done(wk_done),
+      .probe_valid(pf_probe_valid),
+      .probe_va(pf_probe_va),
+      .cmp_probe(pf_cmp_probe),
+      .cmp_valid(pf_cmp_valid),
+      .cmp_tag(pf_cmp_tag)
+  );
+
+  // A block woken by an install keeps its miss buffer, which answers its next read,
+  // until the block leaves the fetch buffer or waits for something else.
+  reg [FB_DEPTH-1:0] fb_filled_reg;
+  reg [`HF_IC_MSHR-1:0] ic_hold;
+  integer h;
+
+  always @(posedge clk) begin
+    for (h = 0; h < FB_DEPTH; h = h + 1) begin
+      if (!rst_n || (new_alloc && alloc_slot == h[FB_W-1:0])) begin
+        fb_filled_reg[h] <= 1'b0;
+      end else if (fb_status_reg[h] == ST_WAIT_MISS) begin
+        fb_filled_reg[h] <= ic_fl_valid && ic_fl_install && fb_wait_id_reg[h] == ic_fl_id;
+      end else if (fb_status_reg[h] != ST_READY) begin
+        fb_filled_reg[h] <= 1'b0;
+      end
+    end
+  end
+
+  always @(*) begin
+    ic_hold = {`HF_IC_MSHR{1'b0}};
+    for (h = 0; h < FB_DEPTH; h = h + 1) begin
+      if (fb_filled_reg[h] && fb_status_reg[h] == ST_READY &&
+          {1'b0, h[FB_W-1:0] - fb_head_reg} < fb_count_reg) begin
+        ic_hold[fb_wait_id_reg[h]] = 1'b1;
+      end
+    end
+  end
+
   hf_itlb u_itlb (
       .clk(clk),
       .rst_n(rst_n),
       .priv(priv),
       .satp(satp),
       .lk_valid(if1_read),
-      .lk_va(if1_va_reg),
+      .lk_va(tlb_lk_va),
       .lk_hit(tlb_hit),
       .lk_fault(tlb_fault),
       .lk_cause(tlb_cause),
@@ -589,13 +654,15 @@ module hf_fetch (
   hf_icache u_icache (
       .clk(clk),
       .rst_n(rst_n),
-      .rd_valid(ic_rd_valid),
+      .rd_valid(ic_rd_valid || pf_probe_valid),
       .rd_ready(ic_rd_ready),
-      .rd_set(if1_va_reg[13:6]),
-      .rd_half(if1_va_reg[`HF_WIN_OFF_W]),
+      .rd_set(tlb_lk_va[13:6]),
+      .rd_half(tlb_lk_va[`HF_WIN_OFF_W]),
       .rd_ways(ic_rd_ways),
-      .cmp_valid(ic_cmp_valid),
-      .cmp_tag(if2_tlb_ppn_reg),
+      .rd_probe(!ic_rd_valid),
+      .pf_room(ic_pf_room),
+      .cmp_valid(pf_cmp_probe ? pf_cmp_valid : ic_cmp_valid),
+      .cmp_tag(pf_cmp_probe ? pf_cmp_tag : if2_tlb_ppn_reg),
       .cmp_hit(ic_cmp_hit),
       .cmp_way(ic_cmp_way),
       .cmp_way_read(ic_cmp_way_read),
@@ -608,6 +675,11 @@ module hf_fetch (
       .fl_install(ic_fl_install),
       .fl_way(ic_fl_way),
       .fl_error(ic_fl_error),
+      .hold(ic_hold),
+      .ev_pf_issue(ic_ev_pf_issue),
+      .ev_pf_used(ic_ev_pf_used),
+      .ev_pf_evict(ic_ev_pf_evict),
+      .ev_pf_drop(ic_ev_pf_drop),
       .inv_all(ic_inv_all),
       .nofill_all(ic_nofill_all),
       .m_axi_arvalid(m_axi_arvalid),
@@ -639,6 +711,11 @@ module hf_fetch (
     ev[`HF_EVF_WAY4] = ic_read && !if1_one_way_reg;
     ev[`HF_EVF_TLB_MISS] = tlb_ev_miss;
     ev[`HF_EVF_WAY_REPLAY] = head_fail && if2_way_miss;
+    ev[`HF_EVF_PF_ISSUE] = ic_ev_pf_issue;
+    ev[`HF_EVF_PF_USED] = ic_ev_pf_used;
+    ev[`HF_EVF_PF_EVICT] = ic_ev_pf_evict;
+    ev[`HF_EVF_PF_DROP] = ic_ev_pf_drop;
+    ev[`HF_EVF_MISS_STALL] = fb_count_reg != 3'd0 && fb_status_reg[fb_head_reg] == ST_WAIT_MISS;
   end
   assign events = ev;
 

@@ -57,6 +57,9 @@ module hf_ftq (
     output wire [`HF_VA_W-1:0] fq_target,
     output wire fq_way_valid,
     output wire [1:0] fq_way,
+    output wire pf_valid,
+    output wire [`HF_VA_W-1:0] pf_start_pc,
+    input wire pf_ready,
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] pe_ptr,
     // verilator lint_on UNUSEDSIGNAL
@@ -189,6 +192,7 @@ module hf_ftq (
   reg [PTR_W-1:0] fetch_reg;
   reg [PTR_W-1:0] commit_reg;
   reg [PTR_W-1:0] train_reg;
+  reg [PTR_W-1:0] pf_reg;
   reg [PTR_W-1:0] meta_ptr_reg;
   reg meta_loaded_reg;
   reg [`HF_EV_W-1:0] events_reg;
@@ -225,6 +229,18 @@ module hf_ftq (
   assign fq_target = fetch_bypass ? alloc_target : target_reg[fetch_index];
   assign fq_way_valid = fetch_bypass ? alloc_way_valid : pred_way_valid_reg[fetch_index];
   assign fq_way = fetch_bypass ? alloc_way : pred_way_reg[fetch_index];
+
+  // prefetch pointer, kept between the fetch and enqueue pointers
+  localparam [IDX_W:0] PF_DIST = `HF_PF_DIST;
+  wire [PTR_W-1:0] pf_floor = younger(fetch_now, pf_reg) ? fetch_now : pf_reg;
+  wire [PTR_W-1:0] pf_now = younger(pf_floor, enq_now) ? enq_now : pf_floor;
+  wire [IDX_W:0] pf_ahead = (pf_now[PTR_W-1] == fetch_now[PTR_W-1]) ?
+      {1'b0, pf_now[IDX_W-1:0]} - {1'b0, fetch_now[IDX_W-1:0]} :
+      {1'b0, pf_now[IDX_W-1:0]} + DEPTH[IDX_W:0] - {1'b0, fetch_now[IDX_W-1:0]};
+  wire [PTR_W-1:0] pf_next = (pf_valid && pf_ready) ? ptr_inc(pf_now) : pf_now;
+
+  assign pf_valid = (pf_now != enq_now) && (pf_ahead < PF_DIST);
+  assign pf_start_pc = start_pc_reg[pf_now[IDX_W-1:0]];
 
   // training sequencer, metadata read one cycle ahead of presentation
   wire train_pending = (train_reg != commit_reg);
@@ -276,11 +292,13 @@ module hf_ftq (
       fetch_reg <= {PTR_W{1'b0}};
       commit_reg <= {PTR_W{1'b0}};
       train_reg <= {PTR_W{1'b0}};
+      pf_reg <= {PTR_W{1'b0}};
     end else begin
       enq_reg <= enq_next;
       fetch_reg <= fetch_next;
       commit_reg <= commit_next;
       train_reg <= train_next;
+      pf_reg <= pf_next;
     end
   end
 

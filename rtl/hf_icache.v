@@ -8,6 +8,8 @@ module hf_icache (
     input wire [7:0] rd_set,
     input wire rd_half,
     input wire [`HF_IC_WAYS-1:0] rd_ways,
+    input wire rd_probe,
+    output wire pf_room,
     input wire cmp_valid,
     input wire [`HF_PPN_W-1:0] cmp_tag,
     output wire cmp_hit,
@@ -22,6 +24,11 @@ module hf_icache (
     output wire fl_install,
     output wire [1:0] fl_way,
     output wire fl_error,
+    input wire [`HF_IC_MSHR-1:0] hold,
+    output wire ev_pf_issue,
+    output wire ev_pf_used,
+    output wire ev_pf_evict,
+    output wire ev_pf_drop,
     input wire inv_all,
     input wire nofill_all,
     output wire m_axi_arvalid,
@@ -46,52 +53,79 @@ module hf_icache (
   localparam SET_W = 8;
   localparam TAG_W = `HF_PPN_W;
   localparam HALF_W = `HF_WIN_BYTES * 8;
-  localparam BEAT_W = `HF_AXI_DATA_W;
-  localparam BEATS = 4;
-  localparam [1:0] LAST_BEAT = 2'd3;
   localparam MSHRS = `HF_IC_MSHR;
   localparam ID_W = `HF_AXI_ID_W;
-  localparam LINE_OFF_W = 6;
-
-  localparam AXI_LEN = 8'd3;
-  localparam AXI_SIZE = 3'd4;
-  localparam AXI_INCR = 2'd1;
-  localparam AXI_CACHE = 4'b0010;
-  localparam AXI_PROT = 3'b100;
-
-  // miss buffers
-  reg [MSHRS-1:0] busy_reg;
-  reg [MSHRS-1:0] nofill_reg;
-  reg [MSHRS-1:0] error_reg;
-  reg [MSHRS-1:0] ar_pending_reg;
-  reg [TAG_W-1:0] ms_tag_reg[0:MSHRS-1];
-  reg [SET_W-1:0] ms_set_reg[0:MSHRS-1];
-  reg [1:0] beat_reg[0:MSHRS-1];
-  reg [BEAT_W-1:0] ms_data_reg[0:MSHRS*BEATS-1];
-
-  // completion, one cycle after the last beat
-  reg done_reg;
-  reg [ID_W-1:0] done_id_reg;
-
-  // read address channel
-  reg ar_valid_reg;
-  reg [ID_W-1:0] ar_id_reg;
-  reg [`HF_PA_W-1:0] ar_addr_reg;
+  localparam PLRU_W = 3;
+  localparam COUNT_W = 11;
+  localparam DRAIN_W = 12;
 
   // lines
   reg [WAYS-1:0] line_valid_reg[0:SETS-1];
-  reg [1:0] victim_reg;
+  reg [PLRU_W-1:0] plru_reg[0:SETS-1];
+  reg [WAYS-1:0] line_pf_reg[0:SETS-1];
+  reg [COUNT_W-1:0] pf_count_reg;
+  reg [DRAIN_W-1:0] pf_drain_reg;
 
   // last read
   reg [SET_W-1:0] rd_set_reg;
   reg [WAYS-1:0] rd_ways_reg;
   reg rd_half_reg;
+  reg rd_probe_reg;
+
+  // miss buffers
+  wire ms_match_any;
+  wire [ID_W-1:0] ms_match_id;
+  wire ms_match_done;
+  wire ms_match_prefetch;
+  wire ms_held_hit;
+  wire [1:0] ms_held_way;
+  wire [HALF_W-1:0] ms_held_data;
+  wire ms_free_any;
+  wire [ID_W-1:0] ms_free_id;
+  wire ms_room;
+  wire ms_alloc;
+  wire ms_alloc_prefetch;
+  wire ms_merge_demand;
+  wire done_valid;
+  wire [ID_W-1:0] done_id;
+  wire [TAG_W-1:0] done_tag;
+  wire [SET_W-1:0] done_set;
+  wire done_nofill;
+  wire done_error;
+  wire done_prefetch;
+  wire [HALF_W-1:0] inst_lo;
+  wire [HALF_W-1:0] inst_hi;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [MSHRS-1:0] ms_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // tree pseudo-LRU over four ways: bit 2 picks the pair, bits 1 and 0 the way in it
+  function automatic [1:0] plru_victim;
+    input [PLRU_W-1:0] state;
+    begin
+      plru_victim = state[2] ? {1'b1, state[0]} : {1'b0, state[1]};
+    end
+  endfunction
+
+  function automatic [PLRU_W-1:0] plru_touch;
+    input [PLRU_W-1:0] state;
+    input [1:0] way;
+    begin
+      plru_touch = state;
+      plru_touch[2] = !way[1];
+      if (way[1]) begin
+        plru_touch[0] = !way[0];
+      end else begin
+        plru_touch[1] = !way[0];
+      end
+    end
+  endfunction
 
   // install
   // a completion under a fence.i invalidate installs nothing, like a no-fill buffer
-  wire done_quiet = nofill_reg[done_id_reg] || inv_all;
-  wire done_fill = done_reg && !done_quiet && !error_reg[done_id_reg];
-  wire [SET_W-1:0] inst_set = ms_set_reg[done_id_reg];
+  wire done_quiet = done_nofill || inv_all;
+  wire done_fill = done_valid && !done_quiet && !done_error;
+  wire [SET_W-1:0] inst_set = done_set;
   wire [WAYS-1:0] inst_set_valid = line_valid_reg[inst_set];
   wire inst_has_free = !(&inst_set_valid);
   reg [1:0] inst_free_way;
@@ -106,9 +140,7 @@ module hf_icache (
     end
   end
 
-  wire [1:0] inst_way = inst_has_free ? inst_free_way : victim_reg;
-  wire [HALF_W-1:0] inst_lo = {ms_data_reg[{done_id_reg, 2'd1}], ms_data_reg[{done_id_reg, 2'd0}]};
-  wire [HALF_W-1:0] inst_hi = {ms_data_reg[{done_id_reg, 2'd3}], ms_data_reg[{done_id_reg, 2'd2}]};
+  wire [1:0] inst_way = inst_has_free ? inst_free_way : plru_victim(plru_reg[inst_set]);
 
   assign rd_ready = !done_fill;
   wire rd_fire = rd_valid && rd_ready;
@@ -121,7 +153,7 @@ module hf_icache (
   generate
     for (g = 0; g < WAYS; g = g + 1) begin : g_way
       wire inst_here = done_fill && inst_way == g;
-      wire data_read = rd_fire && rd_ways[g];
+      wire data_read = rd_fire && !rd_probe && rd_ways[g];
 
       hf_ram_sp #(
           .DEPTH (SETS),
@@ -132,7 +164,7 @@ module hf_icache (
           .en   (rd_fire || inst_here),
           .we   (inst_here),
           .addr (inst_here ? inst_set : rd_set),
-          .wdata(ms_tag_reg[done_id_reg]),
+          .wdata(done_tag),
           .rdata(tag_rdata[g])
       );
 
@@ -166,9 +198,10 @@ module hf_icache (
 
   always @(posedge clk) begin
     if (rd_fire) begin
-      rd_set_reg  <= rd_set;
-      rd_ways_reg <= rd_ways;
-      rd_half_reg <= rd_half;
+      rd_set_reg   <= rd_set;
+      rd_ways_reg  <= rd_probe ? {WAYS{1'b0}} : rd_ways;
+      rd_half_reg  <= rd_half;
+      rd_probe_reg <= rd_probe;
     end
   end
 
@@ -191,153 +224,142 @@ module hf_icache (
     end
   end
 
-  assign cmp_hit = |way_hit;
-  assign cmp_way = hit_way;
-  assign cmp_way_read = |(way_hit & rd_ways_reg);
-  assign cmp_data = hit_data;
+  // a line still held for a woken block answers from its buffer
+  assign cmp_hit = |way_hit || ms_held_hit;
+  assign cmp_way = ms_held_hit ? ms_held_way : hit_way;
+  assign cmp_way_read = ms_held_hit || |(way_hit & rd_ways_reg);
+  assign cmp_data = ms_held_hit ? ms_held_data : hit_data;
 
-  // miss buffer search
-  reg [MSHRS-1:0] ms_match;
-  reg [ID_W-1:0] match_id;
-  reg [ID_W-1:0] free_id;
-  integer m;
-
-  always @(*) begin
-    match_id = {ID_W{1'b0}};
-    free_id  = {ID_W{1'b0}};
-    for (m = MSHRS - 1; m >= 0; m = m - 1) begin
-      ms_match[m] = busy_reg[m] && !nofill_reg[m] && ms_tag_reg[m] == cmp_tag &&
-          ms_set_reg[m] == rd_set_reg;
-      if (ms_match[m]) begin
-        match_id = m[ID_W-1:0];
-      end
-      if (!busy_reg[m]) begin
-        free_id = m[ID_W-1:0];
-      end
-    end
-  end
-
+  // miss handling
+  wire demand = cmp_valid && !rd_probe_reg;
   wire miss = cmp_valid && !cmp_hit;
-  wire match_any = |ms_match;
-  wire match_done = done_reg && ms_match[done_id_reg];
-  wire merge = miss && match_any && !match_done;
-  wire alloc = miss && !match_any && !(&busy_reg);
+  wire merge = miss && ms_match_any && !ms_match_done;
+  wire alloc_demand = miss && !rd_probe_reg && !ms_match_any && ms_free_any;
+  wire alloc_probe = miss && rd_probe_reg && !ms_match_any && ms_room;
 
-  assign cmp_wait = merge || alloc;
-  assign cmp_id = merge ? match_id : free_id;
-  assign cmp_alloc = alloc;
+  assign ms_alloc = alloc_demand || alloc_probe;
+  assign ms_alloc_prefetch = alloc_probe;
+  assign ms_merge_demand = merge && !rd_probe_reg;
+  assign cmp_wait = (merge || alloc_demand) && !rd_probe_reg;
+  assign cmp_id = merge ? ms_match_id : ms_free_id;
+  assign cmp_alloc = alloc_demand;
+  assign pf_room = ms_room;
 
-  // refill beats
-  wire r_fire = m_axi_rvalid && rst_n;
-  wire r_last_beat = r_fire && beat_reg[m_axi_rid] == LAST_BEAT;
-  wire r_error = m_axi_rresp[1];
+  hf_icache_mshr u_mshr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .key_tag(cmp_tag),
+      .key_set(rd_set_reg),
+      .key_half(rd_half_reg),
+      .match_any(ms_match_any),
+      .match_id(ms_match_id),
+      .match_done(ms_match_done),
+      .match_prefetch(ms_match_prefetch),
+      .held_hit(ms_held_hit),
+      .held_way(ms_held_way),
+      .held_data(ms_held_data),
+      .free_any(ms_free_any),
+      .free_id(ms_free_id),
+      .room(ms_room),
+      .alloc(ms_alloc),
+      .alloc_prefetch(ms_alloc_prefetch),
+      .merge_demand(ms_merge_demand),
+      .done_valid(done_valid),
+      .done_id(done_id),
+      .done_tag(done_tag),
+      .done_set(done_set),
+      .done_nofill(done_nofill),
+      .done_error(done_error),
+      .done_prefetch(done_prefetch),
+      .done_lo(inst_lo),
+      .done_hi(inst_hi),
+      .done_install(done_fill),
+      .done_way(inst_way),
+      .hold(hold),
+      .inv_all(inv_all),
+      .nofill_all(nofill_all),
+      .busy(ms_busy),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rerror(m_axi_rresp[1])
+  );
 
-  // read address channel
-  reg [ID_W-1:0] pend_id;
-  integer a;
+  // replacement state, the compare hit applied before the install of the same cycle
+  wire touch_hit = cmp_valid && cmp_hit;
+  wire [PLRU_W-1:0] plru_hit_next = plru_touch(plru_reg[rd_set_reg], cmp_way);
+  wire [PLRU_W-1:0] plru_inst_base = (touch_hit && rd_set_reg == inst_set) ? plru_hit_next :
+      plru_reg[inst_set];
+  wire [PLRU_W-1:0] plru_inst_next = plru_touch(plru_inst_base, inst_way);
 
-  always @(*) begin
-    pend_id = {ID_W{1'b0}};
-    for (a = MSHRS - 1; a >= 0; a = a - 1) begin
-      if (ar_pending_reg[a]) begin
-        pend_id = a[ID_W-1:0];
+  integer p;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (p = 0; p < SETS; p = p + 1) begin
+        plru_reg[p] <= {PLRU_W{1'b0}};
       end
-    end
-  end
-
-  wire ar_free = !ar_valid_reg || m_axi_arready;
-  wire ar_load_pend = ar_free && |ar_pending_reg;
-  wire ar_load_new = ar_free && !(|ar_pending_reg) && alloc;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ar_valid_reg <= 1'b0;
-    end else if (ar_load_pend || ar_load_new) begin
-      ar_valid_reg <= 1'b1;
-    end else if (m_axi_arready) begin
-      ar_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ar_load_pend) begin
-      ar_id_reg   <= pend_id;
-      ar_addr_reg <= {ms_tag_reg[pend_id], ms_set_reg[pend_id][5:0], {LINE_OFF_W{1'b0}}};
-    end else if (ar_load_new) begin
-      ar_id_reg   <= free_id;
-      ar_addr_reg <= {cmp_tag, rd_set_reg[5:0], {LINE_OFF_W{1'b0}}};
-    end
-  end
-
-  assign m_axi_arvalid = ar_valid_reg && rst_n;
-  assign m_axi_arid = ar_id_reg;
-  assign m_axi_araddr = ar_addr_reg;
-  assign m_axi_arlen = AXI_LEN;
-  assign m_axi_arsize = AXI_SIZE;
-  assign m_axi_arburst = AXI_INCR;
-  assign m_axi_arcache = AXI_CACHE;
-  assign m_axi_arprot = AXI_PROT;
-  assign m_axi_rready = rst_n;
-
-  // buffer state
-  integer b;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      busy_reg <= {MSHRS{1'b0}};
-      nofill_reg <= {MSHRS{1'b0}};
-      error_reg <= {MSHRS{1'b0}};
-      ar_pending_reg <= {MSHRS{1'b0}};
-      done_reg <= 1'b0;
-      done_id_reg <= {ID_W{1'b0}};
     end else begin
-      done_reg <= r_last_beat;
-      if (r_last_beat) begin
-        done_id_reg <= m_axi_rid;
+      if (touch_hit) begin
+        plru_reg[rd_set_reg] <= plru_hit_next;
       end
-      for (b = 0; b < MSHRS; b = b + 1) begin
-        if (alloc && free_id == b[ID_W-1:0]) begin
-          busy_reg[b] <= 1'b1;
-          nofill_reg[b] <= nofill_all;
-          error_reg[b] <= 1'b0;
-          ar_pending_reg[b] <= !ar_load_new;
-        end else begin
-          if (done_reg && done_id_reg == b[ID_W-1:0]) begin
-            busy_reg[b] <= 1'b0;
-          end
-          if (nofill_all && busy_reg[b]) begin
-            nofill_reg[b] <= 1'b1;
-          end
-          if (r_fire && m_axi_rid == b[ID_W-1:0] && r_error) begin
-            error_reg[b] <= 1'b1;
-          end
-          if (ar_load_pend && pend_id == b[ID_W-1:0]) begin
-            ar_pending_reg[b] <= 1'b0;
-          end
-        end
+      if (done_fill) begin
+        plru_reg[inst_set] <= plru_inst_next;
       end
     end
   end
 
-  integer r;
+  // prefetched lines not yet used by a demand access
+  wire [WAYS-1:0] cmp_set_pf = line_pf_reg[rd_set_reg];
+  wire pf_hit_used = demand && |way_hit && !ms_held_hit && cmp_set_pf[hit_way];
+  wire pf_merge_used = ms_merge_demand && ms_match_prefetch;
+  wire [WAYS-1:0] inst_set_pf = line_pf_reg[inst_set];
+  wire pf_used_here = pf_hit_used && rd_set_reg == inst_set && hit_way == inst_way;
+  wire pf_evict = done_fill && inst_set_valid[inst_way] && inst_set_pf[inst_way] && !pf_used_here;
+  wire pf_install = done_fill && done_prefetch;
+  wire [COUNT_W-1:0] pf_count_kept = pf_count_reg - {{(COUNT_W - 1) {1'b0}}, pf_hit_used} -
+      {{(COUNT_W - 1) {1'b0}}, pf_evict};
+  wire pf_draining = pf_drain_reg != {DRAIN_W{1'b0}};
+
+  integer q;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (r = 0; r < MSHRS; r = r + 1) begin
-        beat_reg[r] <= 2'd0;
+      for (q = 0; q < SETS; q = q + 1) begin
+        line_pf_reg[q] <= {WAYS{1'b0}};
       end
-    end else if (r_fire) begin
-      beat_reg[m_axi_rid] <= beat_reg[m_axi_rid] + 2'd1;
+      pf_count_reg <= {COUNT_W{1'b0}};
+      pf_drain_reg <= {DRAIN_W{1'b0}};
+    end else if (inv_all) begin
+      for (q = 0; q < SETS; q = q + 1) begin
+        line_pf_reg[q] <= {WAYS{1'b0}};
+      end
+      pf_count_reg <= {COUNT_W{1'b0}};
+      pf_drain_reg <= pf_drain_reg - {{(DRAIN_W - 1) {1'b0}}, pf_draining} + {1'b0, pf_count_kept};
+    end else begin
+      if (pf_hit_used) begin
+        line_pf_reg[rd_set_reg][hit_way] <= 1'b0;
+      end
+      if (done_fill) begin
+        line_pf_reg[inst_set][inst_way] <= done_prefetch;
+      end
+      pf_count_reg <= pf_count_kept + {{(COUNT_W - 1) {1'b0}}, pf_install};
+      pf_drain_reg <= pf_drain_reg - {{(DRAIN_W - 1) {1'b0}}, pf_draining};
     end
   end
 
-  always @(posedge clk) begin
-    if (alloc) begin
-      ms_tag_reg[free_id] <= cmp_tag;
-      ms_set_reg[free_id] <= rd_set_reg;
-    end
-    if (r_fire) begin
-      ms_data_reg[{m_axi_rid, beat_reg[m_axi_rid]}] <= m_axi_rdata;
-    end
-  end
+  assign ev_pf_issue = alloc_probe;
+  assign ev_pf_used  = pf_hit_used || pf_merge_used;
+  assign ev_pf_evict = pf_evict;
+  assign ev_pf_drop  = pf_draining;
 
   // line valid bits
   integer v;
@@ -346,7 +368,6 @@ module hf_icache (
       for (v = 0; v < SETS; v = v + 1) begin
         line_valid_reg[v] <= {WAYS{1'b0}};
       end
-      victim_reg <= 2'd0;
     end else begin
       if (inv_all) begin
         for (v = 0; v < SETS; v = v + 1) begin
@@ -355,17 +376,14 @@ module hf_icache (
       end else if (done_fill) begin
         line_valid_reg[inst_set][inst_way] <= 1'b1;
       end
-      if (done_fill && !inst_has_free) begin
-        victim_reg <= victim_reg + 2'd1;
-      end
     end
   end
 
-  assign fl_valid = done_reg;
-  assign fl_id = done_id_reg;
+  assign fl_valid = done_valid;
+  assign fl_id = done_id;
   assign fl_install = done_fill;
   assign fl_way = inst_way;
-  assign fl_error = done_reg && !done_quiet && error_reg[done_id_reg];
+  assign fl_error = done_valid && !done_quiet && done_error;
 
   // rlast is implied by the beat count
   wire unused_ok = &{1'b0, m_axi_rlast, m_axi_rresp[0]};

@@ -188,6 +188,9 @@ module hf_ifu (
   wire fq_taken;
   wire [VA_W-1:0] fq_target;
   wire fq_way_valid;
+  wire pf_valid;
+  wire [VA_W-1:0] pf_start_pc;
+  wire pf_ready;
   wire [1:0] fq_way;
 
   // final block end reads
@@ -418,6 +421,9 @@ module hf_ifu (
       .fq_target(fq_target),
       .fq_way_valid(fq_way_valid),
       .fq_way(fq_way),
+      .pf_valid(pf_valid),
+      .pf_start_pc(pf_start_pc),
+      .pf_ready(pf_ready),
       .pe_ptr(pe_ptr),
       .pe_final(pe_final),
       .pe_end(pe_end),
@@ -492,6 +498,9 @@ module hf_ifu (
       .fq_target(fq_target),
       .fq_way_valid(fq_way_valid),
       .fq_way(fq_way),
+      .pf_valid(pf_valid),
+      .pf_start_pc(pf_start_pc),
+      .pf_ready(pf_ready),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),

@@ -14,7 +14,9 @@ rtl/hf_ras.v
 rtl/hf_bpu.v
 rtl/hf_ftq.v
 rtl/hf_itlb.v
+rtl/hf_icache_mshr.v
 rtl/hf_icache.v
+rtl/hf_prefetch.v
 rtl/hf_fetch_outq.v
 rtl/hf_fetch.v
 rtl/hf_pdec.v

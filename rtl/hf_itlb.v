@@ -285,9 +285,10 @@ module hf_itlb (
     end
   end
 
-  // loaded in reset too, so the first cycle after reset sees no change
   always @(posedge clk) begin
-    space_last_reg <= satp[63:44];
+    if (!rst_n || space_switch) begin
+      space_last_reg <= satp[63:44];
+    end
   end
 
   always @(posedge clk) begin

@@ -3,7 +3,7 @@
 module tb_hf_ctl;
 
   localparam int WATCHDOG_CYCLES = 20000;
-  localparam int COUNTERS = 15;
+  localparam int COUNTERS = 24;
   localparam int VA_W = `HF_VA_W;
   localparam int ASID_W = `HF_ASID_W;
   localparam int EV_W = `HF_EV_W;
@@ -218,7 +218,7 @@ module tb_hf_ctl;
 
   task automatic test_errors_cases();
     logic [11:0] unmapped[9];
-    unmapped = '{12'h014, 12'h0FC, 12'h178, 12'h17C, 12'h200, 12'hFFC, 12'h001, 12'h00A, 12'h102};
+    unmapped = '{12'h014, 12'h0FC, 12'h1C0, 12'h1C4, 12'h200, 12'hFFC, 12'h001, 12'h00A, 12'h102};
     do_reset(2);
     // writes to read-only registers change nothing
     write_expect(ADDR_ID, 32'h1234_5678, 1'b1);
@@ -265,10 +265,15 @@ module tb_hf_ctl;
       events_fetch[`HF_EVF_TLB_MISS] = round < 14;
       events_fetch[`HF_EVF_WAY_REPLAY] = round < 15;
       events_dec[`HF_EVD_UC_HIT] = round < 16;
+      events_fetch[`HF_EVF_PF_ISSUE] = round < 17;
+      events_fetch[`HF_EVF_PF_USED] = round < 18;
+      events_fetch[`HF_EVF_PF_EVICT] = round < 4;
+      events_fetch[`HF_EVF_PF_DROP] = round >= 2 && round < 9;
+      events_fetch[`HF_EVF_MISS_STALL] = round < 19;
     end
     @(negedge clk);
     idle_inputs();
-    expected = '{3, 7, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 14, 15, 16};
+    expected = '{3, 7, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 14, 15, 16, 0, 0, 0, 0, 0, 17, 18, 11, 19};
     for (int n = 0; n < COUNTERS; n++) begin
       read_counter(n, value);
       check($sformatf("counter %0d", n), value, 64'(expected[n]));

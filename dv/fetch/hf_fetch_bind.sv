@@ -8,7 +8,7 @@ bind hf_icache hf_icache_checker u_icache_checker (
     .fl_valid(fl_valid),
     .fl_install(fl_install),
     .fl_error(fl_error),
-    .busy_reg(busy_reg),
+    .busy_reg(ms_busy),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_arid(m_axi_arid),
@@ -37,4 +37,31 @@ bind hf_itlb hf_itlb_checker u_itlb_checker (
     .m_ptw_req_vpn(m_ptw_req_vpn),
     .s_ptw_rsp_valid(s_ptw_rsp_valid),
     .s_ptw_rsp_id(s_ptw_rsp_id)
+);
+
+bind hf_fetch hf_refill_checker u_refill_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fb_head(fb_head_reg),
+    .fb_count(fb_count_reg),
+    .head_status(fb_status_reg[fb_head_reg]),
+    .head_wait_id(fb_wait_id_reg[fb_head_reg]),
+    .head_epoch(fb_epoch_reg[fb_head_reg]),
+    .fl_valid(ic_fl_valid),
+    .fl_id(ic_fl_id),
+    .fl_install(ic_fl_install),
+    .fence_hold(fence_hold),
+    .fp_valid(fp_valid),
+    .fp_ready(fp_ready)
+);
+
+bind hf_fetch hf_prefetch_checker u_prefetch_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .probe_valid(pf_probe_valid),
+    .cmp_probe(pf_cmp_probe),
+    .demand_read(ic_rd_valid),
+    .demand_compare(ic_cmp_valid),
+    .rd_ready(ic_rd_ready),
+    .walk_start(tlb_ev_miss)
 );

@@ -43,6 +43,13 @@ module tb_fetch;
   logic [VA_W-1:0] tlb_flush_addr;
   logic [15:0] tlb_flush_asid;
   logic [31:0] cfg_ctrl;
+
+  // prefetch port: blocks of the queue ahead of its head, pf_next counted from the head
+  logic pf_valid;
+  logic [VA_W-1:0] pf_start_pc;
+  wire pf_ready;
+  int pf_next;
+  int prefetches;
   wire m_ptw_req_valid;
   logic m_ptw_req_ready;
   wire m_ptw_req_id;
@@ -84,6 +91,9 @@ module tb_fetch;
       .fq_target(fq_target),
       .fq_way_valid(fq_way_valid),
       .fq_way(fq_way),
+      .pf_valid(pf_valid),
+      .pf_start_pc(pf_start_pc),
+      .pf_ready(pf_ready),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
@@ -305,6 +315,10 @@ module tb_fetch;
       };
     end
 
+    // prefetch block
+    pf_valid <= pf_next < ftq.size() && pf_next < 16 && rst_n;
+    if (pf_next < ftq.size()) pf_start_pc <= ftq[pf_next].pc;
+
     // ftq head
     fq_valid <= ftq.size() != 0 && rst_n;
     if (ftq.size() != 0) begin
@@ -375,7 +389,12 @@ module tb_fetch;
       if (events[`HF_EVF_WAY_REPLAY]) way_replays++;
 
       // ftq dequeue
-      if (fq_valid && fq_ready) expected.push_back(ftq.pop_front());
+      if (pf_valid && pf_ready) pf_next++;
+      if (fq_valid && fq_ready) begin
+        expected.push_back(ftq.pop_front());
+        if (pf_next > 0) pf_next--;
+      end
+      if (dut.ic_ev_pf_issue) prefetches++;
 
       // scoreboard
       if (fp_valid && fp_ready) begin
@@ -421,6 +440,7 @@ module tb_fetch;
         expected.delete(i);
     for (int i = ftq.size() - 1; i >= 0; i--)
       if (younger(ftq[i].ptr, ptr) || (ftq[i].ptr == ptr && !keep)) ftq.delete(i);
+    if (pf_next > ftq.size()) pf_next = ftq.size();
     next_ptr = keep ? ptr_inc(ptr) : ptr;
     @(negedge clk);
     #1;
@@ -432,6 +452,7 @@ module tb_fetch;
     rst_n <= 0;
     ftq.delete();
     expected.delete();
+    pf_next = 0;
     repeat (4) @(negedge clk);
     rst_n <= 1;
     next_ptr = 0;
@@ -464,6 +485,8 @@ module tb_fetch;
     priv = 2'd3;
     satp = 64'd0;
     fq_valid = 0;
+    pf_valid = 0;
+    pf_next = 0;
     fq_end = 4'd15;
     fq_taken = 0;
     fq_target = '0;
@@ -657,6 +680,7 @@ module tb_fetch;
     report("sfence_addr", e0);
 
     failures = errors;
+    $display("tb_fetch: %0d prefetches issued", prefetches);
     if (failures == 0) $display("PASS tb_fetch");
     else $display("FAIL tb_fetch (%0d errors)", failures);
     $finish;

@@ -10,6 +10,8 @@ interface hf_icache_if (
   logic [7:0] rd_set;
   logic rd_half;
   logic [`HF_IC_WAYS-1:0] rd_ways;
+  logic rd_probe;
+  logic pf_room;
 
   logic cmp_valid;
   logic [`HF_PPN_W-1:0] cmp_tag;
@@ -26,6 +28,11 @@ interface hf_icache_if (
   logic fl_install;
   logic [1:0] fl_way;
   logic fl_error;
+  logic [`HF_IC_MSHR-1:0] hold;
+  logic ev_pf_issue;
+  logic ev_pf_used;
+  logic ev_pf_evict;
+  logic ev_pf_drop;
 
   logic inv_all;
   logic nofill_all;

@@ -17,8 +17,23 @@ package hf_icache_tb_pkg;
     MISS_MERGE,
     MISS_RETRY_DONE,
     MISS_ALLOC,
-    MISS_RETRY_FULL
+    MISS_RETRY_FULL,
+    PROBE_COVERED,
+    PROBE_ALLOC,
+    PROBE_DROP
   } miss_e;
+
+  // tree pseudo-LRU of a set: bit 2 names the victim pair, bits 1 and 0 the way in it
+  function automatic bit [1:0] plru_victim(bit [2:0] state);
+    return state[2] ? {1'b1, state[0]} : {1'b0, state[1]};
+  endfunction
+
+  function automatic bit [2:0] plru_touch(bit [2:0] state, bit [1:0] way);
+    state[2] = !way[1];
+    if (way[1]) state[0] = !way[0];
+    else state[1] = !way[0];
+    return state;
+  endfunction
 
   function automatic beat_t random_beat();
     return {$urandom, $urandom, $urandom, $urandom};
@@ -35,6 +50,7 @@ package hf_icache_tb_pkg;
     bit [7:0] set;
     bit half;
     bit [Ways-1:0] ways = '1;
+    bit probe;
     tag_t tag;
     bit live = 1;
     bit inv_all;
@@ -50,6 +66,8 @@ package hf_icache_tb_pkg;
     bit [7:0] rd_set;
     bit rd_half;
     bit [Ways-1:0] rd_ways;
+    bit rd_probe;
+    bit pf_room;
     bit cmp_valid;
     tag_t cmp_tag;
     bit cmp_hit;
@@ -64,6 +82,11 @@ package hf_icache_tb_pkg;
     bit fl_install;
     bit [1:0] fl_way;
     bit fl_error;
+    bit [Buffers-1:0] hold;
+    bit ev_pf_issue;
+    bit ev_pf_used;
+    bit ev_pf_evict;
+    bit ev_pf_drop;
     bit inv_all;
     bit nofill_all;
     bit arvalid;
@@ -88,7 +111,15 @@ package hf_icache_tb_pkg;
     tag_t tag[Sets][Ways];
     beat_t data[Sets][Ways][Beats];
 
+    bit plru[Sets][3];
+    bit pf_line[Sets][Ways];
+    int pf_count;
+    int pf_drain;
+
     bit busy[Buffers];
+    bit held[Buffers];
+    bit bpf[Buffers];
+    bit [1:0] bway[Buffers];
     bit nofill[Buffers];
     bit err[Buffers];
     tag_t btag[Buffers];
@@ -96,16 +127,6 @@ package hf_icache_tb_pkg;
     int beats[Buffers];
     beat_t bdata[Buffers][Beats];
     int completing;
-
-    // the reset value of the victim pointer is not specified, so the first
-    // victim taken by the design is adopted and every later one is checked
-    int rr;
-    bit rr_known;
-
-    // the design advances its pointer on a full-set completion in the cycle of inv_all; the
-    // skips are counted so that the next victim can be told apart and followed
-    int rr_skew;
-    bit follow_way;
 
     bit [2:0] ar_id[$];
     addr_t ar_addr[$];
@@ -115,6 +136,7 @@ package hf_icache_tb_pkg;
     bit cmp_now;
     bit [7:0] pr_set;
     bit pr_half;
+    bit pr_probe;
     bit [Ways-1:0] pr_ways;
     tag_t pr_tag[Ways];
     half_t pr_data[Ways];
@@ -130,9 +152,14 @@ package hf_icache_tb_pkg;
     bit e_fl_install;
     bit e_fl_error;
     bit [1:0] e_fl_way;
-    bit e_fl_way_care;
-    bit e_victim_rr;
+    bit e_victim_plru;
     bit e_hit;
+    bit e_held;
+    bit e_pf_issue;
+    bit e_pf_used;
+    bit e_pf_hit_used;
+    bit e_pf_evict;
+    bit e_pf_room;
     int e_hits;
     bit [1:0] e_way;
     bit e_way_read;
@@ -142,14 +169,21 @@ package hf_icache_tb_pkg;
     bit e_ar_must;
 
     function new();
-      rr_known = 0;
       reset_state();
     endfunction
 
     function void reset_state();
-      foreach (valid[s, w]) valid[s][w] = 0;
+      foreach (valid[s, w]) begin
+        valid[s][w]   = 0;
+        pf_line[s][w] = 0;
+      end
+      foreach (plru[s, b]) plru[s][b] = 0;
+      pf_count = 0;
+      pf_drain = 0;
       foreach (busy[i]) begin
         busy[i] = 0;
+        held[i] = 0;
+        bpf[i] = 0;
         nofill[i] = 0;
         err[i] = 0;
         beats[i] = 0;
@@ -160,9 +194,25 @@ package hf_icache_tb_pkg;
       ar_born.delete();
       ar_took_last = 0;
       cmp_now = 0;
-      rr_known = 0;
-      rr_skew = 0;
-      follow_way = 0;
+    endfunction
+
+    function bit [2:0] plru_of(bit [7:0] s);
+      return {plru[s][2], plru[s][1], plru[s][0]};
+    endfunction
+
+    function void plru_set(bit [7:0] s, bit [2:0] v);
+      for (int b = 0; b < 3; b++) plru[s][b] = v[b];
+    endfunction
+
+    function int free_count();
+      int n = 0;
+      foreach (busy[i]) n += !busy[i] && !held[i];
+      return n;
+    endfunction
+
+    function int find_held(tag_t t, bit [7:0] s);
+      for (int i = 0; i < Buffers; i++) if (held[i] && btag[i] == t && bset[i] == s) return i;
+      return -1;
     endfunction
 
     function int busy_count();
@@ -194,7 +244,7 @@ package hf_icache_tb_pkg;
     endfunction
 
     function bit idle();
-      return busy_count() == 0 && ar_id.size() == 0 && completing < 0;
+      return busy_count() == 0 && ar_id.size() == 0 && completing < 0 && pf_drain == 0;
     endfunction
 
     function void predict(ic_cycle c);
@@ -205,9 +255,9 @@ package hf_icache_tb_pkg;
       e_fl_valid = 0;
       e_fl_install = 0;
       e_fl_error = 0;
-      e_fl_way_care = 0;
-      e_victim_rr = 0;
+      e_victim_plru = 0;
       e_rd_ready = 1;
+      e_pf_room = free_count() >= 2;
       if (completing >= 0) begin
         e_fl_valid = 1;
         e_fl_id = completing[2:0];
@@ -217,13 +267,10 @@ package hf_icache_tb_pkg;
         if (e_fl_install) begin
           int w = -1;
           for (int i = Ways - 1; i >= 0; i--) if (!valid[bset[completing]][i]) w = i;
-          if (w >= 0) begin
-            e_fl_way = w[1:0];
-            e_fl_way_care = 1;
-          end else begin
-            e_victim_rr = 1;
-            e_fl_way = rr[1:0];
-            e_fl_way_care = rr_known;
+          if (w >= 0) e_fl_way = w[1:0];
+          else begin
+            e_victim_plru = 1;
+            e_fl_way = plru_victim(plru_of(bset[completing]));
           end
         end
       end
@@ -231,8 +278,14 @@ package hf_icache_tb_pkg;
       // compare
       e_hit  = 0;
       e_hits = 0;
+      e_held = 0;
       e_miss = MISS_NONE;
+      e_pf_issue = 0;
+      e_pf_used = 0;
+      e_pf_hit_used = 0;
+      e_pf_evict = 0;
       if (cmp_now) begin
+        int h = find_held(c.cmp_tag, pr_set);
         for (int w = 0; w < Ways; w++) begin
           if (valid[pr_set][w] && pr_tag[w] == c.cmp_tag) begin
             if (e_hits == 0) e_way = w[1:0];
@@ -247,14 +300,37 @@ package hf_icache_tb_pkg;
         end
         e_way_read = pr_ways[e_way];
         e_data = pr_data[e_way];
-        if (c.cmp_valid && !e_hit) begin
+        if (e_hit && c.cmp_valid && !pr_probe && pf_line[pr_set][e_way] && h < 0) begin
+          e_pf_used = 1;
+          e_pf_hit_used = 1;
+        end
+        // a line held for a woken block answers from its buffer
+        if (h >= 0) begin
+          e_held = 1;
+          e_hit = 1;
+          e_way = bway[h];
+          e_way_read = 1;
+          e_data = {bdata[h][2*pr_half+1], bdata[h][2*pr_half]};
+        end
+        if (c.cmp_valid && !e_hit && pr_probe) begin
           m = find_buffer(c.cmp_tag, pr_set, 0);
+          f = -1;
+          for (int i = Buffers - 1; i >= 0; i--) if (!busy[i] && !held[i]) f = i;
+          if (m >= 0) e_miss = PROBE_COVERED;
+          else if (free_count() >= 2) begin
+            e_miss = PROBE_ALLOC;
+            e_id = f[2:0];
+            e_pf_issue = 1;
+          end else e_miss = PROBE_DROP;
+        end else if (c.cmp_valid && !e_hit) begin
+          m = find_buffer(c.cmp_tag, pr_set, 0);
+          if (m >= 0 && m != completing && bpf[m]) e_pf_used = 1;
           if (m >= 0) begin
             e_miss = (m == completing) ? MISS_RETRY_DONE : MISS_MERGE;
             e_id   = m[2:0];
           end else begin
             f = -1;
-            for (int i = Buffers - 1; i >= 0; i--) if (!busy[i]) f = i;
+            for (int i = Buffers - 1; i >= 0; i--) if (!busy[i] && !held[i]) f = i;
             if (f >= 0) begin
               e_miss = MISS_ALLOC;
               e_id   = f[2:0];
@@ -262,6 +338,10 @@ package hf_icache_tb_pkg;
           end
         end
       end
+
+      // an install over a prefetched line that no demand access used
+      if (e_fl_install && valid[bset[completing]][e_fl_way] && pf_line[bset[completing]][e_fl_way])
+        e_pf_evict = !(e_pf_hit_used && pr_set == bset[completing] && e_way == e_fl_way);
 
       // address channel
       e_ar_must = ar_id.size() > 0 && ar_born[0] < c.cycle && !ar_took_last;
@@ -284,34 +364,52 @@ package hf_icache_tb_pkg;
         end
       end
 
+      // compare hit: a use of its way, and of a prefetched line
+      if (cmp_now && c.cmp_valid && e_hit) plru_set(pr_set, plru_touch(plru_of(pr_set), e_way));
+      if (e_pf_hit_used) begin
+        pf_line[pr_set][e_way] = 0;
+        pf_count--;
+      end
+      if (e_pf_evict) pf_count--;
+
+      // held buffers not named by hold are released
+      foreach (held[i]) if (held[i] && i != completing && (c.inv_all || !c.hold[i])) held[i] = 0;
+
       // install and free
       if (completing >= 0) begin
         if (e_fl_install) begin
           int w = e_fl_way;
           bit [7:0] s = bset[completing];
-          if (e_victim_rr) begin
-            if (!rr_known || follow_way) w = c.fl_way;
-            rr = (w + 1) % Ways;
-            rr_known = 1;
-            rr_skew = 0;
-          end
           tag[s][w] = btag[completing];
           for (int k = 0; k < Beats; k++) data[s][w][k] = bdata[completing][k];
           valid[s][w] = 1;
-        end else if (c.inv_all && !err[completing] && !nofill[completing] &&
-                     valid_ways(bset[completing]) == Ways)
-          rr_skew++;
-        follow_way = 0;
+          pf_line[s][w] = bpf[completing];
+          if (bpf[completing]) pf_count++;
+          plru_set(s, plru_touch(plru_of(s), e_fl_way[1:0]));
+          bway[completing] = e_fl_way;
+        end
+        held[completing] = e_fl_install;
         busy[completing] = 0;
         nofill[completing] = 0;
         completing = -1;
       end
 
-      if (c.inv_all) foreach (valid[s, w]) valid[s][w] = 0;
+      // prefetched lines invalidated unused are counted one per cycle
+      if (pf_drain > 0) pf_drain--;
+      if (c.inv_all) begin
+        foreach (valid[s, w]) begin
+          valid[s][w]   = 0;
+          pf_line[s][w] = 0;
+        end
+        pf_drain += pf_count;
+        pf_count = 0;
+      end
 
       // allocation
-      if (e_miss == MISS_ALLOC) begin
+      if (e_miss == MISS_MERGE && e_pf_used) bpf[e_id] = 0;
+      if (e_miss == MISS_ALLOC || e_miss == PROBE_ALLOC) begin
         busy[e_id] = 1;
+        bpf[e_id] = e_miss == PROBE_ALLOC;
         nofill[e_id] = 0;
         err[e_id] = 0;
         beats[e_id] = 0;
@@ -352,7 +450,8 @@ package hf_icache_tb_pkg;
       if (read) begin
         pr_set  = c.rd_set;
         pr_half = c.rd_half;
-        pr_ways = c.rd_ways;
+        pr_probe = c.rd_probe;
+        pr_ways = c.rd_probe ? '0 : c.rd_ways;
         pr_tag  = snap_tag;
         pr_data = snap_data;
       end
@@ -425,10 +524,7 @@ package hf_icache_tb_pkg;
 
       // read port
       if (c.rd_ready != model.e_rd_ready) begin
-        int k = model.completing;
-        bit stall_in_inv = k >= 0 && c.inv_all && !c.rd_ready && !model.err[k] && !model.nofill[k];
-        fail(c.cycle, $sformatf("rd_ready %0d expected %0d", c.rd_ready, model.e_rd_ready),
-             stall_in_inv ? "inv_fill_stall" : "check");
+        fail(c.cycle, $sformatf("rd_ready %0d expected %0d", c.rd_ready, model.e_rd_ready));
       end
       if (c.rd_valid && c.rd_ready) begin
         count("read");
@@ -436,6 +532,28 @@ package hf_icache_tb_pkg;
           $display("[%0d] read set %0d half %0d ways %b", c.cycle, c.rd_set, c.rd_half, c.rd_ways);
         if (c.inv_all) count("read_in_inv");
       end
+
+      // prefetch bookkeeping
+      if (c.pf_room != model.e_pf_room)
+        fail(c.cycle, $sformatf("pf_room %0d expected %0d", c.pf_room, model.e_pf_room));
+      if (c.ev_pf_issue != model.e_pf_issue || c.ev_pf_used != model.e_pf_used ||
+          c.ev_pf_evict != model.e_pf_evict || c.ev_pf_drop != (model.pf_drain > 0))
+        fail(c.cycle, $sformatf(
+             "prefetch events issue %0d used %0d evict %0d drop %0d expected %0d %0d %0d %0d",
+             c.ev_pf_issue,
+             c.ev_pf_used,
+             c.ev_pf_evict,
+             c.ev_pf_drop,
+             model.e_pf_issue,
+             model.e_pf_used,
+             model.e_pf_evict,
+             model.pf_drain > 0
+             ), "prefetch");
+      if (model.e_pf_issue) count("pf_issue");
+      if (model.e_pf_used) count(model.e_pf_hit_used ? "pf_used_hit" : "pf_used_merge");
+      if (model.e_pf_evict) count("pf_evict");
+      if (model.pf_drain > 0) count("pf_drop");
+      if (c.rd_valid && c.rd_ready && c.rd_probe) count("probe");
 
       // fill
       if (c.fl_valid != model.e_fl_valid)
@@ -461,22 +579,17 @@ package hf_icache_tb_pkg;
                c.inv_all,
                model.nofill[model.e_fl_id]
                ), error_kind(c));
-        if (model.e_fl_install && model.e_fl_way_care && c.fl_way != model.e_fl_way) begin
-          bit skewed = model.e_victim_rr && model.rr_skew > 0 &&
-              c.fl_way == (model.rr + model.rr_skew) % Ways;
+        if (model.e_fl_install && c.fl_way != model.e_fl_way)
           fail(c.cycle, $sformatf(
                "fl_way %0d expected %0d (set %0d%s)",
                c.fl_way,
                model.e_fl_way,
                model.bset[model.e_fl_id],
-               model.e_victim_rr ? ", round robin" : ""
-               ), skewed ? "inv_fill_pointer" : "check");
-          model.follow_way = skewed;
-        end
+               model.e_victim_plru ? ", pseudo-LRU" : ""
+               ));
         if (model.e_fl_install) count("install");
-        if (model.e_fl_install && model.e_victim_rr) count("install_rr");
-        if (model.e_fl_install && model.e_victim_rr && model.e_fl_way_care)
-          count("install_rr_checked");
+        if (model.e_fl_install && model.e_victim_plru) count("install_plru");
+        if (model.e_fl_install && model.bpf[model.e_fl_id]) count("install_prefetch");
         if (c.inv_all && !model.nofill[model.e_fl_id])
           count(model.err[model.e_fl_id] ? "error_in_inv" : "fill_in_inv");
         if (model.e_fl_error) count("fill_error");
@@ -513,6 +626,8 @@ package hf_icache_tb_pkg;
                  ));
           if (!model.e_way_read) count("hit_unread");
           else count("data_checked");
+          if (model.e_held) count("hit_held");
+          if (model.e_held && !model.line_valid(c.cmp_tag, model.pr_set)) count("hit_held_evicted");
         end else count("miss");
         if (c.cmp_valid && c.cmp_hit && (c.cmp_wait || c.cmp_alloc))
           fail(c.cycle, "cmp_wait or cmp_alloc on a hit");
@@ -555,7 +670,7 @@ package hf_icache_tb_pkg;
         $display("[%0d] R id %0d resp %0d last %0d", c.cycle, c.rid, c.rresp, c.rlast);
       if (c.fl_valid)
         $display(
-            "[%0d] fill id %0d set %0d install %0d error %0d way %0d (%0d ways valid, pointer %0d)",
+            "[%0d] fill id %0d set %0d install %0d error %0d way %0d (%0d ways valid, state %b)",
             c.cycle,
             c.fl_id,
             model.bset[c.fl_id],
@@ -563,7 +678,7 @@ package hf_icache_tb_pkg;
             c.fl_error,
             c.fl_way,
             model.valid_ways(model.bset[c.fl_id]),
-            model.rr
+            model.plru_of(model.bset[c.fl_id])
         );
       if (c.inv_all || c.nofill_all)
         $display("[%0d] inv_all %0d nofill_all %0d", c.cycle, c.inv_all, c.nofill_all);
@@ -577,6 +692,8 @@ package hf_icache_tb_pkg;
         MISS_MERGE: count("merge");
         MISS_RETRY_DONE: count("retry_done");
         MISS_RETRY_FULL: count("retry_full");
+        PROBE_COVERED: count("probe_covered");
+        PROBE_DROP: count("probe_drop");
         MISS_ALLOC: begin
           count("alloc");
           if (c.nofill_all) count("alloc_in_nofill");
@@ -588,6 +705,7 @@ package hf_icache_tb_pkg;
         default: ;
       endcase
       if (model.e_miss == MISS_NONE) return;
+      if (model.e_miss == PROBE_ALLOC) count("probe_alloc");
       exp_wait  = model.e_miss == MISS_MERGE || model.e_miss == MISS_ALLOC;
       exp_alloc = model.e_miss == MISS_ALLOC;
       if (c.cmp_wait != exp_wait || c.cmp_alloc != exp_alloc)
@@ -757,6 +875,16 @@ package hf_icache_tb_pkg;
     int inv_pct = 0;
     int nofill_pct = 0;
     int pool_pct = 90;
+    int probe_pct = 0;
+
+    // hold of filled buffers: a buffer that a live miss waited on is kept for a few
+    // cycles after its install, as a woken block keeps it until it leaves fetch
+    int hold_min = 1;
+    int hold_max = 6;
+    int hold_noise_pct = 0;
+    bit waiting[Buffers];
+    longint keep_until[Buffers];
+    bit [Buffers-1:0] keep_forced;
     bit [7:0] set_pool[$];
     tag_t tag_pool[$];
 
@@ -782,6 +910,8 @@ package hf_icache_tb_pkg;
       c.rd_set = vif.rd_set;
       c.rd_half = vif.rd_half;
       c.rd_ways = vif.rd_ways;
+      c.rd_probe = vif.rd_probe;
+      c.pf_room = vif.pf_room;
       c.cmp_valid = vif.cmp_valid;
       c.cmp_tag = vif.cmp_tag;
       c.cmp_hit = vif.cmp_hit;
@@ -796,6 +926,11 @@ package hf_icache_tb_pkg;
       c.fl_install = vif.fl_install;
       c.fl_way = vif.fl_way;
       c.fl_error = vif.fl_error;
+      c.hold = vif.hold;
+      c.ev_pf_issue = vif.ev_pf_issue;
+      c.ev_pf_used = vif.ev_pf_used;
+      c.ev_pf_evict = vif.ev_pf_evict;
+      c.ev_pf_drop = vif.ev_pf_drop;
       c.inv_all = vif.inv_all;
       c.nofill_all = vif.nofill_all;
       c.arvalid = vif.m_axi_arvalid;
@@ -825,6 +960,10 @@ package hf_icache_tb_pkg;
       vif.rd_set = op.set;
       vif.rd_half = op.half;
       vif.rd_ways = op.ways;
+      vif.rd_probe = op.probe;
+      for (int i = 0; i < Buffers; i++)
+        vif.hold[i] = keep_forced[i] || keep_until[i] > cycle ||
+            $urandom_range(99) < hold_noise_pct;
       vif.cmp_valid = pend && pend_live;
       vif.cmp_tag = pend ? pend_tag : tag_t'($urandom);
       vif.inv_all = op.inv_all;
@@ -836,6 +975,18 @@ package hf_icache_tb_pkg;
       sb.mbx.put(c);
       wait (sb.done_cycle == cycle);
       slave.observe(c);
+      if (op.rst) begin
+        foreach (waiting[i]) begin
+          waiting[i] = 0;
+          keep_until[i] = 0;
+        end
+      end else begin
+        if (c.cmp_valid && c.cmp_wait) waiting[c.cmp_id] = 1;
+        if (c.fl_valid && waiting[c.fl_id]) begin
+          if (c.fl_install) keep_until[c.fl_id] = cycle + 1 + $urandom_range(hold_max, hold_min);
+          waiting[c.fl_id] = 0;
+        end
+      end
       pend = !op.rst && c.rd_valid && c.rd_ready;
       pend_tag = op.tag;
       pend_live = op.live;
@@ -851,6 +1002,17 @@ package hf_icache_tb_pkg;
       ic_op op = new();
       op.rst = 1;
       repeat (n) step(op);
+    endtask
+
+    task probe(bit [7:0] set, tag_t tag, bit live = 1);
+      ic_op op = new();
+      op.rd_valid = 1;
+      op.probe = 1;
+      op.set = set;
+      op.tag = tag;
+      op.ways = 4'($urandom);
+      op.live = live;
+      step(op);
     endtask
 
     task read(bit [7:0] set, tag_t tag, bit half = 0, bit [Ways-1:0] ways = '1, bit live = 1,
@@ -905,6 +1067,7 @@ package hf_icache_tb_pkg;
       else op.tag = tag_t'($urandom);
       op.half = 1'($urandom);
       op.ways = $urandom_range(99) < one_way_pct ? 4'(1 << $urandom_range(3)) : '1;
+      op.probe = $urandom_range(99) < probe_pct;
       op.live = $urandom_range(99) < live_pct;
       op.inv_all = $urandom_range(999) < inv_pct;
       op.nofill_all = op.inv_all ? $urandom_range(3) != 0 : $urandom_range(999) < nofill_pct;

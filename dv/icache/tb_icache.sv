@@ -10,7 +10,7 @@ bind hf_icache hf_icache_checker u_icache_checker (
     .fl_valid(fl_valid),
     .fl_install(fl_install),
     .fl_error(fl_error),
-    .busy_reg(busy_reg),
+    .busy_reg(ms_busy),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_arid(m_axi_arid),
@@ -42,6 +42,8 @@ module tb_icache;
       .rd_set(ifc.rd_set),
       .rd_half(ifc.rd_half),
       .rd_ways(ifc.rd_ways),
+      .rd_probe(ifc.rd_probe),
+      .pf_room(ifc.pf_room),
       .cmp_valid(ifc.cmp_valid),
       .cmp_tag(ifc.cmp_tag),
       .cmp_hit(ifc.cmp_hit),
@@ -56,6 +58,11 @@ module tb_icache;
       .fl_install(ifc.fl_install),
       .fl_way(ifc.fl_way),
       .fl_error(ifc.fl_error),
+      .hold(ifc.hold),
+      .ev_pf_issue(ifc.ev_pf_issue),
+      .ev_pf_used(ifc.ev_pf_used),
+      .ev_pf_evict(ifc.ev_pf_evict),
+      .ev_pf_drop(ifc.ev_pf_drop),
       .inv_all(ifc.inv_all),
       .nofill_all(ifc.nofill_all),
       .m_axi_arvalid(ifc.m_axi_arvalid),
@@ -270,8 +277,7 @@ module tb_icache;
     env.idle(2);
 
     need("install", 34);
-    need("install_rr", 20);
-    need("install_rr_checked", 19);
+    need("install_plru", 20);
   endtask
 
   task automatic test_error();
@@ -476,6 +482,8 @@ module tb_icache;
       env.live_pct = $urandom_range(100, 70);
       env.inv_pct = $urandom_range(3) == 0 ? $urandom_range(6) : 0;
       env.nofill_pct = $urandom_range(3) == 0 ? $urandom_range(6) : 0;
+      env.probe_pct = $urandom_range(3) == 0 ? 0 : $urandom_range(40);
+      env.hold_max = $urandom_range(30, 1);
       env.make_pools($urandom_range(20, 3), $urandom_range(30, 5));
       env.run_random(5000);
       if (phase % 3 == 2) begin
@@ -492,12 +500,173 @@ module tb_icache;
     need("hit", 2000);
     need("alloc", 300);
     need("merge", 100);
-    need("install_rr_checked", 50);
+    need("install_plru", 50);
+    need("hit_held", 20);
+    need("pf_issue", 50);
+    need("pf_used_hit", 5);
+    need("pf_used_merge", 5);
+    need("pf_evict", 5);
+  endtask
+
+  // a woken block reads its line from the buffer after installs have evicted it
+  task automatic test_held();
+    bit [7:0] set = new_set();
+    tag_t first;
+    tag_t others[$];
+
+    env.reset(2);
+    env.hold_min = 100;
+    env.hold_max = 100;
+    repeat (3) begin
+      first = new_tag();
+      env.slave.hold = 1;
+      env.fetch(set, first, 0);
+      repeat (5) begin
+        tag_t t = new_tag();
+        others.push_back(t);
+        env.fetch(set, t, 1);
+      end
+      env.slave.hold = 0;
+      env.drain();
+      env.read(set, first, 0);
+      env.read(set, first, 1, 4'b0001);
+      env.idle(2);
+      others.delete();
+    end
+
+    // released buffers leave the line to the arrays
+    env.hold_min = 1;
+    env.hold_max = 3;
+    env.slave.hold = 1;
+    first = new_tag();
+    env.fetch(set, first);
+    env.slave.hold = 0;
+    env.drain();
+    env.idle(8);
+    env.read(set, first);
+    env.idle(2);
+
+    // a held buffer survives a read in the cycle of its release and is freed by inv_all
+    env.hold_min = 50;
+    env.hold_max = 50;
+    env.slave.hold = 1;
+    first = new_tag();
+    env.fetch(set, first);
+    env.slave.hold = 0;
+    env.drain();
+    begin
+      ic_op op = new();
+      op.inv_all = 1;
+      env.step(op);
+    end
+    env.read(set, first);
+    env.drain();
+
+    // held buffers are not free for allocation
+    env.hold_min = 400;
+    env.hold_max = 400;
+    for (int i = 0; i < 8; i++) env.fetch(new_set(), new_tag());
+    env.drain();
+    for (int i = 0; i < 3; i++) env.fetch(new_set(), new_tag());
+    env.drain();
+    env.hold_min = 1;
+    env.hold_max = 6;
+
+    env.hold_noise_pct = 20;
+    env.make_pools(3, 12);
+    env.one_way_pct = 60;
+    env.run_random(6000);
+    env.drain();
+
+    need("hit_held", 15);
+    need("hit_held_evicted", 3);
+    need("retry_full", 1);
+    need("install_plru", 20);
+  endtask
+
+  // probes allocate buffers that install without a waiting block
+  task automatic test_prefetch();
+    bit [7:0] set = new_set();
+    tag_t a;
+    tag_t b;
+    tag_t pool[$];
+
+    env.reset(2);
+
+    // a probe miss allocates, and a later demand access merges or hits
+    a = new_tag();
+    env.slave.hold = 1;
+    env.probe(set, a);
+    env.idle(2);
+    env.probe(set, a);
+    env.idle(2);
+    env.fetch(set, a);
+    env.slave.hold = 0;
+    env.drain();
+    env.read(set, a);
+    env.idle(2);
+    b = new_tag();
+    env.probe(set, b);
+    env.drain();
+    env.read(set, b, 1);
+    env.idle(2);
+    env.probe(set, b);
+    env.idle(2);
+
+    // a prefetched line evicted unused
+    a = new_tag();
+    env.probe(set, a);
+    env.drain();
+    repeat (6) begin
+      env.fetch(set, new_tag());
+      env.drain();
+    end
+
+    // prefetched lines invalidated unused
+    repeat (5) begin
+      env.probe(new_set(), new_tag());
+      env.drain();
+    end
+    begin
+      ic_op op = new();
+      op.inv_all = 1;
+      env.step(op);
+    end
+    env.drain();
+
+    // probes need two free buffers; a killed probe does nothing
+    env.slave.hold = 1;
+    for (int i = 0; i < 7; i++) env.fetch(new_set(), new_tag());
+    env.probe(new_set(), new_tag());
+    env.idle();
+    env.probe(new_set(), new_tag(), 0);
+    env.idle();
+    env.slave.hold = 0;
+    env.drain();
+
+    env.probe_pct = 40;
+    env.make_pools(6, 20);
+    env.run_random(6000);
+    env.inv_pct = 2;
+    env.nofill_pct = 2;
+    env.run_random(4000);
+    env.drain();
+
+    need("probe_alloc", 40);
+    need("probe_covered", 5);
+    need("probe_drop", 5);
+    need("pf_used_hit", 3);
+    need("pf_used_merge", 3);
+    need("pf_evict", 2);
+    need("pf_drop", 5);
+    need("install_prefetch", 20);
   endtask
 
   initial begin
     ifc.rst_n = 0;
     ifc.rd_valid = 0;
+    ifc.rd_probe = 0;
+    ifc.hold = 0;
     ifc.cmp_valid = 0;
     ifc.inv_all = 0;
     ifc.nofill_all = 0;
@@ -524,6 +693,8 @@ module tb_icache;
       "merge": test_merge();
       "axi": test_axi();
       "victim": test_victim();
+      "held": test_held();
+      "prefetch": test_prefetch();
       "error": test_error();
       "fence": test_fence();
       "reset": test_reset();

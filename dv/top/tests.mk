@@ -11,7 +11,9 @@ TOP_PRED := dv/pred/hf_tlm_pkg.sv dv/pred/hf_tage_mon.sv dv/pred/hf_btb_mon.sv \
 	dv/pred/hf_ubtb_mon.sv dv/pred/hf_ras_mon.sv dv/pred/hf_pred_bind.sv
 TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_checker.sv \
 	dv/ghist/hf_ghist_checker.sv dv/ras/hf_ras_checker.sv dv/tage/hf_tage_checker.sv \
-	dv/fetch/hf_icache_checker.sv dv/fetch/hf_itlb_checker.sv dv/fetch/hf_fetch_bind.sv \
+	dv/fetch/hf_icache_checker.sv dv/fetch/hf_itlb_checker.sv dv/fetch/hf_refill_checker.sv \
+	dv/fetch/hf_prefetch_checker.sv \
+	dv/fetch/hf_fetch_bind.sv \
 	dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
 	dv/dec/dec_bind.sv
 TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \

@@ -95,7 +95,7 @@
 `define HF_BPU_META_W 1024
 
 // event vectors into the counters
-`define HF_EV_W 8
+`define HF_EV_W 16
 `define HF_EVB_OVERRIDE 0
 `define HF_EVB_EARLY 1
 `define HF_EVB_BR_MISS 2
@@ -127,6 +127,12 @@
 `define HF_IC_LINE_BYTES 64
 `define HF_IC_MSHR 8
 `define HF_ITLB_ENTRIES 48
+`define HF_PF_DIST 16
+`define HF_EVF_PF_ISSUE 8
+`define HF_EVF_PF_USED 9
+`define HF_EVF_PF_EVICT 10
+`define HF_EVF_PF_DROP 11
+`define HF_EVF_MISS_STALL 12
 `define HF_AXI_ID_W 3
 `define HF_AXI_DATA_W 128
 

@@ -33,8 +33,9 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
 - F2 override, early redirect from predecode, backend mispredict, replay,
   flush and restart redirects; predictor flush on request or context switch.
 - 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, two walks outstanding,
-  `sfence.vma`), 64 KiB 4-way VIPT icache with way prediction, eight miss
-  buffers and an AXI4 read master.
+  `sfence.vma`), 64 KiB 4-way VIPT icache with way prediction, pseudo-LRU
+  replacement, eight miss buffers that also deliver to the blocks waiting on
+  them, fetch-directed prefetch and an AXI4 read master.
 - Predecode with straddle stitching across windows, lines and pages, eight
   RV64GC decoders into the micro-op format, a micro-op queue to rename.
 - APB registers, 64-bit event counters and a C register header
@@ -75,7 +76,7 @@ All figures are printed by `make test-top` over the program set in
 | Target | Required | Measured | |
 |---|---|---|---|
 | Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle | met |
-| Taken branch known only to the main BTB | at most 2 bubbles | 2.0 bubbles | met |
+| Taken branch known only to the main BTB | at most 2 bubbles | 4.0 bubbles | missed |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 9 cycles (32-bit instruction at the last parcel of its window) | missed |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured | micro-op cache not built |
 | Micro-ops from the micro-op cache on loop kernels | at least 85% | not measured | micro-op cache not built |
@@ -111,9 +112,23 @@ All figures are printed by `make test-top` over the program set in
   recovery inputs to the fold outputs as constrained at the unit boundary; the
   other units did not finish synthesis in the time given (`doc/synthesis.rst`).
 - `hf_bpu.v` and `hf_uopc_decode.v` are past the 600-line guide for one file.
-- A block waiting for a refill reads the cache again after the fill instead
-  of taking the data from the miss buffer; four installs into the same set
-  in between make it miss again. No bound on such repeats has been shown.
+- The jump chain that measures main-BTB-only taken branches settles into
+  one of two states that depend only on the timing of its first pass: F2
+  overrides at 2 bubbles a block, or predecode repairs every block at 4
+  bubbles. With prefetch the first pass misses less and the run lands in
+  the second state; without prefetch the same happens with
+  `+axi_lat_max` set to 0, 8 or 30 instead of 16. The cause lies in the
+  prediction pipeline and is not fixed.
+- A block woken by a refill reads the tag array and one data way again,
+  although its data comes from the miss buffer, and it looks up the ITLB
+  again. If its ITLB entry was replaced in the meantime it is walked again,
+  and the refill delivery bound does not hold for it.
+- Prefetch stops at the first page that the ITLB does not translate and
+  waits for a demand walk, so it does not run ahead across page boundaries.
+  The fetch unit testbench (`test-fetch`) does not drive the prefetch port;
+  prefetch is exercised by the icache unit tests (probes) and the top-level
+  tests. No measurement of demand-miss stalls with and without prefetch
+  has been made yet.
 - The TAGE metadata has 74 spare bits, fewer than the statistical corrector
   will need.
 - The BTB, micro-BTB and return stack have no unit testbench of their own;
