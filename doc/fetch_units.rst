@@ -208,7 +208,8 @@ Read and compare
 A read is performed in a cycle with ``rd_valid`` and ``rd_ready`` high. It
 enables the four tag arrays and the data arrays of ``rd_ways`` for the half
 ``rd_half``, or no data array for a probe. Every other cycle leaves the
-arrays idle, and the ``cmp_*`` outputs then keep referring to the last read.
+arrays idle, and the ``cmp_*`` outputs then keep referring to the last read. The icache checker asserts these
+enables (``a_arrays_idle``, ``a_probe_reads_no_data``, ``a_read_ways_only``).
 
 In the cycle after a read, ``cmp_hit`` is set when a way whose valid bit is
 set in that cycle holds ``cmp_tag``, or when a held miss buffer (below) holds

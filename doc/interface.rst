@@ -394,6 +394,10 @@ Fence with walks outstanding                   Responses of stale walks are drop
 ``satp`` change with walks outstanding         Their responses are dropped; the pages are
                                                walked again under the new ``satp``
 Two misses to one line                         The second merges into the first buffer
+Demand miss to a line being prefetched         It waits for the prefetch burst; no second
+                                               burst, and counter 21 counts it
+Prefetch and demand fetch of the icache tags   The demand fetch goes first; the prefetch
+in one cycle                                   waits for a cycle without one
 Prediction read and update on one bank         The read goes first; the update is queued and
                                                visible to reads one cycle after acceptance
 Decay in the cycle of another update           See the TAGE rules below

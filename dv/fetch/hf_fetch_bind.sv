@@ -1,7 +1,21 @@
 bind hf_icache hf_icache_checker u_icache_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .rd_valid(rd_valid),
     .rd_ready(rd_ready),
+    .rd_probe(rd_probe),
+    .rd_ways(rd_ways),
+    .tag_en({g_way[3].u_tag.en, g_way[2].u_tag.en, g_way[1].u_tag.en, g_way[0].u_tag.en}),
+    .data_en({
+      g_way[3].u_data_hi.en,
+      g_way[3].u_data_lo.en,
+      g_way[2].u_data_hi.en,
+      g_way[2].u_data_lo.en,
+      g_way[1].u_data_hi.en,
+      g_way[1].u_data_lo.en,
+      g_way[0].u_data_hi.en,
+      g_way[0].u_data_lo.en
+    }),
     .cmp_wait(cmp_wait),
     .cmp_alloc(cmp_alloc),
     .cmp_id(cmp_id),

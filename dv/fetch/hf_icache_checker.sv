@@ -3,7 +3,12 @@
 module hf_icache_checker (
     input wire clk,
     input wire rst_n,
+    input wire rd_valid,
     input wire rd_ready,
+    input wire rd_probe,
+    input wire [`HF_IC_WAYS-1:0] rd_ways,
+    input wire [`HF_IC_WAYS-1:0] tag_en,
+    input wire [2*`HF_IC_WAYS-1:0] data_en,
     input wire cmp_wait,
     input wire cmp_alloc,
     input wire [`HF_AXI_ID_W-1:0] cmp_id,
@@ -81,6 +86,17 @@ module hf_icache_checker (
   assert property (@(posedge clk) disable iff (!rst_n) cmp_wait && !cmp_alloc |-> busy_reg[cmp_id]);
   a_stall_on_install :
   assert property (@(posedge clk) disable iff (!rst_n) !rd_ready |-> fl_valid && !fl_error);
+  // arrays are enabled only by a read or an install
+  wire read = rd_valid && rd_ready;
+  a_arrays_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !read && !fl_install |-> tag_en == '0 && data_en == '0);
+  a_probe_reads_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read && rd_probe |-> data_en == '0 && tag_en == '1);
+  a_read_ways_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read && !rd_probe |-> $countones(data_en) == $countones(rd_ways) && tag_en == '1);
   a_install_clean :
   assert property (@(posedge clk) disable iff (!rst_n) fl_install |-> fl_valid && !fl_error);
 
