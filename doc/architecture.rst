@@ -4,7 +4,8 @@ Husum-IFU microarchitecture
 Husum-IFU is the instruction-fetch front end of an RV64GC core. A prediction
 pipeline writes fetch blocks into a fetch target queue (FTQ). A fetch
 pipeline takes blocks from the FTQ, translates them, reads them from the
-instruction cache, predecodes and decodes them, and hands up to eight
+micro-op cache or from the instruction cache, predecodes and decodes them,
+and hands up to eight
 micro-ops per cycle to rename in program order. The backend returns
 redirects and block commits, and the predictors train from the FTQ after
 commit. Everything runs on one clock at 400 MHz with one synchronous reset.
@@ -15,34 +16,42 @@ The port-level behaviour is specified in the interface specification
 Units
 -----
 
-=============  ==============================================================
-Unit           Contents
-=============  ==============================================================
-hf_ifu         Top level of build P
-hf_bpu         Prediction pipeline F0 to F2, next-address selection, override,
-               redirect arbitration and repair, initialization sweep and
-               predictor flush; instantiates the predictors below
-hf_ubtb        64-entry fully associative micro-BTB in flops
-hf_btb         4,096-entry, 4-way BTB with partial tags and two slots an entry
-hf_tage        8K-entry bimodal base and eight tagged tables
-hf_ghist       1,024-bit circular global history, path history, speculative and
-               commit folded histories, 48-entry checkpoint store
-hf_ras         32-entry committed return stack with a speculative overlay
-hf_ftq         48-entry FTQ with enqueue, fetch, prefetch, commit and train
-               pointers and the prediction metadata store
-hf_fetch       Fetch pipeline IF0 to IF2; instantiates hf_itlb, hf_icache and
-               hf_prefetch
-hf_prefetch    Fetch-directed prefetch probes of blocks ahead of fetch
-hf_itlb        48-entry fully associative ITLB, Sv39 and Sv48
-hf_icache      64 KiB, 4-way VIPT instruction cache with pseudo-LRU replacement
-               and an AXI4 read master; eight miss buffers in hf_icache_mshr
-hf_pdec        Predecode (IF3): parcel boundaries, straddle stitching, early
-               redirect, branch write-back to the FTQ
-hf_uopc        Instruction buffer, eight decoders and the micro-op queue
-hf_ctl         APB registers, event counters, fence sequencing
-hf_ram_sp,     RAM wrappers: single-port and one-read-one-write
+=================  ==============================================================
+Unit               Contents
+=================  ==============================================================
+hf_ifu             Top level of build P
+hf_bpu             Prediction pipeline top; instantiates the four parts below,
+                   the micro-BTB, the history and the return stack
+hf_bpu_f0          Next-address selection, F0 allocation and the pending block of
+                   a held table read
+hf_bpu_pred        F1 and F2: the BTB and TAGE, final block prediction, override
+                   decision, FTQ write and training requests
+hf_bpu_redirect    Redirect arbitration, rewritten block end and history bits,
+                   history and return-stack repair requests
+hf_bpu_sweep       Initialization sweep and predictor flush sequencing
+hf_ubtb            64-entry fully associative micro-BTB in flops
+hf_btb             4,096-entry, 4-way BTB with partial tags and two slots an entry
+hf_tage            8K-entry bimodal base and eight tagged tables
+hf_ghist           1,024-bit circular global history, path history, speculative and
+                   commit folded histories, 48-entry checkpoint store
+hf_ras             32-entry committed return stack with a speculative overlay
+hf_ftq             48-entry FTQ with enqueue, fetch, prefetch, commit and train
+                   pointers and the prediction metadata store
+hf_fetch           Fetch pipeline IF0 to IF2; instantiates hf_itlb, hf_icache and
+                   hf_prefetch
+hf_prefetch        Fetch-directed prefetch probes of blocks ahead of fetch
+hf_itlb            48-entry fully associative ITLB, Sv39 and Sv48
+hf_icache          64 KiB, 4-way VIPT instruction cache with pseudo-LRU
+                   replacement and an AXI4 read master; eight miss buffers in
+                   hf_icache_mshr
+hf_pdec            Predecode (IF3): parcel boundaries, straddle stitching, early
+                   redirect, branch write-back to the FTQ
+hf_uopc            Instruction buffer, eight decoders, micro-op cache and the
+                   micro-op queue
+hf_ctl             APB registers, event counters, fence sequencing
+hf_ram_sp,         RAM wrappers: single-port and one-read-one-write
 hf_ram_1r1w
-=============  ==============================================================
+=================  ==============================================================
 
 Prediction pipeline
 -------------------
@@ -82,12 +91,73 @@ the fetch and decode stages must drop what they hold of it. Stages compare
 their blocks' pointers with the named pointer, using the wrap bit, and drop
 every younger block.
 
-After a backend or predecode redirect the first block is allocated and
-handed to fetch in the next cycle from the micro-BTB, which needs no history.
-Its table reads start one cycle later, when hf_ghist has read the block's
-checkpoint and shifted in the corrected bits. The history bits of a repaired
-block are computed from the branch slots that F2 recorded in its FTQ entry.
-The return stack restores its checkpoint in the redirect cycle.
+The history bits of a repaired block are computed from the branch slots that
+F2 recorded in its FTQ entry. The return stack restores its checkpoint in the
+redirect cycle.
+
+Redirect timing and history restore
+-----------------------------------
+
+A block is issued in the cycle its table reads are addressed, normally the
+cycle it is allocated. At issue it writes one row of the checkpoint store
+(a one-read-one-write macro indexed by FTQ entry) and one entry of a head
+copy in flops:
+
+==============  ===============================================================
+Stored          Content
+==============  ===============================================================
+Checkpoint row  Every speculative fold (TAGE and ITTAGE) and the path history
+                before the block's bits, and two evict bits per table (the
+                buffer bits at ``head - L`` and ``head - L + 1``)
+Head copy       The head pointer before the block's bits
+==============  ===============================================================
+
+The buffer holds 1,024 bits, more than the longest history plus two bits
+for every block in flight, so the stored evict bits stay equal to the
+buffer while the block is live.
+
+==========  ===================================================================
+Cycle       Work after a backend or predecode redirect naming block B
+==========  ===================================================================
+0           Arbitration, FTQ rewrite of B, return-stack restore; checkpoint
+            read addressed at B, head register loaded from the head copy,
+            B's corrected bits registered; no allocation
+1           Hash folds = checkpoint folds with B's corrected bits shifted in
+            using the stored evict bits; first block N allocated and issued;
+            N's own bits shifted in with evict bits tapped at the registered
+            head plus B's count; N's row and head written
+2           Block N+1 allocated and issued from the registered folds
+==========  ===================================================================
+
+A flush loads the speculative copy from the commit copy in cycle 0 and
+registers the commit copy's evict bits, which are the ones B's corrected bits
+remove, so cycle 1 is the same with registers in place of the macro. An F2
+override restores in its broadcast cycle in the same way: the F2 block's row
+is read while it is at F2, and its head travels with it through F1 and F2.
+No recovery input and no macro output reaches a 1,024-to-1 tap multiplexer;
+those see only the head register plus a two-bit count.
+
+A block whose reads are held in cycle 1 is allocated, and the restored state
+is registered in cycle 1 for its later issue. An early redirect is taken only
+when the named block has been written by F2. Until then it waits in a
+one-entry register, from which a backend redirect or override that discards
+the block removes it.
+
+Straddling exits
+----------------
+
+A control transfer is predicted by the window that holds its last parcel. A
+32-bit transfer starting at parcel 15 of window W is a slot of window W+1
+at parcel 0, stored in the BTB as a compressed slot at parcel 0. The block
+holding parcel 15 of W runs to its end not taken, and its sequential
+successor B at W+1 parcel 0 predicts the slot like any other and, when it is
+taken, ends at parcel 0. B shifts the history bit, updates the return stack
+and trains the tables. The instruction still belongs to the earlier block,
+which delivers its micro-op stitched with B's parcel 0 and predicted taken
+when B ends at parcel 0 taken. B then delivers no micro-op and is committed
+after the block before it. A mispredict of the instruction names the earlier
+block at parcel 15; hf_bpu applies it to B at parcel 0 when the next FTQ entry
+starts at parcel 0, so that B is rewritten and trains the outcome.
 
 Global history and TAGE
 -----------------------
@@ -121,12 +191,16 @@ Fetch pipeline
 ========  ====================================================================
 Stage     Work
 ========  ====================================================================
-IF0       FTQ head (with a bypass from allocation), ITLB lookup, icache tag and
-          data addresses; one data way when a way is predicted
-IF1       Array reads
-IF2       Physical tag compare, way-mispredict replay, miss handling, faults
+IF0       FTQ head (with a bypass from allocation), micro-op cache partial
+          tags; on a miss ITLB lookup, icache tag and data addresses, one data
+          way when a way is predicted
+IF1       Array reads (micro-op cache data, or ITLB and icache)
+IF2       Micro-op cache full tag check; physical tag compare,
+          way-mispredict replay, miss handling, faults
 IF3       Predecode, straddle stitching, early redirect, FTQ write-back
-D0, D1    Final-end gating, alignment of up to eight instructions, decode
+D0, D1    Final-end gating, alignment of up to eight instructions, decode,
+          micro-op cache fill
+U         Micro-op cache delivery stage: final-end gating and checks of a hit
 Q         Micro-op queue to rename
 ========  ====================================================================
 
@@ -142,6 +216,14 @@ block in the same line, from a next-line way table for a sequential block in
 a new line, and otherwise from a table holding the last hit way of each set.
 A wrong way costs one replay cycle. The rules are given in the fetch units
 section (``doc/fetch_units.rst``).
+
+A micro-op cache hit leaves the ITLB, the icache, predecode and the
+decoders idle. It waits in the delivery stage U for the block's final end,
+for the decoders to empty of older blocks and for room in the queue, and is
+written into the queue in U, one cycle after IF2, so that rename sees it five
+cycles after a backend redirect rather than in the fourth cycle of the plan's
+count: the first block's F2 result is only ready in cycle 4. The rules are
+in the fetch units section.
 
 Every fetched block is held in a four-entry fetch buffer until it is
 delivered, so a block that misses, waits for a walk or reads the wrong way is

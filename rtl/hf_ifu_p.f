@@ -6,11 +6,20 @@ rtl/hf_btb.v
 rtl/hf_tage_bank.v
 rtl/hf_tage_bim.v
 rtl/hf_tage_table.v
+rtl/hf_tage_fwd.v
+rtl/hf_tage_sc.v
+rtl/hf_tage_loop.v
 rtl/hf_tage.v
+rtl/hf_ittage_table.v
+rtl/hf_ittage.v
 rtl/hf_ghist_fold.v
 rtl/hf_ghist_shift.v
 rtl/hf_ghist.v
 rtl/hf_ras.v
+rtl/hf_bpu_redirect.v
+rtl/hf_bpu_sweep.v
+rtl/hf_bpu_f0.v
+rtl/hf_bpu_pred.v
 rtl/hf_bpu.v
 rtl/hf_ftq.v
 rtl/hf_itlb.v
@@ -24,6 +33,9 @@ rtl/hf_uopc_rvc.v
 rtl/hf_uopc_decode.v
 rtl/hf_uopc_ibuf.v
 rtl/hf_uopc_queue.v
+rtl/hf_uopc_cache.v
+rtl/hf_uopc_fill.v
+rtl/hf_uopc_deliver.v
 rtl/hf_uopc.v
 rtl/hf_ctl.v
 rtl/hf_ifu.v

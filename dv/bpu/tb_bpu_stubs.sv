@@ -16,7 +16,16 @@ module hf_tage (
     output wire hold,
     output wire [`HF_BTB_SLOTS-1:0] resp_taken,
     output wire [`HF_BTB_SLOTS-1:0] resp_provided,
+    output wire [`HF_BTB_SLOTS-1:0] resp_final,
     output wire [`HF_TAGE_META_W-1:0] resp_meta,
+    input wire f2_keep,
+    input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
+    input wire [`HF_BTB_SLOTS-1:0] f2_hist_mask,
+    input wire rep_valid,
+    input wire rep_clear,
+    input wire [`HF_FTQ_PTR_W-1:0] rep_ptr,
+    input wire [1:0] rep_cnt,
+    input wire [1:0] rep_bits,
     input wire upd_valid,
     output wire upd_ready,
     input wire [`HF_BTB_SLOTS-1:0] upd_mask,
@@ -28,7 +37,35 @@ module hf_tage (
   assign hold = 1'b0;
   assign resp_taken = '0;
   assign resp_provided = '0;
+  assign resp_final = '0;
   assign resp_meta = {{(`HF_TAGE_META_W - 1) {1'b0}}, read_q[1]};
+  assign upd_ready = 1'b1;
+endmodule
+
+module hf_ittage (
+    input wire clk,
+    input wire rst_n,
+    input wire sweep_valid,
+    input wire [9:0] sweep_idx,
+    input wire req_valid,
+    input wire [`HF_VA_W-1:0] req_pc,
+    input wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] req_folds,
+    output wire hold,
+    input wire [`HF_VA_W-1:0] resp_base,
+    output wire resp_hit,
+    output wire [`HF_VA_W-1:0] resp_target,
+    output wire [`HF_ITTAGE_META_W-1:0] resp_meta,
+    input wire upd_valid,
+    output wire upd_ready,
+    input wire [`HF_VA_W-1:0] upd_target,
+    input wire [`HF_ITTAGE_META_W-1:0] upd_meta
+);
+  logic [1:0] read_q;
+  always_ff @(posedge clk) read_q <= {read_q[0], req_valid && rst_n};
+  assign hold = 1'b0;
+  assign resp_hit = 1'b0;
+  assign resp_target = resp_base;
+  assign resp_meta = {{(`HF_ITTAGE_META_W - 1) {1'b0}}, read_q[1]};
   assign upd_ready = 1'b1;
 endmodule
 
@@ -39,9 +76,7 @@ module hf_ghist (
     output wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag1,
     output wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag2,
     output wire [`HF_PHIST_W-1:0] phist,
-    output wire [`HF_ITTAGE_TABLES*8-1:0] it_fold_idx,
-    output wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_TAG_W-1:0] it_fold_tag1,
-    output wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_TAG_W-1:0] it_fold_tag2,
+    output wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] spec_itt_folds,
     input wire spec_valid,
     input wire [`HF_FTQ_PTR_W-1:0] spec_ptr,
     input wire [1:0] spec_cnt,
@@ -70,9 +105,7 @@ module hf_ghist (
   assign fold_tag1 = '0;
   assign fold_tag2 = '0;
   assign phist = '0;
-  assign it_fold_idx = '0;
-  assign it_fold_tag1 = '0;
-  assign it_fold_tag2 = '0;
+  assign spec_itt_folds = '0;
 endmodule
 
 module hf_ras (

@@ -86,13 +86,31 @@
 `define HF_RAS_SPEC 48
 `define HF_ITTAGE_TABLES 5
 `define HF_ITTAGE_ROWS 256
+`define HF_ITTAGE_ROW_W 8
 `define HF_ITTAGE_TAG_W 9
+`define HF_ITTAGE_FOLDS_W 25
+`define HF_SC_TABLES 4
+`define HF_SC_ROWS 128
+`define HF_SC_ROW_W 7
+`define HF_SC_CTR_W 6
+`define HF_SC_THETA_INIT 8'd32
+`define HF_LOOP_ENTRIES 32
+`define HF_LOOP_TAG_W 16
+`define HF_LOOP_CNT_W 10
 
 // prediction metadata carried by the ftq
-`define HF_TAGE_META_W 512
+`define HF_TAGE_META_W 640
+`define HF_TAGE_META_SC 442
+`define HF_TAGE_META_LOOP 570
+`define HF_SC_META_W 128
+`define HF_LOOP_META_W 32
 `define HF_BTB_META_W 192
-`define HF_BPU_OWN_META_W 512
+`define HF_ITTAGE_META_W 160
+`define HF_BPU_OWN_META_W 384
 `define HF_BPU_META_W 1024
+
+// block record from F0 to F2 (fields in hf_bpu_rec.vh)
+`define HF_BPU_REC_W (`HF_FTQ_PTR_W + 2 * `HF_VA_W + `HF_OFF_W + `HF_CFI_W + 11)
 
 // event vectors into the counters
 `define HF_EV_W 16
@@ -112,7 +130,10 @@
 `define HF_EVF_WAY4 4
 `define HF_EVF_TLB_MISS 5
 `define HF_EVF_WAY_REPLAY 6
+`define HF_EVF_UC_MISS 7
 `define HF_EVD_UC_HIT 0
+`define HF_EVD_UC_FILL 1
+`define HF_EVD_UC_INVAL 2
 
 // control register fields
 `define HF_CTRL_UC_EN 0
@@ -138,8 +159,16 @@
 
 // micro-op cache
 `define HF_UC_SETS 32
+`define HF_UC_SET_W 5
 `define HF_UC_WAYS 6
+`define HF_UC_WAY_W 3
 `define HF_UC_LINE_UOPS 8
+`define HF_UC_BLOCK_UOPS 16
+`define HF_UC_PTAG_W 20
+`define HF_UC_CNT_W 5
+// a stored micro-op drops pc, ftq and pred_taken and adds its window parcel
+`define HF_UC_STORE_W 81
+`define HF_UC_SLOT_W 85
 
 // rename port
 `define HF_DEC_W 8
