@@ -20,6 +20,7 @@ out=${MUT_OUT:-$root/build/mutants}
 limit=${MUT_TIMEOUT:-3600}
 base_limit=${MUT_BASE_TIMEOUT:-}
 jobs=${MUT_JOBS:-1}
+base_passed=""
 joined_only=0
 ids=()
 
@@ -29,9 +30,10 @@ while [ $# -gt 0 ]; do
     --waivers) waivers=$(realpath "$2"); shift 2 ;;
     --timeout) limit=$2; shift 2 ;;
     --jobs) jobs=$2; shift 2 ;;
+    --base-passed) base_passed=$2; shift 2 ;;
     --joined) joined_only=1; shift ;;
     -h|--help)
-      echo "usage: $0 [--table FILE] [--waivers FILE] [--timeout SECONDS] [--jobs N] [--joined] [ID ...]"
+      echo "usage: $0 [--table FILE] [--waivers FILE] [--timeout SECONDS] [--jobs N] [--base-passed TARGETS] [--joined] [ID ...]"
       exit 0 ;;
     -*) echo "run: unknown option $1" >&2; exit 2 ;;
     *) ids+=("$1"); shift ;;
@@ -117,6 +119,14 @@ base_cpu=0
 run_start=$(date +%s)
 running=0
 for target in $(cut -f 8 <<<"$selected" | sort -u); do
+  # a target that make has just passed in the tree needs no copy of its own
+  if [[ " $base_passed " == *" $target "* ]]; then
+    mkdir -p "$out/base/$target"
+    echo 0 > "$out/base/$target/status"
+    echo 0 > "$out/base/$target/cpu"
+    echo "base    $target passed in the tree before this run"
+    continue
+  fi
   if [ "$running" -ge "$jobs" ]; then
     wait -n
     running=$(( running - 1 ))

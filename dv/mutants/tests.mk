@@ -6,8 +6,12 @@ MUT_CI_JOBS ?= 2
 mutants:
 	$(MUT_RUN) --jobs $(MUT_CI_JOBS)
 
-test-mutants:
-	$(MUT_RUN) --joined --jobs $(MUT_CI_JOBS)
+# the unit targets run first in the tree and stand for the baselines of the joined rows; the
+# single-build targets below are parts of test-bpu and test-dec
+MUT_CI_BASE := test-bpu test-ctl test-fetch test-ftq test-ghist test-icache test-itlb test-dec
+test-mutants: $(MUT_CI_BASE)
+	$(MUT_RUN) --joined --jobs $(MUT_CI_JOBS) \
+	  --base-passed "$(MUT_CI_BASE) test-bpu-stub test-dec-decode test-dec-pdec"
 
 TESTS += test-mutants
 
