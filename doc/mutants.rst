@@ -48,8 +48,9 @@ Files                                 Unit and test target
 ``hf_ftq.v``                          hf_ftq, ``test-ftq``
 ``hf_ras.v``                          hf_ras, ``test-ras``
 ``hf_ctl.v``                          hf_ctl, ``test-ctl``
-``hf_bpu.v``, ``hf_ubtb.v``           hf_bpu, ``test-bpu``
-``hf_btb.v``                          hf_btb, ``test-bpu``
+``hf_bpu*.v``                         hf_bpu, ``test-bpu``
+``hf_btb.v``                          hf_btb, ``test-btb``
+``hf_ubtb.v``                         hf_ubtb, ``test-ubtb``
 ``hf_fetch.v``, ``hf_fetch_outq.v``   hf_fetch, ``test-fetch``
 ``hf_icache.v``                       hf_icache, ``test-icache``
 ``hf_itlb.v``                         hf_itlb, ``test-itlb``
@@ -57,6 +58,13 @@ Files                                 Unit and test target
 ``hf_uopc*.v``                        hf_uopc, ``test-dec``
 ``hf_ifu.v``                          hf_ifu, ``test-top``
 ====================================  ======================================
+
+A row may name a narrower target than its unit's when that target runs the
+testbench that kills it. ``test-bpu-stub`` builds and runs only the
+``tb_bpu`` build with the timing stubs of ``test-bpu``, and
+``test-dec-decode`` and ``test-dec-pdec`` run the ``tb_decode`` and
+``tb_pdec`` builds of ``test-dec``. They are defined in
+``dv/mutants/tests.mk`` and are not part of ``make test`` on their own.
 
 The RAM wrappers in ``rtl/ram/`` are not drawn from by default.
 
@@ -146,6 +154,12 @@ passes. The wall-clock limit of a run is 3,600 s. It can be changed with
 ``--timeout`` or ``MUT_TIMEOUT``, and for the baseline alone with
 ``MUT_BASE_TIMEOUT``.
 
+Baselines and rows run in parallel, up to ``--jobs`` (or ``MUT_JOBS``) at a
+time, each in its own copy with its own build folder. Both make targets use
+two jobs, which ``MUT_CI_JOBS`` changes. ``MUT_OUT`` moves the copies and the
+result file away from ``build/mutants``. At the end the runner prints the
+wall-clock time and the processor time of the baselines and of the rows.
+
 The runner looks for the old text at the recorded line. When the RTL has
 moved, the nearest line with the same text is used and the move is noted in
 the result.
@@ -167,7 +181,7 @@ waived       Survived, and waived with a reason
 
 The runner and ``make test-mutants`` fail unless every row run is killed,
 equivalent or waived. The result file has the columns id, unit, test, result,
-seconds and detail. For a kill, the detail is the watchdog message or else
+seconds, cpu (processor seconds of the target and its children) and detail. For a kill, the detail is the watchdog message or else
 the last failure line of the testbench.
 
 The copies share one set of test programs in ``build/mutants/progs`` and
