@@ -341,6 +341,7 @@ module hf_bpu (
   wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag1;
   wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag2;
   wire [`HF_PHIST_W-1:0] phist;
+  wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] spec_itt_folds;
   wire [VA_W-1:0] ras_top;
   wire [VA_W-1:0] f2_pc;
   wire f2_btb_miss;
@@ -370,6 +371,11 @@ module hf_bpu (
       .fold_tag1(fold_tag1),
       .fold_tag2(fold_tag2),
       .phist(phist),
+      .itt_folds(spec_itt_folds),
+      .loop_rep_valid(ras_rep_valid),
+      .loop_rep_clear(ras_rep_clear),
+      .loop_rep_cnt(rec_cnt),
+      .loop_rep_bits(rec_bits),
       .ras_top(ras_top),
       .f2_valid(f2_valid),
       .f2_ptr(f2_ptr),
@@ -465,10 +471,6 @@ module hf_bpu (
 
   // history
 
-  // no ITTAGE in this build, so indirect targets come from the BTB
-  // verilator lint_off UNUSEDSIGNAL
-  wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] spec_itt_folds;
-  // verilator lint_on UNUSEDSIGNAL
 
   hf_ghist u_ghist (
       .clk(clk),
@@ -484,7 +486,7 @@ module hf_bpu (
       .spec_bits(s1_in_rec[R_HBITS+:2]),
       .spec_taken(s1_in_rec[R_TAKEN]),
       .spec_pathbit(s1_in_rec[R_END] ^ s1_in_rec[R_PC+5]),
-      .ovr_valid(ovr_win),
+      .ovr_valid(ovr_pending),
       .ovr_cnt(ovr_hcnt),
       .ovr_bits(ovr_hbits),
       .ovr_taken(ovr_taken),
