@@ -203,14 +203,16 @@ Joining CI
 
 A unit's rows are set to ``joined`` in the change in which the unit's own
 tests first pass. From then on they run in ``make test`` and every one of
-them must be killed.
+them must be killed, equivalent or waived.
 
-The rows of ``hf_ctl``, ``hf_fetch``, ``hf_icache`` and ``hf_itlb`` are
-joined. The units ``hf_bpu``, ``hf_ftq``, ``hf_ghist``, ``hf_pdec`` and
-``hf_uopc`` pass their own tests as well, but their rows are not joined:
-each of their targets takes two to four minutes to build and run, and their
-22 rows would take CI past its time budget on a two-core machine. They run
-with ``make mutants``.
+Every unit with rows in the table passes its own tests, so all 30 rows are
+joined. ``make test-mutants`` depends on the unit targets ``test-bpu``,
+``test-ctl``, ``test-dec``, ``test-fetch``, ``test-ftq``, ``test-ghist``,
+``test-icache`` and ``test-itlb``. They run in the tree first and stand for
+the baselines, so the runner copies and builds only the mutants
+(``--base-passed``). ``test-bpu-stub``, ``test-dec-decode`` and
+``test-dec-pdec`` count as passed with ``test-bpu`` and ``test-dec``, of
+which they are single builds. ``make mutants`` builds its own baselines.
 
 Results
 -------

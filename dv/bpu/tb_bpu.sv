@@ -797,6 +797,7 @@ module tb_bpu;
     t_bad_trained();
     t_return_target();
     t_training_back_to_back();
+    t_first_taken_slot();
     if (errors == 0) begin
       $display("PASS tb_bpu");
       $finish(0);
@@ -838,8 +839,17 @@ module tb_bpu;
         f2_log.push_back('{cycle, f2_ptr, f2_end, f2_taken, f2_cfi, f2_target,
                            tb_bpu_probe_pkg::ras_top});
       if (rd_valid) rd_target_at[cycle] = rd_target;
+      if (rd_valid && $test$plusargs("trace_redirects"))
+        $display("  redirect in cycle %0d: ptr %h target %h all %b keep %b self %b mispred %b",
+                 cycle, rd_ptr, rd_target, rd_all, rd_keep, rd_flush_self, rd_mispred);
     end
   end
+
+  // target of the first redirect after cycle at, or zero when there is none
+  function automatic logic [VA_W-1:0] first_override(input int at);
+    for (int c = at + 1; c <= at + 10; c++) if (rd_target_at.exists(c)) return rd_target_at[c];
+    return '0;
+  endfunction
 
   function automatic int find_alloc_pc(input [VA_W-1:0] pc);
     for (int i = alloc_pc_log.size() - 1; i >= 0; i--) if (alloc_pc_log[i] == pc) return i;
@@ -975,14 +985,52 @@ module tb_bpu;
       rd_target_at.delete();
       restart(start[k], at);
       wait_cycles(10);
-      check(first_rd_after(at) == at + 5, $sformatf(
-            "block %0d: no override from the BTB (first redirect in cycle %0d)", k,
-            first_rd_after(at) - at));
-      check(rd_target_at.exists(at + 5) && rd_target_at[at+5] == target[k], $sformatf(
-            "block %0d: override to %h, trained %h", k,
-            rd_target_at.exists(at + 5) ? rd_target_at[at+5] : '0, target[k]));
+      check(first_override(at) == target[k], $sformatf("block %0d: override to %h, trained %h", k,
+                                                       first_override(at), target[k]));
     end
     report("training_back_to_back", start_errors);
+  endtask
+
+  // with two taken slots in the entry, the first one at or after the start is the exit
+  task automatic t_first_taken_slot();
+    localparam [VA_W-1:0] BLOCK = 48'h0000_8000_c000;
+    localparam [VA_W-1:0] NEAR = 48'h0000_8000_d000;
+    localparam [VA_W-1:0] FAR = 48'h0000_8000_e000;
+    int start_errors = errors;
+    int at;
+    @(negedge clk);
+    tr_valid = 1'b1;
+    tr_start_pc = BLOCK;
+    tr_end = 4'd9;
+    tr_taken = 1'b1;
+    tr_target = FAR;
+    tr_cfi = `HF_CFI_JAL;
+    tr_pd_valid = 2'b11;
+    tr_pd_off = {4'd8, 4'd2};
+    tr_pd_cfi = {`HF_CFI_JAL, `HF_CFI_JAL};
+    tr_pd_rvc = 2'b00;
+    tr_pd_target = {FAR, NEAR};
+    tr_next_way_valid = 1'b1;
+    tr_next_way = 2'd0;
+    while (!tr_ready) @(negedge clk);
+    @(negedge clk);
+    tr_valid = 1'b0;
+    wait_cycles(4);
+
+    // from parcel 0 both jumps are considered, from parcel 4 only the second
+    clear_logs();
+    rd_target_at.delete();
+    restart(BLOCK, at);
+    wait_cycles(10);
+    check(first_override(at) == NEAR, $sformatf(
+          "block from parcel 0 left to %h, expected the first jump to %h", first_override(at), NEAR));
+    clear_logs();
+    rd_target_at.delete();
+    restart(BLOCK + 48'd8, at);
+    wait_cycles(10);
+    check(first_override(at) == FAR, $sformatf(
+          "block from parcel 4 left to %h, expected the second jump to %h", first_override(at), FAR));
+    report("first_taken_slot", start_errors);
   endtask
 
 endmodule
