@@ -935,6 +935,7 @@ package hf_tlm_pkg;
     bit [2:0] cfi;
     va_t target;
     va_t next_pc;
+    bit self_taken;
   endclass
 
   class hf_commit_block;
@@ -1065,6 +1066,9 @@ package hf_tlm_pkg;
     o.exit_parcel = last.pc[4:1];
     o.taken = last.cfi != `HF_CFI_NONE &&
         (last.cfi != `HF_CFI_BR || last.next_pc != last.pc + 2 * parcels_of(last.rvc));
+    if (last.cfi != `HF_CFI_NONE && last.cfi != `HF_CFI_BR &&
+        last.next_pc == last.pc + 2 * parcels_of(last.rvc))
+      o.taken = last.self_taken;
     o.target = last.next_pc;
 
     // transfers that predecode reports and training keeps

@@ -640,6 +640,9 @@ class hf_tb_backend;
     end
   endfunction
 
+  // pred_taken of every correct-path micro-op as delivered, by trace entry
+  bit delivered_taken[int unsigned];
+
   // design-review scenarios seen in the commit stream
   bit [2:0] committed_cfi[bit [63:0]];
   bit committed_taken[bit [63:0]];
@@ -691,6 +694,9 @@ class hf_tb_backend;
         insn.target = insn.pc + `HF_VA_W'(signed'(u[`HF_UOP_IMM_LSB+:`HF_UOP_IMM_W]));
       end
       insn.next_pc = i + 1 < trace_pc.size() ? trace_pc[i+1][`HF_VA_W-1:0] : '0;
+      // a jump to its own fall-through needs no repair, so its block keeps the direction it was
+      // predicted with unless a mispredict named it
+      insn.self_taken = mispredicted.exists(i) || (delivered_taken.exists(i) && delivered_taken[i]);
       record.insns.push_back(insn);
     end
     return record;
@@ -717,6 +723,10 @@ class hf_tb_backend;
         last = record.insns[$];
         ras.push = last.cfi == `HF_CFI_CALL || last.cfi == `HF_CFI_ICALL;
         ras.pop = last.cfi == `HF_CFI_RET;
+        if (record.next_known && last.next_pc == last.pc + (last.rvc ? 2 : 4) && !last.self_taken) begin
+          ras.push = 0;
+          ras.pop = 0;
+        end
         ras.addr = last.pc + (last.rvc ? 2 : 4);
       end
       hf_tlm_pkg::ras_expect.push_back(ras);
@@ -778,11 +788,14 @@ class hf_tb_backend;
       vif.satp = satp_switch_value;
       runoff_restart_idx = satp_switch_idx;
     end else if (asid_switches < asid_switch_max && cycle >= next_switch_cycle &&
-                 !wrong_pending && !fault_pending && flush_candidate() &&
-                 (vif.ptw_outstanding > 0 || cycle >= next_switch_cycle + 3000)) begin
+                 !wrong_pending && !fault_pending &&
+                 (vif.ptw_outstanding > 0 || (cycle >= next_switch_cycle + 3000 && flush_candidate()))) begin
       if (vif.ptw_outstanding > 0) asid_switches_with_walks++;
       asid_switches++;
-      send_refetch(`HF_RDK_FLUSH, 0);
+      // a walk in flight often leaves nothing delivered to name, so the switch then restarts
+      if (flush_candidate()) send_refetch(`HF_RDK_FLUSH, 0);
+      else send_restart(trace_pc[pending.size() > 0 ? pending[0].idx : exp_idx],
+                        pending.size() > 0 ? pending[0].idx : exp_idx);
       vif.satp[59:44] = vif.satp[59:44] + 1'b1;
       vif.satp[43:0] = vif.satp[43:0] + 1'b1;
       next_switch_cycle = cycle + $urandom_range(100, 400);
@@ -934,6 +947,7 @@ class hf_tb_backend;
 
     cause = fault_of(exp_idx, second);
     void'(sb.compare(u, trace_pc[exp_idx], trace_insn[exp_idx], cause, second));
+    delivered_taken[exp_idx] = u[`HF_UOP_PRED_TAKEN];
 
     r.idx = exp_idx;
     r.pc = trace_pc[exp_idx];

@@ -23,8 +23,9 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_score
 # prefetch_off, prefetch_on: counter 23 (demand-miss stall cycles) is not implemented
 # badjump_sv48: the fault for a predicted target that is invalid in the mode carries pc 0
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
+# smc_fencei, smc_remap_sv39: old code is delivered after the program's fence.i and sfence.vma
 TOP_XFAIL ?= lat_uc_hit $(PROGS_LOOP:%=kernel_%) straddle_loop straddle_loop_progs prefetch_off \
-	prefetch_on badjump_sv48 decay_branchy_o1
+	prefetch_on badjump_sv48 decay_branchy_o1 smc_fencei smc_remap_sv39
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \

@@ -128,7 +128,10 @@ All figures are printed by `make test-top` over the program set in
   `prefetch_off` and `prefetch_on` (counter 23 is not implemented and its
   read fails), `badjump_sv48` (the fault micro-op for a predicted jump to an
   address that is invalid in the current mode carries pc 0, and fetch goes
-  on after it), `decay_branchy_o1` (above).
+  on after it), `decay_branchy_o1` (above), `smc_fencei` and
+  `smc_remap_sv39` (an instruction of the old code is delivered after the
+  program's `fence.i`, and after its `sfence.vma` that remapped the page;
+  in `smc_remap_sv39` a non-branch also arrives with `pred_taken` set).
 - The statistical corrector, loop predictor and ITTAGE models
   (`dv/pred/hf_*_model.svh`) are checked only by their own self-test
   (`make test-pred-models`); their monitors are not bound until the units
