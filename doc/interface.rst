@@ -300,7 +300,18 @@ n    Counted event
 12   ITLB misses
 13   Way-mispredict replays
 14   Blocks delivered from the micro-op cache
+15   Micro-op cache misses: blocks delivered through the icache while CTRL[0] is set
+16   Micro-op cache fills (blocks installed)
+17   Micro-op cache invalidations (one per ``fence.i`` or ``sfence.vma``)
+18   Micro-ops written into the micro-op queue from the micro-op cache
+19   Micro-ops written into the micro-op queue by the decoders
+20   Reserved for the prefetcher; reads 0
+21   Reserved for the prefetcher; reads 0
+22   Reserved for the prefetcher; reads 0
+23   Reserved for the prefetcher; reads 0
 ===  =============================================================================
+
+Counters 24 to 31 are unmapped.
 
 Reset
 -----
@@ -507,20 +518,33 @@ For a block starting at address ``a``, with ``b = a[47:5]``:
 
 For each slot, the provider is the highest-numbered table whose entry tag
 equals the computed tag, and the alternate is the next lower matching table,
-else the bimodal counter. The prediction is the provider's counter, or the
-bimodal counter when no table matches.
+else the bimodal counter. The provider's prediction is its counter, or the
+bimodal counter when no table matches. A provider whose ``ctr`` is 3 or 4
+and whose ``u`` is 0 is new. For a new provider the TAGE direction is the
+alternate's prediction when the 4-bit counter ``use_alt`` is 8 or more, as
+read in the cycle of the table read. Otherwise the TAGE direction is the
+provider's prediction.
 
 A training update is made for each ``BR`` slot that was considered at
 prediction, lies at or before the block's final end, and whose tables were
-read. Its outcome is taken only for the block's taken exit. From the values
-read at prediction:
+read. Its outcome is taken only for the block's taken exit. The provider,
+the alternate and their predictions are those of the prediction. The old
+value of a row is the row as written by the most recent of the last eight
+row writes of that table, when one of them wrote the row, and otherwise the
+row read at prediction. Each tagged table and the bimodal table keep their
+own last eight writes, counting every row write of an update (counter steps,
+allocations and usefulness steps). From these old values:
 
 #. With a provider, its ``ctr`` steps toward the outcome (saturating). If the
    alternate's prediction differs from the provider's, the provider's ``u``
    steps up when the provider was right and down otherwise (saturating).
    Without a provider the bimodal counter steps toward the outcome.
-#. When the prediction was wrong and the provider is not ``T8``, the tables
-   above the provider (all tables without a provider) are the candidates.
+#. For a new provider whose prediction differs from the alternate's,
+   ``use_alt`` steps up when the alternate's prediction equals the outcome
+   and down otherwise, saturating at 0 and 15.
+#. When the TAGE direction was wrong and the provider is not ``T8``, the
+   tables above the provider (all tables without a provider) are the
+   candidates.
    The lowest candidate whose ``u`` is zero is allocated: its tag is set,
    ``ctr`` is 4 for taken and 3 for not taken, and ``u`` is 0. The
    allocation-failure counter (8 bits) then steps down, saturating at 0.
@@ -536,16 +560,267 @@ write of the update that triggered it, so those rows lose the plane as well.
 The plane order restarts with the high plane after every sweep.
 
 A row is written whole, so the entry of the other slot is written back with
-the value read at prediction. An update accepted in cycle ``t`` is applied
+its old value. An update accepted in cycle ``t`` is applied
 in full, including any decay it triggers, before every prediction read of
 cycle ``t + 1``; a prediction read in cycle ``t`` does not see it. One
 update is accepted per cycle. A decay clears the plane in the entries as they stand when it is
 applied, including writes still queued in the arrays; a row written by a
 later update holds exactly what that update computed.
 
-After reset and after a predictor flush every tagged entry holds tag 0,
-``ctr`` 3 and ``u`` 0, every bimodal counter is 1, and the failure counter is
-0.
+A decay also clears the plane in the remembered writes. After reset and
+after a predictor flush every tagged entry holds tag 0, ``ctr`` 3 and ``u``
+0, every bimodal counter is 1, the failure counter is 0, ``use_alt`` is 8 and
+no write is remembered.
+
+Statistical corrector
+~~~~~~~~~~~~~~~~~~~~~
+
+The statistical corrector (SC) can reverse the TAGE direction of a ``BR``
+slot. It has four tables ``S0`` to ``S3`` of 128 rows. A row holds four 6-bit
+two's complement counters (-32 to 31), one for each TAGE outcome ``o`` and
+slot ``k``, at row bits ``[12*o + 6*k +: 6]``, so a table has 256 entries of
+two slots. ``S0`` is the bias table. ``S1``, ``S2`` and ``S3`` use the
+histories of ``T1``, ``T2`` and ``T3`` (4, 8 and 17 branches) through their
+9-bit index folds ``F1``, ``F2`` and ``F3``. With ``b = a[47:5]``:
+
+* row of ``S0``: ``b[6:0] ^ b[13:7]``
+* row of ``Sj`` (j = 1 to 3): ``b[6:0] ^ b[13:7] ^ Fj[6:0] ^ {5'b0, Fj[8:7]}``
+
+The SC tables are read whenever the TAGE tables are read, in the same cycle.
+For each slot ``k`` and each outcome ``o`` the sum is
+
+``S(k, o) = sum over j of (2 * c_j(o, k) + 1)``
+
+a value from -252 to 252. The SC direction is ``S >= 0``. The threshold
+``theta`` is an 8-bit unsigned register and ``TC`` a 6-bit two's complement
+register. ``theta`` is read in the cycle of the table read. For TAGE direction
+``o`` of slot ``k``, SC reverses the direction when the SC direction differs
+from ``o`` and ``|S(k, o)| >= theta``. The result is the TAGE-SC direction.
+
+A training update of a ``BR`` slot (the same slots as TAGE) with outcome
+``y`` uses the TAGE direction ``o`` read at prediction and the counters
+``c_j(o, k)`` read at prediction, from which ``S`` and the SC direction
+``d`` are formed again.
+
+#. When ``d != y`` or ``|S| < theta``, each ``c_j(o, k)`` steps toward
+   ``y`` (up for taken), saturating at -32 and 31.
+#. When ``d != o``, ``TC`` steps up if ``d != y`` and down otherwise. A step
+   up from 31 sets ``TC`` to 0 and steps ``theta`` up, saturating at 255. A
+   step down from -32 sets ``TC`` to 0 and steps ``theta`` down, saturating at
+   0.
+
+Step 1 uses ``theta`` as it stood before the update, for both slots. The
+steps of ``TC`` and ``theta`` are applied for slot 0 before slot 1. When step
+1 applies to at least one trained slot, every SC table writes its row whole:
+the stepped counters, and every other counter with the value read at
+prediction. Otherwise no SC row is written. The visibility of an update is
+that of TAGE: it is seen by every read issued in the cycle after it was
+accepted. After reset and after a predictor flush every counter is 0,
+``theta`` is 32 and ``TC`` is 0.
+
+Loop predictor
+~~~~~~~~~~~~~~
+
+The loop predictor has 32 fully associative entries. An entry holds a valid
+bit, a 16-bit tag, the slot ``k`` it belongs to, the loop direction ``dir``,
+a 10-bit trip count ``trip``, a 10-bit speculative iteration count
+``spec``, a 10-bit committed iteration count ``iter``, a 2-bit confidence
+``conf`` and a 3-bit age. The tag of a block is ``b[15:0] ^ b[31:16]``. Slot
+``k`` hits entry ``e`` when ``e`` is valid and holds the block's tag and
+``k``. At most one entry hits a slot.
+
+The loop predictor is looked up at F2 for every block whose TAGE tables were
+read, from its state before that cycle. For a hit, the loop direction is
+``!dir`` when ``spec == trip`` and ``dir`` otherwise. The loop predictor is
+used when ``conf`` is 3, and its direction then replaces the TAGE-SC
+direction. The result is the TAGE-SC-L direction of the slot.
+
+Speculative step
+   When the F2 block is kept, let ``k`` be the lowest slot among the block's
+   history bits (the ``BR`` slots considered up to the exit) that hit, and
+   ``pos`` its position among those bits (0 or 1). The checkpoint of the
+   block's FTQ entry records ``{valid, e, spec, pos}`` with ``spec`` as it
+   stands after the training update and repair of the cycle. Then ``spec`` becomes ``spec + 1`` (saturating at 1023) when the
+   TAGE-SC-L direction of ``k`` equals ``dir``, and 0 otherwise. With no such
+   slot the checkpoint records invalid and nothing steps.
+
+Repair
+   A mispredict, replay, flush or early redirect of a block with a valid
+   checkpoint sets ``spec`` of entry ``e`` to the recorded value and, when
+   ``pos`` is less than the number of corrected history bits of the block,
+   steps it with corrected bit ``pos`` as above. Other entries keep their
+   ``spec``, so the counts of loops hit only by discarded younger blocks are
+   not repaired. An override needs no repair, because the step used the F2
+   direction. A restart sets ``spec`` to ``iter`` in every entry.
+
+A training update uses the TAGE-SC direction ``f`` and the loop lookup of
+each trained slot recorded at prediction (hit, entry, loop direction ``l``,
+used). Slot 0 is trained before slot 1. A recorded hit counts only if the
+entry is still valid with the same tag and slot.
+
+#. A hit that was used with ``l != y`` frees the entry. Nothing else is done
+   for the slot.
+#. A hit that was used with ``l == y`` while ``f != y`` steps the age up,
+   saturating at 7.
+#. For a hit, an outcome equal to ``dir`` steps ``iter`` up; reaching 1023
+   frees the entry. An outcome differing from ``dir`` ends the loop: when
+   ``iter == trip`` the confidence steps up, saturating at 3, otherwise
+   ``trip`` takes ``iter`` and ``conf`` becomes 0. ``iter`` then becomes 0.
+#. Without a hit, when ``f != y`` and no allocation was tried earlier in the
+   same update, an allocation is tried. It does nothing when a valid entry
+   already holds the block's tag and ``k`` (a younger instance allocated it).
+   Otherwise the entry at the 5-bit replacement pointer is taken if it is
+   invalid or its age is 0, with the block's tag, slot ``k``, ``dir = !y``,
+   ``trip``, ``spec`` and ``iter`` 0, ``conf`` 0 and age 7, and its age steps
+   down if not. The pointer then advances by one.
+
+In a cycle the training update is applied first, then a repair, then the
+speculative step. A step of an entry that the update of the same cycle
+allocated or freed is dropped, while the checkpoint is still written. After
+reset and after a predictor flush every entry and checkpoint is invalid and
+the pointer is 0.
+
+ITTAGE
+~~~~~~
+
+ITTAGE predicts the target of a block whose exit is a ``JALR`` or ``ICALL``.
+Its five tagged tables ``I1`` to ``I5`` use history lengths 8, 16, 32, 64
+and 128 and have 256 entries of one slot. An entry holds a valid bit, a 9-bit
+tag, a 2-bit confidence ``conf``, a 1-bit usefulness ``u`` and a target
+(``a[47:1]``). The base prediction is the BTB target of the first considered
+slot of kind ``JALR`` or ``ICALL``.
+
+For table ``Ii`` the history folds are ``G8 = fold(Li, 8)`` and
+``G9 = fold(Li, 9)``:
+
+* index: ``b[7:0] ^ b[15:8] ^ G8``
+* tag: ``(b[8:0] ^ G9 ^ (G8 << 1))`` truncated to 9 bits
+
+The provider is the highest table whose entry is valid with an equal tag, and
+the alternate is the next lower such table, else the base. The prediction is
+the provider's target, or the base target without a provider. ITTAGE is read
+for every block whose micro-BTB entry does not mark it free of indirect jumps.
+The metadata records the indices, tags, provider, the provider's ``conf``,
+the ``u`` of every table's entry, the predicted target and whether the
+alternate's target equals the provider's.
+
+A training update is made for a block whose final exit is a taken ``JALR``
+or ``ICALL`` and whose ITTAGE tables were read. With ``t`` the final target:
+
+#. With a provider, when the alternate's target differs from the provider's,
+   ``u`` of the provider becomes 1 if the prediction equals ``t`` and 0
+   otherwise.
+#. With a provider that predicted ``t``, ``conf`` steps up (saturating at 3).
+   With one that did not, ``conf`` steps down when non-zero, and when it is 0
+   the target is replaced by ``t``. The entry keeps its tag and is valid.
+#. When the prediction differs from ``t`` and the provider is not ``I5``,
+   the tables above the provider (all tables without a provider) are the
+   candidates. The lowest candidate whose recorded ``u`` is 0 is allocated
+   with the tag, ``conf`` 0, ``u`` 0 and target ``t``, and an 8-bit
+   allocation-failure counter steps down, saturating at 0. When every
+   candidate's ``u`` is 1, every candidate's ``u`` becomes 0 and the counter
+   steps up. When it reaches 255 every ``u`` of every table becomes 0, after
+   the writes of the update, and the counter returns to 0.
+
+Entries are written whole from the values read at prediction, with the same
+banking, write queue and visibility as the TAGE tables. After reset and after
+a predictor flush every entry is invalid with ``u`` 0 and the failure counter
+is 0.
+
+Predictor unit ports
+~~~~~~~~~~~~~~~~~~~~
+
+The testbench monitors the predictor units at their own ports. A read
+request of ``hf_tage``, ``hf_tage_sc`` or ``hf_ittage`` in cycle ``t``
+returns its result in cycle ``t + 2`` (F2) and sees every update accepted
+before cycle ``t``. The loop predictor answers a lookup in the same cycle. An update is accepted in a cycle
+where ``upd_valid`` and ``upd_ready`` are high. No request is made while
+``hold`` is high or during the sweep. The metadata a result returns comes
+back unchanged with the update of that block. Besides the ports listed, every
+unit has ``clk``, ``rst_n`` and ``sweep_valid``, and those with arrays have
+``sweep_idx``.
+
+``hf_tage`` keeps its TAGE ports. ``resp_taken`` is the TAGE direction and
+the following ports are added.
+
+================  ===  =====  ====================================================
+Port              Dir  Width  Description
+================  ===  =====  ====================================================
+resp_final        out  2      F2: TAGE-SC-L direction per slot
+f2_keep           in   1      F2: the block is kept (speculative step and checkpoint)
+f2_ptr            in   7      F2: FTQ pointer of the block
+f2_hist_mask      in   2      F2: slots among the block's history bits
+rep_valid         in   1      Loop repair of a mispredict, replay, flush or early redirect
+rep_clear         in   1      Repair is a restart
+rep_ptr           in   7      Redirected block
+rep_cnt           in   2      Corrected history bit count of the block
+rep_bits          in   2      Corrected history bits, first in bit 0
+================  ===  =====  ====================================================
+
+``hf_tage_sc`` (inside ``hf_tage``):
+
+================  ===  =====  ====================================================
+Port              Dir  Width  Description
+================  ===  =====  ====================================================
+req_valid         in   1      Read, same cycle as the TAGE read
+req_pc            in   48     Block start address
+req_fold          in   27     ``F1``, ``F2``, ``F3``; ``Fj`` at ``[9*(j-1) +: 9]``
+resp_sum          out  36     F2: ``S(k, o)`` at ``[9*(2*k+o) +: 9]``
+resp_flip         out  4      F2: bit ``2*k+o`` set when SC reverses outcome ``o`` of slot ``k``
+resp_meta         out  128    F2: metadata
+upd_valid         in   1      Update accepted by ``hf_tage`` this cycle
+upd_mask          in   2      Trained slots
+upd_taken         in   2      Outcomes
+upd_pred          in   2      TAGE directions recorded at prediction
+upd_meta          in   128    Metadata of the block
+================  ===  =====  ====================================================
+
+``hf_tage_loop`` (inside ``hf_tage``):
+
+================  ===  =====  ====================================================
+Port              Dir  Width  Description
+================  ===  =====  ====================================================
+req_valid         in   1      F2 lookup of a block whose TAGE tables were read
+req_pc            in   48     Block start address
+resp_hit          out  2      Slot hits an entry
+resp_used         out  2      Hit with ``conf`` 3
+resp_taken        out  2      Loop direction
+spec_valid        in   1      Step and checkpoint of the F2 block; only with req_valid
+spec_ptr          in   7      FTQ pointer of the block
+spec_mask         in   2      Slots among the block's history bits
+spec_taken        in   2      TAGE-SC-L direction per slot
+rep_valid         in   1      Repair, as at ``hf_tage``
+rep_clear         in   1      Repair is a restart
+rep_ptr           in   7      Redirected block
+rep_cnt           in   2      Corrected history bit count
+rep_bits          in   2      Corrected history bits
+resp_meta         out  32     F2: metadata
+upd_valid         in   1      Update accepted by ``hf_tage`` this cycle
+upd_mask          in   2      Trained slots
+upd_taken         in   2      Outcomes
+upd_final         in   2      TAGE-SC directions recorded at prediction
+upd_meta          in   32     Metadata of the block
+================  ===  =====  ====================================================
+
+``hf_ittage``:
+
+================  ===  =====  ====================================================
+Port              Dir  Width  Description
+================  ===  =====  ====================================================
+sweep_valid       in   1      Initialization sweep in progress
+req_valid         in   1      Read request
+req_pc            in   48     Block start address
+req_folds         in   125    Table ``i`` at ``[25*i +: 25]`` as ``{G8, G9, G8}``
+hold              out  1      A write queue is full; no request may be made
+resp_base         in   48     F2: base target
+resp_hit          out  1      F2: a table provides
+resp_target       out  48     F2: predicted target
+resp_meta         out  160    F2: metadata
+upd_valid         in   1      Update request
+upd_ready         out  1      Update accepted when both are high
+upd_target        in   48     Final target of the block
+upd_meta          in   160    Metadata of the block
+================  ===  =====  ====================================================
 
 Return stack
 ~~~~~~~~~~~~
@@ -575,6 +850,59 @@ discards.
 Micro-ops of a block pass to rename only after F2 has written the block.
 Micro-ops past the block's final end are dropped at that point, and a block
 whose final end lies past what was fetched is fetched again.
+
+Micro-op cache
+--------------
+
+The micro-op cache keeps the micro-ops of decoded blocks, so that a block
+fetched again reaches rename without an icache read or decode. It holds 1,536
+micro-ops in 32 sets of 6 ways. A way holds up to 8 micro-ops, and a block of
+9 to 16 micro-ops takes two ways of its set. Blocks are looked up by their
+start address, and the set is ``VA[9:5]``.
+
+A block is delivered from the micro-op cache only when every condition below
+holds, and through the icache and the decoders otherwise:
+
+* CTRL[0] is set.
+* A block of the same window, privilege, translation mode and, under
+  translation, ASID was filled, and no fence has been accepted since. Its
+  start address is the block's start address, or parcel 0 of the window when
+  the block starts at parcel 1 and the filled block's first instruction is at
+  parcel 1.
+* The filled block ends at or beyond the block's final end.
+* The filled block passes the checks of the early redirect section against
+  the final prediction: no ``JAL`` or ``CALL`` before the exit (anywhere when
+  the exit is not taken), a taken exit ends at a control transfer, and a
+  direct exit has the predicted target. A block that fails is fetched through
+  the icache, where predecode raises the early redirect and the BTB and
+  micro-BTB are corrected as for any other block.
+* The filled block starts where icache fetch would start: one parcel in when
+  the previous block was delivered from the micro-op cache and ends with the
+  first half of a 32-bit instruction, and at the start address otherwise.
+* Predecode does not hold a previous block that waits for this block's first
+  parcel.
+
+The micro-ops delivered on a hit are those whose first parcel lies at or
+before the block's final end. They equal in every field the micro-ops the
+decoders produce for the block, including ``pred_taken``. On delivery the
+first two control transfers of the filled block are written into the FTQ
+entry, as predecode does for a block fetched through the icache.
+
+A block is filled when its last micro-op leaves the decoders if CTRL[0] is
+set, none of its micro-ops is a fault micro-op, and no redirect named or
+discarded it and no fence was accepted while it was decoded. A fill replaces
+every earlier fill of the same block. Fills are a performance matter and may
+be skipped (at most one block is filled per cycle).
+
+Blocks reach rename in FTQ order, whichever path each takes. A block
+delivered from the micro-op cache waits until every older block has left the
+decoders. On acceptance of ``fence.i`` or ``sfence.vma`` every block is
+invalidated in the invalidate cycle, and a block decoded before the fence is
+never filled after it. Clearing CTRL[0] stops lookups and fills; blocks
+already filled stay valid and are used again when CTRL[0] is set.
+
+From a backend redirect in cycle 0 to the first micro-op at rename on a
+micro-op cache hit takes at most 5 cycles when rename is ready.
 
 Errors
 ------

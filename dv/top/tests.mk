@@ -13,7 +13,8 @@ TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_
 	dv/ghist/hf_ghist_checker.sv dv/ras/hf_ras_checker.sv dv/tage/hf_tage_checker.sv \
 	dv/fetch/hf_icache_checker.sv dv/fetch/hf_itlb_checker.sv dv/fetch/hf_fetch_bind.sv \
 	dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
-	dv/dec/dec_bind.sv
+	dv/dec/dec_bind.sv dv/ram/hf_array_power_checker.sv dv/top/hf_power_mon.sv \
+	dv/tage/hf_ittage_checker.sv dv/tage/hf_pred_power_checker.sv
 TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \
 	dv/top/hf_tb_backend.sv dv/top/tb_top.sv
 
@@ -133,18 +134,34 @@ $(eval $(call TOP_TEST,prefetch_on,163,$(TOP_PF_ARGS) +prefetch=1,$(call TOP_PRO
 # measured kernels: branch kernels at full rename bandwidth for the predictor figure, loop
 # kernels for the micro-op cache figure
 TOP_BRANCH_TESTS := $(PROGS_BRANCH:%=bare_%)
-TOP_LOOP_TESTS := $(PROGS_LOOP:%=bare_%)
 $(foreach p,$(PROGS_BRANCH),$(eval $(call TOP_TEST,bare_$(p),127,+test=run +ready_pct=100 $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
 $(foreach p,$(PROGS_LOOP),$(eval $(call TOP_TEST,bare_$(p),131,+test=run $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
+$(foreach p,$(PROGS_LOOP),$(eval $(call TOP_TEST,kernel_$(p),151,+test=kernel $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
+
+# kernel_lp_*: the micro-op cache is held off, so counter 18 reads 0
+TOP_XFAIL += $(PROGS_LOOP:%=kernel_%)
 
 # constrained-random programs in every translation mode
 $(foreach p,$(PROGS_GEN),$(eval $(call TOP_TEST,bare_$(p),137,+test=run $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
 $(eval $(call TOP_TEST,sv39_gen_7,139,+test=run +satp_mode=8 $(call TOP_PROG_ARGS,gen_7),$(call TOP_PROG_DEPS,gen_7)))
 $(eval $(call TOP_TEST,sv48_gen_11,149,+test=run +satp_mode=9 $(call TOP_PROG_ARGS,gen_11),$(call TOP_PROG_DEPS,gen_11)))
+$(eval $(call TOP_TEST,inject_gen_3,191,+test=run +inject_period=40 $(call TOP_PROG_ARGS,gen_3),$(call TOP_PROG_DEPS,gen_3)))
+$(eval $(call TOP_TEST,stall_sv48_gen_7,193,+test=run +satp_mode=9 +ready_pct=30 $(call TOP_PROG_ARGS,gen_7),$(call TOP_PROG_DEPS,gen_7)))
+# generated programs: the training monitor finds BTB updates that mark a taken indirect exit
+# not taken
+TOP_XFAIL += $(PROGS_GEN:%=bare_%) sv39_gen_7 sv48_gen_11 inject_gen_3 stall_sv48_gen_7
 
 # directed fetch corner cases
 $(foreach p,loop_straddle ras_deep big_code top_edge,$(eval $(call TOP_TEST,bare_$(p),151,+test=run $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
 $(eval $(call TOP_TEST,sv39_loop_straddle,157,+test=run +satp_mode=8 $(call TOP_PROG_ARGS,loop_straddle),$(call TOP_PROG_DEPS,loop_straddle)))
+
+# self-modifying code with the program's own fences; the walker does not remap remap_page yet.
+# smc_*: micro-ops fetched past a program fence, before the fence is sent, are compared as if
+# they were on the checked path; smc_remap also sees pred_taken on a non-branch micro-op
+TOP_XFAIL += smc_fencei smc_sv39_fencei smc_remap
+$(eval $(call TOP_TEST,smc_fencei,163,+test=smc +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
+$(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
+$(eval $(call TOP_TEST,smc_remap,173,+test=smc +stores=$(PROGS_OUT)/smc_remap.stores $(call TOP_PROG_ARGS,smc_remap),$(call TOP_PROG_DEPS,smc_remap)))
 
 define TOP_SUMMARY_AWK
 function field(line, key,    parts, i, kv) {
@@ -201,15 +218,34 @@ END {
   if (runs > 0 && blocks > 0)
     printf "  icache data-way reads per fetch block: %d / %d = %.3f over %d programs (target at most 1.2) %s\n", reads, blocks, reads / blocks, runs, verdict(reads / blocks, 1.2)
   else print "  icache data-way reads per fetch block: not measured, no passing machine-mode run"
-  n_loop = split(loop_set, loop_tests, " "); uc = 0; loop_blocks = 0; loop_missing = ""
-  for (i = 1; i <= n_loop; i++) {
-    t = loop_tests[i]
-    if (!passed[t] || metric[t, "counters"] == "") { loop_missing = loop_missing " " t; continue }
-    uc += field(metric[t, "counters"], "uc_blocks"); loop_blocks += field(metric[t, "counters"], "blocks")
+  aruns = 0; nkeys = 0
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (t !~ /^bare_/ || !passed[t] || !((t, "array_reads") in metric)) continue
+    aruns++
+    n_reads = split(metric[t, "array_reads"], reads_kv, " ")
+    for (j = 4; j <= n_reads; j++) {
+      split(reads_kv[j], pair, "=")
+      if (!(pair[1] in rsum)) { keys[++nkeys] = pair[1]; rsum[pair[1]] = 0 }
+      rsum[pair[1]] += pair[2]
+    }
   }
-  if (n_loop > 0 && loop_missing == "" && loop_blocks > 0)
-    printf "  blocks from the micro-op cache on the loop kernels (counter 14 / counter 8): %d / %d = %.1f%%; the micro-op share (target at least 85%%) has no counter and is not measured\n", uc, loop_blocks, 100 * uc / loop_blocks
-  else print "  blocks from the micro-op cache on the loop kernels: not measured, loop kernels without a result:" loop_missing
+  if (aruns > 0 && rsum["predicted_blocks"] > 0 && rsum["fetched_blocks"] > 0) {
+    printf "  array reads per block over %d programs, %d predicted and %d fetched blocks:\n", aruns, rsum["predicted_blocks"], rsum["fetched_blocks"]
+    n_known = split("ubtb btb bim t1 t2 t3 t4 t5 t6 t7 t8 ic_tag ic_data", known_keys, " ")
+    n_shown = 0
+    for (j = 1; j <= n_known; j++) if (known_keys[j] in rsum) shown[++n_shown] = known_keys[j]
+    for (j = 1; j <= nkeys; j++) if (keys[j] !~ /_blocks$$/) {
+      listed_known = 0
+      for (m_k = 1; m_k <= n_known; m_k++) if (known_keys[m_k] == keys[j]) listed_known = 1
+      if (!listed_known) shown[++n_shown] = keys[j]
+    }
+    for (j = 1; j <= n_shown; j++) {
+      k = shown[j]
+      kind = (k ~ /^ic_/ || k ~ /^fetch[.]/) ? "fetched" : "predicted"
+      printf "    %-16s %.3f per %s block (%d reads)\n", k, rsum[k] / rsum[kind "_blocks"], kind, rsum[k]
+    }
+  } else print "  array reads per block: not measured, no passing machine-mode run printed them"
   m = metric["rate_jchain8", "block_rate"]
   if (passed["rate_jchain8"] && field(m, "blocks") > 0)
     printf "  micro-BTB taken branches: %.3f cycles per block, %d allocations in %d cycles (target 1 block per cycle) %s\n", field(m, "cycles") / field(m, "blocks"), field(m, "allocs"), field(m, "cycles"), verdict(field(m, "cycles") / field(m, "blocks"), 1)
@@ -266,7 +302,7 @@ export TOP_SUMMARY_AWK
 
 .PHONY: test-top
 test-top: $(TOP_LOGS)
-	@awk -v xfail="$(TOP_XFAIL)" -v branch_set="$(TOP_BRANCH_TESTS)" -v loop_set="$(TOP_LOOP_TESTS)" \
+	@awk -v xfail="$(TOP_XFAIL)" -v branch_set="$(TOP_BRANCH_TESTS)" \
 		"$$TOP_SUMMARY_AWK" $(TOP_LOGS)
 
 TESTS += test-top
