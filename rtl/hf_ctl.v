@@ -200,12 +200,11 @@ module hf_ctl (
   assign count_inc[17] = {4'd0, events_dec[`HF_EVD_UC_INVAL]};
   assign count_inc[18] = uc_delivered;
   assign count_inc[19] = {1'b0, dec_delivered};
-
-  // counters 20 to 23 are reserved for the prefetcher and count nothing yet
-  assign count_inc[20] = {INC_W{1'b0}};
-  assign count_inc[21] = {INC_W{1'b0}};
-  assign count_inc[22] = {INC_W{1'b0}};
-  assign count_inc[23] = {INC_W{1'b0}};
+  assign count_inc[20] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_ISSUE]};
+  assign count_inc[21] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_USED]};
+  assign count_inc[22] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_EVICT]} +
+      {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_DROP]};
+  assign count_inc[23] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_MISS_STALL]};
 
   // the clear command wins over an event in the same cycle
   always @(posedge clk) begin

@@ -33,8 +33,9 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
 - F2 override, early redirect from predecode, backend mispredict, replay,
   flush and restart redirects; predictor flush on request or context switch.
 - 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, two walks outstanding,
-  `sfence.vma`), 64 KiB 4-way VIPT icache with way prediction, eight miss
-  buffers and an AXI4 read master.
+  `sfence.vma`), 64 KiB 4-way VIPT icache with way prediction, pseudo-LRU
+  replacement, eight miss buffers that also deliver to the blocks waiting on
+  them, fetch-directed prefetch and an AXI4 read master.
 - Predecode with straddle stitching across windows, lines and pages, eight
   RV64GC decoders into the micro-op format, a micro-op queue to rename.
 - 1,536-micro-op cache (32 sets of 6 ways of 8 micro-ops, partial tags in
@@ -170,9 +171,15 @@ All figures are printed by `make test-top` over the program set in
   given (`doc/synthesis.rst`).
 - `hf_fetch.v` and `hf_uopc_decode.v` are past the 600-line guide for
   one file.
-- A block waiting for a refill reads the cache again after the fill instead
-  of taking the data from the miss buffer; four installs into the same set
-  in between make it miss again. No bound on such repeats has been shown.
+- A block woken by a refill reads the tag array and one data way again,
+  although its data comes from the miss buffer, and it looks up the ITLB
+  again. If its ITLB entry was replaced in the meantime it is walked again,
+  and the refill delivery bound does not hold for it.
+- Prefetch stops at the first page that the ITLB does not translate and
+  waits for a demand walk, so it does not run ahead across page boundaries.
+  It issues few prefetches in the fetch unit testbench (`test-fetch`); the
+  icache unit tests drive probes directly. No make target measures
+  demand-miss stalls with and without prefetch yet.
 - The TAGE metadata has 74 spare bits, fewer than the statistical corrector
   will need.
 - The BTB, micro-BTB and return stack have no unit testbench of their own;
@@ -188,7 +195,10 @@ All figures are printed by `make test-top` over the program set in
   `prefetch_off` and `prefetch_on` (counter 23 is not implemented and its
   read fails), `badjump_sv48` (the fault micro-op for a predicted jump to an
   address that is invalid in the current mode carries pc 0, and fetch goes
-  on after it), `decay_branchy_o1` (above).
+  on after it), `decay_branchy_o1` (above), `smc_fencei` and
+  `smc_remap_sv39` (an instruction of the old code is delivered after the
+  program's `fence.i`, and after its `sfence.vma` that remapped the page;
+  in `smc_remap_sv39` a non-branch also arrives with `pred_taken` set).
 - The statistical corrector, loop predictor and ITTAGE models
   (`dv/pred/hf_*_model.svh`) are checked only by their own self-test
   (`make test-pred-models`); their monitors are not bound until the units
