@@ -150,10 +150,7 @@ $(eval $(call TOP_TEST,stall_sv48_gen_7,193,+test=run +satp_mode=9 +ready_pct=30
 $(foreach p,loop_straddle ras_deep big_code top_edge,$(eval $(call TOP_TEST,bare_$(p),151,+test=run $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
 $(eval $(call TOP_TEST,sv39_loop_straddle,157,+test=run +satp_mode=8 $(call TOP_PROG_ARGS,loop_straddle),$(call TOP_PROG_DEPS,loop_straddle)))
 
-# self-modifying code under translation. smc_*: micro-ops fetched past a program fence.i before
-# the backend sends it are compared as if on the checked path, and a group held at rename
-# changes when a fence is accepted
-TOP_XFAIL += smc_fencei smc_remap_sv39
+# self-modifying code under translation
 $(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
 
 define TOP_SUMMARY_AWK

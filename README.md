@@ -146,13 +146,6 @@ All figures are printed by `make test-top` over the program set in
 - The three branch kernels run about 1.2 million cycles together, more than
   half of the top-level simulation time, so `make test` on two cores takes
   longer than ten minutes (runtime table in `doc/test_programs.rst`).
-- `smc_fencei` and `smc_remap_sv39` are listed in `TOP_XFAIL`. The testbench
-  compares the micro-ops that the front end fetches past a program
-  `fence.i` before the backend has sent that fence, which may legally be the
-  old code, and `smc_remap_sv39` reports a group at rename that changes
-  while held when a fence is accepted. An earlier run of the page rewrite in
-  Bare mode also showed a wrong-path micro-op with `pred_taken` set on a
-  non-branch where rewritten code replaced a trained taken branch.
 - Verilator's `randomize()` calls `z3`, so a generated program of about 250
   constructs takes from a few seconds to half a minute to write.
 - A taken 32-bit branch whose second parcel lies in the next window is never
