@@ -113,9 +113,9 @@ All figures are printed by `make test-top` over the program set in
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.0 bubbles | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles (32-bit instruction at the last parcel of its window) | met |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles | met |
-| Micro-ops from the micro-op cache on the loop kernels (`lp_checksum`, `lp_matrix`, `lp_strscan`) | at least 85% | 98.9%, 95.9%, 93.8% | met |
+| Micro-ops from the micro-op cache on the loop kernels (`lp_checksum`, `lp_matrix`, `lp_strscan`) | at least 85% | 98.8%, 96.7%, 94.3% | met |
 | Icache data-way reads per fetch block | at most 1.2 | 0.19 | met |
-| TAGE mispredicts relative to same-storage gshare on the branch kernels (`br_sort`, `br_interp`, `br_hash`) | at most 60% | 154.1% | missed |
+| TAGE mispredicts relative to same-storage gshare on the branch kernels (`br_sort`, `br_interp`, `br_hash`) | at most 60% | 155.1% | missed |
 
 ## Known issues
 
@@ -135,9 +135,9 @@ All figures are printed by `make test-top` over the program set in
 - A block that follows a not-taken block delivered through the icache waits
   in the micro-op cache delivery stage until that block has left the
   decoders, and goes through the icache if predecode holds a straddle for it.
-- TAGE mispredicts 154.1% as many conditional branches as gshare computed
+- TAGE mispredicts 155.1% as many conditional branches as gshare computed
   on the same traces of the three branch kernels, against at most 60%
-  (87.2% on br_sort, 1,184% on br_interp, 155.9% on br_hash). The
+  (87.2% on br_sort, 1,217% on br_interp, 154.4% on br_hash). The
   statistical corrector and loop predictor are not built. Updates are
   computed from the values read at prediction, so a branch that is
   predicted again before its previous instance trains learns slowly. The
