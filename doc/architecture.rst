@@ -127,19 +127,33 @@ Cycle       Work after a backend or predecode redirect naming block B
 A flush loads the speculative copy from the commit copy in cycle 0 and
 registers the commit copy's evict bits, which are the ones B's corrected bits
 remove, so cycle 1 is the same with registers in place of the macro. An F2
-override restores in its broadcast cycle in the same way: the F2 block's row
-is read while it is at F2, and its head travels with it through F1 and F2.
-No recovery input and no macro output reaches a 1,024-to-1 tap multiplexer;
-those see only the head register plus a two-bit count.
+override restores in its broadcast cycle in the same way. The F2 block's row
+is read while it is at F2, and its head is read from the head copy with it.
+No recovery input and no macro output reaches a 1,024-to-1 tap multiplexer,
+which sees only registered heads plus a two-bit count.
 
-A block whose reads are held in cycle 1 is allocated, and the restored state
-is registered in cycle 1 for its later issue. An early redirect is taken only
-when the named block has been written by F2. Until then it waits in a
-one-entry register, from which a backend redirect or override that discards
-the block removes it.
+Training updates are offered to the BTB and the tagged tables only when
+their write queues have room, and never in a redirect or override cycle or
+the cycle after it. The queues therefore have a free slot when the first two
+blocks after a redirect issue, and neither is held. A block whose reads are
+held for another reason is still allocated, and the restored state is
+registered for its later issue.
+
+Predecode accepts a block at IF3 only after F2 or a redirect has written its
+FTQ entry, so the early-redirect rules are always applied to the final
+prediction. After a redirect the first block's F2 is in cycle 3 and its IF3
+in cycle 4, so this costs nothing unless a read hold delays F2. hf_bpu also
+takes an early redirect only when the named block is final and otherwise
+keeps it in a one-entry register, which a backend redirect or override that
+discards the block empties.
 
 Straddling exits
 ----------------
+
+The scheme below is not built yet. Its predecode, decode
+and micro-op cache parts and the commit of a block without micro-ops are
+missing, so such a transfer is still never predicted taken, as the interface
+specification states.
 
 A control transfer is predicted by the window that holds its last parcel. A
 32-bit transfer starting at parcel 15 of window W is a slot of window W+1

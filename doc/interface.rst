@@ -572,6 +572,25 @@ therefore overwrite the oldest entry, and only the return that reaches it
 mispredicts. A redirect of block ``B`` restores the stack seen by ``B`` at F2
 and applies ``B``'s corrected push or pop.
 
+At the ports of ``hf_ras`` the same rules read as follows.
+
+==============================  ==================================================
+Port event                      Rule
+==============================  ==================================================
+``top_addr``                    Prediction for the block whose op is presented in
+                                the same cycle, with every op, repair and commit
+                                of earlier cycles applied
+Repair of ``B`` (``rep_*``)     Restores the stack ``B`` saw at its op and
+                                applies ``rep_push`` or ``rep_pop``. A redirect
+                                that discards ``B`` itself is a repair of ``B``
+                                with neither, and the next op reuses ``B``'s
+                                pointer
+Op and repair in one cycle      The repair is applied and the op is ignored,
+                                because it belongs to a discarded block
+``rep_clear`` or ``cm_clear``   Either empties both the speculative and the
+                                committed stack
+==============================  ==================================================
+
 Fetch target queue
 ------------------
 

@@ -352,9 +352,12 @@ module hf_pdec (
 
   // handshakes
   wire use_hold = hold_complete || stitch;
-  assign fp_ready = fence_hold || (!rd_valid && (!hold_valid_reg || (use_hold && pd_ready)));
-  assign pd_valid = quiet && (hold_complete || (stitch && fp_valid) ||
-      (!hold_valid_reg && fp_valid && !dangling));
+  // a block is checked only against its final prediction, so it waits here for its F2
+  wire fp_final = fp_valid && pe_final;
+  assign fp_ready = fence_hold ||
+      (!rd_valid && pe_final && (!hold_valid_reg || (use_hold && pd_ready)));
+  assign pd_valid = quiet && (hold_complete || (stitch && fp_final) ||
+      (!hold_valid_reg && fp_final && !dangling));
 
   wire accept = fp_valid && fp_ready && !fence_hold;
   wire pd_fire = pd_valid && pd_ready;

@@ -129,7 +129,11 @@ All figures are printed by `make test-top` over the program set in
 - Predicted and early-redirect jump targets are kept in 48 bits, so a direct
   jump whose 64-bit target crosses 2^47 (valid in Sv48 only below it) is
   fetched at the sign-extended address instead of faulting. Sequential fetch
-  across 2^47 is detected.
+  across 2^47 is detected, but its fault micro-op can only carry `pc` bits
+  47:0 (0x8000_0000_0000), which sign-extend to 0xFFFF_8000_0000_0000 rather
+  than the true address 2^47.
+- `hf_ras` loads its top register and speculative pointers in every cycle,
+  including cycles with no op, repair or commit.
 - `make synth` has not completed for the whole design. `hf_tage` meets
   2,500 ps at the slow corner; `hf_ghist` missed by 697 ps on a path from the
   recovery inputs through the tap multiplexers to the fold outputs, and has
