@@ -975,12 +975,12 @@ module tb_bpu;
       rd_target_at.delete();
       restart(start[k], at);
       wait_cycles(10);
-      check(first_rd_after(at) == at + 5, $sformatf(
+      check(first_rd_after(at) == at + 4, $sformatf(
             "block %0d: no override from the BTB (first redirect in cycle %0d)", k,
             first_rd_after(at) - at));
-      check(rd_target_at.exists(at + 5) && rd_target_at[at+5] == target[k], $sformatf(
+      check(rd_target_at.exists(at + 4) && rd_target_at[at+4] == target[k], $sformatf(
             "block %0d: override to %h, trained %h", k,
-            rd_target_at.exists(at + 5) ? rd_target_at[at+5] : '0, target[k]));
+            rd_target_at.exists(at + 4) ? rd_target_at[at+4] : '0, target[k]));
     end
     report("training_back_to_back", start_errors);
   endtask
