@@ -16,6 +16,11 @@ module hf_bpu_pred (
     input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag1,
     input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag2,
     input wire [`HF_PHIST_W-1:0] phist,
+    input wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] itt_folds,
+    input wire loop_rep_valid,
+    input wire loop_rep_clear,
+    input wire [1:0] loop_rep_cnt,
+    input wire [1:0] loop_rep_bits,
     input wire [`HF_VA_W-1:0] ras_top,
     output wire f2_valid,
     output wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
@@ -81,6 +86,7 @@ module hf_bpu_pred (
   localparam SLOTS = `HF_BTB_SLOTS;
   localparam TAGE_META_W = `HF_TAGE_META_W;
   localparam BTB_META_W = `HF_BTB_META_W;
+  localparam ITT_META_W = `HF_ITTAGE_META_W;
   localparam OWN_META_W = `HF_BPU_OWN_META_W;
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
 
@@ -143,6 +149,7 @@ module hf_bpu_pred (
   wire s2_bad = s2_rec_reg[R_BAD];
   wire s2_tage = s2_rec_reg[R_TAGE];
   wire s2_hit = s2_rec_reg[R_HIT];
+  wire s2_itt = !s2_bad && !(s2_hit && !s2_rec_reg[R_HAS_IND]);
   wire [OFF_W-1:0] s2_start = s2_pc[1+:OFF_W];
   wire s2_live = s2_valid_reg && !discarded(s2_ptr);
 
@@ -162,11 +169,16 @@ module hf_bpu_pred (
   wire btb_ft_way_valid;
   wire [1:0] btb_ft_way;
   wire [BTB_META_W-1:0] btb_meta;
-  wire [SLOTS-1:0] tage_taken;
+  wire [SLOTS-1:0] tage_final;
+  // the TAGE direction alone, the provider flags and the ITTAGE hit are seen by the monitors only
   // verilator lint_off UNUSEDSIGNAL
+  wire [SLOTS-1:0] tage_taken;
   wire [SLOTS-1:0] tage_provided;
+  wire itt_hit;
   // verilator lint_on UNUSEDSIGNAL
   wire [TAGE_META_W-1:0] tage_meta;
+  wire [VA_W-1:0] itt_target;
+  wire [ITT_META_W-1:0] itt_meta;
 
   // final prediction
   reg [SLOTS-1:0] cons;
@@ -184,7 +196,7 @@ module hf_bpu_pred (
       slot_br[i] = kind == `HF_CFI_BR;
       slot_ind[i] = kind == `HF_CFI_JALR || kind == `HF_CFI_ICALL;
       slot_ret[i] = kind == `HF_CFI_RET;
-      slot_taken[i] = cons[i] && (!slot_br[i] || (s2_tage && tage_taken[i]));
+      slot_taken[i] = cons[i] && (!slot_br[i] || (s2_tage && tage_final[i]));
       slot_last[i] = btb_slot_off[i*OFF_W+:OFF_W] + {{(OFF_W - 1) {1'b0}}, !btb_slot_rvc[i]};
     end
   end
@@ -196,9 +208,14 @@ module hf_bpu_pred (
   wire [OFF_W-1:0] fin_end = fin_taken ? slot_last[exit_sel] : LAST_PARCEL;
   wire [CFI_W-1:0] fin_cfi = fin_taken ? btb_slot_cfi[exit_sel*CFI_W+:CFI_W] : `HF_CFI_NONE;
   wire fin_ret = fin_cfi == `HF_CFI_RET;
+  wire fin_ind = fin_cfi == `HF_CFI_JALR || fin_cfi == `HF_CFI_ICALL;
   wire [VA_W-1:0] fin_target = !fin_taken ? next_window(
       s2_pc
-  ) : fin_ret ? ras_top : btb_slot_target[exit_sel*VA_W+:VA_W];
+  ) : fin_ret ? ras_top : (fin_ind && s2_itt) ? itt_target : btb_slot_target[exit_sel*VA_W+:VA_W];
+
+  // ITTAGE base: the first considered indirect slot, the exit whenever an indirect jump is
+  wire itt_base_sel = !(cons[0] && slot_ind[0]);
+  wire [VA_W-1:0] itt_base = btb_slot_target[itt_base_sel*VA_W+:VA_W];
 
   // history bits of the branches up to the exit, in parcel order
   wire hist0 = cons[0] && slot_br[0];
@@ -287,7 +304,8 @@ module hf_bpu_pred (
   assign f2_slot_off = btb_slot_off;
   assign f2_slot_cfi = btb_slot_cfi;
   assign f2_meta = {
-    {(OWN_META_W - BTB_META_W) {1'b0}},
+    {(OWN_META_W - BTB_META_W - ITT_META_W) {1'b0}},
+    s2_itt ? itt_meta : {ITT_META_W{1'b0}},
     s2_bad ? {BTB_META_W{1'b0}} : btb_meta,
     s2_tage ? tage_meta : {TAGE_META_W{1'b0}}
   };
@@ -308,6 +326,7 @@ module hf_bpu_pred (
 
   wire [TAGE_META_W-1:0] tr_tage_meta = tr_meta[0+:TAGE_META_W];
   wire [BTB_META_W-1:0] tr_btb_meta = tr_meta[TAGE_META_W+:BTB_META_W];
+  wire [ITT_META_W-1:0] tr_itt_meta = tr_meta[TAGE_META_W+BTB_META_W+:ITT_META_W];
 
   reg [SLOTS-1:0] upd_mask;
   reg [SLOTS-1:0] at_exit;
@@ -334,19 +353,26 @@ module hf_bpu_pred (
   // free slot and are not held.
   reg btb_done_reg;
   reg tage_done_reg;
+  reg itt_done_reg;
   reg rd_quiet_reg;
   wire btb_hold;
   wire tage_hold;
+  wire itt_hold;
   wire btb_upd_ready;
   wire tage_upd_ready;
+  wire itt_upd_ready;
   wire train_quiet = rd_valid || rd_quiet_reg;
   wire tage_need = |upd_mask;
+  wire itt_need = tr_itt_meta[0] && tr_taken && (tr_cfi == `HF_CFI_JALR || tr_cfi == `HF_CFI_ICALL);
   wire btb_upd_valid = tr_valid && !btb_done_reg && !sweeping && !train_quiet && !btb_hold;
   wire tage_upd_valid = tr_valid && tage_need && !tage_done_reg && !sweeping && !train_quiet &&
       !tage_hold;
+  wire itt_upd_valid = tr_valid && itt_need && !itt_done_reg && !sweeping && !train_quiet &&
+      !itt_hold;
   wire btb_sent = btb_done_reg || (btb_upd_valid && btb_upd_ready);
   wire tage_sent = !tage_need || tage_done_reg || (tage_upd_valid && tage_upd_ready);
-  assign tr_ready = !sweeping && btb_sent && tage_sent;
+  wire itt_sent = !itt_need || itt_done_reg || (itt_upd_valid && itt_upd_ready);
+  assign tr_ready = !sweeping && btb_sent && tage_sent && itt_sent;
   wire tr_fire = tr_valid && tr_ready;
 
   always @(posedge clk) begin
@@ -361,15 +387,17 @@ module hf_bpu_pred (
     if (!rst_n || tr_fire || !tr_valid) begin
       btb_done_reg  <= 1'b0;
       tage_done_reg <= 1'b0;
+      itt_done_reg  <= 1'b0;
     end else begin
       btb_done_reg  <= btb_done_reg || (btb_upd_valid && btb_upd_ready);
       tage_done_reg <= tage_done_reg || (tage_upd_valid && tage_upd_ready);
+      itt_done_reg  <= itt_done_reg || (itt_upd_valid && itt_upd_ready);
     end
   end
 
   // predictors
 
-  assign read_hold = btb_hold || tage_hold;
+  assign read_hold = btb_hold || tage_hold || itt_hold;
 
   hf_btb u_btb (
       .clk(clk),
@@ -421,12 +449,40 @@ module hf_bpu_pred (
       .hold(tage_hold),
       .resp_taken(tage_taken),
       .resp_provided(tage_provided),
+      .resp_final(tage_final),
       .resp_meta(tage_meta),
+      .f2_keep(s2_live),
+      .f2_ptr(s2_ptr),
+      .f2_hist_mask({hist1, hist0}),
+      .rep_valid(loop_rep_valid),
+      .rep_clear(loop_rep_clear),
+      .rep_ptr(rd_ptr),
+      .rep_cnt(loop_rep_cnt),
+      .rep_bits(loop_rep_bits),
       .upd_valid(tage_upd_valid),
       .upd_ready(tage_upd_ready),
       .upd_mask(upd_mask),
       .upd_taken(upd_taken),
       .upd_meta(tr_tage_meta)
+  );
+
+  hf_ittage u_ittage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sweep_valid(sweeping),
+      .sweep_idx(sweep_idx),
+      .req_valid(issue_valid && !issue_rec[R_BAD] && !(issue_rec[R_HIT] && !issue_rec[R_HAS_IND])),
+      .req_pc(issue_rec[R_PC+:VA_W]),
+      .req_folds(itt_folds),
+      .hold(itt_hold),
+      .resp_base(itt_base),
+      .resp_hit(itt_hit),
+      .resp_target(itt_target),
+      .resp_meta(itt_meta),
+      .upd_valid(itt_upd_valid),
+      .upd_ready(itt_upd_ready),
+      .upd_target(tr_target),
+      .upd_meta(tr_itt_meta)
   );
 
 endmodule

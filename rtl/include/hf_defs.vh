@@ -86,20 +86,34 @@
 `define HF_RAS_SPEC 48
 `define HF_ITTAGE_TABLES 5
 `define HF_ITTAGE_ROWS 256
+`define HF_ITTAGE_ROW_W 8
 `define HF_ITTAGE_TAG_W 9
 `define HF_ITTAGE_FOLDS_W 25
+`define HF_SC_TABLES 4
+`define HF_SC_ROWS 128
+`define HF_SC_ROW_W 7
+`define HF_SC_CTR_W 6
+`define HF_SC_THETA_INIT 8'd32
+`define HF_LOOP_ENTRIES 32
+`define HF_LOOP_TAG_W 16
+`define HF_LOOP_CNT_W 10
 
 // prediction metadata carried by the ftq
-`define HF_TAGE_META_W 512
+`define HF_TAGE_META_W 640
+`define HF_TAGE_META_SC 442
+`define HF_TAGE_META_LOOP 570
+`define HF_SC_META_W 128
+`define HF_LOOP_META_W 32
 `define HF_BTB_META_W 192
-`define HF_BPU_OWN_META_W 512
+`define HF_ITTAGE_META_W 160
+`define HF_BPU_OWN_META_W 384
 `define HF_BPU_META_W 1024
 
 // block record from F0 to F2 (fields in hf_bpu_rec.vh)
 `define HF_BPU_REC_W (`HF_FTQ_PTR_W + 2 * `HF_VA_W + `HF_OFF_W + `HF_CFI_W + 11)
 
 // event vectors into the counters
-`define HF_EV_W 8
+`define HF_EV_W 16
 `define HF_EVB_OVERRIDE 0
 `define HF_EVB_EARLY 1
 `define HF_EVB_BR_MISS 2
@@ -134,6 +148,12 @@
 `define HF_IC_LINE_BYTES 64
 `define HF_IC_MSHR 8
 `define HF_ITLB_ENTRIES 48
+`define HF_PF_DIST 16
+`define HF_EVF_PF_ISSUE 8
+`define HF_EVF_PF_USED 9
+`define HF_EVF_PF_EVICT 10
+`define HF_EVF_PF_DROP 11
+`define HF_EVF_MISS_STALL 12
 `define HF_AXI_ID_W 3
 `define HF_AXI_DATA_W 128
 
