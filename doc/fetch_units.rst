@@ -363,7 +363,8 @@ cycle and, one cycle later, the first two control transfers into the FTQ
 through the predecode write-back port. The exit target of a direct exit is
 added in IF2 for the end that fetch saw and compared in the delivery stage;
 a different final end fails the check. A failed check marks the entry
-uncacheable and the fetch buffer issues the block again from IF0.
+uncacheable and the fetch buffer issues the block again from IF0. A copy of
+the block issued before the failure is not taken into the stage again.
 
 While the delivery stage holds the head, the next block may only follow it
 into the stage in the cycle the head leaves, so a sequence of hits delivers
@@ -406,6 +407,26 @@ pair invalidates its partner.
 ``fence_hold`` clears the collectors and the delivery stage, and the
 invalidate cycle clears every valid bit, so nothing decoded before a fence
 is filled after it.
+
+Power
+~~~~~
+
+A micro-op cache block in IF1 reads only its own data ways. The icache read
+request (``rd_valid``) and the ITLB lookup (``lk_valid``) stay low, and the
+IF2 translation registers do not load for it. The block never enters the
+fetch output queue, so predecode, the instruction buffer and the D1
+registers see no valid input and hold. A bound checker
+(``dv/dec/hf_uc_power_checker.sv``, in every top-level test) asserts that no
+icache or ITLB request is made while IF1 holds a micro-op cache block, and
+that no icache request, predecode acceptance, instruction buffer write or D1
+lane load carries the FTQ pointer of a block in the delivery stage or
+delivered from it, until the pointer is reallocated or discarded.
+
+Every data register of the fetch-side units loads only when a block moves
+into it. Fetch-buffer status, wait tag, cause, way and the uncacheable flag
+load on allocation, on an IF2 result, on a wake-up or on a micro-op cache
+failure. The instruction buffer reloads a block's end only when its FTQ
+entry is final. The event counters load only when they count.
 
 Events
 ~~~~~~

@@ -212,7 +212,7 @@ module hf_ctl (
     for (n = 0; n < COUNTERS; n = n + 1) begin
       if (!rst_n || counters_clear) begin
         count_reg[n] <= {COUNT_W{1'b0}};
-      end else begin
+      end else if (count_inc[n] != {INC_W{1'b0}}) begin
         count_reg[n] <= count_reg[n] + {{(COUNT_W - INC_W) {1'b0}}, count_inc[n]};
       end
     end

@@ -252,7 +252,8 @@ module hf_fetch (
   wire [FB_W-1:0] head_after = fb_head_reg + 1'b1;
   wire if2_turn = uc_busy ? uc_pop && if2_slot_reg == head_after : if2_slot_reg == fb_head_reg;
   wire deliver = if2_live && if2_turn && !uc_busy && (if2_fault || if2_data_ok);
-  wire uc_take_now = if2_live && if2_uc_reg && if2_turn && uc_cmp_ok;
+  // a copy issued before the delivery stage failed this block must not enter it again
+  wire uc_take_now = if2_live && if2_uc_reg && if2_turn && uc_cmp_ok && !fb_no_uc_reg[if2_slot_reg];
   wire next_wait = if2_live && uc_busy && !uc_pop && !uc_fail && if2_slot_reg == head_after;
   wire head_fail = (if2_live && if2_turn && !deliver && !uc_take_now) || next_wait;
   wire pop = deliver || uc_pop;
@@ -264,7 +265,7 @@ module hf_fetch (
   wire if1_hold = if1_read && !ic_rd_ready;
   wire if1_advance = if1_valid_reg && !if1_hold;
   // a head block that hit in a way it did not read goes straight back to IF1
-  wire replay_now = head_fail && if2_way_miss && !if1_hold && !uc_busy;
+  wire replay_now = head_fail && if2_way_miss && !if1_hold;
 
   // IF0 selection
   wire [FB_W-1:0] issue_slot = fb_head_reg + fb_issue_reg[FB_W-1:0];
@@ -299,7 +300,7 @@ module hf_fetch (
   wire [XC_W-1:0] bad_cause = translate ? `HF_XC_IPF : `HF_XC_IAF;
 
   // micro-op cache lookup of the block about to issue
-  assign uc_lk_va = fb_candidate ? fb_va_reg[issue_slot] : fq_start_pc;
+  assign uc_lk_va  = fb_candidate ? fb_va_reg[issue_slot] : fq_start_pc;
   assign uc_lk_end = fb_candidate ? fb_end_reg[issue_slot] : fq_end;
   wire uc_allowed = fb_candidate ? !fb_no_uc_reg[issue_slot] &&
       fb_status_reg[issue_slot] == ST_READY : !fq_va_bad;
@@ -352,6 +353,7 @@ module hf_fetch (
   reg [FB_DEPTH-1:0] st_known;
   reg [1:0] st_way[0:FB_DEPTH-1];
   reg [FB_DEPTH-1:0] st_no_uc;
+  reg [FB_DEPTH-1:0] st_load;
 
   always @(*) begin
     for (s = 0; s < FB_DEPTH; s = s + 1) begin
@@ -361,15 +363,18 @@ module hf_fetch (
       st_known[s] = fb_way_known_reg[s];
       st_way[s] = fb_way_reg[s];
       st_no_uc[s] = fb_no_uc_reg[s];
+      st_load[s] = 1'b0;
 
       // a block the micro-op cache could not deliver goes through the icache next time
       if ((if2_live && if2_uc_reg && !uc_cmp_ok && if2_slot_reg == s[FB_W-1:0]) ||
           (uc_fail && fb_head_reg == s[FB_W-1:0])) begin
         st_no_uc[s] = 1'b1;
+        st_load[s]  = 1'b1;
       end
 
       // IF2 result
       if (if2_live && if2_ic && !deliver && if2_slot_reg == s[FB_W-1:0]) begin
+        st_load[s] = 1'b1;
         if (if2_fault) begin
           st_next[s]  = ST_FAULT;
           st_cause[s] = if2_fault_cause;
@@ -388,10 +393,12 @@ module hf_fetch (
 
       // wake-ups
       if (st_next[s] == ST_WAIT_TLB && wk_done && st_id[s][0] == wk_done_id) begin
+        st_load[s]  = 1'b1;
         st_next[s]  = wk_done_fault ? ST_FAULT : ST_READY;
         st_cause[s] = wk_done_cause;
       end
       if (st_next[s] == ST_WAIT_MISS && ic_fl_valid && st_id[s] == ic_fl_id) begin
+        st_load[s]  = 1'b1;
         st_next[s]  = ic_fl_error ? ST_FAULT : ST_READY;
         st_cause[s] = `HF_XC_IAF;
         if (ic_fl_install) begin
@@ -402,6 +409,7 @@ module hf_fetch (
 
       // allocation
       if (new_alloc && alloc_slot == s[FB_W-1:0]) begin
+        st_load[s]  = 1'b1;
         st_next[s]  = fq_va_bad ? ST_FAULT : ST_READY;
         st_cause[s] = bad_cause;
         st_known[s] = 1'b0;
@@ -414,12 +422,14 @@ module hf_fetch (
   integer t;
   always @(posedge clk) begin
     for (t = 0; t < FB_DEPTH; t = t + 1) begin
-      fb_status_reg[t] <= st_next[t];
-      fb_wait_id_reg[t] <= st_id[t];
-      fb_cause_reg[t] <= st_cause[t];
-      fb_way_known_reg[t] <= st_known[t];
-      fb_way_reg[t] <= st_way[t];
-      fb_no_uc_reg[t] <= st_no_uc[t];
+      if (st_load[t]) begin
+        fb_status_reg[t] <= st_next[t];
+        fb_wait_id_reg[t] <= st_id[t];
+        fb_cause_reg[t] <= st_cause[t];
+        fb_way_known_reg[t] <= st_known[t];
+        fb_way_reg[t] <= st_way[t];
+        fb_no_uc_reg[t] <= st_no_uc[t];
+      end
       if (new_alloc && alloc_slot == t[FB_W-1:0]) begin
         fb_epoch_reg[t] <= fb_epoch_reg[t] + 1'b1;
         fb_ptr_reg[t] <= fq_ptr;
@@ -511,7 +521,7 @@ module hf_fetch (
 
   // IF1 lookup and array read
   assign ic_rd_valid = if1_read;
-  assign ic_rd_ways  = if1_one_way_reg ? (4'b0001 << if1_way_reg) : 4'b1111;
+  assign ic_rd_ways = if1_one_way_reg ? (4'b0001 << if1_way_reg) : 4'b1111;
 
   // micro-op cache data read in place of the icache and ITLB
   assign uc_rd_valid = if1_valid_reg && if1_uc_reg && !if1_kill;
@@ -539,12 +549,12 @@ module hf_fetch (
       if2_uc_reg <= if1_uc_reg;
     end
     if (if1_advance && !if1_uc_reg) begin
-      if2_tlb_hit_reg <= tlb_hit;
+      if2_tlb_hit_reg   <= tlb_hit;
       if2_tlb_fault_reg <= tlb_fault;
       if2_tlb_cause_reg <= tlb_cause;
-      if2_tlb_ppn_reg <= tlb_ppn;
-      if2_tlb_wait_reg <= tlb_wait;
-      if2_tlb_walk_reg <= tlb_walk_id;
+      if2_tlb_ppn_reg   <= tlb_ppn;
+      if2_tlb_wait_reg  <= tlb_wait;
+      if2_tlb_walk_reg  <= tlb_walk_id;
     end
   end
 

@@ -208,7 +208,8 @@ module hf_uopc (
     d1_count = 4'd0;
     d1_live_count = 4'd0;
     for (k = 0; k < LANES; k = k + 1) begin
-      d1_live[k] = d1_valid_reg[k] && !fence_hold && !dropped(d1_ptr_reg[PTR_W*k+:PTR_W]);
+      d1_live[k] = d1_valid_reg[k] && !fence_hold &&
+          !dropped(d1_ptr_reg[PTR_W*k+:PTR_W]);
       d1_count = d1_count + {3'd0, d1_valid_reg[k]};
       d1_live_count = d1_live_count + {3'd0, d1_live[k]};
     end

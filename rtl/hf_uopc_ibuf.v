@@ -274,7 +274,7 @@ module hf_uopc_ibuf (
   always @(posedge clk) begin : entry_update
     integer r;
     for (r = 0; r < DEPTH; r = r + 1) begin
-      if (quiet && lookup_hit && lookup_slot == r[SLOT_W-1:0]) begin
+      if (quiet && lookup_hit && lookup_slot == r[SLOT_W-1:0] && de_final) begin
         end_reg[r]   <= de_end;
         taken_reg[r] <= de_taken;
       end

@@ -13,7 +13,7 @@ TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_
 	dv/ghist/hf_ghist_checker.sv dv/ras/hf_ras_checker.sv dv/tage/hf_tage_checker.sv \
 	dv/fetch/hf_icache_checker.sv dv/fetch/hf_itlb_checker.sv dv/fetch/hf_fetch_bind.sv \
 	dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
-	dv/dec/dec_bind.sv
+	dv/dec/dec_bind.sv dv/dec/hf_uc_power_checker.sv
 TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \
 	dv/top/hf_tb_backend.sv dv/top/tb_top.sv
 

@@ -1,0 +1,120 @@
+`include "hf_defs.vh"
+
+// blocks delivered from the micro-op cache leave the icache, ITLB, predecode and decoders idle
+module hf_uc_power_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic rd_valid,
+    input logic rd_all,
+    input logic rd_keep,
+    input logic rd_flush_self,
+    input logic [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input logic alloc_fire,
+    input logic [`HF_FTQ_PTR_W-1:0] alloc_ptr,
+    input logic if1_valid,
+    input logic if1_uc,
+    input logic [`HF_FTQ_PTR_W-1:0] if1_ptr,
+    input logic ic_rd_valid,
+    input logic tlb_lk_valid,
+    input logic stage_valid,
+    input logic [`HF_FTQ_PTR_W-1:0] stage_ptr,
+    input logic uc_pop,
+    input logic pdec_accept,
+    input logic [`HF_FTQ_PTR_W-1:0] pdec_ptr,
+    input logic ibuf_write,
+    input logic [`HF_FTQ_PTR_W-1:0] ibuf_ptr,
+    input logic [`HF_DEC_W-1:0] d1_load,
+    input logic [`HF_DEC_W*`HF_FTQ_PTR_W-1:0] d1_ptr,
+    input logic [`HF_DEC_W-1:0] d1_live,
+    input logic pd_pw_valid,
+    input logic uw_valid
+);
+
+  localparam int PTR_W = `HF_FTQ_PTR_W;
+  localparam int LANES = `HF_DEC_W;
+
+  function automatic bit younger(logic [PTR_W-1:0] a, logic [PTR_W-1:0] b);
+    return a[PTR_W-1] != b[PTR_W-1] ? a[PTR_W-2:0] < b[PTR_W-2:0] : a[PTR_W-2:0] > b[PTR_W-2:0];
+  endfunction
+
+  function automatic bit dropped(logic [PTR_W-1:0] p);
+    return rd_valid && (rd_all || younger(p, rd_ptr) || (p == rd_ptr && (rd_flush_self || !rd_keep)));
+  endfunction
+
+  // blocks held in the delivery stage or already delivered from the micro-op cache
+  logic [2**PTR_W-1:0] delivered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delivered <= '0;
+    end else begin
+      for (int p = 0; p < 2 ** PTR_W; p++) begin
+        if (dropped(PTR_W'(p)) || (alloc_fire && alloc_ptr == PTR_W'(p))) delivered[p] <= 1'b0;
+      end
+      if (uc_pop) delivered[stage_ptr] <= 1'b1;
+    end
+  end
+
+  function automatic bit from_cache(logic [PTR_W-1:0] p);
+    return delivered[p] || (stage_valid && stage_ptr == p);
+  endfunction
+
+  logic d1_ok;
+  always_comb begin
+    d1_ok = 1'b1;
+    for (int k = 0; k < LANES; k++)
+    if (d1_load[k] && from_cache(d1_ptr[PTR_W*k+:PTR_W])) d1_ok = 1'b0;
+  end
+
+  a_hit_no_icache :
+  assert property (@(posedge clk) disable iff (!rst_n) if1_valid && if1_uc |-> !ic_rd_valid && !tlb_lk_valid);
+  a_delivered_no_icache :
+  assert property (@(posedge clk) disable iff (!rst_n) ic_rd_valid |-> !from_cache(if1_ptr));
+  a_delivered_no_predecode :
+  assert property (@(posedge clk) disable iff (!rst_n) pdec_accept |-> !from_cache(pdec_ptr));
+  a_delivered_no_ibuf :
+  assert property (@(posedge clk) disable iff (!rst_n) ibuf_write |-> !from_cache(ibuf_ptr));
+  a_delivered_no_decoder :
+  assert property (@(posedge clk) disable iff (!rst_n) d1_ok);
+
+  // the two writers of the queue and of the ftq branch positions never meet
+  a_one_queue_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(uc_pop && |d1_live));
+  a_one_position_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pd_pw_valid && uw_valid));
+
+  c_hit_delivered :
+  cover property (@(posedge clk) disable iff (!rst_n) uc_pop);
+
+endmodule
+
+module uc_power_bind;
+  bind hf_ifu hf_uc_power_checker u_uc_power_checker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_valid(rd_valid),
+      .rd_all(rd_all),
+      .rd_keep(rd_keep),
+      .rd_flush_self(rd_flush_self),
+      .rd_ptr(rd_ptr),
+      .alloc_fire(alloc_valid && alloc_ready),
+      .alloc_ptr(alloc_ptr),
+      .if1_valid(u_fetch.if1_valid_reg),
+      .if1_uc(u_fetch.if1_uc_reg),
+      .if1_ptr(u_fetch.if1_ptr_reg),
+      .ic_rd_valid(u_fetch.ic_rd_valid),
+      .tlb_lk_valid(u_fetch.if1_read),
+      .stage_valid(uc_busy),
+      .stage_ptr(ue_ptr),
+      .uc_pop(uc_pop),
+      .pdec_accept(u_pdec.accept),
+      .pdec_ptr(fp_ptr),
+      .ibuf_write(u_uopc.u_ibuf.write),
+      .ibuf_ptr(pd_ptr),
+      .d1_load(u_uopc.align_valid),
+      .d1_ptr(u_uopc.align_ptr),
+      .d1_live(u_uopc.d1_live),
+      .pd_pw_valid(pd_pw_valid),
+      .uw_valid(uw_valid)
+  );
+endmodule

@@ -100,6 +100,9 @@ All figures are printed by `make test-top` over the program set in
 - The micro-op cache fills from two collectors with one write per cycle; a
   block that finds no free collector is not filled. A cyclic working set
   larger than a set (the 128-block jump chain) never hits.
+- The power checker of the micro-op cache path asserts on the icache and ITLB
+  request signals of `hf_fetch`, not on the array enables inside `hf_icache`
+  and `hf_itlb`, which prefetch probes may also drive.
 - A block that follows a not-taken block delivered through the icache waits
   in the micro-op cache delivery stage until that block has left the
   decoders, and goes through the icache if predecode holds a straddle for it.
