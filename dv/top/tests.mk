@@ -23,11 +23,10 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_score
 # known failures are reported as XFAIL and do not fail the target, one reason each
 # lat_uc_hit, kernel_*: the micro-op cache delivers nothing; counters 18 and 19 read zero
 # straddle_loop, straddle_loop_progs: a taken 32-bit branch across a window end is never predicted
-# prefetch_off, prefetch_on: counter 23 (demand-miss stall cycles) is not implemented
 # badjump_sv48: the fault for a predicted target that is invalid in the mode carries pc 0
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
-TOP_XFAIL ?= lat_uc_hit $(PROGS_LOOP:%=kernel_%) straddle_loop straddle_loop_progs prefetch_off \
-	prefetch_on badjump_sv48 decay_branchy_o1
+TOP_XFAIL ?= lat_uc_hit $(PROGS_LOOP:%=kernel_%) straddle_loop straddle_loop_progs \
+	badjump_sv48 decay_branchy_o1
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \

@@ -114,6 +114,7 @@ All figures are printed by `make test-top` over the program set in
 | Micro-ops from the micro-op cache on loop kernels | at least 85% | not measured | the loop kernels are not in the program set yet |
 | Icache data-way reads per fetch block | at most 1.2 | 0.84 | met |
 | TAGE mispredicts relative to same-storage gshare | at most 60% | 85.9% | missed |
+| Demand-miss stall cycles per 1,000 instructions, `big_code` at L2 latency 40 to 60, prefetch off and on | lower with prefetch on | 1466.1 off, 376.6 on | met |
 
 ## Known issues
 
@@ -162,8 +163,7 @@ All figures are printed by `make test-top` over the program set in
 - Prefetch stops at the first page that the ITLB does not translate and
   waits for a demand walk, so it does not run ahead across page boundaries.
   It issues few prefetches in the fetch unit testbench (`test-fetch`); the
-  icache unit tests drive probes directly. No make target measures
-  demand-miss stalls with and without prefetch yet.
+  icache unit tests drive probes directly.
 - The TAGE metadata has 74 spare bits, fewer than the statistical corrector
   will need.
 - The BTB, micro-BTB and return stack have no unit testbench of their own;
