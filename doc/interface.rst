@@ -614,33 +614,41 @@ The loop predictor has 32 fully associative entries. An entry holds a valid
 bit, a 16-bit tag, the slot ``k`` it belongs to, the loop direction ``dir``,
 a 10-bit trip count ``trip``, a 10-bit speculative iteration count
 ``spec``, a 10-bit committed iteration count ``iter``, a 2-bit confidence
-``conf`` and a 3-bit age. The tag of a block is ``b[15:0] ^ b[31:16]``. Slot
+``conf``, a 3-bit age, a clean bit, and the FTQ pointer of the latest block
+that stepped it (``last``, with a valid bit). The tag of a block is
+``b[15:0] ^ b[31:16]``. Slot
 ``k`` hits entry ``e`` when ``e`` is valid and holds the block's tag and
 ``k``. At most one entry hits a slot.
 
 The loop predictor is looked up at F2 for every block whose TAGE tables were
 read, from its state before that cycle. For a hit, the loop direction is
 ``!dir`` when ``spec == trip`` and ``dir`` otherwise. The loop predictor is
-used when ``conf`` is 3, and its direction then replaces the TAGE-SC
-direction. The result is the TAGE-SC-L direction of the slot.
+used when ``conf`` is 3 and the entry is clean, and its direction then
+replaces the TAGE-SC direction. The result is the TAGE-SC-L direction of the slot.
 
 Speculative step
    When the F2 block is kept, let ``k`` be the lowest slot among the block's
    history bits (the ``BR`` slots considered up to the exit) that hit, and
    ``pos`` its position among those bits (0 or 1). The checkpoint of the
    block's FTQ entry records ``{valid, e, spec, pos}`` with ``spec`` as it
-   stands after the training update and repair of the cycle. Then ``spec`` becomes ``spec + 1`` (saturating at 1023) when the
-   TAGE-SC-L direction of ``k`` equals ``dir``, and 0 otherwise. With no such
-   slot the checkpoint records invalid and nothing steps.
+   stands after the training update and repair of the cycle. Every entry
+   whose valid ``last`` has the index of the block's FTQ entry loses its
+   ``last``. Then ``spec`` of ``e`` becomes ``spec + 1`` (saturating at 1023)
+   when the TAGE-SC-L direction of ``k`` equals ``dir``, and 0 otherwise, and
+   its ``last`` becomes the block's pointer. A step to 0 makes the entry
+   clean. With no such slot the checkpoint records invalid and nothing
+   steps.
 
 Repair
-   A mispredict, replay, flush or early redirect of a block with a valid
-   checkpoint sets ``spec`` of entry ``e`` to the recorded value and, when
-   ``pos`` is less than the number of corrected history bits of the block,
-   steps it with corrected bit ``pos`` as above. Other entries keep their
-   ``spec``, so the counts of loops hit only by discarded younger blocks are
-   not repaired. An override needs no repair, because the step used the F2
-   direction. A restart sets ``spec`` to ``iter`` in every entry.
+   A mispredict, replay, flush or early redirect of block ``B`` first makes
+   every entry whose valid ``last`` is younger than ``B`` unclean, because a
+   discarded block stepped it. Then, when ``B``'s checkpoint is valid, it
+   sets ``spec`` of entry ``e`` to the recorded value and, when ``pos`` is
+   less than the number of corrected history bits of the block, steps it
+   with corrected bit ``pos`` as above. That entry becomes clean with
+   ``last`` set to ``B``. An override needs no repair, because the step used
+   the F2 direction. A restart sets ``spec`` to ``iter`` and makes every
+   entry unclean.
 
 A training update uses the TAGE-SC direction ``f`` and the loop lookup of
 each trained slot recorded at prediction (hit, entry, loop direction ``l``,
@@ -660,8 +668,8 @@ entry is still valid with the same tag and slot.
    already holds the block's tag and ``k`` (a younger instance allocated it).
    Otherwise the entry at the 5-bit replacement pointer is taken if it is
    invalid or its age is 0, with the block's tag, slot ``k``, ``dir = !y``,
-   ``trip``, ``spec`` and ``iter`` 0, ``conf`` 0 and age 7, and its age steps
-   down if not. The pointer then advances by one.
+   ``trip``, ``spec`` and ``iter`` 0, ``conf`` 0, age 7, clean and no
+   ``last``, and its age steps down if not. The pointer then advances by one.
 
 In a cycle the training update is applied first, then a repair, then the
 speculative step. A step of an entry that the update of the same cycle

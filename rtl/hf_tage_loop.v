@@ -14,15 +14,12 @@ module hf_tage_loop (
     output wire [`HF_BTB_SLOTS-1:0] resp_taken,
     output wire [`HF_LOOP_META_W-1:0] resp_meta,
     input wire spec_valid,
-    // checkpoints are kept by index, without the wrap bit
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`HF_FTQ_PTR_W-1:0] spec_ptr,
     input wire [`HF_BTB_SLOTS-1:0] spec_mask,
     input wire [`HF_BTB_SLOTS-1:0] spec_taken,
     input wire rep_valid,
     input wire rep_clear,
     input wire [`HF_FTQ_PTR_W-1:0] rep_ptr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [1:0] rep_cnt,
     input wire [1:0] rep_bits,
     input wire upd_valid,
@@ -40,6 +37,9 @@ module hf_tage_loop (
   localparam CKPTS = `HF_FTQ_DEPTH;
   localparam CKPT_IDX_W = `HF_FTQ_IDX_W;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+  localparam PTR_W = `HF_FTQ_PTR_W;
+
+  `include "hf_ftq_ptr.vh"
 
   // metadata fields, per slot after the tag
   localparam META_TAG = 0;
@@ -72,6 +72,11 @@ module hf_tage_loop (
   reg [ENTRIES*3-1:0] age_reg;
   reg [ENTRY_W-1:0] victim_reg;
 
+  // usability and the latest speculative step of each entry
+  reg [ENTRIES-1:0] clean_reg;
+  reg [ENTRIES-1:0] last_valid_reg;
+  reg [ENTRIES*PTR_W-1:0] last_ptr_reg;
+
   // checkpoints by ftq index
   reg [CKPTS-1:0] ckpt_valid_reg;
   reg [ENTRY_W-1:0] ckpt_entry_reg[0:CKPTS-1];
@@ -99,7 +104,7 @@ module hf_tage_loop (
           hit[k] = 1'b1;
           hit_entry[ENTRY_W*k+:ENTRY_W] = hit_entry[ENTRY_W*k+:ENTRY_W] | e[ENTRY_W-1:0];
           hit_dir[k] = hit_dir[k] | dir_reg[e];
-          hit_conf[k] = hit_conf[k] | (&conf_reg[2*e+:2]);
+          hit_conf[k] = hit_conf[k] | (&conf_reg[2*e+:2] && clean_reg[e]);
           hit_at_trip[k] = hit_at_trip[k] | (spec_reg[CNT_W*e+:CNT_W] == trip_reg[CNT_W*e+:CNT_W]);
         end
       end
@@ -164,6 +169,9 @@ module hf_tage_loop (
   reg [ENTRIES*2-1:0] conf_next;
   reg [ENTRIES*3-1:0] age_next;
   reg [ENTRY_W-1:0] victim_next;
+  reg [ENTRIES-1:0] clean_next;
+  reg [ENTRIES-1:0] last_valid_next;
+  reg [ENTRIES*PTR_W-1:0] last_ptr_next;
   reg [ENTRIES-1:0] rewritten;
   reg alloc_tried;
   reg [META_SLOT_W-1:0] slot_meta;
@@ -176,6 +184,7 @@ module hf_tage_loop (
 
   always @* begin : training
     integer k;
+    integer e;
     valid_next = valid_reg;
     tag_next = tag_reg;
     slot_next = slot_reg;
@@ -186,6 +195,9 @@ module hf_tage_loop (
     conf_next = conf_reg;
     age_next = age_reg;
     victim_next = victim_reg;
+    clean_next = clean_reg;
+    last_valid_next = last_valid_reg;
+    last_ptr_next = last_ptr_reg;
     rewritten = {ENTRIES{1'b0}};
     alloc_tried = 1'b0;
     victim = victim_reg;
@@ -240,6 +252,8 @@ module hf_tage_loop (
               iter_next[CNT_W*victim+:CNT_W] = {CNT_W{1'b0}};
               conf_next[2*victim+:2] = 2'd0;
               age_next[3*victim+:3] = 3'd7;
+              clean_next[victim] = 1'b1;
+              last_valid_next[victim] = 1'b0;
               rewritten[victim] = 1'b1;
             end else begin
               age_next[3*victim+:3] = age_next[3*victim+:3] - 3'd1;
@@ -250,41 +264,72 @@ module hf_tage_loop (
       end
     end
 
+    // Counts stepped by discarded blocks cannot be restored, so those entries are not used
+    // until a step starts their count again.
     if (rep_valid && rep_clear) begin
-      spec_next = iter_next;
-    end else if (rep_valid && rep_ckpt_valid) begin
-      spec_next[CNT_W*rep_entry+:CNT_W] = rep_spec;
-      if ({1'b0, rep_pos} < rep_cnt) begin
-        spec_next[CNT_W*rep_entry+:CNT_W] =
-            spec_step(rep_spec, rep_bits[rep_pos] == dir_next[rep_entry]);
+      spec_next  = iter_next;
+      clean_next = {ENTRIES{1'b0}};
+    end else if (rep_valid) begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (last_valid_next[e] && younger(last_ptr_next[PTR_W*e+:PTR_W], rep_ptr)) begin
+          clean_next[e] = 1'b0;
+        end
+      end
+      if (rep_ckpt_valid) begin
+        spec_next[CNT_W*rep_entry+:CNT_W] = rep_spec;
+        if ({1'b0, rep_pos} < rep_cnt) begin
+          spec_next[CNT_W*rep_entry+:CNT_W] =
+              spec_step(rep_spec, rep_bits[rep_pos] == dir_next[rep_entry]);
+        end
+        clean_next[rep_entry] = 1'b1;
+        last_valid_next[rep_entry] = 1'b1;
+        last_ptr_next[PTR_W*rep_entry+:PTR_W] = rep_ptr;
+      end
+    end
+
+    // the checkpoint slot of this block no longer names an older step
+    if (spec_valid) begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (last_ptr_next[PTR_W*e+:CKPT_IDX_W] == spec_idx) begin
+          last_valid_next[e] = 1'b0;
+        end
       end
     end
 
     step_spec = spec_next[CNT_W*step_entry+:CNT_W];
     if (spec_valid && step_any && !rewritten[step_entry]) begin
       spec_next[CNT_W*step_entry+:CNT_W] = spec_step(step_spec, step_taken == dir_reg[step_entry]);
+      last_valid_next[step_entry] = 1'b1;
+      last_ptr_next[PTR_W*step_entry+:PTR_W] = spec_ptr;
+      if (step_taken != dir_reg[step_entry]) begin
+        clean_next[step_entry] = 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || sweep_valid) begin
-      valid_reg  <= {ENTRIES{1'b0}};
+      last_valid_reg <= {ENTRIES{1'b0}};
+      valid_reg <= {ENTRIES{1'b0}};
       victim_reg <= {ENTRY_W{1'b0}};
     end else begin
-      valid_reg  <= valid_next;
+      last_valid_reg <= last_valid_next;
+      valid_reg <= valid_next;
       victim_reg <= victim_next;
     end
   end
 
   always @(posedge clk) begin
-    tag_reg  <= tag_next;
+    tag_reg <= tag_next;
+    clean_reg <= clean_next;
+    last_ptr_reg <= last_ptr_next;
     slot_reg <= slot_next;
-    dir_reg  <= dir_next;
+    dir_reg <= dir_next;
     trip_reg <= trip_next;
     spec_reg <= spec_next;
     iter_reg <= iter_next;
     conf_reg <= conf_next;
-    age_reg  <= age_next;
+    age_reg <= age_next;
   end
 
   // checkpoint write at F2

@@ -45,6 +45,9 @@ module tb_hf_tage_loop;
     int iter;
     int conf;
     int age;
+    bit clean;
+    bit last_valid;
+    bit [6:0] last_ptr;
   } entry_t;
 
   entry_t ent[N];
@@ -73,6 +76,10 @@ module tb_hf_tage_loop;
     return pc[20:5] ^ pc[36:21];
   endfunction
 
+  function automatic bit younger(bit [6:0] a, bit [6:0] b);
+    return a[6] != b[6] ? a[5:0] < b[5:0] : a[5:0] > b[5:0];
+  endfunction
+
   function automatic int spec_step(int value, bit same);
     if (!same) return 0;
     return value == 1023 ? value : value + 1;
@@ -92,7 +99,7 @@ module tb_hf_tage_loop;
         if (ent[e].valid && ent[e].tag == tag && ent[e].slot == k) begin
           hit[k] = 1;
           e_of[k] = e;
-          use_it[k] = ent[e].conf == 3;
+          use_it[k] = ent[e].conf == 3 && ent[e].clean;
           dir[k] = (ent[e].spec == ent[e].trip) ? !ent[e].dir : ent[e].dir;
         end
       end
@@ -147,7 +154,7 @@ module tb_hf_tage_loop;
         tried = 1;
         if (!held[k]) begin
           if (!ent[victim].valid || ent[victim].age == 0) begin
-            ent[victim] = '{1, tag, k[0], !y, 0, 0, 0, 0, 7};
+            ent[victim] = '{1, tag, k[0], !y, 0, 0, 0, 0, 7, 1, 0, 0};
             rewritten[victim] = 1;
             allocs++;
           end else ent[victim].age--;
@@ -163,7 +170,7 @@ module tb_hf_tage_loop;
       trip_of[i] = $urandom_range(2, 12);
       count_of[i] = 0;
     end
-    foreach (ent[e]) ent[e] = '{0, 0, 0, 0, 0, 0, 0, 0, 0};
+    foreach (ent[e]) ent[e] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
     foreach (ck_valid[i]) ck_valid[i] = 0;
     victim = 0;
 
@@ -188,7 +195,7 @@ module tb_hf_tage_loop;
       req_valid = $urandom_range(0, 4) != 0;
       req_pc = pc_pool[p];
       spec_valid = req_valid && $urandom_range(0, 5) != 0;
-      spec_ptr = 7'($urandom_range(0, 47));
+      spec_ptr = {1'($urandom), 6'($urandom_range(0, 47))};
       spec_mask = 2'($urandom_range(1, 3));
       spec_taken = 2'($urandom);
       lookup(tag_of(req_pc), hit, use_it, dir, e_of, meta);
@@ -215,7 +222,7 @@ module tb_hf_tage_loop;
 
       rep_valid = $urandom_range(0, 15) == 0;
       rep_clear = $urandom_range(0, 7) == 0;
-      rep_ptr = 7'($urandom_range(0, 47));
+      rep_ptr = {1'($urandom), 6'($urandom_range(0, 47))};
       rep_cnt = 2'($urandom_range(0, 2));
       rep_bits = 2'($urandom);
 
@@ -237,26 +244,43 @@ module tb_hf_tage_loop;
       // update, repair, step
       if (upd_valid) train(upd_mask, upd_taken, upd_final, upd_meta, rewritten);
       if (rep_valid && rep_clear) begin
-        foreach (ent[e]) ent[e].spec = ent[e].iter;
-      end else if (rep_valid && ck_valid[rep_ptr]) begin
-        automatic int e = ck_entry[rep_ptr];
-        ent[e].spec = ck_spec[rep_ptr];
-        if (ck_pos[rep_ptr] < rep_cnt)
-          ent[e].spec = spec_step(ent[e].spec, rep_bits[ck_pos[rep_ptr]] == ent[e].dir);
+        foreach (ent[e]) begin
+          ent[e].spec  = ent[e].iter;
+          ent[e].clean = 0;
+        end
+      end else if (rep_valid) begin
+        automatic int ri = rep_ptr[5:0];
+        foreach (ent[e]) if (ent[e].last_valid && younger(ent[e].last_ptr, rep_ptr)) ent[e].clean = 0;
+        if (ck_valid[ri]) begin
+          automatic int e = ck_entry[ri];
+          ent[e].spec = ck_spec[ri];
+          if (ck_pos[ri] < rep_cnt)
+            ent[e].spec = spec_step(ent[e].spec, rep_bits[ck_pos[ri]] == ent[e].dir);
+          ent[e].clean = 1;
+          ent[e].last_valid = 1;
+          ent[e].last_ptr = rep_ptr;
+        end
       end
       if (spec_valid) begin
         automatic int k = -1;
         automatic int pos;
+        automatic int si = spec_ptr[5:0];
+        foreach (ent[e]) if (ent[e].last_ptr[5:0] == si) ent[e].last_valid = 0;
         if (spec_mask[0] && hit[0]) k = 0;
         else if (spec_mask[1] && hit[1]) k = 1;
-        ck_valid[spec_ptr] = k >= 0;
+        ck_valid[si] = k >= 0;
         if (k >= 0) begin
           automatic int e = e_of[k];
           pos = (k == 1 && spec_mask[0]) ? 1 : 0;
-          ck_entry[spec_ptr] = e;
-          ck_spec[spec_ptr] = ent[e].spec;
-          ck_pos[spec_ptr] = pos;
-          if (!rewritten[e]) ent[e].spec = spec_step(ent[e].spec, spec_taken[k] == ent[e].dir);
+          ck_entry[si] = e;
+          ck_spec[si] = ent[e].spec;
+          ck_pos[si] = pos;
+          if (!rewritten[e]) begin
+            ent[e].spec = spec_step(ent[e].spec, spec_taken[k] == ent[e].dir);
+            ent[e].last_valid = 1;
+            ent[e].last_ptr = spec_ptr;
+            if (spec_taken[k] != ent[e].dir) ent[e].clean = 1;
+          end
         end
       end
       @(negedge clk);

@@ -125,10 +125,12 @@ All figures are printed by `make test-top` over the program set in
 - A block waiting for a refill reads the cache again after the fill instead
   of taking the data from the miss buffer; four installs into the same set
   in between make it miss again. No bound on such repeats has been shown.
-- The loop predictor repairs on a redirect only the entry that the
-  redirected block itself stepped, so the counts of other loops stepped by
-  discarded younger blocks stay advanced until the loop exits or its entry
-  is replaced.
+- The loop predictor restores on a redirect only the entry that the
+  redirected block itself stepped. An entry that a discarded block stepped
+  is not used until a predicted loop exit starts its count again, so a loop
+  whose exit TAGE cannot predict loses the loop predictor for one instance
+  after such a redirect. On the short programs the loop predictor does not
+  lower the mispredict count.
 - The corrector, loop predictor and ITTAGE are checked against their own
   reference models in `test-pred-units` only; their transaction-level models
   do not run in the top-level tests yet.
