@@ -254,6 +254,34 @@ An ``RRESP`` of SLVERR or DECERR on any beat installs nothing. Every block
 waiting on that line is delivered as one access-fault micro-op at its first
 instruction in the line (cause 1).
 
+A block that waits for a refill takes its instructions from the miss buffer,
+so installs into the same set after its refill cannot make it miss again.
+The oldest block in fetch that waits on a line leaves the fetch stage for
+predecode at most 12 cycles after the last R beat of that line, not counting
+cycles in which predecode does not accept a block. A block whose translation
+has been replaced in the ITLB in the meantime is walked again first and is
+exempt. With no other traffic the block enters predecode 4 cycles after the
+last beat.
+
+Fetch-directed prefetch
+~~~~~~~~~~~~~~~~~~~~~~~
+
+While CTRL[2] is set, the front end reads ahead the lines of predicted
+blocks that fetch has not taken yet, among the 16 blocks that follow the
+last block taken by fetch. A prefetch uses the same bursts as a demand
+miss (one of the eight ``ARID`` values each) and installs its line without
+delivering anything. A demand access to a line that is being prefetched
+waits for that burst and issues none of its own. Prefetch keeps at least one
+miss buffer free for demand misses and probes a line only in cycles in which
+fetch does not read the icache tags.
+
+Prefetch translates through the ITLB entries only. It never sends a walker
+request, never produces a fault micro-op and never goes past the first block
+whose page the ITLB does not translate, until a walk completes. It stops at
+every redirect and during a fence and resumes from the blocks that follow
+the redirect. A line is never prefetched twice in a row. With CTRL[2] clear,
+every burst on the AXI port is for a line of a block that fetch has taken.
+
 APB slave
 ~~~~~~~~~
 
@@ -300,7 +328,28 @@ n    Counted event
 12   ITLB misses
 13   Way-mispredict replays
 14   Blocks delivered from the micro-op cache
+15   Micro-op cache misses: blocks delivered through the icache while CTRL[0] is set
+16   Micro-op cache fills (blocks installed)
+17   Micro-op cache invalidations (one per ``fence.i`` or ``sfence.vma``)
+18   Micro-ops written into the micro-op queue from the micro-op cache
+19   Micro-ops written into the micro-op queue by the decoders
+20   Prefetches issued (a prefetch that starts a burst)
+21   Prefetches used: a demand access that hits a prefetched line not used before,
+     or that waits on a prefetch burst
+22   Prefetched lines replaced or invalidated before any demand access used them
+23   Cycles in which the oldest block in fetch waits for a refill
 ===  =============================================================================
+
+Counters 24 to 31 are unmapped.
+
+Every prefetch counted by counter 20 whose line is installed is later counted
+exactly once by counter 21 or counter 22, or is still in the icache unused.
+A prefetch whose burst was merged into by a demand access is counted by 21
+and not again. Lines invalidated by ``fence.i`` are added to counter 22 one
+per cycle after the invalidation, so the count is complete 1,024 cycles
+after a ``fence.i`` at the latest. Counter 23 counts a cycle whenever the
+oldest block that fetch holds has missed in the icache and waits for its
+refill, whether or not prefetch is enabled.
 
 Reset
 -----
@@ -348,6 +397,10 @@ Fence with walks outstanding                   Responses of stale walks are drop
 ``satp`` change with walks outstanding         Their responses are dropped; the pages are
                                                walked again under the new ``satp``
 Two misses to one line                         The second merges into the first buffer
+Demand miss to a line being prefetched         It waits for the prefetch burst; no second
+                                               burst, and counter 21 counts it
+Prefetch and demand fetch of the icache tags   The demand fetch goes first; the prefetch
+in one cycle                                   waits for a cycle without one
 Prediction read and update on one bank         The read goes first; the update is queued and
                                                visible to reads one cycle after acceptance
 Decay in the cycle of another update           See the TAGE rules below
@@ -847,6 +900,59 @@ discards.
 Micro-ops of a block pass to rename only after F2 has written the block.
 Micro-ops past the block's final end are dropped at that point, and a block
 whose final end lies past what was fetched is fetched again.
+
+Micro-op cache
+--------------
+
+The micro-op cache keeps the micro-ops of decoded blocks, so that a block
+fetched again reaches rename without an icache read or decode. It holds 1,536
+micro-ops in 32 sets of 6 ways. A way holds up to 8 micro-ops, and a block of
+9 to 16 micro-ops takes two ways of its set. Blocks are looked up by their
+start address, and the set is ``VA[9:5]``.
+
+A block is delivered from the micro-op cache only when every condition below
+holds, and through the icache and the decoders otherwise:
+
+* CTRL[0] is set.
+* A block of the same window, privilege, translation mode and, under
+  translation, ASID was filled, and no fence has been accepted since. Its
+  start address is the block's start address, or parcel 0 of the window when
+  the block starts at parcel 1 and the filled block's first instruction is at
+  parcel 1.
+* The filled block ends at or beyond the block's final end.
+* The filled block passes the checks of the early redirect section against
+  the final prediction: no ``JAL`` or ``CALL`` before the exit (anywhere when
+  the exit is not taken), a taken exit ends at a control transfer, and a
+  direct exit has the predicted target. A block that fails is fetched through
+  the icache, where predecode raises the early redirect and the BTB and
+  micro-BTB are corrected as for any other block.
+* The filled block starts where icache fetch would start: one parcel in when
+  the previous block was delivered from the micro-op cache and ends with the
+  first half of a 32-bit instruction, and at the start address otherwise.
+* Predecode does not hold a previous block that waits for this block's first
+  parcel.
+
+The micro-ops delivered on a hit are those whose first parcel lies at or
+before the block's final end. They equal in every field the micro-ops the
+decoders produce for the block, including ``pred_taken``. On delivery the
+first two control transfers of the filled block are written into the FTQ
+entry, as predecode does for a block fetched through the icache.
+
+A block is filled when its last micro-op leaves the decoders if CTRL[0] is
+set, none of its micro-ops is a fault micro-op, and no redirect named or
+discarded it and no fence was accepted while it was decoded. A fill replaces
+every earlier fill of the same block. Fills are a performance matter and may
+be skipped (at most one block is filled per cycle).
+
+Blocks reach rename in FTQ order, whichever path each takes. A block
+delivered from the micro-op cache waits until every older block has left the
+decoders. On acceptance of ``fence.i`` or ``sfence.vma`` every block is
+invalidated in the invalidate cycle, and a block decoded before the fence is
+never filled after it. Clearing CTRL[0] stops lookups and fills; blocks
+already filled stay valid and are used again when CTRL[0] is set.
+
+From a backend redirect in cycle 0 to the first micro-op at rename on a
+micro-op cache hit takes at most 5 cycles when rename is ready.
 
 Errors
 ------

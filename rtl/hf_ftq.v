@@ -58,6 +58,9 @@ module hf_ftq (
     output wire [`HF_VA_W-1:0] fq_target,
     output wire fq_way_valid,
     output wire [1:0] fq_way,
+    output wire pf_valid,
+    output wire [`HF_VA_W-1:0] pf_start_pc,
+    input wire pf_ready,
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] pe_ptr,
     // verilator lint_on UNUSEDSIGNAL
@@ -74,6 +77,13 @@ module hf_ftq (
     output wire de_taken,
     output wire [`HF_VA_W-1:0] de_target,
     output wire [`HF_CFI_W-1:0] de_cfi,
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`HF_FTQ_PTR_W-1:0] ue_ptr,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire ue_final,
+    output wire [`HF_OFF_W-1:0] ue_end,
+    output wire ue_taken,
+    output wire [`HF_VA_W-1:0] ue_target,
     input wire pw_valid,
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] pw_ptr,
@@ -190,6 +200,7 @@ module hf_ftq (
   reg [PTR_W-1:0] fetch_reg;
   reg [PTR_W-1:0] commit_reg;
   reg [PTR_W-1:0] train_reg;
+  reg [PTR_W-1:0] pf_reg;
   reg [PTR_W-1:0] meta_ptr_reg;
   reg meta_loaded_reg;
   reg [`HF_EV_W-1:0] events_reg;
@@ -226,6 +237,18 @@ module hf_ftq (
   assign fq_target = fetch_bypass ? alloc_target : target_reg[fetch_index];
   assign fq_way_valid = fetch_bypass ? alloc_way_valid : pred_way_valid_reg[fetch_index];
   assign fq_way = fetch_bypass ? alloc_way : pred_way_reg[fetch_index];
+
+  // prefetch pointer, kept between the fetch and enqueue pointers
+  localparam [IDX_W:0] PF_DIST = `HF_PF_DIST;
+  wire [PTR_W-1:0] pf_floor = younger(fetch_now, pf_reg) ? fetch_now : pf_reg;
+  wire [PTR_W-1:0] pf_now = younger(pf_floor, enq_now) ? enq_now : pf_floor;
+  wire [IDX_W:0] pf_ahead = (pf_now[PTR_W-1] == fetch_now[PTR_W-1]) ?
+      {1'b0, pf_now[IDX_W-1:0]} - {1'b0, fetch_now[IDX_W-1:0]} :
+      {1'b0, pf_now[IDX_W-1:0]} + DEPTH[IDX_W:0] - {1'b0, fetch_now[IDX_W-1:0]};
+  wire [PTR_W-1:0] pf_next = (pf_valid && pf_ready) ? ptr_inc(pf_now) : pf_now;
+
+  assign pf_valid = (pf_now != enq_now) && (pf_ahead < PF_DIST);
+  assign pf_start_pc = start_pc_reg[pf_now[IDX_W-1:0]];
 
   // training sequencer, metadata read one cycle ahead of presentation
   wire train_pending = (train_reg != commit_reg);
@@ -277,11 +300,13 @@ module hf_ftq (
       fetch_reg <= {PTR_W{1'b0}};
       commit_reg <= {PTR_W{1'b0}};
       train_reg <= {PTR_W{1'b0}};
+      pf_reg <= {PTR_W{1'b0}};
     end else begin
       enq_reg <= enq_next;
       fetch_reg <= fetch_next;
       commit_reg <= commit_next;
       train_reg <= train_next;
+      pf_reg <= pf_next;
     end
   end
 
@@ -431,7 +456,7 @@ module hf_ftq (
     end
   end
 
-  // read ports for repair, predecode and decode
+  // read ports for repair, predecode, decode and micro-op cache delivery
   wire [IDX_W-1:0] lk_index = lk_ptr[IDX_W-1:0];
   wire [IDX_W-1:0] pe_index = pe_ptr[IDX_W-1:0];
   wire [IDX_W-1:0] de_index = de_ptr[IDX_W-1:0];
@@ -453,6 +478,13 @@ module hf_ftq (
   assign de_taken = taken_reg[de_index];
   assign de_target = target_reg[de_index];
   assign de_cfi = cfi_reg[de_index];
+
+  // micro-op cache delivery stage
+  wire [IDX_W-1:0] ue_index = ue_ptr[IDX_W-1:0];
+  assign ue_final = final_reg[ue_index];
+  assign ue_end = end_reg[ue_index];
+  assign ue_taken = taken_reg[ue_index];
+  assign ue_target = target_reg[ue_index];
 
   // commit, seeing a rewrite of the same block in this cycle
   wire [IDX_W-1:0] commit_index = commit_reg[IDX_W-1:0];

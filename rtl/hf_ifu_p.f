@@ -23,7 +23,9 @@ rtl/hf_bpu_pred.v
 rtl/hf_bpu.v
 rtl/hf_ftq.v
 rtl/hf_itlb.v
+rtl/hf_icache_mshr.v
 rtl/hf_icache.v
+rtl/hf_prefetch.v
 rtl/hf_fetch_outq.v
 rtl/hf_fetch.v
 rtl/hf_pdec.v
@@ -31,6 +33,9 @@ rtl/hf_uopc_rvc.v
 rtl/hf_uopc_decode.v
 rtl/hf_uopc_ibuf.v
 rtl/hf_uopc_queue.v
+rtl/hf_uopc_cache.v
+rtl/hf_uopc_fill.v
+rtl/hf_uopc_deliver.v
 rtl/hf_uopc.v
 rtl/hf_ctl.v
 rtl/hf_ifu.v

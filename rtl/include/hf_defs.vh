@@ -113,7 +113,7 @@
 `define HF_BPU_REC_W (`HF_FTQ_PTR_W + 2 * `HF_VA_W + `HF_OFF_W + `HF_CFI_W + 11)
 
 // event vectors into the counters
-`define HF_EV_W 8
+`define HF_EV_W 16
 `define HF_EVB_OVERRIDE 0
 `define HF_EVB_EARLY 1
 `define HF_EVB_BR_MISS 2
@@ -130,7 +130,10 @@
 `define HF_EVF_WAY4 4
 `define HF_EVF_TLB_MISS 5
 `define HF_EVF_WAY_REPLAY 6
+`define HF_EVF_UC_MISS 7
 `define HF_EVD_UC_HIT 0
+`define HF_EVD_UC_FILL 1
+`define HF_EVD_UC_INVAL 2
 
 // control register fields
 `define HF_CTRL_UC_EN 0
@@ -145,13 +148,27 @@
 `define HF_IC_LINE_BYTES 64
 `define HF_IC_MSHR 8
 `define HF_ITLB_ENTRIES 48
+`define HF_PF_DIST 16
+`define HF_EVF_PF_ISSUE 8
+`define HF_EVF_PF_USED 9
+`define HF_EVF_PF_EVICT 10
+`define HF_EVF_PF_DROP 11
+`define HF_EVF_MISS_STALL 12
 `define HF_AXI_ID_W 3
 `define HF_AXI_DATA_W 128
 
 // micro-op cache
 `define HF_UC_SETS 32
+`define HF_UC_SET_W 5
 `define HF_UC_WAYS 6
+`define HF_UC_WAY_W 3
 `define HF_UC_LINE_UOPS 8
+`define HF_UC_BLOCK_UOPS 16
+`define HF_UC_PTAG_W 20
+`define HF_UC_CNT_W 5
+// a stored micro-op drops pc, ftq and pred_taken and adds its window parcel
+`define HF_UC_STORE_W 81
+`define HF_UC_SLOT_W 85
 
 // rename port
 `define HF_DEC_W 8
