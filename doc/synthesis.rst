@@ -3,8 +3,8 @@ Synthesis
 
 ``hf_ifu`` is synthesized with OpenROAD-flow-scripts on the ASAP7 PDK
 (7.5-track RVT cells) for one clock of 400 MHz (2,500 ps), and the netlist is
-then timed at two corners with OpenSTA. Arrays above 4,096 bits are built from
-the ASAP7 fakeram and fakeregfile macros. Placement and routing are not part
+then timed at two corners with OpenSTA. Arrays of 4,096 bits and more are built
+from the ASAP7 fakeram and fakeregfile macros. Placement and routing are not part
 of this step.
 
 Running the flow
@@ -49,15 +49,23 @@ the slang front end with ``HF_ASAP7_MACROS`` defined. Yosys runs without its
 internal ABC pass (``-noabc``), so that the flow's own ABC mapping against
 the WC library is the only technology mapping. That mapping uses the flow's
 single-pass script (``ABC_AREA``) because the multi-pass speed script took
-11 minutes on ``hf_tage`` alone. The ASAP7 adder map is not used. The file list can be replaced on the command line through
+11 minutes on ``hf_tage`` alone. Synthesis is hierarchical
+(``SYNTH_HIERARCHICAL``): modules above the platform's keep size of 1,000
+gate equivalents are mapped by ABC one at a time, because ABC on the
+flattened ``hf_ifu`` (430,050 generic gates) ran for almost two hours without
+finishing. The ASAP7 adder map is not used. The file list can be replaced on the command line through
 ``VERILOG_FILES`` when a unit must be synthesized apart from a file that does
 not yet compile.
 
 Macros
 ------
 
-The RAM wrappers map an array onto macros when it holds more than 4,096 bits.
-The flow refuses any other memory above that size.
+The RAM wrappers map an array onto macros when it holds 4,096 bits or more,
+and keep smaller arrays in flops. The flow refuses any other memory above
+4,096 bits. The bimodal banks (1,024 rows of 4 bits each) sit exactly at the
+limit and are built from two ``fakeram_512x8`` macros each, half of whose
+width is unused, rather than from 4,096 flops and a 1,024-to-1 read
+multiplexer per bit.
 
 ======================  ==========  ==============================
 Macro                   Words x     Used by
@@ -70,6 +78,7 @@ Macro                   Words x     Used by
 ``fakeram7_256x32``     256 x 32    ``hf_ram_sp``
 ``fakeram7_2048x39``    2048 x 39   ``hf_ram_sp``
 ``fakeram7_64x256``     64 x 256    ``hf_ram_sp``
+``fakeram_512x8``       512 x 8     ``hf_ram_sp`` (depth above 256, width up to 8)
 ``fakeregfile_64x64``   64 x 64     ``hf_ram_1r1w``
 ``fakeregfile_128x64``  128 x 64    ``hf_ram_1r1w``
 ======================  ==========  ==============================
@@ -117,67 +126,77 @@ Results
 ``make synth`` writes one row per design to ``build/syn/summary.txt``: the
 cell count, the macro count, then the worst slack and the total negative
 slack in ps for setup and hold at WC and at BC. A negative figure is a
-violation. The table gives the last run of ``make synth``. It was stopped
-after 40 minutes, before five of the nine designs had a result.
+violation.
 
-===========  =======  ======  ========  =======  ========  =======  ==========================
-Design       Cells    Macros  WC setup  WC hold  BC setup  BC hold  Status
-===========  =======  ======  ========  =======  ========  =======  ==========================
-hf_ifu                                                              Refused by the memory check
-hf_bpu                                                              ABC not finished in 20 min
-hf_tage      168,691  16      660.4     43.9     1,062.1   4.2      Met
-hf_ghist     59,661   7       -697.4    31.8     -89.6     13.1     Setup violated
-hf_ftq                                                              Refused by the memory check
-hf_fetch                                                            Not finished
-hf_pdec                                                             Not run
-hf_uopc                                                             Not run
-hf_ctl                                                              Not run
-===========  =======  ======  ========  =======  ========  =======  ==========================
+No run of the whole design has completed. ``make synth-hf_ifu`` with flat
+synthesis reached ABC mapping after 14 minutes, passed the memory check (no
+flop array above 4,096 bits remains outside the RAM wrappers) and was stopped
+after 100 minutes in ABC. The hierarchical run that replaced it was still
+mapping modules when this page was last updated, so there are no cell counts,
+macro counts or slacks for ``hf_ifu`` yet. The unit results of earlier runs
+were measured on RTL that has changed since (the bimodal arrays, the
+usefulness flags, the history taps and the split prediction pipeline) and are
+no longer quoted.
 
-The total negative setup slack of ``hf_ghist`` is -99,469 ps at WC and
--4,013 ps at BC.
+Arrays kept in flops
+--------------------
 
-The flow refuses ``hf_ifu`` and ``hf_ftq`` because two flop arrays exceed
-4,096 bits without going through a RAM wrapper:
+The usefulness decay keeps two stale flags per row of every tagged table (one
+per bit plane, 1,024 flops a table, 8,192 in all). A decay sets one plane's
+flag in every row in one cycle, and a row's flags clear when the row is
+written to the array. Every row can be in one of three states (written since
+the last decay, written between the last two decays, older), so two bits of
+state per row are needed, and a single-port macro cannot set a bit in every
+row in one cycle. Keeping the state in the array rows would need a sweep that
+rewrites every row after a decay, and that sweep competes with prediction
+reads, so the decay would no longer take effect in one cycle. The flags
+therefore stay in flops, arranged per bank: a one-hot decode of the written
+row clears them, the sweep's initialization writes clear them (so they need
+no reset), and the read takes one flag per plane through a 256-to-1
+multiplexer.
 
-============================================  ======================  =====
-Array                                         Shape                   Bits
-============================================  ======================  =====
-``pd_target_reg`` (``hf_ftq``)                48 entries x 96 bits    4,608
-``mem`` (``hf_uopc_queue`` in ``hf_uopc``)    32 entries x 137 bits   4,384
-============================================  ======================  =====
+Array enables
+-------------
 
-The flow's message quotes the limit (``Synthesized memory size 4096 exceeds
-SYNTH_MEMORY_MAX_BITS``) and its table lists the first array as 64 x 96,
-because Yosys rounds the depth up to a power of two. Each array must be split
-below 4,096 bits or moved into a RAM wrapper before the two designs can be
-synthesized.
+Every array is enabled only in a cycle that reads or writes it:
 
-Worst paths
------------
+========================  ==================================================
+Array                     Enabled by
+========================  ==================================================
+Micro-BTB match           A lookup (``lk_valid``); without one the match
+                          vector and the read multiplexer stay at zero
+BTB ways                  A read enables the four ways of its bank, a queued
+                          write the one way it writes
+Bimodal and tagged banks  A read, a sweep write or the drain of a queued
+                          write
+Icache tag and data       A fetch read (one data way when a way is
+                          predicted) or a refill install
+========================  ==================================================
 
-The worst setup paths at WC, with their start and end points:
+Pipeline and queue registers load only for a valid access: the F1 forwarding
+registers of the BTB and the TAGE banks load only when the read hits a queued
+write, and a write-queue entry loads only when a write moves into it or a
+decay clears it. These rules are checked by the bound assertions of
+``dv/ram/hf_array_power_checker.sv`` in ``make test-bpu``,
+``make test-tage-table`` and ``make test-top``.
 
-===========  ========  =================  ======================================================
-Design       Slack/ps  Startpoint         Endpoint
-===========  ========  =================  ======================================================
-hf_ghist     -697.4    ``rec_valid``      ``it_fold_idx[0]`` (output)
-hf_ghist     -694.3    ``rec_valid``      ``fold_tag2[13]`` (output)
-hf_ghist     -693.9    ``rec_valid``      ``it_fold_tag2[0]`` (output)
-hf_tage      660.4     ``upd_taken[0]``   ``g_table[0].u_table.stale_high_reg[223]``
-hf_tage      660.4     ``upd_taken[0]``   ``g_table[0].u_table.stale_high_reg[224]``
-hf_tage      660.4     ``upd_taken[0]``   ``g_table[0].u_table.stale_high_reg[225]``
-===========  ========  =================  ======================================================
+``make test-top`` counts the read enables at every RAM wrapper instance
+(``dv/top/hf_power_mon.sv``) and prints the reads per block of each structure
+over the machine-mode program runs. Predictor arrays are counted per
+predicted block (FTQ allocation) and icache arrays per fetched block. The run
+of the merged design at the time of writing gave:
 
-In ``hf_ghist`` the recovery input ``rec_valid`` reaches the folded-history
-outputs through about 25 cells (1,147 ps at WC), against the 450 ps that an
-input-to-output path has. The folded histories must be computed from flops,
-not from the recovery inputs in the same cycle. The ``hf_tage`` paths go
-from the update inputs to the ``stale_high_reg`` flops and meet timing.
-
-The worst hold slack of ``hf_tage`` at BC (4.2 ps) is a flop driving a
-``fakeram7_256x34`` data input directly. The fakeram models need 50 ps of
-hold, so these paths need hold buffers after clock-tree synthesis.
+==========================  ==============  ===============================
+Structure                   Reads a block   Note
+==========================  ==============  ===============================
+Micro-BTB lookups           1.086           Per predicted block
+BTB ways                    3.993           Four ways per read
+Bimodal                     0.839
+Each tagged table           0.839           Skipped for blocks free of
+                                            conditional branches
+Icache tag ways             3.299           Per fetched block
+Icache data ways            0.843           Per fetched block
+==========================  ==============  ===============================
 
 Limitations
 -----------
@@ -186,4 +205,4 @@ The timing run sees pin capacitances only. No wire load or parasitic
 estimate is applied, so the slack figures are optimistic by the wire delay of
 the placed design, and the hold figures assume an ideal clock. Placement and
 routing (``make pnr``) are not run by ``make synth``. A full run takes more
-than 40 minutes, most of it in ABC mapping ``hf_bpu``.
+than two hours on a shared machine, most of it in ABC.

@@ -22,6 +22,9 @@ export SYNTH_ARGS = -noabc
 # the speed script took 11 minutes in ABC for hf_tage alone and did not finish
 # hf_bpu in 15, so the single-pass mapping script is used
 export ABC_AREA = 1
+# ABC on the flattened hf_ifu (430,000 generic gates) ran for two hours without
+# finishing, so modules above the platform's keep size are mapped one by one
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
 export TMPDIR = /tmp
 

@@ -44,10 +44,15 @@ package hf_power_pkg;
     if (parent == "icache" && last == "tag") return "ic_tag";
     if (parent == "icache" && (last == "data_lo" || last == "data_hi")) return "ic_data";
 
-    // tagged table i is g_table[i - 1] of the TAGE unit
-    if (parts.size() > 2 && last == "table" && parts[parts.size()-3] == "tage" &&
-        parent.len() == 10 && parent.substr(0, 7) == "g_table[")
-      return $sformatf("t%0d", parent.substr(8, 8).atoi() + 1);
+    // table i is g_table[i - 1] of the TAGE, ITTAGE or corrector unit
+    if (parts.size() > 2 && last == "table" && parent.len() == 10 &&
+        parent.substr(0, 7) == "g_table[") begin
+      if (parts[parts.size()-3] == "tage") return $sformatf("t%0d", parent.substr(8, 8).atoi() + 1);
+      if (parts[parts.size()-3] == "ittage")
+        return $sformatf("it%0d", parent.substr(8, 8).atoi() + 1);
+    end
+    if (parent == "sc" && last.len() == 10 && last.substr(0, 7) == "g_table[")
+      return $sformatf("sc%0d", last.substr(8, 8).atoi() + 1);
     return name;
   endfunction
 

@@ -231,7 +231,7 @@ END {
   }
   if (aruns > 0 && rsum["predicted_blocks"] > 0 && rsum["fetched_blocks"] > 0) {
     printf "  array reads per block over %d programs, %d predicted and %d fetched blocks:\n", aruns, rsum["predicted_blocks"], rsum["fetched_blocks"]
-    n_known = split("ubtb btb bim t1 t2 t3 t4 t5 t6 t7 t8 ic_tag ic_data", known_keys, " ")
+    n_known = split("ubtb btb bim t1 t2 t3 t4 t5 t6 t7 t8 sc1 sc2 sc3 sc4 it1 it2 it3 it4 it5 ic_tag ic_data", known_keys, " ")
     n_shown = 0
     for (j = 1; j <= n_known; j++) if (known_keys[j] in rsum) shown[++n_shown] = known_keys[j]
     for (j = 1; j <= nkeys; j++) if (keys[j] !~ /_blocks$$/) {

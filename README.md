@@ -146,12 +146,13 @@ All figures are printed by `make test-top` over the program set in
   jump whose 64-bit target crosses 2^47 (valid in Sv48 only below it) is
   fetched at the sign-extended address instead of faulting. Sequential fetch
   across 2^47 is detected.
-- `make synth` has not completed for the whole design. `hf_tage` meets
-  2,500 ps at the slow corner; `hf_ghist` missed by 697 ps on a path from the
-  recovery inputs through the tap multiplexers to the fold outputs, and has
-  not been synthesized again since the restore path was rebuilt to keep the
-  taps behind registers; the other units did not finish synthesis in the time
-  given (`doc/synthesis.rst`).
+- `make synth-hf_ifu` has not completed, so the whole design has no cell
+  count and no slack at either corner. The flat run passed the memory check
+  and was stopped after 100 minutes in ABC; the hierarchical run that replaced
+  it did not finish within the session (`doc/synthesis.rst`). No unit has been
+  synthesized since the bimodal arrays, the usefulness flags, the history taps
+  and the prediction pipeline were rebuilt, and no failing path has been
+  identified or fixed.
 - `hf_fetch.v` and `hf_uopc_decode.v` are past the 600-line guide for
   one file.
 - A block waiting for a refill reads the cache again after the fill instead
@@ -200,5 +201,7 @@ All figures are printed by `make test-top` over the program set in
   (`hf_bpu`) survive `test-bpu` and need new tests; m27 to m31 have not been
   run.
 - `hf_ghist` has about 52 1,024-to-1 tap multiplexers (their selects now come
-  from registers only) and `hf_tage` 8,192 stale-flag flops; `hf_ras` feeds a 48-way search into its top register on a
-  redirect. None of these has been timed in the full design.
+  from registers only), `hf_ras` feeds a 48-way search into its top register
+  on a redirect, and the tagged tables keep 8,192 usefulness stale flags in
+  flops because a decay must set them in every row in one cycle. None of
+  these has been timed in the full design.
