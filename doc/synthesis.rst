@@ -155,6 +155,11 @@ row clears them, the sweep's initialization writes clear them (so they need
 no reset), and the read takes one flag per plane through a 256-to-1
 multiplexer.
 
+The BTB valid bits (1,024 sets of 4 ways, 4,096 flops) sit exactly at the flop
+limit and are read through a 1,024-to-1 multiplexer per way. They could move
+into the BTB entries, written to zero by the sweep, if the write queue is
+emptied at the start of a sweep; this has not been done.
+
 Array enables
 -------------
 

@@ -203,5 +203,6 @@ All figures are printed by `make test-top` over the program set in
 - `hf_ghist` has about 52 1,024-to-1 tap multiplexers (their selects now come
   from registers only), `hf_ras` feeds a 48-way search into its top register
   on a redirect, and the tagged tables keep 8,192 usefulness stale flags in
-  flops because a decay must set them in every row in one cycle. None of
-  these has been timed in the full design.
+  flops because a decay must set them in every row in one cycle. The BTB
+  valid bits (4,096 flops, a 1,024-to-1 read multiplexer per way) are also
+  still flops. None of these has been timed in the full design.
