@@ -89,7 +89,7 @@ package hf_btb_tb_pkg;
     return 1;
   endfunction
 
-  // reference BTB: sets, ways, slot merge and victim choice of the specification
+  // reference BTB with the slot merge and the victim choice
   class btb_model;
     entry_t ways[Sets][Ways];
     int rr;

@@ -99,7 +99,7 @@ module tb_hf_btb;
     $fatal(1, "FAIL watchdog: %0d cycles", WatchdogCycles);
   end
 
-  // monitor: responses two cycles after the read; a read does not see an update of its own cycle
+  // responses come two cycles after the read, which never sees an update of its own cycle
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n || sweep_valid) begin
@@ -208,7 +208,7 @@ module tb_hf_btb;
     return u;
   endfunction
 
-  // ready is sampled before the edge; returns at the negedge after acceptance
+  // ready is sampled before the edge, and the task returns at the negedge after acceptance
   task automatic wait_accept();
     bit accepted;
     do begin
@@ -340,7 +340,7 @@ module tb_hf_btb;
     reset_and_sweep();
     if (tag_of(a) != tag_of(b) || set_of(a) != set_of(b)) board.fail("alias addresses");
     train(a, 4'd9, 1'b1, 48'h0000_4000_0000, '{jal(4'd8, 48'h0000_4000_0000)});
-    // b and c hit a's entry; d has another tag
+    // b and c hit the entry of a, and d has another tag
     read_all('{a, b, c, d});
     train(b, 4'd3, 1'b1, 48'h0000_4100_0000, '{jal(4'd2, 48'h0000_4100_0000)});
     read_all('{a, b, c, d});

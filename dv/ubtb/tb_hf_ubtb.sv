@@ -170,8 +170,8 @@ module tb_hf_ubtb;
     $fatal(1, "FAIL watchdog: %0d cycles", WatchdogCycles);
   end
 
-  // the lookup answers in its own cycle and a write is seen by lookups from the next cycle;
-  // a lookup that a write of the same cycle would change is not checked
+  // the lookup answers in its own cycle and a write is seen by lookups from the next cycle,
+  // so a lookup that a write of the same cycle would change is not checked
   int same_cycle_skips = 0;
   always @(posedge clk) begin
     lookup_t s;

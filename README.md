@@ -159,8 +159,11 @@ All figures are printed by `make test-top` over the program set in
   in between make it miss again. No bound on such repeats has been shown.
 - The TAGE metadata has 74 spare bits, fewer than the statistical corrector
   will need.
-- The BTB, micro-BTB and return stack have no unit testbench of their own;
-  their models run as monitors in every top-level test. No top-level run
+- The BTB and micro-BTB testbenches (`test-btb`, `test-ubtb`) leave out
+  what the specification does not define at their ports: the target ways of
+  slots other than the exit, the fall-through way after a taken block, a
+  micro-BTB lookup in the cycle of a write to it, and the micro-BTB
+  target-way port. No top-level run
   reaches a usefulness decay (no TAGE allocation fails in any program), so
   the cover point of a decay in the cycle of an allocation is missed and
   `decay_branchy_o1` fails; only the TAGE unit testbench covers the decay.
