@@ -276,10 +276,15 @@ module tb_hf_ctl;
       events_dec[`HF_EVD_UC_INVAL] = round < 19;
       uc_delivered = round < 4 ? 5'd16 : 5'd0;
       dec_delivered = round < 5 ? 4'd8 : round == 5 ? 4'd3 : 4'd0;
+      events_fetch[`HF_EVF_PF_ISSUE] = round < 6;
+      events_fetch[`HF_EVF_PF_USED] = round < 7;
+      events_fetch[`HF_EVF_PF_EVICT] = round < 4;
+      events_fetch[`HF_EVF_PF_DROP] = round >= 2 && round < 9;
+      events_fetch[`HF_EVF_MISS_STALL] = round < 19;
     end
     @(negedge clk);
     idle_inputs();
-    expected = '{3, 7, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 14, 15, 16, 17, 18, 19, 64, 43, 0, 0, 0, 0};
+    expected = '{3, 7, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 14, 15, 16, 17, 18, 19, 64, 43, 6, 7, 11, 19};
     for (int n = 0; n < COUNTERS; n++) begin
       read_counter(n, value);
       check($sformatf("counter %0d", n), value, 64'(expected[n]));

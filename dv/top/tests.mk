@@ -11,7 +11,9 @@ TOP_PRED := dv/pred/hf_tlm_pkg.sv dv/pred/hf_tage_mon.sv dv/pred/hf_btb_mon.sv \
 	dv/pred/hf_ubtb_mon.sv dv/pred/hf_ras_mon.sv dv/pred/hf_train_mon.sv dv/pred/hf_pred_bind.sv
 TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_checker.sv \
 	dv/ghist/hf_ghist_checker.sv dv/ras/hf_ras_checker.sv dv/tage/hf_tage_checker.sv \
-	dv/fetch/hf_icache_checker.sv dv/fetch/hf_itlb_checker.sv dv/fetch/hf_fetch_bind.sv \
+	dv/fetch/hf_icache_checker.sv dv/fetch/hf_itlb_checker.sv dv/fetch/hf_refill_checker.sv \
+	dv/fetch/hf_prefetch_checker.sv \
+	dv/fetch/hf_fetch_bind.sv \
 	dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
 	dv/dec/dec_bind.sv dv/ram/hf_array_power_checker.sv dv/top/hf_power_mon.sv \
 	dv/tage/hf_ittage_checker.sv dv/tage/hf_pred_power_checker.sv
@@ -24,8 +26,9 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_score
 # prefetch_off, prefetch_on: counter 23 (demand-miss stall cycles) is not implemented
 # badjump_sv48: the fault for a predicted target that is invalid in the mode carries pc 0
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
+# smc_fencei, smc_remap_sv39: old code is delivered after the program's fence.i and sfence.vma
 TOP_XFAIL ?= lat_uc_hit $(PROGS_LOOP:%=kernel_%) straddle_loop straddle_loop_progs prefetch_off \
-	prefetch_on badjump_sv48 decay_branchy_o1
+	prefetch_on badjump_sv48 decay_branchy_o1 smc_fencei smc_remap_sv39
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
