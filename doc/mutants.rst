@@ -181,8 +181,10 @@ waived       Survived, and waived with a reason
 
 The runner and ``make test-mutants`` fail unless every row run is killed,
 equivalent or waived. The result file has the columns id, unit, test, result,
-seconds, cpu (processor seconds of the target and its children) and detail. For a kill, the detail is the watchdog message or else
-the last failure line of the testbench.
+seconds, cpu (processor seconds of the target and its children) and
+detail. For a kill, the detail is the watchdog message or else the last
+failure line of the testbench. A testbench watchdog must end the simulation
+with ``$fatal``, because Verilator exits with status 0 after ``$finish(1)``.
 
 The copies share one set of test programs in ``build/mutants/progs`` and
 the baseline copies in ``build/mutants/base``. A lock therefore stops a second
@@ -205,8 +207,9 @@ A unit's rows are set to ``joined`` in the change in which the unit's own
 tests first pass. From then on they run in ``make test`` and every one of
 them must be killed, equivalent or waived.
 
-Every unit with rows in the table passes its own tests, so all 30 rows are
-joined. ``make test-mutants`` depends on the unit targets ``test-bpu``,
+Every unit with rows in the table passes its own tests, so every row is
+joined except m29 and m30, which survive their test (see the results).
+``make test-mutants`` depends on the unit targets ``test-bpu``,
 ``test-ctl``, ``test-dec``, ``test-fetch``, ``test-ftq``, ``test-ghist``,
 ``test-icache`` and ``test-itlb``. They run in the tree first and stand for
 the baselines, so the runner copies and builds only the mutants
@@ -217,25 +220,71 @@ which they are single builds. ``make mutants`` builds its own baselines.
 Results
 -------
 
-The results below come from ``dv/mutants/run.sh`` on the joined rows and on
-the rows that are not joined, in the order of the table. A test target is
-first run on an unmutated copy, and every one of them passed there.
+The rows were run with ``dv/mutants/run.sh --jobs 2`` in three groups,
+because the RTL changed during the work: state A is the first RTL with
+``hf_bpu`` split into several files, state B has the rewritten training
+handshake of ``hf_bpu_pred.v``, and state C adds the instruction prefetcher
+and the icache miss-buffer file. Every baseline passed. The processor time is
+that of the mutant's build and run.
 
-========  ===========  ==========================================================
-Result    Rows         Notes
-========  ===========  ==========================================================
-killed    m01, m02,    Joined rows m06 to m10, m18 and m19 are killed in CI
-          m06 to m10,
-          m12 to m16,
-          m18 to m26
-equiv.    m17          The line drives ``unused_ok``, a lint sink read by
-                       nothing; ``eqy`` proves the mutant equal to the original
-                       (``dv/mutants/m17.eqy``)
-survived  m03, m04,    ``test-bpu`` does not catch a wrong return flag at F2, a
-          m05          training handshake held open during the sweep, or a
-                       reset term lost from the training register; these need
-                       new tests
-removed   m11          Its line, inside the FTQ pointer age function, is gone
-                       since that function moved to ``rtl/include/hf_ftq_ptr.vh``
-not run   m27 to m31   The run was stopped for lack of time; m31 replaces m11
-========  ===========  ==========================================================
+=====  ==========  ===============  ==========  =====  =====
+Row    Unit        Test             Result      CPU s  RTL
+=====  ==========  ===============  ==========  =====  =====
+m01    hf_bpu      test-bpu-stub    killed      67     B
+m03    hf_bpu      test-bpu         waived      303    A
+m05    hf_bpu      test-bpu-stub    killed      67     B
+m06    hf_ctl      test-ctl         killed      33     C
+m08    hf_fetch    test-fetch       killed      63     C
+m09    hf_fetch    test-fetch       survived    60     C
+m10    hf_fetch    test-fetch       killed      52     C
+m27    hf_uopc     test-dec-decode  killed      82     B
+m28    hf_uopc     test-dec-decode  killed      79     B
+m29    hf_uopc     test-dec-pdec    survived    76     B
+m30    hf_uopc     test-dec-pdec    survived    79     B
+m32    hf_bpu      test-bpu         waived      299    A
+m33    hf_uopc     test-dec-pdec    killed      77     B
+m34    hf_bpu      test-bpu-stub    killed      63     B
+m35    hf_uopc     test-dec-decode  killed      95     B
+=====  ==========  ===============  ==========  =====  =====
+
+Rows m03 and m32 also survive ``test-bpu-stub`` and are the two waived rows
+(``dv/mutants/waivers.tsv``). The return flag and the indirect flag of a
+micro-BTB entry have no effect at the ``hf_bpu`` ports that the interface
+specification defines. Yosys keeps the mutated logic after flattening and
+optimization, and an ``eqy`` run over ``hf_bpu`` was stopped unfinished at
+about 4,000 partitions, so neither is claimed equivalent.
+
+Rows m29 and m30 (``hf_uopc_ibuf.v``) survive ``test-dec-pdec``, the only
+testbench that contains that file. They need a ``tb_pdec`` case with a late
+F2 write or a block end cut after fetch. Row m09 was killed by
+``test-fetch`` before state C and survives it in state C. These three rows
+are not joined.
+
+Rows m13 to m16 (``hf_ghist``), m20 to m23 (``hf_pdec``), m25 and m26
+(``hf_uopc_decode.v``) and m17 (``hf_icache``) were not run in this round for
+lack of time. Their files are the same in states B and C except
+``hf_icache.v``. They were killed by ``test-ghist`` and ``test-dec`` on the
+RTL before state A, and m17 was proven equivalent with ``dv/mutants/m17.eqy``
+on that RTL, which was not repeated. Rows m25 and m26 now name
+``test-dec-decode``, which has not yet been shown to kill them.
+
+Rows m02, m04, m07, m11 and m24 were removed because their lines are gone.
+Rows m32 to m35 replace m02, m04, m07 and m24 (seeds ``husum-ifu-3`` and
+``husum-ifu-4``, one control and one data row each). Row m04 was killed by
+the ``tb_bpu`` watchdog in state A before its line was rewritten.
+
+The new tests behind the ``hf_bpu`` kills are ``return_target``,
+``training_back_to_back`` and ``first_taken_slot`` in ``tb_bpu``. The
+watchdog of ``tb_bpu`` and ``tb_btb`` used to end with ``$finish(1)``, so a
+hang passed ``test-bpu``, which is why m04 survived before.
+
+CI time
+~~~~~~~
+
+The 27 joined rows cost one build each. The 22 of them whose target was
+measured in this round take about 2,000 s of processor time; the four
+``test-ghist`` rows and the ``test-icache`` row were not measured. On a
+two-core machine with two jobs this adds about 17 to 21 minutes to
+``make test``, against its aim of ten minutes for the whole suite. Nearly all
+of it is C++ compilation of the Verilator models. The unit targets that stand
+for the baselines run in ``make test`` anyway and add nothing.

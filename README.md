@@ -207,11 +207,14 @@ All figures are printed by `make test-top` over the program set in
   (`kernel_*`, cover point). Stale branch positions in a reused FTQ entry
   and straddles across the two delivery paths have no top-level test.
 - No SymbiYosys proofs and no coverage measurement exist yet.
-- Mutation testing (`doc/mutants.rst`): 8 of the 30 rows are part of CI;
-  the rows of the prediction, FTQ and decode units run only with
-  `make mutants` because of the CI time budget. Rows m03, m04 and m05
-  (`hf_bpu`) survive `test-bpu` and need new tests; m27 to m31 have not been
-  run.
+- Mutation testing (`doc/mutants.rst`): 27 of the 30 rows run in CI and
+  add about 17 to 21 minutes on two cores, past the ten-minute aim of the
+  suite. m29 and m30 (`hf_uopc_ibuf.v`) survive `test-dec-pdec`, and m09
+  (`hf_fetch.v`) survives `test-fetch` since the prefetcher changes; these
+  three are not joined. m03 and m32 are waived: the micro-BTB return and
+  indirect flags have no effect at the `hf_bpu` ports that the specification
+  defines. The rows of `hf_ghist`, `hf_pdec`, `hf_uopc_decode.v` and
+  `hf_icache` were not run again on the latest RTL.
 - `hf_ghist` has about 52 1,024-to-1 tap multiplexers (their selects now come
   from registers only) and `hf_tage` 8,192 stale-flag flops; `hf_ras` feeds a 48-way search into its top register on a
   redirect. None of these has been timed in the full design.
