@@ -6,7 +6,7 @@ module hf_ittage_mon (
     input wire sweep_valid,
     input wire req_valid,
     input wire [`HF_VA_W-1:0] req_pc,
-    input wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLD_W-1:0] req_folds,
+    input wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] req_folds,
     input wire hold,
     input wire [`HF_VA_W-1:0] resp_base,
     input wire resp_hit,
@@ -40,7 +40,8 @@ module hf_ittage_mon (
       // the base target arrives with the result, so the read is formed at F2 from the state the
       // request saw; updates of the two cycles in between are excluded by replaying them
       if (have_request[1]) begin
-        hf_ittage_read r = snapshot_read[1];
+        hf_ittage_read r;
+        r = snapshot_read[1];
         r.base = resp_base;
         r.target = r.hit ? r.rd_target[r.provider] : resp_base;
         r.alt_target = r.alternate >= 0 ? r.rd_target[r.alternate] : resp_base;

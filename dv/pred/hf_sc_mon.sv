@@ -43,7 +43,8 @@ module hf_sc_mon (
     end else begin
       // sums and reversals two cycles after the read
       if (in_flight[1] != null) begin
-        hf_sc_read r = in_flight[1];
+        hf_sc_read r;
+        r = in_flight[1];
         mon_checks++;
         for (int k = 0; k < Slots; k++)
         for (int o = 0; o < 2; o++)
@@ -73,7 +74,8 @@ module hf_sc_mon (
 
   always @(negedge clk) begin
     if (update_seen) begin
-      int match = -1;
+      int match;
+      match = -1;
       foreach (awaiting[i])
       if (awaiting[i].meta == 128'(meta_seen)) begin
         match = i;
@@ -81,13 +83,15 @@ module hf_sc_mon (
       end
       if (match < 0) report("corrector update whose metadata was never returned at F2");
       else if (!commit_stream_on) begin
-        hf_sc_read r = awaiting[match];
+        hf_sc_read r;
+        r = awaiting[match];
         for (int i = 0; i <= match; i++) void'(awaiting.pop_front());
         model.update(r, mask_seen, taken_seen, pred_seen);
       end else if (tage_upd_time != edge_time) begin
         report("corrector update in a cycle without a TAGE update");
       end else begin
-        hf_sc_read r = awaiting[match];
+        hf_sc_read r;
+        r = awaiting[match];
         for (int i = 0; i <= match; i++) void'(awaiting.pop_front());
         if (mask_seen !== tage_upd_mask || (taken_seen & mask_seen) !== tage_upd_outcome ||
             (pred_seen & mask_seen) !== (tage_upd_pred & tage_upd_mask))

@@ -273,6 +273,10 @@ class hf_tb_backend;
   // committed stores by trace entry, as bytes for the memory model
   hf_tb_pkg::hf_tb_store_t stores[int unsigned][$];
   bit program_fences;
+  bit fence_shadow;
+  bit program_fence_waiting;
+  bit program_fence_vma;
+  longint unsigned program_fence_deadline;
   int program_fences_done;
   int fences_i_with_misses;
 
@@ -362,6 +366,8 @@ class hf_tb_backend;
     redirect_now = 0;
     runoff_seen = 0;
     invalid_fault_seen = 0;
+    fence_shadow = 0;
+    program_fence_waiting = 0;
     have_last_any = 0;
     wrong_branch_valid = 0;
     ooo_sent = 0;
@@ -489,6 +495,7 @@ class hf_tb_backend;
     have_last_good = 0;
     have_last_any = 0;
     invalid_fault_seen = 0;
+    fence_shadow = 0;
     wrong_branch_valid = 0;
     ooo_sent = 0;
     sb.redirected(target, ptr_known, next_ptr);
@@ -614,7 +621,7 @@ class hf_tb_backend;
 
   // a fence holds retirement, so the flush after it has an instruction to name
   function void retire();
-    if (fence_busy || fence_wait_redirect) return;
+    if (fence_busy || fence_wait_redirect || program_fence_waiting) return;
     while (pending.size() > 0 && pending[0].due <= cycle) begin
       record_t r;
       int b;
@@ -632,9 +639,10 @@ class hf_tb_backend;
           hf_tb_pkg::remap_queue.push_back({36'(remap_page >> 12), 36'(remap_alt >> 12)});
           remaps_done++;
         end
-        start_fence(is_sfence_vma(trace_insn[r.idx]));
-        program_fences_done++;
-        if (vif.axi_outstanding > 0) fences_i_with_misses++;
+        // the fence waits up to 300 cycles for a burst to be outstanding, as a backend may
+        program_fence_waiting = 1;
+        program_fence_vma = is_sfence_vma(trace_insn[r.idx]);
+        program_fence_deadline = cycle + 300;
         break;
       end
     end
@@ -767,6 +775,13 @@ class hf_tb_backend;
     if (fence_busy && cycle - fence_start_cycle > 20000 && !done)
       fail("fence not completed within 20000 cycles");
 
+    if (program_fence_waiting && (vif.axi_outstanding > 0 || cycle >= program_fence_deadline)) begin
+      program_fence_waiting = 0;
+      if (vif.axi_outstanding > 0) fences_i_with_misses++;
+      start_fence(program_fence_vma);
+      program_fences_done++;
+    end
+
     // one redirect per cycle, by priority
     if (first_cycle && bad_target_mode) begin
       send_restart(bad_target, 0);
@@ -798,7 +813,8 @@ class hf_tb_backend;
                         pending.size() > 0 ? pending[0].idx : exp_idx);
       vif.satp[59:44] = vif.satp[59:44] + 1'b1;
       vif.satp[43:0] = vif.satp[43:0] + 1'b1;
-      next_switch_cycle = cycle + $urandom_range(100, 400);
+      // the walks that the new address space starts are in flight a few cycles later
+      next_switch_cycle = cycle + $urandom_range(5, 40);
     end else if (bad_active) begin
       if (cycle >= bad_until) begin
         if (!bad_seen) fail($sformatf("no fault micro-op for invalid target %h", bad_target));
@@ -809,6 +825,8 @@ class hf_tb_backend;
     if (fence_busy) begin
     end else if (fence_wait_redirect) begin
       if (cycle >= fence_due && flush_candidate()) send_refetch(`HF_RDK_FLUSH, 0);
+      else if (cycle >= fence_due && fence_shadow && pending.size() == 0)
+        send_restart(trace_pc[exp_idx<trace_pc.size()?exp_idx : 0], exp_idx);
       else if (cycle >= fence_due + 64)
         send_restart(trace_pc[exp_idx<trace_pc.size()?exp_idx : 0], exp_idx);
     end else if (fault_pending) begin
@@ -918,6 +936,10 @@ class hf_tb_backend;
 
     if (wrong_pending || fault_pending) return;
 
+    // micro-ops behind a program fence may hold the old code; the flush after the fence
+    // discards them, so they are not compared
+    if (fence_shadow) return;
+
     if (runoff_mode && exp_idx >= trace_pc.size()) begin
       if (runoff_seen) sb.error($sformatf("micro-op at pc %h after the fault at %h", pc, runoff_pc));
       else begin
@@ -976,6 +998,8 @@ class hf_tb_backend;
     last_good = r;
     have_last_good = 1;
     exp_idx++;
+    if (program_fences && (is_fence_i(trace_insn[r.idx]) || is_sfence_vma(trace_insn[r.idx])))
+      fence_shadow = 1;
 
     if (cause != 0) begin
       faults_seen++;

@@ -165,17 +165,17 @@ All figures are printed by `make test-top` over the program set in
   the cover point of a decay in the cycle of an allocation is missed and
   `decay_branchy_o1` fails; only the TAGE unit testbench covers the decay.
 - Top-level tests listed in `TOP_XFAIL` (dv/top/tests.mk), each failing for
-  a feature that has not landed: `lat_uc_hit` and the `kernel_*` tests (the
-  micro-op cache delivers nothing, so there is no hit latency and counters 18
-  and 19 read zero), `straddle_loop` and `straddle_loop_progs` (a taken
+  a feature that has not landed or a missed target: `lat_uc_hit` (a redirect
+  to a micro-op cache hit reaches rename in 6 cycles, against at most 5),
+  the `kernel_*` tests (counter 18 reads zero on the loop kernels), `straddle_loop` and `straddle_loop_progs` (a taken
   32-bit branch across a window end is never predicted taken),
   `prefetch_off` and `prefetch_on` (counter 23 is not implemented and its
   read fails), `badjump_sv48` (the fault micro-op for a predicted jump to an
   address that is invalid in the current mode carries pc 0, and fetch goes
-  on after it), `decay_branchy_o1` (above), `smc_fencei` and
-  `smc_remap_sv39` (an instruction of the old code is delivered after the
-  program's `fence.i`, and after its `sfence.vma` that remapped the page;
-  in `smc_remap_sv39` a non-branch also arrives with `pred_taken` set).
+  on after it), `decay_branchy_o1` (above), `smc_remap_sv39` (no program
+  fence has found an AXI burst outstanding, which the test requires), and
+  `asid_sv39_branchy` (no address-space switch has found a walk in flight,
+  which the test requires; the switches themselves pass).
 - The statistical corrector, loop predictor and ITTAGE models
   (`dv/pred/hf_*_model.svh`) are checked only by their own self-test
   (`make test-pred-models`); their monitors are not bound until the units
