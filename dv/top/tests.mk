@@ -25,10 +25,9 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_score
 # prefetch_off, prefetch_on: counter 23 (demand-miss stall cycles) is not implemented
 # badjump_sv48: the fault for a predicted target that is invalid in the mode carries pc 0
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
-# smc_remap_sv39: no program fence has found a burst outstanding, a required cover point
 # asid_sv39_branchy: no address-space switch has found a walk in flight, a required cover point
 TOP_XFAIL ?= lat_uc_hit $(PROGS_LOOP:%=kernel_%) straddle_loop straddle_loop_progs prefetch_off \
-	prefetch_on badjump_sv48 decay_branchy_o1 smc_remap_sv39 asid_sv39_branchy
+	prefetch_on badjump_sv48 decay_branchy_o1 asid_sv39_branchy
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -124,8 +123,7 @@ $(foreach m,bare:0 sv39:8 sv48:9,$(eval $(call TOP_TEST,topedge_$(word 1,$(subst
 	$(call TOP_PROG_ARGS,top_edge),$(call TOP_PROG_DEPS,top_edge))))
 $(eval $(call TOP_TEST,rasovf_ras_deep,211,+test=rasovf $(call TOP_PROG_ARGS,ras_deep),$(call TOP_PROG_DEPS,ras_deep)))
 
-# micro-op cache share on the loop kernels, straddling back edge, prefetch
-$(foreach p,$(PROGS_LOOP),$(eval $(call TOP_TEST,kernel_$(p),151,+test=kernel $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
+# straddling back edge, prefetch (the kernel_* tests of the loop kernels are defined below)
 $(eval $(call TOP_TEST,straddle_loop,157,+test=straddle_loop $(call TOP_GEN_ARGS,straddle_branch),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,straddle_loop_progs,223,+test=straddle_loop $(call TOP_PROG_ARGS,loop_straddle),$(call TOP_PROG_DEPS,loop_straddle)))
 TOP_PF_ARGS := +test=prefetch +axi_lat_min=40 +axi_lat_max=60 $(call TOP_PROG_ARGS,big_code)

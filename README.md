@@ -172,10 +172,9 @@ All figures are printed by `make test-top` over the program set in
   `prefetch_off` and `prefetch_on` (counter 23 is not implemented and its
   read fails), `badjump_sv48` (the fault micro-op for a predicted jump to an
   address that is invalid in the current mode carries pc 0, and fetch goes
-  on after it), `decay_branchy_o1` (above), `smc_remap_sv39` (no program
-  fence has found an AXI burst outstanding, which the test requires), and
-  `asid_sv39_branchy` (no address-space switch has found a walk in flight,
-  which the test requires; the switches themselves pass).
+  on after it), `decay_branchy_o1` (above), and `asid_sv39_branchy` (no
+  address-space switch has found a walk in flight, which the test requires;
+  the switches themselves pass).
 - The statistical corrector, loop predictor and ITTAGE models
   (`dv/pred/hf_*_model.svh`) are checked only by their own self-test
   (`make test-pred-models`); their monitors are not bound until the units
