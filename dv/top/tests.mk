@@ -20,13 +20,12 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_score
 
 # known failures are reported as XFAIL and do not fail the target, one reason each
 # lat_uc_hit: a redirect to a micro-op cache hit takes 6 cycles to rename, against 5
-# kernel_*: counter 18 reads zero on the loop kernels
 # straddle_loop, straddle_loop_progs: a taken 32-bit branch across a window end is never predicted
 # prefetch_off, prefetch_on: counter 23 (demand-miss stall cycles) is not implemented
 # badjump_sv48: the fault for a predicted target that is invalid in the mode carries pc 0
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
 # asid_sv39_branchy: no address-space switch has found a walk in flight, a required cover point
-TOP_XFAIL ?= lat_uc_hit $(PROGS_LOOP:%=kernel_%) straddle_loop straddle_loop_progs prefetch_off \
+TOP_XFAIL ?= lat_uc_hit straddle_loop straddle_loop_progs prefetch_off \
 	prefetch_on badjump_sv48 decay_branchy_o1 asid_sv39_branchy
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \

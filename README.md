@@ -166,8 +166,7 @@ All figures are printed by `make test-top` over the program set in
   `decay_branchy_o1` fails; only the TAGE unit testbench covers the decay.
 - Top-level tests listed in `TOP_XFAIL` (dv/top/tests.mk), each failing for
   a feature that has not landed or a missed target: `lat_uc_hit` (a redirect
-  to a micro-op cache hit reaches rename in 6 cycles, against at most 5),
-  the `kernel_*` tests (counter 18 reads zero on the loop kernels), `straddle_loop` and `straddle_loop_progs` (a taken
+  to a micro-op cache hit reaches rename in 6 cycles, against at most 5), `straddle_loop` and `straddle_loop_progs` (a taken
   32-bit branch across a window end is never predicted taken),
   `prefetch_off` and `prefetch_on` (counter 23 is not implemented and its
   read fails), `badjump_sv48` (the fault micro-op for a predicted jump to an
