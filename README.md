@@ -120,7 +120,7 @@ All figures are printed by `make test-top` over the program set in
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles | met |
 | Micro-ops from the micro-op cache on loop kernels | at least 85% | not measured | the loop kernels are not in the program set yet |
 | Icache data-way reads per fetch block | at most 1.2 | 0.84 | met |
-| TAGE-SC-L mispredicts relative to same-storage gshare (branch kernels) | at most 60% | 155.6% | missed |
+| TAGE-SC-L mispredicts relative to same-storage gshare (branch kernels) | at most 60% | 154.8% | missed |
 
 ## Known issues
 
@@ -139,23 +139,23 @@ All figures are printed by `make test-top` over the program set in
 - A block that follows a not-taken block delivered through the icache waits
   in the micro-op cache delivery stage until that block has left the
   decoders, and goes through the icache if predecode holds a straddle for it.
-- TAGE-SC-L mispredicts 155.6% as many conditional branches as the
-  same-storage gshare over the three branch kernels (54,358 against 34,931:
-  br_interp 18,882, br_sort 21,199, br_hash 14,277), against at most 60%.
-  The figure was taken with the kernel runs of `make test-top` with the
-  TAGE monitor unbound, before the TAGE model had the forwarding and
-  use-alt-on-new-alloc rules; main without the corrector, loop predictor and
-  those rules measured 158.6%. On the eleven short programs the corrector
-  and loop predictor gave 87.1% (85.9% before), forwarding of recent row
-  writes to updates with use-alt-on-new-alloc then 85.8%, and keeping loop
-  entries stepped by discarded blocks out of use 85.2%. Most of the gap is
-  not TAGE's: a block holds at most two BTB slots and predecode reports only
-  the first two control transfers from the block start, so the third and
-  later conditional branches of a 32-byte window never enter the BTB, and
-  every taken instance of one is a mispredict redirect. `br_interp` keeps
-  its dispatch in windows of six and seven consecutive conditional
-  branches. TAGE also trains at commit, so a branch predicted again many
-  times before its first update commits repeats its mispredict.
+- TAGE-SC-L mispredicts 154.8% as many conditional branches as the
+  same-storage gshare over the three branch kernels (54,088 against 34,931:
+  br_interp 18,810, br_sort 21,270, br_hash 14,008; `make test-top`), against
+  at most 60%. Main without the corrector, loop predictor, forwarding and
+  use-alt-on-new-alloc measured 158.6%. On the eleven short programs the
+  corrector and loop predictor gave 87.1% (85.9% before), forwarding of
+  recent row writes to updates with use-alt-on-new-alloc then 85.8%, and
+  keeping loop entries stepped by discarded blocks out of use 85.2% (the
+  last two with the TAGE monitor unbound, before its model had the new
+  rules). Most of the gap is not TAGE's: a block holds at most two BTB slots
+  and predecode reports only the first two control transfers from the block
+  start, so the third and later conditional branches of a 32-byte window
+  never enter the BTB, and every taken instance of one is a mispredict
+  redirect. `br_interp` keeps its dispatch in windows of six and seven
+  consecutive conditional branches. TAGE also trains at commit, so a branch
+  predicted again many times before its first update commits repeats its
+  mispredict.
 - A taken 32-bit branch whose second parcel lies in the next window is never
   predicted taken and costs a mispredict each time it is taken.
 - The icache's per-set way table is only a guess on code with real set
