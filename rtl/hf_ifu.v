@@ -135,6 +135,7 @@ module hf_ifu (
 
   // ftq lookup for redirect repair
   wire [PTR_W-1:0] lk_ptr;
+  wire lk_final;
   wire [VA_W-1:0] lk_start_pc;
   wire [SLOTS-1:0] lk_slot_valid;
   wire [SLOTS*OFF_W-1:0] lk_slot_off;
@@ -188,6 +189,9 @@ module hf_ifu (
   wire fq_taken;
   wire [VA_W-1:0] fq_target;
   wire fq_way_valid;
+  wire pf_valid;
+  wire [VA_W-1:0] pf_start_pc;
+  wire pf_ready;
   wire [1:0] fq_way;
 
   // final block end reads
@@ -384,6 +388,7 @@ module hf_ifu (
       .rd_mispred(rd_mispred),
       .rd_exit_next(rd_exit_next),
       .lk_ptr(lk_ptr),
+      .lk_final(lk_final),
       .lk_start_pc(lk_start_pc),
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
@@ -463,6 +468,7 @@ module hf_ifu (
       .rd_mispred(rd_mispred),
       .rd_exit_next(rd_exit_next),
       .lk_ptr(lk_ptr),
+      .lk_final(lk_final),
       .lk_start_pc(lk_start_pc),
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
@@ -477,6 +483,9 @@ module hf_ifu (
       .fq_target(fq_target),
       .fq_way_valid(fq_way_valid),
       .fq_way(fq_way),
+      .pf_valid(pf_valid),
+      .pf_start_pc(pf_start_pc),
+      .pf_ready(pf_ready),
       .pe_ptr(pe_ptr),
       .pe_final(pe_final),
       .pe_end(pe_end),
@@ -556,6 +565,9 @@ module hf_ifu (
       .fq_target(fq_target),
       .fq_way_valid(fq_way_valid),
       .fq_way(fq_way),
+      .pf_valid(pf_valid),
+      .pf_start_pc(pf_start_pc),
+      .pf_ready(pf_ready),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),

@@ -6,15 +6,26 @@ rtl/hf_btb.v
 rtl/hf_tage_bank.v
 rtl/hf_tage_bim.v
 rtl/hf_tage_table.v
+rtl/hf_tage_fwd.v
+rtl/hf_tage_sc.v
+rtl/hf_tage_loop.v
 rtl/hf_tage.v
+rtl/hf_ittage_table.v
+rtl/hf_ittage.v
 rtl/hf_ghist_fold.v
 rtl/hf_ghist_shift.v
 rtl/hf_ghist.v
 rtl/hf_ras.v
+rtl/hf_bpu_redirect.v
+rtl/hf_bpu_sweep.v
+rtl/hf_bpu_f0.v
+rtl/hf_bpu_pred.v
 rtl/hf_bpu.v
 rtl/hf_ftq.v
 rtl/hf_itlb.v
+rtl/hf_icache_mshr.v
 rtl/hf_icache.v
+rtl/hf_prefetch.v
 rtl/hf_fetch_outq.v
 rtl/hf_fetch.v
 rtl/hf_pdec.v
