@@ -237,6 +237,9 @@ m06    hf_ctl      test-ctl         killed      33     C
 m08    hf_fetch    test-fetch       killed      63     C
 m09    hf_fetch    test-fetch       survived    60     C
 m10    hf_fetch    test-fetch       killed      52     C
+m12    hf_ftq      test-ftq         killed      215    C
+m18    hf_itlb     test-itlb        killed      166    C
+m19    hf_itlb     test-itlb        killed      169    C
 m27    hf_uopc     test-dec-decode  killed      82     B
 m28    hf_uopc     test-dec-decode  killed      79     B
 m29    hf_uopc     test-dec-pdec    survived    76     B
@@ -282,9 +285,9 @@ CI time
 ~~~~~~~
 
 The 27 joined rows cost one build each. The 22 of them whose target was
-measured in this round take about 2,000 s of processor time; the four
+measured in this round take about 2,100 s of processor time; the four
 ``test-ghist`` rows and the ``test-icache`` row were not measured. On a
-two-core machine with two jobs this adds about 17 to 21 minutes to
+two-core machine with two jobs this adds about 18 to 22 minutes to
 ``make test``, against its aim of ten minutes for the whole suite. Nearly all
 of it is C++ compilation of the Verilator models. The unit targets that stand
 for the baselines run in ``make test`` anyway and add nothing.

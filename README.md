@@ -208,7 +208,7 @@ All figures are printed by `make test-top` over the program set in
   and straddles across the two delivery paths have no top-level test.
 - No SymbiYosys proofs and no coverage measurement exist yet.
 - Mutation testing (`doc/mutants.rst`): 27 of the 30 rows run in CI and
-  add about 17 to 21 minutes on two cores, past the ten-minute aim of the
+  add about 18 to 22 minutes on two cores, past the ten-minute aim of the
   suite. m29 and m30 (`hf_uopc_ibuf.v`) survive `test-dec-pdec`, and m09
   (`hf_fetch.v`) survives `test-fetch` since the prefetcher changes; these
   three are not joined. m03 and m32 are waived: the micro-BTB return and
