@@ -244,6 +244,7 @@ m27    hf_uopc     test-dec-decode  killed      82     B
 m28    hf_uopc     test-dec-decode  killed      79     B
 m29    hf_uopc     test-dec-pdec    survived    76     B
 m30    hf_uopc     test-dec-pdec    survived    79     B
+m31    hf_ftq      test-ftq         killed      162    C
 m32    hf_bpu      test-bpu         waived      299    A
 m33    hf_uopc     test-dec-pdec    killed      77     B
 m34    hf_bpu      test-bpu-stub    killed      63     B
@@ -285,7 +286,7 @@ CI time
 ~~~~~~~
 
 The 27 joined rows cost one build each. The 22 of them whose target was
-measured in this round take about 2,100 s of processor time; the four
+measured in this round take about 2,000 s of processor time; the four
 ``test-ghist`` rows and the ``test-icache`` row were not measured. On a
 two-core machine with two jobs this adds about 18 to 22 minutes to
 ``make test``, against its aim of ten minutes for the whole suite. Nearly all
