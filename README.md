@@ -109,14 +109,20 @@ All figures are printed by `make test-top` over the program set in
 |---|---|---|---|
 | Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle | met |
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.0 bubbles | met |
-| Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles (32-bit instruction at the last parcel of its window) | met |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles | met |
+| Redirect to first micro-op, icache hit | at most 8 cycles | 9 cycles (32-bit instruction at the last parcel of its window) | missed |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 6 cycles | missed |
 | Micro-ops from the micro-op cache on loop kernels | at least 85% | not measured | the loop kernels are not in the program set yet |
 | Icache data-way reads per fetch block | at most 1.2 | 0.84 | met |
 | TAGE mispredicts relative to same-storage gshare | at most 60% | 85.9% | missed |
 
 ## Known issues
 
+- Redirect to rename measures 9 cycles on an icache hit at a window-end
+  32-bit instruction (44 samples, lat_ic_straddle) and 6 on a micro-op cache
+  hit, against 8 and 5. The prediction pipeline's part was measured at 8
+  (all 43 window-end samples) before the micro-op cache, the corrector, loop
+  predictor and ITTAGE, and fetch-directed prefetch were merged; the extra
+  cycle after that merge has not been traced.
 - The loop buffer, the statistical corrector, the loop predictor, ITTAGE and
   build E are not built. Indirect targets come from the BTB.
 - A micro-op cache hit reaches rename 5 cycles after a backend redirect, with
