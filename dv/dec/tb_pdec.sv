@@ -371,8 +371,18 @@ module tb_pdec;
     expected.push_back(u);
   endfunction
 
+  // F2 writes the entry a set time after allocation, whether or not fetch has taken it
+  function automatic void enter(block_t b);
+    ftq_final[b.ptr[5:0]] = b.final_delay == 0;
+    ftq_end[b.ptr[5:0]] = b.last;
+    ftq_taken[b.ptr[5:0]] = b.taken;
+    ftq_target[b.ptr[5:0]] = b.target;
+    ftq_delay[b.ptr[5:0]] = b.final_delay;
+  endfunction
+
   function automatic void send(block_t b, bit correct = 1);
     b.wrong_path = !correct;
+    enter(b);
     fetch_queue.push_back(b);
     if (correct) begin
       path.push_back(b);
@@ -427,11 +437,6 @@ module tb_pdec;
         errors++;
         $display("FAIL wrong-path block %0d accepted", fetch_queue[0].ptr);
       end
-      ftq_final[fetch_queue[0].ptr[5:0]] = fetch_queue[0].final_delay == 0;
-      ftq_end[fetch_queue[0].ptr[5:0]] = fetch_queue[0].last;
-      ftq_taken[fetch_queue[0].ptr[5:0]] = fetch_queue[0].taken;
-      ftq_target[fetch_queue[0].ptr[5:0]] = fetch_queue[0].target;
-      ftq_delay[fetch_queue[0].ptr[5:0]] = fetch_queue[0].final_delay;
       void'(fetch_queue.pop_front());
     end
     if (er_valid) begin
@@ -601,6 +606,7 @@ module tb_pdec;
     b.early_taken = 1;
     b.early_target = 48'h5000;
     b.early_cfi = `HF_CFI_CALL;
+    enter(b);
     fetch_queue.push_back(b);
     path.push_back(b);
     b.last   = 4'd3;
@@ -622,6 +628,7 @@ module tb_pdec;
     b.early_taken = 0;
     b.early_target = 48'h6020;
     b.early_cfi = `HF_CFI_NONE;
+    enter(b);
     fetch_queue.push_back(b);
     path.push_back(b);
     b.last  = 4'd15;
@@ -644,6 +651,7 @@ module tb_pdec;
     b.early_taken = 1;
     b.early_target = 48'h9000;
     b.early_cfi = `HF_CFI_JAL;
+    enter(b);
     fetch_queue.push_back(b);
     path.push_back(b);
     b.target = 48'h9000;
@@ -672,6 +680,7 @@ module tb_pdec;
     b = make_block(48'hb020, 4'd15, 0, 0, 0);
     b.fault = 1;
     b.cause = `HF_XC_IAF;
+    enter(b);
     fetch_queue.push_back(b);
     expected.push_back('{pc: 48'hb022, ptr: b.ptr, rvc: 0, pred_taken: 0, xcpt: 1,
                        cause: `HF_XC_IAF, tval_next: 0});
