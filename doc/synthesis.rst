@@ -188,8 +188,9 @@ decay clears it. These rules are checked by the bound assertions of
 ``make test-top`` counts the read enables at every RAM wrapper instance
 (``dv/top/hf_power_mon.sv``) and prints the reads per block of each structure
 over the machine-mode program runs. Predictor arrays are counted per
-predicted block (FTQ allocation) and icache arrays per fetched block. The run
-of the merged design at the time of writing gave:
+predicted block (FTQ allocation) and icache arrays per fetched block. A run
+over 11 programs, before the statistical corrector and ITTAGE were part of
+the design, gave:
 
 ==========================  ==============  ===============================
 Structure                   Reads a block   Note
