@@ -188,20 +188,23 @@ decay clears it. These rules are checked by the bound assertions of
 ``make test-top`` counts the read enables at every RAM wrapper instance
 (``dv/top/hf_power_mon.sv``) and prints the reads per block of each structure
 over the machine-mode program runs. Predictor arrays are counted per
-predicted block (FTQ allocation) and icache arrays per fetched block. A run
-over 11 programs, before the statistical corrector and ITTAGE were part of
-the design, gave:
+predicted block (FTQ allocation), icache and micro-op cache arrays per
+fetched block. The last run, over 23 machine-mode programs, gave:
 
 ==========================  ==============  ===============================
 Structure                   Reads a block   Note
 ==========================  ==============  ===============================
-Micro-BTB lookups           1.086           Per predicted block
-BTB ways                    3.993           Four ways per read
-Bimodal                     0.839
-Each tagged table           0.839           Skipped for blocks free of
+Micro-BTB lookups           1.081           Per predicted block
+BTB ways                    3.999           Four ways per read
+Bimodal                     0.851
+Each tagged table           0.851           Skipped for blocks free of
                                             conditional branches
-Icache tag ways             3.299           Per fetched block
-Icache data ways            0.843           Per fetched block
+Each corrector table        0.851           Read with the tagged tables
+Each ITTAGE table           0.284           Skipped for blocks free of
+                                            indirect jumps
+Icache tag ways             0.732           Per fetched block
+Icache data ways            0.190           Per fetched block
+Micro-op cache data         1.169           Per fetched block
 ==========================  ==============  ===============================
 
 Limitations

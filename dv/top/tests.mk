@@ -241,7 +241,7 @@ END {
     }
     for (j = 1; j <= n_shown; j++) {
       k = shown[j]
-      kind = (k ~ /^ic_/ || k ~ /^fetch[.]/) ? "fetched" : "predicted"
+      kind = (k ~ /^ic_/ || k ~ /^fetch[.]/ || k ~ /^uopc[.]/) ? "fetched" : "predicted"
       printf "    %-16s %.3f per %s block (%d reads)\n", k, rsum[k] / rsum[kind "_blocks"], kind, rsum[k]
     }
   } else print "  array reads per block: not measured, no passing machine-mode run printed them"
