@@ -162,3 +162,78 @@ part concerned is not built.
      - Lines store their branch positions and kinds and write them to the
        FTQ on delivery.
      - Not built; the rule is in the specification
+
+Redirect timing and straddling exits
+------------------------------------
+
+The change that lets the first block after a redirect read the predictor
+tables in its allocation cycle, the ordering of early redirects, the
+invalid-address check at every block start and the block formation for a
+taken 32-bit transfer that straddles two windows was reviewed before its RTL
+by a reviewer with no part in it, who had the requirements, the plan and the
+changed plan. The cases below are the faults it showed. The straddling-exit
+part was not built, so its rows record the fix that the plan carries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A loop whose back edge is a 32-bit branch at parcel 15 is held in
+       the micro-op cache. No stitching happens, so the branch's micro-op
+       leaves without its predicted-taken flag and the next block's
+       parcel-0 checks have no first half to work from, so every
+       iteration mispredicts.
+     - high
+     - Planned: the line that ends with a first half also stores the
+       straddler's kind, length and direct target, and its micro-op waits
+       for the next block's final prediction. Not built, because the
+       straddling-exit scheme is not built.
+     - ``test-top`` (straddle_loop, straddle_loop_progs, known failures)
+   * - R2
+     - A table-read hold puts a block's F2 after its IF3. Predecode checks
+       the micro-BTB prediction and its early redirect undoes the correct
+       F2 prediction, so predictions depend on write-queue timing.
+     - high
+     - Predecode accepts a block only once its FTQ entry is final, and
+       hf_bpu takes an early redirect only for a final block.
+     - ``test-bpu`` (early_wait tests with forced holds), ``test-dec``
+       (tb_pdec with late F2 writes)
+   * - R3
+     - A full write queue holds the first block after a redirect, so a
+       window-end 32-bit target reaches rename in cycle 9.
+     - medium
+     - No training update is offered in a redirect or override cycle or
+       the cycle after it, and only to a queue with room.
+     - ``test-top`` (lat_ic_straddle); the merged design measures 9 cycles,
+       listed as a known issue
+   * - R4
+     - A 32-bit instruction at the last parcel below an invalid address
+       leaves its second half in an invalid block, so the stitch waits
+       forever or a fault is reported where no instruction starts.
+     - medium
+     - An invalid block delivers no micro-op of its own after a block that
+       ends with a first half, and the straddling instruction becomes a
+       second-half fault.
+     - ``test-top`` (topedge_bare, topedge_sv39, topedge_sv48)
+   * - R5
+     - Under Sv48 a fault at 2^47 carries pc bits 47:0, which sign-extend to
+       the wrong address, and a direct jump whose target crosses 2^47 is
+       fetched at the sign-extended address.
+     - low
+     - None yet: sequential crossings of 2^47 are flagged and fault, but
+       addresses stay 48 bits wide. Listed as a known issue.
+     - ``test-bpu`` (bad_sequential_sv48), ``test-top`` (runoff_sv48)
+   * - R6
+     - A mispredict of a straddling transfer names the earlier block, but
+       the plan rewrites the next one, and the specification does not say
+       so or how the backend commits a block without micro-ops.
+     - low
+     - Planned: the specification states the remap, the rewritten block and
+       its one-parcel exit. Not built with the straddling-exit scheme.
+     - Not built
