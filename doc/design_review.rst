@@ -217,10 +217,11 @@ part was not built, so its rows record the fix that the plan carries.
        leaves its second half in an invalid block, so the stitch waits
        forever or a fault is reported where no instruction starts.
      - medium
-     - An invalid block delivers no micro-op of its own after a block that
-       ends with a first half, and the straddling instruction becomes a
-       second-half fault.
-     - ``test-top`` (topedge_bare, topedge_sv39, topedge_sv48)
+     - Planned: an invalid block delivers no micro-op of its own after a
+       block that ends with a first half, and the straddling instruction
+       becomes a second-half fault. Not built; listed as a known issue.
+     - None: topedge_bare, topedge_sv39 and topedge_sv48 end their last
+       valid page with a compressed instruction
    * - R5
      - Under Sv48 a fault at 2^47 carries pc bits 47:0, which sign-extend to
        the wrong address, and a direct jump whose target crosses 2^47 is
