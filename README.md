@@ -24,24 +24,34 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
 
 - Micro-BTB (64 entries, one-cycle next-address loop), 4,096-entry 4-way BTB
   with two branches per 32-byte block and the icache way of each target.
-- TAGE with an 8K-entry bimodal base and eight tagged tables (histories 4 to
-  640), write queues that forward to prediction reads, allocation only over
-  entries with zero usefulness and one-cycle usefulness decay.
+- TAGE-SC-L: an 8K-entry bimodal base and eight tagged tables (histories 4
+  to 640) with write queues that forward to prediction reads, allocation only
+  over entries with zero usefulness, one-cycle usefulness decay and the
+  alternate prediction for newly allocated entries; a statistical corrector
+  (bias table and three history tables, adaptive threshold) and a 32-entry
+  loop predictor with checkpointed iteration counts.
+- ITTAGE with five tagged tables (histories 8 to 128) over the BTB target
+  for indirect jumps and calls.
 - 1,024-bit circular global history with folded histories kept by eviction
-  and insertion, a 48-entry checkpoint store, a commit copy for flushes.
+  and insertion, a 48-entry checkpoint store that also holds the bits the
+  next insertions evict, and a commit copy for flushes. The first block after
+  a redirect reads the tables in its allocation cycle.
 - 32-entry return stack with a speculative overlay repaired in one cycle.
-- F2 override, early redirect from predecode, backend mispredict, replay,
-  flush and restart redirects; predictor flush on request or context switch.
+- F2 override, early redirect from predecode (taken only for a block whose
+  F2 result is written), backend mispredict, replay, flush and restart
+  redirects, an invalid-address check at every block start, predictor flush
+  on request or context switch.
 - 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, two walks outstanding,
-  `sfence.vma`), 64 KiB 4-way VIPT icache with way prediction, pseudo-LRU
-  replacement, eight miss buffers that also deliver to the blocks waiting on
-  them, fetch-directed prefetch and an AXI4 read master.
+  walks dropped across an address-space switch, `sfence.vma`), 64 KiB 4-way
+  VIPT icache with way prediction, pseudo-LRU replacement, eight miss
+  buffers that also deliver to the blocks waiting on them, fetch-directed
+  prefetch and an AXI4 read master.
 - Predecode with straddle stitching across windows, lines and pages, eight
   RV64GC decoders into the micro-op format, a micro-op queue to rename.
 - 1,536-micro-op cache (32 sets of 6 ways of 8 micro-ops, partial tags in
   flops, full tags in the data lines) filled from the decoders; a hit leaves
   the ITLB, icache, predecode and decoders idle and keeps FTQ order.
-- APB registers, 64-bit event counters and a C register header
+- APB registers, 24 64-bit event counters and a C register header
   (`sw/hf_ifu_regs.h`).
 
 The specification is `doc/interface.rst`; the microarchitecture is described
