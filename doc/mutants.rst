@@ -264,6 +264,13 @@ F2 write or a block end cut after fetch. Row m09 was killed by
 ``test-fetch`` before state C and survives it in state C. These three rows
 are not joined.
 
+The final run of ``.ci/run`` on the merged design ran every joined row:
+23 were killed, m17 was counted equivalent by its proof file, m03 and m32
+were waived, and m20 (``hf_pdec.v``, a conditional branch decoded as not a
+branch) survived ``test-dec-pdec``. Predecode now accepts a block only when
+its FTQ entry is final, and the testbench's blocks changed with it, so m20
+needs a new ``tb_pdec`` case. It is not joined until it has one.
+
 Rows m13 to m16 (``hf_ghist``), m20 to m23 (``hf_pdec``), m25 and m26
 (``hf_uopc_decode.v``) and m17 (``hf_icache``) were not run in this round for
 lack of time. Their files are the same in states B and C except
