@@ -114,131 +114,135 @@ in the program generator.
 
 ## Measured results
 
-All figures are printed by `make test-top` over the program set in
-`dv/tests/cases`.
+All figures are printed by `make test-top` from the last full run of
+`.ci/run`. The branch kernels are `br_sort`, `br_interp` and `br_hash`; the
+loop kernels are `lp_checksum`, `lp_matrix` and `lp_strscan`.
 
 | Target | Required | Measured | |
 |---|---|---|---|
 | Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle | met |
-| Taken branch known only to the main BTB | at most 2 bubbles | 2.0 bubbles | met |
-| Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles (32-bit instruction at the last parcel of its window) | met |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles | met |
-| Micro-ops from the micro-op cache on the loop kernels (`lp_checksum`, `lp_matrix`, `lp_strscan`) | at least 85% | 98.8%, 96.7%, 94.3% | met |
-| Icache data-way reads per fetch block | at most 1.2 | 0.19 | met |
-| TAGE mispredicts relative to same-storage gshare on the branch kernels (`br_sort`, `br_interp`, `br_hash`) | at most 60% | 155.1% | missed |
+| Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles | met |
+| Redirect to first micro-op, icache hit | at most 8 cycles | 9 cycles (32-bit instruction at the last parcel of its window) | missed |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 6 cycles | missed |
+| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.8%, 96.7%, 94.3% | met |
+| Icache data-way reads per fetch block | at most 1.2 | 0.20 | met |
+| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 154.8% | missed |
+
+`make test-top` also prints the array reads per block of every predictor
+structure and of the icache and micro-op cache (the bimodal, tagged and
+corrector tables are read for 0.86 of predicted blocks, each ITTAGE table for
+0.28, the BTB's four ways for every block), and the demand-miss stall cycles
+per 1,000 instructions on code larger than the icache with the L2 model at a
+long latency: 1,466 with prefetch off and 377 with it on.
 
 ## Known issues
 
-- The loop buffer, the statistical corrector, the loop predictor, ITTAGE and
-  build E are not built. Indirect targets come from the BTB.
-- A micro-op cache hit reaches rename 5 cycles after a backend redirect, with
-  no slack: the first block's F2 result is ready only in cycle 4, so it is
-  forwarded into the delivery stage's final-end check and queue write. That
-  path has not been timed.
-- On a micro-op cache hit the predicted-exit checks do not raise the early
-  redirect themselves. A block that fails them, or whose taken exit is at an
-  end other than the one fetch saw, is fetched again through the icache,
-  where predecode redirects it. This costs a few cycles per such block.
-- The micro-op cache fills from two collectors with one write per cycle; a
-  block that finds no free collector is not filled. A cyclic working set
-  larger than a set (the 128-block jump chain) never hits.
-- The power checker of the micro-op cache path asserts on the icache and ITLB
-  request signals of `hf_fetch`, not on the array enables inside `hf_icache`
-  and `hf_itlb`, which prefetch probes may also drive.
-- A block that follows a not-taken block delivered through the icache waits
-  in the micro-op cache delivery stage until that block has left the
-  decoders, and goes through the icache if predecode holds a straddle for it.
-- TAGE mispredicts 155.1% as many conditional branches as gshare computed
-  on the same traces of the three branch kernels, against at most 60%
-  (87.2% on br_sort, 1,217% on br_interp, 154.4% on br_hash). The
-  statistical corrector and loop predictor are not built. Updates are
-  computed from the values read at prediction, so a branch that is
-  predicted again before its previous instance trains learns slowly. The
-  interpreter kernel, whose dispatch tree gshare predicts almost perfectly,
-  shows the largest gap; its cause has not been isolated.
-- The three branch kernels run about 1.2 million cycles together, more than
-  half of the top-level simulation time, so `make test` on two cores takes
-  longer than ten minutes (runtime table in `doc/test_programs.rst`).
-- Verilator's `randomize()` calls `z3`, so a generated program of about 250
-  constructs takes from a few seconds to half a minute to write.
-- A taken 32-bit branch whose second parcel lies in the next window is never
-  predicted taken and costs a mispredict each time it is taken.
+Features not built:
+
+- Build E and its loop buffer.
+- Prediction of a taken 32-bit transfer whose second parcel lies in the next
+  window. The scheme is planned and reviewed (`doc/architecture.rst`,
+  design review cases R1, R4 and R6) but not built, so such a transfer is
+  never predicted taken and costs a mispredict every time it is taken; the
+  tests `straddle_loop` and `straddle_loop_progs` fail for this reason.
+- A 32-bit instruction in the last parcel below an invalid fetch address is
+  not turned into a second-half fault (design review case R4).
+- Addresses are 48 bits wide, so under Sv48 a fault at 2^47 carries a `pc`
+  that sign-extends to 0xFFFF_8000_0000_0000, and a direct jump whose target
+  crosses 2^47 is fetched at the sign-extended address (case R5).
+
+Targets missed (figures from `make test-top`):
+
+- Redirect to rename on an icache hit is 9 cycles at a window-end 32-bit
+  instruction, against at most 8. The redirect branch measured 8 before the
+  final merge; the extra cycle in the merged design has not been traced.
+- Redirect to rename on a micro-op cache hit is 6 cycles, against at
+  most 5 (`lat_uc_hit` fails for this reason). The micro-op cache branch
+  measured 5 before the merge; the first block's F2 result reaches the
+  delivery stage only in cycle 4, so this path has no slack.
+- TAGE-SC-L mispredicts 154.8% as many conditional branches as the
+  same-storage gshare on the three branch kernels, against at most 60%.
+  Most of the difference is not in the direction predictors: a BTB entry
+  holds two branches of a 32-byte window and predecode reports the first
+  two, so the third and later branches of a window never enter the BTB and
+  every taken instance is a mispredict (in a trace model of the block
+  pipeline, 15,971 of the 16,714 mispredicts of `br_interp`, whose dispatch
+  windows hold six and seven branches). The rest comes from training at
+  commit, which the gshare model does not pay. The corrector, the loop
+  predictor, use-alt-on-new-alloc and forwarding of recent row writes moved
+  the figure on the short programs from 85.9% to 85.2%.
+- `make test` on two cores takes much longer than the ten-minute aim: the
+  three branch kernels run about 1.2 million cycles, and the mutation rows
+  build one testbench each (about 2,000 processor-seconds).
+
+Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
+
+- `smc_fencei` and `smc_remap_sv39`: after a program fence the FTQ order
+  checker can fire ("block fetched after a younger block"); the last run saw
+  it in `smc_remap_sv39`, and earlier runs in `smc_fencei`. This is an open
+  fault in the fence path and has not been traced.
+- `lat_uc_hit`, `straddle_loop`, `straddle_loop_progs`: above.
+- `badjump_sv48`: the fault micro-op for a predicted jump to an address that
+  is invalid in the current mode carries `pc` 0 and fetch goes on after it;
+  the test's `jalr` uses `x5` as its base, which makes it a return predicted
+  from the cleared return stack, so the test may need changing as well.
+- `decay_branchy_o1`: no TAGE allocation fails in any top-level program, so
+  no usefulness decay happens at the top level; the TAGE unit testbenches
+  (`test-tage`, `test-tage-table`) cover decay, including one in the cycle of
+  an allocation.
+- `asid_sv39_branchy`: no address-space switch has met a walk in flight,
+  which the test requires as a cover point; the switches themselves pass,
+  and the ITLB unit testbench (`test-itlb`, `itlb.switch`) covers the case.
+
+Weaknesses:
+
+- The corrector, loop predictor and ITTAGE models (`dv/pred`) are checked by
+  their own self-test (`test-pred-models`) and the units by their unit
+  testbenches (`test-pred-units`); their monitors are not bound in the
+  top-level tests yet.
+- A micro-op cache block that fails the predicted-exit checks, or whose
+  final taken end differs from the end fetch saw, is fetched again through
+  the icache, where predecode redirects it. Fills come from two collectors,
+  one per cycle, and a cyclic working set larger than a set never hits. The
+  power checker of the micro-op cache path watches the request signals of
+  `hf_fetch`, not the array enables inside `hf_icache` and `hf_itlb`.
+- Stale branch positions in a reused FTQ entry and straddles across the two
+  delivery paths have no top-level test.
+- A block woken by a refill reads the tag array and one data way again and
+  looks up the ITLB again; if its ITLB entry was replaced meanwhile it is
+  walked again and the refill delivery bound does not cover it. Prefetch
+  waits at the first page that the ITLB does not translate. Counter 22 can
+  lag by up to 1,024 cycles after a `fence.i`. The replacement victim comes
+  from the state at the start of the cycle.
+- `make synth` has not completed for `hf_ifu`: ABC on the flat design did not
+  finish in 100 minutes, and the hierarchical run did not finish within the
+  session, so there are no cell counts or slacks for the whole design and no
+  failing path has been fixed. Structures known to be large or slow and not
+  yet timed: the 52 history tap multiplexers of 1,024 to 1 in `hf_ghist`
+  (their selects now come only from registers), the 48-way search of
+  `hf_ras` on a repair, the 4,096 BTB valid flops and the TAGE stale flags
+  (`doc/synthesis.rst`). The F2 path through provider, alternate, corrector,
+  loop predictor and exit select is untimed.
+- `hf_ras` loads its top register and speculative pointers every cycle.
+- `hf_fetch.v` (856 lines) and `hf_uopc_decode.v` are past the 600-line
+  guide for one file.
+- The BTB and micro-BTB testbenches (`test-btb`, `test-ubtb`) assume port
+  rules that the specification does not give (response latency, hold,
+  queue depth, replacement pointer), and leave out the target ways of
+  non-exit slots, the fall-through way and a micro-BTB lookup in the cycle
+  of a write to it.
+- The return-stack overflow tests (`rasovf_*`) check returns below the
+  overflow through the return-stack monitor's pop addresses, because
+  returns also mispredict when another branch of their window holds the BTB
+  slot.
+- The scoreboard treats `pc` bit 47 as invalid under Sv48, because the
+  programs use only the lower half of the address space.
 - The icache's per-set way table is only a guess on code with real set
-  conflicts; the data-way figure above comes from small programs.
-- Predicted and early-redirect jump targets are kept in 48 bits, so a direct
-  jump whose 64-bit target crosses 2^47 (valid in Sv48 only below it) is
-  fetched at the sign-extended address instead of faulting. Sequential fetch
-  across 2^47 is detected, but its fault micro-op can only carry `pc` bits
-  47:0 (0x8000_0000_0000), which sign-extend to 0xFFFF_8000_0000_0000 rather
-  than the true address 2^47.
-- `hf_ras` loads its top register and speculative pointers in every cycle,
-  including cycles with no op, repair or commit.
-- `make synth` has not completed for the whole design. `hf_tage` meets
-  2,500 ps at the slow corner; `hf_ghist` missed by 697 ps on a path from the
-  recovery inputs through the tap multiplexers to the fold outputs, and has
-  not been synthesized again since the restore path was rebuilt to keep the
-  taps behind registers; the other units did not finish synthesis in the time
-  given (`doc/synthesis.rst`).
-- `hf_fetch.v` and `hf_uopc_decode.v` are past the 600-line guide for
-  one file.
-- A block woken by a refill reads the tag array and one data way again,
-  although its data comes from the miss buffer, and it looks up the ITLB
-  again. If its ITLB entry was replaced in the meantime it is walked again,
-  and the refill delivery bound does not hold for it.
-- Prefetch stops at the first page that the ITLB does not translate and
-  waits for a demand walk, so it does not run ahead across page boundaries.
-  It issues few prefetches in the fetch unit testbench (`test-fetch`); the
-  icache unit tests drive probes directly. No make target measures
-  demand-miss stalls with and without prefetch yet.
-- The TAGE metadata has 74 spare bits, fewer than the statistical corrector
-  will need.
-- The BTB and micro-BTB testbenches (`test-btb`, `test-ubtb`) leave out
-  what the specification does not define at their ports: the target ways of
-  slots other than the exit, the fall-through way after a taken block, a
-  micro-BTB lookup in the cycle of a write to it, and the micro-BTB
-  target-way port. No top-level run
-  reaches a usefulness decay (no TAGE allocation fails in any program), so
-  the cover point of a decay in the cycle of an allocation is missed and
-  `decay_branchy_o1` fails; only the TAGE unit testbench covers the decay.
-- Top-level tests listed in `TOP_XFAIL` (dv/top/tests.mk), each failing for
-  a feature that has not landed or a missed target: `lat_uc_hit` (a redirect
-  to a micro-op cache hit reaches rename in 6 cycles, against at most 5), `straddle_loop` and `straddle_loop_progs` (a taken
-  32-bit branch across a window end is never predicted taken),
-  `prefetch_off` and `prefetch_on` (counter 23 is not implemented and its
-  read fails), `badjump_sv48` (the fault micro-op for a predicted jump to an
-  address that is invalid in the current mode carries pc 0, and fetch goes
-  on after it), `decay_branchy_o1` (above), and `asid_sv39_branchy` (no
-  address-space switch has found a walk in flight, which the test requires;
-  the switches themselves pass).
-- The statistical corrector, loop predictor and ITTAGE models
-  (`dv/pred/hf_*_model.svh`) are checked only by their own self-test
-  (`make test-pred-models`); their monitors are not bound until the units
-  are part of build P. The loop monitor takes the repair and the
-  speculative step inputs, and the ITTAGE monitor the base target, from the
-  unit ports rather than from the commit stream.
-- The specification states the invalid-fetch-address rule for backend
-  redirect targets only. The top-level tests apply it to every fetch
-  address, and the scoreboard treats pc bit 47 as invalid under Sv48
-  because the programs use the lower half of the address space only.
-- The return-stack overflow tests (`rasovf_*`) require every return to an
-  overwritten entry to be repaired; returns below the overflow are checked
-  through the return-stack monitor's pop addresses, not by mispredict
-  counts, because returns also mispredict when their BTB slot was taken by
-  another branch of the same window.
-- The micro-op cache cases of the design review are covered only in part at
-  the top level: a trained branch overwritten by a non-branch
-  (`smc_fencei`, cover point) and the exit iteration of a loop block
-  (`kernel_*`, cover point). Stale branch positions in a reused FTQ entry
-  and straddles across the two delivery paths have no top-level test.
+  conflicts.
+- Verilator's `randomize()` calls `z3`, so writing a generated program takes
+  from a few seconds to half a minute.
+- Mutation testing (`doc/mutants.rst`): m09 (`hf_fetch.v`), m20
+  (`hf_pdec.v`), m29 and m30 (`hf_uopc_ibuf.v`) survive their tests and are
+  not joined, so they need new tests; m03 and m32 are waived. The other 24
+  rows run in `make test`.
 - No SymbiYosys proofs and no coverage measurement exist yet.
-- Mutation testing (`doc/mutants.rst`): 27 of the 30 rows run in CI and
-  add about 18 to 22 minutes on two cores, past the ten-minute aim of the
-  suite. m29 and m30 (`hf_uopc_ibuf.v`) survive `test-dec-pdec`, and m09
-  (`hf_fetch.v`) survives `test-fetch` since the prefetcher changes; these
-  three are not joined. m03 and m32 are waived: the micro-BTB return and
-  indirect flags have no effect at the `hf_bpu` ports that the specification
-  defines. The rows of `hf_ghist`, `hf_pdec`, `hf_uopc_decode.v` and
-  `hf_icache` were not run again on the latest RTL.
-- `hf_ghist` has about 52 1,024-to-1 tap multiplexers (their selects now come
-  from registers only) and `hf_tage` 8,192 stale-flag flops; `hf_ras` feeds a 48-way search into its top register on a
-  redirect. None of these has been timed in the full design.
