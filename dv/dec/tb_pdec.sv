@@ -36,6 +36,16 @@ module tb_pdec;
     bit tval_next;
   } uop_t;
 
+  // first two control transfers of a block that predecode writes back to the ftq
+  typedef struct {
+    bit optional;
+    logic [1:0] slot_valid;
+    logic [3:0] off[2];
+    logic [2:0] cfi[2];
+    bit rvc[2];
+    logic [VA_W-1:0] target[2];
+  } writeback_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
@@ -248,6 +258,8 @@ module tb_pdec;
   int delivered = 0;
   int early_seen = 0;
   int early_wanted = 0;
+  writeback_t writeback_expected[logic [PTR_W-1:0]];
+  int writebacks = 0;
   logic [PTR_W-1:0] next_ptr = '0;
 
   function automatic logic [15:0] parcel_at(logic [VA_W-1:0] addr);
@@ -299,6 +311,136 @@ module tb_pdec;
     return {imm[20], imm[10:1], imm[11], imm[19:12], rd[4:0], 7'b1101111};
   endfunction
 
+  function automatic logic [31:0] branch(int offset, logic [2:0] funct3);
+    logic [12:0] imm;
+    logic [31:0] w;
+    imm = offset[12:0];
+    w = $urandom;
+    return {imm[12], imm[10:5], w[24:15], funct3, imm[4:1], imm[11], 7'b1100011};
+  endfunction
+
+  function automatic logic [2:0] random_funct3();
+    logic [2:0] f;
+    f = $urandom_range(0, 5);
+    return f < 2 ? f : f + 3'd2;
+  endfunction
+
+  function automatic logic [15:0] c_jump(int offset);
+    logic [11:0] i;
+    i = offset[11:0];
+    return {3'b101, i[11], i[4], i[9:8], i[10], i[6], i[7], i[3:1], i[5], 2'b01};
+  endfunction
+
+  function automatic logic [15:0] c_branch(int offset);
+    logic [8:0] i;
+    logic [15:0] h;
+    i = offset[8:0];
+    h = $urandom;
+    return {2'b11, h[0], i[8], i[4:3], h[3:1], i[7:6], i[2:1], i[5], 2'b01};
+  endfunction
+
+  // jalr, c.jr or c.jalr with random link and non-link registers
+  function automatic logic [4:0] random_register();
+    return $urandom_range(0, 1) == 1 ? ($urandom_range(0, 1) == 1 ? 5'd1 : 5'd5) :
+        5'($urandom_range(6, 31));
+  endfunction
+
+  function automatic logic [31:0] jalr(logic [4:0] rd, logic [4:0] rs1);
+    logic [31:0] w;
+    w = $urandom;
+    return {w[31:20], rs1, 3'b000, rd, 7'b1100111};
+  endfunction
+
+  function automatic logic [15:0] c_jr(bit link, logic [4:0] rs1);
+    return {3'b100, link, rs1, 5'd0, 2'b10};
+  endfunction
+
+  function automatic bit is_link(logic [4:0] r);
+    return r == 5'd1 || r == 5'd5;
+  endfunction
+
+  function automatic logic [VA_W-1:0] sext(logic [VA_W-1:0] pc, logic [31:0] offset, int width);
+    logic [31:0] value;
+    value = offset << (32 - width);
+    return pc + VA_W'(signed'(value) >>> (32 - width));
+  endfunction
+
+  // kind and direct target of the instruction at addr, as the RV64GC encodings define them
+  function automatic void classify(logic [VA_W-1:0] addr, output logic [2:0] cfi,
+                                   output logic [VA_W-1:0] target);
+    logic [15:0] h;
+    logic [31:0] w;
+    h = parcel_at(addr);
+    w = {parcel_at(addr + 2), h};
+    cfi = `HF_CFI_NONE;
+    target = '0;
+    if (h[1:0] == 2'b11) begin
+      if (w[6:0] == 7'b1101111) begin
+        cfi = is_link(w[11:7]) ? `HF_CFI_CALL : `HF_CFI_JAL;
+        target = sext(addr, {w[31], w[19:12], w[20], w[30:21], 1'b0}, 21);
+      end else if (w[6:0] == 7'b1100111 && w[14:12] == 3'b000) begin
+        cfi = is_link(w[11:7]) ? `HF_CFI_ICALL : is_link(w[19:15]) ? `HF_CFI_RET : `HF_CFI_JALR;
+      end else if (w[6:0] == 7'b1100011 && w[14:13] != 2'b01) begin
+        cfi = `HF_CFI_BR;
+        target = sext(addr, {w[31], w[7], w[30:25], w[11:8], 1'b0}, 13);
+      end
+    end else if (h[1:0] == 2'b01 && h[15:13] == 3'b101) begin
+      cfi = `HF_CFI_JAL;
+      target = sext(addr, {h[12], h[8], h[10:9], h[6], h[7], h[2], h[11], h[5:3], 1'b0}, 12);
+    end else if (h[1:0] == 2'b01 && h[15:14] == 2'b11) begin
+      cfi = `HF_CFI_BR;
+      target = sext(addr, {h[12], h[6:5], h[2], h[11:10], h[4:3], 1'b0}, 9);
+    end else if (h[1:0] == 2'b10 && h[15:13] == 3'b100 && h[6:2] == 0 && h[11:7] != 0) begin
+      if (h[12]) cfi = `HF_CFI_ICALL;
+      else cfi = is_link(h[11:7]) ? `HF_CFI_RET : `HF_CFI_JALR;
+    end
+  endfunction
+
+  // straight-line code mixed with not-taken branches and indirect jumps, and jumps when allowed;
+  // a 32-bit instruction may straddle into the next window only when straddle is set
+  function automatic logic [VA_W-1:0] fill_mixed(logic [VA_W-1:0] start, logic [VA_W-1:0] stop,
+                                                 bit jumps, bit straddle);
+    logic [VA_W-1:0] addr;
+    int pick;
+    addr = start;
+    while (addr < stop) begin
+      pick = $urandom_range(0, 15);
+      if (addr + 2 == stop && !(straddle && pick < 4)) begin
+        if (pick == 15) put16(addr, c_branch(2 * ($urandom_range(0, 120) - 60)));
+        else put16(addr, random_cli());
+        addr += 2;
+      end else if (pick < 6) begin
+        put32(addr, random_addi());
+        addr += 4;
+      end else if (pick < 9) begin
+        put16(addr, random_cli());
+        addr += 2;
+      end else if (pick == 9) begin
+        put32(addr, branch(2 * ($urandom_range(0, 1800) - 900), random_funct3()));
+        addr += 4;
+      end else if (pick == 10) begin
+        put16(addr, c_branch(2 * ($urandom_range(0, 120) - 60)));
+        addr += 2;
+      end else if (pick == 11) begin
+        put32(addr, jalr(random_register(), random_register()));
+        addr += 4;
+      end else if (pick == 12) begin
+        put16(addr, c_jr($urandom_range(0, 1), random_register()));
+        addr += 2;
+      end else if (jumps && pick == 13) begin
+        put32(addr, jal(2 * ($urandom_range(0, 10000) - 5000), random_register()));
+        addr += 4;
+      end else if (jumps && pick == 14) begin
+        put16(addr, c_jump(2 * ($urandom_range(0, 1000) - 500)));
+        addr += 2;
+      end else begin
+        put16(addr, random_cli());
+        addr += 2;
+      end
+    end
+    return addr;
+  endfunction
+
   function automatic logic [PTR_W-1:0] allocate();
     logic [PTR_W-1:0] p;
     p = next_ptr;
@@ -319,6 +461,37 @@ module tb_pdec;
     return b;
   endfunction
 
+  // transfers that start at or after the first instruction and end inside the window
+  function automatic void expect_writeback(block_t b, logic [VA_W-1:0] first);
+    writeback_t w;
+    logic [VA_W-1:0] addr;
+    logic [VA_W-1:0] limit;
+    logic [2:0] cfi;
+    logic [VA_W-1:0] target;
+    bit rvc;
+    int count;
+    w = '{default: '0};
+    w.optional = b.fault;
+    count = 0;
+    addr = first;
+    limit = {b.pc[VA_W-1:5], 5'd0} + 30;
+    while (!b.fault && addr <= limit && count < 2) begin
+      rvc = parcel_at(addr) [1:0] != 2'b11;
+      if (!rvc && addr == limit) break;
+      classify(addr, cfi, target);
+      if (cfi != `HF_CFI_NONE) begin
+        w.slot_valid[count] = 1;
+        w.off[count] = addr[4:1];
+        w.cfi[count] = cfi;
+        w.rvc[count] = rvc;
+        w.target[count] = target;
+        count++;
+      end
+      addr += rvc ? 2 : 4;
+    end
+    writeback_expected[b.ptr] = w;
+  endfunction
+
   // the reference: instructions belong to the block holding their first parcel
   logic [VA_W-1:0] walk_pc;
   bit walk_started = 0;
@@ -332,6 +505,7 @@ module tb_pdec;
     limit = base + 2 * b.last;
     if (!walk_started || walk_pc < b.pc) walk_pc = b.pc;
     walk_started = 1;
+    expect_writeback(b, walk_pc);
     if (b.fault) begin
       u = '{
           pc: walk_pc,
@@ -468,6 +642,54 @@ module tb_pdec;
     end
   end
 
+  // branch write-back against the reference predecode; a faulting block may write no transfer
+  always @(posedge clk) begin
+    if (rst_n && pw_valid) begin
+      writeback_t w;
+      bit bad;
+      writebacks++;
+      if (!writeback_expected.exists(pw_ptr)) begin
+        errors++;
+        $display("FAIL write-back for block %0d, which predecode should not have", pw_ptr);
+      end else begin
+        w = writeback_expected[pw_ptr];
+        writeback_expected.delete(pw_ptr);
+        bad = w.optional ? pw_slot_valid != 0 : pw_slot_valid !== w.slot_valid;
+        for (int k = 0; k < 2; k++) begin
+          if (!w.optional && w.slot_valid[k] &&
+              (pw_slot_off[4*k+:4] !== w.off[k] || pw_slot_cfi[3*k+:3] !== w.cfi[k] ||
+               pw_slot_rvc[k] !== w.rvc[k] ||
+               ((w.cfi[k] == `HF_CFI_BR || w.cfi[k] == `HF_CFI_JAL || w.cfi[k] == `HF_CFI_CALL) &&
+                pw_slot_target[VA_W*k+:VA_W] !== w.target[k])))
+            bad = 1;
+        end
+        if (bad) begin
+          errors++;
+          $display("FAIL write-back of block %0d: valid %b off %h cfi %h rvc %b target %h %h",
+                   pw_ptr, pw_slot_valid, pw_slot_off, pw_slot_cfi, pw_slot_rvc,
+                   pw_slot_target[VA_W+:VA_W], pw_slot_target[0+:VA_W]);
+          $display("     expected valid %b off %h %h cfi %0d %0d rvc %b %b target %h %h",
+                   w.slot_valid, w.off[1], w.off[0], w.cfi[1], w.cfi[0], w.rvc[1], w.rvc[0],
+                   w.target[1], w.target[0]);
+        end
+      end
+    end
+  end
+
+  // The redirect budget places IF3 in cycle 4 and rename in cycle 8, so a block that predecode
+  // passes to an empty decode pipeline with rename ready reaches rename four cycles later.
+  localparam int DECODE_CYCLES = 4;
+  bit latency_check = 0;
+  int cycle = 0;
+  int pass_cycle[logic [PTR_W-1:0]];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && latency_check && pd_valid && pd_ready && !pass_cycle.exists(pd_ptr) &&
+        (expected.size() == 0 || expected[0].ptr == pd_ptr))
+      pass_cycle[pd_ptr] = cycle;
+  end
+
   // rename side scoreboard
   always @(posedge clk) begin
     if (rst_n && m_uop_ready && !rd_all) begin
@@ -477,6 +699,14 @@ module tb_pdec;
           uop_t want;
           u = m_uop_data[UOP_W*k+:UOP_W];
           delivered++;
+          if (pass_cycle.exists(u[54:48])) begin
+            if (cycle - pass_cycle[u[54:48]] > DECODE_CYCLES) begin
+              errors++;
+              $display("FAIL block %0d reached rename %0d cycles after predecode", u[54:48],
+                       cycle - pass_cycle[u[54:48]]);
+            end
+            pass_cycle.delete(u[54:48]);
+          end
           if (expected.size() == 0) begin
             errors++;
             $display("FAIL extra micro-op pc %h", u[47:0]);
@@ -536,7 +766,7 @@ module tb_pdec;
     end
   end
 
-  always @(posedge clk) m_uop_ready <= $urandom_range(0, 9) < 7;
+  always @(posedge clk) m_uop_ready <= latency_check || $urandom_range(0, 9) < 7;
 
   task automatic drain(string phase);
     int cycles;
@@ -551,7 +781,66 @@ module tb_pdec;
       $fatal(1);
     end
     repeat (20) @(posedge clk);
+    foreach (writeback_expected[p]) begin
+      if (!writeback_expected[p].optional) begin
+        errors++;
+        $display("FAIL %s: no write-back for block %0d", phase, p);
+      end
+    end
+    writeback_expected.delete();
     $display("%s %s", errors == 0 ? "PASS" : "FAIL", phase);
+  endtask
+
+  logic [VA_W-1:0] free_window = 48'h10_0000;
+
+  function automatic logic [VA_W-1:0] take_window();
+    logic [VA_W-1:0] w;
+    w = free_window;
+    free_window += 32;
+    return w;
+  endfunction
+
+  // a path of blocks: not-taken windows with branches and straddles, and taken exits by jal,
+  // c.j and conditional branches, followed by more code in the window; some F2 results are late
+  task automatic random_path(int count);
+    logic [VA_W-1:0] pc;
+    logic [VA_W-1:0] base;
+    logic [VA_W-1:0] first;
+    logic [VA_W-1:0] exit_pc;
+    logic [VA_W-1:0] target;
+    logic [VA_W-1:0] after;
+    int kind;
+    int delay;
+    bit wide;
+    pc = take_window() + 2 * $urandom_range(0, 12);
+    first = pc;
+    for (int n = 0; n < count; n++) begin
+      base = {pc[VA_W-1:5], 5'd0};
+      delay = $urandom_range(0, 3) == 0 ? $urandom_range(1, 12) : 0;
+      kind = $urandom_range(0, 4);
+      if (kind == 0 || first > base + 26) begin
+        after = fill_mixed(first, base + 32, 0, n != count - 1);
+        send(make_block(pc, 4'd15, 0, 0, delay));
+        pc = take_window();
+        first = after;
+      end else begin
+        wide = kind <= 2;
+        exit_pc = first + 2 * $urandom_range(0, int'((base + (wide ? 28 : 30) - first) / 2));
+        void'(fill_mixed(first, exit_pc, 0, 0));
+        target = take_window() + 2 * $urandom_range(0, 12);
+        case (kind)
+          1: put32(exit_pc, jal(int'(target - exit_pc), random_register()));
+          2: put32(exit_pc, branch(int'(target - exit_pc), random_funct3()));
+          3: put16(exit_pc, c_jump(int'(target - exit_pc)));
+          default: put16(exit_pc, c_branch(int'(target - exit_pc)));
+        endcase
+        void'(fill_mixed(exit_pc + (wide ? 4 : 2), base + 32, 1, 0));
+        send(make_block(pc, exit_pc[4:1] + (wide ? 4'd1 : 4'd0), 1, target, delay));
+        pc = target;
+        first = target;
+      end
+    end
+    drain("random path");
   endtask
 
   task automatic restart_all();
@@ -682,10 +971,52 @@ module tb_pdec;
     b.cause = `HF_XC_IAF;
     enter(b);
     fetch_queue.push_back(b);
+    expect_writeback(b, b.pc);
     expected.push_back('{pc: 48'hb022, ptr: b.ptr, rvc: 0, pred_taken: 0, xcpt: 1,
                        cause: `HF_XC_IAF, tval_next: 0});
     drain("fault on a straddle");
 
+    // random paths through branches, jumps and straddles, short enough that no pointer is reused
+    restart_all();
+    for (int round = 0; round < 6; round++) random_path(40);
+
+    // decode latency of a plain block, of one cut by an early redirect and of one whose F2
+    // result comes after fetch
+    restart_all();
+    latency_check = 1;
+    fill(48'hd000, 48'hd020);
+    send(make_block(48'hd000, 4'd15, 0, 0, 0));
+    drain("decode latency of a block");
+    fill(48'hd100, 48'hd104);
+    put32(48'hd104, jal(32'h0efc, 0));
+    fill(48'hd108, 48'hd120);
+    fill(48'he000, 48'he020);
+    b = make_block(48'hd100, 4'd15, 0, 0, 0);
+    b.expect_early = 1;
+    b.early_end = 4'd3;
+    b.early_taken = 1;
+    b.early_target = 48'he000;
+    b.early_cfi = `HF_CFI_JAL;
+    enter(b);
+    fetch_queue.push_back(b);
+    path.push_back(b);
+    b.last   = 4'd3;
+    b.taken  = 1;
+    b.target = 48'he000;
+    expect_block(b);
+    early_wanted++;
+    send(make_block(48'hd120, 4'd15, 0, 0, 0), 0);
+    next_ptr = b.ptr + 1'b1;
+    send(make_block(48'he000, 4'd15, 0, 0, 0));
+    drain("decode latency after an early redirect");
+    fill(48'hf000, 48'hf020);
+    send(make_block(48'hf000, 4'd15, 0, 0, 9));
+    drain("decode latency of a late F2 result");
+    latency_check = 0;
+    if (pass_cycle.size() != 0) begin
+      errors++;
+      $display("FAIL %0d blocks timed at predecode never reached rename", pass_cycle.size());
+    end
     if (early_seen != early_wanted) begin
       errors++;
       $display("FAIL %0d early redirects seen, %0d expected", early_seen, early_wanted);
@@ -694,7 +1025,8 @@ module tb_pdec;
       $display("FAIL tb_pdec: %0d errors, %0d micro-ops delivered", errors, delivered);
       $fatal(1);
     end
-    $display("PASS tb_pdec: %0d micro-ops delivered", delivered);
+    $display("PASS tb_pdec: %0d micro-ops delivered, %0d write-backs checked", delivered,
+             writebacks);
     $finish;
   end
 
