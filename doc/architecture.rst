@@ -37,8 +37,9 @@ hf_ghist           1,024-bit circular global history, path history, speculative 
 hf_ras             32-entry committed return stack with a speculative overlay
 hf_ftq             48-entry FTQ with enqueue, fetch, prefetch, commit and train
                    pointers and the prediction metadata store
-hf_fetch           Fetch pipeline IF0 to IF2; instantiates hf_itlb, hf_icache and
-                   hf_prefetch
+hf_fetch           Fetch pipeline IF0 to IF2; instantiates the fetch buffer
+                   (hf_fetch_buffer), the way predictor (hf_fetch_waypred),
+                   hf_itlb, hf_icache and hf_prefetch
 hf_prefetch        Fetch-directed prefetch probes of blocks ahead of fetch
 hf_itlb            48-entry fully associative ITLB, Sv39 and Sv48
 hf_icache          64 KiB, 4-way VIPT instruction cache with pseudo-LRU

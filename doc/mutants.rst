@@ -51,7 +51,7 @@ Files                                 Unit and test target
 ``hf_bpu*.v``                         hf_bpu, ``test-bpu``
 ``hf_btb.v``                          hf_btb, ``test-btb``
 ``hf_ubtb.v``                         hf_ubtb, ``test-ubtb``
-``hf_fetch.v``, ``hf_fetch_outq.v``   hf_fetch, ``test-fetch``
+``hf_fetch*.v``                       hf_fetch, ``test-fetch``
 ``hf_icache.v``                       hf_icache, ``test-icache``
 ``hf_itlb.v``                         hf_itlb, ``test-itlb``
 ``hf_pdec.v``                         hf_pdec, ``test-dec``

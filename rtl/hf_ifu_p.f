@@ -27,9 +27,12 @@ rtl/hf_icache_mshr.v
 rtl/hf_icache.v
 rtl/hf_prefetch.v
 rtl/hf_fetch_outq.v
+rtl/hf_fetch_waypred.v
+rtl/hf_fetch_buffer.v
 rtl/hf_fetch.v
 rtl/hf_pdec.v
 rtl/hf_uopc_rvc.v
+rtl/hf_uopc_decode_operand.v
 rtl/hf_uopc_decode.v
 rtl/hf_uopc_ibuf.v
 rtl/hf_uopc_queue.v

@@ -39,22 +39,7 @@ module hf_uopc_decode (
   localparam [6:0] OPC_SYSTEM = 7'b1110011;
 
   // operand formats
-  localparam [3:0] FMT_NONE = 4'd0;
-  localparam [3:0] FMT_U = 4'd1;
-  localparam [3:0] FMT_J = 4'd2;
-  localparam [3:0] FMT_I = 4'd3;
-  localparam [3:0] FMT_SHIFT = 4'd4;
-  localparam [3:0] FMT_S = 4'd5;
-  localparam [3:0] FMT_B = 4'd6;
-  localparam [3:0] FMT_R = 4'd7;
-  localparam [3:0] FMT_R1 = 4'd8;
-  localparam [3:0] FMT_R4 = 4'd9;
-  localparam [3:0] FMT_FENCE = 4'd10;
-  localparam [3:0] FMT_CSR = 4'd11;
-  localparam [3:0] FMT_CSRI = 4'd12;
-  localparam [3:0] FMT_AMO = 4'd13;
-  localparam [3:0] FMT_LR = 4'd14;
-  localparam [3:0] FMT_RS = 4'd15;
+  `include "hf_uopc_fmt.vh"
 
   // compressed expansion
   wire rvc = insn[1:0] != 2'b11;
@@ -505,104 +490,25 @@ module hf_uopc_decode (
     end
   end
 
-  // immediates
-  wire [IMM_W-1:0] imm_i = {{20{word[31]}}, word[31:20]};
-  wire [IMM_W-1:0] imm_s = {{20{word[31]}}, word[31:25], word[11:7]};
-  wire [IMM_W-1:0] imm_b = {{20{word[31]}}, word[7], word[30:25], word[11:8], 1'b0};
-  wire [IMM_W-1:0] imm_u = {word[31:12], 12'd0};
-  wire [IMM_W-1:0] imm_j = {{12{word[31]}}, word[19:12], word[20], word[30:21], 1'b0};
-  wire [IMM_W-1:0] imm_shift = {26'd0, word[25:20]};
-  wire [IMM_W-1:0] imm_csr = {20'd0, word[31:20]};
-  wire [IMM_W-1:0] imm_aqrl = {30'd0, word[26:25]};
+  // operands by format
+  wire [IMM_W-1:0] imm;
+  wire rd_used;
+  wire rs1_used;
+  wire rs2_used;
+  wire rs3_used;
+  wire rs1_field;
 
-  // operand fields by format
-  reg [IMM_W-1:0] imm;
-  reg rd_used;
-  reg rs1_used;
-  reg rs2_used;
-  reg rs3_used;
-  reg rs1_field;
-
-  always @* begin
-    imm = {IMM_W{1'b0}};
-    rd_used = 1'b0;
-    rs1_used = 1'b0;
-    rs2_used = 1'b0;
-    rs3_used = 1'b0;
-    rs1_field = 1'b0;
-    case (fmt)
-      FMT_U: begin
-        imm = imm_u;
-        rd_used = 1'b1;
-      end
-      FMT_J: begin
-        imm = imm_j;
-        rd_used = 1'b1;
-      end
-      FMT_I: begin
-        imm = imm_i;
-        rd_used = 1'b1;
-        rs1_used = 1'b1;
-      end
-      FMT_SHIFT: begin
-        imm = opcode == OPC_OP_IMM_32 ? {27'd0, word[24:20]} : imm_shift;
-        rd_used = 1'b1;
-        rs1_used = 1'b1;
-      end
-      FMT_S: begin
-        imm = imm_s;
-        rs1_used = 1'b1;
-        rs2_used = 1'b1;
-      end
-      FMT_B: begin
-        imm = imm_b;
-        rs1_used = 1'b1;
-        rs2_used = 1'b1;
-      end
-      FMT_R: begin
-        rd_used  = 1'b1;
-        rs1_used = 1'b1;
-        rs2_used = 1'b1;
-      end
-      FMT_R1: begin
-        rd_used  = 1'b1;
-        rs1_used = 1'b1;
-      end
-      FMT_R4: begin
-        rd_used  = 1'b1;
-        rs1_used = 1'b1;
-        rs2_used = 1'b1;
-        rs3_used = 1'b1;
-      end
-      FMT_FENCE: imm = {20'd0, word[31:20]};
-      FMT_CSR: begin
-        imm = imm_csr;
-        rd_used = 1'b1;
-        rs1_used = 1'b1;
-      end
-      FMT_CSRI: begin
-        imm = imm_csr;
-        rd_used = 1'b1;
-        rs1_field = 1'b1;
-      end
-      FMT_AMO: begin
-        imm = imm_aqrl;
-        rd_used = 1'b1;
-        rs1_used = 1'b1;
-        rs2_used = 1'b1;
-      end
-      FMT_LR: begin
-        imm = imm_aqrl;
-        rd_used = 1'b1;
-        rs1_used = 1'b1;
-      end
-      FMT_RS: begin
-        rs1_used = 1'b1;
-        rs2_used = 1'b1;
-      end
-      default:   ;
-    endcase
-  end
+  hf_uopc_decode_operand u_operand (
+      .word(word),
+      .fmt(fmt),
+      .shamt5(opcode == OPC_OP_IMM_32),
+      .imm(imm),
+      .rd_used(rd_used),
+      .rs1_used(rs1_used),
+      .rs2_used(rs2_used),
+      .rs3_used(rs3_used),
+      .rs1_field(rs1_field)
+  );
 
   // control-transfer kind
   reg [CFI_W-1:0] cfi;

@@ -1,6 +1,6 @@
 DEC_BUILD := $(BUILD)/dec
 DEC_VFLAGS := --binary --timing -Irtl/include --x-assign unique --x-initial unique --assert -Wno-fatal
-DEC_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_pdec.v rtl/hf_uopc.v rtl/hf_uopc_ibuf.v rtl/hf_uopc_queue.v rtl/hf_uopc_decode.v \
+DEC_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_pdec.v rtl/hf_uopc.v rtl/hf_uopc_ibuf.v rtl/hf_uopc_queue.v rtl/hf_uopc_decode.v rtl/hf_uopc_decode_operand.v \
 	rtl/hf_uopc_rvc.v rtl/hf_uopc_cache.v rtl/hf_uopc_fill.v rtl/hf_uopc_deliver.v
 DEC_CHECKERS := dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv dv/dec/dec_bind.sv
 
@@ -9,10 +9,10 @@ test-dec: $(DEC_BUILD)/tb_decode/tb_decode $(DEC_BUILD)/tb_pdec/tb_pdec
 	$(DEC_BUILD)/tb_decode/tb_decode +verilator+rand+reset+2
 	$(DEC_BUILD)/tb_pdec/tb_pdec +verilator+rand+reset+2 +verilator+seed+7
 
-$(DEC_BUILD)/tb_decode/tb_decode: dv/dec/tb_decode.sv rtl/hf_uopc_decode.v rtl/hf_uopc_rvc.v rtl/include/hf_defs.vh
+$(DEC_BUILD)/tb_decode/tb_decode: dv/dec/tb_decode.sv rtl/hf_uopc_decode.v rtl/hf_uopc_decode_operand.v rtl/hf_uopc_rvc.v rtl/include/hf_defs.vh rtl/include/hf_uopc_fmt.vh
 	mkdir -p $(DEC_BUILD)
 	$(VERILATOR) $(DEC_VFLAGS) --top-module tb_decode -Mdir $(DEC_BUILD)/tb_decode -o tb_decode \
-		dv/dec/tb_decode.sv rtl/hf_uopc_decode.v rtl/hf_uopc_rvc.v
+		dv/dec/tb_decode.sv rtl/hf_uopc_decode.v rtl/hf_uopc_decode_operand.v rtl/hf_uopc_rvc.v
 
 $(DEC_BUILD)/tb_pdec/tb_pdec: dv/dec/tb_pdec.sv $(DEC_RTL) $(DEC_CHECKERS) rtl/include/hf_defs.vh
 	mkdir -p $(DEC_BUILD)

@@ -1,0 +1,321 @@
+`include "hf_defs.vh"
+
+module hf_fetch_buffer #(
+    parameter FB_DEPTH = 4,
+    parameter FB_W = 2,
+    parameter EPOCH_W = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire fence_hold,
+    input wire rd_valid,
+    input wire rd_all,
+    input wire rd_keep,
+    input wire rd_flush_self,
+    input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire new_alloc,
+    input wire [`HF_FTQ_PTR_W-1:0] fq_ptr,
+    input wire [`HF_VA_W-1:0] fq_start_pc,
+    input wire fq_va_bad,
+    input wire [`HF_OFF_W-1:0] fq_end,
+    input wire fq_taken,
+    input wire [`HF_VA_W-1:0] fq_target,
+    input wire new_way_valid,
+    input wire [1:0] new_way,
+    input wire [`HF_XC_W-1:0] bad_cause,
+    input wire issue_fb,
+    input wire issue_new,
+    input wire pop,
+    input wire head_fail,
+    input wire head_held,
+    input wire replay_now,
+    input wire uc_fail,
+    input wire if2_live,
+    input wire if2_uc,
+    input wire [FB_W-1:0] if2_slot,
+    input wire deliver,
+    input wire if2_fault,
+    input wire [`HF_XC_W-1:0] if2_fault_cause,
+    input wire if2_tlb_hit,
+    input wire if2_tlb_wait,
+    input wire if2_tlb_walk,
+    input wire uc_cmp_ok,
+    input wire ic_cmp_hit,
+    input wire [1:0] ic_cmp_way,
+    input wire ic_cmp_wait,
+    input wire [`HF_AXI_ID_W-1:0] ic_cmp_id,
+    input wire wk_done,
+    input wire wk_done_id,
+    input wire wk_done_fault,
+    input wire [`HF_XC_W-1:0] wk_done_cause,
+    input wire ic_fl_valid,
+    input wire [`HF_AXI_ID_W-1:0] ic_fl_id,
+    input wire ic_fl_install,
+    input wire [1:0] ic_fl_way,
+    input wire ic_fl_error,
+    output wire [FB_W-1:0] head,
+    output wire [FB_W:0] count,
+    output wire full,
+    output wire candidate,
+    output wire [FB_W-1:0] alloc_slot,
+    output wire [EPOCH_W-1:0] alloc_epoch,
+    output wire [FB_W-1:0] issue_slot,
+    output wire [EPOCH_W-1:0] issue_epoch,
+    output wire [`HF_FTQ_PTR_W-1:0] issue_ptr,
+    output wire [`HF_VA_W-1:0] issue_va,
+    output wire [`HF_OFF_W-1:0] issue_end,
+    output wire issue_way_valid,
+    output wire issue_way_known,
+    output wire [1:0] issue_way,
+    output wire issue_fault,
+    output wire [`HF_XC_W-1:0] issue_cause,
+    output wire issue_uc_ok,
+    output wire [EPOCH_W-1:0] if2_epoch,
+    output wire if2_no_uc,
+    output wire [`HF_OFF_W-1:0] if2_end,
+    output wire if2_taken,
+    output wire [`HF_VA_W-1:0] if2_target,
+    output wire [`HF_VA_W-1:0] head_va,
+    output wire [`HF_FTQ_PTR_W-1:0] head_ptr,
+    output wire head_taken,
+    output wire head_wait_miss,
+    output wire [`HF_IC_MSHR-1:0] ic_hold
+);
+
+  localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam VA_W = `HF_VA_W;
+  localparam OFF_W = `HF_OFF_W;
+  localparam XC_W = `HF_XC_W;
+  localparam ID_W = `HF_AXI_ID_W;
+
+  // block status
+  localparam [1:0] ST_READY = 2'd0;
+  localparam [1:0] ST_WAIT_TLB = 2'd1;
+  localparam [1:0] ST_WAIT_MISS = 2'd2;
+  localparam [1:0] ST_FAULT = 2'd3;
+
+  // redirect kill by ftq age
+  `include "hf_ftq_ptr.vh"
+  `include "hf_ftq_drop.vh"
+
+  reg [FB_W-1:0] fb_head_reg;
+  reg [2:0] fb_count_reg;
+  reg [2:0] fb_issue_reg;
+  reg [PTR_W-1:0] fb_ptr_reg[0:FB_DEPTH-1];
+  reg [VA_W-1:0] fb_va_reg[0:FB_DEPTH-1];
+  reg [OFF_W-1:0] fb_end_reg[0:FB_DEPTH-1];
+  reg [FB_DEPTH-1:0] fb_taken_reg;
+  reg [VA_W-1:0] fb_target_reg[0:FB_DEPTH-1];
+  reg [FB_DEPTH-1:0] fb_way_valid_reg;
+  reg [FB_DEPTH-1:0] fb_way_known_reg;
+  reg [1:0] fb_way_reg[0:FB_DEPTH-1];
+  reg [1:0] fb_status_reg[0:FB_DEPTH-1];
+  reg [ID_W-1:0] fb_wait_id_reg[0:FB_DEPTH-1];
+  reg [XC_W-1:0] fb_cause_reg[0:FB_DEPTH-1];
+  reg [EPOCH_W-1:0] fb_epoch_reg[0:FB_DEPTH-1];
+  reg [FB_DEPTH-1:0] fb_no_uc_reg;
+
+  // next block to issue
+  assign issue_slot = fb_head_reg + fb_issue_reg[FB_W-1:0];
+  wire issue_status_ok = fb_status_reg[issue_slot] == ST_READY ||
+      fb_status_reg[issue_slot] == ST_FAULT;
+  assign candidate = fb_issue_reg < fb_count_reg && issue_status_ok && !dropped(
+      fb_ptr_reg[issue_slot]
+  );
+  wire streaming = fb_issue_reg == fb_count_reg;
+  assign full = fb_count_reg >= FB_DEPTH;
+
+  // read ports
+  assign head = fb_head_reg;
+  assign count = fb_count_reg;
+  assign issue_epoch = fb_epoch_reg[issue_slot];
+  assign issue_ptr = fb_ptr_reg[issue_slot];
+  assign issue_va = fb_va_reg[issue_slot];
+  assign issue_end = fb_end_reg[issue_slot];
+  assign issue_way_valid = fb_way_valid_reg[issue_slot];
+  assign issue_way_known = fb_way_known_reg[issue_slot];
+  assign issue_way = fb_way_reg[issue_slot];
+  assign issue_fault = fb_status_reg[issue_slot] == ST_FAULT;
+  assign issue_cause = fb_cause_reg[issue_slot];
+  assign issue_uc_ok = !fb_no_uc_reg[issue_slot] && fb_status_reg[issue_slot] == ST_READY;
+  assign alloc_epoch = fb_epoch_reg[alloc_slot];
+  assign if2_epoch = fb_epoch_reg[if2_slot];
+  assign if2_no_uc = fb_no_uc_reg[if2_slot];
+  assign if2_end = fb_end_reg[if2_slot];
+  assign if2_taken = fb_taken_reg[if2_slot];
+  assign if2_target = fb_target_reg[if2_slot];
+  assign head_va = fb_va_reg[fb_head_reg];
+  assign head_ptr = fb_ptr_reg[fb_head_reg];
+  assign head_taken = fb_taken_reg[fb_head_reg];
+  assign head_wait_miss = fb_count_reg != 3'd0 && fb_status_reg[fb_head_reg] == ST_WAIT_MISS;
+
+  // head, count and issue pointer
+  reg [2:0] survive;
+  reg fb_alive;
+  reg [FB_W-1:0] fb_slot;
+  integer i;
+
+  always @(*) begin
+    survive  = 3'd0;
+    fb_alive = 1'b1;
+    for (i = 0; i < FB_DEPTH; i = i + 1) begin
+      fb_slot  = fb_head_reg + i[FB_W-1:0];
+      fb_alive = fb_alive && (i < fb_count_reg) && !dropped(fb_ptr_reg[fb_slot]);
+      if (fb_alive) begin
+        survive = survive + 3'd1;
+      end
+    end
+  end
+
+  wire [2:0] kept = fence_hold ? 3'd0 : survive - {2'd0, pop};
+  wire [FB_W-1:0] head_next = fb_head_reg + {{(FB_W - 1) {1'b0}}, pop};
+  assign alloc_slot = head_next + kept[FB_W-1:0];
+  wire [2:0] issue_a = uc_fail ? 3'd0 : head_fail ?
+      {2'd0, pop} + {2'd0, head_held} + {2'd0, replay_now} : fb_issue_reg + {2'd0, issue_fb};
+  wire [2:0] issue_b = fence_hold ? 3'd0 : (issue_a < survive ? issue_a : survive);
+  wire [2:0] issue_c = issue_b + {2'd0, issue_new && streaming && !head_fail && !uc_fail};
+  wire [2:0] issue_d = (pop && issue_c != 3'd0) ? issue_c - 3'd1 : issue_c;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fb_head_reg  <= {FB_W{1'b0}};
+      fb_count_reg <= 3'd0;
+      fb_issue_reg <= 3'd0;
+    end else begin
+      fb_head_reg  <= head_next;
+      fb_count_reg <= kept + {2'd0, new_alloc};
+      fb_issue_reg <= issue_d;
+    end
+  end
+
+  // status of each buffered block
+  wire if2_ic = !if2_uc;
+  integer s;
+  reg [1:0] st_next[0:FB_DEPTH-1];
+  reg [ID_W-1:0] st_id[0:FB_DEPTH-1];
+  reg [XC_W-1:0] st_cause[0:FB_DEPTH-1];
+  reg [FB_DEPTH-1:0] st_known;
+  reg [1:0] st_way[0:FB_DEPTH-1];
+  reg [FB_DEPTH-1:0] st_no_uc;
+  reg [FB_DEPTH-1:0] st_load;
+
+  always @(*) begin
+    for (s = 0; s < FB_DEPTH; s = s + 1) begin
+      st_next[s] = fb_status_reg[s];
+      st_id[s] = fb_wait_id_reg[s];
+      st_cause[s] = fb_cause_reg[s];
+      st_known[s] = fb_way_known_reg[s];
+      st_way[s] = fb_way_reg[s];
+      st_no_uc[s] = fb_no_uc_reg[s];
+      st_load[s] = 1'b0;
+
+      // a block the micro-op cache could not deliver goes through the icache next time
+      if ((if2_live && if2_uc && !uc_cmp_ok && if2_slot == s[FB_W-1:0]) ||
+          (uc_fail && fb_head_reg == s[FB_W-1:0])) begin
+        st_no_uc[s] = 1'b1;
+        st_load[s]  = 1'b1;
+      end
+
+      // IF2 result
+      if (if2_live && if2_ic && !deliver && if2_slot == s[FB_W-1:0]) begin
+        st_load[s] = 1'b1;
+        if (if2_fault) begin
+          st_next[s]  = ST_FAULT;
+          st_cause[s] = if2_fault_cause;
+        end else if (!if2_tlb_hit) begin
+          st_next[s] = if2_tlb_wait ? ST_WAIT_TLB : ST_READY;
+          st_id[s]   = {{(ID_W - 1) {1'b0}}, if2_tlb_walk};
+        end else if (ic_cmp_hit) begin
+          st_next[s]  = ST_READY;
+          st_known[s] = 1'b1;
+          st_way[s]   = ic_cmp_way;
+        end else begin
+          st_next[s] = ic_cmp_wait ? ST_WAIT_MISS : ST_READY;
+          st_id[s]   = ic_cmp_id;
+        end
+      end
+
+      // wake-ups
+      if (st_next[s] == ST_WAIT_TLB && wk_done && st_id[s][0] == wk_done_id) begin
+        st_load[s]  = 1'b1;
+        st_next[s]  = wk_done_fault ? ST_FAULT : ST_READY;
+        st_cause[s] = wk_done_cause;
+      end
+      if (st_next[s] == ST_WAIT_MISS && ic_fl_valid && st_id[s] == ic_fl_id) begin
+        st_load[s]  = 1'b1;
+        st_next[s]  = ic_fl_error ? ST_FAULT : ST_READY;
+        st_cause[s] = `HF_XC_IAF;
+        if (ic_fl_install) begin
+          st_known[s] = 1'b1;
+          st_way[s]   = ic_fl_way;
+        end
+      end
+
+      // allocation
+      if (new_alloc && alloc_slot == s[FB_W-1:0]) begin
+        st_load[s]  = 1'b1;
+        st_next[s]  = fq_va_bad ? ST_FAULT : ST_READY;
+        st_cause[s] = bad_cause;
+        st_known[s] = 1'b0;
+        st_way[s]   = new_way;
+        st_no_uc[s] = 1'b0;
+      end
+    end
+  end
+
+  integer t;
+  always @(posedge clk) begin
+    for (t = 0; t < FB_DEPTH; t = t + 1) begin
+      if (st_load[t]) begin
+        fb_status_reg[t] <= st_next[t];
+        fb_wait_id_reg[t] <= st_id[t];
+        fb_cause_reg[t] <= st_cause[t];
+        fb_way_known_reg[t] <= st_known[t];
+        fb_way_reg[t] <= st_way[t];
+        fb_no_uc_reg[t] <= st_no_uc[t];
+      end
+      if (new_alloc && alloc_slot == t[FB_W-1:0]) begin
+        fb_epoch_reg[t] <= fb_epoch_reg[t] + 1'b1;
+        fb_ptr_reg[t] <= fq_ptr;
+        fb_va_reg[t] <= fq_start_pc;
+        fb_end_reg[t] <= fq_end;
+        fb_taken_reg[t] <= fq_taken;
+        fb_target_reg[t] <= fq_target;
+        fb_way_valid_reg[t] <= new_way_valid;
+      end else if (st_known[t]) begin
+        fb_way_valid_reg[t] <= 1'b1;
+      end
+    end
+  end
+
+  // A block woken by an install keeps its miss buffer, which answers its next read,
+  // until the block leaves the fetch buffer or waits for something else.
+  reg [FB_DEPTH-1:0] fb_filled_reg;
+  reg [`HF_IC_MSHR-1:0] hold;
+  integer h;
+
+  always @(posedge clk) begin
+    for (h = 0; h < FB_DEPTH; h = h + 1) begin
+      if (!rst_n || (new_alloc && alloc_slot == h[FB_W-1:0])) begin
+        fb_filled_reg[h] <= 1'b0;
+      end else if (fb_status_reg[h] == ST_WAIT_MISS) begin
+        fb_filled_reg[h] <= ic_fl_valid && ic_fl_install && fb_wait_id_reg[h] == ic_fl_id;
+      end else if (fb_status_reg[h] != ST_READY) begin
+        fb_filled_reg[h] <= 1'b0;
+      end
+    end
+  end
+
+  always @(*) begin
+    hold = {`HF_IC_MSHR{1'b0}};
+    for (h = 0; h < FB_DEPTH; h = h + 1) begin
+      if (fb_filled_reg[h] && fb_status_reg[h] == ST_READY &&
+          {1'b0, h[FB_W-1:0] - fb_head_reg} < fb_count_reg) begin
+        hold[fb_wait_id_reg[h]] = 1'b1;
+      end
+    end
+  end
+
+  assign ic_hold = hold;
+
+endmodule

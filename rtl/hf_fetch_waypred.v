@@ -1,0 +1,129 @@
+`include "hf_defs.vh"
+
+module hf_fetch_waypred (
+    input wire clk,
+    input wire rst_n,
+    input wire new_alloc,
+    input wire [`HF_VA_W-1:0] fq_start_pc,
+    input wire fq_taken,
+    input wire fq_way_valid,
+    input wire [1:0] fq_way,
+    output wire new_way_valid,
+    output wire [1:0] new_way,
+    input wire deliver,
+    input wire hw_valid,
+    input wire uc_pop,
+    input wire if2_fault,
+    input wire [`HF_VA_W-1:0] if2_va,
+    input wire if2_taken,
+    input wire [1:0] hit_way
+);
+
+  localparam VA_W = `HF_VA_W;
+  localparam WIN_MSB = VA_W - `HF_WIN_OFF_W - 1;
+  localparam SETS = `HF_IC_SETS;
+  localparam NL_LINES = SETS * `HF_IC_WAYS;
+
+  // last allocated block
+  reg last_valid_reg;
+  reg [WIN_MSB:0] last_next_win_reg;
+  reg last_taken_reg;
+  reg [7:0] last_set_reg;
+  reg last_way_valid_reg;
+  reg [1:0] last_way_reg;
+
+  // last delivered block
+  reg del_valid_reg;
+  reg [WIN_MSB:0] del_next_win_reg;
+  reg del_taken_reg;
+  reg [7:0] del_set_reg;
+  reg [1:0] del_way_reg;
+
+  // next-line and per-set way tables
+  reg [NL_LINES-1:0] nl_valid_reg;
+  reg [1:0] nl_way_reg[0:NL_LINES-1];
+  reg [SETS-1:0] set_valid_reg;
+  reg [1:0] set_way_reg[0:SETS-1];
+
+  // predicted way of a new block
+  wire seq_block = last_valid_reg && !last_taken_reg &&
+      fq_start_pc[VA_W-1:`HF_WIN_OFF_W] == last_next_win_reg;
+  wire same_line = fq_start_pc[`HF_WIN_OFF_W];
+  wire [9:0] nl_index = {last_set_reg, last_way_reg};
+  wire nl_hit = nl_valid_reg[nl_index];
+  wire seq_way_valid = seq_block && last_way_valid_reg && (same_line || nl_hit);
+  wire [1:0] seq_way = same_line ? last_way_reg : nl_way_reg[nl_index];
+  wire [7:0] new_set = fq_start_pc[13:6];
+  wire set_hit = set_valid_reg[new_set];
+  assign new_way_valid = fq_way_valid || seq_way_valid || set_hit;
+  assign new_way = fq_way_valid ? fq_way : seq_way_valid ? seq_way : set_way_reg[new_set];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid_reg <= 1'b0;
+    end else if (new_alloc) begin
+      last_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (new_alloc) begin
+      last_next_win_reg <= fq_start_pc[VA_W-1:`HF_WIN_OFF_W] + 1'b1;
+      last_taken_reg <= fq_taken;
+      last_set_reg <= fq_start_pc[13:6];
+      last_way_valid_reg <= new_way_valid;
+      last_way_reg <= new_way;
+    end
+  end
+
+  // next-line way table
+  wire del_seq = del_valid_reg && !del_taken_reg &&
+      if2_va[VA_W-1:`HF_WIN_OFF_W] == del_next_win_reg && !if2_va[`HF_WIN_OFF_W];
+  wire nl_write = hw_valid && del_seq;
+  wire [9:0] nl_write_index = {del_set_reg, del_way_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nl_valid_reg  <= {NL_LINES{1'b0}};
+      del_valid_reg <= 1'b0;
+    end else begin
+      if (nl_write) begin
+        nl_valid_reg[nl_write_index] <= 1'b1;
+      end
+      if (deliver) begin
+        del_valid_reg <= !if2_fault;
+      end else if (uc_pop) begin
+        del_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // last hit way of each set
+  wire [7:0] hw_set = if2_va[13:6];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      set_valid_reg <= {SETS{1'b0}};
+    end else if (hw_valid) begin
+      set_valid_reg[hw_set] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hw_valid) begin
+      set_way_reg[hw_set] <= hit_way;
+    end
+    if (nl_write) begin
+      nl_way_reg[nl_write_index] <= hit_way;
+    end
+    if (deliver) begin
+      del_next_win_reg <= if2_va[VA_W-1:`HF_WIN_OFF_W] + 1'b1;
+      del_taken_reg <= if2_taken;
+      del_set_reg <= if2_va[13:6];
+      del_way_reg <= hit_way;
+    end
+  end
+
+  wire unused_ok = &{1'b0, fq_start_pc[`HF_WIN_OFF_W-1:0], if2_va[`HF_WIN_OFF_W-1:0]};
+
+endmodule
