@@ -260,6 +260,22 @@ module tb_fetch;
     next_ptr = ptr_inc(next_ptr);
   endtask
 
+  task automatic push_bad_block(input [47:0] pc);
+    push_block(pc);
+    ftq[$].va_bad = 1;
+  endtask
+
+  // blocks behind an invalid start address: the invalid block is the youngest each time, and a
+  // redirect that discards nothing ends the round, as after the fault micro-op
+  task automatic bad_address_rounds(input [47:0] base, input int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      for (int i = 0; i < r % 3; i++) push_block(base + 48'(32 * (2 * r + i)));
+      push_bad_block(48'h8000_0000_0000 | base | 48'(32 * r));
+      drain("bad_address");
+      redirect(next_ptr, 1'b0, 1'b1);
+    end
+  endtask
+
   // bus and walker models
   typedef struct {
     bit [2:0] id;
@@ -643,6 +659,12 @@ module tb_fetch;
     drain("redirect");
     report("redirect", e0);
 
+    // invalid fetch addresses among good blocks
+    e0 = errors;
+    rand_ready = 1;
+    bad_address_rounds(48'h1000, 9);
+    report("bad_address_bare", e0);
+
     // translation: two walks answered out of order, faults
     do_reset();
     e0 = errors;
@@ -701,6 +723,10 @@ module tb_fetch;
       end
     end
     report("sfence_addr", e0);
+
+    e0 = errors;
+    bad_address_rounds(48'h0000_1000, 9);
+    report("bad_address_sv39", e0);
 
     failures = errors;
     $display("tb_fetch: %0d prefetches issued", prefetches);
