@@ -53,6 +53,13 @@ module tb_hf_ubtb;
       tag[at] = pc[24:1];
       pred[at] = p;
     endfunction
+
+    function void train_way(addr_t pc, bit [1:0] way);
+      int at = find(pc);
+      if (at < 0) return;
+      pred[at].way_valid = 1;
+      pred[at].way = way;
+    endfunction
   endclass
 
   typedef struct {
@@ -170,14 +177,14 @@ module tb_hf_ubtb;
     $fatal(1, "FAIL watchdog: %0d cycles", WatchdogCycles);
   end
 
-  // the lookup answers in its own cycle and a write is seen by lookups from the next cycle,
-  // so a lookup that a write of the same cycle would change is not checked
-  int same_cycle_skips = 0;
+  // a lookup answers from the entries at the start of its cycle; writes, way training and clear
+  // of the same cycle are seen from the next one, and a write wins over way training
+  int same_cycle_lookups = 0;
+  int idle_checks = 0;
   always @(posedge clk) begin
     lookup_t s;
     lookup_t e;
     int at;
-    bit changed;
     if (rst_n && lk_valid) begin
       at = model.find(lk_pc);
       s.cycle = cycle;
@@ -188,18 +195,21 @@ module tb_hf_ubtb;
       e = s;
       e.hit = at >= 0;
       e.pred = at >= 0 ? model.pred[at] : '0;
+      board.seen.put(s);
+      board.expected.put(e);
+      if (clear || wr_valid || wt_valid) same_cycle_lookups++;
     end
-    if (rst_n && clear) model.reset();
-    else if (rst_n && wr_valid) model.write(wr_pc, wr);
-    if (rst_n && lk_valid) begin
-      at = model.find(lk_pc);
-      changed = (at >= 0) != e.hit || (at >= 0 && model.pred[at] != e.pred);
-      if (changed && (clear || wr_valid)) begin
-        same_cycle_skips++;
-      end else begin
-        board.seen.put(s);
-        board.expected.put(e);
-      end
+    if (rst_n && !lk_valid) begin
+      idle_checks++;
+      if ({lk_hit, lk_end, lk_taken, lk_target, lk_cfi, lk_hcnt, lk_hbits, lk_way_valid, lk_way,
+           lk_has_br, lk_has_ind, lk_has_ret} != 0)
+        board.fail($sformatf("outputs not zero without a lookup in cycle %0d", cycle));
+    end
+    if (rst_n && clear) begin
+      model.reset();
+    end else if (rst_n) begin
+      if (wt_valid) model.train_way(wt_pc, wt_way);
+      if (wr_valid) model.write(wr_pc, wr);
     end
   end
 
@@ -342,6 +352,48 @@ module tb_hf_ubtb;
     finish_test("ubtb_alias_and_clear", start);
   endtask
 
+  // lookups in the cycle of a rewrite, an allocation, a way training and a clear
+  task automatic test_same_cycle();
+    int start = board.errors;
+    addr_t a = block(500);
+    addr_t b = block(501);
+    do_reset();
+    write(a, random_pred(1'b1));
+    @(negedge clk);
+    lk_valid = 1'b1;
+    lk_pc = a;
+    wr_valid = 1'b1;
+    wr_pc = a;
+    wr = random_pred(1'b0);
+    @(negedge clk);
+    lk_pc = b;
+    wr_pc = b;
+    wr = random_pred(1'b1);
+    @(negedge clk);
+    lk_pc = a;
+    wr_valid = 1'b0;
+    wt_valid = 1'b1;
+    wt_pc = a;
+    wt_way = 2'd3;
+    @(negedge clk);
+    lk_pc = b;
+    wt_pc = b;
+    wr_valid = 1'b1;
+    wr_pc = b;
+    wr = random_pred(1'b1);
+    @(negedge clk);
+    lk_pc = a;
+    wt_valid = 1'b0;
+    wr_valid = 1'b0;
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    @(negedge clk);
+    idle_inputs();
+    lookup_all('{a, b});
+    finish_test("ubtb_same_cycle", start);
+  endtask
+
   // random writes and lookups over more blocks than entries, a write and a lookup per cycle
   task automatic test_random(int count);
     int start = board.errors;
@@ -356,11 +408,14 @@ module tb_hf_ubtb;
       wr_valid = $urandom % 3 == 0;
       wr_pc = pcs[$urandom % pcs.size()];
       wr = random_pred($urandom % 2);
+      wt_valid = $urandom % 3 == 0;
+      wt_pc = $urandom % 4 == 0 ? wr_pc : $urandom % 2 ? lk_pc : pcs[$urandom % pcs.size()];
+      wt_way = 2'($urandom);
     end
     @(negedge clk);
     idle_inputs();
-    $display("  random: %0d allocations, %0d lookups changed by a write in their cycle not checked",
-             model.allocations, same_cycle_skips);
+    $display("  random: %0d allocations, %0d lookups with a write, way training or clear",
+             model.allocations, same_cycle_lookups);
     finish_test("ubtb_random", start);
   endtask
 
@@ -369,6 +424,7 @@ module tb_hf_ubtb;
     test_replacement();
     test_refresh();
     test_alias_and_clear();
+    test_same_cycle();
     test_random(20000);
     $display("  %0d lookups checked", board.checks);
     if (board.errors != 0 || board.checks < 10000) begin
