@@ -3,11 +3,12 @@ set -uo pipefail
 
 self=$(cd "$(dirname "$0")" && pwd)/$(basename "$0")
 
-# verilator stand-in inside a copy: a failed build leaves a marker, so it is never taken for a kill
+# verilator stand-in inside a copy: a failed build leaves a marker, so it is never taken for a kill.
+# The model is compiled without optimization, because a mutant run is short and its build is not.
 if [ "${1:-}" = "--verilator" ]; then
   marker=$2
   shift 2
-  "$MUT_VERILATOR" "$@"
+  "$MUT_VERILATOR" -MAKEFLAGS "OPT_FAST=-O0" "$@"
   status=$?
   [ $status -eq 0 ] || touch "$marker"
   exit $status
@@ -21,6 +22,7 @@ limit=${MUT_TIMEOUT:-3600}
 base_limit=${MUT_BASE_TIMEOUT:-}
 jobs=${MUT_JOBS:-1}
 base_passed=""
+build_map=${MUT_BUILD_MAP:-}
 joined_only=0
 ids=()
 
@@ -31,9 +33,10 @@ while [ $# -gt 0 ]; do
     --timeout) limit=$2; shift 2 ;;
     --jobs) jobs=$2; shift 2 ;;
     --base-passed) base_passed=$2; shift 2 ;;
+    --build-map) build_map=$2; shift 2 ;;
     --joined) joined_only=1; shift ;;
     -h|--help)
-      echo "usage: $0 [--table FILE] [--waivers FILE] [--timeout SECONDS] [--jobs N] [--base-passed TARGETS] [--joined] [ID ...]"
+      echo "usage: $0 [--table FILE] [--waivers FILE] [--timeout SECONDS] [--jobs N] [--base-passed TARGETS] [--build-map MAP] [--joined] [ID ...]"
       exit 0 ;;
     -*) echo "run: unknown option $1" >&2; exit 2 ;;
     *) ids+=("$1"); shift ;;
@@ -80,6 +83,30 @@ copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+}
+
+# the build folder of a target's testbench, from the map "target=folder ..." under build/
+build_folder() {
+  local entry
+  for entry in $build_map; do
+    [ "${entry%%=*}" = "$1" ] && { echo "${entry#*=}"; return; }
+  done
+}
+
+# A row starts from the baseline's build of its testbench, so that only the model is compiled
+# again and the runtime library is not. Timestamps are kept, and the mutated file is newer.
+seed_build() {
+  local dir=$1 target=$2 folder from
+  folder=$(build_folder "$target")
+  [ -n "$folder" ] || return 0
+  if [[ " $base_passed " == *" $target "* ]]; then
+    from=$root/build/$folder
+  else
+    from=$out/base/$target/build/$folder
+  fi
+  [ -d "$from" ] || return 0
+  mkdir -p "$dir/build/$(dirname "$folder")"
+  cp -a "$from" "$dir/build/$folder"
 }
 
 # prints the exit status of the target; its output goes to $2/run.log and the
@@ -166,6 +193,7 @@ run_row() {
     detail="$target fails without the mutant"
   else
     copy_tree "$dir"
+    seed_build "$dir" "$target"
     at=$(LINE="$line" OLD="$old" NEW="$new" awk '
       function trim(s) { sub(/^[ \t]+/, "", s); sub(/[ \t]+$/, "", s); return s }
       { text[NR] = $0 }
