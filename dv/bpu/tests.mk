@@ -11,10 +11,6 @@ BPU_TB := dv/bpu/hf_bpu_checker.sv dv/ram/hf_array_power_checker.sv dv/bpu/tb_bp
 .PHONY: test-bpu
 test-bpu:
 	mkdir -p $(BPU_BUILD)
-	$(VERILATOR) $(BPU_VFLAGS) --top-module tb_btb --Mdir $(BPU_BUILD)/btb -o tb_btb \
-	  rtl/ram/hf_ram_sp.v rtl/hf_btb.v dv/ram/hf_array_power_checker.sv dv/bpu/tb_btb.sv \
-	  > $(BPU_BUILD)/build_btb.log
-	$(BPU_BUILD)/btb/tb_btb $(BPU_RUN)
 	$(VERILATOR) $(BPU_VFLAGS) --top-module tb_bpu --Mdir $(BPU_BUILD)/stub -o tb_bpu \
 	  $(BPU_CORE) dv/bpu/tb_bpu_stubs.sv $(BPU_TB) > $(BPU_BUILD)/build_stub.log
 	$(BPU_BUILD)/stub/tb_bpu $(BPU_RUN)

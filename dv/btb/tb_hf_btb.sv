@@ -99,6 +99,32 @@ module tb_hf_btb;
     $fatal(1, "FAIL watchdog: %0d cycles", WatchdogCycles);
   end
 
+  // Write queue of the port rules: hold while four accepted updates wait, ready while fewer
+  // wait and no sweep runs, and the oldest waiting update is written in a cycle without a read
+  // to its bank (set bit 0).
+  localparam int QueueDepth = 4;
+  bit waiting_bank[$];
+  int queue_checks = 0;
+  int queue_full_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_bank.delete();
+    end else begin
+      queue_checks++;
+      if (waiting_bank.size() == QueueDepth) queue_full_cycles++;
+      if (hold !== (waiting_bank.size() == QueueDepth))
+        board.fail($sformatf("cycle %0d: hold %b with %0d updates waiting", cycle, hold,
+                             waiting_bank.size()));
+      if (upd_ready !== (waiting_bank.size() < QueueDepth && !sweep_valid))
+        board.fail($sformatf("cycle %0d: upd_ready %b with %0d updates waiting", cycle, upd_ready,
+                             waiting_bank.size()));
+      if (waiting_bank.size() != 0 && !(req_valid && set_of(req_pc) % 2 == waiting_bank[0]))
+        void'(waiting_bank.pop_front());
+      if (upd_valid && upd_ready) waiting_bank.push_back(set_of(upd_pc) % 2);
+    end
+  end
+
   // responses come two cycles after the read, which never sees an update of its own cycle
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -162,6 +188,8 @@ module tb_hf_btb;
     end
     sweep_valid = 1'b0;
     model.clear();
+    model.writes = 0;
+    model.allocations = 0;
     seen.delete();
   endtask
 
@@ -272,6 +300,29 @@ module tb_hf_btb;
     int now = board.errors;
     if (now == start) $display("PASS %s", name);
     else $display("FAIL %s: %0d mismatches", name, now - start);
+  endtask
+
+  // an update is seen by a read in the cycle after its acceptance and not by one in that cycle
+  task automatic test_update_visibility();
+    int start = board.errors;
+    addr_t w = 48'h0000_8000_2000;
+    addr_t t = 48'h0000_8000_3040;
+    btb_update u;
+    reset_and_sweep();
+    read(w);
+    settle();
+    u = make_update(w, 4'd5, 1'b1, t, '{jal(4'd4, t)}, 2'd2);
+    @(negedge clk);
+    drive_update(u);
+    req_valid = 1'b1;
+    req_pc = w;
+    if (!upd_ready) board.fail("update refused with an empty queue");
+    @(negedge clk);
+    upd_valid = 1'b0;
+    @(negedge clk);
+    req_valid = 1'b0;
+    settle();
+    finish_test("btb_update_visibility", start);
   endtask
 
   // five and more windows on one set: lowest invalid way first, then the round-robin pointer
@@ -438,13 +489,15 @@ module tb_hf_btb;
 
   initial begin
     idle_inputs();
+    test_update_visibility();
     test_set_conflict();
     test_refill_after_eviction();
     test_two_branches();
     test_partial_tag_alias();
     test_queue_full();
     test_random(400);
-    $display("  %0d responses checked", board.checks);
+    $display("  %0d responses checked, write queue checked in %0d cycles, %0d of them full",
+             board.checks, queue_checks, queue_full_cycles);
     if (board.errors != 0 || board.checks < 500) begin
       $display("FAIL tb_hf_btb: %0d mismatches, %0d checks", board.errors, board.checks);
       $fatal(1);
