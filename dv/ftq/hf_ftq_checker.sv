@@ -112,7 +112,9 @@ module hf_ftq_checker (
     commit_next = be_commit_valid ? ptr_inc(ref_commit) : ref_commit;
     enq_now = ref_enq;
     if (rd_valid) enq_now = rd_all ? commit_next : rd_keep ? ptr_inc(rd_ptr) : rd_ptr;
-    fetch_now = (rd_valid && younger(ref_fetch, enq_now)) ? enq_now : ref_fetch;
+    // distances from the train pointer also order two pointers a whole queue apart
+    fetch_now = (rd_valid && occupancy(ref_fetch, ref_train) > occupancy(enq_now, ref_train)) ?
+        enq_now : ref_fetch;
   end
 
   wire rd_write = rd_valid && !rd_all && rd_keep;
