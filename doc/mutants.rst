@@ -160,6 +160,16 @@ two jobs, which ``MUT_CI_JOBS`` changes. ``MUT_OUT`` moves the copies and the
 result file away from ``build/mutants``. At the end the runner prints the
 wall-clock time and the processor time of the baselines and of the rows.
 
+Nearly all of a row's cost is the C++ compilation of its Verilator model, so
+a row does not build from nothing. ``--build-map`` (``MUT_BUILD_MAP`` in
+``dv/mutants/tests.mk``) names the build folder of each target's testbench,
+and a row copies that folder from its baseline before the mutation is
+applied. The mutated file is then newer than the model, which is verilated
+and compiled again, while the Verilator runtime library is reused. Every
+model built by the runner is compiled without optimization
+(``OPT_FAST=-O0``), because the unit tests run for seconds and their
+compilation takes a minute.
+
 The runner looks for the old text at the recorded line. When the RTL has
 moved, the nearest line with the same text is used and the move is noted in
 the result.
@@ -207,8 +217,8 @@ A unit's rows are set to ``joined`` in the change in which the unit's own
 tests first pass. From then on they run in ``make test`` and every one of
 them must be killed, equivalent or waived.
 
-Every unit with rows in the table passes its own tests, so every row is
-joined except m29 and m30, which survive their test (see the results).
+Every unit with rows in the table passes its own tests, and every row is
+joined.
 ``make test-mutants`` depends on the unit targets ``test-bpu``,
 ``test-ctl``, ``test-dec``, ``test-fetch``, ``test-ftq``, ``test-ghist``,
 ``test-icache`` and ``test-itlb``. They run in the tree first and stand for
@@ -258,18 +268,35 @@ specification defines. Yosys keeps the mutated logic after flattening and
 optimization, and an ``eqy`` run over ``hf_bpu`` was stopped unfinished at
 about 4,000 partitions, so neither is claimed equivalent.
 
-Rows m29 and m30 (``hf_uopc_ibuf.v``) survive ``test-dec-pdec``, the only
-testbench that contains that file. They need a ``tb_pdec`` case with a late
-F2 write or a block end cut after fetch. Row m09 was killed by
-``test-fetch`` before state C and survives it in state C. These three rows
-are not joined.
-
 The final run of ``.ci/run`` on the merged design ran every joined row:
 23 were killed, m17 was counted equivalent by its proof file, m03 and m32
 were waived, and m20 (``hf_pdec.v``, a conditional branch decoded as not a
-branch) survived ``test-dec-pdec``. Predecode now accepts a block only when
-its FTQ entry is final, and the testbench's blocks changed with it, so m20
-needs a new ``tb_pdec`` case. It is not joined until it has one.
+branch) survived ``test-dec-pdec``. Rows m09, m29 and m30 survived as well
+and were not joined.
+
+The four survivors got new test cases and are killed:
+
+=====  ===================  ============================================================
+Row    Test                 Case that kills it
+=====  ===================  ============================================================
+m09    ``test-fetch``       ``bad_address_bare`` and ``bad_address_sv39``: blocks with an
+                            invalid start address among valid ones. The mutant loads the
+                            fault of a new block into the other fetch-buffer entries.
+m20    ``test-dec-pdec``    The branch write-back of every block is compared with a
+                            reference predecode, and random paths end blocks at taken
+                            conditional branches, which the mutant turns into early
+                            redirects.
+m29    ``test-dec-pdec``    A block cut by an early redirect reaches rename five cycles
+                            after predecode passes it, against the four that the redirect
+                            budget leaves (IF3 in cycle 4, rename by cycle 8).
+m30    ``test-dec-pdec``    Random paths put short taken blocks with more code after the
+                            exit into one decode group, and the mutant delivers that code.
+=====  ===================  ============================================================
+
+These rows were run with ``dv/mutants/run.sh`` after the fetch and decode
+split (``hf_fetch_buffer.v``): m09 at line 255 of ``hf_fetch_buffer.v``, m20
+at line 94 of ``hf_pdec.v``, and m29 and m30 at lines 143 and 180 of
+``hf_uopc_ibuf.v``.
 
 Rows m13 to m16 (``hf_ghist``), m20 to m23 (``hf_pdec``), m25 and m26
 (``hf_uopc_decode.v``) and m17 (``hf_icache``) were not run in this round for

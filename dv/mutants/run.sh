@@ -49,6 +49,16 @@ MUT_VERILATOR=$(command -v "${VERILATOR:-verilator}") || { echo "run: verilator 
 export MUT_VERILATOR
 mkdir -p "$out"
 
+# With ccache (Debian package ccache), the rows of one testbench share the objects of the model
+# files that a mutation leaves unchanged. Paths below $out are hashed relative to each copy.
+if command -v ccache > /dev/null 2>&1; then
+  export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_BASEDIR=$out \
+    CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  echo "mutants: compiler cache in $CCACHE_DIR"
+else
+  echo "mutants: ccache is not installed, every row compiles its whole model"
+fi
+
 # copies, baselines and programs are shared, so a second runner must wait for the first
 exec 9> "$out/.lock"
 flock -n 9 || { echo "run: another runner is active in $out" >&2; exit 1; }

@@ -1294,6 +1294,40 @@ module tb_ftq;
     finish_test("full", errors_before, checks_before, problem);
   endtask
 
+  // A full queue whose 48 blocks have all been fetched and none committed, so enqueue and fetch
+  // pointers are a whole queue ahead of commit; a restart, and then a flush that discards the
+  // oldest uncommitted block, must pull fetch back to the commit pointer.
+  task automatic test_full_restart();
+    int errors_before = env.errors, checks_before = env.checks;
+    string problem = "";
+    ftq_plan plan;
+    for (int round = 0; round < 2; round++) begin
+      env.reset();
+      calm_knobs();
+      env.commit_on = 0;
+      env.force_tr_ready = 1;
+      env.tr_ready_value = 0;
+      env.run(120);
+      if (env.q.size() != FtqDepth || env.first_undelivered() != null)
+        problem = {problem, $sformatf(" round %0d: queue not full and fetched", round)};
+      plan = new();
+      plan.rd = 1;
+      plan.rd_all = round == 0;
+      plan.rd_keep = 0;
+      plan.rd_entry = round == 0 ? null : env.oldest_uncommitted();
+      plan.tr_ready = 0;
+      env.tick(plan);
+      if (env.q.size() != 0) problem = {problem, $sformatf(" round %0d: model kept entries", round)};
+      env.commit_on = 1;
+      env.tr_ready_value = 1;
+      env.run(200);
+      env.force_tr_ready = 0;
+      env.drain();
+    end
+    env.check_events("full_restart");
+    finish_test("full_restart", errors_before, checks_before, problem);
+  endtask
+
   // an allocation into an empty queue reaches fetch in its own cycle
   task automatic test_bypass();
     int errors_before = env.errors, checks_before = env.checks;
@@ -1428,6 +1462,7 @@ module tb_ftq;
     env.idle_inputs();
 
     if (only == "" || only == "full") test_full();
+    if (only == "" || only == "full_restart") test_full_restart();
     if (only == "" || only == "bypass") test_bypass();
     if (only == "" || only == "commit_redirect") test_commit_redirect();
     if (only == "" || only == "train_backpressure") test_train_backpressure();

@@ -2,15 +2,16 @@
 
 package hf_power_pkg;
 
-  longint unsigned counts[string];
+  longint unsigned counts[$];
   string order[$];
 
-  function automatic void count(string key);
-    if (!counts.exists(key)) begin
-      counts[key] = 0;
-      order.push_back(key);
-    end
-    counts[key]++;
+  // Every monitor looks its key up once and then counts by index, because a lookup by a path
+  // string in every read cycle cost several percent of the top-level run time.
+  function automatic int slot(string key);
+    foreach (order[i]) if (order[i] == key) return i;
+    order.push_back(key);
+    counts.push_back(0);
+    return order.size() - 1;
   endfunction
 
   // A wrapper is named by its path below the design top without the bank, way
@@ -63,11 +64,11 @@ module hf_power_ram_mon (
     input wire read
 );
 
-  string path;
-  initial path = $sformatf("%m");
+  int id;
+  initial id = hf_power_pkg::slot($sformatf("%m"));
 
   always @(posedge clk) begin
-    if (read) hf_power_pkg::count(path);
+    if (read) hf_power_pkg::counts[id]++;
   end
 
 endmodule
@@ -79,8 +80,11 @@ module hf_power_event_mon #(
     input wire fire
 );
 
+  int id;
+  initial id = hf_power_pkg::slot(NAME);
+
   always @(posedge clk) begin
-    if (fire) hf_power_pkg::count(NAME);
+    if (fire) hf_power_pkg::counts[id]++;
   end
 
 endmodule
@@ -115,7 +119,7 @@ module hf_power_report (
         sums[name] = 0;
         names.push_back(name);
       end
-      sums[name] += hf_power_pkg::counts[hf_power_pkg::order[i]];
+      sums[name] += hf_power_pkg::counts[i];
     end
     if (!$value$plusargs("name=%s", run_name) && !$value$plusargs("test=%s", run_name))
       run_name = "top";
