@@ -165,7 +165,19 @@ module hf_ftq (
     end
   endfunction
 
-  `include "hf_ftq_ptr.vh"
+  // Pointers are ordered by their distance from the train pointer. A full queue puts the
+  // enqueue pointer one lap ahead of it, where the wrap-bit compare cannot tell the order.
+  function [IDX_W:0] lap_distance;
+    input [PTR_W-1:0] ptr;
+    input [PTR_W-1:0] base;
+    begin
+      if (ptr[PTR_W-1] == base[PTR_W-1]) begin
+        lap_distance = {1'b0, ptr[IDX_W-1:0]} - {1'b0, base[IDX_W-1:0]};
+      end else begin
+        lap_distance = {1'b0, ptr[IDX_W-1:0]} + DEPTH[IDX_W:0] - {1'b0, base[IDX_W-1:0]};
+      end
+    end
+  endfunction
 
   // entry fields
   reg [VA_W-1:0] start_pc_reg[0:DEPTH-1];
@@ -210,7 +222,8 @@ module hf_ftq (
   wire [PTR_W-1:0] commit_next = commit_fire ? ptr_inc(commit_reg) : commit_reg;
   wire [PTR_W-1:0] rd_enq = rd_all ? commit_next : rd_keep ? ptr_inc(rd_ptr) : rd_ptr;
   wire [PTR_W-1:0] enq_now = rd_valid ? rd_enq : enq_reg;
-  wire [PTR_W-1:0] fetch_now = (rd_valid && younger(fetch_reg, enq_now)) ? enq_now : fetch_reg;
+  wire fetch_past_enq = lap_distance(fetch_reg, train_reg) > lap_distance(enq_now, train_reg);
+  wire [PTR_W-1:0] fetch_now = (rd_valid && fetch_past_enq) ? enq_now : fetch_reg;
   wire rd_write = rd_valid & ~rd_all & rd_keep;
 
   // allocation
@@ -240,8 +253,10 @@ module hf_ftq (
 
   // prefetch pointer, kept between the fetch and enqueue pointers
   localparam [IDX_W:0] PF_DIST = `HF_PF_DIST;
-  wire [PTR_W-1:0] pf_floor = younger(fetch_now, pf_reg) ? fetch_now : pf_reg;
-  wire [PTR_W-1:0] pf_now = younger(pf_floor, enq_now) ? enq_now : pf_floor;
+  wire [PTR_W-1:0] pf_floor = lap_distance(fetch_now, train_reg) > lap_distance(pf_reg, train_reg) ?
+      fetch_now : pf_reg;
+  wire [PTR_W-1:0] pf_now = lap_distance(pf_floor, train_reg) > lap_distance(enq_now, train_reg) ?
+      enq_now : pf_floor;
   wire [IDX_W:0] pf_ahead = (pf_now[PTR_W-1] == fetch_now[PTR_W-1]) ?
       {1'b0, pf_now[IDX_W-1:0]} - {1'b0, fetch_now[IDX_W-1:0]} :
       {1'b0, pf_now[IDX_W-1:0]} + DEPTH[IDX_W:0] - {1'b0, fetch_now[IDX_W-1:0]};
