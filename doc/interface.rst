@@ -31,6 +31,9 @@ FTQ pointer
    A 7-bit value ``{wrap, index}`` with index 0 to 47 naming a fetch target
    queue entry. Pointer ``a`` is younger than ``b`` when
    ``a.wrap != b.wrap ? a.index < b.index : a.index > b.index``.
+   The rule holds for pointers less than 48 apart. A full queue holds two
+   pointers exactly 48 apart (the oldest held entry and the enqueue
+   pointer), and of those the enqueue pointer is the younger.
 
 Control-transfer kind (CFI)
    ``NONE`` 0, ``BR`` 1 (conditional branch), ``JAL`` 2 (jal without link),

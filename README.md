@@ -177,15 +177,17 @@ Targets missed (figures from `make test-top`):
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
-- `smc_fencei` and `smc_remap_sv39`: after a program fence the FTQ order
-  checker can fire ("block fetched after a younger block"); the last run saw
-  it in `smc_remap_sv39`, and earlier runs in `smc_fencei`. This is an open
-  fault in the fence path and has not been traced.
+- `smc_fencei` and `smc_remap_sv39`: the backend holds retirement during a
+  program fence, so the FTQ can fill with 48 fetched blocks before the
+  restart that follows. The FTQ now pulls its fetch pointer back in that
+  case, but the reference pointers of the FTQ checker still compare by wrap
+  bit, so the checker reports a wrong fetch pointer there.
 - `lat_uc_hit`, `straddle_loop`, `straddle_loop_progs`: above.
-- `badjump_sv48`: the fault micro-op for a predicted jump to an address that
-  is invalid in the current mode carries `pc` 0 and fetch goes on after it;
-  the test's `jalr` uses `x5` as its base, which makes it a return predicted
-  from the cleared return stack, so the test may need changing as well.
+- `badjump_sv48`: the test's `jalr` uses `x5` as its base, which makes it a
+  return. A return is predicted from the return stack, which the restart
+  clears, so the front end fetches at address 0 (a page fault, and more
+  blocks after it) instead of the trained invalid target that the test
+  expects.
 - `decay_branchy_o1`: no TAGE allocation fails in any top-level program, so
   no usefulness decay happens at the top level; the TAGE unit testbenches
   (`test-tage`, `test-tage-table`) cover decay, including one in the cycle of
