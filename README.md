@@ -187,7 +187,9 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   return. A return is predicted from the return stack, which the restart
   clears, so the front end fetches at address 0 (a page fault, and more
   blocks after it) instead of the trained invalid target that the test
-  expects.
+  expects. The target and the start address also share their ITTAGE entries
+  and micro-BTB tag, so the trained target is not reliably predicted even
+  for a `jalr` that is not a return.
 - `decay_branchy_o1`: no TAGE allocation fails in any top-level program, so
   no usefulness decay happens at the top level; the TAGE unit testbenches
   (`test-tage`, `test-tage-table`) cover decay, including one in the cycle of
