@@ -90,7 +90,10 @@ in the cycle the redirect is presented. The broadcast carries the FTQ pointer
 of the block it names, whether that block is kept and rewritten, and whether
 the fetch and decode stages must drop what they hold of it. Stages compare
 their blocks' pointers with the named pointer, using the wrap bit, and drop
-every younger block.
+every younger block. The FTQ orders its own pointers by their distance from
+the train pointer instead, because a full queue holds pointers 48 apart, where
+the wrap-bit compare fails (a restart after a fence that held retirement
+meets this case).
 
 The history bits of a repaired block are computed from the branch slots that
 F2 recorded in its FTQ entry. The return stack restores its checkpoint in the
