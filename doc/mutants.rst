@@ -168,7 +168,11 @@ applied. The mutated file is then newer than the model, which is verilated
 and compiled again, while the Verilator runtime library is reused. Every
 model built by the runner is compiled without optimization
 (``OPT_FAST=-O0``), because the unit tests run for seconds and their
-compilation takes a minute.
+compilation takes a minute. When ``ccache`` (Debian package ``ccache``) is
+installed, the runner compiles through it with its cache in
+``build/mutants/ccache``, so the rows of one testbench share the objects of
+every model file that their mutations leave unchanged. Without it every row
+compiles its whole model, and the runner says so.
 
 The runner looks for the old text at the recorded line. When the RTL has
 moved, the nearest line with the same text is used and the move is noted in
