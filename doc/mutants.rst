@@ -60,7 +60,11 @@ Files                                 Unit and test target
 ====================================  ======================================
 
 A row may name a narrower target than its unit's when that target runs the
-testbench that kills it. ``test-bpu-stub`` builds and runs only the
+testbench that kills it, and another unit's target when that is the fastest
+one that kills it. Rows m13 to m16 (``hf_ghist``) name ``test-ghist-smoke``,
+the testbench of ``hf_ghist`` alone, and rows m18 and m19 (``hf_itlb``) name
+``test-fetch``, whose testbench contains the ITLB, because ``test-ghist``
+and ``test-itlb`` run for minutes with a mutant in place. ``test-bpu-stub`` builds and runs only the
 ``tb_bpu`` build with the timing stubs of ``test-bpu``, and
 ``test-dec-decode`` and ``test-dec-pdec`` run the ``tb_decode`` and
 ``tb_pdec`` builds of ``test-dec``. They are defined in
@@ -224,9 +228,9 @@ them must be killed, equivalent or waived.
 Every unit with rows in the table passes its own tests, and every row is
 joined.
 ``make test-mutants`` depends on the unit targets ``test-bpu``,
-``test-ctl``, ``test-dec``, ``test-fetch``, ``test-ftq``, ``test-ghist``,
-``test-icache`` and ``test-itlb``. They run in the tree first and stand for
-the baselines, so the runner copies and builds only the mutants
+``test-ctl``, ``test-dec``, ``test-fetch``, ``test-ftq``,
+``test-ghist-smoke`` and ``test-icache``. They run in the tree first and
+stand for the baselines, so the runner copies and builds only the mutants
 (``--base-passed``). ``test-bpu-stub``, ``test-dec-decode`` and
 ``test-dec-pdec`` count as passed with ``test-bpu`` and ``test-dec``, of
 which they are single builds. ``make mutants`` builds its own baselines.

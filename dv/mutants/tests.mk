@@ -4,7 +4,7 @@ MUT_CI_JOBS ?= 2
 # build folder of each target's testbench under build/; a row starts from the baseline's copy
 MUT_BUILD_MAP := test-bpu-stub=bpu/stub test-ctl=ctl/obj test-dec-decode=dec/tb_decode \
   test-dec-pdec=dec/tb_pdec test-fetch=fetch/tb_fetch test-ftq=pred/ftq test-ghist=pred/ghist \
-  test-icache=icache test-itlb=itlb
+  test-icache=icache test-itlb=itlb test-ghist-smoke=tage/ghist
 
 # every row of the table, as a report; not part of make test
 .PHONY: mutants test-mutants
@@ -13,7 +13,7 @@ mutants:
 
 # the unit targets run first in the tree and stand for the baselines of the joined rows; the
 # single-build targets below are parts of test-bpu and test-dec
-MUT_CI_BASE := test-bpu test-ctl test-fetch test-ftq test-ghist test-icache test-itlb test-dec
+MUT_CI_BASE := test-bpu test-ctl test-fetch test-ftq test-ghist-smoke test-icache test-dec
 test-mutants: $(MUT_CI_BASE)
 	$(MUT_RUN) --joined --jobs $(MUT_CI_JOBS) --build-map "$(MUT_BUILD_MAP)" \
 	  --base-passed "$(MUT_CI_BASE) test-bpu-stub test-dec-decode test-dec-pdec"
