@@ -230,11 +230,11 @@ Weaknesses:
 - `hf_ras` loads its top register and speculative pointers every cycle.
 - `hf_fetch.v` (697 lines, 92 of them ports) and `hf_tage.v` (651) are
   past the 600-line guide for one file.
-- The BTB and micro-BTB testbenches (`test-btb`, `test-ubtb`) assume port
-  rules that the specification does not give (response latency, hold,
-  queue depth, replacement pointer), and leave out the target ways of
-  non-exit slots, the fall-through way and a micro-BTB lookup in the cycle
-  of a write to it.
+- The BTB and micro-BTB testbenches (`test-btb`, `test-ubtb`) check port
+  rules that the specification does not give yet (response latency, hold,
+  queue depth and write order, replacement pointer, a micro-BTB lookup in
+  the cycle of a write to it), and check target ways only for the exit slot
+  of the last write.
 - The return-stack overflow tests (`rasovf_*`) check returns below the
   overflow through the return-stack monitor's pop addresses, because
   returns also mispredict when another branch of their window holds the BTB
@@ -245,8 +245,9 @@ Weaknesses:
   conflicts.
 - Verilator's `randomize()` calls `z3`, so writing a generated program takes
   from a few seconds to half a minute.
-- Mutation testing (`doc/mutants.rst`): m09 (`hf_fetch.v`), m20
-  (`hf_pdec.v`), m29 and m30 (`hf_uopc_ibuf.v`) survive their tests and are
-  not joined, so they need new tests; m03 and m32 are waived. The other 24
-  rows run in `make test`.
+- Mutation testing (`doc/mutants.rst`): every row runs in `make test`;
+  m03 and m32 are waived, and m17 counts as equivalent by its proof file,
+  which `make test` does not run again. Row m29 is killed only by the decode
+  latency that the redirect budget leaves (four cycles from predecode to
+  rename), because the mutation delays micro-ops and changes nothing else.
 - No SymbiYosys proofs and no coverage measurement exist yet.
