@@ -42,9 +42,10 @@ module hf_ittage_mon (
       if (have_request[1]) begin
         hf_ittage_read r;
         r = snapshot_read[1];
-        r.base = resp_base;
-        r.target = r.hit ? r.rd_target[r.provider] : resp_base;
-        r.alt_target = r.alternate >= 0 ? r.rd_target[r.alternate] : resp_base;
+        // targets are parcel addresses, so bit 0 of the base is not kept
+        r.base = {resp_base[VaW-1:1], 1'b0};
+        r.target = r.hit ? r.rd_target[r.provider] : r.base;
+        r.alt_target = r.alternate >= 0 ? r.rd_target[r.alternate] : r.base;
         mon_checks++;
         if (resp_hit !== r.hit || resp_target !== r.target)
           report($sformatf("pc %h: hit %b target %h, model %b %h", r.pc, resp_hit, resp_target, r.hit,
@@ -66,6 +67,7 @@ module hf_ittage_mon (
 
   task automatic train();
     int match = -1;
+    int found = -1;
     hf_ittage_read r;
     foreach (awaiting[i])
     if (awaiting[i].meta == 160'(upd_meta)) begin
@@ -82,27 +84,29 @@ module hf_ittage_mon (
       void'(model.update(r, upd_target));
       return;
     end
+
+    // two reads of one window with one history return equal metadata, so blocks match by it
+    foreach (ittage_expect[i])
+    if (ittage_expect[i].read.meta == 160'(upd_meta)) begin
+      found = i;
+      break;
+    end
+    if (found < 0) begin
+      train_error($sformatf("ITTAGE update of %h with no committed indirect exit", r.pc));
+      return;
+    end
+    for (int i = 0; i < found; i++)
+      train_error($sformatf("block %s (%s) not trained by ITTAGE",
+                            ptr_str(ittage_expect[0].ptr), ittage_expect.pop_front().block.str()));
     begin
-      int found = -1;
-      foreach (ittage_expect[i])
-      if (ittage_expect[i].read == r) begin
-        found = i;
-        break;
-      end
-      if (found < 0) begin
-        train_error($sformatf("ITTAGE update of %h with no committed indirect exit", r.pc));
-        return;
-      end
-      for (int i = 0; i < found; i++)
-        train_error($sformatf("block %s (%s) not trained by ITTAGE",
-                              ptr_str(ittage_expect[0].ptr), ittage_expect.pop_front().block.str()));
-      begin
-        hf_ittage_expect e = ittage_expect.pop_front();
-        train_checks++;
+      hf_ittage_expect e = ittage_expect.pop_front();
+      train_checks++;
+      if (!e.block.known) void'(model.update(e.read, upd_target));
+      else begin
         if (upd_target !== e.block.target)
           train_error($sformatf("block %s: ITTAGE update target %h, commit stream %h",
                                 ptr_str(e.ptr), upd_target, e.block.target));
-        void'(model.update(r, e.block.target));
+        void'(model.update(e.read, e.block.target));
       end
     end
   endtask

@@ -14,6 +14,9 @@
     int unsigned iter;
     int unsigned conf;
     int unsigned age;
+    bit clean;
+    bit last_valid;
+    ptr_t last;
 
     function hf_loop_entry copy();
       hf_loop_entry other = new();
@@ -26,6 +29,9 @@
       other.iter = iter;
       other.conf = conf;
       other.age = age;
+      other.clean = clean;
+      other.last_valid = last_valid;
+      other.last = last;
       return other;
     endfunction
   endclass
@@ -91,7 +97,7 @@
         end
         if (l.entry[k] < 0) continue;
         l.hit[k] = 1;
-        l.used[k] = entries[l.entry[k]].conf == 3;
+        l.used[k] = entries[l.entry[k]].conf == 3 && entries[l.entry[k]].clean;
         l.taken[k] = entries[l.entry[k]].spec == entries[l.entry[k]].trip ?
             !entries[l.entry[k]].dir : entries[l.entry[k]].dir;
       end
@@ -157,6 +163,8 @@
             victim.iter = 0;
             victim.conf = 0;
             victim.age = 7;
+            victim.clean = 1;
+            victim.last_valid = 0;
             touched[pointer] = 1;
             allocations++;
           end else victim.age--;
@@ -165,16 +173,30 @@
       end
     endfunction
 
+    // a block stepped after ptr, so discarded by a redirect of ptr
+    static function bit younger(ptr_t last, ptr_t ptr);
+      ptr_t distance = last - ptr;
+      return distance != 0 && !distance[PtrW-1];
+    endfunction
+
     function void repair(ptr_t ptr, bit clear, bit [1:0] count, bit [1:0] bits);
       hf_loop_ckpt c = ckpt[ptr[PtrW-2:0]];
       if (clear) begin
-        foreach (entries[e]) entries[e].spec = entries[e].iter;
+        foreach (entries[e]) begin
+          entries[e].spec  = entries[e].iter;
+          entries[e].clean = 0;
+        end
         return;
       end
-      if (!c.valid) return;
+      foreach (entries[e])
+      if (entries[e].last_valid && younger(entries[e].last, ptr)) entries[e].clean = 0;
+      if (c == null || !c.valid) return;
       entries[c.entry].spec = c.spec;
       if (c.pos < count)
         entries[c.entry].spec = step_spec(c.spec, bits[c.pos] == entries[c.entry].dir);
+      entries[c.entry].clean = 1;
+      entries[c.entry].last_valid = 1;
+      entries[c.entry].last = ptr;
     endfunction
 
     // step of a kept F2 block; taken holds the TAGE-SC-L directions
@@ -182,6 +204,7 @@
                             bit [Slots-1:0] taken);
       hf_loop_ckpt c = new();
       int pos = 0;
+      int slot = -1;
       c.valid = 0;
       for (int k = 0; k < Slots; k++) begin
         if (!hist_mask[k]) continue;
@@ -190,11 +213,20 @@
           c.entry = l.entry[k];
           c.spec = entries[l.entry[k]].spec;
           c.pos = pos;
-          if (!touched[c.entry])
-            entries[c.entry].spec = step_spec(entries[c.entry].spec, taken[k] == entries[c.entry].dir);
+          slot = k;
           break;
         end
         pos++;
+      end
+      foreach (entries[e])
+      if (entries[e].last_valid && entries[e].last[PtrW-2:0] == ptr[PtrW-2:0])
+        entries[e].last_valid = 0;
+      if (c.valid && !touched[c.entry]) begin
+        hf_loop_entry entry = entries[c.entry];
+        entry.spec = step_spec(entry.spec, taken[slot] == entry.dir);
+        if (entry.spec == 0) entry.clean = 1;
+        entry.last_valid = 1;
+        entry.last = ptr;
       end
       ckpt[ptr[PtrW-2:0]] = c;
     endfunction

@@ -93,6 +93,7 @@ module hf_loop_mon (
       awaiting.delete();
       model.reset();
     end else begin
+      if (spec_seen && lookup_now != null) check_final();
       if (upd_seen) train();
       if (rep_seen) model.repair(rep_ptr_seen, rep_clear_seen, rep_cnt_seen, rep_bits_seen);
       if (spec_seen && lookup_now != null)
@@ -100,6 +101,37 @@ module hf_loop_mon (
       model.end_cycle();
     end
   end
+
+  // TAGE-SC-L direction of the kept F2 block, from the TAGE and corrector reads of the same edge
+  task automatic check_final();
+    bit [Slots-1:0] expected;
+    // the predictors hash the window address only
+    if (tage_f2_time != edge_time || tage_f2_read == null ||
+        tage_f2_read.pc[VaW-1:5] != lookup_now.pc[VaW-1:5]) begin
+      report($sformatf("loop lookup of %h at %0t, last TAGE result of %h at %0t", lookup_now.pc,
+                       edge_time, tage_f2_read == null ? '0 : tage_f2_read.pc, tage_f2_time));
+      return;
+    end
+    if (sc_f2_time != edge_time || sc_f2_read == null ||
+        sc_f2_read.pc[VaW-1:5] != lookup_now.pc[VaW-1:5]) begin
+      report($sformatf("loop lookup of %h at %0t, last corrector result of %h at %0t",
+                       lookup_now.pc, edge_time, sc_f2_read == null ? '0 : sc_f2_read.pc,
+                       sc_f2_time));
+      return;
+    end
+    for (int k = 0; k < Slots; k++) begin
+      bit tage;
+      tage = tage_f2_read.taken[k];
+      if (lookup_now.hit[k] && lookup_now.used[k]) expected[k] = lookup_now.taken[k];
+      else expected[k] = tage ^ sc_f2_read.flip[tage][k];
+    end
+    mon_checks++;
+    if ((spec_taken_seen & spec_mask_seen) !== (expected & spec_mask_seen))
+      report($sformatf("pc %h slots %b: TAGE-SC-L direction %b, model %b (TAGE %b, flips %b %b)",
+                       lookup_now.pc, spec_mask_seen, spec_taken_seen & spec_mask_seen,
+                       expected & spec_mask_seen, tage_f2_read.taken, sc_f2_read.flip[0],
+                       sc_f2_read.flip[1]));
+  endtask
 
   task automatic train();
     int match = -1;

@@ -9,3 +9,6 @@ bind hf_bpu hf_train_mon u_train_mon (
     .f2_ptr(f2_ptr),
     .init_busy(init_busy)
 );
+bind hf_tage_sc hf_sc_mon u_sc_mon (.*);
+bind hf_tage_loop hf_loop_mon u_loop_mon (.*);
+bind hf_ittage hf_ittage_mon u_ittage_mon (.*);

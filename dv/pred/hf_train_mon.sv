@@ -38,7 +38,8 @@ module hf_train_mon (
       train_error($sformatf("block %s predicted at %h holds committed pc %h", ptr_str(block.ptr),
                             snap.btb.pc, block.insns[i].pc));
 
-    if (snap.ittage != null && o.known && o.taken &&
+    // the last block of a trace has no successor, so its indirect exit trains as the port says
+    if (snap.ittage != null && (o.taken || !o.known) &&
         (o.exit_cfi == `HF_CFI_JALR || o.exit_cfi == `HF_CFI_ICALL)) begin
       hf_ittage_expect i = new();
       i.ptr = block.ptr;

@@ -115,10 +115,17 @@ module tb_pred_models;
     lp.repair(ptr, 1, 2'd0, 2'b00);
     expect_int("loop spec after a restart", lp.entries[0].spec, lp.entries[0].iter);
 
+    // a restart leaves the entry unclean and unused until a step to zero
+    l = lp.lookup(pc);
+    expect_int("loop unused after a restart", l.used[1], 0);
+    lp.spec_step(l, ptr, 2'b10, 2'b00);
+    lp.end_cycle();
+    expect_int("loop clean after a step to zero", lp.entries[0].clean, 1);
+    ptr = ptr_inc(ptr);
+
     // a used prediction that is wrong frees the entry
     l = lp.lookup(pc);
-    lp.entries[0].spec = 0;
-    l = lp.lookup(pc);
+    expect_int("loop used again", l.used[1], 1);
     lp.update(l, 2'b10, 2'b00, 2'b10);
     expect_int("loop entry freed by a wrong used prediction", lp.entries[0].valid, 0);
   endtask
