@@ -45,7 +45,8 @@ part concerned is not built.
      - high
      - Micro-op cache lines keep start and end offsets, and a hit needs the
        same start and an end at or beyond the FTQ end.
-     - Not built: the micro-op cache is not part of this release
+     - ``test-top`` (uc_loop_exit, both directions; loop_exit_iteration
+       cover point of the kernel_* tests)
    * - 4
      - A flush after a not-taken branch in the same block restores a
        commit copy that lacks that branch's bit.
@@ -69,8 +70,9 @@ part concerned is not built.
        the block until the next window arrives; a fault on the second half
        is reported at the instruction with ``tval_next``.
      - ``test-dec`` (straddles, fault on a straddle), ``test-top``
-       (bare_rvc_edge, sv39_rvc_edge, decerr_rvc_edge); the micro-op cache
-       combinations are not built
+       (bare_rvc_edge, sv39_rvc_edge, decerr_rvc_edge, uc_straddle for the
+       four path combinations, uc_straddle_axierr and uc_straddle_ptwpf_sv39
+       for an error and a page fault on the second half)
    * - 7
      - A ``fence.i`` while old code sits in decode and in a miss buffer lets
        that code fill caches after the invalidate.
@@ -101,7 +103,7 @@ part concerned is not built.
      - medium
      - Partial tags in flops in IF0, the full tag in the data line checked
        in IF2.
-     - Not built
+     - ``test-top`` (uc_alias)
    * - 11
      - The checkpoint store is a macro, so the repaired history is ready two
        cycles after a redirect and both latency budgets miss by one.
@@ -139,8 +141,8 @@ part concerned is not built.
      - high
      - Predecode redirects when the predicted exit is not a control
        transfer ending at the block end, and training rewrites the BTB entry.
-     - ``test-dec`` (early redirect for a bogus exit); the micro-op cache
-       path is not built
+     - ``test-dec`` (early redirect for a bogus exit), ``test-top``
+       (uc_bogus_exit, through BTB aliases)
    * - B3
      - The second half of a taken 32-bit branch in the last parcel of its
        window lies in no fetch block.
@@ -161,7 +163,8 @@ part concerned is not built.
      - high
      - Lines store their branch positions and kinds and write them to the
        FTQ on delivery.
-     - Not built; the rule is in the specification
+     - ``test-top`` (uc_ftq_reuse), BTB training monitor in every top-level
+       test
 
 Redirect timing and straddling exits
 ------------------------------------

@@ -50,6 +50,76 @@ terminates. Functions are generated from the last to the first, and a call
 is left out when its callee's cost, multiplied by the trip counts of the
 enclosing loops, passes 1,500 instructions.
 
+Micro-op cache programs
+-----------------------
+
+The micro-op cache tests run synthetic programs that the testbench writes
+itself (``dv/top/hf_tb_directed.sv``, in the ``+test=gen`` run that also
+writes the block-rate and latency programs). Code is placed by address and
+the trace is walked by hand, so a branch can take any direction in any
+round. Every step of a trace is checked against the encoded fall-through or
+target before the files are written. Addresses outside the program window
+are backed by pages inside it through the alias pages of the memory model,
+which exist only in Bare mode.
+
+==================  =========================================================
+Program             Construction
+==================  =========================================================
+uc_bogus_exit       Two windows end in an indirect jump at parcels 3 and 5.
+                    Their aliases, at the same address with bits 15 and 27
+                    flipped, share the BTB set and tag but not the micro-BTB
+                    tag and hold a compressed addi ending at parcel 3, and a
+                    32-bit addi across parcels 5 and 6. The four blocks run
+                    in turn for 300 rounds.
+uc_loop_exit        A loop window with its back edge at parcel 10 and five
+                    instructions after it runs 5 trips per round for 300
+                    rounds. Every second round eight jumps at a 1 KiB stride
+                    fill its micro-op cache set, so the short block is
+                    cached again before the next exit iteration.
+uc_ftq_reuse        Sixty windows are chained by jumps, each with a branch
+                    and a jump at positions that differ between windows, and
+                    the branch is taken in one of seven rounds; 120 rounds.
+uc_straddle         A 32-bit addi at parcel 15 of a window in set 0 ends in
+                    the next window (set 1). Each of 400 rounds thrashes
+                    neither set, set 0, set 1 or both, so the two blocks
+                    take all four combinations of the two paths. Every
+                    eighth round from round 31 also runs a straddle across
+                    the end of page 0x80005.
+uc_alias            A two-window loop at 0x8000_0000 and the same loop at
+                    0xC000_0400, which has the same partial tag and set,
+                    alternate in 80 visits of 12 trips. Their bodies use
+                    different registers.
+==================  =========================================================
+
+The tests read counters 7, 14 and 15 at the end and require lower bounds
+given per test in ``dv/top/tests.mk``, which ensure that the case was
+reached:
+
+* ``uc_bogus_exit``: at least 300 early redirects, because a block without
+  control transfers writes nothing into the BTB, so each alias meets the
+  jump of its partner in every round; at least 300 blocks from the micro-op
+  cache.
+* ``uc_loop_exit``: at least 75 exit iterations predicted past the back
+  edge, and at least 300 blocks from the micro-op cache.
+* ``uc_ftq_reuse``: at least half of the 7,200 blocks from the micro-op
+  cache.
+* ``uc_straddle``: at least 100 blocks from the micro-op cache and 100
+  through the icache.
+* ``uc_alias``: at least 79 blocks through the icache, one for each switch
+  between the two loops, because a fill replaces the line of the block with
+  the same partial tag and start, and at least 80 from the micro-op cache.
+
+Which path each block took is not visible at the ports, so the path
+combinations of ``uc_straddle`` and the alias replay of ``uc_alias`` are
+reached by construction and checked through the micro-op stream, the FTQ
+order checker and the training monitors, not observed one by one.
+``uc_straddle_axierr`` and ``uc_straddle_ptwpf_sv39`` run the straddle
+program with an AXI error or a page fault on page 0x80006, so the first
+straddle across the page end ends the pass with a fault micro-op at the
+addi with ``tval_next`` set. The block holding that addi can never come
+from the micro-op cache, because a block with a fault micro-op is not
+filled; the blocks before it do.
+
 Runtime
 -------
 

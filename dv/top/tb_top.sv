@@ -674,6 +674,7 @@ module tb_top;
     $display("METRIC %s tage allocations=%0d failures=%0d decays=%0d", run_name,
              hf_tlm_pkg::tage_allocations, hf_tlm_pkg::tage_alloc_failures, hf_tlm_pkg::tage_decays);
     if (test_name == "kernel") cover_point("loop_exit_iteration", be.loop_exit_blocks, 1);
+    if (test_name == "uc") check_uc_counts(uc_blocks);
     if (test_name == "kernel") begin
       longint unsigned uc_uops;
       longint unsigned decoded_uops;
@@ -710,6 +711,33 @@ module tb_top;
       $display("METRIC %s dataway blocks=%0d reads=%0d", run_name, blocks_started, way_reads);
     end
   endtask
+
+  // lower bounds that a micro-op cache program sets for its counters
+  task automatic check_uc_counts(longint unsigned uc_blocks);
+    longint unsigned early;
+    longint unsigned ic_blocks;
+    int bound;
+    read_counter(7, early);
+    read_counter(15, ic_blocks);
+    $display("METRIC %s uc_path uc_blocks=%0d ic_blocks=%0d early_redirects=%0d loop_exits=%0d",
+             run_name, uc_blocks, ic_blocks, early, be.loop_exit_blocks);
+    if ($value$plusargs("min_uc_blocks=%d", bound))
+      at_least("blocks from the micro-op cache (counter 14)", uc_blocks, bound);
+    if ($value$plusargs("min_ic_blocks=%d", bound))
+      at_least("blocks through the icache with the micro-op cache on (counter 15)", ic_blocks, bound);
+    if ($value$plusargs("min_early=%d", bound))
+      at_least("early redirects (counter 7)", early, bound);
+    if ($value$plusargs("min_loop_exits=%d", bound))
+      at_least("loop exit iterations past the cached back edge", be.loop_exit_blocks, bound);
+  endtask
+
+  function automatic void at_least(string what, longint unsigned value, int bound);
+    $display("COVERAGE %s %s hits=%0d bound=%0d", run_name, what, value, bound);
+    if (value < longint'(bound)) begin
+      $display("COVERAGE-MISS %s %s", run_name, what);
+      port_error($sformatf("%s: %0d, below %0d", what, value, bound), 1);
+    end
+  endfunction
 
   // predictor flush, by CMD[0] or by context_switch with CTRL[3]
   task automatic predictor_flush(bit by_context);
@@ -763,6 +791,7 @@ module tb_top;
     if ($value$plusargs("ready_pct=%d", value)) be.ready_pct = value;
     else be.ready_pct = 75;
     if ($value$plusargs("inject_period=%d", value)) be.inject_period = value;
+    if ($test$plusargs("directed_aliases")) hf_tb_directed::map_aliases();
     if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
     else max_cycles = 64'd60 * be.trace_pc.size() + 100000;
     measure = 0;
@@ -820,7 +849,7 @@ module tb_top;
         if ($value$plusargs("ooo_pct=%d", value)) be.ooo_pct = value;
         else be.ooo_pct = 70;
       end
-      "rasovf", "decay", "kernel", "straddle_loop": ;
+      "rasovf", "decay", "kernel", "straddle_loop", "uc": ;
       "topedge": begin
         bit [63:0] edge_page;
         bit [63:0] top_page;
@@ -1037,6 +1066,13 @@ module tb_top;
       gen_jump_chain(gen_dir, "jchain128", 128, 4096);
       gen_straddle_loop(gen_dir, "straddle", 200);
       gen_straddle_branch(gen_dir, "straddle_branch", 40, 25);
+      begin
+        hf_tb_directed directed = new();
+        if (!directed.gen_bogus_exit(gen_dir, 300) || !directed.gen_loop_exit(gen_dir, 300, 5) ||
+            !directed.gen_ftq_reuse(gen_dir, 120) || !directed.gen_straddle(gen_dir, 400) ||
+            !directed.gen_alias(gen_dir, 80, 12))
+          finish_test(0);
+      end
       finish_test(1);
     end else begin
       run_test();

@@ -8,7 +8,8 @@ TOP_JOBS ?= 8
 TOP_RTL := $(shell grep -v '^+' $(RTL_F) 2>/dev/null)
 TOP_MODELS ?= dv/top/hf_tb_pkg.sv dv/top/hf_tb_axi_l2.sv dv/top/hf_tb_ptw.sv
 TOP_PRED := dv/pred/hf_tlm_pkg.sv dv/pred/hf_tage_mon.sv dv/pred/hf_btb_mon.sv \
-	dv/pred/hf_ubtb_mon.sv dv/pred/hf_ras_mon.sv dv/pred/hf_train_mon.sv dv/pred/hf_pred_bind.sv
+	dv/pred/hf_ubtb_mon.sv dv/pred/hf_ras_mon.sv dv/pred/hf_sc_mon.sv dv/pred/hf_loop_mon.sv \
+	dv/pred/hf_ittage_mon.sv dv/pred/hf_train_mon.sv dv/pred/hf_pred_bind.sv
 TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_checker.sv \
 	dv/ghist/hf_ghist_checker.sv dv/ras/hf_ras_checker.sv dv/tage/hf_tage_checker.sv \
 	dv/fetch/hf_icache_checker.sv dv/fetch/hf_itlb_checker.sv dv/fetch/hf_refill_checker.sv \
@@ -17,7 +18,8 @@ TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_
 	dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
 	dv/dec/dec_bind.sv dv/dec/hf_uc_power_checker.sv dv/ram/hf_array_power_checker.sv \
 	dv/top/hf_power_mon.sv dv/tage/hf_ittage_checker.sv dv/tage/hf_pred_power_checker.sv
-TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \
+TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_directed.sv \
+	dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \
 	dv/top/hf_tb_backend.sv dv/top/tb_top.sv
 
 # known failures are reported as XFAIL and do not fail the target, one reason each
@@ -124,6 +126,22 @@ $(foreach m,bare:0 sv39:8 sv48:9,$(eval $(call TOP_TEST,topedge_$(word 1,$(subst
 	+satp_mode=$(word 2,$(subst :, ,$(m))) +edge_page=$(call TOP_NM,top_edge,edge_page) \
 	$(call TOP_PROG_ARGS,top_edge),$(call TOP_PROG_DEPS,top_edge))))
 $(eval $(call TOP_TEST,rasovf_ras_deep,211,+test=rasovf $(call TOP_PROG_ARGS,ras_deep),$(call TOP_PROG_DEPS,ras_deep)))
+
+# micro-op cache path: a predicted exit on a non-branch, the loop exit iteration, FTQ entries reused
+# by cached blocks, a straddle across blocks of both paths with faults on its second half, and a
+# partial-tag alias; the bounds are per program (see doc/test_programs.rst)
+$(eval $(call TOP_TEST,uc_bogus_exit,227,+test=uc +directed_aliases +min_early=300 +min_uc_blocks=300 \
+	$(call TOP_GEN_ARGS,uc_bogus_exit),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,uc_loop_exit,229,+test=uc +min_loop_exits=75 +min_uc_blocks=300 \
+	$(call TOP_GEN_ARGS,uc_loop_exit),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,uc_ftq_reuse,233,+test=uc +min_uc_blocks=3600 $(call TOP_GEN_ARGS,uc_ftq_reuse),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,uc_straddle,239,+test=uc +min_uc_blocks=100 +min_ic_blocks=100 \
+	$(call TOP_GEN_ARGS,uc_straddle),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,uc_straddle_axierr,241,+test=fault +axi_err_page=80006 $(call TOP_GEN_ARGS,uc_straddle),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,uc_straddle_ptwpf_sv39,251,+test=fault +satp_mode=8 +ptw_pf_page=80006 \
+	$(call TOP_GEN_ARGS,uc_straddle),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,uc_alias,257,+test=uc +directed_aliases +min_ic_blocks=79 +min_uc_blocks=80 \
+	$(call TOP_GEN_ARGS,uc_alias),$(TOP_GEN)/.done))
 
 # straddling back edge, prefetch (the kernel_* tests of the loop kernels are defined below)
 $(eval $(call TOP_TEST,straddle_loop,157,+test=straddle_loop $(call TOP_GEN_ARGS,straddle_branch),$(TOP_GEN)/.done))

@@ -1,0 +1,330 @@
+`include "hf_defs.vh"
+
+// synthetic programs for the micro-op cache cases: code is placed by virtual address, the trace is
+// walked by hand, and pages outside the program window are backed through alias pages
+class hf_tb_directed;
+
+  // backing pages, Bare mode only: a BTB alias of page 0x80000 and a micro-op cache partial-tag
+  // alias of it
+  localparam bit [31:0] BtbAliasPage = 32'h0008_8008;
+  localparam bit [31:0] BtbAliasBacking = 32'h0008_0008;
+  localparam bit [31:0] UcAliasPage = 32'h000c_0000;
+  localparam bit [31:0] UcAliasBacking = 32'h0008_0010;
+
+  localparam bit [15:0] CAddiA0 = 16'h0505;
+  localparam bit [15:0] CAddiA1 = 16'h0585;
+  localparam bit [15:0] CAddiA2 = 16'h0605;
+  localparam bit [31:0] AddiA3 = 32'h0016_8693;
+  localparam bit [15:0] CJrA4 = 16'h8702;
+  localparam bit [15:0] CJrA5 = 16'h8782;
+
+  hf_tb_refdec refdec;
+  bit [31:0] code[bit [63:0]];
+  bit [63:0] pcs[$];
+  bit [31:0] insns[$];
+  bit ok;
+
+  function new();
+    refdec = new();
+  endfunction
+
+  static function void map_aliases();
+    hf_tb_pkg::alias_page[BtbAliasPage] = BtbAliasBacking;
+    hf_tb_pkg::alias_page[UcAliasPage] = UcAliasBacking;
+  endfunction
+
+  static function bit [63:0] backing(bit [63:0] va);
+    if (va[43:12] == BtbAliasPage) return {BtbAliasBacking, va[11:0]};
+    if (va[43:12] == UcAliasPage) return {UcAliasBacking, va[11:0]};
+    return va;
+  endfunction
+
+  // compressed encoders
+  static function bit [15:0] enc_cj(bit [11:0] off);
+    return {3'b101, off[11], off[4], off[9:8], off[10], off[6], off[7], off[3:1], off[5], 2'b01};
+  endfunction
+
+  static function bit [15:0] enc_cb(bit taken_if_nonzero, bit [8:0] off, bit [2:0] rs1p);
+    return {2'b11, taken_if_nonzero, off[8], off[4:3], rs1p, off[7:6], off[2:1], off[5], 2'b01};
+  endfunction
+
+  function void clear();
+    code.delete();
+    pcs.delete();
+    insns.delete();
+    ok = 1;
+  endfunction
+
+  function void place(bit [63:0] va, bit [31:0] insn);
+    code[va] = insn;
+  endfunction
+
+  // n compressed instructions from va; returns the address after them
+  function bit [63:0] pad(bit [63:0] va, int n, bit [15:0] insn);
+    for (int k = 0; k < n; k++) place(va + 2 * k, 32'(insn));
+    return va + 2 * n;
+  endfunction
+
+  function void cj(bit [63:0] va, bit [63:0] target);
+    place(va, 32'(enc_cj(12'(target - va))));
+  endfunction
+
+  function void jal(bit [63:0] va, bit [63:0] target);
+    place(va, hf_tb_refdec::enc_j(21'(target - va), 5'd0));
+  endfunction
+
+  // c.bnez s0 or c.beqz s0
+  function void cbranch(bit [63:0] va, bit [63:0] target, bit nonzero);
+    place(va, 32'(enc_cb(nonzero, 9'(target - va), 3'd0)));
+  endfunction
+
+  // sequential trace entries from va up to and including the instruction at last
+  function void walk(bit [63:0] va, bit [63:0] last);
+    while (va <= last) begin
+      if (!code.exists(va)) begin
+        $display("ERROR directed program: no instruction at %h", va);
+        ok = 0;
+        return;
+      end
+      pcs.push_back(va);
+      insns.push_back(code[va]);
+      va += hf_tb_refdec::insn_bytes(code[va]);
+    end
+  endfunction
+
+  // every step of the trace is the fall-through or the encoded target
+  function bit check();
+    for (int i = 0; i + 1 < pcs.size(); i++) begin
+      bit [`HF_UOP_W-1:0] u;
+      bit [2:0] cfi;
+      bit [63:0] next;
+      bit [63:0] target;
+      u = refdec.decode(pcs[i], insns[i]);
+      cfi = u[`HF_UOP_CFI_LSB+:`HF_CFI_W];
+      next = pcs[i] + hf_tb_refdec::insn_bytes(insns[i]);
+      target = pcs[i] + 64'(signed'(u[`HF_UOP_IMM_LSB+:`HF_UOP_IMM_W]));
+      if (cfi == `HF_CFI_NONE && pcs[i+1] != next ||
+          cfi == `HF_CFI_JAL && pcs[i+1] != target ||
+          cfi == `HF_CFI_BR && pcs[i+1] != next && pcs[i+1] != target ||
+          cfi != `HF_CFI_NONE && cfi != `HF_CFI_JAL && cfi != `HF_CFI_BR && cfi != `HF_CFI_JALR) begin
+        $display("ERROR directed program: step %0d from %h (%h) to %h", i, pcs[i], insns[i],
+                 pcs[i+1]);
+        return 0;
+      end
+    end
+    return ok;
+  endfunction
+
+  function bit write(string dir, string name);
+    int fd;
+    bit [127:0] words[int unsigned];
+    int unsigned last;
+    if (!check()) return 0;
+    last = 0;
+    foreach (code[va]) begin
+      bit [63:0] pa;
+      int bytes;
+      bytes = hf_tb_refdec::insn_bytes(code[va]);
+      for (int k = 0; k < bytes; k++) begin
+        int unsigned word;
+        pa = backing(va + k) - hf_tb_pkg::PROG_BASE;
+        word = int'(pa >> 4);
+        if (pa >= 64'(hf_tb_pkg::MEM_WORDS) * 16) begin
+          $display("ERROR directed program %s: %h is outside the memory model", name, va + k);
+          return 0;
+        end
+        if (!words.exists(word)) words[word] = '0;
+        words[word][8*pa[3:0]+:8] = code[va][8*k+:8];
+        if (word > last) last = word;
+      end
+    end
+    fd = $fopen({dir, "/", name, ".mem"}, "w");
+    for (int unsigned w = 0; w <= last; w++) $fwrite(fd, "%032h\n", words.exists(w) ? words[w] : '0);
+    $fclose(fd);
+    fd = $fopen({dir, "/", name, ".trace"}, "w");
+    foreach (pcs[i]) $fwrite(fd, "%016h %08h\n", pcs[i], insns[i]);
+    $fclose(fd);
+    $display("directed program %s: %0d instructions", name, pcs.size());
+    return 1;
+  endfunction
+
+  // A1 and A2 end in a taken indirect jump. A1' and A2' share their BTB set and tag but not their
+  // micro-BTB tag, and hold no control transfer where the jump is: in A1' a compressed addi ends
+  // at that parcel, in A2' a 32-bit addi covers it. The aliases are too far for a direct jump.
+  function bit gen_bogus_exit(string dir, int rounds);
+    bit [63:0] a1 = 64'h8000_0040;
+    bit [63:0] a2 = 64'h8000_0080;
+    bit [63:0] a1_alias = a1 ^ 64'h0800_8000;
+    bit [63:0] a2_alias = a2 ^ 64'h0800_8000;
+    bit [63:0] va;
+    clear();
+    void'(pad(a1, 3, CAddiA0));
+    place(a1 + 6, CJrA5);
+    void'(pad(a1_alias, 16, CAddiA1));
+    place(a1_alias + 32, CJrA4);
+    void'(pad(a2, 5, CAddiA0));
+    place(a2 + 10, CJrA5);
+    va = pad(a2_alias, 5, CAddiA2);
+    place(va, AddiA3);
+    void'(pad(va + 4, 9, CAddiA2));
+    place(a2_alias + 32, CJrA4);
+    for (int r = 0; r < rounds; r++) begin
+      walk(a1, a1 + 6);
+      walk(a1_alias, a1_alias + 32);
+      walk(a2, a2 + 10);
+      walk(a2_alias, a2_alias + 32);
+    end
+    return write(dir, "uc_bogus_exit");
+  endfunction
+
+  // 32-bit jumps through windows, the last one to back
+  function void place_chain(bit [63:0] windows[$], bit [63:0] back);
+    foreach (windows[k]) jal(windows[k], k + 1 < windows.size() ? windows[k+1] : back);
+  endfunction
+
+  function void walk_chain(bit [63:0] windows[$]);
+    foreach (windows[k]) walk(windows[k], windows[k]);
+  endfunction
+
+  // eight windows at a stride of 1 KiB from base, all in the micro-op cache set of base
+  function void set_windows(bit [63:0] base, int first, ref bit [63:0] windows[$]);
+    for (int k = first; k < first + 8; k++) windows.push_back(base + 64'h400 * k);
+  endfunction
+
+  // A loop window with its back edge at parcel 10 and five instructions after it runs for a fixed
+  // trip count. Every second round a thrash of its micro-op cache set drops the cached blocks, so
+  // the short block is cached again before the exit iteration asks for the long one.
+  function bit gen_loop_exit(string dir, int rounds, int trips);
+    bit [63:0] loop = 64'h8000_0000;
+    bit [63:0] tail = loop + 32;
+    bit [63:0] thrash[$];
+    clear();
+    void'(pad(loop, 10, CAddiA0));
+    cbranch(loop + 20, loop, 1);
+    void'(pad(loop + 22, 5, CAddiA1));
+    void'(pad(tail, 2, CAddiA2));
+    set_windows(loop, 1, thrash);
+    place(tail + 4, hf_tb_refdec::enc_b(13'(thrash[0] - (tail + 4)), 5'd0, 5'd8, 3'b000));
+    cj(tail + 8, loop);
+    place_chain(thrash, loop);
+    for (int r = 0; r < rounds; r++) begin
+      for (int t = 0; t < trips; t++) walk(loop, loop + 20);
+      walk(loop + 22, tail + 4);
+      if (r % 2 == 0) walk(tail + 8, tail + 8);
+      else walk_chain(thrash);
+    end
+    return write(dir, "uc_loop_exit");
+  endfunction
+
+  // Sixty windows chained by jumps, each with a compressed branch and a jump at positions that
+  // differ from window to window, so FTQ entries are reused by blocks with other branch positions.
+  function bit gen_ftq_reuse(string dir, int rounds);
+    bit [63:0] base = 64'h8000_0000;
+    int branch_at[60];
+    int jump_at[60];
+    clear();
+    for (int w = 0; w < 60; w++) begin
+      bit [63:0] start = base + 32 * w;
+      branch_at[w] = (3 * w) % 11;
+      jump_at[w] = branch_at[w] + 1 + w % 4;
+      void'(pad(start, branch_at[w], CAddiA0));
+      cbranch(start + 2 * branch_at[w], start + 32, 1);
+      void'(pad(start + 2 * branch_at[w] + 2, jump_at[w] - branch_at[w] - 1, CAddiA1));
+      cj(start + 2 * jump_at[w], w == 59 ? base : start + 32);
+    end
+    cj(base + 32 * 60, base);
+    for (int r = 0; r < rounds; r++)
+    for (int w = 0; w < 60; w++) begin
+      bit [63:0] start = base + 32 * w;
+      if ((r + w) % 7 == 3) begin
+        walk(start, start + 2 * branch_at[w]);
+        if (w == 59) walk(base + 32 * 60, base + 32 * 60);
+      end else walk(start, start + 2 * jump_at[w]);
+    end
+    return write(dir, "uc_ftq_reuse");
+  endfunction
+
+  // A 32-bit addi at parcel 15 of window N (set 0) ends in window N+1 (set 1). Rounds thrash
+  // neither set, set 0, set 1 or both, so the two blocks take the four combinations of micro-op
+  // cache and icache paths. Every eighth round from round 31 also runs a straddle across a page
+  // end, where the fault tests put their fault.
+  function bit gen_straddle(string dir, int rounds);
+    bit [63:0] n = 64'h8000_0000;
+    bit [63:0] n1 = n + 32;
+    bit [63:0] page_n = 64'h8000_5fe0;
+    bit [63:0] page_n1 = 64'h8000_6000;
+    bit [63:0] dispatch = 64'h8000_0100;
+    bit [63:0] trampoline = dispatch + 64'h40;
+    bit [63:0] set0[$];
+    bit [63:0] set1[$];
+    bit [63:0] both[$];
+    bit [63:0] exit_jump;
+    bit [63:0] va;
+    clear();
+    void'(pad(n, 15, CAddiA0));
+    place(n + 30, AddiA3);
+    exit_jump = pad(n1 + 2, 5, CAddiA1);
+    cj(exit_jump, dispatch);
+
+    // dispatch: four branches to trampolines, then back to N
+    set_windows(n, 1, set0);
+    set_windows(n1, 1, set1);
+    set_windows(n, 9, both);
+    set_windows(n1, 9, both);
+    for (int k = 0; k < 4; k++)
+      place(dispatch + 4 * k, hf_tb_refdec::enc_b(13'(trampoline + 4 * k - (dispatch + 4 * k)),
+                                                   5'd0, 5'd8, 3'b000));
+    cj(dispatch + 16, n);
+    jal(trampoline, set0[0]);
+    jal(trampoline + 4, set1[0]);
+    jal(trampoline + 8, both[0]);
+    jal(trampoline + 12, page_n);
+    place_chain(set0, n);
+    place_chain(set1, n);
+    place_chain(both, n);
+    void'(pad(page_n, 15, CAddiA2));
+    place(page_n + 30, AddiA3);
+    va = pad(page_n1 + 2, 3, CAddiA1);
+    jal(va, n);
+
+    for (int r = 0; r < rounds; r++) begin
+      int mode = (r / 2 + r) % 4;
+      walk(n, exit_jump);
+      if (r % 8 == 7 && r >= 31) begin
+        walk(dispatch, dispatch + 12);
+        walk(trampoline + 12, trampoline + 12);
+        walk(page_n, va);
+      end else if (mode == 0) walk(dispatch, dispatch + 16);
+      else begin
+        walk(dispatch, dispatch + 4 * (mode - 1));
+        walk(trampoline + 4 * (mode - 1), trampoline + 4 * (mode - 1));
+        if (mode == 1) walk_chain(set0);
+        else if (mode == 2) walk_chain(set1);
+        else walk_chain(both);
+      end
+    end
+    return write(dir, "uc_straddle");
+  endfunction
+
+  // A two-window loop at A and the same loop at B, whose address gives the same partial tag and
+  // set, alternate by visits of a fixed trip count. The two bodies use other registers, so a
+  // line of one delivered for the other is a micro-op mismatch.
+  function bit gen_alias(string dir, int visits, int trips);
+    bit [63:0] a = 64'h8000_0000;
+    bit [63:0] b = {UcAliasPage, 12'h400};
+    clear();
+    void'(pad(a, 15, CAddiA0));
+    cbranch(a + 30, a, 1);
+    place(a + 32, CJrA5);
+    void'(pad(b, 15, CAddiA1));
+    cbranch(b + 30, b, 1);
+    place(b + 32, CJrA4);
+    for (int v = 0; v < visits; v++) begin
+      bit [63:0] start = v % 2 == 0 ? a : b;
+      for (int t = 0; t < trips; t++) walk(start, start + 30);
+      walk(start + 32, start + 32);
+    end
+    return write(dir, "uc_alias");
+  endfunction
+
+endclass
