@@ -813,8 +813,9 @@ class hf_tb_backend;
                         pending.size() > 0 ? pending[0].idx : exp_idx);
       vif.satp[59:44] = vif.satp[59:44] + 1'b1;
       vif.satp[43:0] = vif.satp[43:0] + 1'b1;
-      // the walks that the new address space starts are in flight a few cycles later
-      next_switch_cycle = cycle + $urandom_range(5, 40);
+      // the next switch waits for the first walk of the new address space, which starts a few
+      // cycles later and may be answered within a few more
+      next_switch_cycle = cycle + 1;
     end else if (bad_active) begin
       if (cycle >= bad_until) begin
         if (!bad_seen) fail($sformatf("no fault micro-op for invalid target %h", bad_target));

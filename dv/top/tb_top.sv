@@ -194,6 +194,29 @@ module tb_top;
   // the memory model reads other address spaces than the current one as zero
   always @(bif.satp) u_l2.current_space = int'(bif.satp[59:44]) - 5;
 
+  // walks and delivered micro-ops after each address-space switch; a new ASID has no ITLB entry,
+  // so fetch under it must walk before it delivers anything
+  int unsigned walks_at_switch;
+  longint unsigned uops_at_switch;
+  longint unsigned uops_seen;
+  int switches_seen;
+  int switches_without_walk;
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && bif.uop_ready === 1'b1 && bif.redirect_valid !== 1'b1)
+      uops_seen <= uops_seen + $countones(bif.uop_valid);
+  end
+  always @(bif.satp[59:44]) begin
+    if (switches_seen >= 0 && u_ptw.walks_accepted == walks_at_switch && uops_seen > uops_at_switch)
+      switches_without_walk++;
+    if (bif.satp[63:60] != 0 && test_name == "asid")
+      $display("NOTE [%0d] satp ASID %0d, %0d walks outstanding, %0d accepted, %0d since the last switch",
+               tb_cycle, bif.satp[59:44], ptw_outstanding, u_ptw.walks_accepted,
+               u_ptw.walks_accepted - walks_at_switch);
+    switches_seen++;
+    walks_at_switch = u_ptw.walks_accepted;
+    uops_at_switch = uops_seen;
+  end
+
   always @(posedge clk) begin
     tb_cycle <= tb_cycle + 1;
     if (be != null && be.in_window && u_ifu.alloc_valid && u_ifu.alloc_ready)
@@ -510,7 +533,7 @@ module tb_top;
     bit [31:0] jump_back;
     start = 64'h8000_0000;
     target = 64'h0000_0040_0000_0000;
-    jump_out = 32'h0002_8067;
+    jump_out = 32'h0003_8067;
     jump_back = 32'h0003_0067;
     #1;
     for (int k = 0; k < 3; k++) poke(start + 2 * k, 32'h0000_0505);
@@ -884,7 +907,7 @@ module tb_top;
         be.ready_pct = 100;
       end
       "asid": begin
-        be.asid_switch_max = 2;
+        be.asid_switch_max = 4;
         be.next_switch_cycle = 2500;
         u_ptw.spaces = 1;
         u_l2.poison_other_spaces = 1;
@@ -1006,6 +1029,11 @@ module tb_top;
       if (be.asid_switches < be.asid_switch_max && !be.failed)
         be.fail($sformatf("only %0d address-space switches", be.asid_switches));
       cover_point("switch_with_walk_in_flight", be.asid_switches_with_walks, 1);
+      if (u_ptw.walks_accepted == walks_at_switch && uops_seen > uops_at_switch)
+        switches_without_walk++;
+      if (switches_without_walk > 0)
+        port_error($sformatf("%0d address-space switches were followed by delivery without a walk",
+                             switches_without_walk), 1);
     end
     if (test_name == "straddle_loop" && be.done && !be.failed) check_straddle_branch();
 
@@ -1053,6 +1081,8 @@ module tb_top;
     port_errors = 0;
     window_allocs = 0;
     window_full = 0;
+    uops_seen = 0;
+    switches_seen = -1;
 
     sb = new;
     be = new(bif, sb);

@@ -198,18 +198,22 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
 Weaknesses:
 
-- The corrector, loop predictor and ITTAGE models (`dv/pred`) are checked by
-  their own self-test (`test-pred-models`) and the units by their unit
-  testbenches (`test-pred-units`); their monitors are not bound in the
-  top-level tests yet.
+- The corrector, loop predictor and ITTAGE monitors are bound in every
+  top-level test, and the TAGE-SC-L direction of every kept F2 block is
+  checked against the TAGE, corrector and loop results. The loop monitor
+  compares window addresses only, because the loop predictor's request
+  carries the window address where the specification says block start.
 - A micro-op cache block that fails the predicted-exit checks, or whose
   final taken end differs from the end fetch saw, is fetched again through
   the icache, where predecode redirects it. Fills come from two collectors,
   one per cycle, and a cyclic working set larger than a set never hits. The
   power checker of the micro-op cache path watches the request signals of
   `hf_fetch`, not the array enables inside `hf_icache` and `hf_itlb`.
-- Stale branch positions in a reused FTQ entry and straddles across the two
-  delivery paths have no top-level test.
+- The micro-op cache tests (`uc_*`) reach their cases by construction: which
+  path each block took is not visible at the ports, so they check the
+  micro-op stream, the monitors and lower bounds on counters 7, 14 and 15,
+  not each path combination or alias replay one by one
+  (`doc/test_programs.rst`).
 - A block woken by a refill reads the tag array and one data way again and
   looks up the ITLB again; if its ITLB entry was replaced meanwhile it is
   walked again and the refill delivery bound does not cover it. Prefetch
