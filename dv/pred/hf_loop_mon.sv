@@ -105,15 +105,15 @@ module hf_loop_mon (
   // TAGE-SC-L direction of the kept F2 block, from the TAGE and corrector reads of the same edge
   task automatic check_final();
     bit [Slots-1:0] expected;
-    // the predictors hash the window address only
+    // the loop tag uses address bits 36:5 only, and the request carries no more
     if (tage_f2_time != edge_time || tage_f2_read == null ||
-        tage_f2_read.pc[VaW-1:5] != lookup_now.pc[VaW-1:5]) begin
+        tage_f2_read.pc[36:5] != lookup_now.pc[36:5]) begin
       report($sformatf("loop lookup of %h at %0t, last TAGE result of %h at %0t", lookup_now.pc,
                        edge_time, tage_f2_read == null ? '0 : tage_f2_read.pc, tage_f2_time));
       return;
     end
     if (sc_f2_time != edge_time || sc_f2_read == null ||
-        sc_f2_read.pc[VaW-1:5] != lookup_now.pc[VaW-1:5]) begin
+        sc_f2_read.pc[VaW-1:5] != tage_f2_read.pc[VaW-1:5]) begin
       report($sformatf("loop lookup of %h at %0t, last corrector result of %h at %0t",
                        lookup_now.pc, edge_time, sc_f2_read == null ? '0 : sc_f2_read.pc,
                        sc_f2_time));

@@ -103,6 +103,8 @@ class hf_tb_backend;
   int asid_switches;
   int asid_switches_with_walks;
   longint unsigned next_switch_cycle;
+  // set by a switch until the walks it found in flight have answered
+  bit switch_drain;
 
   // progress
   longint unsigned cycle;
@@ -231,6 +233,7 @@ class hf_tb_backend;
     asid_switches = 0;
     asid_switches_with_walks = 0;
     next_switch_cycle = 0;
+    switch_drain = 0;
     ooo_pairs = 0;
     ooo_candidates = 0;
     cycle = 0;
@@ -782,6 +785,8 @@ class hf_tb_backend;
       program_fences_done++;
     end
 
+    if (vif.ptw_outstanding == 0) switch_drain = 0;
+
     // one redirect per cycle, by priority
     if (first_cycle && bad_target_mode) begin
       send_restart(bad_target, 0);
@@ -803,7 +808,7 @@ class hf_tb_backend;
       vif.satp = satp_switch_value;
       runoff_restart_idx = satp_switch_idx;
     end else if (asid_switches < asid_switch_max && cycle >= next_switch_cycle &&
-                 !wrong_pending && !fault_pending &&
+                 !wrong_pending && !fault_pending && !switch_drain &&
                  (vif.ptw_outstanding > 0 || (cycle >= next_switch_cycle + 3000 && flush_candidate()))) begin
       if (vif.ptw_outstanding > 0) asid_switches_with_walks++;
       asid_switches++;
@@ -816,6 +821,7 @@ class hf_tb_backend;
       // the next switch waits for the first walk of the new address space, which starts a few
       // cycles later and may be answered within a few more
       next_switch_cycle = cycle + 1;
+      switch_drain = 1;
     end else if (bad_active) begin
       if (cycle >= bad_until) begin
         if (!bad_seen) fail($sformatf("no fault micro-op for invalid target %h", bad_target));
