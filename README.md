@@ -183,18 +183,14 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   case, but the reference pointers of the FTQ checker still compare by wrap
   bit, so the checker reports a wrong fetch pointer there.
 - `lat_uc_hit`, `straddle_loop`, `straddle_loop_progs`: above.
-- `badjump_sv48`: the test's `jalr` uses `x5` as its base, which makes it a
-  return. A return is predicted from the return stack, which the restart
-  clears, so the front end fetches at address 0 (a page fault, and more
-  blocks after it) instead of the trained invalid target that the test
-  expects.
 - `decay_branchy_o1`: no TAGE allocation fails in any top-level program, so
   no usefulness decay happens at the top level; the TAGE unit testbenches
   (`test-tage`, `test-tage-table`) cover decay, including one in the cycle of
-  an allocation.
-- `asid_sv39_branchy`: no address-space switch has met a walk in flight,
-  which the test requires as a cover point; the switches themselves pass,
-  and the ITLB unit testbench (`test-itlb`, `itlb.switch`) covers the case.
+  an allocation. Synthetic branch streams were tried on the TAGE model
+  (periodic random outcomes over up to 1,600 contexts, and branches that
+  share every table row behind a 660-trip loop) and gave at most 31 failed
+  allocations in 300,000 blocks, far from the 255 that a decay needs, so no
+  top-level program for it was written.
 
 Weaknesses:
 
