@@ -216,3 +216,21 @@ sv39_loop_straddle          12,379       8,267        5  pass
 smc_sv39_fencei             15,720       5,471        3  pass
 Total                    2,525,490   2,212,773     1708
 ====================  ============  ==========  =======  =======
+
+The tests below were added or changed later and were run the same way,
+alone, with the corrector, loop and ITTAGE monitors bound. Seconds are the
+simulator's wall-clock times.
+
+======================  ============  ==========  =======  =======
+Test                    Instructions  Cycles      Seconds  Result
+======================  ============  ==========  =======  =======
+uc_bogus_exit                 12,900       7,858        3  pass
+uc_loop_exit                  20,250       9,281        3  pass
+uc_ftq_reuse                  57,924      18,239        7  pass
+uc_straddle                   14,058      13,254        4  pass
+uc_straddle_axierr             2,149       3,767        2  pass
+uc_straddle_ptwpf_sv39         2,157       3,758        2  pass
+uc_alias                      15,440       4,260        1  pass
+asid_sv39_branchy             24,296      37,204       17  pass
+badjump_sv48                     224       3,902        1  pass
+======================  ============  ==========  =======  =======
