@@ -223,8 +223,8 @@ part was not built, so its rows record the fix that the plan carries.
      - Planned: an invalid block delivers no micro-op of its own after a
        block that ends with a first half, and the straddling instruction
        becomes a second-half fault. Not built; listed as a known issue.
-     - None: topedge_bare, topedge_sv39 and topedge_sv48 end their last
-       valid page with a compressed instruction
+     - ``test-top`` (runoff_straddle_bare, runoff_straddle_sv39, known
+       failures until the case is built)
    * - R5
      - Under Sv48 a fault at 2^47 carries pc bits 47:0, which sign-extend to
        the wrong address, and a direct jump whose target crosses 2^47 is

@@ -79,6 +79,9 @@ class hf_tb_backend;
   int unsigned watchdog_limit;
   bit uop_log;
   int fault_stop;
+  // cycles after a fetch fault in which no micro-op may arrive, and the end of that window
+  int quiet_after_fault;
+  longint unsigned quiet_until;
   bit [3:0] fault_page_cause[bit [63:0]];
   int ooo_pct;
 
@@ -213,6 +216,8 @@ class hf_tb_backend;
     watchdog_limit = 20000;
     uop_log = $test$plusargs("uop_log");
     fault_stop = 2;
+    quiet_after_fault = 0;
+    quiet_until = 0;
     ooo_pct = 0;
     overwritten_branches = 0;
     loop_exit_blocks = 0;
@@ -361,6 +366,7 @@ class hf_tb_backend;
 
   function void clear_state();
     exp_idx = 0;
+    quiet_until = 0;
     pending.delete();
     blocks.delete();
     have_last_good = 0;
@@ -895,6 +901,9 @@ class hf_tb_backend;
       );
     sb.order(u);
     check_fetch_address(u);
+    if (cycle < quiet_until)
+      sb.error($sformatf("micro-op at pc %h within %0d cycles after a fetch fault", pc,
+                         quiet_after_fault));
 
     if (lat_pending) begin
       int latency;
@@ -1012,6 +1021,10 @@ class hf_tb_backend;
       faults_seen++;
       fault_pending = 1;
       fault_due = cycle + $urandom_range(1, 6);
+      if (quiet_after_fault > 0) begin
+        quiet_until = cycle + quiet_after_fault;
+        fault_due = quiet_until;
+      end
       if (faults_seen >= fault_stop) done = 1;
     end
 
@@ -1046,7 +1059,7 @@ class hf_tb_backend;
       done = 1;
     if (runoff_mode && trace_done && !runoff_seen && cycle - trace_done_cycle > 3000 && !failed)
       fail($sformatf("no fault micro-op at %h after the last instruction before it", runoff_pc));
-    if (trace_done && fault_page_cause.size() > 0 && !done)
+    if (trace_done && fault_page_cause.size() > 0 && !done && !fault_pending)
       fail("program completed without the expected fault micro-op");
 
     if (redirect_now || vif.uop_ready !== 1'b1) return;

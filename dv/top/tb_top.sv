@@ -497,7 +497,7 @@ module tb_top;
 
   // sequential fetch from two windows below the first invalid address; the page just past it is
   // mapped to code, so a fetch that goes on instead of faulting delivers instructions
-  task automatic build_runoff(int satp_mode);
+  task automatic build_runoff(int satp_mode, bit straddle = 0);
     bit [63:0] boundary;
     bit [63:0] start;
     boundary = satp_mode == 0 ? 64'h0000_1000_0000_0000 :
@@ -517,12 +517,20 @@ module tb_top;
                                              perm: u_ptw.leaf_perm()});
       u_ptw.force_valid[36'(boundary>>12)] = 1;
     end
-    for (int k = 0; k < 32; k++) begin
+    for (int k = 0; k < (straddle ? 31 : 32); k++) begin
       be.trace_pc.push_back(start + 2 * k);
       be.trace_insn.push_back(32'h0000_0505);
     end
     be.runoff_pc = boundary;
     be.runoff_cause = satp_mode == 0 ? `HF_XC_IAF : `HF_XC_IPF;
+
+    // a 32-bit addi whose second half lies at the first invalid address faults as a whole
+    if (straddle) begin
+      poke(64'h8000_1ffe, 32'h0015_8593);
+      be.trace_pc.push_back(boundary - 2);
+      be.trace_insn.push_back(32'h0015_8593);
+      be.fault_page_cause[boundary>>12] = be.runoff_cause;
+    end
   endtask
 
   // an indirect jump trained under Sv48 to a target that Sv39 does not allow
@@ -790,6 +798,7 @@ module tb_top;
     hf_tlm_pkg::commit_stream_on = 1;
     if (!$value$plusargs("satp_mode=%d", satp_mode)) satp_mode = 0;
     if (test_name == "runoff") build_runoff(satp_mode);
+    else if (test_name == "runoff_straddle") build_runoff(satp_mode, 1);
     else if (test_name == "badjump") build_badjump();
     else if (!$value$plusargs("trace=%s", trace_file) || !be.load_trace(trace_file)) begin
       $display("ERROR trace file missing or empty: %s", trace_file);
@@ -900,6 +909,10 @@ module tb_top;
         be.program_fences = 1;
         be.retire_min = 4;
         be.retire_max = 24;
+      end
+      "runoff_straddle": begin
+        be.quiet_after_fault = 200;
+        be.ready_pct = 100;
       end
       "runoff", "badjump": begin
         be.runoff_mode = 1;

@@ -26,9 +26,12 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # lat_uc_hit: a redirect to a micro-op cache hit takes 6 cycles to rename, against 5
 # straddle_loop, straddle_loop_progs: a taken 32-bit branch across a window end is never predicted
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
+# runoff_straddle_bare, runoff_straddle_sv39: a 32-bit instruction ending at the first invalid
+# address is not a second-half fault (design review case R4, not built)
 # smc_fencei, smc_remap_sv39: after a restart with a full FTQ the checker keeps its fetch pointer,
 # which the FTQ pulls back
-TOP_XFAIL ?= lat_uc_hit straddle_loop straddle_loop_progs decay_branchy_o1 smc_fencei smc_remap_sv39
+TOP_XFAIL ?= lat_uc_hit straddle_loop straddle_loop_progs decay_branchy_o1 smc_fencei smc_remap_sv39 \
+	runoff_straddle_bare runoff_straddle_sv39
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -112,6 +115,8 @@ $(eval $(call TOP_TEST,runoff_bare,167,+test=runoff,))
 $(eval $(call TOP_TEST,runoff_sv39,173,+test=runoff +satp_mode=8,))
 $(eval $(call TOP_TEST,runoff_sv48,179,+test=runoff +satp_mode=9,))
 $(eval $(call TOP_TEST,badjump_sv48,181,+test=badjump +satp_mode=9,))
+$(eval $(call TOP_TEST,runoff_straddle_bare,263,+test=runoff_straddle,))
+$(eval $(call TOP_TEST,runoff_straddle_sv39,269,+test=runoff_straddle +satp_mode=8,))
 $(eval $(call TOP_TEST,asid_sv39_branchy,191,+test=asid +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
 
 # self-modifying code, page remap, top of the valid range, deep recursion

@@ -183,6 +183,11 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   case, but the reference pointers of the FTQ checker still compare by wrap
   bit, so the checker reports a wrong fetch pointer there.
 - `lat_uc_hit`, `straddle_loop`, `straddle_loop_progs`: above.
+- `runoff_straddle_bare`, `runoff_straddle_sv39`: the last valid window ends
+  with a 32-bit instruction whose second half lies at the first invalid
+  address. The specification asks for one fault micro-op at the instruction
+  with `tval_next` set (design review case R4), which is not built, as
+  listed above.
 - `decay_branchy_o1`: no TAGE allocation fails in any top-level program, so
   no usefulness decay happens at the top level; the TAGE unit testbenches
   (`test-tage`, `test-tage-table`) cover decay, including one in the cycle of
