@@ -327,10 +327,25 @@ hang passed ``test-bpu``, which is why m04 survived before.
 CI time
 ~~~~~~~
 
-The 27 joined rows cost one build each. The 22 of them whose target was
-measured in this round take about 2,000 s of processor time; the four
-``test-ghist`` rows and the ``test-icache`` row were not measured. On a
-two-core machine with two jobs this adds about 18 to 22 minutes to
-``make test``, against its aim of ten minutes for the whole suite. Nearly all
-of it is C++ compilation of the Verilator models. The unit targets that stand
-for the baselines run in ``make test`` anyway and add nothing.
+``make test-mutants`` was run with two jobs on the shared 8-core machine
+while other builds ran (load average 10 to 13). The unit targets that stand
+for the baselines run in ``make test`` anyway and are not counted.
+
+============================================  ==========  ==================
+Rows                                          Wall clock  Processor time
+============================================  ==========  ==================
+Whole model built with ``-Os`` (earlier run,  not kept    about 2,000 s in
+22 of 27 rows measured)                                   22 rows
+Baseline build copied, ``-O0``                not kept    2,620 s in 30 rows
+Baseline build copied, ``-O0``, ccache,       699 s       1,008 s in 30 rows
+faster targets for m13 to m16, m18 and m19
+============================================  ==========  ==================
+
+The second run lost its summary line, so its figure is the sum of the rows'
+own processor times; the third is the runner's summary with
+``--base-passed``. Without optimization most rows compile in half the time,
+but the rows whose mutant makes ``test-itlb`` or ``test-ghist`` print or run
+to a watchdog took five minutes each, which is why those rows moved to
+faster targets. On two otherwise idle cores the rows would take about
+8.5 minutes. The costliest rows left are the first row of each testbench,
+which fills the cache, and m12 with ``test-ftq``.
