@@ -177,11 +177,6 @@ Targets missed (figures from `make test-top`):
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
-- `smc_fencei` and `smc_remap_sv39`: the backend holds retirement during a
-  program fence, so the FTQ can fill with 48 fetched blocks before the
-  restart that follows. The FTQ now pulls its fetch pointer back in that
-  case, but the reference pointers of the FTQ checker still compare by wrap
-  bit, so the checker reports a wrong fetch pointer there.
 - `lat_uc_hit`, `straddle_loop`, `straddle_loop_progs`: above.
 - `runoff_straddle_bare`, `runoff_straddle_sv39`: the last valid window ends
   with a 32-bit instruction whose second half lies at the first invalid
