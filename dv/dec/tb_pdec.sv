@@ -396,8 +396,8 @@ module tb_pdec;
     end
   endfunction
 
-  // straight-line code mixed with not-taken branches and indirect jumps, and jumps when allowed;
-  // a 32-bit instruction may straddle into the next window only when straddle is set
+  // random code with branches and indirect jumps, jal and c.j only when allowed
+  // A 32-bit instruction crosses the end only when straddle is set.
   function automatic logic [VA_W-1:0] fill_mixed(logic [VA_W-1:0] start, logic [VA_W-1:0] stop,
                                                  bit jumps, bit straddle);
     logic [VA_W-1:0] addr;
@@ -642,7 +642,8 @@ module tb_pdec;
     end
   end
 
-  // branch write-back against the reference predecode; a faulting block may write no transfer
+  // branch write-back against the reference predecode
+  // A block that faults may write back no transfer.
   always @(posedge clk) begin
     if (rst_n && pw_valid) begin
       writeback_t w;
@@ -800,8 +801,7 @@ module tb_pdec;
     return w;
   endfunction
 
-  // a path of blocks: not-taken windows with branches and straddles, and taken exits by jal,
-  // c.j and conditional branches, followed by more code in the window; some F2 results are late
+  // random path of not-taken windows and taken exits, some with late F2 results
   task automatic random_path(int count);
     logic [VA_W-1:0] pc;
     logic [VA_W-1:0] base;

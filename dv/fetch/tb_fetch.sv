@@ -265,8 +265,8 @@ module tb_fetch;
     ftq[$].va_bad = 1;
   endtask
 
-  // blocks behind an invalid start address: the invalid block is the youngest each time, and a
-  // redirect that discards nothing ends the round, as after the fault micro-op
+  // The invalid block is the youngest of each round, and a redirect that discards nothing ends
+  // the round, as the backend does after the fault micro-op.
   task automatic bad_address_rounds(input [47:0] base, input int rounds);
     for (int r = 0; r < rounds; r++) begin
       for (int i = 0; i < r % 3; i++) push_block(base + 48'(32 * (2 * r + i)));

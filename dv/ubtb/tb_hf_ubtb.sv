@@ -177,8 +177,8 @@ module tb_hf_ubtb;
     $fatal(1, "FAIL watchdog: %0d cycles", WatchdogCycles);
   end
 
-  // a lookup answers from the entries at the start of its cycle; writes, way training and clear
-  // of the same cycle are seen from the next one, and a write wins over way training
+  // Lookups answer from the entries at the start of the cycle. Writes, way training and clear
+  // take effect at its end, and a write wins over way training of the same entry.
   int same_cycle_lookups = 0;
   int idle_checks = 0;
   always @(posedge clk) begin
