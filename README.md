@@ -171,9 +171,14 @@ Targets missed (figures from `make test-top`):
   commit, which the gshare model does not pay. The corrector, the loop
   predictor, use-alt-on-new-alloc and forwarding of recent row writes moved
   the figure on the short programs from 85.9% to 85.2%.
-- `make test` on two cores takes much longer than the ten-minute aim: the
-  three branch kernels run about 1.2 million cycles, and the mutation rows
-  build one testbench each (about 2,000 processor-seconds).
+- `make test` on two cores takes much longer than the ten-minute aim, about
+  30 minutes by an estimate from processor seconds measured on a shared,
+  loaded machine: `make -j2 test-top` 1,200 s (the top-level Verilator build,
+  programs and generator about 540 s, the tests 660 s, of which the three
+  branch kernels take 390 s), the 30 mutation rows of `make test-mutants`
+  1,000 s, and the unit testbenches roughly 1,400 s (not measured one by
+  one). A profile of `bare_branchy` (Verilator `--prof-cfuncs` and `perf`)
+  puts a third of the top-level simulation time in `hf_ghist`.
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
