@@ -79,6 +79,41 @@ as F2 whenever the two agree.
 A block that the micro-BTB marks as free of conditional branches reads no
 bimodal or tagged table.
 
+Block formation
+---------------
+
+A BTB entry belongs to a block start, parcel included, and holds the block's
+first two control transfers. When a third transfer follows the second in the
+window, the entry is marked cut, and a block that does not take either slot
+ends after slot 1 instead of at parcel 15. The next block starts at the
+fall-through inside the same window and has its own BTB entry, micro-BTB
+entry and micro-op cache line. A window with seven conditional branches is
+therefore predicted as four blocks of at most two branches each, and each
+block still shifts at most two history bits and uses the two slots of a TAGE
+row.
+
+======================  ==========================================================
+Block (br_interp)       BTB entry
+======================  ==========================================================
+0x800000a0, parcel 0    branches at parcels 4 and 6, cut; fall-through 0x800000b0
+0x800000b0, parcel 8    branches at parcels 8 and 10, cut; fall-through 0x800000b8
+0x800000b8, parcel 12   branches at parcels 12 and 14; fall-through 0x800000c0
+======================  ==========================================================
+
+The set index XORs the start parcel into set bits 9:6, so the blocks of one
+window fall into different sets. The predictor tables index with the start
+parcel XORed into address bits 16:13 for the same reason. The micro-BTB
+stores a not-taken block's fall-through as its target, so F0 follows a cut
+with no adder in its one-cycle loop, and F2 compares the target of not-taken
+blocks too, so a micro-BTB alias with a stale fall-through is overridden.
+
+Predecode does not cut blocks. A block predicted from a missing entry runs to
+parcel 15, which is correct, and a taken branch past the second transfer is
+repaired by the backend. Training then writes the cut entry, and the block
+after the cut learns the later branches from its own mispredicts. A cut that
+does not end at an instruction (an alias) raises an early redirect that runs
+the block to parcel 15.
+
 Redirects
 ---------
 
@@ -186,11 +221,10 @@ restores any checkpoint. A commit copy of the folds advances with committed
 blocks and is the source for flushes.
 
 The BTB is trained from predecode: predecode writes the first two control
-transfers of each block into its FTQ entry, and training merges them with the
-slots of the entry read at prediction that lie outside the block, so blocks
-that start or end inside one window keep each other's branches. An entry that
-would not change is not rewritten, which keeps the BTB write queue free for
-prediction reads in tight loops.
+transfers of each block into its FTQ entry, with a bit that says whether a
+third follows in the window, and training writes the entry of the block's
+start address from them. An entry that would not change is not rewritten,
+which keeps the BTB write queue free for prediction reads in tight loops.
 
 The tagged tables are single-port arrays in two banks with short write queues.
 Prediction reads have priority and forward from queued writes, so reads and

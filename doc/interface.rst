@@ -23,9 +23,15 @@ Window
 Fetch block
    A run of parcels of one window, from a start parcel to an end parcel
    inclusive. The end is the last parcel of the block's exit instruction when
-   the block ends in a predicted-taken control transfer, and parcel 15
-   otherwise. An instruction belongs to the block in which its first parcel
-   lies.
+   the block ends in a predicted-taken control transfer. Otherwise it is the
+   last parcel of the block's second control transfer when the BTB marks the
+   block as cut, and parcel 15 when it does not. An instruction belongs to
+   the block in which its first parcel lies.
+
+Fall-through
+   The address after the end of a not-taken block,
+   ``{a[47:5], 5'b0} + 2 * (end + 1)`` for a block starting at ``a``. It is
+   the next window after parcel 15 and lies inside the window after a cut.
 
 FTQ pointer
    A 7-bit value ``{wrap, index}`` with index 0 to 47 naming a fetch target
@@ -423,9 +429,10 @@ start one cycle later, when the repaired history is ready.
 Final prediction at F2
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Let ``s`` be the block's start parcel. The BTB entry of the window, if it
-hits, lists up to two branches (slot 0 and slot 1, in parcel order), each
-with its parcel, kind, compressed flag, target and target icache way.
+Let ``s`` be the block's start parcel. The BTB entry of the block's start
+address, if it hits, lists up to two control transfers (slot 0 and slot 1,
+in parcel order), each with its parcel, kind, compressed flag, target and
+target icache way, and whether the block is cut after slot 1.
 
 #. Consider each valid slot whose parcel is at or after ``s``, in order.
 #. A ``BR`` slot is taken when the tagged tables were read for this block and
@@ -435,7 +442,9 @@ with its parcel, kind, compressed flag, target and target icache way.
    parcel; its target is the slot target for ``BR``, ``JAL`` and ``CALL``,
    the top of the return stack for ``RET``, and the ITTAGE prediction for
    ``JALR`` and ``ICALL`` when ITTAGE provides one, else the slot target.
-#. With no exit the block ends at parcel 15 and continues at the next window.
+#. With no exit the block is not taken. It ends at the last parcel of slot 1
+   when the entry is cut and slot 1 is considered, and at parcel 15
+   otherwise, and continues at its fall-through.
 #. The block's history bits are the directions of the ``BR`` slots that were
    considered and lie at or before the end, in parcel order (zero, one or
    two bits).
@@ -444,10 +453,11 @@ A branch whose last parcel lies in the next window is never stored in the
 BTB and never predicted taken. When such a branch is taken it is repaired by
 a mispredict redirect each time.
 
-F2 overrides F0 when the end, the direction, the target or the history bits
-differ. An override keeps the F2 block, discards the blocks in F0 and F1 and
-every younger block in fetch and decode, and restarts F0 at the F2 target in
-the next cycle with the history of the F2 block plus its final bits.
+F2 overrides F0 when the end, the direction, the target (the fall-through
+for a not-taken block) or the history bits differ. An override keeps the F2
+block, discards the blocks in F0 and F1 and every younger block in fetch and
+decode, and restarts F0 at the F2 target in the next cycle with the history
+of the F2 block plus its final bits.
 
 Early redirect
 ~~~~~~~~~~~~~~
@@ -455,17 +465,22 @@ Early redirect
 Predecode checks every block fetched through the icache against its
 prediction and redirects from IF3 when:
 
-* a ``JAL`` or ``CALL`` starts before the predicted exit (anywhere in the
-  block when the exit is not taken): the block ends at it, taken to its
-  target;
+* a ``JAL`` or ``CALL`` starts before the predicted exit (ends at or before
+  the predicted end when the block is not taken): the block ends at it, taken
+  to its target;
 * the predicted exit is taken, but no instruction ends at the predicted end
   or the one that does is not a control transfer: the block runs to parcel 15
   not taken, unless the first rule applies;
+* the block is not taken with a predicted end before parcel 15, and no
+  instruction ends at that end: the block runs to parcel 15 not taken,
+  unless the first rule applies (in which a ``JAL`` or ``CALL`` anywhere in
+  the block counts);
 * the predicted exit is a direct control transfer whose target differs from
   the decoded one: the block keeps its end with the decoded target.
 
-The BTB entry that named a branch where there is none is rewritten at
-training from the predecoded branches. Blocks delivered from the micro-op
+The BTB entry that named a branch where there is none, or cut a block
+inside an instruction, is rewritten at training from the predecoded
+transfers. Blocks delivered from the micro-op
 cache carry the branch positions and kinds stored with the line, which are
 written to the FTQ on delivery and checked by the same rules.
 
@@ -475,11 +490,13 @@ Micro-BTB
 64 entries, fully associative, tagged by start address bits 24:1. An entry
 holds the block's end, direction, target, exit kind, history bits, target
 icache way, and three flags: the block contains a conditional branch, an
-indirect jump, a return. A hit predicts the entry; a miss predicts a
-sequential block ending at parcel 15 with no history bits.
+indirect jump, a return. The target of a not-taken entry is the block's
+fall-through. A hit predicts the entry, and the next block starts at its
+target whether or not it is taken. A miss predicts a not-taken block ending
+at parcel 15 with no history bits, followed by the next window.
 
-At F2 the entry for the block's start address is written when F2 overrides,
-or when the flags differ from what F2 found. A missing entry is allocated
+At F2 the entry for the block's start address is written with the F2
+prediction when F2 overrides, or when the flags differ from what F2 found. A missing entry is allocated
 only for a block that has a ``BR`` slot or a taken exit. The victim is the
 lowest-numbered invalid entry, else the entry named by a round-robin pointer
 that advances on each allocation. A block that hits an entry without the
@@ -487,28 +504,99 @@ conditional-branch flag reads no bimodal, tagged or corrector table; one
 without the indirect flag reads no ITTAGE table. After a miss every table is
 read.
 
+At the ports of ``hf_ubtb`` the rules read as follows.
+
+==============================  ==================================================
+Port event                      Rule
+==============================  ==================================================
+Lookup (``lk_valid``)           Answered in the same cycle from the entries as
+                                they stood at the start of the cycle. Without a
+                                lookup every ``lk_*`` output is zero
+Write (``wr_valid``)            Rewrites the valid entry whose tag equals the
+                                tag of ``wr_pc``, else allocates the victim. It
+                                is seen by lookups from the next cycle
+Victim                          The lowest-numbered invalid entry, else the entry
+                                named by a 6-bit round-robin pointer, which
+                                advances by one on each allocation
+Way training (``wt_valid``)     Sets the target way of the valid entry whose tag
+                                equals the tag of ``wt_pc``. A write to the same
+                                entry in the same cycle wins
+``clear`` or reset              Invalidates every entry and sets the pointer to 0
+==============================  ==================================================
+
 BTB
 ~~~
 
-1,024 sets of 4 ways, indexed by window address bits 14:5, with a 12-bit tag
-``addr[26:15] ^ addr[38:27]``. An entry holds two slots and the icache way of
-the fall-through window. The BTB is read for every block.
+An entry describes the block that starts at one address, its start parcel
+included. The BTB has 1,024 sets of 4 ways. For a block starting at ``a``
+the set is ``a[14:5] ^ {a[4:1], 6'b0}``, and an entry hits when it is valid,
+its 12-bit tag equals ``a[26:15] ^ a[38:27]`` and its start parcel equals
+``a[4:1]``. At most one way hits. The BTB is read for every block.
 
-Predecode reports for each block the first two control transfers that start
-at or after ``s`` and end inside the window. At training, for block ``B`` in
-window ``w`` with start ``s`` and final end ``e``, the new entry is formed
-from those reported transfers with parcels in ``[s, e]``, followed by the
-slots of the entry read at prediction whose parcels lie outside ``[s, e]``
-(lowest parcel first), keeping the first two and storing them in parcel
-order. Blocks that start or end inside one window therefore keep each
-other's branches. Direct targets come from predecode; the target of
-the indirect exit is the block's final target. The exit slot's target way and
-the fall-through way are the hit way of the next block when known. A block
-with no control transfer writes nothing, and neither does one whose new entry
-equals the entry it hit at prediction. Otherwise, on a hit, the entry is
-rewritten in its way. On a miss the way is the lowest invalid way read at prediction,
-else the way named by a round-robin pointer of the BTB that advances on each
-allocation.
+================  ====================================================================
+Field             Content
+================  ====================================================================
+tag, start        12-bit tag and 4-bit start parcel of the block
+slot 0, slot 1    Valid, parcel of the first parcel, kind, compressed flag, target,
+                  target icache way with its valid bit
+ft way            Icache way of the fall-through block, with its valid bit
+cut               The block ends after slot 1 when slot 1 is not taken
+================  ====================================================================
+
+The transfers of a block are the control transfers that start at or after
+its start parcel ``s`` and end inside the window. Predecode reports for each
+block the first two of them and whether a third one follows. The micro-op
+cache reports the same first two transfers from its line, and does not know
+whether a third one follows.
+
+At training, for block ``B`` starting at ``a`` with final end ``e``, the
+entry of ``a`` is formed as follows.
+
+#. The slots are the reported transfers in parcel order, including those
+   after ``e``. A slot takes its predecoded target, except that an indirect
+   slot takes the block's final target when it is the taken exit, and
+   otherwise the target of the slot with the same parcel and kind in the
+   entry read at prediction, when there is one.
+#. A slot keeps the target way of the slot with the same parcel and kind in
+   the entry read at prediction. The taken exit's slot takes the hit way of
+   the next block when it is known.
+#. The entry is cut when slot 1 is valid, ends before parcel 15, and a third
+   transfer follows it. When the report does not know, the entry is cut
+   when the entry read at prediction hit, was cut, and had a slot 1 with the
+   same parcel and compressed flag.
+#. The ft way is the hit way of the next block when ``B`` is not taken and
+   that way is known, and otherwise the ft way of the entry read at
+   prediction.
+
+A block with no reported transfer writes nothing, and neither does one whose
+new entry equals the entry read at prediction. Otherwise, on a hit at
+prediction, the entry is rewritten in its way. On a miss the way is the
+lowest way that was invalid at prediction, else the way named by a
+round-robin pointer that advances on each such allocation and restarts at 0
+with every sweep. The exit of a block predicted from a missing entry can lie
+after the cut of the entry it writes; that exit is then learnt by the block
+that starts after the cut.
+
+At the ports of ``hf_btb`` the rules read as follows.
+
+==============================  ==================================================
+Port event                      Rule
+==============================  ==================================================
+Read (``req_valid``)            Made in cycle ``t``, answered on the ``resp_*``
+                                ports in cycle ``t + 2``, which hold their value
+                                until the next answer. The read sees every update
+                                accepted before cycle ``t``
+``hold``                        High while four accepted updates wait to be
+                                written. No read may be made while it is high
+Update (``upd_valid``)          Accepted when ``upd_ready`` is high, which is
+                                when fewer than four updates wait and no sweep
+                                runs. One update is accepted per cycle
+Write order                     A waiting update is written in the first cycle in
+                                which no read is made to its bank (set bit 0), in
+                                acceptance order
+Sweep                           ``sweep_valid`` clears the valid bits of set
+                                ``sweep_idx``; the sweep covers every set
+==============================  ==================================================
 
 Global history
 ~~~~~~~~~~~~~~
@@ -549,7 +637,12 @@ direction counter ``ctr`` (taken when ``ctr >= 4``) and a 2-bit usefulness
 counter ``u``. The bimodal table has 4,096 rows of two 2-bit counters (taken
 when the counter is 2 or 3).
 
-For a block starting at address ``a``, with ``b = a[47:5]``:
+The tables are indexed by the block address ``a``: the block's start
+address with bits 16:13 XORed with its start parcel (``a[16:13] =
+start[16:13] ^ start[4:1]``), so that the blocks of one window use separate
+rows. ``req_pc`` of ``hf_tage`` and ``hf_ittage`` carries this address, and
+the statistical corrector, the loop predictor and ITTAGE use it too. With
+``b = a[47:5]``:
 
 * bimodal row: ``b[11:0]``
 * row of ``Ti``: ``b[8:0] ^ b[17:9] ^ fold(Li, 9) ^ p9(i)``, where ``p``
@@ -813,7 +906,7 @@ rep_bits          in   2      Corrected history bits, first in bit 0
 Port              Dir  Width  Description
 ================  ===  =====  ====================================================
 req_valid         in   1      Read, same cycle as the TAGE read
-req_pc            in   48     Block start address
+req_pc            in   48     Block address (see TAGE)
 req_fold          in   27     ``F1``, ``F2``, ``F3``; ``Fj`` at ``[9*(j-1) +: 9]``
 resp_sum          out  36     F2: ``S(k, o)`` at ``[9*(2*k+o) +: 9]``
 resp_flip         out  4      F2: bit ``2*k+o`` set when SC reverses outcome ``o`` of slot ``k``
@@ -831,7 +924,7 @@ upd_meta          in   128    Metadata of the block
 Port              Dir  Width  Description
 ================  ===  =====  ====================================================
 req_valid         in   1      F2 lookup of a block whose TAGE tables were read
-req_pc            in   48     Block start address
+req_pc            in   48     Block address (see TAGE)
 resp_hit          out  2      Slot hits an entry
 resp_used         out  2      Hit with ``conf`` 3
 resp_taken        out  2      Loop direction
@@ -859,7 +952,7 @@ Port              Dir  Width  Description
 ================  ===  =====  ====================================================
 sweep_valid       in   1      Initialization sweep in progress
 req_valid         in   1      Read request
-req_pc            in   48     Block start address
+req_pc            in   48     Block address (see TAGE)
 req_folds         in   125    Table ``i`` at ``[25*i +: 25]`` as ``{G8, G9, G8}``
 hold              out  1      A write queue is full; no request may be made
 resp_base         in   48     F2: base target
@@ -940,9 +1033,10 @@ holds, and through the icache and the decoders otherwise:
   parcel 1.
 * The filled block ends at or beyond the block's final end.
 * The filled block passes the checks of the early redirect section against
-  the final prediction: no ``JAL`` or ``CALL`` before the exit (anywhere when
-  the exit is not taken), a taken exit ends at a control transfer, and a
-  direct exit has the predicted target. A block that fails is fetched through
+  the final prediction: no ``JAL`` or ``CALL`` before the exit (at or before
+  the end when the block is not taken), a taken exit ends at a control
+  transfer, a not-taken block that ends before parcel 15 ends at an
+  instruction, and a direct exit has the predicted target. A block that fails is fetched through
   the icache, where predecode raises the early redirect and the BTB and
   micro-BTB are corrected as for any other block.
 * The filled block starts where icache fetch would start: one parcel in when

@@ -121,7 +121,8 @@ module hf_bpu_f0 (
   wire ub_hit = ub_hit_raw && !bad_f0;
   wire ub_taken = ub_hit && ub_taken_raw;
   wire [VA_W-1:0] seq_pc = next_window(pc_f0);
-  wire [VA_W-1:0] f0_next_pc = ub_taken ? ub_target : seq_pc;
+  // a hit not taken carries its fall-through, which lies inside the window after a cut
+  wire [VA_W-1:0] f0_next_pc = ub_hit ? ub_target : seq_pc;
   wire f0_tage = !bad_f0 && !(ub_hit && !ub_has_br);
 
   wire [REC_W-1:0] f0_rec = {

@@ -71,6 +71,8 @@ module hf_bpu_pred (
     input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] tr_pd_cfi,
     input wire [`HF_BTB_SLOTS-1:0] tr_pd_rvc,
     input wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] tr_pd_target,
+    input wire tr_pd_more_known,
+    input wire tr_pd_more,
     input wire tr_next_way_valid,
     input wire [1:0] tr_next_way,
     // the metadata is wider than what the tables return
@@ -109,6 +111,16 @@ module hf_bpu_pred (
     end
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // The start parcel is folded into the block address that indexes the
+  // direction and indirect tables, so the blocks of one window get their own
+  // rows. A block starting at parcel 0 keeps its plain address.
+  function [VA_W-1:0] block_addr;
+    input [VA_W-1:0] pc;
+    begin
+      block_addr = {pc[VA_W-1:17], pc[16:13] ^ pc[4:1], pc[12:0]};
+    end
+  endfunction
 
   // discard test against this cycle's redirect
   function discarded;
@@ -168,6 +180,7 @@ module hf_bpu_pred (
   wire [SLOTS*2-1:0] btb_slot_tway;
   wire btb_ft_way_valid;
   wire [1:0] btb_ft_way;
+  wire btb_cut;
   wire [BTB_META_W-1:0] btb_meta;
   wire [SLOTS-1:0] tage_final;
   // the TAGE direction alone, the provider flags and the ITTAGE hit are seen by the monitors only
@@ -205,13 +218,15 @@ module hf_bpu_pred (
   wire exit1 = !slot_taken[0] && slot_taken[1];
   wire fin_taken = exit0 || exit1;
   wire exit_sel = exit1;
-  wire [OFF_W-1:0] fin_end = fin_taken ? slot_last[exit_sel] : LAST_PARCEL;
+  wire fin_cut = !s2_bad && btb_cut && cons[1];
+  wire [OFF_W-1:0] fin_end = fin_taken ? slot_last[exit_sel] : fin_cut ? slot_last[1] : LAST_PARCEL;
+  wire [VA_W-1:0] fall_through = fin_end == LAST_PARCEL ? next_window(
+      s2_pc
+  ) : {s2_pc[VA_W-1:5], fin_end + 1'b1, 1'b0};
   wire [CFI_W-1:0] fin_cfi = fin_taken ? btb_slot_cfi[exit_sel*CFI_W+:CFI_W] : `HF_CFI_NONE;
   wire fin_ret = fin_cfi == `HF_CFI_RET;
   wire fin_ind = fin_cfi == `HF_CFI_JALR || fin_cfi == `HF_CFI_ICALL;
-  wire [VA_W-1:0] fin_target = !fin_taken ? next_window(
-      s2_pc
-  ) : fin_ret ? ras_top : (fin_ind && s2_itt) ? itt_target : btb_slot_target[exit_sel*VA_W+:VA_W];
+  wire [VA_W-1:0] fin_target = !fin_taken ? fall_through : fin_ret ? ras_top : (fin_ind && s2_itt) ? itt_target : btb_slot_target[exit_sel*VA_W+:VA_W];
 
   // ITTAGE base: the first considered indirect slot, the exit whenever an indirect jump is
   wire itt_base_sel = !(cons[0] && slot_ind[0]);
@@ -237,7 +252,7 @@ module hf_bpu_pred (
 
   // override when F0 saw a different block
   wire differs = s2_rec_reg[R_END+:OFF_W] != fin_end || s2_rec_reg[R_TAKEN] != fin_taken ||
-      (fin_taken && s2_rec_reg[R_TARGET+:VA_W] != fin_target) ||
+      s2_rec_reg[R_TARGET+:VA_W] != fin_target ||
       s2_rec_reg[R_HCNT+:2] != fin_hcnt || s2_rec_reg[R_HBITS+:2] != fin_hbits;
   wire flags_differ = s2_rec_reg[R_HAS_BR] != fin_has_br ||
       s2_rec_reg[R_HAS_IND] != fin_has_ind || s2_rec_reg[R_HAS_RET] != fin_has_ret;
@@ -418,6 +433,7 @@ module hf_bpu_pred (
       .resp_slot_tway(btb_slot_tway),
       .resp_ft_way_valid(btb_ft_way_valid),
       .resp_ft_way(btb_ft_way),
+      .resp_cut(btb_cut),
       .resp_meta(btb_meta),
       .upd_valid(btb_upd_valid),
       .upd_ready(btb_upd_ready),
@@ -430,6 +446,8 @@ module hf_bpu_pred (
       .upd_pd_cfi(tr_pd_cfi),
       .upd_pd_rvc(tr_pd_rvc),
       .upd_pd_target(tr_pd_target),
+      .upd_pd_more_known(tr_pd_more_known),
+      .upd_pd_more(tr_pd_more),
       .upd_next_way_valid(tr_next_way_valid),
       .upd_next_way(tr_next_way),
       .upd_meta(tr_btb_meta)
@@ -441,7 +459,7 @@ module hf_bpu_pred (
       .sweep_valid(sweeping),
       .sweep_idx(sweep_idx),
       .req_valid(issue_valid && issue_rec[R_TAGE]),
-      .req_pc(issue_rec[R_PC+:VA_W]),
+      .req_pc(block_addr(issue_rec[R_PC+:VA_W])),
       .req_fold_idx(fold_idx),
       .req_fold_tag1(fold_tag1),
       .req_fold_tag2(fold_tag2),
@@ -472,7 +490,7 @@ module hf_bpu_pred (
       .sweep_valid(sweeping),
       .sweep_idx(sweep_idx),
       .req_valid(issue_valid && !issue_rec[R_BAD] && !(issue_rec[R_HIT] && !issue_rec[R_HAS_IND])),
-      .req_pc(issue_rec[R_PC+:VA_W]),
+      .req_pc(block_addr(issue_rec[R_PC+:VA_W])),
       .req_folds(itt_folds),
       .hold(itt_hold),
       .resp_base(itt_base),

@@ -19,6 +19,7 @@ module hf_btb (
     output wire [`HF_BTB_SLOTS*2-1:0] resp_slot_tway,
     output wire resp_ft_way_valid,
     output wire [1:0] resp_ft_way,
+    output wire resp_cut,
     output wire [`HF_BTB_META_W-1:0] resp_meta,
     input wire upd_valid,
     output wire upd_ready,
@@ -31,6 +32,8 @@ module hf_btb (
     input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] upd_pd_cfi,
     input wire [`HF_BTB_SLOTS-1:0] upd_pd_rvc,
     input wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] upd_pd_target,
+    input wire upd_pd_more_known,
+    input wire upd_pd_more,
     input wire upd_next_way_valid,
     input wire [1:0] upd_next_way,
     input wire [`HF_BTB_META_W-1:0] upd_meta
@@ -48,6 +51,7 @@ module hf_btb (
   localparam ROWS = SETS / BANKS;
   localparam ROW_W = SET_W - 1;
   localparam META_W = `HF_BTB_META_W;
+  localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
 
   // slot fields, lsb first
   localparam S_VALID = 0;
@@ -61,10 +65,12 @@ module hf_btb (
 
   // entry fields, lsb first
   localparam E_TAG = 0;
-  localparam E_SLOT = E_TAG + TAG_W;
+  localparam E_START = E_TAG + TAG_W;
+  localparam E_SLOT = E_START + OFF_W;
   localparam E_FT_VALID = E_SLOT + SLOTS * SLOT_W;
   localparam E_FT_WAY = E_FT_VALID + 1;
-  localparam ENTRY_W = E_FT_WAY + 2;
+  localparam E_CUT = E_FT_WAY + 2;
+  localparam ENTRY_W = E_CUT + 1;
 
   // metadata fields, lsb first
   localparam M_HIT = 0;
@@ -86,6 +92,14 @@ module hf_btb (
       tag_of = addr[26:15] ^ addr[38:27];
     end
   endfunction
+
+  // the start parcel spreads the blocks of one window over sets 64 apart
+  function [SET_W-1:0] set_of;
+    input [VA_W-1:0] addr;
+    begin
+      set_of = addr[14:5] ^ {addr[4:1], 6'd0};
+    end
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // valid bits and write queue state
@@ -100,7 +114,7 @@ module hf_btb (
 
 
   // read request (F0)
-  wire [SET_W-1:0] req_set = req_pc[5+:SET_W];
+  wire [SET_W-1:0] req_set = set_of(req_pc);
   wire req_bank = req_set[0];
   wire [ROW_W-1:0] req_row = req_set[SET_W-1:1];
 
@@ -142,6 +156,7 @@ module hf_btb (
   reg s1_valid_reg;
   reg s1_bank_reg;
   reg [TAG_W-1:0] s1_tag_reg;
+  reg [OFF_W-1:0] s1_start_reg;
   reg [WAYS-1:0] s1_vbits_reg;
   reg [WAYS-1:0] s1_fwd_hit_reg;
   reg [ENTRY_W-1:0] s1_fwd_data_reg[0:WAYS-1];
@@ -159,6 +174,7 @@ module hf_btb (
     if (req_valid) begin
       s1_bank_reg <= req_bank;
       s1_tag_reg <= tag_of(req_pc);
+      s1_start_reg <= req_pc[1+:OFF_W];
       s1_vbits_reg <= valid_reg[req_set];
       s1_fwd_hit_reg <= fwd_hit;
     end
@@ -173,7 +189,7 @@ module hf_btb (
   wire [ENTRY_W-1:0] ram_rdata[0:BANKS*WAYS-1];
   wire [ENTRY_W-1:0] upd_entry;
   wire upd_write;
-  wire [SET_W-1:0] upd_set = upd_pc[5+:SET_W];
+  wire [SET_W-1:0] upd_set = set_of(upd_pc);
   wire [1:0] upd_way;
 
   genvar gb;
@@ -208,7 +224,8 @@ module hf_btb (
     integer k;
     for (k = 0; k < WAYS; k = k + 1) begin
       s1_entry[k] = s1_fwd_hit_reg[k] ? s1_fwd_data_reg[k] : ram_rdata[(s1_bank_reg?WAYS : 0)+k];
-      s1_match[k] = s1_vbits_reg[k] && s1_entry[k][E_TAG+:TAG_W] == s1_tag_reg;
+      s1_match[k] = s1_vbits_reg[k] && s1_entry[k][E_TAG+:TAG_W] == s1_tag_reg &&
+          s1_entry[k][E_START+:OFF_W] == s1_start_reg;
     end
     s1_hit = |s1_match;
     s1_way = 2'd0;
@@ -252,6 +269,7 @@ module hf_btb (
   assign resp_way = s2_way_reg;
   assign resp_ft_way_valid = s2_hit_reg && s2_entry_reg[E_FT_VALID];
   assign resp_ft_way = s2_entry_reg[E_FT_WAY+:2];
+  assign resp_cut = s2_hit_reg && s2_entry_reg[E_CUT];
   assign resp_meta = {
     {(META_W - M_USED) {1'b0}}, s2_entry_reg, s2_vbits_reg, s2_way_reg, s2_hit_reg
   };
@@ -265,23 +283,25 @@ module hf_btb (
 
   reg [SLOT_W-1:0] old_slot[0:SLOTS-1];
   reg [SLOT_W-1:0] new_slot[0:SLOTS-1];
-  reg [SLOTS-1:0] old_keep;
   reg [SLOTS-1:0] new_in;
   reg [OFF_W-1:0] pd_off;
   reg [CFI_W-1:0] pd_cfi;
   reg [OFF_W-1:0] pd_last;
+  reg [OFF_W-1:0] slot1_last;
   reg pd_indirect;
   reg pd_exit;
   reg [SLOT_W-1:0] slot_tmp;
 
-  // new slots from predecode, carrying the target way of a slot that stays
+  // The entry holds the first two transfers of the block from its start, as
+  // predecoded, whether or not the block ended before them. A slot that was
+  // already in the entry with the same parcel and kind keeps its target way,
+  // and an indirect slot that is not the exit keeps its target.
   always @* begin : new_slots
     integer i;
     integer j;
+    slot1_last = {OFF_W{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
       old_slot[i] = old_entry[E_SLOT+i*SLOT_W+:SLOT_W];
-      old_keep[i] = meta_hit && old_slot[i][S_VALID] &&
-          (old_slot[i][S_OFF+:OFF_W] < start_off || old_slot[i][S_OFF+:OFF_W] > upd_end);
     end
     for (i = 0; i < SLOTS; i = i + 1) begin
       pd_off = upd_pd_off[i*OFF_W+:OFF_W];
@@ -289,55 +309,50 @@ module hf_btb (
       pd_last = pd_off + {{(OFF_W - 1) {1'b0}}, !upd_pd_rvc[i]};
       pd_indirect = pd_cfi == `HF_CFI_JALR || pd_cfi == `HF_CFI_ICALL || pd_cfi == `HF_CFI_RET;
       pd_exit = upd_taken && pd_last == upd_end;
-      new_in[i] = upd_pd_valid[i] && pd_off >= start_off && pd_off <= upd_end;
+      new_in[i] = upd_pd_valid[i] && pd_off >= start_off;
       slot_tmp = {SLOT_W{1'b0}};
-      slot_tmp[S_VALID] = 1'b1;
+      slot_tmp[S_VALID] = new_in[i];
       slot_tmp[S_OFF+:OFF_W] = pd_off;
       slot_tmp[S_CFI+:CFI_W] = pd_cfi;
       slot_tmp[S_RVC] = upd_pd_rvc[i];
-      slot_tmp[S_TARGET+:VA_W] = (pd_indirect && pd_exit) ? upd_target :
-          upd_pd_target[i*VA_W+:VA_W];
+      slot_tmp[S_TARGET+:VA_W] = upd_pd_target[i*VA_W+:VA_W];
       for (j = 0; j < SLOTS; j = j + 1) begin
         if (meta_hit && old_slot[j][S_VALID] && old_slot[j][S_OFF+:OFF_W] == pd_off &&
             old_slot[j][S_CFI+:CFI_W] == pd_cfi) begin
           slot_tmp[S_TWAY_VALID] = old_slot[j][S_TWAY_VALID];
           slot_tmp[S_TWAY+:2] = old_slot[j][S_TWAY+:2];
+          if (pd_indirect) begin
+            slot_tmp[S_TARGET+:VA_W] = old_slot[j][S_TARGET+:VA_W];
+          end
         end
+      end
+      if (pd_indirect && pd_exit) begin
+        slot_tmp[S_TARGET+:VA_W] = upd_target;
       end
       if (pd_exit && upd_next_way_valid) begin
         slot_tmp[S_TWAY_VALID] = 1'b1;
         slot_tmp[S_TWAY+:2] = upd_next_way;
       end
+      if (!new_in[i]) begin
+        slot_tmp = {SLOT_W{1'b0}};
+      end
       new_slot[i] = slot_tmp;
     end
+    slot1_last = upd_pd_off[OFF_W+:OFF_W] + {{(OFF_W - 1) {1'b0}}, !upd_pd_rvc[1]};
   end
 
-  // New slots go first and old slots outside the block fill the rest, so blocks
-  // that start and end inside one window keep each other's branches. The two
-  // kept are stored in parcel order.
-  reg [SLOT_W-1:0] merged[0:SLOTS-1];
-  reg [SLOT_W-1:0] new_first;
-  reg [SLOT_W-1:0] old_first;
+  // The block is cut after slot 1 when a third transfer follows it in the
+  // window. A micro-op cache write-back does not know, so the cut of the old
+  // entry stays when it ended at the same place.
+  wire old_cut_same = meta_hit && old_entry[E_CUT] && old_slot[1][S_VALID] &&
+      old_slot[1][S_OFF+:OFF_W] == upd_pd_off[OFF_W+:OFF_W] &&
+      old_slot[1][S_RVC] == upd_pd_rvc[1];
+  wire new_cut = new_in[1] && slot1_last != LAST_PARCEL &&
+      (upd_pd_more_known ? upd_pd_more : old_cut_same);
+
   reg ft_valid;
   reg [1:0] ft_way;
   always @* begin
-    new_first = new_in[0] ? new_slot[0] : new_slot[1];
-    old_first = old_keep[0] ? old_slot[0] : old_slot[1];
-    if (new_in[0] && new_in[1]) begin
-      merged[0] = new_slot[0];
-      merged[1] = new_slot[1];
-    end else if (|old_keep && |new_in) begin
-      if (old_first[S_OFF+:OFF_W] < new_first[S_OFF+:OFF_W]) begin
-        merged[0] = old_first;
-        merged[1] = new_first;
-      end else begin
-        merged[0] = new_first;
-        merged[1] = old_first;
-      end
-    end else begin
-      merged[0] = new_first;
-      merged[1] = {SLOT_W{1'b0}};
-    end
     ft_valid = meta_hit && old_entry[E_FT_VALID];
     ft_way   = old_entry[E_FT_WAY+:2];
     if (!upd_taken && upd_next_way_valid) begin
@@ -346,7 +361,7 @@ module hf_btb (
     end
   end
 
-  assign upd_entry = {ft_way, ft_valid, merged[1], merged[0], tag_of(upd_pc)};
+  assign upd_entry = {new_cut, ft_way, ft_valid, new_slot[1], new_slot[0], start_off, tag_of(upd_pc)};
   // an unchanged entry is not rewritten, which keeps the queue free for taken loops
   assign upd_write = |new_in && !(meta_hit && upd_entry == old_entry);
 

@@ -173,6 +173,8 @@ module hf_ifu (
   wire [SLOTS*CFI_W-1:0] tr_pd_cfi;
   wire [SLOTS-1:0] tr_pd_rvc;
   wire [SLOTS*VA_W-1:0] tr_pd_target;
+  wire tr_pd_more_known;
+  wire tr_pd_more;
   wire tr_way_valid;
   wire [1:0] tr_way;
   wire tr_next_way_valid;
@@ -250,6 +252,7 @@ module hf_ifu (
   wire [SLOTS*CFI_W-1:0] pd_pw_slot_cfi;
   wire [SLOTS-1:0] pd_pw_slot_rvc;
   wire [SLOTS*VA_W-1:0] pd_pw_slot_target;
+  wire pd_pw_more;
   wire uw_valid;
   wire [PTR_W-1:0] uw_ptr;
   wire [SLOTS-1:0] uw_slot_valid;
@@ -266,6 +269,8 @@ module hf_ifu (
   wire [SLOTS*CFI_W-1:0] pw_slot_cfi;
   wire [SLOTS-1:0] pw_slot_rvc;
   wire [SLOTS*VA_W-1:0] pw_slot_target;
+  wire pw_more_known;
+  wire pw_more;
 
   assign pw_valid = pd_pw_valid || uw_valid;
   assign pw_ptr = uw_valid ? uw_ptr : pd_pw_ptr;
@@ -274,6 +279,9 @@ module hf_ifu (
   assign pw_slot_cfi = uw_valid ? uw_slot_cfi : pd_pw_slot_cfi;
   assign pw_slot_rvc = uw_valid ? uw_slot_rvc : pd_pw_slot_rvc;
   assign pw_slot_target = uw_valid ? uw_slot_target : pd_pw_slot_target;
+  // the micro-op cache line does not record transfers past its end
+  assign pw_more_known = !uw_valid;
+  assign pw_more = !uw_valid && pd_pw_more;
 
   wire hw_valid;
   wire [PTR_W-1:0] hw_ptr;
@@ -418,6 +426,8 @@ module hf_ifu (
       .tr_pd_cfi(tr_pd_cfi),
       .tr_pd_rvc(tr_pd_rvc),
       .tr_pd_target(tr_pd_target),
+      .tr_pd_more_known(tr_pd_more_known),
+      .tr_pd_more(tr_pd_more),
       .tr_way_valid(tr_way_valid),
       .tr_way(tr_way),
       .tr_next_way_valid(tr_next_way_valid),
@@ -510,6 +520,8 @@ module hf_ifu (
       .pw_slot_cfi(pw_slot_cfi),
       .pw_slot_rvc(pw_slot_rvc),
       .pw_slot_target(pw_slot_target),
+      .pw_more_known(pw_more_known),
+      .pw_more(pw_more),
       .hw_valid(hw_valid),
       .hw_ptr(hw_ptr),
       .hw_way(hw_way),
@@ -541,6 +553,8 @@ module hf_ifu (
       .tr_pd_cfi(tr_pd_cfi),
       .tr_pd_rvc(tr_pd_rvc),
       .tr_pd_target(tr_pd_target),
+      .tr_pd_more_known(tr_pd_more_known),
+      .tr_pd_more(tr_pd_more),
       .tr_way_valid(tr_way_valid),
       .tr_way(tr_way),
       .tr_next_way_valid(tr_next_way_valid),
@@ -684,6 +698,7 @@ module hf_ifu (
       .pw_slot_cfi(pd_pw_slot_cfi),
       .pw_slot_rvc(pd_pw_slot_rvc),
       .pw_slot_target(pd_pw_slot_target),
+      .pw_more(pd_pw_more),
       .pd_valid(pd_valid),
       .pd_ready(pd_ready),
       .pd_ptr(pd_ptr),

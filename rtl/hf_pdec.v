@@ -39,6 +39,7 @@ module hf_pdec (
     output wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] pw_slot_cfi,
     output wire [`HF_BTB_SLOTS-1:0] pw_slot_rvc,
     output wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] pw_slot_target,
+    output wire pw_more,
     output wire pd_valid,
     input wire pd_ready,
     output wire [`HF_FTQ_PTR_W-1:0] pd_ptr,
@@ -207,8 +208,6 @@ module hf_pdec (
     end
   end
 
-  wire dangling = !fp_fault && starts[LAST] && len32[LAST];
-
   // instruction ends, by last parcel
   reg [PARCELS-1:0] ends_at;
   reg [CFI_W-1:0] end_kind[0:LAST];
@@ -246,6 +245,12 @@ module hf_pdec (
   wire exit_direct = exit_kind == `HF_CFI_BR || exit_kind == `HF_CFI_JAL ||
       exit_kind == `HF_CFI_CALL;
   wire bogus = pred_taken && exit_kind == `HF_CFI_NONE;
+  // a not-taken block cut short must end at an instruction, or the next block starts inside one
+  wire bad_cut = !pred_taken && pred_end != LAST[OFF_W-1:0] && !ends_at[pred_end];
+  wire run_out = bogus || bad_cut;
+  // a block cut short before a 32-bit instruction at parcel 15 does not wait for its second half
+  wire cut_short = !pred_taken && pred_end != LAST[OFF_W-1:0] && ends_at[pred_end];
+  wire dangling = !fp_fault && starts[LAST] && len32[LAST] && !cut_short;
 
   // first unconditional direct jump before the exit
   reg [PARCELS-1:0] jump_mask;
@@ -256,7 +261,7 @@ module hf_pdec (
     integer i;
     for (i = 0; i < PARCELS; i = i + 1) begin
       jump_mask[i] = (end_kind[i] == `HF_CFI_JAL || end_kind[i] == `HF_CFI_CALL) &&
-          (!pred_taken || bogus || i[OFF_W-1:0] < pred_end);
+          (run_out || i[OFF_W-1:0] < pred_end || (!pred_taken && i[OFF_W-1:0] == pred_end));
     end
     jump_found = 1'b0;
     jump_end   = {OFF_W{1'b0}};
@@ -269,11 +274,11 @@ module hf_pdec (
   end
 
   wire target_wrong = pred_taken && exit_direct && exit_target != pred_target;
-  wire early_fire = !fp_fault && (jump_found || bogus || target_wrong);
-  wire [OFF_W-1:0] early_end = jump_found ? jump_end : bogus ? LAST[OFF_W-1:0] : pred_end;
-  wire early_taken = jump_found || !bogus;
-  wire [VA_W-1:0] early_target = jump_found ? end_target[jump_end] : bogus ? next_base : exit_target;
-  wire [CFI_W-1:0] early_cfi = jump_found ? end_kind[jump_end] : bogus ? `HF_CFI_NONE : exit_kind;
+  wire early_fire = !fp_fault && (jump_found || run_out || target_wrong);
+  wire [OFF_W-1:0] early_end = jump_found ? jump_end : run_out ? LAST[OFF_W-1:0] : pred_end;
+  wire early_taken = jump_found || !run_out;
+  wire [VA_W-1:0] early_target = jump_found ? end_target[jump_end] : run_out ? next_base : exit_target;
+  wire [CFI_W-1:0] early_cfi = jump_found ? end_kind[jump_end] : run_out ? `HF_CFI_NONE : exit_kind;
 
   // first two control transfers for the ftq
   reg [SLOTS-1:0] slot_valid;
@@ -283,13 +288,19 @@ module hf_pdec (
   reg [SLOTS*VA_W-1:0] slot_target;
   reg [PARCELS-1:0] after_first;
   reg seen;
+  reg seen_second;
+  reg more;
 
   always @* begin : slot_scan
     integer i;
     after_first = {PARCELS{1'b0}};
     seen = 1'b0;
+    seen_second = 1'b0;
+    more = 1'b0;
     for (i = 0; i < PARCELS; i = i + 1) begin
       after_first[i] = cfi_start[i] && seen;
+      more = more || (cfi_start[i] && seen_second);
+      seen_second = seen_second || after_first[i];
       seen = seen || cfi_start[i];
     end
     slot_valid  = {SLOTS{1'b0}};
@@ -426,6 +437,7 @@ module hf_pdec (
   reg [SLOTS*CFI_W-1:0] pw_slot_cfi_reg;
   reg [SLOTS-1:0] pw_slot_rvc_reg;
   reg [SLOTS*VA_W-1:0] pw_slot_target_reg;
+  reg pw_more_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -450,6 +462,7 @@ module hf_pdec (
       pw_slot_cfi_reg <= slot_cfi;
       pw_slot_rvc_reg <= slot_rvc;
       pw_slot_target_reg <= slot_target;
+      pw_more_reg <= more;
     end
   end
 
@@ -466,5 +479,6 @@ module hf_pdec (
   assign pw_slot_cfi = pw_slot_cfi_reg;
   assign pw_slot_rvc = pw_slot_rvc_reg;
   assign pw_slot_target = pw_slot_target_reg;
+  assign pw_more = pw_more_reg;
 
 endmodule
