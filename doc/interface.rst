@@ -545,25 +545,27 @@ cut               The block ends after slot 1 when slot 1 is not taken
 
 The transfers of a block are the control transfers that start at or after
 its start parcel ``s`` and end inside the window. Predecode reports for each
-block the first two of them and whether a third one follows. The micro-op
-cache reports the same first two transfers from its line, and does not know
-whether a third one follows.
+block the first two of them and the parcel of the third, if there is one. The
+micro-op cache reports the first two transfers of its line and no third.
 
 At training, for block ``B`` starting at ``a`` with final end ``e``, the
 entry of ``a`` is formed as follows.
 
-#. The slots are the reported transfers in parcel order, including those
-   after ``e``. A slot takes its predecoded target, except that an indirect
-   slot takes the block's final target when it is the taken exit, and
-   otherwise the target of the slot with the same parcel and kind in the
-   entry read at prediction, when there is one.
-#. A slot keeps the target way of the slot with the same parcel and kind in
-   the entry read at prediction. The taken exit's slot takes the hit way of
-   the next block when it is known.
-#. The entry is cut when slot 1 is valid, ends before parcel 15, and a third
-   transfer follows it. When the report does not know, the entry is cut
-   when the entry read at prediction hit, was cut, and had a slot 1 with the
-   same parcel and compressed flag.
+#. The slots are the reported transfers with parcels at or before ``e``,
+   followed by the slots of the entry read at prediction with parcels after
+   ``e``, keeping the first two in parcel order. A reported slot takes its
+   predecoded target, and an indirect one the block's final target when it
+   is the taken exit.
+#. A reported slot keeps the target way of the slot with the same parcel and
+   kind in the entry read at prediction. The taken exit's slot takes the hit
+   way of the next block when it is known.
+#. The entry is cut when slot 1 ends before parcel 15 and predecode reported
+   a third transfer at or before ``e``. It is not cut when predecode
+   reported the block with ``e`` at parcel 15 and no third transfer. In every
+   other case it is cut when the entry read at prediction hit and was cut
+   with a slot 1 of the same parcel and compressed flag, because neither a
+   block that ended before the third transfer nor the micro-op cache can
+   tell.
 #. The ft way is the hit way of the next block when ``B`` is not taken and
    that way is known, and otherwise the ft way of the entry read at
    prediction.
@@ -574,7 +576,7 @@ prediction, the entry is rewritten in its way. On a miss the way is the
 lowest way that was invalid at prediction, else the way named by a
 round-robin pointer that advances on each such allocation and restarts at 0
 with every sweep. The exit of a block predicted from a missing entry can lie
-after the cut of the entry it writes; that exit is then learnt by the block
+after the cut of the entry it writes. That exit is then learnt by the block
 that starts after the cut.
 
 At the ports of ``hf_btb`` the rules read as follows.

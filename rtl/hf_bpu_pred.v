@@ -71,8 +71,9 @@ module hf_bpu_pred (
     input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] tr_pd_cfi,
     input wire [`HF_BTB_SLOTS-1:0] tr_pd_rvc,
     input wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] tr_pd_target,
-    input wire tr_pd_more_known,
-    input wire tr_pd_more,
+    input wire tr_pd_known,
+    input wire tr_pd_third,
+    input wire [`HF_OFF_W-1:0] tr_pd_third_off,
     input wire tr_next_way_valid,
     input wire [1:0] tr_next_way,
     // the metadata is wider than what the tables return
@@ -446,8 +447,9 @@ module hf_bpu_pred (
       .upd_pd_cfi(tr_pd_cfi),
       .upd_pd_rvc(tr_pd_rvc),
       .upd_pd_target(tr_pd_target),
-      .upd_pd_more_known(tr_pd_more_known),
-      .upd_pd_more(tr_pd_more),
+      .upd_pd_known(tr_pd_known),
+      .upd_pd_third(tr_pd_third),
+      .upd_pd_third_off(tr_pd_third_off),
       .upd_next_way_valid(tr_next_way_valid),
       .upd_next_way(tr_next_way),
       .upd_meta(tr_btb_meta)

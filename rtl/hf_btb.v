@@ -32,8 +32,9 @@ module hf_btb (
     input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] upd_pd_cfi,
     input wire [`HF_BTB_SLOTS-1:0] upd_pd_rvc,
     input wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] upd_pd_target,
-    input wire upd_pd_more_known,
-    input wire upd_pd_more,
+    input wire upd_pd_known,
+    input wire upd_pd_third,
+    input wire [`HF_OFF_W-1:0] upd_pd_third_off,
     input wire upd_next_way_valid,
     input wire [1:0] upd_next_way,
     input wire [`HF_BTB_META_W-1:0] upd_meta
@@ -283,25 +284,22 @@ module hf_btb (
 
   reg [SLOT_W-1:0] old_slot[0:SLOTS-1];
   reg [SLOT_W-1:0] new_slot[0:SLOTS-1];
+  reg [SLOTS-1:0] old_keep;
   reg [SLOTS-1:0] new_in;
   reg [OFF_W-1:0] pd_off;
   reg [CFI_W-1:0] pd_cfi;
   reg [OFF_W-1:0] pd_last;
-  reg [OFF_W-1:0] slot1_last;
   reg pd_indirect;
   reg pd_exit;
   reg [SLOT_W-1:0] slot_tmp;
 
-  // The entry holds the first two transfers of the block from its start, as
-  // predecoded, whether or not the block ended before them. A slot that was
-  // already in the entry with the same parcel and kind keeps its target way,
-  // and an indirect slot that is not the exit keeps its target.
+  // new slots from predecode, carrying the target way of a slot that stays
   always @* begin : new_slots
     integer i;
     integer j;
-    slot1_last = {OFF_W{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
       old_slot[i] = old_entry[E_SLOT+i*SLOT_W+:SLOT_W];
+      old_keep[i] = meta_hit && old_slot[i][S_VALID] && old_slot[i][S_OFF+:OFF_W] > upd_end;
     end
     for (i = 0; i < SLOTS; i = i + 1) begin
       pd_off = upd_pd_off[i*OFF_W+:OFF_W];
@@ -309,46 +307,60 @@ module hf_btb (
       pd_last = pd_off + {{(OFF_W - 1) {1'b0}}, !upd_pd_rvc[i]};
       pd_indirect = pd_cfi == `HF_CFI_JALR || pd_cfi == `HF_CFI_ICALL || pd_cfi == `HF_CFI_RET;
       pd_exit = upd_taken && pd_last == upd_end;
-      new_in[i] = upd_pd_valid[i] && pd_off >= start_off;
+      new_in[i] = upd_pd_valid[i] && pd_off >= start_off && pd_off <= upd_end;
       slot_tmp = {SLOT_W{1'b0}};
-      slot_tmp[S_VALID] = new_in[i];
+      slot_tmp[S_VALID] = 1'b1;
       slot_tmp[S_OFF+:OFF_W] = pd_off;
       slot_tmp[S_CFI+:CFI_W] = pd_cfi;
       slot_tmp[S_RVC] = upd_pd_rvc[i];
-      slot_tmp[S_TARGET+:VA_W] = upd_pd_target[i*VA_W+:VA_W];
+      slot_tmp[S_TARGET+:VA_W] = (pd_indirect && pd_exit) ? upd_target :
+          upd_pd_target[i*VA_W+:VA_W];
       for (j = 0; j < SLOTS; j = j + 1) begin
         if (meta_hit && old_slot[j][S_VALID] && old_slot[j][S_OFF+:OFF_W] == pd_off &&
             old_slot[j][S_CFI+:CFI_W] == pd_cfi) begin
           slot_tmp[S_TWAY_VALID] = old_slot[j][S_TWAY_VALID];
           slot_tmp[S_TWAY+:2] = old_slot[j][S_TWAY+:2];
-          if (pd_indirect) begin
-            slot_tmp[S_TARGET+:VA_W] = old_slot[j][S_TARGET+:VA_W];
-          end
         end
-      end
-      if (pd_indirect && pd_exit) begin
-        slot_tmp[S_TARGET+:VA_W] = upd_target;
       end
       if (pd_exit && upd_next_way_valid) begin
         slot_tmp[S_TWAY_VALID] = 1'b1;
         slot_tmp[S_TWAY+:2] = upd_next_way;
       end
-      if (!new_in[i]) begin
-        slot_tmp = {SLOT_W{1'b0}};
-      end
       new_slot[i] = slot_tmp;
     end
-    slot1_last = upd_pd_off[OFF_W+:OFF_W] + {{(OFF_W - 1) {1'b0}}, !upd_pd_rvc[1]};
   end
 
-  // The block is cut after slot 1 when a third transfer follows it in the
-  // window. A micro-op cache write-back does not know, so the cut of the old
-  // entry stays when it ended at the same place.
+  // The block's own transfers go first and the old slots after its end fill
+  // the rest, so a block that ended early keeps the branches it did not reach.
+  reg [SLOT_W-1:0] merged[0:SLOTS-1];
+  reg [SLOT_W-1:0] new_first;
+  reg [SLOT_W-1:0] old_first;
+  always @* begin
+    new_first = new_in[0] ? new_slot[0] : new_slot[1];
+    old_first = old_keep[0] ? old_slot[0] : old_slot[1];
+    if (new_in[0] && new_in[1]) begin
+      merged[0] = new_slot[0];
+      merged[1] = new_slot[1];
+    end else if (|new_in) begin
+      merged[0] = new_first;
+      merged[1] = |old_keep ? old_first : {SLOT_W{1'b0}};
+    end else begin
+      merged[0] = {SLOT_W{1'b0}};
+      merged[1] = {SLOT_W{1'b0}};
+    end
+  end
+
+  // The block is cut after slot 1 when a third transfer follows it within
+  // the block. A block that ended before the third one, or a micro-op cache
+  // write-back, cannot tell, so the old cut stays with the same slot 1.
+  wire [OFF_W-1:0] slot1_last = merged[1][S_OFF+:OFF_W] + {{(OFF_W - 1) {1'b0}}, !merged[1][S_RVC]};
+  wire third_in = upd_pd_known && upd_pd_third && upd_pd_third_off <= upd_end;
+  wire window_seen = upd_pd_known && upd_end == LAST_PARCEL;
   wire old_cut_same = meta_hit && old_entry[E_CUT] && old_slot[1][S_VALID] &&
-      old_slot[1][S_OFF+:OFF_W] == upd_pd_off[OFF_W+:OFF_W] &&
-      old_slot[1][S_RVC] == upd_pd_rvc[1];
-  wire new_cut = new_in[1] && slot1_last != LAST_PARCEL &&
-      (upd_pd_more_known ? upd_pd_more : old_cut_same);
+      old_slot[1][S_OFF+:OFF_W] == merged[1][S_OFF+:OFF_W] &&
+      old_slot[1][S_RVC] == merged[1][S_RVC];
+  wire new_cut = merged[1][S_VALID] && slot1_last != LAST_PARCEL &&
+      (third_in || (!window_seen && old_cut_same));
 
   reg ft_valid;
   reg [1:0] ft_way;
@@ -361,7 +373,7 @@ module hf_btb (
     end
   end
 
-  assign upd_entry = {new_cut, ft_way, ft_valid, new_slot[1], new_slot[0], start_off, tag_of(upd_pc)};
+  assign upd_entry = {new_cut, ft_way, ft_valid, merged[1], merged[0], start_off, tag_of(upd_pc)};
   // an unchanged entry is not rewritten, which keeps the queue free for taken loops
   assign upd_write = |new_in && !(meta_hit && upd_entry == old_entry);
 
