@@ -473,16 +473,19 @@ prediction and redirects from IF3 when:
   not taken, unless the first rule applies;
 * the block is not taken with a predicted end before parcel 15, and no
   instruction ends at that end: the block runs to parcel 15 not taken,
-  unless the first rule applies (in which a ``JAL`` or ``CALL`` anywhere in
-  the block counts);
+  unless the first rule applies, which then uses parcel 15 as the end;
 * the predicted exit is a direct control transfer whose target differs from
   the decoded one: the block keeps its end with the decoded target.
 
 The BTB entry that named a branch where there is none, or cut a block
-inside an instruction, is rewritten at training from the predecoded
-transfers. Blocks delivered from the micro-op
-cache carry the branch positions and kinds stored with the line, which are
-written to the FTQ on delivery and checked by the same rules.
+inside an instruction, is rewritten or cleared at training from the
+predecoded transfers. Blocks delivered from the micro-op cache carry the
+branch positions and kinds stored with the line, which are written to the
+FTQ on delivery and checked by the same rules.
+
+A not-taken block that ends at an instruction before parcel 15 never waits
+for the second half of a 32-bit instruction at parcel 15, because that
+instruction belongs to the next block.
 
 Micro-BTB
 ~~~~~~~~~
@@ -544,9 +547,8 @@ cut               The block ends after slot 1 when slot 1 is not taken
 ================  ====================================================================
 
 The transfers of a block are the control transfers that start at or after
-its start parcel ``s`` and end inside the window. Predecode reports for each
-block the first two of them and the parcel of the third, if there is one. The
-micro-op cache reports the first two transfers of its line and no third.
+its start parcel ``s`` and end inside the window. Predecode, or the micro-op
+cache on a hit, reports for each block the first two of them.
 
 At training, for block ``B`` starting at ``a`` with final end ``e``, the
 entry of ``a`` is formed as follows.
@@ -559,25 +561,28 @@ entry of ``a`` is formed as follows.
 #. A reported slot keeps the target way of the slot with the same parcel and
    kind in the entry read at prediction. The taken exit's slot takes the hit
    way of the next block when it is known.
-#. The entry is cut when slot 1 ends before parcel 15 and predecode reported
-   a third transfer at or before ``e``. It is not cut when predecode
-   reported the block with ``e`` at parcel 15 and no third transfer. In every
-   other case it is cut when the entry read at prediction hit and was cut
-   with a slot 1 of the same parcel and compressed flag, because neither a
-   block that ended before the third transfer nor the micro-op cache can
-   tell.
+#. The entry is cut when slot 1 ends before parcel 15 and ``B`` is taken
+   with ``e`` after the end of slot 1. It is not cut when ``B`` is not taken
+   with ``e`` at parcel 15. Otherwise it is cut when the entry read at
+   prediction hit and was cut with a slot 1 of the same parcel and
+   compressed flag. A window whose later transfers are never taken is
+   therefore never cut.
 #. The ft way is the hit way of the next block when ``B`` is not taken and
    that way is known, and otherwise the ft way of the entry read at
    prediction.
 
-A block with no reported transfer writes nothing, and neither does one whose
-new entry equals the entry read at prediction. Otherwise, on a hit at
-prediction, the entry is rewritten in its way. On a miss the way is the
-lowest way that was invalid at prediction, else the way named by a
-round-robin pointer that advances on each such allocation and restarts at 0
-with every sweep. The exit of a block predicted from a missing entry can lie
-after the cut of the entry it writes. That exit is then learnt by the block
-that starts after the cut.
+Every input of these rules lies between ``s`` and ``e``, so an entry does
+not depend on which path delivered the block. A block with no reported
+transfer at or before ``e`` writes nothing, except that a block that hit an
+entry at prediction and ran to parcel 15 not taken with no reported transfer
+clears the valid bit of that entry. A block whose new entry equals the entry
+read at prediction writes nothing. Otherwise, on a hit at prediction, the
+entry is rewritten in its way. On a miss the way is the lowest way that was
+invalid at prediction, else the way named by a round-robin pointer that
+advances on each such allocation and restarts at 0 with every sweep. The
+exit of a block predicted from a missing or uncut entry can lie after slot 1.
+That exit sets the cut, and is then learnt by the block that starts after
+the cut.
 
 At the ports of ``hf_btb`` the rules read as follows.
 
@@ -592,7 +597,8 @@ Read (``req_valid``)            Made in cycle ``t``, answered on the ``resp_*``
                                 written. No read may be made while it is high
 Update (``upd_valid``)          Accepted when ``upd_ready`` is high, which is
                                 when fewer than four updates wait and no sweep
-                                runs. One update is accepted per cycle
+                                runs. One update is accepted per cycle. A
+                                valid bit is set or cleared at acceptance
 Write order                     A waiting update is written in the first cycle in
                                 which no read is made to its bank (set bit 0), in
                                 acceptance order

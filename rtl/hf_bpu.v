@@ -95,9 +95,6 @@ module hf_bpu (
     input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] tr_pd_cfi,
     input wire [`HF_BTB_SLOTS-1:0] tr_pd_rvc,
     input wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] tr_pd_target,
-    input wire tr_pd_known,
-    input wire tr_pd_third,
-    input wire [`HF_OFF_W-1:0] tr_pd_third_off,
     // verilator lint_off UNUSEDSIGNAL
     input wire tr_way_valid,
     input wire [1:0] tr_way,
@@ -429,9 +426,6 @@ module hf_bpu (
       .tr_pd_cfi(tr_pd_cfi),
       .tr_pd_rvc(tr_pd_rvc),
       .tr_pd_target(tr_pd_target),
-      .tr_pd_known(tr_pd_known),
-      .tr_pd_third(tr_pd_third),
-      .tr_pd_third_off(tr_pd_third_off),
       .tr_next_way_valid(tr_next_way_valid),
       .tr_next_way(tr_next_way),
       .tr_meta(tr_meta)

@@ -71,9 +71,6 @@ module hf_bpu_pred (
     input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] tr_pd_cfi,
     input wire [`HF_BTB_SLOTS-1:0] tr_pd_rvc,
     input wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] tr_pd_target,
-    input wire tr_pd_known,
-    input wire tr_pd_third,
-    input wire [`HF_OFF_W-1:0] tr_pd_third_off,
     input wire tr_next_way_valid,
     input wire [1:0] tr_next_way,
     // the metadata is wider than what the tables return
@@ -219,11 +216,14 @@ module hf_bpu_pred (
   wire exit1 = !slot_taken[0] && slot_taken[1];
   wire fin_taken = exit0 || exit1;
   wire exit_sel = exit1;
-  wire fin_cut = !s2_bad && btb_cut && cons[1];
-  wire [OFF_W-1:0] fin_end = fin_taken ? slot_last[exit_sel] : fin_cut ? slot_last[1] : LAST_PARCEL;
-  wire [VA_W-1:0] fall_through = fin_end == LAST_PARCEL ? next_window(
-      s2_pc
-  ) : {s2_pc[VA_W-1:5], fin_end + 1'b1, 1'b0};
+
+  // The not-taken end and fall-through depend on the BTB response alone, so
+  // they are formed in parallel with the direction.
+  wire nt_cut = !s2_bad && btb_cut && cons[1] && slot_last[1] != LAST_PARCEL;
+  wire [OFF_W-1:0] nt_end = nt_cut ? slot_last[1] : LAST_PARCEL;
+  wire [VA_W-1:0] fall_through = nt_cut ? {s2_pc[VA_W-1:5], slot_last[1] + 1'b1, 1'b0} :
+      next_window(s2_pc);
+  wire [OFF_W-1:0] fin_end = fin_taken ? slot_last[exit_sel] : nt_end;
   wire [CFI_W-1:0] fin_cfi = fin_taken ? btb_slot_cfi[exit_sel*CFI_W+:CFI_W] : `HF_CFI_NONE;
   wire fin_ret = fin_cfi == `HF_CFI_RET;
   wire fin_ind = fin_cfi == `HF_CFI_JALR || fin_cfi == `HF_CFI_ICALL;
@@ -252,8 +252,10 @@ module hf_bpu_pred (
   assign ub_wr_way = fin_taken ? btb_slot_tway[exit_sel*2+:2] : btb_ft_way;
 
   // override when F0 saw a different block
+  wire target_differs = fin_taken ? s2_rec_reg[R_TARGET+:VA_W] != fin_target :
+      s2_rec_reg[R_TARGET+:VA_W] != fall_through;
   wire differs = s2_rec_reg[R_END+:OFF_W] != fin_end || s2_rec_reg[R_TAKEN] != fin_taken ||
-      s2_rec_reg[R_TARGET+:VA_W] != fin_target ||
+      target_differs ||
       s2_rec_reg[R_HCNT+:2] != fin_hcnt || s2_rec_reg[R_HBITS+:2] != fin_hbits;
   wire flags_differ = s2_rec_reg[R_HAS_BR] != fin_has_br ||
       s2_rec_reg[R_HAS_IND] != fin_has_ind || s2_rec_reg[R_HAS_RET] != fin_has_ret;
@@ -447,9 +449,6 @@ module hf_bpu_pred (
       .upd_pd_cfi(tr_pd_cfi),
       .upd_pd_rvc(tr_pd_rvc),
       .upd_pd_target(tr_pd_target),
-      .upd_pd_known(tr_pd_known),
-      .upd_pd_third(tr_pd_third),
-      .upd_pd_third_off(tr_pd_third_off),
       .upd_next_way_valid(tr_next_way_valid),
       .upd_next_way(tr_next_way),
       .upd_meta(tr_btb_meta)

@@ -32,9 +32,6 @@ module hf_btb (
     input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] upd_pd_cfi,
     input wire [`HF_BTB_SLOTS-1:0] upd_pd_rvc,
     input wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] upd_pd_target,
-    input wire upd_pd_known,
-    input wire upd_pd_third,
-    input wire [`HF_OFF_W-1:0] upd_pd_third_off,
     input wire upd_next_way_valid,
     input wire [1:0] upd_next_way,
     input wire [`HF_BTB_META_W-1:0] upd_meta
@@ -350,17 +347,18 @@ module hf_btb (
     end
   end
 
-  // The block is cut after slot 1 when a third transfer follows it within
-  // the block. A block that ended before the third one, or a micro-op cache
-  // write-back, cannot tell, so the old cut stays with the same slot 1.
+  // A block is cut after slot 1 once it has been seen to exit past it, so a
+  // window whose later transfers are never taken stays one block. The cut
+  // stays while slot 1 does and is dropped when the block runs through the
+  // window not taken.
   wire [OFF_W-1:0] slot1_last = merged[1][S_OFF+:OFF_W] + {{(OFF_W - 1) {1'b0}}, !merged[1][S_RVC]};
-  wire third_in = upd_pd_known && upd_pd_third && upd_pd_third_off <= upd_end;
-  wire window_seen = upd_pd_known && upd_end == LAST_PARCEL;
+  wire exit_past = upd_taken && upd_end > slot1_last;
+  wire ran_through = !upd_taken && upd_end == LAST_PARCEL;
   wire old_cut_same = meta_hit && old_entry[E_CUT] && old_slot[1][S_VALID] &&
       old_slot[1][S_OFF+:OFF_W] == merged[1][S_OFF+:OFF_W] &&
       old_slot[1][S_RVC] == merged[1][S_RVC];
   wire new_cut = merged[1][S_VALID] && slot1_last != LAST_PARCEL &&
-      (third_in || (!window_seen && old_cut_same));
+      (exit_past || (!ran_through && old_cut_same));
 
   reg ft_valid;
   reg [1:0] ft_way;
@@ -397,6 +395,8 @@ module hf_btb (
   wire upd_fire = upd_valid && upd_ready;
   wire enq = upd_fire && upd_write;
   wire alloc = enq && !meta_hit;
+  // an entry whose block ran through the window with no transfer at all is stale
+  wire drop = upd_fire && meta_hit && !(|new_in) && !upd_taken && upd_end == LAST_PARCEL;
 
   // queue pointers and round robin
   always @(posedge clk) begin
@@ -440,6 +440,8 @@ module hf_btb (
       valid_reg[sweep_idx] <= {WAYS{1'b0}};
     end else if (enq) begin
       valid_reg[upd_set][upd_way] <= 1'b1;
+    end else if (drop) begin
+      valid_reg[upd_set][meta_way] <= 1'b0;
     end
   end
 

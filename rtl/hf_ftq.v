@@ -93,9 +93,6 @@ module hf_ftq (
     input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] pw_slot_cfi,
     input wire [`HF_BTB_SLOTS-1:0] pw_slot_rvc,
     input wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] pw_slot_target,
-    input wire pw_known,
-    input wire pw_third,
-    input wire [`HF_OFF_W-1:0] pw_third_off,
     input wire hw_valid,
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] hw_ptr,
@@ -132,9 +129,6 @@ module hf_ftq (
     output wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] tr_pd_cfi,
     output wire [`HF_BTB_SLOTS-1:0] tr_pd_rvc,
     output wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] tr_pd_target,
-    output wire tr_pd_known,
-    output wire tr_pd_third,
-    output wire [`HF_OFF_W-1:0] tr_pd_third_off,
     output wire tr_way_valid,
     output wire [1:0] tr_way,
     output wire tr_next_way_valid,
@@ -194,9 +188,6 @@ module hf_ftq (
   // one array per slot keeps each flop array under the 4,096-bit limit
   reg [VA_W-1:0] pd_target0_reg[0:DEPTH-1];
   reg [VA_W-1:0] pd_target1_reg[0:DEPTH-1];
-  reg [DEPTH-1:0] pd_known_reg;
-  reg [DEPTH-1:0] pd_third_reg;
-  reg [OFF_W-1:0] pd_third_off_reg[0:DEPTH-1];
   reg [DEPTH-1:0] hit_way_valid_reg;
   reg [1:0] hit_way_reg[0:DEPTH-1];
   reg [DEPTH-1:0] final_reg;
@@ -435,9 +426,6 @@ module hf_ftq (
         pd_rvc_reg[i] <= pw_slot_rvc;
         pd_target0_reg[i] <= pw_slot_target[0+:VA_W];
         pd_target1_reg[i] <= pw_slot_target[VA_W+:VA_W];
-        pd_known_reg[i] <= pw_known;
-        pd_third_reg[i] <= pw_third;
-        pd_third_off_reg[i] <= pw_third_off;
       end
       if (hw_we[i]) begin
         hit_way_reg[i] <= hw_way;
@@ -535,9 +523,6 @@ module hf_ftq (
   assign tr_pd_cfi = pd_cfi_reg[train_index];
   assign tr_pd_rvc = pd_rvc_reg[train_index];
   assign tr_pd_target = {pd_target1_reg[train_index], pd_target0_reg[train_index]};
-  assign tr_pd_known = pd_known_reg[train_index];
-  assign tr_pd_third = pd_third_reg[train_index];
-  assign tr_pd_third_off = pd_third_off_reg[train_index];
   assign tr_way_valid = hit_way_valid_reg[train_index];
   assign tr_way = hit_way_reg[train_index];
   assign tr_next_way_valid = (train_follow != enq_reg) && hit_way_valid_reg[follow_index];

@@ -173,9 +173,6 @@ module hf_ifu (
   wire [SLOTS*CFI_W-1:0] tr_pd_cfi;
   wire [SLOTS-1:0] tr_pd_rvc;
   wire [SLOTS*VA_W-1:0] tr_pd_target;
-  wire tr_pd_known;
-  wire tr_pd_third;
-  wire [OFF_W-1:0] tr_pd_third_off;
   wire tr_way_valid;
   wire [1:0] tr_way;
   wire tr_next_way_valid;
@@ -253,8 +250,6 @@ module hf_ifu (
   wire [SLOTS*CFI_W-1:0] pd_pw_slot_cfi;
   wire [SLOTS-1:0] pd_pw_slot_rvc;
   wire [SLOTS*VA_W-1:0] pd_pw_slot_target;
-  wire pd_pw_third;
-  wire [OFF_W-1:0] pd_pw_third_off;
   wire uw_valid;
   wire [PTR_W-1:0] uw_ptr;
   wire [SLOTS-1:0] uw_slot_valid;
@@ -271,9 +266,6 @@ module hf_ifu (
   wire [SLOTS*CFI_W-1:0] pw_slot_cfi;
   wire [SLOTS-1:0] pw_slot_rvc;
   wire [SLOTS*VA_W-1:0] pw_slot_target;
-  wire pw_known;
-  wire pw_third;
-  wire [OFF_W-1:0] pw_third_off;
 
   assign pw_valid = pd_pw_valid || uw_valid;
   assign pw_ptr = uw_valid ? uw_ptr : pd_pw_ptr;
@@ -282,10 +274,6 @@ module hf_ifu (
   assign pw_slot_cfi = uw_valid ? uw_slot_cfi : pd_pw_slot_cfi;
   assign pw_slot_rvc = uw_valid ? uw_slot_rvc : pd_pw_slot_rvc;
   assign pw_slot_target = uw_valid ? uw_slot_target : pd_pw_slot_target;
-  // the micro-op cache line does not record transfers past its end
-  assign pw_known = !uw_valid;
-  assign pw_third = !uw_valid && pd_pw_third;
-  assign pw_third_off = pd_pw_third_off;
 
   wire hw_valid;
   wire [PTR_W-1:0] hw_ptr;
@@ -430,9 +418,6 @@ module hf_ifu (
       .tr_pd_cfi(tr_pd_cfi),
       .tr_pd_rvc(tr_pd_rvc),
       .tr_pd_target(tr_pd_target),
-      .tr_pd_known(tr_pd_known),
-      .tr_pd_third(tr_pd_third),
-      .tr_pd_third_off(tr_pd_third_off),
       .tr_way_valid(tr_way_valid),
       .tr_way(tr_way),
       .tr_next_way_valid(tr_next_way_valid),
@@ -525,9 +510,6 @@ module hf_ifu (
       .pw_slot_cfi(pw_slot_cfi),
       .pw_slot_rvc(pw_slot_rvc),
       .pw_slot_target(pw_slot_target),
-      .pw_known(pw_known),
-      .pw_third(pw_third),
-      .pw_third_off(pw_third_off),
       .hw_valid(hw_valid),
       .hw_ptr(hw_ptr),
       .hw_way(hw_way),
@@ -559,9 +541,6 @@ module hf_ifu (
       .tr_pd_cfi(tr_pd_cfi),
       .tr_pd_rvc(tr_pd_rvc),
       .tr_pd_target(tr_pd_target),
-      .tr_pd_known(tr_pd_known),
-      .tr_pd_third(tr_pd_third),
-      .tr_pd_third_off(tr_pd_third_off),
       .tr_way_valid(tr_way_valid),
       .tr_way(tr_way),
       .tr_next_way_valid(tr_next_way_valid),
@@ -705,8 +684,6 @@ module hf_ifu (
       .pw_slot_cfi(pd_pw_slot_cfi),
       .pw_slot_rvc(pd_pw_slot_rvc),
       .pw_slot_target(pd_pw_slot_target),
-      .pw_third(pd_pw_third),
-      .pw_third_off(pd_pw_third_off),
       .pd_valid(pd_valid),
       .pd_ready(pd_ready),
       .pd_ptr(pd_ptr),

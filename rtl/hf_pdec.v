@@ -39,8 +39,6 @@ module hf_pdec (
     output wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] pw_slot_cfi,
     output wire [`HF_BTB_SLOTS-1:0] pw_slot_rvc,
     output wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] pw_slot_target,
-    output wire pw_third,
-    output wire [`HF_OFF_W-1:0] pw_third_off,
     output wire pd_valid,
     input wire pd_ready,
     output wire [`HF_FTQ_PTR_W-1:0] pd_ptr,
@@ -289,24 +287,13 @@ module hf_pdec (
   reg [SLOTS*VA_W-1:0] slot_target;
   reg [PARCELS-1:0] after_first;
   reg seen;
-  reg seen_second;
-  reg third;
-  reg [OFF_W-1:0] third_off;
 
   always @* begin : slot_scan
     integer i;
     after_first = {PARCELS{1'b0}};
     seen = 1'b0;
-    seen_second = 1'b0;
-    third = 1'b0;
-    third_off = {OFF_W{1'b0}};
     for (i = 0; i < PARCELS; i = i + 1) begin
       after_first[i] = cfi_start[i] && seen;
-      if (cfi_start[i] && seen_second && !third) begin
-        third = 1'b1;
-        third_off = i[OFF_W-1:0];
-      end
-      seen_second = seen_second || after_first[i];
       seen = seen || cfi_start[i];
     end
     slot_valid  = {SLOTS{1'b0}};
@@ -443,8 +430,6 @@ module hf_pdec (
   reg [SLOTS*CFI_W-1:0] pw_slot_cfi_reg;
   reg [SLOTS-1:0] pw_slot_rvc_reg;
   reg [SLOTS*VA_W-1:0] pw_slot_target_reg;
-  reg pw_third_reg;
-  reg [OFF_W-1:0] pw_third_off_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -469,8 +454,6 @@ module hf_pdec (
       pw_slot_cfi_reg <= slot_cfi;
       pw_slot_rvc_reg <= slot_rvc;
       pw_slot_target_reg <= slot_target;
-      pw_third_reg <= third;
-      pw_third_off_reg <= third_off;
     end
   end
 
@@ -487,7 +470,5 @@ module hf_pdec (
   assign pw_slot_cfi = pw_slot_cfi_reg;
   assign pw_slot_rvc = pw_slot_rvc_reg;
   assign pw_slot_target = pw_slot_target_reg;
-  assign pw_third = pw_third_reg;
-  assign pw_third_off = pw_third_off_reg;
 
 endmodule
