@@ -83,9 +83,9 @@ Block formation
 ---------------
 
 A BTB entry belongs to a block start, parcel included, and holds the block's
-first two control transfers. When a third transfer follows the second in the
-window, the entry is marked cut, and a block that does not take either slot
-ends after slot 1 instead of at parcel 15. The next block starts at the
+first two control transfers. Once the block has been seen to exit at a
+transfer after its second, the entry is marked cut, and a block that does
+not take either slot ends after slot 1 instead of at parcel 15. The next block starts at the
 fall-through inside the same window and has its own BTB entry, micro-BTB
 entry and micro-op cache line. A window with seven conditional branches is
 therefore predicted as four blocks of at most two branches each, and each
@@ -107,12 +107,17 @@ stores a not-taken block's fall-through as its target, so F0 follows a cut
 with no adder in its one-cycle loop, and F2 compares the target of not-taken
 blocks too, so a micro-BTB alias with a stale fall-through is overridden.
 
-Predecode does not cut blocks. A block predicted from a missing entry runs to
-parcel 15, which is correct, and a taken branch past the second transfer is
-repaired by the backend. Training then writes the cut entry, and the block
-after the cut learns the later branches from its own mispredicts. A cut that
-does not end at an instruction (an alias) raises an early redirect that runs
-the block to parcel 15.
+Predecode does not cut blocks. A block predicted from a missing or uncut
+entry runs to parcel 15, which is correct, and a taken branch past the
+second transfer is repaired by the backend. Training then marks the entry
+cut, and the block after the cut learns the later branches from its own
+mispredicts. A window whose later branches are never taken is never cut and
+stays one block. The cut is learnt only from the block's own end and the
+transfers before it, so the entry is the same whether the block came through
+predecode or the micro-op cache. A cut that does not end at an instruction
+(an alias or changed code) raises an early redirect that runs the block to
+parcel 15, and training then drops the cut or, with no transfer left, the
+entry.
 
 Redirects
 ---------
@@ -221,9 +226,9 @@ restores any checkpoint. A commit copy of the folds advances with committed
 blocks and is the source for flushes.
 
 The BTB is trained from predecode: predecode writes the first two control
-transfers of each block into its FTQ entry, with a bit that says whether a
-third follows in the window, and training writes the entry of the block's
-start address from them. An entry that would not change is not rewritten,
+transfers of each block into its FTQ entry, and training writes the entry of
+the block's start address from those inside the block and the old slots
+after its end. An entry that would not change is not rewritten,
 which keeps the BTB write queue free for prediction reads in tight loops.
 
 The tagged tables are single-port arrays in two banks with short write queues.
