@@ -573,9 +573,9 @@ entry of ``a`` is formed as follows.
 
 Every input of these rules lies between ``s`` and ``e``, so an entry does
 not depend on which path delivered the block. A block with no reported
-transfer at or before ``e`` writes nothing, except that a block that hit an
-entry at prediction and ran to parcel 15 not taken with no reported transfer
-clears the valid bit of that entry. A block whose new entry equals the entry
+transfer at or before ``e`` writes nothing, except that a not-taken block
+that hit an entry with a slot at or before ``e`` clears the valid bit of that
+entry. A block whose new entry equals the entry
 read at prediction writes nothing. Otherwise, on a hit at prediction, the
 entry is rewritten in its way. On a miss the way is the lowest way that was
 invalid at prediction, else the way named by a round-robin pointer that

@@ -395,8 +395,17 @@ module hf_btb (
   wire upd_fire = upd_valid && upd_ready;
   wire enq = upd_fire && upd_write;
   wire alloc = enq && !meta_hit;
-  // an entry whose block ran through the window with no transfer at all is stale
-  wire drop = upd_fire && meta_hit && !(|new_in) && !upd_taken && upd_end == LAST_PARCEL;
+  // An entry that names a transfer inside a not-taken block where predecode
+  // found none is stale. One whose slots all lie after the block's end is
+  // kept, because a replay or flush can cut a block before its first slot.
+  reg [SLOTS-1:0] old_inside;
+  always @* begin : stale_slots
+    integer i;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      old_inside[i] = old_slot[i][S_VALID] && old_slot[i][S_OFF+:OFF_W] <= upd_end;
+    end
+  end
+  wire drop = upd_fire && meta_hit && !(|new_in) && !upd_taken && |old_inside;
 
   // queue pointers and round robin
   always @(posedge clk) begin
