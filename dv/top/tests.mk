@@ -21,7 +21,8 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_score
 	dv/top/hf_tb_backend.sv dv/top/tb_top.sv
 
 # known failures are reported as XFAIL and do not fail the target, one reason each
-# lat_uc_hit: a redirect to a micro-op cache hit takes 6 cycles to rename, against 5
+# lat_uc_hit: a redirect to a micro-op cache hit takes 6 cycles to rename, against 5, and 12 when
+# the block start has no BTB entry yet
 # straddle_loop, straddle_loop_progs: a taken 32-bit branch across a window end is never predicted
 # badjump_sv48: the trained jump is a return, predicted from the cleared return stack
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens

@@ -23,7 +23,9 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
 ## Features
 
 - Micro-BTB (64 entries, one-cycle next-address loop), 4,096-entry 4-way BTB
-  with two branches per 32-byte block and the icache way of each target.
+  with one entry per block start, up to two branches an entry and the icache
+  way of each target. A block that has exited past its second branch is cut
+  after it, so the later branches of a window get blocks of their own.
 - TAGE-SC-L: an 8K-entry bimodal base and eight tagged tables (histories 4
   to 640) with write queues that forward to prediction reads, allocation only
   over entries with zero usefulness, one-cycle usefulness decay and the
@@ -123,10 +125,10 @@ loop kernels are `lp_checksum`, `lp_matrix` and `lp_strscan`.
 | Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle | met |
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 9 cycles (32-bit instruction at the last parcel of its window) | missed |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 6 cycles | missed |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 12 cycles (6 once the block start has been predicted) | missed |
 | Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.8%, 96.7%, 94.3% | met |
 | Icache data-way reads per fetch block | at most 1.2 | 0.20 | met |
-| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 154.8% | missed |
+| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 73.4% | missed |
 
 `make test-top` also prints the array reads per block of every predictor
 structure and of the icache and micro-op cache (the bimodal, tagged and
@@ -159,18 +161,18 @@ Targets missed (figures from `make test-top`):
 - Redirect to rename on a micro-op cache hit is 6 cycles, against at
   most 5 (`lat_uc_hit` fails for this reason). The micro-op cache branch
   measured 5 before the merge; the first block's F2 result reaches the
-  delivery stage only in cycle 4, so this path has no slack.
-- TAGE-SC-L mispredicts 154.8% as many conditional branches as the
-  same-storage gshare on the three branch kernels, against at most 60%.
-  Most of the difference is not in the direction predictors: a BTB entry
-  holds two branches of a 32-byte window and predecode reports the first
-  two, so the third and later branches of a window never enter the BTB and
-  every taken instance is a mispredict (in a trace model of the block
-  pipeline, 15,971 of the 16,714 mispredicts of `br_interp`, whose dispatch
-  windows hold six and seven branches). The rest comes from training at
-  commit, which the gshare model does not pay. The corrector, the loop
-  predictor, use-alt-on-new-alloc and forwarding of recent row writes moved
-  the figure on the short programs from 85.9% to 85.2%.
+  delivery stage only in cycle 4, so this path has no slack. The first
+  redirect to a block start that has no BTB entry yet takes 12 cycles (see
+  the weaknesses below).
+- TAGE-SC-L mispredicts 73.4% as many conditional branches as the
+  same-storage gshare on the three branch kernels, against at most 60%
+  (`br_sort` 18,522 against 24,260, `br_interp` 1,081 against 1,558,
+  `br_hash` 6,042 against 9,113). Before blocks were cut after their second
+  branch the figure was 154.8%, because the third and later branches of a
+  window never entered the BTB. Most of the remaining difference comes from
+  training at commit, which the gshare model does not pay, and from blocks
+  that start where a mispredict left a window, whose branches then sit in
+  other rows and slots than in the block from the window's usual start.
 - `make test` on two cores takes much longer than the ten-minute aim: the
   three branch kernels run about 1.2 million cycles, and the mutation rows
   build one testbench each (about 2,000 processor-seconds).
@@ -228,11 +230,27 @@ Weaknesses:
 - `hf_ras` loads its top register and speculative pointers every cycle.
 - `hf_fetch.v` (697 lines, 92 of them ports) and `hf_tage.v` (651) are
   past the 600-line guide for one file.
-- The BTB and micro-BTB testbenches (`test-btb`, `test-ubtb`) assume port
-  rules that the specification does not give (response latency, hold,
-  queue depth, replacement pointer), and leave out the target ways of
-  non-exit slots, the fall-through way and a micro-BTB lookup in the cycle
-  of a write to it.
+- The BTB and micro-BTB testbenches (`test-btb`, `test-ubtb`) leave out the
+  target ways of non-exit slots, the fall-through way and a micro-BTB lookup
+  in the cycle of a write to it.
+- A redirect to a block start that has not been predicted before misses the
+  BTB, because entries belong to block starts, so its block is predicted to
+  the window end and can fail the micro-op cache checks: `lat_uc_hit`
+  measures at most 12 cycles (at most 6 when entries belonged to windows) on
+  the first replay to parcel 1 of a window, and 5 on later ones.
+- The loop predictor keys entries by block and slot. A loop branch that is
+  slot 1 of one block and slot 0 of another block of the same window (a
+  forward branch before it in the window, taken some of the time) trains two
+  entries, neither of which reaches full confidence.
+- The micro-op cache does not yet check that a not-taken block that ends
+  before parcel 15 ends at an instruction of its line, as the interface
+  specification requires. A BTB alias or a stale cut that ends inside an
+  instruction can then deliver that instruction from the micro-op cache, and
+  the next block starts inside it; predecode, on the icache path, redirects
+  such a block correctly.
+- A block that starts after a cut, in the same window as the block before
+  it, takes its icache way from the micro-BTB or the set way table, not from
+  the block before it.
 - The return-stack overflow tests (`rasovf_*`) check returns below the
   overflow through the return-stack monitor's pop addresses, because
   returns also mispredict when another branch of their window holds the BTB
