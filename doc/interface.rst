@@ -578,9 +578,9 @@ Every input of these rules lies between ``s`` and ``e``, so an entry does
 not depend on which path delivered the block. A block with no reported
 transfer at or before ``e`` writes nothing, except that a not-taken block
 that hit an entry with a slot at or before ``e`` clears the valid bit of that
-entry. A block whose new entry equals the entry
-read at prediction writes nothing. Otherwise, on a hit at prediction, the
-entry is rewritten in its way. On a miss the way is the lowest way that was
+entry. A block whose new entry equals the entry read at prediction writes
+nothing. Otherwise, on a hit at prediction, the entry is rewritten in its
+way. On a miss the way is the lowest way that was
 invalid at prediction, else the way named by a round-robin pointer that
 advances on each such allocation and restarts at 0 with every sweep. The
 exit of a block predicted from a missing or uncut entry can lie after slot 1.
@@ -602,9 +602,9 @@ Update (``upd_valid``)          Accepted when ``upd_ready`` is high, which is
                                 when fewer than four updates wait and no sweep
                                 runs. One update is accepted per cycle. A
                                 valid bit is set or cleared at acceptance
-Write order                     A waiting update is written in the first cycle in
-                                which no read is made to its bank (set bit 0), in
-                                acceptance order
+Write order                     Updates are written in acceptance order. The
+                                oldest waiting update is written in every cycle
+                                in which no read is made to its bank (set bit 0)
 Sweep                           ``sweep_valid`` clears the valid bits of set
                                 ``sweep_idx``; the sweep covers every set
 ==============================  ==================================================
