@@ -238,3 +238,96 @@ part was not built, so its rows record the fix that the plan carries.
      - Planned: the specification states the remap, the rewritten block and
        its one-parcel exit. Not built with the straddling-exit scheme.
      - Not built
+
+Block formation
+---------------
+
+The change that gives every block start its own BTB entry and cuts a block
+after its second transfer was reviewed before and during its RTL by a
+reviewer with no part in it, who had the requirements, the plan, the changed
+plan and the specification. The cases below are the faults it showed,
+merged over three readings of the changed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - A loop block whose line is filled with a shorter end than a later
+       run through the icache is reported by the micro-op cache with fewer
+       transfers, so its BTB entry flips between the two paths, and a fill
+       that the specification lets be skipped changes the predictions.
+     - high
+     - Training reads only what lies between the block's start and its
+       final end: reported transfers up to the end, old slots after it,
+       and a cut learnt from the block's own exit. Both paths report the
+       same transfers there.
+     - BTB and training monitors of ``test-top``, once their models follow
+       the changed specification
+   * - B2
+     - The BTB models build the predecode report from committed
+       instructions and keep the per-window set and merge rule, so they
+       cannot form the new entry.
+     - medium
+     - The specification gives the set, hit rule, entry, training and port
+       rules. Because of B1 the commit stream is enough for a model.
+     - Model updates of ``test-btb``, ``test-bpu`` and the top-level monitors
+   * - B3
+     - A window whose later branches are never taken is split into more
+       blocks than before, so a loop iteration takes more blocks, FTQ
+       entries and commits with no mispredict removed.
+     - medium
+     - A block is cut only after it has been seen to exit at a transfer
+       after its second, and a run to parcel 15 not taken clears the cut.
+     - ``test-top`` (rate and branch-kernel runs)
+   * - B4
+     - After code is rewritten, an entry that names transfers where there
+       are none, or a cut inside an instruction, is never written again,
+       so each pass pays an early redirect or shifts history bits for
+       instructions that are not branches.
+     - medium
+     - A not-taken block with no reported transfer that hit an entry with a
+       slot at or before its end clears that entry. A bad cut runs the
+       block to parcel 15, which clears the cut at training.
+     - None yet: no program rewrites a window of branches into other code
+   * - B5
+     - A loop branch that is slot 1 of one block and slot 0 of another
+       block of its window trains two loop-predictor entries, and neither
+       reaches full confidence.
+     - medium
+     - None in this change: loop entries keyed by window and branch parcel
+       need a change of the loop predictor. Listed as a known issue.
+     - None
+   * - B6
+     - A not-taken block cut before a 32-bit instruction at parcel 15 waits
+       in predecode for a second half that belongs to the next block, which
+       costs the redirect latency budget.
+     - low
+     - Such a block never waits. The specification says so and predecode
+       implements it.
+     - ``test-top`` (all programs); no directed predecode case yet
+   * - B7
+     - A bad cut rewritten to run to parcel 15 could skip the jump check
+       for transfers after the cut.
+     - low
+     - The jump rule then uses parcel 15 as the end, in the specification
+       and in predecode.
+     - ``test-dec`` (early redirect cases); no directed bad-cut case yet
+   * - B8
+     - The fall-through was formed after the direction, ahead of a target
+       compare that now runs for every block at F2.
+     - low
+     - The not-taken end and fall-through are formed from the BTB response
+       alone, beside the direction, and the direction only selects.
+     - Not timed (``make synth`` has not completed for the design)
+   * - B9
+     - The plan gave the entry width as 139 and 143 bits.
+     - low
+     - Corrected: 135 bits before the change, 140 after. One macro column
+       still holds it.
+     - Not applicable
