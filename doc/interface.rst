@@ -581,8 +581,9 @@ that hit an entry with a slot at or before ``e`` clears the valid bit of that
 entry. A block whose new entry equals the entry read at prediction writes
 nothing. Otherwise, on a hit at prediction, the entry is rewritten in its
 way. On a miss the way is the lowest way that was
-invalid at prediction, else the way named by a round-robin pointer that
-advances on each such allocation and restarts at 0 with every sweep. The
+invalid at prediction, else the way named by a round-robin pointer. The
+pointer advances on every write after a miss, whichever way it takes, and
+restarts at 0 with every sweep. The
 exit of a block predicted from a missing or uncut entry can lie after slot 1.
 That exit sets the cut, and is then learnt by the block that starts after
 the cut.
