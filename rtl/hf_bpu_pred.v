@@ -221,13 +221,15 @@ module hf_bpu_pred (
   // they are formed in parallel with the direction.
   wire nt_cut = !s2_bad && btb_cut && cons[1] && slot_last[1] != LAST_PARCEL;
   wire [OFF_W-1:0] nt_end = nt_cut ? slot_last[1] : LAST_PARCEL;
-  wire [VA_W-1:0] fall_through = nt_cut ? {s2_pc[VA_W-1:5], slot_last[1] + 1'b1, 1'b0} :
-      next_window(s2_pc);
+  wire [VA_W-1:0] next_win = next_window(s2_pc);
+  wire [VA_W-1:0] fall_through = nt_cut ? {s2_pc[VA_W-1:5], slot_last[1] + 1'b1, 1'b0} : next_win;
   wire [OFF_W-1:0] fin_end = fin_taken ? slot_last[exit_sel] : nt_end;
   wire [CFI_W-1:0] fin_cfi = fin_taken ? btb_slot_cfi[exit_sel*CFI_W+:CFI_W] : `HF_CFI_NONE;
   wire fin_ret = fin_cfi == `HF_CFI_RET;
   wire fin_ind = fin_cfi == `HF_CFI_JALR || fin_cfi == `HF_CFI_ICALL;
-  wire [VA_W-1:0] fin_target = !fin_taken ? fall_through : fin_ret ? ras_top : (fin_ind && s2_itt) ? itt_target : btb_slot_target[exit_sel*VA_W+:VA_W];
+  wire [VA_W-1:0] exit_target = fin_ret ? ras_top : (fin_ind && s2_itt) ? itt_target :
+      btb_slot_target[exit_sel*VA_W+:VA_W];
+  wire [VA_W-1:0] fin_target = fin_taken ? exit_target : fall_through;
 
   // ITTAGE base: the first considered indirect slot, the exit whenever an indirect jump is
   wire itt_base_sel = !(cons[0] && slot_ind[0]);
@@ -252,7 +254,7 @@ module hf_bpu_pred (
   assign ub_wr_way = fin_taken ? btb_slot_tway[exit_sel*2+:2] : btb_ft_way;
 
   // override when F0 saw a different block
-  wire target_differs = fin_taken ? s2_rec_reg[R_TARGET+:VA_W] != fin_target :
+  wire target_differs = fin_taken ? s2_rec_reg[R_TARGET+:VA_W] != exit_target :
       s2_rec_reg[R_TARGET+:VA_W] != fall_through;
   wire differs = s2_rec_reg[R_END+:OFF_W] != fin_end || s2_rec_reg[R_TAKEN] != fin_taken ||
       target_differs ||
