@@ -38,7 +38,12 @@ module hf_bpu_checker (
     input wire tr_ready,
     input wire [`HF_VA_W-1:0] tr_start_pc,
     input wire sweeping,
-    input wire pred_flush_busy
+    input wire pred_flush_busy,
+    input wire btb_hit,
+    input wire btb_cut,
+    input wire btb_slot1_valid,
+    input wire [`HF_OFF_W-1:0] btb_slot1_off,
+    input wire btb_slot1_rvc
 );
 
   localparam PTR_W = `HF_FTQ_PTR_W;
@@ -99,8 +104,12 @@ module hf_bpu_checker (
   // F2 writes
   a_f2_hist_form :
   assert property (f2_valid |-> hist_ok(f2_hcnt, f2_hbits));
+  // a not-taken block ends at parcel 15, or after slot 1 of a cut entry
+  wire [`HF_OFF_W-1:0] slot1_last = btb_slot1_off + {{(`HF_OFF_W - 1) {1'b0}}, !btb_slot1_rvc};
   a_f2_not_taken_end :
-  assert property (f2_valid && !f2_taken |-> f2_end == {`HF_OFF_W{1'b1}} && f2_cfi == `HF_CFI_NONE);
+  assert property (f2_valid && !f2_taken |-> f2_cfi == `HF_CFI_NONE &&
+      (f2_end == {`HF_OFF_W{1'b1}} ||
+       (btb_hit && btb_cut && btb_slot1_valid && f2_end == slot1_last)));
   a_f2_not_discarded :
   assert property (f2_valid && rd_valid |-> !rd_all && !younger(
       f2_ptr, rd_ptr
@@ -129,7 +138,14 @@ module hf_bpu_checker (
   assert property (tr_valid && !tr_ready && !pred_flush_busy |=> tr_valid && $stable(tr_start_pc));
 endmodule
 
-bind hf_bpu hf_bpu_checker u_checker (.*);
+bind hf_bpu hf_bpu_checker u_checker (
+    .*,
+    .btb_hit(u_pred.u_btb.resp_hit),
+    .btb_cut(u_pred.u_btb.resp_cut),
+    .btb_slot1_valid(u_pred.u_btb.resp_slot_valid[1]),
+    .btb_slot1_off(u_pred.u_btb.resp_slot_off[2*`HF_OFF_W-1:`HF_OFF_W]),
+    .btb_slot1_rvc(u_pred.u_btb.resp_slot_rvc[1])
+);
 
 module hf_bpu_train_checker (
     input wire clk,

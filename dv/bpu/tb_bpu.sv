@@ -991,33 +991,40 @@ module tb_bpu;
     report("training_back_to_back", start_errors);
   endtask
 
-  // with two taken slots in the entry, the first one at or after the start is the exit
-  task automatic t_first_taken_slot();
-    localparam [VA_W-1:0] BLOCK = 48'h0000_8000_c000;
-    localparam [VA_W-1:0] NEAR = 48'h0000_8000_d000;
-    localparam [VA_W-1:0] FAR = 48'h0000_8000_e000;
-    int start_errors = errors;
-    int at;
+  task automatic train_jumps(input [VA_W-1:0] start, input [OFF_W-1:0] end_off,
+                             input [VA_W-1:0] target, input [SLOTS-1:0] pd_valid,
+                             input [SLOTS*OFF_W-1:0] pd_off, input [SLOTS*VA_W-1:0] pd_target);
     @(negedge clk);
     tr_valid = 1'b1;
-    tr_start_pc = BLOCK;
-    tr_end = 4'd9;
+    tr_start_pc = start;
+    tr_end = end_off;
     tr_taken = 1'b1;
-    tr_target = FAR;
+    tr_target = target;
     tr_cfi = `HF_CFI_JAL;
-    tr_pd_valid = 2'b11;
-    tr_pd_off = {4'd8, 4'd2};
+    tr_pd_valid = pd_valid;
+    tr_pd_off = pd_off;
     tr_pd_cfi = {`HF_CFI_JAL, `HF_CFI_JAL};
     tr_pd_rvc = 2'b00;
-    tr_pd_target = {FAR, NEAR};
+    tr_pd_target = pd_target;
     tr_next_way_valid = 1'b1;
     tr_next_way = 2'd0;
     while (!tr_ready) @(negedge clk);
     @(negedge clk);
     tr_valid = 1'b0;
     wait_cycles(4);
+  endtask
 
-    // from parcel 0 both jumps are considered, from parcel 4 only the second
+  // with two taken slots in the entry the first is the exit; a block that starts after the
+  // first jump has an entry of its own
+  task automatic t_first_taken_slot();
+    localparam [VA_W-1:0] BLOCK = 48'h0000_8000_c000;
+    localparam [VA_W-1:0] NEAR = 48'h0000_8000_d000;
+    localparam [VA_W-1:0] FAR = 48'h0000_8000_e000;
+    int start_errors = errors;
+    int at;
+    train_jumps(BLOCK, 4'd9, FAR, 2'b11, {4'd8, 4'd2}, {FAR, NEAR});
+    train_jumps(BLOCK + 48'd8, 4'd9, FAR, 2'b01, {4'd0, 4'd8}, {48'd0, FAR});
+
     clear_logs();
     rd_target_at.delete();
     restart(BLOCK, at);

@@ -16,8 +16,6 @@ package hf_btb_tb_pkg;
     bit [2:0] cfi;
     bit rvc;
     addr_t target;
-    // target ways are known only for the exit slot of the last write
-    bit tway_known;
     bit tway_valid;
     bit [1:0] tway;
   } slot_t;
@@ -25,10 +23,11 @@ package hf_btb_tb_pkg;
   typedef struct {
     bit valid;
     bit [11:0] tag;
+    bit [3:0] start;
     slot_t slot[Slots];
-    bit ft_known;
     bit ft_valid;
     bit [1:0] ft_way;
+    bit cut;
   } entry_t;
 
   // what a prediction read saw, handed back with its training update
@@ -63,7 +62,11 @@ package hf_btb_tb_pkg;
   endclass
 
   function automatic bit [9:0] set_of(addr_t pc);
-    return pc[14:5];
+    return pc[14:5] ^ {pc[4:1], 6'b0};
+  endfunction
+
+  function automatic bit [3:0] slot_end(slot_t s);
+    return s.off + (s.rvc ? 4'd0 : 4'd1);
   endfunction
 
   function automatic bit [11:0] tag_of(addr_t pc);
@@ -75,7 +78,7 @@ package hf_btb_tb_pkg;
   endfunction
 
   function automatic bit same_entry(entry_t a, entry_t b);
-    if (a.valid != b.valid || a.tag != b.tag) return 0;
+    if (a.valid != b.valid || a.tag != b.tag || a.start != b.start || a.cut != b.cut) return 0;
     if (a.ft_valid != b.ft_valid || (a.ft_valid && a.ft_way != b.ft_way)) return 0;
     for (int k = 0; k < Slots; k++) begin
       if (a.slot[k].valid != b.slot[k].valid) return 0;
@@ -115,7 +118,7 @@ package hf_btb_tb_pkg;
       for (int w = 0; w < Ways; w++) begin
         entry_t e = ways[set_of(pc)][w];
         r.valid[w] = e.valid;
-        if (e.valid && e.tag == tag_of(pc)) begin
+        if (e.valid && e.tag == tag_of(pc) && e.start == pc[4:1]) begin
           if (hits == 0) begin
             r.way = w;
             r.entry = e;
@@ -130,13 +133,19 @@ package hf_btb_tb_pkg;
 
     function void update(btb_update u);
       bit [3:0] s = u.pc[4:1];
-      slot_t fresh[$];
-      slot_t kept[$];
       slot_t all[$];
       entry_t e;
       btb_read r = u.seen;
+      bit old_hit;
+      bit before_end = 0;
       int way;
+      if (r == null) begin
+        $display("  error: update of %h without a prediction read", u.pc);
+        return;
+      end
+      old_hit = r.hit;
 
+      // reported transfers up to the end, then the old slots after it
       for (int k = 0; k < Slots; k++) begin
         slot_t n;
         if (!u.pd_valid[k] || u.pd_off[k] < s || u.pd_off[k] > u.end_off) continue;
@@ -146,45 +155,68 @@ package hf_btb_tb_pkg;
         n.cfi = u.pd_cfi[k];
         n.rvc = u.pd_rvc[k];
         n.target = u.pd_target[k];
-        if (u.taken && u.last_parcel(k) == u.end_off) begin
-          if (indirect(n.cfi)) n.target = u.target;
-          n.tway_known = 1;
-          n.tway_valid = u.next_way_valid;
-          n.tway = u.next_way;
-        end
-        fresh.push_back(n);
-      end
-      if (fresh.size() == 0) return;
-
-      if (r.hit) begin
-        for (int k = 0; k < Slots; k++) begin
-          slot_t o = r.entry.slot[k];
-          if (o.valid && (o.off < s || o.off > u.end_off)) begin
-            o.tway_known = 0;
-            kept.push_back(o);
+        if (old_hit) begin
+          for (int j = 0; j < Slots; j++) begin
+            if (r.entry.slot[j].valid && r.entry.slot[j].off == n.off &&
+                r.entry.slot[j].cfi == n.cfi) begin
+              n.tway_valid = r.entry.slot[j].tway_valid;
+              n.tway = r.entry.slot[j].tway;
+            end
           end
         end
-        kept.sort() with (item.off);
+        if (u.taken && u.last_parcel(k) == u.end_off) begin
+          if (indirect(n.cfi)) n.target = u.target;
+          if (u.next_way_valid) begin
+            n.tway_valid = 1;
+            n.tway = u.next_way;
+          end
+        end
+        all.push_back(n);
       end
-      all = {fresh, kept};
-      while (all.size() > Slots) void'(all.pop_back());
+      if (old_hit) begin
+        for (int k = 0; k < Slots; k++) begin
+          if (r.entry.slot[k].valid && r.entry.slot[k].off <= u.end_off) before_end = 1;
+        end
+      end
+
+      // no transfer in the block: nothing, or the stale entry of a not-taken block is cleared
+      if (all.size() == 0) begin
+        if (old_hit && !u.taken && before_end) begin
+          ways[set_of(u.pc)][r.way].valid = 0;
+          writes++;
+        end
+        return;
+      end
+      if (old_hit) begin
+        for (int k = 0; k < Slots; k++) begin
+          if (r.entry.slot[k].valid && r.entry.slot[k].off > u.end_off) all.push_back(r.entry.slot[k]);
+        end
+      end
       all.sort() with (item.off);
+      while (all.size() > Slots) void'(all.pop_back());
 
       e = '{default: '0};
       e.valid = 1;
       e.tag = tag_of(u.pc);
+      e.start = s;
       foreach (all[k]) e.slot[k] = all[k];
-      if (!u.taken) begin
-        e.ft_known = 1;
-        e.ft_valid = u.next_way_valid;
+      if (!u.taken && u.next_way_valid) begin
+        e.ft_valid = 1;
         e.ft_way = u.next_way;
-      end else if (r.hit) begin
+      end else if (old_hit) begin
         e.ft_valid = r.entry.ft_valid;
         e.ft_way = r.entry.ft_way;
       end
-      if (r.hit && same_entry(e, r.entry)) return;
+      if (e.slot[1].valid && slot_end(e.slot[1]) < 4'd15 && u.taken &&
+          u.end_off > slot_end(e.slot[1]))
+        e.cut = 1;
+      else if (!u.taken && u.end_off == 4'd15) e.cut = 0;
+      else
+        e.cut = old_hit && r.entry.cut && r.entry.slot[1].valid && e.slot[1].valid &&
+            r.entry.slot[1].off == e.slot[1].off && r.entry.slot[1].rvc == e.slot[1].rvc;
+      if (old_hit && same_entry(e, r.entry)) return;
 
-      if (r.hit) begin
+      if (old_hit) begin
         way = r.way;
       end else begin
         way = -1;
@@ -203,6 +235,8 @@ package hf_btb_tb_pkg;
     mailbox #(btb_read) expected;
     int checks;
     int errors;
+    int cut_hits;
+    int way_slots;
 
     function new();
       expected = new();
@@ -217,13 +251,15 @@ package hf_btb_tb_pkg;
                           bit [Slots*4-1:0] slot_off, bit [Slots*3-1:0] slot_cfi,
                           bit [Slots-1:0] slot_rvc, bit [Slots*VaW-1:0] slot_target,
                           bit [Slots-1:0] tway_valid, bit [Slots*2-1:0] tway, bit ft_valid,
-                          bit [1:0] ft_way);
+                          bit [1:0] ft_way, bit cut);
       checks++;
       if (hit != r.hit) begin
         fail($sformatf("read %h in cycle %0d: hit %b, model %b", r.pc, r.cycle, hit, r.hit));
         return;
       end
       if (!r.hit || r.ambiguous) return;
+      if (r.entry.cut) cut_hits++;
+      for (int k = 0; k < Slots; k++) if (r.entry.slot[k].valid && r.entry.slot[k].tway_valid) way_slots++;
       if (way != 2'(r.way))
         fail($sformatf("read %h in cycle %0d: way %0d, model %0d", r.pc, r.cycle, way, r.way));
       for (int k = 0; k < Slots; k++) begin
@@ -239,13 +275,13 @@ package hf_btb_tb_pkg;
                "read %h slot %0d: parcel %0d kind %0d rvc %b target %h, model %0d %0d %b %h",
                r.pc, k, slot_off[4*k+:4], slot_cfi[3*k+:3], slot_rvc[k], slot_target[VaW*k+:VaW],
                m.off, m.cfi, m.rvc, m.target));
-        if (m.tway_known && (tway_valid[k] != m.tway_valid ||
-                             (m.tway_valid && tway[2*k+:2] != m.tway)))
+        if (tway_valid[k] != m.tway_valid || (m.tway_valid && tway[2*k+:2] != m.tway))
           fail($sformatf("read %h slot %0d: target way %b/%0d, model %b/%0d", r.pc, k,
                          tway_valid[k], tway[2*k+:2], m.tway_valid, m.tway));
       end
-      if (r.entry.ft_known && (ft_valid != r.entry.ft_valid ||
-                               (ft_valid && ft_way != r.entry.ft_way)))
+      if (cut != r.entry.cut)
+        fail($sformatf("read %h: cut %b, model %b", r.pc, cut, r.entry.cut));
+      if (ft_valid != r.entry.ft_valid || (ft_valid && ft_way != r.entry.ft_way))
         fail($sformatf("read %h: fall-through way %b/%0d, model %b/%0d", r.pc, ft_valid, ft_way,
                        r.entry.ft_valid, r.entry.ft_way));
     endfunction

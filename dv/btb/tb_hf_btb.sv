@@ -29,6 +29,7 @@ module tb_hf_btb;
   wire [Slots*2-1:0] resp_slot_tway;
   wire resp_ft_way_valid;
   wire [1:0] resp_ft_way;
+  wire resp_cut;
   wire [MetaW-1:0] resp_meta;
   logic upd_valid;
   wire upd_ready;
@@ -64,6 +65,7 @@ module tb_hf_btb;
       .resp_slot_tway(resp_slot_tway),
       .resp_ft_way_valid(resp_ft_way_valid),
       .resp_ft_way(resp_ft_way),
+      .resp_cut(resp_cut),
       .resp_meta(resp_meta),
       .upd_valid(upd_valid),
       .upd_ready(upd_ready),
@@ -136,7 +138,7 @@ module tb_hf_btb;
         in_flight[1].meta = resp_meta;
         board.compare(in_flight[1], resp_hit, resp_way, resp_slot_valid, resp_slot_off,
                       resp_slot_cfi, resp_slot_rvc, resp_slot_target, resp_slot_tway_valid,
-                      resp_slot_tway, resp_ft_way_valid, resp_ft_way);
+                      resp_slot_tway, resp_ft_way_valid, resp_ft_way, resp_cut);
         seen[{in_flight[1].pc[VaW-1:1], 1'b0}] = in_flight[1];
       end
       in_flight[1] = in_flight[0];
@@ -352,8 +354,8 @@ module tb_hf_btb;
     finish_test("btb_refill_after_eviction", start);
   endtask
 
-  // two branches in one block, and the merge with slots outside the block
-  task automatic test_two_branches();
+  // two transfers in one block, the cut, slots after the end, and an entry cleared
+  task automatic test_block_rules();
     int start = board.errors;
     addr_t w = 48'h0000_8000_2000;
     addr_t t1 = 48'h0000_8000_3000;
@@ -363,22 +365,28 @@ module tb_hf_btb;
     // not-taken branch at parcel 2 and taken jump at parcel 6
     train(w, 4'd7, 1'b1, t2, '{branch(4'd2, t1), jal(4'd6, t2)});
     read_all('{w});
-    // a block from parcel 8 with a taken branch at 12 keeps the slot before it, the lower one
-    train(w + 48'd16, 4'd12, 1'b1, t3, '{branch(4'd12, t3)});
-    read_all('{w, w + 48'd16});
-    // a block from parcel 0 that falls through with both branches not taken
-    train(w, 4'd15, 1'b0, '0, '{branch(4'd2, t1), branch(4'd12, t3)}, 2'd3);
+    // an exit after slot 1 cuts the entry
+    train(w, 4'd13, 1'b1, t3, '{branch(4'd2, t1), branch(4'd8, t2)});
     read_all('{w});
-    // the first two reported transfers win over the old slots outside the block
-    train(w + 48'd6, 4'd11, 1'b1, t2, '{branch(4'd5, t1), jal(4'd10, t2)});
+    // a not-taken block that ends at slot 1 keeps the cut
+    train(w, 4'd8, 1'b0, '0, '{branch(4'd2, t1), branch(4'd8, t2)}, 2'd2);
+    read_all('{w});
+    // the block after the cut learns the exit
+    train(w + 48'd18, 4'd13, 1'b1, t3, '{jal(4'd12, t3)});
+    read_all('{w, w + 48'd18});
+    // running to parcel 15 not taken clears the cut
+    train(w, 4'd15, 1'b0, '0, '{branch(4'd2, t1), branch(4'd8, t2)}, 2'd3);
+    read_all('{w});
+    // the slots after the end of a shorter block stay
+    train(w, 4'd3, 1'b1, t1, '{branch(4'd2, t1)});
     read_all('{w});
     // an indirect exit stores the final target
     train(w + 48'd2, 4'd4, 1'b1, t1, '{'{4'd3, `HF_CFI_RET, 1'b0, 48'h0}});
-    read_all('{w});
-    // no transfer inside the block writes nothing
-    train(w + 48'd28, 4'd15, 1'b0, '0, '{branch(4'd13, t3)});
-    read_all('{w});
-    finish_test("btb_two_branches", start);
+    read_all('{w + 48'd2});
+    // a not-taken block without a reported transfer clears the entry that named one
+    train(w + 48'd2, 4'd15, 1'b0, '0, '{});
+    read_all('{w, w + 48'd2});
+    finish_test("btb_block_rules", start);
   endtask
 
   // windows that differ only above the tag fold alias to one entry
@@ -450,40 +458,60 @@ module tb_hf_btb;
     finish_test("btb_queue_full_hold", start);
   endtask
 
-  // random reads and trainings over a few sets, every response checked
+  // random reads and trainings over a few sets, every response checked; a block has up to four
+  // transfers, predecode reports the first two, and the exit may lie after them
   task automatic test_random(int count);
     int start = board.errors;
+    int cuts = 0;
+    int clears = 0;
     addr_t pcs[$];
     reset_and_sweep();
     for (int n = 0; n < 24; n++)
       pcs.push_back(window_in_set(n % 3 * 200, n / 3) | addr_t'($urandom % 3 == 0 ? 48'h1 << 27 : 0));
     repeat (count) begin
-      addr_t pc = pcs[$urandom % pcs.size()] | addr_t'(($urandom % 16) * 2);
+      addr_t pc = pcs[$urandom % pcs.size()] | addr_t'(($urandom % 8) * 2);
       bit [3:0] s = pc[4:1];
+      xfer_t all[$];
       xfer_t xfers[$];
       bit [3:0] end_off;
       bit taken;
       addr_t target = addr_t'({$urandom, $urandom}) & 48'h7fff_ffff_fffe;
-      int n = $urandom % 3;
-      bit [3:0] at = s;
-      for (int k = 0; k < n && at < 4'd14; k++) begin
+      int n = $urandom % 5;
+      int exit_at;
+      int at = s;
+      for (int k = 0; k < n && at <= 14; k++) begin
         xfer_t x;
-        x.off = at + 4'($urandom % (16 - at - 1));
-        x.rvc = $urandom % 2;
-        x.cfi = 3'(1 + $urandom % 6);
+        x.off = 4'(at + $urandom % (15 - at));
+        x.rvc = x.off == 4'd15 ? 1'b1 : 1'($urandom % 2);
+        x.cfi = $urandom % 2 ? `HF_CFI_BR : 3'(1 + $urandom % 6);
         x.target = x.cfi == `HF_CFI_BR || x.cfi == `HF_CFI_JAL || x.cfi == `HF_CFI_CALL ?
-            target : '0;
-        xfers.push_back(x);
-        at = x.off + (x.rvc ? 4'd1 : 4'd2);
-        if (x.cfi != `HF_CFI_BR || at > 4'd13) break;
+            addr_t'({$urandom, $urandom}) & 48'h7fff_ffff_fffe : '0;
+        all.push_back(x);
+        at = x.off + (x.rvc ? 1 : 2);
       end
-      taken = xfers.size() > 0 && (xfers[$].cfi != `HF_CFI_BR || $urandom % 2);
-      end_off = taken ? xfers[$].off + (xfers[$].rvc ? 4'd0 : 4'd1) : 4'd15;
+      // the exit is a transfer, or none, or the end of slot 1 of a cut block not taken
+      exit_at = all.size() == 0 ? -1 : int'($urandom % (all.size() + 1)) - 1;
+      if (exit_at >= 0 && all[exit_at].cfi == `HF_CFI_BR && $urandom % 3 == 0) exit_at = -1;
+      taken = exit_at >= 0;
+      if (taken) begin
+        end_off = all[exit_at].off + (all[exit_at].rvc ? 4'd0 : 4'd1);
+        if (!(all[exit_at].cfi inside {`HF_CFI_BR, `HF_CFI_JAL, `HF_CFI_CALL}))
+          all[exit_at].target = '0;
+        else target = all[exit_at].target;
+      end else if (all.size() >= 2 && $urandom % 3 == 0) begin
+        end_off = all[1].off + (all[1].rvc ? 4'd0 : 4'd1);
+      end else begin
+        end_off = 4'd15;
+      end
+      for (int k = 0; k < all.size() && k < 2; k++) xfers.push_back(all[k]);
+      if (taken && exit_at >= 2) cuts++;
+      if (xfers.size() == 0 && !taken) clears++;
       train(pc, end_off, taken, target, xfers, 2'($urandom));
-      if ($urandom % 4 == 0) read_all('{pcs[$urandom % pcs.size()]});
+      if ($urandom % 4 == 0) read_all('{pcs[$urandom % pcs.size()] | addr_t'(($urandom % 8) * 2)});
     end
     read_all(pcs);
-    $display("  random: %0d writes, %0d allocations", model.writes, model.allocations);
+    $display("  random: %0d writes, %0d allocations, %0d exits after slot 1, %0d blocks without transfers",
+             model.writes, model.allocations, cuts, clears);
     finish_test("btb_random", start);
   endtask
 
@@ -492,12 +520,14 @@ module tb_hf_btb;
     test_update_visibility();
     test_set_conflict();
     test_refill_after_eviction();
-    test_two_branches();
+    test_block_rules();
     test_partial_tag_alias();
     test_queue_full();
-    test_random(400);
-    $display("  %0d responses checked, write queue checked in %0d cycles, %0d of them full",
-             board.checks, queue_checks, queue_full_cycles);
+    test_random(1500);
+    $display("  %0d responses checked (%0d hits of cut entries, %0d slots with a target way)",
+             board.checks, board.cut_hits, board.way_slots);
+    $display("  write queue checked in %0d cycles, %0d of them full", queue_checks,
+             queue_full_cycles);
     if (board.errors != 0 || board.checks < 500) begin
       $display("FAIL tb_hf_btb: %0d mismatches, %0d checks", board.errors, board.checks);
       $fatal(1);

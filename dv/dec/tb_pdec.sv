@@ -456,7 +456,7 @@ module tb_pdec;
     b.pc = pc;
     b.last = last;
     b.taken = taken;
-    b.target = taken ? target : {pc[VA_W-1:5] + 1'b1, 5'd0};
+    b.target = taken ? target : {pc[VA_W-1:5], 5'd0} + 2 * (last + 1);
     b.final_delay = final_delay;
     return b;
   endfunction
@@ -855,6 +855,7 @@ module tb_pdec;
 
   initial begin
     block_t b;
+    int cycles;
     restart = 0;
     m_uop_ready = 0;
     repeat (3) @(posedge clk);
@@ -1012,6 +1013,100 @@ module tb_pdec;
     fill(48'hf000, 48'hf020);
     send(make_block(48'hf000, 4'd15, 0, 0, 9));
     drain("decode latency of a late F2 result");
+
+    // a block cut after its second transfer is not taken and ends before parcel 15; the next
+    // block starts at its fall-through inside the window
+    restart_all();
+    fill(48'h20000, 48'h20004);
+    put16(48'h20004, c_branch(40));
+    fill(48'h20006, 48'h2000a);
+    put32(48'h2000a, branch(80, 3'b000));
+    fill(48'h2000e, 48'h2001e);
+    put32(48'h2001e, random_addi());
+    fill(48'h20022, 48'h20040);
+    send(make_block(48'h20000, 4'd6, 0, 0, 0));
+    send(make_block(48'h2000e, 4'd15, 0, 0, 0));
+    send(make_block(48'h20020, 4'd15, 0, 0, 0));
+    drain("cut block and its fall-through");
+
+    // a cut block ending before a 32-bit instruction at parcel 15 does not wait for its second half
+    fill(48'h21000, 48'h21004);
+    put16(48'h21004, c_branch(40));
+    put16(48'h21006, c_branch(60));
+    fill(48'h21008, 48'h2101e);
+    put32(48'h2101e, random_addi());
+    fill(48'h21022, 48'h21040);
+    send(make_block(48'h21000, 4'd3, 0, 0, 0));
+    cycles = 0;
+    while (expected.size() != 0 && cycles < 100) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (expected.size() != 0) begin
+      errors++;
+      $display("FAIL cut block held back by the instruction at parcel 15");
+    end
+    send(make_block(48'h21008, 4'd15, 0, 0, 0));
+    send(make_block(48'h21020, 4'd15, 0, 0, 0));
+    drain("cut block before a straddle");
+
+    // a not-taken block whose end falls inside an instruction runs to parcel 15
+    fill(48'h22000, 48'h2200c);
+    put32(48'h2200c, random_addi());
+    fill(48'h22010, 48'h22020);
+    fill(48'h22020, 48'h22040);
+    b = make_block(48'h22000, 4'd6, 0, 0, 0);
+    b.expect_early = 1;
+    b.early_end = 4'd15;
+    b.early_taken = 0;
+    b.early_target = 48'h22020;
+    b.early_cfi = `HF_CFI_NONE;
+    enter(b);
+    fetch_queue.push_back(b);
+    path.push_back(b);
+    b.last = 4'd15;
+    expect_block(b);
+    early_wanted++;
+    send(make_block(48'h2200e, 4'd15, 0, 0, 0), 0);
+    next_ptr = b.ptr + 1'b1;
+    send(make_block(48'h22020, 4'd15, 0, 0, 0));
+    drain("cut end inside an instruction");
+
+    // a jal after the end of a cut block is not an early redirect, one before it is
+    fill(48'h23000, 48'h23004);
+    put32(48'h23004, branch(100, 3'b001));
+    fill(48'h23008, 48'h23010);
+    put32(48'h23010, jal(32'h0ff0, 0));
+    fill(48'h23014, 48'h23040);
+    send(make_block(48'h23000, 4'd5, 0, 0, 0));
+    send(make_block(48'h2300c, 4'd9, 1, 48'h24000, 0));
+    fill(48'h24000, 48'h24020);
+    send(make_block(48'h24000, 4'd15, 0, 0, 0));
+    drain("jal after a cut end");
+    fill(48'h25000, 48'h25002);
+    put32(48'h25002, jal(32'h0ffe, 1));
+    fill(48'h25006, 48'h2500a);
+    put32(48'h2500a, branch(120, 3'b100));
+    fill(48'h2500e, 48'h25040);
+    fill(48'h26000, 48'h26020);
+    b = make_block(48'h25000, 4'd6, 0, 0, 0);
+    b.expect_early = 1;
+    b.early_end = 4'd2;
+    b.early_taken = 1;
+    b.early_target = 48'h26000;
+    b.early_cfi = `HF_CFI_CALL;
+    enter(b);
+    fetch_queue.push_back(b);
+    path.push_back(b);
+    b.last = 4'd2;
+    b.taken = 1;
+    b.target = 48'h26000;
+    expect_block(b);
+    early_wanted++;
+    send(make_block(48'h2500e, 4'd15, 0, 0, 0), 0);
+    next_ptr = b.ptr + 1'b1;
+    send(make_block(48'h26000, 4'd15, 0, 0, 0));
+    drain("call before a cut end");
     latency_check = 0;
     if (pass_cycle.size() != 0) begin
       errors++;
