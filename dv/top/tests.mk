@@ -28,9 +28,7 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
 # runoff_straddle_bare, runoff_straddle_sv39: a 32-bit instruction ending at the first invalid
 # address is not a second-half fault (design review case R4, not built)
-# smc_fencei, smc_remap_sv39: after a restart with a full FTQ the checker keeps its fetch pointer,
-# which the FTQ pulls back
-TOP_XFAIL ?= lat_uc_hit straddle_loop straddle_loop_progs decay_branchy_o1 smc_fencei smc_remap_sv39 \
+TOP_XFAIL ?= lat_uc_hit straddle_loop straddle_loop_progs decay_branchy_o1 \
 	runoff_straddle_bare runoff_straddle_sv39
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \

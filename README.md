@@ -177,11 +177,6 @@ Targets missed (figures from `make test-top`):
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
-- `smc_fencei` and `smc_remap_sv39`: the backend holds retirement during a
-  program fence, so the FTQ can fill with 48 fetched blocks before the
-  restart that follows. The FTQ now pulls its fetch pointer back in that
-  case, but the reference pointers of the FTQ checker still compare by wrap
-  bit, so the checker reports a wrong fetch pointer there.
 - `lat_uc_hit`, `straddle_loop`, `straddle_loop_progs`: above.
 - `runoff_straddle_bare`, `runoff_straddle_sv39`: the last valid window ends
   with a 32-bit instruction whose second half lies at the first invalid
@@ -244,6 +239,15 @@ Weaknesses:
   slot.
 - The scoreboard treats `pc` bit 47 as invalid under Sv48, because the
   programs use only the lower half of the address space.
+- A restart or first-instruction flush that meets a full FTQ whose blocks
+  have all been fetched is reached only by the self-modifying-code tests on
+  some seeds (`smc_remap_sv39` at its seed); the FTQ unit testbench has no
+  directed case of it.
+- `badjump_sv48` passes at its seed, but its invalid target 0x40_0000_0000
+  shares address bits 15:0 with the start of the loop, so the two jumps share
+  their ITTAGE entries and the trained target is mispredicted in every round.
+  With seeds 3 to 6 the jump is predicted to the loop start after the mode
+  switch and the expected fault does not come.
 - The icache's per-set way table is only a guess on code with real set
   conflicts.
 - Verilator's `randomize()` calls `z3`, so writing a generated program takes
