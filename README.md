@@ -245,10 +245,6 @@ Weaknesses:
   slot.
 - The scoreboard treats `pc` bit 47 as invalid under Sv48, because the
   programs use only the lower half of the address space.
-- A restart or first-instruction flush that meets a full FTQ whose blocks
-  have all been fetched is reached only by the self-modifying-code tests on
-  some seeds (`smc_remap_sv39` at its seed); the FTQ unit testbench has no
-  directed case of it.
 - `badjump_sv48` passes at its seed, but its invalid target 0x40_0000_0000
   shares address bits 15:0 with the start of the loop, so the two jumps share
   their ITTAGE entries and the trained target is mispredicted in every round.
