@@ -265,6 +265,11 @@ Weaknesses:
   slot.
 - The scoreboard treats `pc` bit 47 as invalid under Sv48, because the
   programs use only the lower half of the address space.
+- `badjump_sv48` passes at its seed, but its invalid target 0x40_0000_0000
+  shares address bits 15:0 with the start of the loop, so the two jumps share
+  their ITTAGE entries and the trained target is mispredicted in every round.
+  With seeds 3 to 6 the jump is predicted to the loop start after the mode
+  switch and the expected fault does not come.
 - The icache's per-set way table is only a guess on code with real set
   conflicts.
 - Verilator's `randomize()` calls `z3`, so writing a generated program takes
