@@ -101,7 +101,8 @@ imm             122:91   Immediate, see below
 rm              125:123  Floating-point rounding mode field of the instruction
 rvc             126      The instruction was compressed
 cfi             129:127  Control-transfer kind
-pred_taken      130      The instruction is its block's predicted-taken exit
+pred_taken      130      The instruction is its block's predicted-taken exit, or a
+                         straddling transfer predicted taken by the next block
 xcpt            131      Fault micro-op
 cause           135:132  1 access fault, 2 illegal instruction, 12 page fault
 tval_next       136      The fault lies in the instruction's second parcel
@@ -152,6 +153,13 @@ fetch restarts at ``s_redirect_target`` (the resolved target, or the
 fall-through address when not taken). Mispredicts may arrive in any order;
 an older one arriving after a younger one simply repairs from the older block.
 
+A mispredict of a straddling transfer names its own block ``A`` at parcel 15
+with ``s_redirect_rvc`` clear. When the block after ``A`` starts at parcel 0,
+the front end applies the redirect to that block ``B`` instead: ``B`` is
+rewritten to end at parcel 0 with the resolved outcome, ``A`` is kept as it
+is, and the first new block takes the pointer after ``B``. ``B`` then holds
+no micro-op. Otherwise ``A`` is rewritten to end at parcel 15.
+
 A replay names an instruction to be fetched again. A flush does the same and
 may be raised only when every older block has been committed. If
 ``s_redirect_first`` is set, the named block is discarded together with every
@@ -185,6 +193,14 @@ their micro-ops have retired. A commit may name a block that a redirect in the
 same cycle rewrites; the commit then uses the rewritten end. A commit never
 names a block discarded by a redirect. Training of the predictors follows
 commit and is not visible at these ports.
+
+A block that ends at parcel 0 after a straddling transfer holds no micro-op.
+This is the case after a micro-op of a straddling transfer with
+``pred_taken`` set, and after a mispredict of one that the front end applied
+to the next block. The backend commits such a block right after the block of
+the straddling transfer, once that block has been committed. Its pointer is
+the one after the transfer's pointer, and the next micro-op delivered carries
+the pointer after it. Every other block holds at least one micro-op.
 
 Fences
 ~~~~~~
@@ -440,9 +456,9 @@ with its parcel, kind, compressed flag, target and target icache way.
    considered and lie at or before the end, in parcel order (zero, one or
    two bits).
 
-A branch whose last parcel lies in the next window is never stored in the
-BTB and never predicted taken. When such a branch is taken it is repaired by
-a mispredict redirect each time.
+A control transfer whose second parcel lies in the next window is predicted
+by the block that starts at parcel 0 of that window, as described under
+straddling transfers below.
 
 F2 overrides F0 when the end, the direction, the target or the history bits
 differ. An override keeps the F2 block, discards the blocks in F0 and F1 and
@@ -468,6 +484,31 @@ The BTB entry that named a branch where there is none is rewritten at
 training from the predecoded branches. Blocks delivered from the micro-op
 cache carry the branch positions and kinds stored with the line, which are
 written to the FTQ on delivery and checked by the same rules.
+
+Straddling transfers
+~~~~~~~~~~~~~~~~~~~~
+
+A straddling transfer is a 32-bit control transfer that starts at parcel 15
+of window ``W``. The instruction belongs to the block that holds parcel 15
+of ``W`` (block ``A``), which runs to parcel 15 not taken. The transfer is
+predicted, checked and trained by the next block ``B``, which starts at
+parcel 0 of ``W + 1``. For ``B`` the transfer counts as a one-parcel control
+transfer at parcel 0 with the compressed flag set and with the kind and
+direct target of the whole instruction. ``B`` therefore predicts it from its
+BTB slot like any other transfer. When it is taken, ``B`` ends at parcel 0,
+its return address is ``B + 2`` and its path-history bit is that of parcel 0.
+``B`` shifts in the transfer's history bit, and predecode reports the
+transfer as ``B``'s first control transfer.
+
+The micro-op of the instruction carries ``A``'s pointer and its ``pc`` is
+``W + 30``. Its ``pred_taken`` is set when ``B``'s final prediction, after
+any early redirect of ``B``, ends at parcel 0 taken. ``B`` then delivers no
+micro-op. The early-redirect rules apply to ``B`` with the transfer as its
+instruction at parcel 0, on both delivery paths.
+
+When ``B``'s start address is not a valid fetch address, or the fetch of
+``B`` faults, the instruction becomes a fault micro-op as described under
+errors, and ``B`` delivers no micro-op of its own.
 
 Micro-BTB
 ~~~~~~~~~
@@ -495,7 +536,8 @@ BTB
 the fall-through window. The BTB is read for every block.
 
 Predecode reports for each block the first two control transfers that start
-at or after ``s`` and end inside the window. At training, for block ``B`` in
+at or after ``s`` and end inside the window, where a straddling transfer
+counts at parcel 0 of the block that starts there. At training, for block ``B`` in
 window ``w`` with start ``s`` and final end ``e``, the new entry is formed
 from those reported transfers with parcels in ``[s, e]``, followed by the
 slots of the entry read at prediction whose parcels lie outside ``[s, e]``
@@ -950,12 +992,18 @@ holds, and through the icache and the decoders otherwise:
   first half of a 32-bit instruction, and at the start address otherwise.
 * Predecode does not hold a previous block that waits for this block's first
   parcel.
+* When the filled block ends with the first half of a straddling transfer and
+  the block's final end is parcel 15, the next block's final prediction
+  passes the checks of the early redirect section at parcel 0 with that
+  transfer. The block waits for that prediction.
 
 The micro-ops delivered on a hit are those whose first parcel lies at or
 before the block's final end. They equal in every field the micro-ops the
 decoders produce for the block, including ``pred_taken``. On delivery the
 first two control transfers of the filled block are written into the FTQ
-entry, as predecode does for a block fetched through the icache.
+entry, as predecode does for a block fetched through the icache. A block
+that follows one delivered with the first half of a straddling transfer
+reports that transfer at parcel 0, on either path.
 
 A block is filled when its last micro-op leaves the decoders if CTRL[0] is
 set, none of its micro-ops is a fault micro-op, and no redirect named or
@@ -983,7 +1031,8 @@ AXI SLVERR or DECERR                        Access-fault micro-op, nothing insta
 Walker page fault, or X or U check failed   Page-fault micro-op (cause 12)
 Walker access fault                         Access-fault micro-op (cause 1)
 Fault on the second half of an instruction  Fault micro-op at the instruction,
-straddling windows, lines or pages          ``tval_next`` set
+straddling windows, lines or pages          ``tval_next`` set; the block of the
+                                            second half delivers no micro-op
 Invalid fetch address                       See below
 Illegal encoding                            Illegal-instruction micro-op with raw bits
 ==========================================  ===========================================
@@ -1005,4 +1054,9 @@ start with cause 12 under translation and 1 otherwise, and no further
 micro-op until the next redirect. The micro-op ``pc`` holds bits 47:0 of the
 start address. A block predicted on a path that is later redirected
 produces nothing, like any other discarded block.
+
+When the block before it ends with the first half of a 32-bit instruction,
+the invalid block delivers no micro-op of its own. The one fault micro-op is
+then that instruction's, at its ``pc`` with the same cause and ``tval_next``
+set, so the trap value is the invalid start address.
 
