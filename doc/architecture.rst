@@ -155,11 +155,6 @@ discards the block empties.
 Straddling exits
 ----------------
 
-The scheme below is not built yet. Its predecode, decode
-and micro-op cache parts and the commit of a block without micro-ops are
-missing, so such a transfer is still never predicted taken, as the interface
-specification states.
-
 A control transfer is predicted by the window that holds its last parcel. A
 32-bit transfer starting at parcel 15 of window W is a slot of window W+1
 at parcel 0, stored in the BTB as a compressed slot at parcel 0. The block
@@ -169,9 +164,44 @@ taken, ends at parcel 0. B shifts the history bit, updates the return stack
 and trains the tables. The instruction still belongs to the earlier block,
 which delivers its micro-op stitched with B's parcel 0 and predicted taken
 when B ends at parcel 0 taken. B then delivers no micro-op and is committed
-after the block before it. A mispredict of the instruction names the earlier
-block at parcel 15; hf_bpu applies it to B at parcel 0 when the next FTQ entry
-starts at parcel 0, so that B is rewritten and trains the outcome.
+after the block before it.
+
+On the icache path predecode holds the earlier block until B arrives, as for
+any straddle. In the stitch cycle it decodes the stitched word as B's
+instruction ending at parcel 0, so B's early-redirect checks and its first
+write-back slot see the transfer, and it passes the instruction buffer a
+flag with the earlier block that marks the parcel-15 instruction taken when
+B's final prediction, or B's own early redirect, ends at parcel 0 taken. B
+starts one parcel in and, when it ends at parcel 0, gives the instruction
+buffer an empty record, which leaves it without issuing a lane.
+
+A micro-op cache line that ends with a first half holds the straddling
+instruction's micro-op, whose kind, compressed flag and immediate give the
+kind, length and direct target, so the line needs no other field. The
+delivery stage adds the target when it takes the line. A block that keeps
+that micro-op (its final end is parcel 15) waits in the delivery stage until
+the next FTQ entry is allocated and final, read from a second FTQ port or
+forwarded from F2. It then checks B's parcel-0 prediction as predecode
+would. A taken end at parcel 0 needs a control transfer with the predicted
+target, and a jump needs B to end there. A failed check sends the block
+through the icache, where predecode stitches it and redirects B. Otherwise
+the micro-op is delivered with ``pred_taken`` from B, and the kind and target
+are kept for B. When B is fetched through the icache with ``fp_skip``,
+predecode uses them in place of the stitched word. When B is delivered from
+the micro-op cache (its line starts one parcel in), the delivery stage
+writes the transfer as B's first slot and does not check a taken end at
+parcel 0 again.
+
+A mispredict of the instruction names the earlier block at parcel 15.
+hf_bpu applies it to B at parcel 0 when the FTQ entry after the named one is
+allocated and starts at parcel 0, so that B is rewritten and trains the
+outcome. The history bits, return address and path bit are those of B's
+parcel 0, and the history restore starts from B's checkpoint. Otherwise the
+named block is rewritten to end at parcel 15 as before.
+
+When B faults or starts at an invalid address, the stitched instruction
+becomes a second-half fault (``tval_next``) and B's own record is empty, so
+the only fault micro-op is the instruction's.
 
 Global history and TAGE
 -----------------------

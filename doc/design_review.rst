@@ -145,9 +145,10 @@ part concerned is not built.
      - The second half of a taken 32-bit branch in the last parcel of its
        window lies in no fetch block.
      - high
-     - Such a branch is never stored in the BTB nor predicted taken; when
-       taken it is repaired by a mispredict redirect.
-     - ``test-top`` (bare_rvc_edge); the cost is listed as a known issue
+     - Such a branch is predicted by the block that starts in the next
+       window, as a one-parcel transfer at its parcel 0 (rows R1, R4 and
+       R6).
+     - ``test-top`` (bare_rvc_edge, straddle_loop)
    * - B4
      - A predictor flush waiting for an empty FTQ may never start, or clears
        the history before the flushed block commits.
@@ -172,7 +173,7 @@ invalid-address check at every block start and the block formation for a
 taken 32-bit transfer that straddles two windows was reviewed before its RTL
 by a reviewer with no part in it, who had the requirements, the plan and the
 changed plan. The cases below are the faults it showed. The straddling-exit
-part was not built, so its rows record the fix that the plan carries.
+part was built later, to the fixes recorded in rows R1, R4 and R6.
 
 .. list-table::
    :header-rows: 1
@@ -190,11 +191,13 @@ part was not built, so its rows record the fix that the plan carries.
        parcel-0 checks have no first half to work from, so every
        iteration mispredicts.
      - high
-     - Planned: the line that ends with a first half also stores the
-       straddler's kind, length and direct target, and its micro-op waits
-       for the next block's final prediction. Not built, because the
-       straddling-exit scheme is not built.
-     - ``test-top`` (straddle_loop, straddle_loop_progs, known failures)
+     - The line that ends with a first half keeps the straddler's micro-op,
+       whose kind, compressed flag and immediate give its kind, length and
+       direct target. The block waits in the delivery stage for the next
+       block's final prediction, checks it at parcel 0 and sets
+       ``pred_taken`` from it, and the next block reports the transfer at
+       parcel 0 on either path.
+     - ``test-top`` (straddle_loop, straddle_loop_progs)
    * - R2
      - A table-read hold puts a block's F2 after its IF3. Predecode checks
        the micro-BTB prediction and its early redirect undoes the correct
@@ -217,11 +220,12 @@ part was not built, so its rows record the fix that the plan carries.
        leaves its second half in an invalid block, so the stitch waits
        forever or a fault is reported where no instruction starts.
      - medium
-     - Planned: an invalid block delivers no micro-op of its own after a
+     - An invalid or faulting block delivers no micro-op of its own after a
        block that ends with a first half, and the straddling instruction
-       becomes a second-half fault. Not built; listed as a known issue.
+       becomes a second-half fault with ``tval_next``.
      - None: topedge_bare, topedge_sv39 and topedge_sv48 end their last
-       valid page with a compressed instruction
+       valid page with a compressed instruction, and no test has a 32-bit
+       instruction there yet
    * - R5
      - Under Sv48 a fault at 2^47 carries pc bits 47:0, which sign-extend to
        the wrong address, and a direct jump whose target crosses 2^47 is
@@ -235,6 +239,9 @@ part was not built, so its rows record the fix that the plan carries.
        the plan rewrites the next one, and the specification does not say
        so or how the backend commits a block without micro-ops.
      - low
-     - Planned: the specification states the remap, the rewritten block and
-       its one-parcel exit. Not built with the straddling-exit scheme.
-     - Not built
+     - The specification states the remap, the rewritten block, its
+       one-parcel exit and the commit of a block without micro-ops. hf_bpu
+       applies the mispredict to the next block when that FTQ entry is
+       allocated and starts at parcel 0.
+     - ``test-top`` (straddle_loop, straddle_loop_progs, bare_loop_straddle,
+       sv39_loop_straddle)

@@ -41,6 +41,7 @@ module hf_bpu_redirect (
     input wire [`HF_BTB_SLOTS-1:0] lk_slot_valid,
     input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] lk_slot_off,
     input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] lk_slot_cfi,
+    input wire lk_next_seq,
     output wire be_take,
     output wire er_take,
     output wire ovr_win,
@@ -81,6 +82,8 @@ module hf_bpu_redirect (
   localparam CFI_W = `HF_CFI_W;
   localparam SLOTS = `HF_BTB_SLOTS;
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
+  localparam IDX_W = `HF_FTQ_IDX_W;
+  localparam [IDX_W-1:0] LAST_INDEX = `HF_FTQ_DEPTH - 1;
 
   `include "hf_ftq_ptr.vh"
 
@@ -140,6 +143,13 @@ module hf_bpu_redirect (
   end
 
   assign be_mispred = be_rd_kind == `HF_RDK_MISPRED;
+
+  // A mispredicted straddling transfer is the parcel-0 exit of the next block, so the
+  // redirect rewrites that block and keeps the named one.
+  wire be_straddle = be_mispred && be_rd_offset == LAST_PARCEL && !be_rd_rvc && lk_next_seq;
+  wire [PTR_W-1:0] be_next_ptr = be_rd_ptr[IDX_W-1:0] == LAST_INDEX ?
+      {~be_rd_ptr[PTR_W-1], {IDX_W{1'b0}}} : be_rd_ptr + 1'b1;
+  wire [PTR_W-1:0] be_ptr = be_straddle ? be_next_ptr : be_rd_ptr;
   assign be_flush = be_rd_kind == `HF_RDK_FLUSH;
   assign be_restart = be_rd_kind == `HF_RDK_RESTART;
   assign be_keep = !be_restart && (be_mispred || !be_rd_first);
@@ -154,7 +164,7 @@ module hf_bpu_redirect (
     integer i;
     for (i = 0; i < SLOTS; i = i + 1) begin
       be_br_before[i] = lk_slot_valid[i] && lk_slot_cfi[i*CFI_W+:CFI_W] == `HF_CFI_BR &&
-          lk_slot_off[i*OFF_W+:OFF_W] < be_rd_offset;
+          lk_slot_off[i*OFF_W+:OFF_W] < be_rd_offset && !be_straddle;
       er_br_upto[i] = lk_slot_valid[i] && lk_slot_cfi[i*CFI_W+:CFI_W] == `HF_CFI_BR &&
           lk_slot_off[i*OFF_W+:OFF_W] <= er_cur_end;
     end
@@ -185,7 +195,8 @@ module hf_bpu_redirect (
   // rewritten end, direction and target of the named block
   wire [OFF_W-1:0] be_last = (be_rd_offset == LAST_PARCEL) ? LAST_PARCEL :
       be_rd_offset + {{(OFF_W - 1) {1'b0}}, !be_rd_rvc};
-  wire [OFF_W-1:0] be_end = be_mispred ? be_last : be_rd_offset - 1'b1;
+  wire [OFF_W-1:0] be_end = be_straddle ? {OFF_W{1'b0}} : be_mispred ? be_last :
+      be_rd_offset - 1'b1;
   wire be_taken = be_mispred && be_rd_taken;
   wire [CFI_W-1:0] be_cfi = be_taken ? be_rd_cfi : `HF_CFI_NONE;
   wire [CFI_W-1:0] er_cfi_out = er_cur_taken ? er_cur_cfi : `HF_CFI_NONE;
@@ -195,7 +206,7 @@ module hf_bpu_redirect (
   assign rd_all = be_take && be_restart;
   assign rd_keep = be_take ? be_keep : 1'b1;
   assign rd_flush_self = be_take;
-  assign rd_ptr = be_take ? be_rd_ptr : er_take ? er_cur_ptr : ovr_ptr;
+  assign rd_ptr = be_take ? be_ptr : er_take ? er_cur_ptr : ovr_ptr;
   assign rd_end = be_take ? be_end : er_take ? er_cur_end : ovr_end;
   assign rd_taken = be_take ? be_taken : er_take ? er_cur_taken : ovr_taken;
   assign rd_target = be_take ? be_rd_target[VA_W-1:0] : er_take ? er_cur_target : ovr_target;
@@ -205,7 +216,7 @@ module hf_bpu_redirect (
   assign rd_mispred = be_take && be_mispred;
   // a taken 32-bit instruction at the last parcel ends in the next window
   assign rd_exit_next = be_take && be_mispred && be_taken && be_rd_offset == LAST_PARCEL &&
-      !be_rd_rvc;
+      !be_rd_rvc && !be_straddle;
 
   // history repair
   wire rec_shift = !clearing && rd_keep && !rd_all;
@@ -215,7 +226,7 @@ module hf_bpu_redirect (
   assign rec_cnt = rec_shift ? rd_hcnt : 2'd0;
   assign rec_bits = rec_shift ? rd_hbits : 2'd0;
   assign rec_taken = rec_shift && rd_taken;
-  assign rec_pathbit = rd_end[0] ^ lk_start_pc[5];
+  assign rec_pathbit = rd_end[0] ^ lk_start_pc[5] ^ (be_take && be_straddle);
 
   // return stack repair of the named block
   wire [VA_W-1:0] be_ret_addr = lk_base + {{(VA_W - 6) {1'b0}}, be_rd_offset, 1'b0} +

@@ -40,14 +40,13 @@ module hf_ftq (
     input wire [1:0] rd_hbits,
     input wire rd_mispred,
     input wire rd_exit_next,
-    // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
-    // verilator lint_on UNUSEDSIGNAL
     output wire lk_final,
     output wire [`HF_VA_W-1:0] lk_start_pc,
     output wire [`HF_BTB_SLOTS-1:0] lk_slot_valid,
     output wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] lk_slot_off,
     output wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] lk_slot_cfi,
+    output wire lk_next_seq,
     output wire fq_valid,
     input wire fq_ready,
     output wire [`HF_FTQ_PTR_W-1:0] fq_ptr,
@@ -77,13 +76,15 @@ module hf_ftq (
     output wire de_taken,
     output wire [`HF_VA_W-1:0] de_target,
     output wire [`HF_CFI_W-1:0] de_cfi,
-    // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] ue_ptr,
-    // verilator lint_on UNUSEDSIGNAL
     output wire ue_final,
     output wire [`HF_OFF_W-1:0] ue_end,
     output wire ue_taken,
     output wire [`HF_VA_W-1:0] ue_target,
+    output wire un_final,
+    output wire [`HF_OFF_W-1:0] un_end,
+    output wire un_taken,
+    output wire [`HF_VA_W-1:0] un_target,
     input wire pw_valid,
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] pw_ptr,
@@ -467,6 +468,11 @@ module hf_ftq (
   assign lk_slot_off = slot_off_reg[lk_index];
   assign lk_slot_cfi = slot_cfi_reg[lk_index];
 
+  // the entry after the looked-up one is allocated and starts a window
+  wire [PTR_W-1:0] lk_next = ptr_inc(lk_ptr);
+  wire [IDX_W-1:0] lk_next_index = lk_next[IDX_W-1:0];
+  assign lk_next_seq = lk_next != enq_reg && start_pc_reg[lk_next_index][WIN_OFF_W-1:1] == 0;
+
   assign pe_final = final_reg[pe_index];
   assign pe_end = end_reg[pe_index];
   assign pe_taken = taken_reg[pe_index];
@@ -485,6 +491,14 @@ module hf_ftq (
   assign ue_end = end_reg[ue_index];
   assign ue_taken = taken_reg[ue_index];
   assign ue_target = target_reg[ue_index];
+
+  // the entry after it, final only once allocated
+  wire [PTR_W-1:0] un_ptr = ptr_inc(ue_ptr);
+  wire [IDX_W-1:0] un_index = un_ptr[IDX_W-1:0];
+  assign un_final = final_reg[un_index] && un_ptr != enq_reg;
+  assign un_end = end_reg[un_index];
+  assign un_taken = taken_reg[un_index];
+  assign un_target = target_reg[un_index];
 
   // commit, seeing a rewrite of the same block in this cycle
   wire [IDX_W-1:0] commit_index = commit_reg[IDX_W-1:0];

@@ -140,6 +140,7 @@ module hf_ifu (
   wire [SLOTS-1:0] lk_slot_valid;
   wire [SLOTS*OFF_W-1:0] lk_slot_off;
   wire [SLOTS*CFI_W-1:0] lk_slot_cfi;
+  wire lk_next_seq;
 
   // ftq commit side
   wire cm_valid;
@@ -239,6 +240,12 @@ module hf_ifu (
   wire [OFF_W-1:0] ue_end;
   wire ue_taken;
   wire [VA_W-1:0] ue_target;
+  wire un_final;
+  wire [OFF_W-1:0] un_end;
+  wire un_taken;
+  wire [VA_W-1:0] un_target;
+  wire [CFI_W-1:0] uc_straddle_cfi;
+  wire [VA_W-1:0] uc_straddle_target;
   wire [`HF_UC_CNT_W-1:0] uc_delivered;
   wire [3:0] dec_delivered;
 
@@ -309,6 +316,7 @@ module hf_ifu (
   wire [`HF_PARCELS-1:0] pd_fault;
   wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause;
   wire [`HF_PARCELS-1:0] pd_tval_next;
+  wire pd_straddle_taken;
 
   // control
   wire fence_hold;
@@ -393,6 +401,7 @@ module hf_ifu (
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
       .lk_slot_cfi(lk_slot_cfi),
+      .lk_next_seq(lk_next_seq),
       .cm_valid(cm_valid),
       .cm_ptr(cm_ptr),
       .cm_hcnt(cm_hcnt),
@@ -473,6 +482,7 @@ module hf_ifu (
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
       .lk_slot_cfi(lk_slot_cfi),
+      .lk_next_seq(lk_next_seq),
       .fq_valid(fq_valid),
       .fq_ready(fq_ready),
       .fq_ptr(fq_ptr),
@@ -503,6 +513,10 @@ module hf_ifu (
       .ue_end(ue_end),
       .ue_taken(ue_taken),
       .ue_target(ue_target),
+      .un_final(un_final),
+      .un_end(un_end),
+      .un_taken(un_taken),
+      .un_target(un_target),
       .pw_valid(pw_valid),
       .pw_ptr(pw_ptr),
       .pw_slot_valid(pw_slot_valid),
@@ -659,6 +673,8 @@ module hf_ifu (
       .fp_taken(fp_taken),
       .fp_target(fp_target),
       .fp_skip(fp_skip),
+      .uc_straddle_cfi(uc_straddle_cfi),
+      .uc_straddle_target(uc_straddle_target),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
@@ -693,6 +709,7 @@ module hf_ifu (
       .pd_fault(pd_fault),
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
+      .pd_straddle_taken(pd_straddle_taken),
       .busy(pdec_busy),
       .straddle_wait(pdec_wait)
   );
@@ -709,6 +726,7 @@ module hf_ifu (
       .pd_fault(pd_fault),
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
+      .pd_straddle_taken(pd_straddle_taken),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
@@ -743,11 +761,17 @@ module hf_ifu (
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),
+      .uc_straddle_cfi(uc_straddle_cfi),
+      .uc_straddle_target(uc_straddle_target),
       .ue_ptr(ue_ptr),
       .ue_final(ue_final),
       .ue_end(ue_end),
       .ue_taken(ue_taken),
       .ue_target(ue_target),
+      .un_final(un_final),
+      .un_end(un_end),
+      .un_taken(un_taken),
+      .un_target(un_target),
       .f2_valid(f2_valid),
       .f2_ptr(f2_ptr),
       .f2_end(f2_end),

@@ -14,6 +14,8 @@ module hf_pdec (
     input wire fp_taken,
     input wire [`HF_VA_W-1:0] fp_target,
     input wire fp_skip,
+    input wire [`HF_CFI_W-1:0] uc_straddle_cfi,
+    input wire [`HF_VA_W-1:0] uc_straddle_target,
     input wire rd_valid,
     input wire rd_all,
     input wire rd_keep,
@@ -48,6 +50,7 @@ module hf_pdec (
     output wire [`HF_PARCELS-1:0] pd_fault,
     output wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
     output wire [`HF_PARCELS-1:0] pd_tval_next,
+    output wire pd_straddle_taken,
     output wire busy,
     output wire straddle_wait
 );
@@ -163,6 +166,17 @@ module hf_pdec (
   wire [HI_W-1:0] base_hi_dec = base_hi - 1'b1;
   wire [VA_W-1:0] next_base = {base[VA_W-1:5] + 1'b1, 5'd0};
 
+  // straddling transfer of the previous window, seen here as a one-parcel transfer at parcel 0
+  wire straddle_in = (stitch || fp_skip) && start_off == 0;
+  wire [31:0] straddle_word = {fp_data[15:0], hold_insn_reg[INSN_W*LAST+:16]};
+  wire [VA_W-1:0] straddle_pc = {hold_pc_reg[VA_W-1:5], 5'd30};
+  wire [20:0] straddle_offset = direct_offset(straddle_word);
+  wire [VA_W-1:0] stitched_target = straddle_pc +
+      {{(VA_W - 21) {straddle_offset[20]}}, straddle_offset};
+  wire [CFI_W-1:0] straddle_kind = !straddle_in ? `HF_CFI_NONE :
+      stitch ? cfi_kind(straddle_word[19:0]) : uc_straddle_cfi;
+  wire [VA_W-1:0] straddle_target = stitch ? stitched_target : uc_straddle_target;
+
   reg [15:0] parcel[0:LAST];
   reg [31:0] word[0:LAST];
   reg [PARCELS-1:0] len32;
@@ -193,6 +207,11 @@ module hf_pdec (
       end else begin
         target[i] = {base_hi, low_sum[21:0]};
       end
+    end
+
+    if (straddle_in) begin
+      kind[0]   = straddle_kind;
+      target[0] = straddle_target;
     end
 
     // boundary chain from the first parcel of the block
@@ -229,10 +248,15 @@ module hf_pdec (
         end_kind[i] = kind[(i+LAST)%PARCELS];
         end_target[i] = target[(i+LAST)%PARCELS];
       end
+      if (i == 0 && straddle_in) begin
+        ends_at[i]  = !fp_fault;
+        end_kind[i] = kind[i];
+      end
       if (!ends_at[i]) begin
         end_kind[i] = `HF_CFI_NONE;
       end
-      cfi_start[i] = starts[i] && kind[i] != `HF_CFI_NONE && !fp_fault && !(i == LAST && len32[i]);
+      cfi_start[i] = (starts[i] || (i == 0 && straddle_in)) && kind[i] != `HF_CFI_NONE &&
+          !fp_fault && !(i == LAST && len32[i]);
     end
   end
 
@@ -302,7 +326,7 @@ module hf_pdec (
         slot_valid[1] = 1'b1;
         slot_off[OFF_W+:OFF_W] = i[OFF_W-1:0];
         slot_cfi[CFI_W+:CFI_W] = kind[i];
-        slot_rvc[1] = !len32[i];
+        slot_rvc[1] = !len32[i] || (i == 0 && straddle_in);
         slot_target[VA_W+:VA_W] = kind[i] <= `HF_CFI_CALL ? target[i] : {VA_W{1'b0}};
       end
     end
@@ -311,7 +335,7 @@ module hf_pdec (
         slot_valid[0] = 1'b1;
         slot_off[0+:OFF_W] = i[OFF_W-1:0];
         slot_cfi[0+:CFI_W] = kind[i];
-        slot_rvc[0] = !len32[i];
+        slot_rvc[0] = !len32[i] || (i == 0 && straddle_in);
         slot_target[0+:VA_W] = kind[i] <= `HF_CFI_CALL ? target[i] : {VA_W{1'b0}};
       end
     end
@@ -323,10 +347,14 @@ module hf_pdec (
   reg [PARCELS-1:0] new_fault;
   reg [PARCELS*XC_W-1:0] new_cause;
 
+  // A fault on a stitched window is reported by the straddling instruction alone, so the
+  // window's own record stays empty.
+  wire [PARCELS-1:0] fault_start = stitch ? {PARCELS{1'b0}} : {{PARCELS - 1{1'b0}}, 1'b1} << first;
+
   always @* begin : record_build
     integer i;
-    new_start = fp_fault ? ({{PARCELS - 1{1'b0}}, 1'b1} << first) : starts;
-    new_fault = fp_fault ? ({{PARCELS - 1{1'b0}}, 1'b1} << first) : {PARCELS{1'b0}};
+    new_start = fp_fault ? fault_start : starts;
+    new_fault = fp_fault ? fault_start : {PARCELS{1'b0}};
     for (i = 0; i < PARCELS; i = i + 1) begin
       new_insn[INSN_W*i+:INSN_W] = fp_fault ? {INSN_W{1'b0}} :
           len32[i] ? word[i] : {16'd0, parcel[i]};
@@ -344,6 +372,9 @@ module hf_pdec (
     fp_fault ? fp_cause : hold_cause_reg[XC_W*LAST+:XC_W], hold_cause_reg[XC_W*LAST-1:0]
   };
   wire [PARCELS-1:0] stitched_tval = hold_tval_reg | (fp_fault ? straddle_bit : 0);
+
+  // the next block's final exit, or its early redirect, at parcel 0
+  wire straddle_taken = early_fire ? early_taken && early_end == 0 : pe_taken && pe_end == 0;
 
   // redirect and fence
   wire hold_killed = dropped(hold_ptr_reg);
@@ -373,6 +404,7 @@ module hf_pdec (
   assign pd_fault = !hold_valid_reg ? new_fault : stitch ? stitched_fault : hold_fault_reg;
   assign pd_cause = !hold_valid_reg ? new_cause : stitch ? stitched_cause : hold_cause_reg;
   assign pd_tval_next = !hold_valid_reg ? {PARCELS{1'b0}} : stitch ? stitched_tval : hold_tval_reg;
+  assign pd_straddle_taken = stitch && !fp_fault && straddle_taken;
 
   // hold register
   always @(posedge clk) begin

@@ -28,6 +28,10 @@ module hf_uopc_deliver (
     input wire [`HF_OFF_W-1:0] ue_end,
     input wire ue_taken,
     input wire [`HF_VA_W-1:0] ue_target,
+    input wire un_final,
+    input wire [`HF_OFF_W-1:0] un_end,
+    input wire un_taken,
+    input wire [`HF_VA_W-1:0] un_target,
     input wire f2_valid,
     input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
     input wire [`HF_OFF_W-1:0] f2_end,
@@ -39,6 +43,8 @@ module hf_uopc_deliver (
     output wire pop,
     output wire fail,
     output wire dangle,
+    output wire [`HF_CFI_W-1:0] straddle_cfi,
+    output wire [`HF_VA_W-1:0] straddle_target,
     output wire [`HF_UC_BLOCK_UOPS-1:0] out_valid,
     output reg [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] out_uop,
     output wire [`HF_UC_CNT_W-1:0] out_count,
@@ -64,6 +70,9 @@ module hf_uopc_deliver (
   localparam BASE_W = VA_W - `HF_WIN_OFF_W;
   localparam IMM_W = `HF_UOP_IMM_W;
   localparam QUEUE_DEPTH = 32;
+  localparam [OFF_W-1:0] LAST = {OFF_W{1'b1}};
+  localparam IDX_W = `HF_FTQ_IDX_W;
+  localparam [IDX_W-1:0] LAST_INDEX = `HF_FTQ_DEPTH - 1;
 
   // stored slot fields
   localparam S_PARCEL = 0;
@@ -113,6 +122,27 @@ module hf_uopc_deliver (
     exit_target = pc + {{(VA_W - IMM_W) {imm[IMM_W-1]}}, imm};
   end
 
+  // the 32-bit instruction at parcel 15 of a line that ends with a first half
+  reg [CFI_W-1:0] line_straddle_cfi;
+  reg [VA_W-1:0] line_straddle_target;
+
+  always @* begin : straddle_scan
+    integer j;
+    reg [SLOT_W-1:0] slot;
+    reg [IMM_W-1:0] imm;
+    line_straddle_cfi = `HF_CFI_NONE;
+    imm = {IMM_W{1'b0}};
+    for (j = 0; j < UOPS; j = j + 1) begin
+      slot = line_uops[SLOT_W*j+:SLOT_W];
+      if (line_mask[j] && slot_last(slot) == {1'b1, {OFF_W{1'b0}}}) begin
+        line_straddle_cfi = slot[S_CFI+:CFI_W];
+        imm = slot[S_IMM+:IMM_W];
+      end
+    end
+    line_straddle_target = {take_va[VA_W-1:`HF_WIN_OFF_W], LAST, 1'b0} +
+        {{(VA_W - IMM_W) {imm[IMM_W-1]}}, imm};
+  end
+
   // delivery stage
   reg valid_reg;
   reg [PTR_W-1:0] ptr_reg;
@@ -130,6 +160,8 @@ module hf_uopc_deliver (
   reg exit_direct_reg;
   reg [VA_W-1:0] exit_target_reg;
   reg [CNT_W-1:0] line_count_reg;
+  reg [CFI_W-1:0] straddle_cfi_reg;
+  reg [VA_W-1:0] straddle_target_reg;
 
   // final block end, forwarded from F2 in the cycle it is written
   wire f2_here = f2_valid && f2_ptr == ptr_reg;
@@ -140,19 +172,39 @@ module hf_uopc_deliver (
 
   assign ue_ptr = ptr_reg;
 
+  // The next block predicts a straddling transfer at its parcel 0, so a block that keeps
+  // its first half waits for that block's final prediction.
+  wire [PTR_W-1:0] next_ptr = ptr_reg[IDX_W-1:0] == LAST_INDEX ?
+      {~ptr_reg[PTR_W-1], {IDX_W{1'b0}}} : ptr_reg + 1'b1;
+  wire f2_next_here = f2_valid && f2_ptr == next_ptr;
+  wire next_known = f2_next_here || un_final;
+  wire next_exit = f2_next_here ? f2_taken && f2_end == 0 : un_taken && un_end == 0;
+  wire [VA_W-1:0] next_target = f2_next_here ? f2_target : un_target;
+  wire straddle_kept = dangle_reg && final_end == LAST;
+  wire straddle_direct = straddle_cfi_reg == `HF_CFI_BR || straddle_cfi_reg == `HF_CFI_JAL ||
+      straddle_cfi_reg == `HF_CFI_CALL;
+  wire straddle_wrong = straddle_kept && (next_exit ? straddle_cfi_reg == `HF_CFI_NONE ||
+      (straddle_direct && straddle_target_reg != next_target) :
+      straddle_cfi_reg == `HF_CFI_JAL || straddle_cfi_reg == `HF_CFI_CALL);
+  wire straddle_taken = straddle_kept && next_exit;
+
+  // the exit of a block that starts one parcel in after a straddle was checked with its line
+  wire skip_exit = skip_reg && final_taken && final_end == 0;
+
   // checks against the final prediction
   wire covered = final_end <= line_end_reg;
-  wire bogus = final_taken && !cfi_end_reg[final_end];
+  wire bogus = final_taken && !cfi_end_reg[final_end] && !skip_exit;
   wire jump_before = jal_valid_reg && (jal_end_reg < final_end || !final_taken);
-  wire target_wrong = final_taken && (final_end != fetch_end_reg || !exit_found_reg ||
-      (exit_direct_reg && exit_target_reg != final_target));
+  wire target_wrong = final_taken && !skip_exit && (final_end != fetch_end_reg ||
+      !exit_found_reg || (exit_direct_reg && exit_target_reg != final_target));
   // a straddle held in predecode needs this window from the icache
   wire straddle_ok = !head_forbid && skip_reg == head_skip;
-  wire checks_ok = covered && !bogus && !jump_before && !target_wrong && straddle_ok;
+  wire checks_ok = covered && !bogus && !jump_before && !target_wrong && straddle_ok &&
+      !straddle_wrong;
 
   wire quiet = !rd_valid && !fence_hold;
   wire stage_dropped = dropped(ptr_reg);
-  wire decided = valid_reg && quiet && final_known;
+  wire decided = valid_reg && quiet && final_known && (!straddle_kept || next_known);
   wire room = {1'b0, queue_count} + {{(7 - CNT_W) {1'b0}}, line_count_reg} <= QUEUE_DEPTH;
 
   assign busy = valid_reg;
@@ -193,6 +245,8 @@ module hf_uopc_deliver (
       exit_direct_reg <= exit_direct;
       exit_target_reg <= exit_target;
       line_count_reg <= count;
+      straddle_cfi_reg <= line_straddle_cfi;
+      straddle_target_reg <= line_straddle_target;
     end
   end
 
@@ -210,7 +264,8 @@ module hf_uopc_deliver (
       keep_count = keep_count + {{(CNT_W - 1) {1'b0}}, keep[j]};
       out_uop[UOP_W*j+:UOP_W] = {
         slot[SLOT_W-1:S_HIGH],
-        final_taken && slot_last(slot) == {1'b0, final_end},
+        (final_taken && slot_last(slot) == {1'b0, final_end}) ||
+            (straddle_taken && slot_last(slot) == {1'b1, {OFF_W{1'b0}}}),
         slot[S_HIGH-1:S_OP],
         ptr_reg,
         base_reg,
@@ -222,6 +277,27 @@ module hf_uopc_deliver (
 
   assign out_valid = pop ? keep : {UOPS{1'b0}};
   assign out_count = pop ? keep_count : {CNT_W{1'b0}};
+
+  // straddling transfer of the last block delivered, for the block after it on either path
+  reg [CFI_W-1:0] last_straddle_cfi_reg;
+  reg [VA_W-1:0] last_straddle_target_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_straddle_cfi_reg <= `HF_CFI_NONE;
+    end else if (pop && straddle_kept) begin
+      last_straddle_cfi_reg <= straddle_cfi_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop && straddle_kept) begin
+      last_straddle_target_reg <= straddle_target_reg;
+    end
+  end
+
+  assign straddle_cfi = last_straddle_cfi_reg;
+  assign straddle_target = last_straddle_target_reg;
 
   // first two control transfers of the line, written to the ftq as predecode does
   reg [SLOTS-1:0] slot_valid;
@@ -265,12 +341,17 @@ module hf_uopc_deliver (
   reg [SLOTS*CFI_W-1:0] uw_slot_cfi_reg;
   reg [SLOTS-1:0] uw_slot_rvc_reg;
   reg [SLOTS*IMM_W-1:0] uw_slot_imm_reg;
+  reg uw_straddle_reg;
+  reg [CFI_W-1:0] uw_straddle_cfi_reg;
+  reg [VA_W-1:0] uw_straddle_target_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       uw_valid_reg <= 1'b0;
+      uw_straddle_reg <= 1'b0;
     end else begin
       uw_valid_reg <= pop;
+      uw_straddle_reg <= pop && skip_reg && last_straddle_cfi_reg != `HF_CFI_NONE;
     end
   end
 
@@ -283,6 +364,8 @@ module hf_uopc_deliver (
       uw_slot_cfi_reg <= slot_cfi;
       uw_slot_rvc_reg <= slot_rvc;
       uw_slot_imm_reg <= slot_imm;
+      uw_straddle_cfi_reg <= last_straddle_cfi_reg;
+      uw_straddle_target_reg <= last_straddle_target_reg;
     end
   end
 
@@ -300,12 +383,19 @@ module hf_uopc_deliver (
     end
   end
 
+  // a block after a straddle reports it first, as a one-parcel transfer at parcel 0
+  wire [VA_W-1:0] straddle_slot_target = uw_straddle_cfi_reg <= `HF_CFI_CALL ?
+      uw_straddle_target_reg : {VA_W{1'b0}};
+
   assign uw_valid = uw_valid_reg;
   assign uw_ptr = uw_ptr_reg;
-  assign uw_slot_valid = uw_slot_valid_reg;
-  assign uw_slot_off = uw_slot_off_reg;
-  assign uw_slot_cfi = uw_slot_cfi_reg;
-  assign uw_slot_rvc = uw_slot_rvc_reg;
-  assign uw_slot_target = target_sum;
+  assign uw_slot_valid = uw_straddle_reg ? {uw_slot_valid_reg[0], 1'b1} : uw_slot_valid_reg;
+  assign uw_slot_off = uw_straddle_reg ? {uw_slot_off_reg[0+:OFF_W], {OFF_W{1'b0}}} :
+      uw_slot_off_reg;
+  assign uw_slot_cfi = uw_straddle_reg ? {uw_slot_cfi_reg[0+:CFI_W], uw_straddle_cfi_reg} :
+      uw_slot_cfi_reg;
+  assign uw_slot_rvc = uw_straddle_reg ? {uw_slot_rvc_reg[0], 1'b1} : uw_slot_rvc_reg;
+  assign uw_slot_target = uw_straddle_reg ? {target_sum[0+:VA_W], straddle_slot_target} :
+      target_sum;
 
 endmodule

@@ -12,6 +12,7 @@ module hf_uopc_ibuf (
     input wire [`HF_PARCELS-1:0] pd_fault,
     input wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
     input wire [`HF_PARCELS-1:0] pd_tval_next,
+    input wire pd_straddle_taken,
     input wire rd_valid,
     input wire rd_all,
     input wire rd_keep,
@@ -47,6 +48,7 @@ module hf_uopc_ibuf (
   localparam OFF_W = `HF_OFF_W;
   localparam INSN_W = `HF_INSN_W;
   localparam XC_W = `HF_XC_W;
+  localparam LAST = PARCELS - 1;
 
   wire unused_pd_offset = pd_pc[0];
 
@@ -91,6 +93,7 @@ module hf_uopc_ibuf (
   reg [DEPTH-1:0] tval_reg;
   reg [OFF_W-1:0] end_reg[0:DEPTH-1];
   reg [DEPTH-1:0] taken_reg;
+  reg [DEPTH-1:0] straddle_taken_reg;
 
   assign pd_ready = count_reg < DEPTH;
   assign empty = count_reg == {CNT_W{1'b0}};
@@ -172,12 +175,12 @@ module hf_uopc_ibuf (
       next_rank[p] = count_ones(elig_next & ((16'd1 << p) - 16'd1));
       head_issue[p] = elig_head[p] && head_rank[p] < LANES;
       next_issue[p] = elig_next[p] && next_rank[p] < next_room;
-      head_exit[p] = head_taken && !fault_reg[head_slot][p] &&
+      head_exit[p] = !fault_reg[head_slot][p] && ((head_taken &&
           {1'b0, p[OFF_W-1:0]} + {4'd0, insn_reg[head_slot][INSN_W*p+:2] == 2'b11} ==
-          {1'b0, head_end};
-      next_exit[p] = taken_reg[next_slot] && !fault_reg[next_slot][p] &&
+          {1'b0, head_end}) || (p == LAST && straddle_taken_reg[head_slot]));
+      next_exit[p] = !fault_reg[next_slot][p] && ((taken_reg[next_slot] &&
           {1'b0, p[OFF_W-1:0]} + {4'd0, insn_reg[next_slot][INSN_W*p+:2] == 2'b11} ==
-          {1'b0, end_reg[next_slot]};
+          {1'b0, end_reg[next_slot]}) || (p == LAST && straddle_taken_reg[next_slot]));
     end
   end
 
@@ -294,6 +297,7 @@ module hf_uopc_ibuf (
       fault_reg[tail] <= pd_fault;
       cause_reg[tail] <= in_cause;
       tval_reg[tail]  <= |(pd_tval_next & pd_fault);
+      straddle_taken_reg[tail] <= pd_straddle_taken;
       end_reg[tail]   <= de_end;
       taken_reg[tail] <= de_taken;
     end
