@@ -190,7 +190,11 @@ are kept for B. When B is fetched through the icache with ``fp_skip``,
 predecode uses them in place of the stitched word. When B is delivered from
 the micro-op cache (its line starts one parcel in), the delivery stage
 writes the transfer as B's first slot and does not check a taken end at
-parcel 0 again.
+parcel 0 again. The delivery stage also writes the transfer alone into B's
+FTQ entry in the cycle after it delivers the earlier block, through a port
+of its own, because a mispredict of the instruction can rewrite B before
+predecode sees it. Predecode's or the delivery stage's later write-back of
+B replaces it.
 
 A mispredict of the instruction names the earlier block at parcel 15.
 hf_bpu applies it to B at parcel 0 when the FTQ entry after the named one is

@@ -94,6 +94,12 @@ module hf_ftq (
     input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] pw_slot_cfi,
     input wire [`HF_BTB_SLOTS-1:0] pw_slot_rvc,
     input wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] pw_slot_target,
+    input wire sw_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`HF_FTQ_PTR_W-1:0] sw_ptr,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire [`HF_CFI_W-1:0] sw_cfi,
+    input wire [`HF_VA_W-1:0] sw_target,
     input wire hw_valid,
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] hw_ptr,
@@ -324,6 +330,9 @@ module hf_ftq (
   wire [DEPTH-1:0] rd_we = rd_write ? entry_one << rd_index : {DEPTH{1'b0}};
   wire [DEPTH-1:0] pw_we = pw_valid ? entry_one << pw_index : {DEPTH{1'b0}};
   wire [DEPTH-1:0] hw_we = hw_valid ? entry_one << hw_index : {DEPTH{1'b0}};
+  wire [IDX_W-1:0] sw_index = sw_ptr[IDX_W-1:0];
+  wire [DEPTH-1:0] sw_we = sw_valid ? entry_one << sw_index : {DEPTH{1'b0}};
+  wire [VA_W-1:0] sw_slot_target = sw_cfi <= `HF_CFI_CALL ? sw_target : {VA_W{1'b0}};
 
   // allocation-only fields
   always @(posedge clk) begin
@@ -427,6 +436,11 @@ module hf_ftq (
         pd_rvc_reg[i] <= pw_slot_rvc;
         pd_target0_reg[i] <= pw_slot_target[0+:VA_W];
         pd_target1_reg[i] <= pw_slot_target[VA_W+:VA_W];
+      end else if (sw_we[i]) begin
+        pd_off_reg[i] <= {SLOTS * OFF_W{1'b0}};
+        pd_cfi_reg[i] <= {{(SLOTS - 1) * CFI_W{1'b0}}, sw_cfi};
+        pd_rvc_reg[i] <= {{(SLOTS - 1) {1'b0}}, 1'b1};
+        pd_target0_reg[i] <= sw_slot_target;
       end
       if (hw_we[i]) begin
         hit_way_reg[i] <= hw_way;
@@ -448,6 +462,8 @@ module hf_ftq (
         end else begin
           if (pw_we[i]) begin
             pd_valid_reg[i] <= pw_slot_valid;
+          end else if (sw_we[i]) begin
+            pd_valid_reg[i] <= {{(SLOTS - 1) {1'b0}}, 1'b1};
           end
           if (hw_we[i]) begin
             hit_way_valid_reg[i] <= 1'b1;

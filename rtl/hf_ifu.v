@@ -244,8 +244,12 @@ module hf_ifu (
   wire [OFF_W-1:0] un_end;
   wire un_taken;
   wire [VA_W-1:0] un_target;
+  wire uc_straddle_valid;
+  wire [PTR_W-1:0] uc_straddle_ptr;
   wire [CFI_W-1:0] uc_straddle_cfi;
   wire [VA_W-1:0] uc_straddle_target;
+  wire sw_valid;
+  wire [PTR_W-1:0] sw_ptr;
   wire [`HF_UC_CNT_W-1:0] uc_delivered;
   wire [3:0] dec_delivered;
 
@@ -524,6 +528,10 @@ module hf_ifu (
       .pw_slot_cfi(pw_slot_cfi),
       .pw_slot_rvc(pw_slot_rvc),
       .pw_slot_target(pw_slot_target),
+      .sw_valid(sw_valid),
+      .sw_ptr(sw_ptr),
+      .sw_cfi(uc_straddle_cfi),
+      .sw_target(uc_straddle_target),
       .hw_valid(hw_valid),
       .hw_ptr(hw_ptr),
       .hw_way(hw_way),
@@ -673,6 +681,8 @@ module hf_ifu (
       .fp_taken(fp_taken),
       .fp_target(fp_target),
       .fp_skip(fp_skip),
+      .uc_straddle_valid(uc_straddle_valid),
+      .uc_straddle_ptr(uc_straddle_ptr),
       .uc_straddle_cfi(uc_straddle_cfi),
       .uc_straddle_target(uc_straddle_target),
       .rd_valid(rd_valid),
@@ -761,8 +771,12 @@ module hf_ifu (
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),
+      .uc_straddle_valid(uc_straddle_valid),
+      .uc_straddle_ptr(uc_straddle_ptr),
       .uc_straddle_cfi(uc_straddle_cfi),
       .uc_straddle_target(uc_straddle_target),
+      .sw_valid(sw_valid),
+      .sw_ptr(sw_ptr),
       .ue_ptr(ue_ptr),
       .ue_final(ue_final),
       .ue_end(ue_end),

@@ -14,6 +14,8 @@ module hf_pdec (
     input wire fp_taken,
     input wire [`HF_VA_W-1:0] fp_target,
     input wire fp_skip,
+    input wire uc_straddle_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] uc_straddle_ptr,
     input wire [`HF_CFI_W-1:0] uc_straddle_cfi,
     input wire [`HF_VA_W-1:0] uc_straddle_target,
     input wire rd_valid,
@@ -158,8 +160,9 @@ module hf_pdec (
   wire [VA_W-1:0] base = {fp_pc[VA_W-1:5], 5'd0};
   wire [OFF_W-1:0] start_off = fp_pc[4:1];
   // a block after a straddle delivered from the micro-op cache starts one parcel in
+  wire skip = fp_skip || (uc_straddle_valid && uc_straddle_ptr == fp_ptr);
   wire [OFF_W-1:0] first = {
-    start_off[OFF_W-1:1], start_off[0] | ((stitch || fp_skip) && start_off == 0)
+    start_off[OFF_W-1:1], start_off[0] | ((stitch || skip) && start_off == 0)
   };
   wire [HI_W-1:0] base_hi = base[VA_W-1:22];
   wire [HI_W-1:0] base_hi_inc = base_hi + 1'b1;
@@ -167,7 +170,7 @@ module hf_pdec (
   wire [VA_W-1:0] next_base = {base[VA_W-1:5] + 1'b1, 5'd0};
 
   // straddling transfer of the previous window, seen here as a one-parcel transfer at parcel 0
-  wire straddle_in = (stitch || fp_skip) && start_off == 0;
+  wire straddle_in = (stitch || skip) && start_off == 0;
   wire [31:0] straddle_word = {fp_data[15:0], hold_insn_reg[INSN_W*LAST+:16]};
   wire [VA_W-1:0] straddle_pc = {hold_pc_reg[VA_W-1:5], 5'd30};
   wire [20:0] straddle_offset = direct_offset(straddle_word);

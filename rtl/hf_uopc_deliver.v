@@ -43,8 +43,12 @@ module hf_uopc_deliver (
     output wire pop,
     output wire fail,
     output wire dangle,
+    output wire straddle_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] straddle_ptr,
     output wire [`HF_CFI_W-1:0] straddle_cfi,
     output wire [`HF_VA_W-1:0] straddle_target,
+    output wire sw_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] sw_ptr,
     output wire [`HF_UC_BLOCK_UOPS-1:0] out_valid,
     output reg [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] out_uop,
     output wire [`HF_UC_CNT_W-1:0] out_count,
@@ -162,6 +166,10 @@ module hf_uopc_deliver (
   reg [CNT_W-1:0] line_count_reg;
   reg [CFI_W-1:0] straddle_cfi_reg;
   reg [VA_W-1:0] straddle_target_reg;
+  reg last_straddle_reg;
+  reg [PTR_W-1:0] last_straddle_ptr_reg;
+  reg [CFI_W-1:0] last_straddle_cfi_reg;
+  reg [VA_W-1:0] last_straddle_target_reg;
 
   // final block end, forwarded from F2 in the cycle it is written
   wire f2_here = f2_valid && f2_ptr == ptr_reg;
@@ -188,19 +196,36 @@ module hf_uopc_deliver (
       straddle_cfi_reg == `HF_CFI_JAL || straddle_cfi_reg == `HF_CFI_CALL);
   wire straddle_taken = straddle_kept && next_exit;
 
+  // a not-taken block cut short must end where an instruction of the line ends
+  reg end_found;
+
+  always @* begin : end_scan
+    integer j;
+    end_found = 1'b0;
+    for (j = 0; j < UOPS; j = j + 1) begin
+      if (mask_reg[j] && slot_last(uops_reg[SLOT_W*j+:SLOT_W]) == {1'b0, final_end}) begin
+        end_found = 1'b1;
+      end
+    end
+  end
+
+  wire cut_inside = !final_taken && final_end != LAST && !end_found;
+
   // the exit of a block that starts one parcel in after a straddle was checked with its line
   wire skip_exit = skip_reg && final_taken && final_end == 0;
 
   // checks against the final prediction
   wire covered = final_end <= line_end_reg;
   wire bogus = final_taken && !cfi_end_reg[final_end] && !skip_exit;
-  wire jump_before = jal_valid_reg && (jal_end_reg < final_end || !final_taken);
+  wire jump_before = jal_valid_reg && (jal_end_reg < final_end ||
+      (!final_taken && jal_end_reg == final_end));
   wire target_wrong = final_taken && !skip_exit && (final_end != fetch_end_reg ||
       !exit_found_reg || (exit_direct_reg && exit_target_reg != final_target));
   // a straddle held in predecode needs this window from the icache
-  wire straddle_ok = !head_forbid && skip_reg == head_skip;
+  wire skip_expected = head_skip || (last_straddle_reg && last_straddle_ptr_reg == ptr_reg);
+  wire straddle_ok = !head_forbid && skip_reg == skip_expected;
   wire checks_ok = covered && !bogus && !jump_before && !target_wrong && straddle_ok &&
-      !straddle_wrong;
+      !straddle_wrong && !cut_inside;
 
   wire quiet = !rd_valid && !fence_hold;
   wire stage_dropped = dropped(ptr_reg);
@@ -210,7 +235,7 @@ module hf_uopc_deliver (
   assign busy = valid_reg;
   assign pop = decided && checks_ok && !decode_busy && room;
   assign fail = decided && !checks_ok;
-  assign dangle = dangle_reg;
+  assign dangle = straddle_kept;
 
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
@@ -278,26 +303,54 @@ module hf_uopc_deliver (
   assign out_valid = pop ? keep : {UOPS{1'b0}};
   assign out_count = pop ? keep_count : {CNT_W{1'b0}};
 
-  // straddling transfer of the last block delivered, for the block after it on either path
-  reg [CFI_W-1:0] last_straddle_cfi_reg;
-  reg [VA_W-1:0] last_straddle_target_reg;
-
+  // Straddling transfer of the last block delivered, kept for the block after it on either
+  // path. The record names that block, because the fetch buffer's direction of the
+  // delivered block is the one predicted at F0.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || fence_hold) begin
+      last_straddle_reg <= 1'b0;
       last_straddle_cfi_reg <= `HF_CFI_NONE;
-    end else if (pop && straddle_kept) begin
-      last_straddle_cfi_reg <= straddle_cfi_reg;
+    end else if (pop) begin
+      last_straddle_reg <= straddle_kept;
+      last_straddle_cfi_reg <= straddle_kept ? straddle_cfi_reg : `HF_CFI_NONE;
+    end else if (dropped(last_straddle_ptr_reg)) begin
+      last_straddle_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (pop && straddle_kept) begin
+      last_straddle_ptr_reg <= next_ptr;
       last_straddle_target_reg <= straddle_target_reg;
     end
   end
 
+  assign straddle_valid = last_straddle_reg;
+  assign straddle_ptr = last_straddle_ptr_reg;
   assign straddle_cfi = last_straddle_cfi_reg;
   assign straddle_target = last_straddle_target_reg;
+
+  // The next block may be redirected before predecode sees it, so the transfer is written
+  // into its FTQ entry now and again with the rest of its transfers later.
+  reg sw_valid_reg;
+  reg [PTR_W-1:0] sw_ptr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sw_valid_reg <= 1'b0;
+    end else begin
+      sw_valid_reg <= pop && straddle_kept && straddle_cfi_reg != `HF_CFI_NONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      sw_ptr_reg <= next_ptr;
+    end
+  end
+
+  assign sw_valid = sw_valid_reg;
+  assign sw_ptr = sw_ptr_reg;
 
   // first two control transfers of the line, written to the ftq as predecode does
   reg [SLOTS-1:0] slot_valid;
