@@ -187,8 +187,11 @@ would. A taken end at parcel 0 needs a control transfer with the predicted
 target, and a jump needs B to end there. A failed check sends the block
 through the icache, where predecode stitches it and redirects B. Otherwise
 the micro-op is delivered with ``pred_taken`` from B, and the kind and target
-are kept for B. When B is fetched through the icache with ``fp_skip``,
-predecode uses them in place of the stitched word. When B is delivered from
+are kept for B with B's FTQ pointer. When B reaches predecode from the
+icache, predecode starts it one parcel in and uses them in place of the
+stitched word. The record is matched by pointer, besides ``fp_skip``,
+because ``hf_fetch`` takes the direction of the delivered block from F0,
+which an override can change. When B is delivered from
 the micro-op cache (its line starts one parcel in), the delivery stage
 writes the transfer as B's first slot and does not check a taken end at
 parcel 0 again. The delivery stage also writes the transfer alone into B's
@@ -204,9 +207,10 @@ outcome. The history bits, return address and path bit are those of B's
 parcel 0, and the history restore starts from B's checkpoint. Otherwise the
 named block is rewritten to end at parcel 15 as before.
 
-When B faults or starts at an invalid address, the stitched instruction
-becomes a second-half fault (``tval_next``) and B's own record is empty, so
-the only fault micro-op is the instruction's.
+When B faults, the stitched instruction becomes a second-half fault
+(``tval_next``). When B starts at an invalid address (the FTQ's ``va_bad``
+bit, read with B's final prediction), predecode accepts B without passing
+it to decode, so the only fault micro-op is the instruction's.
 
 Global history and TAGE
 -----------------------

@@ -220,9 +220,9 @@ part was built later, to the fixes recorded in rows R1, R4 and R6.
        leaves its second half in an invalid block, so the stitch waits
        forever or a fault is reported where no instruction starts.
      - medium
-     - An invalid or faulting block delivers no micro-op of its own after a
-       block that ends with a first half, and the straddling instruction
-       becomes a second-half fault with ``tval_next``.
+     - An invalid block delivers no micro-op of its own after a block that
+       ends with a first half, and the straddling instruction becomes a
+       second-half fault with ``tval_next``.
      - None: topedge_bare, topedge_sv39 and topedge_sv48 end their last
        valid page with a compressed instruction, and no test has a 32-bit
        instruction there yet

@@ -480,6 +480,25 @@ holds a straddle. The delivery stage fails while predecode waits for a
 straddle, so the block goes through the icache and is stitched there. The
 record is cleared when a redirect names or discards the last block.
 
+The delivery stage keeps a record of its own when it delivers a block whose
+final end is parcel 15 and whose line ends with a first half: the FTQ
+pointer of the next block and the kind and target of the straddling
+transfer, taken from its micro-op slot. Predecode starts a block at parcel 0
+one parcel in when its pointer matches the record, and reports the transfer
+as its first at parcel 0. The delivery stage expects a skip line for that
+pointer and writes the transfer as the first slot of the block's write-back.
+In the cycle after the earlier block is delivered, the transfer alone is
+also written into the next block's FTQ entry (``sw_valid``). The record is
+cleared by a fence, by the next delivery and by a redirect that discards or
+names the next block.
+
+A block that keeps the first half waits in the delivery stage until the next
+FTQ entry is allocated and final (``un_final``, or F2 in the cycle it writes
+that entry). The delivery checks then include the next block's parcel 0: a
+taken end there needs a control transfer with the predicted target, and a
+``JAL`` or ``CALL`` needs a taken end there. The micro-op's ``pred_taken`` is
+set when the next block ends at parcel 0 taken.
+
 Fill
 ~~~~
 

@@ -509,9 +509,9 @@ any early redirect of ``B``, ends at parcel 0 taken. ``B`` then delivers no
 micro-op. The early-redirect rules apply to ``B`` with the transfer as its
 instruction at parcel 0, on both delivery paths.
 
-When ``B``'s start address is not a valid fetch address, or the fetch of
-``B`` faults, the instruction becomes a fault micro-op as described under
-errors, and ``B`` delivers no micro-op of its own.
+When the fetch of ``B`` faults, the instruction becomes a fault micro-op as
+described under errors. When ``B``'s start address is not a valid fetch
+address, ``B`` then delivers no micro-op of its own.
 
 Micro-BTB
 ~~~~~~~~~
@@ -1034,8 +1034,7 @@ AXI SLVERR or DECERR                        Access-fault micro-op, nothing insta
 Walker page fault, or X or U check failed   Page-fault micro-op (cause 12)
 Walker access fault                         Access-fault micro-op (cause 1)
 Fault on the second half of an instruction  Fault micro-op at the instruction,
-straddling windows, lines or pages          ``tval_next`` set; the block of the
-                                            second half delivers no micro-op
+straddling windows, lines or pages          ``tval_next`` set
 Invalid fetch address                       See below
 Illegal encoding                            Illegal-instruction micro-op with raw bits
 ==========================================  ===========================================

@@ -68,6 +68,7 @@ module hf_ftq (
     output wire pe_taken,
     output wire [`HF_VA_W-1:0] pe_target,
     output wire [`HF_CFI_W-1:0] pe_cfi,
+    output wire pe_va_bad,
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] de_ptr,
     // verilator lint_on UNUSEDSIGNAL
@@ -509,6 +510,7 @@ module hf_ftq (
   assign pe_taken = taken_reg[pe_index];
   assign pe_target = target_reg[pe_index];
   assign pe_cfi = cfi_reg[pe_index];
+  assign pe_va_bad = va_bad_reg[pe_index];
 
   assign de_final = final_reg[de_index];
   assign de_end = end_reg[de_index];

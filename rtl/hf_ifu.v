@@ -202,6 +202,7 @@ module hf_ifu (
   wire pe_taken;
   wire [VA_W-1:0] pe_target;
   wire [CFI_W-1:0] pe_cfi;
+  wire pe_va_bad;
   wire [PTR_W-1:0] de_ptr;
   wire de_final;
   wire [OFF_W-1:0] de_end;
@@ -506,6 +507,7 @@ module hf_ifu (
       .pe_taken(pe_taken),
       .pe_target(pe_target),
       .pe_cfi(pe_cfi),
+      .pe_va_bad(pe_va_bad),
       .de_ptr(de_ptr),
       .de_final(de_final),
       .de_end(de_end),
@@ -697,6 +699,7 @@ module hf_ifu (
       .pe_taken(pe_taken),
       .pe_target(pe_target),
       .pe_cfi(pe_cfi),
+      .pe_va_bad(pe_va_bad),
       .er_valid(er_valid),
       .er_ptr(er_ptr),
       .er_end(er_end),

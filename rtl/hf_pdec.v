@@ -30,6 +30,7 @@ module hf_pdec (
     input wire pe_taken,
     input wire [`HF_VA_W-1:0] pe_target,
     input wire [`HF_CFI_W-1:0] pe_cfi,
+    input wire pe_va_bad,
     output wire er_valid,
     output wire [`HF_FTQ_PTR_W-1:0] er_ptr,
     output wire [`HF_OFF_W-1:0] er_end,
@@ -350,14 +351,10 @@ module hf_pdec (
   reg [PARCELS-1:0] new_fault;
   reg [PARCELS*XC_W-1:0] new_cause;
 
-  // A fault on a stitched window is reported by the straddling instruction alone, so the
-  // window's own record stays empty.
-  wire [PARCELS-1:0] fault_start = stitch ? {PARCELS{1'b0}} : {{PARCELS - 1{1'b0}}, 1'b1} << first;
-
   always @* begin : record_build
     integer i;
-    new_start = fp_fault ? fault_start : starts;
-    new_fault = fp_fault ? fault_start : {PARCELS{1'b0}};
+    new_start = fp_fault ? ({{PARCELS - 1{1'b0}}, 1'b1} << first) : starts;
+    new_fault = fp_fault ? ({{PARCELS - 1{1'b0}}, 1'b1} << first) : {PARCELS{1'b0}};
     for (i = 0; i < PARCELS; i = i + 1) begin
       new_insn[INSN_W*i+:INSN_W] = fp_fault ? {INSN_W{1'b0}} :
           len32[i] ? word[i] : {16'd0, parcel[i]};
@@ -395,7 +392,8 @@ module hf_pdec (
 
   wire accept = fp_valid && fp_ready && !fence_hold;
   wire pd_fire = pd_valid && pd_ready;
-  wire new_to_hold = accept && !(pd_fire && !hold_valid_reg);
+  // an invalid window after a stitch is reported by the straddling instruction alone
+  wire new_to_hold = accept && !(pd_fire && !hold_valid_reg) && !(stitch && fp_fault && pe_va_bad);
   wire new_resolved = early_fire || pe_final;
   wire new_taken = early_fire ? early_taken : pe_taken;
 

@@ -177,10 +177,12 @@ module hf_uopc_ibuf (
       next_issue[p] = elig_next[p] && next_rank[p] < next_room;
       head_exit[p] = !fault_reg[head_slot][p] && ((head_taken &&
           {1'b0, p[OFF_W-1:0]} + {4'd0, insn_reg[head_slot][INSN_W*p+:2] == 2'b11} ==
-          {1'b0, head_end}) || (p == LAST && straddle_taken_reg[head_slot]));
+          {1'b0, head_end}) || (p == LAST && straddle_taken_reg[head_slot] &&
+          insn_reg[head_slot][INSN_W*p+:2] == 2'b11));
       next_exit[p] = !fault_reg[next_slot][p] && ((taken_reg[next_slot] &&
           {1'b0, p[OFF_W-1:0]} + {4'd0, insn_reg[next_slot][INSN_W*p+:2] == 2'b11} ==
-          {1'b0, end_reg[next_slot]}) || (p == LAST && straddle_taken_reg[next_slot]));
+          {1'b0, end_reg[next_slot]}) || (p == LAST && straddle_taken_reg[next_slot] &&
+          insn_reg[next_slot][INSN_W*p+:2] == 2'b11));
     end
   end
 

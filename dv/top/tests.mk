@@ -22,13 +22,12 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_score
 
 # known failures are reported as XFAIL and do not fail the target, one reason each
 # lat_uc_hit: a redirect to a micro-op cache hit takes 6 cycles to rename, against 5
-# straddle_loop, straddle_loop_progs: a taken 32-bit branch across a window end is never predicted
 # badjump_sv48: the trained jump is a return, predicted from the cleared return stack
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
 # asid_sv39_branchy: no address-space switch has found a walk in flight, a required cover point
 # smc_fencei, smc_remap_sv39: after a restart with a full FTQ the checker keeps its fetch pointer,
 # which the FTQ pulls back
-TOP_XFAIL ?= lat_uc_hit straddle_loop straddle_loop_progs badjump_sv48 decay_branchy_o1 \
+TOP_XFAIL ?= lat_uc_hit badjump_sv48 decay_branchy_o1 \
 	asid_sv39_branchy smc_fencei smc_remap_sv39
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \

@@ -48,6 +48,8 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
   prefetch and an AXI4 read master.
 - Predecode with straddle stitching across windows, lines and pages, eight
   RV64GC decoders into the micro-op format, a micro-op queue to rename.
+- Taken 32-bit transfers that straddle a window are predicted by the block
+  that starts in the next window, on both delivery paths.
 - 1,536-micro-op cache (32 sets of 6 ways of 8 micro-ops, partial tags in
   flops, full tags in the data lines) filled from the decoders; a hit leaves
   the ITLB, icache, predecode and decoders idle and keeps FTQ order.
@@ -140,13 +142,6 @@ long latency: 1,466 with prefetch off and 377 with it on.
 Features not built:
 
 - Build E and its loop buffer.
-- Prediction of a taken 32-bit transfer whose second parcel lies in the next
-  window. The scheme is planned and reviewed (`doc/architecture.rst`,
-  design review cases R1, R4 and R6) but not built, so such a transfer is
-  never predicted taken and costs a mispredict every time it is taken; the
-  tests `straddle_loop` and `straddle_loop_progs` fail for this reason.
-- A 32-bit instruction in the last parcel below an invalid fetch address is
-  not turned into a second-half fault (design review case R4).
 - Addresses are 48 bits wide, so under Sv48 a fault at 2^47 carries a `pc`
   that sign-extends to 0xFFFF_8000_0000_0000, and a direct jump whose target
   crosses 2^47 is fetched at the sign-extended address (case R5).
@@ -182,7 +177,7 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   restart that follows. The FTQ now pulls its fetch pointer back in that
   case, but the reference pointers of the FTQ checker still compare by wrap
   bit, so the checker reports a wrong fetch pointer there.
-- `lat_uc_hit`, `straddle_loop`, `straddle_loop_progs`: above.
+- `lat_uc_hit`: above.
 - `badjump_sv48`: the test's `jalr` uses `x5` as its base, which makes it a
   return. A return is predicted from the return stack, which the restart
   clears, so the front end fetches at address 0 (a page fault, and more
@@ -210,6 +205,15 @@ Weaknesses:
   `hf_fetch`, not the array enables inside `hf_icache` and `hf_itlb`.
 - Stale branch positions in a reused FTQ entry and straddles across the two
   delivery paths have no top-level test.
+- No top-level test has a 32-bit instruction in the last parcel below an
+  invalid fetch address (design review case R4); its second-half fault is
+  untested.
+- A block delivered from the micro-op cache that ends with the first half
+  of a 32-bit instruction is checked only against the next block's
+  prediction, not its fetch. When the next block's fetch then faults (an
+  AXI error on a line refetched after eviction), the instruction is
+  delivered without a fault and the next block reports its own fault one
+  parcel in.
 - A block woken by a refill reads the tag array and one data way again and
   looks up the ITLB again; if its ITLB entry was replaced meanwhile it is
   walked again and the refill delivery bound does not cover it. Prefetch
