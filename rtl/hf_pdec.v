@@ -177,8 +177,9 @@ module hf_pdec (
   wire [20:0] straddle_offset = direct_offset(straddle_word);
   wire [VA_W-1:0] stitched_target = straddle_pc +
       {{(VA_W - 21) {straddle_offset[20]}}, straddle_offset};
+  wire [CFI_W-1:0] stitched_kind = cfi_kind(straddle_word[19:0]);
   wire [CFI_W-1:0] straddle_kind = !straddle_in ? `HF_CFI_NONE :
-      stitch ? cfi_kind(straddle_word[19:0]) : uc_straddle_cfi;
+      stitch ? stitched_kind : uc_straddle_cfi;
   wire [VA_W-1:0] straddle_target = stitch ? stitched_target : uc_straddle_target;
 
   reg [15:0] parcel[0:LAST];
@@ -393,7 +394,8 @@ module hf_pdec (
   wire accept = fp_valid && fp_ready && !fence_hold;
   wire pd_fire = pd_valid && pd_ready;
   // an invalid window after a stitch is reported by the straddling instruction alone
-  wire new_to_hold = accept && !(pd_fire && !hold_valid_reg) && !(stitch && fp_fault && pe_va_bad);
+  wire stitch_invalid = stitch && fp_fault && pe_va_bad;
+  wire new_to_hold = accept && !(pd_fire && !hold_valid_reg) && !stitch_invalid;
   wire new_resolved = early_fire || pe_final;
   wire new_taken = early_fire ? early_taken : pe_taken;
 

@@ -128,7 +128,7 @@ module hf_uopc_deliver (
 
   // the 32-bit instruction at parcel 15 of a line that ends with a first half
   reg [CFI_W-1:0] line_straddle_cfi;
-  reg [VA_W-1:0] line_straddle_target;
+  reg [ VA_W-1:0] line_straddle_target;
 
   always @* begin : straddle_scan
     integer j;
@@ -282,15 +282,17 @@ module hf_uopc_deliver (
   always @* begin : rebuild
     integer j;
     reg [SLOT_W-1:0] slot;
+    reg exit_flag;
     keep_count = {CNT_W{1'b0}};
     for (j = 0; j < UOPS; j = j + 1) begin
       slot = uops_reg[SLOT_W*j+:SLOT_W];
       keep[j] = mask_reg[j] && slot[S_PARCEL+:OFF_W] <= final_end;
       keep_count = keep_count + {{(CNT_W - 1) {1'b0}}, keep[j]};
+      exit_flag = (final_taken && slot_last(slot) == {1'b0, final_end}) ||
+          (straddle_taken && slot_last(slot) == {1'b1, {OFF_W{1'b0}}});
       out_uop[UOP_W*j+:UOP_W] = {
         slot[SLOT_W-1:S_HIGH],
-        (final_taken && slot_last(slot) == {1'b0, final_end}) ||
-            (straddle_taken && slot_last(slot) == {1'b1, {OFF_W{1'b0}}}),
+        exit_flag,
         slot[S_HIGH-1:S_OP],
         ptr_reg,
         base_reg,
@@ -350,7 +352,7 @@ module hf_uopc_deliver (
   end
 
   assign sw_valid = sw_valid_reg;
-  assign sw_ptr = sw_ptr_reg;
+  assign sw_ptr   = sw_ptr_reg;
 
   // first two control transfers of the line, written to the ftq as predecode does
   reg [SLOTS-1:0] slot_valid;

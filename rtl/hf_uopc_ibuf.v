@@ -291,16 +291,16 @@ module hf_uopc_ibuf (
       rem_reg[next_slot] <= rem_reg[next_slot] & ~next_issue;
     end
     if (write) begin
-      ptr_reg[tail]   <= pd_ptr;
-      base_reg[tail]  <= pd_pc[VA_W-1:5];
+      ptr_reg[tail] <= pd_ptr;
+      base_reg[tail] <= pd_pc[VA_W-1:5];
       start_reg[tail] <= pd_pc[OFF_W:1];
-      rem_reg[tail]   <= pd_start;
-      insn_reg[tail]  <= pd_insn;
+      rem_reg[tail] <= pd_start;
+      insn_reg[tail] <= pd_insn;
       fault_reg[tail] <= pd_fault;
       cause_reg[tail] <= in_cause;
-      tval_reg[tail]  <= |(pd_tval_next & pd_fault);
+      tval_reg[tail] <= |(pd_tval_next & pd_fault);
       straddle_taken_reg[tail] <= pd_straddle_taken;
-      end_reg[tail]   <= de_end;
+      end_reg[tail] <= de_end;
       taken_reg[tail] <= de_taken;
     end
   end
