@@ -223,9 +223,7 @@ part was built later, to the fixes recorded in rows R1, R4 and R6.
      - An invalid block delivers no micro-op of its own after a block that
        ends with a first half, and the straddling instruction becomes a
        second-half fault with ``tval_next``.
-     - None: topedge_bare, topedge_sv39 and topedge_sv48 end their last
-       valid page with a compressed instruction, and no test has a 32-bit
-       instruction there yet
+     - ``test-top`` (runoff_straddle_bare, runoff_straddle_sv39)
    * - R5
      - Under Sv48 a fault at 2^47 carries pc bits 47:0, which sign-extend to
        the wrong address, and a direct jump whose target crosses 2^47 is

@@ -205,9 +205,6 @@ Weaknesses:
   `hf_fetch`, not the array enables inside `hf_icache` and `hf_itlb`.
 - Stale branch positions in a reused FTQ entry and straddles across the two
   delivery paths have no top-level test.
-- No top-level test has a 32-bit instruction in the last parcel below an
-  invalid fetch address (design review case R4); its second-half fault is
-  untested.
 - A block delivered from the micro-op cache that ends with the first half
   of a 32-bit instruction is checked only against the next block's
   prediction, not its fetch. When the next block's fetch then faults (an
