@@ -175,15 +175,19 @@ module hf_uopc_ibuf (
       next_rank[p] = count_ones(elig_next & ((16'd1 << p) - 16'd1));
       head_issue[p] = elig_head[p] && head_rank[p] < LANES;
       next_issue[p] = elig_next[p] && next_rank[p] < next_room;
-      head_exit[p] = !fault_reg[head_slot][p] && ((head_taken &&
+      head_exit[p] = head_taken && !fault_reg[head_slot][p] &&
           {1'b0, p[OFF_W-1:0]} + {4'd0, insn_reg[head_slot][INSN_W*p+:2] == 2'b11} ==
-          {1'b0, head_end}) || (p == LAST && straddle_taken_reg[head_slot] &&
-          insn_reg[head_slot][INSN_W*p+:2] == 2'b11));
-      next_exit[p] = !fault_reg[next_slot][p] && ((taken_reg[next_slot] &&
+          {1'b0, head_end};
+      next_exit[p] = taken_reg[next_slot] && !fault_reg[next_slot][p] &&
           {1'b0, p[OFF_W-1:0]} + {4'd0, insn_reg[next_slot][INSN_W*p+:2] == 2'b11} ==
-          {1'b0, end_reg[next_slot]}) || (p == LAST && straddle_taken_reg[next_slot] &&
-          insn_reg[next_slot][INSN_W*p+:2] == 2'b11));
+          {1'b0, end_reg[next_slot]};
     end
+
+    // a 32-bit instruction at parcel 15 is also the exit that the next block predicts
+    head_exit[LAST] = head_exit[LAST] || (straddle_taken_reg[head_slot] &&
+        !fault_reg[head_slot][LAST] && insn_reg[head_slot][INSN_W*LAST+:2] == 2'b11);
+    next_exit[LAST] = next_exit[LAST] || (straddle_taken_reg[next_slot] &&
+        !fault_reg[next_slot][LAST] && insn_reg[next_slot][INSN_W*LAST+:2] == 2'b11);
   end
 
   // lane mux
@@ -291,17 +295,19 @@ module hf_uopc_ibuf (
       rem_reg[next_slot] <= rem_reg[next_slot] & ~next_issue;
     end
     if (write) begin
-      ptr_reg[tail] <= pd_ptr;
-      base_reg[tail] <= pd_pc[VA_W-1:5];
+      ptr_reg[tail]   <= pd_ptr;
+      base_reg[tail]  <= pd_pc[VA_W-1:5];
       start_reg[tail] <= pd_pc[OFF_W:1];
-      rem_reg[tail] <= pd_start;
-      insn_reg[tail] <= pd_insn;
+      rem_reg[tail]   <= pd_start;
+      insn_reg[tail]  <= pd_insn;
       fault_reg[tail] <= pd_fault;
       cause_reg[tail] <= in_cause;
-      tval_reg[tail] <= |(pd_tval_next & pd_fault);
-      straddle_taken_reg[tail] <= pd_straddle_taken;
-      end_reg[tail] <= de_end;
+      tval_reg[tail]  <= |(pd_tval_next & pd_fault);
+      end_reg[tail]   <= de_end;
       taken_reg[tail] <= de_taken;
+    end
+    if (write) begin
+      straddle_taken_reg[tail] <= pd_straddle_taken;
     end
   end
 
