@@ -178,33 +178,33 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   case, but the reference pointers of the FTQ checker still compare by wrap
   bit, so the checker reports a wrong fetch pointer there.
 - `lat_uc_hit`: above.
-- `badjump_sv48`: the test's `jalr` uses `x5` as its base, which makes it a
-  return. A return is predicted from the return stack, which the restart
-  clears, so the front end fetches at address 0 (a page fault, and more
-  blocks after it) instead of the trained invalid target that the test
-  expects.
 - `decay_branchy_o1`: no TAGE allocation fails in any top-level program, so
   no usefulness decay happens at the top level; the TAGE unit testbenches
   (`test-tage`, `test-tage-table`) cover decay, including one in the cycle of
-  an allocation.
-- `asid_sv39_branchy`: no address-space switch has met a walk in flight,
-  which the test requires as a cover point; the switches themselves pass,
-  and the ITLB unit testbench (`test-itlb`, `itlb.switch`) covers the case.
+  an allocation. Synthetic branch streams were tried on the TAGE model
+  (periodic random outcomes over up to 1,600 contexts, and branches that
+  share every table row behind a 660-trip loop) and gave at most 31 failed
+  allocations in 300,000 blocks, far from the 255 that a decay needs, so no
+  top-level program for it was written.
 
 Weaknesses:
 
-- The corrector, loop predictor and ITTAGE models (`dv/pred`) are checked by
-  their own self-test (`test-pred-models`) and the units by their unit
-  testbenches (`test-pred-units`); their monitors are not bound in the
-  top-level tests yet.
+- The corrector, loop predictor and ITTAGE monitors are bound in every
+  top-level test, and the TAGE-SC-L direction of every kept F2 block is
+  checked against the TAGE, corrector and loop results. The loop monitor
+  compares window addresses only, because the loop predictor's request
+  carries the window address where the specification says block start.
 - A micro-op cache block that fails the predicted-exit checks, or whose
   final taken end differs from the end fetch saw, is fetched again through
   the icache, where predecode redirects it. Fills come from two collectors,
   one per cycle, and a cyclic working set larger than a set never hits. The
   power checker of the micro-op cache path watches the request signals of
   `hf_fetch`, not the array enables inside `hf_icache` and `hf_itlb`.
-- Stale branch positions in a reused FTQ entry and straddles across the two
-  delivery paths have no top-level test.
+- The micro-op cache tests (`uc_*`) reach their cases by construction: which
+  path each block took is not visible at the ports, so they check the
+  micro-op stream, the monitors and lower bounds on counters 7, 14 and 15,
+  not each path combination or alias replay one by one
+  (`doc/test_programs.rst`).
 - A block delivered from the micro-op cache that ends with the first half
   of a 32-bit instruction is checked only against the next block's
   prediction, not its fetch. When the next block's fetch then faults (an
