@@ -168,6 +168,7 @@ module tb_bpu;
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
       .lk_slot_cfi(lk_slot_cfi),
+      .lk_next_seq(1'b0),
       .cm_valid(cm_valid),
       .cm_ptr(cm_ptr),
       .cm_hcnt(2'd0),

@@ -106,6 +106,8 @@ module tb_pdec;
   assign rd_flush_self = 1'b0;
   assign rd_ptr = er_ptr;
 
+  logic pd_straddle_taken;
+
   hf_pdec u_pdec (
       .clk(clk),
       .rst_n(rst_n),
@@ -120,6 +122,10 @@ module tb_pdec;
       .fp_taken(fp_taken),
       .fp_target(fp_target),
       .fp_skip(1'b0),
+      .uc_straddle_valid(1'b0),
+      .uc_straddle_ptr('0),
+      .uc_straddle_cfi('0),
+      .uc_straddle_target('0),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
@@ -132,6 +138,7 @@ module tb_pdec;
       .pe_taken(ftq_taken[pe_ptr[5:0]]),
       .pe_target(ftq_target[pe_ptr[5:0]]),
       .pe_cfi(3'd0),
+      .pe_va_bad(1'b0),
       .er_valid(er_valid),
       .er_ptr(er_ptr),
       .er_end(er_end),
@@ -154,6 +161,7 @@ module tb_pdec;
       .pd_fault(pd_fault),
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
+      .pd_straddle_taken(pd_straddle_taken),
       .busy(pdec_busy),
       .straddle_wait(pdec_wait)
   );
@@ -174,6 +182,7 @@ module tb_pdec;
       .pd_fault(pd_fault),
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
+      .pd_straddle_taken(pd_straddle_taken),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
@@ -213,6 +222,10 @@ module tb_pdec;
       .ue_end('0),
       .ue_taken(1'b0),
       .ue_target('0),
+      .un_final(1'b0),
+      .un_end('0),
+      .un_taken(1'b0),
+      .un_target('0),
       .f2_valid(1'b0),
       .f2_ptr('0),
       .f2_end('0),
