@@ -23,11 +23,10 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 	dv/top/hf_tb_backend.sv dv/top/tb_top.sv
 
 # known failures are reported as XFAIL and do not fail the target, one reason each
-# lat_uc_hit: a redirect to a micro-op cache hit takes 6 cycles to rename, against 5
+# lat_uc_hit: a redirect to a micro-op cache hit takes 6 cycles to rename, against 5, and 12 when
+# the block start has no BTB entry yet
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
-# smc_fencei, smc_remap_sv39: after a restart with a full FTQ the checker keeps its fetch pointer,
-# which the FTQ pulls back
-TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 smc_fencei smc_remap_sv39
+TOP_XFAIL ?= lat_uc_hit decay_branchy_o1
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
