@@ -40,14 +40,13 @@ module hf_ftq (
     input wire [1:0] rd_hbits,
     input wire rd_mispred,
     input wire rd_exit_next,
-    // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
-    // verilator lint_on UNUSEDSIGNAL
     output wire lk_final,
     output wire [`HF_VA_W-1:0] lk_start_pc,
     output wire [`HF_BTB_SLOTS-1:0] lk_slot_valid,
     output wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] lk_slot_off,
     output wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] lk_slot_cfi,
+    output wire lk_next_seq,
     output wire fq_valid,
     input wire fq_ready,
     output wire [`HF_FTQ_PTR_W-1:0] fq_ptr,
@@ -69,6 +68,7 @@ module hf_ftq (
     output wire pe_taken,
     output wire [`HF_VA_W-1:0] pe_target,
     output wire [`HF_CFI_W-1:0] pe_cfi,
+    output wire pe_va_bad,
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] de_ptr,
     // verilator lint_on UNUSEDSIGNAL
@@ -77,13 +77,15 @@ module hf_ftq (
     output wire de_taken,
     output wire [`HF_VA_W-1:0] de_target,
     output wire [`HF_CFI_W-1:0] de_cfi,
-    // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] ue_ptr,
-    // verilator lint_on UNUSEDSIGNAL
     output wire ue_final,
     output wire [`HF_OFF_W-1:0] ue_end,
     output wire ue_taken,
     output wire [`HF_VA_W-1:0] ue_target,
+    output wire un_final,
+    output wire [`HF_OFF_W-1:0] un_end,
+    output wire un_taken,
+    output wire [`HF_VA_W-1:0] un_target,
     input wire pw_valid,
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] pw_ptr,
@@ -93,6 +95,12 @@ module hf_ftq (
     input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] pw_slot_cfi,
     input wire [`HF_BTB_SLOTS-1:0] pw_slot_rvc,
     input wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] pw_slot_target,
+    input wire sw_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`HF_FTQ_PTR_W-1:0] sw_ptr,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire [`HF_CFI_W-1:0] sw_cfi,
+    input wire [`HF_VA_W-1:0] sw_target,
     input wire hw_valid,
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] hw_ptr,
@@ -338,6 +346,9 @@ module hf_ftq (
   wire [DEPTH-1:0] rd_we = rd_write ? entry_one << rd_index : {DEPTH{1'b0}};
   wire [DEPTH-1:0] pw_we = pw_valid ? entry_one << pw_index : {DEPTH{1'b0}};
   wire [DEPTH-1:0] hw_we = hw_valid ? entry_one << hw_index : {DEPTH{1'b0}};
+  wire [IDX_W-1:0] sw_index = sw_ptr[IDX_W-1:0];
+  wire [DEPTH-1:0] sw_we = sw_valid ? entry_one << sw_index : {DEPTH{1'b0}};
+  wire [VA_W-1:0] sw_slot_target = sw_cfi <= `HF_CFI_CALL ? sw_target : {VA_W{1'b0}};
 
   // allocation-only fields
   always @(posedge clk) begin
@@ -441,6 +452,11 @@ module hf_ftq (
         pd_rvc_reg[i] <= pw_slot_rvc;
         pd_target0_reg[i] <= pw_slot_target[0+:VA_W];
         pd_target1_reg[i] <= pw_slot_target[VA_W+:VA_W];
+      end else if (sw_we[i]) begin
+        pd_off_reg[i] <= {SLOTS * OFF_W{1'b0}};
+        pd_cfi_reg[i] <= {{(SLOTS - 1) * CFI_W{1'b0}}, sw_cfi};
+        pd_rvc_reg[i] <= {{(SLOTS - 1) {1'b0}}, 1'b1};
+        pd_target0_reg[i] <= sw_slot_target;
       end
       if (hw_we[i]) begin
         hit_way_reg[i] <= hw_way;
@@ -462,6 +478,8 @@ module hf_ftq (
         end else begin
           if (pw_we[i]) begin
             pd_valid_reg[i] <= pw_slot_valid;
+          end else if (sw_we[i]) begin
+            pd_valid_reg[i] <= {{(SLOTS - 1) {1'b0}}, 1'b1};
           end
           if (hw_we[i]) begin
             hit_way_valid_reg[i] <= 1'b1;
@@ -482,11 +500,17 @@ module hf_ftq (
   assign lk_slot_off = slot_off_reg[lk_index];
   assign lk_slot_cfi = slot_cfi_reg[lk_index];
 
+  // the entry after the looked-up one is allocated and starts a window
+  wire [PTR_W-1:0] lk_next = ptr_inc(lk_ptr);
+  wire [IDX_W-1:0] lk_next_index = lk_next[IDX_W-1:0];
+  assign lk_next_seq = lk_next != enq_reg && start_pc_reg[lk_next_index][WIN_OFF_W-1:1] == 0;
+
   assign pe_final = final_reg[pe_index];
   assign pe_end = end_reg[pe_index];
   assign pe_taken = taken_reg[pe_index];
   assign pe_target = target_reg[pe_index];
   assign pe_cfi = cfi_reg[pe_index];
+  assign pe_va_bad = va_bad_reg[pe_index];
 
   assign de_final = final_reg[de_index];
   assign de_end = end_reg[de_index];
@@ -500,6 +524,14 @@ module hf_ftq (
   assign ue_end = end_reg[ue_index];
   assign ue_taken = taken_reg[ue_index];
   assign ue_target = target_reg[ue_index];
+
+  // the entry after it, final only once allocated
+  wire [PTR_W-1:0] un_ptr = ptr_inc(ue_ptr);
+  wire [IDX_W-1:0] un_index = un_ptr[IDX_W-1:0];
+  assign un_final = final_reg[un_index] && un_ptr != enq_reg;
+  assign un_end = end_reg[un_index];
+  assign un_taken = taken_reg[un_index];
+  assign un_target = target_reg[un_index];
 
   // commit, seeing a rewrite of the same block in this cycle
   wire [IDX_W-1:0] commit_index = commit_reg[IDX_W-1:0];

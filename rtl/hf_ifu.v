@@ -140,6 +140,7 @@ module hf_ifu (
   wire [SLOTS-1:0] lk_slot_valid;
   wire [SLOTS*OFF_W-1:0] lk_slot_off;
   wire [SLOTS*CFI_W-1:0] lk_slot_cfi;
+  wire lk_next_seq;
 
   // ftq commit side
   wire cm_valid;
@@ -201,6 +202,7 @@ module hf_ifu (
   wire pe_taken;
   wire [VA_W-1:0] pe_target;
   wire [CFI_W-1:0] pe_cfi;
+  wire pe_va_bad;
   wire [PTR_W-1:0] de_ptr;
   wire de_final;
   wire [OFF_W-1:0] de_end;
@@ -239,6 +241,16 @@ module hf_ifu (
   wire [OFF_W-1:0] ue_end;
   wire ue_taken;
   wire [VA_W-1:0] ue_target;
+  wire un_final;
+  wire [OFF_W-1:0] un_end;
+  wire un_taken;
+  wire [VA_W-1:0] un_target;
+  wire uc_straddle_valid;
+  wire [PTR_W-1:0] uc_straddle_ptr;
+  wire [CFI_W-1:0] uc_straddle_cfi;
+  wire [VA_W-1:0] uc_straddle_target;
+  wire sw_valid;
+  wire [PTR_W-1:0] sw_ptr;
   wire [`HF_UC_CNT_W-1:0] uc_delivered;
   wire [3:0] dec_delivered;
 
@@ -309,6 +321,7 @@ module hf_ifu (
   wire [`HF_PARCELS-1:0] pd_fault;
   wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause;
   wire [`HF_PARCELS-1:0] pd_tval_next;
+  wire pd_straddle_taken;
 
   // control
   wire fence_hold;
@@ -393,6 +406,7 @@ module hf_ifu (
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
       .lk_slot_cfi(lk_slot_cfi),
+      .lk_next_seq(lk_next_seq),
       .cm_valid(cm_valid),
       .cm_ptr(cm_ptr),
       .cm_hcnt(cm_hcnt),
@@ -473,6 +487,7 @@ module hf_ifu (
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
       .lk_slot_cfi(lk_slot_cfi),
+      .lk_next_seq(lk_next_seq),
       .fq_valid(fq_valid),
       .fq_ready(fq_ready),
       .fq_ptr(fq_ptr),
@@ -492,6 +507,7 @@ module hf_ifu (
       .pe_taken(pe_taken),
       .pe_target(pe_target),
       .pe_cfi(pe_cfi),
+      .pe_va_bad(pe_va_bad),
       .de_ptr(de_ptr),
       .de_final(de_final),
       .de_end(de_end),
@@ -503,6 +519,10 @@ module hf_ifu (
       .ue_end(ue_end),
       .ue_taken(ue_taken),
       .ue_target(ue_target),
+      .un_final(un_final),
+      .un_end(un_end),
+      .un_taken(un_taken),
+      .un_target(un_target),
       .pw_valid(pw_valid),
       .pw_ptr(pw_ptr),
       .pw_slot_valid(pw_slot_valid),
@@ -510,6 +530,10 @@ module hf_ifu (
       .pw_slot_cfi(pw_slot_cfi),
       .pw_slot_rvc(pw_slot_rvc),
       .pw_slot_target(pw_slot_target),
+      .sw_valid(sw_valid),
+      .sw_ptr(sw_ptr),
+      .sw_cfi(uc_straddle_cfi),
+      .sw_target(uc_straddle_target),
       .hw_valid(hw_valid),
       .hw_ptr(hw_ptr),
       .hw_way(hw_way),
@@ -659,6 +683,10 @@ module hf_ifu (
       .fp_taken(fp_taken),
       .fp_target(fp_target),
       .fp_skip(fp_skip),
+      .uc_straddle_valid(uc_straddle_valid),
+      .uc_straddle_ptr(uc_straddle_ptr),
+      .uc_straddle_cfi(uc_straddle_cfi),
+      .uc_straddle_target(uc_straddle_target),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
@@ -671,6 +699,7 @@ module hf_ifu (
       .pe_taken(pe_taken),
       .pe_target(pe_target),
       .pe_cfi(pe_cfi),
+      .pe_va_bad(pe_va_bad),
       .er_valid(er_valid),
       .er_ptr(er_ptr),
       .er_end(er_end),
@@ -693,6 +722,7 @@ module hf_ifu (
       .pd_fault(pd_fault),
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
+      .pd_straddle_taken(pd_straddle_taken),
       .busy(pdec_busy),
       .straddle_wait(pdec_wait)
   );
@@ -709,6 +739,7 @@ module hf_ifu (
       .pd_fault(pd_fault),
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
+      .pd_straddle_taken(pd_straddle_taken),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
@@ -743,11 +774,21 @@ module hf_ifu (
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),
+      .uc_straddle_valid(uc_straddle_valid),
+      .uc_straddle_ptr(uc_straddle_ptr),
+      .uc_straddle_cfi(uc_straddle_cfi),
+      .uc_straddle_target(uc_straddle_target),
+      .sw_valid(sw_valid),
+      .sw_ptr(sw_ptr),
       .ue_ptr(ue_ptr),
       .ue_final(ue_final),
       .ue_end(ue_end),
       .ue_taken(ue_taken),
       .ue_target(ue_target),
+      .un_final(un_final),
+      .un_end(un_end),
+      .un_taken(un_taken),
+      .un_target(un_target),
       .f2_valid(f2_valid),
       .f2_ptr(f2_ptr),
       .f2_end(f2_end),

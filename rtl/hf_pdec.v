@@ -14,6 +14,10 @@ module hf_pdec (
     input wire fp_taken,
     input wire [`HF_VA_W-1:0] fp_target,
     input wire fp_skip,
+    input wire uc_straddle_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] uc_straddle_ptr,
+    input wire [`HF_CFI_W-1:0] uc_straddle_cfi,
+    input wire [`HF_VA_W-1:0] uc_straddle_target,
     input wire rd_valid,
     input wire rd_all,
     input wire rd_keep,
@@ -26,6 +30,7 @@ module hf_pdec (
     input wire pe_taken,
     input wire [`HF_VA_W-1:0] pe_target,
     input wire [`HF_CFI_W-1:0] pe_cfi,
+    input wire pe_va_bad,
     output wire er_valid,
     output wire [`HF_FTQ_PTR_W-1:0] er_ptr,
     output wire [`HF_OFF_W-1:0] er_end,
@@ -48,6 +53,7 @@ module hf_pdec (
     output wire [`HF_PARCELS-1:0] pd_fault,
     output wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
     output wire [`HF_PARCELS-1:0] pd_tval_next,
+    output wire pd_straddle_taken,
     output wire busy,
     output wire straddle_wait
 );
@@ -155,13 +161,26 @@ module hf_pdec (
   wire [VA_W-1:0] base = {fp_pc[VA_W-1:5], 5'd0};
   wire [OFF_W-1:0] start_off = fp_pc[4:1];
   // a block after a straddle delivered from the micro-op cache starts one parcel in
+  wire skip = fp_skip || (uc_straddle_valid && uc_straddle_ptr == fp_ptr);
   wire [OFF_W-1:0] first = {
-    start_off[OFF_W-1:1], start_off[0] | ((stitch || fp_skip) && start_off == 0)
+    start_off[OFF_W-1:1], start_off[0] | ((stitch || skip) && start_off == 0)
   };
   wire [HI_W-1:0] base_hi = base[VA_W-1:22];
   wire [HI_W-1:0] base_hi_inc = base_hi + 1'b1;
   wire [HI_W-1:0] base_hi_dec = base_hi - 1'b1;
   wire [VA_W-1:0] next_base = {base[VA_W-1:5] + 1'b1, 5'd0};
+
+  // straddling transfer of the previous window, seen here as a one-parcel transfer at parcel 0
+  wire straddle_in = (stitch || skip) && start_off == 0;
+  wire [31:0] straddle_word = {fp_data[15:0], hold_insn_reg[INSN_W*LAST+:16]};
+  wire [VA_W-1:0] straddle_pc = {hold_pc_reg[VA_W-1:5], 5'd30};
+  wire [20:0] straddle_offset = direct_offset(straddle_word);
+  wire [VA_W-1:0] stitched_target = straddle_pc +
+      {{(VA_W - 21) {straddle_offset[20]}}, straddle_offset};
+  wire [CFI_W-1:0] stitched_kind = cfi_kind(straddle_word[19:0]);
+  wire [CFI_W-1:0] straddle_kind = !straddle_in ? `HF_CFI_NONE :
+      stitch ? stitched_kind : uc_straddle_cfi;
+  wire [VA_W-1:0] straddle_target = stitch ? stitched_target : uc_straddle_target;
 
   reg [15:0] parcel[0:LAST];
   reg [31:0] word[0:LAST];
@@ -193,6 +212,11 @@ module hf_pdec (
       end else begin
         target[i] = {base_hi, low_sum[21:0]};
       end
+    end
+
+    if (straddle_in) begin
+      kind[0]   = straddle_kind;
+      target[0] = straddle_target;
     end
 
     // boundary chain from the first parcel of the block
@@ -227,10 +251,15 @@ module hf_pdec (
         end_kind[i] = kind[(i+LAST)%PARCELS];
         end_target[i] = target[(i+LAST)%PARCELS];
       end
+      if (i == 0 && straddle_in) begin
+        ends_at[i]  = !fp_fault;
+        end_kind[i] = kind[i];
+      end
       if (!ends_at[i]) begin
         end_kind[i] = `HF_CFI_NONE;
       end
-      cfi_start[i] = starts[i] && kind[i] != `HF_CFI_NONE && !fp_fault && !(i == LAST && len32[i]);
+      cfi_start[i] = (starts[i] || (i == 0 && straddle_in)) && kind[i] != `HF_CFI_NONE &&
+          !fp_fault && !(i == LAST && len32[i]);
     end
   end
 
@@ -306,7 +335,7 @@ module hf_pdec (
         slot_valid[1] = 1'b1;
         slot_off[OFF_W+:OFF_W] = i[OFF_W-1:0];
         slot_cfi[CFI_W+:CFI_W] = kind[i];
-        slot_rvc[1] = !len32[i];
+        slot_rvc[1] = !len32[i] || (i == 0 && straddle_in);
         slot_target[VA_W+:VA_W] = kind[i] <= `HF_CFI_CALL ? target[i] : {VA_W{1'b0}};
       end
     end
@@ -315,7 +344,7 @@ module hf_pdec (
         slot_valid[0] = 1'b1;
         slot_off[0+:OFF_W] = i[OFF_W-1:0];
         slot_cfi[0+:CFI_W] = kind[i];
-        slot_rvc[0] = !len32[i];
+        slot_rvc[0] = !len32[i] || (i == 0 && straddle_in);
         slot_target[0+:VA_W] = kind[i] <= `HF_CFI_CALL ? target[i] : {VA_W{1'b0}};
       end
     end
@@ -349,6 +378,9 @@ module hf_pdec (
   };
   wire [PARCELS-1:0] stitched_tval = hold_tval_reg | (fp_fault ? straddle_bit : 0);
 
+  // the next block's final exit, or its early redirect, at parcel 0
+  wire straddle_taken = early_fire ? early_taken && early_end == 0 : pe_taken && pe_end == 0;
+
   // redirect and fence
   wire hold_killed = dropped(hold_ptr_reg);
   wire hold_named = rd_valid && !rd_all && rd_keep && !rd_flush_self && hold_ptr_reg == rd_ptr;
@@ -365,7 +397,9 @@ module hf_pdec (
 
   wire accept = fp_valid && fp_ready && !fence_hold;
   wire pd_fire = pd_valid && pd_ready;
-  wire new_to_hold = accept && !(pd_fire && !hold_valid_reg);
+  // an invalid window after a stitch is reported by the straddling instruction alone
+  wire stitch_invalid = stitch && fp_fault && pe_va_bad;
+  wire new_to_hold = accept && !(pd_fire && !hold_valid_reg) && !stitch_invalid;
   wire new_resolved = early_fire || pe_final;
   wire new_taken = early_fire ? early_taken : pe_taken;
 
@@ -377,6 +411,7 @@ module hf_pdec (
   assign pd_fault = !hold_valid_reg ? new_fault : stitch ? stitched_fault : hold_fault_reg;
   assign pd_cause = !hold_valid_reg ? new_cause : stitch ? stitched_cause : hold_cause_reg;
   assign pd_tval_next = !hold_valid_reg ? {PARCELS{1'b0}} : stitch ? stitched_tval : hold_tval_reg;
+  assign pd_straddle_taken = stitch && !fp_fault && straddle_taken;
 
   // hold register
   always @(posedge clk) begin
