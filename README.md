@@ -192,10 +192,12 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   no usefulness decay happens at the top level; the TAGE unit testbenches
   (`test-tage`, `test-tage-table`) cover decay, including one in the cycle of
   an allocation. Synthetic branch streams were tried on the TAGE model
-  (periodic random outcomes over up to 1,600 contexts, and branches that
-  share every table row behind a 660-trip loop) and gave at most 31 failed
-  allocations in 300,000 blocks, far from the 255 that a decay needs, so no
-  top-level program for it was written.
+  alone. Periodic random outcomes over up to 1,600 contexts never made an
+  allocation fail. Four contexts of one branch that differ only in history
+  bits 320 to 340 (after a 160-trip loop) share their T1 to T7 entries and
+  one T8 row, and in random order gave 611 failures against 265 allocations
+  and a single decay in 300,000 blocks, not in the update of an allocation.
+  No top-level program for it was written.
 
 Weaknesses:
 
