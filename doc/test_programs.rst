@@ -233,4 +233,6 @@ uc_straddle_ptwpf_sv39         2,157       3,758        2  pass
 uc_alias                      15,440       4,260        1  pass
 asid_sv39_branchy             24,296      37,204       17  pass
 badjump_sv48                     224       3,902        1  pass
+runoff_straddle_bare              64       1,404        1  fail
+runoff_straddle_sv39              64       1,421        1  fail
 ======================  ============  ==========  =======  =======
