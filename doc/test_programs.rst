@@ -50,12 +50,12 @@ terminates. Functions are generated from the last to the first, and a call
 is left out when its callee's cost, multiplied by the trip counts of the
 enclosing loops, passes 1,500 instructions.
 
-Micro-op cache programs
------------------------
+Directed synthetic programs
+---------------------------
 
-The micro-op cache tests run synthetic programs that the testbench writes
-itself (``dv/top/hf_tb_directed.sv``, in the ``+test=gen`` run that also
-writes the block-rate and latency programs). Code is placed by address and
+The micro-op cache tests and ``decay_rows`` run synthetic programs that the
+testbench writes itself (``dv/top/hf_tb_directed.sv``, in the ``+test=gen``
+run that also writes the block-rate and latency programs). Code is placed by address and
 the trace is walked by hand, so a branch can take any direction in any
 round. Every step of a trace is checked against the encoded fall-through or
 target before the files are written. Addresses outside the program window
@@ -89,6 +89,15 @@ uc_alias            A two-window loop at 0x8000_0000 and the same loop at
                     0xC000_0400, which has the same partial tag and set,
                     alternate in 80 visits of 12 trips. Their bodies use
                     different registers.
+decay_rows          Twenty single-branch windows set history bits 320 to
+                    339, a loop of 160 iterations with two branches each
+                    follows, then a target branch T. Rounds pick one of four
+                    contexts at random: none, bits 323 and 332, bit 334, or
+                    all three, and T is taken exactly when bits 323 and 332
+                    are set. The contexts share T's entries in T1 to T7, and
+                    the pair nine apart keeps the T8 row and changes the T8
+                    tag, so two contexts of opposite outcome contend for one
+                    T8 row; 3,300 rounds.
 ==================  =========================================================
 
 The tests read counters 7, 14 and 15 at the end and require lower bounds
@@ -235,4 +244,5 @@ asid_sv39_branchy             24,296      37,204       17  pass
 badjump_sv48                     224       3,902        1  pass
 runoff_straddle_bare              64       1,404        1  fail
 runoff_straddle_sv39              64       1,421        1  fail
+decay_rows                 2,660,352   1,139,786      402  fail
 ======================  ============  ==========  =======  =======

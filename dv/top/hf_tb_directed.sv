@@ -306,6 +306,58 @@ class hf_tb_directed;
     return write(dir, "uc_straddle");
   endfunction
 
+  // Four contexts of one branch T that differ only in history bits 323 to 334, behind a loop of
+  // 160 two-branch iterations, so they share the T1 to T7 entries of T. A pair of flipped bits nine
+  // apart leaves the T8 row unchanged and changes the T8 tag, so each two contexts of opposite
+  // outcome contend for one T8 row, and an allocation fails whenever the row holds a useful entry
+  // of the other context.
+  function bit gen_decay(string dir, int rounds);
+    bit [63:0] prefix = 64'h8000_1000;
+    bit [63:0] loop = prefix + 32 * 20;
+    bit [63:0] target = loop + 32;
+    bit [63:0] back = target + 32;
+    bit [31:0] state = 32'h2545_f491;
+    clear();
+    for (int i = 0; i < 20; i++) begin
+      bit [63:0] w = prefix + 32 * i;
+      void'(pad(w, 3, CAddiA0));
+      cbranch(w + 6, w + 32, 1);
+      void'(pad(w + 8, 12, CAddiA1));
+    end
+    cbranch(loop, loop + 32, 0);
+    place(loop + 2, 32'(CAddiA2));
+    cbranch(loop + 4, loop, 1);
+    void'(pad(loop + 6, 13, CAddiA1));
+    void'(pad(target, 3, CAddiA0));
+    cbranch(target + 6, back, 1);
+    void'(pad(target + 8, 12, CAddiA2));
+    cj(back, prefix);
+    for (int r = 0; r < rounds; r++) begin
+      bit [19:0] bits;
+      int variant;
+      state = state * 1103515245 + 12345;
+      variant = int'(state[17:16]);
+      bits = '0;
+      if (variant[0]) begin
+        bits[3]  = 1;
+        bits[12] = 1;
+      end
+      if (variant[1]) bits[14] = 1;
+      // bit 19 is the oldest and runs first
+      for (int i = 0; i < 20; i++) begin
+        bit [63:0] w = prefix + 32 * i;
+        if (bits[19-i]) walk(w, w + 6);
+        else walk(w, w + 30);
+      end
+      for (int t = 0; t < 160; t++) walk(loop, loop + 4);
+      walk(loop + 6, loop + 30);
+      if (variant[0]) walk(target, target + 6);
+      else walk(target, target + 30);
+      walk(back, back);
+    end
+    return write(dir, "decay_rows");
+  endfunction
+
   // A two-window loop at A and the same loop at B, whose address gives the same partial tag and
   // set, alternate by visits of a fixed trip count. The two bodies use other registers, so a
   // line of one delivered for the other is a micro-op mismatch.

@@ -702,6 +702,7 @@ module tb_top;
       cover_point("tage_decay_with_alloc", hf_tlm_pkg::tage_decays_with_alloc, 1);
     if (test_name == "decay")
       cover_point("tage_decay_after_alloc", hf_tlm_pkg::tage_decays_after_alloc, 0);
+    if (test_name == "decay") cover_point("tage_decay", hf_tlm_pkg::tage_decays, 0);
     $display("METRIC %s tage allocations=%0d failures=%0d decays=%0d", run_name,
              hf_tlm_pkg::tage_allocations, hf_tlm_pkg::tage_alloc_failures, hf_tlm_pkg::tage_decays);
     if (test_name == "kernel") cover_point("loop_exit_iteration", be.loop_exit_blocks, 1);
@@ -1113,7 +1114,7 @@ module tb_top;
         hf_tb_directed directed = new();
         if (!directed.gen_bogus_exit(gen_dir, 300) || !directed.gen_loop_exit(gen_dir, 300, 5) ||
             !directed.gen_ftq_reuse(gen_dir, 120) || !directed.gen_straddle(gen_dir, 400) ||
-            !directed.gen_alias(gen_dir, 80, 12))
+            !directed.gen_alias(gen_dir, 80, 12) || !directed.gen_decay(gen_dir, 3300))
           finish_test(0);
       end
       finish_test(1);

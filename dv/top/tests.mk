@@ -26,12 +26,13 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # lat_uc_hit: a redirect to a micro-op cache hit takes 6 cycles to rename, against 5
 # straddle_loop, straddle_loop_progs: a taken 32-bit branch across a window end is never predicted
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
+# decay_rows: three decays happen, none in the update of an allocation, a required cover point
 # runoff_straddle_bare, runoff_straddle_sv39: a 32-bit instruction ending at the first invalid
 # address is not a second-half fault (design review case R4, not built)
 # smc_fencei, smc_remap_sv39: after a restart with a full FTQ the checker keeps its fetch pointer,
 # which the FTQ pulls back
 TOP_XFAIL ?= lat_uc_hit straddle_loop straddle_loop_progs decay_branchy_o1 smc_fencei smc_remap_sv39 \
-	runoff_straddle_bare runoff_straddle_sv39
+	runoff_straddle_bare runoff_straddle_sv39 decay_rows
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -109,6 +110,7 @@ $(eval $(call TOP_TEST,ooo_branchy,131,+test=ooo $(call TOP_PROG_ARGS,branchy),$
 $(eval $(call TOP_TEST,ooo_sv39_dispatch,137,+test=ooo +satp_mode=8 $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
 $(eval $(call TOP_TEST,rasovf_recurse,139,+test=rasovf $(call TOP_PROG_ARGS,recurse),$(call TOP_PROG_DEPS,recurse)))
 $(eval $(call TOP_TEST,decay_branchy_o1,149,+test=decay $(call TOP_PROG_ARGS,branchy_o1),$(call TOP_PROG_DEPS,branchy_o1)))
+$(eval $(call TOP_TEST,decay_rows,271,+test=decay $(call TOP_GEN_ARGS,decay_rows),$(TOP_GEN)/.done))
 
 # invalid fetch addresses, address-space switch with walks in flight
 $(eval $(call TOP_TEST,runoff_bare,167,+test=runoff,))

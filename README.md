@@ -191,13 +191,13 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 - `decay_branchy_o1`: no TAGE allocation fails in any top-level program, so
   no usefulness decay happens at the top level; the TAGE unit testbenches
   (`test-tage`, `test-tage-table`) cover decay, including one in the cycle of
-  an allocation. Synthetic branch streams were tried on the TAGE model
-  alone. Periodic random outcomes over up to 1,600 contexts never made an
-  allocation fail. Four contexts of one branch that differ only in history
-  bits 320 to 340 (after a 160-trip loop) share their T1 to T7 entries and
-  one T8 row, and in random order gave 611 failures against 265 allocations
-  and a single decay in 300,000 blocks, not in the update of an allocation.
-  No top-level program for it was written.
+  an allocation.
+- `decay_rows`: a synthetic program whose contexts contend for single T8
+  rows (`doc/test_programs.rst`) makes 1,221 allocations fail against 548
+  that succeed, and the three decays this causes are matched by the TAGE
+  monitor. None of them falls in the update of an allocation, which the test
+  requires; that needs both slots of one block to train with a failing and a
+  succeeding allocation. The run takes about seven minutes.
 
 Weaknesses:
 
