@@ -89,6 +89,12 @@ uc_alias            A two-window loop at 0x8000_0000 and the same loop at
                     0xC000_0400, which has the same partial tag and set,
                     alternate in 80 visits of 12 trips. Their bodies use
                     different registers.
+uc_cold_ubtb        72 windows in a ring, each with a branch at parcel 7 to
+                    the next window, for 60 rounds; the first two rounds
+                    run every branch not taken, so the cached lines reach
+                    parcel 15. The ring is longer than the micro-BTB, so
+                    every redirect of ``lat_uc_cold_ubtb`` meets a cold
+                    micro-BTB entry.
 decay_rows          Twenty single-branch windows set history bits 320 to
                     339, a loop of 160 iterations with two branches each
                     follows, then a target branch T. Rounds pick one of four
@@ -245,4 +251,5 @@ badjump_sv48                     224       3,902        1  pass
 runoff_straddle_bare              64       1,404        1  fail
 runoff_straddle_sv39              64       1,421        1  fail
 decay_rows                 2,660,352   1,139,786      402  fail
+lat_uc_cold_ubtb              35,772      18,357        8  fail
 ======================  ============  ==========  =======  =======

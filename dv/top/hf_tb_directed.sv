@@ -358,6 +358,31 @@ class hf_tb_directed;
     return write(dir, "decay_rows");
   endfunction
 
+  // A ring of windows longer than the micro-BTB, each with a branch at parcel 7 to the next
+  // window. The first two rounds run every branch not taken, so the micro-op cache holds lines to
+  // parcel 15; later rounds take them. A redirect to any block then has a cold micro-BTB entry, a
+  // line that reaches past the taken exit and a BTB entry that ends the block at parcel 7.
+  function bit gen_cold_ubtb(string dir, int windows, int rounds);
+    bit [63:0] base = 64'h8000_0000;
+    bit [63:0] last = base + 32 * windows;
+    clear();
+    for (int w = 0; w < windows; w++) begin
+      bit [63:0] start = base + 32 * w;
+      void'(pad(start, 7, CAddiA0));
+      cbranch(start + 14, start + 32, 1);
+      void'(pad(start + 16, 8, CAddiA1));
+    end
+    jal(last, base);
+    for (int r = 0; r < rounds; r++) begin
+      for (int w = 0; w < windows; w++) begin
+        bit [63:0] start = base + 32 * w;
+        walk(start, r < 2 ? start + 30 : start + 14);
+      end
+      walk(last, last);
+    end
+    return write(dir, "uc_cold_ubtb");
+  endfunction
+
   // A two-window loop at A and the same loop at B, whose address gives the same partial tag and
   // set, alternate by visits of a fixed trip count. The two bodies use other registers, so a
   // line of one delivered for the other is a micro-op mismatch.

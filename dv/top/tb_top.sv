@@ -1114,7 +1114,8 @@ module tb_top;
         hf_tb_directed directed = new();
         if (!directed.gen_bogus_exit(gen_dir, 300) || !directed.gen_loop_exit(gen_dir, 300, 5) ||
             !directed.gen_ftq_reuse(gen_dir, 120) || !directed.gen_straddle(gen_dir, 400) ||
-            !directed.gen_alias(gen_dir, 80, 12) || !directed.gen_decay(gen_dir, 3300))
+            !directed.gen_alias(gen_dir, 80, 12) || !directed.gen_decay(gen_dir, 3300) ||
+            !directed.gen_cold_ubtb(gen_dir, 72, 60))
           finish_test(0);
       end
       finish_test(1);

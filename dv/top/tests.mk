@@ -27,12 +27,14 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # straddle_loop, straddle_loop_progs: a taken 32-bit branch across a window end is never predicted
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
 # decay_rows: three decays happen, none in the update of an allocation, a required cover point
+# lat_uc_cold_ubtb: a redirect to a cached block whose micro-BTB entry is cold and whose final end
+# is short of the line fails the delivery check and takes 12 cycles through the icache, against 5
 # runoff_straddle_bare, runoff_straddle_sv39: a 32-bit instruction ending at the first invalid
 # address is not a second-half fault (design review case R4, not built)
 # smc_fencei, smc_remap_sv39: after a restart with a full FTQ the checker keeps its fetch pointer,
 # which the FTQ pulls back
 TOP_XFAIL ?= lat_uc_hit straddle_loop straddle_loop_progs decay_branchy_o1 smc_fencei smc_remap_sv39 \
-	runoff_straddle_bare runoff_straddle_sv39 decay_rows
+	runoff_straddle_bare runoff_straddle_sv39 decay_rows lat_uc_cold_ubtb
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -104,6 +106,7 @@ $(eval $(call TOP_TEST,rate_jchain128,107,+test=rate $(call TOP_GEN_ARGS,jchain1
 $(eval $(call TOP_TEST,lat_ic_straddle,109,+test=lat_ic $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_straddle,113,+test=lat_uc $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_hit,127,+test=lat_uc_hit $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,lat_uc_cold_ubtb,277,+test=lat_uc_hit $(call TOP_GEN_ARGS,uc_cold_ubtb),$(TOP_GEN)/.done))
 
 # redirect order, return stack overflow, usefulness decay
 $(eval $(call TOP_TEST,ooo_branchy,131,+test=ooo $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))

@@ -192,6 +192,12 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   no usefulness decay happens at the top level; the TAGE unit testbenches
   (`test-tage`, `test-tage-table`) cover decay, including one in the cycle of
   an allocation.
+- `lat_uc_cold_ubtb`: a redirect to a block whose line is in the micro-op
+  cache but whose micro-BTB entry has been evicted, and whose BTB entry ends
+  it at a taken branch before the end of the line, fails the delivery check
+  (fetch saw parcel 15, the final end is parcel 7) and is fetched again
+  through the icache, so its first micro-op reaches rename after up to 12
+  cycles against at most 5.
 - `decay_rows`: a synthetic program whose contexts contend for single T8
   rows (`doc/test_programs.rst`) makes 1,221 allocations fail against 548
   that succeed, and the three decays this causes are matched by the TAGE
