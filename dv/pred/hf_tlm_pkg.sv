@@ -942,7 +942,14 @@ package hf_tlm_pkg;
     ptr_t ptr;
     hf_commit_insn insns[$];
     bit next_known;
+    // the straddling transfer before this block, as a one-parcel transfer at the
+    // parcel 0 of this block's window (counted only for a block that starts there)
+    hf_commit_insn straddle;
   endclass
+
+  function automatic bit is_straddler(hf_commit_insn insn);
+    return insn.pc[4:1] == 4'hf && !insn.rvc && insn.cfi != `HF_CFI_NONE;
+  endfunction
 
   // what training must see of a committed block, from its instructions alone
   class hf_block_outcome;
@@ -1049,7 +1056,11 @@ package hf_tlm_pkg;
   function automatic hf_block_outcome block_outcome(hf_commit_block block, va_t start);
     hf_block_outcome o = new();
     hf_commit_insn last;
+    hf_commit_insn insns[$];
     int count = 0;
+    insns = block.insns;
+    if (block.straddle != null && start[4:1] == 0 && block.straddle.pc[VaW-1:5] == start[VaW-1:5])
+      insns.push_front(block.straddle);
     o.start = start;
     o.start_parcel = start[4:1];
     o.pd_valid = '0;
@@ -1057,9 +1068,9 @@ package hf_tlm_pkg;
     o.pd_cfi = '0;
     o.pd_rvc = '0;
     o.pd_target = '0;
-    o.known = block.next_known && block.insns.size() > 0;
-    if (block.insns.size() == 0) return o;
-    last = block.insns[$];
+    o.known = block.next_known && insns.size() > 0;
+    if (insns.size() == 0) return o;
+    last = insns[$];
     o.block_end = last.pc[4:1] + parcels_of(last.rvc) - 1;
     if (o.block_end > 15) o.block_end = 15;
     o.exit_cfi = last.cfi;
@@ -1070,10 +1081,15 @@ package hf_tlm_pkg;
         last.next_pc == last.pc + 2 * parcels_of(last.rvc))
       o.taken = last.self_taken;
     o.target = last.next_pc;
+    if (is_straddler(last)) begin
+      o.taken = 0;
+      o.exit_cfi = `HF_CFI_NONE;
+      o.target = {last.pc[VaW-1:5] + 1'b1, 5'd0};
+    end
 
     // transfers that predecode reports and training keeps
-    foreach (block.insns[i]) begin
-      hf_commit_insn insn = block.insns[i];
+    foreach (insns[i]) begin
+      hf_commit_insn insn = insns[i];
       if (insn.cfi == `HF_CFI_NONE || count == Slots) continue;
       if (insn.pc[VaW-1:5] != start[VaW-1:5] || insn.pc[4:1] < o.start_parcel) continue;
       if (insn.pc[4:1] + parcels_of(insn.rvc) - 1 > 15) continue;

@@ -114,6 +114,8 @@ class hf_tb_backend;
   int unsigned exp_idx;
   record_t pending[$];
   block_t blocks[$];
+  bit tail_valid;
+  ptr_t tail_ptr;
   bit have_last_good;
   record_t last_good;
   bit wrong_pending;
@@ -490,6 +492,8 @@ class hf_tb_backend;
           taken,
           target
       );
+    tail_valid = ptr_known && next_ptr != ptr;
+    tail_ptr = ptr;
     vif.redirect_valid = 1'b1;
     vif.redirect_kind = kind;
     vif.redirect_ptr = ptr;
@@ -564,8 +568,11 @@ class hf_tb_backend;
     target = taken ? wrong_branch_target : wrong_branch.pc + (wrong_branch.rvc ? 2 : 4);
     saved_good = last_good;
     saved_wrong = wrong_uop;
+    // a straddling branch is rewritten into the block after it, so fetch resumes two blocks on
     present(`HF_RDK_MISPRED, wrong_branch.ftq, wrong_branch.pc[4:1], wrong_branch.rvc,
             wrong_branch.first, `HF_CFI_BR, taken, target, 1,
+            wrong_branch.pc[4:1] == 4'hf && !wrong_branch.rvc ?
+            hf_tb_scoreboard::ptr_next(hf_tb_scoreboard::ptr_next(wrong_branch.ftq)) :
             hf_tb_scoreboard::ptr_next(wrong_branch.ftq));
     last_good = saved_good;
     have_last_good = 1;
@@ -597,7 +604,10 @@ class hf_tb_backend;
       // a jump is taken even when its target is its own fall-through address
       taken = last_good.cfi != `HF_CFI_BR || target != last_good.pc + (last_good.rvc ? 2 : 4);
       present(`HF_RDK_MISPRED, last_good.ftq, last_good.pc[4:1], last_good.rvc, last_good.first,
-              last_good.cfi, taken, target, 1, hf_tb_scoreboard::ptr_next(last_good.ftq));
+              last_good.cfi, taken, target, 1,
+              last_good.pc[4:1] == 4'hf && !last_good.rvc ?
+              hf_tb_scoreboard::ptr_next(hf_tb_scoreboard::ptr_next(last_good.ftq)) :
+              hf_tb_scoreboard::ptr_next(last_good.ftq));
       mispredicts++;
       if (last_good.cfi == `HF_CFI_BR) br_mispredicts++;
       mispredicted[last_good.idx] = 1;
@@ -699,6 +709,23 @@ class hf_tb_backend;
     hf_tlm_pkg::hf_commit_block record = new();
     record.ptr = b.ptr;
     record.next_known = b.first_idx + b.delivered < trace_pc.size();
+    if (b.first_idx > 0 && trace_insn[b.first_idx-1][1:0] == 2'b11 &&
+        trace_pc[b.first_idx-1][4:1] == 4'hf && refdec.cfi_of(trace_insn[b.first_idx-1]) != `HF_CFI_NONE) begin
+      hf_tlm_pkg::hf_commit_insn s = new();
+      uop_t u;
+      int unsigned i = b.first_idx - 1;
+      s.pc = trace_pc[i][`HF_VA_W-1:0] + 2;
+      s.rvc = 1;
+      s.cfi = refdec.cfi_of(trace_insn[i]);
+      s.target = '0;
+      if (s.cfi == `HF_CFI_BR || s.cfi == `HF_CFI_JAL || s.cfi == `HF_CFI_CALL) begin
+        u = refdec.decode(trace_pc[i], trace_insn[i]);
+        s.target = trace_pc[i][`HF_VA_W-1:0] + `HF_VA_W'(signed'(u[`HF_UOP_IMM_LSB+:`HF_UOP_IMM_W]));
+      end
+      s.next_pc = b.first_idx < trace_pc.size() ? trace_pc[b.first_idx][`HF_VA_W-1:0] : '0;
+      s.self_taken = mispredicted.exists(i) || (delivered_taken.exists(i) && delivered_taken[i]);
+      record.straddle = s;
+    end
     for (int unsigned i = b.first_idx; i < b.first_idx + b.delivered; i++) begin
       hf_tlm_pkg::hf_commit_insn insn = new();
       uop_t u;
@@ -735,12 +762,13 @@ class hf_tb_backend;
       ras.push = 0;
       ras.pop = 0;
       ras.addr = '0;
-      if (record.insns.size() > 0) begin
+      if (record.insns.size() > 0 || record.straddle != null) begin
         hf_tlm_pkg::hf_commit_insn last;
-        last = record.insns[$];
+        last = record.insns.size() > 0 ? record.insns[$] : record.straddle;
         ras.push = last.cfi == `HF_CFI_CALL || last.cfi == `HF_CFI_ICALL;
         ras.pop = last.cfi == `HF_CFI_RET;
-        if (record.next_known && last.next_pc == last.pc + (last.rvc ? 2 : 4) && !last.self_taken) begin
+        if ((record.next_known && last.next_pc == last.pc + (last.rvc ? 2 : 4) && !last.self_taken) ||
+            hf_tlm_pkg::is_straddler(last)) begin
           ras.push = 0;
           ras.pop = 0;
         end
@@ -997,7 +1025,18 @@ class hf_tb_backend;
     if (r.first) begin
       block_t nb;
       if (blocks.size() > 0) blocks[$].closed = 1;
+      // a block that ends at parcel 0 after a straddling transfer holds no micro-op
+      if (tail_valid && r.ftq == hf_tb_scoreboard::ptr_next(hf_tb_scoreboard::ptr_next(tail_ptr))) begin
+        nb.ptr = hf_tb_scoreboard::ptr_next(tail_ptr);
+        nb.first_idx = exp_idx;
+        nb.delivered = 0;
+        nb.retired = 0;
+        nb.closed = 1;
+        blocks.push_back(nb);
+      end
       nb.ptr = r.ftq;
+      tail_ptr = r.ftq;
+      tail_valid = 1;
       nb.first_idx = exp_idx;
       nb.delivered = 1;
       nb.retired = 0;

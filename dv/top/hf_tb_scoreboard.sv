@@ -17,6 +17,7 @@ class hf_tb_scoreboard;
   bit await_first;
   bit [63:0] first_pc;
   bit first_ptr_known;
+  bit last_straddle;
   bit [`HF_FTQ_PTR_W-1:0] first_ptr;
 
   function new();
@@ -122,7 +123,8 @@ class hf_tb_scoreboard;
     if (ftq[`HF_FTQ_IDX_W-1:0] >= `HF_FTQ_DEPTH)
       error($sformatf("ftq index %0d out of range at pc %h", ftq[5:0], pc));
     if (have_last) begin
-      if (ftq != last_ftq && ftq != ptr_next(last_ftq))
+      if (ftq != last_ftq && ftq != ptr_next(last_ftq) &&
+          !(last_straddle && ftq == ptr_next(ptr_next(last_ftq))))
         error($sformatf(
               "ftq order: %0d.%0d after %0d.%0d at pc %h",
               ftq[6],
@@ -153,6 +155,7 @@ class hf_tb_scoreboard;
     last_ends_block = u[`HF_UOP_PRED_TAKEN] ||
         (u[`HF_UOP_XCPT] && u[`HF_UOP_XC_LSB+:`HF_XC_W] != `HF_XC_ILL);
     last_next_pc = pc + (u[`HF_UOP_RVC] ? 48'd2 : 48'd4);
+    last_straddle = u[`HF_UOP_PRED_TAKEN] && !u[`HF_UOP_RVC] && pc[4:1] == 4'hf;
     await_first = 0;
   endfunction
 
