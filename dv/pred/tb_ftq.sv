@@ -1127,9 +1127,14 @@ module tb_ftq;
 
   tb_ftq_if bus (.clk(clk));
 
+  // the straddler's slots are written by hf_pdec at the top level, so the port idles here
   hf_ftq dut (
       .clk(clk),
       .rst_n(bus.rst_n),
+      .sw_valid(1'b0),
+      .sw_ptr('0),
+      .sw_cfi('0),
+      .sw_target('0),
       .alloc_valid(bus.alloc_valid),
       .alloc_ready(bus.alloc_ready),
       .alloc_ptr(bus.alloc_ptr),
