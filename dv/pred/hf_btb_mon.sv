@@ -19,6 +19,7 @@ module hf_btb_mon (
     input wire [`HF_BTB_SLOTS*2-1:0] resp_slot_tway,
     input wire resp_ft_way_valid,
     input wire [1:0] resp_ft_way,
+    input wire resp_cut,
     input wire [`HF_BTB_META_W-1:0] resp_meta,
     input wire upd_valid,
     input wire upd_ready,
@@ -98,6 +99,8 @@ module hf_btb_mon (
                slot.tway
                ));
     end
+    if (resp_cut !== r.entry.cut)
+      report($sformatf("pc %h: cut %b, model %b", r.pc, resp_cut, r.entry.cut));
     if (r.entry.ft_known && (resp_ft_way_valid !== r.entry.ft_way_valid ||
                              (r.entry.ft_way_valid && resp_ft_way !== r.entry.ft_way)))
       report($sformatf(
@@ -168,6 +171,9 @@ module hf_btb_mon (
                        o.pd_off, o.pd_cfi, o.pd_rvc, o.pd_target, upd_next_way_valid, upd_next_way);
     // every trained block reaches the port; the unit writes only a changed entry
     if (entry != null) model.write(expect_block.read, entry);
+    else if (hf_btb_model::clears(expect_block.read, 4'(o.block_end), o.taken, o.pd_valid, o.pd_off,
+                                  o.start_parcel))
+      model.clear(expect_block.read);
   endtask
 
   always @(posedge clk) begin

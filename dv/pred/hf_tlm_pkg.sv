@@ -33,6 +33,14 @@ package hf_tlm_pkg;
   int unsigned train_checks;
   int unsigned train_errors;
 
+  // the address the direction and target predictors index with: the start with its parcel
+  // folded into bits 16:13
+  function automatic va_t block_address(va_t start);
+    va_t a = start;
+    a[16:13] = a[16:13] ^ start[4:1];
+    return a;
+  endfunction
+
   function automatic int tage_hist_len(int table_index);
     case (table_index)
       0: return 4;
@@ -544,10 +552,12 @@ package hf_tlm_pkg;
   class hf_btb_entry;
     bit valid;
     bit [BtbTagW-1:0] tag;
+    bit [3:0] start;
     hf_btb_slot slot[Slots];
     bit ft_way_valid;
     bit [1:0] ft_way;
     bit ft_known;
+    bit cut;
 
     function new();
       foreach (slot[k]) slot[k] = new();
@@ -557,10 +567,12 @@ package hf_tlm_pkg;
       hf_btb_entry other = new();
       other.valid = valid;
       other.tag   = tag;
+      other.start = start;
       foreach (slot[k]) other.slot[k] = slot[k].copy();
       other.ft_way_valid = ft_way_valid;
       other.ft_way = ft_way;
       other.ft_known = ft_known;
+      other.cut = cut;
       return other;
     endfunction
   endclass
@@ -589,8 +601,9 @@ package hf_tlm_pkg;
       rr = 0;
     endfunction
 
+    // entries belong to a block start, so the start parcel is folded into the set
     static function int unsigned set_of(va_t pc);
-      return pc[14:5];
+      return pc[14:5] ^ {pc[4:1], 6'b0};
     endfunction
 
     static function bit [BtbTagW-1:0] tag_of(va_t pc);
@@ -604,7 +617,7 @@ package hf_tlm_pkg;
       r.way = -1;
       for (int w = 0; w < BtbWays; w++) begin
         r.valid[w] = ways[s][w].valid;
-        if (ways[s][w].valid && ways[s][w].tag == tag_of(pc)) begin
+        if (ways[s][w].valid && ways[s][w].tag == tag_of(pc) && ways[s][w].start == pc[4:1]) begin
           if (r.way < 0) r.way = w;
           else r.ambiguous = 1;
         end
@@ -618,7 +631,7 @@ package hf_tlm_pkg;
     // fields whose value the model does not know are taken as unchanged, because the design
     // copies them from the entry it hit
     static function bit same_entry(hf_btb_entry a, hf_btb_entry b);
-      if (a.valid != b.valid || a.tag != b.tag) return 0;
+      if (a.valid != b.valid || a.tag != b.tag || a.start != b.start || a.cut != b.cut) return 0;
       if (a.ft_known && b.ft_known &&
           (a.ft_way_valid != b.ft_way_valid || (a.ft_way_valid && a.ft_way != b.ft_way)))
         return 0;
@@ -687,16 +700,28 @@ package hf_tlm_pkg;
       end
       if (!any_new) return null;
 
-      // the block's own transfers first, then older slots of the window outside it
+      // the block's own transfers first, then slots of the entry read that lie after its end
       if (r.hit)
         for (int k = 0; k < Slots; k++)
-        if (r.entry.slot[k].valid && (r.entry.slot[k].off < start || r.entry.slot[k].off > block_end))
+        if (r.entry.slot[k].valid && r.entry.slot[k].off > block_end)
           list.push_back(r.entry.slot[k].copy());
       while (list.size() > Slots) void'(list.pop_back());
       list.sort(x) with (x.off);
 
       entry.valid = 1;
       entry.tag   = tag_of(pc);
+      entry.start = pc[4:1];
+
+      // cut after slot 1 once an exit past it was taken, uncut by a block that runs to parcel 15
+      entry.cut = 0;
+      if (list.size() == Slots) begin
+        int slot1_end = list[1].off + (list[1].rvc ? 0 : 1);
+        if (slot1_end < 15 && taken && block_end > slot1_end) entry.cut = 1;
+        else if (!taken && block_end == 15) entry.cut = 0;
+        else
+          entry.cut = r.hit && r.entry.cut && r.entry.slot[1].valid &&
+              r.entry.slot[1].off == list[1].off && r.entry.slot[1].rvc == list[1].rvc;
+      end
       for (int k = 0; k < Slots; k++) begin
         if (k < list.size()) entry.slot[k] = list[k];
         else begin
@@ -715,6 +740,21 @@ package hf_tlm_pkg;
       // an entry equal to the one hit at prediction is not written
       if (r.hit && same_entry(entry, r.entry)) return null;
       return entry;
+    endfunction
+
+    // a not-taken block without transfers up to its end clears an entry that names one there
+    static function bit clears(hf_btb_read r, bit [3:0] block_end, bit taken,
+                               bit [Slots-1:0] pd_valid, bit [Slots*4-1:0] pd_off, int start);
+      if (taken || !r.hit) return 0;
+      for (int k = 0; k < Slots; k++)
+      if (pd_valid[k] && pd_off[4*k+:4] >= start && pd_off[4*k+:4] <= block_end) return 0;
+      for (int k = 0; k < Slots; k++)
+      if (r.entry.slot[k].valid && r.entry.slot[k].off <= block_end) return 1;
+      return 0;
+    endfunction
+
+    function void clear(hf_btb_read r);
+      ways[set_of(r.pc)][r.way].valid = 0;
     endfunction
 
     function void write(hf_btb_read r, hf_btb_entry entry);
@@ -741,6 +781,7 @@ package hf_tlm_pkg;
       hf_btb_entry entry = form(r, pc, block_end, taken, target, pd_valid, pd_off, pd_cfi, pd_rvc,
                                 pd_target, next_way_valid, next_way);
       if (entry != null) write(r, entry);
+      else if (clears(r, block_end, taken, pd_valid, pd_off, pc[4:1])) clear(r);
     endfunction
   endclass
 

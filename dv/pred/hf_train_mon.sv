@@ -65,7 +65,9 @@ module hf_train_mon (
       b.writes = 0;
       if (o.known) begin
         b.writes = hf_btb_model::form(snap.btb, o.start, 4'(o.block_end), o.taken, o.target, o.pd_valid,
-                                o.pd_off, o.pd_cfi, o.pd_rvc, o.pd_target, 0, 0, 0) != null;
+                                o.pd_off, o.pd_cfi, o.pd_rvc, o.pd_target, 0, 0, 0) != null ||
+            hf_btb_model::clears(snap.btb, 4'(o.block_end), o.taken, o.pd_valid, o.pd_off,
+                                 o.start_parcel);
       end
       btb_expect.push_back(b);
       if (btb_expect.size() > 4 * FtqDepth) void'(btb_expect.pop_front());
@@ -89,7 +91,7 @@ module hf_train_mon (
         snap.tage = tage_f2_time == edge_time ? tage_f2_read : null;
         snap.ittage = ittage_f2_time == edge_time ? ittage_f2_read : null;
         if (snap.btb == null) f2_without_btb++;
-        if (snap.tage != null && snap.btb != null && snap.tage.pc != snap.btb.pc)
+        if (snap.tage != null && snap.btb != null && snap.tage.pc != block_address(snap.btb.pc))
           train_error($sformatf("block %s: BTB read of %h and TAGE read of %h answered at one F2",
                                 ptr_str(snap.ptr), snap.btb.pc, snap.tage.pc));
         snapshot[f2_ptr_seen[PtrW-2:0]] = snap;
