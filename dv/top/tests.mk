@@ -26,7 +26,10 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # lat_uc_hit: a redirect to a micro-op cache hit takes 6 cycles to rename, against 5, and 12 when
 # the block start has no BTB entry yet
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
-TOP_XFAIL ?= lat_uc_hit decay_branchy_o1
+# decay_rows: three decays happen, none in the update of an allocation, a required cover point
+# lat_uc_cold_ubtb: a redirect to a cached block whose micro-BTB entry is cold and whose final end
+# is short of the line fails the delivery check and takes 12 cycles through the icache, against 5
+TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_uc_cold_ubtb
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -98,12 +101,14 @@ $(eval $(call TOP_TEST,rate_jchain128,107,+test=rate $(call TOP_GEN_ARGS,jchain1
 $(eval $(call TOP_TEST,lat_ic_straddle,109,+test=lat_ic $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_straddle,113,+test=lat_uc $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_hit,127,+test=lat_uc_hit $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,lat_uc_cold_ubtb,277,+test=lat_uc_hit $(call TOP_GEN_ARGS,uc_cold_ubtb),$(TOP_GEN)/.done))
 
 # redirect order, return stack overflow, usefulness decay
 $(eval $(call TOP_TEST,ooo_branchy,131,+test=ooo $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
 $(eval $(call TOP_TEST,ooo_sv39_dispatch,137,+test=ooo +satp_mode=8 $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
 $(eval $(call TOP_TEST,rasovf_recurse,139,+test=rasovf $(call TOP_PROG_ARGS,recurse),$(call TOP_PROG_DEPS,recurse)))
 $(eval $(call TOP_TEST,decay_branchy_o1,149,+test=decay $(call TOP_PROG_ARGS,branchy_o1),$(call TOP_PROG_DEPS,branchy_o1)))
+$(eval $(call TOP_TEST,decay_rows,271,+test=decay $(call TOP_GEN_ARGS,decay_rows),$(TOP_GEN)/.done))
 
 # invalid fetch addresses, address-space switch with walks in flight
 $(eval $(call TOP_TEST,runoff_bare,167,+test=runoff,))
