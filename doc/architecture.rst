@@ -92,6 +92,17 @@ the fetch and decode stages must drop what they hold of it. Stages compare
 their blocks' pointers with the named pointer, using the wrap bit, and drop
 every younger block.
 
+A stage whose blocks are all kept goes on in the redirect cycle, unless the
+redirect names a block it holds for a later check (the block predecode holds
+for the second half of a 32-bit instruction, or a block in the instruction
+buffer whose end is rewritten). A backend redirect drops the block it names
+from fetch and decode, and an early redirect names a block older than any
+that predecode takes or the delivery stage holds, so the only redirect that
+keeps a block there while naming it is an override. Its end, direction and
+target are the F2 result written to the FTQ in the cycle before, so the
+stage uses the FTQ values. An override of the first block after a redirect
+therefore costs no micro-op latency.
+
 The history bits of a repaired block are computed from the branch slots that
 F2 recorded in its FTQ entry. The return stack restores its checkpoint in the
 redirect cycle.

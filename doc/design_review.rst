@@ -210,8 +210,7 @@ part was not built, so its rows record the fix that the plan carries.
      - medium
      - No training update is offered in a redirect or override cycle or
        the cycle after it, and only to a queue with room.
-     - ``test-top`` (lat_ic_straddle); the merged design measures 9 cycles,
-       listed as a known issue
+     - ``test-top`` (lat_ic_straddle)
    * - R4
      - A 32-bit instruction at the last parcel below an invalid address
        leaves its second half in an invalid block, so the stitch waits

@@ -450,14 +450,14 @@ issued again through the icache.
 
 The delivery stage holds the head block of the fetch buffer, which is not
 popped until the stage writes the queue. It reads the block's final end,
-direction and target from the FTQ, or from F2 in the cycle F2 writes them,
-and delivers when the block is final, no redirect or fence is present, the
-decoders, predecode and the fetch output queue are empty, and the queue has
-room for the whole line. It writes up to 16 micro-ops into the queue in one
-cycle and, one cycle later, the first two control transfers into the FTQ
-through the predecode write-back port. The exit target of a direct exit is
-added in IF2 for the end that fetch saw and compared in the delivery stage;
-a different final end fails the check. A failed check marks the entry
+direction and target from the FTQ, or from F2 in the cycle F2 writes them, and
+delivers when the block is final, no fence is present, no redirect drops the
+block, the decoders, predecode and the fetch output queue are empty, and the
+queue has room for the whole line. It writes up to 16 micro-ops into the queue
+in one cycle and, one cycle later, the first two control transfers into the
+FTQ through the predecode write-back port. The exit target of a direct exit is
+added in IF2 for the end that fetch saw and compared in the delivery stage; a
+different final end fails the check. A failed check marks the entry
 uncacheable and the fetch buffer issues the block again from IF0. A copy of
 the block issued before the failure is not taken into the stage again.
 

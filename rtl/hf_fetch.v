@@ -492,7 +492,8 @@ module hf_fetch (
   assign uc_head_skip = head_skip;
 
   wire dl_cut = rd_valid && (dropped(dl_ptr_reg) || rd_ptr == dl_ptr_reg);
-  wire dl_new_cut = rd_valid && (dropped(head_ptr) || rd_ptr == head_ptr);
+  // a micro-op cache block leaves only when the redirect keeps it, as in the cycle after
+  wire dl_new_cut = rd_valid && (dropped(head_ptr) || (rd_ptr == head_ptr && !uc_pop));
 
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin

@@ -348,14 +348,21 @@ module hf_pdec (
   // redirect and fence
   wire hold_killed = dropped(hold_ptr_reg);
   wire hold_named = rd_valid && !rd_all && rd_keep && !rd_flush_self && hold_ptr_reg == rd_ptr;
-  wire quiet = !rd_valid && !fence_hold;
+
+  // A redirect that keeps both blocks here and does not name the held one does not hold
+  // the stage. Only an override can name the incoming block and keep it, and its end,
+  // direction and target are those F2 wrote the cycle before.
+  wire hold_spared = !hold_valid_reg || (!hold_killed && !hold_named);
+  wire fp_spared = !fp_valid || !dropped(fp_ptr);
+  wire rd_hold = rd_valid && !(hold_spared && fp_spared);
+  wire quiet = !rd_hold && !fence_hold;
 
   // handshakes
   wire use_hold = hold_complete || stitch;
   // a block is checked only against its final prediction, so it waits here for its F2
   wire fp_final = fp_valid && pe_final;
   assign fp_ready = fence_hold ||
-      (!rd_valid && pe_final && (!hold_valid_reg || (use_hold && pd_ready)));
+      (!rd_hold && pe_final && (!hold_valid_reg || (use_hold && pd_ready)));
   assign pd_valid = quiet && (hold_complete || (stitch && fp_final) ||
       (!hold_valid_reg && fp_final && !dangling));
 
@@ -381,7 +388,7 @@ module hf_pdec (
       hold_wait_reg <= 1'b0;
       hold_resolved_reg <= 1'b0;
       hold_taken_reg <= 1'b0;
-    end else if (rd_valid) begin
+    end else if (rd_hold) begin
       if (hold_killed) begin
         hold_valid_reg <= 1'b0;
       end else if (hold_named && !er_valid) begin

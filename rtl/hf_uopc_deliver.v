@@ -150,8 +150,10 @@ module hf_uopc_deliver (
   wire straddle_ok = !head_forbid && skip_reg == head_skip;
   wire checks_ok = covered && !bogus && !jump_before && !target_wrong && straddle_ok;
 
-  wire quiet = !rd_valid && !fence_hold;
+  // A redirect that keeps this block does not hold it. Only an override can name it
+  // and keep it, and its end, direction and target are those F2 wrote the cycle before.
   wire stage_dropped = dropped(ptr_reg);
+  wire quiet = !stage_dropped && !fence_hold;
   wire decided = valid_reg && quiet && final_known;
   wire room = {1'b0, queue_count} + {{(7 - CNT_W) {1'b0}}, line_count_reg} <= QUEUE_DEPTH;
 

@@ -143,9 +143,11 @@ module hf_uopc_ibuf (
   wire head_final = final_reg[head_slot] || de_final;
   wire [OFF_W-1:0] head_end = final_reg[head_slot] ? end_reg[head_slot] : de_end;
   wire head_taken = final_reg[head_slot] ? taken_reg[head_slot] : de_taken;
-  wire go = quiet && issue_allow;
+
+  // A redirect that keeps a block and does not name it does not hold its issue.
+  wire go = !fence_hold && !kill[head_slot] && !named[head_slot] && issue_allow;
   wire head_ready = go && count_reg != 0 && head_final;
-  wire next_ready = count_reg > 1 && final_reg[next_slot];
+  wire next_ready = count_reg > 1 && final_reg[next_slot] && !kill[next_slot] && !named[next_slot];
 
   wire [PARCELS-1:0] elig_head = head_ready ? rem_reg[head_slot] & up_to(head_end) : 0;
   wire [4:0] head_count = count_ones(elig_head);

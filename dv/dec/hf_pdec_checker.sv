@@ -7,6 +7,13 @@ module hf_pdec_checker (
     input logic fp_ready,
     input logic [`HF_VA_W-1:0] fp_pc,
     input logic rd_valid,
+    input logic rd_all,
+    input logic rd_keep,
+    input logic rd_flush_self,
+    input logic [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input logic [`HF_FTQ_PTR_W-1:0] fp_ptr,
+    input logic hold_valid_reg,
+    input logic [`HF_FTQ_PTR_W-1:0] hold_ptr_reg,
     input logic fence_hold,
     input logic er_valid,
     input logic [`HF_FTQ_PTR_W-1:0] er_ptr,
@@ -21,15 +28,24 @@ module hf_pdec_checker (
     input logic [`HF_VA_W-1:0] hold_pc_reg
 );
 
+  `include "hf_ftq_ptr.vh"
+  `include "hf_ftq_drop.vh"
+
   // lowest fault and everything above it
   logic [`HF_PARCELS-1:0] fault_low;
   logic [`HF_PARCELS-1:0] after_fault;
   assign fault_low   = pd_fault & (~pd_fault + 1'b1);
   assign after_fault = ~((fault_low << 1) - 1'b1) & {`HF_PARCELS{pd_fault != 0}};
 
+  // a redirect stops the stage only if it drops a block here or names the held one
+  logic hold_named;
+  assign hold_named = hold_valid_reg && rd_valid && !rd_all && rd_keep && !rd_flush_self &&
+      hold_ptr_reg == rd_ptr;
+
   // block transfer
   a_pd_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) pd_valid |-> !rd_valid && !fence_hold);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pd_valid |-> !fence_hold && !dropped(pd_ptr) && !hold_named);
   a_pd_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) pd_valid |-> pd_start != 0);
   a_pd_held :
@@ -57,7 +73,8 @@ module hf_pdec_checker (
       er_ptr
   ));
 
-  a_fp_no_accept_in_redirect :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !fence_hold |-> !fp_ready);
+  a_fp_held_by_redirect :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && !fence_hold && fp_valid && (dropped(fp_ptr) || hold_named) |-> !fp_ready);
 
 endmodule

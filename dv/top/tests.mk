@@ -21,14 +21,13 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_score
 	dv/top/hf_tb_backend.sv dv/top/tb_top.sv
 
 # known failures are reported as XFAIL and do not fail the target, one reason each
-# lat_uc_hit: a redirect to a micro-op cache hit takes 6 cycles to rename, against 5
 # straddle_loop, straddle_loop_progs: a taken 32-bit branch across a window end is never predicted
 # badjump_sv48: the fault for a predicted target that is invalid in the mode carries pc 0
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
 # asid_sv39_branchy: no address-space switch has found a walk in flight, a required cover point
 # smc_fencei, smc_remap_sv39: the FTQ order checker can fire after a program fence (a block
 # fetched again after a younger one); seen in smc_fencei and in smc_remap_sv39 on later RTL
-TOP_XFAIL ?= lat_uc_hit straddle_loop straddle_loop_progs badjump_sv48 decay_branchy_o1 \
+TOP_XFAIL ?= straddle_loop straddle_loop_progs badjump_sv48 decay_branchy_o1 \
 	asid_sv39_branchy smc_fencei smc_remap_sv39
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \

@@ -122,8 +122,8 @@ loop kernels are `lp_checksum`, `lp_matrix` and `lp_strscan`.
 |---|---|---|---|
 | Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle | met |
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles | met |
-| Redirect to first micro-op, icache hit | at most 8 cycles | 9 cycles (32-bit instruction at the last parcel of its window) | missed |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 6 cycles | missed |
+| Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles (32-bit instruction at the last parcel of its window) | met |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles | met |
 | Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.8%, 96.7%, 94.3% | met |
 | Icache data-way reads per fetch block | at most 1.2 | 0.20 | met |
 | TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 154.8% | missed |
@@ -153,13 +153,6 @@ Features not built:
 
 Targets missed (figures from `make test-top`):
 
-- Redirect to rename on an icache hit is 9 cycles at a window-end 32-bit
-  instruction, against at most 8. The redirect branch measured 8 before the
-  final merge; the extra cycle in the merged design has not been traced.
-- Redirect to rename on a micro-op cache hit is 6 cycles, against at
-  most 5 (`lat_uc_hit` fails for this reason). The micro-op cache branch
-  measured 5 before the merge; the first block's F2 result reaches the
-  delivery stage only in cycle 4, so this path has no slack.
 - TAGE-SC-L mispredicts 154.8% as many conditional branches as the
   same-storage gshare on the three branch kernels, against at most 60%.
   Most of the difference is not in the direction predictors: a BTB entry
@@ -181,7 +174,7 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   checker can fire ("block fetched after a younger block"); the last run saw
   it in `smc_remap_sv39`, and earlier runs in `smc_fencei`. This is an open
   fault in the fence path and has not been traced.
-- `lat_uc_hit`, `straddle_loop`, `straddle_loop_progs`: above.
+- `straddle_loop`, `straddle_loop_progs`: above.
 - `badjump_sv48`: the fault micro-op for a predicted jump to an address that
   is invalid in the current mode carries `pc` 0 and fetch goes on after it;
   the test's `jalr` uses `x5` as its base, which makes it a return predicted
