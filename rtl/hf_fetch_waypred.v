@@ -26,7 +26,7 @@ module hf_fetch_waypred (
 
   // last allocated block
   reg last_valid_reg;
-  reg [WIN_MSB:0] last_next_win_reg;
+  reg [WIN_MSB:0] last_win_reg;
   reg last_taken_reg;
   reg [7:0] last_set_reg;
   reg last_way_valid_reg;
@@ -46,13 +46,16 @@ module hf_fetch_waypred (
   reg [1:0] set_way_reg[0:SETS-1];
 
   // predicted way of a new block
-  wire seq_block = last_valid_reg && !last_taken_reg &&
-      fq_start_pc[VA_W-1:`HF_WIN_OFF_W] == last_next_win_reg;
+  wire [WIN_MSB:0] new_win = fq_start_pc[VA_W-1:`HF_WIN_OFF_W];
+  wire [WIN_MSB:0] last_next_win = last_win_reg + 1'b1;
+  wire seq_block = last_valid_reg && !last_taken_reg && new_win == last_next_win;
   wire same_line = fq_start_pc[`HF_WIN_OFF_W];
+  // a block behind a not-taken block that ends inside its window starts in the same line
+  wire same_window = last_valid_reg && !last_taken_reg && new_win == last_win_reg;
   wire [9:0] nl_index = {last_set_reg, last_way_reg};
   wire nl_hit = nl_valid_reg[nl_index];
-  wire seq_way_valid = seq_block && last_way_valid_reg && (same_line || nl_hit);
-  wire [1:0] seq_way = same_line ? last_way_reg : nl_way_reg[nl_index];
+  wire seq_way_valid = last_way_valid_reg && (same_window || (seq_block && (same_line || nl_hit)));
+  wire [1:0] seq_way = same_window || same_line ? last_way_reg : nl_way_reg[nl_index];
   wire [7:0] new_set = fq_start_pc[13:6];
   wire set_hit = set_valid_reg[new_set];
   assign new_way_valid = fq_way_valid || seq_way_valid || set_hit;
@@ -68,7 +71,7 @@ module hf_fetch_waypred (
 
   always @(posedge clk) begin
     if (new_alloc) begin
-      last_next_win_reg <= fq_start_pc[VA_W-1:`HF_WIN_OFF_W] + 1'b1;
+      last_win_reg <= new_win;
       last_taken_reg <= fq_taken;
       last_set_reg <= fq_start_pc[13:6];
       last_way_valid_reg <= new_way_valid;
