@@ -149,7 +149,6 @@ module hf_fetch (
   wire [VA_W-1:0] if2_target;
   wire [VA_W-1:0] head_va;
   wire [PTR_W-1:0] head_ptr;
-  wire head_taken;
   wire head_wait_miss;
   wire [`HF_IC_MSHR-1:0] ic_hold;
 
@@ -188,7 +187,6 @@ module hf_fetch (
   reg dl_valid_reg;
   reg dl_uc_reg;
   reg dl_dangle_reg;
-  reg dl_taken_reg;
   reg [WIN_MSB:0] dl_next_win_reg;
   reg [PTR_W-1:0] dl_ptr_reg;
 
@@ -376,7 +374,6 @@ module hf_fetch (
       .if2_target(if2_target),
       .head_va(head_va),
       .head_ptr(head_ptr),
-      .head_taken(head_taken),
       .head_wait_miss(head_wait_miss),
       .ic_hold(ic_hold)
   );
@@ -485,21 +482,20 @@ module hf_fetch (
   assign uc_take_end = if2_end;
   assign outq_busy = out_count != 3'd0;
 
-  // straddle continuation after a block from the micro-op cache
-  wire head_seq = dl_valid_reg && !dl_taken_reg && head_va[VA_W-1:`HF_WIN_OFF_W] == dl_next_win_reg &&
+  // Straddle continuation after a block from the micro-op cache. The dangle flag comes
+  // with the block's final end, so a redirect that keeps the block leaves the record.
+  wire head_seq = dl_valid_reg && head_va[VA_W-1:`HF_WIN_OFF_W] == dl_next_win_reg &&
       head_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
   wire head_skip = head_seq && dl_uc_reg && dl_dangle_reg;
   assign uc_head_skip = head_skip;
 
-  wire dl_cut = rd_valid && (dropped(dl_ptr_reg) || rd_ptr == dl_ptr_reg);
-  // a micro-op cache block leaves only when the redirect keeps it, as in the cycle after
-  wire dl_new_cut = rd_valid && (dropped(head_ptr) || (rd_ptr == head_ptr && !uc_pop));
+  wire dl_cut = dropped(dl_ptr_reg);
 
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
       dl_valid_reg <= 1'b0;
     end else if (pop) begin
-      dl_valid_reg <= !dl_new_cut;
+      dl_valid_reg <= 1'b1;
     end else if (dl_cut) begin
       dl_valid_reg <= 1'b0;
     end
@@ -509,7 +505,6 @@ module hf_fetch (
     if (pop) begin
       dl_uc_reg <= uc_pop;
       dl_dangle_reg <= uc_pop && uc_dangle;
-      dl_taken_reg <= head_taken;
       dl_next_win_reg <= head_va[VA_W-1:`HF_WIN_OFF_W] + 1'b1;
       dl_ptr_reg <= head_ptr;
     end

@@ -77,7 +77,6 @@ module hf_fetch_buffer #(
     output wire [`HF_VA_W-1:0] if2_target,
     output wire [`HF_VA_W-1:0] head_va,
     output wire [`HF_FTQ_PTR_W-1:0] head_ptr,
-    output wire head_taken,
     output wire head_wait_miss,
     output wire [`HF_IC_MSHR-1:0] ic_hold
 );
@@ -146,7 +145,6 @@ module hf_fetch_buffer #(
   assign if2_target = fb_target_reg[if2_slot];
   assign head_va = fb_va_reg[fb_head_reg];
   assign head_ptr = fb_ptr_reg[fb_head_reg];
-  assign head_taken = fb_taken_reg[fb_head_reg];
   assign head_wait_miss = fb_count_reg != 3'd0 && fb_status_reg[fb_head_reg] == ST_WAIT_MISS;
 
   // head, count and issue pointer

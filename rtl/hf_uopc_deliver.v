@@ -160,7 +160,8 @@ module hf_uopc_deliver (
   assign busy = valid_reg;
   assign pop = decided && checks_ok && !decode_busy && room;
   assign fail = decided && !checks_ok;
-  assign dangle = dangle_reg;
+  // a straddle continues into the next block only if this block runs to its last parcel
+  assign dangle = dangle_reg && &final_end;
 
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
