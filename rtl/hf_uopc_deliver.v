@@ -113,6 +113,49 @@ module hf_uopc_deliver (
     exit_target = pc + {{(VA_W - IMM_W) {imm[IMM_W-1]}}, imm};
   end
 
+  // The first two transfers of the line are the exits F2 can predict for the block, so
+  // their targets are added here too and a final end other than the one fetch saw
+  // (a micro-BTB miss) is checked at delivery without failing the block.
+  reg [SLOTS-1:0] alt_valid;
+  reg [SLOTS*OFF_W-1:0] alt_end;
+  reg [SLOTS-1:0] alt_direct;
+  reg [SLOTS*VA_W-1:0] alt_target;
+
+  always @* begin : alt_scan
+    integer j;
+    integer k;
+    reg [SLOT_W-1:0] slot;
+    reg [CFI_W-1:0] kind;
+    reg [OFF_W:0] last;
+    reg [1:0] found;
+    reg [SLOTS*OFF_W-1:0] parcel;
+    reg [SLOTS*IMM_W-1:0] imm;
+    reg [VA_W-1:0] pc;
+    found = 2'd0;
+    alt_valid = {SLOTS{1'b0}};
+    alt_end = {SLOTS * OFF_W{1'b0}};
+    alt_direct = {SLOTS{1'b0}};
+    parcel = {SLOTS * OFF_W{1'b0}};
+    imm = {SLOTS * IMM_W{1'b0}};
+    for (j = 0; j < UOPS; j = j + 1) begin
+      slot = line_uops[SLOT_W*j+:SLOT_W];
+      kind = slot[S_CFI+:CFI_W];
+      last = slot_last(slot);
+      if (line_mask[j] && kind != `HF_CFI_NONE && !last[OFF_W] && found != 2'd2) begin
+        alt_valid[found[0]] = 1'b1;
+        alt_end[OFF_W*found[0]+:OFF_W] = last[OFF_W-1:0];
+        alt_direct[found[0]] = kind <= `HF_CFI_CALL;
+        parcel[OFF_W*found[0]+:OFF_W] = slot[S_PARCEL+:OFF_W];
+        imm[IMM_W*found[0]+:IMM_W] = slot[S_IMM+:IMM_W];
+        found = found + 2'd1;
+      end
+    end
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      pc = {take_va[VA_W-1:`HF_WIN_OFF_W], parcel[OFF_W*k+:OFF_W], 1'b0};
+      alt_target[VA_W*k+:VA_W] = pc + {{(VA_W - IMM_W) {imm[IMM_W*k+IMM_W-1]}}, imm[IMM_W*k+:IMM_W]};
+    end
+  end
+
   // delivery stage
   reg valid_reg;
   reg [PTR_W-1:0] ptr_reg;
@@ -129,6 +172,10 @@ module hf_uopc_deliver (
   reg exit_found_reg;
   reg exit_direct_reg;
   reg [VA_W-1:0] exit_target_reg;
+  reg [SLOTS-1:0] alt_valid_reg;
+  reg [SLOTS*OFF_W-1:0] alt_end_reg;
+  reg [SLOTS-1:0] alt_direct_reg;
+  reg [SLOTS*VA_W-1:0] alt_target_reg;
   reg [CNT_W-1:0] line_count_reg;
 
   // final block end, forwarded from F2 in the cycle it is written
@@ -144,8 +191,25 @@ module hf_uopc_deliver (
   wire covered = final_end <= line_end_reg;
   wire bogus = final_taken && !cfi_end_reg[final_end];
   wire jump_before = jal_valid_reg && (jal_end_reg < final_end || !final_taken);
-  wire target_wrong = final_taken && (final_end != fetch_end_reg || !exit_found_reg ||
-      (exit_direct_reg && exit_target_reg != final_target));
+
+  // exit at the end fetch saw, or at either of the line's first two transfers
+  reg  alt_exit;
+
+  always @* begin : alt_match
+    integer k;
+    alt_exit = 1'b0;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (alt_valid_reg[k] && alt_end_reg[OFF_W*k+:OFF_W] == final_end &&
+          (!alt_direct_reg[k] || alt_target_reg[VA_W*k+:VA_W] == final_target)) begin
+        alt_exit = 1'b1;
+      end
+    end
+  end
+
+  wire fetch_exit = final_end == fetch_end_reg && exit_found_reg &&
+      !(exit_direct_reg && exit_target_reg != final_target);
+  wire target_wrong = final_taken && !fetch_exit && !alt_exit;
+
   // a straddle held in predecode needs this window from the icache
   wire straddle_ok = !head_forbid && skip_reg == head_skip;
   wire checks_ok = covered && !bogus && !jump_before && !target_wrong && straddle_ok;
@@ -195,6 +259,10 @@ module hf_uopc_deliver (
       exit_found_reg <= exit_found;
       exit_direct_reg <= exit_direct;
       exit_target_reg <= exit_target;
+      alt_valid_reg <= alt_valid;
+      alt_end_reg <= alt_end;
+      alt_direct_reg <= alt_direct;
+      alt_target_reg <= alt_target;
       line_count_reg <= count;
     end
   end
