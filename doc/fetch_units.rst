@@ -455,11 +455,13 @@ delivers when the block is final, no fence is present, no redirect drops the
 block, the decoders, predecode and the fetch output queue are empty, and the
 queue has room for the whole line. It writes up to 16 micro-ops into the queue
 in one cycle and, one cycle later, the first two control transfers into the
-FTQ through the predecode write-back port. The exit target of a direct exit is
-added in IF2 for the end that fetch saw and compared in the delivery stage; a
-different final end fails the check. A failed check marks the entry
-uncacheable and the fetch buffer issues the block again from IF0. A copy of
-the block issued before the failure is not taken into the stage again.
+FTQ through the predecode write-back port. IF2 adds the exit targets for the
+end that fetch saw and for the first two control transfers of the line, which
+are the only exits F2 can predict for the block, and the delivery stage
+compares the final target of a direct exit with the one for the final end. A
+taken final end at none of them fails the check. A failed check marks the
+entry uncacheable and the fetch buffer issues the block again from IF0. A copy
+of the block issued before the failure is not taken into the stage again.
 
 While the delivery stage holds the head, the next block may only follow it
 into the stage in the cycle the head leaves, so a sequence of hits delivers
@@ -468,17 +470,18 @@ one block per cycle. A block behind a waiting head is issued again.
 Straddles
 ~~~~~~~~~
 
-``hf_fetch`` keeps the last delivered block: its path, its dangle flag (from
-the micro-op cache only), its predicted direction and its window. A block
-that starts at parcel 0 of the following window, behind a not-taken block,
-expects skip when the previous block came from the micro-op cache with its
-dangle flag set. The delivery stage requires the line's skip flag to equal
-that expectation, and an icache block with the expectation is passed to
-predecode with ``fp_skip``, which starts the boundary chain at parcel 1.
-When the previous block went through the icache, predecode knows whether it
-holds a straddle. The delivery stage fails while predecode waits for a
-straddle, so the block goes through the icache and is stitched there. The
-record is cleared when a redirect names or discards the last block.
+``hf_fetch`` keeps the last delivered block: its path, its dangle flag and its
+window. The dangle flag comes from the micro-op cache only, and only when the
+block's final end is its last parcel, so the block runs into the next window.
+A block that starts at parcel 0 of the following window expects skip when the
+previous block came from the micro-op cache with its dangle flag set. The
+delivery stage requires the line's skip flag to equal that expectation, and an
+icache block with the expectation is passed to predecode with ``fp_skip``,
+which starts the boundary chain at parcel 1. When the previous block went
+through the icache, predecode knows whether it holds a straddle. The delivery
+stage fails while predecode waits for a straddle, so the block goes through
+the icache and is stitched there. The record is cleared when a redirect
+discards the last block.
 
 Fill
 ~~~~
