@@ -125,8 +125,10 @@ module hf_bpu_checker (
   assert property (sweeping |-> !alloc_valid && !s1_in_valid && !tr_ready);
 
   // training handshakes
+  // a predictor flush request withdraws a pending update, which the flush drops anyway
   a_tr_valid_held :
-  assert property (tr_valid && !tr_ready && !pred_flush_busy |=> tr_valid && $stable(tr_start_pc));
+  assert property (tr_valid && !tr_ready && !pred_flush_busy |=>
+      (tr_valid && $stable(tr_start_pc)) || pred_flush_busy);
 endmodule
 
 bind hf_bpu hf_bpu_checker u_checker (.*);
