@@ -79,6 +79,9 @@ class hf_tb_backend;
   int unsigned watchdog_limit;
   bit uop_log;
   int fault_stop;
+  // cycles after a fetch fault in which no micro-op may arrive, and the end of that window
+  int quiet_after_fault;
+  longint unsigned quiet_until;
   bit [3:0] fault_page_cause[bit [63:0]];
   int ooo_pct;
 
@@ -103,6 +106,8 @@ class hf_tb_backend;
   int asid_switches;
   int asid_switches_with_walks;
   longint unsigned next_switch_cycle;
+  // set by a switch until the walks it found in flight have answered
+  bit switch_drain;
 
   // progress
   longint unsigned cycle;
@@ -211,6 +216,8 @@ class hf_tb_backend;
     watchdog_limit = 20000;
     uop_log = $test$plusargs("uop_log");
     fault_stop = 2;
+    quiet_after_fault = 0;
+    quiet_until = 0;
     ooo_pct = 0;
     overwritten_branches = 0;
     loop_exit_blocks = 0;
@@ -231,6 +238,7 @@ class hf_tb_backend;
     asid_switches = 0;
     asid_switches_with_walks = 0;
     next_switch_cycle = 0;
+    switch_drain = 0;
     ooo_pairs = 0;
     ooo_candidates = 0;
     cycle = 0;
@@ -358,6 +366,7 @@ class hf_tb_backend;
 
   function void clear_state();
     exp_idx = 0;
+    quiet_until = 0;
     pending.delete();
     blocks.delete();
     have_last_good = 0;
@@ -782,6 +791,8 @@ class hf_tb_backend;
       program_fences_done++;
     end
 
+    if (vif.ptw_outstanding == 0) switch_drain = 0;
+
     // one redirect per cycle, by priority
     if (first_cycle && bad_target_mode) begin
       send_restart(bad_target, 0);
@@ -803,7 +814,7 @@ class hf_tb_backend;
       vif.satp = satp_switch_value;
       runoff_restart_idx = satp_switch_idx;
     end else if (asid_switches < asid_switch_max && cycle >= next_switch_cycle &&
-                 !wrong_pending && !fault_pending &&
+                 !wrong_pending && !fault_pending && !switch_drain &&
                  (vif.ptw_outstanding > 0 || (cycle >= next_switch_cycle + 3000 && flush_candidate()))) begin
       if (vif.ptw_outstanding > 0) asid_switches_with_walks++;
       asid_switches++;
@@ -813,8 +824,10 @@ class hf_tb_backend;
                         pending.size() > 0 ? pending[0].idx : exp_idx);
       vif.satp[59:44] = vif.satp[59:44] + 1'b1;
       vif.satp[43:0] = vif.satp[43:0] + 1'b1;
-      // the walks that the new address space starts are in flight a few cycles later
-      next_switch_cycle = cycle + $urandom_range(5, 40);
+      // the next switch waits for the first walk of the new address space, which starts a few
+      // cycles later and may be answered within a few more
+      next_switch_cycle = cycle + 1;
+      switch_drain = 1;
     end else if (bad_active) begin
       if (cycle >= bad_until) begin
         if (!bad_seen) fail($sformatf("no fault micro-op for invalid target %h", bad_target));
@@ -888,6 +901,9 @@ class hf_tb_backend;
       );
     sb.order(u);
     check_fetch_address(u);
+    if (cycle < quiet_until)
+      sb.error($sformatf("micro-op at pc %h within %0d cycles after a fetch fault", pc,
+                         quiet_after_fault));
 
     if (lat_pending) begin
       int latency;
@@ -1005,6 +1021,10 @@ class hf_tb_backend;
       faults_seen++;
       fault_pending = 1;
       fault_due = cycle + $urandom_range(1, 6);
+      if (quiet_after_fault > 0) begin
+        quiet_until = cycle + quiet_after_fault;
+        fault_due = quiet_until;
+      end
       if (faults_seen >= fault_stop) done = 1;
     end
 
@@ -1039,7 +1059,7 @@ class hf_tb_backend;
       done = 1;
     if (runoff_mode && trace_done && !runoff_seen && cycle - trace_done_cycle > 3000 && !failed)
       fail($sformatf("no fault micro-op at %h after the last instruction before it", runoff_pc));
-    if (trace_done && fault_page_cause.size() > 0 && !done)
+    if (trace_done && fault_page_cause.size() > 0 && !done && !fault_pending)
       fail("program completed without the expected fault micro-op");
 
     if (redirect_now || vif.uop_ready !== 1'b1) return;

@@ -194,6 +194,29 @@ module tb_top;
   // the memory model reads other address spaces than the current one as zero
   always @(bif.satp) u_l2.current_space = int'(bif.satp[59:44]) - 5;
 
+  // walks and delivered micro-ops after each address-space switch; a new ASID has no ITLB entry,
+  // so fetch under it must walk before it delivers anything
+  int unsigned walks_at_switch;
+  longint unsigned uops_at_switch;
+  longint unsigned uops_seen;
+  int switches_seen;
+  int switches_without_walk;
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && bif.uop_ready === 1'b1 && bif.redirect_valid !== 1'b1)
+      uops_seen <= uops_seen + $countones(bif.uop_valid);
+  end
+  always @(bif.satp[59:44]) begin
+    if (switches_seen >= 0 && u_ptw.walks_accepted == walks_at_switch && uops_seen > uops_at_switch)
+      switches_without_walk++;
+    if (bif.satp[63:60] != 0 && test_name == "asid")
+      $display("NOTE [%0d] satp ASID %0d, %0d walks outstanding, %0d accepted, %0d since the last switch",
+               tb_cycle, bif.satp[59:44], ptw_outstanding, u_ptw.walks_accepted,
+               u_ptw.walks_accepted - walks_at_switch);
+    switches_seen++;
+    walks_at_switch = u_ptw.walks_accepted;
+    uops_at_switch = uops_seen;
+  end
+
   always @(posedge clk) begin
     tb_cycle <= tb_cycle + 1;
     if (be != null && be.in_window && u_ifu.alloc_valid && u_ifu.alloc_ready)
@@ -474,7 +497,7 @@ module tb_top;
 
   // sequential fetch from two windows below the first invalid address; the page just past it is
   // mapped to code, so a fetch that goes on instead of faulting delivers instructions
-  task automatic build_runoff(int satp_mode);
+  task automatic build_runoff(int satp_mode, bit straddle = 0);
     bit [63:0] boundary;
     bit [63:0] start;
     boundary = satp_mode == 0 ? 64'h0000_1000_0000_0000 :
@@ -494,12 +517,20 @@ module tb_top;
                                              perm: u_ptw.leaf_perm()});
       u_ptw.force_valid[36'(boundary>>12)] = 1;
     end
-    for (int k = 0; k < 32; k++) begin
+    for (int k = 0; k < (straddle ? 31 : 32); k++) begin
       be.trace_pc.push_back(start + 2 * k);
       be.trace_insn.push_back(32'h0000_0505);
     end
     be.runoff_pc = boundary;
     be.runoff_cause = satp_mode == 0 ? `HF_XC_IAF : `HF_XC_IPF;
+
+    // a 32-bit addi whose second half lies at the first invalid address faults as a whole
+    if (straddle) begin
+      poke(64'h8000_1ffe, 32'h0015_8593);
+      be.trace_pc.push_back(boundary - 2);
+      be.trace_insn.push_back(32'h0015_8593);
+      be.fault_page_cause[boundary>>12] = be.runoff_cause;
+    end
   endtask
 
   // an indirect jump trained under Sv48 to a target that Sv39 does not allow
@@ -510,7 +541,7 @@ module tb_top;
     bit [31:0] jump_back;
     start = 64'h8000_0000;
     target = 64'h0000_0040_0000_0000;
-    jump_out = 32'h0002_8067;
+    jump_out = 32'h0003_8067;
     jump_back = 32'h0003_0067;
     #1;
     for (int k = 0; k < 3; k++) poke(start + 2 * k, 32'h0000_0505);
@@ -674,6 +705,7 @@ module tb_top;
     $display("METRIC %s tage allocations=%0d failures=%0d decays=%0d", run_name,
              hf_tlm_pkg::tage_allocations, hf_tlm_pkg::tage_alloc_failures, hf_tlm_pkg::tage_decays);
     if (test_name == "kernel") cover_point("loop_exit_iteration", be.loop_exit_blocks, 1);
+    if (test_name == "uc") check_uc_counts(uc_blocks);
     if (test_name == "kernel") begin
       longint unsigned uc_uops;
       longint unsigned decoded_uops;
@@ -711,6 +743,33 @@ module tb_top;
     end
   endtask
 
+  // lower bounds that a micro-op cache program sets for its counters
+  task automatic check_uc_counts(longint unsigned uc_blocks);
+    longint unsigned early;
+    longint unsigned ic_blocks;
+    int bound;
+    read_counter(7, early);
+    read_counter(15, ic_blocks);
+    $display("METRIC %s uc_path uc_blocks=%0d ic_blocks=%0d early_redirects=%0d loop_exits=%0d",
+             run_name, uc_blocks, ic_blocks, early, be.loop_exit_blocks);
+    if ($value$plusargs("min_uc_blocks=%d", bound))
+      at_least("blocks from the micro-op cache (counter 14)", uc_blocks, bound);
+    if ($value$plusargs("min_ic_blocks=%d", bound))
+      at_least("blocks through the icache with the micro-op cache on (counter 15)", ic_blocks, bound);
+    if ($value$plusargs("min_early=%d", bound))
+      at_least("early redirects (counter 7)", early, bound);
+    if ($value$plusargs("min_loop_exits=%d", bound))
+      at_least("loop exit iterations past the cached back edge", be.loop_exit_blocks, bound);
+  endtask
+
+  function automatic void at_least(string what, longint unsigned value, int bound);
+    $display("COVERAGE %s %s hits=%0d bound=%0d", run_name, what, value, bound);
+    if (value < longint'(bound)) begin
+      $display("COVERAGE-MISS %s %s", run_name, what);
+      port_error($sformatf("%s: %0d, below %0d", what, value, bound), 1);
+    end
+  endfunction
+
   // predictor flush, by CMD[0] or by context_switch with CTRL[3]
   task automatic predictor_flush(bit by_context);
     if (by_context) begin
@@ -739,6 +798,7 @@ module tb_top;
     hf_tlm_pkg::commit_stream_on = 1;
     if (!$value$plusargs("satp_mode=%d", satp_mode)) satp_mode = 0;
     if (test_name == "runoff") build_runoff(satp_mode);
+    else if (test_name == "runoff_straddle") build_runoff(satp_mode, 1);
     else if (test_name == "badjump") build_badjump();
     else if (!$value$plusargs("trace=%s", trace_file) || !be.load_trace(trace_file)) begin
       $display("ERROR trace file missing or empty: %s", trace_file);
@@ -763,6 +823,7 @@ module tb_top;
     if ($value$plusargs("ready_pct=%d", value)) be.ready_pct = value;
     else be.ready_pct = 75;
     if ($value$plusargs("inject_period=%d", value)) be.inject_period = value;
+    if ($test$plusargs("directed_aliases")) hf_tb_directed::map_aliases();
     if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
     else max_cycles = 64'd60 * be.trace_pc.size() + 100000;
     measure = 0;
@@ -820,7 +881,7 @@ module tb_top;
         if ($value$plusargs("ooo_pct=%d", value)) be.ooo_pct = value;
         else be.ooo_pct = 70;
       end
-      "rasovf", "decay", "kernel", "straddle_loop": ;
+      "rasovf", "decay", "kernel", "straddle_loop", "uc": ;
       "topedge": begin
         bit [63:0] edge_page;
         bit [63:0] top_page;
@@ -849,13 +910,17 @@ module tb_top;
         be.retire_min = 4;
         be.retire_max = 24;
       end
+      "runoff_straddle": begin
+        be.quiet_after_fault = 200;
+        be.ready_pct = 100;
+      end
       "runoff", "badjump": begin
         be.runoff_mode = 1;
         be.runoff_rounds = 6;
         be.ready_pct = 100;
       end
       "asid": begin
-        be.asid_switch_max = 2;
+        be.asid_switch_max = 4;
         be.next_switch_cycle = 2500;
         u_ptw.spaces = 1;
         u_l2.poison_other_spaces = 1;
@@ -977,6 +1042,11 @@ module tb_top;
       if (be.asid_switches < be.asid_switch_max && !be.failed)
         be.fail($sformatf("only %0d address-space switches", be.asid_switches));
       cover_point("switch_with_walk_in_flight", be.asid_switches_with_walks, 1);
+      if (u_ptw.walks_accepted == walks_at_switch && uops_seen > uops_at_switch)
+        switches_without_walk++;
+      if (switches_without_walk > 0)
+        port_error($sformatf("%0d address-space switches were followed by delivery without a walk",
+                             switches_without_walk), 1);
     end
     if (test_name == "straddle_loop" && be.done && !be.failed) check_straddle_branch();
 
@@ -1024,6 +1094,8 @@ module tb_top;
     port_errors = 0;
     window_allocs = 0;
     window_full = 0;
+    uops_seen = 0;
+    switches_seen = -1;
 
     sb = new;
     be = new(bif, sb);
@@ -1037,6 +1109,13 @@ module tb_top;
       gen_jump_chain(gen_dir, "jchain128", 128, 4096);
       gen_straddle_loop(gen_dir, "straddle", 200);
       gen_straddle_branch(gen_dir, "straddle_branch", 40, 25);
+      begin
+        hf_tb_directed directed = new();
+        if (!directed.gen_bogus_exit(gen_dir, 300) || !directed.gen_loop_exit(gen_dir, 300, 5) ||
+            !directed.gen_ftq_reuse(gen_dir, 120) || !directed.gen_straddle(gen_dir, 400) ||
+            !directed.gen_alias(gen_dir, 80, 12))
+          finish_test(0);
+      end
       finish_test(1);
     end else begin
       run_test();
