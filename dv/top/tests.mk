@@ -23,8 +23,8 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 	dv/top/hf_tb_backend.sv dv/top/tb_top.sv
 
 # known failures are reported as XFAIL and do not fail the target, one reason each
-# lat_uc_hit: a redirect to a micro-op cache hit takes 6 cycles to rename, against 5, and 12 when
-# the block start has no BTB entry yet
+# lat_uc_hit: the first redirect to a block start without a BTB entry takes 12 cycles, against 5,
+# when the block holds a direct jump that the prediction misses
 # straddle_loop, straddle_loop_progs: a taken 32-bit branch across a window end is never predicted
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
 # runoff_straddle_bare, runoff_straddle_sv39: a 32-bit instruction ending at the first invalid

@@ -125,8 +125,8 @@ loop kernels are `lp_checksum`, `lp_matrix` and `lp_strscan`.
 |---|---|---|---|
 | Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle | met |
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles | met |
-| Redirect to first micro-op, icache hit | at most 8 cycles | 9 cycles (32-bit instruction at the last parcel of its window) | missed |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 12 cycles (6 once the block start has been predicted) | missed |
+| Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles (32-bit instruction at the last parcel of its window) | met |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 12 cycles (5 once the block start has been predicted) | missed |
 | Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.8%, 96.7%, 94.3% | met |
 | Icache data-way reads per fetch block | at most 1.2 | 0.20 | met |
 | TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 73.4% | missed |
@@ -156,15 +156,13 @@ Features not built:
 
 Targets missed (figures from `make test-top`):
 
-- Redirect to rename on an icache hit is 9 cycles at a window-end 32-bit
-  instruction, against at most 8. The redirect branch measured 8 before the
-  final merge; the extra cycle in the merged design has not been traced.
-- Redirect to rename on a micro-op cache hit is 6 cycles, against at
-  most 5 (`lat_uc_hit` fails for this reason). The micro-op cache branch
-  measured 5 before the merge; the first block's F2 result reaches the
-  delivery stage only in cycle 4, so this path has no slack. The first
-  redirect to a block start that has no BTB entry yet takes 12 cycles (see
-  the weaknesses below).
+- Redirect to rename on a micro-op cache hit is 12 cycles, against at
+  most 5, for the first redirect to a block start that has no BTB entry yet
+  when its line holds a `jal` that the prediction misses (`lat_uc_hit`
+  fails for this reason, one redirect of 56). The delivery stage fails such
+  a block, which goes through the icache, where predecode raises the early
+  redirect. Every other redirect of `lat_uc_hit` and `lat_uc_straddle`
+  takes at most 5 cycles.
 - TAGE-SC-L mispredicts 73.4% as many conditional branches as the
   same-storage gshare on the three branch kernels, against at most 60%
   (`br_sort` 18,522 against 24,260, `br_interp` 1,081 against 1,558,
@@ -208,8 +206,9 @@ Weaknesses:
   compares window addresses only, because the loop predictor's request
   carries the window address where the specification says block start.
 - A micro-op cache block that fails the predicted-exit checks, or whose
-  final taken end differs from the end fetch saw, is fetched again through
-  the icache, where predecode redirects it. Fills come from two collectors,
+  final taken end differs from the end fetch saw and from the line's first
+  two control transfers, is fetched again through the icache, where
+  predecode redirects it. Fills come from two collectors,
   one per cycle, and a cyclic working set larger than a set never hits. The
   power checker of the micro-op cache path watches the request signals of
   `hf_fetch`, not the array enables inside `hf_icache` and `hf_itlb`.
