@@ -110,7 +110,8 @@ imm             122:91   Immediate, see below
 rm              125:123  Floating-point rounding mode field of the instruction
 rvc             126      The instruction was compressed
 cfi             129:127  Control-transfer kind
-pred_taken      130      The instruction is its block's predicted-taken exit
+pred_taken      130      The instruction is its block's predicted-taken exit, or a
+                         straddling transfer predicted taken by the next block
 xcpt            131      Fault micro-op
 cause           135:132  1 access fault, 2 illegal instruction, 12 page fault
 tval_next       136      The fault lies in the instruction's second parcel
@@ -161,6 +162,13 @@ fetch restarts at ``s_redirect_target`` (the resolved target, or the
 fall-through address when not taken). Mispredicts may arrive in any order;
 an older one arriving after a younger one simply repairs from the older block.
 
+A mispredict of a straddling transfer names its own block ``A`` at parcel 15
+with ``s_redirect_rvc`` clear. When the block after ``A`` starts at parcel 0,
+the front end applies the redirect to that block ``B`` instead: ``B`` is
+rewritten to end at parcel 0 with the resolved outcome, ``A`` is kept as it
+is, and the first new block takes the pointer after ``B``. ``B`` then holds
+no micro-op. Otherwise ``A`` is rewritten to end at parcel 15.
+
 A replay names an instruction to be fetched again. A flush does the same and
 may be raised only when every older block has been committed. If
 ``s_redirect_first`` is set, the named block is discarded together with every
@@ -194,6 +202,14 @@ their micro-ops have retired. A commit may name a block that a redirect in the
 same cycle rewrites; the commit then uses the rewritten end. A commit never
 names a block discarded by a redirect. Training of the predictors follows
 commit and is not visible at these ports.
+
+A block that ends at parcel 0 after a straddling transfer holds no micro-op.
+This is the case after a micro-op of a straddling transfer with
+``pred_taken`` set, and after a mispredict of one that the front end applied
+to the next block. The backend commits such a block right after the block of
+the straddling transfer, once that block has been committed. Its pointer is
+the one after the transfer's pointer, and the next micro-op delivered carries
+the pointer after it. Every other block holds at least one micro-op.
 
 Fences
 ~~~~~~
@@ -452,9 +468,9 @@ target icache way, and whether the block is cut after slot 1.
    considered and lie at or before the end, in parcel order (zero, one or
    two bits).
 
-A branch whose last parcel lies in the next window is never stored in the
-BTB and never predicted taken. When such a branch is taken it is repaired by
-a mispredict redirect each time.
+A control transfer whose second parcel lies in the next window is predicted
+by the block that starts at parcel 0 of that window, as described under
+straddling transfers below.
 
 F2 overrides F0 when the end, the direction, the target (the fall-through
 for a not-taken block) or the history bits differ. An override keeps the F2
@@ -489,6 +505,31 @@ FTQ on delivery and checked by the same rules.
 A not-taken block that ends at an instruction before parcel 15 never waits
 for the second half of a 32-bit instruction at parcel 15, because that
 instruction belongs to the next block.
+
+Straddling transfers
+~~~~~~~~~~~~~~~~~~~~
+
+A straddling transfer is a 32-bit control transfer that starts at parcel 15
+of window ``W``. The instruction belongs to the block that holds parcel 15
+of ``W`` (block ``A``), which runs to parcel 15 not taken. The transfer is
+predicted, checked and trained by the next block ``B``, which starts at
+parcel 0 of ``W + 1``. For ``B`` the transfer counts as a one-parcel control
+transfer at parcel 0 with the compressed flag set and with the kind and
+direct target of the whole instruction. ``B`` therefore predicts it from its
+BTB slot like any other transfer. When it is taken, ``B`` ends at parcel 0,
+its return address is ``B + 2`` and its path-history bit is that of parcel 0.
+``B`` shifts in the transfer's history bit, and predecode reports the
+transfer as ``B``'s first control transfer.
+
+The micro-op of the instruction carries ``A``'s pointer and its ``pc`` is
+``W + 30``. Its ``pred_taken`` is set when ``B``'s final prediction, after
+any early redirect of ``B``, ends at parcel 0 taken. ``B`` then delivers no
+micro-op. The early-redirect rules apply to ``B`` with the transfer as its
+instruction at parcel 0, on both delivery paths.
+
+When the fetch of ``B`` faults, the instruction becomes a fault micro-op as
+described under errors. When ``B``'s start address is not a valid fetch
+address, ``B`` then delivers no micro-op of its own.
 
 Micro-BTB
 ~~~~~~~~~
@@ -550,8 +591,9 @@ cut               The block ends after slot 1 when slot 1 is not taken
 ================  ====================================================================
 
 The transfers of a block are the control transfers that start at or after
-its start parcel ``s`` and end inside the window. Predecode, or the micro-op
-cache on a hit, reports for each block the first two of them.
+its start parcel ``s`` and end inside the window, where a straddling
+transfer counts at parcel 0 of the block that starts there. Predecode, or
+the micro-op cache on a hit, reports for each block the first two of them.
 
 At training, for block ``B`` starting at ``a`` with final end ``e``, the
 entry of ``a`` is formed as follows.
@@ -1056,12 +1098,18 @@ holds, and through the icache and the decoders otherwise:
   first half of a 32-bit instruction, and at the start address otherwise.
 * Predecode does not hold a previous block that waits for this block's first
   parcel.
+* When the filled block ends with the first half of a straddling transfer and
+  the block's final end is parcel 15, the next block's final prediction
+  passes the checks of the early redirect section at parcel 0 with that
+  transfer. The block waits for that prediction.
 
 The micro-ops delivered on a hit are those whose first parcel lies at or
 before the block's final end. They equal in every field the micro-ops the
 decoders produce for the block, including ``pred_taken``. On delivery the
 first two control transfers of the filled block are written into the FTQ
-entry, as predecode does for a block fetched through the icache.
+entry, as predecode does for a block fetched through the icache. A block
+that follows one delivered with the first half of a straddling transfer
+reports that transfer at parcel 0, on either path.
 
 A block is filled when its last micro-op leaves the decoders if CTRL[0] is
 set, none of its micro-ops is a fault micro-op, and no redirect named or
@@ -1111,4 +1159,9 @@ start with cause 12 under translation and 1 otherwise, and no further
 micro-op until the next redirect. The micro-op ``pc`` holds bits 47:0 of the
 start address. A block predicted on a path that is later redirected
 produces nothing, like any other discarded block.
+
+When the block before it ends with the first half of a 32-bit instruction,
+the invalid block delivers no micro-op of its own. The one fault micro-op is
+then that instruction's, at its ``pc`` with the same cause and ``tval_next``
+set, so the trap value is the invalid start address.
 

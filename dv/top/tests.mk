@@ -25,12 +25,8 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # known failures are reported as XFAIL and do not fail the target, one reason each
 # lat_uc_hit: the first redirect to a block start without a BTB entry takes 12 cycles, against 5,
 # when the block holds a direct jump that the prediction misses
-# straddle_loop, straddle_loop_progs: a taken 32-bit branch across a window end is never predicted
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
-# runoff_straddle_bare, runoff_straddle_sv39: a 32-bit instruction ending at the first invalid
-# address is not a second-half fault (design review case R4, not built)
-TOP_XFAIL ?= lat_uc_hit straddle_loop straddle_loop_progs decay_branchy_o1 \
-	runoff_straddle_bare runoff_straddle_sv39
+TOP_XFAIL ?= lat_uc_hit decay_branchy_o1
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \

@@ -50,6 +50,8 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
   prefetch and an AXI4 read master.
 - Predecode with straddle stitching across windows, lines and pages, eight
   RV64GC decoders into the micro-op format, a micro-op queue to rename.
+- Taken 32-bit transfers that straddle a window are predicted by the block
+  that starts in the next window, on both delivery paths.
 - 1,536-micro-op cache (32 sets of 6 ways of 8 micro-ops, partial tags in
   flops, full tags in the data lines) filled from the decoders; a hit leaves
   the ITLB, icache, predecode and decoders idle and keeps FTQ order.
@@ -143,13 +145,6 @@ long latency: 1,466 with prefetch off and 377 with it on.
 Features not built:
 
 - Build E and its loop buffer.
-- Prediction of a taken 32-bit transfer whose second parcel lies in the next
-  window. The scheme is planned and reviewed (`doc/architecture.rst`,
-  design review cases R1, R4 and R6) but not built, so such a transfer is
-  never predicted taken and costs a mispredict every time it is taken; the
-  tests `straddle_loop` and `straddle_loop_progs` fail for this reason.
-- A 32-bit instruction in the last parcel below an invalid fetch address is
-  not turned into a second-half fault (design review case R4).
 - Addresses are 48 bits wide, so under Sv48 a fault at 2^47 carries a `pc`
   that sign-extends to 0xFFFF_8000_0000_0000, and a direct jump whose target
   crosses 2^47 is fetched at the sign-extended address (case R5).
@@ -183,12 +178,7 @@ Targets missed (figures from `make test-top`):
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
-- `lat_uc_hit`, `straddle_loop`, `straddle_loop_progs`: above.
-- `runoff_straddle_bare`, `runoff_straddle_sv39`: the last valid window ends
-  with a 32-bit instruction whose second half lies at the first invalid
-  address. The specification asks for one fault micro-op at the instruction
-  with `tval_next` set (design review case R4), which is not built, as
-  listed above.
+- `lat_uc_hit`: above.
 - `decay_branchy_o1`: no TAGE allocation fails in any top-level program, so
   no usefulness decay happens at the top level; the TAGE unit testbenches
   (`test-tage`, `test-tage-table`) cover decay, including one in the cycle of
@@ -217,6 +207,12 @@ Weaknesses:
   micro-op stream, the monitors and lower bounds on counters 7, 14 and 15,
   not each path combination or alias replay one by one
   (`doc/test_programs.rst`).
+- A block delivered from the micro-op cache that ends with the first half
+  of a 32-bit instruction is checked only against the next block's
+  prediction, not its fetch. When the next block's fetch then faults (an
+  AXI error on a line refetched after eviction), the instruction is
+  delivered without a fault and the next block reports its own fault one
+  parcel in.
 - A block woken by a refill reads the tag array and one data way again and
   looks up the ITLB again; if its ITLB entry was replaced meanwhile it is
   walked again and the refill delivery bound does not cover it. Prefetch
@@ -243,8 +239,8 @@ Weaknesses:
 - A redirect to a block start that has not been predicted before misses the
   BTB, because entries belong to block starts, so its block is predicted to
   the window end and can fail the micro-op cache checks: `lat_uc_hit`
-  measures at most 12 cycles (at most 6 when entries belonged to windows) on
-  the first replay to parcel 1 of a window, and 5 on later ones.
+  measures at most 12 cycles on the first replay to parcel 1 of a window,
+  and 5 on later ones.
 - The loop predictor keys entries by block and slot. A loop branch that is
   slot 1 of one block and slot 0 of another block of the same window (a
   forward branch before it in the window, taken some of the time) trains two
