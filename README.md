@@ -231,7 +231,7 @@ Weaknesses:
   (`doc/synthesis.rst`). The F2 path through provider, alternate, corrector,
   loop predictor and exit select is untimed.
 - `hf_ras` loads its top register and speculative pointers every cycle.
-- `hf_fetch.v` (697 lines, 92 of them ports) and `hf_tage.v` (651) are
+- `hf_fetch.v` (694 lines, 92 of them ports) and `hf_tage.v` (651) are
   past the 600-line guide for one file.
 - The BTB and micro-BTB testbenches (`test-btb`, `test-ubtb`) check port
   rules that the specification does not give yet (response latency, hold,
