@@ -216,8 +216,7 @@ part was built later, to the fixes recorded in rows R1, R4 and R6.
      - medium
      - No training update is offered in a redirect or override cycle or
        the cycle after it, and only to a queue with room.
-     - ``test-top`` (lat_ic_straddle); the merged design measures 9 cycles,
-       listed as a known issue
+     - ``test-top`` (lat_ic_straddle)
    * - R4
      - A 32-bit instruction at the last parcel below an invalid address
        leaves its second half in an invalid block, so the stitch waits
