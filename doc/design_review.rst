@@ -317,14 +317,15 @@ merged over three readings of the changed plan.
      - low
      - Such a block never waits. The specification says so and predecode
        implements it.
-     - ``test-top`` (all programs); no directed predecode case yet
+     - ``test-dec`` (tb_pdec, a cut block before a straddle)
    * - B7
      - A bad cut rewritten to run to parcel 15 could skip the jump check
        for transfers after the cut.
      - low
      - The jump rule then uses parcel 15 as the end, in the specification
        and in predecode.
-     - ``test-dec`` (early redirect cases); no directed bad-cut case yet
+     - ``test-dec`` (tb_pdec, a cut end inside an instruction and a jump
+       after a cut end)
    * - B8
      - The fall-through was formed after the direction, ahead of a target
        compare that now runs for every block at F2.
@@ -338,3 +339,78 @@ merged over three readings of the changed plan.
      - Corrected: 135 bits before the change, 140 after. One macro column
        still holds it.
      - Not applicable
+
+Fetch and decode stages in a redirect cycle
+-------------------------------------------
+
+The change that lets the micro-op cache delivery stage, predecode and the
+instruction buffer go on in a redirect cycle that keeps their blocks was
+reviewed before it was merged by a reviewer with no part in it, who had the
+requirements, the plan, the changed plan and the RTL diff. The RTL had been
+written beside the review, and both faults were fixed before the merge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A loop block whose line ends with the first half of a 32-bit
+       instruction is popped from the micro-op cache in the cycle of an
+       override that turns its exit from taken to not taken. The record of
+       the last delivered block keeps the fetch-time direction, so the next
+       block is not told to skip the second half, and predecode decodes it
+       as an instruction.
+     - high
+     - The record is written from the final prediction: the block dangles
+       only when its final end is parcel 15, and only a redirect that
+       drops the block clears the record.
+     - ``test-top`` (straddle_loop, straddle_loop_progs, uc_straddle); no
+       directed test of the override cycle yet
+   * - F2
+     - The first block after a redirect hits the micro-op cache with a cold
+       micro-BTB entry and a taken exit before parcel 15. The delivery check
+       compares the final end with the end fetch saw, fails, and the block
+       is fetched again through the icache, so the first micro-op reaches
+       rename in cycle 10 or 11.
+     - medium
+     - IF2 also forms the targets of the line's first two control
+       transfers, and the delivery stage accepts a taken final end at either
+       of them.
+     - ``test-top`` (lat_uc_cold_ubtb)
+
+Registered backend redirect
+---------------------------
+
+Synthesis of the whole design shows the backend redirect input passing
+through hf_bpu_redirect, hf_ftq and hf_bpu_redirect again before it fans out
+to every unit in its arrival cycle (``doc/synthesis.rst``). A plan to
+register the redirect and act on the register in the next cycle was read by
+a reviewer with no part in it. The change is not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The plan does not say which stages act on the registered redirect.
+       If the micro-op queue flushed one cycle late, rename would accept
+       micro-ops of discarded blocks in cycle 1 while the queue still
+       holds eight micro-ops of younger blocks.
+     - medium
+     - Planned: a backend redirect always drops every block in fetch,
+       predecode, decode, the delivery stage and the queue, so those stages
+       flush on the port's valid alone, with no pointer compare and no FTQ
+       read. Only the FTQ rewrite, history, return stack, loop predictor
+       and F0 take the registered fields in cycle 1, and the target enters
+       F0 and IF0 from the register in that cycle.
+     - Not built
