@@ -7,6 +7,8 @@ rtl/hf_tage_bank.v
 rtl/hf_tage_bim.v
 rtl/hf_tage_table.v
 rtl/hf_tage_fwd.v
+rtl/hf_tage_train.v
+rtl/hf_tage_select.v
 rtl/hf_tage_sc.v
 rtl/hf_tage_loop.v
 rtl/hf_tage.v

@@ -126,16 +126,6 @@ module hf_tage (
     end
   endfunction
 
-  function [2:0] ctr_step(input [2:0] ctr, input taken);
-    begin
-      if (taken) begin
-        ctr_step = (ctr == 3'd7) ? ctr : ctr + 3'd1;
-      end else begin
-        ctr_step = (ctr == 3'd0) ? ctr : ctr - 3'd1;
-      end
-    end
-  endfunction
-
   function [1:0] two_bit_step(input [1:0] value, input up);
     begin
       if (up) begin
@@ -199,6 +189,16 @@ module hf_tage (
   wire [SLOTS*TABLES-1:0] upd_alloc;
   wire [SLOTS-1:0] upd_alloc_ok;
   wire [SLOTS-1:0] upd_fail;
+  wire [TABLES*SLOTS-1:0] upd_cand_table;
+  wire [TABLES*SLOTS-1:0] upd_free_table;
+  wire [TABLES*SLOTS-1:0] upd_alloc_table;
+
+  // training fields per slot
+  wire [SLOTS-1:0] upd_prov_hit;
+  wire [SLOTS*3-1:0] upd_prov_table;
+  wire [SLOTS-1:0] upd_tage_pred;
+  wire [SLOTS-1:0] upd_alt_pred;
+  wire [SLOTS-1:0] upd_pred;
 
   genvar t;
   genvar s;
@@ -255,88 +255,48 @@ module hf_tage (
       assign resp_meta[META_LSB+META_TABLE_TAG+:TAG_W] = f2_tag_reg[TAG_MAX*t+:TAG_W];
       assign resp_meta[META_ROW+:ROW_BITS] = f2_row_reg[ROW_MAX*t+:ROW_BITS];
 
-      // update fields of this table
-      wire [TAG_W-1:0] upd_tag = upd_meta[META_LSB+META_TABLE_TAG+:TAG_W];
-      wire [ROW_BITS-1:0] upd_row_read = upd_meta[META_ROW+:ROW_BITS];
-      wire [ROW_BITS-1:0] upd_row_new;
-      wire fwd_hit;
-      wire [ROW_BITS-1:0] fwd_row;
-
-      // rows written since the prediction read are taken from the recent writes
-      hf_tage_fwd #(
-          .IDX_W (IDX_W),
-          .DATA_W(ROW_BITS),
-          .DEPTH (FWD_DEPTH)
-      ) u_fwd (
-          .clk(clk),
-          .rst_n(rst_n),
-          .flush(sweep_valid),
-          .push_valid(upd_write[t]),
-          .push_idx(upd_idx[IDX_W*t+:IDX_W]),
-          .push_data(upd_row_new),
-          .clear_valid(decay),
-          .clear_mask (decay_low_reg ? {2{{(ENTRY_W - 2) {1'b0}}, 2'b01}} :
-                                       {2{{(ENTRY_W - 2) {1'b0}}, 2'b10}}),
-          .look_idx(upd_idx[IDX_W*t+:IDX_W]),
-          .look_hit(fwd_hit),
-          .look_data(fwd_row)
+      // training of this table
+      hf_tage_train #(
+          .TABLE(t),
+          .TAG_W(TAG_W)
+      ) u_train (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .flush         (sweep_valid),
+          .upd_active    (upd_active),
+          .upd_taken     (upd_taken),
+          .upd_prov_hit  (upd_prov_hit),
+          .upd_prov_table(upd_prov_table),
+          .upd_pred      (upd_tage_pred),
+          .upd_alt_pred  (upd_alt_pred),
+          .upd_dir       (upd_pred),
+          .upd_idx       (upd_idx[IDX_W*t+:IDX_W]),
+          .upd_tag       (upd_meta[META_LSB+META_TABLE_TAG+:TAG_W]),
+          .upd_row_read  (upd_meta[META_ROW+:ROW_BITS]),
+          .cand          (upd_cand_table[SLOTS*t+:SLOTS]),
+          .free          (upd_free_table[SLOTS*t+:SLOTS]),
+          .alloc         (upd_alloc_table[SLOTS*t+:SLOTS]),
+          .fail          (upd_fail),
+          .decay         (decay),
+          .decay_low     (decay_low_reg),
+          .wr_valid      (upd_write[t]),
+          .wr_row        (upd_row[ROW_MAX*t+:ROW_BITS])
       );
 
-      wire [ROW_BITS-1:0] upd_row_old = fwd_hit ? fwd_row : upd_row_read;
-      wire [SLOTS-1:0] upd_touch;
       assign upd_idx[IDX_W*t+:IDX_W] = upd_meta[META_LSB+META_TABLE_IDX+:IDX_W];
 
+      // slot-major views of the allocation vectors
       for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
-        localparam ENTRY_LSB = ROW_MAX * t + ENTRY_W * s;
-        assign hit[TABLES*s+t] = f2_row_reg[ENTRY_LSB+5+:TAG_W] == f2_tag_reg[TAG_MAX*t+:TAG_W];
-        assign ctr_taken[TABLES*s+t] = f2_row_reg[ENTRY_LSB+4];
-        assign entry_new[TABLES*s+t] = (f2_row_reg[ENTRY_LSB+2+:3] == 3'd3 ||
-            f2_row_reg[ENTRY_LSB+2+:3] == 3'd4) && f2_row_reg[ENTRY_LSB+:2] == 2'd0;
-
-        // training of this entry
-        wire [META_SLOT_W-1:0] slot = upd_meta[META_SLOT_LSB+META_SLOT_W*s+:META_SLOT_W];
-        wire train_prov_hit = slot[META_PROV_HIT];
-        wire [2:0] train_prov_table = slot[META_PROV_TABLE+:3];
-        wire train_pred = slot[META_PRED];
-        wire train_alt_pred = slot[META_ALT_PRED];
-        wire train_dir = upd_meta[META_ALT_USED+s] ? train_alt_pred : train_pred;
-        wire taken = upd_taken[s];
-        wire [ENTRY_W-1:0] old = upd_row_old[ENTRY_W*s+:ENTRY_W];
-        wire [1:0] old_u = old[1:0];
-        wire [2:0] old_ctr = old[4:2];
-        wire provider = train_prov_hit && train_prov_table == t;
-        wire above;
-        if (t == 0) begin : g_first
-          assign above = !train_prov_hit;
-        end else begin : g_upper
-          assign above = !train_prov_hit || train_prov_table < t;
-        end
-
-        assign upd_cand[TABLES*s+t] = (train_dir != taken) && above;
-        assign upd_free[TABLES*s+t] = (train_dir != taken) && above && old_u == 2'd0;
-
-        reg [ENTRY_W-1:0] new_entry;
-        always @* begin
-          if (provider) begin
-            new_entry = {
-              old[ENTRY_W-1:5],
-              ctr_step(old_ctr, taken),
-              (train_alt_pred != train_pred) ? two_bit_step(old_u, train_pred == taken) : old_u
-            };
-          end else if (upd_alloc[TABLES*s+t]) begin
-            new_entry = {upd_tag, taken ? 3'd4 : 3'd3, 2'd0};
-          end else begin
-            new_entry = {old[ENTRY_W-1:2], two_bit_step(old_u, 1'b0)};
-          end
-        end
-
-        assign upd_touch[s] = upd_active[s] &&
-            (provider || upd_alloc[TABLES*s+t] || (upd_fail[s] && upd_cand[TABLES*s+t]));
-        assign upd_row_new[ENTRY_W*s+:ENTRY_W] = upd_touch[s] ? new_entry : old;
+        assign hit[TABLES*s+t] = f2_row_reg[ROW_MAX*t+ENTRY_W*s+5+:TAG_W] ==
+            f2_tag_reg[TAG_MAX*t+:TAG_W];
+        assign ctr_taken[TABLES*s+t] = f2_row_reg[ROW_MAX*t+ENTRY_W*s+4];
+        assign entry_new[TABLES*s+t] = (f2_row_reg[ROW_MAX*t+ENTRY_W*s+2+:3] == 3'd3 ||
+            f2_row_reg[ROW_MAX*t+ENTRY_W*s+2+:3] == 3'd4) && f2_row_reg[ROW_MAX*t+ENTRY_W*s+:2] == 2'd0;
+        assign upd_cand[TABLES*s+t] = upd_cand_table[SLOTS*t+s];
+        assign upd_free[TABLES*s+t] = upd_free_table[SLOTS*t+s];
+        assign upd_alloc_table[SLOTS*t+s] = upd_alloc[TABLES*s+t];
       end
 
-      assign upd_write[t] = |upd_touch;
-      assign upd_row[ROW_MAX*t+:ROW_BITS] = upd_row_new;
       if (ROW_BITS < ROW_MAX) begin : g_row_pad
         assign upd_row[ROW_MAX*t+ROW_BITS+:ROW_MAX-ROW_BITS] = {(ROW_MAX - ROW_BITS) {1'b0}};
       end
@@ -398,37 +358,33 @@ module hf_tage (
   end
 
   // F2: provider, alternate and direction per slot
-  reg [SLOTS-1:0] prov_hit;
-  reg [SLOTS*3-1:0] prov_table;
-  reg [SLOTS-1:0] alt_hit;
-  reg [SLOTS*3-1:0] alt_table;
-  reg [SLOTS-1:0] pred;
-  reg [SLOTS-1:0] alt_pred;
-  reg [SLOTS-1:0] prov_new;
-  integer slot_num;
-  integer table_num;
-  always @* begin
-    for (slot_num = 0; slot_num < SLOTS; slot_num = slot_num + 1) begin
-      prov_hit[slot_num] = 1'b0;
-      prov_new[slot_num] = 1'b0;
-      prov_table[3*slot_num+:3] = 3'd0;
-      alt_hit[slot_num] = 1'b0;
-      alt_table[3*slot_num+:3] = 3'd0;
-      pred[slot_num] = f2_bim_row_reg[2*slot_num+1];
-      alt_pred[slot_num] = f2_bim_row_reg[2*slot_num+1];
-      for (table_num = 0; table_num < TABLES; table_num = table_num + 1) begin
-        if (hit[TABLES*slot_num+table_num]) begin
-          alt_hit[slot_num] = prov_hit[slot_num];
-          alt_table[3*slot_num+:3] = prov_table[3*slot_num+:3];
-          alt_pred[slot_num] = pred[slot_num];
-          prov_hit[slot_num] = 1'b1;
-          prov_table[3*slot_num+:3] = table_num[2:0];
-          pred[slot_num] = ctr_taken[TABLES*slot_num+table_num];
-          prov_new[slot_num] = entry_new[TABLES*slot_num+table_num];
-        end
-      end
+  wire [SLOTS-1:0] prov_hit;
+  wire [SLOTS*3-1:0] prov_table;
+  wire [SLOTS-1:0] alt_hit;
+  wire [SLOTS*3-1:0] alt_table;
+  wire [SLOTS-1:0] pred;
+  wire [SLOTS-1:0] alt_pred;
+  wire [SLOTS-1:0] prov_new;
+
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_select
+      hf_tage_select #(
+          .TABLES(TABLES)
+      ) u_select (
+          .hit       (hit[TABLES*s+:TABLES]),
+          .ctr_taken (ctr_taken[TABLES*s+:TABLES]),
+          .entry_new (entry_new[TABLES*s+:TABLES]),
+          .bim_pred  (f2_bim_row_reg[2*s+1]),
+          .prov_hit  (prov_hit[s]),
+          .prov_table(prov_table[3*s+:3]),
+          .prov_pred (pred[s]),
+          .prov_new  (prov_new[s]),
+          .alt_hit   (alt_hit[s]),
+          .alt_table (alt_table[3*s+:3]),
+          .alt_pred  (alt_pred[s])
+      );
     end
-  end
+  endgenerate
 
   // a weak provider with no usefulness may give way to the alternate
   wire [SLOTS-1:0] alt_used = prov_new & {SLOTS{f2_use_alt_reg}};
@@ -444,7 +400,6 @@ module hf_tage (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOTS*2*9-1:0] sc_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [SLOTS-1:0] upd_pred;
   wire [SLOTS-1:0] upd_sc_dir;
 
   hf_tage_sc u_sc (
@@ -546,7 +501,6 @@ module hf_tage (
   assign resp_meta[META_W-1:META_END] = {(META_W - META_END) {1'b0}};
 
   // update: allocation choice and bimodal per slot
-  wire [SLOTS-1:0] upd_prov_hit;
   wire [SLOTS-1:0] bim_touch;
   wire bim_fwd_hit;
   wire [3:0] bim_fwd_row;
@@ -575,7 +529,11 @@ module hf_tage (
       wire [TABLES-1:0] cand = upd_cand[TABLES*s+:TABLES];
       wire [TABLES-1:0] free = upd_free[TABLES*s+:TABLES];
       assign upd_active[s] = upd_go && upd_mask[s];
-      assign upd_prov_hit[s] = upd_meta[META_SLOT_LSB+META_SLOT_W*s+META_PROV_HIT];
+      localparam SLOT_LSB = META_SLOT_LSB + META_SLOT_W * s;
+      assign upd_prov_hit[s] = upd_meta[SLOT_LSB+META_PROV_HIT];
+      assign upd_prov_table[3*s+:3] = upd_meta[SLOT_LSB+META_PROV_TABLE+:3];
+      assign upd_tage_pred[s] = upd_meta[SLOT_LSB+META_PRED];
+      assign upd_alt_pred[s] = upd_meta[SLOT_LSB+META_ALT_PRED];
       assign upd_alloc[TABLES*s+:TABLES] = free & (~free + 1'b1);
       assign upd_alloc_ok[s] = |free;
       assign upd_fail[s] = |cand && !(|free);

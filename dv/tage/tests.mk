@@ -1,5 +1,5 @@
 TAGE_BUILD := $(BUILD)/tage
-TAGE_RTL := rtl/ram/hf_ram_sp.v rtl/ram/hf_ram_1r1w.v rtl/hf_tage_bank.v rtl/hf_tage_table.v rtl/hf_tage_fwd.v \
+TAGE_RTL := rtl/ram/hf_ram_sp.v rtl/ram/hf_ram_1r1w.v rtl/hf_tage_bank.v rtl/hf_tage_table.v rtl/hf_tage_fwd.v rtl/hf_tage_train.v rtl/hf_tage_select.v \
 	rtl/hf_tage_bim.v rtl/hf_tage_sc.v rtl/hf_tage_loop.v rtl/hf_tage.v
 TAGE_VFLAGS := --binary --timing --assert -Wno-fatal -Irtl/include -O2 \
 	--x-assign unique --x-initial unique
