@@ -60,18 +60,39 @@ module hf_ras (
     end
   endfunction
 
+  // youngest of a set of nodes, each bit against an OR of the bits above it
   function [NODES-1:0] highest_one;
     input [NODES-1:0] bits;
     integer k;
-    reg found;
     begin
       highest_one = {NODES{1'b0}};
-      found = 1'b0;
-      for (k = NODES - 1; k >= 0; k = k - 1) begin
-        if (bits[k] && !found) begin
-          highest_one[k] = 1'b1;
-          found = 1'b1;
+      for (k = 0; k < NODES; k = k + 1) begin
+        highest_one[k] = bits[k] && !(|(bits >> (k + 1)));
+      end
+    end
+  endfunction
+
+  // Top of stack at a position: the youngest live node written there, taking nodes at or
+  // before the new head first, else the committed entry.
+  function [VA_W-1:0] search_top;
+    input [POS_W-1:0] pos;
+    input [NODES-1:0] live;
+    input [NODES-1:0] recent;
+    reg [NODES-1:0] match;
+    reg [NODES-1:0] youngest;
+    integer k;
+    begin
+      for (k = 0; k < NODES; k = k + 1) begin
+        match[k] = live[k] && (node_pos_reg[k] == pos);
+      end
+      youngest = highest_one((|(match & recent)) ? (match & recent) : match);
+      if (|match) begin
+        search_top = {VA_W{1'b0}};
+        for (k = 0; k < NODES; k = k + 1) begin
+          search_top = search_top | ({VA_W{youngest[k]}} & node_addr_reg[k]);
         end
+      end else begin
+        search_top = stack_reg[pos];
       end
     end
   endfunction
@@ -115,29 +136,22 @@ module hf_ras (
 
   // Committed nodes stay live until their entry is reused. Entries are reused in allocation
   // order, so any later write to the same position belongs to a younger live node.
-  wire [NODES-1:0] upto_head_next = upto_mask(head_next);
+  wire [NODES-1:0] upto_op = upto_mask(op_index);
+  wire [NODES-1:0] live_step = node_valid_reg & ~op_onehot;
+  wire [POS_W-1:0] pos_below = spec_pos_reg - 1'b1;
 
-  // top after this cycle, the youngest live write to the new position or the committed entry
-  reg  [NODES-1:0] pos_match;
-  always @(*) begin
-    for (i = 0; i < NODES; i = i + 1) begin
-      pos_match[i] = live_nodes[i] && (node_pos_reg[i] == spec_pos_next);
-    end
-  end
+  // The F2 op bits arrive late, so the top for each of its outcomes is searched from
+  // registers and the op only selects among them.
+  wire [VA_W-1:0] top_idle = search_top(spec_pos_reg, node_valid_reg, upto_head);
+  wire [VA_W-1:0] top_same = search_top(spec_pos_reg, live_step, upto_op);
+  wire [VA_W-1:0] top_pop = search_top(pos_below, live_step, upto_op);
+  wire [VA_W-1:0] top_op = op_push ? op_push_addr : op_pop ? top_pop : top_same;
 
-  wire [NODES-1:0] match_recent = pos_match & upto_head_next;
-  wire [NODES-1:0] match_youngest = highest_one((|match_recent) ? match_recent : pos_match);
+  // repair from the checkpoint position
+  wire [NODES-1:0] live_rep = node_valid_reg & ~younger_than_rep & ~rep_onehot;
+  wire [VA_W-1:0] top_rep = rep_push ? rep_push_addr : search_top(spec_pos_next, live_rep, upto_rep);
 
-  reg  [ VA_W-1:0] match_addr;
-  always @(*) begin
-    match_addr = {VA_W{1'b0}};
-    for (i = 0; i < NODES; i = i + 1) begin
-      match_addr = match_addr | ({VA_W{match_youngest[i]}} & node_addr_reg[i]);
-    end
-  end
-
-  wire [VA_W-1:0] top_next = clear ? {VA_W{1'b0}} : spec_push ? spec_push_addr :
-      (|pos_match) ? match_addr : stack_reg[spec_pos_next];
+  wire [VA_W-1:0] top_next = clear ? {VA_W{1'b0}} : rep_valid ? top_rep : op_valid ? top_op : top_idle;
 
   // speculative state
   always @(posedge clk) begin

@@ -1,6 +1,11 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# Slew and capacitance repair by gate sizing and buffering, as the flow does before
+# placement, so that a minimum-size gate driving a wide enable is not counted as logic
+# depth. The netlist is not written back.
+repair_design
+
 set design $::env(DESIGN_NAME)
 set report $::env(REPORTS_DIR)/hf_timing.rpt
 set summary $::env(REPORTS_DIR)/hf_summary.txt
@@ -54,6 +59,46 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+
+# worst setup slack per unit, named by up to three levels of instances
+proc unit_of { pin_name } {
+  set parts {}
+  foreach part [split [regsub {/[^/]*$} $pin_name ""] "/."] {
+    if { ![string match "u_*" $part] || [llength $parts] == 3 } {
+      break
+    }
+    lappend parts $part
+  }
+  if { $parts == {} } {
+    return "(top)"
+  }
+  return [join $parts "/"]
+}
+
+set channel [open $::env(REPORTS_DIR)/hf_units.txt w]
+puts $channel "unit corner worst_setup_ps failing_endpoints"
+foreach corner $::env(CORNERS) {
+  set worst [dict create]
+  set failing [dict create]
+  foreach path_end [find_timing_paths -scenes $corner -path_delay max \
+                      -group_path_count 1000000 -endpoint_path_count 1] {
+    set unit [unit_of [get_full_name [get_property $path_end endpoint]]]
+    set slack [get_property $path_end slack]
+    if { ![dict exists $worst $unit] || $slack < [dict get $worst $unit] } {
+      dict set worst $unit $slack
+    }
+    if { $slack < 0 } {
+      dict incr failing $unit
+    } elseif { ![dict exists $failing $unit] } {
+      dict set failing $unit 0
+    }
+  }
+  foreach unit [lsort [dict keys $worst]] {
+    puts $channel [format "%s %s %.1f %d" $unit $corner \
+      [dict get $worst $unit] [dict get $failing $unit]]
+  }
+}
+close $channel
 
 set channel [open $summary w]
 puts $channel $row

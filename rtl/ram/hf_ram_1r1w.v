@@ -12,9 +12,11 @@ module hf_ram_1r1w #(
     input wire [WIDTH-1:0] wdata
 );
 
-  // arrays of 4,096 bits and more map onto ASAP7 macros in synthesis
+  // Arrays of 2,048 bits and more map onto ASAP7 macros in synthesis. The limit is
+  // half that of hf_ram_sp because a flop array with a separate read and write port
+  // costs about 5.6 cells a bit (17,178 cells for a 128 x 24 corrector table).
 `ifdef HF_ASAP7_MACROS
-  localparam USE_MACRO = (DEPTH * WIDTH >= 4096);
+  localparam USE_MACRO = (DEPTH * WIDTH >= 2048);
 `else
   localparam USE_MACRO = 0;
 `endif
