@@ -14,7 +14,7 @@ SYN_ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
 synth:
 	mkdir -p $(SYN_DIR)
 	-$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 -k $(SYN_DESIGNS:%=synth-%)
-	@echo "design cells macros wc_setup_wns wc_setup_tns wc_hold_wns wc_hold_tns bc_setup_wns bc_setup_tns bc_hold_wns bc_hold_tns" > $(SYN_DIR)/summary.txt
+	@echo "design cells macros wc_setup_wns wc_setup_tns wc_hold_wns wc_hold_tns bc_setup_wns bc_setup_tns bc_hold_wns bc_hold_tns wc_reset_setup bc_reset_setup" > $(SYN_DIR)/summary.txt
 	@for design in $(SYN_DESIGNS); do \
 	  row=$(SYN_DIR)/reports/asap7/$$design/base/hf_summary.txt; \
 	  if [ -s $$row ]; then cat $$row; \

@@ -30,6 +30,18 @@ if { [file size $report.setup] != 0 } {
   error "check_setup reported problems for $design, see $report.setup"
 }
 
+# The reset has no buffer tree before placement, so its paths are reported apart and
+# then left out of the slack figures. make pnr times them with the tree in place.
+set reset_row {}
+foreach corner $::env(CORNERS) {
+  set reset_paths [find_timing_paths -scenes $corner -path_delay max -from [get_ports rst_n]]
+  if { [llength $reset_paths] == 0 } {
+    error "no timed path from rst_n at $corner"
+  }
+  lappend reset_row [format %.1f [get_property [lindex $reset_paths 0] slack]]
+}
+set_false_path -from [get_ports rst_n]
+
 # worst slack and total negative slack per corner, setup then hold
 set row [list $design $cell_count $macro_count]
 set worst_paths {}
@@ -101,7 +113,7 @@ foreach corner $::env(CORNERS) {
 close $channel
 
 set channel [open $summary w]
-puts $channel $row
+puts $channel [concat $row $reset_row]
 foreach path $worst_paths {
   puts $channel "  $path"
 }
