@@ -834,9 +834,9 @@ upd_meta          in   128    Metadata of the block
 Port              Dir  Width  Description
 ================  ===  =====  ====================================================
 req_valid         in   1      F2 lookup of a block whose TAGE tables were read
-req_pc            in   48     Block start address
+req_pc            in   48     Window address of the block (bits 4:0 zero)
 resp_hit          out  2      Slot hits an entry
-resp_used         out  2      Hit with ``conf`` 3
+resp_used         out  2      Hit that is used (``conf`` 3 and clean)
 resp_taken        out  2      Loop direction
 spec_valid        in   1      Step and checkpoint of the F2 block; only with req_valid
 spec_ptr          in   7      FTQ pointer of the block

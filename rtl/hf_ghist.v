@@ -314,30 +314,30 @@ module hf_ghist (
     endcase
   end
 
-  wire [HIST_LEN-1:0] write_at = {{(HIST_LEN - 1) {1'b0}}, 1'b1} << base_head;
-  wire [HIST_LEN-1:0] cm_write_at = {{(HIST_LEN - 1) {1'b0}}, cm_valid} << cm_head_reg;
-  wire [HIST_LEN-1:0] cm_hist_next;
   wire [3:0] write_mask = {write_cnt > 3'd3, write_cnt > 3'd2, write_cnt > 3'd1, write_cnt > 3'd0};
-  wire [HIST_LEN-1:0] hist_next;
+  wire [1:0] cm_write_mask = {cm_valid && cm_count[1], cm_valid && |cm_count};
 
-  genvar pos;
-  generate
-    for (pos = 0; pos < HIST_LEN; pos = pos + 1) begin : g_hist
-      wire [3:0] hit = write_mask & {
-        write_at[(pos+HIST_LEN-3)%HIST_LEN],
-        write_at[(pos+HIST_LEN-2)%HIST_LEN],
-        write_at[(pos+HIST_LEN-1)%HIST_LEN],
-        write_at[pos]
-      };
-      assign hist_next[pos] = hit[0] ? write_bits[0] : hit[1] ? write_bits[1] :
-          hit[2] ? write_bits[2] : hit[3] ? write_bits[3] : hist_reg[pos];
-
-      wire [1:0] cm_hit = {cm_count[1], |cm_count} & {
-        cm_write_at[(pos+HIST_LEN-1)%HIST_LEN], cm_write_at[pos]
-      };
-      assign cm_hist_next[pos] = cm_hit[0] ? cm_bits[0] : cm_hit[1] ? cm_bits[1] : cm_hist_reg[pos];
+  // up to four bits from base_head and two from the commit head, wrapping
+  reg [HIST_LEN-1:0] hist_next;
+  reg [HIST_LEN-1:0] cm_hist_next;
+  reg [HEAD_W-1:0] write_pos;
+  integer slot;
+  always @* begin
+    hist_next = hist_reg;
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      write_pos = base_head + slot[HEAD_W-1:0];
+      if (write_mask[slot]) begin
+        hist_next[write_pos] = write_bits[slot];
+      end
     end
-  endgenerate
+    cm_hist_next = cm_hist_reg;
+    for (slot = 0; slot < 2; slot = slot + 1) begin
+      write_pos = cm_head_reg + slot[HEAD_W-1:0];
+      if (cm_write_mask[slot]) begin
+        cm_hist_next[write_pos] = cm_bits[slot];
+      end
+    end
+  end
 
   // speculative state
   always @(posedge clk) begin

@@ -81,22 +81,33 @@ module hf_tage_table #(
   wire read_bank = rd_idx[0];
   wire [BANK_W-1:0] read_row = rd_idx[IDX_W-1:1];
 
-  genvar r;
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_stale
       reg [BANK_ROWS-1:0] high_reg;
       reg [BANK_ROWS-1:0] low_reg;
       wire row_written = init_valid || bank_drain[b];
       wire [BANK_W-1:0] written_addr = init_valid ? init_addr : bank_drain_addr[b*BANK_W+:BANK_W];
-      wire [BANK_ROWS-1:0] written;
+      reg [BANK_ROWS-1:0] high_next;
+      reg [BANK_ROWS-1:0] low_next;
 
-      for (r = 0; r < BANK_ROWS; r = r + 1) begin : g_row
-        assign written[r] = row_written && written_addr == r;
+      always @* begin
+        high_next = high_reg;
+        low_next  = low_reg;
+        if (row_written) begin
+          high_next[written_addr] = 1'b0;
+          low_next[written_addr]  = 1'b0;
+        end
+        if (decay_high) begin
+          high_next = {BANK_ROWS{1'b1}};
+        end
+        if (decay_plane_low) begin
+          low_next = {BANK_ROWS{1'b1}};
+        end
       end
 
       always @(posedge clk) begin
-        high_reg <= decay_high ? {BANK_ROWS{1'b1}} : high_reg & ~written;
-        low_reg  <= decay_plane_low ? {BANK_ROWS{1'b1}} : low_reg & ~written;
+        high_reg <= high_next;
+        low_reg  <= low_next;
       end
 
       assign stale_high[b] = high_reg[read_row];
