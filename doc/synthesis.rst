@@ -3,9 +3,9 @@ Synthesis
 
 ``hf_ifu`` is synthesized with OpenROAD-flow-scripts on the ASAP7 PDK
 (7.5-track RVT cells) for one clock of 400 MHz (2,500 ps), and the netlist is
-then timed at two corners with OpenSTA. Arrays of 4,096 bits and more are built
-from the ASAP7 fakeram and fakeregfile macros. Placement and routing are not part
-of this step.
+then timed at two corners with OpenSTA. Arrays above a size limit are built
+from the ASAP7 fakeram and fakeregfile macros. Placement and routing are not
+part of this step.
 
 Running the flow
 ----------------
@@ -27,9 +27,11 @@ File                                           Contents
 ``summary.txt``                                One row per design, see Results
 ``<design>.log``                               Flow output of the design's run
 ``results/asap7/<design>/base/1_2_yosys.v``    Synthesized netlist
-``reports/asap7/<design>/base/``               ``synth_stat.txt`` (cells by type),
-                                               ``hf_timing.rpt`` (worst paths per
-                                               corner and check)
+``reports/asap7/<design>/base/``               ``synth_stat.txt`` (cells by module and
+                                               type), ``hf_timing.rpt`` (worst paths
+                                               per corner and check), ``hf_units.txt``
+                                               (worst setup slack and failing endpoints
+                                               per unit instance)
 =============================================  ==========================================
 
 The flow reads the following files:
@@ -49,23 +51,46 @@ the slang front end with ``HF_ASAP7_MACROS`` defined. Yosys runs without its
 internal ABC pass (``-noabc``), so that the flow's own ABC mapping against
 the WC library is the only technology mapping. That mapping uses the flow's
 single-pass script (``ABC_AREA``) because the multi-pass speed script took
-11 minutes on ``hf_tage`` alone. Synthesis is hierarchical
-(``SYNTH_HIERARCHICAL``): modules above the platform's keep size of 1,000
-gate equivalents are mapped by ABC one at a time, because ABC on the
-flattened ``hf_ifu`` (430,050 generic gates) ran for almost two hours without
-finishing. The ASAP7 adder map is not used. The file list can be replaced on the command line through
-``VERILOG_FILES`` when a unit must be synthesized apart from a file that does
-not yet compile.
+11 minutes on ``hf_tage`` alone. The ASAP7 adder map is not used.
+
+Synthesis is hierarchical (``SYNTH_HIERARCHICAL``): every module above the
+platform's keep size of 1,000 gate equivalents keeps its own netlist and is
+mapped by ABC on its own, and the rest is flattened into its parent. ABC on
+the flattened ``hf_ifu`` (430,050 generic gates) ran for almost two hours
+without finishing, while the hierarchical run completes in 75 minutes and
+2.5 GB. ``make synth-hf_ifu`` on main 2b5f5a2 spent its time as follows:
+
+==================================  =======  ===================================
+Step                                Minutes  Largest parts
+==================================  =======  ===================================
+slang front end, coarse synthesis   22       
+ABC mapping, 140 modules            52       ``hf_ubtb`` 8, ``hf_uopc_cache`` 6,
+                                             ``hf_tage_loop`` 4, ``hf_ghist`` 4,
+                                             ``hf_ftq`` 3.5, ``hf_btb`` 4
+Netlist and database                1
+Timing run                          5        ``check_setup`` 3
+==================================  =======  ===================================
+
+The timing run first applies the flow's electrical repair (``repair_design``,
+gate sizing and buffering for slew and capacitance limits), as the flow does
+before placement, so that a minimum-size gate driving a wide enable is not
+reported as logic depth. On ``hf_ifu`` it resizes about 260 gates and takes
+6.5 minutes. The netlist is not written back. No setup repair
+(``repair_timing``) is run, so the slacks are those of the RTL structure
+with ABC's area mapping.
 
 Macros
 ------
 
-The RAM wrappers map an array onto macros when it holds 4,096 bits or more,
-and keep smaller arrays in flops. The flow refuses any other memory above
-4,096 bits. The bimodal banks (1,024 rows of 4 bits each) sit exactly at the
-limit and are built from two ``fakeram_512x8`` macros each, half of whose
-width is unused, rather than from 4,096 flops and a 1,024-to-1 read
-multiplexer per bit.
+The single-port wrapper ``hf_ram_sp`` maps an array onto macros when it holds
+4,096 bits or more. The one-read-one-write wrapper ``hf_ram_1r1w`` does so
+from 2,048 bits, because a flop array with a separate read and write port
+costs about 5.6 cells a bit: each of the four 128 x 24 corrector tables was
+17,178 cells in flops and is one ``fakeregfile_128x64`` now. Smaller arrays
+stay in flops. The flow refuses any other memory above 4,096 bits. The
+bimodal banks (1,024 rows of 4 bits each) sit exactly at the limit and are
+built from two ``fakeram_512x8`` macros each, half of whose width is unused,
+rather than from 4,096 flops and a 1,024-to-1 read multiplexer per bit.
 
 ======================  ==========  ==============================
 Macro                   Words x     Used by
@@ -117,26 +142,211 @@ Output load                     4 fF      About four buffer inputs
 ==============================  ========  =====================================================
 
 A path from an input straight to an output therefore has 500 ps less the
-setup uncertainty. ``rst_n`` is synchronous and is timed like any other
-input. There are no false paths and no multicycle paths.
+setup uncertainty. There are no multicycle paths.
+
+The only timing exception is applied by ``syn/timing.tcl``, not by the
+constraints file: paths from ``rst_n`` are timed first, their worst setup
+slack at each corner is written to the summary row, and they are then set
+false for the remaining figures. Before placement the synchronous reset is
+one unbuffered net to every flop, so its slack says nothing about the logic.
+``make pnr`` reads the same constraints file without the exception and times
+the reset with its buffer tree in place.
 
 Results
 -------
 
 ``make synth`` writes one row per design to ``build/syn/summary.txt``: the
-cell count, the macro count, then the worst slack and the total negative
-slack in ps for setup and hold at WC and at BC. A negative figure is a
-violation.
+cell count, the macro count, the worst slack and the total negative slack in
+ps for setup and hold at WC and at BC, and the worst setup slack of the
+reset paths at WC and at BC. A negative figure is a violation.
+``make synth-hf_ifu`` writes the same row to
+``build/syn/reports/asap7/hf_ifu/base/hf_summary.txt``.
 
-No run of the whole design has completed. ``make synth-hf_ifu`` with flat
-synthesis reached ABC mapping after 14 minutes, passed the memory check (no
-flop array above 4,096 bits remains outside the RAM wrappers) and was stopped
-after 100 minutes in ABC. The hierarchical run that replaced it was still
-mapping modules when this page was last updated, so there are no cell counts,
-macro counts or slacks for ``hf_ifu`` yet. The unit results of earlier runs
-were measured on RTL that has changed since (the bimodal arrays, the
-usefulness flags, the history taps and the split prediction pipeline) and are
-no longer quoted.
+Only ``make synth-hf_ifu`` has been run, twice. The unit designs of ``make
+synth`` were not run, because the whole design completes and the per-unit
+table below gives each unit's slack inside it. Both runs fail timing.
+
+Run 1 is main 2b5f5a2. Its raw column is the timing step as it then stood
+(no electrical repair, reset timed with the data inputs), and the next column
+applies the timing steps of wt-synth b41f541 to the same netlist. Run 2 is
+wt-synth 2d2349c, which adds to main's fetch and decode split the corrector
+tables on macros, the one-hot F2 select of ``hf_tage`` and the ``hf_ras``
+top searched from registers, timed with the steps of b41f541. The history
+and stale-flag write changes of wt-synth 4d25b53 came after run 2 and have
+not been synthesized.
+
+========================================  ==============  ==============  ==============
+Figure                                    Run 1, raw      Run 1           Run 2
+========================================  ==============  ==============  ==============
+RTL                                       main 2b5f5a2    main 2b5f5a2    wt-synth 2d2349c
+Timing steps                              before repair   b41f541         b41f541
+Cells                                     1,102,654       1,102,654       1,046,439
+Macros                                    163             163             167
+WC setup, worst slack (ps)                -3,944.1        -2,773.7        -2,519.1
+WC setup, total negative slack (ps)       -140,304,800    not measured    -84,745,112
+WC hold, worst slack (ps)                 38.3            not measured    38.3
+BC setup, worst slack (ps)                -703.1          -544.1          -463.6
+BC setup, total negative slack (ps)       -4,589,536      not measured    -2,187,056
+BC hold, worst slack (ps)                 3.0             not measured    3.0
+Reset paths, WC setup (ps)                included        -3,133.0        -2,911.6
+Reset paths, BC setup (ps)                included        not measured    -654.4
+========================================  ==============  ==============  ==============
+
+Cells per unit
+~~~~~~~~~~~~~~
+
+Cell counts are from ``synth_stat.txt`` of ``make synth-hf_ifu``, summed over
+each unit's kept modules (macros count as one cell each).
+
+===========================  ============  ============
+Unit                         Run 1         Run 2
+===========================  ============  ============
+``hf_tage``                  217,916       148,954
+``hf_uopc_queue``            144,778       140,851
+``hf_ftq``                   111,897       112,661
+``hf_uopc_cache``            111,282       110,722
+``hf_icache``                64,609        64,353
+``hf_ghist``                 64,204        64,359
+``hf_uopc_fill``             62,081        62,074
+``hf_btb``                   51,726        50,915
+``hf_ittage``                43,826        45,727
+``hf_ubtb``                  31,339        31,306
+``hf_itlb``                  31,245        31,255
+``hf_uopc_ibuf``             30,094        31,849
+``hf_fetch``                 27,516        2,863
+``hf_ras``                   25,927        39,340
+``hf_pdec``                  18,704        18,795
+``hf_ctl``                   16,114        15,889
+``hf_uopc_deliver``          14,471        14,095
+``hf_uopc_decode (8)``       11,100        11,068
+``hf_fetch_outq``            7,800         7,793
+``hf_uopc``                  7,497         7,464
+``hf_bpu_pred``              4,247         4,393
+``hf_bpu_f0``                2,329         2,339
+``hf_bpu_redirect``          1,139         1,019
+hf_ifu and hf_bpu glue       813           813
+``hf_fetch_waypred``                       22,079
+``hf_fetch_buffer``                        3,463
+Total                        1,102,654     1,046,439
+===========================  ============  ============
+
+``hf_tage`` is the largest unit. Its cells in the first run were spent as
+follows:
+
+===============================================  ========  =================================
+Part                                             Cells     Change since
+===============================================  ========  =================================
+Corrector tables, four 128 x 24 in flops         68,712    One ``fakeregfile_128x64`` each
+Tagged tables, stale flags and bank select       56,435
+Loop predictor (32 entries, 48 checkpoints)      41,485
+Tagged banks, write queues                       24,498
+Forward buffers of recent row writes             15,016
+``hf_tage`` own logic                            6,210     Per-table training and the F2
+                                                           select in their own modules
+Corrector logic, bimodal, macros                 5,560
+===============================================  ========  =================================
+
+Worst setup slack per unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+From ``hf_units.txt`` of ``make synth-hf_ifu``, reset paths excluded. The
+run 1 column applies the same timing steps to the first run's netlist. A unit
+is named by up to three levels of instances, and an endpoint counts for the
+unit that holds it.
+
+============================  ==========  ==========  ==========  ==========  ==========
+Unit                          Run 1 WC    Run 2 WC    Failing     Run 2 BC    Failing
+                              (ps)        (ps)        at WC       (ps)        at BC
+============================  ==========  ==========  ==========  ==========  ==========
+(top level)                   27.0        44.0        0           256.8       0
+``u_bpu``                     -443.6      -664.0      1           524.8       0
+``u_bpu/u_f0``                -464.6      -407.3      121         551.5       0
+``u_bpu/u_ghist``             -929.7      -1,051.3    3,306       242.9       0
+``u_bpu/u_ghist/u_ckpt``      -171.6      -180.7      35          652.2       0
+``u_bpu/u_pred``              -583.6      -827.7      140         444.1       0
+``u_bpu/u_pred/u_btb``        -414.3      -446.5      5,415       524.5       0
+``u_bpu/u_pred/u_ittage``     -959.5      -997.7      3,701       270.1       0
+``u_bpu/u_pred/u_tage``       -1,806.6    -1,707.9    17,721      -88.8       319
+``u_bpu/u_ras``               -2,773.7    -1,912.8    4,512       -80.0       48
+``u_bpu/u_redirect``          519.7       668.8       0           1,075.5     0
+``u_bpu/u_sweep``             926.7       898.4       0           1,186.1     0
+``u_bpu/u_ubtb``              -861.5      -1,075.5    5,830       329.6       0
+``u_ctl``                     -1,941.9    -1,940.2    896         -98.3       185
+``u_fetch``                   -2,147.3    -2,226.1    236         -295.5      105
+``u_fetch/u_buffer``                      -2,227.7    508         -230.4      508
+``u_fetch/u_icache``          -604.4      -564.5      1,945       489.6       0
+``u_fetch/u_icache/u_mshr``   -450.8      -426.0      410         553.1       0
+``u_fetch/u_itlb``            -1,131.3    -1,083.4    116         250.4       0
+``u_fetch/u_outq``            -1,780.1    -1,848.5    1,485       -49.6       1,480
+``u_fetch/u_prefetch``        -1,225.3    -1,600.4    127         -24.4       49
+``u_fetch/u_waypred``                     -1,995.0    3,961       -124.8      3,893
+``u_ftq``                     -1,709.0    -1,811.4    6,560       -36.0       134
+``u_ftq/u_meta``              -895.6      -1,027.8    128         336.2       0
+``u_pdec``                    -470.9      -461.2      827         529.0       0
+``u_uopc``                    -2,538.7    -2,519.1    800         -463.6      800
+``u_uopc/u_cache``            -1,723.3    -1,592.8    11,020      400.1       0
+``u_uopc/u_deliver``          -1,662.3    -1,796.5    1,646       -28.4       1,240
+``u_uopc/u_fill``             -1,586.8    -1,434.8    2,908       75.1        0
+``u_uopc/u_ibuf``             -2,206.4    -2,162.1    2,441       -293.7      41
+``u_uopc/u_queue``            -2,354.3    -2,397.9    4,392       -305.2      4,390
+============================  ==========  ==========  ==========  ==========  ==========
+
+Failing paths
+~~~~~~~~~~~~~
+
+The worst path of every failing unit starts at the backend redirect input
+``s_redirect_valid``, which arrives at 1,000 ps. It passes ``hf_bpu_redirect``,
+then ``hf_ftq`` (about 450 ps), then ``hf_bpu_redirect`` again (about 400 ps),
+and only then reaches the units that act on the redirect, about 1,750 ps
+after the clock edge. The table gives these paths for the first run with the
+timing steps of the second (the same logic is in both runs), as the arrival
+time in ps at the first cell of each unit along the path:
+
+=====================================  =======  ===========================================
+Endpoint                               Slack    Path after ``hf_bpu_redirect`` at 1,749 ps
+=====================================  =======  ===========================================
+``u_bpu.u_ras/top_addr[14]``           -2,774   ``hf_bpu_pred`` 2,143, ``hf_ras`` 2,826
+``u_uopc/d1_cause_reg[0]``             -2,539   ``hf_uopc_ibuf`` 2,015, ``hf_uopc`` 4,661
+``u_fetch/uc_rd_pair_way[0]``          -2,147   ``hf_ftq`` 2,154, ``hf_fetch`` 2,872,
+                                                ``hf_uopc_cache`` 3,144, ``hf_fetch`` 4,556
+``u_ctl/count_reg[13][35]``            -1,942   ``hf_bpu_pred`` 2,143, ``hf_uopc_deliver``
+                                                2,804, ``hf_fetch`` 3,731, ``hf_ctl`` 4,022
+``u_tage/u_loop/spec_reg[270]``        -1,807   ``hf_bpu_pred`` 2,031, ``hf_tage`` 2,140,
+                                                ``hf_tage_loop`` 2,259 to 4,230
+``u_ftq/hit_way_reg[18][0]``           -1,709   ``hf_uopc_deliver`` 2,804, ``hf_fetch``
+                                                3,708, ``hf_ftq`` 3,967
+``u_bpu.u_ghist/hist_reg[5]``          -930     ``hf_bpu_f0`` 1,838, ``hf_ubtb`` 2,056,
+                                                ``hf_bpu_f0`` 2,614, ``hf_ghist`` 2,707
+``u_bpu.u_ubtb/way_valid_reg[38]``     -862     ``hf_bpu_pred`` 2,143, ``hf_ubtb`` 2,920
+``u_pdec/hold_insn_reg[469]``          -471     ``hf_fetch_outq`` 2,151, ``hf_pdec`` 2,502
+``u_bpu.u_f0/pc_reg[22]``              -465     ``hf_bpu_f0`` 1,838, ``hf_ubtb`` 2,056,
+                                                ``hf_bpu_f0`` 2,614
+=====================================  =======  ===========================================
+
+The redirect inputs come from backend flops, and the architecture allows them
+to address an array in their arrival cycle and nothing deeper. Registering the
+redirect in ``hf_bpu_redirect`` is a change of pipeline timing and has not
+been made. Until it is, no change inside the units that act on the redirect
+can close timing, because the redirect arrives there with about 700 ps of the
+cycle left.
+
+Inside the predictor units the following structures are deep or large:
+
+* The ``hf_ras`` repair reads the checkpoint position (48 to 1), steps it and
+  searches the 48 overlay nodes for the youngest live write at the new
+  position, all from the redirect. The search for the F2 return-stack op was
+  on the same path in the first run. It is now searched from registers for
+  each outcome of the op (no op, same position, pop), and the late op bits
+  only select among the results.
+* ``hf_tage_loop`` applies training of both slots, then the repair, then the
+  F2 speculative step, in one block whose indices depend on the previous step.
+  The chain is about 60 gates (2.0 ns at WC) after its inputs.
+* The F2 provider and alternate select of ``hf_tage`` was a chain of eight
+  multiplexers per slot after the tag compares. It is now a one-hot AND-OR
+  select (``hf_tage_select``) of logarithmic depth.
+* ``hf_ghist`` keeps the 52 history tap multiplexers of 1,024 to 1, about
+  64,000 cells with the history buffers. Their selects come from registers,
+  and its failing paths enter from the redirect.
 
 Arrays kept in flops
 --------------------
@@ -150,10 +360,10 @@ state per row are needed, and a single-port macro cannot set a bit in every
 row in one cycle. Keeping the state in the array rows would need a sweep that
 rewrites every row after a decay, and that sweep competes with prediction
 reads, so the decay would no longer take effect in one cycle. The flags
-therefore stay in flops, arranged per bank: a one-hot decode of the written
-row clears them, the sweep's initialization writes clear them (so they need
-no reset), and the read takes one flag per plane through a 256-to-1
-multiplexer.
+therefore stay in flops, arranged per bank: the written row's flags are
+cleared through a decoded index, the sweep's initialization writes clear them
+(so they need no reset), and the read takes one flag per plane through a
+256-to-1 multiplexer. They cost about 6,750 cells per table.
 
 The BTB valid bits (1,024 sets of 4 ways, 4,096 flops) sit exactly at the flop
 limit and are read through a 1,024-to-1 multiplexer per way. They could move
@@ -213,5 +423,5 @@ Limitations
 The timing run sees pin capacitances only. No wire load or parasitic
 estimate is applied, so the slack figures are optimistic by the wire delay of
 the placed design, and the hold figures assume an ideal clock. Placement and
-routing (``make pnr``) are not run by ``make synth``. A full run takes more
-than two hours on a shared machine, most of it in ABC.
+routing (``make pnr``) are not run by ``make synth``. A full ``make synth``
+runs ``hf_ifu`` and eight units and takes several hours on a shared machine.

@@ -114,8 +114,8 @@ in the program generator.
 
 ## Measured results
 
-All figures are printed by `make test-top` from the last full run of
-`.ci/run`. The branch kernels are `br_sort`, `br_interp` and `br_hash`; the
+All figures except the clock are printed by `make test-top` from the last
+full run of `.ci/run`. The clock is measured by `make synth-hf_ifu`. The branch kernels are `br_sort`, `br_interp` and `br_hash`; the
 loop kernels are `lp_checksum`, `lp_matrix` and `lp_strscan`.
 
 | Target | Required | Measured | |
@@ -127,6 +127,7 @@ loop kernels are `lp_checksum`, `lp_matrix` and `lp_strscan`.
 | Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.8%, 96.7%, 94.3% | met |
 | Icache data-way reads per fetch block | at most 1.2 | 0.20 | met |
 | TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 154.8% | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,519 ps | missed |
 
 `make test-top` also prints the array reads per block of every predictor
 structure and of the icache and micro-op cache (the bimodal, tagged and
@@ -218,18 +219,20 @@ Weaknesses:
   waits at the first page that the ITLB does not translate. Counter 22 can
   lag by up to 1,024 cycles after a `fence.i`. The replacement victim comes
   from the state at the start of the cycle.
-- `make synth` has not completed for `hf_ifu`: ABC on the flat design did not
-  finish in 100 minutes, and the hierarchical run did not finish within the
-  session, so there are no cell counts or slacks for the whole design and no
-  failing path has been fixed. Structures known to be large or slow and not
-  yet timed: the 52 history tap multiplexers of 1,024 to 1 in `hf_ghist`
-  (their selects now come only from registers), the 48-way search of
-  `hf_ras` on a repair, the 4,096 BTB valid flops and the TAGE stale flags
-  (`doc/synthesis.rst`). The F2 path through provider, alternate, corrector,
-  loop predictor and exit select is untimed.
+- `make synth-hf_ifu` completes (hierarchical, 75 minutes) but fails timing:
+  WC setup worst slack -2,519 ps, BC setup -464 ps, hold met at both corners
+  (`doc/synthesis.rst`). The backend redirect input crosses `hf_bpu_redirect`,
+  `hf_ftq` and `hf_bpu_redirect` again before it reaches the units that act
+  on it, about 1,750 ps into the cycle. Registering it is a change of
+  pipeline timing that has not been made. `hf_tage_loop` (a training, repair
+  and step chain of about 2 ns) and the `hf_ras` repair search fail on that
+  path too. The unit designs of `make synth` were not run.
+- Loop predictor entries are keyed by block slot, so a loop branch that is
+  slot 1 of one block and slot 0 of another in the same window trains two
+  entries and its loop exit is left to TAGE.
 - `hf_ras` loads its top register and speculative pointers every cycle.
-- `hf_fetch.v` (697 lines, 92 of them ports) and `hf_tage.v` (651) are
-  past the 600-line guide for one file.
+- `hf_fetch.v` (697 lines, 92 of them ports) is past the 600-line guide
+  for one file.
 - The BTB and micro-BTB testbenches (`test-btb`, `test-ubtb`) assume port
   rules that the specification does not give (response latency, hold,
   queue depth, replacement pointer), and leave out the target ways of
