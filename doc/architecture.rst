@@ -80,6 +80,46 @@ as F2 whenever the two agree.
 A block that the micro-BTB marks as free of conditional branches reads no
 bimodal or tagged table.
 
+Block formation
+---------------
+
+A BTB entry belongs to a block start, parcel included, and holds the block's
+first two control transfers. Once the block has been seen to exit at a
+transfer after its second, the entry is marked cut, and a block that does
+not take either slot ends after slot 1 instead of at parcel 15. The next block starts at the
+fall-through inside the same window and has its own BTB entry, micro-BTB
+entry and micro-op cache line. A window with seven conditional branches is
+therefore predicted as four blocks of at most two branches each, and each
+block still shifts at most two history bits and uses the two slots of a TAGE
+row.
+
+======================  ==========================================================
+Block (br_interp)       BTB entry
+======================  ==========================================================
+0x800000a0, parcel 0    branches at parcels 4 and 6, cut; fall-through 0x800000b0
+0x800000b0, parcel 8    branches at parcels 8 and 10, cut; fall-through 0x800000b8
+0x800000b8, parcel 12   branches at parcels 12 and 14; fall-through 0x800000c0
+======================  ==========================================================
+
+The set index XORs the start parcel into set bits 9:6, so the blocks of one
+window fall into different sets. The predictor tables index with the start
+parcel XORed into address bits 16:13 for the same reason. The micro-BTB
+stores a not-taken block's fall-through as its target, so F0 follows a cut
+with no adder in its one-cycle loop, and F2 compares the target of not-taken
+blocks too, so a micro-BTB alias with a stale fall-through is overridden.
+
+Predecode does not cut blocks. A block predicted from a missing or uncut
+entry runs to parcel 15, which is correct, and a taken branch past the
+second transfer is repaired by the backend. Training then marks the entry
+cut, and the block after the cut learns the later branches from its own
+mispredicts. A window whose later branches are never taken is never cut and
+stays one block. The cut is learnt only from the block's own end and the
+transfers before it, so the entry is the same whether the block came through
+predecode or the micro-op cache. A cut that does not end at an instruction
+(an alias or changed code) raises an early redirect that runs the block to
+parcel 15, and training then drops the cut or, with no transfer left, the
+entry.
+
 Redirects
 ---------
 
@@ -159,11 +199,6 @@ discards the block empties.
 Straddling exits
 ----------------
 
-The scheme below is not built yet. Its predecode, decode
-and micro-op cache parts and the commit of a block without micro-ops are
-missing, so such a transfer is still never predicted taken, as the interface
-specification states.
-
 A control transfer is predicted by the window that holds its last parcel. A
 32-bit transfer starting at parcel 15 of window W is a slot of window W+1
 at parcel 0, stored in the BTB as a compressed slot at parcel 0. The block
@@ -173,9 +208,52 @@ taken, ends at parcel 0. B shifts the history bit, updates the return stack
 and trains the tables. The instruction still belongs to the earlier block,
 which delivers its micro-op stitched with B's parcel 0 and predicted taken
 when B ends at parcel 0 taken. B then delivers no micro-op and is committed
-after the block before it. A mispredict of the instruction names the earlier
-block at parcel 15; hf_bpu applies it to B at parcel 0 when the next FTQ entry
-starts at parcel 0, so that B is rewritten and trains the outcome.
+after the block before it.
+
+On the icache path predecode holds the earlier block until B arrives, as for
+any straddle. In the stitch cycle it decodes the stitched word as B's
+instruction ending at parcel 0, so B's early-redirect checks and its first
+write-back slot see the transfer, and it passes the instruction buffer a
+flag with the earlier block that marks the parcel-15 instruction taken when
+B's final prediction, or B's own early redirect, ends at parcel 0 taken. B
+starts one parcel in and, when it ends at parcel 0, gives the instruction
+buffer an empty record, which leaves it without issuing a lane.
+
+A micro-op cache line that ends with a first half holds the straddling
+instruction's micro-op, whose kind, compressed flag and immediate give the
+kind, length and direct target, so the line needs no other field. The
+delivery stage adds the target when it takes the line. A block that keeps
+that micro-op (its final end is parcel 15) waits in the delivery stage until
+the next FTQ entry is allocated and final, read from a second FTQ port or
+forwarded from F2. It then checks B's parcel-0 prediction as predecode
+would. A taken end at parcel 0 needs a control transfer with the predicted
+target, and a jump needs B to end there. A failed check sends the block
+through the icache, where predecode stitches it and redirects B. Otherwise
+the micro-op is delivered with ``pred_taken`` from B, and the kind and target
+are kept for B with B's FTQ pointer. When B reaches predecode from the
+icache, predecode starts it one parcel in and uses them in place of the
+stitched word. The record is matched by pointer, besides ``fp_skip``,
+because ``hf_fetch`` takes the direction of the delivered block from F0,
+which an override can change. When B is delivered from
+the micro-op cache (its line starts one parcel in), the delivery stage
+writes the transfer as B's first slot and does not check a taken end at
+parcel 0 again. The delivery stage also writes the transfer alone into B's
+FTQ entry in the cycle after it delivers the earlier block, through a port
+of its own, because a mispredict of the instruction can rewrite B before
+predecode sees it. Predecode's or the delivery stage's later write-back of
+B replaces it.
+
+A mispredict of the instruction names the earlier block at parcel 15.
+hf_bpu applies it to B at parcel 0 when the FTQ entry after the named one is
+allocated and starts at parcel 0, so that B is rewritten and trains the
+outcome. The history bits, return address and path bit are those of B's
+parcel 0, and the history restore starts from B's checkpoint. Otherwise the
+named block is rewritten to end at parcel 15 as before.
+
+When B faults, the stitched instruction becomes a second-half fault
+(``tval_next``). When B starts at an invalid address (the FTQ's ``va_bad``
+bit, read with B's final prediction), predecode accepts B without passing
+it to decode, so the only fault micro-op is the instruction's.
 
 Global history and TAGE
 -----------------------
@@ -190,11 +268,10 @@ restores any checkpoint. A commit copy of the folds advances with committed
 blocks and is the source for flushes.
 
 The BTB is trained from predecode: predecode writes the first two control
-transfers of each block into its FTQ entry, and training merges them with the
-slots of the entry read at prediction that lie outside the block, so blocks
-that start or end inside one window keep each other's branches. An entry that
-would not change is not rewritten, which keeps the BTB write queue free for
-prediction reads in tight loops.
+transfers of each block into its FTQ entry, and training writes the entry of
+the block's start address from those inside the block and the old slots
+after its end. An entry that would not change is not rewritten,
+which keeps the BTB write queue free for prediction reads in tight loops.
 
 The tagged tables are single-port arrays in two banks with short write queues.
 Prediction reads have priority and forward from queued writes, so reads and

@@ -45,7 +45,8 @@ part concerned is not built.
      - high
      - Micro-op cache lines keep start and end offsets, and a hit needs the
        same start and an end at or beyond the FTQ end.
-     - Not built: the micro-op cache is not part of this release
+     - ``test-top`` (uc_loop_exit, both directions; loop_exit_iteration
+       cover point of the kernel_* tests)
    * - 4
      - A flush after a not-taken branch in the same block restores a
        commit copy that lacks that branch's bit.
@@ -69,8 +70,9 @@ part concerned is not built.
        the block until the next window arrives; a fault on the second half
        is reported at the instruction with ``tval_next``.
      - ``test-dec`` (straddles, fault on a straddle), ``test-top``
-       (bare_rvc_edge, sv39_rvc_edge, decerr_rvc_edge); the micro-op cache
-       combinations are not built
+       (bare_rvc_edge, sv39_rvc_edge, decerr_rvc_edge, uc_straddle for the
+       four path combinations, uc_straddle_axierr and uc_straddle_ptwpf_sv39
+       for an error and a page fault on the second half)
    * - 7
      - A ``fence.i`` while old code sits in decode and in a miss buffer lets
        that code fill caches after the invalidate.
@@ -101,7 +103,7 @@ part concerned is not built.
      - medium
      - Partial tags in flops in IF0, the full tag in the data line checked
        in IF2.
-     - Not built
+     - ``test-top`` (uc_alias)
    * - 11
      - The checkpoint store is a macro, so the repaired history is ready two
        cycles after a redirect and both latency budgets miss by one.
@@ -139,15 +141,16 @@ part concerned is not built.
      - high
      - Predecode redirects when the predicted exit is not a control
        transfer ending at the block end, and training rewrites the BTB entry.
-     - ``test-dec`` (early redirect for a bogus exit); the micro-op cache
-       path is not built
+     - ``test-dec`` (early redirect for a bogus exit), ``test-top``
+       (uc_bogus_exit, through BTB aliases)
    * - B3
      - The second half of a taken 32-bit branch in the last parcel of its
        window lies in no fetch block.
      - high
-     - Such a branch is never stored in the BTB nor predicted taken; when
-       taken it is repaired by a mispredict redirect.
-     - ``test-top`` (bare_rvc_edge); the cost is listed as a known issue
+     - Such a branch is predicted by the block that starts in the next
+       window, as a one-parcel transfer at its parcel 0 (rows R1, R4 and
+       R6).
+     - ``test-top`` (bare_rvc_edge, straddle_loop)
    * - B4
      - A predictor flush waiting for an empty FTQ may never start, or clears
        the history before the flushed block commits.
@@ -161,7 +164,8 @@ part concerned is not built.
      - high
      - Lines store their branch positions and kinds and write them to the
        FTQ on delivery.
-     - Not built; the rule is in the specification
+     - ``test-top`` (uc_ftq_reuse), BTB training monitor in every top-level
+       test
 
 Redirect timing and straddling exits
 ------------------------------------
@@ -172,7 +176,7 @@ invalid-address check at every block start and the block formation for a
 taken 32-bit transfer that straddles two windows was reviewed before its RTL
 by a reviewer with no part in it, who had the requirements, the plan and the
 changed plan. The cases below are the faults it showed. The straddling-exit
-part was not built, so its rows record the fix that the plan carries.
+part was built later, to the fixes recorded in rows R1, R4 and R6.
 
 .. list-table::
    :header-rows: 1
@@ -190,11 +194,13 @@ part was not built, so its rows record the fix that the plan carries.
        parcel-0 checks have no first half to work from, so every
        iteration mispredicts.
      - high
-     - Planned: the line that ends with a first half also stores the
-       straddler's kind, length and direct target, and its micro-op waits
-       for the next block's final prediction. Not built, because the
-       straddling-exit scheme is not built.
-     - ``test-top`` (straddle_loop, straddle_loop_progs, known failures)
+     - The line that ends with a first half keeps the straddler's micro-op,
+       whose kind, compressed flag and immediate give its kind, length and
+       direct target. The block waits in the delivery stage for the next
+       block's final prediction, checks it at parcel 0 and sets
+       ``pred_taken`` from it, and the next block reports the transfer at
+       parcel 0 on either path.
+     - ``test-top`` (straddle_loop, straddle_loop_progs)
    * - R2
      - A table-read hold puts a block's F2 after its IF3. Predecode checks
        the micro-BTB prediction and its early redirect undoes the correct
@@ -217,11 +223,10 @@ part was not built, so its rows record the fix that the plan carries.
        leaves its second half in an invalid block, so the stitch waits
        forever or a fault is reported where no instruction starts.
      - medium
-     - Planned: an invalid block delivers no micro-op of its own after a
-       block that ends with a first half, and the straddling instruction
-       becomes a second-half fault. Not built; listed as a known issue.
-     - None: topedge_bare, topedge_sv39 and topedge_sv48 end their last
-       valid page with a compressed instruction
+     - An invalid block delivers no micro-op of its own after a block that
+       ends with a first half, and the straddling instruction becomes a
+       second-half fault with ``tval_next``.
+     - ``test-top`` (runoff_straddle_bare, runoff_straddle_sv39)
    * - R5
      - Under Sv48 a fault at 2^47 carries pc bits 47:0, which sign-extend to
        the wrong address, and a direct jump whose target crosses 2^47 is
@@ -235,6 +240,102 @@ part was not built, so its rows record the fix that the plan carries.
        the plan rewrites the next one, and the specification does not say
        so or how the backend commits a block without micro-ops.
      - low
-     - Planned: the specification states the remap, the rewritten block and
-       its one-parcel exit. Not built with the straddling-exit scheme.
-     - Not built
+     - The specification states the remap, the rewritten block, its
+       one-parcel exit and the commit of a block without micro-ops. hf_bpu
+       applies the mispredict to the next block when that FTQ entry is
+       allocated and starts at parcel 0.
+     - ``test-top`` (straddle_loop, straddle_loop_progs, bare_loop_straddle,
+       sv39_loop_straddle)
+
+Block formation
+---------------
+
+The change that gives every block start its own BTB entry and cuts a block
+after its second transfer was reviewed before and during its RTL by a
+reviewer with no part in it, who had the requirements, the plan, the changed
+plan and the specification. The cases below are the faults it showed,
+merged over three readings of the changed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - A loop block whose line is filled with a shorter end than a later
+       run through the icache is reported by the micro-op cache with fewer
+       transfers, so its BTB entry flips between the two paths, and a fill
+       that the specification lets be skipped changes the predictions.
+     - high
+     - Training reads only what lies between the block's start and its
+       final end: reported transfers up to the end, old slots after it,
+       and a cut learnt from the block's own exit. Both paths report the
+       same transfers there.
+     - BTB and training monitors of ``test-top``, once their models follow
+       the changed specification
+   * - B2
+     - The BTB models build the predecode report from committed
+       instructions and keep the per-window set and merge rule, so they
+       cannot form the new entry.
+     - medium
+     - The specification gives the set, hit rule, entry, training and port
+       rules. Because of B1 the commit stream is enough for a model.
+     - Model updates of ``test-btb``, ``test-bpu`` and the top-level monitors
+   * - B3
+     - A window whose later branches are never taken is split into more
+       blocks than before, so a loop iteration takes more blocks, FTQ
+       entries and commits with no mispredict removed.
+     - medium
+     - A block is cut only after it has been seen to exit at a transfer
+       after its second, and a run to parcel 15 not taken clears the cut.
+     - ``test-top`` (rate and branch-kernel runs)
+   * - B4
+     - After code is rewritten, an entry that names transfers where there
+       are none, or a cut inside an instruction, is never written again,
+       so each pass pays an early redirect or shifts history bits for
+       instructions that are not branches.
+     - medium
+     - A not-taken block with no reported transfer that hit an entry with a
+       slot at or before its end clears that entry. A bad cut runs the
+       block to parcel 15, which clears the cut at training.
+     - None yet: no program rewrites a window of branches into other code
+   * - B5
+     - A loop branch that is slot 1 of one block and slot 0 of another
+       block of its window trains two loop-predictor entries, and neither
+       reaches full confidence.
+     - medium
+     - None in this change: loop entries keyed by window and branch parcel
+       need a change of the loop predictor. Listed as a known issue.
+     - None
+   * - B6
+     - A not-taken block cut before a 32-bit instruction at parcel 15 waits
+       in predecode for a second half that belongs to the next block, which
+       costs the redirect latency budget.
+     - low
+     - Such a block never waits. The specification says so and predecode
+       implements it.
+     - ``test-top`` (all programs); no directed predecode case yet
+   * - B7
+     - A bad cut rewritten to run to parcel 15 could skip the jump check
+       for transfers after the cut.
+     - low
+     - The jump rule then uses parcel 15 as the end, in the specification
+       and in predecode.
+     - ``test-dec`` (early redirect cases); no directed bad-cut case yet
+   * - B8
+     - The fall-through was formed after the direction, ahead of a target
+       compare that now runs for every block at F2.
+     - low
+     - The not-taken end and fall-through are formed from the BTB response
+       alone, beside the direction, and the direction only selects.
+     - Not timed (``make synth`` has not completed for the design)
+   * - B9
+     - The plan gave the entry width as 139 and 143 bits.
+     - low
+     - Corrected: 135 bits before the change, 140 after. One macro column
+       still holds it.
+     - Not applicable

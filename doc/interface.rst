@@ -23,9 +23,15 @@ Window
 Fetch block
    A run of parcels of one window, from a start parcel to an end parcel
    inclusive. The end is the last parcel of the block's exit instruction when
-   the block ends in a predicted-taken control transfer, and parcel 15
-   otherwise. An instruction belongs to the block in which its first parcel
-   lies.
+   the block ends in a predicted-taken control transfer. Otherwise it is the
+   last parcel of the block's second control transfer when the BTB marks the
+   block as cut, and parcel 15 when it does not. An instruction belongs to
+   the block in which its first parcel lies.
+
+Fall-through
+   The address after the end of a not-taken block,
+   ``{a[47:5], 5'b0} + 2 * (end + 1)`` for a block starting at ``a``. It is
+   the next window after parcel 15 and lies inside the window after a cut.
 
 FTQ pointer
    A 7-bit value ``{wrap, index}`` with index 0 to 47 naming a fetch target
@@ -104,7 +110,8 @@ imm             122:91   Immediate, see below
 rm              125:123  Floating-point rounding mode field of the instruction
 rvc             126      The instruction was compressed
 cfi             129:127  Control-transfer kind
-pred_taken      130      The instruction is its block's predicted-taken exit
+pred_taken      130      The instruction is its block's predicted-taken exit, or a
+                         straddling transfer predicted taken by the next block
 xcpt            131      Fault micro-op
 cause           135:132  1 access fault, 2 illegal instruction, 12 page fault
 tval_next       136      The fault lies in the instruction's second parcel
@@ -155,6 +162,13 @@ fetch restarts at ``s_redirect_target`` (the resolved target, or the
 fall-through address when not taken). Mispredicts may arrive in any order;
 an older one arriving after a younger one simply repairs from the older block.
 
+A mispredict of a straddling transfer names its own block ``A`` at parcel 15
+with ``s_redirect_rvc`` clear. When the block after ``A`` starts at parcel 0,
+the front end applies the redirect to that block ``B`` instead: ``B`` is
+rewritten to end at parcel 0 with the resolved outcome, ``A`` is kept as it
+is, and the first new block takes the pointer after ``B``. ``B`` then holds
+no micro-op. Otherwise ``A`` is rewritten to end at parcel 15.
+
 A replay names an instruction to be fetched again. A flush does the same and
 may be raised only when every older block has been committed. If
 ``s_redirect_first`` is set, the named block is discarded together with every
@@ -188,6 +202,14 @@ their micro-ops have retired. A commit may name a block that a redirect in the
 same cycle rewrites; the commit then uses the rewritten end. A commit never
 names a block discarded by a redirect. Training of the predictors follows
 commit and is not visible at these ports.
+
+A block that ends at parcel 0 after a straddling transfer holds no micro-op.
+This is the case after a micro-op of a straddling transfer with
+``pred_taken`` set, and after a mispredict of one that the front end applied
+to the next block. The backend commits such a block right after the block of
+the straddling transfer, once that block has been committed. Its pointer is
+the one after the transfer's pointer, and the next micro-op delivered carries
+the pointer after it. Every other block holds at least one micro-op.
 
 Fences
 ~~~~~~
@@ -426,9 +448,10 @@ start one cycle later, when the repaired history is ready.
 Final prediction at F2
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Let ``s`` be the block's start parcel. The BTB entry of the window, if it
-hits, lists up to two branches (slot 0 and slot 1, in parcel order), each
-with its parcel, kind, compressed flag, target and target icache way.
+Let ``s`` be the block's start parcel. The BTB entry of the block's start
+address, if it hits, lists up to two control transfers (slot 0 and slot 1,
+in parcel order), each with its parcel, kind, compressed flag, target and
+target icache way, and whether the block is cut after slot 1.
 
 #. Consider each valid slot whose parcel is at or after ``s``, in order.
 #. A ``BR`` slot is taken when the tagged tables were read for this block and
@@ -438,19 +461,22 @@ with its parcel, kind, compressed flag, target and target icache way.
    parcel; its target is the slot target for ``BR``, ``JAL`` and ``CALL``,
    the top of the return stack for ``RET``, and the ITTAGE prediction for
    ``JALR`` and ``ICALL`` when ITTAGE provides one, else the slot target.
-#. With no exit the block ends at parcel 15 and continues at the next window.
+#. With no exit the block is not taken. It ends at the last parcel of slot 1
+   when the entry is cut and slot 1 is considered, and at parcel 15
+   otherwise, and continues at its fall-through.
 #. The block's history bits are the directions of the ``BR`` slots that were
    considered and lie at or before the end, in parcel order (zero, one or
    two bits).
 
-A branch whose last parcel lies in the next window is never stored in the
-BTB and never predicted taken. When such a branch is taken it is repaired by
-a mispredict redirect each time.
+A control transfer whose second parcel lies in the next window is predicted
+by the block that starts at parcel 0 of that window, as described under
+straddling transfers below.
 
-F2 overrides F0 when the end, the direction, the target or the history bits
-differ. An override keeps the F2 block, discards the blocks in F0 and F1 and
-every younger block in fetch and decode, and restarts F0 at the F2 target in
-the next cycle with the history of the F2 block plus its final bits.
+F2 overrides F0 when the end, the direction, the target (the fall-through
+for a not-taken block) or the history bits differ. An override keeps the F2
+block, discards the blocks in F0 and F1 and every younger block in fetch and
+decode, and restarts F0 at the F2 target in the next cycle with the history
+of the F2 block plus its final bits.
 
 Early redirect
 ~~~~~~~~~~~~~~
@@ -458,19 +484,52 @@ Early redirect
 Predecode checks every block fetched through the icache against its
 prediction and redirects from IF3 when:
 
-* a ``JAL`` or ``CALL`` starts before the predicted exit (anywhere in the
-  block when the exit is not taken): the block ends at it, taken to its
-  target;
+* a ``JAL`` or ``CALL`` starts before the predicted exit (ends at or before
+  the predicted end when the block is not taken): the block ends at it, taken
+  to its target;
 * the predicted exit is taken, but no instruction ends at the predicted end
   or the one that does is not a control transfer: the block runs to parcel 15
   not taken, unless the first rule applies;
+* the block is not taken with a predicted end before parcel 15, and no
+  instruction ends at that end: the block runs to parcel 15 not taken,
+  unless the first rule applies, which then uses parcel 15 as the end;
 * the predicted exit is a direct control transfer whose target differs from
   the decoded one: the block keeps its end with the decoded target.
 
-The BTB entry that named a branch where there is none is rewritten at
-training from the predecoded branches. Blocks delivered from the micro-op
-cache carry the branch positions and kinds stored with the line, which are
-written to the FTQ on delivery and checked by the same rules.
+The BTB entry that named a branch where there is none, or cut a block
+inside an instruction, is rewritten or cleared at training from the
+predecoded transfers. Blocks delivered from the micro-op cache carry the
+branch positions and kinds stored with the line, which are written to the
+FTQ on delivery and checked by the same rules.
+
+A not-taken block that ends at an instruction before parcel 15 never waits
+for the second half of a 32-bit instruction at parcel 15, because that
+instruction belongs to the next block.
+
+Straddling transfers
+~~~~~~~~~~~~~~~~~~~~
+
+A straddling transfer is a 32-bit control transfer that starts at parcel 15
+of window ``W``. The instruction belongs to the block that holds parcel 15
+of ``W`` (block ``A``), which runs to parcel 15 not taken. The transfer is
+predicted, checked and trained by the next block ``B``, which starts at
+parcel 0 of ``W + 1``. For ``B`` the transfer counts as a one-parcel control
+transfer at parcel 0 with the compressed flag set and with the kind and
+direct target of the whole instruction. ``B`` therefore predicts it from its
+BTB slot like any other transfer. When it is taken, ``B`` ends at parcel 0,
+its return address is ``B + 2`` and its path-history bit is that of parcel 0.
+``B`` shifts in the transfer's history bit, and predecode reports the
+transfer as ``B``'s first control transfer.
+
+The micro-op of the instruction carries ``A``'s pointer and its ``pc`` is
+``W + 30``. Its ``pred_taken`` is set when ``B``'s final prediction, after
+any early redirect of ``B``, ends at parcel 0 taken. ``B`` then delivers no
+micro-op. The early-redirect rules apply to ``B`` with the transfer as its
+instruction at parcel 0, on both delivery paths.
+
+When the fetch of ``B`` faults, the instruction becomes a fault micro-op as
+described under errors. When ``B``'s start address is not a valid fetch
+address, ``B`` then delivers no micro-op of its own.
 
 Micro-BTB
 ~~~~~~~~~
@@ -478,11 +537,13 @@ Micro-BTB
 64 entries, fully associative, tagged by start address bits 24:1. An entry
 holds the block's end, direction, target, exit kind, history bits, target
 icache way, and three flags: the block contains a conditional branch, an
-indirect jump, a return. A hit predicts the entry; a miss predicts a
-sequential block ending at parcel 15 with no history bits.
+indirect jump, a return. The target of a not-taken entry is the block's
+fall-through. A hit predicts the entry, and the next block starts at its
+target whether or not it is taken. A miss predicts a not-taken block ending
+at parcel 15 with no history bits, followed by the next window.
 
-At F2 the entry for the block's start address is written when F2 overrides,
-or when the flags differ from what F2 found. A missing entry is allocated
+At F2 the entry for the block's start address is written with the F2
+prediction when F2 overrides, or when the flags differ from what F2 found. A missing entry is allocated
 only for a block that has a ``BR`` slot or a taken exit. The victim is the
 lowest-numbered invalid entry, else the entry named by a round-robin pointer
 that advances on each allocation. A block that hits an entry without the
@@ -490,28 +551,106 @@ conditional-branch flag reads no bimodal, tagged or corrector table; one
 without the indirect flag reads no ITTAGE table. After a miss every table is
 read.
 
+At the ports of ``hf_ubtb`` the rules read as follows.
+
+==============================  ==================================================
+Port event                      Rule
+==============================  ==================================================
+Lookup (``lk_valid``)           Answered in the same cycle from the entries as
+                                they stood at the start of the cycle. Without a
+                                lookup every ``lk_*`` output is zero
+Write (``wr_valid``)            Rewrites the valid entry whose tag equals the
+                                tag of ``wr_pc``, else allocates the victim. It
+                                is seen by lookups from the next cycle
+Victim                          The lowest-numbered invalid entry, else the entry
+                                named by a 6-bit round-robin pointer, which
+                                advances by one on each allocation
+Way training (``wt_valid``)     Sets the target way of the valid entry whose tag
+                                equals the tag of ``wt_pc``. A write to the same
+                                entry in the same cycle wins
+``clear`` or reset              Invalidates every entry and sets the pointer to 0
+==============================  ==================================================
+
 BTB
 ~~~
 
-1,024 sets of 4 ways, indexed by window address bits 14:5, with a 12-bit tag
-``addr[26:15] ^ addr[38:27]``. An entry holds two slots and the icache way of
-the fall-through window. The BTB is read for every block.
+An entry describes the block that starts at one address, its start parcel
+included. The BTB has 1,024 sets of 4 ways. For a block starting at ``a``
+the set is ``a[14:5] ^ {a[4:1], 6'b0}``, and an entry hits when it is valid,
+its 12-bit tag equals ``a[26:15] ^ a[38:27]`` and its start parcel equals
+``a[4:1]``. At most one way hits. The BTB is read for every block.
 
-Predecode reports for each block the first two control transfers that start
-at or after ``s`` and end inside the window. At training, for block ``B`` in
-window ``w`` with start ``s`` and final end ``e``, the new entry is formed
-from those reported transfers with parcels in ``[s, e]``, followed by the
-slots of the entry read at prediction whose parcels lie outside ``[s, e]``
-(lowest parcel first), keeping the first two and storing them in parcel
-order. Blocks that start or end inside one window therefore keep each
-other's branches. Direct targets come from predecode; the target of
-the indirect exit is the block's final target. The exit slot's target way and
-the fall-through way are the hit way of the next block when known. A block
-with no control transfer writes nothing, and neither does one whose new entry
-equals the entry it hit at prediction. Otherwise, on a hit, the entry is
-rewritten in its way. On a miss the way is the lowest invalid way read at prediction,
-else the way named by a round-robin pointer of the BTB that advances on each
-allocation.
+================  ====================================================================
+Field             Content
+================  ====================================================================
+tag, start        12-bit tag and 4-bit start parcel of the block
+slot 0, slot 1    Valid, parcel of the first parcel, kind, compressed flag, target,
+                  target icache way with its valid bit
+ft way            Icache way of the fall-through block, with its valid bit
+cut               The block ends after slot 1 when slot 1 is not taken
+================  ====================================================================
+
+The transfers of a block are the control transfers that start at or after
+its start parcel ``s`` and end inside the window, where a straddling
+transfer counts at parcel 0 of the block that starts there. Predecode, or
+the micro-op cache on a hit, reports for each block the first two of them.
+
+At training, for block ``B`` starting at ``a`` with final end ``e``, the
+entry of ``a`` is formed as follows.
+
+#. The slots are the reported transfers with parcels at or before ``e``,
+   followed by the slots of the entry read at prediction with parcels after
+   ``e``, keeping the first two in parcel order. A reported slot takes its
+   predecoded target, and an indirect one the block's final target when it
+   is the taken exit.
+#. A reported slot keeps the target way of the slot with the same parcel and
+   kind in the entry read at prediction. The taken exit's slot takes the hit
+   way of the next block when it is known.
+#. The entry is cut when slot 1 ends before parcel 15 and ``B`` is taken
+   with ``e`` after the end of slot 1. It is not cut when ``B`` is not taken
+   with ``e`` at parcel 15. Otherwise it is cut when the entry read at
+   prediction hit and was cut with a slot 1 of the same parcel and
+   compressed flag. A window whose later transfers are never taken is
+   therefore never cut.
+#. The ft way is the hit way of the next block when ``B`` is not taken and
+   that way is known, and otherwise the ft way of the entry read at
+   prediction.
+
+Every input of these rules lies between ``s`` and ``e``, so an entry does
+not depend on which path delivered the block. A block with no reported
+transfer at or before ``e`` writes nothing, except that a not-taken block
+that hit an entry with a slot at or before ``e`` clears the valid bit of that
+entry. A block whose new entry equals the entry read at prediction writes
+nothing. Otherwise, on a hit at prediction, the entry is rewritten in its
+way. On a miss the way is the lowest way that was
+invalid at prediction, else the way named by a round-robin pointer. The
+pointer advances on every write after a miss, whichever way it takes, and
+restarts at 0 with every sweep. The
+exit of a block predicted from a missing or uncut entry can lie after slot 1.
+That exit sets the cut, and is then learnt by the block that starts after
+the cut.
+
+At the ports of ``hf_btb`` the rules read as follows.
+
+==============================  ==================================================
+Port event                      Rule
+==============================  ==================================================
+Read (``req_valid``)            Made in cycle ``t``, answered on the ``resp_*``
+                                ports in cycle ``t + 2``, which hold their value
+                                until the next answer. The read sees every update
+                                accepted before cycle ``t``
+``hold``                        High while four accepted updates wait to be
+                                written. No read may be made while it is high
+Update (``upd_valid``)          Accepted when ``upd_ready`` is high, which is
+                                when fewer than four updates wait and no sweep
+                                runs. One update is accepted per cycle. A
+                                valid bit is set or cleared at acceptance
+Write order                     Updates are written in acceptance order. The
+                                oldest waiting update is written in every cycle
+                                in which no read is made to its bank (set bit 0)
+Sweep                           ``sweep_valid`` clears the valid bits of set
+                                ``sweep_idx``; the sweep covers every set
+==============================  ==================================================
 
 Global history
 ~~~~~~~~~~~~~~
@@ -552,7 +691,12 @@ direction counter ``ctr`` (taken when ``ctr >= 4``) and a 2-bit usefulness
 counter ``u``. The bimodal table has 4,096 rows of two 2-bit counters (taken
 when the counter is 2 or 3).
 
-For a block starting at address ``a``, with ``b = a[47:5]``:
+The tables are indexed by the block address ``a``: the block's start
+address with bits 16:13 XORed with its start parcel (``a[16:13] =
+start[16:13] ^ start[4:1]``), so that the blocks of one window use separate
+rows. ``req_pc`` of ``hf_tage`` and ``hf_ittage`` carries this address, and
+the statistical corrector, the loop predictor and ITTAGE use it too. With
+``b = a[47:5]``:
 
 * bimodal row: ``b[11:0]``
 * row of ``Ti``: ``b[8:0] ^ b[17:9] ^ fold(Li, 9) ^ p9(i)``, where ``p``
@@ -816,7 +960,7 @@ rep_bits          in   2      Corrected history bits, first in bit 0
 Port              Dir  Width  Description
 ================  ===  =====  ====================================================
 req_valid         in   1      Read, same cycle as the TAGE read
-req_pc            in   48     Block start address
+req_pc            in   48     Block address (see TAGE)
 req_fold          in   27     ``F1``, ``F2``, ``F3``; ``Fj`` at ``[9*(j-1) +: 9]``
 resp_sum          out  36     F2: ``S(k, o)`` at ``[9*(2*k+o) +: 9]``
 resp_flip         out  4      F2: bit ``2*k+o`` set when SC reverses outcome ``o`` of slot ``k``
@@ -834,7 +978,7 @@ upd_meta          in   128    Metadata of the block
 Port              Dir  Width  Description
 ================  ===  =====  ====================================================
 req_valid         in   1      F2 lookup of a block whose TAGE tables were read
-req_pc            in   48     Window address of the block (bits 4:0 zero)
+req_pc            in   48     Block address (see TAGE)
 resp_hit          out  2      Slot hits an entry
 resp_used         out  2      Hit that is used (``conf`` 3 and clean)
 resp_taken        out  2      Loop direction
@@ -862,7 +1006,7 @@ Port              Dir  Width  Description
 ================  ===  =====  ====================================================
 sweep_valid       in   1      Initialization sweep in progress
 req_valid         in   1      Read request
-req_pc            in   48     Block start address
+req_pc            in   48     Block address (see TAGE)
 req_folds         in   125    Table ``i`` at ``[25*i +: 25]`` as ``{G8, G9, G8}``
 hold              out  1      A write queue is full; no request may be made
 resp_base         in   48     F2: base target
@@ -943,9 +1087,10 @@ holds, and through the icache and the decoders otherwise:
   parcel 1.
 * The filled block ends at or beyond the block's final end.
 * The filled block passes the checks of the early redirect section against
-  the final prediction: no ``JAL`` or ``CALL`` before the exit (anywhere when
-  the exit is not taken), a taken exit ends at a control transfer, and a
-  direct exit has the predicted target. A block that fails is fetched through
+  the final prediction: no ``JAL`` or ``CALL`` before the exit (at or before
+  the end when the block is not taken), a taken exit ends at a control
+  transfer, a not-taken block that ends before parcel 15 ends at an
+  instruction, and a direct exit has the predicted target. A block that fails is fetched through
   the icache, where predecode raises the early redirect and the BTB and
   micro-BTB are corrected as for any other block.
 * The filled block starts where icache fetch would start: one parcel in when
@@ -953,12 +1098,18 @@ holds, and through the icache and the decoders otherwise:
   first half of a 32-bit instruction, and at the start address otherwise.
 * Predecode does not hold a previous block that waits for this block's first
   parcel.
+* When the filled block ends with the first half of a straddling transfer and
+  the block's final end is parcel 15, the next block's final prediction
+  passes the checks of the early redirect section at parcel 0 with that
+  transfer. The block waits for that prediction.
 
 The micro-ops delivered on a hit are those whose first parcel lies at or
 before the block's final end. They equal in every field the micro-ops the
 decoders produce for the block, including ``pred_taken``. On delivery the
 first two control transfers of the filled block are written into the FTQ
-entry, as predecode does for a block fetched through the icache.
+entry, as predecode does for a block fetched through the icache. A block
+that follows one delivered with the first half of a straddling transfer
+reports that transfer at parcel 0, on either path.
 
 A block is filled when its last micro-op leaves the decoders if CTRL[0] is
 set, none of its micro-ops is a fault micro-op, and no redirect named or
@@ -1008,4 +1159,9 @@ start with cause 12 under translation and 1 otherwise, and no further
 micro-op until the next redirect. The micro-op ``pc`` holds bits 47:0 of the
 start address. A block predicted on a path that is later redirected
 produces nothing, like any other discarded block.
+
+When the block before it ends with the first half of a 32-bit instruction,
+the invalid block delivers no micro-op of its own. The one fault micro-op is
+then that instruction's, at its ``pc`` with the same cause and ``tval_next``
+set, so the trap value is the invalid start address.
 

@@ -60,7 +60,11 @@ Files                                 Unit and test target
 ====================================  ======================================
 
 A row may name a narrower target than its unit's when that target runs the
-testbench that kills it. ``test-bpu-stub`` builds and runs only the
+testbench that kills it, and another unit's target when that is the fastest
+one that kills it. Rows m13 to m16 (``hf_ghist``) name ``test-ghist-smoke``,
+the testbench of ``hf_ghist`` alone, and rows m18 and m19 (``hf_itlb``) name
+``test-fetch``, whose testbench contains the ITLB, because ``test-ghist``
+and ``test-itlb`` run for minutes with a mutant in place. ``test-bpu-stub`` builds and runs only the
 ``tb_bpu`` build with the timing stubs of ``test-bpu``, and
 ``test-dec-decode`` and ``test-dec-pdec`` run the ``tb_decode`` and
 ``tb_pdec`` builds of ``test-dec``. They are defined in
@@ -160,6 +164,20 @@ two jobs, which ``MUT_CI_JOBS`` changes. ``MUT_OUT`` moves the copies and the
 result file away from ``build/mutants``. At the end the runner prints the
 wall-clock time and the processor time of the baselines and of the rows.
 
+Nearly all of a row's cost is the C++ compilation of its Verilator model, so
+a row does not build from nothing. ``--build-map`` (``MUT_BUILD_MAP`` in
+``dv/mutants/tests.mk``) names the build folder of each target's testbench,
+and a row copies that folder from its baseline before the mutation is
+applied. The mutated file is then newer than the model, which is verilated
+and compiled again, while the Verilator runtime library is reused. Every
+model built by the runner is compiled without optimization
+(``OPT_FAST=-O0``), because the unit tests run for seconds and their
+compilation takes a minute. When ``ccache`` (Debian package ``ccache``) is
+installed, the runner compiles through it with its cache in
+``build/mutants/ccache``, so the rows of one testbench share the objects of
+every model file that their mutations leave unchanged. Without it every row
+compiles its whole model, and the runner says so.
+
 The runner looks for the old text at the recorded line. When the RTL has
 moved, the nearest line with the same text is used and the move is noted in
 the result.
@@ -207,12 +225,12 @@ A unit's rows are set to ``joined`` in the change in which the unit's own
 tests first pass. From then on they run in ``make test`` and every one of
 them must be killed, equivalent or waived.
 
-Every unit with rows in the table passes its own tests, so every row is
-joined except m29 and m30, which survive their test (see the results).
+Every unit with rows in the table passes its own tests, and every row is
+joined.
 ``make test-mutants`` depends on the unit targets ``test-bpu``,
-``test-ctl``, ``test-dec``, ``test-fetch``, ``test-ftq``, ``test-ghist``,
-``test-icache`` and ``test-itlb``. They run in the tree first and stand for
-the baselines, so the runner copies and builds only the mutants
+``test-ctl``, ``test-dec``, ``test-fetch``, ``test-ftq``,
+``test-ghist-smoke`` and ``test-icache``. They run in the tree first and
+stand for the baselines, so the runner copies and builds only the mutants
 (``--base-passed``). ``test-bpu-stub``, ``test-dec-decode`` and
 ``test-dec-pdec`` count as passed with ``test-bpu`` and ``test-dec``, of
 which they are single builds. ``make mutants`` builds its own baselines.
@@ -258,18 +276,35 @@ specification defines. Yosys keeps the mutated logic after flattening and
 optimization, and an ``eqy`` run over ``hf_bpu`` was stopped unfinished at
 about 4,000 partitions, so neither is claimed equivalent.
 
-Rows m29 and m30 (``hf_uopc_ibuf.v``) survive ``test-dec-pdec``, the only
-testbench that contains that file. They need a ``tb_pdec`` case with a late
-F2 write or a block end cut after fetch. Row m09 was killed by
-``test-fetch`` before state C and survives it in state C. These three rows
-are not joined.
-
 The final run of ``.ci/run`` on the merged design ran every joined row:
 23 were killed, m17 was counted equivalent by its proof file, m03 and m32
 were waived, and m20 (``hf_pdec.v``, a conditional branch decoded as not a
-branch) survived ``test-dec-pdec``. Predecode now accepts a block only when
-its FTQ entry is final, and the testbench's blocks changed with it, so m20
-needs a new ``tb_pdec`` case. It is not joined until it has one.
+branch) survived ``test-dec-pdec``. Rows m09, m29 and m30 survived as well
+and were not joined.
+
+The four survivors got new test cases and are killed:
+
+=====  ===================  ============================================================
+Row    Test                 Case that kills it
+=====  ===================  ============================================================
+m09    ``test-fetch``       ``bad_address_bare`` and ``bad_address_sv39``: blocks with an
+                            invalid start address among valid ones. The mutant loads the
+                            fault of a new block into the other fetch-buffer entries.
+m20    ``test-dec-pdec``    The branch write-back of every block is compared with a
+                            reference predecode, and random paths end blocks at taken
+                            conditional branches, which the mutant turns into early
+                            redirects.
+m29    ``test-dec-pdec``    A block cut by an early redirect reaches rename five cycles
+                            after predecode passes it, against the four that the redirect
+                            budget leaves (IF3 in cycle 4, rename by cycle 8).
+m30    ``test-dec-pdec``    Random paths put short taken blocks with more code after the
+                            exit into one decode group, and the mutant delivers that code.
+=====  ===================  ============================================================
+
+These rows were run with ``dv/mutants/run.sh`` after the fetch and decode
+split (``hf_fetch_buffer.v``): m09 at line 255 of ``hf_fetch_buffer.v``, m20
+at line 94 of ``hf_pdec.v``, and m29 and m30 at lines 143 and 180 of
+``hf_uopc_ibuf.v``.
 
 Rows m13 to m16 (``hf_ghist``), m20 to m23 (``hf_pdec``), m25 and m26
 (``hf_uopc_decode.v``) and m17 (``hf_icache``) were not run in this round for
@@ -292,10 +327,25 @@ hang passed ``test-bpu``, which is why m04 survived before.
 CI time
 ~~~~~~~
 
-The 27 joined rows cost one build each. The 22 of them whose target was
-measured in this round take about 2,000 s of processor time; the four
-``test-ghist`` rows and the ``test-icache`` row were not measured. On a
-two-core machine with two jobs this adds about 18 to 22 minutes to
-``make test``, against its aim of ten minutes for the whole suite. Nearly all
-of it is C++ compilation of the Verilator models. The unit targets that stand
-for the baselines run in ``make test`` anyway and add nothing.
+``make test-mutants`` was run with two jobs on the shared 8-core machine
+while other builds ran (load average 10 to 13). The unit targets that stand
+for the baselines run in ``make test`` anyway and are not counted.
+
+============================================  ==========  ==================
+Rows                                          Wall clock  Processor time
+============================================  ==========  ==================
+Whole model built with ``-Os`` (earlier run,  not kept    about 2,000 s in
+22 of 27 rows measured)                                   22 rows
+Baseline build copied, ``-O0``                not kept    2,620 s in 30 rows
+Baseline build copied, ``-O0``, ccache,       699 s       1,008 s in 30 rows
+faster targets for m13 to m16, m18 and m19
+============================================  ==========  ==================
+
+The second run lost its summary line, so its figure is the sum of the rows'
+own processor times; the third is the runner's summary with
+``--base-passed``. Without optimization most rows compile in half the time,
+but the rows whose mutant makes ``test-itlb`` or ``test-ghist`` print or run
+to a watchdog took five minutes each, which is why those rows moved to
+faster targets. On two otherwise idle cores the rows would take about
+8.5 minutes. The costliest rows left are the first row of each testbench,
+which fills the cache, and m12 with ``test-ftq``.

@@ -12,6 +12,7 @@ module hf_uopc_ibuf (
     input wire [`HF_PARCELS-1:0] pd_fault,
     input wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
     input wire [`HF_PARCELS-1:0] pd_tval_next,
+    input wire pd_straddle_taken,
     input wire rd_valid,
     input wire rd_all,
     input wire rd_keep,
@@ -47,6 +48,7 @@ module hf_uopc_ibuf (
   localparam OFF_W = `HF_OFF_W;
   localparam INSN_W = `HF_INSN_W;
   localparam XC_W = `HF_XC_W;
+  localparam LAST = PARCELS - 1;
 
   wire unused_pd_offset = pd_pc[0];
 
@@ -91,6 +93,7 @@ module hf_uopc_ibuf (
   reg [DEPTH-1:0] tval_reg;
   reg [OFF_W-1:0] end_reg[0:DEPTH-1];
   reg [DEPTH-1:0] taken_reg;
+  reg [DEPTH-1:0] straddle_taken_reg;
 
   assign pd_ready = count_reg < DEPTH;
   assign empty = count_reg == {CNT_W{1'b0}};
@@ -179,6 +182,12 @@ module hf_uopc_ibuf (
           {1'b0, p[OFF_W-1:0]} + {4'd0, insn_reg[next_slot][INSN_W*p+:2] == 2'b11} ==
           {1'b0, end_reg[next_slot]};
     end
+
+    // a 32-bit instruction at parcel 15 is also the exit that the next block predicts
+    head_exit[LAST] = head_exit[LAST] || (straddle_taken_reg[head_slot] &&
+        !fault_reg[head_slot][LAST] && insn_reg[head_slot][INSN_W*LAST+:2] == 2'b11);
+    next_exit[LAST] = next_exit[LAST] || (straddle_taken_reg[next_slot] &&
+        !fault_reg[next_slot][LAST] && insn_reg[next_slot][INSN_W*LAST+:2] == 2'b11);
   end
 
   // lane mux
@@ -296,6 +305,9 @@ module hf_uopc_ibuf (
       tval_reg[tail]  <= |(pd_tval_next & pd_fault);
       end_reg[tail]   <= de_end;
       taken_reg[tail] <= de_taken;
+    end
+    if (write) begin
+      straddle_taken_reg[tail] <= pd_straddle_taken;
     end
   end
 

@@ -79,6 +79,9 @@ class hf_tb_backend;
   int unsigned watchdog_limit;
   bit uop_log;
   int fault_stop;
+  // cycles after a fetch fault in which no micro-op may arrive, and the end of that window
+  int quiet_after_fault;
+  longint unsigned quiet_until;
   bit [3:0] fault_page_cause[bit [63:0]];
   int ooo_pct;
 
@@ -103,12 +106,16 @@ class hf_tb_backend;
   int asid_switches;
   int asid_switches_with_walks;
   longint unsigned next_switch_cycle;
+  // set by a switch until the walks it found in flight have answered
+  bit switch_drain;
 
   // progress
   longint unsigned cycle;
   int unsigned exp_idx;
   record_t pending[$];
   block_t blocks[$];
+  bit tail_valid;
+  ptr_t tail_ptr;
   bit have_last_good;
   record_t last_good;
   bit wrong_pending;
@@ -211,6 +218,8 @@ class hf_tb_backend;
     watchdog_limit = 20000;
     uop_log = $test$plusargs("uop_log");
     fault_stop = 2;
+    quiet_after_fault = 0;
+    quiet_until = 0;
     ooo_pct = 0;
     overwritten_branches = 0;
     loop_exit_blocks = 0;
@@ -231,6 +240,7 @@ class hf_tb_backend;
     asid_switches = 0;
     asid_switches_with_walks = 0;
     next_switch_cycle = 0;
+    switch_drain = 0;
     ooo_pairs = 0;
     ooo_candidates = 0;
     cycle = 0;
@@ -358,6 +368,7 @@ class hf_tb_backend;
 
   function void clear_state();
     exp_idx = 0;
+    quiet_until = 0;
     pending.delete();
     blocks.delete();
     have_last_good = 0;
@@ -481,6 +492,8 @@ class hf_tb_backend;
           taken,
           target
       );
+    tail_valid = ptr_known && next_ptr != ptr;
+    tail_ptr = ptr;
     vif.redirect_valid = 1'b1;
     vif.redirect_kind = kind;
     vif.redirect_ptr = ptr;
@@ -555,8 +568,11 @@ class hf_tb_backend;
     target = taken ? wrong_branch_target : wrong_branch.pc + (wrong_branch.rvc ? 2 : 4);
     saved_good = last_good;
     saved_wrong = wrong_uop;
+    // a straddling branch is rewritten into the block after it, so fetch resumes two blocks on
     present(`HF_RDK_MISPRED, wrong_branch.ftq, wrong_branch.pc[4:1], wrong_branch.rvc,
             wrong_branch.first, `HF_CFI_BR, taken, target, 1,
+            wrong_branch.pc[4:1] == 4'hf && !wrong_branch.rvc ?
+            hf_tb_scoreboard::ptr_next(hf_tb_scoreboard::ptr_next(wrong_branch.ftq)) :
             hf_tb_scoreboard::ptr_next(wrong_branch.ftq));
     last_good = saved_good;
     have_last_good = 1;
@@ -588,7 +604,10 @@ class hf_tb_backend;
       // a jump is taken even when its target is its own fall-through address
       taken = last_good.cfi != `HF_CFI_BR || target != last_good.pc + (last_good.rvc ? 2 : 4);
       present(`HF_RDK_MISPRED, last_good.ftq, last_good.pc[4:1], last_good.rvc, last_good.first,
-              last_good.cfi, taken, target, 1, hf_tb_scoreboard::ptr_next(last_good.ftq));
+              last_good.cfi, taken, target, 1,
+              last_good.pc[4:1] == 4'hf && !last_good.rvc ?
+              hf_tb_scoreboard::ptr_next(hf_tb_scoreboard::ptr_next(last_good.ftq)) :
+              hf_tb_scoreboard::ptr_next(last_good.ftq));
       mispredicts++;
       if (last_good.cfi == `HF_CFI_BR) br_mispredicts++;
       mispredicted[last_good.idx] = 1;
@@ -690,6 +709,23 @@ class hf_tb_backend;
     hf_tlm_pkg::hf_commit_block record = new();
     record.ptr = b.ptr;
     record.next_known = b.first_idx + b.delivered < trace_pc.size();
+    if (b.first_idx > 0 && trace_insn[b.first_idx-1][1:0] == 2'b11 &&
+        trace_pc[b.first_idx-1][4:1] == 4'hf && refdec.cfi_of(trace_insn[b.first_idx-1]) != `HF_CFI_NONE) begin
+      hf_tlm_pkg::hf_commit_insn s = new();
+      uop_t u;
+      int unsigned i = b.first_idx - 1;
+      s.pc = trace_pc[i][`HF_VA_W-1:0] + 2;
+      s.rvc = 1;
+      s.cfi = refdec.cfi_of(trace_insn[i]);
+      s.target = '0;
+      if (s.cfi == `HF_CFI_BR || s.cfi == `HF_CFI_JAL || s.cfi == `HF_CFI_CALL) begin
+        u = refdec.decode(trace_pc[i], trace_insn[i]);
+        s.target = trace_pc[i][`HF_VA_W-1:0] + `HF_VA_W'(signed'(u[`HF_UOP_IMM_LSB+:`HF_UOP_IMM_W]));
+      end
+      s.next_pc = b.first_idx < trace_pc.size() ? trace_pc[b.first_idx][`HF_VA_W-1:0] : '0;
+      s.self_taken = mispredicted.exists(i) || (delivered_taken.exists(i) && delivered_taken[i]);
+      record.straddle = s;
+    end
     for (int unsigned i = b.first_idx; i < b.first_idx + b.delivered; i++) begin
       hf_tlm_pkg::hf_commit_insn insn = new();
       uop_t u;
@@ -726,12 +762,13 @@ class hf_tb_backend;
       ras.push = 0;
       ras.pop = 0;
       ras.addr = '0;
-      if (record.insns.size() > 0) begin
+      if (record.insns.size() > 0 || record.straddle != null) begin
         hf_tlm_pkg::hf_commit_insn last;
-        last = record.insns[$];
+        last = record.insns.size() > 0 ? record.insns[$] : record.straddle;
         ras.push = last.cfi == `HF_CFI_CALL || last.cfi == `HF_CFI_ICALL;
         ras.pop = last.cfi == `HF_CFI_RET;
-        if (record.next_known && last.next_pc == last.pc + (last.rvc ? 2 : 4) && !last.self_taken) begin
+        if ((record.next_known && last.next_pc == last.pc + (last.rvc ? 2 : 4) && !last.self_taken) ||
+            hf_tlm_pkg::is_straddler(last)) begin
           ras.push = 0;
           ras.pop = 0;
         end
@@ -782,6 +819,8 @@ class hf_tb_backend;
       program_fences_done++;
     end
 
+    if (vif.ptw_outstanding == 0) switch_drain = 0;
+
     // one redirect per cycle, by priority
     if (first_cycle && bad_target_mode) begin
       send_restart(bad_target, 0);
@@ -803,7 +842,7 @@ class hf_tb_backend;
       vif.satp = satp_switch_value;
       runoff_restart_idx = satp_switch_idx;
     end else if (asid_switches < asid_switch_max && cycle >= next_switch_cycle &&
-                 !wrong_pending && !fault_pending &&
+                 !wrong_pending && !fault_pending && !switch_drain &&
                  (vif.ptw_outstanding > 0 || (cycle >= next_switch_cycle + 3000 && flush_candidate()))) begin
       if (vif.ptw_outstanding > 0) asid_switches_with_walks++;
       asid_switches++;
@@ -813,8 +852,10 @@ class hf_tb_backend;
                         pending.size() > 0 ? pending[0].idx : exp_idx);
       vif.satp[59:44] = vif.satp[59:44] + 1'b1;
       vif.satp[43:0] = vif.satp[43:0] + 1'b1;
-      // the walks that the new address space starts are in flight a few cycles later
-      next_switch_cycle = cycle + $urandom_range(5, 40);
+      // the next switch waits for the first walk of the new address space, which starts a few
+      // cycles later and may be answered within a few more
+      next_switch_cycle = cycle + 1;
+      switch_drain = 1;
     end else if (bad_active) begin
       if (cycle >= bad_until) begin
         if (!bad_seen) fail($sformatf("no fault micro-op for invalid target %h", bad_target));
@@ -888,6 +929,9 @@ class hf_tb_backend;
       );
     sb.order(u);
     check_fetch_address(u);
+    if (cycle < quiet_until)
+      sb.error($sformatf("micro-op at pc %h within %0d cycles after a fetch fault", pc,
+                         quiet_after_fault));
 
     if (lat_pending) begin
       int latency;
@@ -981,7 +1025,18 @@ class hf_tb_backend;
     if (r.first) begin
       block_t nb;
       if (blocks.size() > 0) blocks[$].closed = 1;
+      // a block that ends at parcel 0 after a straddling transfer holds no micro-op
+      if (tail_valid && r.ftq == hf_tb_scoreboard::ptr_next(hf_tb_scoreboard::ptr_next(tail_ptr))) begin
+        nb.ptr = hf_tb_scoreboard::ptr_next(tail_ptr);
+        nb.first_idx = exp_idx;
+        nb.delivered = 0;
+        nb.retired = 0;
+        nb.closed = 1;
+        blocks.push_back(nb);
+      end
       nb.ptr = r.ftq;
+      tail_ptr = r.ftq;
+      tail_valid = 1;
       nb.first_idx = exp_idx;
       nb.delivered = 1;
       nb.retired = 0;
@@ -1005,6 +1060,10 @@ class hf_tb_backend;
       faults_seen++;
       fault_pending = 1;
       fault_due = cycle + $urandom_range(1, 6);
+      if (quiet_after_fault > 0) begin
+        quiet_until = cycle + quiet_after_fault;
+        fault_due = quiet_until;
+      end
       if (faults_seen >= fault_stop) done = 1;
     end
 
@@ -1039,7 +1098,7 @@ class hf_tb_backend;
       done = 1;
     if (runoff_mode && trace_done && !runoff_seen && cycle - trace_done_cycle > 3000 && !failed)
       fail($sformatf("no fault micro-op at %h after the last instruction before it", runoff_pc));
-    if (trace_done && fault_page_cause.size() > 0 && !done)
+    if (trace_done && fault_page_cause.size() > 0 && !done && !fault_pending)
       fail("program completed without the expected fault micro-op");
 
     if (redirect_now || vif.uop_ready !== 1'b1) return;

@@ -23,7 +23,9 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
 ## Features
 
 - Micro-BTB (64 entries, one-cycle next-address loop), 4,096-entry 4-way BTB
-  with two branches per 32-byte block and the icache way of each target.
+  with one entry per block start, up to two branches an entry and the icache
+  way of each target. A block that has exited past its second branch is cut
+  after it, so the later branches of a window get blocks of their own.
 - TAGE-SC-L: an 8K-entry bimodal base and eight tagged tables (histories 4
   to 640) with write queues that forward to prediction reads, allocation only
   over entries with zero usefulness, one-cycle usefulness decay and the
@@ -48,6 +50,8 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
   prefetch and an AXI4 read master.
 - Predecode with straddle stitching across windows, lines and pages, eight
   RV64GC decoders into the micro-op format, a micro-op queue to rename.
+- Taken 32-bit transfers that straddle a window are predicted by the block
+  that starts in the next window, on both delivery paths.
 - 1,536-micro-op cache (32 sets of 6 ways of 8 micro-ops, partial tags in
   flops, full tags in the data lines) filled from the decoders; a hit leaves
   the ITLB, icache, predecode and decoders idle and keeps FTQ order.
@@ -110,7 +114,8 @@ Spike is taken from the PyPI package `spike`, which ships the Spike binary;
 it needs `dtc` from Debian's `device-tree-compiler`. Test programs are built
 with Debian's `gcc-riscv64-unknown-elf`. Verilator 5.052, slang and Yosys are
 expected on the path, and so is `z3`, which Verilator calls for `randomize()`
-in the program generator.
+in the program generator. The mutation runner compiles through `ccache`
+(Debian's `ccache`) when it is installed, and more slowly without it.
 
 ## Measured results
 
@@ -123,10 +128,10 @@ loop kernels are `lp_checksum`, `lp_matrix` and `lp_strscan`.
 | Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle | met |
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 9 cycles (32-bit instruction at the last parcel of its window) | missed |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 6 cycles | missed |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 12 cycles (6 once the block start has been predicted) | missed |
 | Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.8%, 96.7%, 94.3% | met |
 | Icache data-way reads per fetch block | at most 1.2 | 0.20 | met |
-| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 154.8% | missed |
+| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 73.4% | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,519 ps | missed |
 
 `make test-top` also prints the array reads per block of every predictor
@@ -141,13 +146,6 @@ long latency: 1,466 with prefetch off and 377 with it on.
 Features not built:
 
 - Build E and its loop buffer.
-- Prediction of a taken 32-bit transfer whose second parcel lies in the next
-  window. The scheme is planned and reviewed (`doc/architecture.rst`,
-  design review cases R1, R4 and R6) but not built, so such a transfer is
-  never predicted taken and costs a mispredict every time it is taken; the
-  tests `straddle_loop` and `straddle_loop_progs` fail for this reason.
-- A 32-bit instruction in the last parcel below an invalid fetch address is
-  not turned into a second-half fault (design review case R4).
 - Addresses are 48 bits wide, so under Sv48 a fault at 2^47 carries a `pc`
   that sign-extends to 0xFFFF_8000_0000_0000, and a direct jump whose target
   crosses 2^47 is fetched at the sign-extended address (case R5).
@@ -160,59 +158,65 @@ Targets missed (figures from `make test-top`):
 - Redirect to rename on a micro-op cache hit is 6 cycles, against at
   most 5 (`lat_uc_hit` fails for this reason). The micro-op cache branch
   measured 5 before the merge; the first block's F2 result reaches the
-  delivery stage only in cycle 4, so this path has no slack.
-- TAGE-SC-L mispredicts 154.8% as many conditional branches as the
-  same-storage gshare on the three branch kernels, against at most 60%.
-  Most of the difference is not in the direction predictors: a BTB entry
-  holds two branches of a 32-byte window and predecode reports the first
-  two, so the third and later branches of a window never enter the BTB and
-  every taken instance is a mispredict (in a trace model of the block
-  pipeline, 15,971 of the 16,714 mispredicts of `br_interp`, whose dispatch
-  windows hold six and seven branches). The rest comes from training at
-  commit, which the gshare model does not pay. The corrector, the loop
-  predictor, use-alt-on-new-alloc and forwarding of recent row writes moved
-  the figure on the short programs from 85.9% to 85.2%.
-- `make test` on two cores takes much longer than the ten-minute aim: the
-  three branch kernels run about 1.2 million cycles, and the mutation rows
-  build one testbench each (about 2,000 processor-seconds).
+  delivery stage only in cycle 4, so this path has no slack. The first
+  redirect to a block start that has no BTB entry yet takes 12 cycles (see
+  the weaknesses below).
+- TAGE-SC-L mispredicts 73.4% as many conditional branches as the
+  same-storage gshare on the three branch kernels, against at most 60%
+  (`br_sort` 18,522 against 24,260, `br_interp` 1,081 against 1,558,
+  `br_hash` 6,042 against 9,113). Before blocks were cut after their second
+  branch the figure was 154.8%, because the third and later branches of a
+  window never entered the BTB. Most of the remaining difference comes from
+  training at commit, which the gshare model does not pay, and from blocks
+  that start where a mispredict left a window, whose branches then sit in
+  other rows and slots than in the block from the window's usual start.
+- `make test` on two cores takes much longer than the ten-minute aim, about
+  30 minutes by an estimate from processor seconds measured on a shared,
+  loaded machine: `make -j2 test-top` 1,200 s (the top-level Verilator build,
+  programs and generator about 540 s, the tests 660 s, of which the three
+  branch kernels take 390 s), the 30 mutation rows of `make test-mutants`
+  1,000 s, and the unit testbenches roughly 1,400 s (not measured one by
+  one). A profile of `bare_branchy` (Verilator `--prof-cfuncs` and `perf`)
+  puts a third of the top-level simulation time in `hf_ghist`.
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
-- `smc_fencei` and `smc_remap_sv39`: the backend holds retirement during a
-  program fence, so the FTQ can fill with 48 fetched blocks before the
-  restart that follows. The FTQ now pulls its fetch pointer back in that
-  case, but the reference pointers of the FTQ checker still compare by wrap
-  bit, so the checker reports a wrong fetch pointer there.
-- `lat_uc_hit`, `straddle_loop`, `straddle_loop_progs`: above.
-- `badjump_sv48`: the test's `jalr` uses `x5` as its base, which makes it a
-  return. A return is predicted from the return stack, which the restart
-  clears, so the front end fetches at address 0 (a page fault, and more
-  blocks after it) instead of the trained invalid target that the test
-  expects. The target and the start address also share their ITTAGE entries
-  and micro-BTB tag, so the trained target is not reliably predicted even
-  for a `jalr` that is not a return.
+- `lat_uc_hit`: above.
 - `decay_branchy_o1`: no TAGE allocation fails in any top-level program, so
   no usefulness decay happens at the top level; the TAGE unit testbenches
   (`test-tage`, `test-tage-table`) cover decay, including one in the cycle of
-  an allocation.
-- `asid_sv39_branchy`: no address-space switch has met a walk in flight,
-  which the test requires as a cover point; the switches themselves pass,
-  and the ITLB unit testbench (`test-itlb`, `itlb.switch`) covers the case.
+  an allocation. Synthetic branch streams were tried on the TAGE model
+  alone. Periodic random outcomes over up to 1,600 contexts never made an
+  allocation fail. Four contexts of one branch that differ only in history
+  bits 320 to 340 (after a 160-trip loop) share their T1 to T7 entries and
+  one T8 row, and in random order gave 611 failures against 265 allocations
+  and a single decay in 300,000 blocks, not in the update of an allocation.
+  No top-level program for it was written.
 
 Weaknesses:
 
-- The corrector, loop predictor and ITTAGE models (`dv/pred`) are checked by
-  their own self-test (`test-pred-models`) and the units by their unit
-  testbenches (`test-pred-units`); their monitors are not bound in the
-  top-level tests yet.
+- The corrector, loop predictor and ITTAGE monitors are bound in every
+  top-level test, and the TAGE-SC-L direction of every kept F2 block is
+  checked against the TAGE, corrector and loop results. The loop monitor
+  compares window addresses only, because the loop predictor's request
+  carries the window address where the specification says block start.
 - A micro-op cache block that fails the predicted-exit checks, or whose
   final taken end differs from the end fetch saw, is fetched again through
   the icache, where predecode redirects it. Fills come from two collectors,
   one per cycle, and a cyclic working set larger than a set never hits. The
   power checker of the micro-op cache path watches the request signals of
   `hf_fetch`, not the array enables inside `hf_icache` and `hf_itlb`.
-- Stale branch positions in a reused FTQ entry and straddles across the two
-  delivery paths have no top-level test.
+- The micro-op cache tests (`uc_*`) reach their cases by construction: which
+  path each block took is not visible at the ports, so they check the
+  micro-op stream, the monitors and lower bounds on counters 7, 14 and 15,
+  not each path combination or alias replay one by one
+  (`doc/test_programs.rst`).
+- A block delivered from the micro-op cache that ends with the first half
+  of a 32-bit instruction is checked only against the next block's
+  prediction, not its fetch. When the next block's fetch then faults (an
+  AXI error on a line refetched after eviction), the instruction is
+  delivered without a fault and the next block reports its own fault one
+  parcel in.
 - A block woken by a refill reads the tag array and one data way again and
   looks up the ITLB again; if its ITLB entry was replaced meanwhile it is
   walked again and the refill delivery bound does not cover it. Prefetch
@@ -227,29 +231,50 @@ Weaknesses:
   pipeline timing that has not been made. `hf_tage_loop` (a training, repair
   and step chain of about 2 ns) and the `hf_ras` repair search fail on that
   path too. The unit designs of `make synth` were not run.
-- Loop predictor entries are keyed by block slot, so a loop branch that is
-  slot 1 of one block and slot 0 of another in the same window trains two
-  entries and its loop exit is left to TAGE.
 - `hf_ras` loads its top register and speculative pointers every cycle.
 - `hf_fetch.v` (697 lines, 92 of them ports) is past the 600-line guide
   for one file.
-- The BTB and micro-BTB testbenches (`test-btb`, `test-ubtb`) assume port
-  rules that the specification does not give (response latency, hold,
-  queue depth, replacement pointer), and leave out the target ways of
-  non-exit slots, the fall-through way and a micro-BTB lookup in the cycle
-  of a write to it.
+- The BTB and micro-BTB testbenches (`test-btb`, `test-ubtb`) check port
+  rules that the specification does not give yet (response latency, hold,
+  queue depth and write order, replacement pointer, a micro-BTB lookup in
+  the cycle of a write to it), and check target ways only for the exit slot
+  of the last write.
+- A redirect to a block start that has not been predicted before misses the
+  BTB, because entries belong to block starts, so its block is predicted to
+  the window end and can fail the micro-op cache checks: `lat_uc_hit`
+  measures at most 12 cycles (at most 6 when entries belonged to windows) on
+  the first replay to parcel 1 of a window, and 5 on later ones.
+- The loop predictor keys entries by block and slot. A loop branch that is
+  slot 1 of one block and slot 0 of another block of the same window (a
+  forward branch before it in the window, taken some of the time) trains two
+  entries, neither of which reaches full confidence.
+- The micro-op cache does not yet check that a not-taken block that ends
+  before parcel 15 ends at an instruction of its line, as the interface
+  specification requires. A BTB alias or a stale cut that ends inside an
+  instruction can then deliver that instruction from the micro-op cache, and
+  the next block starts inside it; predecode, on the icache path, redirects
+  such a block correctly.
+- A block that starts after a cut, in the same window as the block before
+  it, takes its icache way from the micro-BTB or the set way table, not from
+  the block before it.
 - The return-stack overflow tests (`rasovf_*`) check returns below the
   overflow through the return-stack monitor's pop addresses, because
   returns also mispredict when another branch of their window holds the BTB
   slot.
 - The scoreboard treats `pc` bit 47 as invalid under Sv48, because the
   programs use only the lower half of the address space.
+- `badjump_sv48` passes at its seed, but its invalid target 0x40_0000_0000
+  shares address bits 15:0 with the start of the loop, so the two jumps share
+  their ITTAGE entries and the trained target is mispredicted in every round.
+  With seeds 3 to 6 the jump is predicted to the loop start after the mode
+  switch and the expected fault does not come.
 - The icache's per-set way table is only a guess on code with real set
   conflicts.
 - Verilator's `randomize()` calls `z3`, so writing a generated program takes
   from a few seconds to half a minute.
-- Mutation testing (`doc/mutants.rst`): m09 (`hf_fetch.v`), m20
-  (`hf_pdec.v`), m29 and m30 (`hf_uopc_ibuf.v`) survive their tests and are
-  not joined, so they need new tests; m03 and m32 are waived. The other 24
-  rows run in `make test`.
+- Mutation testing (`doc/mutants.rst`): every row runs in `make test`;
+  m03 and m32 are waived, and m17 counts as equivalent by its proof file,
+  which `make test` does not run again. Row m29 is killed only by the decode
+  latency that the redirect budget leaves (four cycles from predecode to
+  rename), because the mutation delays micro-ops and changes nothing else.
 - No SymbiYosys proofs and no coverage measurement exist yet.
