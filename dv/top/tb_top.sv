@@ -540,7 +540,7 @@ module tb_top;
     bit [31:0] jump_out;
     bit [31:0] jump_back;
     start = 64'h8000_0000;
-    target = 64'h0000_0040_0000_0000;
+    target = 64'h0000_0040_0012_3000;
     jump_out = 32'h0003_8067;
     jump_back = 32'h0003_0067;
     #1;

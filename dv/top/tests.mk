@@ -27,9 +27,7 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # when the block holds a direct jump that the prediction misses
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
 # decay_rows: three decays happen, none in the update of an allocation, a required cover point
-# lat_uc_cold_ubtb: a redirect to a cached block whose micro-BTB entry is cold and whose final end
-# is short of the line fails the delivery check and takes 12 cycles through the icache, against 5
-TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_uc_cold_ubtb
+TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -145,7 +143,8 @@ $(eval $(call TOP_TEST,uc_straddle_ptwpf_sv39,251,+test=fault +satp_mode=8 +ptw_
 $(eval $(call TOP_TEST,uc_alias,257,+test=uc +directed_aliases +min_ic_blocks=79 +min_uc_blocks=80 \
 	$(call TOP_GEN_ARGS,uc_alias),$(TOP_GEN)/.done))
 
-# straddling back edge, prefetch (the kernel_* tests of the loop kernels are defined below)
+# micro-op cache share on the loop kernels, straddling back edge, prefetch
+$(foreach p,$(PROGS_LOOP),$(eval $(call TOP_TEST,kernel_$(p),151,+test=kernel $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
 $(eval $(call TOP_TEST,straddle_loop,157,+test=straddle_loop $(call TOP_GEN_ARGS,straddle_branch),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,straddle_loop_progs,223,+test=straddle_loop $(call TOP_PROG_ARGS,loop_straddle),$(call TOP_PROG_DEPS,loop_straddle)))
 TOP_PF_ARGS := +test=prefetch +axi_lat_min=40 +axi_lat_max=60 $(call TOP_PROG_ARGS,big_code)

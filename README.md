@@ -120,161 +120,145 @@ in the program generator. The mutation runner compiles through `ccache`
 ## Measured results
 
 All figures except the clock are printed by `make test-top` from the last
-full run of `.ci/run`. The clock is measured by `make synth-hf_ifu`. The branch kernels are `br_sort`, `br_interp` and `br_hash`; the
-loop kernels are `lp_checksum`, `lp_matrix` and `lp_strscan`.
+full run of `.ci/run`. The clock is measured by `make synth-hf_ifu`
+(`doc/synthesis.rst`). The branch kernels are `br_sort`, `br_interp` and
+`br_hash`; the loop kernels are `lp_checksum`, `lp_matrix` and `lp_strscan`.
 
 | Target | Required | Measured | |
 |---|---|---|---|
 | Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle | met |
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles | met |
-| Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles (32-bit instruction at the last parcel of its window) | met |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 12 cycles (5 once the block start has been predicted) | missed |
-| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.8%, 96.7%, 94.3% | met |
-| Icache data-way reads per fetch block | at most 1.2 | 0.20 | met |
-| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 73.4% | missed |
+| Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles, also at a 32-bit instruction in the last parcel of its window | met |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 12 cycles (`lat_uc_hit`), 5 in the other latency tests | missed |
+| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 99.1%, 98.1%, 98.8% | met |
+| Icache data-way reads per fetch block | at most 1.2 | 0.05 | met |
+| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 73.2% | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,519 ps | missed |
 
 `make test-top` also prints the array reads per block of every predictor
 structure and of the icache and micro-op cache (the bimodal, tagged and
-corrector tables are read for 0.86 of predicted blocks, each ITTAGE table for
-0.28, the BTB's four ways for every block), and the demand-miss stall cycles
-per 1,000 instructions on code larger than the icache with the L2 model at a
-long latency: 1,466 with prefetch off and 377 with it on.
+corrector tables are read for 0.85 of predicted blocks, each ITTAGE table for
+0.27, the BTB's four ways for every block), the mispredicts of a straddling
+32-bit loop back edge (0 of 487 taken instances after warm-up), and the
+demand-miss stall cycles per 1,000 instructions on code larger than the
+icache with the L2 model at a long latency: 1,457 with prefetch off and 381
+with it on.
 
 ## Known issues
 
 Features not built:
 
 - Build E and its loop buffer.
+- The backend redirect is used in its arrival cycle by every unit, through
+  `hf_bpu_redirect` and `hf_ftq`, which is the worst path of the design (see
+  the clock below). Registering it is planned and was read by a reviewer
+  (design review case S1) but is not built.
 - Addresses are 48 bits wide, so under Sv48 a fault at 2^47 carries a `pc`
   that sign-extends to 0xFFFF_8000_0000_0000, and a direct jump whose target
   crosses 2^47 is fetched at the sign-extended address (case R5).
+- No SymbiYosys proofs and no coverage measurement exist yet.
 
-Targets missed (figures from `make test-top`):
+Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 
-- Redirect to rename on a micro-op cache hit is 12 cycles, against at
-  most 5, for the first redirect to a block start that has no BTB entry yet
-  when its line holds a `jal` that the prediction misses (`lat_uc_hit`
-  fails for this reason, one redirect of 56). The delivery stage fails such
-  a block, which goes through the icache, where predecode raises the early
-  redirect. Every other redirect of `lat_uc_hit` and `lat_uc_straddle`
-  takes at most 5 cycles.
-- TAGE-SC-L mispredicts 73.4% as many conditional branches as the
+- Redirect to rename on a micro-op cache hit takes 12 cycles in `lat_uc_hit`,
+  against at most 5. The first redirect to a block start that has no BTB
+  entry yet predicts the block to the end of its window. When the line holds
+  a direct jump that this prediction misses, the delivery stage fails the
+  block, it is fetched again through the icache, and predecode raises the
+  early redirect. Every other redirect of the latency tests takes at most 5.
+- TAGE-SC-L mispredicts 73.2% as many conditional branches as the
   same-storage gshare on the three branch kernels, against at most 60%
-  (`br_sort` 18,522 against 24,260, `br_interp` 1,081 against 1,558,
-  `br_hash` 6,042 against 9,113). Before blocks were cut after their second
+  (`br_sort` 18,502 against 24,260, `br_interp` 1,073 against 1,558,
+  `br_hash` 5,979 against 9,113). Before blocks were cut after their second
   branch the figure was 154.8%, because the third and later branches of a
   window never entered the BTB. Most of the remaining difference comes from
   training at commit, which the gshare model does not pay, and from blocks
   that start where a mispredict left a window, whose branches then sit in
   other rows and slots than in the block from the window's usual start.
+- The clock is missed after two synthesis runs: `make synth-hf_ifu`
+  (hierarchical, 75 minutes, 1,046,439 cells and 167 macros) gives a worst
+  setup slack of -2,519 ps at WC and -464 ps at BC, with hold met at both
+  corners. The worst path of almost every unit starts at the backend
+  redirect input (above). `hf_tage_loop` has a training, repair and step
+  chain of about 2 ns, and the return-stack repair search fails on the same
+  path. The unit designs of `make synth` were not run, no setup repair was
+  run, and wire delay is not modelled. The last changes to `hf_ghist` and
+  `hf_tage_table`, and the merged block-formation, straddle and latency RTL,
+  were not synthesized.
 - `make test` on two cores takes much longer than the ten-minute aim, about
   30 minutes by an estimate from processor seconds measured on a shared,
-  loaded machine: `make -j2 test-top` 1,200 s (the top-level Verilator build,
-  programs and generator about 540 s, the tests 660 s, of which the three
-  branch kernels take 390 s), the 30 mutation rows of `make test-mutants`
-  1,000 s, and the unit testbenches roughly 1,400 s (not measured one by
-  one). A profile of `bare_branchy` (Verilator `--prof-cfuncs` and `perf`)
-  puts a third of the top-level simulation time in `hf_ghist`.
+  loaded machine: `make -j2 test-top` 1,200 s (of which the three branch
+  kernels take 390 s, and `decay_rows` adds about 7 minutes), the 30
+  mutation rows 1,000 s with `ccache`, and the unit testbenches roughly
+  1,400 s. A profile of `bare_branchy` (Verilator `--prof-cfuncs` and `perf`)
+  put a third of the top-level simulation time in `hf_ghist`; its history
+  writes were changed since, and the effect was not measured.
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
 - `lat_uc_hit`: above.
-- `decay_branchy_o1`: no TAGE allocation fails in any top-level program, so
-  no usefulness decay happens at the top level; the TAGE unit testbenches
-  (`test-tage`, `test-tage-table`) cover decay, including one in the cycle of
-  an allocation.
-- `lat_uc_cold_ubtb`: a redirect to a block whose line is in the micro-op
-  cache but whose micro-BTB entry has been evicted, and whose BTB entry ends
-  it at a taken branch before the end of the line, fails the delivery check
-  (fetch saw parcel 15, the final end is parcel 7) and is fetched again
-  through the icache, so its first micro-op reaches rename after up to 12
-  cycles against at most 5.
-- `decay_rows`: a synthetic program whose contexts contend for single T8
-  rows (`doc/test_programs.rst`) makes 1,221 allocations fail against 548
-  that succeed, and the three decays this causes are matched by the TAGE
-  monitor. None of them falls in the update of an allocation, which the test
-  requires; that needs both slots of one block to train with a failing and a
-  succeeding allocation. The run takes about seven minutes.
+- `decay_branchy_o1` and `decay_rows`: the requirement asks for a usefulness
+  decay in the cycle of an allocation, reached by a random top-level run and
+  shown by a cover point. No allocation fails in `decay_branchy_o1`. The
+  synthetic program of `decay_rows` makes 1,221 allocations fail against 548
+  that succeed and reaches three decays, all matched by the TAGE monitor, but
+  none falls in the update of an allocation. The TAGE unit testbenches
+  (`test-tage`, `test-tage-table`) cover a decay in the cycle of an
+  allocation.
 
 Weaknesses:
 
-- The corrector, loop predictor and ITTAGE monitors are bound in every
-  top-level test, and the TAGE-SC-L direction of every kept F2 block is
-  checked against the TAGE, corrector and loop results. The loop monitor
-  compares window addresses only, because the loop predictor's request
-  carries the window address where the specification says block start.
+- The loop monitor compares window addresses only, because the loop
+  predictor's request carries the window address where the specification
+  says block start.
+- The loop predictor keys entries by block and slot. A loop branch that is
+  slot 1 of one block and slot 0 of another block of the same window (a
+  forward branch before it in the window, taken some of the time) trains two
+  entries, neither of which reaches full confidence (design review case B5).
 - A micro-op cache block that fails the predicted-exit checks, or whose
   final taken end differs from the end fetch saw and from the line's first
   two control transfers, is fetched again through the icache, where
-  predecode redirects it. Fills come from two collectors,
-  one per cycle, and a cyclic working set larger than a set never hits. The
-  power checker of the micro-op cache path watches the request signals of
-  `hf_fetch`, not the array enables inside `hf_icache` and `hf_itlb`.
+  predecode redirects it. Fills come from two collectors, one per cycle, and
+  a cyclic working set larger than a set never hits. The power checker of
+  the micro-op cache path watches the request signals of `hf_fetch`, not the
+  array enables inside `hf_icache` and `hf_itlb`.
 - The micro-op cache tests (`uc_*`) reach their cases by construction: which
   path each block took is not visible at the ports, so they check the
   micro-op stream, the monitors and lower bounds on counters 7, 14 and 15,
   not each path combination or alias replay one by one
-  (`doc/test_programs.rst`).
+  (`doc/test_programs.rst`). The design review's directed tests of the
+  override cycle in the delivery stage (case F1) are not written.
 - A block delivered from the micro-op cache that ends with the first half
   of a 32-bit instruction is checked only against the next block's
   prediction, not its fetch. When the next block's fetch then faults (an
   AXI error on a line refetched after eviction), the instruction is
   delivered without a fault and the next block reports its own fault one
   parcel in.
+- A wrong way prediction for the first block after a redirect costs a way
+  replay, so such a redirect can take 9 cycles on an icache hit; no test
+  makes the per-set way table stale at a redirect. The way predictor trains
+  from the direction seen at fetch, not the final one.
+- No program rewrites a window of branches into other code, so the clearing
+  of stale BTB entries (case B4) has no top-level test.
 - A block woken by a refill reads the tag array and one data way again and
   looks up the ITLB again; if its ITLB entry was replaced meanwhile it is
   walked again and the refill delivery bound does not cover it. Prefetch
   waits at the first page that the ITLB does not translate. Counter 22 can
   lag by up to 1,024 cycles after a `fence.i`. The replacement victim comes
   from the state at the start of the cycle.
-- `make synth-hf_ifu` completes (hierarchical, 75 minutes) but fails timing:
-  WC setup worst slack -2,519 ps, BC setup -464 ps, hold met at both corners
-  (`doc/synthesis.rst`). The backend redirect input crosses `hf_bpu_redirect`,
-  `hf_ftq` and `hf_bpu_redirect` again before it reaches the units that act
-  on it, about 1,750 ps into the cycle. Registering it is a change of
-  pipeline timing that has not been made. `hf_tage_loop` (a training, repair
-  and step chain of about 2 ns) and the `hf_ras` repair search fail on that
-  path too. The unit designs of `make synth` were not run.
+- The specification does not say what an empty return stack predicts; the
+  RTL gives address 0.
 - `hf_ras` loads its top register and speculative pointers every cycle.
 - `hf_fetch.v` (694 lines, 92 of them ports) is past the 600-line guide
   for one file.
-- The BTB and micro-BTB testbenches (`test-btb`, `test-ubtb`) check port
-  rules that the specification does not give yet (response latency, hold,
-  queue depth and write order, replacement pointer, a micro-BTB lookup in
-  the cycle of a write to it), and check target ways only for the exit slot
-  of the last write.
-- A redirect to a block start that has not been predicted before misses the
-  BTB, because entries belong to block starts, so its block is predicted to
-  the window end and can fail the micro-op cache checks: `lat_uc_hit`
-  measures at most 12 cycles on the first replay to parcel 1 of a window,
-  and 5 on later ones.
-- The loop predictor keys entries by block and slot. A loop branch that is
-  slot 1 of one block and slot 0 of another block of the same window (a
-  forward branch before it in the window, taken some of the time) trains two
-  entries, neither of which reaches full confidence.
-- The micro-op cache does not yet check that a not-taken block that ends
-  before parcel 15 ends at an instruction of its line, as the interface
-  specification requires. A BTB alias or a stale cut that ends inside an
-  instruction can then deliver that instruction from the micro-op cache, and
-  the next block starts inside it; predecode, on the icache path, redirects
-  such a block correctly.
-- A block that starts after a cut, in the same window as the block before
-  it, takes its icache way from the micro-BTB or the set way table, not from
-  the block before it.
 - The return-stack overflow tests (`rasovf_*`) check returns below the
   overflow through the return-stack monitor's pop addresses, because
   returns also mispredict when another branch of their window holds the BTB
   slot.
 - The scoreboard treats `pc` bit 47 as invalid under Sv48, because the
   programs use only the lower half of the address space.
-- `badjump_sv48` passes at its seed, but its invalid target 0x40_0000_0000
-  shares address bits 15:0 with the start of the loop, so the two jumps share
-  their ITTAGE entries and the trained target is mispredicted in every round.
-  With seeds 3 to 6 the jump is predicted to the loop start after the mode
-  switch and the expected fault does not come.
-- The icache's per-set way table is only a guess on code with real set
-  conflicts.
+- Macro read-during-write behaviour is not simulated: every testbench uses
+  the flop models of the RAM wrappers.
 - Verilator's `randomize()` calls `z3`, so writing a generated program takes
   from a few seconds to half a minute.
 - Mutation testing (`doc/mutants.rst`): every row runs in `make test`;
@@ -282,4 +266,3 @@ Weaknesses:
   which `make test` does not run again. Row m29 is killed only by the decode
   latency that the redirect budget leaves (four cycles from predecode to
   rename), because the mutation delays micro-ops and changes nothing else.
-- No SymbiYosys proofs and no coverage measurement exist yet.
