@@ -145,7 +145,11 @@ assertion. Seconds are wall-clock times of single runs with
 that was running other jobs, with the main branch merged. The 79 tests took
 1,708 seconds in two streams, about 14 minutes, before the Verilator build
 and the unit tests. The three branch kernels take 1.24 of the 2.21 million
-cycles.
+cycles. The Result column is that of the last full run of ``.ci/run``.
+The other columns come from the single runs and were not measured again
+after the changes to block formation, straddling exits and the redirect
+latency, which change the cycle counts (the branch kernel ``br_interp``, for
+example, fell from about 442,000 to 217,000 cycles).
 
 ====================  ============  ==========  =======  =======
 Test                  Instructions  Cycles      Seconds  Result
@@ -158,11 +162,11 @@ bare_dispatch                9,986       8,714        3  pass
 bare_dispatch_os             9,255       8,182        4  pass
 bare_recurse                 8,688       9,664        5  pass
 bare_fp_amo                  2,470       2,319        1  pass
-bare_rvc_edge                3,614       2,989        1  fail
+bare_rvc_edge                3,614       2,989        1  pass
 bare_pages                   2,556       3,496        1  pass
 bare_traps                   2,237       6,710        2  pass
 sv39_loops                  18,652      14,173        6  pass
-sv39_rvc_edge                3,614       3,134        1  fail
+sv39_rvc_edge                3,614       3,134        1  pass
 sv39_pages                   2,556       3,589        2  pass
 sv48_branchy                24,296      36,546       15  pass
 sv48_pages                   2,556       3,564        2  pass
@@ -170,7 +174,7 @@ sv39_super_dispatch          9,986       8,689        3  pass
 stall_recurse                8,688      10,761        4  pass
 inject_branchy              24,296      41,198       16  pass
 inject_dispatch              9,986      10,042        3  pass
-inject_sv39_rvc_edge         3,614       3,907        1  fail
+inject_sv39_rvc_edge         3,614       3,907        1  pass
 reset_sv39_pages             2,556       4,795        1  pass
 reset_bare_pages             2,556       3,501        2  pass
 fence_branchy               24,296      36,294       13  pass
@@ -195,10 +199,10 @@ decay_branchy_o1            26,987      36,524       28  fail
 runoff_bare                    192       3,054        2  pass
 runoff_sv39                    192       3,077        2  pass
 runoff_sv48                    192       3,071        2  pass
-badjump_sv48                                          2  fail
-asid_sv39_branchy                                    31  fail
-smc_fencei                  15,720       5,433        4  fail
-smc_remap_sv39                                        3  fail
+badjump_sv48                                          2  pass
+asid_sv39_branchy                                    31  pass
+smc_fencei                  15,720       5,433        4  pass
+smc_remap_sv39                                        3  pass
 topedge_bare                 2,017       1,942        2  pass
 topedge_sv39                 2,017       2,023        1  pass
 topedge_sv48                 2,017       2,023        2  pass
@@ -206,8 +210,8 @@ rasovf_ras_deep             26,381      20,541       20  pass
 kernel_lp_checksum          41,540      15,014       13  pass
 kernel_lp_matrix            35,942      13,476       11  pass
 kernel_lp_strscan           25,588      15,274       12  pass
-straddle_loop                                         8  fail
-straddle_loop_progs                                   6  fail
+straddle_loop                                         8  pass
+straddle_loop_progs                                   6  pass
 prefetch_off                46,267      74,306       34  pass
 prefetch_on                 46,267      74,306       35  pass
 bare_br_sort               571,041     482,212      413  pass
@@ -248,8 +252,8 @@ uc_straddle_ptwpf_sv39         2,157       3,758        2  pass
 uc_alias                      15,440       4,260        1  pass
 asid_sv39_branchy             24,296      37,204       17  pass
 badjump_sv48                     224       3,902        1  pass
-runoff_straddle_bare              64       1,404        1  fail
-runoff_straddle_sv39              64       1,421        1  fail
+runoff_straddle_bare              64       1,404        1  pass
+runoff_straddle_sv39              64       1,421        1  pass
 decay_rows                 2,660,352   1,139,786      402  fail
-lat_uc_cold_ubtb              35,772      18,357        8  fail
+lat_uc_cold_ubtb              35,772      18,357        8  pass
 ======================  ============  ==========  =======  =======

@@ -193,6 +193,8 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   1,400 s. A profile of `bare_branchy` (Verilator `--prof-cfuncs` and `perf`)
   put a third of the top-level simulation time in `hf_ghist`; its history
   writes were changed since, and the effect was not measured.
+  The last `.ci/run` took 9.5 minutes on an otherwise idle 8-core machine
+  (52 processor-minutes).
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
