@@ -332,7 +332,8 @@ merged over three readings of the changed plan.
      - low
      - The not-taken end and fall-through are formed from the BTB response
        alone, beside the direction, and the direction only selects.
-     - Not timed (``make synth`` has not completed for the design)
+     - Not timed: the two runs of ``make synth-hf_ifu`` were made before
+       this change was merged
    * - B9
      - The plan gave the entry width as 139 and 143 bits.
      - low
