@@ -26,6 +26,7 @@ module hf_bpu (
     input wire [`HF_FTQ_PTR_W-1:0] alloc_ptr,
     output wire [`HF_VA_W-1:0] alloc_start_pc,
     output wire alloc_va_bad,
+    output wire alloc_va_ovf,
     output wire [`HF_OFF_W-1:0] alloc_end,
     output wire alloc_taken,
     output wire [`HF_VA_W-1:0] alloc_target,
@@ -137,6 +138,8 @@ module hf_bpu (
   wire be_restart;
   wire be_keep;
   wire be_target_bad;
+  wire be_target_ovf;
+  wire er_target_ovf;
   wire rec_valid;
   wire [1:0] rec_src;
   wire [1:0] rec_cnt;
@@ -154,6 +157,7 @@ module hf_bpu (
   wire [OFF_W-1:0] ovr_end;
   wire ovr_taken;
   wire [VA_W-1:0] ovr_target;
+  wire ovr_ovf;
   wire [CFI_W-1:0] ovr_cfi;
   wire [1:0] ovr_hcnt;
   wire [1:0] ovr_hbits;
@@ -208,6 +212,8 @@ module hf_bpu (
       .be_restart(be_restart),
       .be_keep(be_keep),
       .be_target_bad(be_target_bad),
+      .be_target_ovf(be_target_ovf),
+      .er_target_ovf(er_target_ovf),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
@@ -241,6 +247,7 @@ module hf_bpu (
   wire f0_run;
   wire [VA_W-1:0] start_pc;
   wire start_bad;
+  wire start_ovf;
 
   hf_bpu_sweep u_sweep (
       .clk(clk),
@@ -254,6 +261,7 @@ module hf_bpu (
       .be_rd_ptr(be_rd_ptr),
       .be_target(be_rd_target[VA_W-1:0]),
       .be_target_bad(be_target_bad),
+      .be_target_ovf(be_target_ovf),
       .cm_valid(cm_valid),
       .cm_ptr(cm_ptr),
       .sweeping(sweeping),
@@ -263,6 +271,7 @@ module hf_bpu (
       .f0_run(f0_run),
       .start_pc(start_pc),
       .start_bad(start_bad),
+      .start_ovf(start_ovf),
       .flush_busy(pred_flush_busy)
   );
 
@@ -297,15 +306,18 @@ module hf_bpu (
       .sweep_done(sweep_done),
       .start_pc(start_pc),
       .start_bad(start_bad),
+      .start_ovf(start_ovf),
       .be_take(be_take),
       .be_restart(be_restart),
       .be_target(be_rd_target[VA_W-1:0]),
       .be_target_bad(be_target_bad),
+      .be_target_ovf(be_target_ovf),
       .er_take(er_take),
       .rd_target(rd_target),
-      .rd_taken(rd_taken),
+      .er_target_ovf(er_target_ovf),
       .ovr_win(ovr_win),
       .ovr_target(ovr_target),
+      .ovr_ovf(ovr_ovf),
       .ovr_way_valid(ovr_way_valid),
       .ovr_way(ovr_way),
       .read_hold(read_hold),
@@ -328,6 +340,7 @@ module hf_bpu (
       .alloc_ptr(alloc_ptr),
       .alloc_start_pc(alloc_start_pc),
       .alloc_va_bad(alloc_va_bad),
+      .alloc_va_ovf(alloc_va_ovf),
       .alloc_end(alloc_end),
       .alloc_taken(alloc_taken),
       .alloc_target(alloc_target),
@@ -407,6 +420,7 @@ module hf_bpu (
       .ovr_end(ovr_end),
       .ovr_taken(ovr_taken),
       .ovr_target(ovr_target),
+      .ovr_ovf(ovr_ovf),
       .ovr_cfi(ovr_cfi),
       .ovr_hcnt(ovr_hcnt),
       .ovr_hbits(ovr_hbits),

@@ -12,15 +12,18 @@ module hf_bpu_f0 (
     input wire sweep_done,
     input wire [`HF_VA_W-1:0] start_pc,
     input wire start_bad,
+    input wire start_ovf,
     input wire be_take,
     input wire be_restart,
     input wire [`HF_VA_W-1:0] be_target,
     input wire be_target_bad,
+    input wire be_target_ovf,
     input wire er_take,
     input wire [`HF_VA_W-1:0] rd_target,
-    input wire rd_taken,
+    input wire er_target_ovf,
     input wire ovr_win,
     input wire [`HF_VA_W-1:0] ovr_target,
+    input wire ovr_ovf,
     input wire ovr_way_valid,
     input wire [1:0] ovr_way,
     input wire read_hold,
@@ -43,6 +46,7 @@ module hf_bpu_f0 (
     input wire [`HF_FTQ_PTR_W-1:0] alloc_ptr,
     output wire [`HF_VA_W-1:0] alloc_start_pc,
     output wire alloc_va_bad,
+    output wire alloc_va_ovf,
     output wire [`HF_OFF_W-1:0] alloc_end,
     output wire alloc_taken,
     output wire [`HF_VA_W-1:0] alloc_target,
@@ -66,9 +70,6 @@ module hf_bpu_f0 (
 
   `include "hf_bpu_rec.vh"
 
-  // sequential fetch past 2^47 lands here, and the true address is invalid in every mode
-  localparam [VA_W-1:0] SEQ_WRAP = {1'b1, {(VA_W - 1) {1'b0}}};
-
   // start address outside the translation mode, on the 48 bits kept
   function mode_bad;
     input [VA_W-1:38] va;
@@ -82,6 +83,25 @@ module hf_bpu_f0 (
       end else begin
         mode_bad = 1'b0;
       end
+    end
+  endfunction
+
+  // A start formed by adding less than 2^46 to a base address overflowed 48 bits exactly
+  // when the sign flipped between base and result and the result's top two bits differ.
+  function overflow48;
+    input base_msb;
+    input [1:0] result_top;
+    begin
+      overflow48 = base_msb != result_top[1] && result_top[1] != result_top[0];
+    end
+  endfunction
+
+  // targets formed by an adder, as opposed to indirect predictions
+  function relative;
+    input taken;
+    input [CFI_W-1:0] cfi;
+    begin
+      relative = !taken || cfi == `HF_CFI_BR || cfi == `HF_CFI_JAL || cfi == `HF_CFI_CALL;
     end
   endfunction
 
@@ -101,17 +121,17 @@ module hf_bpu_f0 (
   reg [VA_W-1:0] pc_next;
   reg bad_reg;
   reg bad_next;
-  reg seq_reg;
-  reg seq_next;
+  reg ovf_reg;
+  reg ovf_next;
   reg [REC_W-1:0] pend_reg;
 
   wire [1:0] f0_mode = ovr_win ? F0_RUN : f0_mode_reg;
   wire [VA_W-1:0] pc_f0 = ovr_win ? ovr_target : pc_reg;
   wire untranslated = priv == `HF_PRIV_M || satp[63:60] == `HF_SATP_BARE;
   wire sv39 = satp[63:60] == `HF_SATP_SV39;
-  wire seq_f0 = ovr_win ? !rd_taken : seq_reg;
+  wire ovf_f0 = ovr_win ? ovr_ovf : ovf_reg;
   wire bad_f0 = (f0_mode == F0_FIRST && bad_reg) || mode_bad(pc_f0[VA_W-1:38], untranslated, sv39) ||
-      (seq_f0 && pc_f0 == SEQ_WRAP);
+      ovf_f0;
   wire f0_alloc_mode = f0_mode == F0_RUN || f0_mode == F0_FIRST;
 
   assign lookup_valid = f0_run && f0_alloc_mode;
@@ -124,6 +144,12 @@ module hf_bpu_f0 (
   // a hit not taken carries its fall-through, which lies inside the window after a cut
   wire [VA_W-1:0] f0_next_pc = ub_hit ? ub_target : seq_pc;
   wire f0_tage = !bad_f0 && !(ub_hit && !ub_has_br);
+
+  // The overflow of the next start is registered with it and joins bad_f0 a cycle later,
+  // which keeps it out of the one-cycle address loop.
+  wire seq_ovf = !pc_f0[VA_W-1] && &pc_f0[VA_W-2:5];
+  wire ub_ovf = relative(ub_taken_raw, ub_cfi) && overflow48(pc_f0[VA_W-1], ub_target[VA_W-1-:2]);
+  wire f0_next_ovf = ub_hit ? ub_ovf : seq_ovf;
 
   wire [REC_W-1:0] f0_rec = {
     ub_hit ? ub_hbits : 2'd0,
@@ -155,6 +181,7 @@ module hf_bpu_f0 (
 
   assign alloc_start_pc = pc_f0;
   assign alloc_va_bad = bad_f0;
+  assign alloc_va_ovf = ovf_f0;
   assign alloc_end = f0_rec[R_END+:OFF_W];
   assign alloc_taken = ub_taken;
   assign alloc_target = f0_next_pc;
@@ -171,28 +198,28 @@ module hf_bpu_f0 (
     f0_mode_next = f0_mode;
     pc_next = pc_reg;
     bad_next = bad_reg;
-    seq_next = seq_f0;
+    ovf_next = ovf_f0;
     if (sweep_done) begin
       f0_mode_next = F0_FIRST;
       pc_next = (be_take && be_restart) ? be_target : start_pc;
       bad_next = (be_take && be_restart) ? be_target_bad : start_bad;
-      seq_next = 1'b0;
+      ovf_next = (be_take && be_restart) ? be_target_ovf : start_ovf;
     end else if (be_take) begin
       f0_mode_next = F0_FIRST;
       pc_next = be_target;
       bad_next = be_target_bad;
-      seq_next = 1'b0;
+      ovf_next = be_target_ovf;
     end else if (er_take) begin
       f0_mode_next = F0_FIRST;
       pc_next = rd_target;
       bad_next = 1'b0;
-      seq_next = !rd_taken;
+      ovf_next = er_target_ovf;
     end else begin
       case (f0_mode)
         F0_RUN: begin
           pc_next = alloc_fire ? f0_next_pc : pc_f0;
           if (alloc_fire) begin
-            seq_next = !ub_taken;
+            ovf_next = f0_next_ovf;
           end
           if (alloc_fire && read_hold) begin
             f0_mode_next = F0_READ;
@@ -203,7 +230,7 @@ module hf_bpu_f0 (
         F0_FIRST: begin
           if (alloc_fire) begin
             pc_next = f0_next_pc;
-            seq_next = !ub_taken;
+            ovf_next = f0_next_ovf;
             f0_mode_next = read_hold ? F0_READ : bad_f0 ? F0_STOP : F0_RUN;
           end
         end
@@ -223,11 +250,11 @@ module hf_bpu_f0 (
     if (!rst_n) begin
       f0_mode_reg <= F0_STOP;
       bad_reg <= 1'b0;
-      seq_reg <= 1'b0;
+      ovf_reg <= 1'b0;
     end else begin
       f0_mode_reg <= f0_mode_next;
       bad_reg <= bad_next;
-      seq_reg <= seq_next;
+      ovf_reg <= ovf_next;
     end
   end
 

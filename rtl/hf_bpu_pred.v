@@ -50,6 +50,7 @@ module hf_bpu_pred (
     output wire [`HF_OFF_W-1:0] ovr_end,
     output wire ovr_taken,
     output wire [`HF_VA_W-1:0] ovr_target,
+    output wire ovr_ovf,
     output wire [`HF_CFI_W-1:0] ovr_cfi,
     output wire [1:0] ovr_hcnt,
     output wire [1:0] ovr_hbits,
@@ -97,6 +98,25 @@ module hf_bpu_pred (
     input [CFI_W-1:0] cfi;
     begin
       is_call = cfi == `HF_CFI_CALL || cfi == `HF_CFI_ICALL;
+    end
+  endfunction
+
+  // A start formed by adding less than 2^46 to a base address overflowed 48 bits exactly
+  // when the sign flipped between base and result and the result's top two bits differ.
+  function overflow48;
+    input base_msb;
+    input [1:0] result_top;
+    begin
+      overflow48 = base_msb != result_top[1] && result_top[1] != result_top[0];
+    end
+  endfunction
+
+  // targets formed by an adder, as opposed to indirect predictions
+  function relative;
+    input taken;
+    input [CFI_W-1:0] cfi;
+    begin
+      relative = !taken || cfi == `HF_CFI_BR || cfi == `HF_CFI_JAL || cfi == `HF_CFI_CALL;
     end
   endfunction
 
@@ -253,9 +273,15 @@ module hf_bpu_pred (
   assign ub_wr_way_valid = fin_taken ? btb_slot_tway_valid[exit_sel] : btb_ft_way_valid;
   assign ub_wr_way = fin_taken ? btb_slot_tway[exit_sel*2+:2] : btb_ft_way;
 
+  // 48-bit overflow of the next start, as F0 saw it and as F2 finds it
+  wire [VA_W-1:0] rec_target = s2_rec_reg[R_TARGET+:VA_W];
+  wire rec_ovf = relative(s2_rec_reg[R_TAKEN], s2_rec_reg[R_CFI+:CFI_W]) &&
+      overflow48(s2_pc[VA_W-1], rec_target[VA_W-1-:2]);
+  wire fin_ovf = relative(fin_taken, fin_cfi) && overflow48(s2_pc[VA_W-1], fin_target[VA_W-1-:2]);
+
   // override when F0 saw a different block
-  wire target_differs = fin_taken ? s2_rec_reg[R_TARGET+:VA_W] != exit_target :
-      s2_rec_reg[R_TARGET+:VA_W] != fall_through;
+  wire target_differs = rec_ovf != fin_ovf || (fin_taken ? rec_target != exit_target :
+      rec_target != fall_through);
   wire differs = s2_rec_reg[R_END+:OFF_W] != fin_end || s2_rec_reg[R_TAKEN] != fin_taken ||
       target_differs ||
       s2_rec_reg[R_HCNT+:2] != fin_hcnt || s2_rec_reg[R_HBITS+:2] != fin_hbits;
@@ -268,6 +294,7 @@ module hf_bpu_pred (
   reg [OFF_W-1:0] ovr_end_reg;
   reg ovr_taken_reg;
   reg [VA_W-1:0] ovr_target_reg;
+  reg ovr_ovf_reg;
   reg [CFI_W-1:0] ovr_cfi_reg;
   reg [1:0] ovr_hcnt_reg;
   reg [1:0] ovr_hbits_reg;
@@ -289,6 +316,7 @@ module hf_bpu_pred (
       ovr_end_reg <= fin_end;
       ovr_taken_reg <= fin_taken;
       ovr_target_reg <= fin_target;
+      ovr_ovf_reg <= fin_ovf;
       ovr_cfi_reg <= fin_cfi;
       ovr_hcnt_reg <= fin_hcnt;
       ovr_hbits_reg <= fin_hbits;
@@ -303,6 +331,7 @@ module hf_bpu_pred (
   assign ovr_end = ovr_end_reg;
   assign ovr_taken = ovr_taken_reg;
   assign ovr_target = ovr_target_reg;
+  assign ovr_ovf = ovr_ovf_reg;
   assign ovr_cfi = ovr_cfi_reg;
   assign ovr_hcnt = ovr_hcnt_reg;
   assign ovr_hbits = ovr_hbits_reg;

@@ -50,6 +50,8 @@ module hf_bpu_redirect (
     output wire be_restart,
     output wire be_keep,
     output wire be_target_bad,
+    output wire be_target_ovf,
+    output wire er_target_ovf,
     output wire rd_valid,
     output wire rd_all,
     output wire rd_keep,
@@ -99,6 +101,9 @@ module hf_bpu_redirect (
   wire high_bad = !(&be_rd_target[63:47] || ~|be_rd_target[63:47]);
   wire sv39_bad = satp[63:60] == `HF_SATP_SV39 && !(&be_rd_target[47:38] || ~|be_rd_target[47:38]);
   assign be_target_bad = high_bad || (untranslated ? |be_rd_target[63:44] : sv39_bad);
+
+  // bits 63:48 of an invalid start are taken as copies of bit 63
+  assign be_target_ovf = be_rd_target[63] != be_rd_target[47];
 
   // early redirect waiting for the F2 write of its block
   reg er_wait_reg;
@@ -156,6 +161,11 @@ module hf_bpu_redirect (
 
   assign lk_ptr = be_take ? be_rd_ptr : er_cur_ptr;
   wire [ VA_W-1:0] lk_base = {lk_start_pc[VA_W-1:5], 5'd0};
+
+  // Every early-redirect target is a direct target or a fall-through of the named block, so
+  // its 48-bit overflow follows from the block's sign and the target's top two bits.
+  assign er_target_ovf = lk_start_pc[VA_W-1] != er_cur_target[VA_W-1] &&
+      er_cur_target[VA_W-1] != er_cur_target[VA_W-2];
 
   // repaired history bits from the slots recorded at F2
   reg  [SLOTS-1:0] be_br_before;

@@ -12,6 +12,7 @@ module hf_bpu_sweep (
     input wire [`HF_FTQ_PTR_W-1:0] be_rd_ptr,
     input wire [`HF_VA_W-1:0] be_target,
     input wire be_target_bad,
+    input wire be_target_ovf,
     input wire cm_valid,
     input wire [`HF_FTQ_PTR_W-1:0] cm_ptr,
     output wire sweeping,
@@ -21,6 +22,7 @@ module hf_bpu_sweep (
     output wire f0_run,
     output wire [`HF_VA_W-1:0] start_pc,
     output wire start_bad,
+    output wire start_ovf,
     output wire flush_busy
 );
 
@@ -43,6 +45,7 @@ module hf_bpu_sweep (
   reg [PTR_W-1:0] flush_ptr_reg;
   reg [VA_W-1:0] start_pc_reg;
   reg start_bad_reg;
+  reg start_ovf_reg;
 
   assign sweeping = sys_state_reg == SYS_SWEEP;
   assign clearing = sys_state_reg == SYS_CLEAR;
@@ -93,6 +96,7 @@ module hf_bpu_sweep (
       flush_pending_reg <= 1'b0;
       start_pc_reg <= reset_pc;
       start_bad_reg <= 1'b0;
+      start_ovf_reg <= 1'b0;
     end else begin
       sys_state_reg <= sys_state_next;
       sweep_cnt_reg <= sweeping ? sweep_cnt_reg + 1'b1 : {SWEEP_W{1'b0}};
@@ -110,6 +114,7 @@ module hf_bpu_sweep (
       if (save_start) begin
         start_pc_reg  <= be_target;
         start_bad_reg <= be_target_bad;
+        start_ovf_reg <= be_target_ovf;
       end
     end
   end
@@ -123,6 +128,7 @@ module hf_bpu_sweep (
   assign sweep_idx  = sweep_cnt_reg;
   assign start_pc   = start_pc_reg;
   assign start_bad  = start_bad_reg;
+  assign start_ovf  = start_ovf_reg;
   assign flush_busy = flush_busy_reg;
 
 endmodule

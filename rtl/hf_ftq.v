@@ -8,6 +8,7 @@ module hf_ftq (
     output wire [`HF_FTQ_PTR_W-1:0] alloc_ptr,
     input wire [`HF_VA_W-1:0] alloc_start_pc,
     input wire alloc_va_bad,
+    input wire alloc_va_ovf,
     input wire [`HF_OFF_W-1:0] alloc_end,
     input wire alloc_taken,
     input wire [`HF_VA_W-1:0] alloc_target,
@@ -69,6 +70,7 @@ module hf_ftq (
     output wire [`HF_VA_W-1:0] pe_target,
     output wire [`HF_CFI_W-1:0] pe_cfi,
     output wire pe_va_bad,
+    output wire [`HF_FTQ_DEPTH-1:0] va_ovf,
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] de_ptr,
     // verilator lint_on UNUSEDSIGNAL
@@ -190,6 +192,7 @@ module hf_ftq (
   // entry fields
   reg [VA_W-1:0] start_pc_reg[0:DEPTH-1];
   reg [DEPTH-1:0] va_bad_reg;
+  reg [DEPTH-1:0] va_ovf_reg;
   reg [OFF_W-1:0] end_reg[0:DEPTH-1];
   reg [DEPTH-1:0] taken_reg;
   reg [VA_W-1:0] target_reg[0:DEPTH-1];
@@ -363,11 +366,13 @@ module hf_ftq (
   always @(posedge clk) begin
     if (!rst_n) begin
       va_bad_reg <= {DEPTH{1'b0}};
+      va_ovf_reg <= {DEPTH{1'b0}};
       pred_way_valid_reg <= {DEPTH{1'b0}};
     end else begin
       for (i = 0; i < DEPTH; i = i + 1) begin
         if (alloc_we[i]) begin
           va_bad_reg[i] <= alloc_va_bad;
+          va_ovf_reg[i] <= alloc_va_ovf;
           pred_way_valid_reg[i] <= alloc_way_valid;
         end
       end
@@ -511,6 +516,7 @@ module hf_ftq (
   assign pe_target = target_reg[pe_index];
   assign pe_cfi = cfi_reg[pe_index];
   assign pe_va_bad = va_bad_reg[pe_index];
+  assign va_ovf = va_ovf_reg;
 
   assign de_final = final_reg[de_index];
   assign de_end = end_reg[de_index];

@@ -98,6 +98,7 @@ module hf_ifu (
   wire [PTR_W-1:0] alloc_ptr;
   wire [VA_W-1:0] alloc_start_pc;
   wire alloc_va_bad;
+  wire alloc_va_ovf;
   wire [OFF_W-1:0] alloc_end;
   wire alloc_taken;
   wire [VA_W-1:0] alloc_target;
@@ -203,6 +204,7 @@ module hf_ifu (
   wire [VA_W-1:0] pe_target;
   wire [CFI_W-1:0] pe_cfi;
   wire pe_va_bad;
+  wire [`HF_FTQ_DEPTH-1:0] ftq_va_ovf;
   wire [PTR_W-1:0] de_ptr;
   wire de_final;
   wire [OFF_W-1:0] de_end;
@@ -370,6 +372,7 @@ module hf_ifu (
       .alloc_ptr(alloc_ptr),
       .alloc_start_pc(alloc_start_pc),
       .alloc_va_bad(alloc_va_bad),
+      .alloc_va_ovf(alloc_va_ovf),
       .alloc_end(alloc_end),
       .alloc_taken(alloc_taken),
       .alloc_target(alloc_target),
@@ -452,6 +455,7 @@ module hf_ifu (
       .alloc_ptr(alloc_ptr),
       .alloc_start_pc(alloc_start_pc),
       .alloc_va_bad(alloc_va_bad),
+      .alloc_va_ovf(alloc_va_ovf),
       .alloc_end(alloc_end),
       .alloc_taken(alloc_taken),
       .alloc_target(alloc_target),
@@ -508,6 +512,7 @@ module hf_ifu (
       .pe_target(pe_target),
       .pe_cfi(pe_cfi),
       .pe_va_bad(pe_va_bad),
+      .va_ovf(ftq_va_ovf),
       .de_ptr(de_ptr),
       .de_final(de_final),
       .de_end(de_end),
@@ -740,6 +745,7 @@ module hf_ifu (
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
       .pd_straddle_taken(pd_straddle_taken),
+      .ftq_va_ovf(ftq_va_ovf),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),

@@ -13,6 +13,7 @@ module hf_uopc (
     input wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
     input wire [`HF_PARCELS-1:0] pd_tval_next,
     input wire pd_straddle_taken,
+    input wire [`HF_FTQ_DEPTH-1:0] ftq_va_ovf,
     input wire rd_valid,
     input wire rd_all,
     input wire rd_keep,
@@ -195,6 +196,12 @@ module hf_uopc (
 
   // D1: decoders
   wire [LANES*UOP_W-1:0] d1_uop;
+
+  // 48-bit overflow of each lane's block start, looked up by FTQ index
+  wire [(1 << `HF_FTQ_IDX_W)-1:0] ovf_by_index = {
+    {((1 << `HF_FTQ_IDX_W) - `HF_FTQ_DEPTH) {1'b0}}, ftq_va_ovf
+  };
+
   reg [LANES-1:0] d1_live;
   reg [3:0] d1_count;
   reg [3:0] d1_live_count;
@@ -211,6 +218,7 @@ module hf_uopc (
           .fetch_fault(d1_fault_reg[lane]),
           .fetch_cause(d1_cause_reg[XC_W*lane+:XC_W]),
           .fetch_tval_next(d1_tval_next_reg[lane]),
+          .fetch_ovf(ovf_by_index[d1_ptr_reg[PTR_W*lane+:`HF_FTQ_IDX_W]]),
           .uop(d1_uop[UOP_W*lane+:UOP_W])
       );
     end

@@ -8,6 +8,7 @@ module hf_uopc_decode (
     input wire fetch_fault,
     input wire [`HF_XC_W-1:0] fetch_cause,
     input wire fetch_tval_next,
+    input wire fetch_ovf,
     output wire [`HF_UOP_W-1:0] uop
 );
 
@@ -540,7 +541,9 @@ module hf_uopc_decode (
   wire [REG_W-1:0] rs2_out = decoded && rs2_used ? {rs2_fp, rs2} : {REG_W{1'b0}};
   wire [REG_W-1:0] rs3_out = decoded && rs3_used ? {1'b1, word[31:27]} : {REG_W{1'b0}};
   wire [IMM_W-1:0] raw_bits = rvc ? {16'd0, insn[15:0]} : insn;
-  wire [IMM_W-1:0] imm_out = fetch_fault ? {IMM_W{1'b0}} : illegal ? raw_bits : imm;
+  // a fetch fault carries address bits 63:48, which differ from pc[47] after a 48-bit overflow
+  wire [IMM_W-1:0] fault_high = {{(IMM_W - 16) {1'b0}}, {16{pc[`HF_UOP_PC_W-1] ^ fetch_ovf}}};
+  wire [IMM_W-1:0] imm_out = fetch_fault ? fault_high : illegal ? raw_bits : imm;
   wire [OP_W-1:0] op_out = xcpt ? `HF_OP_FAULT : op;
   wire [2:0] rm_out = decoded && has_rm ? funct3 : 3'd0;
   wire [CFI_W-1:0] cfi_out = decoded ? cfi : `HF_CFI_NONE;

@@ -49,6 +49,7 @@ module tb_bpu;
   logic [PTR_W-1:0] alloc_ptr;
   wire [VA_W-1:0] alloc_start_pc;
   wire alloc_va_bad;
+  wire alloc_va_ovf;
   wire [OFF_W-1:0] alloc_end;
   wire alloc_taken;
   wire [VA_W-1:0] alloc_target;
@@ -133,6 +134,7 @@ module tb_bpu;
       .alloc_ptr(alloc_ptr),
       .alloc_start_pc(alloc_start_pc),
       .alloc_va_bad(alloc_va_bad),
+      .alloc_va_ovf(alloc_va_ovf),
       .alloc_end(alloc_end),
       .alloc_taken(alloc_taken),
       .alloc_target(alloc_target),
@@ -259,6 +261,7 @@ module tb_bpu;
   logic [PTR_W-1:0] alloc_ptr_log[$];
   logic alloc_taken_log[$];
   logic alloc_bad_log[$];
+  logic alloc_ovf_log[$];
   int rd_cycle[$];
   int f2_cycle[$];
   int busy_count;
@@ -274,6 +277,7 @@ module tb_bpu;
         alloc_ptr_log.push_back(alloc_ptr);
         alloc_taken_log.push_back(alloc_taken);
         alloc_bad_log.push_back(alloc_va_bad);
+        alloc_ovf_log.push_back(alloc_va_ovf);
       end
       if (rd_valid) rd_cycle.push_back(cycle);
       if (f2_valid) f2_cycle.push_back(cycle);
@@ -300,6 +304,7 @@ module tb_bpu;
     alloc_ptr_log.delete();
     alloc_taken_log.delete();
     alloc_bad_log.delete();
+    alloc_ovf_log.delete();
     rd_cycle.delete();
     f2_cycle.delete();
     busy_count = 0;
@@ -362,6 +367,12 @@ module tb_bpu;
 
   task automatic restart(input [VA_W-1:0] target, output int at);
     backend(`HF_RDK_RESTART, '0, '0, 1'b0, 1'b0, `HF_CFI_NONE, 1'b0, {16'd0, target}, at);
+  endtask
+
+  // restart at a 48-bit address taken as signed
+  task automatic restart_signed(input [VA_W-1:0] target, output int at);
+    backend(`HF_RDK_RESTART, '0, '0, 1'b0, 1'b0, `HF_CFI_NONE, 1'b0, {{16{target[VA_W-1]}}, target},
+            at);
   endtask
 
   // one training block with a single control transfer
@@ -725,7 +736,7 @@ module tb_bpu;
 
   // sequential fetch off the top of the valid range ends in one bad block
   task automatic t_bad_sequential(input string name, input [1:0] mode_priv, input [63:0] mode_satp,
-                                  input [VA_W-1:0] last_good);
+                                  input [VA_W-1:0] last_good, input bit past_ovf);
     int start_errors = errors;
     int at;
     int n;
@@ -741,9 +752,135 @@ module tb_bpu;
       check(!alloc_bad_log[0] && !alloc_bad_log[1] && !alloc_bad_log[2], "valid block marked bad");
       check(alloc_pc_log[2] == last_good, "last valid block");
       check(alloc_bad_log[3] && alloc_pc_log[3] == last_good + 32, "block past the range not bad");
+      check(!alloc_ovf_log[0] && !alloc_ovf_log[1] && !alloc_ovf_log[2],
+            "48-bit overflow on a valid block");
+      check(alloc_ovf_log[3] == past_ovf, $sformatf("48-bit overflow %0d past the range, expected %0d",
+                                                    alloc_ovf_log[3], past_ovf));
     end
     check(rd_cycle.size() == 1, "redirect or override after a bad block");
     report(name, start_errors);
+  endtask
+
+  // sequential fetch from the top of the upper half wraps to 0, which Sv48 allows
+  task automatic t_wrap_sequential();
+    int start_errors = errors;
+    int at;
+    int n;
+    @(negedge clk);
+    priv = 2'd0;
+    satp = {4'd9, 60'd0};
+    clear_logs();
+    restart_signed(48'hffff_ffff_ffc0, at);
+    wait_cycles(12);
+    n = alloc_cycle.size();
+    check(n >= 8, $sformatf("%0d blocks allocated", n));
+    if (n >= 4) begin
+      check(alloc_pc_log[2] == 48'h0 && alloc_pc_log[3] == 48'h20, "blocks after the wrap");
+      for (int i = 0; i < n; i++)
+        check(!alloc_bad_log[i] && !alloc_ovf_log[i], "block across 2^64 marked bad");
+    end
+    check(rd_cycle.size() == 1, "redirect or override across 2^64");
+    report("wrap_sequential_sv48", start_errors);
+  endtask
+
+  // A jal at parcel 4 of the block at from, to the 48-bit sum to. The first pass is
+  // predicted by the BTB and an override, the second by the micro-BTB.
+  task automatic t_crossing_jump(input string name, input [VA_W-1:0] from, input [VA_W-1:0] to,
+                                 input bit overflow);
+    int start_errors = errors;
+    int at;
+    int n;
+    @(negedge clk);
+    priv = 2'd0;
+    satp = {4'd9, 60'd0};
+    train(from, 4'd4, 1'b0, `HF_CFI_JAL, to);
+    wait_cycles(2);
+    for (int pass = 0; pass < 2; pass++) begin
+      int j;
+      restart_signed(from, at);
+      wait_cycles(12);
+      n = alloc_cycle.size();
+      // the override allocates the target in cycle 4, the micro-BTB in cycle 2
+      j = find_alloc(pass == 0 ? at + 4 : at + 2);
+      check(n >= 2 && alloc_pc_log[0] == from && !alloc_bad_log[0] && !alloc_ovf_log[0],
+            $sformatf("pass %0d: first block", pass));
+      check(j >= 0, $sformatf("pass %0d: no block after the jump", pass));
+      if (j >= 0) begin
+        check(alloc_pc_log[j] == to, $sformatf("pass %0d: jump target %h", pass, alloc_pc_log[j]));
+        check(alloc_bad_log[j] == overflow && alloc_ovf_log[j] == overflow, $sformatf(
+              "pass %0d: target bad %0d, overflow %0d", pass, alloc_bad_log[j], alloc_ovf_log[j]));
+        if (overflow) check(j == n - 1, $sformatf("pass %0d: blocks after the bad one", pass));
+      end
+      if (pass == 1) check(alloc_taken_log[0] && rd_cycle.size() == 1,
+                           "second pass not predicted by the micro-BTB alone");
+    end
+    report(name, start_errors);
+  endtask
+
+  // backend targets: bits 63:48 travel as an overflow flag against bit 47
+  task automatic t_backend_overflow();
+    int start_errors = errors;
+    int at;
+    logic [63:0] targets[4] = '{
+        64'h0000_8000_0000_0000,
+        64'hffff_8000_0000_0000,
+        64'h1234_0000_0000_0000,
+        64'h8000_0000_0000_1000
+    };
+    bit bad[4] = '{1'b1, 1'b0, 1'b1, 1'b1};
+    bit ovf[4] = '{1'b1, 1'b0, 1'b0, 1'b1};
+    @(negedge clk);
+    priv = 2'd0;
+    satp = {4'd9, 60'd0};
+    foreach (targets[i]) begin
+      clear_logs();
+      backend(`HF_RDK_RESTART, '0, '0, 1'b0, 1'b0, `HF_CFI_NONE, 1'b0, targets[i], at);
+      wait_cycles(8);
+      check(alloc_cycle.size() > 0 && alloc_pc_log[0] == targets[i][VA_W-1:0],
+            $sformatf("no block at %h", targets[i]));
+      if (alloc_cycle.size() > 0)
+        check(alloc_bad_log[0] == bad[i] && alloc_ovf_log[0] == ovf[i], $sformatf(
+              "target %h: bad %0d overflow %0d", targets[i], alloc_bad_log[0], alloc_ovf_log[0]));
+    end
+    report("backend_target_overflow", start_errors);
+  endtask
+
+  // early redirects past 2^47: a missed jal and a block that runs out of its window
+  task automatic t_early_overflow();
+    int start_errors = errors;
+    int at;
+    logic [PTR_W-1:0] p;
+    for (int kind = 0; kind < 2; kind++) begin
+      @(negedge clk);
+      priv = 2'd0;
+      satp = {4'd9, 60'd0};
+      clear_logs();
+      restart(48'h7fff_ffff_ff80, at);
+      wait_cycles(8);
+      p = alloc_ptr_log[3];
+      check(alloc_pc_log[3] == 48'h7fff_ffff_ffe0, "last valid block");
+      entry_slot_valid[p[PTR_W-2:0]] = 2'b00;
+      clear_logs();
+      @(negedge clk);
+      er_valid = 1'b1;
+      er_ptr = p;
+      er_end = kind == 0 ? 4'd5 : 4'd15;
+      er_taken = kind == 0;
+      er_target = kind == 0 ? 48'h8000_0000_0100 : 48'h8000_0000_0000;
+      er_cfi = kind == 0 ? `HF_CFI_JAL : `HF_CFI_NONE;
+      at = cycle;
+      @(negedge clk);
+      er_valid = 1'b0;
+      wait_cycles(6);
+      check(find_alloc(at + 1) >= 0, "no block after the early redirect");
+      if (find_alloc(at + 1) >= 0) begin
+        check(alloc_pc_log[find_alloc(at+1)] == er_target, "early target");
+        check(alloc_bad_log[find_alloc(at+1)] && alloc_ovf_log[find_alloc(at+1)],
+              "early target past 2^47 not bad with overflow");
+      end
+      check(alloc_cycle.size() == 1, $sformatf("%0d blocks after the bad one", alloc_cycle.size()));
+    end
+    report("early_redirect_overflow", start_errors);
   endtask
 
   // a trained jump whose target is valid in Sv48 and not in Bare mode
@@ -792,9 +929,16 @@ module tb_bpu;
     t_pred_flush(1'b1);
     t_early_wait(1'b0);
     t_early_wait(1'b1);
-    t_bad_sequential("bad_sequential_bare", 2'd3, 64'd0, 48'h0fff_ffff_ffe0);
-    t_bad_sequential("bad_sequential_sv39", 2'd1, {4'd8, 60'd0}, 48'h003f_ffff_ffe0);
-    t_bad_sequential("bad_sequential_sv48", 2'd0, {4'd9, 60'd0}, 48'h7fff_ffff_ffe0);
+    t_bad_sequential("bad_sequential_bare", 2'd3, 64'd0, 48'h0fff_ffff_ffe0, 1'b0);
+    t_bad_sequential("bad_sequential_sv39", 2'd1, {4'd8, 60'd0}, 48'h003f_ffff_ffe0, 1'b0);
+    t_bad_sequential("bad_sequential_sv48", 2'd0, {4'd9, 60'd0}, 48'h7fff_ffff_ffe0, 1'b1);
+    t_wrap_sequential();
+    t_crossing_jump("crossing_jump_up", 48'h7fff_ffff_ff00, 48'h8000_0000_0100, 1'b1);
+    t_crossing_jump("crossing_jump_down", 48'h8000_0000_0100, 48'h7fff_ffff_ff00, 1'b1);
+    t_crossing_jump("wrapping_jump_down", 48'h0000_0000_0400, 48'hffff_ffff_fe00, 1'b0);
+    t_crossing_jump("wrapping_jump_up", 48'hffff_ffff_fc00, 48'h0000_0000_0200, 1'b0);
+    t_backend_overflow();
+    t_early_overflow();
     t_bad_trained();
     t_return_target();
     t_training_back_to_back();

@@ -19,6 +19,8 @@ module tb_decode;
   logic fetch_fault;
   logic [3:0] fetch_cause;
   logic fetch_tval_next;
+  logic fetch_ovf;
+  logic [47:0] pc;
   logic [`HF_UOP_W-1:0] uop;
 
   int checks;
@@ -26,12 +28,13 @@ module tb_decode;
 
   hf_uopc_decode dut (
       .insn(insn),
-      .pc(PC),
+      .pc(pc),
       .ftq_ptr(FTQ),
       .pred_taken(pred_taken),
       .fetch_fault(fetch_fault),
       .fetch_cause(fetch_cause),
       .fetch_tval_next(fetch_tval_next),
+      .fetch_ovf(fetch_ovf),
       .uop(uop)
   );
 
@@ -76,7 +79,7 @@ module tb_decode;
                                                       bit rvc, int cfi);
     logic [`HF_UOP_W-1:0] u;
     u = '0;
-    u[`HF_UOP_PC_LSB+:`HF_UOP_PC_W] = PC;
+    u[`HF_UOP_PC_LSB+:`HF_UOP_PC_W] = pc;
     u[`HF_UOP_FTQ_LSB+:7] = FTQ;
     u[`HF_UOP_OP_LSB+:8] = op[7:0];
     u[`HF_UOP_RD_LSB+:6] = rd[5:0];
@@ -568,6 +571,46 @@ module tb_decode;
     pred_taken = 1'b0;
   endtask
 
+  // imm[15:0] of a fetch fault holds address bits 63:48
+  task automatic fault_address(string name, logic [47:0] at, bit ovf, logic [15:0] high);
+    logic [`HF_UOP_W-1:0] u;
+    pc = at;
+    insn = 32'h0000_0000;
+    fetch_fault = 1'b1;
+    fetch_cause = `HF_XC_IPF;
+    fetch_tval_next = 1'b0;
+    fetch_ovf = ovf;
+    u = expect_uop(`HF_OP_FAULT, 0, 0, 0, 0, 0, {16'd0, high}, 0, 1'b0, 0);
+    u[`HF_UOP_XCPT] = 1'b1;
+    u[`HF_UOP_XC_LSB+:4] = `HF_XC_IPF;
+    compare(name, u);
+    fetch_fault = 1'b0;
+    fetch_cause = 4'd0;
+    fetch_ovf = 1'b0;
+    pc = PC;
+  endtask
+
+  task automatic fault_addresses();
+    logic [`HF_UOP_W-1:0] u;
+    fault_address("fault in the lower half", 48'h0000_7fff_f000, 1'b0, 16'h0000);
+    fault_address("fault in the upper half", 48'hffff_8000_0000, 1'b0, 16'hffff);
+    fault_address("run-off start at 2^47", 48'h8000_0000_0000, 1'b1, 16'h0000);
+    fault_address("jump below the upper half", 48'h7fff_ffff_ff00, 1'b1, 16'hffff);
+    // the overflow flag of the block does not touch an illegal instruction's raw bits
+    fetch_ovf = 1'b1;
+    insn = 32'h0000_0000;
+    u = expect_uop(`HF_OP_FAULT, 0, 0, 0, 0, 0, 32'h0000_0000, 0, 1'b1, 0);
+    u[`HF_UOP_XCPT] = 1'b1;
+    u[`HF_UOP_XC_LSB+:4] = `HF_XC_ILL;
+    compare("illegal with overflow flag", u);
+    insn = 32'hffff_ffff;
+    u = expect_uop(`HF_OP_FAULT, 0, 0, 0, 0, 0, 32'hffff_ffff, 0, 1'b0, 0);
+    u[`HF_UOP_XCPT] = 1'b1;
+    u[`HF_UOP_XC_LSB+:4] = `HF_XC_ILL;
+    compare("illegal 32-bit with overflow flag", u);
+    fetch_ovf = 1'b0;
+  endtask
+
   initial begin
     #1000000;
     $display("FAIL tb_decode: watchdog expired");
@@ -581,6 +624,8 @@ module tb_decode;
     fetch_fault = 1'b0;
     fetch_cause = 4'd0;
     fetch_tval_next = 1'b0;
+    fetch_ovf = 1'b0;
+    pc = PC;
     base_integer();
     system_and_m();
     atomics();
@@ -588,6 +633,7 @@ module tb_decode;
     other_illegal();
     compressed();
     fetch_faults();
+    fault_addresses();
     if (errors != 0 || checks < 300) begin
       $display("FAIL tb_decode: %0d of %0d checks failed", errors, checks);
       $fatal(1);

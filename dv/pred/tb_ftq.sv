@@ -9,6 +9,7 @@ interface tb_ftq_if (
   logic [`HF_FTQ_PTR_W-1:0] alloc_ptr;
   logic [`HF_VA_W-1:0] alloc_start_pc;
   logic alloc_va_bad;
+  logic alloc_va_ovf;
   logic [`HF_OFF_W-1:0] alloc_end;
   logic alloc_taken;
   logic [`HF_VA_W-1:0] alloc_target;
@@ -47,6 +48,7 @@ interface tb_ftq_if (
   logic [`HF_FTQ_PTR_W-1:0] fq_ptr;
   logic [`HF_VA_W-1:0] fq_start_pc;
   logic fq_va_bad;
+  logic [`HF_FTQ_DEPTH-1:0] va_ovf;
   logic [`HF_OFF_W-1:0] fq_end;
   logic fq_taken;
   logic [`HF_VA_W-1:0] fq_target;
@@ -149,6 +151,7 @@ package tb_ftq_pkg;
     // allocation
     va_t start_pc;
     bit va_bad;
+    bit va_ovf;
     bit [3:0] a_end;
     bit a_taken;
     va_t a_target;
@@ -340,6 +343,7 @@ package tb_ftq_pkg;
       vif.alloc_valid <= 0;
       vif.alloc_start_pc <= '0;
       vif.alloc_va_bad <= 0;
+      vif.alloc_va_ovf <= 0;
       vif.alloc_end <= '0;
       vif.alloc_taken <= 0;
       vif.alloc_target <= '0;
@@ -417,6 +421,7 @@ package tb_ftq_pkg;
       entry.serial = serial++;
       entry.start_pc = random_va();
       entry.va_bad = $urandom_range(15) == 0;
+      entry.va_ovf = entry.va_bad && $urandom_range(1);
       entry.a_end = $urandom_range(15);
       entry.a_taken = $urandom_range(1);
       entry.a_target = random_va();
@@ -577,6 +582,7 @@ package tb_ftq_pkg;
       if (plan.alloc) begin
         vif.alloc_start_pc <= plan.alloc_entry.start_pc;
         vif.alloc_va_bad <= plan.alloc_entry.va_bad;
+        vif.alloc_va_ovf <= plan.alloc_entry.va_ovf;
         vif.alloc_end <= plan.alloc_entry.a_end;
         vif.alloc_taken <= plan.alloc_entry.a_taken;
         vif.alloc_target <= plan.alloc_entry.a_target;
@@ -817,7 +823,9 @@ package tb_ftq_pkg;
           bit as_final = expect_fq.final_done && vif.fq_end === expect_fq.block_end &&
               vif.fq_taken === expect_fq.taken && vif.fq_target === expect_fq.target;
           if (vif.fq_ptr !== expect_fq.ptr || vif.fq_start_pc !== expect_fq.start_pc ||
-              vif.fq_va_bad !== expect_fq.va_bad || vif.fq_way_valid !== expect_fq.a_way_valid ||
+              vif.fq_va_bad !== expect_fq.va_bad ||
+              vif.va_ovf[expect_fq.ptr[`HF_FTQ_IDX_W-1:0]] !== expect_fq.va_ovf ||
+              vif.fq_way_valid !== expect_fq.a_way_valid ||
               (expect_fq.a_way_valid && vif.fq_way !== expect_fq.a_way) || !(as_alloc || as_final))
             error($sformatf(
                   "fetch presents %s pc %h end %0d, model %s pc %h end %0d",
@@ -1135,6 +1143,7 @@ module tb_ftq;
       .alloc_ptr(bus.alloc_ptr),
       .alloc_start_pc(bus.alloc_start_pc),
       .alloc_va_bad(bus.alloc_va_bad),
+      .alloc_va_ovf(bus.alloc_va_ovf),
       .alloc_end(bus.alloc_end),
       .alloc_taken(bus.alloc_taken),
       .alloc_target(bus.alloc_target),
@@ -1184,6 +1193,7 @@ module tb_ftq;
       .pe_taken(bus.pe_taken),
       .pe_target(bus.pe_target),
       .pe_cfi(bus.pe_cfi),
+      .va_ovf(bus.va_ovf),
       .de_ptr(bus.de_ptr),
       .de_final(bus.de_final),
       .de_end(bus.de_end),
