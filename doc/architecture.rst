@@ -80,6 +80,18 @@ as F2 whenever the two agree.
 A block that the micro-BTB marks as free of conditional branches reads no
 bimodal or tagged table.
 
+Addresses are 48 bits wide. A next start formed by an adder (next window,
+fall-through, direct target) has overflowed 48 bits when bit 47 of its base
+differs from its own bit 47 and its bits 47:46 differ, which needs no carry
+out of the adder. F0 forms this flag from the micro-BTB target or the next
+window and registers it with the address, so the start check of the next
+block reads a flop and adds nothing to the one-cycle loop. F2 forms the same
+flag for its target and overrides when it differs from F0's. The redirect
+unit forms it for an early-redirect target from the start address of the
+named block, and for a backend target from bits 63 and 47. The FTQ keeps one
+flag per block, and each decoder reads it by the micro-op's FTQ index to
+place address bits 63:48 in the immediate of a fetch-fault micro-op.
+
 Block formation
 ---------------
 

@@ -231,9 +231,15 @@ part was built later, to the fixes recorded in rows R1, R4 and R6.
        the wrong address, and a direct jump whose target crosses 2^47 is
        fetched at the sign-extended address.
      - low
-     - None yet: sequential crossings of 2^47 are flagged and fault, but
-       addresses stay 48 bits wide. Listed as a known issue.
-     - ``test-bpu`` (bad_sequential_sv48), ``test-top`` (runoff_sv48)
+     - A block start formed by an adder carries a 48-bit overflow flag,
+       formed from bit 47 of the base and bits 47:46 of the result, to the
+       start check. The FTQ keeps it per block, and a fetch-fault micro-op
+       carries address bits 63:48 in ``imm[15:0]``. Indirect and return
+       targets stay 48-bit predictions.
+     - ``test-bpu`` (bad_sequential_sv48, crossing_jump_up,
+       crossing_jump_down, wrapping_jump_down, wrapping_jump_up,
+       backend_target_overflow, early_redirect_overflow), ``test-dec``
+       (tb_decode fault addresses), ``test-top`` (runoff_sv48)
    * - R6
      - A mispredict of a straddling transfer names the earlier block, but
        the plan rewrites the next one, and the specification does not say

@@ -10,6 +10,7 @@ module hf_bpu_checker (
     input wire alloc_ready,
     input wire [`HF_VA_W-1:0] alloc_start_pc,
     input wire alloc_va_bad,
+    input wire alloc_va_ovf,
     input wire alloc_taken,
     input wire [`HF_OFF_W-1:0] alloc_end,
     input wire s1_in_valid,
@@ -123,11 +124,15 @@ module hf_bpu_checker (
       alloc_start_pc
   ) && $stable(
       alloc_va_bad
+  ) && $stable(
+      alloc_va_ovf
   )));
   a_alloc_issues :
   assert property (alloc_valid && alloc_ready && !read_hold |-> s1_in_valid);
   a_no_reads_on_redirect :
   assert property (be_take || er_take |-> !s1_in_valid);
+  a_overflow_is_bad :
+  assert property (alloc_valid && alloc_va_ovf |-> alloc_va_bad);
   a_bad_block_sequential :
   assert property (alloc_valid && alloc_va_bad |-> !alloc_taken && alloc_end == {`HF_OFF_W{1'b1}});
   a_sweep_holds_prediction :
