@@ -130,8 +130,8 @@ module hf_bpu_f0 (
   wire untranslated = priv == `HF_PRIV_M || satp[63:60] == `HF_SATP_BARE;
   wire sv39 = satp[63:60] == `HF_SATP_SV39;
   wire ovf_f0 = ovr_win ? ovr_ovf : ovf_reg;
-  wire bad_f0 = (f0_mode == F0_FIRST && bad_reg) || mode_bad(pc_f0[VA_W-1:38], untranslated, sv39) ||
-      ovf_f0;
+  wire mode_bad_f0 = mode_bad(pc_f0[VA_W-1:38], untranslated, sv39);
+  wire bad_f0 = (f0_mode == F0_FIRST && bad_reg) || mode_bad_f0 || ovf_f0;
   wire f0_alloc_mode = f0_mode == F0_RUN || f0_mode == F0_FIRST;
 
   assign lookup_valid = f0_run && f0_alloc_mode;

@@ -275,9 +275,20 @@ module hf_bpu_pred (
 
   // 48-bit overflow of the next start, as F0 saw it and as F2 finds it
   wire [VA_W-1:0] rec_target = s2_rec_reg[R_TARGET+:VA_W];
-  wire rec_ovf = relative(s2_rec_reg[R_TAKEN], s2_rec_reg[R_CFI+:CFI_W]) &&
-      overflow48(s2_pc[VA_W-1], rec_target[VA_W-1-:2]);
-  wire fin_ovf = relative(fin_taken, fin_cfi) && overflow48(s2_pc[VA_W-1], fin_target[VA_W-1-:2]);
+  wire rec_relative = relative(s2_rec_reg[R_TAKEN], s2_rec_reg[R_CFI+:CFI_W]);
+  wire rec_ovf = rec_relative && overflow48(s2_pc[VA_W-1], rec_target[VA_W-1-:2]);
+  // formed per slot from the BTB response, so only the exit select follows the direction
+  wire [SLOTS-1:0] slot_ovf;
+  genvar gs;
+  generate
+    for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_slot_ovf
+      wire [1:0] target_top = btb_slot_target[(gs+1)*VA_W-1-:2];
+      wire slot_relative = relative(1'b1, btb_slot_cfi[gs*CFI_W+:CFI_W]);
+      assign slot_ovf[gs] = slot_relative && overflow48(s2_pc[VA_W-1], target_top);
+    end
+  endgenerate
+  wire ft_ovf = overflow48(s2_pc[VA_W-1], fall_through[VA_W-1-:2]);
+  wire fin_ovf = fin_taken ? slot_ovf[exit_sel] : ft_ovf;
 
   // override when F0 saw a different block
   wire target_differs = rec_ovf != fin_ovf || (fin_taken ? rec_target != exit_target :

@@ -121,6 +121,11 @@ module hf_bpu_redirect (
   wire [VA_W-1:0] er_cur_target = er_wait_reg ? er_wait_target_reg : er_target;
   wire [CFI_W-1:0] er_cur_cfi = er_wait_reg ? er_wait_cfi_reg : er_cfi;
 
+  // Every early-redirect target is a direct target or a fall-through of the named block, so
+  // its 48-bit overflow follows from the block's sign and the target's top two bits.
+  assign er_target_ovf = lk_start_pc[VA_W-1] != er_cur_target[VA_W-1] &&
+      er_cur_target[VA_W-1] != er_cur_target[VA_W-2];
+
   // source priority
   assign be_take = rst_n && be_rd_valid;
   assign er_take = rst_n && er_any && !be_take && lk_final;
@@ -161,11 +166,6 @@ module hf_bpu_redirect (
 
   assign lk_ptr = be_take ? be_rd_ptr : er_cur_ptr;
   wire [ VA_W-1:0] lk_base = {lk_start_pc[VA_W-1:5], 5'd0};
-
-  // Every early-redirect target is a direct target or a fall-through of the named block, so
-  // its 48-bit overflow follows from the block's sign and the target's top two bits.
-  assign er_target_ovf = lk_start_pc[VA_W-1] != er_cur_target[VA_W-1] &&
-      er_cur_target[VA_W-1] != er_cur_target[VA_W-2];
 
   // repaired history bits from the slots recorded at F2
   reg  [SLOTS-1:0] be_br_before;

@@ -153,9 +153,6 @@ Features not built:
   `hf_bpu_redirect` and `hf_ftq`, which is the worst path of the design (see
   the clock below). Registering it is planned and was read by a reviewer
   (design review case S1) but is not built.
-- Addresses are 48 bits wide, so under Sv48 a fault at 2^47 carries a `pc`
-  that sign-extends to 0xFFFF_8000_0000_0000, and a direct jump whose target
-  crosses 2^47 is fetched at the sign-extended address (case R5).
 - No SymbiYosys proofs and no coverage measurement exist yet.
 
 Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
@@ -259,6 +256,18 @@ Weaknesses:
   slot.
 - The scoreboard treats `pc` bit 47 as invalid under Sv48, because the
   programs use only the lower half of the address space.
+- Block starts that overflow 48 bits (case R5) fault with the full address
+  in the fault micro-op, but only `test-bpu`, `test-dec` and `runoff_sv48`
+  cover them. No top-level test runs a direct jump whose target crosses
+  2^47 in either direction, first seen or trained, and the scoreboard does
+  not yet read address bits 63:48 from the fault micro-op.
+- Return addresses and indirect targets are predicted from their 48 stored
+  bits, sign-extended, so a return or indirect jump to 2^47 is fetched in the
+  upper half until the backend's redirect names the true target.
+- Predecode and the micro-op cache compare direct targets on bits 47:0. When
+  a stale BTB or micro-BTB entry predicts an indirect kind at a direct jump
+  whose target overflows 48 bits, the target is not flagged, and the backend's
+  redirect corrects the block.
 - Macro read-during-write behaviour is not simulated: every testbench uses
   the flop models of the RAM wrappers.
 - Verilator's `randomize()` calls `z3`, so writing a generated program takes
