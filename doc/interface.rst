@@ -1152,9 +1152,9 @@ Every fetch block starts at an address that is checked against the
 translation mode in force when the block is predicted. The address is not
 valid when bits 63:47 are not all equal; in Sv39, also when bits 47:38 are
 not all equal; in Bare mode or machine mode, when bits 63:44 are not zero.
-The rule applies to every block start: a backend redirect target, the start
-of the next window after a block that ends not taken, and the target of a
-predicted or early-redirected taken exit.
+The rule applies to every block start: ``reset_pc``, a backend redirect
+target, the start of the next window after a block that ends not taken, and
+the target of a predicted or early-redirected taken exit.
 
 Addresses are held as bits 47:0. A block start formed by adding an offset to
 the address ``a`` of a block or instruction stands for the 64-bit sum of the
@@ -1183,8 +1183,9 @@ micro-op until the next redirect. The micro-op ``pc`` holds bits 47:0 of the
 start address and ``imm[15:0]`` holds bits 63:48, so the run-off start
 0x0000_8000_0000_0000 has ``pc`` 0x8000_0000_0000 and ``imm`` 0. For a
 redirect target whose bits 63:48 are not all equal, ``imm[15:0]`` holds 16
-copies of its bit 63. A block predicted on a path that is later redirected
-produces nothing, like any other discarded block.
+copies of its bit 63, and so does a ``reset_pc`` of that form. A block
+predicted on a path that is later redirected produces nothing, like any
+other discarded block.
 
 When the block before it ends with the first half of a 32-bit instruction,
 the invalid block delivers no micro-op of its own. The one fault micro-op is

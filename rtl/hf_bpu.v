@@ -3,7 +3,7 @@
 module hf_bpu (
     input wire clk,
     input wire rst_n,
-    input wire [`HF_VA_W-1:0] reset_pc,
+    input wire [63:0] reset_pc,
     input wire [1:0] priv,
     input wire [63:0] satp,
     input wire be_rd_valid,
@@ -249,10 +249,16 @@ module hf_bpu (
   wire start_bad;
   wire start_ovf;
 
+  // reset_pc checked like a redirect target, apart from the translation mode
+  wire reset_bad = !(&reset_pc[63:VA_W-1] || ~|reset_pc[63:VA_W-1]);
+  wire reset_ovf = reset_pc[63] != reset_pc[VA_W-1];
+
   hf_bpu_sweep u_sweep (
       .clk(clk),
       .rst_n(rst_n),
-      .reset_pc(reset_pc),
+      .reset_pc(reset_pc[VA_W-1:0]),
+      .reset_bad(reset_bad),
+      .reset_ovf(reset_ovf),
       .pred_flush_req(pred_flush_req),
       .be_take(be_take),
       .be_flush(be_flush),

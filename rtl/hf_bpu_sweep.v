@@ -4,6 +4,8 @@ module hf_bpu_sweep (
     input wire clk,
     input wire rst_n,
     input wire [`HF_VA_W-1:0] reset_pc,
+    input wire reset_bad,
+    input wire reset_ovf,
     input wire pred_flush_req,
     input wire be_take,
     input wire be_flush,
@@ -95,8 +97,8 @@ module hf_bpu_sweep (
       flush_busy_reg <= 1'b0;
       flush_pending_reg <= 1'b0;
       start_pc_reg <= reset_pc;
-      start_bad_reg <= 1'b0;
-      start_ovf_reg <= 1'b0;
+      start_bad_reg <= reset_bad;
+      start_ovf_reg <= reset_ovf;
     end else begin
       sys_state_reg <= sys_state_next;
       sweep_cnt_reg <= sweeping ? sweep_cnt_reg + 1'b1 : {SWEEP_W{1'b0}};

@@ -349,7 +349,7 @@ module hf_ifu (
   hf_bpu u_bpu (
       .clk(clk),
       .rst_n(rst_n),
-      .reset_pc(reset_pc[VA_W-1:0]),
+      .reset_pc(reset_pc),
       .priv(priv),
       .satp(satp),
       .be_rd_valid(s_redirect_valid),

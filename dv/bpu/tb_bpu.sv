@@ -24,6 +24,7 @@ module tb_bpu;
   always #5 clk = ~clk;
 
   logic [1:0] priv = 2'd3;
+  logic [63:0] reset_pc = {16'd0, RESET_PC};
   logic [63:0] satp = 64'd0;
 
   // backend and predecode
@@ -111,7 +112,7 @@ module tb_bpu;
   hf_bpu u_dut (
       .clk(clk),
       .rst_n(rst_n),
-      .reset_pc(RESET_PC),
+      .reset_pc(reset_pc),
       .priv(priv),
       .satp(satp),
       .be_rd_valid(be_rd_valid),
@@ -883,6 +884,29 @@ module tb_bpu;
     report("early_redirect_overflow", start_errors);
   endtask
 
+  // reset_pc is checked on all 64 bits
+  task automatic t_reset_overflow(input [63:0] start, input bit bad, input bit ovf);
+    int start_errors = errors;
+    @(negedge clk);
+    priv = 2'd0;
+    satp = {4'd9, 60'd0};
+    reset_pc = start;
+    rst_n = 1'b0;
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    clear_logs();
+    while (!init_busy) @(negedge clk);
+    while (init_busy) @(negedge clk);
+    wait_cycles(6);
+    check(alloc_cycle.size() > 0 && alloc_pc_log[0] == start[VA_W-1:0], "first block after reset");
+    if (alloc_cycle.size() > 0)
+      check(alloc_bad_log[0] == bad && alloc_ovf_log[0] == ovf, $sformatf(
+            "reset_pc %h: bad %0d overflow %0d", start, alloc_bad_log[0], alloc_ovf_log[0]));
+    if (bad) check(alloc_cycle.size() == 1, "blocks after an invalid reset_pc");
+    report($sformatf("reset_pc_%h", start), start_errors);
+  endtask
+
   // a trained jump whose target is valid in Sv48 and not in Bare mode
   task automatic t_bad_trained();
     int start_errors = errors;
@@ -943,6 +967,9 @@ module tb_bpu;
     t_return_target();
     t_training_back_to_back();
     t_first_taken_slot();
+    t_reset_overflow(64'h0000_8000_0000_0000, 1'b1, 1'b1);
+    t_reset_overflow(64'h0001_0000_0000_1000, 1'b1, 1'b0);
+    t_reset_overflow(64'hffff_8000_0000_1000, 1'b0, 1'b0);
     if (errors == 0) begin
       $display("PASS tb_bpu");
       $finish(0);
