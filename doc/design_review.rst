@@ -238,8 +238,9 @@ part was built later, to the fixes recorded in rows R1, R4 and R6.
        targets stay 48-bit predictions.
      - ``test-bpu`` (bad_sequential_sv48, crossing_jump_up,
        crossing_jump_down, wrapping_jump_down, wrapping_jump_up,
-       backend_target_overflow, early_redirect_overflow), ``test-dec``
-       (tb_decode fault addresses), ``test-top`` (runoff_sv48)
+       backend_target_overflow, early_redirect_overflow, reset_pc_*),
+       ``test-dec`` (tb_decode fault addresses), ``test-top`` (runoff_sv48,
+       crossjump_up_sv48, crossjump_down_sv48, directjump_sv48, wrap_sv48)
    * - R6
      - A mispredict of a straddling transfer names the earlier block, but
        the plan rewrites the next one, and the specification does not say

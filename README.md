@@ -256,11 +256,6 @@ Weaknesses:
   slot.
 - The scoreboard treats `pc` bit 47 as invalid under Sv48, because the
   programs use only the lower half of the address space.
-- Block starts that overflow 48 bits (case R5) fault with the full address
-  in the fault micro-op, but only `test-bpu`, `test-dec` and `runoff_sv48`
-  cover them. No top-level test runs a direct jump whose target crosses
-  2^47 in either direction, first seen or trained, and the scoreboard does
-  not yet read address bits 63:48 from the fault micro-op.
 - Return addresses and indirect targets are predicted from their 48 stored
   bits, sign-extended, so a return or indirect jump to 2^47 is fetched in the
   upper half until the backend's redirect names the true target.
