@@ -26,8 +26,9 @@ hf_bpu_f0          Next-address selection, F0 allocation and the pending block o
                    a held table read
 hf_bpu_pred        F1 and F2: the BTB and TAGE, final block prediction, override
                    decision, FTQ write and training requests
-hf_bpu_redirect    Redirect arbitration, rewritten block end and history bits,
-                   history and return-stack repair requests
+hf_bpu_redirect    Redirect arbitration, the registered backend redirect,
+                   rewritten block end and history bits, history, return-stack
+                   and loop repair requests
 hf_bpu_sweep       Initialization sweep and predictor flush sequencing
 hf_ubtb            64-entry fully associative micro-BTB in flops
 hf_btb             4,096-entry, 4-way BTB with partial tags and two slots an entry
@@ -123,23 +124,42 @@ entry.
 Redirects
 ---------
 
-hf_bpu arbitrates three redirect sources in one cycle: the backend, predecode
-and the F2 override, in that order. All three come from flops, so the
-arbitration and the broadcast to the FTQ, fetch, predecode and decode happen
-in the cycle the redirect is presented. The broadcast carries the FTQ pointer
-of the block it names, whether that block is kept and rewritten, and whether
-the fetch and decode stages must drop what they hold of it. Stages compare
-their blocks' pointers with the named pointer, using the wrap bit, and drop
-every younger block. The FTQ orders its own pointers by their distance from
-the train pointer instead, because a full queue holds pointers 48 apart, where
-the wrap-bit compare fails (a restart after a fence that held retirement
-meets this case).
+hf_bpu takes redirects from three sources: the backend, predecode and the
+F2 override, in that order of priority. Predecode and override redirects
+come from flops of the front end and are arbitrated and broadcast in the
+cycle they are raised. The broadcast carries the FTQ pointer of the block it
+names, whether that block is kept and rewritten, and whether the fetch and
+decode stages must drop what they hold of it. Stages compare their blocks'
+pointers with the named pointer, using the wrap bit, and drop every younger
+block. The FTQ orders its own pointers by their distance from the train
+pointer instead, because a full queue holds pointers 48 apart, where the
+wrap-bit compare fails (a restart after a fence that held retirement meets
+this case).
+
+A backend redirect is used in its arrival cycle only to drop blocks and to
+address arrays. Fetch, predecode, decode, the delivery stage and the
+micro-op queue hold no block older than the one the backend names, so they
+drop everything on the port valid alone, through a second broadcast with no
+pointer compare, and fetch takes no block from the FTQ in that cycle. F0
+allocates nothing and loads the target into its address register ahead of
+any early redirect or override, and the history checkpoint store is read at
+the named block. At the end of the cycle hf_bpu_redirect registers the
+redirect with the fields it needs from the named FTQ entry (start address
+and F2 slots), read through a port of its own that the other redirect
+sources do not use. In the next cycle the registered redirect is broadcast
+to the FTQ and the prediction pipeline in place of any other source. The
+FTQ's full test already takes its rewind, so the first block is allocated in
+that cycle even from a full queue. An early redirect or override of the
+arrival cycle names a younger block. It still acts on the prediction side in
+that cycle and is replaced in the next, and one raised in the next cycle is
+dropped. A second backend redirect in the next cycle is registered in turn
+and applied one cycle after the first.
 
 A stage whose blocks are all kept goes on in the redirect cycle, unless the
 redirect names a block it holds for a later check (the block predecode holds
 for the second half of a 32-bit instruction, or a block in the instruction
-buffer whose end is rewritten). A backend redirect drops the block it names
-from fetch and decode, and an early redirect names a block older than any
+buffer whose end is rewritten). A backend redirect drops every block from
+fetch and decode, and an early redirect names a block older than any
 that predecode takes or the delivery stage holds, so the only redirect that
 keeps a block there while naming it is an override. Its end, direction and
 target are the F2 result written to the FTQ in the cycle before, so the
@@ -147,8 +167,22 @@ stage uses the FTQ values. An override of the first block after a redirect
 therefore costs no micro-op latency.
 
 The history bits of a repaired block are computed from the branch slots that
-F2 recorded in its FTQ entry. The return stack restores its checkpoint in the
-redirect cycle.
+F2 recorded in its FTQ entry. The return stack and the loop predictor repair
+in the cycle after a backend or predecode redirect, from registered fields,
+so that the overlay search of the stack starts at a flop. The first block
+after the redirect does its stack operation at F2 in cycle 3 and finds the
+repaired top.
+
+The straddle remap of a mispredict (the block after ``A`` rewritten in
+place of ``A``) is decided from the port fields and whether the entry after
+``A`` is allocated, with no FTQ read, because a block that holds parcel 15
+and falls through is always followed by a block at parcel 0. A commit of the
+block that a backend redirect of the same cycle rewrites is held in the FTQ
+for one cycle and applied with the registered rewrite, so it sees the
+rewritten end, direction and history bits. No other commit can arrive in
+the next cycle, because the next block is discarded, and a commit of an older
+block is not held, so a flush still loads the commit copy of the history as
+it stood before the rewritten block.
 
 Redirect timing and history restore
 -----------------------------------
@@ -174,13 +208,17 @@ buffer while the block is live.
 ==========  ===================================================================
 Cycle       Work after a backend or predecode redirect naming block B
 ==========  ===================================================================
-0           Arbitration, FTQ rewrite of B, return-stack restore; checkpoint
-            read addressed at B, head register loaded from the head copy,
-            B's corrected bits registered; no allocation
-1           Hash folds = checkpoint folds with B's corrected bits shifted in
-            using the stored evict bits; first block N allocated and issued;
-            N's own bits shifted in with evict bits tapped at the registered
-            head plus B's count; N's row and head written
+0           Checkpoint read addressed at B, head register loaded from the
+            head copy, B's corrected bits registered; no allocation. A
+            predecode redirect is arbitrated and rewrites B in the FTQ. A
+            backend redirect drops fetch and decode, reads B's FTQ entry and
+            is registered
+1           A backend redirect rewrites B in the FTQ from its register.
+            Return-stack and loop repair. Hash folds = checkpoint folds with
+            B's corrected bits shifted in using the stored evict bits; first
+            block N allocated and issued; N's own bits shifted in with evict
+            bits tapped at the registered head plus B's count; N's row and
+            head written
 2           Block N+1 allocated and issued from the registered folds
 ==========  ===================================================================
 
@@ -194,8 +232,10 @@ which sees only registered heads plus a two-bit count.
 
 Training updates are offered to the BTB and the tagged tables only when
 their write queues have room, and never in a redirect or override cycle or
-the cycle after it. The queues therefore have a free slot when the first two
-blocks after a redirect issue, and neither is held. A block whose reads are
+the cycle after it. For a backend redirect these are the cycle it is applied
+from its register and the one after, and its arrival cycle issues no read,
+so a queue drains there. The queues therefore have a free slot when the
+first two blocks after a redirect issue, and neither is held. A block whose reads are
 held for another reason is still allocated, and the restored state is
 registered for its later issue.
 

@@ -404,7 +404,8 @@ Delivered blocks wait in a four-entry output queue for ``fp_ready``. Issue
 into IF1 is allowed only while the queue and the two stages cannot overflow
 it, so IF2 never stalls. A redirect removes the discarded blocks from every
 stage, the fetch buffer and the output queue in its own cycle, and
-``fence_hold`` empties all of them.
+``fence_hold`` empties all of them. A backend redirect discards every block
+here in the cycle it arrives.
 
 Micro-op cache
 --------------

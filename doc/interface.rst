@@ -183,9 +183,10 @@ first cycle after reset replaces ``reset_pc``.
 A redirect target must be 2-byte aligned. A target that is not a valid fetch
 address is handled as described under invalid fetch addresses below.
 
-The backend sends at most one redirect per cycle. Micro-ops delivered in the
-cycle a redirect is presented, and later micro-ops of discarded blocks, are
-not valid at rename.
+The backend sends at most one redirect per cycle, and a redirect never names
+a block that an earlier redirect discarded. Micro-ops delivered in the cycle
+a redirect is presented, and later micro-ops of discarded blocks, are not
+valid at rename.
 
 Block commit
 ~~~~~~~~~~~~

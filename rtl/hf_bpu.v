@@ -56,13 +56,25 @@ module hf_bpu (
     output wire [1:0] rd_hbits,
     output wire rd_mispred,
     output wire rd_exit_next,
+    output wire drop_valid,
+    output wire drop_all,
+    output wire drop_keep,
+    output wire drop_self,
+    output wire [`HF_FTQ_PTR_W-1:0] drop_ptr,
+    output wire cm_hold_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] cm_hold_ptr,
     output wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
     input wire lk_final,
     input wire [`HF_VA_W-1:0] lk_start_pc,
     input wire [`HF_BTB_SLOTS-1:0] lk_slot_valid,
     input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] lk_slot_off,
     input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] lk_slot_cfi,
-    input wire lk_next_seq,
+    output wire [`HF_FTQ_PTR_W-1:0] bl_ptr,
+    input wire [`HF_VA_W-1:0] bl_start_pc,
+    input wire [`HF_BTB_SLOTS-1:0] bl_slot_valid,
+    input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] bl_slot_off,
+    input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] bl_slot_cfi,
+    input wire bl_next_alloc,
     input wire cm_valid,
     input wire [`HF_FTQ_PTR_W-1:0] cm_ptr,
     input wire [1:0] cm_hcnt,
@@ -139,15 +151,19 @@ module hf_bpu (
   wire be_target_bad;
   wire rec_valid;
   wire [1:0] rec_src;
+  wire [PTR_W-1:0] rec_ptr;
   wire [1:0] rec_cnt;
   wire [1:0] rec_bits;
   wire rec_taken;
   wire rec_pathbit;
-  wire ras_rep_valid;
-  wire ras_rep_clear;
-  wire ras_rep_push;
-  wire ras_rep_pop;
-  wire [VA_W-1:0] ras_rep_push_addr;
+  wire rep_valid;
+  wire rep_clear;
+  wire [PTR_W-1:0] rep_ptr;
+  wire [1:0] rep_cnt;
+  wire [1:0] rep_bits;
+  wire rep_push;
+  wire rep_pop;
+  wire [VA_W-1:0] rep_push_addr;
 
   wire ovr_pending;
   wire [PTR_W-1:0] ovr_ptr;
@@ -199,7 +215,12 @@ module hf_bpu (
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
       .lk_slot_cfi(lk_slot_cfi),
-      .lk_next_seq(lk_next_seq),
+      .bl_ptr(bl_ptr),
+      .bl_start_pc(bl_start_pc),
+      .bl_slot_valid(bl_slot_valid),
+      .bl_slot_off(bl_slot_off),
+      .bl_slot_cfi(bl_slot_cfi),
+      .bl_next_alloc(bl_next_alloc),
       .be_take(be_take),
       .er_take(er_take),
       .ovr_win(ovr_win),
@@ -208,6 +229,8 @@ module hf_bpu (
       .be_restart(be_restart),
       .be_keep(be_keep),
       .be_target_bad(be_target_bad),
+      .cm_hold_valid(cm_hold_valid),
+      .cm_hold_ptr(cm_hold_ptr),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
@@ -221,17 +244,26 @@ module hf_bpu (
       .rd_hbits(rd_hbits),
       .rd_mispred(rd_mispred),
       .rd_exit_next(rd_exit_next),
+      .drop_valid(drop_valid),
+      .drop_all(drop_all),
+      .drop_keep(drop_keep),
+      .drop_self(drop_self),
+      .drop_ptr(drop_ptr),
       .rec_valid(rec_valid),
       .rec_src(rec_src),
+      .rec_ptr(rec_ptr),
       .rec_cnt(rec_cnt),
       .rec_bits(rec_bits),
       .rec_taken(rec_taken),
       .rec_pathbit(rec_pathbit),
-      .ras_rep_valid(ras_rep_valid),
-      .ras_rep_clear(ras_rep_clear),
-      .ras_rep_push(ras_rep_push),
-      .ras_rep_pop(ras_rep_pop),
-      .ras_rep_push_addr(ras_rep_push_addr)
+      .rep_valid(rep_valid),
+      .rep_clear(rep_clear),
+      .rep_ptr(rep_ptr),
+      .rep_cnt(rep_cnt),
+      .rep_bits(rep_bits),
+      .rep_push(rep_push),
+      .rep_pop(rep_pop),
+      .rep_push_addr(rep_push_addr)
   );
 
   // initialization sweep and predictor flush
@@ -374,10 +406,11 @@ module hf_bpu (
       .fold_tag2(fold_tag2),
       .phist(phist),
       .itt_folds(spec_itt_folds),
-      .loop_rep_valid(ras_rep_valid),
-      .loop_rep_clear(ras_rep_clear),
-      .loop_rep_cnt(rec_cnt),
-      .loop_rep_bits(rec_bits),
+      .loop_rep_valid(rep_valid),
+      .loop_rep_clear(rep_clear),
+      .loop_rep_ptr(rep_ptr),
+      .loop_rep_cnt(rep_cnt),
+      .loop_rep_bits(rep_bits),
       .ras_top(ras_top),
       .f2_valid(f2_valid),
       .f2_ptr(f2_ptr),
@@ -488,14 +521,14 @@ module hf_bpu (
       .spec_bits(s1_in_rec[R_HBITS+:2]),
       .spec_taken(s1_in_rec[R_TAKEN]),
       .spec_pathbit(s1_in_rec[R_END] ^ s1_in_rec[R_PC+5]),
-      .ovr_valid(ovr_pending),
+      .ovr_valid(ovr_pending && !rd_flush_self),
       .ovr_cnt(ovr_hcnt),
       .ovr_bits(ovr_hbits),
       .ovr_taken(ovr_taken),
       .ovr_pathbit(ovr_pathbit),
       .rec_valid(rec_valid),
       .rec_src(rec_src),
-      .rec_ptr(rd_ptr),
+      .rec_ptr(rec_ptr),
       .rec_cnt(rec_cnt),
       .rec_bits(rec_bits),
       .rec_taken(rec_taken),
@@ -518,14 +551,14 @@ module hf_bpu (
       .op_push(ras_op_push),
       .op_pop(ras_op_pop),
       .op_push_addr(ras_op_push_addr),
-      .rep_valid(ras_rep_valid),
-      .rep_clear(ras_rep_clear),
-      .rep_ptr(rd_ptr),
-      .rep_push(ras_rep_push),
-      .rep_pop(ras_rep_pop),
-      .rep_push_addr(ras_rep_push_addr),
-      .cm_valid(cm_valid && !ras_rep_clear),
-      .cm_clear(ras_rep_clear),
+      .rep_valid(rep_valid),
+      .rep_clear(rep_clear),
+      .rep_ptr(rep_ptr),
+      .rep_push(rep_push),
+      .rep_pop(rep_pop),
+      .rep_push_addr(rep_push_addr),
+      .cm_valid(cm_valid && !rep_clear),
+      .cm_clear(rep_clear),
       .cm_push(cm_taken && is_call(cm_cfi)),
       .cm_pop(cm_taken && cm_cfi == `HF_CFI_RET),
       .cm_push_addr(cm_ret_addr)
@@ -537,8 +570,8 @@ module hf_bpu (
   reg [`HF_EV_W-1:0] events_next;
   always @* begin
     events_next = {`HF_EV_W{1'b0}};
-    events_next[`HF_EVB_OVERRIDE] = ovr_win;
-    events_next[`HF_EVB_EARLY] = er_take;
+    events_next[`HF_EVB_OVERRIDE] = ovr_win && !be_take;
+    events_next[`HF_EVB_EARLY] = er_take && !be_take;
     events_next[`HF_EVB_BR_MISS] = be_take && be_mispred && be_rd_cfi == `HF_CFI_BR;
     events_next[`HF_EVB_RET_MISS] = be_take && be_mispred && be_rd_cfi == `HF_CFI_RET;
     events_next[`HF_EVB_IND_MISS] = be_take && be_mispred &&

@@ -41,7 +41,14 @@ module hf_bpu_redirect (
     input wire [`HF_BTB_SLOTS-1:0] lk_slot_valid,
     input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] lk_slot_off,
     input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] lk_slot_cfi,
-    input wire lk_next_seq,
+    output wire [`HF_FTQ_PTR_W-1:0] bl_ptr,
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`HF_VA_W-1:0] bl_start_pc,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire [`HF_BTB_SLOTS-1:0] bl_slot_valid,
+    input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] bl_slot_off,
+    input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] bl_slot_cfi,
+    input wire bl_next_alloc,
     output wire be_take,
     output wire er_take,
     output wire ovr_win,
@@ -50,6 +57,8 @@ module hf_bpu_redirect (
     output wire be_restart,
     output wire be_keep,
     output wire be_target_bad,
+    output wire cm_hold_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] cm_hold_ptr,
     output wire rd_valid,
     output wire rd_all,
     output wire rd_keep,
@@ -63,17 +72,26 @@ module hf_bpu_redirect (
     output wire [1:0] rd_hbits,
     output wire rd_mispred,
     output wire rd_exit_next,
+    output wire drop_valid,
+    output wire drop_all,
+    output wire drop_keep,
+    output wire drop_self,
+    output wire [`HF_FTQ_PTR_W-1:0] drop_ptr,
     output wire rec_valid,
     output wire [1:0] rec_src,
+    output wire [`HF_FTQ_PTR_W-1:0] rec_ptr,
     output wire [1:0] rec_cnt,
     output wire [1:0] rec_bits,
     output wire rec_taken,
     output wire rec_pathbit,
-    output wire ras_rep_valid,
-    output wire ras_rep_clear,
-    output wire ras_rep_push,
-    output wire ras_rep_pop,
-    output wire [`HF_VA_W-1:0] ras_rep_push_addr
+    output wire rep_valid,
+    output wire rep_clear,
+    output wire [`HF_FTQ_PTR_W-1:0] rep_ptr,
+    output wire [1:0] rep_cnt,
+    output wire [1:0] rep_bits,
+    output wire rep_push,
+    output wire rep_pop,
+    output wire [`HF_VA_W-1:0] rep_push_addr
 );
 
   localparam VA_W = `HF_VA_W;
@@ -108,6 +126,30 @@ module hf_bpu_redirect (
   reg [VA_W-1:0] er_wait_target_reg;
   reg [CFI_W-1:0] er_wait_cfi_reg;
 
+  // backend redirect applied in the cycle after it arrives
+  reg be_valid_reg;
+  reg be_all_reg;
+  reg be_keep_reg;
+  reg be_mispred_reg;
+  reg [PTR_W-1:0] be_ptr_reg;
+  reg [OFF_W-1:0] be_end_reg;
+  reg be_taken_reg;
+  reg [VA_W-1:0] be_target_reg;
+  reg [CFI_W-1:0] be_cfi_reg;
+  reg [1:0] be_hcnt_reg;
+  reg [1:0] be_hbits_reg;
+  reg be_exit_next_reg;
+
+  // return stack and loop repair, one cycle after the redirect
+  reg rep_valid_reg;
+  reg rep_clear_reg;
+  reg [PTR_W-1:0] rep_ptr_reg;
+  reg [1:0] rep_cnt_reg;
+  reg [1:0] rep_bits_reg;
+  reg rep_push_reg;
+  reg rep_pop_reg;
+  reg [VA_W-1:0] rep_push_addr_reg;
+
   // a new request while one waits names a younger block and is dropped
   wire er_any = er_wait_reg || er_valid;
   wire [PTR_W-1:0] er_cur_ptr = er_wait_reg ? er_wait_ptr_reg : er_ptr;
@@ -116,14 +158,16 @@ module hf_bpu_redirect (
   wire [VA_W-1:0] er_cur_target = er_wait_reg ? er_wait_target_reg : er_target;
   wire [CFI_W-1:0] er_cur_cfi = er_wait_reg ? er_wait_cfi_reg : er_cfi;
 
-  // source priority
+  // Source priority on the predictor side. The port itself is not used here: an early
+  // redirect or override in the arrival cycle names a younger block and is replaced by
+  // the registered backend redirect in the next cycle.
   assign be_take = rst_n && be_rd_valid;
-  assign er_take = rst_n && er_any && !be_take && lk_final;
-  assign ovr_win = rst_n && ovr_pending && !be_take && !er_take;
+  assign er_take = rst_n && er_any && !be_valid_reg && lk_final;
+  assign ovr_win = rst_n && ovr_pending && !be_valid_reg && !er_take;
 
   // The backend names blocks older than any predecode request, and an override
   // names a block older than a waiting one, so both discard it.
-  wire er_drop = be_take || ovr_win || clearing;
+  wire er_drop = be_take || be_valid_reg || ovr_win || clearing;
   always @(posedge clk) begin
     if (!rst_n) begin
       er_wait_reg <= 1'b0;
@@ -145,8 +189,10 @@ module hf_bpu_redirect (
   assign be_mispred = be_rd_kind == `HF_RDK_MISPRED;
 
   // A mispredicted straddling transfer is the parcel-0 exit of the next block, so the
-  // redirect rewrites that block and keeps the named one.
-  wire be_straddle = be_mispred && be_rd_offset == LAST_PARCEL && !be_rd_rvc && lk_next_seq;
+  // redirect rewrites that block and keeps the named one. A block that holds parcel 15
+  // and falls through is always followed by a block at parcel 0, so the test needs only
+  // the allocation of the next entry.
+  wire be_straddle = be_mispred && be_rd_offset == LAST_PARCEL && !be_rd_rvc && bl_next_alloc;
   wire [PTR_W-1:0] be_next_ptr = be_rd_ptr[IDX_W-1:0] == LAST_INDEX ?
       {~be_rd_ptr[PTR_W-1], {IDX_W{1'b0}}} : be_rd_ptr + 1'b1;
   wire [PTR_W-1:0] be_ptr = be_straddle ? be_next_ptr : be_rd_ptr;
@@ -154,17 +200,19 @@ module hf_bpu_redirect (
   assign be_restart = be_rd_kind == `HF_RDK_RESTART;
   assign be_keep = !be_restart && (be_mispred || !be_rd_first);
 
-  assign lk_ptr = be_take ? be_rd_ptr : er_cur_ptr;
-  wire [ VA_W-1:0] lk_base = {lk_start_pc[VA_W-1:5], 5'd0};
+  assign lk_ptr = er_cur_ptr;
+  assign bl_ptr = be_rd_ptr;
+  wire [VA_W-1:0] lk_base = {lk_start_pc[VA_W-1:5], 5'd0};
+  wire [VA_W-1:0] bl_base = {bl_start_pc[VA_W-1:5], 5'd0};
 
   // repaired history bits from the slots recorded at F2
-  reg  [SLOTS-1:0] be_br_before;
-  reg  [SLOTS-1:0] er_br_upto;
+  reg [SLOTS-1:0] be_br_before;
+  reg [SLOTS-1:0] er_br_upto;
   always @* begin : repair_slots
     integer i;
     for (i = 0; i < SLOTS; i = i + 1) begin
-      be_br_before[i] = lk_slot_valid[i] && lk_slot_cfi[i*CFI_W+:CFI_W] == `HF_CFI_BR &&
-          lk_slot_off[i*OFF_W+:OFF_W] < be_rd_offset && !be_straddle;
+      be_br_before[i] = bl_slot_valid[i] && bl_slot_cfi[i*CFI_W+:CFI_W] == `HF_CFI_BR &&
+          bl_slot_off[i*OFF_W+:OFF_W] < be_rd_offset && !be_straddle;
       er_br_upto[i] = lk_slot_valid[i] && lk_slot_cfi[i*CFI_W+:CFI_W] == `HF_CFI_BR &&
           lk_slot_off[i*OFF_W+:OFF_W] <= er_cur_end;
     end
@@ -200,45 +248,108 @@ module hf_bpu_redirect (
   wire be_taken = be_mispred && be_rd_taken;
   wire [CFI_W-1:0] be_cfi = be_taken ? be_rd_cfi : `HF_CFI_NONE;
   wire [CFI_W-1:0] er_cfi_out = er_cur_taken ? er_cur_cfi : `HF_CFI_NONE;
-
-  // broadcast
-  assign rd_valid = be_take || er_take || ovr_win;
-  assign rd_all = be_take && be_restart;
-  assign rd_keep = be_take ? be_keep : 1'b1;
-  assign rd_flush_self = be_take;
-  assign rd_ptr = be_take ? be_ptr : er_take ? er_cur_ptr : ovr_ptr;
-  assign rd_end = be_take ? be_end : er_take ? er_cur_end : ovr_end;
-  assign rd_taken = be_take ? be_taken : er_take ? er_cur_taken : ovr_taken;
-  assign rd_target = be_take ? be_rd_target[VA_W-1:0] : er_take ? er_cur_target : ovr_target;
-  assign rd_cfi = be_take ? be_cfi : er_take ? er_cfi_out : ovr_cfi;
-  assign rd_hcnt = be_take ? be_hcnt : er_take ? er_hcnt : ovr_hcnt;
-  assign rd_hbits = be_take ? be_hbits : er_take ? er_hbits : ovr_hbits;
-  assign rd_mispred = be_take && be_mispred;
   // a taken 32-bit instruction at the last parcel ends in the next window
-  assign rd_exit_next = be_take && be_mispred && be_taken && be_rd_offset == LAST_PARCEL &&
-      !be_rd_rvc && !be_straddle;
+  wire be_exit_next = be_taken && be_rd_offset == LAST_PARCEL && !be_rd_rvc && !be_straddle;
 
-  // history repair
-  wire rec_shift = !clearing && rd_keep && !rd_all;
+  // backend register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      be_valid_reg <= 1'b0;
+    end else begin
+      be_valid_reg <= be_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (be_take) begin
+      be_all_reg <= be_restart;
+      be_keep_reg <= be_keep;
+      be_mispred_reg <= be_mispred;
+      be_ptr_reg <= be_ptr;
+      be_end_reg <= be_end;
+      be_taken_reg <= be_taken;
+      be_target_reg <= be_rd_target[VA_W-1:0];
+      be_cfi_reg <= be_cfi;
+      be_hcnt_reg <= be_hcnt;
+      be_hbits_reg <= be_hbits;
+      be_exit_next_reg <= be_exit_next;
+    end
+  end
+
+  // a commit of the rewritten block waits for the rewrite
+  assign cm_hold_valid = be_take && be_keep;
+  assign cm_hold_ptr = be_ptr;
+
+  // predictor-side broadcast: the registered backend redirect, else predecode, else F2
+  assign rd_valid = be_valid_reg || er_take || ovr_win;
+  assign rd_all = be_valid_reg && be_all_reg;
+  assign rd_keep = be_valid_reg ? be_keep_reg : 1'b1;
+  assign rd_flush_self = be_valid_reg;
+  assign rd_ptr = be_valid_reg ? be_ptr_reg : er_take ? er_cur_ptr : ovr_ptr;
+  assign rd_end = be_valid_reg ? be_end_reg : er_take ? er_cur_end : ovr_end;
+  assign rd_taken = be_valid_reg ? be_taken_reg : er_take ? er_cur_taken : ovr_taken;
+  assign rd_target = be_valid_reg ? be_target_reg : er_take ? er_cur_target : ovr_target;
+  assign rd_cfi = be_valid_reg ? be_cfi_reg : er_take ? er_cfi_out : ovr_cfi;
+  assign rd_hcnt = be_valid_reg ? be_hcnt_reg : er_take ? er_hcnt : ovr_hcnt;
+  assign rd_hbits = be_valid_reg ? be_hbits_reg : er_take ? er_hbits : ovr_hbits;
+  assign rd_mispred = be_valid_reg && be_mispred_reg;
+  assign rd_exit_next = be_valid_reg && be_exit_next_reg;
+
+  // Fetch, predecode, decode and the queue hold nothing older than a block the backend
+  // names, so they drop everything on the port valid alone.
+  assign drop_valid = be_take || er_take || ovr_win;
+  assign drop_all = be_take;
+  assign drop_keep = !be_take;
+  assign drop_self = be_take;
+  assign drop_ptr = er_take ? er_cur_ptr : ovr_ptr;
+
+  // history repair, addressed in the arrival cycle and applied in the next
+  wire rec_shift = !clearing && (be_take ? be_keep : 1'b1);
+  wire rep_taken = be_take ? be_taken : er_cur_taken;
+  wire [CFI_W-1:0] rep_cfi = be_take ? be_rd_cfi : er_cur_cfi;
   assign rec_valid = be_take || er_take || clearing;
   assign rec_src = (clearing || (be_take && be_restart)) ? `HF_GHIST_REC_CLEAR :
       (be_take && be_flush) ? `HF_GHIST_REC_COMMIT : `HF_GHIST_REC_CKPT;
-  assign rec_cnt = rec_shift ? rd_hcnt : 2'd0;
-  assign rec_bits = rec_shift ? rd_hbits : 2'd0;
-  assign rec_taken = rec_shift && rd_taken;
-  assign rec_pathbit = rd_end[0] ^ lk_start_pc[5] ^ (be_take && be_straddle);
+  assign rec_ptr = be_take ? be_ptr : er_cur_ptr;
+  assign rec_cnt = !rec_shift ? 2'd0 : be_take ? be_hcnt : er_hcnt;
+  assign rec_bits = !rec_shift ? 2'd0 : be_take ? be_hbits : er_hbits;
+  assign rec_taken = rec_shift && rep_taken;
+  assign rec_pathbit = be_take ? be_end[0] ^ bl_start_pc[5] ^ be_straddle :
+      er_cur_end[0] ^ lk_start_pc[5];
 
   // return stack repair of the named block
-  wire [VA_W-1:0] be_ret_addr = lk_base + {{(VA_W - 6) {1'b0}}, be_rd_offset, 1'b0} +
+  wire [VA_W-1:0] be_ret_addr = bl_base + {{(VA_W - 6) {1'b0}}, be_rd_offset, 1'b0} +
       {{(VA_W - 3) {1'b0}}, be_rd_rvc ? 3'd2 : 3'd4};
   wire [VA_W-1:0] er_ret_addr = lk_base + {{(VA_W - 6) {1'b0}}, {1'b0, er_cur_end} + 5'd1, 1'b0};
-  wire rep_taken = be_take ? be_taken : er_cur_taken;
-  wire [CFI_W-1:0] rep_cfi = be_take ? be_rd_cfi : er_cur_cfi;
 
-  assign ras_rep_valid = be_take || er_take || clearing;
-  assign ras_rep_clear = clearing || (be_take && be_restart);
-  assign ras_rep_push = rec_shift && rep_taken && is_call(rep_cfi);
-  assign ras_rep_pop = rec_shift && rep_taken && rep_cfi == `HF_CFI_RET;
-  assign ras_rep_push_addr = be_take ? be_ret_addr : er_ret_addr;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rep_valid_reg <= 1'b0;
+    end else begin
+      rep_valid_reg <= be_take || er_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (be_take || er_take) begin
+      rep_clear_reg <= be_take && be_restart;
+      rep_ptr_reg <= rec_ptr;
+      rep_cnt_reg <= rec_cnt;
+      rep_bits_reg <= rec_bits;
+      rep_push_reg <= rec_shift && rep_taken && is_call(rep_cfi);
+      rep_pop_reg <= rec_shift && rep_taken && rep_cfi == `HF_CFI_RET;
+      rep_push_addr_reg <= be_take ? be_ret_addr : er_ret_addr;
+    end
+  end
+
+  // a predictor flush clears in its own cycle
+  assign rep_valid = rep_valid_reg || clearing;
+  assign rep_clear = clearing || (rep_valid_reg && rep_clear_reg);
+  assign rep_ptr = rep_ptr_reg;
+  assign rep_cnt = clearing ? 2'd0 : rep_cnt_reg;
+  assign rep_bits = clearing ? 2'd0 : rep_bits_reg;
+  assign rep_push = !clearing && rep_push_reg;
+  assign rep_pop = !clearing && rep_pop_reg;
+  assign rep_push_addr = rep_push_addr_reg;
 
 endmodule

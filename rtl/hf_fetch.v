@@ -258,11 +258,13 @@ module hf_fetch (
   wire [2:0] out_count;
   wire [3:0] in_flight = {1'b0, out_count} + {3'd0, if1_valid_reg} + {3'd0, if2_valid_reg};
   wire can_issue = rst_n && !fence_hold && !if1_hold && !replay_now && in_flight < OUT_DEPTH;
-  assign fq_ready = rst_n && !fence_hold && !fb_full;
+  // A backend redirect reaches the FTQ one cycle after it drops everything here, so
+  // nothing is taken from the FTQ in its arrival cycle. Otherwise the FTQ already
+  // presents a surviving block in a redirect cycle, and the new block is not checked
+  // against rd_*.
+  assign fq_ready = rst_n && !fence_hold && !fb_full && !(rd_valid && rd_all);
   wire new_alloc = fq_valid && fq_ready;
   wire issue_fb = can_issue && fb_candidate;
-  // The FTQ already presents a surviving block in a redirect cycle, so the new
-  // block is not checked against rd_*.
   wire issue_new = can_issue && !fb_candidate && new_alloc;
 
   // predicted way of a new block

@@ -31,6 +31,7 @@ module hf_ftq (
     input wire rd_valid,
     input wire rd_all,
     input wire rd_keep,
+    input wire rd_flush_self,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
     input wire [`HF_OFF_W-1:0] rd_end,
     input wire rd_taken,
@@ -40,13 +41,22 @@ module hf_ftq (
     input wire [1:0] rd_hbits,
     input wire rd_mispred,
     input wire rd_exit_next,
+    // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
+    // verilator lint_on UNUSEDSIGNAL
     output wire lk_final,
     output wire [`HF_VA_W-1:0] lk_start_pc,
     output wire [`HF_BTB_SLOTS-1:0] lk_slot_valid,
     output wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] lk_slot_off,
     output wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] lk_slot_cfi,
-    output wire lk_next_seq,
+    input wire [`HF_FTQ_PTR_W-1:0] bl_ptr,
+    output wire [`HF_VA_W-1:0] bl_start_pc,
+    output wire [`HF_BTB_SLOTS-1:0] bl_slot_valid,
+    output wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] bl_slot_off,
+    output wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] bl_slot_cfi,
+    output wire bl_next_alloc,
+    input wire cm_hold_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] cm_hold_ptr,
     output wire fq_valid,
     input wire fq_ready,
     output wire [`HF_FTQ_PTR_W-1:0] fq_ptr,
@@ -225,18 +235,38 @@ module hf_ftq (
   reg meta_loaded_reg;
   reg [`HF_EV_W-1:0] events_reg;
 
+  // A commit of the block that the backend redirect of this cycle rewrites waits one cycle,
+  // so that it sees the rewrite, which lands from the registered redirect in the next cycle.
+  reg cm_wait_reg;
+  wire cm_wait_now = be_commit_valid && cm_hold_valid && cm_hold_ptr == commit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cm_wait_reg <= 1'b0;
+    end else begin
+      cm_wait_reg <= cm_wait_now;
+    end
+  end
+
   // redirect rewind, visible to allocation and fetch in the same cycle
-  wire commit_fire = be_commit_valid;
+  wire commit_fire = (be_commit_valid && !cm_wait_now) || cm_wait_reg;
   wire [PTR_W-1:0] commit_next = commit_fire ? ptr_inc(commit_reg) : commit_reg;
-  wire [PTR_W-1:0] rd_enq = rd_all ? commit_next : rd_keep ? ptr_inc(rd_ptr) : rd_ptr;
+  // no commit arrives while a registered restart is applied, so the restart takes the
+  // commit pointer from its register and the commit port stays off the fetch path
+  wire [PTR_W-1:0] rd_enq = rd_all ? commit_reg : rd_keep ? ptr_inc(rd_ptr) : rd_ptr;
   wire [PTR_W-1:0] enq_now = rd_valid ? rd_enq : enq_reg;
   wire fetch_past_enq = lap_distance(fetch_reg, train_reg) > lap_distance(enq_now, train_reg);
   wire [PTR_W-1:0] fetch_now = (rd_valid && fetch_past_enq) ? enq_now : fetch_reg;
   wire rd_write = rd_valid & ~rd_all & rd_keep;
 
+  // The registered backend redirect rewinds the queue a cycle after its arrival, so the
+  // full test and the backend lookup take its rewind, to let the first block allocate in
+  // that cycle. Early redirects and overrides name younger blocks and are left out.
+  wire [PTR_W-1:0] enq_view = rd_flush_self ? rd_enq : enq_reg;
+
   // allocation
-  wire full = (enq_reg[IDX_W-1:0] == train_reg[IDX_W-1:0]) &&
-      (enq_reg[PTR_W-1] != train_reg[PTR_W-1]);
+  wire full = (enq_view[IDX_W-1:0] == train_reg[IDX_W-1:0]) &&
+      (enq_view[PTR_W-1] != train_reg[PTR_W-1]);
   wire alloc_fire = alloc_valid & ~full;
   wire [PTR_W-1:0] enq_next = alloc_fire ? ptr_inc(enq_now) : enq_now;
 
@@ -500,10 +530,13 @@ module hf_ftq (
   assign lk_slot_off = slot_off_reg[lk_index];
   assign lk_slot_cfi = slot_cfi_reg[lk_index];
 
-  // the entry after the looked-up one is allocated and starts a window
-  wire [PTR_W-1:0] lk_next = ptr_inc(lk_ptr);
-  wire [IDX_W-1:0] lk_next_index = lk_next[IDX_W-1:0];
-  assign lk_next_seq = lk_next != enq_reg && start_pc_reg[lk_next_index][WIN_OFF_W-1:1] == 0;
+  // backend repair read, and whether the entry after it is allocated
+  wire [IDX_W-1:0] bl_index = bl_ptr[IDX_W-1:0];
+  assign bl_start_pc = start_pc_reg[bl_index];
+  assign bl_slot_valid = slot_valid_reg[bl_index];
+  assign bl_slot_off = slot_off_reg[bl_index];
+  assign bl_slot_cfi = slot_cfi_reg[bl_index];
+  assign bl_next_alloc = ptr_inc(bl_ptr) != enq_view;
 
   assign pe_final = final_reg[pe_index];
   assign pe_end = end_reg[pe_index];

@@ -133,14 +133,28 @@ module hf_ifu (
   wire rd_mispred;
   wire rd_exit_next;
 
-  // ftq lookup for redirect repair
+  // fetch and decode drop on a redirect
+  wire drop_valid;
+  wire drop_all;
+  wire drop_keep;
+  wire drop_self;
+  wire [PTR_W-1:0] drop_ptr;
+  wire cm_hold_valid;
+  wire [PTR_W-1:0] cm_hold_ptr;
+
+  // ftq lookups for redirect repair
   wire [PTR_W-1:0] lk_ptr;
   wire lk_final;
   wire [VA_W-1:0] lk_start_pc;
   wire [SLOTS-1:0] lk_slot_valid;
   wire [SLOTS*OFF_W-1:0] lk_slot_off;
   wire [SLOTS*CFI_W-1:0] lk_slot_cfi;
-  wire lk_next_seq;
+  wire [PTR_W-1:0] bl_ptr;
+  wire [VA_W-1:0] bl_start_pc;
+  wire [SLOTS-1:0] bl_slot_valid;
+  wire [SLOTS*OFF_W-1:0] bl_slot_off;
+  wire [SLOTS*CFI_W-1:0] bl_slot_cfi;
+  wire bl_next_alloc;
 
   // ftq commit side
   wire cm_valid;
@@ -400,13 +414,25 @@ module hf_ifu (
       .rd_hbits(rd_hbits),
       .rd_mispred(rd_mispred),
       .rd_exit_next(rd_exit_next),
+      .drop_valid(drop_valid),
+      .drop_all(drop_all),
+      .drop_keep(drop_keep),
+      .drop_self(drop_self),
+      .drop_ptr(drop_ptr),
+      .cm_hold_valid(cm_hold_valid),
+      .cm_hold_ptr(cm_hold_ptr),
       .lk_ptr(lk_ptr),
       .lk_final(lk_final),
       .lk_start_pc(lk_start_pc),
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
       .lk_slot_cfi(lk_slot_cfi),
-      .lk_next_seq(lk_next_seq),
+      .bl_ptr(bl_ptr),
+      .bl_start_pc(bl_start_pc),
+      .bl_slot_valid(bl_slot_valid),
+      .bl_slot_off(bl_slot_off),
+      .bl_slot_cfi(bl_slot_cfi),
+      .bl_next_alloc(bl_next_alloc),
       .cm_valid(cm_valid),
       .cm_ptr(cm_ptr),
       .cm_hcnt(cm_hcnt),
@@ -472,6 +498,7 @@ module hf_ifu (
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
+      .rd_flush_self(rd_flush_self),
       .rd_ptr(rd_ptr),
       .rd_end(rd_end),
       .rd_taken(rd_taken),
@@ -487,7 +514,14 @@ module hf_ifu (
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
       .lk_slot_cfi(lk_slot_cfi),
-      .lk_next_seq(lk_next_seq),
+      .bl_ptr(bl_ptr),
+      .bl_start_pc(bl_start_pc),
+      .bl_slot_valid(bl_slot_valid),
+      .bl_slot_off(bl_slot_off),
+      .bl_slot_cfi(bl_slot_cfi),
+      .bl_next_alloc(bl_next_alloc),
+      .cm_hold_valid(cm_hold_valid),
+      .cm_hold_ptr(cm_hold_ptr),
       .fq_valid(fq_valid),
       .fq_ready(fq_ready),
       .fq_ptr(fq_ptr),
@@ -592,11 +626,11 @@ module hf_ifu (
       .pf_valid(pf_valid),
       .pf_start_pc(pf_start_pc),
       .pf_ready(pf_ready),
-      .rd_valid(rd_valid),
-      .rd_all(rd_all),
-      .rd_keep(rd_keep),
-      .rd_flush_self(rd_flush_self),
-      .rd_ptr(rd_ptr),
+      .rd_valid(drop_valid),
+      .rd_all(drop_all),
+      .rd_keep(drop_keep),
+      .rd_flush_self(drop_self),
+      .rd_ptr(drop_ptr),
       .hw_valid(hw_valid),
       .hw_ptr(hw_ptr),
       .hw_way(hw_way),
@@ -687,11 +721,11 @@ module hf_ifu (
       .uc_straddle_ptr(uc_straddle_ptr),
       .uc_straddle_cfi(uc_straddle_cfi),
       .uc_straddle_target(uc_straddle_target),
-      .rd_valid(rd_valid),
-      .rd_all(rd_all),
-      .rd_keep(rd_keep),
-      .rd_flush_self(rd_flush_self),
-      .rd_ptr(rd_ptr),
+      .rd_valid(drop_valid),
+      .rd_all(drop_all),
+      .rd_keep(drop_keep),
+      .rd_flush_self(drop_self),
+      .rd_ptr(drop_ptr),
       .fence_hold(fence_hold),
       .pe_ptr(pe_ptr),
       .pe_final(pe_final),
@@ -740,11 +774,11 @@ module hf_ifu (
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
       .pd_straddle_taken(pd_straddle_taken),
-      .rd_valid(rd_valid),
-      .rd_all(rd_all),
-      .rd_keep(rd_keep),
-      .rd_flush_self(rd_flush_self),
-      .rd_ptr(rd_ptr),
+      .rd_valid(drop_valid),
+      .rd_all(drop_all),
+      .rd_keep(drop_keep),
+      .rd_flush_self(drop_self),
+      .rd_ptr(drop_ptr),
       .fence_hold(fence_hold),
       .uc_inv_all(uc_inv_all),
       .priv(priv),

@@ -34,6 +34,9 @@ module hf_bpu_checker (
     input wire [1:0] rd_hcnt,
     input wire [1:0] rd_hbits,
     input wire rd_mispred,
+    input wire drop_valid,
+    input wire drop_all,
+    input wire drop_self,
     input wire tr_valid,
     input wire tr_ready,
     input wire [`HF_VA_W-1:0] tr_start_pc,
@@ -61,9 +64,21 @@ module hf_bpu_checker (
   endclocking
   default disable iff (!rst_n);
 
-  // redirect sources and broadcast
+  // Redirect sources and broadcasts. A backend redirect drops fetch and decode in its arrival
+  // cycle and reaches the predictor side from its register in the next.
+  logic be_arrived;
+  always_ff @(posedge clk) be_arrived <= rst_n && be_take;
+
   a_rd_source_onehot :
-  assert property ($onehot0({be_take, er_take, ovr_win}));
+  assert property ($onehot0({rd_flush_self, er_take, ovr_win}));
+  a_rd_backend_next :
+  assert property (rd_flush_self == be_arrived);
+  a_rd_backend_only :
+  assert property (be_arrived |-> !er_take && !ovr_win);
+  a_drop_on_port :
+  assert property (be_take |-> drop_valid && drop_all && drop_self);
+  a_drop_not_registered :
+  assert property (drop_all |-> be_take);
   a_rd_all_form :
   assert property (rd_all |-> rd_flush_self && !rd_keep && !rd_mispred);
   a_rd_frontend_keeps :
@@ -119,7 +134,7 @@ module hf_bpu_checker (
   a_alloc_not_on_redirect :
   assert property (be_take || er_take |-> !alloc_valid);
   a_alloc_hold :
-  assert property (alloc_valid && !alloc_ready |=> rd_valid || (alloc_valid && $stable(
+  assert property (alloc_valid && !alloc_ready |=> rd_valid || be_take || (alloc_valid && $stable(
       alloc_start_pc
   ) && $stable(
       alloc_va_bad

@@ -78,12 +78,23 @@ module tb_bpu;
   wire [1:0] rd_hcnt;
   wire [1:0] rd_hbits;
   wire rd_mispred;
+  wire drop_valid;
+  wire drop_all;
+  wire drop_keep;
+  wire drop_self;
+  wire [PTR_W-1:0] drop_ptr;
   wire [PTR_W-1:0] lk_ptr;
   logic lk_final;
   logic [VA_W-1:0] lk_start_pc;
   logic [SLOTS-1:0] lk_slot_valid;
   logic [SLOTS*OFF_W-1:0] lk_slot_off;
   logic [SLOTS*CFI_W-1:0] lk_slot_cfi;
+  wire [PTR_W-1:0] bl_ptr;
+  logic [VA_W-1:0] bl_start_pc;
+  logic [SLOTS-1:0] bl_slot_valid;
+  logic [SLOTS*OFF_W-1:0] bl_slot_off;
+  logic [SLOTS*CFI_W-1:0] bl_slot_cfi;
+  logic bl_next_alloc;
 
   // commit and training
   logic cm_valid;
@@ -162,13 +173,25 @@ module tb_bpu;
       .rd_hcnt(rd_hcnt),
       .rd_hbits(rd_hbits),
       .rd_mispred(rd_mispred),
+      .drop_valid(drop_valid),
+      .drop_all(drop_all),
+      .drop_keep(drop_keep),
+      .drop_self(drop_self),
+      .drop_ptr(drop_ptr),
+      .cm_hold_valid(),
+      .cm_hold_ptr(),
       .lk_ptr(lk_ptr),
       .lk_final(lk_final),
       .lk_start_pc(lk_start_pc),
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
       .lk_slot_cfi(lk_slot_cfi),
-      .lk_next_seq(1'b0),
+      .bl_ptr(bl_ptr),
+      .bl_start_pc(bl_start_pc),
+      .bl_slot_valid(bl_slot_valid),
+      .bl_slot_off(bl_slot_off),
+      .bl_slot_cfi(bl_slot_cfi),
+      .bl_next_alloc(bl_next_alloc),
       .cm_valid(cm_valid),
       .cm_ptr(cm_ptr),
       .cm_hcnt(2'd0),
@@ -228,6 +251,11 @@ module tb_bpu;
     lk_slot_valid = entry_slot_valid[lk_ptr[PTR_W-2:0]];
     lk_slot_off   = entry_slot_off[lk_ptr[PTR_W-2:0]];
     lk_slot_cfi   = entry_slot_cfi[lk_ptr[PTR_W-2:0]];
+    bl_start_pc   = entry_pc[bl_ptr[PTR_W-2:0]];
+    bl_slot_valid = entry_slot_valid[bl_ptr[PTR_W-2:0]];
+    bl_slot_off   = entry_slot_off[bl_ptr[PTR_W-2:0]];
+    bl_slot_cfi   = entry_slot_cfi[bl_ptr[PTR_W-2:0]];
+    bl_next_alloc = ptr_inc(bl_ptr) != ((rd_valid && rd_flush_self) ? alloc_ptr : enq_reg);
   end
 
   always_ff @(posedge clk) begin
@@ -275,7 +303,8 @@ module tb_bpu;
         alloc_taken_log.push_back(alloc_taken);
         alloc_bad_log.push_back(alloc_va_bad);
       end
-      if (rd_valid) rd_cycle.push_back(cycle);
+      // a backend redirect is logged in its arrival cycle, one before it is applied
+      if (rd_valid) rd_cycle.push_back(rd_flush_self ? cycle - 1 : cycle);
       if (f2_valid) f2_cycle.push_back(cycle);
       if (init_busy) busy_count <= busy_count + 1;
     end
@@ -542,14 +571,18 @@ module tb_bpu;
     be_rd_target = {16'd0, T_PC};
     at = cycle;
     #1;
+    check(drop_valid && drop_all && drop_self, "fetch not dropped in the redirect cycle");
+    check(!rd_valid, "predictor-side broadcast in the arrival cycle");
+    check(!alloc_valid, "allocation in the redirect cycle");
+    @(negedge clk);
+    be_rd_valid = 1'b0;
+    #1;
     check(rd_valid && rd_keep && rd_mispred && rd_flush_self && rd_ptr == p,
           "mispredict broadcast");
     check(rd_end == 4'd9 && rd_taken && rd_cfi == `HF_CFI_BR, "mispredict end or direction");
     check(rd_hcnt == 2'd2 && rd_hbits == 2'b10, $sformatf("repair bits %0d/%b", rd_hcnt, rd_hbits));
-    check(!alloc_valid, "allocation in the redirect cycle");
-    @(negedge clk);
-    be_rd_valid = 1'b0;
-    wait_cycles(8);
+    check(!drop_valid, "fetch dropped again in cycle 1");
+    wait_cycles(7);
     check(find_alloc(at) < 0, "allocation in cycle 0");
     i1 = find_alloc(at + 1);
     check(i1 >= 0 && alloc_pc_log[i1] == T_PC && alloc_ptr_log[i1] == ptr_inc(p),
@@ -587,6 +620,53 @@ module tb_bpu;
           "early redirect target not allocated in cycle 1");
     check(find_alloc(at + 2) >= 0, "no allocation in cycle 2 after early redirect");
     report("early_redirect", start_errors);
+  endtask
+
+  // an early redirect in the arrival cycle of a backend redirect acts on the prediction side
+  // for one cycle and is then replaced; the first block starts at the backend target
+  task automatic t_backend_with_early();
+    int start_errors = errors;
+    int at;
+    int i1;
+    logic [PTR_W-1:0] p;
+    clear_logs();
+    restart(X_PC, at);
+    wait_cycles(8);
+    p = alloc_ptr_log[1];
+    entry_slot_valid[p[PTR_W-2:0]] = 2'b00;
+    clear_logs();
+    @(negedge clk);
+    be_rd_valid = 1'b1;
+    be_rd_kind = `HF_RDK_MISPRED;
+    be_rd_ptr = p;
+    be_rd_offset = 4'd6;
+    be_rd_rvc = 1'b1;
+    be_rd_first = 1'b0;
+    be_rd_cfi = `HF_CFI_JALR;
+    be_rd_taken = 1'b1;
+    be_rd_target = {16'd0, T_PC};
+    er_valid = 1'b1;
+    er_ptr = ptr_inc(ptr_inc(p));
+    er_end = 4'd5;
+    er_taken = 1'b1;
+    er_target = F_PC;
+    er_cfi = `HF_CFI_JAL;
+    at = cycle;
+    #1;
+    check(drop_valid && drop_all, "fetch not dropped with both redirects");
+    check(!alloc_valid, "allocation in the redirect cycle");
+    @(negedge clk);
+    be_rd_valid = 1'b0;
+    er_valid = 1'b0;
+    #1;
+    check(rd_valid && rd_flush_self && rd_ptr == p && rd_target == T_PC,
+          "registered backend redirect not applied in cycle 1");
+    wait_cycles(6);
+    i1 = find_alloc(at + 1);
+    check(i1 >= 0 && alloc_pc_log[i1] == T_PC && alloc_ptr_log[i1] == ptr_inc(p),
+          "first block not at the backend target in cycle 1");
+    check(find_alloc_pc(F_PC) < 0, "early redirect target allocated");
+    report("backend_with_early", start_errors);
   endtask
 
   task automatic t_bad_target();
@@ -784,6 +864,7 @@ module tb_bpu;
     t_override("override_timing");
     t_loop();
     t_backend_timing();
+    t_backend_with_early();
     t_early();
     t_bad_target();
     t_ftq_full();
@@ -839,7 +920,7 @@ module tb_bpu;
       if (f2_valid)
         f2_log.push_back('{cycle, f2_ptr, f2_end, f2_taken, f2_cfi, f2_target,
                            tb_bpu_probe_pkg::ras_top});
-      if (rd_valid) rd_target_at[cycle] = rd_target;
+      if (rd_valid) rd_target_at[rd_flush_self ? cycle - 1 : cycle] = rd_target;
       if (rd_valid && $test$plusargs("trace_redirects"))
         $display("  redirect in cycle %0d: ptr %h target %h all %b keep %b self %b mispred %b",
                  cycle, rd_ptr, rd_target, rd_all, rd_keep, rd_flush_self, rd_mispred);

@@ -27,7 +27,9 @@ module hf_uc_power_checker (
     input logic [`HF_DEC_W*`HF_FTQ_PTR_W-1:0] d1_ptr,
     input logic [`HF_DEC_W-1:0] d1_live,
     input logic pd_pw_valid,
-    input logic uw_valid
+    input logic uw_valid,
+    input logic be_redirect,
+    input logic fetch_take
 );
 
   localparam int PTR_W = `HF_FTQ_PTR_W;
@@ -83,6 +85,10 @@ module hf_uc_power_checker (
   a_one_position_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !(pd_pw_valid && uw_valid));
 
+  // the FTQ is rewound a cycle after a backend redirect, so fetch takes nothing from it before
+  a_no_take_on_backend_redirect :
+  assert property (@(posedge clk) disable iff (!rst_n) be_redirect |-> !fetch_take);
+
   c_hit_delivered :
   cover property (@(posedge clk) disable iff (!rst_n) uc_pop);
 
@@ -92,11 +98,11 @@ module uc_power_bind;
   bind hf_ifu hf_uc_power_checker u_uc_power_checker (
       .clk(clk),
       .rst_n(rst_n),
-      .rd_valid(rd_valid),
-      .rd_all(rd_all),
-      .rd_keep(rd_keep),
-      .rd_flush_self(rd_flush_self),
-      .rd_ptr(rd_ptr),
+      .rd_valid(drop_valid),
+      .rd_all(drop_all),
+      .rd_keep(drop_keep),
+      .rd_flush_self(drop_self),
+      .rd_ptr(drop_ptr),
       .alloc_fire(alloc_valid && alloc_ready),
       .alloc_ptr(alloc_ptr),
       .if1_valid(u_fetch.if1_valid_reg),
@@ -115,6 +121,8 @@ module uc_power_bind;
       .d1_ptr(u_uopc.align_ptr),
       .d1_live(u_uopc.d1_live),
       .pd_pw_valid(pd_pw_valid),
-      .uw_valid(uw_valid)
+      .uw_valid(uw_valid),
+      .be_redirect(s_redirect_valid),
+      .fetch_take(fq_valid && fq_ready)
   );
 endmodule

@@ -22,6 +22,7 @@ module hf_ftq_checker (
     input logic rd_valid,
     input logic rd_all,
     input logic rd_keep,
+    input logic rd_flush_self,
     input logic [`HF_FTQ_PTR_W-1:0] rd_ptr,
     input logic [`HF_OFF_W-1:0] rd_end,
     input logic rd_taken,
@@ -36,6 +37,8 @@ module hf_ftq_checker (
     input logic [`HF_VA_W-1:0] fq_start_pc,
     input logic be_commit_valid,
     input logic [`HF_FTQ_PTR_W-1:0] be_commit_ptr,
+    input logic cm_hold_valid,
+    input logic [`HF_FTQ_PTR_W-1:0] cm_hold_ptr,
     input logic cm_valid,
     input logic [`HF_FTQ_PTR_W-1:0] cm_ptr,
     input logic [1:0] cm_hcnt,
@@ -105,13 +108,21 @@ module hf_ftq_checker (
   longint last_commit_seq;
   longint committed[$];
 
+  // A commit of the block that the backend redirect of this cycle rewrites is applied in the
+  // next cycle, together with the registered rewrite.
+  logic ref_wait_reg;
+  wire ref_wait_now = be_commit_valid && cm_hold_valid && cm_hold_ptr == ref_commit;
+  wire commit_eff = (be_commit_valid && !ref_wait_now) || ref_wait_reg;
+
   ptr_t commit_next;
   ptr_t enq_now;
+  ptr_t enq_view;
   ptr_t fetch_now;
   always_comb begin
-    commit_next = be_commit_valid ? ptr_inc(ref_commit) : ref_commit;
+    commit_next = commit_eff ? ptr_inc(ref_commit) : ref_commit;
     enq_now = ref_enq;
-    if (rd_valid) enq_now = rd_all ? commit_next : rd_keep ? ptr_inc(rd_ptr) : rd_ptr;
+    if (rd_valid) enq_now = rd_all ? ref_commit : rd_keep ? ptr_inc(rd_ptr) : rd_ptr;
+    enq_view = (rd_valid && rd_flush_self) ? enq_now : ref_enq;
     // distances from the train pointer also order two pointers a whole queue apart
     fetch_now = (rd_valid && occupancy(ref_fetch, ref_train) > occupancy(enq_now, ref_train)) ?
         enq_now : ref_fetch;
@@ -128,6 +139,7 @@ module hf_ftq_checker (
       ref_fetch <= '0;
       ref_commit <= '0;
       ref_train <= '0;
+      ref_wait_reg <= 1'b0;
       seq_count = 0;
       last_fetch_seq = 0;
       last_commit_seq = 0;
@@ -138,11 +150,11 @@ module hf_ftq_checker (
       automatic ptr_t train_after = ref_train;
       automatic int   cidx = int'(ref_commit[IDX_W-1:0]);
 
-      // allocation
-      assert (alloc_ready == (occupancy(ref_enq, ref_train) < DEPTH))
+      // allocation, after the rewind of a registered backend redirect of this cycle
+      assert (alloc_ready == (occupancy(enq_view, ref_train) < DEPTH))
       else
         $error(
-            "ftq: alloc_ready %0d with %0d entries held", alloc_ready, occupancy(ref_enq, ref_train)
+            "ftq: alloc_ready %0d with %0d entries held", alloc_ready, occupancy(enq_view, ref_train)
         );
       assert (alloc_ptr == enq_now)
       else $error("ftq: alloc_ptr %h, expected %h", alloc_ptr, enq_now);
@@ -177,7 +189,13 @@ module hf_ftq_checker (
       end
 
       // commit in order, seeing a same-cycle rewrite
-      if (be_commit_valid) begin
+      assert (!(ref_wait_reg && be_commit_valid))
+      else $error("ftq: commit of %h while a commit waits for its rewrite", be_commit_ptr);
+      if (be_commit_valid && !ref_wait_reg) begin
+        assert (be_commit_ptr == ref_commit)
+        else $error("ftq: commit of %h, expected %h", be_commit_ptr, ref_commit);
+      end
+      if (commit_eff) begin
         automatic entry_t ce = ref_entry[cidx];
         if (rd_write && rd_ptr == ref_commit) begin
           ce.end_off = rd_end;
@@ -187,15 +205,8 @@ module hf_ftq_checker (
           ce.hbits = rd_hbits;
           ce.mispred = ce.mispred | rd_mispred;
         end
-        assert (be_commit_ptr == ref_commit && cm_valid && cm_ptr == ref_commit)
-        else
-          $error(
-              "ftq: commit of %h (cm %0d %h), expected %h",
-              be_commit_ptr,
-              cm_valid,
-              cm_ptr,
-              ref_commit
-          );
+        assert (cm_valid && cm_ptr == ref_commit)
+        else $error("ftq: commit output %0d %h, expected %h", cm_valid, cm_ptr, ref_commit);
         assert (ref_commit != ref_fetch && ce.seq > last_commit_seq && ce.seq <= last_fetch_seq)
         else
           $error(
@@ -256,6 +267,9 @@ module hf_ftq_checker (
       end
       if (rd_write) begin
         automatic int ridx = int'(rd_ptr[IDX_W-1:0]);
+        // a mispredict applied to the block after a straddling transfer finds it at parcel 0
+        assert (!(rd_mispred && rd_end == '0) || ref_entry[ridx].start_pc[`HF_WIN_OFF_W-1:1] == '0)
+        else $error("ftq: mispredict rewrites %h to end at parcel 0 but it starts later", rd_ptr);
         ref_entry[ridx].end_off = rd_end;
         ref_entry[ridx].taken = rd_taken;
         ref_entry[ridx].target = rd_target;
@@ -283,6 +297,7 @@ module hf_ftq_checker (
       ref_fetch <= fetch_after;
       ref_commit <= commit_next;
       ref_train <= train_after;
+      ref_wait_reg <= ref_wait_now;
     end
   end
 
@@ -323,10 +338,17 @@ module hf_ftq_checker (
 
   assert property (@(posedge clk) disable iff (!rst_n) pred_flush |-> !tr_valid);
 
+  // a registered restart is never applied with a commit, and a redirect names a live block
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_all |-> !commit_eff)
+  else $error("ftq: commit in the cycle a restart is applied");
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_all |->
+      occupancy(rd_ptr, ref_train) < occupancy(ref_enq, ref_train))
+  else $error("ftq: redirect of %h names a block that is not allocated", rd_ptr);
+
   // a committed block is never fetched again or discarded
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_all |-> younger(
       rd_ptr, ref_commit
-  ) || (rd_ptr == ref_commit) && (rd_keep || !be_commit_valid))
+  ) || (rd_ptr == ref_commit) && (rd_keep || !commit_eff))
   else $error("ftq: redirect of %h names a committed block (commit %h)", rd_ptr, ref_commit);
 
 endmodule

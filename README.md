@@ -149,10 +149,6 @@ with it on.
 Features not built:
 
 - Build E and its loop buffer.
-- The backend redirect is used in its arrival cycle by every unit, through
-  `hf_bpu_redirect` and `hf_ftq`, which is the worst path of the design (see
-  the clock below). Registering it is planned and was read by a reviewer
-  (design review case S1) but is not built.
 - Addresses are 48 bits wide, so under Sv48 a fault at 2^47 carries a `pc`
   that sign-extends to 0xFFFF_8000_0000_0000, and a direct jump whose target
   crosses 2^47 is fetched at the sign-extended address (case R5).
@@ -178,11 +174,14 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 - The clock is missed after two synthesis runs: `make synth-hf_ifu`
   (hierarchical, 75 minutes, 1,046,439 cells and 167 macros) gives a worst
   setup slack of -2,519 ps at WC and -464 ps at BC, with hold met at both
-  corners. The worst path of almost every unit starts at the backend
-  redirect input (above). `hf_tage_loop` has a training, repair and step
-  chain of about 2 ns, and the return-stack repair search fails on the same
-  path. The unit designs of `make synth` were not run, no setup repair was
-  run, and wire delay is not modelled. The last changes to `hf_ghist` and
+  corners. The worst path of almost every unit started at the backend
+  redirect input, which every unit used in its arrival cycle. The redirect
+  is now registered in `hf_bpu_redirect` (design review case S1), and the
+  return-stack and loop repairs take registered fields, but `make
+  synth-hf_ifu` has not been run since, so these figures predate the change.
+  `hf_tage_loop` has a training, repair and step chain of about 2 ns. The
+  unit designs of `make synth` were not run, no setup repair was run, and
+  wire delay is not modelled. The last changes to `hf_ghist` and
   `hf_tage_table`, and the merged block-formation, straddle and latency RTL,
   were not synthesized.
 - `make test` on two cores takes much longer than the ten-minute aim, about
