@@ -29,6 +29,7 @@ interface tb_ftq_if (
   logic rd_valid;
   logic rd_all;
   logic rd_keep;
+  logic rd_flush_self;
   logic [`HF_FTQ_PTR_W-1:0] rd_ptr;
   logic [`HF_OFF_W-1:0] rd_end;
   logic rd_taken;
@@ -237,6 +238,7 @@ package tb_ftq_pkg;
     bit rd;
     bit rd_all;
     bit rd_keep;
+    bit rd_backend;
     ftq_entry rd_entry;
     bit [3:0] rd_end;
     bit rd_taken;
@@ -360,6 +362,7 @@ package tb_ftq_pkg;
       vif.rd_valid <= 0;
       vif.rd_all <= 0;
       vif.rd_keep <= 0;
+      vif.rd_flush_self <= 0;
       vif.rd_ptr <= '0;
       vif.rd_end <= '0;
       vif.rd_taken <= 0;
@@ -600,6 +603,7 @@ package tb_ftq_pkg;
       vif.rd_valid <= plan.rd;
       vif.rd_all <= plan.rd_all;
       vif.rd_keep <= plan.rd_keep;
+      vif.rd_flush_self <= plan.rd && plan.rd_backend;
       vif.rd_ptr <= plan.rd && !plan.rd_all ? plan.rd_entry.ptr : '0;
       vif.rd_end <= plan.rd_end;
       vif.rd_taken <= plan.rd_taken;
@@ -1155,7 +1159,7 @@ module tb_ftq;
       .rd_valid(bus.rd_valid),
       .rd_all(bus.rd_all),
       .rd_keep(bus.rd_keep),
-      .rd_flush_self(1'b0),
+      .rd_flush_self(bus.rd_flush_self),
       .rd_ptr(bus.rd_ptr),
       .rd_end(bus.rd_end),
       .rd_taken(bus.rd_taken),
@@ -1341,6 +1345,49 @@ module tb_ftq;
     finish_test("full_restart", errors_before, checks_before, problem);
   endtask
 
+  // A backend redirect reaches the FTQ from its register a cycle after it arrives, and the
+  // first block after it is allocated in that cycle even when the queue was full.
+  task automatic test_full_backend();
+    int errors_before = env.errors, checks_before = env.checks;
+    string problem = "";
+    ftq_plan plan;
+    ftq_entry named;
+    int allocated;
+    env.reset();
+    calm_knobs();
+    env.commit_on = 0;
+    env.force_tr_ready = 1;
+    env.tr_ready_value = 0;
+    env.run(120);
+    if (env.q.size() != FtqDepth) problem = "queue not full";
+    named = null;
+    foreach (env.q[i]) if (named == null && i >= 8 && env.q[i].final_done) named = env.q[i];
+    if (named == null) problem = {problem, " no final block to redirect"};
+    else begin
+      plan = new();
+      plan.rd = 1;
+      plan.rd_keep = 1;
+      plan.rd_backend = 1;
+      plan.rd_entry = named;
+      env.random_rewrite(plan);
+      plan.rd_mispred = 1;
+      plan.alloc = 1;
+      plan.alloc_entry = env.new_entry();
+      plan.tr_ready = 0;
+      allocated = env.counts["alloc"];
+      env.tick(plan);
+      if (env.counts["alloc"] - allocated != 1)
+        problem = {problem, " no allocation in the cycle the backend redirect rewinds a full queue"};
+    end
+    env.commit_on = 1;
+    env.tr_ready_value = 1;
+    env.run(100);
+    env.force_tr_ready = 0;
+    env.drain();
+    env.check_events("full_backend");
+    finish_test("full_backend", errors_before, checks_before, problem);
+  endtask
+
   // an allocation into an empty queue reaches fetch in its own cycle
   task automatic test_bypass();
     int errors_before = env.errors, checks_before = env.checks;
@@ -1476,6 +1523,7 @@ module tb_ftq;
 
     if (only == "" || only == "full") test_full();
     if (only == "" || only == "full_restart") test_full_restart();
+    if (only == "" || only == "full_backend") test_full_backend();
     if (only == "" || only == "bypass") test_bypass();
     if (only == "" || only == "commit_redirect") test_commit_redirect();
     if (only == "" || only == "train_backpressure") test_train_backpressure();
