@@ -391,7 +391,9 @@ Synthesis of the whole design shows the backend redirect input passing
 through hf_bpu_redirect, hf_ftq and hf_bpu_redirect again before it fans out
 to every unit in its arrival cycle (``doc/synthesis.rst``). A plan to
 register the redirect and act on the register in the next cycle was read by
-a reviewer with no part in it. The change is not built.
+a reviewer with no part in it, first as an outline (S1) and then as an
+implementation plan (RR1 to RR4). The change is built. The whole-design
+synthesis has not been repeated on it.
 
 .. list-table::
    :header-rows: 1
@@ -408,10 +410,47 @@ a reviewer with no part in it. The change is not built.
        micro-ops of discarded blocks in cycle 1 while the queue still
        holds eight micro-ops of younger blocks.
      - medium
-     - Planned: a backend redirect always drops every block in fetch,
-       predecode, decode, the delivery stage and the queue, so those stages
-       flush on the port's valid alone, with no pointer compare and no FTQ
-       read. Only the FTQ rewrite, history, return stack, loop predictor
-       and F0 take the registered fields in cycle 1, and the target enters
-       F0 and IF0 from the register in that cycle.
-     - Not built
+     - A backend redirect always drops every block in fetch, predecode,
+       decode, the delivery stage and the queue, so those stages flush on
+       the port's valid alone, with no pointer compare and no FTQ read.
+       Only the FTQ rewrite, history, return stack, loop predictor and F0
+       take the registered fields in cycle 1, and the target enters F0 and
+       IF0 from the register in that cycle.
+     - ``test-bpu`` (backend_redirect_timing), ``test-top`` (lat_ic_straddle,
+       lat_uc_straddle, inject and ooo tests), queue and scoreboard checks
+   * - RR1
+     - The FTQ still presents a block in the arrival cycle, because it is
+       rewound only in cycle 1. When fetch trails the FTQ, fetch takes a
+       discarded block after the drop, and its micro-ops reach rename ahead
+       of the first correct block.
+     - high
+     - Fetch takes nothing from the FTQ while the drop broadcast drops
+       everything, so the fetch pointer does not move in the arrival cycle.
+     - ``test-top`` (lat_ic_straddle failed without the fix, inject and
+       stall tests), checker rule a_no_take_on_backend_redirect
+   * - RR2
+     - With a full FTQ, the registered rewind leaves the enqueue register
+       full in cycle 1, so the first block allocates in cycle 2 and misses
+       the latency budget.
+     - medium
+     - The FTQ's full test and its backend lookup use the enqueue pointer
+       after the registered rewind.
+     - ``test-ftq`` (full_backend, fails without the fix), FTQ checker
+       alloc_ready rule
+   * - RR3
+     - The plan's latency table counts rename one cycle late and omits the
+       redirect to a 32-bit instruction at the end of a window, which has
+       no slack.
+     - low
+     - The table uses the architecture's count: 5 on a micro-op cache hit,
+       7 on an icache hit, 8 for the window-end case.
+     - ``test-top`` (lat_ic_straddle 8 of 8 at the window end,
+       lat_uc_straddle)
+   * - RR4
+     - The plan gives F0's address to both the port and an early redirect
+       or override of the same cycle, so the first block could start at the
+       early redirect's target.
+     - low
+     - In the arrival cycle F0 takes the port ahead of an early redirect or
+       override for its address, mode and allocation.
+     - ``test-bpu`` (backend_with_early)
