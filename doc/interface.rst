@@ -95,7 +95,8 @@ Every instruction becomes exactly one micro-op.
 ==============  =======  ========================================================
 Field           Bits     Meaning
 ==============  =======  ========================================================
-pc              47:0     Address of the instruction's first parcel (sign-extend bit 47)
+pc              47:0     Address of the instruction's first parcel (sign-extend bit 47,
+                         except in a fetch-fault micro-op)
 ftq             54:48    FTQ pointer of the block the instruction belongs to
 op              62:55    Operation code (``HF_OP_*``); 254 for a fault
 rd              68:63    Destination; bit 5 selects the floating-point file
@@ -126,8 +127,10 @@ atomics ``imm[1:0]`` is ``{aq, rl}``. Compressed instructions carry the fields
 of their 32-bit expansion. Unused fields are zero.
 
 For an instruction whose fetch failed, ``op`` is 254, ``xcpt`` is set and
-``cause`` is 1 or 12; the trap value is ``pc``, or ``pc + 2`` when
-``tval_next`` is set. For an illegal encoding ``op`` is 254, ``cause`` is 2 and
+``cause`` is 1 or 12. Its ``imm[15:0]`` holds bits 63:48 of the
+instruction's address and ``imm[31:16]`` is zero, so the address is
+``{imm[15:0], pc}``. The trap value is that address, or that address plus 2
+when ``tval_next`` is set. For an illegal encoding ``op`` is 254, ``cause`` is 2 and
 ``imm`` holds the raw instruction bits (16 bits zero-extended for a compressed
 encoding). A fetch fault (cause 1 or 12) ends its block, so its micro-op is
 the last of the block that is delivered. An illegal-instruction micro-op does
@@ -1151,13 +1154,36 @@ valid when bits 63:47 are not all equal; in Sv39, also when bits 47:38 are
 not all equal; in Bare mode or machine mode, when bits 63:44 are not zero.
 The rule applies to every block start: a backend redirect target, the start
 of the next window after a block that ends not taken, and the target of a
-predicted or early-redirected taken exit. Sequential fetch from the last
-window below 2^47 (in Sv48) continues at 2^47, which is not valid.
+predicted or early-redirected taken exit.
+
+Addresses are held as bits 47:0. A block start formed by adding an offset to
+the address ``a`` of a block or instruction stands for the 64-bit sum of the
+sign-extended ``a`` and the offset. This covers the next window, the
+fall-through, and the target of a ``BR``, ``JAL`` or ``CALL``, whether it is
+computed by predecode or the micro-op cache or read from a BTB or micro-BTB
+entry. When the sum is not the sign extension of its bits 47:0 (48-bit
+overflow), the start is not valid in any mode. For the 48-bit result ``t``
+this is the case exactly when ``a[47] != t[47]`` and ``t[47] != t[46]``, and
+bits 63:48 of the sum are then copies of ``a[47]``. Sequential fetch from the
+last window below 2^47 therefore continues at 0x0000_8000_0000_0000, and a
+jump near the bottom of the upper half with a target below
+0xFFFF_8000_0000_0000 lands at 0xFFFF_7FFF_xxxx_xxxx. Neither is valid. A sum that wraps at 2^64,
+such as the next window after 0xFFFF_FFFF_FFFF_FFE0, is 0 and is checked as
+usual. F2 overrides F0 when the two disagree on whether the target
+overflowed.
+
+The target of a ``JALR``, ``ICALL`` or ``RET`` exit (BTB, ITTAGE or return
+stack) is predicted as the sign extension of its bits 47:0. A return
+address or indirect target that has no such form is therefore mispredicted,
+and the backend's redirect to it is checked as a redirect target.
 
 A block that starts at an invalid address produces one fault micro-op at its
 start with cause 12 under translation and 1 otherwise, and no further
 micro-op until the next redirect. The micro-op ``pc`` holds bits 47:0 of the
-start address. A block predicted on a path that is later redirected
+start address and ``imm[15:0]`` holds bits 63:48, so the run-off start
+0x0000_8000_0000_0000 has ``pc`` 0x8000_0000_0000 and ``imm`` 0. For a
+redirect target whose bits 63:48 are not all equal, ``imm[15:0]`` holds 16
+copies of its bit 63. A block predicted on a path that is later redirected
 produces nothing, like any other discarded block.
 
 When the block before it ends with the first half of a 32-bit instruction,
