@@ -301,7 +301,7 @@ merged over three readings of the changed plan.
      - A not-taken block with no reported transfer that hit an entry with a
        slot at or before its end clears that entry. A bad cut runs the
        block to parcel 15, which clears the cut at training.
-     - None yet: no program rewrites a window of branches into other code
+     - ``test-top`` (smc_btb_bare, smc_btb_sv39)
    * - B5
      - A loop branch that is slot 1 of one block and slot 0 of another
        block of its window trains two loop-predictor entries, and neither

@@ -104,6 +104,15 @@ decay_rows          Twenty single-branch windows set history bits 320 to
                     the pair nine apart keeps the T8 row and changes the T8
                     tag, so two contexts of opposite outcome contend for one
                     T8 row; 3,300 rounds.
+stale_way           Twenty-four pairs of windows 16 KiB apart share an icache
+                    set in two ways and run in a ring that alternates
+                    between the two lines of each set, 60 rounds. Even
+                    windows of the first line end in a jal, odd ones in a
+                    32-bit addi across the window end and a jal after it.
+ras_overflow        Calls nested 36 deep, each function in a line of its own
+                    with its call and its return in separate blocks, so no
+                    return shares a BTB entry with another transfer; 60
+                    rounds.
 ==================  =========================================================
 
 The tests read counters 7, 14 and 15 at the end and require lower bounds
@@ -124,6 +133,16 @@ reached:
   between the two loops, because a fill replaces the line of the block with
   the same partial tag and start, and at least 80 from the micro-op cache.
 
+``lat_way_stale`` replays a block start or the window-end addi of
+``stale_way`` after the other line of its set has reached rename, so the
+first block after the redirect meets a stale entry of the set way table, and
+requires at most 8 cycles to rename and one way replay (counter 13) per
+redirect. ``lat_way_off`` runs the same redirects with way prediction off and
+requires no replay, and ``lat_way_stale_uc`` runs them with the micro-op
+cache on. ``rasovf_exact`` runs ``ras_overflow`` and requires that no return
+in the second half of the trace mispredicts unless the 32-entry stack model
+predicts it wrong.
+
 Which path each block took is not visible at the ports, so the path
 combinations of ``uc_straddle`` and the alias replay of ``uc_alias`` are
 reached by construction and checked through the micro-op stream, the FTQ
@@ -134,6 +153,22 @@ straddle across the page end ends the pass with a fault micro-op at the
 addi with ``tval_next`` set. The block holding that addi can never come
 from the micro-op cache, because a block with a fault micro-op is not
 filled; the blocks before it do.
+
+Self-modifying code
+-------------------
+
+``smc_btb`` (``dv/tests/cases/smc_btb.S``) trains a window with two
+branches that are never taken and a third that is, so the BTB entry of the
+window's start is cut after the second branch. It then rewrites the window
+with stores and ``fence.i`` three times, 24 passes each: into code without a
+control transfer, with a 32-bit instruction across the old cut and a 32-bit
+addi where the taken branch was; into compressed code with a loop, a
+never-taken branch and a jump; and back to the original. ``smc_btb_bare``
+and ``smc_btb_sv39`` require that a trained taken branch is overwritten by
+another instruction and that the last 16 passes over the first rewrite raise
+at most 8 early redirects (counter 7), read at the ninth pass and at the
+start of the next round. A stale entry that training does not clear raises
+one in every pass.
 
 Runtime
 -------

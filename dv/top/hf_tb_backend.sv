@@ -94,7 +94,10 @@ class hf_tb_backend;
   bit pflush_restart_due;
   int unsigned pflush_idx;
   longint unsigned last_redirect_cycle;
+  ptr_t last_redirect_ptr;
+  bit last_redirect_named;
   int unsigned back_to_back;
+  int unsigned back_to_back_same_block;
   int unsigned ooo_next_cycle;
   int unsigned pflush_restarts;
   int unsigned mispredict_commits;
@@ -243,6 +246,9 @@ class hf_tb_backend;
     pflush_restart_due = 0;
     last_redirect_cycle = 0;
     back_to_back = 0;
+    back_to_back_same_block = 0;
+    last_redirect_named = 0;
+    last_redirect_ptr = 0;
     ooo_next_cycle = 0;
     pflush_restarts = 0;
     mispredict_commits = 0;
@@ -519,8 +525,14 @@ class hf_tb_backend;
           taken,
           target
       );
-    if (cycle == last_redirect_cycle + 1) back_to_back++;
+    if (cycle == last_redirect_cycle + 1) begin
+      back_to_back++;
+      if (last_redirect_named && kind != `HF_RDK_RESTART && ptr == last_redirect_ptr)
+        back_to_back_same_block++;
+    end
     last_redirect_cycle = cycle;
+    last_redirect_named = kind != `HF_RDK_RESTART;
+    last_redirect_ptr = ptr;
     tail_valid = ptr_known && next_ptr != ptr;
     tail_ptr = ptr;
     vif.redirect_valid = 1'b1;

@@ -17,6 +17,7 @@ class hf_tb_directed;
   localparam bit [31:0] AddiA3 = 32'h0016_8693;
   localparam bit [15:0] CJrA4 = 16'h8702;
   localparam bit [15:0] CJrA5 = 16'h8782;
+  localparam bit [15:0] CRet = 16'h8082;
 
   hf_tb_refdec refdec;
   bit [31:0] code[bit [63:0]];
@@ -104,9 +105,10 @@ class hf_tb_directed;
       next = pcs[i] + hf_tb_refdec::insn_bytes(insns[i]);
       target = pcs[i] + 64'(signed'(u[`HF_UOP_IMM_LSB+:`HF_UOP_IMM_W]));
       if (cfi == `HF_CFI_NONE && pcs[i+1] != next ||
-          cfi == `HF_CFI_JAL && pcs[i+1] != target ||
+          (cfi == `HF_CFI_JAL || cfi == `HF_CFI_CALL) && pcs[i+1] != target ||
           cfi == `HF_CFI_BR && pcs[i+1] != next && pcs[i+1] != target ||
-          cfi != `HF_CFI_NONE && cfi != `HF_CFI_JAL && cfi != `HF_CFI_BR && cfi != `HF_CFI_JALR) begin
+          cfi != `HF_CFI_NONE && cfi != `HF_CFI_JAL && cfi != `HF_CFI_CALL && cfi != `HF_CFI_BR &&
+          cfi != `HF_CFI_JALR && cfi != `HF_CFI_RET) begin
         $display("ERROR directed program: step %0d from %h (%h) to %h", i, pcs[i], insns[i],
                  pcs[i+1]);
         return 0;
@@ -433,6 +435,33 @@ class hf_tb_directed;
       walk(b, b + 6);
     end
     return write(dir, "stale_way");
+  endfunction
+
+  // Calls nested depth deep, each function in a line of its own with its call and its return in
+  // separate blocks, so no return shares a BTB entry with another transfer. Past 32 calls the
+  // return stack wraps, and the returns that reach overwritten entries are the only ones that
+  // can mispredict once the BTB is trained.
+  function bit gen_ras_overflow(string dir, int depth, int rounds);
+    bit [63:0] main = 64'h8000_0000;
+    bit [63:0] functions[$];
+    clear();
+    for (int k = 0; k < depth; k++) functions.push_back(64'h8000_1000 + 64 * k);
+    place(main, hf_tb_refdec::enc_j(21'(functions[0] - main), 5'd1));
+    jal(main + 4, main);
+    for (int k = 0; k < depth; k++) begin
+      place(functions[k], 32'(CAddiA0));
+      if (k + 1 < depth) begin
+        place(functions[k] + 2, hf_tb_refdec::enc_j(21'(functions[k+1] - functions[k] - 2), 5'd1));
+        place(functions[k] + 6, 32'(CRet));
+      end else place(functions[k] + 2, 32'(CRet));
+    end
+    for (int r = 0; r < rounds; r++) begin
+      walk(main, main);
+      foreach (functions[k]) walk(functions[k], functions[k] + 2);
+      for (int k = depth - 2; k >= 0; k--) walk(functions[k] + 6, functions[k] + 6);
+      walk(main + 4, main + 4);
+    end
+    return write(dir, "ras_overflow");
   endfunction
 
 endclass

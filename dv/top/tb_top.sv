@@ -599,6 +599,22 @@ module tb_top;
     be.runoff_cause = `HF_XC_IPF;
   endtask
 
+  // sequential Sv48 fetch from the last window of the upper half wraps to address 0, which is
+  // valid; both pages hold addi code
+  task automatic build_wrap();
+    bit [63:0] start;
+    start = 64'hffff_ffff_ffff_ffc0;
+    #1;
+    fill_page(64'h8000_1000);
+    fill_page(64'h8000_2000);
+    u_ptw.map_page(36'(start >> 12), '{ppn: 32'h0008_0001, level: 2'd0, perm: u_ptw.leaf_perm()});
+    u_ptw.map_page(36'h0, '{ppn: 32'h0008_0002, level: 2'd0, perm: u_ptw.leaf_perm()});
+    for (int k = 0; k < 64; k++) begin
+      be.trace_pc.push_back(start + 2 * k);
+      be.trace_insn.push_back(32'h0000_0505);
+    end
+  endtask
+
   // a direct jump trained under Sv48 to a target above 2^38, which is not valid once the mode is
   // Sv39; the jump back is a direct jump too
   task automatic build_directjump();
@@ -637,6 +653,7 @@ module tb_top;
     int overwritten_repaired = 0;
     int returns_below = 0;
     int returns_below_repaired = 0;
+    int late_right_repaired = 0;
     foreach (known[i]) known[i] = 0;
     for (int i = 0; i + 1 < be.trace_pc.size(); i++) begin
       bit [2:0] cfi;
@@ -660,6 +677,7 @@ module tb_top;
           returns_below++;
           if (be.mispredicted.exists(i)) returns_below_repaired++;
         end
+        if (right && i >= be.trace_pc.size() / 2 && be.mispredicted.exists(i)) late_right_repaired++;
       end
     end
     $display(
@@ -669,6 +687,11 @@ module tb_top;
     cover_point("return_stack_overflow", overflows, 1);
     cover_point("return_to_overwritten_entry", overwritten_returns, 1);
     cover_point("return_below_overflow", returns_below, 1);
+    // where no return shares a BTB entry, a trained return whose entry was not overwritten
+    // must not mispredict
+    if ($test$plusargs("ras_exact") && late_right_repaired != 0)
+      be.fail($sformatf("%0d returns in the second half of the trace mispredicted with a correct stack entry",
+                        late_right_repaired));
     if (overwritten_repaired != overwritten_returns)
       be.fail($sformatf(
               "%0d of %0d returns to an overwritten entry were not repaired; the stack holds more than 32",
@@ -696,13 +719,16 @@ module tb_top;
 
   bit early_window_read;
   bit way_prediction = 1;
+  bit uop_cache_on = 0;
 
-  // early redirects while delivery runs from the first instruction at early_from to the next one
-  // at early_to
+  // early redirects while delivery runs from an instruction at early_from to the next one at
+  // early_to; early_from is taken at its occurrence early_skip after the first entry at early_after
   task automatic count_early_redirects();
     bit [63:0] from_pc;
     bit [63:0] to_pc;
     int limit;
+    bit [63:0] after_pc;
+    int skip;
     int unsigned from_idx;
     int unsigned to_idx;
     longint unsigned early_start;
@@ -713,7 +739,13 @@ module tb_top;
       return;
     end
     from_idx = 0;
-    while (from_idx < be.trace_pc.size() && be.trace_pc[from_idx] != from_pc) from_idx++;
+    if ($value$plusargs("early_after=%h", after_pc))
+      while (from_idx < be.trace_pc.size() && be.trace_pc[from_idx] != after_pc) from_idx++;
+    if (!$value$plusargs("early_skip=%d", skip)) skip = 0;
+    for (int n = 0; n <= skip; n++) begin
+      if (n > 0) from_idx++;
+      while (from_idx < be.trace_pc.size() && be.trace_pc[from_idx] != from_pc) from_idx++;
+    end
     to_idx = from_idx;
     while (to_idx < be.trace_pc.size() && be.trace_pc[to_idx] != to_pc) to_idx++;
     if (to_idx >= be.trace_pc.size()) begin
@@ -828,8 +860,10 @@ module tb_top;
       longint unsigned way_replays;
       read_counter(13, way_replays);
       $display("METRIC %s way_replays replays=%0d", run_name, way_replays);
+      // a micro-op cache hit reads no way, so only a lower bound of one is known then
       if (way_prediction)
-        at_least("way-mispredict replays (counter 13)", way_replays, be.lat_samples);
+        at_least("way-mispredict replays (counter 13)", way_replays,
+                 uop_cache_on ? 1 : be.lat_samples);
       else if (way_replays != 0)
         port_error($sformatf("counter 13 reads %0d way replays with way prediction off",
                              way_replays), 1);
@@ -913,6 +947,7 @@ module tb_top;
     else if (test_name == "badjump") build_badjump();
     else if (test_name == "crossjump") build_crossjump($test$plusargs("down"));
     else if (test_name == "directjump") build_directjump();
+    else if (test_name == "wrap") build_wrap();
     else if (!$value$plusargs("trace=%s", trace_file) || !be.load_trace(trace_file)) begin
       $display("ERROR trace file missing or empty: %s", trace_file);
       finish_test(0);
@@ -1046,7 +1081,7 @@ module tb_top;
         u_ptw.spaces = 1;
         u_l2.poison_other_spaces = 1;
       end
-      "prefetch": be.ready_pct = 100;
+      "prefetch", "wrap": be.ready_pct = 100;
       default: begin
         $display("ERROR unknown test %s", test_name);
         finish_test(0);
@@ -1067,6 +1102,7 @@ module tb_top;
     if ($value$plusargs("ctrl=%h", value)) begin
       apb_write(AddrCtrl, 32'(value));
       way_prediction = value[`HF_CTRL_WAYPRED_EN];
+      uop_cache_on = value[`HF_CTRL_UC_EN];
     end
     if (test_name == "prefetch") begin
       if (!$value$plusargs("prefetch=%d", value)) value = 1;
@@ -1146,6 +1182,7 @@ module tb_top;
                run_name, be.back_to_back, be.ooo_next_cycle, be.mispredict_commits,
                be.refetch_commits);
       cover_point("back_to_back_redirects", be.back_to_back, 1);
+      cover_point("back_to_back_redirects_naming_one_block", be.back_to_back_same_block, 1);
       cover_point("older_mispredict_after_younger", be.ooo_pairs, 1);
       cover_point("older_mispredict_in_next_cycle", be.ooo_next_cycle, 1);
       cover_point("mispredict_and_commit_of_one_block", be.mispredict_commits, 1);
@@ -1258,7 +1295,8 @@ module tb_top;
         if (!directed.gen_bogus_exit(gen_dir, 300) || !directed.gen_loop_exit(gen_dir, 300, 5) ||
             !directed.gen_ftq_reuse(gen_dir, 120) || !directed.gen_straddle(gen_dir, 400) ||
             !directed.gen_alias(gen_dir, 80, 12) || !directed.gen_decay(gen_dir, 3300) ||
-            !directed.gen_cold_ubtb(gen_dir, 72, 60) || !directed.gen_stale_way(gen_dir, 24, 60))
+            !directed.gen_cold_ubtb(gen_dir, 72, 60) || !directed.gen_stale_way(gen_dir, 24, 60) ||
+            !directed.gen_ras_overflow(gen_dir, 36, 60))
           finish_test(0);
       end
       finish_test(1);

@@ -28,8 +28,10 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
 # decay_rows: three decays happen, none in the update of an allocation, a required cover point
 # lat_way_stale: a stale set way entry at a redirect takes 12 cycles to rename on an icache hit, against 8
+# lat_way_stale_uc: the same with the micro-op cache on takes up to 16 cycles at the window-end addi
 # crossjump_up_sv48, crossjump_down_sv48: a direct jump across 2^47 is fetched at its wrapped address
-TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_way_stale crossjump_up_sv48 crossjump_down_sv48
+TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_way_stale lat_way_stale_uc crossjump_up_sv48 \
+	crossjump_down_sv48
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -104,6 +106,7 @@ $(eval $(call TOP_TEST,lat_uc_hit,127,+test=lat_uc_hit $(call TOP_GEN_ARGS,strad
 $(eval $(call TOP_TEST,lat_uc_cold_ubtb,277,+test=lat_uc_hit $(call TOP_GEN_ARGS,uc_cold_ubtb),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_way_stale,283,+test=lat_way $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_way_off,283,+test=lat_way +ctrl=4 $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,lat_way_stale_uc,283,+test=lat_way +ctrl=7 $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
 
 # redirect order, return stack overflow, usefulness decay
 $(eval $(call TOP_TEST,ooo_branchy,131,+test=ooo $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
@@ -122,6 +125,7 @@ $(eval $(call TOP_TEST,badjump_sv48,181,+test=badjump +satp_mode=9,))
 $(eval $(call TOP_TEST,crossjump_up_sv48,311,+test=crossjump +satp_mode=9,))
 $(eval $(call TOP_TEST,crossjump_down_sv48,313,+test=crossjump +down +satp_mode=9,))
 $(eval $(call TOP_TEST,directjump_sv48,317,+test=directjump +satp_mode=9,))
+$(eval $(call TOP_TEST,wrap_sv48,331,+test=wrap +satp_mode=9,))
 $(eval $(call TOP_TEST,runoff_straddle_bare,263,+test=runoff_straddle,))
 $(eval $(call TOP_TEST,runoff_straddle_sv39,269,+test=runoff_straddle +satp_mode=8,))
 $(eval $(call TOP_TEST,asid_sv39_branchy,191,+test=asid +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
@@ -134,6 +138,7 @@ $(eval $(call TOP_TEST,smc_remap_sv39,197,+test=smc +satp_mode=8 +stores=$(PROGS
 $(foreach m,bare:0 sv39:8 sv48:9,$(eval $(call TOP_TEST,topedge_$(word 1,$(subst :, ,$(m))),199,+test=topedge \
 	+satp_mode=$(word 2,$(subst :, ,$(m))) +edge_page=$(call TOP_NM,top_edge,edge_page) \
 	$(call TOP_PROG_ARGS,top_edge),$(call TOP_PROG_DEPS,top_edge))))
+$(eval $(call TOP_TEST,rasovf_exact,337,+test=rasovf +ras_exact $(call TOP_GEN_ARGS,ras_overflow),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,rasovf_ras_deep,211,+test=rasovf $(call TOP_PROG_ARGS,ras_deep),$(call TOP_PROG_DEPS,ras_deep)))
 
 # micro-op cache path: a predicted exit on a non-branch, the loop exit iteration, FTQ entries reused
@@ -181,7 +186,8 @@ $(eval $(call TOP_TEST,sv39_loop_straddle,157,+test=run +satp_mode=8 $(call TOP_
 $(eval $(call TOP_TEST,smc_fencei,163,+test=smc +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
 $(foreach m,bare:0 sv39:8,$(eval $(call TOP_TEST,smc_btb_$(word 1,$(subst :, ,$(m))),307,+test=smc \
 	+satp_mode=$(word 2,$(subst :, ,$(m))) +require_overwrite +stores=$(PROGS_OUT)/smc_btb.stores \
-	+early_from=$(call TOP_NM,smc_btb,round_b) +early_to=$(call TOP_NM,smc_btb,round_c) +early_max=12 \
+	+early_after=$(call TOP_NM,smc_btb,round_b) +early_from=$(call TOP_NM,smc_btb,patch_area) +early_skip=8 \
+	+early_to=$(call TOP_NM,smc_btb,round_c) +early_max=8 \
 	$(call TOP_PROG_ARGS,smc_btb),$(call TOP_PROG_DEPS,smc_btb))))
 $(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
 
@@ -290,6 +296,14 @@ END {
   if (passed["lat_uc_hit"] && field(m, "samples") > 0)
     printf "  redirect to rename, micro-op cache hit (lat_uc_hit): max %d cycles over %d redirects (target at most 5) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 5)
   else print "  redirect to rename, micro-op cache hit (lat_uc_hit): not measured, lat_uc_hit did not pass"
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (t !~ /^lat_way_/) continue
+    m = metric[t, "latency"]
+    if (field(m, "samples") > 0)
+      printf "  redirect to rename, stale_way program, %s: max %d cycles over %d redirects (target at most 8) %s\n", t, field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 8)
+    else printf "  redirect to rename, stale_way program, %s: not measured\n", t
+  }
   for (i = 1; i <= count; i++) {
     t = order[i]
     if (t !~ /^kernel_/) continue

@@ -91,7 +91,8 @@ Loop kernels (`lp_checksum`, Adler-32 and the internet checksum;
 `lp_matrix`, a nested fixed-point matrix multiply that calls a saturating
 multiply; `lp_strscan`, string length, character and word counts) are the set
 of the micro-op cache figure. Directed programs cover self-modifying code
-(`smc_fencei`, `smc_remap`), loop back edges that straddle a window
+(`smc_fencei`, `smc_remap`, and `smc_btb`, which rewrites a window of trained
+branches), loop back edges that straddle a window
 (`loop_straddle`), recursion past the return-stack depth (`ras_deep`), code
 larger than the icache (`big_code`) and fetch past the last parcel of a page
 (`top_edge`).
@@ -199,6 +200,16 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
 - `lat_uc_hit`: above.
+- `lat_way_stale`: a redirect whose first block meets a stale entry of the
+  set way table takes 9 cycles to rename on an icache hit at a block start
+  and 12 when the block's window ends in a 32-bit instruction across the
+  window end, against at most 8. Each stale way costs two cycles, and the
+  second window of such a block meets it again. `lat_way_off`, the same
+  program with way prediction off, takes at most 8 cycles. With the
+  micro-op cache on (`lat_way_stale_uc`) a redirect to the window-end
+  instruction takes up to 16 cycles.
+- `crossjump_up_sv48` and `crossjump_down_sv48`: a direct jump across 2^47
+  is fetched at its wrapped address (above, case R5).
 - `decay_branchy_o1` and `decay_rows`: the requirement asks for a usefulness
   decay in the cycle of an allocation, reached by a random top-level run and
   shown by a cover point. No allocation fails in `decay_branchy_o1`. The
@@ -236,12 +247,8 @@ Weaknesses:
   AXI error on a line refetched after eviction), the instruction is
   delivered without a fault and the next block reports its own fault one
   parcel in.
-- A wrong way prediction for the first block after a redirect costs a way
-  replay, so such a redirect can take 9 cycles on an icache hit; no test
-  makes the per-set way table stale at a redirect. The way predictor trains
-  from the direction seen at fetch, not the final one.
-- No program rewrites a window of branches into other code, so the clearing
-  of stale BTB entries (case B4) has no top-level test.
+- The way predictor trains from the direction seen at fetch, not the final
+  one.
 - A block woken by a refill reads the tag array and one data way again and
   looks up the ITLB again; if its ITLB entry was replaced meanwhile it is
   walked again and the refill delivery bound does not cover it. Prefetch
@@ -257,8 +264,9 @@ Weaknesses:
   overflow through the return-stack monitor's pop addresses, because
   returns also mispredict when another branch of their window holds the BTB
   slot.
-- The scoreboard treats `pc` bit 47 as invalid under Sv48, because the
-  programs use only the lower half of the address space.
+- Under Sv48 a micro-op that is not a fetch fault shows only bits 47:0 of
+  its address, so a fetch of a wrapped address is found by the comparison
+  with the expected stream, not by the scoreboard's address check.
 - Macro read-during-write behaviour is not simulated: every testbench uses
   the flop models of the RAM wrappers.
 - Verilator's `randomize()` calls `z3`, so writing a generated program takes
