@@ -104,6 +104,7 @@ $(eval $(call TOP_TEST,lat_ic_straddle,109,+test=lat_ic $(call TOP_GEN_ARGS,stra
 $(eval $(call TOP_TEST,lat_uc_straddle,113,+test=lat_uc $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_hit,127,+test=lat_uc_hit $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_cold_ubtb,277,+test=lat_uc_hit $(call TOP_GEN_ARGS,uc_cold_ubtb),$(TOP_GEN)/.done))
+# a redirect that meets a stale set way entry, with way prediction off, with the micro-op cache on
 $(eval $(call TOP_TEST,lat_way_stale,283,+test=lat_way $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_way_off,283,+test=lat_way +ctrl=4 $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_way_stale_uc,283,+test=lat_way +ctrl=7 $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
@@ -111,6 +112,9 @@ $(eval $(call TOP_TEST,lat_way_stale_uc,283,+test=lat_way +ctrl=7 $(call TOP_GEN
 # redirect order, return stack overflow, usefulness decay
 $(eval $(call TOP_TEST,ooo_branchy,131,+test=ooo $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
 $(eval $(call TOP_TEST,ooo_sv39_dispatch,137,+test=ooo +satp_mode=8 $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
+# redirects in consecutive cycles, also naming one block, an older mispredict in the cycle after a
+# younger one, redirect and commit of one block in a cycle, a restart in the cycle after a flush
+# redirect that starts a predictor flush
 $(eval $(call TOP_TEST,redirects_dispatch,281,+test=redirects $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
 $(eval $(call TOP_TEST,pflush_restart_dispatch,293,+test=pflush +pflush_restart $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
 $(eval $(call TOP_TEST,rasovf_recurse,139,+test=rasovf $(call TOP_PROG_ARGS,recurse),$(call TOP_PROG_DEPS,recurse)))
@@ -122,6 +126,8 @@ $(eval $(call TOP_TEST,runoff_bare,167,+test=runoff,))
 $(eval $(call TOP_TEST,runoff_sv39,173,+test=runoff +satp_mode=8,))
 $(eval $(call TOP_TEST,runoff_sv48,179,+test=runoff +satp_mode=9,))
 $(eval $(call TOP_TEST,badjump_sv48,181,+test=badjump +satp_mode=9,))
+# direct jumps across 2^47 in both directions, a trained direct jump whose target is not valid
+# after a switch to Sv39, and sequential fetch wrapping from the top of the upper half to 0
 $(eval $(call TOP_TEST,crossjump_up_sv48,311,+test=crossjump +satp_mode=9,))
 $(eval $(call TOP_TEST,crossjump_down_sv48,313,+test=crossjump +down +satp_mode=9,))
 $(eval $(call TOP_TEST,directjump_sv48,317,+test=directjump +satp_mode=9,))
