@@ -196,6 +196,13 @@ class hf_tb_backend;
   int lat_straddle_max;
   longint lat_sum;
   int unsigned hot_start[bit [63:0]];
+  // retirement held before each latency redirect until delivery has stopped for 20 cycles, which
+  // with rename ready means the FTQ is full
+  bit lat_full;
+  bit retire_hold;
+  longint unsigned hold_start;
+  longint unsigned last_uop_cycle;
+  int lat_full_samples;
 
   // block rate window
   bit in_window;
@@ -290,6 +297,11 @@ class hf_tb_backend;
     lat_straddle_samples = 0;
     lat_straddle_max = 0;
     lat_sum = 0;
+    lat_full = 0;
+    retire_hold = 0;
+    hold_start = 0;
+    last_uop_cycle = 0;
+    lat_full_samples = 0;
     window_cycles = 0;
     window_blocks = 0;
     next_fence_cycle = 0;
@@ -700,7 +712,7 @@ class hf_tb_backend;
 
   // a fence holds retirement, so the flush after it has an instruction to name
   function void retire();
-    if (fence_busy || fence_wait_redirect || program_fence_waiting) return;
+    if (fence_busy || fence_wait_redirect || program_fence_waiting || retire_hold) return;
     while (pending.size() > 0 && pending[0].due <= cycle) begin
       record_t r;
       int b;
@@ -967,8 +979,18 @@ class hf_tb_backend;
       pflushes_done++;
     end else if (lat_mode != 0 && cycle >= next_lat_cycle && !trace_done) begin
       int position;
-      position = pick_latency_candidate();
+      bit full;
+      if (lat_full && !retire_hold) begin
+        retire_hold = 1;
+        hold_start = cycle;
+        last_uop_cycle = cycle;
+      end
+      full = cycle - last_uop_cycle >= 20;
+      position = -1;
+      if (!lat_full || full || cycle - hold_start > 400) position = pick_latency_candidate();
       if (position >= 0) begin
+        if (lat_full && full) lat_full_samples++;
+        retire_hold = 0;
         lat_straddle = !pending[position].rvc && pending[position].pc[4:1] == 4'hf;
         send_refetch(`HF_RDK_REPLAY, position);
         lat_pending = 1;
@@ -1012,6 +1034,7 @@ class hf_tb_backend;
       );
     sb.order(u);
     check_fetch_address(u);
+    last_uop_cycle = cycle;
     if (cycle < quiet_until)
       sb.error($sformatf("micro-op at pc %h within %0d cycles after a fetch fault", pc,
                          quiet_after_fault));

@@ -856,6 +856,13 @@ module tb_top;
         port_error($sformatf("counter 23 reads %0d stall cycles in a run of %0d cycles",
                              stall_cycles, be.cycle), 1);
     end
+    if (test_name == "lat_ic" && be.lat_full) begin
+      $display("METRIC %s full_ftq samples=%0d", run_name, be.lat_full_samples);
+      at_least("redirects after delivery stopped on a full FTQ", be.lat_full_samples, 20);
+      if (be.lat_max > 8)
+        port_error($sformatf("redirect to rename took %0d cycles on an icache hit with a full FTQ",
+                             be.lat_max), 1);
+    end
     if (test_name == "lat_way") begin
       longint unsigned way_replays;
       read_counter(13, way_replays);
@@ -1024,6 +1031,7 @@ module tb_top;
         be.retire_min = 8;
         be.retire_max = 30;
         be.lat_mode   = test_name == "lat_ic" ? 1 : test_name == "lat_way" ? 3 : 2;
+        be.lat_full   = $test$plusargs("lat_full");
       end
       "ooo": begin
         if ($value$plusargs("ooo_pct=%d", value)) be.ooo_pct = value;

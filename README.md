@@ -207,6 +207,9 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   program with way prediction off, takes at most 8 cycles. With the
   micro-op cache on (`lat_way_stale_uc`) a redirect to the window-end
   instruction takes up to 16 cycles.
+- `lat_ic_full`: a redirect that arrives while the FTQ is full (retirement
+  held until delivery stops) takes up to 10 cycles to rename on an icache
+  hit, against at most 8.
 - `crossjump_up_sv48` and `crossjump_down_sv48`: a direct jump across 2^47
   is fetched at its wrapped address (above, case R5).
 - `decay_branchy_o1` and `decay_rows`: the requirement asks for a usefulness
