@@ -139,7 +139,10 @@ first block after the redirect meets a stale entry of the set way table, and
 requires at most 8 cycles to rename and one way replay (counter 13) per
 redirect. ``lat_way_off`` runs the same redirects with way prediction off and
 requires no replay, and ``lat_way_stale_uc`` runs them with the micro-op
-cache on. ``rasovf_exact`` runs ``ras_overflow`` and requires that no return
+cache on. ``lat_ic_full`` runs the redirects of ``lat_ic_straddle`` after holding
+retirement until delivery has stopped for 20 cycles, so that the FTQ is full
+when the redirect arrives, and requires at most 8 cycles and at least 20
+such redirects. ``rasovf_exact`` runs ``ras_overflow`` and requires that no return
 in the second half of the trace mispredicts unless the 32-entry stack model
 predicts it wrong.
 
@@ -304,4 +307,5 @@ lat_way_stale_uc                22,320       9,691        3  fail
 crossjump_up_sv48                   24       3,114        1  fail
 crossjump_down_sv48                 24       3,116        1  fail
 directjump_sv48                    212       3,254        2  pass
+lat_ic_full                     11,678       6,219        3  fail
 ========================  ============  ==========  =======  =======
