@@ -104,6 +104,15 @@ decay_rows          Twenty single-branch windows set history bits 320 to
                     the pair nine apart keeps the T8 row and changes the T8
                     tag, so two contexts of opposite outcome contend for one
                     T8 row; 3,300 rounds.
+stale_way           Twenty-four pairs of windows 16 KiB apart share an icache
+                    set in two ways and run in a ring that alternates
+                    between the two lines of each set, 60 rounds. Even
+                    windows of the first line end in a jal, odd ones in a
+                    32-bit addi across the window end and a jal after it.
+ras_overflow        Calls nested 36 deep, each function in a line of its own
+                    with its call and its return in separate blocks, so no
+                    return shares a BTB entry with another transfer; 60
+                    rounds.
 ==================  =========================================================
 
 The tests read counters 7, 14 and 15 at the end and require lower bounds
@@ -124,6 +133,19 @@ reached:
   between the two loops, because a fill replaces the line of the block with
   the same partial tag and start, and at least 80 from the micro-op cache.
 
+``lat_way_stale`` replays a block start or the window-end addi of
+``stale_way`` after the other line of its set has reached rename, so the
+first block after the redirect meets a stale entry of the set way table, and
+requires at most 8 cycles to rename and one way replay (counter 13) per
+redirect. ``lat_way_off`` runs the same redirects with way prediction off and
+requires no replay, and ``lat_way_stale_uc`` runs them with the micro-op
+cache on. ``lat_ic_full`` runs the redirects of ``lat_ic_straddle`` after holding
+retirement until delivery has stopped for 20 cycles, so that the FTQ is full
+when the redirect arrives, and requires at most 8 cycles and at least 20
+such redirects. ``rasovf_exact`` runs ``ras_overflow`` and requires that no return
+in the second half of the trace mispredicts unless the 32-entry stack model
+predicts it wrong.
+
 Which path each block took is not visible at the ports, so the path
 combinations of ``uc_straddle`` and the alias replay of ``uc_alias`` are
 reached by construction and checked through the micro-op stream, the FTQ
@@ -134,6 +156,22 @@ straddle across the page end ends the pass with a fault micro-op at the
 addi with ``tval_next`` set. The block holding that addi can never come
 from the micro-op cache, because a block with a fault micro-op is not
 filled; the blocks before it do.
+
+Self-modifying code
+-------------------
+
+``smc_btb`` (``dv/tests/cases/smc_btb.S``) trains a window with two
+branches that are never taken and a third that is, so the BTB entry of the
+window's start is cut after the second branch. It then rewrites the window
+with stores and ``fence.i`` three times, 24 passes each: into code without a
+control transfer, with a 32-bit instruction across the old cut and a 32-bit
+addi where the taken branch was; into compressed code with a loop, a
+never-taken branch and a jump; and back to the original. ``smc_btb_bare``
+and ``smc_btb_sv39`` require that a trained taken branch is overwritten by
+another instruction and that the last 16 passes over the first rewrite raise
+at most 8 early redirects (counter 7), read at the ninth pass and at the
+start of the next round. A stale entry that training does not clear raises
+one in every pass.
 
 Runtime
 -------
@@ -238,22 +276,36 @@ Total                    2,525,490   2,212,773     1708
 
 The tests below were added or changed later and were run the same way,
 alone, with the corrector, loop and ITTAGE monitors bound. Seconds are the
-simulator's wall-clock times.
+simulator's wall-clock times, and for the failing tests from
+``redirects_dispatch`` on, those of the whole run.
 
-======================  ============  ==========  =======  =======
-Test                    Instructions  Cycles      Seconds  Result
-======================  ============  ==========  =======  =======
-uc_bogus_exit                 12,900       7,858        3  pass
-uc_loop_exit                  20,250       9,281        3  pass
-uc_ftq_reuse                  57,924      18,239        7  pass
-uc_straddle                   14,058      13,254        4  pass
-uc_straddle_axierr             2,149       3,767        2  pass
-uc_straddle_ptwpf_sv39         2,157       3,758        2  pass
-uc_alias                      15,440       4,260        1  pass
-asid_sv39_branchy             24,296      37,204       17  pass
-badjump_sv48                     224       3,902        1  pass
-runoff_straddle_bare              64       1,404        1  pass
-runoff_straddle_sv39              64       1,421        1  pass
-decay_rows                 2,660,352   1,139,786      402  fail
-lat_uc_cold_ubtb              35,772      18,357        8  pass
-======================  ============  ==========  =======  =======
+========================  ============  ==========  =======  =======
+Test                      Instructions  Cycles      Seconds  Result
+========================  ============  ==========  =======  =======
+uc_bogus_exit                   12,900       7,858        3  pass
+uc_loop_exit                    20,250       9,281        3  pass
+uc_ftq_reuse                    57,924      18,239        7  pass
+uc_straddle                     14,058      13,254        4  pass
+uc_straddle_axierr               2,149       3,767        2  pass
+uc_straddle_ptwpf_sv39           2,157       3,758        2  pass
+uc_alias                        15,440       4,260        1  pass
+asid_sv39_branchy               24,296      37,204       17  pass
+badjump_sv48                       224       3,902        1  pass
+runoff_straddle_bare                64       1,404        1  pass
+runoff_straddle_sv39                64       1,421        1  pass
+decay_rows                   2,660,352   1,139,786      402  fail
+lat_uc_cold_ubtb                35,772      18,357        8  pass
+redirects_dispatch               9,986       8,885        4  pass
+pflush_restart_dispatch          9,984       8,767        5  pass
+rasovf_exact                     6,540      11,284        6  pass
+smc_btb_bare                     1,889       2,870        1  pass
+smc_btb_sv39                     1,889       2,908        2  pass
+wrap_sv48                           64       1,253        1  pass
+lat_way_stale                   22,320       9,354        3  fail
+lat_way_off                     22,320       8,316        5  pass
+lat_way_stale_uc                22,320       9,691        3  fail
+crossjump_up_sv48                   24       3,114        1  fail
+crossjump_down_sv48                 24       3,116        1  fail
+directjump_sv48                    212       3,254        2  pass
+lat_ic_full                     11,678       6,219        3  fail
+========================  ============  ==========  =======  =======
