@@ -789,10 +789,14 @@ from ``o`` and ``|S(k, o)| >= theta``. The result is the TAGE-SC direction.
 A training update of a ``BR`` slot (the same slots as TAGE) with outcome
 ``y`` uses the TAGE direction ``o`` read at prediction and the counters
 ``c_j(o, k)`` read at prediction, from which ``S`` and the SC direction
-``d`` are formed again.
+``d`` are formed again. The counters it steps and writes back start from the
+old value of each row. As for TAGE, this is the row as written by the most
+recent of the last eight row writes of that SC table, when one of them wrote
+the row, and otherwise the row read at prediction. Each SC table keeps its
+own last eight writes.
 
-#. When ``d != y`` or ``|S| < theta``, each ``c_j(o, k)`` steps toward
-   ``y`` (up for taken), saturating at -32 and 31.
+#. When ``d != y`` or ``|S| < theta``, each ``c_j(o, k)`` of the old row
+   steps toward ``y`` (up for taken), saturating at -32 and 31.
 #. When ``d != o``, ``TC`` steps up if ``d != y`` and down otherwise. A step
    up from 31 sets ``TC`` to 0 and steps ``theta`` up, saturating at 255. A
    step down from -32 sets ``TC`` to 0 and steps ``theta`` down, saturating at
@@ -801,11 +805,11 @@ A training update of a ``BR`` slot (the same slots as TAGE) with outcome
 Step 1 uses ``theta`` as it stood before the update, for both slots. The
 steps of ``TC`` and ``theta`` are applied for slot 0 before slot 1. When step
 1 applies to at least one trained slot, every SC table writes its row whole:
-the stepped counters, and every other counter with the value read at
-prediction. Otherwise no SC row is written. The visibility of an update is
-that of TAGE: it is seen by every read issued in the cycle after it was
+the stepped counters, and every other counter with its old value. Otherwise
+no SC row is written and no write is remembered. The visibility of an update
+is that of TAGE: it is seen by every read issued in the cycle after it was
 accepted. After reset and after a predictor flush every counter is 0,
-``theta`` is 32 and ``TC`` is 0.
+``theta`` is 32, ``TC`` is 0 and no write is remembered.
 
 Loop predictor
 ~~~~~~~~~~~~~~

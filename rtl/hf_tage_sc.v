@@ -33,6 +33,7 @@ module hf_tage_sc (
   localparam DATA_W = 2 * SLOTS * CTR_W;
   localparam SUM_W = 9;
   localparam SUMS = 2 * SLOTS;
+  localparam FWD_DEPTH = 8;
 
   // metadata fields
   localparam META_IDX = 0;
@@ -73,7 +74,7 @@ module hf_tage_sc (
   wire [SLOTS-1:0] train;
   wire [SLOTS-1:0] adapt;
   wire [SLOTS-1:0] adapt_up;
-  wire [SLOTS*TABLES*CTR_W-1:0] upd_ctrs;
+  wire [TABLES*DATA_W-1:0] old_rows;
 
   genvar k;
   generate
@@ -92,26 +93,54 @@ module hf_tage_sc (
       assign train[k] = upd_valid && upd_mask[k] && (sc_dir != upd_taken[k] || mag < theta_reg);
       assign adapt[k] = upd_valid && upd_mask[k] && sc_dir != upd_pred[k];
       assign adapt_up[k] = sc_dir != upd_taken[k];
-      assign upd_ctrs[TABLES*CTR_W*k+:TABLES*CTR_W] = ctrs;
     end
   endgenerate
 
+  // the sums use the counters read at prediction, the steps start from the old row
   reg [TABLES*DATA_W-1:0] new_rows;
   always @* begin : new_counters
     integer slot;
     integer tab;
-    new_rows = upd_rows;
+    new_rows = old_rows;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (train[slot]) begin
         for (tab = 0; tab < TABLES; tab = tab + 1) begin
-          new_rows[DATA_W*tab+2*CTR_W*upd_pred[slot]+CTR_W*slot+:CTR_W] =
-              ctr_step(upd_ctrs[TABLES*CTR_W*slot+CTR_W*tab+:CTR_W], upd_taken[slot]);
+          new_rows[DATA_W*tab+2*CTR_W*upd_pred[slot]+CTR_W*slot+:CTR_W] = ctr_step(
+              old_rows[DATA_W*tab+2*CTR_W*upd_pred[slot]+CTR_W*slot+:CTR_W], upd_taken[slot]);
         end
       end
     end
   end
 
   wire upd_write = |train;
+
+  // rows written since the prediction read are taken from the recent writes
+  generate
+    for (j = 0; j < TABLES; j = j + 1) begin : g_fwd
+      wire fwd_hit;
+      wire [DATA_W-1:0] fwd_row;
+
+      hf_tage_fwd #(
+          .IDX_W (ROW_W),
+          .DATA_W(DATA_W),
+          .DEPTH (FWD_DEPTH)
+      ) u_fwd (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .flush      (sweep_valid),
+          .push_valid (upd_write),
+          .push_idx   (upd_idx[ROW_W*j+:ROW_W]),
+          .push_data  (new_rows[DATA_W*j+:DATA_W]),
+          .clear_valid(1'b0),
+          .clear_mask ({DATA_W{1'b0}}),
+          .look_idx   (upd_idx[ROW_W*j+:ROW_W]),
+          .look_hit   (fwd_hit),
+          .look_data  (fwd_row)
+      );
+
+      assign old_rows[DATA_W*j+:DATA_W] = fwd_hit ? fwd_row : upd_rows[DATA_W*j+:DATA_W];
+    end
+  endgenerate
 
   // tables
   wire init = sweep_valid && sweep_idx[9:ROW_W] == {(10 - ROW_W) {1'b0}};

@@ -30,6 +30,11 @@ module tb_hf_tage_sc;
   int theta;
   int tc;
 
+  // last eight row writes of each table, newest last
+  bit [6:0] recent_row[4][$];
+  bit [23:0] recent_data[4][$];
+  int forwarded = 0;
+
   bit [`HF_VA_W-1:0] pc_pool[16];
   bit [26:0] fold_pool[4];
   bit bias[16];
@@ -128,12 +133,32 @@ module tb_hf_tage_sc;
     if (!write) return;
     for (int j = 0; j < 4; j++) begin
       bit [6:0] r = meta[7*j+:7];
+      bit [23:0] old = meta[28+24*j+:24];
+      bit [23:0] data;
+
+      // old row: the newest remembered write of the row, else the row read at prediction
+      for (int n = recent_row[j].size() - 1; n >= 0; n--) begin
+        if (recent_row[j][n] == r) begin
+          if (recent_data[j][n] != old) forwarded++;
+          old = recent_data[j][n];
+          break;
+        end
+      end
       for (int o = 0; o < 2; o++)
-      for (int k = 0; k < 2; k++) ctr[j][r][o][k] = meta[28+24*j+12*o+6*k+:6];
+      for (int k = 0; k < 2; k++) ctr[j][r][o][k] = old[12*o+6*k+:6];
       for (int k = 0; k < 2; k++) begin
         if (!do_train[k]) continue;
         if (taken[k] && ctr[j][r][pred[k]][k] != 31) ctr[j][r][pred[k]][k]++;
         if (!taken[k] && ctr[j][r][pred[k]][k] != -32) ctr[j][r][pred[k]][k]--;
+      end
+
+      for (int o = 0; o < 2; o++)
+      for (int k = 0; k < 2; k++) data[12*o+6*k+:6] = ctr[j][r][o][k];
+      recent_row[j].push_back(r);
+      recent_data[j].push_back(data);
+      if (recent_row[j].size() > 8) begin
+        void'(recent_row[j].pop_front());
+        void'(recent_data[j].pop_front());
       end
     end
   endtask
@@ -196,9 +221,11 @@ module tb_hf_tage_sc;
       @(negedge clk);
     end
 
-    $display("tb_hf_tage_sc: %0d checks, %0d flips, %0d threshold steps, theta %0d, %0d errors",
-             checks, flips, theta_moves, theta, errors);
+    $display(
+        "tb_hf_tage_sc: %0d checks, %0d flips, %0d threshold steps, theta %0d, %0d rows from recent writes, %0d errors",
+        checks, flips, theta_moves, theta, forwarded, errors);
     if (checks < CYCLES / 2 || flips == 0) fail("stimulus reached too few reads or no reversal");
+    if (forwarded == 0) fail("no update found its row changed since the prediction read");
     if (errors == 0) $display("PASS tb_hf_tage_sc");
     else $fatal(1, "FAIL tb_hf_tage_sc");
     $finish;
