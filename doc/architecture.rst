@@ -288,8 +288,12 @@ The tagged tables are single-port arrays in two banks with short write queues.
 Prediction reads have priority and forward from queued writes, so reads and
 updates never collide and an update is visible one cycle after it is
 accepted. Updates are computed from the values read at prediction and carried
-in the FTQ metadata, so training needs no read. Usefulness decay clears one bit
-plane of every table in one cycle through per-row stale flags.
+in the FTQ metadata, so training needs no read. A row written since that read
+is taken instead from the table's last eight writes, which are kept in flops,
+because in a tight loop several blocks of one row train before any of them is
+read again. The corrector tables keep their own last eight writes for the
+same reason. Usefulness decay clears one bit plane of every table in one
+cycle through per-row stale flags.
 
 Fetch pipeline
 --------------
