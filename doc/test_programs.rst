@@ -136,8 +136,9 @@ reached:
 ``lat_way_stale`` replays a block start or the window-end addi of
 ``stale_way`` after the other line of its set has reached rename, so the
 first block after the redirect meets a stale entry of the set way table, and
-requires at most 8 cycles to rename and one way replay (counter 13) per
-redirect. ``lat_way_off`` runs the same redirects with way prediction off and
+requires at most 8 cycles to rename and, per redirect, one way replay
+(counter 13) or one read of four data ways (counter 11 less counter 9, over
+three). ``lat_way_off`` runs the same redirects with way prediction off and
 requires no replay, and ``lat_way_stale_uc`` runs them with the micro-op
 cache on. ``lat_ic_full`` runs the redirects of ``lat_ic_straddle`` after holding
 retirement until delivery has stopped for 20 cycles, so that the FTQ is full

@@ -865,11 +865,19 @@ module tb_top;
     end
     if (test_name == "lat_way") begin
       longint unsigned way_replays;
+      longint unsigned accesses;
+      longint unsigned data_reads;
+      longint unsigned stale_met;
       read_counter(13, way_replays);
-      $display("METRIC %s way_replays replays=%0d", run_name, way_replays);
-      // a micro-op cache hit reads no way, so only a lower bound of one is known then
+      read_counter(9, accesses);
+      read_counter(11, data_reads);
+      // every redirect meets its stale way entry by a replay or avoids it by a four-way read; a
+      // micro-op cache hit reads no way, so only a lower bound of one is known then
+      stale_met = way_replays + (data_reads - accesses) / 3;
+      $display("METRIC %s way_replays replays=%0d accesses=%0d data_reads=%0d", run_name,
+               way_replays, accesses, data_reads);
       if (way_prediction)
-        at_least("way-mispredict replays (counter 13)", way_replays,
+        at_least("way replays and four-way reads (counters 13, 11 and 9)", stale_met,
                  uop_cache_on ? 1 : be.lat_samples);
       else if (way_replays != 0)
         port_error($sformatf("counter 13 reads %0d way replays with way prediction off",
