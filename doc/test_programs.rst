@@ -297,6 +297,7 @@ runoff_straddle_sv39                64       1,421        1  pass
 decay_rows                   2,660,352   1,139,786      402  fail
 lat_uc_cold_ubtb                35,772      18,357        8  pass
 redirects_dispatch               9,986       8,885        4  pass
+redirects_sv39_gen_3            20,401      14,037        3  pass
 pflush_restart_dispatch          9,984       8,767        5  pass
 rasovf_exact                     6,540      11,284        6  pass
 smc_btb_bare                     1,889       2,870        1  pass

@@ -116,8 +116,11 @@ $(eval $(call TOP_TEST,ooo_branchy,131,+test=ooo $(call TOP_PROG_ARGS,branchy),$
 $(eval $(call TOP_TEST,ooo_sv39_dispatch,137,+test=ooo +satp_mode=8 $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
 # redirects in consecutive cycles, also naming one block, an older mispredict in the cycle after a
 # younger one, redirect and commit of one block in a cycle, a restart in the cycle after a flush
-# redirect that starts a predictor flush
+# redirect that starts a predictor flush; the gen_3 run adds rename stalls and slow walks and
+# refills, so that fetch often trails the FTQ at a redirect
 $(eval $(call TOP_TEST,redirects_dispatch,281,+test=redirects $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
+$(eval $(call TOP_TEST,redirects_sv39_gen_3,353,+test=redirects +satp_mode=8 +ready_pct=50 +ptw_lat_max=60 \
+	+axi_lat_min=20 +axi_lat_max=60 $(call TOP_PROG_ARGS,gen_3),$(call TOP_PROG_DEPS,gen_3)))
 $(eval $(call TOP_TEST,pflush_restart_dispatch,293,+test=pflush +pflush_restart $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
 $(eval $(call TOP_TEST,rasovf_recurse,139,+test=rasovf $(call TOP_PROG_ARGS,recurse),$(call TOP_PROG_DEPS,recurse)))
 $(eval $(call TOP_TEST,decay_branchy_o1,149,+test=decay $(call TOP_PROG_ARGS,branchy_o1),$(call TOP_PROG_DEPS,branchy_o1)))
