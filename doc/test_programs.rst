@@ -280,34 +280,38 @@ alone, with the corrector, loop and ITTAGE monitors bound. Seconds are the
 simulator's wall-clock times, and for the failing tests from
 ``redirects_dispatch`` on, those of the whole run.
 
-========================  ============  ==========  =======  =======
-Test                      Instructions  Cycles      Seconds  Result
-========================  ============  ==========  =======  =======
-uc_bogus_exit                   12,900       7,858        3  pass
-uc_loop_exit                    20,250       9,281        3  pass
-uc_ftq_reuse                    57,924      18,239        7  pass
-uc_straddle                     14,058      13,254        4  pass
-uc_straddle_axierr               2,149       3,767        2  pass
-uc_straddle_ptwpf_sv39           2,157       3,758        2  pass
-uc_alias                        15,440       4,260        1  pass
-asid_sv39_branchy               24,296      37,204       17  pass
-badjump_sv48                       224       3,902        1  pass
-runoff_straddle_bare                64       1,404        1  pass
-runoff_straddle_sv39                64       1,421        1  pass
-decay_rows                   2,660,352   1,139,786      402  fail
-lat_uc_cold_ubtb                35,772      18,357        8  pass
-redirects_dispatch               9,986       8,885        4  pass
-redirects_sv39_gen_3            20,401      14,037        3  pass
-pflush_restart_dispatch          9,984       8,767        5  pass
-rasovf_exact                     6,540      11,284        6  pass
-smc_btb_bare                     1,889       2,870        1  pass
-smc_btb_sv39                     1,889       2,908        2  pass
-wrap_sv48                           64       1,253        1  pass
-lat_way_stale                   22,320       9,354        3  fail
-lat_way_off                     22,320       8,316        5  pass
-lat_way_stale_uc                22,320       9,691        3  fail
-crossjump_up_sv48                   24       3,114        1  fail
-crossjump_down_sv48                 24       3,116        1  fail
-directjump_sv48                    212       3,254        2  pass
-lat_ic_full                     11,678       6,219        3  fail
-========================  ============  ==========  =======  =======
+==========================  ============  ==========  =======  =======
+Test                        Instructions  Cycles      Seconds  Result
+==========================  ============  ==========  =======  =======
+uc_bogus_exit                     12,900       7,858        3  pass
+uc_loop_exit                      20,250       9,281        3  pass
+uc_ftq_reuse                      57,924      18,239        7  pass
+uc_straddle                       14,058      13,254        4  pass
+uc_straddle_axierr                 2,149       3,767        2  pass
+uc_straddle_ptwpf_sv39             2,157       3,758        2  pass
+uc_alias                          15,440       4,260        1  pass
+asid_sv39_branchy                 24,296      37,204       17  pass
+badjump_sv48                         224       3,902        1  pass
+runoff_straddle_bare                  64       1,404        1  pass
+runoff_straddle_sv39                  64       1,421        1  pass
+decay_rows                     2,660,352   1,139,786      402  fail
+lat_uc_cold_ubtb                  35,772      18,357        8  pass
+redirects_dispatch                 9,986       8,885        4  pass
+redirects_sv39_gen_3              20,401      14,037        3  pass
+pflush_restart_dispatch            9,984       8,767        5  pass
+rasovf_exact                       6,540      11,284        6  pass
+smc_btb_bare                       1,889       2,870        1  pass
+smc_btb_sv39                       1,889       2,908        2  pass
+wrap_sv48                             64       1,253        1  pass
+lat_way_stale                     22,320       9,354        3  fail
+lat_way_off                       22,320       8,316        5  pass
+lat_way_stale_uc                  22,320       9,691        3  fail
+crossjump_up_sv48                     24       3,114        1  fail
+crossjump_down_sv48                   24       3,116        1  fail
+directjump_sv48                      212       3,254        2  pass
+lat_ic_full                       11,678       6,219        3  fail
+reset_redirect0_bare_pages         2,556       4,380        2  pass
+reset_redirect1_sv39_pages         2,556       4,577        2  pass
+badreset_bare_loops               18,652      11,315        3  pass
+badreset_sv48_loops               18,652      11,313        3  fail
+==========================  ============  ==========  =======  =======

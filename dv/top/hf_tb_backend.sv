@@ -74,6 +74,8 @@ class hf_tb_backend;
   bit restart_on_reset;
   bit [63:0] start_pc;
   bit bad_target_mode;
+  // the invalid address is reset_pc itself, so no restart is sent in the first cycle
+  bit bad_reset;
   bit [63:0] bad_target;
   bit [3:0] bad_cause;
   int unsigned watchdog_limit;
@@ -238,6 +240,7 @@ class hf_tb_backend;
     restart_on_reset = 0;
     start_pc = 64'h8000_0000;
     bad_target_mode = 0;
+    bad_reset = 0;
     bad_target = 0;
     bad_cause = 0;
     watchdog_limit = 20000;
@@ -902,7 +905,8 @@ class hf_tb_backend;
 
     // one redirect per cycle, by priority
     if (first_cycle && bad_target_mode) begin
-      send_restart(bad_target, 0);
+      if (bad_reset) sb.redirected(bad_target, 0, 0);
+      else send_restart(bad_target, 0);
       bad_active = 1;
       bad_seen   = 0;
       bad_until  = cycle + 1500;

@@ -354,6 +354,26 @@ module tb_top;
     rst_n <= 1'b1;
   endtask
 
+  // reset asserted in the cycle in which a backend redirect is presented (gap 0) or in the next
+  task automatic reset_at_redirect(int gap);
+    longint unsigned deadline;
+    deadline = tb_cycle + 20000;
+    do begin
+      @(negedge clk);
+      #2;
+    end while (!(be.redirect_now || tb_cycle > deadline));
+    if (!be.redirect_now) begin
+      port_error("no backend redirect came to reset at", 1);
+      return;
+    end
+    $display("NOTE %s reset %0d cycles after a redirect, at trace entry %0d", run_name, gap,
+             be.exp_idx);
+    if (gap > 0) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
   // register checks while the predictor arrays are swept
   task automatic check_registers();
     bit [31:0] data;
@@ -1025,9 +1045,11 @@ module tb_top;
           be.bad_target = 64'h0000_1000_8000_0000;
           be.bad_cause  = `HF_XC_IAF;
         end else begin
-          be.bad_target = 64'h0000_0100_8000_0000;
+          be.bad_target = satp_mode == 9 ? 64'h0000_8000_0000_0000 : 64'h0000_0100_8000_0000;
           be.bad_cause  = `HF_XC_IPF;
         end
+        be.bad_reset = $test$plusargs("bad_reset");
+        if (be.bad_reset) reset_pc = be.bad_target;
       end
       "rate": begin
         be.ready_pct  = 100;
@@ -1146,7 +1168,12 @@ module tb_top;
                     ));
           end
           begin
-            if (test_name == "reset") begin
+            if (test_name == "reset" && $value$plusargs("reset_redirect_gap=%d", value)) begin
+              while (!(be.exp_idx > 20)) @(posedge clk);
+              reset_at_redirect(value);
+              apb_expect(AddrId, 32'hffff_ffff, IdValue, "ID in the first cycle after reset");
+              apb_expect(AddrStatus, 32'h1, 32'h1, "STATUS[0] during the sweep after reset");
+            end else if (test_name == "reset") begin
               longint unsigned deadline;
               bit walks;
               while (!(be.exp_idx > 0)) @(posedge clk);

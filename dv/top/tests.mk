@@ -30,9 +30,10 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # lat_way_stale: a stale set way entry at a redirect takes 12 cycles to rename on an icache hit, against 8
 # lat_way_stale_uc: the same with the micro-op cache on takes up to 16 cycles at the window-end addi
 # crossjump_up_sv48, crossjump_down_sv48: a direct jump across 2^47 is fetched at its wrapped address
+# badreset_sv48_loops: a reset_pc at 2^47 is fetched at its sign-extended address
 # lat_ic_full: a redirect into a full FTQ takes up to 10 cycles to rename on an icache hit, against 8
 TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_way_stale lat_way_stale_uc crossjump_up_sv48 \
-	crossjump_down_sv48 lat_ic_full
+	crossjump_down_sv48 badreset_sv48_loops lat_ic_full
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -85,6 +86,9 @@ $(eval $(call TOP_TEST,inject_sv39_rvc_edge,43,+test=run +satp_mode=8 +inject_pe
 # reset in mid-traffic, fences and predictor flushes
 $(eval $(call TOP_TEST,reset_sv39_pages,47,+test=reset +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
 $(eval $(call TOP_TEST,reset_bare_pages,53,+test=reset $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
+# reset in the cycle of a backend redirect and in the cycle after it
+$(eval $(call TOP_TEST,reset_redirect0_bare_pages,359,+test=reset +reset_redirect_gap=0 $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
+$(eval $(call TOP_TEST,reset_redirect1_sv39_pages,361,+test=reset +satp_mode=8 +reset_redirect_gap=1 $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
 $(eval $(call TOP_TEST,fence_branchy,59,+test=fence $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
 $(eval $(call TOP_TEST,sfence_sv39_pages,61,+test=fence +satp_mode=8 $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
 $(eval $(call TOP_TEST,pflush_branchy,67,+test=pflush $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
@@ -97,6 +101,9 @@ $(eval $(call TOP_TEST,ptwaf_sv48_pages,83,+test=fault +satp_mode=9 +ptw_af_page
 $(eval $(call TOP_TEST,ptwnox_sv39_loops,89,+test=fault +satp_mode=8 +ptw_nox_page=$(call TOP_FAULT_PAGE,loops) $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 $(eval $(call TOP_TEST,badpc_bare_loops,97,+test=badpc $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 $(eval $(call TOP_TEST,badpc_sv39_loops,101,+test=badpc +satp_mode=8 $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
+# an invalid reset_pc, then a restart into the program
+$(eval $(call TOP_TEST,badreset_bare_loops,367,+test=badpc +bad_reset $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
+$(eval $(call TOP_TEST,badreset_sv48_loops,373,+test=badpc +bad_reset +satp_mode=9 $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 
 # synthetic programs for the block-rate and redirect-latency figures
 $(eval $(call TOP_TEST,rate_jchain8,103,+test=rate $(call TOP_GEN_ARGS,jchain8),$(TOP_GEN)/.done))

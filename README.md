@@ -211,7 +211,9 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   held until delivery stops) takes up to 10 cycles to rename on an icache
   hit, against at most 8.
 - `crossjump_up_sv48` and `crossjump_down_sv48`: a direct jump across 2^47
-  is fetched at its wrapped address (above, case R5).
+  is fetched at its wrapped address (above, case R5). `badreset_sv48_loops`:
+  a `reset_pc` of 0x0000_8000_0000_0000 under Sv48 is fetched at its
+  sign-extended address instead of giving one fault micro-op.
 - `decay_branchy_o1` and `decay_rows`: the requirement asks for a usefulness
   decay in the cycle of an allocation, reached by a random top-level run and
   shown by a cover point. No allocation fails in `decay_branchy_o1`. The
