@@ -150,9 +150,6 @@ with it on.
 Features not built:
 
 - Build E and its loop buffer.
-- Addresses are 48 bits wide, so under Sv48 a fault at 2^47 carries a `pc`
-  that sign-extends to 0xFFFF_8000_0000_0000, and a direct jump whose target
-  crosses 2^47 is fetched at the sign-extended address (case R5).
 - No SymbiYosys proofs and no coverage measurement exist yet.
 
 Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
@@ -210,10 +207,6 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 - `lat_ic_full`: a redirect that arrives while the FTQ is full (retirement
   held until delivery stops) takes up to 10 cycles to rename on an icache
   hit, against at most 8.
-- `crossjump_up_sv48` and `crossjump_down_sv48`: a direct jump across 2^47
-  is fetched at its wrapped address (above, case R5). `badreset_sv48_loops`:
-  a `reset_pc` of 0x0000_8000_0000_0000 under Sv48 is fetched at its
-  sign-extended address instead of giving one fault micro-op.
 - `decay_branchy_o1` and `decay_rows`: the requirement asks for a usefulness
   decay in the cycle of an allocation, reached by a random top-level run and
   shown by a cover point. No allocation fails in `decay_branchy_o1`. The
@@ -268,6 +261,13 @@ Weaknesses:
   overflow through the return-stack monitor's pop addresses, because
   returns also mispredict when another branch of their window holds the BTB
   slot.
+- Return addresses and indirect targets are predicted from their 48 stored
+  bits, sign-extended, so a return or indirect jump to 2^47 is fetched in the
+  upper half until the backend's redirect names the true target.
+- Predecode and the micro-op cache compare direct targets on bits 47:0. When
+  a stale BTB or micro-BTB entry predicts an indirect kind at a direct jump
+  whose target overflows 48 bits, the target is not flagged, and the backend's
+  redirect corrects the block.
 - Under Sv48 a micro-op that is not a fetch fault shows only bits 47:0 of
   its address, so a fetch of a wrapped address is found by the comparison
   with the expected stream, not by the scoreboard's address check.
