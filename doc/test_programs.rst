@@ -306,12 +306,12 @@ wrap_sv48                             64       1,253        1  pass
 lat_way_stale                     22,320       9,354        3  fail
 lat_way_off                       22,320       8,316        5  pass
 lat_way_stale_uc                  22,320       9,691        3  fail
-crossjump_up_sv48                     24       3,114        1  fail
-crossjump_down_sv48                   24       3,116        1  fail
+crossjump_up_sv48                     24       3,070        2  pass
+crossjump_down_sv48                   24       3,087        1  pass
 directjump_sv48                      212       3,254        2  pass
 lat_ic_full                       11,678       6,219        3  fail
 reset_redirect0_bare_pages         2,556       4,380        2  pass
 reset_redirect1_sv39_pages         2,556       4,577        2  pass
 badreset_bare_loops               18,652      11,315        3  pass
-badreset_sv48_loops               18,652      11,313        3  fail
+badreset_sv48_loops               18,652      11,368        7  pass
 ==========================  ============  ==========  =======  =======
