@@ -311,6 +311,10 @@ END {
   if (passed["lat_uc_hit"] && field(m, "samples") > 0)
     printf "  redirect to rename, micro-op cache hit (lat_uc_hit): max %d cycles over %d redirects (target at most 5) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 5)
   else print "  redirect to rename, micro-op cache hit (lat_uc_hit): not measured, lat_uc_hit did not pass"
+  m = metric["lat_ic_full", "latency"]
+  if (field(m, "samples") > 0)
+    printf "  redirect to rename, icache hit, FTQ full at the redirect (lat_ic_full): max %d cycles over %d redirects (target at most 8) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 8)
+  else print "  redirect to rename, icache hit, FTQ full at the redirect: not measured, lat_ic_full printed no latency"
   for (i = 1; i <= count; i++) {
     t = order[i]
     if (t !~ /^lat_way_/) continue
