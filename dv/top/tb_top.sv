@@ -354,6 +354,26 @@ module tb_top;
     rst_n <= 1'b1;
   endtask
 
+  // reset asserted in the cycle in which a backend redirect is presented (gap 0) or in the next
+  task automatic reset_at_redirect(int gap);
+    longint unsigned deadline;
+    deadline = tb_cycle + 20000;
+    do begin
+      @(negedge clk);
+      #2;
+    end while (!(be.redirect_now || tb_cycle > deadline));
+    if (!be.redirect_now) begin
+      port_error("no backend redirect came to reset at", 1);
+      return;
+    end
+    $display("NOTE %s reset %0d cycles after a redirect, at trace entry %0d", run_name, gap,
+             be.exp_idx);
+    if (gap > 0) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
   // register checks while the predictor arrays are swept
   task automatic check_registers();
     bit [31:0] data;
@@ -865,11 +885,19 @@ module tb_top;
     end
     if (test_name == "lat_way") begin
       longint unsigned way_replays;
+      longint unsigned accesses;
+      longint unsigned data_reads;
+      longint unsigned stale_met;
       read_counter(13, way_replays);
-      $display("METRIC %s way_replays replays=%0d", run_name, way_replays);
-      // a micro-op cache hit reads no way, so only a lower bound of one is known then
+      read_counter(9, accesses);
+      read_counter(11, data_reads);
+      // every redirect meets its stale way entry by a replay or avoids it by a four-way read; a
+      // micro-op cache hit reads no way, so only a lower bound of one is known then
+      stale_met = way_replays + (data_reads - accesses) / 3;
+      $display("METRIC %s way_replays replays=%0d accesses=%0d data_reads=%0d", run_name,
+               way_replays, accesses, data_reads);
       if (way_prediction)
-        at_least("way-mispredict replays (counter 13)", way_replays,
+        at_least("way replays and four-way reads (counters 13, 11 and 9)", stale_met,
                  uop_cache_on ? 1 : be.lat_samples);
       else if (way_replays != 0)
         port_error($sformatf("counter 13 reads %0d way replays with way prediction off",
@@ -1017,9 +1045,11 @@ module tb_top;
           be.bad_target = 64'h0000_1000_8000_0000;
           be.bad_cause  = `HF_XC_IAF;
         end else begin
-          be.bad_target = 64'h0000_0100_8000_0000;
+          be.bad_target = satp_mode == 9 ? 64'h0000_8000_0000_0000 : 64'h0000_0100_8000_0000;
           be.bad_cause  = `HF_XC_IPF;
         end
+        be.bad_reset = $test$plusargs("bad_reset");
+        if (be.bad_reset) reset_pc = be.bad_target;
       end
       "rate": begin
         be.ready_pct  = 100;
@@ -1138,7 +1168,12 @@ module tb_top;
                     ));
           end
           begin
-            if (test_name == "reset") begin
+            if (test_name == "reset" && $value$plusargs("reset_redirect_gap=%d", value)) begin
+              while (!(be.exp_idx > 20)) @(posedge clk);
+              reset_at_redirect(value);
+              apb_expect(AddrId, 32'hffff_ffff, IdValue, "ID in the first cycle after reset");
+              apb_expect(AddrStatus, 32'h1, 32'h1, "STATUS[0] during the sweep after reset");
+            end else if (test_name == "reset") begin
               longint unsigned deadline;
               bit walks;
               while (!(be.exp_idx > 0)) @(posedge clk);

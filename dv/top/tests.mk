@@ -83,6 +83,9 @@ $(eval $(call TOP_TEST,inject_sv39_rvc_edge,43,+test=run +satp_mode=8 +inject_pe
 # reset in mid-traffic, fences and predictor flushes
 $(eval $(call TOP_TEST,reset_sv39_pages,47,+test=reset +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
 $(eval $(call TOP_TEST,reset_bare_pages,53,+test=reset $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
+# reset in the cycle of a backend redirect and in the cycle after it
+$(eval $(call TOP_TEST,reset_redirect0_bare_pages,359,+test=reset +reset_redirect_gap=0 $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
+$(eval $(call TOP_TEST,reset_redirect1_sv39_pages,361,+test=reset +satp_mode=8 +reset_redirect_gap=1 $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
 $(eval $(call TOP_TEST,fence_branchy,59,+test=fence $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
 $(eval $(call TOP_TEST,sfence_sv39_pages,61,+test=fence +satp_mode=8 $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
 $(eval $(call TOP_TEST,pflush_branchy,67,+test=pflush $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
@@ -95,6 +98,9 @@ $(eval $(call TOP_TEST,ptwaf_sv48_pages,83,+test=fault +satp_mode=9 +ptw_af_page
 $(eval $(call TOP_TEST,ptwnox_sv39_loops,89,+test=fault +satp_mode=8 +ptw_nox_page=$(call TOP_FAULT_PAGE,loops) $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 $(eval $(call TOP_TEST,badpc_bare_loops,97,+test=badpc $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 $(eval $(call TOP_TEST,badpc_sv39_loops,101,+test=badpc +satp_mode=8 $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
+# an invalid reset_pc, then a restart into the program
+$(eval $(call TOP_TEST,badreset_bare_loops,367,+test=badpc +bad_reset $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
+$(eval $(call TOP_TEST,badreset_sv48_loops,373,+test=badpc +bad_reset +satp_mode=9 $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 
 # synthetic programs for the block-rate and redirect-latency figures
 $(eval $(call TOP_TEST,rate_jchain8,103,+test=rate $(call TOP_GEN_ARGS,jchain8),$(TOP_GEN)/.done))
@@ -114,8 +120,11 @@ $(eval $(call TOP_TEST,ooo_branchy,131,+test=ooo $(call TOP_PROG_ARGS,branchy),$
 $(eval $(call TOP_TEST,ooo_sv39_dispatch,137,+test=ooo +satp_mode=8 $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
 # redirects in consecutive cycles, also naming one block, an older mispredict in the cycle after a
 # younger one, redirect and commit of one block in a cycle, a restart in the cycle after a flush
-# redirect that starts a predictor flush
+# redirect that starts a predictor flush; the gen_3 run adds rename stalls and slow walks and
+# refills, so that fetch often trails the FTQ at a redirect
 $(eval $(call TOP_TEST,redirects_dispatch,281,+test=redirects $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
+$(eval $(call TOP_TEST,redirects_sv39_gen_3,353,+test=redirects +satp_mode=8 +ready_pct=50 +ptw_lat_max=60 \
+	+axi_lat_min=20 +axi_lat_max=60 $(call TOP_PROG_ARGS,gen_3),$(call TOP_PROG_DEPS,gen_3)))
 $(eval $(call TOP_TEST,pflush_restart_dispatch,293,+test=pflush +pflush_restart $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
 $(eval $(call TOP_TEST,rasovf_recurse,139,+test=rasovf $(call TOP_PROG_ARGS,recurse),$(call TOP_PROG_DEPS,recurse)))
 $(eval $(call TOP_TEST,decay_branchy_o1,149,+test=decay $(call TOP_PROG_ARGS,branchy_o1),$(call TOP_PROG_DEPS,branchy_o1)))
@@ -302,6 +311,10 @@ END {
   if (passed["lat_uc_hit"] && field(m, "samples") > 0)
     printf "  redirect to rename, micro-op cache hit (lat_uc_hit): max %d cycles over %d redirects (target at most 5) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 5)
   else print "  redirect to rename, micro-op cache hit (lat_uc_hit): not measured, lat_uc_hit did not pass"
+  m = metric["lat_ic_full", "latency"]
+  if (field(m, "samples") > 0)
+    printf "  redirect to rename, icache hit, FTQ full at the redirect (lat_ic_full): max %d cycles over %d redirects (target at most 8) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 8)
+  else print "  redirect to rename, icache hit, FTQ full at the redirect: not measured, lat_ic_full printed no latency"
   for (i = 1; i <= count; i++) {
     t = order[i]
     if (t !~ /^lat_way_/) continue
