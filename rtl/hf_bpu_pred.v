@@ -475,6 +475,7 @@ module hf_bpu_pred (
       .f2_keep(s2_live),
       .f2_ptr(s2_ptr),
       .f2_hist_mask({hist1, hist0}),
+      .f2_slot_off(btb_slot_off),
       .rep_valid(loop_rep_valid),
       .rep_clear(loop_rep_clear),
       .rep_ptr(rd_ptr),

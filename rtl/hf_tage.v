@@ -25,6 +25,7 @@ module hf_tage (
     input wire f2_keep,
     input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
     input wire [`HF_BTB_SLOTS-1:0] f2_hist_mask,
+    input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] f2_slot_off,
     input wire rep_valid,
     input wire rep_clear,
     input wire [`HF_FTQ_PTR_W-1:0] rep_ptr,
@@ -420,15 +421,15 @@ module hf_tage (
       .upd_meta(upd_meta[META_SC+:SC_META_W])
   );
 
-  // loop predictor at F2 on the block address carried down the pipeline
-  reg [31:0] f1_block_reg;
-  reg [31:0] f2_block_reg;
+  // loop predictor at F2 on the block start carried down the pipeline
+  reg [`HF_VA_W-1:0] f1_start_reg;
+  reg [`HF_VA_W-1:0] f2_start_reg;
   always @(posedge clk) begin
     if (req_valid) begin
-      f1_block_reg <= req_pc[36:5];
+      f1_start_reg <= {req_pc[`HF_VA_W-1:17], req_pc[16:13] ^ req_pc[4:1], req_pc[12:0]};
     end
     if (f1_valid_reg) begin
-      f2_block_reg <= f1_block_reg;
+      f2_start_reg <= f1_start_reg;
     end
   end
 
@@ -446,7 +447,8 @@ module hf_tage (
       .rst_n(rst_n),
       .sweep_valid(sweep_valid),
       .req_valid(f2_valid_reg),
-      .req_pc({11'd0, f2_block_reg, 5'd0}),
+      .req_pc(f2_start_reg),
+      .req_slot_off(f2_slot_off),
       .resp_hit(loop_hit),
       .resp_used(loop_used),
       .resp_taken(loop_taken),

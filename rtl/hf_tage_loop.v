@@ -5,10 +5,11 @@ module hf_tage_loop (
     input wire rst_n,
     input wire sweep_valid,
     input wire req_valid,
-    // the tag folds window address bits 36:5
+    // the tags fold start address bits 32:5
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`HF_VA_W-1:0] req_pc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] req_slot_off,
     output wire [`HF_BTB_SLOTS-1:0] resp_hit,
     output wire [`HF_BTB_SLOTS-1:0] resp_used,
     output wire [`HF_BTB_SLOTS-1:0] resp_taken,
@@ -33,29 +34,33 @@ module hf_tage_loop (
   localparam ENTRY_W = 5;
   localparam TAG_W = `HF_LOOP_TAG_W;
   localparam CNT_W = `HF_LOOP_CNT_W;
+  localparam CONF_W = 2;
+  localparam AGE_W = 3;
   localparam SLOTS = `HF_BTB_SLOTS;
+  localparam OFF_W = `HF_OFF_W;
   localparam CKPTS = `HF_FTQ_DEPTH;
   localparam CKPT_IDX_W = `HF_FTQ_IDX_W;
-  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
   localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+  localparam [CONF_W-1:0] CONF_MAX = {CONF_W{1'b1}};
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
 
   `include "hf_ftq_ptr.vh"
 
-  // metadata fields, per slot after the tag
+  // metadata fields of each slot
+  localparam META_SLOT_W = TAG_W + ENTRY_W + 3;
   localparam META_TAG = 0;
-  localparam META_SLOT = TAG_W;
-  localparam META_SLOT_W = 8;
-  localparam META_HIT = 0;
-  localparam META_ENTRY = 1;
-  localparam META_PRED = 6;
-  localparam META_USED = 7;
+  localparam META_HIT = TAG_W;
+  localparam META_ENTRY = TAG_W + 1;
+  localparam META_PRED = TAG_W + ENTRY_W + 1;
+  localparam META_USED = TAG_W + ENTRY_W + 2;
 
-  function [CNT_W-1:0] spec_step(input [CNT_W-1:0] count, input same_dir);
+  function [CNT_W-1:0] count_step(input [CNT_W-1:0] count, input same_dir);
     begin
       if (!same_dir) begin
-        spec_step = {CNT_W{1'b0}};
+        count_step = {CNT_W{1'b0}};
       end else begin
-        spec_step = (count == CNT_MAX) ? count : count + 1'b1;
+        count_step = (count == CNT_MAX) ? count : count + 1'b1;
       end
     end
   endfunction
@@ -63,289 +68,428 @@ module hf_tage_loop (
   // entries
   reg [ENTRIES-1:0] valid_reg;
   reg [ENTRIES*TAG_W-1:0] tag_reg;
-  reg [ENTRIES-1:0] slot_reg;
   reg [ENTRIES-1:0] dir_reg;
   reg [ENTRIES*CNT_W-1:0] trip_reg;
   reg [ENTRIES*CNT_W-1:0] spec_reg;
   reg [ENTRIES*CNT_W-1:0] iter_reg;
-  reg [ENTRIES*2-1:0] conf_reg;
-  reg [ENTRIES*3-1:0] age_reg;
-  reg [ENTRY_W-1:0] victim_reg;
-
-  // usability and the latest speculative step of each entry
+  reg [ENTRIES*CONF_W-1:0] conf_reg;
+  reg [ENTRIES*AGE_W-1:0] age_reg;
   reg [ENTRIES-1:0] clean_reg;
   reg [ENTRIES-1:0] last_valid_reg;
   reg [ENTRIES*PTR_W-1:0] last_ptr_reg;
+  reg [ENTRY_W-1:0] victim_reg;
 
-  // checkpoints by ftq index
-  reg [CKPTS-1:0] ckpt_valid_reg;
-  reg [ENTRY_W-1:0] ckpt_entry_reg[0:CKPTS-1];
-  reg [CNT_W-1:0] ckpt_spec_reg[0:CKPTS-1];
-  reg ckpt_pos_reg[0:CKPTS-1];
+  // checkpoints by ftq index, one record per slot
+  reg [CKPTS*SLOTS-1:0] ckpt_valid_reg;
+  reg [ENTRY_W-1:0] ckpt_entry_reg[0:CKPTS*SLOTS-1];
+  reg [CNT_W-1:0] ckpt_spec_reg[0:CKPTS*SLOTS-1];
+  reg ckpt_pos_reg[0:CKPTS*SLOTS-1];
 
-  // lookup
-  wire [TAG_W-1:0] req_tag = req_pc[20:5] ^ req_pc[36:21];
-  reg [SLOTS-1:0] hit;
-  reg [SLOTS*ENTRY_W-1:0] hit_entry;
-  reg [SLOTS-1:0] hit_dir;
-  reg [SLOTS-1:0] hit_conf;
-  reg [SLOTS-1:0] hit_at_trip;
-  always @* begin : lookup
-    integer e;
-    integer k;
-    hit = {SLOTS{1'b0}};
-    hit_entry = {(SLOTS * ENTRY_W) {1'b0}};
-    hit_dir = {SLOTS{1'b0}};
-    hit_conf = {SLOTS{1'b0}};
-    hit_at_trip = {SLOTS{1'b0}};
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      for (e = 0; e < ENTRIES; e = e + 1) begin
-        if (req_valid && valid_reg[e] && tag_reg[TAG_W*e+:TAG_W] == req_tag && slot_reg[e] == k[0]) begin
-          hit[k] = 1'b1;
-          hit_entry[ENTRY_W*k+:ENTRY_W] = hit_entry[ENTRY_W*k+:ENTRY_W] | e[ENTRY_W-1:0];
-          hit_dir[k] = hit_dir[k] | dir_reg[e];
-          hit_conf[k] = hit_conf[k] | (&conf_reg[2*e+:2] && clean_reg[e]);
-          hit_at_trip[k] = hit_at_trip[k] | (spec_reg[CNT_W*e+:CNT_W] == trip_reg[CNT_W*e+:CNT_W]);
-        end
-      end
-    end
-  end
+  // branch tags of the f2 block; the slot offset only reaches tag bits 3:0
+  wire [TAG_W-1:0] window_tag = {req_pc[16:5] ^ req_pc[32:21], req_pc[20:17]};
+  wire [SLOTS*TAG_W-1:0] req_tag;
+  wire [ENTRIES-1:0] near_hit;
+  wire [SLOTS*ENTRIES-1:0] hit_vec;
+  wire [ENTRIES-1:0] usable;
+  wire [ENTRIES-1:0] loop_dir;
 
-  assign resp_hit   = hit;
-  assign resp_used  = hit & hit_conf;
-  assign resp_taken = hit_dir ^ hit_at_trip;
-
+  genvar e;
   genvar s;
   generate
-    for (s = 0; s < SLOTS; s = s + 1) begin : g_meta
-      assign resp_meta[META_SLOT+META_SLOT_W*s+META_HIT] = hit[s];
-      assign resp_meta[META_SLOT+META_SLOT_W*s+META_ENTRY+:ENTRY_W] = hit_entry[ENTRY_W*s+:ENTRY_W];
-      assign resp_meta[META_SLOT+META_SLOT_W*s+META_PRED] = resp_taken[s];
-      assign resp_meta[META_SLOT+META_SLOT_W*s+META_USED] = resp_used[s];
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_req_tag
+      assign req_tag[TAG_W*s+:TAG_W] =
+          window_tag ^ {{(TAG_W - OFF_W) {1'b0}}, req_slot_off[OFF_W*s+:OFF_W]};
+    end
+
+    // The upper tag bits are compared from registers, so only the late BTB offsets
+    // pass through the last four-bit compare of the lookup.
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_lookup
+      wire [TAG_W-1:0] diff = tag_reg[TAG_W*e+:TAG_W] ^ window_tag;
+      assign near_hit[e] = req_valid && valid_reg[e] && diff[TAG_W-1:OFF_W] == {(TAG_W - OFF_W) {1'b0}};
+      assign usable[e] = &conf_reg[CONF_W*e+:CONF_W] && clean_reg[e];
+      assign loop_dir[e] = dir_reg[e] ^ (spec_reg[CNT_W*e+:CNT_W] == trip_reg[CNT_W*e+:CNT_W]);
+      for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
+        assign hit_vec[ENTRIES*s+e] = near_hit[e] && diff[OFF_W-1:0] == req_slot_off[OFF_W*s+:OFF_W];
+      end
     end
   endgenerate
-  assign resp_meta[META_TAG+:TAG_W] = req_tag;
 
-  // speculative step target of the F2 block
-  wire step_first = spec_mask[0] && hit[0];
-  wire step_any = step_first || (spec_mask[1] && hit[1]);
-  wire step_slot = !step_first;
-  wire step_pos = step_slot && spec_mask[0];
-  wire [ENTRY_W-1:0] step_entry = hit_entry[ENTRY_W*step_slot+:ENTRY_W];
-  wire step_taken = spec_taken[step_slot];
-  wire [CKPT_IDX_W-1:0] spec_idx = spec_ptr[CKPT_IDX_W-1:0];
+  // lookup result per slot
+  reg [SLOTS*ENTRY_W-1:0] hit_entry;
+  always @* begin : encode
+    integer i;
+    integer k;
+    hit_entry = {(SLOTS * ENTRY_W) {1'b0}};
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (hit_vec[ENTRIES*k+i]) begin
+          hit_entry[ENTRY_W*k+:ENTRY_W] = hit_entry[ENTRY_W*k+:ENTRY_W] | i[ENTRY_W-1:0];
+        end
+      end
+    end
+  end
 
-  // repair checkpoint
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_resp
+      localparam LSB = META_SLOT_W * s;
+      wire [ENTRIES-1:0] slot_hits = hit_vec[ENTRIES*s+:ENTRIES];
+      assign resp_hit[s] = |slot_hits;
+      assign resp_used[s] = |(slot_hits & usable);
+      assign resp_taken[s] = |(slot_hits & loop_dir);
+      assign resp_meta[LSB+META_TAG+:TAG_W] = req_tag[TAG_W*s+:TAG_W];
+      assign resp_meta[LSB+META_HIT] = resp_hit[s];
+      assign resp_meta[LSB+META_ENTRY+:ENTRY_W] = hit_entry[ENTRY_W*s+:ENTRY_W];
+      assign resp_meta[LSB+META_PRED] = resp_taken[s];
+      assign resp_meta[LSB+META_USED] = resp_used[s];
+    end
+  endgenerate
+
+  // recorded lookup of each trained slot
+  wire [SLOTS*TAG_W-1:0] upd_tag;
+  wire [SLOTS-1:0] upd_hit;
+  wire [SLOTS*ENTRY_W-1:0] upd_entry;
+  wire [SLOTS-1:0] upd_pred;
+  wire [SLOTS-1:0] upd_used;
+  wire [SLOTS-1:0] upd_active = {SLOTS{upd_valid}} & upd_mask;
+  wire [SLOTS*ENTRIES-1:0] upd_match;
+  wire [SLOTS*ENTRIES-1:0] upd_held;
+
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_upd_meta
+      localparam LSB = META_SLOT_W * s;
+      assign upd_tag[TAG_W*s+:TAG_W] = upd_meta[LSB+META_TAG+:TAG_W];
+      assign upd_hit[s] = upd_meta[LSB+META_HIT];
+      assign upd_entry[ENTRY_W*s+:ENTRY_W] = upd_meta[LSB+META_ENTRY+:ENTRY_W];
+      assign upd_pred[s] = upd_meta[LSB+META_PRED];
+      assign upd_used[s] = upd_meta[LSB+META_USED];
+      for (e = 0; e < ENTRIES; e = e + 1) begin : g_held
+        assign upd_held[ENTRIES*s+e] = valid_reg[e] && tag_reg[TAG_W*e+:TAG_W] == upd_tag[TAG_W*s+:TAG_W];
+        assign upd_match[ENTRIES*s+e] = upd_active[s] && upd_hit[s] && upd_held[ENTRIES*s+e] &&
+            upd_entry[ENTRY_W*s+:ENTRY_W] == e;
+      end
+    end
+  endgenerate
+
+  // Allocation is tried by the first slot that trains without a hit and whose TAGE-SC
+  // direction was wrong. Slots have different tags, so a hit of a later slot can only be
+  // lost to that allocation, which then excludes any other try.
+  reg [SLOTS-1:0] alloc_try;
+  reg [SLOTS-1:0] alloc;
+  always @* begin : allocation
+    integer k;
+    reg tried;
+    tried = 1'b0;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      alloc_try[k] = upd_active[k] && !(|upd_match[ENTRIES*k+:ENTRIES]) &&
+          upd_final[k] != upd_taken[k] && !tried;
+      alloc[k] = alloc_try[k] && !(|upd_held[ENTRIES*k+:ENTRIES]);
+      tried = tried || alloc_try[k];
+    end
+  end
+
+  wire alloc_any = |alloc;
+  wire alloc_outcome = |(alloc & upd_taken);
+  reg [TAG_W-1:0] alloc_tag;
+  always @* begin : allocation_tag
+    integer k;
+    alloc_tag = {TAG_W{1'b0}};
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      alloc_tag = alloc_tag | ({TAG_W{alloc[k]}} & upd_tag[TAG_W*k+:TAG_W]);
+    end
+  end
+
+  // repair records of the redirected block
   wire [CKPT_IDX_W-1:0] rep_idx = rep_ptr[CKPT_IDX_W-1:0];
-  wire rep_ckpt_valid = ckpt_valid_reg[rep_idx];
-  wire [ENTRY_W-1:0] rep_entry = ckpt_entry_reg[rep_idx];
-  wire [CNT_W-1:0] rep_spec = ckpt_spec_reg[rep_idx];
-  wire rep_pos = ckpt_pos_reg[rep_idx];
-
-  // training keys
-  wire [TAG_W-1:0] upd_tag = upd_meta[META_TAG+:TAG_W];
-  reg [SLOTS-1:0] key_held;
-  always @* begin : keys
-    integer e;
+  reg [SLOTS-1:0] rep_rec_valid;
+  reg [SLOTS*ENTRY_W-1:0] rep_rec_entry;
+  reg [SLOTS*CNT_W-1:0] rep_rec_spec;
+  reg [SLOTS-1:0] rep_rec_step;
+  reg [SLOTS-1:0] rep_rec_bit;
+  always @* begin : repair_records
     integer k;
-    key_held = {SLOTS{1'b0}};
+    reg pos;
     for (k = 0; k < SLOTS; k = k + 1) begin
-      for (e = 0; e < ENTRIES; e = e + 1) begin
-        if (valid_reg[e] && tag_reg[TAG_W*e+:TAG_W] == upd_tag && slot_reg[e] == k[0]) begin
-          key_held[k] = 1'b1;
-        end
-      end
+      pos = ckpt_pos_reg[SLOTS*rep_idx+k];
+      rep_rec_valid[k] = rep_valid && !rep_clear && ckpt_valid_reg[SLOTS*rep_idx+k];
+      rep_rec_entry[ENTRY_W*k+:ENTRY_W] = ckpt_entry_reg[SLOTS*rep_idx+k];
+      rep_rec_spec[CNT_W*k+:CNT_W] = ckpt_spec_reg[SLOTS*rep_idx+k];
+      rep_rec_step[k] = {1'b0, pos} < rep_cnt;
+      rep_rec_bit[k] = rep_bits[pos];
     end
   end
 
-  // training, then repair, then the speculative step
-  reg [ENTRIES-1:0] valid_next;
-  reg [ENTRIES*TAG_W-1:0] tag_next;
-  reg [ENTRIES-1:0] slot_next;
-  reg [ENTRIES-1:0] dir_next;
-  reg [ENTRIES*CNT_W-1:0] trip_next;
-  reg [ENTRIES*CNT_W-1:0] spec_next;
-  reg [ENTRIES*CNT_W-1:0] iter_next;
-  reg [ENTRIES*2-1:0] conf_next;
-  reg [ENTRIES*3-1:0] age_next;
-  reg [ENTRY_W-1:0] victim_next;
-  reg [ENTRIES-1:0] clean_next;
-  reg [ENTRIES-1:0] last_valid_next;
-  reg [ENTRIES*PTR_W-1:0] last_ptr_next;
-  reg [ENTRIES-1:0] rewritten;
-  reg alloc_tried;
-  reg [META_SLOT_W-1:0] slot_meta;
-  reg [ENTRY_W-1:0] entry;
-  reg [ENTRY_W-1:0] victim;
-  reg outcome;
-  reg entry_hit;
-  reg [CNT_W-1:0] iter_inc;
-  reg [CNT_W-1:0] step_spec;
+  wire [CKPT_IDX_W-1:0] spec_idx = spec_ptr[CKPT_IDX_W-1:0];
+  wire [ENTRIES*CNT_W-1:0] spec_repaired;
 
-  always @* begin : training
-    integer k;
-    integer e;
-    valid_next = valid_reg;
-    tag_next = tag_reg;
-    slot_next = slot_reg;
-    dir_next = dir_reg;
-    trip_next = trip_reg;
-    spec_next = spec_reg;
-    iter_next = iter_reg;
-    conf_next = conf_reg;
-    age_next = age_reg;
-    victim_next = victim_reg;
-    clean_next = clean_reg;
-    last_valid_next = last_valid_reg;
-    last_ptr_next = last_ptr_reg;
-    rewritten = {ENTRIES{1'b0}};
-    alloc_tried = 1'b0;
-    victim = victim_reg;
-    step_spec = {CNT_W{1'b0}};
+  wire [ENTRIES-1:0] valid_next;
+  wire [ENTRIES*TAG_W-1:0] tag_next;
+  wire [ENTRIES-1:0] dir_next;
+  wire [ENTRIES*CNT_W-1:0] trip_next;
+  wire [ENTRIES*CNT_W-1:0] spec_next;
+  wire [ENTRIES*CNT_W-1:0] iter_next;
+  wire [ENTRIES*CONF_W-1:0] conf_next;
+  wire [ENTRIES*AGE_W-1:0] age_next;
+  wire [ENTRIES-1:0] clean_next;
+  wire [ENTRIES-1:0] last_valid_next;
+  wire [ENTRIES*PTR_W-1:0] last_ptr_next;
 
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      slot_meta = upd_meta[META_SLOT+META_SLOT_W*k+:META_SLOT_W];
-      entry = slot_meta[META_ENTRY+:ENTRY_W];
-      outcome = upd_taken[k];
-      entry_hit = slot_meta[META_HIT] && valid_next[entry] &&
-          tag_next[TAG_W*entry+:TAG_W] == upd_tag && slot_next[entry] == k[0];
-      iter_inc = iter_next[CNT_W*entry+:CNT_W] + 1'b1;
-      if (upd_valid && upd_mask[k]) begin
-        if (entry_hit) begin
-          if (slot_meta[META_USED] && slot_meta[META_PRED] != outcome) begin
-            valid_next[entry] = 1'b0;
-            rewritten[entry]  = 1'b1;
+  // Each entry applies training, repair and the f2 step to its own state. The selects
+  // are decoded per entry, so no step reads a value that another entry has just written.
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+      wire victim_here = victim_reg == e;
+      wire attempt = alloc_any && victim_here;
+      wire young_ok = !valid_reg[e] || age_reg[AGE_W*e+:AGE_W] == {AGE_W{1'b0}};
+
+      reg [SLOTS-1:0] trained;
+      reg attempt_first;
+      reg train_first;
+      reg valid_e;
+      reg [TAG_W-1:0] tag_e;
+      reg dir_e;
+      reg [CNT_W-1:0] trip_e;
+      reg [CNT_W-1:0] spec_e;
+      reg [CNT_W-1:0] iter_e;
+      reg [CONF_W-1:0] conf_e;
+      reg [AGE_W-1:0] age_e;
+      reg clean_e;
+      reg last_valid_e;
+      reg [PTR_W-1:0] last_ptr_e;
+      reg rewritten;
+      reg taken_here;
+      reg outcome;
+      reg direction_tage;
+      reg was_used;
+      reg was_pred;
+      reg free_used;
+      reg age_step;
+      reg [CNT_W-1:0] iter_inc;
+      reg [CNT_W-1:0] spec_restored;
+      reg [SLOTS-1:0] stepped;
+      reg step_dir;
+      reg [CNT_W-1:0] spec_after_repair;
+
+      always @* begin : entry_next
+        integer k;
+        integer j;
+
+        // training by the slot whose recorded hit names this entry
+        trained = {SLOTS{1'b0}};
+        attempt_first = 1'b0;
+        train_first = 1'b0;
+        for (k = 0; k < SLOTS; k = k + 1) begin
+          trained[k] = upd_match[ENTRIES*k+e];
+          for (j = 0; j < k; j = j + 1) begin
+            if (alloc[j] && attempt && young_ok) begin
+              trained[k] = 1'b0;
+            end
+          end
+        end
+        for (k = 0; k < SLOTS; k = k + 1) begin
+          for (j = 0; j < k; j = j + 1) begin
+            if (attempt && alloc[j] && trained[k]) begin
+              attempt_first = 1'b1;
+            end
+            if (attempt && trained[j] && alloc[k]) begin
+              train_first = 1'b1;
+            end
+          end
+        end
+        outcome = |(trained & upd_taken);
+        direction_tage = |(trained & upd_final);
+        was_used = |(trained & upd_used);
+        was_pred = |(trained & upd_pred);
+
+        valid_e = valid_reg[e];
+        tag_e = tag_reg[TAG_W*e+:TAG_W];
+        dir_e = dir_reg[e];
+        trip_e = trip_reg[CNT_W*e+:CNT_W];
+        spec_e = spec_reg[CNT_W*e+:CNT_W];
+        iter_e = iter_reg[CNT_W*e+:CNT_W];
+        conf_e = conf_reg[CONF_W*e+:CONF_W];
+        age_e = age_reg[AGE_W*e+:AGE_W];
+        clean_e = clean_reg[e];
+        last_valid_e = last_valid_reg[e];
+        last_ptr_e = last_ptr_reg[PTR_W*e+:PTR_W];
+        rewritten = 1'b0;
+
+        free_used = was_used && was_pred != outcome;
+        age_step = was_used && !free_used && direction_tage != outcome;
+        iter_inc = iter_e + 1'b1;
+        if (|trained) begin
+          if (free_used) begin
+            valid_e   = 1'b0;
+            rewritten = 1'b1;
+          end else if (outcome == dir_e) begin
+            iter_e = iter_inc;
+            if (iter_inc == CNT_MAX) begin
+              valid_e   = 1'b0;
+              rewritten = 1'b1;
+            end
           end else begin
-            if (slot_meta[META_USED] && upd_final[k] != outcome &&
-                age_next[3*entry+:3] != 3'd7) begin
-              age_next[3*entry+:3] = age_next[3*entry+:3] + 3'd1;
-            end
-            if (outcome == dir_next[entry]) begin
-              iter_next[CNT_W*entry+:CNT_W] = iter_inc;
-              if (iter_inc == CNT_MAX) begin
-                valid_next[entry] = 1'b0;
-                rewritten[entry]  = 1'b1;
+            if (iter_e == trip_e) begin
+              if (conf_e != CONF_MAX) begin
+                conf_e = conf_e + 1'b1;
               end
             end else begin
-              if (iter_next[CNT_W*entry+:CNT_W] == trip_next[CNT_W*entry+:CNT_W]) begin
-                if (conf_next[2*entry+:2] != 2'd3) begin
-                  conf_next[2*entry+:2] = conf_next[2*entry+:2] + 2'd1;
-                end
-              end else begin
-                trip_next[CNT_W*entry+:CNT_W] = iter_next[CNT_W*entry+:CNT_W];
-                conf_next[2*entry+:2] = 2'd0;
-              end
-              iter_next[CNT_W*entry+:CNT_W] = {CNT_W{1'b0}};
+              trip_e = iter_e;
+              conf_e = {CONF_W{1'b0}};
             end
-          end
-        end else if (upd_final[k] != outcome && !alloc_tried) begin
-          alloc_tried = 1'b1;
-          victim = victim_next;
-          if (!key_held[k]) begin
-            if (!valid_next[victim] || age_next[3*victim+:3] == 3'd0) begin
-              valid_next[victim] = 1'b1;
-              tag_next[TAG_W*victim+:TAG_W] = upd_tag;
-              slot_next[victim] = k[0];
-              dir_next[victim] = !outcome;
-              trip_next[CNT_W*victim+:CNT_W] = {CNT_W{1'b0}};
-              spec_next[CNT_W*victim+:CNT_W] = {CNT_W{1'b0}};
-              iter_next[CNT_W*victim+:CNT_W] = {CNT_W{1'b0}};
-              conf_next[2*victim+:2] = 2'd0;
-              age_next[3*victim+:3] = 3'd7;
-              clean_next[victim] = 1'b1;
-              last_valid_next[victim] = 1'b0;
-              rewritten[victim] = 1'b1;
-            end else begin
-              age_next[3*victim+:3] = age_next[3*victim+:3] - 3'd1;
-            end
-            victim_next = victim_next + 1'b1;
+            iter_e = {CNT_W{1'b0}};
           end
         end
-      end
-    end
 
-    // Counts stepped by discarded blocks cannot be restored, so those entries are not used
-    // until a step starts their count again.
-    if (rep_valid && rep_clear) begin
-      spec_next  = iter_next;
-      clean_next = {ENTRIES{1'b0}};
-    end else if (rep_valid) begin
-      for (e = 0; e < ENTRIES; e = e + 1) begin
-        if (last_valid_next[e] && younger(last_ptr_next[PTR_W*e+:PTR_W], rep_ptr)) begin
-          clean_next[e] = 1'b0;
+        // age, with an allocation attempt before or after the training of this entry
+        if (attempt_first) begin
+          age_e = age_e - 1'b1 + {{(AGE_W - 1) {1'b0}}, age_step};
+        end else if (age_step && age_e != AGE_MAX) begin
+          age_e = age_e + 1'b1;
+        end
+        taken_here = attempt && (train_first ? !valid_e || age_e == {AGE_W{1'b0}} : young_ok);
+        if (attempt && !attempt_first && !taken_here) begin
+          age_e = age_e - 1'b1;
+        end
+
+        // allocation into this entry
+        if (taken_here) begin
+          valid_e = 1'b1;
+          tag_e = alloc_tag;
+          dir_e = !alloc_outcome;
+          trip_e = {CNT_W{1'b0}};
+          spec_e = {CNT_W{1'b0}};
+          iter_e = {CNT_W{1'b0}};
+          conf_e = {CONF_W{1'b0}};
+          age_e = AGE_MAX;
+          clean_e = 1'b1;
+          last_valid_e = 1'b0;
+          rewritten = 1'b1;
+        end
+
+        // repair; counts stepped by discarded blocks cannot be restored, so those entries
+        // are not used until a step starts their count again
+        spec_restored = spec_e;
+        for (k = 0; k < SLOTS; k = k + 1) begin
+          if (rep_rec_valid[k] && rep_rec_entry[ENTRY_W*k+:ENTRY_W] == e) begin
+            spec_restored = rep_rec_spec[CNT_W*k+:CNT_W];
+            if (rep_rec_step[k]) begin
+              spec_restored = count_step(spec_restored, rep_rec_bit[k] == dir_e);
+            end
+          end
+        end
+        if (rep_valid && rep_clear) begin
+          spec_e  = iter_e;
+          clean_e = 1'b0;
+        end else if (rep_valid) begin
+          if (last_valid_e && younger(last_ptr_e, rep_ptr)) begin
+            clean_e = 1'b0;
+          end
+          for (k = 0; k < SLOTS; k = k + 1) begin
+            if (rep_rec_valid[k] && rep_rec_entry[ENTRY_W*k+:ENTRY_W] == e) begin
+              spec_e = spec_restored;
+              clean_e = 1'b1;
+              last_valid_e = 1'b1;
+              last_ptr_e = rep_ptr;
+            end
+          end
+        end
+        spec_after_repair = spec_e;
+
+        // speculative step of the f2 block
+        if (spec_valid && last_ptr_e[CKPT_IDX_W-1:0] == spec_idx) begin
+          last_valid_e = 1'b0;
+        end
+        for (k = 0; k < SLOTS; k = k + 1) begin
+          stepped[k] = spec_valid && spec_mask[k] && hit_vec[ENTRIES*k+e];
+        end
+        step_dir = |(stepped & spec_taken);
+        if (|stepped && !rewritten) begin
+          spec_e = count_step(spec_e, step_dir == dir_reg[e]);
+          last_valid_e = 1'b1;
+          last_ptr_e = spec_ptr;
+          if (step_dir != dir_reg[e]) begin
+            clean_e = 1'b1;
+          end
         end
       end
-      if (rep_ckpt_valid) begin
-        spec_next[CNT_W*rep_entry+:CNT_W] = rep_spec;
-        if ({1'b0, rep_pos} < rep_cnt) begin
-          spec_next[CNT_W*rep_entry+:CNT_W] =
-              spec_step(rep_spec, rep_bits[rep_pos] == dir_next[rep_entry]);
-        end
-        clean_next[rep_entry] = 1'b1;
-        last_valid_next[rep_entry] = 1'b1;
-        last_ptr_next[PTR_W*rep_entry+:PTR_W] = rep_ptr;
-      end
-    end
 
-    // the checkpoint slot of this block no longer names an older step
-    if (spec_valid) begin
-      for (e = 0; e < ENTRIES; e = e + 1) begin
-        if (last_ptr_next[PTR_W*e+:CKPT_IDX_W] == spec_idx) begin
-          last_valid_next[e] = 1'b0;
-        end
-      end
+      assign valid_next[e] = valid_e;
+      assign tag_next[TAG_W*e+:TAG_W] = tag_e;
+      assign dir_next[e] = dir_e;
+      assign trip_next[CNT_W*e+:CNT_W] = trip_e;
+      assign spec_next[CNT_W*e+:CNT_W] = spec_e;
+      assign iter_next[CNT_W*e+:CNT_W] = iter_e;
+      assign conf_next[CONF_W*e+:CONF_W] = conf_e;
+      assign age_next[AGE_W*e+:AGE_W] = age_e;
+      assign clean_next[e] = clean_e;
+      assign last_valid_next[e] = last_valid_e;
+      assign last_ptr_next[PTR_W*e+:PTR_W] = last_ptr_e;
+      assign spec_repaired[CNT_W*e+:CNT_W] = spec_after_repair;
     end
-
-    step_spec = spec_next[CNT_W*step_entry+:CNT_W];
-    if (spec_valid && step_any && !rewritten[step_entry]) begin
-      spec_next[CNT_W*step_entry+:CNT_W] = spec_step(step_spec, step_taken == dir_reg[step_entry]);
-      last_valid_next[step_entry] = 1'b1;
-      last_ptr_next[PTR_W*step_entry+:PTR_W] = spec_ptr;
-      if (step_taken != dir_reg[step_entry]) begin
-        clean_next[step_entry] = 1'b1;
-      end
-    end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n || sweep_valid) begin
-      last_valid_reg <= {ENTRIES{1'b0}};
       valid_reg <= {ENTRIES{1'b0}};
+      last_valid_reg <= {ENTRIES{1'b0}};
       victim_reg <= {ENTRY_W{1'b0}};
     end else begin
-      last_valid_reg <= last_valid_next;
       valid_reg <= valid_next;
-      victim_reg <= victim_next;
+      last_valid_reg <= last_valid_next;
+      victim_reg <= victim_reg + {{(ENTRY_W - 1) {1'b0}}, alloc_any};
     end
   end
 
   always @(posedge clk) begin
     tag_reg <= tag_next;
-    clean_reg <= clean_next;
-    last_ptr_reg <= last_ptr_next;
-    slot_reg <= slot_next;
     dir_reg <= dir_next;
     trip_reg <= trip_next;
     spec_reg <= spec_next;
     iter_reg <= iter_next;
     conf_reg <= conf_next;
     age_reg <= age_next;
+    clean_reg <= clean_next;
+    last_ptr_reg <= last_ptr_next;
   end
 
-  // checkpoint write at F2
-  always @(posedge clk) begin
-    if (!rst_n || sweep_valid) begin
-      ckpt_valid_reg <= {CKPTS{1'b0}};
-    end else if (spec_valid) begin
-      ckpt_valid_reg[spec_idx] <= step_any;
+  // checkpoint records of the f2 block, with the counts after training and repair
+  reg [SLOTS*CNT_W-1:0] rec_spec;
+  always @* begin : records
+    integer i;
+    integer k;
+    rec_spec = {(SLOTS * CNT_W) {1'b0}};
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        rec_spec[CNT_W*k+:CNT_W] = rec_spec[CNT_W*k+:CNT_W] |
+            ({CNT_W{hit_vec[ENTRIES*k+i]}} & spec_repaired[CNT_W*i+:CNT_W]);
+      end
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : checkpoint_valid
+    integer k;
+    if (!rst_n || sweep_valid) begin
+      ckpt_valid_reg <= {(CKPTS * SLOTS) {1'b0}};
+    end else if (spec_valid) begin
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        ckpt_valid_reg[SLOTS*spec_idx+k] <= spec_mask[k] && resp_hit[k];
+      end
+    end
+  end
+
+  always @(posedge clk) begin : checkpoint_write
+    integer k;
+    integer j;
+    reg below;
     if (spec_valid) begin
-      ckpt_entry_reg[spec_idx] <= step_entry;
-      ckpt_spec_reg[spec_idx]  <= step_spec;
-      ckpt_pos_reg[spec_idx]   <= step_pos;
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        below = 1'b0;
+        for (j = 0; j < k; j = j + 1) begin
+          below = below || spec_mask[j];
+        end
+        ckpt_entry_reg[SLOTS*spec_idx+k] <= hit_entry[ENTRY_W*k+:ENTRY_W];
+        ckpt_spec_reg[SLOTS*spec_idx+k] <= rec_spec[CNT_W*k+:CNT_W];
+        ckpt_pos_reg[SLOTS*spec_idx+k] <= below;
+      end
     end
   end
 

@@ -21,6 +21,7 @@ module hf_tage (
     input wire f2_keep,
     input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
     input wire [`HF_BTB_SLOTS-1:0] f2_hist_mask,
+    input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] f2_slot_off,
     input wire rep_valid,
     input wire rep_clear,
     input wire [`HF_FTQ_PTR_W-1:0] rep_ptr,

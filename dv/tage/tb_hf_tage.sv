@@ -43,6 +43,7 @@ module tb_hf_tage;
   bit f2_keep = 0;
   bit [`HF_FTQ_PTR_W-1:0] f2_ptr = 0;
   bit [1:0] f2_hist_mask = 0;
+  bit [7:0] f2_slot_off = 0;
   bit rep_valid = 0;
   bit rep_clear = 0;
   bit [`HF_FTQ_PTR_W-1:0] rep_ptr = 0;

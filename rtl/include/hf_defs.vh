@@ -103,7 +103,7 @@
 `define HF_TAGE_META_SC 442
 `define HF_TAGE_META_LOOP 570
 `define HF_SC_META_W 128
-`define HF_LOOP_META_W 32
+`define HF_LOOP_META_W 48
 `define HF_BTB_META_W 192
 `define HF_ITTAGE_META_W 160
 `define HF_BPU_OWN_META_W 384
