@@ -38,7 +38,6 @@ module hf_tage_loop (
   localparam AGE_W = 3;
   localparam SLOTS = `HF_BTB_SLOTS;
   localparam OFF_W = `HF_OFF_W;
-  localparam OFFSETS = 1 << OFF_W;
   localparam CKPTS = `HF_FTQ_DEPTH;
   localparam CKPT_IDX_W = `HF_FTQ_IDX_W;
   localparam PTR_W = `HF_FTQ_PTR_W;
@@ -90,8 +89,6 @@ module hf_tage_loop (
   wire [TAG_W-1:0] window_tag = {req_pc[16:5] ^ req_pc[32:21], req_pc[20:17]};
   wire [SLOTS*TAG_W-1:0] req_tag;
   wire [ENTRIES-1:0] near_hit;
-  wire [ENTRIES*OFF_W-1:0] near_low;
-  wire [SLOTS*ENTRY_W-1:0] hit_entry;
   wire [SLOTS*ENTRIES-1:0] hit_vec;
   wire [ENTRIES-1:0] usable;
   wire [ENTRIES-1:0] loop_dir;
@@ -104,11 +101,11 @@ module hf_tage_loop (
           window_tag ^ {{(TAG_W - OFF_W) {1'b0}}, req_slot_off[OFF_W*s+:OFF_W]};
     end
 
-    // entries whose tag matches the block outside the offset bits
+    // The upper tag bits are compared from registers, so only the late BTB offsets
+    // pass through the last four-bit compare of the lookup.
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_lookup
       wire [TAG_W-1:0] diff = tag_reg[TAG_W*e+:TAG_W] ^ window_tag;
       assign near_hit[e] = req_valid && valid_reg[e] && diff[TAG_W-1:OFF_W] == {(TAG_W - OFF_W) {1'b0}};
-      assign near_low[OFF_W*e+:OFF_W] = diff[OFF_W-1:0];
       assign usable[e] = &conf_reg[CONF_W*e+:CONF_W] && clean_reg[e];
       assign loop_dir[e] = dir_reg[e] ^ (spec_reg[CNT_W*e+:CNT_W] == trip_reg[CNT_W*e+:CNT_W]);
       for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
@@ -117,41 +114,28 @@ module hf_tage_loop (
     end
   endgenerate
 
-  // Lookup results are formed for every parcel offset from registers and the block start,
-  // so the late BTB offset of a slot only selects among them.
-  wire [OFFSETS-1:0] offset_hit;
-  wire [OFFSETS-1:0] offset_used;
-  wire [OFFSETS-1:0] offset_taken;
-  wire [OFFSETS*ENTRY_W-1:0] offset_entry;
-
-  genvar o;
-  generate
-    for (o = 0; o < OFFSETS; o = o + 1) begin : g_offset
-      reg [ENTRIES-1:0] at_offset;
-      reg [ENTRY_W-1:0] entry;
-      always @* begin : encode
-        integer i;
-        entry = {ENTRY_W{1'b0}};
-        for (i = 0; i < ENTRIES; i = i + 1) begin
-          at_offset[i] = near_hit[i] && near_low[OFF_W*i+:OFF_W] == o;
-          if (at_offset[i]) begin
-            entry = entry | i[ENTRY_W-1:0];
-          end
+  // lookup result per slot
+  reg [SLOTS*ENTRY_W-1:0] hit_entry;
+  always @* begin : encode
+    integer i;
+    integer k;
+    hit_entry = {(SLOTS * ENTRY_W) {1'b0}};
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (hit_vec[ENTRIES*k+i]) begin
+          hit_entry[ENTRY_W*k+:ENTRY_W] = hit_entry[ENTRY_W*k+:ENTRY_W] | i[ENTRY_W-1:0];
         end
       end
-      assign offset_hit[o] = |at_offset;
-      assign offset_used[o] = |(at_offset & usable);
-      assign offset_taken[o] = |(at_offset & loop_dir);
-      assign offset_entry[ENTRY_W*o+:ENTRY_W] = entry;
     end
+  end
 
+  generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_resp
       localparam LSB = META_SLOT_W * s;
-      wire [OFF_W-1:0] offset = req_slot_off[OFF_W*s+:OFF_W];
-      assign resp_hit[s] = offset_hit[offset];
-      assign resp_used[s] = offset_used[offset];
-      assign resp_taken[s] = offset_taken[offset];
-      assign hit_entry[ENTRY_W*s+:ENTRY_W] = offset_entry[ENTRY_W*offset+:ENTRY_W];
+      wire [ENTRIES-1:0] slot_hits = hit_vec[ENTRIES*s+:ENTRIES];
+      assign resp_hit[s] = |slot_hits;
+      assign resp_used[s] = |(slot_hits & usable);
+      assign resp_taken[s] = |(slot_hits & loop_dir);
       assign resp_meta[LSB+META_TAG+:TAG_W] = req_tag[TAG_W*s+:TAG_W];
       assign resp_meta[LSB+META_HIT] = resp_hit[s];
       assign resp_meta[LSB+META_ENTRY+:ENTRY_W] = hit_entry[ENTRY_W*s+:ENTRY_W];
