@@ -307,9 +307,11 @@ merged over three readings of the changed plan.
        block of its window trains two loop-predictor entries, and neither
        reaches full confidence.
      - medium
-     - None in this change: loop entries keyed by window and branch parcel
-       need a change of the loop predictor. Listed as a known issue.
-     - None
+     - Loop entries are keyed by the branch address (the window and the
+       slot's parcel offset), every hit slot among a block's history bits
+       steps its own entry, and the checkpoint keeps one record per slot.
+     - ``test-pred-units`` (tb_hf_tage_loop, a loop branch in slot 1 of one
+       block and slot 0 of two others), loop monitor in every top-level test
    * - B6
      - A not-taken block cut before a 32-bit instruction at parcel 15 waits
        in predecode for a second half that belongs to the next block, which

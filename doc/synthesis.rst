@@ -338,9 +338,27 @@ Inside the predictor units the following structures are deep or large:
   on the same path in the first run. It is now searched from registers for
   each outcome of the op (no op, same position, pop), and the late op bits
   only select among the results.
-* ``hf_tage_loop`` applies training of both slots, then the repair, then the
-  F2 speculative step, in one block whose indices depend on the previous step.
-  The chain is about 60 gates (2.0 ns at WC) after its inputs.
+* ``hf_tage_loop`` applied training of both slots, then the repair, then the
+  F2 speculative step, in one block whose indices depended on the previous
+  step, a chain of about 60 gates (2.0 ns at WC) after its inputs. Each entry
+  now applies the three steps to its own state from selects decoded per
+  entry, and the checkpoint record is the only value read across entries.
+  The unit alone was synthesized before and after the change with the
+  boundary constraints above (``make synth-hf_tage_loop
+  SYN_UNITS=hf_tage_loop``, WC):
+
+  ======================================  ============  ============
+  Figure                                  Before        After
+  ======================================  ============  ============
+  Cells                                   41,598        32,983
+  Worst setup slack, register endpoint    -886.7 ps     17.3 ps
+  Worst setup slack, lookup output        -262.1 ps     -340.5 ps
+  Total negative setup slack              -806,404 ps   -5,510 ps
+  ======================================  ============  ============
+
+  The lookup outputs fail only under the unit constraints, which give a
+  path from an input to an output 450 ps. In ``hf_tage`` the block start and
+  the BTB slot offsets of the lookup come from flops.
 * The F2 provider and alternate select of ``hf_tage`` was a chain of eight
   multiplexers per slot after the tag compares. It is now a one-hot AND-OR
   select (``hf_tage_select``) of logarithmic depth.

@@ -179,9 +179,13 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   is now registered in `hf_bpu_redirect` (design review case S1), and the
   return-stack and loop repairs take registered fields, but `make
   synth-hf_ifu` has not been run since, so these figures predate the change.
-  `hf_tage_loop` has a training, repair and step chain of about 2 ns. The
-  unit designs of `make synth` were not run, no setup repair was run, and
-  wire delay is not modelled. The last changes to `hf_ghist` and
+  `hf_tage_loop`, changed since to update each entry on its own, was
+  synthesized alone (`make synth-hf_tage_loop SYN_UNITS=hf_tage_loop`): its
+  worst register endpoint has 17 ps of setup slack at WC, against -887 ps
+  before the change, and its lookup outputs miss by up to 341 ps under the
+  unit constraints (`doc/synthesis.rst`). The other unit designs of `make
+  synth` were not run, no setup repair was run, and wire delay is not
+  modelled. The last changes to `hf_ghist` and
   `hf_tage_table`, and the merged block-formation, straddle and latency RTL,
   were not synthesized.
 - `make test` on two cores takes much longer than the ten-minute aim, about
@@ -209,13 +213,6 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
 Weaknesses:
 
-- The loop monitor compares window addresses only, because the loop
-  predictor's request carries the window address where the specification
-  says block start.
-- The loop predictor keys entries by block and slot. A loop branch that is
-  slot 1 of one block and slot 0 of another block of the same window (a
-  forward branch before it in the window, taken some of the time) trains two
-  entries, neither of which reaches full confidence (design review case B5).
 - A micro-op cache block that fails the predicted-exit checks, or whose
   final taken end differs from the end fetch saw and from the line's first
   two control transfers, is fetched again through the icache, where
