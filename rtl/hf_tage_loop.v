@@ -239,7 +239,7 @@ module hf_tage_loop (
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
       wire victim_here = victim_reg == e;
       wire attempt = alloc_any && victim_here;
-      wire young_ok = !valid_reg[e] || age_reg[AGE_W*e+:AGE_W] == {AGE_W{1'b0}};
+      wire replaceable = !valid_reg[e] || age_reg[AGE_W*e+:AGE_W] == {AGE_W{1'b0}};
 
       reg [SLOTS-1:0] trained;
       reg attempt_first;
@@ -280,11 +280,13 @@ module hf_tage_loop (
         for (k = 0; k < SLOTS; k = k + 1) begin
           trained[k] = upd_match[ENTRIES*k+e];
           for (j = 0; j < k; j = j + 1) begin
-            if (alloc[j] && attempt && young_ok) begin
+            if (alloc[j] && attempt && replaceable) begin
               trained[k] = 1'b0;
             end
           end
         end
+
+        // order of that training and an allocation attempt at this entry
         for (k = 0; k < SLOTS; k = k + 1) begin
           for (j = 0; j < k; j = j + 1) begin
             if (attempt && alloc[j] && trained[k]) begin
@@ -345,7 +347,7 @@ module hf_tage_loop (
         end else if (age_step && age_e != AGE_MAX) begin
           age_e = age_e + 1'b1;
         end
-        taken_here = attempt && (train_first ? !valid_e || age_e == {AGE_W{1'b0}} : young_ok);
+        taken_here = attempt && (train_first ? !valid_e || age_e == {AGE_W{1'b0}} : replaceable);
         if (attempt && !attempt_first && !taken_here) begin
           age_e = age_e - 1'b1;
         end
@@ -487,8 +489,8 @@ module hf_tage_loop (
           below = below || spec_mask[j];
         end
         ckpt_entry_reg[SLOTS*spec_idx+k] <= hit_entry[ENTRY_W*k+:ENTRY_W];
-        ckpt_spec_reg[SLOTS*spec_idx+k] <= rec_spec[CNT_W*k+:CNT_W];
-        ckpt_pos_reg[SLOTS*spec_idx+k] <= below;
+        ckpt_spec_reg[SLOTS*spec_idx+k]  <= rec_spec[CNT_W*k+:CNT_W];
+        ckpt_pos_reg[SLOTS*spec_idx+k]   <= below;
       end
     end
   end
