@@ -7,7 +7,6 @@
   class hf_loop_entry;
     bit valid;
     bit [15:0] tag;
-    int slot;
     bit dir;
     int unsigned trip;
     int unsigned spec;
@@ -22,7 +21,6 @@
       hf_loop_entry other = new();
       other.valid = valid;
       other.tag = tag;
-      other.slot = slot;
       other.dir = dir;
       other.trip = trip;
       other.spec = spec;
@@ -38,12 +36,13 @@
 
   class hf_loop_lookup;
     va_t pc;
-    bit [15:0] tag;
+    bit [3:0] offset[Slots];
+    bit [15:0] tag[Slots];
     bit [Slots-1:0] hit;
     bit [Slots-1:0] used;
     bit [Slots-1:0] taken;
     int entry[Slots];
-    bit [31:0] meta;
+    bit [`HF_LOOP_META_W-1:0] meta;
   endclass
 
   class hf_loop_ckpt;
@@ -55,7 +54,7 @@
 
   class hf_loop_model;
     hf_loop_entry entries[LoopEntries];
-    hf_loop_ckpt ckpt[FtqDepth];
+    hf_loop_ckpt ckpt[FtqDepth][Slots];
     int unsigned pointer;
     // entries the update of the current cycle allocated or freed
     bit touched[LoopEntries];
@@ -65,36 +64,38 @@
 
     function new();
       foreach (entries[i]) entries[i] = new();
-      foreach (ckpt[i]) ckpt[i] = new();
+      foreach (ckpt[i, k]) ckpt[i][k] = new();
       reset();
     endfunction
 
     function void reset();
       foreach (entries[i]) entries[i].valid = 0;
-      foreach (ckpt[i]) ckpt[i].valid = 0;
+      foreach (ckpt[i, k]) ckpt[i][k].valid = 0;
       pointer = 0;
       foreach (touched[i]) touched[i] = 0;
     endfunction
 
-    static function bit [15:0] tag_of(va_t pc);
-      bit [VaW-6:0] b = pc[VaW-1:5];
-      return b[15:0] ^ b[31:16];
+    // the branch of a slot lies at its parcel in the block's window
+    static function bit [15:0] tag_of(va_t start, bit [3:0] offset);
+      bit [VaW-1:0] p = {start[VaW-1:5], offset, 1'b0};
+      return p[16:1] ^ p[32:17];
     endfunction
 
-    function hf_loop_lookup lookup(va_t pc);
+    function int find(bit [15:0] tag);
+      foreach (entries[e]) if (entries[e].valid && entries[e].tag == tag) return e;
+      return -1;
+    endfunction
+
+    function hf_loop_lookup lookup(va_t start, bit [4*Slots-1:0] offsets);
       hf_loop_lookup l = new();
-      l.pc = pc;
-      l.tag = tag_of(pc);
+      l.pc = start;
       l.hit = '0;
       l.used = '0;
       l.taken = '0;
       for (int k = 0; k < Slots; k++) begin
-        l.entry[k] = -1;
-        foreach (entries[e])
-        if (entries[e].valid && entries[e].tag == l.tag && entries[e].slot == k) begin
-          l.entry[k] = e;
-          break;
-        end
+        l.offset[k] = offsets[4*k+:4];
+        l.tag[k] = tag_of(start, l.offset[k]);
+        l.entry[k] = find(l.tag[k]);
         if (l.entry[k] < 0) continue;
         l.hit[k] = 1;
         l.used[k] = entries[l.entry[k]].conf == 3 && entries[l.entry[k]].clean;
@@ -124,8 +125,7 @@
         bit y = outcome[k];
         bit hit;
         if (!mask[k]) continue;
-        hit = l.hit[k] && e >= 0 && entries[e].valid && entries[e].tag == l.tag &&
-            entries[e].slot == k;
+        hit = l.hit[k] && e >= 0 && entries[e].valid && entries[e].tag == l.tag[k];
         if (hit) begin
           hf_loop_entry entry = entries[e];
           if (l.used[k] && l.taken[k] != y) begin
@@ -148,15 +148,12 @@
           end
         end else if (final_dir[k] != y && !tried) begin
           hf_loop_entry victim = entries[pointer];
-          bit present = 0;
           tried = 1;
-          // an entry that already holds the block's tag and slot leaves the attempt without effect
-          foreach (entries[e]) if (entries[e].valid && entries[e].tag == l.tag && entries[e].slot == k) present = 1;
-          if (present) continue;
+          // an entry that already holds the slot's tag leaves the attempt without effect
+          if (find(l.tag[k]) >= 0) continue;
           if (!victim.valid || victim.age == 0) begin
             victim.valid = 1;
-            victim.tag = l.tag;
-            victim.slot = k;
+            victim.tag = l.tag[k];
             victim.dir = !y;
             victim.trip = 0;
             victim.spec = 0;
@@ -180,7 +177,6 @@
     endfunction
 
     function void repair(ptr_t ptr, bit clear, bit [1:0] count, bit [1:0] bits);
-      hf_loop_ckpt c = ckpt[ptr[PtrW-2:0]];
       if (clear) begin
         foreach (entries[e]) begin
           entries[e].spec  = entries[e].iter;
@@ -190,45 +186,48 @@
       end
       foreach (entries[e])
       if (entries[e].last_valid && younger(entries[e].last, ptr)) entries[e].clean = 0;
-      if (c == null || !c.valid) return;
-      entries[c.entry].spec = c.spec;
-      if (c.pos < count)
-        entries[c.entry].spec = step_spec(c.spec, bits[c.pos] == entries[c.entry].dir);
-      entries[c.entry].clean = 1;
-      entries[c.entry].last_valid = 1;
-      entries[c.entry].last = ptr;
+      for (int k = 0; k < Slots; k++) begin
+        hf_loop_ckpt c = ckpt[ptr[PtrW-2:0]][k];
+        if (!c.valid) continue;
+        entries[c.entry].spec = c.spec;
+        if (c.pos < count)
+          entries[c.entry].spec = step_spec(c.spec, bits[c.pos] == entries[c.entry].dir);
+        entries[c.entry].clean = 1;
+        entries[c.entry].last_valid = 1;
+        entries[c.entry].last = ptr;
+      end
     endfunction
 
     // step of a kept F2 block; taken holds the TAGE-SC-L directions
     function void spec_step(hf_loop_lookup l, ptr_t ptr, bit [Slots-1:0] hist_mask,
                             bit [Slots-1:0] taken);
-      hf_loop_ckpt c = new();
+      hf_loop_ckpt c[Slots];
       int pos = 0;
-      int slot = -1;
-      c.valid = 0;
       for (int k = 0; k < Slots; k++) begin
+        c[k] = new();
+        c[k].valid = 0;
         if (!hist_mask[k]) continue;
         if (l.hit[k]) begin
-          c.valid = 1;
-          c.entry = l.entry[k];
-          c.spec = entries[l.entry[k]].spec;
-          c.pos = pos;
-          slot = k;
-          break;
+          c[k].valid = 1;
+          c[k].entry = l.entry[k];
+          c[k].spec = entries[l.entry[k]].spec;
+          c[k].pos = pos;
         end
         pos++;
       end
       foreach (entries[e])
       if (entries[e].last_valid && entries[e].last[PtrW-2:0] == ptr[PtrW-2:0])
         entries[e].last_valid = 0;
-      if (c.valid && !touched[c.entry]) begin
-        hf_loop_entry entry = entries[c.entry];
-        entry.spec = step_spec(entry.spec, taken[slot] == entry.dir);
+      for (int k = 0; k < Slots; k++) begin
+        hf_loop_entry entry;
+        ckpt[ptr[PtrW-2:0]][k] = c[k];
+        if (!c[k].valid || touched[c[k].entry]) continue;
+        entry = entries[c[k].entry];
+        entry.spec = step_spec(entry.spec, taken[k] == entry.dir);
         if (entry.spec == 0) entry.clean = 1;
         entry.last_valid = 1;
         entry.last = ptr;
       end
-      ckpt[ptr[PtrW-2:0]] = c;
     endfunction
 
     function void end_cycle();

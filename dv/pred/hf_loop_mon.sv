@@ -6,6 +6,7 @@ module hf_loop_mon (
     input wire sweep_valid,
     input wire req_valid,
     input wire [`HF_VA_W-1:0] req_pc,
+    input wire [4*`HF_BTB_SLOTS-1:0] req_slot_off,
     input wire [`HF_BTB_SLOTS-1:0] resp_hit,
     input wire [`HF_BTB_SLOTS-1:0] resp_used,
     input wire [`HF_BTB_SLOTS-1:0] resp_taken,
@@ -45,7 +46,7 @@ module hf_loop_mon (
   bit [Slots-1:0] upd_mask_seen;
   bit [Slots-1:0] upd_taken_seen;
   bit [Slots-1:0] upd_final_seen;
-  bit [31:0] upd_meta_seen;
+  bit [`HF_LOOP_META_W-1:0] upd_meta_seen;
 
   task automatic report(string text);
     mon_errors++;
@@ -59,15 +60,17 @@ module hf_loop_mon (
     lookup_now = null;
     if (!clear_seen) begin
       if (spec_valid && !req_valid) report("speculative step without a lookup");
+      if (spec_valid && spec_mask == 2'b11 && req_slot_off[3:0] == req_slot_off[7:4])
+        report($sformatf("pc %h: both history slots at offset %0d", req_pc, req_slot_off[3:0]));
       if (req_valid) begin
-        lookup_now = model.lookup(req_pc);
+        lookup_now = model.lookup(req_pc, req_slot_off);
         mon_checks++;
         if (resp_hit !== lookup_now.hit || (resp_used & resp_hit) !== (lookup_now.used & lookup_now.hit) ||
             (resp_taken & resp_hit) !== (lookup_now.taken & lookup_now.hit))
-          report($sformatf("pc %h: hit %b used %b taken %b, model %b %b %b", req_pc, resp_hit,
-                           resp_used, resp_taken, lookup_now.hit, lookup_now.used,
-                           lookup_now.taken));
-        lookup_now.meta = 32'(resp_meta);
+          report($sformatf("pc %h offsets %h: hit %b used %b taken %b, model %b %b %b", req_pc,
+                           req_slot_off, resp_hit, resp_used, resp_taken, lookup_now.hit,
+                           lookup_now.used, lookup_now.taken));
+        lookup_now.meta = resp_meta;
         awaiting.push_back(lookup_now);
         if (awaiting.size() > 4 * FtqDepth) void'(awaiting.pop_front());
       end
@@ -85,7 +88,7 @@ module hf_loop_mon (
     upd_mask_seen = upd_mask;
     upd_taken_seen = upd_taken;
     upd_final_seen = upd_final;
-    upd_meta_seen = 32'(upd_meta);
+    upd_meta_seen = upd_meta;
   end
 
   always @(negedge clk) begin
@@ -105,9 +108,12 @@ module hf_loop_mon (
   // TAGE-SC-L direction of the kept F2 block, from the TAGE and corrector reads of the same edge
   task automatic check_final();
     bit [Slots-1:0] expected;
-    // the loop tag uses address bits 36:5 only, and the request carries no more
-    if (tage_f2_time != edge_time || tage_f2_read == null ||
-        tage_f2_read.pc[36:5] != lookup_now.pc[36:5]) begin
+    va_t start;
+    if (tage_f2_read != null) begin
+      start = tage_f2_read.pc;
+      start[16:13] = start[16:13] ^ start[4:1];
+    end
+    if (tage_f2_time != edge_time || tage_f2_read == null || start != lookup_now.pc) begin
       report($sformatf("loop lookup of %h at %0t, last TAGE result of %h at %0t", lookup_now.pc,
                        edge_time, tage_f2_read == null ? '0 : tage_f2_read.pc, tage_f2_time));
       return;

@@ -71,23 +71,26 @@ module tb_pred_models;
     hf_loop_model lp = new();
     hf_loop_lookup l;
     va_t pc = 48'h0000_8000_2000;
+    bit [7:0] offsets = {4'd9, 4'd3};
     ptr_t ptr = 0;
     int trip = 6;
+    int first;
+    int second;
 
-    // a loop branch in slot 1, taken trip times and then not taken; TAGE always says taken
-    l = lp.lookup(pc);
+    // a loop branch at parcel 9 in slot 1, taken trip times and then not taken; TAGE always says taken
+    l = lp.lookup(pc, offsets);
     expect_int("loop miss", l.hit, 0);
     lp.update(l, 2'b10, 2'b00, 2'b10);
     expect_int("loop allocation on a TAGE miss", lp.allocations, 1);
     expect_int("loop entry direction", lp.entries[0].dir, 1);
-    expect_int("loop entry slot", lp.entries[0].slot, 1);
+    expect_int("loop entry tag from the branch address", lp.entries[0].tag, 16'h5009);
     expect_int("loop pointer advanced", lp.pointer, 1);
 
     for (int round = 0; round < 5; round++) begin
       for (int n = 0; n <= trip; n++) begin
         bit y = n < trip;
         bit predicted;
-        l = lp.lookup(pc);
+        l = lp.lookup(pc, offsets);
         predicted = l.used[1] ? l.taken[1] : 1'b1;
         lp.spec_step(l, ptr, 2'b10, {predicted, 1'b0});
         lp.end_cycle();
@@ -104,8 +107,15 @@ module tb_pred_models;
     expect_int("loop trip count", lp.entries[0].trip, trip);
     expect_int("loop confidence", lp.entries[0].conf, 3);
 
+    // the same branch as slot 0 of a block that starts at parcel 5 hits the same entry
+    l = lp.lookup(pc + 48'd10, {4'd12, 4'd9});
+    expect_int("loop hit from another block", l.hit, 2'b01);
+    expect_int("loop entry of another block", l.entry[0], 0);
+    l = lp.lookup(pc + 48'h20, offsets);
+    expect_int("loop miss in the next window", l.hit, 0);
+
     // a repair restores the checkpoint and steps with the corrected bit
-    l = lp.lookup(pc);
+    l = lp.lookup(pc, offsets);
     lp.spec_step(l, ptr, 2'b10, 2'b10);
     expect_int("loop spec after a step", lp.entries[0].spec, 1);
     lp.repair(ptr, 0, 2'd1, 2'b00);
@@ -116,18 +126,59 @@ module tb_pred_models;
     expect_int("loop spec after a restart", lp.entries[0].spec, lp.entries[0].iter);
 
     // a restart leaves the entry unclean and unused until a step to zero
-    l = lp.lookup(pc);
+    l = lp.lookup(pc, offsets);
     expect_int("loop unused after a restart", l.used[1], 0);
     lp.spec_step(l, ptr, 2'b10, 2'b00);
     lp.end_cycle();
     expect_int("loop clean after a step to zero", lp.entries[0].clean, 1);
     ptr = ptr_inc(ptr);
 
+    // a branch at parcel 3 in slot 0 gets its own entry; both history slots then step
+    l = lp.lookup(pc, offsets);
+    lp.update(l, 2'b01, 2'b00, 2'b01);
+    lp.end_cycle();
+    expect_int("loop second allocation", lp.allocations, 2);
+    first = 1;
+    second = 0;
+    expect_int("loop second entry tag", lp.entries[first].tag, 16'h5003);
+    l = lp.lookup(pc, offsets);
+    expect_int("loop both slots hit", l.hit, 2'b11);
+    lp.spec_step(l, ptr, 2'b11, 2'b10);
+    lp.end_cycle();
+    expect_int("loop slot 0 entry stepped to zero", lp.entries[first].spec, 0);
+    expect_int("loop slot 1 entry stepped", lp.entries[second].spec, 1);
+    expect_int("loop slot 1 entry stepped by the block", lp.entries[second].last, ptr);
+    l = lp.lookup(pc, offsets);
+    lp.spec_step(l, ptr_inc(ptr), 2'b11, 2'b01);
+    lp.end_cycle();
+    expect_int("loop slot 0 entry stepped again", lp.entries[first].spec, 1);
+    expect_int("loop slot 1 entry stepped to zero", lp.entries[second].spec, 0);
+    expect_int("loop younger block clean", lp.entries[second].clean, 1);
+
+    // a repair of the older block restores both records, each with its own history bit
+    lp.repair(ptr, 0, 2'd2, 2'b11);
+    expect_int("loop slot 0 repaired with bit 0", lp.entries[first].spec, 1);
+    expect_int("loop slot 1 repaired with bit 1", lp.entries[second].spec, 1);
+    expect_int("loop slot 1 last after the repair", lp.entries[second].last, ptr);
+    expect_int("loop slot 0 clean after the repair", lp.entries[first].clean, 1);
+    lp.repair(ptr, 0, 2'd1, 2'b00);
+    expect_int("loop slot 0 repaired without bit 1", lp.entries[first].spec, 0);
+    expect_int("loop slot 1 restored only", lp.entries[second].spec, 0);
+
+    // slot 1 alone among the history bits records position 0
+    l = lp.lookup(pc, offsets);
+    lp.spec_step(l, ptr_inc(ptr), 2'b10, 2'b10);
+    lp.end_cycle();
+    lp.repair(ptr_inc(ptr), 0, 2'd1, 2'b01);
+    expect_int("loop slot 1 at position 0", lp.entries[second].spec, 1);
+    expect_int("loop slot 0 not recorded", lp.entries[first].spec, 0);
+
     // a used prediction that is wrong frees the entry
-    l = lp.lookup(pc);
+    lp.entries[second].spec = 0;
+    l = lp.lookup(pc, offsets);
     expect_int("loop used again", l.used[1], 1);
     lp.update(l, 2'b10, 2'b00, 2'b10);
-    expect_int("loop entry freed by a wrong used prediction", lp.entries[0].valid, 0);
+    expect_int("loop entry freed by a wrong used prediction", lp.entries[second].valid, 0);
   endtask
 
   // ITTAGE
