@@ -695,7 +695,8 @@ The tables are indexed by the block address ``a``: the block's start
 address with bits 16:13 XORed with its start parcel (``a[16:13] =
 start[16:13] ^ start[4:1]``), so that the blocks of one window use separate
 rows. ``req_pc`` of ``hf_tage`` and ``hf_ittage`` carries this address, and
-the statistical corrector, the loop predictor and ITTAGE use it too. With
+the statistical corrector and ITTAGE use it too. The loop predictor uses the
+start address itself. With
 ``b = a[47:5]``:
 
 * bimodal row: ``b[11:0]``
@@ -810,15 +811,21 @@ accepted. After reset and after a predictor flush every counter is 0,
 Loop predictor
 ~~~~~~~~~~~~~~
 
-The loop predictor has 32 fully associative entries. An entry holds a valid
-bit, a 16-bit tag, the slot ``k`` it belongs to, the loop direction ``dir``,
-a 10-bit trip count ``trip``, a 10-bit speculative iteration count
-``spec``, a 10-bit committed iteration count ``iter``, a 2-bit confidence
-``conf``, a 3-bit age, a clean bit, and the FTQ pointer of the latest block
-that stepped it (``last``, with a valid bit). The tag of a block is
-``b[15:0] ^ b[31:16]``. Slot
-``k`` hits entry ``e`` when ``e`` is valid and holds the block's tag and
-``k``. At most one entry hits a slot.
+The loop predictor has 32 fully associative entries, one per branch. An
+entry holds a valid bit, a 16-bit tag, the loop direction ``dir``, a 10-bit
+trip count ``trip``, a 10-bit speculative iteration count ``spec``, a 10-bit
+committed iteration count ``iter``, a 2-bit confidence ``conf``, a 3-bit
+age, a clean bit, and the FTQ pointer of the latest block that stepped it
+(``last``, with a valid bit).
+
+Entries are keyed by the address of the branch, so a branch has the same
+entry in every block that contains it, whatever its slot. For a block that
+starts at ``start``, the branch of slot ``k`` with parcel offset ``o`` in the
+window lies at ``p = {start[47:5], o, 1'b0}``, and the tag of slot ``k`` is
+``p[16:1] ^ p[32:17]``. Slot ``k`` hits entry ``e`` when ``e`` is valid and
+holds the tag of slot ``k``. At most one entry hits a slot. Slots with
+different offsets have tags that differ in bits 3:0, so the two branches of
+a block never hit the same entry.
 
 The loop predictor is looked up at F2 for every block whose TAGE tables were
 read, from its state before that cycle. For a hit, the loop direction is
@@ -827,33 +834,34 @@ used when ``conf`` is 3 and the entry is clean, and its direction then
 replaces the TAGE-SC direction. The result is the TAGE-SC-L direction of the slot.
 
 Speculative step
-   When the F2 block is kept, let ``k`` be the lowest slot among the block's
-   history bits (the ``BR`` slots considered up to the exit) that hit, and
-   ``pos`` its position among those bits (0 or 1). The checkpoint of the
-   block's FTQ entry records ``{valid, e, spec, pos}`` with ``spec`` as it
-   stands after the training update and repair of the cycle. Every entry
-   whose valid ``last`` has the index of the block's FTQ entry loses its
-   ``last``. Then ``spec`` of ``e`` becomes ``spec + 1`` (saturating at 1023)
-   when the TAGE-SC-L direction of ``k`` equals ``dir``, and 0 otherwise, and
-   its ``last`` becomes the block's pointer. A step to 0 makes the entry
-   clean. With no such slot the checkpoint records invalid and nothing
-   steps.
+   When the F2 block is kept, every slot ``k`` among the block's history
+   bits (the ``BR`` slots considered up to the exit) that hits an entry
+   ``e`` steps it. The checkpoint of the block's FTQ entry records
+   ``{valid, e, spec, pos}`` for each slot, where ``pos`` is the slot's
+   position among the history bits (0 or 1) and ``spec`` is that of ``e``
+   as it stands after the training update and repair of the cycle. A slot
+   that is not among the history bits or does not hit records invalid.
+   Every entry whose valid ``last`` has the index of the block's FTQ entry
+   loses its ``last``. Then ``spec`` of each stepped entry becomes
+   ``spec + 1`` (saturating at 1023) when the TAGE-SC-L direction of its
+   slot equals ``dir``, and 0 otherwise, and its ``last`` becomes the
+   block's pointer. A step to 0 makes the entry clean.
 
 Repair
    A mispredict, replay, flush or early redirect of block ``B`` first makes
    every entry whose valid ``last`` is younger than ``B`` unclean, because a
-   discarded block stepped it. Then, when ``B``'s checkpoint is valid, it
-   sets ``spec`` of entry ``e`` to the recorded value and, when ``pos`` is
-   less than the number of corrected history bits of the block, steps it
-   with corrected bit ``pos`` as above. That entry becomes clean with
-   ``last`` set to ``B``. An override needs no repair, because the step used
-   the F2 direction. A restart sets ``spec`` to ``iter`` and makes every
-   entry unclean.
+   discarded block stepped it. Then, for each valid slot record of ``B``'s
+   checkpoint, it sets ``spec`` of entry ``e`` to the recorded value and,
+   when ``pos`` is less than the number of corrected history bits of the
+   block, steps it with corrected bit ``pos`` as above. Each entry so
+   restored becomes clean with ``last`` set to ``B``. An override needs no
+   repair, because the step used the F2 direction. A restart sets ``spec``
+   to ``iter`` and makes every entry unclean.
 
 A training update uses the TAGE-SC direction ``f`` and the loop lookup of
-each trained slot recorded at prediction (hit, entry, loop direction ``l``,
-used). Slot 0 is trained before slot 1. A recorded hit counts only if the
-entry is still valid with the same tag and slot.
+each trained slot recorded at prediction (tag, hit, entry, loop direction
+``l``, used). Slot 0 is trained before slot 1. A recorded hit counts only if
+the entry is still valid with the slot's tag.
 
 #. A hit that was used with ``l != y`` frees the entry. Nothing else is done
    for the slot.
@@ -865,11 +873,11 @@ entry is still valid with the same tag and slot.
    ``trip`` takes ``iter`` and ``conf`` becomes 0. ``iter`` then becomes 0.
 #. Without a hit, when ``f != y`` and no allocation was tried earlier in the
    same update, an allocation is tried. It does nothing when a valid entry
-   already holds the block's tag and ``k`` (a younger instance allocated it).
+   already holds the slot's tag (a younger instance allocated it).
    Otherwise the entry at the 5-bit replacement pointer is taken if it is
-   invalid or its age is 0, with the block's tag, slot ``k``, ``dir = !y``,
-   ``trip``, ``spec`` and ``iter`` 0, ``conf`` 0, age 7, clean and no
-   ``last``, and its age steps down if not. The pointer then advances by one.
+   invalid or its age is 0, with the slot's tag, ``dir = !y``, ``trip``,
+   ``spec`` and ``iter`` 0, ``conf`` 0, age 7, clean and no ``last``, and
+   its age steps down if not. The pointer then advances by one.
 
 In a cycle the training update is applied first, then a repair, then the
 speculative step. A step of an entry that the update of the same cycle
@@ -947,6 +955,8 @@ resp_final        out  2      F2: TAGE-SC-L direction per slot
 f2_keep           in   1      F2: the block is kept (speculative step and checkpoint)
 f2_ptr            in   7      F2: FTQ pointer of the block
 f2_hist_mask      in   2      F2: slots among the block's history bits
+f2_slot_off       in   8      F2: parcel offset in the window of the BTB branch of
+                              slot ``k``, at ``[4*k +: 4]``
 rep_valid         in   1      Loop repair of a mispredict, replay, flush or early redirect
 rep_clear         in   1      Repair is a restart
 rep_ptr           in   7      Redirected block
@@ -978,7 +988,9 @@ upd_meta          in   128    Metadata of the block
 Port              Dir  Width  Description
 ================  ===  =====  ====================================================
 req_valid         in   1      F2 lookup of a block whose TAGE tables were read
-req_pc            in   48     Block address (see TAGE)
+req_pc            in   48     Block start address
+req_slot_off      in   8      Parcel offset in the window of slot ``k``, at
+                              ``[4*k +: 4]``
 resp_hit          out  2      Slot hits an entry
 resp_used         out  2      Hit that is used (``conf`` 3 and clean)
 resp_taken        out  2      Loop direction
@@ -991,13 +1003,18 @@ rep_clear         in   1      Repair is a restart
 rep_ptr           in   7      Redirected block
 rep_cnt           in   2      Corrected history bit count
 rep_bits          in   2      Corrected history bits
-resp_meta         out  32     F2: metadata
+resp_meta         out  48     F2: metadata
 upd_valid         in   1      Update accepted by ``hf_tage`` this cycle
 upd_mask          in   2      Trained slots
 upd_taken         in   2      Outcomes
 upd_final         in   2      TAGE-SC directions recorded at prediction
-upd_meta          in   32     Metadata of the block
+upd_meta          in   48     Metadata of the block
 ================  ===  =====  ====================================================
+
+A slot that holds no branch may carry any offset and is looked up with it.
+The two slots of ``spec_mask`` have different offsets when both
+are set, and so do the two slots of ``upd_mask`` at the prediction of that
+block.
 
 ``hf_ittage``:
 
