@@ -18,8 +18,15 @@
     bit [127:0] meta;
   endclass
 
+  // a remembered row write of one corrector table
+  class hf_sc_row_write;
+    int unsigned row;
+    sc_ctr_t ctr[2][Slots];
+  endclass
+
   class hf_sc_model;
     sc_ctr_t ctr[ScTables][ScRows][2][Slots];
+    hf_sc_row_write recent[ScTables][$];
     int unsigned theta;
     int tc;
     int unsigned row_writes;
@@ -35,6 +42,14 @@
       for (int o = 0; o < 2; o++) for (int k = 0; k < Slots; k++) ctr[j][r][o][k] = '0;
       theta = ScThetaInit;
       tc = 0;
+      foreach (recent[j]) recent[j].delete();
+    endfunction
+
+    // the newest of the table's last eight writes of a row, or null
+    function hf_sc_row_write remembered(int table_index, int unsigned row);
+      for (int n = recent[table_index].size() - 1; n >= 0; n--)
+      if (recent[table_index][n].row == row) return recent[table_index][n];
+      return null;
     endfunction
 
     // fold j-1 of the port is the 9-bit index fold of TAGE table j
@@ -85,8 +100,13 @@
       sc_ctr_t next[ScTables][2][Slots];
       int unsigned theta_before = theta;
       bit write = 0;
-      for (int j = 0; j < ScTables; j++)
-      for (int o = 0; o < 2; o++) for (int k = 0; k < Slots; k++) next[j][o][k] = r.ctr[j][o][k];
+
+      // old rows: the newest remembered write of the row, else the row read at prediction
+      for (int j = 0; j < ScTables; j++) begin
+        hf_sc_row_write w = remembered(j, r.rows[j]);
+        for (int o = 0; o < 2; o++)
+        for (int k = 0; k < Slots; k++) next[j][o][k] = w != null ? w.ctr[o][k] : r.ctr[j][o][k];
+      end
 
       for (int k = 0; k < Slots; k++) begin
         int o = pred[k];
@@ -99,7 +119,7 @@
 
         // counters
         if (d != y || magnitude(total) < int'(theta_before)) begin
-          for (int j = 0; j < ScTables; j++) next[j][o][k] = step_ctr(r.ctr[j][o][k], y);
+          for (int j = 0; j < ScTables; j++) next[j][o][k] = step_ctr(next[j][o][k], y);
           write = 1;
         end
 
@@ -123,7 +143,16 @@
 
       if (!write) return;
       row_writes++;
-      for (int j = 0; j < ScTables; j++)
-      for (int o = 0; o < 2; o++) for (int k = 0; k < Slots; k++) ctr[j][r.rows[j]][o][k] = next[j][o][k];
+      for (int j = 0; j < ScTables; j++) begin
+        hf_sc_row_write w = new();
+        w.row = r.rows[j];
+        for (int o = 0; o < 2; o++)
+        for (int k = 0; k < Slots; k++) begin
+          ctr[j][r.rows[j]][o][k] = next[j][o][k];
+          w.ctr[o][k] = next[j][o][k];
+        end
+        recent[j].push_back(w);
+        if (recent[j].size() > 8) void'(recent[j].pop_front());
+      end
     endfunction
   endclass

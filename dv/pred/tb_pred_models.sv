@@ -55,6 +55,32 @@ module tb_pred_models;
     expect_int("sc sum of outcome 1", r.sum[0][1], 4 * -39);
     expect_int("sc flips a taken TAGE prediction", r.flip[1][0], 1);
 
+    // two updates of one row from reads made before either: the second steps the first's write
+    sc.reset();
+    begin
+      hf_sc_read first;
+      hf_sc_read second;
+      first = sc.predict(pc, folds);
+      second = sc.predict(pc, folds);
+      sc.update(first, 2'b01, 2'b00, 2'b00);
+      sc.update(second, 2'b01, 2'b00, 2'b00);
+      expect_int("sc stale read steps the remembered row", sc.ctr[0][first.rows[0]][0][0], -2);
+      expect_int("sc other slot kept from the remembered row", sc.ctr[0][first.rows[0]][0][1], 0);
+
+      // eight writes of other rows push the row out, and the read value is stepped again
+      for (int n = 1; n <= 8; n++) begin
+        hf_sc_read other;
+        other = sc.predict(pc + 48'(32 * n), folds);
+        sc.update(other, 2'b01, 2'b00, 2'b00);
+      end
+      sc.update(second, 2'b01, 2'b00, 2'b00);
+      expect_int("sc forgotten row stepped from the read", sc.ctr[0][first.rows[0]][0][0], -1);
+      r = sc.predict(pc, folds);
+      sc.reset();
+      sc.update(r, 2'b01, 2'b00, 2'b00);
+      expect_int("sc reset forgets the writes", sc.ctr[0][r.rows[0]][0][0], -2);
+    end
+
     // theta steps after 32 wrong corrections from TC 0
     sc.reset();
     for (int n = 0; n < 32; n++) begin
