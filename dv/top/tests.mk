@@ -26,7 +26,8 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # lat_uc_hit: the first redirect to a block start without a BTB entry takes 12 cycles, against 5,
 # when the block holds a direct jump that the prediction misses
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
-# decay_rows: three decays happen, none in the update of an allocation, a required cover point
+# decay_rows: three decays happen, none in the update of an allocation, a required cover point;
+# the target's window holds one branch, so no slot 1 can allocate in the decaying update
 TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \

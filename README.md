@@ -204,9 +204,17 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   shown by a cover point. No allocation fails in `decay_branchy_o1`. The
   synthetic program of `decay_rows` makes 1,221 allocations fail against 548
   that succeed and reaches three decays, all matched by the TAGE monitor, but
-  none falls in the update of an allocation. The TAGE unit testbenches
+  none falls in the update of an allocation, and none can, because the window
+  of its target branch holds no second branch. The TAGE unit testbenches
   (`test-tage`, `test-tage-table`) cover a decay in the cycle of an
-  allocation.
+  allocation. By the update order of the specification only an update in
+  which slot 0 fails to allocate and so triggers the decay, and slot 1 then
+  allocates, holds both. Slot 0 must then be not taken with a wrong TAGE
+  direction that the corrector or the loop predictor reversed. Failures also
+  come slowly: every failure steps down each candidate's usefulness, which
+  only a right prediction against a wrong alternate steps up again, and with
+  T8 as the only candidate the contexts must differ in history bits 310 to
+  639 alone, so each failure takes about three such 310-bit stretches.
 
 Weaknesses:
 
