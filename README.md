@@ -214,7 +214,8 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   come slowly: every failure steps down each candidate's usefulness, which
   only a right prediction against a wrong alternate steps up again, and with
   T8 as the only candidate the contexts must differ in history bits 310 to
-  639 alone, so each failure takes about three such 310-bit stretches.
+  639 alone, so a failing target needs a new stretch of about 310 history
+  bits, 155 cycles or more at two history bits a block, for every failure.
 
 Weaknesses:
 
