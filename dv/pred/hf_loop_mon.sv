@@ -48,6 +48,11 @@ module hf_loop_mon (
   bit [Slots-1:0] upd_final_seen;
   bit [`HF_LOOP_META_W-1:0] upd_meta_seen;
 
+  // hit counts, and hits of a branch in the other slot than its previous hit
+  int unsigned slot_hits[Slots];
+  int unsigned cross_slot_hits;
+  int last_slot_of_tag[bit [15:0]];
+
   task automatic report(string text);
     mon_errors++;
     $error("%m: %s", text);
@@ -71,6 +76,13 @@ module hf_loop_mon (
                            req_slot_off, resp_hit, resp_used, resp_taken, lookup_now.hit,
                            lookup_now.used, lookup_now.taken));
         lookup_now.meta = resp_meta;
+        for (int k = 0; k < Slots; k++)
+        if (lookup_now.hit[k]) begin
+          slot_hits[k]++;
+          if (last_slot_of_tag.exists(lookup_now.tag[k]) && last_slot_of_tag[lookup_now.tag[k]] != k)
+            cross_slot_hits++;
+          last_slot_of_tag[lookup_now.tag[k]] = k;
+        end
         awaiting.push_back(lookup_now);
         if (awaiting.size() > 4 * FtqDepth) void'(awaiting.pop_front());
       end
@@ -171,5 +183,9 @@ module hf_loop_mon (
     end
     model.update(l, mask, outcome, upd_final_seen);
   endtask
+
+  final
+    $display("LOOP MONITOR %m: hits slot 0 %0d, slot 1 %0d, in the other slot than before %0d",
+             slot_hits[0], slot_hits[1], cross_slot_hits);
 
 endmodule
