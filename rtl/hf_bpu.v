@@ -3,7 +3,7 @@
 module hf_bpu (
     input wire clk,
     input wire rst_n,
-    input wire [`HF_VA_W-1:0] reset_pc,
+    input wire [63:0] reset_pc,
     input wire [1:0] priv,
     input wire [63:0] satp,
     input wire be_rd_valid,
@@ -26,6 +26,7 @@ module hf_bpu (
     input wire [`HF_FTQ_PTR_W-1:0] alloc_ptr,
     output wire [`HF_VA_W-1:0] alloc_start_pc,
     output wire alloc_va_bad,
+    output wire alloc_va_ovf,
     output wire [`HF_OFF_W-1:0] alloc_end,
     output wire alloc_taken,
     output wire [`HF_VA_W-1:0] alloc_target,
@@ -56,13 +57,25 @@ module hf_bpu (
     output wire [1:0] rd_hbits,
     output wire rd_mispred,
     output wire rd_exit_next,
+    output wire drop_valid,
+    output wire drop_all,
+    output wire drop_keep,
+    output wire drop_self,
+    output wire [`HF_FTQ_PTR_W-1:0] drop_ptr,
+    output wire cm_hold_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] cm_hold_ptr,
     output wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
     input wire lk_final,
     input wire [`HF_VA_W-1:0] lk_start_pc,
     input wire [`HF_BTB_SLOTS-1:0] lk_slot_valid,
     input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] lk_slot_off,
     input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] lk_slot_cfi,
-    input wire lk_next_seq,
+    output wire [`HF_FTQ_PTR_W-1:0] bl_ptr,
+    input wire [`HF_VA_W-1:0] bl_start_pc,
+    input wire [`HF_BTB_SLOTS-1:0] bl_slot_valid,
+    input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] bl_slot_off,
+    input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] bl_slot_cfi,
+    input wire bl_next_alloc,
     input wire cm_valid,
     input wire [`HF_FTQ_PTR_W-1:0] cm_ptr,
     input wire [1:0] cm_hcnt,
@@ -137,23 +150,30 @@ module hf_bpu (
   wire be_restart;
   wire be_keep;
   wire be_target_bad;
+  wire be_target_ovf;
+  wire er_target_ovf;
   wire rec_valid;
   wire [1:0] rec_src;
+  wire [PTR_W-1:0] rec_ptr;
   wire [1:0] rec_cnt;
   wire [1:0] rec_bits;
   wire rec_taken;
   wire rec_pathbit;
-  wire ras_rep_valid;
-  wire ras_rep_clear;
-  wire ras_rep_push;
-  wire ras_rep_pop;
-  wire [VA_W-1:0] ras_rep_push_addr;
+  wire rep_valid;
+  wire rep_clear;
+  wire [PTR_W-1:0] rep_ptr;
+  wire [1:0] rep_cnt;
+  wire [1:0] rep_bits;
+  wire rep_push;
+  wire rep_pop;
+  wire [VA_W-1:0] rep_push_addr;
 
   wire ovr_pending;
   wire [PTR_W-1:0] ovr_ptr;
   wire [OFF_W-1:0] ovr_end;
   wire ovr_taken;
   wire [VA_W-1:0] ovr_target;
+  wire ovr_ovf;
   wire [CFI_W-1:0] ovr_cfi;
   wire [1:0] ovr_hcnt;
   wire [1:0] ovr_hbits;
@@ -199,7 +219,12 @@ module hf_bpu (
       .lk_slot_valid(lk_slot_valid),
       .lk_slot_off(lk_slot_off),
       .lk_slot_cfi(lk_slot_cfi),
-      .lk_next_seq(lk_next_seq),
+      .bl_ptr(bl_ptr),
+      .bl_start_pc(bl_start_pc),
+      .bl_slot_valid(bl_slot_valid),
+      .bl_slot_off(bl_slot_off),
+      .bl_slot_cfi(bl_slot_cfi),
+      .bl_next_alloc(bl_next_alloc),
       .be_take(be_take),
       .er_take(er_take),
       .ovr_win(ovr_win),
@@ -208,6 +233,10 @@ module hf_bpu (
       .be_restart(be_restart),
       .be_keep(be_keep),
       .be_target_bad(be_target_bad),
+      .be_target_ovf(be_target_ovf),
+      .er_target_ovf(er_target_ovf),
+      .cm_hold_valid(cm_hold_valid),
+      .cm_hold_ptr(cm_hold_ptr),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
@@ -221,17 +250,26 @@ module hf_bpu (
       .rd_hbits(rd_hbits),
       .rd_mispred(rd_mispred),
       .rd_exit_next(rd_exit_next),
+      .drop_valid(drop_valid),
+      .drop_all(drop_all),
+      .drop_keep(drop_keep),
+      .drop_self(drop_self),
+      .drop_ptr(drop_ptr),
       .rec_valid(rec_valid),
       .rec_src(rec_src),
+      .rec_ptr(rec_ptr),
       .rec_cnt(rec_cnt),
       .rec_bits(rec_bits),
       .rec_taken(rec_taken),
       .rec_pathbit(rec_pathbit),
-      .ras_rep_valid(ras_rep_valid),
-      .ras_rep_clear(ras_rep_clear),
-      .ras_rep_push(ras_rep_push),
-      .ras_rep_pop(ras_rep_pop),
-      .ras_rep_push_addr(ras_rep_push_addr)
+      .rep_valid(rep_valid),
+      .rep_clear(rep_clear),
+      .rep_ptr(rep_ptr),
+      .rep_cnt(rep_cnt),
+      .rep_bits(rep_bits),
+      .rep_push(rep_push),
+      .rep_pop(rep_pop),
+      .rep_push_addr(rep_push_addr)
   );
 
   // initialization sweep and predictor flush
@@ -241,11 +279,18 @@ module hf_bpu (
   wire f0_run;
   wire [VA_W-1:0] start_pc;
   wire start_bad;
+  wire start_ovf;
+
+  // reset_pc checked like a redirect target, apart from the translation mode
+  wire reset_bad = !(&reset_pc[63:VA_W-1] || ~|reset_pc[63:VA_W-1]);
+  wire reset_ovf = reset_pc[63] != reset_pc[VA_W-1];
 
   hf_bpu_sweep u_sweep (
       .clk(clk),
       .rst_n(rst_n),
-      .reset_pc(reset_pc),
+      .reset_pc(reset_pc[VA_W-1:0]),
+      .reset_bad(reset_bad),
+      .reset_ovf(reset_ovf),
       .pred_flush_req(pred_flush_req),
       .be_take(be_take),
       .be_flush(be_flush),
@@ -254,6 +299,7 @@ module hf_bpu (
       .be_rd_ptr(be_rd_ptr),
       .be_target(be_rd_target[VA_W-1:0]),
       .be_target_bad(be_target_bad),
+      .be_target_ovf(be_target_ovf),
       .cm_valid(cm_valid),
       .cm_ptr(cm_ptr),
       .sweeping(sweeping),
@@ -263,6 +309,7 @@ module hf_bpu (
       .f0_run(f0_run),
       .start_pc(start_pc),
       .start_bad(start_bad),
+      .start_ovf(start_ovf),
       .flush_busy(pred_flush_busy)
   );
 
@@ -297,15 +344,18 @@ module hf_bpu (
       .sweep_done(sweep_done),
       .start_pc(start_pc),
       .start_bad(start_bad),
+      .start_ovf(start_ovf),
       .be_take(be_take),
       .be_restart(be_restart),
       .be_target(be_rd_target[VA_W-1:0]),
       .be_target_bad(be_target_bad),
+      .be_target_ovf(be_target_ovf),
       .er_take(er_take),
       .rd_target(rd_target),
-      .rd_taken(rd_taken),
+      .er_target_ovf(er_target_ovf),
       .ovr_win(ovr_win),
       .ovr_target(ovr_target),
+      .ovr_ovf(ovr_ovf),
       .ovr_way_valid(ovr_way_valid),
       .ovr_way(ovr_way),
       .read_hold(read_hold),
@@ -328,6 +378,7 @@ module hf_bpu (
       .alloc_ptr(alloc_ptr),
       .alloc_start_pc(alloc_start_pc),
       .alloc_va_bad(alloc_va_bad),
+      .alloc_va_ovf(alloc_va_ovf),
       .alloc_end(alloc_end),
       .alloc_taken(alloc_taken),
       .alloc_target(alloc_target),
@@ -374,10 +425,11 @@ module hf_bpu (
       .fold_tag2(fold_tag2),
       .phist(phist),
       .itt_folds(spec_itt_folds),
-      .loop_rep_valid(ras_rep_valid),
-      .loop_rep_clear(ras_rep_clear),
-      .loop_rep_cnt(rec_cnt),
-      .loop_rep_bits(rec_bits),
+      .loop_rep_valid(rep_valid),
+      .loop_rep_clear(rep_clear),
+      .loop_rep_ptr(rep_ptr),
+      .loop_rep_cnt(rep_cnt),
+      .loop_rep_bits(rep_bits),
       .ras_top(ras_top),
       .f2_valid(f2_valid),
       .f2_ptr(f2_ptr),
@@ -407,6 +459,7 @@ module hf_bpu (
       .ovr_end(ovr_end),
       .ovr_taken(ovr_taken),
       .ovr_target(ovr_target),
+      .ovr_ovf(ovr_ovf),
       .ovr_cfi(ovr_cfi),
       .ovr_hcnt(ovr_hcnt),
       .ovr_hbits(ovr_hbits),
@@ -488,14 +541,14 @@ module hf_bpu (
       .spec_bits(s1_in_rec[R_HBITS+:2]),
       .spec_taken(s1_in_rec[R_TAKEN]),
       .spec_pathbit(s1_in_rec[R_END] ^ s1_in_rec[R_PC+5]),
-      .ovr_valid(ovr_pending),
+      .ovr_valid(ovr_pending && !rd_flush_self),
       .ovr_cnt(ovr_hcnt),
       .ovr_bits(ovr_hbits),
       .ovr_taken(ovr_taken),
       .ovr_pathbit(ovr_pathbit),
       .rec_valid(rec_valid),
       .rec_src(rec_src),
-      .rec_ptr(rd_ptr),
+      .rec_ptr(rec_ptr),
       .rec_cnt(rec_cnt),
       .rec_bits(rec_bits),
       .rec_taken(rec_taken),
@@ -518,14 +571,14 @@ module hf_bpu (
       .op_push(ras_op_push),
       .op_pop(ras_op_pop),
       .op_push_addr(ras_op_push_addr),
-      .rep_valid(ras_rep_valid),
-      .rep_clear(ras_rep_clear),
-      .rep_ptr(rd_ptr),
-      .rep_push(ras_rep_push),
-      .rep_pop(ras_rep_pop),
-      .rep_push_addr(ras_rep_push_addr),
-      .cm_valid(cm_valid && !ras_rep_clear),
-      .cm_clear(ras_rep_clear),
+      .rep_valid(rep_valid),
+      .rep_clear(rep_clear),
+      .rep_ptr(rep_ptr),
+      .rep_push(rep_push),
+      .rep_pop(rep_pop),
+      .rep_push_addr(rep_push_addr),
+      .cm_valid(cm_valid && !rep_clear),
+      .cm_clear(rep_clear),
       .cm_push(cm_taken && is_call(cm_cfi)),
       .cm_pop(cm_taken && cm_cfi == `HF_CFI_RET),
       .cm_push_addr(cm_ret_addr)
@@ -537,8 +590,8 @@ module hf_bpu (
   reg [`HF_EV_W-1:0] events_next;
   always @* begin
     events_next = {`HF_EV_W{1'b0}};
-    events_next[`HF_EVB_OVERRIDE] = ovr_win;
-    events_next[`HF_EVB_EARLY] = er_take;
+    events_next[`HF_EVB_OVERRIDE] = ovr_win && !be_take;
+    events_next[`HF_EVB_EARLY] = er_take && !be_take;
     events_next[`HF_EVB_BR_MISS] = be_take && be_mispred && be_rd_cfi == `HF_CFI_BR;
     events_next[`HF_EVB_RET_MISS] = be_take && be_mispred && be_rd_cfi == `HF_CFI_RET;
     events_next[`HF_EVB_IND_MISS] = be_take && be_mispred &&

@@ -28,7 +28,10 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
 # decay_rows: three decays happen, none in the update of an allocation, a required cover point;
 # the target's window holds one branch, so no slot 1 can allocate in the decaying update
-TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows
+# lat_way_stale: a stale set way entry at a redirect takes 12 cycles to rename on an icache hit, against 8
+# lat_way_stale_uc: the same with the micro-op cache on takes up to 16 cycles at the window-end addi
+# lat_ic_full: a redirect into a full FTQ takes up to 10 cycles to rename on an icache hit, against 8
+TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_way_stale lat_way_stale_uc lat_ic_full
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -98,13 +101,23 @@ $(eval $(call TOP_TEST,badpc_sv39_loops,101,+test=badpc +satp_mode=8 $(call TOP_
 $(eval $(call TOP_TEST,rate_jchain8,103,+test=rate $(call TOP_GEN_ARGS,jchain8),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,rate_jchain128,107,+test=rate $(call TOP_GEN_ARGS,jchain128),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_ic_straddle,109,+test=lat_ic $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,lat_ic_full,347,+test=lat_ic +lat_full $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_straddle,113,+test=lat_uc $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_hit,127,+test=lat_uc_hit $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_cold_ubtb,277,+test=lat_uc_hit $(call TOP_GEN_ARGS,uc_cold_ubtb),$(TOP_GEN)/.done))
+# a redirect that meets a stale set way entry, with way prediction off, with the micro-op cache on
+$(eval $(call TOP_TEST,lat_way_stale,283,+test=lat_way $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,lat_way_off,283,+test=lat_way +ctrl=4 $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,lat_way_stale_uc,283,+test=lat_way +ctrl=7 $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
 
 # redirect order, return stack overflow, usefulness decay
 $(eval $(call TOP_TEST,ooo_branchy,131,+test=ooo $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
 $(eval $(call TOP_TEST,ooo_sv39_dispatch,137,+test=ooo +satp_mode=8 $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
+# redirects in consecutive cycles, also naming one block, an older mispredict in the cycle after a
+# younger one, redirect and commit of one block in a cycle, a restart in the cycle after a flush
+# redirect that starts a predictor flush
+$(eval $(call TOP_TEST,redirects_dispatch,281,+test=redirects $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
+$(eval $(call TOP_TEST,pflush_restart_dispatch,293,+test=pflush +pflush_restart $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
 $(eval $(call TOP_TEST,rasovf_recurse,139,+test=rasovf $(call TOP_PROG_ARGS,recurse),$(call TOP_PROG_DEPS,recurse)))
 $(eval $(call TOP_TEST,decay_branchy_o1,149,+test=decay $(call TOP_PROG_ARGS,branchy_o1),$(call TOP_PROG_DEPS,branchy_o1)))
 $(eval $(call TOP_TEST,decay_rows,271,+test=decay $(call TOP_GEN_ARGS,decay_rows),$(TOP_GEN)/.done))
@@ -114,6 +127,12 @@ $(eval $(call TOP_TEST,runoff_bare,167,+test=runoff,))
 $(eval $(call TOP_TEST,runoff_sv39,173,+test=runoff +satp_mode=8,))
 $(eval $(call TOP_TEST,runoff_sv48,179,+test=runoff +satp_mode=9,))
 $(eval $(call TOP_TEST,badjump_sv48,181,+test=badjump +satp_mode=9,))
+# direct jumps across 2^47 in both directions, a trained direct jump whose target is not valid
+# after a switch to Sv39, and sequential fetch wrapping from the top of the upper half to 0
+$(eval $(call TOP_TEST,crossjump_up_sv48,311,+test=crossjump +satp_mode=9,))
+$(eval $(call TOP_TEST,crossjump_down_sv48,313,+test=crossjump +down +satp_mode=9,))
+$(eval $(call TOP_TEST,directjump_sv48,317,+test=directjump +satp_mode=9,))
+$(eval $(call TOP_TEST,wrap_sv48,331,+test=wrap +satp_mode=9,))
 $(eval $(call TOP_TEST,runoff_straddle_bare,263,+test=runoff_straddle,))
 $(eval $(call TOP_TEST,runoff_straddle_sv39,269,+test=runoff_straddle +satp_mode=8,))
 $(eval $(call TOP_TEST,asid_sv39_branchy,191,+test=asid +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
@@ -126,6 +145,7 @@ $(eval $(call TOP_TEST,smc_remap_sv39,197,+test=smc +satp_mode=8 +stores=$(PROGS
 $(foreach m,bare:0 sv39:8 sv48:9,$(eval $(call TOP_TEST,topedge_$(word 1,$(subst :, ,$(m))),199,+test=topedge \
 	+satp_mode=$(word 2,$(subst :, ,$(m))) +edge_page=$(call TOP_NM,top_edge,edge_page) \
 	$(call TOP_PROG_ARGS,top_edge),$(call TOP_PROG_DEPS,top_edge))))
+$(eval $(call TOP_TEST,rasovf_exact,337,+test=rasovf +ras_exact $(call TOP_GEN_ARGS,ras_overflow),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,rasovf_ras_deep,211,+test=rasovf $(call TOP_PROG_ARGS,ras_deep),$(call TOP_PROG_DEPS,ras_deep)))
 
 # micro-op cache path: a predicted exit on a non-branch, the loop exit iteration, FTQ entries reused
@@ -171,6 +191,11 @@ $(eval $(call TOP_TEST,sv39_loop_straddle,157,+test=run +satp_mode=8 $(call TOP_
 
 # self-modifying code under translation
 $(eval $(call TOP_TEST,smc_fencei,163,+test=smc +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
+$(foreach m,bare:0 sv39:8,$(eval $(call TOP_TEST,smc_btb_$(word 1,$(subst :, ,$(m))),307,+test=smc \
+	+satp_mode=$(word 2,$(subst :, ,$(m))) +require_overwrite +stores=$(PROGS_OUT)/smc_btb.stores \
+	+early_after=$(call TOP_NM,smc_btb,round_b) +early_from=$(call TOP_NM,smc_btb,patch_area) +early_skip=8 \
+	+early_to=$(call TOP_NM,smc_btb,round_c) +early_max=8 \
+	$(call TOP_PROG_ARGS,smc_btb),$(call TOP_PROG_DEPS,smc_btb))))
 $(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
 
 define TOP_SUMMARY_AWK
@@ -278,6 +303,14 @@ END {
   if (passed["lat_uc_hit"] && field(m, "samples") > 0)
     printf "  redirect to rename, micro-op cache hit (lat_uc_hit): max %d cycles over %d redirects (target at most 5) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 5)
   else print "  redirect to rename, micro-op cache hit (lat_uc_hit): not measured, lat_uc_hit did not pass"
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (t !~ /^lat_way_/) continue
+    m = metric[t, "latency"]
+    if (field(m, "samples") > 0)
+      printf "  redirect to rename, stale_way program, %s: max %d cycles over %d redirects (target at most 8) %s\n", t, field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 8)
+    else printf "  redirect to rename, stale_way program, %s: not measured\n", t
+  }
   for (i = 1; i <= count; i++) {
     t = order[i]
     if (t !~ /^kernel_/) continue
