@@ -26,7 +26,8 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # lat_uc_hit: the first redirect to a block start without a BTB entry takes 12 cycles, against 5,
 # when the block holds a direct jump that the prediction misses
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
-# decay_rows: three decays happen, none in the update of an allocation, a required cover point
+# decay_rows: three decays happen, none in the update of an allocation, a required cover point;
+# the target's window holds one branch, so no slot 1 can allocate in the decaying update
 # lat_way_stale: a stale set way entry at a redirect takes 12 cycles to rename on an icache hit, against 8
 # lat_way_stale_uc: the same with the micro-op cache on takes up to 16 cycles at the window-end addi
 # lat_ic_full: a redirect into a full FTQ takes up to 10 cycles to rename on an icache hit, against 8
