@@ -326,7 +326,7 @@ module hf_bpu_redirect (
     if (!rst_n) begin
       rep_valid_reg <= 1'b0;
     end else begin
-      rep_valid_reg <= be_take || er_take;
+      rep_valid_reg <= (be_take || er_take) && !clearing;
     end
   end
 
@@ -342,7 +342,8 @@ module hf_bpu_redirect (
     end
   end
 
-  // a predictor flush clears in its own cycle
+  // A predictor flush clears in its own cycle, and a repair taken in that cycle is
+  // dropped because the state it would restore is gone.
   assign rep_valid = rep_valid_reg || clearing;
   assign rep_clear = clearing || (rep_valid_reg && rep_clear_reg);
   assign rep_ptr = rep_ptr_reg;
