@@ -232,10 +232,11 @@ which sees only registered heads plus a two-bit count.
 
 Training updates are offered to the BTB and the tagged tables only when
 their write queues have room, and never in a redirect or override cycle or
-the cycle after it. For a backend redirect these are the cycle it is applied
-from its register and the one after, and its arrival cycle issues no read,
-so a queue drains there. The queues therefore have a free slot when the
-first two blocks after a redirect issue, and neither is held. A block whose reads are
+the cycle after it. For a backend redirect these are its arrival cycle and
+the cycle it is applied from its register, so training resumes as early as
+for a redirect applied on arrival, and the arrival cycle issues no read, so a
+queue drains there. The queues therefore have a free slot when the first two
+blocks after a redirect issue, and neither is held. A block whose reads are
 held for another reason is still allocated, and the restored state is
 registered for its later issue.
 

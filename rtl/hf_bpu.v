@@ -398,6 +398,7 @@ module hf_bpu (
       .issue_rec(s1_in_rec),
       .read_hold(read_hold),
       .rd_valid(rd_valid),
+      .rd_arrive(drop_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
       .rd_ptr(rd_ptr),

@@ -9,6 +9,7 @@ module hf_bpu_pred (
     input wire [`HF_BPU_REC_W-1:0] issue_rec,
     output wire read_hold,
     input wire rd_valid,
+    input wire rd_arrive,
     input wire rd_all,
     input wire rd_keep,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
@@ -382,7 +383,9 @@ module hf_bpu_pred (
   wire btb_upd_ready;
   wire tage_upd_ready;
   wire itt_upd_ready;
-  wire train_quiet = rd_valid || rd_quiet_reg;
+  // Quiet from the cycle a redirect of any source arrives, which for a backend redirect
+  // is the cycle before it reaches rd_*.
+  wire train_quiet = rd_arrive || rd_quiet_reg;
   wire tage_need = |upd_mask;
   wire itt_need = tr_itt_meta[0] && tr_taken && (tr_cfi == `HF_CFI_JALR || tr_cfi == `HF_CFI_ICALL);
   wire btb_upd_valid = tr_valid && !btb_done_reg && !sweeping && !train_quiet && !btb_hold;
@@ -400,7 +403,7 @@ module hf_bpu_pred (
     if (!rst_n) begin
       rd_quiet_reg <= 1'b0;
     end else begin
-      rd_quiet_reg <= rd_valid;
+      rd_quiet_reg <= rd_arrive;
     end
   end
 
