@@ -57,6 +57,8 @@ module hf_bpu_redirect (
     output wire be_restart,
     output wire be_keep,
     output wire be_target_bad,
+    output wire be_target_ovf,
+    output wire er_target_ovf,
     output wire cm_hold_valid,
     output wire [`HF_FTQ_PTR_W-1:0] cm_hold_ptr,
     output wire rd_valid,
@@ -118,6 +120,9 @@ module hf_bpu_redirect (
   wire sv39_bad = satp[63:60] == `HF_SATP_SV39 && !(&be_rd_target[47:38] || ~|be_rd_target[47:38]);
   assign be_target_bad = high_bad || (untranslated ? |be_rd_target[63:44] : sv39_bad);
 
+  // bits 63:48 of an invalid start are taken as copies of bit 63
+  assign be_target_ovf = be_rd_target[63] != be_rd_target[47];
+
   // early redirect waiting for the F2 write of its block
   reg er_wait_reg;
   reg [PTR_W-1:0] er_wait_ptr_reg;
@@ -157,6 +162,11 @@ module hf_bpu_redirect (
   wire er_cur_taken = er_wait_reg ? er_wait_taken_reg : er_taken;
   wire [VA_W-1:0] er_cur_target = er_wait_reg ? er_wait_target_reg : er_target;
   wire [CFI_W-1:0] er_cur_cfi = er_wait_reg ? er_wait_cfi_reg : er_cfi;
+
+  // Every early-redirect target is a direct target or a fall-through of the named block, so
+  // its 48-bit overflow follows from the block's sign and the target's top two bits.
+  assign er_target_ovf = lk_start_pc[VA_W-1] != er_cur_target[VA_W-1] &&
+      er_cur_target[VA_W-1] != er_cur_target[VA_W-2];
 
   // Source priority on the predictor side. The port itself is not used here: an early
   // redirect or override in the arrival cycle names a younger block and is replaced by

@@ -27,7 +27,10 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # when the block holds a direct jump that the prediction misses
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
 # decay_rows: three decays happen, none in the update of an allocation, a required cover point
-TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows
+# lat_way_stale: a stale set way entry at a redirect takes 12 cycles to rename on an icache hit, against 8
+# lat_way_stale_uc: the same with the micro-op cache on takes up to 16 cycles at the window-end addi
+# lat_ic_full: a redirect into a full FTQ takes up to 10 cycles to rename on an icache hit, against 8
+TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_way_stale lat_way_stale_uc lat_ic_full
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -80,6 +83,9 @@ $(eval $(call TOP_TEST,inject_sv39_rvc_edge,43,+test=run +satp_mode=8 +inject_pe
 # reset in mid-traffic, fences and predictor flushes
 $(eval $(call TOP_TEST,reset_sv39_pages,47,+test=reset +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
 $(eval $(call TOP_TEST,reset_bare_pages,53,+test=reset $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
+# reset in the cycle of a backend redirect and in the cycle after it
+$(eval $(call TOP_TEST,reset_redirect0_bare_pages,359,+test=reset +reset_redirect_gap=0 $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
+$(eval $(call TOP_TEST,reset_redirect1_sv39_pages,361,+test=reset +satp_mode=8 +reset_redirect_gap=1 $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
 $(eval $(call TOP_TEST,fence_branchy,59,+test=fence $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
 $(eval $(call TOP_TEST,sfence_sv39_pages,61,+test=fence +satp_mode=8 $(call TOP_PROG_ARGS,pages),$(call TOP_PROG_DEPS,pages)))
 $(eval $(call TOP_TEST,pflush_branchy,67,+test=pflush $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
@@ -92,18 +98,34 @@ $(eval $(call TOP_TEST,ptwaf_sv48_pages,83,+test=fault +satp_mode=9 +ptw_af_page
 $(eval $(call TOP_TEST,ptwnox_sv39_loops,89,+test=fault +satp_mode=8 +ptw_nox_page=$(call TOP_FAULT_PAGE,loops) $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 $(eval $(call TOP_TEST,badpc_bare_loops,97,+test=badpc $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 $(eval $(call TOP_TEST,badpc_sv39_loops,101,+test=badpc +satp_mode=8 $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
+# an invalid reset_pc, then a restart into the program
+$(eval $(call TOP_TEST,badreset_bare_loops,367,+test=badpc +bad_reset $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
+$(eval $(call TOP_TEST,badreset_sv48_loops,373,+test=badpc +bad_reset +satp_mode=9 $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 
 # synthetic programs for the block-rate and redirect-latency figures
 $(eval $(call TOP_TEST,rate_jchain8,103,+test=rate $(call TOP_GEN_ARGS,jchain8),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,rate_jchain128,107,+test=rate $(call TOP_GEN_ARGS,jchain128),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_ic_straddle,109,+test=lat_ic $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,lat_ic_full,347,+test=lat_ic +lat_full $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_straddle,113,+test=lat_uc $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_hit,127,+test=lat_uc_hit $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_cold_ubtb,277,+test=lat_uc_hit $(call TOP_GEN_ARGS,uc_cold_ubtb),$(TOP_GEN)/.done))
+# a redirect that meets a stale set way entry, with way prediction off, with the micro-op cache on
+$(eval $(call TOP_TEST,lat_way_stale,283,+test=lat_way $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,lat_way_off,283,+test=lat_way +ctrl=4 $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,lat_way_stale_uc,283,+test=lat_way +ctrl=7 $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
 
 # redirect order, return stack overflow, usefulness decay
 $(eval $(call TOP_TEST,ooo_branchy,131,+test=ooo $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
 $(eval $(call TOP_TEST,ooo_sv39_dispatch,137,+test=ooo +satp_mode=8 $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
+# redirects in consecutive cycles, also naming one block, an older mispredict in the cycle after a
+# younger one, redirect and commit of one block in a cycle, a restart in the cycle after a flush
+# redirect that starts a predictor flush; the gen_3 run adds rename stalls and slow walks and
+# refills, so that fetch often trails the FTQ at a redirect
+$(eval $(call TOP_TEST,redirects_dispatch,281,+test=redirects $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
+$(eval $(call TOP_TEST,redirects_sv39_gen_3,353,+test=redirects +satp_mode=8 +ready_pct=50 +ptw_lat_max=60 \
+	+axi_lat_min=20 +axi_lat_max=60 $(call TOP_PROG_ARGS,gen_3),$(call TOP_PROG_DEPS,gen_3)))
+$(eval $(call TOP_TEST,pflush_restart_dispatch,293,+test=pflush +pflush_restart $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
 $(eval $(call TOP_TEST,rasovf_recurse,139,+test=rasovf $(call TOP_PROG_ARGS,recurse),$(call TOP_PROG_DEPS,recurse)))
 $(eval $(call TOP_TEST,decay_branchy_o1,149,+test=decay $(call TOP_PROG_ARGS,branchy_o1),$(call TOP_PROG_DEPS,branchy_o1)))
 $(eval $(call TOP_TEST,decay_rows,271,+test=decay $(call TOP_GEN_ARGS,decay_rows),$(TOP_GEN)/.done))
@@ -113,6 +135,12 @@ $(eval $(call TOP_TEST,runoff_bare,167,+test=runoff,))
 $(eval $(call TOP_TEST,runoff_sv39,173,+test=runoff +satp_mode=8,))
 $(eval $(call TOP_TEST,runoff_sv48,179,+test=runoff +satp_mode=9,))
 $(eval $(call TOP_TEST,badjump_sv48,181,+test=badjump +satp_mode=9,))
+# direct jumps across 2^47 in both directions, a trained direct jump whose target is not valid
+# after a switch to Sv39, and sequential fetch wrapping from the top of the upper half to 0
+$(eval $(call TOP_TEST,crossjump_up_sv48,311,+test=crossjump +satp_mode=9,))
+$(eval $(call TOP_TEST,crossjump_down_sv48,313,+test=crossjump +down +satp_mode=9,))
+$(eval $(call TOP_TEST,directjump_sv48,317,+test=directjump +satp_mode=9,))
+$(eval $(call TOP_TEST,wrap_sv48,331,+test=wrap +satp_mode=9,))
 $(eval $(call TOP_TEST,runoff_straddle_bare,263,+test=runoff_straddle,))
 $(eval $(call TOP_TEST,runoff_straddle_sv39,269,+test=runoff_straddle +satp_mode=8,))
 $(eval $(call TOP_TEST,asid_sv39_branchy,191,+test=asid +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
@@ -125,6 +153,7 @@ $(eval $(call TOP_TEST,smc_remap_sv39,197,+test=smc +satp_mode=8 +stores=$(PROGS
 $(foreach m,bare:0 sv39:8 sv48:9,$(eval $(call TOP_TEST,topedge_$(word 1,$(subst :, ,$(m))),199,+test=topedge \
 	+satp_mode=$(word 2,$(subst :, ,$(m))) +edge_page=$(call TOP_NM,top_edge,edge_page) \
 	$(call TOP_PROG_ARGS,top_edge),$(call TOP_PROG_DEPS,top_edge))))
+$(eval $(call TOP_TEST,rasovf_exact,337,+test=rasovf +ras_exact $(call TOP_GEN_ARGS,ras_overflow),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,rasovf_ras_deep,211,+test=rasovf $(call TOP_PROG_ARGS,ras_deep),$(call TOP_PROG_DEPS,ras_deep)))
 
 # micro-op cache path: a predicted exit on a non-branch, the loop exit iteration, FTQ entries reused
@@ -170,6 +199,11 @@ $(eval $(call TOP_TEST,sv39_loop_straddle,157,+test=run +satp_mode=8 $(call TOP_
 
 # self-modifying code under translation
 $(eval $(call TOP_TEST,smc_fencei,163,+test=smc +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
+$(foreach m,bare:0 sv39:8,$(eval $(call TOP_TEST,smc_btb_$(word 1,$(subst :, ,$(m))),307,+test=smc \
+	+satp_mode=$(word 2,$(subst :, ,$(m))) +require_overwrite +stores=$(PROGS_OUT)/smc_btb.stores \
+	+early_after=$(call TOP_NM,smc_btb,round_b) +early_from=$(call TOP_NM,smc_btb,patch_area) +early_skip=8 \
+	+early_to=$(call TOP_NM,smc_btb,round_c) +early_max=8 \
+	$(call TOP_PROG_ARGS,smc_btb),$(call TOP_PROG_DEPS,smc_btb))))
 $(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
 
 define TOP_SUMMARY_AWK
@@ -277,6 +311,18 @@ END {
   if (passed["lat_uc_hit"] && field(m, "samples") > 0)
     printf "  redirect to rename, micro-op cache hit (lat_uc_hit): max %d cycles over %d redirects (target at most 5) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 5)
   else print "  redirect to rename, micro-op cache hit (lat_uc_hit): not measured, lat_uc_hit did not pass"
+  m = metric["lat_ic_full", "latency"]
+  if (field(m, "samples") > 0)
+    printf "  redirect to rename, icache hit, FTQ full at the redirect (lat_ic_full): max %d cycles over %d redirects (target at most 8) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 8)
+  else print "  redirect to rename, icache hit, FTQ full at the redirect: not measured, lat_ic_full printed no latency"
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (t !~ /^lat_way_/) continue
+    m = metric[t, "latency"]
+    if (field(m, "samples") > 0)
+      printf "  redirect to rename, stale_way program, %s: max %d cycles over %d redirects (target at most 8) %s\n", t, field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 8)
+    else printf "  redirect to rename, stale_way program, %s: not measured\n", t
+  }
   for (i = 1; i <= count; i++) {
     t = order[i]
     if (t !~ /^kernel_/) continue
