@@ -205,8 +205,11 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   micro-op cache on (`lat_way_stale_uc`) a redirect to the window-end
   instruction takes up to 16 cycles.
 - `lat_ic_full`: a redirect that arrives while the FTQ is full (retirement
-  held until delivery stops) takes up to 10 cycles to rename on an icache
-  hit, against at most 8.
+  held until delivery stops) takes up to 9 cycles to rename on an icache
+  hit, against at most 8. When the named block is nearly the youngest, only
+  the first new block finds a free entry, and the next one waits for
+  training to free an entry, which cannot start before the second cycle
+  after the redirect.
 - `decay_branchy_o1` and `decay_rows`: the requirement asks for a usefulness
   decay in the cycle of an allocation, reached by a random top-level run and
   shown by a cover point. No allocation fails in `decay_branchy_o1`. The
