@@ -10,7 +10,7 @@ test-btb: $(BTB_BUILD)/obj/tb_hf_btb
 
 $(BTB_BUILD)/obj/tb_hf_btb: $(BTB_RTL) $(BTB_DV) rtl/include/hf_defs.vh dv/btb/tests.mk
 	mkdir -p $(BTB_BUILD)
-	$(VERILATOR) $(BTB_VFLAGS) --top-module tb_hf_btb --Mdir $(BTB_BUILD)/obj -o tb_hf_btb \
+	$(VERILATOR) $(UNIT_VFLAGS) $(BTB_VFLAGS) --top-module tb_hf_btb --Mdir $(BTB_BUILD)/obj -o tb_hf_btb \
 	  $(BTB_RTL) $(BTB_DV) > $(BTB_BUILD)/build.log 2>&1 || (tail -n 40 $(BTB_BUILD)/build.log; exit 1)
 
 TESTS += test-btb

@@ -10,7 +10,7 @@ TESTS += test-env
 
 $(ENV_OUT)/obj/Vtb_env: $(ENV_SOURCES) rtl/include/hf_defs.vh
 	@mkdir -p $(ENV_OUT)
-	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl/include \
+	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert -Wall -Wno-fatal -Irtl/include \
 		--top-module tb_env -Mdir $(ENV_OUT)/obj $(ENV_SOURCES) > $(ENV_OUT)/verilator.log 2>&1 \
 		|| { cat $(ENV_OUT)/verilator.log; exit 1; }
 

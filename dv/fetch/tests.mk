@@ -11,7 +11,7 @@ test-fetch: $(FETCH_BUILD)/tb_fetch/Vtb_fetch
 
 $(FETCH_BUILD)/tb_fetch/Vtb_fetch: $(FETCH_RTL) $(FETCH_DV) rtl/include/hf_defs.vh dv/fetch/tests.mk
 	mkdir -p $(FETCH_BUILD)
-	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -Irtl/include \
+	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -Irtl/include \
 		--x-assign unique --x-initial unique \
 		--top-module tb_fetch -Mdir $(FETCH_BUILD)/tb_fetch -o Vtb_fetch \
 		$(FETCH_RTL) $(FETCH_DV)

@@ -9,7 +9,7 @@ test-ghist-smoke: $(GHIST_BUILD)/Vtb_hf_ghist
 
 $(GHIST_BUILD)/Vtb_hf_ghist: $(GHIST_RTL) dv/ghist/hf_ghist_checker.sv dv/ghist/tb_hf_ghist.sv rtl/include/hf_defs.vh
 	mkdir -p $(GHIST_BUILD)
-	$(VERILATOR) $(GHIST_VFLAGS) --Mdir $(GHIST_BUILD) --top-module tb_hf_ghist \
+	$(VERILATOR) $(UNIT_VFLAGS) $(GHIST_VFLAGS) --Mdir $(GHIST_BUILD) --top-module tb_hf_ghist \
 		-o Vtb_hf_ghist $(GHIST_RTL) dv/ghist/hf_ghist_checker.sv dv/ghist/tb_hf_ghist.sv
 
 TESTS += test-ghist-smoke

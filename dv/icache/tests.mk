@@ -19,7 +19,7 @@ test-icache: $(ICACHE_BUILD)/Vtb_icache
 
 $(ICACHE_BUILD)/Vtb_icache: $(ICACHE_RTL) $(ICACHE_DV) rtl/include/hf_defs.vh dv/icache/tests.mk
 	mkdir -p $(ICACHE_BUILD)
-	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique -Irtl/include --top-module tb_icache \
 		-Mdir $(ICACHE_BUILD) -o Vtb_icache $(ICACHE_RTL) $(ICACHE_DV) > $(ICACHE_BUILD)/build.log 2>&1 \
 		|| (tail -n 40 $(ICACHE_BUILD)/build.log; exit 1)

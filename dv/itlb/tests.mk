@@ -19,7 +19,7 @@ test-itlb: $(ITLB_BUILD)/Vtb_itlb
 
 $(ITLB_BUILD)/Vtb_itlb: $(ITLB_RTL) $(ITLB_DV) rtl/include/hf_defs.vh dv/itlb/tests.mk
 	mkdir -p $(ITLB_BUILD)
-	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique -Irtl/include --top-module tb_itlb \
 		-Mdir $(ITLB_BUILD) -o Vtb_itlb $(ITLB_RTL) $(ITLB_DV) > $(ITLB_BUILD)/build.log 2>&1 \
 		|| (tail -n 40 $(ITLB_BUILD)/build.log; exit 1)

@@ -120,13 +120,15 @@ seed_build() {
 }
 
 # prints the exit status of the target; its output goes to $2/run.log and the
-# processor seconds of the target and its children to $2/cpu
+# processor seconds of the target and its children to $2/cpu. A copy compiles the model file
+# by file, not in the groups of the tree, so that the compiler cache serves every file that
+# the mutation leaves unchanged.
 run_target() {
   local dir=$1 target=$2 seconds=$3
   rm -f "$dir/.build-failed"
   (
     cd "$dir" && timeout -k 30 "$seconds" make --no-print-directory "$target" BUILD=build \
-      VERILATOR="$self --verilator $dir/.build-failed" \
+      VERILATOR="$self --verilator $dir/.build-failed" UNIT_VFLAGS= \
       PROGS_OUT="$out/progs" SPIKE_VENV="$out/venv" < /dev/null > "$dir/run.log" 2>&1
     status=$?
     # times must run in this shell, not in a pipeline, to see the children

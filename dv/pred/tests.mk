@@ -11,17 +11,17 @@ TESTS += test-tage test-ghist test-ftq test-pred-models
 
 $(PRED_BUILD)/tage/Vtb_tage: dv/pred/tb_tage.sv dv/pred/hf_tage_mon.sv $(PRED_DEPS)
 	mkdir -p $(PRED_BUILD)
-	$(VERILATOR) $(PRED_VFLAGS) --top-module tb_tage --Mdir $(@D) -o Vtb_tage \
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) --top-module tb_tage --Mdir $(@D) -o Vtb_tage \
 		$(PRED_PKG) dv/pred/hf_tage_mon.sv dv/pred/tb_tage.sv rtl/hf_tage.v
 
 $(PRED_BUILD)/ghist/Vtb_ghist: dv/pred/tb_ghist.sv $(PRED_DEPS)
 	mkdir -p $(PRED_BUILD)
-	$(VERILATOR) $(PRED_VFLAGS) --top-module tb_ghist --Mdir $(@D) -o Vtb_ghist \
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) --top-module tb_ghist --Mdir $(@D) -o Vtb_ghist \
 		$(PRED_PKG) dv/pred/tb_ghist.sv rtl/hf_ghist.v
 
 $(PRED_BUILD)/ftq/Vtb_ftq: dv/pred/tb_ftq.sv $(PRED_DEPS)
 	mkdir -p $(PRED_BUILD)
-	$(VERILATOR) $(PRED_VFLAGS) --top-module tb_ftq --Mdir $(@D) -o Vtb_ftq \
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) --top-module tb_ftq --Mdir $(@D) -o Vtb_ftq \
 		$(PRED_PKG) dv/pred/tb_ftq.sv rtl/hf_ftq.v
 
 test-tage: $(PRED_BUILD)/tage/Vtb_tage
@@ -35,7 +35,7 @@ test-ftq: $(PRED_BUILD)/ftq/Vtb_ftq
 
 $(PRED_BUILD)/models/Vtb_pred_models: dv/pred/tb_pred_models.sv $(PRED_PKG) $(wildcard dv/pred/*.svh)
 	mkdir -p $(PRED_BUILD)
-	$(VERILATOR) $(PRED_VFLAGS) --top-module tb_pred_models --Mdir $(@D) -o Vtb_pred_models \
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) --top-module tb_pred_models --Mdir $(@D) -o Vtb_pred_models \
 		$(PRED_PKG) dv/pred/tb_pred_models.sv
 
 test-pred-models: $(PRED_BUILD)/models/Vtb_pred_models

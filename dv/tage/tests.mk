@@ -10,7 +10,7 @@ test-tage-smoke: $(TAGE_BUILD)/Vtb_hf_tage
 
 $(TAGE_BUILD)/Vtb_hf_tage: $(TAGE_RTL) dv/tage/hf_tage_checker.sv dv/tage/tb_hf_tage.sv rtl/include/hf_defs.vh
 	mkdir -p $(TAGE_BUILD)
-	$(VERILATOR) $(TAGE_VFLAGS) --Mdir $(TAGE_BUILD) --top-module tb_hf_tage \
+	$(VERILATOR) $(UNIT_VFLAGS) $(TAGE_VFLAGS) --Mdir $(TAGE_BUILD) --top-module tb_hf_tage \
 		-o Vtb_hf_tage $(TAGE_RTL) dv/tage/hf_tage_checker.sv dv/tage/tb_hf_tage.sv
 
 TESTS += test-tage-smoke
@@ -25,18 +25,18 @@ ITTAGE_RTL := rtl/ram/hf_ram_sp.v rtl/hf_tage_bank.v rtl/hf_ittage_table.v rtl/h
 
 $(TAGE_BUILD)/sc/tb: $(SC_RTL) dv/tage/tb_hf_tage_sc.sv rtl/include/hf_defs.vh
 	mkdir -p $(@D)
-	$(VERILATOR) $(PRED_UNIT_VFLAGS) --Mdir $(@D) --top-module tb_hf_tage_sc -o tb \
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_UNIT_VFLAGS) --Mdir $(@D) --top-module tb_hf_tage_sc -o tb \
 		$(SC_RTL) dv/tage/tb_hf_tage_sc.sv > $(@D)/build.log
 
 $(TAGE_BUILD)/loop/tb: $(LOOP_RTL) dv/tage/tb_hf_tage_loop.sv rtl/include/hf_defs.vh
 	mkdir -p $(@D)
-	$(VERILATOR) $(PRED_UNIT_VFLAGS) --Mdir $(@D) --top-module tb_hf_tage_loop -o tb \
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_UNIT_VFLAGS) --Mdir $(@D) --top-module tb_hf_tage_loop -o tb \
 		$(LOOP_RTL) dv/tage/tb_hf_tage_loop.sv > $(@D)/build.log
 
 $(TAGE_BUILD)/ittage/tb: $(ITTAGE_RTL) dv/tage/hf_ittage_checker.sv dv/tage/tb_hf_ittage.sv \
 		rtl/include/hf_defs.vh
 	mkdir -p $(@D)
-	$(VERILATOR) $(PRED_UNIT_VFLAGS) --Mdir $(@D) --top-module tb_hf_ittage -o tb \
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_UNIT_VFLAGS) --Mdir $(@D) --top-module tb_hf_ittage -o tb \
 		$(ITTAGE_RTL) dv/tage/hf_ittage_checker.sv dv/tage/tb_hf_ittage.sv > $(@D)/build.log
 
 .PHONY: test-pred-units

@@ -8,7 +8,7 @@ test-ubtb: $(UBTB_BUILD)/obj/tb_hf_ubtb
 
 $(UBTB_BUILD)/obj/tb_hf_ubtb: rtl/hf_ubtb.v dv/ubtb/tb_hf_ubtb.sv rtl/include/hf_defs.vh dv/ubtb/tests.mk
 	mkdir -p $(UBTB_BUILD)
-	$(VERILATOR) $(UBTB_VFLAGS) --top-module tb_hf_ubtb --Mdir $(UBTB_BUILD)/obj -o tb_hf_ubtb \
+	$(VERILATOR) $(UNIT_VFLAGS) $(UBTB_VFLAGS) --top-module tb_hf_ubtb --Mdir $(UBTB_BUILD)/obj -o tb_hf_ubtb \
 	  rtl/hf_ubtb.v dv/ubtb/tb_hf_ubtb.sv > $(UBTB_BUILD)/build.log 2>&1 \
 	  || (tail -n 40 $(UBTB_BUILD)/build.log; exit 1)
 

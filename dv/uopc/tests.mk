@@ -7,7 +7,7 @@ test-uopc: $(UOPC_BUILD)/tb_uopc_cache/Vtb_uopc_cache
 
 $(UOPC_BUILD)/tb_uopc_cache/Vtb_uopc_cache: dv/uopc/tb_uopc_cache.sv $(UOPC_RTL) rtl/include/hf_defs.vh
 	mkdir -p $(UOPC_BUILD)
-	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -Irtl/include \
+	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -Irtl/include \
 		--x-assign unique --x-initial unique \
 		--top-module tb_uopc_cache -Mdir $(UOPC_BUILD)/tb_uopc_cache -o Vtb_uopc_cache \
 		dv/uopc/tb_uopc_cache.sv $(UOPC_RTL)
