@@ -347,20 +347,41 @@ class hf_tb_backend;
     return (insn & 32'hfe00_7fff) == 32'h1200_0073;
   endfunction
 
+  // one hex field of a trace line from position at, which moves past it
+  static function bit hex_field(string line, ref int at, output bit [63:0] value);
+    int digits;
+    byte c;
+    value  = 0;
+    digits = 0;
+    while (at < line.len() && (line[at] == " " || line[at] == "\t")) at++;
+    while (at < line.len()) begin
+      c = line[at];
+      if (c >= "0" && c <= "9") value = {value[59:0], 4'(c - "0")};
+      else if (c >= "a" && c <= "f") value = {value[59:0], 4'(c - "a" + 10)};
+      else if (c >= "A" && c <= "F") value = {value[59:0], 4'(c - "A" + 10)};
+      else break;
+      digits++;
+      at++;
+    end
+    return digits > 0;
+  endfunction
+
+  // Lines are read with $fgets and parsed here, because $fscanf took several seconds for
+  // the traces of the branch kernels.
   function bit load_trace(string path);
     int fd;
-    int n;
+    int at;
+    string line;
     bit [63:0] pc;
-    bit [31:0] insn;
+    bit [63:0] insn;
     fd = $fopen(path, "r");
     if (fd == 0) return 0;
-    while (!$feof(
-        fd
-    )) begin
-      n = $fscanf(fd, "%h %h\n", pc, insn);
-      if (n != 2) break;
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() <= 1) continue;
+      at = 0;
+      if (!hex_field(line, at, pc) || !hex_field(line, at, insn)) break;
       trace_pc.push_back(pc);
-      trace_insn.push_back(insn);
+      trace_insn.push_back(insn[31:0]);
     end
     $fclose(fd);
     return trace_pc.size() > 0;

@@ -309,8 +309,11 @@ END {
 endef
 export TOP_SUMMARY_AWK
 
+# the longest runs start first, so that a parallel make does not end on one of them
+TOP_FIRST := decay_rows bare_br_sort bare_br_interp bare_br_hash prefetch_off
+
 .PHONY: test-top
-test-top: $(TOP_LOGS)
+test-top: $(TOP_FIRST:%=$(TOP_LOGS_DIR)/%.log) $(TOP_LOGS)
 	@awk -v xfail="$(TOP_XFAIL)" -v branch_set="$(TOP_BRANCH_TESTS)" \
 		"$$TOP_SUMMARY_AWK" $(TOP_LOGS)
 
