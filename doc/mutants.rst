@@ -175,8 +175,11 @@ model built by the runner is compiled without optimization
 compilation takes a minute. When ``ccache`` (Debian package ``ccache``) is
 installed, the runner compiles through it with its cache in
 ``build/mutants/ccache``, so the rows of one testbench share the objects of
-every model file that their mutations leave unchanged. Without it every row
-compiles its whole model, and the runner says so.
+every model file that their mutations leave unchanged. A copy compiles its
+model file by file, where the unit targets of the tree compile most models in
+two groups of files (``UNIT_VFLAGS`` in the ``Makefile``), because a group
+that holds the mutated module would miss the cache as a whole. Without
+``ccache`` every row compiles its whole model, and the runner says so.
 
 The runner looks for the old text at the recorded line. When the RTL has
 moved, the nearest line with the same text is used and the move is noted in
