@@ -9,6 +9,7 @@ interface tb_ftq_if (
   logic [`HF_FTQ_PTR_W-1:0] alloc_ptr;
   logic [`HF_VA_W-1:0] alloc_start_pc;
   logic alloc_va_bad;
+  logic alloc_va_ovf;
   logic [`HF_OFF_W-1:0] alloc_end;
   logic alloc_taken;
   logic [`HF_VA_W-1:0] alloc_target;
@@ -29,6 +30,7 @@ interface tb_ftq_if (
   logic rd_valid;
   logic rd_all;
   logic rd_keep;
+  logic rd_flush_self;
   logic [`HF_FTQ_PTR_W-1:0] rd_ptr;
   logic [`HF_OFF_W-1:0] rd_end;
   logic rd_taken;
@@ -47,6 +49,7 @@ interface tb_ftq_if (
   logic [`HF_FTQ_PTR_W-1:0] fq_ptr;
   logic [`HF_VA_W-1:0] fq_start_pc;
   logic fq_va_bad;
+  logic [`HF_FTQ_DEPTH-1:0] va_ovf;
   logic [`HF_OFF_W-1:0] fq_end;
   logic fq_taken;
   logic [`HF_VA_W-1:0] fq_target;
@@ -149,6 +152,7 @@ package tb_ftq_pkg;
     // allocation
     va_t start_pc;
     bit va_bad;
+    bit va_ovf;
     bit [3:0] a_end;
     bit a_taken;
     va_t a_target;
@@ -237,6 +241,7 @@ package tb_ftq_pkg;
     bit rd;
     bit rd_all;
     bit rd_keep;
+    bit rd_backend;
     ftq_entry rd_entry;
     bit [3:0] rd_end;
     bit rd_taken;
@@ -340,6 +345,7 @@ package tb_ftq_pkg;
       vif.alloc_valid <= 0;
       vif.alloc_start_pc <= '0;
       vif.alloc_va_bad <= 0;
+      vif.alloc_va_ovf <= 0;
       vif.alloc_end <= '0;
       vif.alloc_taken <= 0;
       vif.alloc_target <= '0;
@@ -360,6 +366,7 @@ package tb_ftq_pkg;
       vif.rd_valid <= 0;
       vif.rd_all <= 0;
       vif.rd_keep <= 0;
+      vif.rd_flush_self <= 0;
       vif.rd_ptr <= '0;
       vif.rd_end <= '0;
       vif.rd_taken <= 0;
@@ -417,6 +424,7 @@ package tb_ftq_pkg;
       entry.serial = serial++;
       entry.start_pc = random_va();
       entry.va_bad = $urandom_range(15) == 0;
+      entry.va_ovf = entry.va_bad && $urandom_range(1);
       entry.a_end = $urandom_range(15);
       entry.a_taken = $urandom_range(1);
       entry.a_target = random_va();
@@ -577,6 +585,7 @@ package tb_ftq_pkg;
       if (plan.alloc) begin
         vif.alloc_start_pc <= plan.alloc_entry.start_pc;
         vif.alloc_va_bad <= plan.alloc_entry.va_bad;
+        vif.alloc_va_ovf <= plan.alloc_entry.va_ovf;
         vif.alloc_end <= plan.alloc_entry.a_end;
         vif.alloc_taken <= plan.alloc_entry.a_taken;
         vif.alloc_target <= plan.alloc_entry.a_target;
@@ -600,6 +609,7 @@ package tb_ftq_pkg;
       vif.rd_valid <= plan.rd;
       vif.rd_all <= plan.rd_all;
       vif.rd_keep <= plan.rd_keep;
+      vif.rd_flush_self <= plan.rd && plan.rd_backend;
       vif.rd_ptr <= plan.rd && !plan.rd_all ? plan.rd_entry.ptr : '0;
       vif.rd_end <= plan.rd_end;
       vif.rd_taken <= plan.rd_taken;
@@ -817,7 +827,9 @@ package tb_ftq_pkg;
           bit as_final = expect_fq.final_done && vif.fq_end === expect_fq.block_end &&
               vif.fq_taken === expect_fq.taken && vif.fq_target === expect_fq.target;
           if (vif.fq_ptr !== expect_fq.ptr || vif.fq_start_pc !== expect_fq.start_pc ||
-              vif.fq_va_bad !== expect_fq.va_bad || vif.fq_way_valid !== expect_fq.a_way_valid ||
+              vif.fq_va_bad !== expect_fq.va_bad ||
+              vif.va_ovf[expect_fq.ptr[`HF_FTQ_IDX_W-1:0]] !== expect_fq.va_ovf ||
+              vif.fq_way_valid !== expect_fq.a_way_valid ||
               (expect_fq.a_way_valid && vif.fq_way !== expect_fq.a_way) || !(as_alloc || as_final))
             error($sformatf(
                   "fetch presents %s pc %h end %0d, model %s pc %h end %0d",
@@ -1135,6 +1147,7 @@ module tb_ftq;
       .alloc_ptr(bus.alloc_ptr),
       .alloc_start_pc(bus.alloc_start_pc),
       .alloc_va_bad(bus.alloc_va_bad),
+      .alloc_va_ovf(bus.alloc_va_ovf),
       .alloc_end(bus.alloc_end),
       .alloc_taken(bus.alloc_taken),
       .alloc_target(bus.alloc_target),
@@ -1155,6 +1168,7 @@ module tb_ftq;
       .rd_valid(bus.rd_valid),
       .rd_all(bus.rd_all),
       .rd_keep(bus.rd_keep),
+      .rd_flush_self(bus.rd_flush_self),
       .rd_ptr(bus.rd_ptr),
       .rd_end(bus.rd_end),
       .rd_taken(bus.rd_taken),
@@ -1168,6 +1182,14 @@ module tb_ftq;
       .lk_slot_valid(bus.lk_slot_valid),
       .lk_slot_off(bus.lk_slot_off),
       .lk_slot_cfi(bus.lk_slot_cfi),
+      .bl_ptr(bus.lk_ptr),
+      .bl_start_pc(),
+      .bl_slot_valid(),
+      .bl_slot_off(),
+      .bl_slot_cfi(),
+      .bl_next_alloc(),
+      .cm_hold_valid(1'b0),
+      .cm_hold_ptr('0),
       .fq_valid(bus.fq_valid),
       .fq_ready(bus.fq_ready),
       .fq_ptr(bus.fq_ptr),
@@ -1184,6 +1206,7 @@ module tb_ftq;
       .pe_taken(bus.pe_taken),
       .pe_target(bus.pe_target),
       .pe_cfi(bus.pe_cfi),
+      .va_ovf(bus.va_ovf),
       .de_ptr(bus.de_ptr),
       .de_final(bus.de_final),
       .de_end(bus.de_end),
@@ -1332,6 +1355,49 @@ module tb_ftq;
     finish_test("full_restart", errors_before, checks_before, problem);
   endtask
 
+  // A backend redirect reaches the FTQ from its register a cycle after it arrives, and the
+  // first block after it is allocated in that cycle even when the queue was full.
+  task automatic test_full_backend();
+    int errors_before = env.errors, checks_before = env.checks;
+    string problem = "";
+    ftq_plan plan;
+    ftq_entry named;
+    int allocated;
+    env.reset();
+    calm_knobs();
+    env.commit_on = 0;
+    env.force_tr_ready = 1;
+    env.tr_ready_value = 0;
+    env.run(120);
+    if (env.q.size() != FtqDepth) problem = "queue not full";
+    named = null;
+    foreach (env.q[i]) if (named == null && i >= 8 && env.q[i].final_done) named = env.q[i];
+    if (named == null) problem = {problem, " no final block to redirect"};
+    else begin
+      plan = new();
+      plan.rd = 1;
+      plan.rd_keep = 1;
+      plan.rd_backend = 1;
+      plan.rd_entry = named;
+      env.random_rewrite(plan);
+      plan.rd_mispred = 1;
+      plan.alloc = 1;
+      plan.alloc_entry = env.new_entry();
+      plan.tr_ready = 0;
+      allocated = env.counts["alloc"];
+      env.tick(plan);
+      if (env.counts["alloc"] - allocated != 1)
+        problem = {problem, " no allocation in the cycle the backend redirect rewinds a full queue"};
+    end
+    env.commit_on = 1;
+    env.tr_ready_value = 1;
+    env.run(100);
+    env.force_tr_ready = 0;
+    env.drain();
+    env.check_events("full_backend");
+    finish_test("full_backend", errors_before, checks_before, problem);
+  endtask
+
   // an allocation into an empty queue reaches fetch in its own cycle
   task automatic test_bypass();
     int errors_before = env.errors, checks_before = env.checks;
@@ -1467,6 +1533,7 @@ module tb_ftq;
 
     if (only == "" || only == "full") test_full();
     if (only == "" || only == "full_restart") test_full_restart();
+    if (only == "" || only == "full_backend") test_full_backend();
     if (only == "" || only == "bypass") test_bypass();
     if (only == "" || only == "commit_redirect") test_commit_redirect();
     if (only == "" || only == "train_backpressure") test_train_backpressure();
