@@ -84,6 +84,21 @@ class hf_tb_backend;
   longint unsigned quiet_until;
   bit [3:0] fault_page_cause[bit [63:0]];
   int ooo_pct;
+  int ooo_gap_min;
+
+  // a second redirect in the cycle after an injected one or a mispredict, naming an older
+  // micro-op; and a restart in the cycle after a predictor-flush redirect
+  int burst_pct;
+  bit burst_armed;
+  bit pflush_restart;
+  bit pflush_restart_due;
+  int unsigned pflush_idx;
+  longint unsigned last_redirect_cycle;
+  int unsigned back_to_back;
+  int unsigned ooo_next_cycle;
+  int unsigned pflush_restarts;
+  int unsigned mispredict_commits;
+  int unsigned refetch_commits;
 
   // fetch running into an invalid address: the trace ends one parcel before it, and the fault
   // micro-op at runoff_pc is expected next, then silence until the restart
@@ -221,6 +236,17 @@ class hf_tb_backend;
     quiet_after_fault = 0;
     quiet_until = 0;
     ooo_pct = 0;
+    ooo_gap_min = 2;
+    burst_pct = 0;
+    burst_armed = 0;
+    pflush_restart = 0;
+    pflush_restart_due = 0;
+    last_redirect_cycle = 0;
+    back_to_back = 0;
+    ooo_next_cycle = 0;
+    pflush_restarts = 0;
+    mispredict_commits = 0;
+    refetch_commits = 0;
     overwritten_branches = 0;
     loop_exit_blocks = 0;
     program_fences = 0;
@@ -310,13 +336,14 @@ class hf_tb_backend;
     return 1;
   endfunction
 
-  // the programs use the lower half of the Sv48 space only, so pc bit 47 marks an invalid address
-  function bit fetch_pc_valid(bit [47:0] pc);
-    if (machine_mode || vif.satp[63:60] == `HF_SATP_BARE) return pc[47:44] == 0;
-    if (vif.satp[63:60] == `HF_SATP_SV39) return pc[47:38] == '0 || pc[47:38] == '1;
-    return !pc[47];
+  function bit fetch_address_valid(bit [63:0] address);
+    if (machine_mode || vif.satp[63:60] == `HF_SATP_BARE) return address[63:44] == 0;
+    if (vif.satp[63:60] == `HF_SATP_SV39) return address[63:38] == '0 || address[63:38] == '1;
+    return address[63:47] == '0 || address[63:47] == '1;
   endfunction
 
+  // only a fault micro-op can show an address outside the mode's range, so under Sv48 a wrong
+  // fetch of a wrapped address is found by the stream comparison instead
   function void check_fetch_address(uop_t u);
     bit [47:0] pc;
     bit [3:0] cause;
@@ -326,7 +353,7 @@ class hf_tb_backend;
       sb.error($sformatf("micro-op at pc %h after the fault at an invalid fetch address", pc));
       return;
     end
-    if (fetch_pc_valid(pc)) return;
+    if (fetch_address_valid(hf_tb_scoreboard::address_of(u))) return;
     invalid_fault_seen = 1;
     invalid_faults++;
     if (!u[`HF_UOP_XCPT] || u[`HF_UOP_XC_LSB+:`HF_XC_W] != cause)
@@ -492,6 +519,8 @@ class hf_tb_backend;
           taken,
           target
       );
+    if (cycle == last_redirect_cycle + 1) back_to_back++;
+    last_redirect_cycle = cycle;
     tail_valid = ptr_known && next_ptr != ptr;
     tail_ptr = ptr;
     vif.redirect_valid = 1'b1;
@@ -579,7 +608,7 @@ class hf_tb_backend;
     wrong_uop = saved_wrong;
     wrong_pending = 1;
     ooo_sent = 1;
-    wrong_due = cycle + $urandom_range(2, 12);
+    wrong_due = cycle + $urandom_range(ooo_gap_min, 12);
     mispredicts++;
     br_mispredicts++;
     ooo_pairs++;
@@ -589,6 +618,8 @@ class hf_tb_backend;
   function void resolve();
     bit [63:0] target;
     int b;
+    bit ooo_follow;
+    ooo_follow = ooo_sent && cycle == last_redirect_cycle + 1;
     target = trace_pc[exp_idx];
     if (!have_last_good) begin
       send_restart(target, exp_idx);
@@ -608,9 +639,11 @@ class hf_tb_backend;
               last_good.pc[4:1] == 4'hf && !last_good.rvc ?
               hf_tb_scoreboard::ptr_next(hf_tb_scoreboard::ptr_next(last_good.ftq)) :
               hf_tb_scoreboard::ptr_next(last_good.ftq));
+      if (ooo_follow) ooo_next_cycle++;
       mispredicts++;
       if (last_good.cfi == `HF_CFI_BR) br_mispredicts++;
       mispredicted[last_good.idx] = 1;
+      burst_armed = $urandom_range(0, 99) < burst_pct;
     end else begin
       present(`HF_RDK_REPLAY, wrong_uop.ftq, wrong_uop.pc[4:1], wrong_uop.rvc, wrong_uop.first, 0,
               0, target, 1, wrong_uop.first ? wrong_uop.ftq : hf_tb_scoreboard::ptr_next(
@@ -629,6 +662,21 @@ class hf_tb_backend;
     if (lat_mode == 1) begin
       foreach (pending[i]) if (!pending[i].rvc && pending[i].pc[4:1] == 4'hf) picks.push_back(i);
       if (picks.size() == 0 || $urandom_range(0, 3) == 0) foreach (pending[i]) picks.push_back(i);
+    end else if (lat_mode == 3) begin
+      // a block start or window-end 32-bit instruction whose icache set has since delivered
+      // another line, which leaves the set's way entry pointing at the other line's way; the
+      // first tenth of the trace trains the predictors
+      if (exp_idx < trace_pc.size() / 10) return -1;
+      foreach (pending[i]) begin
+        bit stale;
+        if (!pending[i].first && !(!pending[i].rvc && pending[i].pc[4:1] == 4'hf)) continue;
+        stale = 0;
+        for (int j = i + 1; j < pending.size(); j++) begin
+          if (pending[j].pc[63:6] == pending[i].pc[63:6]) stale = 0;
+          else if (pending[j].pc[13:6] == pending[i].pc[13:6]) stale = 1;
+        end
+        if (stale) picks.push_back(i);
+      end
     end else begin
       foreach (pending[i])
       if (pending[i].first && hot_start.exists(pending[i].pc) && hot_start[pending[i].pc] >= 4)
@@ -776,7 +824,11 @@ class hf_tb_backend;
       end
       hf_tlm_pkg::ras_expect.push_back(ras);
     end
-    if (redirect_now && vif.redirect_ptr == blocks[0].ptr) same_cycle_commits++;
+    if (redirect_now && vif.redirect_ptr == blocks[0].ptr) begin
+      same_cycle_commits++;
+      if (vif.redirect_kind == `HF_RDK_MISPRED) mispredict_commits++;
+      else refetch_commits++;
+    end
     void'(blocks.pop_front());
     commits++;
   endfunction
@@ -801,6 +853,9 @@ class hf_tb_backend;
 
   function void step(bit first_cycle);
     bit [1:0] kind;
+    bit burst;
+    burst = burst_armed;
+    burst_armed = 0;
     redirect_now = 0;
     drive_idle();
     vif.uop_ready = $urandom_range(0, 99) < ready_pct;
@@ -829,6 +884,15 @@ class hf_tb_backend;
       bad_until  = cycle + 1500;
     end else if (first_cycle && restart_on_reset) begin
       send_restart(start_pc, 0);
+    end else if (pflush_restart_due) begin
+      // the restart lands in the sweep and replaces the flush target, so fetch must resume at a
+      // different instruction
+      int unsigned idx;
+      pflush_restart_due = 0;
+      idx = pflush_idx;
+      while (idx + 1 < trace_pc.size() && trace_pc[idx] == trace_pc[pflush_idx]) idx++;
+      send_restart(trace_pc[idx], idx);
+      pflush_restarts++;
     end else if (runoff_mode && runoff_seen) begin
       if (cycle >= runoff_due) begin
         runoff_seen = 0;
@@ -870,6 +934,10 @@ class hf_tb_backend;
         send_restart(trace_pc[exp_idx<trace_pc.size()?exp_idx : 0], exp_idx);
       else if (cycle >= fence_due + 64)
         send_restart(trace_pc[exp_idx<trace_pc.size()?exp_idx : 0], exp_idx);
+    end else if (burst && !fault_pending && pending.size() > 0) begin
+      if ($urandom_range(0, 1) && flush_candidate()) send_refetch(`HF_RDK_FLUSH, 0);
+      else send_refetch(`HF_RDK_REPLAY, $urandom_range(0, pending.size() - 1));
+      injections++;
     end else if (fault_pending) begin
       if (cycle >= fault_due) send_restart(start_pc, 0);
     end else if (wrong_pending) begin
@@ -878,6 +946,8 @@ class hf_tb_backend;
       else if (cycle >= wrong_due) resolve();
     end else if (pflush_request && flush_candidate()) begin
       send_refetch(`HF_RDK_FLUSH, 0);
+      pflush_restart_due = pflush_restart;
+      pflush_idx = exp_idx;
       pflush_request = 0;
       pflush_sent = 1;
       pflush_check = 1;
@@ -900,6 +970,7 @@ class hf_tb_backend;
       if ($urandom_range(0, 1) && flush_candidate()) send_refetch(`HF_RDK_FLUSH, 0);
       else send_refetch(`HF_RDK_REPLAY, $urandom_range(0, pending.size() - 1));
       injections++;
+      burst_armed = $urandom_range(0, 99) < burst_pct;
     end else if (fence_period > 0 && fences_done < fence_count && cycle >= next_fence_cycle &&
                  (vif.axi_outstanding > 0 || cycle >= next_fence_cycle + 300) && pending.size() > 0 &&
                  !trace_done) begin

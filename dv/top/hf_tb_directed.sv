@@ -404,4 +404,35 @@ class hf_tb_directed;
     return write(dir, "uc_alias");
   endfunction
 
+  // Pairs of windows 16 KiB apart share an icache set in two ways and run in a ring A0, B0, A1,
+  // B1 and so on, so a redirect to A after B was delivered meets B's way in the set way table.
+  // Every odd A ends in a 32-bit addi across its window end, the worst case of the budget.
+  function bit gen_stale_way(string dir, int pairs, int rounds);
+    bit [63:0] base = 64'h8000_0000;
+    bit [63:0] other = base + 64'h4000;
+    clear();
+    for (int k = 0; k < pairs; k++) begin
+      bit [63:0] a = base + 64 * k;
+      bit [63:0] b = other + 64 * k;
+      if (k % 2 == 0) begin
+        void'(pad(a, 5, CAddiA0));
+        jal(a + 10, b);
+      end else begin
+        void'(pad(a, 15, CAddiA0));
+        place(a + 30, AddiA3);
+        jal(a + 34, b);
+      end
+      void'(pad(b, 3, CAddiA1));
+      jal(b + 6, base + 64 * ((k + 1) % pairs));
+    end
+    for (int r = 0; r < rounds; r++)
+    for (int k = 0; k < pairs; k++) begin
+      bit [63:0] a = base + 64 * k;
+      bit [63:0] b = other + 64 * k;
+      walk(a, k % 2 == 0 ? a + 10 : a + 34);
+      walk(b, b + 6);
+    end
+    return write(dir, "stale_way");
+  endfunction
+
 endclass

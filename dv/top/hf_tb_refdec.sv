@@ -693,6 +693,7 @@ class hf_tb_refdec;
     u[`HF_UOP_XCPT] = 1'b1;
     u[`HF_UOP_XC_LSB+:`HF_XC_W] = cause;
     u[`HF_UOP_TVAL_NEXT] = second;
+    u[`HF_UOP_IMM_LSB+:16] = pc[63:48];
     return u;
   endfunction
 

@@ -58,6 +58,15 @@ class hf_tb_scoreboard;
     return u[`HF_UOP_PC_LSB+:`HF_UOP_PC_W];
   endfunction
 
+  // a fetch fault carries address bits 63:48 in imm; every other pc is sign-extended
+  static function bit [63:0] address_of(uop_t u);
+    bit [47:0] pc;
+    pc = pc_of(u);
+    if (u[`HF_UOP_XCPT] && u[`HF_UOP_XC_LSB+:`HF_XC_W] != `HF_XC_ILL)
+      return {u[`HF_UOP_IMM_LSB+:16], pc};
+    return {{16{pc[47]}}, pc};
+  endfunction
+
   static function bit [`HF_FTQ_PTR_W-1:0] ftq_of(uop_t u);
     return u[`HF_UOP_FTQ_LSB+:`HF_FTQ_PTR_W];
   endfunction

@@ -567,6 +567,64 @@ module tb_top;
     be.runoff_cause = `HF_XC_IPF;
   endtask
 
+  // c.addi at start, start + 2 and start + 4 and a jal at start + 6 to target, in a page backed by
+  // program page 0x80001; the page of the target's bits 47:0 is backed by addi code, so a fetch of
+  // a wrapped target delivers instructions
+  task automatic place_jump(bit [63:0] start, bit [63:0] target);
+    u_ptw.map_page(36'(start >> 12), '{ppn: 32'h0008_0001, level: 2'd0, perm: u_ptw.leaf_perm()});
+    u_ptw.map_page(36'(target >> 12), '{ppn: 32'h0008_0002, level: 2'd0, perm: u_ptw.leaf_perm()});
+    u_ptw.force_valid[36'(target>>12)] = 1;
+    for (int k = 0; k < 3; k++) begin
+      poke(64'h8000_1000 + 64'(start[11:0]) + 2 * k, 32'h0000_0505);
+      be.trace_pc.push_back(start + 2 * k);
+      be.trace_insn.push_back(32'h0000_0505);
+    end
+    poke(64'h8000_1000 + 64'(start[11:0]) + 6, hf_tb_refdec::enc_j(21'(target - start - 6), 5'd0));
+    be.trace_pc.push_back(start + 6);
+    be.trace_insn.push_back(hf_tb_refdec::enc_j(21'(target - start - 6), 5'd0));
+  endtask
+
+  // Sv48 direct jumps across 2^47: upward from the top page of the lower half, and downward from
+  // the bottom of the upper half; the later rounds take the jump from the BTB and micro-BTB
+  task automatic build_crossjump(bit down);
+    bit [63:0] start;
+    bit [63:0] target;
+    start = down ? 64'hffff_8000_0000_0100 : 64'h0000_7fff_ffff_ff00;
+    target = down ? 64'hffff_7fff_ffff_ff00 : 64'h0000_8000_0000_0100;
+    #1;
+    fill_page(64'h8000_1000);
+    fill_page(64'h8000_2000);
+    place_jump(start, target);
+    be.runoff_pc = target;
+    be.runoff_cause = `HF_XC_IPF;
+  endtask
+
+  // a direct jump trained under Sv48 to a target above 2^38, which is not valid once the mode is
+  // Sv39; the jump back is a direct jump too
+  task automatic build_directjump();
+    bit [63:0] start;
+    bit [63:0] target;
+    bit [31:0] jump_back;
+    start = 64'h0000_003f_ffff_ff00;
+    target = 64'h0000_0040_0000_0100;
+    jump_back = hf_tb_refdec::enc_j(21'(start - target), 5'd0);
+    #1;
+    fill_page(64'h8000_1000);
+    fill_page(64'h8000_2000);
+    poke(64'h8000_2000 + 64'(target[11:0]), jump_back);
+    for (int round = 0; round <= 40; round++) begin
+      place_jump(start, target);
+      if (round == 40) break;
+      be.trace_pc.push_back(target);
+      be.trace_insn.push_back(jump_back);
+    end
+    be.satp_switch_pending = 1;
+    be.satp_switch_idx = 40 * 5;
+    be.satp_switch_value = {4'(`HF_SATP_SV39), 16'h0006, 44'h0008_0401};
+    be.runoff_pc = target;
+    be.runoff_cause = `HF_XC_IPF;
+  endtask
+
   // 32-entry circular return stack run over the committed calls and returns; the pop addresses
   // themselves are checked by the return-stack monitor
   task automatic check_return_stack();
@@ -634,6 +692,44 @@ module tb_top;
     else if (repaired * 20 > taken_instances)
       be.fail($sformatf("%0d of %0d taken straddling back edges mispredicted after warm-up",
                         repaired, taken_instances));
+  endtask
+
+  bit early_window_read;
+  bit way_prediction = 1;
+
+  // early redirects while delivery runs from the first instruction at early_from to the next one
+  // at early_to
+  task automatic count_early_redirects();
+    bit [63:0] from_pc;
+    bit [63:0] to_pc;
+    int limit;
+    int unsigned from_idx;
+    int unsigned to_idx;
+    longint unsigned early_start;
+    longint unsigned early_end;
+    if (!$value$plusargs("early_from=%h", from_pc) || !$value$plusargs("early_to=%h", to_pc) ||
+        !$value$plusargs("early_max=%d", limit)) begin
+      port_error("+early_from needs +early_to and +early_max", 1);
+      return;
+    end
+    from_idx = 0;
+    while (from_idx < be.trace_pc.size() && be.trace_pc[from_idx] != from_pc) from_idx++;
+    to_idx = from_idx;
+    while (to_idx < be.trace_pc.size() && be.trace_pc[to_idx] != to_pc) to_idx++;
+    if (to_idx >= be.trace_pc.size()) begin
+      port_error($sformatf("no trace entry at %h after one at %h", to_pc, from_pc), 1);
+      return;
+    end
+    while (!(be.exp_idx > from_idx || be.failed)) @(posedge clk);
+    read_counter(7, early_start);
+    while (!(be.exp_idx > to_idx || be.failed)) @(posedge clk);
+    read_counter(7, early_end);
+    early_window_read = 1;
+    $display("METRIC %s early_window from=%h to=%h early_redirects=%0d limit=%0d", run_name,
+             from_pc, to_pc, early_end - early_start, limit);
+    if (early_end - early_start > longint'(limit))
+      port_error($sformatf("%0d early redirects from %h to %h, more than %0d", early_end - early_start,
+                           from_pc, to_pc, limit), 1);
   endtask
 
   // cover points, each printed, and a miss fails the test when the test requires the point
@@ -728,6 +824,20 @@ module tb_top;
         port_error($sformatf("counter 23 reads %0d stall cycles in a run of %0d cycles",
                              stall_cycles, be.cycle), 1);
     end
+    if (test_name == "lat_way") begin
+      longint unsigned way_replays;
+      read_counter(13, way_replays);
+      $display("METRIC %s way_replays replays=%0d", run_name, way_replays);
+      if (way_prediction)
+        at_least("way-mispredict replays (counter 13)", way_replays, be.lat_samples);
+      else if (way_replays != 0)
+        port_error($sformatf("counter 13 reads %0d way replays with way prediction off",
+                             way_replays), 1);
+      if (be.lat_samples < 50) port_error($sformatf("only %0d redirect latencies sampled",
+                                                    be.lat_samples), 1);
+      else if (be.lat_max > 8)
+        port_error($sformatf("redirect to rename took %0d cycles on an icache hit", be.lat_max), 1);
+    end
     if (test_name == "lat_uc_hit") begin
       if (uc_blocks == 0) port_error("counter 14 shows no block from the micro-op cache", 1);
       else if (be.lat_samples == 0) port_error("no redirect latency was sampled", 1);
@@ -801,6 +911,8 @@ module tb_top;
     if (test_name == "runoff") build_runoff(satp_mode);
     else if (test_name == "runoff_straddle") build_runoff(satp_mode, 1);
     else if (test_name == "badjump") build_badjump();
+    else if (test_name == "crossjump") build_crossjump($test$plusargs("down"));
+    else if (test_name == "directjump") build_directjump();
     else if (!$value$plusargs("trace=%s", trace_file) || !be.load_trace(trace_file)) begin
       $display("ERROR trace file missing or empty: %s", trace_file);
       finish_test(0);
@@ -850,7 +962,7 @@ module tb_top;
         be.retire_min = 4;
         be.retire_max = 24;
       end
-      "pflush": ;
+      "pflush": be.pflush_restart = $test$plusargs("pflush_restart");
       "fault": begin
         if (be.fault_page_cause.size() == 0) begin
           $display("ERROR fault test without a fault page plusarg");
@@ -872,15 +984,23 @@ module tb_top;
         be.retire_min = 1;
         be.retire_max = 2;
       end
-      "lat_ic", "lat_uc", "lat_uc_hit": begin
+      "lat_ic", "lat_uc", "lat_uc_hit", "lat_way": begin
         be.ready_pct  = 100;
         be.retire_min = 8;
         be.retire_max = 30;
-        be.lat_mode   = test_name == "lat_ic" ? 1 : 2;
+        be.lat_mode   = test_name == "lat_ic" ? 1 : test_name == "lat_way" ? 3 : 2;
       end
       "ooo": begin
         if ($value$plusargs("ooo_pct=%d", value)) be.ooo_pct = value;
         else be.ooo_pct = 70;
+      end
+      "redirects": begin
+        be.ooo_pct = 70;
+        be.ooo_gap_min = 1;
+        be.burst_pct = 50;
+        if (be.inject_period == 0) be.inject_period = 30;
+        be.retire_min = 1;
+        be.retire_max = 6;
       end
       "rasovf", "decay", "kernel", "straddle_loop", "uc": ;
       "topedge": begin
@@ -915,7 +1035,7 @@ module tb_top;
         be.quiet_after_fault = 200;
         be.ready_pct = 100;
       end
-      "runoff", "badjump": begin
+      "runoff", "badjump", "crossjump", "directjump": begin
         be.runoff_mode = 1;
         be.runoff_rounds = 6;
         be.ready_pct = 100;
@@ -942,7 +1062,12 @@ module tb_top;
     rst_n <= 1'b1;
     apb_expect(AddrId, 32'hffff_ffff, IdValue, "ID in the first cycle after reset");
     check_registers();
-    if (test_name == "lat_ic") apb_write(AddrCtrl, `HF_CTRL_RESET & ~(32'h1 << `HF_CTRL_UC_EN));
+    if (test_name == "lat_ic" || test_name == "lat_way")
+      apb_write(AddrCtrl, `HF_CTRL_RESET & ~(32'h1 << `HF_CTRL_UC_EN));
+    if ($value$plusargs("ctrl=%h", value)) begin
+      apb_write(AddrCtrl, 32'(value));
+      way_prediction = value[`HF_CTRL_WAYPRED_EN];
+    end
     if (test_name == "prefetch") begin
       if (!$value$plusargs("prefetch=%d", value)) value = 1;
       prefetch_on = value != 0;
@@ -988,6 +1113,7 @@ module tb_top;
               apb_expect(AddrId, 32'hffff_ffff, IdValue, "ID in the first cycle after reset");
               apb_expect(AddrStatus, 32'h1, 32'h1, "STATUS[0] during the sweep after reset");
             end
+            if ($test$plusargs("early_from")) count_early_redirects();
             if (test_name == "pflush") begin
               while (!(be.exp_idx > be.trace_pc.size() / 4)) @(posedge clk);
               predictor_flush(0);
@@ -1015,6 +1141,20 @@ module tb_top;
           be.fences_with_misses
       );
 
+    if (test_name == "redirects") begin
+      $display("NOTE %s %0d redirects in the cycle after another, %0d older mispredicts in the cycle after a younger one, %0d commits of a block named by a mispredict and %0d by a replay or flush in the same cycle",
+               run_name, be.back_to_back, be.ooo_next_cycle, be.mispredict_commits,
+               be.refetch_commits);
+      cover_point("back_to_back_redirects", be.back_to_back, 1);
+      cover_point("older_mispredict_after_younger", be.ooo_pairs, 1);
+      cover_point("older_mispredict_in_next_cycle", be.ooo_next_cycle, 1);
+      cover_point("mispredict_and_commit_of_one_block", be.mispredict_commits, 1);
+      cover_point("refetch_and_commit_of_one_block", be.refetch_commits, 1);
+    end
+    if ($test$plusargs("early_from") && !early_window_read && !be.failed)
+      be.fail("the early-redirect window was not read before the test ended");
+    if (test_name == "pflush" && be.pflush_restart)
+      cover_point("restart_after_flush_redirect", be.pflush_restarts, 1);
     if (test_name == "ooo") begin
       $display("NOTE %s %0d younger mispredicts sent ahead of an older one, %0d candidates",
                run_name, be.ooo_pairs, be.ooo_candidates);
@@ -1022,8 +1162,8 @@ module tb_top;
         be.fail($sformatf("only %0d out-of-order mispredict pairs", be.ooo_pairs));
     end
     if (test_name == "rasovf" && be.done && !be.failed) check_return_stack();
-    if ((test_name == "runoff" || test_name == "badjump") && be.runoff_done < be.runoff_rounds &&
-        !be.failed)
+    if ((test_name == "runoff" || test_name == "badjump" || test_name == "crossjump" ||
+         test_name == "directjump") && be.runoff_done < be.runoff_rounds && !be.failed)
       be.fail($sformatf("only %0d of %0d faults at %h", be.runoff_done, be.runoff_rounds,
                         be.runoff_pc));
     if (test_name == "topedge")
@@ -1032,7 +1172,9 @@ module tb_top;
       $display("NOTE %s %0d program fences, %0d with bursts outstanding, %0d page remaps", run_name,
                be.program_fences_done, be.fences_i_with_misses, be.remaps_done);
       if (be.remap_page != 0) cover_point("page_remap", be.remaps_done, 1);
-      else cover_point("trained_branch_overwritten", be.overwritten_branches, 0);
+      else
+        cover_point("trained_branch_overwritten", be.overwritten_branches,
+                    $test$plusargs("require_overwrite"));
       cover_point("program_fence", be.program_fences_done, 1);
       cover_point("program_fence_with_misses", be.fences_i_with_misses, 1);
     end
@@ -1064,7 +1206,8 @@ module tb_top;
           window_allocs,
           window_full
       );
-    if (test_name == "lat_ic" || test_name == "lat_uc" || test_name == "lat_uc_hit")
+    if (test_name == "lat_ic" || test_name == "lat_uc" || test_name == "lat_uc_hit" ||
+        test_name == "lat_way")
       $display(
           "METRIC %s latency samples=%0d max=%0d mean=%0.2f straddle_samples=%0d straddle_max=%0d",
           run_name,
@@ -1115,7 +1258,7 @@ module tb_top;
         if (!directed.gen_bogus_exit(gen_dir, 300) || !directed.gen_loop_exit(gen_dir, 300, 5) ||
             !directed.gen_ftq_reuse(gen_dir, 120) || !directed.gen_straddle(gen_dir, 400) ||
             !directed.gen_alias(gen_dir, 80, 12) || !directed.gen_decay(gen_dir, 3300) ||
-            !directed.gen_cold_ubtb(gen_dir, 72, 60))
+            !directed.gen_cold_ubtb(gen_dir, 72, 60) || !directed.gen_stale_way(gen_dir, 24, 60))
           finish_test(0);
       end
       finish_test(1);
