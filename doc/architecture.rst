@@ -320,8 +320,12 @@ micro-BTB entry of the preceding block, from the BTB way returned at F2 for
 the first block after an override, from the previous block for a sequential
 block in the same line, from a next-line way table for a sequential block in
 a new line, and otherwise from a table holding the last hit way of each set.
-A wrong way costs one replay cycle. The rules are given in the fetch units
-section (``doc/fetch_units.rst``).
+The first block after a redirect that has no way from the FTQ reads all four
+ways, and so does its sequential successor until the first block's way is
+found, because that table is often stale at a redirect. A wrong way costs one
+cycle: IF2 reads the hit way in its compare cycle and delivers the block in
+the next. The rules are given in the fetch units section
+(``doc/fetch_units.rst``).
 
 A micro-op cache hit leaves the ITLB, the icache, predecode and the
 decoders idle. It waits in the delivery stage U for the block's final end,

@@ -171,7 +171,7 @@ Port                Dir  Width  Description
 clk                 in   1      Clock
 rst_n               in   1      Synchronous reset, active low
 rd_valid            in   1      Read the four tags and the data of ``rd_ways``
-rd_ready            out  1      Low in a cycle that installs a line; no read then
+rd_ready            out  1      Low in a cycle that installs a line or rereads; no read then
 rd_set              in   8      ``VA[13:6]``
 rd_half             in   1      ``VA[5]``: which 32-byte half of the line
 rd_ways             in   4      Data ways to read (one or all four)
@@ -182,6 +182,8 @@ cmp_tag             in   32     ``PA[43:12]`` of the previous read
 cmp_hit             out  1      A valid way holds the line
 cmp_way             out  2      The hit way
 cmp_way_read        out  1      The hit way was among ``rd_ways``
+cmp_reread_ok       in   1      The compared block may have its hit way read in this cycle
+cmp_reread          out  1      The hit way is read now (see Reread)
 cmp_data            out  256    The half line from the hit way (with ``cmp_way_read``)
 cmp_wait            out  1      Miss; the block waits for buffer ``cmp_id``
 cmp_id              out  3      Miss buffer (also the ARID)
@@ -207,8 +209,8 @@ Read and compare
 
 A read is performed in a cycle with ``rd_valid`` and ``rd_ready`` high. It
 enables the four tag arrays and the data arrays of ``rd_ways`` for the half
-``rd_half``, or no data array for a probe. Every other cycle leaves the
-arrays idle, and the ``cmp_*`` outputs then keep referring to the last read. The icache checker asserts these
+``rd_half``, or no data array for a probe. Every other cycle, except a
+reread (below), leaves the arrays idle, and the ``cmp_*`` outputs then keep referring to the last read. The icache checker asserts these
 enables (``a_arrays_idle``, ``a_probe_reads_no_data``, ``a_read_ways_only``).
 
 In the cycle after a read, ``cmp_hit`` is set when a way whose valid bit is
@@ -220,6 +222,19 @@ arrays. A line installed in a cycle is seen by reads of the following cycles.
 ``cmp_data`` holds parcel ``i`` of the half line at bits ``[16i+15:16i]``.
 A probe reads no data way, so ``cmp_way_read`` is 0 after a probe that hits
 in the arrays.
+
+Reread
+~~~~~~
+
+``cmp_reread`` is high in a compare cycle of a demand read with ``cmp_valid``
+and ``cmp_reread_ok`` high in which the line hits in a way that was not
+among ``rd_ways``, no held buffer holds it and no line is installed. The
+data array of the hit way for the same set and half is then read in that
+cycle, ``rd_ready`` is low, and the tag arrays stay idle. The compare of the
+next cycle therefore sees the same tags: with ``cmp_valid`` high it reports
+the same hit, ``cmp_way_read`` is 1 and ``cmp_data`` comes from the reread.
+The checker asserts that a reread enables exactly one data array and no tag
+array (``a_reread_one_way``).
 
 Miss buffers
 ~~~~~~~~~~~~
@@ -355,8 +370,14 @@ from the head of the buffer. A block that is not at the head when it reaches
 IF2 only records its outcome (a probe), which lets a miss of a younger block
 start its refill, or merge, while an older block waits. A block waiting for a
 walk or a refill is woken by ``wk_done`` or ``fl_valid`` and then issued
-again from the head. When IF2 finds the line in a way that was not read, the
-block goes straight back to IF1 with that way, which costs one cycle.
+again from the head. When IF2 finds the line of the head block in a way that
+was not read, the icache reads that way in the same cycle (a reread), the
+block stays in IF2 for one more cycle and is delivered then, and IF1 holds
+its block for that cycle. A wrong way therefore costs one cycle. If the
+reread is not possible (a line is installed in that cycle), the block goes
+back to IF1 with the hit way and is delivered two cycles late. A block that
+is not at the head records the hit way and reads only that way when it is
+issued again, also when it is issued in the cycle of its own compare.
 
 A block woken by an install keeps the miss buffer it waited on. The fetch
 pipeline drives the buffer's bit of ``hold`` while the block is in the fetch
@@ -383,22 +404,38 @@ Micro-op cache hits leave the tag port idle and so leave it to probes.
 The predicted way is the FTQ's way when it gives one. hf_bpu gives the FTQ
 the way that the micro-BTB entry of the preceding block holds for its
 successor, or, for the first block after an override, the target or
-fall-through way that the BTB returned at F2. Otherwise, for a block that
+fall-through way that the BTB returned at F2. It gives none for the first
+block after a backend or predecode redirect. Otherwise, for a block that
 follows the previous block sequentially, it is that block's way when both lie
 in one line, and the next-line way table's entry for the previous block's set
-and way when the block starts a new line. The table holds a valid bit and a
-way for each of the 1,024 lines. It is read in the block's IF0 from flops
-that hold the set and predicted way of the previously dequeued block, and it
-is written when IF2 delivers a block that starts the line after the one
-delivered before it.
+and way when the block starts a new line. The previous block's way is its
+predicted way until IF2 finds its line, and its hit way from then on. The
+next-line table holds a valid bit and a way for each of the 1,024 lines. It
+is read in the block's IF0 from flops that hold the set and way of the
+previously dequeued block, and it is written when IF2 delivers a block that
+starts the line after the one delivered before it.
 
-A block that none of these rules covers, such as the first block after a
-backend or predecode redirect, takes the set way table's entry for its own
+The first block dequeued after a redirect (``rd_valid``) that has no way from
+the FTQ reads all four data ways. So does the block after it when it follows
+sequentially and is dequeued before IF2 has found the first block's line.
+This keeps a stale way out of a redirect's first window and out of the window
+that completes a 32-bit instruction at its last parcel, which the redirect
+latency budget of an icache hit leaves no cycle for. The fetch port does not
+tell an override from a predecode redirect, so the first block of an override
+whose BTB entry has no way reads four ways as well.
+
+A block that none of these rules covers, such as a sequential block entering
+a line with no next-line entry, takes the set way table's entry for its own
 set. This table holds a valid bit and the hit way of the last block delivered
 from each of the 256 sets, and it is written whenever IF2 delivers a block
 without a fault. It is read in IF0 with the block's start address. Its
-valid bits are cleared only by reset, because a stale way costs a replay and
+valid bits are cleared only by reset, because a stale way costs a reread and
 nothing else.
+
+A block that took its way from the block ahead of it in the same line takes
+that block's hit way when IF2 finds it: in the fetch buffer, unless the block
+has found its own way, and in IF1 when the block is held there behind the
+reread of the block ahead.
 
 Delivered blocks wait in a four-entry output queue for ``fp_ready``. Issue
 into IF1 is allowed only while the queue and the two stages cannot overflow

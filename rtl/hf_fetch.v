@@ -139,6 +139,7 @@ module hf_fetch (
   wire issue_way_valid;
   wire issue_way_known;
   wire [1:0] issue_way;
+  wire issue_inherit;
   wire issue_fault;
   wire [XC_W-1:0] issue_cause;
   wire issue_uc_ok;
@@ -160,6 +161,7 @@ module hf_fetch (
   reg [VA_W-1:0] if1_va_reg;
   reg if1_one_way_reg;
   reg [1:0] if1_way_reg;
+  reg if1_inherit_reg;
   reg if1_fault_reg;
   reg [XC_W-1:0] if1_cause_reg;
   reg if1_uc_reg;
@@ -209,6 +211,7 @@ module hf_fetch (
   wire ic_cmp_hit;
   wire [1:0] ic_cmp_way;
   wire ic_cmp_way_read;
+  wire ic_cmp_reread;
   wire [WIN_W-1:0] ic_cmp_data;
   wire ic_cmp_wait;
   wire [ID_W-1:0] ic_cmp_id;
@@ -233,26 +236,34 @@ module hf_fetch (
   wire [XC_W-1:0] if2_fault_cause = if2_fault_reg ? if2_cause_reg : if2_tlb_cause_reg;
   wire if2_data_ok = if2_ic && !if2_fault && if2_tlb_ok && ic_cmp_hit && ic_cmp_way_read;
   wire if2_way_miss = if2_ic && !if2_fault && if2_tlb_ok && ic_cmp_hit && !ic_cmp_way_read;
+  wire if2_hit = if2_live && if2_ic && !if2_fault && if2_tlb_ok && ic_cmp_hit;
 
   // While the micro-op cache delivery stage holds the head, the block behind it may
   // only follow it into that stage, in the cycle the head leaves.
   wire [FB_W-1:0] head_after = fb_head + 1'b1;
   wire if2_turn = uc_busy ? uc_pop && if2_slot_reg == head_after : if2_slot_reg == fb_head;
   wire deliver = if2_live && if2_turn && !uc_busy && (if2_fault || if2_data_ok);
+
+  // A head block that hit in a way it did not read has that way read in the
+  // compare cycle and stays in IF2 for one more cycle, while IF1 holds.
+  wire reread_ok = if2_live && if2_ic && if2_turn && !uc_busy;
+  wire reread = ic_cmp_reread;
   // a copy issued before the delivery stage failed this block must not enter it again
   wire uc_take_now = if2_live && if2_uc_reg && if2_turn && uc_cmp_ok && !if2_no_uc;
   wire next_wait = if2_live && uc_busy && !uc_pop && !uc_fail && if2_slot_reg == head_after;
-  wire head_fail = (if2_live && if2_turn && !deliver && !uc_take_now) || next_wait;
+  wire head_fail = (if2_live && if2_turn && !deliver && !uc_take_now && !reread) || next_wait;
   wire pop = deliver || uc_pop;
   wire head_held = uc_busy && !uc_pop && !uc_fail;
 
   // IF1 progress
   wire if1_kill = dropped(if1_ptr_reg) || fence_hold;
   wire if1_read = if1_valid_reg && !if1_fault_reg && !if1_kill && !if1_uc_reg;
-  wire if1_hold = if1_read && !ic_rd_ready;
+  wire if1_hold = (if1_read && !ic_rd_ready) || (if1_valid_reg && !if1_kill && reread);
   wire if1_advance = if1_valid_reg && !if1_hold;
-  // a head block that hit in a way it did not read goes straight back to IF1
+  // without the reread, such a block goes straight back to IF1
   wire replay_now = head_fail && if2_way_miss && !if1_hold;
+  // a block held behind the reread that took its way from the IF2 block reads the hit way
+  wire if1_inherit_hit = reread && if1_inherit_reg && if1_slot_reg == if2_slot_reg + 1'b1;
 
   // IF0 selection
   wire [2:0] out_count;
@@ -268,17 +279,23 @@ module hf_fetch (
   // predicted way of a new block
   wire new_way_valid;
   wire [1:0] new_way;
+  wire new_way_inherit;
 
   hf_fetch_waypred u_waypred (
       .clk(clk),
       .rst_n(rst_n),
+      .rd_valid(rd_valid),
       .new_alloc(new_alloc),
+      .fq_ptr(fq_ptr),
       .fq_start_pc(fq_start_pc),
       .fq_taken(fq_taken),
       .fq_way_valid(fq_way_valid),
       .fq_way(fq_way),
       .new_way_valid(new_way_valid),
       .new_way(new_way),
+      .new_way_inherit(new_way_inherit),
+      .resolve(if2_hit),
+      .resolve_ptr(if2_ptr_reg),
       .deliver(deliver),
       .hw_valid(hw_valid),
       .uc_pop(uc_pop),
@@ -319,6 +336,7 @@ module hf_fetch (
       .fq_target(fq_target),
       .new_way_valid(new_way_valid),
       .new_way(new_way),
+      .new_way_inherit(new_way_inherit),
       .bad_cause(bad_cause),
       .issue_fb(issue_fb),
       .issue_new(issue_new),
@@ -338,6 +356,7 @@ module hf_fetch (
       .if2_tlb_walk(if2_tlb_walk_reg),
       .uc_cmp_ok(uc_cmp_ok),
       .ic_cmp_hit(ic_cmp_hit),
+      .if2_hit(if2_hit),
       .ic_cmp_way(ic_cmp_way),
       .ic_cmp_wait(ic_cmp_wait),
       .ic_cmp_id(ic_cmp_id),
@@ -364,6 +383,7 @@ module hf_fetch (
       .issue_way_valid(issue_way_valid),
       .issue_way_known(issue_way_known),
       .issue_way(issue_way),
+      .issue_inherit(issue_inherit),
       .issue_fault(issue_fault),
       .issue_cause(issue_cause),
       .issue_uc_ok(issue_uc_ok),
@@ -399,9 +419,13 @@ module hf_fetch (
       if1_va_reg <= if2_va_reg;
       if1_one_way_reg <= 1'b1;
       if1_way_reg <= ic_cmp_way;
+      if1_inherit_reg <= 1'b0;
       if1_fault_reg <= 1'b0;
       if1_cause_reg <= if2_cause_reg;
       if1_uc_reg <= 1'b0;
+    end else if (if1_inherit_hit) begin
+      if1_one_way_reg <= 1'b1;
+      if1_way_reg <= ic_cmp_way;
     end else if (issue_fb) begin
       if1_slot_reg <= issue_slot;
       if1_epoch_reg <= issue_epoch;
@@ -409,6 +433,7 @@ module hf_fetch (
       if1_va_reg <= issue_va;
       if1_one_way_reg <= issue_way_valid && (issue_way_known || way_pred_en);
       if1_way_reg <= issue_way;
+      if1_inherit_reg <= issue_inherit;
       if1_fault_reg <= issue_fault;
       if1_cause_reg <= issue_cause;
       if1_uc_reg <= issue_uc;
@@ -419,6 +444,7 @@ module hf_fetch (
       if1_va_reg <= fq_start_pc;
       if1_one_way_reg <= new_way_valid && way_pred_en;
       if1_way_reg <= new_way;
+      if1_inherit_reg <= new_way_inherit;
       if1_fault_reg <= fq_va_bad;
       if1_cause_reg <= bad_cause;
       if1_uc_reg <= issue_uc;
@@ -447,13 +473,15 @@ module hf_fetch (
   always @(posedge clk) begin
     if (!rst_n) begin
       if2_valid_reg <= 1'b0;
-    end else begin
+    end else if (!reread) begin
       if2_valid_reg <= if1_advance && !if1_kill;
     end
   end
 
+  wire if2_load = if1_advance && !reread;
+
   always @(posedge clk) begin
-    if (if1_advance) begin
+    if (if2_load) begin
       if2_slot_reg <= if1_slot_reg;
       if2_epoch_reg <= if1_epoch_reg;
       if2_ptr_reg <= if1_ptr_reg;
@@ -462,7 +490,7 @@ module hf_fetch (
       if2_cause_reg <= if1_cause_reg;
       if2_uc_reg <= if1_uc_reg;
     end
-    if (if1_advance && !if1_uc_reg) begin
+    if (if2_load && !if1_uc_reg) begin
       if2_tlb_hit_reg   <= tlb_hit;
       if2_tlb_fault_reg <= tlb_fault;
       if2_tlb_cause_reg <= tlb_cause;
@@ -635,6 +663,8 @@ module hf_fetch (
       .cmp_hit(ic_cmp_hit),
       .cmp_way(ic_cmp_way),
       .cmp_way_read(ic_cmp_way_read),
+      .cmp_reread_ok(reread_ok),
+      .cmp_reread(ic_cmp_reread),
       .cmp_data(ic_cmp_data),
       .cmp_wait(ic_cmp_wait),
       .cmp_id(ic_cmp_id),
@@ -679,7 +709,7 @@ module hf_fetch (
     ev[`HF_EVF_WAY1] = ic_read && if1_one_way_reg;
     ev[`HF_EVF_WAY4] = ic_read && !if1_one_way_reg;
     ev[`HF_EVF_TLB_MISS] = tlb_ev_miss;
-    ev[`HF_EVF_WAY_REPLAY] = head_fail && if2_way_miss;
+    ev[`HF_EVF_WAY_REPLAY] = (head_fail && if2_way_miss) || reread;
     ev[`HF_EVF_UC_MISS] = deliver && cfg_ctrl[`HF_CTRL_UC_EN];
     ev[`HF_EVF_PF_ISSUE] = ic_ev_pf_issue;
     ev[`HF_EVF_PF_USED] = ic_ev_pf_used;

@@ -22,6 +22,7 @@ module hf_fetch_buffer #(
     input wire [`HF_VA_W-1:0] fq_target,
     input wire new_way_valid,
     input wire [1:0] new_way,
+    input wire new_way_inherit,
     input wire [`HF_XC_W-1:0] bad_cause,
     input wire issue_fb,
     input wire issue_new,
@@ -41,6 +42,7 @@ module hf_fetch_buffer #(
     input wire if2_tlb_walk,
     input wire uc_cmp_ok,
     input wire ic_cmp_hit,
+    input wire if2_hit,
     input wire [1:0] ic_cmp_way,
     input wire ic_cmp_wait,
     input wire [`HF_AXI_ID_W-1:0] ic_cmp_id,
@@ -67,6 +69,7 @@ module hf_fetch_buffer #(
     output wire issue_way_valid,
     output wire issue_way_known,
     output wire [1:0] issue_way,
+    output wire issue_inherit,
     output wire issue_fault,
     output wire [`HF_XC_W-1:0] issue_cause,
     output wire issue_uc_ok,
@@ -108,6 +111,7 @@ module hf_fetch_buffer #(
   reg [FB_DEPTH-1:0] fb_way_valid_reg;
   reg [FB_DEPTH-1:0] fb_way_known_reg;
   reg [1:0] fb_way_reg[0:FB_DEPTH-1];
+  reg [FB_DEPTH-1:0] fb_inherit_reg;
   reg [1:0] fb_status_reg[0:FB_DEPTH-1];
   reg [ID_W-1:0] fb_wait_id_reg[0:FB_DEPTH-1];
   reg [XC_W-1:0] fb_cause_reg[0:FB_DEPTH-1];
@@ -131,9 +135,12 @@ module hf_fetch_buffer #(
   assign issue_ptr = fb_ptr_reg[issue_slot];
   assign issue_va = fb_va_reg[issue_slot];
   assign issue_end = fb_end_reg[issue_slot];
-  assign issue_way_valid = fb_way_valid_reg[issue_slot];
-  assign issue_way_known = fb_way_known_reg[issue_slot];
-  assign issue_way = fb_way_reg[issue_slot];
+  // a block issued again in the cycle its own probe hits takes the hit way
+  wire issue_own_hit = if2_hit && if2_slot == issue_slot;
+  assign issue_way_valid = fb_way_valid_reg[issue_slot] || issue_own_hit;
+  assign issue_way_known = fb_way_known_reg[issue_slot] || issue_own_hit;
+  assign issue_way = issue_own_hit ? ic_cmp_way : fb_way_reg[issue_slot];
+  assign issue_inherit = fb_inherit_reg[issue_slot];
   assign issue_fault = fb_status_reg[issue_slot] == ST_FAULT;
   assign issue_cause = fb_cause_reg[issue_slot];
   assign issue_uc_ok = !fb_no_uc_reg[issue_slot] && fb_status_reg[issue_slot] == ST_READY;
@@ -186,6 +193,25 @@ module hf_fetch_buffer #(
     end
   end
 
+  // Blocks behind the IF2 block that took their way from it in the same line
+  // take its hit way, unless their own way is already known.
+  wire [FB_W-1:0] if2_offset = if2_slot - fb_head_reg;
+  reg [FB_DEPTH-1:0] inherit_take;
+  reg inherit_chain;
+  reg [FB_W-1:0] inherit_slot;
+  integer k;
+
+  always @(*) begin
+    inherit_take  = {FB_DEPTH{1'b0}};
+    inherit_chain = if2_hit;
+    for (k = 1; k < FB_DEPTH; k = k + 1) begin
+      inherit_slot = if2_slot + k[FB_W-1:0];
+      inherit_chain = inherit_chain && fb_inherit_reg[inherit_slot] &&
+          ({1'b0, if2_offset} + k[FB_W:0] < fb_count_reg);
+      inherit_take[inherit_slot] = inherit_chain && !fb_way_known_reg[inherit_slot];
+    end
+  end
+
   // status of each buffered block
   wire if2_ic = !if2_uc;
   integer s;
@@ -206,6 +232,11 @@ module hf_fetch_buffer #(
       st_way[s] = fb_way_reg[s];
       st_no_uc[s] = fb_no_uc_reg[s];
       st_load[s] = 1'b0;
+
+      if (inherit_take[s]) begin
+        st_load[s] = 1'b1;
+        st_way[s]  = ic_cmp_way;
+      end
 
       // a block the micro-op cache could not deliver goes through the icache next time
       if ((if2_live && if2_uc && !uc_cmp_ok && if2_slot == s[FB_W-1:0]) ||
@@ -280,7 +311,8 @@ module hf_fetch_buffer #(
         fb_taken_reg[t] <= fq_taken;
         fb_target_reg[t] <= fq_target;
         fb_way_valid_reg[t] <= new_way_valid;
-      end else if (st_known[t]) begin
+        fb_inherit_reg[t] <= new_way_inherit;
+      end else if (st_known[t] || inherit_take[t]) begin
         fb_way_valid_reg[t] <= 1'b1;
       end
     end

@@ -3,13 +3,18 @@
 module hf_fetch_waypred (
     input wire clk,
     input wire rst_n,
+    input wire rd_valid,
     input wire new_alloc,
+    input wire [`HF_FTQ_PTR_W-1:0] fq_ptr,
     input wire [`HF_VA_W-1:0] fq_start_pc,
     input wire fq_taken,
     input wire fq_way_valid,
     input wire [1:0] fq_way,
     output wire new_way_valid,
     output wire [1:0] new_way,
+    output wire new_way_inherit,
+    input wire resolve,
+    input wire [`HF_FTQ_PTR_W-1:0] resolve_ptr,
     input wire deliver,
     input wire hw_valid,
     input wire uc_pop,
@@ -19,6 +24,7 @@ module hf_fetch_waypred (
     input wire [1:0] hit_way
 );
 
+  localparam PTR_W = `HF_FTQ_PTR_W;
   localparam VA_W = `HF_VA_W;
   localparam WIN_MSB = VA_W - `HF_WIN_OFF_W - 1;
   localparam SETS = `HF_IC_SETS;
@@ -26,6 +32,8 @@ module hf_fetch_waypred (
 
   // last allocated block
   reg last_valid_reg;
+  reg [PTR_W-1:0] last_ptr_reg;
+  reg last_all_reg;
   reg [WIN_MSB:0] last_win_reg;
   reg last_taken_reg;
   reg [7:0] last_set_reg;
@@ -45,6 +53,9 @@ module hf_fetch_waypred (
   reg [SETS-1:0] set_valid_reg;
   reg [1:0] set_way_reg[0:SETS-1];
 
+  // a redirect whose first block is not yet allocated
+  reg redirect_reg;
+
   // predicted way of a new block
   wire [WIN_MSB:0] new_win = fq_start_pc[VA_W-1:`HF_WIN_OFF_W];
   wire [WIN_MSB:0] last_next_win = last_win_reg + 1'b1;
@@ -58,8 +69,27 @@ module hf_fetch_waypred (
   wire [1:0] seq_way = same_window || same_line ? last_way_reg : nl_way_reg[nl_index];
   wire [7:0] new_set = fq_start_pc[13:6];
   wire set_hit = set_valid_reg[new_set];
-  assign new_way_valid = fq_way_valid || seq_way_valid || set_hit;
+
+  // The set way table is often stale right after a redirect, and a replay there
+  // breaks the redirect latency budget, so the first block reads every way. Its
+  // sequential successor does the same until IF2 has found the first block's way.
+  wire first_all = redirect_reg && !rd_valid;
+  wire follow_all = last_all_reg && (same_window || seq_block);
+  wire read_all = !fq_way_valid && (first_all || follow_all);
+
+  assign new_way_valid = fq_way_valid || (!read_all && (seq_way_valid || set_hit));
   assign new_way = fq_way_valid ? fq_way : seq_way_valid ? seq_way : set_way_reg[new_set];
+  assign new_way_inherit = !fq_way_valid && (same_window || (seq_block && same_line));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      redirect_reg <= 1'b0;
+    end else if (rd_valid) begin
+      redirect_reg <= 1'b1;
+    end else if (new_alloc) begin
+      redirect_reg <= 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -69,13 +99,22 @@ module hf_fetch_waypred (
     end
   end
 
+  // the hit way found in IF2 replaces the prediction for later successors
+  wire last_resolve = last_valid_reg && resolve && resolve_ptr == last_ptr_reg;
+
   always @(posedge clk) begin
     if (new_alloc) begin
+      last_ptr_reg <= fq_ptr;
       last_win_reg <= new_win;
       last_taken_reg <= fq_taken;
       last_set_reg <= fq_start_pc[13:6];
       last_way_valid_reg <= new_way_valid;
       last_way_reg <= new_way;
+      last_all_reg <= read_all;
+    end else if (last_resolve) begin
+      last_way_valid_reg <= 1'b1;
+      last_way_reg <= hit_way;
+      last_all_reg <= 1'b0;
     end
   end
 

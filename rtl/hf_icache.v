@@ -15,6 +15,8 @@ module hf_icache (
     output wire cmp_hit,
     output wire [1:0] cmp_way,
     output wire cmp_way_read,
+    input wire cmp_reread_ok,
+    output wire cmp_reread,
     output wire [`HF_WIN_BYTES*8-1:0] cmp_data,
     output wire cmp_wait,
     output wire [`HF_AXI_ID_W-1:0] cmp_id,
@@ -142,7 +144,12 @@ module hf_icache (
 
   wire [1:0] inst_way = inst_has_free ? inst_free_way : plru_victim(plru_reg[inst_set]);
 
-  assign rd_ready = !done_fill;
+  // reread of the hit way in the compare cycle
+  wire reread;
+  reg [WAYS-1:0] way_hit;
+  reg [1:0] hit_way;
+
+  assign rd_ready = !done_fill && !reread;
   wire rd_fire = rd_valid && rd_ready;
 
   // arrays
@@ -154,6 +161,8 @@ module hf_icache (
     for (g = 0; g < WAYS; g = g + 1) begin : g_way
       wire inst_here = done_fill && inst_way == g;
       wire data_read = rd_fire && !rd_probe && rd_ways[g];
+      wire reread_here = reread && hit_way == g;
+      wire [SET_W-1:0] data_addr = inst_here ? inst_set : reread_here ? rd_set_reg : rd_set;
 
       hf_ram_sp #(
           .DEPTH (SETS),
@@ -174,9 +183,9 @@ module hf_icache (
           .ADDR_W(SET_W)
       ) u_data_lo (
           .clk  (clk),
-          .en   ((data_read && !rd_half) || inst_here),
+          .en   ((data_read && !rd_half) || (reread_here && !rd_half_reg) || inst_here),
           .we   (inst_here),
-          .addr (inst_here ? inst_set : rd_set),
+          .addr (data_addr),
           .wdata(inst_lo),
           .rdata(lo_rdata[g])
       );
@@ -187,9 +196,9 @@ module hf_icache (
           .ADDR_W(SET_W)
       ) u_data_hi (
           .clk  (clk),
-          .en   ((data_read && rd_half) || inst_here),
+          .en   ((data_read && rd_half) || (reread_here && rd_half_reg) || inst_here),
           .we   (inst_here),
-          .addr (inst_here ? inst_set : rd_set),
+          .addr (data_addr),
           .wdata(inst_hi),
           .rdata(hi_rdata[g])
       );
@@ -202,13 +211,13 @@ module hf_icache (
       rd_ways_reg  <= rd_probe ? {WAYS{1'b0}} : rd_ways;
       rd_half_reg  <= rd_half;
       rd_probe_reg <= rd_probe;
+    end else if (reread) begin
+      rd_ways_reg <= 4'b0001 << hit_way;
     end
   end
 
   // tag compare
   wire [WAYS-1:0] set_valid = line_valid_reg[rd_set_reg];
-  reg [WAYS-1:0] way_hit;
-  reg [1:0] hit_way;
   reg [HALF_W-1:0] hit_data;
   integer c;
 
@@ -223,6 +232,12 @@ module hf_icache (
       hit_data = hit_data | ({HALF_W{way_hit[c]}} & (rd_half_reg ? hi_rdata[c] : lo_rdata[c]));
     end
   end
+
+  // A reread leaves the tag arrays idle, so their read data, and with it the
+  // compare of the next cycle, still show the line. No install may take the way.
+  assign reread = cmp_valid && cmp_reread_ok && !rd_probe_reg && |way_hit && !ms_held_hit &&
+      !(|(way_hit & rd_ways_reg)) && !done_fill;
+  assign cmp_reread = reread;
 
   // a line still held for a woken block answers from its buffer
   assign cmp_hit = |way_hit || ms_held_hit;

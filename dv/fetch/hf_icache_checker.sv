@@ -7,6 +7,7 @@ module hf_icache_checker (
     input wire rd_ready,
     input wire rd_probe,
     input wire [`HF_IC_WAYS-1:0] rd_ways,
+    input wire cmp_reread,
     input wire [`HF_IC_WAYS-1:0] tag_en,
     input wire [2*`HF_IC_WAYS-1:0] data_en,
     input wire cmp_wait,
@@ -85,12 +86,16 @@ module hf_icache_checker (
   a_merge_busy :
   assert property (@(posedge clk) disable iff (!rst_n) cmp_wait && !cmp_alloc |-> busy_reg[cmp_id]);
   a_stall_on_install :
-  assert property (@(posedge clk) disable iff (!rst_n) !rd_ready |-> fl_valid && !fl_error);
-  // arrays are enabled only by a read or an install
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rd_ready |-> (fl_valid && !fl_error) || cmp_reread);
+  // arrays are enabled only by a read, a reread or an install
   wire read = rd_valid && rd_ready;
   a_arrays_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !read && !fl_install |-> tag_en == '0 && data_en == '0);
+      !read && !fl_install && !cmp_reread |-> tag_en == '0 && data_en == '0);
+  a_reread_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_reread |-> !read && !fl_install && tag_en == '0 && $countones(data_en) == 1);
   a_probe_reads_no_data :
   assert property (@(posedge clk) disable iff (!rst_n)
       read && rd_probe |-> data_en == '0 && tag_en == '1);

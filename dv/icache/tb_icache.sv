@@ -63,6 +63,8 @@ module tb_icache;
       .cmp_hit(ifc.cmp_hit),
       .cmp_way(ifc.cmp_way),
       .cmp_way_read(ifc.cmp_way_read),
+      .cmp_reread_ok(1'b0),
+      .cmp_reread(),
       .cmp_data(ifc.cmp_data),
       .cmp_wait(ifc.cmp_wait),
       .cmp_id(ifc.cmp_id),
