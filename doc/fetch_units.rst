@@ -520,6 +520,13 @@ stage fails while predecode waits for a straddle, so the block goes through
 the icache and is stitched there. The record is cleared when a redirect
 discards the last block.
 
+To avoid that failure, IF0 does not send a block that starts at parcel 0 of
+its window to the micro-op cache when the block issued before it went through
+the icache, is not taken and ends at its last parcel. Such a predecessor can
+end with a first half, and the failed attempt would cost a redirect to a
+32-bit instruction at the last parcel four cycles. The condition is cleared
+by a redirect.
+
 The delivery stage keeps a record of its own when it delivers a block whose
 final end is parcel 15 and whose line ends with a first half: the FTQ
 pointer of the next block and the kind and target of the straddling

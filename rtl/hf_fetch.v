@@ -136,6 +136,7 @@ module hf_fetch (
   wire [PTR_W-1:0] issue_ptr;
   wire [VA_W-1:0] issue_va;
   wire [OFF_W-1:0] issue_end;
+  wire issue_taken;
   wire issue_way_valid;
   wire issue_way_known;
   wire [1:0] issue_way;
@@ -310,7 +311,12 @@ module hf_fetch (
   // micro-op cache lookup of the block about to issue
   assign uc_lk_va  = fb_candidate ? issue_va : fq_start_pc;
   assign uc_lk_end = fb_candidate ? issue_end : fq_end;
-  wire uc_allowed = fb_candidate ? issue_uc_ok : !fq_va_bad;
+  // A block behind an icache block that runs to its window end may have to
+  // finish a straddle that predecode holds, which fails in the delivery stage,
+  // so it goes through the icache.
+  reg prev_open_reg;
+  wire after_open = prev_open_reg && uc_lk_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
+  wire uc_allowed = (fb_candidate ? issue_uc_ok : !fq_va_bad) && !after_open;
   wire issue_uc = uc_lk_hit && uc_allowed;
 
   // fetch buffer
@@ -380,6 +386,7 @@ module hf_fetch (
       .issue_ptr(issue_ptr),
       .issue_va(issue_va),
       .issue_end(issue_end),
+      .issue_taken(issue_taken),
       .issue_way_valid(issue_way_valid),
       .issue_way_known(issue_way_known),
       .issue_way(issue_way),
@@ -448,6 +455,20 @@ module hf_fetch (
       if1_fault_reg <= fq_va_bad;
       if1_cause_reg <= bad_cause;
       if1_uc_reg <= issue_uc;
+    end
+  end
+
+  localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
+
+  always @(posedge clk) begin
+    if (!rst_n || rd_valid) begin
+      prev_open_reg <= 1'b0;
+    end else if (replay_now) begin
+      prev_open_reg <= if2_end == LAST_PARCEL && !if2_taken;
+    end else if (issue_fb) begin
+      prev_open_reg <= !issue_uc && issue_end == LAST_PARCEL && !issue_taken;
+    end else if (issue_new) begin
+      prev_open_reg <= !issue_uc && fq_end == LAST_PARCEL && !fq_taken;
     end
   end
 

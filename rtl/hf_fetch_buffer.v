@@ -66,6 +66,7 @@ module hf_fetch_buffer #(
     output wire [`HF_FTQ_PTR_W-1:0] issue_ptr,
     output wire [`HF_VA_W-1:0] issue_va,
     output wire [`HF_OFF_W-1:0] issue_end,
+    output wire issue_taken,
     output wire issue_way_valid,
     output wire issue_way_known,
     output wire [1:0] issue_way,
@@ -135,6 +136,7 @@ module hf_fetch_buffer #(
   assign issue_ptr = fb_ptr_reg[issue_slot];
   assign issue_va = fb_va_reg[issue_slot];
   assign issue_end = fb_end_reg[issue_slot];
+  assign issue_taken = fb_taken_reg[issue_slot];
   // a block issued again in the cycle its own probe hits takes the hit way
   wire issue_own_hit = if2_hit && if2_slot == issue_slot;
   assign issue_way_valid = fb_way_valid_reg[issue_slot] || issue_own_hit;

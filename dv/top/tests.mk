@@ -27,7 +27,7 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # when the block holds a direct jump that the prediction misses
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
 # decay_rows: three decays happen, none in the update of an allocation, a required cover point
-# lat_way_stale: a stale set way entry at a redirect takes 12 cycles to rename on an icache hit, against 8
+# lat_way_stale: requires a way replay per redirect, but the first block after a redirect reads all four ways
 # crossjump_up_sv48, crossjump_down_sv48: a direct jump across 2^47 is fetched at its wrapped address
 TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_way_stale crossjump_up_sv48 crossjump_down_sv48
 

@@ -199,6 +199,10 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
 - `lat_uc_hit`: above.
+- `lat_way_stale`: the test requires one way-mispredict replay (counter 13)
+  per redirect, as the set way table gave the first block after a redirect
+  its way. That block now reads all four data ways, so counter 13 stays at
+  0. Its latency check passes (at most 8 cycles, as with way prediction off).
 - `decay_branchy_o1` and `decay_rows`: the requirement asks for a usefulness
   decay in the cycle of an allocation, reached by a random top-level run and
   shown by a cover point. No allocation fails in `decay_branchy_o1`. The
@@ -236,10 +240,10 @@ Weaknesses:
   AXI error on a line refetched after eviction), the instruction is
   delivered without a fault and the next block reports its own fault one
   parcel in.
-- A wrong way prediction for the first block after a redirect costs a way
-  replay, so such a redirect can take 9 cycles on an icache hit; no test
-  makes the per-set way table stale at a redirect. The way predictor trains
-  from the direction seen at fetch, not the final one.
+- The way predictor trains from the direction seen at fetch, not the final
+  one. A redirect to a 32-bit instruction at the last parcel of its window
+  whose first block has a wrong way from the FTQ (an override with a stale
+  BTB way) pays the one-cycle reread and takes 9 cycles on an icache hit.
 - No program rewrites a window of branches into other code, so the clearing
   of stale BTB entries (case B4) has no top-level test.
 - A block woken by a refill reads the tag array and one data way again and
