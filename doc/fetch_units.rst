@@ -525,7 +525,9 @@ its window to the micro-op cache when the block issued before it went through
 the icache, is not taken and ends at its last parcel. Such a predecessor can
 end with a first half, and the failed attempt would cost a redirect to a
 32-bit instruction at the last parcel four cycles. The condition is cleared
-by a redirect.
+by a redirect and when a failed head block makes the fetch buffer issue
+from the head again, where the delivery-stage check alone applies. A way
+replay that sends the head back to IF1 sets it from the head block instead.
 
 The delivery stage keeps a record of its own when it delivers a block whose
 final end is parcel 15 and whose line ends with a first half: the FTQ

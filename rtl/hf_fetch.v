@@ -313,7 +313,8 @@ module hf_fetch (
   assign uc_lk_end = fb_candidate ? issue_end : fq_end;
   // A block behind an icache block that runs to its window end may have to
   // finish a straddle that predecode holds, which fails in the delivery stage,
-  // so it goes through the icache.
+  // so it goes through the icache. The record names the block issued last, so
+  // a rewind of the issue order clears it.
   reg prev_open_reg;
   wire after_open = prev_open_reg && uc_lk_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
   wire uc_allowed = (fb_candidate ? issue_uc_ok : !fq_va_bad) && !after_open;
@@ -461,7 +462,7 @@ module hf_fetch (
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
 
   always @(posedge clk) begin
-    if (!rst_n || rd_valid) begin
+    if (!rst_n || rd_valid || uc_fail || (head_fail && !replay_now)) begin
       prev_open_reg <= 1'b0;
     end else if (replay_now) begin
       prev_open_reg <= if2_end == LAST_PARCEL && !if2_taken;

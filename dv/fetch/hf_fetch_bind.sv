@@ -6,6 +6,9 @@ bind hf_icache hf_icache_checker u_icache_checker (
     .rd_probe(rd_probe),
     .rd_ways(rd_ways),
     .cmp_reread(cmp_reread),
+    .cmp_valid(cmp_valid),
+    .cmp_hit(cmp_hit),
+    .cmp_way_read(cmp_way_read),
     .tag_en({g_way[3].u_tag.en, g_way[2].u_tag.en, g_way[1].u_tag.en, g_way[0].u_tag.en}),
     .data_en({
       g_way[3].u_data_hi.en,

@@ -8,6 +8,9 @@ module hf_icache_checker (
     input wire rd_probe,
     input wire [`HF_IC_WAYS-1:0] rd_ways,
     input wire cmp_reread,
+    input wire cmp_valid,
+    input wire cmp_hit,
+    input wire cmp_way_read,
     input wire [`HF_IC_WAYS-1:0] tag_en,
     input wire [2*`HF_IC_WAYS-1:0] data_en,
     input wire cmp_wait,
@@ -96,6 +99,9 @@ module hf_icache_checker (
   a_reread_one_way :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmp_reread |-> !read && !fl_install && tag_en == '0 && $countones(data_en) == 1);
+  a_reread_delivers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_reread ##1 cmp_valid |-> cmp_hit && cmp_way_read);
   a_probe_reads_no_data :
   assert property (@(posedge clk) disable iff (!rst_n)
       read && rd_probe |-> data_en == '0 && tag_en == '1);
