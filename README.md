@@ -254,7 +254,7 @@ Weaknesses:
 - The specification does not say what an empty return stack predicts; the
   RTL gives address 0.
 - `hf_ras` loads its top register and speculative pointers every cycle.
-- `hf_fetch.v` (694 lines, 92 of them ports) is past the 600-line guide
+- `hf_fetch.v` (746 lines, 92 of them ports) is past the 600-line guide
   for one file.
 - The return-stack overflow tests (`rasovf_*`) check returns below the
   overflow through the return-stack monitor's pop addresses, because
