@@ -415,14 +415,20 @@ is read in the block's IF0 from flops that hold the set and way of the
 previously dequeued block, and it is written when IF2 delivers a block that
 starts the line after the one delivered before it.
 
-The first block dequeued after a redirect (``rd_valid``) that has no way from
-the FTQ reads all four data ways. So does the block after it when it follows
-sequentially and is dequeued before IF2 has found the first block's line.
-This keeps a stale way out of a redirect's first window and out of the window
-that completes a 32-bit instruction at its last parcel, which the redirect
-latency budget of an icache hit leaves no cycle for. The fetch port does not
-tell an override from a predecode redirect, so the first block of an override
-whose BTB entry has no way reads four ways as well.
+The first block after a redirect (``rd_valid``) that has no way from the FTQ
+reads all four data ways. It is the first block dequeued after the redirect
+that is younger than the block the redirect names, or any block after a
+redirect that drops everything, so blocks that survive the redirect and are
+dequeued later keep the rules above. The next block reads all four ways as
+well when it follows the first block sequentially and is dequeued before IF2
+has found the first block's line. Later blocks use the rules above, with the
+first block's hit way once it is found. This keeps a stale way out of a
+redirect's first window and out of the window that completes a 32-bit
+instruction at its last parcel, which the redirect latency budget of an
+icache hit leaves no cycle for. The fetch port does not tell an override from
+a predecode redirect, so the first block of an override whose BTB entry has
+no way reads four ways as well. A redirect also ends the sequential relation
+to the last dequeued block when it discards that block.
 
 A block that none of these rules covers, such as a sequential block entering
 a line with no next-line entry, takes the set way table's entry for its own
@@ -432,8 +438,9 @@ without a fault. It is read in IF0 with the block's start address. Its
 valid bits are cleared only by reset, because a stale way costs a reread and
 nothing else.
 
-A block that took its way from the block ahead of it in the same line takes
-that block's hit way when IF2 finds it: in the fetch buffer, unless the block
+A block that took its way from the block ahead of it in the same line (never
+the first block after a redirect) takes that block's hit way when IF2 finds
+it: in the fetch buffer, unless the block
 has found its own way, and in IF1 when the block is held there behind the
 reread of the block ahead.
 
@@ -529,6 +536,9 @@ end with a first half, and the failed attempt would cost a redirect to a
 by a redirect and when a failed head block makes the fetch buffer issue
 from the head again, where the delivery-stage check alone applies. A way
 replay that sends the head back to IF1 sets it from the head block instead.
+A block that hit in the micro-op cache lookup and was sent through the icache
+by this rule does not set the condition, so the blocks behind it can take the
+micro-op cache again.
 
 The delivery stage keeps a record of its own when it delivers a block whose
 final end is parcel 15 and whose line ends with a first half: the FTQ
@@ -601,7 +611,7 @@ Event              Raised
 HF_EVF_BLOCK       A block is dequeued from the FTQ
 HF_EVF_IC_ACCESS   A demand icache read is performed (replays included)
 HF_EVF_IC_MISS     A demand miss allocates a miss buffer
-HF_EVF_WAY1        An icache read of one data way
+HF_EVF_WAY1        An icache read of one data way, or a reread
 HF_EVF_WAY4        An icache read of four data ways
 HF_EVF_TLB_MISS    A walk is started
 HF_EVF_WAY_REPLAY  IF2 found the line in a way that was not read

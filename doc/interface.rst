@@ -350,7 +350,7 @@ n    Counted event
 8    Fetch blocks started at IF0
 9    Icache accesses
 10   Icache misses (one per miss-buffer allocation)
-11   Icache data-way reads (one or four per access)
+11   Icache data-way reads (one or four per access, one per reread of a way)
 12   ITLB misses
 13   Way-mispredict replays
 14   Blocks delivered from the micro-op cache

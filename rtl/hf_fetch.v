@@ -288,6 +288,10 @@ module hf_fetch (
       .clk(clk),
       .rst_n(rst_n),
       .rd_valid(rd_valid),
+      .rd_all(rd_all),
+      .rd_keep(rd_keep),
+      .rd_flush_self(rd_flush_self),
+      .rd_ptr(rd_ptr),
       .new_alloc(new_alloc),
       .fq_ptr(fq_ptr),
       .fq_start_pc(fq_start_pc),
@@ -316,11 +320,13 @@ module hf_fetch (
   // A block behind an icache block that runs to its window end may have to
   // finish a straddle that predecode holds, which fails in the delivery stage,
   // so it goes through the icache. The record names the block issued last, so
-  // a rewind of the issue order clears it.
+  // a rewind of the issue order clears it. A block sent this way does not set
+  // it again, which keeps a straight run behind it in the micro-op cache.
   reg prev_open_reg;
   wire after_open = prev_open_reg && uc_lk_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
-  wire uc_allowed = (fb_candidate ? issue_uc_ok : !fq_va_bad) && !after_open;
-  wire issue_uc = uc_lk_hit && uc_allowed;
+  wire uc_allowed = fb_candidate ? issue_uc_ok : !fq_va_bad;
+  wire issue_uc = uc_lk_hit && uc_allowed && !after_open;
+  wire issue_open = !issue_uc && !(uc_lk_hit && uc_allowed);
 
   // fetch buffer
   hf_fetch_buffer #(
@@ -469,9 +475,9 @@ module hf_fetch (
     end else if (replay_now) begin
       prev_open_reg <= if2_end == LAST_PARCEL && !if2_taken;
     end else if (issue_fb) begin
-      prev_open_reg <= !issue_uc && issue_end == LAST_PARCEL && !issue_taken;
+      prev_open_reg <= issue_open && issue_end == LAST_PARCEL && !issue_taken;
     end else if (issue_new) begin
-      prev_open_reg <= !issue_uc && fq_end == LAST_PARCEL && !fq_taken;
+      prev_open_reg <= issue_open && fq_end == LAST_PARCEL && !fq_taken;
     end
   end
 
@@ -730,7 +736,7 @@ module hf_fetch (
     ev[`HF_EVF_BLOCK] = new_alloc;
     ev[`HF_EVF_IC_ACCESS] = ic_read;
     ev[`HF_EVF_IC_MISS] = ic_cmp_alloc;
-    ev[`HF_EVF_WAY1] = ic_read && if1_one_way_reg;
+    ev[`HF_EVF_WAY1] = (ic_read && if1_one_way_reg) || reread;
     ev[`HF_EVF_WAY4] = ic_read && !if1_one_way_reg;
     ev[`HF_EVF_TLB_MISS] = tlb_ev_miss;
     ev[`HF_EVF_WAY_REPLAY] = (head_fail && if2_way_miss) || reread;

@@ -4,6 +4,10 @@ module hf_fetch_waypred (
     input wire clk,
     input wire rst_n,
     input wire rd_valid,
+    input wire rd_all,
+    input wire rd_keep,
+    input wire rd_flush_self,
+    input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
     input wire new_alloc,
     input wire [`HF_FTQ_PTR_W-1:0] fq_ptr,
     input wire [`HF_VA_W-1:0] fq_start_pc,
@@ -30,6 +34,10 @@ module hf_fetch_waypred (
   localparam SETS = `HF_IC_SETS;
   localparam NL_LINES = SETS * `HF_IC_WAYS;
 
+  // redirect kill by ftq age
+  `include "hf_ftq_ptr.vh"
+  `include "hf_ftq_drop.vh"
+
   // last allocated block
   reg last_valid_reg;
   reg [PTR_W-1:0] last_ptr_reg;
@@ -55,6 +63,8 @@ module hf_fetch_waypred (
 
   // a redirect whose first block is not yet allocated
   reg redirect_reg;
+  reg redirect_all_reg;
+  reg [PTR_W-1:0] redirect_ptr_reg;
 
   // predicted way of a new block
   wire [WIN_MSB:0] new_win = fq_start_pc[VA_W-1:`HF_WIN_OFF_W];
@@ -73,21 +83,32 @@ module hf_fetch_waypred (
   // The set way table is often stale right after a redirect, and a replay there
   // breaks the redirect latency budget, so the first block reads every way. Its
   // sequential successor does the same until IF2 has found the first block's way.
-  wire first_all = redirect_reg && !rd_valid;
+  // Blocks that survive a redirect and are dequeued after it keep the normal rules.
+  wire first_block = redirect_reg && !rd_valid &&
+      (redirect_all_reg || younger(fq_ptr, redirect_ptr_reg));
+  wire first_all = first_block && !fq_way_valid;
   wire follow_all = last_all_reg && (same_window || seq_block);
   wire read_all = !fq_way_valid && (first_all || follow_all);
 
   assign new_way_valid = fq_way_valid || (!read_all && (seq_way_valid || set_hit));
   assign new_way = fq_way_valid ? fq_way : seq_way_valid ? seq_way : set_way_reg[new_set];
-  assign new_way_inherit = !fq_way_valid && (same_window || (seq_block && same_line));
+  assign new_way_inherit = !fq_way_valid && !first_block &&
+      (same_window || (seq_block && same_line));
 
   always @(posedge clk) begin
     if (!rst_n) begin
       redirect_reg <= 1'b0;
     end else if (rd_valid) begin
       redirect_reg <= 1'b1;
-    end else if (new_alloc) begin
+    end else if (new_alloc && first_block) begin
       redirect_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_valid) begin
+      redirect_all_reg <= rd_all || !rd_keep;
+      redirect_ptr_reg <= rd_ptr;
     end
   end
 
@@ -96,6 +117,8 @@ module hf_fetch_waypred (
       last_valid_reg <= 1'b0;
     end else if (new_alloc) begin
       last_valid_reg <= 1'b1;
+    end else if (dropped(last_ptr_reg)) begin
+      last_valid_reg <= 1'b0;
     end
   end
 
@@ -110,7 +133,7 @@ module hf_fetch_waypred (
       last_set_reg <= fq_start_pc[13:6];
       last_way_valid_reg <= new_way_valid;
       last_way_reg <= new_way;
-      last_all_reg <= read_all;
+      last_all_reg <= first_all;
     end else if (last_resolve) begin
       last_way_valid_reg <= 1'b1;
       last_way_reg <= hit_way;
