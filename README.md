@@ -243,6 +243,12 @@ Weaknesses:
   one. A redirect to a 32-bit instruction at the last parcel of its window
   whose first block has a wrong way from the FTQ (an override with a stale
   BTB way) pays the one-cycle reread and takes 9 cycles on an icache hit.
+  The cost of a reread (one cycle) is not checked by any test, the icache
+  unit testbench ties `cmp_reread_ok` low, and no test makes fetch dequeue
+  blocks that survive an override after it, where the four-way rule must
+  skip them. The rule that keeps a block behind an open icache block out of
+  the micro-op cache sends one block through the icache at such a path
+  change even when no instruction straddles.
 - No program rewrites a window of branches into other code, so the clearing
   of stale BTB entries (case B4) has no top-level test.
 - A block woken by a refill reads the tag array and one data way again and
