@@ -74,6 +74,8 @@ class hf_tb_backend;
   bit restart_on_reset;
   bit [63:0] start_pc;
   bit bad_target_mode;
+  // the invalid address is reset_pc itself, so no restart is sent in the first cycle
+  bit bad_reset;
   bit [63:0] bad_target;
   bit [3:0] bad_cause;
   int unsigned watchdog_limit;
@@ -94,7 +96,10 @@ class hf_tb_backend;
   bit pflush_restart_due;
   int unsigned pflush_idx;
   longint unsigned last_redirect_cycle;
+  ptr_t last_redirect_ptr;
+  bit last_redirect_named;
   int unsigned back_to_back;
+  int unsigned back_to_back_same_block;
   int unsigned ooo_next_cycle;
   int unsigned pflush_restarts;
   int unsigned mispredict_commits;
@@ -193,6 +198,13 @@ class hf_tb_backend;
   int lat_straddle_max;
   longint lat_sum;
   int unsigned hot_start[bit [63:0]];
+  // retirement held before each latency redirect until delivery has stopped for 20 cycles, which
+  // with rename ready means the FTQ is full
+  bit lat_full;
+  bit retire_hold;
+  longint unsigned hold_start;
+  longint unsigned last_uop_cycle;
+  int lat_full_samples;
 
   // block rate window
   bit in_window;
@@ -228,6 +240,7 @@ class hf_tb_backend;
     restart_on_reset = 0;
     start_pc = 64'h8000_0000;
     bad_target_mode = 0;
+    bad_reset = 0;
     bad_target = 0;
     bad_cause = 0;
     watchdog_limit = 20000;
@@ -243,6 +256,9 @@ class hf_tb_backend;
     pflush_restart_due = 0;
     last_redirect_cycle = 0;
     back_to_back = 0;
+    back_to_back_same_block = 0;
+    last_redirect_named = 0;
+    last_redirect_ptr = 0;
     ooo_next_cycle = 0;
     pflush_restarts = 0;
     mispredict_commits = 0;
@@ -284,6 +300,11 @@ class hf_tb_backend;
     lat_straddle_samples = 0;
     lat_straddle_max = 0;
     lat_sum = 0;
+    lat_full = 0;
+    retire_hold = 0;
+    hold_start = 0;
+    last_uop_cycle = 0;
+    lat_full_samples = 0;
     window_cycles = 0;
     window_blocks = 0;
     next_fence_cycle = 0;
@@ -519,8 +540,14 @@ class hf_tb_backend;
           taken,
           target
       );
-    if (cycle == last_redirect_cycle + 1) back_to_back++;
+    if (cycle == last_redirect_cycle + 1) begin
+      back_to_back++;
+      if (last_redirect_named && kind != `HF_RDK_RESTART && ptr == last_redirect_ptr)
+        back_to_back_same_block++;
+    end
     last_redirect_cycle = cycle;
+    last_redirect_named = kind != `HF_RDK_RESTART;
+    last_redirect_ptr = ptr;
     tail_valid = ptr_known && next_ptr != ptr;
     tail_ptr = ptr;
     vif.redirect_valid = 1'b1;
@@ -688,7 +715,7 @@ class hf_tb_backend;
 
   // a fence holds retirement, so the flush after it has an instruction to name
   function void retire();
-    if (fence_busy || fence_wait_redirect || program_fence_waiting) return;
+    if (fence_busy || fence_wait_redirect || program_fence_waiting || retire_hold) return;
     while (pending.size() > 0 && pending[0].due <= cycle) begin
       record_t r;
       int b;
@@ -878,7 +905,8 @@ class hf_tb_backend;
 
     // one redirect per cycle, by priority
     if (first_cycle && bad_target_mode) begin
-      send_restart(bad_target, 0);
+      if (bad_reset) sb.redirected(bad_target, 0, 0);
+      else send_restart(bad_target, 0);
       bad_active = 1;
       bad_seen   = 0;
       bad_until  = cycle + 1500;
@@ -955,8 +983,18 @@ class hf_tb_backend;
       pflushes_done++;
     end else if (lat_mode != 0 && cycle >= next_lat_cycle && !trace_done) begin
       int position;
-      position = pick_latency_candidate();
+      bit full;
+      if (lat_full && !retire_hold) begin
+        retire_hold = 1;
+        hold_start = cycle;
+        last_uop_cycle = cycle;
+      end
+      full = cycle - last_uop_cycle >= 20;
+      position = -1;
+      if (!lat_full || full || cycle - hold_start > 400) position = pick_latency_candidate();
       if (position >= 0) begin
+        if (lat_full && full) lat_full_samples++;
+        retire_hold = 0;
         lat_straddle = !pending[position].rvc && pending[position].pc[4:1] == 4'hf;
         send_refetch(`HF_RDK_REPLAY, position);
         lat_pending = 1;
@@ -1000,6 +1038,7 @@ class hf_tb_backend;
       );
     sb.order(u);
     check_fetch_address(u);
+    last_uop_cycle = cycle;
     if (cycle < quiet_until)
       sb.error($sformatf("micro-op at pc %h within %0d cycles after a fetch fault", pc,
                          quiet_after_fault));
