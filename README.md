@@ -210,14 +210,6 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
 - `lat_uc_hit`: above.
-- `lat_way_stale`: a redirect whose first block meets a stale entry of the
-  set way table takes 9 cycles to rename on an icache hit at a block start
-  and 12 when the block's window ends in a 32-bit instruction across the
-  window end, against at most 8. Each stale way costs two cycles, and the
-  second window of such a block meets it again. `lat_way_off`, the same
-  program with way prediction off, takes at most 8 cycles. With the
-  micro-op cache on (`lat_way_stale_uc`) a redirect to the window-end
-  instruction takes up to 16 cycles.
 - `lat_ic_full`: a redirect that arrives while the FTQ is full (retirement
   held until delivery stops) takes up to 9 cycles to rename on an icache
   hit, against at most 8. When the named block is nearly the youngest, only
@@ -264,7 +256,15 @@ Weaknesses:
   delivered without a fault and the next block reports its own fault one
   parcel in.
 - The way predictor trains from the direction seen at fetch, not the final
-  one.
+  one. A redirect to a 32-bit instruction at the last parcel of its window
+  whose first block has a wrong way from the FTQ (an override with a stale
+  BTB way) pays the one-cycle reread and takes 9 cycles on an icache hit.
+  The cost of a reread (one cycle) is not checked by any test, the icache
+  unit testbench ties `cmp_reread_ok` low, and no test makes fetch dequeue
+  blocks that survive an override after it, where the four-way rule must
+  skip them. The rule that keeps a block behind an open icache block out of
+  the micro-op cache sends one block through the icache at such a path
+  change even when no instruction straddles.
 - A block woken by a refill reads the tag array and one data way again and
   looks up the ITLB again; if its ITLB entry was replaced meanwhile it is
   walked again and the refill delivery bound does not cover it. Prefetch
@@ -274,7 +274,7 @@ Weaknesses:
 - The specification does not say what an empty return stack predicts; the
   RTL gives address 0.
 - `hf_ras` loads its top register and speculative pointers every cycle.
-- `hf_fetch.v` (694 lines, 92 of them ports) is past the 600-line guide
+- `hf_fetch.v` (746 lines, 92 of them ports) is past the 600-line guide
   for one file.
 - The return-stack overflow tests (`rasovf_*`) check returns below the
   overflow through the return-stack monitor's pop addresses, because
