@@ -463,3 +463,66 @@ synthesis has not been repeated on it.
      - In the arrival cycle F0 takes the port ahead of an early redirect or
        override for its address, mode and allocation.
      - ``test-bpu`` (backend_with_early)
+
+Way prediction after a redirect
+-------------------------------
+
+A stale entry of the set way table made the first block after a redirect
+replay its data read, and the replay cost two cycles, so a redirect took up
+to 12 cycles to rename on an icache hit. The change reads all four data ways
+for the first block after a redirect that gets no way from the FTQ and for
+its sequential successor, passes a block's hit way to same-line successors,
+and re-reads a wrong way in the compare cycle. The plan and the RTL were read
+by a reviewer with no part in them, and every fault below was fixed before
+the merge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WP1
+     - After a backend redirect into eight straight-line windows, every
+       block passed the four-way read on to its successor, because the
+       flag was reloaded on each allocation and the first block's hit
+       never matched the recorded pointer. Eight blocks read 32 ways.
+     - high
+     - Only the first block sets the successor flag, and its hit clears
+       the flag also in a cycle that allocates a block.
+     - ``test-top`` (data-way reads per block over the program set,
+       lat_way_stale)
+   * - WP2
+     - While fetch lags behind a refill, an override marks the next block
+       dequeued as the first after the redirect. An older queued block
+       then reads four ways and the override's own first block reads one.
+     - medium
+     - The first block is named by its FTQ age, so older blocks dequeued
+       after the redirect keep the normal way sources.
+     - Not covered by a directed test (README known issues)
+   * - WP3
+     - The rule that keeps a block out of the micro-op cache behind an
+       icache block ending at the window end passed itself on to every
+       following sequential window up to the next taken block.
+     - medium
+     - A block sent past the micro-op cache does not pass the rule on.
+     - ``test-top`` (kernel_lp_* shares, lat_way_stale_uc)
+   * - WP4
+     - The re-read of a wrong way in the compare cycle enabled one data
+       array without counting it in counter 9 or 11, so the data-way
+       figure undercounted real reads.
+     - low
+     - A re-read counts as one data-way read in counter 11.
+     - ``test-top`` (data-way reads per block), icache checker
+       a_reread_one_way
+   * - WP5
+     - After an override dropped the block that a first block would
+       inherit its way from, the first block took the dropped block's way
+       in another set instead of reading four ways.
+     - low
+     - A discarded block ends the sequential relation, and the first block
+       after a redirect inherits no way.
+     - Not covered by a directed test (README known issues)
