@@ -130,11 +130,11 @@ full run of `.ci/run`. The clock is measured by `make synth-hf_ifu`
 |---|---|---|---|
 | Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle | met |
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles | met |
-| Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles, also at a 32-bit instruction in the last parcel of its window | met |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 12 cycles (`lat_uc_hit`), 5 in the other latency tests | missed |
-| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 99.1%, 98.1%, 98.8% | met |
-| Icache data-way reads per fetch block | at most 1.2 | 0.05 | met |
-| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 73.2% | missed |
+| Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles, also at a 32-bit instruction in the last parcel of its window and after a stale way; 9 with a full FTQ at the redirect (`lat_ic_full`) | missed |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 12 cycles (`lat_uc_hit`, and `lat_uc_straddle` with a mean of 5.1), 5 in `lat_uc_cold_ubtb` | missed |
+| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.8%, 97.5%, 98.6% | met |
+| Icache data-way reads per fetch block | at most 1.2 | 0.066 | met |
+| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.9% | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,519 ps | missed |
 
 `make test-top` also prints the array reads per block of every predictor
@@ -160,16 +160,31 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   entry yet predicts the block to the end of its window. When the line holds
   a direct jump that this prediction misses, the delivery stage fails the
   block, it is fetched again through the icache, and predecode raises the
-  early redirect. Every other redirect of the latency tests takes at most 5.
-- TAGE-SC-L mispredicts 73.2% as many conditional branches as the
+  early redirect. `lat_uc_straddle` also reaches 12 (mean 5.1 over 58
+  redirects) but does not enforce the bound; `lat_uc_cold_ubtb` takes 5.
+- Redirect to rename on an icache hit takes 9 cycles when the FTQ is full at
+  the redirect (`lat_ic_full`, below).
+- TAGE-SC-L mispredicts 70.9% as many conditional branches as the
   same-storage gshare on the three branch kernels, against at most 60%
-  (`br_sort` 18,502 against 24,260, `br_interp` 1,073 against 1,558,
-  `br_hash` 5,979 against 9,113). Before blocks were cut after their second
-  branch the figure was 154.8%, because the third and later branches of a
-  window never entered the BTB. Most of the remaining difference comes from
-  training at commit, which the gshare model does not pay, and from blocks
-  that start where a mispredict left a window, whose branches then sit in
-  other rows and slots than in the block from the window's usual start.
+  (`br_sort` 18,008 against 24,260, `br_interp` 1,076 against 1,558,
+  `br_hash` 5,689 against 9,113). Three attempts were made. Cutting blocks
+  after their second branch took the figure from 154.8% to 73.2%, and
+  training the corrector from its recent row writes, as the tagged tables
+  already were, took it to about 71%. A branch-by-branch analysis of the
+  three kernels, with a trace-driven model of the specified TAGE outside the
+  repository, puts most of the rest on branches over random data (the
+  binary-search, partition and merge compares of `br_sort` and the string
+  compares of `br_hash`), which no history predictor predicts. A per-branch
+  choice of the best of TAGE-SC-L, gshare, a 16-bit local-history predictor
+  and static bias still gives 65.6%. With the corrector and loop overrides
+  switched off, the RTL is within 0.4 points of that model with immediate
+  training and every branch known, so training at commit, BTB misses, the
+  micro-BTB gating and the block-start indexing cost little. The usual
+  refinements (random choice of the allocated table, alternate training,
+  two allocations, eight times the table storage) each moved the model by
+  about 1%. The loop override gains 42 mispredicts on `br_sort` and loses 33
+  on `br_interp` and 76 on `br_hash`, and it never catches the eight-step
+  hash-chain exit of `br_hash` that a model without speculation catches.
 - The clock is missed after two synthesis runs: `make synth-hf_ifu`
   (hierarchical, 75 minutes, 1,046,439 cells and 167 macros) gives a worst
   setup slack of -2,519 ps at WC and -464 ps at BC, with hold met at both
@@ -290,6 +305,16 @@ Weaknesses:
 - Under Sv48 a micro-op that is not a fetch fault shows only bits 47:0 of
   its address, so a fetch of a wrapped address is found by the comparison
   with the expected stream, not by the scoreboard's address check.
+- Loop predictor tags fold branch address bits 32:1, so loop branches 8 GiB
+  apart alias. The loop monitor prints how often a branch hits in the other
+  slot than before, but asserts nothing on it.
+- Early redirects from predecode still reach the prediction side from the
+  FTQ read in their own cycle, and in `make synth-hf_bpu` the worst path of
+  the loop predictor starts at the early-redirect valid.
+- Fetch trailing the FTQ at a backend redirect (design review case RR1) is
+  reached only at random (`redirects_sv39_gen_3`, `inject_*`), and no
+  top-level test sends a backend redirect in the cycle of an override;
+  `test-bpu` (backend_with_early) covers that at the unit.
 - Macro read-during-write behaviour is not simulated: every testbench uses
   the flop models of the RAM wrappers.
 - Verilator's `randomize()` calls `z3`, so writing a generated program takes
