@@ -113,6 +113,17 @@ ras_overflow        Calls nested 36 deep, each function in a line of its own
                     with its call and its return in separate blocks, so no
                     return shares a BTB entry with another transfer; 60
                     rounds.
+way_cost            Six lines of one icache set, 16 KiB apart, are each
+                    entered at eight parcels by a compressed addi and a jal.
+                    Pass p visits the lines in an order of its own at entry
+                    p, so the lines keep moving between the four ways and
+                    each entry is reached from the way its micro-BTB entry
+                    learned a round earlier; 120 rounds of eight passes.
+override_lag        A ring of 192 blocks that end in a jal, more than the
+                    micro-BTB holds, so every block is predicted by an F2
+                    override. Every other block lies in one of six icache
+                    sets that sixteen lines share and misses, and the others
+                    hit in sets of their own; 12 rounds.
 ==================  =========================================================
 
 The tests read counters 7, 14 and 15 at the end and require lower bounds
@@ -140,7 +151,31 @@ requires at most 8 cycles to rename and, per redirect, one way replay
 (counter 13) or one read of four data ways (counter 11 less counter 9, over
 three). ``lat_way_off`` runs the same redirects with way prediction off and
 requires no replay, and ``lat_way_stale_uc`` runs them with the micro-op
-cache on. ``lat_ic_full`` runs the redirects of ``lat_ic_straddle`` after holding
+cache on. ``way_cost`` runs ``way_cost`` with rename always ready, fixed retirement
+and AXI latencies, way prediction on, and the micro-op cache and prefetch
+off. ``way_cost_off`` runs it first with way prediction off, and its cycle
+of the last micro-op at rename is the base. ``way_cost`` requires at least
+300 way replays (counter 13) and may reach its last micro-op later than the
+base by at most one cycle per replay, plus one more for each replay up to the
+number of icache misses (counter 10), because a reread is not possible in a
+cycle that installs a line. Which block replayed is not visible at the ports,
+so the cost is checked over the run, not per block. The two runs also
+differ in the blocks fetched and in the misses, so the check bounds the net
+cost of the replays and does not isolate the cost of one. In ``make
+build/top/logs/way_cost.log`` the run with 514 replays reached its last micro-op 2,295 cycles
+before the base (82,727 against 85,022), with 21,425 blocks started at IF0
+against 19,394 and 3,841 misses against 3,891.
+
+``override_lag`` runs ``override_lag`` with AXI latencies of 20 to 40
+cycles, so that blocks wait in the FTQ behind a miss while F2 overrides
+younger ones, the case of the design review's section on way prediction
+after a redirect. It requires at least 1,000 overrides (counter 6) and 500
+icache misses (counter 10), checks the micro-op stream, and requires counter
+11 to lie between one and four reads per access (counter 9), plus at most one
+per way replay. Which block read four data ways is not visible at the ports,
+so the four-way rule after an override is not checked.
+
+``lat_ic_full`` runs the redirects of ``lat_ic_straddle`` after holding
 retirement until delivery has stopped for 20 cycles, so that the FTQ is full
 when the redirect arrives, and requires at most 8 cycles and at least 20
 such redirects. ``rasovf_exact`` runs ``ras_overflow`` and requires that no return

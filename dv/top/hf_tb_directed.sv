@@ -437,6 +437,52 @@ class hf_tb_directed;
     return write(dir, "stale_way");
   endfunction
 
+  // Six lines of one icache set, 16 KiB apart, each entered at eight parcels. Pass p visits the
+  // lines in its own order at entry p, so lines keep moving between the four ways, and an entry
+  // is reached from the same predecessor only once a round, whose way may be stale by then.
+  function bit gen_way_cost(string dir, int rounds);
+    bit [63:0] base = 64'h8000_0100;
+    bit [63:0] order[$];
+    clear();
+    for (int p = 0; p < 8; p++) begin
+      int lines[6];
+      foreach (lines[i]) lines[i] = i;
+      for (int i = 5; i > 0; i--) begin
+        int j = (5 * p + i * i + 3 * p * i + 1) % (i + 1);
+        int swap = lines[i];
+        lines[i] = lines[j];
+        lines[j] = swap;
+      end
+      foreach (lines[i]) order.push_back(base + 64'h4000 * lines[i] + 8 * p);
+    end
+    foreach (order[n]) begin
+      place(order[n], 32'(CAddiA0));
+      jal(order[n] + 2, order[(n + 1) % order.size()]);
+    end
+    for (int r = 0; r < rounds; r++)
+      foreach (order[n]) walk(order[n], order[n] + 2);
+    return write(dir, "way_cost");
+  endfunction
+
+  // A ring of 192 taken blocks, more than the micro-BTB holds, so every block is predicted by
+  // an F2 override. Every other block lies in one of six sets that sixteen lines share and
+  // misses, so fetch waits on refills while younger blocks are overridden behind it.
+  function bit gen_override_lag(string dir, int rounds);
+    bit [63:0] order[$];
+    clear();
+    for (int j = 0; j < 96; j++) begin
+      order.push_back(64'h8000_0200 + 64 * (j % 6) + 64'h4000 * (j / 6));
+      order.push_back(64'h8000_0800 + 64 * j);
+    end
+    foreach (order[n]) begin
+      bit [63:0] after = pad(order[n], 2, n % 2 == 0 ? CAddiA0 : CAddiA1);
+      jal(after, order[(n + 1) % order.size()]);
+    end
+    for (int r = 0; r < rounds; r++)
+      foreach (order[n]) walk(order[n], order[n] + 4);
+    return write(dir, "override_lag");
+  endfunction
+
   // Calls nested depth deep, each function in a line of its own with its call and its return in
   // separate blocks, so no return shares a BTB entry with another transfer. Past 32 calls the
   // return stack wraps, and the returns that reach overwritten entries are the only ones that

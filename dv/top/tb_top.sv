@@ -907,6 +907,8 @@ module tb_top;
       else if (be.lat_max > 8)
         port_error($sformatf("redirect to rename took %0d cycles on an icache hit", be.lat_max), 1);
     end
+    if (test_name == "way_cost") check_way_cost(ic_misses);
+    if (test_name == "override_lag") check_override_lag(ic_misses, way_reads);
     if (test_name == "lat_uc_hit") begin
       if (uc_blocks == 0) port_error("counter 14 shows no block from the micro-op cache", 1);
       else if (be.lat_samples == 0) port_error("no redirect latency was sampled", 1);
@@ -921,6 +923,61 @@ module tb_top;
                gshare.index_bits);
       $display("METRIC %s dataway blocks=%0d reads=%0d", run_name, blocks_started, way_reads);
     end
+  endtask
+
+  // A wrong way costs one cycle, or two when a line is installed in its compare cycle, so the
+  // run may take at most that much longer to reach its last micro-op than the same run with
+  // way prediction off, whose cycle count is given as +base_cycles.
+  task automatic check_way_cost(longint unsigned ic_misses);
+    longint unsigned way_replays;
+    longint unsigned base_cycles;
+    longint unsigned allowed;
+    longint signed extra;
+    int bound;
+    read_counter(13, way_replays);
+    $display("METRIC %s way_cost cycles=%0d replays=%0d ic_misses=%0d", run_name,
+             be.trace_done_cycle, way_replays, ic_misses);
+    if (!way_prediction) begin
+      if (way_replays != 0)
+        port_error($sformatf("counter 13 reads %0d way replays with way prediction off",
+                             way_replays), 1);
+      return;
+    end
+    if ($value$plusargs("min_replays=%d", bound))
+      at_least("way replays (counter 13)", way_replays, bound);
+    if (!$value$plusargs("base_cycles=%d", base_cycles) || base_cycles == 0) begin
+      port_error("way_cost run without +base_cycles from the run with way prediction off", 1);
+      return;
+    end
+    extra = longint'(be.trace_done_cycle) - longint'(base_cycles);
+    allowed = way_replays + (ic_misses < way_replays ? ic_misses : way_replays);
+    $display("METRIC %s way_cost base=%0d extra=%0d per_replay=%0.3f allowed=%0d", run_name,
+             base_cycles, extra, way_replays ? real'(extra) / way_replays : 0.0, allowed);
+    if (extra > longint'(allowed))
+      port_error($sformatf("%0d way replays cost %0d cycles at rename, above %0d", way_replays,
+                           extra, allowed), 1);
+  endtask
+
+  // Which blocks read four data ways is not visible at the ports, so the way rules after an
+  // override are not checked here. Counter 11 must still lie between one and four reads per
+  // access, plus one read for each reread, of which there is at most one per way replay.
+  task automatic check_override_lag(longint unsigned ic_misses, longint unsigned way_reads);
+    longint unsigned accesses;
+    longint unsigned way_replays;
+    longint unsigned overrides;
+    int bound;
+    read_counter(9, accesses);
+    read_counter(13, way_replays);
+    read_counter(6, overrides);
+    $display("METRIC %s override_lag overrides=%0d ic_misses=%0d accesses=%0d way_reads=%0d replays=%0d",
+             run_name, overrides, ic_misses, accesses, way_reads, way_replays);
+    if ($value$plusargs("min_overrides=%d", bound))
+      at_least("F2 overrides (counter 6)", overrides, bound);
+    if ($value$plusargs("min_misses=%d", bound))
+      at_least("icache misses (counter 10)", ic_misses, bound);
+    if (way_reads < accesses || way_reads > 4 * accesses + way_replays)
+      port_error($sformatf("counter 11 reads %0d data-way reads for %0d accesses and %0d replays",
+                           way_reads, accesses, way_replays), 1);
   endtask
 
   // lower bounds that a micro-op cache program sets for its counters
@@ -1063,6 +1120,12 @@ module tb_top;
         be.lat_mode   = test_name == "lat_ic" ? 1 : test_name == "lat_way" ? 3 : 2;
         be.lat_full   = $test$plusargs("lat_full");
       end
+      "way_cost": begin
+        be.ready_pct  = 100;
+        be.retire_min = 8;
+        be.retire_max = 8;
+      end
+      "override_lag": be.ready_pct = 100;
       "ooo": begin
         if ($value$plusargs("ooo_pct=%d", value)) be.ooo_pct = value;
         else be.ooo_pct = 70;
@@ -1339,7 +1402,8 @@ module tb_top;
             !directed.gen_ftq_reuse(gen_dir, 120) || !directed.gen_straddle(gen_dir, 400) ||
             !directed.gen_alias(gen_dir, 80, 12) || !directed.gen_decay(gen_dir, 3300) ||
             !directed.gen_cold_ubtb(gen_dir, 72, 60) || !directed.gen_stale_way(gen_dir, 24, 60) ||
-            !directed.gen_ras_overflow(gen_dir, 36, 60))
+            !directed.gen_ras_overflow(gen_dir, 36, 60) || !directed.gen_way_cost(gen_dir, 120) ||
+            !directed.gen_override_lag(gen_dir, 12))
           finish_test(0);
       end
       finish_test(1);

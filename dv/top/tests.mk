@@ -114,6 +114,17 @@ $(eval $(call TOP_TEST,lat_way_stale,283,+test=lat_way $(call TOP_GEN_ARGS,stale
 $(eval $(call TOP_TEST,lat_way_off,283,+test=lat_way +ctrl=4 $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_way_stale_uc,283,+test=lat_way +ctrl=7 $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
 
+# the cost of a wrong way at rename against the same run with way prediction off, and an override
+# of a younger block while fetch waits on refills; fixed latencies keep the two way_cost runs alike
+TOP_WAY_ARGS := +test=way_cost +axi_lat_min=16 +axi_lat_max=16 $(call TOP_GEN_ARGS,way_cost)
+TOP_WAY_BASE = $$$$(awk '$$$$1 == "METRIC" && $$$$2 == "way_cost_off" && $$$$3 == "way_cost" \
+	{ for (i = 4; i <= NF; i++) if ($$$$i ~ /^cycles=/) print substr($$$$i, 8) }' $(TOP_LOGS_DIR)/way_cost_off.log)
+$(eval $(call TOP_TEST,way_cost_off,379,$(TOP_WAY_ARGS) +ctrl=0,$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,way_cost,379,$(TOP_WAY_ARGS) +ctrl=2 +min_replays=300 +base_cycles=$(TOP_WAY_BASE),\
+	$(TOP_GEN)/.done $(TOP_LOGS_DIR)/way_cost_off.log))
+$(eval $(call TOP_TEST,override_lag,383,+test=override_lag +ctrl=2 +axi_lat_min=20 +axi_lat_max=40 \
+	+min_overrides=1000 +min_misses=500 $(call TOP_GEN_ARGS,override_lag),$(TOP_GEN)/.done))
+
 # redirect order, return stack overflow, usefulness decay
 $(eval $(call TOP_TEST,ooo_branchy,131,+test=ooo $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
 $(eval $(call TOP_TEST,ooo_sv39_dispatch,137,+test=ooo +satp_mode=8 $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))

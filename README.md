@@ -259,10 +259,15 @@ Weaknesses:
   one. A redirect to a 32-bit instruction at the last parcel of its window
   whose first block has a wrong way from the FTQ (an override with a stale
   BTB way) pays the one-cycle reread and takes 9 cycles on an icache hit.
-  The cost of a reread (one cycle) is not checked by any test, the icache
-  unit testbench ties `cmp_reread_ok` low, and no test makes fetch dequeue
-  blocks that survive an override after it, where the four-way rule must
-  skip them. The rule that keeps a block behind an open icache block out of
+  The cost of a reread (one cycle) is checked only over a whole run, by
+  `way_cost` against the same program with way prediction off, and the two
+  runs also differ in the blocks fetched and in the misses, so the cost of
+  one reread is not isolated. The icache unit testbench ties `cmp_reread_ok`
+  low. `override_lag` makes fetch dequeue blocks behind a miss while F2
+  overrides younger ones, but which blocks read four data ways is not
+  visible at the ports, so the four-way rule after an override (design
+  review cases WP2 and WP5) is checked there only through the micro-op
+  stream and the range of counter 11. The rule that keeps a block behind an open icache block out of
   the micro-op cache sends one block through the icache at such a path
   change even when no instruction straddles.
 - A block woken by a refill reads the tag array and one data way again and
