@@ -162,9 +162,9 @@ cycle that installs a line. Which block replayed is not visible at the ports,
 so the cost is checked over the run, not per block. The two runs also
 differ in the blocks fetched and in the misses, so the check bounds the net
 cost of the replays and does not isolate the cost of one. In ``make
-build/top/logs/way_cost.log`` the run with 514 replays reached its last micro-op 2,295 cycles
-before the base (82,727 against 85,022), with 21,425 blocks started at IF0
-against 19,394 and 3,841 misses against 3,891.
+build/top/logs/way_cost.log`` the run with 514 replays reached its last
+micro-op 2,295 cycles before the base (82,727 against 85,022), with 21,425
+blocks started at IF0 against 19,394 and 3,841 misses against 3,891.
 
 ``override_lag`` runs ``override_lag`` with AXI latencies of 20 to 40
 cycles, so that blocks wait in the FTQ behind a miss while F2 overrides

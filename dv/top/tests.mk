@@ -115,7 +115,7 @@ $(eval $(call TOP_TEST,lat_way_off,283,+test=lat_way +ctrl=4 $(call TOP_GEN_ARGS
 $(eval $(call TOP_TEST,lat_way_stale_uc,283,+test=lat_way +ctrl=7 $(call TOP_GEN_ARGS,stale_way),$(TOP_GEN)/.done))
 
 # the cost of a wrong way at rename against the same run with way prediction off, and an override
-# of a younger block while fetch waits on refills; fixed latencies keep the two way_cost runs alike
+# of a younger block while fetch waits on refills. Fixed latencies keep the two way_cost runs alike.
 TOP_WAY_ARGS := +test=way_cost +axi_lat_min=16 +axi_lat_max=16 $(call TOP_GEN_ARGS,way_cost)
 TOP_WAY_BASE = $$$$(awk '$$$$1 == "METRIC" && $$$$2 == "way_cost_off" && $$$$3 == "way_cost" \
 	{ for (i = 4; i <= NF; i++) if ($$$$i ~ /^cycles=/) print substr($$$$i, 8) }' $(TOP_LOGS_DIR)/way_cost_off.log)
