@@ -140,6 +140,11 @@ module hf_tage_checker #(
     end
   end
 
+  final begin
+    $display("COVER tage decay beside an allocated row: %0d in the push cycle, %0d while queued, %0d in the drain cycle",
+             decay_alloc_push, decay_alloc_queued, decay_alloc_drain);
+  end
+
 endmodule
 
 module hf_tage_bank_checker #(

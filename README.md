@@ -214,7 +214,10 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   that succeed and reaches three decays, all matched by the TAGE monitor, but
   none falls in the update of an allocation. The TAGE unit testbenches
   (`test-tage`, `test-tage-table`) cover a decay in the cycle of an
-  allocation.
+  allocation. The bound TAGE checker also covers a decay while an allocated
+  row is pushed into, held in or drained from a table's write queue, and
+  none of the three decays of `decay_rows` (`make build/top/logs/decay_rows.log`)
+  hits any of them.
 
 Weaknesses:
 
