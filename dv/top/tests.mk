@@ -26,11 +26,10 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # lat_uc_hit: the first redirect to a block start without a BTB entry takes 12 cycles, against 5,
 # when the block holds a direct jump that the prediction misses
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
-# decay_rows: three decays happen, none in the update of an allocation, a required cover point
-# lat_way_stale: a stale set way entry at a redirect takes 12 cycles to rename on an icache hit, against 8
-# lat_way_stale_uc: the same with the micro-op cache on takes up to 16 cycles at the window-end addi
-# lat_ic_full: a redirect into a full FTQ takes up to 10 cycles to rename on an icache hit, against 8
-TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_way_stale lat_way_stale_uc lat_ic_full
+# decay_rows: three decays happen, none in the update of an allocation, a required cover point;
+# the target's window holds one branch, so no slot 1 can allocate in the decaying update
+# lat_ic_full: a redirect into a full FTQ takes up to 9 cycles to rename on an icache hit, against 8
+TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_ic_full
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -355,8 +354,11 @@ END {
 endef
 export TOP_SUMMARY_AWK
 
+# the longest runs start first, so that a parallel make does not end on one of them
+TOP_FIRST := decay_rows bare_br_sort bare_br_interp bare_br_hash prefetch_off
+
 .PHONY: test-top
-test-top: $(TOP_LOGS)
+test-top: $(TOP_FIRST:%=$(TOP_LOGS_DIR)/%.log) $(TOP_LOGS)
 	@awk -v xfail="$(TOP_XFAIL)" -v branch_set="$(TOP_BRANCH_TESTS)" \
 		"$$TOP_SUMMARY_AWK" $(TOP_LOGS)
 
