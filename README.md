@@ -248,6 +248,10 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   T8 as the only candidate the contexts must differ in history bits 310 to
   639 alone, so a failing target needs a new stretch of about 310 history
   bits, 155 cycles or more at two history bits a block, for every failure.
+  The bound TAGE checker also covers a decay while an allocated row is
+  pushed into, held in or drained from a table's write queue, and none of
+  the three decays of `decay_rows` (`make build/top/logs/decay_rows.log`)
+  hits any of them.
 
 Weaknesses:
 
