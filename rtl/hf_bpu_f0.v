@@ -69,6 +69,7 @@ module hf_bpu_f0 (
   localparam [1:0] F0_STOP = 2'd3;
 
   `include "hf_bpu_rec.vh"
+  `include "hf_bpu_start.vh"
 
   // start address outside the translation mode, on the 48 bits kept
   function mode_bad;
@@ -85,35 +86,6 @@ module hf_bpu_f0 (
       end
     end
   endfunction
-
-  // A start formed by adding less than 2^46 to a base address overflowed 48 bits exactly
-  // when the sign flipped between base and result and the result's top two bits differ.
-  function overflow48;
-    input base_msb;
-    input [1:0] result_top;
-    begin
-      overflow48 = base_msb != result_top[1] && result_top[1] != result_top[0];
-    end
-  endfunction
-
-  // targets formed by an adder, as opposed to indirect predictions
-  function relative;
-    input taken;
-    input [CFI_W-1:0] cfi;
-    begin
-      relative = !taken || cfi == `HF_CFI_BR || cfi == `HF_CFI_JAL || cfi == `HF_CFI_CALL;
-    end
-  endfunction
-
-  // verilator lint_off UNUSEDSIGNAL
-  // the window offset bits are dropped
-  function [VA_W-1:0] next_window;
-    input [VA_W-1:0] pc;
-    begin
-      next_window = {pc[VA_W-1:5] + 1'b1, 5'd0};
-    end
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   reg [1:0] f0_mode_reg;
   reg [1:0] f0_mode_next;

@@ -95,6 +95,7 @@ module hf_bpu_pred (
 
   `include "hf_ftq_ptr.vh"
   `include "hf_bpu_rec.vh"
+  `include "hf_bpu_start.vh"
 
   function is_call;
     input [CFI_W-1:0] cfi;
@@ -102,35 +103,6 @@ module hf_bpu_pred (
       is_call = cfi == `HF_CFI_CALL || cfi == `HF_CFI_ICALL;
     end
   endfunction
-
-  // A start formed by adding less than 2^46 to a base address overflowed 48 bits exactly
-  // when the sign flipped between base and result and the result's top two bits differ.
-  function overflow48;
-    input base_msb;
-    input [1:0] result_top;
-    begin
-      overflow48 = base_msb != result_top[1] && result_top[1] != result_top[0];
-    end
-  endfunction
-
-  // targets formed by an adder, as opposed to indirect predictions
-  function relative;
-    input taken;
-    input [CFI_W-1:0] cfi;
-    begin
-      relative = !taken || cfi == `HF_CFI_BR || cfi == `HF_CFI_JAL || cfi == `HF_CFI_CALL;
-    end
-  endfunction
-
-  // verilator lint_off UNUSEDSIGNAL
-  // the window offset bits are dropped
-  function [VA_W-1:0] next_window;
-    input [VA_W-1:0] pc;
-    begin
-      next_window = {pc[VA_W-1:5] + 1'b1, 5'd0};
-    end
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // The start parcel is folded into the block address that indexes the
   // direction and indirect tables, so the blocks of one window get their own
