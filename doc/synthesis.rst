@@ -324,11 +324,30 @@ Endpoint                               Slack    Path after ``hf_bpu_redirect`` a
 =====================================  =======  ===========================================
 
 The redirect inputs come from backend flops, and the architecture allows them
-to address an array in their arrival cycle and nothing deeper. Registering the
-redirect in ``hf_bpu_redirect`` is a change of pipeline timing and has not
-been made. Until it is, no change inside the units that act on the redirect
-can close timing, because the redirect arrives there with about 700 ps of the
-cycle left.
+to address an array in their arrival cycle and nothing deeper. The redirect
+is now registered in ``hf_bpu_redirect`` (design review cases S1 and RR1 to
+RR4): fetch, predecode, decode and the micro-op queue drop their blocks on
+the port's valid alone, and the FTQ rewrite, history, return-stack and loop
+repairs act on registered fields in the next cycle. The whole-design figures
+above were measured before that change, and ``make synth-hf_ifu`` has not
+been completed on it. The unit runs below put 1,000 ps of input delay on
+every input, so the old path from the port through ``hf_ftq`` shows only in
+the whole design.
+
+=========================  ==================  ==================
+Run (WC setup)             before the change   after the change
+=========================  ==================  ==================
+``make synth-hf_ftq`` WNS  -1,383.8 ps         -1,408.2 ps
+``make synth-hf_bpu`` WNS  -959.5 ps           -1,139.2 ps
+``make synth-hf_bpu`` TNS  -8.50 million ps    -6.28 million ps
+=========================  ==================  ==================
+
+Inside ``hf_bpu`` the worst slack of the return stack went from -678 to
+-541 ps, of the history from -620 to -593 ps and of TAGE from -589 to
+-397 ps, while the loop predictor's went from -960 to -1,139 ps, with its
+worst path now starting at the early-redirect valid. Both ``hf_bpu`` runs
+predate the per-entry update of the loop predictor described below. The
+worst path of ``hf_ftq`` is an input-to-output path in both runs.
 
 Inside the predictor units the following structures are deep or large:
 
