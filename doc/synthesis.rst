@@ -168,17 +168,17 @@ table below gives each unit's slack inside it. Both runs fail timing.
 
 Run 1 is main 2b5f5a2. Its raw column is the timing step as it then stood
 (no electrical repair, reset timed with the data inputs), and the next column
-applies the timing steps of wt-synth b41f541 to the same netlist. Run 2 is
-wt-synth 2d2349c, which adds to main's fetch and decode split the corrector
+applies the timing steps of commit b41f541 to the same netlist. Run 2 is
+commit 2d2349c, which adds to main's fetch and decode split the corrector
 tables on macros, the one-hot F2 select of ``hf_tage`` and the ``hf_ras``
 top searched from registers, timed with the steps of b41f541. The history
-and stale-flag write changes of wt-synth 4d25b53 came after run 2 and have
+and stale-flag write changes of commit 4d25b53 came after run 2 and have
 not been synthesized.
 
 ========================================  ==============  ==============  ==============
 Figure                                    Run 1, raw      Run 1           Run 2
 ========================================  ==============  ==============  ==============
-RTL                                       main 2b5f5a2    main 2b5f5a2    wt-synth 2d2349c
+RTL                                       main 2b5f5a2    main 2b5f5a2    commit 2d2349c
 Timing steps                              before repair   b41f541         b41f541
 Cells                                     1,102,654       1,102,654       1,046,439
 Macros                                    163             163             167
