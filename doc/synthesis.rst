@@ -162,7 +162,45 @@ reset paths at WC and at BC. A negative figure is a violation.
 ``make synth-hf_ifu`` writes the same row to
 ``build/syn/reports/asap7/hf_ifu/base/hf_summary.txt``.
 
-Only ``make synth-hf_ifu`` has been run, twice. The unit designs of ``make
+Run 3 is ``make synth-hf_ifu`` on commit f54eee3, the first with the
+registered backend redirect, timed with the same steps: 1,057,796 cells and
+167 macros, worst setup slack -2,014.5 ps at WC (28,189 ns total) and
+-210.6 ps at BC, hold met at both corners (+39.4 ps WC, +3.0 ps BC). The
+worst path starts at ``s_redirect_valid``, passes the drop broadcast of
+``hf_bpu_redirect`` and then spends about 2.9 ns in the alignment and decode
+logic of ``hf_uopc_ibuf`` before ``d1_cause_reg``. Units with failing
+endpoints at WC, by worst slack:
+
+==========================  ===========  ==========
+Unit                        WC slack     Failing
+==========================  ===========  ==========
+``u_uopc``                  -2,014.5 ps  800
+``u_uopc/u_ibuf``           -1,706.4 ps  69
+``u_uopc/u_cache``          -1,354.0 ps  10,935
+``u_uopc/u_queue``          -1,182.4 ps  4,390
+``u_fetch``                 -1,084.8 ps  162
+``u_fetch/u_buffer``        -980.6 ps    508
+``u_fetch/u_waypred``       -811.3 ps    3,900
+``u_bpu/u_pred/u_tage``     -776.1 ps    6,377
+``u_uopc/u_fill``           -713.3 ps    2,893
+``u_ctl``                   -709.3 ps    320
+``u_fetch/u_prefetch``      -608.4 ps    126
+``u_fetch/u_outq``          -606.1 ps    1,483
+``u_ftq``                   -600.5 ps    159
+``u_bpu/u_ras``             -574.4 ps    48
+``u_uopc/u_deliver``        -565.9 ps    1,923
+``u_fetch/u_itlb``          -246.9 ps    116
+``u_bpu/u_ghist``           -217.7 ps    1,024
+``u_ftq/u_meta``            -126.1 ps    16
+``u_bpu/u_pred/u_ittage``   -45.7 ps     1,703
+==========================  ===========  ==========
+
+``hf_bpu_redirect``, ``hf_bpu_f0``, ``hf_ubtb``, ``hf_btb``, ``hf_pdec`` and
+the icache have no failing endpoint in run 3. The run predates the R5
+overflow flags, the per-entry loop predictor update, the corrector's
+recent-write forwarding and the way-prediction change.
+
+Runs 1 and 2 were the first two of ``make synth-hf_ifu``. The unit designs of ``make
 synth`` were not run, because the whole design completes and the per-unit
 table below gives each unit's slack inside it. Both runs fail timing.
 
@@ -328,9 +366,9 @@ to address an array in their arrival cycle and nothing deeper. The redirect
 is now registered in ``hf_bpu_redirect`` (design review cases S1 and RR1 to
 RR4): fetch, predecode, decode and the micro-op queue drop their blocks on
 the port's valid alone, and the FTQ rewrite, history, return-stack and loop
-repairs act on registered fields in the next cycle. The whole-design figures
-above were measured before that change, and ``make synth-hf_ifu`` has not
-been completed on it. The unit runs below put 1,000 ps of input delay on
+repairs act on registered fields in the next cycle. Runs 1 and 2 were
+measured before that change and run 3 after it. The unit runs below put
+1,000 ps of input delay on
 every input, so the old path from the port through ``hf_ftq`` shows only in
 the whole design.
 

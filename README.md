@@ -135,7 +135,7 @@ full run of `.ci/run`. The clock is measured by `make synth-hf_ifu`
 | Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.8%, 97.5%, 98.6% | met |
 | Icache data-way reads per fetch block | at most 1.2 | 0.066 | met |
 | TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.9% | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,519 ps | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,015 ps | missed |
 
 `make test-top` also prints the array reads per block of every predictor
 structure and of the icache and micro-op cache (the bimodal, tagged and
@@ -185,23 +185,21 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   about 1%. The loop override gains 42 mispredicts on `br_sort` and loses 33
   on `br_interp` and 76 on `br_hash`, and it never catches the eight-step
   hash-chain exit of `br_hash` that a model without speculation catches.
-- The clock is missed after two synthesis runs: `make synth-hf_ifu`
-  (hierarchical, 75 minutes, 1,046,439 cells and 167 macros) gives a worst
-  setup slack of -2,519 ps at WC and -464 ps at BC, with hold met at both
-  corners. The worst path of almost every unit started at the backend
-  redirect input, which every unit used in its arrival cycle. The redirect
-  is now registered in `hf_bpu_redirect` (design review case S1), and the
-  return-stack and loop repairs take registered fields, but `make
-  synth-hf_ifu` has not been run since, so these figures predate the change.
-  `hf_tage_loop`, changed since to update each entry on its own, was
-  synthesized alone (`make synth-hf_tage_loop SYN_UNITS=hf_tage_loop`): its
-  worst register endpoint has 17 ps of setup slack at WC, against -887 ps
-  before the change, and its lookup outputs miss by up to 341 ps under the
-  unit constraints (`doc/synthesis.rst`). The other unit designs of `make
-  synth` were not run, no setup repair was run, and wire delay is not
-  modelled. The last changes to `hf_ghist` and
-  `hf_tage_table`, and the merged block-formation, straddle and latency RTL,
-  were not synthesized.
+- The clock is missed after three synthesis runs. The third `make
+  synth-hf_ifu` (hierarchical, on commit f54eee3 with the registered
+  backend redirect, 1,057,796 cells and 167 macros) gives a worst setup slack
+  of -2,015 ps at WC and -211 ps at BC, with hold met at both corners,
+  against -2,519 ps and -464 ps before the change. The worst path now runs
+  from the port's valid through the drop broadcast into the instruction
+  buffer of `hf_uopc`, whose alignment and decode take about 2.9 ns in the
+  same cycle. `hf_uopc_cache` (-1,354 ps), `hf_uopc_queue` (-1,182 ps),
+  `hf_fetch_buffer` (-981 ps), `hf_fetch_waypred` (-811 ps) and `hf_tage`
+  (-776 ps) fail too (`doc/synthesis.rst`). The run predates the R5 overflow
+  flags, the loop predictor's per-entry update (alone, `make
+  synth-hf_tage_loop SYN_UNITS=hf_tage_loop`: worst register endpoint +17 ps
+  at WC against -887 ps before), the corrector's recent-write forwarding and
+  the way-prediction change. No setup repair beyond resizing was run, and
+  wire delay is not modelled.
 - `make test` on two cores still takes much longer than the ten-minute aim,
   about 26 minutes by an estimate from processor seconds. The parts were
   measured one after another on the shared 8-core machine at a load of 6 to
