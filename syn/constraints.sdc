@@ -2,8 +2,9 @@ set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk]
 set data_inputs [all_inputs -no_clocks]
 
-# skew and jitter estimate until a clock tree exists
-set_clock_uncertainty -setup 50 [get_clocks clk]
+# skew, jitter and wire delay until layout measures them: 50 ps of skew and
+# jitter plus 200 ps for the wires that synthesis does not see
+set_clock_uncertainty -setup 250 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # neighbours use 40% of the cycle on each side of the boundary
