@@ -55,6 +55,53 @@ hf_ram_sp,         RAM wrappers: single-port and one-read-one-write
 hf_ram_1r1w
 =================  ==============================================================
 
+Timing budget
+-------------
+
+The clock is 2,500 ps. Synthesis holds 250 ps of it as setup uncertainty,
+50 ps for skew and jitter and 200 ps for the wire delay that synthesis does
+not see, so 2,250 ps remain for clock-to-output, logic and setup. The rules
+below divide that time between units. A unit here is a module with its own
+file, so ``hf_fetch_outq`` and ``hf_pdec`` are two units.
+
+=============================  =================================================
+Signal                         Budget at the slow corner (WC)
+=============================  =================================================
+Output of a unit               A flop, or a shallow function of flops of the
+                               same unit, settled 625 ps after the clock edge
+Input of a unit                Arrives at 625 ps; 1,625 ps remain to the
+                               capturing flop or macro pin
+Unit input to unit output      None, except the paths listed below
+Backend port of ``hf_ifu``     Arrives at 1,000 ps (late input, see below)
+Output port of ``hf_ifu``      A flop, settled by 1,500 ps
+Macro read data                Used in the cycle after the address; the macro's
+                               clock-to-output counts against the reading stage
+=============================  =================================================
+
+No combinational path passes through more than two units, the unit that
+drives a shallow output and the unit that captures it. A path that needs
+a third unit is cut by a register, and the stage count of every cycle
+target below must still hold.
+
+A late input is used in its arrival cycle only to clear valid bits, to
+enable the registers that capture the input's own fields and to address an
+array, whose macro latches the address like a register. It passes at most
+one gate before that flop or macro pin. It never selects, aligns or
+compares data in its arrival cycle. The backend redirect is therefore seen
+by fetch, predecode, decode, the delivery stage and the micro-op queue only
+as a clear of every valid bit, and by the prediction side only through its
+register in the next cycle.
+
+``hf_ctl`` counts events that leave a flop of the unit that raises them, so
+an event is counted one cycle after the cycle it describes. No event is
+formed in one unit and counted in another in the same cycle.
+
+Unit runs of ``make synth`` apply this budget at the unit's ports: 625 ps
+of input delay on every input, 1,000 ps on the ports that come from the
+backend, and 1,625 ps of output delay on every output, so that an output
+must settle by 625 ps. A unit that meets these figures alone meets them in
+``hf_ifu``, up to wire delay.
+
 Prediction pipeline
 -------------------
 
