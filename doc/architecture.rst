@@ -71,9 +71,9 @@ Output of a unit               A flop, or a shallow function of flops of the
                                same unit, settled 625 ps after the clock edge
 Input of a unit                Arrives at 625 ps; 1,625 ps remain to the
                                capturing flop or macro pin
-Unit input to unit output      None, except the paths listed below
+Unit input to unit output      None
 Backend port of ``hf_ifu``     Arrives at 1,000 ps (late input, see below)
-Output port of ``hf_ifu``      A flop, settled by 1,500 ps
+Output port of ``hf_ifu``      A flop, settled by 1,250 ps
 Macro read data                Used in the cycle after the address; the macro's
                                clock-to-output counts against the reading stage
 =============================  =================================================
