@@ -7,9 +7,25 @@ set data_inputs [all_inputs -no_clocks]
 set_clock_uncertainty -setup 250 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
-# neighbours use 40% of the cycle on each side of the boundary
+# the whole design: neighbours use 40% of the cycle on each side of the boundary
 set_input_delay -max 1000 -clock clk $data_inputs
 set_output_delay -max 1000 -clock clk [all_outputs]
+
+# a unit alone: the timing budget of the architecture, where a unit's outputs
+# settle by 625 ps and its inputs arrive then, and the ports that come from
+# the backend or the bus masters keep the whole design's figures
+if {$::env(DESIGN_NAME) != "hf_ifu"} {
+  set late_inputs [get_ports -quiet {be_* s_* m_axi_* m_uop_ready priv satp context_switch reset_pc}]
+  set_input_delay -max 625 -clock clk $data_inputs
+  if {[llength $late_inputs] > 0} {
+    set_input_delay -max 1000 -clock clk $late_inputs
+  }
+  set port_outputs [get_ports -quiet {m_* s_apb_* s_fence_ready}]
+  set_output_delay -max 1625 -clock clk [all_outputs]
+  if {[llength $port_outputs] > 0} {
+    set_output_delay -max 1000 -clock clk $port_outputs
+  }
+}
 
 # earliest change is a bare neighbour flop at the fast corner, and the
 # receiving flop needs up to 10 ps of hold after the edge
