@@ -38,7 +38,8 @@ module hf_ras_mon (
       ras_expect.delete();
     end
     else begin
-      // the address a popping block at F2 uses
+      // the address a popping block at F2 uses, unless the stack is empty
+      if (op_valid && op_pop && model.empty()) ras_empty_pops++;
       if (op_valid && op_pop && model.top(expected)) begin
         mon_checks++;
         if (top_addr !== expected)

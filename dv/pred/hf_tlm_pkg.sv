@@ -69,6 +69,65 @@ package hf_tlm_pkg;
     return 8 << table_index;
   endfunction
 
+  // predictor sizes of a build, P unless +pred_build=E; arrays keep P's dimensions and a smaller
+  // build uses their low tables
+  class hf_pred_build;
+    string name;
+    int tage_tables;
+    int hist_len[TageTables];
+    int tag_width[TageTables];
+    int ittage_tables;
+
+    static function hf_pred_build p();
+      hf_pred_build b = new();
+      b.name = "P";
+      b.tage_tables = TageTables;
+      for (int i = 0; i < TageTables; i++) begin
+        b.hist_len[i]  = tage_hist_len(i);
+        b.tag_width[i] = tage_tag_width(i);
+      end
+      b.ittage_tables = IttTables;
+      return b;
+    endfunction
+
+    static function hf_pred_build e();
+      hf_pred_build b = new();
+      int lengths[4] = '{4, 13, 40, 128};
+      int widths[4] = '{8, 9, 10, 11};
+      b.name = "E";
+      b.tage_tables = 4;
+      foreach (b.hist_len[i]) begin
+        b.hist_len[i]  = i < 4 ? lengths[i] : 0;
+        b.tag_width[i] = i < 4 ? widths[i] : 0;
+      end
+      b.ittage_tables = 0;
+      return b;
+    endfunction
+
+    static function hf_pred_build from_plusargs();
+      string choice;
+      if (!$value$plusargs("pred_build=%s", choice)) choice = "P";
+      if (choice == "E" || choice == "e") return e();
+      if (choice != "P" && choice != "p") $fatal(1, "unknown +pred_build=%s", choice);
+      return p();
+    endfunction
+
+    // bimodal and tagged storage, the budget of the same-storage gshare baseline
+    function int unsigned storage_bits();
+      int unsigned bits = 2 * BimRows * Slots;
+      for (int i = 0; i < tage_tables; i++)
+        bits += TageRows * Slots * (tag_width[i] + `HF_TAGE_CTR_W + `HF_TAGE_U_W);
+      return bits;
+    endfunction
+
+    // largest power-of-two count of 2-bit counters that fits that storage
+    function int unsigned gshare_index_bits();
+      int unsigned index_bits = 0;
+      while ((64'd2 << (index_bits + 1)) <= storage_bits()) index_bits++;
+      return index_bits;
+    endfunction
+  endclass
+
   // ftq pointer arithmetic
   function automatic ptr_t ptr_inc(ptr_t ptr);
     ptr_t next;
@@ -141,16 +200,21 @@ package hf_tlm_pkg;
     bit [IttTables*8-1:0] it_idx;
     bit [IttTables*IttTagW-1:0] it_tag1;
     bit [IttTables*IttTagW-1:0] it_tag2;
+    hf_pred_build build;
+
+    function new(hf_pred_build build = null);
+      this.build = build != null ? build : hf_pred_build::p();
+    endfunction
 
     function void compute(hf_hist hist);
       bit [TagMax-1:0] value;
-      for (int i = 0; i < TageTables; i++) begin
-        value = hist.fold(tage_hist_len(i), TageRowW);
+      for (int i = 0; i < build.tage_tables; i++) begin
+        value = hist.fold(build.hist_len[i], TageRowW);
         idx[TageRowW*i+:TageRowW] = value[TageRowW-1:0];
-        tag1[TagMax*i+:TagMax] = hist.fold(tage_hist_len(i), tage_tag_width(i));
-        tag2[TagMax*i+:TagMax] = hist.fold(tage_hist_len(i), tage_tag_width(i) - 1);
+        tag1[TagMax*i+:TagMax] = hist.fold(build.hist_len[i], build.tag_width[i]);
+        tag2[TagMax*i+:TagMax] = hist.fold(build.hist_len[i], build.tag_width[i] - 1);
       end
-      for (int i = 0; i < IttTables; i++) begin
+      for (int i = 0; i < build.ittage_tables; i++) begin
         value = hist.fold(ittage_hist_len(i), 8);
         it_idx[8*i+:8] = value[7:0];
         value = hist.fold(ittage_hist_len(i), IttTagW);
@@ -288,8 +352,12 @@ package hf_tlm_pkg;
     int unsigned allocations;
     int unsigned alloc_failures;
     longint unsigned serial;
+    hf_pred_build build;
+    int tables;
 
-    function new();
+    function new(hf_pred_build build = null);
+      this.build = build != null ? build : hf_pred_build::p();
+      tables = this.build.tage_tables;
       reset();
       decay_low_next = 0;
     endfunction
@@ -326,11 +394,13 @@ package hf_tlm_pkg;
     endfunction
 
     static function int unsigned row_of(
-        va_t pc, int table_index, bit [TageTables*TageRowW-1:0] fold_idx, bit [PathW-1:0] phist);
+        va_t pc, int table_index, bit [TageTables*TageRowW-1:0] fold_idx, bit [PathW-1:0] phist,
+        hf_pred_build build = null);
       bit [VaW-6:0] b = pc[VaW-1:5];
       bit [PathW-1:0] p = phist;
       bit [8:0] p9;
-      int keep = tage_hist_len(table_index) < PathW ? tage_hist_len(table_index) : PathW;
+      int length = build != null ? build.hist_len[table_index] : tage_hist_len(table_index);
+      int keep = length < PathW ? length : PathW;
       for (int j = keep; j < PathW; j++) p[j] = 1'b0;
       p9 = p[8:0] ^ {2'b00, p[15:9]};
       return b[8:0] ^ b[17:9] ^ fold_idx[TageRowW*table_index+:TageRowW] ^ p9;
@@ -338,9 +408,10 @@ package hf_tlm_pkg;
 
     static function bit [TagMax-1:0] tag_of(va_t pc, int table_index,
                                             bit [TageTables*TagMax-1:0] fold_tag1,
-                                            bit [TageTables*TagMax-1:0] fold_tag2);
+                                            bit [TageTables*TagMax-1:0] fold_tag2,
+                                            hf_pred_build build = null);
       bit [VaW-6:0] b = pc[VaW-1:5];
-      int width = tage_tag_width(table_index);
+      int width = build != null ? build.tag_width[table_index] : tage_tag_width(table_index);
       bit [TagMax-1:0] mask = (TagMax'(1) << width) - 1'b1;
       bit [TagMax:0] value;
       value = {1'b0, TagMax'(b)} ^ {1'b0, fold_tag1[TagMax*table_index+:TagMax]}
@@ -356,9 +427,9 @@ package hf_tlm_pkg;
       r.pc = pc;
       r.serial = serial++;
       r.bim_row = b[11:0];
-      for (int i = 0; i < TageTables; i++) begin
-        r.rows[i] = row_of(pc, i, fold_idx, phist);
-        r.tags[i] = tag_of(pc, i, fold_tag1, fold_tag2);
+      for (int i = 0; i < tables; i++) begin
+        r.rows[i] = row_of(pc, i, fold_idx, phist, build);
+        r.tags[i] = tag_of(pc, i, fold_tag1, fold_tag2, build);
         for (int k = 0; k < Slots; k++) begin
           r.rd_tag[i][k] = tag[i][r.rows[i]][k];
           r.rd_ctr[i][k] = ctr[i][r.rows[i]][k];
@@ -369,7 +440,7 @@ package hf_tlm_pkg;
         r.rd_bim[k] = bim[r.bim_row][k];
         r.provider[k] = -1;
         r.alternate[k] = -1;
-        for (int i = TageTables - 1; i >= 0; i--) begin
+        for (int i = tables - 1; i >= 0; i--) begin
           if (r.rd_tag[i][k] == r.tags[i]) begin
             if (r.provider[k] < 0) r.provider[k] = i;
             else if (r.alternate[k] < 0) r.alternate[k] = i;
@@ -407,7 +478,7 @@ package hf_tlm_pkg;
       bit decay = 0;
 
       // old values: the newest remembered write of the row, else the row read at prediction
-      for (int i = 0; i < TageTables; i++) begin
+      for (int i = 0; i < tables; i++) begin
         hf_tage_row_write w = remembered(i, r.rows[i]);
         row_written[i] = 0;
         for (int k = 0; k < Slots; k++) begin
@@ -443,8 +514,8 @@ package hf_tlm_pkg;
               (use_alt == 4'd0 ? use_alt : use_alt - 1'b1);
 
         // allocation when the TAGE direction was wrong
-        if (r.taken[k] != taken && p != TageTables - 1) begin
-          for (int i = p + 1; i < TageTables; i++) begin
+        if (r.taken[k] != taken && p != tables - 1) begin
+          for (int i = p + 1; i < tables; i++) begin
             if (new_u[i][k] == 2'd0) begin
               alloc_table = i;
               break;
@@ -458,7 +529,7 @@ package hf_tlm_pkg;
             if (fail_count > 0) fail_count--;
             allocations++;
           end else begin
-            for (int i = p + 1; i < TageTables; i++) begin
+            for (int i = p + 1; i < tables; i++) begin
               new_u[i][k] = step2(new_u[i][k], 1'b0);
               row_written[i] = 1;
             end
@@ -473,7 +544,7 @@ package hf_tlm_pkg;
       end
 
       // rows are written whole and remembered
-      for (int i = 0; i < TageTables; i++) begin
+      for (int i = 0; i < tables; i++) begin
         hf_tage_row_write w;
         if (!row_written[i]) continue;
         w = new();
@@ -877,10 +948,13 @@ package hf_tlm_pkg;
     va_t addr[RasDepth];
     bit known[RasDepth];
     int unsigned top;
+    // live entries: an overflowing push loses the oldest, a pop of an empty stack stays at 0
+    int unsigned depth;
 
     function void clear();
       foreach (known[i]) known[i] = 0;
-      top = 0;
+      top   = 0;
+      depth = 0;
     endfunction
 
     function hf_ras_stack copy();
@@ -888,6 +962,7 @@ package hf_tlm_pkg;
       other.addr  = addr;
       other.known = known;
       other.top   = top;
+      other.depth = depth;
       return other;
     endfunction
 
@@ -896,8 +971,10 @@ package hf_tlm_pkg;
         top = (top + 1) % RasDepth;
         addr[top] = push_addr;
         known[top] = 1;
+        if (depth < RasDepth) depth++;
       end else if (pop) begin
         top = (top + RasDepth - 1) % RasDepth;
+        if (depth > 0) depth--;
       end
     endfunction
   endclass
@@ -918,12 +995,23 @@ package hf_tlm_pkg;
       in_sync = 1;
     endfunction
 
-    // top of the committed stack with every uncommitted op applied
+    function hf_ras_stack view();
+      hf_ras_stack seen = committed.copy();
+      foreach (pending[i]) seen.apply(pending[i].push, pending[i].pop, pending[i].addr);
+      return seen;
+    endfunction
+
+    // top of the committed stack with every uncommitted op applied; an empty stack predicts
+    // nothing here, because its return takes the target of its BTB slot
     function bit top(output va_t value);
-      hf_ras_stack view = committed.copy();
-      foreach (pending[i]) view.apply(pending[i].push, pending[i].pop, pending[i].addr);
-      value = view.addr[view.top];
-      return view.known[view.top] && in_sync;
+      hf_ras_stack seen = view();
+      value = seen.addr[seen.top];
+      return seen.known[seen.top] && seen.depth > 0 && in_sync;
+    endfunction
+
+    function bit empty();
+      hf_ras_stack seen = view();
+      return seen.depth == 0 && in_sync;
     endfunction
 
     function int position(ptr_t ptr);
@@ -1071,6 +1159,9 @@ package hf_tlm_pkg;
     va_t addr;
   endclass
   hf_ras_expect ras_expect[$];
+
+  // returns predicted at F2 while the return stack held no live entry
+  int unsigned ras_empty_pops;
 
   hf_tage_expect tage_expect[$];
   hf_btb_expect btb_expect[$];

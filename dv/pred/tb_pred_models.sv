@@ -237,13 +237,109 @@ module tb_pred_models;
     expect_int("ittage u unchanged when the alternate agrees", it.u[1][r.rows[1]], 0);
   endtask
 
+  // sizes of the build against the requirements' table of each build
+  task automatic check_sizes(hf_pred_build build);
+    int lengths[$];
+    int widths[$];
+    if (build.name == "E") begin
+      lengths = '{4, 13, 40, 128};
+      widths = '{8, 9, 10, 11};
+      expect_int("E tagged tables", build.tage_tables, 4);
+      expect_int("E ITTAGE tables", build.ittage_tables, 0);
+      // 2 x 4096 x 2 bimodal bits and 1,024 entries of tag, ctr and u in each tagged table
+      expect_int("E gshare storage", build.storage_bits(), 16384 + 1024 * (13 + 14 + 15 + 16));
+      expect_int("E gshare index bits", build.gshare_index_bits(), 15);
+    end else begin
+      lengths = '{4, 8, 17, 35, 72, 150, 310, 640};
+      widths = '{8, 9, 9, 10, 11, 11, 12, 13};
+      expect_int("P tagged tables", build.tage_tables, 8);
+      expect_int("P ITTAGE tables", build.ittage_tables, 5);
+      expect_int("P gshare storage", build.storage_bits(), 16384 + 1024 * 123);
+      expect_int("P gshare index bits", build.gshare_index_bits(), 16);
+    end
+    foreach (lengths[i]) begin
+      expect_int($sformatf("%s history length of T%0d", build.name, i + 1), build.hist_len[i],
+                 lengths[i]);
+      expect_int($sformatf("%s tag width of T%0d", build.name, i + 1), build.tag_width[i],
+                 widths[i]);
+    end
+  endtask
+
+  // Folds, rows and tags of the four E tables for one history, path and block, worked by hand
+  // from the index and tag rules. The history holds h[k] for k in {0, 3, 4, 12, 13, 39, 127,
+  // 128}, so h[4], h[13], h[40] and h[128] test the length of each table.
+  task automatic check_build_e(hf_pred_build build);
+    hf_hist hist = new();
+    hf_folds folds = new(build);
+    hf_tage_model tage = new(build);
+    hf_sc_model sc = new();
+    hf_tage_read r;
+    va_t pc = 48'h0000_8000_1240;
+    int set_bits[8] = '{0, 3, 4, 12, 13, 39, 127, 128};
+    int idx_fold[4] = '{'h009, 'h011, 'h009, 'h00b};
+    int tag_fold1[4] = '{'h09, 'h011, 'h215, 'h01f};
+    int tag_fold2[4] = '{'h09, 'h009, 'h009, 'h295};
+    int rows[4] = '{'h098, 'h142, 'h10a, 'h108};
+    int tags[4] = '{'h89, 'h091, 'h295, 'h5a7};
+    int allocated;
+
+    hist.clear();
+    foreach (set_bits[n]) hist.dirs[set_bits[n]] = 1'b1;
+    hist.path = 16'ha5c3;
+    folds.compute(hist);
+    for (int i = 0; i < 4; i++) begin
+      expect_int($sformatf("E index fold of T%0d", i + 1), folds.idx[9*i+:9], idx_fold[i]);
+      expect_int($sformatf("E tag fold of T%0d", i + 1), folds.tag1[TagMax*i+:TagMax], tag_fold1[i]);
+      expect_int($sformatf("E second tag fold of T%0d", i + 1), folds.tag2[TagMax*i+:TagMax],
+                 tag_fold2[i]);
+    end
+    expect_int("E folds of absent tables", folds.idx[TageTables*TageRowW-1:4*TageRowW], 0);
+
+    // rows use the path history below min(L, 16): 0x003 for T1, 0x1c1 for T2, 0x191 above
+    r = tage.predict(pc, folds.idx, folds.tag1, folds.tag2, folds.path);
+    for (int i = 0; i < 4; i++) begin
+      expect_int($sformatf("E row of T%0d", i + 1), r.rows[i], rows[i]);
+      expect_int($sformatf("E tag of T%0d", i + 1), r.tags[i], tags[i]);
+    end
+    expect_int("E bimodal row", r.bim_row, 'h092);
+    expect_int("E no provider after reset", r.provider[0], -1);
+
+    // the corrector tables take the index folds of T1 to T3
+    begin
+      hf_sc_read c = sc.predict(pc, folds.idx[26:0]);
+      expect_int("E row of S0", c.rows[0], 'h13);
+      expect_int("E row of S1", c.rows[1], 'h1a);
+      expect_int("E row of S2", c.rows[2], 'h02);
+      expect_int("E row of S3", c.rows[3], 'h1a);
+    end
+
+    // a wrong bimodal prediction allocates in T1; a wrong T4, the last table, allocates nowhere
+    void'(tage.update(r, 2'b01, 2'b01));
+    expect_int("E allocation in T1", tage.tag[0][rows[0]][0], tags[0]);
+    allocated = tage.allocations;
+    tage.reset();
+    tage.tag[3][rows[3]][0] = TagMax'(tags[3]);
+    tage.ctr[3][rows[3]][0] = 3'd2;
+    tage.u[3][rows[3]][0] = 2'd1;
+    r = tage.predict(pc, folds.idx, folds.tag1, folds.tag2, folds.path);
+    expect_int("E provider T4", r.provider[0], 3);
+    void'(tage.update(r, 2'b01, 2'b01));
+    expect_int("E no allocation above T4", tage.allocations, allocated);
+    expect_int("E no failure above T4", tage.alloc_failures, 0);
+    expect_int("E T4 counter stepped", tage.ctr[3][rows[3]][0], 3);
+  endtask
+
   initial begin
+    hf_pred_build build = hf_pred_build::from_plusargs();
+    $display("pred models: build %s", build.name);
+    check_sizes(build);
+    if (build.name == "E") check_build_e(build);
     check_sc();
     check_loop();
-    check_ittage();
+    if (build.ittage_tables > 0) check_ittage();
     $display("pred models: %0d checks, %0d errors", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "model self-test failed");
-    $display("PASS tb_pred_models");
+    $display("PASS tb_pred_models build %s", build.name);
     $finish;
   end
 

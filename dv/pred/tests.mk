@@ -40,3 +40,4 @@ $(PRED_BUILD)/models/Vtb_pred_models: dv/pred/tb_pred_models.sv $(PRED_PKG) $(wi
 
 test-pred-models: $(PRED_BUILD)/models/Vtb_pred_models
 	$<
+	$< +pred_build=E

@@ -510,4 +510,52 @@ class hf_tb_directed;
     return write(dir, "ras_overflow");
   endfunction
 
+  // A call from M to the leaf F returns through the stack and leaves it empty. M then jumps to G
+  // without a call, so the return of G always pops an empty stack and always goes to R, the
+  // target its BTB slot learns. The stale entries hold M + 4 or nothing, never R.
+  function bit gen_ras_empty(string dir, int rounds);
+    bit [63:0] main = 64'h8000_0000;
+    bit [63:0] leaf = 64'h8000_0400;
+    bit [63:0] other = 64'h8000_0800;
+    bit [63:0] resume = 64'h8000_0c00;
+    clear();
+    place(main, hf_tb_refdec::enc_j(21'(leaf - main), 5'd1));
+    jal(main + 4, other);
+    place(leaf, 32'(CAddiA0));
+    place(leaf + 2, 32'(CRet));
+    place(other, 32'(CAddiA1));
+    place(other + 2, 32'(CRet));
+    place(resume, 32'(CAddiA2));
+    jal(resume + 2, main);
+    for (int r = 0; r < rounds; r++) begin
+      walk(main, main);
+      walk(leaf, leaf + 2);
+      walk(main + 4, main + 4);
+      walk(other, other + 2);
+      walk(resume, resume + 2);
+    end
+    return write(dir, "ras_empty");
+  endfunction
+
+  // One leaf F is called from two sites in turn, so the return target the micro-BTB holds for
+  // F is the other site's half of the time. Every block ends in a taken transfer.
+  function bit gen_ras_alternate(string dir, int rounds);
+    bit [63:0] main = 64'h8000_0000;
+    bit [63:0] leaf = 64'h8000_0400;
+    clear();
+    place(main, hf_tb_refdec::enc_j(21'(leaf - main), 5'd1));
+    place(main + 4, hf_tb_refdec::enc_j(21'(leaf - main - 4), 5'd1));
+    jal(main + 8, main);
+    place(leaf, 32'(CAddiA0));
+    place(leaf + 2, 32'(CRet));
+    for (int r = 0; r < rounds; r++) begin
+      walk(main, main);
+      walk(leaf, leaf + 2);
+      walk(main + 4, main + 4);
+      walk(leaf, leaf + 2);
+      walk(main + 8, main + 8);
+    end
+    return write(dir, "ras_alternate");
+  endfunction
+
 endclass

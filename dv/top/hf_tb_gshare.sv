@@ -9,17 +9,11 @@ class hf_tb_gshare;
   bit [1:0] counters[];
   bit [31:0] history;
 
-  function new();
-    int tag_widths[`HF_TAGE_TABLES] = '{8, 9, 9, 10, 11, 11, 12, 13};
-    int unsigned entries;
-    entries = `HF_TAGE_ROWS * `HF_BTB_SLOTS;
-    storage_bits = 2 * `HF_BIM_ROWS * `HF_BTB_SLOTS;
-    foreach (tag_widths[i])
-      storage_bits += entries * (tag_widths[i] + `HF_TAGE_CTR_W + `HF_TAGE_U_W);
-
-    // largest power-of-two count of 2-bit counters that fits
-    index_bits = 0;
-    while ((64'd2 << (index_bits + 1)) <= storage_bits) index_bits++;
+  // the storage of the bimodal and tagged tables of the build, P unless given
+  function new(hf_tlm_pkg::hf_pred_build build = null);
+    if (build == null) build = hf_tlm_pkg::hf_pred_build::p();
+    storage_bits = build.storage_bits();
+    index_bits = build.gshare_index_bits();
     counters = new[1 << index_bits];
     reset();
   endfunction

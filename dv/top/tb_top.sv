@@ -674,6 +674,8 @@ module tb_top;
     int returns_below = 0;
     int returns_below_repaired = 0;
     int late_right_repaired = 0;
+    int overwritten_missed = 0;
+    bit targets_seen[bit [63:0]][bit [63:0]];
     foreach (known[i]) known[i] = 0;
     for (int i = 0; i + 1 < be.trace_pc.size(); i++) begin
       bit [2:0] cfi;
@@ -685,19 +687,26 @@ module tb_top;
         stack[top] = be.trace_pc[i] + hf_tb_refdec::insn_bytes(be.trace_insn[i]);
         known[top] = 1;
       end else if (cfi == `HF_CFI_RET) begin
+        bit entry_right;
         bit right;
-        right = known[top] && stack[top] == be.trace_pc[i+1];
+        bit seen;
+        entry_right = known[top] && stack[top] == be.trace_pc[i+1];
+        right = depth > 0 && entry_right;
+        seen = targets_seen.exists(be.trace_pc[i]) &&
+            targets_seen[be.trace_pc[i]].exists(be.trace_pc[i+1]);
         if (depth > 0) depth--;
         top = (top + 31) % 32;
-        if (overflows > 0 && !right) begin
+        if (overflows > 0 && !entry_right) begin
           overwritten_returns++;
           if (be.mispredicted.exists(i)) overwritten_repaired++;
+          else if (!seen) overwritten_missed++;
         end
         if (overflows > 0 && right && depth > 0) begin
           returns_below++;
           if (be.mispredicted.exists(i)) returns_below_repaired++;
         end
         if (right && i >= be.trace_pc.size() / 2 && be.mispredicted.exists(i)) late_right_repaired++;
+        targets_seen[be.trace_pc[i]][be.trace_pc[i+1]] = 1;
       end
     end
     $display(
@@ -712,10 +721,75 @@ module tb_top;
     if ($test$plusargs("ras_exact") && late_right_repaired != 0)
       be.fail($sformatf("%0d returns in the second half of the trace mispredicted with a correct stack entry",
                         late_right_repaired));
-    if (overwritten_repaired != overwritten_returns)
+    // a return past the overflow is predicted from its BTB slot, which can only hold a target
+    // the return has gone to before, so a new target must be repaired
+    if (overwritten_missed != 0)
       be.fail($sformatf(
-              "%0d of %0d returns to an overwritten entry were not repaired; the stack holds more than 32",
-              overwritten_returns - overwritten_repaired, overwritten_returns));
+              "%0d of %0d returns to an overwritten entry went to a new target without a repair; the stack holds more than 32",
+              overwritten_missed, overwritten_returns));
+  endtask
+
+  // Returns that pop an empty stack, after enough blocks for the previous instance of the same
+  // return to have trained its BTB slot, must not be repaired when they go where that instance
+  // went. The stack is modelled with its live depth, so a return past an overflow counts too.
+  task automatic check_empty_returns();
+    int depth = 0;
+    int taken_since[bit [63:0]];
+    bit [63:0] last_target[bit [63:0]];
+    int taken_count = 0;
+    int empty_returns = 0;
+    int trained_returns = 0;
+    int trained_repaired = 0;
+    int live_returns = 0;
+    for (int i = 0; i + 1 < be.trace_pc.size(); i++) begin
+      bit [2:0] cfi;
+      bit [63:0] pc;
+      bit [63:0] next;
+      pc = be.trace_pc[i];
+      next = be.trace_pc[i+1];
+      cfi = sb.refdec.cfi_of(be.trace_insn[i]);
+      if (cfi == `HF_CFI_CALL || cfi == `HF_CFI_ICALL) begin
+        if (depth < 32) depth++;
+      end else if (cfi == `HF_CFI_RET) begin
+        if (depth == 0) begin
+          empty_returns++;
+          if (last_target.exists(pc) && last_target[pc] == next && taken_count - taken_since[pc] >= 64 &&
+              i >= be.trace_pc.size() / 4) begin
+            trained_returns++;
+            if (be.mispredicted.exists(i)) trained_repaired++;
+          end
+        end else begin
+          depth--;
+          live_returns++;
+        end
+        last_target[pc] = next;
+        taken_since[pc] = taken_count;
+      end
+      if (next != pc + hf_tb_refdec::insn_bytes(be.trace_insn[i])) taken_count++;
+    end
+    $display("METRIC %s empty_returns empty=%0d trained=%0d repaired=%0d live=%0d f2_empty_pops=%0d",
+             run_name, empty_returns, trained_returns, trained_repaired, live_returns,
+             hf_tlm_pkg::ras_empty_pops);
+    cover_point("return_with_empty_stack", trained_returns, 1);
+    cover_point("f2_pop_of_empty_stack", hf_tlm_pkg::ras_empty_pops, 1);
+    if (trained_repaired != 0)
+      be.fail($sformatf(
+              "%0d of %0d returns with an empty stack and a trained BTB slot were repaired",
+              trained_repaired, trained_returns));
+  endtask
+
+  // F2 overrides while the rate window is open
+  longint unsigned window_overrides;
+  bit window_overrides_read;
+  task automatic count_window_overrides();
+    longint unsigned at_start;
+    longint unsigned at_end;
+    while (!(be.in_window || be.failed || be.done)) @(posedge clk);
+    read_counter(6, at_start);
+    while (!(be.exp_idx >= be.trace_pc.size() * 4 / 5 || be.failed || be.done)) @(posedge clk);
+    read_counter(6, at_end);
+    window_overrides = at_end - at_start;
+    window_overrides_read = 1;
   endtask
 
   // after warm-up, the straddling back edge must be predicted taken
@@ -909,7 +983,7 @@ module tb_top;
     end
     if (test_name == "way_cost") check_way_cost(ic_misses);
     if (test_name == "override_lag") check_override_lag(ic_misses, way_reads);
-    if (test_name == "lat_uc_hit") begin
+    if (test_name == "lat_uc_hit" || test_name == "lat_uc") begin
       if (uc_blocks == 0) port_error("counter 14 shows no block from the micro-op cache", 1);
       else if (be.lat_samples == 0) port_error("no redirect latency was sampled", 1);
       else if (be.lat_max > 5)
@@ -1108,7 +1182,7 @@ module tb_top;
         be.bad_reset = $test$plusargs("bad_reset");
         if (be.bad_reset) reset_pc = be.bad_target;
       end
-      "rate": begin
+      "rate", "ret_rate": begin
         be.ready_pct  = 100;
         be.retire_min = 1;
         be.retire_max = 2;
@@ -1138,7 +1212,7 @@ module tb_top;
         be.retire_min = 1;
         be.retire_max = 6;
       end
-      "rasovf", "decay", "kernel", "straddle_loop", "uc": ;
+      "rasovf", "ras_empty", "decay", "kernel", "straddle_loop", "uc": ;
       "topedge": begin
         bit [63:0] edge_page;
         bit [63:0] top_page;
@@ -1256,6 +1330,7 @@ module tb_top;
               apb_expect(AddrStatus, 32'h1, 32'h1, "STATUS[0] during the sweep after reset");
             end
             if ($test$plusargs("early_from")) count_early_redirects();
+            if (test_name == "ret_rate") count_window_overrides();
             if (test_name == "pflush") begin
               while (!(be.exp_idx > be.trace_pc.size() / 4)) @(posedge clk);
               predictor_flush(0);
@@ -1305,6 +1380,7 @@ module tb_top;
         be.fail($sformatf("only %0d out-of-order mispredict pairs", be.ooo_pairs));
     end
     if (test_name == "rasovf" && be.done && !be.failed) check_return_stack();
+    if (test_name == "ras_empty" && be.done && !be.failed) check_empty_returns();
     if ((test_name == "runoff" || test_name == "badjump" || test_name == "crossjump" ||
          test_name == "directjump") && be.runoff_done < be.runoff_rounds && !be.failed)
       be.fail($sformatf("only %0d of %0d faults at %h", be.runoff_done, be.runoff_rounds,
@@ -1340,7 +1416,7 @@ module tb_top;
     if (sb.checked == 0 && !be.failed) be.fail("no micro-op was checked");
     if (!be.failed) report_end(measure);
 
-    if (test_name == "rate")
+    if (test_name == "rate" || test_name == "ret_rate")
       $display(
           "METRIC %s block_rate cycles=%0d blocks=%0d allocs=%0d ftq_full=%0d",
           run_name,
@@ -1349,6 +1425,17 @@ module tb_top;
           window_allocs,
           window_full
       );
+    if (test_name == "ret_rate") begin
+      $display("METRIC %s window_overrides overrides=%0d", run_name, window_overrides);
+      if (!window_overrides_read) port_error("counter 6 was not read around the rate window", 1);
+      else if (window_overrides != 0)
+        port_error($sformatf("%0d F2 overrides in the rate window, where every block hits the micro-BTB",
+                             window_overrides), 1);
+      if (be.window_blocks == 0) port_error("no block was delivered in the rate window", 1);
+      else if (be.window_cycles > be.window_blocks)
+        port_error($sformatf("%0d cycles for %0d blocks in the rate window, above 1 cycle per block",
+                             be.window_cycles, be.window_blocks), 1);
+    end
     if (test_name == "lat_ic" || test_name == "lat_uc" || test_name == "lat_uc_hit" ||
         test_name == "lat_way")
       $display(
@@ -1403,7 +1490,8 @@ module tb_top;
             !directed.gen_alias(gen_dir, 80, 12) || !directed.gen_decay(gen_dir, 3300) ||
             !directed.gen_cold_ubtb(gen_dir, 72, 60) || !directed.gen_stale_way(gen_dir, 24, 60) ||
             !directed.gen_ras_overflow(gen_dir, 36, 60) || !directed.gen_way_cost(gen_dir, 120) ||
-            !directed.gen_override_lag(gen_dir, 12))
+            !directed.gen_override_lag(gen_dir, 12) || !directed.gen_ras_empty(gen_dir, 300) ||
+            !directed.gen_ras_alternate(gen_dir, 800))
           finish_test(0);
       end
       finish_test(1);

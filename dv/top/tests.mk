@@ -165,6 +165,12 @@ $(foreach m,bare:0 sv39:8 sv48:9,$(eval $(call TOP_TEST,topedge_$(word 1,$(subst
 	$(call TOP_PROG_ARGS,top_edge),$(call TOP_PROG_DEPS,top_edge))))
 $(eval $(call TOP_TEST,rasovf_exact,337,+test=rasovf +ras_exact $(call TOP_GEN_ARGS,ras_overflow),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,rasovf_ras_deep,211,+test=rasovf $(call TOP_PROG_ARGS,ras_deep),$(call TOP_PROG_DEPS,ras_deep)))
+# returns that pop an empty return stack, after a call and its return and past an overflow, are
+# predicted from their BTB slot; a leaf called from two sites in turn keeps the micro-BTB loop at
+# one block per cycle
+$(eval $(call TOP_TEST,ras_empty,389,+test=ras_empty $(call TOP_GEN_ARGS,ras_empty),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,ras_empty_overflow,397,+test=ras_empty $(call TOP_GEN_ARGS,ras_overflow),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,rate_ret,401,+test=ret_rate $(call TOP_GEN_ARGS,ras_alternate),$(TOP_GEN)/.done))
 
 # micro-op cache path: a predicted exit on a non-branch, the loop exit iteration, FTQ entries reused
 # by cached blocks, a straddle across blocks of both paths with faults on its second half, and a
@@ -215,6 +221,11 @@ $(foreach m,bare:0 sv39:8,$(eval $(call TOP_TEST,smc_btb_$(word 1,$(subst :, ,$(
 	+early_to=$(call TOP_NM,smc_btb,round_c) +early_max=8 \
 	$(call TOP_PROG_ARGS,smc_btb),$(call TOP_PROG_DEPS,smc_btb))))
 $(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
+
+# one top-level test as a target that fails with it, for a mutant row that a top-level test kills
+.PHONY: $(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%)
+$(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%): test-top-%: $(TOP_LOGS_DIR)/%.log
+	@grep -q "^PASS $*$$" $< && grep -q "^EXIT 0$$" $< || { tail -5 $<; exit 1; }
 
 define TOP_SUMMARY_AWK
 function field(line, key,    parts, i, kv) {
@@ -303,6 +314,10 @@ END {
   if (passed["rate_jchain8"] && field(m, "blocks") > 0)
     printf "  micro-BTB taken branches: %.3f cycles per block, %d allocations in %d cycles (target 1 block per cycle) %s\n", field(m, "cycles") / field(m, "blocks"), field(m, "allocs"), field(m, "cycles"), verdict(field(m, "cycles") / field(m, "blocks"), 1)
   else print "  micro-BTB taken branches: not measured, rate_jchain8 did not pass"
+  m = metric["rate_ret", "block_rate"]
+  if (field(m, "blocks") > 0)
+    printf "  micro-BTB returns from two call sites in turn: %.3f cycles per block, %d F2 overrides in the window (target 1 block per cycle) %s\n", field(m, "cycles") / field(m, "blocks"), field(metric["rate_ret", "window_overrides"], "overrides"), verdict(field(m, "cycles") / field(m, "blocks"), 1)
+  else print "  micro-BTB returns from two call sites in turn: not measured, rate_ret printed no block rate"
   m = metric["rate_jchain128", "block_rate"]
   if (passed["rate_jchain128"] && field(m, "blocks") > 0)
     printf "  main-BTB-only taken branches: %.2f bubbles per block (target at most 2) %s\n", field(m, "cycles") / field(m, "blocks") - 1, verdict(field(m, "cycles") / field(m, "blocks") - 1, 2)
@@ -312,11 +327,11 @@ END {
     printf "  redirect to rename, icache hit: max %d cycles over %d redirects, max %d over %d at a window-end 32-bit instruction (target at most 8) %s\n", field(m, "max"), field(m, "samples"), field(m, "straddle_max"), field(m, "straddle_samples"), verdict(field(m, "max"), 8)
   else print "  redirect to rename, icache hit: not measured, lat_ic_straddle did not pass or sampled no window-end instruction"
   m = metric["lat_uc_straddle", "latency"]
-  if (passed["lat_uc_straddle"] && field(metric["lat_uc_straddle", "counters"], "uc_blocks") <= 0)
-    print "  redirect to rename, micro-op cache hit: not measured, counter 14 shows no block delivered from the micro-op cache"
-  else if (passed["lat_uc_straddle"] && field(m, "samples") > 0)
+  if (field(metric["lat_uc_straddle", "counters"], "uc_blocks") <= 0)
+    print "  redirect to rename, micro-op cache hit: not measured, lat_uc_straddle shows no block delivered from the micro-op cache (counter 14)"
+  else if (field(m, "samples") > 0)
     printf "  redirect to rename, micro-op cache hit: max %d cycles over %d redirects (target at most 5) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 5)
-  else print "  redirect to rename, micro-op cache hit: not measured, lat_uc_straddle did not pass"
+  else print "  redirect to rename, micro-op cache hit: not measured, lat_uc_straddle printed no latency"
   m = metric["lat_uc_hit", "latency"]
   if (passed["lat_uc_hit"] && field(m, "samples") > 0)
     printf "  redirect to rename, micro-op cache hit (lat_uc_hit): max %d cycles over %d redirects (target at most 5) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 5)
