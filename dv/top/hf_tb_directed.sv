@@ -537,25 +537,30 @@ class hf_tb_directed;
     return write(dir, "ras_empty");
   endfunction
 
-  // One leaf F is called from two sites in turn, so the return target the micro-BTB holds for
-  // F is the other site's half of the time. Every block ends in a taken transfer.
-  function bit gen_ras_alternate(string dir, int rounds);
+  // One leaf is called from two sites in turn, so the return target the micro-BTB holds for the
+  // leaf's return is the other site's half of the time. Every block ends in a taken transfer.
+  // The leaf returns from its first block, or, with hops, from the block after that many jumps.
+  function bit gen_ras_alternate(string dir, string name, int rounds, int hops);
     bit [63:0] main = 64'h8000_0000;
     bit [63:0] leaf = 64'h8000_0400;
     clear();
     place(main, hf_tb_refdec::enc_j(21'(leaf - main), 5'd1));
     place(main + 4, hf_tb_refdec::enc_j(21'(leaf - main - 4), 5'd1));
     jal(main + 8, main);
-    place(leaf, 32'(CAddiA0));
-    place(leaf + 2, 32'(CRet));
+    for (int h = 0; h < hops; h++) begin
+      place(leaf + 64 * h, 32'(CAddiA0));
+      jal(leaf + 64 * h + 2, leaf + 64 * (h + 1));
+    end
+    place(leaf + 64 * hops, 32'(CAddiA0));
+    place(leaf + 64 * hops + 2, 32'(CRet));
     for (int r = 0; r < rounds; r++) begin
       walk(main, main);
-      walk(leaf, leaf + 2);
+      for (int h = 0; h <= hops; h++) walk(leaf + 64 * h, leaf + 64 * h + 2);
       walk(main + 4, main + 4);
-      walk(leaf, leaf + 2);
+      for (int h = 0; h <= hops; h++) walk(leaf + 64 * h, leaf + 64 * h + 2);
       walk(main + 8, main + 8);
     end
-    return write(dir, "ras_alternate");
+    return write(dir, name);
   endfunction
 
 endclass

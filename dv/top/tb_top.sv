@@ -729,9 +729,9 @@ module tb_top;
               overwritten_missed, overwritten_returns));
   endtask
 
-  // Returns that pop an empty stack, after enough blocks for the previous instance of the same
-  // return to have trained its BTB slot, must not be repaired when they go where that instance
-  // went. The stack is modelled with its live depth, so a return past an overflow counts too.
+  // A return that pops an empty stack must not be repaired when it goes where every instance of
+  // it has gone for at least 64 taken transfers, long enough for its BTB slot to hold that
+  // target. The stack is modelled with its live depth, so a return past an overflow counts too.
   task automatic check_empty_returns();
     int depth = 0;
     int taken_since[bit [63:0]];
@@ -762,8 +762,8 @@ module tb_top;
           depth--;
           live_returns++;
         end
+        if (!last_target.exists(pc) || last_target[pc] != next) taken_since[pc] = taken_count;
         last_target[pc] = next;
-        taken_since[pc] = taken_count;
       end
       if (next != pc + hf_tb_refdec::insn_bytes(be.trace_insn[i])) taken_count++;
     end
@@ -1491,7 +1491,8 @@ module tb_top;
             !directed.gen_cold_ubtb(gen_dir, 72, 60) || !directed.gen_stale_way(gen_dir, 24, 60) ||
             !directed.gen_ras_overflow(gen_dir, 36, 60) || !directed.gen_way_cost(gen_dir, 120) ||
             !directed.gen_override_lag(gen_dir, 12) || !directed.gen_ras_empty(gen_dir, 300) ||
-            !directed.gen_ras_alternate(gen_dir, 800))
+            !directed.gen_ras_alternate(gen_dir, "ras_alternate", 400, 2) ||
+            !directed.gen_ras_alternate(gen_dir, "ras_alternate_near", 800, 0))
           finish_test(0);
       end
       finish_test(1);

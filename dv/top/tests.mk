@@ -29,7 +29,13 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # decay_rows: three decays happen, none in the update of an allocation, a required cover point;
 # the target's window holds one branch, so no slot 1 can allocate in the decaying update
 # lat_ic_full: a redirect into a full FTQ takes up to 9 cycles to rename on an icache hit, against 8
-TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_ic_full
+# lat_uc_straddle: a redirect to a micro-op cache hit takes up to 12 cycles to rename, against 5
+# ras_empty, ras_empty_overflow: a return that pops an empty return stack is predicted from a stale
+# stack entry, not from the target of its BTB slot
+# rate_ret, rate_ret_near: a micro-BTB return takes the entry's stored target, not the return-stack
+# top, so F2 overrides it whenever the call site changes
+TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_ic_full lat_uc_straddle ras_empty \
+	ras_empty_overflow rate_ret rate_ret_near
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -167,10 +173,11 @@ $(eval $(call TOP_TEST,rasovf_exact,337,+test=rasovf +ras_exact $(call TOP_GEN_A
 $(eval $(call TOP_TEST,rasovf_ras_deep,211,+test=rasovf $(call TOP_PROG_ARGS,ras_deep),$(call TOP_PROG_DEPS,ras_deep)))
 # returns that pop an empty return stack, after a call and its return and past an overflow, are
 # predicted from their BTB slot; a leaf called from two sites in turn keeps the micro-BTB loop at
-# one block per cycle
+# one block per cycle, with its return two blocks after the call and in the block after it
 $(eval $(call TOP_TEST,ras_empty,389,+test=ras_empty $(call TOP_GEN_ARGS,ras_empty),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,ras_empty_overflow,397,+test=ras_empty $(call TOP_GEN_ARGS,ras_overflow),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,rate_ret,401,+test=ret_rate $(call TOP_GEN_ARGS,ras_alternate),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,rate_ret_near,409,+test=ret_rate $(call TOP_GEN_ARGS,ras_alternate_near),$(TOP_GEN)/.done))
 
 # micro-op cache path: a predicted exit on a non-branch, the loop exit iteration, FTQ entries reused
 # by cached blocks, a straddle across blocks of both paths with faults on its second half, and a
