@@ -124,6 +124,17 @@ override_lag        A ring of 192 blocks that end in a jal, more than the
                     override. Every other block lies in one of six icache
                     sets that sixteen lines share and misses, and the others
                     hit in sets of their own; 12 rounds.
+ras_empty           A call from M to a leaf returns through the stack and
+                    leaves it empty. M then jumps to a second function G
+                    without a call, so the return of G always pops an empty
+                    stack and always goes to the same address, which no
+                    stack entry ever holds; 300 rounds.
+ras_alternate       A leaf is called from two call sites in turn and returns
+                    from the block two jumps after its entry, so neither of
+                    the two blocks ahead of the return calls or returns.
+                    Every block ends in a taken transfer; 400 rounds.
+ras_alternate_near  As ``ras_alternate``, with the return in the leaf's
+                    first block, right after the call; 800 rounds.
 ==================  =========================================================
 
 The tests read counters 7, 14 and 15 at the end and require lower bounds
@@ -180,7 +191,24 @@ retirement until delivery has stopped for 20 cycles, so that the FTQ is full
 when the redirect arrives, and requires at most 8 cycles and at least 20
 such redirects. ``rasovf_exact`` runs ``ras_overflow`` and requires that no return
 in the second half of the trace mispredicts unless the 32-entry stack model
-predicts it wrong.
+predicts it wrong. Every ``rasovf`` test also requires that a return past an
+overflow whose target none of its earlier instances had is mispredicted,
+because neither the stack nor its BTB slot can hold that target.
+
+``ras_empty`` runs ``ras_empty``, and ``ras_empty_overflow`` runs
+``ras_overflow``, whose last four returns of each round find the stack empty
+once the four entries lost to overflow are counted. Both model the stack with
+its count of live entries. A return that pops an empty stack in the last
+three quarters of the trace must not mispredict when every instance of it
+has gone to the same target for at least 64 taken transfers, because its BTB
+slot then holds that target. At least one such return, and at least one F2
+pop of an empty stack seen by the return-stack monitor, are required.
+``rate_ret`` and ``rate_ret_near`` run ``ras_alternate`` and
+``ras_alternate_near`` with rename always ready and require, over the rate
+window of the jump chains (trace entries two fifths to four fifths), at most
+one cycle per block delivered and no F2 override (counter 6).
+``lat_uc_straddle`` requires at most 5 cycles for every sampled redirect, as
+``lat_uc_hit`` does.
 
 Which path each block took is not visible at the ports, so the path
 combinations of ``uc_straddle`` and the alias replay of ``uc_alias`` are
