@@ -31,8 +31,10 @@
     int tc;
     int unsigned row_writes;
     int unsigned theta_steps;
+    hf_pred_build build;
 
-    function new();
+    function new(hf_pred_build build = null);
+      this.build = build != null ? build : hf_pred_build::p();
       reset();
     endfunction
 
@@ -52,13 +54,18 @@
       return null;
     endfunction
 
-    // fold j-1 of the port is the 9-bit index fold of TAGE table j
-    static function int unsigned row_of(va_t pc, int table_index, bit [26:0] folds);
-      bit [VaW-6:0] b = pc[VaW-1:5];
-      bit [6:0] row = b[6:0] ^ b[13:7];
+    // fold j-1 of the port is the index fold of TAGE table j, 9 bits in P and 8 in E
+    static function int unsigned row_of(va_t pc, int table_index, bit [26:0] folds,
+                                        hf_pred_build build = null);
+      bit [VaW-5:0] b;
+      bit [6:0] row;
       bit [8:0] fold;
+      if (build == null) build = hf_pred_build::p();
+      b = build.block(pc);
+      row = b[6:0] ^ b[13:7];
       if (table_index == 0) return row;
       fold = folds[9*(table_index-1)+:9];
+      if (build.row_width == 8) return row ^ fold[6:0] ^ {6'b0, fold[7]};
       return row ^ fold[6:0] ^ {5'b0, fold[8:7]};
     endfunction
 
@@ -77,7 +84,7 @@
       r.pc = pc;
       r.theta = theta;
       for (int j = 0; j < ScTables; j++) begin
-        r.rows[j] = row_of(pc, j, folds);
+        r.rows[j] = row_of(pc, j, folds, build);
         for (int o = 0; o < 2; o++) for (int k = 0; k < Slots; k++) r.ctr[j][o][k] = ctr[j][r.rows[j]][o][k];
       end
       for (int o = 0; o < 2; o++) r.flip[o] = '0;

@@ -70,13 +70,17 @@ package hf_tlm_pkg;
   endfunction
 
   // predictor sizes of a build, P unless +pred_build=E; arrays keep P's dimensions and a smaller
-  // build uses their low tables
+  // build uses their low tables and rows
   class hf_pred_build;
     string name;
     int tage_tables;
     int hist_len[TageTables];
     int tag_width[TageTables];
     int ittage_tables;
+    int window_bytes;
+    int tage_rows;
+    int row_width;
+    int unsigned corrector_loop_bits;
 
     static function hf_pred_build p();
       hf_pred_build b = new();
@@ -87,6 +91,12 @@ package hf_tlm_pkg;
         b.tag_width[i] = tage_tag_width(i);
       end
       b.ittage_tables = IttTables;
+      b.window_bytes = 32;
+      b.tage_rows = TageRows;
+      b.row_width = TageRowW;
+
+      // the P baseline counts the bimodal and tagged tables only, as its recorded figures did
+      b.corrector_loop_bits = 0;
       return b;
     endfunction
 
@@ -101,6 +111,15 @@ package hf_tlm_pkg;
         b.tag_width[i] = i < 4 ? widths[i] : 0;
       end
       b.ittage_tables = 0;
+      b.window_bytes = 16;
+      b.tage_rows = TageRows / 2;
+      b.row_width = TageRowW - 1;
+
+      // corrector rows of four 6-bit counters, and loop entries of valid, tag, dir, trip, spec,
+      // iter, conf, age, clean and last with its valid bit, both as in P
+      b.corrector_loop_bits = `HF_SC_TABLES * `HF_SC_ROWS * 2 * Slots * `HF_SC_CTR_W
+          + `HF_LOOP_ENTRIES * (1 + `HF_LOOP_TAG_W + 1 + 3 * `HF_LOOP_CNT_W + 2 + 3 + 1
+                                + `HF_FTQ_PTR_W + 1);
       return b;
     endfunction
 
@@ -112,11 +131,19 @@ package hf_tlm_pkg;
       return p();
     endfunction
 
-    // bimodal and tagged storage, the budget of the same-storage gshare baseline
+    // block address of the predictor indices; E folds start[3:1] into a[15:13]
+    function bit [VaW-5:0] block(va_t pc);
+      va_t a = pc;
+      if (window_bytes == 32) return {1'b0, pc[VaW-1:5]};
+      a[15:13] = pc[15:13] ^ pc[3:1];
+      return a[VaW-1:4];
+    endfunction
+
+    // budget of the same-storage gshare baseline
     function int unsigned storage_bits();
-      int unsigned bits = 2 * BimRows * Slots;
+      int unsigned bits = 2 * BimRows * Slots + corrector_loop_bits;
       for (int i = 0; i < tage_tables; i++)
-        bits += TageRows * Slots * (tag_width[i] + `HF_TAGE_CTR_W + `HF_TAGE_U_W);
+        bits += tage_rows * Slots * (tag_width[i] + `HF_TAGE_CTR_W + `HF_TAGE_U_W);
       return bits;
     endfunction
 
@@ -209,7 +236,7 @@ package hf_tlm_pkg;
     function void compute(hf_hist hist);
       bit [TagMax-1:0] value;
       for (int i = 0; i < build.tage_tables; i++) begin
-        value = hist.fold(build.hist_len[i], TageRowW);
+        value = hist.fold(build.hist_len[i], build.row_width);
         idx[TageRowW*i+:TageRowW] = value[TageRowW-1:0];
         tag1[TagMax*i+:TagMax] = hist.fold(build.hist_len[i], build.tag_width[i]);
         tag2[TagMax*i+:TagMax] = hist.fold(build.hist_len[i], build.tag_width[i] - 1);
@@ -396,24 +423,33 @@ package hf_tlm_pkg;
     static function int unsigned row_of(
         va_t pc, int table_index, bit [TageTables*TageRowW-1:0] fold_idx, bit [PathW-1:0] phist,
         hf_pred_build build = null);
-      bit [VaW-6:0] b = pc[VaW-1:5];
+      bit [VaW-5:0] b;
       bit [PathW-1:0] p = phist;
-      bit [8:0] p9;
-      int length = build != null ? build.hist_len[table_index] : tage_hist_len(table_index);
-      int keep = length < PathW ? length : PathW;
+      int width;
+      int length;
+      int keep;
+      if (build == null) build = hf_pred_build::p();
+      b = build.block(pc);
+      width = build.row_width;
+      length = build.hist_len[table_index];
+      keep = length < PathW ? length : PathW;
       for (int j = keep; j < PathW; j++) p[j] = 1'b0;
-      p9 = p[8:0] ^ {2'b00, p[15:9]};
-      return b[8:0] ^ b[17:9] ^ fold_idx[TageRowW*table_index+:TageRowW] ^ p9;
+      return ((b ^ (b >> width) ^ fold_idx[TageRowW*table_index+:TageRowW] ^ p ^ (p >> width))
+              & ((1 << width) - 1));
     endfunction
 
     static function bit [TagMax-1:0] tag_of(va_t pc, int table_index,
                                             bit [TageTables*TagMax-1:0] fold_tag1,
                                             bit [TageTables*TagMax-1:0] fold_tag2,
                                             hf_pred_build build = null);
-      bit [VaW-6:0] b = pc[VaW-1:5];
-      int width = build != null ? build.tag_width[table_index] : tage_tag_width(table_index);
-      bit [TagMax-1:0] mask = (TagMax'(1) << width) - 1'b1;
+      bit [VaW-5:0] b;
+      int width;
+      bit [TagMax-1:0] mask;
       bit [TagMax:0] value;
+      if (build == null) build = hf_pred_build::p();
+      b = build.block(pc);
+      width = build.tag_width[table_index];
+      mask = (TagMax'(1) << width) - 1'b1;
       value = {1'b0, TagMax'(b)} ^ {1'b0, fold_tag1[TagMax*table_index+:TagMax]}
             ^ ({1'b0, fold_tag2[TagMax*table_index+:TagMax]} << 1);
       return value[TagMax-1:0] & mask;
@@ -423,7 +459,7 @@ package hf_tlm_pkg;
                                   bit [TageTables*TagMax-1:0] fold_tag1,
                                   bit [TageTables*TagMax-1:0] fold_tag2, bit [PathW-1:0] phist);
       hf_tage_read r = new();
-      bit [VaW-6:0] b = pc[VaW-1:5];
+      bit [VaW-5:0] b = build.block(pc);
       r.pc = pc;
       r.serial = serial++;
       r.bim_row = b[11:0];

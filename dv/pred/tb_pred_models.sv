@@ -246,9 +246,13 @@ module tb_pred_models;
       widths = '{8, 9, 10, 11};
       expect_int("E tagged tables", build.tage_tables, 4);
       expect_int("E ITTAGE tables", build.ittage_tables, 0);
-      // 2 x 4096 x 2 bimodal bits and 1,024 entries of tag, ctr and u in each tagged table
-      expect_int("E gshare storage", build.storage_bits(), 16384 + 1024 * (13 + 14 + 15 + 16));
-      expect_int("E gshare index bits", build.gshare_index_bits(), 15);
+      expect_int("E tagged rows", build.tage_rows, 256);
+      expect_int("E index fold width", build.row_width, 8);
+
+      // bimodal 16,384, tagged 512 x (13 + 14 + 15 + 16), corrector 4 x 128 x 24,
+      // loop 32 x 62, so 60,352 bits and 2^14 counters
+      expect_int("E gshare storage", build.storage_bits(), 16384 + 512 * 58 + 12288 + 1984);
+      expect_int("E gshare index bits", build.gshare_index_bits(), 14);
     end else begin
       lengths = '{4, 8, 17, 35, 72, 150, 310, 640};
       widths = '{8, 9, 9, 10, 11, 11, 12, 13};
@@ -267,20 +271,21 @@ module tb_pred_models;
 
   // Folds, rows and tags of the four E tables for one history, path and block, worked by hand
   // from the index and tag rules. The history holds h[k] for k in {0, 3, 4, 12, 13, 39, 127,
-  // 128}, so h[4], h[13], h[40] and h[128] test the length of each table.
+  // 128}, so h[4], h[13], h[40] and h[128] test the length of each table. The start address
+  // has start[3:1] = 5, so a[15:13] = 5 and b = 0x800_0b24.
   task automatic check_build_e(hf_pred_build build);
     hf_hist hist = new();
     hf_folds folds = new(build);
     hf_tage_model tage = new(build);
-    hf_sc_model sc = new();
+    hf_sc_model sc = new(build);
     hf_tage_read r;
-    va_t pc = 48'h0000_8000_1240;
+    va_t pc = 48'h0000_8000_124a;
     int set_bits[8] = '{0, 3, 4, 12, 13, 39, 127, 128};
-    int idx_fold[4] = '{'h009, 'h011, 'h009, 'h00b};
+    int idx_fold[4] = '{'h09, 'h09, 'ha9, 'h29};
     int tag_fold1[4] = '{'h09, 'h011, 'h215, 'h01f};
     int tag_fold2[4] = '{'h09, 'h009, 'h009, 'h295};
-    int rows[4] = '{'h098, 'h142, 'h10a, 'h108};
-    int tags[4] = '{'h89, 'h091, 'h295, 'h5a7};
+    int rows[4] = '{'h25, 'he0, 'he0, 'h60};
+    int tags[4] = '{'h3f, 'h127, 'h123, 'h611};
     int allocated;
 
     hist.clear();
@@ -295,21 +300,21 @@ module tb_pred_models;
     end
     expect_int("E folds of absent tables", folds.idx[TageTables*TageRowW-1:4*TageRowW], 0);
 
-    // rows use the path history below min(L, 16): 0x003 for T1, 0x1c1 for T2, 0x191 above
+    // p8 is 0x03 for T1, 0xc6 for T2 and 0x66 above, b[7:0] ^ b[15:8] is 0x2f
     r = tage.predict(pc, folds.idx, folds.tag1, folds.tag2, folds.path);
     for (int i = 0; i < 4; i++) begin
       expect_int($sformatf("E row of T%0d", i + 1), r.rows[i], rows[i]);
       expect_int($sformatf("E tag of T%0d", i + 1), r.tags[i], tags[i]);
     end
-    expect_int("E bimodal row", r.bim_row, 'h092);
+    expect_int("E bimodal row", r.bim_row, 'hb24);
     expect_int("E no provider after reset", r.provider[0], -1);
 
     // the corrector tables take the index folds of T1 to T3
     begin
       hf_sc_read c = sc.predict(pc, folds.idx[26:0]);
-      expect_int("E row of S0", c.rows[0], 'h13);
-      expect_int("E row of S1", c.rows[1], 'h1a);
-      expect_int("E row of S2", c.rows[2], 'h02);
+      expect_int("E row of S0", c.rows[0], 'h32);
+      expect_int("E row of S1", c.rows[1], 'h3b);
+      expect_int("E row of S2", c.rows[2], 'h3b);
       expect_int("E row of S3", c.rows[3], 'h1a);
     end
 
