@@ -29,7 +29,13 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # decay_rows: three decays happen, none in the update of an allocation, a required cover point;
 # the target's window holds one branch, so no slot 1 can allocate in the decaying update
 # lat_ic_full: a redirect into a full FTQ takes up to 9 cycles to rename on an icache hit, against 8
-TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_ic_full
+# lat_uc_straddle: a redirect to a micro-op cache hit takes up to 12 cycles to rename, against 5
+# ras_empty, ras_empty_overflow: a return that pops an empty return stack is predicted from a stale
+# stack entry, not from the target of its BTB slot
+# rate_ret, rate_ret_near: a micro-BTB return takes the entry's stored target, not the return-stack
+# top, so F2 overrides it whenever the call site changes
+TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_ic_full lat_uc_straddle ras_empty \
+	ras_empty_overflow rate_ret rate_ret_near
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -165,6 +171,13 @@ $(foreach m,bare:0 sv39:8 sv48:9,$(eval $(call TOP_TEST,topedge_$(word 1,$(subst
 	$(call TOP_PROG_ARGS,top_edge),$(call TOP_PROG_DEPS,top_edge))))
 $(eval $(call TOP_TEST,rasovf_exact,337,+test=rasovf +ras_exact $(call TOP_GEN_ARGS,ras_overflow),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,rasovf_ras_deep,211,+test=rasovf $(call TOP_PROG_ARGS,ras_deep),$(call TOP_PROG_DEPS,ras_deep)))
+# returns that pop an empty return stack, after a call and its return and past an overflow, are
+# predicted from their BTB slot; a leaf called from two sites in turn keeps the micro-BTB loop at
+# one block per cycle, with its return two blocks after the call and in the block after it
+$(eval $(call TOP_TEST,ras_empty,389,+test=ras_empty $(call TOP_GEN_ARGS,ras_empty),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,ras_empty_overflow,397,+test=ras_empty $(call TOP_GEN_ARGS,ras_overflow),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,rate_ret,401,+test=ret_rate $(call TOP_GEN_ARGS,ras_alternate),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,rate_ret_near,409,+test=ret_rate $(call TOP_GEN_ARGS,ras_alternate_near),$(TOP_GEN)/.done))
 
 # micro-op cache path: a predicted exit on a non-branch, the loop exit iteration, FTQ entries reused
 # by cached blocks, a straddle across blocks of both paths with faults on its second half, and a
@@ -215,6 +228,11 @@ $(foreach m,bare:0 sv39:8,$(eval $(call TOP_TEST,smc_btb_$(word 1,$(subst :, ,$(
 	+early_to=$(call TOP_NM,smc_btb,round_c) +early_max=8 \
 	$(call TOP_PROG_ARGS,smc_btb),$(call TOP_PROG_DEPS,smc_btb))))
 $(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
+
+# one top-level test as a target that fails with it, for a mutant row that a top-level test kills
+.PHONY: $(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%)
+$(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%): test-top-%: $(TOP_LOGS_DIR)/%.log
+	@grep -q "^PASS $*$$" $< && grep -q "^EXIT 0$$" $< || { tail -5 $<; exit 1; }
 
 define TOP_SUMMARY_AWK
 function field(line, key,    parts, i, kv) {
@@ -303,6 +321,10 @@ END {
   if (passed["rate_jchain8"] && field(m, "blocks") > 0)
     printf "  micro-BTB taken branches: %.3f cycles per block, %d allocations in %d cycles (target 1 block per cycle) %s\n", field(m, "cycles") / field(m, "blocks"), field(m, "allocs"), field(m, "cycles"), verdict(field(m, "cycles") / field(m, "blocks"), 1)
   else print "  micro-BTB taken branches: not measured, rate_jchain8 did not pass"
+  m = metric["rate_ret", "block_rate"]
+  if (field(m, "blocks") > 0)
+    printf "  micro-BTB returns from two call sites in turn: %.3f cycles per block, %d F2 overrides in the window (target 1 block per cycle) %s\n", field(m, "cycles") / field(m, "blocks"), field(metric["rate_ret", "window_overrides"], "overrides"), verdict(field(m, "cycles") / field(m, "blocks"), 1)
+  else print "  micro-BTB returns from two call sites in turn: not measured, rate_ret printed no block rate"
   m = metric["rate_jchain128", "block_rate"]
   if (passed["rate_jchain128"] && field(m, "blocks") > 0)
     printf "  main-BTB-only taken branches: %.2f bubbles per block (target at most 2) %s\n", field(m, "cycles") / field(m, "blocks") - 1, verdict(field(m, "cycles") / field(m, "blocks") - 1, 2)
@@ -312,11 +334,11 @@ END {
     printf "  redirect to rename, icache hit: max %d cycles over %d redirects, max %d over %d at a window-end 32-bit instruction (target at most 8) %s\n", field(m, "max"), field(m, "samples"), field(m, "straddle_max"), field(m, "straddle_samples"), verdict(field(m, "max"), 8)
   else print "  redirect to rename, icache hit: not measured, lat_ic_straddle did not pass or sampled no window-end instruction"
   m = metric["lat_uc_straddle", "latency"]
-  if (passed["lat_uc_straddle"] && field(metric["lat_uc_straddle", "counters"], "uc_blocks") <= 0)
-    print "  redirect to rename, micro-op cache hit: not measured, counter 14 shows no block delivered from the micro-op cache"
-  else if (passed["lat_uc_straddle"] && field(m, "samples") > 0)
+  if (field(metric["lat_uc_straddle", "counters"], "uc_blocks") <= 0)
+    print "  redirect to rename, micro-op cache hit: not measured, lat_uc_straddle shows no block delivered from the micro-op cache (counter 14)"
+  else if (field(m, "samples") > 0)
     printf "  redirect to rename, micro-op cache hit: max %d cycles over %d redirects (target at most 5) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 5)
-  else print "  redirect to rename, micro-op cache hit: not measured, lat_uc_straddle did not pass"
+  else print "  redirect to rename, micro-op cache hit: not measured, lat_uc_straddle printed no latency"
   m = metric["lat_uc_hit", "latency"]
   if (passed["lat_uc_hit"] && field(m, "samples") > 0)
     printf "  redirect to rename, micro-op cache hit (lat_uc_hit): max %d cycles over %d redirects (target at most 5) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max"), 5)
