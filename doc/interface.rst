@@ -337,7 +337,10 @@ Address     Name      Access  Fields
 ==========  ========  ======  =========================================================
 
 Counters are 64 bits, cleared by reset and by CMD[1], and wrap. Reading the
-low half does not latch the high half.
+low half does not latch the high half. An event is counted in the cycle after
+the cycle it describes, so a read during traffic can miss the events of the
+cycle before its access phase. Events in the cycle of a CMD[1] write are
+cleared with the counters.
 
 ===  =============================================================================
 n    Counted event

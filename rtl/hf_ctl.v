@@ -178,41 +178,55 @@ module hf_ctl (
   assign pred_flush_req = pred_flush_req_reg;
 
   // event counters
-  wire [INC_W-1:0] count_inc[0:COUNTERS-1];
+  wire [INC_W-1:0] event_inc[0:COUNTERS-1];
 
-  assign count_inc[0]  = {4'd0, events_ftq[`HF_EVQ_COMMIT]};
-  assign count_inc[1]  = {4'd0, events_ftq[`HF_EVQ_COND0]} + {4'd0, events_ftq[`HF_EVQ_COND1]};
-  assign count_inc[2]  = {4'd0, events_bpu[`HF_EVB_BR_MISS]};
-  assign count_inc[3]  = {4'd0, events_bpu[`HF_EVB_RET_MISS]};
-  assign count_inc[4]  = {4'd0, events_bpu[`HF_EVB_IND_MISS]};
-  assign count_inc[5]  = {4'd0, events_bpu[`HF_EVB_BTB_MISS]};
-  assign count_inc[6]  = {4'd0, events_bpu[`HF_EVB_OVERRIDE]};
-  assign count_inc[7]  = {4'd0, events_bpu[`HF_EVB_EARLY]};
-  assign count_inc[8]  = {4'd0, events_fetch[`HF_EVF_BLOCK]};
-  assign count_inc[9]  = {4'd0, events_fetch[`HF_EVF_IC_ACCESS]};
-  assign count_inc[10] = {4'd0, events_fetch[`HF_EVF_IC_MISS]};
-  assign count_inc[11] = {2'd0, events_fetch[`HF_EVF_WAY4], 1'b0, events_fetch[`HF_EVF_WAY1]};
-  assign count_inc[12] = {4'd0, events_fetch[`HF_EVF_TLB_MISS]};
-  assign count_inc[13] = {4'd0, events_fetch[`HF_EVF_WAY_REPLAY]};
-  assign count_inc[14] = {4'd0, events_dec[`HF_EVD_UC_HIT]};
-  assign count_inc[15] = {4'd0, events_fetch[`HF_EVF_UC_MISS]};
-  assign count_inc[16] = {4'd0, events_dec[`HF_EVD_UC_FILL]};
-  assign count_inc[17] = {4'd0, events_dec[`HF_EVD_UC_INVAL]};
-  assign count_inc[18] = uc_delivered;
-  assign count_inc[19] = {1'b0, dec_delivered};
-  assign count_inc[20] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_ISSUE]};
-  assign count_inc[21] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_USED]};
-  assign count_inc[22] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_EVICT]} +
+  assign event_inc[0]  = {4'd0, events_ftq[`HF_EVQ_COMMIT]};
+  assign event_inc[1]  = {4'd0, events_ftq[`HF_EVQ_COND0]} + {4'd0, events_ftq[`HF_EVQ_COND1]};
+  assign event_inc[2]  = {4'd0, events_bpu[`HF_EVB_BR_MISS]};
+  assign event_inc[3]  = {4'd0, events_bpu[`HF_EVB_RET_MISS]};
+  assign event_inc[4]  = {4'd0, events_bpu[`HF_EVB_IND_MISS]};
+  assign event_inc[5]  = {4'd0, events_bpu[`HF_EVB_BTB_MISS]};
+  assign event_inc[6]  = {4'd0, events_bpu[`HF_EVB_OVERRIDE]};
+  assign event_inc[7]  = {4'd0, events_bpu[`HF_EVB_EARLY]};
+  assign event_inc[8]  = {4'd0, events_fetch[`HF_EVF_BLOCK]};
+  assign event_inc[9]  = {4'd0, events_fetch[`HF_EVF_IC_ACCESS]};
+  assign event_inc[10] = {4'd0, events_fetch[`HF_EVF_IC_MISS]};
+  assign event_inc[11] = {2'd0, events_fetch[`HF_EVF_WAY4], 1'b0, events_fetch[`HF_EVF_WAY1]};
+  assign event_inc[12] = {4'd0, events_fetch[`HF_EVF_TLB_MISS]};
+  assign event_inc[13] = {4'd0, events_fetch[`HF_EVF_WAY_REPLAY]};
+  assign event_inc[14] = {4'd0, events_dec[`HF_EVD_UC_HIT]};
+  assign event_inc[15] = {4'd0, events_fetch[`HF_EVF_UC_MISS]};
+  assign event_inc[16] = {4'd0, events_dec[`HF_EVD_UC_FILL]};
+  assign event_inc[17] = {4'd0, events_dec[`HF_EVD_UC_INVAL]};
+  assign event_inc[18] = uc_delivered;
+  assign event_inc[19] = {1'b0, dec_delivered};
+  assign event_inc[20] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_ISSUE]};
+  assign event_inc[21] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_USED]};
+  assign event_inc[22] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_EVICT]} +
       {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_DROP]};
-  assign count_inc[23] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_MISS_STALL]};
+  assign event_inc[23] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_MISS_STALL]};
 
-  // the clear command wins over an event in the same cycle
+  // Events are registered here and counted in the next cycle, so no path from another unit
+  // reaches a counter adder. An event in the cycle of a clear command is dropped with it, as
+  // the clear wins over an event of its own cycle.
+  reg [INC_W-1:0] count_inc_reg[0:COUNTERS-1];
+
+  always @(posedge clk) begin
+    for (n = 0; n < COUNTERS; n = n + 1) begin
+      if (!rst_n || counters_clear) begin
+        count_inc_reg[n] <= {INC_W{1'b0}};
+      end else begin
+        count_inc_reg[n] <= event_inc[n];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     for (n = 0; n < COUNTERS; n = n + 1) begin
       if (!rst_n || counters_clear) begin
         count_reg[n] <= {COUNT_W{1'b0}};
-      end else if (count_inc[n] != {INC_W{1'b0}}) begin
-        count_reg[n] <= count_reg[n] + {{(COUNT_W - INC_W) {1'b0}}, count_inc[n]};
+      end else if (count_inc_reg[n] != {INC_W{1'b0}}) begin
+        count_reg[n] <= count_reg[n] + {{(COUNT_W - INC_W) {1'b0}}, count_inc_reg[n]};
       end
     end
   end

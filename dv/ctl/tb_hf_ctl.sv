@@ -320,6 +320,48 @@ module tb_hf_ctl;
     finish_test("ctl_counters");
   endtask
 
+  // an event is counted one cycle after the cycle it is raised in
+  task automatic test_count_lag();
+    logic [63:0] value;
+    do_reset(2);
+    @(negedge clk);
+    events_bpu[`HF_EVB_BR_MISS] = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = ADDR_COUNT + 12'(8 * 2);
+    @(negedge clk);
+    events_bpu[`HF_EVB_BR_MISS] = 1'b0;
+    penable = 1'b1;
+    #4 check("read in the cycle after the event", prdata, 32'd0);
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    read_counter(2, value);
+    check("read two cycles after the event", value, 64'd1);
+    // an event in the cycle before a clear is cleared, one in the cycle after it is counted
+    fork
+      write_expect(ADDR_CMD, 32'h2, 1'b0);
+      begin
+        @(negedge clk);
+        events_bpu[`HF_EVB_RET_MISS] = 1'b1;
+        @(negedge clk);
+        events_bpu[`HF_EVB_RET_MISS] = 1'b0;
+        @(negedge clk);
+        events_bpu[`HF_EVB_IND_MISS] = 1'b1;
+        @(negedge clk);
+        events_bpu[`HF_EVB_IND_MISS] = 1'b0;
+      end
+    join
+    read_counter(2, value);
+    check("counter 2 after clear", value, 64'd0);
+    read_counter(3, value);
+    check("event before the clear", value, 64'd0);
+    read_counter(4, value);
+    check("event after the clear", value, 64'd1);
+    finish_test("ctl_count_lag");
+  endtask
+
   task automatic test_pred_flush();
     int pulses_before;
     do_reset(2);
@@ -515,6 +557,7 @@ module tb_hf_ctl;
     test_registers();
     test_errors_cases();
     test_counters();
+    test_count_lag();
     test_pred_flush();
     test_fences();
     test_reset_in_access();
