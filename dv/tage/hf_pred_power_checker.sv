@@ -2,6 +2,8 @@
 
 module hf_pred_power_checker #(
     parameter REC_W = 8,
+    parameter R_PTR = 0,
+    parameter PTR_W = 1,
     parameter R_BAD = 0,
     parameter R_HIT = 1,
     parameter R_HAS_BR = 2,
@@ -9,6 +11,11 @@ module hf_pred_power_checker #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire alloc_fire,
+    input wire [PTR_W-1:0] alloc_ptr,
+    input wire lookup_hit,
+    input wire lookup_has_br,
+    input wire lookup_has_ind,
     input wire issue_valid,
     input wire [REC_W-1:0] issue_rec,
     input wire tage_req,
@@ -30,15 +37,42 @@ module hf_pred_power_checker #(
   a_no_itt_read_free :
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid && free_of_ind |-> !itt_req);
 
+  // The same rule against the micro-BTB lookup itself, kept per FTQ entry from the allocation,
+  // so that a wrong flag in the block record is caught. A block issues in its allocation cycle
+  // or later from the pending register.
+  reg [2:0] lookup_reg[0:(1<<PTR_W)-1];
+  wire [PTR_W-1:0] issue_ptr = issue_rec[R_PTR+:PTR_W];
+  wire [2:0] alloc_lookup = {lookup_hit, lookup_has_br, lookup_has_ind};
+  wire [2:0] issue_lookup = alloc_fire && alloc_ptr == issue_ptr ? alloc_lookup :
+      lookup_reg[issue_ptr];
+  wire lookup_free_of_br = issue_lookup[2] && !issue_lookup[1];
+  wire lookup_free_of_ind = issue_lookup[2] && !issue_lookup[0];
+
+  always @(posedge clk) if (alloc_fire) lookup_reg[alloc_ptr] <= alloc_lookup;
+
+  a_no_tage_read_lookup_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && !issue_rec[R_BAD] && lookup_free_of_br |-> !tage_req);
+  a_no_itt_read_lookup_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && !issue_rec[R_BAD] && lookup_free_of_ind |-> !itt_req);
+
   c_tage_skipped :
   cover property (@(posedge clk) disable iff (!rst_n) issue_valid && free_of_br);
   c_itt_skipped :
   cover property (@(posedge clk) disable iff (!rst_n) issue_valid && free_of_ind);
+  c_itt_read :
+  cover property (@(posedge clk) disable iff (!rst_n) itt_req);
+  c_itt_skipped_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && !issue_rec[R_BAD] && lookup_free_of_ind);
 
 endmodule
 
-bind hf_bpu_pred hf_pred_power_checker #(
+bind hf_bpu hf_pred_power_checker #(
     .REC_W(REC_W),
+    .R_PTR(R_PTR),
+    .PTR_W(PTR_W),
     .R_BAD(R_BAD),
     .R_HIT(R_HIT),
     .R_HAS_BR(R_HAS_BR),
@@ -46,8 +80,13 @@ bind hf_bpu_pred hf_pred_power_checker #(
 ) u_power_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .issue_valid(issue_valid),
-    .issue_rec(issue_rec),
-    .tage_req(u_tage.req_valid),
-    .itt_req(u_ittage.req_valid)
+    .alloc_fire(alloc_valid && alloc_ready),
+    .alloc_ptr(alloc_ptr),
+    .lookup_hit(ub_hit_raw),
+    .lookup_has_br(ub_has_br),
+    .lookup_has_ind(ub_has_ind),
+    .issue_valid(s1_in_valid),
+    .issue_rec(s1_in_rec),
+    .tage_req(u_pred.u_tage.req_valid),
+    .itt_req(u_pred.u_ittage.req_valid)
 );
