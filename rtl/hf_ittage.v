@@ -217,30 +217,57 @@ module hf_ittage (
   end
 
   // F2: provider and alternate
-  reg prov_hit;
-  reg [2:0] prov_table;
-  reg [1:0] prov_conf;
-  reg [TGT_W-1:0] prov_target;
-  reg [TGT_W-1:0] alt_target;
-  reg [ENTRY_W-1:0] entry;
-  always @* begin : select
-    integer n;
-    prov_hit = 1'b0;
-    prov_table = 3'd0;
-    prov_conf = 2'd0;
-    prov_target = resp_base[`HF_VA_W-1:1];
-    alt_target = resp_base[`HF_VA_W-1:1];
-    for (n = 0; n < TABLES; n = n + 1) begin
-      entry = f2_entry_reg[ENTRY_W*n+:ENTRY_W];
-      if (entry[E_VALID] && entry[E_TAG+:TAG_W] == f2_tag_reg[TAG_W*n+:TAG_W]) begin
-        alt_target = prov_target;
-        prov_hit = 1'b1;
-        prov_table = n[2:0];
-        prov_conf = entry[E_CONF+:2];
-        prov_target = entry[E_TARGET+:TGT_W];
+  // The longest and second longest hits are one-hot selects over the rows in flops, so the
+  // BTB target, which arrives late, passes only the final multiplexer and the compare.
+  wire [TABLES-1:0] hit;
+  wire [TABLES-1:0] above_one;
+  wire [TABLES-1:0] above_two;
+  wire [TABLES*TGT_W-1:0] row_target;
+  wire [TABLES*2-1:0] row_conf;
+
+  generate
+    for (t = 0; t < TABLES; t = t + 1) begin : g_hit
+      wire [ENTRY_W-1:0] entry = f2_entry_reg[ENTRY_W*t+:ENTRY_W];
+      assign hit[t] = entry[E_VALID] && entry[E_TAG+:TAG_W] == f2_tag_reg[TAG_W*t+:TAG_W];
+      assign row_target[TGT_W*t+:TGT_W] = entry[E_TARGET+:TGT_W];
+      assign row_conf[2*t+:2] = entry[E_CONF+:2];
+      if (t == TABLES - 1) begin : g_top
+        assign above_one[t] = 1'b0;
+        assign above_two[t] = 1'b0;
+      end else begin : g_below
+        assign above_one[t] = |hit[TABLES-1:t+1];
+        assign above_two[t] = above_two[t+1] || (above_one[t+1] && hit[t+1]);
       end
     end
+  endgenerate
+
+  wire [TABLES-1:0] prov_sel = hit & ~above_one;
+  wire [TABLES-1:0] alt_sel = hit & above_one & ~above_two;
+  wire prov_hit = |hit;
+  wire alt_hit = |alt_sel;
+
+  reg [2:0] prov_table;
+  reg [1:0] prov_conf;
+  reg [TGT_W-1:0] prov_row_target;
+  reg [TGT_W-1:0] alt_row_target;
+  always @* begin : select
+    integer n;
+    prov_table = 3'd0;
+    prov_conf = 2'd0;
+    prov_row_target = {TGT_W{1'b0}};
+    alt_row_target = {TGT_W{1'b0}};
+    for (n = 0; n < TABLES; n = n + 1) begin
+      prov_table = prov_table | ({3{prov_sel[n]}} & n[2:0]);
+      prov_conf = prov_conf | ({2{prov_sel[n]}} & row_conf[2*n+:2]);
+      prov_row_target = prov_row_target | ({TGT_W{prov_sel[n]}} & row_target[TGT_W*n+:TGT_W]);
+      alt_row_target = alt_row_target | ({TGT_W{alt_sel[n]}} & row_target[TGT_W*n+:TGT_W]);
+    end
   end
+
+  wire [TGT_W-1:0] base_target = resp_base[`HF_VA_W-1:1];
+  wire [TGT_W-1:0] prov_target = prov_hit ? prov_row_target : base_target;
+  wire alt_same = prov_hit &&
+      (alt_hit ? alt_row_target == prov_row_target : base_target == prov_row_target);
 
   assign resp_hit = prov_hit;
   assign resp_target = {prov_target, 1'b0};
@@ -251,7 +278,7 @@ module hf_ittage (
   assign resp_meta[META_PROV_HIT] = prov_hit;
   assign resp_meta[META_PROV_TABLE+:3] = prov_table;
   assign resp_meta[META_CONF+:2] = prov_conf;
-  assign resp_meta[META_ALT_SAME] = prov_hit && alt_target == prov_target;
+  assign resp_meta[META_ALT_SAME] = alt_same;
   assign resp_meta[META_U+:TABLES] = f2_u_reg;
   assign resp_meta[META_TARGET+:TGT_W] = prov_target;
   assign resp_meta[META_W-1:META_USED] = {(META_W - META_USED) {1'b0}};

@@ -50,6 +50,8 @@ module hf_tage (
   localparam BIM_W = `HF_BIM_ROW_W;
   localparam META_W = `HF_TAGE_META_W;
   localparam QUEUE_DEPTH = 4;
+  localparam OFF_W = `HF_OFF_W;
+  localparam OFFS = 1 << OFF_W;
 
   localparam META_READ = 0;
   localparam META_SLOT_LSB = 1;
@@ -178,7 +180,7 @@ module hf_tage (
   // an update is taken when the tables accept it
   wire upd_go = upd_valid && upd_ready && upd_meta[META_READ];
 
-  // F2 compare results, slot-major
+  // F1 compare results, slot-major
   wire [SLOTS*TABLES-1:0] hit;
   wire [SLOTS*TABLES-1:0] ctr_taken;
   wire [SLOTS*TABLES-1:0] entry_new;
@@ -288,11 +290,11 @@ module hf_tage (
 
       // slot-major views of the allocation vectors
       for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
-        assign hit[TABLES*s+t] = f2_row_reg[ROW_MAX*t+ENTRY_W*s+5+:TAG_W] ==
-            f2_tag_reg[TAG_MAX*t+:TAG_W];
-        assign ctr_taken[TABLES*s+t] = f2_row_reg[ROW_MAX*t+ENTRY_W*s+4];
-        assign entry_new[TABLES*s+t] = (f2_row_reg[ROW_MAX*t+ENTRY_W*s+2+:3] == 3'd3 ||
-            f2_row_reg[ROW_MAX*t+ENTRY_W*s+2+:3] == 3'd4) && f2_row_reg[ROW_MAX*t+ENTRY_W*s+:2] == 2'd0;
+        wire [ENTRY_W-1:0] entry = f1_row[ROW_MAX*t+ENTRY_W*s+:ENTRY_W];
+        assign hit[TABLES*s+t] = entry[ENTRY_W-1:5] == f1_tag_reg[TAG_MAX*t+:TAG_W];
+        assign ctr_taken[TABLES*s+t] = entry[4];
+        assign entry_new[TABLES*s+t] = (entry[4:2] == 3'd3 || entry[4:2] == 3'd4) &&
+            entry[1:0] == 2'd0;
         assign upd_cand[TABLES*s+t] = upd_cand_table[SLOTS*t+s];
         assign upd_free[TABLES*s+t] = upd_free_table[SLOTS*t+s];
         assign upd_alloc_table[SLOTS*t+s] = upd_alloc[TABLES*s+t];
@@ -339,7 +341,6 @@ module hf_tage (
   // use-alt-on-new-alloc counter, read with the tables
   reg [3:0] use_alt_reg;
   reg f1_use_alt_reg;
-  reg f2_use_alt_reg;
 
   always @(posedge clk) begin
     if (req_valid) begin
@@ -349,7 +350,6 @@ module hf_tage (
       f1_use_alt_reg <= use_alt_reg[3];
     end
     if (f1_valid_reg) begin
-      f2_use_alt_reg <= f1_use_alt_reg;
       f2_idx_reg <= f1_idx_reg;
       f2_tag_reg <= f1_tag_reg;
       f2_bim_idx_reg <= f1_bim_idx_reg;
@@ -358,14 +358,15 @@ module hf_tage (
     end
   end
 
-  // F2: provider, alternate and direction per slot
-  wire [SLOTS-1:0] prov_hit;
-  wire [SLOTS*3-1:0] prov_table;
-  wire [SLOTS-1:0] alt_hit;
-  wire [SLOTS*3-1:0] alt_table;
-  wire [SLOTS-1:0] pred;
-  wire [SLOTS-1:0] alt_pred;
-  wire [SLOTS-1:0] prov_new;
+  // Provider, alternate and direction are found in F1 on the rows as read and held for F2,
+  // so that the F2 outputs leave flops.
+  wire [SLOTS-1:0] f1_prov_hit;
+  wire [SLOTS*3-1:0] f1_prov_table;
+  wire [SLOTS-1:0] f1_alt_hit;
+  wire [SLOTS*3-1:0] f1_alt_table;
+  wire [SLOTS-1:0] f1_pred;
+  wire [SLOTS-1:0] f1_alt_pred;
+  wire [SLOTS-1:0] f1_prov_new;
 
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_select
@@ -375,24 +376,48 @@ module hf_tage (
           .hit       (hit[TABLES*s+:TABLES]),
           .ctr_taken (ctr_taken[TABLES*s+:TABLES]),
           .entry_new (entry_new[TABLES*s+:TABLES]),
-          .bim_pred  (f2_bim_row_reg[2*s+1]),
-          .prov_hit  (prov_hit[s]),
-          .prov_table(prov_table[3*s+:3]),
-          .prov_pred (pred[s]),
-          .prov_new  (prov_new[s]),
-          .alt_hit   (alt_hit[s]),
-          .alt_table (alt_table[3*s+:3]),
-          .alt_pred  (alt_pred[s])
+          .bim_pred  (f1_bim_row[2*s+1]),
+          .prov_hit  (f1_prov_hit[s]),
+          .prov_table(f1_prov_table[3*s+:3]),
+          .prov_pred (f1_pred[s]),
+          .prov_new  (f1_prov_new[s]),
+          .alt_hit   (f1_alt_hit[s]),
+          .alt_table (f1_alt_table[3*s+:3]),
+          .alt_pred  (f1_alt_pred[s])
       );
     end
   endgenerate
 
   // a weak provider with no usefulness may give way to the alternate
-  wire [SLOTS-1:0] alt_used = prov_new & {SLOTS{f2_use_alt_reg}};
-  wire [SLOTS-1:0] tage_dir = (alt_used & alt_pred) | (~alt_used & pred);
+  wire [SLOTS-1:0] f1_alt_used = f1_prov_new & {SLOTS{f1_use_alt_reg}};
+  wire [SLOTS-1:0] f1_tage_dir = (f1_alt_used & f1_alt_pred) | (~f1_alt_used & f1_pred);
 
-  assign resp_taken = tage_dir;
-  assign resp_provided = prov_hit;
+  reg [SLOTS-1:0] f2_prov_hit_reg;
+  reg [SLOTS*3-1:0] f2_prov_table_reg;
+  reg [SLOTS-1:0] f2_alt_hit_reg;
+  reg [SLOTS*3-1:0] f2_alt_table_reg;
+  reg [SLOTS-1:0] f2_pred_reg;
+  reg [SLOTS-1:0] f2_alt_pred_reg;
+  reg [SLOTS-1:0] f2_prov_new_reg;
+  reg [SLOTS-1:0] f2_alt_used_reg;
+  reg [SLOTS-1:0] f2_tage_dir_reg;
+
+  always @(posedge clk) begin
+    if (f1_valid_reg) begin
+      f2_prov_hit_reg <= f1_prov_hit;
+      f2_prov_table_reg <= f1_prov_table;
+      f2_alt_hit_reg <= f1_alt_hit;
+      f2_alt_table_reg <= f1_alt_table;
+      f2_pred_reg <= f1_pred;
+      f2_alt_pred_reg <= f1_alt_pred;
+      f2_prov_new_reg <= f1_prov_new;
+      f2_alt_used_reg <= f1_alt_used;
+      f2_tage_dir_reg <= f1_tage_dir;
+    end
+  end
+
+  assign resp_taken = f2_tage_dir_reg;
+  assign resp_provided = f2_prov_hit_reg;
 
   // statistical corrector on the T1 to T3 index folds
   wire [2*SLOTS-1:0] sc_flip;
@@ -434,12 +459,14 @@ module hf_tage (
   end
 
   wire [SLOTS-1:0] sc_dir;
-  wire [SLOTS-1:0] loop_used;
-  wire [SLOTS-1:0] loop_taken;
+  wire [OFFS-1:0] loop_off_used;
+  wire [OFFS-1:0] loop_off_taken;
   wire [LOOP_META_W-1:0] loop_meta;
-  // hits that are not used only reach the metadata
+  // the per-slot results are seen by the monitors only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOTS-1:0] loop_hit;
+  wire [SLOTS-1:0] loop_used;
+  wire [SLOTS-1:0] loop_taken;
   /* verilator lint_on UNUSEDSIGNAL */
 
   hf_tage_loop u_loop (
@@ -453,6 +480,8 @@ module hf_tage (
       .resp_used(loop_used),
       .resp_taken(loop_taken),
       .resp_meta(loop_meta),
+      .resp_off_used(loop_off_used),
+      .resp_off_taken(loop_off_taken),
       .spec_valid(f2_valid_reg && f2_keep),
       .spec_ptr(f2_ptr),
       .spec_mask(f2_hist_mask),
@@ -472,7 +501,7 @@ module hf_tage (
   // TAGE-SC and TAGE-SC-L directions
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_final
-      assign sc_dir[s] = tage_dir[s] ^ sc_flip[2*s+tage_dir[s]];
+      assign sc_dir[s] = f2_tage_dir_reg[s] ^ sc_flip[2*s+f2_tage_dir_reg[s]];
       assign upd_pred[s] = upd_meta[META_ALT_USED+s] ?
           upd_meta[META_SLOT_LSB+META_SLOT_W*s+META_ALT_PRED] :
           upd_meta[META_SLOT_LSB+META_SLOT_W*s+META_PRED];
@@ -480,24 +509,32 @@ module hf_tage (
     end
   endgenerate
 
-  assign resp_final = (loop_used & loop_taken) | (~loop_used & sc_dir);
+  // The final direction is formed for every offset a slot can have, and the BTB slot offset,
+  // which arrives late, selects it.
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_resp_final
+      wire [OFFS-1:0] final_by_offset = (loop_off_used & loop_off_taken) |
+          (~loop_off_used & {OFFS{sc_dir[s]}});
+      assign resp_final[s] = final_by_offset[f2_slot_off[OFF_W*s+:OFF_W]];
+    end
+  endgenerate
 
   assign resp_meta[META_READ] = f2_valid_reg;
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot_meta
       localparam SLOT_LSB = META_SLOT_LSB + META_SLOT_W * s;
-      assign resp_meta[SLOT_LSB+META_PROV_HIT] = prov_hit[s];
-      assign resp_meta[SLOT_LSB+META_PROV_TABLE+:3] = prov_table[3*s+:3];
-      assign resp_meta[SLOT_LSB+META_ALT_HIT] = alt_hit[s];
-      assign resp_meta[SLOT_LSB+META_ALT_TABLE+:3] = alt_table[3*s+:3];
-      assign resp_meta[SLOT_LSB+META_PRED] = pred[s];
-      assign resp_meta[SLOT_LSB+META_ALT_PRED] = alt_pred[s];
+      assign resp_meta[SLOT_LSB+META_PROV_HIT] = f2_prov_hit_reg[s];
+      assign resp_meta[SLOT_LSB+META_PROV_TABLE+:3] = f2_prov_table_reg[3*s+:3];
+      assign resp_meta[SLOT_LSB+META_ALT_HIT] = f2_alt_hit_reg[s];
+      assign resp_meta[SLOT_LSB+META_ALT_TABLE+:3] = f2_alt_table_reg[3*s+:3];
+      assign resp_meta[SLOT_LSB+META_PRED] = f2_pred_reg[s];
+      assign resp_meta[SLOT_LSB+META_ALT_PRED] = f2_alt_pred_reg[s];
     end
   endgenerate
   assign resp_meta[META_BIM_IDX+:BIM_W] = f2_bim_idx_reg;
   assign resp_meta[META_BIM_ROW+:4] = f2_bim_row_reg;
-  assign resp_meta[META_NEW+:SLOTS] = prov_new;
-  assign resp_meta[META_ALT_USED+:SLOTS] = alt_used;
+  assign resp_meta[META_NEW+:SLOTS] = f2_prov_new_reg;
+  assign resp_meta[META_ALT_USED+:SLOTS] = f2_alt_used_reg;
   assign resp_meta[META_SC+:SC_META_W] = sc_meta;
   assign resp_meta[META_LOOP+:LOOP_META_W] = loop_meta;
   assign resp_meta[META_W-1:META_END] = {(META_W - META_END) {1'b0}};

@@ -14,6 +14,8 @@ module hf_tage_loop (
     output wire [`HF_BTB_SLOTS-1:0] resp_used,
     output wire [`HF_BTB_SLOTS-1:0] resp_taken,
     output wire [`HF_LOOP_META_W-1:0] resp_meta,
+    output wire [(1<<`HF_OFF_W)-1:0] resp_off_used,
+    output wire [(1<<`HF_OFF_W)-1:0] resp_off_taken,
     input wire spec_valid,
     input wire [`HF_FTQ_PTR_W-1:0] spec_ptr,
     input wire [`HF_BTB_SLOTS-1:0] spec_mask,
@@ -114,28 +116,52 @@ module hf_tage_loop (
     end
   endgenerate
 
-  // lookup result per slot
-  reg [SLOTS*ENTRY_W-1:0] hit_entry;
-  always @* begin : encode
-    integer i;
-    integer k;
-    hit_entry = {(SLOTS * ENTRY_W) {1'b0}};
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (hit_vec[ENTRIES*k+i]) begin
-          hit_entry[ENTRY_W*k+:ENTRY_W] = hit_entry[ENTRY_W*k+:ENTRY_W] | i[ENTRY_W-1:0];
+  // Lookup results for every parcel offset of the window, from registers only. The BTB slot
+  // offsets arrive late in the cycle and only select among them.
+  localparam OFFS = 1 << OFF_W;
+  wire [OFFS-1:0] off_hit;
+  wire [OFFS-1:0] off_used;
+  wire [OFFS-1:0] off_taken;
+  reg [OFFS*ENTRY_W-1:0] off_entry;
+
+  genvar o;
+  generate
+    for (o = 0; o < OFFS; o = o + 1) begin : g_offset
+      wire [ENTRIES-1:0] offset_hits;
+      for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry_hit
+        wire [OFF_W-1:0] low = tag_reg[TAG_W*e+:OFF_W] ^ window_tag[OFF_W-1:0];
+        assign offset_hits[e] = near_hit[e] && low == o;
+      end
+      assign off_hit[o] = |offset_hits;
+      assign off_used[o] = |(offset_hits & usable);
+      assign off_taken[o] = |(offset_hits & loop_dir);
+
+      always @* begin : encode
+        integer i;
+        off_entry[ENTRY_W*o+:ENTRY_W] = {ENTRY_W{1'b0}};
+        for (i = 0; i < ENTRIES; i = i + 1) begin
+          if (offset_hits[i]) begin
+            off_entry[ENTRY_W*o+:ENTRY_W] = off_entry[ENTRY_W*o+:ENTRY_W] | i[ENTRY_W-1:0];
+          end
         end
       end
     end
-  end
+  endgenerate
+
+  assign resp_off_used  = off_used;
+  assign resp_off_taken = off_taken;
+
+  // lookup result per slot
+  wire [SLOTS*ENTRY_W-1:0] hit_entry;
 
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_resp
       localparam LSB = META_SLOT_W * s;
-      wire [ENTRIES-1:0] slot_hits = hit_vec[ENTRIES*s+:ENTRIES];
-      assign resp_hit[s] = |slot_hits;
-      assign resp_used[s] = |(slot_hits & usable);
-      assign resp_taken[s] = |(slot_hits & loop_dir);
+      wire [OFF_W-1:0] offset = req_slot_off[OFF_W*s+:OFF_W];
+      assign hit_entry[ENTRY_W*s+:ENTRY_W] = off_entry[ENTRY_W*offset+:ENTRY_W];
+      assign resp_hit[s] = off_hit[offset];
+      assign resp_used[s] = off_used[offset];
+      assign resp_taken[s] = off_taken[offset];
       assign resp_meta[LSB+META_TAG+:TAG_W] = req_tag[TAG_W*s+:TAG_W];
       assign resp_meta[LSB+META_HIT] = resp_hit[s];
       assign resp_meta[LSB+META_ENTRY+:ENTRY_W] = hit_entry[ENTRY_W*s+:ENTRY_W];

@@ -187,12 +187,21 @@ module hf_tage_sc (
     end
   endgenerate
 
+  // threshold compares, held for F2
+  wire [SUMS-1:0] f1_flip;
+  generate
+    for (m = 0; m < SUMS; m = m + 1) begin : g_flip
+      wire negative = f1_sum[SUM_W*m+SUM_W-1];
+      wire outcome = (m % 2) == 1;
+      assign f1_flip[m] = (negative == outcome) && f1_mag[(SUM_W-1)*m+:SUM_W-1] >= f1_theta_reg;
+    end
+  endgenerate
+
   // F2 registers
   reg [TABLES*ROW_W-1:0] f2_idx_reg;
   reg [TABLES*DATA_W-1:0] f2_rows_reg;
   reg [SUMS*SUM_W-1:0] f2_sum_reg;
-  reg [SUMS*(SUM_W-1)-1:0] f2_mag_reg;
-  reg [7:0] f2_theta_reg;
+  reg [SUMS-1:0] f2_flip_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -211,20 +220,11 @@ module hf_tage_sc (
       f2_idx_reg   <= f1_idx_reg;
       f2_rows_reg  <= f1_rows;
       f2_sum_reg   <= f1_sum;
-      f2_theta_reg <= f1_theta_reg;
-      f2_mag_reg   <= f1_mag;
+      f2_flip_reg  <= f1_flip;
     end
   end
 
-  // F2: threshold compares
-  generate
-    for (m = 0; m < SUMS; m = m + 1) begin : g_flip
-      wire negative = f2_sum_reg[SUM_W*m+SUM_W-1];
-      wire outcome = (m % 2) == 1;
-      assign resp_flip[m] = (negative == outcome) &&
-          f2_mag_reg[(SUM_W-1)*m+:SUM_W-1] >= f2_theta_reg;
-    end
-  endgenerate
+  assign resp_flip = f2_flip_reg;
 
   assign resp_sum = f2_sum_reg;
   assign resp_meta[META_IDX+:TABLES*ROW_W] = f2_idx_reg;

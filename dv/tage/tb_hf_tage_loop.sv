@@ -19,6 +19,8 @@ module tb_hf_tage_loop;
   wire [1:0] resp_used;
   wire [1:0] resp_taken;
   wire [META_W-1:0] resp_meta;
+  wire [15:0] resp_off_used;
+  wire [15:0] resp_off_taken;
   bit spec_valid = 0;
   bit [`HF_FTQ_PTR_W-1:0] spec_ptr = 0;
   bit [1:0] spec_mask = 0;
@@ -35,6 +37,16 @@ module tb_hf_tage_loop;
   bit [META_W-1:0] upd_meta = 0;
 
   hf_tage_loop dut (.*);
+
+  // the per-offset results agree with the per-slot ones at the slot offsets
+  for (genvar k = 0; k < 2; k++) begin : g_offset_check
+    a_off_used :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid |-> resp_off_used[req_slot_off[4*k+:4]] == resp_used[k]);
+    a_off_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid |-> resp_off_taken[req_slot_off[4*k+:4]] == resp_taken[k]);
+  end
 
   always #5 clk = ~clk;
 
