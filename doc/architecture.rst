@@ -111,8 +111,9 @@ Stage     Work
 F0        Micro-BTB lookup and next-address select in one cycle; FTQ
           allocation; history update with the micro-BTB's bits; array
           addresses for the BTB and the tagged and bimodal tables
-F1        Array reads; write-queue forwarding
-F2        Tag compares, provider and alternate, final block prediction, RAS,
+F1        Array reads; write-queue forwarding; TAGE tag compares, provider and
+          alternate, corrector threshold compares
+F2        BTB tag compares, final block prediction, RAS,
           FTQ write of the prediction and its metadata, override decision
 ========  ====================================================================
 
@@ -393,7 +394,15 @@ is taken instead from the table's last eight writes, which are kept in flops,
 because in a tight loop several blocks of one row train before any of them is
 read again. The corrector tables keep their own last eight writes for the
 same reason. Usefulness decay clears one bit plane of every table in one
-cycle through per-row stale flags.
+cycle through per-row stale flags. The flags are set in the cycle after the
+decay, and a read in that cycle takes the pending plane with them, so every
+read after the decay sees it.
+
+The TAGE provider and alternate are selected in F1 from the rows as read and
+held for F2, so the TAGE directions leave flops at F2. The loop predictor
+forms its result for each of the 16 parcel offsets of the window from its
+registers, and the final direction of a slot is the entry of its BTB slot
+offset, which arrives late in F2.
 
 Fetch pipeline
 --------------

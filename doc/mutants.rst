@@ -69,6 +69,9 @@ and ``test-itlb`` run for minutes with a mutant in place. ``test-bpu-stub`` buil
 ``test-dec-decode`` and ``test-dec-pdec`` run the ``tb_decode`` and
 ``tb_pdec`` builds of ``test-dec``. They are defined in
 ``dv/mutants/tests.mk`` and are not part of ``make test`` on their own.
+A row can also name one top-level run as ``top-run-<name>`` (defined in
+``dv/top/tests.mk``), which fails unless the run's log holds its ``PASS``
+line and exit status 0.
 
 The RAM wrappers in ``rtl/ram/`` are not drawn from by default.
 
@@ -228,8 +231,10 @@ A unit's rows are set to ``joined`` in the change in which the unit's own
 tests first pass. From then on they run in ``make test`` and every one of
 them must be killed, equivalent or waived.
 
-Every unit with rows in the table passes its own tests, and every row is
-joined.
+Every unit with rows in the table passes its own tests, and every row
+except m32 is joined. Row m32 is killed only by a top-level run, whose
+build of the whole design is too slow for ``make test``, so it runs in
+``make mutants``.
 ``make test-mutants`` depends on the unit targets ``test-bpu``,
 ``test-ctl``, ``test-dec``, ``test-fetch``, ``test-ftq``,
 ``test-ghist-smoke`` and ``test-icache``. They run in the tree first and
@@ -266,18 +271,30 @@ m28    hf_uopc     test-dec-decode  killed      79     B
 m29    hf_uopc     test-dec-pdec    survived    76     B
 m30    hf_uopc     test-dec-pdec    survived    79     B
 m31    hf_ftq      test-ftq         killed      162    C
-m32    hf_bpu      test-bpu         waived      299    A
+m32    hf_bpu      top-run-bare_    killed      171    D
+                   dispatch
 m33    hf_uopc     test-dec-pdec    killed      77     B
 m34    hf_bpu      test-bpu-stub    killed      63     B
 m35    hf_uopc     test-dec-decode  killed      95     B
 =====  ==========  ===============  ==========  =====  =====
 
-Rows m03 and m32 also survive ``test-bpu-stub`` and are the two waived rows
-(``dv/mutants/waivers.tsv``). The return flag and the indirect flag of a
-micro-BTB entry have no effect at the ``hf_bpu`` ports that the interface
-specification defines. Yosys keeps the mutated logic after flattening and
-optimization, and an ``eqy`` run over ``hf_bpu`` was stopped unfinished at
-about 4,000 partitions, so neither is claimed equivalent.
+Row m03 also survives ``test-bpu-stub`` and is the one waived row
+(``dv/mutants/waivers.tsv``). The return flag of a micro-BTB entry has no
+effect at the ``hf_bpu`` ports that the interface specification defines.
+Yosys keeps the mutated logic after flattening and optimization, and an
+``eqy`` run over ``hf_bpu`` was stopped unfinished at about 4,000
+partitions, so it is not claimed equivalent.
+
+Row m32 sets the indirect flag of every block that hits in the micro-BTB,
+so every such block reads the ITTAGE tables. The block record then agrees
+with the reads, and the power checker of the prediction arrays
+(``dv/tage/hf_pred_power_checker.sv``) did not see the fault while it
+checked the reads against that record alone. The checker now also keeps
+the micro-BTB lookup of every FTQ entry from its allocation and checks the
+TAGE and ITTAGE reads of the issued block against it. ``bare_dispatch``,
+whose jump tables give blocks both with and without indirect jumps, kills
+the row through that assertion (``a_no_itt_read_lookup_free``). State D is
+commit e2e7688, on which the row ran, and its baseline passed in 396 s.
 
 The final run of ``.ci/run`` on the merged design ran every joined row:
 23 were killed, m17 was counted equivalent by its proof file, m03 and m32

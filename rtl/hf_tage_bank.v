@@ -94,7 +94,8 @@ module hf_tage_bank #(
   reg [DEPTH*ADDR_W-1:0] addr_next;
   reg [DEPTH*DATA_W-1:0] data_next;
   reg [DEPTH-1:0] push_at;
-  reg [DEPTH-1:0] entry_load;
+  reg [DEPTH-1:0] entry_move;
+  reg [DEPTH-1:0] entry_clear;
   always @* begin
     valid_next = valid_reg;
     addr_next  = addr_reg;
@@ -116,11 +117,10 @@ module hf_tage_bank #(
     end
     valid_next = valid_next | push_at;
 
-    // an entry loads only when a queued write moves into it or a decay clears it
-    entry_load = push_at | (clear_valid ? valid_next : {DEPTH{1'b0}});
-    if (drain_valid) begin
-      entry_load = entry_load | (valid_reg >> 1);
-    end
+    // An entry loads only when a queued write moves into it or a decay clears it. A clear in
+    // place loads only the bits of the plane, so the decay does not enable the whole row.
+    entry_move = push_at | (drain_valid ? valid_reg >> 1 : {DEPTH{1'b0}});
+    entry_clear = clear_valid ? valid_next & ~entry_move : {DEPTH{1'b0}};
   end
 
   always @(posedge clk) begin
@@ -134,9 +134,11 @@ module hf_tage_bank #(
   integer entry;
   always @(posedge clk) begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      if (entry_load[entry]) begin
+      if (entry_move[entry]) begin
         addr_reg[entry*ADDR_W+:ADDR_W] <= addr_next[entry*ADDR_W+:ADDR_W];
         data_reg[entry*DATA_W+:DATA_W] <= data_next[entry*DATA_W+:DATA_W];
+      end else if (entry_clear[entry]) begin
+        data_reg[entry*DATA_W+:DATA_W] <= data_reg[entry*DATA_W+:DATA_W] & ~clear_mask;
       end
     end
   end

@@ -58,8 +58,11 @@ module hf_tage_fwd #(
     if (push_valid) begin
       idx_reg <= {idx_reg[0+:(DEPTH-1)*IDX_W], push_idx};
     end
-    if (push_valid || clear_valid) begin
+    // a clear alone loads only the bits of the plane
+    if (push_valid) begin
       data_reg <= data_next;
+    end else if (clear_valid) begin
+      data_reg <= data_reg & ~{DEPTH{clear_mask}};
     end
   end
 

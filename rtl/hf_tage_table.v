@@ -76,6 +76,22 @@ module hf_tage_table #(
   // written to the array. The sweep writes every row, so the flags need no reset.
   wire decay_high = decay_valid && !decay_low && !flush;
   wire decay_plane_low = decay_valid && decay_low && !flush;
+
+  // A decay sets the flags one cycle late, so that the set of every row is not on the update
+  // path, and a read in that cycle takes the pending plane with the flags. A row drained in
+  // that cycle is then flagged too, which is harmless because the decay has already cleared
+  // the plane in every queued row.
+  reg pending_high_reg;
+  reg pending_low_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_high_reg <= 1'b0;
+      pending_low_reg  <= 1'b0;
+    end else begin
+      pending_high_reg <= decay_high;
+      pending_low_reg  <= decay_plane_low;
+    end
+  end
   wire [1:0] stale_high;
   wire [1:0] stale_low;
   wire read_bank = rd_idx[0];
@@ -97,10 +113,10 @@ module hf_tage_table #(
           high_next[written_addr] = 1'b0;
           low_next[written_addr]  = 1'b0;
         end
-        if (decay_high) begin
+        if (pending_high_reg) begin
           high_next = {BANK_ROWS{1'b1}};
         end
-        if (decay_plane_low) begin
+        if (pending_low_reg) begin
           low_next = {BANK_ROWS{1'b1}};
         end
       end
@@ -122,8 +138,8 @@ module hf_tage_table #(
   always @(posedge clk) begin
     if (rd_valid) begin
       bank_reg <= read_bank;
-      stale_high_f1_reg <= stale_high[read_bank];
-      stale_low_f1_reg <= stale_low[read_bank];
+      stale_high_f1_reg <= stale_high[read_bank] || pending_high_reg;
+      stale_low_f1_reg <= stale_low[read_bank] || pending_low_reg;
     end
   end
 

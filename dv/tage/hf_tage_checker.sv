@@ -206,11 +206,14 @@ module hf_tage_table_checker #(
     input wire [1:0] bank_drain,
     input wire [2*BANK_W-1:0] bank_drain_addr,
     input wire [2*BANK_ROWS-1:0] stale_high_rows,
-    input wire [2*BANK_ROWS-1:0] stale_low_rows
+    input wire [2*BANK_ROWS-1:0] stale_low_rows,
+    input wire pending_high_reg,
+    input wire pending_low_reg
 );
 
   // A row that drains in the cycle of a decay must still be read with the plane cleared,
-  // because the array holds the value from before the decay. The drained row is kept in
+  // because the array holds the value from before the decay. A read takes the flags of a
+  // decay in the cycle before it from the pending plane. The drained row is kept in
   // registers because $past of a generate-local wire returns the first bank's value here.
   genvar b;
   generate
@@ -227,9 +230,15 @@ module hf_tage_table_checker #(
         addr_reg <= bank_drain_addr[b*BANK_W+:BANK_W];
       end
 
+      a_pending_high_set :
+      assert property (@(posedge clk) disable iff (!rst_n) pending_high_reg |=> &high);
+      a_pending_low_set :
+      assert property (@(posedge clk) disable iff (!rst_n) pending_low_reg |=> &low);
+
       a_drained_row_stale :
       assert property (@(posedge clk) disable iff (!rst_n || flush)
-          drained_reg |-> (plane_low_reg ? low[addr_reg] : high[addr_reg]));
+          drained_reg |-> (plane_low_reg ? low[addr_reg] || pending_low_reg :
+          high[addr_reg] || pending_high_reg));
     end
   endgenerate
 

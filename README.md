@@ -326,8 +326,9 @@ Weaknesses:
   the flop models of the RAM wrappers.
 - Verilator's `randomize()` calls `z3`, so writing a generated program takes
   from a few seconds to half a minute.
-- Mutation testing (`doc/mutants.rst`): every row runs in `make test`;
-  m03 and m32 are waived, and m17 counts as equivalent by its proof file,
+- Mutation testing (`doc/mutants.rst`): every row except m32 runs in
+  `make test`; m32 is killed only by a top-level run (`bare_dispatch`) and
+  runs in `make mutants`. m03 is waived, and m17 counts as equivalent by its proof file,
   which `make test` does not run again. Row m29 is killed only by the decode
   latency that the redirect budget leaves (four cycles from predecode to
   rename), because the mutation delays micro-ops and changes nothing else.
