@@ -89,12 +89,21 @@ module hf_ctl (
   integer n;
 
   // apb decode
+  // The address is held from the setup phase, so the read multiplexer of the access phase is
+  // driven by registers and the bus signals only gate its result.
+  reg [ADDR_W-1:0] paddr_reg;
+  always @(posedge clk) begin
+    if (s_apb_psel && !s_apb_penable) begin
+      paddr_reg <= s_apb_paddr;
+    end
+  end
+
   wire apb_access = rst_n & s_apb_psel & s_apb_penable;
   wire apb_write = apb_access & s_apb_pwrite;
   wire apb_read = apb_access & ~s_apb_pwrite;
-  wire [COUNT_IDX_W-1:0] count_index = s_apb_paddr[7:3];
-  wire count_hit = (s_apb_paddr[11:8] == COUNT_PAGE) && (count_index < COUNTERS) &&
-      (s_apb_paddr[1:0] == 2'b00);
+  wire [COUNT_IDX_W-1:0] count_index = paddr_reg[7:3];
+  wire count_hit = (paddr_reg[11:8] == COUNT_PAGE) && (count_index < COUNTERS) &&
+      (paddr_reg[1:0] == 2'b00);
 
   reg [CTRL_W-1:0] ctrl_reg;
   reg [COUNT_W-1:0] count_reg[0:COUNTERS-1];
@@ -128,7 +137,7 @@ module hf_ctl (
     write_error = 1'b1;
     ctrl_write  = 1'b0;
     cmd_write   = 1'b0;
-    case (s_apb_paddr)
+    case (paddr_reg)
       ADDR_ID: read_data = ID_VALUE;
       ADDR_CONFIG: read_data = CONFIG_VALUE;
       ADDR_CTRL: begin
@@ -143,7 +152,7 @@ module hf_ctl (
       ADDR_STATUS: read_data = status_value;
       default: begin
         if (count_hit) begin
-          read_data = s_apb_paddr[2] ? count_reg[count_slot][COUNT_W-1:DATA_W] :
+          read_data = paddr_reg[2] ? count_reg[count_slot][COUNT_W-1:DATA_W] :
               count_reg[count_slot][DATA_W-1:0];
         end else begin
           read_error = 1'b1;
