@@ -423,6 +423,81 @@ Inside the predictor units the following structures are deep or large:
   64,000 cells with the history buffers. Their selects come from registers,
   and its failing paths enter from the redirect.
 
+Unit runs of TAGE and the control unit
+--------------------------------------
+
+``make synth-hf_tage`` applies the timing budget of the architecture at the
+ports of ``hf_tage``. It was run on commit 6c1af2d and on commit e400cc0,
+which changes the following:
+
+* The provider and alternate select and the use of the alternate move from
+  F2 to F1, on the rows as read, and their results are held for F2, so the
+  TAGE directions and metadata leave flops.
+* The corrector compares its sums with the threshold in F1.
+* The loop predictor forms its hit, use, direction and entry for each of the
+  16 parcel offsets from its registers, and the BTB slot offsets only select
+  among them, for the final direction as well.
+* A decay sets the stale flags in the cycle after it, and a read in that
+  cycle takes the pending plane with the flags. The plane clear of the
+  queued and recently written rows loads only the bits of the plane.
+
+====================================  ================  ================
+Figure (WC unless named)              Commit 6c1af2d    Commit e400cc0
+====================================  ================  ================
+Cells                                 148,438           143,514
+Macros                                28                28
+Worst setup slack                     -695.8 ps         -524.0 ps
+Total negative setup slack            -118,436 ps       -10,255 ps
+Failing setup endpoints               1,246             26
+Worst hold slack                      27.6 ps           27.6 ps
+Worst setup slack, BC                 -325.1 ps         -258.0 ps
+Worst hold slack, BC                  -3.1 ps           -2.5 ps
+====================================  ================  ================
+
+The failing endpoints of the first run, by path:
+
+==================================================  ========  =========
+Path                                                Slack     Endpoints
+==================================================  ========  =========
+BTB slot offset to the final direction              -695.8    2
+BTB slot offset to the loop metadata                -659.8    24
+Update metadata to the stale flags (decay)          -108.4    1,024
+Update metadata to the queued rows (decay)          -57.3     190
+F2 tag compare to the TAGE direction                -44.7     4
+Update metadata to the recent row writes (decay)    -7.9      2
+==================================================  ========  =========
+
+In the second run every failing endpoint is a loop field of the metadata
+output, reached from the BTB slot offset input. These are paths from an
+input to an output, which the budget does not allow, and they remain
+because the loop tag of a slot depends on its BTB offset, which arrives at
+F2. The slot offset input drives the per-entry compares of the speculative
+step and the offset multiplexers, and the single-pass ABC mapping buffers it
+through a chain of five buffers before the multiplexers. The hold figure at BC is a write address of a corrector macro
+taken from the update metadata input. The ITTAGE select was made a one-hot
+select of the same kind, so the BTB target passes only the final
+multiplexer and the alternate compare, but ``hf_ittage`` was not
+synthesized alone.
+
+``make synth-hf_ctl`` was run on commit 6c1af2d, on commit e400cc0, whose
+``hf_ctl`` registers every event input, and on commit 9b426f6, which also
+holds the APB address from the setup phase:
+
+====================================  ==========  ==========  ==========
+Figure (WC)                           6c1af2d     e400cc0     9b426f6
+====================================  ==========  ==========  ==========
+Cells                                 15,879      15,983      16,697
+Worst setup slack                     -175.0 ps   -138.2 ps   -91.8 ps
+Total negative setup slack            -4,958 ps   -4,025 ps   -1,035 ps
+====================================  ==========  ==========  ==========
+
+The unit run times the event inputs at 625 ps, so it did not show the path
+of run 3 through three units. In every run the only failing paths end at
+``s_apb_prdata`` and ``s_apb_pslverr``. They start at the address in the
+first two runs and at ``s_apb_psel`` in the third, where ABC merges the
+access-phase gating into the read multiplexer. Every event input now ends
+at a register of ``hf_ctl``.
+
 Arrays kept in flops
 --------------------
 
