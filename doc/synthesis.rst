@@ -467,11 +467,16 @@ F2 tag compare to the TAGE direction                -44.7     4
 Update metadata to the recent row writes (decay)    -7.9      2
 ==================================================  ========  =========
 
-In the second run every failing endpoint is a loop field of the metadata
-output, reached from the BTB slot offset input. These are paths from an
+In the second run 24 endpoints are loop fields of the metadata output,
+reached from the BTB slot offset input (-524.0 ps). These are paths from an
 input to an output, which the budget does not allow, and they remain
 because the loop tag of a slot depends on its BTB offset, which arrives at
-F2. The slot offset input drives the per-entry compares of the speculative
+F2. The other two are the final directions (-456.4 ps), whose worst path
+starts at the F2 block start register and runs through the loop lookup of
+the 32 entries, which settles about 1,080 ps after the clock edge instead
+of 625 ps. The lookup reads entry state that the training, the repair and
+the speculative step of the block before can change in the cycle before,
+so it cannot simply move to F1. The slot offset input drives the per-entry compares of the speculative
 step and the offset multiplexers, and the single-pass ABC mapping buffers it
 through a chain of five buffers before the multiplexers. The hold figure at BC is a write address of a corrector macro
 taken from the update metadata input. The ITTAGE select was made a one-hot
