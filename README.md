@@ -315,6 +315,15 @@ Weaknesses:
 - Loop predictor tags fold branch address bits 32:1, so loop branches 8 GiB
   apart alias. The loop monitor prints how often a branch hits in the other
   slot than before, but asserts nothing on it.
+- Alone (`make synth-hf_tage`), `hf_tage` fails the timing budget only in
+  the loop predictor's F2 outputs: the loop fields of the metadata are
+  formed from the BTB slot offset input in the same cycle (-524 ps at WC),
+  and the final direction leaves the loop lookup of the 32 entries about
+  1,080 ps after the clock edge (-456 ps). Either needs the loop result a
+  cycle later or its lookup in F1, which changes the architecture.
+- Alone (`make synth-hf_ctl`), the APB read data misses its port budget by
+  92 ps at WC, because the mapping merges the access-phase gating from
+  `s_apb_psel` into the read multiplexer.
 - Early redirects from predecode still reach the prediction side from the
   FTQ read in their own cycle, and in `make synth-hf_bpu` the worst path of
   the loop predictor starts at the early-redirect valid.
