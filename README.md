@@ -315,6 +315,15 @@ Weaknesses:
 - Loop predictor tags fold branch address bits 32:1, so loop branches 8 GiB
   apart alias. The loop monitor prints how often a branch hits in the other
   slot than before, but asserts nothing on it.
+- Alone (`make synth-hf_tage`), `hf_tage` fails the timing budget only in
+  the loop predictor's F2 outputs: the loop fields of the metadata are
+  formed from the BTB slot offset input in the same cycle (-524 ps at WC),
+  and the final direction leaves the loop lookup of the 32 entries about
+  1,080 ps after the clock edge (-456 ps). Either needs the loop result a
+  cycle later or its lookup in F1, which changes the architecture.
+- Alone (`make synth-hf_ctl`), the APB read data misses its port budget by
+  92 ps at WC, because the mapping merges the access-phase gating from
+  `s_apb_psel` into the read multiplexer.
 - Early redirects from predecode still reach the prediction side from the
   FTQ read in their own cycle, and in `make synth-hf_bpu` the worst path of
   the loop predictor starts at the early-redirect valid.
@@ -326,8 +335,9 @@ Weaknesses:
   the flop models of the RAM wrappers.
 - Verilator's `randomize()` calls `z3`, so writing a generated program takes
   from a few seconds to half a minute.
-- Mutation testing (`doc/mutants.rst`): every row runs in `make test`;
-  m03 and m32 are waived, and m17 counts as equivalent by its proof file,
+- Mutation testing (`doc/mutants.rst`): every row except m32 runs in
+  `make test`; m32 is killed only by a top-level run (`bare_dispatch`) and
+  runs in `make mutants`. m03 is waived, and m17 counts as equivalent by its proof file,
   which `make test` does not run again. Row m29 is killed only by the decode
   latency that the redirect budget leaves (four cycles from predecode to
   rename), because the mutation delays micro-ops and changes nothing else.
