@@ -103,7 +103,6 @@ module hf_fetch (
   localparam PPN_W = `HF_PPN_W;
   localparam ID_W = `HF_AXI_ID_W;
   localparam WAYS = `HF_IC_WAYS;
-  localparam WIN_MSB = VA_W - `HF_WIN_OFF_W - 1;
 
   // fetch buffer
   localparam FB_DEPTH = 4;
@@ -112,17 +111,11 @@ module hf_fetch (
 
   localparam OUT_DEPTH = 4;
   localparam OUT_W = 2 * VA_W + WIN_W + XC_W + OFF_W + 3;
-  localparam UC_WAY_W = `HF_UC_WAY_W;
-  localparam UC_SET_W = `HF_UC_SET_W;
 
   wire way_pred_en = cfg_ctrl[`HF_CTRL_WAYPRED_EN];
   wire [3:0] satp_mode = satp[63:60];
   wire translate = (priv != `HF_PRIV_M) &&
       (satp_mode == `HF_SATP_SV39 || satp_mode == `HF_SATP_SV48);
-
-  // redirect kill by ftq age
-  `include "hf_ftq_ptr.vh"
-  `include "hf_ftq_drop.vh"
 
   // fetch buffer
   wire [FB_W-1:0] fb_head;
@@ -155,43 +148,21 @@ module hf_fetch (
   wire [`HF_IC_MSHR-1:0] ic_hold;
 
   // IF1
-  reg if1_valid_reg;
-  reg [FB_W-1:0] if1_slot_reg;
-  reg [EPOCH_W-1:0] if1_epoch_reg;
-  reg [PTR_W-1:0] if1_ptr_reg;
-  reg [VA_W-1:0] if1_va_reg;
-  reg if1_one_way_reg;
-  reg [1:0] if1_way_reg;
-  reg if1_inherit_reg;
-  reg if1_fault_reg;
-  reg [XC_W-1:0] if1_cause_reg;
-  reg if1_uc_reg;
-  reg [UC_WAY_W-1:0] if1_uc_way_reg;
-  reg if1_uc_pair_reg;
-  reg [UC_WAY_W-1:0] if1_uc_pair_way_reg;
-
-  // IF2
-  reg if2_valid_reg;
-  reg [FB_W-1:0] if2_slot_reg;
-  reg [EPOCH_W-1:0] if2_epoch_reg;
-  reg [PTR_W-1:0] if2_ptr_reg;
-  reg [VA_W-1:0] if2_va_reg;
-  reg if2_fault_reg;
-  reg [XC_W-1:0] if2_cause_reg;
-  reg if2_tlb_hit_reg;
-  reg if2_tlb_fault_reg;
-  reg [XC_W-1:0] if2_tlb_cause_reg;
-  reg [PPN_W-1:0] if2_tlb_ppn_reg;
-  reg if2_tlb_wait_reg;
-  reg if2_tlb_walk_reg;
-  reg if2_uc_reg;
-
-  // last block delivered, for straddles across the two paths
-  reg dl_valid_reg;
-  reg dl_uc_reg;
-  reg dl_dangle_reg;
-  reg [WIN_MSB:0] dl_next_win_reg;
-  reg [PTR_W-1:0] dl_ptr_reg;
+  wire [FB_W-1:0] if1_slot_reg;
+  wire [EPOCH_W-1:0] if1_epoch_reg;
+  wire [PTR_W-1:0] if1_ptr_reg;
+  wire [VA_W-1:0] if1_va_reg;
+  wire if1_one_way_reg;
+  wire if1_fault_reg;
+  wire [XC_W-1:0] if1_cause_reg;
+  wire if1_uc_reg;
+  wire if1_kill;
+  wire if1_read;
+  wire if1_advance;
+  wire replay_now;
+  wire new_alloc;
+  wire issue_fb;
+  wire issue_new;
 
   // itlb and icache
   wire tlb_hit;
@@ -223,61 +194,33 @@ module hf_fetch (
   wire [1:0] ic_fl_way;
   wire ic_fl_error;
 
-  // IF2 outcome
-  // A slot's epoch changes on every allocation, so a copy of an older block that
-  // is still in IF1 or IF2 after its slot was reused is ignored.
-  wire [FB_W-1:0] if2_offset = if2_slot_reg - fb_head;
-  wire if2_live = if2_valid_reg && ({1'b0, if2_offset} < fb_count) &&
-      if2_epoch == if2_epoch_reg && !dropped(
-      if2_ptr_reg
-  ) && !fence_hold;
-  wire if2_ic = !if2_uc_reg;
-  wire if2_tlb_ok = if2_tlb_hit_reg && !if2_tlb_fault_reg;
-  wire if2_fault = if2_ic && (if2_fault_reg || (if2_tlb_hit_reg && if2_tlb_fault_reg));
-  wire [XC_W-1:0] if2_fault_cause = if2_fault_reg ? if2_cause_reg : if2_tlb_cause_reg;
-  wire if2_data_ok = if2_ic && !if2_fault && if2_tlb_ok && ic_cmp_hit && ic_cmp_way_read;
-  wire if2_way_miss = if2_ic && !if2_fault && if2_tlb_ok && ic_cmp_hit && !ic_cmp_way_read;
-  wire if2_hit = if2_live && if2_ic && !if2_fault && if2_tlb_ok && ic_cmp_hit;
-
-  // While the micro-op cache delivery stage holds the head, the block behind it may
-  // only follow it into that stage, in the cycle the head leaves.
-  wire [FB_W-1:0] head_after = fb_head + 1'b1;
-  wire if2_turn = uc_busy ? uc_pop && if2_slot_reg == head_after : if2_slot_reg == fb_head;
-  wire deliver = if2_live && if2_turn && !uc_busy && (if2_fault || if2_data_ok);
-
-  // A head block that hit in a way it did not read has that way read in the
-  // compare cycle and stays in IF2 for one more cycle, while IF1 holds.
-  wire reread_ok = if2_live && if2_ic && if2_turn && !uc_busy;
+  // IF2
+  wire if2_valid_reg;
+  wire [FB_W-1:0] if2_slot_reg;
+  wire [EPOCH_W-1:0] if2_epoch_reg;
+  wire [PTR_W-1:0] if2_ptr_reg;
+  wire [VA_W-1:0] if2_va_reg;
+  wire [XC_W-1:0] if2_cause_reg;
+  wire if2_uc_reg;
+  wire if2_tlb_hit_reg;
+  wire if2_tlb_wait_reg;
+  wire if2_tlb_walk_reg;
+  wire [PPN_W-1:0] if2_tlb_ppn_reg;
+  wire if2_live;
+  wire if2_fault;
+  wire [XC_W-1:0] if2_fault_cause;
+  wire if2_way_miss;
+  wire if2_hit;
+  wire deliver;
+  wire reread_ok;
+  wire uc_take_now;
+  wire head_fail;
+  wire head_held;
+  wire pop;
+  wire head_skip;
   wire reread = ic_cmp_reread;
-  // a copy issued before the delivery stage failed this block must not enter it again
-  wire uc_take_now = if2_live && if2_uc_reg && if2_turn && uc_cmp_ok && !if2_no_uc;
-  wire next_wait = if2_live && uc_busy && !uc_pop && !uc_fail && if2_slot_reg == head_after;
-  wire head_fail = (if2_live && if2_turn && !deliver && !uc_take_now && !reread) || next_wait;
-  wire pop = deliver || uc_pop;
-  wire head_held = uc_busy && !uc_pop && !uc_fail;
 
-  // IF1 progress
-  wire if1_kill = dropped(if1_ptr_reg) || fence_hold;
-  wire if1_read = if1_valid_reg && !if1_fault_reg && !if1_kill && !if1_uc_reg;
-  wire if1_hold = (if1_read && !ic_rd_ready) || (if1_valid_reg && !if1_kill && reread);
-  wire if1_advance = if1_valid_reg && !if1_hold;
-  // without the reread, such a block goes straight back to IF1
-  wire replay_now = head_fail && if2_way_miss && !if1_hold;
-  // a block held behind the reread that took its way from the IF2 block reads the hit way
-  wire if1_inherit_hit = reread && if1_inherit_reg && if1_slot_reg == if2_slot_reg + 1'b1;
-
-  // IF0 selection
   wire [2:0] out_count;
-  wire [3:0] in_flight = {1'b0, out_count} + {3'd0, if1_valid_reg} + {3'd0, if2_valid_reg};
-  wire can_issue = rst_n && !fence_hold && !if1_hold && !replay_now && in_flight < OUT_DEPTH;
-  // A backend redirect reaches the FTQ one cycle after it drops everything here, so
-  // nothing is taken from the FTQ in its arrival cycle. Otherwise the FTQ already
-  // presents a surviving block in a redirect cycle, and the new block is not checked
-  // against rd_*.
-  assign fq_ready = rst_n && !fence_hold && !fb_full && !(rd_valid && rd_all);
-  wire new_alloc = fq_valid && fq_ready;
-  wire issue_fb = can_issue && fb_candidate;
-  wire issue_new = can_issue && !fb_candidate && new_alloc;
 
   // predicted way of a new block
   wire new_way_valid;
@@ -313,20 +256,6 @@ module hf_fetch (
   );
 
   wire [XC_W-1:0] bad_cause = translate ? `HF_XC_IPF : `HF_XC_IAF;
-
-  // micro-op cache lookup of the block about to issue
-  assign uc_lk_va  = fb_candidate ? issue_va : fq_start_pc;
-  assign uc_lk_end = fb_candidate ? issue_end : fq_end;
-  // A block behind an icache block that runs to its window end may have to
-  // finish a straddle that predecode holds, which fails in the delivery stage,
-  // so it goes through the icache. The record names the block issued last, so
-  // a rewind of the issue order clears it. A block sent this way does not set
-  // it again, which keeps a straight run behind it in the micro-op cache.
-  reg prev_open_reg;
-  wire after_open = prev_open_reg && uc_lk_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
-  wire uc_allowed = fb_candidate ? issue_uc_ok : !fq_va_bad;
-  wire issue_uc = uc_lk_hit && uc_allowed && !after_open;
-  wire issue_open = !issue_uc && !(uc_lk_hit && uc_allowed);
 
   // fetch buffer
   hf_fetch_buffer #(
@@ -414,159 +343,170 @@ module hf_fetch (
       .ic_hold(ic_hold)
   );
 
-  // IF0 to IF1
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      if1_valid_reg <= 1'b0;
-    end else if (replay_now) begin
-      if1_valid_reg <= 1'b1;
-    end else if (issue_fb || issue_new) begin
-      if1_valid_reg <= 1'b1;
-    end else if (!if1_hold) begin
-      if1_valid_reg <= 1'b0;
-    end
-  end
+  // IF0 selection and IF1
+  hf_fetch_issue #(
+      .FB_W(FB_W),
+      .EPOCH_W(EPOCH_W),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fence_hold(fence_hold),
+      .way_pred_en(way_pred_en),
+      .rd_valid(rd_valid),
+      .rd_all(rd_all),
+      .rd_keep(rd_keep),
+      .rd_flush_self(rd_flush_self),
+      .rd_ptr(rd_ptr),
+      .fq_valid(fq_valid),
+      .fq_ready(fq_ready),
+      .fq_ptr(fq_ptr),
+      .fq_start_pc(fq_start_pc),
+      .fq_va_bad(fq_va_bad),
+      .fq_end(fq_end),
+      .fq_taken(fq_taken),
+      .fb_full(fb_full),
+      .fb_candidate(fb_candidate),
+      .alloc_slot(alloc_slot),
+      .alloc_epoch(alloc_epoch),
+      .issue_slot(issue_slot),
+      .issue_epoch(issue_epoch),
+      .issue_ptr(issue_ptr),
+      .issue_va(issue_va),
+      .issue_end(issue_end),
+      .issue_taken(issue_taken),
+      .issue_way_valid(issue_way_valid),
+      .issue_way_known(issue_way_known),
+      .issue_way(issue_way),
+      .issue_inherit(issue_inherit),
+      .issue_fault(issue_fault),
+      .issue_cause(issue_cause),
+      .issue_uc_ok(issue_uc_ok),
+      .new_way_valid(new_way_valid),
+      .new_way(new_way),
+      .new_way_inherit(new_way_inherit),
+      .bad_cause(bad_cause),
+      .uc_lk_hit(uc_lk_hit),
+      .uc_lk_way(uc_lk_way),
+      .uc_lk_pair(uc_lk_pair),
+      .uc_lk_pair_way(uc_lk_pair_way),
+      .out_count(out_count),
+      .if2_valid(if2_valid_reg),
+      .if2_slot(if2_slot_reg),
+      .if2_epoch(if2_epoch_reg),
+      .if2_ptr(if2_ptr_reg),
+      .if2_va(if2_va_reg),
+      .if2_cause(if2_cause_reg),
+      .if2_end(if2_end),
+      .if2_taken(if2_taken),
+      .if2_way_miss(if2_way_miss),
+      .head_fail(head_fail),
+      .uc_fail(uc_fail),
+      .reread(reread),
+      .hit_way(ic_cmp_way),
+      .ic_rd_ready(ic_rd_ready),
+      .new_alloc(new_alloc),
+      .issue_fb(issue_fb),
+      .issue_new(issue_new),
+      .replay_now(replay_now),
+      .if1_slot_reg(if1_slot_reg),
+      .if1_epoch_reg(if1_epoch_reg),
+      .if1_ptr_reg(if1_ptr_reg),
+      .if1_va_reg(if1_va_reg),
+      .if1_one_way_reg(if1_one_way_reg),
+      .if1_fault_reg(if1_fault_reg),
+      .if1_cause_reg(if1_cause_reg),
+      .if1_uc_reg(if1_uc_reg),
+      .if1_kill(if1_kill),
+      .if1_read(if1_read),
+      .if1_advance(if1_advance),
+      .uc_lk_va(uc_lk_va),
+      .uc_lk_end(uc_lk_end),
+      .uc_rd_valid(uc_rd_valid),
+      .uc_rd_set(uc_rd_set),
+      .uc_rd_way(uc_rd_way),
+      .uc_rd_pair(uc_rd_pair),
+      .uc_rd_pair_way(uc_rd_pair_way),
+      .ic_rd_ways(ic_rd_ways)
+  );
 
-  always @(posedge clk) begin
-    if (replay_now) begin
-      if1_slot_reg <= if2_slot_reg;
-      if1_epoch_reg <= if2_epoch_reg;
-      if1_ptr_reg <= if2_ptr_reg;
-      if1_va_reg <= if2_va_reg;
-      if1_one_way_reg <= 1'b1;
-      if1_way_reg <= ic_cmp_way;
-      if1_inherit_reg <= 1'b0;
-      if1_fault_reg <= 1'b0;
-      if1_cause_reg <= if2_cause_reg;
-      if1_uc_reg <= 1'b0;
-    end else if (if1_inherit_hit) begin
-      if1_one_way_reg <= 1'b1;
-      if1_way_reg <= ic_cmp_way;
-    end else if (issue_fb) begin
-      if1_slot_reg <= issue_slot;
-      if1_epoch_reg <= issue_epoch;
-      if1_ptr_reg <= issue_ptr;
-      if1_va_reg <= issue_va;
-      if1_one_way_reg <= issue_way_valid && (issue_way_known || way_pred_en);
-      if1_way_reg <= issue_way;
-      if1_inherit_reg <= issue_inherit;
-      if1_fault_reg <= issue_fault;
-      if1_cause_reg <= issue_cause;
-      if1_uc_reg <= issue_uc;
-    end else if (issue_new) begin
-      if1_slot_reg <= alloc_slot;
-      if1_epoch_reg <= alloc_epoch + 1'b1;
-      if1_ptr_reg <= fq_ptr;
-      if1_va_reg <= fq_start_pc;
-      if1_one_way_reg <= new_way_valid && way_pred_en;
-      if1_way_reg <= new_way;
-      if1_inherit_reg <= new_way_inherit;
-      if1_fault_reg <= fq_va_bad;
-      if1_cause_reg <= bad_cause;
-      if1_uc_reg <= issue_uc;
-    end
-  end
-
-  localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
-
-  always @(posedge clk) begin
-    if (!rst_n || rd_valid || uc_fail || (head_fail && !replay_now)) begin
-      prev_open_reg <= 1'b0;
-    end else if (replay_now) begin
-      prev_open_reg <= if2_end == LAST_PARCEL && !if2_taken;
-    end else if (issue_fb) begin
-      prev_open_reg <= issue_open && issue_end == LAST_PARCEL && !issue_taken;
-    end else if (issue_new) begin
-      prev_open_reg <= issue_open && fq_end == LAST_PARCEL && !fq_taken;
-    end
-  end
-
-  always @(posedge clk) begin
-    if ((issue_fb || issue_new) && !replay_now && issue_uc) begin
-      if1_uc_way_reg <= uc_lk_way;
-      if1_uc_pair_reg <= uc_lk_pair;
-      if1_uc_pair_way_reg <= uc_lk_pair_way;
-    end
-  end
-
-  // IF1 lookup and array read
   assign ic_rd_valid = if1_read;
-  assign ic_rd_ways = if1_one_way_reg ? (4'b0001 << if1_way_reg) : 4'b1111;
 
-  // micro-op cache data read in place of the icache and ITLB
-  assign uc_rd_valid = if1_valid_reg && if1_uc_reg && !if1_kill;
-  assign uc_rd_set = if1_va_reg[UC_SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
-  assign uc_rd_way = if1_uc_way_reg;
-  assign uc_rd_pair = if1_uc_pair_reg;
-  assign uc_rd_pair_way = if1_uc_pair_way_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      if2_valid_reg <= 1'b0;
-    end else if (!reread) begin
-      if2_valid_reg <= if1_advance && !if1_kill;
-    end
-  end
-
-  wire if2_load = if1_advance && !reread;
-
-  always @(posedge clk) begin
-    if (if2_load) begin
-      if2_slot_reg <= if1_slot_reg;
-      if2_epoch_reg <= if1_epoch_reg;
-      if2_ptr_reg <= if1_ptr_reg;
-      if2_va_reg <= if1_va_reg;
-      if2_fault_reg <= if1_fault_reg;
-      if2_cause_reg <= if1_cause_reg;
-      if2_uc_reg <= if1_uc_reg;
-    end
-    if (if2_load && !if1_uc_reg) begin
-      if2_tlb_hit_reg   <= tlb_hit;
-      if2_tlb_fault_reg <= tlb_fault;
-      if2_tlb_cause_reg <= tlb_cause;
-      if2_tlb_ppn_reg   <= tlb_ppn;
-      if2_tlb_wait_reg  <= tlb_wait;
-      if2_tlb_walk_reg  <= tlb_walk_id;
-    end
-  end
-
-  // IF2 compare and delivery
-  assign ic_cmp_valid = if2_live && if2_ic && !if2_fault_reg && if2_tlb_ok;
+  // IF2 registers, outcome and straddle record
+  hf_fetch_if2 #(
+      .FB_W(FB_W),
+      .EPOCH_W(EPOCH_W)
+  ) u_if2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fence_hold(fence_hold),
+      .rd_valid(rd_valid),
+      .rd_all(rd_all),
+      .rd_keep(rd_keep),
+      .rd_flush_self(rd_flush_self),
+      .rd_ptr(rd_ptr),
+      .if2_load(if1_advance && !reread),
+      .if2_enter(if1_advance && !if1_kill),
+      .if1_slot(if1_slot_reg),
+      .if1_epoch(if1_epoch_reg),
+      .if1_ptr(if1_ptr_reg),
+      .if1_va(if1_va_reg),
+      .if1_fault(if1_fault_reg),
+      .if1_cause(if1_cause_reg),
+      .if1_uc(if1_uc_reg),
+      .tlb_hit(tlb_hit),
+      .tlb_fault(tlb_fault),
+      .tlb_cause(tlb_cause),
+      .tlb_ppn(tlb_ppn),
+      .tlb_wait(tlb_wait),
+      .tlb_walk_id(tlb_walk_id),
+      .fb_head(fb_head),
+      .fb_count(fb_count),
+      .slot_epoch(if2_epoch),
+      .slot_no_uc(if2_no_uc),
+      .head_va(head_va),
+      .head_ptr(head_ptr),
+      .ic_cmp_hit(ic_cmp_hit),
+      .ic_cmp_way_read(ic_cmp_way_read),
+      .ic_cmp_reread(ic_cmp_reread),
+      .uc_busy(uc_busy),
+      .uc_pop(uc_pop),
+      .uc_fail(uc_fail),
+      .uc_cmp_ok(uc_cmp_ok),
+      .uc_dangle(uc_dangle),
+      .if2_valid_reg(if2_valid_reg),
+      .if2_slot_reg(if2_slot_reg),
+      .if2_epoch_reg(if2_epoch_reg),
+      .if2_ptr_reg(if2_ptr_reg),
+      .if2_va_reg(if2_va_reg),
+      .if2_cause_reg(if2_cause_reg),
+      .if2_uc_reg(if2_uc_reg),
+      .if2_tlb_hit_reg(if2_tlb_hit_reg),
+      .if2_tlb_wait_reg(if2_tlb_wait_reg),
+      .if2_tlb_walk_reg(if2_tlb_walk_reg),
+      .if2_tlb_ppn_reg(if2_tlb_ppn_reg),
+      .live(if2_live),
+      .fault(if2_fault),
+      .fault_cause(if2_fault_cause),
+      .way_miss(if2_way_miss),
+      .hit(if2_hit),
+      .deliver(deliver),
+      .cmp_valid(ic_cmp_valid),
+      .reread_ok(reread_ok),
+      .uc_take(uc_take_now),
+      .head_fail(head_fail),
+      .head_held(head_held),
+      .pop(pop),
+      .head_skip(head_skip)
+  );
 
   // hand-over to the micro-op cache delivery stage
   assign uc_if2_va = if2_va_reg;
   assign uc_take = uc_take_now;
   assign uc_take_ptr = if2_ptr_reg;
   assign uc_take_end = if2_end;
-  assign outq_busy = out_count != 3'd0;
-
-  // Straddle continuation after a block from the micro-op cache. The dangle flag comes
-  // with the block's final end, so a redirect that keeps the block leaves the record.
-  wire head_seq = dl_valid_reg && head_va[VA_W-1:`HF_WIN_OFF_W] == dl_next_win_reg &&
-      head_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
-  wire head_skip = head_seq && dl_uc_reg && dl_dangle_reg;
   assign uc_head_skip = head_skip;
-
-  wire dl_cut = dropped(dl_ptr_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n || fence_hold) begin
-      dl_valid_reg <= 1'b0;
-    end else if (pop) begin
-      dl_valid_reg <= 1'b1;
-    end else if (dl_cut) begin
-      dl_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pop) begin
-      dl_uc_reg <= uc_pop;
-      dl_dangle_reg <= uc_pop && uc_dangle;
-      dl_next_win_reg <= head_va[VA_W-1:`HF_WIN_OFF_W] + 1'b1;
-      dl_ptr_reg <= head_ptr;
-    end
-  end
+  assign outq_busy = out_count != 3'd0;
 
   wire [OUT_W-1:0] out_entry = {
     head_skip,

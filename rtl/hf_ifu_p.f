@@ -31,6 +31,8 @@ rtl/hf_prefetch.v
 rtl/hf_fetch_outq.v
 rtl/hf_fetch_waypred.v
 rtl/hf_fetch_buffer.v
+rtl/hf_fetch_issue.v
+rtl/hf_fetch_if2.v
 rtl/hf_fetch.v
 rtl/hf_pdec.v
 rtl/hf_uopc_rvc.v

@@ -105,7 +105,7 @@ module uc_power_bind;
       .rd_ptr(drop_ptr),
       .alloc_fire(alloc_valid && alloc_ready),
       .alloc_ptr(alloc_ptr),
-      .if1_valid(u_fetch.if1_valid_reg),
+      .if1_valid(u_fetch.u_issue.if1_valid_reg),
       .if1_uc(u_fetch.if1_uc_reg),
       .if1_ptr(u_fetch.if1_ptr_reg),
       .ic_rd_valid(u_fetch.ic_rd_valid),

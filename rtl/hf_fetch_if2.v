@@ -1,0 +1,177 @@
+`include "hf_defs.vh"
+
+module hf_fetch_if2 #(
+    parameter FB_W = 2,
+    parameter EPOCH_W = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire fence_hold,
+    input wire rd_valid,
+    input wire rd_all,
+    input wire rd_keep,
+    input wire rd_flush_self,
+    input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire if2_load,
+    input wire if2_enter,
+    input wire [FB_W-1:0] if1_slot,
+    input wire [EPOCH_W-1:0] if1_epoch,
+    input wire [`HF_FTQ_PTR_W-1:0] if1_ptr,
+    input wire [`HF_VA_W-1:0] if1_va,
+    input wire if1_fault,
+    input wire [`HF_XC_W-1:0] if1_cause,
+    input wire if1_uc,
+    input wire tlb_hit,
+    input wire tlb_fault,
+    input wire [`HF_XC_W-1:0] tlb_cause,
+    input wire [`HF_PPN_W-1:0] tlb_ppn,
+    input wire tlb_wait,
+    input wire tlb_walk_id,
+    input wire [FB_W-1:0] fb_head,
+    input wire [FB_W:0] fb_count,
+    input wire [EPOCH_W-1:0] slot_epoch,
+    input wire slot_no_uc,
+    input wire [`HF_VA_W-1:0] head_va,
+    input wire [`HF_FTQ_PTR_W-1:0] head_ptr,
+    input wire ic_cmp_hit,
+    input wire ic_cmp_way_read,
+    input wire ic_cmp_reread,
+    input wire uc_busy,
+    input wire uc_pop,
+    input wire uc_fail,
+    input wire uc_cmp_ok,
+    input wire uc_dangle,
+    output reg if2_valid_reg,
+    output reg [FB_W-1:0] if2_slot_reg,
+    output reg [EPOCH_W-1:0] if2_epoch_reg,
+    output reg [`HF_FTQ_PTR_W-1:0] if2_ptr_reg,
+    output reg [`HF_VA_W-1:0] if2_va_reg,
+    output reg [`HF_XC_W-1:0] if2_cause_reg,
+    output reg if2_uc_reg,
+    output reg if2_tlb_hit_reg,
+    output reg if2_tlb_wait_reg,
+    output reg if2_tlb_walk_reg,
+    output reg [`HF_PPN_W-1:0] if2_tlb_ppn_reg,
+    output wire live,
+    output wire fault,
+    output wire [`HF_XC_W-1:0] fault_cause,
+    output wire way_miss,
+    output wire hit,
+    output wire deliver,
+    output wire cmp_valid,
+    output wire reread_ok,
+    output wire uc_take,
+    output wire head_fail,
+    output wire head_held,
+    output wire pop,
+    output wire head_skip
+);
+
+  localparam VA_W = `HF_VA_W;
+  localparam XC_W = `HF_XC_W;
+  localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam WIN_MSB = VA_W - `HF_WIN_OFF_W - 1;
+
+  // redirect kill by ftq age
+  `include "hf_ftq_ptr.vh"
+  `include "hf_ftq_drop.vh"
+
+  reg if2_fault_reg;
+  reg if2_tlb_fault_reg;
+  reg [XC_W-1:0] if2_tlb_cause_reg;
+
+  // IF1 to IF2
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if2_valid_reg <= 1'b0;
+    end else if (!ic_cmp_reread) begin
+      if2_valid_reg <= if2_enter;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (if2_load) begin
+      if2_slot_reg <= if1_slot;
+      if2_epoch_reg <= if1_epoch;
+      if2_ptr_reg <= if1_ptr;
+      if2_va_reg <= if1_va;
+      if2_fault_reg <= if1_fault;
+      if2_cause_reg <= if1_cause;
+      if2_uc_reg <= if1_uc;
+    end
+    if (if2_load && !if1_uc) begin
+      if2_tlb_hit_reg   <= tlb_hit;
+      if2_tlb_fault_reg <= tlb_fault;
+      if2_tlb_cause_reg <= tlb_cause;
+      if2_tlb_ppn_reg   <= tlb_ppn;
+      if2_tlb_wait_reg  <= tlb_wait;
+      if2_tlb_walk_reg  <= tlb_walk_id;
+    end
+  end
+
+  // IF2 outcome
+  // A slot's epoch changes on every allocation, so a copy of an older block that
+  // is still in IF1 or IF2 after its slot was reused is ignored.
+  wire [FB_W-1:0] offset = if2_slot_reg - fb_head;
+  assign live = if2_valid_reg && ({1'b0, offset} < fb_count) && slot_epoch == if2_epoch_reg &&
+      !dropped(
+      if2_ptr_reg
+  ) && !fence_hold;
+  wire ic = !if2_uc_reg;
+  wire tlb_ok = if2_tlb_hit_reg && !if2_tlb_fault_reg;
+  assign fault = ic && (if2_fault_reg || (if2_tlb_hit_reg && if2_tlb_fault_reg));
+  assign fault_cause = if2_fault_reg ? if2_cause_reg : if2_tlb_cause_reg;
+  wire data_ok = ic && !fault && tlb_ok && ic_cmp_hit && ic_cmp_way_read;
+  assign way_miss = ic && !fault && tlb_ok && ic_cmp_hit && !ic_cmp_way_read;
+  assign hit = live && ic && !fault && tlb_ok && ic_cmp_hit;
+  assign cmp_valid = live && ic && !if2_fault_reg && tlb_ok;
+
+  // While the micro-op cache delivery stage holds the head, the block behind it may
+  // only follow it into that stage, in the cycle the head leaves.
+  wire [FB_W-1:0] head_after = fb_head + 1'b1;
+  wire turn = uc_busy ? uc_pop && if2_slot_reg == head_after : if2_slot_reg == fb_head;
+  assign deliver   = live && turn && !uc_busy && (fault || data_ok);
+
+  // A head block that hit in a way it did not read has that way read in the
+  // compare cycle and stays in IF2 for one more cycle, while IF1 holds.
+  assign reread_ok = live && ic && turn && !uc_busy;
+  // a copy issued before the delivery stage failed this block must not enter it again
+  assign uc_take   = live && if2_uc_reg && turn && uc_cmp_ok && !slot_no_uc;
+  wire next_wait = live && uc_busy && !uc_pop && !uc_fail && if2_slot_reg == head_after;
+  assign head_fail = (live && turn && !deliver && !uc_take && !ic_cmp_reread) || next_wait;
+  assign pop = deliver || uc_pop;
+  assign head_held = uc_busy && !uc_pop && !uc_fail;
+
+  // last block delivered, for straddles across the two paths
+  reg dl_valid_reg;
+  reg dl_uc_reg;
+  reg dl_dangle_reg;
+  reg [WIN_MSB:0] dl_next_win_reg;
+  reg [PTR_W-1:0] dl_ptr_reg;
+
+  // Straddle continuation after a block from the micro-op cache. The dangle flag comes
+  // with the block's final end, so a redirect that keeps the block leaves the record.
+  wire head_seq = dl_valid_reg && head_va[VA_W-1:`HF_WIN_OFF_W] == dl_next_win_reg &&
+      head_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
+  assign head_skip = head_seq && dl_uc_reg && dl_dangle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || fence_hold) begin
+      dl_valid_reg <= 1'b0;
+    end else if (pop) begin
+      dl_valid_reg <= 1'b1;
+    end else if (dropped(dl_ptr_reg)) begin
+      dl_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      dl_uc_reg <= uc_pop;
+      dl_dangle_reg <= uc_pop && uc_dangle;
+      dl_next_win_reg <= head_va[VA_W-1:`HF_WIN_OFF_W] + 1'b1;
+      dl_ptr_reg <= head_ptr;
+    end
+  end
+
+endmodule

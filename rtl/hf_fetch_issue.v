@@ -1,0 +1,224 @@
+`include "hf_defs.vh"
+
+module hf_fetch_issue #(
+    parameter FB_W = 2,
+    parameter EPOCH_W = 2,
+    parameter OUT_DEPTH = 4
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire fence_hold,
+    input wire way_pred_en,
+    input wire rd_valid,
+    input wire rd_all,
+    input wire rd_keep,
+    input wire rd_flush_self,
+    input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire fq_valid,
+    output wire fq_ready,
+    input wire [`HF_FTQ_PTR_W-1:0] fq_ptr,
+    input wire [`HF_VA_W-1:0] fq_start_pc,
+    input wire fq_va_bad,
+    input wire [`HF_OFF_W-1:0] fq_end,
+    input wire fq_taken,
+    input wire fb_full,
+    input wire fb_candidate,
+    input wire [FB_W-1:0] alloc_slot,
+    input wire [EPOCH_W-1:0] alloc_epoch,
+    input wire [FB_W-1:0] issue_slot,
+    input wire [EPOCH_W-1:0] issue_epoch,
+    input wire [`HF_FTQ_PTR_W-1:0] issue_ptr,
+    input wire [`HF_VA_W-1:0] issue_va,
+    input wire [`HF_OFF_W-1:0] issue_end,
+    input wire issue_taken,
+    input wire issue_way_valid,
+    input wire issue_way_known,
+    input wire [1:0] issue_way,
+    input wire issue_inherit,
+    input wire issue_fault,
+    input wire [`HF_XC_W-1:0] issue_cause,
+    input wire issue_uc_ok,
+    input wire new_way_valid,
+    input wire [1:0] new_way,
+    input wire new_way_inherit,
+    input wire [`HF_XC_W-1:0] bad_cause,
+    input wire uc_lk_hit,
+    input wire [`HF_UC_WAY_W-1:0] uc_lk_way,
+    input wire uc_lk_pair,
+    input wire [`HF_UC_WAY_W-1:0] uc_lk_pair_way,
+    input wire [2:0] out_count,
+    input wire if2_valid,
+    input wire [FB_W-1:0] if2_slot,
+    input wire [EPOCH_W-1:0] if2_epoch,
+    input wire [`HF_FTQ_PTR_W-1:0] if2_ptr,
+    input wire [`HF_VA_W-1:0] if2_va,
+    input wire [`HF_XC_W-1:0] if2_cause,
+    input wire [`HF_OFF_W-1:0] if2_end,
+    input wire if2_taken,
+    input wire if2_way_miss,
+    input wire head_fail,
+    input wire uc_fail,
+    input wire reread,
+    input wire [1:0] hit_way,
+    input wire ic_rd_ready,
+    output wire new_alloc,
+    output wire issue_fb,
+    output wire issue_new,
+    output wire replay_now,
+    output reg [FB_W-1:0] if1_slot_reg,
+    output reg [EPOCH_W-1:0] if1_epoch_reg,
+    output reg [`HF_FTQ_PTR_W-1:0] if1_ptr_reg,
+    output reg [`HF_VA_W-1:0] if1_va_reg,
+    output reg if1_one_way_reg,
+    output reg if1_fault_reg,
+    output reg [`HF_XC_W-1:0] if1_cause_reg,
+    output reg if1_uc_reg,
+    output wire if1_kill,
+    output wire if1_read,
+    output wire if1_advance,
+    output wire [`HF_VA_W-1:0] uc_lk_va,
+    output wire [`HF_OFF_W-1:0] uc_lk_end,
+    output wire uc_rd_valid,
+    output wire [`HF_UC_SET_W-1:0] uc_rd_set,
+    output wire [`HF_UC_WAY_W-1:0] uc_rd_way,
+    output wire uc_rd_pair,
+    output wire [`HF_UC_WAY_W-1:0] uc_rd_pair_way,
+    output wire [`HF_IC_WAYS-1:0] ic_rd_ways
+);
+
+  localparam OFF_W = `HF_OFF_W;
+  localparam UC_WAY_W = `HF_UC_WAY_W;
+  localparam UC_SET_W = `HF_UC_SET_W;
+  localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
+
+  // redirect kill by ftq age
+  `include "hf_ftq_ptr.vh"
+  `include "hf_ftq_drop.vh"
+
+  reg if1_valid_reg;
+  reg [1:0] if1_way_reg;
+  reg if1_inherit_reg;
+  reg [UC_WAY_W-1:0] if1_uc_way_reg;
+  reg if1_uc_pair_reg;
+  reg [UC_WAY_W-1:0] if1_uc_pair_way_reg;
+  reg prev_open_reg;
+
+  // IF1 progress
+  assign if1_kill = dropped(if1_ptr_reg) || fence_hold;
+  assign if1_read = if1_valid_reg && !if1_fault_reg && !if1_kill && !if1_uc_reg;
+  wire if1_hold = (if1_read && !ic_rd_ready) || (if1_valid_reg && !if1_kill && reread);
+  assign if1_advance = if1_valid_reg && !if1_hold;
+  // without the reread, such a block goes straight back to IF1
+  assign replay_now  = head_fail && if2_way_miss && !if1_hold;
+  // a block held behind the reread that took its way from the IF2 block reads the hit way
+  wire if1_inherit_hit = reread && if1_inherit_reg && if1_slot_reg == if2_slot + 1'b1;
+
+  // IF0 selection
+  wire [3:0] in_flight = {1'b0, out_count} + {3'd0, if1_valid_reg} + {3'd0, if2_valid};
+  wire can_issue = rst_n && !fence_hold && !if1_hold && !replay_now && in_flight < OUT_DEPTH;
+  // A backend redirect reaches the FTQ one cycle after it drops everything here, so
+  // nothing is taken from the FTQ in its arrival cycle. Otherwise the FTQ already
+  // presents a surviving block in a redirect cycle, and the new block is not checked
+  // against rd_*.
+  assign fq_ready  = rst_n && !fence_hold && !fb_full && !(rd_valid && rd_all);
+  assign new_alloc = fq_valid && fq_ready;
+  assign issue_fb  = can_issue && fb_candidate;
+  assign issue_new = can_issue && !fb_candidate && new_alloc;
+
+  // micro-op cache lookup of the block about to issue
+  assign uc_lk_va  = fb_candidate ? issue_va : fq_start_pc;
+  assign uc_lk_end = fb_candidate ? issue_end : fq_end;
+  // A block behind an icache block that runs to its window end may have to
+  // finish a straddle that predecode holds, which fails in the delivery stage,
+  // so it goes through the icache. The record names the block issued last, so
+  // a rewind of the issue order clears it. A block sent this way does not set
+  // it again, which keeps a straight run behind it in the micro-op cache.
+  wire after_open = prev_open_reg && uc_lk_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
+  wire uc_allowed = fb_candidate ? issue_uc_ok : !fq_va_bad;
+  wire issue_uc = uc_lk_hit && uc_allowed && !after_open;
+  wire issue_open = !issue_uc && !(uc_lk_hit && uc_allowed);
+
+  // IF0 to IF1
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if1_valid_reg <= 1'b0;
+    end else if (replay_now) begin
+      if1_valid_reg <= 1'b1;
+    end else if (issue_fb || issue_new) begin
+      if1_valid_reg <= 1'b1;
+    end else if (!if1_hold) begin
+      if1_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (replay_now) begin
+      if1_slot_reg <= if2_slot;
+      if1_epoch_reg <= if2_epoch;
+      if1_ptr_reg <= if2_ptr;
+      if1_va_reg <= if2_va;
+      if1_one_way_reg <= 1'b1;
+      if1_way_reg <= hit_way;
+      if1_inherit_reg <= 1'b0;
+      if1_fault_reg <= 1'b0;
+      if1_cause_reg <= if2_cause;
+      if1_uc_reg <= 1'b0;
+    end else if (if1_inherit_hit) begin
+      if1_one_way_reg <= 1'b1;
+      if1_way_reg <= hit_way;
+    end else if (issue_fb) begin
+      if1_slot_reg <= issue_slot;
+      if1_epoch_reg <= issue_epoch;
+      if1_ptr_reg <= issue_ptr;
+      if1_va_reg <= issue_va;
+      if1_one_way_reg <= issue_way_valid && (issue_way_known || way_pred_en);
+      if1_way_reg <= issue_way;
+      if1_inherit_reg <= issue_inherit;
+      if1_fault_reg <= issue_fault;
+      if1_cause_reg <= issue_cause;
+      if1_uc_reg <= issue_uc;
+    end else if (issue_new) begin
+      if1_slot_reg <= alloc_slot;
+      if1_epoch_reg <= alloc_epoch + 1'b1;
+      if1_ptr_reg <= fq_ptr;
+      if1_va_reg <= fq_start_pc;
+      if1_one_way_reg <= new_way_valid && way_pred_en;
+      if1_way_reg <= new_way;
+      if1_inherit_reg <= new_way_inherit;
+      if1_fault_reg <= fq_va_bad;
+      if1_cause_reg <= bad_cause;
+      if1_uc_reg <= issue_uc;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || rd_valid || uc_fail || (head_fail && !replay_now)) begin
+      prev_open_reg <= 1'b0;
+    end else if (replay_now) begin
+      prev_open_reg <= if2_end == LAST_PARCEL && !if2_taken;
+    end else if (issue_fb) begin
+      prev_open_reg <= issue_open && issue_end == LAST_PARCEL && !issue_taken;
+    end else if (issue_new) begin
+      prev_open_reg <= issue_open && fq_end == LAST_PARCEL && !fq_taken;
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((issue_fb || issue_new) && !replay_now && issue_uc) begin
+      if1_uc_way_reg <= uc_lk_way;
+      if1_uc_pair_reg <= uc_lk_pair;
+      if1_uc_pair_way_reg <= uc_lk_pair_way;
+    end
+  end
+
+  // IF1 array reads
+  assign ic_rd_ways = if1_one_way_reg ? (4'b0001 << if1_way_reg) : 4'b1111;
+
+  // micro-op cache data read in place of the icache and ITLB
+  assign uc_rd_valid = if1_valid_reg && if1_uc_reg && !if1_kill;
+  assign uc_rd_set = if1_va_reg[UC_SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
+  assign uc_rd_way = if1_uc_way_reg;
+  assign uc_rd_pair = if1_uc_pair_reg;
+  assign uc_rd_pair_way = if1_uc_pair_way_reg;
+
+endmodule
