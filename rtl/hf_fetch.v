@@ -534,6 +534,7 @@ module hf_fetch (
       .rd_flush_self(rd_flush_self),
       .rd_ptr(rd_ptr),
       .push(deliver),
+      .push_hint(if2_valid_reg),
       .push_entry(out_entry),
       .push_ptr(if2_ptr_reg),
       .count(out_count),

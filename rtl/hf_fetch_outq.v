@@ -12,6 +12,7 @@ module hf_fetch_outq #(
     input wire rd_flush_self,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
     input wire push,
+    input wire push_hint,
     input wire [ENTRY_W-1:0] push_entry,
     input wire [`HF_FTQ_PTR_W-1:0] push_ptr,
     output wire [2:0] count,
@@ -60,15 +61,22 @@ module hf_fetch_outq #(
     end
   end
 
+  // Predecode applies the redirect and the flush to the head itself, so the head is
+  // offered from flops and a dropped head is only seen valid in the cycle it is dropped.
   assign count = count_reg;
-  assign head_valid = survive != 3'd0 && !flush;
+  assign head_valid = count_reg != 3'd0;
   assign head_entry = entry_reg[head_reg];
   assign head_ptr = ptr_reg[head_reg];
 
-  wire do_pop = pop && head_valid;
+  wire do_pop = pop && survive != 3'd0 && !flush;
   wire [2:0] kept = flush ? 3'd0 : survive - {2'd0, do_pop};
   wire [IDX_W-1:0] head_next = head_reg + {{(IDX_W - 1) {1'b0}}, do_pop};
-  wire [IDX_W-1:0] tail = head_next + kept[IDX_W-1:0];
+
+  // A block is pushed only when every older block survives, so it always lands after
+  // the current tail. The free slot there is written whenever a push can come, which
+  // keeps the late push valid off the entry enables.
+  wire [IDX_W-1:0] tail = head_reg + count_reg[IDX_W-1:0];
+  wire room = push_hint && count_reg < DEPTH;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -81,7 +89,7 @@ module hf_fetch_outq #(
   end
 
   always @(posedge clk) begin
-    if (push) begin
+    if (room) begin
       entry_reg[tail] <= push_entry;
       ptr_reg[tail]   <= push_ptr;
     end

@@ -83,3 +83,13 @@ bind hf_fetch hf_prefetch_checker u_prefetch_checker (
     .rd_ready(ic_rd_ready),
     .walk_start(tlb_ev_miss)
 );
+
+bind hf_fetch_outq hf_outq_checker u_outq_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push(push),
+    .push_hint(push_hint),
+    .flush(flush),
+    .survive(survive),
+    .count_reg(count_reg)
+);
