@@ -61,6 +61,13 @@ module hf_fetch_waypred (
   reg [SETS-1:0] set_valid_reg;
   reg [1:0] set_way_reg[0:SETS-1];
 
+  // table write, registered and forwarded to the reads of the next cycle
+  reg set_write_reg;
+  reg [7:0] set_write_index_reg;
+  reg nl_write_reg;
+  reg [9:0] nl_write_index_reg;
+  reg [1:0] write_way_reg;
+
   // a redirect whose first block is not yet allocated
   reg redirect_reg;
   reg redirect_all_reg;
@@ -74,24 +81,29 @@ module hf_fetch_waypred (
   // a block behind a not-taken block that ends inside its window starts in the same line
   wire same_window = last_valid_reg && !last_taken_reg && new_win == last_win_reg;
   wire [9:0] nl_index = {last_set_reg, last_way_reg};
-  wire nl_hit = nl_valid_reg[nl_index];
+  wire nl_pending = nl_write_reg && nl_write_index_reg == nl_index;
+  wire nl_hit = nl_pending || nl_valid_reg[nl_index];
+  wire [1:0] nl_way = nl_pending ? write_way_reg : nl_way_reg[nl_index];
   wire seq_way_valid = last_way_valid_reg && (same_window || (seq_block && (same_line || nl_hit)));
-  wire [1:0] seq_way = same_window || same_line ? last_way_reg : nl_way_reg[nl_index];
+  wire [1:0] seq_way = same_window || same_line ? last_way_reg : nl_way;
   wire [7:0] new_set = fq_start_pc[13:6];
-  wire set_hit = set_valid_reg[new_set];
+  wire set_pending = set_write_reg && set_write_index_reg == new_set;
+  wire set_hit = set_pending || set_valid_reg[new_set];
+  wire [1:0] set_way = set_pending ? write_way_reg : set_way_reg[new_set];
 
   // The set way table is often stale right after a redirect, and a replay there
   // breaks the redirect latency budget, so the first block reads every way. Its
   // sequential successor does the same until IF2 has found the first block's way.
   // Blocks that survive a redirect and are dequeued after it keep the normal rules.
-  wire first_block = redirect_reg && !rd_valid &&
-      (redirect_all_reg || younger(fq_ptr, redirect_ptr_reg));
+  wire first_block = redirect_reg && !rd_valid && (redirect_all_reg || younger(
+      fq_ptr, redirect_ptr_reg
+  ));
   wire first_all = first_block && !fq_way_valid;
   wire follow_all = last_all_reg && (same_window || seq_block);
   wire read_all = !fq_way_valid && (first_all || follow_all);
 
   assign new_way_valid = fq_way_valid || (!read_all && (seq_way_valid || set_hit));
-  assign new_way = fq_way_valid ? fq_way : seq_way_valid ? seq_way : set_way_reg[new_set];
+  assign new_way = fq_way_valid ? fq_way : seq_way_valid ? seq_way : set_way;
   assign new_way_inherit = !fq_way_valid && !first_block &&
       (same_window || (seq_block && same_line));
 
@@ -147,13 +159,37 @@ module hf_fetch_waypred (
   wire nl_write = hw_valid && del_seq;
   wire [9:0] nl_write_index = {del_set_reg, del_way_reg};
 
+  // The hit way reaches the tables a cycle after IF2, so the compare result drives
+  // only the write register and not the enables of every table entry.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      set_write_reg <= 1'b0;
+      nl_write_reg  <= 1'b0;
+    end else begin
+      set_write_reg <= hw_valid;
+      nl_write_reg  <= nl_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hw_valid) begin
+      set_write_index_reg <= if2_va[13:6];
+      nl_write_index_reg <= nl_write_index;
+      write_way_reg <= hit_way;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       nl_valid_reg  <= {NL_LINES{1'b0}};
+      set_valid_reg <= {SETS{1'b0}};
       del_valid_reg <= 1'b0;
     end else begin
-      if (nl_write) begin
-        nl_valid_reg[nl_write_index] <= 1'b1;
+      if (nl_write_reg) begin
+        nl_valid_reg[nl_write_index_reg] <= 1'b1;
+      end
+      if (set_write_reg) begin
+        set_valid_reg[set_write_index_reg] <= 1'b1;
       end
       if (deliver) begin
         del_valid_reg <= !if2_fault;
@@ -163,23 +199,12 @@ module hf_fetch_waypred (
     end
   end
 
-  // last hit way of each set
-  wire [7:0] hw_set = if2_va[13:6];
-
   always @(posedge clk) begin
-    if (!rst_n) begin
-      set_valid_reg <= {SETS{1'b0}};
-    end else if (hw_valid) begin
-      set_valid_reg[hw_set] <= 1'b1;
+    if (set_write_reg) begin
+      set_way_reg[set_write_index_reg] <= write_way_reg;
     end
-  end
-
-  always @(posedge clk) begin
-    if (hw_valid) begin
-      set_way_reg[hw_set] <= hit_way;
-    end
-    if (nl_write) begin
-      nl_way_reg[nl_write_index] <= hit_way;
+    if (nl_write_reg) begin
+      nl_way_reg[nl_write_index_reg] <= write_way_reg;
     end
     if (deliver) begin
       del_next_win_reg <= if2_va[VA_W-1:`HF_WIN_OFF_W] + 1'b1;
