@@ -215,12 +215,8 @@ module hf_ftq (
   reg [SLOTS*OFF_W-1:0] slot_off_reg[0:DEPTH-1];
   reg [SLOTS*CFI_W-1:0] slot_cfi_reg[0:DEPTH-1];
   reg [SLOTS-1:0] pd_valid_reg[0:DEPTH-1];
-  reg [SLOTS*OFF_W-1:0] pd_off_reg[0:DEPTH-1];
-  reg [SLOTS*CFI_W-1:0] pd_cfi_reg[0:DEPTH-1];
-  reg [SLOTS-1:0] pd_rvc_reg[0:DEPTH-1];
-  // one array per slot keeps each flop array under the 4,096-bit limit
-  reg [VA_W-1:0] pd_target0_reg[0:DEPTH-1];
-  reg [VA_W-1:0] pd_target1_reg[0:DEPTH-1];
+  // the last predecode write came from the straddle write of the delivery stage
+  reg [DEPTH-1:0] pd_straddle_reg;
   reg [DEPTH-1:0] hit_way_valid_reg;
   reg [1:0] hit_way_reg[0:DEPTH-1];
   reg [DEPTH-1:0] final_reg;
@@ -294,17 +290,41 @@ module hf_ftq (
 
   // prefetch pointer, kept between the fetch and enqueue pointers
   localparam [IDX_W:0] PF_DIST = `HF_PF_DIST;
+  reg pf_valid_reg;
+  reg [VA_W-1:0] pf_start_pc_reg;
   wire [PTR_W-1:0] pf_floor = lap_distance(fetch_now, train_reg) > lap_distance(pf_reg, train_reg) ?
       fetch_now : pf_reg;
   wire [PTR_W-1:0] pf_now = lap_distance(pf_floor, train_reg) > lap_distance(enq_now, train_reg) ?
       enq_now : pf_floor;
-  wire [IDX_W:0] pf_ahead = (pf_now[PTR_W-1] == fetch_now[PTR_W-1]) ?
-      {1'b0, pf_now[IDX_W-1:0]} - {1'b0, fetch_now[IDX_W-1:0]} :
-      {1'b0, pf_now[IDX_W-1:0]} + DEPTH[IDX_W:0] - {1'b0, fetch_now[IDX_W-1:0]};
-  wire [PTR_W-1:0] pf_next = (pf_valid && pf_ready) ? ptr_inc(pf_now) : pf_now;
+  wire pf_fire = pf_valid_reg && pf_ready && (pf_now != enq_now);
+  wire [PTR_W-1:0] pf_step = pf_fire ? ptr_inc(pf_now) : pf_now;
 
-  assign pf_valid = (pf_now != enq_now) && (pf_ahead < PF_DIST);
-  assign pf_start_pc = start_pc_reg[pf_now[IDX_W-1:0]];
+  // The next block for prefetch is read a cycle ahead into a register, so that a rewind
+  // does not reach pf_valid. Prefetch takes nothing in a redirect cycle.
+  wire [PTR_W-1:0] pf_next = lap_distance(fetch_next, train_reg) > lap_distance(pf_step, train_reg) ?
+      fetch_next : pf_step;
+  wire [IDX_W:0] pf_ahead = (pf_next[PTR_W-1] == fetch_next[PTR_W-1]) ?
+      {1'b0, pf_next[IDX_W-1:0]} - {1'b0, fetch_next[IDX_W-1:0]} :
+      {1'b0, pf_next[IDX_W-1:0]} + DEPTH[IDX_W:0] - {1'b0, fetch_next[IDX_W-1:0]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pf_valid_reg <= 1'b0;
+    end else begin
+      pf_valid_reg <= (pf_next != enq_next) && (pf_ahead < PF_DIST);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc_fire && pf_next == enq_now) begin
+      pf_start_pc_reg <= alloc_start_pc;
+    end else begin
+      pf_start_pc_reg <= start_pc_reg[pf_next[IDX_W-1:0]];
+    end
+  end
+
+  assign pf_valid = pf_valid_reg;
+  assign pf_start_pc = pf_start_pc_reg;
 
   // training sequencer, metadata read one cycle ahead of presentation
   wire train_pending = (train_reg != commit_reg);
@@ -481,18 +501,6 @@ module hf_ftq (
   // predecoded transfers and icache hit way
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      if (pw_we[i]) begin
-        pd_off_reg[i] <= pw_slot_off;
-        pd_cfi_reg[i] <= pw_slot_cfi;
-        pd_rvc_reg[i] <= pw_slot_rvc;
-        pd_target0_reg[i] <= pw_slot_target[0+:VA_W];
-        pd_target1_reg[i] <= pw_slot_target[VA_W+:VA_W];
-      end else if (sw_we[i]) begin
-        pd_off_reg[i] <= {SLOTS * OFF_W{1'b0}};
-        pd_cfi_reg[i] <= {{(SLOTS - 1) * CFI_W{1'b0}}, sw_cfi};
-        pd_rvc_reg[i] <= {{(SLOTS - 1) {1'b0}}, 1'b1};
-        pd_target0_reg[i] <= sw_slot_target;
-      end
       if (hw_we[i]) begin
         hit_way_reg[i] <= hw_way;
       end
@@ -502,6 +510,7 @@ module hf_ftq (
   always @(posedge clk) begin
     if (!rst_n) begin
       hit_way_valid_reg <= {DEPTH{1'b0}};
+      pd_straddle_reg <= {DEPTH{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
         pd_valid_reg[i] <= {SLOTS{1'b0}};
       end
@@ -513,8 +522,10 @@ module hf_ftq (
         end else begin
           if (pw_we[i]) begin
             pd_valid_reg[i] <= pw_slot_valid;
+            pd_straddle_reg[i] <= 1'b0;
           end else if (sw_we[i]) begin
             pd_valid_reg[i] <= {{(SLOTS - 1) {1'b0}}, 1'b1};
+            pd_straddle_reg[i] <= 1'b1;
           end
           if (hw_we[i]) begin
             hit_way_valid_reg[i] <= 1'b1;
@@ -523,6 +534,49 @@ module hf_ftq (
       end
     end
   end
+
+  // Predecoded transfers are read only by training, so they sit in two macros read with
+  // the metadata. The straddle write has a macro of its own because it can arrive in the
+  // same cycle as the write-back of another block.
+  localparam PD_OFF = 0;
+  localparam PD_CFI = PD_OFF + SLOTS * OFF_W;
+  localparam PD_RVC = PD_CFI + SLOTS * CFI_W;
+  localparam PD_TARGET = PD_RVC + SLOTS;
+  localparam PD_W = PD_TARGET + SLOTS * VA_W;
+  localparam SD_CFI = 0;
+  localparam SD_TARGET = SD_CFI + CFI_W;
+  localparam SD_W = SD_TARGET + VA_W;
+
+  wire [PD_W-1:0] pd_row;
+  wire [SD_W-1:0] sd_row;
+
+  hf_ram_1r1w #(
+      .DEPTH (DEPTH),
+      .WIDTH (PD_W),
+      .ADDR_W(IDX_W)
+  ) u_pd (
+      .clk(clk),
+      .re(meta_re),
+      .raddr(train_next[IDX_W-1:0]),
+      .rdata(pd_row),
+      .we(pw_valid),
+      .waddr(pw_ptr[IDX_W-1:0]),
+      .wdata({pw_slot_target, pw_slot_rvc, pw_slot_cfi, pw_slot_off})
+  );
+
+  hf_ram_1r1w #(
+      .DEPTH (DEPTH),
+      .WIDTH (SD_W),
+      .ADDR_W(IDX_W)
+  ) u_sd (
+      .clk(clk),
+      .re(meta_re),
+      .raddr(train_next[IDX_W-1:0]),
+      .rdata(sd_row),
+      .we(sw_valid),
+      .waddr(sw_ptr[IDX_W-1:0]),
+      .wdata({sw_slot_target, sw_cfi})
+  );
 
   // read ports for repair, predecode, decode and micro-op cache delivery
   wire [IDX_W-1:0] lk_index = lk_ptr[IDX_W-1:0];
@@ -605,10 +659,13 @@ module hf_ftq (
   assign tr_slot_off = slot_off_reg[train_index];
   assign tr_slot_cfi = slot_cfi_reg[train_index];
   assign tr_pd_valid = pd_valid_reg[train_index];
-  assign tr_pd_off = pd_off_reg[train_index];
-  assign tr_pd_cfi = pd_cfi_reg[train_index];
-  assign tr_pd_rvc = pd_rvc_reg[train_index];
-  assign tr_pd_target = {pd_target1_reg[train_index], pd_target0_reg[train_index]};
+  assign tr_pd_off = pd_straddle_reg[train_index] ? {SLOTS * OFF_W{1'b0}} : pd_row[PD_OFF+:SLOTS*OFF_W];
+  assign tr_pd_cfi = pd_straddle_reg[train_index] ? {{(SLOTS - 1) * CFI_W{1'b0}}, sd_row[SD_CFI+:CFI_W]} :
+      pd_row[PD_CFI+:SLOTS*CFI_W];
+  assign tr_pd_rvc = pd_straddle_reg[train_index] ? {{(SLOTS - 1) {1'b0}}, 1'b1} :
+      pd_row[PD_RVC+:SLOTS];
+  assign tr_pd_target = pd_straddle_reg[train_index] ?
+      {pd_row[PD_TARGET+VA_W+:VA_W], sd_row[SD_TARGET+:VA_W]} : pd_row[PD_TARGET+:SLOTS*VA_W];
   assign tr_way_valid = hit_way_valid_reg[train_index];
   assign tr_way = hit_way_reg[train_index];
   assign tr_next_way_valid = (train_follow != enq_reg) && hit_way_valid_reg[follow_index];
