@@ -212,6 +212,7 @@ module hf_fetch (
   wire if2_way_miss;
   wire if2_hit;
   wire deliver;
+  wire hit_deliver = deliver && !if2_fault;
   wire reread_ok;
   wire uc_take_now;
   wire head_fail;
@@ -247,7 +248,7 @@ module hf_fetch (
       .resolve(if2_hit),
       .resolve_ptr(if2_ptr_reg),
       .deliver(deliver),
-      .hw_valid(hw_valid),
+      .hw_valid(hit_deliver),
       .uc_pop(uc_pop),
       .if2_fault(if2_fault),
       .if2_va(if2_va_reg),
@@ -547,9 +548,29 @@ module hf_fetch (
   assign fp_valid = out_head_valid;
   assign {fp_skip, fp_pc, fp_data, fp_fault, fp_cause, fp_end, fp_taken, fp_target} = head_entry;
 
-  assign hw_valid = deliver && !if2_fault;
-  assign hw_ptr = if2_ptr_reg;
-  assign hw_way = ic_cmp_way;
+  // hit way write-back to the FTQ, one cycle after delivery
+  reg hw_valid_reg;
+  reg [PTR_W-1:0] hw_ptr_reg;
+  reg [1:0] hw_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hw_valid_reg <= 1'b0;
+    end else begin
+      hw_valid_reg <= hit_deliver;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hit_deliver) begin
+      hw_ptr_reg <= if2_ptr_reg;
+      hw_way_reg <= ic_cmp_way;
+    end
+  end
+
+  assign hw_valid = hw_valid_reg;
+  assign hw_ptr   = hw_ptr_reg;
+  assign hw_way   = hw_way_reg;
 
   // prefetch probes use the lookup and tag port in cycles without a demand read
   wire pf_probe_valid;
@@ -672,6 +693,8 @@ module hf_fetch (
   // events
   wire ic_read = ic_rd_valid && ic_rd_ready;
   reg [`HF_EV_W-1:0] ev;
+  reg [`HF_EV_W-1:0] events_reg;
+
   always @(*) begin
     ev = {`HF_EV_W{1'b0}};
     ev[`HF_EVF_BLOCK] = new_alloc;
@@ -688,7 +711,16 @@ module hf_fetch (
     ev[`HF_EVF_PF_DROP] = ic_ev_pf_drop;
     ev[`HF_EVF_MISS_STALL] = head_wait_miss;
   end
-  assign events = ev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      events_reg <= {`HF_EV_W{1'b0}};
+    end else begin
+      events_reg <= ev;
+    end
+  end
+
+  assign events = events_reg;
 
   wire unused_ok = &{1'b0, cfg_ctrl, satp[59:0]};
 

@@ -214,8 +214,9 @@ module hf_fetch_issue #(
   // IF1 array reads
   assign ic_rd_ways = if1_one_way_reg ? (4'b0001 << if1_way_reg) : 4'b1111;
 
-  // micro-op cache data read in place of the icache and ITLB
-  assign uc_rd_valid = if1_valid_reg && if1_uc_reg && !if1_kill;
+  // Micro-op cache data read in place of the icache and ITLB. A block dropped in
+  // its IF1 cycle still reads, so the enable leaves flops, and it never reaches IF2.
+  assign uc_rd_valid = if1_valid_reg && if1_uc_reg;
   assign uc_rd_set = if1_va_reg[UC_SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
   assign uc_rd_way = if1_uc_way_reg;
   assign uc_rd_pair = if1_uc_pair_reg;

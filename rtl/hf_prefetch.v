@@ -51,7 +51,10 @@ module hf_prefetch (
   // prefetch starts no walk of its own and reports no fault.
   wire park = issue && !translated;
 
-  assign fq_ready = active && (!block_valid_reg || done);
+  // The next block is taken only into a free register or over a block of the line
+  // probed last, so pf_ready depends on flops alone. A block taken in a cycle that
+  // stops prefetch is dropped.
+  assign fq_ready = !block_valid_reg || same_line;
   wire take = fq_ready && fq_valid;
 
   always @(posedge clk) begin
