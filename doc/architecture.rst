@@ -37,10 +37,13 @@ hf_ghist           1,024-bit circular global history, path history, speculative 
                    commit folded histories, 48-entry checkpoint store
 hf_ras             32-entry committed return stack with a speculative overlay
 hf_ftq             48-entry FTQ with enqueue, fetch, prefetch, commit and train
-                   pointers and the prediction metadata store
-hf_fetch           Fetch pipeline IF0 to IF2; instantiates the fetch buffer
+                   pointers; the prediction metadata and the predecoded
+                   transfers are kept in macros read for training only
+hf_fetch           Fetch pipeline IF0 to IF2; instantiates IF0 selection and
+                   IF1 (hf_fetch_issue), IF2 (hf_fetch_if2), the fetch buffer
                    (hf_fetch_buffer), the way predictor (hf_fetch_waypred),
-                   hf_itlb, hf_icache and hf_prefetch
+                   the output queue (hf_fetch_outq), hf_itlb, hf_icache and
+                   hf_prefetch
 hf_prefetch        Fetch-directed prefetch probes of blocks ahead of fetch
 hf_itlb            48-entry fully associative ITLB, Sv39 and Sv48
 hf_icache          64 KiB, 4-way VIPT instruction cache with pseudo-LRU
@@ -438,6 +441,55 @@ written into the queue in U, one cycle after IF2, so that rename sees it five
 cycles after a backend redirect rather than in the fourth cycle of the plan's
 count: the first block's F2 result is only ready in cycle 4. The rules are
 in the fetch units section.
+
+Redirect to rename
+~~~~~~~~~~~~~~~~~~
+
+The tables below follow the first block N of a backend redirect through
+fetch. Cycle 0 is the cycle the port valid is asserted, and a count ends in
+the cycle the micro-op is shown to rename. N is allocated in cycle 1 and IF0
+takes it from the FTQ in the same cycle, through the bypass from allocation.
+
+======  ====================================================================
+Cycle   Icache hit
+======  ====================================================================
+0       Port valid clears every valid bit of fetch, predecode, decode, the
+        delivery stage and the micro-op queue. No block is taken from the
+        FTQ. F0 loads the target and the redirect is registered
+1       Registered redirect broadcast and FTQ rewind. F0 allocates N and
+        IF0 takes it: micro-op cache partial tags (miss), ITLB and icache
+        addresses, all four data ways
+2       IF1: ITLB lookup, icache tag and data reads. F1 of N, and F0
+        allocates N+1, which enters IF0
+3       IF2: tag compare, window into the output queue. F2 of N writes its
+        FTQ entry, so N is final
+4       IF3: predecode of N
+5       D0: final-end gating and alignment
+6       D1: decode, micro-op queue write
+7       First micro-op of N at rename
+======  ====================================================================
+
+A redirect to a 32-bit instruction at parcel 15 of its window waits at IF3
+for N+1, which is predecoded in cycle 5 and stitched there, so its first
+micro-op reaches rename in cycle 8. This case sets the 8-cycle figure of
+``make test-top`` (``lat_ic_straddle``).
+
+======  ====================================================================
+Cycle   Micro-op cache hit
+======  ====================================================================
+0       As for an icache hit
+1       IF0 takes N: the partial tags hit, and the way and the linked way
+        are registered. The ITLB and the icache stay idle
+2       IF1: micro-op cache data read
+3       IF2: full tag check, hand-over to the delivery stage. F2 of N
+        writes its FTQ entry
+4       U: final end read from the FTQ, checks, micro-op queue write
+5       First micro-op of N at rename
+======  ====================================================================
+
+The delivery stage cannot write the queue before cycle 4, because N's final
+end is written at F2 in cycle 3. ``make test-top`` measures this path in
+``lat_uc_straddle`` and ``lat_uc_hit``.
 
 Every fetched block is held in a four-entry fetch buffer until it is
 delivered, so a block that misses, waits for a walk or reads the wrong way is

@@ -526,3 +526,50 @@ the merge.
      - A discarded block ends the sequential relation, and the first block
        after a redirect inherits no way.
      - Not covered by a directed test (README known issues)
+
+Registered fetch head
+---------------------
+
+The plan presented the FTQ head to IF0 from a register and issued the first
+block after a backend redirect from a register that captures the port's
+target. It was read by a reviewer with no part in it. The faults below were
+found in the plan, and the plan was not built, so IF0 still takes the FTQ
+head with the bypass from allocation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T8
+     - With the first block issued from a restart register and the second
+       block taken from the head register one cycle after its allocation, a
+       redirect to a 32-bit instruction at parcel 15 stitches one cycle
+       later and reaches rename one cycle past the 8-cycle target.
+     - high
+     - The second block after a backend redirect must be issued the same
+       way (next window of the restart target, matched against the head in
+       its IF1 cycle).
+     - Not built (README known issues)
+   * - T9
+     - A restart lookup with no end hits a micro-op cache line that ends
+       before the final end (micro-BTB miss, line filled on a taken pass),
+       and the delivery stage fails the block, which then reaches rename in
+       cycle 11 instead of 7.
+     - high
+     - The restart block compares the hit way's end with the head's end in
+       IF1 and goes through the icache when the line does not cover it,
+       with a stated exception to the power rules.
+     - Not built (README known issues)
+   * - T10
+     - The plan's redirect timeline counted the cycle of the first micro-op
+       at rename one later than the architecture's count.
+     - low
+     - Cycle 0 is the cycle the redirect is valid and the count ends in the
+       cycle the micro-op is shown to rename. The timelines in the
+       architecture use this count.
+     - ``test-top`` (lat_ic_straddle, lat_uc_straddle)

@@ -346,7 +346,23 @@ Fetch pipeline
 
 ``hf_fetch`` takes blocks from the FTQ head and delivers them in FTQ order,
 either as one 32-byte window per block to predecode or, on a micro-op cache
-hit, to the delivery stage of the micro-op cache in ``hf_uopc``.
+hit, to the delivery stage of the micro-op cache in ``hf_uopc``. It contains
+the following modules:
+
+=====================  ========================================================
+Module                 Contents
+=====================  ========================================================
+``hf_fetch_issue``     IF0 selection between the FTQ head, a buffered block
+                       and a replay; micro-op cache lookup address; IF1
+                       registers and the array read controls
+``hf_fetch_if2``       IF2 registers, the IF2 outcome (hit, fault, wrong way,
+                       delivery, hand-over), the record of the last delivered
+                       block for straddles
+``hf_fetch_buffer``    Four-entry fetch buffer with the status of every block
+``hf_fetch_waypred``   Predicted way of a new block and the way tables
+``hf_fetch_outq``      Four-entry output queue to predecode
+``hf_prefetch``        Fetch-directed prefetch probes
+=====================  ========================================================
 
 ========  ====================================================================
 Stage     Work
@@ -415,6 +431,12 @@ is read in the block's IF0 from flops that hold the set and way of the
 previously dequeued block, and it is written when IF2 delivers a block that
 starts the line after the one delivered before it.
 
+Both way tables are written one cycle after IF2, from a register that holds
+the index and the hit way, so that the tag compare does not drive the
+enables of every entry. A read of the entry that this register is about to
+write takes the register's way, so the tables behave as if written at the
+end of IF2.
+
 The first block after a redirect (``rd_valid``) that has no way from the FTQ
 reads all four data ways. It is the first block dequeued after the redirect
 that is younger than the block the redirect names, or any block after a
@@ -450,6 +472,18 @@ it, so IF2 never stalls. A redirect removes the discarded blocks from every
 stage, the fetch buffer and the output queue in its own cycle, and
 ``fence_hold`` empties all of them. A backend redirect discards every block
 here in the cycle it arrives.
+
+The queue offers its head to predecode from flops. ``fp_valid`` is set
+whenever the queue holds a block, also in the cycle a redirect or
+``fence_hold`` drops that block, and predecode tests the head against the
+redirect itself. A block is pushed only when every older block in the queue
+survives, so it always lands in the slot after the tail. That slot is
+written in every cycle in which IF2 holds a block, and the push only
+advances the count.
+
+The hit way of a block delivered through the icache is written into the
+block's FTQ entry (``hw_valid``, ``hw_ptr``, ``hw_way``) from a register, one
+cycle after delivery. Training reads it only after the block commits.
 
 Micro-op cache
 --------------
@@ -605,6 +639,9 @@ entry is final. The event counters load only when they count.
 Events
 ~~~~~~
 
+``hf_fetch`` registers its events, so each reaches ``hf_ctl`` one cycle after
+the cycle it describes.
+
 =================  ==========================================================
 Event              Raised
 =================  ==========================================================
@@ -627,16 +664,22 @@ HF_EVF_MISS_STALL  The head of the fetch buffer waits for a refill
 Prefetch
 --------
 
-The FTQ keeps a prefetch pointer besides its fetch pointer. In each cycle
-the effective pointer is the stored one, raised to the fetch pointer when
-fetch has passed it and lowered to the enqueue pointer after a redirect has
-pulled that back. The FTQ presents the block at that pointer
-(``pf_valid``, ``pf_start_pc``) while it lies before the enqueue pointer and
-fewer than ``HF_PF_DIST`` (16) blocks after the fetch pointer, and advances
-the pointer when ``hf_prefetch`` takes the block (``pf_ready``).
+The FTQ keeps a prefetch pointer besides its fetch pointer. At the end of
+every cycle the pointer is advanced when ``hf_prefetch`` takes the block
+(``pf_ready``), raised to the next fetch pointer when fetch passes it, and
+lowered to the enqueue pointer after a redirect has pulled that back. The
+block at the new pointer is registered with ``pf_valid`` and presented in
+the next cycle (``pf_valid``, ``pf_start_pc``). It is valid while it lies
+before the enqueue pointer and fewer than ``HF_PF_DIST`` (16) blocks after
+the fetch pointer. A block is therefore offered to prefetch one cycle after
+its allocation at the earliest. A redirect of the presenting cycle can make
+the offered block stale, and ``hf_prefetch`` drops a block taken in that
+cycle.
 
 ``hf_prefetch`` holds one block taken from the FTQ and probes it in two
-stages:
+stages. It takes the next block when it holds none or when the held block
+is skipped, so ``pf_ready`` depends on its own flops alone, and the block
+after a probe is taken in the cycle after the probe.
 
 ========  ====================================================================
 Stage     Work
@@ -656,6 +699,6 @@ tried again. Prefetch therefore never goes past the first page that the
 ITLB cannot translate, never starts a walk and never reports a fault.
 
 A redirect of any kind, ``fence_hold`` or a clear CTRL[2] empties the held
-block and cancels a probe in P2, and no block is taken while any of them
-lasts. The last probed line is kept across them.
+block and cancels a probe in P2, and a block taken while any of them lasts
+is dropped. The last probed line is kept across them.
 

@@ -423,6 +423,82 @@ Inside the predictor units the following structures are deep or large:
   64,000 cells with the history buffers. Their selects come from registers,
   and its failing paths enter from the redirect.
 
+Fetch and FTQ unit runs
+-----------------------
+
+``make synth-hf_fetch`` and ``make synth-hf_ftq`` were run on commit 6c1af2d
+(before) and on the commits that register the fetch-side outputs and move
+the FTQ's predecoded transfers into macros (after: a8c67bb for ``hf_fetch``,
+8a54d1a for ``hf_ftq``). Both apply the port budget of the architecture, so
+every failing endpoint of these runs is an output port reached from an
+input or from deep logic.
+
+=======================================  ============  ============  ============  ============
+Figure (WC setup)                        hf_fetch      hf_fetch      hf_ftq        hf_ftq
+                                         before        after         before        after
+=======================================  ============  ============  ============  ============
+Cells                                    132,652       129,849       120,367       95,969
+Macros                                   12            12            16            19
+Worst slack (ps)                         -1,303.0      -723.0        -1,943.8      -1,087.1
+Total negative slack (ps)                -46,314.8     -37,338.4     -460,168.1    -399,816.8
+Failing endpoints                        72            54            874           834
+=======================================  ============  ============  ============  ============
+
+Inside ``hf_fetch`` no sub-unit fails in either run. The unit run gives
+every input 625 ps, while in run 3 inputs of fetch arrived later from other
+units. The worst slack of each sub-unit (WC, ps) moved as follows, where
+``hf_fetch`` itself held the logic of ``u_issue`` and ``u_if2`` before:
+
+=====================  ========  ========
+Sub-unit               Before    After
+=====================  ========  ========
+``u_issue``            none      584.7
+``u_if2``              none      209.9
+``u_buffer``           283.3     281.3
+``u_waypred``          779.1     1,063.2
+``u_outq``             775.2     1,048.6
+``u_prefetch``         143.1     201.1
+``u_itlb``             117.2     113.5
+``u_icache``           581.5     527.5
+``u_icache/u_mshr``    693.2     693.2
+=====================  ========  ========
+
+The worst paths before the change were, for ``hf_fetch``, the ITLB lookup
+of a prefetch probe into ``pf_ready`` (-1,303 ps) and the redirect pointer
+into the combinational event outputs (-1,154 ps), and for ``hf_ftq`` the
+redirect pointer through the prefetch pointer clamp into ``pf_start_pc``
+(-1,944 ps). The changes:
+
+* ``hf_fetch`` registers its events and the hit-way write-back to the FTQ,
+  and drives ``uc_rd_valid`` from the IF1 registers alone.
+* ``hf_prefetch`` takes a block only into an empty register or over a
+  skipped block, so ``pf_ready`` leaves its flops.
+* ``hf_fetch_outq`` offers its head from flops and writes the slot after
+  the tail without waiting for the push, which keeps the IF2 delivery
+  decision off the enables of its entry flops (1,483 failing endpoints in
+  run 3).
+* ``hf_fetch_waypred`` writes its two way tables from a register one cycle
+  after IF2, with the register forwarded to the reads, which takes the tag
+  compare off the enables of its table flops (3,900 failing endpoints in
+  run 3).
+* ``hf_ftq`` registers the block offered to prefetch, read one cycle ahead.
+  It keeps the predecoded transfers of every entry, which only training
+  reads, in two one-read-one-write macros read with the metadata one cycle
+  ahead of presentation (5,328 flops fewer), one for the write-back of
+  predecode or the micro-op cache and one for the straddle write of the
+  delivery stage, which can come in the same cycle.
+
+The remaining failures are input-to-output paths. In ``hf_ftq`` the worst
+runs from the redirect through the commit rewrite into ``cm_ret_addr``
+(-1,087 ps), and the read ports addressed by other units' pointers
+(``fq_*``, ``lk_*``, ``bl_*``, ``pe_*``, ``de_*``, ``ue_*``, ``un_*``) follow.
+In ``hf_fetch`` they are the micro-op cache lookup address (``uc_lk_va``,
+``uc_lk_end``, -723 ps), which IF0 selects from the FTQ head and the fetch
+buffer, the hand-over to the delivery stage (``uc_take``, -330 ps), which
+depends on the delivery stage's own compare result, and ``fq_ready``
+(-129 ps), which takes the backend redirect's drop so that nothing is taken
+from the FTQ in its arrival cycle.
+
 Arrays kept in flops
 --------------------
 
