@@ -486,7 +486,9 @@ redirect pointer through the prefetch pointer clamp into ``pf_start_pc``
   reads, in two one-read-one-write macros read with the metadata one cycle
   ahead of presentation (5,328 flops fewer), one for the write-back of
   predecode or the micro-op cache and one for the straddle write of the
-  delivery stage, which can come in the same cycle.
+  delivery stage, which can come in the same cycle. A later commit reads
+  each of the two macros only for an entry whose transfers it holds, and it
+  has not been synthesized.
 
 The remaining failures are input-to-output paths. In ``hf_ftq`` the worst
 runs from the redirect through the commit rewrite into ``cm_ret_addr``

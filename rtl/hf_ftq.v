@@ -518,6 +518,7 @@ module hf_ftq (
       for (i = 0; i < DEPTH; i = i + 1) begin
         if (alloc_we[i]) begin
           pd_valid_reg[i] <= {SLOTS{1'b0}};
+          pd_straddle_reg[i] <= 1'b0;
           hit_way_valid_reg[i] <= 1'b0;
         end else begin
           if (pw_we[i]) begin
@@ -550,14 +551,20 @@ module hf_ftq (
   wire [PD_W-1:0] pd_row;
   wire [SD_W-1:0] sd_row;
 
+  // each macro is read only for an entry whose transfers it holds
+  wire [IDX_W-1:0] pd_read_index = train_next[IDX_W-1:0];
+  wire pd_from_straddle = pd_straddle_reg[pd_read_index];
+  wire pd_re = meta_re && |pd_valid_reg[pd_read_index] && !pd_from_straddle;
+  wire sd_re = meta_re && pd_from_straddle;
+
   hf_ram_1r1w #(
       .DEPTH (DEPTH),
       .WIDTH (PD_W),
       .ADDR_W(IDX_W)
   ) u_pd (
       .clk(clk),
-      .re(meta_re),
-      .raddr(train_next[IDX_W-1:0]),
+      .re(pd_re),
+      .raddr(pd_read_index),
       .rdata(pd_row),
       .we(pw_valid),
       .waddr(pw_ptr[IDX_W-1:0]),
@@ -570,8 +577,8 @@ module hf_ftq (
       .ADDR_W(IDX_W)
   ) u_sd (
       .clk(clk),
-      .re(meta_re),
-      .raddr(train_next[IDX_W-1:0]),
+      .re(sd_re),
+      .raddr(pd_read_index),
       .rdata(sd_row),
       .we(sw_valid),
       .waddr(sw_ptr[IDX_W-1:0]),

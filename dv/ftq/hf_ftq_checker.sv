@@ -57,6 +57,10 @@ module hf_ftq_checker (
     input logic [`HF_CFI_W-1:0] tr_cfi,
     input logic tr_mispred,
     input logic [`HF_BPU_META_W-1:0] tr_meta,
+    input logic pw_valid,
+    input logic [`HF_FTQ_PTR_W-1:0] pw_ptr,
+    input logic sw_valid,
+    input logic [`HF_FTQ_PTR_W-1:0] sw_ptr,
     input logic pred_flush
 );
 
@@ -298,6 +302,22 @@ module hf_ftq_checker (
       ref_commit <= commit_next;
       ref_train <= train_after;
       ref_wait_reg <= ref_wait_now;
+    end
+  end
+
+  // Predecoded transfers sit in a macro that training reads a cycle ahead, so no write
+  // may reach an entry that has committed, or commits now, and waits for training.
+  function automatic bit awaits_training(ptr_t p);
+    automatic int distance = (int'(p[IDX_W-1:0]) + DEPTH - int'(ref_train[IDX_W-1:0])) % DEPTH;
+    return distance < occupancy(commit_next, ref_train);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (!(pw_valid && awaits_training(pw_ptr)))
+      else $error("ftq: predecode write-back to %h after its commit", pw_ptr);
+      assert (!(sw_valid && awaits_training(sw_ptr)))
+      else $error("ftq: straddle write to %h after its commit", sw_ptr);
     end
   end
 
