@@ -69,7 +69,7 @@ and ``test-itlb`` run for minutes with a mutant in place. ``test-bpu-stub`` buil
 ``test-dec-decode`` and ``test-dec-pdec`` run the ``tb_decode`` and
 ``tb_pdec`` builds of ``test-dec``. They are defined in
 ``dv/mutants/tests.mk`` and are not part of ``make test`` on their own.
-A row can also name one top-level run as ``top-run-<name>`` (defined in
+A row can also name one top-level run as ``test-top-<name>`` (defined in
 ``dv/top/tests.mk``), which fails unless the run's log holds its ``PASS``
 line and exit status 0.
 
@@ -271,7 +271,7 @@ m28    hf_uopc     test-dec-decode  killed      79     B
 m29    hf_uopc     test-dec-pdec    survived    76     B
 m30    hf_uopc     test-dec-pdec    survived    79     B
 m31    hf_ftq      test-ftq         killed      162    C
-m32    hf_bpu      top-run-bare_    killed      171    D
+m32    hf_bpu      test-top-bare_   killed      171    D
                    dispatch
 m33    hf_uopc     test-dec-pdec    killed      77     B
 m34    hf_bpu      test-bpu-stub    killed      63     B

@@ -396,8 +396,3 @@ test-top: $(TOP_FIRST:%=$(TOP_LOGS_DIR)/%.log) $(TOP_LOGS)
 		"$$TOP_SUMMARY_AWK" $(TOP_LOGS)
 
 TESTS += test-top
-
-# one run as a target that fails with it, for the mutation rows
-top-run-%: $(TOP_LOGS_DIR)/%.log
-	@grep -q '^PASS $*$$' $< && grep -q '^EXIT 0$$' $< || \
-	  { grep -E '^(FAIL|ERROR)|%Error|watchdog' $< | tail -n 5; exit 1; }
