@@ -40,6 +40,7 @@ rtl/hf_uopc_ibuf.v
 rtl/hf_uopc_queue.v
 rtl/hf_uopc_cache.v
 rtl/hf_uopc_fill.v
+rtl/hf_uopc_target.v
 rtl/hf_uopc_deliver.v
 rtl/hf_uopc.v
 rtl/hf_ctl.v

@@ -99,32 +99,39 @@ module hf_uopc_deliver (
   endfunction
 
   // the exit target for the end fetch saw, so that the check at delivery needs no adder
+  wire [BASE_W-1:0] take_base = take_va[VA_W-1:`HF_WIN_OFF_W];
   reg exit_found;
   reg exit_direct;
-  reg [VA_W-1:0] exit_target;
+  reg [OFF_W-1:0] exit_parcel;
+  reg [IMM_W-1:0] exit_imm;
+  wire [VA_W-1:0] exit_target;
 
   always @* begin : exit_scan
     integer j;
     reg [SLOT_W-1:0] slot;
     reg [CFI_W-1:0] kind;
-    reg [VA_W-1:0] pc;
-    reg [IMM_W-1:0] imm;
     exit_found = 1'b0;
     exit_direct = 1'b0;
-    pc = {VA_W{1'b0}};
-    imm = {IMM_W{1'b0}};
+    exit_parcel = {OFF_W{1'b0}};
+    exit_imm = {IMM_W{1'b0}};
     for (j = 0; j < UOPS; j = j + 1) begin
       slot = line_uops[SLOT_W*j+:SLOT_W];
       kind = slot[S_CFI+:CFI_W];
       if (line_mask[j] && slot_last(slot) == {1'b0, take_end}) begin
         exit_found = 1'b1;
         exit_direct = kind == `HF_CFI_BR || kind == `HF_CFI_JAL || kind == `HF_CFI_CALL;
-        pc = {take_va[VA_W-1:`HF_WIN_OFF_W], slot[S_PARCEL+:OFF_W], 1'b0};
-        imm = slot[S_IMM+:IMM_W];
+        exit_parcel = slot[S_PARCEL+:OFF_W];
+        exit_imm = slot[S_IMM+:IMM_W];
       end
     end
-    exit_target = pc + {{(VA_W - IMM_W) {imm[IMM_W-1]}}, imm};
   end
+
+  hf_uopc_target u_exit_target (
+      .base(take_base),
+      .parcel(exit_parcel),
+      .imm(exit_imm),
+      .target(exit_target)
+  );
 
   // The first two transfers of the line are the exits F2 can predict for the block, so
   // their targets are added here too and a final end other than the one fetch saw
@@ -132,24 +139,22 @@ module hf_uopc_deliver (
   reg [SLOTS-1:0] alt_valid;
   reg [SLOTS*OFF_W-1:0] alt_end;
   reg [SLOTS-1:0] alt_direct;
-  reg [SLOTS*VA_W-1:0] alt_target;
+  reg [SLOTS*OFF_W-1:0] alt_parcel;
+  reg [SLOTS*IMM_W-1:0] alt_imm;
+  wire [SLOTS*VA_W-1:0] alt_target;
 
   always @* begin : alt_scan
     integer j;
-    integer k;
     reg [SLOT_W-1:0] slot;
     reg [CFI_W-1:0] kind;
     reg [OFF_W:0] last;
     reg [1:0] found;
-    reg [SLOTS*OFF_W-1:0] parcel;
-    reg [SLOTS*IMM_W-1:0] imm;
-    reg [VA_W-1:0] pc;
     found = 2'd0;
     alt_valid = {SLOTS{1'b0}};
     alt_end = {SLOTS * OFF_W{1'b0}};
     alt_direct = {SLOTS{1'b0}};
-    parcel = {SLOTS * OFF_W{1'b0}};
-    imm = {SLOTS * IMM_W{1'b0}};
+    alt_parcel = {SLOTS * OFF_W{1'b0}};
+    alt_imm = {SLOTS * IMM_W{1'b0}};
     for (j = 0; j < UOPS; j = j + 1) begin
       slot = line_uops[SLOT_W*j+:SLOT_W];
       kind = slot[S_CFI+:CFI_W];
@@ -158,37 +163,50 @@ module hf_uopc_deliver (
         alt_valid[found[0]] = 1'b1;
         alt_end[OFF_W*found[0]+:OFF_W] = last[OFF_W-1:0];
         alt_direct[found[0]] = kind <= `HF_CFI_CALL;
-        parcel[OFF_W*found[0]+:OFF_W] = slot[S_PARCEL+:OFF_W];
-        imm[IMM_W*found[0]+:IMM_W] = slot[S_IMM+:IMM_W];
+        alt_parcel[OFF_W*found[0]+:OFF_W] = slot[S_PARCEL+:OFF_W];
+        alt_imm[IMM_W*found[0]+:IMM_W] = slot[S_IMM+:IMM_W];
         found = found + 2'd1;
       end
     end
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      pc = {take_va[VA_W-1:`HF_WIN_OFF_W], parcel[OFF_W*k+:OFF_W], 1'b0};
-      alt_target[VA_W*k+:VA_W] = pc + {{(VA_W - IMM_W) {imm[IMM_W*k+IMM_W-1]}}, imm[IMM_W*k+:IMM_W]};
-    end
   end
 
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_alt
+      hf_uopc_target u_alt_target (
+          .base(take_base),
+          .parcel(alt_parcel[OFF_W*g+:OFF_W]),
+          .imm(alt_imm[IMM_W*g+:IMM_W]),
+          .target(alt_target[VA_W*g+:VA_W])
+      );
+    end
+  endgenerate
+
   // the 32-bit instruction at parcel 15 of a line that ends with a first half
-  reg [CFI_W-1:0] line_straddle_cfi;
-  reg [ VA_W-1:0] line_straddle_target;
+  reg  [CFI_W-1:0] line_straddle_cfi;
+  reg  [IMM_W-1:0] line_straddle_imm;
+  wire [ VA_W-1:0] line_straddle_target;
 
   always @* begin : straddle_scan
     integer j;
     reg [SLOT_W-1:0] slot;
-    reg [IMM_W-1:0] imm;
     line_straddle_cfi = `HF_CFI_NONE;
-    imm = {IMM_W{1'b0}};
+    line_straddle_imm = {IMM_W{1'b0}};
     for (j = 0; j < UOPS; j = j + 1) begin
       slot = line_uops[SLOT_W*j+:SLOT_W];
       if (line_mask[j] && slot_last(slot) == {1'b1, {OFF_W{1'b0}}}) begin
         line_straddle_cfi = slot[S_CFI+:CFI_W];
-        imm = slot[S_IMM+:IMM_W];
+        line_straddle_imm = slot[S_IMM+:IMM_W];
       end
     end
-    line_straddle_target = {take_va[VA_W-1:`HF_WIN_OFF_W], LAST, 1'b0} +
-        {{(VA_W - IMM_W) {imm[IMM_W-1]}}, imm};
   end
+
+  hf_uopc_target u_straddle_target (
+      .base(take_base),
+      .parcel(LAST),
+      .imm(line_straddle_imm),
+      .target(line_straddle_target)
+  );
 
   // delivery stage
   reg valid_reg;
@@ -322,7 +340,7 @@ module hf_uopc_deliver (
         count = count + {{(CNT_W - 1) {1'b0}}, line_mask[j]};
       end
       ptr_reg <= take_ptr;
-      base_reg <= take_va[VA_W-1:`HF_WIN_OFF_W];
+      base_reg <= take_base;
       fetch_end_reg <= take_end;
       mask_reg <= line_mask;
       uops_reg <= line_uops;
@@ -495,16 +513,25 @@ module hf_uopc_deliver (
   end
 
   // direct targets, added after the register
-  reg [SLOTS*VA_W-1:0] target_sum;
+  wire [SLOTS*VA_W-1:0] slot_sum;
+  reg  [SLOTS*VA_W-1:0] target_sum;
+
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
+      hf_uopc_target u_slot_target (
+          .base(uw_base_reg),
+          .parcel(uw_slot_off_reg[OFF_W*g+:OFF_W]),
+          .imm(uw_slot_imm_reg[IMM_W*g+:IMM_W]),
+          .target(slot_sum[VA_W*g+:VA_W])
+      );
+    end
+  endgenerate
+
   always @* begin : targets
     integer i;
-    reg [VA_W-1:0] pc;
-    reg [IMM_W-1:0] imm;
     for (i = 0; i < SLOTS; i = i + 1) begin
-      pc = {uw_base_reg, uw_slot_off_reg[OFF_W*i+:OFF_W], 1'b0};
-      imm = uw_slot_imm_reg[IMM_W*i+:IMM_W];
-      target_sum[VA_W*i+:VA_W] = uw_slot_valid_reg[i] && uw_slot_cfi_reg[CFI_W*i+:CFI_W] <= `HF_CFI_CALL ?
-          pc + {{(VA_W - IMM_W) {imm[IMM_W-1]}}, imm} : {VA_W{1'b0}};
+      target_sum[VA_W*i+:VA_W] = uw_slot_valid_reg[i] &&
+          uw_slot_cfi_reg[CFI_W*i+:CFI_W] <= `HF_CFI_CALL ? slot_sum[VA_W*i+:VA_W] : {VA_W{1'b0}};
     end
   end
 
