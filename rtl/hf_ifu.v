@@ -308,12 +308,32 @@ module hf_ifu (
   wire [1:0] hw_way;
 
   // early redirect
+  wire pd_er_valid;
+  wire [PTR_W-1:0] pd_er_ptr;
+  wire [OFF_W-1:0] pd_er_end;
+  wire pd_er_taken;
+  wire [VA_W-1:0] pd_er_target;
+  wire [CFI_W-1:0] pd_er_cfi;
+  wire uc_er_valid;
+  wire [PTR_W-1:0] uc_er_ptr;
+  wire [OFF_W-1:0] uc_er_end;
+  wire uc_er_taken;
+  wire [VA_W-1:0] uc_er_target;
+  wire [CFI_W-1:0] uc_er_cfi;
   wire er_valid;
   wire [PTR_W-1:0] er_ptr;
   wire [OFF_W-1:0] er_end;
   wire er_taken;
   wire [VA_W-1:0] er_target;
   wire [CFI_W-1:0] er_cfi;
+
+  // predecode and the delivery stage never raise one in the same cycle
+  assign er_valid = pd_er_valid || uc_er_valid;
+  assign er_ptr = uc_er_valid ? uc_er_ptr : pd_er_ptr;
+  assign er_end = uc_er_valid ? uc_er_end : pd_er_end;
+  assign er_taken = uc_er_valid ? uc_er_taken : pd_er_taken;
+  assign er_target = uc_er_valid ? uc_er_target : pd_er_target;
+  assign er_cfi = uc_er_valid ? uc_er_cfi : pd_er_cfi;
 
   // fetch to predecode
   wire fp_valid;
@@ -739,12 +759,12 @@ module hf_ifu (
       .pe_target(pe_target),
       .pe_cfi(pe_cfi),
       .pe_va_bad(pe_va_bad),
-      .er_valid(er_valid),
-      .er_ptr(er_ptr),
-      .er_end(er_end),
-      .er_taken(er_taken),
-      .er_target(er_target),
-      .er_cfi(er_cfi),
+      .er_valid(pd_er_valid),
+      .er_ptr(pd_er_ptr),
+      .er_end(pd_er_end),
+      .er_taken(pd_er_taken),
+      .er_target(pd_er_target),
+      .er_cfi(pd_er_cfi),
       .pw_valid(pd_pw_valid),
       .pw_ptr(pd_pw_ptr),
       .pw_slot_valid(pd_pw_slot_valid),
@@ -820,6 +840,12 @@ module hf_ifu (
       .uc_straddle_target(uc_straddle_target),
       .sw_valid(sw_valid),
       .sw_ptr(sw_ptr),
+      .uc_er_valid(uc_er_valid),
+      .uc_er_ptr(uc_er_ptr),
+      .uc_er_end(uc_er_end),
+      .uc_er_taken(uc_er_taken),
+      .uc_er_target(uc_er_target),
+      .uc_er_cfi(uc_er_cfi),
       .ue_ptr(ue_ptr),
       .ue_final(ue_final),
       .ue_end(ue_end),

@@ -63,6 +63,12 @@ module hf_uopc (
     output wire [`HF_VA_W-1:0] uc_straddle_target,
     output wire sw_valid,
     output wire [`HF_FTQ_PTR_W-1:0] sw_ptr,
+    output wire uc_er_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] uc_er_ptr,
+    output wire [`HF_OFF_W-1:0] uc_er_end,
+    output wire uc_er_taken,
+    output wire [`HF_VA_W-1:0] uc_er_target,
+    output wire [`HF_CFI_W-1:0] uc_er_cfi,
     input wire f2_valid,
     input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
     input wire [`HF_OFF_W-1:0] f2_end,
@@ -237,6 +243,7 @@ module hf_uopc (
 
   // micro-op cache fill from D1
   wire fill_valid;
+  wire [PTR_W-1:0] fill_ptr;
   wire [`HF_VA_W-1:0] fill_va;
   wire [UC_UOPS-1:0] fill_mask;
   wire [UC_UOPS*SLOT_W-1:0] fill_uops;
@@ -250,7 +257,6 @@ module hf_uopc (
   hf_uopc_fill u_fill (
       .clk(clk),
       .rst_n(rst_n),
-      .enable(uc_enable),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
@@ -263,6 +269,7 @@ module hf_uopc (
       .lane_last(d1_last_reg),
       .lane_start(d1_start_reg),
       .fill_valid(fill_valid),
+      .fill_ptr(fill_ptr),
       .fill_va(fill_va),
       .fill_mask(fill_mask),
       .fill_uops(fill_uops),
@@ -312,7 +319,12 @@ module hf_uopc (
       .cmp_cfi_end(cmp_cfi_end),
       .cmp_jal_valid(cmp_jal_valid),
       .cmp_jal_end(cmp_jal_end),
+      .redirect_valid(rd_valid),
+      .redirect_all(rd_all),
+      .redirect_ptr(rd_ptr),
+      .fence_hold(fence_hold),
       .fill_valid(fill_valid),
+      .fill_ptr(fill_ptr),
       .fill_va(fill_va),
       .fill_mask(fill_mask),
       .fill_uops(fill_uops),
@@ -382,6 +394,12 @@ module hf_uopc (
       .straddle_target(uc_straddle_target),
       .sw_valid(sw_valid),
       .sw_ptr(sw_ptr),
+      .er_valid(uc_er_valid),
+      .er_ptr(uc_er_ptr),
+      .er_end(uc_er_end),
+      .er_taken(uc_er_taken),
+      .er_target(uc_er_target),
+      .er_cfi(uc_er_cfi),
       .out_valid(uc_out_valid),
       .out_uop(uc_out_uop),
       .out_count(uc_out_count),

@@ -27,7 +27,12 @@ module hf_uopc_cache (
     output wire [`HF_PARCELS-1:0] cmp_cfi_end,
     output wire cmp_jal_valid,
     output wire [`HF_OFF_W-1:0] cmp_jal_end,
+    input wire redirect_valid,
+    input wire redirect_all,
+    input wire [`HF_FTQ_PTR_W-1:0] redirect_ptr,
+    input wire fence_hold,
     input wire fill_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] fill_ptr,
     input wire [`HF_VA_W-1:0] fill_va,
     input wire [`HF_UC_BLOCK_UOPS-1:0] fill_mask,
     input wire [`HF_UC_BLOCK_UOPS*`HF_UC_SLOT_W-1:0] fill_uops,
@@ -55,7 +60,7 @@ module hf_uopc_cache (
   localparam ASID_W = `HF_ASID_W;
   localparam WIN_MSB = VA_W - `HF_WIN_OFF_W - 1;
   localparam [WAY_W-1:0] LAST_WAY = WAYS - 1;
-  localparam INDEX_W = 8;
+  localparam INDEX_W = WAY_W + SET_W;
 
   // full tag: window address, asid, privilege and translation mode
   localparam TAG_W = WIN_MSB + 1 + ASID_W + 4;
@@ -103,12 +108,12 @@ module hf_uopc_cache (
     end
   endfunction
 
+  // way-major order, so a lookup of one way selects among the 32 sets of that way only
   function automatic [INDEX_W-1:0] line_index;
     input [SET_W-1:0] set;
     input [WAY_W-1:0] way;
     begin
-      line_index = {{(INDEX_W - SET_W) {1'b0}}, set} * WAYS[INDEX_W-1:0] +
-          {{(INDEX_W - WAY_W) {1'b0}}, way};
+      line_index = {way, set};
     end
   endfunction
 
@@ -117,6 +122,7 @@ module hf_uopc_cache (
   reg [LINES-1:0] tail_reg;
   reg [LINES-1:0] pair_reg;
   reg [LINES-1:0] skip_reg;
+  reg [LINES-1:0] jump_reg;
   reg [PTAG_W-1:0] ptag_reg[0:LINES-1];
   reg [OFF_W-1:0] start_reg[0:LINES-1];
   reg [OFF_W-1:0] end_reg[0:LINES-1];
@@ -132,35 +138,49 @@ module hf_uopc_cache (
   wire [PTAG_W-1:0] lk_ptag = partial_tag(lk_va[VA_W-1:`HF_WIN_OFF_W+SET_W]);
   reg  [  WAYS-1:0] lk_match;
   reg  [ WAY_W-1:0] lk_first;
+  reg               lk_first_pair;
+  reg  [ WAY_W-1:0] lk_first_link;
 
   always @* begin : lookup
     integer w;
     reg [INDEX_W-1:0] e;
     lk_first = {WAY_W{1'b0}};
+    lk_first_pair = 1'b0;
+    lk_first_link = {WAY_W{1'b0}};
     for (w = WAYS - 1; w >= 0; w = w - 1) begin
       e = line_index(lk_set, w[WAY_W-1:0]);
       lk_match[w] = valid_reg[e] && !tail_reg[e] && ptag_reg[e] == lk_ptag &&
           (start_reg[e] == lk_va[OFF_W:1] || (skip_reg[e] && start_reg[e] == {OFF_W{1'b0}} &&
           lk_va[OFF_W:1] == SECOND_PARCEL)) &&
-          end_reg[e] >= lk_end;
+          (end_reg[e] >= lk_end || jump_reg[e]);
       if (lk_match[w]) begin
         lk_first = w[WAY_W-1:0];
+        lk_first_pair = pair_reg[e];
+        lk_first_link = link_reg[e];
       end
     end
   end
 
-  wire [INDEX_W-1:0] lk_line = line_index(lk_set, lk_first);
-
   assign lk_hit = enable && |lk_match;
   assign lk_way = lk_first;
-  assign lk_pair = pair_reg[lk_line];
-  assign lk_pair_way = link_reg[lk_line];
+  assign lk_pair = lk_first_pair;
+  assign lk_pair_way = lk_first_link;
 
   // fill victims: lines of the same block are replaced, then free ways, then round robin
   wire [SET_W-1:0] fill_set = fill_va[SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
   wire [PTAG_W-1:0] fill_ptag = partial_tag(fill_va[VA_W-1:`HF_WIN_OFF_W+SET_W]);
   wire fill_two = |fill_mask[`HF_UC_BLOCK_UOPS-1:LINE_UOPS];
-  wire do_fill = fill_valid && enable && !inv_all;
+  `include "hf_ftq_ptr.vh"
+
+  // a block that a redirect of the write cycle names or discards is not filled
+  wire fill_named = redirect_valid && (redirect_all || younger(
+      fill_ptr, redirect_ptr
+  ) || fill_ptr == redirect_ptr);
+  wire do_fill = fill_valid && enable && !inv_all && !fence_hold && !fill_named;
+
+  // A line that ends at a JAL or CALL serves a block predicted past that end, because the
+  // delivery stage ends the block at the jump and redirects as predecode would.
+  wire fill_jump = fill_jal_valid && fill_jal_end == fill_end && !fill_dangle;
   reg [WAYS-1:0] same;
   reg [WAYS-1:0] free;
   reg free_any;
@@ -205,12 +225,27 @@ module hf_uopc_cache (
   wire evict = !free_any || (fill_two && !free_two);
 
   // a replaced line that was half of a pair takes its partner with it
+  reg [WAYS-1:0] fill_valid_way;
+  reg [WAYS-1:0] fill_pair_way;
+  reg [WAYS*WAY_W-1:0] fill_link_way;
+
+  always @* begin : fill_set_state
+    integer w;
+    reg [INDEX_W-1:0] e;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      e = line_index(fill_set, w[WAY_W-1:0]);
+      fill_valid_way[w] = valid_reg[e];
+      fill_pair_way[w] = pair_reg[e];
+      fill_link_way[WAY_W*w+:WAY_W] = link_reg[e];
+    end
+  end
+
   wire [INDEX_W-1:0] head_line = line_index(fill_set, head_way);
   wire [INDEX_W-1:0] tail_line = line_index(fill_set, tail_way);
-  wire head_partner = do_fill && valid_reg[head_line] && pair_reg[head_line];
-  wire tail_partner = do_fill && fill_two && valid_reg[tail_line] && pair_reg[tail_line];
-  wire [WAY_W-1:0] head_partner_way = link_reg[head_line];
-  wire [WAY_W-1:0] tail_partner_way = link_reg[tail_line];
+  wire head_partner = do_fill && fill_valid_way[head_way] && fill_pair_way[head_way];
+  wire tail_partner = do_fill && fill_two && fill_valid_way[tail_way] && fill_pair_way[tail_way];
+  wire [WAY_W-1:0] head_partner_way = fill_link_way[WAY_W*head_way+:WAY_W];
+  wire [WAY_W-1:0] tail_partner_way = fill_link_way[WAY_W*tail_way+:WAY_W];
 
   // valid bits cleared and set by this fill
   reg [LINES-1:0] clear_lines;
@@ -251,6 +286,7 @@ module hf_uopc_cache (
       start_reg[head_line] <= fill_va[OFF_W:1];
       skip_reg[head_line]  <= fill_skip;
       end_reg[head_line]   <= fill_end;
+      jump_reg[head_line]  <= fill_jump;
       link_reg[head_line]  <= tail_way;
       if (fill_two) begin
         tail_reg[tail_line]  <= 1'b1;
@@ -259,6 +295,7 @@ module hf_uopc_cache (
         start_reg[tail_line] <= fill_va[OFF_W:1];
         skip_reg[tail_line]  <= fill_skip;
         end_reg[tail_line]   <= fill_end;
+        jump_reg[tail_line]  <= fill_jump;
         link_reg[tail_line]  <= head_way;
       end
     end

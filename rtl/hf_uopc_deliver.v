@@ -49,6 +49,12 @@ module hf_uopc_deliver (
     output wire [`HF_VA_W-1:0] straddle_target,
     output wire sw_valid,
     output wire [`HF_FTQ_PTR_W-1:0] sw_ptr,
+    output wire er_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] er_ptr,
+    output wire [`HF_OFF_W-1:0] er_end,
+    output wire er_taken,
+    output wire [`HF_VA_W-1:0] er_target,
+    output wire [`HF_CFI_W-1:0] er_cfi,
     output wire [`HF_UC_BLOCK_UOPS-1:0] out_valid,
     output reg [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] out_uop,
     output wire [`HF_UC_CNT_W-1:0] out_count,
@@ -98,33 +104,53 @@ module hf_uopc_deliver (
     end
   endfunction
 
-  // the exit target for the end fetch saw, so that the check at delivery needs no adder
+  // The exit target for the end fetch saw, so that the check at delivery needs no adder.
+  // A line that ends at a jump before that end gives the jump's target instead.
   wire [BASE_W-1:0] take_base = take_va[VA_W-1:`HF_WIN_OFF_W];
-  reg exit_found;
-  reg exit_direct;
-  reg [OFF_W-1:0] exit_parcel;
-  reg [IMM_W-1:0] exit_imm;
-  wire [VA_W-1:0] exit_target;
+  wire line_jump = line_jal_valid && line_jal_end == line_end && !line_dangle;
+  wire use_jump = line_jump && take_end > line_end;
+  reg fetch_found;
+  reg fetch_direct;
+  reg [OFF_W-1:0] fetch_parcel;
+  reg [IMM_W-1:0] fetch_imm;
+  reg [CFI_W-1:0] jump_kind;
+  reg [OFF_W-1:0] jump_parcel;
+  reg [IMM_W-1:0] jump_imm;
 
   always @* begin : exit_scan
     integer j;
     reg [SLOT_W-1:0] slot;
     reg [CFI_W-1:0] kind;
-    exit_found = 1'b0;
-    exit_direct = 1'b0;
-    exit_parcel = {OFF_W{1'b0}};
-    exit_imm = {IMM_W{1'b0}};
+    fetch_found = 1'b0;
+    fetch_direct = 1'b0;
+    fetch_parcel = {OFF_W{1'b0}};
+    fetch_imm = {IMM_W{1'b0}};
+    jump_kind = `HF_CFI_NONE;
+    jump_parcel = {OFF_W{1'b0}};
+    jump_imm = {IMM_W{1'b0}};
     for (j = 0; j < UOPS; j = j + 1) begin
       slot = line_uops[SLOT_W*j+:SLOT_W];
       kind = slot[S_CFI+:CFI_W];
       if (line_mask[j] && slot_last(slot) == {1'b0, take_end}) begin
-        exit_found = 1'b1;
-        exit_direct = kind == `HF_CFI_BR || kind == `HF_CFI_JAL || kind == `HF_CFI_CALL;
-        exit_parcel = slot[S_PARCEL+:OFF_W];
-        exit_imm = slot[S_IMM+:IMM_W];
+        fetch_found = 1'b1;
+        fetch_direct = kind == `HF_CFI_BR || kind == `HF_CFI_JAL || kind == `HF_CFI_CALL;
+        fetch_parcel = slot[S_PARCEL+:OFF_W];
+        fetch_imm = slot[S_IMM+:IMM_W];
+      end
+      if (line_mask[j] && slot_last(slot) == {1'b0, line_end}) begin
+        jump_kind = kind;
+        jump_parcel = slot[S_PARCEL+:OFF_W];
+        jump_imm = slot[S_IMM+:IMM_W];
       end
     end
   end
+
+  wire exit_found = use_jump || fetch_found;
+  wire exit_direct = use_jump || fetch_direct;
+  wire [OFF_W-1:0] exit_end = use_jump ? line_end : take_end;
+  wire [OFF_W-1:0] exit_parcel = use_jump ? jump_parcel : fetch_parcel;
+  wire [IMM_W-1:0] exit_imm = use_jump ? jump_imm : fetch_imm;
+  wire [VA_W-1:0] exit_target;
 
   hf_uopc_target u_exit_target (
       .base(take_base),
@@ -212,7 +238,9 @@ module hf_uopc_deliver (
   reg valid_reg;
   reg [PTR_W-1:0] ptr_reg;
   reg [BASE_W-1:0] base_reg;
-  reg [OFF_W-1:0] fetch_end_reg;
+  reg [OFF_W-1:0] exit_end_reg;
+  reg jump_reg;
+  reg [CFI_W-1:0] jump_kind_reg;
   reg [UOPS-1:0] mask_reg;
   reg [UOPS*SLOT_W-1:0] uops_reg;
   reg [OFF_W-1:0] line_end_reg;
@@ -299,15 +327,41 @@ module hf_uopc_deliver (
     end
   end
 
-  wire fetch_exit = final_end == fetch_end_reg && exit_found_reg &&
+  wire fetch_exit = final_end == exit_end_reg && exit_found_reg &&
       !(exit_direct_reg && exit_target_reg != final_target);
   wire target_wrong = final_taken && !skip_exit && !fetch_exit && !alt_exit;
+
+  // A line that ends at a jump before the final end is delivered up to the jump and
+  // redirects the block there, so the checks above do not apply to it.
+  reg jump_alt_found;
+  reg [VA_W-1:0] jump_alt_target;
+
+  always @* begin : jump_match
+    integer k;
+    jump_alt_found  = 1'b0;
+    jump_alt_target = {VA_W{1'b0}};
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (alt_valid_reg[k] && alt_end_reg[OFF_W*k+:OFF_W] == line_end_reg) begin
+        jump_alt_found  = 1'b1;
+        jump_alt_target = alt_target_reg[VA_W*k+:VA_W];
+      end
+    end
+  end
+
+  wire jump_cut = jump_reg && (line_end_reg < final_end ||
+      (line_end_reg == final_end && !final_taken));
+  wire jump_at_exit = exit_found_reg && exit_end_reg == line_end_reg;
+  wire jump_known = jump_at_exit || jump_alt_found;
+  wire [VA_W-1:0] jump_target = jump_at_exit ? exit_target_reg : jump_alt_target;
+  wire [OFF_W-1:0] block_end = jump_cut ? line_end_reg : final_end;
+  wire block_taken = jump_cut || final_taken;
 
   // a straddle held in predecode needs this window from the icache
   wire skip_expected = head_skip || (last_straddle_reg && last_straddle_ptr_reg == ptr_reg);
   wire straddle_ok = !head_forbid && skip_reg == skip_expected;
-  wire checks_ok = covered && !bogus && !jump_before && !target_wrong && straddle_ok &&
-      !straddle_wrong && !cut_inside;
+  wire checks_ok = jump_cut ? jump_known && straddle_ok :
+      covered && !bogus && !jump_before && !target_wrong && straddle_ok && !straddle_wrong &&
+      !cut_inside;
 
   // A redirect that keeps this block does not hold it. Only an override can name it
   // and keep it, and its end, direction and target are those F2 wrote the cycle before.
@@ -341,7 +395,9 @@ module hf_uopc_deliver (
       end
       ptr_reg <= take_ptr;
       base_reg <= take_base;
-      fetch_end_reg <= take_end;
+      exit_end_reg <= exit_end;
+      jump_reg <= line_jump;
+      jump_kind_reg <= jump_kind;
       mask_reg <= line_mask;
       uops_reg <= line_uops;
       line_end_reg <= line_end;
@@ -374,9 +430,9 @@ module hf_uopc_deliver (
     keep_count = {CNT_W{1'b0}};
     for (j = 0; j < UOPS; j = j + 1) begin
       slot = uops_reg[SLOT_W*j+:SLOT_W];
-      keep[j] = mask_reg[j] && slot[S_PARCEL+:OFF_W] <= final_end;
+      keep[j] = mask_reg[j] && slot[S_PARCEL+:OFF_W] <= block_end;
       keep_count = keep_count + {{(CNT_W - 1) {1'b0}}, keep[j]};
-      exit_flag = (final_taken && slot_last(slot) == {1'b0, final_end}) ||
+      exit_flag = (block_taken && slot_last(slot) == {1'b0, block_end}) ||
           (straddle_taken && slot_last(slot) == {1'b1, {OFF_W{1'b0}}});
       out_uop[UOP_W*j+:UOP_W] = {
         slot[SLOT_W-1:S_HIGH],
@@ -392,6 +448,37 @@ module hf_uopc_deliver (
 
   assign out_valid = pop ? keep : {UOPS{1'b0}};
   assign out_count = pop ? keep_count : {CNT_W{1'b0}};
+
+  // early redirect of a block cut at its jump, raised as predecode raises it
+  reg er_valid_reg;
+  reg [PTR_W-1:0] er_ptr_reg;
+  reg [OFF_W-1:0] er_end_reg;
+  reg [VA_W-1:0] er_target_reg;
+  reg [CFI_W-1:0] er_cfi_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      er_valid_reg <= 1'b0;
+    end else begin
+      er_valid_reg <= pop && jump_cut;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      er_ptr_reg <= ptr_reg;
+      er_end_reg <= line_end_reg;
+      er_target_reg <= jump_target;
+      er_cfi_reg <= jump_kind_reg;
+    end
+  end
+
+  assign er_valid = er_valid_reg;
+  assign er_ptr = er_ptr_reg;
+  assign er_end = er_end_reg;
+  assign er_taken = 1'b1;
+  assign er_target = er_target_reg;
+  assign er_cfi = er_cfi_reg;
 
   // Straddling transfer of the last block delivered, kept for the block after it on either
   // path. The record names that block, because the fetch buffer's direction of the

@@ -3,7 +3,6 @@
 module hf_uopc_fill (
     input wire clk,
     input wire rst_n,
-    input wire enable,
     input wire rd_valid,
     input wire rd_all,
     input wire rd_keep,
@@ -16,6 +15,7 @@ module hf_uopc_fill (
     input wire [`HF_DEC_W-1:0] lane_last,
     input wire [`HF_DEC_W*`HF_OFF_W-1:0] lane_start,
     output wire fill_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] fill_ptr,
     output wire [`HF_VA_W-1:0] fill_va,
     output wire [`HF_UC_BLOCK_UOPS-1:0] fill_mask,
     output wire [`HF_UC_BLOCK_UOPS*`HF_UC_SLOT_W-1:0] fill_uops,
@@ -125,8 +125,10 @@ module hf_uopc_fill (
   wire write_index = !done_reg[0];
   wire write_now = |done_reg;
 
-  assign fill_valid = write_now && enable && !bad_reg[write_index] && !fence_hold &&
-      !abort[write_index];
+  // A redirect or fence in the write cycle cancels the write in the cache, so that the
+  // write request leaves flops only.
+  assign fill_valid = write_now && !bad_reg[write_index];
+  assign fill_ptr = ptr_reg[write_index];
   assign fill_va = {base_reg[write_index], start_reg[write_index], 1'b0};
   assign fill_uops = uops_reg[write_index];
   assign fill_end = end_reg[write_index];

@@ -49,7 +49,12 @@ module tb_uopc_cache;
   wire [15:0] cmp_cfi_end;
   wire cmp_jal_valid;
   wire [OFF_W-1:0] cmp_jal_end;
+  logic redirect_valid = 1'b0;
+  logic redirect_all = 1'b0;
+  logic [`HF_FTQ_PTR_W-1:0] redirect_ptr = '0;
+  logic fence_hold = 1'b0;
   logic fill_valid = 1'b0;
+  logic [`HF_FTQ_PTR_W-1:0] fill_ptr = '0;
   logic [VA_W-1:0] fill_va = '0;
   logic [UOPS-1:0] fill_mask = '0;
   logic [UOPS*SLOT_W-1:0] fill_uops = '0;
@@ -91,7 +96,12 @@ module tb_uopc_cache;
       .cmp_cfi_end(cmp_cfi_end),
       .cmp_jal_valid(cmp_jal_valid),
       .cmp_jal_end(cmp_jal_end),
+      .redirect_valid(redirect_valid),
+      .redirect_all(redirect_all),
+      .redirect_ptr(redirect_ptr),
+      .fence_hold(fence_hold),
       .fill_valid(fill_valid),
+      .fill_ptr(fill_ptr),
       .fill_va(fill_va),
       .fill_mask(fill_mask),
       .fill_uops(fill_uops),
@@ -111,6 +121,7 @@ module tb_uopc_cache;
   int aliases = 0;
   int pairs = 0;
   int after_hits = 0;
+  int jump_hits = 0;
 
   // the newest fill of every block, keyed by context and start address
   block_t model[string];
@@ -178,11 +189,16 @@ module tb_uopc_cache;
     ok = hit && cmp_ok;
   endtask
 
+  // a line whose last instruction is its first JAL or CALL serves any later block end
+  function automatic bit ends_at_jump(block_t b);
+    return b.jal_valid && b.jal_end == b.block_end && !b.dangle;
+  endfunction
+
   // a block filled at parcel 0 that starts one parcel in also serves a block at parcel 1
   function automatic bit line_matches(block_t b, logic [VA_W-1:0] va, logic [OFF_W-1:0] block_end);
     bit after;
     after = b.va != va;
-    if (b.block_end < block_end) return 0;
+    if (b.block_end < block_end && !ends_at_jump(b)) return 0;
     if (cmp_mask != UOPS'((32'd1 << b.count) - 1) || cmp_end != b.block_end ||
         cmp_skip != (b.skip && !after) || cmp_dangle != b.dangle || cmp_cfi_end != b.cfi_end ||
         cmp_jal_valid != b.jal_valid || cmp_jal_end != b.jal_end)
@@ -222,6 +238,9 @@ module tb_uopc_cache;
         errors++;
       end else if (cmp_mask[UOPS-1:8] != 0) pairs++;
       if (matched && after) after_hits++;
+      foreach (candidates[i])
+      if (candidates[i].block_end < block_end && line_matches(candidates[i], va, block_end))
+        jump_hits++;
     end else begin
       misses++;
       if (hit) aliases++;
@@ -324,6 +343,96 @@ module tb_uopc_cache;
       check(va, 4'd3);
     end
 
+    // a line that ends at a jump serves a block predicted to the end of its window, and a
+    // line that ends at a branch or after an earlier jump does not
+    va = 48'h0000_0000_9108;
+    begin
+      block_t b;
+      b = random_block(va);
+      b.block_end = 4'd9;
+      b.dangle = 1'b0;
+      b.jal_valid = 1'b1;
+      b.jal_end = 4'd9;
+      fill(b);
+      access(va, 4'd15, hit, ok);
+      if (!ok) begin
+        $display("ERROR line ending at a jump at 9 missed for a block ending at 15");
+        errors++;
+      end else if (!line_matches(b, va, 4'd15)) begin
+        $display("ERROR line ending at a jump delivered with other contents");
+        errors++;
+      end else jump_hits++;
+      va = 48'h0000_0000_9148;
+      b = random_block(va);
+      b.block_end = 4'd9;
+      b.jal_valid = 1'b0;
+      fill(b);
+      access(va, 4'd15, hit, ok);
+      if (hit || ok) begin
+        $display("ERROR line ending at 9 without a jump hit for a block ending at 15");
+        errors++;
+      end
+      va = 48'h0000_0000_9188;
+      b = random_block(va);
+      b.block_end = 4'd9;
+      b.dangle = 1'b0;
+      b.jal_valid = 1'b1;
+      b.jal_end = 4'd6;
+      fill(b);
+      access(va, 4'd15, hit, ok);
+      if (hit || ok) begin
+        $display("ERROR line with a jump at 6 and its end at 9 hit for a block ending at 15");
+        errors++;
+      end
+    end
+
+    // a redirect that names or discards the block, or a fence, in the write cycle cancels the
+    // fill; a redirect naming a younger block does not
+    begin
+      block_t b;
+      int cancelled;
+      cancelled = 0;
+      for (int n = 0; n < 4; n++) begin
+        va = 48'h0000_0000_a000 + 48'(n * 32);
+        b = random_block(va);
+        fill_ptr = 6'd20;
+        redirect_valid = n != 3;
+        redirect_all = n == 0;
+        redirect_ptr = n == 1 ? 6'd20 : n == 2 ? 6'd22 : 6'd18;
+        fence_hold = n == 3;
+        @(negedge clk);
+        fill_valid = 1'b1;
+        fill_va = b.va;
+        fill_mask = UOPS'((32'd1 << b.count) - 1);
+        fill_uops = b.uops;
+        fill_end = b.block_end;
+        fill_skip = b.skip;
+        fill_dangle = b.dangle;
+        fill_cfi_end = b.cfi_end;
+        fill_jal_valid = b.jal_valid;
+        fill_jal_end = b.jal_end;
+        @(posedge clk);
+        #1;
+        fill_valid = 1'b0;
+        redirect_valid = 1'b0;
+        redirect_all = 1'b0;
+        fence_hold = 1'b0;
+        access(va, b.block_end, hit, ok);
+        if (n == 2 && !ok) begin
+          $display("ERROR fill cancelled by a redirect naming a younger block");
+          errors++;
+        end else if (n != 2 && (hit || ok)) begin
+          $display("ERROR fill %0d written in the cycle of a redirect or fence that drops it", n);
+          errors++;
+        end else if (n != 2) cancelled++;
+        if (n == 2) model[key_of(b.va, b.priv, b.satp)] = b;
+      end
+      if (cancelled != 3) begin
+        $display("ERROR %0d of 3 fills cancelled", cancelled);
+        errors++;
+      end
+    end
+
     // fence invalidation
     @(negedge clk);
     inv_all = 1'b1;
@@ -345,9 +454,9 @@ module tb_uopc_cache;
       end
     end
 
-    $display("tb_uopc_cache: %0d hits, %0d misses, %0d partial-tag aliases, %0d two-line hits, %0d hits at parcel 1 from a line that starts one parcel in",
-             hits, misses, aliases, pairs, after_hits);
-    if (hits < 500 || pairs < 50 || after_hits < 5) begin
+    $display("tb_uopc_cache: %0d hits, %0d misses, %0d partial-tag aliases, %0d two-line hits, %0d hits at parcel 1 from a line that starts one parcel in, %0d hits past a line's end at a jump",
+             hits, misses, aliases, pairs, after_hits, jump_hits);
+    if (hits < 500 || pairs < 50 || after_hits < 5 || jump_hits < 5) begin
       $display("ERROR too few hits to be a test");
       errors++;
     end
