@@ -183,8 +183,11 @@ entry.
 Redirects
 ---------
 
-hf_bpu takes redirects from three sources: the backend, predecode and the
-F2 override, in that order of priority. Predecode and override redirects
+hf_bpu takes redirects from three sources: the backend, the early redirect
+and the F2 override, in that order of priority. The early redirect comes
+from predecode or, for a micro-op cache line that ends at a jump inside the
+predicted block, from the delivery stage (Fetch units, section Micro-op
+cache). Early and override redirects
 come from flops of the front end and are arbitrated and broadcast in the
 cycle they are raised. The broadcast carries the FTQ pointer of the block it
 names, whether that block is kept and rewritten, and whether the fetch and

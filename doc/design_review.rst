@@ -526,3 +526,30 @@ the merge.
      - A discarded block ends the sequential relation, and the first block
        after a redirect inherits no way.
      - Not covered by a directed test (README known issues)
+   * - T11
+     - A line that keeps a straddling ``JAL`` redirects the next block B
+       from the delivery stage while predecode takes B in the same cycle
+       with its old prediction, so predecode raises a second early
+       redirect for B one cycle later.
+     - medium
+     - Straddling jumps are not cut by the delivery stage. Such a line
+       fails unless B ends at parcel 0 taken, as before, and predecode
+       raises the one early redirect.
+     - The part concerned is not built
+   * - T12
+     - The two early-redirect sources are merged by a multiplexer in
+       ``hf_ifu``, a third unit on the path to ``hf_bpu_redirect``.
+     - low
+     - Not changed. ``hf_bpu`` keeps one early-redirect input, and the
+       select is the delivery stage's valid flop, as for the two
+       write-back ports.
+     - Not checked by a unit run (README known issues)
+   * - T13
+     - The timeline of a line cut at its jump allocated the target block
+       in the broadcast cycle of the early redirect.
+     - low
+     - F0 allocates nothing in an early-redirect cycle, so the target is
+       allocated in cycle 6 and reaches rename in cycle 10. The latency
+       tests measure the first micro-op of the redirected block, at
+       rename in cycle 5.
+     - ``test-top`` (lat_uc_hit, lat_uc_straddle, lat_uc_cold_ubtb)

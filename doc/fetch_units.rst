@@ -463,7 +463,9 @@ Organisation
 
 There are 32 sets of 6 ways. The tag state of each way is kept in flops: a
 valid bit, a 20-bit partial tag, the block's start and end parcels, a pair
-flag, a tail flag and the way of its partner. The partial tag is
+flag, a tail flag, a jump flag and the way of its partner. The jump flag is
+set when the line's last instruction is its first ``JAL`` or ``CALL`` and
+ends inside the window. The partial tag is
 ``VA[29:10] ^ VA[47:30] ^ {ASID, priv, mode}``, with the ASID and mode taken
 as zero without translation. The partial tags take 3,840 bits.
 
@@ -482,7 +484,8 @@ Lookup and delivery
 ~~~~~~~~~~~~~~~~~~~
 
 IF0 compares the partial tag, the start parcel and ``end >= FTQ end`` of the
-six head ways of the set. A way filled at parcel 0 with its skip flag set
+six head ways of the set, and a way with its jump flag set matches any FTQ
+end. A way filled at parcel 0 with its skip flag set
 also matches a block that starts at parcel 1, because its micro-ops begin
 there. This serves a redirect to the instruction after a straddle from the
 line that sequential fetch filled. A hit that the fetch buffer has not marked as
@@ -511,6 +514,58 @@ of the block issued before the failure is not taken into the stage again.
 While the delivery stage holds the head, the next block may only follow it
 into the stage in the cycle the head leaves, so a sequence of hits delivers
 one block per cycle. A block behind a waiting head is issued again.
+
+Lines that end at a jump
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A block start without a BTB entry is predicted to the end of its window.
+When its code holds a ``JAL`` or ``CALL`` before that end, predecode ends
+the block at the jump, and the line filled from it ends there too. Such a
+line holds every micro-op up to the jump and the immediate of its target,
+so the delivery stage delivers it and raises the early redirect itself.
+
+IF2 adds the target of the slot that ends at the line's end in place of the
+one for the end fetch saw, when the line ends at a jump before that end.
+The delivery stage cuts the line at its jump when the jump ends before the
+final end, or at the final end with the block predicted not taken, which is
+the rule predecode applies to its first direct jump before the exit. A cut
+line needs the jump's target, from that IF2 sum or from one of the line's
+first two transfers, and the skip and forbid checks of its start. The
+other checks concern the final prediction, which the redirect replaces,
+and do not apply. Otherwise the block fails as described above.
+
+The micro-ops up to the jump are written into the queue, the jump's with
+``pred_taken`` set. In the next cycle flops of the stage present an early
+redirect naming the block, with the jump's end, taken, its target and its
+kind, together with the usual write-back of the block's first two
+transfers. hf_bpu handles it as one from predecode. ``hf_ifu`` merges the
+two sources with a multiplexer selected by the delivery stage's valid flop,
+as it merges the two write-back ports. The two are never valid in one
+cycle, because the stage writes the queue only while the fetch output
+queue, predecode and the decoders are empty, and each raises its early
+redirect with its write-back, which ``a_one_position_writer`` keeps apart.
+A block behind the delivered one may enter the stage in the delivery cycle
+and is dropped by the broadcast before it can be written.
+
+==========  ===================================================================
+Cycle       Backend redirect to a start whose line ends at a ``JAL`` at parcel J
+==========  ===================================================================
+0           Backend redirect arrives and is registered
+1           F0 allocates N to the end of its window; IF0 lookup hits through
+            the jump flag
+2           IF1 data read; F0 allocates N+1
+3           IF2 full tag check and jump target; F2 writes N (end 15, not taken)
+4           Delivery stage cuts the line at J and writes the queue
+5           N's first micro-op at rename; early redirect names N (end J, taken,
+            jump target) and drops N+1
+6           Target block allocated at F0
+10          Target block's first micro-op at rename on a micro-op cache hit
+==========  ===================================================================
+
+A 32-bit ``JAL`` or ``CALL`` that straddles into the next window is not cut
+this way, because the redirect would name the next block, which predecode
+may take in the same cycle with its old prediction. Such a line still fails
+unless the next block ends at parcel 0 taken.
 
 Straddles
 ~~~~~~~~~

@@ -427,11 +427,9 @@ module hf_uopc_deliver (
     integer j;
     reg [SLOT_W-1:0] slot;
     reg exit_flag;
-    keep_count = {CNT_W{1'b0}};
     for (j = 0; j < UOPS; j = j + 1) begin
       slot = uops_reg[SLOT_W*j+:SLOT_W];
       keep[j] = mask_reg[j] && slot[S_PARCEL+:OFF_W] <= block_end;
-      keep_count = keep_count + {{(CNT_W - 1) {1'b0}}, keep[j]};
       exit_flag = (block_taken && slot_last(slot) == {1'b0, block_end}) ||
           (straddle_taken && slot_last(slot) == {1'b1, {OFF_W{1'b0}}});
       out_uop[UOP_W*j+:UOP_W] = {
@@ -447,6 +445,18 @@ module hf_uopc_deliver (
   end
 
   assign out_valid = pop ? keep : {UOPS{1'b0}};
+  // The slots of a line are in program order, so the kept ones form a prefix and their
+  // count is encoded from the last kept slot rather than added up.
+  always @* begin : count_kept
+    integer j;
+    keep_count = {CNT_W{1'b0}};
+    for (j = 0; j < UOPS; j = j + 1) begin
+      if (keep[j] && (j == UOPS - 1 || !keep[j+1])) begin
+        keep_count = keep_count | (j[CNT_W-1:0] + 1'b1);
+      end
+    end
+  end
+
   assign out_count = pop ? keep_count : {CNT_W{1'b0}};
 
   // early redirect of a block cut at its jump, raised as predecode raises it

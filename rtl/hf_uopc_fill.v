@@ -217,7 +217,9 @@ module hf_uopc_fill (
     reg [4:0] last_parcel;
     reg [CFI_W-1:0] kind;
     reg [OFF_W-1:0] first_start;
+    reg [CNT_W-1:0] first_count;
     position = {CNT_W{1'b0}};
+    first_count = {CNT_W{1'b0}};
     parcel = {OFF_W{1'b0}};
     last_parcel = 5'd0;
     kind = `HF_CFI_NONE;
@@ -240,9 +242,10 @@ module hf_uopc_fill (
         base_next[c]  = lane_uop[UOP_W*seg_lo[c]+`HF_WIN_OFF_W+:BASE_W];
         skip_next[c]  = lane_uop[UOP_W*seg_lo[c]+1+:OFF_W] != first_start;
       end
+      first_count = count_next[c];
       for (k = 0; k < LANES; k = k + 1) begin
         if (seg_lanes[c][k]) begin
-          position = count_next[c];
+          position = first_count + k[CNT_W-1:0] - {1'b0, seg_lo[c]};
           parcel = lane_uop[UOP_W*k+1+:OFF_W];
           last_parcel = {1'b0, parcel} + {4'd0, !lane_uop[UOP_W*k+`HF_UOP_RVC]};
           kind = lane_uop[UOP_W*k+`HF_UOP_CFI_LSB+:CFI_W];

@@ -1,6 +1,7 @@
 FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR := $(abspath $(or $(BUILD),build)/syn)
-SYN_UNITS := hf_bpu hf_tage hf_ghist hf_ftq hf_fetch hf_pdec hf_uopc hf_ctl
+SYN_UNITS := hf_bpu hf_tage hf_ghist hf_ftq hf_fetch hf_pdec hf_uopc hf_uopc_cache hf_uopc_fill \
+             hf_uopc_deliver hf_ctl
 SYN_DESIGNS := hf_ifu $(SYN_UNITS)
 # the flow's multi-target netlist rule runs synthesis twice under -j
 SYN_ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \

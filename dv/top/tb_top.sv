@@ -909,7 +909,7 @@ module tb_top;
     end
     if (test_name == "way_cost") check_way_cost(ic_misses);
     if (test_name == "override_lag") check_override_lag(ic_misses, way_reads);
-    if (test_name == "lat_uc_hit") begin
+    if (test_name == "lat_uc_hit" || test_name == "lat_uc") begin
       if (uc_blocks == 0) port_error("counter 14 shows no block from the micro-op cache", 1);
       else if (be.lat_samples == 0) port_error("no redirect latency was sampled", 1);
       else if (be.lat_max > 5)
