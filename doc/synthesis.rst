@@ -431,19 +431,18 @@ The three micro-op cache units were synthesized alone with the unit budget
 ``make synth-hf_uopc_deliver``, WC setup), before the changes below on
 commit 6c1af2d and after them on commit 82c7ce2:
 
-==========================  ===========  ===========  ============================
-Unit and figure             Before       After        Worst path after
-==========================  ===========  ===========  ============================
-``hf_uopc_cache`` cells     105,921      78,600
-``hf_uopc_cache`` WNS       -1,870.5 ps  -1,635.5 ps  ``fill_va`` set bits to the
-                                                      data macro write enable
-``hf_uopc_cache`` failing   12,348       12,477
-endpoints
-``hf_uopc_fill`` cells      60,845       57,735
-``hf_uopc_fill`` WNS        -482.0 ps    196.6 ps     Met, no failing endpoint
-``hf_uopc_deliver`` cells   20,466       21,982
-``hf_uopc_deliver`` WNS     -1,022.7 ps  -1,033.9 ps  ``f2_ptr`` to ``out_count``
-==========================  ===========  ===========  ============================
+====================================  ===========  ===========  ============================
+Unit and figure                       Before       After        Worst path after
+====================================  ===========  ===========  ============================
+``hf_uopc_cache`` cells               105,921      78,600
+``hf_uopc_cache`` WNS                 -1,870.5 ps  -1,635.5 ps  ``fill_va`` set bits to the
+                                                                data macro write enable
+``hf_uopc_cache`` failing endpoints   12,348       12,477
+``hf_uopc_fill`` cells                60,845       57,735
+``hf_uopc_fill`` WNS                  -482.0 ps    196.6 ps     Met, no failing endpoint
+``hf_uopc_deliver`` cells             20,466       21,982
+``hf_uopc_deliver`` WNS               -1,022.7 ps  -1,033.9 ps  ``f2_ptr`` to ``out_count``
+====================================  ===========  ===========  ============================
 
 The cell counts include the 78 data macros of ``hf_uopc_cache``.
 
@@ -451,9 +450,10 @@ The cell counts include the 78 data macros of ``hf_uopc_cache``.
   every way of a lookup and of the victim search read its tag state through
   a 192-to-1 multiplexer. The lines are now numbered way first, and each way
   selects among its own 32 sets. The cell count fell by 27,321 and the
-  worst slack by 235 ps. The worst path still runs from the set bits of the fill address through
-  the 32-to-1 selects, the same-block compare and the victim choice to the
-  write enables of the macros and of 6,922 flops.
+  worst slack improved by 235 ps. The worst path still runs from the set
+  bits of the fill address through the 32-to-1 selects, the same-block
+  compare and the victim choice to the write enables of the macros and of
+  6,922 flops.
 * ``hf_uopc_fill`` formed its write request from the redirect inputs, an
   input-to-output path. A block that a redirect of the write cycle names or
   discards is now dropped by the cache, which takes the redirect as an input
