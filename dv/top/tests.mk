@@ -23,18 +23,15 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 	dv/top/hf_tb_backend.sv dv/top/tb_top.sv
 
 # known failures are reported as XFAIL and do not fail the target, one reason each
-# lat_uc_hit: the first redirect to a block start without a BTB entry takes 12 cycles, against 5,
-# when the block holds a direct jump that the prediction misses
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
 # decay_rows: three decays happen, none in the update of an allocation, a required cover point;
 # the target's window holds one branch, so no slot 1 can allocate in the decaying update
 # lat_ic_full: a redirect into a full FTQ takes up to 9 cycles to rename on an icache hit, against 8
-# lat_uc_straddle: a redirect to a micro-op cache hit takes up to 12 cycles to rename, against 5
 # ras_empty, ras_empty_overflow: a return that pops an empty return stack is predicted from a stale
 # stack entry, not from the target of its BTB slot
 # rate_ret, rate_ret_near: a micro-BTB return takes the entry's stored target, not the return-stack
 # top, so F2 overrides it whenever the call site changes
-TOP_XFAIL ?= lat_uc_hit decay_branchy_o1 decay_rows lat_ic_full lat_uc_straddle ras_empty \
+TOP_XFAIL ?= decay_branchy_o1 decay_rows lat_ic_full ras_empty \
 	ras_empty_overflow rate_ret rate_ret_near
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
