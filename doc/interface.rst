@@ -540,11 +540,17 @@ Micro-BTB
 
 64 entries, fully associative, tagged by start address bits 24:1. An entry
 holds the block's end, direction, target, exit kind, history bits, target
-icache way, and three flags: the block contains a conditional branch, an
-indirect jump, a return. The target of a not-taken entry is the block's
-fall-through. A hit predicts the entry, and the next block starts at its
-target whether or not it is taken. A miss predicts a not-taken block ending
-at parcel 15 with no history bits, followed by the next window.
+icache way, and three flags: the block contains a conditional branch, the
+block contains an indirect jump, the block's exit is a ``RET``. The target of
+a not-taken entry is the block's fall-through, and that of a ``RET`` exit is
+the F2 target (the return-stack top, or the BTB slot target when the stack
+held no live entry). A hit predicts the entry, and the next block starts at
+its target whether or not it is taken, except that an entry whose exit is a
+``RET`` starts the next block at the return-stack top when the stack holds a
+live entry and no older block that F0 predicted as a call or return, nor a
+backend or predecode redirect, lies within the two cycles before the lookup.
+A miss predicts a not-taken block ending at parcel 15 with no history bits,
+followed by the next window.
 
 At F2 the entry for the block's start address is written with the F2
 prediction when F2 overrides, or when the flags differ from what F2 found. A missing entry is allocated
@@ -1047,34 +1053,54 @@ upd_meta          in   160    Metadata of the block
 Return stack
 ~~~~~~~~~~~~
 
-The stack is a circular buffer of 32 entries with a top pointer. A push
-advances the pointer and writes the address after the exit instruction; a pop
-reads the entry at the pointer and steps it back. A block whose exit is a
-``CALL`` or ``ICALL`` pushes and one whose exit is a ``RET`` pops, in
-prediction order at F2 and again at commit. The return address predicted for
-a block at F2 is the top of the committed stack with the pushes and pops of
+The stack is a circular buffer of 32 entries with a top pointer and a count
+of live entries. A push advances the pointer, writes the address after the
+exit instruction and adds one to the count, up to 32. A pop reads the entry at
+the pointer, steps the pointer back and removes one from the count, down to
+zero. A block whose exit is a ``CALL`` or ``ICALL`` pushes and one whose exit
+is a ``RET`` pops, in prediction order at F2 and again at commit. The stack
+seen by a block at F2 is the committed stack with the pushes and pops of
 every older uncommitted block applied in order. Thirty-three nested calls
-therefore overwrite the oldest entry, and only the return that reaches it
-mispredicts. A redirect of block ``B`` restores the stack seen by ``B`` at F2
-and applies ``B``'s corrected push or pop.
+therefore overwrite the oldest entry while the count stays at 32, and the
+return that would have reached the overwritten entry finds the stack empty.
+
+A ``RET`` exit is predicted to the entry at the pointer when the count is not
+zero. When the count is zero, the return is predicted to the target stored in
+its BTB slot. The count is zero after reset, a restart or a predictor flush,
+and once the pops have outnumbered the pushes still held, where an entry lost
+to overflow is no longer held. Training writes the slot of a taken ``RET``
+exit with the block's final target, so the slot holds the last committed
+target of that return. A redirect of block ``B`` restores the stack seen by
+``B`` at F2, its count included, and applies ``B``'s corrected push or pop.
+
+For example, after 40 nested calls the count is 32. The first 32 returns are
+predicted from the stack, to the return addresses of calls 40 down to 9, and
+the 33rd to 40th returns take their BTB targets. A pop with the count at zero
+leaves it at zero, so a call after two such pops makes the count one and the
+next return is predicted from the stack.
 
 At the ports of ``hf_ras`` the same rules read as follows.
 
 ==============================  ==================================================
 Port event                      Rule
 ==============================  ==================================================
-``top_addr``                    Prediction for the block whose op is presented in
+``top_addr``, ``top_live``      The entry at the pointer and whether the count is
+                                not zero, for the block whose op is presented in
                                 the same cycle, with every op, repair and commit
-                                of earlier cycles applied
-Repair of ``B`` (``rep_*``)     Restores the stack ``B`` saw at its op and
-                                applies ``rep_push`` or ``rep_pop``. A redirect
-                                that discards ``B`` itself is a repair of ``B``
-                                with neither, and the next op reuses ``B``'s
-                                pointer
+                                of earlier cycles applied. ``top_addr`` has no
+                                meaning while ``top_live`` is low
+Repair of ``B`` (``rep_*``)     Restores the stack ``B`` saw at its op, count
+                                included, and applies ``rep_push`` or
+                                ``rep_pop``. A redirect that discards ``B``
+                                itself is a repair of ``B`` with neither, and
+                                the next op reuses ``B``'s pointer
+Cycle after a repair            No op is presented. ``top_live`` already
+                                follows the repair, and ``top_addr`` does from
+                                the next cycle
 Op and repair in one cycle      The repair is applied and the op is ignored,
                                 because it belongs to a discarded block
 ``rep_clear`` or ``cm_clear``   Either empties both the speculative and the
-                                committed stack
+                                committed stack and sets the count to zero
 ==============================  ==================================================
 
 Fetch target queue

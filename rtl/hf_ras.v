@@ -4,6 +4,7 @@ module hf_ras (
     input wire clk,
     input wire rst_n,
     output wire [`HF_VA_W-1:0] top_addr,
+    output wire top_live,
     input wire op_valid,
     // nodes are indexed by entry, the wrap bit is not needed
     // verilator lint_off UNUSEDSIGNAL
@@ -32,6 +33,8 @@ module hf_ras (
   localparam POS_W = `HF_RAS_PTR_W;
   localparam NODES = `HF_RAS_SPEC;
   localparam IDX_W = `HF_FTQ_IDX_W;
+  localparam COUNT_W = POS_W + 1;
+  localparam [COUNT_W-1:0] FULL_COUNT = DEPTH;
 
   integer i;
 
@@ -45,6 +48,8 @@ module hf_ras (
   reg [NODES-1:0] node_valid_reg;
   reg [POS_W-1:0] ckpt_pos_reg[0:NODES-1];
   reg [POS_W-1:0] spec_pos_reg;
+  reg [COUNT_W-1:0] ckpt_count_reg[0:NODES-1];
+  reg [COUNT_W-1:0] spec_count_reg;
   reg [IDX_W-1:0] head_reg;
   reg [VA_W-1:0] top_reg;
 
@@ -68,6 +73,22 @@ module hf_ras (
       highest_one = {NODES{1'b0}};
       for (k = 0; k < NODES; k = k + 1) begin
         highest_one[k] = bits[k] && !(|(bits >> (k + 1)));
+      end
+    end
+  endfunction
+
+  // live entries after a push or pop, saturating at both ends
+  function [COUNT_W-1:0] count_step;
+    input [COUNT_W-1:0] count;
+    input push;
+    input pop;
+    begin
+      if (push) begin
+        count_step = (count == FULL_COUNT) ? count : count + 1'b1;
+      end else if (pop) begin
+        count_step = (count == {COUNT_W{1'b0}}) ? count : count - 1'b1;
+      end else begin
+        count_step = count;
       end
     end
   endfunction
@@ -115,6 +136,8 @@ module hf_ras (
   wire spec_push = rep_valid ? rep_push : op_fire & op_push;
   wire spec_pop = rep_valid ? rep_pop : op_fire & op_pop;
   wire [POS_W-1:0] spec_from = rep_valid ? rep_base : spec_pos_reg;
+  wire [COUNT_W-1:0] count_from = rep_valid ? ckpt_count_reg[rep_index] : spec_count_reg;
+  wire [COUNT_W-1:0] spec_count_next = count_step(count_from, spec_push, spec_pop);
   wire [VA_W-1:0] spec_push_addr = rep_valid ? rep_push_addr : op_push_addr;
   wire [IDX_W-1:0] spec_index = rep_valid ? rep_index : op_index;
   wire [POS_W-1:0] spec_pos_next = spec_push ? spec_from + 1'b1 :
@@ -142,29 +165,43 @@ module hf_ras (
 
   // The F2 op bits arrive late, so the top for each of its outcomes is searched from
   // registers and the op only selects among them.
-  wire [VA_W-1:0] top_idle = search_top(spec_pos_reg, node_valid_reg, upto_head);
   wire [VA_W-1:0] top_same = search_top(spec_pos_reg, live_step, upto_op);
   wire [VA_W-1:0] top_pop = search_top(pos_below, live_step, upto_op);
   wire [VA_W-1:0] top_op = op_push ? op_push_addr : op_pop ? top_pop : top_same;
 
-  // repair from the checkpoint position
-  wire [NODES-1:0] live_rep = node_valid_reg & ~younger_than_rep & ~rep_onehot;
-  wire [VA_W-1:0] top_rep = rep_push ? rep_push_addr : search_top(spec_pos_next, live_rep, upto_rep);
-
-  wire [VA_W-1:0] top_next = clear ? {VA_W{1'b0}} : rep_valid ? top_rep : op_valid ? top_op : top_idle;
+  // A repair restores the position and live nodes, and the top is searched from them in the
+  // next cycle, so the search never starts at the checkpoint read. No block reaches F2 in
+  // that cycle, because the arrival cycle of a redirect issues none.
+  reg search_reg;
+  wire [VA_W-1:0] top_search = search_top(spec_pos_reg, node_valid_reg, upto_head);
+  wire spec_load = op_valid || rep_valid;
+  wire top_load = op_fire || search_reg;
+  wire [VA_W-1:0] top_next = op_fire ? top_op : top_search;
 
   // speculative state
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       node_valid_reg <= {NODES{1'b0}};
       spec_pos_reg <= {POS_W{1'b0}};
+      spec_count_reg <= {COUNT_W{1'b0}};
       head_reg <= {IDX_W{1'b0}};
-      top_reg <= {VA_W{1'b0}};
-    end else begin
+    end else if (spec_load) begin
       node_valid_reg <= live_nodes;
       spec_pos_reg <= spec_pos_next;
+      spec_count_reg <= spec_count_next;
       head_reg <= head_next;
-      top_reg <= top_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      search_reg <= 1'b0;
+      top_reg <= {VA_W{1'b0}};
+    end else begin
+      search_reg <= rep_valid;
+      if (top_load) begin
+        top_reg <= top_next;
+      end
     end
   end
 
@@ -172,9 +209,11 @@ module hf_ras (
     if (!rst_n) begin
       for (i = 0; i < NODES; i = i + 1) begin
         ckpt_pos_reg[i] <= {POS_W{1'b0}};
+        ckpt_count_reg[i] <= {COUNT_W{1'b0}};
       end
     end else if (op_fire) begin
       ckpt_pos_reg[op_index] <= spec_pos_reg;
+      ckpt_count_reg[op_index] <= spec_count_reg;
     end
   end
 
@@ -205,5 +244,6 @@ module hf_ras (
   end
 
   assign top_addr = top_reg;
+  assign top_live = |spec_count_reg;
 
 endmodule

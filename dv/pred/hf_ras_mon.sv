@@ -4,6 +4,7 @@ module hf_ras_mon (
     input wire clk,
     input wire rst_n,
     input wire [`HF_VA_W-1:0] top_addr,
+    input wire top_live,
     input wire op_valid,
     input wire [`HF_FTQ_PTR_W-1:0] op_ptr,
     input wire op_push,
@@ -32,16 +33,20 @@ module hf_ras_mon (
 
   always @(posedge clk) begin
     va_t expected;
+    bit live;
     hf_ras_op op;
     if (!rst_n) begin
       model.reset();
       ras_expect.delete();
     end
     else begin
-      // the address a popping block at F2 uses
-      if (op_valid && op_pop && model.top(expected)) begin
+      // the stack a block at F2 sees, and the address a popping block uses when it is live
+      if (op_valid && model.top(expected, live)) begin
         mon_checks++;
-        if (top_addr !== expected)
+        if (top_live !== live)
+          report($sformatf("block %s sees a %s stack, model %s", ptr_str(op_ptr),
+                           top_live ? "live" : "empty", live ? "live" : "empty"));
+        else if (op_pop && live && top_addr !== expected)
           report($sformatf("block %s pops %h, model %h", ptr_str(op_ptr), top_addr, expected));
       end
       if (op_valid && op_push && op_pop)

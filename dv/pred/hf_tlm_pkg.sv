@@ -873,21 +873,25 @@ package hf_tlm_pkg;
     va_t  addr;
   endclass
 
+  // A push adds a live entry up to the depth and a pop removes one down to none, so an
+  // entry lost to overflow is never live again. A return with no live entry takes the
+  // target of its BTB slot.
   class hf_ras_stack;
     va_t addr[RasDepth];
-    bit known[RasDepth];
     int unsigned top;
+    int unsigned live;
 
     function void clear();
-      foreach (known[i]) known[i] = 0;
-      top = 0;
+      foreach (addr[i]) addr[i] = '0;
+      top  = 0;
+      live = 0;
     endfunction
 
     function hf_ras_stack copy();
       hf_ras_stack other = new();
-      other.addr  = addr;
-      other.known = known;
-      other.top   = top;
+      other.addr = addr;
+      other.top  = top;
+      other.live = live;
       return other;
     endfunction
 
@@ -895,9 +899,10 @@ package hf_tlm_pkg;
       if (push) begin
         top = (top + 1) % RasDepth;
         addr[top] = push_addr;
-        known[top] = 1;
+        if (live < RasDepth) live++;
       end else if (pop) begin
         top = (top + RasDepth - 1) % RasDepth;
+        if (live > 0) live--;
       end
     endfunction
   endclass
@@ -918,12 +923,14 @@ package hf_tlm_pkg;
       in_sync = 1;
     endfunction
 
-    // top of the committed stack with every uncommitted op applied
-    function bit top(output va_t value);
+    // the stack a block at F2 sees: the committed stack with every uncommitted op applied;
+    // returns 0 when the model lost track of the stack
+    function bit top(output va_t value, output bit live);
       hf_ras_stack view = committed.copy();
       foreach (pending[i]) view.apply(pending[i].push, pending[i].pop, pending[i].addr);
       value = view.addr[view.top];
-      return view.known[view.top] && in_sync;
+      live  = view.live != 0;
+      return in_sync;
     endfunction
 
     function int position(ptr_t ptr);

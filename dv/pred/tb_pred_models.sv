@@ -237,7 +237,44 @@ module tb_pred_models;
     expect_int("ittage u unchanged when the alternate agrees", it.u[1][r.rows[1]], 0);
   endtask
 
+  // return stack: live count, overflow and the empty stack
+  task automatic check_ras();
+    hf_ras_model ras = new();
+    va_t top;
+    bit live;
+    bit sync;
+    sync = ras.top(top, live);
+    expect_int("ras empty after reset", live, 0);
+    for (int n = 1; n <= 40; n++) ras.predict_op(ptr_t'(n), 1'b1, 1'b0, va_t'(48'h1000 + 4 * n));
+    sync = ras.top(top, live);
+    expect_int("ras live after 40 calls", live, 1);
+    expect_int("ras top after 40 calls", top, 48'h1000 + 4 * 40);
+    for (int n = 40; n >= 9; n--) begin
+      sync = ras.top(top, live);
+      expect_int($sformatf("ras return to call %0d", n), top, 48'h1000 + 4 * n);
+      expect_int($sformatf("ras live at call %0d", n), live, 1);
+      ras.predict_op(ptr_t'(100 - n), 1'b0, 1'b1, '0);
+    end
+    sync = ras.top(top, live);
+    expect_int("ras empty once the held entries are popped", live, 0);
+    ras.predict_op(ptr_t'(101), 1'b0, 1'b1, '0);
+    ras.predict_op(ptr_t'(102), 1'b1, 1'b0, va_t'(48'h2000));
+    sync = ras.top(top, live);
+    expect_int("ras live after a call on an empty stack", live, 1);
+    expect_int("ras top after a call on an empty stack", top, 48'h2000);
+    // the last return from the stack turns into a plain block, which drops the younger ops
+    ras.repair(ptr_t'(100 - 9), 1'b0, 1'b0, '0);
+    sync = ras.top(top, live);
+    expect_int("ras in sync", sync, 1);
+    expect_int("ras live after the repair", live, 1);
+    expect_int("ras top after the repair", top, 48'h1000 + 4 * 9);
+    ras.reset();
+    sync = ras.top(top, live);
+    expect_int("ras empty after a clear", live, 0);
+  endtask
+
   initial begin
+    check_ras();
     check_sc();
     check_loop();
     check_ittage();

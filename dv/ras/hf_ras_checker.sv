@@ -4,6 +4,7 @@ module hf_ras_checker (
     input logic clk,
     input logic rst_n,
     input logic [`HF_VA_W-1:0] top_addr,
+    input logic top_live,
     input logic op_valid,
     input logic [`HF_FTQ_PTR_W-1:0] op_ptr,
     input logic op_push,
@@ -37,21 +38,33 @@ module hf_ras_checker (
   // reference: the committed stack with the ops of every uncommitted block applied in order
   addr_t ref_stack[DEPTH];
   int ref_pos;
+  int ref_count;
   op_t pending[$];
   int ops_checked;
+  logic searching;
 
-  function automatic addr_t ref_top();
+  always @(posedge clk) searching <= rst_n && rep_valid && !rep_clear && !cm_clear;
+
+  // live entries saturate at the depth and at zero
+  function automatic void ref_step(inout int pos, inout int count, input op_t op,
+                                   inout addr_t view[DEPTH]);
+    if (op.push) begin
+      pos = (pos + 1) % DEPTH;
+      view[pos] = op.addr;
+      if (count < DEPTH) count++;
+    end else if (op.pop) begin
+      pos = (pos + DEPTH - 1) % DEPTH;
+      if (count > 0) count--;
+    end
+  endfunction
+
+  function automatic addr_t ref_top(output bit live);
     addr_t view[DEPTH];
     int pos = ref_pos;
+    int count = ref_count;
     view = ref_stack;
-    foreach (pending[k]) begin
-      if (pending[k].push) begin
-        pos = (pos + 1) % DEPTH;
-        view[pos] = pending[k].addr;
-      end else if (pending[k].pop) begin
-        pos = (pos + DEPTH - 1) % DEPTH;
-      end
-    end
+    foreach (pending[k]) ref_step(pos, count, pending[k], view);
+    live = count != 0;
     return view[pos];
   endfunction
 
@@ -59,16 +72,23 @@ module hf_ras_checker (
     if (!rst_n) begin
       foreach (ref_stack[k]) ref_stack[k] = '0;
       ref_pos = 0;
+      ref_count = 0;
       pending.delete();
       ops_checked = 0;
     end else begin
-      assert (top_addr == ref_top())
-      else $error("ras: top %h, expected %h", top_addr, ref_top());
+      automatic bit live;
+      automatic addr_t expected = ref_top(live);
+      assert (top_live == live)
+      else $error("ras: live %b, expected %b", top_live, live);
+      // the top is searched in the cycle after a repair
+      assert (!live || searching || top_addr == expected)
+      else $error("ras: top %h, expected %h", top_addr, expected);
       if (op_valid) ops_checked++;
 
       if (rep_clear || cm_clear) begin
         foreach (ref_stack[k]) ref_stack[k] = '0;
         ref_pos = 0;
+        ref_count = 0;
         pending.delete();
       end else begin
         if (rep_valid) begin
@@ -101,11 +121,12 @@ module hf_ras_checker (
                     (!cm_push || oldest.addr == cm_push_addr))
             else $error("ras: commit op differs from the op of block %h", oldest.ptr);
           end
-          if (cm_push) begin
-            ref_pos = (ref_pos + 1) % DEPTH;
-            ref_stack[ref_pos] = cm_push_addr;
-          end else if (cm_pop) begin
-            ref_pos = (ref_pos + DEPTH - 1) % DEPTH;
+          begin
+            automatic op_t done;
+            done.push = cm_push;
+            done.pop  = cm_pop;
+            done.addr = cm_push_addr;
+            ref_step(ref_pos, ref_count, done, ref_stack);
           end
         end
       end
@@ -119,6 +140,9 @@ module hf_ras_checker (
 
   // an f2 op is never issued for a block a repair discards in the same cycle
   assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> !op_valid);
+
+  // nor in the cycle after a repair, while the top is searched
+  assert property (@(posedge clk) disable iff (!rst_n) searching |-> !op_valid);
 
 endmodule
 

@@ -12,6 +12,9 @@ module tb_hf_ras;
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [VA_W-1:0] addr_t;
 
+  // expected top of a stack with no live entry
+  localparam addr_t EMPTY = '1;
+
   typedef struct {
     ptr_t  ptr;
     logic  push;
@@ -22,6 +25,7 @@ module tb_hf_ras;
   logic clk;
   logic rst_n = 1'b0;
   wire [VA_W-1:0] top_addr;
+  wire top_live;
   logic op_valid;
   ptr_t op_ptr;
   logic op_push;
@@ -46,6 +50,7 @@ module tb_hf_ras;
       .clk(clk),
       .rst_n(rst_n),
       .top_addr(top_addr),
+      .top_live(top_live),
       .op_valid(op_valid),
       .op_ptr(op_ptr),
       .op_push(op_push),
@@ -114,8 +119,11 @@ module tb_hf_ras;
   endtask
 
   task automatic expect_top(string what, addr_t expected);
-    if (top_addr !== expected) begin
-      $display("  mismatch %s: top %h, expected %h", what, top_addr, expected);
+    if (expected == EMPTY && top_live !== 1'b0) begin
+      $display("  mismatch %s: top %h live, expected an empty stack", what, top_addr);
+      test_errors++;
+    end else if (expected != EMPTY && (top_live !== 1'b1 || top_addr !== expected)) begin
+      $display("  mismatch %s: top %h live %b, expected %h", what, top_addr, top_live, expected);
       test_errors++;
     end
   endtask
@@ -170,6 +178,9 @@ module tb_hf_ras;
     next_ptr = ptr_inc(inflight[k].ptr);
     @(posedge clk);
     #1 idle_inputs();
+    // no op while the top is searched
+    @(posedge clk);
+    #1;
   endtask
 
   task automatic finish_test(string name);
@@ -182,7 +193,7 @@ module tb_hf_ras;
   task automatic test_nested();
     test_errors = 0;
     do_reset();
-    f2_block(1, 0, call_addr(1), '0, "first call");
+    f2_block(1, 0, call_addr(1), EMPTY, "first call");
     f2_block(1, 0, call_addr(2), call_addr(1), "second call");
     f2_block(1, 0, call_addr(3), call_addr(2), "third call");
     commit_oldest();
@@ -196,24 +207,26 @@ module tb_hf_ras;
     f2_block(0, 1, '0, call_addr(1), "return to first");
     while (inflight.size() > 0) commit_oldest();
     @(negedge clk);
-    expect_top("empty stack", '0);
+    expect_top("empty stack", EMPTY);
     finish_test("ras_nested");
   endtask
 
-  // 33 nested calls overwrite the oldest entry, and only the return reaching it mispredicts
+  // 33 nested calls overwrite the oldest entry, and the return reaching it finds no live entry
   task automatic test_overflow(bit commit_calls);
     test_errors = 0;
     do_reset();
     for (int n = 1; n <= 33; n++) begin
-      f2_block(1, 0, call_addr(n), n == 1 ? '0 : call_addr(n - 1), "call");
+      f2_block(1, 0, call_addr(n), n == 1 ? EMPTY : call_addr(n - 1), "call");
       if (commit_calls) commit_oldest();
     end
     for (int n = 33; n >= 2; n--) begin
       f2_block(0, 1, '0, call_addr(n), "return");
       if (commit_calls || inflight.size() > 40) commit_oldest();
     end
-    f2_block(0, 1, '0, call_addr(33), "return reaching the overwritten entry");
-    f2_block(0, 1, '0, call_addr(32), "return past the overwritten entry");
+    f2_block(0, 1, '0, EMPTY, "return reaching the overwritten entry");
+    f2_block(0, 1, '0, EMPTY, "return past the overwritten entry");
+    f2_block(1, 0, call_addr(40), EMPTY, "call after the stack emptied");
+    f2_block(0, 1, '0, call_addr(40), "return to it");
     while (inflight.size() > 0) commit_oldest();
     finish_test(commit_calls ? "ras_overflow_committed" : "ras_overflow_speculative");
   endtask
@@ -222,7 +235,7 @@ module tb_hf_ras;
   task automatic test_nested_repair();
     test_errors = 0;
     do_reset();
-    f2_block(1, 0, call_addr(10), '0, "call x");
+    f2_block(1, 0, call_addr(10), EMPTY, "call x");
     f2_block(1, 0, call_addr(11), call_addr(10), "call y");
     f2_block(0, 1, '0, call_addr(11), "return y");
     f2_block(1, 0, call_addr(12), call_addr(10), "call z");
@@ -231,13 +244,13 @@ module tb_hf_ras;
     // the block of call z was a return
     repair(3, 0, 1, '0);
     @(negedge clk);
-    expect_top("after younger repair", '0);
+    expect_top("after younger repair", EMPTY);
     // the block of call y was a plain block
     repair(1, 0, 0, '0);
     @(negedge clk);
     expect_top("after older repair", call_addr(10));
     f2_block(0, 1, '0, call_addr(10), "return x on the repaired path");
-    f2_block(0, 0, '0, '0, "below the stack");
+    f2_block(0, 0, '0, EMPTY, "below the stack");
     // the return of x turns into a call, in the cycle its older neighbour commits
     @(negedge clk);
     idle_inputs();
@@ -257,6 +270,8 @@ module tb_hf_ras;
     next_ptr = ptr_inc(inflight[1].ptr);
     @(posedge clk);
     #1 idle_inputs();
+    @(posedge clk);
+    #1;
     @(negedge clk);
     expect_top("repair with a commit", call_addr(14));
     while (inflight.size() > 0) commit_oldest();
@@ -270,18 +285,18 @@ module tb_hf_ras;
     test_errors = 0;
     do_reset();
     for (int n = 1; n <= 40; n++)
-      f2_block(1, 0, call_addr(n), n == 1 ? '0 : call_addr(n - 1), "call");
+      f2_block(1, 0, call_addr(n), n == 1 ? EMPTY : call_addr(n - 1), "call");
     // block 36 was a return: 35 pushes and a pop leave the 34th call on top
     repair(35, 0, 1, '0);
     @(negedge clk);
     expect_top("deep repair", call_addr(34));
     f2_block(0, 1, '0, call_addr(34), "return after deep repair");
-    // pushes 33 to 35 overwrote the entries of the first three calls
+    // pushes 33 to 35 overwrote the entries of the first three calls, which are no longer live
     for (int n = 33; n >= 2; n--) begin
-      f2_block(0, 1, '0, n > 3 ? call_addr(n) : call_addr(n + 32), "return");
+      f2_block(0, 1, '0, n > 3 ? call_addr(n) : EMPTY, "return");
       if (inflight.size() > 40) commit_oldest();
     end
-    f2_block(0, 1, '0, call_addr(33), "return reaching the overwritten entry");
+    f2_block(0, 1, '0, EMPTY, "return reaching the overwritten entry");
     while (inflight.size() > 0) commit_oldest();
     finish_test("ras_deep_repair");
   endtask
@@ -291,7 +306,7 @@ module tb_hf_ras;
     test_errors = 0;
     do_reset();
     for (int n = 1; n <= 30; n++) begin
-      f2_block(1, 0, call_addr(n), n == 1 ? '0 : call_addr(n - 1), "committed call");
+      f2_block(1, 0, call_addr(n), n == 1 ? EMPTY : call_addr(n - 1), "committed call");
       commit_oldest();
     end
     // calls 32 to 40 wrap and overwrite the entries of calls 1 to 8
@@ -308,10 +323,10 @@ module tb_hf_ras;
       f2_block(0, 1, '0, call_addr(n), "return after the repair");
       if (inflight.size() > 40) commit_oldest();
     end
-    f2_block(0, 1, '0, call_addr(32), "return below the stack");
+    f2_block(0, 1, '0, EMPTY, "return below the stack");
     while (inflight.size() > 0) commit_oldest();
     @(negedge clk);
-    expect_top("all committed", call_addr(31));
+    expect_top("all committed", EMPTY);
     finish_test("ras_overflow_repair");
   endtask
 
@@ -319,7 +334,7 @@ module tb_hf_ras;
   task automatic test_discard_with_commit();
     test_errors = 0;
     do_reset();
-    for (int n = 1; n <= 36; n++) f2_block(1, 0, call_addr(n), n == 1 ? '0 : call_addr(n - 1), "call");
+    for (int n = 1; n <= 36; n++) f2_block(1, 0, call_addr(n), n == 1 ? EMPTY : call_addr(n - 1), "call");
     for (int n = 0; n < 20; n++) commit_oldest();
     f2_block(0, 1, '0, call_addr(36), "return");
     f2_block(0, 1, '0, call_addr(35), "return");
@@ -338,6 +353,8 @@ module tb_hf_ras;
     void'(inflight.pop_front());
     @(posedge clk);
     #1 idle_inputs();
+    @(posedge clk);
+    #1;
     @(negedge clk);
     expect_top("after the discard", call_addr(23));
     // calls 33 to 36 were discarded, so the entries of calls 1 to 4 are intact
@@ -349,8 +366,44 @@ module tb_hf_ras;
     finish_test("ras_discard_with_commit");
   endtask
 
+  // pops on an empty stack are not remembered, and a clear empties a live stack
+  task automatic test_empty();
+    test_errors = 0;
+    do_reset();
+    f2_block(0, 1, '0, EMPTY, "return after reset");
+    f2_block(0, 1, '0, EMPTY, "second return after reset");
+    f2_block(1, 0, call_addr(1), EMPTY, "first call after underflow");
+    f2_block(1, 0, call_addr(2), call_addr(1), "second call");
+    commit_oldest();
+    f2_block(0, 1, '0, call_addr(2), "return to second");
+    f2_block(0, 1, '0, call_addr(1), "return to first");
+    f2_block(0, 1, '0, EMPTY, "return on the emptied stack");
+    // a repair of the last return restores the stack it saw
+    repair(inflight.size() - 1, 0, 0, '0);
+    @(negedge clk);
+    expect_top("repaired return below the stack", EMPTY);
+    repair(inflight.size() - 2, 0, 0, '0);
+    @(negedge clk);
+    expect_top("repaired return to first", call_addr(1));
+    f2_block(1, 0, call_addr(3), call_addr(1), "call before the clear");
+    @(negedge clk);
+    idle_inputs();
+    rep_valid = 1'b1;
+    rep_clear = 1'b1;
+    inflight.delete();
+    next_ptr = '0;
+    @(posedge clk);
+    #1 idle_inputs();
+    f2_block(0, 1, '0, EMPTY, "return after a clear");
+    while (inflight.size() > 0) commit_oldest();
+    @(negedge clk);
+    expect_top("all committed", EMPTY);
+    finish_test("ras_empty");
+  endtask
+
   // random traffic, checked against the reference in the bound checker
   task automatic test_random();
+    bit repaired = 0;
     int reps = 0;
     int ops = 0;
     int commits = 0;
@@ -383,7 +436,7 @@ module tb_hf_ras;
       end else if (dice == 5) begin
         rep_clear = 1'b1;
         inflight.delete();
-      end else if (dice < 60 && inflight.size() < FTQ_DEPTH) begin
+      end else if (dice < 60 && inflight.size() < FTQ_DEPTH && !repaired) begin
         block_t b;
         int kind = int'($urandom % 8);
         b.ptr = next_ptr;
@@ -408,6 +461,7 @@ module tb_hf_ras;
         cm_push_addr = b.addr;
         commits++;
       end
+      repaired = rep_valid && !rep_clear;
       @(posedge clk);
       #1 idle_inputs();
     end
@@ -424,6 +478,7 @@ module tb_hf_ras;
     rep_push_addr = '0;
     cm_push_addr = '0;
     test_nested();
+    test_empty();
     test_overflow(1'b1);
     test_overflow(1'b0);
     test_nested_repair();
