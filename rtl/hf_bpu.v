@@ -334,6 +334,8 @@ module hf_bpu (
   wire ub_has_br;
   wire ub_has_ind;
   wire ub_has_ret;
+  wire [VA_W-1:0] ras_top;
+  wire ras_live;
 
   hf_bpu_f0 u_f0 (
       .clk(clk),
@@ -373,6 +375,8 @@ module hf_bpu (
       .ub_has_br(ub_has_br),
       .ub_has_ind(ub_has_ind),
       .ub_has_ret(ub_has_ret),
+      .ras_top(ras_top),
+      .ras_live(ras_live),
       .alloc_valid(alloc_valid),
       .alloc_ready(alloc_ready),
       .alloc_ptr(alloc_ptr),
@@ -395,7 +399,6 @@ module hf_bpu (
   wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag2;
   wire [`HF_PHIST_W-1:0] phist;
   wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] spec_itt_folds;
-  wire [VA_W-1:0] ras_top;
   wire [VA_W-1:0] f2_pc;
   wire f2_btb_miss;
   wire ras_op_push;
@@ -432,6 +435,7 @@ module hf_bpu (
       .loop_rep_cnt(rep_cnt),
       .loop_rep_bits(rep_bits),
       .ras_top(ras_top),
+      .ras_live(ras_live),
       .f2_valid(f2_valid),
       .f2_ptr(f2_ptr),
       .f2_pc(f2_pc),
@@ -567,6 +571,7 @@ module hf_bpu (
       .clk(clk),
       .rst_n(rst_n),
       .top_addr(ras_top),
+      .top_live(ras_live),
       .op_valid(f2_valid),
       .op_ptr(f2_ptr),
       .op_push(ras_op_push),

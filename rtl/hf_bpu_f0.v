@@ -41,6 +41,8 @@ module hf_bpu_f0 (
     input wire ub_has_br,
     input wire ub_has_ind,
     input wire ub_has_ret,
+    input wire [`HF_VA_W-1:0] ras_top,
+    input wire ras_live,
     output wire alloc_valid,
     input wire alloc_ready,
     input wire [`HF_FTQ_PTR_W-1:0] alloc_ptr,
@@ -113,8 +115,20 @@ module hf_bpu_f0 (
   wire ub_hit = ub_hit_raw && !bad_f0;
   wire ub_taken = ub_hit && ub_taken_raw;
   wire [VA_W-1:0] seq_pc = next_window(pc_f0);
-  // a hit not taken carries its fall-through, which lies inside the window after a cut
-  wire [VA_W-1:0] f0_next_pc = ub_hit ? ub_target : seq_pc;
+  // The stack top lacks the pushes and pops of the blocks in F1 and F2 and is searched again
+  // in the two cycles after a redirect, so a return then keeps the entry's target. An override
+  // discards the blocks in F1 and F2.
+  reg stack_op1_reg;
+  reg stack_op2_reg;
+  reg redirect1_reg;
+  reg redirect2_reg;
+  wire top_ok = ovr_win || !(stack_op1_reg || stack_op2_reg || redirect1_reg || redirect2_reg);
+
+  // A hit not taken carries its fall-through, which lies inside the window after a cut. A
+  // return takes the stack top, a register, so the select adds one mux level to the loop.
+  wire ub_ret_top = ub_has_ret && ras_live && top_ok;
+  wire [VA_W-1:0] ub_next_pc = ub_ret_top ? ras_top : ub_target;
+  wire [VA_W-1:0] f0_next_pc = ub_hit ? ub_next_pc : seq_pc;
   wire f0_tage = !bad_f0 && !(ub_hit && !ub_has_br);
 
   // The overflow of the next start is registered with it and joins bad_f0 a cycle later,
@@ -150,6 +164,24 @@ module hf_bpu_f0 (
 
   assign issue_valid = issue_direct || issue_pending;
   assign issue_rec = issue_pending ? pend_reg : f0_rec;
+
+  wire [CFI_W-1:0] issue_cfi = issue_rec[R_CFI+:CFI_W];
+  wire issue_stack_op = issue_valid && issue_rec[R_TAKEN] &&
+      (issue_cfi == `HF_CFI_CALL || issue_cfi == `HF_CFI_ICALL || issue_cfi == `HF_CFI_RET);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stack_op1_reg <= 1'b0;
+      stack_op2_reg <= 1'b0;
+      redirect1_reg <= 1'b0;
+      redirect2_reg <= 1'b0;
+    end else begin
+      stack_op1_reg <= issue_stack_op;
+      stack_op2_reg <= stack_op1_reg;
+      redirect1_reg <= be_take || er_take;
+      redirect2_reg <= redirect1_reg;
+    end
+  end
 
   assign alloc_start_pc = pc_f0;
   assign alloc_va_bad = bad_f0;

@@ -24,6 +24,7 @@ module hf_bpu_pred (
     input wire [1:0] loop_rep_cnt,
     input wire [1:0] loop_rep_bits,
     input wire [`HF_VA_W-1:0] ras_top,
+    input wire ras_live,
     output wire f2_valid,
     output wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
     output wire [`HF_VA_W-1:0] f2_pc,
@@ -221,8 +222,9 @@ module hf_bpu_pred (
   wire [CFI_W-1:0] fin_cfi = fin_taken ? btb_slot_cfi[exit_sel*CFI_W+:CFI_W] : `HF_CFI_NONE;
   wire fin_ret = fin_cfi == `HF_CFI_RET;
   wire fin_ind = fin_cfi == `HF_CFI_JALR || fin_cfi == `HF_CFI_ICALL;
-  wire [VA_W-1:0] exit_target = fin_ret ? ras_top : (fin_ind && s2_itt) ? itt_target :
-      btb_slot_target[exit_sel*VA_W+:VA_W];
+  // a return with no live stack entry keeps the target of its BTB slot
+  wire [VA_W-1:0] exit_target = (fin_ret && ras_live) ? ras_top :
+      (fin_ind && s2_itt) ? itt_target : btb_slot_target[exit_sel*VA_W+:VA_W];
   wire [VA_W-1:0] fin_target = fin_taken ? exit_target : fall_through;
 
   // ITTAGE base: the first considered indirect slot, the exit whenever an indirect jump is
@@ -382,22 +384,26 @@ module hf_bpu_pred (
     tr_br_exit && upd_mask[0] && at_exit[0] && !(upd_mask[1] && at_exit[1])
   };
 
-  // Updates are offered only to a queue with room and never in a redirect
-  // cycle or the one after, so the first two blocks after a redirect find a
-  // free slot and are not held.
+  // Updates are offered only to a queue with room, and never in a cycle that can issue a read
+  // for one of the first two blocks after a redirect, so that neither is held. These are the
+  // broadcast of an override and the cycle after it. The arrival cycle of a backend or
+  // predecode redirect issues no read, so each queue drains an entry there and an update at
+  // most replaces it. In the cycle after that arrival the first block reads, and an update is
+  // offered only if no queue was full and none took an update in the arrival cycle, which
+  // leaves room for the second block's read.
   reg btb_done_reg;
   reg tage_done_reg;
   reg itt_done_reg;
-  reg rd_quiet_reg;
+  reg ovr_quiet_reg;
+  reg arrival_reg;
+  reg arrival_busy_reg;
   wire btb_hold;
   wire tage_hold;
   wire itt_hold;
   wire btb_upd_ready;
   wire tage_upd_ready;
   wire itt_upd_ready;
-  // Quiet from the cycle a redirect of any source arrives, which for a backend redirect
-  // is the cycle before it reaches rd_*.
-  wire train_quiet = rd_arrive || rd_quiet_reg;
+  wire train_quiet = ovr_pending_reg || ovr_quiet_reg || (arrival_reg && arrival_busy_reg);
   wire tage_need = |upd_mask;
   wire itt_need = tr_itt_meta[0] && tr_taken && (tr_cfi == `HF_CFI_JALR || tr_cfi == `HF_CFI_ICALL);
   wire btb_upd_valid = tr_valid && !btb_done_reg && !sweeping && !train_quiet && !btb_hold;
@@ -411,11 +417,18 @@ module hf_bpu_pred (
   assign tr_ready = !sweeping && btb_sent && tage_sent && itt_sent;
   wire tr_fire = tr_valid && tr_ready;
 
+  wire upd_sent = (btb_upd_valid && btb_upd_ready) || (tage_upd_valid && tage_upd_ready) ||
+      (itt_upd_valid && itt_upd_ready);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_quiet_reg <= 1'b0;
+      ovr_quiet_reg <= 1'b0;
+      arrival_reg <= 1'b0;
+      arrival_busy_reg <= 1'b0;
     end else begin
-      rd_quiet_reg <= rd_arrive;
+      ovr_quiet_reg <= ovr_pending_reg;
+      arrival_reg <= rd_arrive;
+      arrival_busy_reg <= read_hold || upd_sent;
     end
   end
 

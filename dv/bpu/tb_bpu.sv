@@ -289,6 +289,7 @@ module tb_bpu;
   logic [VA_W-1:0] alloc_pc_log[$];
   logic [PTR_W-1:0] alloc_ptr_log[$];
   logic alloc_taken_log[$];
+  logic [VA_W-1:0] alloc_target_log[$];
   logic alloc_bad_log[$];
   logic alloc_ovf_log[$];
   int rd_cycle[$];
@@ -305,6 +306,7 @@ module tb_bpu;
         alloc_pc_log.push_back(alloc_start_pc);
         alloc_ptr_log.push_back(alloc_ptr);
         alloc_taken_log.push_back(alloc_taken);
+        alloc_target_log.push_back(alloc_target);
         alloc_bad_log.push_back(alloc_va_bad);
         alloc_ovf_log.push_back(alloc_va_ovf);
       end
@@ -333,6 +335,7 @@ module tb_bpu;
     alloc_pc_log.delete();
     alloc_ptr_log.delete();
     alloc_taken_log.delete();
+    alloc_target_log.delete();
     alloc_bad_log.delete();
     alloc_ovf_log.delete();
     rd_cycle.delete();
@@ -1046,6 +1049,9 @@ module tb_bpu;
     t_early_overflow();
     t_bad_trained();
     t_return_target();
+    t_return_empty();
+    t_return_micro_btb();
+    t_return_leaf();
     t_training_back_to_back();
     t_first_taken_slot();
     t_reset_overflow(64'h0000_8000_0000_0000, 1'b1, 1'b1);
@@ -1077,6 +1083,7 @@ module tb_bpu;
     logic [CFI_W-1:0] cfi;
     logic [VA_W-1:0] target;
     logic [VA_W-1:0] ras_top;
+    logic ras_live;
   } f2_event_t;
 
   ras_op_t ras_op_log[$];
@@ -1090,7 +1097,7 @@ module tb_bpu;
                                tb_bpu_probe_pkg::ras_op_pop, tb_bpu_probe_pkg::ras_op_addr});
       if (f2_valid)
         f2_log.push_back('{cycle, f2_ptr, f2_end, f2_taken, f2_cfi, f2_target,
-                           tb_bpu_probe_pkg::ras_top});
+                           tb_bpu_probe_pkg::ras_top, tb_bpu_probe_pkg::ras_live});
       if (rd_valid) rd_target_at[rd_flush_self ? cycle - 1 : cycle] = rd_target;
       if (rd_valid && $test$plusargs("trace_redirects"))
         $display("  redirect in cycle %0d: ptr %h target %h all %b keep %b self %b mispred %b",
@@ -1185,8 +1192,8 @@ module tb_bpu;
     if (events[2] >= 0) begin
       f2_event_t e = f2_log[events[2]];
       check(e.taken && e.cfi == `HF_CFI_RET && e.end_off == 4'd1, "return block prediction");
-      check(e.target == e.ras_top, $sformatf(
-            "return target %h, return stack top %h", e.target, e.ras_top));
+      check(e.ras_live && e.target == e.ras_top, $sformatf(
+            "return target %h, return stack top %h live %b", e.target, e.ras_top, e.ras_live));
       check(e.target != STALE, "return predicted to its trained target");
     end
 
@@ -1213,6 +1220,116 @@ module tb_bpu;
       endcase
     end
     report("return_target", start_errors);
+  endtask
+
+  // a return with no live stack entry takes the target of its BTB slot
+  task automatic t_return_empty();
+    localparam [VA_W-1:0] TAIL = 48'h0000_8000_7400;
+    localparam [VA_W-1:0] TRAINED = 48'h0000_8000_9000;
+    int start_errors = errors;
+    int at;
+    int block;
+    int event_at;
+    train(TAIL, 4'd1, 1'b1, `HF_CFI_RET, TRAINED);
+    wait_cycles(2);
+    f2_log.delete();
+    restart(TAIL, at);
+    wait_cycles(20);
+    block = find_alloc_pc(TAIL);
+    event_at = block < 0 ? -1 : find_f2(alloc_ptr_log[block]);
+    check(event_at >= 0, "return block did not reach F2");
+    if (event_at >= 0) begin
+      f2_event_t e = f2_log[event_at];
+      check(e.taken && e.cfi == `HF_CFI_RET, "return block prediction");
+      if (e.ras_live)
+        check(e.target == e.ras_top, $sformatf(
+              "return target %h on a live stack, top %h", e.target, e.ras_top));
+      else
+        check(e.target == TRAINED, $sformatf(
+              "return target %h on an empty stack, BTB slot %h", e.target, TRAINED));
+    end
+    report("return_empty", start_errors);
+  endtask
+
+  // A function called from two places returns through the micro-BTB. F0 takes the stack top
+  // for the return, so once the blocks are in the micro-BTB no override follows, although the
+  // entry's stored target alternates. Two blocks lie between each call and its return, so the
+  // push is in the stack when the return is looked up.
+  task automatic t_return_micro_btb();
+    localparam [VA_W-1:0] CALLER_A = 48'h0000_8000_6000;
+    localparam [VA_W-1:0] CALLER_B = 48'h0000_8000_6400;
+    localparam [VA_W-1:0] CALLEE = 48'h0000_8000_7000;
+    localparam [VA_W-1:0] MIDDLE = 48'h0000_8000_7200;
+    localparam [VA_W-1:0] TAIL = 48'h0000_8000_7400;
+    localparam [VA_W-1:0] TRAINED = 48'h0000_8000_9000;
+    int start_errors = errors;
+    int at;
+    int returns = 0;
+    train(CALLER_A, 4'd2, 1'b0, `HF_CFI_CALL, CALLEE);
+    train(CALLER_A + 48'd8, 4'd4, 1'b0, `HF_CFI_JAL, CALLER_B);
+    train(CALLER_B, 4'd2, 1'b0, `HF_CFI_CALL, CALLEE);
+    train(CALLER_B + 48'd8, 4'd4, 1'b0, `HF_CFI_JAL, CALLER_A);
+    train(CALLEE, 4'd0, 1'b0, `HF_CFI_JAL, MIDDLE);
+    train(MIDDLE, 4'd0, 1'b0, `HF_CFI_JAL, TAIL);
+    train(TAIL, 4'd1, 1'b1, `HF_CFI_RET, TRAINED);
+    wait_cycles(2);
+    restart(CALLER_A, at);
+    wait_cycles(200);
+    check(count_rd_between(at + 100, at + 200) == 0, $sformatf(
+          "%0d overrides after warm-up", count_rd_between(at + 100, at + 200)));
+    foreach (alloc_pc_log[i]) begin
+      if (alloc_cycle[i] < at + 100 || alloc_pc_log[i] != TAIL) continue;
+      returns++;
+      if (i + 1 < alloc_pc_log.size())
+        check(alloc_target_log[i] == alloc_pc_log[i+1] &&
+              (alloc_target_log[i] == CALLER_A + 48'd8 || alloc_target_log[i] == CALLER_B + 48'd8),
+              $sformatf("return allocated with target %h, next block %h", alloc_target_log[i],
+                        alloc_pc_log[i+1]));
+    end
+    check(returns >= 10, $sformatf("%0d returns after warm-up", returns));
+    report("return_micro_btb", start_errors);
+  endtask
+
+  // A one-block leaf called from one place, and a return right after a return: the stack top
+  // lacks the ops of the blocks ahead, so F0 keeps the entry's target and no override follows.
+  task automatic t_return_leaf();
+    localparam [VA_W-1:0] CALLER = 48'h0000_8000_b000;
+    localparam [VA_W-1:0] LEAF = 48'h0000_8000_b400;
+    localparam [VA_W-1:0] OUTER = 48'h0000_8000_c000;
+    localparam [VA_W-1:0] INNER = 48'h0000_8000_c400;
+    localparam [VA_W-1:0] INNER_LEAF = 48'h0000_8000_c800;
+    localparam [VA_W-1:0] TRAINED = 48'h0000_8000_9000;
+    localparam [VA_W-1:0] ENTRY = 48'h0000_8000_a000;
+    localparam [VA_W-1:0] ENTRY2 = 48'h0000_8000_a400;
+    int start_errors = errors;
+    int at;
+    // each loop is entered by a call that never returns, so the stack holds a live entry
+    train(ENTRY, 4'd2, 1'b0, `HF_CFI_CALL, CALLER);
+    train(CALLER, 4'd2, 1'b0, `HF_CFI_CALL, LEAF);
+    train(LEAF, 4'd0, 1'b1, `HF_CFI_RET, TRAINED);
+    train(CALLER + 48'd8, 4'd4, 1'b0, `HF_CFI_JAL, CALLER);
+    wait_cycles(2);
+    restart(ENTRY, at);
+    wait_cycles(200);
+    check(count_rd_between(at + 100, at + 200) == 0, $sformatf(
+          "leaf: %0d overrides after warm-up", count_rd_between(at + 100, at + 200)));
+    check(find_alloc_pc(LEAF) >= 0 && alloc_cycle[find_alloc_pc(LEAF)] > at + 190,
+          "leaf: the loop stopped");
+
+    train(OUTER, 4'd2, 1'b0, `HF_CFI_CALL, INNER);
+    train(INNER, 4'd2, 1'b0, `HF_CFI_CALL, INNER_LEAF);
+    train(INNER_LEAF, 4'd0, 1'b1, `HF_CFI_RET, TRAINED);
+    train(INNER + 48'd8, 4'd4, 1'b1, `HF_CFI_RET, TRAINED);
+    train(OUTER + 48'd8, 4'd4, 1'b0, `HF_CFI_JAL, OUTER);
+    train(ENTRY2, 4'd2, 1'b0, `HF_CFI_CALL, OUTER);
+    wait_cycles(2);
+    restart(ENTRY2, at);
+    wait_cycles(200);
+    check(count_rd_between(at + 100, at + 200) == 0, $sformatf(
+          "returns back to back: %0d overrides after warm-up", count_rd_between(at + 100, at + 200)));
+    check(find_alloc_pc(INNER + 48'd8) >= 0 && alloc_cycle[find_alloc_pc(INNER + 48'd8)] > at + 190,
+          "returns back to back: the loop stopped");
+    report("return_leaf", start_errors);
   endtask
 
   // trainings back to back while prediction reads the BTB; every block must reach it
@@ -1297,6 +1414,7 @@ endmodule
 
 package tb_bpu_probe_pkg;
   logic [`HF_VA_W-1:0] ras_top;
+  logic ras_live;
   logic ras_op_valid;
   logic [`HF_FTQ_PTR_W-1:0] ras_op_ptr;
   logic ras_op_push;
@@ -1307,6 +1425,7 @@ endpackage
 // copies the return-stack ports, stub or real, to the package for tb_bpu
 module tb_bpu_ras_probe (
     input wire [`HF_VA_W-1:0] top_addr,
+    input wire top_live,
     input wire op_valid,
     input wire [`HF_FTQ_PTR_W-1:0] op_ptr,
     input wire op_push,
@@ -1315,6 +1434,7 @@ module tb_bpu_ras_probe (
 );
   always_comb begin
     tb_bpu_probe_pkg::ras_top = top_addr;
+    tb_bpu_probe_pkg::ras_live = top_live;
     tb_bpu_probe_pkg::ras_op_valid = op_valid;
     tb_bpu_probe_pkg::ras_op_ptr = op_ptr;
     tb_bpu_probe_pkg::ras_op_push = op_push;

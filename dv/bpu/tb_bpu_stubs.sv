@@ -113,6 +113,7 @@ module hf_ras (
     input wire clk,
     input wire rst_n,
     output wire [`HF_VA_W-1:0] top_addr,
+    output wire top_live,
     input wire op_valid,
     input wire [`HF_FTQ_PTR_W-1:0] op_ptr,
     input wire op_push,
@@ -130,5 +131,12 @@ module hf_ras (
     input wire cm_pop,
     input wire [`HF_VA_W-1:0] cm_push_addr
 );
-  assign top_addr = '0;
+  // one entry that holds the last push, live from reset
+  logic [`HF_VA_W-1:0] top_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) top_reg <= '0;
+    else if (op_valid && op_push) top_reg <= op_push_addr;
+  end
+  assign top_addr = top_reg;
+  assign top_live = 1'b1;
 endmodule
