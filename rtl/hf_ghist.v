@@ -130,6 +130,14 @@ module hf_ghist (
   reg rec_pathbit_reg;
   reg [EVICT_W-1:0] rec_evict_reg;
 
+  // bits of the block issued in the last cycle, shifted in this cycle
+  reg pend_valid_reg;
+  reg [1:0] pend_cnt_reg;
+  reg [1:0] pend_bits_reg;
+  reg pend_taken_reg;
+  reg pend_pathbit_reg;
+  reg [EVICT_W-1:0] pend_evict_reg;
+
   // pointers of blocks in F1 and F2
   reg f1_valid_reg;
   reg [CKPT_ADDR_W-1:0] f1_ptr_reg;
@@ -175,19 +183,24 @@ module hf_ghist (
   wire [PHIST_W-1:0] ram_phist = ckpt_rdata[CKPT_PHIST_LSB+:PHIST_W];
   wire [EVICT_W-1:0] ram_evict = ckpt_rdata[CKPT_EVICT_LSB+:EVICT_W];
 
-  // First shift: override or recovery bits onto the restored base. The fold
-  // source is chosen from registers alone; in a cycle where a redirect drops
-  // the override no block issues and nothing below is stored.
+  // One shift a cycle onto the base: the recovery bits after a redirect, the override bits,
+  // or else the bits of the block issued in the last cycle. A block issued in the cycle
+  // before a recovery or override is younger than the block they keep, so its bits are
+  // dropped. The fold source is chosen from registers alone; in a cycle where a redirect
+  // drops the override no block issues and nothing below is stored.
   wire ovr_shift = ovr_valid && !rec_pend_reg;
+  wire pend_shift = pend_valid_reg && !rec_pend_reg && !ovr_shift;
   wire use_ram = rec_pend_reg ? rec_ckpt_reg : ovr_shift;
   wire [1:0] first_cnt = rec_pend_reg ? bit_count(
       rec_cnt_reg
-  ) : (ovr_shift ? bit_count(
+  ) : ovr_shift ? bit_count(
       ovr_cnt
-  ) : 2'd0);
-  wire [1:0] first_bits = rec_pend_reg ? rec_bits_reg : ovr_bits;
-  wire first_taken = rec_pend_reg ? rec_taken_reg : (ovr_shift && ovr_taken);
-  wire first_pathbit = rec_pend_reg ? rec_pathbit_reg : ovr_pathbit;
+  ) : pend_shift ? pend_cnt_reg : 2'd0;
+  wire [1:0] first_bits = rec_pend_reg ? rec_bits_reg : ovr_shift ? ovr_bits : pend_bits_reg;
+  wire first_taken = rec_pend_reg ? rec_taken_reg : ovr_shift ? ovr_taken :
+      (pend_shift && pend_taken_reg);
+  wire first_pathbit = rec_pend_reg ? rec_pathbit_reg : ovr_shift ? ovr_pathbit :
+      pend_pathbit_reg;
 
   wire [FOLD_W-1:0] base_fold = use_ram ? ram_fold : fold_reg;
   wire [HEAD_W-1:0] base_head = use_ram ? restore_head_reg : head_reg;
@@ -196,7 +209,8 @@ module hf_ghist (
   // a flush or clear shifts with the evict bits registered with its load
   wire [EVICT_W-1:0] tap_evict;
   wire [EVICT_W-1:0] cm_evict;
-  wire [EVICT_W-1:0] first_evict = use_ram ? ram_evict : rec_evict_reg;
+  wire [EVICT_W-1:0] first_evict = use_ram ? ram_evict : rec_pend_reg ? rec_evict_reg :
+      pend_evict_reg;
 
   wire [FOLD_W-1:0] cur_fold;
   wire [HEAD_W-1:0] cur_head = base_head + {{(HEAD_W - 2) {1'b0}}, first_cnt};
@@ -214,13 +228,6 @@ module hf_ghist (
       restore_head_reg <= head_copy_reg[ckpt_raddr];
     end
   end
-
-  // second shift: the bits of the block issued this cycle
-  wire [1:0] second_cnt = spec_take ? bit_count(spec_cnt) : 2'd0;
-  wire [FOLD_W-1:0] next_fold;
-  wire [HEAD_W-1:0] next_head = cur_head + {{(HEAD_W - 2) {1'b0}}, second_cnt};
-  wire [PHIST_W-1:0] next_phist = (spec_take && spec_taken) ?
-      {cur_phist[PHIST_W-2:0], spec_pathbit} : cur_phist;
 
   // commit copy shift
   wire [FOLD_W-1:0] cm_next_fold;
@@ -262,18 +269,6 @@ module hf_ghist (
           .LEN  (LEN),
           .IDX_W(IDX_W),
           .TAG_W(TAG_W)
-      ) u_second (
-          .folds_in (cur_fold[LSB+:WIDTH]),
-          .cnt      (second_cnt),
-          .bits     (spec_bits),
-          .evict    (tap_evict[2*t+:2]),
-          .folds_out(next_fold[LSB+:WIDTH])
-      );
-
-      hf_ghist_shift #(
-          .LEN  (LEN),
-          .IDX_W(IDX_W),
-          .TAG_W(TAG_W)
       ) u_commit (
           .folds_in (cm_fold_reg[LSB+:WIDTH]),
           .cnt      (cm_count),
@@ -302,32 +297,23 @@ module hf_ghist (
   assign phist = cur_phist;
   assign ckpt_wdata = {tap_evict, cur_phist, cur_fold};
 
-  // buffer writes from base_head, first shift before spec
-  wire shift_now = rec_pend_reg || ovr_take || spec_take;
-  wire [2:0] write_cnt = shift_now ? {1'b0, first_cnt} + {1'b0, second_cnt} : 3'd0;
-  reg  [3:0] write_bits;
-  always @* begin
-    case (first_cnt)
-      2'd0: write_bits = {2'b00, spec_bits};
-      2'd1: write_bits = {1'b0, spec_bits, first_bits[0]};
-      default: write_bits = {spec_bits, first_bits};
-    endcase
-  end
-
-  wire [3:0] write_mask = {write_cnt > 3'd3, write_cnt > 3'd2, write_cnt > 3'd1, write_cnt > 3'd0};
+  // buffer writes from base_head
+  wire shift_now = rec_pend_reg || ovr_take || pend_shift;
+  wire [1:0] write_cnt = shift_now ? first_cnt : 2'd0;
+  wire [1:0] write_mask = {write_cnt[1], |write_cnt};
   wire [1:0] cm_write_mask = {cm_valid && cm_count[1], cm_valid && |cm_count};
 
-  // up to four bits from base_head and two from the commit head, wrapping
+  // up to two bits from base_head and two from the commit head, wrapping
   reg [HIST_LEN-1:0] hist_next;
   reg [HIST_LEN-1:0] cm_hist_next;
   reg [HEAD_W-1:0] write_pos;
   integer slot;
   always @* begin
     hist_next = hist_reg;
-    for (slot = 0; slot < 4; slot = slot + 1) begin
+    for (slot = 0; slot < 2; slot = slot + 1) begin
       write_pos = base_head + slot[HEAD_W-1:0];
       if (write_mask[slot]) begin
-        hist_next[write_pos] = write_bits[slot];
+        hist_next[write_pos] = first_bits[slot];
       end
     end
     cm_hist_next = cm_hist_reg;
@@ -354,9 +340,9 @@ module hf_ghist (
     end else begin
       hist_reg <= hist_next;
       if (shift_now) begin
-        head_reg  <= next_head;
-        fold_reg  <= next_fold;
-        phist_reg <= next_phist;
+        head_reg  <= cur_head;
+        fold_reg  <= cur_fold;
+        phist_reg <= cur_phist;
       end
     end
   end
@@ -380,10 +366,12 @@ module hf_ghist (
   always @(posedge clk) begin
     if (!rst_n) begin
       rec_pend_reg <= 1'b0;
+      pend_valid_reg <= 1'b0;
       f1_valid_reg <= 1'b0;
       f2_valid_reg <= 1'b0;
     end else begin
       rec_pend_reg <= rec_valid;
+      pend_valid_reg <= spec_take;
       f1_valid_reg <= spec_take;
       f2_valid_reg <= f1_valid_reg;
     end
@@ -401,6 +389,11 @@ module hf_ghist (
       rec_evict_reg <= rec_clear ? {EVICT_W{1'b0}} : cm_evict;
     end
     if (spec_take) begin
+      pend_cnt_reg <= bit_count(spec_cnt);
+      pend_bits_reg <= spec_bits;
+      pend_taken_reg <= spec_taken;
+      pend_pathbit_reg <= spec_pathbit;
+      pend_evict_reg <= tap_evict;
       f1_ptr_reg <= spec_ptr[CKPT_ADDR_W-1:0];
     end
     if (f1_valid_reg) begin
