@@ -109,9 +109,11 @@ Prediction pipeline
 Stage     Work
 ========  ====================================================================
 F0        Micro-BTB lookup and next-address select in one cycle; FTQ
-          allocation; history update with the micro-BTB's bits; array
-          addresses for the BTB and the tagged and bimodal tables
-F1        Array reads; write-queue forwarding
+          allocation; array addresses for the BTB and the tagged and bimodal
+          tables from the history as it stands; the micro-BTB's history bits
+          registered in hf_ghist
+F1        Array reads; write-queue forwarding; the history shifted by the
+          bits registered at F0
 F2        Tag compares, provider and alternate, final block prediction, RAS,
           FTQ write of the prediction and its metadata, override decision
 ========  ====================================================================
@@ -124,6 +126,31 @@ allocated in the broadcast cycle, so a taken branch known only to the main BTB
 costs two bubbles. The micro-BTB is written at F2 on an override or when the
 kinds of branch in the block change, so that F0 shifts the same history bits
 as F2 whenever the two agree.
+
+The history unit shifts once a cycle by at most two bits, taking exactly one
+of: the corrected bits in the cycle after a backend or predecode redirect,
+the override bits in an override broadcast, or the bits of the block issued
+in the cycle before, which it registered with the evict bits tapped at that
+block's head. A block issued in the cycle before a recovery or override is
+younger than the block they keep, so its bits are dropped. The folds read by
+a block issued in cycle ``t + 1`` are this shift of the registered folds, so
+they include the bits of the block issued in ``t``, and the micro-BTB's bits
+reach only registers of ``hf_ghist``.
+
+A micro-BTB entry whose return flag is set ends in a ``RET``, and F0 takes
+the next start from the return-stack top register instead of the entry's
+target, a select of two registers at the end of the one-cycle loop. The top
+register is the one F2 uses in the same cycle, so it lacks the pushes and
+pops of the blocks in F1 and F2, and it is searched again in the two cycles
+after a backend or predecode redirect. F0 therefore uses it only when the
+stack holds a live entry, no block issued in the two cycles before was
+predicted by F0 as a call or return, and no such redirect arrived in those
+two cycles (an override discards the blocks in F1 and F2, so its broadcast
+cycle qualifies). Otherwise the entry's own target is used, which F2 wrote
+with the return address it predicted last time. A micro-BTB return thus runs
+at one block per cycle both when its function is called from several places
+and when it follows its call or another return closely, provided the call
+site repeats in the second case.
 
 A block that the micro-BTB marks as free of conditional branches reads no
 bimodal or tagged table.
@@ -227,8 +254,11 @@ therefore costs no micro-op latency.
 
 The history bits of a repaired block are computed from the branch slots that
 F2 recorded in its FTQ entry. The return stack and the loop predictor repair
-in the cycle after a backend or predecode redirect, from registered fields,
-so that the overlay search of the stack starts at a flop. The first block
+in the cycle after a backend or predecode redirect, from registered fields.
+The stack restores its pointer, count and live nodes in that cycle and
+searches the top from them in the next, so the overlay search starts at
+flops and never at the checkpoint read. No block reaches F2 in the search
+cycle, because the arrival cycle of a redirect issues none. The first block
 after the redirect does its stack operation at F2 in cycle 3 and finds the
 repaired top.
 
@@ -268,17 +298,19 @@ buffer while the block is live.
 Cycle       Work after a backend or predecode redirect naming block B
 ==========  ===================================================================
 0           Checkpoint read addressed at B, head register loaded from the
-            head copy, B's corrected bits registered; no allocation. A
-            predecode redirect is arbitrated and rewrites B in the FTQ. A
-            backend redirect drops fetch and decode, reads B's FTQ entry and
-            is registered
+            head copy, B's corrected bits registered; no allocation and no
+            table read. A predecode redirect is arbitrated and rewrites B in
+            the FTQ. A backend redirect drops fetch and decode, reads B's FTQ
+            entry and is registered
 1           A backend redirect rewrites B in the FTQ from its register.
-            Return-stack and loop repair. Hash folds = checkpoint folds with
-            B's corrected bits shifted in using the stored evict bits; first
-            block N allocated and issued; N's own bits shifted in with evict
-            bits tapped at the registered head plus B's count; N's row and
-            head written
-2           Block N+1 allocated and issued from the registered folds
+            Return-stack repair of the pointer, count and live nodes; loop
+            repair. Hash folds = checkpoint folds with B's corrected bits
+            shifted in using the stored evict bits; first block N allocated
+            and issued; N's bits and evict bits registered; N's row and head
+            written
+2           Return-stack top searched. N's bits shifted in; block N+1
+            allocated and issued from these folds
+3           N at F2 finds the repaired top
 ==========  ===================================================================
 
 A flush loads the speculative copy from the commit copy in cycle 0 and
@@ -290,14 +322,33 @@ No recovery input and no macro output reaches a 1,024-to-1 tap multiplexer,
 which sees only registered heads plus a two-bit count.
 
 Training updates are offered to the BTB and the tagged tables only when
-their write queues have room, and never in a redirect or override cycle or
-the cycle after it. For a backend redirect these are its arrival cycle and
-the cycle it is applied from its register, so training resumes as early as
-for a redirect applied on arrival, and the arrival cycle issues no read, so a
-queue drains there. The queues therefore have a free slot when the first two
-blocks after a redirect issue, and neither is held. A block whose reads are
-held for another reason is still allocated, and the restored state is
-registered for its later issue.
+their write queues have room, and never in a cycle that can issue a read for
+one of the first two blocks after a redirect, so that neither is held. Those
+are the broadcast cycle of an override and the cycle after it. The arrival
+cycle of a backend or predecode redirect issues no read, so every queue
+drains an entry there and an update accepted in that cycle at most replaces
+it. In cycle 1 the first block reads, and an update is offered only when no
+queue was full and none accepted an update in cycle 0, which leaves room for
+the read of block N+1 in cycle 2. The decision reads flops only. A block
+whose reads are held for another reason is still allocated, and the restored
+state is registered for its later issue.
+
+Training in cycles 0 and 1 frees FTQ entries in time for a redirect into a
+full FTQ. When the named block is the second youngest, the rewind frees one
+entry, which N takes in cycle 1, and N+1 needs an entry freed by training:
+
+==========  ====================================================================
+Cycle       Backend redirect into a full FTQ, B second youngest
+==========  ====================================================================
+0           Arrival; the rewind frees the entry after B. The oldest block
+            commits
+1           Registered redirect applied, N takes the entry after B. The
+            committed block trains and its entry is free from cycle 2
+2           N+1 takes that entry
+==========  ====================================================================
+
+Block N+1 is late when the oldest block has not committed by cycle 0 or a
+queue was full or took an update in cycle 0.
 
 Predecode accepts a block at IF3 only after F2 or a redirect has written its
 FTQ entry, so the early-redirect rules are always applied to the final

@@ -526,3 +526,65 @@ the merge.
      - A discarded block ends the sequential relation, and the first block
        after a redirect inherits no way.
      - Not covered by a directed test (README known issues)
+
+Prediction side timing and the return stack
+-------------------------------------------
+
+A plan for the unit timing budget moved the micro-BTB's history bits into a
+register of ``hf_ghist``, split the return-stack repair from its top search,
+let a micro-BTB return take the return-stack top at F0 and let training go
+on in the arrival cycle of a backend or predecode redirect. It also gave an
+empty return stack its prediction. The plan was read by a reviewer with no
+part in it, who worked the cases below through it without simulation. The
+history register, the split repair, the live count and training in the
+arrival cycle showed no fault. Every fault below is fixed in the RTL, with
+the remaining case of PT2 listed in the README known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PT1
+     - A loop calls a one-block leaf from one place. F0 looks the return up
+       while the call is in F1, so the stack top lacks its push, and F2
+       overrides every iteration, where the entry's stored target was
+       right. The same happens to a return right after another return.
+     - high
+     - F0 takes the stack top only when no block issued in the two cycles
+       before was predicted by F0 as a call or return, and otherwise the
+       entry's target.
+     - ``test-bpu`` (return_leaf, return_micro_btb)
+   * - PT2
+     - Training in the arrival cycle does not help ``lat_ic_full``: the
+       backend has held retirement, so no committed block is left to train
+       at the arrival. The oldest block commits in cycle 0, can train from
+       cycle 1 only, which was quiet, and N+1 was allocated in cycle 3.
+     - high
+     - Training is also offered in cycle 1 when no queue was full and none
+       took an update in cycle 0, which keeps room for the read of N+1 in
+       cycle 2. A redirect into a full FTQ whose oldest block has not
+       committed by the arrival cycle still waits for it.
+     - ``test-top`` (lat_ic_full); the remaining case in the README known
+       issues
+   * - PT3
+     - A mispredict redirects to a block ending in a return that hits the
+       micro-BTB. The top register still holds the wrong-path top in
+       cycles 1 and 2, so F0 of the first two blocks takes it and F2
+       overrides.
+     - medium
+     - F0 keeps the entry's target in the two cycles after a backend or
+       predecode redirect.
+     - Not covered by a directed test
+   * - PT4
+     - The interface specification described the micro-BTB return flag as
+       the block containing a return, while F0 now acts on it as a return
+       exit.
+     - low
+     - The flag is specified as the block's exit being a ``RET``, which is
+       what F2 writes.
+     - Interface specification, section Micro-BTB

@@ -272,16 +272,23 @@ m34    hf_bpu      test-bpu-stub    killed      63     B
 m35    hf_uopc     test-dec-decode  killed      95     B
 =====  ==========  ===============  ==========  =====  =====
 
-Rows m03 and m32 also survive ``test-bpu-stub`` and are the two waived rows
-(``dv/mutants/waivers.tsv``). The return flag and the indirect flag of a
-micro-BTB entry have no effect at the ``hf_bpu`` ports that the interface
-specification defines. Yosys keeps the mutated logic after flattening and
-optimization, and an ``eqy`` run over ``hf_bpu`` was stopped unfinished at
-about 4,000 partitions, so neither is claimed equivalent.
+Rows m03 and m32 also survived ``test-bpu-stub`` in that run and were
+waived, because the return flag and the indirect flag of a micro-BTB entry
+then had no effect at the ``hf_bpu`` ports. Row m32 is still waived
+(``dv/mutants/waivers.tsv``). Yosys keeps its mutated logic after flattening
+and optimization, and an ``eqy`` run over ``hf_bpu`` was stopped unfinished
+at about 4,000 partitions, so it is not claimed equivalent.
 
-The final run of ``.ci/run`` on the merged design ran every joined row:
-23 were killed, m17 was counted equivalent by its proof file, m03 and m32
-were waived, and m20 (``hf_pdec.v``, a conditional branch decoded as not a
+The return flag now selects the return-stack top as the next start at F0
+(interface specification, section Micro-BTB), and the waiver of m03 is
+removed. Row m03, at line 204 of ``hf_bpu_pred.v``, was run alone with
+``dv/mutants/run.sh --build-map "test-bpu-stub=bpu/stub" m03`` and killed by
+``test-bpu-stub``: ``return_micro_btb`` in ``tb_bpu`` calls one function
+from two places, and without the flag every return is overridden at F2.
+
+The final run of ``.ci/run`` on the merged design before that change ran
+every joined row: 23 were killed, m17 was counted equivalent by its proof
+file, m03 and m32 were waived, and m20 (``hf_pdec.v``, a conditional branch decoded as not a
 branch) survived ``test-dec-pdec``. Rows m09, m29 and m30 survived as well
 and were not joined.
 

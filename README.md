@@ -38,7 +38,8 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
   and insertion, a 48-entry checkpoint store that also holds the bits the
   next insertions evict, and a commit copy for flushes. The first block after
   a redirect reads the tables in its allocation cycle.
-- 32-entry return stack with a speculative overlay repaired in one cycle.
+- 32-entry return stack with a speculative overlay and a count of live
+  entries; a return with no live entry takes the target of its BTB slot.
 - F2 override, early redirect from predecode (taken only for a block whose
   F2 result is written), backend mispredict, replay, flush and restart
   redirects, an invalid-address check at every block start, predictor flush
@@ -162,8 +163,6 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   block, it is fetched again through the icache, and predecode raises the
   early redirect. `lat_uc_straddle` also reaches 12 (mean 5.1 over 58
   redirects) but does not enforce the bound; `lat_uc_cold_ubtb` takes 5.
-- Redirect to rename on an icache hit takes 9 cycles when the FTQ is full at
-  the redirect (`lat_ic_full`, below).
 - TAGE-SC-L mispredicts 70.9% as many conditional branches as the
   same-storage gshare on the three branch kernels, against at most 60%
   (`br_sort` 18,008 against 24,260, `br_interp` 1,076 against 1,558,
@@ -223,12 +222,6 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
 - `lat_uc_hit`: above.
-- `lat_ic_full`: a redirect that arrives while the FTQ is full (retirement
-  held until delivery stops) takes up to 9 cycles to rename on an icache
-  hit, against at most 8. When the named block is nearly the youngest, only
-  the first new block finds a free entry, and the next one waits for
-  training to free an entry, which cannot start before the second cycle
-  after the redirect.
 - `decay_branchy_o1` and `decay_rows`: the requirement asks for a usefulness
   decay in the cycle of an allocation, reached by a random top-level run and
   shown by a cover point. No allocation fails in `decay_branchy_o1`. The
@@ -293,9 +286,17 @@ Weaknesses:
   waits at the first page that the ITLB does not translate. Counter 22 can
   lag by up to 1,024 cycles after a `fence.i`. The replacement victim comes
   from the state at the start of the cycle.
-- The specification does not say what an empty return stack predicts; the
-  RTL gives address 0.
-- `hf_ras` loads its top register and speculative pointers every cycle.
+- A redirect into a full FTQ whose named block is nearly the youngest meets
+  the 8-cycle bound only when the oldest block commits by the redirect's
+  arrival cycle and no predictor write queue was full or took an update in
+  that cycle. Otherwise the second new block waits for an entry freed by
+  training, without a bound when the oldest block cannot retire.
+- After a backend or predecode redirect, F0 keeps the micro-BTB entry's own
+  target for a return in the first two cycles (design review case PT3), and
+  no directed test shows what this costs.
+- The one-cycle micro-BTB loop runs from `hf_bpu_f0` through `hf_ubtb` and
+  back in one cycle, against the rule of the timing budget that a unit has no
+  path from an input to an output.
 - `hf_fetch.v` (746 lines, 92 of them ports) is past the 600-line guide
   for one file.
 - The return-stack overflow tests (`rasovf_*`) check returns below the
@@ -327,7 +328,7 @@ Weaknesses:
 - Verilator's `randomize()` calls `z3`, so writing a generated program takes
   from a few seconds to half a minute.
 - Mutation testing (`doc/mutants.rst`): every row runs in `make test`;
-  m03 and m32 are waived, and m17 counts as equivalent by its proof file,
+  m32 is waived, and m17 counts as equivalent by its proof file,
   which `make test` does not run again. Row m29 is killed only by the decode
   latency that the redirect budget leaves (four cycles from predecode to
   rename), because the mutation delays micro-ops and changes nothing else.
