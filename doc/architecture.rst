@@ -333,22 +333,12 @@ the read of block N+1 in cycle 2. The decision reads flops only. A block
 whose reads are held for another reason is still allocated, and the restored
 state is registered for its later issue.
 
-Training in cycles 0 and 1 frees FTQ entries in time for a redirect into a
-full FTQ. When the named block is the second youngest, the rewind frees one
-entry, which N takes in cycle 1, and N+1 needs an entry freed by training:
-
-==========  ====================================================================
-Cycle       Backend redirect into a full FTQ, B second youngest
-==========  ====================================================================
-0           Arrival; the rewind frees the entry after B. The oldest block
-            commits
-1           Registered redirect applied, N takes the entry after B. The
-            committed block trains and its entry is free from cycle 2
-2           N+1 takes that entry
-==========  ====================================================================
-
-Block N+1 is late when the oldest block has not committed by cycle 0 or a
-queue was full or took an update in cycle 0.
+Training in cycles 0 and 1 frees an FTQ entry by cycle 2 when the oldest
+block has committed by cycle 0. A redirect into a full FTQ whose named block
+is the second youngest needs that entry for block N+1, because the rewind
+frees only the one that N takes in cycle 1. When the oldest block commits
+later, as after retirement held until delivery stops, N+1 waits for its
+training and is allocated in cycle 3 or later.
 
 Predecode accepts a block at IF3 only after F2 or a redirect has written its
 FTQ entry, so the early-redirect rules are always applied to the final

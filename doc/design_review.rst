@@ -537,8 +537,8 @@ on in the arrival cycle of a backend or predecode redirect. It also gave an
 empty return stack its prediction. The plan was read by a reviewer with no
 part in it, who worked the cases below through it without simulation. The
 history register, the split repair, the live count and training in the
-arrival cycle showed no fault. Every fault below is fixed in the RTL, with
-the remaining case of PT2 listed in the README known issues.
+arrival cycle showed no fault. Every fault below is fixed in the RTL except
+PT2, which is listed in the README known issues.
 
 .. list-table::
    :header-rows: 1
@@ -565,12 +565,13 @@ the remaining case of PT2 listed in the README known issues.
        at the arrival. The oldest block commits in cycle 0, can train from
        cycle 1 only, which was quiet, and N+1 was allocated in cycle 3.
      - high
-     - Training is also offered in cycle 1 when no queue was full and none
-       took an update in cycle 0, which keeps room for the read of N+1 in
-       cycle 2. A redirect into a full FTQ whose oldest block has not
-       committed by the arrival cycle still waits for it.
-     - ``test-top`` (lat_ic_full); the remaining case in the README known
-       issues
+     - Not fixed. Training is also offered in cycle 1 when no queue was
+       full and none took an update in cycle 0, which keeps room for the
+       read of N+1 in cycle 2 and helps when the oldest block commits by
+       cycle 0. In ``lat_ic_full`` it commits later and the bound is still
+       missed. The reserve of two FTQ entries that the review proposed is
+       not built.
+     - ``test-top`` (lat_ic_full, known failure in the README)
    * - PT3
      - A mispredict redirects to a block ending in a return that hits the
        micro-BTB. The top register still holds the wrong-path top in

@@ -163,6 +163,8 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   block, it is fetched again through the icache, and predecode raises the
   early redirect. `lat_uc_straddle` also reaches 12 (mean 5.1 over 58
   redirects) but does not enforce the bound; `lat_uc_cold_ubtb` takes 5.
+- Redirect to rename on an icache hit takes 9 cycles when the FTQ is full at
+  the redirect (`lat_ic_full`, below).
 - TAGE-SC-L mispredicts 70.9% as many conditional branches as the
   same-storage gshare on the three branch kernels, against at most 60%
   (`br_sort` 18,008 against 24,260, `br_interp` 1,076 against 1,558,
@@ -222,6 +224,15 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
 - `lat_uc_hit`: above.
+- `lat_ic_full`: a redirect that arrives while the FTQ is full (retirement
+  held until delivery stops) takes up to 9 cycles to rename on an icache
+  hit, against at most 8. When the named block is nearly the youngest, only
+  the first new block finds a free entry, and the next one waits for an
+  entry freed by training. Training may now start in the redirect's arrival
+  cycle and in the cycle after it, but in this test retirement resumes only
+  after the redirect, so the oldest block commits after the arrival cycle
+  and the bound is still missed. Keeping two FTQ entries in reserve for the first two blocks after a
+  redirect would meet the bound and is not built.
 - `decay_branchy_o1` and `decay_rows`: the requirement asks for a usefulness
   decay in the cycle of an allocation, reached by a random top-level run and
   shown by a cover point. No allocation fails in `decay_branchy_o1`. The
@@ -286,11 +297,6 @@ Weaknesses:
   waits at the first page that the ITLB does not translate. Counter 22 can
   lag by up to 1,024 cycles after a `fence.i`. The replacement victim comes
   from the state at the start of the cycle.
-- A redirect into a full FTQ whose named block is nearly the youngest meets
-  the 8-cycle bound only when the oldest block commits by the redirect's
-  arrival cycle and no predictor write queue was full or took an update in
-  that cycle. Otherwise the second new block waits for an entry freed by
-  training, without a bound when the oldest block cannot retire.
 - After a backend or predecode redirect, F0 keeps the micro-BTB entry's own
   target for a return in the first two cycles (design review case PT3), and
   no directed test shows what this costs.
