@@ -423,6 +423,33 @@ Inside the predictor units the following structures are deep or large:
   64,000 cells with the history buffers. Their selects come from registers,
   and its failing paths enter from the redirect.
 
+Prediction-side unit runs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-hf_ghist`` was run on commit 6c1af2d and on the change that
+registers the micro-BTB's history bits in ``hf_ghist`` and shifts them in the
+next cycle (one shift of at most two bits a cycle in place of two), with the
+budget constraints at the unit's ports:
+
+=====================================  =============  =============
+Figure (WC setup)                      6c1af2d        Bits registered
+=====================================  =============  =============
+Cells                                  61,871         55,156
+Worst slack                            -655.7 ps      -649.7 ps
+Total negative slack                   -217,914 ps    -225,373 ps
+Failing endpoints                      371            371
+Checkpoint macro (``u_ckpt``) slack    +629.9 ps      +681.1 ps
+Hold, WC and BC                        met            met
+=====================================  =============  =============
+
+In both runs every failing endpoint is a fold output, and the worst path
+runs from the ``ovr_valid`` input through the override shift to the fold
+outputs. The budget gives a path from a unit input to a unit output no time,
+so this path fails whatever its depth, and the report lists no register
+endpoint among the worst paths. The registered bits save 6,715 cells. The
+``make synth-hf_bpu`` runs before and after the change did not finish in
+the time available on the shared machine and give no figures.
+
 Arrays kept in flops
 --------------------
 

@@ -300,6 +300,12 @@ Weaknesses:
 - After a backend or predecode redirect, F0 keeps the micro-BTB entry's own
   target for a return in the first two cycles (design review case PT3), and
   no directed test shows what this costs.
+- `make synth-hf_ghist` fails the unit budget by 649.7 ps at WC on 371 fold
+  outputs, all reached from the `ovr_valid` input through the override
+  shift, a path from an input to an output that the budget does not allow.
+  The micro-BTB's bits are now registered in `hf_ghist` (6,715 fewer
+  cells), which does not change this path. `make synth-hf_bpu` was not
+  completed for this change.
 - The one-cycle micro-BTB loop runs from `hf_bpu_f0` through `hf_ubtb` and
   back in one cycle, against the rule of the timing budget that a unit has no
   path from an input to an output.
