@@ -446,9 +446,34 @@ In both runs every failing endpoint is a fold output, and the worst path
 runs from the ``ovr_valid`` input through the override shift to the fold
 outputs. The budget gives a path from a unit input to a unit output no time,
 so this path fails whatever its depth, and the report lists no register
-endpoint among the worst paths. The registered bits save 6,715 cells. The
-``make synth-hf_bpu`` runs before and after the change did not finish in
-the time available on the shared machine and give no figures.
+endpoint among the worst paths. The registered bits save 6,715 cells.
+
+``make synth-hf_bpu`` on commit 6c1af2d, before the changes to the return
+stack, the history and F0, gave 383,735 cells and 61 macros, a worst setup
+slack of -1,280.4 ps at WC (total -4.31 million ps) and -623.5 ps at BC,
+with hold met at WC and -2.0 ps at BC. The worst path runs from the ``er_valid``
+input through F0 to ``alloc_target``. Worst setup slack at WC by sub-unit
+(``hf_units.txt``):
+
+=============================  ==========  ==========
+Sub-unit                       WC slack    Failing
+=============================  ==========  ==========
+(``hf_bpu`` own logic)         -1,280.4    335
+``u_pred/u_tage/u_loop``       -620.8      2,936
+``u_ras``                      -365.3      48
+``u_ghist``                    -345.1      1,361
+``u_pred/u_tage``              -306.1      11,264
+``u_pred/u_ittage``            -231.8      3,347
+``u_pred/u_tage/u_bim``        -105.0      290
+``u_pred/u_btb``               -39.5       271
+``u_f0``                       +332.0      0
+``u_ubtb``                     +243.3      0
+``u_pred``                     +242.6      0
+=============================  ==========  ==========
+
+The same run on the changed RTL was stopped unfinished after an hour of
+synthesis on the shared machine, so there is no after figure for
+``hf_bpu``, ``u_ras`` or ``u_f0``.
 
 Arrays kept in flops
 --------------------

@@ -304,8 +304,10 @@ Weaknesses:
   outputs, all reached from the `ovr_valid` input through the override
   shift, a path from an input to an output that the budget does not allow.
   The micro-BTB's bits are now registered in `hf_ghist` (6,715 fewer
-  cells), which does not change this path. `make synth-hf_bpu` was not
-  completed for this change.
+  cells), which does not change this path. `make synth-hf_bpu` on the
+  changed RTL was stopped unfinished, so the return-stack search moved to
+  the cycle after a repair (`u_ras` -365.3 ps on 48 endpoints before it)
+  has no measured figure.
 - The one-cycle micro-BTB loop runs from `hf_bpu_f0` through `hf_ubtb` and
   back in one cycle, against the rule of the timing budget that a unit has no
   path from an input to an output.
