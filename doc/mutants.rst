@@ -278,12 +278,9 @@ m34    hf_bpu      test-bpu-stub    killed      63     B
 m35    hf_uopc     test-dec-decode  killed      95     B
 =====  ==========  ===============  ==========  =====  =====
 
-Row m03 also survives ``test-bpu-stub`` and is the one waived row
-(``dv/mutants/waivers.tsv``). The return flag of a micro-BTB entry has no
-effect at the ``hf_bpu`` ports that the interface specification defines.
-Yosys keeps the mutated logic after flattening and optimization, and an
-``eqy`` run over ``hf_bpu`` was stopped unfinished at about 4,000
-partitions, so it is not claimed equivalent.
+Rows m03 and m32 survived ``test-bpu-stub`` in the earlier runs and were
+waived, because the return flag and the indirect flag of a micro-BTB entry
+then had no effect at the ``hf_bpu`` ports. Both waivers are removed.
 
 Row m32 sets the indirect flag of every block that hits in the micro-BTB,
 so every such block reads the ITTAGE tables. The block record then agrees
@@ -296,9 +293,16 @@ whose jump tables give blocks both with and without indirect jumps, kills
 the row through that assertion (``a_no_itt_read_lookup_free``). State D is
 commit e2e7688, on which the row ran, and its baseline passed in 396 s.
 
-The final run of ``.ci/run`` on the merged design ran every joined row:
-23 were killed, m17 was counted equivalent by its proof file, m03 and m32
-were waived, and m20 (``hf_pdec.v``, a conditional branch decoded as not a
+The return flag now selects the return-stack top as the next start at F0
+(interface specification, section Micro-BTB), and the waiver of m03 is
+removed. Row m03, at line 204 of ``hf_bpu_pred.v``, was run alone with
+``dv/mutants/run.sh --build-map "test-bpu-stub=bpu/stub" m03`` and killed by
+``test-bpu-stub``: ``return_micro_btb`` in ``tb_bpu`` calls one function
+from two places, and without the flag every return is overridden at F2.
+
+The final run of ``.ci/run`` on the merged design before that change ran
+every joined row: 23 were killed, m17 was counted equivalent by its proof
+file, m03 and m32 were waived, and m20 (``hf_pdec.v``, a conditional branch decoded as not a
 branch) survived ``test-dec-pdec``. Rows m09, m29 and m30 survived as well
 and were not joined.
 

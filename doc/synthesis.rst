@@ -450,7 +450,6 @@ Failing setup endpoints               1,246             26
 Worst hold slack                      27.6 ps           27.6 ps
 Worst setup slack, BC                 -325.1 ps         -258.0 ps
 Worst hold slack, BC                  -3.1 ps           -2.5 ps
-====================================  ================  ================
 
 The failing endpoints of the first run, by path:
 
@@ -629,6 +628,58 @@ cycle before IF0. The lookup outputs to ``hf_fetch`` are also paths from an
 input to an output (``lk_pair_way`` has -901.5 ps of setup slack at the BC
 corner), which the same
 earlier address would remove.
+=======
+Prediction-side unit runs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-hf_ghist`` was run on commit 6c1af2d and on the change that
+registers the micro-BTB's history bits in ``hf_ghist`` and shifts them in the
+next cycle (one shift of at most two bits a cycle in place of two), with the
+budget constraints at the unit's ports:
+
+=====================================  =============  =============
+Figure (WC setup)                      6c1af2d        Bits registered
+=====================================  =============  =============
+Cells                                  61,871         55,156
+Worst slack                            -655.7 ps      -649.7 ps
+Total negative slack                   -217,914 ps    -225,373 ps
+Failing endpoints                      371            371
+Checkpoint macro (``u_ckpt``) slack    +629.9 ps      +681.1 ps
+Hold, WC and BC                        met            met
+=====================================  =============  =============
+
+In both runs every failing endpoint is a fold output, and the worst path
+runs from the ``ovr_valid`` input through the override shift to the fold
+outputs. The budget gives a path from a unit input to a unit output no time,
+so this path fails whatever its depth, and the report lists no register
+endpoint among the worst paths. The registered bits save 6,715 cells.
+
+``make synth-hf_bpu`` on commit 6c1af2d, before the changes to the return
+stack, the history and F0, gave 383,735 cells and 61 macros, a worst setup
+slack of -1,280.4 ps at WC (total -4.31 million ps) and -623.5 ps at BC,
+with hold met at WC and -2.0 ps at BC. The worst path runs from the ``er_valid``
+input through F0 to ``alloc_target``. Worst setup slack at WC by sub-unit
+(``hf_units.txt``):
+
+=============================  ==========  ==========
+Sub-unit                       WC slack    Failing
+=============================  ==========  ==========
+(``hf_bpu`` own logic)         -1,280.4    335
+``u_pred/u_tage/u_loop``       -620.8      2,936
+``u_ras``                      -365.3      48
+``u_ghist``                    -345.1      1,361
+``u_pred/u_tage``              -306.1      11,264
+``u_pred/u_ittage``            -231.8      3,347
+``u_pred/u_tage/u_bim``        -105.0      290
+``u_pred/u_btb``               -39.5       271
+``u_f0``                       +332.0      0
+``u_ubtb``                     +243.3      0
+``u_pred``                     +242.6      0
+=============================  ==========  ==========
+
+The same run on the changed RTL was stopped unfinished after an hour of
+synthesis on the shared machine, so there is no after figure for
+``hf_bpu``, ``u_ras`` or ``u_f0``.
 
 Arrays kept in flops
 --------------------

@@ -38,7 +38,8 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
   and insertion, a 48-entry checkpoint store that also holds the bits the
   next insertions evict, and a commit copy for flushes. The first block after
   a redirect reads the tables in its allocation cycle.
-- 32-entry return stack with a speculative overlay repaired in one cycle.
+- 32-entry return stack with a speculative overlay and a count of live
+  entries; a return with no live entry takes the target of its BTB slot.
 - F2 override, early redirect from predecode (taken only for a block whose
   F2 result is written), backend mispredict, replay, flush and restart
   redirects, an invalid-address check at every block start, predictor flush
@@ -226,9 +227,12 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 - `lat_ic_full`: a redirect that arrives while the FTQ is full (retirement
   held until delivery stops) takes up to 9 cycles to rename on an icache
   hit, against at most 8. When the named block is nearly the youngest, only
-  the first new block finds a free entry, and the next one waits for
-  training to free an entry, which cannot start before the second cycle
-  after the redirect.
+  the first new block finds a free entry, and the next one waits for an
+  entry freed by training. Training may now start in the redirect's arrival
+  cycle and in the cycle after it, but in this test retirement resumes only
+  after the redirect, so the oldest block commits after the arrival cycle
+  and the bound is still missed. Keeping two FTQ entries in reserve for the first two blocks after a
+  redirect would meet the bound and is not built.
 - `decay_branchy_o1` and `decay_rows`: the requirement asks for a usefulness
   decay in the cycle of an allocation, reached by a random top-level run and
   shown by a cover point. No allocation fails in `decay_branchy_o1`. The
@@ -293,9 +297,20 @@ Weaknesses:
   waits at the first page that the ITLB does not translate. Counter 22 can
   lag by up to 1,024 cycles after a `fence.i`. The replacement victim comes
   from the state at the start of the cycle.
-- The specification does not say what an empty return stack predicts; the
-  RTL gives address 0.
-- `hf_ras` loads its top register and speculative pointers every cycle.
+- After a backend or predecode redirect, F0 keeps the micro-BTB entry's own
+  target for a return in the first two cycles (design review case PT3), and
+  no directed test shows what this costs.
+- `make synth-hf_ghist` fails the unit budget by 649.7 ps at WC on 371 fold
+  outputs, all reached from the `ovr_valid` input through the override
+  shift, a path from an input to an output that the budget does not allow.
+  The micro-BTB's bits are now registered in `hf_ghist` (6,715 fewer
+  cells), which does not change this path. `make synth-hf_bpu` on the
+  changed RTL was stopped unfinished, so the return-stack search moved to
+  the cycle after a repair (`u_ras` -365.3 ps on 48 endpoints before it)
+  has no measured figure.
+- The one-cycle micro-BTB loop runs from `hf_bpu_f0` through `hf_ubtb` and
+  back in one cycle, against the rule of the timing budget that a unit has no
+  path from an input to an output.
 - `hf_fetch.v` (746 lines, 92 of them ports) is past the 600-line guide
   for one file.
 - The return-stack overflow tests (`rasovf_*`) check returns below the
@@ -337,7 +352,7 @@ Weaknesses:
   from a few seconds to half a minute.
 - Mutation testing (`doc/mutants.rst`): every row except m32 runs in
   `make test`; m32 is killed only by a top-level run (`bare_dispatch`) and
-  runs in `make mutants`. m03 is waived, and m17 counts as equivalent by its proof file,
+  runs in `make mutants`. No row is waived, and m17 counts as equivalent by its proof file,
   which `make test` does not run again. Row m29 is killed only by the decode
   latency that the redirect budget leaves (four cycles from predecode to
   rename), because the mutation delays micro-ops and changes nothing else.
