@@ -980,11 +980,9 @@ package hf_tlm_pkg;
     va_t  addr;
   endclass
 
-  // A push adds a live entry up to the depth and a pop removes one down to none, so an
-  // entry lost to overflow is never live again. A return with no live entry takes the
-  // target of its BTB slot.
   class hf_ras_stack;
     va_t addr[RasDepth];
+    bit known[RasDepth];
     int unsigned top;
     // live entries: an overflowing push loses the oldest, a pop of an empty stack stays at 0
     int unsigned depth;

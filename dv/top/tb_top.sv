@@ -661,12 +661,11 @@ module tb_top;
     be.runoff_cause = `HF_XC_IPF;
   endtask
 
-  // 32-entry circular return stack run over the committed calls and returns, with the count of
-  // live entries saturating at 32 and at zero; a return with no live entry takes its BTB target,
-  // which this model does not know. The pop addresses and the live count are checked by the
-  // return-stack monitor.
+  // 32-entry circular return stack run over the committed calls and returns; the pop addresses
+  // themselves are checked by the return-stack monitor
   task automatic check_return_stack();
     bit [63:0] stack[32];
+    bit known[32];
     int top = 0;
     int depth = 0;
     int overflows = 0;
@@ -686,6 +685,7 @@ module tb_top;
         if (depth == 32) overflows++;
         else depth++;
         stack[top] = be.trace_pc[i] + hf_tb_refdec::insn_bytes(be.trace_insn[i]);
+        known[top] = 1;
       end else if (cfi == `HF_CFI_RET) begin
         bit entry_right;
         bit right;
@@ -701,8 +701,6 @@ module tb_top;
           if (be.mispredicted.exists(i)) overwritten_repaired++;
           else if (!seen) overwritten_missed++;
         end
-        if (depth > 0) depth--;
-        top = (top + 31) % 32;
         if (overflows > 0 && right && depth > 0) begin
           returns_below++;
           if (be.mispredicted.exists(i)) returns_below_repaired++;
@@ -718,7 +716,8 @@ module tb_top;
     cover_point("return_stack_overflow", overflows, 1);
     cover_point("return_to_overwritten_entry", overwritten_returns, 1);
     cover_point("return_below_overflow", returns_below, 1);
-    // where no return shares a BTB entry, a trained return whose entry is live must not mispredict
+    // where no return shares a BTB entry, a trained return whose entry was not overwritten
+    // must not mispredict
     if ($test$plusargs("ras_exact") && late_right_repaired != 0)
       be.fail($sformatf("%0d returns in the second half of the trace mispredicted with a correct stack entry",
                         late_right_repaired));
