@@ -652,3 +652,51 @@ PT2, which is listed in the README known issues.
      - The flag is specified as the block's exit being a ``RET``, which is
        what F2 writes.
      - Interface specification, section Micro-BTB
+
+Build E and its loop buffer
+---------------------------
+
+The sizes of build E and the loop buffer (``doc/build_e.rst``) were read by a
+reviewer with no part in them before any RTL of E was written. Every fix
+below is in the document. None is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T14
+     - A loop-buffer block issued again from the fetch buffer behind a
+       delivery-stage head that waits was looked up against the advanced
+       record index, missed and ended supply, so a body of three records
+       supplied one block in three and the loop-kernel share could not be
+       met.
+     - high
+     - The fetch-buffer entry of a loop-buffer block keeps its record
+       index, and a block issued again reads that record without a lookup
+       and without moving the index.
+     - Not built
+   * - T15
+     - The tagged-row, corrector-row and BTB-set rules were not given for
+       E's 8-bit folds and 16-byte windows, so no model of E could be
+       written.
+     - low
+     - The index rules of E are given in a table, and the predictor models
+       follow them (``make test-pred-models``, build E).
+     - ``make test-pred-models``
+   * - T16
+     - The IF0 lookup compared the block's target with the record behind
+       the one-cycle prediction loop, across four units.
+     - low
+     - The lookup takes the fetch head from a register. This depends on the
+       registered fetch head, which is not built (cases T8 and T9).
+     - Not built
+   * - T17
+     - The new SIZES register was not said to exist in build P.
+     - low
+     - SIZES exists in both builds, with its value for each.
+     - Not built
