@@ -658,7 +658,7 @@ Build E and its loop buffer
 
 The sizes of build E and the loop buffer (``doc/build_e.rst``) were read by a
 reviewer with no part in them before any RTL of E was written. Every fix
-below is in the document. None is built.
+below is in the document. No RTL of E exists yet.
 
 .. list-table::
    :header-rows: 1
