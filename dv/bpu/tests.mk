@@ -5,7 +5,7 @@ BPU_RUN := +verilator+rand+reset+2 +verilator+seed+1
 BPU_CORE := rtl/ram/hf_ram_sp.v rtl/hf_ubtb.v rtl/hf_btb.v $(wildcard rtl/hf_bpu*.v)
 BPU_NEIGHBOURS := rtl/ram/hf_ram_1r1w.v rtl/hf_ras.v $(wildcard rtl/hf_ghist*.v) \
   $(wildcard rtl/hf_tage*.v) $(wildcard rtl/hf_ittage*.v)
-BPU_TB := dv/bpu/hf_bpu_checker.sv dv/ram/hf_array_power_checker.sv dv/bpu/tb_bpu.sv
+BPU_TB := dv/bpu/hf_bpu_checker.sv dv/ram/hf_array_power_checker.sv dv/ram/hf_ram_rdw_checker.sv dv/bpu/tb_bpu.sv
 
 # tb_bpu runs twice: with the timing stubs of tb_bpu_stubs.sv and with the real neighbours
 .PHONY: test-bpu

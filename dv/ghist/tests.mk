@@ -1,5 +1,6 @@
 GHIST_BUILD := $(BUILD)/tage/ghist
-GHIST_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_ghist_fold.v rtl/hf_ghist_shift.v rtl/hf_ghist.v
+GHIST_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_ghist_fold.v rtl/hf_ghist_shift.v rtl/hf_ghist.v \
+	dv/ram/hf_ram_rdw_checker.sv
 GHIST_VFLAGS := --binary --timing --assert -Wno-fatal -Irtl/include -O2 \
 	--x-assign unique --x-initial unique
 

@@ -1,5 +1,5 @@
 PRED_BUILD := $(BUILD)/pred
-PRED_PKG := dv/pred/hf_tlm_pkg.sv
+PRED_PKG := dv/pred/hf_tlm_pkg.sv dv/ram/hf_ram_rdw_checker.sv
 PRED_DEPS := $(PRED_PKG) $(wildcard dv/pred/*.svh) rtl/include/hf_defs.vh $(wildcard rtl/*.v) $(wildcard rtl/ram/*.v)
 PRED_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -Irtl/include -Idv/pred -y rtl -y rtl/ram

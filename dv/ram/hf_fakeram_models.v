@@ -18,6 +18,7 @@ module hf_fake_sp_model #(
     if (ce_in) begin
       if (we_in) begin
         mem[addr_in] <= wd_in;
+        rd_out <= {WIDTH{1'bx}};
       end else begin
         rd_out <= mem[addr_in];
       end
@@ -45,7 +46,7 @@ module hf_fake_rf_model #(
 
   always @(posedge rclk) begin
     if (ren_in) begin
-      rdata_out <= mem[raddr_in];
+      rdata_out <= (wen_in && waddr_in == raddr_in) ? 64'bx : mem[raddr_in];
     end
   end
 

@@ -63,7 +63,11 @@ module hf_ram_sp_check #(
       we = ($urandom % 2) == 0;
       addr = ADDR_W'($urandom % DEPTH);
       wdata = random_word();
-      if (en && we) model[addr] = wdata;
+      // a write leaves the read data undefined
+      if (en && we) begin
+        model[addr] = wdata;
+        expect_valid = 0;
+      end
       if (en && !we) begin
         expected = model[addr];
         expect_valid = 1;
@@ -141,10 +145,10 @@ module hf_ram_1r1w_check #(
       raddr = ADDR_W'($urandom % DEPTH);
       waddr = (($urandom % 4) == 0) ? raddr : ADDR_W'($urandom % DEPTH);
       wdata = random_word();
-      // a read of the word written in the same cycle returns the old word
+      // a read of the row written in the same cycle is undefined
       if (re) begin
         expected = model[raddr];
-        expect_valid = 1;
+        expect_valid = !(we && waddr == raddr);
       end
       if (we) model[waddr] = wdata;
     end

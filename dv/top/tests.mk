@@ -17,6 +17,7 @@ TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_
 	dv/fetch/hf_fetch_bind.sv \
 	dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
 	dv/dec/dec_bind.sv dv/dec/hf_uc_power_checker.sv dv/ram/hf_array_power_checker.sv \
+	dv/ram/hf_ram_rdw_checker.sv \
 	dv/top/hf_power_mon.sv dv/tage/hf_ittage_checker.sv dv/tage/hf_pred_power_checker.sv
 TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_directed.sv \
 	dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \

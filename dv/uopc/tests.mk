@@ -1,5 +1,5 @@
 UOPC_BUILD := $(BUILD)/uopc
-UOPC_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_uopc_cache.v
+UOPC_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_uopc_cache.v dv/ram/hf_ram_rdw_checker.sv
 
 .PHONY: test-uopc
 test-uopc: $(UOPC_BUILD)/tb_uopc_cache/Vtb_uopc_cache

@@ -42,10 +42,11 @@ module hf_ram_1r1w #(
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
 
-      // a read of the address written in the same cycle returns the old word
+      // A read of the row written in the same cycle is undefined on the macros,
+      // so the model returns X for it rather than the old or the new word.
       always @(posedge clk) begin
         if (re) begin
-          rdata_reg <= mem[raddr];
+          rdata_reg <= (we && waddr == raddr) ? {WIDTH{1'bx}} : mem[raddr];
         end
         if (we) begin
           mem[waddr] <= wdata;

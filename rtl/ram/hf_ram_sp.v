@@ -38,11 +38,13 @@ module hf_ram_sp #(
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
 
-      // read data holds while the array is idle
+      // Read data holds while the array is idle. A write cycle leaves it X because
+      // the macro port also reads the row it writes, and that read is undefined.
       always @(posedge clk) begin
         if (en) begin
           if (we) begin
             mem[addr] <= wdata;
+            rdata_reg <= {WIDTH{1'bx}};
           end else begin
             rdata_reg <= mem[addr];
           end

@@ -1,0 +1,240 @@
+// read-during-write of the RAM wrappers
+//
+// A read of a row written in the same cycle is undefined on the macros, and on a
+// single-port array the write cycle itself leaves the read data undefined. The
+// models return X for both. Each lane below follows one wrapper instance. Its
+// read data is poisoned by such a read or write and cleared by the next clean
+// read, and the assertion fires when the user consumes poisoned data. The user
+// masks a colliding read by leaving used low in the cycles that follow it.
+
+module hf_ram_rdw_checker #(
+    parameter NAME = "ram",
+    parameter LANES = 1,
+    parameter ADDR_W = 6,
+    parameter SINGLE_PORT = 0,
+    parameter AFTER_READ = 0
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [LANES-1:0] re,
+    input wire [LANES*ADDR_W-1:0] raddr,
+    input wire [LANES-1:0] we,
+    input wire [LANES*ADDR_W-1:0] waddr,
+    input wire [LANES-1:0] used
+);
+
+  reg [LANES-1:0] poison_reg;
+  reg [LANES-1:0] read_reg;
+  int collisions[LANES];
+  int masked[LANES];
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire same_row = raddr[lane*ADDR_W+:ADDR_W] == waddr[lane*ADDR_W+:ADDR_W];
+      wire collide = SINGLE_PORT ? we[lane] : re[lane] && we[lane] && same_row;
+      wire clean_read = re[lane] && !collide;
+
+      // with AFTER_READ the user takes the data only in the cycle after its read
+      wire consumed = used[lane] && (AFTER_READ == 0 || read_reg[lane]);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          poison_reg[lane] <= 1'b0;
+          read_reg[lane] <= 1'b0;
+        end else begin
+          read_reg[lane] <= re[lane];
+          if (collide) begin
+            poison_reg[lane] <= 1'b1;
+            collisions[lane]++;
+          end else if (clean_read) begin
+            poison_reg[lane] <= 1'b0;
+          end
+          if (poison_reg[lane] && !consumed) masked[lane]++;
+        end
+      end
+
+      a_rdw_masked :
+      assert property (@(posedge clk) disable iff (!rst_n) !(poison_reg[lane] && consumed))
+      else $error("%s lane %0d: read data of a read-during-write is used", NAME, lane);
+    end
+  endgenerate
+
+  final begin
+    int total;
+    int unused;
+    total  = 0;
+    unused = 0;
+    foreach (collisions[index]) begin
+      total += collisions[index];
+      unused += masked[index];
+    end
+    if (total > 0)
+      $display("RDW %s: %0d undefined reads, %0d cycles of undefined data left unused", NAME, total, unused);
+  end
+
+endmodule
+
+// fetch target queue metadata, trusted only through the loaded flag
+bind hf_ftq hf_ram_rdw_checker #(
+    .NAME  ("ftq.u_meta"),
+    .ADDR_W(IDX_W)
+) u_meta_rdw_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .re   (u_meta.re),
+    .raddr(u_meta.raddr),
+    .we   (u_meta.we),
+    .waddr(u_meta.waddr),
+    .used (tr_valid)
+);
+
+// checkpoint store of the global history
+bind hf_ghist hf_ram_rdw_checker #(
+    .NAME  ("ghist.u_ckpt"),
+    .ADDR_W(CKPT_ADDR_W)
+) u_ckpt_rdw_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .re   (u_ckpt.re),
+    .raddr(u_ckpt.raddr),
+    .we   (u_ckpt.we),
+    .waddr(u_ckpt.waddr),
+    .used (use_ram)
+);
+
+// corrector tables, summed in F1
+bind hf_tage_sc hf_ram_rdw_checker #(
+    .NAME  ("tage_sc.u_ram"),
+    .LANES (4),
+    .ADDR_W(ROW_W)
+) u_table_rdw_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .re({g_table[3].u_ram.re, g_table[2].u_ram.re, g_table[1].u_ram.re, g_table[0].u_ram.re}),
+    .raddr({
+      g_table[3].u_ram.raddr, g_table[2].u_ram.raddr, g_table[1].u_ram.raddr, g_table[0].u_ram.raddr
+    }),
+    .we({g_table[3].u_ram.we, g_table[2].u_ram.we, g_table[1].u_ram.we, g_table[0].u_ram.we}),
+    .waddr({
+      g_table[3].u_ram.waddr, g_table[2].u_ram.waddr, g_table[1].u_ram.waddr, g_table[0].u_ram.waddr
+    }),
+    .used({4{f1_valid_reg}})
+);
+
+// micro-op cache data ways, checked in the cycle after their read
+bind hf_uopc_cache hf_ram_rdw_checker #(
+    .NAME      ("uopc_cache.u_data"),
+    .LANES     (6),
+    .ADDR_W    (SET_W),
+    .AFTER_READ(1)
+) u_data_rdw_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .re({
+      g_way[5].u_data.re,
+      g_way[4].u_data.re,
+      g_way[3].u_data.re,
+      g_way[2].u_data.re,
+      g_way[1].u_data.re,
+      g_way[0].u_data.re
+    }),
+    .raddr({
+      g_way[5].u_data.raddr,
+      g_way[4].u_data.raddr,
+      g_way[3].u_data.raddr,
+      g_way[2].u_data.raddr,
+      g_way[1].u_data.raddr,
+      g_way[0].u_data.raddr
+    }),
+    .we({
+      g_way[5].u_data.we,
+      g_way[4].u_data.we,
+      g_way[3].u_data.we,
+      g_way[2].u_data.we,
+      g_way[1].u_data.we,
+      g_way[0].u_data.we
+    }),
+    .waddr({
+      g_way[5].u_data.waddr,
+      g_way[4].u_data.waddr,
+      g_way[3].u_data.waddr,
+      g_way[2].u_data.waddr,
+      g_way[1].u_data.waddr,
+      g_way[0].u_data.waddr
+    }),
+    .used(6'b111111)
+);
+
+// Icache tags are compared while a compare is valid, also after a reread that left
+// them idle. A data way counts only when it hit and was read in its half.
+bind hf_icache hf_ram_rdw_checker #(
+    .NAME       ("icache"),
+    .LANES      (12),
+    .ADDR_W     (SET_W),
+    .SINGLE_PORT(1)
+) u_array_rdw_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .re({
+      g_way[3].u_data_hi.en && !g_way[3].u_data_hi.we,
+      g_way[2].u_data_hi.en && !g_way[2].u_data_hi.we,
+      g_way[1].u_data_hi.en && !g_way[1].u_data_hi.we,
+      g_way[0].u_data_hi.en && !g_way[0].u_data_hi.we,
+      g_way[3].u_data_lo.en && !g_way[3].u_data_lo.we,
+      g_way[2].u_data_lo.en && !g_way[2].u_data_lo.we,
+      g_way[1].u_data_lo.en && !g_way[1].u_data_lo.we,
+      g_way[0].u_data_lo.en && !g_way[0].u_data_lo.we,
+      g_way[3].u_tag.en && !g_way[3].u_tag.we,
+      g_way[2].u_tag.en && !g_way[2].u_tag.we,
+      g_way[1].u_tag.en && !g_way[1].u_tag.we,
+      g_way[0].u_tag.en && !g_way[0].u_tag.we
+    }),
+    .raddr({
+      g_way[3].u_data_hi.addr,
+      g_way[2].u_data_hi.addr,
+      g_way[1].u_data_hi.addr,
+      g_way[0].u_data_hi.addr,
+      g_way[3].u_data_lo.addr,
+      g_way[2].u_data_lo.addr,
+      g_way[1].u_data_lo.addr,
+      g_way[0].u_data_lo.addr,
+      g_way[3].u_tag.addr,
+      g_way[2].u_tag.addr,
+      g_way[1].u_tag.addr,
+      g_way[0].u_tag.addr
+    }),
+    .we({
+      g_way[3].u_data_hi.en && g_way[3].u_data_hi.we,
+      g_way[2].u_data_hi.en && g_way[2].u_data_hi.we,
+      g_way[1].u_data_hi.en && g_way[1].u_data_hi.we,
+      g_way[0].u_data_hi.en && g_way[0].u_data_hi.we,
+      g_way[3].u_data_lo.en && g_way[3].u_data_lo.we,
+      g_way[2].u_data_lo.en && g_way[2].u_data_lo.we,
+      g_way[1].u_data_lo.en && g_way[1].u_data_lo.we,
+      g_way[0].u_data_lo.en && g_way[0].u_data_lo.we,
+      g_way[3].u_tag.en && g_way[3].u_tag.we,
+      g_way[2].u_tag.en && g_way[2].u_tag.we,
+      g_way[1].u_tag.en && g_way[1].u_tag.we,
+      g_way[0].u_tag.en && g_way[0].u_tag.we
+    }),
+    .waddr({
+      g_way[3].u_data_hi.addr,
+      g_way[2].u_data_hi.addr,
+      g_way[1].u_data_hi.addr,
+      g_way[0].u_data_hi.addr,
+      g_way[3].u_data_lo.addr,
+      g_way[2].u_data_lo.addr,
+      g_way[1].u_data_lo.addr,
+      g_way[0].u_data_lo.addr,
+      g_way[3].u_tag.addr,
+      g_way[2].u_tag.addr,
+      g_way[1].u_tag.addr,
+      g_way[0].u_tag.addr
+    }),
+    .used({
+      {4{cmp_valid && rd_half_reg && !ms_held_hit}} & way_hit & rd_ways_reg,
+      {4{cmp_valid && !rd_half_reg && !ms_held_hit}} & way_hit & rd_ways_reg,
+      {4{cmp_valid}}
+    })
+);
