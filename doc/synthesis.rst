@@ -13,9 +13,13 @@ Running the flow
 ``make synth`` synthesizes ``hf_ifu`` and each of the units ``hf_bpu``,
 ``hf_tage``, ``hf_ghist``, ``hf_ftq``, ``hf_fetch``, ``hf_pdec``, ``hf_uopc``
 and ``hf_ctl`` on its own, two runs at a time, from the same configuration
-and constraints. A single design is run with ``make synth-<design>``. Each
-run starts from a clean synthesis, so a change to an included header is never
-missed. The target fails when any design does not synthesize, when its timing
+and constraints. The unit list is the make variable ``SYN_UNITS``.
+``make synth-units`` runs the units without ``hf_ifu`` and writes the same
+summary, so ``make synth-units SYN_UNITS="hf_itlb hf_icache"`` times any
+set of modules as units. A single module of the file list is run with
+``make synth-<module>`` (``make synth-hf_uopc_cache``), whether or not it is
+in the list. Each run starts from a clean synthesis, so a change to an
+included header is never missed. The target fails when any design does not synthesize, when its timing
 run cannot complete, or when any setup or hold slack is negative at either
 corner.
 
@@ -49,9 +53,14 @@ The RTL is the file list ``rtl/hf_ifu_p.f`` plus the macro tiling modules
 ``rtl/ram/hf_ram_sp_asap7.v`` and ``rtl/ram/hf_ram_1r1w_asap7.v``, read by
 the slang front end with ``HF_ASAP7_MACROS`` defined. Yosys runs without its
 internal ABC pass (``-noabc``), so that the flow's own ABC mapping against
-the WC library is the only technology mapping. That mapping uses the flow's
-single-pass script (``ABC_AREA``) because the multi-pass speed script took
-11 minutes on ``hf_tage`` alone. The ASAP7 adder map is not used.
+the WC library is the only technology mapping. ``ABC_AREA`` selects the
+flow's ``scripts/abc_area.script`` (``strash``, ``dch``, ``map -B 0.9``,
+then ``topo``, ``stime -c``, ``buffer -c``, ``upsize -c`` and ``dnsize -c``)
+instead of ``scripts/abc_speed.script``, because the speed script took
+11 minutes on ``hf_tage`` alone and did not finish ``hf_bpu`` in 15. The
+layout flow reads the same ``syn/config.mk``, so the figure of record comes
+from the mapping that placement and routing will start from. The ASAP7 adder
+map is not used.
 
 Synthesis is hierarchical (``SYNTH_HIERARCHICAL``): every module above the
 platform's keep size of 1,000 gate equivalents keeps its own netlist and is
@@ -130,10 +139,20 @@ Constraints
 Constraint                      Value     Reason
 ==============================  ========  =====================================================
 Clock ``clk`` period            2,500 ps  400 MHz target of the interface specification
-Clock uncertainty, setup        50 ps     Skew and jitter estimate before a clock tree exists
-Clock uncertainty, hold         10 ps     Same, for the hold check
-Input delay, maximum            1,000 ps  The driving block uses 40 % of the cycle
-Output delay, maximum           1,000 ps  The receiving block uses 40 % of the cycle
+Clock uncertainty, setup        250 ps    50 ps of skew and jitter before a clock tree exists,
+                                          and 200 ps standing in for the wire delay that
+                                          synthesis does not see, until layout measures it
+Clock uncertainty, hold         10 ps     Skew estimate for the hold check
+Input delay, maximum            1,000 ps  ``hf_ifu``: the driving block uses 40 % of the cycle
+Output delay, maximum           1,000 ps  ``hf_ifu``: the receiving block uses 40 % of the cycle
+Input delay, maximum, unit      625 ps    Timing budget of the architecture; 1,000 ps on ports
+                                          from the backend and the bus masters (``be_*``,
+                                          ``s_*``, ``m_axi_*``, ``priv``, ``satp``) and on the
+                                          drop broadcast of ``hf_fetch``, ``hf_pdec`` and
+                                          ``hf_uopc`` (``rd_valid``, ``rd_all``, ``rd_keep``,
+                                          ``rd_flush_self``), which carries the backend
+                                          redirect
+Output delay, maximum, unit     1,625 ps  Outputs settle by 625 ps; 1,000 ps on ``m_*`` ports
 Input delay, minimum            30 ps     A neighbouring flop with no logic after it (FF
                                           clock-to-output of ``DFFHQNx1`` is about 34 ps)
 Output delay, minimum           -10 ps    The receiving flop needs up to 10 ps of hold time
@@ -141,8 +160,9 @@ Input drive                     BUFx2     Typical boundary driver
 Output load                     4 fF      About four buffer inputs
 ==============================  ========  =====================================================
 
-A path from an input straight to an output therefore has 500 ps less the
-setup uncertainty. There are no multicycle paths.
+A path from an input straight to an output of ``hf_ifu`` therefore has
+250 ps, and one through a unit run alone has none, because the budget allows
+no such path. There are no multicycle paths.
 
 The only timing exception is applied by ``syn/timing.tcl``, not by the
 constraints file: paths from ``rst_n`` are timed first, their worst setup

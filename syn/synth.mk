@@ -1,21 +1,23 @@
 FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR := $(abspath $(or $(BUILD),build)/syn)
-SYN_UNITS := hf_bpu hf_tage hf_ghist hf_ftq hf_fetch hf_pdec hf_uopc hf_ctl
+SYN_UNITS ?= hf_bpu hf_tage hf_ghist hf_ftq hf_fetch hf_pdec hf_uopc hf_ctl
 SYN_DESIGNS := hf_ifu $(SYN_UNITS)
 # the flow's multi-target netlist rule runs synthesis twice under -j
 SYN_ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_DIR)
 
-.PHONY: synth $(SYN_DESIGNS:%=synth-%)
+.PHONY: synth synth-units
 
 # at most two runs at once to bound memory use, and a failed design does not
 # stop the others, so the summary covers every design and then fails on any
 # missing result or negative slack
-synth:
+synth: SYN_RUN := $(SYN_DESIGNS)
+synth-units: SYN_RUN := $(SYN_UNITS)
+synth synth-units:
 	mkdir -p $(SYN_DIR)
-	-$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 -k $(SYN_DESIGNS:%=synth-%)
+	-$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 -k $(SYN_RUN:%=synth-%)
 	@echo "design cells macros wc_setup_wns wc_setup_tns wc_hold_wns wc_hold_tns bc_setup_wns bc_setup_tns bc_hold_wns bc_hold_tns wc_reset_setup bc_reset_setup" > $(SYN_DIR)/summary.txt
-	@for design in $(SYN_DESIGNS); do \
+	@for design in $(SYN_RUN); do \
 	  row=$(SYN_DIR)/reports/asap7/$$design/base/hf_summary.txt; \
 	  if [ -s $$row ]; then cat $$row; \
 	  else echo "$$design FAILED: $$(grep -m1 -E '^Error|\[ERROR|: error:' $(SYN_DIR)/$$design.log)"; fi; \
@@ -23,10 +25,11 @@ synth:
 	@cat $(SYN_DIR)/summary.txt
 	@! grep -q -e FAILED -e '^hf_.* -[0-9]' $(SYN_DIR)/summary.txt
 
-$(SYN_DESIGNS:%=synth-%): synth-%:
+# any module of the file list can be run alone as a unit
+synth-hf_%:
 	mkdir -p $(SYN_DIR)
-	rm -f $(SYN_DIR)/reports/asap7/$*/base/hf_summary.txt
-	$(SYN_ORFS) DESIGN_NAME=$* clean_synth > $(SYN_DIR)/$*.log 2>&1
-	$(SYN_ORFS) DESIGN_NAME=$* synth >> $(SYN_DIR)/$*.log 2>&1
-	$(SYN_ORFS) DESIGN_NAME=$* RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
-	  RUN_LOG_NAME_STEM=hf_timing run >> $(SYN_DIR)/$*.log 2>&1
+	rm -f $(SYN_DIR)/reports/asap7/hf_$*/base/hf_summary.txt
+	$(SYN_ORFS) DESIGN_NAME=hf_$* clean_synth > $(SYN_DIR)/hf_$*.log 2>&1
+	$(SYN_ORFS) DESIGN_NAME=hf_$* synth >> $(SYN_DIR)/hf_$*.log 2>&1
+	$(SYN_ORFS) DESIGN_NAME=hf_$* RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+	  RUN_LOG_NAME_STEM=hf_timing run >> $(SYN_DIR)/hf_$*.log 2>&1
