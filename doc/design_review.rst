@@ -526,3 +526,19 @@ the merge.
      - A discarded block ends the sequential relation, and the first block
        after a redirect inherits no way.
      - Not covered by a directed test (README known issues)
+   * - T18
+     - With the ITLB answer registered, a probe that misses in the cycle of
+       a walk response for its page parks in P2, where the response is no
+       longer seen, and prefetch stops until the next walk or redirect.
+     - medium
+     - The walk response of the P1 cycle is registered with the probe and
+       counts as a wake in P2.
+     - Not built (the ITLB answer registers are not in the RTL)
+   * - T19
+     - With translation known only in P2, a next block taken in P1 is
+       probed past a block that the ITLB cannot translate, and the held
+       block is lost.
+     - low
+     - The prefetcher takes its next block when the held block leaves P2.
+       The answer registers join the ITLB's register enables.
+     - Not built (the ITLB answer registers are not in the RTL)
