@@ -512,32 +512,6 @@ Icache data ways            0.190           Per fetched block
 Micro-op cache data         1.169           Per fetched block
 ==========================  ==============  ===============================
 
-Fetch arrays and predecode as units
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make synth-units SYN_UNITS="hf_itlb hf_icache hf_pdec"`` on commit
-b4b97d2 times the three units against the timing budget. In each, the three
-worst paths at WC run from an input to an output port in the same cycle,
-which the budget does not allow. Register and macro endpoints were not
-listed apart.
-
-=============  ======  ===========  ===========  ==================================
-Unit           Cells   WC setup     BC setup     Worst path
-=============  ======  ===========  ===========  ==================================
-``hf_itlb``    31,001  -1,320.7 ps  -823.8 ps    ``satp`` (1,000 ps) through the
-                                                 entry compare to ``lk_ppn``
-``hf_icache``  64,198  -684.5 ps    -329.0 ps    ``cmp_tag`` through the tag
-                                                 compare to ``cmp_way``
-``hf_pdec``    19,416  -1,741.4 ps  -848.8 ps    ``fp_ptr`` through the drop and
-                                                 straddle checks to
-                                                 ``pd_straddle_taken``
-=============  ======  ===========  ===========  ==================================
-
-Hold is met at both corners. ``hf_pdec`` sends its early redirect
-(``er_*``) and its FTQ write-back (``pw_*``) from flops, while ``pd_*``,
-``fp_ready`` and ``pe_ptr`` are formed from its inputs, and ``pd_valid`` and
-``fp_ready`` also from the late drop broadcast.
-
 Limitations
 -----------
 

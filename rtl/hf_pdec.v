@@ -483,11 +483,8 @@ module hf_pdec (
     end
   end
 
-  // The fields load with every valid window, not only an accepted one, to keep the
-  // handshake and the drop checks off their enable. They are read only with the
-  // valid bits above, which follow accept.
   always @(posedge clk) begin
-    if (fp_valid) begin
+    if (accept) begin
       er_ptr_reg <= fp_ptr;
       er_end_reg <= early_end;
       er_taken_reg <= early_taken;
