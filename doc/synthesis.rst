@@ -512,6 +512,37 @@ Icache data ways            0.190           Per fetched block
 Micro-op cache data         1.169           Per fetched block
 ==========================  ==============  ===============================
 
+Fetch arrays and predecode as units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-units SYN_UNITS="hf_itlb hf_icache hf_pdec"`` on commit
+b4b97d2 times the three units against the timing budget. In each, the worst
+paths at WC run from an input to an output port in the same cycle, which the
+budget does not allow. A query of the same netlists after the same electrical
+repair finds every failing endpoint of ``hf_itlb`` (46) and ``hf_icache``
+(274) at an output port. ``hf_pdec`` fails at 674 output ports and at 704
+register endpoints, the worst of which (-154.9 ps) runs from ``fp_ptr``
+through the straddle compare of the micro-op cache, the serial chain of
+instruction starts across the window and the jump scan into
+``er_target_reg``.
+
+=============  ======  ===========  ===========  ==================================
+Unit           Cells   WC setup     BC setup     Worst path
+=============  ======  ===========  ===========  ==================================
+``hf_itlb``    31,001  -1,320.7 ps  -823.8 ps    ``satp`` (1,000 ps) through the
+                                                 entry compare to ``lk_ppn``
+``hf_icache``  64,198  -684.5 ps    -329.0 ps    ``cmp_tag`` through the tag
+                                                 compare to ``cmp_way``
+``hf_pdec``    19,416  -1,741.4 ps  -848.8 ps    ``fp_ptr`` through the drop and
+                                                 straddle checks to
+                                                 ``pd_straddle_taken``
+=============  ======  ===========  ===========  ==================================
+
+Hold is met at both corners. ``hf_pdec`` sends its early redirect
+(``er_*``) and its FTQ write-back (``pw_*``) from flops, while ``pd_*``,
+``fp_ready`` and ``pe_ptr`` are formed from its inputs, and ``pd_valid`` and
+``fp_ready`` also from the late drop broadcast.
+
 Limitations
 -----------
 

@@ -257,9 +257,7 @@ Weaknesses:
   final taken end differs from the end fetch saw and from the line's first
   two control transfers, is fetched again through the icache, where
   predecode redirects it. Fills come from two collectors, one per cycle, and
-  a cyclic working set larger than a set never hits. The power checker of
-  the micro-op cache path watches the request signals of `hf_fetch`, not the
-  array enables inside `hf_icache` and `hf_itlb`.
+  a cyclic working set larger than a set never hits.
 - The micro-op cache tests (`uc_*`) reach their cases by construction: which
   path each block took is not visible at the ports, so they check the
   micro-op stream, the monitors and lower bounds on counters 7, 14 and 15,
@@ -322,8 +320,31 @@ Weaknesses:
   reached only at random (`redirects_sv39_gen_3`, `inject_*`), and no
   top-level test sends a backend redirect in the cycle of an override;
   `test-bpu` (backend_with_early) covers that at the unit.
-- Macro read-during-write behaviour is not simulated: every testbench uses
-  the flop models of the RAM wrappers.
+- The flop models of the RAM wrappers return X for a read of a row written
+  in the same cycle, and after any write of a single-port array, as the
+  macros leave it undefined. The bound checker `dv/ram/hf_ram_rdw_checker.sv`
+  fails a run that uses such data, except in two users that still do and
+  are reported as known issues at the end of every run: the corrector
+  tables of `hf_tage_sc` (a prediction read beside an update of its row,
+  `test-tage-smoke` and most top-level tests) and the data ways of
+  `hf_uopc_cache` (a fill of the set and way being read, `uc_alias`,
+  `directjump_sv48`, `badjump_sv48`). In a 2-state simulation the X becomes
+  a random word, so their predictions and compares see random data in those
+  cycles. The micro-op cache bind counts the data as used in every cycle
+  after a read, because the cache has no compare valid of its own. The
+  single-port arrays of `hf_btb` (whose data is taken only in the cycle
+  after its read) and of `hf_tage_bank` are not bound to the checker.
+- The ITLB lookup and the icache compare are combinational from their
+  inputs to their outputs, which the timing budget does not allow, and
+  predecode's `pd_*`, `fp_ready` and `pe_ptr` are combinational from its
+  inputs, with `pd_valid` and `fp_ready` also depending on the late drop
+  broadcast. Run alone against the budget (`make synth-units
+  SYN_UNITS="hf_itlb hf_icache hf_pdec"`), `hf_itlb` fails by -1,320.7 ps
+  at WC, `hf_icache` by -684.5 ps and `hf_pdec` by -1,741.4 ps, all at
+  output ports except 704 register endpoints of `hf_pdec` (worst -154.9 ps,
+  through the serial chain of instruction starts into `er_target_reg`).
+  Registering the ITLB answer, with the prefetcher taking the translation
+  in P2, is planned and reviewed but not built.
 - Verilator's `randomize()` calls `z3`, so writing a generated program takes
   from a few seconds to half a minute.
 - Mutation testing (`doc/mutants.rst`): every row runs in `make test`;
