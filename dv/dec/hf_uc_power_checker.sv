@@ -14,7 +14,10 @@ module hf_uc_power_checker (
     input logic if1_valid,
     input logic if1_uc,
     input logic [`HF_FTQ_PTR_W-1:0] if1_ptr,
-    input logic ic_rd_valid,
+    input logic [`HF_IC_WAYS-1:0] ic_tag_read,
+    input logic [2*`HF_IC_WAYS-1:0] ic_data_read,
+    input logic ic_probe,
+    input logic ic_reread,
     input logic tlb_lk_valid,
     input logic stage_valid,
     input logic [`HF_FTQ_PTR_W-1:0] stage_ptr,
@@ -23,7 +26,7 @@ module hf_uc_power_checker (
     input logic [`HF_FTQ_PTR_W-1:0] pdec_ptr,
     input logic ibuf_write,
     input logic [`HF_FTQ_PTR_W-1:0] ibuf_ptr,
-    input logic [`HF_DEC_W-1:0] d1_load,
+    input logic [`HF_DEC_W-1:0] d1_valid,
     input logic [`HF_DEC_W*`HF_FTQ_PTR_W-1:0] d1_ptr,
     input logic [`HF_DEC_W-1:0] d1_live,
     input logic pd_pw_valid,
@@ -65,13 +68,20 @@ module hf_uc_power_checker (
   always_comb begin
     d1_ok = 1'b1;
     for (int k = 0; k < LANES; k++)
-    if (d1_load[k] && from_cache(d1_ptr[PTR_W*k+:PTR_W])) d1_ok = 1'b0;
+    if (d1_valid[k] && from_cache(d1_ptr[PTR_W*k+:PTR_W])) d1_ok = 1'b0;
   end
 
+  // array reads of a fetch: every tag way unless a prefetch probes, data ways unless a reread
+  wire tag_fetch = |ic_tag_read && !ic_probe;
+  wire data_fetch = |ic_data_read && !ic_reread;
+
   a_hit_no_icache :
-  assert property (@(posedge clk) disable iff (!rst_n) if1_valid && if1_uc |-> !ic_rd_valid && !tlb_lk_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      if1_valid && if1_uc |-> !tag_fetch && !data_fetch && !tlb_lk_valid);
   a_delivered_no_icache :
-  assert property (@(posedge clk) disable iff (!rst_n) ic_rd_valid |-> !from_cache(if1_ptr));
+  assert property (@(posedge clk) disable iff (!rst_n) tag_fetch |-> !from_cache(if1_ptr));
+  a_data_with_tags :
+  assert property (@(posedge clk) disable iff (!rst_n) data_fetch |-> tag_fetch);
   a_delivered_no_predecode :
   assert property (@(posedge clk) disable iff (!rst_n) pdec_accept |-> !from_cache(pdec_ptr));
   a_delivered_no_ibuf :
@@ -94,6 +104,9 @@ module hf_uc_power_checker (
 
 endmodule
 
+// Array enables of the icache, the ITLB lookup enable and the decoder input
+// registers are named here, so a restaging of those registers changes only
+// the lines below.
 module uc_power_bind;
   bind hf_ifu hf_uc_power_checker u_uc_power_checker (
       .clk(clk),
@@ -108,8 +121,25 @@ module uc_power_bind;
       .if1_valid(u_fetch.if1_valid_reg),
       .if1_uc(u_fetch.if1_uc_reg),
       .if1_ptr(u_fetch.if1_ptr_reg),
-      .ic_rd_valid(u_fetch.ic_rd_valid),
-      .tlb_lk_valid(u_fetch.if1_read),
+      .ic_tag_read({
+        u_fetch.u_icache.g_way[3].u_tag.en && !u_fetch.u_icache.g_way[3].u_tag.we,
+        u_fetch.u_icache.g_way[2].u_tag.en && !u_fetch.u_icache.g_way[2].u_tag.we,
+        u_fetch.u_icache.g_way[1].u_tag.en && !u_fetch.u_icache.g_way[1].u_tag.we,
+        u_fetch.u_icache.g_way[0].u_tag.en && !u_fetch.u_icache.g_way[0].u_tag.we
+      }),
+      .ic_data_read({
+        u_fetch.u_icache.g_way[3].u_data_hi.en && !u_fetch.u_icache.g_way[3].u_data_hi.we,
+        u_fetch.u_icache.g_way[2].u_data_hi.en && !u_fetch.u_icache.g_way[2].u_data_hi.we,
+        u_fetch.u_icache.g_way[1].u_data_hi.en && !u_fetch.u_icache.g_way[1].u_data_hi.we,
+        u_fetch.u_icache.g_way[0].u_data_hi.en && !u_fetch.u_icache.g_way[0].u_data_hi.we,
+        u_fetch.u_icache.g_way[3].u_data_lo.en && !u_fetch.u_icache.g_way[3].u_data_lo.we,
+        u_fetch.u_icache.g_way[2].u_data_lo.en && !u_fetch.u_icache.g_way[2].u_data_lo.we,
+        u_fetch.u_icache.g_way[1].u_data_lo.en && !u_fetch.u_icache.g_way[1].u_data_lo.we,
+        u_fetch.u_icache.g_way[0].u_data_lo.en && !u_fetch.u_icache.g_way[0].u_data_lo.we
+      }),
+      .ic_probe(u_fetch.u_icache.rd_probe),
+      .ic_reread(u_fetch.u_icache.reread),
+      .tlb_lk_valid(u_fetch.u_itlb.lk_valid),
       .stage_valid(uc_busy),
       .stage_ptr(ue_ptr),
       .uc_pop(uc_pop),
@@ -117,8 +147,8 @@ module uc_power_bind;
       .pdec_ptr(fp_ptr),
       .ibuf_write(u_uopc.u_ibuf.write),
       .ibuf_ptr(pd_ptr),
-      .d1_load(u_uopc.align_valid),
-      .d1_ptr(u_uopc.align_ptr),
+      .d1_valid(u_uopc.d1_valid_reg),
+      .d1_ptr(u_uopc.d1_ptr_reg),
       .d1_live(u_uopc.d1_live),
       .pd_pw_valid(pd_pw_valid),
       .uw_valid(uw_valid),
