@@ -330,7 +330,11 @@ Weaknesses:
   `hf_uopc_cache` (a fill of the set and way being read, `uc_alias`,
   `directjump_sv48`, `badjump_sv48`). In a 2-state simulation the X becomes
   a random word, so their predictions and compares see random data in those
-  cycles. The micro-op cache bind counts the data as used in every cycle
+  cycles. The corrector's random rows make its reference monitor fail in 81
+  of the 107 top-level tests (`make test-top`: 28 passed, 79 failed), so the
+  model change needs the corrector fix before `make test` passes again. The
+  micro-op cache tests that meet a random line still pass, because its
+  full-tag compare fails and the block is fetched again. The micro-op cache bind counts the data as used in every cycle
   after a read, because the cache has no compare valid of its own. The
   single-port arrays of `hf_btb` (whose data is taken only in the cycle
   after its read) and of `hf_tage_bank` are not bound to the checker.
