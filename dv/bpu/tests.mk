@@ -5,9 +5,10 @@ BPU_RUN := +verilator+rand+reset+2 +verilator+seed+1
 BPU_CORE := rtl/ram/hf_ram_sp.v rtl/hf_ubtb.v rtl/hf_btb.v $(wildcard rtl/hf_bpu*.v)
 BPU_NEIGHBOURS := rtl/ram/hf_ram_1r1w.v rtl/hf_ras.v $(wildcard rtl/hf_ghist*.v) \
   $(wildcard rtl/hf_tage*.v) $(wildcard rtl/hf_ittage*.v)
-BPU_TB := dv/bpu/hf_bpu_checker.sv dv/ram/hf_array_power_checker.sv dv/ram/hf_ram_rdw_checker.sv dv/bpu/tb_bpu.sv
+BPU_TB := dv/bpu/hf_bpu_checker.sv dv/ram/hf_array_power_checker.sv dv/bpu/tb_bpu.sv
 
-# tb_bpu runs twice: with the timing stubs of tb_bpu_stubs.sv and with the real neighbours
+# tb_bpu runs twice: with the timing stubs of tb_bpu_stubs.sv and with the real neighbours,
+# the second with the read-during-write checker, whose binds name the real neighbours' arrays
 .PHONY: test-bpu
 test-bpu:
 	mkdir -p $(BPU_BUILD)
@@ -15,7 +16,7 @@ test-bpu:
 	  $(BPU_CORE) dv/bpu/tb_bpu_stubs.sv $(BPU_TB) > $(BPU_BUILD)/build_stub.log
 	$(BPU_BUILD)/stub/tb_bpu $(BPU_RUN)
 	$(VERILATOR) $(BPU_VFLAGS) --top-module tb_bpu --Mdir $(BPU_BUILD)/real -o tb_bpu \
-	  $(BPU_CORE) $(BPU_NEIGHBOURS) $(BPU_TB) > $(BPU_BUILD)/build_real.log
+	  $(BPU_CORE) $(BPU_NEIGHBOURS) $(BPU_TB) dv/ram/hf_ram_rdw_checker.sv > $(BPU_BUILD)/build_real.log
 	$(BPU_BUILD)/real/tb_bpu $(BPU_RUN)
 
 TESTS += test-bpu
