@@ -332,7 +332,9 @@ Weaknesses:
   a random word, so their predictions and compares see random data in those
   cycles. The corrector's random rows make its reference monitor fail in 81
   of the 107 top-level tests (`make test-top`: 28 passed, 79 failed), so the
-  model change needs the corrector fix before `make test` passes again. The
+  model change needs the corrector fix before `make test` passes again.
+  The corrector's reference testbench (`make test-pred-units`, `tb_hf_tage_sc`)
+  fails for the same reason with 3,397 mismatches in 22,475 checks. The
   micro-op cache tests that meet a random line still pass, because its
   full-tag compare fails and the block is fetched again. The micro-op cache bind counts the data as used in every cycle
   after a read, because the cache has no compare valid of its own. The
