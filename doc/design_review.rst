@@ -700,3 +700,19 @@ below is in the document. No RTL of E exists yet.
      - low
      - SIZES exists in both builds, with its value for each.
      - Not built
+   * - T18
+     - With the ITLB answer registered, a probe that misses in the cycle of
+       a walk response for its page parks in P2, where the response is no
+       longer seen, and prefetch stops until the next walk or redirect.
+     - medium
+     - The walk response of the P1 cycle is registered with the probe and
+       counts as a wake in P2.
+     - Not built (the ITLB answer registers are not in the RTL)
+   * - T19
+     - With translation known only in P2, a next block taken in P1 is
+       probed past a block that the ITLB cannot translate, and the held
+       block is lost.
+     - low
+     - The prefetcher takes its next block when the held block leaves P2.
+       The answer registers join the ITLB's register enables.
+     - Not built (the ITLB answer registers are not in the RTL)
