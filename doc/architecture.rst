@@ -393,7 +393,12 @@ in the FTQ metadata, so training needs no read. A row written since that read
 is taken instead from the table's last eight writes, which are kept in flops,
 because in a tight loop several blocks of one row train before any of them is
 read again. The corrector tables keep their own last eight writes for the
-same reason. Usefulness decay clears one bit plane of every table in one
+same reason. Their arrays have separate read and write ports, and an update
+row is written in the cycle after the update is accepted, so a prediction
+read in the update's own cycle finds the old row. Because a read in the
+write cycle of its row returns an undefined word, the written row is
+registered with a same-row flag and replaces the array data in F1.
+Usefulness decay clears one bit plane of every table in one
 cycle through per-row stale flags. The flags are set in the cycle after the
 decay, and a read in that cycle takes the pending plane with them, so every
 read after the decay sees it.

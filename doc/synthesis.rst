@@ -523,6 +523,32 @@ first two runs and at ``s_apb_psel`` in the third, where ABC merges the
 access-phase gating into the read multiplexer. Every event input now ends
 at a register of ``hf_ctl``.
 
+Unit run of the corrector
+-------------------------
+
+``make synth-hf_tage_sc SYN_UNITS=hf_tage_sc`` was run on commit 1b8a556 and
+on the change that writes the corrector rows one cycle after the update and
+takes a row written in the read cycle from a register. The four tables map
+onto macros in both runs.
+
+====================================  ================  ================
+Figure (WC unless named)              Commit 1b8a556    Registered write
+====================================  ================  ================
+Cells                                 9,727             11,259
+Macros                                4                 4
+Worst setup slack                     423.3 ps          426.4 ps
+Worst hold slack                      23.2 ps           24.8 ps
+Worst setup slack, BC                 555.9 ps          555.9 ps
+Worst hold slack, BC                  -4.4 ps           -3.7 ps
+Total negative hold slack, BC         -142.9 ps         -70.2 ps
+====================================  ================  ================
+
+The added cells are the write register and the bypassed rows, 225 flops
+with their multiplexers. Setup is met with the budget applied at the
+ports. The BC hold misses of both runs start at ``req_fold`` and pass one
+XOR of the row hash before the macro read address, so they depend on the
+30 ps minimum input delay and the ideal clock, not on the change.
+
 Arrays kept in flops
 --------------------
 

@@ -142,12 +142,39 @@ module hf_tage_sc (
     end
   endgenerate
 
+  // Update rows reach the arrays one cycle after acceptance, so that a prediction read in
+  // the update's own cycle finds the old row. A read in the write cycle of its row takes the
+  // written row from a register, because the array returns an undefined word for it.
+  reg write_valid_reg;
+  reg [TABLES*ROW_W-1:0] write_idx_reg;
+  reg [TABLES*DATA_W-1:0] write_rows_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || sweep_valid) begin
+      write_valid_reg <= 1'b0;
+    end else begin
+      write_valid_reg <= upd_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (upd_write) begin
+      write_idx_reg  <= upd_idx;
+      write_rows_reg <= new_rows;
+    end
+  end
+
   // tables
   wire init = sweep_valid && sweep_idx[9:ROW_W] == {(10 - ROW_W) {1'b0}};
   wire [TABLES*DATA_W-1:0] f1_rows;
 
   generate
     for (j = 0; j < TABLES; j = j + 1) begin : g_table
+      wire ram_we = init || write_valid_reg;
+      wire [ROW_W-1:0] ram_waddr = init ? sweep_idx[ROW_W-1:0] : write_idx_reg[ROW_W*j+:ROW_W];
+      wire [DATA_W-1:0] ram_wdata = init ? {DATA_W{1'b0}} : write_rows_reg[DATA_W*j+:DATA_W];
+      wire [DATA_W-1:0] ram_rdata;
+
       hf_ram_1r1w #(
           .DEPTH (ROWS),
           .WIDTH (DATA_W),
@@ -156,11 +183,32 @@ module hf_tage_sc (
           .clk  (clk),
           .re   (req_valid),
           .raddr(f0_idx[ROW_W*j+:ROW_W]),
-          .rdata(f1_rows[DATA_W*j+:DATA_W]),
-          .we   (init || upd_write),
-          .waddr(init ? sweep_idx[ROW_W-1:0] : upd_idx[ROW_W*j+:ROW_W]),
-          .wdata(init ? {DATA_W{1'b0}} : new_rows[DATA_W*j+:DATA_W])
+          .rdata(ram_rdata),
+          .we   (ram_we),
+          .waddr(ram_waddr),
+          .wdata(ram_wdata)
       );
+
+      // read beside a write of its row
+      wire same_row = ram_we && ram_waddr == f0_idx[ROW_W*j+:ROW_W];
+      reg bypass_reg;
+      reg [DATA_W-1:0] bypass_row_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          bypass_reg <= 1'b0;
+        end else if (req_valid) begin
+          bypass_reg <= same_row;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (req_valid && same_row) begin
+          bypass_row_reg <= ram_wdata;
+        end
+      end
+
+      assign f1_rows[DATA_W*j+:DATA_W] = bypass_reg ? bypass_row_reg : ram_rdata;
     end
   endgenerate
 
@@ -217,10 +265,10 @@ module hf_tage_sc (
       f1_theta_reg <= theta_reg;
     end
     if (f1_valid_reg) begin
-      f2_idx_reg   <= f1_idx_reg;
-      f2_rows_reg  <= f1_rows;
-      f2_sum_reg   <= f1_sum;
-      f2_flip_reg  <= f1_flip;
+      f2_idx_reg  <= f1_idx_reg;
+      f2_rows_reg <= f1_rows;
+      f2_sum_reg  <= f1_sum;
+      f2_flip_reg <= f1_flip;
     end
   end
 

@@ -115,13 +115,11 @@ bind hf_ghist hf_ram_rdw_checker #(
     .used (use_ram)
 );
 
-// corrector tables, summed in F1; a prediction read beside an update of its row
-// takes the undefined word, a known issue
+// corrector tables, summed in F1 unless the written row is taken instead
 bind hf_tage_sc hf_ram_rdw_checker #(
     .NAME  ("tage_sc.u_ram"),
     .LANES (4),
-    .ADDR_W(ROW_W),
-    .KNOWN (1)
+    .ADDR_W(ROW_W)
 ) u_table_rdw_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -133,7 +131,9 @@ bind hf_tage_sc hf_ram_rdw_checker #(
     .waddr({
       g_table[3].u_ram.waddr, g_table[2].u_ram.waddr, g_table[1].u_ram.waddr, g_table[0].u_ram.waddr
     }),
-    .used({4{f1_valid_reg}})
+    .used({4{f1_valid_reg}} & ~{
+      g_table[3].bypass_reg, g_table[2].bypass_reg, g_table[1].bypass_reg, g_table[0].bypass_reg
+    })
 );
 
 // micro-op cache data ways, checked in the cycle after their read; a fill of the

@@ -332,14 +332,12 @@ Weaknesses:
 - The flop models of the RAM wrappers return X for a read of a row written
   in the same cycle, and after any write of a single-port array, as the
   macros leave it undefined. The bound checker `dv/ram/hf_ram_rdw_checker.sv`
-  fails a run that uses such data, except in two users that still do and
-  are reported as known issues at the end of every run: the corrector
-  tables of `hf_tage_sc` (a prediction read beside an update of its row,
-  `test-tage-smoke` and most top-level tests) and the data ways of
+  fails a run that uses such data, except in one user that still does and
+  is reported as a known issue at the end of every run: the data ways of
   `hf_uopc_cache` (a fill of the set and way being read, `uc_alias`,
   `directjump_sv48`, `badjump_sv48`). In a 2-state simulation the X becomes
-  a random word, so their predictions and compares see random data in those
-  cycles. The micro-op cache bind counts the data as used in every cycle
+  a random word, so its compares see random data in those cycles. The
+  micro-op cache bind counts the data as used in every cycle
   after a read, because the cache has no compare valid of its own. The
   single-port arrays of `hf_btb` (whose data is taken only in the cycle
   after its read) and of `hf_tage_bank` are not bound to the checker.
