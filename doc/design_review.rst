@@ -652,3 +652,48 @@ PT2, which is listed in the README known issues.
      - The flag is specified as the block's exit being a ``RET``, which is
        what F2 writes.
      - Interface specification, section Micro-BTB
+
+Fetch output registers
+----------------------
+
+The block offered to prefetch is read into a register of ``hf_ftq`` one
+cycle ahead, and the hit way of a delivered block reaches its FTQ entry from
+a register one cycle after delivery. A second reading of the RTL worked the
+cases below through these changes without simulation. The offer after an
+early redirect or an override, fetch passing the prefetch pointer, a full
+queue and the hit-way write in redirect, fence and reset cycles showed no
+fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T25
+     - A backend mispredict for B arrives in cycle 0 while the offer lies
+       past B. Prefetch is stopped in cycle 0, but the FTQ has not yet
+       rewound, so the offer register loads a block that the redirect
+       discards. The registered redirect rewinds the queue in cycle 1, when
+       prefetch is not stopped, and ``hf_prefetch`` takes and probes the
+       discarded block. Replays, flushes and restarts reach the FTQ the same
+       way.
+     - medium
+     - The arrival of a backend redirect clears ``pf_valid`` of the offer
+       register, which the late-input rule allows. The offer is formed again
+       from the rewound pointers in cycle 1.
+     - Prefetch queue checker (a_take_held_block) in every top-level test,
+       which fails ``redirects_dispatch``, ``inject_branchy`` and
+       ``prefetch_on`` without the fix
+   * - T26
+     - A block is trained in the cycle after the next block's delivery,
+       before that block's hit way is written into the FTQ, so the BTB and
+       micro-BTB entries keep their old way for the successor.
+     - low
+     - Not changed, because holding the training for the write would put an
+       input of ``hf_ftq`` on ``tr_valid``. The loss of the way hint is
+       described in Fetch units, section Fetch pipeline.
+     - Not covered by a directed test

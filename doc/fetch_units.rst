@@ -483,7 +483,16 @@ advances the count.
 
 The hit way of a block delivered through the icache is written into the
 block's FTQ entry (``hw_valid``, ``hw_ptr``, ``hw_way``) from a register, one
-cycle after delivery. Training reads it only after the block commits.
+cycle after delivery. Training reads a block's own hit way only after the
+block commits, when it has always been written. The hit way of the next
+block (``tr_next_way``) gives the BTB entry its target or fall-through way
+and the micro-BTB entry the way of its successor, and it is used only when
+present. A block trained before that way is written, which includes the
+cycle after the next block's delivery, keeps the ways its entries held.
+This costs at most a reread or a four-way read later. Training is not held
+for the write, because the hold would make ``tr_valid`` depend on the
+``hw_ptr`` input of ``hf_ftq``, and the timing budget allows no path from a
+unit input to a unit output.
 
 Micro-op cache
 --------------
@@ -729,7 +738,12 @@ before the enqueue pointer and fewer than ``HF_PF_DIST`` (16) blocks after
 the fetch pointer. A block is therefore offered to prefetch one cycle after
 its allocation at the earliest. A redirect of the presenting cycle can make
 the offered block stale, and ``hf_prefetch`` drops a block taken in that
-cycle.
+cycle. A backend redirect rewinds the queue one cycle after its arrival,
+from its register, and prefetch is not stopped in that cycle. Its arrival
+therefore clears the registered ``pf_valid``, so that no block is offered
+while the rewind is applied, and the offer formed from the rewound pointers
+is presented in the cycle after it. A block that survives the redirect is
+offered again one cycle later than without it.
 
 ``hf_prefetch`` holds one block taken from the FTQ and probes it in two
 stages. It takes the next block when it holds none or when the held block

@@ -118,6 +118,7 @@ module hf_ftq (
     input wire [`HF_FTQ_PTR_W-1:0] hw_ptr,
     // verilator lint_on UNUSEDSIGNAL
     input wire [1:0] hw_way,
+    input wire be_rd_valid,
     input wire be_commit_valid,
     // commits arrive in order, so the pointer is tracked here and only checked
     // verilator lint_off UNUSEDSIGNAL
@@ -300,7 +301,9 @@ module hf_ftq (
   wire [PTR_W-1:0] pf_step = pf_fire ? ptr_inc(pf_now) : pf_now;
 
   // The next block for prefetch is read a cycle ahead into a register, so that a rewind
-  // does not reach pf_valid. Prefetch takes nothing in a redirect cycle.
+  // does not reach pf_valid. Prefetch takes nothing in a redirect cycle. A backend redirect
+  // rewinds the queue only in the cycle after its arrival, when prefetch is not stopped, so
+  // its arrival clears the offer to keep a discarded block from being taken then.
   wire [PTR_W-1:0] pf_next = lap_distance(fetch_next, train_reg) > lap_distance(pf_step, train_reg) ?
       fetch_next : pf_step;
   wire [IDX_W:0] pf_ahead = (pf_next[PTR_W-1] == fetch_next[PTR_W-1]) ?
@@ -308,7 +311,7 @@ module hf_ftq (
       {1'b0, pf_next[IDX_W-1:0]} + DEPTH[IDX_W:0] - {1'b0, fetch_next[IDX_W-1:0]};
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || be_rd_valid) begin
       pf_valid_reg <= 1'b0;
     end else begin
       pf_valid_reg <= (pf_next != enq_next) && (pf_ahead < PF_DIST);

@@ -596,6 +596,7 @@ module hf_ifu (
       .hw_valid(hw_valid),
       .hw_ptr(hw_ptr),
       .hw_way(hw_way),
+      .be_rd_valid(s_redirect_valid),
       .be_commit_valid(s_commit_valid),
       .be_commit_ptr(s_commit_ptr),
       .cm_valid(cm_valid),

@@ -1227,6 +1227,7 @@ module tb_ftq;
       .hw_valid(bus.hw_valid),
       .hw_ptr(bus.hw_ptr),
       .hw_way(bus.hw_way),
+      .be_rd_valid(1'b0),
       .be_commit_valid(bus.be_commit_valid),
       .be_commit_ptr(bus.be_commit_ptr),
       .cm_valid(bus.cm_valid),

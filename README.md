@@ -297,6 +297,14 @@ Weaknesses:
   waits at the first page that the ITLB does not translate. Counter 22 can
   lag by up to 1,024 cycles after a `fence.i`. The replacement victim comes
   from the state at the start of the cycle.
+- The FTQ unit testbench leaves the prefetch port unconnected and ties the
+  backend arrival input of `hf_ftq` low, so the prefetch offer and its clear
+  on a backend redirect (design review case T25) are checked only by the
+  prefetch queue checker in the top-level tests.
+- A block trained before the hit way of the block after it reaches the FTQ,
+  one cycle after that block's delivery, keeps the old BTB and micro-BTB ways
+  for its successor (design review case T26). No test measures how often
+  this happens.
 - After a backend or predecode redirect, F0 keeps the micro-BTB entry's own
   target for a return in the first two cycles (design review case PT3), and
   no directed test shows what this costs.
