@@ -142,19 +142,40 @@ they include the bits of the block issued in ``t``, and the micro-BTB's bits
 reach only registers of ``hf_ghist``.
 
 A micro-BTB entry whose return flag is set ends in a ``RET``, and F0 takes
-the next start from the return-stack top register instead of the entry's
-target, a select of two registers at the end of the one-cycle loop. The top
-register is the one F2 uses in the same cycle, so it lacks the pushes and
-pops of the blocks in F1 and F2, and it is searched again in the two cycles
-after a backend or predecode redirect. F0 therefore uses it only when the
-stack holds a live entry, no block issued in the two cycles before was
-predicted by F0 as a call or return, and no such redirect arrived in those
-two cycles (an override discards the blocks in F1 and F2, so its broadcast
-cycle qualifies). Otherwise the entry's own target is used, which F2 wrote
-with the return address it predicted last time. A micro-BTB return thus runs
-at one block per cycle both when its function is called from several places
-and when it follows its call or another return closely, provided the call
-site repeats in the second case.
+the next start from a speculative stack top instead of the entry's target.
+The return-stack top register is the one F2 uses in the same cycle, so it
+lacks the pushes and pops of the blocks in F1 and F2. F0 therefore keeps the
+stack operations of the blocks it issued in the two cycles before, as push
+and pop flags and, for a push, the return address, which it forms from the
+block start and the entry's end parcel as F2 does. F1 and F2 advance every
+cycle, so these two stages are exactly the blocks in F1 and F2. A cycle
+without an issue shifts in an empty stage, an override broadcast treats both
+stages as empty because it discards their blocks, and a backend or predecode
+redirect clears them. The top is chosen from registers:
+
+==================  ==================  ===================================
+Block issued in     Block issued two    Next start of a micro-BTB return
+the cycle before    cycles before
+==================  ==================  ===================================
+push                any                 its return address
+none                push                its return address
+pop                 push                stack top register, if live
+none                none                stack top register, if live
+pop                 pop or none         entry's target
+none                pop                 entry's target
+==================  ==================  ===================================
+
+The last two rows need the entry below the top, which F0 does not hold. The
+stack top register is also not used in the two cycles after a backend or
+predecode redirect, while it is repaired and searched again, but the stage
+addresses are, because they come from blocks issued after the redirect.
+Where neither is usable, or the stack holds no live entry, the entry's own
+target is used, which F2 wrote with the return address it predicted last
+time. The choice is a select of registers controlled by registers, and the
+loop gains one 2:1 select behind the micro-BTB read. A micro-BTB return
+thus runs at one block per cycle when its function is called from several
+places and when it follows its call closely. Two returns within two blocks
+of each other with no call between them still take the entry's target.
 
 A block that the micro-BTB marks as free of conditional branches reads no
 bimodal or tagged table.

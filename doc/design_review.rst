@@ -652,3 +652,50 @@ PT2, which is listed in the README known issues.
      - The flag is specified as the block's exit being a ``RET``, which is
        what F2 writes.
      - Interface specification, section Micro-BTB
+
+Speculative stack top at F0
+---------------------------
+
+A plan let F0 keep the calls and returns of the blocks in F1 and F2, so that
+a micro-BTB return close to its call takes the call's return address. No
+reviewer without a part in the plan was available. The plan's author worked
+the cases below through it, without simulation, before the RTL was written.
+These are not an independent review. Case SR1 replaces the fix of PT1, and
+SR2 narrows that of PT3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR1
+     - A call C is issued in cycle c and its one-block callee R, ending in a
+       return, in c+1, from two call sites in turn. With the rule of PT1, R
+       takes the entry's target, which belongs to the other call site, and
+       F2 overrides every second call.
+     - high
+     - F0 registers the push flag and return address of each issued block
+       for two cycles and R takes C's return address. A return in c+2
+       behind R (a pop behind a push) takes the stack top register.
+     - ``test-top`` (rate_ret_near, no override in the rate window)
+   * - SR2
+     - F2 overrides C in c+2. The blocks issued in c+1 and c+2 are
+       discarded and the broadcast block in c+3 must not see their stages.
+     - medium
+     - The broadcast cycle treats both stages as empty and shifts an empty
+       stage into the second, and the stack top register there already
+       holds C's corrected operation.
+     - Not covered by a directed test
+   * - SR3
+     - A backend redirect arrives in c+1 after C was issued in c, and the
+       first block N after it ends in a return. The stack top register
+       holds the wrong-path top in the two cycles after the arrival.
+     - medium
+     - The arrival clears both stages. N takes the entry's target. N+1
+       takes N's return address when N was a call, and otherwise the
+       entry's target, so the unrepaired top is never used.
+     - Not covered by a directed test

@@ -549,9 +549,14 @@ a not-taken entry is the block's fall-through, and that of a ``RET`` exit is
 the F2 target (the return-stack top, or the BTB slot target when the stack
 held no live entry). A hit predicts the entry, and the next block starts at
 its target whether or not it is taken, except that an entry whose exit is a
-``RET`` starts the next block at the return-stack top when the stack holds a
-live entry and no older block that F0 predicted as a call or return, nor a
-backend or predecode redirect, lies within the two cycles before the lookup.
+``RET`` starts the next block at the return-stack top as it stands after the
+calls and returns that F0 predicted for the blocks issued in the two cycles
+before. That top is the return address of the younger of those blocks that
+is a call, when no return follows it, or the stack top seen at F2 in the
+same cycle when the two blocks neither call nor return, or a call is
+followed by a return, the stack holds a live entry, and no backend or
+predecode redirect arrived within the two cycles before the lookup. In every
+other case the entry's target is used.
 A miss predicts a not-taken block ending at parcel 15 with no history bits,
 followed by the next window.
 

@@ -115,19 +115,33 @@ module hf_bpu_f0 (
   wire ub_hit = ub_hit_raw && !bad_f0;
   wire ub_taken = ub_hit && ub_taken_raw;
   wire [VA_W-1:0] seq_pc = next_window(pc_f0);
-  // The stack top lacks the pushes and pops of the blocks in F1 and F2 and is searched again
-  // in the two cycles after a redirect, so a return then keeps the entry's target. An override
-  // discards the blocks in F1 and F2.
-  reg stack_op1_reg;
-  reg stack_op2_reg;
+  // Stack operations of the blocks issued in the last two cycles, which are in F1 and F2 and
+  // which the stack top register still lacks. A return takes the youngest known top, and the
+  // entry's target where that needs the entry below the top. An override discards both blocks.
+  reg push1_reg;
+  reg pop1_reg;
+  reg push2_reg;
+  reg pop2_reg;
+  reg [VA_W-1:0] ret1_reg;
+  reg [VA_W-1:0] ret2_reg;
   reg redirect1_reg;
   reg redirect2_reg;
-  wire top_ok = ovr_win || !(stack_op1_reg || stack_op2_reg || redirect1_reg || redirect2_reg);
+
+  wire push1 = push1_reg && !ovr_win;
+  wire pop1 = pop1_reg && !ovr_win;
+  wire push2 = push2_reg && !ovr_win;
+  wire pop2 = pop2_reg && !ovr_win;
+
+  // the stack top register is repaired and searched in the two cycles after a redirect
+  wire top_ready = ovr_win || !(redirect1_reg || redirect2_reg);
+  wire top_unchanged = (pop1 && push2) || (!pop1 && !push2 && !pop2);
+  wire spec_live = push1 || (!pop1 && push2) || (top_unchanged && ras_live && top_ready);
+  wire [VA_W-1:0] spec_top = push1 ? ret1_reg : (!pop1 && push2) ? ret2_reg : ras_top;
 
   // A hit not taken carries its fall-through, which lies inside the window after a cut. A
-  // return takes the stack top, a register, so the select adds one mux level to the loop.
-  wire ub_ret_top = ub_has_ret && ras_live && top_ok;
-  wire [VA_W-1:0] ub_next_pc = ub_ret_top ? ras_top : ub_target;
+  // return takes the speculative top, a register select, so the loop gains one mux level.
+  wire ub_ret_top = ub_has_ret && spec_live;
+  wire [VA_W-1:0] ub_next_pc = ub_ret_top ? spec_top : ub_target;
   wire [VA_W-1:0] f0_next_pc = ub_hit ? ub_next_pc : seq_pc;
   wire f0_tage = !bad_f0 && !(ub_hit && !ub_has_br);
 
@@ -165,21 +179,46 @@ module hf_bpu_f0 (
   assign issue_valid = issue_direct || issue_pending;
   assign issue_rec = issue_pending ? pend_reg : f0_rec;
 
+  // return address of an issued call, as F2 forms it
   wire [CFI_W-1:0] issue_cfi = issue_rec[R_CFI+:CFI_W];
-  wire issue_stack_op = issue_valid && issue_rec[R_TAKEN] &&
-      (issue_cfi == `HF_CFI_CALL || issue_cfi == `HF_CFI_ICALL || issue_cfi == `HF_CFI_RET);
+  wire [VA_W-1:5] issue_window = issue_rec[R_PC+5+:VA_W-5];
+  wire [OFF_W-1:0] issue_end = issue_rec[R_END+:OFF_W];
+  wire issue_push = issue_valid && issue_rec[R_TAKEN] &&
+      (issue_cfi == `HF_CFI_CALL || issue_cfi == `HF_CFI_ICALL);
+  wire issue_pop = issue_valid && issue_rec[R_TAKEN] && issue_cfi == `HF_CFI_RET;
+  wire [VA_W-1:0] issue_ret_addr = {issue_window, 5'd0} +
+      {{(VA_W - 6) {1'b0}}, {1'b0, issue_end} + 5'd1, 1'b0};
+
+  always @(posedge clk) begin
+    if (!rst_n || be_take || er_take) begin
+      push1_reg <= 1'b0;
+      pop1_reg  <= 1'b0;
+      push2_reg <= 1'b0;
+      pop2_reg  <= 1'b0;
+    end else begin
+      push1_reg <= issue_push;
+      pop1_reg  <= issue_pop;
+      push2_reg <= push1;
+      pop2_reg  <= pop1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stack_op1_reg <= 1'b0;
-      stack_op2_reg <= 1'b0;
       redirect1_reg <= 1'b0;
       redirect2_reg <= 1'b0;
     end else begin
-      stack_op1_reg <= issue_stack_op;
-      stack_op2_reg <= stack_op1_reg;
       redirect1_reg <= be_take || er_take;
       redirect2_reg <= redirect1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_push) begin
+      ret1_reg <= issue_ret_addr;
+    end
+    if (push1) begin
+      ret2_reg <= ret1_reg;
     end
   end
 

@@ -129,7 +129,7 @@ full run of `.ci/run`. The clock is measured by `make synth-hf_ifu`
 
 | Target | Required | Measured | |
 |---|---|---|---|
-| Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle | met |
+| Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle on jump chains, 1.15 and 1.16 cycles a block on returns from two call sites (`rate_ret`, `rate_ret_near`) | missed |
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles, also at a 32-bit instruction in the last parcel of its window and after a stale way; 9 with a full FTQ at the redirect (`lat_ic_full`) | missed |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 12 cycles (`lat_uc_hit`, and `lat_uc_straddle` with a mean of 5.1), 5 in `lat_uc_cold_ubtb` | missed |
@@ -156,6 +156,14 @@ Features not built:
 
 Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 
+- Micro-BTB returns from two call sites in turn run at 1.15 cycles a block
+  (`rate_ret`) and 1.16 with the return right after the call
+  (`rate_ret_near`), against one block per cycle, with no F2 override in
+  either. Training rewrites the target of the return's BTB slot at every
+  return whose address differs from the last one, and every block of these
+  programs reads BTB bank 0, so the BTB write queue fills and drains only in
+  cycles where a prediction read is held (214 and 256 such cycles in the
+  rate window).
 - Redirect to rename on a micro-op cache hit takes 12 cycles in `lat_uc_hit`,
   against at most 5. The first redirect to a block start that has no BTB
   entry yet predicts the block to the end of its window. When the line holds
@@ -298,8 +306,12 @@ Weaknesses:
   lag by up to 1,024 cycles after a `fence.i`. The replacement victim comes
   from the state at the start of the cycle.
 - After a backend or predecode redirect, F0 keeps the micro-BTB entry's own
-  target for a return in the first two cycles (design review case PT3), and
-  no directed test shows what this costs.
+  target for a return in the first two cycles unless the block before it
+  was a call (design review cases PT3 and SR3), and no directed test shows
+  what this costs. Two micro-BTB returns within two blocks of each other with
+  no call between them also take the entry's target. The override and
+  redirect cases of the speculative stack top at F0 (SR2, SR3) have no
+  directed test.
 - `make synth-hf_ghist` fails the unit budget by 649.7 ps at WC on 371 fold
   outputs, all reached from the `ovr_valid` input through the override
   shift, a path from an input to an output that the budget does not allow.
