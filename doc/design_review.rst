@@ -535,18 +535,6 @@ block after a backend redirect from a register that captures the port's
 target. It was read by a reviewer with no part in it. The faults below were
 found in the plan, and the plan was not built, so IF0 still takes the FTQ
 head with the bypass from allocation.
-Prediction side timing and the return stack
--------------------------------------------
-
-A plan for the unit timing budget moved the micro-BTB's history bits into a
-register of ``hf_ghist``, split the return-stack repair from its top search,
-let a micro-BTB return take the return-stack top at F0 and let training go
-on in the arrival cycle of a backend or predecode redirect. It also gave an
-empty return stack its prediction. The plan was read by a reviewer with no
-part in it, who worked the cases below through it without simulation. The
-history register, the split repair, the live count and training in the
-arrival cycle showed no fault. Every fault below is fixed in the RTL except
-PT2, which is listed in the README known issues.
 
 .. list-table::
    :header-rows: 1
@@ -585,6 +573,26 @@ PT2, which is listed in the README known issues.
        cycle the micro-op is shown to rename. The timelines in the
        architecture use this count.
      - ``test-top`` (lat_ic_straddle, lat_uc_straddle)
+
+Micro-op cache lines cut at a jump
+----------------------------------
+
+A micro-op cache line that ends at an unconditional direct jump or call
+inside the predicted block is delivered from the micro-op cache, the block
+ends at the jump, and the delivery stage raises the early redirect with the
+same retraining as predecode. The plan was read by a reviewer with no part
+in it before its RTL. T11 was avoided by leaving out the straddling jump, and
+T12 is listed in the README known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - T11
      - A line that keeps a straddling ``JAL`` redirects the next block B
        from the delivery stage while predecode takes B in the same cycle
@@ -612,6 +620,29 @@ PT2, which is listed in the README known issues.
        tests measure the first micro-op of the redirected block, at
        rename in cycle 5.
      - ``test-top`` (lat_uc_hit, lat_uc_straddle, lat_uc_cold_ubtb)
+
+Prediction side timing and the return stack
+-------------------------------------------
+
+A plan for the unit timing budget moved the micro-BTB's history bits into a
+register of ``hf_ghist``, split the return-stack repair from its top search,
+let a micro-BTB return take the return-stack top at F0 and let training go
+on in the arrival cycle of a backend or predecode redirect. It also gave an
+empty return stack its prediction. The plan was read by a reviewer with no
+part in it, who worked the cases below through it without simulation. The
+history register, the split repair, the live count and training in the
+arrival cycle showed no fault. Every fault below is fixed in the RTL except
+PT2, which is listed in the README known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - PT1
      - A loop calls a one-block leaf from one place. F0 looks the return up
        while the call is in F1, so the stack top lacks its push, and F2
@@ -653,12 +684,40 @@ PT2, which is listed in the README known issues.
        what F2 writes.
      - Interface specification, section Micro-BTB
 
-Build E and its loop buffer
----------------------------
+ITLB answer registers
+---------------------
 
-The sizes of build E and the loop buffer (``doc/build_e.rst``) were read by a
-reviewer with no part in them before any RTL of E was written. Every fix
-below is in the document. No RTL of E exists yet.
+A plan moved the registers that hold the ITLB's answer from ``hf_fetch`` and
+``hf_prefetch`` into ``hf_itlb``, so that the lookup is no longer a path from
+an input to an output. It was read by a reviewer with no part in it. The
+plan was not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T18
+     - With the ITLB answer registered, a probe that misses in the cycle of
+       a walk response for its page parks in P2, where the response is no
+       longer seen, and prefetch stops until the next walk or redirect.
+     - medium
+     - The walk response of the P1 cycle is registered with the probe and
+       counts as a wake in P2.
+     - Not built (the ITLB answer registers are not in the RTL)
+   * - T19
+     - With translation known only in P2, a next block taken in P1 is
+       probed past a block that the ITLB cannot translate, and the held
+       block is lost.
+     - low
+     - The prefetcher takes its next block when the held block leaves P2.
+       The answer registers join the ITLB's register enables.
+     - Not built (the ITLB answer registers are not in the RTL)
+
 Fetch output registers
 ----------------------
 
@@ -669,15 +728,128 @@ cases below through these changes without simulation. The offer after an
 early redirect or an override, fetch passing the prefetch pointer, a full
 queue and the hit-way write in redirect, fence and reset cycles showed no
 fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T25
+     - A backend mispredict for B arrives in cycle 0 while the offer lies
+       past B. Prefetch is stopped in cycle 0, but the FTQ has not yet
+       rewound, so the offer register loads a block that the redirect
+       discards. The registered redirect rewinds the queue in cycle 1, when
+       prefetch is not stopped, and ``hf_prefetch`` takes and probes the
+       discarded block. Replays, flushes and restarts reach the FTQ the same
+       way.
+     - medium
+     - The arrival of a backend redirect clears ``pf_valid`` of the offer
+       register, which the late-input rule allows. The offer is formed again
+       from the rewound pointers in cycle 1.
+     - Prefetch queue checker (a_take_held_block) in every top-level test,
+       which fails ``redirects_dispatch``, ``inject_branchy`` and
+       ``prefetch_on`` without the fix
+   * - T26
+     - A block is trained in the cycle after the next block's delivery,
+       before that block's hit way is written into the FTQ, so the BTB and
+       micro-BTB entries keep their old way for the successor.
+     - low
+     - Not changed, because holding the training for the write would put an
+       input of ``hf_ftq`` on ``tr_valid``. The loss of the way hint is
+       described in Fetch units, section Fetch pipeline.
+     - Not covered (a way hint only, README known issues)
+
 Speculative stack top at F0
 ---------------------------
 
 A plan let F0 keep the calls and returns of the blocks in F1 and F2, so that
-a micro-BTB return close to its call takes the call's return address. No
-reviewer without a part in the plan was available. The plan's author worked
-the cases below through it, without simulation, before the RTL was written.
-These are not an independent review. Case SR1 replaces the fix of PT1, and
-SR2 narrows that of PT3.
+a micro-BTB return close to its call takes the call's return address. Its
+author worked cases SR1 to SR3 through it before the RTL was written. A
+reviewer with no part in it read the plan while the RTL was being written
+and reported T27 to T30, which came after the RTL and are not fixed except
+T29. Case SR1 replaces the fix of PT1, and SR2 narrows that of PT3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR1
+     - A call C is issued in cycle c and its one-block callee R, ending in a
+       return, in c+1, from two call sites in turn. With the rule of PT1, R
+       takes the entry's target, which belongs to the other call site, and
+       F2 overrides every second call.
+     - high
+     - F0 registers the push flag and return address of each issued block
+       for two cycles and R takes C's return address. A return in c+2
+       behind R (a pop behind a push) takes the stack top register.
+     - ``test-top`` (rate_ret_near, no override in the rate window)
+   * - SR2
+     - F2 overrides C in c+2. The blocks issued in c+1 and c+2 are
+       discarded and the broadcast block in c+3 must not see their stages.
+     - medium
+     - The broadcast cycle treats both stages as empty and shifts an empty
+       stage into the second, and the stack top register there already
+       holds C's corrected operation.
+     - Not covered by a directed test
+   * - SR3
+     - A backend redirect arrives in c+1 after C was issued in c, and the
+       first block N after it ends in a return. The stack top register
+       holds the wrong-path top in the two cycles after the arrival.
+     - medium
+     - The arrival clears both stages. N takes the entry's target. N+1
+       takes N's return address when N was a call, and otherwise the
+       entry's target, so the unrepaired top is never used.
+     - Not covered by a directed test
+   * - T27
+     - A call block whose micro-BTB entry still holds a plain jump (code
+       patched from ``jal x0`` to ``jal ra`` with the same offset) is not
+       overridden, because F2 compares end, direction, target and history
+       bits but not the exit kind, so F0 records no push for it and a leaf
+       return right after it is overridden on every call.
+     - medium
+     - Not fixed. The stack operation recorded at F0 should join the F2
+       override compare, or at least the flag compare that rewrites the
+       entry.
+     - Not covered (README known issues)
+   * - T28
+     - A return whose target F0 takes from a stage or the stack top still
+       sends the icache way stored for the entry's own target, so a leaf
+       called from two sites whose return lines lie in different ways pays
+       a reread on the icache path.
+     - medium
+     - Not fixed. No FTQ way should be sent for such a block, so fetch uses
+       its set way table.
+     - Not covered (README known issues)
+   * - T29
+     - The interface specification, section Micro-BTB, still gave the
+       earlier rule for a return close to its call.
+     - low
+     - The section gives the rule of the stages.
+     - Interface specification, section Micro-BTB
+   * - T30
+     - The return select is said to read flags held in registers, but it
+       also takes the override window and the stack's live flag. No new
+       critical path comes of it.
+     - low
+     - Not changed. The override term is redundant with the registered
+       flags and can be replaced by the registered override-pending flag.
+     - ``make synth-hf_bpu`` not run on this change
+
+Build E and its loop buffer
+---------------------------
+
+The sizes of build E and the loop buffer (``doc/build_e.rst``) were read by a
+reviewer with no part in them before any RTL of E was written. Every fix
+below is in the document. No RTL of E exists yet.
 
 .. list-table::
    :header-rows: 1
@@ -719,69 +891,3 @@ SR2 narrows that of PT3.
      - low
      - SIZES exists in both builds, with its value for each.
      - Not built
-   * - T18
-     - With the ITLB answer registered, a probe that misses in the cycle of
-       a walk response for its page parks in P2, where the response is no
-       longer seen, and prefetch stops until the next walk or redirect.
-     - medium
-     - The walk response of the P1 cycle is registered with the probe and
-       counts as a wake in P2.
-     - Not built (the ITLB answer registers are not in the RTL)
-   * - T19
-     - With translation known only in P2, a next block taken in P1 is
-       probed past a block that the ITLB cannot translate, and the held
-       block is lost.
-     - low
-     - The prefetcher takes its next block when the held block leaves P2.
-       The answer registers join the ITLB's register enables.
-     - Not built (the ITLB answer registers are not in the RTL)
-   * - T25
-     - A backend mispredict for B arrives in cycle 0 while the offer lies
-       past B. Prefetch is stopped in cycle 0, but the FTQ has not yet
-       rewound, so the offer register loads a block that the redirect
-       discards. The registered redirect rewinds the queue in cycle 1, when
-       prefetch is not stopped, and ``hf_prefetch`` takes and probes the
-       discarded block. Replays, flushes and restarts reach the FTQ the same
-       way.
-     - medium
-     - The arrival of a backend redirect clears ``pf_valid`` of the offer
-       register, which the late-input rule allows. The offer is formed again
-       from the rewound pointers in cycle 1.
-     - Prefetch queue checker (a_take_held_block) in every top-level test,
-       which fails ``redirects_dispatch``, ``inject_branchy`` and
-       ``prefetch_on`` without the fix
-   * - T26
-     - A block is trained in the cycle after the next block's delivery,
-       before that block's hit way is written into the FTQ, so the BTB and
-       micro-BTB entries keep their old way for the successor.
-     - low
-     - Not changed, because holding the training for the write would put an
-       input of ``hf_ftq`` on ``tr_valid``. The loss of the way hint is
-       described in Fetch units, section Fetch pipeline.
-   * - SR1
-     - A call C is issued in cycle c and its one-block callee R, ending in a
-       return, in c+1, from two call sites in turn. With the rule of PT1, R
-       takes the entry's target, which belongs to the other call site, and
-       F2 overrides every second call.
-     - high
-     - F0 registers the push flag and return address of each issued block
-       for two cycles and R takes C's return address. A return in c+2
-       behind R (a pop behind a push) takes the stack top register.
-     - ``test-top`` (rate_ret_near, no override in the rate window)
-   * - SR2
-     - F2 overrides C in c+2. The blocks issued in c+1 and c+2 are
-       discarded and the broadcast block in c+3 must not see their stages.
-     - medium
-     - The broadcast cycle treats both stages as empty and shifts an empty
-       stage into the second, and the stack top register there already
-       holds C's corrected operation.
-     - Not covered by a directed test
-   * - SR3
-     - A backend redirect arrives in c+1 after C was issued in c, and the
-       first block N after it ends in a return. The stack top register
-       holds the wrong-path top in the two cycles after the arrival.
-     - medium
-     - The arrival clears both stages. N takes the entry's target. N+1
-       takes N's return address when N was a call, and otherwise the
-       entry's target, so the unrepaired top is never used.
-     - Not covered by a directed test
