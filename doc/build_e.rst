@@ -60,8 +60,8 @@ Row of ``S0``      ``b[6:0] ^ b[13:7]``
 Row of ``Sj``      ``b[6:0] ^ b[13:7] ^ Fj[6:0] ^ {6'b0, Fj[7]}``, with the 8-bit
                    index folds of ``T1`` to ``T3`` (4, 13 and 40 branches)
 =================  ===============================================================
- A window of E holds at most
-eight instructions, so a block never needs more than one delivery group of
+
+A window of E holds at most eight instructions, so a block never needs more than one delivery group of
 eight micro-ops and two groups of four at rename.
 
 Loop buffer

@@ -271,7 +271,7 @@ m28    hf_uopc     test-dec-decode  killed      79     B
 m29    hf_uopc     test-dec-pdec    survived    76     B
 m30    hf_uopc     test-dec-pdec    survived    79     B
 m31    hf_ftq      test-ftq         killed      162    C
-m32    hf_bpu      test-top-bare_   killed      171    D
+m32    hf_bpu      test-top-bare\_ killed      171    D
                    dispatch
 m33    hf_uopc     test-dec-pdec    killed      77     B
 m34    hf_bpu      test-bpu-stub    killed      63     B
