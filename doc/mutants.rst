@@ -271,8 +271,8 @@ m28    hf_uopc     test-dec-decode  killed      79     B
 m29    hf_uopc     test-dec-pdec    survived    76     B
 m30    hf_uopc     test-dec-pdec    survived    79     B
 m31    hf_ftq      test-ftq         killed      162    C
-m32    hf_bpu      test-top-bare\_ killed      171    D
-                   dispatch
+m32    hf_bpu      test-top-        killed      171    D
+                   bare_dispatch
 m33    hf_uopc     test-dec-pdec    killed      77     B
 m34    hf_bpu      test-bpu-stub    killed      63     B
 m35    hf_uopc     test-dec-decode  killed      95     B
