@@ -528,7 +528,11 @@ cache block. IF1 reads the head way and, for a two-way block, its partner,
 with the read enable of no other way. IF2 compares the full tag, start and
 part bits of both lines. A mismatch (a partial-tag alias or a line replaced
 since the lookup) marks the fetch-buffer entry uncacheable and the block is
-issued again through the icache.
+issued again through the icache. The data macros leave a read undefined when
+the same row is written in that cycle, so a read of a way and set that a fill
+writes in the IF1 cycle sets a flag that fails the compare in the same way.
+The flag is set by any fill request of that set and way, also one that a
+redirect of the same cycle cancels, to keep the late redirect off it.
 
 The delivery stage holds the head block of the fetch buffer, which is not
 popped until the stage writes the queue. It reads the block's final end,

@@ -329,6 +329,8 @@ module hf_uopc_cache (
   reg [WAY_W-1:0] read_way_reg;
   reg read_pair_reg;
   reg [WAY_W-1:0] read_pair_way_reg;
+  reg read_valid_reg;
+  reg read_filled_reg;
   wire [LINE_W-1:0] way_data[0:WAYS-1];
 
   always @(posedge clk) begin
@@ -338,6 +340,26 @@ module hf_uopc_cache (
       read_pair_way_reg <= rd_pair_way;
     end
   end
+
+  // A fill of a way and set being read leaves the read data undefined on the macro,
+  // so the compare of that read fails and the block is fetched through the icache.
+  // The late redirect is kept off this flag, so a fill it cancels fails the compare too.
+  wire head_read = rd_way == head_way || (rd_pair && rd_pair_way == head_way);
+  wire tail_read = rd_way == tail_way || (rd_pair && rd_pair_way == tail_way);
+  wire read_filled = rd_valid && fill_valid && enable && rd_set == fill_set &&
+      (head_read || (fill_two && tail_read));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg  <= 1'b0;
+      read_filled_reg <= 1'b0;
+    end else begin
+      read_valid_reg  <= rd_valid;
+      read_filled_reg <= read_filled;
+    end
+  end
+
+  wire cmp_valid = read_valid_reg && !read_filled_reg;
 
   genvar g;
   generate
@@ -375,7 +397,7 @@ module hf_uopc_cache (
       tail_data[L_START+:OFF_W] == head_data[L_START+:OFF_W] &&
       tail_data[L_PART];
 
-  assign cmp_ok = head_ok && (!read_pair_reg || tail_ok);
+  assign cmp_ok = cmp_valid && head_ok && (!read_pair_reg || tail_ok);
   assign cmp_mask = {
     read_pair_reg ? tail_data[L_MASK+:LINE_UOPS] : {LINE_UOPS{1'b0}}, head_data[L_MASK+:LINE_UOPS]
   };

@@ -136,14 +136,13 @@ bind hf_tage_sc hf_ram_rdw_checker #(
     .used({4{f1_valid_reg}})
 );
 
-// micro-op cache data ways, checked in the cycle after their read; a fill of the
-// way and set being read gives an undefined line, a known issue
+// micro-op cache data ways, taken by IF2 in the cycle after their read while the
+// compare is valid, which a fill of the way and set being read clears
 bind hf_uopc_cache hf_ram_rdw_checker #(
     .NAME      ("uopc_cache.u_data"),
     .LANES     (6),
     .ADDR_W    (SET_W),
-    .AFTER_READ(1),
-    .KNOWN     (1)
+    .AFTER_READ(1)
 ) u_data_rdw_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -179,7 +178,7 @@ bind hf_uopc_cache hf_ram_rdw_checker #(
       g_way[1].u_data.waddr,
       g_way[0].u_data.waddr
     }),
-    .used(6'b111111)
+    .used({6{cmp_valid}})
 );
 
 // Icache tags are compared while a compare is valid, also after a reread that left

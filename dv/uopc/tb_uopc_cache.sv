@@ -122,6 +122,25 @@ module tb_uopc_cache;
   int pairs = 0;
   int after_hits = 0;
   int jump_hits = 0;
+  int fill_collisions = 0;
+
+  // data ways read and written in the current cycle, seen at the wrappers
+  wire [5:0] data_re = {
+    dut.g_way[5].u_data.re,
+    dut.g_way[4].u_data.re,
+    dut.g_way[3].u_data.re,
+    dut.g_way[2].u_data.re,
+    dut.g_way[1].u_data.re,
+    dut.g_way[0].u_data.re
+  };
+  wire [5:0] data_we = {
+    dut.g_way[5].u_data.we,
+    dut.g_way[4].u_data.we,
+    dut.g_way[3].u_data.we,
+    dut.g_way[2].u_data.we,
+    dut.g_way[1].u_data.we,
+    dut.g_way[0].u_data.we
+  };
 
   // the newest fill of every block, keyed by context and start address
   block_t model[string];
@@ -187,6 +206,68 @@ module tb_uopc_cache;
     cmp_va = va;
     #1;
     ok = hit && cmp_ok;
+  endtask
+
+  // IF1 reads the block at va while the next block is filled in the same cycle
+  task automatic read_beside_fill(input string name, input logic [VA_W-1:0] va,
+                                  input block_t b, input bit expect_collision);
+    block_t candidates[$];
+    string key;
+    bit collided;
+    bit matched;
+    key = key_of(va, priv, satp);
+    if (model.exists(key)) candidates.push_back(model[key]);
+    @(negedge clk);
+    lk_va = va;
+    lk_end = va[4:1];
+    #1;
+    if (!lk_hit) begin
+      $display("ERROR %s: block %h missed at lookup", name, va);
+      errors++;
+    end
+    rd_valid = lk_hit;
+    rd_set = va[SET_W+4:5];
+    rd_way = lk_way;
+    rd_pair = lk_pair;
+    rd_pair_way = lk_pair_way;
+    fill_valid = 1'b1;
+    fill_va = b.va;
+    fill_mask = UOPS'((32'd1 << b.count) - 1);
+    fill_uops = b.uops;
+    fill_end = b.block_end;
+    fill_skip = b.skip;
+    fill_dangle = b.dangle;
+    fill_cfi_end = b.cfi_end;
+    fill_jal_valid = b.jal_valid;
+    fill_jal_end = b.jal_end;
+    #1;
+    collided = |(data_re & data_we) && rd_set == b.va[SET_W+4:5];
+    @(negedge clk);
+    rd_valid = 1'b0;
+    fill_valid = 1'b0;
+    cmp_va = va;
+    model[key_of(b.va, b.priv, b.satp)] = b;
+    #1;
+    if (collided != expect_collision) begin
+      $display("ERROR %s: fill beside the read %s a way being read", name,
+               collided ? "wrote" : "did not write");
+      errors++;
+    end
+    if (collided) fill_collisions++;
+    if (collided && cmp_ok) begin
+      $display("ERROR %s: line read while its way was filled passed the compare", name);
+      errors++;
+    end else if (!collided && !cmp_ok) begin
+      $display("ERROR %s: compare failed beside a fill of another line", name);
+      errors++;
+    end else if (cmp_ok) begin
+      matched = 0;
+      foreach (candidates[i]) if (line_matches(candidates[i], va, va[4:1])) matched = 1;
+      if (!matched) begin
+        $display("ERROR %s: line delivered for %h is not the one filled", name, va);
+        errors++;
+      end
+    end
   endtask
 
   // a line whose last instruction is its first JAL or CALL serves any later block end
@@ -440,6 +521,50 @@ module tb_uopc_cache;
     inv_all = 1'b0;
     model.delete();
     foreach (pool[i]) check(pool[i], pool[i][4:1]);
+
+    // fills of the set being read, in the read cycle, into the ways read and beside them
+    begin
+      block_t b;
+      logic [VA_W-1:0] pair_va;
+      logic [VA_W-1:0] line_va;
+      pair_va = 48'h0000_0000_b280;
+      line_va = 48'h0000_0000_c284;
+      b = random_block(pair_va);
+      b.count = 12;
+      fill(b);
+      b = random_block(line_va);
+      b.count = 4;
+      fill(b);
+      b = random_block(line_va);
+      b.count = 5;
+      read_beside_fill("head way", line_va, b, 1);
+      check(line_va, line_va[4:1]);
+      b = random_block(pair_va);
+      b.count = 3;
+      fill(b);
+      b = random_block(line_va);
+      b.count = 10;
+      read_beside_fill("tail way", line_va, b, 1);
+      check(line_va, line_va[4:1]);
+      b = random_block(line_va);
+      b.count = 14;
+      read_beside_fill("both ways of a pair", line_va, b, 1);
+      check(line_va, line_va[4:1]);
+      b = random_block(48'h0000_0000_d288);
+      b.count = 2;
+      read_beside_fill("other way of the set", line_va, b, 0);
+      check(48'h0000_0000_d288, 4'd4);
+      b = random_block(48'h0000_0000_b2a0);
+      b.count = 6;
+      read_beside_fill("same way of another set", pair_va, b, 0);
+      check(48'h0000_0000_b2a0, 4'd0);
+      check(line_va, line_va[4:1]);
+      check(pair_va, pair_va[4:1]);
+      if (fill_collisions != 3) begin
+        $display("ERROR %0d of 3 reads met a fill of their way", fill_collisions);
+        errors++;
+      end
+    end
 
     // disabled: no hit, no fill
     enable = 1'b0;

@@ -347,23 +347,24 @@ Weaknesses:
 - The flop models of the RAM wrappers return X for a read of a row written
   in the same cycle, and after any write of a single-port array, as the
   macros leave it undefined. The bound checker `dv/ram/hf_ram_rdw_checker.sv`
-  fails a run that uses such data, except in two users that still do and
-  are reported as known issues at the end of every run: the corrector
+  fails a run that uses such data, except in one user that still does and
+  is reported as a known issue at the end of every run: the corrector
   tables of `hf_tage_sc` (a prediction read beside an update of its row,
-  `test-tage-smoke` and most top-level tests) and the data ways of
-  `hf_uopc_cache` (a fill of the set and way being read, `uc_alias`,
-  `directjump_sv48`, `badjump_sv48`). In a 2-state simulation the X becomes
-  a random word, so their predictions and compares see random data in those
+  `test-tage-smoke` and most top-level tests). In a 2-state simulation the
+  X becomes a random word, so its predictions see random data in those
   cycles. The corrector's random rows make its reference monitor fail in 81
   of the 107 top-level tests (`make test-top`: 28 passed, 79 failed), so the
   model change needs the corrector fix before `make test` passes again.
   The corrector's reference testbench (`make test-pred-units`, `tb_hf_tage_sc`)
   fails for the same reason with 3,397 mismatches in 22,475 checks. The
-  micro-op cache tests that meet a random line still pass, because its
-  full-tag compare fails and the block is fetched again. The micro-op cache bind counts the data as used in every cycle
-  after a read, because the cache has no compare valid of its own. The
-  single-port arrays of `hf_btb` (whose data is taken only in the cycle
-  after its read) and of `hf_tage_bank` are not bound to the checker.
+  data ways of `hf_uopc_cache` fail the compare of a read whose way and set
+  a fill writes in the same cycle, and the checker takes their data as used
+  only while that compare is valid. The `test-uopc` case of such a fill
+  relies on that checker to catch a use of the undefined line, because the
+  random word that replaces X fails the full-tag compare as well, so the
+  testbench's own checks cannot tell a fixed cache from one without the
+  flag. The single-port arrays of `hf_btb` (whose data is taken only in the
+  cycle after its read) and of `hf_tage_bank` are not bound to the checker.
 - The ITLB lookup and the icache compare are combinational from their
   inputs to their outputs, which the timing budget does not allow, and
   predecode's `pd_*`, `fp_ready` and `pe_ptr` are combinational from its
