@@ -368,14 +368,18 @@ Weaknesses:
   in the same cycle, and after any write of a single-port array, as the
   macros leave it undefined. The bound checker `dv/ram/hf_ram_rdw_checker.sv`
   fails a run that uses such data, except in one user that still does and
-  is reported as a known issue at the end of every run: the data ways of
-  `hf_uopc_cache` (a fill of the set and way being read, `uc_alias`,
-  `directjump_sv48`, `badjump_sv48`). In a 2-state simulation the X becomes
-  a random word, so its compares see random data in those cycles. The
-  micro-op cache bind counts the data as used in every cycle
-  after a read, because the cache has no compare valid of its own. The
-  single-port arrays of `hf_btb` (whose data is taken only in the cycle
-  after its read) and of `hf_tage_bank` are not bound to the checker.
+  is reported as a known issue at the end of every run: none does now.
+  The corrector writes an update one cycle after accepting it and bypasses
+  a row written in the cycle of its read, and the data ways of
+  `hf_uopc_cache` fail the compare of a read whose way and set a fill
+  writes in the same cycle, the checker taking their data as used only
+  while that compare is valid. The `test-uopc` case of such a fill relies on
+  that checker to catch a use of the undefined line, because the random word
+  that replaces X in a 2-state simulation fails the full-tag compare as well,
+  so the testbench's own checks cannot tell a fixed cache from one without
+  the flag. The single-port arrays of `hf_btb` (whose data is taken only in
+  the cycle after its read) and of `hf_tage_bank` are not bound to the
+  checker.
 - The ITLB lookup and the icache compare are combinational from their
   inputs to their outputs, which the timing budget does not allow, and
   predecode's `pd_*`, `fp_ready` and `pe_ptr` are combinational from its
