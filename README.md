@@ -367,9 +367,7 @@ Weaknesses:
 - The flop models of the RAM wrappers return X for a read of a row written
   in the same cycle, and after any write of a single-port array, as the
   macros leave it undefined. The bound checker `dv/ram/hf_ram_rdw_checker.sv`
-  fails a run that uses such data, except in one user that still does and
-  is reported as a known issue at the end of every run: none does now.
-  The corrector writes an update one cycle after accepting it and bypasses
+  fails a run that uses such data. The corrector writes an update one cycle after accepting it and bypasses
   a row written in the cycle of its read, and the data ways of
   `hf_uopc_cache` fail the compare of a read whose way and set a fill
   writes in the same cycle, the checker taking their data as used only
