@@ -72,7 +72,7 @@ without finishing, while the hierarchical run completes in 75 minutes and
 ==================================  =======  ===================================
 Step                                Minutes  Largest parts
 ==================================  =======  ===================================
-slang front end, coarse synthesis   22       
+slang front end, coarse synthesis   22
 ABC mapping, 140 modules            52       ``hf_ubtb`` 8, ``hf_uopc_cache`` 6,
                                              ``hf_tage_loop`` 4, ``hf_ghist`` 4,
                                              ``hf_ftq`` 3.5, ``hf_btb`` 4
@@ -181,6 +181,45 @@ ps for setup and hold at WC and at BC, and the worst setup slack of the
 reset paths at WC and at BC. A negative figure is a violation.
 ``make synth-hf_ifu`` writes the same row to
 ``build/syn/reports/asap7/hf_ifu/base/hf_summary.txt``.
+
+Run 4 is ``make synth-hf_ifu`` on commit 78722a7, the design as it stood
+before the restaging for the timing budget, with the setup uncertainty of
+250 ps in place of 50 ps: 1,055,831 cells and 167 macros, worst setup slack
+-2,204.0 ps at WC (52.3 million ps total) and -418.0 ps at BC, hold met at
+both corners (+39.4 ps WC, +3.0 ps BC). The worst path is the one of run 3,
+from ``s_redirect_valid`` through the drop broadcast into the instruction
+buffer of ``hf_uopc``. The timing step of this run was stopped once by the
+machine running out of memory and was run again alone on the same netlist.
+Units with failing endpoints, by worst slack at WC:
+
+============================  ==========  ========  ==========  ========
+Unit                          WC (ps)     Failing   BC (ps)     Failing
+============================  ==========  ========  ==========  ========
+``u_uopc``                    -2,204.0    800       -418.0      800
+``u_uopc/u_cache``            -2,010.1    10,935    303.8       0
+``u_uopc/u_ibuf``             -1,918.4    69        -278.5      41
+``u_uopc/u_queue``            -1,791.3    4,390     22.1        0
+``u_fetch``                   -1,567.5    167       67.4        0
+``u_fetch/u_buffer``          -1,566.2    512       369.1       0
+``u_ctl``                     -1,318.3    590       350.2       0
+``u_fetch/u_waypred``         -1,251.0    3,952     499.6       0
+``u_fetch/u_outq``            -1,162.9    1,483     557.2       0
+``u_uopc/u_deliver``          -1,154.3    1,924     564.9       0
+``u_ftq``                     -1,123.7    3,803     296.0       0
+``u_bpu/u_ras``               -1,081.3    4,507     604.3       0
+``u_uopc/u_fill``             -1,018.6    2,899     161.4       0
+``u_bpu/u_pred/u_tage``       -898.3      15,855    217.5       0
+``u_fetch/u_prefetch``        -877.4      126       362.1       0
+``u_ftq/u_meta``              -842.1      112       340.0       0
+``u_fetch/u_itlb``            -573.1      116       384.3       0
+``u_bpu/u_ghist``             -568.6      2,783     540.9       0
+``u_bpu/u_pred/u_ittage``     -407.3      3,420     498.7       0
+``u_bpu/u_ubtb``              -302.3      5,830     683.1       0
+(top level)                   -173.0      33        46.0        0
+``u_bpu/u_pred/u_btb``        -106.7      4,767     597.5       0
+``u_fetch/u_icache``          -61.6       15        597.0       0
+``u_bpu/u_pred``              -21.8       70        827.7       0
+============================  ==========  ========  ==========  ========
 
 Run 3 is ``make synth-hf_ifu`` on commit f54eee3, the first with the
 registered backend redirect, timed with the same steps: 1,057,796 cells and

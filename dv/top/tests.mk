@@ -27,12 +27,11 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
 # decay_rows: three decays happen, none in the update of an allocation, a required cover point;
 # the target's window holds one branch, so no slot 1 can allocate in the decaying update
-# lat_ic_full: a redirect into a full FTQ takes up to 9 cycles to rename on an icache hit, against 8
 # rate_ret, rate_ret_near: no F2 override in the rate window, but every return rewrites the
 # target of its BTB slot when the call sites alternate, every block of the program reads BTB
 # bank 0, so the write queue drains only while prediction reads are held (214 and 256 held
 # cycles, 1.15 and 1.16 cycles a block against 1)
-TOP_XFAIL ?= decay_branchy_o1 decay_rows lat_ic_full rate_ret rate_ret_near
+TOP_XFAIL ?= decay_branchy_o1 decay_rows rate_ret rate_ret_near
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \

@@ -39,7 +39,9 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
   next insertions evict, and a commit copy for flushes. The first block after
   a redirect reads the tables in its allocation cycle.
 - 32-entry return stack with a speculative overlay and a count of live
-  entries; a return with no live entry takes the target of its BTB slot.
+  entries; a return with no live entry takes the target of its BTB slot. A
+  return that hits the micro-BTB takes, in the one-cycle loop, the return
+  address of a call still in F1 or F2 or else the stack top.
 - F2 override, early redirect from predecode (taken only for a block whose
   F2 result is written), backend mispredict, replay, flush and restart
   redirects, an invalid-address check at every block start, predictor flush
@@ -55,13 +57,21 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
   that starts in the next window, on both delivery paths.
 - 1,536-micro-op cache (32 sets of 6 ways of 8 micro-ops, partial tags in
   flops, full tags in the data lines) filled from the decoders; a hit leaves
-  the ITLB, icache, predecode and decoders idle and keeps FTQ order.
+  the ITLB, icache, predecode and decoders idle and keeps FTQ order. A line
+  that ends at an unconditional direct jump inside the predicted block is
+  delivered up to the jump, and the delivery stage raises the early
+  redirect as predecode would.
+- Simulation models of the RAM wrappers return X for a read of a row
+  written in the same cycle, as the macros do, and a bound checker fails any
+  run that uses such data.
 - APB registers, 24 64-bit event counters and a C register header
   (`sw/hf_ifu_regs.h`).
 
 The specification is `doc/interface.rst`; the microarchitecture is described
 in `doc/architecture.rst`, the fetch units in `doc/fetch_units.rst`, the
 design review in `doc/design_review.rst`, synthesis in `doc/synthesis.rst`,
+the sizes and loop buffer of build E, which is not built yet, in
+`doc/build_e.rst`,
 mutation testing in `doc/mutants.rst` and the top-level test programs with
 their runtimes in `doc/test_programs.rst`.
 
@@ -122,21 +132,21 @@ slowly without it.
 
 ## Measured results
 
-All figures except the clock are printed by `make test-top` from the last
-full run of `.ci/run`. The clock is measured by `make synth-hf_ifu`
+All figures except the clock are printed by `make test-top` in the last
+full run of `make lint test elab` on the landed design. The clock is measured by `make synth-hf_ifu`
 (`doc/synthesis.rst`). The branch kernels are `br_sort`, `br_interp` and
 `br_hash`; the loop kernels are `lp_checksum`, `lp_matrix` and `lp_strscan`.
 
 | Target | Required | Measured | |
 |---|---|---|---|
-| Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle on jump chains, 1.15 and 1.16 cycles a block on returns from two call sites (`rate_ret`, `rate_ret_near`) | missed |
+| Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle; 1.15 for returns from two call sites in turn (`rate_ret`) | missed |
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles | met |
-| Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles, also at a 32-bit instruction in the last parcel of its window and after a stale way; 9 with a full FTQ at the redirect (`lat_ic_full`) | missed |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 12 cycles (`lat_uc_hit`, and `lat_uc_straddle` with a mean of 5.1), 5 in `lat_uc_cold_ubtb` | missed |
-| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.8%, 97.5%, 98.6% | met |
-| Icache data-way reads per fetch block | at most 1.2 | 0.066 | met |
-| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.9% | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,015 ps | missed |
+| Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles, also at a 32-bit instruction in the last parcel of its window, after a stale way and with a full FTQ at the redirect (`lat_ic_full`) | met |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (`lat_uc_hit`, `lat_uc_straddle`, `lat_uc_cold_ubtb`) | met |
+| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 95.9%, 96.8%, 98.9% | met |
+| Icache data-way reads per fetch block | at most 1.2 | 0.065 | met |
+| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.6% | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack CLOCK_FIGURE | missed |
 
 `make test-top` also prints the array reads per block of every predictor
 structure and of the icache and micro-op cache (the bimodal, tagged and
@@ -151,8 +161,16 @@ with it on.
 
 Features not built:
 
-- Build E and its loop buffer.
+- Build E and its loop buffer. Their sizes, index rules and loop-buffer rules
+  are designed and were read by a reviewer (`doc/build_e.rst`, design review
+  cases T14 to T17), and the predictor models run at E's sizes in
+  `make test-pred-models`. No RTL of E exists.
 - No SymbiYosys proofs and no coverage measurement exist yet.
+- Two changes for the timing budget were planned and read by a reviewer but
+  not built, because the review showed faults that need more work: the
+  fetch entry for IF0 from a register (cases T8 and T9: a ninth cycle at a
+  window-end 32-bit instruction and a refetch of blocks whose micro-op cache
+  line ends early) and registers for the ITLB's answer (T18 and T19).
 
 Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 
@@ -164,19 +182,10 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   programs reads BTB bank 0, so the BTB write queue fills and drains only in
   cycles where a prediction read is held (214 and 256 such cycles in the
   rate window).
-- Redirect to rename on a micro-op cache hit takes 12 cycles in `lat_uc_hit`,
-  against at most 5. The first redirect to a block start that has no BTB
-  entry yet predicts the block to the end of its window. When the line holds
-  a direct jump that this prediction misses, the delivery stage fails the
-  block, it is fetched again through the icache, and predecode raises the
-  early redirect. `lat_uc_straddle` also reaches 12 (mean 5.1 over 58
-  redirects) but does not enforce the bound; `lat_uc_cold_ubtb` takes 5.
-- Redirect to rename on an icache hit takes 9 cycles when the FTQ is full at
-  the redirect (`lat_ic_full`, below).
-- TAGE-SC-L mispredicts 70.9% as many conditional branches as the
+- TAGE-SC-L mispredicts 70.6% as many conditional branches as the
   same-storage gshare on the three branch kernels, against at most 60%
-  (`br_sort` 18,008 against 24,260, `br_interp` 1,076 against 1,558,
-  `br_hash` 5,689 against 9,113). Three attempts were made. Cutting blocks
+  (`br_sort` 17,909 against 24,260, `br_interp` 1,051 against 1,558,
+  `br_hash` 5,692 against 9,113). Three attempts were made. Cutting blocks
   after their second branch took the figure from 154.8% to 73.2%, and
   training the corrector from its recent row writes, as the tagged tables
   already were, took it to about 71%. A branch-by-branch analysis of the
@@ -231,16 +240,7 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
-- `lat_uc_hit`: above.
-- `lat_ic_full`: a redirect that arrives while the FTQ is full (retirement
-  held until delivery stops) takes up to 9 cycles to rename on an icache
-  hit, against at most 8. When the named block is nearly the youngest, only
-  the first new block finds a free entry, and the next one waits for an
-  entry freed by training. Training may now start in the redirect's arrival
-  cycle and in the cycle after it, but in this test retirement resumes only
-  after the redirect, so the oldest block commits after the arrival cycle
-  and the bound is still missed. Keeping two FTQ entries in reserve for the first two blocks after a
-  redirect would meet the bound and is not built.
+- `rate_ret` and `rate_ret_near`: above.
 - `decay_branchy_o1` and `decay_rows`: the requirement asks for a usefulness
   decay in the cycle of an allocation, reached by a random top-level run and
   shown by a cover point. No allocation fails in `decay_branchy_o1`. The
@@ -329,8 +329,6 @@ Weaknesses:
 - The one-cycle micro-BTB loop runs from `hf_bpu_f0` through `hf_ubtb` and
   back in one cycle, against the rule of the timing budget that a unit has no
   path from an input to an output.
-- `hf_fetch.v` (746 lines, 92 of them ports) is past the 600-line guide
-  for one file.
 - The return-stack overflow tests (`rasovf_*`) check returns below the
   overflow through the return-stack monitor's pop addresses, because
   returns also mispredict when another branch of their window holds the BTB
