@@ -203,21 +203,32 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   about 1%. The loop override gains 42 mispredicts on `br_sort` and loses 33
   on `br_interp` and 76 on `br_hash`, and it never catches the eight-step
   hash-chain exit of `br_hash` that a model without speculation catches.
-- The clock is missed after three synthesis runs. The third `make
-  synth-hf_ifu` (hierarchical, on commit f54eee3 with the registered
-  backend redirect, 1,057,796 cells and 167 macros) gives a worst setup slack
-  of -2,015 ps at WC and -211 ps at BC, with hold met at both corners,
-  against -2,519 ps and -464 ps before the change. The worst path now runs
-  from the port's valid through the drop broadcast into the instruction
-  buffer of `hf_uopc`, whose alignment and decode take about 2.9 ns in the
-  same cycle. `hf_uopc_cache` (-1,354 ps), `hf_uopc_queue` (-1,182 ps),
-  `hf_fetch_buffer` (-981 ps), `hf_fetch_waypred` (-811 ps) and `hf_tage`
-  (-776 ps) fail too (`doc/synthesis.rst`). The run predates the R5 overflow
-  flags, the loop predictor's per-entry update (alone, `make
-  synth-hf_tage_loop SYN_UNITS=hf_tage_loop`: worst register endpoint +17 ps
-  at WC against -887 ps before), the corrector's recent-write forwarding and
-  the way-prediction change. No setup repair beyond resizing was run, and
-  wire delay is not modelled.
+- The clock is missed. The design is being restaged to the timing budget
+  of `doc/architecture.rst` (unit outputs from flops settled by 625 ps, no
+  path through three units, a late input only clears valid bits), and
+  synthesis now holds 250 ps of setup uncertainty for wire delay. Run 4 of
+  `make synth-hf_ifu`, on commit 78722a7 before the restaging, gives
+  1,055,831 cells, 167 macros and a worst setup slack of -2,204.0 ps at WC
+  and -418.0 ps at BC, hold met, with the worst path from the backend port's
+  valid through the drop broadcast into the instruction buffer of `hf_uopc`.
+  RUN5_TEXT Against the budget alone, with `make synth-<unit>`, the
+  restaged units give at WC: `hf_tage` -524.0 ps (only the loop predictor's
+  F2 outputs), `hf_ctl` -91.8 ps (APB read data), `hf_fetch` -723.0 ps and
+  `hf_ftq` -1,087.1 ps (paths from an input to an output only),
+  `hf_uopc_cache` -1,635.5 ps, `hf_uopc_deliver` -1,033.9 ps and `hf_ghist`
+  -649.7 ps, while `hf_uopc_fill` (+196.6 ps) and `hf_tage_sc` (+426.4 ps)
+  meet it. Unchanged units fail it as well: `hf_pdec` -1,741.4 ps,
+  `hf_itlb` -1,320.7 ps and `hf_icache` -684.5 ps. `hf_bpu` gave -1,280.4 ps
+  before its changes, and its run after them did not finish. The restaged
+  instruction buffer and micro-op queue (alignment with valid-bit clears
+  only, the queue as 16 banks behind a lane rotator: `hf_uopc_ibuf`
+  -653.0 ps from -1,252.8 ps, `hf_uopc_queue` +205.4 ps and 60,451 cells
+  from -442.8 ps and 142,205 cells, measured on that change with `make
+  synth-hf_uopc_ibuf` and `make synth-hf_uopc_queue`) are not in the design,
+  because with them `way_cost` exceeds its bound (1,578 extra cycles against
+  1,502): blocks reach rename one cycle earlier after an override or early
+  redirect that keeps them, and the run then takes different misses. The
+  figures and paths of the units in the design are in `doc/synthesis.rst`.
 - `make test` on two cores still takes much longer than the ten-minute aim,
   about 26 minutes by an estimate from processor seconds. The parts were
   measured one after another on the shared 8-core machine at a load of 6 to
@@ -387,6 +398,32 @@ Weaknesses:
   through the serial chain of instruction starts into `er_target_reg`).
   Registering the ITLB answer, with the prefetcher taking the translation
   in P2, is planned and reviewed but not built.
+- A 32-bit `JAL` or `CALL` that straddles into the next window is not cut by
+  the micro-op cache delivery stage (design review case T11), so such a
+  block still goes through the icache unless the next block ends at parcel 0
+  taken. `lat_uc_straddle` samples no redirect to a window-end 32-bit
+  instruction, so that case of the micro-op cache latency is not measured.
+  `hf_uopc_deliver` has no unit testbench; its cut at a jump and its early
+  redirect are exercised by the top-level tests only.
+- The early redirects of predecode and of the delivery stage are merged by a
+  multiplexer in `hf_ifu`, a third unit on the path to `hf_bpu` (design
+  review case T12).
+- The micro-op cache lookup outputs to `hf_fetch` are combinational from the
+  IF0 address, and its tag state stays in flops for that reason;
+  `hf_uopc_deliver` writes the micro-op queue from inputs of the same cycle.
+- A micro-BTB entry whose exit kind is stale (a plain jump patched into a
+  call with the same offset) is not overridden at F2, so a return right after
+  it is overridden on every call (design review case T27). A return whose
+  target F0 takes from a stage or the stack top still sends the icache way
+  stored for the entry's target (T28). Neither is fixed.
+- `lat_ic_full` meets 8 cycles with retirement held until delivery stops.
+  When the oldest block cannot commit after the redirect either (design
+  review case PT2), the second block after the redirect waits for an entry
+  without a bound; keeping two FTQ entries in reserve would meet the bound
+  and is not built, and no test holds retirement that long.
+- The build-E gshare of the predictor models counts the corrector and loop
+  storage, while the build-P gshare counts the bimodal and tagged tables
+  only; both round to the same power of two as they would the other way.
 - Verilator's `randomize()` calls `z3`, so writing a generated program takes
   from a few seconds to half a minute.
 - Mutation testing (`doc/mutants.rst`): every row except m32 runs in
