@@ -384,9 +384,10 @@ Weaknesses:
   that checker to catch a use of the undefined line, because the random word
   that replaces X in a 2-state simulation fails the full-tag compare as well,
   so the testbench's own checks cannot tell a fixed cache from one without
-  the flag. The single-port arrays of `hf_btb` (whose data is taken only in
-  the cycle after its read) and of `hf_tage_bank` are not bound to the
-  checker.
+  the flag. The checker of the tagged and bimodal banks of `hf_tage_bank`
+  takes their data as used in every cycle after a read that was not
+  forwarded from the write queue, because the bank does not see whether its
+  table uses it.
 - The ITLB lookup and the icache compare are combinational from their
   inputs to their outputs, which the timing budget does not allow, and
   predecode's `pd_*`, `fp_ready` and `pe_ptr` are combinational from its
