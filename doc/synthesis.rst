@@ -117,6 +117,16 @@ Macro                   Words x     Used by
 ``fakeregfile_128x64``  128 x 64    ``hf_ram_1r1w``
 ======================  ==========  ==============================
 
+The flop models used in simulation behave as the macros do where the macros
+leave a result undefined. A one-read-one-write wrapper returns X for a read
+of the row written in the same cycle, and a single-port wrapper returns X
+after a write. The checker ``dv/ram/hf_ram_rdw_checker.sv`` is bound to
+every wrapper user that can meet these cases (the FTQ metadata, the history
+checkpoints, the corrector tables, the micro-op cache data, the icache
+arrays, the BTB ways and the tagged and bimodal banks) and fails a run in
+which the user takes such data, so no design path relies on an order of
+read and write inside an array.
+
 Corners
 -------
 
