@@ -246,8 +246,9 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   `--prof-cfuncs` and `perf`) is flat: the design takes 60 to 65% of the
   time (`hf_tage_bank` 12%, `hf_ftq` 6%, `hf_itlb` 4.5%, `hf_ghist` under
   1%), Verilator's assertion control 8.5% and the predictor monitors and
-  models about 10%. The last `.ci/run` took 13 minutes on the 8-core machine
-  while a synthesis run shared it (69 processor-minutes).
+  models about 10%. The last `.ci/run` took 12 minutes on the 8-core machine
+  while a synthesis run shared it (69 processor-minutes, so about 35 minutes
+  on two cores).
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
