@@ -192,6 +192,49 @@ reset paths at WC and at BC. A negative figure is a violation.
 ``make synth-hf_ifu`` writes the same row to
 ``build/syn/reports/asap7/hf_ifu/base/hf_summary.txt``.
 
+Run 5 is ``make synth-hf_ifu`` on commit b961101, which has the restaged
+TAGE, control unit, fetch pipeline, FTQ, prediction side and micro-op cache
+units but not the restaged decode side: 994,837 cells and 170 macros, worst
+setup slack -2,363.9 ps at WC (29.1 million ps total, against 52.3 million
+in run 4) and -477.0 ps at BC. The worst path is still the one of run 4,
+into the instruction buffer of ``hf_uopc``. Hold is met at WC (+35.7 ps)
+and missed at BC by 11.3 ps (104.5 ps total) on three paths from flops of
+``hf_uopc_deliver`` straight into the write address and enable of the
+straddle-write macro of ``hf_ftq``, whose hold time (50 ps) exceeds the
+flop's clock-to-output. Units with failing endpoints, by worst slack at WC:
+
+============================  ==========  ========  ==========  ========
+Unit                          WC (ps)     Failing   BC (ps)     Failing
+============================  ==========  ========  ==========  ========
+``u_uopc``                    -2,363.9    800       -477.0      800
+``u_uopc/u_ibuf``             -2,039.0    69        -328.6      45
+``u_ftq``                     -1,485.8    1,266     441.9       0
+``u_uopc/u_queue``            -1,342.3    4,390     34.3        0
+``u_uopc/u_cache``            -1,142.1    11,127    506.4       0
+``u_fetch/u_issue``           -1,135.8    78        325.8       0
+``u_fetch/u_buffer``          -1,108.4    512       412.2       0
+``u_uopc/u_deliver``          -729.5      1,984     596.3       0
+``u_ftq/u_pd``                -639.3      14        424.7       0
+``u_fetch/u_waypred``         -637.5      134       642.8       0
+``u_fetch/u_if2``             -622.5      89        437.2       0
+``u_fetch/u_itlb``            -578.5      116       386.4       0
+``u_fetch/u_prefetch``        -549.2      78        399.2       0
+``u_fetch/u_outq``            -544.6      3         684.6       0
+``u_uopc/u_fill``             -543.1      2,898     376.9       0
+``u_fetch``                   -540.2      13        547.5       0
+``u_ftq/u_meta``              -519.1      112       480.6       0
+``u_bpu/u_pred/u_tage``       -482.4      14,460    488.3       0
+``u_ftq/u_sd``                -472.1      7         504.1       0
+``u_bpu/u_pred/u_ittage``     -455.5      3,460     467.9       0
+``u_ctl``                     -338.6      6         794.1       0
+``u_bpu/u_ghist``             -315.3      1,398     584.3       0
+``u_bpu/u_pred/u_btb``        -192.9      718       549.5       0
+``u_bpu/u_ras``               -187.4      1,584     648.9       0
+``u_fetch/u_icache``          -100.0      33        571.9       0
+(top level)                   -81.6       19        86.5        0
+``u_bpu/u_ghist/u_ckpt``      -18.2       7         698.5       0
+============================  ==========  ========  ==========  ========
+
 Run 4 is ``make synth-hf_ifu`` on commit 78722a7, the design as it stood
 before the restaging for the timing budget, with the setup uncertainty of
 250 ps in place of 50 ps: 1,055,831 cells and 167 macros, worst setup slack

@@ -146,7 +146,7 @@ full run of `make lint test elab` on the landed design. The clock is measured by
 | Micro-ops from the micro-op cache on the loop kernels | at least 85% | 95.9%, 96.8%, 98.9% | met |
 | Icache data-way reads per fetch block | at most 1.2 | 0.065 | met |
 | TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.6% | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,204.0 ps before the restaging (run 4); the restaged units are timed alone only | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,363.9 ps (run 5, restaged units except the decode side), -2,204.0 ps before the restaging (run 4) | missed |
 
 `make test-top` also prints the array reads per block of every predictor
 structure and of the icache and micro-op cache (the bimodal, tagged and
@@ -212,7 +212,10 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   and -418.0 ps at BC, hold met, with the worst path from the backend port's
   valid through the drop broadcast into the instruction buffer of `hf_uopc`.
   Run 5, on commit b961101 with the restaged units except the decode side,
-  had not finished when this was written. Against the budget alone, with `make synth-<unit>`, the
+  gives 994,837 cells, 170 macros, -2,363.9 ps at WC on the same path (total
+  negative slack 29.1 million ps against 52.3 million) and -477.0 ps at BC,
+  with hold missed at BC by 11.3 ps on flops of `hf_uopc_deliver` that drive
+  a macro's write address directly. Against the budget alone, with `make synth-<unit>`, the
   restaged units give at WC: `hf_tage` -524.0 ps (only the loop predictor's
   F2 outputs), `hf_ctl` -91.8 ps (APB read data), `hf_fetch` -723.0 ps and
   `hf_ftq` -1,087.1 ps (paths from an input to an output only),
