@@ -166,8 +166,8 @@ module tb_uopc_cache;
     return b;
   endfunction
 
-  task automatic fill(block_t b);
-    @(negedge clk);
+  // fill port driven with one block
+  task automatic drive_fill(block_t b);
     fill_valid = 1'b1;
     fill_va = b.va;
     fill_mask = UOPS'((32'd1 << b.count) - 1);
@@ -178,6 +178,11 @@ module tb_uopc_cache;
     fill_cfi_end = b.cfi_end;
     fill_jal_valid = b.jal_valid;
     fill_jal_end = b.jal_end;
+  endtask
+
+  task automatic fill(block_t b);
+    @(negedge clk);
+    drive_fill(b);
     @(posedge clk);
     #1;
     if (!ev_fill && enable) begin
@@ -230,16 +235,7 @@ module tb_uopc_cache;
     rd_way = lk_way;
     rd_pair = lk_pair;
     rd_pair_way = lk_pair_way;
-    fill_valid = 1'b1;
-    fill_va = b.va;
-    fill_mask = UOPS'((32'd1 << b.count) - 1);
-    fill_uops = b.uops;
-    fill_end = b.block_end;
-    fill_skip = b.skip;
-    fill_dangle = b.dangle;
-    fill_cfi_end = b.cfi_end;
-    fill_jal_valid = b.jal_valid;
-    fill_jal_end = b.jal_end;
+    drive_fill(b);
     #1;
     collided = |(data_re & data_we) && rd_set == b.va[SET_W+4:5];
     @(negedge clk);
@@ -482,16 +478,7 @@ module tb_uopc_cache;
         redirect_ptr = n == 1 ? 6'd20 : n == 2 ? 6'd22 : 6'd18;
         fence_hold = n == 3;
         @(negedge clk);
-        fill_valid = 1'b1;
-        fill_va = b.va;
-        fill_mask = UOPS'((32'd1 << b.count) - 1);
-        fill_uops = b.uops;
-        fill_end = b.block_end;
-        fill_skip = b.skip;
-        fill_dangle = b.dangle;
-        fill_cfi_end = b.cfi_end;
-        fill_jal_valid = b.jal_valid;
-        fill_jal_end = b.jal_end;
+        drive_fill(b);
         @(posedge clk);
         #1;
         fill_valid = 1'b0;
