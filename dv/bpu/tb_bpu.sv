@@ -1290,8 +1290,10 @@ module tb_bpu;
     report("return_micro_btb", start_errors);
   endtask
 
-  // A one-block leaf called from one place, and a return right after a return: the stack top
-  // lacks the ops of the blocks ahead, so F0 keeps the entry's target and no override follows.
+  // A one-block leaf called from one place, and a return right after a return. The stack top
+  // lacks the ops of the blocks ahead, so the leaf takes the call's return address from F0's
+  // record of the block ahead, the second return keeps the entry's target, and no override
+  // follows.
   task automatic t_return_leaf();
     localparam [VA_W-1:0] CALLER = 48'h0000_8000_b000;
     localparam [VA_W-1:0] LEAF = 48'h0000_8000_b400;
