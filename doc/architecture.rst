@@ -216,14 +216,24 @@ and applied one cycle after the first.
 
 A stage whose blocks are all kept goes on in the redirect cycle, unless the
 redirect names a block it holds for a later check (the block predecode holds
-for the second half of a 32-bit instruction, or a block in the instruction
-buffer whose end is rewritten). A backend redirect drops every block from
+for the second half of a 32-bit instruction). A backend redirect drops every block from
 fetch and decode, and an early redirect names a block older than any
 that predecode takes or the delivery stage holds, so the only redirect that
 keeps a block there while naming it is an override. Its end, direction and
 target are the F2 result written to the FTQ in the cycle before, so the
 stage uses the FTQ values. An override of the first block after a redirect
 therefore costs no micro-op latency.
+
+Predecode passes every block to the instruction buffer with its final end
+and direction, which are its own early-redirect result or the FTQ values it
+read for its checks. No later redirect rewrites the end of a block that has
+left predecode without dropping it: an early redirect carries the end that
+predecode already passed, an override names a block whose F2 values
+predecode read, and a backend redirect drops everything. The instruction
+buffer, the D1 lanes and the micro-op queue therefore act on every redirect
+only by clearing the valid bits of the blocks it drops, and they never hold
+issue for it. A block written into the buffer in a redirect cycle is cleared
+only when the redirect drops its pointer.
 
 The history bits of a repaired block are computed from the branch slots that
 F2 recorded in its FTQ entry. The return stack and the loop predictor repair
@@ -407,9 +417,14 @@ IF0       FTQ head (with a bypass from allocation), micro-op cache partial
 IF1       Array reads (micro-op cache data, or ITLB and icache)
 IF2       Micro-op cache full tag check; physical tag compare,
           way-mispredict replay, miss handling, faults
-IF3       Predecode, straddle stitching, early redirect, FTQ write-back
-D0, D1    Final-end gating, alignment of up to eight instructions, decode,
-          micro-op cache fill
+IF3       Predecode, straddle stitching, early redirect, FTQ write-back;
+          the block is written into the instruction buffer with its final
+          end and direction
+D0        Alignment of up to eight instructions of at most two blocks to
+          decoder lanes, final-end gating and exit marks, from
+          instruction-buffer registers only
+D1        Decode of the eight lanes, micro-op cache fill collection,
+          micro-op queue write
 U         Micro-op cache delivery stage: final-end gating and checks of a hit
 Q         Micro-op queue to rename
 ========  ====================================================================

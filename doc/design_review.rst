@@ -526,3 +526,55 @@ the merge.
      - A discarded block ends the sequential relation, and the first block
        after a redirect inherits no way.
      - Not covered by a directed test (README known issues)
+
+Decode restaging
+----------------
+
+The change that lets a redirect act on the instruction buffer, the D1 lanes
+and the micro-op queue only by clearing valid bits, and that takes the FTQ
+read out of D0, was read as a plan by a reviewer with no part in it, who
+worked the cases below through it without simulating. The plan was revised
+for each fault before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T4
+     - The first block after a backend redirect is overridden at F2 and
+       written into the instruction buffer in the override cycle. A rule
+       that cleared every entry written in a redirect cycle would lose it,
+       and the machine would wait for it forever.
+     - high
+     - An entry written in a redirect cycle is cleared only when the
+       redirect drops its pointer.
+     - Checker a_kept_write in every top-level test, ``test-dec``; no
+       directed test of the case (README known issues)
+   * - T5
+     - A 32-bit branch at parcel 15 that the next block predicts taken at
+       its parcel 0 would leave decode not taken if the exit mark used only
+       the block's own direction and end.
+     - high
+     - The entry keeps its straddle-taken flag, and the exit mark of a
+       32-bit instruction at parcel 15 takes it, with the fault term.
+     - ``test-top`` (straddle_loop, lat_ic_straddle)
+   * - T6
+     - D0 and the buffer write read the final end from the FTQ by a pointer
+       formed in the buffer, a path through three units in one cycle.
+     - medium
+     - Predecode passes every block with its final end and direction
+       (``pd_end``, ``pd_taken``), and the buffer reads nothing from the
+       FTQ.
+     - ``make synth-hf_uopc`` (no path from a port through D0)
+   * - T7
+     - Instruction ranks formed at the buffer write would sit behind the
+       boundary chain of predecode.
+     - medium
+     - No rank is formed at the write. D0 forms the ranks from registered
+       starts, the registered end and the issued-parcel mask.
+     - ``make synth-hf_uopc``

@@ -451,6 +451,67 @@ stage, the fetch buffer and the output queue in its own cycle, and
 ``fence_hold`` empties all of them. A backend redirect discards every block
 here in the cycle it arrives.
 
+Decode
+------
+
+``hf_uopc`` takes blocks from predecode into the instruction buffer
+(``hf_uopc_ibuf``), aligns them to eight decoder lanes in D0, decodes them in
+D1 (``hf_uopc_decode``, one per lane) and writes the micro-ops into the
+micro-op queue (``hf_uopc_queue``), which rename reads.
+
+Instruction buffer
+~~~~~~~~~~~~~~~~~~
+
+The buffer holds four blocks, kept contiguous from a head pointer. A block is
+written with predecode's start mask, its parcels and its final end and
+direction (``pd_end``, ``pd_taken``), so every entry can issue in the cycle
+after its write and the buffer reads nothing from the FTQ.
+
+==================  ========================================================
+Register            Content, per entry
+==================  ========================================================
+valid               Block present
+rem                 Starts of the instructions not yet issued
+end, taken          Final end and direction
+straddle taken      A 32-bit instruction at parcel 15 is the taken exit that
+                    the next block predicts at its parcel 0
+insn, fault, cause  Parcels and fault state as predecode passed them
+==================  ========================================================
+
+In D0 the head block is offered all eight lanes and the block after it the
+lanes that the head leaves free, when the head finishes in the cycle. The
+eligible parcels of a block are its remaining starts up to the final end,
+and each takes the lane given by the number of eligible starts before it.
+A lane is marked as the predicted exit when its block is taken, the lane
+holds no fault and its instruction ends at the final end, or when it is a
+32-bit instruction at parcel 15 with the straddle flag. D0 issues only when
+the queue can take a full group behind the one in D1, and its inputs are
+registers of the buffer and the queue's registered count.
+
+The selected lanes are registered at the end of D0 (the D1 lane registers,
+in the buffer). A redirect clears the valid bit of every entry and every
+lane whose pointer it drops, including the entry written in that cycle, and
+changes nothing else. Lanes issued from a dropped block in the redirect
+cycle therefore reach the D1 registers invalid.
+
+Micro-op queue
+~~~~~~~~~~~~~~
+
+The queue holds 32 micro-ops in 16 banks of two rows, each entry with a valid
+bit. Up to 16 micro-ops are written in a cycle: input lane ``i`` passes a
+rotator to bank ``(tail + i) mod 16`` and is written by that bank's row
+enable, where the tail is the head plus the number of valid entries. D1
+lanes are written by their valid bits alone, and the entries written in a
+redirect cycle are compared with the redirect by the pointer they are
+written with. Rename reads up to eight entries from the head through a
+second rotator, and a group that rename has not taken is shown again
+unchanged. The count that D0 and the delivery stage use for room is
+registered without the redirect's clears, so it can be high for one cycle
+after a drop.
+
+``dec_delivered`` to ``hf_ctl`` counts the D1 micro-ops that reached the
+queue and is registered, so it counts one cycle after D1.
+
 Micro-op cache
 --------------
 
@@ -599,8 +660,8 @@ delivered from it, until the pointer is reallocated or discarded.
 Every data register of the fetch-side units loads only when a block moves
 into it. Fetch-buffer status, wait tag, cause, way and the uncacheable flag
 load on allocation, on an IF2 result, on a wake-up or on a micro-op cache
-failure. The instruction buffer reloads a block's end only when its FTQ
-entry is final. The event counters load only when they count.
+failure. The instruction buffer loads a block's end only with the block.
+The event counters load only when they count.
 
 Events
 ~~~~~~

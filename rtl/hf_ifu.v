@@ -219,12 +219,14 @@ module hf_ifu (
   wire [CFI_W-1:0] pe_cfi;
   wire pe_va_bad;
   wire [`HF_FTQ_DEPTH-1:0] ftq_va_ovf;
-  wire [PTR_W-1:0] de_ptr;
+  // decode takes the final end with each block from predecode, so this read is unused
+  wire [PTR_W-1:0] de_ptr = {PTR_W{1'b0}};
   wire de_final;
   wire [OFF_W-1:0] de_end;
   wire de_taken;
   wire [VA_W-1:0] de_target;
   wire [CFI_W-1:0] de_cfi;
+  wire unused_decode_read = ^{de_final, de_end, de_taken, de_target, de_cfi};
 
   // micro-op cache path
   wire fp_skip;
@@ -338,6 +340,8 @@ module hf_ifu (
   wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause;
   wire [`HF_PARCELS-1:0] pd_tval_next;
   wire pd_straddle_taken;
+  wire [OFF_W-1:0] pd_end;
+  wire pd_taken;
 
   // control
   wire fence_hold;
@@ -762,6 +766,8 @@ module hf_ifu (
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
       .pd_straddle_taken(pd_straddle_taken),
+      .pd_end(pd_end),
+      .pd_taken(pd_taken),
       .busy(pdec_busy),
       .straddle_wait(pdec_wait)
   );
@@ -779,6 +785,8 @@ module hf_ifu (
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
       .pd_straddle_taken(pd_straddle_taken),
+      .pd_end(pd_end),
+      .pd_taken(pd_taken),
       .ftq_va_ovf(ftq_va_ovf),
       .rd_valid(drop_valid),
       .rd_all(drop_all),
@@ -843,12 +851,6 @@ module hf_ifu (
       .uw_slot_target(uw_slot_target),
       .uc_delivered(uc_delivered),
       .dec_delivered(dec_delivered),
-      .de_ptr(de_ptr),
-      .de_final(de_final),
-      .de_end(de_end),
-      .de_taken(de_taken),
-      .de_target(de_target),
-      .de_cfi(de_cfi),
       .m_uop_valid(m_uop_valid),
       .m_uop_ready(m_uop_ready),
       .m_uop_data(m_uop_data),

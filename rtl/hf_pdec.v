@@ -54,6 +54,8 @@ module hf_pdec (
     output wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
     output wire [`HF_PARCELS-1:0] pd_tval_next,
     output wire pd_straddle_taken,
+    output wire [`HF_OFF_W-1:0] pd_end,
+    output wire pd_taken,
     output wire busy,
     output wire straddle_wait
 );
@@ -141,6 +143,7 @@ module hf_pdec (
   reg hold_wait_reg;
   reg hold_resolved_reg;
   reg hold_taken_reg;
+  reg [OFF_W-1:0] hold_end_reg;
   reg [PTR_W-1:0] hold_ptr_reg;
   reg [VA_W-1:0] hold_pc_reg;
   reg [PARCELS-1:0] hold_start_reg;
@@ -409,6 +412,7 @@ module hf_pdec (
   wire new_to_hold = accept && !(pd_fire && !hold_valid_reg) && !stitch_invalid;
   wire new_resolved = early_fire || pe_final;
   wire new_taken = early_fire ? early_taken : pe_taken;
+  wire [OFF_W-1:0] new_end = early_fire ? early_end : pe_end;
 
   assign pd_ptr = hold_valid_reg ? hold_ptr_reg : fp_ptr;
   assign pd_pc = hold_valid_reg ? hold_pc_reg : fp_pc;
@@ -419,6 +423,9 @@ module hf_pdec (
   assign pd_cause = !hold_valid_reg ? new_cause : stitch ? stitched_cause : hold_cause_reg;
   assign pd_tval_next = !hold_valid_reg ? {PARCELS{1'b0}} : stitch ? stitched_tval : hold_tval_reg;
   assign pd_straddle_taken = stitch && !fp_fault && straddle_taken;
+  // final end and direction, so that decode needs no FTQ read
+  assign pd_end = hold_valid_reg ? hold_end_reg : new_end;
+  assign pd_taken = hold_valid_reg ? hold_taken_reg : new_taken;
 
   // hold register
   always @(posedge clk) begin
@@ -438,11 +445,13 @@ module hf_pdec (
       hold_wait_reg <= dangling;
       hold_resolved_reg <= new_resolved;
       hold_taken_reg <= new_taken;
+      hold_end_reg <= new_end;
     end else if (pd_fire) begin
       hold_valid_reg <= 1'b0;
     end else if (hold_unresolved) begin
       hold_resolved_reg <= pe_final;
       hold_taken_reg <= pe_taken;
+      hold_end_reg <= pe_end;
     end
   end
 

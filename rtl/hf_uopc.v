@@ -13,6 +13,8 @@ module hf_uopc (
     input wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
     input wire [`HF_PARCELS-1:0] pd_tval_next,
     input wire pd_straddle_taken,
+    input wire [`HF_OFF_W-1:0] pd_end,
+    input wire pd_taken,
     input wire [`HF_FTQ_DEPTH-1:0] ftq_va_ovf,
     input wire rd_valid,
     input wire rd_all,
@@ -77,12 +79,6 @@ module hf_uopc (
     output wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] uw_slot_target,
     output wire [`HF_UC_CNT_W-1:0] uc_delivered,
     output wire [3:0] dec_delivered,
-    output wire [`HF_FTQ_PTR_W-1:0] de_ptr,
-    input wire de_final,
-    input wire [`HF_OFF_W-1:0] de_end,
-    input wire de_taken,
-    input wire [`HF_VA_W-1:0] de_target,
-    input wire [`HF_CFI_W-1:0] de_cfi,
     output wire [`HF_DEC_W-1:0] m_uop_valid,
     input wire m_uop_ready,
     output wire [`HF_DEC_W*`HF_UOP_W-1:0] m_uop_data,
@@ -101,27 +97,25 @@ module hf_uopc (
   localparam CNT_W = `HF_UC_CNT_W;
   localparam QUEUE_DEPTH = 32;
 
-  // the exit target and kind are checked in predecode, not here
-  wire unused_inputs = (^de_target) ^ (^de_cfi);
   wire uc_enable = cfg_ctrl[`HF_CTRL_UC_EN];
   wire unused_ctrl = ^cfg_ctrl[31:1];
 
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
 
-  // D0: instruction buffer and alignment
+  // D0: instruction buffer and alignment, D1 lane registers
   wire issue_allow;
-  wire [LANES-1:0] align_valid;
-  wire [LANES*INSN_W-1:0] align_insn;
-  wire [LANES*VA_W-1:0] align_pc;
-  wire [LANES*PTR_W-1:0] align_ptr;
-  wire [LANES-1:0] align_fault;
-  wire [LANES*XC_W-1:0] align_cause;
-  wire [LANES-1:0] align_tval_next;
-  wire [LANES-1:0] align_pred_taken;
-  wire [LANES-1:0] align_last;
-  wire [LANES*OFF_W-1:0] align_start;
   wire ibuf_empty;
+  wire [LANES-1:0] d1_valid_reg;
+  wire [LANES*INSN_W-1:0] d1_insn_reg;
+  wire [LANES*VA_W-1:0] d1_pc_reg;
+  wire [LANES*PTR_W-1:0] d1_ptr_reg;
+  wire [LANES-1:0] d1_fault_reg;
+  wire [LANES*XC_W-1:0] d1_cause_reg;
+  wire [LANES-1:0] d1_tval_next_reg;
+  wire [LANES-1:0] d1_pred_taken_reg;
+  wire [LANES-1:0] d1_last_reg;
+  wire [LANES*OFF_W-1:0] d1_start_reg;
 
   hf_uopc_ibuf u_ibuf (
       .clk(clk),
@@ -136,63 +130,27 @@ module hf_uopc (
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
       .pd_straddle_taken(pd_straddle_taken),
+      .pd_end(pd_end),
+      .pd_taken(pd_taken),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
       .rd_flush_self(rd_flush_self),
       .rd_ptr(rd_ptr),
       .fence_hold(fence_hold),
-      .de_ptr(de_ptr),
-      .de_final(de_final),
-      .de_end(de_end),
-      .de_taken(de_taken),
       .issue_allow(issue_allow),
-      .lane_valid(align_valid),
-      .lane_insn(align_insn),
-      .lane_pc(align_pc),
-      .lane_ptr(align_ptr),
-      .lane_fault(align_fault),
-      .lane_cause(align_cause),
-      .lane_tval_next(align_tval_next),
-      .lane_pred_taken(align_pred_taken),
-      .lane_last(align_last),
-      .lane_start(align_start),
+      .d1_valid_reg(d1_valid_reg),
+      .d1_insn_reg(d1_insn_reg),
+      .d1_pc_reg(d1_pc_reg),
+      .d1_ptr_reg(d1_ptr_reg),
+      .d1_fault_reg(d1_fault_reg),
+      .d1_cause_reg(d1_cause_reg),
+      .d1_tval_next_reg(d1_tval_next_reg),
+      .d1_pred_taken_reg(d1_pred_taken_reg),
+      .d1_last_reg(d1_last_reg),
+      .d1_start_reg(d1_start_reg),
       .empty(ibuf_empty)
   );
-
-  // D1 stage registers
-  reg [LANES-1:0] d1_valid_reg;
-  reg [LANES*INSN_W-1:0] d1_insn_reg;
-  reg [LANES*VA_W-1:0] d1_pc_reg;
-  reg [LANES*PTR_W-1:0] d1_ptr_reg;
-  reg [LANES-1:0] d1_fault_reg;
-  reg [LANES*XC_W-1:0] d1_cause_reg;
-  reg [LANES-1:0] d1_tval_next_reg;
-  reg [LANES-1:0] d1_pred_taken_reg;
-  reg [LANES-1:0] d1_last_reg;
-  reg [LANES*OFF_W-1:0] d1_start_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || fence_hold) begin
-      d1_valid_reg <= {LANES{1'b0}};
-    end else begin
-      d1_valid_reg <= align_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (|align_valid) begin
-      d1_insn_reg <= align_insn;
-      d1_pc_reg <= align_pc;
-      d1_ptr_reg <= align_ptr;
-      d1_fault_reg <= align_fault;
-      d1_cause_reg <= align_cause;
-      d1_tval_next_reg <= align_tval_next;
-      d1_pred_taken_reg <= align_pred_taken;
-      d1_last_reg <= align_last;
-      d1_start_reg <= align_start;
-    end
-  end
 
   // D1: decoders
   wire [LANES*UOP_W-1:0] d1_uop;
@@ -204,7 +162,8 @@ module hf_uopc (
 
   reg [LANES-1:0] d1_live;
   reg [3:0] d1_count;
-  reg [3:0] d1_live_count;
+  reg [3:0] delivered_count;
+  reg [LANES-1:0] delivered_reg;
   integer k;
 
   genvar lane;
@@ -226,12 +185,21 @@ module hf_uopc (
 
   always @* begin
     d1_count = 4'd0;
-    d1_live_count = 4'd0;
+    delivered_count = 4'd0;
     for (k = 0; k < LANES; k = k + 1) begin
       d1_live[k] = d1_valid_reg[k] && !fence_hold &&
           !dropped(d1_ptr_reg[PTR_W*k+:PTR_W]);
       d1_count = d1_count + {3'd0, d1_valid_reg[k]};
-      d1_live_count = d1_live_count + {3'd0, d1_live[k]};
+      delivered_count = delivered_count + {3'd0, delivered_reg[k]};
+    end
+  end
+
+  // decoded micro-ops counted one cycle after D1
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      delivered_reg <= {LANES{1'b0}};
+    end else begin
+      delivered_reg <= d1_live;
     end
   end
 
@@ -394,8 +362,10 @@ module hf_uopc (
       .uw_slot_target(uw_slot_target)
   );
 
-  // Q: micro-op queue to rename, written by D1 or by the delivery stage, never both
-  wire [UC_UOPS-1:0] queue_in_valid = uc_pop ? uc_out_valid : {{(UC_UOPS - LANES) {1'b0}}, d1_live};
+  // Q: micro-op queue to rename, written by D1 or by the delivery stage, never both. D1
+  // lanes are written without looking at the redirect, which clears them in the queue.
+  wire [UC_UOPS-1:0] queue_in_valid = uc_pop ? uc_out_valid :
+      {{(UC_UOPS - LANES) {1'b0}}, d1_valid_reg};
   wire [UC_UOPS*UOP_W-1:0] queue_in_uop = uc_pop ? uc_out_uop :
       {{((UC_UOPS - LANES) * UOP_W) {1'b0}}, d1_uop};
 
@@ -430,6 +400,6 @@ module hf_uopc (
 
   assign events = ev;
   assign uc_delivered = uc_out_count;
-  assign dec_delivered = d1_live_count;
+  assign dec_delivered = delivered_count;
 
 endmodule

@@ -13,27 +13,25 @@ module hf_uopc_ibuf (
     input wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
     input wire [`HF_PARCELS-1:0] pd_tval_next,
     input wire pd_straddle_taken,
+    input wire [`HF_OFF_W-1:0] pd_end,
+    input wire pd_taken,
     input wire rd_valid,
     input wire rd_all,
     input wire rd_keep,
     input wire rd_flush_self,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
     input wire fence_hold,
-    output wire [`HF_FTQ_PTR_W-1:0] de_ptr,
-    input wire de_final,
-    input wire [`HF_OFF_W-1:0] de_end,
-    input wire de_taken,
     input wire issue_allow,
-    output reg [`HF_DEC_W-1:0] lane_valid,
-    output reg [`HF_DEC_W*`HF_INSN_W-1:0] lane_insn,
-    output reg [`HF_DEC_W*`HF_VA_W-1:0] lane_pc,
-    output reg [`HF_DEC_W*`HF_FTQ_PTR_W-1:0] lane_ptr,
-    output reg [`HF_DEC_W-1:0] lane_fault,
-    output reg [`HF_DEC_W*`HF_XC_W-1:0] lane_cause,
-    output reg [`HF_DEC_W-1:0] lane_tval_next,
-    output reg [`HF_DEC_W-1:0] lane_pred_taken,
-    output reg [`HF_DEC_W-1:0] lane_last,
-    output reg [`HF_DEC_W*`HF_OFF_W-1:0] lane_start,
+    output reg [`HF_DEC_W-1:0] d1_valid_reg,
+    output reg [`HF_DEC_W*`HF_INSN_W-1:0] d1_insn_reg,
+    output reg [`HF_DEC_W*`HF_VA_W-1:0] d1_pc_reg,
+    output reg [`HF_DEC_W*`HF_FTQ_PTR_W-1:0] d1_ptr_reg,
+    output reg [`HF_DEC_W-1:0] d1_fault_reg,
+    output reg [`HF_DEC_W*`HF_XC_W-1:0] d1_cause_reg,
+    output reg [`HF_DEC_W-1:0] d1_tval_next_reg,
+    output reg [`HF_DEC_W-1:0] d1_pred_taken_reg,
+    output reg [`HF_DEC_W-1:0] d1_last_reg,
+    output reg [`HF_DEC_W*`HF_OFF_W-1:0] d1_start_reg,
     output wire empty
 );
 
@@ -79,10 +77,9 @@ module hf_uopc_ibuf (
     end
   endfunction
 
-  // block entries
+  // block entries, contiguous from the head
   reg [SLOT_W-1:0] head_reg;
-  reg [CNT_W-1:0] count_reg;
-  reg [DEPTH-1:0] final_reg;
+  reg [DEPTH-1:0] valid_reg;
   reg [PTR_W-1:0] ptr_reg[0:DEPTH-1];
   reg [BASE_W-1:0] base_reg[0:DEPTH-1];
   reg [OFF_W-1:0] start_reg[0:DEPTH-1];
@@ -95,72 +92,47 @@ module hf_uopc_ibuf (
   reg [DEPTH-1:0] taken_reg;
   reg [DEPTH-1:0] straddle_taken_reg;
 
-  assign pd_ready = count_reg < DEPTH;
-  assign empty = count_reg == {CNT_W{1'b0}};
+  reg [CNT_W-1:0] count;
 
-
-  // entry order, kill and final lookup
-  reg [DEPTH-1:0] occupied;
-  reg [DEPTH-1:0] kill;
-  reg [DEPTH-1:0] named;
-  reg [CNT_W-1:0] survivors;
-  reg lookup_hit;
-  reg [SLOT_W-1:0] lookup_slot;
-  reg [SLOT_W-1:0] slot;
-
-  always @* begin : entry_scan
+  always @* begin : occupancy
     integer r;
-    occupied = {DEPTH{1'b0}};
-    kill = {DEPTH{1'b0}};
-    named = {DEPTH{1'b0}};
-    survivors = {CNT_W{1'b0}};
-    lookup_hit = 1'b0;
-    lookup_slot = head_reg;
-    for (r = DEPTH - 1; r >= 0; r = r - 1) begin
-      slot = head_reg + r[SLOT_W-1:0];
-      if (r < count_reg) begin
-        occupied[slot] = 1'b1;
-        if (!final_reg[slot]) begin
-          lookup_hit  = 1'b1;
-          lookup_slot = slot;
-        end
-      end
-    end
+    count = {CNT_W{1'b0}};
     for (r = 0; r < DEPTH; r = r + 1) begin
-      kill[r] = occupied[r] && dropped(ptr_reg[r]);
-      named[r] = occupied[r] && rd_valid && !rd_all && rd_keep && !rd_flush_self &&
-          ptr_reg[r] == rd_ptr;
-      survivors = survivors + {{CNT_W - 1{1'b0}}, occupied[r] && !kill[r]};
+      count = count + {{CNT_W - 1{1'b0}}, valid_reg[r]};
     end
   end
 
-  assign de_ptr = lookup_hit ? ptr_reg[lookup_slot] : pd_ptr;
+  assign pd_ready = !(&valid_reg);
+  assign empty = !(|valid_reg);
 
-  wire quiet = !rd_valid && !fence_hold;
-  wire write = pd_valid && pd_ready && !fence_hold && !dropped(pd_ptr);
-  wire [SLOT_W-1:0] tail = head_reg + count_reg[SLOT_W-1:0];
+  wire write = pd_valid && pd_ready && !fence_hold;
+  wire [SLOT_W-1:0] tail = head_reg + count[SLOT_W-1:0];
 
   // head and next block
   wire [SLOT_W-1:0] head_slot = head_reg;
   wire [SLOT_W-1:0] next_slot = head_reg + 1'b1;
-  wire head_final = final_reg[head_slot] || de_final;
-  wire [OFF_W-1:0] head_end = final_reg[head_slot] ? end_reg[head_slot] : de_end;
-  wire head_taken = final_reg[head_slot] ? taken_reg[head_slot] : de_taken;
+  wire [OFF_W-1:0] head_end = end_reg[head_slot];
+  wire head_taken = taken_reg[head_slot];
 
-  // A redirect that keeps a block and does not name it does not hold its issue.
-  wire go = !fence_hold && !kill[head_slot] && !named[head_slot] && issue_allow;
-  wire head_ready = go && count_reg != 0 && head_final;
-  wire next_ready = count_reg > 1 && final_reg[next_slot] && !kill[next_slot] && !named[next_slot];
+  // Issue does not look at the redirect, whose drop clears the lanes at D1. The queue
+  // credit and the fence gate the lanes and the updates last, off the selection path.
+  wire go = !fence_hold && issue_allow;
+  wire head_present = valid_reg[head_slot];
+  wire next_ready = valid_reg[next_slot];
 
-  wire [PARCELS-1:0] elig_head = head_ready ? rem_reg[head_slot] & up_to(head_end) : 0;
+  wire [PARCELS-1:0] elig_head = head_present ? rem_reg[head_slot] & up_to(head_end) : 0;
   wire [4:0] head_count = count_ones(elig_head);
-  wire head_done = head_ready && head_count <= LANES;
-  wire [PARCELS-1:0] elig_next = head_done && next_ready ? rem_reg[next_slot] & up_to(
+  wire head_fits = head_present && head_count <= LANES;
+  wire [PARCELS-1:0] elig_next = head_fits && next_ready ? rem_reg[next_slot] & up_to(
       end_reg[next_slot]
   ) : 0;
   wire [4:0] next_room = LANES - head_count;
   wire [4:0] next_count = count_ones(elig_next);
-  wire next_done = head_done && next_ready && next_count <= next_room;
+  wire next_fits = head_fits && next_ready && next_count <= next_room;
+
+  wire head_ready = go && head_present;
+  wire head_done = go && head_fits;
+  wire next_done = go && next_fits;
 
   // lane positions by prefix count
   reg [4:0] head_rank[0:PARCELS-1];
@@ -194,6 +166,16 @@ module hf_uopc_ibuf (
 
   // lane mux
   reg [4:0] lane_rank;
+  reg [LANES-1:0] lane_valid;
+  reg [LANES*INSN_W-1:0] lane_insn;
+  reg [LANES*VA_W-1:0] lane_pc;
+  reg [LANES*PTR_W-1:0] lane_ptr;
+  reg [LANES-1:0] lane_fault;
+  reg [LANES*XC_W-1:0] lane_cause;
+  reg [LANES-1:0] lane_tval_next;
+  reg [LANES-1:0] lane_pred_taken;
+  reg [LANES-1:0] lane_last;
+  reg [LANES*OFF_W-1:0] lane_start;
 
   always @* begin : lane_select
     integer p;
@@ -209,10 +191,10 @@ module hf_uopc_ibuf (
     lane_last = {LANES{1'b0}};
     lane_start = {LANES * OFF_W{1'b0}};
     for (k = 0; k < LANES; k = k + 1) begin
-      if (head_done && k[4:0] + 5'd1 == head_count) begin
+      if (head_fits && k[4:0] + 5'd1 == head_count) begin
         lane_last[k] = 1'b1;
       end
-      if (next_done && k[4:0] + 5'd1 == head_count + next_count) begin
+      if (next_fits && k[4:0] + 5'd1 == head_count + next_count) begin
         lane_last[k] = 1'b1;
       end
       lane_rank = k[4:0] - head_count;
@@ -256,40 +238,33 @@ module hf_uopc_ibuf (
     end
   end
 
-  // pointers and valid state
-  wire [1:0] freed = head_done ? (next_done ? 2'd2 : 2'd1) : 2'd0;
+  // valid bits; the redirect only clears them, the written entry by its own pointer
+  reg [DEPTH-1:0] written;
+  reg [DEPTH-1:0] freed;
+  reg [DEPTH-1:0] kill;
 
-  always @(posedge clk) begin : state_update
+  always @* begin : valid_scan
     integer r;
+    for (r = 0; r < DEPTH; r = r + 1) begin
+      written[r] = write && tail == r[SLOT_W-1:0];
+      freed[r] = (head_done && head_slot == r[SLOT_W-1:0]) ||
+          (next_done && next_slot == r[SLOT_W-1:0]);
+      kill[r] = written[r] ? dropped(pd_ptr) : dropped(ptr_reg[r]);
+    end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
       head_reg  <= {SLOT_W{1'b0}};
-      count_reg <= {CNT_W{1'b0}};
-      final_reg <= {DEPTH{1'b0}};
+      valid_reg <= {DEPTH{1'b0}};
     end else begin
-      head_reg  <= head_reg + {{SLOT_W - 2{1'b0}}, freed};
-      count_reg <= survivors - {1'b0, freed} + {{CNT_W - 1{1'b0}}, write};
-      for (r = 0; r < DEPTH; r = r + 1) begin
-        if (named[r]) begin
-          final_reg[r] <= 1'b0;
-        end else if (quiet && lookup_hit && lookup_slot == r[SLOT_W-1:0] && de_final) begin
-          final_reg[r] <= 1'b1;
-        end
-      end
-      if (write) begin
-        final_reg[tail] <= quiet && !lookup_hit && de_final;
-      end
+      head_reg  <= head_reg + (head_done ? (next_done ? 2'd2 : 2'd1) : 2'd0);
+      valid_reg <= (valid_reg & ~freed | written) & ~kill;
     end
   end
 
   // entry contents
-  always @(posedge clk) begin : entry_update
-    integer r;
-    for (r = 0; r < DEPTH; r = r + 1) begin
-      if (quiet && lookup_hit && lookup_slot == r[SLOT_W-1:0] && de_final) begin
-        end_reg[r]   <= de_end;
-        taken_reg[r] <= de_taken;
-      end
-    end
+  always @(posedge clk) begin
     if (head_ready) begin
       rem_reg[head_slot] <= rem_reg[head_slot] & ~head_issue;
     end
@@ -305,11 +280,41 @@ module hf_uopc_ibuf (
       fault_reg[tail] <= pd_fault;
       cause_reg[tail] <= in_cause;
       tval_reg[tail]  <= |(pd_tval_next & pd_fault);
-      end_reg[tail]   <= de_end;
-      taken_reg[tail] <= de_taken;
-    end
-    if (write) begin
+      end_reg[tail]   <= pd_end;
+      taken_reg[tail] <= pd_taken;
       straddle_taken_reg[tail] <= pd_straddle_taken;
+    end
+  end
+
+  // D1 lane registers
+  reg [LANES-1:0] lane_kill;
+
+  always @* begin : lane_drop
+    integer k;
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_kill[k] = dropped(lane_ptr[PTR_W*k+:PTR_W]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || fence_hold) begin
+      d1_valid_reg <= {LANES{1'b0}};
+    end else begin
+      d1_valid_reg <= go ? lane_valid & ~lane_kill : {LANES{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (go && |lane_valid) begin
+      d1_insn_reg <= lane_insn;
+      d1_pc_reg <= lane_pc;
+      d1_ptr_reg <= lane_ptr;
+      d1_fault_reg <= lane_fault;
+      d1_cause_reg <= lane_cause;
+      d1_tval_next_reg <= lane_tval_next;
+      d1_pred_taken_reg <= lane_pred_taken;
+      d1_last_reg <= lane_last;
+      d1_start_reg <= lane_start;
     end
   end
 

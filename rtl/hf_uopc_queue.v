@@ -14,17 +14,17 @@ module hf_uopc_queue (
     output wire [5:0] count,
     output wire [`HF_DEC_W-1:0] m_uop_valid,
     input wire m_uop_ready,
-    output reg [`HF_DEC_W*`HF_UOP_W-1:0] m_uop_data
+    output wire [`HF_DEC_W*`HF_UOP_W-1:0] m_uop_data
 );
 
   localparam LANES = `HF_DEC_W;
-  localparam IN_LANES = `HF_UC_BLOCK_UOPS;
-  localparam BANK_W = 3;
-  localparam ROWS = 4;
-  localparam ROW_W = 2;
-  localparam DEPTH = LANES * ROWS;
-  localparam POS_W = BANK_W + ROW_W;
+  localparam BANKS = `HF_UC_BLOCK_UOPS;
+  localparam BANK_W = 4;
+  localparam ROWS = 2;
+  localparam DEPTH = BANKS * ROWS;
+  localparam POS_W = BANK_W + 1;
   localparam CNT_W = POS_W + 1;
+  localparam GROUP_W = 4;
   localparam UOP_W = `HF_UOP_W;
   localparam PTR_W = `HF_FTQ_PTR_W;
   localparam FTQ_LSB = `HF_UOP_FTQ_LSB;
@@ -32,100 +32,152 @@ module hf_uopc_queue (
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
 
-  // entry j lives in bank j % 8, row j / 8; rows 0-1 and 2-3 are separate arrays
-  // so that each stays under the 4,096-bit flop limit
-  localparam HALF = DEPTH / 2;
-  reg [UOP_W-1:0] mem_low[0:HALF-1];
-  reg [UOP_W-1:0] mem_high[0:HALF-1];
+  // entry j is row j / 16 of bank j % 16
+  reg [UOP_W-1:0] row0_reg[0:BANKS-1];
+  reg [UOP_W-1:0] row1_reg[0:BANKS-1];
+  reg [DEPTH-1:0] valid_reg;
   reg [POS_W-1:0] head_reg;
+  reg [GROUP_W-1:0] shown_reg;
+
+  // occupancy from the valid bits, which stay contiguous from the head
+  reg [CNT_W-1:0] occupied;
+
+  always @* begin : occupancy
+    integer j;
+    occupied = {CNT_W{1'b0}};
+    for (j = 0; j < DEPTH; j = j + 1) begin
+      occupied = occupied + {{CNT_W - 1{1'b0}}, valid_reg[j]};
+    end
+  end
+
+  // The credit count given to D0 and the delivery stage is registered without the
+  // redirect's clears, so it is an upper bound for one cycle after a drop.
   reg [CNT_W-1:0] count_reg;
-  reg [BANK_W:0] shown_reg;
-
   assign count = count_reg;
+  wire [POS_W-1:0] tail = head_reg + occupied[POS_W-1:0];
 
-
-  // group at the rename port, held while stalled; only a flush may withdraw it
-  wire [BANK_W:0] avail = count_reg > LANES ? LANES[BANK_W:0] : count_reg[BANK_W:0];
-  wire [BANK_W:0] group = shown_reg != 0 ? shown_reg : avail;
+  // group at the rename port, held while stalled
+  wire [GROUP_W-1:0] avail = occupied > LANES ? LANES[GROUP_W-1:0] : occupied[GROUP_W-1:0];
+  wire [GROUP_W-1:0] group = shown_reg != 0 ? shown_reg : avail;
   wire flush = rd_valid && (rd_all || rd_flush_self);
-  wire take = m_uop_ready && group != 0 && !flush && !fence_hold;
+  wire take = m_uop_ready && group != 0 && !fence_hold;
 
   assign m_uop_valid = rst_n ? ~({LANES{1'b1}} << group) : {LANES{1'b0}};
 
-  // banked read, rotated into lanes
-  reg [UOP_W-1:0] bank_out [0:LANES-1];
-  reg [ROW_W-1:0] read_row;
-
-  always @* begin : bank_read
-    integer bank;
-    integer k;
-    for (bank = 0; bank < LANES; bank = bank + 1) begin
-      read_row = head_reg[POS_W-1:BANK_W] + {{ROW_W - 1{1'b0}}, bank[BANK_W-1:0] < head_reg[BANK_W-1:0]};
-      bank_out[bank] = read_row[ROW_W-1] ? mem_high[{read_row[0], bank[BANK_W-1:0]}] :
-          mem_low[{read_row[0], bank[BANK_W-1:0]}];
-    end
-    for (k = 0; k < LANES; k = k + 1) begin
-      m_uop_data[UOP_W*k+:UOP_W] = bank_out[(head_reg[BANK_W-1:0]+k[BANK_W-1:0])%LANES];
-    end
-  end
-
-  // redirect kill
-  reg [DEPTH-1:0] kill;
-  reg [CNT_W-1:0] survivors;
-  reg [POS_W-1:0] offset;
-  reg [PTR_W-1:0] entry_ptr;
-
-  always @* begin : kill_scan
-    integer j;
-    survivors = {CNT_W{1'b0}};
-    for (j = 0; j < DEPTH; j = j + 1) begin
-      offset = j[POS_W-1:0] - head_reg;
-      entry_ptr = j < HALF ? mem_low[j%HALF][FTQ_LSB+:PTR_W] : mem_high[j%HALF][FTQ_LSB+:PTR_W];
-      kill[j] = dropped(entry_ptr);
-      if ({1'b0, offset} < count_reg && !kill[j]) begin
-        survivors = survivors + 1'b1;
-      end
-    end
-  end
-
-  // write from the decoders or the micro-op cache, lanes contiguous from 0
-  wire [POS_W-1:0] tail = head_reg + count_reg[POS_W-1:0];
-  reg  [CNT_W-1:0] in_count;
+  reg [CNT_W-1:0] in_count;
 
   always @* begin : input_count
-    integer k;
+    integer i;
     in_count = {CNT_W{1'b0}};
-    for (k = 0; k < IN_LANES; k = k + 1) begin
-      in_count = in_count + {{CNT_W - 1{1'b0}}, in_valid[k]};
+    for (i = 0; i < BANKS; i = i + 1) begin
+      in_count = in_count + {{CNT_W - 1{1'b0}}, in_valid[i]};
     end
   end
 
-  // lane k goes to position tail + k: bank (tail + k) % 8, row (tail + k) / 8
-  always @(posedge clk) begin : bank_write
-    integer k;
-    reg [POS_W-1:0] position;
-    for (k = 0; k < IN_LANES; k = k + 1) begin
-      position = tail + k[POS_W-1:0];
-      if (in_valid[k] && !fence_hold) begin
-        if (position[POS_W-1]) begin
-          mem_high[position[POS_W-2:0]] <= in_uop[UOP_W*k+:UOP_W];
-        end else begin
-          mem_low[position[POS_W-2:0]] <= in_uop[UOP_W*k+:UOP_W];
-        end
+  // write rotator: lane i to bank (tail + i) mod 16
+  reg [BANKS*UOP_W-1:0] rot_uop[0:BANK_W];
+  reg [BANKS-1:0] rot_valid[0:BANK_W];
+
+  always @* begin : write_rotate
+    integer s;
+    integer b;
+    integer from;
+    rot_uop[0] = in_uop;
+    rot_valid[0] = in_valid;
+    for (s = 0; s < BANK_W; s = s + 1) begin
+      for (b = 0; b < BANKS; b = b + 1) begin
+        from = tail[s] ? (b + BANKS - (1 << s)) % BANKS : b;
+        rot_uop[s+1][UOP_W*b+:UOP_W] = rot_uop[s][UOP_W*from+:UOP_W];
+        rot_valid[s+1][b] = rot_valid[s][from];
       end
+    end
+  end
+
+  wire [BANKS*UOP_W-1:0] bank_in = rot_uop[BANK_W];
+  wire [BANKS-1:0] bank_write = rot_valid[BANK_W];
+
+  // a bank below the tail's bank takes its lane in the row after the tail's
+  reg [BANKS-1:0] write_row;
+  reg [BANKS-1:0] read_row;
+
+  always @* begin : row_select
+    integer b;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      write_row[b] = tail[BANK_W] ^ (b < tail[BANK_W-1:0]);
+      read_row[b]  = head_reg[BANK_W] ^ (b < head_reg[BANK_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin : bank_update
+    integer b;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (bank_write[b] && !write_row[b]) begin
+        row0_reg[b] <= bank_in[UOP_W*b+:UOP_W];
+      end
+      if (bank_write[b] && write_row[b]) begin
+        row1_reg[b] <= bank_in[UOP_W*b+:UOP_W];
+      end
+    end
+  end
+
+  // read rotator: bank (head + k) mod 16 to lane k
+  reg [BANKS*UOP_W-1:0] bank_out;
+  reg [BANKS*UOP_W-1:0] read_rot[0:BANK_W];
+
+  always @* begin : read_rotate
+    integer b;
+    integer s;
+    integer from;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      bank_out[UOP_W*b+:UOP_W] = read_row[b] ? row1_reg[b] : row0_reg[b];
+    end
+    read_rot[0] = bank_out;
+    for (s = 0; s < BANK_W; s = s + 1) begin
+      for (b = 0; b < BANKS; b = b + 1) begin
+        from = head_reg[s] ? (b + (1 << s)) % BANKS : b;
+        read_rot[s+1][UOP_W*b+:UOP_W] = read_rot[s][UOP_W*from+:UOP_W];
+      end
+    end
+  end
+
+  assign m_uop_data = read_rot[BANK_W][LANES*UOP_W-1:0];
+
+  // Valid bits. The redirect only clears them: an entry written in this cycle
+  // is compared by the pointer it is written with.
+  reg [DEPTH-1:0] written;
+  reg [DEPTH-1:0] taken;
+  reg [DEPTH-1:0] kill;
+  reg [PTR_W-1:0] entry_ptr;
+  reg [POS_W-1:0] offset;
+
+  always @* begin : valid_scan
+    integer j;
+    for (j = 0; j < DEPTH; j = j + 1) begin
+      written[j] = bank_write[j%BANKS] && write_row[j%BANKS] == (j >= BANKS);
+      if (written[j]) begin
+        entry_ptr = bank_in[UOP_W*(j%BANKS)+FTQ_LSB+:PTR_W];
+      end else if (j >= BANKS) begin
+        entry_ptr = row1_reg[j%BANKS][FTQ_LSB+:PTR_W];
+      end else begin
+        entry_ptr = row0_reg[j%BANKS][FTQ_LSB+:PTR_W];
+      end
+      offset = j[POS_W-1:0] - head_reg;
+      taken[j] = take && {1'b0, offset} < {{POS_W - GROUP_W + 1{1'b0}}, group};
+      kill[j] = dropped(entry_ptr);
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
-      head_reg  <= {POS_W{1'b0}};
+      valid_reg <= {DEPTH{1'b0}};
       count_reg <= {CNT_W{1'b0}};
-      shown_reg <= {BANK_W + 1{1'b0}};
+      head_reg  <= {POS_W{1'b0}};
+      shown_reg <= {GROUP_W{1'b0}};
     end else begin
-      head_reg <= head_reg + (take ? {{POS_W - BANK_W - 1{1'b0}}, group} : {POS_W{1'b0}});
-      count_reg <= survivors - (take ? {{CNT_W - BANK_W - 1{1'b0}}, group} : {CNT_W{1'b0}}) +
-          in_count;
-      shown_reg <= !flush && group != 0 && !m_uop_ready ? group : {BANK_W + 1{1'b0}};
+      valid_reg <= (valid_reg & ~taken | written) & ~kill;
+      count_reg <= occupied + in_count - (take ? {{CNT_W - GROUP_W{1'b0}}, group} : {CNT_W{1'b0}});
+      head_reg  <= head_reg + (take ? {{POS_W - GROUP_W{1'b0}}, group} : {POS_W{1'b0}});
+      shown_reg <= !flush && group != 0 && !m_uop_ready ? group : {GROUP_W{1'b0}};
     end
   end
 

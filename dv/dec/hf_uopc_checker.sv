@@ -5,9 +5,13 @@ module hf_uopc_checker (
     input logic rst_n,
     input logic pd_valid,
     input logic pd_ready,
+    input logic [`HF_FTQ_PTR_W-1:0] pd_ptr,
     input logic rd_valid,
     input logic rd_all,
+    input logic rd_keep,
     input logic rd_flush_self,
+    input logic [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input logic ibuf_empty,
     input logic fence_hold,
     input logic [`HF_DEC_W-1:0] m_uop_valid,
     input logic m_uop_ready,
@@ -67,5 +71,20 @@ module hf_uopc_checker (
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 32);
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count + d1_count <= 40);
+
+  // a block written in the cycle of a redirect that names and keeps it stays
+  logic kept_write;
+  int kept_writes;
+  assign kept_write = pd_valid && pd_ready && !fence_hold && rd_valid && !rd_all && rd_keep &&
+      !rd_flush_self && pd_ptr == rd_ptr;
+  a_kept_write :
+  assert property (@(posedge clk) disable iff (!rst_n) kept_write |=> !ibuf_empty);
+
+  initial kept_writes = 0;
+  always @(posedge clk) begin
+    if (rst_n && kept_write) kept_writes <= kept_writes + 1;
+  end
+  final $display("hf_uopc_checker %m: %0d blocks written in a redirect cycle that keeps them",
+                 kept_writes);
 
 endmodule

@@ -6,17 +6,37 @@ module hf_uopc_queue_checker (
     input logic rd_valid,
     input logic rd_all,
     input logic rd_flush_self,
+    input logic [31:0] valid_reg,
+    input logic [31:0] written,
+    input logic [31:0] taken,
+    input logic [31:0] kill,
+    input logic [4:0] head_reg,
+    input logic [5:0] occupied,
     input logic [5:0] count_reg,
-    input logic [5:0] survivors,
     input logic take,
     input logic [3:0] group
 );
 
+  logic [31:0] from_head;
+  assign from_head = {valid_reg, valid_reg} >> head_reg;
+
   // early redirects and overrides name blocks that have not reached the queue
   a_soft_redirect_spares_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && !rd_all && !rd_flush_self |-> survivors == count_reg);
+      rd_valid && !rd_all && !rd_flush_self |-> (kill & (valid_reg | written)) == 0);
   a_take_within_count :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> group <= count_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> group <= occupied);
+
+  // entries run from the head without a gap, and a write never lands on one
+  a_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) (from_head & (from_head + 1'b1)) == 0);
+  a_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) (written & valid_reg & ~taken) == 0);
+
+  // registered credit: exact, except for one cycle after a redirect clears entries
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg >= occupied);
+  a_credit_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_valid |=> count_reg == occupied);
 
 endmodule

@@ -72,7 +72,6 @@ module tb_pdec;
 
   // ftq reads
   logic [PTR_W-1:0] pe_ptr;
-  logic [PTR_W-1:0] de_ptr;
   logic er_valid;
   logic [PTR_W-1:0] er_ptr;
   logic [3:0] er_end;
@@ -117,6 +116,8 @@ module tb_pdec;
   assign rd_ptr = er_ptr;
 
   logic pd_straddle_taken;
+  logic [3:0] pd_end;
+  logic pd_taken;
 
   hf_pdec u_pdec (
       .clk(clk),
@@ -172,6 +173,8 @@ module tb_pdec;
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
       .pd_straddle_taken(pd_straddle_taken),
+      .pd_end(pd_end),
+      .pd_taken(pd_taken),
       .busy(pdec_busy),
       .straddle_wait(pdec_wait)
   );
@@ -193,6 +196,8 @@ module tb_pdec;
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
       .pd_straddle_taken(pd_straddle_taken),
+      .pd_end(pd_end),
+      .pd_taken(pd_taken),
       .ftq_va_ovf('0),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
@@ -251,12 +256,6 @@ module tb_pdec;
       .uw_slot_target(),
       .uc_delivered(),
       .dec_delivered(),
-      .de_ptr(de_ptr),
-      .de_final(ftq_final[de_ptr[5:0]]),
-      .de_end(ftq_end[de_ptr[5:0]]),
-      .de_taken(ftq_taken[de_ptr[5:0]]),
-      .de_target(ftq_target[de_ptr[5:0]]),
-      .de_cfi(3'd0),
       .m_uop_valid(m_uop_valid),
       .m_uop_ready(m_uop_ready),
       .m_uop_data(m_uop_data),
