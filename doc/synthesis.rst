@@ -422,6 +422,18 @@ Inside the predictor units the following structures are deep or large:
 * ``hf_ghist`` keeps the 52 history tap multiplexers of 1,024 to 1, about
   64,000 cells with the history buffers. Their selects come from registers,
   and its failing paths enter from the redirect.
+* The redirect reaches the instruction buffer, the D1 lanes and the micro-op
+  queue of ``hf_uopc`` only as a clear of valid bits, and D0 reads only
+  registers of the buffer and the queue, since predecode passes each block
+  with its final end. The micro-op queue is 16 banks of two rows behind a
+  lane rotator instead of 32 entries with a 16-way input multiplexer each.
+  The queue alone, with the boundary constraints above (``make
+  synth-hf_uopc_queue SYN_UNITS=hf_uopc_queue``, WC), has 60,451 cells and a
+  worst setup slack of +205.4 ps, on the path from the entry valid bits to
+  ``m_uop_valid``, with hold met. It had 140,851 cells in run 3. The unit
+  runs of ``hf_uopc`` before and after the change and of
+  ``hf_uopc_ibuf`` alone had not finished when this was written, so no
+  figure is given for them.
 
 Arrays kept in flops
 --------------------
