@@ -570,11 +570,13 @@ for each fault before its RTL was written.
      - Predecode passes every block with its final end and direction
        (``pd_end``, ``pd_taken``), and the buffer reads nothing from the
        FTQ.
-     - ``make synth-hf_uopc`` (no path from a port through D0)
+     - ``test-dec``, ``test-top`` (lat_ic_straddle); the timing of D0 is
+       not yet measured (README known issues)
    * - T7
      - Instruction ranks formed at the buffer write would sit behind the
        boundary chain of predecode.
      - medium
      - No rank is formed at the write. D0 forms the ranks from registered
        starts, the registered end and the issued-parcel mask.
-     - ``make synth-hf_uopc``
+     - ``test-dec``, ``test-top``; the timing of D0 is not yet measured
+       (README known issues)
