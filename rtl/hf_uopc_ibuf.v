@@ -242,9 +242,15 @@ module hf_uopc_ibuf (
   reg [DEPTH-1:0] written;
   reg [DEPTH-1:0] freed;
   reg [DEPTH-1:0] kill;
+  reg [LANES-1:0] lane_kill;
 
+  // one process calls the drop function, so that its variables have one driver
   always @* begin : valid_scan
     integer r;
+    integer k;
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_kill[k] = dropped(lane_ptr[PTR_W*k+:PTR_W]);
+    end
     for (r = 0; r < DEPTH; r = r + 1) begin
       written[r] = write && tail == r[SLOT_W-1:0];
       freed[r] = (head_done && head_slot == r[SLOT_W-1:0]) ||
@@ -287,14 +293,6 @@ module hf_uopc_ibuf (
   end
 
   // D1 lane registers
-  reg [LANES-1:0] lane_kill;
-
-  always @* begin : lane_drop
-    integer k;
-    for (k = 0; k < LANES; k = k + 1) begin
-      lane_kill[k] = dropped(lane_ptr[PTR_W*k+:PTR_W]);
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
