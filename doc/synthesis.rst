@@ -430,10 +430,14 @@ Inside the predictor units the following structures are deep or large:
   The queue alone, with the boundary constraints above (``make
   synth-hf_uopc_queue SYN_UNITS=hf_uopc_queue``, WC), has 60,451 cells and a
   worst setup slack of +205.4 ps, on the path from the entry valid bits to
-  ``m_uop_valid``, with hold met. It had 140,851 cells in run 3. The unit
-  runs of ``hf_uopc`` before and after the change and of
-  ``hf_uopc_ibuf`` alone had not finished when this was written, so no
-  figure is given for them.
+  ``m_uop_valid``, with hold met. The buffer alone (``make
+  synth-hf_uopc_ibuf SYN_UNITS=hf_uopc_ibuf``) has 32,821 cells and a worst
+  setup slack of -653.0 ps at WC, on a path from the head pointer through
+  the D0 selection to ``d1_valid_reg``, so D0 still needs the ranks formed
+  ahead of it. ``make synth-hf_uopc`` before the change gave 383,873 cells
+  and -1,767.7 ps at WC, with ``u_ibuf`` at -1,252.8 ps (31,895 cells) and
+  ``u_queue`` at -442.8 ps (142,205 cells). The run of ``hf_uopc`` after
+  the change was not completed.
 
 Arrays kept in flops
 --------------------
