@@ -37,10 +37,13 @@ hf_ghist           1,024-bit circular global history, path history, speculative 
                    commit folded histories, 48-entry checkpoint store
 hf_ras             32-entry committed return stack with a speculative overlay
 hf_ftq             48-entry FTQ with enqueue, fetch, prefetch, commit and train
-                   pointers and the prediction metadata store
-hf_fetch           Fetch pipeline IF0 to IF2; instantiates the fetch buffer
+                   pointers; the prediction metadata and the predecoded
+                   transfers are kept in macros read for training only
+hf_fetch           Fetch pipeline IF0 to IF2; instantiates IF0 selection and
+                   IF1 (hf_fetch_issue), IF2 (hf_fetch_if2), the fetch buffer
                    (hf_fetch_buffer), the way predictor (hf_fetch_waypred),
-                   hf_itlb, hf_icache and hf_prefetch
+                   the output queue (hf_fetch_outq), hf_itlb, hf_icache and
+                   hf_prefetch
 hf_prefetch        Fetch-directed prefetch probes of blocks ahead of fetch
 hf_itlb            48-entry fully associative ITLB, Sv39 and Sv48
 hf_icache          64 KiB, 4-way VIPT instruction cache with pseudo-LRU
@@ -109,10 +112,13 @@ Prediction pipeline
 Stage     Work
 ========  ====================================================================
 F0        Micro-BTB lookup and next-address select in one cycle; FTQ
-          allocation; history update with the micro-BTB's bits; array
-          addresses for the BTB and the tagged and bimodal tables
-F1        Array reads; write-queue forwarding
-F2        Tag compares, provider and alternate, final block prediction, RAS,
+          allocation; array addresses for the BTB and the tagged and bimodal
+          tables from the history as it stands; the micro-BTB's history bits
+          registered in hf_ghist
+F1        Array reads; write-queue forwarding; the history shifted by the
+          bits registered at F0; TAGE tag compares, provider and alternate,
+          corrector threshold compares
+F2        BTB tag compares, final block prediction, RAS,
           FTQ write of the prediction and its metadata, override decision
 ========  ====================================================================
 
@@ -124,6 +130,31 @@ allocated in the broadcast cycle, so a taken branch known only to the main BTB
 costs two bubbles. The micro-BTB is written at F2 on an override or when the
 kinds of branch in the block change, so that F0 shifts the same history bits
 as F2 whenever the two agree.
+
+The history unit shifts once a cycle by at most two bits, taking exactly one
+of: the corrected bits in the cycle after a backend or predecode redirect,
+the override bits in an override broadcast, or the bits of the block issued
+in the cycle before, which it registered with the evict bits tapped at that
+block's head. A block issued in the cycle before a recovery or override is
+younger than the block they keep, so its bits are dropped. The folds read by
+a block issued in cycle ``t + 1`` are this shift of the registered folds, so
+they include the bits of the block issued in ``t``, and the micro-BTB's bits
+reach only registers of ``hf_ghist``.
+
+A micro-BTB entry whose return flag is set ends in a ``RET``, and F0 takes
+the next start from the return-stack top register instead of the entry's
+target, a select of two registers at the end of the one-cycle loop. The top
+register is the one F2 uses in the same cycle, so it lacks the pushes and
+pops of the blocks in F1 and F2, and it is searched again in the two cycles
+after a backend or predecode redirect. F0 therefore uses it only when the
+stack holds a live entry, no block issued in the two cycles before was
+predicted by F0 as a call or return, and no such redirect arrived in those
+two cycles (an override discards the blocks in F1 and F2, so its broadcast
+cycle qualifies). Otherwise the entry's own target is used, which F2 wrote
+with the return address it predicted last time. A micro-BTB return thus runs
+at one block per cycle both when its function is called from several places
+and when it follows its call or another return closely, provided the call
+site repeats in the second case.
 
 A block that the micro-BTB marks as free of conditional branches reads no
 bimodal or tagged table.
@@ -183,8 +214,11 @@ entry.
 Redirects
 ---------
 
-hf_bpu takes redirects from three sources: the backend, predecode and the
-F2 override, in that order of priority. Predecode and override redirects
+hf_bpu takes redirects from three sources: the backend, the early redirect
+and the F2 override, in that order of priority. The early redirect comes
+from predecode or, for a micro-op cache line that ends at a jump inside the
+predicted block, from the delivery stage (Fetch units, section Micro-op
+cache). Early and override redirects
 come from flops of the front end and are arbitrated and broadcast in the
 cycle they are raised. The broadcast carries the FTQ pointer of the block it
 names, whether that block is kept and rewritten, and whether the fetch and
@@ -237,8 +271,11 @@ only when the redirect drops its pointer.
 
 The history bits of a repaired block are computed from the branch slots that
 F2 recorded in its FTQ entry. The return stack and the loop predictor repair
-in the cycle after a backend or predecode redirect, from registered fields,
-so that the overlay search of the stack starts at a flop. The first block
+in the cycle after a backend or predecode redirect, from registered fields.
+The stack restores its pointer, count and live nodes in that cycle and
+searches the top from them in the next, so the overlay search starts at
+flops and never at the checkpoint read. No block reaches F2 in the search
+cycle, because the arrival cycle of a redirect issues none. The first block
 after the redirect does its stack operation at F2 in cycle 3 and finds the
 repaired top.
 
@@ -278,17 +315,19 @@ buffer while the block is live.
 Cycle       Work after a backend or predecode redirect naming block B
 ==========  ===================================================================
 0           Checkpoint read addressed at B, head register loaded from the
-            head copy, B's corrected bits registered; no allocation. A
-            predecode redirect is arbitrated and rewrites B in the FTQ. A
-            backend redirect drops fetch and decode, reads B's FTQ entry and
-            is registered
+            head copy, B's corrected bits registered; no allocation and no
+            table read. A predecode redirect is arbitrated and rewrites B in
+            the FTQ. A backend redirect drops fetch and decode, reads B's FTQ
+            entry and is registered
 1           A backend redirect rewrites B in the FTQ from its register.
-            Return-stack and loop repair. Hash folds = checkpoint folds with
-            B's corrected bits shifted in using the stored evict bits; first
-            block N allocated and issued; N's own bits shifted in with evict
-            bits tapped at the registered head plus B's count; N's row and
-            head written
-2           Block N+1 allocated and issued from the registered folds
+            Return-stack repair of the pointer, count and live nodes; loop
+            repair. Hash folds = checkpoint folds with B's corrected bits
+            shifted in using the stored evict bits; first block N allocated
+            and issued; N's bits and evict bits registered; N's row and head
+            written
+2           Return-stack top searched. N's bits shifted in; block N+1
+            allocated and issued from these folds
+3           N at F2 finds the repaired top
 ==========  ===================================================================
 
 A flush loads the speculative copy from the commit copy in cycle 0 and
@@ -300,14 +339,23 @@ No recovery input and no macro output reaches a 1,024-to-1 tap multiplexer,
 which sees only registered heads plus a two-bit count.
 
 Training updates are offered to the BTB and the tagged tables only when
-their write queues have room, and never in a redirect or override cycle or
-the cycle after it. For a backend redirect these are its arrival cycle and
-the cycle it is applied from its register, so training resumes as early as
-for a redirect applied on arrival, and the arrival cycle issues no read, so a
-queue drains there. The queues therefore have a free slot when the first two
-blocks after a redirect issue, and neither is held. A block whose reads are
-held for another reason is still allocated, and the restored state is
-registered for its later issue.
+their write queues have room, and never in a cycle that can issue a read for
+one of the first two blocks after a redirect, so that neither is held. Those
+are the broadcast cycle of an override and the cycle after it. The arrival
+cycle of a backend or predecode redirect issues no read, so every queue
+drains an entry there and an update accepted in that cycle at most replaces
+it. In cycle 1 the first block reads, and an update is offered only when no
+queue was full and none accepted an update in cycle 0, which leaves room for
+the read of block N+1 in cycle 2. The decision reads flops only. A block
+whose reads are held for another reason is still allocated, and the restored
+state is registered for its later issue.
+
+Training in cycles 0 and 1 frees an FTQ entry by cycle 2 when the oldest
+block has committed by cycle 0. A redirect into a full FTQ whose named block
+is the second youngest needs that entry for block N+1, because the rewind
+frees only the one that N takes in cycle 1. When the oldest block commits
+later, as after retirement held until delivery stops, N+1 waits for its
+training and is allocated in cycle 3 or later.
 
 Predecode accepts a block at IF3 only after F2 or a redirect has written its
 FTQ entry, so the early-redirect rules are always applied to the final
@@ -403,7 +451,15 @@ is taken instead from the table's last eight writes, which are kept in flops,
 because in a tight loop several blocks of one row train before any of them is
 read again. The corrector tables keep their own last eight writes for the
 same reason. Usefulness decay clears one bit plane of every table in one
-cycle through per-row stale flags.
+cycle through per-row stale flags. The flags are set in the cycle after the
+decay, and a read in that cycle takes the pending plane with them, so every
+read after the decay sees it.
+
+The TAGE provider and alternate are selected in F1 from the rows as read and
+held for F2, so the TAGE directions leave flops at F2. The loop predictor
+forms its result for each of the 16 parcel offsets of the window from its
+registers, and the final direction of a slot is the entry of its BTB slot
+offset, which arrives late in F2.
 
 Fetch pipeline
 --------------
@@ -453,6 +509,55 @@ written into the queue in U, one cycle after IF2, so that rename sees it five
 cycles after a backend redirect rather than in the fourth cycle of the plan's
 count: the first block's F2 result is only ready in cycle 4. The rules are
 in the fetch units section.
+
+Redirect to rename
+~~~~~~~~~~~~~~~~~~
+
+The tables below follow the first block N of a backend redirect through
+fetch. Cycle 0 is the cycle the port valid is asserted, and a count ends in
+the cycle the micro-op is shown to rename. N is allocated in cycle 1 and IF0
+takes it from the FTQ in the same cycle, through the bypass from allocation.
+
+======  ====================================================================
+Cycle   Icache hit
+======  ====================================================================
+0       Port valid clears every valid bit of fetch, predecode, decode, the
+        delivery stage and the micro-op queue. No block is taken from the
+        FTQ. F0 loads the target and the redirect is registered
+1       Registered redirect broadcast and FTQ rewind. F0 allocates N and
+        IF0 takes it: micro-op cache partial tags (miss), ITLB and icache
+        addresses, all four data ways
+2       IF1: ITLB lookup, icache tag and data reads. F1 of N, and F0
+        allocates N+1, which enters IF0
+3       IF2: tag compare, window into the output queue. F2 of N writes its
+        FTQ entry, so N is final
+4       IF3: predecode of N
+5       D0: final-end gating and alignment
+6       D1: decode, micro-op queue write
+7       First micro-op of N at rename
+======  ====================================================================
+
+A redirect to a 32-bit instruction at parcel 15 of its window waits at IF3
+for N+1, which is predecoded in cycle 5 and stitched there, so its first
+micro-op reaches rename in cycle 8. This case sets the 8-cycle figure of
+``make test-top`` (``lat_ic_straddle``).
+
+======  ====================================================================
+Cycle   Micro-op cache hit
+======  ====================================================================
+0       As for an icache hit
+1       IF0 takes N: the partial tags hit, and the way and the linked way
+        are registered. The ITLB and the icache stay idle
+2       IF1: micro-op cache data read
+3       IF2: full tag check, hand-over to the delivery stage. F2 of N
+        writes its FTQ entry
+4       U: final end read from the FTQ, checks, micro-op queue write
+5       First micro-op of N at rename
+======  ====================================================================
+
+The delivery stage cannot write the queue before cycle 4, because N's final
+end is written at F2 in cycle 3. ``make test-top`` measures this path in
+``lat_uc_straddle`` and ``lat_uc_hit``.
 
 Every fetched block is held in a four-entry fetch buffer until it is
 delivered, so a block that misses, waits for a walk or reads the wrong way is

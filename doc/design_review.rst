@@ -580,3 +580,130 @@ for each fault before its RTL was written.
        starts, the registered end and the issued-parcel mask.
      - ``test-dec``, ``test-top``; the timing of D0 is not yet measured
        (README known issues)
+
+Registered fetch head
+---------------------
+
+The plan presented the FTQ head to IF0 from a register and issued the first
+block after a backend redirect from a register that captures the port's
+target. It was read by a reviewer with no part in it. The faults below were
+found in the plan, and the plan was not built, so IF0 still takes the FTQ
+head with the bypass from allocation.
+
+Prediction side timing and the return stack
+-------------------------------------------
+
+A plan for the unit timing budget moved the micro-BTB's history bits into a
+register of ``hf_ghist``, split the return-stack repair from its top search,
+let a micro-BTB return take the return-stack top at F0 and let training go
+on in the arrival cycle of a backend or predecode redirect. It also gave an
+empty return stack its prediction. The plan was read by a reviewer with no
+part in it, who worked the cases below through it without simulation. The
+history register, the split repair, the live count and training in the
+arrival cycle showed no fault. Every fault below is fixed in the RTL except
+PT2, which is listed in the README known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T8
+     - With the first block issued from a restart register and the second
+       block taken from the head register one cycle after its allocation, a
+       redirect to a 32-bit instruction at parcel 15 stitches one cycle
+       later and reaches rename one cycle past the 8-cycle target.
+     - high
+     - The second block after a backend redirect must be issued the same
+       way (next window of the restart target, matched against the head in
+       its IF1 cycle).
+     - Not built (README known issues)
+   * - T9
+     - A restart lookup with no end hits a micro-op cache line that ends
+       before the final end (micro-BTB miss, line filled on a taken pass),
+       and the delivery stage fails the block, which then reaches rename in
+       cycle 11 instead of 7.
+     - high
+     - The restart block compares the hit way's end with the head's end in
+       IF1 and goes through the icache when the line does not cover it,
+       with a stated exception to the power rules.
+     - Not built (README known issues)
+   * - T10
+     - The plan's redirect timeline counted the cycle of the first micro-op
+       at rename one later than the architecture's count.
+     - low
+     - Cycle 0 is the cycle the redirect is valid and the count ends in the
+       cycle the micro-op is shown to rename. The timelines in the
+       architecture use this count.
+     - ``test-top`` (lat_ic_straddle, lat_uc_straddle)
+   * - T11
+     - A line that keeps a straddling ``JAL`` redirects the next block B
+       from the delivery stage while predecode takes B in the same cycle
+       with its old prediction, so predecode raises a second early
+       redirect for B one cycle later.
+     - medium
+     - Straddling jumps are not cut by the delivery stage. Such a line
+       fails unless B ends at parcel 0 taken, as before, and predecode
+       raises the one early redirect.
+     - The part concerned is not built
+   * - T12
+     - The two early-redirect sources are merged by a multiplexer in
+       ``hf_ifu``, a third unit on the path to ``hf_bpu_redirect``.
+     - low
+     - Not changed. ``hf_bpu`` keeps one early-redirect input, and the
+       select is the delivery stage's valid flop, as for the two
+       write-back ports.
+     - Not checked by a unit run (README known issues)
+   * - T13
+     - The timeline of a line cut at its jump allocated the target block
+       in the broadcast cycle of the early redirect.
+     - low
+     - F0 allocates nothing in an early-redirect cycle, so the target is
+       allocated in cycle 6 and reaches rename in cycle 10. The latency
+       tests measure the first micro-op of the redirected block, at
+       rename in cycle 5.
+     - ``test-top`` (lat_uc_hit, lat_uc_straddle, lat_uc_cold_ubtb)
+   * - PT1
+     - A loop calls a one-block leaf from one place. F0 looks the return up
+       while the call is in F1, so the stack top lacks its push, and F2
+       overrides every iteration, where the entry's stored target was
+       right. The same happens to a return right after another return.
+     - high
+     - F0 takes the stack top only when no block issued in the two cycles
+       before was predicted by F0 as a call or return, and otherwise the
+       entry's target.
+     - ``test-bpu`` (return_leaf, return_micro_btb)
+   * - PT2
+     - Training in the arrival cycle does not help ``lat_ic_full``: the
+       backend has held retirement, so no committed block is left to train
+       at the arrival. The oldest block commits in cycle 0, can train from
+       cycle 1 only, which was quiet, and N+1 was allocated in cycle 3.
+     - high
+     - Not fixed. Training is also offered in cycle 1 when no queue was
+       full and none took an update in cycle 0, which keeps room for the
+       read of N+1 in cycle 2 and helps when the oldest block commits by
+       cycle 0. In ``lat_ic_full`` it commits later and the bound is still
+       missed. The reserve of two FTQ entries that the review proposed is
+       not built.
+     - ``test-top`` (lat_ic_full, known failure in the README)
+   * - PT3
+     - A mispredict redirects to a block ending in a return that hits the
+       micro-BTB. The top register still holds the wrong-path top in
+       cycles 1 and 2, so F0 of the first two blocks takes it and F2
+       overrides.
+     - medium
+     - F0 keeps the entry's target in the two cycles after a backend or
+       predecode redirect.
+     - Not covered by a directed test
+   * - PT4
+     - The interface specification described the micro-BTB return flag as
+       the block containing a return, while F0 now acts on it as a return
+       exit.
+     - low
+     - The flag is specified as the block's exit being a ``RET``, which is
+       what F2 writes.
+     - Interface specification, section Micro-BTB

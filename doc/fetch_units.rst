@@ -346,7 +346,23 @@ Fetch pipeline
 
 ``hf_fetch`` takes blocks from the FTQ head and delivers them in FTQ order,
 either as one 32-byte window per block to predecode or, on a micro-op cache
-hit, to the delivery stage of the micro-op cache in ``hf_uopc``.
+hit, to the delivery stage of the micro-op cache in ``hf_uopc``. It contains
+the following modules:
+
+=====================  ========================================================
+Module                 Contents
+=====================  ========================================================
+``hf_fetch_issue``     IF0 selection between the FTQ head, a buffered block
+                       and a replay; micro-op cache lookup address; IF1
+                       registers and the array read controls
+``hf_fetch_if2``       IF2 registers, the IF2 outcome (hit, fault, wrong way,
+                       delivery, hand-over), the record of the last delivered
+                       block for straddles
+``hf_fetch_buffer``    Four-entry fetch buffer with the status of every block
+``hf_fetch_waypred``   Predicted way of a new block and the way tables
+``hf_fetch_outq``      Four-entry output queue to predecode
+``hf_prefetch``        Fetch-directed prefetch probes
+=====================  ========================================================
 
 ========  ====================================================================
 Stage     Work
@@ -415,6 +431,12 @@ is read in the block's IF0 from flops that hold the set and way of the
 previously dequeued block, and it is written when IF2 delivers a block that
 starts the line after the one delivered before it.
 
+Both way tables are written one cycle after IF2, from a register that holds
+the index and the hit way, so that the tag compare does not drive the
+enables of every entry. A read of the entry that this register is about to
+write takes the register's way, so the tables behave as if written at the
+end of IF2.
+
 The first block after a redirect (``rd_valid``) that has no way from the FTQ
 reads all four data ways. It is the first block dequeued after the redirect
 that is younger than the block the redirect names, or any block after a
@@ -450,6 +472,18 @@ it, so IF2 never stalls. A redirect removes the discarded blocks from every
 stage, the fetch buffer and the output queue in its own cycle, and
 ``fence_hold`` empties all of them. A backend redirect discards every block
 here in the cycle it arrives.
+
+The queue offers its head to predecode from flops. ``fp_valid`` is set
+whenever the queue holds a block, also in the cycle a redirect or
+``fence_hold`` drops that block, and predecode tests the head against the
+redirect itself. A block is pushed only when every older block in the queue
+survives, so it always lands in the slot after the tail. That slot is
+written in every cycle in which IF2 holds a block, and the push only
+advances the count.
+
+The hit way of a block delivered through the icache is written into the
+block's FTQ entry (``hw_valid``, ``hw_ptr``, ``hw_way``) from a register, one
+cycle after delivery. Training reads it only after the block commits.
 
 Decode
 ------
@@ -524,7 +558,9 @@ Organisation
 
 There are 32 sets of 6 ways. The tag state of each way is kept in flops: a
 valid bit, a 20-bit partial tag, the block's start and end parcels, a pair
-flag, a tail flag and the way of its partner. The partial tag is
+flag, a tail flag, a jump flag and the way of its partner. The jump flag is
+set when the line's last instruction is its first ``JAL`` or ``CALL`` and
+ends inside the window. The partial tag is
 ``VA[29:10] ^ VA[47:30] ^ {ASID, priv, mode}``, with the ASID and mode taken
 as zero without translation. The partial tags take 3,840 bits.
 
@@ -543,7 +579,8 @@ Lookup and delivery
 ~~~~~~~~~~~~~~~~~~~
 
 IF0 compares the partial tag, the start parcel and ``end >= FTQ end`` of the
-six head ways of the set. A way filled at parcel 0 with its skip flag set
+six head ways of the set, and a way with its jump flag set matches any FTQ
+end. A way filled at parcel 0 with its skip flag set
 also matches a block that starts at parcel 1, because its micro-ops begin
 there. This serves a redirect to the instruction after a straddle from the
 line that sequential fetch filled. A hit that the fetch buffer has not marked as
@@ -572,6 +609,58 @@ of the block issued before the failure is not taken into the stage again.
 While the delivery stage holds the head, the next block may only follow it
 into the stage in the cycle the head leaves, so a sequence of hits delivers
 one block per cycle. A block behind a waiting head is issued again.
+
+Lines that end at a jump
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A block start without a BTB entry is predicted to the end of its window.
+When its code holds a ``JAL`` or ``CALL`` before that end, predecode ends
+the block at the jump, and the line filled from it ends there too. Such a
+line holds every micro-op up to the jump and the immediate of its target,
+so the delivery stage delivers it and raises the early redirect itself.
+
+IF2 adds the target of the slot that ends at the line's end in place of the
+one for the end fetch saw, when the line ends at a jump before that end.
+The delivery stage cuts the line at its jump when the jump ends before the
+final end, or at the final end with the block predicted not taken, which is
+the rule predecode applies to its first direct jump before the exit. A cut
+line needs the jump's target, from that IF2 sum or from one of the line's
+first two transfers, and the skip and forbid checks of its start. The
+other checks concern the final prediction, which the redirect replaces,
+and do not apply. Otherwise the block fails as described above.
+
+The micro-ops up to the jump are written into the queue, the jump's with
+``pred_taken`` set. In the next cycle flops of the stage present an early
+redirect naming the block, with the jump's end, taken, its target and its
+kind, together with the usual write-back of the block's first two
+transfers. hf_bpu handles it as one from predecode. ``hf_ifu`` merges the
+two sources with a multiplexer selected by the delivery stage's valid flop,
+as it merges the two write-back ports. The two are never valid in one
+cycle, because the stage writes the queue only while the fetch output
+queue, predecode and the decoders are empty, and each raises its early
+redirect with its write-back, which ``a_one_position_writer`` keeps apart.
+A block behind the delivered one may enter the stage in the delivery cycle
+and is dropped by the broadcast before it can be written.
+
+==========  ===================================================================
+Cycle       Backend redirect to a start whose line ends at a ``JAL`` at parcel J
+==========  ===================================================================
+0           Backend redirect arrives and is registered
+1           F0 allocates N to the end of its window; IF0 lookup hits through
+            the jump flag
+2           IF1 data read; F0 allocates N+1
+3           IF2 full tag check and jump target; F2 writes N (end 15, not taken)
+4           Delivery stage cuts the line at J and writes the queue
+5           N's first micro-op at rename; early redirect names N (end J, taken,
+            jump target) and drops N+1
+6           Target block allocated at F0
+10          Target block's first micro-op at rename on a micro-op cache hit
+==========  ===================================================================
+
+A 32-bit ``JAL`` or ``CALL`` that straddles into the next window is not cut
+this way, because the redirect would name the next block, which predecode
+may take in the same cycle with its old prediction. Such a line still fails
+unless the next block ends at parcel 0 taken.
 
 Straddles
 ~~~~~~~~~
@@ -666,6 +755,9 @@ The event counters load only when they count.
 Events
 ~~~~~~
 
+``hf_fetch`` registers its events, so each reaches ``hf_ctl`` one cycle after
+the cycle it describes.
+
 =================  ==========================================================
 Event              Raised
 =================  ==========================================================
@@ -688,16 +780,22 @@ HF_EVF_MISS_STALL  The head of the fetch buffer waits for a refill
 Prefetch
 --------
 
-The FTQ keeps a prefetch pointer besides its fetch pointer. In each cycle
-the effective pointer is the stored one, raised to the fetch pointer when
-fetch has passed it and lowered to the enqueue pointer after a redirect has
-pulled that back. The FTQ presents the block at that pointer
-(``pf_valid``, ``pf_start_pc``) while it lies before the enqueue pointer and
-fewer than ``HF_PF_DIST`` (16) blocks after the fetch pointer, and advances
-the pointer when ``hf_prefetch`` takes the block (``pf_ready``).
+The FTQ keeps a prefetch pointer besides its fetch pointer. At the end of
+every cycle the pointer is advanced when ``hf_prefetch`` takes the block
+(``pf_ready``), raised to the next fetch pointer when fetch passes it, and
+lowered to the enqueue pointer after a redirect has pulled that back. The
+block at the new pointer is registered with ``pf_valid`` and presented in
+the next cycle (``pf_valid``, ``pf_start_pc``). It is valid while it lies
+before the enqueue pointer and fewer than ``HF_PF_DIST`` (16) blocks after
+the fetch pointer. A block is therefore offered to prefetch one cycle after
+its allocation at the earliest. A redirect of the presenting cycle can make
+the offered block stale, and ``hf_prefetch`` drops a block taken in that
+cycle.
 
 ``hf_prefetch`` holds one block taken from the FTQ and probes it in two
-stages:
+stages. It takes the next block when it holds none or when the held block
+is skipped, so ``pf_ready`` depends on its own flops alone, and the block
+after a probe is taken in the cycle after the probe.
 
 ========  ====================================================================
 Stage     Work
@@ -717,6 +815,6 @@ tried again. Prefetch therefore never goes past the first page that the
 ITLB cannot translate, never starts a walk and never reports a fault.
 
 A redirect of any kind, ``fence_hold`` or a clear CTRL[2] empties the held
-block and cancels a probe in P2, and no block is taken while any of them
-lasts. The last probed line is kept across them.
+block and cancels a probe in P2, and a block taken while any of them lasts
+is dropped. The last probed line is kept across them.
 

@@ -439,6 +439,264 @@ Inside the predictor units the following structures are deep or large:
   ``u_queue`` at -442.8 ps (142,205 cells). The run of ``hf_uopc`` after
   the change was not completed.
 
+Unit runs of TAGE and the control unit
+--------------------------------------
+
+``make synth-hf_tage`` applies the timing budget of the architecture at the
+ports of ``hf_tage``. It was run on commit 6c1af2d and on commit e400cc0,
+which changes the following:
+
+* The provider and alternate select and the use of the alternate move from
+  F2 to F1, on the rows as read, and their results are held for F2, so the
+  TAGE directions and metadata leave flops.
+* The corrector compares its sums with the threshold in F1.
+* The loop predictor forms its hit, use, direction and entry for each of the
+  16 parcel offsets from its registers, and the BTB slot offsets only select
+  among them, for the final direction as well.
+* A decay sets the stale flags in the cycle after it, and a read in that
+  cycle takes the pending plane with the flags. The plane clear of the
+  queued and recently written rows loads only the bits of the plane.
+
+Figure (WC unless named)              Commit 6c1af2d    Commit e400cc0
+Cells                                 148,438           143,514
+Macros                                28                28
+Worst setup slack                     -695.8 ps         -524.0 ps
+Total negative setup slack            -118,436 ps       -10,255 ps
+Failing setup endpoints               1,246             26
+Worst hold slack                      27.6 ps           27.6 ps
+Worst setup slack, BC                 -325.1 ps         -258.0 ps
+Worst hold slack, BC                  -3.1 ps           -2.5 ps
+
+The failing endpoints of the first run, by path:
+
+==================================================  ========  =========
+Path                                                Slack     Endpoints
+==================================================  ========  =========
+BTB slot offset to the final direction              -695.8    2
+BTB slot offset to the loop metadata                -659.8    24
+Update metadata to the stale flags (decay)          -108.4    1,024
+Update metadata to the queued rows (decay)          -57.3     190
+F2 tag compare to the TAGE direction                -44.7     4
+Update metadata to the recent row writes (decay)    -7.9      2
+==================================================  ========  =========
+
+In the second run 24 endpoints are loop fields of the metadata output,
+reached from the BTB slot offset input (-524.0 ps). These are paths from an
+input to an output, which the budget does not allow, and they remain
+because the loop tag of a slot depends on its BTB offset, which arrives at
+F2. The other two are the final directions (-456.4 ps), whose worst path
+starts at the F2 block start register and runs through the loop lookup of
+the 32 entries, which settles about 1,080 ps after the clock edge instead
+of 625 ps. The lookup reads entry state that the training, the repair and
+the speculative step of the block before can change in the cycle before,
+so it cannot simply move to F1. The slot offset input drives the per-entry compares of the speculative
+step and the offset multiplexers, and the single-pass ABC mapping buffers it
+through a chain of five buffers before the multiplexers. The hold figure at BC is a write address of a corrector macro
+taken from the update metadata input. The ITTAGE select was made a one-hot
+select of the same kind, so the BTB target passes only the final
+multiplexer and the alternate compare, but ``hf_ittage`` was not
+synthesized alone.
+
+``make synth-hf_ctl`` was run on commit 6c1af2d, on commit e400cc0, whose
+``hf_ctl`` registers every event input, and on commit 9b426f6, which also
+holds the APB address from the setup phase:
+
+====================================  ==========  ==========  ==========
+Figure (WC)                           6c1af2d     e400cc0     9b426f6
+====================================  ==========  ==========  ==========
+Cells                                 15,879      15,983      16,697
+Worst setup slack                     -175.0 ps   -138.2 ps   -91.8 ps
+Total negative setup slack            -4,958 ps   -4,025 ps   -1,035 ps
+====================================  ==========  ==========  ==========
+
+The unit run times the event inputs at 625 ps, so it did not show the path
+of run 3 through three units. In every run the only failing paths end at
+``s_apb_prdata`` and ``s_apb_pslverr``. They start at the address in the
+first two runs and at ``s_apb_psel`` in the third, where ABC merges the
+access-phase gating into the read multiplexer. Every event input now ends
+at a register of ``hf_ctl``.
+=======
+Fetch and FTQ unit runs
+-----------------------
+
+``make synth-hf_fetch`` and ``make synth-hf_ftq`` were run on commit 6c1af2d
+(before) and on the commits that register the fetch-side outputs and move
+the FTQ's predecoded transfers into macros (after: a8c67bb for ``hf_fetch``,
+8a54d1a for ``hf_ftq``). Both apply the port budget of the architecture, so
+every failing endpoint of these runs is an output port reached from an
+input or from deep logic.
+
+=======================================  ============  ============  ============  ============
+Figure (WC setup)                        hf_fetch      hf_fetch      hf_ftq        hf_ftq
+                                         before        after         before        after
+=======================================  ============  ============  ============  ============
+Cells                                    132,652       129,849       120,367       95,969
+Macros                                   12            12            16            19
+Worst slack (ps)                         -1,303.0      -723.0        -1,943.8      -1,087.1
+Total negative slack (ps)                -46,314.8     -37,338.4     -460,168.1    -399,816.8
+Failing endpoints                        72            54            874           834
+=======================================  ============  ============  ============  ============
+
+Inside ``hf_fetch`` no sub-unit fails in either run. The unit run gives
+every input 625 ps, while in run 3 inputs of fetch arrived later from other
+units. The worst slack of each sub-unit (WC, ps) moved as follows, where
+``hf_fetch`` itself held the logic of ``u_issue`` and ``u_if2`` before:
+
+=====================  ========  ========
+Sub-unit               Before    After
+=====================  ========  ========
+``u_issue``            none      584.7
+``u_if2``              none      209.9
+``u_buffer``           283.3     281.3
+``u_waypred``          779.1     1,063.2
+``u_outq``             775.2     1,048.6
+``u_prefetch``         143.1     201.1
+``u_itlb``             117.2     113.5
+``u_icache``           581.5     527.5
+``u_icache/u_mshr``    693.2     693.2
+=====================  ========  ========
+
+The worst paths before the change were, for ``hf_fetch``, the ITLB lookup
+of a prefetch probe into ``pf_ready`` (-1,303 ps) and the redirect pointer
+into the combinational event outputs (-1,154 ps), and for ``hf_ftq`` the
+redirect pointer through the prefetch pointer clamp into ``pf_start_pc``
+(-1,944 ps). The changes:
+
+* ``hf_fetch`` registers its events and the hit-way write-back to the FTQ,
+  and drives ``uc_rd_valid`` from the IF1 registers alone.
+* ``hf_prefetch`` takes a block only into an empty register or over a
+  skipped block, so ``pf_ready`` leaves its flops.
+* ``hf_fetch_outq`` offers its head from flops and writes the slot after
+  the tail without waiting for the push, which keeps the IF2 delivery
+  decision off the enables of its entry flops (1,483 failing endpoints in
+  run 3).
+* ``hf_fetch_waypred`` writes its two way tables from a register one cycle
+  after IF2, with the register forwarded to the reads, which takes the tag
+  compare off the enables of its table flops (3,900 failing endpoints in
+  run 3).
+* ``hf_ftq`` registers the block offered to prefetch, read one cycle ahead.
+  It keeps the predecoded transfers of every entry, which only training
+  reads, in two one-read-one-write macros read with the metadata one cycle
+  ahead of presentation (5,328 flops fewer), one for the write-back of
+  predecode or the micro-op cache and one for the straddle write of the
+  delivery stage, which can come in the same cycle. A later commit reads
+  each of the two macros only for an entry whose transfers it holds, and it
+  has not been synthesized.
+
+The remaining failures are input-to-output paths. In ``hf_ftq`` the worst
+runs from the redirect through the commit rewrite into ``cm_ret_addr``
+(-1,087 ps), and the read ports addressed by other units' pointers
+(``fq_*``, ``lk_*``, ``bl_*``, ``pe_*``, ``de_*``, ``ue_*``, ``un_*``) follow.
+In ``hf_fetch`` they are the micro-op cache lookup address (``uc_lk_va``,
+``uc_lk_end``, -723 ps), which IF0 selects from the FTQ head and the fetch
+buffer, the hand-over to the delivery stage (``uc_take``, -330 ps), which
+depends on the delivery stage's own compare result, and ``fq_ready``
+(-129 ps), which takes the backend redirect's drop so that nothing is taken
+from the FTQ in its arrival cycle.
+=======
+Micro-op cache units
+--------------------
+
+The three micro-op cache units were synthesized alone with the unit budget
+(``make synth-hf_uopc_cache``, ``make synth-hf_uopc_fill`` and
+``make synth-hf_uopc_deliver``, WC setup), before the changes below on
+commit 6c1af2d and after them on commit 82c7ce2:
+
+====================================  ===========  ===========  ============================
+Unit and figure                       Before       After        Worst path after
+====================================  ===========  ===========  ============================
+``hf_uopc_cache`` cells               105,921      78,600
+``hf_uopc_cache`` WNS                 -1,870.5 ps  -1,635.5 ps  ``fill_va`` set bits to the
+                                                                data macro write enable
+``hf_uopc_cache`` failing endpoints   12,348       12,477
+``hf_uopc_fill`` cells                60,845       57,735
+``hf_uopc_fill`` WNS                  -482.0 ps    196.6 ps     Met, no failing endpoint
+``hf_uopc_deliver`` cells             20,466       21,982
+``hf_uopc_deliver`` WNS               -1,022.7 ps  -1,033.9 ps  ``f2_ptr`` to ``out_count``
+====================================  ===========  ===========  ============================
+
+The cell counts include the 78 data macros of ``hf_uopc_cache``.
+
+* ``hf_uopc_cache`` numbered its 192 lines by set times six plus way, so
+  every way of a lookup and of the victim search read its tag state through
+  a 192-to-1 multiplexer. The lines are now numbered way first, and each way
+  selects among its own 32 sets. The cell count fell by 27,321 and the
+  worst slack improved by 235 ps. The worst path still runs from the set
+  bits of the fill address through the 32-to-1 selects, the same-block
+  compare and the victim choice to the write enables of the macros and of
+  6,922 flops.
+* ``hf_uopc_fill`` formed its write request from the redirect inputs, an
+  input-to-output path. A block that a redirect of the write cycle names or
+  discards is now dropped by the cache, which takes the redirect as an input
+  to its write enables, so ``fill_valid`` leaves flops. The slot position of
+  each lane is computed from the collector count and the lane number instead
+  of a chain of increments.
+* ``hf_uopc_deliver`` writes the micro-op queue in the cycle it reads the
+  final end from F2 or the FTQ, so its queue outputs depend on inputs of the
+  same cycle and cannot meet the unit budget. The kept count is encoded from
+  the last kept slot rather than added up. The lines that end at a jump added
+  1,516 cells and 11 ps.
+
+The tag state stays in flops. The IF0 lookup compares the partial tags of
+the block's set in the cycle its address arrives, and a one-read macro
+would return them a cycle later, so moving it needs the lookup address one
+cycle before IF0. The lookup outputs to ``hf_fetch`` are also paths from an
+input to an output (``lk_pair_way`` has -901.5 ps of setup slack at the BC
+corner), which the same
+earlier address would remove.
+=======
+Prediction-side unit runs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-hf_ghist`` was run on commit 6c1af2d and on the change that
+registers the micro-BTB's history bits in ``hf_ghist`` and shifts them in the
+next cycle (one shift of at most two bits a cycle in place of two), with the
+budget constraints at the unit's ports:
+
+=====================================  =============  =============
+Figure (WC setup)                      6c1af2d        Bits registered
+=====================================  =============  =============
+Cells                                  61,871         55,156
+Worst slack                            -655.7 ps      -649.7 ps
+Total negative slack                   -217,914 ps    -225,373 ps
+Failing endpoints                      371            371
+Checkpoint macro (``u_ckpt``) slack    +629.9 ps      +681.1 ps
+Hold, WC and BC                        met            met
+=====================================  =============  =============
+
+In both runs every failing endpoint is a fold output, and the worst path
+runs from the ``ovr_valid`` input through the override shift to the fold
+outputs. The budget gives a path from a unit input to a unit output no time,
+so this path fails whatever its depth, and the report lists no register
+endpoint among the worst paths. The registered bits save 6,715 cells.
+
+``make synth-hf_bpu`` on commit 6c1af2d, before the changes to the return
+stack, the history and F0, gave 383,735 cells and 61 macros, a worst setup
+slack of -1,280.4 ps at WC (total -4.31 million ps) and -623.5 ps at BC,
+with hold met at WC and -2.0 ps at BC. The worst path runs from the ``er_valid``
+input through F0 to ``alloc_target``. Worst setup slack at WC by sub-unit
+(``hf_units.txt``):
+
+=============================  ==========  ==========
+Sub-unit                       WC slack    Failing
+=============================  ==========  ==========
+(``hf_bpu`` own logic)         -1,280.4    335
+``u_pred/u_tage/u_loop``       -620.8      2,936
+``u_ras``                      -365.3      48
+``u_ghist``                    -345.1      1,361
+``u_pred/u_tage``              -306.1      11,264
+``u_pred/u_ittage``            -231.8      3,347
+``u_pred/u_tage/u_bim``        -105.0      290
+``u_pred/u_btb``               -39.5       271
+``u_f0``                       +332.0      0
+``u_ubtb``                     +243.3      0
+``u_pred``                     +242.6      0
+=============================  ==========  ==========
+
+The same run on the changed RTL was stopped unfinished after an hour of
+synthesis on the shared machine, so there is no after figure for
+``hf_bpu``, ``u_ras`` or ``u_f0``.
+
 Arrays kept in flops
 --------------------
 

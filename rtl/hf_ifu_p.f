@@ -31,6 +31,8 @@ rtl/hf_prefetch.v
 rtl/hf_fetch_outq.v
 rtl/hf_fetch_waypred.v
 rtl/hf_fetch_buffer.v
+rtl/hf_fetch_issue.v
+rtl/hf_fetch_if2.v
 rtl/hf_fetch.v
 rtl/hf_pdec.v
 rtl/hf_uopc_rvc.v
@@ -40,6 +42,7 @@ rtl/hf_uopc_ibuf.v
 rtl/hf_uopc_queue.v
 rtl/hf_uopc_cache.v
 rtl/hf_uopc_fill.v
+rtl/hf_uopc_target.v
 rtl/hf_uopc_deliver.v
 rtl/hf_uopc.v
 rtl/hf_ctl.v

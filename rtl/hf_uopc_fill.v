@@ -3,7 +3,6 @@
 module hf_uopc_fill (
     input wire clk,
     input wire rst_n,
-    input wire enable,
     input wire rd_valid,
     input wire rd_all,
     input wire rd_keep,
@@ -16,6 +15,7 @@ module hf_uopc_fill (
     input wire [`HF_DEC_W-1:0] lane_last,
     input wire [`HF_DEC_W*`HF_OFF_W-1:0] lane_start,
     output wire fill_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] fill_ptr,
     output wire [`HF_VA_W-1:0] fill_va,
     output wire [`HF_UC_BLOCK_UOPS-1:0] fill_mask,
     output wire [`HF_UC_BLOCK_UOPS*`HF_UC_SLOT_W-1:0] fill_uops,
@@ -125,8 +125,10 @@ module hf_uopc_fill (
   wire write_index = !done_reg[0];
   wire write_now = |done_reg;
 
-  assign fill_valid = write_now && enable && !bad_reg[write_index] && !fence_hold &&
-      !abort[write_index];
+  // A redirect or fence in the write cycle cancels the write in the cache, so that the
+  // write request leaves flops only.
+  assign fill_valid = write_now && !bad_reg[write_index];
+  assign fill_ptr = ptr_reg[write_index];
   assign fill_va = {base_reg[write_index], start_reg[write_index], 1'b0};
   assign fill_uops = uops_reg[write_index];
   assign fill_end = end_reg[write_index];
@@ -215,7 +217,9 @@ module hf_uopc_fill (
     reg [4:0] last_parcel;
     reg [CFI_W-1:0] kind;
     reg [OFF_W-1:0] first_start;
+    reg [CNT_W-1:0] first_count;
     position = {CNT_W{1'b0}};
+    first_count = {CNT_W{1'b0}};
     parcel = {OFF_W{1'b0}};
     last_parcel = 5'd0;
     kind = `HF_CFI_NONE;
@@ -238,9 +242,10 @@ module hf_uopc_fill (
         base_next[c]  = lane_uop[UOP_W*seg_lo[c]+`HF_WIN_OFF_W+:BASE_W];
         skip_next[c]  = lane_uop[UOP_W*seg_lo[c]+1+:OFF_W] != first_start;
       end
+      first_count = count_next[c];
       for (k = 0; k < LANES; k = k + 1) begin
         if (seg_lanes[c][k]) begin
-          position = count_next[c];
+          position = first_count + k[CNT_W-1:0] - {1'b0, seg_lo[c]};
           parcel = lane_uop[UOP_W*k+1+:OFF_W];
           last_parcel = {1'b0, parcel} + {4'd0, !lane_uop[UOP_W*k+`HF_UOP_RVC]};
           kind = lane_uop[UOP_W*k+`HF_UOP_CFI_LSB+:CFI_W];
