@@ -182,6 +182,10 @@ class hf_tb_backend;
   // control transfers repaired by a mispredict, by trace entry
   bit mispredicted[int unsigned];
 
+  // mispredicts whose rewrite still holds. A later replay, flush or restart that delivers the
+  // instruction again cuts or discards the rewritten block, so the entry is removed there.
+  bit repair_holds[int unsigned];
+
   // invalid redirect target
   bit bad_active;
   bit bad_seen;
@@ -691,6 +695,7 @@ class hf_tb_backend;
       mispredicts++;
       if (last_good.cfi == `HF_CFI_BR) br_mispredicts++;
       mispredicted[last_good.idx] = 1;
+      repair_holds[last_good.idx] = 1;
       burst_armed = $urandom_range(0, 99) < burst_pct;
     end else begin
       present(`HF_RDK_REPLAY, wrong_uop.ftq, wrong_uop.pc[4:1], wrong_uop.rvc, wrong_uop.first, 0,
@@ -819,7 +824,7 @@ class hf_tb_backend;
         s.target = trace_pc[i][`HF_VA_W-1:0] + `HF_VA_W'(signed'(u[`HF_UOP_IMM_LSB+:`HF_UOP_IMM_W]));
       end
       s.next_pc = b.first_idx < trace_pc.size() ? trace_pc[b.first_idx][`HF_VA_W-1:0] : '0;
-      s.self_taken = mispredicted.exists(i) || (delivered_taken.exists(i) && delivered_taken[i]);
+      s.self_taken = repair_holds.exists(i) || (delivered_taken.exists(i) && delivered_taken[i]);
       record.straddle = s;
     end
     for (int unsigned i = b.first_idx; i < b.first_idx + b.delivered; i++) begin
@@ -836,7 +841,7 @@ class hf_tb_backend;
       insn.next_pc = i + 1 < trace_pc.size() ? trace_pc[i+1][`HF_VA_W-1:0] : '0;
       // a jump to its own fall-through needs no repair, so its block keeps the direction it was
       // predicted with unless a mispredict named it
-      insn.self_taken = mispredicted.exists(i) || (delivered_taken.exists(i) && delivered_taken[i]);
+      insn.self_taken = repair_holds.exists(i) || (delivered_taken.exists(i) && delivered_taken[i]);
       record.insns.push_back(insn);
     end
     return record;
@@ -1145,6 +1150,7 @@ class hf_tb_backend;
     cause = fault_of(exp_idx, second);
     void'(sb.compare(u, trace_pc[exp_idx], trace_insn[exp_idx], cause, second));
     delivered_taken[exp_idx] = u[`HF_UOP_PRED_TAKEN];
+    repair_holds.delete(exp_idx);
 
     r.idx = exp_idx;
     r.pc = trace_pc[exp_idx];
