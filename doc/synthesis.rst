@@ -515,7 +515,7 @@ of run 3 through three units. In every run the only failing paths end at
 first two runs and at ``s_apb_psel`` in the third, where ABC merges the
 access-phase gating into the read multiplexer. Every event input now ends
 at a register of ``hf_ctl``.
-=======
+
 Fetch and FTQ unit runs
 -----------------------
 
@@ -593,7 +593,7 @@ buffer, the hand-over to the delivery stage (``uc_take``, -330 ps), which
 depends on the delivery stage's own compare result, and ``fq_ready``
 (-129 ps), which takes the backend redirect's drop so that nothing is taken
 from the FTQ in its arrival cycle.
-=======
+
 Micro-op cache units
 --------------------
 
@@ -644,7 +644,7 @@ cycle before IF0. The lookup outputs to ``hf_fetch`` are also paths from an
 input to an output (``lk_pair_way`` has -901.5 ps of setup slack at the BC
 corner), which the same
 earlier address would remove.
-=======
+
 Prediction-side unit runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

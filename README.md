@@ -255,6 +255,16 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   the three decays of `decay_rows` (`make build/top/logs/decay_rows.log`)
   hits any of them.
 
+Failing test not listed in `TOP_XFAIL`, so `make test-top` fails:
+
+- `way_cost`: 751 way replays cost 1,578 cycles at rename against the
+  1,502 allowed (2.10 a replay, `make build/top/logs/way_cost.log`), with
+  a base of 83,372 cycles from `way_cost_off`. The same two runs with the
+  decode side from before the valid-bit restaging gave a base of 81,675
+  cycles and a cost of -136 against 1,044 allowed, so the restaged decode
+  side hides the one-cycle reread no longer and loses about two cycles at
+  rename for each. The cause is not found.
+
 Weaknesses:
 
 - A micro-op cache block that fails the predicted-exit checks, or whose
@@ -311,6 +321,21 @@ Weaknesses:
 - The one-cycle micro-BTB loop runs from `hf_bpu_f0` through `hf_ubtb` and
   back in one cycle, against the rule of the timing budget that a unit has no
   path from an input to an output.
+- A block that an override keeps while predecode writes it into the
+  instruction buffer in the redirect cycle (design review case T4) is
+  checked by `a_kept_write` of the decode checker, which prints how often it
+  fired, in every top-level run and in `test-dec`. No directed test
+  produces it.
+- The instruction buffer alone (`make synth-hf_uopc_ibuf
+  SYN_UNITS=hf_uopc_ibuf`) misses the clock by 653.0 ps at WC on the D0
+  selection from the head pointer, and no unit run of `hf_uopc` after the
+  restaging has finished.
+- The backend model of the top-level testbench finds mispredicts only by a
+  wrong next address. A jump to its own fall-through address that is
+  delivered without `pred_taken` therefore gets no mispredict, although
+  the interface specification (Backend redirect) counts its direction as
+  wrong, and the training checks expect the block's predicted direction
+  for it.
 - `hf_fetch.v` (746 lines, 92 of them ports) is past the 600-line guide
   for one file.
 - The return-stack overflow tests (`rasovf_*`) check returns below the
