@@ -259,11 +259,19 @@ Failing test not listed in `TOP_XFAIL`, so `make test-top` fails:
 
 - `way_cost`: 751 way replays cost 1,578 cycles at rename against the
   1,502 allowed (2.10 a replay, `make build/top/logs/way_cost.log`), with
-  a base of 83,372 cycles from `way_cost_off`. The same two runs with the
-  decode side from before the valid-bit restaging gave a base of 81,675
-  cycles and a cost of -136 against 1,044 allowed, so the restaged decode
-  side hides the one-cycle reread no longer and loses about two cycles at
-  rename for each. The cause is not found.
+  a base of 83,372 cycles from `way_cost_off`. The decode side from before
+  the valid-bit restaging gives a base of 81,675 cycles and a cost of -136
+  against 1,044 allowed. The two differ in one behaviour only: the restaged
+  buffer issues its head block in the cycle of a redirect that keeps and
+  names it (an early redirect or an override), where the earlier buffer
+  waited one cycle for the FTQ end. With that hold added back to the
+  restaged buffer, both runs give the earlier cycle counts exactly. The
+  earlier delivery costs 1,697 cycles and 73 more icache misses without
+  way prediction, and 3,411 cycles with it (751 way replays against 522,
+  87 fewer misses), so the cycles are lost in fetch's response to the
+  earlier delivery, not in decode. How fetch loses them is not found. The
+  hold is not added back, because the buffer does not hold issue for a
+  redirect (`doc/architecture.rst`).
 
 Weaknesses:
 
