@@ -534,6 +534,22 @@ Inside the predictor units the following structures are deep or large:
 * ``hf_ghist`` keeps the 52 history tap multiplexers of 1,024 to 1, about
   64,000 cells with the history buffers. Their selects come from registers,
   and its failing paths enter from the redirect.
+* The redirect reaches the instruction buffer, the D1 lanes and the micro-op
+  queue of ``hf_uopc`` only as a clear of valid bits, and D0 reads only
+  registers of the buffer and the queue, since predecode passes each block
+  with its final end. The micro-op queue is 16 banks of two rows behind a
+  lane rotator instead of 32 entries with a 16-way input multiplexer each.
+  The queue alone, with the boundary constraints above (``make
+  synth-hf_uopc_queue SYN_UNITS=hf_uopc_queue``, WC), has 60,451 cells and a
+  worst setup slack of +205.4 ps, on the path from the entry valid bits to
+  ``m_uop_valid``, with hold met. The buffer alone (``make
+  synth-hf_uopc_ibuf SYN_UNITS=hf_uopc_ibuf``) has 32,821 cells and a worst
+  setup slack of -653.0 ps at WC, on a path from the head pointer through
+  the D0 selection to ``d1_valid_reg``, so D0 still needs the ranks formed
+  ahead of it. ``make synth-hf_uopc`` before the change gave 383,873 cells
+  and -1,767.7 ps at WC, with ``u_ibuf`` at -1,252.8 ps (31,895 cells) and
+  ``u_queue`` at -442.8 ps (142,205 cells). The run of ``hf_uopc`` after
+  the change was not completed.
 
 Unit runs of TAGE and the control unit
 --------------------------------------
@@ -611,7 +627,7 @@ of run 3 through three units. In every run the only failing paths end at
 first two runs and at ``s_apb_psel`` in the third, where ABC merges the
 access-phase gating into the read multiplexer. Every event input now ends
 at a register of ``hf_ctl``.
-=======
+
 Fetch and FTQ unit runs
 -----------------------
 
@@ -689,7 +705,7 @@ buffer, the hand-over to the delivery stage (``uc_take``, -330 ps), which
 depends on the delivery stage's own compare result, and ``fq_ready``
 (-129 ps), which takes the backend redirect's drop so that nothing is taken
 from the FTQ in its arrival cycle.
-=======
+
 Micro-op cache units
 --------------------
 
@@ -740,7 +756,7 @@ cycle before IF0. The lookup outputs to ``hf_fetch`` are also paths from an
 input to an output (``lk_pair_way`` has -901.5 ps of setup slack at the BC
 corner), which the same
 earlier address would remove.
-=======
+
 Prediction-side unit runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -281,6 +281,13 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
 Weaknesses:
 
+- The instruction buffer holds its head block for one cycle when a redirect
+  keeps and names it (an early redirect or an override), although the block
+  already carries its final end. Without the hold, blocks reach rename a
+  cycle earlier after such a redirect, and `way_cost` exceeds its bound
+  (751 way replays cost 1,578 cycles against 1,502 allowed, with 73 more
+  icache misses in `way_cost_off` and 1,697 more cycles). The cycles are
+  lost in fetch's response to the earlier delivery, and how is not found.
 - A micro-op cache block that fails the predicted-exit checks, or whose
   final taken end differs from the end fetch saw and from the line's first
   two control transfers, is fetched again through the icache, where
@@ -345,6 +352,21 @@ Weaknesses:
 - The one-cycle micro-BTB loop runs from `hf_bpu_f0` through `hf_ubtb` and
   back in one cycle, against the rule of the timing budget that a unit has no
   path from an input to an output.
+- A block that an override keeps while predecode writes it into the
+  instruction buffer in the redirect cycle (design review case T4) is
+  checked by `a_kept_write` of the decode checker, which prints how often it
+  fired, in every top-level run and in `test-dec`. No directed test
+  produces it.
+- The instruction buffer alone (`make synth-hf_uopc_ibuf
+  SYN_UNITS=hf_uopc_ibuf`) misses the clock by 653.0 ps at WC on the D0
+  selection from the head pointer, and no unit run of `hf_uopc` after the
+  restaging has finished.
+- The backend model of the top-level testbench finds mispredicts only by a
+  wrong next address. A jump to its own fall-through address that is
+  delivered without `pred_taken` therefore gets no mispredict, although
+  the interface specification (Backend redirect) counts its direction as
+  wrong, and the training checks expect the block's predicted direction
+  for it.
 - The return-stack overflow tests (`rasovf_*`) check returns below the
   overflow through the return-stack monitor's pop addresses, because
   returns also mispredict when another branch of their window holds the BTB
