@@ -122,8 +122,6 @@ module hf_fetch (
   wire [FB_W:0] fb_count;
   wire fb_full;
   wire fb_candidate;
-  wire [FB_W-1:0] alloc_slot;
-  wire [EPOCH_W-1:0] alloc_epoch;
   wire [FB_W-1:0] issue_slot;
   wire [EPOCH_W-1:0] issue_epoch;
   wire [PTR_W-1:0] issue_ptr;
@@ -142,8 +140,6 @@ module hf_fetch (
   wire [OFF_W-1:0] if2_end;
   wire if2_taken;
   wire [VA_W-1:0] if2_target;
-  wire [VA_W-1:0] head_va;
-  wire [PTR_W-1:0] head_ptr;
   wire head_wait_miss;
   wire [`HF_IC_MSHR-1:0] ic_hold;
 
@@ -220,6 +216,7 @@ module hf_fetch (
   wire pop;
   wire head_skip;
   wire reread = ic_cmp_reread;
+  wire if2_load = if1_advance && !reread;
 
   wire [2:0] out_count;
 
@@ -290,6 +287,10 @@ module hf_fetch (
       .head_held(head_held),
       .replay_now(replay_now),
       .uc_fail(uc_fail),
+      .uc_pop(uc_pop),
+      .uc_dangle(uc_dangle),
+      .if2_load(if2_load),
+      .if1_slot(if1_slot_reg),
       .if2_live(if2_live),
       .if2_uc(if2_uc_reg),
       .if2_slot(if2_slot_reg),
@@ -318,8 +319,6 @@ module hf_fetch (
       .count(fb_count),
       .full(fb_full),
       .candidate(fb_candidate),
-      .alloc_slot(alloc_slot),
-      .alloc_epoch(alloc_epoch),
       .issue_slot(issue_slot),
       .issue_epoch(issue_epoch),
       .issue_ptr(issue_ptr),
@@ -338,8 +337,7 @@ module hf_fetch (
       .if2_end(if2_end),
       .if2_taken(if2_taken),
       .if2_target(if2_target),
-      .head_va(head_va),
-      .head_ptr(head_ptr),
+      .head_skip(head_skip),
       .head_wait_miss(head_wait_miss),
       .ic_hold(ic_hold)
   );
@@ -368,8 +366,8 @@ module hf_fetch (
       .fq_taken(fq_taken),
       .fb_full(fb_full),
       .fb_candidate(fb_candidate),
-      .alloc_slot(alloc_slot),
-      .alloc_epoch(alloc_epoch),
+      .alloc_slot(fq_ptr[FB_W-1:0]),
+      .alloc_epoch(fq_ptr[FB_W+EPOCH_W-1:FB_W]),
       .issue_slot(issue_slot),
       .issue_epoch(issue_epoch),
       .issue_ptr(issue_ptr),
@@ -401,6 +399,7 @@ module hf_fetch (
       .if2_end(if2_end),
       .if2_taken(if2_taken),
       .if2_way_miss(if2_way_miss),
+      .if2_hit(if2_hit),
       .head_fail(head_fail),
       .uc_fail(uc_fail),
       .reread(reread),
@@ -446,7 +445,7 @@ module hf_fetch (
       .rd_keep(rd_keep),
       .rd_flush_self(rd_flush_self),
       .rd_ptr(rd_ptr),
-      .if2_load(if1_advance && !reread),
+      .if2_load(if2_load),
       .if2_enter(if1_advance && !if1_kill),
       .if1_slot(if1_slot_reg),
       .if1_epoch(if1_epoch_reg),
@@ -465,8 +464,6 @@ module hf_fetch (
       .fb_count(fb_count),
       .slot_epoch(if2_epoch),
       .slot_no_uc(if2_no_uc),
-      .head_va(head_va),
-      .head_ptr(head_ptr),
       .ic_cmp_hit(ic_cmp_hit),
       .ic_cmp_way_read(ic_cmp_way_read),
       .ic_cmp_reread(ic_cmp_reread),
@@ -474,7 +471,6 @@ module hf_fetch (
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_cmp_ok(uc_cmp_ok),
-      .uc_dangle(uc_dangle),
       .if2_valid_reg(if2_valid_reg),
       .if2_slot_reg(if2_slot_reg),
       .if2_epoch_reg(if2_epoch_reg),
@@ -497,8 +493,7 @@ module hf_fetch (
       .uc_take(uc_take_now),
       .head_fail(head_fail),
       .head_held(head_held),
-      .pop(pop),
-      .head_skip(head_skip)
+      .pop(pop)
   );
 
   // hand-over to the micro-op cache delivery stage
@@ -584,12 +579,14 @@ module hf_fetch (
   wire ic_ev_pf_evict;
   wire ic_ev_pf_drop;
   wire [VA_W-1:0] tlb_lk_va = if1_read ? if1_va_reg : pf_probe_va;
+  wire pf_stop = rd_valid || fence_hold;
+  wire pf_active = cfg_ctrl[`HF_CTRL_PREFETCH_EN] && !pf_stop;
 
   hf_prefetch u_prefetch (
       .clk(clk),
       .rst_n(rst_n),
       .enable(cfg_ctrl[`HF_CTRL_PREFETCH_EN]),
-      .stop(rd_valid || fence_hold),
+      .stop(pf_stop),
       .fq_valid(pf_valid),
       .fq_start_pc(pf_start_pc),
       .fq_ready(pf_ready),
@@ -643,14 +640,14 @@ module hf_fetch (
   hf_icache u_icache (
       .clk(clk),
       .rst_n(rst_n),
-      .rd_valid(ic_rd_valid || pf_probe_valid),
+      .rd_valid(ic_rd_valid || (pf_probe_valid && ic_pf_room)),
       .rd_ready(ic_rd_ready),
       .rd_set(tlb_lk_va[13:6]),
       .rd_half(tlb_lk_va[`HF_WIN_OFF_W]),
       .rd_ways(ic_rd_ways),
       .rd_probe(!ic_rd_valid),
       .pf_room(ic_pf_room),
-      .cmp_valid(pf_cmp_probe ? pf_cmp_valid : ic_cmp_valid),
+      .cmp_valid(pf_cmp_probe ? pf_cmp_valid && pf_active : ic_cmp_valid),
       .cmp_tag(pf_cmp_probe ? pf_cmp_tag : if2_tlb_ppn_reg),
       .cmp_hit(ic_cmp_hit),
       .cmp_way(ic_cmp_way),

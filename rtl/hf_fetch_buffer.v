@@ -31,6 +31,10 @@ module hf_fetch_buffer #(
     input wire head_held,
     input wire replay_now,
     input wire uc_fail,
+    input wire uc_pop,
+    input wire uc_dangle,
+    input wire if2_load,
+    input wire [FB_W-1:0] if1_slot,
     input wire if2_live,
     input wire if2_uc,
     input wire [FB_W-1:0] if2_slot,
@@ -59,8 +63,6 @@ module hf_fetch_buffer #(
     output wire [FB_W:0] count,
     output wire full,
     output wire candidate,
-    output wire [FB_W-1:0] alloc_slot,
-    output wire [EPOCH_W-1:0] alloc_epoch,
     output wire [FB_W-1:0] issue_slot,
     output wire [EPOCH_W-1:0] issue_epoch,
     output wire [`HF_FTQ_PTR_W-1:0] issue_ptr,
@@ -79,8 +81,7 @@ module hf_fetch_buffer #(
     output wire [`HF_OFF_W-1:0] if2_end,
     output wire if2_taken,
     output wire [`HF_VA_W-1:0] if2_target,
-    output wire [`HF_VA_W-1:0] head_va,
-    output wire [`HF_FTQ_PTR_W-1:0] head_ptr,
+    output wire head_skip,
     output wire head_wait_miss,
     output wire [`HF_IC_MSHR-1:0] ic_hold
 );
@@ -120,12 +121,11 @@ module hf_fetch_buffer #(
   reg [FB_DEPTH-1:0] fb_no_uc_reg;
 
   // next block to issue
-  assign issue_slot = fb_head_reg + fb_issue_reg[FB_W-1:0];
+  reg [FB_W-1:0] fb_issue_slot_reg;
+  assign issue_slot = fb_issue_slot_reg;
   wire issue_status_ok = fb_status_reg[issue_slot] == ST_READY ||
       fb_status_reg[issue_slot] == ST_FAULT;
-  assign candidate = fb_issue_reg < fb_count_reg && issue_status_ok && !dropped(
-      fb_ptr_reg[issue_slot]
-  );
+  assign candidate = fb_issue_reg < fb_count_reg && issue_status_ok;
   wire streaming = fb_issue_reg == fb_count_reg;
   assign full = fb_count_reg >= FB_DEPTH;
 
@@ -137,24 +137,22 @@ module hf_fetch_buffer #(
   assign issue_va = fb_va_reg[issue_slot];
   assign issue_end = fb_end_reg[issue_slot];
   assign issue_taken = fb_taken_reg[issue_slot];
-  // a block issued again in the cycle its own probe hits takes the hit way
-  wire issue_own_hit = if2_hit && if2_slot == issue_slot;
-  assign issue_way_valid = fb_way_valid_reg[issue_slot] || issue_own_hit;
-  assign issue_way_known = fb_way_known_reg[issue_slot] || issue_own_hit;
-  assign issue_way = issue_own_hit ? ic_cmp_way : fb_way_reg[issue_slot];
+  assign issue_way_valid = fb_way_valid_reg[issue_slot];
+  assign issue_way_known = fb_way_known_reg[issue_slot];
+  assign issue_way = fb_way_reg[issue_slot];
   assign issue_inherit = fb_inherit_reg[issue_slot];
   assign issue_fault = fb_status_reg[issue_slot] == ST_FAULT;
   assign issue_cause = fb_cause_reg[issue_slot];
   assign issue_uc_ok = !fb_no_uc_reg[issue_slot] && fb_status_reg[issue_slot] == ST_READY;
-  assign alloc_epoch = fb_epoch_reg[alloc_slot];
-  assign if2_epoch = fb_epoch_reg[if2_slot];
-  assign if2_no_uc = fb_no_uc_reg[if2_slot];
-  assign if2_end = fb_end_reg[if2_slot];
-  assign if2_taken = fb_taken_reg[if2_slot];
-  assign if2_target = fb_target_reg[if2_slot];
-  assign head_va = fb_va_reg[fb_head_reg];
-  assign head_ptr = fb_ptr_reg[fb_head_reg];
   assign head_wait_miss = fb_count_reg != 3'd0 && fb_status_reg[fb_head_reg] == ST_WAIT_MISS;
+
+  // The buffer holds consecutive FTQ blocks and the FTQ depth is a multiple of
+  // four, so a block's slot is the low bits of its FTQ pointer and its epoch the
+  // bits above them. A new block then needs no slot computed from the redirect
+  // and the pop. A pointer that a redirect hands out again has the epoch of the
+  // block it replaces, but every copy of that block is dropped by the redirect.
+  wire [FB_W-1:0] alloc_slot = fq_ptr[FB_W-1:0];
+  wire [EPOCH_W-1:0] alloc_epoch = fq_ptr[FB_W+EPOCH_W-1:FB_W];
 
   // head, count and issue pointer
   reg [2:0] survive;
@@ -175,8 +173,7 @@ module hf_fetch_buffer #(
   end
 
   wire [2:0] kept = fence_hold ? 3'd0 : survive - {2'd0, pop};
-  wire [FB_W-1:0] head_next = fb_head_reg + {{(FB_W - 1) {1'b0}}, pop};
-  assign alloc_slot = head_next + kept[FB_W-1:0];
+  wire [FB_W-1:0] head_next = kept == 3'd0 ? alloc_slot : fb_head_reg + {{(FB_W - 1) {1'b0}}, pop};
   wire [2:0] issue_a = uc_fail ? 3'd0 : head_fail ?
       {2'd0, pop} + {2'd0, head_held} + {2'd0, replay_now} : fb_issue_reg + {2'd0, issue_fb};
   wire [2:0] issue_b = fence_hold ? 3'd0 : (issue_a < survive ? issue_a : survive);
@@ -185,13 +182,15 @@ module hf_fetch_buffer #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fb_head_reg  <= {FB_W{1'b0}};
+      fb_head_reg <= {FB_W{1'b0}};
       fb_count_reg <= 3'd0;
       fb_issue_reg <= 3'd0;
+      fb_issue_slot_reg <= {FB_W{1'b0}};
     end else begin
-      fb_head_reg  <= head_next;
+      fb_head_reg <= head_next;
       fb_count_reg <= kept + {2'd0, new_alloc};
       fb_issue_reg <= issue_d;
+      fb_issue_slot_reg <= head_next + issue_d[FB_W-1:0];
     end
   end
 
@@ -306,7 +305,7 @@ module hf_fetch_buffer #(
         fb_no_uc_reg[t] <= st_no_uc[t];
       end
       if (new_alloc && alloc_slot == t[FB_W-1:0]) begin
-        fb_epoch_reg[t] <= fb_epoch_reg[t] + 1'b1;
+        fb_epoch_reg[t] <= alloc_epoch;
         fb_ptr_reg[t] <= fq_ptr;
         fb_va_reg[t] <= fq_start_pc;
         fb_end_reg[t] <= fq_end;
@@ -319,6 +318,72 @@ module hf_fetch_buffer #(
       end
     end
   end
+
+  // Fields of the block in IF2, kept as a copy of its slot, so that they leave
+  // flops. The copy follows the slot that IF2 holds in the next cycle.
+  localparam WIN_MSB = VA_W - `HF_WIN_OFF_W - 1;
+  reg [EPOCH_W-1:0] if2_epoch_reg;
+  reg if2_no_uc_reg;
+  reg [OFF_W-1:0] if2_end_reg;
+  reg if2_taken_reg;
+  reg [VA_W-1:0] if2_target_reg;
+  wire [FB_W-1:0] if2_slot_next = if2_load ? if1_slot : if2_slot;
+  wire if2_slot_alloc = new_alloc && alloc_slot == if2_slot_next;
+
+  always @(posedge clk) begin
+    if (if2_load || new_alloc || |st_load) begin
+      if2_epoch_reg <= if2_slot_alloc ? alloc_epoch : fb_epoch_reg[if2_slot_next];
+      if2_no_uc_reg <= st_no_uc[if2_slot_next];
+      if2_end_reg <= if2_slot_alloc ? fq_end : fb_end_reg[if2_slot_next];
+      if2_taken_reg <= if2_slot_alloc ? fq_taken : fb_taken_reg[if2_slot_next];
+      if2_target_reg <= if2_slot_alloc ? fq_target : fb_target_reg[if2_slot_next];
+    end
+  end
+
+  assign if2_epoch = if2_epoch_reg;
+  assign if2_no_uc = if2_no_uc_reg;
+  assign if2_end = if2_end_reg;
+  assign if2_taken = if2_taken_reg;
+  assign if2_target = if2_target_reg;
+
+  // Last block delivered, for straddles across the two paths. The skip flag of
+  // the next head is formed a cycle ahead from the state that follows this cycle.
+  // The dangle flag comes with the block's final end, so a redirect that keeps
+  // the block leaves the record.
+  reg dl_valid_reg;
+  reg dl_uc_reg;
+  reg dl_dangle_reg;
+  reg [WIN_MSB:0] dl_next_win_reg;
+  reg [PTR_W-1:0] dl_ptr_reg;
+  reg head_skip_reg;
+  wire dl_valid_next = fence_hold ? 1'b0 : pop ? 1'b1 : dl_valid_reg && !dropped(dl_ptr_reg);
+  wire dl_skip_next = pop ? uc_pop && uc_dangle : dl_uc_reg && dl_dangle_reg;
+  wire [WIN_MSB:0] head_win = fb_va_reg[fb_head_reg][VA_W-1:`HF_WIN_OFF_W];
+  wire [WIN_MSB:0] dl_next_win_next = pop ? head_win + 1'b1 : dl_next_win_reg;
+  wire [VA_W-1:0] head_va_next = kept == 3'd0 ? fq_start_pc : fb_va_reg[head_next];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dl_valid_reg  <= 1'b0;
+      head_skip_reg <= 1'b0;
+    end else begin
+      dl_valid_reg <= dl_valid_next;
+      head_skip_reg <= dl_valid_next && dl_skip_next &&
+          head_va_next[VA_W-1:`HF_WIN_OFF_W] == dl_next_win_next &&
+          head_va_next[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      dl_uc_reg <= uc_pop;
+      dl_dangle_reg <= uc_pop && uc_dangle;
+      dl_next_win_reg <= dl_next_win_next;
+      dl_ptr_reg <= fb_ptr_reg[fb_head_reg];
+    end
+  end
+
+  assign head_skip = head_skip_reg;
 
   // A block woken by an install keeps its miss buffer, which answers its next read,
   // until the block leaves the fetch buffer or waits for something else.

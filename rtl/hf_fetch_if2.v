@@ -31,8 +31,6 @@ module hf_fetch_if2 #(
     input wire [FB_W:0] fb_count,
     input wire [EPOCH_W-1:0] slot_epoch,
     input wire slot_no_uc,
-    input wire [`HF_VA_W-1:0] head_va,
-    input wire [`HF_FTQ_PTR_W-1:0] head_ptr,
     input wire ic_cmp_hit,
     input wire ic_cmp_way_read,
     input wire ic_cmp_reread,
@@ -40,7 +38,6 @@ module hf_fetch_if2 #(
     input wire uc_pop,
     input wire uc_fail,
     input wire uc_cmp_ok,
-    input wire uc_dangle,
     output reg if2_valid_reg,
     output reg [FB_W-1:0] if2_slot_reg,
     output reg [EPOCH_W-1:0] if2_epoch_reg,
@@ -63,14 +60,10 @@ module hf_fetch_if2 #(
     output wire uc_take,
     output wire head_fail,
     output wire head_held,
-    output wire pop,
-    output wire head_skip
+    output wire pop
 );
 
-  localparam VA_W = `HF_VA_W;
   localparam XC_W = `HF_XC_W;
-  localparam PTR_W = `HF_FTQ_PTR_W;
-  localparam WIN_MSB = VA_W - `HF_WIN_OFF_W - 1;
 
   // redirect kill by ftq age
   `include "hf_ftq_ptr.vh"
@@ -141,37 +134,5 @@ module hf_fetch_if2 #(
   assign head_fail = (live && turn && !deliver && !uc_take && !ic_cmp_reread) || next_wait;
   assign pop = deliver || uc_pop;
   assign head_held = uc_busy && !uc_pop && !uc_fail;
-
-  // last block delivered, for straddles across the two paths
-  reg dl_valid_reg;
-  reg dl_uc_reg;
-  reg dl_dangle_reg;
-  reg [WIN_MSB:0] dl_next_win_reg;
-  reg [PTR_W-1:0] dl_ptr_reg;
-
-  // Straddle continuation after a block from the micro-op cache. The dangle flag comes
-  // with the block's final end, so a redirect that keeps the block leaves the record.
-  wire head_seq = dl_valid_reg && head_va[VA_W-1:`HF_WIN_OFF_W] == dl_next_win_reg &&
-      head_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
-  assign head_skip = head_seq && dl_uc_reg && dl_dangle_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || fence_hold) begin
-      dl_valid_reg <= 1'b0;
-    end else if (pop) begin
-      dl_valid_reg <= 1'b1;
-    end else if (dropped(dl_ptr_reg)) begin
-      dl_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pop) begin
-      dl_uc_reg <= uc_pop;
-      dl_dangle_reg <= uc_pop && uc_dangle;
-      dl_next_win_reg <= head_va[VA_W-1:`HF_WIN_OFF_W] + 1'b1;
-      dl_ptr_reg <= head_ptr;
-    end
-  end
 
 endmodule

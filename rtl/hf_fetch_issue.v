@@ -56,6 +56,7 @@ module hf_fetch_issue #(
     input wire [`HF_OFF_W-1:0] if2_end,
     input wire if2_taken,
     input wire if2_way_miss,
+    input wire if2_hit,
     input wire head_fail,
     input wire uc_fail,
     input wire reread,
@@ -122,21 +123,26 @@ module hf_fetch_issue #(
   // against rd_*.
   assign fq_ready  = rst_n && !fence_hold && !fb_full && !(rd_valid && rd_all);
   assign new_alloc = fq_valid && fq_ready;
-  assign issue_fb  = can_issue && fb_candidate;
-  assign issue_new = can_issue && !fb_candidate && new_alloc;
+  // a buffered block that the redirect of this cycle drops is not issued
+  wire fb_next = fb_candidate && !dropped(issue_ptr);
+  assign issue_fb  = can_issue && fb_next;
+  assign issue_new = can_issue && !fb_next && new_alloc;
 
   // micro-op cache lookup of the block about to issue
-  assign uc_lk_va  = fb_candidate ? issue_va : fq_start_pc;
-  assign uc_lk_end = fb_candidate ? issue_end : fq_end;
+  assign uc_lk_va  = fb_next ? issue_va : fq_start_pc;
+  assign uc_lk_end = fb_next ? issue_end : fq_end;
   // A block behind an icache block that runs to its window end may have to
   // finish a straddle that predecode holds, which fails in the delivery stage,
   // so it goes through the icache. The record names the block issued last, so
   // a rewind of the issue order clears it. A block sent this way does not set
   // it again, which keeps a straight run behind it in the micro-op cache.
   wire after_open = prev_open_reg && uc_lk_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
-  wire uc_allowed = fb_candidate ? issue_uc_ok : !fq_va_bad;
+  wire uc_allowed = fb_next ? issue_uc_ok : !fq_va_bad;
   wire issue_uc = uc_lk_hit && uc_allowed && !after_open;
   wire issue_open = !issue_uc && !(uc_lk_hit && uc_allowed);
+
+  // a block issued again in the cycle its own probe hits takes the hit way
+  wire issue_own_hit = if2_hit && if2_slot == issue_slot;
 
   // IF0 to IF1
   always @(posedge clk) begin
@@ -171,15 +177,15 @@ module hf_fetch_issue #(
       if1_epoch_reg <= issue_epoch;
       if1_ptr_reg <= issue_ptr;
       if1_va_reg <= issue_va;
-      if1_one_way_reg <= issue_way_valid && (issue_way_known || way_pred_en);
-      if1_way_reg <= issue_way;
+      if1_one_way_reg <= issue_own_hit || (issue_way_valid && (issue_way_known || way_pred_en));
+      if1_way_reg <= issue_own_hit ? hit_way : issue_way;
       if1_inherit_reg <= issue_inherit;
       if1_fault_reg <= issue_fault;
       if1_cause_reg <= issue_cause;
       if1_uc_reg <= issue_uc;
     end else if (issue_new) begin
       if1_slot_reg <= alloc_slot;
-      if1_epoch_reg <= alloc_epoch + 1'b1;
+      if1_epoch_reg <= alloc_epoch;
       if1_ptr_reg <= fq_ptr;
       if1_va_reg <= fq_start_pc;
       if1_one_way_reg <= new_way_valid && way_pred_en;

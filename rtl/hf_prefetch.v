@@ -43,7 +43,8 @@ module hf_prefetch (
   wire active = enable && !stop;
   wire same_line = last_valid_reg && block_va_reg[VA_W-1:LINE_LSB] == last_line_reg;
   wire skip = block_valid_reg && active && same_line;
-  wire issue = block_valid_reg && active && !same_line && !blocked_reg && port_free && room;
+  wire request = block_valid_reg && !same_line && !blocked_reg;
+  wire issue = request && active && port_free && room;
   wire translated = lk_hit && !lk_fault;
   wire done = skip || (issue && translated);
 
@@ -95,8 +96,10 @@ module hf_prefetch (
     end
   end
 
-  // tag read and lookup
-  assign probe_valid = issue;
+  // The tag read is requested from flops, and hf_fetch enables it when the port
+  // is free and the icache has room. A read in a cycle that stops prefetch is
+  // not counted as a probe and its compare is never valid.
+  assign probe_valid = request;
   assign probe_va = block_va_reg;
 
   always @(posedge clk) begin
@@ -115,8 +118,9 @@ module hf_prefetch (
     end
   end
 
+  // hf_fetch cancels the compare in a cycle that stops prefetch
   assign cmp_probe = cmp_probe_reg;
-  assign cmp_valid = cmp_ok_reg && active;
+  assign cmp_valid = cmp_ok_reg;
   assign cmp_tag   = cmp_tag_reg;
 
 endmodule

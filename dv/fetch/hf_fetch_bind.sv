@@ -65,6 +65,7 @@ bind hf_fetch hf_refill_checker u_refill_checker (
     .head_status(u_buffer.fb_status_reg[u_buffer.fb_head_reg]),
     .head_wait_id(u_buffer.fb_wait_id_reg[u_buffer.fb_head_reg]),
     .head_epoch(u_buffer.fb_epoch_reg[u_buffer.fb_head_reg]),
+    .head_replaced(u_buffer.kept == 3'd0),
     .fl_valid(ic_fl_valid),
     .fl_id(ic_fl_id),
     .fl_install(ic_fl_install),
@@ -76,7 +77,7 @@ bind hf_fetch hf_refill_checker u_refill_checker (
 bind hf_fetch hf_prefetch_checker u_prefetch_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .probe_valid(pf_probe_valid),
+    .probe_valid(u_prefetch.issue),
     .cmp_probe(pf_cmp_probe),
     .demand_read(ic_rd_valid),
     .demand_compare(ic_cmp_valid),
@@ -92,4 +93,19 @@ bind hf_fetch_outq hf_outq_checker u_outq_checker (
     .flush(flush),
     .survive(survive),
     .count_reg(count_reg)
+);
+
+bind hf_fetch_buffer hf_buffer_checker #(
+    .FB_DEPTH(FB_DEPTH),
+    .FB_W(FB_W)
+) u_buffer_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .new_alloc(new_alloc),
+    .fq_ptr(fq_ptr),
+    .head_next(head_next),
+    .kept(kept),
+    .fb_head(fb_head_reg),
+    .fb_count(fb_count_reg),
+    .fb_ptrs({fb_ptr_reg[3], fb_ptr_reg[2], fb_ptr_reg[1], fb_ptr_reg[0]})
 );

@@ -10,6 +10,7 @@ module hf_refill_checker #(
     input wire [1:0] head_status,
     input wire [`HF_AXI_ID_W-1:0] head_wait_id,
     input wire [1:0] head_epoch,
+    input wire head_replaced,
     input wire fl_valid,
     input wire [`HF_AXI_ID_W-1:0] fl_id,
     input wire fl_install,
@@ -32,7 +33,7 @@ module hf_refill_checker #(
   wire woken = fb_count != 3'd0 && head_status == WaitMiss && fl_valid && fl_install &&
       fl_id == head_wait_id;
   wire left = fb_count == 3'd0 || fb_head != armed_head || head_epoch != armed_epoch ||
-      fence_hold || head_status == WaitTlb;
+      fence_hold || head_status == WaitTlb || head_replaced;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -13,7 +13,7 @@ TOP_PRED := dv/pred/hf_tlm_pkg.sv dv/pred/hf_tage_mon.sv dv/pred/hf_btb_mon.sv \
 TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_checker.sv \
 	dv/ghist/hf_ghist_checker.sv dv/ras/hf_ras_checker.sv dv/tage/hf_tage_checker.sv \
 	dv/fetch/hf_icache_checker.sv dv/fetch/hf_itlb_checker.sv dv/fetch/hf_refill_checker.sv \
-	dv/fetch/hf_prefetch_checker.sv dv/fetch/hf_outq_checker.sv \
+	dv/fetch/hf_prefetch_checker.sv dv/fetch/hf_outq_checker.sv dv/fetch/hf_buffer_checker.sv \
 	dv/fetch/hf_fetch_bind.sv \
 	dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
 	dv/dec/dec_bind.sv dv/dec/hf_uc_power_checker.sv dv/ram/hf_array_power_checker.sv \
