@@ -356,9 +356,10 @@ Module                 Contents
                        and a replay; micro-op cache lookup address; IF1
                        registers and the array read controls
 ``hf_fetch_if2``       IF2 registers, the IF2 outcome (hit, fault, wrong way,
-                       delivery, hand-over), the record of the last delivered
-                       block for straddles
-``hf_fetch_buffer``    Four-entry fetch buffer with the status of every block
+                       delivery, hand-over)
+``hf_fetch_buffer``    Four-entry fetch buffer with the status of every block,
+                       copies of the fields of the block in IF2, the record of
+                       the last delivered block for straddles
 ``hf_fetch_waypred``   Predicted way of a new block and the way tables
 ``hf_fetch_outq``      Four-entry output queue to predecode
 ``hf_prefetch``        Fetch-directed prefetch probes
@@ -394,6 +395,19 @@ reread is not possible (a line is installed in that cycle), the block goes
 back to IF1 with the hit way and is delivered two cycles late. A block that
 is not at the head records the hit way and reads only that way when it is
 issued again, also when it is issued in the cycle of its own compare.
+
+The buffer holds consecutive FTQ blocks, and the FTQ depth (48) is a
+multiple of its four entries, so a block is kept in the entry named by bits
+1:0 of its FTQ pointer and bits 3:2 serve as its epoch. A new block's entry
+and epoch are thus known from ``fq_ptr`` alone, whatever the redirect and
+the delivery of the same cycle remove. A copy of a block in IF1 or IF2 is
+valid only while the entry it names holds the same epoch, which ignores a
+copy left behind when its entry is reused. An entry reused with the same
+pointer after a redirect has the same epoch, but that redirect has dropped
+every copy of the block it replaces. The fields of the block in IF2 (end,
+direction, target, epoch and the micro-op cache failure flag) are copied into
+registers of the buffer in the cycle the block enters IF2 and follow later
+writes of its entry, so IF2 reads them from flops.
 
 A block woken by an install keeps the miss buffer it waited on. The fetch
 pipeline drives the buffer's bit of ``hold`` while the block is in the fetch
@@ -689,7 +703,10 @@ which starts the boundary chain at parcel 1. When the previous block went
 through the icache, predecode knows whether it holds a straddle. The delivery
 stage fails while predecode waits for a straddle, so the block goes through
 the icache and is stitched there. The record is cleared when a redirect
-discards the last block.
+discards the last block. The fetch buffer keeps the record and forms the
+skip expectation of the next head block one cycle ahead, from the record and
+the head as they stand after the cycle, so ``uc_head_skip`` and ``fp_skip``
+leave a flop.
 
 To avoid that failure, IF0 does not send a block that starts at parcel 0 of
 its window to the micro-op cache when the block issued before it went through
@@ -835,4 +852,12 @@ ITLB cannot translate, never starts a walk and never reports a fault.
 A redirect of any kind, ``fence_hold`` or a clear CTRL[2] empties the held
 block and cancels a probe in P2, and a block taken while any of them lasts
 is dropped. The last probed line is kept across them.
+
+``hf_prefetch`` requests the tag read from its flops alone (a held block of
+a new line that is not parked), and ``hf_fetch`` enables the read when the
+request meets ``pf_room``. The probe is counted, and compared in P2, only
+when the port was free and prefetch was not stopped in that cycle. A read
+made in a cycle that stops prefetch therefore reads the tags and nothing
+follows from it. ``hf_fetch`` also applies the stop of the compare cycle to
+the compare valid, so ``hf_prefetch`` drives its outputs from flops.
 

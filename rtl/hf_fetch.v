@@ -104,13 +104,12 @@ module hf_fetch (
   localparam ID_W = `HF_AXI_ID_W;
   localparam WAYS = `HF_IC_WAYS;
 
-  // fetch buffer
+  // fetch buffer and output queue
   localparam FB_DEPTH = 4;
   localparam FB_W = 2;
   localparam EPOCH_W = 2;
 
   localparam OUT_DEPTH = 4;
-  localparam OUT_W = 2 * VA_W + WIN_W + XC_W + OFF_W + 3;
 
   wire way_pred_en = cfg_ctrl[`HF_CTRL_WAYPRED_EN];
   wire [3:0] satp_mode = satp[63:60];
@@ -118,8 +117,6 @@ module hf_fetch (
       (satp_mode == `HF_SATP_SV39 || satp_mode == `HF_SATP_SV48);
 
   // fetch buffer
-  wire [FB_W-1:0] fb_head;
-  wire [FB_W:0] fb_count;
   wire fb_full;
   wire fb_candidate;
   wire [FB_W-1:0] issue_slot;
@@ -135,11 +132,8 @@ module hf_fetch (
   wire issue_fault;
   wire [XC_W-1:0] issue_cause;
   wire issue_uc_ok;
-  wire [EPOCH_W-1:0] if2_epoch;
-  wire if2_no_uc;
   wire [OFF_W-1:0] if2_end;
   wire if2_taken;
-  wire [VA_W-1:0] if2_target;
   wire head_wait_miss;
   wire [`HF_IC_MSHR-1:0] ic_hold;
 
@@ -197,26 +191,13 @@ module hf_fetch (
   wire [PTR_W-1:0] if2_ptr_reg;
   wire [VA_W-1:0] if2_va_reg;
   wire [XC_W-1:0] if2_cause_reg;
-  wire if2_uc_reg;
-  wire if2_tlb_hit_reg;
-  wire if2_tlb_wait_reg;
-  wire if2_tlb_walk_reg;
   wire [PPN_W-1:0] if2_tlb_ppn_reg;
-  wire if2_live;
-  wire if2_fault;
-  wire [XC_W-1:0] if2_fault_cause;
   wire if2_way_miss;
   wire if2_hit;
   wire deliver;
-  wire hit_deliver = deliver && !if2_fault;
   wire reread_ok;
-  wire uc_take_now;
   wire head_fail;
-  wire head_held;
-  wire pop;
-  wire head_skip;
   wire reread = ic_cmp_reread;
-  wire if2_load = if1_advance && !reread;
 
   wire [2:0] out_count;
 
@@ -225,122 +206,7 @@ module hf_fetch (
   wire [1:0] new_way;
   wire new_way_inherit;
 
-  hf_fetch_waypred u_waypred (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rd_valid(rd_valid),
-      .rd_all(rd_all),
-      .rd_keep(rd_keep),
-      .rd_flush_self(rd_flush_self),
-      .rd_ptr(rd_ptr),
-      .new_alloc(new_alloc),
-      .fq_ptr(fq_ptr),
-      .fq_start_pc(fq_start_pc),
-      .fq_taken(fq_taken),
-      .fq_way_valid(fq_way_valid),
-      .fq_way(fq_way),
-      .new_way_valid(new_way_valid),
-      .new_way(new_way),
-      .new_way_inherit(new_way_inherit),
-      .resolve(if2_hit),
-      .resolve_ptr(if2_ptr_reg),
-      .deliver(deliver),
-      .hw_valid(hit_deliver),
-      .uc_pop(uc_pop),
-      .if2_fault(if2_fault),
-      .if2_va(if2_va_reg),
-      .if2_taken(if2_taken),
-      .hit_way(ic_cmp_way)
-  );
-
   wire [XC_W-1:0] bad_cause = translate ? `HF_XC_IPF : `HF_XC_IAF;
-
-  // fetch buffer
-  hf_fetch_buffer #(
-      .FB_DEPTH(FB_DEPTH),
-      .FB_W(FB_W),
-      .EPOCH_W(EPOCH_W)
-  ) u_buffer (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fence_hold(fence_hold),
-      .rd_valid(rd_valid),
-      .rd_all(rd_all),
-      .rd_keep(rd_keep),
-      .rd_flush_self(rd_flush_self),
-      .rd_ptr(rd_ptr),
-      .new_alloc(new_alloc),
-      .fq_ptr(fq_ptr),
-      .fq_start_pc(fq_start_pc),
-      .fq_va_bad(fq_va_bad),
-      .fq_end(fq_end),
-      .fq_taken(fq_taken),
-      .fq_target(fq_target),
-      .new_way_valid(new_way_valid),
-      .new_way(new_way),
-      .new_way_inherit(new_way_inherit),
-      .bad_cause(bad_cause),
-      .issue_fb(issue_fb),
-      .issue_new(issue_new),
-      .pop(pop),
-      .head_fail(head_fail),
-      .head_held(head_held),
-      .replay_now(replay_now),
-      .uc_fail(uc_fail),
-      .uc_pop(uc_pop),
-      .uc_dangle(uc_dangle),
-      .if2_load(if2_load),
-      .if1_slot(if1_slot_reg),
-      .if2_live(if2_live),
-      .if2_uc(if2_uc_reg),
-      .if2_slot(if2_slot_reg),
-      .deliver(deliver),
-      .if2_fault(if2_fault),
-      .if2_fault_cause(if2_fault_cause),
-      .if2_tlb_hit(if2_tlb_hit_reg),
-      .if2_tlb_wait(if2_tlb_wait_reg),
-      .if2_tlb_walk(if2_tlb_walk_reg),
-      .uc_cmp_ok(uc_cmp_ok),
-      .ic_cmp_hit(ic_cmp_hit),
-      .if2_hit(if2_hit),
-      .ic_cmp_way(ic_cmp_way),
-      .ic_cmp_wait(ic_cmp_wait),
-      .ic_cmp_id(ic_cmp_id),
-      .wk_done(wk_done),
-      .wk_done_id(wk_done_id),
-      .wk_done_fault(wk_done_fault),
-      .wk_done_cause(wk_done_cause),
-      .ic_fl_valid(ic_fl_valid),
-      .ic_fl_id(ic_fl_id),
-      .ic_fl_install(ic_fl_install),
-      .ic_fl_way(ic_fl_way),
-      .ic_fl_error(ic_fl_error),
-      .head(fb_head),
-      .count(fb_count),
-      .full(fb_full),
-      .candidate(fb_candidate),
-      .issue_slot(issue_slot),
-      .issue_epoch(issue_epoch),
-      .issue_ptr(issue_ptr),
-      .issue_va(issue_va),
-      .issue_end(issue_end),
-      .issue_taken(issue_taken),
-      .issue_way_valid(issue_way_valid),
-      .issue_way_known(issue_way_known),
-      .issue_way(issue_way),
-      .issue_inherit(issue_inherit),
-      .issue_fault(issue_fault),
-      .issue_cause(issue_cause),
-      .issue_uc_ok(issue_uc_ok),
-      .if2_epoch(if2_epoch),
-      .if2_no_uc(if2_no_uc),
-      .if2_end(if2_end),
-      .if2_taken(if2_taken),
-      .if2_target(if2_target),
-      .head_skip(head_skip),
-      .head_wait_miss(head_wait_miss),
-      .ic_hold(ic_hold)
-  );
 
   // IF0 selection and IF1
   hf_fetch_issue #(
@@ -432,11 +298,12 @@ module hf_fetch (
 
   assign ic_rd_valid = if1_read;
 
-  // IF2 registers, outcome and straddle record
-  hf_fetch_if2 #(
+  // fetch buffer, way prediction, IF2 and the output queue
+  hf_fetch_track #(
+      .FB_DEPTH(FB_DEPTH),
       .FB_W(FB_W),
       .EPOCH_W(EPOCH_W)
-  ) u_if2 (
+  ) u_track (
       .clk(clk),
       .rst_n(rst_n),
       .fence_hold(fence_hold),
@@ -445,127 +312,113 @@ module hf_fetch (
       .rd_keep(rd_keep),
       .rd_flush_self(rd_flush_self),
       .rd_ptr(rd_ptr),
-      .if2_load(if2_load),
-      .if2_enter(if1_advance && !if1_kill),
-      .if1_slot(if1_slot_reg),
-      .if1_epoch(if1_epoch_reg),
-      .if1_ptr(if1_ptr_reg),
-      .if1_va(if1_va_reg),
-      .if1_fault(if1_fault_reg),
-      .if1_cause(if1_cause_reg),
-      .if1_uc(if1_uc_reg),
-      .tlb_hit(tlb_hit),
-      .tlb_fault(tlb_fault),
-      .tlb_cause(tlb_cause),
-      .tlb_ppn(tlb_ppn),
-      .tlb_wait(tlb_wait),
-      .tlb_walk_id(tlb_walk_id),
-      .fb_head(fb_head),
-      .fb_count(fb_count),
-      .slot_epoch(if2_epoch),
-      .slot_no_uc(if2_no_uc),
-      .ic_cmp_hit(ic_cmp_hit),
-      .ic_cmp_way_read(ic_cmp_way_read),
-      .ic_cmp_reread(ic_cmp_reread),
-      .uc_busy(uc_busy),
-      .uc_pop(uc_pop),
-      .uc_fail(uc_fail),
-      .uc_cmp_ok(uc_cmp_ok),
+      .fq_ptr(fq_ptr),
+      .fq_start_pc(fq_start_pc),
+      .fq_va_bad(fq_va_bad),
+      .fq_end(fq_end),
+      .fq_taken(fq_taken),
+      .fq_target(fq_target),
+      .fq_way_valid(fq_way_valid),
+      .fq_way(fq_way),
+      .bad_cause(bad_cause),
+      .new_alloc(new_alloc),
+      .issue_fb(issue_fb),
+      .issue_new(issue_new),
+      .replay_now(replay_now),
+      .if1_advance(if1_advance),
+      .if1_kill(if1_kill),
+      .if1_slot_reg(if1_slot_reg),
+      .if1_epoch_reg(if1_epoch_reg),
+      .if1_ptr_reg(if1_ptr_reg),
+      .if1_va_reg(if1_va_reg),
+      .if1_fault_reg(if1_fault_reg),
+      .if1_cause_reg(if1_cause_reg),
+      .if1_uc_reg(if1_uc_reg),
+      .fb_full(fb_full),
+      .fb_candidate(fb_candidate),
+      .issue_slot(issue_slot),
+      .issue_epoch(issue_epoch),
+      .issue_ptr(issue_ptr),
+      .issue_va(issue_va),
+      .issue_end(issue_end),
+      .issue_taken(issue_taken),
+      .issue_way_valid(issue_way_valid),
+      .issue_way_known(issue_way_known),
+      .issue_way(issue_way),
+      .issue_inherit(issue_inherit),
+      .issue_fault(issue_fault),
+      .issue_cause(issue_cause),
+      .issue_uc_ok(issue_uc_ok),
+      .new_way_valid(new_way_valid),
+      .new_way(new_way),
+      .new_way_inherit(new_way_inherit),
       .if2_valid_reg(if2_valid_reg),
       .if2_slot_reg(if2_slot_reg),
       .if2_epoch_reg(if2_epoch_reg),
       .if2_ptr_reg(if2_ptr_reg),
       .if2_va_reg(if2_va_reg),
       .if2_cause_reg(if2_cause_reg),
-      .if2_uc_reg(if2_uc_reg),
-      .if2_tlb_hit_reg(if2_tlb_hit_reg),
-      .if2_tlb_wait_reg(if2_tlb_wait_reg),
-      .if2_tlb_walk_reg(if2_tlb_walk_reg),
-      .if2_tlb_ppn_reg(if2_tlb_ppn_reg),
-      .live(if2_live),
-      .fault(if2_fault),
-      .fault_cause(if2_fault_cause),
-      .way_miss(if2_way_miss),
-      .hit(if2_hit),
+      .if2_end(if2_end),
+      .if2_taken(if2_taken),
+      .if2_way_miss(if2_way_miss),
+      .if2_hit(if2_hit),
       .deliver(deliver),
-      .cmp_valid(ic_cmp_valid),
-      .reread_ok(reread_ok),
-      .uc_take(uc_take_now),
       .head_fail(head_fail),
-      .head_held(head_held),
-      .pop(pop)
+      .head_wait_miss(head_wait_miss),
+      .out_count(out_count),
+      .tlb_hit(tlb_hit),
+      .tlb_fault(tlb_fault),
+      .tlb_cause(tlb_cause),
+      .tlb_ppn(tlb_ppn),
+      .tlb_wait(tlb_wait),
+      .tlb_walk_id(tlb_walk_id),
+      .wk_done(wk_done),
+      .wk_done_id(wk_done_id),
+      .wk_done_fault(wk_done_fault),
+      .wk_done_cause(wk_done_cause),
+      .ic_cmp_hit(ic_cmp_hit),
+      .ic_cmp_way(ic_cmp_way),
+      .ic_cmp_way_read(ic_cmp_way_read),
+      .ic_cmp_reread(ic_cmp_reread),
+      .ic_cmp_data(ic_cmp_data),
+      .ic_cmp_wait(ic_cmp_wait),
+      .ic_cmp_id(ic_cmp_id),
+      .ic_fl_valid(ic_fl_valid),
+      .ic_fl_id(ic_fl_id),
+      .ic_fl_install(ic_fl_install),
+      .ic_fl_way(ic_fl_way),
+      .ic_fl_error(ic_fl_error),
+      .ic_cmp_valid(ic_cmp_valid),
+      .reread_ok(reread_ok),
+      .if2_tlb_ppn_reg(if2_tlb_ppn_reg),
+      .ic_hold(ic_hold),
+      .uc_busy(uc_busy),
+      .uc_pop(uc_pop),
+      .uc_fail(uc_fail),
+      .uc_dangle(uc_dangle),
+      .uc_cmp_ok(uc_cmp_ok),
+      .uc_if2_va(uc_if2_va),
+      .uc_take(uc_take),
+      .uc_take_ptr(uc_take_ptr),
+      .uc_take_end(uc_take_end),
+      .uc_head_skip(uc_head_skip),
+      .outq_busy(outq_busy),
+      .fp_valid(fp_valid),
+      .fp_ready(fp_ready),
+      .fp_ptr(fp_ptr),
+      .fp_pc(fp_pc),
+      .fp_data(fp_data),
+      .fp_fault(fp_fault),
+      .fp_cause(fp_cause),
+      .fp_end(fp_end),
+      .fp_taken(fp_taken),
+      .fp_target(fp_target),
+      .fp_skip(fp_skip),
+      .hw_valid(hw_valid),
+      .hw_ptr(hw_ptr),
+      .hw_way(hw_way)
   );
 
-  // hand-over to the micro-op cache delivery stage
-  assign uc_if2_va = if2_va_reg;
-  assign uc_take = uc_take_now;
-  assign uc_take_ptr = if2_ptr_reg;
-  assign uc_take_end = if2_end;
-  assign uc_head_skip = head_skip;
-  assign outq_busy = out_count != 3'd0;
-
-  wire [OUT_W-1:0] out_entry = {
-    head_skip,
-    if2_va_reg,
-    if2_fault ? {WIN_W{1'b0}} : ic_cmp_data,
-    if2_fault,
-    if2_fault ? if2_fault_cause : {XC_W{1'b0}},
-    if2_end,
-    if2_taken,
-    if2_target
-  };
-
-  wire [OUT_W-1:0] head_entry;
-  wire out_head_valid;
-
-  hf_fetch_outq #(
-      .ENTRY_W(OUT_W)
-  ) u_outq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(fence_hold),
-      .rd_valid(rd_valid),
-      .rd_all(rd_all),
-      .rd_keep(rd_keep),
-      .rd_flush_self(rd_flush_self),
-      .rd_ptr(rd_ptr),
-      .push(deliver),
-      .push_hint(if2_valid_reg),
-      .push_entry(out_entry),
-      .push_ptr(if2_ptr_reg),
-      .count(out_count),
-      .head_valid(out_head_valid),
-      .pop(fp_ready),
-      .head_entry(head_entry),
-      .head_ptr(fp_ptr)
-  );
-
-  assign fp_valid = out_head_valid;
-  assign {fp_skip, fp_pc, fp_data, fp_fault, fp_cause, fp_end, fp_taken, fp_target} = head_entry;
-
-  // hit way write-back to the FTQ, one cycle after delivery
-  reg hw_valid_reg;
-  reg [PTR_W-1:0] hw_ptr_reg;
-  reg [1:0] hw_way_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hw_valid_reg <= 1'b0;
-    end else begin
-      hw_valid_reg <= hit_deliver;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hit_deliver) begin
-      hw_ptr_reg <= if2_ptr_reg;
-      hw_way_reg <= ic_cmp_way;
-    end
-  end
-
-  assign hw_valid = hw_valid_reg;
-  assign hw_ptr   = hw_ptr_reg;
-  assign hw_way   = hw_way_reg;
 
   // prefetch probes use the lookup and tag port in cycles without a demand read
   wire pf_probe_valid;

@@ -33,6 +33,7 @@ rtl/hf_fetch_waypred.v
 rtl/hf_fetch_buffer.v
 rtl/hf_fetch_issue.v
 rtl/hf_fetch_if2.v
+rtl/hf_fetch_track.v
 rtl/hf_fetch.v
 rtl/hf_pdec.v
 rtl/hf_uopc_rvc.v
