@@ -35,6 +35,8 @@ module hf_fetch_buffer #(
     input wire uc_dangle,
     input wire if2_load,
     input wire [FB_W-1:0] if1_slot,
+    input wire [EPOCH_W-1:0] if1_epoch,
+    input wire [EPOCH_W-1:0] if2_epoch,
     input wire if2_live,
     input wire if2_uc,
     input wire [FB_W-1:0] if2_slot,
@@ -59,8 +61,6 @@ module hf_fetch_buffer #(
     input wire ic_fl_install,
     input wire [1:0] ic_fl_way,
     input wire ic_fl_error,
-    output wire [FB_W-1:0] head,
-    output wire [FB_W:0] count,
     output wire full,
     output wire candidate,
     output wire [FB_W-1:0] issue_slot,
@@ -76,7 +76,9 @@ module hf_fetch_buffer #(
     output wire issue_fault,
     output wire [`HF_XC_W-1:0] issue_cause,
     output wire issue_uc_ok,
-    output wire [EPOCH_W-1:0] if2_epoch,
+    output wire if2_slot_ok,
+    output wire if2_at_head,
+    output wire if2_after_head,
     output wire if2_no_uc,
     output wire [`HF_OFF_W-1:0] if2_end,
     output wire if2_taken,
@@ -130,8 +132,6 @@ module hf_fetch_buffer #(
   assign full = fb_count_reg >= FB_DEPTH;
 
   // read ports
-  assign head = fb_head_reg;
-  assign count = fb_count_reg;
   assign issue_epoch = fb_epoch_reg[issue_slot];
   assign issue_ptr = fb_ptr_reg[issue_slot];
   assign issue_va = fb_va_reg[issue_slot];
@@ -155,30 +155,57 @@ module hf_fetch_buffer #(
   wire [EPOCH_W-1:0] alloc_epoch = fq_ptr[FB_W+EPOCH_W-1:FB_W];
 
   // head, count and issue pointer
-  reg [2:0] survive;
-  reg fb_alive;
-  reg [FB_W-1:0] fb_slot;
+  wire [2:0] issue_a = uc_fail ? 3'd0 : head_fail ?
+      {2'd0, pop} + {2'd0, head_held} + {2'd0, replay_now} : fb_issue_reg + {2'd0, issue_fb};
+  wire issue_step = issue_new && streaming && !head_fail && !uc_fail;
+
+  // next head, kept count, issue count and issue slot for s survivors
+  localparam STEP_W = 2 * FB_W + 6;
+  function [STEP_W-1:0] advance;
+    input [2:0] survivors;
+    reg [2:0] left;
+    reg [2:0] issued;
+    reg [2:0] stepped;
+    reg [2:0] after_pop;
+    reg [FB_W-1:0] head_n;
+    begin
+      left = fence_hold ? 3'd0 : survivors - {2'd0, pop};
+      head_n = left == 3'd0 ? alloc_slot : fb_head_reg + {{(FB_W - 1) {1'b0}}, pop};
+      issued = fence_hold ? 3'd0 : (issue_a < survivors ? issue_a : survivors);
+      stepped = issued + {2'd0, issue_step};
+      after_pop = (pop && stepped != 3'd0) ? stepped - 3'd1 : stepped;
+      advance = {head_n, left, after_pop, head_n + after_pop[FB_W-1:0]};
+    end
+  endfunction
+
+  // The dropped blocks are a suffix of the buffer, because its pointers are
+  // consecutive. Each entry is tested on its own and the survivor count only
+  // selects among the results above, so the redirect comes last.
+  reg [FB_DEPTH-1:0] alive;
+  reg [FB_DEPTH:0] survive_is;
+  reg [STEP_W-1:0] step;
   integer i;
 
   always @(*) begin
-    survive  = 3'd0;
-    fb_alive = 1'b1;
     for (i = 0; i < FB_DEPTH; i = i + 1) begin
-      fb_slot  = fb_head_reg + i[FB_W-1:0];
-      fb_alive = fb_alive && (i < fb_count_reg) && !dropped(fb_ptr_reg[fb_slot]);
-      if (fb_alive) begin
-        survive = survive + 3'd1;
-      end
+      alive[i] = (i < fb_count_reg) && !dropped(fb_ptr_reg[fb_head_reg+i[FB_W-1:0]]);
+    end
+    survive_is[0] = !alive[0];
+    for (i = 1; i < FB_DEPTH; i = i + 1) begin
+      survive_is[i] = alive[i-1] && !alive[i];
+    end
+    survive_is[FB_DEPTH] = alive[FB_DEPTH-1];
+    step = {STEP_W{1'b0}};
+    for (i = 0; i <= FB_DEPTH; i = i + 1) begin
+      step = step | ({STEP_W{survive_is[i]}} & advance(i[2:0]));
     end
   end
 
-  wire [2:0] kept = fence_hold ? 3'd0 : survive - {2'd0, pop};
-  wire [FB_W-1:0] head_next = kept == 3'd0 ? alloc_slot : fb_head_reg + {{(FB_W - 1) {1'b0}}, pop};
-  wire [2:0] issue_a = uc_fail ? 3'd0 : head_fail ?
-      {2'd0, pop} + {2'd0, head_held} + {2'd0, replay_now} : fb_issue_reg + {2'd0, issue_fb};
-  wire [2:0] issue_b = fence_hold ? 3'd0 : (issue_a < survive ? issue_a : survive);
-  wire [2:0] issue_c = issue_b + {2'd0, issue_new && streaming && !head_fail && !uc_fail};
-  wire [2:0] issue_d = (pop && issue_c != 3'd0) ? issue_c - 3'd1 : issue_c;
+  wire [FB_W-1:0] head_next = step[STEP_W-1-:FB_W];
+  wire [2:0] kept = step[FB_W+5-:3];
+  wire [2:0] count_next = kept + {2'd0, new_alloc};
+  wire [2:0] issue_d = step[FB_W+2-:3];
+  wire [FB_W-1:0] issue_slot_next = step[FB_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -188,9 +215,9 @@ module hf_fetch_buffer #(
       fb_issue_slot_reg <= {FB_W{1'b0}};
     end else begin
       fb_head_reg <= head_next;
-      fb_count_reg <= kept + {2'd0, new_alloc};
+      fb_count_reg <= count_next;
       fb_issue_reg <= issue_d;
-      fb_issue_slot_reg <= head_next + issue_d[FB_W-1:0];
+      fb_issue_slot_reg <= issue_slot_next;
     end
   end
 
@@ -320,19 +347,37 @@ module hf_fetch_buffer #(
   end
 
   // Fields of the block in IF2, kept as a copy of its slot, so that they leave
-  // flops. The copy follows the slot that IF2 holds in the next cycle.
+  // flops. The copy follows the slot that IF2 holds in the next cycle. Whether
+  // that slot still holds the block, and where it stands against the head, are
+  // formed from the state after this cycle as well.
   localparam WIN_MSB = VA_W - `HF_WIN_OFF_W - 1;
-  reg [EPOCH_W-1:0] if2_epoch_reg;
+  reg if2_slot_ok_reg;
+  reg if2_at_head_reg;
+  reg if2_after_head_reg;
   reg if2_no_uc_reg;
   reg [OFF_W-1:0] if2_end_reg;
   reg if2_taken_reg;
   reg [VA_W-1:0] if2_target_reg;
   wire [FB_W-1:0] if2_slot_next = if2_load ? if1_slot : if2_slot;
   wire if2_slot_alloc = new_alloc && alloc_slot == if2_slot_next;
+  wire [EPOCH_W-1:0] if2_slot_epoch = if2_slot_alloc ? alloc_epoch : fb_epoch_reg[if2_slot_next];
+  wire [EPOCH_W-1:0] if2_copy_epoch = if2_load ? if1_epoch : if2_epoch;
+  wire [FB_W-1:0] if2_offset_next = if2_slot_next - head_next;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if2_slot_ok_reg <= 1'b0;
+      if2_at_head_reg <= 1'b0;
+      if2_after_head_reg <= 1'b0;
+    end else begin
+      if2_slot_ok_reg <= {1'b0, if2_offset_next} < count_next && if2_slot_epoch == if2_copy_epoch;
+      if2_at_head_reg <= if2_offset_next == {FB_W{1'b0}};
+      if2_after_head_reg <= if2_offset_next == {{(FB_W - 1) {1'b0}}, 1'b1};
+    end
+  end
 
   always @(posedge clk) begin
     if (if2_load || new_alloc || |st_load) begin
-      if2_epoch_reg <= if2_slot_alloc ? alloc_epoch : fb_epoch_reg[if2_slot_next];
       if2_no_uc_reg <= st_no_uc[if2_slot_next];
       if2_end_reg <= if2_slot_alloc ? fq_end : fb_end_reg[if2_slot_next];
       if2_taken_reg <= if2_slot_alloc ? fq_taken : fb_taken_reg[if2_slot_next];
@@ -340,7 +385,9 @@ module hf_fetch_buffer #(
     end
   end
 
-  assign if2_epoch = if2_epoch_reg;
+  assign if2_slot_ok = if2_slot_ok_reg;
+  assign if2_at_head = if2_at_head_reg;
+  assign if2_after_head = if2_after_head_reg;
   assign if2_no_uc = if2_no_uc_reg;
   assign if2_end = if2_end_reg;
   assign if2_taken = if2_taken_reg;

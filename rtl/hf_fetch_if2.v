@@ -27,9 +27,9 @@ module hf_fetch_if2 #(
     input wire [`HF_PPN_W-1:0] tlb_ppn,
     input wire tlb_wait,
     input wire tlb_walk_id,
-    input wire [FB_W-1:0] fb_head,
-    input wire [FB_W:0] fb_count,
-    input wire [EPOCH_W-1:0] slot_epoch,
+    input wire slot_ok,
+    input wire at_head,
+    input wire after_head,
     input wire slot_no_uc,
     input wire ic_cmp_hit,
     input wire ic_cmp_way_read,
@@ -105,11 +105,8 @@ module hf_fetch_if2 #(
   // IF2 outcome
   // A slot's epoch changes on every allocation, so a copy of an older block that
   // is still in IF1 or IF2 after its slot was reused is ignored.
-  wire [FB_W-1:0] offset = if2_slot_reg - fb_head;
-  assign live = if2_valid_reg && ({1'b0, offset} < fb_count) && slot_epoch == if2_epoch_reg &&
-      !dropped(
-      if2_ptr_reg
-  ) && !fence_hold;
+  wire present = if2_valid_reg && slot_ok;
+  assign live = present && !dropped(if2_ptr_reg) && !fence_hold;
   wire ic = !if2_uc_reg;
   wire tlb_ok = if2_tlb_hit_reg && !if2_tlb_fault_reg;
   assign fault = ic && (if2_fault_reg || (if2_tlb_hit_reg && if2_tlb_fault_reg));
@@ -121,16 +118,17 @@ module hf_fetch_if2 #(
 
   // While the micro-op cache delivery stage holds the head, the block behind it may
   // only follow it into that stage, in the cycle the head leaves.
-  wire [FB_W-1:0] head_after = fb_head + 1'b1;
-  wire turn = uc_busy ? uc_pop && if2_slot_reg == head_after : if2_slot_reg == fb_head;
+  wire turn = uc_busy ? uc_pop && after_head : at_head;
   assign deliver   = live && turn && !uc_busy && (fault || data_ok);
 
   // A head block that hit in a way it did not read has that way read in the
   // compare cycle and stays in IF2 for one more cycle, while IF1 holds.
   assign reread_ok = live && ic && turn && !uc_busy;
-  // a copy issued before the delivery stage failed this block must not enter it again
-  assign uc_take   = live && if2_uc_reg && turn && uc_cmp_ok && !slot_no_uc;
-  wire next_wait = live && uc_busy && !uc_pop && !uc_fail && if2_slot_reg == head_after;
+  // A copy issued before the delivery stage failed this block must not enter it
+  // again. The delivery stage applies the redirect and the fence to the hand-over
+  // itself, so the late drop broadcast reaches no output here.
+  assign uc_take   = present && if2_uc_reg && turn && uc_cmp_ok && !slot_no_uc;
+  wire next_wait = live && uc_busy && !uc_pop && !uc_fail && after_head;
   assign head_fail = (live && turn && !deliver && !uc_take && !ic_cmp_reread) || next_wait;
   assign pop = deliver || uc_pop;
   assign head_held = uc_busy && !uc_pop && !uc_fail;

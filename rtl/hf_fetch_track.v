@@ -128,9 +128,9 @@ module hf_fetch_track #(
   localparam OUT_W = 2 * VA_W + WIN_W + XC_W + OFF_W + 3;
 
   // fetch buffer
-  wire [FB_W-1:0] fb_head;
-  wire [FB_W:0] fb_count;
-  wire [EPOCH_W-1:0] if2_epoch;
+  wire if2_slot_ok;
+  wire if2_at_head;
+  wire if2_after_head;
   wire if2_no_uc;
   wire [VA_W-1:0] if2_target;
   wire head_skip;
@@ -215,6 +215,8 @@ module hf_fetch_track #(
       .uc_dangle(uc_dangle),
       .if2_load(if2_load),
       .if1_slot(if1_slot_reg),
+      .if1_epoch(if1_epoch_reg),
+      .if2_epoch(if2_epoch_reg),
       .if2_live(if2_live),
       .if2_uc(if2_uc_reg),
       .if2_slot(if2_slot_reg),
@@ -239,8 +241,6 @@ module hf_fetch_track #(
       .ic_fl_install(ic_fl_install),
       .ic_fl_way(ic_fl_way),
       .ic_fl_error(ic_fl_error),
-      .head(fb_head),
-      .count(fb_count),
       .full(fb_full),
       .candidate(fb_candidate),
       .issue_slot(issue_slot),
@@ -256,7 +256,9 @@ module hf_fetch_track #(
       .issue_fault(issue_fault),
       .issue_cause(issue_cause),
       .issue_uc_ok(issue_uc_ok),
-      .if2_epoch(if2_epoch),
+      .if2_slot_ok(if2_slot_ok),
+      .if2_at_head(if2_at_head),
+      .if2_after_head(if2_after_head),
       .if2_no_uc(if2_no_uc),
       .if2_end(if2_end),
       .if2_taken(if2_taken),
@@ -294,9 +296,9 @@ module hf_fetch_track #(
       .tlb_ppn(tlb_ppn),
       .tlb_wait(tlb_wait),
       .tlb_walk_id(tlb_walk_id),
-      .fb_head(fb_head),
-      .fb_count(fb_count),
-      .slot_epoch(if2_epoch),
+      .slot_ok(if2_slot_ok),
+      .at_head(if2_at_head),
+      .after_head(if2_after_head),
       .slot_no_uc(if2_no_uc),
       .ic_cmp_hit(ic_cmp_hit),
       .ic_cmp_way_read(ic_cmp_way_read),

@@ -42,15 +42,18 @@ module hf_prefetch (
 
   wire active = enable && !stop;
   wire same_line = last_valid_reg && block_va_reg[VA_W-1:LINE_LSB] == last_line_reg;
-  wire skip = block_valid_reg && active && same_line;
   wire request = block_valid_reg && !same_line && !blocked_reg;
-  wire issue = request && active && port_free && room;
+  wire read = request && port_free && room;
+  wire issue = read && active;
   wire translated = lk_hit && !lk_fault;
-  wire done = skip || (issue && translated);
+
+  // A stop clears only the valid bits below, so a line read in the cycle that
+  // stops prefetch still becomes the last line probed.
+  wire done = (block_valid_reg && same_line) || (read && translated);
 
   // An untranslated or faulting page parks the block until a walk completes, because
   // prefetch starts no walk of its own and reports no fault.
-  wire park = issue && !translated;
+  wire park = read && !translated;
 
   // The next block is taken only into a free register or over a block of the line
   // probed last, so pf_ready depends on flops alone. A block taken in a cycle that
@@ -113,7 +116,7 @@ module hf_prefetch (
   end
 
   always @(posedge clk) begin
-    if (issue) begin
+    if (read) begin
       cmp_tag_reg <= lk_ppn;
     end
   end

@@ -379,7 +379,7 @@ module hf_uopc_deliver (
     if (!rst_n || fence_hold) begin
       valid_reg <= 1'b0;
     end else if (take) begin
-      valid_reg <= 1'b1;
+      valid_reg <= !dropped(take_ptr);
     end else if (pop || fail || stage_dropped) begin
       valid_reg <= 1'b0;
     end

@@ -12,7 +12,8 @@ module hf_buffer_checker #(
     input wire [2:0] kept,
     input wire [FB_W-1:0] fb_head,
     input wire [2:0] fb_count,
-    input wire [FB_DEPTH*`HF_FTQ_PTR_W-1:0] fb_ptrs
+    input wire [FB_DEPTH*`HF_FTQ_PTR_W-1:0] fb_ptrs,
+    input wire [FB_DEPTH:0] survive_is
 );
 
   // slots are named by the low bits of the FTQ pointer
@@ -24,6 +25,10 @@ module hf_buffer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       new_alloc && kept != 3'd0 |-> fq_ptr[FB_W-1:0] == FB_W'(head_next + kept[FB_W-1:0]))
   else $error("fetch buffer: block %h allocated after %0d survivors from slot %0d", fq_ptr, kept, head_next);
+
+  // a redirect drops a suffix of the buffer, so exactly one survivor count holds
+  a_drop_suffix :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(survive_is));
 
   genvar g;
   generate

@@ -107,5 +107,6 @@ bind hf_fetch_buffer hf_buffer_checker #(
     .kept(kept),
     .fb_head(fb_head_reg),
     .fb_count(fb_count_reg),
-    .fb_ptrs({fb_ptr_reg[3], fb_ptr_reg[2], fb_ptr_reg[1], fb_ptr_reg[0]})
+    .fb_ptrs({fb_ptr_reg[3], fb_ptr_reg[2], fb_ptr_reg[1], fb_ptr_reg[0]}),
+    .survive_is(survive_is)
 );
