@@ -40,10 +40,11 @@ hf_ftq             48-entry FTQ with enqueue, fetch, prefetch, commit and train
                    pointers; the prediction metadata and the predecoded
                    transfers are kept in macros read for training only
 hf_fetch           Fetch pipeline IF0 to IF2; instantiates IF0 selection and
-                   IF1 (hf_fetch_issue), IF2 (hf_fetch_if2), the fetch buffer
-                   (hf_fetch_buffer), the way predictor (hf_fetch_waypred),
-                   the output queue (hf_fetch_outq), hf_itlb, hf_icache and
-                   hf_prefetch
+                   IF1 (hf_fetch_issue), hf_fetch_track, hf_itlb, hf_icache
+                   and hf_prefetch
+hf_fetch_track     The fetch buffer (hf_fetch_buffer), the way predictor
+                   (hf_fetch_waypred), IF2 (hf_fetch_if2) and the output
+                   queue (hf_fetch_outq)
 hf_prefetch        Fetch-directed prefetch probes of blocks ahead of fetch
 hf_itlb            48-entry fully associative ITLB, Sv39 and Sv48
 hf_icache          64 KiB, 4-way VIPT instruction cache with pseudo-LRU

@@ -362,6 +362,9 @@ Module                 Contents
                        the last delivered block for straddles
 ``hf_fetch_waypred``   Predicted way of a new block and the way tables
 ``hf_fetch_outq``      Four-entry output queue to predecode
+``hf_fetch_track``     Instance of the buffer, the way predictor, IF2 and the
+                       output queue, with the output queue entry and the
+                       hit-way write-back register
 ``hf_prefetch``        Fetch-directed prefetch probes
 =====================  ========================================================
 
@@ -485,7 +488,13 @@ into IF1 is allowed only while the queue and the two stages cannot overflow
 it, so IF2 never stalls. A redirect removes the discarded blocks from every
 stage, the fetch buffer and the output queue in its own cycle, and
 ``fence_hold`` empties all of them. A backend redirect discards every block
-here in the cycle it arrives.
+here in the cycle it arrives. The hand-over of a micro-op cache hit to the
+delivery stage (``uc_take``) does not test the redirect of its cycle: the
+delivery stage does not keep a block that the redirect of the hand-over
+cycle drops, and ``fence_hold`` empties the stage, so the late drop
+broadcast only clears a valid bit there. In the fetch buffer the redirect
+tests every entry on its own, and the number of entries that survive only
+selects among next states formed ahead for every count.
 
 The queue offers its head to predecode from flops. ``fp_valid`` is set
 whenever the queue holds a block, also in the cycle a redirect or
@@ -857,7 +866,9 @@ is dropped. The last probed line is kept across them.
 a new line that is not parked), and ``hf_fetch`` enables the read when the
 request meets ``pf_room``. The probe is counted, and compared in P2, only
 when the port was free and prefetch was not stopped in that cycle. A read
-made in a cycle that stops prefetch therefore reads the tags and nothing
-follows from it. ``hf_fetch`` also applies the stop of the compare cycle to
-the compare valid, so ``hf_prefetch`` drives its outputs from flops.
+made in a cycle that stops prefetch therefore reads the tags, and its line
+becomes the last line probed, but no compare follows. ``hf_fetch`` also
+applies the stop of the compare cycle to the compare valid, so
+``hf_prefetch`` drives its outputs from flops and the stop only clears valid
+bits.
 

@@ -706,6 +706,100 @@ depends on the delivery stage's own compare result, and ``fq_ready``
 (-129 ps), which takes the backend redirect's drop so that nothing is taken
 from the FTQ in its arrival cycle.
 
+Fetch pipeline units
+~~~~~~~~~~~~~~~~~~~~
+
+Each fetch-side unit was synthesized alone with the budget at its ports
+(``make synth-hf_fetch_buffer``, ``make synth-hf_prefetch``, ``make
+synth-hf_fetch_if2``, ``make synth-hf_fetch_waypred``, ``make
+synth-hf_fetch_outq``, ``make synth-hf_fetch_issue``, ``make
+synth-hf_fetch_track``, WC setup), and ``hf_fetch`` with ``make
+synth-hf_fetch``, before the changes below on commit e1b3d29 and after
+them on commit a6a4200. ``hf_fetch_outq`` is run at its default entry width
+of 64 bits, against 363 in ``hf_fetch``. ``hf_fetch_track`` is new, so it
+has no before figure. ``hf_fetch_waypred`` and ``hf_fetch_outq`` did not
+change and were not run again.
+
+==========================  ========  ==========  ===========  ========  ==========  ===========
+Unit                        Cells     WNS (ps)    TNS (ps)     Cells     WNS (ps)    TNS (ps)
+                            before    before      before       after     after       after
+==========================  ========  ==========  ===========  ========  ==========  ===========
+``hf_fetch_buffer``         3,593     -780.6      -24,040.9    5,040     109.3       0.0
+``hf_prefetch``             686       -226.3      -305.1       620       194.1       0.0
+``hf_fetch_outq``           1,644     262.7       0.0
+``hf_fetch_if2``            966       -365.0      -3,076.2     439       -311.6      -2,329.1
+``hf_fetch_waypred``        22,129    -527.2      -2,033.3
+``hf_fetch_issue``          889       -481.2      -17,540.1    949       -532.4      -26,137.4
+``hf_fetch_track``                                             34,504    -543.9      -4,043.4
+``hf_fetch``                129,849   -895.7      -56,573.9    132,260   -840.9      -53,534.2
+==========================  ========  ==========  ===========  ========  ==========  ===========
+
+Hold is met at both corners in every run. The changes:
+
+* The fetch buffer names each block's entry by bits 1:0 of its FTQ pointer
+  and its epoch by bits 3:2 (Fetch units, section Fetch pipeline), so the
+  entry of a new block needs no sum of the head, the survivors and the pop,
+  which ran from the redirect to ``alloc_slot`` and ``alloc_epoch``
+  (-780.6 ps). The redirect tests each entry alone, and the survivor count
+  selects among next states formed ahead for every count.
+* The fields that IF2 reads from the block's entry (end, direction, target,
+  the micro-op cache failure flag), whether the entry still holds the block
+  and where it stands against the head are registered in the buffer from
+  the state after each cycle, and the issue slot is a register. The outputs
+  of ``hf_fetch_buffer`` now leave flops, and its worst path ends at
+  ``ic_hold``.
+* The record of the last delivered block moved from ``hf_fetch_if2`` into
+  the buffer, which forms the skip expectation of the next head a cycle
+  ahead, so ``uc_head_skip`` and ``fp_skip`` leave a flop.
+* The way of a block issued again in the cycle of its own compare and the
+  drop of a buffered block by the redirect of its issue cycle are applied in
+  ``hf_fetch_issue``, the unit that registers them, in place of the buffer's
+  outputs. ``hf_fetch_issue`` alone is worse for it (-532.4 ps against
+  -481.2 ps), because the drop broadcast now reaches its outputs
+  ``issue_new`` and ``uc_lk_va`` through a compare of its own, where it
+  came from the buffer before.
+* ``hf_prefetch`` requests its tag read from flops, and ``hf_fetch`` enables
+  the read with ``pf_room`` and cancels the compare with the stop. The stop
+  reaches only valid bits in ``hf_prefetch``.
+* The hand-over to the micro-op cache delivery stage no longer tests the
+  redirect, and ``hf_uopc_deliver`` clears the valid bit of a block that the
+  redirect of the hand-over cycle drops.
+* ``hf_fetch_buffer``, ``hf_fetch_waypred``, ``hf_fetch_if2`` and
+  ``hf_fetch_outq`` are instantiated in ``hf_fetch_track``, so that
+  ``hf_fetch`` stays below 600 lines. Their instance names in ``make
+  synth-hf_ifu`` become ``u_fetch/u_track/u_buffer`` and so on.
+
+``hf_fetch_buffer``, ``hf_prefetch`` and ``hf_fetch_outq`` meet the budget
+alone. Every failing endpoint of ``hf_fetch_if2``, ``hf_fetch_waypred`` and
+``hf_fetch_track`` is an output port reached from an input in the same
+cycle, and none is a register:
+
+* ``hf_fetch_if2`` forms the IF2 outcome (``deliver``, ``pop``,
+  ``head_fail``, ``hit``, ``cmp_valid``, ``reread_ok``, ``uc_take``) from
+  the icache compare, the delivery stage's state and the drop broadcast of
+  the same cycle, and the output queue, the fetch buffer, IF1 and the icache
+  act on it in that cycle. Registering it would put the push into the output
+  queue a cycle later, a cycle that the 8-cycle redirect budget of an icache
+  hit does not have.
+  Meeting the budget needs each of those units to form its own copy from the
+  compare, which touches ``hf_fetch_issue`` and ``hf_icache``.
+* ``hf_fetch_waypred`` chooses the way of a new block from the FTQ head of
+  the same cycle (``fq_start_pc`` through the set way table and the window
+  compares to ``new_way``). Choosing it in IF1 from registers would move work
+  between cycles at the ports of ``hf_fetch_issue`` and has not been planned.
+* In ``hf_fetch`` the failing outputs are ``uc_lk_va`` and ``uc_lk_end``
+  (-840.9 ps), which ``hf_fetch_issue`` selects from the buffer and the FTQ
+  head with the drop of the buffered block, ``uc_take`` (-114.4 ps, from
+  ``uc_cmp_ok`` and ``uc_pop`` of the delivery stage) and ``fq_ready``
+  (-560.3 ps, the backend drop). The failing registers (worst -156.0 ps,
+  ``last_line_reg`` of ``hf_prefetch``) are reached from the drop broadcast
+  through the kill of IF1 (``if1_kill``): ``if1_read`` selects the ITLB
+  lookup address between IF1 and a probe and frees the port for a probe,
+  so the ITLB compare lies between the broadcast and the prefetch, ITLB
+  request and IF2 tag registers. Taking that select from a test of IF1
+  without the kill would remove these paths and needs a new output of
+  ``hf_fetch_issue``.
+
 Micro-op cache units
 --------------------
 

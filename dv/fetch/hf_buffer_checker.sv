@@ -18,13 +18,20 @@ module hf_buffer_checker #(
 
   // slots are named by the low bits of the FTQ pointer
   initial begin
-    if (`HF_FTQ_DEPTH % FB_DEPTH != 0) $fatal(1, "FTQ depth is not a multiple of the fetch buffer depth");
+    if (`HF_FTQ_DEPTH % FB_DEPTH != 0)
+      $fatal(1, "FTQ depth is not a multiple of the fetch buffer depth");
   end
 
   a_alloc_after_survivors :
   assert property (@(posedge clk) disable iff (!rst_n)
       new_alloc && kept != 3'd0 |-> fq_ptr[FB_W-1:0] == FB_W'(head_next + kept[FB_W-1:0]))
-  else $error("fetch buffer: block %h allocated after %0d survivors from slot %0d", fq_ptr, kept, head_next);
+  else
+    $error(
+        "fetch buffer: block %h allocated after %0d survivors from slot %0d",
+        fq_ptr,
+        kept,
+        head_next
+    );
 
   // a redirect drops a suffix of the buffer, so exactly one survivor count holds
   a_drop_suffix :
