@@ -148,6 +148,7 @@ module hf_fetch (
   wire if1_uc_reg;
   wire if1_kill;
   wire if1_read;
+  wire if1_icache;
   wire if1_advance;
   wire replay_now;
   wire new_alloc;
@@ -285,6 +286,7 @@ module hf_fetch (
       .if1_uc_reg(if1_uc_reg),
       .if1_kill(if1_kill),
       .if1_read(if1_read),
+      .if1_icache(if1_icache),
       .if1_advance(if1_advance),
       .uc_lk_va(uc_lk_va),
       .uc_lk_end(uc_lk_end),
@@ -431,7 +433,9 @@ module hf_fetch (
   wire ic_ev_pf_used;
   wire ic_ev_pf_evict;
   wire ic_ev_pf_drop;
-  wire [VA_W-1:0] tlb_lk_va = if1_read ? if1_va_reg : pf_probe_va;
+  // The lookup address and the free port are decided without the redirect, so
+  // a block that a redirect kills in IF1 still holds the port in that cycle.
+  wire [VA_W-1:0] tlb_lk_va = if1_icache ? if1_va_reg : pf_probe_va;
   wire pf_stop = rd_valid || fence_hold;
   wire pf_active = cfg_ctrl[`HF_CTRL_PREFETCH_EN] && !pf_stop;
 
@@ -443,7 +447,7 @@ module hf_fetch (
       .fq_valid(pf_valid),
       .fq_start_pc(pf_start_pc),
       .fq_ready(pf_ready),
-      .port_free(!ic_rd_valid && ic_rd_ready),
+      .port_free(!if1_icache && ic_rd_ready),
       .room(ic_pf_room),
       .lk_hit(tlb_hit),
       .lk_fault(tlb_fault),

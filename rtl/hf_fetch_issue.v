@@ -76,6 +76,7 @@ module hf_fetch_issue #(
     output reg if1_uc_reg,
     output wire if1_kill,
     output wire if1_read,
+    output wire if1_icache,
     output wire if1_advance,
     output wire [`HF_VA_W-1:0] uc_lk_va,
     output wire [`HF_OFF_W-1:0] uc_lk_end,
@@ -105,8 +106,9 @@ module hf_fetch_issue #(
   reg prev_open_reg;
 
   // IF1 progress
-  assign if1_kill = dropped(if1_ptr_reg) || fence_hold;
-  assign if1_read = if1_valid_reg && !if1_fault_reg && !if1_kill && !if1_uc_reg;
+  assign if1_kill   = dropped(if1_ptr_reg) || fence_hold;
+  assign if1_icache = if1_valid_reg && !if1_fault_reg && !if1_uc_reg;
+  assign if1_read   = if1_icache && !if1_kill;
   wire if1_hold = (if1_read && !ic_rd_ready) || (if1_valid_reg && !if1_kill && reread);
   assign if1_advance = if1_valid_reg && !if1_hold;
   // without the reread, such a block goes straight back to IF1
