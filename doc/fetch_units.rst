@@ -428,9 +428,11 @@ the end of every run that has one. Without other traffic the block is pushed
 compared in the next three. Each install in between holds IF1 for a cycle.
 
 Prefetch probes (below) share the ITLB lookup and the tag port. A probe is
-issued only in a cycle without a demand read (``rd_valid`` low) in which
-``rd_ready`` is high, and the ITLB is then looked up with the probe's
-address and ``lk_valid`` low, so a probe never starts a walk. The compare of
+issued only in a cycle in which IF1 holds no block that reads the icache
+and ``rd_ready`` is high, and the ITLB is then looked up with the probe's
+address and ``lk_valid`` low, so a probe never starts a walk. A block that
+a redirect kills in IF1 makes no read, but it keeps the lookup address and
+the port in that cycle, so the redirect reaches neither. The compare of
 a probe takes the cycle after it, in which no demand compare can occur.
 Micro-op cache hits leave the tag port idle and so leave it to probes.
 

@@ -715,7 +715,8 @@ synth-hf_fetch_if2``, ``make synth-hf_fetch_waypred``, ``make
 synth-hf_fetch_outq``, ``make synth-hf_fetch_issue``, ``make
 synth-hf_fetch_track``, WC setup), and ``hf_fetch`` with ``make
 synth-hf_fetch``, before the changes below on commit e1b3d29 and after
-them on commit a6a4200. ``hf_fetch_outq`` is run at its default entry width
+them on commit ee1260b (the buffer, IF2, prefetch and track runs on commit
+a6a4200, whose versions of those files are the same). ``hf_fetch_outq`` is run at its default entry width
 of 64 bits, against 363 in ``hf_fetch``. ``hf_fetch_track`` is new, so it
 has no before figure. ``hf_fetch_waypred`` and ``hf_fetch_outq`` did not
 change and were not run again.
@@ -729,9 +730,9 @@ Unit                        Cells     WNS (ps)    TNS (ps)     Cells     WNS (ps
 ``hf_fetch_outq``           1,644     262.7       0.0
 ``hf_fetch_if2``            966       -365.0      -3,076.2     439       -311.6      -2,329.1
 ``hf_fetch_waypred``        22,129    -527.2      -2,033.3
-``hf_fetch_issue``          889       -481.2      -17,540.1    949       -532.4      -26,137.4
+``hf_fetch_issue``          889       -481.2      -17,540.1    931       -495.0      -25,794.6
 ``hf_fetch_track``                                             34,504    -543.9      -4,043.4
-``hf_fetch``                129,849   -895.7      -56,573.9    132,260   -840.9      -53,534.2
+``hf_fetch``                129,849   -895.7      -56,573.9    133,035   -883.2      -45,142.4
 ==========================  ========  ==========  ===========  ========  ==========  ===========
 
 Hold is met at both corners in every run. The changes:
@@ -754,10 +755,16 @@ Hold is met at both corners in every run. The changes:
 * The way of a block issued again in the cycle of its own compare and the
   drop of a buffered block by the redirect of its issue cycle are applied in
   ``hf_fetch_issue``, the unit that registers them, in place of the buffer's
-  outputs. ``hf_fetch_issue`` alone is worse for it (-532.4 ps against
-  -481.2 ps), because the drop broadcast now reaches its outputs
+  outputs. ``hf_fetch_issue`` alone is worse for it (-495.0 ps against
+  -481.2 ps, and -25,794.6 ps of total negative slack against
+  -17,540.1 ps), because the drop broadcast now reaches its outputs
   ``issue_new`` and ``uc_lk_va`` through a compare of its own, where it
   came from the buffer before.
+* The ITLB lookup address and the free tag port of a probe are decided
+  from IF1 without the redirect's kill (``if1_icache``, a new output of
+  ``hf_fetch_issue``). Before, the drop broadcast passed the kill, the
+  address select and the ITLB compare into the prefetch, ITLB request and
+  IF2 tag registers.
 * ``hf_prefetch`` requests its tag read from flops, and ``hf_fetch`` enables
   the read with ``pf_room`` and cancels the compare with the stop. The stop
   reaches only valid bits in ``hf_prefetch``.
@@ -780,25 +787,23 @@ cycle, and none is a register:
   the same cycle, and the output queue, the fetch buffer, IF1 and the icache
   act on it in that cycle. Registering it would put the push into the output
   queue a cycle later, a cycle that the 8-cycle redirect budget of an icache
-  hit does not have.
-  Meeting the budget needs each of those units to form its own copy from the
-  compare, which touches ``hf_fetch_issue`` and ``hf_icache``.
+  hit does not have. Meeting the budget needs each of those units to form
+  its own copy from the compare, which touches ``hf_fetch_issue`` and
+  ``hf_icache``.
 * ``hf_fetch_waypred`` chooses the way of a new block from the FTQ head of
   the same cycle (``fq_start_pc`` through the set way table and the window
   compares to ``new_way``). Choosing it in IF1 from registers would move work
   between cycles at the ports of ``hf_fetch_issue`` and has not been planned.
 * In ``hf_fetch`` the failing outputs are ``uc_lk_va`` and ``uc_lk_end``
-  (-840.9 ps), which ``hf_fetch_issue`` selects from the buffer and the FTQ
-  head with the drop of the buffered block, ``uc_take`` (-114.4 ps, from
-  ``uc_cmp_ok`` and ``uc_pop`` of the delivery stage) and ``fq_ready``
-  (-560.3 ps, the backend drop). The failing registers (worst -156.0 ps,
-  ``last_line_reg`` of ``hf_prefetch``) are reached from the drop broadcast
-  through the kill of IF1 (``if1_kill``): ``if1_read`` selects the ITLB
-  lookup address between IF1 and a probe and frees the port for a probe,
-  so the ITLB compare lies between the broadcast and the prefetch, ITLB
-  request and IF2 tag registers. Taking that select from a test of IF1
-  without the kill would remove these paths and needs a new output of
-  ``hf_fetch_issue``.
+  (-883.2 ps), which ``hf_fetch_issue`` selects from the buffer and the FTQ
+  head with the drop of the buffered block, ``fq_ready`` (-549.9 ps, the
+  backend drop) and ``uc_take`` (-114.4 ps against -617.9 ps before, now
+  from ``uc_cmp_ok`` and ``uc_pop`` of the delivery stage). 58 endpoints
+  fail against 157 before. The only failing registers are four of the
+  buffer (worst -105.7 ps, ``issue_slot``), reached from the drop broadcast
+  through the IF2 outcome (``head_fail``, ``replay_now``) that steps the
+  issue count. The prefetch, ITLB and IF2 registers meet the budget
+  (+188.5, +133.3 and +189.2 ps).
 
 Micro-op cache units
 --------------------
