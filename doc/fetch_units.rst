@@ -408,9 +408,12 @@ valid only while the entry it names holds the same epoch, which ignores a
 copy left behind when its entry is reused. An entry reused with the same
 pointer after a redirect has the same epoch, but that redirect has dropped
 every copy of the block it replaces. The fields of the block in IF2 (end,
-direction, target, epoch and the micro-op cache failure flag) are copied into
+direction, target and the micro-op cache failure flag) are copied into
 registers of the buffer in the cycle the block enters IF2 and follow later
-writes of its entry, so IF2 reads them from flops.
+writes of its entry. Whether the entry still holds the block (inside the
+buffer, same epoch) and whether it is the head or the entry after it are
+registered from the state that follows each cycle, so IF2 reads all of them
+from flops.
 
 A block woken by an install keeps the miss buffer it waited on. The fetch
 pipeline drives the buffer's bit of ``hold`` while the block is in the fetch
