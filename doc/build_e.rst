@@ -13,9 +13,13 @@ rules and the loop buffer, and was read by a reviewer with no part in it
 Build selection
 ---------------
 
-``rtl/include/hf_defs.vh`` will select every size from one macro,
+``rtl/include/hf_defs.vh`` selects every size from one macro,
 ``HF_BUILD_E``, which ``rtl/hf_ifu_e.f`` defines and ``rtl/hf_ifu_p.f`` does
-not. No unit exists in two copies. Units whose
+not. The E file list leaves out ITTAGE, ``hf_uopc_cache`` and
+``hf_uopc_fill`` and adds the loop buffer. The definitions also hold the
+history lengths and tag widths of both builds (``HF_TAGE_HIST_LIST``,
+``HF_TAGE_TAG_LIST``), the CONFIG bit 24 and SIZES values and the loop
+buffer sizes (``HF_LB_*``). No unit exists in two copies. Units whose
 structure differs between the builds (no ITTAGE, loop buffer in place of the
 micro-op cache) will be selected by a generate block on a size macro, not by a
 second file.
@@ -148,6 +152,186 @@ predictor flush. The body is discarded (state empty) on acceptance of
 reordered at an end of supply, because every loop-buffer block is a
 micro-op cache block to fetch and to the delivery stage, and those rules
 already hold for them.
+
+Ports
+~~~~~
+
+``hf_lbuf`` has the ports below. Widths are those of E, with ``HF_OFF_W``
+3, eight micro-ops a block (``HF_UC_BLOCK_UOPS``), 84-bit slots
+(``HF_UC_SLOT_W``) and four decoder lanes. ``rd_*`` is the drop broadcast
+that ``hf_uopc`` receives.
+
+================  ===  =======  =====================================================
+Port              Dir  Width    Description
+================  ===  =======  =====================================================
+clk               in   1        Clock
+rst_n             in   1        Synchronous reset, active low
+enable            in   1        CTRL[0]
+priv              in   2        Privilege of fetch
+satp              in   64       MODE[63:60], ASID[59:44]; PPN is not used
+pred_flush        in   1        A predictor flush starts this cycle
+fence_hold        in   1        Fetch and decode are held for a fence
+inv_all           in   1        Invalidate cycle of ``fence.i`` or ``sfence.vma``
+rd_valid          in   1        Drop broadcast valid
+rd_all            in   1        The broadcast drops every block
+rd_keep           in   1        The named block is kept
+rd_flush_self     in   1        The named block is dropped as well
+rd_ptr            in   7        Named block
+lk_va             in   48       IF0: start address of the FTQ head
+lk_end            in   3        IF0: its end parcel from the FTQ
+lk_taken          in   1        IF0: its direction from the FTQ
+lk_target         in   48       IF0: its target from the FTQ
+lk_hit            out  1        IF0: the head matches record ``e``
+lk_index          out  4        IF0: ``e``
+lk_issue          in   1        IF0: the FTQ head issues into IF1 this cycle
+lk_issue_lb       in   1        IF0: it issues as a loop-buffer block (with
+                                ``lk_issue`` and ``lk_hit`` only)
+lk_ptr            in   7        IF0: FTQ pointer of the head
+read_valid        in   1        IF1: read a record's slots
+read_index        in   4        IF1: record to read
+cmp_ok            out  1        IF2: the record read in the previous cycle is usable
+cmp_mask          out  8        IF2: micro-op ``j`` present
+cmp_uops          out  8 x 84   IF2: slot ``j`` at ``[84*j +: 84]``, in program order
+cmp_end           out  3        IF2: record end parcel
+cmp_skip          out  1        IF2: record skip flag
+cmp_dangle        out  1        IF2: record dangle flag
+cmp_cfi_end       out  8        IF2: parcels at which a control transfer ends
+cmp_jal_valid     out  1        IF2: the record has a ``JAL`` or ``CALL``
+cmp_jal_end       out  3        IF2: end parcel of the first of them
+cmp_taken         out  1        IF2: record taken flag
+cmp_target        out  48       IF2: record target
+dl_fail           in   1        The delivery stage fails its block this cycle
+lane_valid        in   4        D1: lane holds a live micro-op
+lane_uop          in   4 x 137  D1: decoded micro-op of lane ``i`` at ``[137*i +: 137]``
+lane_last         in   4        D1: the lane holds the last micro-op of its block
+lane_start        in   4 x 3    D1: start parcel of the lane's block
+ev_capture        out  1        Counter 16: a capture completed in the previous cycle
+ev_discard        out  1        Counter 17: a body was discarded in the previous cycle
+ev_end_mismatch   out  1        Counter 24
+ev_end_redirect   out  1        Counter 25
+ev_end_flush      out  1        Counter 26
+ev_end_discard    out  1        Counter 27
+================  ===  =======  =====================================================
+
+The ``lk_*`` outputs are a compare of the ``lk_*`` inputs with record
+``e``, selected by the registered ``e``. Without ``enable``, in reset, in
+any state but captured, or while the registered context differs from the
+body's, ``lk_hit`` is low. A hit needs ``lk_va[47:1]`` equal to the record's
+start, ``lk_end`` and ``lk_taken`` equal to the record's, and, when the
+record is taken, ``lk_target[47:1]`` equal to its target. The skip flag is
+not part of the lookup. The delivery stage compares it with the skip that
+``hf_fetch`` expects, as it does for a micro-op cache line. The record's
+target is the start of the next record, and that of the last record is the
+start of record 0, which is the head.
+
+Events are registered, so every ``ev_*`` output is high in the cycle after
+the cycle it describes. Counters 14, 15 and 18 count the events of P, from
+``hf_uopc_deliver`` (``pop``, ``out_count``) and ``hf_fetch``
+(``HF_EVF_UC_MISS``).
+
+Cycle rules
+~~~~~~~~~~~
+
+The capture side registers the four D1 lanes and appends them in the next
+cycle (C). A body completed by lanes presented in cycle ``t`` is appended
+in ``t + 1``, is in state captured with ``e`` = 0 from ``t + 2``, and can
+hit from that cycle on. ``ev_capture`` is high in ``t + 2``. A D1 group
+holds at most two blocks, the rest of one and the start of the next, and
+they are appended in order within the cycle. A block whose start is
+appended while an earlier block has no last micro-op abandons the capture.
+A block is examined as a trigger in the cycle its last micro-op is
+appended, after the effects of the older block of the same group. A block
+that completes a body is not a trigger.
+
+A block is named or discarded by a redirect when ``rd_valid`` is high and
+``rd_all`` is set or ``rd_ptr`` is the block's pointer or older. A capture
+is abandoned when this holds for the trigger or an appended block in C,
+or for a D1 lane that is appended in the next cycle. A trigger for which
+it holds does not start a capture.
+
+The loop buffer is supplying, for the capture rules, while a loop-buffer
+block that is younger than the trigger may still read its record. A
+pointer register holds the FTQ pointer of the last block issued with
+``lk_issue_lb``, with a valid bit. The valid bit is set by that issue and
+cleared by a redirect with ``rd_all``, by ``fence_hold`` and by any lane in
+C whose pointer is that pointer or younger. A redirect that drops the
+pointer's block and not every block loads ``rd_ptr`` into the register.
+A trigger starts no capture while the valid bit is set and the pointer is
+younger than the trigger's.
+
+``e`` changes at the end of a cycle, with the first matching row:
+
+==============================================  =========================================
+Condition                                       Next ``e``
+==============================================  =========================================
+Reset, any end of supply or discard, a body     0
+completed, state not captured
+``lk_issue`` with ``lk_issue_lb``               ``e + 1``, or 0 after the last record
+``lk_issue`` without ``lk_issue_lb``            0
+Otherwise                                       ``e``
+==============================================  =========================================
+
+The ends of supply are ``rd_valid``, ``pred_flush`` and ``dl_fail`` in a
+cycle, and ``lk_issue`` without ``lk_issue_lb``. The discard events are
+``fence_hold``, ``inv_all``, ``enable`` low and a registered context that
+differs from the body's. The context is ``{ASID, priv, MODE}`` registered
+from ``priv`` and ``satp`` every cycle, with ASID and MODE zero in machine
+mode and in Bare mode, so a change in cycle ``t`` stops hits from
+``t + 1`` and empties the body at the end of ``t + 1``. A discard event
+empties a body that is captured or capturing and clears the lanes held in
+C.
+
+A supply runs from an issue with ``lk_issue_lb`` to the next end of supply
+or discard event, which counts one end of supply by the first matching
+cause: discard, predictor flush, redirect, mismatch (``dl_fail`` or an
+issue without ``lk_issue_lb``). An event in a cycle with no supply running
+counts nothing. An issue with ``lk_issue_lb`` in a cycle with an end of
+supply or discard event starts no supply. Counter 17 counts a discard event
+that empties a captured body. A capture that replaces a captured body is
+not counted there.
+
+IF1 reads the slots of ``read_index`` in state captured, and IF2 presents
+them in the next cycle. ``cmp_ok`` is high when the read was made in state
+captured and the state is still captured. Slots are read only in state
+captured and written only in state capturing, so a read never meets a
+write. The overflow tail is cleared by reset only.
+
+Connection
+~~~~~~~~~~
+
+In E, ``hf_uopc`` instantiates ``hf_lbuf`` in place of ``hf_uopc_cache``
+and ``hf_uopc_fill``, selected by a generate block on ``HF_LB_UOPS``. The
+connections are these:
+
+=========================================  ===========================================
+``hf_lbuf``                                Source or sink in E
+=========================================  ===========================================
+``lane_*``                                 ``d1_live``, ``d1_uop``, ``d1_last_reg``,
+                                           ``d1_start_reg``, as ``hf_uopc_fill``
+``lk_va``, ``lk_end``, ``lk_hit``          ``uc_lk_va``, ``uc_lk_end``, ``uc_lk_hit``
+``lk_index``                               ``uc_lk_way``; ``uc_lk_pair`` is low
+``read_valid``, ``read_index``             ``uc_rd_valid``, ``uc_rd_way``
+``cmp_ok``                                 ``uc_cmp_ok``
+``cmp_mask`` to ``cmp_jal_end``            ``line_*`` of ``hf_uopc_deliver``
+``cmp_taken``, ``cmp_target``              Record check of ``hf_uopc_deliver``
+``dl_fail``                                ``fail`` of ``hf_uopc_deliver``
+``lk_taken``, ``lk_target``, ``lk_ptr``,   New ``uc_lk_*`` ports of ``hf_uopc`` and
+``lk_issue``, ``lk_issue_lb``              ``hf_fetch``
+``pred_flush``                             New port, from ``hf_bpu``
+``ev_*``                                   ``events`` bits ``HF_EVD_UC_FILL``
+                                           (captures), ``HF_EVD_UC_INVAL`` (discards)
+                                           and ``HF_EVD_LB_END_*``
+=========================================  ===========================================
+
+The integration also needs the following outside ``hf_lbuf``. ``hf_fetch``
+presents the FTQ head's direction and target at IF0, raises ``lk_issue``
+and ``lk_issue_lb`` from its IF0 issue, keeps the record index of a
+loop-buffer block in its fetch-buffer entry and issues a buffered block
+with that index and without a lookup. ``hf_uopc_deliver`` fails a block
+whose final end, direction or target (when taken) differs from
+``cmp_end``, ``cmp_taken`` and ``cmp_target``. ``hf_ctl`` maps the four
+end events to counters 24 to 27, reads CONFIG bit 24 from
+``HF_CONFIG_UOP_CACHE`` and SIZES from ``HF_SIZES_VALUE``.
 
 Registers and counters of E
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -10,10 +10,17 @@
 `define HF_ASID_W 16
 
 // fetch window and block
+`ifdef HF_BUILD_E
+`define HF_WIN_BYTES 16
+`define HF_WIN_OFF_W 4
+`define HF_PARCELS 8
+`define HF_OFF_W 3
+`else
 `define HF_WIN_BYTES 32
 `define HF_WIN_OFF_W 5
 `define HF_PARCELS 16
 `define HF_OFF_W 4
+`endif
 `define HF_INSN_W 32
 
 // fetch target queue
@@ -67,24 +74,48 @@
 `define HF_BTB_WAYS 4
 `define HF_BTB_TAG_W 12
 `define HF_BTB_SLOTS 2
+`ifdef HF_BUILD_E
+`define HF_TAGE_TABLES 4
+`define HF_TAGE_ROWS 256
+`define HF_TAGE_ROW_W 8
+`define HF_TAGE_TAG_MAX 11
+// history length of table i at [11*i +: 11], tag width at [4*i +: 4]
+`define HF_TAGE_HIST_LIST {11'd128, 11'd40, 11'd13, 11'd4}
+`define HF_TAGE_TAG_LIST {4'd11, 4'd10, 4'd9, 4'd8}
+`else
 `define HF_TAGE_TABLES 8
 `define HF_TAGE_ROWS 512
 `define HF_TAGE_ROW_W 9
 `define HF_TAGE_TAG_MAX 13
+`define HF_TAGE_HIST_LIST {11'd640, 11'd310, 11'd150, 11'd72, 11'd35, 11'd17, 11'd8, 11'd4}
+`define HF_TAGE_TAG_LIST {4'd13, 4'd12, 4'd11, 4'd11, 4'd10, 4'd9, 4'd9, 4'd8}
+`endif
 `define HF_TAGE_CTR_W 3
 `define HF_TAGE_U_W 2
 `define HF_BIM_ROWS 4096
 `define HF_BIM_ROW_W 12
+`ifdef HF_BUILD_E
+`define HF_GHIST_LEN 256
+`else
 `define HF_GHIST_LEN 1024
+`endif
 `define HF_GHIST_REC_CKPT 2'd0
 `define HF_GHIST_REC_COMMIT 2'd1
 `define HF_GHIST_REC_CLEAR 2'd2
+`ifdef HF_BUILD_E
+`define HF_GHIST_PTR_W 8
+`else
 `define HF_GHIST_PTR_W 10
+`endif
 `define HF_PHIST_W 16
 `define HF_RAS_DEPTH 32
 `define HF_RAS_PTR_W 5
 `define HF_RAS_SPEC 48
+`ifdef HF_BUILD_E
+`define HF_ITTAGE_TABLES 0
+`else
 `define HF_ITTAGE_TABLES 5
+`endif
 `define HF_ITTAGE_ROWS 256
 `define HF_ITTAGE_ROW_W 8
 `define HF_ITTAGE_TAG_W 9
@@ -134,6 +165,10 @@
 `define HF_EVD_UC_HIT 0
 `define HF_EVD_UC_FILL 1
 `define HF_EVD_UC_INVAL 2
+`define HF_EVD_LB_END_MISMATCH 3
+`define HF_EVD_LB_END_REDIRECT 4
+`define HF_EVD_LB_END_FLUSH 5
+`define HF_EVD_LB_END_DISCARD 6
 
 // control register fields
 `define HF_CTRL_UC_EN 0
@@ -144,7 +179,11 @@
 
 // icache and translation
 `define HF_IC_WAYS 4
+`ifdef HF_BUILD_E
+`define HF_IC_SETS 128
+`else
 `define HF_IC_SETS 256
+`endif
 `define HF_IC_LINE_BYTES 64
 `define HF_IC_MSHR 8
 `define HF_ITLB_ENTRIES 48
@@ -161,17 +200,51 @@
 `define HF_UC_SETS 32
 `define HF_UC_SET_W 5
 `define HF_UC_WAYS 6
+`ifdef HF_BUILD_E
+`define HF_UC_WAY_W 4
+`else
 `define HF_UC_WAY_W 3
+`endif
 `define HF_UC_LINE_UOPS 8
-`define HF_UC_BLOCK_UOPS 16
 `define HF_UC_PTAG_W 20
-`define HF_UC_CNT_W 5
 // a stored micro-op drops pc, ftq and pred_taken and adds its window parcel
 `define HF_UC_STORE_W 81
+`ifdef HF_BUILD_E
+`define HF_UC_BLOCK_UOPS 8
+`define HF_UC_CNT_W 4
+`define HF_UC_SLOT_W 84
+`else
+`define HF_UC_BLOCK_UOPS 16
+`define HF_UC_CNT_W 5
 `define HF_UC_SLOT_W 85
+`endif
+
+// loop buffer; its record index travels on the micro-op cache way ports
+`ifdef HF_BUILD_E
+`define HF_LB_UOPS 48
+`define HF_LB_POS_W 6
+`define HF_LB_BANKS 8
+`define HF_LB_ROWS 6
+`define HF_LB_ROW_W 3
+`define HF_LB_RECORDS 16
+`define HF_LB_REC_W 4
+`endif
+
+// micro-op store in CONFIG and SIZES
+`ifdef HF_BUILD_E
+`define HF_CONFIG_UOP_CACHE 1'b0
+`define HF_SIZES_VALUE 32'h0003_0094
+`else
+`define HF_CONFIG_UOP_CACHE 1'b1
+`define HF_SIZES_VALUE 32'h0060_05A8
+`endif
 
 // rename port
+`ifdef HF_BUILD_E
+`define HF_DEC_W 4
+`else
 `define HF_DEC_W 8
+`endif
 
 // micro-op fields, lsb first
 `define HF_UOP_PC_LSB 0
