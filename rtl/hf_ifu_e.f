@@ -41,6 +41,7 @@ rtl/hf_uopc_ibuf.v
 rtl/hf_uopc_queue.v
 rtl/hf_uopc_target.v
 rtl/hf_uopc_deliver.v
+rtl/hf_lbuf_capture.v
 rtl/hf_lbuf.v
 rtl/hf_uopc.v
 rtl/hf_ctl.v

@@ -49,4 +49,276 @@ module hf_lbuf (
     output wire ev_end_discard
 );
 
+  localparam VA_W = `HF_VA_W;
+  localparam OFF_W = `HF_OFF_W;
+  localparam SLOT_W = `HF_UC_SLOT_W;
+  localparam PARCELS = `HF_PARCELS;
+  localparam UOPS = `HF_UC_BLOCK_UOPS;
+  localparam CNT_W = `HF_UC_CNT_W;
+  localparam ASID_W = `HF_ASID_W;
+  localparam POS_W = `HF_LB_POS_W;
+  localparam BANKS = `HF_LB_BANKS;
+  localparam BANK_W = 3;
+  localparam ROWS = `HF_LB_ROWS;
+  localparam ROW_W = `HF_LB_ROW_W;
+  localparam RECORDS = `HF_LB_RECORDS;
+  localparam REC_W = `HF_LB_REC_W;
+  localparam R_W = `HF_LB_R_W;
+  localparam START_W = VA_W - 1;
+  localparam CTX_W = ASID_W + 4;
+
+  localparam [1:0] EMPTY = 2'd0;
+  localparam [1:0] CAPTURED = 2'd2;
+
+  // context of fetch, registered because priv and satp arrive late
+  wire [3:0] satp_mode = satp[63:60];
+  wire sv39 = satp_mode == `HF_SATP_SV39;
+  wire sv48 = satp_mode == `HF_SATP_SV48;
+  wire translate = priv != `HF_PRIV_M && (sv39 || sv48);
+  wire [1:0] mode = translate ? {sv48, sv39} : 2'd0;
+  wire [ASID_W-1:0] asid = translate ? satp[59:44] : {ASID_W{1'b0}};
+  wire unused_satp = ^satp[43:0] ^ lk_va[0] ^ lk_target[0];
+
+  reg [CTX_W-1:0] context_reg;
+  reg [CTX_W-1:0] body_context_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      context_reg <= {CTX_W{1'b0}};
+    end else begin
+      context_reg <= {asid, priv, mode};
+    end
+  end
+
+  // capture
+  wire [1:0] state;
+  wire [REC_W-1:0] last_record;
+  wire started;
+  wire completed;
+  wire [1:0] rec_we;
+  wire [2*REC_W-1:0] rec_widx;
+  wire [2*R_W-1:0] rec_wdata;
+  wire [BANKS-1:0] bank_we;
+  wire [BANKS*ROW_W-1:0] bank_waddr;
+  wire [BANKS*SLOT_W-1:0] bank_wdata;
+
+  wire captured = state == CAPTURED;
+  wire context_moved = state != EMPTY && context_reg != body_context_reg;
+  wire discard = fence_hold || inv_all || !enable || context_moved;
+
+  hf_lbuf_capture u_capture (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(enable),
+      .discard(discard),
+      .fence_hold(fence_hold),
+      .rd_valid(rd_valid),
+      .rd_all(rd_all),
+      .rd_keep(rd_keep),
+      .rd_flush_self(rd_flush_self),
+      .rd_ptr(rd_ptr),
+      .lk_issue_lb(lk_issue_lb),
+      .lk_ptr(lk_ptr),
+      .lane_valid(lane_valid),
+      .lane_uop(lane_uop),
+      .lane_last(lane_last),
+      .lane_start(lane_start),
+      .state(state),
+      .last_record(last_record),
+      .started(started),
+      .completed(completed),
+      .rec_we(rec_we),
+      .rec_widx(rec_widx),
+      .rec_wdata(rec_wdata),
+      .bank_we(bank_we),
+      .bank_waddr(bank_waddr),
+      .bank_wdata(bank_wdata)
+  );
+
+  always @(posedge clk) begin
+    if (started) begin
+      body_context_reg <= context_reg;
+    end
+  end
+
+  // block records
+  reg [R_W-1:0] record_reg[0:RECORDS-1];
+
+  always @(posedge clk) begin : records
+    integer r;
+    for (r = 0; r < RECORDS; r = r + 1) begin
+      if (rec_we[1] && rec_widx[REC_W+:REC_W] == r[REC_W-1:0]) begin
+        record_reg[r] <= rec_wdata[R_W+:R_W];
+      end else if (rec_we[0] && rec_widx[0+:REC_W] == r[REC_W-1:0]) begin
+        record_reg[r] <= rec_wdata[0+:R_W];
+      end
+    end
+  end
+
+  function automatic [REC_W-1:0] after;
+    input [REC_W-1:0] index;
+    begin
+      after = index == last_record ? {REC_W{1'b0}} : index + 1'b1;
+    end
+  endfunction
+
+  // IF0: one compare against record e
+  reg [REC_W-1:0] expect_reg;
+  reg supply_reg;
+
+  wire [R_W-1:0] expect_record = record_reg[expect_reg];
+  wire [START_W-1:0] expect_target = record_reg[after(expect_reg)][`HF_LB_R_START+:START_W];
+  wire expect_taken = expect_record[`HF_LB_R_TAKEN];
+  wire unused_expect = ^expect_record[R_W-1:`HF_LB_R_DANGLE] ^ expect_record[`HF_LB_R_SKIP];
+
+  assign lk_hit = rst_n && enable && captured && context_reg == body_context_reg &&
+      lk_va[VA_W-1:1] == expect_record[`HF_LB_R_START+:START_W] &&
+      lk_end == expect_record[`HF_LB_R_END+:OFF_W] && lk_taken == expect_taken &&
+      (!expect_taken || lk_target[VA_W-1:1] == expect_target);
+  assign lk_index = expect_reg;
+
+  // ends of supply
+  wire mismatch = (lk_issue && !lk_issue_lb) || dl_fail;
+  wire supply_end = rd_valid || pred_flush || mismatch;
+  wire expect_clear = supply_end || discard || completed || !captured;
+
+  always @(posedge clk) begin
+    if (!rst_n || expect_clear) begin
+      expect_reg <= {REC_W{1'b0}};
+    end else if (lk_issue && lk_issue_lb) begin
+      expect_reg <= after(expect_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || supply_end || discard || started) begin
+      supply_reg <= 1'b0;
+    end else if (lk_issue && lk_issue_lb) begin
+      supply_reg <= 1'b1;
+    end
+  end
+
+  // IF1: the record's slots, one row of each bank it uses
+  wire [R_W-1:0] read_record = record_reg[read_index];
+  wire [POS_W-1:0] read_first = read_record[`HF_LB_R_FIRST+:POS_W];
+  wire [CNT_W-1:0] read_count = read_record[`HF_LB_R_COUNT+:CNT_W];
+  wire read_ok = read_valid && captured;
+  wire unused_read = ^read_record[`HF_LB_R_START+:START_W];
+  wire [SLOT_W-1:0] bank_rdata[0:BANKS-1];
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
+      wire [BANK_W-1:0] offset = gb[BANK_W-1:0] - read_first[BANK_W-1:0];
+      wire used = {1'b0, offset} < read_count;
+      wire [BANK_W:0] reach = {1'b0, read_first[BANK_W-1:0]} + {1'b0, offset};
+      wire [ROW_W-1:0] row = read_first[POS_W-1:BANK_W] + {{(ROW_W - 1) {1'b0}}, reach[BANK_W]};
+
+      hf_ram_1r1w #(
+          .DEPTH (ROWS),
+          .WIDTH (SLOT_W),
+          .ADDR_W(ROW_W)
+      ) u_slots (
+          .clk(clk),
+          .re(read_ok && used),
+          .raddr(row),
+          .rdata(bank_rdata[gb]),
+          .we(bank_we[gb]),
+          .waddr(bank_waddr[ROW_W*gb+:ROW_W]),
+          .wdata(bank_wdata[SLOT_W*gb+:SLOT_W])
+      );
+    end
+  endgenerate
+
+  // IF2
+  reg read_ok_reg;
+  reg [BANK_W-1:0] first_bank_reg;
+  reg [CNT_W-1:0] count_reg;
+  reg [OFF_W-1:0] end_reg;
+  reg skip_reg;
+  reg dangle_reg;
+  reg taken_reg;
+  reg [PARCELS-1:0] cfi_end_reg;
+  reg jal_valid_reg;
+  reg [OFF_W-1:0] jal_end_reg;
+  reg [START_W-1:0] target_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_ok_reg <= 1'b0;
+    end else begin
+      read_ok_reg <= read_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_valid) begin
+      first_bank_reg <= read_first[BANK_W-1:0];
+      count_reg <= read_count;
+      end_reg <= read_record[`HF_LB_R_END+:OFF_W];
+      skip_reg <= read_record[`HF_LB_R_SKIP];
+      dangle_reg <= read_record[`HF_LB_R_DANGLE];
+      taken_reg <= read_record[`HF_LB_R_TAKEN];
+      cfi_end_reg <= read_record[`HF_LB_R_CFI_END+:PARCELS];
+      jal_valid_reg <= read_record[`HF_LB_R_JAL_VALID];
+      jal_end_reg <= read_record[`HF_LB_R_JAL_END+:OFF_W];
+      target_reg <= record_reg[after(read_index)][`HF_LB_R_START+:START_W];
+    end
+  end
+
+  reg [UOPS*SLOT_W-1:0] uops_out;
+  reg [UOPS-1:0] mask_out;
+
+  always @* begin : rotate
+    integer j;
+    reg [BANK_W-1:0] bank;
+    for (j = 0; j < UOPS; j = j + 1) begin
+      bank = first_bank_reg + j[BANK_W-1:0];
+      uops_out[SLOT_W*j+:SLOT_W] = bank_rdata[bank];
+      mask_out[j] = j < count_reg;
+    end
+  end
+
+  assign cmp_ok = rst_n && read_ok_reg && captured;
+  assign cmp_mask = mask_out;
+  assign cmp_uops = uops_out;
+  assign cmp_end = end_reg;
+  assign cmp_skip = skip_reg;
+  assign cmp_dangle = dangle_reg;
+  assign cmp_cfi_end = cfi_end_reg;
+  assign cmp_jal_valid = jal_valid_reg;
+  assign cmp_jal_end = jal_end_reg;
+  assign cmp_taken = taken_reg;
+  assign cmp_target = {target_reg, 1'b0};
+
+  // events, one cycle after the cycle they describe
+  reg ev_capture_reg;
+  reg ev_discard_reg;
+  reg [3:0] ev_end_reg;
+  wire supply_stops = supply_reg && (supply_end || discard);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_capture_reg <= 1'b0;
+      ev_discard_reg <= 1'b0;
+      ev_end_reg <= 4'd0;
+    end else begin
+      ev_capture_reg <= completed;
+      ev_discard_reg <= discard && captured;
+      ev_end_reg <= {
+        supply_stops && discard,
+        supply_stops && !discard && pred_flush,
+        supply_stops && !discard && !pred_flush && rd_valid,
+        supply_stops && !discard && !pred_flush && !rd_valid
+      };
+    end
+  end
+
+  assign ev_capture = ev_capture_reg;
+  assign ev_discard = ev_discard_reg;
+  assign ev_end_mismatch = ev_end_reg[0];
+  assign ev_end_redirect = ev_end_reg[1];
+  assign ev_end_flush = ev_end_reg[2];
+  assign ev_end_discard = ev_end_reg[3];
+
 endmodule

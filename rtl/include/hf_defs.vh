@@ -228,6 +228,18 @@
 `define HF_LB_ROW_W 3
 `define HF_LB_RECORDS 16
 `define HF_LB_REC_W 4
+// block record fields, lsb first; the start is VA[47:1]
+`define HF_LB_R_START 0
+`define HF_LB_R_SKIP 47
+`define HF_LB_R_END 48
+`define HF_LB_R_TAKEN 51
+`define HF_LB_R_DANGLE 52
+`define HF_LB_R_CFI_END 53
+`define HF_LB_R_JAL_VALID 61
+`define HF_LB_R_JAL_END 62
+`define HF_LB_R_FIRST 65
+`define HF_LB_R_COUNT 71
+`define HF_LB_R_W 75
 `endif
 
 // micro-op store in CONFIG and SIZES

@@ -1,0 +1,529 @@
+`include "hf_defs.vh"
+
+module hf_lbuf_capture (
+    input wire clk,
+    input wire rst_n,
+    input wire enable,
+    input wire discard,
+    input wire fence_hold,
+    input wire rd_valid,
+    input wire rd_all,
+    input wire rd_keep,
+    input wire rd_flush_self,
+    input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire lk_issue_lb,
+    input wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
+    input wire [`HF_DEC_W-1:0] lane_valid,
+    input wire [`HF_DEC_W*`HF_UOP_W-1:0] lane_uop,
+    input wire [`HF_DEC_W-1:0] lane_last,
+    input wire [`HF_DEC_W*`HF_OFF_W-1:0] lane_start,
+    output wire [1:0] state,
+    output wire [`HF_LB_REC_W-1:0] last_record,
+    output wire started,
+    output wire completed,
+    output wire [1:0] rec_we,
+    output wire [2*`HF_LB_REC_W-1:0] rec_widx,
+    output wire [2*`HF_LB_R_W-1:0] rec_wdata,
+    output wire [`HF_LB_BANKS-1:0] bank_we,
+    output wire [`HF_LB_BANKS*`HF_LB_ROW_W-1:0] bank_waddr,
+    output wire [`HF_LB_BANKS*`HF_UC_SLOT_W-1:0] bank_wdata
+);
+
+  localparam LANES = `HF_DEC_W;
+  localparam UOP_W = `HF_UOP_W;
+  localparam OFF_W = `HF_OFF_W;
+  localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam VA_W = `HF_VA_W;
+  localparam SLOT_W = `HF_UC_SLOT_W;
+  localparam CFI_W = `HF_CFI_W;
+  localparam PARCELS = `HF_PARCELS;
+  localparam IMM_W = `HF_UOP_IMM_W;
+  localparam UOPS = `HF_LB_UOPS;
+  localparam POS_W = `HF_LB_POS_W;
+  localparam BANKS = `HF_LB_BANKS;
+  localparam BANK_W = 3;
+  localparam ROW_W = `HF_LB_ROW_W;
+  localparam RECORDS = `HF_LB_RECORDS;
+  localparam REC_W = `HF_LB_REC_W;
+  localparam CNT_W = `HF_UC_CNT_W;
+  localparam R_W = `HF_LB_R_W;
+  localparam START_W = VA_W - 1;
+  localparam LANE_W = 2;
+  localparam LANE_CNT_W = LANE_W + 1;
+
+  localparam [1:0] EMPTY = 2'd0;
+  localparam [1:0] CAPTURING = 2'd1;
+  localparam [1:0] CAPTURED = 2'd2;
+
+  // stored slot fields
+  localparam S_OP = OFF_W;
+  localparam S_IMM = S_OP + `HF_UOP_IMM_LSB - `HF_UOP_OP_LSB;
+  localparam S_RVC = S_OP + `HF_UOP_RVC - `HF_UOP_OP_LSB;
+  localparam S_CFI = S_OP + `HF_UOP_CFI_LSB - `HF_UOP_OP_LSB;
+  localparam S_XCPT = S_OP + `HF_UOP_PRED_TAKEN - `HF_UOP_OP_LSB;
+
+  `include "hf_ftq_ptr.vh"
+  `include "hf_ftq_drop.vh"
+
+  // a redirect that names this block or an older one
+  function automatic named;
+    input [PTR_W-1:0] ptr;
+    begin
+      named = rd_valid && (rd_all || !younger(rd_ptr, ptr));
+    end
+  endfunction
+
+  // C: the D1 lanes, registered
+  reg [LANES-1:0] c_valid_reg;
+  reg [LANES-1:0] c_last_reg;
+  reg [LANES-1:0] c_named_reg;
+  reg [LANES-1:0] c_taken_reg;
+  reg [OFF_W-1:0] c_start_reg[0:LANES-1];
+  reg [SLOT_W-1:0] c_slot_reg[0:LANES-1];
+  reg [START_W-1:0] c_pc_reg[0:LANES-1];
+  reg [PTR_W-1:0] c_ptr_reg[0:LANES-1];
+
+  wire [LANES-1:0] unused_lane;
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
+      wire [UOP_W-1:0] uop = lane_uop[UOP_W*gl+:UOP_W];
+      wire [PTR_W-1:0] ptr = uop[`HF_UOP_FTQ_LSB+:PTR_W];
+
+      assign unused_lane[gl] = uop[0];
+
+      always @(posedge clk) begin
+        if (!rst_n || fence_hold) begin
+          c_valid_reg[gl] <= 1'b0;
+        end else begin
+          c_valid_reg[gl] <= lane_valid[gl];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (lane_valid[gl]) begin
+          c_last_reg[gl] <= lane_last[gl];
+          c_named_reg[gl] <= rd_valid && !younger(rd_ptr, ptr);
+          c_taken_reg[gl] <= uop[`HF_UOP_PRED_TAKEN];
+          c_start_reg[gl] <= lane_start[OFF_W*gl+:OFF_W];
+          c_slot_reg[gl] <= {
+            uop[UOP_W-1:`HF_UOP_PRED_TAKEN+1],
+            uop[`HF_UOP_PRED_TAKEN-1:`HF_UOP_OP_LSB],
+            uop[OFF_W:1]
+          };
+          c_pc_reg[gl] <= uop[VA_W-1:1];
+          c_ptr_reg[gl] <= ptr;
+        end
+      end
+    end
+  endgenerate
+
+  // body state
+  reg [1:0] state_reg;
+  reg [START_W-1:0] head_reg;
+  reg [START_W-1:0] tail_reg;
+  reg [REC_W:0] rec_count_reg;
+  reg [POS_W:0] slot_count_reg;
+  reg first_pending_reg;
+  reg [PTR_W-1:0] newest_reg;
+  reg ovf_valid_reg;
+  reg [START_W-1:0] ovf_tail_reg;
+
+  // block being appended
+  reg open_reg;
+  reg [PTR_W-1:0] open_ptr_reg;
+  reg [START_W-1:0] open_start_reg;
+  reg open_skip_reg;
+  reg [POS_W-1:0] open_first_reg;
+  reg [PARCELS-1:0] open_cfi_end_reg;
+  reg open_jal_valid_reg;
+  reg [OFF_W-1:0] open_jal_end_reg;
+
+  // last loop-buffer block issued, which may still read its record
+  reg issued_valid_reg;
+  reg [PTR_W-1:0] issued_ptr_reg;
+
+  // lane facts
+  reg [OFF_W:0] lane_end[0:LANES-1];
+  reg [CFI_W-1:0] lane_kind[0:LANES-1];
+
+  always @* begin : lane_facts
+    integer k;
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_end[k]  = {1'b0, c_slot_reg[k][OFF_W-1:0]} + {{OFF_W{1'b0}}, !c_slot_reg[k][S_RVC]};
+      lane_kind[k] = c_slot_reg[k][S_CFI+:CFI_W];
+    end
+  end
+
+  // segments: the lanes of lane 0's block, then those of the block after it
+  reg [LANES-1:0] seg_lanes[0:1];
+  reg [1:0] seg_any;
+  reg [1:0] seg_last;
+  reg [1:0] seg_fault;
+  reg [1:0] seg_named;
+  reg [LANE_W-1:0] seg_lo[0:1];
+  reg [LANE_W-1:0] seg_hi[0:1];
+  reg [LANE_CNT_W-1:0] seg_count[0:1];
+  reg [PARCELS-1:0] seg_cfi_end[0:1];
+  reg [1:0] seg_jal_valid;
+  reg [OFF_W-1:0] seg_jal_end[0:1];
+
+  always @* begin : segments
+    integer s;
+    integer k;
+    for (k = 0; k < LANES; k = k + 1) begin
+      seg_lanes[0][k] = c_valid_reg[k] && c_valid_reg[0] && c_ptr_reg[k] == c_ptr_reg[0];
+      seg_lanes[1][k] = c_valid_reg[k] && !seg_lanes[0][k];
+    end
+    for (s = 0; s < 2; s = s + 1) begin
+      seg_any[s] = |seg_lanes[s];
+      seg_last[s] = |(seg_lanes[s] & c_last_reg);
+      seg_fault[s] = 1'b0;
+      seg_named[s] = |(seg_lanes[s] & c_named_reg);
+      seg_lo[s] = {LANE_W{1'b0}};
+      seg_hi[s] = {LANE_W{1'b0}};
+      seg_count[s] = {LANE_CNT_W{1'b0}};
+      seg_cfi_end[s] = {PARCELS{1'b0}};
+      seg_jal_valid[s] = 1'b0;
+      seg_jal_end[s] = {OFF_W{1'b0}};
+      for (k = LANES - 1; k >= 0; k = k - 1) begin
+        if (seg_lanes[s][k]) begin
+          seg_lo[s] = k[LANE_W-1:0];
+          seg_count[s] = seg_count[s] + 1'b1;
+          if (c_slot_reg[k][S_XCPT]) begin
+            seg_fault[s] = 1'b1;
+          end
+          if (lane_kind[k] != `HF_CFI_NONE && !lane_end[k][OFF_W]) begin
+            seg_cfi_end[s][lane_end[k][OFF_W-1:0]] = 1'b1;
+          end
+          if ((lane_kind[k] == `HF_CFI_JAL || lane_kind[k] == `HF_CFI_CALL) &&
+              !lane_end[k][OFF_W]) begin
+            seg_jal_valid[s] = 1'b1;
+            seg_jal_end[s]   = lane_end[k][OFF_W-1:0];
+          end
+        end
+      end
+      for (k = 0; k < LANES; k = k + 1) begin
+        if (seg_lanes[s][k]) begin
+          seg_hi[s] = k[LANE_W-1:0];
+        end
+      end
+    end
+  end
+
+  // exit facts at the last lane and start facts at the first lane of each segment
+  wire [1:0] exit_dangle;
+  wire [1:0] exit_taken;
+  wire [1:0] exit_backward;
+  wire [OFF_W-1:0] exit_end[0:1];
+  wire [START_W-1:0] exit_pc[0:1];
+  wire [START_W-1:0] exit_target[0:1];
+  wire [START_W-1:0] seg_start[0:1];
+  wire [1:0] seg_skip;
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < 2; gs = gs + 1) begin : g_seg
+      wire [SLOT_W-1:0] hi_slot = c_slot_reg[seg_hi[gs]];
+      wire [SLOT_W-1:0] lo_slot = c_slot_reg[seg_lo[gs]];
+      wire [OFF_W:0] hi_end = lane_end[seg_hi[gs]];
+      wire [CFI_W-1:0] hi_kind = lane_kind[seg_hi[gs]];
+      wire [IMM_W-1:0] hi_imm = hi_slot[S_IMM+:IMM_W];
+      wire [START_W-1:0] lo_pc = c_pc_reg[seg_lo[gs]];
+      wire [OFF_W-1:0] lo_start = c_start_reg[seg_lo[gs]];
+      wire [VA_W-1:0] hi_pc = {c_pc_reg[seg_hi[gs]], 1'b0};
+      wire [VA_W-1:0] target = hi_pc + {{(VA_W - IMM_W) {hi_imm[IMM_W-1]}}, hi_imm};
+      wire unused_bits = ^hi_slot ^ ^lo_slot ^ ^lo_pc[OFF_W-1:0] ^ target[0];
+
+      assign exit_dangle[gs] = hi_end[OFF_W];
+      assign exit_end[gs] = hi_end[OFF_W] ? {OFF_W{1'b1}} : hi_end[OFF_W-1:0];
+      assign exit_taken[gs] = c_taken_reg[seg_hi[gs]] && !hi_end[OFF_W];
+      assign exit_backward[gs] = (hi_kind == `HF_CFI_BR || hi_kind == `HF_CFI_JAL) &&
+          (hi_imm[IMM_W-1] || hi_imm == {IMM_W{1'b0}});
+      assign exit_pc[gs] = c_pc_reg[seg_hi[gs]];
+      assign exit_target[gs] = target[VA_W-1:1];
+      assign seg_start[gs] = {lo_pc[START_W-1:OFF_W], lo_start};
+      assign seg_skip[gs] = lo_slot[OFF_W-1:0] != lo_start;
+    end
+  endgenerate
+
+  // the pointer of a segment is that of its first lane
+  wire [PTR_W-1:0] seg_ptr0 = c_ptr_reg[0];
+  wire [PTR_W-1:0] seg_ptr1 = c_ptr_reg[seg_lo[1]];
+
+  // a trigger starts no capture while a younger loop-buffer block may read its record
+  wire [1:0] supplying = {
+    issued_valid_reg && younger(issued_ptr_reg, seg_ptr1),
+    issued_valid_reg && younger(issued_ptr_reg, seg_ptr0)
+  };
+
+  // segments appended in order, the second seeing the first one's effects
+  reg [1:0] state_next;
+  reg [START_W-1:0] head_next;
+  reg [START_W-1:0] tail_next;
+  reg [REC_W:0] rec_count_next;
+  reg [POS_W:0] slot_count_next;
+  reg first_pending_next;
+  reg [PTR_W-1:0] newest_next;
+  reg ovf_valid_next;
+  reg [START_W-1:0] ovf_tail_next;
+  reg open_next;
+  reg [PTR_W-1:0] open_ptr_next;
+  reg [START_W-1:0] open_start_next;
+  reg open_skip_next;
+  reg [POS_W-1:0] open_first_next;
+  reg [PARCELS-1:0] open_cfi_end_next;
+  reg open_jal_valid_next;
+  reg [OFF_W-1:0] open_jal_end_next;
+  reg started_now;
+  reg completed_now;
+  reg [1:0] write_record;
+  reg [REC_W-1:0] write_index[0:1];
+  reg [R_W-1:0] write_data[0:1];
+  reg [1:0] seg_append;
+  reg [POS_W:0] seg_base[0:1];
+
+  always @* begin : append
+    integer s;
+    reg [PTR_W-1:0] ptr;
+    reg seg_new;
+    reg [POS_W:0] filled;
+    reg [POS_W-1:0] count;
+    reg complete_here;
+    reg unused_count;
+    unused_count = 1'b0;
+    state_next = state_reg;
+    head_next = head_reg;
+    tail_next = tail_reg;
+    rec_count_next = rec_count_reg;
+    slot_count_next = slot_count_reg;
+    first_pending_next = first_pending_reg;
+    newest_next = newest_reg;
+    ovf_valid_next = ovf_valid_reg;
+    ovf_tail_next = ovf_tail_reg;
+    open_next = open_reg;
+    open_ptr_next = open_ptr_reg;
+    open_start_next = open_start_reg;
+    open_skip_next = open_skip_reg;
+    open_first_next = open_first_reg;
+    open_cfi_end_next = open_cfi_end_reg;
+    open_jal_valid_next = open_jal_valid_reg;
+    open_jal_end_next = open_jal_end_reg;
+    started_now = 1'b0;
+    completed_now = 1'b0;
+    filled = {(POS_W + 1) {1'b0}};
+    count = {POS_W{1'b0}};
+    write_record = 2'b00;
+    seg_append = 2'b00;
+    for (s = 0; s < 2; s = s + 1) begin
+      write_index[s] = {REC_W{1'b0}};
+      write_data[s] = {R_W{1'b0}};
+      seg_base[s] = {(POS_W + 1) {1'b0}};
+    end
+
+    for (s = 0; s < 2; s = s + 1) begin
+      ptr = s == 0 ? seg_ptr0 : seg_ptr1;
+      seg_new = s == 1 || !(open_reg && ptr == open_ptr_reg);
+      complete_here = 1'b0;
+
+      // append
+      if (seg_any[s] && state_next == CAPTURING) begin
+        if (seg_new) begin
+          if (open_next) begin
+            state_next = EMPTY;
+          end else if (first_pending_next && seg_start[s] != head_next) begin
+            state_next = EMPTY;
+          end else if (rec_count_next == RECORDS[REC_W:0]) begin
+            state_next = EMPTY;
+            ovf_valid_next = 1'b1;
+            ovf_tail_next = tail_next;
+          end else begin
+            open_next = 1'b1;
+            open_ptr_next = ptr;
+            open_start_next = seg_start[s];
+            open_skip_next = seg_skip[s];
+            open_first_next = slot_count_next[POS_W-1:0];
+            open_cfi_end_next = {PARCELS{1'b0}};
+            open_jal_valid_next = 1'b0;
+            first_pending_next = 1'b0;
+          end
+        end
+        filled = slot_count_next + {{(POS_W + 1 - LANE_CNT_W) {1'b0}}, seg_count[s]};
+        if (state_next == CAPTURING) begin
+          newest_next = ptr;
+          if (seg_fault[s] || seg_named[s]) begin
+            state_next = EMPTY;
+          end else if (filled > UOPS[POS_W:0]) begin
+            state_next = EMPTY;
+            ovf_valid_next = 1'b1;
+            ovf_tail_next = tail_next;
+          end else begin
+            seg_append[s] = 1'b1;
+            seg_base[s] = slot_count_next;
+            slot_count_next = filled;
+            open_cfi_end_next = open_cfi_end_next | seg_cfi_end[s];
+            if (!open_jal_valid_next) begin
+              open_jal_valid_next = seg_jal_valid[s];
+              open_jal_end_next   = seg_jal_end[s];
+            end
+          end
+        end
+        if (seg_append[s] && seg_last[s]) begin
+          count = filled[POS_W-1:0] - open_first_next;
+          write_record[s] = 1'b1;
+          write_index[s] = rec_count_next[REC_W-1:0];
+          write_data[s][`HF_LB_R_START+:START_W] = open_start_next;
+          write_data[s][`HF_LB_R_SKIP] = open_skip_next;
+          write_data[s][`HF_LB_R_END+:OFF_W] = exit_end[s];
+          write_data[s][`HF_LB_R_TAKEN] = exit_taken[s];
+          write_data[s][`HF_LB_R_DANGLE] = exit_dangle[s];
+          write_data[s][`HF_LB_R_CFI_END+:PARCELS] = open_cfi_end_next;
+          write_data[s][`HF_LB_R_JAL_VALID] = open_jal_valid_next;
+          write_data[s][`HF_LB_R_JAL_END+:OFF_W] = open_jal_end_next;
+          write_data[s][`HF_LB_R_FIRST+:POS_W] = open_first_next;
+          write_data[s][`HF_LB_R_COUNT+:CNT_W] = count[CNT_W-1:0];
+          unused_count = ^count[POS_W-1:CNT_W];
+          rec_count_next = rec_count_next + 1'b1;
+          open_next = 1'b0;
+          if (exit_taken[s] && exit_pc[s] == tail_next) begin
+            state_next = CAPTURED;
+            completed_now = 1'b1;
+            complete_here = 1'b1;
+          end
+        end
+      end
+
+      // trigger
+      if (seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING && enable &&
+          exit_taken[s] && exit_backward[s] && !seg_fault[s] && !seg_named[s] && !named(
+              ptr
+          ) && !supplying[s] && !(ovf_valid_next && exit_pc[s] == ovf_tail_next)) begin
+        state_next = CAPTURING;
+        head_next = exit_target[s];
+        tail_next = exit_pc[s];
+        rec_count_next = {(REC_W + 1) {1'b0}};
+        slot_count_next = {(POS_W + 1) {1'b0}};
+        first_pending_next = 1'b1;
+        newest_next = ptr;
+        open_next = 1'b0;
+        started_now = 1'b1;
+        completed_now = 1'b0;
+      end
+    end
+
+    // a redirect that names a block of the capture, the trigger included
+    if ((state_next == CAPTURING || completed_now) && named(newest_next)) begin
+      state_next = EMPTY;
+      completed_now = 1'b0;
+    end
+
+    if (state_next != CAPTURING) begin
+      open_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= EMPTY;
+      open_reg <= 1'b0;
+      ovf_valid_reg <= 1'b0;
+    end else if (discard) begin
+      state_reg <= EMPTY;
+      open_reg  <= 1'b0;
+    end else begin
+      state_reg <= state_next;
+      open_reg <= open_next;
+      ovf_valid_reg <= ovf_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!discard && state_next != EMPTY) begin
+      head_reg <= head_next;
+      tail_reg <= tail_next;
+      rec_count_reg <= rec_count_next;
+      slot_count_reg <= slot_count_next;
+      first_pending_reg <= first_pending_next;
+      newest_reg <= newest_next;
+    end
+    if (!discard && open_next) begin
+      open_ptr_reg <= open_ptr_next;
+      open_start_reg <= open_start_next;
+      open_skip_reg <= open_skip_next;
+      open_first_reg <= open_first_next;
+      open_cfi_end_reg <= open_cfi_end_next;
+      open_jal_valid_reg <= open_jal_valid_next;
+      open_jal_end_reg <= open_jal_end_next;
+    end
+    if (ovf_valid_next) begin
+      ovf_tail_reg <= ovf_tail_next;
+    end
+  end
+
+  // the last issued loop-buffer block
+  reg [LANES-1:0] lane_passed;
+  always @* begin : passed
+    integer k;
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_passed[k] = c_valid_reg[k] && !younger(issued_ptr_reg, c_ptr_reg[k]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || fence_hold || (rd_valid && rd_all)) begin
+      issued_valid_reg <= 1'b0;
+    end else if (lk_issue_lb) begin
+      issued_valid_reg <= 1'b1;
+    end else if (|lane_passed) begin
+      issued_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lk_issue_lb) begin
+      issued_ptr_reg <= lk_ptr;
+    end else if (issued_valid_reg && dropped(issued_ptr_reg)) begin
+      issued_ptr_reg <= rd_ptr;
+    end
+  end
+
+  // slot writes: lane k of an appended segment goes to position base + k - lo
+  reg [BANKS-1:0] we;
+  reg [BANKS*ROW_W-1:0] waddr;
+  reg [BANKS*SLOT_W-1:0] wdata;
+
+  always @* begin : slot_writes
+    integer k;
+    integer s;
+    reg [POS_W:0] position;
+    reg unused_position;
+    unused_position = 1'b0;
+    we = {BANKS{1'b0}};
+    waddr = {BANKS * ROW_W{1'b0}};
+    wdata = {BANKS * SLOT_W{1'b0}};
+    for (s = 0; s < 2; s = s + 1) begin
+      for (k = 0; k < LANES; k = k + 1) begin
+        position = seg_base[s] + k[POS_W:0] - {{(POS_W + 1 - LANE_W) {1'b0}}, seg_lo[s]};
+        if (seg_append[s] && seg_lanes[s][k] && !discard) begin
+          we[position[BANK_W-1:0]] = 1'b1;
+          waddr[ROW_W*position[BANK_W-1:0]+:ROW_W] = position[POS_W-1:BANK_W];
+          wdata[SLOT_W*position[BANK_W-1:0]+:SLOT_W] = c_slot_reg[k];
+          unused_position = position[POS_W];
+        end
+      end
+    end
+  end
+
+  assign state = state_reg;
+  assign last_record = rec_count_reg[REC_W-1:0] - 1'b1;
+  assign started = started_now && !discard;
+  assign completed = completed_now && !discard;
+  assign rec_we = discard ? 2'b00 : write_record;
+  assign rec_widx = {write_index[1], write_index[0]};
+  assign rec_wdata = {write_data[1], write_data[0]};
+  assign bank_we = we;
+  assign bank_waddr = waddr;
+  assign bank_wdata = wdata;
+
+endmodule
