@@ -293,8 +293,8 @@ not counted there.
 IF1 reads the slots of ``read_index`` in state captured, and IF2 presents
 them in the next cycle. ``cmp_ok`` is high when the read was made in state
 captured and the state is still captured. Slots are read only in state
-captured and written only in state capturing, so a read never meets a
-write. The overflow tail is cleared by reset only.
+captured and written in state capturing and in the cycle a capture starts,
+so a read that meets a write is never used. The overflow tail is cleared by reset only.
 
 Connection
 ~~~~~~~~~~

@@ -205,6 +205,7 @@ module hf_lbuf (
   wire read_ok = read_valid && captured;
   wire unused_read = ^read_record[`HF_LB_R_START+:START_W];
   wire [SLOT_W-1:0] bank_rdata[0:BANKS-1];
+  wire [BANKS-1:0] bank_re;
 
   genvar gb;
   generate
@@ -214,13 +215,15 @@ module hf_lbuf (
       wire [BANK_W:0] reach = {1'b0, read_first[BANK_W-1:0]} + {1'b0, offset};
       wire [ROW_W-1:0] row = read_first[POS_W-1:BANK_W] + {{(ROW_W - 1) {1'b0}}, reach[BANK_W]};
 
+      assign bank_re[gb] = read_ok && used;
+
       hf_ram_1r1w #(
           .DEPTH (ROWS),
           .WIDTH (SLOT_W),
           .ADDR_W(ROW_W)
       ) u_slots (
           .clk(clk),
-          .re(read_ok && used),
+          .re(bank_re[gb]),
           .raddr(row),
           .rdata(bank_rdata[gb]),
           .we(bank_we[gb]),

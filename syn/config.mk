@@ -8,12 +8,15 @@ HF_RAM_MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x34 
                 fakeram7_256x32 fakeram7_2048x39 fakeram7_64x256 fakeram_512x8 \
                 fakeregfile_64x64 fakeregfile_128x64
 
-HF_RTL_FILES = $(addprefix $(HF_ROOT)/,$(filter-out +incdir+%,$(shell cat $(HF_ROOT)/rtl/hf_ifu_p.f)))
+# build P unless the run names the file list of E
+HF_FILE_LIST ?= rtl/hf_ifu_p.f
+HF_LIST = $(shell cat $(HF_ROOT)/$(HF_FILE_LIST))
+HF_RTL_FILES = $(addprefix $(HF_ROOT)/,$(filter-out +%,$(HF_LIST)))
 export VERILOG_FILES ?= $(HF_RTL_FILES) \
                         $(HF_ROOT)/rtl/ram/hf_ram_sp_asap7.v \
                         $(HF_ROOT)/rtl/ram/hf_ram_1r1w_asap7.v
 export VERILOG_INCLUDE_DIRS = $(HF_ROOT)/rtl/include
-export VERILOG_DEFINES = -D HF_ASAP7_MACROS
+export VERILOG_DEFINES = -D HF_ASAP7_MACROS $(patsubst +define+%,-D %,$(filter +define+%,$(HF_LIST)))
 export SDC_FILE = $(HF_ROOT)/syn/constraints.sdc
 
 # synthesis

@@ -23,7 +23,7 @@ if {$::env(DESIGN_NAME) != "hf_ifu"} {
 
   # the drop broadcast carries the backend redirect into fetch, predecode and
   # decode, where it arrives with the backend port
-  if {[lsearch -exact {hf_fetch hf_pdec hf_uopc} $::env(DESIGN_NAME)] >= 0} {
+  if {[lsearch -exact {hf_fetch hf_pdec hf_uopc hf_lbuf hf_lbuf_capture} $::env(DESIGN_NAME)] >= 0} {
     set_input_delay -max 1000 -clock clk [get_ports {rd_valid rd_all rd_keep rd_flush_self}]
   }
   set port_outputs [get_ports -quiet {m_* s_apb_* s_fence_ready}]

@@ -26,11 +26,15 @@ synth synth-units:
 	@cat $(SYN_DIR)/summary.txt
 	@! grep -q -e FAILED -e '^hf_.* -[0-9]' $(SYN_DIR)/summary.txt
 
+# modules of build E only, run from the E file list
+SYN_E_UNITS := hf_lbuf hf_lbuf_capture
+syn_list = $(if $(filter $(1),$(SYN_E_UNITS)),rtl/hf_ifu_e.f,rtl/hf_ifu_p.f)
+
 # any module of the file list can be run alone as a unit
 synth-hf_%:
 	mkdir -p $(SYN_DIR)
 	rm -f $(SYN_DIR)/reports/asap7/hf_$*/base/hf_summary.txt
-	$(SYN_ORFS) DESIGN_NAME=hf_$* clean_synth > $(SYN_DIR)/hf_$*.log 2>&1
-	$(SYN_ORFS) DESIGN_NAME=hf_$* synth >> $(SYN_DIR)/hf_$*.log 2>&1
-	$(SYN_ORFS) DESIGN_NAME=hf_$* RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+	$(SYN_ORFS) DESIGN_NAME=hf_$* HF_FILE_LIST=$(call syn_list,hf_$*) clean_synth > $(SYN_DIR)/hf_$*.log 2>&1
+	$(SYN_ORFS) DESIGN_NAME=hf_$* HF_FILE_LIST=$(call syn_list,hf_$*) synth >> $(SYN_DIR)/hf_$*.log 2>&1
+	$(SYN_ORFS) DESIGN_NAME=hf_$* HF_FILE_LIST=$(call syn_list,hf_$*) RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 	  RUN_LOG_NAME_STEM=hf_timing run >> $(SYN_DIR)/hf_$*.log 2>&1

@@ -1,0 +1,112 @@
+`include "hf_defs.vh"
+
+module hf_lbuf_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic lk_hit,
+    input logic [`HF_LB_REC_W-1:0] lk_index,
+    input logic lk_issue,
+    input logic lk_issue_lb,
+    input logic read_valid,
+    input logic cmp_ok,
+    input logic ev_capture,
+    input logic ev_discard,
+    input logic ev_end_mismatch,
+    input logic ev_end_redirect,
+    input logic ev_end_flush,
+    input logic ev_end_discard,
+    input logic [1:0] state,
+    input logic [`HF_LB_REC_W-1:0] last_record,
+    input logic [`HF_LB_REC_W-1:0] expect_reg,
+    input logic supply_reg,
+    input logic started,
+    input logic completed,
+    input logic discard,
+    input logic [`HF_LB_BANKS-1:0] bank_we,
+    input logic [`HF_LB_BANKS-1:0] bank_re,
+    input logic [`HF_UC_CNT_W-1:0] count_reg,
+    input logic [`HF_LB_R_W-1:0] record_reg[`HF_LB_RECORDS]
+);
+
+  localparam logic [1:0] CAPTURING = 2'd1;
+  localparam logic [1:0] CAPTURED = 2'd2;
+  localparam POS_W = `HF_LB_POS_W;
+  localparam CNT_W = `HF_UC_CNT_W;
+
+  // handshakes of the IF0 port
+  a_issue_lb_on_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_issue_lb |-> lk_issue && lk_hit);
+  a_hit_needs_body :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_hit |-> enable && state == CAPTURED);
+  a_index_in_body :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == CAPTURED |-> lk_index <= last_record);
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !lk_hit && !cmp_ok);
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({lk_hit, cmp_ok, ev_capture, ev_discard, ev_end_mismatch, ev_end_redirect,
+                   ev_end_flush, ev_end_discard}));
+
+  // slots are written while capturing and read while captured; a read in the
+  // cycle a capture starts is never used
+  a_write_capturing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |bank_we |-> state == CAPTURING || started);
+  a_collision_unused :
+  assert property (@(posedge clk) disable iff (!rst_n) |(bank_we & bank_re) |=> !cmp_ok);
+  a_read_captured :
+  assert property (@(posedge clk) disable iff (!rst_n) |bank_re |-> state == CAPTURED);
+  a_read_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) |bank_re |-> read_valid);
+  a_cmp_captured :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_ok |-> state == CAPTURED);
+
+  // pipeline registers hold without a read
+  a_if2_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_valid |=> $stable(count_reg));
+
+  // supply and its ends
+  a_supply_on_body :
+  assert property (@(posedge clk) disable iff (!rst_n) supply_reg |-> state == CAPTURED);
+  a_one_end_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({ev_end_mismatch, ev_end_redirect, ev_end_flush, ev_end_discard}));
+  a_end_after_supply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(rst_n) or !(ev_end_mismatch || ev_end_redirect || ev_end_flush || ev_end_discard) or
+      $past(supply_reg));
+  a_expect_rewinds :
+  assert property (@(posedge clk) disable iff (!rst_n) completed |=> expect_reg == 0);
+
+  // capture events
+  a_capture_event :
+  assert property (@(posedge clk) disable iff (!rst_n) completed |=> ev_capture);
+  a_captured_after_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_capture |-> state == CAPTURED);
+  a_start_not_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n) started || completed |-> !discard);
+
+  // a captured body is packed from slot 0 and holds at most 48 micro-ops
+  logic packed_ok;
+  always_comb begin
+    logic [POS_W:0] next_first;
+    packed_ok  = 1'b1;
+    next_first = '0;
+    for (int r = 0; r < `HF_LB_RECORDS; r++) begin
+      if (r <= last_record) begin
+        if (record_reg[r][`HF_LB_R_FIRST+:POS_W] != next_first[POS_W-1:0]) packed_ok = 1'b0;
+        if (record_reg[r][`HF_LB_R_COUNT+:CNT_W] == 0) packed_ok = 1'b0;
+        next_first = next_first + record_reg[r][`HF_LB_R_COUNT+:CNT_W];
+      end
+    end
+    if (next_first > `HF_LB_UOPS) packed_ok = 1'b0;
+  end
+
+  a_body_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) state == CAPTURED |-> packed_ok);
+
+endmodule
+
+bind hf_lbuf hf_lbuf_checker u_lbuf_checker (.*);
