@@ -107,7 +107,12 @@ that leaves D1 with its last micro-op.
   tail.
 * A trigger in state empty or captured, while the loop buffer is not
   supplying, starts a capture unless its tail equals the tail of the last
-  capture that overflowed. The old body is discarded.
+  capture that overflowed, or the body is fresh and the trigger's tail
+  equals the body's tail. The old body is discarded. A body is fresh from
+  its completion until an IF0 issue in state captured of a block that
+  starts at record 0's start. Without this rule the tail of an iteration
+  that was fetched through the icache before the body was usable would
+  capture the loop again before supply could start, at every completion.
 * In state capturing, every block that leaves the decoders is appended, the
   first of them only if it starts at the head. A block that is appended and
   ends at the tail, taken to the head, completes the body (state captured).

@@ -945,3 +945,15 @@ below is in the document. No RTL of E exists yet.
      - low
      - SIZES exists in both builds, with its value for each.
      - Not built
+   * - L1
+     - A trigger with the tail of the captured body, arriving from an
+       iteration fetched through the icache before the body was usable,
+       captured the loop again before the first loop-buffer issue, at every
+       completion. Refusing every trigger with the body's tail instead would
+       keep a body captured in a warm-up iteration whose block shape later
+       changes, and that loop would never supply again.
+     - high
+     - A body is fresh from its completion until an IF0 issue in state
+       captured at its head. Only a fresh body refuses a trigger with its
+       own tail.
+     - ``make test-lbuf-smoke`` (both cases)

@@ -91,6 +91,7 @@ module hf_lbuf (
   end
 
   // capture
+  reg fresh_reg;
   wire [1:0] state;
   wire [REC_W-1:0] last_record;
   wire started;
@@ -111,6 +112,7 @@ module hf_lbuf (
       .rst_n(rst_n),
       .enable(enable),
       .discard(discard),
+      .fresh(fresh_reg),
       .fence_hold(fence_hold),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
@@ -138,6 +140,22 @@ module hf_lbuf (
   always @(posedge clk) begin
     if (started) begin
       body_context_reg <= context_reg;
+    end
+  end
+
+  // A body stays fresh from its completion until the FTQ issues a block at its head.
+  // Blocks of later iterations already in decode then end at its tail, and they must
+  // not capture it again before supply can start.
+  wire head_issue = lk_issue && captured &&
+      lk_va[VA_W-1:1] == record_reg[0][`HF_LB_R_START+:START_W];
+
+  always @(posedge clk) begin
+    if (!rst_n || discard || started) begin
+      fresh_reg <= 1'b0;
+    end else if (completed) begin
+      fresh_reg <= 1'b1;
+    end else if (head_issue) begin
+      fresh_reg <= 1'b0;
     end
   end
 

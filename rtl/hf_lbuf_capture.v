@@ -5,6 +5,7 @@ module hf_lbuf_capture (
     input wire rst_n,
     input wire enable,
     input wire discard,
+    input wire fresh,
     input wire fence_hold,
     input wire rd_valid,
     input wire rd_all,
@@ -394,8 +395,9 @@ module hf_lbuf_capture (
         end
       end
 
-      // trigger
+      // trigger; the tail of a body not yet reached at IF0 keeps it
       if (seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING && enable &&
+          !(state_next == CAPTURED && (fresh || completed_now) && exit_pc[s] == tail_next) &&
           exit_taken[s] && exit_backward[s] && !seg_fault[s] && !seg_named[s] && !named(
               ptr
           ) && !supplying[s] && !(ovf_valid_next && exit_pc[s] == ovf_tail_next)) begin

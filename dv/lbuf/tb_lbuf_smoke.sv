@@ -132,6 +132,18 @@ module tb_lbuf_smoke;
     lanes(4, u, last, start);
   endtask
 
+  // the tail block of an iteration fetched before the body was usable
+  task automatic tail_block(input logic [6:0] ptr);
+    logic [UOP_W-1:0] u[4];
+    bit last[4];
+    logic [OFF_W-1:0] start[4];
+    make_blocks(ptr, ptr);
+    u = '{block_b[0], block_b[1], 0, 0};
+    last = '{0, 1, 0, 0};
+    start = '{0, 0, 0, 0};
+    lanes(2, u, last, start);
+  endtask
+
   task automatic lookup(input logic [47:0] va, input logic [OFF_W-1:0] end_parcel,
                         input bit taken, input logic [47:0] target, input bit expect_hit,
                         input int expect_index, input bit issue_lb, input logic [6:0] ptr);
@@ -170,10 +182,16 @@ module tb_lbuf_smoke;
     @(posedge clk);
     #1 check(ev_capture, "capture event");
 
+    // a tail of the same loop before the head issues keeps the body
+    tail_block(7'd4);
+    @(posedge clk);
+    #1;
+
     // supply: A then B, record 0 and 1, e wraps
-    lookup(48'h1000, 3'd7, 0, 48'h0, 1, 0, 1, 7'd4);
-    lookup(48'h1010, 3'd3, 1, HEAD, 1, 1, 1, 7'd5);
-    lookup(48'h1000, 3'd7, 0, 48'h0, 1, 0, 0, 7'd6);
+    lookup(48'h1000, 3'd7, 0, 48'h0, 1, 0, 1, 7'd5);
+    lookup(48'h1010, 3'd3, 1, HEAD, 1, 1, 1, 7'd6);
+    lookup(48'h1000, 3'd7, 0, 48'h0, 1, 0, 0, 7'd7);
+    check(ev_end_mismatch, "end of supply by mismatch at IF0");
 
     // slots of record 0 and 1
     read(0);
@@ -192,31 +210,41 @@ module tb_lbuf_smoke;
     check(cmp_end == 3'd3 && cmp_taken && cmp_target == HEAD && cmp_cfi_end == 8'b0000_1000,
           "record 1 facts");
 
-    // the issue without the loop buffer ended a supply by mismatch
-    lookup(48'h1000, 3'd7, 0, 48'h0, 1, 0, 1, 7'd7);
+    // a redirect ends a supply
+    lookup(48'h1000, 3'd7, 0, 48'h0, 1, 0, 1, 7'd8);
     rd_valid = 1'b1;
-    rd_ptr   = 7'd7;
+    rd_ptr   = 7'd8;
     rd_keep  = 1'b1;
     @(posedge clk);
     #1 rd_valid = 1'b0;
     check(ev_end_redirect && !ev_end_mismatch, "end of supply by redirect");
-    lookup(48'h1010, 3'd3, 1, HEAD, 0, 0, 1, 7'd8);
+    lookup(48'h1010, 3'd3, 1, HEAD, 0, 0, 1, 7'd9);
 
     // a discard by CTRL[0]
-    lookup(48'h1000, 3'd7, 0, 48'h0, 1, 0, 1, 7'd9);
+    lookup(48'h1000, 3'd7, 0, 48'h0, 1, 0, 1, 7'd10);
     enable = 1'b0;
     @(posedge clk);
     #1 enable = 1'b1;
     check(ev_discard && ev_end_discard, "discard by CTRL[0]");
-    lookup(48'h1000, 3'd7, 0, 48'h0, 0, 0, 1, 7'd10);
+    lookup(48'h1000, 3'd7, 0, 48'h0, 0, 0, 1, 7'd11);
 
     // captured again, then a change of priv stops hits in the next cycle
-    iteration(7'd11, 7'd12, 7'd13);
+    iteration(7'd12, 7'd13, 7'd14);
     @(posedge clk);
     #1 priv = `HF_PRIV_S;
-    lookup(48'h1000, 3'd7, 0, 48'h0, 1, 0, 0, 7'd14);
-    lookup(48'h1000, 3'd7, 0, 48'h0, 0, 0, 0, 7'd15);
+    lookup(48'h1000, 3'd7, 0, 48'h0, 1, 0, 0, 7'd15);
+    lookup(48'h1000, 3'd7, 0, 48'h0, 0, 0, 0, 7'd16);
     check(ev_discard, "discard by priv");
+
+    // once the head has issued and missed, a tail of the same loop captures again
+    iteration(7'd17, 7'd18, 7'd19);
+    @(posedge clk);
+    #1 check(ev_capture, "capture under the new context");
+    lookup(48'h1000, 3'd6, 1, 48'h1010, 0, 0, 0, 7'd20);
+    tail_block(7'd21);
+    @(posedge clk);
+    #1;
+    lookup(48'h1000, 3'd7, 0, 48'h0, 0, 0, 0, 7'd22);
 
     $display("tb_lbuf_smoke: %0d errors", errors);
     if (errors != 0) $fatal(1, "tb_lbuf_smoke failed");
