@@ -143,6 +143,20 @@ module hf_lbuf (
     end
   end
 
+  // block records
+  reg [R_W-1:0] record_reg[0:RECORDS-1];
+
+  always @(posedge clk) begin : records
+    integer r;
+    for (r = 0; r < RECORDS; r = r + 1) begin
+      if (rec_we[1] && rec_widx[REC_W+:REC_W] == r[REC_W-1:0]) begin
+        record_reg[r] <= rec_wdata[R_W+:R_W];
+      end else if (rec_we[0] && rec_widx[0+:REC_W] == r[REC_W-1:0]) begin
+        record_reg[r] <= rec_wdata[0+:R_W];
+      end
+    end
+  end
+
   // A body stays fresh from its completion until the FTQ issues a block at its head.
   // Blocks of later iterations already in decode then end at its tail, and they must
   // not capture it again before supply can start.
@@ -156,20 +170,6 @@ module hf_lbuf (
       fresh_reg <= 1'b1;
     end else if (head_issue) begin
       fresh_reg <= 1'b0;
-    end
-  end
-
-  // block records
-  reg [R_W-1:0] record_reg[0:RECORDS-1];
-
-  always @(posedge clk) begin : records
-    integer r;
-    for (r = 0; r < RECORDS; r = r + 1) begin
-      if (rec_we[1] && rec_widx[REC_W+:REC_W] == r[REC_W-1:0]) begin
-        record_reg[r] <= rec_wdata[R_W+:R_W];
-      end else if (rec_we[0] && rec_widx[0+:REC_W] == r[REC_W-1:0]) begin
-        record_reg[r] <= rec_wdata[0+:R_W];
-      end
     end
   end
 

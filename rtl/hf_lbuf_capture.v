@@ -66,14 +66,6 @@ module hf_lbuf_capture (
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
 
-  // a redirect that names this block or an older one
-  function automatic named;
-    input [PTR_W-1:0] ptr;
-    begin
-      named = rd_valid && (rd_all || !younger(rd_ptr, ptr));
-    end
-  endfunction
-
   // C: the D1 lanes, registered
   reg [LANES-1:0] c_valid_reg;
   reg [LANES-1:0] c_last_reg;
@@ -91,6 +83,7 @@ module hf_lbuf_capture (
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
       wire [UOP_W-1:0] uop = lane_uop[UOP_W*gl+:UOP_W];
       wire [PTR_W-1:0] ptr = uop[`HF_UOP_FTQ_LSB+:PTR_W];
+      wire named_now = rd_valid && !younger(rd_ptr, ptr);
 
       assign unused_lane[gl] = uop[0];
 
@@ -105,7 +98,7 @@ module hf_lbuf_capture (
       always @(posedge clk) begin
         if (lane_valid[gl]) begin
           c_last_reg[gl] <= lane_last[gl];
-          c_named_reg[gl] <= rd_valid && !younger(rd_ptr, ptr);
+          c_named_reg[gl] <= named_now;
           c_taken_reg[gl] <= uop[`HF_UOP_PRED_TAKEN];
           c_start_reg[gl] <= lane_start[OFF_W*gl+:OFF_W];
           c_slot_reg[gl] <= {
@@ -253,6 +246,13 @@ module hf_lbuf_capture (
   wire [PTR_W-1:0] seg_ptr0 = c_ptr_reg[0];
   wire [PTR_W-1:0] seg_ptr1 = c_ptr_reg[seg_lo[1]];
 
+  // a redirect that names these blocks or older ones
+  wire named_newest = rd_valid && (rd_all || !younger(rd_ptr, newest_reg));
+  wire [1:0] seg_redirected = {
+    rd_valid && (rd_all || !younger(rd_ptr, seg_ptr1)),
+    rd_valid && (rd_all || !younger(rd_ptr, seg_ptr0))
+  };
+
   // a trigger starts no capture while a younger loop-buffer block may read its record
   wire [1:0] supplying = {
     issued_valid_reg && younger(issued_ptr_reg, seg_ptr1),
@@ -287,7 +287,8 @@ module hf_lbuf_capture (
 
   always @* begin : append
     integer s;
-    reg [PTR_W-1:0] ptr;
+    reg [PTR_W-1:0] seg_ptr;
+    reg [2:0] newest_from;
     reg seg_new;
     reg [POS_W:0] filled;
     reg [POS_W-1:0] count;
@@ -313,6 +314,7 @@ module hf_lbuf_capture (
     open_jal_end_next = open_jal_end_reg;
     started_now = 1'b0;
     completed_now = 1'b0;
+    newest_from = 3'b001;
     filled = {(POS_W + 1) {1'b0}};
     count = {POS_W{1'b0}};
     write_record = 2'b00;
@@ -324,8 +326,8 @@ module hf_lbuf_capture (
     end
 
     for (s = 0; s < 2; s = s + 1) begin
-      ptr = s == 0 ? seg_ptr0 : seg_ptr1;
-      seg_new = s == 1 || !(open_reg && ptr == open_ptr_reg);
+      seg_ptr = s == 0 ? seg_ptr0 : seg_ptr1;
+      seg_new = s == 1 || !(open_reg && seg_ptr == open_ptr_reg);
       complete_here = 1'b0;
 
       // append
@@ -341,7 +343,7 @@ module hf_lbuf_capture (
             ovf_tail_next = tail_next;
           end else begin
             open_next = 1'b1;
-            open_ptr_next = ptr;
+            open_ptr_next = seg_ptr;
             open_start_next = seg_start[s];
             open_skip_next = seg_skip[s];
             open_first_next = slot_count_next[POS_W-1:0];
@@ -352,7 +354,8 @@ module hf_lbuf_capture (
         end
         filled = slot_count_next + {{(POS_W + 1 - LANE_CNT_W) {1'b0}}, seg_count[s]};
         if (state_next == CAPTURING) begin
-          newest_next = ptr;
+          newest_next = seg_ptr;
+          newest_from = s == 0 ? 3'b010 : 3'b100;
           if (seg_fault[s] || seg_named[s]) begin
             state_next = EMPTY;
           end else if (filled > UOPS[POS_W:0]) begin
@@ -398,16 +401,16 @@ module hf_lbuf_capture (
       // trigger; the tail of a body not yet reached at IF0 keeps it
       if (seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING && enable &&
           !(state_next == CAPTURED && (fresh || completed_now) && exit_pc[s] == tail_next) &&
-          exit_taken[s] && exit_backward[s] && !seg_fault[s] && !seg_named[s] && !named(
-              ptr
-          ) && !supplying[s] && !(ovf_valid_next && exit_pc[s] == ovf_tail_next)) begin
+          exit_taken[s] && exit_backward[s] && !seg_fault[s] && !seg_named[s] &&
+          !seg_redirected[s] && !supplying[s] && !(ovf_valid_next && exit_pc[s] == ovf_tail_next)) begin
         state_next = CAPTURING;
         head_next = exit_target[s];
         tail_next = exit_pc[s];
         rec_count_next = {(REC_W + 1) {1'b0}};
         slot_count_next = {(POS_W + 1) {1'b0}};
         first_pending_next = 1'b1;
-        newest_next = ptr;
+        newest_next = seg_ptr;
+        newest_from = s == 0 ? 3'b010 : 3'b100;
         open_next = 1'b0;
         started_now = 1'b1;
         completed_now = 1'b0;
@@ -415,7 +418,8 @@ module hf_lbuf_capture (
     end
 
     // a redirect that names a block of the capture, the trigger included
-    if ((state_next == CAPTURING || completed_now) && named(newest_next)) begin
+    if ((state_next == CAPTURING || completed_now) &&
+        |(newest_from & {seg_redirected, named_newest})) begin
       state_next = EMPTY;
       completed_now = 1'b0;
     end
@@ -482,10 +486,12 @@ module hf_lbuf_capture (
     end
   end
 
+  wire issued_dropped = issued_valid_reg && dropped(issued_ptr_reg);
+
   always @(posedge clk) begin
     if (lk_issue_lb) begin
       issued_ptr_reg <= lk_ptr;
-    end else if (issued_valid_reg && dropped(issued_ptr_reg)) begin
+    end else if (issued_dropped) begin
       issued_ptr_reg <= rd_ptr;
     end
   end
