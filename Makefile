@@ -26,9 +26,12 @@ all: lint test elab
 -include dv/*/tests.mk
 include syn/synth.mk
 
+# build E is linted from its loop buffer until hf_ifu elaborates with its file list
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
 	$(SLANG) -f $(RTL_F) --top $(TOP) -Wextra -Werror
+	$(VERILATOR) --lint-only -Wall -f rtl/hf_ifu_e.f --top-module hf_lbuf
+	$(SLANG) -f rtl/hf_ifu_e.f --top hf_lbuf -Wextra -Werror
 
 elab:
 	mkdir -p $(BUILD)/elab

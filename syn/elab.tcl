@@ -10,3 +10,13 @@ opt_clean
 select -assert-none {t:$dlatch t:$adlatch t:$dlatchsr t:$sr}
 check -assert
 tee -o build/elab/stat.txt stat
+
+# build E from its loop buffer, under the same checks
+design -reset
+read_slang -f rtl/hf_ifu_e.f --top hf_lbuf
+hierarchy -check -top hf_lbuf
+yosys proc
+flatten
+opt_clean
+select -assert-none {t:$dlatch t:$adlatch t:$dlatchsr t:$sr}
+check -assert
