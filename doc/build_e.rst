@@ -85,13 +85,20 @@ Part           Content
 =============  ==================================================================
 Slots          48 micro-op slots in the micro-op cache slot format (the micro-op
                without ``pc``, ``ftq`` and ``pred_taken``, and its window parcel)
+Slots          The 48 slots are eight banks of ``hf_ram_1r1w`` (6 rows of 84
+               bits). Slot ``n`` is row ``n / 8`` of bank ``n mod 8``, so the up to
+               eight slots of a record are one row of each bank, and the up to
+               four slots appended in a cycle are in different banks
 Block records  Up to 16 records in flops: start address (bits 47:1), skip flag,
-               end parcel, taken flag, target, dangle flag, the mask of parcels
-               at which a control transfer ends, the end of the first ``JAL`` or
-               ``CALL``, first slot and micro-op count
+               end parcel, taken flag, dangle flag, the mask of parcels at which
+               a control transfer ends, the end of the first ``JAL`` or ``CALL``,
+               first slot and micro-op count. The target of a record is not
+               stored. It is the start of the next record, or of record 0 for
+               the last
 Body state     Record count, expected record index, state (empty, capturing,
-               captured), and the context of the capture (privilege, translation
-               mode, ASID)
+               captured), head, tail, overflow tail, fresh flag, the context of
+               the capture (privilege, translation mode, ASID) and the pointer of
+               the last loop-buffer block issued
 =============  ==================================================================
 
 Capture
@@ -129,9 +136,9 @@ Supply
 In state captured the loop buffer expects record ``e``, which is record 0
 when the body completes and after every end of supply.
 
-* IF0 looks the block up: a hit needs the block's start address and skip to
-  equal record ``e`` and its current FTQ end, taken flag and target to equal
-  the record's. A hit is a loop-buffer block. It issues into IF1 with the
+* IF0 looks the block up: a hit needs the block's start address, its
+  current FTQ end and taken flag, and for a taken record its target, to
+  equal those of record ``e``. A hit is a loop-buffer block. It issues into IF1 with the
   ITLB, the icache arrays, predecode and the decoders idle, and ``e``
   advances, wrapping to 0 after the last record. A miss goes through the
   icache and sets ``e`` to 0. The lookup takes the fetch head from the
@@ -140,7 +147,8 @@ when the body completes and after every end of supply.
   block issued again from the fetch buffer (behind a delivery-stage head
   that waits, or after a replay) reads that record, is not looked up
   against ``e`` and does not move ``e``.
-* IF1 reads the record's slots. IF2 has no tag to check.
+* IF1 reads the record's slots. IF2 has no tag to check, and the read is
+  usable when the body is still captured.
 * The delivery stage delivers the block as a micro-op cache block once it is
   final, with the same checks. A block whose final end, direction or target
   differs from the record fails, goes through the icache as a failed
@@ -237,6 +245,21 @@ the cycle it describes. Counters 14, 15 and 18 count the events of P, from
 Cycle rules
 ~~~~~~~~~~~
 
+A block in D1 is the set of valid lanes with one FTQ pointer. Its record
+takes the start ``{pc[47:4], lane_start}`` of its first micro-op, the skip
+flag when that micro-op's parcel (``pc[3:1]``) differs from
+``lane_start``, the end parcel of its last micro-op (the parcel plus one
+for a 32-bit instruction), or parcel 7 with the dangle flag when that end
+lies in the next window, the taken flag from ``pred_taken`` of its last
+micro-op when it does not dangle, a bit of ``cfi_end`` at the end parcel
+of every micro-op with a control-transfer kind that ends in the window,
+and the end of its first ``JAL`` or ``CALL`` that ends in the window. A
+block is a trigger when it is taken, its last micro-op is a ``BR`` or
+``JAL`` with an immediate of zero or less, and no micro-op of it has
+``xcpt`` set. Its head is that micro-op's ``pc`` plus the immediate, and
+its tail is that ``pc``. A block completes the body when it is taken and
+its last micro-op's ``pc`` is the tail.
+
 The capture side registers the four D1 lanes and appends them in the next
 cycle (C). A body completed by lanes presented in cycle ``t`` is appended
 in ``t + 1``, is in state captured with ``e`` = 0 from ``t + 2``, and can
@@ -250,9 +273,10 @@ that completes a body is not a trigger.
 
 A block is named or discarded by a redirect when ``rd_valid`` is high and
 ``rd_all`` is set or ``rd_ptr`` is the block's pointer or older. A capture
-is abandoned when this holds for the trigger or an appended block in C,
-or for a D1 lane that is appended in the next cycle. A trigger for which
-it holds does not start a capture.
+is abandoned when this holds in a cycle for the trigger or an appended
+block in C, or, in the cycle before, for the lanes of a block in D1 that is
+appended. A trigger for which it holds, in its C cycle or for its lanes in
+D1, does not start a capture.
 
 The loop buffer is supplying, for the capture rules, while a loop-buffer
 block that is younger than the trigger may still read its record. A
@@ -299,7 +323,9 @@ IF1 reads the slots of ``read_index`` in state captured, and IF2 presents
 them in the next cycle. ``cmp_ok`` is high when the read was made in state
 captured and the state is still captured. Slots are read only in state
 captured and written in state capturing and in the cycle a capture starts,
-so a read that meets a write is never used. The overflow tail is cleared by reset only.
+so a read that meets a write is never used. The overflow tail is cleared
+by reset only. The assertions of the unit are in
+``dv/lbuf/hf_lbuf_checker.sv``, which binds itself to every ``hf_lbuf``.
 
 Connection
 ~~~~~~~~~~
