@@ -255,8 +255,7 @@ micro-op when it does not dangle, a bit of ``cfi_end`` at the end parcel
 of every micro-op with a control-transfer kind that ends in the window,
 and the end of its first ``JAL`` or ``CALL`` that ends in the window. A
 block is a trigger when it is taken, its last micro-op is a ``BR`` or
-``JAL`` with an immediate of zero or less, and no micro-op of it has
-``xcpt`` set. Its head is that micro-op's ``pc`` plus the immediate, and
+``JAL`` with an immediate of zero or less. Its head is that micro-op's ``pc`` plus the immediate, and
 its tail is that ``pc``. A block completes the body when it is taken and
 its last micro-op's ``pc`` is the tail.
 

@@ -401,7 +401,7 @@ module hf_lbuf_capture (
       // trigger; the tail of a body not yet reached at IF0 keeps it
       if (seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING && enable &&
           !(state_next == CAPTURED && (fresh || completed_now) && exit_pc[s] == tail_next) &&
-          exit_taken[s] && exit_backward[s] && !seg_fault[s] && !seg_named[s] &&
+          exit_taken[s] && exit_backward[s] && !seg_named[s] &&
           !seg_redirected[s] && !supplying[s] && !(ovf_valid_next && exit_pc[s] == ovf_tail_next)) begin
         state_next = CAPTURING;
         head_next = exit_target[s];

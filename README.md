@@ -83,13 +83,15 @@ The test command, which `.ci/run` calls after installing its packages, is
 make lint test elab
 ```
 
-`make lint` runs Verilator `-Wall` and slang on build P. `make test` runs the
+`make lint` runs Verilator `-Wall` and slang on build P, and on the loop
+buffer `hf_lbuf` with the file list of build E (`rtl/hf_ifu_e.f`). `make test` runs the
 unit testbenches, the reference-model testbenches of the predictors and the
 FTQ, the icache and ITLB testbenches, and the class-based top-level testbench,
 which runs the programs in `dv/tests/cases` against their Spike commit logs.
 `make test` also runs the mutation rows that have joined CI. `make elab`
-reads the whole design into Yosys and fails on a latch, a combinational loop,
-or an undriven or multiply driven net. `make synth` and `make mutants` (every
+reads the whole design into Yosys, and `hf_lbuf` of build E after it, and
+fails on a latch, a combinational loop, or an undriven or multiply driven
+net. `make synth` and `make mutants` (every
 mutation row) run outside CI.
 
 The test programs are of four kinds. Hand-written programs exercise
@@ -161,10 +163,14 @@ with it on.
 
 Features not built:
 
-- Build E and its loop buffer. Their sizes, index rules and loop-buffer rules
-  are designed and were read by a reviewer (`doc/build_e.rst`, design review
-  cases T14 to T17), and the predictor models run at E's sizes in
-  `make test-pred-models`. No RTL of E exists.
+- Build E. Its sizes and index rules are designed and were read by a
+  reviewer (`doc/build_e.rst`, design review cases T14 to T17 and L1), the
+  predictor models run at E's sizes in `make test-pred-models`, and the
+  definitions select E's sizes under `HF_BUILD_E`. The loop buffer
+  `hf_lbuf` is built and runs in `make test-lbuf-smoke`, but it is not
+  instantiated: `hf_uopc`, `hf_fetch`, `hf_uopc_deliver`, `hf_ctl` and the
+  predictors have no build-E form yet (Build E, section Connection), so
+  `hf_ifu` does not elaborate with `rtl/hf_ifu_e.f`.
 - No SymbiYosys proofs and no coverage measurement exist yet.
 - Two changes for the timing budget were planned and read by a reviewer but
   not built, because the review showed faults that need more work: the
