@@ -1,0 +1,469 @@
+`include "hf_defs.vh"
+
+package hf_lbuf_model_pkg;
+
+  localparam int VaW = `HF_VA_W;
+  localparam int OffW = `HF_OFF_W;
+  localparam int Parcels = `HF_PARCELS;
+  localparam int Lanes = `HF_DEC_W;
+  localparam int UopW = `HF_UOP_W;
+  localparam int SlotW = `HF_UC_SLOT_W;
+  localparam int BlockUops = `HF_UC_BLOCK_UOPS;
+  localparam int BodyUops = `HF_LB_UOPS;
+  localparam int Records = `HF_LB_RECORDS;
+  localparam int RecW = `HF_LB_REC_W;
+  localparam int PtrW = `HF_FTQ_PTR_W;
+
+  typedef bit [VaW-1:0] va_t;
+  typedef bit [PtrW-1:0] ptr_t;
+  typedef bit [UopW-1:0] uop_t;
+  typedef bit [SlotW-1:0] slot_t;
+  typedef bit [OffW-1:0] off_t;
+
+  typedef enum int {
+    LB_EMPTY,
+    LB_CAPTURING,
+    LB_CAPTURED
+  } lb_state_e;
+
+  typedef enum int {
+    END_NONE,
+    END_MISMATCH,
+    END_REDIRECT,
+    END_FLUSH,
+    END_DISCARD
+  } lb_end_e;
+
+  function automatic bit younger(ptr_t a, ptr_t b);
+    return a[PtrW-1] != b[PtrW-1] ? a[PtrW-2:0] < b[PtrW-2:0] : a[PtrW-2:0] > b[PtrW-2:0];
+  endfunction
+
+  // micro-op fields
+  function automatic va_t uop_pc(uop_t u);
+    return u[`HF_UOP_PC_LSB+:`HF_UOP_PC_W];
+  endfunction
+
+  function automatic ptr_t uop_ptr(uop_t u);
+    return u[`HF_UOP_FTQ_LSB+:PtrW];
+  endfunction
+
+  function automatic bit [2:0] uop_cfi(uop_t u);
+    return u[`HF_UOP_CFI_LSB+:3];
+  endfunction
+
+  function automatic bit uop_rvc(uop_t u);
+    return u[`HF_UOP_RVC];
+  endfunction
+
+  function automatic bit uop_taken(uop_t u);
+    return u[`HF_UOP_PRED_TAKEN];
+  endfunction
+
+  function automatic bit uop_fault(uop_t u);
+    return u[`HF_UOP_XCPT];
+  endfunction
+
+  function automatic off_t uop_parcel(uop_t u);
+    return u[OffW:1];
+  endfunction
+
+  // last parcel of the instruction, one past the window for a 32-bit one in the last parcel
+  function automatic int uop_last(uop_t u);
+    return int'(uop_parcel(u)) + (uop_rvc(u) ? 0 : 1);
+  endfunction
+
+  function automatic va_t uop_target(uop_t u);
+    bit [63:0] imm = {{32{u[`HF_UOP_IMM_LSB+31]}}, u[`HF_UOP_IMM_LSB+:32]};
+    return va_t'(64'(uop_pc(u)) + imm);
+  endfunction
+
+  // A slot keeps the micro-op fields above ftq except pred_taken, in their order, with the
+  // window parcel above them.
+  function automatic slot_t slot_of(uop_t u);
+    return {uop_parcel(u), u[UopW-1:`HF_UOP_PRED_TAKEN+1], u[`HF_UOP_PRED_TAKEN-1:`HF_UOP_OP_LSB]};
+  endfunction
+
+  function automatic bit [21:0] context_of(bit [1:0] priv, bit [63:0] satp);
+    if (priv == `HF_PRIV_M || satp[63:60] == `HF_SATP_BARE) return {16'h0, priv, 4'h0};
+    return {satp[59:44], priv, satp[63:60]};
+  endfunction
+
+  class lb_record;
+    va_t start;
+    bit skip;
+    off_t block_end;
+    bit taken;
+    va_t target;
+    bit dangle;
+    bit [Parcels-1:0] cfi_end;
+    bit jal_valid;
+    off_t jal_end;
+    slot_t slots[$];
+
+    function string show();
+      return $sformatf("start %h skip %0d end %0d taken %0d target %h dangle %0d uops %0d", start,
+                       skip, block_end, taken, target, dangle, slots.size());
+    endfunction
+  endclass
+
+  // one cycle of inputs
+  class lb_in;
+    bit rst_n;
+    bit enable;
+    bit [1:0] priv;
+    bit [63:0] satp;
+    bit pred_flush;
+    bit fence_hold;
+    bit inv_all;
+    bit rd_valid;
+    bit rd_all;
+    bit rd_keep;
+    bit rd_flush_self;
+    ptr_t rd_ptr;
+    va_t lk_va;
+    off_t lk_end;
+    bit lk_taken;
+    va_t lk_target;
+    bit lk_issue;
+    bit lk_issue_lb;
+    ptr_t lk_ptr;
+    bit read_valid;
+    bit [RecW-1:0] read_index;
+    bit dl_fail;
+    bit lane_valid[Lanes];
+    uop_t lane_uop[Lanes];
+    bit lane_last[Lanes];
+    off_t lane_start[Lanes];
+
+    function new();
+      rst_n = 1;
+      enable = 1;
+      priv = `HF_PRIV_M;
+    endfunction
+
+    function bit names(ptr_t p);
+      return rd_valid && (rd_all || p == rd_ptr || younger(p, rd_ptr));
+    endfunction
+
+    function bit drops(ptr_t p);
+      return rd_valid && (rd_all || younger(p, rd_ptr) || (p == rd_ptr && (rd_flush_self || !rd_keep)));
+    endfunction
+  endclass
+
+  // outputs expected in the cycle; the compare outputs matter only with cmp_ok
+  class lb_out;
+    bit lk_hit;
+    bit [RecW-1:0] lk_index;
+    bit cmp_ok;
+    lb_record cmp;
+    bit ev_capture;
+    bit ev_discard;
+    bit ev_end[lb_end_e];
+  endclass
+
+  // block being appended in C
+  class lb_open;
+    ptr_t ptr;
+    va_t start;
+    bit skip;
+    bit named;
+    uop_t uops[$];
+  endclass
+
+  class lb_model;
+    lb_state_e state;
+    lb_record records[$];
+    lb_record body[$];
+    int e;
+    bit [21:0] context_reg;
+    bit [21:0] body_context;
+
+    // capture
+    va_t head;
+    va_t tail;
+    bit first_pending;
+    int body_uops;
+    ptr_t capture_youngest;
+    bit overflow_valid;
+    va_t overflow_tail;
+    lb_open open;
+
+    // lanes registered at the end of D1, with a mark for a redirect that named them there
+    bit c_valid[Lanes];
+    uop_t c_uop[Lanes];
+    bit c_last[Lanes];
+    off_t c_start[Lanes];
+    bit c_named[Lanes];
+
+    // supplying pointer
+    bit supply_ptr_valid;
+    ptr_t supply_ptr;
+    bit running;
+
+    // IF1 read
+    bit read_pending;
+    lb_record read_record;
+
+    // events of the previous cycle
+    bit ev_capture_reg;
+    bit ev_discard_reg;
+    lb_end_e ev_end_reg;
+
+    // statistics
+    int n_trigger;
+    int n_capture;
+    int n_abandon[string];
+    int n_hit;
+    int n_issue_lb;
+    int n_end[lb_end_e];
+    int n_discard;
+    int n_blocked_supplying;
+    int n_blocked_overflow;
+    int max_body_uops;
+    int max_body_blocks;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      state = LB_EMPTY;
+      records.delete();
+      body.delete();
+      e = 0;
+      context_reg = 0;
+      body_context = 0;
+      overflow_valid = 0;
+      open = null;
+      foreach (c_valid[i]) c_valid[i] = 0;
+      supply_ptr_valid = 0;
+      running = 0;
+      read_pending = 0;
+      ev_capture_reg = 0;
+      ev_discard_reg = 0;
+      ev_end_reg = END_NONE;
+    endfunction
+
+    function bit record_matches(lb_record r, lb_in in);
+      if (r.start[VaW-1:1] != in.lk_va[VaW-1:1]) return 0;
+      if (r.block_end != in.lk_end || r.taken != in.lk_taken) return 0;
+      if (r.taken && r.target[VaW-1:1] != in.lk_target[VaW-1:1]) return 0;
+      return 1;
+    endfunction
+
+    function bit hit(lb_in in);
+      return in.rst_n && in.enable && state == LB_CAPTURED && context_reg == body_context &&
+          record_matches(body[e], in);
+    endfunction
+
+    // outputs of the cycle, from the state at its start and the inputs
+    function lb_out outputs(lb_in in);
+      lb_out o = new();
+      o.lk_hit = hit(in);
+      o.lk_index = RecW'(e);
+      o.cmp_ok = in.rst_n && read_pending && state == LB_CAPTURED;
+      o.cmp = read_record;
+      o.ev_capture = in.rst_n && ev_capture_reg;
+      o.ev_discard = in.rst_n && ev_discard_reg;
+      for (lb_end_e c = END_MISMATCH; c <= END_DISCARD; c = lb_end_e'(int'(c) + 1))
+        o.ev_end[c] = in.rst_n && ev_end_reg == c;
+      return o;
+    endfunction
+
+    function void abandon(string why, bit overflow = 0);
+      if (state != LB_CAPTURING) return;
+      n_abandon[why]++;
+      if (overflow) begin
+        overflow_valid = 1;
+        overflow_tail = tail;
+      end
+      state = LB_EMPTY;
+      records.delete();
+      open = null;
+    endfunction
+
+    function bit is_trigger(uop_t u);
+      bit [2:0] cfi = uop_cfi(u);
+      return uop_taken(u) && (cfi == `HF_CFI_BR || cfi == `HF_CFI_JAL) && uop_target(u) <= uop_pc(u);
+    endfunction
+
+    function lb_record close_record(lb_open b);
+      lb_record r = new();
+      uop_t last = b.uops[$];
+      r.start = b.start;
+      r.skip = b.skip;
+      r.dangle = !uop_rvc(last) && int'(uop_parcel(last)) == Parcels - 1;
+      r.block_end = r.dangle ? off_t'(Parcels - 1) : off_t'(uop_last(last));
+      r.taken = uop_taken(last);
+      r.cfi_end = 0;
+      r.jal_valid = 0;
+      r.jal_end = 0;
+      foreach (b.uops[i]) begin
+        bit [2:0] cfi = uop_cfi(b.uops[i]);
+        if (cfi != `HF_CFI_NONE && uop_last(b.uops[i]) < Parcels) r.cfi_end[uop_last(b.uops[i])] = 1;
+        if (!r.jal_valid && (cfi == `HF_CFI_JAL || cfi == `HF_CFI_CALL)) begin
+          r.jal_valid = 1;
+          r.jal_end = off_t'(uop_last(b.uops[i]));
+        end
+        r.slots.push_back(slot_of(b.uops[i]));
+      end
+      return r;
+    endfunction
+
+    // C: the lanes registered in the cycle before
+    function void append_lanes(lb_in in, output bit completed);
+      completed = 0;
+      for (int i = 0; i < Lanes; i++) begin
+        uop_t u;
+        ptr_t p;
+        bit named;
+        if (!c_valid[i]) continue;
+        u = c_uop[i];
+        p = uop_ptr(u);
+        named = c_named[i] || in.names(p);
+
+        // a new block
+        if (open == null || open.ptr != p) begin
+          if (open != null && state == LB_CAPTURING) abandon("unfinished block");
+          open = new();
+          open.ptr = p;
+          open.start = {uop_pc(u)[VaW-1:OffW+1], c_start[i], 1'b0};
+          open.skip = uop_parcel(u) != c_start[i];
+          if (state == LB_CAPTURING) begin
+            if (first_pending && open.start != head) abandon("first block not at the head");
+            else if (records.size() == Records) abandon("over 16 blocks", 1);
+            first_pending = 0;
+          end
+        end
+        open.named |= named;
+        open.uops.push_back(u);
+
+        if (state == LB_CAPTURING) begin
+          capture_youngest = p;
+          if (body_uops == BodyUops) abandon("over 48 micro-ops", 1);
+          else body_uops++;
+          if (uop_fault(u)) abandon("fault micro-op");
+          if (named) abandon("redirect");
+        end
+
+        if (c_last[i]) begin
+          bit completes = 0;
+          if (state == LB_CAPTURING) begin
+            records.push_back(close_record(open));
+            if (uop_pc(u) == tail && uop_taken(u) && uop_target(u) == head) completes = 1;
+          end
+          if (completes) begin
+            state = LB_CAPTURED;
+            body = records;
+            records = {};
+            foreach (body[k]) body[k].target = body[(k + 1) % body.size()].start;
+            completed = 1;
+            n_capture++;
+            if (body_uops > max_body_uops) max_body_uops = body_uops;
+            if (body.size() > max_body_blocks) max_body_blocks = body.size();
+          end else if (state != LB_CAPTURING && is_trigger(u) && !open.named) begin
+            if (supply_ptr_valid && younger(supply_ptr, p)) n_blocked_supplying++;
+            else if (overflow_valid && overflow_tail == uop_pc(u)) n_blocked_overflow++;
+            else begin
+              n_trigger++;
+              state = LB_CAPTURING;
+              records.delete();
+              head = uop_target(u);
+              tail = uop_pc(u);
+              first_pending = 1;
+              body_uops = 0;
+              capture_youngest = p;
+              body_context = context_reg;
+            end
+          end
+          open = null;
+        end
+      end
+    endfunction
+
+    // end of the cycle
+    function void update(lb_in in);
+      bit discard;
+      bit end_event;
+      bit completed = 0;
+      bit captured_before = state == LB_CAPTURED;
+      lb_end_e cause;
+
+      if (!in.rst_n) begin
+        reset();
+        context_reg = context_of(in.priv, in.satp);
+        return;
+      end
+
+      discard = in.fence_hold || in.inv_all || !in.enable ||
+          (state != LB_EMPTY && context_reg != body_context);
+      end_event = in.rd_valid || in.pred_flush || in.dl_fail || (in.lk_issue && !in.lk_issue_lb);
+
+      // IF1 read, presented in the next cycle
+      read_pending = in.read_valid && state == LB_CAPTURED;
+      if (read_pending) read_record = body[in.read_index];
+      if (in.lk_issue && in.lk_issue_lb) n_issue_lb++;
+      if (hit(in)) n_hit++;
+
+      // ends of supply and their cause
+      if (discard) cause = END_DISCARD;
+      else if (in.pred_flush) cause = END_FLUSH;
+      else if (in.rd_valid) cause = END_REDIRECT;
+      else if (end_event) cause = END_MISMATCH;
+      else cause = END_NONE;
+      ev_end_reg = running ? cause : END_NONE;
+      if (running && cause != END_NONE) n_end[cause]++;
+      if (cause != END_NONE) running = 0;
+      else if (in.lk_issue && in.lk_issue_lb) running = 1;
+
+      // capture
+      if (!discard) begin
+        append_lanes(in, completed);
+        if (in.rd_valid && (state == LB_CAPTURING || completed) &&
+            (in.rd_all || capture_youngest == in.rd_ptr || younger(capture_youngest, in.rd_ptr))) begin
+          if (state == LB_CAPTURED) begin
+            state = LB_CAPTURING;
+            completed = 0;
+            n_capture--;
+          end
+          abandon("redirect");
+        end
+      end else begin
+        if (state != LB_EMPTY) n_discard++;
+        state = LB_EMPTY;
+        records.delete();
+        body.delete();
+        open = null;
+      end
+      ev_capture_reg = completed;
+      ev_discard_reg = discard && captured_before;
+
+      // expected record
+      if (discard || end_event || completed || state != LB_CAPTURED) e = 0;
+      else if (in.lk_issue && in.lk_issue_lb) e = (e + 1) % body.size();
+
+      // supplying pointer
+      if (in.lk_issue && in.lk_issue_lb) begin
+        supply_ptr_valid = 1;
+        supply_ptr = in.lk_ptr;
+      end
+      if (in.rd_valid && in.rd_all || in.fence_hold) supply_ptr_valid = 0;
+      else if (supply_ptr_valid && in.drops(supply_ptr)) supply_ptr = in.rd_ptr;
+      for (int i = 0; i < Lanes; i++)
+        if (c_valid[i] && (uop_ptr(c_uop[i]) == supply_ptr || younger(uop_ptr(c_uop[i]), supply_ptr)))
+          supply_ptr_valid = 0;
+
+      // D1 lanes into C
+      for (int i = 0; i < Lanes; i++) begin
+        c_valid[i] = in.lane_valid[i];
+        c_uop[i] = in.lane_uop[i];
+        c_last[i] = in.lane_last[i];
+        c_start[i] = in.lane_start[i];
+        c_named[i] = in.lane_valid[i] && in.names(uop_ptr(in.lane_uop[i]));
+      end
+
+      context_reg = context_of(in.priv, in.satp);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1085 @@
+`include "hf_defs.vh"
+
+interface hf_lbuf_if (
+    input logic clk
+);
+  import hf_lbuf_model_pkg::*;
+
+  logic rst_n;
+  logic enable;
+  logic [1:0] priv;
+  logic [63:0] satp;
+  logic pred_flush;
+  logic fence_hold;
+  logic inv_all;
+  logic rd_valid;
+  logic rd_all;
+  logic rd_keep;
+  logic rd_flush_self;
+  logic [PtrW-1:0] rd_ptr;
+  logic [VaW-1:0] lk_va;
+  logic [OffW-1:0] lk_end;
+  logic lk_taken;
+  logic [VaW-1:0] lk_target;
+  logic lk_hit;
+  logic [RecW-1:0] lk_index;
+  logic lk_issue;
+  logic lk_issue_lb;
+  logic [PtrW-1:0] lk_ptr;
+  logic read_valid;
+  logic [RecW-1:0] read_index;
+  logic cmp_ok;
+  logic [BlockUops-1:0] cmp_mask;
+  logic [BlockUops*SlotW-1:0] cmp_uops;
+  logic [OffW-1:0] cmp_end;
+  logic cmp_skip;
+  logic cmp_dangle;
+  logic [Parcels-1:0] cmp_cfi_end;
+  logic cmp_jal_valid;
+  logic [OffW-1:0] cmp_jal_end;
+  logic cmp_taken;
+  logic [VaW-1:0] cmp_target;
+  logic dl_fail;
+  logic [Lanes-1:0] lane_valid;
+  logic [Lanes*UopW-1:0] lane_uop;
+  logic [Lanes-1:0] lane_last;
+  logic [Lanes*OffW-1:0] lane_start;
+  logic ev_capture;
+  logic ev_discard;
+  logic ev_end_mismatch;
+  logic ev_end_redirect;
+  logic ev_end_flush;
+  logic ev_end_discard;
+endinterface
+
+package hf_lbuf_tb_pkg;
+  import hf_lbuf_model_pkg::*;
+
+  typedef enum int {
+    EXIT_FALL,
+    EXIT_FWD,
+    EXIT_CALL,
+    EXIT_RET,
+    EXIT_TAIL
+  } exit_e;
+
+  // a block of code as fetch predicts it, without its FTQ pointer
+  class lb_code;
+    va_t start;
+    bit skip;
+    uop_t uops[$];
+    off_t block_end;
+    bit taken;
+    va_t target;
+    lb_code variant;
+    string name;
+
+    function lb_code copy();
+      lb_code c = new();
+      c.start = start;
+      c.skip = skip;
+      c.uops = uops;
+      c.block_end = block_end;
+      c.taken = taken;
+      c.target = target;
+      c.name = name;
+      return c;
+    endfunction
+  endclass
+
+  // a block on the predicted path, from IF0 to D1 or delivery
+  class lb_flight;
+    lb_code code;
+    ptr_t ptr;
+    bit lb;
+    int index;
+    longint ready;
+    int sent;
+  endclass
+
+  function automatic ptr_t next_ptr(ptr_t p);
+    if (p[PtrW-2:0] == `HF_FTQ_DEPTH - 1) return {~p[PtrW-1], {(PtrW - 1) {1'b0}}};
+    return p + 1;
+  endfunction
+
+  function automatic uop_t random_uop();
+    uop_t u;
+    for (int i = 0; i < UopW; i += 32) u[i+:32] = $urandom;
+    u[`HF_UOP_OP_LSB+:8] = 8'($urandom_range(200));
+    u[`HF_UOP_XCPT] = 0;
+    u[`HF_UOP_XC_LSB+:4] = 0;
+    u[`HF_UOP_TVAL_NEXT] = 0;
+    u[`HF_UOP_PRED_TAKEN] = 0;
+    u[`HF_UOP_CFI_LSB+:3] = `HF_CFI_NONE;
+    return u;
+  endfunction
+
+  // sizes of n instructions that fill exactly `parcels` parcels
+  function automatic void fill_sizes(int n, int parcels, ref bit rvc[$]);
+    int wide = parcels - n;
+    rvc.delete();
+    for (int i = 0; i < n; i++) rvc.push_back(1);
+    while (wide > 0) begin
+      int k = $urandom_range(n - 1);
+      if (rvc[k]) begin
+        rvc[k] = 0;
+        wide--;
+      end
+    end
+  endfunction
+
+  // Lays out a block of n instructions from start. FALL and CALL blocks end at the last parcel of
+  // the window; the others end wherever their instructions end.
+  function automatic lb_code make_block(va_t start, int n, exit_e kind, va_t target, string name);
+    lb_code c = new();
+    bit rvc[$];
+    int room = Parcels - int'(start[OffW:1]);
+    int p = int'(start[OffW:1]);
+    va_t window = {start[VaW-1:OffW+1], {(OffW + 1) {1'b0}}};
+    if (n > room) n = room;
+    if ((kind == EXIT_FALL || kind == EXIT_TAIL && $urandom_range(1)) && 2 * n >= room)
+      fill_sizes(n, room, rvc);
+    else begin
+      int used = n + $urandom_range((2 * n < room ? 2 * n : room) - n);
+      fill_sizes(n, used, rvc);
+    end
+    c.start = start;
+    c.skip = 0;
+    c.name = name;
+    for (int i = 0; i < n; i++) begin
+      uop_t u = random_uop();
+      u[`HF_UOP_PC_LSB+:VaW] = window + va_t'(2 * p);
+      u[`HF_UOP_RVC] = rvc[i];
+      if (i == n - 1) begin
+        bit [2:0] cfi;
+        case (kind)
+          EXIT_FALL: cfi = $urandom_range(1) ? `HF_CFI_BR : `HF_CFI_NONE;
+          EXIT_FWD: cfi = $urandom_range(1) ? `HF_CFI_BR : `HF_CFI_JAL;
+          EXIT_CALL: cfi = `HF_CFI_CALL;
+          EXIT_RET: cfi = `HF_CFI_RET;
+          default: cfi = $urandom_range(3) == 0 ? `HF_CFI_JAL : `HF_CFI_BR;
+        endcase
+        u[`HF_UOP_CFI_LSB+:3] = cfi;
+        u[`HF_UOP_PRED_TAKEN] = kind != EXIT_FALL;
+        if (cfi == `HF_CFI_BR || cfi == `HF_CFI_JAL || cfi == `HF_CFI_CALL)
+          u[`HF_UOP_IMM_LSB+:32] = kind == EXIT_FALL ? 32'($urandom_range(64, 2) * 2) :
+              32'(target - (window + va_t'(2 * p)));
+        else if (cfi == `HF_CFI_RET) u[`HF_UOP_IMM_LSB+:32] = 0;
+      end else if ($urandom_range(5) == 0) begin
+        u[`HF_UOP_CFI_LSB+:3] = `HF_CFI_BR;
+        u[`HF_UOP_IMM_LSB+:32] = 32'($urandom_range(64, 2) * 2);
+      end
+      c.uops.push_back(u);
+      p += rvc[i] ? 1 : 2;
+    end
+    c.block_end = off_t'(p - 1);
+    c.taken = kind != EXIT_FALL;
+    c.target = kind == EXIT_FALL ? window + va_t'(2 * Parcels) : target;
+    return c;
+  endfunction
+
+  // A loop: its blocks in path order (a call adds the callee after the caller), the tail last.
+  class lb_loop;
+    lb_code body[$];
+    lb_code tail_exit;
+    va_t head;
+    int uops;
+
+    // counts[i] instructions in block i; kinds[i] of the blocks before the tail
+    function new(va_t base, int counts[$], exit_e kinds[$], int head_parcel = 0,
+                 bit variants = 1);
+      va_t at = base + va_t'(2 * head_parcel);
+      va_t callee = base + va_t'(48'h800);
+      head = at;
+      uops = 0;
+      foreach (counts[i]) begin
+        lb_code c;
+        va_t window = {at[VaW-1:OffW+1], {(OffW + 1) {1'b0}}};
+        va_t next = window + va_t'(2 * Parcels * (1 + $urandom_range(1)));
+        if (i == counts.size() - 1) begin
+          c = make_block(at, counts[i], EXIT_TAIL, head, $sformatf("tail%0d", i));
+          body.push_back(c);
+          // the last iteration leaves at the tail, which then ends the block not taken as a cut
+          tail_exit = c.copy();
+          tail_exit.name = "exit";
+          tail_exit.taken = 0;
+          tail_exit.uops[$][`HF_UOP_PRED_TAKEN] = 0;
+          tail_exit.target = window + va_t'(2 * (int'(c.block_end) + 1));
+        end else if (kinds[i] == EXIT_CALL) begin
+          lb_code f;
+          c = make_block(at, counts[i], EXIT_CALL, callee, $sformatf("call%0d", i));
+          body.push_back(c);
+          f = make_block(callee, 1 + $urandom_range(2), EXIT_RET, window + va_t'(2 * (int'(c.block_end) + 1)),
+                         $sformatf("callee%0d", i));
+          body.push_back(f);
+          callee += va_t'(2 * 2 * Parcels);
+          at = f.target;
+        end else if (kinds[i] == EXIT_FALL && 2 * counts[i] >= Parcels - int'(at[OffW:1])) begin
+          c = make_block(at, counts[i], EXIT_FALL, 0, $sformatf("fall%0d", i));
+          body.push_back(c);
+          at = window + va_t'(2 * Parcels);
+        end else begin
+          c = make_block(at, counts[i], EXIT_FWD, next, $sformatf("fwd%0d", i));
+          body.push_back(c);
+          at = next;
+        end
+        uops += c.uops.size();
+        if (variants && c.taken && c.name.substr(0, 2) == "fwd" && c.uops.size() > 1)
+          c.variant = make_block(c.start, c.uops.size() - 1, EXIT_FWD, c.target, "variant");
+      end
+      foreach (body[i]) if (body[i].name.substr(0, 5) == "callee") uops += body[i].uops.size();
+    endfunction
+  endclass
+
+  class lb_scoreboard;
+    int errors;
+    int bad[string];
+    int cnt[string];
+
+    function void fail(string kind, string text);
+      errors++;
+      bad[kind]++;
+      if (errors <= 30) $display("  MISMATCH %s: %s", kind, text);
+    endfunction
+
+    function void count(string name, int n = 1);
+      cnt[name] += n;
+    endfunction
+
+    function int get(string name);
+      return cnt.exists(name) ? cnt[name] : 0;
+    endfunction
+  endclass
+
+  class lb_env;
+    virtual hf_lbuf_if vif;
+    lb_model model;
+    lb_scoreboard sb;
+    longint cycle;
+
+    // path ahead of IF0 and blocks between IF0 and D1 or delivery
+    lb_code path[$];
+    lb_flight flight[$];
+    ptr_t ptr;
+    ptr_t last_ptr;
+    bit last_valid;
+    int d1_open;
+
+    // knobs, in percent
+    int issue_pct = 80;
+    int lanes_pct = 85;
+    int lb_decline_pct = 3;
+    int replay_pct = 5;
+    int dl_fail_pct = 1;
+    int deliver_wait_pct = 20;
+    int redirect_pct = 0;
+    int flush_pct = 0;
+    int variant_pct = 0;
+    int max_flight = 10;
+    int peek_pct = 30;
+
+    // IF1 read of the cycle, from IF0 of the cycle before
+    bit read_next;
+    int read_next_index;
+
+    // state driven outside the cycle
+    bit enable = 1;
+    bit [1:0] priv = `HF_PRIV_M;
+    bit [63:0] satp = 0;
+    bit fence_hold;
+    int fence_left;
+    longint inv_cycle = -1;
+    lb_in pending;
+
+    function new(virtual hf_lbuf_if vif);
+      this.vif = vif;
+      model = new();
+      sb = new();
+      ptr = 0;
+    endfunction
+
+    function lb_in blank();
+      lb_in in = new();
+      in.rst_n = 1;
+      in.enable = enable;
+      in.priv = priv;
+      in.satp = satp;
+      in.fence_hold = fence_hold;
+      return in;
+    endfunction
+
+    // the one input of the next cycle that a test sets by hand (redirect, flush, fence)
+    function lb_in next_in();
+      if (pending == null) pending = blank();
+      return pending;
+    endfunction
+
+    task automatic drive(lb_in in);
+      vif.rst_n <= in.rst_n;
+      vif.enable <= in.enable;
+      vif.priv <= in.priv;
+      vif.satp <= in.satp;
+      vif.pred_flush <= in.pred_flush;
+      vif.fence_hold <= in.fence_hold;
+      vif.inv_all <= in.inv_all;
+      vif.rd_valid <= in.rd_valid;
+      vif.rd_all <= in.rd_all;
+      vif.rd_keep <= in.rd_keep;
+      vif.rd_flush_self <= in.rd_flush_self;
+      vif.rd_ptr <= in.rd_ptr;
+      vif.lk_va <= in.lk_va;
+      vif.lk_end <= in.lk_end;
+      vif.lk_taken <= in.lk_taken;
+      vif.lk_target <= in.lk_target;
+      vif.lk_issue <= in.lk_issue;
+      vif.lk_issue_lb <= in.lk_issue_lb;
+      vif.lk_ptr <= in.lk_ptr;
+      vif.read_valid <= in.read_valid;
+      vif.read_index <= in.read_index;
+      vif.dl_fail <= in.dl_fail;
+      for (int i = 0; i < Lanes; i++) begin
+        vif.lane_valid[i] <= in.lane_valid[i];
+        vif.lane_uop[i*UopW+:UopW] <= in.lane_uop[i];
+        vif.lane_last[i] <= in.lane_last[i];
+        vif.lane_start[i*OffW+:OffW] <= in.lane_start[i];
+      end
+    endtask
+
+    function void check(lb_in in, lb_out o);
+      string at = $sformatf("cycle %0d", cycle);
+      if (vif.lk_hit !== o.lk_hit)
+        sb.fail("lk_hit", $sformatf("%s: lk_hit %b, expected %b (state %s, e %0d, lk_va %h end %0d taken %0d target %h%s)",
+                                    at, vif.lk_hit, o.lk_hit, model.state.name(), model.e, in.lk_va,
+                                    in.lk_end, in.lk_taken, in.lk_target,
+                                    model.state == LB_CAPTURED ? {", record ", model.body[model.e].show()} : ""));
+      if (in.rst_n && vif.lk_index !== o.lk_index)
+        sb.fail("lk_index", $sformatf("%s: lk_index %0d, expected %0d", at, vif.lk_index, o.lk_index));
+      if (vif.cmp_ok !== o.cmp_ok)
+        sb.fail("cmp_ok", $sformatf("%s: cmp_ok %b, expected %b", at, vif.cmp_ok, o.cmp_ok));
+      if (o.cmp_ok && vif.cmp_ok === 1'b1) begin
+        lb_record r = o.cmp;
+        bit [BlockUops-1:0] mask = BlockUops'((1 << r.slots.size()) - 1);
+        if (vif.cmp_mask !== mask || vif.cmp_end !== r.block_end || vif.cmp_skip !== r.skip ||
+            vif.cmp_dangle !== r.dangle || vif.cmp_cfi_end !== r.cfi_end ||
+            vif.cmp_jal_valid !== r.jal_valid || (r.jal_valid && vif.cmp_jal_end !== r.jal_end) ||
+            vif.cmp_taken !== r.taken || (r.taken && vif.cmp_target[VaW-1:1] !== r.target[VaW-1:1]))
+          sb.fail("cmp_fields", $sformatf("%s: record read as mask %b end %0d skip %b dangle %b cfi %b jal %b/%0d taken %b target %h, expected mask %b end %0d skip %b dangle %b cfi %b jal %b/%0d taken %b target %h",
+                                          at, vif.cmp_mask, vif.cmp_end, vif.cmp_skip, vif.cmp_dangle,
+                                          vif.cmp_cfi_end, vif.cmp_jal_valid, vif.cmp_jal_end,
+                                          vif.cmp_taken, vif.cmp_target, mask, r.block_end, r.skip,
+                                          r.dangle, r.cfi_end, r.jal_valid, r.jal_end, r.taken,
+                                          r.target));
+        foreach (r.slots[j])
+          if (vif.cmp_uops[j*SlotW+:SlotW] !== r.slots[j]) begin
+            sb.fail("cmp_uops", $sformatf("%s: slot %0d is %h, expected %h", at, j,
+                                          vif.cmp_uops[j*SlotW+:SlotW], r.slots[j]));
+            break;
+          end
+        sb.count("cmp_checked");
+      end
+      if (vif.ev_capture !== o.ev_capture)
+        sb.fail("ev_capture", $sformatf("%s: ev_capture %b, expected %b", at, vif.ev_capture, o.ev_capture));
+      if (vif.ev_discard !== o.ev_discard)
+        sb.fail("ev_discard", $sformatf("%s: ev_discard %b, expected %b", at, vif.ev_discard, o.ev_discard));
+      if (vif.ev_end_mismatch !== o.ev_end[END_MISMATCH] || vif.ev_end_redirect !== o.ev_end[END_REDIRECT] ||
+          vif.ev_end_flush !== o.ev_end[END_FLUSH] || vif.ev_end_discard !== o.ev_end[END_DISCARD])
+        sb.fail("ev_end", $sformatf("%s: end events mismatch %b redirect %b flush %b discard %b, expected %b %b %b %b",
+                                    at, vif.ev_end_mismatch, vif.ev_end_redirect, vif.ev_end_flush,
+                                    vif.ev_end_discard, o.ev_end[END_MISMATCH],
+                                    o.ev_end[END_REDIRECT], o.ev_end[END_FLUSH],
+                                    o.ev_end[END_DISCARD]));
+      if (o.ev_capture) sb.count("ev_capture");
+      if (o.ev_discard) sb.count("ev_discard");
+      for (lb_end_e c = END_MISMATCH; c <= END_DISCARD; c = lb_end_e'(int'(c) + 1))
+        if (o.ev_end[c]) sb.count($sformatf("ev_%s", c.name()));
+    endfunction
+
+    // path
+
+    function void push_loop(lb_loop l, int iterations, bit exit = 1);
+      for (int k = 0; k < iterations; k++)
+        foreach (l.body[i]) begin
+          if (exit && k == iterations - 1 && i == l.body.size() - 1) path.push_back(l.tail_exit);
+          else if (l.body[i].variant != null && $urandom_range(99) < variant_pct)
+            path.push_back(l.body[i].variant);
+          else path.push_back(l.body[i]);
+        end
+    endfunction
+
+    function void push_straight(va_t at, int blocks);
+      repeat (blocks) begin
+        int room = Parcels - int'(at[OffW:1]);
+        lb_code c = make_block(at, $urandom_range(room, (room + 1) / 2), EXIT_FALL, 0, "straight");
+        path.push_back(c);
+        at = c.target;
+      end
+    endfunction
+
+    // blocks dropped by a redirect are fetched again
+    function void refetch(int from);
+      for (int i = flight.size() - 1; i >= from; i--) path.push_front(flight[i].code);
+      while (flight.size() > from) void'(flight.pop_back());
+    endfunction
+
+    function void redirect_named(lb_in in, int index, bit keep, bit flush_self);
+      in.rd_valid = 1;
+      in.rd_all = 0;
+      in.rd_keep = keep;
+      in.rd_flush_self = flush_self;
+      in.rd_ptr = flight[index].ptr;
+      refetch(keep && !flush_self ? index + 1 : index);
+      ptr = keep && !flush_self ? next_ptr(flight[index].ptr) : flight[index].ptr;
+      if (!(keep && !flush_self) && flight.size() == 0) d1_open = 0;
+    endfunction
+
+    function void redirect_all(lb_in in);
+      in.rd_valid = 1;
+      in.rd_all = 1;
+      in.rd_keep = 1;
+      in.rd_flush_self = 0;
+      in.rd_ptr = last_valid ? last_ptr : ptr;
+      refetch(0);
+      ptr = last_valid ? next_ptr(last_ptr) : ptr;
+      d1_open = 0;
+    endfunction
+
+    // random redirects of every kind
+    function void random_redirect(lb_in in);
+      int kind = $urandom_range(4);
+      if (kind == 0 || flight.size() == 0) redirect_all(in);
+      else begin
+        int index = $urandom_range(flight.size() - 1);
+        case (kind)
+          1: redirect_named(in, index, 1, 0);
+          2: redirect_named(in, index, 1, 1);
+          3: redirect_named(in, index, 0, 0);
+          default: redirect_named(in, flight.size() - 1, 1, 0);
+        endcase
+      end
+      sb.count("redirect");
+    endfunction
+
+    // one cycle: inputs at the falling edge, outputs checked, model stepped at the rising edge
+    task automatic step();
+      lb_in in;
+      lb_out o;
+      bit issue;
+      bit replay = 0;
+      int replay_index = 0;
+      int lanes = 0;
+      int blocks = 0;
+      lb_code head;
+
+      @(negedge vif.clk);
+      in = pending != null ? pending : blank();
+      pending = null;
+      in.enable = enable;
+      in.priv = priv;
+      in.satp = satp;
+      in.fence_hold = fence_hold;
+      in.inv_all = cycle == inv_cycle;
+      if (fence_left > 0) begin
+        fence_left--;
+        if (fence_left == 0) fence_hold = 0;
+      end
+      if (!in.rd_valid && redirect_pct > 0 && $urandom_range(999) < redirect_pct * 10)
+        random_redirect(in);
+      if (!in.pred_flush && flush_pct > 0 && $urandom_range(999) < flush_pct) begin
+        in.pred_flush = 1;
+        if ($urandom_range(1)) redirect_all(in);
+        sb.count("pred_flush");
+      end
+      if (in.fence_hold) begin
+        refetch(0);
+        d1_open = 0;
+      end
+
+      // IF1 read of the block issued or replayed at IF0 in the cycle before
+      in.read_valid = read_next;
+      in.read_index = RecW'(read_next_index);
+      read_next = 0;
+
+      // delivery of the oldest block when it is a loop-buffer block
+      if (!in.rd_valid && !in.fence_hold && flight.size() > 0 && flight[0].lb &&
+          cycle >= flight[0].ready && d1_open == 0 && $urandom_range(99) >= deliver_wait_pct) begin
+        if ($urandom_range(99) < dl_fail_pct) begin
+          in.dl_fail = 1;
+          flight[0].lb = 0;
+          flight[0].ready = cycle + 4 + $urandom_range(3);
+          sb.count("dl_fail");
+        end else begin
+          last_ptr = flight[0].ptr;
+          last_valid = 1;
+          void'(flight.pop_front());
+          sb.count("delivered");
+        end
+      end
+
+      // D1 lanes: the rest of one block and the start of the next
+      if (!in.fence_hold && $urandom_range(99) < lanes_pct) begin
+        int room = $urandom_range(Lanes, 1);
+        int i = 0;
+        while (i < flight.size() && blocks < 2 && lanes < room && !flight[i].lb &&
+               cycle >= flight[i].ready) begin
+          lb_flight f = flight[i];
+          bit live = !in.drops(f.ptr);
+          blocks++;
+          while (lanes < room && f.sent < f.code.uops.size()) begin
+            uop_t u = f.code.uops[f.sent];
+            u[`HF_UOP_FTQ_LSB+:PtrW] = f.ptr;
+            in.lane_valid[lanes] = live;
+            in.lane_uop[lanes] = u;
+            in.lane_start[lanes] = f.code.start[OffW:1];
+            f.sent++;
+            in.lane_last[lanes] = f.sent == f.code.uops.size();
+            lanes++;
+          end
+          if (f.sent == f.code.uops.size()) begin
+            last_ptr = f.ptr;
+            last_valid = 1;
+            flight.delete(i);
+            d1_open = 0;
+          end else begin
+            d1_open = 1;
+            break;
+          end
+        end
+        if (lanes > 0) sb.count("d1_groups");
+      end
+
+      // IF0: the FTQ head, or a replay of a buffered loop-buffer block
+      head = path.size() > 0 ? path[0] : null;
+      issue = head != null && !in.fence_hold && flight.size() < max_flight &&
+          $urandom_range(99) < issue_pct;
+      if (head != null && (issue || $urandom_range(99) < peek_pct)) begin
+        in.lk_va = head.start;
+        in.lk_end = head.block_end;
+        in.lk_taken = head.taken;
+        in.lk_target = head.target;
+        in.lk_ptr = ptr;
+        in.lk_issue = issue;
+      end else begin
+        in.lk_va = va_t'({$urandom, $urandom});
+        in.lk_end = off_t'($urandom);
+        in.lk_taken = $urandom_range(1);
+        in.lk_target = va_t'({$urandom, $urandom});
+        in.lk_ptr = ptr_t'($urandom);
+      end
+      if (!issue && !in.fence_hold && $urandom_range(99) < replay_pct) begin
+        int candidates[$];
+        foreach (flight[i]) if (flight[i].lb) candidates.push_back(i);
+        if (candidates.size() > 0) begin
+          replay = 1;
+          replay_index = flight[candidates[$urandom_range(candidates.size() - 1)]].index;
+          sb.count("replay");
+        end
+      end
+
+      drive(in);
+      #1;
+      in.lk_issue_lb = issue && vif.lk_hit === 1'b1 && $urandom_range(99) >= lb_decline_pct;
+      vif.lk_issue_lb <= in.lk_issue_lb;
+      #1;
+      o = model.outputs(in);
+      check(in, o);
+
+      if (issue) begin
+        lb_flight f = new();
+        f.code = head;
+        f.ptr = ptr;
+        f.lb = in.lk_issue_lb;
+        f.index = vif.lk_index;
+        f.ready = cycle + (f.lb ? 3 : 5 + $urandom_range(3));
+        if (flight.size() > 0 && flight[$].ready > f.ready) f.ready = flight[$].ready;
+        flight.push_back(f);
+        void'(path.pop_front());
+        ptr = next_ptr(ptr);
+        if (f.lb) begin
+          read_next = 1;
+          read_next_index = f.index;
+          sb.count("issue_lb");
+        end else sb.count("issue_icache");
+      end else if (replay) begin
+        read_next = 1;
+        read_next_index = replay_index;
+      end
+      if (o.lk_hit) sb.count("lk_hit");
+      if (model.state == LB_CAPTURED) sb.count("cycles_captured");
+
+      @(posedge vif.clk);
+      model.update(in);
+      cycle++;
+    endtask
+
+    task automatic run(int cycles);
+      repeat (cycles) step();
+    endtask
+
+    // runs until the path is used up and every block has left
+    task automatic drain(int limit = 5000);
+      int n = 0;
+      while ((path.size() > 0 || flight.size() > 0) && n < limit) begin
+        step();
+        n++;
+      end
+      if (n == limit) sb.fail("drain", $sformatf("path or flight not empty after %0d cycles", limit));
+      run(4);
+    endtask
+
+    task automatic reset(int cycles);
+      lb_in in;
+      for (int i = 0; i < cycles; i++) begin
+        @(negedge vif.clk);
+        in = blank();
+        in.rst_n = 0;
+        for (int l = 0; l < Lanes; l++) in.lane_uop[l] = random_uop();
+        in.lk_va = va_t'({$urandom, $urandom});
+        in.lk_issue = $urandom_range(1);
+        in.read_valid = $urandom_range(1);
+        drive(in);
+        #2;
+        if (vif.lk_hit !== 1'b0) sb.fail("reset", $sformatf("lk_hit %b in reset", vif.lk_hit));
+        if (vif.cmp_ok !== 1'b0) sb.fail("reset", $sformatf("cmp_ok %b in reset", vif.cmp_ok));
+        @(posedge vif.clk);
+        model.update(in);
+        cycle++;
+      end
+      path.delete();
+      flight.delete();
+      d1_open = 0;
+      read_next = 0;
+      last_valid = 0;
+      pending = null;
+      fence_hold = 0;
+      fence_left = 0;
+    endtask
+
+    // fence: hold for a few cycles with the invalidate in the second, then the redirect after it
+    function void fence(int hold = 4);
+      lb_in in = next_in();
+      fence_hold = 1;
+      fence_left = hold;
+      in.fence_hold = 1;
+      inv_cycle = cycle + 1;
+    endfunction
+  endclass
+
+endpackage
+
+module tb_lbuf;
+  import hf_lbuf_model_pkg::*;
+  import hf_lbuf_tb_pkg::*;
+
+  logic clk = 0;
+  always #5 clk = ~clk;
+
+  hf_lbuf_if ifc (clk);
+
+  hf_lbuf dut (
+      .clk(clk),
+      .rst_n(ifc.rst_n),
+      .enable(ifc.enable),
+      .priv(ifc.priv),
+      .satp(ifc.satp),
+      .pred_flush(ifc.pred_flush),
+      .fence_hold(ifc.fence_hold),
+      .inv_all(ifc.inv_all),
+      .rd_valid(ifc.rd_valid),
+      .rd_all(ifc.rd_all),
+      .rd_keep(ifc.rd_keep),
+      .rd_flush_self(ifc.rd_flush_self),
+      .rd_ptr(ifc.rd_ptr),
+      .lk_va(ifc.lk_va),
+      .lk_end(ifc.lk_end),
+      .lk_taken(ifc.lk_taken),
+      .lk_target(ifc.lk_target),
+      .lk_hit(ifc.lk_hit),
+      .lk_index(ifc.lk_index),
+      .lk_issue(ifc.lk_issue),
+      .lk_issue_lb(ifc.lk_issue_lb),
+      .lk_ptr(ifc.lk_ptr),
+      .read_valid(ifc.read_valid),
+      .read_index(ifc.read_index),
+      .cmp_ok(ifc.cmp_ok),
+      .cmp_mask(ifc.cmp_mask),
+      .cmp_uops(ifc.cmp_uops),
+      .cmp_end(ifc.cmp_end),
+      .cmp_skip(ifc.cmp_skip),
+      .cmp_dangle(ifc.cmp_dangle),
+      .cmp_cfi_end(ifc.cmp_cfi_end),
+      .cmp_jal_valid(ifc.cmp_jal_valid),
+      .cmp_jal_end(ifc.cmp_jal_end),
+      .cmp_taken(ifc.cmp_taken),
+      .cmp_target(ifc.cmp_target),
+      .dl_fail(ifc.dl_fail),
+      .lane_valid(ifc.lane_valid),
+      .lane_uop(ifc.lane_uop),
+      .lane_last(ifc.lane_last),
+      .lane_start(ifc.lane_start),
+      .ev_capture(ifc.ev_capture),
+      .ev_discard(ifc.ev_discard),
+      .ev_end_mismatch(ifc.ev_end_mismatch),
+      .ev_end_redirect(ifc.ev_end_redirect),
+      .ev_end_flush(ifc.ev_end_flush),
+      .ev_end_discard(ifc.ev_end_discard)
+  );
+
+  // handshake rules of the bench itself
+  always @(posedge clk)
+    if (ifc.rst_n === 1'b1) begin
+      a_issue_lb_needs_hit :
+      assert (!ifc.lk_issue_lb || ifc.lk_issue && ifc.lk_hit);
+      a_hit_known :
+      assert (!$isunknown(ifc.lk_hit));
+      a_cmp_ok_known :
+      assert (!$isunknown(ifc.cmp_ok));
+    end
+
+  lb_env env;
+  string test_name = "random";
+  int seed = 1;
+  longint max_cycles = 400000;
+  longint cycles;
+  int unmet;
+  string known_arg;
+  bit known_list[string];
+  int known;
+  string kinds;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > max_cycles) begin
+      $display("FAIL lbuf.%s: watchdog expired after %0d cycles", test_name, cycles);
+      $fatal(1);
+    end
+  end
+
+  function automatic void need(string name, int min);
+    if (env.sb.get(name) < min) begin
+      unmet++;
+      $display("  coverage %s is %0d, at least %0d needed", name, env.sb.get(name), min);
+    end
+  endfunction
+
+  function automatic void need_model(string name, int value, int min);
+    if (value < min) begin
+      unmet++;
+      $display("  coverage %s is %0d, at least %0d needed", name, value, min);
+    end
+  endfunction
+
+  function automatic va_t region(int n);
+    return va_t'(48'h0000_8000_0000 + 48'(n) * 48'h1_0000);
+  endfunction
+
+  // a loop of the given block sizes, kinds random among fall-through and forward jumps
+  function automatic lb_loop simple_loop(int n, int counts[$], int head_parcel = 0);
+    exit_e kinds[$];
+    foreach (counts[i]) kinds.push_back($urandom_range(1) ? EXIT_FALL : EXIT_FWD);
+    return new(region(n), counts, kinds, head_parcel);
+  endfunction
+
+  function automatic lb_loop sized_loop(int n, int blocks, int uops);
+    int counts[$];
+    for (int i = 0; i < blocks; i++) counts.push_back(uops / blocks + (i < uops % blocks ? 1 : 0));
+    return simple_loop(n, counts);
+  endfunction
+
+  // runs one loop until the body is captured and supplied, then leaves it with the last tail
+  task automatic settle(lb_loop l, int iterations);
+    env.push_loop(l, iterations, 0);
+    while (env.path.size() > 0) env.step();
+  endtask
+
+  task automatic expect_end(string cause, int before, string what);
+    int now = env.sb.get(cause);
+    if (now <= before) begin
+      env.sb.fail("directed", $sformatf("%s: no %s counted", what, cause));
+    end
+  endtask
+
+  // directed exits from a running supply
+  task automatic exit_case(string what, int kind);
+    lb_loop l = simple_loop(10 + kind, '{3, 2, 4});
+    int before;
+    lb_in in;
+    env.path.delete();
+    settle(l, 12);
+    env.push_loop(l, 20, 0);
+    while (env.model.running == 0 && env.path.size() > 0) env.step();
+    if (!env.model.running) begin
+      env.sb.fail("directed", $sformatf("%s: supply never ran", what));
+      return;
+    end
+    env.run($urandom_range(2));
+    before = env.sb.get("ev_END_MISMATCH") + env.sb.get("ev_END_REDIRECT") +
+        env.sb.get("ev_END_FLUSH") + env.sb.get("ev_END_DISCARD");
+    in = env.next_in();
+    case (kind)
+      0: begin
+        // mismatch at IF0: the next head is predicted differently from its record
+        lb_code c = env.path[0].copy();
+        c.block_end = c.block_end == 0 ? 1 : c.block_end - 1;
+        c.uops = c.uops[0:0];
+        c.uops[0][`HF_UOP_PRED_TAKEN] = 1;
+        c.uops[0][`HF_UOP_CFI_LSB+:3] = `HF_CFI_JAL;
+        c.uops[0][`HF_UOP_IMM_LSB+:32] = 32'(c.target - hf_lbuf_model_pkg::uop_pc(c.uops[0]));
+        c.block_end = off_t'(hf_lbuf_model_pkg::uop_last(c.uops[0]));
+        c.taken = 1;
+        env.path[0] = c;
+      end
+      1: begin
+        // mismatch in the delivery stage
+        env.dl_fail_pct = 100;
+        env.deliver_wait_pct = 0;
+        while (env.sb.get("dl_fail") == 0 && env.flight.size() > 0) env.step();
+        env.dl_fail_pct = 1;
+        env.deliver_wait_pct = 20;
+      end
+      2: env.redirect_all(in);
+      3: if (env.flight.size() > 0) env.redirect_named(in, 0, 1, 0);
+      else env.redirect_all(in);
+      4: if (env.flight.size() > 0) env.redirect_named(in, env.flight.size() - 1, 1, 0);
+      else env.redirect_all(in);
+      5: if (env.flight.size() > 0) env.redirect_named(in, 0, 1, 1);
+      else env.redirect_all(in);
+      6: in.pred_flush = 1;
+      7: env.fence(3);
+      8: env.satp = {4'd8, 16'h0001, 44'h0};
+      9: env.satp = {4'd9, env.satp[59:0]};
+      10: env.priv = `HF_PRIV_S;
+      11: env.enable = 0;
+      default: ;
+    endcase
+    env.run(8);
+    if (kind == 7) begin
+      lb_in r = env.next_in();
+      env.redirect_all(r);
+    end
+    env.enable = 1;
+    env.run(4);
+    if (env.sb.get("ev_END_MISMATCH") + env.sb.get("ev_END_REDIRECT") + env.sb.get("ev_END_FLUSH") +
+        env.sb.get("ev_END_DISCARD") <= before)
+      env.sb.fail("directed", $sformatf("%s: the supply did not end", what));
+    env.sb.count($sformatf("exit_%s", what));
+    env.drain();
+  endtask
+
+  // tests
+
+  task automatic test_exits();
+    string names[12] = '{"mismatch_if0", "mismatch_delivery", "backend", "early", "override",
+                         "replay_first", "pred_flush", "fence", "satp_asid", "satp_mode", "priv",
+                         "ctrl0"};
+    env.reset(2);
+    env.satp = {4'd8, 16'h0005, 44'h0};
+    env.priv = `HF_PRIV_S;
+    for (int k = 0; k < 12; k++) begin
+      env.priv = `HF_PRIV_S;
+      env.satp = {4'd8, 16'h0005, 44'h0};
+      env.run(3);
+      exit_case(names[k], k);
+    end
+    need("ev_END_MISMATCH", 2);
+    need("ev_END_REDIRECT", 4);
+    need("ev_END_FLUSH", 1);
+    need("ev_END_DISCARD", 5);
+    need("ev_discard", 5);
+    need("issue_lb", 100);
+  endtask
+
+  task automatic test_bodies();
+    lb_loop l;
+    exit_e kinds[$];
+    int counts[$];
+    env.reset(2);
+
+    // several blocks, with calls and returns
+    counts = '{2, 3, 1, 4, 2};
+    kinds = '{EXIT_FWD, EXIT_CALL, EXIT_FALL, EXIT_CALL};
+    l = new(region(1), counts, kinds, 3);
+    env.push_loop(l, 25);
+    env.drain();
+    need_model("body blocks with calls", env.model.max_body_blocks, 7);
+
+    // exactly 48 micro-ops, then 49
+    l = sized_loop(2, 6, 48);
+    env.push_loop(l, 12);
+    env.drain();
+    need_model("48-micro-op body", env.model.max_body_uops, 48);
+    l = sized_loop(3, 7, 49);
+    env.push_loop(l, 8);
+    env.drain();
+
+    // 16 blocks, then 17
+    l = sized_loop(4, 16, 32);
+    env.push_loop(l, 10);
+    env.drain();
+    need_model("16-block body", env.model.max_body_blocks, 16);
+    l = sized_loop(5, 17, 34);
+    env.push_loop(l, 6);
+    env.drain();
+
+    need("ev_capture", 4);
+    need_model("overflow by micro-ops", env.model.n_abandon["over 48 micro-ops"], 1);
+    need_model("overflow by blocks", env.model.n_abandon["over 16 blocks"], 1);
+    need("issue_lb", 200);
+  endtask
+
+  // a tail that overflowed starts no capture again until reset; another loop still does
+  task automatic test_overflow();
+    lb_loop big;
+    lb_loop small;
+    int captures;
+    env.reset(2);
+    big = sized_loop(6, 7, 49);
+    small = simple_loop(7, '{2, 2});
+    env.push_loop(big, 6);
+    env.drain();
+    captures = env.model.n_capture;
+    env.push_loop(big, 6);
+    env.drain();
+    if (env.model.n_capture != captures)
+      env.sb.fail("directed", "a body was captured from an overflowed tail");
+    env.push_loop(small, 10);
+    env.push_loop(big, 5);
+    env.drain();
+    need_model("overflow tail blocked", env.model.n_blocked_overflow, 5);
+    env.reset(1);
+    env.push_loop(big, 5);
+    env.drain();
+    need_model("overflow after reset", env.model.n_abandon["over 48 micro-ops"], 2);
+    need("ev_capture", 1);
+  endtask
+
+  task automatic test_fault();
+    lb_loop l;
+    env.reset(2);
+    l = simple_loop(8, '{3, 3, 2});
+    l.body[1].uops[1][`HF_UOP_XCPT] = 1;
+    l.body[1].uops[1][`HF_UOP_OP_LSB+:8] = 8'd254;
+    l.body[1].uops[1][`HF_UOP_XC_LSB+:4] = 4'd2;
+    env.push_loop(l, 12);
+    env.drain();
+    need_model("fault abandons", env.model.n_abandon["fault micro-op"], 3);
+    if (env.model.n_capture != 0) env.sb.fail("directed", "a body with a fault micro-op was captured");
+  endtask
+
+  task automatic test_reset();
+    lb_loop l = simple_loop(9, '{2, 3});
+    env.reset(1);
+    for (int k = 0; k < 6; k++) begin
+      env.push_loop(l, 30, 0);
+      env.run(40 + $urandom_range(80));
+      env.reset($urandom_range(3, 1));
+      // access in the first cycle after reset
+      env.push_loop(l, 6);
+      env.step();
+      env.drain();
+    end
+    need("ev_capture", 5);
+    need("issue_lb", 50);
+  endtask
+
+  task automatic test_random();
+    env.reset(3);
+    for (int phase = 0; phase < 10; phase++) begin
+      int counts[$];
+      exit_e kinds[$];
+      lb_loop l;
+      int blocks = $urandom_range(6, 1);
+      for (int i = 0; i < blocks; i++) begin
+        counts.push_back($urandom_range(Parcels, 1));
+        kinds.push_back(exit_e'($urandom_range(2)));
+      end
+      l = new(region(20 + phase), counts, kinds, $urandom_range(Parcels - 1));
+      env.issue_pct = $urandom_range(100, 40);
+      env.lanes_pct = $urandom_range(100, 40);
+      env.replay_pct = $urandom_range(15);
+      env.dl_fail_pct = $urandom_range(4);
+      env.redirect_pct = $urandom_range(4);
+      env.flush_pct = $urandom_range(3);
+      env.variant_pct = $urandom_range(20);
+      env.deliver_wait_pct = $urandom_range(50);
+      env.max_flight = $urandom_range(12, 2);
+      env.push_straight(region(60 + phase), $urandom_range(3));
+      env.push_loop(l, $urandom_range(40, 5));
+      if (phase % 4 == 3) begin
+        env.run($urandom_range(200, 20));
+        env.reset($urandom_range(2, 1));
+        env.push_loop(l, 10);
+      end
+      if (phase % 3 == 1) begin
+        env.run($urandom_range(100, 10));
+        env.priv = `HF_PRIV_S;
+        env.satp = {4'd8, 16'($urandom_range(3)), 44'h0};
+        env.redirect_all(env.next_in());
+      end
+      if (phase % 5 == 2) begin
+        env.run($urandom_range(100, 10));
+        env.enable = 0;
+        env.run($urandom_range(5, 1));
+        env.enable = 1;
+      end
+      env.drain(20000);
+      env.redirect_pct = 0;
+      env.flush_pct = 0;
+    end
+    need("issue_lb", 300);
+    need("replay", 20);
+    need("redirect", 10);
+    need("ev_capture", 5);
+  endtask
+
+  initial begin
+    ifc.rst_n = 0;
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    if ($value$plusargs("KNOWN=%s", known_arg)) begin
+      string item = "";
+      foreach (known_arg[i]) begin
+        if (known_arg[i] == ",") begin
+          known_list[item] = 1;
+          item = "";
+        end else item = {item, known_arg.substr(i, i)};
+      end
+      if (item != "") known_list[item] = 1;
+    end
+
+    env = new(ifc);
+    case (test_name)
+      "exits": test_exits();
+      "bodies": test_bodies();
+      "overflow": test_overflow();
+      "fault": test_fault();
+      "reset": test_reset();
+      "random": test_random();
+      default: begin
+        $display("FAIL lbuf.%s: unknown test", test_name);
+        $fatal(1);
+      end
+    endcase
+
+    $display("lbuf.%s: %0d cycles, %0d mismatches, counts %p", test_name, env.cycle,
+             env.sb.errors, env.sb.cnt);
+    $display("lbuf.%s: model captures %0d, triggers %0d, abandoned %p, ends %p, discards %0d",
+             test_name, env.model.n_capture, env.model.n_trigger, env.model.n_abandon,
+             env.model.n_end, env.model.n_discard);
+    foreach (env.sb.bad[kind]) begin
+      if (known_list.exists(kind)) known += env.sb.bad[kind];
+      kinds = {kinds, $sformatf(" %s=%0d", kind, env.sb.bad[kind])};
+    end
+    if (env.sb.errors == 0 && unmet == 0) begin
+      $display("PASS lbuf.%s", test_name);
+      $finish;
+    end else if (known == env.sb.errors && unmet == 0) begin
+      $display("XFAIL lbuf.%s: only known issues failed:%s", test_name, kinds);
+      $finish;
+    end else begin
+      $display("FAIL lbuf.%s: %0d mismatches (%s ), %0d unmet", test_name, env.sb.errors, kinds,
+               unmet);
+      $fatal(1);
+    end
+  end
+endmodule
