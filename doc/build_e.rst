@@ -84,7 +84,11 @@ Storage
 Part           Content
 =============  ==================================================================
 Slots          48 micro-op slots in the micro-op cache slot format (the micro-op
-               without ``pc``, ``ftq`` and ``pred_taken``, and its window parcel)
+               without ``pc``, ``ftq`` and ``pred_taken``, and its window parcel).
+               In E a slot is 84 bits: the window parcel ``pc[3:1]`` in bits 2:0,
+               micro-op bits 129:55 (``op`` to ``cfi``) in bits 77:3 and micro-op
+               bits 136:131 (``xcpt`` to ``tval_next``) in bits 83:78, the layout
+               from which ``hf_uopc_deliver`` rebuilds the micro-op
 Slots          The 48 slots are eight banks of ``hf_ram_1r1w`` (6 rows of 84
                bits). Slot ``n`` is row ``n / 8`` of bank ``n mod 8``, so the up to
                eight slots of a record are one row of each bank, and the up to
@@ -274,8 +278,10 @@ A block is named or discarded by a redirect when ``rd_valid`` is high and
 ``rd_all`` is set or ``rd_ptr`` is the block's pointer or older. A capture
 is abandoned when this holds in a cycle for the trigger or an appended
 block in C, or, in the cycle before, for the lanes of a block in D1 that is
-appended. A trigger for which it holds, in its C cycle or for its lanes in
-D1, does not start a capture.
+appended. A trigger for which it holds for its lanes in D1 does not start a
+capture. One for which it holds in its C cycle starts a capture that is
+abandoned in the same cycle, so a captured body is discarded, because the
+redirect arrives too late in the cycle to decide where the lanes go.
 
 The loop buffer is supplying, for the capture rules, while a loop-buffer
 block that is younger than the trigger may still read its record. A
@@ -287,7 +293,8 @@ pointer's block and not every block loads ``rd_ptr`` into the register.
 A trigger starts no capture while the valid bit is set and the pointer is
 younger than the trigger's.
 
-``e`` changes at the end of a cycle, with the first matching row:
+``e`` changes at the end of a cycle, with the first matching row, where
+the state is the state at the start of the cycle:
 
 ==============================================  =========================================
 Condition                                       Next ``e``
@@ -309,10 +316,11 @@ mode and in Bare mode, so a change in cycle ``t`` stops hits from
 empties a body that is captured or capturing and clears the lanes held in
 C.
 
-A supply runs from an issue with ``lk_issue_lb`` to the next end of supply
-or discard event, which counts one end of supply by the first matching
-cause: discard, predictor flush, redirect, mismatch (``dl_fail`` or an
-issue without ``lk_issue_lb``). An event in a cycle with no supply running
+A supply runs from an issue with ``lk_issue_lb`` to the next end of supply,
+discard event or start of a capture, which counts one end of supply by the
+first matching cause: discard (a discard event or the start of a capture,
+which replaces the body), predictor flush, redirect, mismatch (``dl_fail``
+or an issue without ``lk_issue_lb``). An event in a cycle with no supply running
 counts nothing. An issue with ``lk_issue_lb`` in a cycle with an end of
 supply or discard event starts no supply. Counter 17 counts a discard event
 that empties a captured body. A capture that replaces a captured body is

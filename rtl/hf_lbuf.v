@@ -316,7 +316,9 @@ module hf_lbuf (
   reg ev_capture_reg;
   reg ev_discard_reg;
   reg [3:0] ev_end_reg;
-  wire supply_stops = supply_reg && (supply_end || discard);
+  // a capture that replaces the body ends a running supply as a discard does
+  wire body_lost = discard || started;
+  wire supply_stops = supply_reg && (supply_end || body_lost);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -327,10 +329,10 @@ module hf_lbuf (
       ev_capture_reg <= completed;
       ev_discard_reg <= discard && captured;
       ev_end_reg <= {
-        supply_stops && discard,
-        supply_stops && !discard && pred_flush,
-        supply_stops && !discard && !pred_flush && rd_valid,
-        supply_stops && !discard && !pred_flush && !rd_valid
+        supply_stops && body_lost,
+        supply_stops && !body_lost && pred_flush,
+        supply_stops && !body_lost && !pred_flush && rd_valid,
+        supply_stops && !body_lost && !pred_flush && !rd_valid
       };
     end
   end

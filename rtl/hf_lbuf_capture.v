@@ -246,7 +246,8 @@ module hf_lbuf_capture (
   wire [PTR_W-1:0] seg_ptr0 = c_ptr_reg[0];
   wire [PTR_W-1:0] seg_ptr1 = c_ptr_reg[seg_lo[1]];
 
-  // a redirect that names these blocks or older ones
+  // A redirect that names these blocks or older ones abandons the capture at the end of
+  // the cycle. It arrives late, so it never decides where the lanes of the cycle go.
   wire named_newest = rd_valid && (rd_all || !younger(rd_ptr, newest_reg));
   wire [1:0] seg_redirected = {
     rd_valid && (rd_all || !younger(rd_ptr, seg_ptr1)),
@@ -401,8 +402,7 @@ module hf_lbuf_capture (
       // trigger; the tail of a body not yet reached at IF0 keeps it
       if (seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING && enable &&
           !(state_next == CAPTURED && (fresh || completed_now) && exit_pc[s] == tail_next) &&
-          exit_taken[s] && exit_backward[s] && !seg_named[s] &&
-          !seg_redirected[s] && !supplying[s] && !(ovf_valid_next && exit_pc[s] == ovf_tail_next)) begin
+          exit_taken[s] && exit_backward[s] && !seg_named[s] && !supplying[s] && !(ovf_valid_next && exit_pc[s] == ovf_tail_next)) begin
         state_next = CAPTURING;
         head_next = exit_target[s];
         tail_next = exit_pc[s];
