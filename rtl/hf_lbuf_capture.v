@@ -280,6 +280,7 @@ module hf_lbuf_capture (
   reg [OFF_W-1:0] open_jal_end_next;
   reg started_now;
   reg completed_now;
+  reg overflow_now;
   reg [1:0] write_record;
   reg [REC_W-1:0] write_index[0:1];
   reg [R_W-1:0] write_data[0:1];
@@ -316,6 +317,7 @@ module hf_lbuf_capture (
     started_now = 1'b0;
     completed_now = 1'b0;
     newest_from = 3'b001;
+    overflow_now = 1'b0;
     filled = {(POS_W + 1) {1'b0}};
     count = {POS_W{1'b0}};
     write_record = 2'b00;
@@ -342,6 +344,7 @@ module hf_lbuf_capture (
             state_next = EMPTY;
             ovf_valid_next = 1'b1;
             ovf_tail_next = tail_next;
+            overflow_now = 1'b1;
           end else begin
             open_next = 1'b1;
             open_ptr_next = seg_ptr;
@@ -363,6 +366,7 @@ module hf_lbuf_capture (
             state_next = EMPTY;
             ovf_valid_next = 1'b1;
             ovf_tail_next = tail_next;
+            overflow_now = 1'b1;
           end else begin
             seg_append[s] = 1'b1;
             seg_base[s] = slot_count_next;
@@ -445,7 +449,7 @@ module hf_lbuf_capture (
   end
 
   always @(posedge clk) begin
-    if (!discard && state_next != EMPTY) begin
+    if (!discard && |c_valid_reg && state_next != EMPTY) begin
       head_reg <= head_next;
       tail_reg <= tail_next;
       rec_count_reg <= rec_count_next;
@@ -453,7 +457,7 @@ module hf_lbuf_capture (
       first_pending_reg <= first_pending_next;
       newest_reg <= newest_next;
     end
-    if (!discard && open_next) begin
+    if (!discard && |c_valid_reg && open_next) begin
       open_ptr_reg <= open_ptr_next;
       open_start_reg <= open_start_next;
       open_skip_reg <= open_skip_next;
@@ -462,7 +466,7 @@ module hf_lbuf_capture (
       open_jal_valid_reg <= open_jal_valid_next;
       open_jal_end_reg <= open_jal_end_next;
     end
-    if (ovf_valid_next) begin
+    if (overflow_now) begin
       ovf_tail_reg <= ovf_tail_next;
     end
   end
