@@ -279,7 +279,6 @@ package hf_lbuf_model_pkg;
       end
       state = LB_EMPTY;
       records.delete();
-      open = null;
     endfunction
 
     function bit is_trigger(uop_t u);
@@ -428,6 +427,9 @@ package hf_lbuf_model_pkg;
           end
           abandon("redirect");
         end
+
+        // the lanes of a dropped block that come later belong to a new instance of it
+        if (open != null && in.drops(open.ptr)) open = null;
       end else begin
         if (state != LB_EMPTY) n_discard++;
         state = LB_EMPTY;
@@ -438,8 +440,8 @@ package hf_lbuf_model_pkg;
       ev_capture_reg = completed;
       ev_discard_reg = discard && captured_before;
 
-      // expected record
-      if (discard || end_event || completed || state != LB_CAPTURED) e = 0;
+      // expected record; the state row reads the state at the start of the cycle
+      if (discard || end_event || completed || !captured_before) e = 0;
       else if (in.lk_issue && in.lk_issue_lb) e = (e + 1) % body.size();
 
       // supplying pointer

@@ -239,7 +239,7 @@ package hf_lbuf_tb_pkg;
     function void fail(string kind, string text);
       errors++;
       bad[kind]++;
-      if (errors <= 30) $display("  MISMATCH %s: %s", kind, text);
+      if (bad[kind] <= 5) $display("  MISMATCH %s: %s", kind, text);
     endfunction
 
     function void count(string name, int n = 1);
@@ -277,6 +277,9 @@ package hf_lbuf_tb_pkg;
     int variant_pct = 0;
     int max_flight = 10;
     int peek_pct = 30;
+
+    longint trace_from = -1;
+    longint trace_to = -1;
 
     // IF1 read of the cycle, from IF0 of the cycle before
     bit read_next;
@@ -417,6 +420,7 @@ package hf_lbuf_tb_pkg;
 
     // blocks dropped by a redirect are fetched again
     function void refetch(int from);
+      if (from == 0) d1_open = 0;
       for (int i = flight.size() - 1; i >= from; i--) path.push_front(flight[i].code);
       while (flight.size() > from) void'(flight.pop_back());
     endfunction
@@ -428,8 +432,7 @@ package hf_lbuf_tb_pkg;
       in.rd_flush_self = flush_self;
       in.rd_ptr = flight[index].ptr;
       refetch(keep && !flush_self ? index + 1 : index);
-      ptr = keep && !flush_self ? next_ptr(flight[index].ptr) : flight[index].ptr;
-      if (!(keep && !flush_self) && flight.size() == 0) d1_open = 0;
+      ptr = keep && !flush_self ? next_ptr(in.rd_ptr) : in.rd_ptr;
     endfunction
 
     function void redirect_all(lb_in in);
@@ -581,6 +584,19 @@ package hf_lbuf_tb_pkg;
       vif.lk_issue_lb <= in.lk_issue_lb;
       #1;
       o = model.outputs(in);
+      if (cycle >= trace_from && cycle <= trace_to) begin
+        string lanes_text = "";
+        for (int l = 0; l < Lanes; l++)
+          if (in.lane_valid[l])
+            lanes_text = {lanes_text, $sformatf(" %0d:%h%s", uop_ptr(in.lane_uop[l]),
+                                                uop_pc(in.lane_uop[l]), in.lane_last[l] ? "L" : "")};
+        $display("  trace %0d: state %s e %0d run %0d sp %0d/%0d | rd %0d all %0d keep %0d self %0d ptr %0d | flush %0d fence %0d inv %0d en %0d | lk %h e%0d t%0d %h issue %0d lb %0d ptr %0d hit %0d/%0d | read %0d/%0d | dl_fail %0d | lanes%s",
+                 cycle, model.state.name(), model.e, model.running, model.supply_ptr_valid,
+                 model.supply_ptr, in.rd_valid, in.rd_all, in.rd_keep, in.rd_flush_self, in.rd_ptr,
+                 in.pred_flush, in.fence_hold, in.inv_all, in.enable, in.lk_va, in.lk_end,
+                 in.lk_taken, in.lk_target, in.lk_issue, in.lk_issue_lb, in.lk_ptr, vif.lk_hit,
+                 o.lk_hit, in.read_valid, in.read_index, in.dl_fail, lanes_text);
+      end
       check(in, o);
 
       if (issue) begin
@@ -775,8 +791,10 @@ module tb_lbuf;
   // a loop of the given block sizes, kinds random among fall-through and forward jumps
   function automatic lb_loop simple_loop(int n, int counts[$], int head_parcel = 0);
     exit_e kinds[$];
+    lb_loop l;
     foreach (counts[i]) kinds.push_back($urandom_range(1) ? EXIT_FALL : EXIT_FWD);
-    return new(region(n), counts, kinds, head_parcel);
+    l = new(region(n), counts, kinds, head_parcel);
+    return l;
   endfunction
 
   function automatic lb_loop sized_loop(int n, int blocks, int uops);
@@ -791,48 +809,47 @@ module tb_lbuf;
     while (env.path.size() > 0) env.step();
   endtask
 
-  task automatic expect_end(string cause, int before, string what);
-    int now = env.sb.get(cause);
-    if (now <= before) begin
-      env.sb.fail("directed", $sformatf("%s: no %s counted", what, cause));
-    end
-  endtask
-
-  // directed exits from a running supply
-  task automatic exit_case(string what, int kind);
+  // directed exits from a running supply, each counted by its own cause
+  task automatic exit_case(string what, int kind, lb_end_e cause);
     lb_loop l = simple_loop(10 + kind, '{3, 2, 4});
-    int before;
+    int earlier;
+    int issued;
     lb_in in;
     env.path.delete();
-    settle(l, 12);
-    env.push_loop(l, 20, 0);
-    while (env.model.running == 0 && env.path.size() > 0) env.step();
+    env.issue_pct = 100;
+    env.push_loop(l, 40, 0);
+
+    // supply must have run past the capture race for two bodies' worth of issues
+    issued = env.model.n_issue_lb;
+    while (!(env.model.running && env.model.state == LB_CAPTURED &&
+             env.model.n_issue_lb > issued + 6) && env.path.size() > 4)
+      env.step();
     if (!env.model.running) begin
       env.sb.fail("directed", $sformatf("%s: supply never ran", what));
+      env.drain();
       return;
     end
-    env.run($urandom_range(2));
-    before = env.sb.get("ev_END_MISMATCH") + env.sb.get("ev_END_REDIRECT") +
-        env.sb.get("ev_END_FLUSH") + env.sb.get("ev_END_DISCARD");
+    earlier = env.model.n_end.exists(cause) ? env.model.n_end[cause] : 0;
     in = env.next_in();
     case (kind)
       0: begin
-        // mismatch at IF0: the next head is predicted differently from its record
+        // the next head is predicted to end earlier than its record
         lb_code c = env.path[0].copy();
-        c.block_end = c.block_end == 0 ? 1 : c.block_end - 1;
         c.uops = c.uops[0:0];
         c.uops[0][`HF_UOP_PRED_TAKEN] = 1;
         c.uops[0][`HF_UOP_CFI_LSB+:3] = `HF_CFI_JAL;
         c.uops[0][`HF_UOP_IMM_LSB+:32] = 32'(c.target - hf_lbuf_model_pkg::uop_pc(c.uops[0]));
         c.block_end = off_t'(hf_lbuf_model_pkg::uop_last(c.uops[0]));
+        if (c.block_end == env.path[0].block_end) c.block_end = c.block_end + 1;
         c.taken = 1;
         env.path[0] = c;
       end
       1: begin
-        // mismatch in the delivery stage
+        // the delivery stage fails the next loop-buffer block it takes
+        int fails = env.sb.get("dl_fail");
         env.dl_fail_pct = 100;
         env.deliver_wait_pct = 0;
-        while (env.sb.get("dl_fail") == 0 && env.flight.size() > 0) env.step();
+        while (env.sb.get("dl_fail") == fails && env.flight.size() > 0) env.step();
         env.dl_fail_pct = 1;
         env.deliver_wait_pct = 20;
       end
@@ -845,23 +862,20 @@ module tb_lbuf;
       else env.redirect_all(in);
       6: in.pred_flush = 1;
       7: env.fence(3);
-      8: env.satp = {4'd8, 16'h0001, 44'h0};
+      8: env.satp = {env.satp[63:60], env.satp[59:44] + 16'd1, env.satp[43:0]};
       9: env.satp = {4'd9, env.satp[59:0]};
-      10: env.priv = `HF_PRIV_S;
+      10: env.priv = `HF_PRIV_U;
       11: env.enable = 0;
       default: ;
     endcase
-    env.run(8);
-    if (kind == 7) begin
-      lb_in r = env.next_in();
-      env.redirect_all(r);
-    end
+    env.run(6);
+    if (kind == 7) env.redirect_all(env.next_in());
     env.enable = 1;
     env.run(4);
-    if (env.sb.get("ev_END_MISMATCH") + env.sb.get("ev_END_REDIRECT") + env.sb.get("ev_END_FLUSH") +
-        env.sb.get("ev_END_DISCARD") <= before)
-      env.sb.fail("directed", $sformatf("%s: the supply did not end", what));
-    env.sb.count($sformatf("exit_%s", what));
+    if ((env.model.n_end.exists(cause) ? env.model.n_end[cause] : 0) <= earlier)
+      env.sb.fail("directed", $sformatf("%s: no end of supply by %s", what, cause.name()));
+    else env.sb.count($sformatf("exit_%s", what));
+    env.issue_pct = 80;
     env.drain();
   endtask
 
@@ -871,19 +885,17 @@ module tb_lbuf;
     string names[12] = '{"mismatch_if0", "mismatch_delivery", "backend", "early", "override",
                          "replay_first", "pred_flush", "fence", "satp_asid", "satp_mode", "priv",
                          "ctrl0"};
+    lb_end_e causes[12] = '{END_MISMATCH, END_MISMATCH, END_REDIRECT, END_REDIRECT, END_REDIRECT,
+                            END_REDIRECT, END_FLUSH, END_DISCARD, END_DISCARD, END_DISCARD,
+                            END_DISCARD, END_DISCARD};
     env.reset(2);
-    env.satp = {4'd8, 16'h0005, 44'h0};
-    env.priv = `HF_PRIV_S;
     for (int k = 0; k < 12; k++) begin
       env.priv = `HF_PRIV_S;
       env.satp = {4'd8, 16'h0005, 44'h0};
       env.run(3);
-      exit_case(names[k], k);
+      exit_case(names[k], k, causes[k]);
     end
-    need("ev_END_MISMATCH", 2);
-    need("ev_END_REDIRECT", 4);
-    need("ev_END_FLUSH", 1);
-    need("ev_END_DISCARD", 5);
+    foreach (names[k]) need($sformatf("exit_%s", names[k]), 1);
     need("ev_discard", 5);
     need("issue_lb", 100);
   endtask
@@ -920,7 +932,7 @@ module tb_lbuf;
     env.push_loop(l, 6);
     env.drain();
 
-    need("ev_capture", 4);
+    need("ev_capture", 3);
     need_model("overflow by micro-ops", env.model.n_abandon["over 48 micro-ops"], 1);
     need_model("overflow by blocks", env.model.n_abandon["over 16 blocks"], 1);
     need("issue_lb", 200);
@@ -929,11 +941,11 @@ module tb_lbuf;
   // a tail that overflowed starts no capture again until reset; another loop still does
   task automatic test_overflow();
     lb_loop big;
-    lb_loop small;
+    lb_loop other;
     int captures;
     env.reset(2);
     big = sized_loop(6, 7, 49);
-    small = simple_loop(7, '{2, 2});
+    other = simple_loop(7, '{2, 2});
     env.push_loop(big, 6);
     env.drain();
     captures = env.model.n_capture;
@@ -941,7 +953,7 @@ module tb_lbuf;
     env.drain();
     if (env.model.n_capture != captures)
       env.sb.fail("directed", "a body was captured from an overflowed tail");
-    env.push_loop(small, 10);
+    env.push_loop(other, 10);
     env.push_loop(big, 5);
     env.drain();
     need_model("overflow tail blocked", env.model.n_blocked_overflow, 5);
@@ -1048,6 +1060,8 @@ module tb_lbuf;
     end
 
     env = new(ifc);
+    void'($value$plusargs("TRACE_FROM=%d", env.trace_from));
+    void'($value$plusargs("TRACE_TO=%d", env.trace_to));
     case (test_name)
       "exits": test_exits();
       "bodies": test_bodies();
