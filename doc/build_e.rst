@@ -218,7 +218,8 @@ cmp_jal_end       out  3        IF2: end parcel of the first of them
 cmp_taken         out  1        IF2: record taken flag
 cmp_target        out  48       IF2: record target
 dl_fail           in   1        The delivery stage fails its block this cycle
-lane_valid        in   4        D1: lane holds a live micro-op
+lane_valid        in   4        D1: lane holds a live micro-op; valid lanes run
+                                from lane 0
 lane_uop          in   4 x 137  D1: decoded micro-op of lane ``i`` at ``[137*i +: 137]``
 lane_last         in   4        D1: the lane holds the last micro-op of its block
 lane_start        in   4 x 3    D1: start parcel of the lane's block

@@ -70,6 +70,7 @@ module hf_lbuf_capture (
   reg [LANES-1:0] c_valid_reg;
   reg [LANES-1:0] c_last_reg;
   reg [LANES-1:0] c_named_reg;
+  reg [LANES-1:0] c_first_reg;
   reg [LANES-1:0] c_taken_reg;
   reg [OFF_W-1:0] c_start_reg[0:LANES-1];
   reg [SLOT_W-1:0] c_slot_reg[0:LANES-1];
@@ -84,6 +85,7 @@ module hf_lbuf_capture (
       wire [UOP_W-1:0] uop = lane_uop[UOP_W*gl+:UOP_W];
       wire [PTR_W-1:0] ptr = uop[`HF_UOP_FTQ_LSB+:PTR_W];
       wire named_now = rd_valid && !younger(rd_ptr, ptr);
+      wire same_block = ptr == lane_uop[`HF_UOP_FTQ_LSB+:PTR_W];
 
       assign unused_lane[gl] = uop[0];
 
@@ -99,6 +101,7 @@ module hf_lbuf_capture (
         if (lane_valid[gl]) begin
           c_last_reg[gl] <= lane_last[gl];
           c_named_reg[gl] <= named_now;
+          c_first_reg[gl] <= same_block;
           c_taken_reg[gl] <= uop[`HF_UOP_PRED_TAKEN];
           c_start_reg[gl] <= lane_start[OFF_W*gl+:OFF_W];
           c_slot_reg[gl] <= {
@@ -167,7 +170,7 @@ module hf_lbuf_capture (
     integer s;
     integer k;
     for (k = 0; k < LANES; k = k + 1) begin
-      seg_lanes[0][k] = c_valid_reg[k] && c_valid_reg[0] && c_ptr_reg[k] == c_ptr_reg[0];
+      seg_lanes[0][k] = c_valid_reg[k] && c_valid_reg[0] && c_first_reg[k];
       seg_lanes[1][k] = c_valid_reg[k] && !seg_lanes[0][k];
     end
     for (s = 0; s < 2; s = s + 1) begin
@@ -285,7 +288,7 @@ module hf_lbuf_capture (
   reg [REC_W-1:0] write_index[0:1];
   reg [R_W-1:0] write_data[0:1];
   reg [1:0] seg_append;
-  reg [POS_W:0] seg_base[0:1];
+  reg started_first;
 
   always @* begin : append
     integer s;
@@ -315,6 +318,7 @@ module hf_lbuf_capture (
     open_jal_valid_next = open_jal_valid_reg;
     open_jal_end_next = open_jal_end_reg;
     started_now = 1'b0;
+    started_first = 1'b0;
     completed_now = 1'b0;
     newest_from = 3'b001;
     overflow_now = 1'b0;
@@ -324,8 +328,7 @@ module hf_lbuf_capture (
     seg_append = 2'b00;
     for (s = 0; s < 2; s = s + 1) begin
       write_index[s] = {REC_W{1'b0}};
-      write_data[s] = {R_W{1'b0}};
-      seg_base[s] = {(POS_W + 1) {1'b0}};
+      write_data[s]  = {R_W{1'b0}};
     end
 
     for (s = 0; s < 2; s = s + 1) begin
@@ -369,7 +372,6 @@ module hf_lbuf_capture (
             overflow_now = 1'b1;
           end else begin
             seg_append[s] = 1'b1;
-            seg_base[s] = slot_count_next;
             slot_count_next = filled;
             open_cfi_end_next = open_cfi_end_next | seg_cfi_end[s];
             if (!open_jal_valid_next) begin
@@ -417,6 +419,7 @@ module hf_lbuf_capture (
         newest_from = s == 0 ? 3'b010 : 3'b100;
         open_next = 1'b0;
         started_now = 1'b1;
+        started_first = s == 0;
         completed_now = 1'b0;
       end
     end
@@ -500,7 +503,8 @@ module hf_lbuf_capture (
     end
   end
 
-  // slot writes: lane k of an appended segment goes to position base + k - lo
+  // Slot writes. Valid lanes run from lane 0, so lane k goes to slot count plus k, or, in
+  // a capture that the first segment started, to k less the first lane of the second.
   reg [BANKS-1:0] we;
   reg [BANKS*ROW_W-1:0] waddr;
   reg [BANKS*SLOT_W-1:0] wdata;
@@ -516,7 +520,11 @@ module hf_lbuf_capture (
     wdata = {BANKS * SLOT_W{1'b0}};
     for (s = 0; s < 2; s = s + 1) begin
       for (k = 0; k < LANES; k = k + 1) begin
-        position = seg_base[s] + k[POS_W:0] - {{(POS_W + 1 - LANE_W) {1'b0}}, seg_lo[s]};
+        if (s == 1 && started_first) begin
+          position = k[POS_W:0] - {{(POS_W + 1 - LANE_W) {1'b0}}, seg_lo[s]};
+        end else begin
+          position = slot_count_reg + k[POS_W:0];
+        end
         if (seg_append[s] && seg_lanes[s][k] && !discard) begin
           we[position[BANK_W-1:0]] = 1'b1;
           waddr[ROW_W*position[BANK_W-1:0]+:ROW_W] = position[POS_W-1:BANK_W];

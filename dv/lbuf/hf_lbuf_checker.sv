@@ -9,6 +9,7 @@ module hf_lbuf_checker (
     input logic lk_issue,
     input logic lk_issue_lb,
     input logic read_valid,
+    input logic [`HF_DEC_W-1:0] lane_valid,
     input logic cmp_ok,
     input logic ev_capture,
     input logic ev_discard,
@@ -33,6 +34,10 @@ module hf_lbuf_checker (
   localparam logic [1:0] CAPTURED = 2'd2;
   localparam POS_W = `HF_LB_POS_W;
   localparam CNT_W = `HF_UC_CNT_W;
+
+  // the D1 lanes of a group run from lane 0
+  a_lanes_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_valid & (lane_valid + 1'b1)) == 0);
 
   // handshakes of the IF0 port
   a_issue_lb_on_hit :
