@@ -275,14 +275,16 @@ A block is examined as a trigger in the cycle its last micro-op is
 appended, after the effects of the older block of the same group. A block
 that completes a body is not a trigger.
 
-A block is named or discarded by a redirect when ``rd_valid`` is high and
-``rd_all`` is set or ``rd_ptr`` is the block's pointer or older. A capture
-is abandoned when this holds in a cycle for the trigger or an appended
-block in C, or, in the cycle before, for the lanes of a block in D1 that is
-appended. A trigger for which it holds for its lanes in D1 does not start a
-capture. One for which it holds in its C cycle starts a capture that is
-abandoned in the same cycle, so a captured body is discarded, because the
-redirect arrives too late in the cycle to decide where the lanes go.
+A block is named by a redirect in a cycle in which any of its lanes is in
+D1 or in C and ``rd_valid`` is high with ``rd_all`` set or ``rd_ptr`` at the
+block's pointer or older. A capture is abandoned when an appended block or
+the trigger is named, in any cycle before the body completes. A named block
+starts no capture, except that a block named only in the C cycle of its
+last lane starts a capture that is abandoned in the same cycle, so a
+captured body is discarded. That redirect arrives too late in the cycle to
+decide where the lanes go. ``ev_capture`` counts every body completed in C
+whose completing block is not named in that cycle, also when a younger
+block of the same group then starts a capture that replaces it.
 
 The loop buffer is supplying, for the capture rules, while a loop-buffer
 block that is younger than the trigger may still read its record. A
@@ -291,6 +293,9 @@ pointer register holds the FTQ pointer of the last block issued with
 cleared by a redirect with ``rd_all``, by ``fence_hold`` and by any lane in
 C whose pointer is that pointer or younger. A redirect that drops the
 pointer's block and not every block loads ``rd_ptr`` into the register.
+Within a cycle the redirect and the lanes act first, and an issue with
+``lk_issue_lb`` then loads the register, except that ``rd_all`` and
+``fence_hold`` clear it (fetch issues no block with them).
 A trigger starts no capture while the valid bit is set and the pointer is
 younger than the trigger's.
 

@@ -137,6 +137,11 @@ module hf_lbuf_capture (
   reg open_jal_valid_reg;
   reg [OFF_W-1:0] open_jal_end_reg;
 
+  // block of the last lanes in C when it has no last lane yet, and whether it was named
+  reg trail_reg;
+  reg [PTR_W-1:0] trail_ptr_reg;
+  reg trail_named_reg;
+
   // last loop-buffer block issued, which may still read its record
   reg issued_valid_reg;
   reg [PTR_W-1:0] issued_ptr_reg;
@@ -257,6 +262,12 @@ module hf_lbuf_capture (
     rd_valid && (rd_all || !younger(rd_ptr, seg_ptr0))
   };
 
+  wire named_trail = rd_valid && (rd_all || !younger(rd_ptr, trail_ptr_reg));
+
+  // a block named while any of its lanes was in D1 or C is no trigger
+  wire trail_continues = trail_reg && c_valid_reg[0] && c_ptr_reg[0] == trail_ptr_reg;
+  wire [1:0] block_named = {seg_named[1], seg_named[0] || (trail_continues && trail_named_reg)};
+
   // a trigger starts no capture while a younger loop-buffer block may read its record
   wire [1:0] supplying = {
     issued_valid_reg && younger(issued_ptr_reg, seg_ptr1),
@@ -289,6 +300,7 @@ module hf_lbuf_capture (
   reg [R_W-1:0] write_data[0:1];
   reg [1:0] seg_append;
   reg started_first;
+  reg [2:0] completed_from;
 
   always @* begin : append
     integer s;
@@ -321,6 +333,7 @@ module hf_lbuf_capture (
     started_first = 1'b0;
     completed_now = 1'b0;
     newest_from = 3'b001;
+    completed_from = 3'b000;
     overflow_now = 1'b0;
     filled = {(POS_W + 1) {1'b0}};
     count = {POS_W{1'b0}};
@@ -400,6 +413,7 @@ module hf_lbuf_capture (
           if (exit_taken[s] && exit_pc[s] == tail_next) begin
             state_next = CAPTURED;
             completed_now = 1'b1;
+            completed_from = s == 0 ? 3'b010 : 3'b100;
             complete_here = 1'b1;
           end
         end
@@ -408,7 +422,7 @@ module hf_lbuf_capture (
       // trigger; the tail of a body not yet reached at IF0 keeps it
       if (seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING && enable &&
           !(state_next == CAPTURED && (fresh || completed_now) && exit_pc[s] == tail_next) &&
-          exit_taken[s] && exit_backward[s] && !seg_named[s] && !supplying[s] && !(ovf_valid_next && exit_pc[s] == ovf_tail_next)) begin
+          exit_taken[s] && exit_backward[s] && !block_named[s] && !supplying[s] && !(ovf_valid_next && exit_pc[s] == ovf_tail_next)) begin
         state_next = CAPTURING;
         head_next = exit_target[s];
         tail_next = exit_pc[s];
@@ -420,7 +434,6 @@ module hf_lbuf_capture (
         open_next = 1'b0;
         started_now = 1'b1;
         started_first = s == 0;
-        completed_now = 1'b0;
       end
     end
 
@@ -428,6 +441,8 @@ module hf_lbuf_capture (
     if ((state_next == CAPTURING || completed_now) &&
         |(newest_from & {seg_redirected, named_newest})) begin
       state_next = EMPTY;
+    end
+    if (|(completed_from &{seg_redirected, 1'b0})) begin
       completed_now = 1'b0;
     end
 
@@ -490,6 +505,27 @@ module hf_lbuf_capture (
       issued_valid_reg <= 1'b1;
     end else if (|lane_passed) begin
       issued_valid_reg <= 1'b0;
+    end
+  end
+
+  wire last_seg = seg_any[1];
+  wire trail_open = seg_any[last_seg] && !seg_last[last_seg];
+  wire trail_named_next = block_named[last_seg] || seg_redirected[last_seg];
+
+  always @(posedge clk) begin
+    if (!rst_n || fence_hold) begin
+      trail_reg <= 1'b0;
+    end else if (|c_valid_reg) begin
+      trail_reg <= trail_open;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|c_valid_reg && trail_open) begin
+      trail_ptr_reg   <= last_seg ? seg_ptr1 : seg_ptr0;
+      trail_named_reg <= trail_named_next;
+    end else if (!(|c_valid_reg) && trail_reg && named_trail) begin
+      trail_named_reg <= 1'b1;
     end
   end
 

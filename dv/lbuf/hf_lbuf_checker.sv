@@ -89,7 +89,8 @@ module hf_lbuf_checker (
   a_capture_event :
   assert property (@(posedge clk) disable iff (!rst_n) completed |=> ev_capture);
   a_captured_after_event :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_capture |-> state == CAPTURED);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_capture && !$past(started) |-> state == CAPTURED);
   a_start_not_discarded :
   assert property (@(posedge clk) disable iff (!rst_n) started || completed |-> !discard);
 
