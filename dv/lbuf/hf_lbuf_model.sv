@@ -199,6 +199,7 @@ package hf_lbuf_model_pkg;
     bit supply_ptr_valid;
     ptr_t supply_ptr;
     bit running;
+    bit replaced;
 
     // IF1 read
     bit read_pending;
@@ -206,10 +207,13 @@ package hf_lbuf_model_pkg;
 
     // events of the previous cycle
     bit ev_capture_reg;
+    bit ev_capture_replaced_reg;
     bit ev_discard_reg;
     lb_end_e ev_end_reg;
+    bit ev_end_replaced_reg;
 
     // statistics
+    string last_abandon;
     int n_trigger;
     int n_capture;
     int n_abandon[string];
@@ -238,6 +242,8 @@ package hf_lbuf_model_pkg;
       foreach (c_valid[i]) c_valid[i] = 0;
       supply_ptr_valid = 0;
       running = 0;
+      replaced = 0;
+      ev_end_replaced_reg = 0;
       read_pending = 0;
       ev_capture_reg = 0;
       ev_discard_reg = 0;
@@ -273,6 +279,7 @@ package hf_lbuf_model_pkg;
     function void abandon(string why, bit overflow = 0);
       if (state != LB_CAPTURING) return;
       n_abandon[why]++;
+      last_abandon = why;
       if (overflow) begin
         overflow_valid = 1;
         overflow_tail = tail;
@@ -365,6 +372,8 @@ package hf_lbuf_model_pkg;
             else if (overflow_valid && overflow_tail == uop_pc(u)) n_blocked_overflow++;
             else begin
               n_trigger++;
+              if (running) replaced = 1;
+              if (completed) ev_capture_replaced_reg = 1;
               state = LB_CAPTURING;
               records.delete();
               head = uop_target(u);
@@ -411,11 +420,14 @@ package hf_lbuf_model_pkg;
       else if (end_event) cause = END_MISMATCH;
       else cause = END_NONE;
       ev_end_reg = running ? cause : END_NONE;
+      ev_end_replaced_reg = running && cause != END_NONE && replaced;
+      if (cause != END_NONE) replaced = 0;
       if (running && cause != END_NONE) n_end[cause]++;
       if (cause != END_NONE) running = 0;
       else if (in.lk_issue && in.lk_issue_lb) running = 1;
 
       // capture
+      ev_capture_replaced_reg = 0;
       if (!discard) begin
         append_lanes(in, completed);
         if (in.rd_valid && (state == LB_CAPTURING || completed) &&
@@ -444,16 +456,18 @@ package hf_lbuf_model_pkg;
       if (discard || end_event || completed || !captured_before) e = 0;
       else if (in.lk_issue && in.lk_issue_lb) e = (e + 1) % body.size();
 
-      // supplying pointer
-      if (in.lk_issue && in.lk_issue_lb) begin
-        supply_ptr_valid = 1;
-        supply_ptr = in.lk_ptr;
-      end
+      // Supplying pointer. The redirect and the lanes act on the register as it stood, and an
+      // issue of the cycle loads it after them, because a block issued in a redirect cycle is
+      // the first block after the redirect.
       if (in.rd_valid && in.rd_all || in.fence_hold) supply_ptr_valid = 0;
       else if (supply_ptr_valid && in.drops(supply_ptr)) supply_ptr = in.rd_ptr;
       for (int i = 0; i < Lanes; i++)
         if (c_valid[i] && (uop_ptr(c_uop[i]) == supply_ptr || younger(uop_ptr(c_uop[i]), supply_ptr)))
           supply_ptr_valid = 0;
+      if (in.lk_issue && in.lk_issue_lb) begin
+        supply_ptr_valid = 1;
+        supply_ptr = in.lk_ptr;
+      end
 
       // D1 lanes into C
       for (int i = 0; i < Lanes; i++) begin

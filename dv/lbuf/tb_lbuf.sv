@@ -72,6 +72,7 @@ package hf_lbuf_tb_pkg;
     bit taken;
     va_t target;
     lb_code variant;
+    bit no_last;
     string name;
 
     function lb_code copy();
@@ -83,6 +84,7 @@ package hf_lbuf_tb_pkg;
       c.taken = taken;
       c.target = target;
       c.name = name;
+      c.no_last = no_last;
       return c;
     endfunction
   endclass
@@ -381,12 +383,12 @@ package hf_lbuf_tb_pkg;
         sb.count("cmp_checked");
       end
       if (vif.ev_capture !== o.ev_capture)
-        sb.fail("ev_capture", $sformatf("%s: ev_capture %b, expected %b", at, vif.ev_capture, o.ev_capture));
+        sb.fail(model.ev_capture_replaced_reg ? "ev_capture_replaced" : "ev_capture", $sformatf("%s: ev_capture %b, expected %b", at, vif.ev_capture, o.ev_capture));
       if (vif.ev_discard !== o.ev_discard)
         sb.fail("ev_discard", $sformatf("%s: ev_discard %b, expected %b", at, vif.ev_discard, o.ev_discard));
       if (vif.ev_end_mismatch !== o.ev_end[END_MISMATCH] || vif.ev_end_redirect !== o.ev_end[END_REDIRECT] ||
           vif.ev_end_flush !== o.ev_end[END_FLUSH] || vif.ev_end_discard !== o.ev_end[END_DISCARD])
-        sb.fail("ev_end", $sformatf("%s: end events mismatch %b redirect %b flush %b discard %b, expected %b %b %b %b",
+        sb.fail(model.ev_end_replaced_reg ? "ev_end_replaced" : "ev_end", $sformatf("%s: end events mismatch %b redirect %b flush %b discard %b, expected %b %b %b %b",
                                     at, vif.ev_end_mismatch, vif.ev_end_redirect, vif.ev_end_flush,
                                     vif.ev_end_discard, o.ev_end[END_MISMATCH],
                                     o.ev_end[END_REDIRECT], o.ev_end[END_FLUSH],
@@ -534,7 +536,7 @@ package hf_lbuf_tb_pkg;
             in.lane_uop[lanes] = u;
             in.lane_start[lanes] = f.code.start[OffW:1];
             f.sent++;
-            in.lane_last[lanes] = f.sent == f.code.uops.size();
+            in.lane_last[lanes] = f.sent == f.code.uops.size() && !f.code.no_last;
             lanes++;
           end
           if (f.sent == f.code.uops.size()) begin
@@ -590,8 +592,8 @@ package hf_lbuf_tb_pkg;
           if (in.lane_valid[l])
             lanes_text = {lanes_text, $sformatf(" %0d:%h%s", uop_ptr(in.lane_uop[l]),
                                                 uop_pc(in.lane_uop[l]), in.lane_last[l] ? "L" : "")};
-        $display("  trace %0d: state %s e %0d run %0d sp %0d/%0d | rd %0d all %0d keep %0d self %0d ptr %0d | flush %0d fence %0d inv %0d en %0d | lk %h e%0d t%0d %h issue %0d lb %0d ptr %0d hit %0d/%0d | read %0d/%0d | dl_fail %0d | lanes%s",
-                 cycle, model.state.name(), model.e, model.running, model.supply_ptr_valid,
+        $display("  trace %0d: [%s] state %s e %0d run %0d sp %0d/%0d | rd %0d all %0d keep %0d self %0d ptr %0d | flush %0d fence %0d inv %0d en %0d | lk %h e%0d t%0d %h issue %0d lb %0d ptr %0d hit %0d/%0d | read %0d/%0d | dl_fail %0d | lanes%s",
+                 cycle, model.last_abandon, model.state.name(), model.e, model.running, model.supply_ptr_valid,
                  model.supply_ptr, in.rd_valid, in.rd_all, in.rd_keep, in.rd_flush_self, in.rd_ptr,
                  in.pred_flush, in.fence_hold, in.inv_all, in.enable, in.lk_va, in.lk_end,
                  in.lk_taken, in.lk_target, in.lk_issue, in.lk_issue_lb, in.lk_ptr, vif.lk_hit,
@@ -830,6 +832,12 @@ module tb_lbuf;
       return;
     end
     earlier = env.model.n_end.exists(cause) ? env.model.n_end[cause] : 0;
+
+    // no other end of supply while the event acts: no issue and no failed delivery
+    if (kind >= 2) begin
+      env.issue_pct = 0;
+      env.dl_fail_pct = 0;
+    end
     in = env.next_in();
     case (kind)
       0: begin
@@ -876,6 +884,7 @@ module tb_lbuf;
       env.sb.fail("directed", $sformatf("%s: no end of supply by %s", what, cause.name()));
     else env.sb.count($sformatf("exit_%s", what));
     env.issue_pct = 80;
+    env.dl_fail_pct = 1;
     env.drain();
   endtask
 
@@ -993,9 +1002,72 @@ module tb_lbuf;
     need("issue_lb", 50);
   endtask
 
+  // capture rules: which exits trigger, the first block, unfinished blocks, the first cycle
+  // after reset
+  task automatic test_rules();
+    lb_loop l;
+    lb_code c;
+    lb_in in;
+    bit [2:0] kinds[3] = '{`HF_CFI_CALL, `HF_CFI_JALR, `HF_CFI_RET};
+    uop_t u;
+    env.reset(2);
+
+    // a backward call, indirect jump or return at the tail is no trigger
+    foreach (kinds[k]) begin
+      l = simple_loop(30 + k, '{2, 3});
+      c = l.body[$];
+      c.uops[$][`HF_UOP_CFI_LSB+:3] = kinds[k];
+      env.push_loop(l, 8);
+      env.drain();
+    end
+    if (env.model.n_capture != 0 || env.model.n_trigger != 0)
+      env.sb.fail("directed", "a call, indirect jump or return started a capture");
+    env.sb.count("rules_not_trigger");
+
+    // a trigger followed by a block that is not at the head
+    l = simple_loop(40, '{2, 2});
+    env.push_loop(l, 1, 0);
+    env.push_straight(region(41), 2);
+    env.push_loop(l, 6);
+    env.drain();
+    need_model("first block not at the head", env.model.n_abandon["first block not at the head"], 1);
+
+    // a block whose last micro-op never comes (its end was cut after issue) inside a capture
+    l = simple_loop(42, '{3, 3, 2});
+    env.path.push_back(l.body[2]);
+    c = l.body[1].copy();
+    c.no_last = 1;
+    env.path.push_back(l.body[0]);
+    env.path.push_back(c);
+    env.path.push_back(l.body[2]);
+    env.push_loop(l, 6);
+    env.drain();
+    need_model("unfinished block", env.model.n_abandon["unfinished block"], 1);
+
+    // a trigger and a lookup in the first cycle after reset
+    l = simple_loop(43, '{2, 3});
+    env.push_loop(l, 6);
+    env.reset(2);
+    env.push_loop(l, 6);
+    u = l.body[$].uops[$];
+    u[`HF_UOP_FTQ_LSB+:PtrW] = env.ptr;
+    env.ptr = next_ptr(env.ptr);
+    in = env.next_in();
+    in.lane_valid[0] = 1;
+    in.lane_uop[0] = u;
+    in.lane_last[0] = 1;
+    in.lane_start[0] = l.body[$].start[OffW:1];
+    env.issue_pct = 100;
+    env.step();
+    env.issue_pct = 80;
+    env.drain();
+    need_model("capture from the first cycle after reset", env.model.n_capture, 1);
+    need("ev_capture", 2);
+  endtask
+
   task automatic test_random();
     env.reset(3);
-    for (int phase = 0; phase < 10; phase++) begin
+    for (int phase = 0; phase < 40; phase++) begin
       int counts[$];
       exit_e kinds[$];
       lb_loop l;
@@ -1067,6 +1139,7 @@ module tb_lbuf;
       "bodies": test_bodies();
       "overflow": test_overflow();
       "fault": test_fault();
+      "rules": test_rules();
       "reset": test_reset();
       "random": test_random();
       default: begin
