@@ -238,7 +238,10 @@ package hf_lbuf_tb_pkg;
     int bad[string];
     int cnt[string];
 
+    string override_kind;
+
     function void fail(string kind, string text);
+      if (override_kind != "" && kind != "cmp_uops") kind = override_kind;
       errors++;
       bad[kind]++;
       if (bad[kind] <= 5) $display("  MISMATCH %s: %s", kind, text);
@@ -280,6 +283,9 @@ package hf_lbuf_tb_pkg;
     int max_flight = 10;
     int peek_pct = 30;
 
+    bit followup;
+    ptr_t followup_ptr;
+    int fence_pct = 0;
     longint trace_from = -1;
     longint trace_to = -1;
 
@@ -437,6 +443,8 @@ package hf_lbuf_tb_pkg;
       ptr = keep && !flush_self ? next_ptr(in.rd_ptr) : in.rd_ptr;
     endfunction
 
+    // The backend port drops every block in its arrival cycle, and its registered copy is
+    // broadcast with the named block in the next cycle.
     function void redirect_all(lb_in in);
       in.rd_valid = 1;
       in.rd_all = 1;
@@ -446,6 +454,8 @@ package hf_lbuf_tb_pkg;
       refetch(0);
       ptr = last_valid ? next_ptr(last_ptr) : ptr;
       d1_open = 0;
+      followup = 1;
+      followup_ptr = in.rd_ptr;
     endfunction
 
     // random redirects of every kind
@@ -454,6 +464,10 @@ package hf_lbuf_tb_pkg;
       if (kind == 0 || flight.size() == 0) redirect_all(in);
       else begin
         int index = $urandom_range(flight.size() - 1);
+
+        // a kept block named while part of it is in decode is left to the directed test
+        if (index == 0 && d1_open && kind != 2 && kind != 3) kind = 2;
+        if (kind == 4 && flight.size() == 1 && d1_open) kind = 2;
         case (kind)
           1: redirect_named(in, index, 1, 0);
           2: redirect_named(in, index, 1, 1);
@@ -487,8 +501,24 @@ package hf_lbuf_tb_pkg;
         fence_left--;
         if (fence_left == 0) fence_hold = 0;
       end
+      if (followup && !in.rd_valid) begin
+        in.rd_valid = 1;
+        in.rd_all = 0;
+        in.rd_keep = 1;
+        in.rd_flush_self = 0;
+        in.rd_ptr = followup_ptr;
+        sb.count("redirect_registered");
+      end
+      followup = 0;
       if (!in.rd_valid && redirect_pct > 0 && $urandom_range(999) < redirect_pct * 10)
         random_redirect(in);
+      if (!fence_hold && fence_pct > 0 && $urandom_range(999) < fence_pct) begin
+        fence_hold = 1;
+        fence_left = $urandom_range(5, 2);
+        in.fence_hold = 1;
+        inv_cycle = cycle + 1;
+        sb.count("fence");
+      end
       if (!in.pred_flush && flush_pct > 0 && $urandom_range(999) < flush_pct) begin
         in.pred_flush = 1;
         if ($urandom_range(1)) redirect_all(in);
@@ -563,6 +593,20 @@ package hf_lbuf_tb_pkg;
         in.lk_target = head.target;
         in.lk_ptr = ptr;
         in.lk_issue = issue;
+
+        // a lookup without issue may differ from the head in one field, which moves nothing
+        if (!issue && $urandom_range(1)) begin
+          case ($urandom_range(6))
+            0: in.lk_va[0] = ~in.lk_va[0];
+            1: in.lk_target[0] = ~in.lk_target[0];
+            2: in.lk_target = va_t'({$urandom, $urandom});
+            3: in.lk_end = in.lk_end + off_t'($urandom_range(Parcels - 1, 1));
+            4: in.lk_taken = ~in.lk_taken;
+            5: in.lk_va[$urandom_range(VaW - 1, 1)] ^= 1'b1;
+            default: in.lk_target[$urandom_range(VaW - 1, 1)] ^= 1'b1;
+          endcase
+          sb.count("peek_changed");
+        end
       end else begin
         in.lk_va = va_t'({$urandom, $urandom});
         in.lk_end = off_t'($urandom);
@@ -622,6 +666,7 @@ package hf_lbuf_tb_pkg;
         read_next_index = replay_index;
       end
       if (o.lk_hit) sb.count("lk_hit");
+      if (model.read_pending && !o.cmp_ok && in.rst_n) sb.count("read_lost");
       if (model.state == LB_CAPTURED) sb.count("cycles_captured");
 
       @(posedge vif.clk);
@@ -1065,6 +1110,34 @@ module tb_lbuf;
     need("ev_capture", 2);
   endtask
 
+  // a redirect that names and keeps the tail block while its first lanes are in decode
+  task automatic test_named();
+    lb_loop l = simple_loop(44, '{2, 6});
+    lb_in in;
+    env.reset(2);
+    env.lanes_pct = 100;
+    env.issue_pct = 100;
+    settle(l, 6);
+    env.drain();
+    env.lb_decline_pct = 100;
+    env.sb.override_kind = "named_trigger";
+    for (int k = 0; k < 4; k++) begin
+      env.push_loop(l, 1, 0);
+      while (!(env.d1_open && env.flight.size() > 0 && env.flight[0].code == l.body[1] &&
+               env.flight[0].sent < env.flight[0].code.uops.size()) && env.path.size() + env.flight.size() > 0)
+        env.step();
+      if (env.d1_open) begin
+        in = env.next_in();
+        env.redirect_named(in, 0, 1, 0);
+        env.sb.count("named_tail");
+      end
+      env.drain();
+    end
+    env.sb.override_kind = "";
+    env.lb_decline_pct = 3;
+    need("named_tail", 2);
+  endtask
+
   task automatic test_random();
     env.reset(3);
     for (int phase = 0; phase < 40; phase++) begin
@@ -1086,6 +1159,7 @@ module tb_lbuf;
       env.variant_pct = $urandom_range(20);
       env.deliver_wait_pct = $urandom_range(50);
       env.max_flight = $urandom_range(12, 2);
+      env.fence_pct = $urandom_range(3) == 0 ? $urandom_range(3) : 0;
       env.push_straight(region(60 + phase), $urandom_range(3));
       env.push_loop(l, $urandom_range(40, 5));
       if (phase % 4 == 3) begin
@@ -1108,11 +1182,22 @@ module tb_lbuf;
       env.drain(20000);
       env.redirect_pct = 0;
       env.flush_pct = 0;
+      env.fence_pct = 0;
     end
     need("issue_lb", 300);
     need("replay", 20);
     need("redirect", 10);
+    need("redirect_registered", 3);
+    need("fence", 1);
+    need("pred_flush", 1);
+    need("dl_fail", 5);
+    need("peek_changed", 100);
     need("ev_capture", 5);
+    need("ev_discard", 2);
+    need("ev_END_MISMATCH", 5);
+    need("ev_END_REDIRECT", 5);
+    need_model("capture abandoned by a redirect", env.model.n_abandon["redirect"], 2);
+    need_model("trigger held while supplying", env.model.n_blocked_supplying, 2);
   endtask
 
   initial begin
@@ -1140,6 +1225,7 @@ module tb_lbuf;
       "overflow": test_overflow();
       "fault": test_fault();
       "rules": test_rules();
+      "named": test_named();
       "reset": test_reset();
       "random": test_random();
       default: begin
