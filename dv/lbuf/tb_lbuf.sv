@@ -285,6 +285,7 @@ package hf_lbuf_tb_pkg;
 
     bit followup;
     ptr_t followup_ptr;
+    bit hold_named = 1;
     int fence_pct = 0;
     longint trace_from = -1;
     longint trace_to = -1;
@@ -555,7 +556,8 @@ package hf_lbuf_tb_pkg;
         int room = $urandom_range(Lanes, 1);
         int i = 0;
         while (i < flight.size() && blocks < 2 && lanes < room && !flight[i].lb &&
-               cycle >= flight[i].ready) begin
+               cycle >= flight[i].ready && !(hold_named && in.rd_valid && !in.rd_all &&
+                                             flight[i].ptr == in.rd_ptr)) begin
           lb_flight f = flight[i];
           bit live = !in.drops(f.ptr);
           blocks++;
@@ -703,6 +705,11 @@ package hf_lbuf_tb_pkg;
         #2;
         if (vif.lk_hit !== 1'b0) sb.fail("reset", $sformatf("lk_hit %b in reset", vif.lk_hit));
         if (vif.cmp_ok !== 1'b0) sb.fail("reset", $sformatf("cmp_ok %b in reset", vif.cmp_ok));
+
+        // the events of the cycle before reset may still show in its first cycle
+        if (i > 0 && {vif.ev_capture, vif.ev_discard, vif.ev_end_mismatch, vif.ev_end_redirect,
+                      vif.ev_end_flush, vif.ev_end_discard} !== 6'b0)
+          sb.fail("reset", "an event output is high in reset");
         @(posedge vif.clk);
         model.update(in);
         cycle++;
@@ -1120,6 +1127,7 @@ module tb_lbuf;
     settle(l, 6);
     env.drain();
     env.lb_decline_pct = 100;
+    env.hold_named = 0;
     env.sb.override_kind = "named_trigger";
     for (int k = 0; k < 4; k++) begin
       env.push_loop(l, 1, 0);
@@ -1134,6 +1142,7 @@ module tb_lbuf;
       env.drain();
     end
     env.sb.override_kind = "";
+    env.hold_named = 1;
     env.lb_decline_pct = 3;
     need("named_tail", 2);
   endtask
@@ -1159,7 +1168,7 @@ module tb_lbuf;
       env.variant_pct = $urandom_range(20);
       env.deliver_wait_pct = $urandom_range(50);
       env.max_flight = $urandom_range(12, 2);
-      env.fence_pct = $urandom_range(3) == 0 ? $urandom_range(3) : 0;
+      env.fence_pct = $urandom_range(1) ? $urandom_range(4, 1) : 0;
       env.push_straight(region(60 + phase), $urandom_range(3));
       env.push_loop(l, $urandom_range(40, 5));
       if (phase % 4 == 3) begin
