@@ -84,14 +84,25 @@ Storage
 Part           Content
 =============  ==================================================================
 Slots          48 micro-op slots in the micro-op cache slot format (the micro-op
-               without ``pc``, ``ftq`` and ``pred_taken``, and its window parcel)
+               without ``pc``, ``ftq`` and ``pred_taken``, and its window parcel).
+               In E a slot is 84 bits: the window parcel ``pc[3:1]`` in bits 2:0,
+               micro-op bits 129:55 (``op`` to ``cfi``) in bits 77:3 and micro-op
+               bits 136:131 (``xcpt`` to ``tval_next``) in bits 83:78, the layout
+               from which ``hf_uopc_deliver`` rebuilds the micro-op
+Slots          The 48 slots are eight banks of ``hf_ram_1r1w`` (6 rows of 84
+               bits). Slot ``n`` is row ``n / 8`` of bank ``n mod 8``, so the up to
+               eight slots of a record are one row of each bank, and the up to
+               four slots appended in a cycle are in different banks
 Block records  Up to 16 records in flops: start address (bits 47:1), skip flag,
-               end parcel, taken flag, target, dangle flag, the mask of parcels
-               at which a control transfer ends, the end of the first ``JAL`` or
-               ``CALL``, first slot and micro-op count
+               end parcel, taken flag, dangle flag, the mask of parcels at which
+               a control transfer ends, the end of the first ``JAL`` or ``CALL``,
+               first slot and micro-op count. The target of a record is not
+               stored. It is the start of the next record, or of record 0 for
+               the last
 Body state     Record count, expected record index, state (empty, capturing,
-               captured), and the context of the capture (privilege, translation
-               mode, ASID)
+               captured), head, tail, overflow tail, fresh flag, the context of
+               the capture (privilege, translation mode, ASID) and the pointer of
+               the last loop-buffer block issued
 =============  ==================================================================
 
 Capture
@@ -107,7 +118,12 @@ that leaves D1 with its last micro-op.
   tail.
 * A trigger in state empty or captured, while the loop buffer is not
   supplying, starts a capture unless its tail equals the tail of the last
-  capture that overflowed. The old body is discarded.
+  capture that overflowed, or the body is fresh and the trigger's tail
+  equals the body's tail. The old body is discarded. A body is fresh from
+  its completion until an IF0 issue in state captured of a block that
+  starts at record 0's start. Without this rule the tail of an iteration
+  that was fetched through the icache before the body was usable would
+  capture the loop again before supply could start, at every completion.
 * In state capturing, every block that leaves the decoders is appended, the
   first of them only if it starts at the head. A block that is appended and
   ends at the tail, taken to the head, completes the body (state captured).
@@ -124,9 +140,9 @@ Supply
 In state captured the loop buffer expects record ``e``, which is record 0
 when the body completes and after every end of supply.
 
-* IF0 looks the block up: a hit needs the block's start address and skip to
-  equal record ``e`` and its current FTQ end, taken flag and target to equal
-  the record's. A hit is a loop-buffer block. It issues into IF1 with the
+* IF0 looks the block up: a hit needs the block's start address, its
+  current FTQ end and taken flag, and for a taken record its target, to
+  equal those of record ``e``. A hit is a loop-buffer block. It issues into IF1 with the
   ITLB, the icache arrays, predecode and the decoders idle, and ``e``
   advances, wrapping to 0 after the last record. A miss goes through the
   icache and sets ``e`` to 0. The lookup takes the fetch head from the
@@ -135,7 +151,8 @@ when the body completes and after every end of supply.
   block issued again from the fetch buffer (behind a delivery-stage head
   that waits, or after a replay) reads that record, is not looked up
   against ``e`` and does not move ``e``.
-* IF1 reads the record's slots. IF2 has no tag to check.
+* IF1 reads the record's slots. IF2 has no tag to check, and the read is
+  usable when the body is still captured.
 * The delivery stage delivers the block as a micro-op cache block once it is
   final, with the same checks. A block whose final end, direction or target
   differs from the record fails, goes through the icache as a failed
@@ -201,7 +218,8 @@ cmp_jal_end       out  3        IF2: end parcel of the first of them
 cmp_taken         out  1        IF2: record taken flag
 cmp_target        out  48       IF2: record target
 dl_fail           in   1        The delivery stage fails its block this cycle
-lane_valid        in   4        D1: lane holds a live micro-op
+lane_valid        in   4        D1: lane holds a live micro-op; valid lanes run
+                                from lane 0
 lane_uop          in   4 x 137  D1: decoded micro-op of lane ``i`` at ``[137*i +: 137]``
 lane_last         in   4        D1: the lane holds the last micro-op of its block
 lane_start        in   4 x 3    D1: start parcel of the lane's block
@@ -232,6 +250,20 @@ the cycle it describes. Counters 14, 15 and 18 count the events of P, from
 Cycle rules
 ~~~~~~~~~~~
 
+A block in D1 is the set of valid lanes with one FTQ pointer. Its record
+takes the start ``{pc[47:4], lane_start}`` of its first micro-op, the skip
+flag when that micro-op's parcel (``pc[3:1]``) differs from
+``lane_start``, the end parcel of its last micro-op (the parcel plus one
+for a 32-bit instruction), or parcel 7 with the dangle flag when that end
+lies in the next window, the taken flag from ``pred_taken`` of its last
+micro-op when it does not dangle, a bit of ``cfi_end`` at the end parcel
+of every micro-op with a control-transfer kind that ends in the window,
+and the end of its first ``JAL`` or ``CALL`` that ends in the window. A
+block is a trigger when it is taken, its last micro-op is a ``BR`` or
+``JAL`` with an immediate of zero or less. Its head is that micro-op's ``pc`` plus the immediate, and
+its tail is that ``pc``. A block completes the body when it is taken and
+its last micro-op's ``pc`` is the tail.
+
 The capture side registers the four D1 lanes and appends them in the next
 cycle (C). A body completed by lanes presented in cycle ``t`` is appended
 in ``t + 1``, is in state captured with ``e`` = 0 from ``t + 2``, and can
@@ -245,9 +277,12 @@ that completes a body is not a trigger.
 
 A block is named or discarded by a redirect when ``rd_valid`` is high and
 ``rd_all`` is set or ``rd_ptr`` is the block's pointer or older. A capture
-is abandoned when this holds for the trigger or an appended block in C,
-or for a D1 lane that is appended in the next cycle. A trigger for which
-it holds does not start a capture.
+is abandoned when this holds in a cycle for the trigger or an appended
+block in C, or, in the cycle before, for the lanes of a block in D1 that is
+appended. A trigger for which it holds for its lanes in D1 does not start a
+capture. One for which it holds in its C cycle starts a capture that is
+abandoned in the same cycle, so a captured body is discarded, because the
+redirect arrives too late in the cycle to decide where the lanes go.
 
 The loop buffer is supplying, for the capture rules, while a loop-buffer
 block that is younger than the trigger may still read its record. A
@@ -259,7 +294,8 @@ pointer's block and not every block loads ``rd_ptr`` into the register.
 A trigger starts no capture while the valid bit is set and the pointer is
 younger than the trigger's.
 
-``e`` changes at the end of a cycle, with the first matching row:
+``e`` changes at the end of a cycle, with the first matching row, where
+the state is the state at the start of the cycle:
 
 ==============================================  =========================================
 Condition                                       Next ``e``
@@ -281,10 +317,11 @@ mode and in Bare mode, so a change in cycle ``t`` stops hits from
 empties a body that is captured or capturing and clears the lanes held in
 C.
 
-A supply runs from an issue with ``lk_issue_lb`` to the next end of supply
-or discard event, which counts one end of supply by the first matching
-cause: discard, predictor flush, redirect, mismatch (``dl_fail`` or an
-issue without ``lk_issue_lb``). An event in a cycle with no supply running
+A supply runs from an issue with ``lk_issue_lb`` to the next end of supply,
+discard event or start of a capture, which counts one end of supply by the
+first matching cause: discard (a discard event or the start of a capture,
+which replaces the body), predictor flush, redirect, mismatch (``dl_fail``
+or an issue without ``lk_issue_lb``). An event in a cycle with no supply running
 counts nothing. An issue with ``lk_issue_lb`` in a cycle with an end of
 supply or discard event starts no supply. Counter 17 counts a discard event
 that empties a captured body. A capture that replaces a captured body is
@@ -294,7 +331,9 @@ IF1 reads the slots of ``read_index`` in state captured, and IF2 presents
 them in the next cycle. ``cmp_ok`` is high when the read was made in state
 captured and the state is still captured. Slots are read only in state
 captured and written in state capturing and in the cycle a capture starts,
-so a read that meets a write is never used. The overflow tail is cleared by reset only.
+so a read that meets a write is never used. The overflow tail is cleared
+by reset only. The assertions of the unit are in
+``dv/lbuf/hf_lbuf_checker.sv``, which binds itself to every ``hf_lbuf``.
 
 Connection
 ~~~~~~~~~~

@@ -91,6 +91,7 @@ module hf_lbuf (
   end
 
   // capture
+  reg fresh_reg;
   wire [1:0] state;
   wire [REC_W-1:0] last_record;
   wire started;
@@ -111,6 +112,7 @@ module hf_lbuf (
       .rst_n(rst_n),
       .enable(enable),
       .discard(discard),
+      .fresh(fresh_reg),
       .fence_hold(fence_hold),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
@@ -152,6 +154,22 @@ module hf_lbuf (
       end else if (rec_we[0] && rec_widx[0+:REC_W] == r[REC_W-1:0]) begin
         record_reg[r] <= rec_wdata[0+:R_W];
       end
+    end
+  end
+
+  // A body stays fresh from its completion until the FTQ issues a block at its head.
+  // Blocks of later iterations already in decode then end at its tail, and they must
+  // not capture it again before supply can start.
+  wire head_issue = lk_issue && captured &&
+      lk_va[VA_W-1:1] == record_reg[0][`HF_LB_R_START+:START_W];
+
+  always @(posedge clk) begin
+    if (!rst_n || discard || started) begin
+      fresh_reg <= 1'b0;
+    end else if (completed) begin
+      fresh_reg <= 1'b1;
+    end else if (head_issue) begin
+      fresh_reg <= 1'b0;
     end
   end
 
@@ -298,7 +316,9 @@ module hf_lbuf (
   reg ev_capture_reg;
   reg ev_discard_reg;
   reg [3:0] ev_end_reg;
-  wire supply_stops = supply_reg && (supply_end || discard);
+  // a capture that replaces the body ends a running supply as a discard does
+  wire body_lost = discard || started;
+  wire supply_stops = supply_reg && (supply_end || body_lost);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -309,10 +329,10 @@ module hf_lbuf (
       ev_capture_reg <= completed;
       ev_discard_reg <= discard && captured;
       ev_end_reg <= {
-        supply_stops && discard,
-        supply_stops && !discard && pred_flush,
-        supply_stops && !discard && !pred_flush && rd_valid,
-        supply_stops && !discard && !pred_flush && !rd_valid
+        supply_stops && body_lost,
+        supply_stops && !body_lost && pred_flush,
+        supply_stops && !body_lost && !pred_flush && rd_valid,
+        supply_stops && !body_lost && !pred_flush && !rd_valid
       };
     end
   end

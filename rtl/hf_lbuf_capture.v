@@ -5,6 +5,7 @@ module hf_lbuf_capture (
     input wire rst_n,
     input wire enable,
     input wire discard,
+    input wire fresh,
     input wire fence_hold,
     input wire rd_valid,
     input wire rd_all,
@@ -65,18 +66,11 @@ module hf_lbuf_capture (
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
 
-  // a redirect that names this block or an older one
-  function automatic named;
-    input [PTR_W-1:0] ptr;
-    begin
-      named = rd_valid && (rd_all || !younger(rd_ptr, ptr));
-    end
-  endfunction
-
   // C: the D1 lanes, registered
   reg [LANES-1:0] c_valid_reg;
   reg [LANES-1:0] c_last_reg;
   reg [LANES-1:0] c_named_reg;
+  reg [LANES-1:0] c_first_reg;
   reg [LANES-1:0] c_taken_reg;
   reg [OFF_W-1:0] c_start_reg[0:LANES-1];
   reg [SLOT_W-1:0] c_slot_reg[0:LANES-1];
@@ -90,6 +84,8 @@ module hf_lbuf_capture (
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
       wire [UOP_W-1:0] uop = lane_uop[UOP_W*gl+:UOP_W];
       wire [PTR_W-1:0] ptr = uop[`HF_UOP_FTQ_LSB+:PTR_W];
+      wire named_now = rd_valid && !younger(rd_ptr, ptr);
+      wire same_block = ptr == lane_uop[`HF_UOP_FTQ_LSB+:PTR_W];
 
       assign unused_lane[gl] = uop[0];
 
@@ -104,7 +100,8 @@ module hf_lbuf_capture (
       always @(posedge clk) begin
         if (lane_valid[gl]) begin
           c_last_reg[gl] <= lane_last[gl];
-          c_named_reg[gl] <= rd_valid && !younger(rd_ptr, ptr);
+          c_named_reg[gl] <= named_now;
+          c_first_reg[gl] <= same_block;
           c_taken_reg[gl] <= uop[`HF_UOP_PRED_TAKEN];
           c_start_reg[gl] <= lane_start[OFF_W*gl+:OFF_W];
           c_slot_reg[gl] <= {
@@ -173,7 +170,7 @@ module hf_lbuf_capture (
     integer s;
     integer k;
     for (k = 0; k < LANES; k = k + 1) begin
-      seg_lanes[0][k] = c_valid_reg[k] && c_valid_reg[0] && c_ptr_reg[k] == c_ptr_reg[0];
+      seg_lanes[0][k] = c_valid_reg[k] && c_valid_reg[0] && c_first_reg[k];
       seg_lanes[1][k] = c_valid_reg[k] && !seg_lanes[0][k];
     end
     for (s = 0; s < 2; s = s + 1) begin
@@ -252,6 +249,14 @@ module hf_lbuf_capture (
   wire [PTR_W-1:0] seg_ptr0 = c_ptr_reg[0];
   wire [PTR_W-1:0] seg_ptr1 = c_ptr_reg[seg_lo[1]];
 
+  // A redirect that names these blocks or older ones abandons the capture at the end of
+  // the cycle. It arrives late, so it never decides where the lanes of the cycle go.
+  wire named_newest = rd_valid && (rd_all || !younger(rd_ptr, newest_reg));
+  wire [1:0] seg_redirected = {
+    rd_valid && (rd_all || !younger(rd_ptr, seg_ptr1)),
+    rd_valid && (rd_all || !younger(rd_ptr, seg_ptr0))
+  };
+
   // a trigger starts no capture while a younger loop-buffer block may read its record
   wire [1:0] supplying = {
     issued_valid_reg && younger(issued_ptr_reg, seg_ptr1),
@@ -278,15 +283,17 @@ module hf_lbuf_capture (
   reg [OFF_W-1:0] open_jal_end_next;
   reg started_now;
   reg completed_now;
+  reg overflow_now;
   reg [1:0] write_record;
   reg [REC_W-1:0] write_index[0:1];
   reg [R_W-1:0] write_data[0:1];
   reg [1:0] seg_append;
-  reg [POS_W:0] seg_base[0:1];
+  reg started_first;
 
   always @* begin : append
     integer s;
-    reg [PTR_W-1:0] ptr;
+    reg [PTR_W-1:0] seg_ptr;
+    reg [2:0] newest_from;
     reg seg_new;
     reg [POS_W:0] filled;
     reg [POS_W-1:0] count;
@@ -311,20 +318,22 @@ module hf_lbuf_capture (
     open_jal_valid_next = open_jal_valid_reg;
     open_jal_end_next = open_jal_end_reg;
     started_now = 1'b0;
+    started_first = 1'b0;
     completed_now = 1'b0;
+    newest_from = 3'b001;
+    overflow_now = 1'b0;
     filled = {(POS_W + 1) {1'b0}};
     count = {POS_W{1'b0}};
     write_record = 2'b00;
     seg_append = 2'b00;
     for (s = 0; s < 2; s = s + 1) begin
       write_index[s] = {REC_W{1'b0}};
-      write_data[s] = {R_W{1'b0}};
-      seg_base[s] = {(POS_W + 1) {1'b0}};
+      write_data[s]  = {R_W{1'b0}};
     end
 
     for (s = 0; s < 2; s = s + 1) begin
-      ptr = s == 0 ? seg_ptr0 : seg_ptr1;
-      seg_new = s == 1 || !(open_reg && ptr == open_ptr_reg);
+      seg_ptr = s == 0 ? seg_ptr0 : seg_ptr1;
+      seg_new = s == 1 || !(open_reg && seg_ptr == open_ptr_reg);
       complete_here = 1'b0;
 
       // append
@@ -338,9 +347,10 @@ module hf_lbuf_capture (
             state_next = EMPTY;
             ovf_valid_next = 1'b1;
             ovf_tail_next = tail_next;
+            overflow_now = 1'b1;
           end else begin
             open_next = 1'b1;
-            open_ptr_next = ptr;
+            open_ptr_next = seg_ptr;
             open_start_next = seg_start[s];
             open_skip_next = seg_skip[s];
             open_first_next = slot_count_next[POS_W-1:0];
@@ -351,16 +361,17 @@ module hf_lbuf_capture (
         end
         filled = slot_count_next + {{(POS_W + 1 - LANE_CNT_W) {1'b0}}, seg_count[s]};
         if (state_next == CAPTURING) begin
-          newest_next = ptr;
+          newest_next = seg_ptr;
+          newest_from = s == 0 ? 3'b010 : 3'b100;
           if (seg_fault[s] || seg_named[s]) begin
             state_next = EMPTY;
           end else if (filled > UOPS[POS_W:0]) begin
             state_next = EMPTY;
             ovf_valid_next = 1'b1;
             ovf_tail_next = tail_next;
+            overflow_now = 1'b1;
           end else begin
             seg_append[s] = 1'b1;
-            seg_base[s] = slot_count_next;
             slot_count_next = filled;
             open_cfi_end_next = open_cfi_end_next | seg_cfi_end[s];
             if (!open_jal_valid_next) begin
@@ -394,26 +405,28 @@ module hf_lbuf_capture (
         end
       end
 
-      // trigger
+      // trigger; the tail of a body not yet reached at IF0 keeps it
       if (seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING && enable &&
-          exit_taken[s] && exit_backward[s] && !seg_fault[s] && !seg_named[s] && !named(
-              ptr
-          ) && !supplying[s] && !(ovf_valid_next && exit_pc[s] == ovf_tail_next)) begin
+          !(state_next == CAPTURED && (fresh || completed_now) && exit_pc[s] == tail_next) &&
+          exit_taken[s] && exit_backward[s] && !seg_named[s] && !supplying[s] && !(ovf_valid_next && exit_pc[s] == ovf_tail_next)) begin
         state_next = CAPTURING;
         head_next = exit_target[s];
         tail_next = exit_pc[s];
         rec_count_next = {(REC_W + 1) {1'b0}};
         slot_count_next = {(POS_W + 1) {1'b0}};
         first_pending_next = 1'b1;
-        newest_next = ptr;
+        newest_next = seg_ptr;
+        newest_from = s == 0 ? 3'b010 : 3'b100;
         open_next = 1'b0;
         started_now = 1'b1;
+        started_first = s == 0;
         completed_now = 1'b0;
       end
     end
 
     // a redirect that names a block of the capture, the trigger included
-    if ((state_next == CAPTURING || completed_now) && named(newest_next)) begin
+    if ((state_next == CAPTURING || completed_now) &&
+        |(newest_from & {seg_redirected, named_newest})) begin
       state_next = EMPTY;
       completed_now = 1'b0;
     end
@@ -439,7 +452,7 @@ module hf_lbuf_capture (
   end
 
   always @(posedge clk) begin
-    if (!discard && state_next != EMPTY) begin
+    if (!discard && |c_valid_reg && state_next != EMPTY) begin
       head_reg <= head_next;
       tail_reg <= tail_next;
       rec_count_reg <= rec_count_next;
@@ -447,7 +460,7 @@ module hf_lbuf_capture (
       first_pending_reg <= first_pending_next;
       newest_reg <= newest_next;
     end
-    if (!discard && open_next) begin
+    if (!discard && |c_valid_reg && open_next) begin
       open_ptr_reg <= open_ptr_next;
       open_start_reg <= open_start_next;
       open_skip_reg <= open_skip_next;
@@ -456,7 +469,7 @@ module hf_lbuf_capture (
       open_jal_valid_reg <= open_jal_valid_next;
       open_jal_end_reg <= open_jal_end_next;
     end
-    if (ovf_valid_next) begin
+    if (overflow_now) begin
       ovf_tail_reg <= ovf_tail_next;
     end
   end
@@ -480,15 +493,18 @@ module hf_lbuf_capture (
     end
   end
 
+  wire issued_dropped = issued_valid_reg && dropped(issued_ptr_reg);
+
   always @(posedge clk) begin
     if (lk_issue_lb) begin
       issued_ptr_reg <= lk_ptr;
-    end else if (issued_valid_reg && dropped(issued_ptr_reg)) begin
+    end else if (issued_dropped) begin
       issued_ptr_reg <= rd_ptr;
     end
   end
 
-  // slot writes: lane k of an appended segment goes to position base + k - lo
+  // Slot writes. Valid lanes run from lane 0, so lane k goes to slot count plus k, or, in
+  // a capture that the first segment started, to k less the first lane of the second.
   reg [BANKS-1:0] we;
   reg [BANKS*ROW_W-1:0] waddr;
   reg [BANKS*SLOT_W-1:0] wdata;
@@ -504,7 +520,11 @@ module hf_lbuf_capture (
     wdata = {BANKS * SLOT_W{1'b0}};
     for (s = 0; s < 2; s = s + 1) begin
       for (k = 0; k < LANES; k = k + 1) begin
-        position = seg_base[s] + k[POS_W:0] - {{(POS_W + 1 - LANE_W) {1'b0}}, seg_lo[s]};
+        if (s == 1 && started_first) begin
+          position = k[POS_W:0] - {{(POS_W + 1 - LANE_W) {1'b0}}, seg_lo[s]};
+        end else begin
+          position = slot_count_reg + k[POS_W:0];
+        end
         if (seg_append[s] && seg_lanes[s][k] && !discard) begin
           we[position[BANK_W-1:0]] = 1'b1;
           waddr[ROW_W*position[BANK_W-1:0]+:ROW_W] = position[POS_W-1:BANK_W];
