@@ -72,6 +72,7 @@ package hf_lbuf_tb_pkg;
     bit taken;
     va_t target;
     lb_code variant;
+    bit no_last;
     string name;
 
     function lb_code copy();
@@ -83,6 +84,7 @@ package hf_lbuf_tb_pkg;
       c.taken = taken;
       c.target = target;
       c.name = name;
+      c.no_last = no_last;
       return c;
     endfunction
   endclass
@@ -236,7 +238,10 @@ package hf_lbuf_tb_pkg;
     int bad[string];
     int cnt[string];
 
+    string override_kind;
+
     function void fail(string kind, string text);
+      if (override_kind != "" && kind != "cmp_uops") kind = override_kind;
       errors++;
       bad[kind]++;
       if (bad[kind] <= 5) $display("  MISMATCH %s: %s", kind, text);
@@ -278,6 +283,10 @@ package hf_lbuf_tb_pkg;
     int max_flight = 10;
     int peek_pct = 30;
 
+    bit followup;
+    ptr_t followup_ptr;
+    bit hold_named = 1;
+    int fence_pct = 0;
     longint trace_from = -1;
     longint trace_to = -1;
 
@@ -381,12 +390,12 @@ package hf_lbuf_tb_pkg;
         sb.count("cmp_checked");
       end
       if (vif.ev_capture !== o.ev_capture)
-        sb.fail("ev_capture", $sformatf("%s: ev_capture %b, expected %b", at, vif.ev_capture, o.ev_capture));
+        sb.fail(model.ev_capture_replaced_reg ? "ev_capture_replaced" : "ev_capture", $sformatf("%s: ev_capture %b, expected %b", at, vif.ev_capture, o.ev_capture));
       if (vif.ev_discard !== o.ev_discard)
         sb.fail("ev_discard", $sformatf("%s: ev_discard %b, expected %b", at, vif.ev_discard, o.ev_discard));
       if (vif.ev_end_mismatch !== o.ev_end[END_MISMATCH] || vif.ev_end_redirect !== o.ev_end[END_REDIRECT] ||
           vif.ev_end_flush !== o.ev_end[END_FLUSH] || vif.ev_end_discard !== o.ev_end[END_DISCARD])
-        sb.fail("ev_end", $sformatf("%s: end events mismatch %b redirect %b flush %b discard %b, expected %b %b %b %b",
+        sb.fail(model.ev_end_replaced_reg ? "ev_end_replaced" : "ev_end", $sformatf("%s: end events mismatch %b redirect %b flush %b discard %b, expected %b %b %b %b",
                                     at, vif.ev_end_mismatch, vif.ev_end_redirect, vif.ev_end_flush,
                                     vif.ev_end_discard, o.ev_end[END_MISMATCH],
                                     o.ev_end[END_REDIRECT], o.ev_end[END_FLUSH],
@@ -435,6 +444,8 @@ package hf_lbuf_tb_pkg;
       ptr = keep && !flush_self ? next_ptr(in.rd_ptr) : in.rd_ptr;
     endfunction
 
+    // The backend port drops every block in its arrival cycle, and its registered copy is
+    // broadcast with the named block in the next cycle.
     function void redirect_all(lb_in in);
       in.rd_valid = 1;
       in.rd_all = 1;
@@ -444,6 +455,8 @@ package hf_lbuf_tb_pkg;
       refetch(0);
       ptr = last_valid ? next_ptr(last_ptr) : ptr;
       d1_open = 0;
+      followup = 1;
+      followup_ptr = in.rd_ptr;
     endfunction
 
     // random redirects of every kind
@@ -452,6 +465,10 @@ package hf_lbuf_tb_pkg;
       if (kind == 0 || flight.size() == 0) redirect_all(in);
       else begin
         int index = $urandom_range(flight.size() - 1);
+
+        // a kept block named while part of it is in decode is left to the directed test
+        if (index == 0 && d1_open && kind != 2 && kind != 3) kind = 2;
+        if (kind == 4 && flight.size() == 1 && d1_open) kind = 2;
         case (kind)
           1: redirect_named(in, index, 1, 0);
           2: redirect_named(in, index, 1, 1);
@@ -485,8 +502,24 @@ package hf_lbuf_tb_pkg;
         fence_left--;
         if (fence_left == 0) fence_hold = 0;
       end
+      if (followup && !in.rd_valid) begin
+        in.rd_valid = 1;
+        in.rd_all = 0;
+        in.rd_keep = 1;
+        in.rd_flush_self = 0;
+        in.rd_ptr = followup_ptr;
+        sb.count("redirect_registered");
+      end
+      followup = 0;
       if (!in.rd_valid && redirect_pct > 0 && $urandom_range(999) < redirect_pct * 10)
         random_redirect(in);
+      if (!fence_hold && fence_pct > 0 && $urandom_range(999) < fence_pct) begin
+        fence_hold = 1;
+        fence_left = $urandom_range(5, 2);
+        in.fence_hold = 1;
+        inv_cycle = cycle + 1;
+        sb.count("fence");
+      end
       if (!in.pred_flush && flush_pct > 0 && $urandom_range(999) < flush_pct) begin
         in.pred_flush = 1;
         if ($urandom_range(1)) redirect_all(in);
@@ -523,7 +556,8 @@ package hf_lbuf_tb_pkg;
         int room = $urandom_range(Lanes, 1);
         int i = 0;
         while (i < flight.size() && blocks < 2 && lanes < room && !flight[i].lb &&
-               cycle >= flight[i].ready) begin
+               cycle >= flight[i].ready && !(hold_named && in.rd_valid && !in.rd_all &&
+                                             flight[i].ptr == in.rd_ptr)) begin
           lb_flight f = flight[i];
           bit live = !in.drops(f.ptr);
           blocks++;
@@ -534,7 +568,7 @@ package hf_lbuf_tb_pkg;
             in.lane_uop[lanes] = u;
             in.lane_start[lanes] = f.code.start[OffW:1];
             f.sent++;
-            in.lane_last[lanes] = f.sent == f.code.uops.size();
+            in.lane_last[lanes] = f.sent == f.code.uops.size() && !f.code.no_last;
             lanes++;
           end
           if (f.sent == f.code.uops.size()) begin
@@ -561,6 +595,20 @@ package hf_lbuf_tb_pkg;
         in.lk_target = head.target;
         in.lk_ptr = ptr;
         in.lk_issue = issue;
+
+        // a lookup without issue may differ from the head in one field, which moves nothing
+        if (!issue && $urandom_range(1)) begin
+          case ($urandom_range(6))
+            0: in.lk_va[0] = ~in.lk_va[0];
+            1: in.lk_target[0] = ~in.lk_target[0];
+            2: in.lk_target = va_t'({$urandom, $urandom});
+            3: in.lk_end = in.lk_end + off_t'($urandom_range(Parcels - 1, 1));
+            4: in.lk_taken = ~in.lk_taken;
+            5: in.lk_va[$urandom_range(VaW - 1, 1)] ^= 1'b1;
+            default: in.lk_target[$urandom_range(VaW - 1, 1)] ^= 1'b1;
+          endcase
+          sb.count("peek_changed");
+        end
       end else begin
         in.lk_va = va_t'({$urandom, $urandom});
         in.lk_end = off_t'($urandom);
@@ -590,8 +638,8 @@ package hf_lbuf_tb_pkg;
           if (in.lane_valid[l])
             lanes_text = {lanes_text, $sformatf(" %0d:%h%s", uop_ptr(in.lane_uop[l]),
                                                 uop_pc(in.lane_uop[l]), in.lane_last[l] ? "L" : "")};
-        $display("  trace %0d: state %s e %0d run %0d sp %0d/%0d | rd %0d all %0d keep %0d self %0d ptr %0d | flush %0d fence %0d inv %0d en %0d | lk %h e%0d t%0d %h issue %0d lb %0d ptr %0d hit %0d/%0d | read %0d/%0d | dl_fail %0d | lanes%s",
-                 cycle, model.state.name(), model.e, model.running, model.supply_ptr_valid,
+        $display("  trace %0d: [%s] state %s e %0d run %0d sp %0d/%0d | rd %0d all %0d keep %0d self %0d ptr %0d | flush %0d fence %0d inv %0d en %0d | lk %h e%0d t%0d %h issue %0d lb %0d ptr %0d hit %0d/%0d | read %0d/%0d | dl_fail %0d | lanes%s",
+                 cycle, model.last_abandon, model.state.name(), model.e, model.running, model.supply_ptr_valid,
                  model.supply_ptr, in.rd_valid, in.rd_all, in.rd_keep, in.rd_flush_self, in.rd_ptr,
                  in.pred_flush, in.fence_hold, in.inv_all, in.enable, in.lk_va, in.lk_end,
                  in.lk_taken, in.lk_target, in.lk_issue, in.lk_issue_lb, in.lk_ptr, vif.lk_hit,
@@ -620,6 +668,7 @@ package hf_lbuf_tb_pkg;
         read_next_index = replay_index;
       end
       if (o.lk_hit) sb.count("lk_hit");
+      if (model.read_pending && !o.cmp_ok && in.rst_n) sb.count("read_lost");
       if (model.state == LB_CAPTURED) sb.count("cycles_captured");
 
       @(posedge vif.clk);
@@ -656,6 +705,11 @@ package hf_lbuf_tb_pkg;
         #2;
         if (vif.lk_hit !== 1'b0) sb.fail("reset", $sformatf("lk_hit %b in reset", vif.lk_hit));
         if (vif.cmp_ok !== 1'b0) sb.fail("reset", $sformatf("cmp_ok %b in reset", vif.cmp_ok));
+
+        // the events of the cycle before reset may still show in its first cycle
+        if (i > 0 && {vif.ev_capture, vif.ev_discard, vif.ev_end_mismatch, vif.ev_end_redirect,
+                      vif.ev_end_flush, vif.ev_end_discard} !== 6'b0)
+          sb.fail("reset", "an event output is high in reset");
         @(posedge vif.clk);
         model.update(in);
         cycle++;
@@ -830,6 +884,12 @@ module tb_lbuf;
       return;
     end
     earlier = env.model.n_end.exists(cause) ? env.model.n_end[cause] : 0;
+
+    // no other end of supply while the event acts: no issue and no failed delivery
+    if (kind >= 2) begin
+      env.issue_pct = 0;
+      env.dl_fail_pct = 0;
+    end
     in = env.next_in();
     case (kind)
       0: begin
@@ -876,6 +936,7 @@ module tb_lbuf;
       env.sb.fail("directed", $sformatf("%s: no end of supply by %s", what, cause.name()));
     else env.sb.count($sformatf("exit_%s", what));
     env.issue_pct = 80;
+    env.dl_fail_pct = 1;
     env.drain();
   endtask
 
@@ -993,9 +1054,102 @@ module tb_lbuf;
     need("issue_lb", 50);
   endtask
 
+  // capture rules: which exits trigger, the first block, unfinished blocks, the first cycle
+  // after reset
+  task automatic test_rules();
+    lb_loop l;
+    lb_code c;
+    lb_in in;
+    bit [2:0] kinds[3] = '{`HF_CFI_CALL, `HF_CFI_JALR, `HF_CFI_RET};
+    uop_t u;
+    env.reset(2);
+
+    // a backward call, indirect jump or return at the tail is no trigger
+    foreach (kinds[k]) begin
+      l = simple_loop(30 + k, '{2, 3});
+      c = l.body[$];
+      c.uops[$][`HF_UOP_CFI_LSB+:3] = kinds[k];
+      env.push_loop(l, 8);
+      env.drain();
+    end
+    if (env.model.n_capture != 0 || env.model.n_trigger != 0)
+      env.sb.fail("directed", "a call, indirect jump or return started a capture");
+    env.sb.count("rules_not_trigger");
+
+    // a trigger followed by a block that is not at the head
+    l = simple_loop(40, '{2, 2});
+    env.push_loop(l, 1, 0);
+    env.push_straight(region(41), 2);
+    env.push_loop(l, 6);
+    env.drain();
+    need_model("first block not at the head", env.model.n_abandon["first block not at the head"], 1);
+
+    // a block whose last micro-op never comes (its end was cut after issue) inside a capture
+    l = simple_loop(42, '{3, 3, 2});
+    env.path.push_back(l.body[2]);
+    c = l.body[1].copy();
+    c.no_last = 1;
+    env.path.push_back(l.body[0]);
+    env.path.push_back(c);
+    env.path.push_back(l.body[2]);
+    env.push_loop(l, 6);
+    env.drain();
+    need_model("unfinished block", env.model.n_abandon["unfinished block"], 1);
+
+    // a trigger and a lookup in the first cycle after reset
+    l = simple_loop(43, '{2, 3});
+    env.push_loop(l, 6);
+    env.reset(2);
+    env.push_loop(l, 6);
+    u = l.body[$].uops[$];
+    u[`HF_UOP_FTQ_LSB+:PtrW] = env.ptr;
+    env.ptr = next_ptr(env.ptr);
+    in = env.next_in();
+    in.lane_valid[0] = 1;
+    in.lane_uop[0] = u;
+    in.lane_last[0] = 1;
+    in.lane_start[0] = l.body[$].start[OffW:1];
+    env.issue_pct = 100;
+    env.step();
+    env.issue_pct = 80;
+    env.drain();
+    need_model("capture from the first cycle after reset", env.model.n_capture, 1);
+    need("ev_capture", 2);
+  endtask
+
+  // a redirect that names and keeps the tail block while its first lanes are in decode
+  task automatic test_named();
+    lb_loop l = simple_loop(44, '{2, 6});
+    lb_in in;
+    env.reset(2);
+    env.lanes_pct = 100;
+    env.issue_pct = 100;
+    settle(l, 6);
+    env.drain();
+    env.lb_decline_pct = 100;
+    env.hold_named = 0;
+    env.sb.override_kind = "named_trigger";
+    for (int k = 0; k < 4; k++) begin
+      env.push_loop(l, 1, 0);
+      while (!(env.d1_open && env.flight.size() > 0 && env.flight[0].code == l.body[1] &&
+               env.flight[0].sent < env.flight[0].code.uops.size()) && env.path.size() + env.flight.size() > 0)
+        env.step();
+      if (env.d1_open) begin
+        in = env.next_in();
+        env.redirect_named(in, 0, 1, 0);
+        env.sb.count("named_tail");
+      end
+      env.drain();
+    end
+    env.sb.override_kind = "";
+    env.hold_named = 1;
+    env.lb_decline_pct = 3;
+    need("named_tail", 2);
+  endtask
+
   task automatic test_random();
     env.reset(3);
-    for (int phase = 0; phase < 10; phase++) begin
+    for (int phase = 0; phase < 40; phase++) begin
       int counts[$];
       exit_e kinds[$];
       lb_loop l;
@@ -1014,6 +1168,7 @@ module tb_lbuf;
       env.variant_pct = $urandom_range(20);
       env.deliver_wait_pct = $urandom_range(50);
       env.max_flight = $urandom_range(12, 2);
+      env.fence_pct = $urandom_range(1) ? $urandom_range(4, 1) : 0;
       env.push_straight(region(60 + phase), $urandom_range(3));
       env.push_loop(l, $urandom_range(40, 5));
       if (phase % 4 == 3) begin
@@ -1036,11 +1191,22 @@ module tb_lbuf;
       env.drain(20000);
       env.redirect_pct = 0;
       env.flush_pct = 0;
+      env.fence_pct = 0;
     end
     need("issue_lb", 300);
     need("replay", 20);
     need("redirect", 10);
+    need("redirect_registered", 3);
+    need("fence", 1);
+    need("pred_flush", 1);
+    need("dl_fail", 5);
+    need("peek_changed", 100);
     need("ev_capture", 5);
+    need("ev_discard", 2);
+    need("ev_END_MISMATCH", 5);
+    need("ev_END_REDIRECT", 5);
+    need_model("capture abandoned by a redirect", env.model.n_abandon["redirect"], 2);
+    need_model("trigger held while supplying", env.model.n_blocked_supplying, 2);
   endtask
 
   initial begin
@@ -1067,6 +1233,8 @@ module tb_lbuf;
       "bodies": test_bodies();
       "overflow": test_overflow();
       "fault": test_fault();
+      "rules": test_rules();
+      "named": test_named();
       "reset": test_reset();
       "random": test_random();
       default: begin
