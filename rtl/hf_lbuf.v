@@ -110,7 +110,6 @@ module hf_lbuf (
   hf_lbuf_capture u_capture (
       .clk(clk),
       .rst_n(rst_n),
-      .enable(enable),
       .discard(discard),
       .fresh(fresh_reg),
       .fence_hold(fence_hold),

@@ -3,7 +3,6 @@
 module hf_lbuf_capture (
     input wire clk,
     input wire rst_n,
-    input wire enable,
     input wire discard,
     input wire fresh,
     input wire fence_hold,
@@ -419,8 +418,9 @@ module hf_lbuf_capture (
         end
       end
 
-      // trigger; the tail of a body not yet reached at IF0 keeps it
-      if (seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING && enable &&
+      // A trigger with the tail of a fresh body leaves it in place. CTRL[0] is not looked
+      // at here but through the discard, because it arrives too late to steer the lanes.
+      if (seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING &&
           !(state_next == CAPTURED && (fresh || completed_now) && exit_pc[s] == tail_next) &&
           exit_taken[s] && exit_backward[s] && !block_named[s] && !supplying[s] && !(ovf_valid_next && exit_pc[s] == ovf_tail_next)) begin
         state_next = CAPTURING;
