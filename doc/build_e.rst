@@ -334,9 +334,11 @@ not counted there.
 
 IF1 reads the slots of ``read_index`` in state captured, and IF2 presents
 them in the next cycle. ``cmp_ok`` is high when the read was made in state
-captured and the state is still captured. Slots are read only in state
-captured and written in state capturing and in the cycle a capture starts,
-so a read that meets a write is never used. The overflow tail is cleared
+captured and the state is still captured. The slots appended in C, in
+state capturing or in the cycle a capture starts, are written into the
+banks in the next cycle, and no read is made in a cycle with such a write
+(``cmp_ok`` is then low in the cycle after). A read therefore never meets a
+write. The overflow tail is cleared
 by reset only. The assertions of the unit are in
 ``dv/lbuf/hf_lbuf_checker.sv``, which binds itself to every ``hf_lbuf``.
 

@@ -215,11 +215,36 @@ module hf_lbuf (
     end
   end
 
+  // The slot writes of C reach the banks one cycle later, which keeps the lane steering
+  // of C off the bank flops. A read in that cycle is not made, and no lookup can hit
+  // then anyway, because the body becomes captured at the end of C at the earliest.
+  reg [ BANKS-1:0] write_we_reg;
+  reg [ ROW_W-1:0] write_row_reg [0:BANKS-1];
+  reg [SLOT_W-1:0] write_slot_reg[0:BANKS-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_we_reg <= {BANKS{1'b0}};
+    end else begin
+      write_we_reg <= bank_we;
+    end
+  end
+
+  always @(posedge clk) begin : write_stage
+    integer b;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (bank_we[b]) begin
+        write_row_reg[b]  <= bank_waddr[ROW_W*b+:ROW_W];
+        write_slot_reg[b] <= bank_wdata[SLOT_W*b+:SLOT_W];
+      end
+    end
+  end
+
   // IF1: the record's slots, one row of each bank it uses
   wire [R_W-1:0] read_record = record_reg[read_index];
   wire [POS_W-1:0] read_first = read_record[`HF_LB_R_FIRST+:POS_W];
   wire [CNT_W-1:0] read_count = read_record[`HF_LB_R_COUNT+:CNT_W];
-  wire read_ok = read_valid && captured;
+  wire read_ok = read_valid && captured && !(|write_we_reg);
   wire unused_read = ^read_record[`HF_LB_R_START+:START_W];
   wire [SLOT_W-1:0] bank_rdata[0:BANKS-1];
   wire [BANKS-1:0] bank_re;
@@ -243,9 +268,9 @@ module hf_lbuf (
           .re(bank_re[gb]),
           .raddr(row),
           .rdata(bank_rdata[gb]),
-          .we(bank_we[gb]),
-          .waddr(bank_waddr[ROW_W*gb+:ROW_W]),
-          .wdata(bank_wdata[SLOT_W*gb+:SLOT_W])
+          .we(write_we_reg[gb]),
+          .waddr(write_row_reg[gb]),
+          .wdata(write_slot_reg[gb])
       );
     end
   endgenerate

@@ -26,6 +26,7 @@ module hf_lbuf_checker (
     input logic discard,
     input logic [`HF_LB_BANKS-1:0] bank_we,
     input logic [`HF_LB_BANKS-1:0] bank_re,
+    input logic [`HF_LB_BANKS-1:0] write_we_reg,
     input logic [`HF_UC_CNT_W-1:0] count_reg,
     input logic [`HF_LB_R_W-1:0] record_reg[`HF_LB_RECORDS]
 );
@@ -54,13 +55,14 @@ module hf_lbuf_checker (
       !$isunknown({lk_hit, cmp_ok, ev_capture, ev_discard, ev_end_mismatch, ev_end_redirect,
                    ev_end_flush, ev_end_discard}));
 
-  // slots are written while capturing and read while captured; a read in the
-  // cycle a capture starts is never used
+  // slots are written from C while capturing, a cycle later, and never read then
   a_write_capturing :
   assert property (@(posedge clk) disable iff (!rst_n)
       |bank_we |-> state == CAPTURING || started);
-  a_collision_unused :
-  assert property (@(posedge clk) disable iff (!rst_n) |(bank_we & bank_re) |=> !cmp_ok);
+  a_write_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) |bank_we |=> write_we_reg == $past(bank_we));
+  a_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_we_reg & bank_re) == 0);
   a_read_captured :
   assert property (@(posedge clk) disable iff (!rst_n) |bank_re |-> state == CAPTURED);
   a_read_requested :
