@@ -77,10 +77,16 @@ package hf_lbuf_model_pkg;
     return va_t'(64'(uop_pc(u)) + imm);
   endfunction
 
-  // A slot keeps the micro-op fields above ftq except pred_taken, in their order, with the
-  // window parcel above them.
   function automatic slot_t slot_of(uop_t u);
-    return {uop_parcel(u), u[UopW-1:`HF_UOP_PRED_TAKEN+1], u[`HF_UOP_PRED_TAKEN-1:`HF_UOP_OP_LSB]};
+    return {u[UopW-1:`HF_UOP_PRED_TAKEN+1], u[`HF_UOP_PRED_TAKEN-1:`HF_UOP_OP_LSB], uop_parcel(u)};
+  endfunction
+
+  function automatic bit uop_dangles(uop_t u);
+    return uop_last(u) >= Parcels;
+  endfunction
+
+  function automatic bit signed [31:0] uop_imm(uop_t u);
+    return u[`HF_UOP_IMM_LSB+:32];
   endfunction
 
   function automatic bit [21:0] context_of(bit [1:0] priv, bit [63:0] satp);
@@ -199,7 +205,9 @@ package hf_lbuf_model_pkg;
     bit supply_ptr_valid;
     ptr_t supply_ptr;
     bit running;
-    bit replaced;
+    bit fresh;
+    bit fresh_one_group;
+    int fresh_suspect;
 
     // IF1 read
     bit read_pending;
@@ -210,7 +218,6 @@ package hf_lbuf_model_pkg;
     bit ev_capture_replaced_reg;
     bit ev_discard_reg;
     lb_end_e ev_end_reg;
-    bit ev_end_replaced_reg;
 
     // statistics
     string last_abandon;
@@ -223,6 +230,7 @@ package hf_lbuf_model_pkg;
     int n_discard;
     int n_blocked_supplying;
     int n_blocked_overflow;
+    int n_blocked_fresh;
     int max_body_uops;
     int max_body_blocks;
 
@@ -242,8 +250,8 @@ package hf_lbuf_model_pkg;
       foreach (c_valid[i]) c_valid[i] = 0;
       supply_ptr_valid = 0;
       running = 0;
-      replaced = 0;
-      ev_end_replaced_reg = 0;
+      fresh = 0;
+      fresh_suspect = 0;
       read_pending = 0;
       ev_capture_reg = 0;
       ev_discard_reg = 0;
@@ -290,7 +298,8 @@ package hf_lbuf_model_pkg;
 
     function bit is_trigger(uop_t u);
       bit [2:0] cfi = uop_cfi(u);
-      return uop_taken(u) && (cfi == `HF_CFI_BR || cfi == `HF_CFI_JAL) && uop_target(u) <= uop_pc(u);
+      return uop_taken(u) && !uop_dangles(u) && (cfi == `HF_CFI_BR || cfi == `HF_CFI_JAL) &&
+          uop_imm(u) <= 0;
     endfunction
 
     function lb_record close_record(lb_open b);
@@ -298,16 +307,16 @@ package hf_lbuf_model_pkg;
       uop_t last = b.uops[$];
       r.start = b.start;
       r.skip = b.skip;
-      r.dangle = !uop_rvc(last) && int'(uop_parcel(last)) == Parcels - 1;
+      r.dangle = uop_dangles(last);
       r.block_end = r.dangle ? off_t'(Parcels - 1) : off_t'(uop_last(last));
-      r.taken = uop_taken(last);
+      r.taken = uop_taken(last) && !r.dangle;
       r.cfi_end = 0;
       r.jal_valid = 0;
       r.jal_end = 0;
       foreach (b.uops[i]) begin
         bit [2:0] cfi = uop_cfi(b.uops[i]);
         if (cfi != `HF_CFI_NONE && uop_last(b.uops[i]) < Parcels) r.cfi_end[uop_last(b.uops[i])] = 1;
-        if (!r.jal_valid && (cfi == `HF_CFI_JAL || cfi == `HF_CFI_CALL)) begin
+        if (!r.jal_valid && (cfi == `HF_CFI_JAL || cfi == `HF_CFI_CALL) && !uop_dangles(b.uops[i])) begin
           r.jal_valid = 1;
           r.jal_end = off_t'(uop_last(b.uops[i]));
         end
@@ -317,8 +326,9 @@ package hf_lbuf_model_pkg;
     endfunction
 
     // C: the lanes registered in the cycle before
-    function void append_lanes(lb_in in, output bit completed);
+    function void append_lanes(lb_in in, output bit completed, output bit started);
       completed = 0;
+      started = 0;
       for (int i = 0; i < Lanes; i++) begin
         uop_t u;
         ptr_t p;
@@ -341,7 +351,7 @@ package hf_lbuf_model_pkg;
             first_pending = 0;
           end
         end
-        open.named |= named;
+        open.named |= c_named[i];
         open.uops.push_back(u);
 
         if (state == LB_CAPTURING) begin
@@ -356,7 +366,7 @@ package hf_lbuf_model_pkg;
           bit completes = 0;
           if (state == LB_CAPTURING) begin
             records.push_back(close_record(open));
-            if (uop_pc(u) == tail && uop_taken(u) && uop_target(u) == head) completes = 1;
+            if (uop_pc(u) == tail && uop_taken(u) && !uop_dangles(u)) completes = 1;
           end
           if (completes) begin
             state = LB_CAPTURED;
@@ -364,15 +374,21 @@ package hf_lbuf_model_pkg;
             records = {};
             foreach (body[k]) body[k].target = body[(k + 1) % body.size()].start;
             completed = 1;
+            fresh = 1;
+            fresh_one_group = started;
             n_capture++;
             if (body_uops > max_body_uops) max_body_uops = body_uops;
             if (body.size() > max_body_blocks) max_body_blocks = body.size();
           end else if (state != LB_CAPTURING && is_trigger(u) && !open.named) begin
             if (supply_ptr_valid && younger(supply_ptr, p)) n_blocked_supplying++;
             else if (overflow_valid && overflow_tail == uop_pc(u)) n_blocked_overflow++;
+            else if (fresh && state == LB_CAPTURED && tail == uop_pc(u)) begin
+              n_blocked_fresh++;
+              if (fresh_one_group) fresh_suspect = 100;
+            end
             else begin
               n_trigger++;
-              if (running) replaced = 1;
+              started = 1;
               if (completed) ev_capture_replaced_reg = 1;
               state = LB_CAPTURING;
               records.delete();
@@ -382,6 +398,7 @@ package hf_lbuf_model_pkg;
               body_uops = 0;
               capture_youngest = p;
               body_context = context_reg;
+              if (named) abandon("redirect at the trigger");
             end
           end
           open = null;
@@ -394,7 +411,9 @@ package hf_lbuf_model_pkg;
       bit discard;
       bit end_event;
       bit completed = 0;
+      bit started = 0;
       bit captured_before = state == LB_CAPTURED;
+      va_t head_start = captured_before ? body[0].start : '0;
       lb_end_e cause;
 
       if (!in.rst_n) begin
@@ -413,29 +432,18 @@ package hf_lbuf_model_pkg;
       if (in.lk_issue && in.lk_issue_lb) n_issue_lb++;
       if (hit(in)) n_hit++;
 
-      // ends of supply and their cause
-      if (discard) cause = END_DISCARD;
-      else if (in.pred_flush) cause = END_FLUSH;
-      else if (in.rd_valid) cause = END_REDIRECT;
-      else if (end_event) cause = END_MISMATCH;
-      else cause = END_NONE;
-      ev_end_reg = running ? cause : END_NONE;
-      ev_end_replaced_reg = running && cause != END_NONE && replaced;
-      if (cause != END_NONE) replaced = 0;
-      if (running && cause != END_NONE) n_end[cause]++;
-      if (cause != END_NONE) running = 0;
-      else if (in.lk_issue && in.lk_issue_lb) running = 1;
-
       // capture
       ev_capture_replaced_reg = 0;
       if (!discard) begin
-        append_lanes(in, completed);
+        append_lanes(in, completed, started);
         if (in.rd_valid && (state == LB_CAPTURING || completed) &&
             (in.rd_all || capture_youngest == in.rd_ptr || younger(capture_youngest, in.rd_ptr))) begin
           if (state == LB_CAPTURED) begin
-            state = LB_CAPTURING;
+            state = LB_EMPTY;
+            body.delete();
             completed = 0;
             n_capture--;
+            n_abandon["redirect"]++;
           end
           abandon("redirect");
         end
@@ -449,6 +457,25 @@ package hf_lbuf_model_pkg;
         body.delete();
         open = null;
       end
+
+      // ends of supply and their cause; a capture start replaces the body
+      if (discard || started) cause = END_DISCARD;
+      else if (in.pred_flush) cause = END_FLUSH;
+      else if (in.rd_valid) cause = END_REDIRECT;
+      else if (end_event) cause = END_MISMATCH;
+      else cause = END_NONE;
+      ev_end_reg = running ? cause : END_NONE;
+      if (running && cause != END_NONE) n_end[cause]++;
+      if (cause != END_NONE) running = 0;
+      else if (in.lk_issue && in.lk_issue_lb) running = 1;
+
+      // a body is fresh from its completion, within the group too, until the head issues at IF0
+      if (!completed && captured_before && in.lk_issue && in.lk_va[VaW-1:1] == head_start[VaW-1:1])
+        fresh = 0;
+      if (state != LB_CAPTURED) begin
+        fresh = 0;
+        fresh_suspect = 0;
+      end else if (fresh_suspect > 0) fresh_suspect--;
       ev_capture_reg = completed;
       ev_discard_reg = discard && captured_before;
 

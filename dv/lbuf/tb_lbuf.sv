@@ -281,11 +281,13 @@ package hf_lbuf_tb_pkg;
     int flush_pct = 0;
     int variant_pct = 0;
     int max_flight = 10;
+    int max_lanes = Lanes;
     int peek_pct = 30;
 
     bit followup;
     ptr_t followup_ptr;
     bit hold_named = 1;
+    bit raw;
     int fence_pct = 0;
     longint trace_from = -1;
     longint trace_to = -1;
@@ -359,6 +361,15 @@ package hf_lbuf_tb_pkg;
 
     function void check(lb_in in, lb_out o);
       string at = $sformatf("cycle %0d", cycle);
+      string saved = sb.override_kind;
+
+      // a body that started and completed in one group, while the model holds a later tail
+      if (model.fresh_suspect > 0 && saved == "") sb.override_kind = "fresh_one_group";
+      check_outputs(in, o, at);
+      sb.override_kind = saved;
+    endfunction
+
+    function void check_outputs(lb_in in, lb_out o, string at);
       if (vif.lk_hit !== o.lk_hit)
         sb.fail("lk_hit", $sformatf("%s: lk_hit %b, expected %b (state %s, e %0d, lk_va %h end %0d taken %0d target %h%s)",
                                     at, vif.lk_hit, o.lk_hit, model.state.name(), model.e, in.lk_va,
@@ -395,7 +406,7 @@ package hf_lbuf_tb_pkg;
         sb.fail("ev_discard", $sformatf("%s: ev_discard %b, expected %b", at, vif.ev_discard, o.ev_discard));
       if (vif.ev_end_mismatch !== o.ev_end[END_MISMATCH] || vif.ev_end_redirect !== o.ev_end[END_REDIRECT] ||
           vif.ev_end_flush !== o.ev_end[END_FLUSH] || vif.ev_end_discard !== o.ev_end[END_DISCARD])
-        sb.fail(model.ev_end_replaced_reg ? "ev_end_replaced" : "ev_end", $sformatf("%s: end events mismatch %b redirect %b flush %b discard %b, expected %b %b %b %b",
+        sb.fail("ev_end", $sformatf("%s: end events mismatch %b redirect %b flush %b discard %b, expected %b %b %b %b",
                                     at, vif.ev_end_mismatch, vif.ev_end_redirect, vif.ev_end_flush,
                                     vif.ev_end_discard, o.ev_end[END_MISMATCH],
                                     o.ev_end[END_REDIRECT], o.ev_end[END_FLUSH],
@@ -535,100 +546,104 @@ package hf_lbuf_tb_pkg;
       in.read_index = RecW'(read_next_index);
       read_next = 0;
 
-      // delivery of the oldest block when it is a loop-buffer block
-      if (!in.rd_valid && !in.fence_hold && flight.size() > 0 && flight[0].lb &&
-          cycle >= flight[0].ready && d1_open == 0 && $urandom_range(99) >= deliver_wait_pct) begin
-        if ($urandom_range(99) < dl_fail_pct) begin
-          in.dl_fail = 1;
-          flight[0].lb = 0;
-          flight[0].ready = cycle + 4 + $urandom_range(3);
-          sb.count("dl_fail");
-        end else begin
-          last_ptr = flight[0].ptr;
-          last_valid = 1;
-          void'(flight.pop_front());
-          sb.count("delivered");
-        end
-      end
-
-      // D1 lanes: the rest of one block and the start of the next
-      if (!in.fence_hold && $urandom_range(99) < lanes_pct) begin
-        int room = $urandom_range(Lanes, 1);
-        int i = 0;
-        while (i < flight.size() && blocks < 2 && lanes < room && !flight[i].lb &&
-               cycle >= flight[i].ready && !(hold_named && in.rd_valid && !in.rd_all &&
-                                             flight[i].ptr == in.rd_ptr)) begin
-          lb_flight f = flight[i];
-          bit live = !in.drops(f.ptr);
-          blocks++;
-          while (lanes < room && f.sent < f.code.uops.size()) begin
-            uop_t u = f.code.uops[f.sent];
-            u[`HF_UOP_FTQ_LSB+:PtrW] = f.ptr;
-            in.lane_valid[lanes] = live;
-            in.lane_uop[lanes] = u;
-            in.lane_start[lanes] = f.code.start[OffW:1];
-            f.sent++;
-            in.lane_last[lanes] = f.sent == f.code.uops.size() && !f.code.no_last;
-            lanes++;
-          end
-          if (f.sent == f.code.uops.size()) begin
-            last_ptr = f.ptr;
-            last_valid = 1;
-            flight.delete(i);
-            d1_open = 0;
+      if (!raw) begin
+        // delivery of the oldest block when it is a loop-buffer block
+        if (!in.rd_valid && !in.fence_hold && flight.size() > 0 && flight[0].lb &&
+            cycle >= flight[0].ready && d1_open == 0 && $urandom_range(99) >= deliver_wait_pct) begin
+          if ($urandom_range(99) < dl_fail_pct) begin
+            in.dl_fail = 1;
+            flight[0].lb = 0;
+            flight[0].ready = cycle + 4 + $urandom_range(3);
+            sb.count("dl_fail");
           end else begin
-            d1_open = 1;
-            break;
+            last_ptr = flight[0].ptr;
+            last_valid = 1;
+            void'(flight.pop_front());
+            sb.count("delivered");
           end
         end
-        if (lanes > 0) sb.count("d1_groups");
-      end
 
-      // IF0: the FTQ head, or a replay of a buffered loop-buffer block
-      head = path.size() > 0 ? path[0] : null;
-      issue = head != null && !in.fence_hold && flight.size() < max_flight &&
-          $urandom_range(99) < issue_pct;
-      if (head != null && (issue || $urandom_range(99) < peek_pct)) begin
-        in.lk_va = head.start;
-        in.lk_end = head.block_end;
-        in.lk_taken = head.taken;
-        in.lk_target = head.target;
-        in.lk_ptr = ptr;
-        in.lk_issue = issue;
+        // D1 lanes: the rest of one block and the start of the next
+        if (!in.fence_hold && $urandom_range(99) < lanes_pct) begin
+          int room = $urandom_range(max_lanes, 1);
+          int i = 0;
+          while (i < flight.size() && blocks < 2 && lanes < room && !flight[i].lb &&
+                 cycle >= flight[i].ready && !(hold_named && in.rd_valid && !in.rd_all &&
+                                               flight[i].ptr == in.rd_ptr)) begin
+            lb_flight f = flight[i];
+            bit live = !in.drops(f.ptr);
+            blocks++;
+            while (lanes < room && f.sent < f.code.uops.size()) begin
+              uop_t u = f.code.uops[f.sent];
+              u[`HF_UOP_FTQ_LSB+:PtrW] = f.ptr;
+              in.lane_valid[lanes] = live;
+              in.lane_uop[lanes] = u;
+              in.lane_start[lanes] = f.code.start[OffW:1];
+              f.sent++;
+              in.lane_last[lanes] = f.sent == f.code.uops.size() && !f.code.no_last;
+              lanes++;
+            end
+            if (f.sent == f.code.uops.size()) begin
+              last_ptr = f.ptr;
+              last_valid = 1;
+              flight.delete(i);
+              d1_open = 0;
+            end else begin
+              d1_open = 1;
+              break;
+            end
+          end
+          if (lanes > 0) sb.count("d1_groups");
+        end
 
-        // a lookup without issue may differ from the head in one field, which moves nothing
-        if (!issue && $urandom_range(1)) begin
-          case ($urandom_range(6))
-            0: in.lk_va[0] = ~in.lk_va[0];
-            1: in.lk_target[0] = ~in.lk_target[0];
-            2: in.lk_target = va_t'({$urandom, $urandom});
-            3: in.lk_end = in.lk_end + off_t'($urandom_range(Parcels - 1, 1));
-            4: in.lk_taken = ~in.lk_taken;
-            5: in.lk_va[$urandom_range(VaW - 1, 1)] ^= 1'b1;
-            default: in.lk_target[$urandom_range(VaW - 1, 1)] ^= 1'b1;
-          endcase
-          sb.count("peek_changed");
+        // IF0: the FTQ head, or a replay of a buffered loop-buffer block
+        head = path.size() > 0 ? path[0] : null;
+        issue = head != null && !in.fence_hold && flight.size() < max_flight &&
+            $urandom_range(99) < issue_pct;
+        if (head != null && (issue || $urandom_range(99) < peek_pct)) begin
+          in.lk_va = head.start;
+          in.lk_end = head.block_end;
+          in.lk_taken = head.taken;
+          in.lk_target = head.target;
+          in.lk_ptr = ptr;
+          in.lk_issue = issue;
+
+          // a lookup without issue may differ from the head in one field, which moves nothing
+          if (!issue && $urandom_range(1)) begin
+            case ($urandom_range(6))
+              0: in.lk_va[0] = ~in.lk_va[0];
+              1: in.lk_target[0] = ~in.lk_target[0];
+              2: in.lk_target = va_t'({$urandom, $urandom});
+              3: in.lk_end = in.lk_end + off_t'($urandom_range(Parcels - 1, 1));
+              4: in.lk_taken = ~in.lk_taken;
+              5: in.lk_va[$urandom_range(VaW - 1, 1)] ^= 1'b1;
+              default: in.lk_target[$urandom_range(VaW - 1, 1)] ^= 1'b1;
+            endcase
+            sb.count("peek_changed");
+          end
+        end else begin
+          in.lk_va = va_t'({$urandom, $urandom});
+          in.lk_end = off_t'($urandom);
+          in.lk_taken = $urandom_range(1);
+          in.lk_target = va_t'({$urandom, $urandom});
+          in.lk_ptr = ptr_t'($urandom);
         end
-      end else begin
-        in.lk_va = va_t'({$urandom, $urandom});
-        in.lk_end = off_t'($urandom);
-        in.lk_taken = $urandom_range(1);
-        in.lk_target = va_t'({$urandom, $urandom});
-        in.lk_ptr = ptr_t'($urandom);
-      end
-      if (!issue && !in.fence_hold && $urandom_range(99) < replay_pct) begin
-        int candidates[$];
-        foreach (flight[i]) if (flight[i].lb) candidates.push_back(i);
-        if (candidates.size() > 0) begin
-          replay = 1;
-          replay_index = flight[candidates[$urandom_range(candidates.size() - 1)]].index;
-          sb.count("replay");
+        if (!issue && !in.fence_hold && $urandom_range(99) < replay_pct) begin
+          int candidates[$];
+          foreach (flight[i]) if (flight[i].lb) candidates.push_back(i);
+          if (candidates.size() > 0) begin
+            replay = 1;
+            replay_index = flight[candidates[$urandom_range(candidates.size() - 1)]].index;
+            sb.count("replay");
+          end
         end
+
       end
 
       drive(in);
       #1;
-      in.lk_issue_lb = issue && vif.lk_hit === 1'b1 && $urandom_range(99) >= lb_decline_pct;
+      if (raw) in.lk_issue_lb = in.lk_issue_lb && vif.lk_hit === 1'b1;
+      else in.lk_issue_lb = issue && vif.lk_hit === 1'b1 && $urandom_range(99) >= lb_decline_pct;
       vif.lk_issue_lb <= in.lk_issue_lb;
       #1;
       o = model.outputs(in);
@@ -1147,6 +1162,113 @@ module tb_lbuf;
     need("named_tail", 2);
   endtask
 
+  // A fresh body keeps its tail from capturing again until its head issues at IF0. The
+  // iterations are all issued before the body completes, so no head issues afterwards.
+  task automatic fresh_case(int n, int lanes, int min_blocked);
+    lb_loop l = simple_loop(n, '{2});
+    int blocked = env.model.n_blocked_fresh;
+    env.lanes_pct = 100;
+    env.issue_pct = 100;
+    env.peek_pct = 0;
+    env.lb_decline_pct = 100;
+    env.max_flight = 14;
+    env.max_lanes = lanes;
+    env.push_loop(l, 14, 0);
+    env.drain();
+    env.lanes_pct = 85;
+    env.issue_pct = 80;
+    env.peek_pct = 30;
+    env.lb_decline_pct = 3;
+    env.max_flight = 10;
+    env.max_lanes = Lanes;
+    need_model($sformatf("fresh tails held, %0d lanes", lanes), env.model.n_blocked_fresh - blocked,
+               min_blocked);
+  endtask
+
+  // one cycle of inputs driven as given, for cases that need an exact cycle
+  task automatic raw_cycle(lb_in in);
+    env.pending = in;
+    env.step();
+  endtask
+
+  function automatic lb_in lanes_of(lb_code c[$], ptr_t p[$]);
+    lb_in in = env.blank();
+    int k = 0;
+    foreach (c[b])
+      foreach (c[b].uops[i]) begin
+        uop_t u = c[b].uops[i];
+        u[`HF_UOP_FTQ_LSB+:PtrW] = p[b];
+        in.lane_valid[k] = 1;
+        in.lane_uop[k] = u;
+        in.lane_last[k] = i == c[b].uops.size() - 1;
+        in.lane_start[k] = c[b].start[OffW:1];
+        k++;
+      end
+    in.lk_va = va_t'({$urandom, $urandom});
+    return in;
+  endfunction
+
+  // A one-block loop whose trigger and completing block share a D1 group, with the head
+  // issued at IF0 in the cycle before the body completes (state not captured then), in the
+  // completing cycle, or never. Each later tail is held by the fresh body.
+  task automatic fresh_issue_case(int n, int issue_at);
+    lb_loop l = simple_loop(n, '{2});
+    lb_code b = l.body[0];
+    ptr_t p = env.ptr;
+    lb_in in;
+    int blocked = env.model.n_blocked_fresh;
+    env.raw = 1;
+    in = lanes_of('{b, b}, '{p, next_ptr(p)});
+    if (issue_at == 0) begin
+      in.lk_issue = 1;
+      in.lk_va = b.start;
+      in.lk_end = b.block_end;
+      in.lk_taken = b.taken;
+      in.lk_target = b.target;
+      in.lk_ptr = next_ptr(next_ptr(next_ptr(p)));
+    end
+    raw_cycle(in);
+    in = env.blank();
+    in.lk_va = va_t'({$urandom, $urandom});
+    if (issue_at == 1) begin
+      in.lk_issue = 1;
+      in.lk_va = b.start;
+      in.lk_end = b.block_end;
+      in.lk_taken = b.taken;
+      in.lk_target = b.target;
+      in.lk_ptr = next_ptr(next_ptr(next_ptr(p)));
+    end
+    raw_cycle(in);
+    p = next_ptr(next_ptr(p));
+    for (int k = 0; k < 3; k++) begin
+      raw_cycle(lanes_of('{b}, '{p}));
+      p = next_ptr(p);
+      in = env.blank();
+      in.lk_va = va_t'({$urandom, $urandom});
+      raw_cycle(in);
+    end
+    env.ptr = next_ptr(p);
+    env.raw = 0;
+    env.run(3);
+    need_model($sformatf("fresh tails held after an issue in cycle %0d", issue_at),
+               env.model.n_blocked_fresh - blocked, 3);
+  endtask
+
+  task automatic test_fresh();
+    env.reset(2);
+
+    // trigger and completing block in separate groups
+    fresh_case(45, 2, 5);
+
+    // the trigger and the completing block in one D1 group
+    fresh_case(46, 4, 5);
+
+    // the head issued next to the completion
+    fresh_issue_case(47, 2);
+    fresh_issue_case(48, 1);
+    fresh_issue_case(49, 0);
+  endtask
+
   task automatic test_random();
     env.reset(3);
     for (int phase = 0; phase < 40; phase++) begin
@@ -1235,6 +1357,7 @@ module tb_lbuf;
       "fault": test_fault();
       "rules": test_rules();
       "named": test_named();
+      "fresh": test_fresh();
       "reset": test_reset();
       "random": test_random();
       default: begin
