@@ -173,6 +173,7 @@ package hf_lbuf_model_pkg;
     va_t start;
     bit skip;
     bit named;
+    bit refetched;
     uop_t uops[$];
   endclass
 
@@ -208,6 +209,8 @@ package hf_lbuf_model_pkg;
     bit fresh;
     bit fresh_one_group;
     int fresh_suspect;
+    int refetch_suspect;
+    bit dropped_open[ptr_t];
 
     // IF1 read
     bit read_pending;
@@ -252,6 +255,8 @@ package hf_lbuf_model_pkg;
       running = 0;
       fresh = 0;
       fresh_suspect = 0;
+      refetch_suspect = 0;
+      dropped_open.delete();
       read_pending = 0;
       ev_capture_reg = 0;
       ev_discard_reg = 0;
@@ -327,8 +332,10 @@ package hf_lbuf_model_pkg;
 
     // C: the lanes registered in the cycle before
     function void append_lanes(lb_in in, output bit completed, output bit started);
+      bit last_here[ptr_t];
       completed = 0;
       started = 0;
+      for (int i = 0; i < Lanes; i++) if (c_valid[i] && c_last[i]) last_here[uop_ptr(c_uop[i])] = 1;
       for (int i = 0; i < Lanes; i++) begin
         uop_t u;
         ptr_t p;
@@ -343,6 +350,10 @@ package hf_lbuf_model_pkg;
           if (open != null && state == LB_CAPTURING) abandon("unfinished block");
           open = new();
           open.ptr = p;
+          if (dropped_open.exists(p)) begin
+            open.refetched = 1;
+            dropped_open.delete(p);
+          end
           open.start = {uop_pc(u)[VaW-1:OffW+1], c_start[i], 1'b0};
           open.skip = uop_parcel(u) != c_start[i];
           if (state == LB_CAPTURING) begin
@@ -351,7 +362,8 @@ package hf_lbuf_model_pkg;
             first_pending = 0;
           end
         end
-        open.named |= c_named[i];
+        // named in D1, or in C before the cycle of its last lane
+        open.named |= c_named[i] || in.names(p) && !last_here.exists(p);
         open.uops.push_back(u);
 
         if (state == LB_CAPTURING) begin
@@ -362,6 +374,8 @@ package hf_lbuf_model_pkg;
           if (named) abandon("redirect");
         end
 
+        if (open.refetched && (state == LB_CAPTURING || c_last[i] && is_trigger(u)))
+          refetch_suspect = 100;
         if (c_last[i]) begin
           bit completes = 0;
           if (state == LB_CAPTURING) begin
@@ -449,7 +463,10 @@ package hf_lbuf_model_pkg;
         end
 
         // the lanes of a dropped block that come later belong to a new instance of it
-        if (open != null && in.drops(open.ptr)) open = null;
+        if (open != null && in.drops(open.ptr)) begin
+          dropped_open[open.ptr] = 1;
+          open = null;
+        end
       end else begin
         if (state != LB_EMPTY) n_discard++;
         state = LB_EMPTY;
@@ -476,6 +493,7 @@ package hf_lbuf_model_pkg;
         fresh = 0;
         fresh_suspect = 0;
       end else if (fresh_suspect > 0) fresh_suspect--;
+      if (refetch_suspect > 0) refetch_suspect--;
       ev_capture_reg = completed;
       ev_discard_reg = discard && captured_before;
 
@@ -483,11 +501,8 @@ package hf_lbuf_model_pkg;
       if (discard || end_event || completed || !captured_before) e = 0;
       else if (in.lk_issue && in.lk_issue_lb) e = (e + 1) % body.size();
 
-      // Supplying pointer. The redirect and the lanes act on the register as it stood, and an
-      // issue of the cycle loads it after them, because a block issued in a redirect cycle is
-      // the first block after the redirect.
-      if (in.rd_valid && in.rd_all || in.fence_hold) supply_ptr_valid = 0;
-      else if (supply_ptr_valid && in.drops(supply_ptr)) supply_ptr = in.rd_ptr;
+      // supplying pointer: redirect and lanes first, then the issue, then the clears
+      if (supply_ptr_valid && in.drops(supply_ptr)) supply_ptr = in.rd_ptr;
       for (int i = 0; i < Lanes; i++)
         if (c_valid[i] && (uop_ptr(c_uop[i]) == supply_ptr || younger(uop_ptr(c_uop[i]), supply_ptr)))
           supply_ptr_valid = 0;
@@ -495,6 +510,7 @@ package hf_lbuf_model_pkg;
         supply_ptr_valid = 1;
         supply_ptr = in.lk_ptr;
       end
+      if (in.rd_valid && in.rd_all || in.fence_hold) supply_ptr_valid = 0;
 
       // D1 lanes into C
       for (int i = 0; i < Lanes; i++) begin

@@ -365,6 +365,9 @@ package hf_lbuf_tb_pkg;
 
       // a body that started and completed in one group, while the model holds a later tail
       if (model.fresh_suspect > 0 && saved == "") sb.override_kind = "fresh_one_group";
+
+      // a block fetched again with the pointer of one dropped while part of it was in decode
+      if (model.refetch_suspect > 0 && saved == "") sb.override_kind = "refetched_block";
       check_outputs(in, o, at);
       sb.override_kind = saved;
     endfunction
@@ -598,8 +601,8 @@ package hf_lbuf_tb_pkg;
 
         // IF0: the FTQ head, or a replay of a buffered loop-buffer block
         head = path.size() > 0 ? path[0] : null;
-        issue = head != null && !in.fence_hold && flight.size() < max_flight &&
-            $urandom_range(99) < issue_pct;
+        issue = head != null && !in.fence_hold && !(in.rd_valid && in.rd_all) &&
+            flight.size() < max_flight && $urandom_range(99) < issue_pct;
         if (head != null && (issue || $urandom_range(99) < peek_pct)) begin
           in.lk_va = head.start;
           in.lk_end = head.block_end;
@@ -1269,6 +1272,114 @@ module tb_lbuf;
     fresh_issue_case(49, 0);
   endtask
 
+  // blocks whose lanes arrive over many D1 groups, with gaps
+  task automatic test_spread();
+    lb_loop l;
+    env.reset(2);
+    for (int lanes = 1; lanes <= Lanes; lanes++) begin
+      l = simple_loop(50 + lanes, '{3, Parcels, 4});
+      env.max_lanes = lanes;
+      env.lanes_pct = 60;
+      env.push_loop(l, 12);
+      env.drain();
+    end
+    env.max_lanes = Lanes;
+    env.lanes_pct = 85;
+    need("ev_capture", 4);
+    need("issue_lb", 40);
+  endtask
+
+  // A redirect that drops a pointer before any lane of it reaches D1 leaves the block that is
+  // fetched again with that pointer whole: it completes the body.
+  task automatic test_reuse();
+    lb_loop l;
+    lb_in in;
+    ptr_t p;
+    env.reset(2);
+    env.raw = 1;
+    for (int k = 0; k < 6; k++) begin
+      int captures = env.model.n_capture;
+      l = simple_loop(60 + k, '{3, 2});
+      p = env.ptr;
+      raw_cycle(lanes_of('{l.body[1]}, '{p}));
+      raw_cycle(lanes_of('{l.body[0]}, '{next_ptr(p)}));
+      in = env.blank();
+      in.lk_va = va_t'({$urandom, $urandom});
+      in.rd_valid = 1;
+      in.rd_ptr = next_ptr(next_ptr(p));
+      in.rd_keep = k % 3 == 0;
+      in.rd_flush_self = k % 3 == 1;
+      if (k >= 3) begin
+        // the block fetched again issues at IF0 in the redirect cycle
+        in.lk_issue = 1;
+        in.lk_va = l.body[1].start;
+        in.lk_end = l.body[1].block_end;
+        in.lk_taken = 1;
+        in.lk_target = l.body[1].target;
+        in.lk_ptr = in.rd_ptr;
+      end
+      raw_cycle(in);
+      raw_cycle(lanes_of('{l.body[1]}, '{next_ptr(next_ptr(p))}));
+      env.ptr = next_ptr(next_ptr(next_ptr(p)));
+      in = env.blank();
+      in.lk_va = va_t'({$urandom, $urandom});
+      raw_cycle(in);
+      raw_cycle(env.blank());
+      if (env.model.n_capture != captures + 1)
+        env.sb.fail("directed", $sformatf("reuse %0d: the model did not complete the body", k));
+    end
+    env.raw = 0;
+    env.run(3);
+    need("ev_capture", 6);
+  endtask
+
+  // A block dropped while part of it is in decode and fetched again with the same pointer is
+  // a new block. As a tail it starts a capture, and appended it holds each micro-op once.
+  task automatic test_refetch();
+    lb_loop l;
+    lb_in in;
+    lb_code part;
+    ptr_t p;
+    env.reset(2);
+    env.raw = 1;
+    env.sb.override_kind = "refetched_block";
+    for (int k = 0; k < 4; k++) begin
+      int captures = env.model.n_capture;
+      l = simple_loop(70 + k, '{3, 4});
+      p = env.ptr;
+      part = l.body[1].copy();
+      part.uops = part.uops[0:1];
+      part.no_last = 1;
+
+      // the tail's first lanes, dropped by a backend redirect (k even) or a named replay
+      in = lanes_of('{part}, '{p});
+      in.lane_last[1] = 0;
+      raw_cycle(in);
+      in = env.blank();
+      in.lk_va = va_t'({$urandom, $urandom});
+      in.rd_valid = 1;
+      in.rd_all = k % 2 == 0;
+      in.rd_keep = 1;
+      in.rd_flush_self = 1;
+      in.rd_ptr = p;
+      raw_cycle(in);
+
+      // fetched again whole with the same pointer, then the head and the tail
+      raw_cycle(lanes_of('{l.body[1]}, '{p}));
+      raw_cycle(lanes_of('{l.body[0]}, '{next_ptr(p)}));
+      raw_cycle(lanes_of('{l.body[1]}, '{next_ptr(next_ptr(p))}));
+      env.ptr = next_ptr(next_ptr(next_ptr(p)));
+      raw_cycle(env.blank());
+      raw_cycle(env.blank());
+      if (env.model.n_capture != captures + 1)
+        env.sb.fail("directed", $sformatf("refetch %0d: the model did not complete the body", k));
+    end
+    env.raw = 0;
+    env.run(3);
+    env.sb.override_kind = "";
+    need("ev_capture", 4);
+  endtask
+
   task automatic test_random();
     env.reset(3);
     for (int phase = 0; phase < 40; phase++) begin
@@ -1358,6 +1469,9 @@ module tb_lbuf;
       "rules": test_rules();
       "named": test_named();
       "fresh": test_fresh();
+      "spread": test_spread();
+      "reuse": test_reuse();
+      "refetch": test_refetch();
       "reset": test_reset();
       "random": test_random();
       default: begin
