@@ -250,7 +250,9 @@ the cycle it describes. Counters 14, 15 and 18 count the events of P, from
 Cycle rules
 ~~~~~~~~~~~
 
-A block in D1 is the set of valid lanes with one FTQ pointer. Its record
+A block in D1 is the set of valid lanes with one FTQ pointer. A redirect
+that drops a block ends it, so lanes with its pointer that arrive later
+form a new block. Its record
 takes the start ``{pc[47:4], lane_start}`` of its first micro-op, the skip
 flag when that micro-op's parcel (``pc[3:1]``) differs from
 ``lane_start``, the end parcel of its last micro-op (the parcel plus one

@@ -96,6 +96,7 @@ module hf_lbuf (
   wire [REC_W-1:0] last_record;
   wire started;
   wire completed;
+  wire body_done;
   wire [1:0] rec_we;
   wire [2*REC_W-1:0] rec_widx;
   wire [2*R_W-1:0] rec_wdata;
@@ -128,6 +129,7 @@ module hf_lbuf (
       .last_record(last_record),
       .started(started),
       .completed(completed),
+      .body_done(body_done),
       .rec_we(rec_we),
       .rec_widx(rec_widx),
       .rec_wdata(rec_wdata),
@@ -163,11 +165,11 @@ module hf_lbuf (
       lk_va[VA_W-1:1] == record_reg[0][`HF_LB_R_START+:START_W];
 
   always @(posedge clk) begin
-    if (!rst_n || discard || started) begin
+    if (!rst_n || discard) begin
       fresh_reg <= 1'b0;
-    end else if (completed) begin
+    end else if (body_done) begin
       fresh_reg <= 1'b1;
-    end else if (head_issue) begin
+    end else if (started || head_issue) begin
       fresh_reg <= 1'b0;
     end
   end

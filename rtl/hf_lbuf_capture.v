@@ -21,6 +21,7 @@ module hf_lbuf_capture (
     output wire [`HF_LB_REC_W-1:0] last_record,
     output wire started,
     output wire completed,
+    output wire body_done,
     output wire [1:0] rec_we,
     output wire [2*`HF_LB_REC_W-1:0] rec_widx,
     output wire [2*`HF_LB_R_W-1:0] rec_wdata,
@@ -512,8 +513,12 @@ module hf_lbuf_capture (
   wire trail_open = seg_any[last_seg] && !seg_last[last_seg];
   wire trail_named_next = block_named[last_seg] || seg_redirected[last_seg];
 
+  // a redirect that drops the block ends it, so lanes with its pointer later are a new block
+  wire [PTR_W-1:0] trail_ptr_next = |c_valid_reg ? (last_seg ? seg_ptr1 : seg_ptr0) : trail_ptr_reg;
+  wire trail_dropped = dropped(trail_ptr_next);
+
   always @(posedge clk) begin
-    if (!rst_n || fence_hold) begin
+    if (!rst_n || fence_hold || trail_dropped) begin
       trail_reg <= 1'b0;
     end else if (|c_valid_reg) begin
       trail_reg <= trail_open;
@@ -522,7 +527,7 @@ module hf_lbuf_capture (
 
   always @(posedge clk) begin
     if (|c_valid_reg && trail_open) begin
-      trail_ptr_reg   <= last_seg ? seg_ptr1 : seg_ptr0;
+      trail_ptr_reg   <= trail_ptr_next;
       trail_named_reg <= trail_named_next;
     end else if (!(|c_valid_reg) && trail_reg && named_trail) begin
       trail_named_reg <= 1'b1;
@@ -575,6 +580,7 @@ module hf_lbuf_capture (
   assign last_record = rec_count_reg[REC_W-1:0] - 1'b1;
   assign started = started_now && !discard;
   assign completed = completed_now && !discard;
+  assign body_done = completed_now && state_next == CAPTURED && !discard;
   assign rec_we = discard ? 2'b00 : write_record;
   assign rec_widx = {write_index[1], write_index[0]};
   assign rec_wdata = {write_data[1], write_data[0]};
