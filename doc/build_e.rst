@@ -92,7 +92,10 @@ Slots          48 micro-op slots in the micro-op cache slot format (the micro-op
 Slots          The 48 slots are eight banks of ``hf_ram_1r1w`` (6 rows of 84
                bits). Slot ``n`` is row ``n / 8`` of bank ``n mod 8``, so the up to
                eight slots of a record are one row of each bank, and the up to
-               four slots appended in a cycle are in different banks
+               four slots appended in a cycle are in different banks. The slots
+               form a ring that every lane in C advances by one, appended or not,
+               so a body starts at any slot and wraps from 47 to 0. A lane's slot
+               never waits for the capture decisions of its cycle
 Block records  Up to 16 records in flops: start address (bits 47:1), skip flag,
                end parcel, taken flag, dangle flag, the mask of parcels at which
                a control transfer ends, the end of the first ``JAL`` or ``CALL``,
@@ -269,7 +272,8 @@ its last micro-op's ``pc`` is the tail.
 The capture side registers the four D1 lanes and appends them in the next
 cycle (C). A body completed by lanes presented in cycle ``t`` is appended
 in ``t + 1``, is in state captured with ``e`` = 0 from ``t + 2``, and can
-hit from that cycle on. ``ev_capture`` is high in ``t + 2``. A D1 group
+hit from that cycle on. ``ev_capture`` is high in ``t + 2``. The slots appended in C reach the
+banks in ``t + 2``, before any read of the body. A D1 group
 holds at most two blocks, the rest of one and the start of the next, and
 they are appended in order within the cycle. A block whose start is
 appended while an earlier block has no last micro-op abandons the capture.

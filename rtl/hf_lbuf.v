@@ -100,6 +100,7 @@ module hf_lbuf (
   wire [1:0] rec_we;
   wire [2*REC_W-1:0] rec_widx;
   wire [2*R_W-1:0] rec_wdata;
+  wire may_append;
   wire [BANKS-1:0] bank_we;
   wire [BANKS*ROW_W-1:0] bank_waddr;
   wire [BANKS*SLOT_W-1:0] bank_wdata;
@@ -133,6 +134,7 @@ module hf_lbuf (
       .rec_we(rec_we),
       .rec_widx(rec_widx),
       .rec_wdata(rec_wdata),
+      .may_append(may_append),
       .bank_we(bank_we),
       .bank_waddr(bank_waddr),
       .bank_wdata(bank_wdata)
@@ -232,10 +234,11 @@ module hf_lbuf (
     end
   end
 
+  // the data load with any lanes that a capture may take, so their enable is shallow
   always @(posedge clk) begin : write_stage
     integer b;
     for (b = 0; b < BANKS; b = b + 1) begin
-      if (bank_we[b]) begin
+      if (may_append) begin
         write_row_reg[b]  <= bank_waddr[ROW_W*b+:ROW_W];
         write_slot_reg[b] <= bank_wdata[SLOT_W*b+:SLOT_W];
       end
@@ -257,7 +260,8 @@ module hf_lbuf (
       wire [BANK_W-1:0] offset = gb[BANK_W-1:0] - read_first[BANK_W-1:0];
       wire used = {1'b0, offset} < read_count;
       wire [BANK_W:0] reach = {1'b0, read_first[BANK_W-1:0]} + {1'b0, offset};
-      wire [ROW_W-1:0] row = read_first[POS_W-1:BANK_W] + {{(ROW_W - 1) {1'b0}}, reach[BANK_W]};
+      wire [ROW_W-1:0] next_row = read_first[POS_W-1:BANK_W] + {{(ROW_W - 1) {1'b0}}, reach[BANK_W]};
+      wire [ROW_W-1:0] row = next_row == ROWS[ROW_W-1:0] ? {ROW_W{1'b0}} : next_row;
 
       assign bank_re[gb] = read_ok && used;
 

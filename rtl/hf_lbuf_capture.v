@@ -25,6 +25,7 @@ module hf_lbuf_capture (
     output wire [1:0] rec_we,
     output wire [2*`HF_LB_REC_W-1:0] rec_widx,
     output wire [2*`HF_LB_R_W-1:0] rec_wdata,
+    output wire may_append,
     output wire [`HF_LB_BANKS-1:0] bank_we,
     output wire [`HF_LB_BANKS*`HF_LB_ROW_W-1:0] bank_waddr,
     output wire [`HF_LB_BANKS*`HF_UC_SLOT_W-1:0] bank_wdata
@@ -133,6 +134,7 @@ module hf_lbuf_capture (
   reg [START_W-1:0] open_start_reg;
   reg open_skip_reg;
   reg [POS_W-1:0] open_first_reg;
+  reg [POS_W-1:0] open_place_reg;
   reg [PARCELS-1:0] open_cfi_end_reg;
   reg open_jal_valid_reg;
   reg [OFF_W-1:0] open_jal_end_reg;
@@ -155,6 +157,36 @@ module hf_lbuf_capture (
     for (k = 0; k < LANES; k = k + 1) begin
       lane_end[k]  = {1'b0, c_slot_reg[k][OFF_W-1:0]} + {{OFF_W{1'b0}}, !c_slot_reg[k][S_RVC]};
       lane_kind[k] = c_slot_reg[k][S_CFI+:CFI_W];
+    end
+  end
+
+  // The slots are a ring that every lane in C advances by one, appended or not, so a lane's
+  // slot never depends on the capture decisions of its own cycle.
+  localparam [POS_W:0] RING = UOPS;
+  reg [POS_W-1:0] place_reg;
+  reg [POS_W-1:0] lane_place [0:LANES-1];
+  reg [POS_W-1:0] place_next;
+
+  always @* begin : places
+    integer k;
+    reg [POS_W:0] sum;
+    sum = {1'b0, place_reg};
+    for (k = 0; k < LANES; k = k + 1) begin
+      sum = {1'b0, place_reg} + k[POS_W:0];
+      lane_place[k] = sum >= RING ? sum[POS_W-1:0] - RING[POS_W-1:0] : sum[POS_W-1:0];
+    end
+    sum = {1'b0, place_reg};
+    for (k = 0; k < LANES; k = k + 1) begin
+      sum = sum + {{POS_W{1'b0}}, c_valid_reg[k]};
+    end
+    place_next = sum >= RING ? sum[POS_W-1:0] - RING[POS_W-1:0] : sum[POS_W-1:0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      place_reg <= {POS_W{1'b0}};
+    end else if (|c_valid_reg) begin
+      place_reg <= place_next;
     end
   end
 
@@ -289,6 +321,7 @@ module hf_lbuf_capture (
   reg [START_W-1:0] open_start_next;
   reg open_skip_next;
   reg [POS_W-1:0] open_first_next;
+  reg [POS_W-1:0] open_place_next;
   reg [PARCELS-1:0] open_cfi_end_next;
   reg open_jal_valid_next;
   reg [OFF_W-1:0] open_jal_end_next;
@@ -299,7 +332,6 @@ module hf_lbuf_capture (
   reg [REC_W-1:0] write_index[0:1];
   reg [R_W-1:0] write_data[0:1];
   reg [1:0] seg_append;
-  reg started_first;
   reg [2:0] completed_from;
 
   always @* begin : append
@@ -326,11 +358,11 @@ module hf_lbuf_capture (
     open_start_next = open_start_reg;
     open_skip_next = open_skip_reg;
     open_first_next = open_first_reg;
+    open_place_next = open_place_reg;
     open_cfi_end_next = open_cfi_end_reg;
     open_jal_valid_next = open_jal_valid_reg;
     open_jal_end_next = open_jal_end_reg;
     started_now = 1'b0;
-    started_first = 1'b0;
     completed_now = 1'b0;
     newest_from = 3'b001;
     completed_from = 3'b000;
@@ -367,6 +399,7 @@ module hf_lbuf_capture (
             open_start_next = seg_start[s];
             open_skip_next = seg_skip[s];
             open_first_next = slot_count_next[POS_W-1:0];
+            open_place_next = lane_place[seg_lo[s]];
             open_cfi_end_next = {PARCELS{1'b0}};
             open_jal_valid_next = 1'b0;
             first_pending_next = 1'b0;
@@ -405,7 +438,7 @@ module hf_lbuf_capture (
           write_data[s][`HF_LB_R_CFI_END+:PARCELS] = open_cfi_end_next;
           write_data[s][`HF_LB_R_JAL_VALID] = open_jal_valid_next;
           write_data[s][`HF_LB_R_JAL_END+:OFF_W] = open_jal_end_next;
-          write_data[s][`HF_LB_R_FIRST+:POS_W] = open_first_next;
+          write_data[s][`HF_LB_R_FIRST+:POS_W] = open_place_next;
           write_data[s][`HF_LB_R_COUNT+:CNT_W] = count[CNT_W-1:0];
           unused_count = ^count[POS_W-1:CNT_W];
           rec_count_next = rec_count_next + 1'b1;
@@ -434,7 +467,6 @@ module hf_lbuf_capture (
         newest_from = s == 0 ? 3'b010 : 3'b100;
         open_next = 1'b0;
         started_now = 1'b1;
-        started_first = s == 0;
       end
     end
 
@@ -481,6 +513,7 @@ module hf_lbuf_capture (
       open_start_reg <= open_start_next;
       open_skip_reg <= open_skip_next;
       open_first_reg <= open_first_next;
+      open_place_reg <= open_place_next;
       open_cfi_end_reg <= open_cfi_end_next;
       open_jal_valid_reg <= open_jal_valid_next;
       open_jal_end_reg <= open_jal_end_next;
@@ -544,8 +577,7 @@ module hf_lbuf_capture (
     end
   end
 
-  // Slot writes. Valid lanes run from lane 0, so lane k goes to slot count plus k, or, in
-  // a capture that the first segment started, to k less the first lane of the second.
+  // slot writes at the ring places of the lanes
   reg [BANKS-1:0] we;
   reg [BANKS*ROW_W-1:0] waddr;
   reg [BANKS*SLOT_W-1:0] wdata;
@@ -553,30 +585,24 @@ module hf_lbuf_capture (
   always @* begin : slot_writes
     integer k;
     integer s;
-    reg [POS_W:0] position;
-    reg unused_position;
-    unused_position = 1'b0;
+    reg [POS_W-1:0] position;
     we = {BANKS{1'b0}};
     waddr = {BANKS * ROW_W{1'b0}};
     wdata = {BANKS * SLOT_W{1'b0}};
     for (s = 0; s < 2; s = s + 1) begin
       for (k = 0; k < LANES; k = k + 1) begin
-        if (s == 1 && started_first) begin
-          position = k[POS_W:0] - {{(POS_W + 1 - LANE_W) {1'b0}}, seg_lo[s]};
-        end else begin
-          position = slot_count_reg + k[POS_W:0];
-        end
+        position = lane_place[k];
         if (seg_append[s] && seg_lanes[s][k] && !discard) begin
           we[position[BANK_W-1:0]] = 1'b1;
           waddr[ROW_W*position[BANK_W-1:0]+:ROW_W] = position[POS_W-1:BANK_W];
           wdata[SLOT_W*position[BANK_W-1:0]+:SLOT_W] = c_slot_reg[k];
-          unused_position = position[POS_W];
         end
       end
     end
   end
 
   assign state = state_reg;
+  assign may_append = |c_valid_reg && (state_reg == CAPTURING || |(c_valid_reg & c_last_reg));
   assign last_record = rec_count_reg[REC_W-1:0] - 1'b1;
   assign started = started_now && !discard;
   assign completed = completed_now && !discard;

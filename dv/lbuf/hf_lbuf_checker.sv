@@ -27,6 +27,7 @@ module hf_lbuf_checker (
     input logic [`HF_LB_BANKS-1:0] bank_we,
     input logic [`HF_LB_BANKS-1:0] bank_re,
     input logic [`HF_LB_BANKS-1:0] write_we_reg,
+    input logic may_append,
     input logic [`HF_UC_CNT_W-1:0] count_reg,
     input logic [`HF_LB_R_W-1:0] record_reg[`HF_LB_RECORDS]
 );
@@ -61,6 +62,8 @@ module hf_lbuf_checker (
       |bank_we |-> state == CAPTURING || started);
   a_write_registered :
   assert property (@(posedge clk) disable iff (!rst_n) |bank_we |=> write_we_reg == $past(bank_we));
+  a_write_data_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) |bank_we |-> may_append);
   a_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n) (write_we_reg & bank_re) == 0);
   a_read_captured :
@@ -96,20 +99,24 @@ module hf_lbuf_checker (
   a_start_not_discarded :
   assert property (@(posedge clk) disable iff (!rst_n) started || completed |-> !discard);
 
-  // a captured body is packed from slot 0 and holds at most 48 micro-ops
+  // a captured body takes consecutive slots of the ring and at most 48 of them
   logic packed_ok;
   always_comb begin
     logic [POS_W:0] next_first;
+    logic [POS_W:0] total;
     packed_ok  = 1'b1;
-    next_first = '0;
+    next_first = {1'b0, record_reg[0][`HF_LB_R_FIRST+:POS_W]};
+    total = '0;
     for (int r = 0; r < `HF_LB_RECORDS; r++) begin
       if (r <= last_record) begin
         if (record_reg[r][`HF_LB_R_FIRST+:POS_W] != next_first[POS_W-1:0]) packed_ok = 1'b0;
         if (record_reg[r][`HF_LB_R_COUNT+:CNT_W] == 0) packed_ok = 1'b0;
         next_first = next_first + record_reg[r][`HF_LB_R_COUNT+:CNT_W];
+        if (next_first >= `HF_LB_UOPS) next_first = next_first - `HF_LB_UOPS;
+        total = total + record_reg[r][`HF_LB_R_COUNT+:CNT_W];
       end
     end
-    if (next_first > `HF_LB_UOPS) packed_ok = 1'b0;
+    if (total > `HF_LB_UOPS) packed_ok = 1'b0;
   end
 
   a_body_packed :
