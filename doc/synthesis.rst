@@ -809,6 +809,50 @@ The same run on the changed RTL was stopped unfinished after an hour of
 synthesis on the shared machine, so there is no after figure for
 ``hf_bpu``, ``u_ras`` or ``u_f0``.
 
+Loop buffer of build E
+----------------------
+
+``hf_lbuf`` is run alone from the file list of build E with
+``make synth-hf_lbuf``. ``syn/synth.mk`` names the modules of E
+(``SYN_E_UNITS``) and passes ``HF_FILE_LIST=rtl/hf_ifu_e.f`` for them, and
+``syn/config.mk`` turns the ``+define+`` lines of the list into Yosys
+defines, so ``HF_BUILD_E`` reaches the run. The drop broadcast arrives at
+1,000 ps, as at ``hf_uopc``. The slot banks are 6 x 84 bits, below the
+macro limit, so they are flops. The runs, WC setup unless named (m is
+million):
+
+====================================  ============  ============  ============
+Figure                                ef91f00       83f38eb       8383935
+====================================  ============  ============  ============
+Cells                                 65,227        66,157        63,626
+Flops                                                             7,573
+Worst setup slack                     -312.7 ps     -224.5 ps     -265.4 ps
+Total negative setup slack            -1.03 m ps    -8,873 ps     -265.4 ps
+Failing endpoints                     4,064         295           1
+Worst register endpoint slack         -312.7 ps     -77.3 ps      +126.3 ps
+Worst setup slack, BC                 -108.3 ps     -110.4 ps     -122.9 ps
+Hold, WC and BC                       met           met           met
+====================================  ============  ============  ============
+
+In the first run the late ``rd_valid`` decided whether a trigger started a
+capture, and through it the slot that every lane of the second block of a
+group was written to. In the second the redirect only abandons the capture
+at the end of the cycle, and the slot writes are registered on their way to
+the banks, but the slot of a lane still waited for the trigger decision of
+the first block (``c_valid_reg`` to ``write_slot_reg``). The last commit
+makes the slots a ring that every lane in C advances, so a lane's slot is a
+function of one register and its lane number, and the write data load
+whenever a capture can take the lanes.
+
+The one failing endpoint of 8383935 is ``lk_hit``. The IF0 lookup compares
+the FTQ head presented at the unit's inputs with record ``e`` and answers in
+the same cycle, a path from an input to an output that the budget does not
+allow (-265.4 ps from ``enable``, -225 ps to -238 ps from ``lk_va`` and
+``lk_end`` in the other runs). The record side of the compare leaves flops
+of ``hf_lbuf``. The path goes away only with the FTQ head one cycle ahead of
+IF0 (design review cases T8, T9 and T16). The reset paths (-313.6 ps at WC,
+-147.2 ps at BC) are reported apart, as for the other units.
+
 Unit run of the corrector
 -------------------------
 

@@ -167,10 +167,15 @@ Features not built:
   reviewer (`doc/build_e.rst`, design review cases T14 to T17 and L1), the
   predictor models run at E's sizes in `make test-pred-models`, and the
   definitions select E's sizes under `HF_BUILD_E`. The loop buffer
-  `hf_lbuf` is built and runs in `make test-lbuf-smoke`, but it is not
-  instantiated: `hf_uopc`, `hf_fetch`, `hf_uopc_deliver`, `hf_ctl` and the
-  predictors have no build-E form yet (Build E, section Connection), so
-  `hf_ifu` does not elaborate with `rtl/hf_ifu_e.f`.
+  `hf_lbuf` is built and passes `make test-lbuf` and `make test-lbuf-smoke`,
+  but it is not instantiated: `hf_uopc`, `hf_fetch`, `hf_uopc_deliver`,
+  `hf_ctl` and the predictors have no build-E form yet (Build E, section
+  Connection), so `hf_ifu` does not elaborate with `rtl/hf_ifu_e.f` and the
+  loop-buffer share of the loop kernels is not measured.
+- The IF0 lookup of `hf_lbuf` answers `lk_hit` in the cycle of its inputs,
+  a path from a unit input to a unit output that the timing budget does not
+  allow (-265.4 ps at WC, `make synth-hf_lbuf`), as the micro-op cache
+  lookup of P does. It needs the fetch head one cycle ahead of IF0.
 - No SymbiYosys proofs and no coverage measurement exist yet.
 - Two changes for the timing budget were planned and read by a reviewer but
   not built, because the review showed faults that need more work: the
