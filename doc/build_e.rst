@@ -303,7 +303,9 @@ Within a cycle the redirect and the lanes act first, and an issue with
 ``lk_issue_lb`` then loads the register, except that ``rd_all`` and
 ``fence_hold`` clear it (fetch issues no block with them).
 A trigger starts no capture while the valid bit is set and the pointer is
-younger than the trigger's.
+younger than the trigger's, nor in a cycle with ``lk_issue_lb``, because
+that block is younger than every lane in C and holds an index into the
+body that the capture would replace.
 
 ``e`` changes at the end of a cycle, with the first matching row, where
 the state is the state at the start of the cycle:

@@ -300,10 +300,11 @@ module hf_lbuf_capture (
   wire trail_continues = trail_reg && c_valid_reg[0] && c_ptr_reg[0] == trail_ptr_reg;
   wire [1:0] block_named = {seg_named[1], seg_named[0] || (trail_continues && trail_named_reg)};
 
-  // a trigger starts no capture while a younger loop-buffer block may read its record
+  // A trigger starts no capture while a younger loop-buffer block may read its record.
+  // A block issued in the same cycle is younger than every lane in C.
   wire [1:0] supplying = {
-    issued_valid_reg && younger(issued_ptr_reg, seg_ptr1),
-    issued_valid_reg && younger(issued_ptr_reg, seg_ptr0)
+    lk_issue_lb || issued_valid_reg && younger(issued_ptr_reg, seg_ptr1),
+    lk_issue_lb || issued_valid_reg && younger(issued_ptr_reg, seg_ptr0)
   };
 
   // segments appended in order, the second seeing the first one's effects
