@@ -104,8 +104,8 @@ Block records  Up to 16 records in flops: start address (bits 47:1), skip flag,
                the last
 Body state     Record count, expected record index, state (empty, capturing,
                captured), head, tail, overflow tail, fresh flag, the context of
-               the capture (privilege, translation mode, ASID) and the pointer of
-               the last loop-buffer block issued
+               the capture (privilege, translation mode, ASID), the next slot of
+               the ring and the pointer of the last loop-buffer block issued
 =============  ==================================================================
 
 Capture
@@ -253,9 +253,7 @@ the cycle it describes. Counters 14, 15 and 18 count the events of P, from
 Cycle rules
 ~~~~~~~~~~~
 
-A block in D1 is the set of valid lanes with one FTQ pointer. A redirect
-that drops a block ends it, so lanes with its pointer that arrive later
-form a new block. Its record
+A block in D1 is the set of valid lanes with one FTQ pointer. Its record
 takes the start ``{pc[47:4], lane_start}`` of its first micro-op, the skip
 flag when that micro-op's parcel (``pc[3:1]``) differs from
 ``lane_start``, the end parcel of its last micro-op (the parcel plus one
@@ -264,16 +262,19 @@ lies in the next window, the taken flag from ``pred_taken`` of its last
 micro-op when it does not dangle, a bit of ``cfi_end`` at the end parcel
 of every micro-op with a control-transfer kind that ends in the window,
 and the end of its first ``JAL`` or ``CALL`` that ends in the window. A
-block is a trigger when it is taken, its last micro-op is a ``BR`` or
-``JAL`` with an immediate of zero or less. Its head is that micro-op's ``pc`` plus the immediate, and
-its tail is that ``pc``. A block completes the body when it is taken and
-its last micro-op's ``pc`` is the tail.
+redirect that drops a block ends it, so lanes with its pointer that arrive
+later form a new block. A block is a trigger when it is taken and its last
+micro-op is a ``BR`` or ``JAL`` with an immediate of zero or less. Its head
+is that micro-op's ``pc`` plus the immediate, and its tail is that ``pc``.
+A block completes the body when it is taken and its last micro-op's ``pc``
+is the tail.
 
 The capture side registers the four D1 lanes and appends them in the next
 cycle (C). A body completed by lanes presented in cycle ``t`` is appended
 in ``t + 1``, is in state captured with ``e`` = 0 from ``t + 2``, and can
-hit from that cycle on. ``ev_capture`` is high in ``t + 2``. The slots appended in C reach the
-banks in ``t + 2``, before any read of the body. A D1 group
+hit from that cycle on. ``ev_capture`` is high in ``t + 2``. The slots
+appended in C reach the banks in ``t + 2``, before any read of the body. A
+D1 group
 holds at most two blocks, the rest of one and the start of the next, and
 they are appended in order within the cycle. A block whose start is
 appended while an earlier block has no last micro-op abandons the capture.
@@ -327,15 +328,15 @@ differs from the body's. The context is ``{ASID, priv, MODE}`` registered
 from ``priv`` and ``satp`` every cycle, with ASID and MODE zero in machine
 mode and in Bare mode, so a change in cycle ``t`` stops hits from
 ``t + 1`` and empties the body at the end of ``t + 1``. A discard event
-empties a body that is captured or capturing and clears the lanes held in
-C.
+empties a body that is captured or capturing, and the lanes in C in its
+cycle are neither appended nor examined as triggers.
 
 A supply runs from an issue with ``lk_issue_lb`` to the next end of supply,
 discard event or start of a capture, which counts one end of supply by the
 first matching cause: discard (a discard event or the start of a capture,
 which replaces the body), predictor flush, redirect, mismatch (``dl_fail``
-or an issue without ``lk_issue_lb``). An event in a cycle with no supply running
-counts nothing. An issue with ``lk_issue_lb`` in a cycle with an end of
+or an issue without ``lk_issue_lb``). An event in a cycle with no supply
+running counts nothing. An issue with ``lk_issue_lb`` in a cycle with an end of
 supply or discard event starts no supply. Counter 17 counts a discard event
 that empties a captured body. A capture that replaces a captured body is
 not counted there.
@@ -346,8 +347,7 @@ captured and the state is still captured. The slots appended in C, in
 state capturing or in the cycle a capture starts, are written into the
 banks in the next cycle, and no read is made in a cycle with such a write
 (``cmp_ok`` is then low in the cycle after). A read therefore never meets a
-write. The overflow tail is cleared
-by reset only. The assertions of the unit are in
+write. The overflow tail is cleared by reset only. The assertions of the unit are in
 ``dv/lbuf/hf_lbuf_checker.sv``, which binds itself to every ``hf_lbuf``.
 
 Connection
