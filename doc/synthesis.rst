@@ -822,14 +822,14 @@ macro limit, so they are flops. The runs, WC setup unless named (m is
 million):
 
 ====================================  ============  ============  ============
-Figure                                ef91f00       83f38eb       8383935
+Figure                                ef91f00       83f38eb       b8d3d53
 ====================================  ============  ============  ============
-Cells                                 65,227        66,157        63,626
+Cells                                 65,227        66,157        63,622
 Flops                                                             7,573
 Worst setup slack                     -312.7 ps     -224.5 ps     -265.4 ps
 Total negative setup slack            -1.03 m ps    -8,873 ps     -265.4 ps
 Failing endpoints                     4,064         295           1
-Worst register endpoint slack         -312.7 ps     -77.3 ps      +126.3 ps
+Worst endpoint but ``lk_hit``         -312.7 ps     -77.3 ps      +126.3 ps
 Worst setup slack, BC                 -108.3 ps     -110.4 ps     -122.9 ps
 Hold, WC and BC                       met           met           met
 ====================================  ============  ============  ============
@@ -839,19 +839,21 @@ capture, and through it the slot that every lane of the second block of a
 group was written to. In the second the redirect only abandons the capture
 at the end of the cycle, and the slot writes are registered on their way to
 the banks, but the slot of a lane still waited for the trigger decision of
-the first block (``c_valid_reg`` to ``write_slot_reg``). The last commit
-makes the slots a ring that every lane in C advances, so a lane's slot is a
+the first block (``c_valid_reg`` to ``write_slot_reg``). Commit 8383935
+made the slots a ring that every lane in C advances, so a lane's slot is a
 function of one register and its lane number, and the write data load
-whenever a capture can take the lanes.
+whenever a capture can take the lanes. In b8d3d53 the next worst endpoint
+is a ``cmp_uops`` output and the capture logic (``u_capture``) has
++321.0 ps.
 
-The one failing endpoint of 8383935 is ``lk_hit``. The IF0 lookup compares
+The one failing endpoint of b8d3d53 is ``lk_hit``. The IF0 lookup compares
 the FTQ head presented at the unit's inputs with record ``e`` and answers in
 the same cycle, a path from an input to an output that the budget does not
 allow (-265.4 ps from ``enable``, -225 ps to -238 ps from ``lk_va`` and
 ``lk_end`` in the other runs). The record side of the compare leaves flops
 of ``hf_lbuf``. The path goes away only with the FTQ head one cycle ahead of
-IF0 (design review cases T8, T9 and T16). The reset paths (-313.6 ps at WC,
--147.2 ps at BC) are reported apart, as for the other units.
+IF0 (design review cases T8, T9 and T16). The reset paths (-306.7 ps at WC,
+-144.0 ps at BC) are reported apart, as for the other units.
 
 Unit run of the corrector
 -------------------------
