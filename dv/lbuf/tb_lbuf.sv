@@ -119,6 +119,7 @@ package hf_lbuf_tb_pkg;
   // sizes of n instructions that fill exactly `parcels` parcels
   function automatic void fill_sizes(int n, int parcels, ref bit rvc[$]);
     int wide = parcels - n;
+    if (wide < 0 || wide > n) $fatal(1, "%0d instructions cannot fill %0d parcels", n, parcels);
     rvc.delete();
     for (int i = 0; i < n; i++) rvc.push_back(1);
     while (wide > 0) begin
@@ -177,6 +178,40 @@ package hf_lbuf_tb_pkg;
     c.block_end = off_t'(p - 1);
     c.taken = kind != EXIT_FALL;
     c.target = kind == EXIT_FALL ? window + va_t'(2 * Parcels) : target;
+    return c;
+  endfunction
+
+  // A block whose last instruction is 32 bits wide in the last parcel, so it dangles into the
+  // next window; the last instruction may be a branch predicted taken by the next block.
+  function automatic lb_code make_dangle(va_t window, int n, bit taken_straddle);
+    lb_code c = make_block(window, n, EXIT_FWD, window, "dangle");
+    bit rvc[$];
+    int p = 0;
+    fill_sizes(n - 1, Parcels - 1, rvc);
+    c.uops.delete();
+    for (int i = 0; i < n; i++) begin
+      uop_t u = random_uop();
+      u[`HF_UOP_PC_LSB+:VaW] = window + va_t'(2 * p);
+      u[`HF_UOP_RVC] = i < n - 1 ? rvc[i] : 1'b0;
+      if (i == n - 1 && taken_straddle) begin
+        u[`HF_UOP_CFI_LSB+:3] = `HF_CFI_BR;
+        u[`HF_UOP_PRED_TAKEN] = 1;
+        u[`HF_UOP_IMM_LSB+:32] = -32'(2 * p);
+      end
+      c.uops.push_back(u);
+      p += i < n - 1 && rvc[i] ? 1 : 2;
+    end
+    c.block_end = off_t'(Parcels - 1);
+    c.taken = 0;
+    c.target = window + va_t'(2 * Parcels);
+    return c;
+  endfunction
+
+  // a block at parcel 0 whose first micro-op starts at parcel 1, after a dangling block
+  function automatic lb_code make_skip(va_t window, int n, va_t target);
+    lb_code c = make_block(window + 2, n, EXIT_FWD, target, "skip");
+    c.start = window;
+    c.skip = 1;
     return c;
   endfunction
 
@@ -402,6 +437,9 @@ package hf_lbuf_tb_pkg;
             break;
           end
         sb.count("cmp_checked");
+        if (r.dangle) sb.count("cmp_dangle");
+        if (r.skip) sb.count("cmp_skip");
+        if (r.jal_valid) sb.count("cmp_jal");
       end
       if (vif.ev_capture !== o.ev_capture)
         sb.fail(model.ev_capture_replaced_reg ? "ev_capture_replaced" : "ev_capture", $sformatf("%s: ev_capture %b, expected %b", at, vif.ev_capture, o.ev_capture));
@@ -993,6 +1031,28 @@ module tb_lbuf;
     env.drain();
     need_model("body blocks with calls", env.model.max_body_blocks, 7);
 
+    // a dangling block and the block after it that starts one parcel in
+    begin
+      lb_code head;
+      lb_code d;
+      lb_code k;
+      lb_code t;
+      va_t w = region(12);
+      head = make_block(w, 3, EXIT_FWD, w + va_t'(2 * 2 * Parcels), "head");
+      d = make_dangle(w + va_t'(2 * 2 * Parcels), 5, 0);
+      k = make_skip(w + va_t'(2 * 3 * Parcels), 3, w + va_t'(2 * 5 * Parcels));
+      t = make_block(w + va_t'(2 * 5 * Parcels), 2, EXIT_TAIL, w, "tail");
+      for (int n = 0; n < 12; n++) begin
+        env.path.push_back(head);
+        env.path.push_back(d);
+        env.path.push_back(k);
+        env.path.push_back(t);
+      end
+      env.drain();
+      need("cmp_dangle", 3);
+      need("cmp_skip", 3);
+    end
+
     // exactly 48 micro-ops, then 49
     l = sized_loop(2, 6, 48);
     env.push_loop(l, 12);
@@ -1093,6 +1153,24 @@ module tb_lbuf;
     if (env.model.n_capture != 0 || env.model.n_trigger != 0)
       env.sb.fail("directed", "a call, indirect jump or return started a capture");
     env.sb.count("rules_not_trigger");
+
+    // a tail that dangles into the next window is not taken, even when the next block predicts
+    // the branch taken, so it is no trigger
+    begin
+      lb_code head;
+      lb_code d;
+      int triggers = env.model.n_trigger;
+      va_t w = region(35);
+      head = make_block(w, 2, EXIT_FWD, w + va_t'(2 * Parcels), "head");
+      d = make_dangle(w + va_t'(2 * Parcels), 5, 1);
+      for (int n = 0; n < 8; n++) begin
+        env.path.push_back(head);
+        env.path.push_back(d);
+      end
+      env.drain();
+      if (env.model.n_trigger != triggers)
+        env.sb.fail("directed", "a dangling branch predicted taken started a capture");
+    end
 
     // a trigger followed by a block that is not at the head
     l = simple_loop(40, '{2, 2});

@@ -11,7 +11,7 @@ LBUF_KNOWN := fresh_one_group,refetched_block
 .PHONY: test-lbuf test-lbuf-smoke
 test-lbuf: $(LBUF_BUILD)/tb_lbuf/Vtb_lbuf
 	@fail=0; for t in $(LBUF_TESTS); do \
-	  $(LBUF_BUILD)/tb_lbuf/Vtb_lbuf +TEST=$$t +SEED=$$(( $$(printf %d "'$$t") + 300 )) $(LBUF_RUN) \
+	  timeout 300 $(LBUF_BUILD)/tb_lbuf/Vtb_lbuf +TEST=$$t +SEED=$$(( $$(printf %d "'$$t") + 300 )) $(LBUF_RUN) \
 	    +KNOWN=$(LBUF_KNOWN) > $(LBUF_BUILD)/$$t.log 2>&1 || fail=1; \
 	  grep -E '^(PASS|XFAIL|FAIL)' $(LBUF_BUILD)/$$t.log || { echo "FAIL lbuf.$$t: no verdict"; fail=1; }; \
 	done; exit $$fail
