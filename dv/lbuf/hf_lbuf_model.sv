@@ -375,7 +375,7 @@ package hf_lbuf_model_pkg;
         end
 
         if (open.refetched && (state == LB_CAPTURING || c_last[i] && is_trigger(u)))
-          refetch_suspect = 100;
+          refetch_suspect = 2000;
         if (c_last[i]) begin
           bit completes = 0;
           if (state == LB_CAPTURING) begin
@@ -398,7 +398,7 @@ package hf_lbuf_model_pkg;
             else if (overflow_valid && overflow_tail == uop_pc(u)) n_blocked_overflow++;
             else if (fresh && state == LB_CAPTURED && tail == uop_pc(u)) begin
               n_blocked_fresh++;
-              if (fresh_one_group) fresh_suspect = 100;
+              if (fresh_one_group) fresh_suspect = 2000;
             end
             else begin
               n_trigger++;
@@ -489,10 +489,14 @@ package hf_lbuf_model_pkg;
       // a body is fresh from its completion, within the group too, until the head issues at IF0
       if (!completed && captured_before && in.lk_issue && in.lk_va[VaW-1:1] == head_start[VaW-1:1])
         fresh = 0;
-      if (state != LB_CAPTURED) begin
-        fresh = 0;
-        fresh_suspect = 0;
-      end else if (fresh_suspect > 0) fresh_suspect--;
+      if (state != LB_CAPTURED) fresh = 0;
+
+      // After a known divergence the two sides agree again only from a discard on.
+      if (discard) begin
+        if (fresh_suspect > 2) fresh_suspect = 2;
+        if (refetch_suspect > 2) refetch_suspect = 2;
+      end
+      if (fresh_suspect > 0) fresh_suspect--;
       if (refetch_suspect > 0) refetch_suspect--;
       ev_capture_reg = completed;
       ev_discard_reg = discard && captured_before;

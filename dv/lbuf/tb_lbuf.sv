@@ -563,9 +563,11 @@ package hf_lbuf_tb_pkg;
         sb.count("redirect_registered");
       end
       followup = 0;
-      if (!in.rd_valid && redirect_pct > 0 && $urandom_range(999) < redirect_pct * 10)
+      // Random redirects and fences wait while a block is part-way through decode, because
+      // dropping it there meets case refetched_block, which the refetch test covers.
+      if (!in.rd_valid && redirect_pct > 0 && !d1_open && $urandom_range(999) < redirect_pct * 10)
         random_redirect(in);
-      if (!fence_hold && fence_pct > 0 && $urandom_range(999) < fence_pct) begin
+      if (!fence_hold && fence_pct > 0 && !d1_open && $urandom_range(999) < fence_pct) begin
         fence_hold = 1;
         fence_left = $urandom_range(5, 2);
         in.fence_hold = 1;
@@ -574,7 +576,7 @@ package hf_lbuf_tb_pkg;
       end
       if (!in.pred_flush && flush_pct > 0 && $urandom_range(999) < flush_pct) begin
         in.pred_flush = 1;
-        if ($urandom_range(1)) redirect_all(in);
+        if (!in.rd_valid && !d1_open && $urandom_range(1)) redirect_all(in);
         sb.count("pred_flush");
       end
       if (in.fence_hold) begin
@@ -1192,6 +1194,29 @@ module tb_lbuf;
     env.drain();
     need_model("unfinished block", env.model.n_abandon["unfinished block"], 1);
 
+    // a redirect that names the trigger or an appended block before the body completes
+    for (int k = 0; k < 3; k++) begin
+      ptr_t p = env.ptr;
+      lb_in in;
+      l = simple_loop(36 + k, '{2, 3, 2});
+      env.raw = 1;
+      raw_cycle(lanes_of('{l.body[2]}, '{p}));
+      raw_cycle(lanes_of('{l.body[0]}, '{next_ptr(p)}));
+      in = env.blank();
+      in.lk_va = va_t'({$urandom, $urandom});
+      in.rd_valid = 1;
+      in.rd_keep = 1;
+      in.rd_ptr = k == 0 ? p : next_ptr(p);
+      in.rd_all = k == 2;
+      raw_cycle(in);
+      raw_cycle(lanes_of('{l.body[1]}, '{next_ptr(next_ptr(p))}));
+      raw_cycle(lanes_of('{l.body[2]}, '{next_ptr(next_ptr(next_ptr(p)))}));
+      env.ptr = next_ptr(next_ptr(next_ptr(next_ptr(p))));
+      env.raw = 0;
+      env.run(3);
+    end
+    need_model("capture abandoned by a redirect", env.model.n_abandon["redirect"], 3);
+
     // a trigger and a lookup in the first cycle after reset
     l = simple_loop(43, '{2, 3});
     env.push_loop(l, 6);
@@ -1491,6 +1516,7 @@ module tb_lbuf;
         env.run($urandom_range(100, 10));
         env.priv = `HF_PRIV_S;
         env.satp = {4'd8, 16'($urandom_range(3)), 44'h0};
+        while (env.d1_open) env.step();
         env.redirect_all(env.next_in());
       end
       if (phase % 5 == 2) begin
@@ -1516,7 +1542,6 @@ module tb_lbuf;
     need("ev_discard", 2);
     need("ev_END_MISMATCH", 5);
     need("ev_END_REDIRECT", 5);
-    need_model("capture abandoned by a redirect", env.model.n_abandon["redirect"], 2);
     need_model("trigger held while supplying", env.model.n_blocked_supplying, 2);
   endtask
 
