@@ -92,7 +92,10 @@ Slots          48 micro-op slots in the micro-op cache slot format (the micro-op
 Slots          The 48 slots are eight banks of ``hf_ram_1r1w`` (6 rows of 84
                bits). Slot ``n`` is row ``n / 8`` of bank ``n mod 8``, so the up to
                eight slots of a record are one row of each bank, and the up to
-               four slots appended in a cycle are in different banks
+               four slots appended in a cycle are in different banks. The slots
+               form a ring that every lane in C advances by one, appended or not,
+               so a body starts at any slot and wraps from 47 to 0. A lane's slot
+               never waits for the capture decisions of its cycle
 Block records  Up to 16 records in flops: start address (bits 47:1), skip flag,
                end parcel, taken flag, dangle flag, the mask of parcels at which
                a control transfer ends, the end of the first ``JAL`` or ``CALL``,
@@ -101,8 +104,8 @@ Block records  Up to 16 records in flops: start address (bits 47:1), skip flag,
                the last
 Body state     Record count, expected record index, state (empty, capturing,
                captured), head, tail, overflow tail, fresh flag, the context of
-               the capture (privilege, translation mode, ASID) and the pointer of
-               the last loop-buffer block issued
+               the capture (privilege, translation mode, ASID), the next slot of
+               the ring and the pointer of the last loop-buffer block issued
 =============  ==================================================================
 
 Capture
@@ -259,15 +262,19 @@ lies in the next window, the taken flag from ``pred_taken`` of its last
 micro-op when it does not dangle, a bit of ``cfi_end`` at the end parcel
 of every micro-op with a control-transfer kind that ends in the window,
 and the end of its first ``JAL`` or ``CALL`` that ends in the window. A
-block is a trigger when it is taken, its last micro-op is a ``BR`` or
-``JAL`` with an immediate of zero or less. Its head is that micro-op's ``pc`` plus the immediate, and
-its tail is that ``pc``. A block completes the body when it is taken and
-its last micro-op's ``pc`` is the tail.
+redirect that drops a block ends it, so lanes with its pointer that arrive
+later form a new block. A block is a trigger when it is taken and its last
+micro-op is a ``BR`` or ``JAL`` with an immediate of zero or less. Its head
+is that micro-op's ``pc`` plus the immediate, and its tail is that ``pc``.
+A block completes the body when it is taken and its last micro-op's ``pc``
+is the tail.
 
 The capture side registers the four D1 lanes and appends them in the next
 cycle (C). A body completed by lanes presented in cycle ``t`` is appended
 in ``t + 1``, is in state captured with ``e`` = 0 from ``t + 2``, and can
-hit from that cycle on. ``ev_capture`` is high in ``t + 2``. A D1 group
+hit from that cycle on. ``ev_capture`` is high in ``t + 2``. The slots
+appended in C reach the banks in ``t + 2``, before any read of the body. A
+D1 group
 holds at most two blocks, the rest of one and the start of the next, and
 they are appended in order within the cycle. A block whose start is
 appended while an earlier block has no last micro-op abandons the capture.
@@ -297,7 +304,9 @@ Within a cycle the redirect and the lanes act first, and an issue with
 ``lk_issue_lb`` then loads the register, except that ``rd_all`` and
 ``fence_hold`` clear it (fetch issues no block with them).
 A trigger starts no capture while the valid bit is set and the pointer is
-younger than the trigger's.
+younger than the trigger's, nor in a cycle with ``lk_issue_lb``, because
+that block is younger than every lane in C and holds an index into the
+body that the capture would replace.
 
 ``e`` changes at the end of a cycle, with the first matching row, where
 the state is the state at the start of the cycle:
@@ -319,25 +328,26 @@ differs from the body's. The context is ``{ASID, priv, MODE}`` registered
 from ``priv`` and ``satp`` every cycle, with ASID and MODE zero in machine
 mode and in Bare mode, so a change in cycle ``t`` stops hits from
 ``t + 1`` and empties the body at the end of ``t + 1``. A discard event
-empties a body that is captured or capturing and clears the lanes held in
-C.
+empties a body that is captured or capturing, and the lanes in C in its
+cycle are neither appended nor examined as triggers.
 
 A supply runs from an issue with ``lk_issue_lb`` to the next end of supply,
 discard event or start of a capture, which counts one end of supply by the
 first matching cause: discard (a discard event or the start of a capture,
 which replaces the body), predictor flush, redirect, mismatch (``dl_fail``
-or an issue without ``lk_issue_lb``). An event in a cycle with no supply running
-counts nothing. An issue with ``lk_issue_lb`` in a cycle with an end of
+or an issue without ``lk_issue_lb``). An event in a cycle with no supply
+running counts nothing. An issue with ``lk_issue_lb`` in a cycle with an end of
 supply or discard event starts no supply. Counter 17 counts a discard event
 that empties a captured body. A capture that replaces a captured body is
 not counted there.
 
 IF1 reads the slots of ``read_index`` in state captured, and IF2 presents
 them in the next cycle. ``cmp_ok`` is high when the read was made in state
-captured and the state is still captured. Slots are read only in state
-captured and written in state capturing and in the cycle a capture starts,
-so a read that meets a write is never used. The overflow tail is cleared
-by reset only. The assertions of the unit are in
+captured and the state is still captured. The slots appended in C, in
+state capturing or in the cycle a capture starts, are written into the
+banks in the next cycle, and no read is made in a cycle with such a write
+(``cmp_ok`` is then low in the cycle after). A read therefore never meets a
+write. The overflow tail is cleared by reset only. The assertions of the unit are in
 ``dv/lbuf/hf_lbuf_checker.sv``, which binds itself to every ``hf_lbuf``.
 
 Connection

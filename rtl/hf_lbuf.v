@@ -96,9 +96,11 @@ module hf_lbuf (
   wire [REC_W-1:0] last_record;
   wire started;
   wire completed;
+  wire body_done;
   wire [1:0] rec_we;
   wire [2*REC_W-1:0] rec_widx;
   wire [2*R_W-1:0] rec_wdata;
+  wire may_append;
   wire [BANKS-1:0] bank_we;
   wire [BANKS*ROW_W-1:0] bank_waddr;
   wire [BANKS*SLOT_W-1:0] bank_wdata;
@@ -128,9 +130,11 @@ module hf_lbuf (
       .last_record(last_record),
       .started(started),
       .completed(completed),
+      .body_done(body_done),
       .rec_we(rec_we),
       .rec_widx(rec_widx),
       .rec_wdata(rec_wdata),
+      .may_append(may_append),
       .bank_we(bank_we),
       .bank_waddr(bank_waddr),
       .bank_wdata(bank_wdata)
@@ -163,11 +167,11 @@ module hf_lbuf (
       lk_va[VA_W-1:1] == record_reg[0][`HF_LB_R_START+:START_W];
 
   always @(posedge clk) begin
-    if (!rst_n || discard || started) begin
+    if (!rst_n || discard) begin
       fresh_reg <= 1'b0;
-    end else if (completed) begin
+    end else if (body_done) begin
       fresh_reg <= 1'b1;
-    end else if (head_issue) begin
+    end else if (started || head_issue) begin
       fresh_reg <= 1'b0;
     end
   end
@@ -215,11 +219,37 @@ module hf_lbuf (
     end
   end
 
+  // The slot writes of C reach the banks one cycle later, which keeps the lane steering
+  // of C off the bank flops. A read in that cycle is not made, and no lookup can hit
+  // then anyway, because the body becomes captured at the end of C at the earliest.
+  reg [ BANKS-1:0] write_we_reg;
+  reg [ ROW_W-1:0] write_row_reg [0:BANKS-1];
+  reg [SLOT_W-1:0] write_slot_reg[0:BANKS-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_we_reg <= {BANKS{1'b0}};
+    end else begin
+      write_we_reg <= bank_we;
+    end
+  end
+
+  // the data load with any lanes that a capture may take, so their enable is shallow
+  always @(posedge clk) begin : write_stage
+    integer b;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (may_append) begin
+        write_row_reg[b]  <= bank_waddr[ROW_W*b+:ROW_W];
+        write_slot_reg[b] <= bank_wdata[SLOT_W*b+:SLOT_W];
+      end
+    end
+  end
+
   // IF1: the record's slots, one row of each bank it uses
   wire [R_W-1:0] read_record = record_reg[read_index];
   wire [POS_W-1:0] read_first = read_record[`HF_LB_R_FIRST+:POS_W];
   wire [CNT_W-1:0] read_count = read_record[`HF_LB_R_COUNT+:CNT_W];
-  wire read_ok = read_valid && captured;
+  wire read_ok = read_valid && captured && !(|write_we_reg);
   wire unused_read = ^read_record[`HF_LB_R_START+:START_W];
   wire [SLOT_W-1:0] bank_rdata[0:BANKS-1];
   wire [BANKS-1:0] bank_re;
@@ -230,7 +260,8 @@ module hf_lbuf (
       wire [BANK_W-1:0] offset = gb[BANK_W-1:0] - read_first[BANK_W-1:0];
       wire used = {1'b0, offset} < read_count;
       wire [BANK_W:0] reach = {1'b0, read_first[BANK_W-1:0]} + {1'b0, offset};
-      wire [ROW_W-1:0] row = read_first[POS_W-1:BANK_W] + {{(ROW_W - 1) {1'b0}}, reach[BANK_W]};
+      wire [ROW_W-1:0] next_row = read_first[POS_W-1:BANK_W] + {{(ROW_W - 1) {1'b0}}, reach[BANK_W]};
+      wire [ROW_W-1:0] row = next_row == ROWS[ROW_W-1:0] ? {ROW_W{1'b0}} : next_row;
 
       assign bank_re[gb] = read_ok && used;
 
@@ -243,9 +274,9 @@ module hf_lbuf (
           .re(bank_re[gb]),
           .raddr(row),
           .rdata(bank_rdata[gb]),
-          .we(bank_we[gb]),
-          .waddr(bank_waddr[ROW_W*gb+:ROW_W]),
-          .wdata(bank_wdata[SLOT_W*gb+:SLOT_W])
+          .we(write_we_reg[gb]),
+          .waddr(write_row_reg[gb]),
+          .wdata(write_slot_reg[gb])
       );
     end
   endgenerate
