@@ -212,7 +212,9 @@ package hf_lbuf_model_pkg;
     int refetch_suspect;
     bit dropped_open[ptr_t];
 
-    // IF1 read
+    // IF1 read, and slots appended in C that reach the banks in the next cycle
+    bit appended;
+    bit written_reg;
     bit read_pending;
     lb_record read_record;
 
@@ -234,6 +236,8 @@ package hf_lbuf_model_pkg;
     int n_blocked_supplying;
     int n_blocked_overflow;
     int n_blocked_fresh;
+    int n_blocked_issue;
+    int n_read_skipped;
     int max_body_uops;
     int max_body_blocks;
 
@@ -258,6 +262,8 @@ package hf_lbuf_model_pkg;
       refetch_suspect = 0;
       dropped_open.delete();
       read_pending = 0;
+      appended = 0;
+      written_reg = 0;
       ev_capture_reg = 0;
       ev_discard_reg = 0;
       ev_end_reg = END_NONE;
@@ -367,6 +373,7 @@ package hf_lbuf_model_pkg;
         open.uops.push_back(u);
 
         if (state == LB_CAPTURING) begin
+          appended = 1;
           capture_youngest = p;
           if (body_uops == BodyUops) abandon("over 48 micro-ops", 1);
           else body_uops++;
@@ -396,6 +403,7 @@ package hf_lbuf_model_pkg;
           end else if (state != LB_CAPTURING && is_trigger(u) && !open.named) begin
             if (supply_ptr_valid && younger(supply_ptr, p)) n_blocked_supplying++;
             else if (overflow_valid && overflow_tail == uop_pc(u)) n_blocked_overflow++;
+            else if (in.lk_issue && in.lk_issue_lb) n_blocked_issue++;
             else if (fresh && state == LB_CAPTURED && tail == uop_pc(u)) begin
               n_blocked_fresh++;
               if (fresh_one_group) fresh_suspect = 2000;
@@ -440,14 +448,16 @@ package hf_lbuf_model_pkg;
           (state != LB_EMPTY && context_reg != body_context);
       end_event = in.rd_valid || in.pred_flush || in.dl_fail || (in.lk_issue && !in.lk_issue_lb);
 
-      // IF1 read, presented in the next cycle
-      read_pending = in.read_valid && state == LB_CAPTURED;
+      // IF1 read, presented in the next cycle; no read is made while appended slots are written
+      read_pending = in.read_valid && state == LB_CAPTURED && !written_reg;
+      if (in.read_valid && state == LB_CAPTURED && written_reg) n_read_skipped++;
       if (read_pending) read_record = body[in.read_index];
       if (in.lk_issue && in.lk_issue_lb) n_issue_lb++;
       if (hit(in)) n_hit++;
 
       // capture
       ev_capture_replaced_reg = 0;
+      appended = 0;
       if (!discard) begin
         append_lanes(in, completed, started);
         if (in.rd_valid && (state == LB_CAPTURING || completed) &&
@@ -498,6 +508,7 @@ package hf_lbuf_model_pkg;
       end
       if (fresh_suspect > 0) fresh_suspect--;
       if (refetch_suspect > 0) refetch_suspect--;
+      written_reg = appended;
       ev_capture_reg = completed;
       ev_discard_reg = discard && captured_before;
 
