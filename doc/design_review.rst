@@ -956,4 +956,4 @@ below is in the document. No RTL of E exists yet.
      - A body is fresh from its completion until an IF0 issue in state
        captured at its head. Only a fresh body refuses a trigger with its
        own tail.
-     - ``make test-lbuf-smoke`` (both cases)
+     - ``make test-lbuf-smoke`` (both cases), ``make test-lbuf`` (fresh)
