@@ -282,9 +282,10 @@ A block is examined as a trigger in the cycle its last micro-op is
 appended, after the effects of the older block of the same group. A block
 that completes a body is not a trigger.
 
-A block is named by a redirect in a cycle in which any of its lanes is in
-D1 or in C and ``rd_valid`` is high with ``rd_all`` set or ``rd_ptr`` at the
-block's pointer or older. A capture is abandoned when an appended block or
+A block is named by a redirect in a cycle from the one in which its first
+lane is in D1 to the one in which its last lane is in C, including cycles
+between its groups, when ``rd_valid`` is high with ``rd_all`` set or
+``rd_ptr`` at the block's pointer or older. A capture is abandoned when an appended block or
 the trigger is named, in any cycle before the body completes. A named block
 starts no capture, except that a block named only in the C cycle of its
 last lane starts a capture that is abandoned in the same cycle, so a
