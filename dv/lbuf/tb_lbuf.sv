@@ -321,7 +321,7 @@ package hf_lbuf_tb_pkg;
 
     bit followup;
     ptr_t followup_ptr;
-    bit hold_named = 1;
+    bit hold_named;
     bit raw;
     int fence_pct = 0;
     longint trace_from = -1;
@@ -518,9 +518,6 @@ package hf_lbuf_tb_pkg;
       else begin
         int index = $urandom_range(flight.size() - 1);
 
-        // a kept block named while part of it is in decode is left to the directed test
-        if (index == 0 && d1_open && kind != 2 && kind != 3) kind = 2;
-        if (kind == 4 && flight.size() == 1 && d1_open) kind = 2;
         case (kind)
           1: redirect_named(in, index, 1, 0);
           2: redirect_named(in, index, 1, 1);
@@ -563,11 +560,9 @@ package hf_lbuf_tb_pkg;
         sb.count("redirect_registered");
       end
       followup = 0;
-      // Random redirects and fences wait while a block is part-way through decode, because
-      // dropping it there meets case refetched_block, which the refetch test covers.
-      if (!in.rd_valid && redirect_pct > 0 && !d1_open && $urandom_range(999) < redirect_pct * 10)
+      if (!in.rd_valid && redirect_pct > 0 && $urandom_range(999) < redirect_pct * 10)
         random_redirect(in);
-      if (!fence_hold && fence_pct > 0 && !d1_open && $urandom_range(999) < fence_pct) begin
+      if (!fence_hold && fence_pct > 0 && $urandom_range(999) < fence_pct) begin
         fence_hold = 1;
         fence_left = $urandom_range(5, 2);
         in.fence_hold = 1;
@@ -576,7 +571,7 @@ package hf_lbuf_tb_pkg;
       end
       if (!in.pred_flush && flush_pct > 0 && $urandom_range(999) < flush_pct) begin
         in.pred_flush = 1;
-        if (!in.rd_valid && !d1_open && $urandom_range(1)) redirect_all(in);
+        if (!in.rd_valid && $urandom_range(1)) redirect_all(in);
         sb.count("pred_flush");
       end
       if (in.fence_hold) begin
@@ -1483,6 +1478,47 @@ module tb_lbuf;
     need("ev_capture", 4);
   endtask
 
+  // A kept block named in a cycle in which none of its lanes is in D1 or C (between two of its
+  // groups) is not named by the Cycle rules, so as a tail it starts a capture.
+  task automatic test_gap();
+    lb_loop l;
+    lb_in in;
+    lb_code first;
+    lb_code rest;
+    ptr_t p;
+    env.reset(2);
+    env.raw = 1;
+    env.sb.override_kind = "named_between_groups";
+    for (int k = 0; k < 3; k++) begin
+      l = simple_loop(80 + k, '{3, 4});
+      p = env.ptr;
+      first = l.body[1].copy();
+      first.uops = first.uops[0:1];
+      rest = l.body[1].copy();
+      rest.uops = rest.uops[2:3];
+      in = lanes_of('{first}, '{p});
+      in.lane_last[1] = 0;
+      raw_cycle(in);
+      raw_cycle(env.blank());
+      in = env.blank();
+      in.lk_va = va_t'({$urandom, $urandom});
+      in.rd_valid = 1;
+      in.rd_keep = 1;
+      in.rd_ptr = p;
+      raw_cycle(in);
+      raw_cycle(lanes_of('{rest}, '{p}));
+      raw_cycle(lanes_of('{l.body[0]}, '{next_ptr(p)}));
+      raw_cycle(lanes_of('{l.body[1]}, '{next_ptr(next_ptr(p))}));
+      env.ptr = next_ptr(next_ptr(next_ptr(p)));
+      raw_cycle(env.blank());
+      raw_cycle(env.blank());
+    end
+    env.raw = 0;
+    env.run(3);
+    env.sb.override_kind = "";
+    need("ev_capture", 3);
+  endtask
+
   task automatic test_random();
     env.reset(3);
     for (int phase = 0; phase < 40; phase++) begin
@@ -1516,7 +1552,6 @@ module tb_lbuf;
         env.run($urandom_range(100, 10));
         env.priv = `HF_PRIV_S;
         env.satp = {4'd8, 16'($urandom_range(3)), 44'h0};
-        while (env.d1_open) env.step();
         env.redirect_all(env.next_in());
       end
       if (phase % 5 == 2) begin
@@ -1575,6 +1610,7 @@ module tb_lbuf;
       "spread": test_spread();
       "reuse": test_reuse();
       "refetch": test_refetch();
+      "gap": test_gap();
       "reset": test_reset();
       "random": test_random();
       default: begin
