@@ -285,14 +285,16 @@ that completes a body is not a trigger.
 A block is named by a redirect in a cycle from the one in which its first
 lane is in D1 to the one in which its last lane is in C, including cycles
 between its groups, when ``rd_valid`` is high with ``rd_all`` set or
-``rd_ptr`` at the block's pointer or older. A capture is abandoned when an appended block or
-the trigger is named, in any cycle before the body completes. A named block
-starts no capture, except that a block named only in the C cycle of its
-last lane starts a capture that is abandoned in the same cycle, so a
-captured body is discarded. That redirect arrives too late in the cycle to
-decide where the lanes go. ``ev_capture`` counts every body completed in C
-whose completing block is not named in that cycle, also when a younger
-block of the same group then starts a capture that replaces it.
+``rd_ptr`` at the block's pointer or older. A capture is abandoned by a
+redirect with ``rd_all``, or with ``rd_ptr`` at or older than the pointer of
+the trigger or of an appended block, in any cycle before the body
+completes. A named block starts no capture, except that a block named only
+in the C cycle of its last lane starts a capture that is abandoned in the
+same cycle, so a captured body is discarded. That redirect arrives too late
+in the cycle to decide where the lanes go. ``ev_capture`` counts every body
+completed in C whose completing block is not named in that cycle, also
+when a younger block of the same group then starts a capture that replaces
+it.
 
 The loop buffer is supplying, for the capture rules, while a loop-buffer
 block that is younger than the trigger may still read its record. A
