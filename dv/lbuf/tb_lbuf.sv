@@ -1210,7 +1210,29 @@ module tb_lbuf;
       env.raw = 0;
       env.run(3);
     end
-    need_model("capture abandoned by a redirect", env.model.n_abandon["redirect"], 3);
+    // the same redirects in a cycle with no lane of the capture in D1 or C
+    for (int k = 0; k < 3; k++) begin
+      ptr_t p = env.ptr;
+      lb_in in;
+      l = simple_loop(39 + k, '{2, 3, 2});
+      env.raw = 1;
+      raw_cycle(lanes_of('{l.body[2]}, '{p}));
+      raw_cycle(lanes_of('{l.body[0]}, '{next_ptr(p)}));
+      raw_cycle(env.blank());
+      in = env.blank();
+      in.lk_va = va_t'({$urandom, $urandom});
+      in.rd_valid = 1;
+      in.rd_keep = 1;
+      in.rd_ptr = k == 0 ? p : next_ptr(p);
+      in.rd_all = k == 2;
+      raw_cycle(in);
+      raw_cycle(lanes_of('{l.body[1]}, '{next_ptr(next_ptr(p))}));
+      raw_cycle(lanes_of('{l.body[2]}, '{next_ptr(next_ptr(next_ptr(p)))}));
+      env.ptr = next_ptr(next_ptr(next_ptr(next_ptr(p))));
+      env.raw = 0;
+      env.run(3);
+    end
+    need_model("capture abandoned by a redirect", env.model.n_abandon["redirect"], 6);
 
     // a trigger and a lookup in the first cycle after reset
     l = simple_loop(43, '{2, 3});
