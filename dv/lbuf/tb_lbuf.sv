@@ -861,7 +861,7 @@ module tb_lbuf;
   lb_env env;
   string test_name = "random";
   int seed = 1;
-  longint max_cycles = 400000;
+  longint max_cycles = 2000000;
   longint cycles;
   int unmet;
   string known_arg;
@@ -1541,9 +1541,9 @@ module tb_lbuf;
     need("ev_capture", 3);
   endtask
 
-  task automatic test_random();
+  task automatic test_random(int phases = 40);
     env.reset(3);
-    for (int phase = 0; phase < 40; phase++) begin
+    for (int phase = 0; phase < phases; phase++) begin
       int counts[$];
       exit_e kinds[$];
       lb_loop l;
@@ -1552,7 +1552,7 @@ module tb_lbuf;
         counts.push_back($urandom_range(Parcels, 1));
         kinds.push_back(exit_e'($urandom_range(2)));
       end
-      l = new(region(20 + phase), counts, kinds, $urandom_range(Parcels - 1));
+      l = new(region(100 + phase), counts, kinds, $urandom_range(Parcels - 1));
       env.issue_pct = $urandom_range(100, 40);
       env.lanes_pct = $urandom_range(100, 40);
       env.replay_pct = $urandom_range(15);
@@ -1563,7 +1563,7 @@ module tb_lbuf;
       env.deliver_wait_pct = $urandom_range(50);
       env.max_flight = $urandom_range(12, 2);
       env.fence_pct = $urandom_range(1) ? $urandom_range(4, 1) : 0;
-      env.push_straight(region(60 + phase), $urandom_range(3));
+      env.push_straight(region(600 + phase), $urandom_range(3));
       env.push_loop(l, $urandom_range(40, 5));
       if (phase % 4 == 3) begin
         env.run($urandom_range(200, 20));
@@ -1635,6 +1635,7 @@ module tb_lbuf;
       "gap": test_gap();
       "reset": test_reset();
       "random": test_random();
+      "soak": test_random(400);
       default: begin
         $display("FAIL lbuf.%s: unknown test", test_name);
         $fatal(1);
