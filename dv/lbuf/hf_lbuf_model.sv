@@ -237,6 +237,7 @@ package hf_lbuf_model_pkg;
     int n_blocked_overflow;
     int n_blocked_fresh;
     int n_blocked_issue;
+    int n_blocked_named;
     int n_read_skipped;
     int max_body_uops;
     int max_body_blocks;
@@ -400,7 +401,9 @@ package hf_lbuf_model_pkg;
             n_capture++;
             if (body_uops > max_body_uops) max_body_uops = body_uops;
             if (body.size() > max_body_blocks) max_body_blocks = body.size();
-          end else if (state != LB_CAPTURING && is_trigger(u) && !open.named) begin
+          end else if (state != LB_CAPTURING && is_trigger(u) && open.named) begin
+            n_blocked_named++;
+          end else if (state != LB_CAPTURING && is_trigger(u)) begin
             if (supply_ptr_valid && younger(supply_ptr, p)) n_blocked_supplying++;
             else if (overflow_valid && overflow_tail == uop_pc(u)) n_blocked_overflow++;
             else if (in.lk_issue && in.lk_issue_lb) n_blocked_issue++;
@@ -471,6 +474,9 @@ package hf_lbuf_model_pkg;
           end
           abandon("redirect");
         end
+
+        // an open block is named between its groups as well
+        if (open != null && in.names(open.ptr)) open.named = 1;
 
         // the lanes of a dropped block that come later belong to a new instance of it
         if (open != null && in.drops(open.ptr)) begin

@@ -1500,8 +1500,7 @@ module tb_lbuf;
     need("ev_capture", 4);
   endtask
 
-  // A kept block named in a cycle in which none of its lanes is in D1 or C (between two of its
-  // groups) is not named by the Cycle rules, so as a tail it starts a capture.
+  // a kept tail named between two of its groups is named, so it starts no capture
   task automatic test_gap();
     lb_loop l;
     lb_in in;
@@ -1510,7 +1509,6 @@ module tb_lbuf;
     ptr_t p;
     env.reset(2);
     env.raw = 1;
-    env.sb.override_kind = "named_between_groups";
     for (int k = 0; k < 3; k++) begin
       l = simple_loop(80 + k, '{3, 4});
       p = env.ptr;
@@ -1537,8 +1535,7 @@ module tb_lbuf;
     end
     env.raw = 0;
     env.run(3);
-    env.sb.override_kind = "";
-    need("ev_capture", 3);
+    need_model("tails named between their groups", env.model.n_blocked_named, 3);
   endtask
 
   task automatic test_random(int phases = 40);

@@ -6,7 +6,7 @@ LBUF_RUN := +verilator+rand+reset+2 +verilator+seed+19
 
 # Known issues of the RTL, as a comma-separated list of mismatch classes. A test whose only
 # mismatches fall in these classes reports XFAIL and does not fail the target.
-LBUF_KNOWN := named_between_groups
+LBUF_KNOWN :=
 
 .PHONY: test-lbuf test-lbuf-smoke
 test-lbuf: $(LBUF_BUILD)/tb_lbuf/Vtb_lbuf
