@@ -861,7 +861,7 @@ module tb_lbuf;
   lb_env env;
   string test_name = "random";
   int seed = 1;
-  longint max_cycles = 400000;
+  longint max_cycles = 2000000;
   longint cycles;
   int unmet;
   string known_arg;
@@ -1210,7 +1210,29 @@ module tb_lbuf;
       env.raw = 0;
       env.run(3);
     end
-    need_model("capture abandoned by a redirect", env.model.n_abandon["redirect"], 3);
+    // the same redirects in a cycle with no lane of the capture in D1 or C
+    for (int k = 0; k < 3; k++) begin
+      ptr_t p = env.ptr;
+      lb_in in;
+      l = simple_loop(39 + k, '{2, 3, 2});
+      env.raw = 1;
+      raw_cycle(lanes_of('{l.body[2]}, '{p}));
+      raw_cycle(lanes_of('{l.body[0]}, '{next_ptr(p)}));
+      raw_cycle(env.blank());
+      in = env.blank();
+      in.lk_va = va_t'({$urandom, $urandom});
+      in.rd_valid = 1;
+      in.rd_keep = 1;
+      in.rd_ptr = k == 0 ? p : next_ptr(p);
+      in.rd_all = k == 2;
+      raw_cycle(in);
+      raw_cycle(lanes_of('{l.body[1]}, '{next_ptr(next_ptr(p))}));
+      raw_cycle(lanes_of('{l.body[2]}, '{next_ptr(next_ptr(next_ptr(p)))}));
+      env.ptr = next_ptr(next_ptr(next_ptr(next_ptr(p))));
+      env.raw = 0;
+      env.run(3);
+    end
+    need_model("capture abandoned by a redirect", env.model.n_abandon["redirect"], 6);
 
     // a trigger and a lookup in the first cycle after reset
     l = simple_loop(43, '{2, 3});
@@ -1478,8 +1500,7 @@ module tb_lbuf;
     need("ev_capture", 4);
   endtask
 
-  // A kept block named in a cycle in which none of its lanes is in D1 or C (between two of its
-  // groups) is not named by the Cycle rules, so as a tail it starts a capture.
+  // a kept tail named between two of its groups is named, so it starts no capture
   task automatic test_gap();
     lb_loop l;
     lb_in in;
@@ -1488,7 +1509,6 @@ module tb_lbuf;
     ptr_t p;
     env.reset(2);
     env.raw = 1;
-    env.sb.override_kind = "named_between_groups";
     for (int k = 0; k < 3; k++) begin
       l = simple_loop(80 + k, '{3, 4});
       p = env.ptr;
@@ -1515,13 +1535,12 @@ module tb_lbuf;
     end
     env.raw = 0;
     env.run(3);
-    env.sb.override_kind = "";
-    need("ev_capture", 3);
+    need_model("tails named between their groups", env.model.n_blocked_named, 3);
   endtask
 
-  task automatic test_random();
+  task automatic test_random(int phases = 40);
     env.reset(3);
-    for (int phase = 0; phase < 40; phase++) begin
+    for (int phase = 0; phase < phases; phase++) begin
       int counts[$];
       exit_e kinds[$];
       lb_loop l;
@@ -1530,7 +1549,7 @@ module tb_lbuf;
         counts.push_back($urandom_range(Parcels, 1));
         kinds.push_back(exit_e'($urandom_range(2)));
       end
-      l = new(region(20 + phase), counts, kinds, $urandom_range(Parcels - 1));
+      l = new(region(100 + phase), counts, kinds, $urandom_range(Parcels - 1));
       env.issue_pct = $urandom_range(100, 40);
       env.lanes_pct = $urandom_range(100, 40);
       env.replay_pct = $urandom_range(15);
@@ -1541,7 +1560,7 @@ module tb_lbuf;
       env.deliver_wait_pct = $urandom_range(50);
       env.max_flight = $urandom_range(12, 2);
       env.fence_pct = $urandom_range(1) ? $urandom_range(4, 1) : 0;
-      env.push_straight(region(60 + phase), $urandom_range(3));
+      env.push_straight(region(600 + phase), $urandom_range(3));
       env.push_loop(l, $urandom_range(40, 5));
       if (phase % 4 == 3) begin
         env.run($urandom_range(200, 20));
@@ -1613,6 +1632,7 @@ module tb_lbuf;
       "gap": test_gap();
       "reset": test_reset();
       "random": test_random();
+      "soak": test_random(400);
       default: begin
         $display("FAIL lbuf.%s: unknown test", test_name);
         $fatal(1);
