@@ -187,7 +187,7 @@ module hf_fetch (
   wire [WIN_W-1:0] ic_cmp_data;
   wire ic_cmp_wait;
   wire [ID_W-1:0] ic_cmp_id;
-  wire ic_cmp_alloc;
+  wire ic_ev_miss;
   wire ic_fl_valid;
   wire [ID_W-1:0] ic_fl_id;
   wire ic_fl_install;
@@ -202,10 +202,6 @@ module hf_fetch (
   wire [VA_W-1:0] if2_va_reg;
   wire [XC_W-1:0] if2_cause_reg;
   wire if2_uc_reg;
-  wire if2_tlb_hit_reg;
-  wire if2_tlb_wait_reg;
-  wire if2_tlb_walk_reg;
-  wire [PPN_W-1:0] if2_tlb_ppn_reg;
   wire if2_live;
   wire if2_fault;
   wire [XC_W-1:0] if2_fault_cause;
@@ -219,7 +215,8 @@ module hf_fetch (
   wire head_held;
   wire pop;
   wire head_skip;
-  wire reread = ic_cmp_reread;
+  // the icache reports the need, and performs the reread under the same two inputs
+  wire reread = ic_cmp_reread && reread_ok && ic_cmp_valid;
 
   wire [2:0] out_count;
 
@@ -296,9 +293,9 @@ module hf_fetch (
       .deliver(deliver),
       .if2_fault(if2_fault),
       .if2_fault_cause(if2_fault_cause),
-      .if2_tlb_hit(if2_tlb_hit_reg),
-      .if2_tlb_wait(if2_tlb_wait_reg),
-      .if2_tlb_walk(if2_tlb_walk_reg),
+      .if2_tlb_hit(tlb_hit),
+      .if2_tlb_wait(tlb_wait),
+      .if2_tlb_walk(tlb_walk_id),
       .uc_cmp_ok(uc_cmp_ok),
       .ic_cmp_hit(ic_cmp_hit),
       .if2_hit(if2_hit),
@@ -458,9 +455,6 @@ module hf_fetch (
       .tlb_hit(tlb_hit),
       .tlb_fault(tlb_fault),
       .tlb_cause(tlb_cause),
-      .tlb_ppn(tlb_ppn),
-      .tlb_wait(tlb_wait),
-      .tlb_walk_id(tlb_walk_id),
       .fb_head(fb_head),
       .fb_count(fb_count),
       .slot_epoch(if2_epoch),
@@ -469,7 +463,7 @@ module hf_fetch (
       .head_ptr(head_ptr),
       .ic_cmp_hit(ic_cmp_hit),
       .ic_cmp_way_read(ic_cmp_way_read),
-      .ic_cmp_reread(ic_cmp_reread),
+      .ic_cmp_reread(reread),
       .uc_busy(uc_busy),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
@@ -482,10 +476,6 @@ module hf_fetch (
       .if2_va_reg(if2_va_reg),
       .if2_cause_reg(if2_cause_reg),
       .if2_uc_reg(if2_uc_reg),
-      .if2_tlb_hit_reg(if2_tlb_hit_reg),
-      .if2_tlb_wait_reg(if2_tlb_wait_reg),
-      .if2_tlb_walk_reg(if2_tlb_walk_reg),
-      .if2_tlb_ppn_reg(if2_tlb_ppn_reg),
       .live(if2_live),
       .fault(if2_fault),
       .fault_cause(if2_fault_cause),
@@ -577,7 +567,6 @@ module hf_fetch (
   wire [VA_W-1:0] pf_probe_va;
   wire pf_cmp_probe;
   wire pf_cmp_valid;
-  wire [PPN_W-1:0] pf_cmp_tag;
   wire ic_pf_room;
   wire ic_ev_pf_issue;
   wire ic_ev_pf_used;
@@ -593,18 +582,20 @@ module hf_fetch (
       .fq_valid(pf_valid),
       .fq_start_pc(pf_start_pc),
       .fq_ready(pf_ready),
-      .port_free(!ic_rd_valid && ic_rd_ready),
+      .port_free(!ic_rd_valid && ic_rd_ready && !reread),
       .room(ic_pf_room),
       .lk_hit(tlb_hit),
       .lk_fault(tlb_fault),
-      .lk_ppn(tlb_ppn),
       .wk_done(wk_done),
       .probe_valid(pf_probe_valid),
       .probe_va(pf_probe_va),
       .cmp_probe(pf_cmp_probe),
-      .cmp_valid(pf_cmp_valid),
-      .cmp_tag(pf_cmp_tag)
+      .cmp_valid(pf_cmp_valid)
   );
+
+  // The answer registers load with the IF2 registers of an icache block and with a
+  // probe, and hold through a reread, whose second compare needs the same tag.
+  wire tlb_load = (if1_advance && !reread && !if1_uc_reg) || pf_probe_valid;
 
   hf_itlb u_itlb (
       .clk(clk),
@@ -612,6 +603,7 @@ module hf_fetch (
       .priv(priv),
       .satp(satp),
       .lk_valid(if1_read),
+      .lk_load(tlb_load),
       .lk_va(tlb_lk_va),
       .lk_hit(tlb_hit),
       .lk_fault(tlb_fault),
@@ -651,7 +643,7 @@ module hf_fetch (
       .rd_probe(!ic_rd_valid),
       .pf_room(ic_pf_room),
       .cmp_valid(pf_cmp_probe ? pf_cmp_valid : ic_cmp_valid),
-      .cmp_tag(pf_cmp_probe ? pf_cmp_tag : if2_tlb_ppn_reg),
+      .cmp_tag(tlb_ppn),
       .cmp_hit(ic_cmp_hit),
       .cmp_way(ic_cmp_way),
       .cmp_way_read(ic_cmp_way_read),
@@ -660,7 +652,7 @@ module hf_fetch (
       .cmp_data(ic_cmp_data),
       .cmp_wait(ic_cmp_wait),
       .cmp_id(ic_cmp_id),
-      .cmp_alloc(ic_cmp_alloc),
+      .ev_miss(ic_ev_miss),
       .fl_valid(ic_fl_valid),
       .fl_id(ic_fl_id),
       .fl_install(ic_fl_install),
@@ -691,7 +683,7 @@ module hf_fetch (
   );
 
   // events
-  wire ic_read = ic_rd_valid && ic_rd_ready;
+  wire ic_read = ic_rd_valid && ic_rd_ready && !reread;
   reg [`HF_EV_W-1:0] ev;
   reg [`HF_EV_W-1:0] events_reg;
 
@@ -699,7 +691,7 @@ module hf_fetch (
     ev = {`HF_EV_W{1'b0}};
     ev[`HF_EVF_BLOCK] = new_alloc;
     ev[`HF_EVF_IC_ACCESS] = ic_read;
-    ev[`HF_EVF_IC_MISS] = ic_cmp_alloc;
+    ev[`HF_EVF_IC_MISS] = ic_ev_miss;
     ev[`HF_EVF_WAY1] = (ic_read && if1_one_way_reg) || reread;
     ev[`HF_EVF_WAY4] = ic_read && !if1_one_way_reg;
     ev[`HF_EVF_TLB_MISS] = tlb_ev_miss;

@@ -24,9 +24,6 @@ module hf_fetch_if2 #(
     input wire tlb_hit,
     input wire tlb_fault,
     input wire [`HF_XC_W-1:0] tlb_cause,
-    input wire [`HF_PPN_W-1:0] tlb_ppn,
-    input wire tlb_wait,
-    input wire tlb_walk_id,
     input wire [FB_W-1:0] fb_head,
     input wire [FB_W:0] fb_count,
     input wire [EPOCH_W-1:0] slot_epoch,
@@ -48,10 +45,6 @@ module hf_fetch_if2 #(
     output reg [`HF_VA_W-1:0] if2_va_reg,
     output reg [`HF_XC_W-1:0] if2_cause_reg,
     output reg if2_uc_reg,
-    output reg if2_tlb_hit_reg,
-    output reg if2_tlb_wait_reg,
-    output reg if2_tlb_walk_reg,
-    output reg [`HF_PPN_W-1:0] if2_tlb_ppn_reg,
     output wire live,
     output wire fault,
     output wire [`HF_XC_W-1:0] fault_cause,
@@ -77,8 +70,6 @@ module hf_fetch_if2 #(
   `include "hf_ftq_drop.vh"
 
   reg if2_fault_reg;
-  reg if2_tlb_fault_reg;
-  reg [XC_W-1:0] if2_tlb_cause_reg;
 
   // IF1 to IF2
   always @(posedge clk) begin
@@ -99,14 +90,6 @@ module hf_fetch_if2 #(
       if2_cause_reg <= if1_cause;
       if2_uc_reg <= if1_uc;
     end
-    if (if2_load && !if1_uc) begin
-      if2_tlb_hit_reg   <= tlb_hit;
-      if2_tlb_fault_reg <= tlb_fault;
-      if2_tlb_cause_reg <= tlb_cause;
-      if2_tlb_ppn_reg   <= tlb_ppn;
-      if2_tlb_wait_reg  <= tlb_wait;
-      if2_tlb_walk_reg  <= tlb_walk_id;
-    end
   end
 
   // IF2 outcome
@@ -118,9 +101,10 @@ module hf_fetch_if2 #(
       if2_ptr_reg
   ) && !fence_hold;
   wire ic = !if2_uc_reg;
-  wire tlb_ok = if2_tlb_hit_reg && !if2_tlb_fault_reg;
-  assign fault = ic && (if2_fault_reg || (if2_tlb_hit_reg && if2_tlb_fault_reg));
-  assign fault_cause = if2_fault_reg ? if2_cause_reg : if2_tlb_cause_reg;
+  // the translation comes from the answer registers of the ITLB
+  wire tlb_ok = tlb_hit && !tlb_fault;
+  assign fault = ic && (if2_fault_reg || (tlb_hit && tlb_fault));
+  assign fault_cause = if2_fault_reg ? if2_cause_reg : tlb_cause;
   wire data_ok = ic && !fault && tlb_ok && ic_cmp_hit && ic_cmp_way_read;
   assign way_miss = ic && !fault && tlb_ok && ic_cmp_hit && !ic_cmp_way_read;
   assign hit = live && ic && !fault && tlb_ok && ic_cmp_hit;

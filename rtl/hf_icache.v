@@ -20,7 +20,7 @@ module hf_icache (
     output wire [`HF_WIN_BYTES*8-1:0] cmp_data,
     output wire cmp_wait,
     output wire [`HF_AXI_ID_W-1:0] cmp_id,
-    output wire cmp_alloc,
+    output wire ev_miss,
     output wire fl_valid,
     output wire [`HF_AXI_ID_W-1:0] fl_id,
     output wire fl_install,
@@ -124,9 +124,11 @@ module hf_icache (
   endfunction
 
   // install
-  // a completion under a fence.i invalidate installs nothing, like a no-fill buffer
-  wire done_quiet = done_nofill || inv_all;
-  wire done_fill = done_valid && !done_quiet && !done_error;
+  // A completion under a fence.i invalidate writes nothing, like a no-fill buffer.
+  // The ports report it from flops, without inv_all, because the fetch pipeline is
+  // emptied in that cycle.
+  wire done_ok = done_valid && !done_nofill && !done_error;
+  wire done_fill = done_ok && !inv_all;
   wire [SET_W-1:0] inst_set = done_set;
   wire [WAYS-1:0] inst_set_valid = line_valid_reg[inst_set];
   wire inst_has_free = !(&inst_set_valid);
@@ -149,8 +151,9 @@ module hf_icache (
   reg [WAYS-1:0] way_hit;
   reg [1:0] hit_way;
 
-  assign rd_ready = !done_fill && !reread;
-  wire rd_fire = rd_valid && rd_ready;
+  wire rd_open = !done_ok && !reread;
+  wire rd_fire = rd_valid && rd_open;
+  assign rd_ready = !done_ok;
 
   // arrays
   wire [TAG_W-1:0] tag_rdata[0:WAYS-1];
@@ -235,9 +238,12 @@ module hf_icache (
 
   // A reread leaves the tag arrays idle, so their read data, and with it the
   // compare of the next cycle, still show the line. No install may take the way.
-  assign reread = cmp_valid && cmp_reread_ok && !rd_probe_reg && |way_hit && !ms_held_hit &&
-      !(|(way_hit & rd_ways_reg)) && !done_fill;
-  assign cmp_reread = reread;
+  // The port reports the need from the compare alone, and the fetch pipeline gates
+  // it with the two inputs as the read enable does here.
+  wire reread_want = !rd_probe_reg && |way_hit && !ms_held_hit && !(|(way_hit & rd_ways_reg)) &&
+      !done_ok;
+  assign reread = cmp_valid && cmp_reread_ok && reread_want;
+  assign cmp_reread = reread_want;
 
   // a line still held for a woken block answers from its buffer
   assign cmp_hit = |way_hit || ms_held_hit;
@@ -246,18 +252,18 @@ module hf_icache (
   assign cmp_data = ms_held_hit ? ms_held_data : hit_data;
 
   // miss handling
+  // The wait outcome does not depend on cmp_valid, and only a valid compare acts on it.
   wire demand = cmp_valid && !rd_probe_reg;
-  wire miss = cmp_valid && !cmp_hit;
-  wire merge = miss && ms_match_any && !ms_match_done;
-  wire alloc_demand = miss && !rd_probe_reg && !ms_match_any && ms_free_any;
-  wire alloc_probe = miss && rd_probe_reg && !ms_match_any && ms_room;
+  wire miss_merge = !cmp_hit && ms_match_any && !ms_match_done;
+  wire miss_alloc = !cmp_hit && !ms_match_any && ms_free_any;
+  wire alloc_demand = demand && miss_alloc;
+  wire alloc_probe = cmp_valid && rd_probe_reg && !cmp_hit && !ms_match_any && ms_room;
 
   assign ms_alloc = alloc_demand || alloc_probe;
   assign ms_alloc_prefetch = alloc_probe;
-  assign ms_merge_demand = merge && !rd_probe_reg;
-  assign cmp_wait = (merge || alloc_demand) && !rd_probe_reg;
-  assign cmp_id = merge ? ms_match_id : ms_free_id;
-  assign cmp_alloc = alloc_demand;
+  assign ms_merge_demand = demand && miss_merge;
+  assign cmp_wait = (miss_merge || miss_alloc) && !rd_probe_reg;
+  assign cmp_id = miss_merge ? ms_match_id : ms_free_id;
   assign pf_room = ms_room;
 
   hf_icache_mshr u_mshr (
@@ -371,10 +377,31 @@ module hf_icache (
     end
   end
 
-  assign ev_pf_issue = alloc_probe;
-  assign ev_pf_used  = pf_hit_used || pf_merge_used;
-  assign ev_pf_evict = pf_evict;
-  assign ev_pf_drop  = pf_draining;
+  // events, one cycle after the cycle they describe
+  reg ev_miss_reg;
+  reg ev_pf_issue_reg;
+  reg ev_pf_used_reg;
+  reg ev_pf_evict_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_miss_reg <= 1'b0;
+      ev_pf_issue_reg <= 1'b0;
+      ev_pf_used_reg <= 1'b0;
+      ev_pf_evict_reg <= 1'b0;
+    end else begin
+      ev_miss_reg <= alloc_demand;
+      ev_pf_issue_reg <= alloc_probe;
+      ev_pf_used_reg <= pf_hit_used || pf_merge_used;
+      ev_pf_evict_reg <= pf_evict;
+    end
+  end
+
+  assign ev_miss = ev_miss_reg;
+  assign ev_pf_issue = ev_pf_issue_reg;
+  assign ev_pf_used = ev_pf_used_reg;
+  assign ev_pf_evict = ev_pf_evict_reg;
+  assign ev_pf_drop = pf_draining;
 
   // line valid bits
   integer v;
@@ -396,9 +423,9 @@ module hf_icache (
 
   assign fl_valid = done_valid;
   assign fl_id = done_id;
-  assign fl_install = done_fill;
+  assign fl_install = done_ok;
   assign fl_way = inst_way;
-  assign fl_error = done_valid && !done_quiet && done_error;
+  assign fl_error = done_valid && !done_nofill && done_error;
 
   // rlast is implied by the beat count
   wire unused_ok = &{1'b0, m_axi_rlast, m_axi_rresp[0]};

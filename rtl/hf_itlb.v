@@ -6,6 +6,7 @@ module hf_itlb (
     input wire [1:0] priv,
     input wire [63:0] satp,
     input wire lk_valid,
+    input wire lk_load,
     input wire [`HF_VA_W-1:0] lk_va,
     output wire lk_hit,
     output wire lk_fault,
@@ -156,21 +157,79 @@ module hf_itlb (
 
   // lookup answer
   wire bare_fault = |lk_va[47:44];
-  assign lk_hit = !translate || !canonical || entry_hit;
-  assign lk_fault = translate ? (!canonical || perm_fault) : bare_fault;
-  assign lk_cause = translate ? `HF_XC_IPF : `HF_XC_IAF;
-  assign lk_ppn = translate ? tlb_ppn : lk_va[`HF_PA_W-1:`HF_PAGE_OFF_W];
-  assign lk_wait = translate && canonical && !entry_hit &&
+  wire answer_hit = !translate || !canonical || entry_hit;
+  wire answer_fault = translate ? (!canonical || perm_fault) : bare_fault;
+  wire [`HF_XC_W-1:0] answer_cause = translate ? `HF_XC_IPF : `HF_XC_IAF;
+  wire [PPN_W-1:0] answer_ppn = translate ? tlb_ppn : lk_va[`HF_PA_W-1:`HF_PAGE_OFF_W];
+  wire answer_wait = translate && canonical && !entry_hit &&
       ((cover_any && !cover_done) || walk_start);
-  assign lk_walk_id = cover_any ? cover_id : free_id;
+  wire answer_walk_id = cover_any ? cover_id : free_id;
 
   // walk response
   wire rsp_stale = walk_drop || walk_stale_reg[s_ptw_rsp_id];
   wire rsp_fill = s_ptw_rsp_valid && !rsp_stale && s_ptw_rsp_status == `HF_PTW_OK;
-  assign wk_done = s_ptw_rsp_valid;
-  assign wk_done_id = s_ptw_rsp_id;
-  assign wk_done_fault = s_ptw_rsp_valid && !rsp_stale && s_ptw_rsp_status != `HF_PTW_OK;
-  assign wk_done_cause = (s_ptw_rsp_status == `HF_PTW_AF) ? `HF_XC_IAF : `HF_XC_IPF;
+  wire rsp_fault = s_ptw_rsp_valid && !rsp_stale && s_ptw_rsp_status != `HF_PTW_OK;
+
+  // answer and walk report registers
+  reg lk_hit_reg;
+  reg lk_fault_reg;
+  reg [`HF_XC_W-1:0] lk_cause_reg;
+  reg [PPN_W-1:0] lk_ppn_reg;
+  reg lk_wait_reg;
+  reg lk_walk_id_reg;
+  reg wk_done_reg;
+  reg wk_done_id_reg;
+  reg wk_done_fault_reg;
+  reg [`HF_XC_W-1:0] wk_done_cause_reg;
+  reg ev_miss_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lk_hit_reg  <= 1'b0;
+      lk_wait_reg <= 1'b0;
+    end else if (lk_load) begin
+      lk_hit_reg  <= answer_hit;
+      lk_wait_reg <= answer_wait;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lk_load) begin
+      lk_fault_reg <= answer_fault;
+      lk_cause_reg <= answer_cause;
+      lk_ppn_reg <= answer_ppn;
+      lk_walk_id_reg <= answer_walk_id;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wk_done_reg <= 1'b0;
+      ev_miss_reg <= 1'b0;
+    end else begin
+      wk_done_reg <= s_ptw_rsp_valid;
+      ev_miss_reg <= walk_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_ptw_rsp_valid) begin
+      wk_done_id_reg <= s_ptw_rsp_id;
+      wk_done_fault_reg <= rsp_fault;
+      wk_done_cause_reg <= (s_ptw_rsp_status == `HF_PTW_AF) ? `HF_XC_IAF : `HF_XC_IPF;
+    end
+  end
+
+  assign lk_hit = lk_hit_reg;
+  assign lk_fault = lk_fault_reg;
+  assign lk_cause = lk_cause_reg;
+  assign lk_ppn = lk_ppn_reg;
+  assign lk_wait = lk_wait_reg;
+  assign lk_walk_id = lk_walk_id_reg;
+  assign wk_done = wk_done_reg;
+  assign wk_done_id = wk_done_id_reg;
+  assign wk_done_fault = wk_done_fault_reg;
+  assign wk_done_cause = wk_done_cause_reg;
 
   // fill target
   wire [VPN_W-1:0] fill_vpn = walk_vpn_reg[s_ptw_rsp_id];
@@ -303,7 +362,7 @@ module hf_itlb (
   assign m_ptw_req_valid = req_pending_reg && rst_n;
   assign m_ptw_req_id = req_id_reg;
   assign m_ptw_req_vpn = req_vpn_reg;
-  assign ev_miss = walk_start;
+  assign ev_miss = ev_miss_reg;
 
   // satp PPN, page offsets and the PTE bits other than X, U, G and PPN[31:0]
   wire unused_ok = &{1'b0, satp[43:0], s_ptw_rsp_pte[63:42], s_ptw_rsp_pte[9:6],

@@ -12,17 +12,14 @@ module hf_prefetch (
     input wire room,
     input wire lk_hit,
     input wire lk_fault,
-    input wire [`HF_PPN_W-1:0] lk_ppn,
     input wire wk_done,
     output wire probe_valid,
     output wire [`HF_VA_W-1:0] probe_va,
     output wire cmp_probe,
-    output wire cmp_valid,
-    output wire [`HF_PPN_W-1:0] cmp_tag
+    output wire cmp_valid
 );
 
   localparam VA_W = `HF_VA_W;
-  localparam PPN_W = `HF_PPN_W;
   localparam LINE_LSB = 6;
   localparam LINE_W = VA_W - LINE_LSB;
 
@@ -35,32 +32,36 @@ module hf_prefetch (
   reg last_valid_reg;
   reg [LINE_W-1:0] last_line_reg;
 
-  // compare stage
+  // compare stage (P2)
   reg cmp_probe_reg;
-  reg cmp_ok_reg;
-  reg [PPN_W-1:0] cmp_tag_reg;
 
   wire active = enable && !stop;
   wire same_line = last_valid_reg && block_va_reg[VA_W-1:LINE_LSB] == last_line_reg;
   wire skip = block_valid_reg && active && same_line;
-  wire issue = block_valid_reg && active && !same_line && !blocked_reg && port_free && room;
+  wire issue = block_valid_reg && active && !same_line && !blocked_reg && !cmp_probe_reg &&
+      port_free && room;
+
+  // the ITLB answer of the P1 lookup is registered, so translation is known in P2
   wire translated = lk_hit && !lk_fault;
-  wire done = skip || (issue && translated);
+  wire done = skip || (cmp_probe_reg && translated);
 
   // An untranslated or faulting page parks the block until a walk completes, because
-  // prefetch starts no walk of its own and reports no fault.
-  wire park = issue && !translated;
+  // prefetch starts no walk of its own and reports no fault. A walk response reported
+  // in the P2 cycle wins over the park, since the lookup may have missed its fill.
+  wire park = cmp_probe_reg && !translated;
 
-  // The next block is taken only into a free register or over a block of the line
-  // probed last, so pf_ready depends on flops alone. A block taken in a cycle that
-  // stops prefetch is dropped.
-  assign fq_ready = !block_valid_reg || same_line;
+  // The next block is taken into a free register, over a block of the line probed
+  // last and in the P2 cycle of the held block, so pf_ready depends on flops alone.
+  // A block taken while the held one parks is dropped unprobed, and so is one taken
+  // in a cycle that stops prefetch.
+  assign fq_ready = !block_valid_reg || same_line || cmp_probe_reg;
   wire take = fq_ready && fq_valid;
+  wire load = take && !park;
 
   always @(posedge clk) begin
     if (!rst_n || !active) begin
       block_valid_reg <= 1'b0;
-    end else if (take) begin
+    end else if (load) begin
       block_valid_reg <= 1'b1;
     end else if (done) begin
       block_valid_reg <= 1'b0;
@@ -68,13 +69,13 @@ module hf_prefetch (
   end
 
   always @(posedge clk) begin
-    if (take) begin
+    if (load) begin
       block_va_reg <= fq_start_pc;
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n || !active || wk_done || take) begin
+    if (!rst_n || !active || wk_done || load) begin
       blocked_reg <= 1'b0;
     end else if (park) begin
       blocked_reg <= 1'b1;
@@ -102,21 +103,12 @@ module hf_prefetch (
   always @(posedge clk) begin
     if (!rst_n) begin
       cmp_probe_reg <= 1'b0;
-      cmp_ok_reg <= 1'b0;
     end else begin
       cmp_probe_reg <= issue;
-      cmp_ok_reg <= issue && translated;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (issue) begin
-      cmp_tag_reg <= lk_ppn;
     end
   end
 
   assign cmp_probe = cmp_probe_reg;
-  assign cmp_valid = cmp_ok_reg && active;
-  assign cmp_tag   = cmp_tag_reg;
+  assign cmp_valid = cmp_probe_reg && translated && active;
 
 endmodule

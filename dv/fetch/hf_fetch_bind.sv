@@ -2,10 +2,10 @@ bind hf_icache hf_icache_checker u_icache_checker (
     .clk(clk),
     .rst_n(rst_n),
     .rd_valid(rd_valid),
-    .rd_ready(rd_ready),
+    .rd_ready(rd_open),
     .rd_probe(rd_probe),
     .rd_ways(rd_ways),
-    .cmp_reread(cmp_reread),
+    .cmp_reread(reread),
     .cmp_valid(cmp_valid),
     .cmp_hit(cmp_hit),
     .cmp_way_read(cmp_way_read),
@@ -20,11 +20,11 @@ bind hf_icache hf_icache_checker u_icache_checker (
       g_way[0].u_data_hi.en,
       g_way[0].u_data_lo.en
     }),
-    .cmp_wait(cmp_wait),
-    .cmp_alloc(cmp_alloc),
+    .cmp_wait(cmp_wait && cmp_valid),
+    .cmp_alloc(alloc_demand),
     .cmp_id(cmp_id),
     .fl_valid(fl_valid),
-    .fl_install(fl_install),
+    .fl_install(done_fill),
     .fl_error(fl_error),
     .busy_reg(ms_busy),
     .m_axi_arvalid(m_axi_arvalid),
@@ -81,7 +81,7 @@ bind hf_fetch hf_prefetch_checker u_prefetch_checker (
     .demand_read(ic_rd_valid),
     .demand_compare(ic_cmp_valid),
     .rd_ready(ic_rd_ready),
-    .walk_start(tlb_ev_miss)
+    .walk_start(u_itlb.walk_start)
 );
 
 bind hf_fetch_outq hf_outq_checker u_outq_checker (

@@ -21,7 +21,7 @@ interface hf_icache_if (
   logic [`HF_WIN_BYTES*8-1:0] cmp_data;
   logic cmp_wait;
   logic [`HF_AXI_ID_W-1:0] cmp_id;
-  logic cmp_alloc;
+  logic ev_miss;
 
   logic fl_valid;
   logic [`HF_AXI_ID_W-1:0] fl_id;

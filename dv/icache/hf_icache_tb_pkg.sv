@@ -76,7 +76,7 @@ package hf_icache_tb_pkg;
     half_t cmp_data;
     bit cmp_wait;
     bit [2:0] cmp_id;
-    bit cmp_alloc;
+    bit ev_miss;
     bit fl_valid;
     bit [2:0] fl_id;
     bit fl_install;
@@ -151,6 +151,7 @@ package hf_icache_tb_pkg;
     bit [2:0] e_fl_id;
     bit e_fl_install;
     bit e_fl_error;
+    bit e_install;
     bit [1:0] e_fl_way;
     bit e_victim_plru;
     bit e_hit;
@@ -167,6 +168,12 @@ package hf_icache_tb_pkg;
     miss_e e_miss;
     bit [2:0] e_id;
     bit e_ar_must;
+
+    // events of the previous cycle, which the ports show from registers
+    bit r_miss;
+    bit r_pf_issue;
+    bit r_pf_used;
+    bit r_pf_evict;
 
     function new();
       reset_state();
@@ -194,6 +201,10 @@ package hf_icache_tb_pkg;
       ar_born.delete();
       ar_took_last = 0;
       cmp_now = 0;
+      r_miss = 0;
+      r_pf_issue = 0;
+      r_pf_used = 0;
+      r_pf_evict = 0;
     endfunction
 
     function bit [2:0] plru_of(bit [7:0] s);
@@ -255,14 +266,17 @@ package hf_icache_tb_pkg;
       e_fl_valid = 0;
       e_fl_install = 0;
       e_fl_error = 0;
+      e_install = 0;
       e_victim_plru = 0;
       e_rd_ready = 1;
       e_pf_room = free_count() >= 2;
       if (completing >= 0) begin
         e_fl_valid = 1;
         e_fl_id = completing[2:0];
-        e_fl_install = !err[completing] && !nofill[completing] && !c.inv_all;
-        e_fl_error = err[completing] && !nofill[completing] && !c.inv_all;
+        // the ports report a completion without inv_all, which only stops the install
+        e_fl_install = !err[completing] && !nofill[completing];
+        e_fl_error = err[completing] && !nofill[completing];
+        e_install = e_fl_install && !c.inv_all;
         e_rd_ready = !e_fl_install;
         if (e_fl_install) begin
           int w = -1;
@@ -340,7 +354,7 @@ package hf_icache_tb_pkg;
       end
 
       // an install over a prefetched line that no demand access used
-      if (e_fl_install && valid[bset[completing]][e_fl_way] && pf_line[bset[completing]][e_fl_way])
+      if (e_install && valid[bset[completing]][e_fl_way] && pf_line[bset[completing]][e_fl_way])
         e_pf_evict = !(e_pf_hit_used && pr_set == bset[completing] && e_way == e_fl_way);
 
       // address channel
@@ -354,6 +368,11 @@ package hf_icache_tb_pkg;
         reset_state();
         return;
       end
+
+      r_miss = e_miss == MISS_ALLOC;
+      r_pf_issue = e_pf_issue;
+      r_pf_used = e_pf_used;
+      r_pf_evict = e_pf_evict;
 
       // snapshot of the arrays for the next compare, taken before this cycle's writes
       read = c.rd_valid && c.rd_ready;
@@ -377,7 +396,7 @@ package hf_icache_tb_pkg;
 
       // install and free
       if (completing >= 0) begin
-        if (e_fl_install) begin
+        if (e_install) begin
           int w = e_fl_way;
           bit [7:0] s = bset[completing];
           tag[s][w] = btag[completing];
@@ -388,7 +407,7 @@ package hf_icache_tb_pkg;
           plru_set(s, plru_touch(plru_of(s), e_fl_way[1:0]));
           bway[completing] = e_fl_way;
         end
-        held[completing] = e_fl_install;
+        held[completing] = e_install;
         busy[completing] = 0;
         nofill[completing] = 0;
         completing = -1;
@@ -536,17 +555,17 @@ package hf_icache_tb_pkg;
       // prefetch bookkeeping
       if (c.pf_room != model.e_pf_room)
         fail(c.cycle, $sformatf("pf_room %0d expected %0d", c.pf_room, model.e_pf_room));
-      if (c.ev_pf_issue != model.e_pf_issue || c.ev_pf_used != model.e_pf_used ||
-          c.ev_pf_evict != model.e_pf_evict || c.ev_pf_drop != (model.pf_drain > 0))
+      if (c.ev_pf_issue != model.r_pf_issue || c.ev_pf_used != model.r_pf_used ||
+          c.ev_pf_evict != model.r_pf_evict || c.ev_pf_drop != (model.pf_drain > 0))
         fail(c.cycle, $sformatf(
              "prefetch events issue %0d used %0d evict %0d drop %0d expected %0d %0d %0d %0d",
              c.ev_pf_issue,
              c.ev_pf_used,
              c.ev_pf_evict,
              c.ev_pf_drop,
-             model.e_pf_issue,
-             model.e_pf_used,
-             model.e_pf_evict,
+             model.r_pf_issue,
+             model.r_pf_used,
+             model.r_pf_evict,
              model.pf_drain > 0
              ), "prefetch");
       if (model.e_pf_issue) count("pf_issue");
@@ -587,9 +606,9 @@ package hf_icache_tb_pkg;
                model.bset[model.e_fl_id],
                model.e_victim_plru ? ", pseudo-LRU" : ""
                ));
-        if (model.e_fl_install) count("install");
-        if (model.e_fl_install && model.e_victim_plru) count("install_plru");
-        if (model.e_fl_install && model.bpf[model.e_fl_id]) count("install_prefetch");
+        if (model.e_install) count("install");
+        if (model.e_install && model.e_victim_plru) count("install_plru");
+        if (model.e_install && model.bpf[model.e_fl_id]) count("install_prefetch");
         if (c.inv_all && !model.nofill[model.e_fl_id])
           count(model.err[model.e_fl_id] ? "error_in_inv" : "fill_in_inv");
         if (model.e_fl_error) count("fill_error");
@@ -629,12 +648,12 @@ package hf_icache_tb_pkg;
           if (model.e_held) count("hit_held");
           if (model.e_held && !model.line_valid(c.cmp_tag, model.pr_set)) count("hit_held_evicted");
         end else count("miss");
-        if (c.cmp_valid && c.cmp_hit && (c.cmp_wait || c.cmp_alloc))
-          fail(c.cycle, "cmp_wait or cmp_alloc on a hit");
-        if (!c.cmp_valid && c.cmp_alloc) fail(c.cycle, "cmp_alloc without cmp_valid");
+        if (c.cmp_valid && c.cmp_hit && c.cmp_wait) fail(c.cycle, "cmp_wait on a hit");
         if (!c.cmp_valid && !model.e_hit) count("miss_not_live");
         check_miss(c);
-      end else if (c.cmp_alloc) fail(c.cycle, "cmp_alloc without a read in the previous cycle");
+      end
+      if (c.ev_miss != model.r_miss)
+        fail(c.cycle, $sformatf("ev_miss %0d expected %0d", c.ev_miss, model.r_miss));
 
       check_axi(c);
 
@@ -686,7 +705,6 @@ package hf_icache_tb_pkg;
 
     function void check_miss(ic_cycle c);
       bit exp_wait;
-      bit exp_alloc;
 
       case (model.e_miss)
         MISS_MERGE: count("merge");
@@ -706,17 +724,14 @@ package hf_icache_tb_pkg;
       endcase
       if (model.e_miss == MISS_NONE) return;
       if (model.e_miss == PROBE_ALLOC) count("probe_alloc");
-      exp_wait  = model.e_miss == MISS_MERGE || model.e_miss == MISS_ALLOC;
-      exp_alloc = model.e_miss == MISS_ALLOC;
-      if (c.cmp_wait != exp_wait || c.cmp_alloc != exp_alloc)
+      exp_wait = model.e_miss == MISS_MERGE || model.e_miss == MISS_ALLOC;
+      if (c.cmp_wait != exp_wait)
         fail(c.cycle, $sformatf(
-             "miss of set %0d tag %h: cmp_wait %0d cmp_alloc %0d expected %0d %0d (%s)",
+             "miss of set %0d tag %h: cmp_wait %0d expected %0d (%s)",
              model.pr_set,
              c.cmp_tag,
              c.cmp_wait,
-             c.cmp_alloc,
              exp_wait,
-             exp_alloc,
              model.e_miss.name()
              ));
       else if (exp_wait && c.cmp_id != model.e_id)
@@ -920,7 +935,7 @@ package hf_icache_tb_pkg;
       c.cmp_data = vif.cmp_data;
       c.cmp_wait = vif.cmp_wait;
       c.cmp_id = vif.cmp_id;
-      c.cmp_alloc = vif.cmp_alloc;
+      c.ev_miss = vif.ev_miss;
       c.fl_valid = vif.fl_valid;
       c.fl_id = vif.fl_id;
       c.fl_install = vif.fl_install;

@@ -8,6 +8,7 @@ interface hf_itlb_if (
   logic [63:0] satp;
 
   logic lk_valid;
+  logic lk_load;
   logic [`HF_VA_W-1:0] lk_va;
   logic lk_hit;
   logic lk_fault;

@@ -57,6 +57,7 @@ package hf_itlb_tb_pkg;
   class tl_op;
     bit rst;
     bit lk_valid;
+    bit lk_load;
     va_t va;
     bit flush;
     bit flush_addr_valid;
@@ -71,6 +72,7 @@ package hf_itlb_tb_pkg;
     bit [1:0] priv;
     bit [63:0] satp;
     bit lk_valid;
+    bit lk_load;
     va_t lk_va;
     bit lk_hit;
     bit lk_fault;
@@ -149,6 +151,22 @@ package hf_itlb_tb_pkg;
     int e_fill_entry;
     bit e_fill_rr;
 
+    // answer registers and walk report, as loaded at the end of earlier cycles
+    lookup_e a_kind;
+    bit a_hit;
+    bit a_fault;
+    bit [3:0] a_cause;
+    ppn_t a_ppn;
+    bit a_wait;
+    bit a_walk_id;
+    bit r_done;
+    bit r_done_id;
+    bit r_done_fault;
+    bit [3:0] r_done_cause;
+    bit r_done_stale;
+    bit [1:0] r_done_status;
+    bit r_start;
+
     function new();
       rr_known = 0;
       reset_state();
@@ -176,6 +194,20 @@ package hf_itlb_tb_pkg;
       m.rr = rr;
       m.rr_known = rr_known;
       m.model_errors = model_errors;
+      m.a_kind = a_kind;
+      m.a_hit = a_hit;
+      m.a_fault = a_fault;
+      m.a_cause = a_cause;
+      m.a_ppn = a_ppn;
+      m.a_wait = a_wait;
+      m.a_walk_id = a_walk_id;
+      m.r_done = r_done;
+      m.r_done_id = r_done_id;
+      m.r_done_fault = r_done_fault;
+      m.r_done_cause = r_done_cause;
+      m.r_done_stale = r_done_stale;
+      m.r_done_status = r_done_status;
+      m.r_start = r_start;
       return m;
     endfunction
 
@@ -189,6 +221,10 @@ package hf_itlb_tb_pkg;
       req_vpn.delete();
       req_born.delete();
       rr_known = 0;
+      a_hit = 0;
+      a_wait = 0;
+      r_done = 0;
+      r_start = 0;
     endfunction
 
     function bit entry_match(int i, va_t va, bit [63:0] satp);
@@ -339,6 +375,26 @@ package hf_itlb_tb_pkg;
         return;
       end
 
+      // registered outputs of the next cycle
+      if (c.lk_load) begin
+        a_kind = e_kind;
+        a_hit = e_hit;
+        a_fault = e_fault;
+        a_cause = e_cause;
+        a_ppn = e_ppn;
+        a_wait = e_wait;
+        a_walk_id = e_walk_id;
+      end
+      r_done = c.rsp_valid;
+      if (c.rsp_valid) begin
+        r_done_id = c.rsp_id;
+        r_done_fault = e_done_fault;
+        r_done_cause = e_done_cause;
+        r_done_stale = e_done_stale;
+        r_done_status = c.rsp_status;
+      end
+      r_start = e_start;
+
       // fill and free
       if (c.rsp_valid) begin
         if (e_fill) begin
@@ -398,50 +454,50 @@ package hf_itlb_tb_pkg;
     // mismatches of this copy against the ports, empty when it agrees
     function string compare(tl_cycle c);
       string s = "";
-      if (c.lk_hit != e_hit || c.lk_wait != e_wait)
+      if (c.lk_hit != a_hit || c.lk_wait != a_wait)
         s = {
           s,
           $sformatf(
               " lk_hit %0d lk_wait %0d expected %0d %0d (%s);",
               c.lk_hit,
               c.lk_wait,
-              e_hit,
-              e_wait,
-              e_kind.name()
+              a_hit,
+              a_wait,
+              a_kind.name()
           )
         };
-      else if (e_hit) begin
-        if (c.lk_fault != e_fault)
+      else if (a_hit) begin
+        if (c.lk_fault != a_fault)
           s = {
-            s, $sformatf(" lk_fault %0d expected %0d (%s);", c.lk_fault, e_fault, e_kind.name())
+            s, $sformatf(" lk_fault %0d expected %0d (%s);", c.lk_fault, a_fault, a_kind.name())
           };
-        else if (e_fault && c.lk_cause != e_cause)
-          s = {s, $sformatf(" lk_cause %0d expected %0d;", c.lk_cause, e_cause)};
-        else if (!e_fault && c.lk_ppn != e_ppn)
-          s = {s, $sformatf(" lk_ppn %h expected %h (%s);", c.lk_ppn, e_ppn, e_kind.name())};
-      end else if (e_wait && c.lk_walk_id != e_walk_id)
+        else if (a_fault && c.lk_cause != a_cause)
+          s = {s, $sformatf(" lk_cause %0d expected %0d;", c.lk_cause, a_cause)};
+        else if (!a_fault && c.lk_ppn != a_ppn)
+          s = {s, $sformatf(" lk_ppn %h expected %h (%s);", c.lk_ppn, a_ppn, a_kind.name())};
+      end else if (a_wait && c.lk_walk_id != a_walk_id)
         s = {
-          s, $sformatf(" lk_walk_id %0d expected %0d (%s);", c.lk_walk_id, e_walk_id, e_kind.name())
+          s, $sformatf(" lk_walk_id %0d expected %0d (%s);", c.lk_walk_id, a_walk_id, a_kind.name())
         };
-      if (c.ev_miss != e_start)
-        s = {s, $sformatf(" ev_miss %0d expected %0d;", c.ev_miss, e_start)};
-      if (c.wk_done != c.rsp_valid)
-        s = {s, $sformatf(" wk_done %0d expected %0d;", c.wk_done, c.rsp_valid)};
-      else if (c.rsp_valid) begin
-        if (c.wk_done_id != c.rsp_id) s = {s, $sformatf(" wk_done_id %0d;", c.wk_done_id)};
-        if (c.wk_done_fault != e_done_fault)
+      if (c.ev_miss != r_start)
+        s = {s, $sformatf(" ev_miss %0d expected %0d;", c.ev_miss, r_start)};
+      if (c.wk_done != r_done)
+        s = {s, $sformatf(" wk_done %0d expected %0d;", c.wk_done, r_done)};
+      else if (r_done) begin
+        if (c.wk_done_id != r_done_id) s = {s, $sformatf(" wk_done_id %0d;", c.wk_done_id)};
+        if (c.wk_done_fault != r_done_fault)
           s = {
             s,
             $sformatf(
                 " wk_done_fault %0d expected %0d (status %0d, stale %0d);",
                 c.wk_done_fault,
-                e_done_fault,
-                c.rsp_status,
-                e_done_stale
+                r_done_fault,
+                r_done_status,
+                r_done_stale
             )
           };
-        else if (e_done_fault && c.wk_done_cause != e_done_cause)
-          s = {s, $sformatf(" wk_done_cause %0d expected %0d;", c.wk_done_cause, e_done_cause)};
+        else if (r_done_fault && c.wk_done_cause != r_done_cause)
+          s = {s, $sformatf(" wk_done_cause %0d expected %0d;", c.wk_done_cause, r_done_cause)};
       end
       begin
         bit want = req_id.size() > 0 && req_born[0] < c.cycle;
@@ -781,6 +837,7 @@ package hf_itlb_tb_pkg;
     bit [63:0] satp;
 
     int lookup_pct = 80;
+    int load_pct = 85;
     int flush_pct = 0;
     int noncanon_pct = 5;
     int pool_pct = 90;
@@ -790,6 +847,10 @@ package hf_itlb_tb_pkg;
     // check every hit against the walker's tables of the current address space
     bit check_table;
     int table_errors;
+    // the lookup whose answer the registers hold
+    va_t load_va;
+    bit [63:0] load_satp;
+    bit [1:0] load_priv;
     vpn_t page_pool[$];
     asid_t asid_pool[$];
     bit [3:0] mode_pool[$];
@@ -820,6 +881,7 @@ package hf_itlb_tb_pkg;
       c.priv = vif.priv;
       c.satp = vif.satp;
       c.lk_valid = vif.lk_valid;
+      c.lk_load = vif.lk_load;
       c.lk_va = vif.lk_va;
       c.lk_hit = vif.lk_hit;
       c.lk_fault = vif.lk_fault;
@@ -857,6 +919,7 @@ package hf_itlb_tb_pkg;
       vif.priv = priv;
       vif.satp = satp;
       vif.lk_valid = op.lk_valid;
+      vif.lk_load = op.lk_load;
       vif.lk_va = op.va;
       vif.flush_valid = op.flush;
       vif.flush_addr_valid = op.flush_addr_valid;
@@ -870,23 +933,32 @@ package hf_itlb_tb_pkg;
       sb.mbx.put(c);
       wait (sb.done_cycle == cycle);
       walker.observe(c);
-      if (check_table && c.rst_n && c.lk_hit && !c.lk_fault && translating(c.priv, c.satp)) begin
+      if (check_table && c.rst_n && c.lk_hit && !c.lk_fault && translating(load_priv, load_satp))
+      begin
         bit [1:0] level;
         bit [63:0] pte;
-        walker.leaf(c.lk_va[47:12], c.satp, level, pte);
-        if (c.lk_ppn != compose_ppn(pte, level, c.lk_va)) begin
+        walker.leaf(load_va[47:12], load_satp, level, pte);
+        if (c.lk_ppn != compose_ppn(pte, level, load_va)) begin
           table_errors++;
-          sb.fail(cycle, $sformatf(" %h translated to %h, the tables of satp %h give %h", c.lk_va,
-                                   c.lk_ppn, c.satp, compose_ppn(pte, level, c.lk_va)), "table");
+          sb.fail(cycle, $sformatf(" %h translated to %h, the tables of satp %h give %h", load_va,
+                                   c.lk_ppn, load_satp, compose_ppn(pte, level, load_va)), "table");
         end
+      end
+      if (c.lk_load) begin
+        load_va   = c.lk_va;
+        load_satp = c.satp;
+        load_priv = c.priv;
       end
       cycle++;
     endtask
 
     task idle(int n = 1);
-      tl_op op = new();
-      op.va = va_t'({$urandom, $urandom});
-      repeat (n) step(op);
+      repeat (n) begin
+        tl_op op = new();
+        op.va = va_t'({$urandom, $urandom});
+        op.lk_load = $urandom_range(99) < load_pct;
+        step(op);
+      end
     endtask
 
     task reset(int n = 2);
@@ -898,6 +970,7 @@ package hf_itlb_tb_pkg;
     task lookup(va_t va);
       tl_op op = new();
       op.lk_valid = 1;
+      op.lk_load = 1;
       op.va = va;
       step(op);
     endtask
@@ -912,15 +985,21 @@ package hf_itlb_tb_pkg;
       step(op);
     endtask
 
-    // look up until the answer is final or the awaited walk failed
+    // Look up until the answer is final or the awaited walk failed. The answer and
+    // the walk report are registers, so they are read after the clock edge that
+    // loads them, before the next lookup is driven.
     task translate(va_t va, int limit = 400);
       int n = 0;
       int waiting = -1;
       forever begin
         tl_op op = new();
         op.lk_valid = 1;
+        op.lk_load = 1;
         op.va = va;
         step(op);
+        @(posedge vif.clk);
+        #1;
+        if (!vif.rst_n) return;
         if (vif.lk_hit) return;
         if (waiting >= 0 && vif.wk_done && vif.wk_done_id == waiting && vif.wk_done_fault) return;
         if (vif.lk_wait) waiting = vif.lk_walk_id;
@@ -989,6 +1068,7 @@ package hf_itlb_tb_pkg;
     function tl_op rand_op();
       tl_op op = new();
       op.lk_valid = $urandom_range(99) < lookup_pct;
+      op.lk_load = $urandom_range(99) < load_pct;
       op.va = pick_va();
       if ($urandom_range(999) < flush_pct) begin
         op.flush = 1;

@@ -29,6 +29,7 @@ module tb_itlb;
       .priv(ifc.priv),
       .satp(ifc.satp),
       .lk_valid(ifc.lk_valid),
+      .lk_load(ifc.lk_load),
       .lk_va(ifc.lk_va),
       .lk_hit(ifc.lk_hit),
       .lk_fault(ifc.lk_fault),
@@ -408,6 +409,7 @@ module tb_itlb;
     a = page_va(vpn_t'({$urandom, $urandom}));
     op = new();
     op.lk_valid = 1;
+    op.lk_load = 1;
     op.va = a;
     op.flush = 1;
     op.flush_asid_valid = 1;
