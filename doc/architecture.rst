@@ -86,6 +86,26 @@ drives a shallow output and the unit that captures it. A path that needs
 a third unit is cut by a register, and the stage count of every cycle
 target below must still hold.
 
+The physical tag compare of IF2 is the one exception. ``hf_itlb`` drives
+``lk_ppn`` from its answer register, ``hf_fetch`` connects it to
+``cmp_tag`` of ``hf_icache`` with no logic, and the cache compares it with
+the tags that its arrays return in IF2. The compare outputs (``cmp_hit``,
+``cmp_way``, ``cmp_way_read``, ``cmp_data``, ``cmp_reread``, ``cmp_wait``,
+``cmp_id``) are used by ``hf_fetch`` in the same cycle: captured by the IF2
+outcome, and through the reread, which ``hf_fetch`` forms from
+``cmp_reread``, ``cmp_valid`` and ``cmp_reread_ok``, as the enables of the
+IF1 registers and of the ITLB answer registers and as the probe's read
+request. The compare needs the translation, known at the end of IF1, and
+the tags, returned in IF2, and IF2 acts on the result at once. A register
+after the compare would add a cycle to the icache-hit redirect path, whose
+eight cycles the straddle case uses in full. Unit runs of ``hf_icache``
+therefore time ``cmp_tag`` as the output of a register (see the synthesis
+document, Constraints), and the compare outputs must still settle by
+625 ps. The reread paths behind them end at register enables and array
+enables inside ``hf_fetch`` and are timed from register to register by
+``make synth-hf_fetch``, which contains both units. No other input of
+``hf_icache`` or ``hf_itlb`` reaches an output of its unit.
+
 A late input is used in its arrival cycle only to clear valid bits, to
 enable the registers that capture the input's own fields and to address an
 array, whose macro latches the address like a register. It passes at most

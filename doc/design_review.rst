@@ -743,8 +743,10 @@ ITLB answer registers
 
 A plan moved the registers that hold the ITLB's answer from ``hf_fetch`` and
 ``hf_prefetch`` into ``hf_itlb``, so that the lookup is no longer a path from
-an input to an output. It was read by a reviewer with no part in it. The
-plan was not built.
+an input to an output. It was read by a reviewer with no part in it (T18,
+T19) and, after its revision, by a second one (T23, T24). It was built
+together with the change in the next section, which also registers the walk
+report of ``hf_itlb``, so the fixes of T18 and T23 below are the ones built.
 
 .. list-table::
    :header-rows: 1
@@ -760,17 +762,82 @@ plan was not built.
        a walk response for its page parks in P2, where the response is no
        longer seen, and prefetch stops until the next walk or redirect.
      - medium
-     - The walk response of the P1 cycle is registered with the probe and
-       counts as a wake in P2.
-     - Not built (the ITLB answer registers are not in the RTL)
+     - ``hf_itlb`` reports a walk response on ``wk_done`` one cycle after
+       it arrives, so a response in the P1 cycle is seen in P2, and a
+       ``wk_done`` in the P2 cycle wins over the park.
+     - ``test-itlb`` (registered report), ``test-fetch``, top-level
+       translation tests with prefetch on (sv39_pages, sv48_pages); no
+       directed case places a response in the P1 cycle
    * - T19
      - With translation known only in P2, a next block taken in P1 is
        probed past a block that the ITLB cannot translate, and the held
        block is lost.
      - low
-     - The prefetcher takes its next block when the held block leaves P2.
-       The answer registers join the ITLB's register enables.
-     - Not built (the ITLB answer registers are not in the RTL)
+     - The prefetcher takes its next block in the P2 cycle of the held
+       block, and drops it unprobed when the held block parks. The answer
+       registers join the ITLB's register enables.
+     - ``test-fetch``, ``prefetch_on`` and the queue checker
+       (``a_take_held_block``) in every top-level test
+   * - T23
+     - Taking the next block only after the held block leaves P2 gives one
+       probe in three cycles on main, and reaching two that way needs a
+       path through ``hf_itlb``, ``hf_prefetch`` and ``hf_ftq``.
+     - low
+     - The next block is taken in the P2 cycle from flops of
+       ``hf_prefetch`` (T19), which keeps one probe every two cycles.
+     - ``prefetch_on`` and ``prefetch_off`` (stall figure)
+   * - T24
+     - A walk response in the P2 cycle itself must also prevent the park,
+       or the probe parks after the only response that could wake it.
+     - low
+     - ``wk_done`` clears the park ahead of setting it, in P2 as in any
+       cycle, and the report of a response in P2 arrives in the next
+       cycle, which clears a park set in P2.
+     - As T18
+
+Walk report and icache outputs
+------------------------------
+
+A change registered the walk report and the miss event of ``hf_itlb``, so
+that a response is seen one cycle after it arrives, and made every output
+of ``hf_icache`` that does not need the tag compare leave flops: the read
+port ready, the completion report, the events and the reread need, which
+``hf_fetch`` now gates with its own inputs. It was read by a reviewer with
+no part in it, together with the ITLB answer registers above. The reviewer
+worked demand lookups back to back, a way replay that cannot reread, a
+killed IF1 block, walk responses before, in and after a lookup cycle,
+prefetch with responses in P1 and P2, ``fence.i`` with a completion in the
+invalidate cycle, ``sfence.vma`` and ``satp`` changes with walks in flight,
+and the redirect timelines (rename in cycles 7, 8 and 5), and found no
+fault in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - A head block rereads in IF2 while another block waits in IF1. The
+       reread, which ``hf_fetch`` forms from ``cmp_reread``, gates the load
+       of the ITLB answer registers, the IF1 hold and the probe's read in
+       the same cycle, so the tag compare reaches outputs of ``hf_fetch``
+       through four units, which the stated exception did not cover. The
+       load cannot simply stay high, or the block in IF1 replaces the
+       translation that the second compare of the rereading block needs.
+     - medium
+     - The exception in the timing budget of the microarchitecture names
+       these paths and their reason. They end at register and array
+       enables inside ``hf_fetch``, which times them from register to
+       register. The reviewer's alternative, a copy of the tag kept in
+       ``hf_icache`` for the second compare, was not taken, because the IF2
+       outcome of the rereading block also needs its hit and fault from the
+       answer registers in that cycle.
+     - ``make synth-hf_fetch`` (not run by this change), ``test-fetch``
+       (way_replay), ``lat_way_stale``, ``way_cost``
 
 Fetch output registers
 ----------------------

@@ -11,13 +11,19 @@ every valid bit and every busy flag.
 hf_itlb
 -------
 
-The ITLB holds 48 translations in flops, fully associative. A lookup is
-combinational: it answers in the cycle of the request from the entries as
-they stand at the start of that cycle. Its registers load only when a walk
-starts, a request is sent, a response fills an entry or ``satp`` MODE or
-ASID changes. A miss under translation starts a
-page-table walk, and the walked leaf is written into an entry so that a
-later lookup hits.
+The ITLB holds 48 translations in flops, fully associative. A lookup
+compares ``lk_va`` with the entries as they stand at the start of the cycle,
+and its answer is loaded into the answer registers at the end of that cycle
+when ``lk_load`` is high. The ``lk_*`` outputs are these registers, so the
+answer of a lookup in cycle n is seen from cycle n+1 and held until the next
+load. A miss under translation starts a page-table walk in the lookup cycle,
+and the walked leaf is written into an entry so that a later lookup hits.
+Walk responses are reported one cycle after they arrive, also from
+registers.
+
+The entry registers load only when a response fills an entry, the walk
+registers only when a walk starts or a request is sent, and the answer
+registers only with ``lk_load``.
 
 Ports
 ~~~~~
@@ -30,6 +36,7 @@ rst_n                 in   1      Synchronous reset, active low
 priv                  in   2      Privilege of fetch (0 U, 1 S, 3 M)
 satp                  in   64     MODE[63:60], ASID[59:44]; PPN is not used
 lk_valid              in   1      A lookup of ``lk_va`` that may start a walk
+lk_load               in   1      Load the answer registers with this cycle's lookup
 lk_va                 in   48     Virtual fetch address
 lk_hit                out  1      The answer is final: ``lk_ppn`` or a fault
 lk_fault              out  1      The fetch faults (valid with ``lk_hit``)
@@ -37,7 +44,8 @@ lk_cause              out  4      1 access fault, 12 page fault
 lk_ppn                out  32     PA[43:12] (valid with ``lk_hit`` and not ``lk_fault``)
 lk_wait               out  1      Miss; walk ``lk_walk_id`` will answer for this page
 lk_walk_id            out  1      Walk to wait for
-wk_done               out  1      A walk response arrived (stale ones included)
+wk_done               out  1      A walk response arrived in the cycle before (stale
+                                  ones included)
 wk_done_id            out  1      Its tag
 wk_done_fault         out  1      The walk failed; the waiting fetch faults
 wk_done_cause         out  4      1 access fault, 12 page fault
@@ -48,15 +56,17 @@ flush_asid_valid      in   1      Invalidate by ASID
 flush_asid            in   16     ASID of rs2
 m_ptw_req_*           out         Walker request, as in the interface specification
 s_ptw_rsp_*           in          Walker response, as in the interface specification
-ev_miss               out  1      A walk was started this cycle
+ev_miss               out  1      A walk was started in the cycle before
 ====================  ===  =====  ==========================================================
 
-The outputs ``lk_*`` are combinational functions of ``lk_va``, ``priv``,
-``satp`` and the state, and do not depend on ``lk_valid``, except that the
-answer for a walk started in this cycle requires ``lk_valid``; without it
-that case is a retry. A lookup with
-``lk_hit``, ``lk_wait`` and the retry case below all low is a retry: the
-caller looks up again later.
+The answer is a function of ``lk_va``, ``priv``, ``satp`` and the state in
+the lookup cycle, and does not depend on ``lk_valid``, except that the
+answer for a walk started in that cycle requires ``lk_valid``. Without it
+that case is a retry. An answer with ``lk_hit`` and ``lk_wait`` both low is
+a retry, and the caller looks up again later. A fill, an ``sfence.vma`` or a
+``satp`` change after the lookup cycle does not change a loaded answer.
+``lk_hit`` and ``lk_wait`` are reset to 0. The table below gives the answer
+of a lookup in its cycle.
 
 Lookup
 ~~~~~~
@@ -105,11 +115,13 @@ the order the walks started, and ``m_ptw_req_valid`` stays high with a
 stable payload until ``m_ptw_req_ready``. ``m_ptw_req_valid`` is low while
 ``rst_n`` is low.
 
-Every response frees its tag and raises ``wk_done`` in the same cycle. A
-response of a stale walk (see sfence.vma) writes nothing and has
-``wk_done_fault`` low. Otherwise status 1 gives ``wk_done_fault`` with cause
-12, status 2 with cause 1, and status 0 writes the leaf into an entry with
-``wk_done_fault`` low; the entry is visible to lookups from the next cycle.
+Every response frees its tag in its arrival cycle and raises ``wk_done``
+in the next cycle. A response of a stale walk (see sfence.vma) writes
+nothing and has ``wk_done_fault`` low. Otherwise status 1 gives
+``wk_done_fault`` with cause 12, status 2 with cause 1, and status 0 writes
+the leaf into an entry with ``wk_done_fault`` low. Staleness is decided in
+the arrival cycle. The entry is visible to lookups from the cycle of
+``wk_done``, so a block woken by it hits when it looks up again.
 The written entry takes the ASID and mode of ``satp`` and G, X and U from
 the PTE. A leaf whose X or U bits fail the check is still written, so the
 next lookup hits with a page fault.
@@ -171,7 +183,8 @@ Port                Dir  Width  Description
 clk                 in   1      Clock
 rst_n               in   1      Synchronous reset, active low
 rd_valid            in   1      Read the four tags and the data of ``rd_ways``
-rd_ready            out  1      Low in a cycle that installs a line or rereads; no read then
+rd_ready            out  1      Low in the completion cycle of a buffer that installs (see
+                                Refill); no read then, nor in a reread cycle
 rd_set              in   8      ``VA[13:6]``
 rd_half             in   1      ``VA[5]``: which 32-byte half of the line
 rd_ways             in   4      Data ways to read (one or all four)
@@ -183,20 +196,21 @@ cmp_hit             out  1      A valid way holds the line
 cmp_way             out  2      The hit way
 cmp_way_read        out  1      The hit way was among ``rd_ways``
 cmp_reread_ok       in   1      The compared block may have its hit way read in this cycle
-cmp_reread          out  1      The hit way is read now (see Reread)
+cmp_reread          out  1      The line hit in a way that was not read (see Reread)
 cmp_data            out  256    The half line from the hit way (with ``cmp_way_read``)
 cmp_wait            out  1      Miss; the block waits for buffer ``cmp_id``
 cmp_id              out  3      Miss buffer (also the ARID)
-cmp_alloc           out  1      This miss allocated a new buffer
+ev_miss             out  1      A demand miss allocated a buffer in the cycle before
 fl_valid            out  1      Buffer ``fl_id`` completed and is freed
 fl_id               out  3      The buffer
 fl_install          out  1      The line was installed in way ``fl_way``
 fl_way              out  2      Way written
 fl_error            out  1      A beat had SLVERR or DECERR; nothing installed
 hold                in   8      Held buffers still needed by a woken block (bit per buffer)
-ev_pf_issue         out  1      A probe allocated a miss buffer
-ev_pf_used          out  1      A demand access used a prefetched line
-ev_pf_evict         out  1      An install replaced a prefetched line that was never used
+ev_pf_issue         out  1      A probe allocated a miss buffer in the cycle before
+ev_pf_used          out  1      A demand access used a prefetched line in the cycle before
+ev_pf_evict         out  1      An install of the cycle before replaced a prefetched line
+                                that was never used
 ev_pf_drop          out  1      One prefetched line invalidated unused is counted
 inv_all             in   1      ``fence.i``: invalidate every line
 nofill_all          in   1      ``fence.i``: mark every busy buffer no-fill
@@ -226,22 +240,25 @@ in the arrays.
 Reread
 ~~~~~~
 
-``cmp_reread`` is high in a compare cycle of a demand read with ``cmp_valid``
-and ``cmp_reread_ok`` high in which the line hits in a way that was not
-among ``rd_ways``, no held buffer holds it and no line is installed. The
-data array of the hit way for the same set and half is then read in that
-cycle, ``rd_ready`` is low, and the tag arrays stay idle. The compare of the
-next cycle therefore sees the same tags: with ``cmp_valid`` high it reports
-the same hit, ``cmp_way_read`` is 1 and ``cmp_data`` comes from the reread.
-The checker asserts that a reread enables exactly one data array and no tag
-array (``a_reread_one_way``).
+``cmp_reread`` is high in a compare cycle of a demand read in which the line
+hits in a way that was not among ``rd_ways``, no held buffer holds it and
+no buffer completes with an install. It depends on the compare and on flops
+of the cache only. When ``cmp_valid`` and ``cmp_reread_ok`` are also high,
+the cycle is a reread: the data array of the hit way for the same set and
+half is read, the tag arrays stay idle and no read is performed, whatever
+``rd_valid`` and ``rd_ready`` show. The caller forms the same condition and
+presents no read then. The compare of the next cycle therefore sees the
+same tags: with ``cmp_valid`` high it reports the same hit,
+``cmp_way_read`` is 1 and ``cmp_data`` comes from the reread. The checker
+asserts that a reread enables exactly one data array and no tag array
+(``a_reread_one_way``).
 
 Miss buffers
 ~~~~~~~~~~~~
 
 A buffer is free, busy (allocated and waiting for its burst) or held. In a
-compare cycle of a demand read with ``cmp_valid`` high and ``cmp_hit`` low,
-the busy buffers are searched for the line ``{cmp_tag, set}``. The set is
+compare cycle of a demand read with ``cmp_hit`` low, the busy buffers are
+searched for the line ``{cmp_tag, set}``. The set is
 part of the key because a line can be cached under two virtual colours. The
 outcome is the first that applies:
 
@@ -252,9 +269,13 @@ A busy buffer that is not no-fill holds the       Merge: ``cmp_wait``, ``cmp_id`
 line and does not complete in this cycle
 Such a buffer completes in this cycle             Retry: all outputs low
 A buffer is free                                  Allocate the lowest free buffer:
-                                                  ``cmp_wait``, ``cmp_alloc``, ``cmp_id``
+                                                  ``cmp_wait``, ``cmp_id``
 Otherwise                                         Retry
 ================================================  ==========================================
+
+``cmp_wait`` and ``cmp_id`` give this outcome whether or not ``cmp_valid``
+is high, and only a compare with ``cmp_valid`` high merges or allocates.
+An allocation raises ``ev_miss`` in the next cycle.
 
 A no-fill buffer never matches, so a later miss to its line allocates a
 fresh buffer. A buffer is busy from its allocation to the end of its
@@ -329,17 +350,22 @@ still set raises ``ev_pf_evict``, unless the demand compare of the same
 cycle has just used that line. At ``inv_all`` the lines whose bit is set,
 after that cycle's compare, are added to a drain count, which raises
 ``ev_pf_drop`` in each following cycle and counts down by one, so every
-prefetched line ends as used, evicted or dropped exactly once.
+prefetched line ends as used, evicted or dropped exactly once. The events
+``ev_pf_issue``, ``ev_pf_used`` and ``ev_pf_evict`` leave registers and are
+high in the cycle after the compare or install that raises them.
 
 fence.i
 ~~~~~~~
 
 ``inv_all`` clears every valid bit and prefetch bit at the end of its
-cycle and frees every held buffer. A buffer that
-completes in the cycle of ``inv_all`` installs nothing and reports
-``fl_install`` and ``fl_error`` low, as a no-fill buffer does. ``nofill_all`` marks no-fill every buffer
-that is busy in its cycle and a buffer allocated in that cycle. A no-fill
-buffer keeps accepting its beats and completes as above.
+cycle and frees every held buffer. A buffer that completes in the cycle of
+``inv_all`` writes nothing, touches no replacement state and is not held
+afterwards, but ``fl_install``, ``fl_error`` and ``rd_ready`` report it as
+without ``inv_all``, because they leave flops. ``hf_ctl`` raises
+``inv_all`` only while ``fence_hold`` empties the fetch pipeline, so no
+block acts on that report. ``nofill_all`` marks no-fill every buffer that is
+busy in its cycle and a buffer allocated in that cycle. A no-fill buffer
+keeps accepting its beats and completes as above.
 
 Fetch pipeline
 --------------
@@ -750,7 +776,7 @@ Power
 
 A micro-op cache block in IF1 reads only its own data ways. The icache read
 request (``rd_valid``) and the ITLB lookup (``lk_valid``) stay low, and the
-IF2 translation registers do not load for it. The block never enters the
+ITLB answer registers do not load for it (``lk_load`` low). The block never enters the
 fetch output queue, so predecode, the instruction buffer and the D1
 registers see no valid input and hold. A bound checker
 (``dv/dec/hf_uc_power_checker.sv``, in every top-level test) asserts that no
@@ -811,26 +837,34 @@ is presented in the cycle after it. A block that survives the redirect is
 offered again one cycle later than without it.
 
 ``hf_prefetch`` holds one block taken from the FTQ and probes it in two
-stages. It takes the next block when it holds none or when the held block
-is skipped, so ``pf_ready`` depends on its own flops alone, and the block
-after a probe is taken in the cycle after the probe.
+stages. It takes the next block when it holds none, when the held block is
+skipped and in the P2 cycle of the held block, so ``pf_ready`` depends on
+its own flops alone. A probe in cycle t+1 of a block taken in cycle t is
+followed by the next take in t+2 and the next probe in t+3, one probe every
+two cycles.
 
 ========  ====================================================================
 Stage     Work
 ========  ====================================================================
-P1        ITLB lookup of the block and tag read of its set, when the tag port
-          is free and the icache reports ``pf_room``
-P2        Tag compare in the icache with the physical tag from P1; a miss
+P1        ITLB lookup of the block (``lk_valid`` low, ``lk_load`` high) and
+          tag read of its set, when the tag port is free and the icache
+          reports ``pf_room``
+P2        The ITLB answer registers give the translation. When the block is
+          translated, tag compare in the icache with ``lk_ppn``, and a miss
           allocates a prefetch buffer (see Miss buffers)
 ========  ====================================================================
 
 A block whose line is the line of the last block probed or skipped is
 skipped without a read, so a line is never probed twice in a row. When the
-ITLB does not translate the block in P1, because the page is not in the ITLB
-or the entry faults, the block is parked and no compare follows. A parked
-block waits until a walk response (``wk_done``) or a redirect, and is then
-tried again. Prefetch therefore never goes past the first page that the
-ITLB cannot translate, never starts a walk and never reports a fault.
+ITLB does not translate the block, because the page is not in the ITLB or
+the entry faults, the block is parked in P2 and no compare follows. A block
+taken in that cycle is dropped without a probe, which loses one prefetch
+and keeps the parked block. A ``wk_done`` in the P2 cycle wins over the
+park, because the walk it reports may have filled the page after the P1
+lookup, and the block is tried again. A parked block waits until a walk
+response (``wk_done``) or a redirect, and is then tried again. Prefetch
+therefore never goes past the first page that the ITLB cannot translate,
+never starts a walk and never reports a fault.
 
 A redirect of any kind, ``fence_hold`` or a clear CTRL[2] empties the held
 block and cancels a probe in P2, and a block taken while any of them lasts

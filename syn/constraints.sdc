@@ -26,6 +26,13 @@ if {$::env(DESIGN_NAME) != "hf_ifu"} {
   if {[lsearch -exact {hf_fetch hf_pdec hf_uopc} $::env(DESIGN_NAME)] >= 0} {
     set_input_delay -max 1000 -clock clk [get_ports {rd_valid rd_all rd_keep rd_flush_self}]
   }
+  # Timing exception: cmp_tag of hf_icache is driven by the answer register of
+  # hf_itlb with no logic between, because the IF2 tag compare cannot wait for a
+  # register (architecture, Timing budget). It arrives as that register does, 108.7 ps
+  # at WC with its load in make synth-hf_itlb, and the compare outputs keep 625 ps.
+  if {$::env(DESIGN_NAME) == "hf_icache"} {
+    set_input_delay -max 110 -clock clk [get_ports {cmp_tag[*]}]
+  }
   set port_outputs [get_ports -quiet {m_* s_apb_* s_fence_ready}]
   set_output_delay -max 1625 -clock clk [all_outputs]
   if {[llength $port_outputs] > 0} {
