@@ -131,20 +131,8 @@ module hf_icache (
   wire done_fill = done_ok && !inv_all;
   wire [SET_W-1:0] inst_set = done_set;
   wire [WAYS-1:0] inst_set_valid = line_valid_reg[inst_set];
-  wire inst_has_free = !(&inst_set_valid);
-  reg [1:0] inst_free_way;
-  integer f;
-
-  always @(*) begin
-    inst_free_way = 2'd0;
-    for (f = WAYS - 1; f >= 0; f = f - 1) begin
-      if (!inst_set_valid[f]) begin
-        inst_free_way = f[1:0];
-      end
-    end
-  end
-
-  wire [1:0] inst_way = inst_has_free ? inst_free_way : plru_victim(plru_reg[inst_set]);
+  reg [1:0] inst_way_reg;
+  wire [1:0] inst_way = inst_way_reg;
 
   // reread of the hit way in the compare cycle
   wire reread;
@@ -220,18 +208,18 @@ module hf_icache (
   end
 
   // tag compare
-  wire [WAYS-1:0] set_valid = line_valid_reg[rd_set_reg];
+  reg [WAYS-1:0] set_valid_reg;
+  wire [WAYS-1:0] set_valid = set_valid_reg;
   reg [HALF_W-1:0] hit_data;
   integer c;
 
+  // a line sits in at most one way of a set, so the hit way is an OR of the hits
   always @(*) begin
     hit_way  = 2'd0;
     hit_data = {HALF_W{1'b0}};
     for (c = 0; c < WAYS; c = c + 1) begin
       way_hit[c] = set_valid[c] && tag_rdata[c] == cmp_tag;
-      if (way_hit[c]) begin
-        hit_way = c[1:0];
-      end
+      hit_way = hit_way | ({2{way_hit[c]}} & c[1:0]);
       hit_data = hit_data | ({HALF_W{way_hit[c]}} & (rd_half_reg ? hi_rdata[c] : lo_rdata[c]));
     end
   end
@@ -263,7 +251,7 @@ module hf_icache (
   assign ms_alloc_prefetch = alloc_probe;
   assign ms_merge_demand = demand && miss_merge;
   assign cmp_wait = (miss_merge || miss_alloc) && !rd_probe_reg;
-  assign cmp_id = miss_merge ? ms_match_id : ms_free_id;
+  assign cmp_id = ms_match_any ? ms_match_id : ms_free_id;
   assign pf_room = ms_room;
 
   hf_icache_mshr u_mshr (
@@ -285,6 +273,8 @@ module hf_icache (
       .alloc(ms_alloc),
       .alloc_prefetch(ms_alloc_prefetch),
       .merge_demand(ms_merge_demand),
+      .beats_left_one(ms_beats_left_one),
+      .sets(ms_sets),
       .done_valid(done_valid),
       .done_id(done_id),
       .done_tag(done_tag),
@@ -336,6 +326,35 @@ module hf_icache (
       if (done_fill) begin
         plru_reg[inst_set] <= plru_inst_next;
       end
+    end
+  end
+
+  // Install way, chosen in the cycle of the last beat from the set's state as that
+  // cycle leaves it, which is the state at the start of the install cycle.
+  wire [MSHRS-1:0] ms_beats_left_one;
+  wire [MSHRS*SET_W-1:0] ms_sets;
+  wire next_done = m_axi_rvalid && rst_n && ms_beats_left_one[m_axi_rid];
+  wire [SET_W-1:0] next_set = ms_sets[m_axi_rid*SET_W+:SET_W];
+  wire next_inst_here = done_fill && inst_set == next_set;
+  wire [WAYS-1:0] next_valid = inv_all ? {WAYS{1'b0}} :
+      line_valid_reg[next_set] | ({WAYS{next_inst_here}} & (4'b0001 << inst_way));
+  wire [PLRU_W-1:0] next_plru = next_inst_here ? plru_inst_next :
+      (touch_hit && rd_set_reg == next_set) ? plru_hit_next : plru_reg[next_set];
+  reg [1:0] next_free_way;
+  integer f;
+
+  always @(*) begin
+    next_free_way = 2'd0;
+    for (f = WAYS - 1; f >= 0; f = f - 1) begin
+      if (!next_valid[f]) begin
+        next_free_way = f[1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (next_done) begin
+      inst_way_reg <= !(&next_valid) ? next_free_way : plru_victim(next_plru);
     end
   end
 
@@ -402,6 +421,21 @@ module hf_icache (
   assign ev_pf_used = ev_pf_used_reg;
   assign ev_pf_evict = ev_pf_evict_reg;
   assign ev_pf_drop = pf_draining;
+
+  // Valid bits of the compared set as the cycle leaves them, so that the compare
+  // reads a register instead of a 256-to-1 select.
+  wire [SET_W-1:0] cmp_set_next = rd_fire ? rd_set : rd_set_reg;
+  wire cmp_inst_here = done_fill && inst_set == cmp_set_next;
+  wire [WAYS-1:0] cmp_valid_next = inv_all ? {WAYS{1'b0}} :
+      line_valid_reg[cmp_set_next] | ({WAYS{cmp_inst_here}} & (4'b0001 << inst_way));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      set_valid_reg <= {WAYS{1'b0}};
+    end else if (rd_fire || done_fill || inv_all) begin
+      set_valid_reg <= cmp_valid_next;
+    end
+  end
 
   // line valid bits
   integer v;

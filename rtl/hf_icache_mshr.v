@@ -19,6 +19,8 @@ module hf_icache_mshr (
     input wire alloc,
     input wire alloc_prefetch,
     input wire merge_demand,
+    output wire [`HF_IC_MSHR-1:0] beats_left_one,
+    output wire [`HF_IC_MSHR*8-1:0] sets,
     output wire done_valid,
     output wire [`HF_AXI_ID_W-1:0] done_id,
     output wire [`HF_PPN_W-1:0] done_tag,
@@ -51,6 +53,7 @@ module hf_icache_mshr (
 );
 
   localparam SET_W = 8;
+  localparam HALF_W = `HF_WIN_BYTES * 8;
   localparam TAG_W = `HF_PPN_W;
   localparam BEAT_W = `HF_AXI_DATA_W;
   localparam BEATS = 4;
@@ -88,29 +91,40 @@ module hf_icache_mshr (
   reg [`HF_PA_W-1:0] ar_addr_reg;
 
   // search by line
+  // At most one busy buffer that is not no-fill and at most one held buffer hold a
+  // line, because a line that matches or hits never allocates, so the results are
+  // encoded with AND-OR selects rather than priority chains.
   reg [MSHRS-1:0] busy_match;
   reg [MSHRS-1:0] held_match;
   reg [ID_W-1:0] busy_id;
-  reg [ID_W-1:0] held_id;
+  reg [1:0] held_way_or;
+  reg [HALF_W-1:0] held_data_or;
+  reg busy_prefetch;
   reg [ID_W-1:0] lowest_free;
   reg [3:0] free_count;
   integer m;
 
   always @(*) begin
     busy_id = {ID_W{1'b0}};
-    held_id = {ID_W{1'b0}};
+    held_way_or = 2'd0;
+    held_data_or = {HALF_W{1'b0}};
+    busy_prefetch = 1'b0;
+    for (m = 0; m < MSHRS; m = m + 1) begin
+      busy_match[m] = busy_reg[m] && !nofill_reg[m] && set_reg[m] == key_set &&
+          tag_reg[m] == key_tag;
+      held_match[m] = held_reg[m] && set_reg[m] == key_set && tag_reg[m] == key_tag;
+      busy_id = busy_id | ({ID_W{busy_match[m]}} & m[ID_W-1:0]);
+      busy_prefetch = busy_prefetch | (busy_match[m] && prefetch_reg[m]);
+      held_way_or = held_way_or | ({2{held_match[m]}} & way_reg[m]);
+      held_data_or = held_data_or | ({HALF_W{held_match[m]}} & (key_half ?
+          {data_reg[m*BEATS+3], data_reg[m*BEATS+2]} : {data_reg[m*BEATS+1], data_reg[m*BEATS]}));
+    end
+  end
+
+  always @(*) begin
     lowest_free = {ID_W{1'b0}};
     free_count = 4'd0;
     for (m = MSHRS - 1; m >= 0; m = m - 1) begin
-      busy_match[m] = busy_reg[m] && !nofill_reg[m] && tag_reg[m] == key_tag &&
-          set_reg[m] == key_set;
-      held_match[m] = held_reg[m] && tag_reg[m] == key_tag && set_reg[m] == key_set;
-      if (busy_match[m]) begin
-        busy_id = m[ID_W-1:0];
-      end
-      if (held_match[m]) begin
-        held_id = m[ID_W-1:0];
-      end
       if (!busy_reg[m] && !held_reg[m]) begin
         lowest_free = m[ID_W-1:0];
         free_count  = free_count + 4'd1;
@@ -121,11 +135,10 @@ module hf_icache_mshr (
   assign match_any = |busy_match;
   assign match_id = busy_id;
   assign match_done = done_reg && busy_match[done_id_reg];
-  assign match_prefetch = prefetch_reg[busy_id];
+  assign match_prefetch = busy_prefetch;
   assign held_hit = |held_match;
-  assign held_way = way_reg[held_id];
-  assign held_data = key_half ? {data_reg[{held_id, 2'd3}], data_reg[{held_id, 2'd2}]} :
-      {data_reg[{held_id, 2'd1}], data_reg[{held_id, 2'd0}]};
+  assign held_way = held_way_or;
+  assign held_data = held_data_or;
   assign free_any = free_count != 4'd0;
   assign free_id = lowest_free;
   assign room = free_count >= 4'd2;
@@ -146,6 +159,15 @@ module hf_icache_mshr (
   wire r_fire = m_axi_rvalid && rst_n;
   wire r_last_beat = r_fire && beat_reg[m_axi_rid] == LAST_BEAT;
   wire r_error = m_axi_rerror;
+
+  // per buffer, for the install way that the parent chooses a cycle ahead
+  genvar n;
+  generate
+    for (n = 0; n < MSHRS; n = n + 1) begin : g_ahead
+      assign beats_left_one[n] = beat_reg[n] == LAST_BEAT;
+      assign sets[n*SET_W+:SET_W] = set_reg[n];
+    end
+  endgenerate
 
   // read address channel
   reg [ID_W-1:0] pend_id;

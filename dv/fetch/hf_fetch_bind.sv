@@ -27,6 +27,8 @@ bind hf_icache hf_icache_checker u_icache_checker (
     .fl_install(done_fill),
     .fl_error(fl_error),
     .busy_reg(ms_busy),
+    .busy_match(u_mshr.busy_match),
+    .held_match(u_mshr.held_match),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_arid(m_axi_arid),

@@ -20,6 +20,8 @@ module hf_icache_checker (
     input wire fl_install,
     input wire fl_error,
     input wire [`HF_IC_MSHR-1:0] busy_reg,
+    input wire [`HF_IC_MSHR-1:0] busy_match,
+    input wire [`HF_IC_MSHR-1:0] held_match,
     input wire m_axi_arvalid,
     input wire m_axi_arready,
     input wire [`HF_AXI_ID_W-1:0] m_axi_arid,
@@ -86,6 +88,11 @@ module hf_icache_checker (
   assert property (@(posedge clk) disable iff (!rst_n) cmp_alloc |-> cmp_wait);
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) cmp_alloc |-> !busy_reg[cmp_id]);
+  // the buffer search encodes its results with AND-OR selects
+  a_one_busy_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(busy_match));
+  a_one_held_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(held_match));
   a_merge_busy :
   assert property (@(posedge clk) disable iff (!rst_n) cmp_wait && !cmp_alloc |-> busy_reg[cmp_id]);
   a_stall_on_install :
