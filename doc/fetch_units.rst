@@ -437,11 +437,20 @@ the end of every run that has one. Without other traffic the block is pushed
 compared in the next three. Each install in between holds IF1 for a cycle.
 
 Prefetch probes (below) share the ITLB lookup and the tag port. A probe is
-issued only in a cycle without a demand read (``rd_valid`` low) in which
-``rd_ready`` is high, and the ITLB is then looked up with the probe's
-address and ``lk_valid`` low, so a probe never starts a walk. The compare of
-a probe takes the cycle after it, in which no demand compare can occur.
-Micro-op cache hits leave the tag port idle and so leave it to probes.
+issued only in a cycle without a demand read (``rd_valid`` low) or a reread
+in which ``rd_ready`` is high, and the ITLB is then looked up with the
+probe's address, ``lk_valid`` low and ``lk_load`` high, so a probe never
+starts a walk. The compare of a probe takes the cycle after it, in which no
+demand compare can occur. Micro-op cache hits leave the tag port idle and so
+leave it to probes.
+
+The ITLB answer registers load with the IF2 registers of an icache block
+(the IF1 to IF2 advance without a reread) and with a probe, so IF2 and P2
+both read the answer of the lookup made in the cycle before. In a reread
+cycle IF1 holds and no probe issues, so the rereading block keeps its
+translation for its second compare. The reread is
+``cmp_reread && cmp_valid && cmp_reread_ok``, formed in ``hf_fetch`` from the
+icache's report and the two inputs it drives.
 
 The predicted way is the FTQ's way when it gives one. hf_bpu gives the FTQ
 the way that the micro-BTB entry of the preceding block holds for its

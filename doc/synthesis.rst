@@ -162,6 +162,10 @@ Input delay, maximum, unit      625 ps    Timing budget of the architecture; 1,0
                                           ``hf_uopc`` (``rd_valid``, ``rd_all``, ``rd_keep``,
                                           ``rd_flush_self``), which carries the backend
                                           redirect
+Input delay, ``cmp_tag`` of     110 ps    Timing exception of the microarchitecture (Timing
+``hf_icache`` alone                       budget): driven by the answer register of
+                                          ``hf_itlb`` with no logic between, whose output
+                                          settles at 108.7 ps at WC in ``make synth-hf_itlb``
 Output delay, maximum, unit     1,625 ps  Outputs settle by 625 ps; 1,000 ps on ``m_*`` ports
 Input delay, minimum            30 ps     A neighbouring flop with no logic after it (FF
                                           clock-to-output of ``DFFHQNx1`` is about 34 ps)
@@ -174,8 +178,9 @@ A path from an input straight to an output of ``hf_ifu`` therefore has
 250 ps, and one through a unit run alone has none, because the budget allows
 no such path. There are no multicycle paths.
 
-The only timing exception is applied by ``syn/timing.tcl``, not by the
-constraints file: paths from ``rst_n`` are timed first, their worst setup
+Besides the input delay of ``cmp_tag`` above, which applies to unit runs of
+``hf_icache`` only, one timing exception is applied, by ``syn/timing.tcl``
+rather than the constraints file: paths from ``rst_n`` are timed first, their worst setup
 slack at each corner is written to the summary row, and they are then set
 false for the remaining figures. Before placement the synchronous reset is
 one unbuffered net to every flop, so its slack says nothing about the logic.

@@ -61,7 +61,6 @@ module hf_fetch_if2 #(
 );
 
   localparam VA_W = `HF_VA_W;
-  localparam XC_W = `HF_XC_W;
   localparam PTR_W = `HF_FTQ_PTR_W;
   localparam WIN_MSB = VA_W - `HF_WIN_OFF_W - 1;
 

@@ -95,6 +95,8 @@ module hf_icache (
   wire done_nofill;
   wire done_error;
   wire done_prefetch;
+  wire [MSHRS-1:0] ms_beats_left_one;
+  wire [MSHRS*SET_W-1:0] ms_sets;
   wire [HALF_W-1:0] inst_lo;
   wire [HALF_W-1:0] inst_hi;
   // verilator lint_off UNUSEDSIGNAL
@@ -331,8 +333,6 @@ module hf_icache (
 
   // Install way, chosen in the cycle of the last beat from the set's state as that
   // cycle leaves it, which is the state at the start of the install cycle.
-  wire [MSHRS-1:0] ms_beats_left_one;
-  wire [MSHRS*SET_W-1:0] ms_sets;
   wire next_done = m_axi_rvalid && rst_n && ms_beats_left_one[m_axi_rid];
   wire [SET_W-1:0] next_set = ms_sets[m_axi_rid*SET_W+:SET_W];
   wire next_inst_here = done_fill && inst_set == next_set;

@@ -4,8 +4,13 @@ module hf_itlb_checker (
     input wire clk,
     input wire rst_n,
     input wire [`HF_ITLB_ENTRIES-1:0] lk_match,
+    input wire lk_load,
     input wire lk_hit,
+    input wire lk_fault,
+    input wire [`HF_XC_W-1:0] lk_cause,
+    input wire [`HF_PPN_W-1:0] lk_ppn,
     input wire lk_wait,
+    input wire lk_walk_id,
     input wire [1:0] walk_busy_reg,
     input wire m_ptw_req_valid,
     input wire m_ptw_req_ready,
@@ -52,6 +57,10 @@ module hf_itlb_checker (
   // lookup
   a_single_match :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lk_match));
+  // the answer registers load only with lk_load
+  a_answer_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lk_load |=> $stable({lk_hit, lk_fault, lk_cause, lk_ppn, lk_wait, lk_walk_id}));
   a_hit_or_wait :
   assert property (@(posedge clk) disable iff (!rst_n) !(lk_hit && lk_wait));
 
