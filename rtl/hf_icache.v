@@ -215,14 +215,16 @@ module hf_icache (
   reg [HALF_W-1:0] hit_data;
   integer c;
 
-  // a line sits in at most one way of a set, so the hit way is an OR of the hits
+  // A line sits in at most one way of a set, so the hit way is an OR of the hits.
+  // Only ways that were read give data.
   always @(*) begin
     hit_way  = 2'd0;
     hit_data = {HALF_W{1'b0}};
     for (c = 0; c < WAYS; c = c + 1) begin
       way_hit[c] = set_valid[c] && tag_rdata[c] == cmp_tag;
       hit_way = hit_way | ({2{way_hit[c]}} & c[1:0]);
-      hit_data = hit_data | ({HALF_W{way_hit[c]}} & (rd_half_reg ? hi_rdata[c] : lo_rdata[c]));
+      hit_data = hit_data | ({HALF_W{way_hit[c] && rd_ways_reg[c]}} &
+          (rd_half_reg ? hi_rdata[c] : lo_rdata[c]));
     end
   end
 
@@ -235,11 +237,13 @@ module hf_icache (
   assign reread = cmp_valid && cmp_reread_ok && reread_want;
   assign cmp_reread = reread_want;
 
-  // a line still held for a woken block answers from its buffer
+  // A line still held for a woken block answers from its buffer. When the arrays hold
+  // it too, it sits in the way the buffer installed and holds the buffer's data, so
+  // the two answers are merged by OR and the held hit stays off the data path.
   assign cmp_hit = |way_hit || ms_held_hit;
-  assign cmp_way = ms_held_hit ? ms_held_way : hit_way;
+  assign cmp_way = ms_held_way | hit_way;
   assign cmp_way_read = ms_held_hit || |(way_hit & rd_ways_reg);
-  assign cmp_data = ms_held_hit ? ms_held_data : hit_data;
+  assign cmp_data = ms_held_data | hit_data;
 
   // miss handling
   // The wait outcome does not depend on cmp_valid, and only a valid compare acts on it.
@@ -252,7 +256,8 @@ module hf_icache (
   assign ms_alloc = alloc_demand || alloc_probe;
   assign ms_alloc_prefetch = alloc_probe;
   assign ms_merge_demand = demand && miss_merge;
-  assign cmp_wait = (miss_merge || miss_alloc) && !rd_probe_reg;
+  // cmp_wait and cmp_id are read only when cmp_hit is low, so they leave out the hit
+  assign cmp_wait = !rd_probe_reg && (ms_match_any ? !ms_match_done : ms_free_any);
   assign cmp_id = ms_match_any ? ms_match_id : ms_free_id;
   assign pf_room = ms_room;
 

@@ -22,6 +22,14 @@ module hf_icache_checker (
     input wire [`HF_IC_MSHR-1:0] busy_reg,
     input wire [`HF_IC_MSHR-1:0] busy_match,
     input wire [`HF_IC_MSHR-1:0] held_match,
+    input wire compare,
+    input wire [`HF_IC_WAYS-1:0] way_hit,
+    input wire [`HF_IC_WAYS-1:0] ways_read,
+    input wire [1:0] hit_way,
+    input wire held_hit,
+    input wire [1:0] held_way,
+    input wire [`HF_WIN_BYTES*8-1:0] hit_data,
+    input wire [`HF_WIN_BYTES*8-1:0] held_data,
     input wire m_axi_arvalid,
     input wire m_axi_arready,
     input wire [`HF_AXI_ID_W-1:0] m_axi_arid,
@@ -93,6 +101,17 @@ module hf_icache_checker (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(busy_match));
   a_one_held_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(held_match));
+  // a compare merges the hit way and data of the arrays and of a held buffer by OR
+  reg compare_live;
+  always @(posedge clk) compare_live <= rst_n && compare;
+  a_one_way_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) compare_live |-> $onehot0(way_hit));
+  a_held_way_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compare_live && held_hit && |way_hit |-> held_way == hit_way);
+  a_held_data_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compare_live && held_hit && |(way_hit & ways_read) |-> held_data == hit_data);
   a_merge_busy :
   assert property (@(posedge clk) disable iff (!rst_n) cmp_wait && !cmp_alloc |-> busy_reg[cmp_id]);
   a_stall_on_install :

@@ -424,7 +424,7 @@ module tb_fetch;
           break;
         end
       end
-      if (dut.u_icache.cmp_wait && !dut.u_icache.cmp_alloc) merges++;
+      if (dut.u_icache.ms_merge_demand) merges++;
       if (events[`HF_EVF_WAY_REPLAY]) way_replays++;
 
       // ftq dequeue

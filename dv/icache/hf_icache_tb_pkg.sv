@@ -648,7 +648,6 @@ package hf_icache_tb_pkg;
           if (model.e_held) count("hit_held");
           if (model.e_held && !model.line_valid(c.cmp_tag, model.pr_set)) count("hit_held_evicted");
         end else count("miss");
-        if (c.cmp_valid && c.cmp_hit && c.cmp_wait) fail(c.cycle, "cmp_wait on a hit");
         if (!c.cmp_valid && !model.e_hit) count("miss_not_live");
         check_miss(c);
       end
