@@ -231,8 +231,11 @@ In the cycle after a read, ``cmp_hit`` is set when a way whose valid bit is
 set in that cycle holds ``cmp_tag``, or when a held miss buffer (below) holds
 the line ``{cmp_tag, set}``. A held buffer takes precedence: ``cmp_way`` is
 the way it installed, ``cmp_way_read`` is 1 and ``cmp_data`` comes from the
-buffer. A read in the cycle of ``inv_all`` or later sees no line in the
-arrays. A line installed in a cycle is seen by reads of the following cycles.
+buffer. When the arrays hold the line as well, it sits in the way that
+the buffer installed and holds the buffer's data, which the checker asserts
+(``a_held_way_agrees``, ``a_held_data_agrees``), so the cache merges the two
+answers without a select. A read in the cycle of ``inv_all`` or later sees
+no line in the arrays. A line installed in a cycle is seen by reads of the following cycles.
 ``cmp_data`` holds parcel ``i`` of the half line at bits ``[16i+15:16i]``.
 A probe reads no data way, so ``cmp_way_read`` is 0 after a probe that hits
 in the arrays.
@@ -273,9 +276,10 @@ A buffer is free                                  Allocate the lowest free buffe
 Otherwise                                         Retry
 ================================================  ==========================================
 
-``cmp_wait`` and ``cmp_id`` give this outcome whether or not ``cmp_valid``
-is high, and only a compare with ``cmp_valid`` high merges or allocates.
-An allocation raises ``ev_miss`` in the next cycle.
+``cmp_wait`` and ``cmp_id`` give this outcome whenever ``cmp_hit`` is low,
+whether or not ``cmp_valid`` is high, and have no meaning while ``cmp_hit``
+is high. Only a compare with ``cmp_valid`` high merges or allocates. An
+allocation raises ``ev_miss`` in the next cycle.
 
 A no-fill buffer never matches, so a later miss to its line allocates a
 fresh buffer. A buffer is busy from its allocation to the end of its

@@ -155,7 +155,8 @@ module hf_icache (
       wire inst_here = done_fill && inst_way == g;
       wire data_read = rd_fire && !rd_probe && rd_ways[g];
       wire reread_here = reread && hit_way == g;
-      wire [SET_W-1:0] data_addr = inst_here ? inst_set : reread_here ? rd_set_reg : rd_set;
+      // one address for the three arrays of a way; the tag array is idle in a reread
+      wire [SET_W-1:0] way_addr = inst_here ? inst_set : reread_here ? rd_set_reg : rd_set;
 
       hf_ram_sp #(
           .DEPTH (SETS),
@@ -165,7 +166,7 @@ module hf_icache (
           .clk  (clk),
           .en   (rd_fire || inst_here),
           .we   (inst_here),
-          .addr (inst_here ? inst_set : rd_set),
+          .addr (way_addr),
           .wdata(done_tag),
           .rdata(tag_rdata[g])
       );
@@ -178,7 +179,7 @@ module hf_icache (
           .clk  (clk),
           .en   ((data_read && !rd_half) || (reread_here && !rd_half_reg) || inst_here),
           .we   (inst_here),
-          .addr (data_addr),
+          .addr (way_addr),
           .wdata(inst_lo),
           .rdata(lo_rdata[g])
       );
@@ -191,7 +192,7 @@ module hf_icache (
           .clk  (clk),
           .en   ((data_read && rd_half) || (reread_here && rd_half_reg) || inst_here),
           .we   (inst_here),
-          .addr (data_addr),
+          .addr (way_addr),
           .wdata(inst_hi),
           .rdata(hi_rdata[g])
       );
