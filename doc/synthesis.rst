@@ -940,6 +940,55 @@ Hold is met at both corners. ``hf_pdec`` sends its early redirect
 ``fp_ready`` and ``pe_ptr`` are formed from its inputs, and ``pd_valid`` and
 ``fp_ready`` also from the late drop broadcast.
 
+Unit runs of the ITLB and the icache
+------------------------------------
+
+The runs of ``make synth-units SYN_UNITS="hf_itlb hf_icache hf_pdec"`` above
+(commit b4b97d2, whose ITLB and icache RTL is that of e1b3d29) are the
+starting figures. ``hf_itlb`` then got its answer registers and registered
+walk report, and ``hf_icache`` its outputs from flops except the tag compare,
+which is timed with the exception of the Constraints table
+(``make synth-hf_itlb`` and ``make synth-hf_icache``, WC unless named):
+
+==========================  ============  ============  ============  ============  ============  ============
+Figure                      ``hf_itlb``   ``hf_itlb``   ``hf_icache`` ``hf_icache`` ``hf_icache`` ``hf_icache``
+                            b4b97d2       a25c117       b4b97d2       d7e9e87       d418aa3       db0b638
+==========================  ============  ============  ============  ============  ============  ============
+Cells                       31,001        31,455        64,198        65,842        62,761        63,071
+Worst setup slack (ps)      -1,320.7      +135.0        -684.5        -486.0        -207.5        -95.0
+Total negative slack (ps)   not recorded  0             not recorded  -34,851.9     -49,069.3     -19,045.5
+Failing endpoints           46            0             274           267           263           not counted
+Worst setup slack, BC (ps)  -823.8        +556.4        -329.0        +88.2         +166.7        +191.1
+Worst hold slack, WC (ps)   met           +35.4         met           +35.7         +37.8         +32.8
+Worst hold slack, BC (ps)   met           +26.9         met           +0.9          +2.1          -0.7
+==========================  ============  ============  ============  ============  ============  ============
+
+In ``hf_itlb`` the worst path now runs from ``s_ptw_rsp_id`` (1,000 ps)
+through the choice of the entry to fill into the entry registers. The
+lookup answer leaves its registers at 108.7 ps.
+
+The icache runs change the following, in order:
+
+* d7e9e87: the reread need, the wait outcome, the completion report and the
+  events leave the compare or flops, and the run first applies the
+  ``cmp_tag`` exception. The worst path became ``fl_way`` (-486.0 ps), the
+  install way chosen through the 256-to-1 selects of the set's valid and
+  replacement bits behind the buffer number.
+* d418aa3: the install way is chosen in the cycle of the last beat from the
+  state that cycle leaves, the compared set's valid bits come from a
+  register kept equal to the set's bits, and the buffer search encodes its
+  one-hot matches with AND-OR selects. ``cmp_wait`` (-207.5 ps) and
+  ``cmp_way`` remained, behind the held-buffer select of ``cmp_data``.
+* db0b638: the hit way and data of the arrays and of a held buffer are
+  merged by OR (the checker asserts that the two agree) and ``cmp_wait``
+  no longer waits for the hit. The remaining failures are ``cmp_hit``
+  (-95.0 ps), ``cmp_reread`` (-93.7 ps), ``cmp_data`` (-82.2 ps, 256
+  endpoints) and the rest of the compare outputs. In each, the tag compare
+  against the eight miss buffers ends at about 424 ps and its result is
+  buffered for the 256-bit held-data select before the hit is formed. The
+  BC hold figure of -0.7 ps is the tag array address, one gate behind
+  ``rd_set`` against the macro's 50 ps hold time.
+
 Limitations
 -----------
 

@@ -81,7 +81,9 @@ module hf_icache (
   wire ms_match_prefetch;
   wire ms_held_hit;
   wire [1:0] ms_held_way;
-  wire [HALF_W-1:0] ms_held_data;
+  wire [MSHRS-1:0] ms_held;
+  wire [MSHRS*TAG_W-1:0] ms_tags;
+  wire [MSHRS*2*HALF_W-1:0] ms_lines;
   wire ms_free_any;
   wire [ID_W-1:0] ms_free_id;
   wire ms_room;
@@ -238,6 +240,21 @@ module hf_icache (
   assign reread = cmp_valid && cmp_reread_ok && reread_want;
   assign cmp_reread = reread_want;
 
+  // Data of a held buffer. The buffer unit finds the held hit with its own tag
+  // compare, and the compare is made again here for the 256-bit select, so that the
+  // hit does not wait behind the select's fanout. At most one held buffer holds a line.
+  reg [HALF_W-1:0] ms_held_data;
+  integer h;
+
+  always @(*) begin
+    ms_held_data = {HALF_W{1'b0}};
+    for (h = 0; h < MSHRS; h = h + 1) begin
+      ms_held_data = ms_held_data | ({HALF_W{ms_held[h] &&
+          ms_sets[h*SET_W+:SET_W] == rd_set_reg && ms_tags[h*TAG_W+:TAG_W] == cmp_tag}} &
+          ms_lines[(2*h+rd_half_reg)*HALF_W+:HALF_W]);
+    end
+  end
+
   // A line still held for a woken block answers from its buffer. When the arrays hold
   // it too, it sits in the way the buffer installed and holds the buffer's data, so
   // the two answers are merged by OR and the held hit stays off the data path.
@@ -267,14 +284,15 @@ module hf_icache (
       .rst_n(rst_n),
       .key_tag(cmp_tag),
       .key_set(rd_set_reg),
-      .key_half(rd_half_reg),
       .match_any(ms_match_any),
       .match_id(ms_match_id),
       .match_done(ms_match_done),
       .match_prefetch(ms_match_prefetch),
       .held_hit(ms_held_hit),
       .held_way(ms_held_way),
-      .held_data(ms_held_data),
+      .held(ms_held),
+      .tags(ms_tags),
+      .lines(ms_lines),
       .free_any(ms_free_any),
       .free_id(ms_free_id),
       .room(ms_room),

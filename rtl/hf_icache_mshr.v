@@ -5,14 +5,15 @@ module hf_icache_mshr (
     input wire rst_n,
     input wire [`HF_PPN_W-1:0] key_tag,
     input wire [7:0] key_set,
-    input wire key_half,
     output wire match_any,
     output wire [`HF_AXI_ID_W-1:0] match_id,
     output wire match_done,
     output wire match_prefetch,
     output wire held_hit,
     output wire [1:0] held_way,
-    output wire [`HF_WIN_BYTES*8-1:0] held_data,
+    output wire [`HF_IC_MSHR-1:0] held,
+    output wire [`HF_IC_MSHR*`HF_PPN_W-1:0] tags,
+    output wire [`HF_IC_MSHR*`HF_WIN_BYTES*16-1:0] lines,
     output wire free_any,
     output wire [`HF_AXI_ID_W-1:0] free_id,
     output wire room,
@@ -53,7 +54,6 @@ module hf_icache_mshr (
 );
 
   localparam SET_W = 8;
-  localparam HALF_W = `HF_WIN_BYTES * 8;
   localparam TAG_W = `HF_PPN_W;
   localparam BEAT_W = `HF_AXI_DATA_W;
   localparam BEATS = 4;
@@ -98,7 +98,6 @@ module hf_icache_mshr (
   reg [MSHRS-1:0] held_match;
   reg [ID_W-1:0] busy_id;
   reg [1:0] held_way_or;
-  reg [HALF_W-1:0] held_data_or;
   reg busy_prefetch;
   reg [ID_W-1:0] lowest_free;
   reg [3:0] free_count;
@@ -107,7 +106,6 @@ module hf_icache_mshr (
   always @(*) begin
     busy_id = {ID_W{1'b0}};
     held_way_or = 2'd0;
-    held_data_or = {HALF_W{1'b0}};
     busy_prefetch = 1'b0;
     for (m = 0; m < MSHRS; m = m + 1) begin
       busy_match[m] = busy_reg[m] && !nofill_reg[m] && set_reg[m] == key_set &&
@@ -116,8 +114,6 @@ module hf_icache_mshr (
       busy_id = busy_id | ({ID_W{busy_match[m]}} & m[ID_W-1:0]);
       busy_prefetch = busy_prefetch | (busy_match[m] && prefetch_reg[m]);
       held_way_or = held_way_or | ({2{held_match[m]}} & way_reg[m]);
-      held_data_or = held_data_or | ({HALF_W{held_match[m]}} & (key_half ?
-          {data_reg[m*BEATS+3], data_reg[m*BEATS+2]} : {data_reg[m*BEATS+1], data_reg[m*BEATS]}));
     end
   end
 
@@ -138,7 +134,6 @@ module hf_icache_mshr (
   assign match_prefetch = busy_prefetch;
   assign held_hit = |held_match;
   assign held_way = held_way_or;
-  assign held_data = held_data_or;
   assign free_any = free_count != 4'd0;
   assign free_id = lowest_free;
   assign room = free_count >= 4'd2;
@@ -154,18 +149,24 @@ module hf_icache_mshr (
   assign done_lo = {data_reg[{done_id_reg, 2'd1}], data_reg[{done_id_reg, 2'd0}]};
   assign done_hi = {data_reg[{done_id_reg, 2'd3}], data_reg[{done_id_reg, 2'd2}]};
   assign busy = busy_reg;
+  assign held = held_reg;
 
   // refill beats
   wire r_fire = m_axi_rvalid && rst_n;
   wire r_last_beat = r_fire && beat_reg[m_axi_rid] == LAST_BEAT;
   wire r_error = m_axi_rerror;
 
-  // per buffer, for the install way that the parent chooses a cycle ahead
+  // per buffer, for the install way that the parent chooses a cycle ahead and for
+  // the held data that it selects
   genvar n;
   generate
     for (n = 0; n < MSHRS; n = n + 1) begin : g_ahead
       assign beats_left_one[n] = beat_reg[n] == LAST_BEAT;
       assign sets[n*SET_W+:SET_W] = set_reg[n];
+      assign tags[n*TAG_W+:TAG_W] = tag_reg[n];
+      assign lines[n*BEAT_W*BEATS+:BEAT_W*BEATS] = {
+        data_reg[n*BEATS+3], data_reg[n*BEATS+2], data_reg[n*BEATS+1], data_reg[n*BEATS]
+      };
     end
   endgenerate
 
