@@ -946,48 +946,73 @@ Unit runs of the ITLB and the icache
 The runs of ``make synth-units SYN_UNITS="hf_itlb hf_icache hf_pdec"`` above
 (commit b4b97d2, whose ITLB and icache RTL is that of e1b3d29) are the
 starting figures. ``hf_itlb`` then got its answer registers and registered
-walk report, and ``hf_icache`` its outputs from flops except the tag compare,
-which is timed with the exception of the Constraints table
-(``make synth-hf_itlb`` and ``make synth-hf_icache``, WC unless named):
+walk report, and ``hf_icache`` its outputs from flops except the tag
+compare, which is timed with the exception of the Constraints table.
+``make synth-hf_itlb`` (WC unless named):
 
-==========================  ============  ============  ============  ============  ============  ============
-Figure                      ``hf_itlb``   ``hf_itlb``   ``hf_icache`` ``hf_icache`` ``hf_icache`` ``hf_icache``
-                            b4b97d2       a25c117       b4b97d2       d7e9e87       d418aa3       db0b638
-==========================  ============  ============  ============  ============  ============  ============
-Cells                       31,001        31,455        64,198        65,842        62,761        63,071
-Worst setup slack (ps)      -1,320.7      +135.0        -684.5        -486.0        -207.5        -95.0
-Total negative slack (ps)   not recorded  0             not recorded  -34,851.9     -49,069.3     -19,045.5
-Failing endpoints           46            0             274           267           263           not counted
-Worst setup slack, BC (ps)  -823.8        +556.4        -329.0        +88.2         +166.7        +191.1
-Worst hold slack, WC (ps)   met           +35.4         met           +35.7         +37.8         +32.8
-Worst hold slack, BC (ps)   met           +26.9         met           +0.9          +2.1          -0.7
-==========================  ============  ============  ============  ============  ============  ============
+==========================  ============  ============
+Figure                      b4b97d2       a25c117
+==========================  ============  ============
+Cells                       31,001        31,455
+Worst setup slack           -1,320.7 ps   +135.0 ps
+Total negative setup slack  not recorded  0
+Failing endpoints           46            0
+Worst setup slack, BC       -823.8 ps     +556.4 ps
+Worst hold slack, WC / BC   met           +35.4 / +26.9 ps
+==========================  ============  ============
 
-In ``hf_itlb`` the worst path now runs from ``s_ptw_rsp_id`` (1,000 ps)
+The worst path of ``hf_itlb`` now runs from ``s_ptw_rsp_id`` (1,000 ps)
 through the choice of the entry to fill into the entry registers. The
 lookup answer leaves its registers at 108.7 ps.
 
-The icache runs change the following, in order:
+``make synth-hf_icache`` on each step (WC setup unless named; 12 macros in
+every run):
+
+=========  ======  ===========  ============  =========  ========  ==============
+Commit     Cells   Worst slack  Total         Failing    BC setup  Hold WC / BC
+                   (ps)         negative      endpoints  (ps)      (ps)
+                                slack (ps)
+=========  ======  ===========  ============  =========  ========  ==============
+b4b97d2    64,198  -684.5       not recorded  274        -329.0    met
+d7e9e87    65,842  -486.0       -34,851.9     267        +88.2     +35.7 / +0.9
+d418aa3    62,761  -207.5       -49,069.3     263        +166.7    +37.8 / +2.1
+db0b638    63,071  -95.0        -19,045.5     not        +191.1    +32.8 / -0.7
+                                              counted
+4e9504f    62,329  -122.8       -22,719.2     not        +187.1    +38.5 / +2.1
+                                              counted
+7257a70    61,862  -116.1       -25,108.2     258        +155.5    +32.5 / +2.1
+=========  ======  ===========  ============  =========  ========  ==============
+
+The steps change the following:
 
 * d7e9e87: the reread need, the wait outcome, the completion report and the
   events leave the compare or flops, and the run first applies the
-  ``cmp_tag`` exception. The worst path became ``fl_way`` (-486.0 ps), the
-  install way chosen through the 256-to-1 selects of the set's valid and
-  replacement bits behind the buffer number.
+  ``cmp_tag`` exception. The worst path became ``fl_way``, the install way
+  chosen through the 256-to-1 selects of the set's valid and replacement
+  bits behind the buffer number.
 * d418aa3: the install way is chosen in the cycle of the last beat from the
   state that cycle leaves, the compared set's valid bits come from a
   register kept equal to the set's bits, and the buffer search encodes its
-  one-hot matches with AND-OR selects. ``cmp_wait`` (-207.5 ps) and
-  ``cmp_way`` remained, behind the held-buffer select of ``cmp_data``.
+  one-hot matches with AND-OR selects.
 * db0b638: the hit way and data of the arrays and of a held buffer are
-  merged by OR (the checker asserts that the two agree) and ``cmp_wait``
-  no longer waits for the hit. The remaining failures are ``cmp_hit``
-  (-95.0 ps), ``cmp_reread`` (-93.7 ps), ``cmp_data`` (-82.2 ps, 256
-  endpoints) and the rest of the compare outputs. In each, the tag compare
-  against the eight miss buffers ends at about 424 ps and its result is
-  buffered for the 256-bit held-data select before the hit is formed. The
-  BC hold figure of -0.7 ps is the tag array address, one gate behind
-  ``rd_set`` against the macro's 50 ps hold time.
+  merged by OR (the checker asserts that the two agree), and ``cmp_wait``
+  no longer waits for the hit. The held hit then still waited behind the
+  buffering of the 256-bit held-data select, and the tag array address was
+  one gate behind ``rd_set``, 0.7 ps short of the macro's hold time at BC.
+* 4e9504f: one address per way for its three arrays, which meets hold.
+* 7257a70: the held data is selected with a tag compare of its own in
+  ``hf_icache``, apart from the held hit of ``hf_icache_mshr``, so the hit
+  no longer waits for the select's fanout. ``cmp_hit`` and the other
+  compare outputs meet the budget except ``cmp_reread`` (-16.6 ps),
+  ``cmp_wait`` (-7.1 ps) and the 256 bits of ``cmp_data`` (-116.1 ps).
+
+The remaining ``cmp_data`` path is the array hit itself: the tag array
+returns its word at 218 ps, the compare ends at 413 ps, the hit of each read
+way is buffered for 256 loads by 559 ps, and the final OR of four array ways
+and the held data takes until 741 ps. The runs of db0b638 and 4e9504f
+differ only in the array addresses, and their worst slacks by 27.8 ps, which
+is the variation of the area mapping, since it is not driven by the port
+budget.
 
 Limitations
 -----------
