@@ -89,7 +89,8 @@ target below must still hold.
 The physical tag compare of IF2 is the one exception. ``hf_itlb`` drives
 ``lk_ppn`` from its answer register, ``hf_fetch`` connects it to
 ``cmp_tag`` of ``hf_icache`` with no logic, and the cache compares it with
-the tags that its arrays return in IF2. The compare outputs (``cmp_hit``,
+the tags that its arrays return in IF2, and with the lines of its miss
+buffers (``hf_icache_mshr``). The compare outputs (``cmp_hit``,
 ``cmp_way``, ``cmp_way_read``, ``cmp_data``, ``cmp_reread``, ``cmp_wait``,
 ``cmp_id``) are used by ``hf_fetch`` in the same cycle: captured by the IF2
 outcome, and through the reread, which ``hf_fetch`` forms from

@@ -22,8 +22,9 @@ Walk responses are reported one cycle after they arrive, also from
 registers.
 
 The entry registers load only when a response fills an entry, the walk
-registers only when a walk starts or a request is sent, and the answer
-registers only with ``lk_load``.
+registers only when a walk starts, a request is sent or ``satp`` MODE or
+ASID changes, the answer registers only with ``lk_load`` and the walk
+report fields only with a response.
 
 Ports
 ~~~~~
