@@ -20,7 +20,7 @@ module hf_icache (
     output wire [`HF_WIN_BYTES*8-1:0] cmp_data,
     output wire cmp_wait,
     output wire [`HF_AXI_ID_W-1:0] cmp_id,
-    output wire cmp_alloc,
+    output wire ev_miss,
     output wire fl_valid,
     output wire [`HF_AXI_ID_W-1:0] fl_id,
     output wire fl_install,
@@ -81,7 +81,9 @@ module hf_icache (
   wire ms_match_prefetch;
   wire ms_held_hit;
   wire [1:0] ms_held_way;
-  wire [HALF_W-1:0] ms_held_data;
+  wire [MSHRS-1:0] ms_held;
+  wire [MSHRS*TAG_W-1:0] ms_tags;
+  wire [MSHRS*2*HALF_W-1:0] ms_lines;
   wire ms_free_any;
   wire [ID_W-1:0] ms_free_id;
   wire ms_room;
@@ -95,6 +97,8 @@ module hf_icache (
   wire done_nofill;
   wire done_error;
   wire done_prefetch;
+  wire [MSHRS-1:0] ms_beats_left_one;
+  wire [MSHRS*SET_W-1:0] ms_sets;
   wire [HALF_W-1:0] inst_lo;
   wire [HALF_W-1:0] inst_hi;
   // verilator lint_off UNUSEDSIGNAL
@@ -124,33 +128,24 @@ module hf_icache (
   endfunction
 
   // install
-  // a completion under a fence.i invalidate installs nothing, like a no-fill buffer
-  wire done_quiet = done_nofill || inv_all;
-  wire done_fill = done_valid && !done_quiet && !done_error;
+  // A completion under a fence.i invalidate writes nothing, like a no-fill buffer.
+  // The ports report it from flops, without inv_all, because the fetch pipeline is
+  // emptied in that cycle.
+  wire done_ok = done_valid && !done_nofill && !done_error;
+  wire done_fill = done_ok && !inv_all;
   wire [SET_W-1:0] inst_set = done_set;
   wire [WAYS-1:0] inst_set_valid = line_valid_reg[inst_set];
-  wire inst_has_free = !(&inst_set_valid);
-  reg [1:0] inst_free_way;
-  integer f;
-
-  always @(*) begin
-    inst_free_way = 2'd0;
-    for (f = WAYS - 1; f >= 0; f = f - 1) begin
-      if (!inst_set_valid[f]) begin
-        inst_free_way = f[1:0];
-      end
-    end
-  end
-
-  wire [1:0] inst_way = inst_has_free ? inst_free_way : plru_victim(plru_reg[inst_set]);
+  reg [1:0] inst_way_reg;
+  wire [1:0] inst_way = inst_way_reg;
 
   // reread of the hit way in the compare cycle
   wire reread;
   reg [WAYS-1:0] way_hit;
   reg [1:0] hit_way;
 
-  assign rd_ready = !done_fill && !reread;
-  wire rd_fire = rd_valid && rd_ready;
+  wire rd_open = !done_ok && !reread;
+  wire rd_fire = rd_valid && rd_open;
+  assign rd_ready = !done_ok;
 
   // arrays
   wire [TAG_W-1:0] tag_rdata[0:WAYS-1];
@@ -162,7 +157,8 @@ module hf_icache (
       wire inst_here = done_fill && inst_way == g;
       wire data_read = rd_fire && !rd_probe && rd_ways[g];
       wire reread_here = reread && hit_way == g;
-      wire [SET_W-1:0] data_addr = inst_here ? inst_set : reread_here ? rd_set_reg : rd_set;
+      // one address for the three arrays of a way; the tag array is idle in a reread
+      wire [SET_W-1:0] way_addr = inst_here ? inst_set : reread_here ? rd_set_reg : rd_set;
 
       hf_ram_sp #(
           .DEPTH (SETS),
@@ -172,7 +168,7 @@ module hf_icache (
           .clk  (clk),
           .en   (rd_fire || inst_here),
           .we   (inst_here),
-          .addr (inst_here ? inst_set : rd_set),
+          .addr (way_addr),
           .wdata(done_tag),
           .rdata(tag_rdata[g])
       );
@@ -185,7 +181,7 @@ module hf_icache (
           .clk  (clk),
           .en   ((data_read && !rd_half) || (reread_here && !rd_half_reg) || inst_here),
           .we   (inst_here),
-          .addr (data_addr),
+          .addr (way_addr),
           .wdata(inst_lo),
           .rdata(lo_rdata[g])
       );
@@ -198,7 +194,7 @@ module hf_icache (
           .clk  (clk),
           .en   ((data_read && rd_half) || (reread_here && rd_half_reg) || inst_here),
           .we   (inst_here),
-          .addr (data_addr),
+          .addr (way_addr),
           .wdata(inst_hi),
           .rdata(hi_rdata[g])
       );
@@ -217,47 +213,70 @@ module hf_icache (
   end
 
   // tag compare
-  wire [WAYS-1:0] set_valid = line_valid_reg[rd_set_reg];
+  reg [WAYS-1:0] set_valid_reg;
+  wire [WAYS-1:0] set_valid = set_valid_reg;
   reg [HALF_W-1:0] hit_data;
   integer c;
 
+  // A line sits in at most one way of a set, so the hit way is an OR of the hits.
+  // Only ways that were read give data.
   always @(*) begin
     hit_way  = 2'd0;
     hit_data = {HALF_W{1'b0}};
     for (c = 0; c < WAYS; c = c + 1) begin
       way_hit[c] = set_valid[c] && tag_rdata[c] == cmp_tag;
-      if (way_hit[c]) begin
-        hit_way = c[1:0];
-      end
-      hit_data = hit_data | ({HALF_W{way_hit[c]}} & (rd_half_reg ? hi_rdata[c] : lo_rdata[c]));
+      hit_way = hit_way | ({2{way_hit[c]}} & c[1:0]);
+      hit_data = hit_data | ({HALF_W{way_hit[c] && rd_ways_reg[c]}} &
+          (rd_half_reg ? hi_rdata[c] : lo_rdata[c]));
     end
   end
 
   // A reread leaves the tag arrays idle, so their read data, and with it the
   // compare of the next cycle, still show the line. No install may take the way.
-  assign reread = cmp_valid && cmp_reread_ok && !rd_probe_reg && |way_hit && !ms_held_hit &&
-      !(|(way_hit & rd_ways_reg)) && !done_fill;
-  assign cmp_reread = reread;
+  // The port reports the need from the compare alone, and the fetch pipeline gates
+  // it with the two inputs as the read enable does here.
+  wire reread_want = !rd_probe_reg && |way_hit && !ms_held_hit && !(|(way_hit & rd_ways_reg)) &&
+      !done_ok;
+  assign reread = cmp_valid && cmp_reread_ok && reread_want;
+  assign cmp_reread = reread_want;
 
-  // a line still held for a woken block answers from its buffer
+  // Data of a held buffer. The buffer unit finds the held hit with its own tag
+  // compare, and the compare is made again here for the 256-bit select, so that the
+  // hit does not wait behind the select's fanout. At most one held buffer holds a line.
+  reg [HALF_W-1:0] ms_held_data;
+  integer h;
+
+  always @(*) begin
+    ms_held_data = {HALF_W{1'b0}};
+    for (h = 0; h < MSHRS; h = h + 1) begin
+      ms_held_data = ms_held_data | ({HALF_W{ms_held[h] &&
+          ms_sets[h*SET_W+:SET_W] == rd_set_reg && ms_tags[h*TAG_W+:TAG_W] == cmp_tag}} &
+          ms_lines[(2*h+rd_half_reg)*HALF_W+:HALF_W]);
+    end
+  end
+
+  // A line still held for a woken block answers from its buffer. When the arrays hold
+  // it too, it sits in the way the buffer installed and holds the buffer's data, so
+  // the two answers are merged by OR and the held hit stays off the data path.
   assign cmp_hit = |way_hit || ms_held_hit;
-  assign cmp_way = ms_held_hit ? ms_held_way : hit_way;
+  assign cmp_way = ms_held_way | hit_way;
   assign cmp_way_read = ms_held_hit || |(way_hit & rd_ways_reg);
-  assign cmp_data = ms_held_hit ? ms_held_data : hit_data;
+  assign cmp_data = ms_held_data | hit_data;
 
   // miss handling
+  // The wait outcome does not depend on cmp_valid, and only a valid compare acts on it.
   wire demand = cmp_valid && !rd_probe_reg;
-  wire miss = cmp_valid && !cmp_hit;
-  wire merge = miss && ms_match_any && !ms_match_done;
-  wire alloc_demand = miss && !rd_probe_reg && !ms_match_any && ms_free_any;
-  wire alloc_probe = miss && rd_probe_reg && !ms_match_any && ms_room;
+  wire miss_merge = !cmp_hit && ms_match_any && !ms_match_done;
+  wire miss_alloc = !cmp_hit && !ms_match_any && ms_free_any;
+  wire alloc_demand = demand && miss_alloc;
+  wire alloc_probe = cmp_valid && rd_probe_reg && !cmp_hit && !ms_match_any && ms_room;
 
   assign ms_alloc = alloc_demand || alloc_probe;
   assign ms_alloc_prefetch = alloc_probe;
-  assign ms_merge_demand = merge && !rd_probe_reg;
-  assign cmp_wait = (merge || alloc_demand) && !rd_probe_reg;
-  assign cmp_id = merge ? ms_match_id : ms_free_id;
-  assign cmp_alloc = alloc_demand;
+  assign ms_merge_demand = demand && miss_merge;
+  // cmp_wait and cmp_id are read only when cmp_hit is low, so they leave out the hit
+  assign cmp_wait = !rd_probe_reg && (ms_match_any ? !ms_match_done : ms_free_any);
+  assign cmp_id = ms_match_any ? ms_match_id : ms_free_id;
   assign pf_room = ms_room;
 
   hf_icache_mshr u_mshr (
@@ -265,20 +284,23 @@ module hf_icache (
       .rst_n(rst_n),
       .key_tag(cmp_tag),
       .key_set(rd_set_reg),
-      .key_half(rd_half_reg),
       .match_any(ms_match_any),
       .match_id(ms_match_id),
       .match_done(ms_match_done),
       .match_prefetch(ms_match_prefetch),
       .held_hit(ms_held_hit),
       .held_way(ms_held_way),
-      .held_data(ms_held_data),
+      .held(ms_held),
+      .tags(ms_tags),
+      .lines(ms_lines),
       .free_any(ms_free_any),
       .free_id(ms_free_id),
       .room(ms_room),
       .alloc(ms_alloc),
       .alloc_prefetch(ms_alloc_prefetch),
       .merge_demand(ms_merge_demand),
+      .beats_left_one(ms_beats_left_one),
+      .sets(ms_sets),
       .done_valid(done_valid),
       .done_id(done_id),
       .done_tag(done_tag),
@@ -333,6 +355,33 @@ module hf_icache (
     end
   end
 
+  // Install way, chosen in the cycle of the last beat from the set's state as that
+  // cycle leaves it, which is the state at the start of the install cycle.
+  wire next_done = m_axi_rvalid && rst_n && ms_beats_left_one[m_axi_rid];
+  wire [SET_W-1:0] next_set = ms_sets[m_axi_rid*SET_W+:SET_W];
+  wire next_inst_here = done_fill && inst_set == next_set;
+  wire [WAYS-1:0] next_valid = inv_all ? {WAYS{1'b0}} :
+      line_valid_reg[next_set] | ({WAYS{next_inst_here}} & (4'b0001 << inst_way));
+  wire [PLRU_W-1:0] next_plru = next_inst_here ? plru_inst_next :
+      (touch_hit && rd_set_reg == next_set) ? plru_hit_next : plru_reg[next_set];
+  reg [1:0] next_free_way;
+  integer f;
+
+  always @(*) begin
+    next_free_way = 2'd0;
+    for (f = WAYS - 1; f >= 0; f = f - 1) begin
+      if (!next_valid[f]) begin
+        next_free_way = f[1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (next_done) begin
+      inst_way_reg <= !(&next_valid) ? next_free_way : plru_victim(next_plru);
+    end
+  end
+
   // prefetched lines not yet used by a demand access
   wire [WAYS-1:0] cmp_set_pf = line_pf_reg[rd_set_reg];
   wire pf_hit_used = demand && |way_hit && !ms_held_hit && cmp_set_pf[hit_way];
@@ -371,10 +420,46 @@ module hf_icache (
     end
   end
 
-  assign ev_pf_issue = alloc_probe;
-  assign ev_pf_used  = pf_hit_used || pf_merge_used;
-  assign ev_pf_evict = pf_evict;
-  assign ev_pf_drop  = pf_draining;
+  // events, one cycle after the cycle they describe
+  reg ev_miss_reg;
+  reg ev_pf_issue_reg;
+  reg ev_pf_used_reg;
+  reg ev_pf_evict_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_miss_reg <= 1'b0;
+      ev_pf_issue_reg <= 1'b0;
+      ev_pf_used_reg <= 1'b0;
+      ev_pf_evict_reg <= 1'b0;
+    end else begin
+      ev_miss_reg <= alloc_demand;
+      ev_pf_issue_reg <= alloc_probe;
+      ev_pf_used_reg <= pf_hit_used || pf_merge_used;
+      ev_pf_evict_reg <= pf_evict;
+    end
+  end
+
+  assign ev_miss = ev_miss_reg;
+  assign ev_pf_issue = ev_pf_issue_reg;
+  assign ev_pf_used = ev_pf_used_reg;
+  assign ev_pf_evict = ev_pf_evict_reg;
+  assign ev_pf_drop = pf_draining;
+
+  // Valid bits of the compared set as the cycle leaves them, so that the compare
+  // reads a register instead of a 256-to-1 select.
+  wire [SET_W-1:0] cmp_set_next = rd_fire ? rd_set : rd_set_reg;
+  wire cmp_inst_here = done_fill && inst_set == cmp_set_next;
+  wire [WAYS-1:0] cmp_valid_next = inv_all ? {WAYS{1'b0}} :
+      line_valid_reg[cmp_set_next] | ({WAYS{cmp_inst_here}} & (4'b0001 << inst_way));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      set_valid_reg <= {WAYS{1'b0}};
+    end else if (rd_fire || done_fill || inv_all) begin
+      set_valid_reg <= cmp_valid_next;
+    end
+  end
 
   // line valid bits
   integer v;
@@ -396,9 +481,9 @@ module hf_icache (
 
   assign fl_valid = done_valid;
   assign fl_id = done_id;
-  assign fl_install = done_fill;
+  assign fl_install = done_ok;
   assign fl_way = inst_way;
-  assign fl_error = done_valid && !done_quiet && done_error;
+  assign fl_error = done_valid && !done_nofill && done_error;
 
   // rlast is implied by the beat count
   wire unused_ok = &{1'b0, m_axi_rlast, m_axi_rresp[0]};

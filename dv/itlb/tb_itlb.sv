@@ -4,8 +4,13 @@ bind hf_itlb hf_itlb_checker u_itlb_checker (
     .clk(clk),
     .rst_n(rst_n),
     .lk_match(lk_match),
+    .lk_load(lk_load),
     .lk_hit(lk_hit),
+    .lk_fault(lk_fault),
+    .lk_cause(lk_cause),
+    .lk_ppn(lk_ppn),
     .lk_wait(lk_wait),
+    .lk_walk_id(lk_walk_id),
     .walk_busy_reg(walk_busy_reg),
     .m_ptw_req_valid(m_ptw_req_valid),
     .m_ptw_req_ready(m_ptw_req_ready),
@@ -29,6 +34,7 @@ module tb_itlb;
       .priv(ifc.priv),
       .satp(ifc.satp),
       .lk_valid(ifc.lk_valid),
+      .lk_load(ifc.lk_load),
       .lk_va(ifc.lk_va),
       .lk_hit(ifc.lk_hit),
       .lk_fault(ifc.lk_fault),
@@ -408,6 +414,7 @@ module tb_itlb;
     a = page_va(vpn_t'({$urandom, $urandom}));
     op = new();
     op.lk_valid = 1;
+    op.lk_load = 1;
     op.va = a;
     op.flush = 1;
     op.flush_asid_valid = 1;
