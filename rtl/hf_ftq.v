@@ -167,7 +167,6 @@ module hf_ftq (
   localparam OFF_W = `HF_OFF_W;
   localparam CFI_W = `HF_CFI_W;
   localparam SLOTS = `HF_BTB_SLOTS;
-  localparam META_W = `HF_BPU_META_W;
   localparam WIN_OFF_W = `HF_WIN_OFF_W;
   localparam LINE_W = VA_W - WIN_OFF_W;
   localparam [IDX_W-1:0] LAST_INDEX = DEPTH - 1;
@@ -231,8 +230,6 @@ module hf_ftq (
   reg [PTR_W-1:0] commit_reg;
   reg [PTR_W-1:0] train_reg;
   reg [PTR_W-1:0] pf_reg;
-  reg [PTR_W-1:0] meta_ptr_reg;
-  reg meta_loaded_reg;
   reg [`HF_EV_W-1:0] events_reg;
 
   // A commit of the block that the backend redirect of this cycle rewrites waits one cycle,
@@ -289,88 +286,70 @@ module hf_ftq (
   assign fq_way_valid = fetch_bypass ? alloc_way_valid : pred_way_valid_reg[fetch_index];
   assign fq_way = fetch_bypass ? alloc_way : pred_way_reg[fetch_index];
 
-  // prefetch pointer, kept between the fetch and enqueue pointers
+  // Prefetch offer, formed from registered pointers. The pointer is raised to the fetch
+  // pointer and lowered to the enqueue pointer from their registers, so a redirect is seen
+  // only in the cycle after it, and the offer is cleared for that cycle.
   localparam [IDX_W:0] PF_DIST = `HF_PF_DIST;
   reg pf_valid_reg;
   reg [VA_W-1:0] pf_start_pc_reg;
-  wire [PTR_W-1:0] pf_floor = lap_distance(fetch_now, train_reg) > lap_distance(pf_reg, train_reg) ?
-      fetch_now : pf_reg;
-  wire [PTR_W-1:0] pf_now = lap_distance(pf_floor, train_reg) > lap_distance(enq_now, train_reg) ?
-      enq_now : pf_floor;
-  wire pf_fire = pf_valid_reg && pf_ready && (pf_now != enq_now);
-  wire [PTR_W-1:0] pf_step = pf_fire ? ptr_inc(pf_now) : pf_now;
+  wire [IDX_W:0] fetch_lap = lap_distance(fetch_reg, train_reg);
+  wire [IDX_W:0] pf_lap = lap_distance(pf_reg, train_reg);
+  wire [IDX_W:0] enq_lap = lap_distance(enq_reg, train_reg);
+  wire pf_behind = fetch_lap > pf_lap;
+  wire [IDX_W:0] floor_lap = pf_behind ? fetch_lap : pf_lap;
+  wire pf_clamped = floor_lap > enq_lap;
+  wire [PTR_W-1:0] pf_base = pf_clamped ? enq_reg : pf_behind ? fetch_reg : pf_reg;
+  wire [IDX_W:0] base_lap = pf_clamped ? enq_lap : floor_lap;
+  wire [PTR_W-1:0] pf_base_next = ptr_inc(pf_base);
+  wire fetch_at_base = (fetch_reg == pf_base);
+  wire pf_at_base = !pf_clamped && !pf_behind;
+  wire base_held = base_lap < enq_lap;
+  wire base_at_enq = base_lap == enq_lap;
+  wire next_held = base_lap + 1'b1 < enq_lap;
+  wire next_at_enq = base_lap + 1'b1 == enq_lap;
+  wire [IDX_W:0] base_ahead = base_lap - fetch_lap;
+  wire [VA_W-1:0] base_start_pc = start_pc_reg[pf_base[IDX_W-1:0]];
+  wire [VA_W-1:0] next_start_pc = start_pc_reg[pf_base_next[IDX_W-1:0]];
 
-  // The next block for prefetch is read a cycle ahead into a register, so that a rewind
-  // does not reach pf_valid. Prefetch takes nothing in a redirect cycle. A backend redirect
-  // rewinds the queue only in the cycle after its arrival, when prefetch is not stopped, so
-  // its arrival clears the offer to keep a discarded block from being taken then.
-  wire [PTR_W-1:0] pf_next = lap_distance(fetch_next, train_reg) > lap_distance(pf_step, train_reg) ?
-      fetch_next : pf_step;
-  wire [IDX_W:0] pf_ahead = (pf_next[PTR_W-1] == fetch_next[PTR_W-1]) ?
-      {1'b0, pf_next[IDX_W-1:0]} - {1'b0, fetch_next[IDX_W-1:0]} :
-      {1'b0, pf_next[IDX_W-1:0]} + DEPTH[IDX_W:0] - {1'b0, fetch_next[IDX_W-1:0]};
+  // the next offer is the base block or the one after it, chosen by this cycle's takes
+  wire pf_fire = pf_valid_reg && pf_ready;
+  wire fetch_take = fq_ready && (fetch_reg != enq_reg || alloc_fire);
+  wire pf_step = (pf_at_base && pf_fire) || (fetch_at_base && fetch_take);
+  wire [PTR_W-1:0] pf_next = pf_step ? pf_base_next : pf_base;
+  wire pf_held = pf_step ? next_held || (next_at_enq && alloc_fire) :
+      base_held || (base_at_enq && alloc_fire);
+  wire pf_near = pf_step ? (fetch_take ? base_ahead < PF_DIST : base_ahead + 1'b1 < PF_DIST) :
+      (fetch_take ? base_ahead < PF_DIST + 1'b1 : base_ahead < PF_DIST);
 
   always @(posedge clk) begin
-    if (!rst_n || be_rd_valid) begin
+    if (!rst_n || rd_valid || be_rd_valid) begin
       pf_valid_reg <= 1'b0;
     end else begin
-      pf_valid_reg <= (pf_next != enq_next) && (pf_ahead < PF_DIST);
+      pf_valid_reg <= pf_held && pf_near;
     end
   end
 
   always @(posedge clk) begin
-    if (alloc_fire && pf_next == enq_now) begin
+    if (pf_step ? next_at_enq : base_at_enq) begin
       pf_start_pc_reg <= alloc_start_pc;
     end else begin
-      pf_start_pc_reg <= start_pc_reg[pf_next[IDX_W-1:0]];
+      pf_start_pc_reg <= pf_step ? next_start_pc : base_start_pc;
     end
   end
 
   assign pf_valid = pf_valid_reg;
   assign pf_start_pc = pf_start_pc_reg;
 
-  // training sequencer, metadata read one cycle ahead of presentation
+  // training sequencer
   wire train_pending = (train_reg != commit_reg);
   wire train_fire = tr_valid & tr_ready;
   wire [PTR_W-1:0] train_next = pred_flush ? commit_next : train_fire ? ptr_inc(
       train_reg
   ) : train_reg;
-  wire meta_we = f2_valid;
-  wire meta_write_hit = meta_we && (f2_ptr[IDX_W-1:0] == meta_ptr_reg[IDX_W-1:0]);
-  wire meta_hold = meta_loaded_reg && !meta_write_hit && (meta_ptr_reg == train_next);
-  wire meta_re = (train_next != commit_next) && !meta_hold;
-  wire [IDX_W-1:0] train_index = train_reg[IDX_W-1:0];
   wire [PTR_W-1:0] train_follow = ptr_inc(train_reg);
-  wire [IDX_W-1:0] follow_index = train_follow[IDX_W-1:0];
+  wire view_ready;
 
-  assign tr_valid = train_pending & meta_loaded_reg & (meta_ptr_reg == train_reg) & ~pred_flush;
-
-  // a read in the cycle of a write to the same row returns the old word, so it is not trusted
-  always @(posedge clk) begin
-    if (!rst_n || pred_flush) begin
-      meta_loaded_reg <= 1'b0;
-      meta_ptr_reg <= {PTR_W{1'b0}};
-    end else if (meta_re) begin
-      meta_loaded_reg <= !(meta_we && (f2_ptr[IDX_W-1:0] == train_next[IDX_W-1:0]));
-      meta_ptr_reg <= train_next;
-    end else if (meta_write_hit) begin
-      meta_loaded_reg <= 1'b0;
-    end
-  end
-
-  hf_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (META_W),
-      .ADDR_W(IDX_W)
-  ) u_meta (
-      .clk(clk),
-      .re(meta_re),
-      .raddr(train_next[IDX_W-1:0]),
-      .rdata(tr_meta),
-      .we(meta_we),
-      .waddr(f2_ptr[IDX_W-1:0]),
-      .wdata(f2_meta)
-  );
+  assign tr_valid = train_pending & view_ready & ~pred_flush;
 
   // pointer registers
   always @(posedge clk) begin
@@ -404,7 +383,6 @@ module hf_ftq (
   wire [DEPTH-1:0] hw_we = hw_valid ? entry_one << hw_index : {DEPTH{1'b0}};
   wire [IDX_W-1:0] sw_index = sw_ptr[IDX_W-1:0];
   wire [DEPTH-1:0] sw_we = sw_valid ? entry_one << sw_index : {DEPTH{1'b0}};
-  wire [VA_W-1:0] sw_slot_target = sw_cfi <= `HF_CFI_CALL ? sw_target : {VA_W{1'b0}};
 
   // allocation-only fields
   always @(posedge clk) begin
@@ -454,8 +432,8 @@ module hf_ftq (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      taken_reg   <= {DEPTH{1'b0}};
-      final_reg   <= {DEPTH{1'b0}};
+      taken_reg <= {DEPTH{1'b0}};
+      final_reg <= {DEPTH{1'b0}};
       mispred_reg <= {DEPTH{1'b0}};
       exit_next_reg <= {DEPTH{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
@@ -486,8 +464,8 @@ module hf_ftq (
           end else if (f2_we[i]) begin
             exit_next_reg[i] <= 1'b0;
             taken_reg[i] <= f2_taken;
-            cfi_reg[i]   <= f2_cfi;
-            hcnt_reg[i]  <= f2_hcnt;
+            cfi_reg[i] <= f2_cfi;
+            hcnt_reg[i] <= f2_hcnt;
             hbits_reg[i] <= f2_hbits;
           end
           if (rd_we[i] || f2_we[i]) begin
@@ -513,7 +491,7 @@ module hf_ftq (
   always @(posedge clk) begin
     if (!rst_n) begin
       hit_way_valid_reg <= {DEPTH{1'b0}};
-      pd_straddle_reg <= {DEPTH{1'b0}};
+      pd_straddle_reg   <= {DEPTH{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
         pd_valid_reg[i] <= {SLOTS{1'b0}};
       end
@@ -538,55 +516,6 @@ module hf_ftq (
       end
     end
   end
-
-  // Predecoded transfers are read only by training, so they sit in two macros read with
-  // the metadata. The straddle write has a macro of its own because it can arrive in the
-  // same cycle as the write-back of another block.
-  localparam PD_OFF = 0;
-  localparam PD_CFI = PD_OFF + SLOTS * OFF_W;
-  localparam PD_RVC = PD_CFI + SLOTS * CFI_W;
-  localparam PD_TARGET = PD_RVC + SLOTS;
-  localparam PD_W = PD_TARGET + SLOTS * VA_W;
-  localparam SD_CFI = 0;
-  localparam SD_TARGET = SD_CFI + CFI_W;
-  localparam SD_W = SD_TARGET + VA_W;
-
-  wire [PD_W-1:0] pd_row;
-  wire [SD_W-1:0] sd_row;
-
-  // each macro is read only for an entry whose transfers it holds
-  wire [IDX_W-1:0] pd_read_index = train_next[IDX_W-1:0];
-  wire pd_from_straddle = pd_straddle_reg[pd_read_index];
-  wire pd_re = meta_re && |pd_valid_reg[pd_read_index] && !pd_from_straddle;
-  wire sd_re = meta_re && pd_from_straddle;
-
-  hf_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (PD_W),
-      .ADDR_W(IDX_W)
-  ) u_pd (
-      .clk(clk),
-      .re(pd_re),
-      .raddr(pd_read_index),
-      .rdata(pd_row),
-      .we(pw_valid),
-      .waddr(pw_ptr[IDX_W-1:0]),
-      .wdata({pw_slot_target, pw_slot_rvc, pw_slot_cfi, pw_slot_off})
-  );
-
-  hf_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (SD_W),
-      .ADDR_W(IDX_W)
-  ) u_sd (
-      .clk(clk),
-      .re(sd_re),
-      .raddr(pd_read_index),
-      .rdata(sd_row),
-      .we(sw_valid),
-      .waddr(sw_ptr[IDX_W-1:0]),
-      .wdata({sw_slot_target, sw_cfi})
-  );
 
   // read ports for repair, predecode, decode and micro-op cache delivery
   wire [IDX_W-1:0] lk_index = lk_ptr[IDX_W-1:0];
@@ -636,50 +565,164 @@ module hf_ftq (
   assign un_taken = taken_reg[un_index];
   assign un_target = target_reg[un_index];
 
+  // The commit view holds the entry at the next commit pointer, loaded with this cycle's
+  // writes to it, so the commit outputs leave flops except for a rewrite of this cycle.
+  wire [IDX_W-1:0] view_index = commit_next[IDX_W-1:0];
+  reg [LINE_W-1:0] cv_line_reg;
+  reg [OFF_W-1:0] cv_end_reg;
+  reg cv_taken_reg;
+  reg [CFI_W-1:0] cv_cfi_reg;
+  reg [1:0] cv_hcnt_reg;
+  reg [1:0] cv_hbits_reg;
+  reg cv_mispred_reg;
+  reg cv_exit_next_reg;
+
+  always @(posedge clk) begin
+    if (alloc_we[view_index]) begin
+      cv_line_reg <= alloc_start_pc[VA_W-1:WIN_OFF_W];
+      cv_end_reg <= alloc_end;
+      cv_taken_reg <= alloc_taken;
+      cv_cfi_reg <= `HF_CFI_NONE;
+      cv_hcnt_reg <= 2'd0;
+      cv_hbits_reg <= 2'd0;
+      cv_mispred_reg <= 1'b0;
+      cv_exit_next_reg <= 1'b0;
+    end else if (rd_we[view_index]) begin
+      cv_line_reg <= start_pc_reg[view_index][VA_W-1:WIN_OFF_W];
+      cv_end_reg <= rd_end;
+      cv_taken_reg <= rd_taken;
+      cv_cfi_reg <= rd_cfi;
+      cv_hcnt_reg <= rd_hcnt;
+      cv_hbits_reg <= rd_hbits;
+      cv_mispred_reg <= mispred_reg[view_index] | rd_mispred;
+      cv_exit_next_reg <= rd_exit_next;
+    end else if (f2_we[view_index]) begin
+      cv_line_reg <= start_pc_reg[view_index][VA_W-1:WIN_OFF_W];
+      cv_end_reg <= f2_end;
+      cv_taken_reg <= f2_taken;
+      cv_cfi_reg <= f2_cfi;
+      cv_hcnt_reg <= f2_hcnt;
+      cv_hbits_reg <= f2_hbits;
+      cv_mispred_reg <= mispred_reg[view_index];
+      cv_exit_next_reg <= 1'b0;
+    end else begin
+      cv_line_reg <= start_pc_reg[view_index][VA_W-1:WIN_OFF_W];
+      cv_end_reg <= end_reg[view_index];
+      cv_taken_reg <= taken_reg[view_index];
+      cv_cfi_reg <= cfi_reg[view_index];
+      cv_hcnt_reg <= hcnt_reg[view_index];
+      cv_hbits_reg <= hbits_reg[view_index];
+      cv_mispred_reg <= mispred_reg[view_index];
+      cv_exit_next_reg <= exit_next_reg[view_index];
+    end
+  end
+
   // commit, seeing a rewrite of the same block in this cycle
-  wire [IDX_W-1:0] commit_index = commit_reg[IDX_W-1:0];
   wire commit_rewrite = rd_write && (rd_ptr == commit_reg);
-  wire [OFF_W-1:0] commit_end = commit_rewrite ? rd_end : end_reg[commit_index];
-  wire [LINE_W-1:0] commit_line = start_pc_reg[commit_index][VA_W-1:WIN_OFF_W];
-  wire [LINE_W-1:0] commit_line_next = commit_line + 1'b1;
+  wire [OFF_W-1:0] commit_end = commit_rewrite ? rd_end : cv_end_reg;
+  wire [LINE_W-1:0] commit_line_next = cv_line_reg + 1'b1;
   wire [OFF_W-1:0] commit_end_next = commit_end + 1'b1;
 
   assign cm_valid = commit_fire;
   assign cm_ptr = commit_reg;
-  assign cm_hcnt = commit_rewrite ? rd_hcnt : hcnt_reg[commit_index];
-  assign cm_hbits = commit_rewrite ? rd_hbits : hbits_reg[commit_index];
-  assign cm_taken = commit_rewrite ? rd_taken : taken_reg[commit_index];
-  assign cm_cfi = commit_rewrite ? rd_cfi : cfi_reg[commit_index];
-  assign cm_mispred = mispred_reg[commit_index] | (commit_rewrite & rd_mispred);
-  assign cm_exit_pc = {commit_line, commit_end, 1'b0};
-  wire commit_exit_next = commit_rewrite ? rd_exit_next : exit_next_reg[commit_index];
+  assign cm_hcnt = commit_rewrite ? rd_hcnt : cv_hcnt_reg;
+  assign cm_hbits = commit_rewrite ? rd_hbits : cv_hbits_reg;
+  assign cm_taken = commit_rewrite ? rd_taken : cv_taken_reg;
+  assign cm_cfi = commit_rewrite ? rd_cfi : cv_cfi_reg;
+  assign cm_mispred = cv_mispred_reg | (commit_rewrite & rd_mispred);
+  assign cm_exit_pc = {cv_line_reg, commit_end, 1'b0};
+  wire commit_exit_next = commit_rewrite ? rd_exit_next : cv_exit_next_reg;
   assign cm_ret_addr = commit_exit_next ? {commit_line_next, {(WIN_OFF_W - 2) {1'b0}}, 2'b10} :
       (commit_end == LAST_PARCEL) ? {commit_line_next, {WIN_OFF_W{1'b0}}} :
-      {commit_line, commit_end_next, 1'b0};
+      {cv_line_reg, commit_end_next, 1'b0};
 
   // training view of the oldest committed entry
+  wire [IDX_W-1:0] train_next_index = train_next[IDX_W-1:0];
+  wire [DEPTH-1:0] entry_write = alloc_we | rd_we | f2_we | pw_we | sw_we | hw_we;
+
+  hf_ftq_train u_train (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pred_flush(pred_flush),
+      .train_reg(train_reg),
+      .train_next(train_next),
+      .commit_next(commit_next),
+      .entry_write(entry_write),
+      .row_start_pc(start_pc_reg[train_next_index]),
+      .row_end(end_reg[train_next_index]),
+      .row_taken(taken_reg[train_next_index]),
+      .row_target(target_reg[train_next_index]),
+      .row_cfi(cfi_reg[train_next_index]),
+      .row_mispred(mispred_reg[train_next_index]),
+      .row_slot_valid(slot_valid_reg[train_next_index]),
+      .row_slot_off(slot_off_reg[train_next_index]),
+      .row_slot_cfi(slot_cfi_reg[train_next_index]),
+      .row_pd_valid(pd_valid_reg[train_next_index]),
+      .row_pd_straddle(pd_straddle_reg[train_next_index]),
+      .row_way_valid(hit_way_valid_reg[train_next_index]),
+      .row_way(hit_way_reg[train_next_index]),
+      .f2_valid(f2_valid),
+      .f2_index(f2_index),
+      .f2_meta(f2_meta),
+      .pw_valid(pw_valid),
+      .pw_index(pw_index),
+      .pw_slot_off(pw_slot_off),
+      .pw_slot_cfi(pw_slot_cfi),
+      .pw_slot_rvc(pw_slot_rvc),
+      .pw_slot_target(pw_slot_target),
+      .sw_valid(sw_valid),
+      .sw_index(sw_index),
+      .sw_cfi(sw_cfi),
+      .sw_target(sw_target),
+      .view_ready(view_ready),
+      .tr_start_pc(tr_start_pc),
+      .tr_end(tr_end),
+      .tr_taken(tr_taken),
+      .tr_target(tr_target),
+      .tr_cfi(tr_cfi),
+      .tr_mispred(tr_mispred),
+      .tr_slot_valid(tr_slot_valid),
+      .tr_slot_off(tr_slot_off),
+      .tr_slot_cfi(tr_slot_cfi),
+      .tr_pd_valid(tr_pd_valid),
+      .tr_pd_off(tr_pd_off),
+      .tr_pd_cfi(tr_pd_cfi),
+      .tr_pd_rvc(tr_pd_rvc),
+      .tr_pd_target(tr_pd_target),
+      .tr_way_valid(tr_way_valid),
+      .tr_way(tr_way),
+      .tr_meta(tr_meta)
+  );
+
+  // hit way of the entry after the train pointer, loaded with this cycle's writes to it
+  wire [IDX_W-1:0] follow_next_index = (train_next_index == LAST_INDEX) ? {IDX_W{1'b0}} :
+      train_next_index + 1'b1;
+  reg next_way_valid_reg;
+  reg [1:0] next_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_way_valid_reg <= 1'b0;
+    end else if (alloc_we[follow_next_index]) begin
+      next_way_valid_reg <= 1'b0;
+    end else if (hw_we[follow_next_index]) begin
+      next_way_valid_reg <= 1'b1;
+    end else begin
+      next_way_valid_reg <= hit_way_valid_reg[follow_next_index];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hw_we[follow_next_index]) begin
+      next_way_reg <= hw_way;
+    end else begin
+      next_way_reg <= hit_way_reg[follow_next_index];
+    end
+  end
+
   assign tr_ptr = train_reg;
-  assign tr_start_pc = start_pc_reg[train_index];
-  assign tr_end = end_reg[train_index];
-  assign tr_taken = taken_reg[train_index];
-  assign tr_target = target_reg[train_index];
-  assign tr_cfi = cfi_reg[train_index];
-  assign tr_mispred = mispred_reg[train_index];
-  assign tr_slot_valid = slot_valid_reg[train_index];
-  assign tr_slot_off = slot_off_reg[train_index];
-  assign tr_slot_cfi = slot_cfi_reg[train_index];
-  assign tr_pd_valid = pd_valid_reg[train_index];
-  assign tr_pd_off = pd_straddle_reg[train_index] ? {SLOTS * OFF_W{1'b0}} : pd_row[PD_OFF+:SLOTS*OFF_W];
-  assign tr_pd_cfi = pd_straddle_reg[train_index] ? {{(SLOTS - 1) * CFI_W{1'b0}}, sd_row[SD_CFI+:CFI_W]} :
-      pd_row[PD_CFI+:SLOTS*CFI_W];
-  assign tr_pd_rvc = pd_straddle_reg[train_index] ? {{(SLOTS - 1) {1'b0}}, 1'b1} :
-      pd_row[PD_RVC+:SLOTS];
-  assign tr_pd_target = pd_straddle_reg[train_index] ?
-      {pd_row[PD_TARGET+VA_W+:VA_W], sd_row[SD_TARGET+:VA_W]} : pd_row[PD_TARGET+:SLOTS*VA_W];
-  assign tr_way_valid = hit_way_valid_reg[train_index];
-  assign tr_way = hit_way_reg[train_index];
-  assign tr_next_way_valid = (train_follow != enq_reg) && hit_way_valid_reg[follow_index];
-  assign tr_next_way = hit_way_reg[follow_index];
+  assign tr_next_way_valid = (train_follow != enq_reg) && next_way_valid_reg;
+  assign tr_next_way = next_way_reg;
 
   // events
   always @(posedge clk) begin

@@ -22,7 +22,7 @@ $(PRED_BUILD)/ghist/Vtb_ghist: dv/pred/tb_ghist.sv $(PRED_DEPS)
 $(PRED_BUILD)/ftq/Vtb_ftq: dv/pred/tb_ftq.sv $(PRED_DEPS)
 	mkdir -p $(PRED_BUILD)
 	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) --top-module tb_ftq --Mdir $(@D) -o Vtb_ftq \
-		$(PRED_PKG) dv/pred/tb_ftq.sv rtl/hf_ftq.v
+		$(PRED_PKG) dv/pred/tb_ftq.sv rtl/hf_ftq_train.v rtl/hf_ftq.v
 
 test-tage: $(PRED_BUILD)/tage/Vtb_tage
 	set -e; for seed in $(PRED_SEEDS); do $< +seed=$$seed $(PRED_RUN); done

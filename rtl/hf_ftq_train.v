@@ -1,0 +1,248 @@
+`include "hf_defs.vh"
+
+module hf_ftq_train (
+    input wire clk,
+    input wire rst_n,
+    input wire pred_flush,
+    input wire [`HF_FTQ_PTR_W-1:0] train_reg,
+    input wire [`HF_FTQ_PTR_W-1:0] train_next,
+    input wire [`HF_FTQ_PTR_W-1:0] commit_next,
+    input wire [`HF_FTQ_DEPTH-1:0] entry_write,
+    input wire [`HF_VA_W-1:0] row_start_pc,
+    input wire [`HF_OFF_W-1:0] row_end,
+    input wire row_taken,
+    input wire [`HF_VA_W-1:0] row_target,
+    input wire [`HF_CFI_W-1:0] row_cfi,
+    input wire row_mispred,
+    input wire [`HF_BTB_SLOTS-1:0] row_slot_valid,
+    input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] row_slot_off,
+    input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] row_slot_cfi,
+    input wire [`HF_BTB_SLOTS-1:0] row_pd_valid,
+    input wire row_pd_straddle,
+    input wire row_way_valid,
+    input wire [1:0] row_way,
+    input wire f2_valid,
+    input wire [`HF_FTQ_IDX_W-1:0] f2_index,
+    input wire [`HF_BPU_META_W-1:0] f2_meta,
+    input wire pw_valid,
+    input wire [`HF_FTQ_IDX_W-1:0] pw_index,
+    input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] pw_slot_off,
+    input wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] pw_slot_cfi,
+    input wire [`HF_BTB_SLOTS-1:0] pw_slot_rvc,
+    input wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] pw_slot_target,
+    input wire sw_valid,
+    input wire [`HF_FTQ_IDX_W-1:0] sw_index,
+    input wire [`HF_CFI_W-1:0] sw_cfi,
+    input wire [`HF_VA_W-1:0] sw_target,
+    output wire view_ready,
+    output wire [`HF_VA_W-1:0] tr_start_pc,
+    output wire [`HF_OFF_W-1:0] tr_end,
+    output wire tr_taken,
+    output wire [`HF_VA_W-1:0] tr_target,
+    output wire [`HF_CFI_W-1:0] tr_cfi,
+    output wire tr_mispred,
+    output wire [`HF_BTB_SLOTS-1:0] tr_slot_valid,
+    output wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] tr_slot_off,
+    output wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] tr_slot_cfi,
+    output wire [`HF_BTB_SLOTS-1:0] tr_pd_valid,
+    output wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] tr_pd_off,
+    output wire [`HF_BTB_SLOTS*`HF_CFI_W-1:0] tr_pd_cfi,
+    output wire [`HF_BTB_SLOTS-1:0] tr_pd_rvc,
+    output wire [`HF_BTB_SLOTS*`HF_VA_W-1:0] tr_pd_target,
+    output wire tr_way_valid,
+    output wire [1:0] tr_way,
+    output wire [`HF_BPU_META_W-1:0] tr_meta
+);
+
+  localparam DEPTH = `HF_FTQ_DEPTH;
+  localparam IDX_W = `HF_FTQ_IDX_W;
+  localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam VA_W = `HF_VA_W;
+  localparam OFF_W = `HF_OFF_W;
+  localparam CFI_W = `HF_CFI_W;
+  localparam SLOTS = `HF_BTB_SLOTS;
+  localparam META_W = `HF_BPU_META_W;
+
+  localparam PD_OFF = 0;
+  localparam PD_CFI = PD_OFF + SLOTS * OFF_W;
+  localparam PD_RVC = PD_CFI + SLOTS * CFI_W;
+  localparam PD_TARGET = PD_RVC + SLOTS;
+  localparam PD_W = PD_TARGET + SLOTS * VA_W;
+  localparam SD_CFI = 0;
+  localparam SD_TARGET = SD_CFI + CFI_W;
+  localparam SD_W = SD_TARGET + VA_W;
+
+  // Writes reach the macros from registers one cycle after the port, so that no
+  // neighbour's flop drives a macro pin (hold) and the write data has a full cycle.
+  reg meta_write_reg;
+  reg [IDX_W-1:0] meta_index_reg;
+  reg [META_W-1:0] meta_data_reg;
+  reg pd_write_reg;
+  reg [IDX_W-1:0] pd_index_reg;
+  reg [PD_W-1:0] pd_data_reg;
+  reg sd_write_reg;
+  reg [IDX_W-1:0] sd_index_reg;
+  reg [SD_W-1:0] sd_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      meta_write_reg <= 1'b0;
+      pd_write_reg   <= 1'b0;
+      sd_write_reg   <= 1'b0;
+    end else begin
+      meta_write_reg <= f2_valid;
+      pd_write_reg   <= pw_valid;
+      sd_write_reg   <= sw_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f2_valid) begin
+      meta_index_reg <= f2_index;
+      meta_data_reg  <= f2_meta;
+    end
+    if (pw_valid) begin
+      pd_index_reg <= pw_index;
+      pd_data_reg  <= {pw_slot_target, pw_slot_rvc, pw_slot_cfi, pw_slot_off};
+    end
+    if (sw_valid) begin
+      sd_index_reg <= sw_index;
+      sd_data_reg  <= {sw_cfi <= `HF_CFI_CALL ? sw_target : {VA_W{1'b0}}, sw_cfi};
+    end
+  end
+
+  // The view of the entry at the train pointer is loaded one cycle ahead with the metadata.
+  // Any write to its row, in the flops or in a macro, in the load cycle or later, marks it
+  // stale, and the row is read again.
+  reg loaded_reg;
+  reg [PTR_W-1:0] view_ptr_reg;
+  wire [IDX_W-1:0] view_index = view_ptr_reg[IDX_W-1:0];
+  wire [IDX_W-1:0] next_index = train_next[IDX_W-1:0];
+
+  wire view_hit = entry_write[view_index] ||
+      (meta_write_reg && meta_index_reg == view_index) ||
+      (pd_write_reg && pd_index_reg == view_index) ||
+      (sd_write_reg && sd_index_reg == view_index);
+  wire load_hit = entry_write[next_index] ||
+      (meta_write_reg && meta_index_reg == next_index) ||
+      (pd_write_reg && pd_index_reg == next_index) ||
+      (sd_write_reg && sd_index_reg == next_index);
+  wire hold = loaded_reg && !view_hit && (view_ptr_reg == train_next);
+  wire load = (train_next != commit_next) && !hold;
+
+  always @(posedge clk) begin
+    if (!rst_n || pred_flush) begin
+      loaded_reg   <= 1'b0;
+      view_ptr_reg <= {PTR_W{1'b0}};
+    end else if (load) begin
+      loaded_reg   <= !load_hit;
+      view_ptr_reg <= train_next;
+    end else if (view_hit) begin
+      loaded_reg <= 1'b0;
+    end
+  end
+
+  assign view_ready = loaded_reg && (view_ptr_reg == train_reg);
+
+  // entry fields
+  reg [VA_W-1:0] start_pc_reg;
+  reg [OFF_W-1:0] end_reg;
+  reg taken_reg;
+  reg [VA_W-1:0] target_reg;
+  reg [CFI_W-1:0] cfi_reg;
+  reg mispred_reg;
+  reg [SLOTS-1:0] slot_valid_reg;
+  reg [SLOTS*OFF_W-1:0] slot_off_reg;
+  reg [SLOTS*CFI_W-1:0] slot_cfi_reg;
+  reg [SLOTS-1:0] pd_valid_reg;
+  reg pd_straddle_reg;
+  reg way_valid_reg;
+  reg [1:0] way_reg;
+
+  always @(posedge clk) begin
+    if (load) begin
+      start_pc_reg <= row_start_pc;
+      end_reg <= row_end;
+      taken_reg <= row_taken;
+      target_reg <= row_target;
+      cfi_reg <= row_cfi;
+      mispred_reg <= row_mispred;
+      slot_valid_reg <= row_slot_valid;
+      slot_off_reg <= row_slot_off;
+      slot_cfi_reg <= row_slot_cfi;
+      pd_valid_reg <= row_pd_valid;
+      pd_straddle_reg <= row_pd_straddle;
+      way_valid_reg <= row_way_valid;
+      way_reg <= row_way;
+    end
+  end
+
+  // predecoded transfers, each macro read only for an entry whose transfers it holds
+  wire [PD_W-1:0] pd_row;
+  wire [SD_W-1:0] sd_row;
+  wire pd_re = load && |row_pd_valid && !row_pd_straddle;
+  wire sd_re = load && row_pd_straddle;
+
+  hf_ram_1r1w #(
+      .DEPTH (DEPTH),
+      .WIDTH (META_W),
+      .ADDR_W(IDX_W)
+  ) u_meta (
+      .clk(clk),
+      .re(load),
+      .raddr(next_index),
+      .rdata(tr_meta),
+      .we(meta_write_reg),
+      .waddr(meta_index_reg),
+      .wdata(meta_data_reg)
+  );
+
+  hf_ram_1r1w #(
+      .DEPTH (DEPTH),
+      .WIDTH (PD_W),
+      .ADDR_W(IDX_W)
+  ) u_pd (
+      .clk(clk),
+      .re(pd_re),
+      .raddr(next_index),
+      .rdata(pd_row),
+      .we(pd_write_reg),
+      .waddr(pd_index_reg),
+      .wdata(pd_data_reg)
+  );
+
+  hf_ram_1r1w #(
+      .DEPTH (DEPTH),
+      .WIDTH (SD_W),
+      .ADDR_W(IDX_W)
+  ) u_sd (
+      .clk(clk),
+      .re(sd_re),
+      .raddr(next_index),
+      .rdata(sd_row),
+      .we(sd_write_reg),
+      .waddr(sd_index_reg),
+      .wdata(sd_data_reg)
+  );
+
+  // training view
+  assign tr_start_pc = start_pc_reg;
+  assign tr_end = end_reg;
+  assign tr_taken = taken_reg;
+  assign tr_target = target_reg;
+  assign tr_cfi = cfi_reg;
+  assign tr_mispred = mispred_reg;
+  assign tr_slot_valid = slot_valid_reg;
+  assign tr_slot_off = slot_off_reg;
+  assign tr_slot_cfi = slot_cfi_reg;
+  assign tr_pd_valid = pd_valid_reg;
+  assign tr_pd_off = pd_straddle_reg ? {SLOTS * OFF_W{1'b0}} : pd_row[PD_OFF+:SLOTS*OFF_W];
+  assign tr_pd_cfi = pd_straddle_reg ? {{(SLOTS - 1) * CFI_W{1'b0}}, sd_row[SD_CFI+:CFI_W]} :
+      pd_row[PD_CFI+:SLOTS*CFI_W];
+  assign tr_pd_rvc = pd_straddle_reg ? {{(SLOTS - 1) {1'b0}}, 1'b1} : pd_row[PD_RVC+:SLOTS];
+  assign tr_pd_target = pd_straddle_reg ? {pd_row[PD_TARGET+VA_W+:VA_W], sd_row[SD_TARGET+:VA_W]} :
+      pd_row[PD_TARGET+:SLOTS*VA_W];
+  assign tr_way_valid = way_valid_reg;
+  assign tr_way = way_reg;
+
+endmodule
