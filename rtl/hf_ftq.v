@@ -637,7 +637,10 @@ module hf_ftq (
       {cv_line_reg, commit_end_next, 1'b0};
 
   // training view of the oldest committed entry
-  wire [IDX_W-1:0] train_next_index = train_next[IDX_W-1:0];
+  // A flush moves the train pointer to the commit pointer, which the late commit port
+  // decides, and clears the view, so the view follows the pointer without the flush.
+  wire [PTR_W-1:0] view_next = train_fire ? train_follow : train_reg;
+  wire [IDX_W-1:0] train_next_index = view_next[IDX_W-1:0];
   wire [DEPTH-1:0] entry_write = alloc_we | rd_we | f2_we | pw_we | sw_we | hw_we;
 
   hf_ftq_train u_train (
@@ -645,8 +648,10 @@ module hf_ftq (
       .rst_n(rst_n),
       .pred_flush(pred_flush),
       .train_reg(train_reg),
-      .train_next(train_next),
-      .commit_next(commit_next),
+      .view_next(view_next),
+      .commit_reg(commit_reg),
+      .commit_inc(ptr_inc(commit_reg)),
+      .commit_fire(commit_fire),
       .entry_write(entry_write),
       .row_start_pc(start_pc_reg[train_next_index]),
       .row_end(end_reg[train_next_index]),

@@ -5,8 +5,10 @@ module hf_ftq_train (
     input wire rst_n,
     input wire pred_flush,
     input wire [`HF_FTQ_PTR_W-1:0] train_reg,
-    input wire [`HF_FTQ_PTR_W-1:0] train_next,
-    input wire [`HF_FTQ_PTR_W-1:0] commit_next,
+    input wire [`HF_FTQ_PTR_W-1:0] view_next,
+    input wire [`HF_FTQ_PTR_W-1:0] commit_reg,
+    input wire [`HF_FTQ_PTR_W-1:0] commit_inc,
+    input wire commit_fire,
     input wire [`HF_FTQ_DEPTH-1:0] entry_write,
     input wire [`HF_VA_W-1:0] row_start_pc,
     input wire [`HF_OFF_W-1:0] row_end,
@@ -68,31 +70,23 @@ module hf_ftq_train (
   localparam PD_RVC = PD_CFI + SLOTS * CFI_W;
   localparam PD_TARGET = PD_RVC + SLOTS;
   localparam PD_W = PD_TARGET + SLOTS * VA_W;
-  localparam SD_CFI = 0;
-  localparam SD_TARGET = SD_CFI + CFI_W;
-  localparam SD_W = SD_TARGET + VA_W;
 
-  // Writes reach the macros from registers one cycle after the port, so that no
-  // neighbour's flop drives a macro pin (hold) and the write data has a full cycle.
+  // Writes reach the macros from registers one cycle after the port, so that the write
+  // data has a full cycle.
   reg meta_write_reg;
   reg [IDX_W-1:0] meta_index_reg;
   reg [META_W-1:0] meta_data_reg;
   reg pd_write_reg;
   reg [IDX_W-1:0] pd_index_reg;
   reg [PD_W-1:0] pd_data_reg;
-  reg sd_write_reg;
-  reg [IDX_W-1:0] sd_index_reg;
-  reg [SD_W-1:0] sd_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       meta_write_reg <= 1'b0;
       pd_write_reg   <= 1'b0;
-      sd_write_reg   <= 1'b0;
     end else begin
       meta_write_reg <= f2_valid;
       pd_write_reg   <= pw_valid;
-      sd_write_reg   <= sw_valid;
     end
   end
 
@@ -105,9 +99,21 @@ module hf_ftq_train (
       pd_index_reg <= pw_index;
       pd_data_reg  <= {pw_slot_target, pw_slot_rvc, pw_slot_cfi, pw_slot_off};
     end
-    if (sw_valid) begin
-      sd_index_reg <= sw_index;
-      sd_data_reg  <= {sw_cfi <= `HF_CFI_CALL ? sw_target : {VA_W{1'b0}}, sw_cfi};
+  end
+
+  // The straddle transfers (2,448 bits) are kept in flops and written in the port cycle. A
+  // macro here would be written straight from a flop of the delivery stage, whose
+  // clock-to-output is shorter than the macro's hold time.
+  reg [CFI_W-1:0] sd_cfi_reg[0:DEPTH-1];
+  reg [VA_W-1:0] sd_target_reg[0:DEPTH-1];
+  integer i;
+
+  always @(posedge clk) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (sw_valid && sw_index == i[IDX_W-1:0]) begin
+        sd_cfi_reg[i] <= sw_cfi;
+        sd_target_reg[i] <= sw_cfi <= `HF_CFI_CALL ? sw_target : {VA_W{1'b0}};
+      end
     end
   end
 
@@ -117,18 +123,21 @@ module hf_ftq_train (
   reg loaded_reg;
   reg [PTR_W-1:0] view_ptr_reg;
   wire [IDX_W-1:0] view_index = view_ptr_reg[IDX_W-1:0];
-  wire [IDX_W-1:0] next_index = train_next[IDX_W-1:0];
+  wire [IDX_W-1:0] next_index = view_next[IDX_W-1:0];
+
+  // the commit port arrives late, so the compare with the next commit pointer is split
+  wire next_at_commit = (view_next == commit_reg);
+  wire next_at_commit_inc = (view_next == commit_inc);
+  wire next_pending = commit_fire ? !next_at_commit_inc : !next_at_commit;
 
   wire view_hit = entry_write[view_index] ||
       (meta_write_reg && meta_index_reg == view_index) ||
-      (pd_write_reg && pd_index_reg == view_index) ||
-      (sd_write_reg && sd_index_reg == view_index);
+      (pd_write_reg && pd_index_reg == view_index);
   wire load_hit = entry_write[next_index] ||
       (meta_write_reg && meta_index_reg == next_index) ||
-      (pd_write_reg && pd_index_reg == next_index) ||
-      (sd_write_reg && sd_index_reg == next_index);
-  wire hold = loaded_reg && !view_hit && (view_ptr_reg == train_next);
-  wire load = (train_next != commit_next) && !hold;
+      (pd_write_reg && pd_index_reg == next_index);
+  wire hold = loaded_reg && !view_hit && (view_ptr_reg == view_next);
+  wire load = !pred_flush && next_pending && !hold;
 
   always @(posedge clk) begin
     if (!rst_n || pred_flush) begin
@@ -136,7 +145,7 @@ module hf_ftq_train (
       view_ptr_reg <= {PTR_W{1'b0}};
     end else if (load) begin
       loaded_reg   <= !load_hit;
-      view_ptr_reg <= train_next;
+      view_ptr_reg <= view_next;
     end else if (view_hit) begin
       loaded_reg <= 1'b0;
     end
@@ -156,6 +165,8 @@ module hf_ftq_train (
   reg [SLOTS*CFI_W-1:0] slot_cfi_reg;
   reg [SLOTS-1:0] pd_valid_reg;
   reg pd_straddle_reg;
+  reg [CFI_W-1:0] sd_cfi_view_reg;
+  reg [VA_W-1:0] sd_target_view_reg;
   reg way_valid_reg;
   reg [1:0] way_reg;
 
@@ -172,6 +183,8 @@ module hf_ftq_train (
       slot_cfi_reg <= row_slot_cfi;
       pd_valid_reg <= row_pd_valid;
       pd_straddle_reg <= row_pd_straddle;
+      sd_cfi_view_reg <= sd_cfi_reg[next_index];
+      sd_target_view_reg <= sd_target_reg[next_index];
       way_valid_reg <= row_way_valid;
       way_reg <= row_way;
     end
@@ -179,9 +192,7 @@ module hf_ftq_train (
 
   // predecoded transfers, each macro read only for an entry whose transfers it holds
   wire [PD_W-1:0] pd_row;
-  wire [SD_W-1:0] sd_row;
   wire pd_re = load && |row_pd_valid && !row_pd_straddle;
-  wire sd_re = load && row_pd_straddle;
 
   hf_ram_1r1w #(
       .DEPTH (DEPTH),
@@ -211,20 +222,6 @@ module hf_ftq_train (
       .wdata(pd_data_reg)
   );
 
-  hf_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (SD_W),
-      .ADDR_W(IDX_W)
-  ) u_sd (
-      .clk(clk),
-      .re(sd_re),
-      .raddr(next_index),
-      .rdata(sd_row),
-      .we(sd_write_reg),
-      .waddr(sd_index_reg),
-      .wdata(sd_data_reg)
-  );
-
   // training view
   assign tr_start_pc = start_pc_reg;
   assign tr_end = end_reg;
@@ -237,10 +234,10 @@ module hf_ftq_train (
   assign tr_slot_cfi = slot_cfi_reg;
   assign tr_pd_valid = pd_valid_reg;
   assign tr_pd_off = pd_straddle_reg ? {SLOTS * OFF_W{1'b0}} : pd_row[PD_OFF+:SLOTS*OFF_W];
-  assign tr_pd_cfi = pd_straddle_reg ? {{(SLOTS - 1) * CFI_W{1'b0}}, sd_row[SD_CFI+:CFI_W]} :
+  assign tr_pd_cfi = pd_straddle_reg ? {{(SLOTS - 1) * CFI_W{1'b0}}, sd_cfi_view_reg} :
       pd_row[PD_CFI+:SLOTS*CFI_W];
   assign tr_pd_rvc = pd_straddle_reg ? {{(SLOTS - 1) {1'b0}}, 1'b1} : pd_row[PD_RVC+:SLOTS];
-  assign tr_pd_target = pd_straddle_reg ? {pd_row[PD_TARGET+VA_W+:VA_W], sd_row[SD_TARGET+:VA_W]} :
+  assign tr_pd_target = pd_straddle_reg ? {pd_row[PD_TARGET+VA_W+:VA_W], sd_target_view_reg} :
       pd_row[PD_TARGET+:SLOTS*VA_W];
   assign tr_way_valid = way_valid_reg;
   assign tr_way = way_reg;

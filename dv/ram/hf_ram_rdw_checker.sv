@@ -90,20 +90,16 @@ endmodule
 // fetch target queue training macros, trusted only through the loaded view
 bind hf_ftq_train hf_ram_rdw_checker #(
     .NAME  ("ftq.u_train"),
-    .LANES (3),
+    .LANES (2),
     .ADDR_W(IDX_W)
 ) u_train_rdw_checker (
     .clk  (clk),
     .rst_n(rst_n),
-    .re   ({u_sd.re, u_pd.re, u_meta.re}),
-    .raddr({u_sd.raddr, u_pd.raddr, u_meta.raddr}),
-    .we   ({u_sd.we, u_pd.we, u_meta.we}),
-    .waddr({u_sd.waddr, u_pd.waddr, u_meta.waddr}),
-    .used ({
-      view_ready && pd_straddle_reg,
-      view_ready && !pd_straddle_reg && |pd_valid_reg,
-      view_ready && !pred_flush
-    })
+    .re   ({u_pd.re, u_meta.re}),
+    .raddr({u_pd.raddr, u_meta.raddr}),
+    .we   ({u_pd.we, u_meta.we}),
+    .waddr({u_pd.waddr, u_meta.waddr}),
+    .used ({view_ready && !pd_straddle_reg && |pd_valid_reg, view_ready && !pred_flush})
 );
 
 // checkpoint store of the global history
