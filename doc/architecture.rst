@@ -37,8 +37,11 @@ hf_ghist           1,024-bit circular global history, path history, speculative 
                    commit folded histories, 48-entry checkpoint store
 hf_ras             32-entry committed return stack with a speculative overlay
 hf_ftq             48-entry FTQ with enqueue, fetch, prefetch, commit and train
-                   pointers; the prediction metadata and the predecoded
-                   transfers are kept in macros read for training only
+                   pointers, the commit view and the prefetch offer;
+                   instantiates hf_ftq_train
+hf_ftq_train       Training view of the FTQ: the prediction metadata and the
+                   predecoded transfers in macros, the straddle transfers in
+                   flops, and the registered entry presented for training
 hf_fetch           Fetch pipeline IF0 to IF2; instantiates IF0 selection and
                    IF1 (hf_fetch_issue), IF2 (hf_fetch_if2), the fetch buffer
                    (hf_fetch_buffer), the way predictor (hf_fetch_waypred),
@@ -489,6 +492,36 @@ held for F2, so the TAGE directions leave flops at F2. The loop predictor
 forms its result for each of the 16 parcel offsets of the window from its
 registers, and the final direction of a slot is the entry of its BTB slot
 offset, which arrives late in F2.
+
+Fetch target queue
+------------------
+
+The FTQ keeps the fields that fetch, predecode, decode, the delivery stage
+and redirects read by pointer in flops, one array per field. The prediction
+metadata and the predecoded transfers of every entry are read only by
+training, so they sit in two one-read-one-write macros of ``hf_ftq_train``.
+Their writes are registered and reach the macro one cycle after the port,
+so the write data has a full cycle. The straddle transfers of the delivery
+stage (2,448 bits) are kept in flops written in the port cycle, because a
+macro here would be written straight from a flop of the delivery stage,
+whose clock-to-output at the fast corner is shorter than the macro's hold
+time of 50 ps.
+
+Training and commit see the queue through registered views, loaded at the
+end of each cycle with the entry at the next train or commit pointer. The
+commit view takes the allocation, redirect and F2 writes of the cycle to its
+entry, so the commit outputs leave flops, except that a redirect rewrite of
+the committing block in the commit cycle is selected at the output. The
+training view is loaded with the metadata. A write to its row in the load
+cycle or later, in the flops or in a macro, marks it stale and the row is
+read again, which also keeps the undefined read of a row written in the same
+cycle from being used. Training is offered only from a loaded view, so a
+write that lands on an entry waiting for training delays that training by
+two cycles and changes nothing else.
+
+The prefetch offer is formed from the registered fetch, prefetch and
+enqueue pointers and from the takes of the cycle (Fetch units, section
+Prefetch).
 
 Fetch pipeline
 --------------

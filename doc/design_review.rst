@@ -628,6 +628,60 @@ head with the bypass from allocation.
        architecture use this count.
      - ``test-top`` (lat_ic_straddle, lat_uc_straddle)
 
+Registered fetch head, corrected plan
+-------------------------------------
+
+The corrected plan issues the first two blocks after a backend redirect from
+the port's target and its next window, matches each against the FTQ head
+register in its IF1 cycle, and compares the hit line's end there. It was read
+by a reviewer with no part in it, who found the faults below, and the plan
+was corrected for them. The corrected plan needs changes in the fetch buffer,
+IF2, the micro-op cache lookup and the power checker besides the FTQ and IF0
+selection, and it has not been built, so IF0 still takes the FTQ head with
+the bypass from allocation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - The ITLB, icache and micro-op cache read enables of a restart block
+       in IF1 were formed from the head register of ``hf_ftq`` (start
+       compare and end compare), so they were functions of another unit's
+       outputs, and the path from the head register through IF1 into the
+       ITLB answer and the IF2 registers spans three and four units.
+     - medium
+     - A restart block reads the ITLB and the icache whatever its lookup
+       found, and also the hit micro-op cache ways, as a stated exception to
+       the power rule limited to the two restart blocks. The match and the
+       end compare are registered into IF2, which chooses the result. The
+       match has no drop term, because no redirect other than a new port
+       valid can drop N in cycle 2 or N+1 in cycle 3.
+     - Not built (README known issues)
+   * - Q2
+     - Build E: the plan gave no loop-buffer rule for a restart block, which
+       has no FTQ end, direction or target in its IF0 cycle, and wrote the
+       next window with P's 32-byte window.
+     - low
+     - A restart block never hits the loop buffer and leaves its supply
+       state as an IF0 miss does. The next window uses the window size of
+       the build.
+     - Not built (README known issues)
+   * - Q3
+     - The table of a backend redirect to a line that ends at a jump (fetch
+       units, Lines that end at a jump) changes, because the target block
+       of the early redirect enters IF0 one cycle after its allocation and
+       reaches rename in cycle 11 instead of 10.
+     - low
+     - The plan states the new figure. No target of the requirements
+       covers this sequence.
+     - Not built (README known issues)
+
 Micro-op cache lines cut at a jump
 ----------------------------------
 

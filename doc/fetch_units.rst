@@ -793,22 +793,27 @@ HF_EVF_MISS_STALL  The head of the fetch buffer waits for a refill
 Prefetch
 --------
 
-The FTQ keeps a prefetch pointer besides its fetch pointer. At the end of
-every cycle the pointer is advanced when ``hf_prefetch`` takes the block
-(``pf_ready``), raised to the next fetch pointer when fetch passes it, and
-lowered to the enqueue pointer after a redirect has pulled that back. The
-block at the new pointer is registered with ``pf_valid`` and presented in
-the next cycle (``pf_valid``, ``pf_start_pc``). It is valid while it lies
-before the enqueue pointer and fewer than ``HF_PF_DIST`` (16) blocks after
-the fetch pointer. A block is therefore offered to prefetch one cycle after
-its allocation at the earliest. A redirect of the presenting cycle can make
-the offered block stale, and ``hf_prefetch`` drops a block taken in that
-cycle. A backend redirect rewinds the queue one cycle after its arrival,
-from its register, and prefetch is not stopped in that cycle. Its arrival
-therefore clears the registered ``pf_valid``, so that no block is offered
-while the rewind is applied, and the offer formed from the rewound pointers
-is presented in the cycle after it. A block that survives the redirect is
-offered again one cycle later than without it.
+The FTQ keeps a prefetch pointer besides its fetch pointer, which names
+the block offered to prefetch. At the end of every cycle the next offer is
+formed from the registered pointers. Its base is the prefetch pointer,
+raised to the fetch pointer when fetch has passed it and lowered to the
+enqueue pointer when a redirect has pulled that back. The offer is the base
+block, or the block after it when ``hf_prefetch`` (``pf_ready``) or fetch
+takes the base block in this cycle. It is registered with ``pf_valid`` and
+presented in the next cycle (``pf_valid``, ``pf_start_pc``). It is valid
+while it lies before the enqueue pointer, or is allocated in this cycle,
+and fewer than ``HF_PF_DIST`` (16) blocks after the next fetch pointer. A
+block is therefore offered to prefetch one cycle after its allocation at
+the earliest.
+
+A redirect of any kind, and the arrival of a backend redirect, clears the
+registered ``pf_valid``, so no block is offered in the cycle after it. The
+pointers rewound by the redirect are then registered, and the next offer
+is formed from them, so prefetch resumes two cycles after a redirect
+broadcast. A redirect of the presenting cycle can make the offered block
+stale, and ``hf_prefetch`` drops a block taken in that cycle. A backend
+redirect rewinds the queue one cycle after its arrival, and its arrival
+clears the offer for that cycle too.
 
 ``hf_prefetch`` holds one block taken from the FTQ and probes it in two
 stages. It takes the next block when it holds none or when the held block

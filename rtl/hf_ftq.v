@@ -250,20 +250,36 @@ module hf_ftq (
   wire [PTR_W-1:0] commit_next = commit_fire ? ptr_inc(commit_reg) : commit_reg;
   // no commit arrives while a registered restart is applied, so the restart takes the
   // commit pointer from its register and the commit port stays off the fetch path
-  wire [PTR_W-1:0] rd_enq = rd_all ? commit_reg : rd_keep ? ptr_inc(rd_ptr) : rd_ptr;
+  wire [PTR_W-1:0] rd_ptr_inc = ptr_inc(rd_ptr);
+  wire [PTR_W-1:0] rd_enq = rd_all ? commit_reg : rd_keep ? rd_ptr_inc : rd_ptr;
   wire [PTR_W-1:0] enq_now = rd_valid ? rd_enq : enq_reg;
-  wire fetch_past_enq = lap_distance(fetch_reg, train_reg) > lap_distance(enq_now, train_reg);
-  wire [PTR_W-1:0] fetch_now = (rd_valid && fetch_past_enq) ? enq_now : fetch_reg;
   wire rd_write = rd_valid & ~rd_all & rd_keep;
+
+  // Fetch has caught up with the rewound enqueue pointer when it is at or past it. The
+  // three rewind targets are compared in parallel, so the redirect fields only select.
+  wire [IDX_W:0] fetch_lap = lap_distance(fetch_reg, train_reg);
+  wire fetch_at_commit = fetch_lap >= lap_distance(commit_reg, train_reg);
+  wire fetch_at_rd = fetch_lap >= lap_distance(rd_ptr, train_reg);
+  wire fetch_at_rd_inc = fetch_lap >= lap_distance(rd_ptr_inc, train_reg);
+  wire fetch_at_rd_enq = rd_all ? fetch_at_commit : rd_keep ? fetch_at_rd_inc : fetch_at_rd;
+  wire [PTR_W-1:0] fetch_now = (rd_valid && fetch_at_rd_enq) ? rd_enq : fetch_reg;
 
   // The registered backend redirect rewinds the queue a cycle after its arrival, so the
   // full test and the backend lookup take its rewind, to let the first block allocate in
   // that cycle. Early redirects and overrides name younger blocks and are left out.
   wire [PTR_W-1:0] enq_view = rd_flush_self ? rd_enq : enq_reg;
 
+  function full_at;
+    input [PTR_W-1:0] ptr;
+    begin
+      full_at = (ptr[IDX_W-1:0] == train_reg[IDX_W-1:0]) && (ptr[PTR_W-1] != train_reg[PTR_W-1]);
+    end
+  endfunction
+
   // allocation
-  wire full = (enq_view[IDX_W-1:0] == train_reg[IDX_W-1:0]) &&
-      (enq_view[PTR_W-1] != train_reg[PTR_W-1]);
+  wire full_enq = full_at(enq_reg);
+  wire full_rd = rd_all ? full_at(commit_reg) : rd_keep ? full_at(rd_ptr_inc) : full_at(rd_ptr);
+  wire full = rd_flush_self ? full_rd : full_enq;
   wire alloc_fire = alloc_valid & ~full;
   wire [PTR_W-1:0] enq_next = alloc_fire ? ptr_inc(enq_now) : enq_now;
 
@@ -272,7 +288,7 @@ module hf_ftq (
 
   // fetch head, bypassing the allocating entry when fetch has caught up
   wire [IDX_W-1:0] fetch_index = fetch_reg[IDX_W-1:0];
-  wire fetch_bypass = (fetch_now == enq_now);
+  wire fetch_bypass = rd_valid ? fetch_at_rd_enq : (fetch_reg == enq_reg);
   wire fetch_fire = fq_valid & fq_ready;
   wire [PTR_W-1:0] fetch_next = fetch_fire ? ptr_inc(fetch_now) : fetch_now;
 
@@ -292,7 +308,6 @@ module hf_ftq (
   localparam [IDX_W:0] PF_DIST = `HF_PF_DIST;
   reg pf_valid_reg;
   reg [VA_W-1:0] pf_start_pc_reg;
-  wire [IDX_W:0] fetch_lap = lap_distance(fetch_reg, train_reg);
   wire [IDX_W:0] pf_lap = lap_distance(pf_reg, train_reg);
   wire [IDX_W:0] enq_lap = lap_distance(enq_reg, train_reg);
   wire pf_behind = fetch_lap > pf_lap;
@@ -569,6 +584,7 @@ module hf_ftq (
   // writes to it, so the commit outputs leave flops except for a rewrite of this cycle.
   wire [IDX_W-1:0] view_index = commit_next[IDX_W-1:0];
   reg [LINE_W-1:0] cv_line_reg;
+  reg [LINE_W-1:0] cv_line_next_reg;
   reg [OFF_W-1:0] cv_end_reg;
   reg cv_taken_reg;
   reg [CFI_W-1:0] cv_cfi_reg;
@@ -577,9 +593,16 @@ module hf_ftq (
   reg cv_mispred_reg;
   reg cv_exit_next_reg;
 
+  wire [LINE_W-1:0] view_line = alloc_we[view_index] ? alloc_start_pc[VA_W-1:WIN_OFF_W] :
+      start_pc_reg[view_index][VA_W-1:WIN_OFF_W];
+
+  always @(posedge clk) begin
+    cv_line_reg <= view_line;
+    cv_line_next_reg <= view_line + 1'b1;
+  end
+
   always @(posedge clk) begin
     if (alloc_we[view_index]) begin
-      cv_line_reg <= alloc_start_pc[VA_W-1:WIN_OFF_W];
       cv_end_reg <= alloc_end;
       cv_taken_reg <= alloc_taken;
       cv_cfi_reg <= `HF_CFI_NONE;
@@ -588,7 +611,6 @@ module hf_ftq (
       cv_mispred_reg <= 1'b0;
       cv_exit_next_reg <= 1'b0;
     end else if (rd_we[view_index]) begin
-      cv_line_reg <= start_pc_reg[view_index][VA_W-1:WIN_OFF_W];
       cv_end_reg <= rd_end;
       cv_taken_reg <= rd_taken;
       cv_cfi_reg <= rd_cfi;
@@ -597,7 +619,6 @@ module hf_ftq (
       cv_mispred_reg <= mispred_reg[view_index] | rd_mispred;
       cv_exit_next_reg <= rd_exit_next;
     end else if (f2_we[view_index]) begin
-      cv_line_reg <= start_pc_reg[view_index][VA_W-1:WIN_OFF_W];
       cv_end_reg <= f2_end;
       cv_taken_reg <= f2_taken;
       cv_cfi_reg <= f2_cfi;
@@ -606,7 +627,6 @@ module hf_ftq (
       cv_mispred_reg <= mispred_reg[view_index];
       cv_exit_next_reg <= 1'b0;
     end else begin
-      cv_line_reg <= start_pc_reg[view_index][VA_W-1:WIN_OFF_W];
       cv_end_reg <= end_reg[view_index];
       cv_taken_reg <= taken_reg[view_index];
       cv_cfi_reg <= cfi_reg[view_index];
@@ -620,7 +640,7 @@ module hf_ftq (
   // commit, seeing a rewrite of the same block in this cycle
   wire commit_rewrite = rd_write && (rd_ptr == commit_reg);
   wire [OFF_W-1:0] commit_end = commit_rewrite ? rd_end : cv_end_reg;
-  wire [LINE_W-1:0] commit_line_next = cv_line_reg + 1'b1;
+  wire [LINE_W-1:0] commit_line_next = cv_line_next_reg;
   wire [OFF_W-1:0] commit_end_next = commit_end + 1'b1;
 
   assign cm_valid = commit_fire;
