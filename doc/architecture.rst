@@ -499,13 +499,13 @@ Fetch target queue
 The FTQ keeps the fields that fetch, predecode, decode, the delivery stage
 and redirects read by pointer in flops, one array per field. The prediction
 metadata and the predecoded transfers of every entry are read only by
-training, so they sit in two one-read-one-write macros of ``hf_ftq_train``.
-Their writes are registered and reach the macro one cycle after the port,
-so the write data has a full cycle. The straddle transfers of the delivery
-stage (2,448 bits) are kept in flops written in the port cycle, because a
-macro here would be written straight from a flop of the delivery stage,
-whose clock-to-output at the fast corner is shorter than the macro's hold
-time of 50 ps.
+training, so they sit in two one-read-one-write macros of ``hf_ftq_train``,
+written in the port cycle. The straddle transfers of the delivery stage
+(2,448 bits) are kept in flops, because a macro here would be written
+straight from a flop of the delivery stage, whose clock-to-output at the
+fast corner is shorter than the macro's hold time of 50 ps. A register in
+front of the macro would not help, since its own clock-to-output is the
+same.
 
 Training and commit see the queue through registered views, loaded at the
 end of each cycle with the entry at the next train or commit pointer. The

@@ -71,36 +71,6 @@ module hf_ftq_train (
   localparam PD_TARGET = PD_RVC + SLOTS;
   localparam PD_W = PD_TARGET + SLOTS * VA_W;
 
-  // Writes reach the macros from registers one cycle after the port, so that the write
-  // data has a full cycle.
-  reg meta_write_reg;
-  reg [IDX_W-1:0] meta_index_reg;
-  reg [META_W-1:0] meta_data_reg;
-  reg pd_write_reg;
-  reg [IDX_W-1:0] pd_index_reg;
-  reg [PD_W-1:0] pd_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      meta_write_reg <= 1'b0;
-      pd_write_reg   <= 1'b0;
-    end else begin
-      meta_write_reg <= f2_valid;
-      pd_write_reg   <= pw_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (f2_valid) begin
-      meta_index_reg <= f2_index;
-      meta_data_reg  <= f2_meta;
-    end
-    if (pw_valid) begin
-      pd_index_reg <= pw_index;
-      pd_data_reg  <= {pw_slot_target, pw_slot_rvc, pw_slot_cfi, pw_slot_off};
-    end
-  end
-
   // The straddle transfers (2,448 bits) are kept in flops and written in the port cycle. A
   // macro here would be written straight from a flop of the delivery stage, whose
   // clock-to-output is shorter than the macro's hold time.
@@ -118,8 +88,8 @@ module hf_ftq_train (
   end
 
   // The view of the entry at the train pointer is loaded one cycle ahead with the metadata.
-  // Any write to its row, in the flops or in a macro, in the load cycle or later, marks it
-  // stale, and the row is read again.
+  // Any write to its row in the load cycle or later marks it stale, and the row is read
+  // again. This also drops the undefined macro read of a row written in the same cycle.
   reg loaded_reg;
   reg [PTR_W-1:0] view_ptr_reg;
   wire [IDX_W-1:0] view_index = view_ptr_reg[IDX_W-1:0];
@@ -130,12 +100,8 @@ module hf_ftq_train (
   wire next_at_commit_inc = (view_next == commit_inc);
   wire next_pending = commit_fire ? !next_at_commit_inc : !next_at_commit;
 
-  wire view_hit = entry_write[view_index] ||
-      (meta_write_reg && meta_index_reg == view_index) ||
-      (pd_write_reg && pd_index_reg == view_index);
-  wire load_hit = entry_write[next_index] ||
-      (meta_write_reg && meta_index_reg == next_index) ||
-      (pd_write_reg && pd_index_reg == next_index);
+  wire view_hit = entry_write[view_index];
+  wire load_hit = entry_write[next_index];
   wire hold = loaded_reg && !view_hit && (view_ptr_reg == view_next);
   wire load = !pred_flush && next_pending && !hold;
 
@@ -203,9 +169,9 @@ module hf_ftq_train (
       .re(load),
       .raddr(next_index),
       .rdata(tr_meta),
-      .we(meta_write_reg),
-      .waddr(meta_index_reg),
-      .wdata(meta_data_reg)
+      .we(f2_valid),
+      .waddr(f2_index),
+      .wdata(f2_meta)
   );
 
   hf_ram_1r1w #(
@@ -217,9 +183,9 @@ module hf_ftq_train (
       .re(pd_re),
       .raddr(next_index),
       .rdata(pd_row),
-      .we(pd_write_reg),
-      .waddr(pd_index_reg),
-      .wdata(pd_data_reg)
+      .we(pw_valid),
+      .waddr(pw_index),
+      .wdata({pw_slot_target, pw_slot_rvc, pw_slot_cfi, pw_slot_off})
   );
 
   // training view
