@@ -74,6 +74,10 @@ interface tb_ftq_if (
   logic [`HF_BTB_SLOTS*`HF_CFI_W-1:0] pw_slot_cfi;
   logic [`HF_BTB_SLOTS-1:0] pw_slot_rvc;
   logic [`HF_BTB_SLOTS*`HF_VA_W-1:0] pw_slot_target;
+  logic sw_valid;
+  logic [`HF_FTQ_PTR_W-1:0] sw_ptr;
+  logic [`HF_CFI_W-1:0] sw_cfi;
+  logic [`HF_VA_W-1:0] sw_target;
   logic hw_valid;
   logic [`HF_FTQ_PTR_W-1:0] hw_ptr;
   logic [1:0] hw_way;
@@ -257,6 +261,10 @@ package tb_ftq_pkg;
     bit [Slots*3-1:0] pw_slot_cfi;
     bit [Slots-1:0] pw_slot_rvc;
     bit [Slots*VaW-1:0] pw_slot_target;
+    bit sw;
+    ftq_entry sw_entry;
+    bit [2:0] sw_cfi;
+    va_t sw_target;
     bit hw;
     ftq_entry hw_entry;
     bit [1:0] hw_way;
@@ -386,6 +394,10 @@ package tb_ftq_pkg;
       vif.pw_slot_cfi <= '0;
       vif.pw_slot_rvc <= '0;
       vif.pw_slot_target <= '0;
+      vif.sw_valid <= 0;
+      vif.sw_ptr <= '0;
+      vif.sw_cfi <= '0;
+      vif.sw_target <= '0;
       vif.hw_valid <= 0;
       vif.hw_ptr <= '0;
       vif.hw_way <= '0;
@@ -560,6 +572,19 @@ package tb_ftq_pkg;
         plan.pw_slot_cfi = $urandom;
         plan.pw_slot_rvc = $urandom_range(3);
         plan.pw_slot_target = {random_va(), random_va()};
+        // a straddle write of the delivery stage, alone or beside the write-back of an
+        // older block
+        if ($urandom_range(3) == 0) begin
+          plan.pw = 0;
+          plan.sw = 1;
+          plan.sw_entry = pw_q[0];
+        end else if (pw_q.size() > 1 && pw_due[1] <= cycle && survives(plan, pw_q[1]) &&
+                     $urandom_range(2) == 0) begin
+          plan.sw = 1;
+          plan.sw_entry = pw_q[1];
+        end
+        plan.sw_cfi = $urandom;
+        plan.sw_target = random_va();
       end
 
       plan.fq_ready = !plan.rd && $urandom_range(99) < knobs.fq_pct;
@@ -626,6 +651,12 @@ package tb_ftq_pkg;
         vif.pw_slot_cfi <= plan.pw_slot_cfi;
         vif.pw_slot_rvc <= plan.pw_slot_rvc;
         vif.pw_slot_target <= plan.pw_slot_target;
+      end
+      vif.sw_valid <= plan.sw;
+      if (plan.sw) begin
+        vif.sw_ptr <= plan.sw_entry.ptr;
+        vif.sw_cfi <= plan.sw_cfi;
+        vif.sw_target <= plan.sw_target;
       end
       vif.hw_valid <= plan.hw;
       if (plan.hw) begin
@@ -1063,6 +1094,16 @@ package tb_ftq_pkg;
         plan.pw_entry.pd_target = plan.pw_slot_target;
         pw_q[0] = null;
       end
+      if (plan.sw) begin
+        plan.sw_entry.pd_seen = 1;
+        plan.sw_entry.pd_valid = 2'b01;
+        plan.sw_entry.pd_off = '0;
+        plan.sw_entry.pd_cfi = {3'd0, plan.sw_cfi};
+        plan.sw_entry.pd_rvc = 2'b01;
+        plan.sw_entry.pd_target[VaW-1:0] = plan.sw_target;
+        foreach (pw_q[i]) if (pw_q[i] == plan.sw_entry) pw_q[i] = null;
+        counts["sw"]++;
+      end
       while (f2_q.size() > 0 && f2_q[0] == null) void'(f2_q.pop_front());
       while (hw_q.size() > 0 && hw_q[0] == null) begin
         void'(hw_q.pop_front());
@@ -1220,10 +1261,10 @@ module tb_ftq;
       .pw_slot_cfi(bus.pw_slot_cfi),
       .pw_slot_rvc(bus.pw_slot_rvc),
       .pw_slot_target(bus.pw_slot_target),
-      .sw_valid(1'b0),
-      .sw_ptr('0),
-      .sw_cfi('0),
-      .sw_target('0),
+      .sw_valid(bus.sw_valid),
+      .sw_ptr(bus.sw_ptr),
+      .sw_cfi(bus.sw_cfi),
+      .sw_target(bus.sw_target),
       .hw_valid(bus.hw_valid),
       .hw_ptr(bus.hw_ptr),
       .hw_way(bus.hw_way),
@@ -1512,11 +1553,11 @@ module tb_ftq;
     env.drain();
     env.check_events(name);
     $display(
-        "ftq.%s: alloc %0d%% fq %0d%% commit %0d%% tr %0d%% rd %0d%%; %0d alloc, %0d bypass, %0d f2, %0d keep, %0d drop, %0d all, %0d commit, %0d trained",
+        "ftq.%s: alloc %0d%% fq %0d%% commit %0d%% tr %0d%% rd %0d%%; %0d alloc, %0d bypass, %0d f2, %0d keep, %0d drop, %0d all, %0d straddle, %0d commit, %0d trained",
         name, env.knobs.alloc_pct, env.knobs.fq_pct, env.knobs.commit_pct, env.knobs.tr_pct,
         env.knobs.rd_pct, env.counts["alloc"], env.counts["bypass"], env.counts["f2"],
-        env.counts["rd_keep"], env.counts["rd_drop"], env.counts["rd_all"], env.counts["commit"],
-        env.counts["trained"]);
+        env.counts["rd_keep"], env.counts["rd_drop"], env.counts["rd_all"], env.counts["sw"],
+        env.counts["commit"], env.counts["trained"]);
     finish_test(name, errors_before, checks_before);
   endtask
 
