@@ -706,6 +706,65 @@ depends on the delivery stage's own compare result, and ``fq_ready``
 (-129 ps), which takes the backend redirect's drop so that nothing is taken
 from the FTQ in its arrival cycle.
 
+FTQ restaging
+-------------
+
+``make synth-hf_ftq`` was run on commit e1b3d29 (before) and after each
+step of the FTQ restaging. Every run applies the port budget of the
+architecture.
+
+=========================  ===========  ===========  ===========  ===========  ===========
+Figure                     e1b3d29      721b642      f447a7d      8fcd583      30af3c1
+=========================  ===========  ===========  ===========  ===========  ===========
+Cells                      96,213       97,758       111,756      112,303      108,315
+Macros                     19           19           18           18           18
+WC worst setup (ps)        -1,337.7     -1,124.3     -1,140.8     -929.5       -1,004.6
+WC total setup (ps)        -437,819.6   -321,820.2   -326,807.3   -303,096.4   -313,394.7
+WC worst hold (ps)         -14.9        34.2         37.8         37.8         -14.9
+BC worst setup (ps)        -637.4       -541.7       -545.7       -489.2       -495.5
+BC worst hold (ps)         -22.8        -12.0        -12.0        -12.0        -22.8
+BC total hold (ps)         -26,641.4    -14,396.8    -13,706.9    -13,711.5    -26,040.4
+=========================  ===========  ===========  ===========  ===========  ===========
+
+The steps:
+
+* 721b642: the training side moves into ``hf_ftq_train``, which presents
+  the entry at the train pointer from a registered view loaded with the
+  metadata, and the commit outputs leave a registered view of the entry at
+  the next commit pointer. The prefetch offer is formed from the registered
+  pointers and the takes of the cycle, which removes the only failing
+  register endpoints of the first run (``pf_start_pc`` and the prefetch
+  pointer, -941 ps from ``rd_ptr`` through the rewind and the clamps). The
+  macro writes were registered in this step.
+* f447a7d: the straddle transfers are kept in flops, and the view is loaded
+  without the late commit port in its index (-13.0 ps before).
+* 8fcd583: the rewound enqueue pointer is compared with the fetch pointer for
+  each of its three sources in parallel, and the commit view holds the
+  next line address.
+* 30af3c1: the prediction metadata and the predecoded transfers are written
+  into their macros in the port cycle again. The write register of 721b642
+  drives the macro pins straight from a flop, whose clock-to-output at BC
+  is shorter than the 50 ps hold time of the macros, so it misses hold by
+  12.0 ps itself (1,150 endpoints) and would bring that miss into
+  ``hf_ifu``, where the writers reach these pins through logic. The unit
+  run's remaining hold misses (-22.8 ps) are these pins fed straight from
+  ``f2_meta`` and ``pw_*`` under the 30 ps minimum input delay, as in the
+  first run. No path from ``sw_*`` fails hold, which in run 5 missed by
+  11.3 ps into the straddle macro.
+
+The straddle flops cost about 12,000 cells against the macro. Every failing
+setup endpoint of the last run is an output port reached from an input in
+the same cycle, which the budget does not allow: the FTQ head with its
+bypass from allocation (``fq_*``, -1,004.6 ps from ``rd_ptr``), the commit
+outputs under a rewrite of the committing block (``cm_*``), the commit valid
+from the backend port (``cm_valid``), the allocation pointer and the full
+test under the rewind (``alloc_ptr``, ``alloc_ready``, ``bl_next_alloc``),
+the read ports addressed by other units' pointers (``lk_*``, ``bl_*``,
+``pe_*``, ``de_*``, ``ue_*``, ``un_*``) and ``tr_valid`` from
+``pred_flush``. Removing them needs the registered fetch head (design
+review, Registered fetch head, corrected plan) and read ports addressed one
+cycle ahead by their readers.
+
 Micro-op cache units
 --------------------
 
