@@ -270,13 +270,16 @@ m27    hf_uopc     test-dec-decode  killed      82     B
 m28    hf_uopc     test-dec-decode  killed      79     B
 m29    hf_uopc     test-dec-pdec    survived    76     B
 m30    hf_uopc     test-dec-pdec    survived    79     B
-m31    hf_ftq      test-ftq         killed      162    C
 m32    hf_bpu      test-top-        killed      171    D
                    bare_dispatch
 m33    hf_uopc     test-dec-pdec    killed      77     B
 m34    hf_bpu      test-bpu-stub    killed      63     B
 m35    hf_uopc     test-dec-decode  killed      95     B
 =====  ==========  ===============  ==========  =====  =====
+
+Row m31 (``test-ftq``, killed in state C) was removed from the table, because
+its line, the hit-way valid of the entry after the train pointer in
+``hf_ftq.v``, is gone since that hit way is registered in the training view.
 
 Rows m03 and m32 survived ``test-bpu-stub`` in the earlier runs and were
 waived, because the return flag and the indirect flag of a micro-BTB entry
