@@ -634,8 +634,8 @@ Registered fetch head, corrected plan
 The corrected plan issues the first two blocks after a backend redirect from
 the port's target and its next window, matches each against the FTQ head
 register in its IF1 cycle, and compares the hit line's end there. It was read
-by a reviewer with no part in it, who found the faults below, and the plan
-was corrected for them. The corrected plan needs changes in the fetch buffer,
+by a reviewer with no part in it, who found the faults below in two readings,
+and the plan was corrected for them. The corrected plan needs changes in the fetch buffer,
 IF2, the micro-op cache lookup and the power checker besides the FTQ and IF0
 selection, and it has not been built, so IF0 still takes the FTQ head with
 the bypass from allocation.
@@ -680,6 +680,18 @@ the bypass from allocation.
      - low
      - The plan states the new figure. No target of the requirements
        covers this sequence.
+     - Not built (README known issues)
+   * - Q4
+     - The take of the head by a restart match compared ``fq_start_pc``
+       and ``fq_valid`` in ``hf_fetch_issue`` and advanced the FTQ's fetch
+       pointer in the same cycle, a path from an ``hf_fetch`` input to an
+       ``hf_fetch`` output.
+     - medium
+     - ``hf_ftq`` forms the match from its own registers (head loaded from
+       the allocation fields in the cycle of the registered backend
+       broadcast, and for R2 the allocation at the next window) and
+       registers it with the head. Fetch sends only a flop that a restart
+       block is in IF1 and reads the registered flag.
      - Not built (README known issues)
 
 Micro-op cache lines cut at a jump
