@@ -694,6 +694,21 @@ the bypass from allocation.
        block is in IF1 and reads the registered flag.
      - Not built (README known issues)
 
+FTQ views and prefetch offer
+----------------------------
+
+The FTQ presents training and commit from registered views, keeps the
+straddle transfers in flops, and forms the prefetch offer from registered
+pointers, so the offer is presented one cycle later after a redirect than
+before. This moves work between cycles at the port to ``hf_prefetch``, and
+the text was read by a reviewer with no part in it after the RTL had been
+built. The reviewer worked through steady-state offers, an early redirect or
+override that keeps the offered block, a backend redirect, back-to-back
+commits, a commit held for the rewrite of the same cycle, a flush with the
+commit of the flushed block, and the writes that can reach an entry waiting
+for training, and found no fault. ``make test-ftq``, ``prefetch_on``,
+``prefetch_off`` and ``lat_ic_full`` cover these cases.
+
 Micro-op cache lines cut at a jump
 ----------------------------------
 
