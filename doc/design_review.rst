@@ -628,6 +628,87 @@ head with the bypass from allocation.
        architecture use this count.
      - ``test-top`` (lat_ic_straddle, lat_uc_straddle)
 
+Registered fetch head, corrected plan
+-------------------------------------
+
+The corrected plan issues the first two blocks after a backend redirect from
+the port's target and its next window, matches each against the FTQ head
+register in its IF1 cycle, and compares the hit line's end there. It was read
+by a reviewer with no part in it, who found the faults below in two readings,
+and the plan was corrected for them. The corrected plan needs changes in the fetch buffer,
+IF2, the micro-op cache lookup and the power checker besides the FTQ and IF0
+selection, and it has not been built, so IF0 still takes the FTQ head with
+the bypass from allocation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - The ITLB, icache and micro-op cache read enables of a restart block
+       in IF1 were formed from the head register of ``hf_ftq`` (start
+       compare and end compare), so they were functions of another unit's
+       outputs, and the path from the head register through IF1 into the
+       ITLB answer and the IF2 registers spans three and four units.
+     - medium
+     - A restart block reads the ITLB and the icache whatever its lookup
+       found, and also the hit micro-op cache ways, as a stated exception to
+       the power rule limited to the two restart blocks. The match and the
+       end compare are registered into IF2, which chooses the result. The
+       match has no drop term, because no redirect other than a new port
+       valid can drop N in cycle 2 or N+1 in cycle 3.
+     - Not built (README known issues)
+   * - Q2
+     - Build E: the plan gave no loop-buffer rule for a restart block, which
+       has no FTQ end, direction or target in its IF0 cycle, and wrote the
+       next window with P's 32-byte window.
+     - low
+     - A restart block never hits the loop buffer and leaves its supply
+       state as an IF0 miss does. The next window uses the window size of
+       the build.
+     - Not built (README known issues)
+   * - Q3
+     - The table of a backend redirect to a line that ends at a jump (fetch
+       units, Lines that end at a jump) changes, because the target block
+       of the early redirect enters IF0 one cycle after its allocation and
+       reaches rename in cycle 11 instead of 10.
+     - low
+     - The plan states the new figure. No target of the requirements
+       covers this sequence.
+     - Not built (README known issues)
+   * - Q4
+     - The take of the head by a restart match compared ``fq_start_pc``
+       and ``fq_valid`` in ``hf_fetch_issue`` and advanced the FTQ's fetch
+       pointer in the same cycle, a path from an ``hf_fetch`` input to an
+       ``hf_fetch`` output.
+     - medium
+     - ``hf_ftq`` forms the match from its own registers (head loaded from
+       the allocation fields in the cycle of the registered backend
+       broadcast, and for R2 the allocation at the next window) and
+       registers it with the head. Fetch sends only a flop that a restart
+       block is in IF1 and reads the registered flag.
+     - Not built (README known issues)
+
+FTQ views and prefetch offer
+----------------------------
+
+The FTQ presents training and commit from registered views, keeps the
+straddle transfers in flops, and forms the prefetch offer from registered
+pointers, so the offer is presented one cycle later after a redirect than
+before. This moves work between cycles at the port to ``hf_prefetch``, and
+the text was read by a reviewer with no part in it after the RTL had been
+built. The reviewer worked through steady-state offers, an early redirect or
+override that keeps the offered block, a backend redirect, back-to-back
+commits, a commit held for the rewrite of the same cycle, a flush with the
+commit of the flushed block, and the writes that can reach an entry waiting
+for training, and found no fault. ``make test-ftq``, ``prefetch_on``,
+``prefetch_off`` and ``lat_ic_full`` cover these cases.
+
 Micro-op cache lines cut at a jump
 ----------------------------------
 
