@@ -37,8 +37,11 @@ hf_ghist           1,024-bit circular global history, path history, speculative 
                    commit folded histories, 48-entry checkpoint store
 hf_ras             32-entry committed return stack with a speculative overlay
 hf_ftq             48-entry FTQ with enqueue, fetch, prefetch, commit and train
-                   pointers; the prediction metadata and the predecoded
-                   transfers are kept in macros read for training only
+                   pointers, the commit view and the prefetch offer;
+                   instantiates hf_ftq_train
+hf_ftq_train       Training view of the FTQ: the prediction metadata and the
+                   predecoded transfers in macros, the straddle transfers in
+                   flops, and the registered entry presented for training
 hf_fetch           Fetch pipeline IF0 to IF2; instantiates IF0 selection and
                    IF1 (hf_fetch_issue), hf_fetch_track, hf_itlb, hf_icache
                    and hf_prefetch
@@ -86,6 +89,27 @@ No combinational path passes through more than two units, the unit that
 drives a shallow output and the unit that captures it. A path that needs
 a third unit is cut by a register, and the stage count of every cycle
 target below must still hold.
+
+The physical tag compare of IF2 is the one exception. ``hf_itlb`` drives
+``lk_ppn`` from its answer register, ``hf_fetch`` connects it to
+``cmp_tag`` of ``hf_icache`` with no logic, and the cache compares it with
+the tags that its arrays return in IF2, and with the lines of its miss
+buffers (``hf_icache_mshr``). The compare outputs (``cmp_hit``,
+``cmp_way``, ``cmp_way_read``, ``cmp_data``, ``cmp_reread``, ``cmp_wait``,
+``cmp_id``) are used by ``hf_fetch`` in the same cycle: captured by the IF2
+outcome, and through the reread, which ``hf_fetch_track`` forms from
+``cmp_reread``, ``cmp_valid`` and ``cmp_reread_ok``, as the enables of the
+IF1 registers and of the ITLB answer registers and as the enable of the
+probe's read. The compare needs the translation, known at the end of IF1, and
+the tags, returned in IF2, and IF2 acts on the result at once. A register
+after the compare would add a cycle to the icache-hit redirect path, whose
+eight cycles the straddle case uses in full. Unit runs of ``hf_icache``
+therefore time ``cmp_tag`` as the output of a register (see the synthesis
+document, Constraints), and the compare outputs must still settle by
+625 ps. The reread paths behind them end at register enables and array
+enables inside ``hf_fetch`` and are timed from register to register by
+``make synth-hf_fetch``, which contains both units. No other input of
+``hf_icache`` or ``hf_itlb`` reaches an output of its unit.
 
 A late input is used in its arrival cycle only to clear valid bits, to
 enable the registers that capture the input's own fields and to address an
@@ -490,6 +514,36 @@ held for F2, so the TAGE directions leave flops at F2. The loop predictor
 forms its result for each of the 16 parcel offsets of the window from its
 registers, and the final direction of a slot is the entry of its BTB slot
 offset, which arrives late in F2.
+
+Fetch target queue
+------------------
+
+The FTQ keeps the fields that fetch, predecode, decode, the delivery stage
+and redirects read by pointer in flops, one array per field. The prediction
+metadata and the predecoded transfers of every entry are read only by
+training, so they sit in two one-read-one-write macros of ``hf_ftq_train``,
+written in the port cycle. The straddle transfers of the delivery stage
+(2,448 bits) are kept in flops, because a macro here would be written
+straight from a flop of the delivery stage, whose clock-to-output at the
+fast corner is shorter than the macro's hold time of 50 ps. A register in
+front of the macro would not help, since its own clock-to-output is the
+same.
+
+Training and commit see the queue through registered views, loaded at the
+end of each cycle with the entry at the next train or commit pointer. The
+commit view takes the allocation, redirect and F2 writes of the cycle to its
+entry, so the commit outputs leave flops, except that a redirect rewrite of
+the committing block in the commit cycle is selected at the output. The
+training view is loaded with the metadata. A write to its row in the load
+cycle or later, in the flops or in a macro, marks it stale and the row is
+read again, which also keeps the undefined read of a row written in the same
+cycle from being used. Training is offered only from a loaded view, so a
+write that lands on an entry waiting for training delays that training by
+two cycles and changes nothing else.
+
+The prefetch offer is formed from the registered fetch, prefetch and
+enqueue pointers and from the takes of the cycle (Fetch units, section
+Prefetch).
 
 Fetch pipeline
 --------------

@@ -13,9 +13,13 @@ rules and the loop buffer, and was read by a reviewer with no part in it
 Build selection
 ---------------
 
-``rtl/include/hf_defs.vh`` will select every size from one macro,
+``rtl/include/hf_defs.vh`` selects every size from one macro,
 ``HF_BUILD_E``, which ``rtl/hf_ifu_e.f`` defines and ``rtl/hf_ifu_p.f`` does
-not. No unit exists in two copies. Units whose
+not. The E file list leaves out ITTAGE, ``hf_uopc_cache`` and
+``hf_uopc_fill`` and adds the loop buffer. The definitions also hold the
+history lengths and tag widths of both builds (``HF_TAGE_HIST_LIST``,
+``HF_TAGE_TAG_LIST``), the CONFIG bit 24 and SIZES values and the loop
+buffer sizes (``HF_LB_*``). No unit exists in two copies. Units whose
 structure differs between the builds (no ITTAGE, loop buffer in place of the
 micro-op cache) will be selected by a generate block on a size macro, not by a
 second file.
@@ -80,14 +84,28 @@ Storage
 Part           Content
 =============  ==================================================================
 Slots          48 micro-op slots in the micro-op cache slot format (the micro-op
-               without ``pc``, ``ftq`` and ``pred_taken``, and its window parcel)
+               without ``pc``, ``ftq`` and ``pred_taken``, and its window parcel).
+               In E a slot is 84 bits: the window parcel ``pc[3:1]`` in bits 2:0,
+               micro-op bits 129:55 (``op`` to ``cfi``) in bits 77:3 and micro-op
+               bits 136:131 (``xcpt`` to ``tval_next``) in bits 83:78, the layout
+               from which ``hf_uopc_deliver`` rebuilds the micro-op
+Slots          The 48 slots are eight banks of ``hf_ram_1r1w`` (6 rows of 84
+               bits). Slot ``n`` is row ``n / 8`` of bank ``n mod 8``, so the up to
+               eight slots of a record are one row of each bank, and the up to
+               four slots appended in a cycle are in different banks. The slots
+               form a ring that every lane in C advances by one, appended or not,
+               so a body starts at any slot and wraps from 47 to 0. A lane's slot
+               never waits for the capture decisions of its cycle
 Block records  Up to 16 records in flops: start address (bits 47:1), skip flag,
-               end parcel, taken flag, target, dangle flag, the mask of parcels
-               at which a control transfer ends, the end of the first ``JAL`` or
-               ``CALL``, first slot and micro-op count
+               end parcel, taken flag, dangle flag, the mask of parcels at which
+               a control transfer ends, the end of the first ``JAL`` or ``CALL``,
+               first slot and micro-op count. The target of a record is not
+               stored. It is the start of the next record, or of record 0 for
+               the last
 Body state     Record count, expected record index, state (empty, capturing,
-               captured), and the context of the capture (privilege, translation
-               mode, ASID)
+               captured), head, tail, overflow tail, fresh flag, the context of
+               the capture (privilege, translation mode, ASID), the next slot of
+               the ring and the pointer of the last loop-buffer block issued
 =============  ==================================================================
 
 Capture
@@ -103,7 +121,12 @@ that leaves D1 with its last micro-op.
   tail.
 * A trigger in state empty or captured, while the loop buffer is not
   supplying, starts a capture unless its tail equals the tail of the last
-  capture that overflowed. The old body is discarded.
+  capture that overflowed, or the body is fresh and the trigger's tail
+  equals the body's tail. The old body is discarded. A body is fresh from
+  its completion until an IF0 issue in state captured of a block that
+  starts at record 0's start. Without this rule the tail of an iteration
+  that was fetched through the icache before the body was usable would
+  capture the loop again before supply could start, at every completion.
 * In state capturing, every block that leaves the decoders is appended, the
   first of them only if it starts at the head. A block that is appended and
   ends at the tail, taken to the head, completes the body (state captured).
@@ -120,9 +143,9 @@ Supply
 In state captured the loop buffer expects record ``e``, which is record 0
 when the body completes and after every end of supply.
 
-* IF0 looks the block up: a hit needs the block's start address and skip to
-  equal record ``e`` and its current FTQ end, taken flag and target to equal
-  the record's. A hit is a loop-buffer block. It issues into IF1 with the
+* IF0 looks the block up: a hit needs the block's start address, its
+  current FTQ end and taken flag, and for a taken record its target, to
+  equal those of record ``e``. A hit is a loop-buffer block. It issues into IF1 with the
   ITLB, the icache arrays, predecode and the decoders idle, and ``e``
   advances, wrapping to 0 after the last record. A miss goes through the
   icache and sets ``e`` to 0. The lookup takes the fetch head from the
@@ -131,7 +154,8 @@ when the body completes and after every end of supply.
   block issued again from the fetch buffer (behind a delivery-stage head
   that waits, or after a replay) reads that record, is not looked up
   against ``e`` and does not move ``e``.
-* IF1 reads the record's slots. IF2 has no tag to check.
+* IF1 reads the record's slots. IF2 has no tag to check, and the read is
+  usable when the body is still captured.
 * The delivery stage delivers the block as a micro-op cache block once it is
   final, with the same checks. A block whose final end, direction or target
   differs from the record fails, goes through the icache as a failed
@@ -148,6 +172,223 @@ predictor flush. The body is discarded (state empty) on acceptance of
 reordered at an end of supply, because every loop-buffer block is a
 micro-op cache block to fetch and to the delivery stage, and those rules
 already hold for them.
+
+Ports
+~~~~~
+
+``hf_lbuf`` has the ports below. Widths are those of E, with ``HF_OFF_W``
+3, eight micro-ops a block (``HF_UC_BLOCK_UOPS``), 84-bit slots
+(``HF_UC_SLOT_W``) and four decoder lanes. ``rd_*`` is the drop broadcast
+that ``hf_uopc`` receives.
+
+================  ===  =======  =====================================================
+Port              Dir  Width    Description
+================  ===  =======  =====================================================
+clk               in   1        Clock
+rst_n             in   1        Synchronous reset, active low
+enable            in   1        CTRL[0]
+priv              in   2        Privilege of fetch
+satp              in   64       MODE[63:60], ASID[59:44]; PPN is not used
+pred_flush        in   1        A predictor flush starts this cycle
+fence_hold        in   1        Fetch and decode are held for a fence
+inv_all           in   1        Invalidate cycle of ``fence.i`` or ``sfence.vma``
+rd_valid          in   1        Drop broadcast valid
+rd_all            in   1        The broadcast drops every block
+rd_keep           in   1        The named block is kept
+rd_flush_self     in   1        The named block is dropped as well
+rd_ptr            in   7        Named block
+lk_va             in   48       IF0: start address of the FTQ head
+lk_end            in   3        IF0: its end parcel from the FTQ
+lk_taken          in   1        IF0: its direction from the FTQ
+lk_target         in   48       IF0: its target from the FTQ
+lk_hit            out  1        IF0: the head matches record ``e``
+lk_index          out  4        IF0: ``e``
+lk_issue          in   1        IF0: the FTQ head issues into IF1 this cycle
+lk_issue_lb       in   1        IF0: it issues as a loop-buffer block (with
+                                ``lk_issue`` and ``lk_hit`` only)
+lk_ptr            in   7        IF0: FTQ pointer of the head
+read_valid        in   1        IF1: read a record's slots
+read_index        in   4        IF1: record to read
+cmp_ok            out  1        IF2: the record read in the previous cycle is usable
+cmp_mask          out  8        IF2: micro-op ``j`` present
+cmp_uops          out  8 x 84   IF2: slot ``j`` at ``[84*j +: 84]``, in program order
+cmp_end           out  3        IF2: record end parcel
+cmp_skip          out  1        IF2: record skip flag
+cmp_dangle        out  1        IF2: record dangle flag
+cmp_cfi_end       out  8        IF2: parcels at which a control transfer ends
+cmp_jal_valid     out  1        IF2: the record has a ``JAL`` or ``CALL``
+cmp_jal_end       out  3        IF2: end parcel of the first of them
+cmp_taken         out  1        IF2: record taken flag
+cmp_target        out  48       IF2: record target
+dl_fail           in   1        The delivery stage fails its block this cycle
+lane_valid        in   4        D1: lane holds a live micro-op; valid lanes run
+                                from lane 0
+lane_uop          in   4 x 137  D1: decoded micro-op of lane ``i`` at ``[137*i +: 137]``
+lane_last         in   4        D1: the lane holds the last micro-op of its block
+lane_start        in   4 x 3    D1: start parcel of the lane's block
+ev_capture        out  1        Counter 16: a capture completed in the previous cycle
+ev_discard        out  1        Counter 17: a body was discarded in the previous cycle
+ev_end_mismatch   out  1        Counter 24
+ev_end_redirect   out  1        Counter 25
+ev_end_flush      out  1        Counter 26
+ev_end_discard    out  1        Counter 27
+================  ===  =======  =====================================================
+
+The ``lk_*`` outputs are a compare of the ``lk_*`` inputs with record
+``e``, selected by the registered ``e``. Without ``enable``, in reset, in
+any state but captured, or while the registered context differs from the
+body's, ``lk_hit`` is low. A hit needs ``lk_va[47:1]`` equal to the record's
+start, ``lk_end`` and ``lk_taken`` equal to the record's, and, when the
+record is taken, ``lk_target[47:1]`` equal to its target. The skip flag is
+not part of the lookup. The delivery stage compares it with the skip that
+``hf_fetch`` expects, as it does for a micro-op cache line. The record's
+target is the start of the next record, and that of the last record is the
+start of record 0, which is the head.
+
+Events are registered, so every ``ev_*`` output is high in the cycle after
+the cycle it describes. Counters 14, 15 and 18 count the events of P, from
+``hf_uopc_deliver`` (``pop``, ``out_count``) and ``hf_fetch``
+(``HF_EVF_UC_MISS``).
+
+Cycle rules
+~~~~~~~~~~~
+
+A block in D1 is the set of valid lanes with one FTQ pointer. Its record
+takes the start ``{pc[47:4], lane_start}`` of its first micro-op, the skip
+flag when that micro-op's parcel (``pc[3:1]``) differs from
+``lane_start``, the end parcel of its last micro-op (the parcel plus one
+for a 32-bit instruction), or parcel 7 with the dangle flag when that end
+lies in the next window, the taken flag from ``pred_taken`` of its last
+micro-op when it does not dangle, a bit of ``cfi_end`` at the end parcel
+of every micro-op with a control-transfer kind that ends in the window,
+and the end of its first ``JAL`` or ``CALL`` that ends in the window. A
+redirect that drops a block ends it, so lanes with its pointer that arrive
+later form a new block. A block is a trigger when it is taken and its last
+micro-op is a ``BR`` or ``JAL`` with an immediate of zero or less. Its head
+is that micro-op's ``pc`` plus the immediate, and its tail is that ``pc``.
+A block completes the body when it is taken and its last micro-op's ``pc``
+is the tail.
+
+The capture side registers the four D1 lanes and appends them in the next
+cycle (C). A body completed by lanes presented in cycle ``t`` is appended
+in ``t + 1``, is in state captured with ``e`` = 0 from ``t + 2``, and can
+hit from that cycle on. ``ev_capture`` is high in ``t + 2``. The slots
+appended in C reach the banks in ``t + 2``, before any read of the body. A
+D1 group
+holds at most two blocks, the rest of one and the start of the next, and
+they are appended in order within the cycle. A block whose start is
+appended while an earlier block has no last micro-op abandons the capture.
+A block is examined as a trigger in the cycle its last micro-op is
+appended, after the effects of the older block of the same group. A block
+that completes a body is not a trigger.
+
+A block is named by a redirect in a cycle from the one in which its first
+lane is in D1 to the one in which its last lane is in C, including cycles
+between its groups, when ``rd_valid`` is high with ``rd_all`` set or
+``rd_ptr`` at the block's pointer or older. A capture is abandoned by a
+redirect with ``rd_all``, or with ``rd_ptr`` at or older than the pointer of
+the trigger or of an appended block, in any cycle before the body
+completes. A named block starts no capture, except that a block named only
+in the C cycle of its last lane starts a capture that is abandoned in the
+same cycle, so a captured body is discarded. That redirect arrives too late
+in the cycle to decide where the lanes go. ``ev_capture`` counts every body
+completed in C whose completing block is not named in that cycle, also
+when a younger block of the same group then starts a capture that replaces
+it.
+
+The loop buffer is supplying, for the capture rules, while a loop-buffer
+block that is younger than the trigger may still read its record. A
+pointer register holds the FTQ pointer of the last block issued with
+``lk_issue_lb``, with a valid bit. The valid bit is set by that issue and
+cleared by a redirect with ``rd_all``, by ``fence_hold`` and by any lane in
+C whose pointer is that pointer or younger. A redirect that drops the
+pointer's block and not every block loads ``rd_ptr`` into the register.
+Within a cycle the redirect and the lanes act first, and an issue with
+``lk_issue_lb`` then loads the register, except that ``rd_all`` and
+``fence_hold`` clear it (fetch issues no block with them).
+A trigger starts no capture while the valid bit is set and the pointer is
+younger than the trigger's, nor in a cycle with ``lk_issue_lb``, because
+that block is younger than every lane in C and holds an index into the
+body that the capture would replace.
+
+``e`` changes at the end of a cycle, with the first matching row, where
+the state is the state at the start of the cycle:
+
+==============================================  =========================================
+Condition                                       Next ``e``
+==============================================  =========================================
+Reset, any end of supply or discard, a body     0
+completed, state not captured
+``lk_issue`` with ``lk_issue_lb``               ``e + 1``, or 0 after the last record
+``lk_issue`` without ``lk_issue_lb``            0
+Otherwise                                       ``e``
+==============================================  =========================================
+
+The ends of supply are ``rd_valid``, ``pred_flush`` and ``dl_fail`` in a
+cycle, and ``lk_issue`` without ``lk_issue_lb``. The discard events are
+``fence_hold``, ``inv_all``, ``enable`` low and a registered context that
+differs from the body's. The context is ``{ASID, priv, MODE}`` registered
+from ``priv`` and ``satp`` every cycle, with ASID and MODE zero in machine
+mode and in Bare mode, so a change in cycle ``t`` stops hits from
+``t + 1`` and empties the body at the end of ``t + 1``. A discard event
+empties a body that is captured or capturing, and the lanes in C in its
+cycle are neither appended nor examined as triggers.
+
+A supply runs from an issue with ``lk_issue_lb`` to the next end of supply,
+discard event or start of a capture, which counts one end of supply by the
+first matching cause: discard (a discard event or the start of a capture,
+which replaces the body), predictor flush, redirect, mismatch (``dl_fail``
+or an issue without ``lk_issue_lb``). An event in a cycle with no supply
+running counts nothing. An issue with ``lk_issue_lb`` in a cycle with an end of
+supply or discard event starts no supply. Counter 17 counts a discard event
+that empties a captured body. A capture that replaces a captured body is
+not counted there.
+
+IF1 reads the slots of ``read_index`` in state captured, and IF2 presents
+them in the next cycle. ``cmp_ok`` is high when the read was made in state
+captured and the state is still captured. The slots appended in C, in
+state capturing or in the cycle a capture starts, are written into the
+banks in the next cycle, and no read is made in a cycle with such a write
+(``cmp_ok`` is then low in the cycle after). A read therefore never meets a
+write. The overflow tail is cleared by reset only. The assertions of the unit are in
+``dv/lbuf/hf_lbuf_checker.sv``, which binds itself to every ``hf_lbuf``.
+
+Connection
+~~~~~~~~~~
+
+In E, ``hf_uopc`` instantiates ``hf_lbuf`` in place of ``hf_uopc_cache``
+and ``hf_uopc_fill``, selected by a generate block on ``HF_LB_UOPS``. The
+connections are these:
+
+=========================================  ===========================================
+``hf_lbuf``                                Source or sink in E
+=========================================  ===========================================
+``lane_*``                                 ``d1_live``, ``d1_uop``, ``d1_last_reg``,
+                                           ``d1_start_reg``, as ``hf_uopc_fill``
+``lk_va``, ``lk_end``, ``lk_hit``          ``uc_lk_va``, ``uc_lk_end``, ``uc_lk_hit``
+``lk_index``                               ``uc_lk_way``; ``uc_lk_pair`` is low
+``read_valid``, ``read_index``             ``uc_rd_valid``, ``uc_rd_way``
+``cmp_ok``                                 ``uc_cmp_ok``
+``cmp_mask`` to ``cmp_jal_end``            ``line_*`` of ``hf_uopc_deliver``
+``cmp_taken``, ``cmp_target``              Record check of ``hf_uopc_deliver``
+``dl_fail``                                ``fail`` of ``hf_uopc_deliver``
+``lk_taken``, ``lk_target``, ``lk_ptr``,   New ``uc_lk_*`` ports of ``hf_uopc`` and
+``lk_issue``, ``lk_issue_lb``              ``hf_fetch``
+``pred_flush``                             New port, from ``hf_bpu``
+``ev_*``                                   ``events`` bits ``HF_EVD_UC_FILL``
+                                           (captures), ``HF_EVD_UC_INVAL`` (discards)
+                                           and ``HF_EVD_LB_END_*``
+=========================================  ===========================================
+
+The integration also needs the following outside ``hf_lbuf``. ``hf_fetch``
+presents the FTQ head's direction and target at IF0, raises ``lk_issue``
+and ``lk_issue_lb`` from its IF0 issue, keeps the record index of a
+loop-buffer block in its fetch-buffer entry and issues a buffered block
+with that index and without a lookup. ``hf_uopc_deliver`` fails a block
+whose final end, direction or target (when taken) differs from
+``cmp_end``, ``cmp_taken`` and ``cmp_target``. ``hf_ctl`` maps the four
+end events to counters 24 to 27, reads CONFIG bit 24 from
+``HF_CONFIG_UOP_CACHE`` and SIZES from ``HF_SIZES_VALUE``.
 
 Registers and counters of E
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

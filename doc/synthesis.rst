@@ -162,6 +162,10 @@ Input delay, maximum, unit      625 ps    Timing budget of the architecture; 1,0
                                           ``hf_uopc`` (``rd_valid``, ``rd_all``, ``rd_keep``,
                                           ``rd_flush_self``), which carries the backend
                                           redirect
+Input delay, ``cmp_tag`` of     110 ps    Timing exception of the microarchitecture (Timing
+``hf_icache`` alone                       budget): driven by the answer register of
+                                          ``hf_itlb`` with no logic between, whose output
+                                          settles at 108.7 ps at WC in ``make synth-hf_itlb``
 Output delay, maximum, unit     1,625 ps  Outputs settle by 625 ps; 1,000 ps on ``m_*`` ports
 Input delay, minimum            30 ps     A neighbouring flop with no logic after it (FF
                                           clock-to-output of ``DFFHQNx1`` is about 34 ps)
@@ -174,8 +178,9 @@ A path from an input straight to an output of ``hf_ifu`` therefore has
 250 ps, and one through a unit run alone has none, because the budget allows
 no such path. There are no multicycle paths.
 
-The only timing exception is applied by ``syn/timing.tcl``, not by the
-constraints file: paths from ``rst_n`` are timed first, their worst setup
+Besides the input delay of ``cmp_tag`` above, which applies to unit runs of
+``hf_icache`` only, one timing exception is applied, by ``syn/timing.tcl``
+rather than the constraints file: paths from ``rst_n`` are timed first, their worst setup
 slack at each corner is written to the summary row, and they are then set
 false for the remaining figures. Before placement the synchronous reset is
 one unbuffered net to every flop, so its slack says nothing about the logic.
@@ -805,6 +810,70 @@ cycle, and none is a register:
   issue count. The prefetch, ITLB and IF2 registers meet the budget
   (+188.5, +133.3 and +189.2 ps).
 
+These runs precede the merge of the ITLB answer registers and the icache
+output staging, which changes ``hf_prefetch`` (translation decided in P2),
+``hf_fetch_if2`` (no translation registers), ``hf_fetch_track`` and
+``hf_fetch``. Those units were not synthesized again after the merge.
+
+FTQ restaging
+-------------
+
+``make synth-hf_ftq`` was run on commit e1b3d29 (before) and after each
+step of the FTQ restaging. Every run applies the port budget of the
+architecture.
+
+=========================  ===========  ===========  ===========  ===========  ===========
+Figure                     e1b3d29      721b642      f447a7d      8fcd583      30af3c1
+=========================  ===========  ===========  ===========  ===========  ===========
+Cells                      96,213       97,758       111,756      112,303      108,315
+Macros                     19           19           18           18           18
+WC worst setup (ps)        -1,337.7     -1,124.3     -1,140.8     -929.5       -1,004.6
+WC total setup (ps)        -437,819.6   -321,820.2   -326,807.3   -303,096.4   -313,394.7
+WC worst hold (ps)         -14.9        34.2         37.8         37.8         -14.9
+BC worst setup (ps)        -637.4       -541.7       -545.7       -489.2       -495.5
+BC worst hold (ps)         -22.8        -12.0        -12.0        -12.0        -22.8
+BC total hold (ps)         -26,641.4    -14,396.8    -13,706.9    -13,711.5    -26,040.4
+=========================  ===========  ===========  ===========  ===========  ===========
+
+The steps:
+
+* 721b642: the training side moves into ``hf_ftq_train``, which presents
+  the entry at the train pointer from a registered view loaded with the
+  metadata, and the commit outputs leave a registered view of the entry at
+  the next commit pointer. The prefetch offer is formed from the registered
+  pointers and the takes of the cycle, which removes the only failing
+  register endpoints of the first run (``pf_start_pc`` and the prefetch
+  pointer, -941 ps from ``rd_ptr`` through the rewind and the clamps). The
+  macro writes were registered in this step.
+* f447a7d: the straddle transfers are kept in flops, and the view is loaded
+  without the late commit port in its index (-13.0 ps before).
+* 8fcd583: the rewound enqueue pointer is compared with the fetch pointer for
+  each of its three sources in parallel, and the commit view holds the
+  next line address.
+* 30af3c1: the prediction metadata and the predecoded transfers are written
+  into their macros in the port cycle again. The write register of 721b642
+  drives the macro pins straight from a flop, whose clock-to-output at BC
+  is shorter than the 50 ps hold time of the macros, so it misses hold by
+  12.0 ps itself (1,150 endpoints) and would bring that miss into
+  ``hf_ifu``, where the writers reach these pins through logic. The unit
+  run's remaining hold misses (-22.8 ps) are these pins fed straight from
+  ``f2_meta`` and ``pw_*`` under the 30 ps minimum input delay, as in the
+  first run. No path from ``sw_*`` fails hold, which in run 5 missed by
+  11.3 ps into the straddle macro.
+
+The straddle flops cost about 12,000 cells against the macro. Every failing
+setup endpoint of the last run is an output port reached from an input in
+the same cycle, which the budget does not allow: the FTQ head with its
+bypass from allocation (``fq_*``, -1,004.6 ps from ``rd_ptr``), the commit
+outputs under a rewrite of the committing block (``cm_*``), the commit valid
+from the backend port (``cm_valid``), the allocation pointer and the full
+test under the rewind (``alloc_ptr``, ``alloc_ready``, ``bl_next_alloc``),
+the read ports addressed by other units' pointers (``lk_*``, ``bl_*``,
+``pe_*``, ``de_*``, ``ue_*``, ``un_*``) and ``tr_valid`` from
+``pred_flush``. Removing them needs the registered fetch head (design
+review, Registered fetch head, corrected plan) and read ports addressed one
+cycle ahead by their readers.
+
 Micro-op cache units
 --------------------
 
@@ -907,6 +976,52 @@ Sub-unit                       WC slack    Failing
 The same run on the changed RTL was stopped unfinished after an hour of
 synthesis on the shared machine, so there is no after figure for
 ``hf_bpu``, ``u_ras`` or ``u_f0``.
+
+Loop buffer of build E
+----------------------
+
+``hf_lbuf`` is run alone from the file list of build E with
+``make synth-hf_lbuf``. ``syn/synth.mk`` names the modules of E
+(``SYN_E_UNITS``) and passes ``HF_FILE_LIST=rtl/hf_ifu_e.f`` for them, and
+``syn/config.mk`` turns the ``+define+`` lines of the list into Yosys
+defines, so ``HF_BUILD_E`` reaches the run. The drop broadcast arrives at
+1,000 ps, as at ``hf_uopc``. The slot banks are 6 x 84 bits, below the
+macro limit, so they are flops. The runs, WC setup unless named (m is
+million):
+
+====================================  ============  ============  ============
+Figure                                ef91f00       83f38eb       b8d3d53
+====================================  ============  ============  ============
+Cells                                 65,227        66,157        63,622
+Flops                                                             7,573
+Worst setup slack                     -312.7 ps     -224.5 ps     -265.4 ps
+Total negative setup slack            -1.03 m ps    -8,873 ps     -265.4 ps
+Failing endpoints                     4,064         295           1
+Worst endpoint but ``lk_hit``         -312.7 ps     -77.3 ps      +126.3 ps
+Worst setup slack, BC                 -108.3 ps     -110.4 ps     -122.9 ps
+Hold, WC and BC                       met           met           met
+====================================  ============  ============  ============
+
+In the first run the late ``rd_valid`` decided whether a trigger started a
+capture, and through it the slot that every lane of the second block of a
+group was written to. In the second the redirect only abandons the capture
+at the end of the cycle, and the slot writes are registered on their way to
+the banks, but the slot of a lane still waited for the trigger decision of
+the first block (``c_valid_reg`` to ``write_slot_reg``). Commit 8383935
+made the slots a ring that every lane in C advances, so a lane's slot is a
+function of one register and its lane number, and the write data load
+whenever a capture can take the lanes. In b8d3d53 the next worst endpoint
+is a ``cmp_uops`` output and the capture logic (``u_capture``) has
++321.0 ps.
+
+The one failing endpoint of b8d3d53 is ``lk_hit``. The IF0 lookup compares
+the FTQ head presented at the unit's inputs with record ``e`` and answers in
+the same cycle, a path from an input to an output that the budget does not
+allow (-265.4 ps from ``enable``, -225 ps to -238 ps from ``lk_va`` and
+``lk_end`` in the other runs). The record side of the compare leaves flops
+of ``hf_lbuf``. The path goes away only with the FTQ head one cycle ahead of
+IF0 (design review cases T8, T9 and T16). The reset paths (-306.7 ps at WC,
+-144.0 ps at BC) are reported apart, as for the other units.
 
 Unit run of the corrector
 -------------------------
@@ -1033,6 +1148,80 @@ Hold is met at both corners. ``hf_pdec`` sends its early redirect
 (``er_*``) and its FTQ write-back (``pw_*``) from flops, while ``pd_*``,
 ``fp_ready`` and ``pe_ptr`` are formed from its inputs, and ``pd_valid`` and
 ``fp_ready`` also from the late drop broadcast.
+
+Unit runs of the ITLB and the icache
+------------------------------------
+
+The runs of ``make synth-units SYN_UNITS="hf_itlb hf_icache hf_pdec"`` above
+(commit b4b97d2, whose ITLB and icache RTL is that of e1b3d29) are the
+starting figures. ``hf_itlb`` then got its answer registers and registered
+walk report, and ``hf_icache`` its outputs from flops except the tag
+compare, which is timed with the exception of the Constraints table.
+``make synth-hf_itlb`` (WC unless named):
+
+==========================  ============  ============
+Figure                      b4b97d2       a25c117
+==========================  ============  ============
+Cells                       31,001        31,455
+Worst setup slack           -1,320.7 ps   +135.0 ps
+Total negative setup slack  not recorded  0
+Failing endpoints           46            0
+Worst setup slack, BC       -823.8 ps     +556.4 ps
+Worst hold slack, WC / BC   met           +35.4 / +26.9 ps
+==========================  ============  ============
+
+The worst path of ``hf_itlb`` now runs from ``s_ptw_rsp_id`` (1,000 ps)
+through the choice of the entry to fill into the entry registers. The
+lookup answer leaves its registers at 108.7 ps.
+
+``make synth-hf_icache`` on each step (WC setup unless named; 12 macros in
+every run):
+
+=========  ======  ===========  ============  =========  ========  ==============
+Commit     Cells   Worst slack  Total         Failing    BC setup  Hold WC / BC
+                   (ps)         negative      endpoints  (ps)      (ps)
+                                slack (ps)
+=========  ======  ===========  ============  =========  ========  ==============
+b4b97d2    64,198  -684.5       not recorded  274        -329.0    met
+d7e9e87    65,842  -486.0       -34,851.9     267        +88.2     +35.7 / +0.9
+d418aa3    62,761  -207.5       -49,069.3     263        +166.7    +37.8 / +2.1
+db0b638    63,071  -95.0        -19,045.5     not        +191.1    +32.8 / -0.7
+                                              counted
+4e9504f    62,329  -122.8       -22,719.2     not        +187.1    +38.5 / +2.1
+                                              counted
+7257a70    61,862  -116.1       -25,108.2     258        +155.5    +32.5 / +2.1
+=========  ======  ===========  ============  =========  ========  ==============
+
+The steps change the following:
+
+* d7e9e87: the reread need, the wait outcome, the completion report and the
+  events leave the compare or flops, and the run first applies the
+  ``cmp_tag`` exception. The worst path became ``fl_way``, the install way
+  chosen through the 256-to-1 selects of the set's valid and replacement
+  bits behind the buffer number.
+* d418aa3: the install way is chosen in the cycle of the last beat from the
+  state that cycle leaves, the compared set's valid bits come from a
+  register kept equal to the set's bits, and the buffer search encodes its
+  one-hot matches with AND-OR selects.
+* db0b638: the hit way and data of the arrays and of a held buffer are
+  merged by OR (the checker asserts that the two agree), and ``cmp_wait``
+  no longer waits for the hit. The held hit then still waited behind the
+  buffering of the 256-bit held-data select, and the tag array address was
+  one gate behind ``rd_set``, 0.7 ps short of the macro's hold time at BC.
+* 4e9504f: one address per way for its three arrays, which meets hold.
+* 7257a70: the held data is selected with a tag compare of its own in
+  ``hf_icache``, apart from the held hit of ``hf_icache_mshr``, so the hit
+  no longer waits for the select's fanout. ``cmp_hit`` and the other
+  compare outputs meet the budget except ``cmp_reread`` (-16.6 ps),
+  ``cmp_wait`` (-7.1 ps) and the 256 bits of ``cmp_data`` (-116.1 ps).
+
+The remaining ``cmp_data`` path is the array hit itself: the tag array
+returns its word at 218 ps, the compare ends at 413 ps, the hit of each read
+way is buffered for 256 loads by 559 ps, and the final OR of four array ways
+and the held data takes until 741 ps. The runs of db0b638 and 4e9504f
+differ only in the array addresses, and their worst slacks by 27.8 ps, which
+is the variation of the area mapping, since it is not driven by the port
+budget.
 
 Limitations
 -----------

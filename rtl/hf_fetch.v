@@ -178,7 +178,7 @@ module hf_fetch (
   wire [WIN_W-1:0] ic_cmp_data;
   wire ic_cmp_wait;
   wire [ID_W-1:0] ic_cmp_id;
-  wire ic_cmp_alloc;
+  wire ic_ev_miss;
   wire ic_fl_valid;
   wire [ID_W-1:0] ic_fl_id;
   wire ic_fl_install;
@@ -192,13 +192,12 @@ module hf_fetch (
   wire [PTR_W-1:0] if2_ptr_reg;
   wire [VA_W-1:0] if2_va_reg;
   wire [XC_W-1:0] if2_cause_reg;
-  wire [PPN_W-1:0] if2_tlb_ppn_reg;
   wire if2_way_miss;
   wire if2_hit;
   wire deliver;
   wire reread_ok;
+  wire reread;
   wire head_fail;
-  wire reread = ic_cmp_reread;
 
   wire [2:0] out_count;
 
@@ -371,7 +370,6 @@ module hf_fetch (
       .tlb_hit(tlb_hit),
       .tlb_fault(tlb_fault),
       .tlb_cause(tlb_cause),
-      .tlb_ppn(tlb_ppn),
       .tlb_wait(tlb_wait),
       .tlb_walk_id(tlb_walk_id),
       .wk_done(wk_done),
@@ -392,7 +390,7 @@ module hf_fetch (
       .ic_fl_error(ic_fl_error),
       .ic_cmp_valid(ic_cmp_valid),
       .reread_ok(reread_ok),
-      .if2_tlb_ppn_reg(if2_tlb_ppn_reg),
+      .reread(reread),
       .ic_hold(ic_hold),
       .uc_busy(uc_busy),
       .uc_pop(uc_pop),
@@ -427,15 +425,17 @@ module hf_fetch (
   wire [VA_W-1:0] pf_probe_va;
   wire pf_cmp_probe;
   wire pf_cmp_valid;
-  wire [PPN_W-1:0] pf_cmp_tag;
   wire ic_pf_room;
   wire ic_ev_pf_issue;
   wire ic_ev_pf_used;
   wire ic_ev_pf_evict;
   wire ic_ev_pf_drop;
-  // The lookup address and the free port are decided without the redirect, so
-  // a block that a redirect kills in IF1 still holds the port in that cycle.
+  // The lookup address and the free port are decided without the redirect's kill,
+  // so a block that a redirect kills in IF1 still holds the port in that cycle. A
+  // reread holds the port too, because the icache takes no read beside it.
   wire [VA_W-1:0] tlb_lk_va = if1_icache ? if1_va_reg : pf_probe_va;
+  wire pf_port_free = !if1_icache && ic_rd_ready && !reread;
+  wire pf_read = pf_probe_valid && pf_port_free && ic_pf_room;
   wire pf_stop = rd_valid || fence_hold;
   wire pf_active = cfg_ctrl[`HF_CTRL_PREFETCH_EN] && !pf_stop;
 
@@ -447,18 +447,20 @@ module hf_fetch (
       .fq_valid(pf_valid),
       .fq_start_pc(pf_start_pc),
       .fq_ready(pf_ready),
-      .port_free(!if1_icache && ic_rd_ready),
+      .port_free(pf_port_free),
       .room(ic_pf_room),
       .lk_hit(tlb_hit),
       .lk_fault(tlb_fault),
-      .lk_ppn(tlb_ppn),
       .wk_done(wk_done),
       .probe_valid(pf_probe_valid),
       .probe_va(pf_probe_va),
       .cmp_probe(pf_cmp_probe),
-      .cmp_valid(pf_cmp_valid),
-      .cmp_tag(pf_cmp_tag)
+      .cmp_valid(pf_cmp_valid)
   );
+
+  // The answer registers load with the IF2 registers of an icache block and with a
+  // probe read, and hold through a reread, whose second compare needs the same tag.
+  wire tlb_load = (if1_advance && !reread && !if1_uc_reg) || pf_read;
 
   hf_itlb u_itlb (
       .clk(clk),
@@ -466,6 +468,7 @@ module hf_fetch (
       .priv(priv),
       .satp(satp),
       .lk_valid(if1_read),
+      .lk_load(tlb_load),
       .lk_va(tlb_lk_va),
       .lk_hit(tlb_hit),
       .lk_fault(tlb_fault),
@@ -505,7 +508,7 @@ module hf_fetch (
       .rd_probe(!ic_rd_valid),
       .pf_room(ic_pf_room),
       .cmp_valid(pf_cmp_probe ? pf_cmp_valid && pf_active : ic_cmp_valid),
-      .cmp_tag(pf_cmp_probe ? pf_cmp_tag : if2_tlb_ppn_reg),
+      .cmp_tag(tlb_ppn),
       .cmp_hit(ic_cmp_hit),
       .cmp_way(ic_cmp_way),
       .cmp_way_read(ic_cmp_way_read),
@@ -514,7 +517,7 @@ module hf_fetch (
       .cmp_data(ic_cmp_data),
       .cmp_wait(ic_cmp_wait),
       .cmp_id(ic_cmp_id),
-      .cmp_alloc(ic_cmp_alloc),
+      .ev_miss(ic_ev_miss),
       .fl_valid(ic_fl_valid),
       .fl_id(ic_fl_id),
       .fl_install(ic_fl_install),
@@ -545,7 +548,7 @@ module hf_fetch (
   );
 
   // events
-  wire ic_read = ic_rd_valid && ic_rd_ready;
+  wire ic_read = ic_rd_valid && ic_rd_ready && !reread;
   reg [`HF_EV_W-1:0] ev;
   reg [`HF_EV_W-1:0] events_reg;
 
@@ -553,7 +556,7 @@ module hf_fetch (
     ev = {`HF_EV_W{1'b0}};
     ev[`HF_EVF_BLOCK] = new_alloc;
     ev[`HF_EVF_IC_ACCESS] = ic_read;
-    ev[`HF_EVF_IC_MISS] = ic_cmp_alloc;
+    ev[`HF_EVF_IC_MISS] = ic_ev_miss;
     ev[`HF_EVF_WAY1] = (ic_read && if1_one_way_reg) || reread;
     ev[`HF_EVF_WAY4] = ic_read && !if1_one_way_reg;
     ev[`HF_EVF_TLB_MISS] = tlb_ev_miss;

@@ -70,7 +70,6 @@ module hf_fetch_track #(
     input wire tlb_hit,
     input wire tlb_fault,
     input wire [`HF_XC_W-1:0] tlb_cause,
-    input wire [`HF_PPN_W-1:0] tlb_ppn,
     input wire tlb_wait,
     input wire tlb_walk_id,
     input wire wk_done,
@@ -91,7 +90,7 @@ module hf_fetch_track #(
     input wire ic_fl_error,
     output wire ic_cmp_valid,
     output wire reread_ok,
-    output wire [`HF_PPN_W-1:0] if2_tlb_ppn_reg,
+    output wire reread,
     output wire [`HF_IC_MSHR-1:0] ic_hold,
     input wire uc_busy,
     input wire uc_pop,
@@ -137,9 +136,6 @@ module hf_fetch_track #(
 
   // IF2
   wire if2_uc_reg;
-  wire if2_tlb_hit_reg;
-  wire if2_tlb_wait_reg;
-  wire if2_tlb_walk_reg;
   wire if2_live;
   wire if2_fault;
   wire [XC_W-1:0] if2_fault_cause;
@@ -147,7 +143,8 @@ module hf_fetch_track #(
   wire uc_take_now;
   wire head_held;
   wire pop;
-  wire reread = ic_cmp_reread;
+  // the icache reports the need, and performs the reread under the same two inputs
+  assign reread = ic_cmp_reread && reread_ok && ic_cmp_valid;
   wire if2_load = if1_advance && !reread;
 
   // predicted way of a new block
@@ -223,9 +220,9 @@ module hf_fetch_track #(
       .deliver(deliver),
       .if2_fault(if2_fault),
       .if2_fault_cause(if2_fault_cause),
-      .if2_tlb_hit(if2_tlb_hit_reg),
-      .if2_tlb_wait(if2_tlb_wait_reg),
-      .if2_tlb_walk(if2_tlb_walk_reg),
+      .if2_tlb_hit(tlb_hit),
+      .if2_tlb_wait(tlb_wait),
+      .if2_tlb_walk(tlb_walk_id),
       .uc_cmp_ok(uc_cmp_ok),
       .ic_cmp_hit(ic_cmp_hit),
       .if2_hit(if2_hit),
@@ -268,7 +265,7 @@ module hf_fetch_track #(
       .ic_hold(ic_hold)
   );
 
-  // IF2 registers, outcome and straddle record
+  // IF2 registers and outcome
   hf_fetch_if2 #(
       .FB_W(FB_W),
       .EPOCH_W(EPOCH_W)
@@ -293,16 +290,13 @@ module hf_fetch_track #(
       .tlb_hit(tlb_hit),
       .tlb_fault(tlb_fault),
       .tlb_cause(tlb_cause),
-      .tlb_ppn(tlb_ppn),
-      .tlb_wait(tlb_wait),
-      .tlb_walk_id(tlb_walk_id),
       .slot_ok(if2_slot_ok),
       .at_head(if2_at_head),
       .after_head(if2_after_head),
       .slot_no_uc(if2_no_uc),
       .ic_cmp_hit(ic_cmp_hit),
       .ic_cmp_way_read(ic_cmp_way_read),
-      .ic_cmp_reread(ic_cmp_reread),
+      .ic_cmp_reread(reread),
       .uc_busy(uc_busy),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
@@ -314,10 +308,6 @@ module hf_fetch_track #(
       .if2_va_reg(if2_va_reg),
       .if2_cause_reg(if2_cause_reg),
       .if2_uc_reg(if2_uc_reg),
-      .if2_tlb_hit_reg(if2_tlb_hit_reg),
-      .if2_tlb_wait_reg(if2_tlb_wait_reg),
-      .if2_tlb_walk_reg(if2_tlb_walk_reg),
-      .if2_tlb_ppn_reg(if2_tlb_ppn_reg),
       .live(if2_live),
       .fault(if2_fault),
       .fault_cause(if2_fault_cause),
