@@ -89,24 +89,22 @@ module hf_ctl (
   integer n;
 
   // apb decode
-  // The address is held from the setup phase, so the read multiplexer of the access phase is
-  // driven by registers and the bus signals only gate its result.
+  // Reads are answered from registers loaded in the setup phase, and writes decode the address
+  // held from it, so no bus input reaches the read data or the error output in the access phase.
   reg [ADDR_W-1:0] paddr_reg;
+  wire apb_setup = s_apb_psel & ~s_apb_penable;
   always @(posedge clk) begin
-    if (s_apb_psel && !s_apb_penable) begin
+    if (apb_setup) begin
       paddr_reg <= s_apb_paddr;
     end
   end
 
   wire apb_access = rst_n & s_apb_psel & s_apb_penable;
   wire apb_write = apb_access & s_apb_pwrite;
-  wire apb_read = apb_access & ~s_apb_pwrite;
-  wire [COUNT_IDX_W-1:0] count_index = paddr_reg[7:3];
-  wire count_hit = (paddr_reg[11:8] == COUNT_PAGE) && (count_index < COUNTERS) &&
-      (paddr_reg[1:0] == 2'b00);
 
   reg [CTRL_W-1:0] ctrl_reg;
   reg [COUNT_W-1:0] count_reg[0:COUNTERS-1];
+  reg [COUNT_W-1:0] count_next[0:COUNTERS-1];
   reg pred_flush_req_reg;
   reg [FENCE_STATES-1:0] fence_state_reg;
   reg [FENCE_STATES-1:0] fence_state_next;
@@ -119,41 +117,61 @@ module hf_ctl (
   reg fence_asid_valid_reg;
   reg [ASID_W-1:0] fence_asid_reg;
 
-  wire fence_busy = ~fence_state_reg[FENCE_IDLE];
-  wire [DATA_W-1:0] status_value = {
-    30'd0, fence_busy, init_busy | pred_flush_busy | pred_flush_req_reg
-  };
-  wire [COUNT_IDX_W-1:0] count_slot = count_index;
+  // The busy inputs are registered so that STATUS is read from flops of this unit in the access
+  // phase. The register comes out of reset set, because the initialization sweep starts there.
+  reg pred_busy_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pred_busy_reg <= 1'b1;
+    end else begin
+      pred_busy_reg <= init_busy | pred_flush_busy;
+    end
+  end
 
-  reg [DATA_W-1:0] read_data;
-  reg read_error;
-  reg write_error;
+  wire fence_busy = ~fence_state_reg[FENCE_IDLE];
+  wire [DATA_W-1:0] status_value = {30'd0, fence_busy, pred_busy_reg | pred_flush_req_reg};
+
+  // write decode of the held address
   reg ctrl_write;
   reg cmd_write;
 
   always @(*) begin
-    read_data   = {DATA_W{1'b0}};
-    read_error  = 1'b0;
-    write_error = 1'b1;
-    ctrl_write  = 1'b0;
-    cmd_write   = 1'b0;
+    ctrl_write = 1'b0;
+    cmd_write  = 1'b0;
     case (paddr_reg)
+      ADDR_CTRL: ctrl_write = 1'b1;
+      ADDR_CMD:  cmd_write = 1'b1;
+      default:   ;
+    endcase
+  end
+
+  // Read decode of the setup-phase address. A counter is read as it will stand in the access
+  // phase, so a read misses only the events of the cycle before its access phase.
+  wire [COUNT_IDX_W-1:0] setup_slot = s_apb_paddr[7:3];
+  wire setup_count_hit = (s_apb_paddr[11:8] == COUNT_PAGE) && (setup_slot < COUNTERS) &&
+      (s_apb_paddr[1:0] == 2'b00);
+
+  reg [DATA_W-1:0] read_data;
+  reg read_error;
+  reg setup_write_error;
+
+  always @(*) begin
+    read_data = {DATA_W{1'b0}};
+    read_error = 1'b0;
+    setup_write_error = 1'b1;
+    case (s_apb_paddr)
       ADDR_ID: read_data = ID_VALUE;
       ADDR_CONFIG: read_data = CONFIG_VALUE;
       ADDR_CTRL: begin
-        read_data   = {{(DATA_W - CTRL_W) {1'b0}}, ctrl_reg};
-        write_error = 1'b0;
-        ctrl_write  = 1'b1;
+        read_data = {{(DATA_W - CTRL_W) {1'b0}}, ctrl_reg};
+        setup_write_error = 1'b0;
       end
-      ADDR_CMD: begin
-        write_error = 1'b0;
-        cmd_write   = 1'b1;
-      end
-      ADDR_STATUS: read_data = status_value;
+      ADDR_CMD: setup_write_error = 1'b0;
+      ADDR_STATUS: ;
       default: begin
-        if (count_hit) begin
-          read_data = paddr_reg[2] ? count_reg[count_slot][COUNT_W-1:DATA_W] :
-              count_reg[count_slot][DATA_W-1:0];
+        if (setup_count_hit) begin
+          read_data = s_apb_paddr[2] ? count_next[setup_slot][COUNT_W-1:DATA_W] :
+              count_next[setup_slot][DATA_W-1:0];
         end else begin
           read_error = 1'b1;
         end
@@ -161,9 +179,29 @@ module hf_ctl (
     endcase
   end
 
+  // The response registers hold a value only in the cycle after a setup phase, which is the
+  // access phase, so the outputs are zero outside it without gating by the bus inputs.
+  // STATUS alone is read in the access phase, from flops, so that it shows a fence accepted in
+  // the setup cycle.
+  reg [DATA_W-1:0] prdata_reg;
+  reg status_read_reg;
+  reg pslverr_reg;
+
+  always @(posedge clk) begin
+    if (apb_setup) begin
+      prdata_reg <= s_apb_pwrite ? {DATA_W{1'b0}} : read_data;
+      status_read_reg <= !s_apb_pwrite && s_apb_paddr == ADDR_STATUS;
+      pslverr_reg <= s_apb_pwrite ? setup_write_error : read_error;
+    end else begin
+      prdata_reg <= {DATA_W{1'b0}};
+      status_read_reg <= 1'b0;
+      pslverr_reg <= 1'b0;
+    end
+  end
+
   assign s_apb_pready  = rst_n;
-  assign s_apb_prdata  = apb_read ? read_data : {DATA_W{1'b0}};
-  assign s_apb_pslverr = apb_write ? write_error : (apb_read & read_error);
+  assign s_apb_prdata  = prdata_reg | ({DATA_W{status_read_reg}} & status_value);
+  assign s_apb_pslverr = pslverr_reg;
 
   wire ctrl_we = apb_write & ctrl_write;
   wire cmd_we = apb_write & cmd_write;
@@ -189,16 +227,16 @@ module hf_ctl (
   // event counters
   wire [INC_W-1:0] event_inc[0:COUNTERS-1];
 
-  assign event_inc[0]  = {4'd0, events_ftq[`HF_EVQ_COMMIT]};
-  assign event_inc[1]  = {4'd0, events_ftq[`HF_EVQ_COND0]} + {4'd0, events_ftq[`HF_EVQ_COND1]};
-  assign event_inc[2]  = {4'd0, events_bpu[`HF_EVB_BR_MISS]};
-  assign event_inc[3]  = {4'd0, events_bpu[`HF_EVB_RET_MISS]};
-  assign event_inc[4]  = {4'd0, events_bpu[`HF_EVB_IND_MISS]};
-  assign event_inc[5]  = {4'd0, events_bpu[`HF_EVB_BTB_MISS]};
-  assign event_inc[6]  = {4'd0, events_bpu[`HF_EVB_OVERRIDE]};
-  assign event_inc[7]  = {4'd0, events_bpu[`HF_EVB_EARLY]};
-  assign event_inc[8]  = {4'd0, events_fetch[`HF_EVF_BLOCK]};
-  assign event_inc[9]  = {4'd0, events_fetch[`HF_EVF_IC_ACCESS]};
+  assign event_inc[0] = {4'd0, events_ftq[`HF_EVQ_COMMIT]};
+  assign event_inc[1] = {4'd0, events_ftq[`HF_EVQ_COND0]} + {4'd0, events_ftq[`HF_EVQ_COND1]};
+  assign event_inc[2] = {4'd0, events_bpu[`HF_EVB_BR_MISS]};
+  assign event_inc[3] = {4'd0, events_bpu[`HF_EVB_RET_MISS]};
+  assign event_inc[4] = {4'd0, events_bpu[`HF_EVB_IND_MISS]};
+  assign event_inc[5] = {4'd0, events_bpu[`HF_EVB_BTB_MISS]};
+  assign event_inc[6] = {4'd0, events_bpu[`HF_EVB_OVERRIDE]};
+  assign event_inc[7] = {4'd0, events_bpu[`HF_EVB_EARLY]};
+  assign event_inc[8] = {4'd0, events_fetch[`HF_EVF_BLOCK]};
+  assign event_inc[9] = {4'd0, events_fetch[`HF_EVF_IC_ACCESS]};
   assign event_inc[10] = {4'd0, events_fetch[`HF_EVF_IC_MISS]};
   assign event_inc[11] = {2'd0, events_fetch[`HF_EVF_WAY4], 1'b0, events_fetch[`HF_EVF_WAY1]};
   assign event_inc[12] = {4'd0, events_fetch[`HF_EVF_TLB_MISS]};
@@ -230,12 +268,18 @@ module hf_ctl (
     end
   end
 
+  always @(*) begin
+    for (n = 0; n < COUNTERS; n = n + 1) begin
+      count_next[n] = count_reg[n] + {{(COUNT_W - INC_W) {1'b0}}, count_inc_reg[n]};
+    end
+  end
+
   always @(posedge clk) begin
     for (n = 0; n < COUNTERS; n = n + 1) begin
       if (!rst_n || counters_clear) begin
         count_reg[n] <= {COUNT_W{1'b0}};
       end else if (count_inc_reg[n] != {INC_W{1'b0}}) begin
-        count_reg[n] <= count_reg[n] + {{(COUNT_W - INC_W) {1'b0}}, count_inc_reg[n]};
+        count_reg[n] <= count_next[n];
       end
     end
   end
