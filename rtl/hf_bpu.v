@@ -177,7 +177,7 @@ module hf_bpu (
   wire [CFI_W-1:0] ovr_cfi;
   wire [1:0] ovr_hcnt;
   wire [1:0] ovr_hbits;
-  wire ovr_pathbit;
+  wire ovr_fire;
   wire ovr_way_valid;
   wire [1:0] ovr_way;
 
@@ -468,7 +468,7 @@ module hf_bpu (
       .ovr_cfi(ovr_cfi),
       .ovr_hcnt(ovr_hcnt),
       .ovr_hbits(ovr_hbits),
-      .ovr_pathbit(ovr_pathbit),
+      .ovr_fire(ovr_fire),
       .ovr_way_valid(ovr_way_valid),
       .ovr_way(ovr_way),
       .tr_valid(tr_valid),
@@ -546,11 +546,11 @@ module hf_bpu (
       .spec_bits(s1_in_rec[R_HBITS+:2]),
       .spec_taken(s1_in_rec[R_TAKEN]),
       .spec_pathbit(s1_in_rec[R_END] ^ s1_in_rec[R_PC+5]),
-      .ovr_valid(ovr_pending && !rd_flush_self),
-      .ovr_cnt(ovr_hcnt),
-      .ovr_bits(ovr_hbits),
-      .ovr_taken(ovr_taken),
-      .ovr_pathbit(ovr_pathbit),
+      .ovr_fire(ovr_fire),
+      .ovr_cnt(f2_hcnt),
+      .ovr_bits(f2_hbits),
+      .ovr_taken(f2_taken),
+      .ovr_pathbit(f2_end[0] ^ f2_pc[5]),
       .rec_valid(rec_valid),
       .rec_src(rec_src),
       .rec_ptr(rec_ptr),

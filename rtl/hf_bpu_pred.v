@@ -57,7 +57,7 @@ module hf_bpu_pred (
     output wire [`HF_CFI_W-1:0] ovr_cfi,
     output wire [1:0] ovr_hcnt,
     output wire [1:0] ovr_hbits,
-    output wire ovr_pathbit,
+    output wire ovr_fire,
     output wire ovr_way_valid,
     output wire [1:0] ovr_way,
     input wire tr_valid,
@@ -285,7 +285,6 @@ module hf_bpu_pred (
   reg [CFI_W-1:0] ovr_cfi_reg;
   reg [1:0] ovr_hcnt_reg;
   reg [1:0] ovr_hbits_reg;
-  reg ovr_pathbit_reg;
   reg ovr_way_valid_reg;
   reg [1:0] ovr_way_reg;
 
@@ -307,7 +306,6 @@ module hf_bpu_pred (
       ovr_cfi_reg <= fin_cfi;
       ovr_hcnt_reg <= fin_hcnt;
       ovr_hbits_reg <= fin_hbits;
-      ovr_pathbit_reg <= fin_end[0] ^ s2_pc[5];
       ovr_way_valid_reg <= ub_wr_way_valid;
       ovr_way_reg <= ub_wr_way;
     end
@@ -322,7 +320,7 @@ module hf_bpu_pred (
   assign ovr_cfi = ovr_cfi_reg;
   assign ovr_hcnt = ovr_hcnt_reg;
   assign ovr_hbits = ovr_hbits_reg;
-  assign ovr_pathbit = ovr_pathbit_reg;
+  assign ovr_fire = override_fire;
   assign ovr_way_valid = ovr_way_valid_reg;
   assign ovr_way = ovr_way_reg;
 

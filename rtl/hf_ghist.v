@@ -17,7 +17,7 @@ module hf_ghist (
     input wire [1:0] spec_bits,
     input wire spec_taken,
     input wire spec_pathbit,
-    input wire ovr_valid,
+    input wire ovr_fire,
     input wire [1:0] ovr_cnt,
     input wire [1:0] ovr_bits,
     input wire ovr_taken,
@@ -138,6 +138,13 @@ module hf_ghist (
   reg pend_pathbit_reg;
   reg [EVICT_W-1:0] pend_evict_reg;
 
+  // override decided at F2 and broadcast in this cycle
+  reg ovr_valid_reg;
+  reg [1:0] ovr_cnt_reg;
+  reg [1:0] ovr_bits_reg;
+  reg ovr_taken_reg;
+  reg ovr_pathbit_reg;
+
   // pointers of blocks in F1 and F2
   reg f1_valid_reg;
   reg [CKPT_ADDR_W-1:0] f1_ptr_reg;
@@ -155,9 +162,10 @@ module hf_ghist (
   wire rec_read_ckpt = rec_valid && rec_from_ckpt;
 
   // The block of a restore cycle issues from the restored folds. An override
-  // loses to a redirect of the same cycle.
+  // loses to a redirect of the same cycle and to a backend redirect that
+  // arrived while it was at F2, which sets rec_pend_reg.
   wire spec_take = spec_valid && !rec_valid;
-  wire ovr_take = ovr_valid && !rec_valid && !rec_pend_reg;
+  wire ovr_take = ovr_valid_reg && !rec_valid && !rec_pend_reg;
 
   // checkpoint store
   wire [CKPT_W-1:0] ckpt_rdata;
@@ -188,18 +196,16 @@ module hf_ghist (
   // before a recovery or override is younger than the block they keep, so its bits are
   // dropped. The fold source is chosen from registers alone; in a cycle where a redirect
   // drops the override no block issues and nothing below is stored.
-  wire ovr_shift = ovr_valid && !rec_pend_reg;
+  wire ovr_shift = ovr_valid_reg && !rec_pend_reg;
   wire pend_shift = pend_valid_reg && !rec_pend_reg && !ovr_shift;
   wire use_ram = rec_pend_reg ? rec_ckpt_reg : ovr_shift;
   wire [1:0] first_cnt = rec_pend_reg ? bit_count(
       rec_cnt_reg
-  ) : ovr_shift ? bit_count(
-      ovr_cnt
-  ) : pend_shift ? pend_cnt_reg : 2'd0;
-  wire [1:0] first_bits = rec_pend_reg ? rec_bits_reg : ovr_shift ? ovr_bits : pend_bits_reg;
-  wire first_taken = rec_pend_reg ? rec_taken_reg : ovr_shift ? ovr_taken :
+  ) : ovr_shift ? ovr_cnt_reg : pend_shift ? pend_cnt_reg : 2'd0;
+  wire [1:0] first_bits = rec_pend_reg ? rec_bits_reg : ovr_shift ? ovr_bits_reg : pend_bits_reg;
+  wire first_taken = rec_pend_reg ? rec_taken_reg : ovr_shift ? ovr_taken_reg :
       (pend_shift && pend_taken_reg);
-  wire first_pathbit = rec_pend_reg ? rec_pathbit_reg : ovr_shift ? ovr_pathbit :
+  wire first_pathbit = rec_pend_reg ? rec_pathbit_reg : ovr_shift ? ovr_pathbit_reg :
       pend_pathbit_reg;
 
   wire [FOLD_W-1:0] base_fold = use_ram ? ram_fold : fold_reg;
@@ -365,15 +371,17 @@ module hf_ghist (
   // recovery and snapshot pipelines
   always @(posedge clk) begin
     if (!rst_n) begin
-      rec_pend_reg <= 1'b0;
+      rec_pend_reg   <= 1'b0;
+      ovr_valid_reg  <= 1'b0;
       pend_valid_reg <= 1'b0;
-      f1_valid_reg <= 1'b0;
-      f2_valid_reg <= 1'b0;
+      f1_valid_reg   <= 1'b0;
+      f2_valid_reg   <= 1'b0;
     end else begin
-      rec_pend_reg <= rec_valid;
+      rec_pend_reg   <= rec_valid;
+      ovr_valid_reg  <= ovr_fire;
       pend_valid_reg <= spec_take;
-      f1_valid_reg <= spec_take;
-      f2_valid_reg <= f1_valid_reg;
+      f1_valid_reg   <= spec_take;
+      f2_valid_reg   <= f1_valid_reg;
     end
   end
 
@@ -387,6 +395,12 @@ module hf_ghist (
     end
     if (rec_valid && !rec_from_ckpt) begin
       rec_evict_reg <= rec_clear ? {EVICT_W{1'b0}} : cm_evict;
+    end
+    if (ovr_fire) begin
+      ovr_cnt_reg <= bit_count(ovr_cnt);
+      ovr_bits_reg <= ovr_bits;
+      ovr_taken_reg <= ovr_taken;
+      ovr_pathbit_reg <= ovr_pathbit;
     end
     if (spec_take) begin
       pend_cnt_reg <= bit_count(spec_cnt);

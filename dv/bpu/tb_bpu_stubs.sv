@@ -84,7 +84,7 @@ module hf_ghist (
     input wire [1:0] spec_bits,
     input wire spec_taken,
     input wire spec_pathbit,
-    input wire ovr_valid,
+    input wire ovr_fire,
     input wire [1:0] ovr_cnt,
     input wire [1:0] ovr_bits,
     input wire ovr_taken,

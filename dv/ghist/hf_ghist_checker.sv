@@ -15,7 +15,7 @@ module hf_ghist_checker #(
     input wire f2_valid_reg,
     input wire spec_valid,
     input wire [1:0] spec_cnt,
-    input wire ovr_valid,
+    input wire ovr_fire,
     input wire [1:0] ovr_cnt,
     input wire rec_valid,
     input wire [1:0] rec_src,
@@ -98,17 +98,15 @@ module hf_ghist_checker #(
   a_spec_count :
   assert property (@(posedge clk) disable iff (!rst_n) spec_valid |-> spec_cnt != 2'd3);
   a_ovr_count :
-  assert property (@(posedge clk) disable iff (!rst_n) ovr_valid |-> ovr_cnt != 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) ovr_fire |-> ovr_cnt != 2'd3);
   a_rec_count :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_cnt != 2'd3);
   a_cm_count :
   assert property (@(posedge clk) disable iff (!rst_n) cm_valid |-> cm_cnt != 2'd3);
   a_rec_source :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_src != 2'd3);
-  a_ovr_not_after_rec :
-  assert property (@(posedge clk) disable iff (!rst_n) ovr_valid |-> !rec_pend_reg);
   a_ovr_has_snapshot :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 ovr_valid |-> $past(f2_valid_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) ovr_fire |-> f2_valid_reg);
 
 endmodule
 

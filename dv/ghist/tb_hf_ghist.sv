@@ -18,7 +18,7 @@ module tb_hf_ghist;
   bit [1:0] spec_bits = 0;
   bit spec_taken = 0;
   bit spec_pathbit = 0;
-  bit ovr_valid = 0;
+  bit ovr_fire = 0;
   bit [1:0] ovr_cnt = 0;
   bit [1:0] ovr_bits = 0;
   bit ovr_taken = 0;
@@ -65,6 +65,8 @@ module tb_hf_ghist;
   block_t live[$];
   bit [6:0] next_ptr;
   int last_rec = -10;
+  bit ovr_armed = 0;
+  outcome_t ovr_armed_o;
   int errors = 0;
   int checks = 0;
   int counts[string];
@@ -141,13 +143,13 @@ module tb_hf_ghist;
       @(negedge clk);
       cycle++;
       spec_valid = 0;
-      ovr_valid  = 0;
+      ovr_fire   = 0;
       rec_valid  = 0;
       cm_valid   = 0;
 
       // redirect from the backend or predecode
       // back-to-back redirects are allowed; the restore cycle issues a block
-      if ($urandom_range(99) < 3) begin
+      if (!ovr_armed && $urandom_range(99) < 3) begin
         automatic int kind = $urandom_range(99);
         if (kind < 5) begin
           do_rec = 1;
@@ -185,13 +187,13 @@ module tb_hf_ghist;
         end
       end
 
-      // override of the block issued three cycles ago
+      // override of the block issued three cycles ago, fired at F2 in the cycle before
       foreach (live[i]) if (live[i].spec_cycle == cycle - 3) victim = i;
-      if (!do_rec && cycle - last_rec > 1 && victim >= 0 && $urandom_range(99) < 25) begin
-        o = pick();
+      if (ovr_armed) begin
+        if (victim < 0) $fatal(1, "override armed without a block at F2");
+        o = ovr_armed_o;
         do_ovr = 1;
-        ovr_valid = 1;
-        {ovr_cnt, ovr_bits, ovr_taken, ovr_pathbit} = {o.cnt, o.bits, o.taken, o.pathbit};
+        ovr_armed = 0;
         spec_hist = live[victim].hist;
         spec_path = live[victim].path;
         shift_in(spec_hist, spec_path, o);
@@ -243,7 +245,7 @@ module tb_hf_ghist;
             rec_ptr,
             rec_cnt,
             rec_bits,
-            ovr_valid,
+            do_ovr,
             ovr_cnt,
             ovr_bits,
             spec_valid,
@@ -256,9 +258,22 @@ module tb_hf_ghist;
             live.size()
         );
 
-      // outputs follow the override combinationally
       #1;
       if (!do_rec) check_outputs(vis_hist, vis_path);
+
+      // the block issued two cycles ago reaches F2 and may be overridden in the next cycle
+      if (!do_rec && !do_ovr && $urandom_range(99) < 25) begin
+        automatic bit at_f2 = 0;
+        foreach (live[i]) if (live[i].spec_cycle == cycle - 2) at_f2 = 1;
+        if (at_f2) begin
+          ovr_armed = 1;
+          ovr_armed_o = pick();
+          ovr_fire = 1;
+          {ovr_cnt, ovr_bits, ovr_taken, ovr_pathbit} = {
+            ovr_armed_o.cnt, ovr_armed_o.bits, ovr_armed_o.taken, ovr_armed_o.pathbit
+          };
+        end
+      end
 
       if (cycle > WATCHDOG) begin
         $display("FAIL tb_hf_ghist: watchdog");

@@ -17,7 +17,7 @@ interface tb_ghist_if (
   logic [1:0] spec_bits;
   logic spec_taken;
   logic spec_pathbit;
-  logic ovr_valid;
+  logic ovr_fire;
   logic [1:0] ovr_cnt;
   logic [1:0] ovr_bits;
   logic ovr_taken;
@@ -107,6 +107,14 @@ package tb_ghist_pkg;
     ptr_t next_ptr;
     longint last_rec_cycle;
     longint last_ovr_cycle;
+    // An override is fired at F2 one cycle before its broadcast, so random runs draw the action
+    // of the next cycle in tick, once this cycle's blocks are booked.
+    bit draw_next;
+    ghist_action next_act;
+    bit ovr_next;
+    hist_bits ovr_next_h = new();
+    bit ovr_armed;
+    hist_bits ovr_armed_h = new();
     longint spec_cycle_of_pipe[$];
     ghist_block spec_by_cycle[longint];
     ghist_knobs knobs;
@@ -134,7 +142,7 @@ package tb_ghist_pkg;
       vif.spec_bits <= '0;
       vif.spec_taken <= 0;
       vif.spec_pathbit <= 0;
-      vif.ovr_valid <= 0;
+      vif.ovr_fire <= 0;
       vif.ovr_cnt <= '0;
       vif.ovr_bits <= '0;
       vif.ovr_taken <= 0;
@@ -168,6 +176,8 @@ package tb_ghist_pkg;
       next_ptr = '0;
       last_rec_cycle = -100;
       last_ovr_cycle = -100;
+      ovr_next = 0;
+      ovr_armed = 0;
     endtask
 
     function ghist_block block_at_spec(longint when);
@@ -195,6 +205,9 @@ package tb_ghist_pkg;
       ghist_block block;
       hf_hist expected;
       bit check;
+
+      if (act.ovr != ovr_armed) $fatal(1, "ghist testbench override not fired in the cycle before");
+      if (act.ovr) act.ovr_h = ovr_armed_h;
 
       // bookkeeping of the named blocks
       if (act.rec) begin
@@ -252,11 +265,23 @@ package tb_ghist_pkg;
       vif.spec_bits <= act.spec_h.bits;
       vif.spec_taken <= act.spec_h.taken;
       vif.spec_pathbit <= act.spec_h.pathbit;
-      vif.ovr_valid <= act.ovr;
-      vif.ovr_cnt <= act.ovr_h.cnt;
-      vif.ovr_bits <= act.ovr_h.bits;
-      vif.ovr_taken <= act.ovr_h.taken;
-      vif.ovr_pathbit <= act.ovr_h.pathbit;
+      if (draw_next) begin
+        cycle++;
+        next_act = random_action();
+        cycle--;
+        ovr_next = next_act.ovr;
+        ovr_next_h = next_act.ovr_h;
+      end
+      if (ovr_next && act.rec) $fatal(1, "ghist testbench fires an override in a redirect cycle");
+      vif.ovr_fire <= ovr_next;
+      vif.ovr_cnt <= ovr_next_h.cnt;
+      vif.ovr_bits <= ovr_next_h.bits;
+      vif.ovr_taken <= ovr_next_h.taken;
+      vif.ovr_pathbit <= ovr_next_h.pathbit;
+      ovr_armed = ovr_next;
+      ovr_armed_h = ovr_next_h;
+      ovr_next = 0;
+      ovr_next_h = new();
       vif.rec_valid <= act.rec;
       vif.rec_src <= act.rec_src;
       vif.rec_ptr <= rec_ptr;
@@ -454,7 +479,7 @@ module tb_ghist;
       .spec_bits(bus.spec_bits),
       .spec_taken(bus.spec_taken),
       .spec_pathbit(bus.spec_pathbit),
-      .ovr_valid(bus.ovr_valid),
+      .ovr_fire(bus.ovr_fire),
       .ovr_cnt(bus.ovr_cnt),
       .ovr_bits(bus.ovr_bits),
       .ovr_taken(bus.ovr_taken),
@@ -602,18 +627,21 @@ module tb_ghist;
     int errors_before = env.errors, checks_before = env.checks;
     ghist_action act;
     env.reset();
-    for (int n = 0; n < 6; n++) env.spec_block(1, 2'b01, 1, n[0]);
+    for (int n = 0; n < 5; n++) env.spec_block(1, 2'b01, 1, n[0]);
+    env.ovr_next = 1;
+    env.ovr_next_h.set(2, 2'b10, 1, 1);
+    env.spec_block(1, 2'b01, 1, 1);
     act = new();
     act.ovr = 1;
-    act.ovr_h.set(2, 2'b10, 1, 1);
     act.spec = 1;
     act.spec_h.set(1, 2'b01, 0, 0);
     env.tick(act);
     env.spec_block(2, 2'b11, 0, 0);
+    env.ovr_next = 1;
+    env.ovr_next_h.set(0, 2'b00, 1, 0);
     env.spec_block(0, 2'b00, 0, 0);
     act = new();
     act.ovr = 1;
-    act.ovr_h.set(0, 2'b00, 1, 0);
     env.tick(act);
     env.idle(2);
     finish_test("override", errors_before, checks_before);
@@ -639,10 +667,16 @@ module tb_ghist;
     void'($urandom(seed));
     if (!env.knobs.randomize()) $fatal(1, "knob randomization failed");
     env.reset();
+    env.next_act = env.random_action();
     for (int n = 0; n < cycles; n++) begin
-      env.tick(env.random_action());
-      if (reset_midway && n == cycles / 2) env.reset(2);
+      env.draw_next = n + 1 < cycles && !(reset_midway && n == cycles / 2);
+      env.tick(env.next_act);
+      if (reset_midway && n == cycles / 2) begin
+        env.reset(2);
+        env.next_act = env.random_action();
+      end
     end
+    env.draw_next = 0;
     $display(
         "ghist.%s: spec %0d%% ovr %0d%% rec %0d%% cm %0d%%; %0d spec, %0d ovr, %0d rec, %0d cm",
         name, env.knobs.spec_pct, env.knobs.ovr_pct, env.knobs.rec_pct, env.knobs.cm_pct,
