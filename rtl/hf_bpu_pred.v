@@ -180,11 +180,12 @@ module hf_bpu_pred (
   // verilator lint_off UNUSEDSIGNAL
   wire [SLOTS-1:0] tage_taken;
   wire [SLOTS-1:0] tage_provided;
-  wire itt_hit;
   // verilator lint_on UNUSEDSIGNAL
   wire [TAGE_META_W-1:0] tage_meta;
-  wire [VA_W-1:0] itt_target;
-  wire [ITT_META_W-1:0] itt_meta;
+  wire itt_hit;
+  wire itt_alt_hit;
+  wire [VA_W-1:0] itt_row_target;
+  wire [ITT_META_W-1:0] itt_row_meta;
 
   // final prediction
   reg [SLOTS-1:0] cons;
@@ -222,14 +223,26 @@ module hf_bpu_pred (
   wire [CFI_W-1:0] fin_cfi = fin_taken ? btb_slot_cfi[exit_sel*CFI_W+:CFI_W] : `HF_CFI_NONE;
   wire fin_ret = fin_cfi == `HF_CFI_RET;
   wire fin_ind = fin_cfi == `HF_CFI_JALR || fin_cfi == `HF_CFI_ICALL;
+  // ITTAGE base: the first considered indirect slot, the exit whenever an indirect jump is
+  wire itt_base_sel = !(cons[0] && slot_ind[0]);
+  wire [VA_W-1:0] itt_base = btb_slot_target[itt_base_sel*VA_W+:VA_W];
+
+  // The ITTAGE provider leaves flops, and the BTB target takes its place when no table hits.
+  // The metadata keeps the predicted target and whether the alternate agrees with it.
+  wire [VA_W-1:0] itt_target = itt_hit ? itt_row_target : itt_base;
+  wire itt_alt_same = itt_hit && (itt_alt_hit ? itt_row_meta[`HF_ITTAGE_META_ALT_SAME] :
+      itt_base[VA_W-1:1] == itt_row_target[VA_W-1:1]);
+  reg [ITT_META_W-1:0] itt_meta;
+  always @* begin
+    itt_meta = itt_row_meta;
+    itt_meta[`HF_ITTAGE_META_ALT_SAME] = itt_alt_same;
+    itt_meta[`HF_ITTAGE_META_TARGET+:VA_W-1] = itt_target[VA_W-1:1];
+  end
+
   // a return with no live stack entry keeps the target of its BTB slot
   wire [VA_W-1:0] exit_target = (fin_ret && ras_live) ? ras_top :
       (fin_ind && s2_itt) ? itt_target : btb_slot_target[exit_sel*VA_W+:VA_W];
   wire [VA_W-1:0] fin_target = fin_taken ? exit_target : fall_through;
-
-  // ITTAGE base: the first considered indirect slot, the exit whenever an indirect jump is
-  wire itt_base_sel = !(cons[0] && slot_ind[0]);
-  wire [VA_W-1:0] itt_base = btb_slot_target[itt_base_sel*VA_W+:VA_W];
 
   // history bits of the branches up to the exit, in parcel order
   wire hist0 = cons[0] && slot_br[0];
@@ -515,19 +528,23 @@ module hf_bpu_pred (
       .upd_meta(tr_tage_meta)
   );
 
+  wire itt_req_valid = issue_valid && !issue_rec[R_BAD] &&
+      !(issue_rec[R_HIT] && !issue_rec[R_HAS_IND]);
+  wire [VA_W-1:0] itt_req_pc = block_addr(issue_rec[R_PC+:VA_W]);
+
   hf_ittage u_ittage (
       .clk(clk),
       .rst_n(rst_n),
       .sweep_valid(sweeping),
       .sweep_idx(sweep_idx),
-      .req_valid(issue_valid && !issue_rec[R_BAD] && !(issue_rec[R_HIT] && !issue_rec[R_HAS_IND])),
-      .req_pc(block_addr(issue_rec[R_PC+:VA_W])),
+      .req_valid(itt_req_valid),
+      .req_pc(itt_req_pc),
       .req_folds(itt_folds),
       .hold(itt_hold),
-      .resp_base(itt_base),
       .resp_hit(itt_hit),
-      .resp_target(itt_target),
-      .resp_meta(itt_meta),
+      .resp_alt_hit(itt_alt_hit),
+      .resp_target(itt_row_target),
+      .resp_meta(itt_row_meta),
       .upd_valid(itt_upd_valid),
       .upd_ready(itt_upd_ready),
       .upd_target(tr_target),

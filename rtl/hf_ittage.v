@@ -12,11 +12,8 @@ module hf_ittage (
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] req_folds,
     output wire hold,
-    // targets are parcel aligned
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`HF_VA_W-1:0] resp_base,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire resp_hit,
+    output wire resp_alt_hit,
     output wire [`HF_VA_W-1:0] resp_target,
     output wire [`HF_ITTAGE_META_W-1:0] resp_meta,
     input wire upd_valid,
@@ -50,9 +47,9 @@ module hf_ittage (
   localparam META_PROV_HIT = META_TAG + TABLES * TAG_W;
   localparam META_PROV_TABLE = META_PROV_HIT + 1;
   localparam META_CONF = META_PROV_TABLE + 3;
-  localparam META_ALT_SAME = META_CONF + 2;
+  localparam META_ALT_SAME = `HF_ITTAGE_META_ALT_SAME;
   localparam META_U = META_ALT_SAME + 1;
-  localparam META_TARGET = META_U + TABLES;
+  localparam META_TARGET = `HF_ITTAGE_META_TARGET;
   localparam META_USED = META_TARGET + TGT_W;
 
   // F0: hashes
@@ -69,7 +66,12 @@ module hf_ittage (
   reg [TABLES*IDX_W-1:0] f2_idx_reg;
   reg [TABLES*TAG_W-1:0] f2_tag_reg;
   reg [TABLES-1:0] f2_u_reg;
-  reg [TABLES*ENTRY_W-1:0] f2_entry_reg;
+  reg f2_prov_hit_reg;
+  reg [2:0] f2_prov_table_reg;
+  reg [1:0] f2_prov_conf_reg;
+  reg [TGT_W-1:0] f2_prov_target_reg;
+  reg f2_alt_hit_reg;
+  reg f2_alt_same_reg;
   wire [TABLES*ENTRY_W-1:0] f1_entry;
 
   // usefulness bits in flops, so that a failed allocation clears them without a row write
@@ -199,26 +201,10 @@ module hf_ittage (
     end
   end
 
-  always @(posedge clk) begin : stages
-    integer n;
-    if (req_valid) begin
-      f1_idx_reg <= f0_idx;
-      f1_tag_reg <= f0_tag;
-      for (n = 0; n < TABLES; n = n + 1) begin
-        f1_u_reg[n] <= u_reg[n][f0_idx[IDX_W*n+:IDX_W]];
-      end
-    end
-    if (f1_valid_reg) begin
-      f2_idx_reg   <= f1_idx_reg;
-      f2_tag_reg   <= f1_tag_reg;
-      f2_u_reg     <= f1_u_reg;
-      f2_entry_reg <= f1_entry;
-    end
-  end
-
-  // F2: provider and alternate
-  // The longest and second longest hits are one-hot selects over the rows in flops, so the
-  // BTB target, which arrives late, passes only the final multiplexer and the compare.
+  // F1: provider and alternate
+  // The longest and second longest hits are selected from the rows as read and held for F2.
+  // The BTB target arrives at F2, so the choice of it over a missing provider and its compare
+  // with the provider are left to the F2 logic of the block prediction.
   wire [TABLES-1:0] hit;
   wire [TABLES-1:0] above_one;
   wire [TABLES-1:0] above_two;
@@ -227,8 +213,8 @@ module hf_ittage (
 
   generate
     for (t = 0; t < TABLES; t = t + 1) begin : g_hit
-      wire [ENTRY_W-1:0] entry = f2_entry_reg[ENTRY_W*t+:ENTRY_W];
-      assign hit[t] = entry[E_VALID] && entry[E_TAG+:TAG_W] == f2_tag_reg[TAG_W*t+:TAG_W];
+      wire [ENTRY_W-1:0] entry = f1_entry[ENTRY_W*t+:ENTRY_W];
+      assign hit[t] = entry[E_VALID] && entry[E_TAG+:TAG_W] == f1_tag_reg[TAG_W*t+:TAG_W];
       assign row_target[TGT_W*t+:TGT_W] = entry[E_TARGET+:TGT_W];
       assign row_conf[2*t+:2] = entry[E_CONF+:2];
       if (t == TABLES - 1) begin : g_top
@@ -264,23 +250,42 @@ module hf_ittage (
     end
   end
 
-  wire [TGT_W-1:0] base_target = resp_base[`HF_VA_W-1:1];
-  wire [TGT_W-1:0] prov_target = prov_hit ? prov_row_target : base_target;
-  wire alt_same = prov_hit &&
-      (alt_hit ? alt_row_target == prov_row_target : base_target == prov_row_target);
+  always @(posedge clk) begin : stages
+    integer n;
+    if (req_valid) begin
+      f1_idx_reg <= f0_idx;
+      f1_tag_reg <= f0_tag;
+      for (n = 0; n < TABLES; n = n + 1) begin
+        f1_u_reg[n] <= u_reg[n][f0_idx[IDX_W*n+:IDX_W]];
+      end
+    end
+    if (f1_valid_reg) begin
+      f2_idx_reg <= f1_idx_reg;
+      f2_tag_reg <= f1_tag_reg;
+      f2_u_reg <= f1_u_reg;
+      f2_prov_hit_reg <= prov_hit;
+      f2_prov_table_reg <= prov_table;
+      f2_prov_conf_reg <= prov_conf;
+      f2_prov_target_reg <= prov_row_target;
+      f2_alt_hit_reg <= alt_hit;
+      f2_alt_same_reg <= alt_row_target == prov_row_target;
+    end
+  end
 
-  assign resp_hit = prov_hit;
-  assign resp_target = {prov_target, 1'b0};
+  // F2: outputs from flops
+  assign resp_hit = f2_prov_hit_reg;
+  assign resp_alt_hit = f2_alt_hit_reg;
+  assign resp_target = {f2_prov_target_reg, 1'b0};
 
   assign resp_meta[META_READ] = f2_valid_reg;
   assign resp_meta[META_IDX+:TABLES*IDX_W] = f2_idx_reg;
   assign resp_meta[META_TAG+:TABLES*TAG_W] = f2_tag_reg;
-  assign resp_meta[META_PROV_HIT] = prov_hit;
-  assign resp_meta[META_PROV_TABLE+:3] = prov_table;
-  assign resp_meta[META_CONF+:2] = prov_conf;
-  assign resp_meta[META_ALT_SAME] = alt_same;
+  assign resp_meta[META_PROV_HIT] = f2_prov_hit_reg;
+  assign resp_meta[META_PROV_TABLE+:3] = f2_prov_table_reg;
+  assign resp_meta[META_CONF+:2] = f2_prov_conf_reg;
+  assign resp_meta[META_ALT_SAME] = f2_prov_hit_reg && f2_alt_hit_reg && f2_alt_same_reg;
   assign resp_meta[META_U+:TABLES] = f2_u_reg;
-  assign resp_meta[META_TARGET+:TGT_W] = prov_target;
+  assign resp_meta[META_TARGET+:TGT_W] = f2_prov_target_reg;
   assign resp_meta[META_W-1:META_USED] = {(META_W - META_USED) {1'b0}};
 
 endmodule

@@ -52,8 +52,8 @@ module hf_ittage (
     input wire [`HF_VA_W-1:0] req_pc,
     input wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] req_folds,
     output wire hold,
-    input wire [`HF_VA_W-1:0] resp_base,
     output wire resp_hit,
+    output wire resp_alt_hit,
     output wire [`HF_VA_W-1:0] resp_target,
     output wire [`HF_ITTAGE_META_W-1:0] resp_meta,
     input wire upd_valid,
@@ -65,7 +65,8 @@ module hf_ittage (
   always_ff @(posedge clk) read_q <= {read_q[0], req_valid && rst_n};
   assign hold = 1'b0;
   assign resp_hit = 1'b0;
-  assign resp_target = resp_base;
+  assign resp_alt_hit = 1'b0;
+  assign resp_target = '0;
   assign resp_meta = {{(`HF_ITTAGE_META_W - 1) {1'b0}}, read_q[1]};
   assign upd_ready = 1'b1;
 endmodule

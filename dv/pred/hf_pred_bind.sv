@@ -11,4 +11,21 @@ bind hf_bpu hf_train_mon u_train_mon (
 );
 bind hf_tage_sc hf_sc_mon u_sc_mon (.*);
 bind hf_tage_loop hf_loop_mon u_loop_mon (.*);
-bind hf_ittage hf_ittage_mon u_ittage_mon (.*);
+// the ITTAGE result is final in the F2 logic, where the BTB target stands in for a missing provider
+bind hf_bpu_pred hf_ittage_mon u_ittage_mon (
+    .clk(clk),
+    .rst_n(rst_n),
+    .sweep_valid(sweeping),
+    .req_valid(itt_req_valid),
+    .req_pc(itt_req_pc),
+    .req_folds(itt_folds),
+    .hold(itt_hold),
+    .resp_base(itt_base),
+    .resp_hit(itt_hit),
+    .resp_target(itt_target),
+    .resp_meta(itt_meta),
+    .upd_valid(itt_upd_valid),
+    .upd_ready(itt_upd_ready),
+    .upd_target(tr_target),
+    .upd_meta(tr_itt_meta)
+);

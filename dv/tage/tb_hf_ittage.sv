@@ -16,6 +16,7 @@ module tb_hf_ittage;
   wire hold;
   bit [`HF_VA_W-1:0] resp_base = 0;
   wire resp_hit;
+  wire resp_alt_hit;
   wire [`HF_VA_W-1:0] resp_target;
   wire [META_W-1:0] resp_meta;
   bit upd_valid = 0;
@@ -205,6 +206,8 @@ module tb_hf_ittage;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       read_t r;
+      bit [`HF_VA_W-1:0] final_target;
+      bit [META_W-1:0] final_meta;
       // F2: the base target is given in the response cycle
       if (stage_valid[1]) begin
         r = stage[1];
@@ -213,9 +216,16 @@ module tb_hf_ittage;
         finish_read(r, seen[1], resp_base);
         checks++;
         if (resp_hit !== (r.provider >= 0)) fail("hit");
-        if (resp_target !== {r.target, 1'b0})
-          fail($sformatf("target %h, expected %h", resp_target, {r.target, 1'b0}));
-        if (resp_meta !== r.meta) fail($sformatf("metadata differs in %h", resp_meta ^ r.meta));
+        // the block prediction takes the base for a missing provider and completes the metadata
+        final_target = resp_hit ? resp_target : resp_base;
+        final_meta = resp_meta;
+        final_meta[`HF_ITTAGE_META_ALT_SAME] = resp_hit &&
+            (resp_alt_hit ? resp_meta[`HF_ITTAGE_META_ALT_SAME] :
+             resp_base[`HF_VA_W-1:1] == resp_target[`HF_VA_W-1:1]);
+        final_meta[`HF_ITTAGE_META_TARGET+:`HF_VA_W-1] = final_target[`HF_VA_W-1:1];
+        if (final_target !== {r.target, 1'b0})
+          fail($sformatf("target %h, expected %h", final_target, {r.target, 1'b0}));
+        if (final_meta !== r.meta) fail($sformatf("metadata differs in %h", final_meta ^ r.meta));
         if (resp_hit) hits++;
         waiting.push_back(r);
       end
