@@ -124,11 +124,14 @@ module hf_ghist (
   // recovery in flight
   reg rec_pend_reg;
   reg rec_ckpt_reg;
+  reg rec_commit_reg;
+  reg rec_clear_reg;
+  reg rec_cm_reg;
   reg [1:0] rec_cnt_reg;
   reg [1:0] rec_bits_reg;
   reg rec_taken_reg;
   reg rec_pathbit_reg;
-  reg [EVICT_W-1:0] rec_evict_reg;
+  reg [EVICT_W-1:0] cm_evict_reg;
 
   // bits of the block issued in the last cycle, shifted in this cycle
   reg pend_valid_reg;
@@ -157,15 +160,13 @@ module hf_ghist (
 
   wire rec_from_ckpt = rec_src == `HF_GHIST_REC_CKPT;
   wire rec_from_commit = rec_src == `HF_GHIST_REC_COMMIT;
-  wire rec_clear = rec_valid && !rec_from_ckpt && !rec_from_commit;
-  wire rec_load_commit = rec_valid && rec_from_commit;
   wire rec_read_ckpt = rec_valid && rec_from_ckpt;
 
   // The block of a restore cycle issues from the restored folds. An override
   // loses to a redirect of the same cycle and to a backend redirect that
   // arrived while it was at F2, which sets rec_pend_reg.
   wire spec_take = spec_valid && !rec_valid;
-  wire ovr_take = ovr_valid_reg && !rec_valid && !rec_pend_reg;
+  wire ovr_take = ovr_valid_reg && !rec_pend_reg;
 
   // checkpoint store
   wire [CKPT_W-1:0] ckpt_rdata;
@@ -194,29 +195,41 @@ module hf_ghist (
   // One shift a cycle onto the base: the recovery bits after a redirect, the override bits,
   // or else the bits of the block issued in the last cycle. A block issued in the cycle
   // before a recovery or override is younger than the block they keep, so its bits are
-  // dropped. The fold source is chosen from registers alone; in a cycle where a redirect
-  // drops the override no block issues and nothing below is stored.
+  // dropped. The fold source is chosen from registers alone.
+  //
+  // A recovery is applied only in the cycle after its arrival, from the checkpoint, the
+  // commit copy or a cleared state, so the backend port reaches no history register. What the
+  // arrival cycle stores is replaced then. A commit in the arrival cycle of a flush is that of
+  // the flushed block with the flush's bits, so the commit copy already holds them.
+  wire rec_from_cm = rec_pend_reg && rec_commit_reg;
+  wire rec_from_zero = rec_pend_reg && rec_clear_reg;
   wire ovr_shift = ovr_valid_reg && !rec_pend_reg;
   wire pend_shift = pend_valid_reg && !rec_pend_reg && !ovr_shift;
   wire use_ram = rec_pend_reg ? rec_ckpt_reg : ovr_shift;
-  wire [1:0] first_cnt = rec_pend_reg ? bit_count(
+  wire rec_done = rec_from_cm && rec_cm_reg;
+  wire [1:0] first_cnt = rec_pend_reg ? (rec_done ? 2'd0 : bit_count(
       rec_cnt_reg
-  ) : ovr_shift ? ovr_cnt_reg : pend_shift ? pend_cnt_reg : 2'd0;
+  )) : ovr_shift ? ovr_cnt_reg : pend_shift ? pend_cnt_reg : 2'd0;
   wire [1:0] first_bits = rec_pend_reg ? rec_bits_reg : ovr_shift ? ovr_bits_reg : pend_bits_reg;
-  wire first_taken = rec_pend_reg ? rec_taken_reg : ovr_shift ? ovr_taken_reg :
+  wire first_taken = rec_pend_reg ? (rec_taken_reg && !rec_done) : ovr_shift ? ovr_taken_reg :
       (pend_shift && pend_taken_reg);
   wire first_pathbit = rec_pend_reg ? rec_pathbit_reg : ovr_shift ? ovr_pathbit_reg :
       pend_pathbit_reg;
 
-  wire [FOLD_W-1:0] base_fold = use_ram ? ram_fold : fold_reg;
-  wire [HEAD_W-1:0] base_head = use_ram ? restore_head_reg : head_reg;
-  wire [PHIST_W-1:0] base_phist = use_ram ? ram_phist : phist_reg;
+  wire [FOLD_W-1:0] base_fold = use_ram ? ram_fold : rec_from_cm ? cm_fold_reg :
+      rec_from_zero ? {FOLD_W{1'b0}} : fold_reg;
+  wire [HEAD_W-1:0] base_head = use_ram ? restore_head_reg : rec_from_cm ? cm_head_reg :
+      rec_from_zero ? {HEAD_W{1'b0}} : head_reg;
+  wire [PHIST_W-1:0] base_phist = use_ram ? ram_phist : rec_from_cm ? cm_phist_reg :
+      rec_from_zero ? {PHIST_W{1'b0}} : phist_reg;
+  wire [HIST_LEN-1:0] base_hist = rec_from_cm ? cm_hist_reg :
+      rec_from_zero ? {HIST_LEN{1'b0}} : hist_reg;
 
-  // a flush or clear shifts with the evict bits registered with its load
+  // a flush shifts with the commit copy's evict bits of the arrival cycle, a clear with none
   wire [EVICT_W-1:0] tap_evict;
   wire [EVICT_W-1:0] cm_evict;
-  wire [EVICT_W-1:0] first_evict = use_ram ? ram_evict : rec_pend_reg ? rec_evict_reg :
-      pend_evict_reg;
+  wire [EVICT_W-1:0] first_evict = use_ram ? ram_evict :
+      rec_from_cm ? cm_evict_reg : rec_from_zero ? {EVICT_W{1'b0}} : pend_evict_reg;
 
   wire [FOLD_W-1:0] cur_fold;
   wire [HEAD_W-1:0] cur_head = base_head + {{(HEAD_W - 2) {1'b0}}, first_cnt};
@@ -235,8 +248,13 @@ module hf_ghist (
     end
   end
 
-  // commit copy shift
+  // Commit copy shift. The copy is cleared in the cycle after a clear arrives, and a commit
+  // of that cycle shifts onto the cleared copy.
   wire [FOLD_W-1:0] cm_next_fold;
+  wire [FOLD_W-1:0] cm_base_fold = rec_from_zero ? {FOLD_W{1'b0}} : cm_fold_reg;
+  wire [HEAD_W-1:0] cm_base_head = rec_from_zero ? {HEAD_W{1'b0}} : cm_head_reg;
+  wire [PHIST_W-1:0] cm_base_phist = rec_from_zero ? {PHIST_W{1'b0}} : cm_phist_reg;
+  wire [HIST_LEN-1:0] cm_base_hist = rec_from_zero ? {HIST_LEN{1'b0}} : cm_hist_reg;
   wire [1:0] cm_count = bit_count(cm_cnt);
 
   genvar t;
@@ -251,13 +269,13 @@ module hf_ghist (
 
       wire [HEAD_W-1:0] tap_oldest = tap_head - BACK;
       wire [HEAD_W-1:0] tap_next = tap_head - BACK + 1'b1;
-      wire [HEAD_W-1:0] cm_oldest = cm_head_reg - BACK;
-      wire [HEAD_W-1:0] cm_next = cm_head_reg - BACK + 1'b1;
+      wire [HEAD_W-1:0] cm_oldest = cm_base_head - BACK;
+      wire [HEAD_W-1:0] cm_next = cm_base_head - BACK + 1'b1;
 
-      assign tap_evict[2*t] = hist_reg[tap_oldest];
-      assign tap_evict[2*t+1] = hist_reg[tap_next];
-      assign cm_evict[2*t] = cm_hist_reg[cm_oldest];
-      assign cm_evict[2*t+1] = cm_hist_reg[cm_next];
+      assign tap_evict[2*t] = base_hist[tap_oldest];
+      assign tap_evict[2*t+1] = base_hist[tap_next];
+      assign cm_evict[2*t] = cm_base_hist[cm_oldest];
+      assign cm_evict[2*t+1] = cm_base_hist[cm_next];
 
       hf_ghist_shift #(
           .LEN  (LEN),
@@ -276,7 +294,7 @@ module hf_ghist (
           .IDX_W(IDX_W),
           .TAG_W(TAG_W)
       ) u_commit (
-          .folds_in (cm_fold_reg[LSB+:WIDTH]),
+          .folds_in (cm_base_fold[LSB+:WIDTH]),
           .cnt      (cm_count),
           .bits     (cm_bits),
           .evict    (cm_evict[2*t+:2]),
@@ -315,16 +333,16 @@ module hf_ghist (
   reg [HEAD_W-1:0] write_pos;
   integer slot;
   always @* begin
-    hist_next = hist_reg;
+    hist_next = base_hist;
     for (slot = 0; slot < 2; slot = slot + 1) begin
       write_pos = base_head + slot[HEAD_W-1:0];
       if (write_mask[slot]) begin
         hist_next[write_pos] = first_bits[slot];
       end
     end
-    cm_hist_next = cm_hist_reg;
+    cm_hist_next = cm_base_hist;
     for (slot = 0; slot < 2; slot = slot + 1) begin
-      write_pos = cm_head_reg + slot[HEAD_W-1:0];
+      write_pos = cm_base_head + slot[HEAD_W-1:0];
       if (cm_write_mask[slot]) begin
         cm_hist_next[write_pos] = cm_bits[slot];
       end
@@ -333,16 +351,11 @@ module hf_ghist (
 
   // speculative state
   always @(posedge clk) begin
-    if (!rst_n || rec_clear) begin
+    if (!rst_n) begin
       hist_reg  <= {HIST_LEN{1'b0}};
       head_reg  <= {HEAD_W{1'b0}};
       fold_reg  <= {FOLD_W{1'b0}};
       phist_reg <= {PHIST_W{1'b0}};
-    end else if (rec_load_commit) begin
-      hist_reg  <= cm_hist_reg;
-      head_reg  <= cm_head_reg;
-      fold_reg  <= cm_fold_reg;
-      phist_reg <= cm_phist_reg;
     end else begin
       hist_reg <= hist_next;
       if (shift_now) begin
@@ -353,18 +366,19 @@ module hf_ghist (
     end
   end
 
-  // commit copy, which a flush reads as it stood before a same-cycle commit
+  // commit copy
   always @(posedge clk) begin
-    if (!rst_n || rec_clear) begin
+    if (!rst_n) begin
       cm_hist_reg  <= {HIST_LEN{1'b0}};
       cm_head_reg  <= {HEAD_W{1'b0}};
       cm_fold_reg  <= {FOLD_W{1'b0}};
       cm_phist_reg <= {PHIST_W{1'b0}};
-    end else if (cm_valid) begin
-      cm_hist_reg  <= cm_hist_next;
-      cm_head_reg  <= cm_head_reg + {{(HEAD_W - 2) {1'b0}}, cm_count};
-      cm_fold_reg  <= cm_next_fold;
-      cm_phist_reg <= cm_taken ? {cm_phist_reg[PHIST_W-2:0], cm_pathbit} : cm_phist_reg;
+    end else if (cm_valid || rec_from_zero) begin
+      cm_hist_reg <= cm_hist_next;
+      cm_head_reg <= cm_base_head + {{(HEAD_W - 2) {1'b0}}, cm_valid ? cm_count : 2'd0};
+      cm_fold_reg <= cm_valid ? cm_next_fold : cm_base_fold;
+      cm_phist_reg <= (cm_valid && cm_taken) ? {cm_base_phist[PHIST_W-2:0], cm_pathbit} :
+          cm_base_phist;
     end
   end
 
@@ -388,14 +402,15 @@ module hf_ghist (
   always @(posedge clk) begin
     if (rec_valid) begin
       rec_ckpt_reg <= rec_from_ckpt;
+      rec_commit_reg <= rec_from_commit;
+      rec_clear_reg <= !rec_from_ckpt && !rec_from_commit;
+      rec_cm_reg <= cm_valid;
       rec_cnt_reg <= rec_cnt;
       rec_bits_reg <= rec_bits;
       rec_taken_reg <= rec_taken;
       rec_pathbit_reg <= rec_pathbit;
     end
-    if (rec_valid && !rec_from_ckpt) begin
-      rec_evict_reg <= rec_clear ? {EVICT_W{1'b0}} : cm_evict;
-    end
+    cm_evict_reg <= cm_evict;
     if (ovr_fire) begin
       ovr_cnt_reg <= bit_count(ovr_cnt);
       ovr_bits_reg <= ovr_bits;
