@@ -129,24 +129,18 @@ module hf_ghist (
   reg rec_cm_reg;
   reg [1:0] rec_cnt_reg;
   reg [1:0] rec_bits_reg;
-  reg rec_taken_reg;
-  reg rec_pathbit_reg;
   reg [EVICT_W-1:0] cm_evict_reg;
 
   // bits of the block issued in the last cycle, shifted in this cycle
   reg pend_valid_reg;
   reg [1:0] pend_cnt_reg;
   reg [1:0] pend_bits_reg;
-  reg pend_taken_reg;
-  reg pend_pathbit_reg;
   reg [EVICT_W-1:0] pend_evict_reg;
 
   // override decided at F2 and broadcast in this cycle
   reg ovr_valid_reg;
   reg [1:0] ovr_cnt_reg;
   reg [1:0] ovr_bits_reg;
-  reg ovr_taken_reg;
-  reg ovr_pathbit_reg;
 
   // pointers of blocks in F1 and F2
   reg f1_valid_reg;
@@ -211,31 +205,67 @@ module hf_ghist (
       rec_cnt_reg
   )) : ovr_shift ? ovr_cnt_reg : pend_shift ? pend_cnt_reg : 2'd0;
   wire [1:0] first_bits = rec_pend_reg ? rec_bits_reg : ovr_shift ? ovr_bits_reg : pend_bits_reg;
-  wire first_taken = rec_pend_reg ? (rec_taken_reg && !rec_done) : ovr_shift ? ovr_taken_reg :
-      (pend_shift && pend_taken_reg);
-  wire first_pathbit = rec_pend_reg ? rec_pathbit_reg : ovr_shift ? ovr_pathbit_reg :
-      pend_pathbit_reg;
 
-  wire [FOLD_W-1:0] base_fold = use_ram ? ram_fold : rec_from_cm ? cm_fold_reg :
-      rec_from_zero ? {FOLD_W{1'b0}} : fold_reg;
   wire [HEAD_W-1:0] base_head = use_ram ? restore_head_reg : rec_from_cm ? cm_head_reg :
       rec_from_zero ? {HEAD_W{1'b0}} : head_reg;
-  wire [PHIST_W-1:0] base_phist = use_ram ? ram_phist : rec_from_cm ? cm_phist_reg :
-      rec_from_zero ? {PHIST_W{1'b0}} : phist_reg;
   wire [HIST_LEN-1:0] base_hist = rec_from_cm ? cm_hist_reg :
       rec_from_zero ? {HIST_LEN{1'b0}} : hist_reg;
 
   // a flush shifts with the commit copy's evict bits of the arrival cycle, a clear with none
   wire [EVICT_W-1:0] tap_evict;
   wire [EVICT_W-1:0] cm_evict;
-  wire [EVICT_W-1:0] first_evict = use_ram ? ram_evict :
-      rec_from_cm ? cm_evict_reg : rec_from_zero ? {EVICT_W{1'b0}} : pend_evict_reg;
+
+  // The fold and path outputs take the same choices from one-hot registers formed a cycle
+  // ahead, one copy per table and one for the path history, to bound the fanout of each.
+  localparam COPIES = TABLES + 1;
+  reg [COPIES-1:0] sel_ram_reg;
+  reg [COPIES-1:0] sel_cm_reg;
+  reg [COPIES-1:0] sel_keep_reg;
+  reg [TABLES-1:0] sel_one_reg;
+  reg [TABLES-1:0] sel_two_reg;
+  reg sel_taken_reg;
+  reg sel_pathbit_reg;
+
+  wire next_rec_done = rec_from_commit && cm_valid;
+  wire [1:0] next_cnt = rec_valid ? (next_rec_done ? 2'd0 : bit_count(
+      rec_cnt
+  )) : ovr_fire ? bit_count(
+      ovr_cnt
+  ) : spec_take ? bit_count(
+      spec_cnt
+  ) : 2'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sel_ram_reg <= {COPIES{1'b0}};
+      sel_cm_reg <= {COPIES{1'b0}};
+      sel_keep_reg <= {COPIES{1'b1}};
+      sel_one_reg <= {TABLES{1'b0}};
+      sel_two_reg <= {TABLES{1'b0}};
+      sel_taken_reg <= 1'b0;
+    end else begin
+      sel_ram_reg <= {COPIES{rec_valid ? rec_from_ckpt : ovr_fire}};
+      sel_cm_reg <= {COPIES{rec_valid && rec_from_commit}};
+      sel_keep_reg <= {COPIES{!rec_valid && !ovr_fire}};
+      sel_one_reg <= {TABLES{next_cnt == 2'd1}};
+      sel_two_reg <= {TABLES{next_cnt == 2'd2}};
+      sel_taken_reg <= rec_valid ? rec_taken && !next_rec_done : ovr_fire ? ovr_taken :
+          spec_take && spec_taken;
+    end
+  end
+
+  always @(posedge clk) begin
+    sel_pathbit_reg <= rec_valid ? rec_pathbit : ovr_fire ? ovr_pathbit : spec_pathbit;
+  end
+
+  wire [PHIST_W-1:0] out_phist = ({PHIST_W{sel_ram_reg[TABLES]}} & ram_phist) |
+      ({PHIST_W{sel_cm_reg[TABLES]}} & cm_phist_reg) | ({PHIST_W{sel_keep_reg[TABLES]}} & phist_reg);
 
   wire [FOLD_W-1:0] cur_fold;
   wire [HEAD_W-1:0] cur_head = base_head + {{(HEAD_W - 2) {1'b0}}, first_cnt};
   wire [HEAD_W-1:0] tap_head = cur_head;
-  wire [PHIST_W-1:0] cur_phist = first_taken ? {base_phist[PHIST_W-2:0], first_pathbit} :
-      base_phist;
+  wire [PHIST_W-1:0] cur_phist = sel_taken_reg ? {out_phist[PHIST_W-2:0], sel_pathbit_reg} :
+      out_phist;
 
   // Heads are kept in flops and read with the macro, so that the taps
   // see only registers and never the macro output.
@@ -277,15 +307,22 @@ module hf_ghist (
       assign cm_evict[2*t] = cm_base_hist[cm_oldest];
       assign cm_evict[2*t+1] = cm_base_hist[cm_next];
 
+      wire [WIDTH-1:0] table_base = ({WIDTH{sel_ram_reg[t]}} & ram_fold[LSB+:WIDTH]) |
+          ({WIDTH{sel_cm_reg[t]}} & cm_fold_reg[LSB+:WIDTH]) |
+          ({WIDTH{sel_keep_reg[t]}} & fold_reg[LSB+:WIDTH]);
+      wire [1:0] table_evict = ({2{sel_ram_reg[t]}} & ram_evict[2*t+:2]) |
+          ({2{sel_cm_reg[t]}} & cm_evict_reg[2*t+:2]) |
+          ({2{sel_keep_reg[t]}} & pend_evict_reg[2*t+:2]);
+
       hf_ghist_shift #(
           .LEN  (LEN),
           .IDX_W(IDX_W),
           .TAG_W(TAG_W)
       ) u_first (
-          .folds_in (base_fold[LSB+:WIDTH]),
-          .cnt      (first_cnt),
+          .folds_in (table_base),
+          .cnt      ({sel_two_reg[t], sel_one_reg[t]}),
           .bits     (first_bits),
-          .evict    (first_evict[2*t+:2]),
+          .evict    (table_evict),
           .folds_out(cur_fold[LSB+:WIDTH])
       );
 
@@ -407,21 +444,15 @@ module hf_ghist (
       rec_cm_reg <= cm_valid;
       rec_cnt_reg <= rec_cnt;
       rec_bits_reg <= rec_bits;
-      rec_taken_reg <= rec_taken;
-      rec_pathbit_reg <= rec_pathbit;
     end
     cm_evict_reg <= cm_evict;
     if (ovr_fire) begin
-      ovr_cnt_reg <= bit_count(ovr_cnt);
+      ovr_cnt_reg  <= bit_count(ovr_cnt);
       ovr_bits_reg <= ovr_bits;
-      ovr_taken_reg <= ovr_taken;
-      ovr_pathbit_reg <= ovr_pathbit;
     end
     if (spec_take) begin
       pend_cnt_reg <= bit_count(spec_cnt);
       pend_bits_reg <= spec_bits;
-      pend_taken_reg <= spec_taken;
-      pend_pathbit_reg <= spec_pathbit;
       pend_evict_reg <= tap_evict;
       f1_ptr_reg <= spec_ptr[CKPT_ADDR_W-1:0];
     end

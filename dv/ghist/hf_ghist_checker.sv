@@ -21,7 +21,16 @@ module hf_ghist_checker #(
     input wire [1:0] rec_src,
     input wire [1:0] rec_cnt,
     input wire cm_valid,
-    input wire [1:0] cm_cnt
+    input wire [1:0] cm_cnt,
+    input wire use_ram,
+    input wire rec_from_cm,
+    input wire rec_from_zero,
+    input wire [1:0] first_cnt,
+    input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES:0] sel_ram_reg,
+    input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES:0] sel_cm_reg,
+    input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES:0] sel_keep_reg,
+    input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES-1:0] sel_one_reg,
+    input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES-1:0] sel_two_reg
 );
 
   localparam TABLES = `HF_TAGE_TABLES + `HF_ITTAGE_TABLES;
@@ -105,6 +114,12 @@ module hf_ghist_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) cm_valid |-> cm_cnt != 2'd3);
   a_rec_source :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_src != 2'd3);
+  // the per-table select copies follow the shift chosen for the head and the buffer
+  a_sel_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_ram_reg == {(TABLES + 1) {use_ram}} && sel_cm_reg == {(TABLES + 1) {rec_from_cm}} &&
+      sel_keep_reg == {(TABLES + 1) {!use_ram && !rec_from_cm && !rec_from_zero}} &&
+      sel_one_reg == {TABLES{first_cnt == 2'd1}} && sel_two_reg == {TABLES{first_cnt == 2'd2}});
   a_ovr_has_snapshot :
   assert property (@(posedge clk) disable iff (!rst_n) ovr_fire |-> f2_valid_reg);
 
