@@ -225,6 +225,7 @@ module hf_ghist (
   reg [TABLES-1:0] sel_two_reg;
   reg sel_taken_reg;
   reg sel_pathbit_reg;
+  reg [1:0] sel_bits_reg;
 
   wire next_rec_done = rec_from_commit && cm_valid;
   wire [1:0] next_cnt = rec_valid ? (next_rec_done ? 2'd0 : bit_count(
@@ -256,6 +257,7 @@ module hf_ghist (
 
   always @(posedge clk) begin
     sel_pathbit_reg <= rec_valid ? rec_pathbit : ovr_fire ? ovr_pathbit : spec_pathbit;
+    sel_bits_reg <= rec_valid ? rec_bits : ovr_fire ? ovr_bits : spec_bits;
   end
 
   wire [PHIST_W-1:0] out_phist = ({PHIST_W{sel_ram_reg[TABLES]}} & ram_phist) |
@@ -321,7 +323,7 @@ module hf_ghist (
       ) u_first (
           .folds_in (table_base),
           .cnt      ({sel_two_reg[t], sel_one_reg[t]}),
-          .bits     (first_bits),
+          .bits     (sel_bits_reg),
           .evict    (table_evict),
           .folds_out(cur_fold[LSB+:WIDTH])
       );

@@ -30,7 +30,9 @@ module hf_ghist_checker #(
     input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES:0] sel_cm_reg,
     input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES:0] sel_keep_reg,
     input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES-1:0] sel_one_reg,
-    input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES-1:0] sel_two_reg
+    input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES-1:0] sel_two_reg,
+    input wire [1:0] first_bits,
+    input wire [1:0] sel_bits_reg
 );
 
   localparam TABLES = `HF_TAGE_TABLES + `HF_ITTAGE_TABLES;
@@ -119,7 +121,8 @@ module hf_ghist_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sel_ram_reg == {(TABLES + 1) {use_ram}} && sel_cm_reg == {(TABLES + 1) {rec_from_cm}} &&
       sel_keep_reg == {(TABLES + 1) {!use_ram && !rec_from_cm && !rec_from_zero}} &&
-      sel_one_reg == {TABLES{first_cnt == 2'd1}} && sel_two_reg == {TABLES{first_cnt == 2'd2}});
+      sel_one_reg == {TABLES{first_cnt == 2'd1}} && sel_two_reg == {TABLES{first_cnt == 2'd2}} &&
+      (first_cnt == 2'd0 || sel_bits_reg == first_bits));
   a_ovr_has_snapshot :
   assert property (@(posedge clk) disable iff (!rst_n) ovr_fire |-> f2_valid_reg);
 
