@@ -123,7 +123,8 @@ F2        BTB tag compares, final block prediction, RAS,
 ========  ====================================================================
 
 A micro-BTB hit sustains one block per cycle. When F2 disagrees with F0 on the
-end, direction, target or history bits, the override is registered and
+end, direction, target, history bits or return-stack operation, the override
+is registered and
 broadcast in the next cycle as a redirect that keeps the F2 block. The blocks
 allocated in the two cycles after it are discarded and the new block is
 allocated in the broadcast cycle, so a taken branch known only to the main BTB
@@ -171,7 +172,9 @@ predecode redirect, while it is repaired and searched again, but the stage
 addresses are, because they come from blocks issued after the redirect.
 Where neither is usable, or the stack holds no live entry, the entry's own
 target is used, which F2 wrote with the return address it predicted last
-time. The choice is a select of registers controlled by registers, and the
+time. The icache way stored with the entry belongs to that target, so a
+return that takes a stage or the stack top sends no way and fetch takes the
+way from its set way table. The choice is a select of registers controlled by registers, and the
 loop gains one 2:1 select behind the micro-BTB read. A micro-BTB return
 thus runs at one block per cycle when its function is called from several
 places and when it follows its call closely. Two returns within two blocks
@@ -354,13 +357,24 @@ Cycle       Work after a backend or predecode redirect naming block B
 3           N at F2 finds the repaired top
 ==========  ===================================================================
 
-A flush loads the speculative copy from the commit copy in cycle 0 and
-registers the commit copy's evict bits, which are the ones B's corrected bits
-remove, so cycle 1 is the same with registers in place of the macro. An F2
-override restores in its broadcast cycle in the same way. The F2 block's row
-is read while it is at F2, and its head is read from the head copy with it.
-No recovery input and no macro output reaches a 1,024-to-1 tap multiplexer,
-which sees only registered heads plus a two-bit count.
+A flush registers the commit copy's evict bits in cycle 0, which are the ones
+B's corrected bits remove, and in cycle 1 takes the commit copy and these
+bits in place of the macro row. A clear takes a cleared state in cycle 1 and
+clears the commit copy then, so a commit in cycle 1 lands on the cleared
+copy. The redirect thus reaches no history register but those of its own
+fields, and what cycle 0 stores is replaced in cycle 1. A commit in the
+arrival cycle of a flush can only be that of the flushed block with the
+flush's bits, which the commit copy then already holds, so cycle 1 shifts
+nothing in.
+
+An F2 override restores in its broadcast cycle in the same way. hf_ghist
+registers the override decision and the F2 block's history bits at the end
+of F2, as the FTQ registers the F2 result, so its folds in the broadcast
+cycle leave its own flops and the checkpoint macro. The F2 block's row is
+read while it is at F2, and its head is read from the head copy with it.
+The choice of base and shift for the folds is registered a cycle ahead, one
+copy per table. No recovery input and no macro output reaches a 1,024-to-1
+tap multiplexer, which sees only registered heads plus a two-bit count.
 
 Training updates are offered to the BTB and the tagged tables only when
 their write queues have room, and never in a cycle that can issue a read for
@@ -485,7 +499,9 @@ decay, and a read in that cycle takes the pending plane with them, so every
 read after the decay sees it.
 
 The TAGE provider and alternate are selected in F1 from the rows as read and
-held for F2, so the TAGE directions leave flops at F2. The loop predictor
+held for F2, so the TAGE directions leave flops at F2. ITTAGE does the same,
+and hf_bpu_pred puts the BTB target in place of a missing provider at F2 and
+compares it with the provider's target for the metadata. The loop predictor
 forms its result for each of the 16 parcel offsets of the window from its
 registers, and the final direction of a slot is the entry of its BTB slot
 offset, which arrives late in F2.

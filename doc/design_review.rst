@@ -824,8 +824,8 @@ A plan let F0 keep the calls and returns of the blocks in F1 and F2, so that
 a micro-BTB return close to its call takes the call's return address. Its
 author worked cases SR1 to SR3 through it before the RTL was written. A
 reviewer with no part in it read the plan while the RTL was being written
-and reported T27 to T30, which came after the RTL and are not fixed except
-T29. Case SR1 replaces the fix of PT1, and SR2 narrows that of PT3.
+and reported T27 to T30, which came after the RTL. T27 to T29 were fixed
+later. Case SR1 replaces the fix of PT1, and SR2 narrows that of PT3.
 
 .. list-table::
    :header-rows: 1
@@ -870,19 +870,19 @@ T29. Case SR1 replaces the fix of PT1, and SR2 narrows that of PT3.
        bits but not the exit kind, so F0 records no push for it and a leaf
        return right after it is overridden on every call.
      - medium
-     - Not fixed. The stack operation recorded at F0 should join the F2
-       override compare, or at least the flag compare that rewrites the
-       entry.
-     - Not covered (README known issues)
+     - The return-stack operation of the exit (push for a taken call, pop
+       for a taken return) joins the F2 override compare, so the stale entry
+       is overridden and rewritten once.
+     - ``test-top`` (smc_call, no override in the rate window after the
+       patch)
    * - T28
      - A return whose target F0 takes from a stage or the stack top still
        sends the icache way stored for the entry's own target, so a leaf
        called from two sites whose return lines lie in different ways pays
        a reread on the icache path.
      - medium
-     - Not fixed. No FTQ way should be sent for such a block, so fetch uses
-       its set way table.
-     - Not covered (README known issues)
+     - F0 sends no way for such a block, so fetch uses its set way table.
+     - ``test-top`` (ret_way, no icache way reread in the rate window)
    * - T29
      - The interface specification, section Micro-BTB, still gave the
        earlier rule for a return close to its call.

@@ -318,7 +318,8 @@ APB4 with a 12-bit address, 32-bit data, no wait states (``PREADY`` high in
 the access phase) and no strobes. Reads of write-only fields return zero.
 A write to an unmapped address or to a read-only register completes with
 ``PSLVERR`` and changes nothing. A read of an unmapped address returns zero
-with ``PSLVERR``.
+with ``PSLVERR``. A read returns the register as it stands in the access
+phase. ``PRDATA`` and ``PSLVERR`` are zero outside the access phase.
 
 ==========  ========  ======  =========================================================
 Address     Name      Access  Fields
@@ -408,7 +409,7 @@ redirect if the redirect kept it, drops entries that are committed but not
 trained, clears the micro-BTB, the BTB valid bits, the return stack and both
 copies of the history, sweeps every predictor array to its initial state in
 1,024 cycles, and starts fetch at the saved redirect target. STATUS[0] is set
-from the request until fetch restarts.
+from the request until the cycle after fetch restarts.
 
 Outcomes where requests meet
 ----------------------------
@@ -480,7 +481,9 @@ by the block that starts at parcel 0 of that window, as described under
 straddling transfers below.
 
 F2 overrides F0 when the end, the direction, the target (the fall-through
-for a not-taken block) or the history bits differ. An override keeps the F2
+for a not-taken block), the history bits or the return-stack operation of
+the exit (push for a taken ``CALL`` or ``ICALL``, pop for a taken ``RET``)
+differ. An override keeps the F2
 block, discards the blocks in F0 and F1 and every younger block in fetch and
 decode, and restarts F0 at the F2 target in the next cycle with the history
 of the F2 block plus its final bits.
@@ -551,7 +554,8 @@ held no live entry). A hit predicts the entry, and the next block starts at
 its target whether or not it is taken, except that an entry whose exit is a
 ``RET`` starts the next block at the return-stack top as it stands after the
 calls and returns that F0 predicted for the blocks issued in the two cycles
-before. That top is the return address of the younger of those blocks that
+before. Such a block sends no target icache way unless it takes the entry's
+target. That top is the return address of the younger of those blocks that
 is a call, when no return follows it, or the stack top seen at F2 in the
 same cycle when the two blocks neither call nor return, or a call is
 followed by a return, the stack holds a live entry, and no backend or
@@ -1038,6 +1042,14 @@ The two slots of ``spec_mask`` have different offsets when both
 are set, and so do the two slots of ``upd_mask`` at the prediction of that
 block.
 
+``hf_ittage`` leaves the base target to ``hf_bpu_pred``, which receives it
+from the BTB in the same cycle. Its outputs come from flops, and
+``hf_bpu_pred`` completes the result: without a provider the prediction is
+the base target, the metadata's predicted target (bits 144:98) is the final
+prediction, and its alternate flag (bit 92) compares the base target with
+the provider's when no lower table hits. The monitor sees the completed
+result.
+
 ``hf_ittage``:
 
 ================  ===  =====  ====================================================
@@ -1048,10 +1060,10 @@ req_valid         in   1      Read request
 req_pc            in   48     Block address (see TAGE)
 req_folds         in   125    Table ``i`` at ``[25*i +: 25]`` as ``{G8, G9, G8}``
 hold              out  1      A write queue is full; no request may be made
-resp_base         in   48     F2: base target
 resp_hit          out  1      F2: a table provides
-resp_target       out  48     F2: predicted target
-resp_meta         out  160    F2: metadata
+resp_alt_hit      out  1      F2: a lower table hits as well
+resp_target       out  48     F2: the provider's target
+resp_meta         out  160    F2: metadata, without the base target
 upd_valid         in   1      Update request
 upd_ready         out  1      Update accepted when both are high
 upd_target        in   48     Final target of the block

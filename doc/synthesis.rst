@@ -782,6 +782,61 @@ outputs. The budget gives a path from a unit input to a unit output no time,
 so this path fails whatever its depth, and the report lists no register
 endpoint among the worst paths. The registered bits save 6,715 cells.
 
+The history was then restaged in three steps, each run with ``make
+synth-hf_ghist``. Commit c336152 registers the override decision and the F2
+block's history bits in ``hf_ghist`` at the end of F2, so the fold outputs
+no longer depend on an input. Its worst path then ran from ``rec_pend_reg``
+through a chain of seven buffers, which fan the select out to every fold
+bit, into the fold outputs. Commit def699c applies a recovery from its
+registers in the cycle after its arrival, with the commit copy or a cleared
+state as the base, so the backend port reaches no history register, and
+forms the fold base and shift count as one-hot registers a cycle ahead, one
+copy per table. Commit 740cfe5 registers the inserted bits a cycle ahead as
+well.
+
+=====================================  ==========  ==========  ==========
+Figure (WC setup unless named)         c336152     def699c     740cfe5
+=====================================  ==========  ==========  ==========
+Cells                                  55,477      54,022      53,608
+Worst slack                            -143.7 ps   -1.0 ps     +49.0 ps
+Total negative slack                   -37,933 ps  -2.0 ps     0
+Failing endpoints                      371         2           0
+Worst setup slack, BC                  +250.4 ps   +246.1 ps   +244.9 ps
+Hold, WC and BC                        met         met         met
+=====================================  ==========  ==========  ==========
+
+``hf_ghist`` now meets the budget alone. The worst path of commit 740cfe5
+starts at a select copy (``sel_ram_reg``) and passes the checkpoint base
+select and the shift into ``fold_idx``.
+
+``make synth-hf_ittage`` was run on commit e1b3d29 and on commit bdce6b0,
+which selects the provider and alternate in F1 from the rows as read and
+holds them for F2, and leaves the BTB base target, its choice over a missing
+provider and its compare with the provider's target to ``hf_bpu_pred``:
+
+=====================================  ==========  ==========
+Figure (WC setup unless named)         e1b3d29     bdce6b0
+=====================================  ==========  ==========
+Cells                                  49,113      ITT_CELLS
+Macros                                 10          10
+Worst slack                            -266.8 ps   ITT_WNS
+Total negative slack                   -8,290 ps   ITT_TNS
+Failing endpoints                      95          ITT_FAIL
+Worst setup slack, BC                  -129.7 ps   ITT_BC
+Hold, WC and BC                        met         ITT_HOLD
+=====================================  ==========  ==========
+
+Every failing endpoint of the first run was an output reached from the
+``resp_base`` input: the alternate flag of the metadata through the 47-bit
+target compare (-266.8 ps) and the predicted target through its
+multiplexer (-130.1 ps).
+
+``make synth-hf_ctl`` on commit 0eea86d, which answers a read from
+registers loaded in the setup phase (STATUS from flops of the unit in the
+access phase), gives 16,459 cells and a worst setup slack of +393.9 ps at
+WC and +521.8 ps at BC, with hold met, against -91.8 ps on commit 9b426f6.
+Its worst path now runs from the fence state to ``ic_nofill_all``.
+
 ``make synth-hf_bpu`` on commit 6c1af2d, before the changes to the return
 stack, the history and F0, gave 383,735 cells and 61 macros, a worst setup
 slack of -1,280.4 ps at WC (total -4.31 million ps) and -623.5 ps at BC,

@@ -177,7 +177,7 @@ module hf_bpu_f0 (
   wire issue_pending = f0_run && f0_mode == F0_READ && !read_hold && !be_take && !er_take;
 
   assign issue_valid = issue_direct || issue_pending;
-  assign issue_rec = issue_pending ? pend_reg : f0_rec;
+  assign issue_rec   = issue_pending ? pend_reg : f0_rec;
 
   // return address of an issued call, as F2 forms it
   wire [CFI_W-1:0] issue_cfi = issue_rec[R_CFI+:CFI_W];
@@ -230,7 +230,8 @@ module hf_bpu_f0 (
   assign alloc_target = f0_next_pc;
 
   // The way read at F0 belongs to the block that follows, so it is held until
-  // the next allocation. A block started by an override takes the F2 way.
+  // the next allocation. A block started by an override takes the F2 way. A return that
+  // takes a stage or the stack top goes elsewhere than the entry's target, so it sends no way.
   reg next_way_valid_reg;
   reg [1:0] next_way_reg;
 
@@ -317,7 +318,7 @@ module hf_bpu_f0 (
     if (!rst_n || be_take || er_take || !f0_run) begin
       next_way_valid_reg <= 1'b0;
     end else if (alloc_fire) begin
-      next_way_valid_reg <= ub_hit && ub_way_valid;
+      next_way_valid_reg <= ub_hit && ub_way_valid && !ub_ret_top;
     end else if (ovr_win) begin
       next_way_valid_reg <= ovr_way_valid;
     end

@@ -225,13 +225,13 @@ module hf_bpu_pred (
   wire fin_ind = fin_cfi == `HF_CFI_JALR || fin_cfi == `HF_CFI_ICALL;
   // ITTAGE base: the first considered indirect slot, the exit whenever an indirect jump is
   wire itt_base_sel = !(cons[0] && slot_ind[0]);
-  wire [VA_W-1:0] itt_base = btb_slot_target[itt_base_sel*VA_W+:VA_W];
+  wire [VA_W-1:1] itt_base = btb_slot_target[itt_base_sel*VA_W+1+:VA_W-1];
 
   // The ITTAGE provider leaves flops, and the BTB target takes its place when no table hits.
   // The metadata keeps the predicted target and whether the alternate agrees with it.
-  wire [VA_W-1:0] itt_target = itt_hit ? itt_row_target : itt_base;
+  wire [VA_W-1:0] itt_target = itt_hit ? itt_row_target : {itt_base, 1'b0};
   wire itt_alt_same = itt_hit && (itt_alt_hit ? itt_row_meta[`HF_ITTAGE_META_ALT_SAME] :
-      itt_base[VA_W-1:1] == itt_row_target[VA_W-1:1]);
+      itt_base == itt_row_target[VA_W-1:1]);
   reg [ITT_META_W-1:0] itt_meta;
   always @* begin
     itt_meta = itt_row_meta;
@@ -282,9 +282,16 @@ module hf_bpu_pred (
   // override when F0 saw a different block
   wire target_differs = rec_ovf != fin_ovf || (fin_taken ? rec_target != exit_target :
       rec_target != fall_through);
+  // F0 keeps the stack operation of each issued block for the returns behind it, so a stale
+  // exit kind (a jump patched into a call) is overridden as well.
+  wire [CFI_W-1:0] rec_cfi = s2_rec_reg[R_CFI+:CFI_W];
+  wire rec_push = s2_rec_reg[R_TAKEN] && (rec_cfi == `HF_CFI_CALL || rec_cfi == `HF_CFI_ICALL);
+  wire rec_pop = s2_rec_reg[R_TAKEN] && rec_cfi == `HF_CFI_RET;
+  wire fin_push = fin_taken && (fin_cfi == `HF_CFI_CALL || fin_cfi == `HF_CFI_ICALL);
+  wire op_differs = rec_push != fin_push || rec_pop != (fin_taken && fin_ret);
   wire differs = s2_rec_reg[R_END+:OFF_W] != fin_end || s2_rec_reg[R_TAKEN] != fin_taken ||
       target_differs ||
-      s2_rec_reg[R_HCNT+:2] != fin_hcnt || s2_rec_reg[R_HBITS+:2] != fin_hbits;
+      s2_rec_reg[R_HCNT+:2] != fin_hcnt || s2_rec_reg[R_HBITS+:2] != fin_hbits || op_differs;
   wire flags_differ = s2_rec_reg[R_HAS_BR] != fin_has_br ||
       s2_rec_reg[R_HAS_IND] != fin_has_ind || s2_rec_reg[R_HAS_RET] != fin_has_ret;
   wire override_fire = s2_live && !s2_bad && differs && !rd_valid;

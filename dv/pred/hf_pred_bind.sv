@@ -20,7 +20,7 @@ bind hf_bpu_pred hf_ittage_mon u_ittage_mon (
     .req_pc(itt_req_pc),
     .req_folds(itt_folds),
     .hold(itt_hold),
-    .resp_base(itt_base),
+    .resp_base({itt_base, 1'b0}),
     .resp_hit(itt_hit),
     .resp_target(itt_target),
     .resp_meta(itt_meta),

@@ -563,4 +563,36 @@ class hf_tb_directed;
     return write(dir, name);
   endfunction
 
+  // A leaf is called from two sites in turn, and its return lines fill different ways: the
+  // return line of site B shares its set with a line that is fetched once before it. The return
+  // takes the call's address from the stage record at F0, and the micro-BTB entry keeps the way of
+  // one site's line.
+  function bit gen_ret_way(string dir, int rounds);
+    bit [63:0] start = 64'h8000_0000;
+    bit [63:0] site_a = 64'h8000_0008;
+    bit [63:0] site_b = 64'h8000_2008;
+    bit [63:0] other = 64'h8000_6000;
+    bit [63:0] leaf = 64'h8000_0400;
+    clear();
+    jal(start, other);
+    jal(other, site_a);
+    place(site_a, hf_tb_refdec::enc_j(21'(leaf - site_a), 5'd1));
+    jal(site_a + 4, site_b);
+    place(site_b, hf_tb_refdec::enc_j(21'(leaf - site_b), 5'd1));
+    jal(site_b + 4, site_a);
+    place(leaf, 32'(CAddiA0));
+    place(leaf + 2, 32'(CRet));
+    walk(start, start);
+    walk(other, other);
+    for (int r = 0; r < rounds; r++) begin
+      walk(site_a, site_a);
+      walk(leaf, leaf + 2);
+      walk(site_a + 4, site_a + 4);
+      walk(site_b, site_b);
+      walk(leaf, leaf + 2);
+      walk(site_b + 4, site_b + 4);
+    end
+    return write(dir, "ret_way");
+  endfunction
+
 endclass

@@ -798,6 +798,20 @@ module tb_top;
     window_overrides_read = 1;
   endtask
 
+  // icache way rereads (counter 13) over the rate window
+  longint unsigned window_rereads;
+  bit window_rereads_read;
+  task automatic count_window_rereads();
+    longint unsigned at_start;
+    longint unsigned at_end;
+    while (!(be.in_window || be.failed || be.done)) @(posedge clk);
+    read_counter(13, at_start);
+    while (!(be.exp_idx >= be.trace_pc.size() * 4 / 5 || be.failed || be.done)) @(posedge clk);
+    read_counter(13, at_end);
+    window_rereads = at_end - at_start;
+    window_rereads_read = 1;
+  endtask
+
   // after warm-up, the straddling back edge must be predicted taken
   task automatic check_straddle_branch();
     int taken_instances = 0;
@@ -1263,6 +1277,8 @@ module tb_top;
         u_l2.poison_other_spaces = 1;
       end
       "prefetch", "wrap": be.ready_pct = 100;
+      // the default retirement, slow enough that training finds the hit way of the next block
+      "ret_way": ;
       default: begin
         $display("ERROR unknown test %s", test_name);
         finish_test(0);
@@ -1336,7 +1352,8 @@ module tb_top;
               apb_expect(AddrStatus, 32'h1, 32'h1, "STATUS[0] during the sweep after reset");
             end
             if ($test$plusargs("early_from")) count_early_redirects();
-            if (test_name == "ret_rate") count_window_overrides();
+            if (test_name == "ret_rate" || $test$plusargs("quiet_window")) count_window_overrides();
+            if (test_name == "ret_way") count_window_rereads();
             if (test_name == "pflush") begin
               while (!(be.exp_idx > be.trace_pc.size() / 4)) @(posedge clk);
               predictor_flush(0);
@@ -1444,6 +1461,21 @@ module tb_top;
         port_error($sformatf("%0d cycles for %0d blocks in the rate window, above 1 cycle per block",
                              be.window_cycles, be.window_blocks), 1);
     end
+    // no F2 override in the rate window of a program whose blocks all hit the micro-BTB there
+    if ($test$plusargs("quiet_window")) begin
+      $display("METRIC %s window_overrides overrides=%0d", run_name, window_overrides);
+      if (!window_overrides_read) port_error("counter 6 was not read around the rate window", 1);
+      else if (window_overrides != 0)
+        port_error($sformatf("%0d F2 overrides in the rate window", window_overrides), 1);
+    end
+    // a return whose target comes from the stage record or the stack top sends no way, so fetch
+    // takes the set's last hit way, which is right for both return lines once they are filled
+    if (test_name == "ret_way") begin
+      $display("METRIC %s window_rereads rereads=%0d", run_name, window_rereads);
+      if (!window_rereads_read) port_error("counter 13 was not read around the rate window", 1);
+      else if (window_rereads != 0)
+        port_error($sformatf("%0d icache way rereads in the rate window", window_rereads), 1);
+    end
     if (test_name == "lat_ic" || test_name == "lat_uc" || test_name == "lat_uc_hit" ||
         test_name == "lat_way")
       $display(
@@ -1502,7 +1534,8 @@ module tb_top;
             !directed.gen_ras_overflow(gen_dir, 36, 60) || !directed.gen_way_cost(gen_dir, 120) ||
             !directed.gen_override_lag(gen_dir, 12) || !directed.gen_ras_empty(gen_dir, 300) ||
             !directed.gen_ras_alternate(gen_dir, "ras_alternate", 400, 2) ||
-            !directed.gen_ras_alternate(gen_dir, "ras_alternate_near", 800, 0))
+            !directed.gen_ras_alternate(gen_dir, "ras_alternate_near", 800, 0) ||
+            !directed.gen_ret_way(gen_dir, 400))
           finish_test(0);
       end
       finish_test(1);

@@ -174,6 +174,8 @@ $(eval $(call TOP_TEST,ras_empty,389,+test=ras_empty $(call TOP_GEN_ARGS,ras_emp
 $(eval $(call TOP_TEST,ras_empty_overflow,397,+test=ras_empty $(call TOP_GEN_ARGS,ras_overflow),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,rate_ret,401,+test=ret_rate $(call TOP_GEN_ARGS,ras_alternate),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,rate_ret_near,409,+test=ret_rate $(call TOP_GEN_ARGS,ras_alternate_near),$(TOP_GEN)/.done))
+# a micro-BTB return to two call sites whose lines lie in different icache ways, micro-op cache off
+$(eval $(call TOP_TEST,ret_way,419,+test=ret_way +ctrl=2 $(call TOP_GEN_ARGS,ret_way),$(TOP_GEN)/.done))
 
 # micro-op cache path: a predicted exit on a non-branch, the loop exit iteration, FTQ entries reused
 # by cached blocks, a straddle across blocks of both paths with faults on its second half, and a
@@ -223,6 +225,9 @@ $(foreach m,bare:0 sv39:8,$(eval $(call TOP_TEST,smc_btb_$(word 1,$(subst :, ,$(
 	+early_after=$(call TOP_NM,smc_btb,round_b) +early_from=$(call TOP_NM,smc_btb,patch_area) +early_skip=8 \
 	+early_to=$(call TOP_NM,smc_btb,round_c) +early_max=8 \
 	$(call TOP_PROG_ARGS,smc_btb),$(call TOP_PROG_DEPS,smc_btb))))
+# a jump patched into a call of the same offset, with a leaf after it: no override once trained
+$(eval $(call TOP_TEST,smc_call,421,+test=smc +quiet_window +stores=$(PROGS_OUT)/smc_call.stores \
+	$(call TOP_PROG_ARGS,smc_call),$(call TOP_PROG_DEPS,smc_call)))
 $(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
 
 # one top-level test as a target that fails with it, for a mutant row that a top-level test kills
