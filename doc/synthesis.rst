@@ -817,19 +817,20 @@ provider and its compare with the provider's target to ``hf_bpu_pred``:
 =====================================  ==========  ==========
 Figure (WC setup unless named)         e1b3d29     bdce6b0
 =====================================  ==========  ==========
-Cells                                  49,113      ITT_CELLS
+Cells                                  49,113      48,122
 Macros                                 10          10
-Worst slack                            -266.8 ps   ITT_WNS
-Total negative slack                   -8,290 ps   ITT_TNS
-Failing endpoints                      95          ITT_FAIL
-Worst setup slack, BC                  -129.7 ps   ITT_BC
-Hold, WC and BC                        met         ITT_HOLD
+Worst slack                            -266.8 ps   +365.7 ps
+Total negative slack                   -8,290 ps   0
+Failing endpoints                      95          0
+Worst setup slack, BC                  -129.7 ps   +503.1 ps
+Hold, WC and BC                        met         met
 =====================================  ==========  ==========
 
 Every failing endpoint of the first run was an output reached from the
 ``resp_base`` input: the alternate flag of the metadata through the 47-bit
 target compare (-266.8 ps) and the predicted target through its
-multiplexer (-130.1 ps).
+multiplexer (-130.1 ps). The worst path of the second run runs from a
+write-queue valid bit of a table bank to ``hold``.
 
 ``make synth-hf_ctl`` on commit 0eea86d, which answers a read from
 registers loaded in the setup phase (STATUS from flops of the unit in the

@@ -217,11 +217,11 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   with hold missed at BC by 11.3 ps on flops of `hf_uopc_deliver` that drive
   a macro's write address directly. Against the budget alone, with `make synth-<unit>`, the
   restaged units give at WC: `hf_tage` -524.0 ps (only the loop predictor's
-  F2 outputs), `hf_ctl` -91.8 ps (APB read data), `hf_fetch` -723.0 ps and
+  F2 outputs), `hf_fetch` -723.0 ps and
   `hf_ftq` -1,087.1 ps (paths from an input to an output only),
-  `hf_uopc_cache` -1,635.5 ps, `hf_uopc_deliver` -1,033.9 ps and `hf_ghist`
-  -649.7 ps, while `hf_uopc_fill` (+196.6 ps) and `hf_tage_sc` (+426.4 ps)
-  meet it. Unchanged units fail it as well: `hf_pdec` -1,741.4 ps,
+  `hf_uopc_cache` -1,635.5 ps and `hf_uopc_deliver` -1,033.9 ps, while
+  `hf_ghist` (+49.0 ps), `hf_ctl` (+393.9 ps), `hf_uopc_fill` (+196.6 ps)
+  and `hf_tage_sc` (+426.4 ps) meet it. Unchanged units fail it as well: `hf_pdec` -1,741.4 ps,
   `hf_itlb` -1,320.7 ps and `hf_icache` -684.5 ps. `hf_bpu` gave -1,280.4 ps
   before its changes, and its run after them did not finish. The restaged
   instruction buffer and micro-op queue (alignment with valid-bit clears
@@ -341,14 +341,9 @@ Weaknesses:
   no call between them also take the entry's target. The override and
   redirect cases of the speculative stack top at F0 (SR2, SR3) have no
   directed test.
-- `make synth-hf_ghist` fails the unit budget by 649.7 ps at WC on 371 fold
-  outputs, all reached from the `ovr_valid` input through the override
-  shift, a path from an input to an output that the budget does not allow.
-  The micro-BTB's bits are now registered in `hf_ghist` (6,715 fewer
-  cells), which does not change this path. `make synth-hf_bpu` on the
-  changed RTL was stopped unfinished, so the return-stack search moved to
-  the cycle after a repair (`u_ras` -365.3 ps on 48 endpoints before it)
-  has no measured figure.
+- `make synth-hf_bpu` on the changed RTL was stopped unfinished, so the
+  return-stack search moved to the cycle after a repair (`u_ras` -365.3 ps
+  on 48 endpoints before it) has no measured figure.
 - The one-cycle micro-BTB loop runs from `hf_bpu_f0` through `hf_ubtb` and
   back in one cycle, against the rule of the timing budget that a unit has no
   path from an input to an output.
@@ -390,9 +385,6 @@ Weaknesses:
   and the final direction leaves the loop lookup of the 32 entries about
   1,080 ps after the clock edge (-456 ps). Either needs the loop result a
   cycle later or its lookup in F1, which changes the architecture.
-- Alone (`make synth-hf_ctl`), the APB read data misses its port budget by
-  92 ps at WC, because the mapping merges the access-phase gating from
-  `s_apb_psel` into the read multiplexer.
 - Early redirects from predecode still reach the prediction side from the
   FTQ read in their own cycle, and in `make synth-hf_bpu` the worst path of
   the loop predictor starts at the early-redirect valid.
