@@ -373,7 +373,11 @@ of F2, as the FTQ registers the F2 result, so its folds in the broadcast
 cycle leave its own flops and the checkpoint macro. The F2 block's row is
 read while it is at F2, and its head is read from the head copy with it.
 The choice of base and shift for the folds is registered a cycle ahead, one
-copy per table. No recovery input and no macro output reaches a 1,024-to-1
+copy per table. An override that a redirect of its broadcast cycle or of the
+cycle before beats is still stored in hf_ghist, but the restore of the next
+cycle takes its base from the checkpoint row, the head copy or the commit
+copy and never from those registers, and the buffer bits it wrote lie at or
+above the restored head. No recovery input and no macro output reaches a 1,024-to-1
 tap multiplexer, which sees only registered heads plus a two-bit count.
 
 Training updates are offered to the BTB and the tagged tables only when

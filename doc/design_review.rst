@@ -898,6 +898,41 @@ later. Case SR1 replaces the fix of PT1, and SR2 narrows that of PT3.
        flags and can be replaced by the registered override-pending flag.
      - ``make synth-hf_bpu`` not run on this change
 
+Prediction side for the unit budget
+-----------------------------------
+
+hf_ghist registers the override decision and the F2 bits and applies a
+recovery in the cycle after its arrival, and ITTAGE selects its provider in
+F1 with the BTB base joined in ``hf_bpu_pred``. The text of these changes was
+read by a reviewer with no part in it after the RTL was written, without the
+RTL. The case below is the one fault reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P10
+     - F2 decides to override B in c+2, and in c+3 an early redirect of an
+       older block A wins over the override. hf_ghist acts on its registered
+       override in c+3 while A's recovery is addressed, and the text did not
+       say which restore wins, so A's restore could build on B's history.
+     - medium
+     - No change to the RTL. The override's writes in c+3 are replaced in
+       c+4, whose restore takes its base from A's checkpoint row and head
+       copy (or the commit copy), never from the registers the override
+       wrote, and the buffer bits written in c+3 lie at or above A's
+       restored head. An early redirect in c+2 already stops the decision,
+       and a backend arrival in c+2 drops it through ``rec_pend_reg``. The
+       text now says so.
+     - ``test-ghist-smoke`` (overrides fired in a redirect cycle and
+       redirects in the broadcast cycle, fold invariant and model checks);
+       no top-level directed test places the two in one cycle
+
 Build E and its loop buffer
 ---------------------------
 

@@ -66,7 +66,9 @@ module tb_hf_ghist;
   bit [6:0] next_ptr;
   int last_rec = -10;
   bit ovr_armed = 0;
+  bit ovr_dropped = 0;
   outcome_t ovr_armed_o;
+  bit issued[int];
   int errors = 0;
   int checks = 0;
   int counts[string];
@@ -149,7 +151,7 @@ module tb_hf_ghist;
 
       // redirect from the backend or predecode
       // back-to-back redirects are allowed; the restore cycle issues a block
-      if (!ovr_armed && $urandom_range(99) < 3) begin
+      if ($urandom_range(99) < 3) begin
         automatic int kind = $urandom_range(99);
         if (kind < 5) begin
           do_rec = 1;
@@ -189,6 +191,11 @@ module tb_hf_ghist;
 
       // override of the block issued three cycles ago, fired at F2 in the cycle before
       foreach (live[i]) if (live[i].spec_cycle == cycle - 3) victim = i;
+      // a redirect of the broadcast cycle or of the cycle before wins over the override
+      if (ovr_armed && (do_rec || ovr_dropped)) begin
+        ovr_armed = 0;
+        counts["ovr_lost"]++;
+      end
       if (ovr_armed) begin
         if (victim < 0) $fatal(1, "override armed without a block at F2");
         o = ovr_armed_o;
@@ -229,6 +236,7 @@ module tb_hf_ghist;
         b.path = spec_path;
         live.push_back(b);
         spec_valid = 1;
+        issued[cycle] = 1;
         spec_ptr = next_ptr;
         {spec_cnt, spec_bits, spec_taken, spec_pathbit} = {o.cnt, o.bits, o.taken, o.pathbit};
         shift_in(spec_hist, spec_path, o);
@@ -261,12 +269,15 @@ module tb_hf_ghist;
       #1;
       if (!do_rec) check_outputs(vis_hist, vis_path);
 
-      // the block issued two cycles ago reaches F2 and may be overridden in the next cycle
-      if (!do_rec && !do_ovr && $urandom_range(99) < 25) begin
+      // The block issued two cycles ago reaches F2 and may be overridden in the next cycle. An
+      // override fired in a redirect cycle is dropped by that redirect.
+      if (!do_ovr && $urandom_range(99) < 25) begin
         automatic bit at_f2 = 0;
         foreach (live[i]) if (live[i].spec_cycle == cycle - 2) at_f2 = 1;
+        if (do_rec) at_f2 = issued.exists(cycle - 2);
         if (at_f2) begin
           ovr_armed = 1;
+          ovr_dropped = do_rec;
           ovr_armed_o = pick();
           ovr_fire = 1;
           {ovr_cnt, ovr_bits, ovr_taken, ovr_pathbit} = {
@@ -281,8 +292,9 @@ module tb_hf_ghist;
       end
     end
 
-    $display("tb_hf_ghist: %0d checks, %0d spec, %0d override, %0d redirect, %0d commit", checks,
-             counts["spec"], counts["ovr"], counts["rec"], counts["cm"]);
+    $display(
+        "tb_hf_ghist: %0d checks, %0d spec, %0d override, %0d lost to a redirect, %0d redirect, %0d commit",
+        checks, counts["spec"], counts["ovr"], counts["ovr_lost"], counts["rec"], counts["cm"]);
     if (errors == 0) begin
       $display("PASS tb_hf_ghist");
       $finish;
