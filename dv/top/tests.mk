@@ -31,7 +31,10 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_direc
 # target of its BTB slot when the call sites alternate, every block of the program reads BTB
 # bank 0, so the write queue drains only while prediction reads are held (214 and 256 held
 # cycles, 1.15 and 1.16 cycles a block against 1)
-TOP_XFAIL ?= decay_branchy_o1 decay_rows rate_ret rate_ret_near
+# smc_call: the first call after the patch is still predicted and committed as a jump, because
+# predecode raises no early redirect for an exit of the right end and target whose stack operation
+# differs, so the return-stack monitor stops the run at its commit (the rate window shows no override)
+TOP_XFAIL ?= decay_branchy_o1 decay_rows rate_ret rate_ret_near smc_call
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \

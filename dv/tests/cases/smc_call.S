@@ -35,7 +35,11 @@ main:
   sw t0, 0(t1)
   jal ra, far_work
   fence.i
+  j phase_call
 
+  # the code after the fence is cold, so its refills are in flight when the fence arrives
+  .balign 4096
+phase_call:
   run_site CALL_PASSES
 
   # one per pass
