@@ -431,11 +431,21 @@ Weaknesses:
 - The micro-op cache lookup outputs to `hf_fetch` are combinational from the
   IF0 address, and its tag state stays in flops for that reason;
   `hf_uopc_deliver` writes the micro-op queue from inputs of the same cycle.
-- A micro-BTB entry whose exit kind is stale (a plain jump patched into a
-  call with the same offset) is not overridden at F2, so a return right after
-  it is overridden on every call (design review case T27). A return whose
-  target F0 takes from a stage or the stack top still sends the icache way
-  stored for the entry's target (T28). Neither is fixed.
+- A jump patched into a call of the same offset (`smc_call`) is still
+  predicted and committed as a jump the first time it runs, because
+  predecode raises no early redirect for an exit whose end and target are
+  right but whose return-stack operation differs. The return-stack monitor
+  stops the run at that commit, so `smc_call` is a known failure. Once the
+  BTB has learnt the call, F2 overrides the stale micro-BTB entry once, and
+  the run shows no override in its rate window (design review case T27).
+- `ret_way` (design review case T28) passes with the change it covers. Its
+  run on the design without that change was not completed, so it has not
+  been shown to fail there.
+- `test-ghist` passes on its fixed seeds (1 and 2), but seeds 4, 6, 8, 9 and
+  10 of the same testbench fail, on the starting commit as well: after a
+  flush of the oldest block and a later checkpoint restore of the same block,
+  the fold of the shortest tables differs from the model in one evicted bit.
+  Whether the history unit or the model is wrong has not been found.
 - `lat_ic_full` meets 8 cycles with retirement held until delivery stops.
   When the oldest block cannot commit after the redirect either (design
   review case PT2), the second block after the redirect waits for an entry
