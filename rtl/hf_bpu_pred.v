@@ -57,7 +57,7 @@ module hf_bpu_pred (
     output wire [`HF_CFI_W-1:0] ovr_cfi,
     output wire [1:0] ovr_hcnt,
     output wire [1:0] ovr_hbits,
-    output wire ovr_pathbit,
+    output wire ovr_fire,
     output wire ovr_way_valid,
     output wire [1:0] ovr_way,
     input wire tr_valid,
@@ -180,11 +180,12 @@ module hf_bpu_pred (
   // verilator lint_off UNUSEDSIGNAL
   wire [SLOTS-1:0] tage_taken;
   wire [SLOTS-1:0] tage_provided;
-  wire itt_hit;
   // verilator lint_on UNUSEDSIGNAL
   wire [TAGE_META_W-1:0] tage_meta;
-  wire [VA_W-1:0] itt_target;
-  wire [ITT_META_W-1:0] itt_meta;
+  wire itt_hit;
+  wire itt_alt_hit;
+  wire [VA_W-1:0] itt_row_target;
+  wire [ITT_META_W-1:0] itt_row_meta;
 
   // final prediction
   reg [SLOTS-1:0] cons;
@@ -222,14 +223,26 @@ module hf_bpu_pred (
   wire [CFI_W-1:0] fin_cfi = fin_taken ? btb_slot_cfi[exit_sel*CFI_W+:CFI_W] : `HF_CFI_NONE;
   wire fin_ret = fin_cfi == `HF_CFI_RET;
   wire fin_ind = fin_cfi == `HF_CFI_JALR || fin_cfi == `HF_CFI_ICALL;
+  // ITTAGE base: the first considered indirect slot, the exit whenever an indirect jump is
+  wire itt_base_sel = !(cons[0] && slot_ind[0]);
+  wire [VA_W-1:1] itt_base = btb_slot_target[itt_base_sel*VA_W+1+:VA_W-1];
+
+  // The ITTAGE provider leaves flops, and the BTB target takes its place when no table hits.
+  // The metadata keeps the predicted target and whether the alternate agrees with it.
+  wire [VA_W-1:0] itt_target = itt_hit ? itt_row_target : {itt_base, 1'b0};
+  wire itt_alt_same = itt_hit && (itt_alt_hit ? itt_row_meta[`HF_ITTAGE_META_ALT_SAME] :
+      itt_base == itt_row_target[VA_W-1:1]);
+  reg [ITT_META_W-1:0] itt_meta;
+  always @* begin
+    itt_meta = itt_row_meta;
+    itt_meta[`HF_ITTAGE_META_ALT_SAME] = itt_alt_same;
+    itt_meta[`HF_ITTAGE_META_TARGET+:VA_W-1] = itt_target[VA_W-1:1];
+  end
+
   // a return with no live stack entry keeps the target of its BTB slot
   wire [VA_W-1:0] exit_target = (fin_ret && ras_live) ? ras_top :
       (fin_ind && s2_itt) ? itt_target : btb_slot_target[exit_sel*VA_W+:VA_W];
   wire [VA_W-1:0] fin_target = fin_taken ? exit_target : fall_through;
-
-  // ITTAGE base: the first considered indirect slot, the exit whenever an indirect jump is
-  wire itt_base_sel = !(cons[0] && slot_ind[0]);
-  wire [VA_W-1:0] itt_base = btb_slot_target[itt_base_sel*VA_W+:VA_W];
 
   // history bits of the branches up to the exit, in parcel order
   wire hist0 = cons[0] && slot_br[0];
@@ -269,9 +282,16 @@ module hf_bpu_pred (
   // override when F0 saw a different block
   wire target_differs = rec_ovf != fin_ovf || (fin_taken ? rec_target != exit_target :
       rec_target != fall_through);
+  // F0 keeps the stack operation of each issued block for the returns behind it, so a stale
+  // exit kind (a jump patched into a call) is overridden as well.
+  wire [CFI_W-1:0] rec_cfi = s2_rec_reg[R_CFI+:CFI_W];
+  wire rec_push = s2_rec_reg[R_TAKEN] && (rec_cfi == `HF_CFI_CALL || rec_cfi == `HF_CFI_ICALL);
+  wire rec_pop = s2_rec_reg[R_TAKEN] && rec_cfi == `HF_CFI_RET;
+  wire fin_push = fin_taken && (fin_cfi == `HF_CFI_CALL || fin_cfi == `HF_CFI_ICALL);
+  wire op_differs = rec_push != fin_push || rec_pop != (fin_taken && fin_ret);
   wire differs = s2_rec_reg[R_END+:OFF_W] != fin_end || s2_rec_reg[R_TAKEN] != fin_taken ||
       target_differs ||
-      s2_rec_reg[R_HCNT+:2] != fin_hcnt || s2_rec_reg[R_HBITS+:2] != fin_hbits;
+      s2_rec_reg[R_HCNT+:2] != fin_hcnt || s2_rec_reg[R_HBITS+:2] != fin_hbits || op_differs;
   wire flags_differ = s2_rec_reg[R_HAS_BR] != fin_has_br ||
       s2_rec_reg[R_HAS_IND] != fin_has_ind || s2_rec_reg[R_HAS_RET] != fin_has_ret;
   wire override_fire = s2_live && !s2_bad && differs && !rd_valid;
@@ -285,7 +305,6 @@ module hf_bpu_pred (
   reg [CFI_W-1:0] ovr_cfi_reg;
   reg [1:0] ovr_hcnt_reg;
   reg [1:0] ovr_hbits_reg;
-  reg ovr_pathbit_reg;
   reg ovr_way_valid_reg;
   reg [1:0] ovr_way_reg;
 
@@ -307,7 +326,6 @@ module hf_bpu_pred (
       ovr_cfi_reg <= fin_cfi;
       ovr_hcnt_reg <= fin_hcnt;
       ovr_hbits_reg <= fin_hbits;
-      ovr_pathbit_reg <= fin_end[0] ^ s2_pc[5];
       ovr_way_valid_reg <= ub_wr_way_valid;
       ovr_way_reg <= ub_wr_way;
     end
@@ -322,7 +340,7 @@ module hf_bpu_pred (
   assign ovr_cfi = ovr_cfi_reg;
   assign ovr_hcnt = ovr_hcnt_reg;
   assign ovr_hbits = ovr_hbits_reg;
-  assign ovr_pathbit = ovr_pathbit_reg;
+  assign ovr_fire = override_fire;
   assign ovr_way_valid = ovr_way_valid_reg;
   assign ovr_way = ovr_way_reg;
 
@@ -517,19 +535,23 @@ module hf_bpu_pred (
       .upd_meta(tr_tage_meta)
   );
 
+  wire itt_req_valid = issue_valid && !issue_rec[R_BAD] &&
+      !(issue_rec[R_HIT] && !issue_rec[R_HAS_IND]);
+  wire [VA_W-1:0] itt_req_pc = block_addr(issue_rec[R_PC+:VA_W]);
+
   hf_ittage u_ittage (
       .clk(clk),
       .rst_n(rst_n),
       .sweep_valid(sweeping),
       .sweep_idx(sweep_idx),
-      .req_valid(issue_valid && !issue_rec[R_BAD] && !(issue_rec[R_HIT] && !issue_rec[R_HAS_IND])),
-      .req_pc(block_addr(issue_rec[R_PC+:VA_W])),
+      .req_valid(itt_req_valid),
+      .req_pc(itt_req_pc),
       .req_folds(itt_folds),
       .hold(itt_hold),
-      .resp_base(itt_base),
       .resp_hit(itt_hit),
-      .resp_target(itt_target),
-      .resp_meta(itt_meta),
+      .resp_alt_hit(itt_alt_hit),
+      .resp_target(itt_row_target),
+      .resp_meta(itt_row_meta),
       .upd_valid(itt_upd_valid),
       .upd_ready(itt_upd_ready),
       .upd_target(tr_target),

@@ -15,13 +15,24 @@ module hf_ghist_checker #(
     input wire f2_valid_reg,
     input wire spec_valid,
     input wire [1:0] spec_cnt,
-    input wire ovr_valid,
+    input wire ovr_fire,
     input wire [1:0] ovr_cnt,
     input wire rec_valid,
     input wire [1:0] rec_src,
     input wire [1:0] rec_cnt,
     input wire cm_valid,
-    input wire [1:0] cm_cnt
+    input wire [1:0] cm_cnt,
+    input wire use_ram,
+    input wire rec_from_cm,
+    input wire rec_from_zero,
+    input wire [1:0] first_cnt,
+    input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES:0] sel_ram_reg,
+    input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES:0] sel_cm_reg,
+    input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES:0] sel_keep_reg,
+    input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES-1:0] sel_one_reg,
+    input wire [`HF_TAGE_TABLES+`HF_ITTAGE_TABLES-1:0] sel_two_reg,
+    input wire [1:0] first_bits,
+    input wire [1:0] sel_bits_reg
 );
 
   localparam TABLES = `HF_TAGE_TABLES + `HF_ITTAGE_TABLES;
@@ -98,17 +109,22 @@ module hf_ghist_checker #(
   a_spec_count :
   assert property (@(posedge clk) disable iff (!rst_n) spec_valid |-> spec_cnt != 2'd3);
   a_ovr_count :
-  assert property (@(posedge clk) disable iff (!rst_n) ovr_valid |-> ovr_cnt != 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) ovr_fire |-> ovr_cnt != 2'd3);
   a_rec_count :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_cnt != 2'd3);
   a_cm_count :
   assert property (@(posedge clk) disable iff (!rst_n) cm_valid |-> cm_cnt != 2'd3);
   a_rec_source :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_src != 2'd3);
-  a_ovr_not_after_rec :
-  assert property (@(posedge clk) disable iff (!rst_n) ovr_valid |-> !rec_pend_reg);
+  // the per-table select copies follow the shift chosen for the head and the buffer
+  a_sel_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_ram_reg == {(TABLES + 1) {use_ram}} && sel_cm_reg == {(TABLES + 1) {rec_from_cm}} &&
+      sel_keep_reg == {(TABLES + 1) {!use_ram && !rec_from_cm && !rec_from_zero}} &&
+      sel_one_reg == {TABLES{first_cnt == 2'd1}} && sel_two_reg == {TABLES{first_cnt == 2'd2}} &&
+      (first_cnt == 2'd0 || sel_bits_reg == first_bits));
   a_ovr_has_snapshot :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 ovr_valid |-> $past(f2_valid_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) ovr_fire |-> f2_valid_reg);
 
 endmodule
 
