@@ -321,7 +321,6 @@ package hf_lbuf_tb_pkg;
 
     bit followup;
     ptr_t followup_ptr;
-    bit hold_named;
     bit raw;
     int fence_pct = 0;
     longint trace_from = -1;
@@ -606,8 +605,7 @@ package hf_lbuf_tb_pkg;
           int room = $urandom_range(max_lanes, 1);
           int i = 0;
           while (i < flight.size() && blocks < 2 && lanes < room && !flight[i].lb &&
-                 cycle >= flight[i].ready && !(hold_named && in.rd_valid && !in.rd_all &&
-                                               flight[i].ptr == in.rd_ptr)) begin
+                 cycle >= flight[i].ready) begin
             lb_flight f = flight[i];
             bit live = !in.drops(f.ptr);
             blocks++;
@@ -1265,7 +1263,6 @@ module tb_lbuf;
     settle(l, 6);
     env.drain();
     env.lb_decline_pct = 100;
-    env.hold_named = 0;
     env.sb.override_kind = "named_trigger";
     for (int k = 0; k < 4; k++) begin
       env.push_loop(l, 1, 0);
@@ -1280,7 +1277,6 @@ module tb_lbuf;
       env.drain();
     end
     env.sb.override_kind = "";
-    env.hold_named = 1;
     env.lb_decline_pct = 3;
     need("named_tail", 2);
   endtask
