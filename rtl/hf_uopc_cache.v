@@ -89,7 +89,7 @@ module hf_uopc_cache (
   wire [ASID_W-1:0] asid = translate ? satp[59:44] : {ASID_W{1'b0}};
   wire [ASID_W+3:0] context_bits = {asid, priv, mode};
 
-  wire unused_bits = (^satp[43:0]) ^ lk_va[0] ^ cmp_va[0] ^ fill_va[0];
+  wire unused_bits = (^satp[43:0]) ^ lk_va[0] ^ cmp_va[0];
 
   // the set index bits are left out of the partial tag
   localparam HIGH_W = VA_W - `HF_WIN_OFF_W - SET_W;
@@ -166,21 +166,64 @@ module hf_uopc_cache (
   assign lk_pair = lk_first_pair;
   assign lk_pair_way = lk_first_link;
 
-  // fill victims: lines of the same block are replaced, then free ways, then round robin
-  wire [SET_W-1:0] fill_set = fill_va[SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
-  wire [PTAG_W-1:0] fill_ptag = partial_tag(fill_va[VA_W-1:`HF_WIN_OFF_W+SET_W]);
-  wire fill_two = |fill_mask[`HF_UC_BLOCK_UOPS-1:LINE_UOPS];
   `include "hf_ftq_ptr.vh"
 
-  // a block that a redirect of the write cycle names or discards is not filled
-  wire fill_named = redirect_valid && (redirect_all || younger(
-      fill_ptr, redirect_ptr
-  ) || fill_ptr == redirect_ptr);
-  wire do_fill = fill_valid && enable && !inv_all && !fence_hold && !fill_named;
+  function automatic named;
+    input [`HF_FTQ_PTR_W-1:0] ptr;
+    begin
+      named = redirect_valid && (redirect_all || younger(ptr, redirect_ptr) || ptr == redirect_ptr);
+    end
+  endfunction
+
+  // The fill request is registered before it fans out into the tag state of its set,
+  // and the fill is done from the register in the next cycle.
+  reg req_valid_reg;
+  reg [`HF_FTQ_PTR_W-1:0] req_ptr_reg;
+  reg [VA_W-1:0] req_va_reg;
+  reg [`HF_UC_BLOCK_UOPS-1:0] req_mask_reg;
+  reg [`HF_UC_BLOCK_UOPS*SLOT_W-1:0] req_uops_reg;
+  reg [OFF_W-1:0] req_end_reg;
+  reg req_skip_reg;
+  reg req_dangle_reg;
+  reg [PARCELS-1:0] req_cfi_end_reg;
+  reg req_jal_valid_reg;
+  reg [OFF_W-1:0] req_jal_end_reg;
+  wire unused_req = req_va_reg[0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_reg <= 1'b0;
+    end else begin
+      req_valid_reg <= fill_valid && enable && !inv_all && !fence_hold && !named(fill_ptr);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_valid) begin
+      req_ptr_reg <= fill_ptr;
+      req_va_reg <= fill_va;
+      req_mask_reg <= fill_mask;
+      req_uops_reg <= fill_uops;
+      req_end_reg <= fill_end;
+      req_skip_reg <= fill_skip;
+      req_dangle_reg <= fill_dangle;
+      req_cfi_end_reg <= fill_cfi_end;
+      req_jal_valid_reg <= fill_jal_valid;
+      req_jal_end_reg <= fill_jal_end;
+    end
+  end
+
+  // fill victims: lines of the same block are replaced, then free ways, then round robin
+  wire [SET_W-1:0] fill_set = req_va_reg[SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
+  wire [PTAG_W-1:0] fill_ptag = partial_tag(req_va_reg[VA_W-1:`HF_WIN_OFF_W+SET_W]);
+  wire fill_two = |req_mask_reg[`HF_UC_BLOCK_UOPS-1:LINE_UOPS];
+
+  // a block that a redirect of either cycle names or discards is not filled
+  wire do_fill = req_valid_reg && enable && !inv_all && !fence_hold && !named(req_ptr_reg);
 
   // A line that ends at a JAL or CALL serves a block predicted past that end, because the
   // delivery stage ends the block at the jump and redirects as predecode would.
-  wire fill_jump = fill_jal_valid && fill_jal_end == fill_end && !fill_dangle;
+  wire fill_jump = req_jal_valid_reg && req_jal_end_reg == req_end_reg && !req_dangle_reg;
   reg [WAYS-1:0] same;
   reg [WAYS-1:0] free;
   reg free_any;
@@ -195,7 +238,7 @@ module hf_uopc_cache (
     for (w = 0; w < WAYS; w = w + 1) begin
       e = line_index(fill_set, w[WAY_W-1:0]);
       if (valid_reg[e] && !tail_reg[e] && ptag_reg[e] == fill_ptag &&
-          start_reg[e] == fill_va[OFF_W:1]) begin
+          start_reg[e] == req_va_reg[OFF_W:1]) begin
         same[w] = 1'b1;
       end
     end
@@ -283,18 +326,18 @@ module hf_uopc_cache (
       tail_reg[head_line]  <= 1'b0;
       pair_reg[head_line]  <= fill_two;
       ptag_reg[head_line]  <= fill_ptag;
-      start_reg[head_line] <= fill_va[OFF_W:1];
-      skip_reg[head_line]  <= fill_skip;
-      end_reg[head_line]   <= fill_end;
+      start_reg[head_line] <= req_va_reg[OFF_W:1];
+      skip_reg[head_line]  <= req_skip_reg;
+      end_reg[head_line]   <= req_end_reg;
       jump_reg[head_line]  <= fill_jump;
       link_reg[head_line]  <= tail_way;
       if (fill_two) begin
         tail_reg[tail_line]  <= 1'b1;
         pair_reg[tail_line]  <= 1'b1;
         ptag_reg[tail_line]  <= fill_ptag;
-        start_reg[tail_line] <= fill_va[OFF_W:1];
-        skip_reg[tail_line]  <= fill_skip;
-        end_reg[tail_line]   <= fill_end;
+        start_reg[tail_line] <= req_va_reg[OFF_W:1];
+        skip_reg[tail_line]  <= req_skip_reg;
+        end_reg[tail_line]   <= req_end_reg;
         jump_reg[tail_line]  <= fill_jump;
         link_reg[tail_line]  <= head_way;
       end
@@ -302,26 +345,26 @@ module hf_uopc_cache (
   end
 
   // line images
-  wire [TAG_W-1:0] fill_tag = full_tag(fill_va[VA_W-1:`HF_WIN_OFF_W]);
+  wire [TAG_W-1:0] fill_tag = full_tag(req_va_reg[VA_W-1:`HF_WIN_OFF_W]);
   wire [LINE_W-L_END-1:0] fill_meta = {
-    fill_jal_end, fill_jal_valid, fill_cfi_end, fill_dangle, fill_skip, fill_end
+    req_jal_end_reg, req_jal_valid_reg, req_cfi_end_reg, req_dangle_reg, req_skip_reg, req_end_reg
   };
   wire [LINE_W-1:0] head_image = {
     fill_meta,
-    fill_uops[0+:LINE_UOPS*SLOT_W],
-    fill_mask[0+:LINE_UOPS],
+    req_uops_reg[0+:LINE_UOPS*SLOT_W],
+    req_mask_reg[0+:LINE_UOPS],
     fill_two,
     1'b0,
-    fill_va[OFF_W:1],
+    req_va_reg[OFF_W:1],
     fill_tag
   };
   wire [LINE_W-1:0] tail_image = {
     fill_meta,
-    fill_uops[LINE_UOPS*SLOT_W+:LINE_UOPS*SLOT_W],
-    fill_mask[LINE_UOPS+:LINE_UOPS],
+    req_uops_reg[LINE_UOPS*SLOT_W+:LINE_UOPS*SLOT_W],
+    req_mask_reg[LINE_UOPS+:LINE_UOPS],
     fill_two,
     1'b1,
-    fill_va[OFF_W:1],
+    req_va_reg[OFF_W:1],
     fill_tag
   };
 
@@ -346,7 +389,7 @@ module hf_uopc_cache (
   // The late redirect is kept off this flag, so a fill it cancels fails the compare too.
   wire head_read = rd_way == head_way || (rd_pair && rd_pair_way == head_way);
   wire tail_read = rd_way == tail_way || (rd_pair && rd_pair_way == tail_way);
-  wire read_filled = rd_valid && fill_valid && enable && rd_set == fill_set &&
+  wire read_filled = rd_valid && req_valid_reg && enable && rd_set == fill_set &&
       (head_read || (fill_two && tail_read));
 
   always @(posedge clk) begin

@@ -44,6 +44,33 @@ module hf_uopc_fill (
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
 
+  // D2: the decoded lanes are registered before collection, with the redirect of their
+  // D1 cycle that names their block
+  reg [LANES-1:0] d2_valid_reg;
+  reg [LANES-1:0] d2_named_reg;
+  reg [LANES*UOP_W-1:0] d2_uop_reg;
+  reg [LANES-1:0] d2_last_reg;
+  reg [LANES*OFF_W-1:0] d2_start_reg;
+  reg [LANES-1:0] d1_named;
+  reg [LANES-1:0] d2_live;
+
+  always @(posedge clk) begin
+    if (!rst_n || fence_hold || inv_all) begin
+      d2_valid_reg <= {LANES{1'b0}};
+    end else begin
+      d2_valid_reg <= lane_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|lane_valid) begin
+      d2_named_reg <= d1_named;
+      d2_uop_reg   <= lane_uop;
+      d2_last_reg  <= lane_last;
+      d2_start_reg <= lane_start;
+    end
+  end
+
   // lanes of this group by block: a prefix continuing or starting one block, then one new block
   wire [PTR_W-1:0] lane_ptr[0:LANES-1];
   wire [SLOT_W-1:0] lane_slot[0:LANES-1];
@@ -56,7 +83,7 @@ module hf_uopc_fill (
   genvar gl;
   generate
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
-      wire [UOP_W-1:0] uop = lane_uop[UOP_W*gl+:UOP_W];
+      wire [UOP_W-1:0] uop = d2_uop_reg[UOP_W*gl+:UOP_W];
 
       // stored form: window parcel, then the micro-op without pc, ftq and pred_taken
       assign lane_ptr[gl] = uop[FTQ_LSB+:PTR_W];
@@ -67,6 +94,14 @@ module hf_uopc_fill (
     end
   endgenerate
 
+  always @* begin : lane_redirect
+    integer k;
+    for (k = 0; k < LANES; k = k + 1) begin
+      d1_named[k] = rd_valid && lane_uop[UOP_W*k+FTQ_LSB+:PTR_W] == rd_ptr;
+      d2_live[k]  = d2_valid_reg[k] && !dropped(lane_ptr[k]);
+    end
+  end
+
   always @* begin : split
     integer k;
     in_first   = {LANES{1'b0}};
@@ -74,9 +109,9 @@ module hf_uopc_fill (
     second_any = 1'b0;
     second_lo  = LANES[3:0];
     for (k = 0; k < LANES; k = k + 1) begin
-      if (lane_valid[k] && lane_ptr[k] == lane_ptr[0]) begin
+      if (d2_live[k] && lane_ptr[k] == lane_ptr[0]) begin
         in_first[k] = 1'b1;
-      end else if (lane_valid[k]) begin
+      end else if (d2_live[k]) begin
         in_second[k] = 1'b1;
         if (!second_any) begin
           second_lo = k[3:0];
@@ -86,9 +121,9 @@ module hf_uopc_fill (
     end
   end
 
-  wire first_any = lane_valid[0];
-  wire first_last = |(in_first & lane_last);
-  wire second_last = |(in_second & lane_last);
+  wire first_any = d2_live[0];
+  wire first_last = |(in_first & d2_last_reg);
+  wire second_last = |(in_second & d2_last_reg);
 
   // collector state
   reg [COLLECTORS-1:0] busy_reg;
@@ -153,8 +188,9 @@ module hf_uopc_fill (
   wire first_new = first_any && !continues;
 
   // lanes of a block that a redirect in this cycle rewrites are not collected
-  wire first_named = rd_valid && lane_ptr[0] == rd_ptr;
-  wire second_named = rd_valid && lane_ptr[second_lo[2:0]] == rd_ptr;
+  wire first_named = (rd_valid && lane_ptr[0] == rd_ptr) || d2_named_reg[0];
+  wire second_named = (rd_valid && lane_ptr[second_lo[2:0]] == rd_ptr) ||
+      d2_named_reg[second_lo[2:0]];
   wire first_has = !first_named && (continues ? open_has_reg : |avail);
   wire first_index = continues ? open_index_reg : !avail[0];
   wire [COLLECTORS-1:0] avail_second = avail & ~((first_new && first_has) ?
@@ -237,24 +273,24 @@ module hf_uopc_fill (
       start_next[c] = start_reg[c];
       base_next[c] = base_reg[c];
       if (seg_new[c]) begin
-        first_start   = lane_start[OFF_W*seg_lo[c]+:OFF_W];
+        first_start   = d2_start_reg[OFF_W*seg_lo[c]+:OFF_W];
         start_next[c] = first_start;
-        base_next[c]  = lane_uop[UOP_W*seg_lo[c]+`HF_WIN_OFF_W+:BASE_W];
-        skip_next[c]  = lane_uop[UOP_W*seg_lo[c]+1+:OFF_W] != first_start;
+        base_next[c]  = d2_uop_reg[UOP_W*seg_lo[c]+`HF_WIN_OFF_W+:BASE_W];
+        skip_next[c]  = d2_uop_reg[UOP_W*seg_lo[c]+1+:OFF_W] != first_start;
       end
       first_count = count_next[c];
       for (k = 0; k < LANES; k = k + 1) begin
         if (seg_lanes[c][k]) begin
           position = first_count + k[CNT_W-1:0] - {1'b0, seg_lo[c]};
-          parcel = lane_uop[UOP_W*k+1+:OFF_W];
-          last_parcel = {1'b0, parcel} + {4'd0, !lane_uop[UOP_W*k+`HF_UOP_RVC]};
-          kind = lane_uop[UOP_W*k+`HF_UOP_CFI_LSB+:CFI_W];
+          parcel = d2_uop_reg[UOP_W*k+1+:OFF_W];
+          last_parcel = {1'b0, parcel} + {4'd0, !d2_uop_reg[UOP_W*k+`HF_UOP_RVC]};
+          kind = d2_uop_reg[UOP_W*k+`HF_UOP_CFI_LSB+:CFI_W];
           for (j = 0; j < SLOTS; j = j + 1) begin
             if (position == j[CNT_W-1:0]) begin
               uops_next[c][SLOT_W*j+:SLOT_W] = lane_slot[k];
             end
           end
-          if (position == SLOTS[CNT_W-1:0] || lane_uop[UOP_W*k+`HF_UOP_XCPT]) begin
+          if (position == SLOTS[CNT_W-1:0] || d2_uop_reg[UOP_W*k+`HF_UOP_XCPT]) begin
             bad_next[c] = 1'b1;
           end
           count_next[c] = position + 1'b1;

@@ -180,16 +180,23 @@ module tb_uopc_cache;
     fill_jal_end = b.jal_end;
   endtask
 
+  // the request is registered and written in the next cycle
   task automatic fill(block_t b);
     @(negedge clk);
     drive_fill(b);
+    #1;
+    if (ev_fill) begin
+      $display("ERROR fill of %h written in its request cycle", b.va);
+      errors++;
+    end
     @(posedge clk);
     #1;
+    fill_valid = 1'b0;
     if (!ev_fill && enable) begin
       $display("ERROR fill of %h not reported", b.va);
       errors++;
     end
-    fill_valid = 1'b0;
+    @(posedge clk);
     if (enable) model[key_of(b.va, b.priv, b.satp)] = b;
   endtask
 
@@ -223,6 +230,9 @@ module tb_uopc_cache;
     key = key_of(va, priv, satp);
     if (model.exists(key)) candidates.push_back(model[key]);
     @(negedge clk);
+    drive_fill(b);
+    @(negedge clk);
+    fill_valid = 1'b0;
     lk_va = va;
     lk_end = va[4:1];
     #1;
@@ -235,12 +245,10 @@ module tb_uopc_cache;
     rd_way = lk_way;
     rd_pair = lk_pair;
     rd_pair_way = lk_pair_way;
-    drive_fill(b);
     #1;
     collided = |(data_re & data_we) && rd_set == b.va[SET_W+4:5];
     @(negedge clk);
     rd_valid = 1'b0;
-    fill_valid = 1'b0;
     cmp_va = va;
     model[key_of(b.va, b.priv, b.satp)] = b;
     #1;
@@ -463,40 +471,50 @@ module tb_uopc_cache;
       end
     end
 
-    // a redirect that names or discards the block, or a fence, in the write cycle cancels the
-    // fill; a redirect naming a younger block does not
+    // a redirect that names or discards the block, or a fence, in the request cycle or the
+    // write cycle cancels the fill; a redirect naming a younger block does not
     begin
       block_t b;
       int cancelled;
+      int kind;
+      bit late;
       cancelled = 0;
-      for (int n = 0; n < 4; n++) begin
+      for (int n = 0; n < 8; n++) begin
+        kind = n % 4;
+        late = n >= 4;
         va = 48'h0000_0000_a000 + 48'(n * 32);
         b = random_block(va);
         fill_ptr = 6'd20;
-        redirect_valid = n != 3;
-        redirect_all = n == 0;
-        redirect_ptr = n == 1 ? 6'd20 : n == 2 ? 6'd22 : 6'd18;
-        fence_hold = n == 3;
         @(negedge clk);
         drive_fill(b);
+        if (late) begin
+          @(posedge clk);
+          #1;
+          fill_valid = 1'b0;
+        end
+        redirect_valid = kind != 3;
+        redirect_all = kind == 0;
+        redirect_ptr = kind == 1 ? 6'd20 : kind == 2 ? 6'd22 : 6'd18;
+        fence_hold = kind == 3;
         @(posedge clk);
         #1;
         fill_valid = 1'b0;
         redirect_valid = 1'b0;
         redirect_all = 1'b0;
         fence_hold = 1'b0;
+        @(posedge clk);
         access(va, b.block_end, hit, ok);
-        if (n == 2 && !ok) begin
+        if (kind == 2 && !ok) begin
           $display("ERROR fill cancelled by a redirect naming a younger block");
           errors++;
-        end else if (n != 2 && (hit || ok)) begin
-          $display("ERROR fill %0d written in the cycle of a redirect or fence that drops it", n);
+        end else if (kind != 2 && (hit || ok)) begin
+          $display("ERROR fill %0d written after a redirect or fence that drops it", n);
           errors++;
-        end else if (n != 2) cancelled++;
-        if (n == 2) model[key_of(b.va, b.priv, b.satp)] = b;
+        end else if (kind != 2) cancelled++;
+        if (kind == 2) model[key_of(b.va, b.priv, b.satp)] = b;
       end
-      if (cancelled != 3) begin
-        $display("ERROR %0d of 3 fills cancelled", cancelled);
+      if (cancelled != 6) begin
+        $display("ERROR %0d of 6 fills cancelled", cancelled);
         errors++;
       end
     end
