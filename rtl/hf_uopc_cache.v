@@ -123,10 +123,10 @@ module hf_uopc_cache (
   reg [LINES-1:0] pair_reg;
   reg [LINES-1:0] skip_reg;
   reg [LINES-1:0] jump_reg;
-  reg [PTAG_W-1:0] ptag_reg[0:LINES-1];
-  reg [OFF_W-1:0] start_reg[0:LINES-1];
-  reg [OFF_W-1:0] end_reg[0:LINES-1];
-  reg [WAY_W-1:0] link_reg[0:LINES-1];
+  reg [LINES*PTAG_W-1:0] ptag_reg;
+  reg [LINES*OFF_W-1:0] start_reg;
+  reg [LINES*OFF_W-1:0] end_reg;
+  reg [LINES*WAY_W-1:0] link_reg;
   reg [WAY_W-1:0] victim_reg;
 
   // A block filled after a straddle starts one parcel in, so its micro-ops also serve a
@@ -149,14 +149,14 @@ module hf_uopc_cache (
     lk_first_link = {WAY_W{1'b0}};
     for (w = WAYS - 1; w >= 0; w = w - 1) begin
       e = line_index(lk_set, w[WAY_W-1:0]);
-      lk_match[w] = valid_reg[e] && !tail_reg[e] && ptag_reg[e] == lk_ptag &&
-          (start_reg[e] == lk_va[OFF_W:1] || (skip_reg[e] && start_reg[e] == {OFF_W{1'b0}} &&
+      lk_match[w] = valid_reg[e] && !tail_reg[e] && ptag_reg[PTAG_W*e+:PTAG_W] == lk_ptag &&
+          (start_reg[OFF_W*e+:OFF_W] == lk_va[OFF_W:1] || (skip_reg[e] && start_reg[OFF_W*e+:OFF_W] == {OFF_W{1'b0}} &&
           lk_va[OFF_W:1] == SECOND_PARCEL)) &&
-          (end_reg[e] >= lk_end || jump_reg[e]);
+          (end_reg[OFF_W*e+:OFF_W] >= lk_end || jump_reg[e]);
       if (lk_match[w]) begin
         lk_first = w[WAY_W-1:0];
         lk_first_pair = pair_reg[e];
-        lk_first_link = link_reg[e];
+        lk_first_link = link_reg[WAY_W*e+:WAY_W];
       end
     end
   end
@@ -188,6 +188,9 @@ module hf_uopc_cache (
   reg [PARCELS-1:0] req_cfi_end_reg;
   reg req_jal_valid_reg;
   reg [OFF_W-1:0] req_jal_end_reg;
+  reg [SETS-1:0] req_set_hot_reg;
+  reg [PTAG_W-1:0] req_ptag_reg;
+  reg [ASID_W+3:0] req_context_reg;
   wire unused_req = req_va_reg[0];
 
   always @(posedge clk) begin
@@ -210,12 +213,15 @@ module hf_uopc_cache (
       req_cfi_end_reg <= fill_cfi_end;
       req_jal_valid_reg <= fill_jal_valid;
       req_jal_end_reg <= fill_jal_end;
+      req_set_hot_reg <= {{(SETS - 1) {1'b0}}, 1'b1} << fill_va[SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
+      req_ptag_reg <= partial_tag(fill_va[VA_W-1:`HF_WIN_OFF_W+SET_W]);
+      req_context_reg <= context_bits;
     end
   end
 
   // fill victims: lines of the same block are replaced, then free ways, then round robin
   wire [SET_W-1:0] fill_set = req_va_reg[SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
-  wire [PTAG_W-1:0] fill_ptag = partial_tag(req_va_reg[VA_W-1:`HF_WIN_OFF_W+SET_W]);
+  wire [PTAG_W-1:0] fill_ptag = req_ptag_reg;
   wire fill_two = |req_mask_reg[`HF_UC_BLOCK_UOPS-1:LINE_UOPS];
 
   // a block that a redirect of either cycle names or discards is not filled
@@ -224,6 +230,37 @@ module hf_uopc_cache (
   // A line that ends at a JAL or CALL serves a block predicted past that end, because the
   // delivery stage ends the block at the jump and redirects as predecode would.
   wire fill_jump = req_jal_valid_reg && req_jal_end_reg == req_end_reg && !req_dangle_reg;
+  // tag state of the fill's set, selected by the one-hot set of the request
+  reg [WAYS-1:0] set_valid;
+  reg [WAYS-1:0] set_tail;
+  reg [WAYS-1:0] set_pair;
+  reg [WAYS*WAY_W-1:0] set_link;
+  reg [WAYS*PTAG_W-1:0] set_ptag;
+  reg [WAYS*OFF_W-1:0] set_start;
+
+  always @* begin : set_read
+    integer w;
+    integer t;
+    reg [INDEX_W-1:0] e;
+    set_link  = {WAYS * WAY_W{1'b0}};
+    set_ptag  = {WAYS * PTAG_W{1'b0}};
+    set_start = {WAYS * OFF_W{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      set_valid[w] = |(valid_reg[SETS*w+:SETS] & req_set_hot_reg);
+      set_tail[w]  = |(tail_reg[SETS*w+:SETS] & req_set_hot_reg);
+      set_pair[w]  = |(pair_reg[SETS*w+:SETS] & req_set_hot_reg);
+      for (t = 0; t < SETS; t = t + 1) begin
+        e = line_index(t[SET_W-1:0], w[WAY_W-1:0]);
+        set_link[WAY_W*w+:WAY_W] = set_link[WAY_W*w+:WAY_W] |
+            ({WAY_W{req_set_hot_reg[t]}} & link_reg[WAY_W*e+:WAY_W]);
+        set_ptag[PTAG_W*w+:PTAG_W] = set_ptag[PTAG_W*w+:PTAG_W] |
+            ({PTAG_W{req_set_hot_reg[t]}} & ptag_reg[PTAG_W*e+:PTAG_W]);
+        set_start[OFF_W*w+:OFF_W] = set_start[OFF_W*w+:OFF_W] |
+            ({OFF_W{req_set_hot_reg[t]}} & start_reg[OFF_W*e+:OFF_W]);
+      end
+    end
+  end
+
   reg [WAYS-1:0] same;
   reg [WAYS-1:0] free;
   reg free_any;
@@ -233,19 +270,12 @@ module hf_uopc_cache (
 
   always @* begin : victims
     integer w;
-    reg [INDEX_W-1:0] e;
-    same = {WAYS{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
-      e = line_index(fill_set, w[WAY_W-1:0]);
-      if (valid_reg[e] && !tail_reg[e] && ptag_reg[e] == fill_ptag &&
-          start_reg[e] == req_va_reg[OFF_W:1]) begin
-        same[w] = 1'b1;
-      end
+      same[w] = set_valid[w] && !set_tail[w] && set_ptag[PTAG_W*w+:PTAG_W] == fill_ptag &&
+          set_start[OFF_W*w+:OFF_W] == req_va_reg[OFF_W:1];
     end
-    free = {WAYS{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
-      e = line_index(fill_set, w[WAY_W-1:0]);
-      free[w] = !valid_reg[e] || same[w] || (pair_reg[e] && same[link_reg[e]]);
+      free[w] = !set_valid[w] || same[w] || (set_pair[w] && same[set_link[WAY_W*w+:WAY_W]]);
     end
     free_any = 1'b0;
     free_two = 1'b0;
@@ -268,44 +298,34 @@ module hf_uopc_cache (
   wire evict = !free_any || (fill_two && !free_two);
 
   // a replaced line that was half of a pair takes its partner with it
-  reg [WAYS-1:0] fill_valid_way;
-  reg [WAYS-1:0] fill_pair_way;
-  reg [WAYS*WAY_W-1:0] fill_link_way;
+  wire head_partner = do_fill && set_valid[head_way] && set_pair[head_way];
+  wire tail_partner = do_fill && fill_two && set_valid[tail_way] && set_pair[tail_way];
+  wire [WAY_W-1:0] head_partner_way = set_link[WAY_W*head_way+:WAY_W];
+  wire [WAY_W-1:0] tail_partner_way = set_link[WAY_W*tail_way+:WAY_W];
 
-  always @* begin : fill_set_state
+  // ways of the set written and cleared by this fill
+  reg [WAYS-1:0] head_here;
+  reg [WAYS-1:0] tail_here;
+  reg [WAYS-1:0] clear_ways;
+
+  always @* begin : fill_ways
     integer w;
-    reg [INDEX_W-1:0] e;
     for (w = 0; w < WAYS; w = w + 1) begin
-      e = line_index(fill_set, w[WAY_W-1:0]);
-      fill_valid_way[w] = valid_reg[e];
-      fill_pair_way[w] = pair_reg[e];
-      fill_link_way[WAY_W*w+:WAY_W] = link_reg[e];
+      head_here[w] = head_way == w[WAY_W-1:0];
+      tail_here[w] = fill_two && tail_way == w[WAY_W-1:0];
+      clear_ways[w] = same[w] || (head_partner && head_partner_way == w[WAY_W-1:0]) ||
+          (tail_partner && tail_partner_way == w[WAY_W-1:0]);
     end
   end
 
-  wire [INDEX_W-1:0] head_line = line_index(fill_set, head_way);
-  wire [INDEX_W-1:0] tail_line = line_index(fill_set, tail_way);
-  wire head_partner = do_fill && fill_valid_way[head_way] && fill_pair_way[head_way];
-  wire tail_partner = do_fill && fill_two && fill_valid_way[tail_way] && fill_pair_way[tail_way];
-  wire [WAY_W-1:0] head_partner_way = fill_link_way[WAY_W*head_way+:WAY_W];
-  wire [WAY_W-1:0] tail_partner_way = fill_link_way[WAY_W*tail_way+:WAY_W];
-
-  // valid bits cleared and set by this fill
   reg [LINES-1:0] clear_lines;
   reg [LINES-1:0] set_lines;
+
   always @* begin : fill_valid_bits
     integer w;
-    clear_lines = {LINES{1'b0}};
-    set_lines   = {LINES{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
-      if (same[w] || (head_partner && head_partner_way == w[WAY_W-1:0]) ||
-          (tail_partner && tail_partner_way == w[WAY_W-1:0])) begin
-        clear_lines[line_index(fill_set, w[WAY_W-1:0])] = 1'b1;
-      end
-    end
-    set_lines[head_line] = 1'b1;
-    if (fill_two) begin
-      set_lines[tail_line] = 1'b1;
+      clear_lines[SETS*w+:SETS] = {SETS{clear_ways[w]}} & req_set_hot_reg;
+      set_lines[SETS*w+:SETS]   = {SETS{head_here[w] || tail_here[w]}} & req_set_hot_reg;
     end
   end
 
@@ -321,31 +341,29 @@ module hf_uopc_cache (
     end
   end
 
-  always @(posedge clk) begin
-    if (do_fill) begin
-      tail_reg[head_line]  <= 1'b0;
-      pair_reg[head_line]  <= fill_two;
-      ptag_reg[head_line]  <= fill_ptag;
-      start_reg[head_line] <= req_va_reg[OFF_W:1];
-      skip_reg[head_line]  <= req_skip_reg;
-      end_reg[head_line]   <= req_end_reg;
-      jump_reg[head_line]  <= fill_jump;
-      link_reg[head_line]  <= tail_way;
-      if (fill_two) begin
-        tail_reg[tail_line]  <= 1'b1;
-        pair_reg[tail_line]  <= 1'b1;
-        ptag_reg[tail_line]  <= fill_ptag;
-        start_reg[tail_line] <= req_va_reg[OFF_W:1];
-        skip_reg[tail_line]  <= req_skip_reg;
-        end_reg[tail_line]   <= req_end_reg;
-        jump_reg[tail_line]  <= fill_jump;
-        link_reg[tail_line]  <= head_way;
+  always @(posedge clk) begin : tag_write
+    integer w;
+    integer t;
+    reg [INDEX_W-1:0] e;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      for (t = 0; t < SETS; t = t + 1) begin
+        e = line_index(t[SET_W-1:0], w[WAY_W-1:0]);
+        if (do_fill && set_lines[e]) begin
+          tail_reg[e] <= !head_here[w];
+          pair_reg[e] <= fill_two;
+          ptag_reg[PTAG_W*e+:PTAG_W] <= fill_ptag;
+          start_reg[OFF_W*e+:OFF_W] <= req_va_reg[OFF_W:1];
+          skip_reg[e] <= req_skip_reg;
+          end_reg[OFF_W*e+:OFF_W] <= req_end_reg;
+          jump_reg[e] <= fill_jump;
+          link_reg[WAY_W*e+:WAY_W] <= head_here[w] ? tail_way : head_way;
+        end
       end
     end
   end
 
   // line images
-  wire [TAG_W-1:0] fill_tag = full_tag(req_va_reg[VA_W-1:`HF_WIN_OFF_W]);
+  wire [TAG_W-1:0] fill_tag = {req_context_reg, req_va_reg[VA_W-1:`HF_WIN_OFF_W]};
   wire [LINE_W-L_END-1:0] fill_meta = {
     req_jal_end_reg, req_jal_valid_reg, req_cfi_end_reg, req_dangle_reg, req_skip_reg, req_end_reg
   };
