@@ -387,28 +387,35 @@ module hf_uopc_cache (
   };
 
   // data ways, one read and one write port each
-  reg [WAY_W-1:0] read_way_reg;
+  reg [WAYS-1:0] read_head_hot_reg;
+  reg [WAYS-1:0] read_tail_hot_reg;
   reg read_pair_reg;
-  reg [WAY_W-1:0] read_pair_way_reg;
   reg read_valid_reg;
   reg read_filled_reg;
   wire [LINE_W-1:0] way_data[0:WAYS-1];
 
   always @(posedge clk) begin
     if (rd_valid) begin
-      read_way_reg <= rd_way;
+      read_head_hot_reg <= {{(WAYS - 1) {1'b0}}, 1'b1} << rd_way;
+      read_tail_hot_reg <= {{(WAYS - 1) {1'b0}}, 1'b1} << rd_pair_way;
       read_pair_reg <= rd_pair;
-      read_pair_way_reg <= rd_pair_way;
     end
   end
 
   // A fill of a way and set being read leaves the read data undefined on the macro,
   // so the compare of that read fails and the block is fetched through the icache.
   // The late redirect is kept off this flag, so a fill it cancels fails the compare too.
-  wire head_read = rd_way == head_way || (rd_pair && rd_pair_way == head_way);
-  wire tail_read = rd_way == tail_way || (rd_pair && rd_pair_way == tail_way);
+  reg [WAYS-1:0] read_ways;
+
+  always @* begin : ways_read
+    integer w;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      read_ways[w] = rd_way == w[WAY_W-1:0] || (rd_pair && rd_pair_way == w[WAY_W-1:0]);
+    end
+  end
+
   wire read_filled = rd_valid && req_valid_reg && enable && rd_set == fill_set &&
-      (head_read || (fill_two && tail_read));
+      |(read_ways & (head_here | tail_here));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -446,8 +453,19 @@ module hf_uopc_cache (
   endgenerate
 
   // full check of the line or pair read in the previous cycle
-  wire [LINE_W-1:0] head_data = way_data[read_way_reg];
-  wire [LINE_W-1:0] tail_data = way_data[read_pair_way_reg];
+  // line select of the ways read, one-hot
+  reg [LINE_W-1:0] head_data;
+  reg [LINE_W-1:0] tail_data;
+
+  always @* begin : line_select
+    integer w;
+    head_data = {LINE_W{1'b0}};
+    tail_data = {LINE_W{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      head_data = head_data | ({LINE_W{read_head_hot_reg[w]}} & way_data[w]);
+      tail_data = tail_data | ({LINE_W{read_tail_hot_reg[w]}} & way_data[w]);
+    end
+  end
   wire [TAG_W-1:0] cmp_tag = full_tag(cmp_va[VA_W-1:`HF_WIN_OFF_W]);
   wire head_exact = head_data[L_START+:OFF_W] == cmp_va[OFF_W:1];
   wire head_after = head_data[L_SKIP] && head_data[L_START+:OFF_W] == {OFF_W{1'b0}} &&
