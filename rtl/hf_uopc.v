@@ -313,6 +313,9 @@ module hf_uopc (
   wire [UC_UOPS*UOP_W-1:0] uc_out_uop;
   wire [CNT_W-1:0] uc_out_count;
 
+  // the FTQ entry of the block taken into the delivery stage, read in the take cycle
+  assign ue_ptr = uc_take_ptr;
+
   hf_uopc_deliver u_deliver (
       .clk(clk),
       .rst_n(rst_n),
@@ -336,7 +339,6 @@ module hf_uopc (
       .line_jal_end(cmp_jal_end),
       .head_skip(uc_head_skip),
       .head_forbid(pdec_wait),
-      .ue_ptr(ue_ptr),
       .ue_final(ue_final),
       .ue_end(ue_end),
       .ue_taken(ue_taken),

@@ -23,7 +23,6 @@ module hf_uopc_deliver (
     input wire [`HF_OFF_W-1:0] line_jal_end,
     input wire head_skip,
     input wire head_forbid,
-    output wire [`HF_FTQ_PTR_W-1:0] ue_ptr,
     input wire ue_final,
     input wire [`HF_OFF_W-1:0] ue_end,
     input wire ue_taken,
@@ -104,6 +103,23 @@ module hf_uopc_deliver (
     end
   endfunction
 
+  // one-hot picks of the first two set bits, from reductions rather than a running count
+  function automatic [SLOTS*UOPS-1:0] first_two;
+    input [UOPS-1:0] bits;
+    integer j;
+    reg [UOPS-1:0] one_before;
+    reg [UOPS-1:0] two_before;
+    begin
+      for (j = 0; j < UOPS; j = j + 1) begin
+        one_before[j] = |(bits & ~({UOPS{1'b1}} << j));
+      end
+      for (j = 0; j < UOPS; j = j + 1) begin
+        two_before[j] = |(bits & one_before & ~({UOPS{1'b1}} << j));
+      end
+      first_two = {bits & one_before & ~two_before, bits & ~one_before};
+    end
+  endfunction
+
   // The exit target for the end fetch saw, so that the check at delivery needs no adder.
   // A line that ends at a jump before that end gives the jump's target instead.
   wire [BASE_W-1:0] take_base = take_va[VA_W-1:`HF_WIN_OFF_W];
@@ -117,11 +133,31 @@ module hf_uopc_deliver (
   reg [OFF_W-1:0] jump_parcel;
   reg [IMM_W-1:0] jump_imm;
 
-  always @* begin : exit_scan
+  // One slot per instruction, so at most one slot ends at a given parcel and the
+  // selects below are AND-OR trees rather than priority chains.
+  reg [UOPS-1:0] at_fetch_end;
+  reg [UOPS-1:0] at_line_end;
+  reg [UOPS-1:0] at_straddle;
+  reg [UOPS-1:0] is_cfi;
+
+  always @* begin : slot_ends
     integer j;
     reg [SLOT_W-1:0] slot;
+    reg [OFF_W:0] last;
+    for (j = 0; j < UOPS; j = j + 1) begin
+      slot = line_uops[SLOT_W*j+:SLOT_W];
+      last = slot_last(slot);
+      at_fetch_end[j] = line_mask[j] && last == {1'b0, take_end};
+      at_line_end[j] = line_mask[j] && last == {1'b0, line_end};
+      at_straddle[j] = line_mask[j] && last == {1'b1, {OFF_W{1'b0}}};
+      is_cfi[j] = line_mask[j] && slot[S_CFI+:CFI_W] != `HF_CFI_NONE && !last[OFF_W];
+    end
+  end
+
+  always @* begin : exit_scan
+    integer j;
     reg [CFI_W-1:0] kind;
-    fetch_found = 1'b0;
+    fetch_found = |at_fetch_end;
     fetch_direct = 1'b0;
     fetch_parcel = {OFF_W{1'b0}};
     fetch_imm = {IMM_W{1'b0}};
@@ -129,19 +165,14 @@ module hf_uopc_deliver (
     jump_parcel = {OFF_W{1'b0}};
     jump_imm = {IMM_W{1'b0}};
     for (j = 0; j < UOPS; j = j + 1) begin
-      slot = line_uops[SLOT_W*j+:SLOT_W];
-      kind = slot[S_CFI+:CFI_W];
-      if (line_mask[j] && slot_last(slot) == {1'b0, take_end}) begin
-        fetch_found = 1'b1;
-        fetch_direct = kind == `HF_CFI_BR || kind == `HF_CFI_JAL || kind == `HF_CFI_CALL;
-        fetch_parcel = slot[S_PARCEL+:OFF_W];
-        fetch_imm = slot[S_IMM+:IMM_W];
-      end
-      if (line_mask[j] && slot_last(slot) == {1'b0, line_end}) begin
-        jump_kind = kind;
-        jump_parcel = slot[S_PARCEL+:OFF_W];
-        jump_imm = slot[S_IMM+:IMM_W];
-      end
+      kind = line_uops[SLOT_W*j+S_CFI+:CFI_W];
+      fetch_direct = fetch_direct || (at_fetch_end[j] &&
+          (kind == `HF_CFI_BR || kind == `HF_CFI_JAL || kind == `HF_CFI_CALL));
+      fetch_parcel = fetch_parcel | ({OFF_W{at_fetch_end[j]}} & line_uops[SLOT_W*j+S_PARCEL+:OFF_W]);
+      fetch_imm = fetch_imm | ({IMM_W{at_fetch_end[j]}} & line_uops[SLOT_W*j+S_IMM+:IMM_W]);
+      jump_kind = jump_kind | ({CFI_W{at_line_end[j]}} & kind);
+      jump_parcel = jump_parcel | ({OFF_W{at_line_end[j]}} & line_uops[SLOT_W*j+S_PARCEL+:OFF_W]);
+      jump_imm = jump_imm | ({IMM_W{at_line_end[j]}} & line_uops[SLOT_W*j+S_IMM+:IMM_W]);
     end
   end
 
@@ -169,29 +200,29 @@ module hf_uopc_deliver (
   reg [SLOTS*IMM_W-1:0] alt_imm;
   wire [SLOTS*VA_W-1:0] alt_target;
 
+  // first and second control transfers of the line, one-hot
+  wire [SLOTS*UOPS-1:0] alt_pick = first_two(is_cfi);
+
   always @* begin : alt_scan
     integer j;
-    reg [SLOT_W-1:0] slot;
-    reg [CFI_W-1:0] kind;
-    reg [OFF_W:0] last;
-    reg [1:0] found;
-    found = 2'd0;
-    alt_valid = {SLOTS{1'b0}};
+    integer k;
+    reg [OFF_W-1:0] last;
+    reg pick;
     alt_end = {SLOTS * OFF_W{1'b0}};
     alt_direct = {SLOTS{1'b0}};
     alt_parcel = {SLOTS * OFF_W{1'b0}};
     alt_imm = {SLOTS * IMM_W{1'b0}};
-    for (j = 0; j < UOPS; j = j + 1) begin
-      slot = line_uops[SLOT_W*j+:SLOT_W];
-      kind = slot[S_CFI+:CFI_W];
-      last = slot_last(slot);
-      if (line_mask[j] && kind != `HF_CFI_NONE && !last[OFF_W] && found != 2'd2) begin
-        alt_valid[found[0]] = 1'b1;
-        alt_end[OFF_W*found[0]+:OFF_W] = last[OFF_W-1:0];
-        alt_direct[found[0]] = kind <= `HF_CFI_CALL;
-        alt_parcel[OFF_W*found[0]+:OFF_W] = slot[S_PARCEL+:OFF_W];
-        alt_imm[IMM_W*found[0]+:IMM_W] = slot[S_IMM+:IMM_W];
-        found = found + 2'd1;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      alt_valid[k] = |alt_pick[UOPS*k+:UOPS];
+      for (j = 0; j < UOPS; j = j + 1) begin
+        last = line_uops[SLOT_W*j+S_PARCEL+:OFF_W] + {{(OFF_W - 1) {1'b0}},
+            !line_uops[SLOT_W*j+S_RVC]};
+        pick = alt_pick[UOPS*k+j];
+        alt_end[OFF_W*k+:OFF_W] = alt_end[OFF_W*k+:OFF_W] | ({OFF_W{pick}} & last);
+        alt_direct[k] = alt_direct[k] || (pick && line_uops[SLOT_W*j+S_CFI+:CFI_W] <= `HF_CFI_CALL);
+        alt_parcel[OFF_W*k+:OFF_W] = alt_parcel[OFF_W*k+:OFF_W] |
+            ({OFF_W{pick}} & line_uops[SLOT_W*j+S_PARCEL+:OFF_W]);
+        alt_imm[IMM_W*k+:IMM_W] = alt_imm[IMM_W*k+:IMM_W] | ({IMM_W{pick}} & line_uops[SLOT_W*j+S_IMM+:IMM_W]);
       end
     end
   end
@@ -215,15 +246,11 @@ module hf_uopc_deliver (
 
   always @* begin : straddle_scan
     integer j;
-    reg [SLOT_W-1:0] slot;
     line_straddle_cfi = `HF_CFI_NONE;
     line_straddle_imm = {IMM_W{1'b0}};
     for (j = 0; j < UOPS; j = j + 1) begin
-      slot = line_uops[SLOT_W*j+:SLOT_W];
-      if (line_mask[j] && slot_last(slot) == {1'b1, {OFF_W{1'b0}}}) begin
-        line_straddle_cfi = slot[S_CFI+:CFI_W];
-        line_straddle_imm = slot[S_IMM+:IMM_W];
-      end
+      line_straddle_cfi = line_straddle_cfi | ({CFI_W{at_straddle[j]}} & line_uops[SLOT_W*j+S_CFI+:CFI_W]);
+      line_straddle_imm = line_straddle_imm | ({IMM_W{at_straddle[j]}} & line_uops[SLOT_W*j+S_IMM+:IMM_W]);
     end
   end
 
@@ -264,23 +291,74 @@ module hf_uopc_deliver (
   reg [CFI_W-1:0] last_straddle_cfi_reg;
   reg [VA_W-1:0] last_straddle_target_reg;
 
-  // final block end, forwarded from F2 in the cycle it is written
-  wire f2_here = f2_valid && f2_ptr == ptr_reg;
-  wire final_known = f2_here || ue_final;
-  wire [OFF_W-1:0] final_end = f2_here ? f2_end : ue_end;
-  wire final_taken = f2_here ? f2_taken : ue_taken;
-  wire [VA_W-1:0] final_target = f2_here ? f2_target : ue_target;
+  function automatic [PTR_W-1:0] ptr_next;
+    input [PTR_W-1:0] ptr;
+    begin
+      ptr_next = ptr[IDX_W-1:0] == LAST_INDEX ? {~ptr[PTR_W-1], {IDX_W{1'b0}}} : ptr + 1'b1;
+    end
+  endfunction
 
-  assign ue_ptr = ptr_reg;
+  // Final end, direction and target of the block and of the block after it, registered
+  // at take from F2 or the FTQ entry (read at the taken pointer) and then from F2.
+  reg final_valid_reg;
+  reg [OFF_W-1:0] final_end_reg;
+  reg final_taken_reg;
+  reg [VA_W-1:0] final_target_reg;
+  reg next_valid_reg;
+  reg next_exit_reg;
+  reg [VA_W-1:0] next_target_reg;
+
+  wire [PTR_W-1:0] next_ptr = ptr_next(ptr_reg);
+  wire [PTR_W-1:0] take_next_ptr = ptr_next(take_ptr);
+  wire f2_here = f2_valid && f2_ptr == ptr_reg;
+  wire f2_next_here = f2_valid && f2_ptr == next_ptr;
+  wire f2_take_here = f2_valid && f2_ptr == take_ptr;
+  wire f2_take_next = f2_valid && f2_ptr == take_next_ptr;
+  wire f2_exit = f2_taken && f2_end == 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      final_valid_reg <= 1'b0;
+      next_valid_reg  <= 1'b0;
+    end else if (take) begin
+      final_valid_reg <= f2_take_here || ue_final;
+      next_valid_reg  <= (f2_take_next || un_final) && !dropped(take_next_ptr);
+    end else begin
+      if (f2_here) begin
+        final_valid_reg <= 1'b1;
+      end
+      if (dropped(next_ptr)) begin
+        next_valid_reg <= 1'b0;
+      end else if (f2_next_here) begin
+        next_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take ? f2_take_here || ue_final : f2_here) begin
+      final_end_reg <= take && !f2_take_here ? ue_end : f2_end;
+      final_taken_reg <= take && !f2_take_here ? ue_taken : f2_taken;
+      final_target_reg <= take && !f2_take_here ? ue_target : f2_target;
+    end
+    if (take ? f2_take_next || un_final : f2_next_here) begin
+      next_exit_reg   <= take && !f2_take_next ? un_taken && un_end == 0 : f2_exit;
+      next_target_reg <= take && !f2_take_next ? un_target : f2_target;
+    end
+  end
+
+  wire final_known = final_valid_reg;
+  wire [OFF_W-1:0] final_end = final_end_reg;
+  wire final_taken = final_taken_reg;
+  wire [VA_W-1:0] final_target = final_target_reg;
 
   // The next block predicts a straddling transfer at its parcel 0, so a block that keeps
-  // its first half waits for that block's final prediction.
-  wire [PTR_W-1:0] next_ptr = ptr_reg[IDX_W-1:0] == LAST_INDEX ?
-      {~ptr_reg[PTR_W-1], {IDX_W{1'b0}}} : ptr_reg + 1'b1;
-  wire f2_next_here = f2_valid && f2_ptr == next_ptr;
-  wire next_known = f2_next_here || un_final;
-  wire next_exit = f2_next_here ? f2_taken && f2_end == 0 : un_taken && un_end == 0;
-  wire [VA_W-1:0] next_target = f2_next_here ? f2_target : un_target;
+  // its first half waits for that block's final prediction. That prediction is taken
+  // from F2 in the cycle F2 writes it, which is the delivery cycle of a redirect target
+  // at a straddle, so this path from the F2 inputs to the queue write is kept.
+  wire next_known = f2_next_here || next_valid_reg;
+  wire next_exit = f2_next_here ? f2_exit : next_exit_reg;
+  wire [VA_W-1:0] next_target = f2_next_here ? f2_target : next_target_reg;
   wire straddle_kept = dangle_reg && final_end == LAST;
   wire straddle_direct = straddle_cfi_reg == `HF_CFI_BR || straddle_cfi_reg == `HF_CFI_JAL ||
       straddle_cfi_reg == `HF_CFI_CALL;
@@ -306,6 +384,9 @@ module hf_uopc_deliver (
 
   // the exit of a block that starts one parcel in after a straddle was checked with its line
   wire skip_exit = skip_reg && final_taken && final_end == 0;
+
+  reg [UOPS-1:0] keep;
+  reg [CNT_W-1:0] keep_count;
 
   // checks against the final prediction
   wire covered = final_end <= line_end_reg;
@@ -356,9 +437,15 @@ module hf_uopc_deliver (
   wire [OFF_W-1:0] block_end = jump_cut ? line_end_reg : final_end;
   wire block_taken = jump_cut || final_taken;
 
-  // a straddle held in predecode needs this window from the icache
-  wire skip_expected = head_skip || (last_straddle_reg && last_straddle_ptr_reg == ptr_reg);
-  wire straddle_ok = !head_forbid && skip_reg == skip_expected;
+  // A straddle held in predecode needs this window from the icache. Fetch's skip
+  // expectation is taken at take unless the block before leaves the stage in that cycle,
+  // when the stage's own straddle record gives it.
+  reg head_skip_reg;
+  reg forbid_reg;
+  reg decode_busy_reg;
+  reg room_reg;
+  wire skip_expected = head_skip_reg || (last_straddle_reg && last_straddle_ptr_reg == ptr_reg);
+  wire straddle_ok = !forbid_reg && skip_reg == skip_expected;
   wire checks_ok = jump_cut ? jump_known && straddle_ok :
       covered && !bogus && !jump_before && !target_wrong && straddle_ok && !straddle_wrong &&
       !cut_inside;
@@ -367,13 +454,49 @@ module hf_uopc_deliver (
   // and keep it, and its end, direction and target are those F2 wrote the cycle before.
   wire stage_dropped = dropped(ptr_reg);
   wire quiet = !stage_dropped && !fence_hold;
-  wire decided = valid_reg && quiet && final_known && (!straddle_kept || next_known);
-  wire room = {1'b0, queue_count} + {{(7 - CNT_W) {1'b0}}, line_count_reg} <= QUEUE_DEPTH;
+  wire ready = valid_reg && final_known && (!straddle_kept || next_known);
+  wire decided = ready && quiet;
+  wire write_ready = ready && checks_ok && !decode_busy_reg && room_reg;
 
   assign busy = valid_reg;
-  assign pop = decided && checks_ok && !decode_busy && room;
+  assign pop = write_ready && quiet;
   assign fail = decided && !checks_ok;
   assign dangle = straddle_kept;
+
+  // While the stage holds a block, fetch passes no older block to the decoders, so they
+  // only drain and the decoder state of the cycle before is safe to use.
+  reg [CNT_W-1:0] take_count;
+
+  always @* begin : count_line
+    integer j;
+    take_count = {CNT_W{1'b0}};
+    for (j = 0; j < UOPS; j = j + 1) begin
+      take_count = take_count + {{(CNT_W - 1) {1'b0}}, line_mask[j]};
+    end
+  end
+
+  wire [CNT_W-1:0] next_count = take ? take_count : line_count_reg;
+  wire [CNT_W-1:0] written_count = write_ready ? keep_count : {CNT_W{1'b0}};
+  wire [6:0] room_need = {1'b0, queue_count} + {{(7 - CNT_W) {1'b0}}, written_count} +
+      {{(7 - CNT_W) {1'b0}}, next_count};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      decode_busy_reg <= 1'b1;
+      forbid_reg <= 1'b1;
+      room_reg <= 1'b0;
+    end else begin
+      decode_busy_reg <= decode_busy;
+      forbid_reg <= head_forbid;
+      room_reg <= room_need <= QUEUE_DEPTH;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      head_skip_reg <= head_skip && !pop;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
@@ -386,13 +509,7 @@ module hf_uopc_deliver (
   end
 
   always @(posedge clk) begin : load
-    integer j;
-    reg [CNT_W-1:0] count;
     if (take) begin
-      count = {CNT_W{1'b0}};
-      for (j = 0; j < UOPS; j = j + 1) begin
-        count = count + {{(CNT_W - 1) {1'b0}}, line_mask[j]};
-      end
       ptr_reg <= take_ptr;
       base_reg <= take_base;
       exit_end_reg <= exit_end;
@@ -413,15 +530,13 @@ module hf_uopc_deliver (
       alt_end_reg <= alt_end;
       alt_direct_reg <= alt_direct;
       alt_target_reg <= alt_target;
-      line_count_reg <= count;
+      line_count_reg <= take_count;
       straddle_cfi_reg <= line_straddle_cfi;
       straddle_target_reg <= line_straddle_target;
     end
   end
 
   // micro-ops up to the final end, rebuilt with pc, ftq pointer and exit flag
-  reg [ UOPS-1:0] keep;
-  reg [CNT_W-1:0] keep_count;
 
   always @* begin : rebuild
     integer j;
@@ -546,29 +661,39 @@ module hf_uopc_deliver (
   reg [SLOTS-1:0] slot_rvc;
   reg [SLOTS*IMM_W-1:0] slot_imm;
 
+  reg [UOPS-1:0] stage_cfi;
+
+  always @* begin : stage_transfers
+    integer j;
+    reg [OFF_W:0] last;
+    for (j = 0; j < UOPS; j = j + 1) begin
+      last = slot_last(uops_reg[SLOT_W*j+:SLOT_W]);
+      stage_cfi[j] = mask_reg[j] && uops_reg[SLOT_W*j+S_CFI+:CFI_W] != `HF_CFI_NONE && !last[OFF_W];
+    end
+  end
+
+  wire [SLOTS*UOPS-1:0] stage_pick = first_two(stage_cfi);
+
   always @* begin : slot_scan
     integer j;
-    reg [SLOT_W-1:0] slot;
+    integer k;
+    reg pick;
     reg [CFI_W-1:0] kind;
-    reg [OFF_W:0] last;
-    reg [1:0] found;
-    found = 2'd0;
-    slot_valid = {SLOTS{1'b0}};
     slot_off = {SLOTS * OFF_W{1'b0}};
     slot_cfi = {SLOTS * CFI_W{1'b0}};
     slot_rvc = {SLOTS{1'b0}};
     slot_imm = {SLOTS * IMM_W{1'b0}};
-    for (j = 0; j < UOPS; j = j + 1) begin
-      slot = uops_reg[SLOT_W*j+:SLOT_W];
-      kind = slot[S_CFI+:CFI_W];
-      last = slot_last(slot);
-      if (mask_reg[j] && kind != `HF_CFI_NONE && !last[OFF_W] && found != 2'd2) begin
-        slot_valid[found[0]] = 1'b1;
-        slot_off[OFF_W*found[0]+:OFF_W] = slot[S_PARCEL+:OFF_W];
-        slot_cfi[CFI_W*found[0]+:CFI_W] = kind;
-        slot_rvc[found[0]] = slot[S_RVC];
-        slot_imm[IMM_W*found[0]+:IMM_W] = kind <= `HF_CFI_CALL ? slot[S_IMM+:IMM_W] : {IMM_W{1'b0}};
-        found = found + 2'd1;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      slot_valid[k] = |stage_pick[UOPS*k+:UOPS];
+      for (j = 0; j < UOPS; j = j + 1) begin
+        pick = stage_pick[UOPS*k+j];
+        kind = uops_reg[SLOT_W*j+S_CFI+:CFI_W];
+        slot_off[OFF_W*k+:OFF_W] = slot_off[OFF_W*k+:OFF_W] |
+            ({OFF_W{pick}} & uops_reg[SLOT_W*j+S_PARCEL+:OFF_W]);
+        slot_cfi[CFI_W*k+:CFI_W] = slot_cfi[CFI_W*k+:CFI_W] | ({CFI_W{pick}} & kind);
+        slot_rvc[k] = slot_rvc[k] || (pick && uops_reg[SLOT_W*j+S_RVC]);
+        slot_imm[IMM_W*k+:IMM_W] = slot_imm[IMM_W*k+:IMM_W] |
+            ({IMM_W{pick && kind <= `HF_CFI_CALL}} & uops_reg[SLOT_W*j+S_IMM+:IMM_W]);
       end
     end
   end

@@ -141,7 +141,7 @@ module uc_power_bind;
       .ic_reread(u_fetch.u_icache.reread),
       .tlb_lk_valid(u_fetch.u_itlb.lk_valid),
       .stage_valid(uc_busy),
-      .stage_ptr(ue_ptr),
+      .stage_ptr(u_uopc.u_deliver.ptr_reg),
       .uc_pop(uc_pop),
       .pdec_accept(u_pdec.accept),
       .pdec_ptr(fp_ptr),
