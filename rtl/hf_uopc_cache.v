@@ -391,7 +391,7 @@ module hf_uopc_cache (
   reg [WAYS-1:0] read_tail_hot_reg;
   reg read_pair_reg;
   reg read_valid_reg;
-  reg read_filled_reg;
+  reg read_set_filled_reg;
   wire [LINE_W-1:0] way_data[0:WAYS-1];
 
   always @(posedge clk) begin
@@ -414,20 +414,31 @@ module hf_uopc_cache (
     end
   end
 
-  wire read_filled = rd_valid && req_valid_reg && enable && rd_set == fill_set &&
-      |(read_ways & (head_here | tail_here));
+  // The ways are compared in IF2 from registers, because the written ways come late from
+  // the victim choice.
+  wire read_set_filled = rd_valid && req_valid_reg && enable && rd_set == fill_set;
+  reg [WAYS-1:0] read_ways_reg;
+  reg [WAYS-1:0] written_ways_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_valid_reg  <= 1'b0;
-      read_filled_reg <= 1'b0;
+      read_valid_reg <= 1'b0;
+      read_set_filled_reg <= 1'b0;
     end else begin
-      read_valid_reg  <= rd_valid;
-      read_filled_reg <= read_filled;
+      read_valid_reg <= rd_valid;
+      read_set_filled_reg <= read_set_filled;
     end
   end
 
-  wire cmp_valid = read_valid_reg && !read_filled_reg;
+  always @(posedge clk) begin
+    if (read_set_filled) begin
+      read_ways_reg <= read_ways;
+      written_ways_reg <= head_here | tail_here;
+    end
+  end
+
+  wire read_filled = read_set_filled_reg && |(read_ways_reg & written_ways_reg);
+  wire cmp_valid = read_valid_reg && !read_filled;
 
   genvar g;
   generate

@@ -48,11 +48,11 @@ module hf_uopc_fill (
   // D1 cycle that names their block
   reg [LANES-1:0] d2_valid_reg;
   reg [LANES-1:0] d2_named_reg;
-  reg [LANES*UOP_W-1:0] d2_uop_reg;
+  reg [UOP_W-1:0] d2_lane_reg[0:LANES-1];
+  wire [LANES*UOP_W-1:0] d2_uop;
   reg [LANES-1:0] d2_last_reg;
   reg [LANES*OFF_W-1:0] d2_start_reg;
   reg [LANES-1:0] d1_named;
-  reg [LANES-1:0] d2_live;
 
   always @(posedge clk) begin
     if (!rst_n || fence_hold || inv_all) begin
@@ -65,25 +65,37 @@ module hf_uopc_fill (
   always @(posedge clk) begin
     if (|lane_valid) begin
       d2_named_reg <= d1_named;
-      d2_uop_reg   <= lane_uop;
       d2_last_reg  <= lane_last;
       d2_start_reg <= lane_start;
     end
   end
 
+  genvar gd;
+  generate
+    for (gd = 0; gd < LANES; gd = gd + 1) begin : g_d2
+      always @(posedge clk) begin
+        if (|lane_valid) begin
+          d2_lane_reg[gd] <= lane_uop[UOP_W*gd+:UOP_W];
+        end
+      end
+
+      assign d2_uop[UOP_W*gd+:UOP_W] = d2_lane_reg[gd];
+    end
+  endgenerate
+
   // lanes of this group by block: a prefix continuing or starting one block, then one new block
   wire [PTR_W-1:0] lane_ptr[0:LANES-1];
   wire [SLOT_W-1:0] lane_slot[0:LANES-1];
   wire [LANES-1:0] unused_lane;
-  reg [LANES-1:0] in_first;
-  reg [LANES-1:0] in_second;
-  reg second_any;
+  reg [LANES-1:0] held_first;
+  reg [LANES-1:0] held_second;
+  reg second_held;
   reg [3:0] second_lo;
 
   genvar gl;
   generate
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
-      wire [UOP_W-1:0] uop = d2_uop_reg[UOP_W*gl+:UOP_W];
+      wire [UOP_W-1:0] uop = d2_uop[UOP_W*gl+:UOP_W];
 
       // stored form: window parcel, then the micro-op without pc, ftq and pred_taken
       assign lane_ptr[gl] = uop[FTQ_LSB+:PTR_W];
@@ -98,30 +110,35 @@ module hf_uopc_fill (
     integer k;
     for (k = 0; k < LANES; k = k + 1) begin
       d1_named[k] = rd_valid && lane_uop[UOP_W*k+FTQ_LSB+:PTR_W] == rd_ptr;
-      d2_live[k]  = d2_valid_reg[k] && !dropped(lane_ptr[k]);
     end
   end
 
   always @* begin : split
     integer k;
-    in_first   = {LANES{1'b0}};
-    in_second  = {LANES{1'b0}};
-    second_any = 1'b0;
-    second_lo  = LANES[3:0];
+    held_first  = {LANES{1'b0}};
+    held_second = {LANES{1'b0}};
+    second_held = 1'b0;
+    second_lo   = LANES[3:0];
     for (k = 0; k < LANES; k = k + 1) begin
-      if (d2_live[k] && lane_ptr[k] == lane_ptr[0]) begin
-        in_first[k] = 1'b1;
-      end else if (d2_live[k]) begin
-        in_second[k] = 1'b1;
-        if (!second_any) begin
+      if (d2_valid_reg[k] && lane_ptr[k] == lane_ptr[0]) begin
+        held_first[k] = 1'b1;
+      end else if (d2_valid_reg[k]) begin
+        held_second[k] = 1'b1;
+        if (!second_held) begin
           second_lo = k[3:0];
         end
-        second_any = 1'b1;
+        second_held = 1'b1;
       end
     end
   end
 
-  wire first_any = d2_live[0];
+  // a redirect of the D2 cycle drops a block's lanes, and the second block with the first
+  wire first_drop = dropped(lane_ptr[0]);
+  wire second_drop = dropped(lane_ptr[second_lo[2:0]]);
+  wire first_any = d2_valid_reg[0] && !first_drop;
+  wire second_any = second_held && !second_drop;
+  wire [LANES-1:0] in_first = first_drop ? {LANES{1'b0}} : held_first;
+  wire [LANES-1:0] in_second = second_drop ? {LANES{1'b0}} : held_second;
   wire first_last = |(in_first & d2_last_reg);
   wire second_last = |(in_second & d2_last_reg);
 
@@ -275,22 +292,22 @@ module hf_uopc_fill (
       if (seg_new[c]) begin
         first_start   = d2_start_reg[OFF_W*seg_lo[c]+:OFF_W];
         start_next[c] = first_start;
-        base_next[c]  = d2_uop_reg[UOP_W*seg_lo[c]+`HF_WIN_OFF_W+:BASE_W];
-        skip_next[c]  = d2_uop_reg[UOP_W*seg_lo[c]+1+:OFF_W] != first_start;
+        base_next[c]  = d2_uop[UOP_W*seg_lo[c]+`HF_WIN_OFF_W+:BASE_W];
+        skip_next[c]  = d2_uop[UOP_W*seg_lo[c]+1+:OFF_W] != first_start;
       end
       first_count = count_next[c];
       for (k = 0; k < LANES; k = k + 1) begin
         if (seg_lanes[c][k]) begin
           position = first_count + k[CNT_W-1:0] - {1'b0, seg_lo[c]};
-          parcel = d2_uop_reg[UOP_W*k+1+:OFF_W];
-          last_parcel = {1'b0, parcel} + {4'd0, !d2_uop_reg[UOP_W*k+`HF_UOP_RVC]};
-          kind = d2_uop_reg[UOP_W*k+`HF_UOP_CFI_LSB+:CFI_W];
+          parcel = d2_uop[UOP_W*k+1+:OFF_W];
+          last_parcel = {1'b0, parcel} + {4'd0, !d2_uop[UOP_W*k+`HF_UOP_RVC]};
+          kind = d2_uop[UOP_W*k+`HF_UOP_CFI_LSB+:CFI_W];
           for (j = 0; j < SLOTS; j = j + 1) begin
             if (position == j[CNT_W-1:0]) begin
               uops_next[c][SLOT_W*j+:SLOT_W] = lane_slot[k];
             end
           end
-          if (position == SLOTS[CNT_W-1:0] || d2_uop_reg[UOP_W*k+`HF_UOP_XCPT]) begin
+          if (position == SLOTS[CNT_W-1:0] || d2_uop[UOP_W*k+`HF_UOP_XCPT]) begin
             bad_next[c] = 1'b1;
           end
           count_next[c] = position + 1'b1;
