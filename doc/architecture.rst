@@ -579,14 +579,17 @@ Cycle   Micro-op cache hit
         are registered. The ITLB and the icache stay idle
 2       IF1: micro-op cache data read
 3       IF2: full tag check, hand-over to the delivery stage. F2 of N
-        writes its FTQ entry
-4       U: final end read from the FTQ, checks, micro-op queue write
+        writes its FTQ entry and is registered in the delivery stage
+4       U: checks from the stage's registers, micro-op queue write
 5       First micro-op of N at rename
 ======  ====================================================================
 
 The delivery stage cannot write the queue before cycle 4, because N's final
-end is written at F2 in cycle 3. ``make test-top`` measures this path in
-``lat_uc_straddle`` and ``lat_uc_hit``.
+end is written at F2 in cycle 3. A block that keeps the first half of a
+32-bit instruction at parcel 15 also needs the next block's prediction, which
+F2 writes in cycle 4, so the stage takes it from F2 in that cycle.
+``make test-top`` measures this path in ``lat_uc_straddle`` and
+``lat_uc_hit``.
 
 Every fetched block is held in a four-entry fetch buffer until it is
 delivered, so a block that misses, waits for a walk or reads the wrong way is

@@ -945,3 +945,36 @@ below is in the document. No RTL of E exists yet.
      - low
      - SIZES exists in both builds, with its value for each.
      - Not built
+
+Micro-op cache restaging
+------------------------
+
+A plan for the timing budget registers the decoded lanes in the fill unit
+before collection, registers the fill request in the cache before the
+victim choice and the writes, and gives the delivery stage registered final
+facts and decoder state. The plan was read by a reviewer with no part in
+it, who worked the redirect, fence and back-to-back cases through it
+without simulation. The fill changes showed no fault. U1 is fixed in the
+RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - A backend redirect to a block whose line keeps the first half of a
+       32-bit instruction at parcel 15 waits for the next block's final
+       prediction, which F2 writes in cycle 4. Loading it into a register
+       first delivers the block in cycle 5, and rename sees it in cycle 6.
+     - high
+     - The next block's end, direction and target are still taken from F2
+       in the cycle F2 writes them, besides the register. The path from the
+       F2 inputs to the queue write is a stated timing exception of
+       ``hf_uopc_deliver``.
+     - ``test-top`` (lat_uc_straddle and lat_uc_hit keep 5 cycles; it
+       was not checked that their redirects include this case)

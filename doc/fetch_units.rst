@@ -601,15 +601,25 @@ since the lookup) marks the fetch-buffer entry uncacheable and the block is
 issued again through the icache. The data macros leave a read undefined when
 the same row is written in that cycle, so a read of a way and set that a fill
 writes in the IF1 cycle sets a flag that fails the compare in the same way.
-The flag is set by any fill request of that set and way, also one that a
-redirect of the same cycle cancels, to keep the late redirect off it.
+The flag is set by any fill in its write cycle to that set and way, also one
+that a redirect of the same cycle cancels, to keep the late redirect off it.
 
 The delivery stage holds the head block of the fetch buffer, which is not
-popped until the stage writes the queue. It reads the block's final end,
-direction and target from the FTQ, or from F2 in the cycle F2 writes them, and
+popped until the stage writes the queue. It keeps the block's final end,
+direction and target in registers, loaded in the take cycle from F2 when F2
+writes the block in that cycle and otherwise from the FTQ entry read at the
+taken pointer (``ue_*``), and later from F2 when it writes the block. It
 delivers when the block is final, no fence is present, no redirect drops the
-block, the decoders, predecode and the fetch output queue are empty, and the
-queue has room for the whole line. It writes up to 16 micro-ops into the queue
+block, the decoders, predecode and the fetch output queue were empty in the
+cycle before, and the queue had room for the whole line in the cycle before,
+counting the micro-ops the stage wrote then. While the stage holds a block,
+fetch passes no older block to the output queue, so the decoders only drain
+and their state of the cycle before is safe to use. The skip expectation of
+the block is registered at take, from ``head_skip`` of fetch or, when the
+block before leaves the stage in the take cycle, from the stage's own
+straddle record. A block whose F2 write comes while it waits is therefore
+delivered one cycle after that write, and a block behind icache blocks one
+cycle after the decoders empty. It writes up to 16 micro-ops into the queue
 in one cycle and, one cycle later, the first two control transfers into the
 FTQ through the predecode write-back port. IF2 adds the exit targets for the
 end that fetch saw and for the first two control transfers of the line, which
@@ -716,8 +726,13 @@ cleared by a fence, by the next delivery and by a redirect that discards or
 names the next block.
 
 A block that keeps the first half waits in the delivery stage until the next
-FTQ entry is allocated and final (``un_final``, or F2 in the cycle it writes
-that entry). The delivery checks then include the next block's parcel 0: a
+FTQ entry is allocated and final (``un_final`` at take, or F2). The next
+block's end, direction and target are registered like the block's own, and
+are also taken from F2 in the cycle it writes them, because after a backend
+redirect to such a block that is the delivery cycle (cycle 4). This path from
+the F2 inputs to the queue write is the one timing exception of
+``hf_uopc_deliver``. A redirect that drops the next block clears its
+register. The delivery checks then include the next block's parcel 0: a
 taken end there needs a control transfer with the predicted target, and a
 ``JAL`` or ``CALL`` needs a taken end there. The micro-op's ``pred_taken`` is
 set when the next block ends at parcel 0 taken.
@@ -725,14 +740,18 @@ set when the next block ends at parcel 0 taken.
 Fill
 ~~~~
 
-Two collectors take the decoded lanes of D1. A D1 group holds at most two
-blocks, the rest of one block and the start of the next. The instruction
+Two collectors take the decoded lanes of D1, which ``hf_uopc_fill`` first
+registers at the end of D1 (D2) together with a flag per lane for a redirect
+of the D1 cycle that names its block. A D1 group holds at most two blocks,
+the rest of one block and the start of the next. The instruction
 buffer marks the last lane of each block and gives each lane its block's
 start parcel. A block that finds no free collector, contains a fault
 micro-op, or is named or discarded by a redirect while collected is not
 filled. Lanes of other blocks are collected in a redirect cycle too, because
-they still reach the queue. A finished collector writes in the next cycle,
-one per cycle. A collector whose block ends without a marked last lane (its
+they still reach the queue. A finished collector sends its block in the next
+cycle, one per cycle. The cache registers the request and writes the line in
+the cycle after it (the write cycle), so a redirect, fence or invalidate in
+either cycle cancels the fill. A collector whose block ends without a marked last lane (its
 end was cut after it was issued) is freed when the next block starts.
 
 The victim for a fill is chosen in the set of the block: lines of the same
@@ -741,9 +760,10 @@ then the way of a round-robin pointer that advances on every fill that
 evicted a valid line. A two-way block takes two ways. Evicting one way of a
 pair invalidates its partner.
 
-``fence_hold`` clears the collectors and the delivery stage, and the
-invalidate cycle clears every valid bit, so nothing decoded before a fence
-is filled after it.
+``fence_hold`` clears the D2 lanes, the collectors, a registered fill
+request and the delivery stage, and the invalidate cycle clears every valid
+bit and the same registers, so nothing decoded before a fence is filled
+after it.
 
 Power
 ~~~~~

@@ -757,6 +757,92 @@ input to an output (``lk_pair_way`` has -901.5 ps of setup slack at the BC
 corner), which the same
 earlier address would remove.
 
+Restaging of the micro-op cache units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three units were synthesized alone again on commit e1b3d29 and after
+the changes below (``make synth-hf_uopc_cache`` on commits 3bbb6fc, 0b98441
+and ac4c1eb, ``make synth-hf_uopc_deliver`` on commit 86c556d, ``make
+synth-hf_uopc_fill`` on commit 86c556d). The RTL of ``hf_uopc_deliver`` and
+``hf_uopc_fill`` at e1b3d29 is that of 82c7ce2, so their before figures
+are those of the table above. Figures are WC setup unless named, in ps:
+
+=================================  ===========  ===========  ===========  ===========
+Figure                             e1b3d29      3bbb6fc      0b98441      ac4c1eb
+=================================  ===========  ===========  ===========  ===========
+``hf_uopc_cache`` cells            79,680       82,108       79,595       70,132
+Worst slack                        -1,776.5     -1,478.8     -1,128.9     -1,119.9
+Total negative slack               -17,416,736  -3,263,846   -31,728      -10,726
+Worst slack, BC                    -843.6       -890.4       -739.6       -736.2
+Worst hold slack, BC               -1.7         3.4          3.4          3.4
+=================================  ===========  ===========  ===========  ===========
+
+The worst path on e1b3d29 spent 1,843 ps driving the set bits of the fill
+address from the input port into the 32-to-1 selects of the six ways' tag
+state, before the same-block compare, the victim choice and the macro write
+enables. The fill request is now registered in the cache and the fill is
+done from the register in the next cycle, and the request register also
+holds the set as a one-hot vector, the partial tag and the translation
+context, so the tag state of the set is selected by AND-OR and ``priv`` and
+``satp`` no longer reach the write enables. The read-filled flag compares
+the ways read with the ways written, and the line select after the macros
+is one-hot. A query of the netlists after the same electrical repair
+(reset paths excluded) splits the worst WC slack by path class:
+
+=========================  ==============  ==============  ==============
+Path class                 3bbb6fc         0b98441         ac4c1eb
+=========================  ==============  ==============  ==============
+Flop to flop or macro      -202.7 (3,885)  +828.1          +845.9
+Input to flop or macro     -523.1          -194.5 (1)      -208.0 (1)
+Flop or macro to output    -232.5 (1,345)  -125.0 (1,387)  -107.8 (9)
+Input to output            -1,478.8 (11)   -1,128.9 (11)   -1,119.9 (11)
+=========================  ==============  ==============  ==============
+
+On ac4c1eb the failing endpoints (in parentheses) are the nine outputs of
+the IF0 lookup, whose compare of the partial tags runs from ``lk_va``,
+``priv`` and ``satp`` to ``lk_hit`` and the ways in the same cycle, and the
+read-filled flag, whose way compare followed the victim choice. The IF2
+outputs formed from the macro read data meet. Hold is met at WC in all four
+runs (+38.9 ps on ac4c1eb). The lookup needs its address one
+cycle before IF0, or its result registered in the cache with the IF1 choice
+of ``hf_fetch`` made from that register. Both change the fetch pipeline and
+are not built, and the tag state stays in flops until then. The one-hot line
+select also removed 9,463 cells of way multiplexers.
+
+``hf_uopc_deliver`` on 86c556d has 21,055 cells, a worst slack of -831.6 ps
+(total -26,002.8 ps, against -1,033.9 and -50,351.8) and -406.7 ps at BC,
+with hold met (+23.1 ps WC, +22.5 ps BC). Flop-to-flop paths have
++1,144.6 ps and input-to-flop paths +625.2 ps. Every failing endpoint is an
+output reached from one of two input groups, which are the timing
+exceptions of the unit:
+
+========================  ==========  ========  ====================================
+Inputs                    Worst (ps)  Failing   Reason
+========================  ==========  ========  ====================================
+``f2_*``                  -831.6      39        A block that keeps the first half of
+                                                a straddling instruction is checked
+                                                against the next block's F2 result in
+                                                the cycle F2 writes it, which after a
+                                                backend redirect is cycle 4, the
+                                                delivery cycle of the 5-cycle target
+``rd_*``, ``fence_hold``  -704.2      23        The drop and the fence clear ``pop``
+                                                and ``fail`` in their own cycle,
+                                                because fetch keeps its record of the
+                                                last delivered block from ``pop``
+========================  ==========  ========  ====================================
+
+Flop-to-output paths fail only through the same cones (-473.4 ps from
+``ptr_reg``, the pointer compared with ``f2_ptr`` and ``rd_ptr``).
+
+``hf_uopc_fill`` registers the decoded lanes before collection, so the
+decoders' outputs end at a register instead of running through the
+collector choice, which failed by 543.1 ps in run 5. Alone on 312e933 it
+has 63,935 cells (57,735 on 82c7ce2) and meets at both corners: +233.0 ps
+at WC (+196.6 ps before), +436.0 ps at BC, hold +35.3 ps at WC and
++27.4 ps at BC. Its worst path now starts at the drop broadcast and ends at
+a collector slot. The added cells are the 1,096 flops of the lane register
+with their enables.
+
 Prediction-side unit runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
