@@ -763,7 +763,7 @@ Restaging of the micro-op cache units
 The three units were synthesized alone again on commit e1b3d29 and after
 the changes below (``make synth-hf_uopc_cache`` on commits 3bbb6fc, 0b98441
 and ac4c1eb, ``make synth-hf_uopc_deliver`` on commit 86c556d, ``make
-synth-hf_uopc_fill`` on commit 86c556d). The RTL of ``hf_uopc_deliver`` and
+synth-hf_uopc_fill`` on commit 312e933). The RTL of ``hf_uopc_deliver`` and
 ``hf_uopc_fill`` at e1b3d29 is that of 82c7ce2, so their before figures
 are those of the table above. Figures are WC setup unless named, in ps:
 
@@ -793,7 +793,7 @@ is one-hot. A query of the netlists after the same electrical repair
 Path class                 3bbb6fc         0b98441         ac4c1eb
 =========================  ==============  ==============  ==============
 Flop to flop or macro      -202.7 (3,885)  +828.1          +845.9
-Input to flop or macro     -523.1          -194.5 (1)      -208.0 (1)
+Input to flop or macro     -523.1 (11,128) -194.5 (1)      -208.0 (1)
 Flop or macro to output    -232.5 (1,345)  -125.0 (1,387)  -107.8 (9)
 Input to output            -1,478.8 (11)   -1,128.9 (11)   -1,119.9 (11)
 =========================  ==============  ==============  ==============
