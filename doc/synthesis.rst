@@ -789,14 +789,14 @@ the ways read with the ways written, and the line select after the macros
 is one-hot. A query of the netlists after the same electrical repair
 (reset paths excluded) splits the worst WC slack by path class:
 
-=========================  ==============  ==============  ==============
-Path class                 3bbb6fc         0b98441         ac4c1eb
-=========================  ==============  ==============  ==============
-Flop to flop or macro      -202.7 (3,885)  +828.1          +845.9
-Input to flop or macro     -523.1 (11,128) -194.5 (1)      -208.0 (1)
-Flop or macro to output    -232.5 (1,345)  -125.0 (1,387)  -107.8 (9)
-Input to output            -1,478.8 (11)   -1,128.9 (11)   -1,119.9 (11)
-=========================  ==============  ==============  ==============
+=========================  ================  ================  ================
+Path class                 3bbb6fc           0b98441           ac4c1eb
+=========================  ================  ================  ================
+Flop to flop or macro      -202.7 (3,885)    +828.1            +845.9
+Input to flop or macro     -523.1 (11,128)   -194.5 (1)        -208.0 (1)
+Flop or macro to output    -232.5 (1,345)    -125.0 (1,387)    -107.8 (9)
+Input to output            -1,478.8 (11)     -1,128.9 (11)     -1,119.9 (11)
+=========================  ================  ================  ================
 
 On ac4c1eb the failing endpoints (in parentheses) are the nine outputs of
 the IF0 lookup, whose compare of the partial tags runs from ``lk_va``,
