@@ -761,21 +761,21 @@ Restaging of the micro-op cache units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The three units were synthesized alone again on commit e1b3d29 and after
-the changes below (``make synth-hf_uopc_cache`` on commits 3bbb6fc, 0b98441
-and ac4c1eb, ``make synth-hf_uopc_deliver`` on commit 86c556d, ``make
+the changes below (``make synth-hf_uopc_cache`` on commits 3bbb6fc, 0b98441,
+ac4c1eb and 312e933, ``make synth-hf_uopc_deliver`` on commit 86c556d, ``make
 synth-hf_uopc_fill`` on commit 312e933). The RTL of ``hf_uopc_deliver`` and
 ``hf_uopc_fill`` at e1b3d29 is that of 82c7ce2, so their before figures
 are those of the table above. Figures are WC setup unless named, in ps:
 
-=================================  ===========  ===========  ===========  ===========
-Figure                             e1b3d29      3bbb6fc      0b98441      ac4c1eb
-=================================  ===========  ===========  ===========  ===========
-``hf_uopc_cache`` cells            79,680       82,108       79,595       70,132
-Worst slack                        -1,776.5     -1,478.8     -1,128.9     -1,119.9
-Total negative slack               -17,416,736  -3,263,846   -31,728      -10,726
-Worst slack, BC                    -843.6       -890.4       -739.6       -736.2
-Worst hold slack, BC               -1.7         3.4          3.4          3.4
-=================================  ===========  ===========  ===========  ===========
+=========================  ===========  ===========  ===========  ===========  ===========
+Figure                     e1b3d29      3bbb6fc      0b98441      ac4c1eb      312e933
+=========================  ===========  ===========  ===========  ===========  ===========
+``hf_uopc_cache`` cells    79,680       82,108       79,595       70,132       70,956
+Worst slack                -1,776.5     -1,478.8     -1,128.9     -1,119.9     -1,141.0
+Total negative slack       -17,416,736  -3,263,846   -31,728      -10,726      -14,273
+Worst slack, BC            -843.6       -890.4       -739.6       -736.2       -739.8
+Worst hold slack, BC       -1.7         3.4          3.4          3.4          3.4
+=========================  ===========  ===========  ===========  ===========  ===========
 
 The worst path on e1b3d29 spent 1,843 ps driving the set bits of the fill
 address from the input port into the 32-to-1 selects of the six ways' tag
@@ -789,21 +789,24 @@ the ways read with the ways written, and the line select after the macros
 is one-hot. A query of the netlists after the same electrical repair
 (reset paths excluded) splits the worst WC slack by path class:
 
-=========================  ================  ================  ================
-Path class                 3bbb6fc           0b98441           ac4c1eb
-=========================  ================  ================  ================
-Flop to flop or macro      -202.7 (3,885)    +828.1            +845.9
-Input to flop or macro     -523.1 (11,128)   -194.5 (1)        -208.0 (1)
-Flop or macro to output    -232.5 (1,345)    -125.0 (1,387)    -107.8 (9)
-Input to output            -1,478.8 (11)     -1,128.9 (11)     -1,119.9 (11)
-=========================  ================  ================  ================
+=========================  ================  ================  ================  ================
+Path class                 3bbb6fc           0b98441           ac4c1eb           312e933
+=========================  ================  ================  ================  ================
+Flop to flop or macro      -202.7 (3,885)    +828.1            +845.9            +871.8
+Input to flop or macro     -523.1 (11,128)   -194.5 (1)        -208.0 (1)        -298.8 (13)
+Flop or macro to output    -232.5 (1,345)    -125.0 (1,387)    -107.8 (9)        -135.0 (10)
+Input to output            -1,478.8 (11)     -1,128.9 (11)     -1,119.9 (11)     -1,141.0 (11)
+=========================  ================  ================  ================  ================
 
 On ac4c1eb the failing endpoints (in parentheses) are the nine outputs of
 the IF0 lookup, whose compare of the partial tags runs from ``lk_va``,
 ``priv`` and ``satp`` to ``lk_hit`` and the ways in the same cycle, and the
 read-filled flag, whose way compare followed the victim choice. The IF2
-outputs formed from the macro read data meet. Hold is met at WC in all four
-runs (+38.9 ps on ac4c1eb). The lookup needs its address one
+outputs formed from the macro read data meet. On 312e933 the way compare of
+the read-filled flag moved to IF2, but its registers load on the set compare
+of ``rd_set``, and the mapped netlist runs that input through the victim
+choice into them (13 endpoints). Loading them on enables formed from flops
+only is not done. Hold is met at WC in all five runs (+39.1 ps on 312e933). The lookup needs its address one
 cycle before IF0, or its result registered in the cache with the IF1 choice
 of ``hf_fetch`` made from that register. Both change the fetch pipeline and
 are not built, and the tag state stays in flops until then. The one-hot line
