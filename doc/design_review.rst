@@ -972,8 +972,8 @@ A plan let F0 keep the calls and returns of the blocks in F1 and F2, so that
 a micro-BTB return close to its call takes the call's return address. Its
 author worked cases SR1 to SR3 through it before the RTL was written. A
 reviewer with no part in it read the plan while the RTL was being written
-and reported T27 to T30, which came after the RTL and are not fixed except
-T29. Case SR1 replaces the fix of PT1, and SR2 narrows that of PT3.
+and reported T27 to T30, which came after the RTL. T27 to T29 were fixed
+later. Case SR1 replaces the fix of PT1, and SR2 narrows that of PT3.
 
 .. list-table::
    :header-rows: 1
@@ -1018,19 +1018,19 @@ T29. Case SR1 replaces the fix of PT1, and SR2 narrows that of PT3.
        bits but not the exit kind, so F0 records no push for it and a leaf
        return right after it is overridden on every call.
      - medium
-     - Not fixed. The stack operation recorded at F0 should join the F2
-       override compare, or at least the flag compare that rewrites the
-       entry.
-     - Not covered (README known issues)
+     - The return-stack operation of the exit (push for a taken call, pop
+       for a taken return) joins the F2 override compare, so the stale entry
+       is overridden and rewritten once.
+     - ``test-top`` (smc_call, no override in the rate window after the
+       patch)
    * - T28
      - A return whose target F0 takes from a stage or the stack top still
        sends the icache way stored for the entry's own target, so a leaf
        called from two sites whose return lines lie in different ways pays
        a reread on the icache path.
      - medium
-     - Not fixed. No FTQ way should be sent for such a block, so fetch uses
-       its set way table.
-     - Not covered (README known issues)
+     - F0 sends no way for such a block, so fetch uses its set way table.
+     - ``test-top`` (ret_way, no icache way reread in the rate window)
    * - T29
      - The interface specification, section Micro-BTB, still gave the
        earlier rule for a return close to its call.
@@ -1045,6 +1045,41 @@ T29. Case SR1 replaces the fix of PT1, and SR2 narrows that of PT3.
      - Not changed. The override term is redundant with the registered
        flags and can be replaced by the registered override-pending flag.
      - ``make synth-hf_bpu`` not run on this change
+
+Prediction side for the unit budget
+-----------------------------------
+
+hf_ghist registers the override decision and the F2 bits and applies a
+recovery in the cycle after its arrival, and ITTAGE selects its provider in
+F1 with the BTB base joined in ``hf_bpu_pred``. The text of these changes was
+read by a reviewer with no part in it after the RTL was written, without the
+RTL. The case below is the one fault reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P10
+     - F2 decides to override B in c+2, and in c+3 an early redirect of an
+       older block A wins over the override. hf_ghist acts on its registered
+       override in c+3 while A's recovery is addressed, and the text did not
+       say which restore wins, so A's restore could build on B's history.
+     - medium
+     - No change to the RTL. The override's writes in c+3 are replaced in
+       c+4, whose restore takes its base from A's checkpoint row and head
+       copy (or the commit copy), never from the registers the override
+       wrote, and the buffer bits written in c+3 lie at or above A's
+       restored head. An early redirect in c+2 already stops the decision,
+       and a backend arrival in c+2 drops it through ``rec_pend_reg``. The
+       text now says so.
+     - ``test-ghist-smoke`` (overrides fired in a redirect cycle and
+       redirects in the broadcast cycle, fold invariant and model checks);
+       no top-level directed test places the two in one cycle
 
 Build E and its loop buffer
 ---------------------------
@@ -1105,3 +1140,36 @@ below is in the document. No RTL of E exists yet.
        captured at its head. Only a fresh body refuses a trigger with its
        own tail.
      - ``make test-lbuf-smoke`` (both cases), ``make test-lbuf`` (fresh)
+
+Micro-op cache restaging
+------------------------
+
+A plan for the timing budget registers the decoded lanes in the fill unit
+before collection, registers the fill request in the cache before the
+victim choice and the writes, and gives the delivery stage registered final
+facts and decoder state. The plan was read by a reviewer with no part in
+it, who worked the redirect, fence and back-to-back cases through it
+without simulation. The fill changes showed no fault. U1 is fixed in the
+RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - A backend redirect to a block whose line keeps the first half of a
+       32-bit instruction at parcel 15 waits for the next block's final
+       prediction, which F2 writes in cycle 4. Loading it into a register
+       first delivers the block in cycle 5, and rename sees it in cycle 6.
+     - high
+     - The next block's end, direction and target are still taken from F2
+       in the cycle F2 writes them, besides the register. The path from the
+       F2 inputs to the queue write is a stated timing exception of
+       ``hf_uopc_deliver``.
+     - ``test-top`` (lat_uc_straddle and lat_uc_hit keep 5 cycles; it
+       was not checked that their redirects include this case)

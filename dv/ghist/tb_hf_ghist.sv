@@ -18,7 +18,7 @@ module tb_hf_ghist;
   bit [1:0] spec_bits = 0;
   bit spec_taken = 0;
   bit spec_pathbit = 0;
-  bit ovr_valid = 0;
+  bit ovr_fire = 0;
   bit [1:0] ovr_cnt = 0;
   bit [1:0] ovr_bits = 0;
   bit ovr_taken = 0;
@@ -65,6 +65,10 @@ module tb_hf_ghist;
   block_t live[$];
   bit [6:0] next_ptr;
   int last_rec = -10;
+  bit ovr_armed = 0;
+  bit ovr_dropped = 0;
+  outcome_t ovr_armed_o;
+  bit issued[int];
   int errors = 0;
   int checks = 0;
   int counts[string];
@@ -141,7 +145,7 @@ module tb_hf_ghist;
       @(negedge clk);
       cycle++;
       spec_valid = 0;
-      ovr_valid  = 0;
+      ovr_fire   = 0;
       rec_valid  = 0;
       cm_valid   = 0;
 
@@ -185,13 +189,18 @@ module tb_hf_ghist;
         end
       end
 
-      // override of the block issued three cycles ago
+      // override of the block issued three cycles ago, fired at F2 in the cycle before
       foreach (live[i]) if (live[i].spec_cycle == cycle - 3) victim = i;
-      if (!do_rec && cycle - last_rec > 1 && victim >= 0 && $urandom_range(99) < 25) begin
-        o = pick();
+      // a redirect of the broadcast cycle or of the cycle before wins over the override
+      if (ovr_armed && (do_rec || ovr_dropped)) begin
+        ovr_armed = 0;
+        counts["ovr_lost"]++;
+      end
+      if (ovr_armed) begin
+        if (victim < 0) $fatal(1, "override armed without a block at F2");
+        o = ovr_armed_o;
         do_ovr = 1;
-        ovr_valid = 1;
-        {ovr_cnt, ovr_bits, ovr_taken, ovr_pathbit} = {o.cnt, o.bits, o.taken, o.pathbit};
+        ovr_armed = 0;
         spec_hist = live[victim].hist;
         spec_path = live[victim].path;
         shift_in(spec_hist, spec_path, o);
@@ -227,6 +236,7 @@ module tb_hf_ghist;
         b.path = spec_path;
         live.push_back(b);
         spec_valid = 1;
+        issued[cycle] = 1;
         spec_ptr = next_ptr;
         {spec_cnt, spec_bits, spec_taken, spec_pathbit} = {o.cnt, o.bits, o.taken, o.pathbit};
         shift_in(spec_hist, spec_path, o);
@@ -243,7 +253,7 @@ module tb_hf_ghist;
             rec_ptr,
             rec_cnt,
             rec_bits,
-            ovr_valid,
+            do_ovr,
             ovr_cnt,
             ovr_bits,
             spec_valid,
@@ -256,9 +266,25 @@ module tb_hf_ghist;
             live.size()
         );
 
-      // outputs follow the override combinationally
       #1;
       if (!do_rec) check_outputs(vis_hist, vis_path);
+
+      // The block issued two cycles ago reaches F2 and may be overridden in the next cycle. An
+      // override fired in a redirect cycle is dropped by that redirect.
+      if (!do_ovr && $urandom_range(99) < 25) begin
+        automatic bit at_f2 = 0;
+        foreach (live[i]) if (live[i].spec_cycle == cycle - 2) at_f2 = 1;
+        if (do_rec) at_f2 = issued.exists(cycle - 2);
+        if (at_f2) begin
+          ovr_armed = 1;
+          ovr_dropped = do_rec;
+          ovr_armed_o = pick();
+          ovr_fire = 1;
+          {ovr_cnt, ovr_bits, ovr_taken, ovr_pathbit} = {
+            ovr_armed_o.cnt, ovr_armed_o.bits, ovr_armed_o.taken, ovr_armed_o.pathbit
+          };
+        end
+      end
 
       if (cycle > WATCHDOG) begin
         $display("FAIL tb_hf_ghist: watchdog");
@@ -266,8 +292,9 @@ module tb_hf_ghist;
       end
     end
 
-    $display("tb_hf_ghist: %0d checks, %0d spec, %0d override, %0d redirect, %0d commit", checks,
-             counts["spec"], counts["ovr"], counts["rec"], counts["cm"]);
+    $display(
+        "tb_hf_ghist: %0d checks, %0d spec, %0d override, %0d lost to a redirect, %0d redirect, %0d commit",
+        checks, counts["spec"], counts["ovr"], counts["ovr_lost"], counts["rec"], counts["cm"]);
     if (errors == 0) begin
       $display("PASS tb_hf_ghist");
       $finish;
