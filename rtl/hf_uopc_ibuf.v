@@ -47,23 +47,12 @@ module hf_uopc_ibuf (
   localparam INSN_W = `HF_INSN_W;
   localparam XC_W = `HF_XC_W;
   localparam LAST = PARCELS - 1;
+  localparam RANK_W = OFF_W;
+  localparam NUM_W = OFF_W + 1;
 
   wire unused_pd_offset = pd_pc[0];
 
   `include "hf_ftq_ptr.vh"
-
-  `include "hf_ftq_drop.vh"
-
-  function [4:0] count_ones;
-    input [PARCELS-1:0] bits;
-    integer b;
-    begin
-      count_ones = 5'd0;
-      for (b = 0; b < PARCELS; b = b + 1) begin
-        count_ones = count_ones + {4'd0, bits[b]};
-      end
-    end
-  endfunction
 
   // parcels at or before the end
   function [PARCELS-1:0] up_to;
@@ -77,6 +66,16 @@ module hf_uopc_ibuf (
     end
   endfunction
 
+  // the late redirect valid enters after the pointer compare
+  function drop_by;
+    input older_than_named;
+    input same_as_named;
+    begin
+      drop_by = rd_valid && (rd_all || older_than_named ||
+                             (same_as_named && (rd_flush_self || !rd_keep)));
+    end
+  endfunction
+
   // block entries, contiguous from the head
   reg [SLOT_W-1:0] head_reg;
   reg [DEPTH-1:0] valid_reg;
@@ -84,6 +83,9 @@ module hf_uopc_ibuf (
   reg [BASE_W-1:0] base_reg[0:DEPTH-1];
   reg [OFF_W-1:0] start_reg[0:DEPTH-1];
   reg [PARCELS-1:0] rem_reg[0:DEPTH-1];
+  reg [PARCELS*RANK_W-1:0] rank_reg[0:DEPTH-1];
+  reg [NUM_W-1:0] total_reg[0:DEPTH-1];
+  reg [NUM_W-1:0] issued_reg[0:DEPTH-1];
   reg [PARCELS*INSN_W-1:0] insn_reg[0:DEPTH-1];
   reg [PARCELS-1:0] fault_reg[0:DEPTH-1];
   reg [XC_W-1:0] cause_reg[0:DEPTH-1];
@@ -108,69 +110,100 @@ module hf_uopc_ibuf (
   wire write = pd_valid && pd_ready && !fence_hold;
   wire [SLOT_W-1:0] tail = head_reg + count[SLOT_W-1:0];
 
+  // Each block is written with the rank of every parcel among the block's instruction
+  // starts, so that D0 places instructions by a compare instead of a prefix count.
+  reg [PARCELS*RANK_W-1:0] in_rank;
+  reg [NUM_W-1:0] in_below[0:PARCELS];
+
+  always @* begin : rank_scan
+    integer p;
+    integer b;
+    for (p = 0; p <= PARCELS; p = p + 1) begin
+      in_below[p] = {NUM_W{1'b0}};
+      for (b = 0; b < p; b = b + 1) begin
+        in_below[p] = in_below[p] + {{NUM_W - 1{1'b0}}, pd_start[b]};
+      end
+    end
+    for (p = 0; p < PARCELS; p = p + 1) begin
+      in_rank[RANK_W*p+:RANK_W] = in_below[p][RANK_W-1:0];
+    end
+  end
+
+  wire [NUM_W-1:0] in_total = in_below[{1'b0, pd_end}+1'b1];
+  wire [PARCELS-1:0] in_elig = pd_start & up_to(pd_end);
+
   // head and next block
   wire [SLOT_W-1:0] head_slot = head_reg;
   wire [SLOT_W-1:0] next_slot = head_reg + 1'b1;
+  wire head_present = valid_reg[head_slot];
+  wire next_ready = valid_reg[next_slot];
+
+  wire [PARCELS-1:0] head_rem = rem_reg[head_slot];
+  wire [PARCELS-1:0] next_rem = rem_reg[next_slot];
+  wire [PARCELS*RANK_W-1:0] head_ranks = rank_reg[head_slot];
+  wire [PARCELS*RANK_W-1:0] next_ranks = rank_reg[next_slot];
+  wire [NUM_W-1:0] head_issued = issued_reg[head_slot];
+  wire [NUM_W-1:0] next_issued = issued_reg[next_slot];
+  wire [PARCELS*INSN_W-1:0] head_insn = insn_reg[head_slot];
+  wire [PARCELS*INSN_W-1:0] next_insn = insn_reg[next_slot];
+  wire [PARCELS-1:0] head_fault = fault_reg[head_slot];
+  wire [PARCELS-1:0] next_fault = fault_reg[next_slot];
   wire [OFF_W-1:0] head_end = end_reg[head_slot];
-  wire head_taken = taken_reg[head_slot];
+  wire [OFF_W-1:0] next_end = end_reg[next_slot];
+
+  wire [NUM_W-1:0] head_count = head_present ? total_reg[head_slot] - head_issued : 0;
+  wire head_fits = head_present && head_count <= LANES;
+  wire next_open = head_fits && next_ready;
+  wire [NUM_W-1:0] next_count = total_reg[next_slot] - next_issued;
+  wire [NUM_W-1:0] next_room = LANES - head_count;
+  wire next_fits = next_open && next_count <= next_room;
 
   // The queue credit, the fence and a redirect that keeps the head block gate the lanes
   // and the updates last, off the selection path. The held block issues a cycle later,
   // as it did when its end came from the FTQ, because issuing it in the redirect cycle
   // changed the icache miss pattern of fetch for the worse.
-  wire head_present = valid_reg[head_slot];
-  wire head_named = rd_valid && !rd_all && rd_keep && !rd_flush_self && head_present &&
-      rd_ptr == ptr_reg[head_slot];
-  wire go = !fence_hold && issue_allow && !head_named;
-  wire next_ready = valid_reg[next_slot];
-
-  wire [PARCELS-1:0] elig_head = head_present ? rem_reg[head_slot] & up_to(head_end) : 0;
-  wire [4:0] head_count = count_ones(elig_head);
-  wire head_fits = head_present && head_count <= LANES;
-  wire [PARCELS-1:0] elig_next = head_fits && next_ready ? rem_reg[next_slot] & up_to(
-      end_reg[next_slot]
-  ) : 0;
-  wire [4:0] next_room = LANES - head_count;
-  wire [4:0] next_count = count_ones(elig_next);
-  wire next_fits = head_fits && next_ready && next_count <= next_room;
+  wire head_same = rd_ptr == ptr_reg[head_slot];
+  wire next_same = rd_ptr == ptr_reg[next_slot];
+  wire head_named = rd_valid && !rd_all && rd_keep && !rd_flush_self && head_present && head_same;
+  wire issue_open = !fence_hold && issue_allow;
+  wire go = issue_open && !head_named;
 
   wire head_ready = go && head_present;
   wire head_done = go && head_fits;
   wire next_done = go && next_fits;
 
-  // lane positions by prefix count
-  reg [4:0] head_rank[0:PARCELS-1];
-  reg [4:0] next_rank[0:PARCELS-1];
+  // rank of each remaining parcel within what is left of its block
+  reg [RANK_W-1:0] head_pos[0:PARCELS-1];
+  reg [NUM_W-1:0] next_pos[0:PARCELS-1];
   reg [PARCELS-1:0] head_issue;
   reg [PARCELS-1:0] next_issue;
   reg [PARCELS-1:0] head_exit;
   reg [PARCELS-1:0] next_exit;
 
-  always @* begin : rank_scan
+  always @* begin : position_scan
     integer p;
     for (p = 0; p < PARCELS; p = p + 1) begin
-      head_rank[p] = count_ones(elig_head & ((16'd1 << p) - 16'd1));
-      next_rank[p] = count_ones(elig_next & ((16'd1 << p) - 16'd1));
-      head_issue[p] = elig_head[p] && head_rank[p] < LANES;
-      next_issue[p] = elig_next[p] && next_rank[p] < next_room;
-      head_exit[p] = head_taken && !fault_reg[head_slot][p] &&
-          {1'b0, p[OFF_W-1:0]} + {4'd0, insn_reg[head_slot][INSN_W*p+:2] == 2'b11} ==
-          {1'b0, head_end};
-      next_exit[p] = taken_reg[next_slot] && !fault_reg[next_slot][p] &&
-          {1'b0, p[OFF_W-1:0]} + {4'd0, insn_reg[next_slot][INSN_W*p+:2] == 2'b11} ==
-          {1'b0, end_reg[next_slot]};
+      head_pos[p] = head_ranks[RANK_W*p+:RANK_W] - head_issued[RANK_W-1:0];
+      next_pos[p] = {1'b0, next_ranks[RANK_W*p+:RANK_W]} - next_issued + head_count;
+      head_issue[p] = head_present && head_rem[p] && {1'b0, head_pos[p]} < LANES;
+      next_issue[p] = next_open && next_rem[p] && next_pos[p] < LANES;
+      head_exit[p] = taken_reg[head_slot] && !head_fault[p] &&
+          {1'b0, p[OFF_W-1:0]} + {4'd0, head_insn[INSN_W*p+:2] == 2'b11} == {1'b0, head_end};
+      next_exit[p] = taken_reg[next_slot] && !next_fault[p] &&
+          {1'b0, p[OFF_W-1:0]} + {4'd0, next_insn[INSN_W*p+:2] == 2'b11} == {1'b0, next_end};
     end
 
     // a 32-bit instruction at parcel 15 is also the exit that the next block predicts
-    head_exit[LAST] = head_exit[LAST] || (straddle_taken_reg[head_slot] &&
-        !fault_reg[head_slot][LAST] && insn_reg[head_slot][INSN_W*LAST+:2] == 2'b11);
-    next_exit[LAST] = next_exit[LAST] || (straddle_taken_reg[next_slot] &&
-        !fault_reg[next_slot][LAST] && insn_reg[next_slot][INSN_W*LAST+:2] == 2'b11);
+    head_exit[LAST] = head_exit[LAST] || (straddle_taken_reg[head_slot] && !head_fault[LAST] &&
+        head_insn[INSN_W*LAST+:2] == 2'b11);
+    next_exit[LAST] = next_exit[LAST] || (straddle_taken_reg[next_slot] && !next_fault[LAST] &&
+        next_insn[INSN_W*LAST+:2] == 2'b11);
   end
 
-  // lane mux
-  reg [4:0] lane_rank;
+  // lane mux, one-hot by position
   reg [LANES-1:0] lane_valid;
+  reg [LANES-1:0] lane_head;
+  reg [LANES-1:0] lane_next;
   reg [LANES*INSN_W-1:0] lane_insn;
   reg [LANES*VA_W-1:0] lane_pc;
   reg [LANES*PTR_W-1:0] lane_ptr;
@@ -180,11 +213,16 @@ module hf_uopc_ibuf (
   reg [LANES-1:0] lane_pred_taken;
   reg [LANES-1:0] lane_last;
   reg [LANES*OFF_W-1:0] lane_start;
+  reg [OFF_W-1:0] lane_offset;
+  reg head_pick;
+  reg next_pick;
 
   always @* begin : lane_select
     integer p;
     integer k;
     lane_valid = {LANES{1'b0}};
+    lane_head = {LANES{1'b0}};
+    lane_next = {LANES{1'b0}};
     lane_insn = {LANES * INSN_W{1'b0}};
     lane_pc = {LANES * VA_W{1'b0}};
     lane_ptr = {LANES * PTR_W{1'b0}};
@@ -195,37 +233,36 @@ module hf_uopc_ibuf (
     lane_last = {LANES{1'b0}};
     lane_start = {LANES * OFF_W{1'b0}};
     for (k = 0; k < LANES; k = k + 1) begin
-      if (head_fits && k[4:0] + 5'd1 == head_count) begin
-        lane_last[k] = 1'b1;
-      end
-      if (next_fits && k[4:0] + 5'd1 == head_count + next_count) begin
-        lane_last[k] = 1'b1;
-      end
-      lane_rank = k[4:0] - head_count;
+      lane_offset = {OFF_W{1'b0}};
       for (p = 0; p < PARCELS; p = p + 1) begin
-        if (head_issue[p] && head_rank[p] == k[4:0]) begin
-          lane_valid[k] = 1'b1;
-          lane_insn[INSN_W*k+:INSN_W] = insn_reg[head_slot][INSN_W*p+:INSN_W];
-          lane_pc[VA_W*k+:VA_W] = {base_reg[head_slot], p[OFF_W-1:0], 1'b0};
-          lane_ptr[PTR_W*k+:PTR_W] = ptr_reg[head_slot];
-          lane_fault[k] = fault_reg[head_slot][p];
-          lane_cause[XC_W*k+:XC_W] = cause_reg[head_slot];
-          lane_tval_next[k] = tval_reg[head_slot];
-          lane_pred_taken[k] = head_exit[p];
-          lane_start[OFF_W*k+:OFF_W] = start_reg[head_slot];
+        head_pick = head_issue[p] && head_pos[p] == k[RANK_W-1:0];
+        next_pick = next_issue[p] && next_pos[p] == k[NUM_W-1:0];
+        if (head_pick) begin
+          lane_head[k] = 1'b1;
         end
-        if (next_issue[p] && k[4:0] >= head_count && next_rank[p] == lane_rank) begin
-          lane_valid[k] = 1'b1;
-          lane_insn[INSN_W*k+:INSN_W] = insn_reg[next_slot][INSN_W*p+:INSN_W];
-          lane_pc[VA_W*k+:VA_W] = {base_reg[next_slot], p[OFF_W-1:0], 1'b0};
-          lane_ptr[PTR_W*k+:PTR_W] = ptr_reg[next_slot];
-          lane_fault[k] = fault_reg[next_slot][p];
-          lane_cause[XC_W*k+:XC_W] = cause_reg[next_slot];
-          lane_tval_next[k] = tval_reg[next_slot];
-          lane_pred_taken[k] = next_exit[p];
-          lane_start[OFF_W*k+:OFF_W] = start_reg[next_slot];
+        if (next_pick) begin
+          lane_next[k] = 1'b1;
         end
+        if (head_pick || next_pick) begin
+          lane_offset = lane_offset | p[OFF_W-1:0];
+        end
+        lane_insn[INSN_W*k+:INSN_W] = lane_insn[INSN_W*k+:INSN_W] |
+            ({INSN_W{head_pick}} & head_insn[INSN_W*p+:INSN_W]) |
+            ({INSN_W{next_pick}} & next_insn[INSN_W*p+:INSN_W]);
+        lane_fault[k] = lane_fault[k] | (head_pick && head_fault[p]) | (next_pick && next_fault[p]);
+        lane_pred_taken[k] = lane_pred_taken[k] | (head_pick && head_exit[p]) |
+            (next_pick && next_exit[p]);
       end
+      lane_valid[k] = lane_head[k] || lane_next[k];
+      lane_pc[VA_W*k+:VA_W] = {
+        lane_next[k] ? base_reg[next_slot] : base_reg[head_slot], lane_offset, 1'b0
+      };
+      lane_ptr[PTR_W*k+:PTR_W] = lane_next[k] ? ptr_reg[next_slot] : ptr_reg[head_slot];
+      lane_cause[XC_W*k+:XC_W] = lane_next[k] ? cause_reg[next_slot] : cause_reg[head_slot];
+      lane_tval_next[k] = lane_next[k] ? tval_reg[next_slot] : tval_reg[head_slot];
+      lane_start[OFF_W*k+:OFF_W] = lane_next[k] ? start_reg[next_slot] : start_reg[head_slot];
+      lane_last[k] = (head_fits && k[NUM_W-1:0] + 1'b1 == head_count) ||
+          (next_fits && k[NUM_W-1:0] + 1'b1 == head_count + next_count);
     end
   end
 
@@ -248,18 +285,24 @@ module hf_uopc_ibuf (
   reg [DEPTH-1:0] kill;
   reg [LANES-1:0] lane_kill;
 
-  // one process calls the drop function, so that its variables have one driver
+  reg head_drop;
+  reg next_drop;
+
+  // one process calls the functions, so that their variables have one driver
   always @* begin : valid_scan
     integer r;
     integer k;
+    head_drop = drop_by(younger(ptr_reg[head_slot], rd_ptr), head_same);
+    next_drop = drop_by(younger(ptr_reg[next_slot], rd_ptr), next_same);
     for (k = 0; k < LANES; k = k + 1) begin
-      lane_kill[k] = dropped(lane_ptr[PTR_W*k+:PTR_W]);
+      lane_kill[k] = lane_next[k] ? next_drop : head_drop;
     end
     for (r = 0; r < DEPTH; r = r + 1) begin
       written[r] = write && tail == r[SLOT_W-1:0];
       freed[r] = (head_done && head_slot == r[SLOT_W-1:0]) ||
           (next_done && next_slot == r[SLOT_W-1:0]);
-      kill[r] = written[r] ? dropped(pd_ptr) : dropped(ptr_reg[r]);
+      kill[r] = written[r] ? drop_by(younger(pd_ptr, rd_ptr), pd_ptr == rd_ptr) :
+          drop_by(younger(ptr_reg[r], rd_ptr), ptr_reg[r] == rd_ptr);
     end
   end
 
@@ -273,31 +316,36 @@ module hf_uopc_ibuf (
     end
   end
 
-  // entry contents
+  // entry contents; a block that does not fit issues its first instructions and stays
   always @(posedge clk) begin
     if (head_ready) begin
-      rem_reg[head_slot] <= rem_reg[head_slot] & ~head_issue;
+      rem_reg[head_slot] <= head_rem & ~head_issue;
+      issued_reg[head_slot] <= head_issued + LANES[NUM_W-1:0];
     end
     if (head_done && next_ready) begin
-      rem_reg[next_slot] <= rem_reg[next_slot] & ~next_issue;
+      rem_reg[next_slot] <= next_rem & ~next_issue;
+      issued_reg[next_slot] <= next_issued + next_room;
     end
     if (write) begin
-      ptr_reg[tail]   <= pd_ptr;
-      base_reg[tail]  <= pd_pc[VA_W-1:5];
+      ptr_reg[tail] <= pd_ptr;
+      base_reg[tail] <= pd_pc[VA_W-1:5];
       start_reg[tail] <= pd_pc[OFF_W:1];
-      rem_reg[tail]   <= pd_start;
-      insn_reg[tail]  <= pd_insn;
+      rem_reg[tail] <= in_elig;
+      rank_reg[tail] <= in_rank;
+      total_reg[tail] <= in_total;
+      issued_reg[tail] <= {NUM_W{1'b0}};
+      insn_reg[tail] <= pd_insn;
       fault_reg[tail] <= pd_fault;
       cause_reg[tail] <= in_cause;
-      tval_reg[tail]  <= |(pd_tval_next & pd_fault);
-      end_reg[tail]   <= pd_end;
+      tval_reg[tail] <= |(pd_tval_next & pd_fault);
+      end_reg[tail] <= pd_end;
       taken_reg[tail] <= pd_taken;
       straddle_taken_reg[tail] <= pd_straddle_taken;
     end
   end
 
-  // D1 lane registers
-
+  // D1 lane registers; the data loads on the queue credit alone, so that the late
+  // redirect reaches only the valid bits
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
       d1_valid_reg <= {LANES{1'b0}};
@@ -307,7 +355,7 @@ module hf_uopc_ibuf (
   end
 
   always @(posedge clk) begin
-    if (go && |lane_valid) begin
+    if (issue_open && |lane_valid) begin
       d1_insn_reg <= lane_insn;
       d1_pc_reg <= lane_pc;
       d1_ptr_reg <= lane_ptr;
