@@ -185,6 +185,68 @@ module hf_pdec (
       stitch ? stitched_kind : uc_straddle_cfi;
   wire [VA_W-1:0] straddle_target = stitch ? stitched_target : uc_straddle_target;
 
+  // Instruction starts as a parallel prefix over the parcels. Parcel i maps the start
+  // bit of parcel i - 1 to its own: zero before the first parcel, one at it, and after it
+  // one unless parcel i - 1 starts a 32-bit instruction. The chain from the block start
+  // and the chain from parcel 1 after a straddle are both formed before the straddle
+  // compare selects one.
+  function [2*PARCELS-1:0] start_chain;
+    input [PARCELS-1:0] long;
+    input [OFF_W-1:0] head;
+    reg [1:0] map[0:LAST];
+    reg [1:0] next_map[0:LAST];
+    integer i;
+    integer d;
+    begin
+      start_chain = {2 * PARCELS{1'b0}};
+      for (i = 0; i < PARCELS; i = i + 1) begin
+        if (i[OFF_W-1:0] < head) begin
+          map[i] = 2'b00;
+        end else if (i[OFF_W-1:0] == head || i == 0) begin
+          map[i] = 2'b11;
+        end else begin
+          map[i] = long[i-1] ? 2'b01 : 2'b11;
+        end
+      end
+      for (d = 1; d < PARCELS; d = d * 2) begin
+        for (i = 0; i < PARCELS; i = i + 1) begin
+          if (i >= d) begin
+            next_map[i] = {
+              map[i-d][1] ? map[i][1] : map[i][0], map[i-d][0] ? map[i][1] : map[i][0]
+            };
+          end else begin
+            next_map[i] = map[i];
+          end
+        end
+        for (i = 0; i < PARCELS; i = i + 1) begin
+          map[i] = next_map[i];
+        end
+      end
+      for (i = 0; i < PARCELS; i = i + 1) begin
+        start_chain[2*i+:2] = map[i];
+      end
+    end
+  endfunction
+
+  reg [  PARCELS-1:0] long_word;
+  reg [  PARCELS-1:0] starts_from;
+  reg [  PARCELS-1:0] starts_after;
+  reg [2*PARCELS-1:0] chain_from;
+  reg [2*PARCELS-1:0] chain_after;
+
+  always @* begin : start_prefix
+    integer i;
+    for (i = 0; i < PARCELS; i = i + 1) begin
+      long_word[i] = fp_data[16*i+:2] == 2'b11;
+    end
+    chain_from  = start_chain(long_word, start_off);
+    chain_after = start_chain(long_word, {{OFF_W - 1{1'b0}}, 1'b1});
+    for (i = 0; i < PARCELS; i = i + 1) begin
+      starts_from[i]  = chain_from[2*i];
+      starts_after[i] = chain_after[2*i];
+    end
+  end
+
   reg [15:0] parcel[0:LAST];
   reg [31:0] word[0:LAST];
   reg [PARCELS-1:0] len32;
@@ -222,16 +284,7 @@ module hf_pdec (
       target[0] = straddle_target;
     end
 
-    // boundary chain from the first parcel of the block
-    for (i = 0; i < PARCELS; i = i + 1) begin
-      starts[i] = first == i[OFF_W-1:0];
-      if (i >= 1 && starts[(i+LAST)%PARCELS] && !len32[(i+LAST)%PARCELS]) begin
-        starts[i] = 1'b1;
-      end
-      if (i >= 2 && starts[(i+PARCELS-2)%PARCELS] && len32[(i+PARCELS-2)%PARCELS]) begin
-        starts[i] = 1'b1;
-      end
-    end
+    starts = straddle_in ? starts_after : starts_from;
   end
 
   // instruction ends, by last parcel
@@ -283,28 +336,32 @@ module hf_pdec (
   wire cut_short = !pred_taken && pred_end != LAST[OFF_W-1:0] && ends_at[pred_end];
   wire dangling = !fp_fault && starts[LAST] && len32[LAST] && !cut_short;
 
-  // first unconditional direct jump before the exit
-  reg [PARCELS-1:0] jump_mask;
-  reg jump_found;
+  // First unconditional direct jump of the window, found without the prediction. It is
+  // the first one before the exit too, because the parcels before the exit are a prefix.
+  reg [PARCELS-1:0] jump_at;
+  reg jump_any;
   reg [OFF_W-1:0] jump_end;
+  reg [PARCELS-1:0] target_same;
 
   always @* begin : jump_scan
     integer i;
     for (i = 0; i < PARCELS; i = i + 1) begin
-      jump_mask[i] = (end_kind[i] == `HF_CFI_JAL || end_kind[i] == `HF_CFI_CALL) &&
-          (run_out || i[OFF_W-1:0] < pred_end || (!pred_taken && i[OFF_W-1:0] == pred_end));
+      jump_at[i] = end_kind[i] == `HF_CFI_JAL || end_kind[i] == `HF_CFI_CALL;
+      target_same[i] = end_target[i] == pred_target;
     end
-    jump_found = 1'b0;
-    jump_end   = {OFF_W{1'b0}};
+    jump_any = 1'b0;
+    jump_end = {OFF_W{1'b0}};
     for (i = LAST; i >= 0; i = i - 1) begin
-      if (jump_mask[i]) begin
-        jump_found = 1'b1;
-        jump_end   = i[OFF_W-1:0];
+      if (jump_at[i]) begin
+        jump_any = 1'b1;
+        jump_end = i[OFF_W-1:0];
       end
     end
   end
 
-  wire target_wrong = pred_taken && exit_direct && exit_target != pred_target;
+  wire jump_found = jump_any && (run_out || jump_end < pred_end ||
+      (!pred_taken && jump_end == pred_end));
+  wire target_wrong = pred_taken && exit_direct && !target_same[pred_end];
   wire early_fire = !fp_fault && (jump_found || run_out || target_wrong);
   wire [OFF_W-1:0] early_end = jump_found ? jump_end : run_out ? LAST[OFF_W-1:0] : pred_end;
   wire early_taken = jump_found || !run_out;
