@@ -22,8 +22,9 @@ if {$::env(DESIGN_NAME) != "hf_ifu"} {
   }
 
   # the drop broadcast carries the backend redirect into fetch, predecode and
-  # decode, where it arrives with the backend port
-  if {[lsearch -exact {hf_fetch hf_pdec hf_uopc} $::env(DESIGN_NAME)] >= 0} {
+  # decode, where it arrives with the backend port, and reaches the instruction
+  # buffer and the micro-op queue straight from the ports of hf_uopc
+  if {[lsearch -exact {hf_fetch hf_pdec hf_uopc hf_uopc_ibuf hf_uopc_queue} $::env(DESIGN_NAME)] >= 0} {
     set_input_delay -max 1000 -clock clk [get_ports {rd_valid rd_all rd_keep rd_flush_self}]
   }
   set port_outputs [get_ports -quiet {m_* s_apb_* s_fence_ready}]
