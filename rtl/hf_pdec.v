@@ -138,7 +138,10 @@ module hf_pdec (
     end
   endfunction
 
-  // hold register: a block waiting for its straddle or for the output
+  // record register, the block passed to the instruction buffer
+  reg record_valid_reg;
+
+  // hold register: a block waiting for its straddle or for the record register
   reg hold_valid_reg;
   reg hold_wait_reg;
   reg hold_resolved_reg;
@@ -157,7 +160,7 @@ module hf_pdec (
   wire hold_unresolved = hold_valid_reg && hold_wait_reg && !hold_resolved_reg;
 
   assign pe_ptr = hold_unresolved ? hold_ptr_reg : fp_ptr;
-  assign busy = hold_valid_reg;
+  assign busy = hold_valid_reg || record_valid_reg;
   assign straddle_wait = hold_valid_reg && hold_wait_reg && !(hold_resolved_reg && hold_taken_reg);
 
   // window scan
@@ -453,36 +456,93 @@ module hf_pdec (
   wire rd_hold = rd_valid && !(hold_spared && fp_spared);
   wire quiet = !rd_hold && !fence_hold;
 
-  // handshakes
+  // handshakes; the record register frees when the buffer takes its block
+  wire record_free = !record_valid_reg || pd_ready;
   wire use_hold = hold_complete || stitch;
   // a block is checked only against its final prediction, so it waits here for its F2
   wire fp_final = fp_valid && pe_final;
   assign fp_ready = fence_hold ||
-      (!rd_hold && pe_final && (!hold_valid_reg || (use_hold && pd_ready)));
-  assign pd_valid = quiet && (hold_complete || (stitch && fp_final) ||
+      (!rd_hold && pe_final && (!hold_valid_reg || (use_hold && record_free)));
+  wire record_offer = quiet && (hold_complete || (stitch && fp_final) ||
       (!hold_valid_reg && fp_final && !dangling));
 
   wire accept = fp_valid && fp_ready && !fence_hold;
-  wire pd_fire = pd_valid && pd_ready;
+  wire record_load = record_offer && record_free;
   // an invalid window after a stitch is reported by the straddling instruction alone
   wire stitch_invalid = stitch && fp_fault && pe_va_bad;
-  wire new_to_hold = accept && !(pd_fire && !hold_valid_reg) && !stitch_invalid;
+  wire new_to_hold = accept && !(record_load && !hold_valid_reg) && !stitch_invalid;
   wire new_resolved = early_fire || pe_final;
   wire new_taken = early_fire ? early_taken : pe_taken;
   wire [OFF_W-1:0] new_end = early_fire ? early_end : pe_end;
 
-  assign pd_ptr = hold_valid_reg ? hold_ptr_reg : fp_ptr;
-  assign pd_pc = hold_valid_reg ? hold_pc_reg : fp_pc;
-  assign pd_start = !hold_valid_reg ? new_start :
+  // record of the block passed on, with its final end and direction
+  wire [PTR_W-1:0] record_ptr = hold_valid_reg ? hold_ptr_reg : fp_ptr;
+  wire [VA_W-1:0] record_pc = hold_valid_reg ? hold_pc_reg : fp_pc;
+  wire [PARCELS-1:0] record_start = !hold_valid_reg ? new_start :
       stitch ? hold_start_reg : hold_start_reg & ~(hold_wait_reg ? straddle_bit : 0);
-  assign pd_insn = !hold_valid_reg ? new_insn : stitch ? stitched_insn : hold_insn_reg;
-  assign pd_fault = !hold_valid_reg ? new_fault : stitch ? stitched_fault : hold_fault_reg;
-  assign pd_cause = !hold_valid_reg ? new_cause : stitch ? stitched_cause : hold_cause_reg;
-  assign pd_tval_next = !hold_valid_reg ? {PARCELS{1'b0}} : stitch ? stitched_tval : hold_tval_reg;
-  assign pd_straddle_taken = stitch && !fp_fault && straddle_taken;
-  // final end and direction, so that decode needs no FTQ read
-  assign pd_end = hold_valid_reg ? hold_end_reg : new_end;
-  assign pd_taken = hold_valid_reg ? hold_taken_reg : new_taken;
+  wire [PARCELS*INSN_W-1:0] record_insn = !hold_valid_reg ? new_insn :
+      stitch ? stitched_insn : hold_insn_reg;
+  wire [PARCELS-1:0] record_fault = !hold_valid_reg ? new_fault :
+      stitch ? stitched_fault : hold_fault_reg;
+  wire [PARCELS*XC_W-1:0] record_cause = !hold_valid_reg ? new_cause :
+      stitch ? stitched_cause : hold_cause_reg;
+  wire [PARCELS-1:0] record_tval = !hold_valid_reg ? {PARCELS{1'b0}} :
+      stitch ? stitched_tval : hold_tval_reg;
+  wire record_straddle_taken = stitch && !fp_fault && straddle_taken;
+  wire [OFF_W-1:0] record_end = hold_valid_reg ? hold_end_reg : new_end;
+  wire record_taken = hold_valid_reg ? hold_taken_reg : new_taken;
+
+  reg [PTR_W-1:0] record_ptr_reg;
+  reg [VA_W-1:0] record_pc_reg;
+  reg [PARCELS-1:0] record_start_reg;
+  reg [PARCELS*INSN_W-1:0] record_insn_reg;
+  reg [PARCELS-1:0] record_fault_reg;
+  reg [PARCELS*XC_W-1:0] record_cause_reg;
+  reg [PARCELS-1:0] record_tval_reg;
+  reg record_straddle_taken_reg;
+  reg [OFF_W-1:0] record_end_reg;
+  reg record_taken_reg;
+
+  // A redirect clears the record only by its pointer. A record loaded in a redirect
+  // cycle was spared by that redirect, because the stage loads nothing while it holds.
+  wire record_killed = dropped(record_ptr_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || fence_hold) begin
+      record_valid_reg <= 1'b0;
+    end else if (record_load) begin
+      record_valid_reg <= 1'b1;
+    end else if (pd_ready || record_killed) begin
+      record_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (record_load) begin
+      record_ptr_reg <= record_ptr;
+      record_pc_reg <= record_pc;
+      record_start_reg <= record_start;
+      record_insn_reg <= record_insn;
+      record_fault_reg <= record_fault;
+      record_cause_reg <= record_cause;
+      record_tval_reg <= record_tval;
+      record_straddle_taken_reg <= record_straddle_taken;
+      record_end_reg <= record_end;
+      record_taken_reg <= record_taken;
+    end
+  end
+
+  assign pd_valid = record_valid_reg;
+  assign pd_ptr = record_ptr_reg;
+  assign pd_pc = record_pc_reg;
+  assign pd_start = record_start_reg;
+  assign pd_insn = record_insn_reg;
+  assign pd_fault = record_fault_reg;
+  assign pd_cause = record_cause_reg;
+  assign pd_tval_next = record_tval_reg;
+  assign pd_straddle_taken = record_straddle_taken_reg;
+  assign pd_end = record_end_reg;
+  assign pd_taken = record_taken_reg;
 
   // hold register
   always @(posedge clk) begin
@@ -503,7 +563,7 @@ module hf_pdec (
       hold_resolved_reg <= new_resolved;
       hold_taken_reg <= new_taken;
       hold_end_reg <= new_end;
-    end else if (pd_fire) begin
+    end else if (record_load) begin
       hold_valid_reg <= 1'b0;
     end else if (hold_unresolved) begin
       hold_resolved_reg <= pe_final;

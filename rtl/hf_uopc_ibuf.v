@@ -35,9 +35,9 @@ module hf_uopc_ibuf (
     output wire empty
 );
 
-  localparam DEPTH = 4;
+  localparam DEPTH = 3;
   localparam SLOT_W = 2;
-  localparam CNT_W = 3;
+  localparam CNT_W = 2;
   localparam LANES = `HF_DEC_W;
   localparam PARCELS = `HF_PARCELS;
   localparam PTR_W = `HF_FTQ_PTR_W;
@@ -66,6 +66,18 @@ module hf_uopc_ibuf (
     end
   endfunction
 
+  // entry index modulo the depth of three; the sum is at most five, and subtracting
+  // three leaves the same two low bits as adding one
+  function [SLOT_W-1:0] slot_after;
+    input [SLOT_W-1:0] slot;
+    input [SLOT_W:0] steps;
+    reg [SLOT_W:0] sum;
+    begin
+      sum = {1'b0, slot} + steps;
+      slot_after = sum >= DEPTH ? sum[SLOT_W-1:0] + 1'b1 : sum[SLOT_W-1:0];
+    end
+  endfunction
+
   // the late redirect valid enters after the pointer compare
   function drop_by;
     input older_than_named;
@@ -76,7 +88,8 @@ module hf_uopc_ibuf (
     end
   endfunction
 
-  // block entries, contiguous from the head
+  // Block entries, contiguous from the head. The record register of predecode counts as
+  // the block after the youngest entry, so the two hold four blocks.
   reg [SLOT_W-1:0] head_reg;
   reg [DEPTH-1:0] valid_reg;
   reg [PTR_W-1:0] ptr_reg[0:DEPTH-1];
@@ -94,24 +107,18 @@ module hf_uopc_ibuf (
   reg [DEPTH-1:0] taken_reg;
   reg [DEPTH-1:0] straddle_taken_reg;
 
-  reg [CNT_W-1:0] count;
-
-  always @* begin : occupancy
-    integer r;
-    count = {CNT_W{1'b0}};
-    for (r = 0; r < DEPTH; r = r + 1) begin
-      count = count + {{CNT_W - 1{1'b0}}, valid_reg[r]};
-    end
-  end
+  wire [CNT_W-1:0] count = {1'b0, valid_reg[0]} + {1'b0, valid_reg[1]} + {1'b0, valid_reg[2]};
+  wire none_held = !(|valid_reg);
+  wire one_held = count == 2'd1;
 
   assign pd_ready = !(&valid_reg);
-  assign empty = !(|valid_reg);
+  assign empty = none_held;
 
   wire write = pd_valid && pd_ready && !fence_hold;
-  wire [SLOT_W-1:0] tail = head_reg + count[SLOT_W-1:0];
+  wire [SLOT_W-1:0] tail = slot_after(head_reg, {1'b0, count});
 
-  // Each block is written with the rank of every parcel among the block's instruction
-  // starts, so that D0 places instructions by a compare instead of a prefix count.
+  // The ranks of the parcels among the block's instruction starts let D0 place
+  // instructions by a compare. They are formed here for the record and written with it.
   reg [PARCELS*RANK_W-1:0] in_rank;
   reg [NUM_W-1:0] in_below[0:PARCELS];
 
@@ -132,29 +139,62 @@ module hf_uopc_ibuf (
   wire [NUM_W-1:0] in_total = in_below[{1'b0, pd_end}+1'b1];
   wire [PARCELS-1:0] in_elig = pd_start & up_to(pd_end);
 
-  // head and next block
+  reg [XC_W-1:0] in_cause;
+
+  always @* begin : cause_merge
+    integer p;
+    in_cause = {XC_W{1'b0}};
+    for (p = 0; p < PARCELS; p = p + 1) begin
+      if (pd_fault[p]) begin
+        in_cause = in_cause | pd_cause[XC_W*p+:XC_W];
+      end
+    end
+  end
+
+  wire in_tval = |(pd_tval_next & pd_fault);
+
+  // head and next block: the record when no entry is valid, the record after one entry
   wire [SLOT_W-1:0] head_slot = head_reg;
-  wire [SLOT_W-1:0] next_slot = head_reg + 1'b1;
-  wire head_present = valid_reg[head_slot];
-  wire next_ready = valid_reg[next_slot];
+  wire [SLOT_W-1:0] next_slot = slot_after(head_reg, 3'd1);
+  wire head_in = none_held;
+  wire next_in = one_held;
 
-  wire [PARCELS-1:0] head_rem = rem_reg[head_slot];
-  wire [PARCELS-1:0] next_rem = rem_reg[next_slot];
-  wire [PARCELS*RANK_W-1:0] head_ranks = rank_reg[head_slot];
-  wire [PARCELS*RANK_W-1:0] next_ranks = rank_reg[next_slot];
-  wire [NUM_W-1:0] head_issued = issued_reg[head_slot];
-  wire [NUM_W-1:0] next_issued = issued_reg[next_slot];
-  wire [PARCELS*INSN_W-1:0] head_insn = insn_reg[head_slot];
-  wire [PARCELS*INSN_W-1:0] next_insn = insn_reg[next_slot];
-  wire [PARCELS-1:0] head_fault = fault_reg[head_slot];
-  wire [PARCELS-1:0] next_fault = fault_reg[next_slot];
-  wire [OFF_W-1:0] head_end = end_reg[head_slot];
-  wire [OFF_W-1:0] next_end = end_reg[next_slot];
+  wire head_present = head_in ? pd_valid : 1'b1;
+  wire next_ready = next_in ? pd_valid : !none_held && !one_held;
 
-  wire [NUM_W-1:0] head_count = head_present ? total_reg[head_slot] - head_issued : 0;
+  wire [PTR_W-1:0] head_ptr = head_in ? pd_ptr : ptr_reg[head_slot];
+  wire [PTR_W-1:0] next_ptr = next_in ? pd_ptr : ptr_reg[next_slot];
+  wire [BASE_W-1:0] head_base = head_in ? pd_pc[VA_W-1:5] : base_reg[head_slot];
+  wire [BASE_W-1:0] next_base = next_in ? pd_pc[VA_W-1:5] : base_reg[next_slot];
+  wire [OFF_W-1:0] head_start = head_in ? pd_pc[OFF_W:1] : start_reg[head_slot];
+  wire [OFF_W-1:0] next_start = next_in ? pd_pc[OFF_W:1] : start_reg[next_slot];
+  wire [PARCELS-1:0] head_rem = head_in ? in_elig : rem_reg[head_slot];
+  wire [PARCELS-1:0] next_rem = next_in ? in_elig : rem_reg[next_slot];
+  wire [PARCELS*RANK_W-1:0] head_ranks = head_in ? in_rank : rank_reg[head_slot];
+  wire [PARCELS*RANK_W-1:0] next_ranks = next_in ? in_rank : rank_reg[next_slot];
+  wire [NUM_W-1:0] head_total = head_in ? in_total : total_reg[head_slot];
+  wire [NUM_W-1:0] next_total = next_in ? in_total : total_reg[next_slot];
+  wire [NUM_W-1:0] head_issued = head_in ? {NUM_W{1'b0}} : issued_reg[head_slot];
+  wire [NUM_W-1:0] next_issued = next_in ? {NUM_W{1'b0}} : issued_reg[next_slot];
+  wire [PARCELS*INSN_W-1:0] head_insn = head_in ? pd_insn : insn_reg[head_slot];
+  wire [PARCELS*INSN_W-1:0] next_insn = next_in ? pd_insn : insn_reg[next_slot];
+  wire [PARCELS-1:0] head_fault = head_in ? pd_fault : fault_reg[head_slot];
+  wire [PARCELS-1:0] next_fault = next_in ? pd_fault : fault_reg[next_slot];
+  wire [XC_W-1:0] head_cause = head_in ? in_cause : cause_reg[head_slot];
+  wire [XC_W-1:0] next_cause = next_in ? in_cause : cause_reg[next_slot];
+  wire head_tval = head_in ? in_tval : tval_reg[head_slot];
+  wire next_tval = next_in ? in_tval : tval_reg[next_slot];
+  wire [OFF_W-1:0] head_end = head_in ? pd_end : end_reg[head_slot];
+  wire [OFF_W-1:0] next_end = next_in ? pd_end : end_reg[next_slot];
+  wire head_taken = head_in ? pd_taken : taken_reg[head_slot];
+  wire next_taken = next_in ? pd_taken : taken_reg[next_slot];
+  wire head_straddle = head_in ? pd_straddle_taken : straddle_taken_reg[head_slot];
+  wire next_straddle = next_in ? pd_straddle_taken : straddle_taken_reg[next_slot];
+
+  wire [NUM_W-1:0] head_count = head_present ? head_total - head_issued : 0;
   wire head_fits = head_present && head_count <= LANES;
   wire next_open = head_fits && next_ready;
-  wire [NUM_W-1:0] next_count = total_reg[next_slot] - next_issued;
+  wire [NUM_W-1:0] next_count = next_total - next_issued;
   wire [NUM_W-1:0] next_room = LANES - head_count;
   wire next_fits = next_open && next_count <= next_room;
 
@@ -162,8 +202,8 @@ module hf_uopc_ibuf (
   // and the updates last, off the selection path. The held block issues a cycle later,
   // as it did when its end came from the FTQ, because issuing it in the redirect cycle
   // changed the icache miss pattern of fetch for the worse.
-  wire head_same = rd_ptr == ptr_reg[head_slot];
-  wire next_same = rd_ptr == ptr_reg[next_slot];
+  wire head_same = rd_ptr == head_ptr;
+  wire next_same = rd_ptr == next_ptr;
   wire head_named = rd_valid && !rd_all && rd_keep && !rd_flush_self && head_present && head_same;
   wire issue_open = !fence_hold && issue_allow;
   wire go = issue_open && !head_named;
@@ -187,16 +227,16 @@ module hf_uopc_ibuf (
       next_pos[p] = {1'b0, next_ranks[RANK_W*p+:RANK_W]} - next_issued + head_count;
       head_issue[p] = head_present && head_rem[p] && {1'b0, head_pos[p]} < LANES;
       next_issue[p] = next_open && next_rem[p] && next_pos[p] < LANES;
-      head_exit[p] = taken_reg[head_slot] && !head_fault[p] &&
+      head_exit[p] = head_taken && !head_fault[p] &&
           {1'b0, p[OFF_W-1:0]} + {4'd0, head_insn[INSN_W*p+:2] == 2'b11} == {1'b0, head_end};
-      next_exit[p] = taken_reg[next_slot] && !next_fault[p] &&
+      next_exit[p] = next_taken && !next_fault[p] &&
           {1'b0, p[OFF_W-1:0]} + {4'd0, next_insn[INSN_W*p+:2] == 2'b11} == {1'b0, next_end};
     end
 
     // a 32-bit instruction at parcel 15 is also the exit that the next block predicts
-    head_exit[LAST] = head_exit[LAST] || (straddle_taken_reg[head_slot] && !head_fault[LAST] &&
+    head_exit[LAST] = head_exit[LAST] || (head_straddle && !head_fault[LAST] &&
         head_insn[INSN_W*LAST+:2] == 2'b11);
-    next_exit[LAST] = next_exit[LAST] || (straddle_taken_reg[next_slot] && !next_fault[LAST] &&
+    next_exit[LAST] = next_exit[LAST] || (next_straddle && !next_fault[LAST] &&
         next_insn[INSN_W*LAST+:2] == 2'b11);
   end
 
@@ -254,56 +294,54 @@ module hf_uopc_ibuf (
             (next_pick && next_exit[p]);
       end
       lane_valid[k] = lane_head[k] || lane_next[k];
-      lane_pc[VA_W*k+:VA_W] = {
-        lane_next[k] ? base_reg[next_slot] : base_reg[head_slot], lane_offset, 1'b0
-      };
-      lane_ptr[PTR_W*k+:PTR_W] = lane_next[k] ? ptr_reg[next_slot] : ptr_reg[head_slot];
-      lane_cause[XC_W*k+:XC_W] = lane_next[k] ? cause_reg[next_slot] : cause_reg[head_slot];
-      lane_tval_next[k] = lane_next[k] ? tval_reg[next_slot] : tval_reg[head_slot];
-      lane_start[OFF_W*k+:OFF_W] = lane_next[k] ? start_reg[next_slot] : start_reg[head_slot];
+      lane_pc[VA_W*k+:VA_W] = {lane_next[k] ? next_base : head_base, lane_offset, 1'b0};
+      lane_ptr[PTR_W*k+:PTR_W] = lane_next[k] ? next_ptr : head_ptr;
+      lane_cause[XC_W*k+:XC_W] = lane_next[k] ? next_cause : head_cause;
+      lane_tval_next[k] = lane_next[k] ? next_tval : head_tval;
+      lane_start[OFF_W*k+:OFF_W] = lane_next[k] ? next_start : head_start;
       lane_last[k] = (head_fits && k[NUM_W-1:0] + 1'b1 == head_count) ||
           (next_fits && k[NUM_W-1:0] + 1'b1 == head_count + next_count);
     end
   end
 
-  // incoming block fields
-  reg [XC_W-1:0] in_cause;
-
-  always @* begin : cause_merge
-    integer p;
-    in_cause = {XC_W{1'b0}};
-    for (p = 0; p < PARCELS; p = p + 1) begin
-      if (pd_fault[p]) begin
-        in_cause = in_cause | pd_cause[XC_W*p+:XC_W];
-      end
-    end
-  end
+  // What is left of the head and next blocks after this cycle's issue. The record, as
+  // either, is written with what is left of it, and is not written when nothing is.
+  wire [PARCELS-1:0] head_rem_left = head_ready ? head_rem & ~head_issue : head_rem;
+  wire [NUM_W-1:0] head_issued_left = head_ready ? head_issued + LANES[NUM_W-1:0] : head_issued;
+  wire [PARCELS-1:0] next_rem_left = head_done && next_ready ? next_rem & ~next_issue : next_rem;
+  wire [NUM_W-1:0] next_issued_left = head_done && next_ready ? next_issued + next_room :
+      next_issued;
+  wire [PARCELS-1:0] in_rem_left = head_in ? head_rem_left : next_in ? next_rem_left : in_elig;
+  wire [NUM_W-1:0] in_issued_left = head_in ? head_issued_left : next_in ? next_issued_left :
+      {NUM_W{1'b0}};
+  wire in_done = (head_in && head_done) || (next_in && next_done);
 
   // valid bits; the redirect only clears them, the written entry by its own pointer
   reg [DEPTH-1:0] written;
   reg [DEPTH-1:0] freed;
   reg [DEPTH-1:0] kill;
   reg [LANES-1:0] lane_kill;
-
   reg head_drop;
   reg next_drop;
+  reg [SLOT_W-1:0] head_step;
 
   // one process calls the functions, so that their variables have one driver
   always @* begin : valid_scan
     integer r;
     integer k;
-    head_drop = drop_by(younger(ptr_reg[head_slot], rd_ptr), head_same);
-    next_drop = drop_by(younger(ptr_reg[next_slot], rd_ptr), next_same);
+    head_drop = drop_by(younger(head_ptr, rd_ptr), head_same);
+    next_drop = drop_by(younger(next_ptr, rd_ptr), next_same);
     for (k = 0; k < LANES; k = k + 1) begin
       lane_kill[k] = lane_next[k] ? next_drop : head_drop;
     end
     for (r = 0; r < DEPTH; r = r + 1) begin
-      written[r] = write && tail == r[SLOT_W-1:0];
-      freed[r] = (head_done && head_slot == r[SLOT_W-1:0]) ||
-          (next_done && next_slot == r[SLOT_W-1:0]);
+      written[r] = write && !in_done && tail == r[SLOT_W-1:0];
+      freed[r] = (head_done && !head_in && head_slot == r[SLOT_W-1:0]) ||
+          (next_done && !next_in && next_slot == r[SLOT_W-1:0]);
       kill[r] = written[r] ? drop_by(younger(pd_ptr, rd_ptr), pd_ptr == rd_ptr) :
           drop_by(younger(ptr_reg[r], rd_ptr), ptr_reg[r] == rd_ptr);
     end
+    head_step = {1'b0, head_done && !head_in} + {1'b0, next_done && !next_in && !head_in};
   end
 
   always @(posedge clk) begin
@@ -311,33 +349,33 @@ module hf_uopc_ibuf (
       head_reg  <= {SLOT_W{1'b0}};
       valid_reg <= {DEPTH{1'b0}};
     end else begin
-      head_reg  <= head_reg + (head_done ? (next_done ? 2'd2 : 2'd1) : 2'd0);
+      head_reg  <= slot_after(head_reg, {1'b0, head_step});
       valid_reg <= (valid_reg & ~freed | written) & ~kill;
     end
   end
 
   // entry contents; a block that does not fit issues its first instructions and stays
   always @(posedge clk) begin
-    if (head_ready) begin
-      rem_reg[head_slot] <= head_rem & ~head_issue;
-      issued_reg[head_slot] <= head_issued + LANES[NUM_W-1:0];
+    if (head_ready && !head_in) begin
+      rem_reg[head_slot] <= head_rem_left;
+      issued_reg[head_slot] <= head_issued_left;
     end
-    if (head_done && next_ready) begin
-      rem_reg[next_slot] <= next_rem & ~next_issue;
-      issued_reg[next_slot] <= next_issued + next_room;
+    if (head_done && next_ready && !next_in) begin
+      rem_reg[next_slot] <= next_rem_left;
+      issued_reg[next_slot] <= next_issued_left;
     end
     if (write) begin
       ptr_reg[tail] <= pd_ptr;
       base_reg[tail] <= pd_pc[VA_W-1:5];
       start_reg[tail] <= pd_pc[OFF_W:1];
-      rem_reg[tail] <= in_elig;
+      rem_reg[tail] <= in_rem_left;
       rank_reg[tail] <= in_rank;
       total_reg[tail] <= in_total;
-      issued_reg[tail] <= {NUM_W{1'b0}};
+      issued_reg[tail] <= in_issued_left;
       insn_reg[tail] <= pd_insn;
       fault_reg[tail] <= pd_fault;
       cause_reg[tail] <= in_cause;
-      tval_reg[tail] <= |(pd_tval_next & pd_fault);
+      tval_reg[tail] <= in_tval;
       end_reg[tail] <= pd_end;
       taken_reg[tail] <= pd_taken;
       straddle_taken_reg[tail] <= pd_straddle_taken;

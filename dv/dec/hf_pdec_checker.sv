@@ -25,6 +25,8 @@ module hf_pdec_checker (
     input logic [`HF_PARCELS-1:0] pd_tval_next,
     input logic stitch,
     input logic accept,
+    input logic record_load,
+    input logic [`HF_FTQ_PTR_W-1:0] record_ptr,
     input logic [`HF_VA_W-1:0] hold_pc_reg
 );
 
@@ -42,17 +44,36 @@ module hf_pdec_checker (
   assign hold_named = hold_valid_reg && rd_valid && !rd_all && rd_keep && !rd_flush_self &&
       hold_ptr_reg == rd_ptr;
 
-  // block transfer
-  a_pd_quiet :
+  // block transfer through the record register
+  a_record_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pd_valid |-> !fence_hold && !dropped(pd_ptr) && !hold_named);
+      record_load |-> !fence_hold && !dropped(record_ptr) && !hold_named);
   a_pd_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) pd_valid |-> pd_start != 0);
   a_pd_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pd_valid && !pd_ready && fp_valid |=> rd_valid || fence_hold || (pd_valid && $stable(
+      pd_valid && !pd_ready && !rd_valid && !fence_hold |=> pd_valid && $stable(
       pd_ptr
-  )));
+  ));
+  a_pd_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pd_valid && (fence_hold || dropped(pd_ptr)) |=> !pd_valid || pd_ptr != $past(pd_ptr));
+
+  // a record loaded in the cycle of a redirect that names and keeps its block stays
+  logic kept_load;
+  int kept_loads;
+  assign kept_load = record_load && rd_valid && !rd_all && rd_keep && !rd_flush_self &&
+      record_ptr == rd_ptr;
+  a_kept_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kept_load |=> pd_valid && pd_ptr == $past(record_ptr));
+
+  initial kept_loads = 0;
+  always @(posedge clk) begin
+    if (rst_n && kept_load) kept_loads <= kept_loads + 1;
+  end
+  final $display("hf_pdec_checker %m: %0d records loaded in a redirect cycle that keeps them",
+                 kept_loads);
 
   // fault flags
   a_fault_at_start :

@@ -17,7 +17,8 @@ module hf_uopc_checker (
     input logic m_uop_ready,
     input logic [`HF_DEC_W*`HF_UOP_W-1:0] m_uop_data,
     input logic [5:0] queue_count,
-    input logic [3:0] d1_count
+    input logic [3:0] d1_count,
+    input logic [`HF_DEC_W-1:0] d1_valid_reg
 );
 
   localparam int LANES = `HF_DEC_W;
@@ -72,19 +73,21 @@ module hf_uopc_checker (
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count + d1_count <= 40);
 
-  // a block written in the cycle of a redirect that names and keeps it stays
-  logic kept_write;
-  int kept_writes;
-  assign kept_write = pd_valid && pd_ready && !fence_hold && rd_valid && !rd_all && rd_keep &&
+  // A predecode record that is the head of D0 while a redirect names and keeps it issues
+  // nothing in that cycle and moves into the buffer.
+  logic named_head;
+  int named_heads;
+  assign named_head = ibuf_empty && pd_valid && !fence_hold && rd_valid && !rd_all && rd_keep &&
       !rd_flush_self && pd_ptr == rd_ptr;
-  a_kept_write :
-  assert property (@(posedge clk) disable iff (!rst_n) kept_write |=> !ibuf_empty);
+  a_named_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      named_head |=> d1_valid_reg == 0 && !ibuf_empty);
 
-  initial kept_writes = 0;
+  initial named_heads = 0;
   always @(posedge clk) begin
-    if (rst_n && kept_write) kept_writes <= kept_writes + 1;
+    if (rst_n && named_head) named_heads <= named_heads + 1;
   end
-  final $display("hf_uopc_checker %m: %0d blocks written in a redirect cycle that keeps them",
-                 kept_writes);
+  final $display("hf_uopc_checker %m: %0d record heads held by a redirect that keeps them",
+                 named_heads);
 
 endmodule

@@ -691,7 +691,8 @@ module tb_pdec;
   end
 
   // The redirect budget places IF3 in cycle 4 and rename in cycle 8, so a block that predecode
-  // passes to an empty decode pipeline with rename ready reaches rename four cycles later.
+  // loads into its record register reaches an empty decode pipeline with rename ready four
+  // cycles later. The record is shown one cycle after its load.
   localparam int DECODE_CYCLES = 4;
   bit latency_check = 0;
   int cycle = 0;
@@ -699,9 +700,9 @@ module tb_pdec;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n && latency_check && pd_valid && pd_ready && !pass_cycle.exists(pd_ptr) &&
+    if (rst_n && latency_check && pd_valid && !pass_cycle.exists(pd_ptr) &&
         (expected.size() == 0 || expected[0].ptr == pd_ptr))
-      pass_cycle[pd_ptr] = cycle;
+      pass_cycle[pd_ptr] = cycle - 1;
   end
 
   // rename side scoreboard
