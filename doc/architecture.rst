@@ -279,19 +279,21 @@ target are the F2 result written to the FTQ in the cycle before, so the
 stage uses the FTQ values. An override of the first block after a redirect
 therefore costs no micro-op latency.
 
-Predecode passes every block to the instruction buffer with its final end
-and direction, which are its own early-redirect result or the FTQ values it
-read for its checks. No later redirect rewrites the end of a block that has
+Predecode passes every block to the instruction buffer from a record
+register, with its final end and direction, which are its own early-redirect
+result or the FTQ values it read for its checks. No later redirect rewrites the end of a block that has
 left predecode without dropping it: an early redirect carries the end that
 predecode already passed, an override names a block whose F2 values
 predecode read, and a backend redirect drops everything. The instruction
-buffer, the D1 lanes and the micro-op queue therefore act on every redirect
-only by clearing the valid bits of the blocks it drops. The one exception
-is a redirect that keeps and names the head block of the instruction
-buffer, which holds issue for that cycle from a pointer compare that gates
-the lane enables, so the block issues a cycle later, as it did when its end
-came from the FTQ. A block written into the buffer in a redirect cycle is cleared
-only when the redirect drops its pointer.
+record register, the instruction buffer, the D1 lanes and the micro-op
+queue therefore act on every redirect only by clearing the valid bits of the
+blocks it drops. The one exception is a redirect that keeps and names the
+head block of D0 (the oldest buffer entry, or the record when the buffer is
+empty), which holds issue for that cycle from a pointer compare that gates
+the lane valid bits, so the block issues a cycle later, as it did when its
+end came from the FTQ. A block loaded into the record or written into the
+buffer in a redirect cycle is cleared only when the redirect drops its
+pointer.
 
 The history bits of a repaired block are computed from the branch slots that
 F2 recorded in its FTQ entry. The return stack and the loop predictor repair
@@ -503,11 +505,12 @@ IF1       Array reads (micro-op cache data, or ITLB and icache)
 IF2       Micro-op cache full tag check; physical tag compare,
           way-mispredict replay, miss handling, faults
 IF3       Predecode, straddle stitching, early redirect, FTQ write-back;
-          the block is written into the instruction buffer with its final
-          end and direction
+          the block is loaded into the record register of predecode with
+          its final end and direction
 D0        Alignment of up to eight instructions of at most two blocks to
           decoder lanes, final-end gating and exit marks, from
-          instruction-buffer registers only
+          instruction-buffer registers and the predecode record register
+          only
 D1        Decode of the eight lanes, micro-op cache fill collection,
           micro-op queue write
 U         Micro-op cache delivery stage: final-end gating and checks of a hit
@@ -560,8 +563,8 @@ Cycle   Icache hit
         allocates N+1, which enters IF0
 3       IF2: tag compare, window into the output queue. F2 of N writes its
         FTQ entry, so N is final
-4       IF3: predecode of N
-5       D0: final-end gating and alignment
+4       IF3: predecode of N, record register loaded
+5       D0: final-end gating and alignment from the record register
 6       D1: decode, micro-op queue write
 7       First micro-op of N at rename
 ======  ====================================================================

@@ -553,8 +553,9 @@ for each fault before its RTL was written.
      - high
      - An entry written in a redirect cycle is cleared only when the
        redirect drops its pointer.
-     - Checker a_kept_write in every top-level test, ``test-dec``; no
-       directed test of the case (README known issues)
+     - Checker a_kept_load of the predecode record (see case D1) in every
+       top-level test, ``test-dec``; no directed test of the case (README
+       known issues)
    * - T5
      - A 32-bit branch at parcel 15 that the next block predicts taken at
        its parcel 0 would leave decode not taken if the exit mark used only
@@ -580,6 +581,41 @@ for each fault before its RTL was written.
        starts, the registered end and the issued-parcel mask.
      - ``test-dec``, ``test-top``; the timing of D0 is not yet measured
        (README known issues)
+
+Predecode record register
+-------------------------
+
+The change that passes every block from a record register of predecode,
+which D0 reads as the youngest block of a three-entry instruction buffer,
+was read as a plan by a reviewer with no part in it, who worked the
+occupancy states, the D0 sources, the backend-redirect and straddle
+timelines, overrides and early redirects naming the record, and fences
+through it without simulating. One fault was found and fixed before the RTL
+was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - The checker that covers T4 watched the buffer write in the cycle of
+       a redirect that keeps its block. With the record, that block loads
+       the record in the redirect cycle and reaches the buffer later, so the
+       check could no longer fire for T4, and a record lost to a keeping
+       redirect would show only as a hang.
+     - low
+     - ``a_kept_load`` in the predecode checker requires a record loaded in
+       such a cycle to be valid with the same pointer in the next cycle, and
+       ``a_named_record_held`` in the decode checker requires a record that
+       is D0's head and is named by a keeping redirect to issue nothing in
+       that cycle and to move into the buffer.
+     - Both checkers in every top-level test and ``test-dec``, each
+       printing how often it fired
 
 Registered fetch head
 ---------------------

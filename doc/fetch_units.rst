@@ -502,40 +502,85 @@ Decode
 D1 (``hf_uopc_decode``, one per lane) and writes the micro-ops into the
 micro-op queue (``hf_uopc_queue``), which rename reads.
 
+Predecode record
+~~~~~~~~~~~~~~~~
+
+Predecode passes every block from a record register (``pd_*``), loaded at
+the end of the block's IF3 cycle. The record holds the block's pointer and
+address, the instruction starts, the instruction words, faults and causes,
+``pd_tval_next``, the straddle-taken flag and the final end and direction.
+It loads when it is empty or when the instruction buffer takes its block in
+the same cycle (``pd_valid`` and ``pd_ready``), and never while a redirect
+holds predecode or ``fence_hold`` is asserted. A dangling block waits in the
+straddle hold register as before, and its stitched block loads the record in
+the stitch cycle. ``busy`` is asserted while either register holds a block,
+so the delivery stage also waits for a block in the record.
+
+A redirect clears the record's valid bit when it drops the record's pointer,
+and ``fence_hold`` clears it. A record loaded in a redirect cycle was spared
+by that redirect, because predecode loads nothing while a redirect holds it,
+and it stays (checker ``a_kept_load``).
+
 Instruction buffer
 ~~~~~~~~~~~~~~~~~~
 
-The buffer holds four blocks, kept contiguous from a head pointer. A block is
-written with predecode's start mask, its parcels and its final end and
-direction (``pd_end``, ``pd_taken``), so every entry can issue in the cycle
-after its write and the buffer reads nothing from the FTQ.
+The buffer holds three blocks, kept contiguous from a head pointer, and the
+predecode record counts as the block after the youngest entry, so the two
+hold four blocks. ``pd_ready`` is asserted while fewer than three entries
+are valid. D0 reads the record as an entry written at the previous edge:
+
+=================  ==================  ==================
+Valid entries      D0 head block       D0 next block
+=================  ==================  ==================
+0                  Record              None
+1                  Entry               Record
+2 or 3             Entry               Entry
+=================  ==================  ==================
+
+When the buffer takes the record, the entry written at the edge holds the
+record's block minus the instructions that D0 issued from it in that cycle,
+and stays invalid when D0 issued all of them. The record therefore loads in
+exactly the cycles in which a four-entry buffer written at IF3 would have
+been written, and D0 sees the same two blocks in every cycle.
 
 ==================  ========================================================
 Register            Content, per entry
 ==================  ========================================================
 valid               Block present
-rem                 Starts of the instructions not yet issued
+rem                 Starts of the instructions not yet issued, up to the
+                    final end
+rank                Rank of each parcel among the block's starts
+total, issued       Instructions up to the final end, and those issued
 end, taken          Final end and direction
 straddle taken      A 32-bit instruction at parcel 15 is the taken exit that
                     the next block predicts at its parcel 0
 insn, fault, cause  Parcels and fault state as predecode passed them
 ==================  ========================================================
 
-In D0 the head block is offered all eight lanes and the block after it the
-lanes that the head leaves free, when the head finishes in the cycle. The
-eligible parcels of a block are its remaining starts up to the final end,
-and each takes the lane given by the number of eligible starts before it.
+The ranks and the total are formed from ``pd_start`` and ``pd_end`` in the
+cycle the record is shown, and are what the entry is written with. In D0
+the head block is offered all eight lanes and the block after it the lanes
+that the head leaves free, when the head finishes in the cycle. A remaining
+parcel of the head goes to the lane given by its rank less the head's issued
+count, and one of the next block to that lane plus the head's remaining
+count, so D0 places instructions by a compare and needs no prefix count.
+A block that does not fit issues its first instructions and keeps the rest.
 A lane is marked as the predicted exit when its block is taken, the lane
 holds no fault and its instruction ends at the final end, or when it is a
 32-bit instruction at parcel 15 with the straddle flag. D0 issues only when
 the queue can take a full group behind the one in D1, and its inputs are
-registers of the buffer and the queue's registered count.
+registers of the buffer, the predecode record and the queue's registered
+count.
 
 The selected lanes are registered at the end of D0 (the D1 lane registers,
-in the buffer). A redirect clears the valid bit of every entry and every
-lane whose pointer it drops, including the entry written in that cycle, and
-changes nothing else. Lanes issued from a dropped block in the redirect
-cycle therefore reach the D1 registers invalid.
+in the buffer). The lane data loads whenever D0 selects a lane and the queue
+has room, and the redirect reaches only the valid bits. A redirect clears the
+valid bit of every entry and every lane whose pointer it drops, including the
+entry written in that cycle, and changes nothing else. Lanes issued from a
+dropped block in the redirect cycle therefore reach the D1 registers
+invalid. A redirect that keeps and names the head block of D0 holds issue
+for that cycle (checker ``a_named_record_held`` when the head is the
+record).
 
 Micro-op queue
 ~~~~~~~~~~~~~~

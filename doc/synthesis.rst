@@ -158,8 +158,9 @@ Output delay, maximum           1,000 ps  ``hf_ifu``: the receiving block uses 4
 Input delay, maximum, unit      625 ps    Timing budget of the architecture; 1,000 ps on ports
                                           from the backend and the bus masters (``be_*``,
                                           ``s_*``, ``m_axi_*``, ``priv``, ``satp``) and on the
-                                          drop broadcast of ``hf_fetch``, ``hf_pdec`` and
-                                          ``hf_uopc`` (``rd_valid``, ``rd_all``, ``rd_keep``,
+                                          drop broadcast of ``hf_fetch``, ``hf_pdec``,
+                                          ``hf_uopc``, ``hf_uopc_ibuf`` and ``hf_uopc_queue``
+                                          (``rd_valid``, ``rd_all``, ``rd_keep``,
                                           ``rd_flush_self``), which carries the backend
                                           redirect
 Output delay, maximum, unit     1,625 ps  Outputs settle by 625 ps; 1,000 ps on ``m_*`` ports
