@@ -33,14 +33,14 @@ module hf_uopc_queue (
   `include "hf_ftq_drop.vh"
 
   // entry j is row j / 16 of bank j % 16
-  reg [UOP_W-1:0] row0_reg[0:BANKS-1];
-  reg [UOP_W-1:0] row1_reg[0:BANKS-1];
-  reg [DEPTH-1:0] valid_reg;
-  reg [POS_W-1:0] head_reg;
+  reg [  UOP_W-1:0] row0_reg  [0:BANKS-1];
+  reg [  UOP_W-1:0] row1_reg  [0:BANKS-1];
+  reg [  DEPTH-1:0] valid_reg;
+  reg [  POS_W-1:0] head_reg;
   reg [GROUP_W-1:0] shown_reg;
 
   // occupancy from the valid bits, which stay contiguous from the head
-  reg [CNT_W-1:0] occupied;
+  reg [  CNT_W-1:0] occupied;
 
   always @* begin : occupancy
     integer j;
@@ -82,7 +82,7 @@ module hf_uopc_queue (
     integer s;
     integer b;
     integer from;
-    rot_uop[0] = in_uop;
+    rot_uop[0]   = in_uop;
     rot_valid[0] = in_valid;
     for (s = 0; s < BANK_W; s = s + 1) begin
       for (b = 0; b < BANKS; b = b + 1) begin
@@ -122,7 +122,7 @@ module hf_uopc_queue (
 
   // read rotator: bank (head + k) mod 16 to lane k
   reg [BANKS*UOP_W-1:0] bank_out;
-  reg [BANKS*UOP_W-1:0] read_rot[0:BANK_W];
+  reg [BANKS*UOP_W-1:0] read_rot [0:BANK_W];
 
   always @* begin : read_rotate
     integer b;
@@ -142,8 +142,13 @@ module hf_uopc_queue (
 
   assign m_uop_data = read_rot[BANK_W][LANES*UOP_W-1:0];
 
-  // Valid bits. The redirect only clears them: an entry written in this cycle
-  // is compared by the pointer it is written with.
+  // Valid bits. The redirect only clears them. An entry written in this cycle is
+  // compared by the pointer it is written with, in its input lane before a rotator of
+  // its own, so that the late valid bits of the delivery stage meet the redirect only
+  // at the end. One process calls the functions, so that their variables have one
+  // driver.
+  reg [BANKS-1:0] live_rot  [0:BANK_W];
+  reg [BANKS-1:0] bank_live;
   reg [DEPTH-1:0] written;
   reg [DEPTH-1:0] taken;
   reg [DEPTH-1:0] kill;
@@ -151,19 +156,31 @@ module hf_uopc_queue (
   reg [POS_W-1:0] offset;
 
   always @* begin : valid_scan
+    integer i;
     integer j;
+    integer s;
+    integer b;
+    reg [BANK_W-1:0] source;
+    for (i = 0; i < BANKS; i = i + 1) begin
+      live_rot[0][i] = in_valid[i] && !dropped(in_uop[UOP_W*i+FTQ_LSB+:PTR_W]);
+    end
+    for (s = 0; s < BANK_W; s = s + 1) begin
+      for (b = 0; b < BANKS; b = b + 1) begin
+        source = b[BANK_W-1:0] - (tail[s] ? 4'd1 << s : 4'd0);
+        live_rot[s+1][b] = live_rot[s][source];
+      end
+    end
+    bank_live = live_rot[BANK_W];
     for (j = 0; j < DEPTH; j = j + 1) begin
-      written[j] = bank_write[j%BANKS] && write_row[j%BANKS] == (j >= BANKS);
-      if (written[j]) begin
-        entry_ptr = bank_in[UOP_W*(j%BANKS)+FTQ_LSB+:PTR_W];
-      end else if (j >= BANKS) begin
+      written[j] = bank_live[j%BANKS] && write_row[j%BANKS] == (j >= BANKS);
+      if (j >= BANKS) begin
         entry_ptr = row1_reg[j%BANKS][FTQ_LSB+:PTR_W];
       end else begin
         entry_ptr = row0_reg[j%BANKS][FTQ_LSB+:PTR_W];
       end
-      offset = j[POS_W-1:0] - head_reg;
+      offset   = j[POS_W-1:0] - head_reg;
       taken[j] = take && {1'b0, offset} < {{POS_W - GROUP_W + 1{1'b0}}, group};
-      kill[j] = dropped(entry_ptr);
+      kill[j]  = dropped(entry_ptr);
     end
   end
 
@@ -174,7 +191,7 @@ module hf_uopc_queue (
       head_reg  <= {POS_W{1'b0}};
       shown_reg <= {GROUP_W{1'b0}};
     end else begin
-      valid_reg <= (valid_reg & ~taken | written) & ~kill;
+      valid_reg <= valid_reg & ~taken & ~kill | written;
       count_reg <= occupied + in_count - (take ? {{CNT_W - GROUP_W{1'b0}}, group} : {CNT_W{1'b0}});
       head_reg  <= head_reg + (take ? {{POS_W - GROUP_W{1'b0}}, group} : {POS_W{1'b0}});
       shown_reg <= !flush && group != 0 && !m_uop_ready ? group : {GROUP_W{1'b0}};
