@@ -355,6 +355,7 @@ module hf_ifu (
   wire [PTR_W-1:0] pd_ptr;
   wire [VA_W-1:0] pd_pc;
   wire [`HF_PARCELS-1:0] pd_start;
+  wire [`HF_PARCELS*OFF_W-1:0] pd_rank;
   wire [`HF_PARCELS*`HF_INSN_W-1:0] pd_insn;
   wire [`HF_PARCELS-1:0] pd_fault;
   wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause;
@@ -782,6 +783,7 @@ module hf_ifu (
       .pd_ptr(pd_ptr),
       .pd_pc(pd_pc),
       .pd_start(pd_start),
+      .pd_rank(pd_rank),
       .pd_insn(pd_insn),
       .pd_fault(pd_fault),
       .pd_cause(pd_cause),
@@ -801,6 +803,7 @@ module hf_ifu (
       .pd_ptr(pd_ptr),
       .pd_pc(pd_pc),
       .pd_start(pd_start),
+      .pd_rank(pd_rank),
       .pd_insn(pd_insn),
       .pd_fault(pd_fault),
       .pd_cause(pd_cause),

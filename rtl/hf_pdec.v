@@ -49,6 +49,7 @@ module hf_pdec (
     output wire [`HF_FTQ_PTR_W-1:0] pd_ptr,
     output wire [`HF_VA_W-1:0] pd_pc,
     output wire [`HF_PARCELS-1:0] pd_start,
+    output wire [`HF_PARCELS*`HF_OFF_W-1:0] pd_rank,
     output wire [`HF_PARCELS*`HF_INSN_W-1:0] pd_insn,
     output wire [`HF_PARCELS-1:0] pd_fault,
     output wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
@@ -227,6 +228,28 @@ module hf_pdec (
       end
       for (i = 0; i < PARCELS; i = i + 1) begin
         start_chain[2*i+:2] = map[i];
+      end
+    end
+  endfunction
+
+  // Rank of each parcel among the instruction starts below it, by groups of four, so
+  // that D0 can place the record's instructions by a compare.
+  function [PARCELS*OFF_W-1:0] start_ranks;
+    input [PARCELS-1:0] heads;
+    reg [OFF_W:0] group_base;
+    reg [OFF_W:0] local_count;
+    integer g;
+    integer i;
+    begin
+      start_ranks = {PARCELS * OFF_W{1'b0}};
+      group_base  = {OFF_W + 1{1'b0}};
+      for (g = 0; g < PARCELS; g = g + 4) begin
+        local_count = {OFF_W + 1{1'b0}};
+        for (i = g; i < g + 4; i = i + 1) begin
+          start_ranks[OFF_W*i+:OFF_W] = group_base[OFF_W-1:0] + local_count[OFF_W-1:0];
+          local_count = local_count + {{OFF_W{1'b0}}, heads[i]};
+        end
+        group_base = group_base + local_count;
       end
     end
   endfunction
@@ -492,9 +515,12 @@ module hf_pdec (
   wire [OFF_W-1:0] record_end = hold_valid_reg ? hold_end_reg : new_end;
   wire record_taken = hold_valid_reg ? hold_taken_reg : new_taken;
 
+  wire [PARCELS*OFF_W-1:0] record_rank = start_ranks(record_start);
+
   reg [PTR_W-1:0] record_ptr_reg;
   reg [VA_W-1:0] record_pc_reg;
   reg [PARCELS-1:0] record_start_reg;
+  reg [PARCELS*OFF_W-1:0] record_rank_reg;
   reg [PARCELS*INSN_W-1:0] record_insn_reg;
   reg [PARCELS-1:0] record_fault_reg;
   reg [PARCELS*XC_W-1:0] record_cause_reg;
@@ -522,6 +548,7 @@ module hf_pdec (
       record_ptr_reg <= record_ptr;
       record_pc_reg <= record_pc;
       record_start_reg <= record_start;
+      record_rank_reg <= record_rank;
       record_insn_reg <= record_insn;
       record_fault_reg <= record_fault;
       record_cause_reg <= record_cause;
@@ -536,6 +563,7 @@ module hf_pdec (
   assign pd_ptr = record_ptr_reg;
   assign pd_pc = record_pc_reg;
   assign pd_start = record_start_reg;
+  assign pd_rank = record_rank_reg;
   assign pd_insn = record_insn_reg;
   assign pd_fault = record_fault_reg;
   assign pd_cause = record_cause_reg;

@@ -13,6 +13,7 @@ module hf_uopc (
     input wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
     input wire [`HF_PARCELS-1:0] pd_tval_next,
     input wire pd_straddle_taken,
+    input wire [`HF_PARCELS*`HF_OFF_W-1:0] pd_rank,
     input wire [`HF_OFF_W-1:0] pd_end,
     input wire pd_taken,
     input wire [`HF_FTQ_DEPTH-1:0] ftq_va_ovf,
@@ -136,6 +137,7 @@ module hf_uopc (
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
       .pd_straddle_taken(pd_straddle_taken),
+      .pd_rank(pd_rank),
       .pd_end(pd_end),
       .pd_taken(pd_taken),
       .rd_valid(rd_valid),
@@ -193,8 +195,7 @@ module hf_uopc (
     d1_count = 4'd0;
     delivered_count = 4'd0;
     for (k = 0; k < LANES; k = k + 1) begin
-      d1_live[k] = d1_valid_reg[k] && !fence_hold &&
-          !dropped(d1_ptr_reg[PTR_W*k+:PTR_W]);
+      d1_live[k] = d1_valid_reg[k] && !fence_hold && !dropped(d1_ptr_reg[PTR_W*k+:PTR_W]);
       d1_count = d1_count + {3'd0, d1_valid_reg[k]};
       delivered_count = delivered_count + {3'd0, delivered_reg[k]};
     end

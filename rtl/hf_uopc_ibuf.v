@@ -8,6 +8,7 @@ module hf_uopc_ibuf (
     input wire [`HF_FTQ_PTR_W-1:0] pd_ptr,
     input wire [`HF_VA_W-1:0] pd_pc,
     input wire [`HF_PARCELS-1:0] pd_start,
+    input wire [`HF_PARCELS*`HF_OFF_W-1:0] pd_rank,
     input wire [`HF_PARCELS*`HF_INSN_W-1:0] pd_insn,
     input wire [`HF_PARCELS-1:0] pd_fault,
     input wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
@@ -111,32 +112,21 @@ module hf_uopc_ibuf (
   wire none_held = !(|valid_reg);
   wire one_held = count == 2'd1;
 
-  assign pd_ready = !(&valid_reg);
-  assign empty = none_held;
+  // the outputs leave flops of their own, away from the fan-out of the valid bits
+  reg ready_reg;
+  reg empty_reg;
+
+  assign pd_ready = ready_reg;
+  assign empty = empty_reg;
 
   wire write = pd_valid && pd_ready && !fence_hold;
   wire [SLOT_W-1:0] tail = slot_after(head_reg, {1'b0, count});
 
-  // The ranks of the parcels among the block's instruction starts let D0 place
-  // instructions by a compare. They are formed here for the record and written with it.
-  reg [PARCELS*RANK_W-1:0] in_rank;
-  reg [NUM_W-1:0] in_below[0:PARCELS];
-
-  always @* begin : rank_scan
-    integer p;
-    integer b;
-    for (p = 0; p <= PARCELS; p = p + 1) begin
-      in_below[p] = {NUM_W{1'b0}};
-      for (b = 0; b < p; b = b + 1) begin
-        in_below[p] = in_below[p] + {{NUM_W - 1{1'b0}}, pd_start[b]};
-      end
-    end
-    for (p = 0; p < PARCELS; p = p + 1) begin
-      in_rank[RANK_W*p+:RANK_W] = in_below[p][RANK_W-1:0];
-    end
-  end
-
-  wire [NUM_W-1:0] in_total = in_below[{1'b0, pd_end}+1'b1];
+  // Predecode passes the rank of every parcel among the block's instruction starts, and
+  // the count up to the final end follows from the rank at the end.
+  wire [PARCELS*RANK_W-1:0] in_rank = pd_rank;
+  wire [RANK_W-1:0] end_rank = pd_rank[RANK_W*pd_end+:RANK_W];
+  wire [NUM_W-1:0] in_total = {1'b0, end_rank} + {{NUM_W - 1{1'b0}}, pd_start[pd_end]};
   wire [PARCELS-1:0] in_elig = pd_start & up_to(pd_end);
 
   reg [XC_W-1:0] in_cause;
@@ -344,13 +334,19 @@ module hf_uopc_ibuf (
     head_step = {1'b0, head_done && !head_in} + {1'b0, next_done && !next_in && !head_in};
   end
 
+  wire [DEPTH-1:0] valid_next = (valid_reg & ~freed | written) & ~kill;
+
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
       head_reg  <= {SLOT_W{1'b0}};
       valid_reg <= {DEPTH{1'b0}};
+      ready_reg <= 1'b1;
+      empty_reg <= 1'b1;
     end else begin
       head_reg  <= slot_after(head_reg, {1'b0, head_step});
-      valid_reg <= (valid_reg & ~freed | written) & ~kill;
+      valid_reg <= valid_next;
+      ready_reg <= !(&valid_next);
+      empty_reg <= !(|valid_next);
     end
   end
 

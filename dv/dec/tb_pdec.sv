@@ -116,6 +116,7 @@ module tb_pdec;
   assign rd_ptr = er_ptr;
 
   logic pd_straddle_taken;
+  logic [`HF_PARCELS*`HF_OFF_W-1:0] pd_rank;
   logic [3:0] pd_end;
   logic pd_taken;
 
@@ -173,6 +174,7 @@ module tb_pdec;
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
       .pd_straddle_taken(pd_straddle_taken),
+      .pd_rank(pd_rank),
       .pd_end(pd_end),
       .pd_taken(pd_taken),
       .busy(pdec_busy),
@@ -196,6 +198,7 @@ module tb_pdec;
       .pd_cause(pd_cause),
       .pd_tval_next(pd_tval_next),
       .pd_straddle_taken(pd_straddle_taken),
+      .pd_rank(pd_rank),
       .pd_end(pd_end),
       .pd_taken(pd_taken),
       .ftq_va_ovf('0),
@@ -328,7 +331,7 @@ module tb_pdec;
     logic [12:0] imm;
     logic [31:0] w;
     imm = offset[12:0];
-    w = $urandom;
+    w   = $urandom;
     return {imm[12], imm[10:5], w[24:15], funct3, imm[4:1], imm[11], 7'b1100011};
   endfunction
 
@@ -345,7 +348,7 @@ module tb_pdec;
   endfunction
 
   function automatic logic [15:0] c_branch(int offset);
-    logic [8:0] i;
+    logic [ 8:0] i;
     logic [15:0] h;
     i = offset[8:0];
     h = $urandom;
@@ -700,8 +703,9 @@ module tb_pdec;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n && latency_check && pd_valid && !pass_cycle.exists(pd_ptr) &&
-        (expected.size() == 0 || expected[0].ptr == pd_ptr))
+    if (rst_n && latency_check && pd_valid && !pass_cycle.exists(
+            pd_ptr
+        ) && (expected.size() == 0 || expected[0].ptr == pd_ptr))
       pass_cycle[pd_ptr] = cycle - 1;
   end
 
@@ -829,9 +833,9 @@ module tb_pdec;
     pc = take_window() + 2 * $urandom_range(0, 12);
     first = pc;
     for (int n = 0; n < count; n++) begin
-      base = {pc[VA_W-1:5], 5'd0};
+      base  = {pc[VA_W-1:5], 5'd0};
       delay = $urandom_range(0, 3) == 0 ? $urandom_range(1, 12) : 0;
-      kind = $urandom_range(0, 4);
+      kind  = $urandom_range(0, 4);
       if (kind == 0 || first > base + 26) begin
         after = fill_mixed(first, base + 32, 0, n != count - 1);
         send(make_block(pc, 4'd15, 0, 0, delay));
@@ -1112,8 +1116,8 @@ module tb_pdec;
     enter(b);
     fetch_queue.push_back(b);
     path.push_back(b);
-    b.last = 4'd2;
-    b.taken = 1;
+    b.last   = 4'd2;
+    b.taken  = 1;
     b.target = 48'h26000;
     expect_block(b);
     early_wanted++;
