@@ -507,7 +507,8 @@ Predecode record
 
 Predecode passes every block from a record register (``pd_*``), loaded at
 the end of the block's IF3 cycle. The record holds the block's pointer and
-address, the instruction starts, the instruction words, faults and causes,
+address, the instruction starts and the rank of every parcel among the
+starts below it (``pd_rank``), the instruction words, faults and causes,
 ``pd_tval_next``, the straddle-taken flag and the final end and direction.
 It loads when it is empty or when the instruction buffer takes its block in
 the same cycle (``pd_valid`` and ``pd_ready``), and never while a redirect
@@ -557,8 +558,9 @@ straddle taken      A 32-bit instruction at parcel 15 is the taken exit that
 insn, fault, cause  Parcels and fault state as predecode passed them
 ==================  ========================================================
 
-The ranks and the total are formed from ``pd_start`` and ``pd_end`` in the
-cycle the record is shown, and are what the entry is written with. In D0
+The ranks come from the record (``pd_rank``) and the total is the rank at
+``pd_end`` plus its start bit, so an entry is written with them and D0 forms
+no prefix count of its own. In D0
 the head block is offered all eight lanes and the block after it the lanes
 that the head leaves free, when the head finishes in the cycle. A remaining
 parcel of the head goes to the lane given by its rank less the head's issued
