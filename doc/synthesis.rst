@@ -936,6 +936,76 @@ Hold is met at both corners. ``hf_pdec`` sends its early redirect
 ``fp_ready`` and ``pe_ptr`` are formed from its inputs, and ``pd_valid`` and
 ``fp_ready`` also from the late drop broadcast.
 
+Decode and predecode unit runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decode side was synthesized alone with the budget at the unit ports,
+before the changes below on commit e1b3d29 and after them on commit 3ce1adc.
+The drop broadcast (``rd_valid``, ``rd_all``, ``rd_keep``,
+``rd_flush_self``) arrives at 1,000 ps in every run of the table, in the
+after runs of ``hf_uopc_ibuf`` too, where it comes straight from the ports of
+``hf_uopc``. The before figures of ``hf_uopc_ibuf`` and ``hf_pdec`` are the
+runs given above, with the broadcast at 625 ps for ``hf_uopc_ibuf``.
+
+==================================  ============  ============  ==================================
+Run and figure (WC unless named)    Before        After         Worst path after
+==================================  ============  ============  ==================================
+``make synth-hf_uopc_ibuf           32,821        30,965
+SYN_UNITS=hf_uopc_ibuf`` cells
+``hf_uopc_ibuf`` worst setup        -653.0 ps     +495.2 ps     ``pd_end`` through the lane
+                                                                select to ``d1_tval_next_reg``
+``hf_uopc_ibuf`` total negative     not recorded  0
+``hf_uopc_ibuf`` BC setup, hold     not recorded  +575.2 ps,
+                                                  +26.9 ps
+``make synth-hf_pdec                19,416        32,135
+SYN_UNITS=hf_pdec`` cells
+``hf_pdec`` worst setup             -1,741.4 ps   -705.7 ps     ``rd_keep`` to ``fp_ready``
+``hf_pdec`` total negative          not recorded  -1,535.9 ps
+``hf_pdec`` failing endpoints       1,378         8             ``fp_ready`` and seven bits of
+                                                                ``pe_ptr``
+``hf_pdec`` register endpoints      -154.9 ps     +353.0 ps     ``fp_data`` through the starts
+                                                                and early-redirect checks to
+                                                                ``hold_end_reg``
+``hf_pdec`` BC setup, hold          -848.8 ps,    -533.0 ps,
+                                    met           +26.9 ps
+==================================  ============  ============  ==================================
+
+The register-endpoint figure of ``hf_pdec`` is the worst slack with the
+output ports set false, read from the same netlist after the same
+electrical repair. The changes:
+
+* Predecode passes every block from a record register (``pd_*``), loaded
+  at the end of IF3, and D0 reads the record as the youngest block of a
+  three-entry instruction buffer (Fetch units, section Predecode record). No
+  block reaches any stage in another cycle: the top-level tests
+  ``lat_ic_straddle``, ``lat_ic_full``, ``lat_uc_straddle``, ``lat_uc_hit``,
+  ``straddle_loop``, ``sv39_gen_7``, ``runoff_straddle_sv39``,
+  ``override_lag``, ``way_cost`` and ``way_cost_off`` run in the same
+  number of cycles on commit e1b3d29 and on commit 75d7c8b.
+* Predecode forms the instruction starts by a parallel prefix over the 16
+  parcels, for the block start and for parcel 1 after a straddle, before
+  the straddle compare selects one. Its serial chain of starts was the
+  worst register path. It finds the window's first direct jump without the
+  prediction and compares every parcel's target with the predicted one.
+* Predecode also registers the rank of every parcel among the block's
+  starts (``pd_rank``), so D0 places the instructions of the record and of
+  every entry by a compare. The rank of the record, formed in the buffer by
+  a ripple of 16 adders, left ``hf_uopc_ibuf`` at -176.1 ps.
+* The instruction buffer's lane data registers load on the queue credit
+  alone, and the late redirect reaches only valid bits. ``pd_ready`` and
+  ``empty`` leave flops of their own: from the valid bits, ``empty`` sat at
+  the end of a chain of 16 buffers that the electrical repair built for the
+  D0 selects (-402.2 ps).
+* The micro-op queue compares the entries written in a cycle with the
+  redirect in their input lanes, before a rotator of their own, so that the
+  late valid bits of the delivery stage meet the redirect only at the end.
+
+``hf_pdec`` still fails at ``fp_ready``, which depends on the FTQ's
+``pe_final``, on ``pd_ready`` and on the drop broadcast, and at ``pe_ptr``,
+which selects ``fp_ptr`` unless a block waits for its straddle. Both are
+paths from an input to an output. Taking them off needs the FTQ read for
+predecode one cycle ahead of IF3, which changes ``hf_fetch`` and ``hf_ftq``.
+
 Limitations
 -----------
 

@@ -221,8 +221,10 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   `hf_ftq` -1,087.1 ps (paths from an input to an output only),
   `hf_uopc_cache` -1,635.5 ps, `hf_uopc_deliver` -1,033.9 ps and `hf_ghist`
   -649.7 ps, while `hf_uopc_fill` (+196.6 ps) and `hf_tage_sc` (+426.4 ps)
-  meet it. Unchanged units fail it as well: `hf_pdec` -1,741.4 ps,
-  `hf_itlb` -1,320.7 ps and `hf_icache` -684.5 ps. `hf_bpu` gave -1,280.4 ps
+  meet it, as does `hf_uopc_ibuf` (+495.2 ps, `make synth-hf_uopc_ibuf
+  SYN_UNITS=hf_uopc_ibuf`). `hf_pdec` fails only at two handshake outputs
+  (-705.7 ps, see below). Unchanged units fail it as well: `hf_itlb`
+  -1,320.7 ps and `hf_icache` -684.5 ps. `hf_bpu` gave -1,280.4 ps
   before its changes, and its run after them did not finish. The restaged
   instruction buffer and micro-op queue (alignment with valid-bit clears
   only, the queue as 16 banks behind a lane rotator: `hf_uopc_ibuf`
@@ -352,15 +354,12 @@ Weaknesses:
 - The one-cycle micro-BTB loop runs from `hf_bpu_f0` through `hf_ubtb` and
   back in one cycle, against the rule of the timing budget that a unit has no
   path from an input to an output.
-- A block that an override keeps while predecode writes it into the
-  instruction buffer in the redirect cycle (design review case T4) is
-  checked by `a_kept_write` of the decode checker, which prints how often it
-  fired, in every top-level run and in `test-dec`. No directed test
-  produces it.
-- The instruction buffer alone (`make synth-hf_uopc_ibuf
-  SYN_UNITS=hf_uopc_ibuf`) misses the clock by 653.0 ps at WC on the D0
-  selection from the head pointer, and no unit run of `hf_uopc` after the
-  restaging has finished.
+- A block that an override keeps while predecode loads it into its record
+  register in the redirect cycle (design review cases T4 and D1) is checked
+  by `a_kept_load` of the predecode checker, and a record that is D0's head
+  while a keeping redirect names it by `a_named_record_held` of the decode
+  checker. Both print how often they fired, in every top-level run and in
+  `test-dec`. No directed test produces either case.
 - The backend model of the top-level testbench finds mispredicts only by a
   wrong next address. A jump to its own fall-through address that is
   delivered without `pred_taken` therefore gets no mispredict, although
@@ -416,16 +415,19 @@ Weaknesses:
   forwarded from the write queue, because the bank does not see whether its
   table uses it.
 - The ITLB lookup and the icache compare are combinational from their
-  inputs to their outputs, which the timing budget does not allow, and
-  predecode's `pd_*`, `fp_ready` and `pe_ptr` are combinational from its
-  inputs, with `pd_valid` and `fp_ready` also depending on the late drop
-  broadcast. Run alone against the budget (`make synth-units
-  SYN_UNITS="hf_itlb hf_icache hf_pdec"`), `hf_itlb` fails by -1,320.7 ps
-  at WC, `hf_icache` by -684.5 ps and `hf_pdec` by -1,741.4 ps, all at
-  output ports except 704 register endpoints of `hf_pdec` (worst -154.9 ps,
-  through the serial chain of instruction starts into `er_target_reg`).
-  Registering the ITLB answer, with the prefetcher taking the translation
-  in P2, is planned and reviewed but not built.
+  inputs to their outputs, which the timing budget does not allow. Run
+  alone against the budget (`make synth-units SYN_UNITS="hf_itlb
+  hf_icache"`), `hf_itlb` fails by -1,320.7 ps at WC and `hf_icache` by
+  -684.5 ps, all at output ports. Registering the ITLB answer, with the
+  prefetcher taking the translation in P2, is planned and reviewed but not
+  built.
+- Predecode's `fp_ready` depends on the FTQ's `pe_final`, on `pd_ready`
+  and on the late drop broadcast, and its `pe_ptr` selects `fp_ptr` unless
+  a block waits for its straddle, so both are paths from an input to an
+  output. Alone (`make synth-hf_pdec SYN_UNITS=hf_pdec`), `hf_pdec` fails
+  the budget by -705.7 ps at WC at `fp_ready` and by up to -151.4 ps at
+  `pe_ptr`, its only failing endpoints. Removing them needs the FTQ read
+  for predecode one cycle ahead of IF3, in `hf_fetch` and `hf_ftq`.
 - A 32-bit `JAL` or `CALL` that straddles into the next window is not cut by
   the micro-op cache delivery stage (design review case T11), so such a
   block still goes through the icache unless the next block ends at parcel 0
