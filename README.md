@@ -225,15 +225,11 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   SYN_UNITS=hf_uopc_ibuf`). `hf_pdec` fails only at two handshake outputs
   (-705.7 ps, see below). Unchanged units fail it as well: `hf_itlb`
   -1,320.7 ps and `hf_icache` -684.5 ps. `hf_bpu` gave -1,280.4 ps
-  before its changes, and its run after them did not finish. The restaged
-  instruction buffer and micro-op queue (alignment with valid-bit clears
-  only, the queue as 16 banks behind a lane rotator: `hf_uopc_ibuf`
-  -653.0 ps from -1,252.8 ps, `hf_uopc_queue` +205.4 ps and 60,451 cells
-  from -442.8 ps and 142,205 cells, measured on that change with `make
-  synth-hf_uopc_ibuf` and `make synth-hf_uopc_queue`) are not in the design,
-  because with them `way_cost` exceeds its bound (1,578 extra cycles against
-  1,502): blocks reach rename one cycle earlier after an override or early
-  redirect that keeps them, and the run then takes different misses. The
+  before its changes, and its run after them did not finish. The
+  instruction buffer and the micro-op queue act on a redirect only by
+  clearing valid bits (the queue as 16 banks behind a lane rotator), and
+  predecode passes every block from a record register, which D0 reads as
+  the youngest block of the buffer. The
   figures and paths of the units in the design are in `doc/synthesis.rst`.
 - `make test` on two cores still takes much longer than the ten-minute aim,
   about 26 minutes by an estimate from processor seconds. The parts were
