@@ -147,6 +147,7 @@ module hf_uopc_queue (
   // its own, so that the late valid bits of the delivery stage meet the redirect only
   // at the end. One process calls the functions, so that their variables have one
   // driver.
+  reg [BANKS-1:0] in_live;
   reg [BANKS-1:0] live_rot  [0:BANK_W];
   reg [BANKS-1:0] bank_live;
   reg [DEPTH-1:0] written;
@@ -162,8 +163,9 @@ module hf_uopc_queue (
     integer b;
     reg [BANK_W-1:0] source;
     for (i = 0; i < BANKS; i = i + 1) begin
-      live_rot[0][i] = in_valid[i] && !dropped(in_uop[UOP_W*i+FTQ_LSB+:PTR_W]);
+      in_live[i] = in_valid[i] && !dropped(in_uop[UOP_W*i+FTQ_LSB+:PTR_W]);
     end
+    live_rot[0] = in_live;
     for (s = 0; s < BANK_W; s = s + 1) begin
       for (b = 0; b < BANKS; b = b + 1) begin
         source = b[BANK_W-1:0] - (tail[s] ? 4'd1 << s : 4'd0);

@@ -10,6 +10,8 @@ module hf_uopc_queue_checker (
     input logic [31:0] written,
     input logic [31:0] taken,
     input logic [31:0] kill,
+    input logic [15:0] in_valid,
+    input logic [15:0] in_live,
     input logic [4:0] head_reg,
     input logic [5:0] occupied,
     input logic [5:0] count_reg,
@@ -20,10 +22,12 @@ module hf_uopc_queue_checker (
   logic [31:0] from_head;
   assign from_head = {valid_reg, valid_reg} >> head_reg;
 
-  // early redirects and overrides name blocks that have not reached the queue
+  // Early redirects and overrides name blocks that have not reached the queue. Lanes
+  // written in the cycle are compared with the redirect before the rotator.
   a_soft_redirect_spares_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && !rd_all && !rd_flush_self |-> (kill & (valid_reg | written)) == 0);
+      rd_valid && !rd_all && !rd_flush_self |-> (kill & valid_reg) == 0 &&
+      (in_valid & ~in_live) == 0);
   a_take_within_count :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> group <= occupied);
 
