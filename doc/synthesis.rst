@@ -939,13 +939,13 @@ Hold is met at both corners. ``hf_pdec`` sends its early redirect
 Decode and predecode unit runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The decode side was synthesized alone with the budget at the unit ports,
-before the changes below on commit e1b3d29 and after them on commit 3ce1adc.
-The drop broadcast (``rd_valid``, ``rd_all``, ``rd_keep``,
-``rd_flush_self``) arrives at 1,000 ps in every run of the table, in the
-after runs of ``hf_uopc_ibuf`` too, where it comes straight from the ports of
-``hf_uopc``. The before figures of ``hf_uopc_ibuf`` and ``hf_pdec`` are the
-runs given above, with the broadcast at 625 ps for ``hf_uopc_ibuf``.
+The decode side was synthesized alone with the budget at the unit ports
+after the changes below, on commit 3ce1adc. The before figures are the runs
+given above: ``hf_uopc_ibuf`` on the decode restaging change and ``hf_pdec``
+on commit b4b97d2. The drop broadcast (``rd_valid``, ``rd_all``,
+``rd_keep``, ``rd_flush_self``) arrives at 1,000 ps in every run, except
+the before run of ``hf_uopc_ibuf`` (625 ps); it comes straight from the
+ports of ``hf_uopc``.
 
 ==================================  ============  ============  ==================================
 Run and figure (WC unless named)    Before        After         Worst path after
