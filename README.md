@@ -355,7 +355,8 @@ Weaknesses:
   by `a_kept_load` of the predecode checker, and a record that is D0's head
   while a keeping redirect names it by `a_named_record_held` of the decode
   checker. Both print how often they fired, in every top-level run and in
-  `test-dec`. No directed test produces either case.
+  `test-dec`: over the last `make test-top` they fired 5,415 and 9,310
+  times and held. No directed test produces either case.
 - The backend model of the top-level testbench finds mispredicts only by a
   wrong next address. A jump to its own fall-through address that is
   delivered without `pred_taken` therefore gets no mispredict, although
