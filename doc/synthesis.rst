@@ -970,6 +970,34 @@ SYN_UNITS=hf_pdec`` cells
                                     met           +26.9 ps
 ==================================  ============  ============  ==================================
 
+``make synth-hf_uopc SYN_UNITS=hf_uopc`` was run on commit e1b3d29 and on
+commit 3ce1adc, with the worst setup slack at WC per sub-unit
+(``hf_units.txt``):
+
+=====================================  ================  ================
+Figure (WC unless named)               Commit e1b3d29    Commit 3ce1adc
+=====================================  ================  ================
+Cells, macros                          268,192, 78       266,767, 78
+Worst setup slack                      -1,505.7 ps       -1,501.0 ps
+Total negative setup slack             -16.35 million    -13.35 million
+Hold WC, BC                            +40.7, +11.2 ps   +40.9, +10.5 ps
+Setup BC                               -882.7 ps         -903.3 ps
+``hf_uopc`` own logic and decoders     -1,459.8 ps (69)  -1,501.0 ps (85)
+``u_ibuf``                             -654.7 ps (826)   +471.5 ps (0)
+``u_queue``                            -268.8 ps (4,365) -102.2 ps (1,157)
+``u_fill``                             -170.4 ps         -148.1 ps
+``u_cache``                            -1,505.7 ps       -1,289.2 ps
+``u_deliver``                          +291.0 ps         +246.6 ps
+=====================================  ================  ================
+
+The failing endpoints of ``hf_uopc``'s own level are its lookup outputs
+(``uc_lk_*``), reached from ``priv`` through the partial-tag compare of
+``hf_uopc_cache``. No path of the decoders fails. The worst queue path of
+the first run starts at ``f2_ptr`` and passes the delivery stage's final-end
+gating before the queue's valid bits; the queue now meets the redirect in
+its input lanes, and the rest of that path is the delivery stage writing the
+queue from inputs of the same cycle. The queue alone was not run again.
+
 The register-endpoint figure of ``hf_pdec`` is the worst slack with the
 output ports set false, read from the same netlist after the same
 electrical repair. The changes:
