@@ -994,9 +994,10 @@ The failing endpoints of ``hf_uopc``'s own level are its lookup outputs
 (``uc_lk_*``), reached from ``priv`` through the partial-tag compare of
 ``hf_uopc_cache``. No path of the decoders fails. The worst queue path of
 the first run starts at ``f2_ptr`` and passes the delivery stage's final-end
-gating before the queue's valid bits; the queue now meets the redirect in
-its input lanes, and the rest of that path is the delivery stage writing the
-queue from inputs of the same cycle. The queue alone was not run again.
+gating before the queue's valid bits, because the delivery stage writes the
+queue from inputs of the same cycle. The queue now meets the redirect in its
+input lanes. The worst queue path of the second run was not read, and the
+queue alone was not run again.
 
 The register-endpoint figure of ``hf_pdec`` is the worst slack with the
 output ports set false, read from the same netlist after the same
