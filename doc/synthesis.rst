@@ -158,8 +158,9 @@ Output delay, maximum           1,000 ps  ``hf_ifu``: the receiving block uses 4
 Input delay, maximum, unit      625 ps    Timing budget of the architecture; 1,000 ps on ports
                                           from the backend and the bus masters (``be_*``,
                                           ``s_*``, ``m_axi_*``, ``priv``, ``satp``) and on the
-                                          drop broadcast of ``hf_fetch``, ``hf_pdec`` and
-                                          ``hf_uopc`` (``rd_valid``, ``rd_all``, ``rd_keep``,
+                                          drop broadcast of ``hf_fetch``, ``hf_pdec``,
+                                          ``hf_uopc``, ``hf_uopc_ibuf`` and ``hf_uopc_queue``
+                                          (``rd_valid``, ``rd_all``, ``rd_keep``,
                                           ``rd_flush_self``), which carries the backend
                                           redirect
 Input delay, ``cmp_tag`` of     110 ps    Timing exception of the microarchitecture (Timing
@@ -1304,16 +1305,13 @@ walk report, and ``hf_icache`` its outputs from flops except the tag
 compare, which is timed with the exception of the Constraints table.
 ``make synth-hf_itlb`` (WC unless named):
 
-==========================  ============  ============
 Figure                      b4b97d2       a25c117
-==========================  ============  ============
 Cells                       31,001        31,455
 Worst setup slack           -1,320.7 ps   +135.0 ps
 Total negative setup slack  not recorded  0
 Failing endpoints           46            0
 Worst setup slack, BC       -823.8 ps     +556.4 ps
 Worst hold slack, WC / BC   met           +35.4 / +26.9 ps
-==========================  ============  ============
 
 The worst path of ``hf_itlb`` now runs from ``s_ptw_rsp_id`` (1,000 ps)
 through the choice of the entry to fill into the entry registers. The
@@ -1322,11 +1320,9 @@ lookup answer leaves its registers at 108.7 ps.
 ``make synth-hf_icache`` on each step (WC setup unless named; 12 macros in
 every run):
 
-=========  ======  ===========  ============  =========  ========  ==============
 Commit     Cells   Worst slack  Total         Failing    BC setup  Hold WC / BC
                    (ps)         negative      endpoints  (ps)      (ps)
                                 slack (ps)
-=========  ======  ===========  ============  =========  ========  ==============
 b4b97d2    64,198  -684.5       not recorded  274        -329.0    met
 d7e9e87    65,842  -486.0       -34,851.9     267        +88.2     +35.7 / +0.9
 d418aa3    62,761  -207.5       -49,069.3     263        +166.7    +37.8 / +2.1
@@ -1335,7 +1331,6 @@ db0b638    63,071  -95.0        -19,045.5     not        +191.1    +32.8 / -0.7
 4e9504f    62,329  -122.8       -22,719.2     not        +187.1    +38.5 / +2.1
                                               counted
 7257a70    61,862  -116.1       -25,108.2     258        +155.5    +32.5 / +2.1
-=========  ======  ===========  ============  =========  ========  ==============
 
 The steps change the following:
 
@@ -1367,6 +1362,98 @@ and the held data takes until 741 ps. The runs of db0b638 and 4e9504f
 differ only in the array addresses, and their worst slacks by 27.8 ps, which
 is the variation of the area mapping, since it is not driven by the port
 budget.
+Decode and predecode unit runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decode side was synthesized alone with the budget at the unit ports
+after the changes below, on commit 3ce1adc. The before figures are the runs
+given above: ``hf_uopc_ibuf`` on the decode restaging change and ``hf_pdec``
+on commit b4b97d2. The drop broadcast (``rd_valid``, ``rd_all``,
+``rd_keep``, ``rd_flush_self``) arrives at 1,000 ps in every run, except
+the before run of ``hf_uopc_ibuf`` (625 ps); it comes straight from the
+ports of ``hf_uopc``.
+
+Run and figure (WC unless named)    Before        After         Worst path after
+``make synth-hf_uopc_ibuf           32,821        30,965
+SYN_UNITS=hf_uopc_ibuf`` cells
+``hf_uopc_ibuf`` worst setup        -653.0 ps     +495.2 ps     ``pd_end`` through the lane
+                                                                select to ``d1_tval_next_reg``
+``hf_uopc_ibuf`` total negative     not recorded  0
+``hf_uopc_ibuf`` BC setup, hold     not recorded  +575.2 ps,
+                                                  +26.9 ps
+``make synth-hf_pdec                19,416        32,135
+SYN_UNITS=hf_pdec`` cells
+``hf_pdec`` worst setup             -1,741.4 ps   -705.7 ps     ``rd_keep`` to ``fp_ready``
+``hf_pdec`` total negative          not recorded  -1,535.9 ps
+``hf_pdec`` failing endpoints       1,378         8             ``fp_ready`` and seven bits of
+                                                                ``pe_ptr``
+``hf_pdec`` register endpoints      -154.9 ps     +353.0 ps     ``fp_data`` through the starts
+                                                                and early-redirect checks to
+                                                                ``hold_end_reg``
+``hf_pdec`` BC setup, hold          -848.8 ps,    -533.0 ps,
+                                    met           +26.9 ps
+
+``make synth-hf_uopc SYN_UNITS=hf_uopc`` was run on commit e1b3d29 and on
+commit 3ce1adc, with the worst setup slack at WC per sub-unit
+(``hf_units.txt``):
+
+Figure (WC unless named)               Commit e1b3d29    Commit 3ce1adc
+Cells, macros                          268,192, 78       266,767, 78
+Worst setup slack                      -1,505.7 ps       -1,501.0 ps
+Total negative setup slack             -16.35 million    -13.35 million
+Hold WC, BC                            +40.7, +11.2 ps   +40.9, +10.5 ps
+Setup BC                               -882.7 ps         -903.3 ps
+``hf_uopc`` own logic and decoders     -1,459.8 ps (69)  -1,501.0 ps (85)
+``u_ibuf``                             -654.7 ps (826)   +471.5 ps (0)
+``u_queue``                            -268.8 ps (4,365) -102.2 ps (1,157)
+``u_fill``                             -170.4 ps         -148.1 ps
+``u_cache``                            -1,505.7 ps       -1,289.2 ps
+``u_deliver``                          +291.0 ps         +246.6 ps
+
+The failing endpoints of ``hf_uopc``'s own level are its lookup outputs
+(``uc_lk_*``), reached from ``priv`` through the partial-tag compare of
+``hf_uopc_cache``. No path of the decoders fails. The worst queue path of
+the first run starts at ``f2_ptr`` and passes the delivery stage's final-end
+gating before the queue's valid bits, because the delivery stage writes the
+queue from inputs of the same cycle. The queue now meets the redirect in its
+input lanes. The worst queue path of the second run was not read, and the
+queue alone was not run again.
+
+The register-endpoint figure of ``hf_pdec`` is the worst slack with the
+output ports set false, read from the same netlist after the same
+electrical repair. The changes:
+
+* Predecode passes every block from a record register (``pd_*``), loaded
+  at the end of IF3, and D0 reads the record as the youngest block of a
+  three-entry instruction buffer (Fetch units, section Predecode record). No
+  block reaches any stage in another cycle: the top-level tests
+  ``lat_ic_straddle``, ``lat_ic_full``, ``lat_uc_straddle``, ``lat_uc_hit``,
+  ``straddle_loop``, ``sv39_gen_7``, ``runoff_straddle_sv39``,
+  ``override_lag``, ``way_cost`` and ``way_cost_off`` run in the same
+  number of cycles on commit e1b3d29 and on commit 75d7c8b.
+* Predecode forms the instruction starts by a parallel prefix over the 16
+  parcels, for the block start and for parcel 1 after a straddle, before
+  the straddle compare selects one. Its serial chain of starts was the
+  worst register path. It finds the window's first direct jump without the
+  prediction and compares every parcel's target with the predicted one.
+* Predecode also registers the rank of every parcel among the block's
+  starts (``pd_rank``), so D0 places the instructions of the record and of
+  every entry by a compare. The rank of the record, formed in the buffer by
+  a ripple of 16 adders, left ``hf_uopc_ibuf`` at -176.1 ps.
+* The instruction buffer's lane data registers load on the queue credit
+  alone, and the late redirect reaches only valid bits. ``pd_ready`` and
+  ``empty`` leave flops of their own: from the valid bits, ``empty`` sat at
+  the end of a chain of 16 buffers that the electrical repair built for the
+  D0 selects (-402.2 ps).
+* The micro-op queue compares the entries written in a cycle with the
+  redirect in their input lanes, before a rotator of their own, so that the
+  late valid bits of the delivery stage meet the redirect only at the end.
+
+``hf_pdec`` still fails at ``fp_ready``, which depends on the FTQ's
+``pe_final``, on ``pd_ready`` and on the drop broadcast, and at ``pe_ptr``,
+which selects ``fp_ptr`` unless a block waits for its straddle. Both are
+paths from an input to an output. Taking them off needs the FTQ read for
+predecode one cycle ahead of IF3, which changes ``hf_fetch`` and ``hf_ftq``.
 
 Limitations
 -----------

@@ -49,6 +49,7 @@ module hf_pdec (
     output wire [`HF_FTQ_PTR_W-1:0] pd_ptr,
     output wire [`HF_VA_W-1:0] pd_pc,
     output wire [`HF_PARCELS-1:0] pd_start,
+    output wire [`HF_PARCELS*`HF_OFF_W-1:0] pd_rank,
     output wire [`HF_PARCELS*`HF_INSN_W-1:0] pd_insn,
     output wire [`HF_PARCELS-1:0] pd_fault,
     output wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
@@ -138,7 +139,10 @@ module hf_pdec (
     end
   endfunction
 
-  // hold register: a block waiting for its straddle or for the output
+  // record register, the block passed to the instruction buffer
+  reg record_valid_reg;
+
+  // hold register: a block waiting for its straddle or for the record register
   reg hold_valid_reg;
   reg hold_wait_reg;
   reg hold_resolved_reg;
@@ -157,7 +161,7 @@ module hf_pdec (
   wire hold_unresolved = hold_valid_reg && hold_wait_reg && !hold_resolved_reg;
 
   assign pe_ptr = hold_unresolved ? hold_ptr_reg : fp_ptr;
-  assign busy = hold_valid_reg;
+  assign busy = hold_valid_reg || record_valid_reg;
   assign straddle_wait = hold_valid_reg && hold_wait_reg && !(hold_resolved_reg && hold_taken_reg);
 
   // window scan
@@ -184,6 +188,90 @@ module hf_pdec (
   wire [CFI_W-1:0] straddle_kind = !straddle_in ? `HF_CFI_NONE :
       stitch ? stitched_kind : uc_straddle_cfi;
   wire [VA_W-1:0] straddle_target = stitch ? stitched_target : uc_straddle_target;
+
+  // Instruction starts as a parallel prefix over the parcels. Parcel i maps the start
+  // bit of parcel i - 1 to its own: zero before the first parcel, one at it, and after it
+  // one unless parcel i - 1 starts a 32-bit instruction. The chain from the block start
+  // and the chain from parcel 1 after a straddle are both formed before the straddle
+  // compare selects one.
+  function [2*PARCELS-1:0] start_chain;
+    input [PARCELS-1:0] long;
+    input [OFF_W-1:0] head;
+    reg [1:0] map[0:LAST];
+    reg [1:0] next_map[0:LAST];
+    integer i;
+    integer d;
+    begin
+      start_chain = {2 * PARCELS{1'b0}};
+      for (i = 0; i < PARCELS; i = i + 1) begin
+        if (i[OFF_W-1:0] < head) begin
+          map[i] = 2'b00;
+        end else if (i[OFF_W-1:0] == head || i == 0) begin
+          map[i] = 2'b11;
+        end else begin
+          map[i] = long[i-1] ? 2'b01 : 2'b11;
+        end
+      end
+      for (d = 1; d < PARCELS; d = d * 2) begin
+        for (i = 0; i < PARCELS; i = i + 1) begin
+          if (i >= d) begin
+            next_map[i] = {
+              map[i-d][1] ? map[i][1] : map[i][0], map[i-d][0] ? map[i][1] : map[i][0]
+            };
+          end else begin
+            next_map[i] = map[i];
+          end
+        end
+        for (i = 0; i < PARCELS; i = i + 1) begin
+          map[i] = next_map[i];
+        end
+      end
+      for (i = 0; i < PARCELS; i = i + 1) begin
+        start_chain[2*i+:2] = map[i];
+      end
+    end
+  endfunction
+
+  // Rank of each parcel among the instruction starts below it, by groups of four, so
+  // that D0 can place the record's instructions by a compare.
+  function [PARCELS*OFF_W-1:0] start_ranks;
+    input [PARCELS-1:0] heads;
+    reg [OFF_W:0] group_base;
+    reg [OFF_W:0] local_count;
+    integer g;
+    integer i;
+    begin
+      start_ranks = {PARCELS * OFF_W{1'b0}};
+      group_base  = {OFF_W + 1{1'b0}};
+      for (g = 0; g < PARCELS; g = g + 4) begin
+        local_count = {OFF_W + 1{1'b0}};
+        for (i = g; i < g + 4; i = i + 1) begin
+          start_ranks[OFF_W*i+:OFF_W] = group_base[OFF_W-1:0] + local_count[OFF_W-1:0];
+          local_count = local_count + {{OFF_W{1'b0}}, heads[i]};
+        end
+        group_base = group_base + local_count;
+      end
+    end
+  endfunction
+
+  reg [  PARCELS-1:0] long_word;
+  reg [  PARCELS-1:0] starts_from;
+  reg [  PARCELS-1:0] starts_after;
+  reg [2*PARCELS-1:0] chain_from;
+  reg [2*PARCELS-1:0] chain_after;
+
+  always @* begin : start_prefix
+    integer i;
+    for (i = 0; i < PARCELS; i = i + 1) begin
+      long_word[i] = fp_data[16*i+:2] == 2'b11;
+    end
+    chain_from  = start_chain(long_word, start_off);
+    chain_after = start_chain(long_word, {{OFF_W - 1{1'b0}}, 1'b1});
+    for (i = 0; i < PARCELS; i = i + 1) begin
+      starts_from[i]  = chain_from[2*i];
+      starts_after[i] = chain_after[2*i];
+    end
+  end
 
   reg [15:0] parcel[0:LAST];
   reg [31:0] word[0:LAST];
@@ -222,16 +310,7 @@ module hf_pdec (
       target[0] = straddle_target;
     end
 
-    // boundary chain from the first parcel of the block
-    for (i = 0; i < PARCELS; i = i + 1) begin
-      starts[i] = first == i[OFF_W-1:0];
-      if (i >= 1 && starts[(i+LAST)%PARCELS] && !len32[(i+LAST)%PARCELS]) begin
-        starts[i] = 1'b1;
-      end
-      if (i >= 2 && starts[(i+PARCELS-2)%PARCELS] && len32[(i+PARCELS-2)%PARCELS]) begin
-        starts[i] = 1'b1;
-      end
-    end
+    starts = straddle_in ? starts_after : starts_from;
   end
 
   // instruction ends, by last parcel
@@ -283,28 +362,32 @@ module hf_pdec (
   wire cut_short = !pred_taken && pred_end != LAST[OFF_W-1:0] && ends_at[pred_end];
   wire dangling = !fp_fault && starts[LAST] && len32[LAST] && !cut_short;
 
-  // first unconditional direct jump before the exit
-  reg [PARCELS-1:0] jump_mask;
-  reg jump_found;
+  // First unconditional direct jump of the window, found without the prediction. It is
+  // the first one before the exit too, because the parcels before the exit are a prefix.
+  reg [PARCELS-1:0] jump_at;
+  reg jump_any;
   reg [OFF_W-1:0] jump_end;
+  reg [PARCELS-1:0] target_same;
 
   always @* begin : jump_scan
     integer i;
     for (i = 0; i < PARCELS; i = i + 1) begin
-      jump_mask[i] = (end_kind[i] == `HF_CFI_JAL || end_kind[i] == `HF_CFI_CALL) &&
-          (run_out || i[OFF_W-1:0] < pred_end || (!pred_taken && i[OFF_W-1:0] == pred_end));
+      jump_at[i] = end_kind[i] == `HF_CFI_JAL || end_kind[i] == `HF_CFI_CALL;
+      target_same[i] = end_target[i] == pred_target;
     end
-    jump_found = 1'b0;
-    jump_end   = {OFF_W{1'b0}};
+    jump_any = 1'b0;
+    jump_end = {OFF_W{1'b0}};
     for (i = LAST; i >= 0; i = i - 1) begin
-      if (jump_mask[i]) begin
-        jump_found = 1'b1;
-        jump_end   = i[OFF_W-1:0];
+      if (jump_at[i]) begin
+        jump_any = 1'b1;
+        jump_end = i[OFF_W-1:0];
       end
     end
   end
 
-  wire target_wrong = pred_taken && exit_direct && exit_target != pred_target;
+  wire jump_found = jump_any && (run_out || jump_end < pred_end ||
+      (!pred_taken && jump_end == pred_end));
+  wire target_wrong = pred_taken && exit_direct && !target_same[pred_end];
   wire early_fire = !fp_fault && (jump_found || run_out || target_wrong);
   wire [OFF_W-1:0] early_end = jump_found ? jump_end : run_out ? LAST[OFF_W-1:0] : pred_end;
   wire early_taken = jump_found || !run_out;
@@ -396,36 +479,98 @@ module hf_pdec (
   wire rd_hold = rd_valid && !(hold_spared && fp_spared);
   wire quiet = !rd_hold && !fence_hold;
 
-  // handshakes
+  // handshakes; the record register frees when the buffer takes its block
+  wire record_free = !record_valid_reg || pd_ready;
   wire use_hold = hold_complete || stitch;
   // a block is checked only against its final prediction, so it waits here for its F2
   wire fp_final = fp_valid && pe_final;
   assign fp_ready = fence_hold ||
-      (!rd_hold && pe_final && (!hold_valid_reg || (use_hold && pd_ready)));
-  assign pd_valid = quiet && (hold_complete || (stitch && fp_final) ||
+      (!rd_hold && pe_final && (!hold_valid_reg || (use_hold && record_free)));
+  wire record_offer = quiet && (hold_complete || (stitch && fp_final) ||
       (!hold_valid_reg && fp_final && !dangling));
 
   wire accept = fp_valid && fp_ready && !fence_hold;
-  wire pd_fire = pd_valid && pd_ready;
+  wire record_load = record_offer && record_free;
   // an invalid window after a stitch is reported by the straddling instruction alone
   wire stitch_invalid = stitch && fp_fault && pe_va_bad;
-  wire new_to_hold = accept && !(pd_fire && !hold_valid_reg) && !stitch_invalid;
+  wire new_to_hold = accept && !(record_load && !hold_valid_reg) && !stitch_invalid;
   wire new_resolved = early_fire || pe_final;
   wire new_taken = early_fire ? early_taken : pe_taken;
   wire [OFF_W-1:0] new_end = early_fire ? early_end : pe_end;
 
-  assign pd_ptr = hold_valid_reg ? hold_ptr_reg : fp_ptr;
-  assign pd_pc = hold_valid_reg ? hold_pc_reg : fp_pc;
-  assign pd_start = !hold_valid_reg ? new_start :
+  // record of the block passed on, with its final end and direction
+  wire [PTR_W-1:0] record_ptr = hold_valid_reg ? hold_ptr_reg : fp_ptr;
+  wire [VA_W-1:0] record_pc = hold_valid_reg ? hold_pc_reg : fp_pc;
+  wire [PARCELS-1:0] record_start = !hold_valid_reg ? new_start :
       stitch ? hold_start_reg : hold_start_reg & ~(hold_wait_reg ? straddle_bit : 0);
-  assign pd_insn = !hold_valid_reg ? new_insn : stitch ? stitched_insn : hold_insn_reg;
-  assign pd_fault = !hold_valid_reg ? new_fault : stitch ? stitched_fault : hold_fault_reg;
-  assign pd_cause = !hold_valid_reg ? new_cause : stitch ? stitched_cause : hold_cause_reg;
-  assign pd_tval_next = !hold_valid_reg ? {PARCELS{1'b0}} : stitch ? stitched_tval : hold_tval_reg;
-  assign pd_straddle_taken = stitch && !fp_fault && straddle_taken;
-  // final end and direction, so that decode needs no FTQ read
-  assign pd_end = hold_valid_reg ? hold_end_reg : new_end;
-  assign pd_taken = hold_valid_reg ? hold_taken_reg : new_taken;
+  wire [PARCELS*INSN_W-1:0] record_insn = !hold_valid_reg ? new_insn :
+      stitch ? stitched_insn : hold_insn_reg;
+  wire [PARCELS-1:0] record_fault = !hold_valid_reg ? new_fault :
+      stitch ? stitched_fault : hold_fault_reg;
+  wire [PARCELS*XC_W-1:0] record_cause = !hold_valid_reg ? new_cause :
+      stitch ? stitched_cause : hold_cause_reg;
+  wire [PARCELS-1:0] record_tval = !hold_valid_reg ? {PARCELS{1'b0}} :
+      stitch ? stitched_tval : hold_tval_reg;
+  wire record_straddle_taken = stitch && !fp_fault && straddle_taken;
+  wire [OFF_W-1:0] record_end = hold_valid_reg ? hold_end_reg : new_end;
+  wire record_taken = hold_valid_reg ? hold_taken_reg : new_taken;
+
+  wire [PARCELS*OFF_W-1:0] record_rank = start_ranks(record_start);
+
+  reg [PTR_W-1:0] record_ptr_reg;
+  reg [VA_W-1:0] record_pc_reg;
+  reg [PARCELS-1:0] record_start_reg;
+  reg [PARCELS*OFF_W-1:0] record_rank_reg;
+  reg [PARCELS*INSN_W-1:0] record_insn_reg;
+  reg [PARCELS-1:0] record_fault_reg;
+  reg [PARCELS*XC_W-1:0] record_cause_reg;
+  reg [PARCELS-1:0] record_tval_reg;
+  reg record_straddle_taken_reg;
+  reg [OFF_W-1:0] record_end_reg;
+  reg record_taken_reg;
+
+  // A redirect clears the record only by its pointer. A record loaded in a redirect
+  // cycle was spared by that redirect, because the stage loads nothing while it holds.
+  wire record_killed = dropped(record_ptr_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || fence_hold) begin
+      record_valid_reg <= 1'b0;
+    end else if (record_load) begin
+      record_valid_reg <= 1'b1;
+    end else if (pd_ready || record_killed) begin
+      record_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (record_load) begin
+      record_ptr_reg <= record_ptr;
+      record_pc_reg <= record_pc;
+      record_start_reg <= record_start;
+      record_rank_reg <= record_rank;
+      record_insn_reg <= record_insn;
+      record_fault_reg <= record_fault;
+      record_cause_reg <= record_cause;
+      record_tval_reg <= record_tval;
+      record_straddle_taken_reg <= record_straddle_taken;
+      record_end_reg <= record_end;
+      record_taken_reg <= record_taken;
+    end
+  end
+
+  assign pd_valid = record_valid_reg;
+  assign pd_ptr = record_ptr_reg;
+  assign pd_pc = record_pc_reg;
+  assign pd_start = record_start_reg;
+  assign pd_rank = record_rank_reg;
+  assign pd_insn = record_insn_reg;
+  assign pd_fault = record_fault_reg;
+  assign pd_cause = record_cause_reg;
+  assign pd_tval_next = record_tval_reg;
+  assign pd_straddle_taken = record_straddle_taken_reg;
+  assign pd_end = record_end_reg;
+  assign pd_taken = record_taken_reg;
 
   // hold register
   always @(posedge clk) begin
@@ -446,7 +591,7 @@ module hf_pdec (
       hold_resolved_reg <= new_resolved;
       hold_taken_reg <= new_taken;
       hold_end_reg <= new_end;
-    end else if (pd_fire) begin
+    end else if (record_load) begin
       hold_valid_reg <= 1'b0;
     end else if (hold_unresolved) begin
       hold_resolved_reg <= pe_final;

@@ -8,6 +8,7 @@ module hf_uopc_ibuf (
     input wire [`HF_FTQ_PTR_W-1:0] pd_ptr,
     input wire [`HF_VA_W-1:0] pd_pc,
     input wire [`HF_PARCELS-1:0] pd_start,
+    input wire [`HF_PARCELS*`HF_OFF_W-1:0] pd_rank,
     input wire [`HF_PARCELS*`HF_INSN_W-1:0] pd_insn,
     input wire [`HF_PARCELS-1:0] pd_fault,
     input wire [`HF_PARCELS*`HF_XC_W-1:0] pd_cause,
@@ -35,9 +36,9 @@ module hf_uopc_ibuf (
     output wire empty
 );
 
-  localparam DEPTH = 4;
+  localparam DEPTH = 3;
   localparam SLOT_W = 2;
-  localparam CNT_W = 3;
+  localparam CNT_W = 2;
   localparam LANES = `HF_DEC_W;
   localparam PARCELS = `HF_PARCELS;
   localparam PTR_W = `HF_FTQ_PTR_W;
@@ -47,23 +48,12 @@ module hf_uopc_ibuf (
   localparam INSN_W = `HF_INSN_W;
   localparam XC_W = `HF_XC_W;
   localparam LAST = PARCELS - 1;
+  localparam RANK_W = OFF_W;
+  localparam NUM_W = OFF_W + 1;
 
   wire unused_pd_offset = pd_pc[0];
 
   `include "hf_ftq_ptr.vh"
-
-  `include "hf_ftq_drop.vh"
-
-  function [4:0] count_ones;
-    input [PARCELS-1:0] bits;
-    integer b;
-    begin
-      count_ones = 5'd0;
-      for (b = 0; b < PARCELS; b = b + 1) begin
-        count_ones = count_ones + {4'd0, bits[b]};
-      end
-    end
-  endfunction
 
   // parcels at or before the end
   function [PARCELS-1:0] up_to;
@@ -77,13 +67,39 @@ module hf_uopc_ibuf (
     end
   endfunction
 
-  // block entries, contiguous from the head
+  // entry index modulo the depth of three; the sum is at most five, and subtracting
+  // three leaves the same two low bits as adding one
+  function [SLOT_W-1:0] slot_after;
+    input [SLOT_W-1:0] slot;
+    input [SLOT_W:0] steps;
+    reg [SLOT_W:0] sum;
+    begin
+      sum = {1'b0, slot} + steps;
+      slot_after = sum >= DEPTH ? sum[SLOT_W-1:0] + 1'b1 : sum[SLOT_W-1:0];
+    end
+  endfunction
+
+  // the late redirect valid enters after the pointer compare
+  function drop_by;
+    input older_than_named;
+    input same_as_named;
+    begin
+      drop_by = rd_valid && (rd_all || older_than_named ||
+                             (same_as_named && (rd_flush_self || !rd_keep)));
+    end
+  endfunction
+
+  // Block entries, contiguous from the head. The record register of predecode counts as
+  // the block after the youngest entry, so the two hold four blocks.
   reg [SLOT_W-1:0] head_reg;
   reg [DEPTH-1:0] valid_reg;
   reg [PTR_W-1:0] ptr_reg[0:DEPTH-1];
   reg [BASE_W-1:0] base_reg[0:DEPTH-1];
   reg [OFF_W-1:0] start_reg[0:DEPTH-1];
   reg [PARCELS-1:0] rem_reg[0:DEPTH-1];
+  reg [PARCELS*RANK_W-1:0] rank_reg[0:DEPTH-1];
+  reg [NUM_W-1:0] total_reg[0:DEPTH-1];
+  reg [NUM_W-1:0] issued_reg[0:DEPTH-1];
   reg [PARCELS*INSN_W-1:0] insn_reg[0:DEPTH-1];
   reg [PARCELS-1:0] fault_reg[0:DEPTH-1];
   reg [XC_W-1:0] cause_reg[0:DEPTH-1];
@@ -92,144 +108,27 @@ module hf_uopc_ibuf (
   reg [DEPTH-1:0] taken_reg;
   reg [DEPTH-1:0] straddle_taken_reg;
 
-  reg [CNT_W-1:0] count;
+  wire [CNT_W-1:0] count = {1'b0, valid_reg[0]} + {1'b0, valid_reg[1]} + {1'b0, valid_reg[2]};
+  wire none_held = !(|valid_reg);
+  wire one_held = count == 2'd1;
 
-  always @* begin : occupancy
-    integer r;
-    count = {CNT_W{1'b0}};
-    for (r = 0; r < DEPTH; r = r + 1) begin
-      count = count + {{CNT_W - 1{1'b0}}, valid_reg[r]};
-    end
-  end
+  // the outputs leave flops of their own, away from the fan-out of the valid bits
+  reg ready_reg;
+  reg empty_reg;
 
-  assign pd_ready = !(&valid_reg);
-  assign empty = !(|valid_reg);
+  assign pd_ready = ready_reg;
+  assign empty = empty_reg;
 
   wire write = pd_valid && pd_ready && !fence_hold;
-  wire [SLOT_W-1:0] tail = head_reg + count[SLOT_W-1:0];
+  wire [SLOT_W-1:0] tail = slot_after(head_reg, {1'b0, count});
 
-  // head and next block
-  wire [SLOT_W-1:0] head_slot = head_reg;
-  wire [SLOT_W-1:0] next_slot = head_reg + 1'b1;
-  wire [OFF_W-1:0] head_end = end_reg[head_slot];
-  wire head_taken = taken_reg[head_slot];
+  // Predecode passes the rank of every parcel among the block's instruction starts, and
+  // the count up to the final end follows from the rank at the end.
+  wire [PARCELS*RANK_W-1:0] in_rank = pd_rank;
+  wire [RANK_W-1:0] end_rank = pd_rank[RANK_W*pd_end+:RANK_W];
+  wire [NUM_W-1:0] in_total = {1'b0, end_rank} + {{NUM_W - 1{1'b0}}, pd_start[pd_end]};
+  wire [PARCELS-1:0] in_elig = pd_start & up_to(pd_end);
 
-  // The queue credit, the fence and a redirect that keeps the head block gate the lanes
-  // and the updates last, off the selection path. The held block issues a cycle later,
-  // as it did when its end came from the FTQ, because issuing it in the redirect cycle
-  // changed the icache miss pattern of fetch for the worse.
-  wire head_present = valid_reg[head_slot];
-  wire head_named = rd_valid && !rd_all && rd_keep && !rd_flush_self && head_present &&
-      rd_ptr == ptr_reg[head_slot];
-  wire go = !fence_hold && issue_allow && !head_named;
-  wire next_ready = valid_reg[next_slot];
-
-  wire [PARCELS-1:0] elig_head = head_present ? rem_reg[head_slot] & up_to(head_end) : 0;
-  wire [4:0] head_count = count_ones(elig_head);
-  wire head_fits = head_present && head_count <= LANES;
-  wire [PARCELS-1:0] elig_next = head_fits && next_ready ? rem_reg[next_slot] & up_to(
-      end_reg[next_slot]
-  ) : 0;
-  wire [4:0] next_room = LANES - head_count;
-  wire [4:0] next_count = count_ones(elig_next);
-  wire next_fits = head_fits && next_ready && next_count <= next_room;
-
-  wire head_ready = go && head_present;
-  wire head_done = go && head_fits;
-  wire next_done = go && next_fits;
-
-  // lane positions by prefix count
-  reg [4:0] head_rank[0:PARCELS-1];
-  reg [4:0] next_rank[0:PARCELS-1];
-  reg [PARCELS-1:0] head_issue;
-  reg [PARCELS-1:0] next_issue;
-  reg [PARCELS-1:0] head_exit;
-  reg [PARCELS-1:0] next_exit;
-
-  always @* begin : rank_scan
-    integer p;
-    for (p = 0; p < PARCELS; p = p + 1) begin
-      head_rank[p] = count_ones(elig_head & ((16'd1 << p) - 16'd1));
-      next_rank[p] = count_ones(elig_next & ((16'd1 << p) - 16'd1));
-      head_issue[p] = elig_head[p] && head_rank[p] < LANES;
-      next_issue[p] = elig_next[p] && next_rank[p] < next_room;
-      head_exit[p] = head_taken && !fault_reg[head_slot][p] &&
-          {1'b0, p[OFF_W-1:0]} + {4'd0, insn_reg[head_slot][INSN_W*p+:2] == 2'b11} ==
-          {1'b0, head_end};
-      next_exit[p] = taken_reg[next_slot] && !fault_reg[next_slot][p] &&
-          {1'b0, p[OFF_W-1:0]} + {4'd0, insn_reg[next_slot][INSN_W*p+:2] == 2'b11} ==
-          {1'b0, end_reg[next_slot]};
-    end
-
-    // a 32-bit instruction at parcel 15 is also the exit that the next block predicts
-    head_exit[LAST] = head_exit[LAST] || (straddle_taken_reg[head_slot] &&
-        !fault_reg[head_slot][LAST] && insn_reg[head_slot][INSN_W*LAST+:2] == 2'b11);
-    next_exit[LAST] = next_exit[LAST] || (straddle_taken_reg[next_slot] &&
-        !fault_reg[next_slot][LAST] && insn_reg[next_slot][INSN_W*LAST+:2] == 2'b11);
-  end
-
-  // lane mux
-  reg [4:0] lane_rank;
-  reg [LANES-1:0] lane_valid;
-  reg [LANES*INSN_W-1:0] lane_insn;
-  reg [LANES*VA_W-1:0] lane_pc;
-  reg [LANES*PTR_W-1:0] lane_ptr;
-  reg [LANES-1:0] lane_fault;
-  reg [LANES*XC_W-1:0] lane_cause;
-  reg [LANES-1:0] lane_tval_next;
-  reg [LANES-1:0] lane_pred_taken;
-  reg [LANES-1:0] lane_last;
-  reg [LANES*OFF_W-1:0] lane_start;
-
-  always @* begin : lane_select
-    integer p;
-    integer k;
-    lane_valid = {LANES{1'b0}};
-    lane_insn = {LANES * INSN_W{1'b0}};
-    lane_pc = {LANES * VA_W{1'b0}};
-    lane_ptr = {LANES * PTR_W{1'b0}};
-    lane_fault = {LANES{1'b0}};
-    lane_cause = {LANES * XC_W{1'b0}};
-    lane_tval_next = {LANES{1'b0}};
-    lane_pred_taken = {LANES{1'b0}};
-    lane_last = {LANES{1'b0}};
-    lane_start = {LANES * OFF_W{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (head_fits && k[4:0] + 5'd1 == head_count) begin
-        lane_last[k] = 1'b1;
-      end
-      if (next_fits && k[4:0] + 5'd1 == head_count + next_count) begin
-        lane_last[k] = 1'b1;
-      end
-      lane_rank = k[4:0] - head_count;
-      for (p = 0; p < PARCELS; p = p + 1) begin
-        if (head_issue[p] && head_rank[p] == k[4:0]) begin
-          lane_valid[k] = 1'b1;
-          lane_insn[INSN_W*k+:INSN_W] = insn_reg[head_slot][INSN_W*p+:INSN_W];
-          lane_pc[VA_W*k+:VA_W] = {base_reg[head_slot], p[OFF_W-1:0], 1'b0};
-          lane_ptr[PTR_W*k+:PTR_W] = ptr_reg[head_slot];
-          lane_fault[k] = fault_reg[head_slot][p];
-          lane_cause[XC_W*k+:XC_W] = cause_reg[head_slot];
-          lane_tval_next[k] = tval_reg[head_slot];
-          lane_pred_taken[k] = head_exit[p];
-          lane_start[OFF_W*k+:OFF_W] = start_reg[head_slot];
-        end
-        if (next_issue[p] && k[4:0] >= head_count && next_rank[p] == lane_rank) begin
-          lane_valid[k] = 1'b1;
-          lane_insn[INSN_W*k+:INSN_W] = insn_reg[next_slot][INSN_W*p+:INSN_W];
-          lane_pc[VA_W*k+:VA_W] = {base_reg[next_slot], p[OFF_W-1:0], 1'b0};
-          lane_ptr[PTR_W*k+:PTR_W] = ptr_reg[next_slot];
-          lane_fault[k] = fault_reg[next_slot][p];
-          lane_cause[XC_W*k+:XC_W] = cause_reg[next_slot];
-          lane_tval_next[k] = tval_reg[next_slot];
-          lane_pred_taken[k] = next_exit[p];
-          lane_start[OFF_W*k+:OFF_W] = start_reg[next_slot];
-        end
-      end
-    end
-  end
-
-  // incoming block fields
   reg [XC_W-1:0] in_cause;
 
   always @* begin : cause_merge
@@ -242,62 +141,245 @@ module hf_uopc_ibuf (
     end
   end
 
+  wire in_tval = |(pd_tval_next & pd_fault);
+
+  // head and next block: the record when no entry is valid, the record after one entry
+  wire [SLOT_W-1:0] head_slot = head_reg;
+  wire [SLOT_W-1:0] next_slot = slot_after(head_reg, 3'd1);
+  wire head_in = none_held;
+  wire next_in = one_held;
+
+  wire head_present = head_in ? pd_valid : 1'b1;
+  wire next_ready = next_in ? pd_valid : !none_held && !one_held;
+
+  wire [PTR_W-1:0] head_ptr = head_in ? pd_ptr : ptr_reg[head_slot];
+  wire [PTR_W-1:0] next_ptr = next_in ? pd_ptr : ptr_reg[next_slot];
+  wire [BASE_W-1:0] head_base = head_in ? pd_pc[VA_W-1:5] : base_reg[head_slot];
+  wire [BASE_W-1:0] next_base = next_in ? pd_pc[VA_W-1:5] : base_reg[next_slot];
+  wire [OFF_W-1:0] head_start = head_in ? pd_pc[OFF_W:1] : start_reg[head_slot];
+  wire [OFF_W-1:0] next_start = next_in ? pd_pc[OFF_W:1] : start_reg[next_slot];
+  wire [PARCELS-1:0] head_rem = head_in ? in_elig : rem_reg[head_slot];
+  wire [PARCELS-1:0] next_rem = next_in ? in_elig : rem_reg[next_slot];
+  wire [PARCELS*RANK_W-1:0] head_ranks = head_in ? in_rank : rank_reg[head_slot];
+  wire [PARCELS*RANK_W-1:0] next_ranks = next_in ? in_rank : rank_reg[next_slot];
+  wire [NUM_W-1:0] head_total = head_in ? in_total : total_reg[head_slot];
+  wire [NUM_W-1:0] next_total = next_in ? in_total : total_reg[next_slot];
+  wire [NUM_W-1:0] head_issued = head_in ? {NUM_W{1'b0}} : issued_reg[head_slot];
+  wire [NUM_W-1:0] next_issued = next_in ? {NUM_W{1'b0}} : issued_reg[next_slot];
+  wire [PARCELS*INSN_W-1:0] head_insn = head_in ? pd_insn : insn_reg[head_slot];
+  wire [PARCELS*INSN_W-1:0] next_insn = next_in ? pd_insn : insn_reg[next_slot];
+  wire [PARCELS-1:0] head_fault = head_in ? pd_fault : fault_reg[head_slot];
+  wire [PARCELS-1:0] next_fault = next_in ? pd_fault : fault_reg[next_slot];
+  wire [XC_W-1:0] head_cause = head_in ? in_cause : cause_reg[head_slot];
+  wire [XC_W-1:0] next_cause = next_in ? in_cause : cause_reg[next_slot];
+  wire head_tval = head_in ? in_tval : tval_reg[head_slot];
+  wire next_tval = next_in ? in_tval : tval_reg[next_slot];
+  wire [OFF_W-1:0] head_end = head_in ? pd_end : end_reg[head_slot];
+  wire [OFF_W-1:0] next_end = next_in ? pd_end : end_reg[next_slot];
+  wire head_taken = head_in ? pd_taken : taken_reg[head_slot];
+  wire next_taken = next_in ? pd_taken : taken_reg[next_slot];
+  wire head_straddle = head_in ? pd_straddle_taken : straddle_taken_reg[head_slot];
+  wire next_straddle = next_in ? pd_straddle_taken : straddle_taken_reg[next_slot];
+
+  wire [NUM_W-1:0] head_count = head_present ? head_total - head_issued : 0;
+  wire head_fits = head_present && head_count <= LANES;
+  wire next_open = head_fits && next_ready;
+  wire [NUM_W-1:0] next_count = next_total - next_issued;
+  wire [NUM_W-1:0] next_room = LANES - head_count;
+  wire next_fits = next_open && next_count <= next_room;
+
+  // The queue credit, the fence and a redirect that keeps the head block gate the lanes
+  // and the updates last, off the selection path. The held block issues a cycle later,
+  // as it did when its end came from the FTQ, because issuing it in the redirect cycle
+  // changed the icache miss pattern of fetch for the worse.
+  wire head_same = rd_ptr == head_ptr;
+  wire next_same = rd_ptr == next_ptr;
+  wire head_named = rd_valid && !rd_all && rd_keep && !rd_flush_self && head_present && head_same;
+  wire issue_open = !fence_hold && issue_allow;
+  wire go = issue_open && !head_named;
+
+  wire head_ready = go && head_present;
+  wire head_done = go && head_fits;
+  wire next_done = go && next_fits;
+
+  // rank of each remaining parcel within what is left of its block
+  reg [RANK_W-1:0] head_pos[0:PARCELS-1];
+  reg [NUM_W-1:0] next_pos[0:PARCELS-1];
+  reg [PARCELS-1:0] head_issue;
+  reg [PARCELS-1:0] next_issue;
+  reg [PARCELS-1:0] head_exit;
+  reg [PARCELS-1:0] next_exit;
+
+  always @* begin : position_scan
+    integer p;
+    for (p = 0; p < PARCELS; p = p + 1) begin
+      head_pos[p] = head_ranks[RANK_W*p+:RANK_W] - head_issued[RANK_W-1:0];
+      next_pos[p] = {1'b0, next_ranks[RANK_W*p+:RANK_W]} - next_issued + head_count;
+      head_issue[p] = head_present && head_rem[p] && {1'b0, head_pos[p]} < LANES;
+      next_issue[p] = next_open && next_rem[p] && next_pos[p] < LANES;
+      head_exit[p] = head_taken && !head_fault[p] &&
+          {1'b0, p[OFF_W-1:0]} + {4'd0, head_insn[INSN_W*p+:2] == 2'b11} == {1'b0, head_end};
+      next_exit[p] = next_taken && !next_fault[p] &&
+          {1'b0, p[OFF_W-1:0]} + {4'd0, next_insn[INSN_W*p+:2] == 2'b11} == {1'b0, next_end};
+    end
+
+    // a 32-bit instruction at parcel 15 is also the exit that the next block predicts
+    head_exit[LAST] = head_exit[LAST] || (head_straddle && !head_fault[LAST] &&
+        head_insn[INSN_W*LAST+:2] == 2'b11);
+    next_exit[LAST] = next_exit[LAST] || (next_straddle && !next_fault[LAST] &&
+        next_insn[INSN_W*LAST+:2] == 2'b11);
+  end
+
+  // lane mux, one-hot by position
+  reg [LANES-1:0] lane_valid;
+  reg [LANES-1:0] lane_head;
+  reg [LANES-1:0] lane_next;
+  reg [LANES*INSN_W-1:0] lane_insn;
+  reg [LANES*VA_W-1:0] lane_pc;
+  reg [LANES*PTR_W-1:0] lane_ptr;
+  reg [LANES-1:0] lane_fault;
+  reg [LANES*XC_W-1:0] lane_cause;
+  reg [LANES-1:0] lane_tval_next;
+  reg [LANES-1:0] lane_pred_taken;
+  reg [LANES-1:0] lane_last;
+  reg [LANES*OFF_W-1:0] lane_start;
+  reg [OFF_W-1:0] lane_offset;
+  reg head_pick;
+  reg next_pick;
+
+  always @* begin : lane_select
+    integer p;
+    integer k;
+    lane_valid = {LANES{1'b0}};
+    lane_head = {LANES{1'b0}};
+    lane_next = {LANES{1'b0}};
+    lane_insn = {LANES * INSN_W{1'b0}};
+    lane_pc = {LANES * VA_W{1'b0}};
+    lane_ptr = {LANES * PTR_W{1'b0}};
+    lane_fault = {LANES{1'b0}};
+    lane_cause = {LANES * XC_W{1'b0}};
+    lane_tval_next = {LANES{1'b0}};
+    lane_pred_taken = {LANES{1'b0}};
+    lane_last = {LANES{1'b0}};
+    lane_start = {LANES * OFF_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_offset = {OFF_W{1'b0}};
+      for (p = 0; p < PARCELS; p = p + 1) begin
+        head_pick = head_issue[p] && head_pos[p] == k[RANK_W-1:0];
+        next_pick = next_issue[p] && next_pos[p] == k[NUM_W-1:0];
+        if (head_pick) begin
+          lane_head[k] = 1'b1;
+        end
+        if (next_pick) begin
+          lane_next[k] = 1'b1;
+        end
+        if (head_pick || next_pick) begin
+          lane_offset = lane_offset | p[OFF_W-1:0];
+        end
+        lane_insn[INSN_W*k+:INSN_W] = lane_insn[INSN_W*k+:INSN_W] |
+            ({INSN_W{head_pick}} & head_insn[INSN_W*p+:INSN_W]) |
+            ({INSN_W{next_pick}} & next_insn[INSN_W*p+:INSN_W]);
+        lane_fault[k] = lane_fault[k] | (head_pick && head_fault[p]) | (next_pick && next_fault[p]);
+        lane_pred_taken[k] = lane_pred_taken[k] | (head_pick && head_exit[p]) |
+            (next_pick && next_exit[p]);
+      end
+      lane_valid[k] = lane_head[k] || lane_next[k];
+      lane_pc[VA_W*k+:VA_W] = {lane_next[k] ? next_base : head_base, lane_offset, 1'b0};
+      lane_ptr[PTR_W*k+:PTR_W] = lane_next[k] ? next_ptr : head_ptr;
+      lane_cause[XC_W*k+:XC_W] = lane_next[k] ? next_cause : head_cause;
+      lane_tval_next[k] = lane_next[k] ? next_tval : head_tval;
+      lane_start[OFF_W*k+:OFF_W] = lane_next[k] ? next_start : head_start;
+      lane_last[k] = (head_fits && k[NUM_W-1:0] + 1'b1 == head_count) ||
+          (next_fits && k[NUM_W-1:0] + 1'b1 == head_count + next_count);
+    end
+  end
+
+  // What is left of the head and next blocks after this cycle's issue. The record, as
+  // either, is written with what is left of it, and is not written when nothing is.
+  wire [PARCELS-1:0] head_rem_left = head_ready ? head_rem & ~head_issue : head_rem;
+  wire [NUM_W-1:0] head_issued_left = head_ready ? head_issued + LANES[NUM_W-1:0] : head_issued;
+  wire [PARCELS-1:0] next_rem_left = head_done && next_ready ? next_rem & ~next_issue : next_rem;
+  wire [NUM_W-1:0] next_issued_left = head_done && next_ready ? next_issued + next_room :
+      next_issued;
+  wire [PARCELS-1:0] in_rem_left = head_in ? head_rem_left : next_in ? next_rem_left : in_elig;
+  wire [NUM_W-1:0] in_issued_left = head_in ? head_issued_left : next_in ? next_issued_left :
+      {NUM_W{1'b0}};
+  wire in_done = (head_in && head_done) || (next_in && next_done);
+
   // valid bits; the redirect only clears them, the written entry by its own pointer
   reg [DEPTH-1:0] written;
   reg [DEPTH-1:0] freed;
   reg [DEPTH-1:0] kill;
   reg [LANES-1:0] lane_kill;
+  reg head_drop;
+  reg next_drop;
+  reg [SLOT_W-1:0] head_step;
 
-  // one process calls the drop function, so that its variables have one driver
+  // one process calls the functions, so that their variables have one driver
   always @* begin : valid_scan
     integer r;
     integer k;
+    head_drop = drop_by(younger(head_ptr, rd_ptr), head_same);
+    next_drop = drop_by(younger(next_ptr, rd_ptr), next_same);
     for (k = 0; k < LANES; k = k + 1) begin
-      lane_kill[k] = dropped(lane_ptr[PTR_W*k+:PTR_W]);
+      lane_kill[k] = lane_next[k] ? next_drop : head_drop;
     end
     for (r = 0; r < DEPTH; r = r + 1) begin
-      written[r] = write && tail == r[SLOT_W-1:0];
-      freed[r] = (head_done && head_slot == r[SLOT_W-1:0]) ||
-          (next_done && next_slot == r[SLOT_W-1:0]);
-      kill[r] = written[r] ? dropped(pd_ptr) : dropped(ptr_reg[r]);
+      written[r] = write && !in_done && tail == r[SLOT_W-1:0];
+      freed[r] = (head_done && !head_in && head_slot == r[SLOT_W-1:0]) ||
+          (next_done && !next_in && next_slot == r[SLOT_W-1:0]);
+      kill[r] = written[r] ? drop_by(younger(pd_ptr, rd_ptr), pd_ptr == rd_ptr) :
+          drop_by(younger(ptr_reg[r], rd_ptr), ptr_reg[r] == rd_ptr);
     end
+    head_step = {1'b0, head_done && !head_in} + {1'b0, next_done && !next_in && !head_in};
   end
+
+  wire [DEPTH-1:0] valid_next = (valid_reg & ~freed | written) & ~kill;
 
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
       head_reg  <= {SLOT_W{1'b0}};
       valid_reg <= {DEPTH{1'b0}};
+      ready_reg <= 1'b1;
+      empty_reg <= 1'b1;
     end else begin
-      head_reg  <= head_reg + (head_done ? (next_done ? 2'd2 : 2'd1) : 2'd0);
-      valid_reg <= (valid_reg & ~freed | written) & ~kill;
+      head_reg  <= slot_after(head_reg, {1'b0, head_step});
+      valid_reg <= valid_next;
+      ready_reg <= !(&valid_next);
+      empty_reg <= !(|valid_next);
     end
   end
 
-  // entry contents
+  // entry contents; a block that does not fit issues its first instructions and stays
   always @(posedge clk) begin
-    if (head_ready) begin
-      rem_reg[head_slot] <= rem_reg[head_slot] & ~head_issue;
+    if (head_ready && !head_in) begin
+      rem_reg[head_slot] <= head_rem_left;
+      issued_reg[head_slot] <= head_issued_left;
     end
-    if (head_done && next_ready) begin
-      rem_reg[next_slot] <= rem_reg[next_slot] & ~next_issue;
+    if (head_done && next_ready && !next_in) begin
+      rem_reg[next_slot] <= next_rem_left;
+      issued_reg[next_slot] <= next_issued_left;
     end
     if (write) begin
-      ptr_reg[tail]   <= pd_ptr;
-      base_reg[tail]  <= pd_pc[VA_W-1:5];
+      ptr_reg[tail] <= pd_ptr;
+      base_reg[tail] <= pd_pc[VA_W-1:5];
       start_reg[tail] <= pd_pc[OFF_W:1];
-      rem_reg[tail]   <= pd_start;
-      insn_reg[tail]  <= pd_insn;
+      rem_reg[tail] <= in_rem_left;
+      rank_reg[tail] <= in_rank;
+      total_reg[tail] <= in_total;
+      issued_reg[tail] <= in_issued_left;
+      insn_reg[tail] <= pd_insn;
       fault_reg[tail] <= pd_fault;
       cause_reg[tail] <= in_cause;
-      tval_reg[tail]  <= |(pd_tval_next & pd_fault);
-      end_reg[tail]   <= pd_end;
+      tval_reg[tail] <= in_tval;
+      end_reg[tail] <= pd_end;
       taken_reg[tail] <= pd_taken;
       straddle_taken_reg[tail] <= pd_straddle_taken;
     end
   end
 
-  // D1 lane registers
-
+  // D1 lane registers; the data loads on the queue credit alone, so that the late
+  // redirect reaches only the valid bits
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
       d1_valid_reg <= {LANES{1'b0}};
@@ -307,7 +389,7 @@ module hf_uopc_ibuf (
   end
 
   always @(posedge clk) begin
-    if (go && |lane_valid) begin
+    if (issue_open && |lane_valid) begin
       d1_insn_reg <= lane_insn;
       d1_pc_reg <= lane_pc;
       d1_ptr_reg <= lane_ptr;
