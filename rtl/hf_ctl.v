@@ -119,17 +119,23 @@ module hf_ctl (
 
   // The busy inputs are registered so that STATUS is read from flops of this unit in the access
   // phase. The register comes out of reset set, because the initialization sweep starts there.
+  // The busy input rises one cycle after the request pulse and reaches the register one cycle
+  // later, so the request is kept for that cycle as well.
   reg pred_busy_reg;
+  reg pred_flush_seen_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       pred_busy_reg <= 1'b1;
+      pred_flush_seen_reg <= 1'b0;
     end else begin
       pred_busy_reg <= init_busy | pred_flush_busy;
+      pred_flush_seen_reg <= pred_flush_req_reg;
     end
   end
 
   wire fence_busy = ~fence_state_reg[FENCE_IDLE];
-  wire [DATA_W-1:0] status_value = {30'd0, fence_busy, pred_busy_reg | pred_flush_req_reg};
+  wire pred_status = pred_busy_reg | pred_flush_req_reg | pred_flush_seen_reg;
+  wire [DATA_W-1:0] status_value = {30'd0, fence_busy, pred_status};
 
   // write decode of the held address
   reg ctrl_write;
