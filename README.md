@@ -177,11 +177,11 @@ Features not built:
   allow (-265.4 ps at WC, `make synth-hf_lbuf`), as the micro-op cache
   lookup of P does. It needs the fetch head one cycle ahead of IF0.
 - No SymbiYosys proofs and no coverage measurement exist yet.
-- Two changes for the timing budget were planned and read by a reviewer but
-  not built, because the review showed faults that need more work: the
-  fetch entry for IF0 from a register (cases T8 and T9: a ninth cycle at a
-  window-end 32-bit instruction and a refetch of blocks whose micro-op cache
-  line ends early) and registers for the ITLB's answer (T18 and T19).
+- The fetch entry for IF0 is not taken from a register. A plan that reads
+  the next FTQ entry a cycle ahead was read by a reviewer twice (design
+  review cases T8, T9 and Q1 to Q4) and corrected, but it is not built, so
+  IF0, the micro-op cache's partial-tag lookup and the IF0 lookup of the
+  loop buffer still start from the FTQ read of their own cycle.
 
 Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 
@@ -414,13 +414,13 @@ Weaknesses:
   takes their data as used in every cycle after a read that was not
   forwarded from the write queue, because the bank does not see whether its
   table uses it.
-- The ITLB lookup and the icache compare are combinational from their
-  inputs to their outputs, which the timing budget does not allow. Run
-  alone against the budget (`make synth-units SYN_UNITS="hf_itlb
-  hf_icache"`), `hf_itlb` fails by -1,320.7 ps at WC and `hf_icache` by
-  -684.5 ps, all at output ports. Registering the ITLB answer, with the
-  prefetcher taking the translation in P2, is planned and reviewed but not
-  built.
+- The ITLB answers from registers loaded in IF1, and the icache tag compare
+  in IF2 takes the physical tag straight from them, a stated timing
+  exception (`cmp_tag`). Alone, `make synth-hf_itlb` meets the budget
+  (+135.0 ps at WC), and `make synth-hf_icache` fails it by 116.1 ps at the
+  compare outputs (`cmp_data`). A block woken by a refill waits one cycle
+  more than before for its ITLB answer, and prefetch probes one block every
+  two cycles and resumes two cycles after a redirect.
 - Predecode's `fp_ready` depends on the FTQ's `pe_final`, on `pd_ready`
   and on the late drop broadcast, and its `pe_ptr` selects `fp_ptr` unless
   a block waits for its straddle, so both are paths from an input to an
@@ -439,8 +439,13 @@ Weaknesses:
   multiplexer in `hf_ifu`, a third unit on the path to `hf_bpu` (design
   review case T12).
 - The micro-op cache lookup outputs to `hf_fetch` are combinational from the
-  IF0 address, and its tag state stays in flops for that reason;
-  `hf_uopc_deliver` writes the micro-op queue from inputs of the same cycle.
+  IF0 address, and its tag state stays in flops for that reason (-1,141.0 ps
+  at WC in `make synth-hf_uopc_cache`, all on the 11 paths from an input to
+  an output). `hf_uopc_deliver` takes the next block's final prediction
+  from F2 in the cycle F2 writes it (design review case U1) and writes the
+  micro-op queue from it, a stated timing exception that fails by 831.6 ps
+  alone; `lat_uc_straddle` and `lat_uc_hit` keep 5 cycles, but it was not
+  checked that their redirects include that case.
 - A jump patched into a call of the same offset (`smc_call`) is still
   predicted and committed as a jump the first time it runs, because
   predecode raises no early redirect for an exit whose end and target are
