@@ -351,6 +351,13 @@ The new tests behind the ``hf_bpu`` kills are ``return_target``,
 watchdog of ``tb_bpu`` and ``tb_btb`` used to end with ``$finish(1)``, so a
 hang passed ``test-bpu``, which is why m04 survived before.
 
+Rows m14, m29, m30 and m33 were removed after the restaging for the timing
+budget, because ``make test-mutants`` on the merged design (commit 116b1d5)
+found their lines gone: the commit head advance of ``hf_ghist.v``, the
+head-final and next-end lines of ``hf_uopc_ibuf.v`` and the head advance of
+``hf_uopc_queue.v`` were rewritten. In that run the other 23 joined rows
+were killed and m17 was counted equivalent by its proof file.
+
 CI time
 ~~~~~~~
 
