@@ -4,7 +4,7 @@ MUT_CI_JOBS ?= 2
 # build folder of each target's testbench under build/; a row starts from the baseline's copy
 MUT_BUILD_MAP := test-bpu-stub=bpu/stub test-ctl=ctl/obj test-dec-decode=dec/tb_decode \
   test-dec-pdec=dec/tb_pdec test-fetch=fetch/tb_fetch test-ftq=pred/ftq test-ghist=pred/ghist \
-  test-icache=icache test-itlb=itlb test-ghist-smoke=tage/ghist
+  test-icache=icache test-itlb=itlb test-ghist-smoke=tage/ghist test-lbuf=lbuf/tb_lbuf
 
 # every row of the table, as a report; not part of make test
 .PHONY: mutants test-mutants
