@@ -8,10 +8,11 @@ one is applied to a copy of the tree under ``build/mutants/<id>/`` and never
 to ``rtl/`` itself. The unit's test target is then run in the copy, and the
 mutant counts as killed when that target fails.
 
-The mutants are kept in ``dv/mutants/table.tsv``. The table holds 30 rows, half
-of them on control lines. It is drawn once by ``dv/mutants/draw.py`` and
-committed before any mutant is run. Later draws only append rows. A row is
-removed only when it does not build or when its line is gone from the RTL.
+The mutants are kept in ``dv/mutants/table.tsv``. The first draw gave 30 rows,
+half of them on control lines. The table is drawn once by
+``dv/mutants/draw.py`` and committed before any mutant is run. Later draws
+only append rows. A row is removed only when it does not build or when its
+line is gone from the RTL.
 
 Table
 -----
@@ -57,7 +58,12 @@ Files                                 Unit and test target
 ``hf_pdec.v``                         hf_pdec, ``test-dec``
 ``hf_uopc*.v``                        hf_uopc, ``test-dec``
 ``hf_ifu.v``                          hf_ifu, ``test-top``
+``hf_lbuf*.v``                        hf_lbuf, ``test-lbuf``
 ====================================  ======================================
+
+``draw.py`` has no entry for the loop buffer. Its rows are therefore drawn with ``--target test-lbuf``, and a row in
+``hf_lbuf_capture.v``, which ``draw.py`` names after its file, is given the
+unit hf_lbuf in the table.
 
 A row may name a narrower target than its unit's when that target runs the
 testbench that kills it, and another unit's target when that is the fastest
@@ -67,7 +73,13 @@ the testbench of ``hf_ghist`` alone, and rows m18 and m19 (``hf_itlb``) name
 and ``test-itlb`` run for minutes with a mutant in place. ``test-bpu-stub`` builds and runs only the
 ``tb_bpu`` build with the timing stubs of ``test-bpu``, and
 ``test-dec-decode`` and ``test-dec-pdec`` run the ``tb_decode`` and
-``tb_pdec`` builds of ``test-dec``. They are defined in
+``tb_pdec`` builds of ``test-dec``. ``test-lbuf-exits`` and
+``test-lbuf-random`` run the single tests ``exits`` and ``random`` of
+``test-lbuf`` on its build, with the seed and arguments that ``test-lbuf``
+gives them. ``test-lbuf`` stops each test after 300 s of wall-clock time,
+and a test stopped that way fails the target without a verdict. The single
+tests have no such limit, so that a hang ends at the cycle watchdog or at the
+runner's limit and is never taken for a kill. These targets are defined in
 ``dv/mutants/tests.mk`` and are not part of ``make test`` on their own.
 A row can also name one top-level run as ``test-top-<name>`` (defined in
 ``dv/top/tests.mk``), which fails unless the run's log holds its ``PASS``
@@ -232,16 +244,18 @@ tests first pass. From then on they run in ``make test`` and every one of
 them must be killed, equivalent or waived.
 
 Every unit with rows in the table passes its own tests, and every row
-except m32 is joined. Row m32 is killed only by a top-level run, whose
+except m32 and m37 is joined. Row m32 is killed only by a top-level run, whose
 build of the whole design is too slow for ``make test``, so it runs in
 ``make mutants``.
 ``make test-mutants`` depends on the unit targets ``test-bpu``,
 ``test-ctl``, ``test-dec``, ``test-fetch``, ``test-ftq``,
-``test-ghist-smoke`` and ``test-icache``. They run in the tree first and
-stand for the baselines, so the runner copies and builds only the mutants
-(``--base-passed``). ``test-bpu-stub``, ``test-dec-decode`` and
+``test-ghist-smoke``, ``test-icache`` and ``test-lbuf``. They run in the tree
+first and stand for the baselines, so the runner copies and builds only the
+mutants (``--base-passed``). ``test-bpu-stub``, ``test-dec-decode`` and
 ``test-dec-pdec`` count as passed with ``test-bpu`` and ``test-dec``, of
-which they are single builds. ``make mutants`` builds its own baselines.
+which they are single builds, and ``test-lbuf-exits`` and
+``test-lbuf-random`` count as passed with ``test-lbuf``, of which they are
+single tests. ``make mutants`` builds its own baselines.
 
 Results
 -------
@@ -376,3 +390,86 @@ to a watchdog took five minutes each, which is why those rows moved to
 faster targets. On two otherwise idle cores the rows would take about
 8.5 minutes. The costliest rows left are the first row of each testbench,
 which fills the cache, and m12 with ``test-ftq``.
+
+These figures were measured before rows m36 to m39 were added.
+
+Loop buffer
+~~~~~~~~~~~
+
+The loop buffer of build E (``hf_lbuf.v`` and ``hf_lbuf_capture.v``) has rows
+m36 to m39. Its share of the 30 rows follows its candidate lines. On the RTL of
+commit f6d4cbf, ``draw.py`` lists 5,144 candidate lines in its default files
+``rtl/hf_*.v``, and 386 of them are in the loop buffer (113 in ``hf_lbuf.v``
+and 273 in ``hf_lbuf_capture.v``). The share is 30 × 386 / 5,144 = 2.25
+rows. Without the files that have no unit in ``draw.py`` (``hf_ftq_train.v``,
+``hf_icache_mshr.v``, ``hf_ittage.v``, ``hf_ittage_table.v`` and
+``hf_prefetch.v``) it is 30 × 386 / 4,832 = 2.4 rows. Both are below four,
+the least number of rows that a unit is given, so four rows were drawn, two
+control and two data. The counts come from the scan of ``draw.py`` itself::
+
+   python3 -c "import sys, glob; sys.path.insert(0, 'dv/mutants'); import draw; \
+     print(sum(len(draw.scan(f)[1]) for f in glob.glob('rtl/hf_*.v')))"
+
+The loop buffer compiles only with ``HF_BUILD_E``, so its draw lints with that
+macro::
+
+   dv/mutants/draw.py --seed husum-ifu-5 --count 4 --files 'rtl/hf_lbuf*.v' \
+     --target test-lbuf --lint-flags +define+HF_BUILD_E
+
+The rows were committed and then run with two jobs on the same RTL, first
+against ``test-lbuf`` with its baseline built in a copy, and then, for the
+rows that it killed, against the single test that fails first. The baseline
+of the second run was the run of ``test-lbuf-exits`` and
+``test-lbuf-random`` in the tree, which gave the same cycle counts as those
+tests in ``test-lbuf``::
+
+   dv/mutants/run.sh --jobs 2 --build-map "test-lbuf=lbuf/tb_lbuf" m36 m37 m38 m39
+   dv/mutants/run.sh --jobs 2 --build-map "test-lbuf=lbuf/tb_lbuf \
+     test-lbuf-exits=lbuf/tb_lbuf test-lbuf-random=lbuf/tb_lbuf" \
+     --base-passed "test-lbuf-exits test-lbuf-random" m36 m38 m39
+
+The baseline of ``test-lbuf`` passed in 137 s with 132 s of processor time.
+The processor time of a row is that of its build and run, and the second
+run found the compiler cache filled by the first.
+
+=====  =======  ==========================  =========  =====  ====================  ======  =====
+Row    Class    Line                        test-lbuf  CPU s  Single test           Result  CPU s
+=====  =======  ==========================  =========  =====  ====================  ======  =====
+m36    control  ``hf_lbuf.v`` 207           killed     10     ``test-lbuf-exits``   killed  6
+m37    control  ``hf_lbuf.v`` 217           survived   37     none
+m38    data     ``hf_lbuf.v`` 264           killed     38     ``test-lbuf-exits``   killed  7
+m39    data     ``hf_lbuf_capture.v`` 88    killed     36     ``test-lbuf-random``  killed  8
+=====  =======  ==========================  =========  =====  ====================  ======  =====
+
+Row m36 keeps the expected record ``e`` after an end of supply, so the next
+supply starts at the wrong record. Eight of the 14 tests failed.
+``overflow``, ``rules`` and ``reset`` gave ``lk_index`` and ``lk_hit``
+mismatches, and in ``exits``, ``spread``, ``random`` and ``soak`` the checker
+assertions ``a_expect_rewinds`` and ``a_index_in_body`` stopped the
+simulation before its verdict, which is why the runner reports
+``FAIL lbuf.exits: no verdict``. ``bodies`` ended without a verdict as well,
+and its log was overwritten by the second run before it was read. Row m38
+reads row 0 of a bank in place of every other row, and row 6, past the last,
+where the original wraps to row 0. Eight tests failed with ``cmp_uops``
+mismatches. Row m39 inverts the age compare that names a lane's block in a
+redirect, and only ``random`` and ``soak`` failed. Every row of the first run
+ended within 56 s, and no failure in either run came from the cycle watchdog
+or from the 300 s limit of ``test-lbuf``.
+
+Row m37 survived all 14 tests of ``test-lbuf``. Its line sets ``supply_reg``
+when ``lk_issue`` or ``lk_issue_lb`` is asserted, where the original needs
+both. A cycle with ``lk_issue`` and without ``lk_issue_lb`` is a mismatch,
+which is part of ``supply_end`` and clears the register in the branch before
+it. The mutant therefore differs only in a cycle with ``lk_issue_lb`` and
+without ``lk_issue``, which the port table of ``hf_lbuf`` in the build E
+description rules out (``lk_issue_lb`` is asserted with ``lk_issue`` and
+``lk_hit`` only), and which the testbench checker asserts never happens. No
+legal stimulus can tell the two apart, so no test can be written that kills
+the row. An ``eqy`` run of the ``supply_reg`` partition alone, with both
+copies of ``hf_lbuf`` flattened and ``lk_issue_lb``, ``mismatch`` and
+``supply_end`` left unmatched, found an induction counterexample in which
+``lk_issue_lb`` is asserted without ``lk_issue``. With ``lk_issue_lb``
+replaced by ``lk_issue_lb && lk_issue`` in both copies, the same partition
+was proven equivalent. The other partitions were not run, and neither a proof
+script nor an entry in ``dv/mutants/waivers.tsv`` exists for the row, so it
+counts as survived and is not joined.
