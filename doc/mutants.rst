@@ -244,7 +244,7 @@ tests first pass. From then on they run in ``make test`` and every one of
 them must be killed, equivalent or waived.
 
 Every unit with rows in the table passes its own tests, and every row
-except m32 and m37 is joined. Row m32 is killed only by a top-level run, whose
+except m32 is joined. Row m32 is killed only by a top-level run, whose
 build of the whole design is too slow for ``make test``, so it runs in
 ``make mutants``.
 ``make test-mutants`` depends on the unit targets ``test-bpu``,
@@ -470,6 +470,8 @@ copies of ``hf_lbuf`` flattened and ``lk_issue_lb``, ``mismatch`` and
 ``supply_end`` left unmatched, found an induction counterexample in which
 ``lk_issue_lb`` is asserted without ``lk_issue``. With ``lk_issue_lb``
 replaced by ``lk_issue_lb && lk_issue`` in both copies, the same partition
-was proven equivalent. The other partitions were not run, and neither a proof
-script nor an entry in ``dv/mutants/waivers.tsv`` exists for the row, so it
-counts as survived and is not joined.
+was proven equivalent. The other partitions were not run and no proof script is
+kept, so the row is not counted as equivalent. It is waived in
+``dv/mutants/waivers.tsv`` with that reason, the only waived row, and runs
+in ``make test-mutants`` against ``test-lbuf-exits``, the fastest of the
+tests it survives.
