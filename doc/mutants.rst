@@ -372,6 +372,13 @@ head-final and next-end lines of ``hf_uopc_ibuf.v`` and the head advance of
 ``hf_uopc_queue.v`` were rewritten. In that run the other 23 joined rows
 were killed and m17 was counted equivalent by its proof file.
 
+Rows m40 to m43 replace them (seed ``husum-ifu-6``, drawn from the history
+and instruction-buffer and queue files, all four landing in ``hf_uopc_ibuf.v``
+and ``hf_uopc_queue.v``). They were run with ``dv/mutants/run.sh --jobs 2
+--base-passed test-dec m40 m41 m42 m43`` and all four were killed by the
+``tb_pdec`` build of ``test-dec``, three by the micro-op queue checker and m41
+by the micro-op stream, so they name ``test-dec-pdec``.
+
 CI time
 ~~~~~~~
 
