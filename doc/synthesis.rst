@@ -198,6 +198,66 @@ reset paths at WC and at BC. A negative figure is a violation.
 ``make synth-hf_ifu`` writes the same row to
 ``build/syn/reports/asap7/hf_ifu/base/hf_summary.txt``.
 
+Run 6 is ``make synth-hf_ifu`` on commit b5f74f2, which has the restaged
+fetch pipeline, ITLB answer registers, icache output staging, FTQ views,
+prediction side and micro-op cache, and the instruction buffer and banked
+micro-op queue of the first decode change, but not the later decode change
+(predecode record register, three-entry instruction buffer, queue writes
+compared with the redirect in their lanes) or the STATUS fix of ``hf_ctl``.
+An earlier start of run 6 on commit e1b3d29 was lost unfinished when the
+machine was shut down. The run gives 911,578 cells and 169 macros, a worst
+setup slack of -1,623.5 ps at WC (24.3 million ps total, against 29.1
+million in run 5) and +392.4 ps at BC, and hold met at both corners
+(+37.4 ps at WC, +3.0 ps at BC). The reset paths give -2,377.3 ps at WC and
+-384.9 ps at BC before their buffer tree. The worst path starts at the
+early-redirect valid of ``hf_uopc_deliver``, runs through the redirect
+merge of ``hf_bpu_redirect``, the FTQ read of the redirected entry, the F2
+logic of ``hf_bpu_pred`` and the F2 inputs of ``hf_uopc_deliver`` (the
+stated exception of design review case U1), and ends in the IF2 target
+register of the fetch buffer, five units in one cycle. Units with failing
+endpoints, by worst slack at WC:
+
+==============================  ==========  ========  ==========  ========
+Unit                            WC (ps)     Failing   BC (ps)     Failing
+==============================  ==========  ========  ==========  ========
+``u_fetch/u_track/u_buffer``    -1,623.5    613       392.4       0
+``u_uopc/u_queue``              -1,590.2    4,422     398.7       0
+``u_uopc/u_deliver``            -1,208.5    2,090     592.2       0
+``u_fetch/u_issue``             -1,126.4    78        394.7       0
+``u_fetch/u_track/u_waypred``   -1,051.0    126       671.6       0
+``u_fetch``                     -1,017.3    2         683.1       0
+``u_fetch/u_track/u_outq``      -993.5      3         694.1       0
+``u_fetch/u_track``             -934.5      10        724.9       0
+``u_ftq/u_train/u_meta``        -854.2      16        547.5       0
+``u_ftq/u_train``               -847.8      186       565.1       0
+``u_ftq/u_train/u_pd``          -820.7      2         558.5       0
+``u_ctl``                       -750.0      6         813.8       0
+``u_bpu/u_ras``                 -700.1      4,902     570.1       0
+``u_ftq``                       -675.0      3,909     434.3       0
+``u_uopc/u_ibuf``               -656.7      873       740.9       0
+``u_bpu/u_pred/u_tage``         -644.6      14,324    473.9       0
+``u_bpu/u_pred/u_ittage``       -632.0      3,461     432.7       0
+``u_bpu/u_ghist``               -427.2      1,423     543.6       0
+``u_bpu/u_ubtb``                -411.6      5,830     1,059.9     0
+``u_bpu/u_pred/u_btb``          -266.9      720       503.7       0
+``u_uopc/u_fill``               -247.4      2,881     516.3       0
+(top level)                     -179.8      2         668.7       0
+``u_bpu/u_sweep``               -176.7      4         670.1       0
+``u_bpu/u_ghist/u_ckpt``        -67.2       14        687.8       0
+``u_bpu/u_pred``                -55.8       22        781.0       0
+``u_bpu/u_f0``                  -45.0       46        775.1       0
+``u_pdec``                      -22.8       51        748.3       0
+``u_bpu``                       -12.9       1         1,027.9     0
+==============================  ==========  ========  ==========  ========
+
+The micro-op cache, icache, ITLB, prefetcher, IF2 stage and the redirect
+merge meet at WC. The largest units in cells are ``hf_tage`` (144,102),
+``hf_ftq`` (92,291 and 14,292 in its training views), ``hf_uopc_cache``
+(70,548), ``hf_uopc_fill`` (63,275), ``hf_icache`` (62,578),
+``hf_uopc_queue`` (60,210, from 141,000 before the banks), ``hf_ghist``
+(54,436), ``hf_btb`` (52,078) and ``hf_ittage`` (49,178), summed over each
+unit's modules in ``synth_stat.txt``.
+
 Run 5 is ``make synth-hf_ifu`` on commit b961101, which has the restaged
 TAGE, control unit, fetch pipeline, FTQ, prediction side and micro-op cache
 units but not the restaged decode side: 994,837 cells and 170 macros, worst

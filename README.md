@@ -145,10 +145,10 @@ full run of `make lint test elab` on the landed design. The clock is measured by
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles, also at a 32-bit instruction in the last parcel of its window, after a stale way and with a full FTQ at the redirect (`lat_ic_full`) | met |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (`lat_uc_hit`, `lat_uc_straddle`, `lat_uc_cold_ubtb`) | met |
-| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 95.9%, 96.8%, 98.9% | met |
-| Icache data-way reads per fetch block | at most 1.2 | 0.065 | met |
-| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.6% | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,363.9 ps (run 5, restaged units except the decode side), -2,204.0 ps before the restaging (run 4) | missed |
+| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 94.1%, 97.1%, 98.7% | met |
+| Icache data-way reads per fetch block | at most 1.2 | 0.075 | met |
+| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.8% | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,623.5 ps (run 6), -2,363.9 ps (run 5), -2,204.0 ps before the restaging (run 4); BC setup and hold at both corners met in run 6 | missed |
 
 `make test-top` also prints the array reads per block of every predictor
 structure and of the icache and micro-op cache (the bimodal, tagged and
@@ -156,7 +156,7 @@ corrector tables are read for 0.85 of predicted blocks, each ITTAGE table for
 0.27, the BTB's four ways for every block), the mispredicts of a straddling
 32-bit loop back edge (0 of 487 taken instances after warm-up), and the
 demand-miss stall cycles per 1,000 instructions on code larger than the
-icache with the L2 model at a long latency: 1,457 with prefetch off and 381
+icache with the L2 model at a long latency: 1,464 with prefetch off and 379
 with it on.
 
 ## Known issues
@@ -193,9 +193,9 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   programs reads BTB bank 0, so the BTB write queue fills and drains only in
   cycles where a prediction read is held (214 and 256 such cycles in the
   rate window).
-- TAGE-SC-L mispredicts 70.6% as many conditional branches as the
+- TAGE-SC-L mispredicts 70.8% as many conditional branches as the
   same-storage gshare on the three branch kernels, against at most 60%
-  (`br_sort` 17,909 against 24,260, `br_interp` 1,051 against 1,558,
+  (`br_sort` 17,997 against 24,260, `br_interp` 1,061 against 1,558,
   `br_hash` 5,692 against 9,113). Three attempts were made. Cutting blocks
   after their second branch took the figure from 154.8% to 73.2%, and
   training the corrector from its recent row writes, as the tagged tables
@@ -214,34 +214,53 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   about 1%. The loop override gains 42 mispredicts on `br_sort` and loses 33
   on `br_interp` and 76 on `br_hash`, and it never catches the eight-step
   hash-chain exit of `br_hash` that a model without speculation catches.
-- The clock is missed. The design is being restaged to the timing budget
-  of `doc/architecture.rst` (unit outputs from flops settled by 625 ps, no
-  path through three units, a late input only clears valid bits), and
-  synthesis now holds 250 ps of setup uncertainty for wire delay. Run 4 of
-  `make synth-hf_ifu`, on commit 78722a7 before the restaging, gives
-  1,055,831 cells, 167 macros and a worst setup slack of -2,204.0 ps at WC
-  and -418.0 ps at BC, hold met, with the worst path from the backend port's
-  valid through the drop broadcast into the instruction buffer of `hf_uopc`.
-  Run 5, on commit b961101 with the restaged units except the decode side,
-  gives 994,837 cells, 170 macros, -2,363.9 ps at WC on the same path (total
-  negative slack 29.1 million ps against 52.3 million) and -477.0 ps at BC,
-  with hold missed at BC by 11.3 ps on flops of `hf_uopc_deliver` that drive
-  a macro's write address directly. Against the budget alone, with `make synth-<unit>`, the
-  restaged units give at WC: `hf_tage` -524.0 ps (only the loop predictor's
-  F2 outputs), `hf_fetch` -723.0 ps and
-  `hf_ftq` -1,087.1 ps (paths from an input to an output only),
-  `hf_uopc_cache` -1,635.5 ps, `hf_uopc_deliver` -1,033.9 ps and `hf_ghist`
-  -649.7 ps, while `hf_uopc_fill` (+196.6 ps) and `hf_tage_sc` (+426.4 ps)
-  meet it, as does `hf_uopc_ibuf` (+495.2 ps, `make synth-hf_uopc_ibuf
-  SYN_UNITS=hf_uopc_ibuf`). `hf_pdec` fails only at two handshake outputs
-  (-705.7 ps, see below). Unchanged units fail it as well: `hf_itlb`
-  -1,320.7 ps and `hf_icache` -684.5 ps. `hf_bpu` gave -1,280.4 ps
-  before its changes, and its run after them did not finish. The
-  instruction buffer and the micro-op queue act on a redirect only by
-  clearing valid bits (the queue as 16 banks behind a lane rotator), and
-  predecode passes every block from a record register, which D0 reads as
-  the youngest block of the buffer. The
-  figures and paths of the units in the design are in `doc/synthesis.rst`.
+- The clock is missed. The design was restaged to the timing budget of
+  `doc/architecture.rst` (unit outputs from flops settled by 625 ps, no path
+  through three units, a late input only clears valid bits), with 250 ps of
+  setup uncertainty for wire delay, and two whole-design runs of `make
+  synth-hf_ifu` after the restaging still fail setup at WC. Run 5 (commit
+  b961101) gave -2,363.9 ps. Run 6 (commit b5f74f2, without the later
+  decode change and the STATUS fix) gives 911,578 cells, 169 macros and
+  -1,623.5 ps at WC (24.3 million ps total), with setup at BC and hold at
+  both corners met. Its worst path runs from the early-redirect valid of
+  `hf_uopc_deliver` through the redirect merge, the FTQ read of the
+  redirected entry and F2 back into the delivery stage and the fetch
+  buffer, the loop that the registered fetch head and a registered early
+  redirect would cut. Every unit with failing endpoints in run 6 is below,
+  with its worst setup slack at WC there and its best figure alone against
+  the budget (`make synth-<unit>`, `doc/synthesis.rst`) where one exists.
+  A unit that meets alone fails in the design on paths that enter it from
+  another unit in the same cycle.
+
+| Unit | Run 6, in the design (ps) | Alone, best (ps) |
+|---|---|---|
+| `hf_fetch_buffer` | -1,623.5 | +109.3 |
+| `hf_uopc_queue` | -1,590.2 | +205.4 (-102.2 inside `make synth-hf_uopc` on the later decode change) |
+| `hf_uopc_deliver` | -1,208.5 | -831.6 (stated exception of case U1) |
+| `hf_fetch_issue` | -1,126.4 | -481.2 |
+| `hf_fetch_waypred` | -1,051.0 | -527.2 |
+| `hf_fetch` (own logic) | -1,017.3 | -883.2 (whole `hf_fetch`) |
+| `hf_fetch_outq` | -993.5 | +262.7 |
+| `hf_fetch_track` | -934.5 | -543.9 |
+| `hf_ftq_train` and its arrays | -854.2 | not run alone |
+| `hf_ctl` | -750.0 | +393.9 |
+| `hf_ras` | -700.1 | -365.3 (inside `make synth-hf_bpu`, before its last change) |
+| `hf_ftq` | -675.0 | -1,004.6 |
+| `hf_uopc_ibuf` | -656.7 | +495.2 |
+| `hf_tage` | -644.6 | -524.0 |
+| `hf_ittage` | -632.0 | +365.7 |
+| `hf_ghist` | -427.2 | +49.0 |
+| `hf_ubtb` | -411.6 | not run alone |
+| `hf_btb` | -266.9 | not run alone |
+| `hf_uopc_fill` | -247.4 | +233.0 |
+| `hf_ifu` (top-level logic) | -179.8 | |
+| `hf_bpu_sweep` | -176.7 | not run alone |
+| `hf_bpu_pred` | -55.8 | not run alone |
+| `hf_bpu_f0` | -45.0 | not run alone |
+| `hf_pdec` | -22.8 | -705.7 |
+| `hf_bpu` (own logic) | -12.9 | -1,280.4 (before the restaging) |
+| `hf_lbuf` (build E only) | not in run 6 | -265.4 |
+
 - `make test` on two cores still takes much longer than the ten-minute aim,
   about 26 minutes by an estimate from processor seconds. The parts were
   measured one after another on the shared 8-core machine at a load of 6 to
