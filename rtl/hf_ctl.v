@@ -46,7 +46,12 @@ module hf_ctl (
 
   localparam ADDR_W = 12;
   localparam DATA_W = 32;
+  // counters 24 to 27 count the ends of loop-buffer supply and exist in build E only
+`ifdef HF_LB_UOPS
+  localparam COUNTERS = 28;
+`else
   localparam COUNTERS = 24;
+`endif
   localparam COUNT_W = 64;
   localparam COUNT_IDX_W = 5;
   localparam INC_W = 5;
@@ -60,6 +65,7 @@ module hf_ctl (
   localparam [ADDR_W-1:0] ADDR_CTRL = 12'h008;
   localparam [ADDR_W-1:0] ADDR_CMD = 12'h00C;
   localparam [ADDR_W-1:0] ADDR_STATUS = 12'h010;
+  localparam [ADDR_W-1:0] ADDR_SIZES = 12'h014;
   localparam [3:0] COUNT_PAGE = 4'h1;
 
   localparam CMD_PRED_FLUSH = 0;
@@ -73,10 +79,11 @@ module hf_ctl (
   localparam [3:0] CONFIG_IC_WAYS = `HF_IC_WAYS;
   localparam integer IC_KIB = (`HF_IC_WAYS * `HF_IC_SETS * `HF_IC_LINE_BYTES) / 1024;
   localparam [7:0] CONFIG_IC_KIB = IC_KIB[7:0];
-  localparam CONFIG_UOP_CACHE = 1'b1;
+  localparam CONFIG_UOP_CACHE = `HF_CONFIG_UOP_CACHE;
   localparam [DATA_W-1:0] CONFIG_VALUE = {
     7'd0, CONFIG_UOP_CACHE, CONFIG_IC_KIB, CONFIG_IC_WAYS, CONFIG_FETCH_BYTES, CONFIG_DEC_W
   };
+  localparam [DATA_W-1:0] SIZES_VALUE = `HF_SIZES_VALUE;
 
   // fence sequencer states, one-hot
   localparam FENCE_STATES = 4;
@@ -162,6 +169,7 @@ module hf_ctl (
     case (s_apb_paddr)
       ADDR_ID: read_data = ID_VALUE;
       ADDR_CONFIG: read_data = CONFIG_VALUE;
+      ADDR_SIZES: read_data = SIZES_VALUE;
       ADDR_CTRL: begin
         read_data = {{(DATA_W - CTRL_W) {1'b0}}, ctrl_reg};
         setup_write_error = 1'b0;
@@ -245,13 +253,19 @@ module hf_ctl (
   assign event_inc[15] = {4'd0, events_fetch[`HF_EVF_UC_MISS]};
   assign event_inc[16] = {4'd0, events_dec[`HF_EVD_UC_FILL]};
   assign event_inc[17] = {4'd0, events_dec[`HF_EVD_UC_INVAL]};
-  assign event_inc[18] = uc_delivered;
+  assign event_inc[18] = {{(INC_W - `HF_UC_CNT_W) {1'b0}}, uc_delivered};
   assign event_inc[19] = {1'b0, dec_delivered};
   assign event_inc[20] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_ISSUE]};
   assign event_inc[21] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_USED]};
   assign event_inc[22] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_EVICT]} +
       {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_DROP]};
   assign event_inc[23] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_MISS_STALL]};
+`ifdef HF_LB_UOPS
+  assign event_inc[24] = {{(INC_W - 1) {1'b0}}, events_dec[`HF_EVD_LB_END_MISMATCH]};
+  assign event_inc[25] = {{(INC_W - 1) {1'b0}}, events_dec[`HF_EVD_LB_END_REDIRECT]};
+  assign event_inc[26] = {{(INC_W - 1) {1'b0}}, events_dec[`HF_EVD_LB_END_FLUSH]};
+  assign event_inc[27] = {{(INC_W - 1) {1'b0}}, events_dec[`HF_EVD_LB_END_DISCARD]};
+`endif
 
   // Events are registered here and counted in the next cycle, so no path from another unit
   // reaches a counter adder. An event in the cycle of a clear command is dropped with it, as

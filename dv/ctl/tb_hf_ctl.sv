@@ -3,7 +3,11 @@
 module tb_hf_ctl;
 
   localparam int WATCHDOG_CYCLES = 20000;
+`ifdef HF_BUILD_E
+  localparam int COUNTERS = 28;
+`else
   localparam int COUNTERS = 24;
+`endif
   localparam int VA_W = `HF_VA_W;
   localparam int ASID_W = `HF_ASID_W;
   localparam int EV_W = `HF_EV_W;
@@ -14,10 +18,22 @@ module tb_hf_ctl;
   localparam logic [11:0] ADDR_CTRL = 12'h008;
   localparam logic [11:0] ADDR_CMD = 12'h00C;
   localparam logic [11:0] ADDR_STATUS = 12'h010;
+  localparam logic [11:0] ADDR_SIZES = 12'h014;
   localparam logic [11:0] ADDR_COUNT = 12'h100;
   localparam logic [31:0] ID_VALUE = 32'h4846_0001;
+`ifdef HF_BUILD_E
+  localparam logic [31:0] CONFIG_VALUE = (32'd4 << 0) | (32'd16 << 4) | (32'd4 << 12) |
+      (32'd32 << 16);
+  localparam logic [31:0] SIZES_VALUE = 32'h0003_0094;
+  localparam logic [11:0] FIRST_UNMAPPED_COUNT = 12'h1E0;
+  localparam int UC_UOPS = 8;
+`else
   localparam logic [31:0] CONFIG_VALUE = (32'd8 << 0) | (32'd32 << 4) | (32'd4 << 12) |
       (32'd64 << 16) | (32'd1 << 24);
+  localparam logic [31:0] SIZES_VALUE = 32'h0060_05A8;
+  localparam logic [11:0] FIRST_UNMAPPED_COUNT = 12'h1C0;
+  localparam int UC_UOPS = 16;
+`endif
   localparam logic [31:0] CTRL_RESET = 32'h0000_0007;
 
   logic clk;
@@ -56,7 +72,7 @@ module tb_hf_ctl;
   logic [EV_W-1:0] events_ftq;
   logic [EV_W-1:0] events_fetch;
   logic [EV_W-1:0] events_dec;
-  logic [4:0] uc_delivered;
+  logic [`HF_UC_CNT_W-1:0] uc_delivered;
   logic [3:0] dec_delivered;
 
   initial clk = 1'b0;
@@ -207,6 +223,7 @@ module tb_hf_ctl;
     do_reset(3);
     read_expect(ADDR_ID, ID_VALUE, 1'b0);
     read_expect(ADDR_CONFIG, CONFIG_VALUE, 1'b0);
+    read_expect(ADDR_SIZES, SIZES_VALUE, 1'b0);
     read_expect(ADDR_CTRL, CTRL_RESET, 1'b0);
     read_expect(ADDR_CMD, 32'd0, 1'b0);
     read_expect(ADDR_STATUS, 32'd0, 1'b0);
@@ -224,15 +241,18 @@ module tb_hf_ctl;
 
   task automatic test_errors_cases();
     logic [11:0] unmapped[9];
-    unmapped = '{12'h014, 12'h0FC, 12'h1C0, 12'h1FC, 12'h200, 12'hFFC, 12'h001, 12'h00A, 12'h102};
+    unmapped = '{12'h018, 12'h0FC, FIRST_UNMAPPED_COUNT, 12'h1FC, 12'h200, 12'hFFC, 12'h001,
+                 12'h00A, 12'h102};
     do_reset(2);
     // writes to read-only registers change nothing
     write_expect(ADDR_ID, 32'h1234_5678, 1'b1);
     write_expect(ADDR_CONFIG, 32'h1234_5678, 1'b1);
+    write_expect(ADDR_SIZES, 32'h1234_5678, 1'b1);
     write_expect(ADDR_STATUS, 32'h3, 1'b1);
     write_expect(ADDR_COUNT, 32'h1, 1'b1);
     write_expect(ADDR_COUNT + 12'h074, 32'h1, 1'b1);
     read_expect(ADDR_ID, ID_VALUE, 1'b0);
+    read_expect(ADDR_SIZES, SIZES_VALUE, 1'b0);
     read_expect(ADDR_COUNT, 32'd0, 1'b0);
     read_expect(ADDR_COUNT + 12'h074, 32'd0, 1'b0);
     // unmapped addresses
@@ -274,17 +294,28 @@ module tb_hf_ctl;
       events_fetch[`HF_EVF_UC_MISS] = round < 17;
       events_dec[`HF_EVD_UC_FILL] = round < 18;
       events_dec[`HF_EVD_UC_INVAL] = round < 19;
-      uc_delivered = round < 4 ? 5'd16 : 5'd0;
+      uc_delivered = round < 4 ? `HF_UC_CNT_W'(UC_UOPS) : '0;
       dec_delivered = round < 5 ? 4'd8 : round == 5 ? 4'd3 : 4'd0;
       events_fetch[`HF_EVF_PF_ISSUE] = round < 6;
       events_fetch[`HF_EVF_PF_USED] = round < 7;
       events_fetch[`HF_EVF_PF_EVICT] = round < 4;
       events_fetch[`HF_EVF_PF_DROP] = round >= 2 && round < 9;
       events_fetch[`HF_EVF_MISS_STALL] = round < 19;
+`ifdef HF_BUILD_E
+      events_dec[`HF_EVD_LB_END_MISMATCH] = round < 2;
+      events_dec[`HF_EVD_LB_END_REDIRECT] = round >= 4 && round < 9;
+      events_dec[`HF_EVD_LB_END_FLUSH] = round == 7;
+      events_dec[`HF_EVD_LB_END_DISCARD] = round >= 10;
+`endif
     end
     @(negedge clk);
     idle_inputs();
+`ifdef HF_BUILD_E
+    expected = '{3, 7, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 14, 15, 16, 17, 18, 19, 32, 43, 6, 7, 11,
+                 19, 2, 5, 1, 10};
+`else
     expected = '{3, 7, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 14, 15, 16, 17, 18, 19, 64, 43, 6, 7, 11, 19};
+`endif
     for (int n = 0; n < COUNTERS; n++) begin
       read_counter(n, value);
       check($sformatf("counter %0d", n), value, 64'(expected[n]));
