@@ -21,6 +21,7 @@ module hf_fetch_issue #(
     input wire fq_va_bad,
     input wire [`HF_OFF_W-1:0] fq_end,
     input wire fq_taken,
+    input wire [`HF_VA_W-1:0] fq_target,
     input wire fb_full,
     input wire fb_candidate,
     input wire [FB_W-1:0] alloc_slot,
@@ -80,6 +81,11 @@ module hf_fetch_issue #(
     output wire if1_advance,
     output wire [`HF_VA_W-1:0] uc_lk_va,
     output wire [`HF_OFF_W-1:0] uc_lk_end,
+    output wire uc_lk_taken,
+    output wire [`HF_VA_W-1:0] uc_lk_target,
+    output wire [`HF_FTQ_PTR_W-1:0] uc_lk_ptr,
+    output wire uc_lk_issue,
+    output wire uc_lk_issue_lb,
     output wire uc_rd_valid,
     output wire [`HF_UC_SET_W-1:0] uc_rd_set,
     output wire [`HF_UC_WAY_W-1:0] uc_rd_way,
@@ -88,10 +94,17 @@ module hf_fetch_issue #(
     output wire [`HF_IC_WAYS-1:0] ic_rd_ways
 );
 
+  localparam FB_DEPTH = 1 << FB_W;
+  localparam VA_W = `HF_VA_W;
   localparam OFF_W = `HF_OFF_W;
   localparam UC_WAY_W = `HF_UC_WAY_W;
   localparam UC_SET_W = `HF_UC_SET_W;
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
+`ifdef HF_LB_UOPS
+  localparam LB_UOPS = `HF_LB_UOPS;
+`else
+  localparam LB_UOPS = 0;
+`endif
 
   // redirect kill by ftq age
   `include "hf_ftq_ptr.vh"
@@ -130,9 +143,23 @@ module hf_fetch_issue #(
   assign issue_fb  = can_issue && fb_next;
   assign issue_new = can_issue && !fb_next && new_alloc;
 
+  // The lookup needs the target of a buffered block, which the buffer keeps
+  // for IF2 only, so the targets are copied here by slot at allocation.
+  reg [VA_W-1:0] lk_target_reg[0:FB_DEPTH-1];
+
+  always @(posedge clk) begin
+    if (new_alloc) begin
+      lk_target_reg[alloc_slot] <= fq_target;
+    end
+  end
+
   // micro-op cache lookup of the block about to issue
-  assign uc_lk_va  = fb_next ? issue_va : fq_start_pc;
+  assign uc_lk_va = fb_next ? issue_va : fq_start_pc;
   assign uc_lk_end = fb_next ? issue_end : fq_end;
+  assign uc_lk_taken = fb_next ? issue_taken : fq_taken;
+  assign uc_lk_target = fb_next ? lk_target_reg[issue_slot] : fq_target;
+  assign uc_lk_ptr = fb_next ? issue_ptr : fq_ptr;
+
   // A block behind an icache block that runs to its window end may have to
   // finish a straddle that predecode holds, which fails in the delivery stage,
   // so it goes through the icache. The record names the block issued last, so
@@ -140,8 +167,52 @@ module hf_fetch_issue #(
   // it again, which keeps a straight run behind it in the micro-op cache.
   wire after_open = prev_open_reg && uc_lk_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
   wire uc_allowed = fb_next ? issue_uc_ok : !fq_va_bad;
-  wire issue_uc = uc_lk_hit && uc_allowed && !after_open;
+  wire lk_uc = uc_lk_hit && uc_allowed && !after_open;
+
+  // A loop-buffer block keeps its record index in its buffer slot. Issued again
+  // from the buffer, it reads that record without a lookup, which would compare
+  // it with a record expected after it.
+  wire issue_any = issue_fb || issue_new;
+  wire lb_reuse;
+  wire [UC_WAY_W-1:0] lb_reuse_index;
+
+  generate
+    if (LB_UOPS > 0) begin : g_lb_slots
+      wire [FB_W-1:0] lk_slot = issue_fb ? issue_slot : alloc_slot;
+      reg [FB_DEPTH-1:0] lb_held_reg;
+      reg [UC_WAY_W-1:0] lb_index_reg[0:FB_DEPTH-1];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          lb_held_reg <= {FB_DEPTH{1'b0}};
+        end else begin
+          if (new_alloc) begin
+            lb_held_reg[alloc_slot] <= 1'b0;
+          end
+          if (uc_lk_issue) begin
+            lb_held_reg[lk_slot] <= uc_lk_issue_lb;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (uc_lk_issue_lb) begin
+          lb_index_reg[lk_slot] <= uc_lk_way;
+        end
+      end
+
+      assign lb_reuse = fb_next && lb_held_reg[issue_slot] && issue_uc_ok && !after_open;
+      assign lb_reuse_index = lb_index_reg[issue_slot];
+    end else begin : g_no_lb_slots
+      assign lb_reuse = 1'b0;
+      assign lb_reuse_index = {UC_WAY_W{1'b0}};
+    end
+  endgenerate
+
+  wire issue_uc = lk_uc || lb_reuse;
   wire issue_open = !issue_uc && !(uc_lk_hit && uc_allowed);
+  assign uc_lk_issue = issue_any && !lb_reuse;
+  assign uc_lk_issue_lb = uc_lk_issue && lk_uc;
 
   // a block issued again in the cycle its own probe hits takes the hit way
   wire issue_own_hit = if2_hit && if2_slot == issue_slot;
@@ -213,7 +284,7 @@ module hf_fetch_issue #(
 
   always @(posedge clk) begin
     if ((issue_fb || issue_new) && !replay_now && issue_uc) begin
-      if1_uc_way_reg <= uc_lk_way;
+      if1_uc_way_reg <= lb_reuse ? lb_reuse_index : uc_lk_way;
       if1_uc_pair_reg <= uc_lk_pair;
       if1_uc_pair_way_reg <= uc_lk_pair_way;
     end
