@@ -29,6 +29,15 @@ module hf_uopc (
     input wire [31:0] cfg_ctrl,
     input wire [`HF_VA_W-1:0] uc_lk_va,
     input wire [`HF_OFF_W-1:0] uc_lk_end,
+    // verilator lint_off UNUSEDSIGNAL
+    // the loop buffer takes these; the micro-op cache of build P looks up without them
+    input wire uc_lk_taken,
+    input wire [`HF_VA_W-1:0] uc_lk_target,
+    input wire [`HF_FTQ_PTR_W-1:0] uc_lk_ptr,
+    input wire uc_lk_issue,
+    input wire uc_lk_issue_lb,
+    input wire pred_flush,
+    // verilator lint_on UNUSEDSIGNAL
     output wire uc_lk_hit,
     output wire [`HF_UC_WAY_W-1:0] uc_lk_way,
     output wire uc_lk_pair,
@@ -102,7 +111,7 @@ module hf_uopc (
   localparam SLOT_W = `HF_UC_SLOT_W;
   localparam UC_UOPS = `HF_UC_BLOCK_UOPS;
   localparam CNT_W = `HF_UC_CNT_W;
-  localparam QUEUE_DEPTH = 32;
+  localparam QUEUE_DEPTH = `HF_UOPQ_DEPTH;
 
   wire uc_enable = cfg_ctrl[`HF_CTRL_UC_EN];
   wire unused_ctrl = ^cfg_ctrl[31:1];
@@ -210,47 +219,7 @@ module hf_uopc (
     end
   end
 
-  // micro-op cache fill from D1
-  wire fill_valid;
-  wire [PTR_W-1:0] fill_ptr;
-  wire [`HF_VA_W-1:0] fill_va;
-  wire [UC_UOPS-1:0] fill_mask;
-  wire [UC_UOPS*SLOT_W-1:0] fill_uops;
-  wire [OFF_W-1:0] fill_end;
-  wire fill_skip;
-  wire fill_dangle;
-  wire [`HF_PARCELS-1:0] fill_cfi_end;
-  wire fill_jal_valid;
-  wire [OFF_W-1:0] fill_jal_end;
-
-  hf_uopc_fill u_fill (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rd_valid(rd_valid),
-      .rd_all(rd_all),
-      .rd_keep(rd_keep),
-      .rd_flush_self(rd_flush_self),
-      .rd_ptr(rd_ptr),
-      .fence_hold(fence_hold),
-      .inv_all(uc_inv_all),
-      .lane_valid(d1_live),
-      .lane_uop(d1_uop),
-      .lane_last(d1_last_reg),
-      .lane_start(d1_start_reg),
-      .fill_valid(fill_valid),
-      .fill_ptr(fill_ptr),
-      .fill_va(fill_va),
-      .fill_mask(fill_mask),
-      .fill_uops(fill_uops),
-      .fill_end(fill_end),
-      .fill_skip(fill_skip),
-      .fill_dangle(fill_dangle),
-      .fill_cfi_end(fill_cfi_end),
-      .fill_jal_valid(fill_jal_valid),
-      .fill_jal_end(fill_jal_end)
-  );
-
-  // micro-op cache arrays
+  // micro-op store: the micro-op cache, or the loop buffer where there is one
   wire [UC_UOPS-1:0] cmp_mask;
   wire [UC_UOPS*SLOT_W-1:0] cmp_uops;
   wire [OFF_W-1:0] cmp_end;
@@ -259,53 +228,164 @@ module hf_uopc (
   wire [`HF_PARCELS-1:0] cmp_cfi_end;
   wire cmp_jal_valid;
   wire [OFF_W-1:0] cmp_jal_end;
+  wire cmp_taken;
+  wire [VA_W-1:0] cmp_target;
   wire ev_fill;
+  wire ev_inval;
+  wire [3:0] ev_end;
 
-  hf_uopc_cache u_cache (
-      .clk(clk),
-      .rst_n(rst_n),
-      .enable(uc_enable),
-      .priv(priv),
-      .satp(satp),
-      .lk_va(uc_lk_va),
-      .lk_end(uc_lk_end),
-      .lk_hit(uc_lk_hit),
-      .lk_way(uc_lk_way),
-      .lk_pair(uc_lk_pair),
-      .lk_pair_way(uc_lk_pair_way),
-      .rd_valid(uc_rd_valid),
-      .rd_set(uc_rd_set),
-      .rd_way(uc_rd_way),
-      .rd_pair(uc_rd_pair),
-      .rd_pair_way(uc_rd_pair_way),
-      .cmp_va(uc_if2_va),
-      .cmp_ok(uc_cmp_ok),
-      .cmp_mask(cmp_mask),
-      .cmp_uops(cmp_uops),
-      .cmp_end(cmp_end),
-      .cmp_skip(cmp_skip),
-      .cmp_dangle(cmp_dangle),
-      .cmp_cfi_end(cmp_cfi_end),
-      .cmp_jal_valid(cmp_jal_valid),
-      .cmp_jal_end(cmp_jal_end),
-      .redirect_valid(rd_valid),
-      .redirect_all(rd_all),
-      .redirect_ptr(rd_ptr),
-      .fence_hold(fence_hold),
-      .fill_valid(fill_valid),
-      .fill_ptr(fill_ptr),
-      .fill_va(fill_va),
-      .fill_mask(fill_mask),
-      .fill_uops(fill_uops),
-      .fill_end(fill_end),
-      .fill_skip(fill_skip),
-      .fill_dangle(fill_dangle),
-      .fill_cfi_end(fill_cfi_end),
-      .fill_jal_valid(fill_jal_valid),
-      .fill_jal_end(fill_jal_end),
-      .inv_all(uc_inv_all),
-      .ev_fill(ev_fill)
-  );
+  generate
+    if (`HF_LB_UOPS == 0) begin : g_cache
+      // micro-op cache fill from D1
+      wire fill_valid;
+      wire [PTR_W-1:0] fill_ptr;
+      wire [`HF_VA_W-1:0] fill_va;
+      wire [UC_UOPS-1:0] fill_mask;
+      wire [UC_UOPS*SLOT_W-1:0] fill_uops;
+      wire [OFF_W-1:0] fill_end;
+      wire fill_skip;
+      wire fill_dangle;
+      wire [`HF_PARCELS-1:0] fill_cfi_end;
+      wire fill_jal_valid;
+      wire [OFF_W-1:0] fill_jal_end;
+
+      hf_uopc_fill u_fill (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rd_valid(rd_valid),
+          .rd_all(rd_all),
+          .rd_keep(rd_keep),
+          .rd_flush_self(rd_flush_self),
+          .rd_ptr(rd_ptr),
+          .fence_hold(fence_hold),
+          .inv_all(uc_inv_all),
+          .lane_valid(d1_live),
+          .lane_uop(d1_uop),
+          .lane_last(d1_last_reg),
+          .lane_start(d1_start_reg),
+          .fill_valid(fill_valid),
+          .fill_ptr(fill_ptr),
+          .fill_va(fill_va),
+          .fill_mask(fill_mask),
+          .fill_uops(fill_uops),
+          .fill_end(fill_end),
+          .fill_skip(fill_skip),
+          .fill_dangle(fill_dangle),
+          .fill_cfi_end(fill_cfi_end),
+          .fill_jal_valid(fill_jal_valid),
+          .fill_jal_end(fill_jal_end)
+      );
+
+      // micro-op cache arrays
+
+      hf_uopc_cache u_cache (
+          .clk(clk),
+          .rst_n(rst_n),
+          .enable(uc_enable),
+          .priv(priv),
+          .satp(satp),
+          .lk_va(uc_lk_va),
+          .lk_end(uc_lk_end),
+          .lk_hit(uc_lk_hit),
+          .lk_way(uc_lk_way),
+          .lk_pair(uc_lk_pair),
+          .lk_pair_way(uc_lk_pair_way),
+          .rd_valid(uc_rd_valid),
+          .rd_set(uc_rd_set),
+          .rd_way(uc_rd_way),
+          .rd_pair(uc_rd_pair),
+          .rd_pair_way(uc_rd_pair_way),
+          .cmp_va(uc_if2_va),
+          .cmp_ok(uc_cmp_ok),
+          .cmp_mask(cmp_mask),
+          .cmp_uops(cmp_uops),
+          .cmp_end(cmp_end),
+          .cmp_skip(cmp_skip),
+          .cmp_dangle(cmp_dangle),
+          .cmp_cfi_end(cmp_cfi_end),
+          .cmp_jal_valid(cmp_jal_valid),
+          .cmp_jal_end(cmp_jal_end),
+          .redirect_valid(rd_valid),
+          .redirect_all(rd_all),
+          .redirect_ptr(rd_ptr),
+          .fence_hold(fence_hold),
+          .fill_valid(fill_valid),
+          .fill_ptr(fill_ptr),
+          .fill_va(fill_va),
+          .fill_mask(fill_mask),
+          .fill_uops(fill_uops),
+          .fill_end(fill_end),
+          .fill_skip(fill_skip),
+          .fill_dangle(fill_dangle),
+          .fill_cfi_end(fill_cfi_end),
+          .fill_jal_valid(fill_jal_valid),
+          .fill_jal_end(fill_jal_end),
+          .inv_all(uc_inv_all),
+          .ev_fill(ev_fill)
+      );
+
+      assign cmp_taken = 1'b0;
+      assign cmp_target = {VA_W{1'b0}};
+      assign ev_inval = uc_inv_all;
+      assign ev_end = 4'd0;
+    end else begin : g_loop
+      wire [`HF_UC_WAY_W-1:0] lk_index;
+      wire unused_cache_ports = ^{uc_rd_set, uc_rd_pair, uc_rd_pair_way};
+
+      hf_lbuf u_lbuf (
+          .clk(clk),
+          .rst_n(rst_n),
+          .enable(uc_enable),
+          .priv(priv),
+          .satp(satp),
+          .pred_flush(pred_flush),
+          .fence_hold(fence_hold),
+          .inv_all(uc_inv_all),
+          .rd_valid(rd_valid),
+          .rd_all(rd_all),
+          .rd_keep(rd_keep),
+          .rd_flush_self(rd_flush_self),
+          .rd_ptr(rd_ptr),
+          .lk_va(uc_lk_va),
+          .lk_end(uc_lk_end),
+          .lk_taken(uc_lk_taken),
+          .lk_target(uc_lk_target),
+          .lk_hit(uc_lk_hit),
+          .lk_index(lk_index),
+          .lk_issue(uc_lk_issue),
+          .lk_issue_lb(uc_lk_issue_lb),
+          .lk_ptr(uc_lk_ptr),
+          .read_valid(uc_rd_valid),
+          .read_index(uc_rd_way),
+          .cmp_ok(uc_cmp_ok),
+          .cmp_mask(cmp_mask),
+          .cmp_uops(cmp_uops),
+          .cmp_end(cmp_end),
+          .cmp_skip(cmp_skip),
+          .cmp_dangle(cmp_dangle),
+          .cmp_cfi_end(cmp_cfi_end),
+          .cmp_jal_valid(cmp_jal_valid),
+          .cmp_jal_end(cmp_jal_end),
+          .cmp_taken(cmp_taken),
+          .cmp_target(cmp_target),
+          .dl_fail(uc_fail),
+          .lane_valid(d1_live),
+          .lane_uop(d1_uop),
+          .lane_last(d1_last_reg),
+          .lane_start(d1_start_reg),
+          .ev_capture(ev_fill),
+          .ev_discard(ev_inval),
+          .ev_end_mismatch(ev_end[0]),
+          .ev_end_redirect(ev_end[1]),
+          .ev_end_flush(ev_end[2]),
+          .ev_end_discard(ev_end[3])
+      );
+
+      assign uc_lk_way = lk_index;
+      assign uc_lk_pair = 1'b0;
+      assign uc_lk_pair_way = {`HF_UC_WAY_W{1'b0}};
+    end
+  endgenerate
 
   // delivery stage of micro-op cache blocks, behind every older block in the decoders
   wire [5:0] queue_count;
@@ -338,6 +418,8 @@ module hf_uopc (
       .line_cfi_end(cmp_cfi_end),
       .line_jal_valid(cmp_jal_valid),
       .line_jal_end(cmp_jal_end),
+      .line_taken(cmp_taken),
+      .line_target(cmp_target),
       .head_skip(uc_head_skip),
       .head_forbid(pdec_wait),
       .ue_final(ue_final),
@@ -416,7 +498,11 @@ module hf_uopc (
     ev = {`HF_EV_W{1'b0}};
     ev[`HF_EVD_UC_HIT] = uc_pop;
     ev[`HF_EVD_UC_FILL] = ev_fill;
-    ev[`HF_EVD_UC_INVAL] = uc_inv_all;
+    ev[`HF_EVD_UC_INVAL] = ev_inval;
+    ev[`HF_EVD_LB_END_MISMATCH] = ev_end[0];
+    ev[`HF_EVD_LB_END_REDIRECT] = ev_end[1];
+    ev[`HF_EVD_LB_END_FLUSH] = ev_end[2];
+    ev[`HF_EVD_LB_END_DISCARD] = ev_end[3];
   end
 
   assign events = ev;

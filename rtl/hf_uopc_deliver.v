@@ -21,6 +21,8 @@ module hf_uopc_deliver (
     input wire [`HF_PARCELS-1:0] line_cfi_end,
     input wire line_jal_valid,
     input wire [`HF_OFF_W-1:0] line_jal_end,
+    input wire line_taken,
+    input wire [`HF_VA_W-1:0] line_target,
     input wire head_skip,
     input wire head_forbid,
     input wire ue_final,
@@ -78,7 +80,7 @@ module hf_uopc_deliver (
   localparam SLOTS = `HF_BTB_SLOTS;
   localparam BASE_W = VA_W - `HF_WIN_OFF_W;
   localparam IMM_W = `HF_UOP_IMM_W;
-  localparam QUEUE_DEPTH = 32;
+  localparam QUEUE_DEPTH = `HF_UOPQ_DEPTH;
   localparam [OFF_W-1:0] LAST = {OFF_W{1'b1}};
   localparam IDX_W = `HF_FTQ_IDX_W;
   localparam [IDX_W-1:0] LAST_INDEX = `HF_FTQ_DEPTH - 1;
@@ -437,6 +439,33 @@ module hf_uopc_deliver (
   wire [OFF_W-1:0] block_end = jump_cut ? line_end_reg : final_end;
   wire block_taken = jump_cut || final_taken;
 
+  // A loop-buffer record was matched to the FTQ entry at IF0, and an override since
+  // then may have changed the block's end, direction or target.
+  wire record_wrong;
+
+  generate
+    if (`HF_LB_UOPS != 0) begin : g_record
+      reg taken_reg;
+      reg [VA_W-1:1] target_reg;
+
+      always @(posedge clk) begin
+        if (take) begin
+          taken_reg  <= line_taken;
+          target_reg <= line_target[VA_W-1:1];
+        end
+      end
+
+      wire unused_target = line_target[0];
+
+      assign record_wrong = final_end != line_end_reg || final_taken != taken_reg ||
+          (final_taken && final_target[VA_W-1:1] != target_reg);
+    end else begin : g_no_record
+      wire unused_record = line_taken ^ (^line_target);
+
+      assign record_wrong = 1'b0;
+    end
+  endgenerate
+
   // A straddle held in predecode needs this window from the icache. Fetch's skip
   // expectation is taken at take unless the block before leaves the stage in that cycle,
   // when the stage's own straddle record gives it.
@@ -446,9 +475,9 @@ module hf_uopc_deliver (
   reg room_reg;
   wire skip_expected = head_skip_reg || (last_straddle_reg && last_straddle_ptr_reg == ptr_reg);
   wire straddle_ok = !forbid_reg && skip_reg == skip_expected;
-  wire checks_ok = jump_cut ? jump_known && straddle_ok :
+  wire checks_ok = !record_wrong && (jump_cut ? jump_known && straddle_ok :
       covered && !bogus && !jump_before && !target_wrong && straddle_ok && !straddle_wrong &&
-      !cut_inside;
+      !cut_inside);
 
   // A redirect that keeps this block does not hold it. Only an override can name it
   // and keep it, and its end, direction and target are those F2 wrote the cycle before.

@@ -43,7 +43,8 @@ module hf_uopc_ibuf (
   localparam PARCELS = `HF_PARCELS;
   localparam PTR_W = `HF_FTQ_PTR_W;
   localparam VA_W = `HF_VA_W;
-  localparam BASE_W = VA_W - 5;
+  localparam WIN_W = `HF_WIN_OFF_W;
+  localparam BASE_W = VA_W - WIN_W;
   localparam OFF_W = `HF_OFF_W;
   localparam INSN_W = `HF_INSN_W;
   localparam XC_W = `HF_XC_W;
@@ -154,8 +155,8 @@ module hf_uopc_ibuf (
 
   wire [PTR_W-1:0] head_ptr = head_in ? pd_ptr : ptr_reg[head_slot];
   wire [PTR_W-1:0] next_ptr = next_in ? pd_ptr : ptr_reg[next_slot];
-  wire [BASE_W-1:0] head_base = head_in ? pd_pc[VA_W-1:5] : base_reg[head_slot];
-  wire [BASE_W-1:0] next_base = next_in ? pd_pc[VA_W-1:5] : base_reg[next_slot];
+  wire [BASE_W-1:0] head_base = head_in ? pd_pc[VA_W-1:WIN_W] : base_reg[head_slot];
+  wire [BASE_W-1:0] next_base = next_in ? pd_pc[VA_W-1:WIN_W] : base_reg[next_slot];
   wire [OFF_W-1:0] head_start = head_in ? pd_pc[OFF_W:1] : start_reg[head_slot];
   wire [OFF_W-1:0] next_start = next_in ? pd_pc[OFF_W:1] : start_reg[next_slot];
   wire [PARCELS-1:0] head_rem = head_in ? in_elig : rem_reg[head_slot];
@@ -218,12 +219,12 @@ module hf_uopc_ibuf (
       head_issue[p] = head_present && head_rem[p] && {1'b0, head_pos[p]} < LANES;
       next_issue[p] = next_open && next_rem[p] && next_pos[p] < LANES;
       head_exit[p] = head_taken && !head_fault[p] &&
-          {1'b0, p[OFF_W-1:0]} + {4'd0, head_insn[INSN_W*p+:2] == 2'b11} == {1'b0, head_end};
+          {1'b0, p[OFF_W-1:0]} + {{OFF_W{1'b0}}, head_insn[INSN_W*p+:2] == 2'b11} == {1'b0, head_end};
       next_exit[p] = next_taken && !next_fault[p] &&
-          {1'b0, p[OFF_W-1:0]} + {4'd0, next_insn[INSN_W*p+:2] == 2'b11} == {1'b0, next_end};
+          {1'b0, p[OFF_W-1:0]} + {{OFF_W{1'b0}}, next_insn[INSN_W*p+:2] == 2'b11} == {1'b0, next_end};
     end
 
-    // a 32-bit instruction at parcel 15 is also the exit that the next block predicts
+    // a 32-bit instruction at the last parcel is also the exit that the next block predicts
     head_exit[LAST] = head_exit[LAST] || (head_straddle && !head_fault[LAST] &&
         head_insn[INSN_W*LAST+:2] == 2'b11);
     next_exit[LAST] = next_exit[LAST] || (next_straddle && !next_fault[LAST] &&
@@ -362,7 +363,7 @@ module hf_uopc_ibuf (
     end
     if (write) begin
       ptr_reg[tail] <= pd_ptr;
-      base_reg[tail] <= pd_pc[VA_W-1:5];
+      base_reg[tail] <= pd_pc[VA_W-1:WIN_W];
       start_reg[tail] <= pd_pc[OFF_W:1];
       rem_reg[tail] <= in_rem_left;
       rank_reg[tail] <= in_rank;

@@ -19,10 +19,11 @@ module hf_uopc_queue (
 
   localparam LANES = `HF_DEC_W;
   localparam BANKS = `HF_UC_BLOCK_UOPS;
-  localparam BANK_W = 4;
-  localparam ROWS = 2;
-  localparam DEPTH = BANKS * ROWS;
-  localparam POS_W = BANK_W + 1;
+  localparam BANK_W = `HF_UC_CNT_W - 1;
+  localparam DEPTH = `HF_UOPQ_DEPTH;
+  localparam ROWS = DEPTH / BANKS;
+  localparam POS_W = `HF_UOPQ_POS_W;
+  localparam ROW_W = POS_W - BANK_W;
   localparam CNT_W = POS_W + 1;
   localparam GROUP_W = 4;
   localparam UOP_W = `HF_UOP_W;
@@ -32,9 +33,8 @@ module hf_uopc_queue (
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
 
-  // entry j is row j / 16 of bank j % 16
-  reg [  UOP_W-1:0] row0_reg  [0:BANKS-1];
-  reg [  UOP_W-1:0] row1_reg  [0:BANKS-1];
+  // entry j is row j / BANKS of bank j % BANKS
+  reg [  UOP_W-1:0] entry_reg [0:DEPTH-1];
   reg [  DEPTH-1:0] valid_reg;
   reg [  POS_W-1:0] head_reg;
   reg [GROUP_W-1:0] shown_reg;
@@ -74,7 +74,7 @@ module hf_uopc_queue (
     end
   end
 
-  // write rotator: lane i to bank (tail + i) mod 16
+  // write rotator: lane i to bank (tail + i) mod BANKS
   reg [BANKS*UOP_W-1:0] rot_uop[0:BANK_W];
   reg [BANKS-1:0] rot_valid[0:BANK_W];
 
@@ -97,39 +97,45 @@ module hf_uopc_queue (
   wire [BANKS-1:0] bank_write = rot_valid[BANK_W];
 
   // a bank below the tail's bank takes its lane in the row after the tail's
-  reg [BANKS-1:0] write_row;
-  reg [BANKS-1:0] read_row;
+  reg [ROW_W-1:0] write_row[0:BANKS-1];
+  reg [ROW_W-1:0] read_row [0:BANKS-1];
 
   always @* begin : row_select
     integer b;
     for (b = 0; b < BANKS; b = b + 1) begin
-      write_row[b] = tail[BANK_W] ^ (b < tail[BANK_W-1:0]);
-      read_row[b]  = head_reg[BANK_W] ^ (b < head_reg[BANK_W-1:0]);
+      write_row[b] = tail[POS_W-1:BANK_W] + {{ROW_W - 1{1'b0}}, b < tail[BANK_W-1:0]};
+      read_row[b]  = head_reg[POS_W-1:BANK_W] + {{ROW_W - 1{1'b0}}, b < head_reg[BANK_W-1:0]};
     end
   end
 
   always @(posedge clk) begin : bank_update
     integer b;
+    integer r;
     for (b = 0; b < BANKS; b = b + 1) begin
-      if (bank_write[b] && !write_row[b]) begin
-        row0_reg[b] <= bank_in[UOP_W*b+:UOP_W];
-      end
-      if (bank_write[b] && write_row[b]) begin
-        row1_reg[b] <= bank_in[UOP_W*b+:UOP_W];
+      for (r = 0; r < ROWS; r = r + 1) begin
+        if (bank_write[b] && write_row[b] == r[ROW_W-1:0]) begin
+          entry_reg[BANKS*r+b] <= bank_in[UOP_W*b+:UOP_W];
+        end
       end
     end
   end
 
-  // read rotator: bank (head + k) mod 16 to lane k
+  // read rotator: bank (head + k) mod BANKS to lane k
   reg [BANKS*UOP_W-1:0] bank_out;
   reg [BANKS*UOP_W-1:0] read_rot [0:BANK_W];
 
   always @* begin : read_rotate
     integer b;
+    integer r;
     integer s;
     integer from;
     for (b = 0; b < BANKS; b = b + 1) begin
-      bank_out[UOP_W*b+:UOP_W] = read_row[b] ? row1_reg[b] : row0_reg[b];
+      bank_out[UOP_W*b+:UOP_W] = {UOP_W{1'b0}};
+      for (r = 0; r < ROWS; r = r + 1) begin
+        if (read_row[b] == r[ROW_W-1:0]) begin
+          bank_out[UOP_W*b+:UOP_W] = entry_reg[BANKS*r+b];
+        end
+      end
     end
     read_rot[0] = bank_out;
     for (s = 0; s < BANK_W; s = s + 1) begin
@@ -168,18 +174,14 @@ module hf_uopc_queue (
     live_rot[0] = in_live;
     for (s = 0; s < BANK_W; s = s + 1) begin
       for (b = 0; b < BANKS; b = b + 1) begin
-        source = b[BANK_W-1:0] - (tail[s] ? 4'd1 << s : 4'd0);
+        source = b[BANK_W-1:0] - (tail[s] ? {{BANK_W - 1{1'b0}}, 1'b1} << s : {BANK_W{1'b0}});
         live_rot[s+1][b] = live_rot[s][source];
       end
     end
     bank_live = live_rot[BANK_W];
     for (j = 0; j < DEPTH; j = j + 1) begin
-      written[j] = bank_live[j%BANKS] && write_row[j%BANKS] == (j >= BANKS);
-      if (j >= BANKS) begin
-        entry_ptr = row1_reg[j%BANKS][FTQ_LSB+:PTR_W];
-      end else begin
-        entry_ptr = row0_reg[j%BANKS][FTQ_LSB+:PTR_W];
-      end
+      written[j] = bank_live[j%BANKS] && write_row[j%BANKS] == j[POS_W-1:BANK_W];
+      entry_ptr = entry_reg[j][FTQ_LSB+:PTR_W];
       offset   = j[POS_W-1:0] - head_reg;
       taken[j] = take && {1'b0, offset} < {{POS_W - GROUP_W + 1{1'b0}}, group};
       kill[j]  = dropped(entry_ptr);

@@ -69,9 +69,9 @@ module hf_uopc_checker (
 
   // queue credit
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 32);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= `HF_UOPQ_DEPTH);
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count + d1_count <= 40);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count + d1_count <= `HF_UOPQ_DEPTH + LANES);
 
   // A predecode record that is the head of D0 while a redirect names and keeps it issues
   // nothing in that cycle and moves into the buffer.

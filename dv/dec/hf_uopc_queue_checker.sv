@@ -6,20 +6,20 @@ module hf_uopc_queue_checker (
     input logic rd_valid,
     input logic rd_all,
     input logic rd_flush_self,
-    input logic [31:0] valid_reg,
-    input logic [31:0] written,
-    input logic [31:0] taken,
-    input logic [31:0] kill,
-    input logic [15:0] in_valid,
-    input logic [15:0] in_live,
-    input logic [4:0] head_reg,
+    input logic [`HF_UOPQ_DEPTH-1:0] valid_reg,
+    input logic [`HF_UOPQ_DEPTH-1:0] written,
+    input logic [`HF_UOPQ_DEPTH-1:0] taken,
+    input logic [`HF_UOPQ_DEPTH-1:0] kill,
+    input logic [`HF_UC_BLOCK_UOPS-1:0] in_valid,
+    input logic [`HF_UC_BLOCK_UOPS-1:0] in_live,
+    input logic [`HF_UOPQ_POS_W-1:0] head_reg,
     input logic [5:0] occupied,
     input logic [5:0] count_reg,
     input logic take,
     input logic [3:0] group
 );
 
-  logic [31:0] from_head;
+  logic [`HF_UOPQ_DEPTH-1:0] from_head;
   assign from_head = {valid_reg, valid_reg} >> head_reg;
 
   // Early redirects and overrides name blocks that have not reached the queue. Lanes

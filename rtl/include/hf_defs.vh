@@ -242,6 +242,8 @@
 `define HF_LB_R_FIRST 65
 `define HF_LB_R_COUNT 71
 `define HF_LB_R_W 75
+`else
+`define HF_LB_UOPS 0
 `endif
 
 // micro-op store in CONFIG and SIZES
@@ -253,12 +255,14 @@
 `define HF_SIZES_VALUE 32'h0060_05A8
 `endif
 
-// rename port
+// rename port and micro-op queue; the queue is rows of one bank per block micro-op
 `ifdef HF_BUILD_E
 `define HF_DEC_W 4
 `else
 `define HF_DEC_W 8
 `endif
+`define HF_UOPQ_DEPTH 32
+`define HF_UOPQ_POS_W 5
 
 // micro-op fields, lsb first
 `define HF_UOP_PC_LSB 0
