@@ -32,7 +32,10 @@ module hf_fetch_waypred (
   localparam VA_W = `HF_VA_W;
   localparam WIN_MSB = VA_W - `HF_WIN_OFF_W - 1;
   localparam SETS = `HF_IC_SETS;
+  localparam SET_W = `HF_IC_SET_W;
   localparam NL_LINES = SETS * `HF_IC_WAYS;
+  localparam NL_W = SET_W + 2;
+  localparam SET_MSB = SET_W + 5;
 
   // redirect kill by ftq age
   `include "hf_ftq_ptr.vh"
@@ -44,7 +47,7 @@ module hf_fetch_waypred (
   reg last_all_reg;
   reg [WIN_MSB:0] last_win_reg;
   reg last_taken_reg;
-  reg [7:0] last_set_reg;
+  reg [SET_W-1:0] last_set_reg;
   reg last_way_valid_reg;
   reg [1:0] last_way_reg;
 
@@ -52,7 +55,7 @@ module hf_fetch_waypred (
   reg del_valid_reg;
   reg [WIN_MSB:0] del_next_win_reg;
   reg del_taken_reg;
-  reg [7:0] del_set_reg;
+  reg [SET_W-1:0] del_set_reg;
   reg [1:0] del_way_reg;
 
   // next-line and per-set way tables
@@ -63,9 +66,9 @@ module hf_fetch_waypred (
 
   // table write, registered and forwarded to the reads of the next cycle
   reg set_write_reg;
-  reg [7:0] set_write_index_reg;
+  reg [SET_W-1:0] set_write_index_reg;
   reg nl_write_reg;
-  reg [9:0] nl_write_index_reg;
+  reg [NL_W-1:0] nl_write_index_reg;
   reg [1:0] write_way_reg;
 
   // a redirect whose first block is not yet allocated
@@ -77,16 +80,16 @@ module hf_fetch_waypred (
   wire [WIN_MSB:0] new_win = fq_start_pc[VA_W-1:`HF_WIN_OFF_W];
   wire [WIN_MSB:0] last_next_win = last_win_reg + 1'b1;
   wire seq_block = last_valid_reg && !last_taken_reg && new_win == last_next_win;
-  wire same_line = fq_start_pc[`HF_WIN_OFF_W];
+  wire same_line = |fq_start_pc[5:`HF_WIN_OFF_W];
   // a block behind a not-taken block that ends inside its window starts in the same line
   wire same_window = last_valid_reg && !last_taken_reg && new_win == last_win_reg;
-  wire [9:0] nl_index = {last_set_reg, last_way_reg};
+  wire [NL_W-1:0] nl_index = {last_set_reg, last_way_reg};
   wire nl_pending = nl_write_reg && nl_write_index_reg == nl_index;
   wire nl_hit = nl_pending || nl_valid_reg[nl_index];
   wire [1:0] nl_way = nl_pending ? write_way_reg : nl_way_reg[nl_index];
   wire seq_way_valid = last_way_valid_reg && (same_window || (seq_block && (same_line || nl_hit)));
   wire [1:0] seq_way = same_window || same_line ? last_way_reg : nl_way;
-  wire [7:0] new_set = fq_start_pc[13:6];
+  wire [SET_W-1:0] new_set = fq_start_pc[SET_MSB:6];
   wire set_pending = set_write_reg && set_write_index_reg == new_set;
   wire set_hit = set_pending || set_valid_reg[new_set];
   wire [1:0] set_way = set_pending ? write_way_reg : set_way_reg[new_set];
@@ -142,7 +145,7 @@ module hf_fetch_waypred (
       last_ptr_reg <= fq_ptr;
       last_win_reg <= new_win;
       last_taken_reg <= fq_taken;
-      last_set_reg <= fq_start_pc[13:6];
+      last_set_reg <= fq_start_pc[SET_MSB:6];
       last_way_valid_reg <= new_way_valid;
       last_way_reg <= new_way;
       last_all_reg <= first_all;
@@ -155,9 +158,9 @@ module hf_fetch_waypred (
 
   // next-line way table
   wire del_seq = del_valid_reg && !del_taken_reg &&
-      if2_va[VA_W-1:`HF_WIN_OFF_W] == del_next_win_reg && !if2_va[`HF_WIN_OFF_W];
+      if2_va[VA_W-1:`HF_WIN_OFF_W] == del_next_win_reg && !(|if2_va[5:`HF_WIN_OFF_W]);
   wire nl_write = hw_valid && del_seq;
-  wire [9:0] nl_write_index = {del_set_reg, del_way_reg};
+  wire [NL_W-1:0] nl_write_index = {del_set_reg, del_way_reg};
 
   // The hit way reaches the tables a cycle after IF2, so the compare result drives
   // only the write register and not the enables of every table entry.
@@ -173,7 +176,7 @@ module hf_fetch_waypred (
 
   always @(posedge clk) begin
     if (hw_valid) begin
-      set_write_index_reg <= if2_va[13:6];
+      set_write_index_reg <= if2_va[SET_MSB:6];
       nl_write_index_reg <= nl_write_index;
       write_way_reg <= hit_way;
     end
@@ -209,7 +212,7 @@ module hf_fetch_waypred (
     if (deliver) begin
       del_next_win_reg <= if2_va[VA_W-1:`HF_WIN_OFF_W] + 1'b1;
       del_taken_reg <= if2_taken;
-      del_set_reg <= if2_va[13:6];
+      del_set_reg <= if2_va[SET_MSB:6];
       del_way_reg <= hit_way;
     end
   end

@@ -5,8 +5,8 @@ module hf_icache (
     input wire rst_n,
     input wire rd_valid,
     output wire rd_ready,
-    input wire [7:0] rd_set,
-    input wire rd_half,
+    input wire [`HF_IC_SET_W-1:0] rd_set,
+    input wire [`HF_IC_WIN_W-1:0] rd_half,
     input wire [`HF_IC_WAYS-1:0] rd_ways,
     input wire rd_probe,
     output wire pf_room,
@@ -52,9 +52,12 @@ module hf_icache (
 
   localparam WAYS = `HF_IC_WAYS;
   localparam SETS = `HF_IC_SETS;
-  localparam SET_W = 8;
+  localparam SET_W = `HF_IC_SET_W;
   localparam TAG_W = `HF_PPN_W;
-  localparam HALF_W = `HF_WIN_BYTES * 8;
+  localparam LINE_W = `HF_IC_LINE_BYTES * 8;
+  localparam HALF_W = LINE_W / 2;
+  localparam WIN_W = `HF_WIN_BYTES * 8;
+  localparam WIN_SEL_W = `HF_IC_WIN_W;
   localparam MSHRS = `HF_IC_MSHR;
   localparam ID_W = `HF_AXI_ID_W;
   localparam PLRU_W = 3;
@@ -71,7 +74,7 @@ module hf_icache (
   // last read
   reg [SET_W-1:0] rd_set_reg;
   reg [WAYS-1:0] rd_ways_reg;
-  reg rd_half_reg;
+  reg [WIN_SEL_W-1:0] rd_half_reg;
   reg rd_probe_reg;
 
   // miss buffers
@@ -83,7 +86,7 @@ module hf_icache (
   wire [1:0] ms_held_way;
   wire [MSHRS-1:0] ms_held;
   wire [MSHRS*TAG_W-1:0] ms_tags;
-  wire [MSHRS*2*HALF_W-1:0] ms_lines;
+  wire [MSHRS*LINE_W-1:0] ms_lines;
   wire ms_free_any;
   wire [ID_W-1:0] ms_free_id;
   wire ms_room;
@@ -127,6 +130,14 @@ module hf_icache (
     end
   endfunction
 
+  function automatic [WIN_W-1:0] window_of;
+    input [LINE_W-1:0] line;
+    input [WIN_SEL_W-1:0] index;
+    begin
+      window_of = line[index*WIN_W+:WIN_W];
+    end
+  endfunction
+
   // install
   // A completion under a fence.i invalidate writes nothing, like a no-fill buffer.
   // The ports report it from flops, without inv_all, because the fetch pipeline is
@@ -147,7 +158,9 @@ module hf_icache (
   wire rd_fire = rd_valid && rd_open;
   assign rd_ready = !done_ok;
 
-  // arrays
+  // arrays; the top window bit (VA[5]) picks the half-line data array
+  wire read_hi = rd_half[WIN_SEL_W-1];
+  wire reread_hi = rd_half_reg[WIN_SEL_W-1];
   wire [TAG_W-1:0] tag_rdata[0:WAYS-1];
   wire [HALF_W-1:0] lo_rdata[0:WAYS-1];
   wire [HALF_W-1:0] hi_rdata[0:WAYS-1];
@@ -179,7 +192,7 @@ module hf_icache (
           .ADDR_W(SET_W)
       ) u_data_lo (
           .clk  (clk),
-          .en   ((data_read && !rd_half) || (reread_here && !rd_half_reg) || inst_here),
+          .en   ((data_read && !read_hi) || (reread_here && !reread_hi) || inst_here),
           .we   (inst_here),
           .addr (way_addr),
           .wdata(inst_lo),
@@ -192,7 +205,7 @@ module hf_icache (
           .ADDR_W(SET_W)
       ) u_data_hi (
           .clk  (clk),
-          .en   ((data_read && rd_half) || (reread_here && rd_half_reg) || inst_here),
+          .en   ((data_read && read_hi) || (reread_here && reread_hi) || inst_here),
           .we   (inst_here),
           .addr (way_addr),
           .wdata(inst_hi),
@@ -215,19 +228,20 @@ module hf_icache (
   // tag compare
   reg [WAYS-1:0] set_valid_reg;
   wire [WAYS-1:0] set_valid = set_valid_reg;
-  reg [HALF_W-1:0] hit_data;
+  reg [WIN_W-1:0] hit_data;
   integer c;
 
   // A line sits in at most one way of a set, so the hit way is an OR of the hits.
-  // Only ways that were read give data.
+  // Only ways that were read give data. The window is taken from the line as both
+  // halves show it, and only the half that was read is ever selected.
   always @(*) begin
     hit_way  = 2'd0;
-    hit_data = {HALF_W{1'b0}};
+    hit_data = {WIN_W{1'b0}};
     for (c = 0; c < WAYS; c = c + 1) begin
       way_hit[c] = set_valid[c] && tag_rdata[c] == cmp_tag;
       hit_way = hit_way | ({2{way_hit[c]}} & c[1:0]);
-      hit_data = hit_data | ({HALF_W{way_hit[c] && rd_ways_reg[c]}} &
-          (rd_half_reg ? hi_rdata[c] : lo_rdata[c]));
+      hit_data = hit_data | ({WIN_W{way_hit[c] && rd_ways_reg[c]}} &
+          window_of({hi_rdata[c], lo_rdata[c]}, rd_half_reg));
     end
   end
 
@@ -241,17 +255,17 @@ module hf_icache (
   assign cmp_reread = reread_want;
 
   // Data of a held buffer. The buffer unit finds the held hit with its own tag
-  // compare, and the compare is made again here for the 256-bit select, so that the
+  // compare, and the compare is made again here for the window select, so that the
   // hit does not wait behind the select's fanout. At most one held buffer holds a line.
-  reg [HALF_W-1:0] ms_held_data;
+  reg [WIN_W-1:0] ms_held_data;
   integer h;
 
   always @(*) begin
-    ms_held_data = {HALF_W{1'b0}};
+    ms_held_data = {WIN_W{1'b0}};
     for (h = 0; h < MSHRS; h = h + 1) begin
-      ms_held_data = ms_held_data | ({HALF_W{ms_held[h] &&
+      ms_held_data = ms_held_data | ({WIN_W{ms_held[h] &&
           ms_sets[h*SET_W+:SET_W] == rd_set_reg && ms_tags[h*TAG_W+:TAG_W] == cmp_tag}} &
-          ms_lines[(2*h+rd_half_reg)*HALF_W+:HALF_W]);
+          window_of(ms_lines[h*LINE_W+:LINE_W], rd_half_reg));
     end
   end
 

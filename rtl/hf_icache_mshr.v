@@ -4,7 +4,7 @@ module hf_icache_mshr (
     input wire clk,
     input wire rst_n,
     input wire [`HF_PPN_W-1:0] key_tag,
-    input wire [7:0] key_set,
+    input wire [`HF_IC_SET_W-1:0] key_set,
     output wire match_any,
     output wire [`HF_AXI_ID_W-1:0] match_id,
     output wire match_done,
@@ -13,7 +13,7 @@ module hf_icache_mshr (
     output wire [1:0] held_way,
     output wire [`HF_IC_MSHR-1:0] held,
     output wire [`HF_IC_MSHR*`HF_PPN_W-1:0] tags,
-    output wire [`HF_IC_MSHR*`HF_WIN_BYTES*16-1:0] lines,
+    output wire [`HF_IC_MSHR*`HF_IC_LINE_BYTES*8-1:0] lines,
     output wire free_any,
     output wire [`HF_AXI_ID_W-1:0] free_id,
     output wire room,
@@ -21,16 +21,16 @@ module hf_icache_mshr (
     input wire alloc_prefetch,
     input wire merge_demand,
     output wire [`HF_IC_MSHR-1:0] beats_left_one,
-    output wire [`HF_IC_MSHR*8-1:0] sets,
+    output wire [`HF_IC_MSHR*`HF_IC_SET_W-1:0] sets,
     output wire done_valid,
     output wire [`HF_AXI_ID_W-1:0] done_id,
     output wire [`HF_PPN_W-1:0] done_tag,
-    output wire [7:0] done_set,
+    output wire [`HF_IC_SET_W-1:0] done_set,
     output wire done_nofill,
     output wire done_error,
     output wire done_prefetch,
-    output wire [`HF_WIN_BYTES*8-1:0] done_lo,
-    output wire [`HF_WIN_BYTES*8-1:0] done_hi,
+    output wire [`HF_IC_LINE_BYTES*4-1:0] done_lo,
+    output wire [`HF_IC_LINE_BYTES*4-1:0] done_hi,
     input wire done_install,
     input wire [1:0] done_way,
     input wire [`HF_IC_MSHR-1:0] hold,
@@ -53,7 +53,7 @@ module hf_icache_mshr (
     input wire m_axi_rerror
 );
 
-  localparam SET_W = 8;
+  localparam SET_W = `HF_IC_SET_W;
   localparam TAG_W = `HF_PPN_W;
   localparam BEAT_W = `HF_AXI_DATA_W;
   localparam BEATS = 4;

@@ -71,6 +71,7 @@ module hf_pdec (
   localparam SLOTS = `HF_BTB_SLOTS;
   localparam LAST = PARCELS - 1;
   localparam HI_W = VA_W - 22;
+  localparam WIN_LSB = `HF_WIN_OFF_W;
 
   // pe_cfi is not needed: the exit kind is taken from the decoded instruction
   wire unused_pe_cfi = ^pe_cfi;
@@ -165,8 +166,8 @@ module hf_pdec (
   assign straddle_wait = hold_valid_reg && hold_wait_reg && !(hold_resolved_reg && hold_taken_reg);
 
   // window scan
-  wire [VA_W-1:0] base = {fp_pc[VA_W-1:5], 5'd0};
-  wire [OFF_W-1:0] start_off = fp_pc[4:1];
+  wire [VA_W-1:0] base = {fp_pc[VA_W-1:WIN_LSB], {WIN_LSB{1'b0}}};
+  wire [OFF_W-1:0] start_off = fp_pc[WIN_LSB-1:1];
   // a block after a straddle delivered from the micro-op cache starts one parcel in
   wire skip = fp_skip || (uc_straddle_valid && uc_straddle_ptr == fp_ptr);
   wire [OFF_W-1:0] first = {
@@ -175,12 +176,12 @@ module hf_pdec (
   wire [HI_W-1:0] base_hi = base[VA_W-1:22];
   wire [HI_W-1:0] base_hi_inc = base_hi + 1'b1;
   wire [HI_W-1:0] base_hi_dec = base_hi - 1'b1;
-  wire [VA_W-1:0] next_base = {base[VA_W-1:5] + 1'b1, 5'd0};
+  wire [VA_W-1:0] next_base = {base[VA_W-1:WIN_LSB] + 1'b1, {WIN_LSB{1'b0}}};
 
   // straddling transfer of the previous window, seen here as a one-parcel transfer at parcel 0
   wire straddle_in = (stitch || skip) && start_off == 0;
   wire [31:0] straddle_word = {fp_data[15:0], hold_insn_reg[INSN_W*LAST+:16]};
-  wire [VA_W-1:0] straddle_pc = {hold_pc_reg[VA_W-1:5], 5'd30};
+  wire [VA_W-1:0] straddle_pc = {hold_pc_reg[VA_W-1:WIN_LSB], LAST[OFF_W-1:0], 1'b0};
   wire [20:0] straddle_offset = direct_offset(straddle_word);
   wire [VA_W-1:0] stitched_target = straddle_pc +
       {{(VA_W - 21) {straddle_offset[20]}}, straddle_offset};
@@ -358,7 +359,8 @@ module hf_pdec (
   // a not-taken block cut short must end at an instruction, or the next block starts inside one
   wire bad_cut = !pred_taken && pred_end != LAST[OFF_W-1:0] && !ends_at[pred_end];
   wire run_out = bogus || bad_cut;
-  // a block cut short before a 32-bit instruction at parcel 15 does not wait for its second half
+  // a block cut short before a 32-bit instruction at the last parcel does not wait for its
+  // second half
   wire cut_short = !pred_taken && pred_end != LAST[OFF_W-1:0] && ends_at[pred_end];
   wire dangling = !fp_fault && starts[LAST] && len32[LAST] && !cut_short;
 

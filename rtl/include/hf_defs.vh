@@ -181,10 +181,15 @@
 
 // icache and translation
 `define HF_IC_WAYS 4
+// set index VA[HF_IC_SET_W+5:6], window of the line VA[5:HF_WIN_OFF_W]
 `ifdef HF_BUILD_E
 `define HF_IC_SETS 128
+`define HF_IC_SET_W 7
+`define HF_IC_WIN_W 2
 `else
 `define HF_IC_SETS 256
+`define HF_IC_SET_W 8
+`define HF_IC_WIN_W 1
 `endif
 `define HF_IC_LINE_BYTES 64
 `define HF_IC_MSHR 8
