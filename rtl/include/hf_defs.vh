@@ -181,10 +181,15 @@
 
 // icache and translation
 `define HF_IC_WAYS 4
+// set index VA[HF_IC_SET_W+5:6], window of the line VA[5:HF_WIN_OFF_W]
 `ifdef HF_BUILD_E
 `define HF_IC_SETS 128
+`define HF_IC_SET_W 7
+`define HF_IC_WIN_W 2
 `else
 `define HF_IC_SETS 256
+`define HF_IC_SET_W 8
+`define HF_IC_WIN_W 1
 `endif
 `define HF_IC_LINE_BYTES 64
 `define HF_IC_MSHR 8
@@ -242,6 +247,8 @@
 `define HF_LB_R_FIRST 65
 `define HF_LB_R_COUNT 71
 `define HF_LB_R_W 75
+`else
+`define HF_LB_UOPS 0
 `endif
 
 // micro-op store in CONFIG and SIZES
@@ -253,12 +260,14 @@
 `define HF_SIZES_VALUE 32'h0060_05A8
 `endif
 
-// rename port
+// rename port and micro-op queue; the queue is rows of one bank per block micro-op
 `ifdef HF_BUILD_E
 `define HF_DEC_W 4
 `else
 `define HF_DEC_W 8
 `endif
+`define HF_UOPQ_DEPTH 32
+`define HF_UOPQ_POS_W 5
 
 // micro-op fields, lsb first
 `define HF_UOP_PC_LSB 0
