@@ -46,12 +46,8 @@ module hf_ctl (
 
   localparam ADDR_W = 12;
   localparam DATA_W = 32;
-  // counters 24 to 27 count the ends of loop-buffer supply and exist in build E only
-`ifdef HF_LB_UOPS
-  localparam COUNTERS = 28;
-`else
-  localparam COUNTERS = 24;
-`endif
+  // counters 24 to 27 count the ends of loop-buffer supply and exist with a loop buffer only
+  localparam COUNTERS = `HF_LB_UOPS > 0 ? 28 : 24;
   localparam COUNT_W = 64;
   localparam COUNT_IDX_W = 5;
   localparam INC_W = 5;
@@ -260,12 +256,15 @@ module hf_ctl (
   assign event_inc[22] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_EVICT]} +
       {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_PF_DROP]};
   assign event_inc[23] = {{(INC_W - 1) {1'b0}}, events_fetch[`HF_EVF_MISS_STALL]};
-`ifdef HF_LB_UOPS
-  assign event_inc[24] = {{(INC_W - 1) {1'b0}}, events_dec[`HF_EVD_LB_END_MISMATCH]};
-  assign event_inc[25] = {{(INC_W - 1) {1'b0}}, events_dec[`HF_EVD_LB_END_REDIRECT]};
-  assign event_inc[26] = {{(INC_W - 1) {1'b0}}, events_dec[`HF_EVD_LB_END_FLUSH]};
-  assign event_inc[27] = {{(INC_W - 1) {1'b0}}, events_dec[`HF_EVD_LB_END_DISCARD]};
-`endif
+
+  generate
+    if (`HF_LB_UOPS > 0) begin : g_lb_counters
+      assign event_inc[24] = {{(INC_W - 1) {1'b0}}, events_dec[`HF_EVD_LB_END_MISMATCH]};
+      assign event_inc[25] = {{(INC_W - 1) {1'b0}}, events_dec[`HF_EVD_LB_END_REDIRECT]};
+      assign event_inc[26] = {{(INC_W - 1) {1'b0}}, events_dec[`HF_EVD_LB_END_FLUSH]};
+      assign event_inc[27] = {{(INC_W - 1) {1'b0}}, events_dec[`HF_EVD_LB_END_DISCARD]};
+    end
+  endgenerate
 
   // Events are registered here and counted in the next cycle, so no path from another unit
   // reaches a counter adder. An event in the cycle of a clear command is dropped with it, as

@@ -100,11 +100,6 @@ module hf_fetch_issue #(
   localparam UC_WAY_W = `HF_UC_WAY_W;
   localparam UC_SET_W = `HF_UC_SET_W;
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
-`ifdef HF_LB_UOPS
-  localparam LB_UOPS = `HF_LB_UOPS;
-`else
-  localparam LB_UOPS = 0;
-`endif
 
   // redirect kill by ftq age
   `include "hf_ftq_ptr.vh"
@@ -177,7 +172,7 @@ module hf_fetch_issue #(
   wire [UC_WAY_W-1:0] lb_reuse_index;
 
   generate
-    if (LB_UOPS > 0) begin : g_lb_slots
+    if (`HF_LB_UOPS > 0) begin : g_lb_slots
       wire [FB_W-1:0] lk_slot = issue_fb ? issue_slot : alloc_slot;
       reg [FB_DEPTH-1:0] lb_held_reg;
       reg [UC_WAY_W-1:0] lb_index_reg[0:FB_DEPTH-1];

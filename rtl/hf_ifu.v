@@ -232,6 +232,11 @@ module hf_ifu (
   wire fp_skip;
   wire [VA_W-1:0] uc_lk_va;
   wire [OFF_W-1:0] uc_lk_end;
+  wire uc_lk_taken;
+  wire [VA_W-1:0] uc_lk_target;
+  wire [PTR_W-1:0] uc_lk_ptr;
+  wire uc_lk_issue;
+  wire uc_lk_issue_lb;
   wire uc_lk_hit;
   wire [`HF_UC_WAY_W-1:0] uc_lk_way;
   wire uc_lk_pair;
@@ -678,6 +683,11 @@ module hf_ifu (
       .fp_skip(fp_skip),
       .uc_lk_va(uc_lk_va),
       .uc_lk_end(uc_lk_end),
+      .uc_lk_taken(uc_lk_taken),
+      .uc_lk_target(uc_lk_target),
+      .uc_lk_ptr(uc_lk_ptr),
+      .uc_lk_issue(uc_lk_issue),
+      .uc_lk_issue_lb(uc_lk_issue_lb),
       .uc_lk_hit(uc_lk_hit),
       .uc_lk_way(uc_lk_way),
       .uc_lk_pair(uc_lk_pair),
@@ -824,6 +834,12 @@ module hf_ifu (
       .cfg_ctrl(cfg_ctrl),
       .uc_lk_va(uc_lk_va),
       .uc_lk_end(uc_lk_end),
+      .uc_lk_taken(uc_lk_taken),
+      .uc_lk_target(uc_lk_target),
+      .uc_lk_ptr(uc_lk_ptr),
+      .uc_lk_issue(uc_lk_issue),
+      .uc_lk_issue_lb(uc_lk_issue_lb),
+      .pred_flush(pred_flush_req),
       .uc_lk_hit(uc_lk_hit),
       .uc_lk_way(uc_lk_way),
       .uc_lk_pair(uc_lk_pair),

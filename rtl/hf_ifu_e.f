@@ -22,6 +22,7 @@ rtl/hf_bpu_sweep.v
 rtl/hf_bpu_f0.v
 rtl/hf_bpu_pred.v
 rtl/hf_bpu.v
+rtl/hf_ftq_train.v
 rtl/hf_ftq.v
 rtl/hf_itlb.v
 rtl/hf_icache_mshr.v
