@@ -26,12 +26,13 @@ all: lint test elab
 -include dv/*/tests.mk
 include syn/synth.mk
 
-# build E is linted from its loop buffer until hf_ifu elaborates with its file list
+RTL_E_F := rtl/hf_ifu_e.f
+
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
 	$(SLANG) -f $(RTL_F) --top $(TOP) -Wextra -Werror
-	$(VERILATOR) --lint-only -Wall -f rtl/hf_ifu_e.f --top-module hf_lbuf
-	$(SLANG) -f rtl/hf_ifu_e.f --top hf_lbuf -Wextra -Werror
+	$(VERILATOR) --lint-only -Wall -f $(RTL_E_F) --top-module $(TOP)
+	$(SLANG) -f $(RTL_E_F) --top $(TOP) -Wextra -Werror
 
 elab:
 	mkdir -p $(BUILD)/elab

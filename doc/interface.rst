@@ -10,8 +10,8 @@ defined once, in ``rtl/include/hf_defs.vh``, and are repeated here only where
 a rule needs them.
 
 All ports are synchronous to ``clk``. A transfer on a valid/ready pair happens
-in a cycle where both are high. Build P is described; build E differs only in
-the widths listed in its own section when it exists.
+in a cycle where both are high. Build P is described. Build E differs in the
+widths, register values and counters given under Build E below.
 
 Terms
 -----
@@ -333,6 +333,9 @@ Address     Name      Access  Fields
 0x00C       CMD       WO      [0] predictor flush, [1] clear counters
 0x010       STATUS    RO      [0] predictor initialization or flush in progress,
                               [1] fence in progress
+0x014       SIZES     RO      [3:0] tagged tables, [7:4] log2 of the entries of a tagged
+                              table, [11:8] ITTAGE tables, [23:12] micro-ops of the
+                              micro-op store
 0x100+8n    CNTn_LO   RO      Counter n bits 31:0
 0x104+8n    CNTn_HI   RO      Counter n bits 63:32
 ==========  ========  ======  =========================================================
@@ -373,7 +376,7 @@ n    Counted event
 23   Cycles in which the oldest block in fetch waits for a refill
 ===  =============================================================================
 
-Counters 24 to 31 are unmapped.
+Counters 24 to 31 are unmapped in build P.
 
 Every prefetch counted by counter 20 whose line is installed is later counted
 exactly once by counter 21 or counter 22, or is still in the icache unused.
@@ -441,6 +444,59 @@ APB access during the sweep                    Served normally
 Redirect during the sweep                      Only a restart is recorded; fetch starts when the
                                                sweep ends
 =============================================  ===============================================
+
+Build E
+-------
+
+Build E has the ports, registers and rules of build P, with a 16-byte window
+of eight parcels, four rename lanes and a loop buffer in place of the
+micro-op cache. Parcel offsets run from 0 to 7, the fall-through of a block
+that starts at ``a`` is ``{a[47:4], 4'b0} + 2 * (end + 1)``, and a
+mispredict of a straddling transfer names its block at parcel 7. Every
+other port has the width given for build P.
+
+=================  ======  =========  =========
+Port               Dir     P          E
+=================  ======  =========  =========
+m_uop_valid        out     8          4
+m_uop_data         out     8 x 137    4 x 137
+s_redirect_offset  in      4          3
+=================  ======  =========  =========
+
+The read-only registers identify the build:
+
+========  ============  ============
+Register  P             E
+========  ============  ============
+CONFIG    0x0140_4208   0x0020_4104
+SIZES     0x0060_05A8   0x0003_0094
+========  ============  ============
+
+In build E, CTRL[0] enables the loop buffer, and the counters below replace
+or add to those of build P. Counters 28 to 31 are unmapped. The loop
+buffer's capture, supply and discard rules are those of the Build E
+document, section Loop buffer.
+
+===  =============================================================================
+n    Counted event in build E
+===  =============================================================================
+14   Blocks delivered from the loop buffer
+15   Blocks delivered through the icache while CTRL[0] is set
+16   Loop-buffer captures completed
+17   Captured loop-buffer bodies discarded
+18   Micro-ops written into the micro-op queue from the loop buffer
+24   Ends of loop-buffer supply by a mismatch
+25   Ends of loop-buffer supply by a redirect
+26   Ends of loop-buffer supply by a predictor flush
+27   Ends of loop-buffer supply by a discard
+===  =============================================================================
+
+A predictor flush request ends loop-buffer supply in the cycle after the
+CMD[0] write or the ``context_switch`` pulse that raises it. The flush
+redirect that the request waits for ends supply as any redirect does. The
+loop buffer reports each of its events
+one cycle after the cycle it describes, so counters 16, 17 and 24 to 27 count
+it one cycle later than the other counters count theirs.
 
 Block prediction
 ----------------

@@ -7,6 +7,7 @@
 #define HF_IFU_CTRL 0x008u
 #define HF_IFU_CMD 0x00Cu
 #define HF_IFU_STATUS 0x010u
+#define HF_IFU_SIZES 0x014u
 #define HF_IFU_CNT_LO(n) (0x100u + 8u * (n))
 #define HF_IFU_CNT_HI(n) (0x104u + 8u * (n))
 
@@ -21,9 +22,20 @@
 #define HF_IFU_CONFIG_IC_WAYS_MASK 0x0000F000u
 #define HF_IFU_CONFIG_IC_KIB_SHIFT 16
 #define HF_IFU_CONFIG_IC_KIB_MASK 0x00FF0000u
+/* clear in a build with the loop buffer */
 #define HF_IFU_CONFIG_UOP_CACHE (1u << 24)
 
-/* CTRL, read and write */
+/* SIZES, read only */
+#define HF_IFU_SIZES_TAGE_TABLES_SHIFT 0
+#define HF_IFU_SIZES_TAGE_TABLES_MASK 0x0000000Fu
+#define HF_IFU_SIZES_TAGE_LOG2_ENTRIES_SHIFT 4
+#define HF_IFU_SIZES_TAGE_LOG2_ENTRIES_MASK 0x000000F0u
+#define HF_IFU_SIZES_ITTAGE_TABLES_SHIFT 8
+#define HF_IFU_SIZES_ITTAGE_TABLES_MASK 0x00000F00u
+#define HF_IFU_SIZES_UOP_STORE_SHIFT 12
+#define HF_IFU_SIZES_UOP_STORE_MASK 0x00FFF000u
+
+/* CTRL, read and write; bit 0 enables the loop buffer where there is one */
 #define HF_IFU_CTRL_UC_EN (1u << 0)
 #define HF_IFU_CTRL_WAYPRED_EN (1u << 1)
 #define HF_IFU_CTRL_PREFETCH_EN (1u << 2)
@@ -64,5 +76,13 @@
 #define HF_IFU_CNT_PF_UNUSED 22u
 #define HF_IFU_CNT_MISS_STALL 23u
 #define HF_IFU_COUNTERS 24u
+
+/* with the loop buffer, counters 14 to 18 count its blocks, captures, discards and
+   micro-ops, and four more count the ends of its supply by cause */
+#define HF_IFU_CNT_LB_END_MISMATCH 24u
+#define HF_IFU_CNT_LB_END_REDIRECT 25u
+#define HF_IFU_CNT_LB_END_FLUSH 26u
+#define HF_IFU_CNT_LB_END_DISCARD 27u
+#define HF_IFU_COUNTERS_LB 28u
 
 #endif

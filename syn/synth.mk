@@ -7,7 +7,7 @@ SYN_DESIGNS := hf_ifu $(SYN_UNITS)
 SYN_ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_DIR)
 
-.PHONY: synth synth-units
+.PHONY: synth synth-units synth-e
 
 # at most two runs at once to bound memory use, and a failed design does not
 # stop the others, so the summary covers every design and then fails on any
@@ -25,6 +25,32 @@ synth synth-units:
 	done >> $(SYN_DIR)/summary.txt
 	@cat $(SYN_DIR)/summary.txt
 	@! grep -q -e FAILED -e '^hf_.* -[0-9]' $(SYN_DIR)/summary.txt
+
+# Build E runs under the flow variant e, beside the P runs of the same module, and
+# reports in summary_e.txt. synth-e-hf_ifu is the E variant of synth-hf_ifu.
+SYN_E_RUN ?= hf_ifu hf_bpu hf_tage hf_ghist hf_ftq hf_fetch hf_pdec hf_uopc hf_lbuf \
+             hf_uopc_deliver hf_ctl
+synth-e:
+	mkdir -p $(SYN_DIR)
+	-$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 -k $(SYN_E_RUN:%=synth-e-%)
+	@echo "design cells macros wc_setup_wns wc_setup_tns wc_hold_wns wc_hold_tns bc_setup_wns bc_setup_tns bc_hold_wns bc_hold_tns wc_reset_setup bc_reset_setup" > $(SYN_DIR)/summary_e.txt
+	@for design in $(SYN_E_RUN); do \
+	  row=$(SYN_DIR)/reports/asap7/$$design/e/hf_summary.txt; \
+	  if [ -s $$row ]; then cat $$row; \
+	  else echo "$$design FAILED: $$(grep -m1 -E '^Error|\[ERROR|: error:' $(SYN_DIR)/$${design}_e.log)"; fi; \
+	done >> $(SYN_DIR)/summary_e.txt
+	@cat $(SYN_DIR)/summary_e.txt
+	@! grep -q -e FAILED -e '^hf_.* -[0-9]' $(SYN_DIR)/summary_e.txt
+
+SYN_ORFS_E = $(SYN_ORFS) FLOW_VARIANT=e HF_FILE_LIST=rtl/hf_ifu_e.f
+
+synth-e-hf_%:
+	mkdir -p $(SYN_DIR)
+	rm -f $(SYN_DIR)/reports/asap7/hf_$*/e/hf_summary.txt
+	$(SYN_ORFS_E) DESIGN_NAME=hf_$* clean_synth > $(SYN_DIR)/hf_$*_e.log 2>&1
+	$(SYN_ORFS_E) DESIGN_NAME=hf_$* synth >> $(SYN_DIR)/hf_$*_e.log 2>&1
+	$(SYN_ORFS_E) DESIGN_NAME=hf_$* RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+	  RUN_LOG_NAME_STEM=hf_timing run >> $(SYN_DIR)/hf_$*_e.log 2>&1
 
 # modules of build E only, run from the E file list
 SYN_E_UNITS := hf_lbuf hf_lbuf_capture
