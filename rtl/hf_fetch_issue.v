@@ -165,9 +165,11 @@ module hf_fetch_issue #(
   wire lk_uc = uc_lk_hit && uc_allowed && !after_open;
 
   // A loop-buffer block keeps its record index in its buffer slot. Issued again
-  // from the buffer, it reads that record without a lookup, which would compare
-  // it with a record expected after it.
+  // from the buffer it is not looked up, because the loop buffer already expects
+  // a later record. It reads its record, or goes through the icache when the
+  // record failed or an open icache block is just ahead of it.
   wire issue_any = issue_fb || issue_new;
+  wire lb_keep;
   wire lb_reuse;
   wire [UC_WAY_W-1:0] lb_reuse_index;
 
@@ -196,9 +198,11 @@ module hf_fetch_issue #(
         end
       end
 
-      assign lb_reuse = fb_next && lb_held_reg[issue_slot] && issue_uc_ok && !after_open;
+      assign lb_keep = fb_next && lb_held_reg[issue_slot];
+      assign lb_reuse = lb_keep && issue_uc_ok && !after_open;
       assign lb_reuse_index = lb_index_reg[issue_slot];
     end else begin : g_no_lb_slots
+      assign lb_keep = 1'b0;
       assign lb_reuse = 1'b0;
       assign lb_reuse_index = {UC_WAY_W{1'b0}};
     end
@@ -206,7 +210,7 @@ module hf_fetch_issue #(
 
   wire issue_uc = lk_uc || lb_reuse;
   wire issue_open = !issue_uc && !(uc_lk_hit && uc_allowed);
-  assign uc_lk_issue = issue_any && !lb_reuse;
+  assign uc_lk_issue = issue_any && !lb_keep;
   assign uc_lk_issue_lb = uc_lk_issue && lk_uc;
 
   // a block issued again in the cycle its own probe hits takes the hit way

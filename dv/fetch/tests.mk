@@ -17,3 +17,19 @@ $(FETCH_BUILD)/tb_fetch/Vtb_fetch: $(FETCH_RTL) $(FETCH_DV) rtl/include/hf_defs.
 		$(FETCH_RTL) $(FETCH_DV)
 
 TESTS += test-fetch
+
+# loop-buffer lookup, record index kept by the fetch buffer, build E
+FETCH_LB_BUILD := $(BUILD)/fetch_lb_e
+
+.PHONY: test-fetch-lb-e
+test-fetch-lb-e: $(FETCH_LB_BUILD)/Vtb_fetch_lb
+	$(FETCH_LB_BUILD)/Vtb_fetch_lb +verilator+rand+reset+2 +verilator+seed+5
+
+$(FETCH_LB_BUILD)/Vtb_fetch_lb: $(FETCH_RTL) dv/fetch/tb_fetch_lb.sv rtl/include/hf_defs.vh dv/fetch/tests.mk
+	mkdir -p $(FETCH_LB_BUILD)
+	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style \
+		-Irtl/include +define+HF_BUILD_E --x-assign unique --x-initial unique \
+		--top-module tb_fetch_lb -Mdir $(FETCH_LB_BUILD) -o Vtb_fetch_lb \
+		$(FETCH_RTL) dv/fetch/tb_fetch_lb.sv
+
+TESTS += test-fetch-lb-e

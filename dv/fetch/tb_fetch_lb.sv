@@ -1,0 +1,540 @@
+`timescale 1ns / 1ps
+`include "hf_defs.vh"
+
+module tb_fetch_lb;
+
+  localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam VA_W = `HF_VA_W;
+  localparam OFF_W = `HF_OFF_W;
+  localparam WAY_W = `HF_UC_WAY_W;
+  localparam WIN_BYTES = `HF_WIN_BYTES;
+  localparam WIN_W = WIN_BYTES * 8;
+  localparam WATCHDOG = 60000;
+  localparam RECORDS = 3;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic rst_n;
+  logic fq_valid;
+  wire fq_ready;
+  logic [PTR_W-1:0] fq_ptr;
+  logic [VA_W-1:0] fq_start_pc;
+  logic [OFF_W-1:0] fq_end;
+  logic fq_taken;
+  logic [VA_W-1:0] fq_target;
+  logic rd_valid;
+  logic rd_all;
+  wire fp_valid;
+  logic fp_ready;
+  wire [PTR_W-1:0] fp_ptr;
+  wire [VA_W-1:0] fp_pc;
+  wire [WIN_W-1:0] fp_data;
+  wire fp_fault;
+  wire [VA_W-1:0] uc_lk_va;
+  wire [OFF_W-1:0] uc_lk_end;
+  wire uc_lk_taken;
+  wire [VA_W-1:0] uc_lk_target;
+  wire [PTR_W-1:0] uc_lk_ptr;
+  wire uc_lk_issue;
+  wire uc_lk_issue_lb;
+  logic uc_lk_hit;
+  logic [WAY_W-1:0] uc_lk_way;
+  wire uc_rd_valid;
+  wire [WAY_W-1:0] uc_rd_way;
+  logic uc_cmp_ok;
+  wire uc_take;
+  wire [PTR_W-1:0] uc_take_ptr;
+  wire outq_busy;
+  logic uc_busy;
+  logic uc_pop;
+  logic uc_fail;
+  wire m_axi_arvalid;
+  logic m_axi_arready;
+  wire [`HF_AXI_ID_W-1:0] m_axi_arid;
+  wire [`HF_PA_W-1:0] m_axi_araddr;
+  logic m_axi_rvalid;
+  wire m_axi_rready;
+  logic [`HF_AXI_ID_W-1:0] m_axi_rid;
+  logic [`HF_AXI_DATA_W-1:0] m_axi_rdata;
+  logic m_axi_rlast;
+
+  // machine mode, so fetch is untranslated and the walker port stays idle
+  hf_fetch dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .priv(`HF_PRIV_M),
+      .satp(64'd0),
+      .fq_valid(fq_valid),
+      .fq_ready(fq_ready),
+      .fq_ptr(fq_ptr),
+      .fq_start_pc(fq_start_pc),
+      .fq_va_bad(1'b0),
+      .fq_end(fq_end),
+      .fq_taken(fq_taken),
+      .fq_target(fq_target),
+      .fq_way_valid(1'b0),
+      .fq_way(2'd0),
+      .pf_valid(1'b0),
+      .pf_start_pc({VA_W{1'b0}}),
+      .pf_ready(),
+      .rd_valid(rd_valid),
+      .rd_all(rd_all),
+      .rd_keep(1'b0),
+      .rd_flush_self(1'b0),
+      .rd_ptr({PTR_W{1'b0}}),
+      .hw_valid(),
+      .hw_ptr(),
+      .hw_way(),
+      .fp_valid(fp_valid),
+      .fp_ready(fp_ready),
+      .fp_ptr(fp_ptr),
+      .fp_pc(fp_pc),
+      .fp_data(fp_data),
+      .fp_fault(fp_fault),
+      .fp_cause(),
+      .fp_end(),
+      .fp_taken(),
+      .fp_target(),
+      .fp_skip(),
+      .uc_lk_va(uc_lk_va),
+      .uc_lk_end(uc_lk_end),
+      .uc_lk_taken(uc_lk_taken),
+      .uc_lk_target(uc_lk_target),
+      .uc_lk_ptr(uc_lk_ptr),
+      .uc_lk_issue(uc_lk_issue),
+      .uc_lk_issue_lb(uc_lk_issue_lb),
+      .uc_lk_hit(uc_lk_hit),
+      .uc_lk_way(uc_lk_way),
+      .uc_lk_pair(1'b0),
+      .uc_lk_pair_way({WAY_W{1'b0}}),
+      .uc_rd_valid(uc_rd_valid),
+      .uc_rd_set(),
+      .uc_rd_way(uc_rd_way),
+      .uc_rd_pair(),
+      .uc_rd_pair_way(),
+      .uc_if2_va(),
+      .uc_cmp_ok(uc_cmp_ok),
+      .uc_take(uc_take),
+      .uc_take_ptr(uc_take_ptr),
+      .uc_take_end(),
+      .uc_head_skip(),
+      .outq_busy(outq_busy),
+      .uc_busy(uc_busy),
+      .uc_pop(uc_pop),
+      .uc_fail(uc_fail),
+      .uc_dangle(1'b0),
+      .fence_hold(1'b0),
+      .ic_inv_all(1'b0),
+      .ic_nofill_all(1'b0),
+      .tlb_flush_valid(1'b0),
+      .tlb_flush_addr_valid(1'b0),
+      .tlb_flush_addr({VA_W{1'b0}}),
+      .tlb_flush_asid_valid(1'b0),
+      .tlb_flush_asid({`HF_ASID_W{1'b0}}),
+      .cfg_ctrl(32'h0000_0003),
+      .m_ptw_req_valid(),
+      .m_ptw_req_ready(1'b1),
+      .m_ptw_req_id(),
+      .m_ptw_req_vpn(),
+      .s_ptw_rsp_valid(1'b0),
+      .s_ptw_rsp_id(1'b0),
+      .s_ptw_rsp_status(2'd0),
+      .s_ptw_rsp_level(2'd0),
+      .s_ptw_rsp_pte(64'd0),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(),
+      .m_axi_arsize(),
+      .m_axi_arburst(),
+      .m_axi_arcache(),
+      .m_axi_arprot(),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(2'b00),
+      .m_axi_rlast(m_axi_rlast),
+      .events()
+  );
+
+  function automatic [15:0] parcel(input [`HF_PA_W-1:0] pa);
+    parcel = pa[16:1] ^ {pa[24:17], pa[32:25]} ^ 16'h3c5a;
+  endfunction
+
+  function automatic [PTR_W-1:0] ptr_next(input [PTR_W-1:0] ptr);
+    ptr_next = ptr[PTR_W-2:0] == `HF_FTQ_DEPTH - 1 ? {~ptr[PTR_W-1], {(PTR_W - 1) {1'b0}}} :
+        ptr + 1'b1;
+  endfunction
+
+  typedef struct {
+    bit [PTR_W-1:0] ptr;
+    bit [VA_W-1:0] pc;
+    bit [OFF_W-1:0] last;
+    bit taken;
+    bit [VA_W-1:0] target;
+  } block_t;
+
+  // loop body of three records: a not-taken window, then two taken blocks back to the head
+  block_t body[RECORDS];
+
+  initial begin
+    body[0] = '{ptr: 0, pc: 48'h0000_0000_1000, last: 3'd7, taken: 1'b0, target: 48'h0};
+    body[1] = '{ptr: 0, pc: 48'h0000_0000_1010, last: 3'd5, taken: 1'b1, target: 48'h1044};
+    body[2] = '{ptr: 0, pc: 48'h0000_0000_1044, last: 3'd3, taken: 1'b1, target: 48'h1000};
+  end
+
+  block_t ftq[$];
+  block_t outstanding[$];
+  bit [PTR_W-1:0] next_ptr;
+  int body_next;
+
+  int errors;
+  int cycle;
+  int lookups;
+  int lb_issues;
+  int reuses;
+  int lb_delivered;
+  int ic_delivered;
+  int fails;
+  int discards;
+  int restarts;
+
+  task automatic error(input string what);
+    $display("ERROR %0d: %s", cycle, what);
+    errors++;
+  endtask
+
+  function automatic bit record_match(input int index, input bit [VA_W-1:0] va,
+                                      input bit [OFF_W-1:0] last, input bit taken,
+                                      input bit [VA_W-1:0] target);
+    record_match = va[VA_W-1:1] == body[index].pc[VA_W-1:1] && last == body[index].last &&
+        taken == body[index].taken &&
+        (!taken || target[VA_W-1:1] == body[index].target[VA_W-1:1]);
+  endfunction
+
+  // next block of the stream: mostly the loop, sometimes a block that leaves it or
+  // a block at the loop head with another end
+  function automatic block_t make_block();
+    block_t b;
+    int pick;
+    pick = $urandom % 100;
+    if (pick < 8) begin
+      b = '{ptr: 0, pc: 48'h2000 + 48'(16 * ($urandom % 64)) + 48'(2 * ($urandom % 8)),
+            last: 3'd7, taken: 1'b0, target: 48'h0};
+      body_next = 0;
+    end else if (pick < 12) begin
+      b = body[0];
+      b.last = 3'd4;
+      b.taken = 1'b1;
+      b.target = 48'h1010;
+      body_next = 1;
+    end else begin
+      b = body[body_next];
+      body_next = (body_next + 1) % RECORDS;
+    end
+    b.ptr = next_ptr;
+    next_ptr = ptr_next(next_ptr);
+    return b;
+  endfunction
+
+  // loop-buffer model: a captured body and the expected record of the Build E rules
+  bit captured;
+  int expect_index;
+  bit read_reg;
+  int read_index_reg;
+  bit [PTR_W-1:0] read_ptr_reg;
+  int lb_index[bit [PTR_W-1:0]];
+
+  always_comb begin
+    uc_lk_hit = captured && record_match(expect_index, uc_lk_va, uc_lk_end, uc_lk_taken,
+                                         uc_lk_target);
+    uc_lk_way = WAY_W'(expect_index);
+  end
+
+  // delivery stage model
+  bit stage_valid;
+  bit [PTR_W-1:0] stage_ptr;
+  int stage_read_index;
+
+  // AXI slave: one burst at a time, a few cycles after its address
+  bit burst_valid;
+  bit [`HF_PA_W-1:0] burst_addr;
+  bit [`HF_AXI_ID_W-1:0] burst_id;
+  int burst_beat;
+  int burst_delay;
+
+  always @(negedge clk) begin
+    #2;
+    fp_ready <= ($urandom % 4) != 0;
+    m_axi_arready <= !burst_valid && ($urandom % 3) != 0;
+    m_axi_rvalid <= 1'b0;
+    m_axi_rlast <= 1'b0;
+    if (burst_valid && burst_delay <= 0 && rst_n) begin
+      m_axi_rvalid <= 1'b1;
+      m_axi_rid <= burst_id;
+      m_axi_rlast <= burst_beat == 3;
+      for (int k = 0; k < 8; k++) begin
+        m_axi_rdata[16*k+:16] <= parcel(burst_addr + `HF_PA_W'(16 * burst_beat + 2 * k));
+      end
+    end
+
+    fq_valid <= ftq.size() != 0 && rst_n && !rd_valid;
+    if (ftq.size() != 0) begin
+      fq_ptr <= ftq[0].ptr;
+      fq_start_pc <= ftq[0].pc;
+      fq_end <= ftq[0].last;
+      fq_taken <= ftq[0].taken;
+      fq_target <= ftq[0].target;
+    end
+
+    // the stage holds its block until the older icache blocks have left fetch
+    uc_pop  <= 1'b0;
+    uc_fail <= 1'b0;
+    if (stage_valid && rst_n && !rd_valid && !outq_busy) begin
+      int pick;
+      pick = $urandom % 100;
+      if (pick < 6) uc_fail <= 1'b1;
+      else if (pick < 60) uc_pop <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      burst_valid <= 1'b0;
+      stage_valid <= 1'b0;
+      uc_busy <= 1'b0;
+      read_reg <= 1'b0;
+      uc_cmp_ok <= 1'b0;
+      expect_index <= 0;
+    end else begin
+      // lookups present the block at their pointer, and a block that issued from
+      // the loop buffer is not looked up again while it keeps its record
+      if (uc_lk_issue) begin
+        block_t b;
+        bit found;
+        lookups++;
+        found = 0;
+        foreach (outstanding[i]) if (outstanding[i].ptr == uc_lk_ptr) begin
+          b = outstanding[i];
+          found = 1;
+        end
+        if (!found && fq_valid && fq_ready && fq_ptr == uc_lk_ptr) begin
+          b = ftq[0];
+          found = 1;
+        end
+        if (!found) error($sformatf("lookup of pointer %0d, which fetch does not hold",
+                                    uc_lk_ptr));
+        else if (uc_lk_va != b.pc || uc_lk_end != b.last || uc_lk_taken != b.taken ||
+                 (b.taken && uc_lk_target != b.target)) begin
+          error($sformatf("lookup of pointer %0d shows %h end %0d taken %0d target %h",
+                          uc_lk_ptr, uc_lk_va, uc_lk_end, uc_lk_taken, uc_lk_target));
+        end
+        if (lb_index.exists(uc_lk_ptr)) begin
+          error($sformatf("pointer %0d looked up again while it holds record %0d", uc_lk_ptr,
+                          lb_index[uc_lk_ptr]));
+        end
+        if (uc_lk_issue_lb) begin
+          lb_issues++;
+          lb_index[uc_lk_ptr] = expect_index;
+        end
+      end
+      if (uc_lk_issue_lb && !(uc_lk_issue && uc_lk_hit)) begin
+        error("loop-buffer issue without a lookup hit");
+      end
+      if ((dut.issue_fb || dut.issue_new) && !uc_lk_issue && dut.u_issue.issue_uc) reuses++;
+
+      // expected record
+      if (rd_valid || uc_fail || !captured) expect_index <= 0;
+      else if (uc_lk_issue && uc_lk_issue_lb) expect_index <= (expect_index + 1) % RECORDS;
+      else if (uc_lk_issue) expect_index <= 0;
+
+      // IF1 read of the record index that the block was issued with
+      read_reg <= uc_rd_valid;
+      uc_cmp_ok <= uc_rd_valid && captured;
+      if (uc_rd_valid) begin
+        read_index_reg <= uc_rd_way;
+        read_ptr_reg <= dut.u_issue.if1_ptr_reg;
+        if (!lb_index.exists(dut.u_issue.if1_ptr_reg)) begin
+          error($sformatf("record read for pointer %0d, which issued without a hit",
+                          dut.u_issue.if1_ptr_reg));
+        end else if (lb_index[dut.u_issue.if1_ptr_reg] != int'(uc_rd_way)) begin
+          error($sformatf("pointer %0d reads record %0d, issued with %0d",
+                          dut.u_issue.if1_ptr_reg, uc_rd_way,
+                          lb_index[dut.u_issue.if1_ptr_reg]));
+        end
+      end
+      // a read that the model refuses sends the block through the icache
+      if (read_reg && !uc_cmp_ok) lb_index.delete(read_ptr_reg);
+
+      // delivery stage
+      if (uc_take) begin
+        bit found;
+        found = 0;
+        foreach (outstanding[i]) if (outstanding[i].ptr == uc_take_ptr) begin
+          found = 1;
+          if (!record_match(read_index_reg, outstanding[i].pc, outstanding[i].last,
+                            outstanding[i].taken, outstanding[i].target)) begin
+            error($sformatf("pointer %0d taken with record %0d", uc_take_ptr, read_index_reg));
+          end
+        end
+        if (!found) error($sformatf("take of pointer %0d, which fetch does not hold", uc_take_ptr));
+        if (!read_reg || read_ptr_reg != uc_take_ptr) error("take without the read of its block");
+        if (stage_valid && !uc_pop) error("take while the stage holds a block");
+      end
+      if (uc_pop) begin
+        if (outstanding.size() == 0 || outstanding[0].ptr != stage_ptr) begin
+          error($sformatf("loop-buffer block %0d delivered out of order", stage_ptr));
+        end else begin
+          void'(outstanding.pop_front());
+        end
+        lb_index.delete(stage_ptr);
+        lb_delivered++;
+      end
+      if (uc_fail) begin
+        lb_index.delete(stage_ptr);
+        fails++;
+      end
+      if (rd_valid) begin
+        stage_valid <= 1'b0;
+        uc_busy <= 1'b0;
+      end else if (uc_take) begin
+        stage_valid <= 1'b1;
+        uc_busy <= 1'b1;
+        stage_ptr <= uc_take_ptr;
+      end else if (uc_pop || uc_fail) begin
+        stage_valid <= 1'b0;
+        uc_busy <= 1'b0;
+      end
+
+      // icache blocks
+      if (fp_valid && fp_ready) begin
+        bit [WIN_W-1:0] data;
+        bit [`HF_PA_W-1:0] window;
+        if (outstanding.size() == 0 || outstanding[0].ptr != fp_ptr) begin
+          error($sformatf("icache block %0d delivered out of order", fp_ptr));
+        end else begin
+          window = `HF_PA_W'(outstanding[0].pc) & ~`HF_PA_W'(WIN_BYTES - 1);
+          for (int k = 0; k < WIN_BYTES / 2; k++) data[16*k+:16] = parcel(window + `HF_PA_W'(2 * k));
+          if (fp_pc != outstanding[0].pc || fp_fault || fp_data != data) begin
+            error($sformatf("icache block %0d: pc %h fault %0d", fp_ptr, fp_pc, fp_fault));
+          end
+          void'(outstanding.pop_front());
+        end
+        lb_index.delete(fp_ptr);
+        ic_delivered++;
+      end
+
+      // FTQ dequeue; a pointer handed out again starts without a record
+      if (fq_valid && fq_ready) begin
+        if (!uc_lk_issue_lb || uc_lk_ptr != fq_ptr) lb_index.delete(fq_ptr);
+        outstanding.push_back(ftq.pop_front());
+      end
+
+      // AXI
+      if (burst_valid) burst_delay <= burst_delay - 1;
+      if (m_axi_arvalid && m_axi_arready) begin
+        burst_valid <= 1'b1;
+        burst_addr <= m_axi_araddr;
+        burst_id <= m_axi_arid;
+        burst_beat <= 0;
+        burst_delay <= 2 + ($urandom % 6);
+      end else if (m_axi_rvalid && m_axi_rready) begin
+        burst_beat <= burst_beat + 1;
+        if (m_axi_rlast) burst_valid <= 1'b0;
+      end
+    end
+  end
+
+  // every block of the stream once, in order, on one of the two paths
+  task automatic run(input int blocks);
+    int start;
+    for (int n = 0; n < blocks; n++) begin
+      @(negedge clk);
+      ftq.push_back(make_block());
+      while (ftq.size() > 6) @(negedge clk);
+    end
+    start = cycle;
+    while ((ftq.size() != 0 || outstanding.size() != 0) && cycle - start < 4000) @(negedge clk);
+    if (ftq.size() != 0 || outstanding.size() != 0) begin
+      error($sformatf("%0d blocks not delivered", ftq.size() + outstanding.size()));
+    end
+  endtask
+
+  // restart: every block is dropped, and the stream goes on after the last pointer
+  task automatic restart();
+    @(negedge clk);
+    rd_valid = 1'b1;
+    rd_all = 1'b1;
+    ftq.delete();
+    @(posedge clk);
+    #1;
+    outstanding.delete();
+    lb_index.delete();
+    @(negedge clk);
+    rd_valid = 1'b0;
+    rd_all = 1'b0;
+    body_next = 0;
+    restarts++;
+  endtask
+
+  initial begin
+    wait (cycle == WATCHDOG);
+    $display("FAIL tb_fetch_lb: watchdog at %0d cycles", WATCHDOG);
+    $fatal(1);
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    rd_valid = 1'b0;
+    rd_all = 1'b0;
+    captured = 1'b1;
+    next_ptr = '0;
+    body_next = 0;
+    cycle = 0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    run(300);
+    for (int n = 0; n < 4; n++) begin
+      fork
+        run(60);
+        begin
+          repeat (20 + $urandom % 40) @(negedge clk);
+          restart();
+        end
+      join
+      run(20);
+    end
+
+    // the body is discarded in the middle of a run and captured again later
+    fork
+      run(200);
+      begin
+        repeat (300) @(negedge clk);
+        captured = 1'b0;
+        discards++;
+        repeat (100) @(negedge clk);
+        captured = 1'b1;
+      end
+    join
+
+    $display("lookups %0d, loop-buffer issues %0d, second issues without a lookup %0d",
+             lookups, lb_issues, reuses);
+    $display("delivered %0d from the loop buffer, %0d through the icache, %0d failed",
+             lb_delivered, ic_delivered, fails);
+    if (lb_delivered == 0 || reuses == 0 || fails == 0 || ic_delivered == 0) begin
+      error("a path of the test was not exercised");
+    end
+    if (errors != 0) begin
+      $display("FAIL tb_fetch_lb: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS tb_fetch_lb");
+    $finish;
+  end
+
+endmodule
