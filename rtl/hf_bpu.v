@@ -398,7 +398,7 @@ module hf_bpu (
   wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag1;
   wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag2;
   wire [`HF_PHIST_W-1:0] phist;
-  wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] spec_itt_folds;
+  wire [`HF_ITTAGE_FOLDS_BUS_W-1:0] spec_itt_folds;
   wire [VA_W-1:0] f2_pc;
   wire f2_btb_miss;
   wire ras_op_push;

@@ -62,6 +62,7 @@ module hf_bpu_f0 (
   localparam PTR_W = `HF_FTQ_PTR_W;
   localparam OFF_W = `HF_OFF_W;
   localparam CFI_W = `HF_CFI_W;
+  localparam WIN_W = `HF_WIN_OFF_W;
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
 
   // F0 modes
@@ -147,7 +148,7 @@ module hf_bpu_f0 (
 
   // The overflow of the next start is registered with it and joins bad_f0 a cycle later,
   // which keeps it out of the one-cycle address loop.
-  wire seq_ovf = !pc_f0[VA_W-1] && &pc_f0[VA_W-2:5];
+  wire seq_ovf = !pc_f0[VA_W-1] && &pc_f0[VA_W-2:WIN_W];
   wire ub_ovf = relative(ub_taken_raw, ub_cfi) && overflow48(pc_f0[VA_W-1], ub_target[VA_W-1-:2]);
   wire f0_next_ovf = ub_hit ? ub_ovf : seq_ovf;
 
@@ -181,13 +182,13 @@ module hf_bpu_f0 (
 
   // return address of an issued call, as F2 forms it
   wire [CFI_W-1:0] issue_cfi = issue_rec[R_CFI+:CFI_W];
-  wire [VA_W-1:5] issue_window = issue_rec[R_PC+5+:VA_W-5];
+  wire [VA_W-1:WIN_W] issue_window = issue_rec[R_PC+WIN_W+:VA_W-WIN_W];
   wire [OFF_W-1:0] issue_end = issue_rec[R_END+:OFF_W];
   wire issue_push = issue_valid && issue_rec[R_TAKEN] &&
       (issue_cfi == `HF_CFI_CALL || issue_cfi == `HF_CFI_ICALL);
   wire issue_pop = issue_valid && issue_rec[R_TAKEN] && issue_cfi == `HF_CFI_RET;
-  wire [VA_W-1:0] issue_ret_addr = {issue_window, 5'd0} +
-      {{(VA_W - 6) {1'b0}}, {1'b0, issue_end} + 5'd1, 1'b0};
+  wire [VA_W-1:0] issue_ret_addr = {issue_window, {WIN_W{1'b0}}} +
+      {{(VA_W - OFF_W - 2) {1'b0}}, {1'b0, issue_end} + {{OFF_W{1'b0}}, 1'b1}, 1'b0};
 
   always @(posedge clk) begin
     if (!rst_n || be_take || er_take) begin

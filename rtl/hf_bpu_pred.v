@@ -17,7 +17,10 @@ module hf_bpu_pred (
     input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag1,
     input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag2,
     input wire [`HF_PHIST_W-1:0] phist,
-    input wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] itt_folds,
+    // without ITTAGE the folds are a single bit that is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`HF_ITTAGE_FOLDS_BUS_W-1:0] itt_folds,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire loop_rep_valid,
     input wire loop_rep_clear,
     input wire [`HF_FTQ_PTR_W-1:0] loop_rep_ptr,
@@ -86,12 +89,14 @@ module hf_bpu_pred (
   localparam VA_W = `HF_VA_W;
   localparam PTR_W = `HF_FTQ_PTR_W;
   localparam OFF_W = `HF_OFF_W;
+  localparam WIN_W = `HF_WIN_OFF_W;
   localparam CFI_W = `HF_CFI_W;
   localparam SLOTS = `HF_BTB_SLOTS;
   localparam TAGE_META_W = `HF_TAGE_META_W;
   localparam BTB_META_W = `HF_BTB_META_W;
   localparam ITT_META_W = `HF_ITTAGE_META_W;
   localparam OWN_META_W = `HF_BPU_OWN_META_W;
+  localparam ITT_ON = `HF_ITTAGE_TABLES != 0;
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
 
   `include "hf_ftq_ptr.vh"
@@ -111,7 +116,7 @@ module hf_bpu_pred (
   function [VA_W-1:0] block_addr;
     input [VA_W-1:0] pc;
     begin
-      block_addr = {pc[VA_W-1:17], pc[16:13] ^ pc[4:1], pc[12:0]};
+      block_addr = pc ^ {{(VA_W - 13 - OFF_W) {1'b0}}, pc[OFF_W:1], 13'd0};
     end
   endfunction
 
@@ -154,7 +159,7 @@ module hf_bpu_pred (
   wire s2_bad = s2_rec_reg[R_BAD];
   wire s2_tage = s2_rec_reg[R_TAGE];
   wire s2_hit = s2_rec_reg[R_HIT];
-  wire s2_itt = !s2_bad && !(s2_hit && !s2_rec_reg[R_HAS_IND]);
+  wire s2_itt = ITT_ON && !s2_bad && !(s2_hit && !s2_rec_reg[R_HAS_IND]);
   wire [OFF_W-1:0] s2_start = s2_pc[1+:OFF_W];
   wire s2_live = s2_valid_reg && !discarded(s2_ptr);
 
@@ -218,7 +223,8 @@ module hf_bpu_pred (
   wire nt_cut = !s2_bad && btb_cut && cons[1] && slot_last[1] != LAST_PARCEL;
   wire [OFF_W-1:0] nt_end = nt_cut ? slot_last[1] : LAST_PARCEL;
   wire [VA_W-1:0] next_win = next_window(s2_pc);
-  wire [VA_W-1:0] fall_through = nt_cut ? {s2_pc[VA_W-1:5], slot_last[1] + 1'b1, 1'b0} : next_win;
+  wire [VA_W-1:0] fall_through = nt_cut ? {s2_pc[VA_W-1:WIN_W], slot_last[1] + 1'b1, 1'b0} :
+      next_win;
   wire [OFF_W-1:0] fin_end = fin_taken ? slot_last[exit_sel] : nt_end;
   wire [CFI_W-1:0] fin_cfi = fin_taken ? btb_slot_cfi[exit_sel*CFI_W+:CFI_W] : `HF_CFI_NONE;
   wire fin_ret = fin_cfi == `HF_CFI_RET;
@@ -255,8 +261,8 @@ module hf_bpu_pred (
   wire fin_has_ind = (cons[0] && slot_ind[0]) || (cons[1] && slot_ind[1] && !exit0);
   wire fin_has_ret = (cons[0] && slot_ret[0]) || (cons[1] && slot_ret[1] && !exit0);
 
-  wire [VA_W-1:0] fin_ret_addr = {s2_pc[VA_W-1:5], 5'd0} +
-      {{(VA_W - 6) {1'b0}}, {1'b0, fin_end} + 5'd1, 1'b0};
+  wire [VA_W-1:0] fin_ret_addr = {s2_pc[VA_W-1:WIN_W], {WIN_W{1'b0}}} +
+      {{(VA_W - OFF_W - 2) {1'b0}}, {1'b0, fin_end} + {{OFF_W{1'b0}}, 1'b1}, 1'b0};
 
   // icache way of the following block
   assign ub_wr_way_valid = fin_taken ? btb_slot_tway_valid[exit_sel] : btb_ft_way_valid;
@@ -380,7 +386,10 @@ module hf_bpu_pred (
 
   wire [TAGE_META_W-1:0] tr_tage_meta = tr_meta[0+:TAGE_META_W];
   wire [BTB_META_W-1:0] tr_btb_meta = tr_meta[TAGE_META_W+:BTB_META_W];
+  // only the read flag is looked at without ITTAGE
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ITT_META_W-1:0] tr_itt_meta = tr_meta[TAGE_META_W+BTB_META_W+:ITT_META_W];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg [SLOTS-1:0] upd_mask;
   reg [SLOTS-1:0] at_exit;
@@ -423,7 +432,8 @@ module hf_bpu_pred (
   wire itt_upd_ready;
   wire train_quiet = ovr_pending_reg || ovr_quiet_reg || (arrival_reg && arrival_busy_reg);
   wire tage_need = |upd_mask;
-  wire itt_need = tr_itt_meta[0] && tr_taken && (tr_cfi == `HF_CFI_JALR || tr_cfi == `HF_CFI_ICALL);
+  wire itt_need = ITT_ON && tr_itt_meta[0] && tr_taken &&
+      (tr_cfi == `HF_CFI_JALR || tr_cfi == `HF_CFI_ICALL);
   wire btb_upd_valid = tr_valid && !btb_done_reg && !sweeping && !train_quiet && !btb_hold;
   wire tage_upd_valid = tr_valid && tage_need && !tage_done_reg && !sweeping && !train_quiet &&
       !tage_hold;
@@ -535,27 +545,42 @@ module hf_bpu_pred (
       .upd_meta(tr_tage_meta)
   );
 
-  wire itt_req_valid = issue_valid && !issue_rec[R_BAD] &&
+  // The request and folds are seen by the monitors in a build without ITTAGE as well, where
+  // no request is made and indirect jumps keep their BTB targets.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire itt_req_valid = ITT_ON && issue_valid && !issue_rec[R_BAD] &&
       !(issue_rec[R_HIT] && !issue_rec[R_HAS_IND]);
   wire [VA_W-1:0] itt_req_pc = block_addr(issue_rec[R_PC+:VA_W]);
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  hf_ittage u_ittage (
-      .clk(clk),
-      .rst_n(rst_n),
-      .sweep_valid(sweeping),
-      .sweep_idx(sweep_idx),
-      .req_valid(itt_req_valid),
-      .req_pc(itt_req_pc),
-      .req_folds(itt_folds),
-      .hold(itt_hold),
-      .resp_hit(itt_hit),
-      .resp_alt_hit(itt_alt_hit),
-      .resp_target(itt_row_target),
-      .resp_meta(itt_row_meta),
-      .upd_valid(itt_upd_valid),
-      .upd_ready(itt_upd_ready),
-      .upd_target(tr_target),
-      .upd_meta(tr_itt_meta)
-  );
+  generate
+    if (ITT_ON) begin : g_ittage
+      hf_ittage u_ittage (
+          .clk(clk),
+          .rst_n(rst_n),
+          .sweep_valid(sweeping),
+          .sweep_idx(sweep_idx),
+          .req_valid(itt_req_valid),
+          .req_pc(itt_req_pc),
+          .req_folds(itt_folds),
+          .hold(itt_hold),
+          .resp_hit(itt_hit),
+          .resp_alt_hit(itt_alt_hit),
+          .resp_target(itt_row_target),
+          .resp_meta(itt_row_meta),
+          .upd_valid(itt_upd_valid),
+          .upd_ready(itt_upd_ready),
+          .upd_target(tr_target),
+          .upd_meta(tr_itt_meta)
+      );
+    end else begin : g_no_ittage
+      assign itt_hold = 1'b0;
+      assign itt_hit = 1'b0;
+      assign itt_alt_hit = 1'b0;
+      assign itt_row_target = {VA_W{1'b0}};
+      assign itt_row_meta = {ITT_META_W{1'b0}};
+      assign itt_upd_ready = 1'b0;
+    end
+  endgenerate
 
 endmodule

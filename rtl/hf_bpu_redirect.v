@@ -99,6 +99,7 @@ module hf_bpu_redirect (
   localparam VA_W = `HF_VA_W;
   localparam PTR_W = `HF_FTQ_PTR_W;
   localparam OFF_W = `HF_OFF_W;
+  localparam WIN_W = `HF_WIN_OFF_W;
   localparam CFI_W = `HF_CFI_W;
   localparam SLOTS = `HF_BTB_SLOTS;
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
@@ -212,8 +213,8 @@ module hf_bpu_redirect (
 
   assign lk_ptr = er_cur_ptr;
   assign bl_ptr = be_rd_ptr;
-  wire [VA_W-1:0] lk_base = {lk_start_pc[VA_W-1:5], 5'd0};
-  wire [VA_W-1:0] bl_base = {bl_start_pc[VA_W-1:5], 5'd0};
+  wire [VA_W-1:0] lk_base = {lk_start_pc[VA_W-1:WIN_W], {WIN_W{1'b0}}};
+  wire [VA_W-1:0] bl_base = {bl_start_pc[VA_W-1:WIN_W], {WIN_W{1'b0}}};
 
   // repaired history bits from the slots recorded at F2
   reg [SLOTS-1:0] be_br_before;
@@ -324,13 +325,18 @@ module hf_bpu_redirect (
   assign rec_cnt = !rec_shift ? 2'd0 : be_take ? be_hcnt : er_hcnt;
   assign rec_bits = !rec_shift ? 2'd0 : be_take ? be_hbits : er_hbits;
   assign rec_taken = rec_shift && rep_taken;
-  assign rec_pathbit = be_take ? be_end[0] ^ bl_start_pc[5] ^ be_straddle :
-      er_cur_end[0] ^ lk_start_pc[5];
+  // a straddle's last parcel lies in the window after the named block; only its path bit is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VA_W-1:0] bl_next_base = bl_base + {{(VA_W - WIN_W - 1) {1'b0}}, 1'b1, {WIN_W{1'b0}}};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire be_path_addr = be_straddle ? bl_next_base[5] : bl_start_pc[5];
+  assign rec_pathbit = be_take ? be_end[0] ^ be_path_addr : er_cur_end[0] ^ lk_start_pc[5];
 
   // return stack repair of the named block
-  wire [VA_W-1:0] be_ret_addr = bl_base + {{(VA_W - 6) {1'b0}}, be_rd_offset, 1'b0} +
+  wire [VA_W-1:0] be_ret_addr = bl_base + {{(VA_W - OFF_W - 1) {1'b0}}, be_rd_offset, 1'b0} +
       {{(VA_W - 3) {1'b0}}, be_rd_rvc ? 3'd2 : 3'd4};
-  wire [VA_W-1:0] er_ret_addr = lk_base + {{(VA_W - 6) {1'b0}}, {1'b0, er_cur_end} + 5'd1, 1'b0};
+  wire [VA_W-1:0] er_ret_addr = lk_base +
+      {{(VA_W - OFF_W - 2) {1'b0}}, {1'b0, er_cur_end} + {{OFF_W{1'b0}}, 1'b1}, 1'b0};
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -44,6 +44,8 @@ module hf_btb (
   localparam WAYS = `HF_BTB_WAYS;
   localparam SETS = `HF_BTB_SETS;
   localparam SET_W = 10;
+  localparam WIN_W = `HF_WIN_OFF_W;
+  localparam TAG_LSB = WIN_W + SET_W;
   localparam TAG_W = `HF_BTB_TAG_W;
   localparam BANKS = 2;
   localparam ROWS = SETS / BANKS;
@@ -82,20 +84,20 @@ module hf_btb (
   localparam QPTR_W = 2;
   localparam QCNT_W = 3;
 
-  // the tag hashes address bits 38:15 only
+  // the tag hashes the 24 address bits above the set index only
   // verilator lint_off UNUSEDSIGNAL
   function [TAG_W-1:0] tag_of;
     input [VA_W-1:0] addr;
     begin
-      tag_of = addr[26:15] ^ addr[38:27];
+      tag_of = addr[TAG_LSB+:TAG_W] ^ addr[TAG_LSB+TAG_W+:TAG_W];
     end
   endfunction
 
-  // the start parcel spreads the blocks of one window over sets 64 apart
+  // the start parcel spreads the blocks of one window over the upper set bits
   function [SET_W-1:0] set_of;
     input [VA_W-1:0] addr;
     begin
-      set_of = addr[14:5] ^ {addr[4:1], 6'd0};
+      set_of = addr[WIN_W+:SET_W] ^ {addr[OFF_W:1], {(SET_W - OFF_W) {1'b0}}};
     end
   endfunction
   // verilator lint_on UNUSEDSIGNAL

@@ -7,7 +7,7 @@ module hf_ghist (
     output wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag1,
     output wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag2,
     output wire [`HF_PHIST_W-1:0] phist,
-    output wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] spec_itt_folds,
+    output wire [`HF_ITTAGE_FOLDS_BUS_W-1:0] spec_itt_folds,
     input wire spec_valid,
     // the wrap bit of a pointer does not address the checkpoint store
     /* verilator lint_off UNUSEDSIGNAL */
@@ -40,19 +40,16 @@ module hf_ghist (
 );
 
   // table geometry: TAGE tables first, then ITTAGE
+  localparam [11*`HF_TAGE_TABLES-1:0] HIST_LIST = `HF_TAGE_HIST_LIST;
+  localparam [4*`HF_TAGE_TABLES-1:0] TAG_LIST = `HF_TAGE_TAG_LIST;
+
   function integer table_len(input integer num);
     begin
-      case (num)
-        0: table_len = 4;
-        1: table_len = 8;
-        2: table_len = 17;
-        3: table_len = 35;
-        4: table_len = 72;
-        5: table_len = 150;
-        6: table_len = 310;
-        7: table_len = 640;
-        default: table_len = 8 << (num - `HF_TAGE_TABLES);
-      endcase
+      if (num < `HF_TAGE_TABLES) begin
+        table_len = {21'd0, HIST_LIST[11*num+:11]};
+      end else begin
+        table_len = 8 << (num - `HF_TAGE_TABLES);
+      end
     end
   endfunction
 
@@ -64,17 +61,11 @@ module hf_ghist (
 
   function integer table_tag_w(input integer num);
     begin
-      case (num)
-        0: table_tag_w = 8;
-        1: table_tag_w = 9;
-        2: table_tag_w = 9;
-        3: table_tag_w = 10;
-        4: table_tag_w = 11;
-        5: table_tag_w = 11;
-        6: table_tag_w = 12;
-        7: table_tag_w = 13;
-        default: table_tag_w = `HF_ITTAGE_TAG_W;
-      endcase
+      if (num < `HF_TAGE_TABLES) begin
+        table_tag_w = {28'd0, TAG_LIST[4*num+:4]};
+      end else begin
+        table_tag_w = `HF_ITTAGE_TAG_W;
+      end
     end
   endfunction
 
@@ -354,6 +345,12 @@ module hf_ghist (
         localparam IT = t - TAGE_TABLES;
         assign spec_itt_folds[ITT_FOLDS_W*IT+:ITT_FOLDS_W] = cur_fold[LSB+:WIDTH];
       end
+    end
+  endgenerate
+
+  generate
+    if (`HF_ITTAGE_TABLES == 0) begin : g_no_ittage
+      assign spec_itt_folds = 1'b0;
     end
   endgenerate
 

@@ -65,13 +65,6 @@ module hf_tage (
   localparam META_BIM_IDX = 21;
   localparam META_BIM_ROW = 33;
   localparam META_T1 = 37;
-  localparam META_T2 = 80;
-  localparam META_T3 = 126;
-  localparam META_T4 = 172;
-  localparam META_T5 = 221;
-  localparam META_T6 = 273;
-  localparam META_T7 = 325;
-  localparam META_T8 = 380;
   localparam META_NEW = 438;
   localparam META_ALT_USED = 440;
   localparam FWD_DEPTH = 8;
@@ -84,48 +77,31 @@ module hf_tage (
   localparam META_TABLE_IDX = 0;
   localparam META_TABLE_TAG = 9;
 
+  localparam [11*TABLES-1:0] HIST_LIST = `HF_TAGE_HIST_LIST;
+  localparam [4*TABLES-1:0] TAG_LIST = `HF_TAGE_TAG_LIST;
+  localparam WIN_W = `HF_WIN_OFF_W;
+
   function integer table_len(input integer num);
     begin
-      case (num)
-        0: table_len = 4;
-        1: table_len = 8;
-        2: table_len = 17;
-        3: table_len = 35;
-        4: table_len = 72;
-        5: table_len = 150;
-        6: table_len = 310;
-        default: table_len = 640;
-      endcase
+      table_len = {21'd0, HIST_LIST[11*num+:11]};
     end
   endfunction
 
   function integer table_tag_w(input integer num);
     begin
-      case (num)
-        0: table_tag_w = 8;
-        1: table_tag_w = 9;
-        2: table_tag_w = 9;
-        3: table_tag_w = 10;
-        4: table_tag_w = 11;
-        5: table_tag_w = 11;
-        6: table_tag_w = 12;
-        default: table_tag_w = 13;
-      endcase
+      table_tag_w = {28'd0, TAG_LIST[4*num+:4]};
     end
   endfunction
 
+  // each table's field holds its index, its tag and the two entries of the row read
   function integer meta_table_lsb(input integer num);
+    integer k;
     begin
-      case (num)
-        0: meta_table_lsb = META_T1;
-        1: meta_table_lsb = META_T2;
-        2: meta_table_lsb = META_T3;
-        3: meta_table_lsb = META_T4;
-        4: meta_table_lsb = META_T5;
-        5: meta_table_lsb = META_T6;
-        6: meta_table_lsb = META_T7;
-        default: meta_table_lsb = META_T8;
-      endcase
+      meta_table_lsb = META_T1;
+      for (k = 0; k < num; k = k + 1) begin
+        meta_table_lsb = meta_table_lsb + META_TABLE_TAG + 3 * table_tag_w(k) +
+            2 * (`HF_TAGE_CTR_W + `HF_TAGE_U_W);
+      end
     end
   endfunction
 
@@ -140,8 +116,8 @@ module hf_tage (
   endfunction
 
   // F0: hashes and array reads
-  wire [17:0] block = req_pc[22:5];
-  wire [BIM_W-1:0] f0_bim_idx = req_pc[16:5];
+  wire [2*IDX_W-1:0] block = req_pc[WIN_W+:2*IDX_W];
+  wire [BIM_W-1:0] f0_bim_idx = req_pc[WIN_W+:BIM_W];
   wire [TABLES*IDX_W-1:0] f0_idx;
   wire [TABLES*TAG_MAX-1:0] f0_tag;
 
@@ -221,9 +197,13 @@ module hf_tage (
       end else begin : g_full_path
         assign path = req_phist;
       end
-      wire [IDX_W-1:0] path9 = path[8:0] ^ {2'b00, path[15:9]};
-      assign f0_idx[IDX_W*t+:IDX_W] = block[8:0] ^ block[17:9] ^
-          req_fold_idx[IDX_W*t+:IDX_W] ^ path9;
+      // the upper bits of the shifted path are zero
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`HF_PHIST_W-1:0] path_high = path >> IDX_W;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [IDX_W-1:0] path_fold = path[IDX_W-1:0] ^ path_high[IDX_W-1:0];
+      assign f0_idx[IDX_W*t+:IDX_W] = block[IDX_W-1:0] ^ block[2*IDX_W-1:IDX_W] ^
+          req_fold_idx[IDX_W*t+:IDX_W] ^ path_fold;
       wire [TAG_W-1:0] tag = block[TAG_W-1:0] ^ req_fold_tag1[TAG_MAX*t+:TAG_W] ^
           {req_fold_tag2[TAG_MAX*t+:TAG_W-1], 1'b0};
       if (TAG_W < TAG_MAX) begin : g_tag_pad
@@ -447,11 +427,12 @@ module hf_tage (
   );
 
   // loop predictor at F2 on the block start carried down the pipeline
+  wire [`HF_VA_W-1:0] parcel_fold = {{(`HF_VA_W - 13 - OFF_W) {1'b0}}, req_pc[OFF_W:1], 13'd0};
   reg [`HF_VA_W-1:0] f1_start_reg;
   reg [`HF_VA_W-1:0] f2_start_reg;
   always @(posedge clk) begin
     if (req_valid) begin
-      f1_start_reg <= {req_pc[`HF_VA_W-1:17], req_pc[16:13] ^ req_pc[4:1], req_pc[12:0]};
+      f1_start_reg <= req_pc ^ parcel_fold;
     end
     if (f1_valid_reg) begin
       f2_start_reg <= f1_start_reg;

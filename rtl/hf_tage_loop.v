@@ -5,7 +5,7 @@ module hf_tage_loop (
     input wire rst_n,
     input wire sweep_valid,
     input wire req_valid,
-    // the tags fold start address bits 32:5
+    // the tags fold start address bits 32 down to the window offset
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`HF_VA_W-1:0] req_pc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -87,8 +87,11 @@ module hf_tage_loop (
   reg [CNT_W-1:0] ckpt_spec_reg[0:CKPTS*SLOTS-1];
   reg ckpt_pos_reg[0:CKPTS*SLOTS-1];
 
-  // branch tags of the f2 block; the slot offset only reaches tag bits 3:0
-  wire [TAG_W-1:0] window_tag = {req_pc[16:5] ^ req_pc[32:21], req_pc[20:17]};
+  // branch tags of the f2 block; the slot offset only reaches the low OFF_W tag bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`HF_VA_W-1:0] window_base = {req_pc[`HF_VA_W-1:`HF_WIN_OFF_W], {`HF_WIN_OFF_W{1'b0}}};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TAG_W-1:0] window_tag = window_base[16:1] ^ window_base[32:17];
   wire [SLOTS*TAG_W-1:0] req_tag;
   wire [ENTRIES-1:0] near_hit;
   wire [SLOTS*ENTRIES-1:0] hit_vec;

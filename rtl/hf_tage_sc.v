@@ -6,7 +6,7 @@ module hf_tage_sc (
     input wire sweep_valid,
     input wire [9:0] sweep_idx,
     input wire req_valid,
-    // the row hashes use window address bits 18:5
+    // the row hashes use fourteen block address bits above the window offset
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`HF_VA_W-1:0] req_pc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -51,7 +51,7 @@ module hf_tage_sc (
   endfunction
 
   // F0: row hashes
-  wire [13:0] block = req_pc[18:5];
+  wire [13:0] block = req_pc[`HF_WIN_OFF_W+:14];
   wire [ROW_W-1:0] pc_hash = block[6:0] ^ block[13:7];
   wire [TABLES*ROW_W-1:0] f0_idx;
   assign f0_idx[0+:ROW_W] = pc_hash;
@@ -60,7 +60,8 @@ module hf_tage_sc (
   generate
     for (j = 1; j < TABLES; j = j + 1) begin : g_hash
       wire [FOLD_W-1:0] fold = req_fold[FOLD_W*(j-1)+:FOLD_W];
-      assign f0_idx[ROW_W*j+:ROW_W] = pc_hash ^ fold[6:0] ^ {5'b00000, fold[8:7]};
+      wire [ROW_W-1:0] fold_high = {{(2 * ROW_W - FOLD_W) {1'b0}}, fold[FOLD_W-1:ROW_W]};
+      assign f0_idx[ROW_W*j+:ROW_W] = pc_hash ^ fold[ROW_W-1:0] ^ fold_high;
     end
   endgenerate
 

@@ -25,7 +25,7 @@ endfunction
 function [VA_W-1:0] next_window;
   input [VA_W-1:0] pc;
   begin
-    next_window = {pc[VA_W-1:5] + 1'b1, 5'd0};
+    next_window = {pc[VA_W-1:`HF_WIN_OFF_W] + 1'b1, {`HF_WIN_OFF_W{1'b0}}};
   end
 endfunction
 // verilator lint_on UNUSEDSIGNAL

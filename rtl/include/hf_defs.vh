@@ -120,6 +120,8 @@
 `define HF_ITTAGE_ROW_W 8
 `define HF_ITTAGE_TAG_W 9
 `define HF_ITTAGE_FOLDS_W 25
+// history folds of every ITTAGE table; one unused bit in a build without ITTAGE
+`define HF_ITTAGE_FOLDS_BUS_W ((`HF_ITTAGE_TABLES == 0) ? 1 : `HF_ITTAGE_TABLES * `HF_ITTAGE_FOLDS_W)
 `define HF_SC_TABLES 4
 `define HF_SC_ROWS 128
 `define HF_SC_ROW_W 7
