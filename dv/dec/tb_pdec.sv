@@ -8,11 +8,16 @@ module tb_pdec;
   localparam int LANES = `HF_DEC_W;
   localparam int UOP_W = `HF_UOP_W;
   localparam int WATCHDOG = 20000;
+  localparam int PARCELS = `HF_PARCELS;
+  localparam int OFF_W = `HF_OFF_W;
+  localparam int WIN = `HF_WIN_BYTES;
+  localparam int WIN_LSB = `HF_WIN_OFF_W;
+  localparam logic [OFF_W-1:0] LAST = OFF_W'(PARCELS - 1);
 
   typedef struct {
     logic [PTR_W-1:0] ptr;
     logic [VA_W-1:0] pc;
-    logic [3:0] last;
+    logic [OFF_W-1:0] last;
     bit taken;
     logic [VA_W-1:0] target;
     bit fault;
@@ -20,7 +25,7 @@ module tb_pdec;
     int final_delay;
     bit wrong_path;
     bit expect_early;
-    logic [3:0] early_end;
+    logic [OFF_W-1:0] early_end;
     bit early_taken;
     logic [VA_W-1:0] early_target;
     logic [2:0] early_cfi;
@@ -40,7 +45,7 @@ module tb_pdec;
   typedef struct {
     bit optional;
     logic [1:0] slot_valid;
-    logic [3:0] off[2];
+    logic [OFF_W-1:0] off[2];
     logic [2:0] cfi[2];
     bit rvc[2];
     logic [VA_W-1:0] target[2];
@@ -55,10 +60,10 @@ module tb_pdec;
   logic fp_ready;
   logic [PTR_W-1:0] fp_ptr;
   logic [VA_W-1:0] fp_pc;
-  logic [255:0] fp_data;
+  logic [WIN*8-1:0] fp_data;
   logic fp_fault;
   logic [3:0] fp_cause;
-  logic [3:0] fp_end;
+  logic [OFF_W-1:0] fp_end;
   logic fp_taken;
   logic [VA_W-1:0] fp_target;
 
@@ -74,14 +79,14 @@ module tb_pdec;
   logic [PTR_W-1:0] pe_ptr;
   logic er_valid;
   logic [PTR_W-1:0] er_ptr;
-  logic [3:0] er_end;
+  logic [OFF_W-1:0] er_end;
   logic er_taken;
   logic [VA_W-1:0] er_target;
   logic [2:0] er_cfi;
   logic pw_valid;
   logic [PTR_W-1:0] pw_ptr;
   logic [1:0] pw_slot_valid;
-  logic [7:0] pw_slot_off;
+  logic [2*OFF_W-1:0] pw_slot_off;
   logic [5:0] pw_slot_cfi;
   logic [1:0] pw_slot_rvc;
   logic [2*VA_W-1:0] pw_slot_target;
@@ -91,11 +96,11 @@ module tb_pdec;
   logic pd_ready;
   logic [PTR_W-1:0] pd_ptr;
   logic [VA_W-1:0] pd_pc;
-  logic [15:0] pd_start;
-  logic [511:0] pd_insn;
-  logic [15:0] pd_fault;
-  logic [63:0] pd_cause;
-  logic [15:0] pd_tval_next;
+  logic [PARCELS-1:0] pd_start;
+  logic [PARCELS*32-1:0] pd_insn;
+  logic [PARCELS-1:0] pd_fault;
+  logic [PARCELS*4-1:0] pd_cause;
+  logic [PARCELS-1:0] pd_tval_next;
 
   logic [LANES-1:0] m_uop_valid;
   logic m_uop_ready;
@@ -104,7 +109,7 @@ module tb_pdec;
 
   // ftq model
   bit ftq_final[64];
-  logic [3:0] ftq_end[64];
+  logic [OFF_W-1:0] ftq_end[64];
   bit ftq_taken[64];
   logic [VA_W-1:0] ftq_target[64];
   int ftq_delay[64];
@@ -117,7 +122,7 @@ module tb_pdec;
 
   logic pd_straddle_taken;
   logic [`HF_PARCELS*`HF_OFF_W-1:0] pd_rank;
-  logic [3:0] pd_end;
+  logic [OFF_W-1:0] pd_end;
   logic pd_taken;
 
   hf_pdec u_pdec (
@@ -277,6 +282,14 @@ module tb_pdec;
   writeback_t writeback_expected[logic [PTR_W-1:0]];
   int writebacks = 0;
   logic [PTR_W-1:0] next_ptr = '0;
+
+  function automatic logic [VA_W-1:0] window_base(logic [VA_W-1:0] addr);
+    return addr & ~VA_W'(WIN - 1);
+  endfunction
+
+  function automatic logic [OFF_W-1:0] parcel_of(logic [VA_W-1:0] addr);
+    return addr[WIN_LSB-1:1];
+  endfunction
 
   function automatic logic [15:0] parcel_at(logic [VA_W-1:0] addr);
     return memory.exists(addr >> 1) ? memory[addr>>1] : 16'h0001;
@@ -464,7 +477,7 @@ module tb_pdec;
     return p;
   endfunction
 
-  function automatic block_t make_block(logic [VA_W-1:0] pc, logic [3:0] last, bit taken,
+  function automatic block_t make_block(logic [VA_W-1:0] pc, logic [OFF_W-1:0] last, bit taken,
                                         logic [VA_W-1:0] target, int final_delay);
     block_t b;
     b = '{default: '0};
@@ -472,7 +485,7 @@ module tb_pdec;
     b.pc = pc;
     b.last = last;
     b.taken = taken;
-    b.target = taken ? target : {pc[VA_W-1:5], 5'd0} + 2 * (last + 1);
+    b.target = taken ? target : window_base(pc) + 2 * (last + 1);
     b.final_delay = final_delay;
     return b;
   endfunction
@@ -490,14 +503,14 @@ module tb_pdec;
     w.optional = b.fault;
     count = 0;
     addr = first;
-    limit = {b.pc[VA_W-1:5], 5'd0} + 30;
+    limit = window_base(b.pc) + WIN - 2;
     while (!b.fault && addr <= limit && count < 2) begin
       rvc = parcel_at(addr) [1:0] != 2'b11;
       if (!rvc && addr == limit) break;
       classify(addr, cfi, target);
       if (cfi != `HF_CFI_NONE) begin
         w.slot_valid[count] = 1;
-        w.off[count] = addr[4:1];
+        w.off[count] = parcel_of(addr);
         w.cfi[count] = cfi;
         w.rvc[count] = rvc;
         w.target[count] = target;
@@ -517,7 +530,7 @@ module tb_pdec;
     logic [VA_W-1:0] limit;
     uop_t u;
     bit last32;
-    base  = {b.pc[VA_W-1:5], 5'd0};
+    base  = window_base(b.pc);
     limit = base + 2 * b.last;
     if (!walk_started || walk_pc < b.pc) walk_pc = b.pc;
     walk_started = 1;
@@ -603,7 +616,7 @@ module tb_pdec;
     fp_data = '0;
     fp_fault = 0;
     fp_cause = 0;
-    fp_end = 4'd15;
+    fp_end = LAST;
     fp_taken = 0;
     fp_target = '0;
     if (fetch_queue.size() != 0) begin
@@ -614,9 +627,9 @@ module tb_pdec;
       fp_end = fetch_queue[0].last;
       fp_taken = fetch_queue[0].taken;
       fp_target = fetch_queue[0].target;
-      for (int i = 0; i < 16; i++) begin
+      for (int i = 0; i < PARCELS; i++) begin
         fp_data[16*i+:16] = fetch_queue[0].fault ? 16'hxxxx :
-            parcel_at({fetch_queue[0].pc[VA_W-1:5], 5'd0} + 2 * i);
+            parcel_at(window_base(fetch_queue[0].pc) + 2 * i);
       end
     end
   end
@@ -674,7 +687,7 @@ module tb_pdec;
         bad = w.optional ? pw_slot_valid != 0 : pw_slot_valid !== w.slot_valid;
         for (int k = 0; k < 2; k++) begin
           if (!w.optional && w.slot_valid[k] &&
-              (pw_slot_off[4*k+:4] !== w.off[k] || pw_slot_cfi[3*k+:3] !== w.cfi[k] ||
+              (pw_slot_off[OFF_W*k+:OFF_W] !== w.off[k] || pw_slot_cfi[3*k+:3] !== w.cfi[k] ||
                pw_slot_rvc[k] !== w.rvc[k] ||
                ((w.cfi[k] == `HF_CFI_BR || w.cfi[k] == `HF_CFI_JAL || w.cfi[k] == `HF_CFI_CALL) &&
                 pw_slot_target[VA_W*k+:VA_W] !== w.target[k])))
@@ -815,7 +828,7 @@ module tb_pdec;
   function automatic logic [VA_W-1:0] take_window();
     logic [VA_W-1:0] w;
     w = free_window;
-    free_window += 32;
+    free_window += WIN;
     return w;
   endfunction
 
@@ -830,30 +843,30 @@ module tb_pdec;
     int kind;
     int delay;
     bit wide;
-    pc = take_window() + 2 * $urandom_range(0, 12);
+    pc = take_window() + 2 * $urandom_range(0, PARCELS - 4);
     first = pc;
     for (int n = 0; n < count; n++) begin
-      base  = {pc[VA_W-1:5], 5'd0};
+      base  = window_base(pc);
       delay = $urandom_range(0, 3) == 0 ? $urandom_range(1, 12) : 0;
       kind  = $urandom_range(0, 4);
-      if (kind == 0 || first > base + 26) begin
-        after = fill_mixed(first, base + 32, 0, n != count - 1);
-        send(make_block(pc, 4'd15, 0, 0, delay));
+      if (kind == 0 || first > base + WIN - 6) begin
+        after = fill_mixed(first, base + WIN, 0, n != count - 1);
+        send(make_block(pc, LAST, 0, 0, delay));
         pc = take_window();
         first = after;
       end else begin
         wide = kind <= 2;
-        exit_pc = first + 2 * $urandom_range(0, int'((base + (wide ? 28 : 30) - first) / 2));
+        exit_pc = first + 2 * $urandom_range(0, int'((base + WIN - (wide ? 4 : 2) - first) / 2));
         void'(fill_mixed(first, exit_pc, 0, 0));
-        target = take_window() + 2 * $urandom_range(0, 12);
+        target = take_window() + 2 * $urandom_range(0, PARCELS - 4);
         case (kind)
           1: put32(exit_pc, jal(int'(target - exit_pc), random_register()));
           2: put32(exit_pc, branch(int'(target - exit_pc), random_funct3()));
           3: put16(exit_pc, c_jump(int'(target - exit_pc)));
           default: put16(exit_pc, c_branch(int'(target - exit_pc)));
         endcase
-        void'(fill_mixed(exit_pc + (wide ? 4 : 2), base + 32, 1, 0));
-        send(make_block(pc, exit_pc[4:1] + (wide ? 4'd1 : 4'd0), 1, target, delay));
+        void'(fill_mixed(exit_pc + (wide ? 4 : 2), base + WIN, 1, 0));
+        send(make_block(pc, parcel_of(exit_pc) + (wide ? 1'b1 : 1'b0), 1, target, delay));
         pc = target;
         first = target;
       end
@@ -871,91 +884,104 @@ module tb_pdec;
     repeat (4) @(posedge clk);
   endtask
 
+  // jal after a cut end: branch, last parcel of the cut block and jal, as byte offsets
+`ifdef HF_BUILD_E
+  localparam int CUT_BRANCH = 2;
+  localparam int CUT_JAL = 10;
+  localparam logic [OFF_W-1:0] CUT_END = 3'd3;
+`else
+  localparam int CUT_BRANCH = 4;
+  localparam int CUT_JAL = 16;
+  localparam logic [OFF_W-1:0] CUT_END = 4'd5;
+`endif
+
   initial begin
     block_t b;
     int cycles;
+    logic [VA_W-1:0] base;
     restart = 0;
     m_uop_ready = 0;
     repeat (3) @(posedge clk);
     rst_n = 1;
 
     // sequential windows with straddles, some finalized late
-    fill(48'h1000, 48'h1200);
+    base = 48'h1000 + 16 * WIN;
+    fill(48'h1000, base);
     for (int w = 0; w < 16; w++) begin
-      b = make_block(48'h1000 + 32 * w, 4'd15, 0, 0,
+      b = make_block(48'h1000 + WIN * w, LAST, 0, 0,
                      $urandom_range(0, 3) == 0 ? $urandom_range(1, 8) : 0);
       send(b);
     end
     // a straddle held until its block is final
-    put32(48'h121e, random_addi());
-    fill(48'h1200, 48'h121e);
-    fill(48'h1222, 48'h1240);
-    send(make_block(48'h1200, 4'd15, 0, 0, 12));
-    send(make_block(48'h1220, 4'd15, 0, 0, 0));
+    put32(base + WIN - 2, random_addi());
+    fill(base, base + WIN - 2);
+    fill(base + WIN + 2, base + 2 * WIN);
+    send(make_block(base, LAST, 0, 0, 12));
+    send(make_block(base + WIN, LAST, 0, 0, 0));
     drain("sequential blocks and straddles");
 
     // predicted-taken jump and a target block that starts mid-window
     fill(48'h2000, 48'h2006);
     put32(48'h2006, jal(32'h1000, 0));
-    fill(48'h200a, 48'h2020);
-    fill(48'h3006, 48'h3020);
-    send(make_block(48'h2000, 4'd4, 1, 48'h3006, 0));
-    send(make_block(48'h3006, 4'd15, 0, 0, 0));
+    fill(48'h200a, 48'h2000 + WIN);
+    fill(48'h3006, 48'h3000 + WIN);
+    send(make_block(48'h2000, OFF_W'(4), 1, 48'h3006, 0));
+    send(make_block(48'h3006, LAST, 0, 0, 0));
     drain("taken jump");
 
     // call missed by the prediction: early redirect to its target
     fill(48'h4000, 48'h4004);
     put32(48'h4004, jal(32'h0ffc, 1));
-    fill(48'h4008, 48'h4020);
-    fill(48'h5000, 48'h5020);
-    b = make_block(48'h4000, 4'd15, 0, 0, 0);
+    fill(48'h4008, 48'h4000 + WIN);
+    fill(48'h5000, 48'h5000 + WIN);
+    b = make_block(48'h4000, LAST, 0, 0, 0);
     b.expect_early = 1;
-    b.early_end = 4'd3;
+    b.early_end = OFF_W'(3);
     b.early_taken = 1;
     b.early_target = 48'h5000;
     b.early_cfi = `HF_CFI_CALL;
     enter(b);
     fetch_queue.push_back(b);
     path.push_back(b);
-    b.last   = 4'd3;
+    b.last   = OFF_W'(3);
     b.taken  = 1;
     b.target = 48'h5000;
     expect_block(b);
     early_wanted++;
-    send(make_block(48'h4020, 4'd15, 0, 0, 0), 0);
+    send(make_block(48'h4000 + WIN, LAST, 0, 0, 0), 0);
     next_ptr = b.ptr + 1'b1;
-    send(make_block(48'h5000, 4'd15, 0, 0, 0));
+    send(make_block(48'h5000, LAST, 0, 0, 0));
     drain("early redirect for a missed call");
 
     // taken exit predicted where no control transfer ends
-    fill(48'h6000, 48'h6020);
-    fill(48'h6020, 48'h6040);
-    b = make_block(48'h6000, 4'd6, 1, 48'h7000, 0);
+    fill(48'h6000, 48'h6000 + WIN);
+    fill(48'h6000 + WIN, 48'h6000 + 2 * WIN);
+    b = make_block(48'h6000, OFF_W'(6), 1, 48'h7000, 0);
     b.expect_early = 1;
-    b.early_end = 4'd15;
+    b.early_end = LAST;
     b.early_taken = 0;
-    b.early_target = 48'h6020;
+    b.early_target = 48'h6000 + WIN;
     b.early_cfi = `HF_CFI_NONE;
     enter(b);
     fetch_queue.push_back(b);
     path.push_back(b);
-    b.last  = 4'd15;
+    b.last  = LAST;
     b.taken = 0;
     expect_block(b);
     early_wanted++;
-    send(make_block(48'h7000, 4'd15, 0, 0, 0), 0);
+    send(make_block(48'h7000, LAST, 0, 0, 0), 0);
     next_ptr = b.ptr + 1'b1;
-    send(make_block(48'h6020, 4'd15, 0, 0, 0));
+    send(make_block(48'h6000 + WIN, LAST, 0, 0, 0));
     drain("early redirect for a bogus exit");
 
     // predicted target of a direct jump differs from the decoded one
     put16(48'h8000, random_cli());
     put32(48'h8002, jal(32'h0ffe, 0));
-    fill(48'h8006, 48'h8020);
-    fill(48'h9000, 48'h9020);
-    b = make_block(48'h8000, 4'd2, 1, 48'h9100, 0);
+    fill(48'h8006, 48'h8000 + WIN);
+    fill(48'h9000, 48'h9000 + WIN);
+    b = make_block(48'h8000, OFF_W'(2), 1, 48'h9100, 0);
     b.expect_early = 1;
-    b.early_end = 4'd2;
+    b.early_end = OFF_W'(2);
     b.early_taken = 1;
     b.early_target = 48'h9000;
     b.early_cfi = `HF_CFI_JAL;
@@ -965,14 +991,14 @@ module tb_pdec;
     b.target = 48'h9000;
     expect_block(b);
     early_wanted++;
-    send(make_block(48'h9100, 4'd15, 0, 0, 0), 0);
+    send(make_block(48'h9100, LAST, 0, 0, 0), 0);
     next_ptr = b.ptr + 1'b1;
-    send(make_block(48'h9000, 4'd15, 0, 0, 0));
+    send(make_block(48'h9000, LAST, 0, 0, 0));
     drain("early redirect for a wrong target");
 
     // fetch fault on a window
     restart_all();
-    b = make_block(48'ha006, 4'd15, 0, 0, 0);
+    b = make_block(48'ha006, LAST, 0, 0, 0);
     b.fault = 1;
     b.cause = `HF_XC_IPF;
     send(b);
@@ -980,18 +1006,19 @@ module tb_pdec;
 
     // fault on the second half of a straddling instruction
     restart_all();
-    fill(48'hb000, 48'hb01e);
-    put32(48'hb01e, random_addi());
-    send(make_block(48'hb000, 4'd15, 0, 0, 0));
+    base = 48'hb000;
+    fill(base, base + WIN - 2);
+    put32(base + WIN - 2, random_addi());
+    send(make_block(base, LAST, 0, 0, 0));
     void'(expected.pop_back());
-    expect_straddle_fault(48'hb01e, path[0].ptr, `HF_XC_IAF);
-    b = make_block(48'hb020, 4'd15, 0, 0, 0);
+    expect_straddle_fault(base + WIN - 2, path[0].ptr, `HF_XC_IAF);
+    b = make_block(base + WIN, LAST, 0, 0, 0);
     b.fault = 1;
     b.cause = `HF_XC_IAF;
     enter(b);
     fetch_queue.push_back(b);
     expect_writeback(b, b.pc);
-    expected.push_back('{pc: 48'hb022, ptr: b.ptr, rvc: 0, pred_taken: 0, xcpt: 1,
+    expected.push_back('{pc: base + WIN + 2, ptr: b.ptr, rvc: 0, pred_taken: 0, xcpt: 1,
                        cause: `HF_XC_IAF, tval_next: 0});
     drain("fault on a straddle");
 
@@ -1003,58 +1030,61 @@ module tb_pdec;
     // result comes after fetch
     restart_all();
     latency_check = 1;
-    fill(48'hd000, 48'hd020);
-    send(make_block(48'hd000, 4'd15, 0, 0, 0));
+    fill(48'hd000, 48'hd000 + WIN);
+    send(make_block(48'hd000, LAST, 0, 0, 0));
     drain("decode latency of a block");
     fill(48'hd100, 48'hd104);
     put32(48'hd104, jal(32'h0efc, 0));
-    fill(48'hd108, 48'hd120);
-    fill(48'he000, 48'he020);
-    b = make_block(48'hd100, 4'd15, 0, 0, 0);
+    fill(48'hd108, 48'hd100 + WIN);
+    fill(48'he000, 48'he000 + WIN);
+    b = make_block(48'hd100, LAST, 0, 0, 0);
     b.expect_early = 1;
-    b.early_end = 4'd3;
+    b.early_end = OFF_W'(3);
     b.early_taken = 1;
     b.early_target = 48'he000;
     b.early_cfi = `HF_CFI_JAL;
     enter(b);
     fetch_queue.push_back(b);
     path.push_back(b);
-    b.last   = 4'd3;
+    b.last   = OFF_W'(3);
     b.taken  = 1;
     b.target = 48'he000;
     expect_block(b);
     early_wanted++;
-    send(make_block(48'hd120, 4'd15, 0, 0, 0), 0);
+    send(make_block(48'hd100 + WIN, LAST, 0, 0, 0), 0);
     next_ptr = b.ptr + 1'b1;
-    send(make_block(48'he000, 4'd15, 0, 0, 0));
+    send(make_block(48'he000, LAST, 0, 0, 0));
     drain("decode latency after an early redirect");
-    fill(48'hf000, 48'hf020);
-    send(make_block(48'hf000, 4'd15, 0, 0, 9));
+    fill(48'hf000, 48'hf000 + WIN);
+    send(make_block(48'hf000, LAST, 0, 0, 9));
     drain("decode latency of a late F2 result");
 
-    // a block cut after its second transfer is not taken and ends before parcel 15; the next
-    // block starts at its fall-through inside the window
+    // a block cut after its second transfer is not taken and ends before the last parcel; the
+    // next block starts at its fall-through inside the window
     restart_all();
-    fill(48'h20000, 48'h20004);
-    put16(48'h20004, c_branch(40));
-    fill(48'h20006, 48'h2000a);
-    put32(48'h2000a, branch(80, 3'b000));
-    fill(48'h2000e, 48'h2001e);
-    put32(48'h2001e, random_addi());
-    fill(48'h20022, 48'h20040);
-    send(make_block(48'h20000, 4'd6, 0, 0, 0));
-    send(make_block(48'h2000e, 4'd15, 0, 0, 0));
-    send(make_block(48'h20020, 4'd15, 0, 0, 0));
+    base = 48'h20000;
+    fill(base, base + 4);
+    put16(base + 4, c_branch(40));
+    fill(base + 6, base + 10);
+    put32(base + 10, branch(80, 3'b000));
+    fill(base + 14, base + WIN - 2);
+    put32(base + WIN - 2, random_addi());
+    fill(base + WIN + 2, base + 2 * WIN);
+    send(make_block(base, OFF_W'(6), 0, 0, 0));
+    send(make_block(base + 14, LAST, 0, 0, 0));
+    send(make_block(base + WIN, LAST, 0, 0, 0));
     drain("cut block and its fall-through");
 
-    // a cut block ending before a 32-bit instruction at parcel 15 does not wait for its second half
-    fill(48'h21000, 48'h21004);
-    put16(48'h21004, c_branch(40));
-    put16(48'h21006, c_branch(60));
-    fill(48'h21008, 48'h2101e);
-    put32(48'h2101e, random_addi());
-    fill(48'h21022, 48'h21040);
-    send(make_block(48'h21000, 4'd3, 0, 0, 0));
+    // a cut block ending before a 32-bit instruction at the last parcel does not wait for its
+    // second half
+    base = 48'h21000;
+    fill(base, base + 4);
+    put16(base + 4, c_branch(40));
+    put16(base + 6, c_branch(60));
+    fill(base + 8, base + WIN - 2);
+    put32(base + WIN - 2, random_addi());
+    fill(base + WIN + 2, base + 2 * WIN);
+    send(make_block(base, OFF_W'(3), 0, 0, 0));
     cycles = 0;
     while (expected.size() != 0 && cycles < 100) begin
       @(posedge clk);
@@ -1062,68 +1092,70 @@ module tb_pdec;
     end
     if (expected.size() != 0) begin
       errors++;
-      $display("FAIL cut block held back by the instruction at parcel 15");
+      $display("FAIL cut block held back by the instruction at the last parcel");
     end
-    send(make_block(48'h21008, 4'd15, 0, 0, 0));
-    send(make_block(48'h21020, 4'd15, 0, 0, 0));
+    send(make_block(base + 8, LAST, 0, 0, 0));
+    send(make_block(base + WIN, LAST, 0, 0, 0));
     drain("cut block before a straddle");
 
-    // a not-taken block whose end falls inside an instruction runs to parcel 15
-    fill(48'h22000, 48'h2200c);
-    put32(48'h2200c, random_addi());
-    fill(48'h22010, 48'h22020);
-    fill(48'h22020, 48'h22040);
-    b = make_block(48'h22000, 4'd6, 0, 0, 0);
+    // a not-taken block whose end falls inside an instruction runs to the last parcel
+    base = 48'h22000;
+    fill(base, base + 12);
+    put32(base + 12, random_addi());
+    fill(base + 16, base + WIN);
+    fill(base + WIN, base + 2 * WIN);
+    b = make_block(base, OFF_W'(6), 0, 0, 0);
     b.expect_early = 1;
-    b.early_end = 4'd15;
+    b.early_end = LAST;
     b.early_taken = 0;
-    b.early_target = 48'h22020;
+    b.early_target = base + WIN;
     b.early_cfi = `HF_CFI_NONE;
     enter(b);
     fetch_queue.push_back(b);
     path.push_back(b);
-    b.last = 4'd15;
+    b.last = LAST;
     expect_block(b);
     early_wanted++;
-    send(make_block(48'h2200e, 4'd15, 0, 0, 0), 0);
+    send(make_block(base + 14, LAST, 0, 0, 0), 0);
     next_ptr = b.ptr + 1'b1;
-    send(make_block(48'h22020, 4'd15, 0, 0, 0));
+    send(make_block(base + WIN, LAST, 0, 0, 0));
     drain("cut end inside an instruction");
 
     // a jal after the end of a cut block is not an early redirect, one before it is
-    fill(48'h23000, 48'h23004);
-    put32(48'h23004, branch(100, 3'b001));
-    fill(48'h23008, 48'h23010);
-    put32(48'h23010, jal(32'h0ff0, 0));
-    fill(48'h23014, 48'h23040);
-    send(make_block(48'h23000, 4'd5, 0, 0, 0));
-    send(make_block(48'h2300c, 4'd9, 1, 48'h24000, 0));
-    fill(48'h24000, 48'h24020);
-    send(make_block(48'h24000, 4'd15, 0, 0, 0));
+    base = 48'h23000;
+    fill(base, base + CUT_BRANCH);
+    put32(base + CUT_BRANCH, branch(100, 3'b001));
+    fill(base + CUT_BRANCH + 4, base + CUT_JAL);
+    put32(base + CUT_JAL, jal(int'(48'h24000 - (base + CUT_JAL)), 0));
+    fill(base + CUT_JAL + 4, base + 48'h40);
+    send(make_block(base, CUT_END, 0, 0, 0));
+    send(make_block(base + 2 * CUT_END + 2, parcel_of(base + CUT_JAL) + 1'b1, 1, 48'h24000, 0));
+    fill(48'h24000, 48'h24000 + WIN);
+    send(make_block(48'h24000, LAST, 0, 0, 0));
     drain("jal after a cut end");
     fill(48'h25000, 48'h25002);
     put32(48'h25002, jal(32'h0ffe, 1));
     fill(48'h25006, 48'h2500a);
     put32(48'h2500a, branch(120, 3'b100));
     fill(48'h2500e, 48'h25040);
-    fill(48'h26000, 48'h26020);
-    b = make_block(48'h25000, 4'd6, 0, 0, 0);
+    fill(48'h26000, 48'h26000 + WIN);
+    b = make_block(48'h25000, OFF_W'(6), 0, 0, 0);
     b.expect_early = 1;
-    b.early_end = 4'd2;
+    b.early_end = OFF_W'(2);
     b.early_taken = 1;
     b.early_target = 48'h26000;
     b.early_cfi = `HF_CFI_CALL;
     enter(b);
     fetch_queue.push_back(b);
     path.push_back(b);
-    b.last   = 4'd2;
+    b.last   = OFF_W'(2);
     b.taken  = 1;
     b.target = 48'h26000;
     expect_block(b);
     early_wanted++;
-    send(make_block(48'h2500e, 4'd15, 0, 0, 0), 0);
+    send(make_block(48'h2500e, LAST, 0, 0, 0), 0);
     next_ptr = b.ptr + 1'b1;
-    send(make_block(48'h26000, 4'd15, 0, 0, 0));
+    send(make_block(48'h26000, LAST, 0, 0, 0));
     drain("call before a cut end");
     latency_check = 0;
     if (pass_cycle.size() != 0) begin

@@ -20,4 +20,14 @@ $(DEC_BUILD)/tb_pdec/tb_pdec: dv/dec/tb_pdec.sv $(DEC_RTL) $(DEC_CHECKERS) rtl/i
 	$(VERILATOR) $(DEC_VFLAGS) --top-module tb_pdec -Mdir $(DEC_BUILD)/tb_pdec -o tb_pdec \
 		dv/dec/tb_pdec.sv $(DEC_CHECKERS) $(DEC_RTL)
 
+# predecode with build E's eight-parcel windows, through the decoders of that build
+.PHONY: test-pdec-e
+test-pdec-e: $(DEC_BUILD)/tb_pdec_e/tb_pdec
+	$(DEC_BUILD)/tb_pdec_e/tb_pdec +verilator+rand+reset+2 +verilator+seed+7
+
+$(DEC_BUILD)/tb_pdec_e/tb_pdec: dv/dec/tb_pdec.sv $(DEC_RTL) $(DEC_CHECKERS) rtl/include/hf_defs.vh
+	mkdir -p $(DEC_BUILD)
+	$(VERILATOR) $(DEC_VFLAGS) +define+HF_BUILD_E --top-module tb_pdec -Mdir $(DEC_BUILD)/tb_pdec_e -o tb_pdec \
+		dv/dec/tb_pdec.sv $(DEC_CHECKERS) $(DEC_RTL)
+
 TESTS += test-dec

@@ -7,8 +7,8 @@ interface hf_icache_if (
 
   logic rd_valid;
   logic rd_ready;
-  logic [7:0] rd_set;
-  logic rd_half;
+  logic [`HF_IC_SET_W-1:0] rd_set;
+  logic [`HF_IC_WIN_W-1:0] rd_half;
   logic [`HF_IC_WAYS-1:0] rd_ways;
   logic rd_probe;
   logic pf_room;

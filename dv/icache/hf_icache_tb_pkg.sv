@@ -7,8 +7,16 @@ package hf_icache_tb_pkg;
   localparam int Buffers = `HF_IC_MSHR;
   localparam int Beats = 4;
 
+  localparam int WinBeats = `HF_WIN_BYTES / 16;
+  localparam int Windows = Beats / WinBeats;
+
   typedef bit [`HF_AXI_DATA_W-1:0] beat_t;
   typedef bit [`HF_WIN_BYTES*8-1:0] half_t;
+  typedef bit [`HF_IC_SET_W-1:0] set_t;
+  typedef bit [`HF_IC_WIN_W-1:0] win_t;
+
+  // last window of a line, in the upper half-line array
+  localparam win_t TopWindow = '1;
   typedef bit [`HF_PPN_W-1:0] tag_t;
   typedef bit [`HF_PA_W-1:0] addr_t;
 
@@ -39,7 +47,14 @@ package hf_icache_tb_pkg;
     return {$urandom, $urandom, $urandom, $urandom};
   endfunction
 
-  function automatic addr_t line_addr(tag_t tag, bit [7:0] set);
+  function automatic half_t window_of(beat_t line[Beats], win_t index);
+    half_t window;
+    for (int k = 0; k < WinBeats; k++)
+      window[k*`HF_AXI_DATA_W+:`HF_AXI_DATA_W] = line[int'(index)*WinBeats+k];
+    return window;
+  endfunction
+
+  function automatic addr_t line_addr(tag_t tag, set_t set);
     return {tag, set[5:0], 6'b0};
   endfunction
 
@@ -47,8 +62,8 @@ package hf_icache_tb_pkg;
   class ic_op;
     bit rst;
     bit rd_valid;
-    bit [7:0] set;
-    bit half;
+    set_t set;
+    win_t half;
     bit [Ways-1:0] ways = '1;
     bit probe;
     tag_t tag;
@@ -63,8 +78,8 @@ package hf_icache_tb_pkg;
     bit rst_n;
     bit rd_valid;
     bit rd_ready;
-    bit [7:0] rd_set;
-    bit rd_half;
+    set_t rd_set;
+    win_t rd_half;
     bit [Ways-1:0] rd_ways;
     bit rd_probe;
     bit pf_room;
@@ -123,7 +138,7 @@ package hf_icache_tb_pkg;
     bit nofill[Buffers];
     bit err[Buffers];
     tag_t btag[Buffers];
-    bit [7:0] bset[Buffers];
+    set_t bset[Buffers];
     int beats[Buffers];
     beat_t bdata[Buffers][Beats];
     int completing;
@@ -134,8 +149,8 @@ package hf_icache_tb_pkg;
     bit ar_took_last;
 
     bit cmp_now;
-    bit [7:0] pr_set;
-    bit pr_half;
+    set_t pr_set;
+    win_t pr_half;
     bit pr_probe;
     bit [Ways-1:0] pr_ways;
     tag_t pr_tag[Ways];
@@ -207,11 +222,11 @@ package hf_icache_tb_pkg;
       r_pf_evict = 0;
     endfunction
 
-    function bit [2:0] plru_of(bit [7:0] s);
+    function bit [2:0] plru_of(set_t s);
       return {plru[s][2], plru[s][1], plru[s][0]};
     endfunction
 
-    function void plru_set(bit [7:0] s, bit [2:0] v);
+    function void plru_set(set_t s, bit [2:0] v);
       for (int b = 0; b < 3; b++) plru[s][b] = v[b];
     endfunction
 
@@ -221,7 +236,7 @@ package hf_icache_tb_pkg;
       return n;
     endfunction
 
-    function int find_held(tag_t t, bit [7:0] s);
+    function int find_held(tag_t t, set_t s);
       for (int i = 0; i < Buffers; i++) if (held[i] && btag[i] == t && bset[i] == s) return i;
       return -1;
     endfunction
@@ -232,18 +247,18 @@ package hf_icache_tb_pkg;
       return n;
     endfunction
 
-    function int valid_ways(bit [7:0] s);
+    function int valid_ways(set_t s);
       int n = 0;
       for (int w = 0; w < Ways; w++) n += valid[s][w];
       return n;
     endfunction
 
-    function bit line_valid(tag_t t, bit [7:0] s);
+    function bit line_valid(tag_t t, set_t s);
       for (int w = 0; w < Ways; w++) if (valid[s][w] && tag[s][w] == t) return 1;
       return 0;
     endfunction
 
-    function int find_buffer(tag_t t, bit [7:0] s, bit want_nofill);
+    function int find_buffer(tag_t t, set_t s, bit want_nofill);
       for (int i = 0; i < Buffers; i++)
       if (busy[i] && nofill[i] == want_nofill && btag[i] == t && bset[i] == s) return i;
       return -1;
@@ -324,7 +339,7 @@ package hf_icache_tb_pkg;
           e_hit = 1;
           e_way = bway[h];
           e_way_read = 1;
-          e_data = {bdata[h][2*pr_half+1], bdata[h][2*pr_half]};
+          e_data = window_of(bdata[h], pr_half);
         end
         if (c.cmp_valid && !e_hit && pr_probe) begin
           m = find_buffer(c.cmp_tag, pr_set, 0);
@@ -379,7 +394,7 @@ package hf_icache_tb_pkg;
       if (read) begin
         for (int w = 0; w < Ways; w++) begin
           snap_tag[w]  = tag[c.rd_set][w];
-          snap_data[w] = {data[c.rd_set][w][2*c.rd_half+1], data[c.rd_set][w][2*c.rd_half]};
+          snap_data[w] = window_of(data[c.rd_set][w], c.rd_half);
         end
       end
 
@@ -398,7 +413,7 @@ package hf_icache_tb_pkg;
       if (completing >= 0) begin
         if (e_install) begin
           int w = e_fl_way;
-          bit [7:0] s = bset[completing];
+          set_t s = bset[completing];
           tag[s][w] = btag[completing];
           for (int k = 0; k < Beats; k++) data[s][w][k] = bdata[completing][k];
           valid[s][w] = 1;
@@ -899,7 +914,7 @@ package hf_icache_tb_pkg;
     bit waiting[Buffers];
     longint keep_until[Buffers];
     bit [Buffers-1:0] keep_forced;
-    bit [7:0] set_pool[$];
+    set_t set_pool[$];
     tag_t tag_pool[$];
 
     function new(virtual hf_icache_if vif);
@@ -1018,7 +1033,7 @@ package hf_icache_tb_pkg;
       repeat (n) step(op);
     endtask
 
-    task probe(bit [7:0] set, tag_t tag, bit live = 1);
+    task probe(set_t set, tag_t tag, bit live = 1);
       ic_op op = new();
       op.rd_valid = 1;
       op.probe = 1;
@@ -1029,7 +1044,7 @@ package hf_icache_tb_pkg;
       step(op);
     endtask
 
-    task read(bit [7:0] set, tag_t tag, bit half = 0, bit [Ways-1:0] ways = '1, bit live = 1,
+    task read(set_t set, tag_t tag, win_t half = 0, bit [Ways-1:0] ways = '1, bit live = 1,
               bit inv_all = 0, bit nofill_all = 0);
       ic_op op = new();
       op.rd_valid = 1;
@@ -1044,7 +1059,7 @@ package hf_icache_tb_pkg;
     endtask
 
     // read until the compare of this line has been taken (not a retry)
-    task fetch(bit [7:0] set, tag_t tag, bit half = 0, bit [Ways-1:0] ways = '1);
+    task fetch(set_t set, tag_t tag, win_t half = 0, bit [Ways-1:0] ways = '1);
       int tries = 0;
       forever begin
         read(set, tag, half, ways);
@@ -1075,11 +1090,11 @@ package hf_icache_tb_pkg;
       op.rd_valid = $urandom_range(99) < read_pct;
       if (set_pool.size() > 0 && $urandom_range(99) < pool_pct)
         op.set = set_pool[$urandom_range(set_pool.size()-1)];
-      else op.set = 8'($urandom);
+      else op.set = set_t'($urandom);
       if (tag_pool.size() > 0 && $urandom_range(99) < pool_pct)
         op.tag = tag_pool[$urandom_range(tag_pool.size()-1)];
       else op.tag = tag_t'($urandom);
-      op.half = 1'($urandom);
+      op.half = win_t'($urandom);
       op.ways = $urandom_range(99) < one_way_pct ? 4'(1 << $urandom_range(3)) : '1;
       op.probe = $urandom_range(99) < probe_pct;
       op.live = $urandom_range(99) < live_pct;
@@ -1096,9 +1111,9 @@ package hf_icache_tb_pkg;
       set_pool.delete();
       tag_pool.delete();
       repeat (sets) begin
-        bit [7:0] s = 8'($urandom);
+        set_t s = set_t'($urandom);
         set_pool.push_back(s);
-        if ($urandom_range(2) == 0) set_pool.push_back(s ^ 8'h40);
+        if ($urandom_range(2) == 0) set_pool.push_back(s ^ set_t'(8'h40));
       end
       repeat (tags) tag_pool.push_back(tag_t'($urandom));
     endfunction

@@ -112,6 +112,12 @@ module tb_icache;
       .m_axi_rlast(ifc.m_axi_rlast)
   );
 
+`ifdef HF_BUILD_E
+  localparam string Unit = "icache_e";
+`else
+  localparam string Unit = "icache";
+`endif
+
   ic_env env;
   string test_name = "random";
   int seed = 1;
@@ -126,7 +132,7 @@ module tb_icache;
   always @(posedge clk) begin
     cycles++;
     if (cycles > max_cycles) begin
-      $display("FAIL icache.%s: watchdog expired after %0d cycles", test_name, cycles);
+      $display("FAIL %s.%s: watchdog expired after %0d cycles", Unit, test_name, cycles);
       $fatal(1);
     end
   end
@@ -142,8 +148,8 @@ module tb_icache;
     return tag_t'($urandom);
   endfunction
 
-  function bit [7:0] new_set();
-    return 8'($urandom);
+  function set_t new_set();
+    return set_t'($urandom);
   endfunction
 
   task automatic wait_completion();
@@ -157,8 +163,8 @@ module tb_icache;
   // tests
 
   task automatic test_basic();
-    bit [7:0] set = new_set();
-    bit [7:0] other = set + 8'd1;
+    set_t set = new_set();
+    set_t other = set + 1'b1;
     tag_t tags[4];
     foreach (tags[i]) tags[i] = new_tag();
 
@@ -170,10 +176,10 @@ module tb_icache;
       env.drain();
     end
     foreach (tags[i]) begin
-      for (int h = 0; h < 2; h++) begin
-        env.read(set, tags[i], h[0], '1);
-        env.read(set, tags[i], h[0], 4'(1 << $urandom_range(3)));
-        env.read(set, tags[i], h[0], 4'(1 << i));
+      for (int h = 0; h < Windows; h++) begin
+        env.read(set, tags[i], win_t'(h), '1);
+        env.read(set, tags[i], win_t'(h), 4'(1 << $urandom_range(3)));
+        env.read(set, tags[i], win_t'(h), 4'(1 << i));
       end
     end
     env.idle(2);
@@ -181,11 +187,11 @@ module tb_icache;
     env.read(other, tags[0], 0, '1, 0);
     env.idle(3);
     if (!env.model.idle()) env.sb.fail(env.cycle, "a compare without cmp_valid started a refill");
-    env.fetch(other, tags[0], 1);
+    env.fetch(other, tags[0], TopWindow);
     env.drain();
-    env.read(other, tags[0], 1);
+    env.read(other, tags[0], TopWindow);
     env.read(other, tags[0], 0);
-    env.read(set, tags[3], 1, 4'b1000);
+    env.read(set, tags[3], TopWindow, 4'b1000);
     env.idle(2);
 
     need("install", 5);
@@ -196,7 +202,7 @@ module tb_icache;
   endtask
 
   task automatic test_merge();
-    bit [7:0] set;
+    set_t set;
     tag_t tag;
 
     env.reset(2);
@@ -209,7 +215,7 @@ module tb_icache;
       while (!env.model.line_valid(
           tag, set
       ) && n < 500) begin
-        env.read(set, tag, 1'($urandom));
+        env.read(set, tag, win_t'($urandom));
         n++;
       end
       env.read(set, tag);
@@ -221,13 +227,13 @@ module tb_icache;
     tag = new_tag();
     env.slave.hold = 1;
     env.fetch(set, tag);
-    env.fetch(set ^ 8'h40, tag);
-    env.fetch(set ^ 8'hc0, tag);
+    env.fetch(set ^ set_t'(8'h40), tag);
+    env.fetch(set ^ set_t'(8'hc0), tag);
     env.fetch(set, tag);
     env.slave.hold = 0;
     env.drain();
     env.read(set, tag);
-    env.read(set ^ 8'h40, tag);
+    env.read(set ^ set_t'(8'h40), tag);
     env.idle(2);
 
     env.slave.ar_ready_pct = 0;
@@ -273,8 +279,8 @@ module tb_icache;
   endtask
 
   task automatic test_victim();
-    bit [7:0] set = new_set();
-    bit [7:0] other = set ^ 8'h11;
+    set_t set = new_set();
+    set_t other = set ^ set_t'(8'h11);
     tag_t tags[$];
 
     env.reset(2);
@@ -311,7 +317,7 @@ module tb_icache;
   endtask
 
   task automatic test_error();
-    bit [7:0] sets[6];
+    set_t sets[6];
     tag_t tags[6];
 
     env.reset(2);
@@ -327,7 +333,7 @@ module tb_icache;
     foreach (sets[i]) begin
       env.fetch(sets[i], tags[i]);
       env.drain();
-      env.read(sets[i], tags[i], 1);
+      env.read(sets[i], tags[i], TopWindow);
     end
     env.idle(2);
 
@@ -343,7 +349,7 @@ module tb_icache;
   endtask
 
   task automatic test_fence();
-    bit [7:0] sets[6];
+    set_t sets[6];
     tag_t tags[6];
     ic_op op;
 
@@ -454,7 +460,7 @@ module tb_icache;
   endtask
 
   task automatic test_reset();
-    bit [7:0] set = new_set();
+    set_t set = new_set();
     tag_t tag = new_tag();
 
     // reset alone
@@ -540,7 +546,7 @@ module tb_icache;
 
   // a woken block reads its line from the buffer after installs have evicted it
   task automatic test_held();
-    bit [7:0] set = new_set();
+    set_t set = new_set();
     tag_t first;
     tag_t others[$];
 
@@ -554,12 +560,12 @@ module tb_icache;
       repeat (5) begin
         tag_t t = new_tag();
         others.push_back(t);
-        env.fetch(set, t, 1);
+        env.fetch(set, t, TopWindow);
       end
       env.slave.hold = 0;
       env.drain();
       env.read(set, first, 0);
-      env.read(set, first, 1, 4'b0001);
+      env.read(set, first, TopWindow, 4'b0001);
       env.idle(2);
       others.delete();
     end
@@ -616,7 +622,7 @@ module tb_icache;
 
   // probes allocate buffers that install without a waiting block
   task automatic test_prefetch();
-    bit [7:0] set = new_set();
+    set_t set = new_set();
     tag_t a;
     tag_t b;
     tag_t pool[$];
@@ -638,7 +644,7 @@ module tb_icache;
     b = new_tag();
     env.probe(set, b);
     env.drain();
-    env.read(set, b, 1);
+    env.read(set, b, TopWindow);
     env.idle(2);
     env.probe(set, b);
     env.idle(2);
@@ -730,12 +736,12 @@ module tb_icache;
       "reset": test_reset();
       "random": test_random();
       default: begin
-        $display("FAIL icache.%s: unknown test", test_name);
+        $display("FAIL %s.%s: unknown test", Unit, test_name);
         $fatal(1);
       end
     endcase
 
-    $display("icache.%s: %0d cycles, %0d mismatches, counts %p", test_name, env.cycle,
+    $display("%s.%s: %0d cycles, %0d mismatches, counts %p", Unit, test_name, env.cycle,
              env.sb.errors, env.sb.cnt);
     foreach (env.sb.bad[kind]) begin
       if (known_list.exists(kind)) known += env.sb.bad[kind];
@@ -743,16 +749,16 @@ module tb_icache;
     end
     if (env.sb.errors == 0 && env.slave.errors == 0 && env.model.model_errors == 0 && unmet == 0)
     begin
-      $display("PASS icache.%s", test_name);
+      $display("PASS %s.%s", Unit, test_name);
       $finish;
     end else if (known == env.sb.errors && env.slave.errors == 0 && env.model.model_errors == 0 &&
                  unmet == 0) begin
-      $display("XFAIL icache.%s: only known issues failed:%s", test_name, kinds);
+      $display("XFAIL %s.%s: only known issues failed:%s", Unit, test_name, kinds);
       $finish;
     end else begin
       $display(
-          "FAIL icache.%s: %0d mismatches (%s ), %0d responder errors, %0d model errors, %0d unmet",
-          test_name, env.sb.errors, kinds, env.slave.errors, env.model.model_errors, unmet);
+          "FAIL %s.%s: %0d mismatches (%s ), %0d responder errors, %0d model errors, %0d unmet",
+          Unit, test_name, env.sb.errors, kinds, env.slave.errors, env.model.model_errors, unmet);
       $fatal(1);
     end
   end
