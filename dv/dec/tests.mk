@@ -20,4 +20,14 @@ $(DEC_BUILD)/tb_pdec/tb_pdec: dv/dec/tb_pdec.sv $(DEC_RTL) $(DEC_CHECKERS) rtl/i
 	$(VERILATOR) $(DEC_VFLAGS) --top-module tb_pdec -Mdir $(DEC_BUILD)/tb_pdec -o tb_pdec \
 		dv/dec/tb_pdec.sv $(DEC_CHECKERS) $(DEC_RTL)
 
-TESTS += test-dec
+# the decoders of build E, from the same testbench
+.PHONY: test-dec-e
+test-dec-e: $(DEC_BUILD)/tb_decode_e/tb_decode
+	$(DEC_BUILD)/tb_decode_e/tb_decode +verilator+rand+reset+2
+
+$(DEC_BUILD)/tb_decode_e/tb_decode: dv/dec/tb_decode.sv rtl/hf_uopc_decode.v rtl/hf_uopc_decode_operand.v rtl/hf_uopc_rvc.v rtl/include/hf_defs.vh rtl/include/hf_uopc_fmt.vh
+	mkdir -p $(DEC_BUILD)
+	$(VERILATOR) $(DEC_VFLAGS) +define+HF_BUILD_E --top-module tb_decode -Mdir $(DEC_BUILD)/tb_decode_e -o tb_decode \
+		dv/dec/tb_decode.sv rtl/hf_uopc_decode.v rtl/hf_uopc_decode_operand.v rtl/hf_uopc_rvc.v
+
+TESTS += test-dec test-dec-e

@@ -13,3 +13,24 @@ $(UOPC_BUILD)/tb_uopc_cache/Vtb_uopc_cache: dv/uopc/tb_uopc_cache.sv $(UOPC_RTL)
 		dv/uopc/tb_uopc_cache.sv $(UOPC_RTL)
 
 TESTS += test-uopc
+
+# hf_uopc of build E with its loop buffer, under the decode and loop-buffer checkers
+UOPC_E_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_uopc_rvc.v rtl/hf_uopc_decode_operand.v rtl/hf_uopc_decode.v \
+	rtl/hf_uopc_ibuf.v rtl/hf_uopc_queue.v rtl/hf_uopc_target.v rtl/hf_uopc_deliver.v rtl/hf_lbuf_capture.v \
+	rtl/hf_lbuf.v rtl/hf_uopc.v
+UOPC_E_DV := dv/uopc/tb_uopc_e.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
+	dv/lbuf/hf_lbuf_checker.sv
+
+.PHONY: test-uopc-e
+test-uopc-e: $(UOPC_BUILD)/tb_uopc_e/Vtb_uopc_e
+	$(UOPC_BUILD)/tb_uopc_e/Vtb_uopc_e +verilator+rand+reset+2 +verilator+seed+23 | tee $(UOPC_BUILD)/tb_uopc_e.log
+	@grep -q '^PASS tb_uopc_e' $(UOPC_BUILD)/tb_uopc_e.log
+
+$(UOPC_BUILD)/tb_uopc_e/Vtb_uopc_e: $(UOPC_E_DV) $(UOPC_E_RTL) rtl/include/hf_defs.vh dv/uopc/tests.mk
+	mkdir -p $(UOPC_BUILD)
+	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -Irtl/include \
+		+define+HF_BUILD_E --x-assign unique --x-initial unique \
+		--top-module tb_uopc_e -Mdir $(UOPC_BUILD)/tb_uopc_e -o Vtb_uopc_e \
+		$(UOPC_E_DV) $(UOPC_E_RTL)
+
+TESTS += test-uopc-e

@@ -1,0 +1,588 @@
+`include "hf_defs.vh"
+
+// hf_uopc of build E: blocks through the four decoders, a loop captured into the loop
+// buffer, supplied through the delivery stage, and the record check at delivery
+module tb_uopc_e;
+
+  localparam int PTR_W = `HF_FTQ_PTR_W;
+  localparam int VA_W = `HF_VA_W;
+  localparam int OFF_W = `HF_OFF_W;
+  localparam int PARCELS = `HF_PARCELS;
+  localparam int LANES = `HF_DEC_W;
+  localparam int UOP_W = `HF_UOP_W;
+  localparam int WAY_W = `HF_UC_WAY_W;
+  localparam int WATCHDOG = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // predecode side
+  logic pd_valid = 1'b0;
+  logic pd_ready;
+  logic [PTR_W-1:0] pd_ptr = '0;
+  logic [VA_W-1:0] pd_pc = '0;
+  logic [PARCELS-1:0] pd_start = '0;
+  logic [PARCELS*32-1:0] pd_insn = '0;
+  logic [PARCELS*OFF_W-1:0] pd_rank = '0;
+  logic [OFF_W-1:0] pd_end = '0;
+  logic pd_taken = 1'b0;
+
+  // redirects and context
+  logic rd_valid = 1'b0;
+  logic rd_all = 1'b0;
+  logic rd_keep = 1'b0;
+  logic rd_flush_self = 1'b0;
+  logic [PTR_W-1:0] rd_ptr = '0;
+  logic uc_inv_all = 1'b0;
+  logic pred_flush = 1'b0;
+
+  // fetch side of the loop buffer and the delivery stage
+  logic [VA_W-1:0] uc_lk_va = '0;
+  logic [OFF_W-1:0] uc_lk_end = '0;
+  logic uc_lk_taken = 1'b0;
+  logic [VA_W-1:0] uc_lk_target = '0;
+  logic [PTR_W-1:0] uc_lk_ptr = '0;
+  logic uc_lk_issue = 1'b0;
+  logic uc_lk_issue_lb = 1'b0;
+  logic uc_lk_hit;
+  logic [WAY_W-1:0] uc_lk_way;
+  logic uc_lk_pair;
+  logic [WAY_W-1:0] uc_lk_pair_way;
+  logic uc_rd_valid = 1'b0;
+  logic [WAY_W-1:0] uc_rd_way = '0;
+  logic [VA_W-1:0] uc_if2_va = '0;
+  logic uc_cmp_ok;
+  logic uc_take = 1'b0;
+  logic [PTR_W-1:0] uc_take_ptr = '0;
+  logic [OFF_W-1:0] uc_take_end = '0;
+  logic ue_final = 1'b0;
+  logic [OFF_W-1:0] ue_end = '0;
+  logic ue_taken = 1'b0;
+  logic [VA_W-1:0] ue_target = '0;
+  logic uc_busy;
+  logic uc_pop;
+  logic uc_fail;
+
+  // rename port
+  logic [LANES-1:0] m_uop_valid;
+  logic m_uop_ready = 1'b1;
+  logic [LANES*UOP_W-1:0] m_uop_data;
+  logic [`HF_EV_W-1:0] events;
+
+  hf_uopc dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pd_valid(pd_valid),
+      .pd_ready(pd_ready),
+      .pd_ptr(pd_ptr),
+      .pd_pc(pd_pc),
+      .pd_start(pd_start),
+      .pd_insn(pd_insn),
+      .pd_fault('0),
+      .pd_cause('0),
+      .pd_tval_next('0),
+      .pd_straddle_taken(1'b0),
+      .pd_rank(pd_rank),
+      .pd_end(pd_end),
+      .pd_taken(pd_taken),
+      .ftq_va_ovf('0),
+      .rd_valid(rd_valid),
+      .rd_all(rd_all),
+      .rd_keep(rd_keep),
+      .rd_flush_self(rd_flush_self),
+      .rd_ptr(rd_ptr),
+      .fence_hold(1'b0),
+      .uc_inv_all(uc_inv_all),
+      .priv(`HF_PRIV_M),
+      .satp(64'd0),
+      .cfg_ctrl(32'd1 << `HF_CTRL_UC_EN),
+      .uc_lk_va(uc_lk_va),
+      .uc_lk_end(uc_lk_end),
+      .uc_lk_taken(uc_lk_taken),
+      .uc_lk_target(uc_lk_target),
+      .uc_lk_ptr(uc_lk_ptr),
+      .uc_lk_issue(uc_lk_issue),
+      .uc_lk_issue_lb(uc_lk_issue_lb),
+      .pred_flush(pred_flush),
+      .uc_lk_hit(uc_lk_hit),
+      .uc_lk_way(uc_lk_way),
+      .uc_lk_pair(uc_lk_pair),
+      .uc_lk_pair_way(uc_lk_pair_way),
+      .uc_rd_valid(uc_rd_valid),
+      .uc_rd_set('0),
+      .uc_rd_way(uc_rd_way),
+      .uc_rd_pair(1'b0),
+      .uc_rd_pair_way('0),
+      .uc_if2_va(uc_if2_va),
+      .uc_cmp_ok(uc_cmp_ok),
+      .uc_take(uc_take),
+      .uc_take_ptr(uc_take_ptr),
+      .uc_take_end(uc_take_end),
+      .uc_head_skip(1'b0),
+      .outq_busy(1'b0),
+      .pdec_busy(1'b0),
+      .pdec_wait(1'b0),
+      .uc_busy(uc_busy),
+      .uc_pop(uc_pop),
+      .uc_fail(uc_fail),
+      .uc_dangle(),
+      .ue_ptr(),
+      .ue_final(ue_final),
+      .ue_end(ue_end),
+      .ue_taken(ue_taken),
+      .ue_target(ue_target),
+      .un_final(1'b0),
+      .un_end('0),
+      .un_taken(1'b0),
+      .un_target('0),
+      .uc_straddle_valid(),
+      .uc_straddle_ptr(),
+      .uc_straddle_cfi(),
+      .uc_straddle_target(),
+      .sw_valid(),
+      .sw_ptr(),
+      .uc_er_valid(),
+      .uc_er_ptr(),
+      .uc_er_end(),
+      .uc_er_taken(),
+      .uc_er_target(),
+      .uc_er_cfi(),
+      .f2_valid(1'b0),
+      .f2_ptr('0),
+      .f2_end('0),
+      .f2_taken(1'b0),
+      .f2_target('0),
+      .uw_valid(),
+      .uw_ptr(),
+      .uw_slot_valid(),
+      .uw_slot_off(),
+      .uw_slot_cfi(),
+      .uw_slot_rvc(),
+      .uw_slot_target(),
+      .uc_delivered(),
+      .dec_delivered(),
+      .m_uop_valid(m_uop_valid),
+      .m_uop_ready(m_uop_ready),
+      .m_uop_data(m_uop_data),
+      .events(events)
+  );
+
+  // a micro-op as rename must see it
+  typedef struct {
+    logic [VA_W-1:0] pc;
+    logic [PTR_W-1:0] ptr;
+    logic [7:0] op;
+    logic [5:0] rd;
+    logic [31:0] imm;
+    bit rvc;
+    bit taken;
+  } expect_t;
+
+  // an instruction of a block
+  typedef struct {
+    int parcel;
+    logic [31:0] bits;
+    bit wide;
+    expect_t uop;
+  } insn_t;
+
+  typedef struct {
+    logic [VA_W-1:0] start;
+    logic [PTR_W-1:0] ptr;
+    int end_parcel;
+    bit taken;
+    logic [VA_W-1:0] target;
+    insn_t insns[$];
+  } block_t;
+
+  expect_t expected[$];
+  int errors = 0;
+  int renamed = 0;
+  logic [PTR_W-1:0] next_ptr = '0;
+
+  task automatic fail_check(input string what);
+    errors++;
+    $display("FAIL %0t: %s", $time, what);
+  endtask
+
+  function automatic logic [VA_W-1:0] window_of(input logic [VA_W-1:0] va);
+    return {va[VA_W-1:`HF_WIN_OFF_W], {`HF_WIN_OFF_W{1'b0}}};
+  endfunction
+
+  function automatic logic [PTR_W-1:0] ptr_after(input logic [PTR_W-1:0] ptr);
+    return ptr[PTR_W-2:0] == `HF_FTQ_DEPTH - 1 ? {~ptr[PTR_W-1], {(PTR_W - 1) {1'b0}}} : ptr + 1'b1;
+  endfunction
+
+  // instruction encoders
+  function automatic insn_t addi(input logic [VA_W-1:0] pc, input int rd, input int imm);
+    insn_t i;
+    i.parcel = int'(pc[OFF_W:1]);
+    i.bits = {imm[11:0], 5'd0, 3'd0, rd[4:0], 7'b0010011};
+    i.wide = 1'b1;
+    i.uop = '{pc, '0, `HF_OP_ADDI, rd[5:0], 32'(signed'(imm[11:0])), 1'b0, 1'b0};
+    return i;
+  endfunction
+
+  function automatic insn_t c_addi(input logic [VA_W-1:0] pc, input int rd, input int imm);
+    insn_t i;
+    i.parcel = int'(pc[OFF_W:1]);
+    i.bits = {16'h0, 3'b000, imm[5], rd[4:0], imm[4:0], 2'b01};
+    i.wide = 1'b0;
+    i.uop = '{pc, '0, `HF_OP_ADDI, rd[5:0], 32'(signed'(imm[5:0])), 1'b1, 1'b0};
+    return i;
+  endfunction
+
+  function automatic insn_t bne_back(input logic [VA_W-1:0] pc, input logic [VA_W-1:0] target);
+    insn_t i;
+    int imm;
+    imm = int'(target) - int'(pc);
+    i.parcel = int'(pc[OFF_W:1]);
+    i.bits = {imm[12], imm[10:5], 5'd2, 5'd1, 3'b001, imm[4:1], imm[11], 7'b1100011};
+    i.wide = 1'b1;
+    i.uop = '{pc, '0, `HF_OP_BNE, 6'd0, 32'(imm), 1'b0, 1'b0};
+    return i;
+  endfunction
+
+  // jalr x0, 0(x5)
+  function automatic insn_t jump_reg(input logic [VA_W-1:0] pc);
+    insn_t i;
+    i.parcel = int'(pc[OFF_W:1]);
+    i.bits = {12'd0, 5'd5, 3'd0, 5'd0, 7'b1100111};
+    i.wide = 1'b1;
+    i.uop = '{pc, '0, `HF_OP_JALR, 6'd0, 32'd0, 1'b0, 1'b0};
+    return i;
+  endfunction
+
+  // micro-ops of a block up to an end, with its pointer and the exit flag
+  function automatic void expect_block(input block_t b, input int end_parcel, input bit taken);
+    foreach (b.insns[n]) begin
+      expect_t u;
+      int last;
+      last = b.insns[n].parcel + (b.insns[n].wide ? 1 : 0);
+      if (b.insns[n].parcel > end_parcel) continue;
+      u = b.insns[n].uop;
+      u.ptr = b.ptr;
+      u.taken = taken && last == end_parcel;
+      expected.push_back(u);
+    end
+  endfunction
+
+  // predecode record of a block, handed to the instruction buffer
+  task automatic predecode(input block_t b);
+    logic [15:0] parcel[PARCELS+1];
+    int rank;
+    foreach (parcel[p]) parcel[p] = 16'h0;
+    pd_start = '0;
+    foreach (b.insns[n]) begin
+      parcel[b.insns[n].parcel] = b.insns[n].bits[15:0];
+      if (b.insns[n].wide) parcel[b.insns[n].parcel+1] = b.insns[n].bits[31:16];
+      pd_start[b.insns[n].parcel] = 1'b1;
+    end
+    rank = 0;
+    for (int p = 0; p < PARCELS; p++) begin
+      pd_insn[32*p+:32] = {parcel[p+1], parcel[p]};
+      pd_rank[OFF_W*p+:OFF_W] = rank[OFF_W-1:0];
+      if (pd_start[p]) rank++;
+    end
+    pd_ptr = b.ptr;
+    pd_pc = b.start;
+    pd_end = b.end_parcel[OFF_W-1:0];
+    pd_taken = b.taken;
+    pd_valid = 1'b1;
+    do @(posedge clk); while (!pd_ready);
+    #1 pd_valid = 1'b0;
+  endtask
+
+  // rename takes what is shown, under random back-pressure when asked
+  bit stall_rename = 1'b0;
+
+  always @(negedge clk) begin
+    m_uop_ready <= !stall_rename || ($urandom_range(0, 3) != 0);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && m_uop_ready) begin
+      for (int k = 0; k < LANES; k++) begin
+        if (m_uop_valid[k]) begin
+          logic [UOP_W-1:0] u;
+          expect_t want;
+          u = m_uop_data[UOP_W*k+:UOP_W];
+          renamed++;
+          if (expected.size() == 0) begin
+            fail_check($sformatf("unexpected micro-op at pc %h", u[`HF_UOP_PC_LSB+:VA_W]));
+          end else begin
+            want = expected.pop_front();
+            if (u[`HF_UOP_PC_LSB+:VA_W] != want.pc || u[`HF_UOP_FTQ_LSB+:PTR_W] != want.ptr ||
+                u[`HF_UOP_OP_LSB+:8] != want.op || u[`HF_UOP_RD_LSB+:6] != want.rd ||
+                u[`HF_UOP_IMM_LSB+:32] != want.imm || u[`HF_UOP_RVC] != want.rvc ||
+                u[`HF_UOP_PRED_TAKEN] != want.taken || u[`HF_UOP_XCPT]) begin
+              fail_check($sformatf(
+                         "lane %0d: pc %h ptr %h op %0d rd %0d imm %h rvc %0d taken %0d, want pc %h ptr %h op %0d rd %0d imm %h rvc %0d taken %0d",
+                         k, u[`HF_UOP_PC_LSB+:VA_W], u[`HF_UOP_FTQ_LSB+:PTR_W],
+                         u[`HF_UOP_OP_LSB+:8], u[`HF_UOP_RD_LSB+:6], u[`HF_UOP_IMM_LSB+:32],
+                         u[`HF_UOP_RVC], u[`HF_UOP_PRED_TAKEN], want.pc, want.ptr, want.op,
+                         want.rd, want.imm, want.rvc, want.taken));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // event pulses
+  int hits = 0;
+  int captures = 0;
+  int discards = 0;
+  int end_mismatch = 0;
+  int end_redirect = 0;
+  int end_flush = 0;
+  int end_discard = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      hits += int'(events[`HF_EVD_UC_HIT]);
+      captures += int'(events[`HF_EVD_UC_FILL]);
+      discards += int'(events[`HF_EVD_UC_INVAL]);
+      end_mismatch += int'(events[`HF_EVD_LB_END_MISMATCH]);
+      end_redirect += int'(events[`HF_EVD_LB_END_REDIRECT]);
+      end_flush += int'(events[`HF_EVD_LB_END_FLUSH]);
+      end_discard += int'(events[`HF_EVD_LB_END_DISCARD]);
+    end
+  end
+
+  task automatic drain();
+    int wait_cycles;
+    wait_cycles = 0;
+    while ((expected.size() != 0 || |m_uop_valid) && wait_cycles < 2000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    #1;
+    if (expected.size() != 0) fail_check($sformatf("%0d micro-ops never reached rename", expected.size()));
+    repeat (4) @(posedge clk);
+    #1;
+  endtask
+
+  // a block of random 16- and 32-bit additions from a start parcel to the window end
+  int rd_next = 1;
+
+  function automatic block_t random_block(input logic [VA_W-1:0] start);
+    block_t b;
+    int p;
+    b.start = start;
+    b.end_parcel = PARCELS - 1;
+    b.taken = 1'b0;
+    b.target = '0;
+    p = int'(start[OFF_W:1]);
+    while (p < PARCELS) begin
+      logic [VA_W-1:0] pc;
+      pc = window_of(start) + VA_W'(2 * p);
+      rd_next = rd_next % 31 + 1;
+      if (p < PARCELS - 1 && $urandom_range(0, 1) == 1) begin
+        b.insns.push_back(addi(pc, rd_next, $urandom_range(0, 2047)));
+        p += 2;
+      end else begin
+        b.insns.push_back(c_addi(pc, rd_next, $urandom_range(1, 31)));
+        p += 1;
+      end
+    end
+    return b;
+  endfunction
+
+  task automatic decode_block(inout block_t b);
+    b.ptr = next_ptr;
+    next_ptr = ptr_after(next_ptr);
+    expect_block(b, b.end_parcel, b.taken);
+    predecode(b);
+  endtask
+
+  // Loop body: A at 0x4000 ends with jalr x0 at parcel 6 taken to B, B at 0x4010 ends
+  // with a bne at parcel 2 back to A. A's target is known only from its record.
+  localparam logic [VA_W-1:0] HEAD = 48'h4000;
+  localparam logic [VA_W-1:0] SECOND = 48'h4010;
+  block_t block_a;
+  block_t block_b;
+
+  task automatic build_loop();
+    block_a.start = HEAD;
+    block_a.end_parcel = 7;
+    block_a.taken = 1'b1;
+    block_a.target = SECOND;
+    block_a.insns.delete();
+    block_a.insns.push_back(addi(HEAD, 10, 100));
+    block_a.insns.push_back(c_addi(HEAD + 4, 11, 5));
+    block_a.insns.push_back(c_addi(HEAD + 6, 12, 6));
+    block_a.insns.push_back(addi(HEAD + 8, 13, 101));
+    block_a.insns.push_back(jump_reg(HEAD + 12));
+    block_b.start = SECOND;
+    block_b.end_parcel = 3;
+    block_b.taken = 1'b1;
+    block_b.target = HEAD;
+    block_b.insns.delete();
+    block_b.insns.push_back(c_addi(SECOND, 14, 7));
+    block_b.insns.push_back(c_addi(SECOND + 2, 15, 8));
+    block_b.insns.push_back(bne_back(SECOND + 4, HEAD));
+  endtask
+
+  // One block from the loop buffer: IF0 lookup and issue, IF1 read, IF2 take with the
+  // FTQ's final end, direction and target, then the delivery stage's answer.
+  task automatic supply(input block_t b, input int record, input bit want_hit,
+                        input int final_end, input bit final_taken,
+                        input logic [VA_W-1:0] final_target, input bit want_pop);
+    logic [PTR_W-1:0] ptr;
+    int wait_cycles;
+    ptr = next_ptr;
+    next_ptr = ptr_after(next_ptr);
+    uc_lk_va = b.start;
+    uc_lk_end = b.end_parcel[OFF_W-1:0];
+    uc_lk_taken = b.taken;
+    uc_lk_target = b.target;
+    uc_lk_ptr = ptr;
+    #1;
+    if (uc_lk_hit != want_hit) fail_check($sformatf("lookup %h: hit %0d", b.start, uc_lk_hit));
+    if (uc_lk_hit && uc_lk_way != record[WAY_W-1:0]) begin
+      fail_check($sformatf("lookup %h: record %0d, want %0d", b.start, uc_lk_way, record));
+    end
+    if (uc_lk_pair) fail_check("pair lookup in build E");
+    if (!uc_lk_hit) begin
+      // fetch issues the block to the icache, which ends supply
+      uc_lk_issue = 1'b1;
+      @(posedge clk);
+      #1 uc_lk_issue = 1'b0;
+      b.ptr = ptr;
+      expect_block(b, b.end_parcel, b.taken);
+      predecode(b);
+      return;
+    end
+    uc_rd_way = uc_lk_way;
+    uc_lk_issue = 1'b1;
+    uc_lk_issue_lb = 1'b1;
+    @(posedge clk);
+    #1 uc_lk_issue = 1'b0;
+    uc_lk_issue_lb = 1'b0;
+    uc_rd_valid = 1'b1;
+    @(posedge clk);
+    #1 uc_rd_valid = 1'b0;
+    if (!uc_cmp_ok) fail_check($sformatf("record %0d not usable at IF2", record));
+    uc_take = 1'b1;
+    uc_take_ptr = ptr;
+    uc_if2_va = b.start;
+    uc_take_end = b.end_parcel[OFF_W-1:0];
+    ue_final = 1'b1;
+    ue_end = final_end[OFF_W-1:0];
+    ue_taken = final_taken;
+    ue_target = final_target;
+    @(posedge clk);
+    #1 uc_take = 1'b0;
+    ue_final = 1'b0;
+    wait_cycles = 0;
+    while (!uc_pop && !uc_fail && wait_cycles < 50) begin
+      @(posedge clk);
+      #1 wait_cycles++;
+    end
+    if (want_pop && !uc_pop) fail_check($sformatf("block %h from record %0d not delivered", b.start, record));
+    if (!want_pop && !uc_fail) fail_check($sformatf("block %h from record %0d not failed", b.start, record));
+    if (uc_pop) begin
+      b.ptr = ptr;
+      expect_block(b, final_end, final_taken);
+    end
+    @(posedge clk);
+    #1;
+  endtask
+
+  initial begin
+    block_t b;
+    logic [VA_W-1:0] va;
+    int fails_before;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    #1;
+
+    // decode path: straight-line windows, some starting inside the window
+    stall_rename = 1'b1;
+    va = 48'h2000;
+    for (int n = 0; n < 200; n++) begin
+      if ($urandom_range(0, 4) == 0) va = window_of(va) + VA_W'(2 * $urandom_range(0, PARCELS - 1));
+      b = random_block(va);
+      decode_block(b);
+      va = window_of(va) + `HF_WIN_BYTES;
+    end
+    drain();
+    stall_rename = 1'b0;
+    $display("decode path: %0d micro-ops renamed", renamed);
+
+    // capture: the trigger B, then A and B through the decoders
+    build_loop();
+    decode_block(block_b);
+    decode_block(block_a);
+    decode_block(block_b);
+    drain();
+    if (captures != 1) fail_check($sformatf("%0d captures after the loop, want 1", captures));
+
+    // supply of two iterations, with the final facts the records hold
+    for (int n = 0; n < 2; n++) begin
+      supply(block_a, 0, 1, 7, 1, SECOND, 1);
+      supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    end
+    drain();
+    if (hits != 4) fail_check($sformatf("%0d blocks supplied, want 4", hits));
+
+    // record check: target, direction and end that the line checks accept
+    fails_before = end_mismatch;
+    supply(block_a, 0, 1, 7, 1, 48'h5000, 0);
+    supply(block_a, 0, 1, 7, 0, 48'h0, 0);
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    supply(block_b, 1, 1, 1, 0, 48'h0, 0);
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    drain();
+    if (end_mismatch - fails_before != 3) begin
+      fail_check($sformatf("%0d ends of supply by mismatch, want 3", end_mismatch - fails_before));
+    end
+
+    // ends of supply by predictor flush and by redirect, then a discard
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    #1 pred_flush = 1'b1;
+    @(posedge clk);
+    #1 pred_flush = 1'b0;
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    rd_valid = 1'b1;
+    rd_keep = 1'b1;
+    rd_ptr = next_ptr - 1'b1;
+    @(posedge clk);
+    #1 rd_valid = 1'b0;
+    rd_keep = 1'b0;
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    uc_inv_all = 1'b1;
+    @(posedge clk);
+    #1 uc_inv_all = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    supply(block_a, 0, 0, 7, 1, SECOND, 1);
+    drain();
+    if (end_flush != 1) fail_check($sformatf("%0d ends of supply by flush, want 1", end_flush));
+    if (end_redirect != 1) fail_check($sformatf("%0d ends of supply by redirect, want 1", end_redirect));
+    if (end_discard != 1) fail_check($sformatf("%0d ends of supply by discard, want 1", end_discard));
+    if (discards != 1) fail_check($sformatf("%0d bodies discarded, want 1", discards));
+
+    $display("tb_uopc_e: %0d micro-ops renamed, %0d blocks supplied, %0d captures",
+             renamed, hits, captures);
+    if (errors == 0) $display("PASS tb_uopc_e");
+    else $display("FAIL tb_uopc_e: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("FAIL tb_uopc_e: watchdog after %0d cycles", WATCHDOG);
+    $fatal(1);
+  end
+
+endmodule
+
+module uopc_e_bind;
+  bind hf_uopc hf_uopc_checker u_uopc_checker (.*);
+  bind hf_uopc_queue hf_uopc_queue_checker u_queue_checker (.*);
+endmodule
