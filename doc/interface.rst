@@ -494,9 +494,9 @@ n    Counted event in build E
 A predictor flush request ends loop-buffer supply in the cycle after the
 CMD[0] write or the ``context_switch`` pulse that raises it. The flush
 redirect that the request waits for ends supply as any redirect does. The
-loop buffer reports each of its events
-one cycle after the cycle it describes, so counters 16, 17 and 24 to 27 count
-it one cycle later than the other counters count theirs.
+loop buffer reports each of its events one cycle after the cycle it
+describes, so counters 16, 17 and 24 to 27 count them one cycle later than
+the other counters count theirs.
 
 Block prediction
 ----------------
