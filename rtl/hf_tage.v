@@ -105,6 +105,8 @@ module hf_tage (
     end
   endfunction
 
+  localparam META_TABLES_END = meta_table_lsb(TABLES);
+
   function [1:0] two_bit_step(input [1:0] value, input up);
     begin
       if (up) begin
@@ -235,6 +237,9 @@ module hf_tage (
 
       // F2 metadata fields of this table
       assign resp_meta[META_LSB+META_TABLE_IDX+:IDX_W] = f2_idx_reg[IDX_W*t+:IDX_W];
+      if (IDX_W < META_TABLE_TAG) begin : g_idx_pad
+        assign resp_meta[META_LSB+IDX_W+:META_TABLE_TAG-IDX_W] = {(META_TABLE_TAG - IDX_W) {1'b0}};
+      end
       assign resp_meta[META_LSB+META_TABLE_TAG+:TAG_W] = f2_tag_reg[TAG_MAX*t+:TAG_W];
       assign resp_meta[META_ROW+:ROW_BITS] = f2_row_reg[ROW_MAX*t+:ROW_BITS];
 
@@ -514,6 +519,12 @@ module hf_tage (
   endgenerate
   assign resp_meta[META_BIM_IDX+:BIM_W] = f2_bim_idx_reg;
   assign resp_meta[META_BIM_ROW+:4] = f2_bim_row_reg;
+  generate
+    if (META_TABLES_END < META_NEW) begin : g_table_meta_pad
+      assign resp_meta[META_TABLES_END+:META_NEW-META_TABLES_END] =
+          {(META_NEW - META_TABLES_END) {1'b0}};
+    end
+  endgenerate
   assign resp_meta[META_NEW+:SLOTS] = f2_prov_new_reg;
   assign resp_meta[META_ALT_USED+:SLOTS] = f2_alt_used_reg;
   assign resp_meta[META_SC+:SC_META_W] = sc_meta;

@@ -2,7 +2,11 @@
 
 module tb_hf_tage;
 
-  localparam TABLES = 8;
+  localparam TABLES = `HF_TAGE_TABLES;
+  localparam IDX_W = `HF_TAGE_ROW_W;
+  localparam ROWS = `HF_TAGE_ROWS;
+  localparam TAG_MAX = `HF_TAGE_TAG_MAX;
+  localparam WIN_W = `HF_WIN_OFF_W;
   localparam META_W = `HF_TAGE_META_W;
   localparam CYCLES = 40000;
   localparam WATCHDOG = 60000;
@@ -16,9 +20,15 @@ module tb_hf_tage;
   localparam META_NEW = 438;
   localparam META_ALT_USED = 440;
 
+`ifdef HF_BUILD_E
+  int table_len[TABLES] = '{4, 13, 40, 128};
+  int tag_w[TABLES] = '{8, 9, 10, 11};
+`else
   int table_len[TABLES] = '{4, 8, 17, 35, 72, 150, 310, 640};
   int tag_w[TABLES] = '{8, 9, 9, 10, 11, 11, 12, 13};
-  int meta_lsb[TABLES] = '{37, 80, 126, 172, 221, 273, 325, 380};
+`endif
+  // a table's field: 9-bit index, tag, then the two entries of the row read
+  int meta_lsb[TABLES];
 
   bit clk = 0;
   bit rst_n = 0;
@@ -26,9 +36,9 @@ module tb_hf_tage;
   bit [9:0] sweep_idx = 0;
   bit req_valid = 0;
   bit [`HF_VA_W-1:0] req_pc = 0;
-  bit [TABLES*9-1:0] req_fold_idx = 0;
-  bit [TABLES*13-1:0] req_fold_tag1 = 0;
-  bit [TABLES*13-1:0] req_fold_tag2 = 0;
+  bit [TABLES*IDX_W-1:0] req_fold_idx = 0;
+  bit [TABLES*TAG_MAX-1:0] req_fold_tag1 = 0;
+  bit [TABLES*TAG_MAX-1:0] req_fold_tag2 = 0;
   bit [15:0] req_phist = 0;
   wire hold;
   wire [1:0] resp_taken;
@@ -43,7 +53,7 @@ module tb_hf_tage;
   bit f2_keep = 0;
   bit [`HF_FTQ_PTR_W-1:0] f2_ptr = 0;
   bit [1:0] f2_hist_mask = 0;
-  bit [7:0] f2_slot_off = 0;
+  bit [`HF_BTB_SLOTS*`HF_OFF_W-1:0] f2_slot_off = 0;
   bit rep_valid = 0;
   bit rep_clear = 0;
   bit [`HF_FTQ_PTR_W-1:0] rep_ptr = 0;
@@ -55,9 +65,9 @@ module tb_hf_tage;
   always #5 clk = ~clk;
 
   // reference state
-  bit [12:0] ref_tag[TABLES][512][2];
-  bit [2:0] ref_ctr[TABLES][512][2];
-  bit [1:0] ref_u[TABLES][512][2];
+  bit [TAG_MAX-1:0] ref_tag[TABLES][ROWS][2];
+  bit [2:0] ref_ctr[TABLES][ROWS][2];
+  bit [1:0] ref_u[TABLES][ROWS][2];
   bit [1:0] ref_bim[4096][2];
   int ref_fail;
   int ref_use_alt;
@@ -72,9 +82,9 @@ module tb_hf_tage;
 
   // stimulus pools, so that tags hit
   bit [`HF_VA_W-1:0] pc_pool[32];
-  bit [TABLES*9-1:0] fidx_pool[8];
-  bit [TABLES*13-1:0] ftag1_pool[8];
-  bit [TABLES*13-1:0] ftag2_pool[8];
+  bit [TABLES*IDX_W-1:0] fidx_pool[8];
+  bit [TABLES*TAG_MAX-1:0] ftag1_pool[8];
+  bit [TABLES*TAG_MAX-1:0] ftag2_pool[8];
   bit [15:0] phist_pool[8];
 
   int errors = 0;
@@ -85,25 +95,25 @@ module tb_hf_tage;
     if (errors < 20) $display("ERROR @%0t: %s", $time, what);
   endtask
 
-  function automatic bit [META_W-1:0] predict(bit [`HF_VA_W-1:0] pc, bit [TABLES*9-1:0] fidx,
-                                              bit [TABLES*13-1:0] ft1, bit [TABLES*13-1:0] ft2,
-                                              bit [15:0] ph);
+  function automatic bit [META_W-1:0] predict(bit [`HF_VA_W-1:0] pc, bit [TABLES*IDX_W-1:0] fidx,
+                                              bit [TABLES*TAG_MAX-1:0] ft1,
+                                              bit [TABLES*TAG_MAX-1:0] ft2, bit [15:0] ph);
     bit [META_W-1:0] meta = '0;
-    bit [42:0] b = pc[47:5];
-    bit [8:0] idx[TABLES];
-    bit [12:0] tag[TABLES];
+    bit [43:0] b = 44'(pc >> WIN_W);
+    bit [IDX_W-1:0] idx[TABLES];
+    bit [TAG_MAX-1:0] tag[TABLES];
     bit [11:0] bidx = b[11:0];
     meta[0] = 1;
     for (int t = 0; t < TABLES; t++) begin
       bit [15:0] p = ph;
-      bit [8:0] p9;
-      bit [12:0] mask = (13'h1 << tag_w[t]) - 1;
+      bit [IDX_W-1:0] pfold;
+      bit [TAG_MAX-1:0] mask = (TAG_MAX'(1) << tag_w[t]) - 1;
       int lsb = meta_lsb[t];
       if (table_len[t] < 16) p = ph & ((16'h1 << table_len[t]) - 1);
-      p9 = p[8:0] ^ {2'b0, p[15:9]};
-      idx[t] = b[8:0] ^ b[17:9] ^ fidx[9*t+:9] ^ p9;
-      tag[t] = (13'(b[12:0]) ^ ft1[13*t+:13] ^ (ft2[13*t+:13] << 1)) & mask;
-      meta[lsb+:9] = idx[t];
+      pfold = IDX_W'(p) ^ IDX_W'(p >> IDX_W);
+      idx[t] = IDX_W'(b) ^ IDX_W'(b >> IDX_W) ^ fidx[IDX_W*t+:IDX_W] ^ pfold;
+      tag[t] = (TAG_MAX'(b) ^ ft1[TAG_MAX*t+:TAG_MAX] ^ (ft2[TAG_MAX*t+:TAG_MAX] << 1)) & mask;
+      meta[lsb+:9] = 9'(idx[t]);
       for (int k = 0; k < tag_w[t]; k++) meta[lsb+9+k] = tag[t][k];
       for (int s = 0; s < 2; s++) begin
         int e = lsb + 9 + tag_w[t] + s * (tag_w[t] + 5);
@@ -154,7 +164,7 @@ module tb_hf_tage;
 
   // training rules, applied in the cycle the update is accepted
   function automatic void train(bit [1:0] mask, bit [1:0] taken, bit [META_W-1:0] meta);
-    bit [12:0] ntag[TABLES][2];
+    bit [TAG_MAX-1:0] ntag[TABLES][2];
     bit [2:0] nctr[TABLES][2];
     bit [1:0] nu[TABLES][2];
     bit touch[TABLES];
@@ -165,7 +175,7 @@ module tb_hf_tage;
     if (!meta[0]) return;
     // old rows: the latest recent write of the row, else the values read at prediction
     for (int t = 0; t < TABLES; t++) begin
-      bit [8:0] ridx = meta[meta_lsb[t]+:9];
+      bit [IDX_W-1:0] ridx = meta[meta_lsb[t]+:IDX_W];
       bit live = fwd(t, ridx);
       forwards += live;
       touch[t] = 0;
@@ -208,7 +218,7 @@ module tb_hf_tage;
         if (o && nbim[s] != 3) nbim[s]++;
         if (!o && nbim[s] != 0) nbim[s]--;
       end
-      if (dir != o && !(prov_hit && prov == 7)) begin
+      if (dir != o && !(prov_hit && prov == TABLES - 1)) begin
         int first = prov_hit ? prov + 1 : 0;
         int pick = -1;
         for (int t = first; t < TABLES; t++) begin
@@ -238,7 +248,7 @@ module tb_hf_tage;
       end
     end
     for (int t = 0; t < TABLES; t++) begin
-      bit [8:0] idx = meta[meta_lsb[t]+:9];
+      bit [IDX_W-1:0] idx = meta[meta_lsb[t]+:IDX_W];
       if (!touch[t]) continue;
       wrote(t, idx);
       for (int s = 0; s < 2; s++) begin
@@ -255,7 +265,7 @@ module tb_hf_tage;
     if (do_decay) begin
       decays++;
       for (int t = 0; t < TABLES; t++)
-      for (int r = 0; r < 512; r++)
+      for (int r = 0; r < ROWS; r++)
       for (int s = 0; s < 2; s++) ref_u[t][r][s][ref_decay_low?0 : 1] = 0;
       ref_decay_low = !ref_decay_low;
     end
@@ -286,17 +296,20 @@ module tb_hf_tage;
 
   initial begin
     void'($urandom(32'd7));
+    meta_lsb[0] = 37;
+    for (int t = 1; t < TABLES; t++) meta_lsb[t] = meta_lsb[t-1] + 9 + 3 * tag_w[t-1] + 10;
     for (int i = 0; i < 32; i++) pc_pool[i] = 48'({$urandom, $urandom}) & 48'hffff_ffff_fffe;
     for (int i = 0; i < 8; i++) begin
       for (int t = 0; t < TABLES; t++) begin
-        fidx_pool[i][9*t+:9] = 9'($urandom);
-        ftag1_pool[i][13*t+:13] = 13'($urandom) & ((13'h1 << tag_w[t]) - 1);
-        ftag2_pool[i][13*t+:13] = 13'($urandom) & ((13'h1 << (tag_w[t] - 1)) - 1);
+        fidx_pool[i][IDX_W*t+:IDX_W] = IDX_W'($urandom);
+        ftag1_pool[i][TAG_MAX*t+:TAG_MAX] = TAG_MAX'($urandom) & ((TAG_MAX'(1) << tag_w[t]) - 1);
+        ftag2_pool[i][TAG_MAX*t+:TAG_MAX] =
+            TAG_MAX'($urandom) & ((TAG_MAX'(1) << (tag_w[t] - 1)) - 1);
       end
       phist_pool[i] = 16'($urandom);
     end
     for (int t = 0; t < TABLES; t++)
-    for (int r = 0; r < 512; r++)
+    for (int r = 0; r < ROWS; r++)
     for (int s = 0; s < 2; s++) begin
       ref_tag[t][r][s] = 0;
       ref_ctr[t][r][s] = 3;

@@ -8,19 +8,22 @@ module tb_hf_tage_loop;
   localparam WINDOWS = 6;
   localparam BRANCHES = 3;
   localparam SLOT_META_W = 24;
+  localparam OFF_W = `HF_OFF_W;
+  localparam PARCELS = `HF_PARCELS;
+  localparam WIN_W = `HF_WIN_OFF_W;
 
   bit clk = 0;
   bit rst_n = 0;
   bit sweep_valid = 0;
   bit req_valid = 0;
   bit [`HF_VA_W-1:0] req_pc = 0;
-  bit [7:0] req_slot_off = 0;
+  bit [2*OFF_W-1:0] req_slot_off = 0;
   wire [1:0] resp_hit;
   wire [1:0] resp_used;
   wire [1:0] resp_taken;
   wire [META_W-1:0] resp_meta;
-  wire [15:0] resp_off_used;
-  wire [15:0] resp_off_taken;
+  wire [PARCELS-1:0] resp_off_used;
+  wire [PARCELS-1:0] resp_off_taken;
   bit spec_valid = 0;
   bit [`HF_FTQ_PTR_W-1:0] spec_ptr = 0;
   bit [1:0] spec_mask = 0;
@@ -42,10 +45,10 @@ module tb_hf_tage_loop;
   for (genvar k = 0; k < 2; k++) begin : g_offset_check
     a_off_used :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid |-> resp_off_used[req_slot_off[4*k+:4]] == resp_used[k]);
+        req_valid |-> resp_off_used[req_slot_off[OFF_W*k+:OFF_W]] == resp_used[k]);
     a_off_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid |-> resp_off_taken[req_slot_off[4*k+:4]] == resp_taken[k]);
+        req_valid |-> resp_off_taken[req_slot_off[OFF_W*k+:OFF_W]] == resp_taken[k]);
   end
 
   always #5 clk = ~clk;
@@ -99,8 +102,8 @@ module tb_hf_tage_loop;
     if (errors < 20) $display("ERROR @%0t: %s", $time, what);
   endtask
 
-  function automatic bit [15:0] tag_of(bit [`HF_VA_W-1:0] start, bit [3:0] off);
-    bit [`HF_VA_W-1:0] p = {start[`HF_VA_W-1:5], off, 1'b0};
+  function automatic bit [15:0] tag_of(bit [`HF_VA_W-1:0] start, bit [OFF_W-1:0] off);
+    bit [`HF_VA_W-1:0] p = ((start >> WIN_W) << WIN_W) | (`HF_VA_W'(off) << 1);
     return p[16:1] ^ p[32:17];
   endfunction
 
@@ -114,12 +117,12 @@ module tb_hf_tage_loop;
   endfunction
 
   // lookup against the state before the cycle
-  task automatic lookup(bit [`HF_VA_W-1:0] start, bit [7:0] offs, output bit [1:0] hit,
+  task automatic lookup(bit [`HF_VA_W-1:0] start, bit [2*OFF_W-1:0] offs, output bit [1:0] hit,
                         output bit [1:0] use_it, output bit [1:0] dir, output int e_of[2],
                         output bit [META_W-1:0] meta);
     meta = '0;
     for (int k = 0; k < 2; k++) begin
-      bit [15:0] tag = tag_of(start, offs[4*k+:4]);
+      bit [15:0] tag = tag_of(start, offs[OFF_W*k+:OFF_W]);
       hit[k] = 0;
       use_it[k] = 0;
       dir[k] = 0;
@@ -316,12 +319,12 @@ module tb_hf_tage_loop;
 
   // random blocks over a few windows of loop branches
   bit [`HF_VA_W-1:0] window[WINDOWS];
-  bit [3:0] branch_off[WINDOWS][BRANCHES];
+  bit [OFF_W-1:0] branch_off[WINDOWS][BRANCHES];
   int trip_of[WINDOWS][BRANCHES];
   int count_of[WINDOWS][BRANCHES];
 
   task automatic random_block(output int w, output int b0, output int b1, output bit single,
-                              output bit [`HF_VA_W-1:0] start, output bit [7:0] offs);
+                              output bit [`HF_VA_W-1:0] start, output bit [2*OFF_W-1:0] offs);
     w = $urandom_range(0, WINDOWS - 1);
     b0 = $urandom_range(0, BRANCHES - 2);
     b1 = $urandom_range(b0 + 1, BRANCHES - 1);
@@ -332,10 +335,10 @@ module tb_hf_tage_loop;
 
   task automatic random_phase();
     for (int w = 0; w < WINDOWS; w++) begin
-      window[w] = {$urandom, $urandom} & 48'h7fff_ffff_ffe0;
-      branch_off[w][0] = 4'($urandom_range(0, 4));
-      branch_off[w][1] = 4'($urandom_range(5, 9));
-      branch_off[w][2] = 4'($urandom_range(10, 15));
+      window[w] = ({$urandom, $urandom} & 48'h7fff_ffff_ffff) >> WIN_W << WIN_W;
+      branch_off[w][0] = OFF_W'($urandom_range(0, PARCELS / 4));
+      branch_off[w][1] = OFF_W'($urandom_range(PARCELS / 4 + 1, PARCELS / 2 + 1));
+      branch_off[w][2] = OFF_W'($urandom_range(PARCELS / 2 + 2, PARCELS - 1));
       for (int b = 0; b < BRANCHES; b++) begin
         trip_of[w][b]  = $urandom_range(2, 12);
         count_of[w][b] = 0;
@@ -404,7 +407,7 @@ module tb_hf_tage_loop;
     bit [7:0] offs;
     bit [15:0] other_tag;
     random_block(w, b0, b1, single, start, offs);
-    other_tag = $urandom_range(0, 1) ? tag_of(start, offs[3:0]) : 16'($urandom);
+    other_tag = $urandom_range(0, 1) ? tag_of(start, offs[OFF_W-1:0]) : 16'($urandom);
     upd_valid = 1;
     upd_mask = 2'b11;
     upd_taken = 2'($urandom);
@@ -427,14 +430,23 @@ module tb_hf_tage_loop;
     end
   endtask
 
-  // A loop branch L at parcel 9 whose window also holds a forward branch F at parcel 3,
-  // taken at random to parcel 5, and a branch G at parcel 12 that is never taken. L is
-  // slot 1 of the block from parcel 0 and slot 0 of the blocks from parcels 4 and 5.
+  // A loop branch L whose window also holds a forward branch F before it, taken at random
+  // over one parcel, and a branch G after it that is never taken. L is slot 1 of the block
+  // from parcel 0 and slot 0 of the blocks that start after F. In P, F, L and G are at
+  // parcels 3, 9 and 12, in E at parcels 1, 4 and 6.
   localparam LOOP_TRIP = 6;
   localparam OUTER = 40;
-  localparam bit [3:0] OFF_F = 3;
-  localparam bit [3:0] OFF_L = 9;
-  localparam bit [3:0] OFF_G = 12;
+`ifdef HF_BUILD_E
+  localparam bit [OFF_W-1:0] OFF_F = 1;
+  localparam bit [OFF_W-1:0] OFF_L = 4;
+  localparam bit [OFF_W-1:0] OFF_G = 6;
+`else
+  localparam bit [OFF_W-1:0] OFF_F = 3;
+  localparam bit [OFF_W-1:0] OFF_L = 9;
+  localparam bit [OFF_W-1:0] OFF_G = 12;
+`endif
+  localparam int AFTER_F = OFF_F + 1;
+  localparam int AFTER_L = OFF_L + 1;
 
   typedef struct {
     bit [6:0] ptr;
@@ -450,7 +462,7 @@ module tb_hf_tage_loop;
   int loop_entries_max = 0;
 
   task automatic directed_phase();
-    bit [`HF_VA_W-1:0] win = 48'h0000_8123_4560;
+    bit [`HF_VA_W-1:0] win = 48'h0000_8123_4560 >> WIN_W << WIN_W;
     bit [15:0] tag_l = tag_of(win, OFF_L);
     bit [6:0] ptr = 0;
     int parcel = 0;
@@ -464,7 +476,7 @@ module tb_hf_tage_loop;
 
     reset_all();
     while (outer < OUTER || commits.size() != 0) begin
-      bit [3:0] offs[2];
+      bit [OFF_W-1:0] offs[2];
       bit [1:0] is_br;
       bit [1:0] actual;
       bit [1:0] tage_sc;
@@ -505,7 +517,7 @@ module tb_hf_tage_loop;
             actual[1] = iteration < LOOP_TRIP;
             tage_sc = {1'b1, 1'($urandom)};
           end
-          4, 5: begin
+          AFTER_F, AFTER_F + 1: begin
             offs = '{OFF_L, OFF_G};
             is_br = 2'b11;
             actual = {1'b0, iteration < LOOP_TRIP};
@@ -519,7 +531,7 @@ module tb_hf_tage_loop;
           end
         endcase
         req_valid = 1;
-        req_pc = win | {parcel[3:0], 1'b0};
+        req_pc = win | (`HF_VA_W'(parcel) << 1);
         req_slot_off = {offs[1], offs[0]};
         expect_lookup();
         #1;
@@ -553,14 +565,14 @@ module tb_hf_tage_loop;
 
         // next block on the actual path; a block that ends at L not taken is followed by
         // the block of G, and one that runs past G by the next outer iteration
-        loop_slot = parcel == 0 ? 1 : (parcel == 10 ? -1 : 0);
+        loop_slot = parcel == 0 ? 1 : (parcel == AFTER_L ? -1 : 0);
         if (parcel == 0 && exit_slot == 0) begin
-          parcel = actual[0] ? 5 : 4;
+          parcel = actual[0] ? AFTER_F + 1 : AFTER_F;
         end else if (loop_slot >= 0 && actual[loop_slot]) begin
           parcel = 0;
           iteration++;
         end else if (loop_slot >= 0 && (parcel == 0 || exit_slot == loop_slot)) begin
-          parcel = 10;
+          parcel = AFTER_L;
         end else begin
           parcel = 0;
           iteration = 0;

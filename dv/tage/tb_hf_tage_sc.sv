@@ -4,6 +4,7 @@ module tb_hf_tage_sc;
 
   localparam CYCLES = 30000;
   localparam META_W = `HF_SC_META_W;
+  localparam FOLD_W = `HF_TAGE_ROW_W;
 
   bit clk = 0;
   bit rst_n = 0;
@@ -11,7 +12,7 @@ module tb_hf_tage_sc;
   bit [9:0] sweep_idx = 0;
   bit req_valid = 0;
   bit [`HF_VA_W-1:0] req_pc = 0;
-  bit [26:0] req_fold = 0;
+  bit [3*FOLD_W-1:0] req_fold = 0;
   wire [35:0] resp_sum;
   wire [3:0] resp_flip;
   wire [META_W-1:0] resp_meta;
@@ -36,7 +37,7 @@ module tb_hf_tage_sc;
   int forwarded = 0;
 
   bit [`HF_VA_W-1:0] pc_pool[16];
-  bit [26:0] fold_pool[4];
+  bit [3*FOLD_W-1:0] fold_pool[4];
   bit bias[16];
 
   int errors = 0;
@@ -49,13 +50,13 @@ module tb_hf_tage_sc;
     if (errors < 20) $display("ERROR @%0t: %s", $time, what);
   endtask
 
-  function automatic bit [6:0] row_of(bit [`HF_VA_W-1:0] pc, bit [26:0] fold, int j);
-    bit [42:0] b = pc[47:5];
+  function automatic bit [6:0] row_of(bit [`HF_VA_W-1:0] pc, bit [3*FOLD_W-1:0] fold, int j);
+    bit [43:0] b = 44'(pc >> `HF_WIN_OFF_W);
     bit [6:0] r = b[6:0] ^ b[13:7];
-    bit [8:0] f;
+    bit [FOLD_W-1:0] f;
     if (j == 0) return r;
-    f = fold[9*(j-1)+:9];
-    return r ^ f[6:0] ^ {5'b0, f[8:7]};
+    f = fold[FOLD_W*(j-1)+:FOLD_W];
+    return r ^ f[6:0] ^ 7'(f >> 7);
   endfunction
 
   function automatic int sum_of(bit signed [5:0] c[4]);
@@ -72,7 +73,7 @@ module tb_hf_tage_sc;
   bit [META_W-1:0] pending[$];
   int pending_slot[$];
 
-  task automatic predict(bit [`HF_VA_W-1:0] pc, bit [26:0] fold);
+  task automatic predict(bit [`HF_VA_W-1:0] pc, bit [3*FOLD_W-1:0] fold);
     bit [META_W-1:0] meta = '0;
     bit [35:0] sums;
     bit [3:0] flip;
@@ -168,7 +169,7 @@ module tb_hf_tage_sc;
       pc_pool[i] = {$urandom, $urandom} & 48'hffff_ffff_ffe0;
       bias[i] = $urandom_range(0, 1);
     end
-    foreach (fold_pool[i]) fold_pool[i] = 27'($urandom);
+    foreach (fold_pool[i]) fold_pool[i] = (3 * FOLD_W)'($urandom);
     foreach (ctr[j, r, o, k]) ctr[j][r][o][k] = 0;
     theta = 32;
     tc = 0;

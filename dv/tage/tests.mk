@@ -49,3 +49,39 @@ test-pred-units: $(TAGE_BUILD)/sc/tb $(TAGE_BUILD)/loop/tb $(TAGE_BUILD)/ittage/
 	grep -q '^PASS' $(TAGE_BUILD)/ittage/run.log
 
 TESTS += test-pred-units
+
+# the same testbenches on the tables and corrector of build E
+TAGE_E_BUILD := $(BUILD)/tage_e
+
+.PHONY: test-tage-smoke-e
+test-tage-smoke-e: $(TAGE_E_BUILD)/Vtb_hf_tage
+	$(TAGE_E_BUILD)/Vtb_hf_tage +verilator+rand+reset+2 +verilator+seed+1
+
+$(TAGE_E_BUILD)/Vtb_hf_tage: $(TAGE_RTL) dv/tage/hf_tage_checker.sv dv/tage/tb_hf_tage.sv rtl/include/hf_defs.vh
+	mkdir -p $(TAGE_E_BUILD)
+	$(VERILATOR) $(UNIT_VFLAGS) $(TAGE_VFLAGS) +define+HF_BUILD_E --Mdir $(TAGE_E_BUILD) \
+		--top-module tb_hf_tage -o Vtb_hf_tage $(TAGE_RTL) dv/tage/hf_tage_checker.sv dv/tage/tb_hf_tage.sv
+
+$(TAGE_E_BUILD)/sc/tb: $(SC_RTL) dv/tage/tb_hf_tage_sc.sv rtl/include/hf_defs.vh
+	mkdir -p $(@D)
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_UNIT_VFLAGS) +define+HF_BUILD_E --Mdir $(@D) \
+		--top-module tb_hf_tage_sc -o tb $(SC_RTL) dv/tage/tb_hf_tage_sc.sv > $(@D)/build.log
+
+.PHONY: test-tage-sc-e
+test-tage-sc-e: $(TAGE_E_BUILD)/sc/tb
+	$(TAGE_E_BUILD)/sc/tb $(PRED_UNIT_RUN) | tee $(TAGE_E_BUILD)/sc/run.log
+	grep -q '^PASS' $(TAGE_E_BUILD)/sc/run.log
+
+TESTS += test-tage-smoke-e test-tage-sc-e
+
+$(TAGE_E_BUILD)/loop/tb: $(LOOP_RTL) dv/tage/tb_hf_tage_loop.sv rtl/include/hf_defs.vh
+	mkdir -p $(@D)
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_UNIT_VFLAGS) +define+HF_BUILD_E --Mdir $(@D) \
+		--top-module tb_hf_tage_loop -o tb $(LOOP_RTL) dv/tage/tb_hf_tage_loop.sv > $(@D)/build.log
+
+.PHONY: test-tage-loop-e
+test-tage-loop-e: $(TAGE_E_BUILD)/loop/tb
+	$(TAGE_E_BUILD)/loop/tb $(PRED_UNIT_RUN) | tee $(TAGE_E_BUILD)/loop/run.log
+	grep -q '^PASS' $(TAGE_E_BUILD)/loop/run.log
+
+TESTS += test-tage-loop-e
