@@ -37,14 +37,25 @@ module hf_ghist_checker #(
 
   localparam TABLES = `HF_TAGE_TABLES + `HF_ITTAGE_TABLES;
 
+  localparam TAGE_TABLES = `HF_TAGE_TABLES;
+  localparam IDX_W = `HF_TAGE_ROW_W;
+
   function automatic int table_len(int num);
-    int lens[8] = '{4, 8, 17, 35, 72, 150, 310, 640};
-    return num < 8 ? lens[num] : 8 << (num - 8);
+`ifdef HF_BUILD_E
+    int lens[TAGE_TABLES] = '{4, 13, 40, 128};
+`else
+    int lens[TAGE_TABLES] = '{4, 8, 17, 35, 72, 150, 310, 640};
+`endif
+    return num < TAGE_TABLES ? lens[num] : 8 << (num - TAGE_TABLES);
   endfunction
 
   function automatic int fold_width(int num, int kind);
-    int tags[8] = '{8, 9, 9, 10, 11, 11, 12, 13};
-    if (num < 8) return kind == 0 ? 9 : (kind == 1 ? tags[num] : tags[num] - 1);
+`ifdef HF_BUILD_E
+    int tags[TAGE_TABLES] = '{8, 9, 10, 11};
+`else
+    int tags[TAGE_TABLES] = '{8, 9, 9, 10, 11, 11, 12, 13};
+`endif
+    if (num < TAGE_TABLES) return kind == 0 ? IDX_W : (kind == 1 ? tags[num] : tags[num] - 1);
     return kind == 1 ? 9 : 8;
   endfunction
 

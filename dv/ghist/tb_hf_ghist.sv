@@ -4,14 +4,18 @@ module tb_hf_ghist;
 
   localparam CYCLES = 30000;
   localparam WATCHDOG = 40000;
+  localparam TAGE_TABLES = `HF_TAGE_TABLES;
+  localparam ITT_TABLES = `HF_ITTAGE_TABLES;
+  localparam IDX_W = `HF_TAGE_ROW_W;
+  localparam TAG_MAX = `HF_TAGE_TAG_MAX;
 
   bit clk = 0;
   bit rst_n = 0;
-  wire [71:0] fold_idx;
-  wire [103:0] fold_tag1;
-  wire [103:0] fold_tag2;
+  wire [TAGE_TABLES*IDX_W-1:0] fold_idx;
+  wire [TAGE_TABLES*TAG_MAX-1:0] fold_tag1;
+  wire [TAGE_TABLES*TAG_MAX-1:0] fold_tag2;
   wire [15:0] phist;
-  wire [124:0] spec_itt_folds;
+  wire [`HF_ITTAGE_FOLDS_BUS_W-1:0] spec_itt_folds;
   bit spec_valid = 0;
   bit [6:0] spec_ptr = 0;
   bit [1:0] spec_cnt = 0;
@@ -55,8 +59,14 @@ module tb_hf_ghist;
     bit [15:0] path;
   } block_t;
 
+  // TAGE tables, then ITTAGE tables
+`ifdef HF_BUILD_E
+  int lens[4] = '{4, 13, 40, 128};
+  int tag_w[4] = '{8, 9, 10, 11};
+`else
   int lens[13] = '{4, 8, 17, 35, 72, 150, 310, 640, 8, 16, 32, 64, 128};
   int tag_w[8] = '{8, 9, 9, 10, 11, 11, 12, 13};
+`endif
 
   bit spec_hist[$];
   bit [15:0] spec_path;
@@ -105,20 +115,21 @@ module tb_hf_ghist;
 
   task automatic check_outputs(ref bit hist[$], input bit [15:0] path);
     checks++;
-    for (int t = 0; t < 8; t++) begin
-      if (fold_idx[9*t+:9] !== 9'(fold(hist, lens[t], 9)))
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      if (fold_idx[IDX_W*t+:IDX_W] !== IDX_W'(fold(hist, lens[t], IDX_W)))
         fail($sformatf("index fold T%0d", t + 1));
-      if (fold_tag1[13*t+:13] !== fold(hist, lens[t], tag_w[t]))
+      if (fold_tag1[TAG_MAX*t+:TAG_MAX] !== TAG_MAX'(fold(hist, lens[t], tag_w[t])))
         fail($sformatf("tag fold 1 T%0d", t + 1));
-      if (fold_tag2[13*t+:13] !== fold(hist, lens[t], tag_w[t] - 1))
+      if (fold_tag2[TAG_MAX*t+:TAG_MAX] !== TAG_MAX'(fold(hist, lens[t], tag_w[t] - 1)))
         fail($sformatf("tag fold 2 T%0d", t + 1));
     end
-    for (int j = 0; j < 5; j++) begin
-      if (spec_itt_folds[25*j+:8] !== 8'(fold(hist, lens[8+j], 8)))
+    if (ITT_TABLES == 0 && spec_itt_folds !== '0) fail("ITTAGE folds of a build without ITTAGE");
+    for (int j = 0; j < ITT_TABLES; j++) begin
+      if (spec_itt_folds[25*j+:8] !== 8'(fold(hist, lens[TAGE_TABLES+j], 8)))
         fail($sformatf("ITTAGE index fold %0d", j));
-      if (spec_itt_folds[25*j+8+:9] !== 9'(fold(hist, lens[8+j], 9)))
+      if (spec_itt_folds[25*j+8+:9] !== 9'(fold(hist, lens[TAGE_TABLES+j], 9)))
         fail($sformatf("ITTAGE tag fold 1 %0d", j));
-      if (spec_itt_folds[25*j+17+:8] !== 8'(fold(hist, lens[8+j], 8)))
+      if (spec_itt_folds[25*j+17+:8] !== 8'(fold(hist, lens[TAGE_TABLES+j], 8)))
         fail($sformatf("ITTAGE tag fold 2 %0d", j));
     end
     if (phist !== path) fail("path history");

@@ -14,3 +14,16 @@ $(GHIST_BUILD)/Vtb_hf_ghist: $(GHIST_RTL) dv/ghist/hf_ghist_checker.sv dv/ghist/
 		-o Vtb_hf_ghist $(GHIST_RTL) dv/ghist/hf_ghist_checker.sv dv/ghist/tb_hf_ghist.sv
 
 TESTS += test-ghist-smoke
+
+GHIST_E_BUILD := $(BUILD)/tage_e/ghist
+
+.PHONY: test-ghist-smoke-e
+test-ghist-smoke-e: $(GHIST_E_BUILD)/Vtb_hf_ghist
+	$(GHIST_E_BUILD)/Vtb_hf_ghist +verilator+rand+reset+2 +verilator+seed+1
+
+$(GHIST_E_BUILD)/Vtb_hf_ghist: $(GHIST_RTL) dv/ghist/hf_ghist_checker.sv dv/ghist/tb_hf_ghist.sv rtl/include/hf_defs.vh
+	mkdir -p $(GHIST_E_BUILD)
+	$(VERILATOR) $(UNIT_VFLAGS) $(GHIST_VFLAGS) +define+HF_BUILD_E --Mdir $(GHIST_E_BUILD) \
+		--top-module tb_hf_ghist -o Vtb_hf_ghist $(GHIST_RTL) dv/ghist/hf_ghist_checker.sv dv/ghist/tb_hf_ghist.sv
+
+TESTS += test-ghist-smoke-e
