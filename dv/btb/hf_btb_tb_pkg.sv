@@ -7,6 +7,10 @@ package hf_btb_tb_pkg;
   localparam int Ways = `HF_BTB_WAYS;
   localparam int Slots = `HF_BTB_SLOTS;
   localparam int MetaW = `HF_BTB_META_W;
+  localparam int OffW = `HF_OFF_W;
+  localparam int WinW = `HF_WIN_OFF_W;
+  localparam int TagLsb = WinW + 10;
+  localparam bit [3:0] LastParcel = 4'(`HF_PARCELS - 1);
 
   typedef logic [VaW-1:0] addr_t;
 
@@ -62,7 +66,7 @@ package hf_btb_tb_pkg;
   endclass
 
   function automatic bit [9:0] set_of(addr_t pc);
-    return pc[14:5] ^ {pc[4:1], 6'b0};
+    return 10'(pc >> WinW) ^ 10'(pc[OffW:1] << (10 - OffW));
   endfunction
 
   function automatic bit [3:0] slot_end(slot_t s);
@@ -70,7 +74,7 @@ package hf_btb_tb_pkg;
   endfunction
 
   function automatic bit [11:0] tag_of(addr_t pc);
-    return pc[26:15] ^ pc[38:27];
+    return 12'(pc >> TagLsb) ^ 12'(pc >> (TagLsb + 12));
   endfunction
 
   function automatic bit indirect(bit [2:0] cfi);
@@ -118,7 +122,7 @@ package hf_btb_tb_pkg;
       for (int w = 0; w < Ways; w++) begin
         entry_t e = ways[set_of(pc)][w];
         r.valid[w] = e.valid;
-        if (e.valid && e.tag == tag_of(pc) && e.start == pc[4:1]) begin
+        if (e.valid && e.tag == tag_of(pc) && e.start == 4'(pc[OffW:1])) begin
           if (hits == 0) begin
             r.way = w;
             r.entry = e;
@@ -132,7 +136,7 @@ package hf_btb_tb_pkg;
     endfunction
 
     function void update(btb_update u);
-      bit [3:0] s = u.pc[4:1];
+      bit [3:0] s = 4'(u.pc[OffW:1]);
       slot_t all[$];
       entry_t e;
       btb_read r = u.seen;
@@ -207,10 +211,10 @@ package hf_btb_tb_pkg;
         e.ft_valid = r.entry.ft_valid;
         e.ft_way = r.entry.ft_way;
       end
-      if (e.slot[1].valid && slot_end(e.slot[1]) < 4'd15 && u.taken &&
+      if (e.slot[1].valid && slot_end(e.slot[1]) < LastParcel && u.taken &&
           u.end_off > slot_end(e.slot[1]))
         e.cut = 1;
-      else if (!u.taken && u.end_off == 4'd15) e.cut = 0;
+      else if (!u.taken && u.end_off == LastParcel) e.cut = 0;
       else
         e.cut = old_hit && r.entry.cut && r.entry.slot[1].valid && e.slot[1].valid &&
             r.entry.slot[1].off == e.slot[1].off && r.entry.slot[1].rvc == e.slot[1].rvc;
@@ -248,7 +252,7 @@ package hf_btb_tb_pkg;
     endfunction
 
     function void compare(btb_read r, bit hit, bit [1:0] way, bit [Slots-1:0] slot_valid,
-                          bit [Slots*4-1:0] slot_off, bit [Slots*3-1:0] slot_cfi,
+                          bit [Slots*OffW-1:0] slot_off, bit [Slots*3-1:0] slot_cfi,
                           bit [Slots-1:0] slot_rvc, bit [Slots*VaW-1:0] slot_target,
                           bit [Slots-1:0] tway_valid, bit [Slots*2-1:0] tway, bit ft_valid,
                           bit [1:0] ft_way, bit cut);
@@ -269,11 +273,11 @@ package hf_btb_tb_pkg;
           continue;
         end
         if (!m.valid) continue;
-        if (slot_off[4*k+:4] != m.off || slot_cfi[3*k+:3] != m.cfi || slot_rvc[k] != m.rvc ||
+        if (4'(slot_off[OffW*k+:OffW]) != m.off || slot_cfi[3*k+:3] != m.cfi || slot_rvc[k] != m.rvc ||
             slot_target[VaW*k+:VaW] != m.target)
           fail($sformatf(
                "read %h slot %0d: parcel %0d kind %0d rvc %b target %h, model %0d %0d %b %h",
-               r.pc, k, slot_off[4*k+:4], slot_cfi[3*k+:3], slot_rvc[k], slot_target[VaW*k+:VaW],
+               r.pc, k, slot_off[OffW*k+:OffW], slot_cfi[3*k+:3], slot_rvc[k], slot_target[VaW*k+:VaW],
                m.off, m.cfi, m.rvc, m.target));
         if (tway_valid[k] != m.tway_valid || (m.tway_valid && tway[2*k+:2] != m.tway))
           fail($sformatf("read %h slot %0d: target way %b/%0d, model %b/%0d", r.pc, k,

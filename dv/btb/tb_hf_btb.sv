@@ -8,6 +8,16 @@ module tb_hf_btb;
   localparam int CfiW = `HF_CFI_W;
   localparam int WatchdogCycles = 60000;
   localparam int SweepCycles = 1024;
+  localparam int Parcels = `HF_PARCELS;
+
+  // parcels of the directed blocks; E halves the window
+`ifdef HF_BUILD_E
+  localparam bit [3:0] BranchA = 1, JumpA = 3, BranchB = 4, CutExit = 6, AfterCut = 5;
+  localparam bit [3:0] JumpAfterCut = 5, ShortEnd = 2, RetAt = 2, AliasJump = 4;
+`else
+  localparam bit [3:0] BranchA = 2, JumpA = 6, BranchB = 8, CutExit = 13, AfterCut = 9;
+  localparam bit [3:0] JumpAfterCut = 12, ShortEnd = 3, RetAt = 3, AliasJump = 8;
+`endif
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -255,7 +265,7 @@ module tb_hf_btb;
     upd_target = u.target;
     for (int k = 0; k < Slots; k++) begin
       upd_pd_valid[k] = u.pd_valid[k];
-      upd_pd_off[4*k+:4] = u.pd_off[k];
+      upd_pd_off[OffW*k+:OffW] = OffW'(u.pd_off[k]);
       upd_pd_cfi[3*k+:3] = u.pd_cfi[k];
       upd_pd_rvc[k] = u.pd_rvc[k];
       upd_pd_target[VaW*k+:VaW] = u.pd_target[k];
@@ -294,8 +304,8 @@ module tb_hf_btb;
   endtask
 
   function automatic addr_t window_in_set(int set, int n);
-    // distinct tags in one set: bits 26:15 step, bits 38:27 stay zero
-    return addr_t'(48'h0000_0000_0000 | (64'(set) << 5) | (64'(n + 1) << 15));
+    // distinct tags in one set: the low half of the tag fold steps, the high half stays zero
+    return addr_t'(48'h0000_0000_0000 | (64'(set) << WinW) | (64'(n + 1) << TagLsb));
   endfunction
 
   task automatic finish_test(string name, int start);
@@ -362,29 +372,29 @@ module tb_hf_btb;
     addr_t t2 = 48'h0000_8000_3100;
     addr_t t3 = 48'h0000_8000_3200;
     reset_and_sweep();
-    // not-taken branch at parcel 2 and taken jump at parcel 6
-    train(w, 4'd7, 1'b1, t2, '{branch(4'd2, t1), jal(4'd6, t2)});
+    // not-taken branch and taken jump
+    train(w, JumpA + 4'd1, 1'b1, t2, '{branch(BranchA, t1), jal(JumpA, t2)});
     read_all('{w});
     // an exit after slot 1 cuts the entry
-    train(w, 4'd13, 1'b1, t3, '{branch(4'd2, t1), branch(4'd8, t2)});
+    train(w, CutExit, 1'b1, t3, '{branch(BranchA, t1), branch(BranchB, t2)});
     read_all('{w});
     // a not-taken block that ends at slot 1 keeps the cut
-    train(w, 4'd8, 1'b0, '0, '{branch(4'd2, t1), branch(4'd8, t2)}, 2'd2);
+    train(w, BranchB, 1'b0, '0, '{branch(BranchA, t1), branch(BranchB, t2)}, 2'd2);
     read_all('{w});
     // the block after the cut learns the exit
-    train(w + 48'd18, 4'd13, 1'b1, t3, '{jal(4'd12, t3)});
-    read_all('{w, w + 48'd18});
-    // running to parcel 15 not taken clears the cut
-    train(w, 4'd15, 1'b0, '0, '{branch(4'd2, t1), branch(4'd8, t2)}, 2'd3);
+    train(w + 2 * AfterCut, CutExit, 1'b1, t3, '{jal(JumpAfterCut, t3)});
+    read_all('{w, w + 2 * AfterCut});
+    // running to the last parcel not taken clears the cut
+    train(w, LastParcel, 1'b0, '0, '{branch(BranchA, t1), branch(BranchB, t2)}, 2'd3);
     read_all('{w});
     // the slots after the end of a shorter block stay
-    train(w, 4'd3, 1'b1, t1, '{branch(4'd2, t1)});
+    train(w, ShortEnd, 1'b1, t1, '{branch(BranchA, t1)});
     read_all('{w});
     // an indirect exit stores the final target
-    train(w + 48'd2, 4'd4, 1'b1, t1, '{'{4'd3, `HF_CFI_RET, 1'b0, 48'h0}});
+    train(w + 48'd2, RetAt + 4'd1, 1'b1, t1, '{'{RetAt, `HF_CFI_RET, 1'b0, 48'h0}});
     read_all('{w + 48'd2});
     // a not-taken block without a reported transfer clears the entry that named one
-    train(w + 48'd2, 4'd15, 1'b0, '0, '{});
+    train(w + 48'd2, LastParcel, 1'b0, '0, '{});
     read_all('{w, w + 48'd2});
     finish_test("btb_block_rules", start);
   endtask
@@ -393,12 +403,12 @@ module tb_hf_btb;
   task automatic test_partial_tag_alias();
     int start = board.errors;
     addr_t a = 48'h0000_1234_5660;
-    addr_t b = a ^ (48'h1 << 15) ^ (48'h1 << 27);
+    addr_t b = a ^ (48'h1 << TagLsb) ^ (48'h1 << (TagLsb + 12));
     addr_t c = a ^ (48'h1 << 40);
-    addr_t d = a ^ (48'h1 << 15);
+    addr_t d = a ^ (48'h1 << TagLsb);
     reset_and_sweep();
     if (tag_of(a) != tag_of(b) || set_of(a) != set_of(b)) board.fail("alias addresses");
-    train(a, 4'd9, 1'b1, 48'h0000_4000_0000, '{jal(4'd8, 48'h0000_4000_0000)});
+    train(a, AliasJump + 4'd1, 1'b1, 48'h0000_4000_0000, '{jal(AliasJump, 48'h0000_4000_0000)});
     // b and c hit the entry of a, and d has another tag
     read_all('{a, b, c, d});
     train(b, 4'd3, 1'b1, 48'h0000_4100_0000, '{jal(4'd2, 48'h0000_4100_0000)});
@@ -467,10 +477,11 @@ module tb_hf_btb;
     addr_t pcs[$];
     reset_and_sweep();
     for (int n = 0; n < 24; n++)
-      pcs.push_back(window_in_set(n % 3 * 200, n / 3) | addr_t'($urandom % 3 == 0 ? 48'h1 << 27 : 0));
+      pcs.push_back(window_in_set(n % 3 * 200, n / 3) |
+                    addr_t'($urandom % 3 == 0 ? 48'h1 << (TagLsb + 12) : 0));
     repeat (count) begin
-      addr_t pc = pcs[$urandom % pcs.size()] | addr_t'(($urandom % 8) * 2);
-      bit [3:0] s = pc[4:1];
+      addr_t pc = pcs[$urandom % pcs.size()] | addr_t'(($urandom % (Parcels / 2)) * 2);
+      bit [3:0] s = 4'(pc[OffW:1]);
       xfer_t all[$];
       xfer_t xfers[$];
       bit [3:0] end_off;
@@ -479,10 +490,10 @@ module tb_hf_btb;
       int n = $urandom % 5;
       int exit_at;
       int at = s;
-      for (int k = 0; k < n && at <= 14; k++) begin
+      for (int k = 0; k < n && at <= LastParcel - 1; k++) begin
         xfer_t x;
-        x.off = 4'(at + $urandom % (15 - at));
-        x.rvc = x.off == 4'd15 ? 1'b1 : 1'($urandom % 2);
+        x.off = 4'(at + $urandom % (LastParcel - at));
+        x.rvc = x.off == LastParcel ? 1'b1 : 1'($urandom % 2);
         x.cfi = $urandom % 2 ? `HF_CFI_BR : 3'(1 + $urandom % 6);
         x.target = x.cfi == `HF_CFI_BR || x.cfi == `HF_CFI_JAL || x.cfi == `HF_CFI_CALL ?
             addr_t'({$urandom, $urandom}) & 48'h7fff_ffff_fffe : '0;
@@ -501,13 +512,14 @@ module tb_hf_btb;
       end else if (all.size() >= 2 && $urandom % 3 == 0) begin
         end_off = all[1].off + (all[1].rvc ? 4'd0 : 4'd1);
       end else begin
-        end_off = 4'd15;
+        end_off = LastParcel;
       end
       for (int k = 0; k < all.size() && k < 2; k++) xfers.push_back(all[k]);
       if (taken && exit_at >= 2) cuts++;
       if (xfers.size() == 0 && !taken) clears++;
       train(pc, end_off, taken, target, xfers, 2'($urandom));
-      if ($urandom % 4 == 0) read_all('{pcs[$urandom % pcs.size()] | addr_t'(($urandom % 8) * 2)});
+      if ($urandom % 4 == 0)
+        read_all('{pcs[$urandom % pcs.size()] | addr_t'(($urandom % (Parcels / 2)) * 2)});
     end
     read_all(pcs);
     $display("  random: %0d writes, %0d allocations, %0d exits after slot 1, %0d blocks without transfers",

@@ -15,3 +15,17 @@ $(BTB_BUILD)/obj/tb_hf_btb: $(BTB_RTL) $(BTB_DV) rtl/include/hf_defs.vh dv/btb/t
 	  $(BTB_RTL) $(BTB_DV) > $(BTB_BUILD)/build.log 2>&1 || (tail -n 40 $(BTB_BUILD)/build.log; exit 1)
 
 TESTS += test-btb
+
+BTB_E_BUILD := $(BUILD)/btb_e
+
+.PHONY: test-btb-e
+test-btb-e: $(BTB_E_BUILD)/obj/tb_hf_btb
+	$(BTB_E_BUILD)/obj/tb_hf_btb +verilator+rand+reset+2 +verilator+seed+3
+
+$(BTB_E_BUILD)/obj/tb_hf_btb: $(BTB_RTL) $(BTB_DV) rtl/include/hf_defs.vh dv/btb/tests.mk
+	mkdir -p $(BTB_E_BUILD)
+	$(VERILATOR) $(UNIT_VFLAGS) $(BTB_VFLAGS) +define+HF_BUILD_E --top-module tb_hf_btb \
+	  --Mdir $(BTB_E_BUILD)/obj -o tb_hf_btb $(BTB_RTL) $(BTB_DV) > $(BTB_E_BUILD)/build.log 2>&1 \
+	  || (tail -n 40 $(BTB_E_BUILD)/build.log; exit 1)
+
+TESTS += test-btb-e
