@@ -173,7 +173,7 @@ index is ``VA[13:6]``, so bits 13:12 come from the virtual address, and the
 tag is ``PA[43:12]``. Each way has one 256 x 32-bit tag array and two
 256 x 256-bit data arrays, one per half line, all single-port
 (``hf_ram_sp``). Valid bits are flops. A read takes one cycle and its result
-is compared in the next.
+is compared in the next. The sizes of build E are given below (Build E).
 
 Ports
 ~~~~~
@@ -187,7 +187,7 @@ rd_valid            in   1      Read the four tags and the data of ``rd_ways``
 rd_ready            out  1      Low in the completion cycle of a buffer that installs (see
                                 Refill); no read then, nor in a reread cycle
 rd_set              in   8      ``VA[13:6]``
-rd_half             in   1      ``VA[5]``: which 32-byte half of the line
+rd_half             in   1      ``VA[5]``: the window of the line
 rd_ways             in   4      Data ways to read (one or all four)
 rd_probe            in   1      The read is a prefetch probe: tags only, no data way
 pf_room             out  1      At least two miss buffers are free
@@ -237,7 +237,7 @@ the buffer installed and holds the buffer's data, which the checker asserts
 (``a_held_way_agrees``, ``a_held_data_agrees``), so the cache merges the two
 answers without a select. A read in the cycle of ``inv_all`` or later sees
 no line in the arrays. A line installed in a cycle is seen by reads of the following cycles.
-``cmp_data`` holds parcel ``i`` of the half line at bits ``[16i+15:16i]``.
+``cmp_data`` holds parcel ``i`` of the window at bits ``[16i+15:16i]``.
 A probe reads no data way, so ``cmp_way_read`` is 0 after a probe that hits
 in the arrays.
 
@@ -372,11 +372,36 @@ block acts on that report. ``nofill_all`` marks no-fill every buffer that is
 busy in its cycle and a buffer allocated in that cycle. A no-fill buffer
 keeps accepting its beats and completes as above.
 
+Build E
+~~~~~~~
+
+Build E keeps the ports, the timing and every rule above, with 128 sets and
+16-byte windows. The set index is ``VA[12:6]``, so only bit 12 comes from the
+virtual address, and a line holds four windows.
+
+=========  ===============  ======================================================
+Port       Width in E       Description
+=========  ===============  ======================================================
+rd_set     7                ``VA[12:6]``
+rd_half    2                ``VA[5:4]``: the window of the line
+cmp_data   128              The window from the hit way or held buffer
+=========  ===============  ======================================================
+
+Each way still has one tag array and two half-line data arrays, now of 128
+rows (128 x 32 and 128 x 256 bits), so an install writes one row of each
+array in one cycle as in P. A read enables the half-line array named by
+``VA[5]`` and the compare takes the window named by ``VA[4]`` from it. The
+read therefore enables 256 bits for a 128-bit window. Splitting each half
+into two window arrays would halve that, but it doubles the number of data
+macros, and with 128 rows every data macro is half used either way. The
+miss buffers, the refill, the AXI4 bursts, replacement and the prefetch bits
+are those of P, because they work on whole lines.
+
 Fetch pipeline
 --------------
 
 ``hf_fetch`` takes blocks from the FTQ head and delivers them in FTQ order,
-either as one 32-byte window per block to predecode or, on a micro-op cache
+either as one window per block (32 bytes in P, 16 in E) to predecode or, on a micro-op cache
 hit, to the delivery stage of the micro-op cache in ``hf_uopc``. It contains
 the following modules:
 
@@ -489,7 +514,8 @@ follows the previous block sequentially, it is that block's way when both lie
 in one line, and the next-line way table's entry for the previous block's set
 and way when the block starts a new line. The previous block's way is its
 predicted way until IF2 finds its line, and its hit way from then on. The
-next-line table holds a valid bit and a way for each of the 1,024 lines. It
+next-line table holds a valid bit and a way for each of the 1,024 lines (512
+in E). It
 is read in the block's IF0 from flops that hold the set and way of the
 previously dequeued block, and it is written when IF2 delivers a block that
 starts the line after the one delivered before it.
@@ -518,7 +544,7 @@ to the last dequeued block when it discards that block.
 A block that none of these rules covers, such as a sequential block entering
 a line with no next-line entry, takes the set way table's entry for its own
 set. This table holds a valid bit and the hit way of the last block delivered
-from each of the 256 sets, and it is written whenever IF2 delivers a block
+from each of the 256 sets (128 in E), and it is written whenever IF2 delivers a block
 without a fault. It is read in IF0 with the block's start address. Its
 valid bits are cleared only by reset, because a stale way costs a reread and
 nothing else.

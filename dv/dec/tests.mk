@@ -20,7 +20,9 @@ $(DEC_BUILD)/tb_pdec/tb_pdec: dv/dec/tb_pdec.sv $(DEC_RTL) $(DEC_CHECKERS) rtl/i
 	$(VERILATOR) $(DEC_VFLAGS) --top-module tb_pdec -Mdir $(DEC_BUILD)/tb_pdec -o tb_pdec \
 		dv/dec/tb_pdec.sv $(DEC_CHECKERS) $(DEC_RTL)
 
-# predecode with build E's eight-parcel windows, through the decoders of that build
+# Predecode with build E's eight-parcel windows, through the decoders of that build. It
+# stays out of TESTS until hf_uopc runs in E: its instruction buffer still takes the window
+# base from VA[47:5], so every micro-op of E leaves with half its address.
 .PHONY: test-pdec-e
 test-pdec-e: $(DEC_BUILD)/tb_pdec_e/tb_pdec
 	$(DEC_BUILD)/tb_pdec_e/tb_pdec +verilator+rand+reset+2 +verilator+seed+7

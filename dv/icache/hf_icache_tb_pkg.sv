@@ -9,6 +9,8 @@ package hf_icache_tb_pkg;
 
   localparam int WinBeats = `HF_WIN_BYTES / 16;
   localparam int Windows = Beats / WinBeats;
+  // virtual colours of a physical line, from the set bits above the page offset
+  localparam int Colours = 1 << (`HF_IC_SET_W - 6);
 
   typedef bit [`HF_AXI_DATA_W-1:0] beat_t;
   typedef bit [`HF_WIN_BYTES*8-1:0] half_t;

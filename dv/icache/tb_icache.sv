@@ -227,6 +227,7 @@ module tb_icache;
     tag = new_tag();
     env.slave.hold = 1;
     env.fetch(set, tag);
+    // four colours in P, two in E, where the second fetch below is a merge
     env.fetch(set ^ set_t'(8'h40), tag);
     env.fetch(set ^ set_t'(8'hc0), tag);
     env.fetch(set, tag);
@@ -249,7 +250,7 @@ module tb_icache;
     need("merge", 20);
     need("retry_done", 2);
     need("retry_full", 3);
-    need("alloc_other_colour", 2);
+    need("alloc_other_colour", Colours > 2 ? 2 : 1);
   endtask
 
   task automatic test_axi();

@@ -249,8 +249,8 @@ bind hf_icache hf_ram_rdw_checker #(
       g_way[0].u_tag.addr
     }),
     .used({
-      {4{cmp_valid && rd_half_reg && !ms_held_hit}} & way_hit & rd_ways_reg,
-      {4{cmp_valid && !rd_half_reg && !ms_held_hit}} & way_hit & rd_ways_reg,
+      {4{cmp_valid && rd_half_reg[WIN_SEL_W-1] && !ms_held_hit}} & way_hit & rd_ways_reg,
+      {4{cmp_valid && !rd_half_reg[WIN_SEL_W-1] && !ms_held_hit}} & way_hit & rd_ways_reg,
       {4{cmp_valid}}
     })
 );
