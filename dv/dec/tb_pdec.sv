@@ -1,5 +1,9 @@
 `include "hf_defs.vh"
 
+`ifdef TB_PDEC_RECORD
+bind hf_pdec hf_pdec_checker u_pdec_checker (.*);
+`endif
+
 // predecode and decode together, fed by a fetch model and an ftq model
 module tb_pdec;
 
@@ -186,10 +190,20 @@ module tb_pdec;
       .straddle_wait(pdec_wait)
   );
 
-  // the micro-op cache is disabled here and has a testbench of its own
   logic pdec_busy;
   logic pdec_wait;
 
+`ifdef TB_PDEC_RECORD
+  // Records are checked at the predecode port, one instruction for each start up to the end,
+  // so the decoders are not in the loop and no micro-op reaches rename.
+  assign m_uop_valid = '0;
+  assign m_uop_data = '0;
+  assign events = '0;
+  wire unused_busy = pdec_busy ^ pdec_wait;
+
+  always @(posedge clk) pd_ready <= !rst_n || $urandom_range(0, 9) < 7;
+`else
+  // the micro-op cache is disabled here and has a testbench of its own
   hf_uopc u_uopc (
       .clk(clk),
       .rst_n(rst_n),
@@ -269,6 +283,7 @@ module tb_pdec;
       .m_uop_data(m_uop_data),
       .events(events)
   );
+`endif
 
   // program memory, one 16-bit parcel per even address
   logic [15:0] memory[longint];
@@ -716,49 +731,87 @@ module tb_pdec;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+`ifndef TB_PDEC_RECORD
     if (rst_n && latency_check && pd_valid && !pass_cycle.exists(
             pd_ptr
         ) && (expected.size() == 0 || expected[0].ptr == pd_ptr))
       pass_cycle[pd_ptr] = cycle - 1;
+`endif
   end
+
+  function automatic void check_uop(logic [UOP_W-1:0] u);
+    uop_t want;
+    delivered++;
+    if (pass_cycle.exists(u[54:48])) begin
+      if (cycle - pass_cycle[u[54:48]] > DECODE_CYCLES) begin
+        errors++;
+        $display("FAIL block %0d reached rename %0d cycles after predecode", u[54:48],
+                 cycle - pass_cycle[u[54:48]]);
+      end
+      pass_cycle.delete(u[54:48]);
+    end
+    if (expected.size() == 0) begin
+      errors++;
+      $display("FAIL extra micro-op pc %h", u[47:0]);
+    end else begin
+      want = expected.pop_front();
+      if (u[47:0] !== want.pc || u[54:48] !== want.ptr || u[`HF_UOP_RVC] !== (want.xcpt ? 1'b0 : want.rvc) ||
+          u[`HF_UOP_PRED_TAKEN] !== want.pred_taken || u[`HF_UOP_XCPT] !== want.xcpt ||
+          (want.xcpt && (u[135:132] !== want.cause || u[136] !== want.tval_next)) ||
+          (!want.xcpt && u[62:55] == `HF_OP_FAULT)) begin
+        errors++;
+        $display("FAIL micro-op pc %h ptr %0d rvc %0d pt %0d x %0d c %0d tn %0d op %0d",
+                 u[47:0], u[54:48], u[126], u[130], u[131], u[135:132], u[136], u[62:55]);
+        $display("     expected pc %h ptr %0d rvc %0d pt %0d x %0d c %0d tn %0d", want.pc,
+                 want.ptr, want.rvc, want.pred_taken, want.xcpt, want.cause, want.tval_next);
+      end
+    end
+  endfunction
 
   // rename side scoreboard
   always @(posedge clk) begin
     if (rst_n && m_uop_ready && !rd_all) begin
       for (int k = 0; k < LANES; k++) begin
-        if (m_uop_valid[k]) begin
+        if (m_uop_valid[k]) check_uop(m_uop_data[UOP_W*k+:UOP_W]);
+      end
+    end
+  end
+
+`ifdef TB_PDEC_RECORD
+  // An instruction of a record is shaped as the micro-op the decoders would make of it,
+  // and its word is compared with memory.
+  always @(posedge clk) begin
+    if (rst_n && pd_valid && pd_ready && !rd_all) begin
+      for (int p = 0; p < PARCELS; p++) begin
+        if (pd_start[p] && p <= int'(pd_end)) begin
           logic [UOP_W-1:0] u;
-          uop_t want;
-          u = m_uop_data[UOP_W*k+:UOP_W];
-          delivered++;
-          if (pass_cycle.exists(u[54:48])) begin
-            if (cycle - pass_cycle[u[54:48]] > DECODE_CYCLES) begin
-              errors++;
-              $display("FAIL block %0d reached rename %0d cycles after predecode", u[54:48],
-                       cycle - pass_cycle[u[54:48]]);
-            end
-            pass_cycle.delete(u[54:48]);
-          end
-          if (expected.size() == 0) begin
+          logic [31:0] insn;
+          logic [VA_W-1:0] pc;
+          bit len32;
+          insn = pd_insn[32*p+:32];
+          len32 = insn[1:0] == 2'b11;
+          pc = {pd_pc[VA_W-1:WIN_LSB], OFF_W'(p), 1'b0};
+          u = '0;
+          u[47:0] = pc;
+          u[54:48] = pd_ptr;
+          u[`HF_UOP_RVC] = !len32 && !pd_fault[p];
+          u[`HF_UOP_XCPT] = pd_fault[p];
+          u[135:132] = pd_cause[4*p+:4];
+          u[136] = pd_tval_next[p];
+          u[`HF_UOP_PRED_TAKEN] = !pd_fault[p] && ((pd_taken && p + int'(len32) == int'(pd_end)) ||
+              (p == PARCELS - 1 && pd_straddle_taken && len32));
+          u[62:55] = pd_fault[p] ? `HF_OP_FAULT : 8'd0;
+          if (!pd_fault[p] && insn !== (len32 ? {parcel_at(pc + 2), parcel_at(pc)} :
+                                                {16'd0, parcel_at(pc)})) begin
             errors++;
-            $display("FAIL extra micro-op pc %h", u[47:0]);
-          end else begin
-            want = expected.pop_front();
-            if (u[47:0] !== want.pc || u[54:48] !== want.ptr || u[`HF_UOP_RVC] !== (want.xcpt ? 1'b0 : want.rvc) ||
-                u[`HF_UOP_PRED_TAKEN] !== want.pred_taken || u[`HF_UOP_XCPT] !== want.xcpt ||
-                (want.xcpt && (u[135:132] !== want.cause || u[136] !== want.tval_next)) ||
-                (!want.xcpt && u[62:55] == `HF_OP_FAULT)) begin
-              errors++;
-              $display("FAIL micro-op pc %h ptr %0d rvc %0d pt %0d x %0d c %0d tn %0d op %0d",
-                       u[47:0], u[54:48], u[126], u[130], u[131], u[135:132], u[136], u[62:55]);
-              $display("     expected pc %h ptr %0d rvc %0d pt %0d x %0d c %0d tn %0d", want.pc,
-                       want.ptr, want.rvc, want.pred_taken, want.xcpt, want.cause, want.tval_next);
-            end
+            $display("FAIL record word at pc %h: %h", pc, insn);
           end
+          check_uop(u);
         end
       end
     end
   end
+`endif
 
   // valid lanes contiguous, group held while stalled
   logic [LANES-1:0] last_valid;
@@ -798,7 +851,11 @@ module tb_pdec;
     end
   end
 
+`ifdef TB_PDEC_RECORD
+  assign m_uop_ready = 1'b0;
+`else
   always @(posedge clk) m_uop_ready <= latency_check || $urandom_range(0, 9) < 7;
+`endif
 
   task automatic drain(string phase);
     int cycles;

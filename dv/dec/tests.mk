@@ -20,16 +20,26 @@ $(DEC_BUILD)/tb_pdec/tb_pdec: dv/dec/tb_pdec.sv $(DEC_RTL) $(DEC_CHECKERS) rtl/i
 	$(VERILATOR) $(DEC_VFLAGS) --top-module tb_pdec -Mdir $(DEC_BUILD)/tb_pdec -o tb_pdec \
 		dv/dec/tb_pdec.sv $(DEC_CHECKERS) $(DEC_RTL)
 
-# Predecode with build E's eight-parcel windows, through the decoders of that build. It
-# stays out of TESTS until hf_uopc runs in E: its instruction buffer still takes the window
-# base from VA[47:5], so every micro-op of E leaves with half its address.
-.PHONY: test-pdec-e
+# Predecode of build E, with its eight-parcel windows. The testbench checks the record at the
+# predecode port (TB_PDEC_RECORD) because hf_uopc does not run in E yet. test-pdec-record
+# runs the same check in P, where the decoders confirm it.
+PDEC_REC_DV := dv/dec/tb_pdec.sv dv/dec/hf_pdec_checker.sv
+
+.PHONY: test-pdec-e test-pdec-record
 test-pdec-e: $(DEC_BUILD)/tb_pdec_e/tb_pdec
 	$(DEC_BUILD)/tb_pdec_e/tb_pdec +verilator+rand+reset+2 +verilator+seed+7
 
-$(DEC_BUILD)/tb_pdec_e/tb_pdec: dv/dec/tb_pdec.sv $(DEC_RTL) $(DEC_CHECKERS) rtl/include/hf_defs.vh
+test-pdec-record: $(DEC_BUILD)/tb_pdec_record/tb_pdec
+	$(DEC_BUILD)/tb_pdec_record/tb_pdec +verilator+rand+reset+2 +verilator+seed+7
+
+$(DEC_BUILD)/tb_pdec_e/tb_pdec: $(PDEC_REC_DV) rtl/hf_pdec.v rtl/include/hf_defs.vh dv/dec/tests.mk
 	mkdir -p $(DEC_BUILD)
-	$(VERILATOR) $(DEC_VFLAGS) +define+HF_BUILD_E --top-module tb_pdec -Mdir $(DEC_BUILD)/tb_pdec_e -o tb_pdec \
-		dv/dec/tb_pdec.sv $(DEC_CHECKERS) $(DEC_RTL)
+	$(VERILATOR) $(DEC_VFLAGS) +define+HF_BUILD_E +define+TB_PDEC_RECORD --top-module tb_pdec \
+		-Mdir $(DEC_BUILD)/tb_pdec_e -o tb_pdec $(PDEC_REC_DV) rtl/hf_pdec.v
+
+$(DEC_BUILD)/tb_pdec_record/tb_pdec: $(PDEC_REC_DV) rtl/hf_pdec.v rtl/include/hf_defs.vh dv/dec/tests.mk
+	mkdir -p $(DEC_BUILD)
+	$(VERILATOR) $(DEC_VFLAGS) +define+TB_PDEC_RECORD --top-module tb_pdec \
+		-Mdir $(DEC_BUILD)/tb_pdec_record -o tb_pdec $(PDEC_REC_DV) rtl/hf_pdec.v
 
 TESTS += test-dec

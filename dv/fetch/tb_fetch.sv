@@ -6,6 +6,11 @@ module tb_fetch;
   localparam PTR_W = `HF_FTQ_PTR_W;
   localparam VA_W = `HF_VA_W;
   localparam WATCHDOG = 20000;
+  localparam WIN = `HF_WIN_BYTES;
+  localparam PARCELS = `HF_PARCELS;
+  localparam OFF_W = `HF_OFF_W;
+  // blocks of one window each that cover eight lines
+  localparam LINE_BLOCKS = 512 / WIN;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -18,7 +23,7 @@ module tb_fetch;
   logic [PTR_W-1:0] fq_ptr;
   logic [VA_W-1:0] fq_start_pc;
   logic fq_va_bad;
-  logic [3:0] fq_end;
+  logic [OFF_W-1:0] fq_end;
   logic fq_taken;
   logic [VA_W-1:0] fq_target;
   logic fq_way_valid;
@@ -32,10 +37,10 @@ module tb_fetch;
   logic fp_ready;
   wire [PTR_W-1:0] fp_ptr;
   wire [VA_W-1:0] fp_pc;
-  wire [255:0] fp_data;
+  wire [WIN*8-1:0] fp_data;
   wire fp_fault;
   wire [3:0] fp_cause;
-  wire [3:0] fp_end;
+  wire [OFF_W-1:0] fp_end;
   wire fp_taken;
   wire [VA_W-1:0] fp_target;
   logic fence_hold, ic_inv_all, ic_nofill_all;
@@ -192,7 +197,7 @@ module tb_fetch;
 
   // expected window: fault, cause and data
   task automatic expect_window(input [47:0] va, output bit fault, output [3:0] cause,
-                               output [255:0] data);
+                               output [WIN*8-1:0] data);
     bit [43:0] pa;
     bit [35:0] vpn;
     vpn   = va[47:12];
@@ -214,13 +219,13 @@ module tb_fetch;
     end else begin
       pa = va[43:0];
     end
-    pa[4:0] = 5'd0;
+    pa = pa & ~44'(WIN - 1);
     if (error_line.exists(pa[43:6])) begin
       fault = 1;
       cause = 4'd1;
       return;
     end
-    for (int i = 0; i < 16; i++) data[16*i+:16] = parcel(pa + 44'(2 * i));
+    for (int i = 0; i < PARCELS; i++) data[16*i+:16] = parcel(pa + 44'(2 * i));
   endtask
 
   // ftq model
@@ -269,8 +274,8 @@ module tb_fetch;
   // the round, as the backend does after the fault micro-op.
   task automatic bad_address_rounds(input [47:0] base, input int rounds);
     for (int r = 0; r < rounds; r++) begin
-      for (int i = 0; i < r % 3; i++) push_block(base + 48'(32 * (2 * r + i)));
-      push_bad_block(48'h8000_0000_0000 | base | 48'(32 * r));
+      for (int i = 0; i < r % 3; i++) push_block(base + 48'(WIN * (2 * r + i)));
+      push_bad_block(48'h8000_0000_0000 | base | 48'(WIN * r));
       drain("bad_address");
       redirect(next_ptr, 1'b0, 1'b1);
     end
@@ -439,7 +444,7 @@ module tb_fetch;
       if (fp_valid && fp_ready) begin
         bit fault;
         bit [3:0] cause;
-        bit [255:0] data;
+        bit [WIN*8-1:0] data;
         if (expected.size() == 0) begin
           $display("ERROR: unexpected block ptr %0d pc %h", fp_ptr, fp_pc);
           errors++;
@@ -526,7 +531,7 @@ module tb_fetch;
     fq_valid = 0;
     pf_valid = 0;
     pf_next = 0;
-    fq_end = 4'd15;
+    fq_end = OFF_W'(PARCELS - 1);
     fq_taken = 0;
     fq_target = '0;
     fq_way_valid = 0;
@@ -559,7 +564,7 @@ module tb_fetch;
     do_reset();
     e0 = errors;
     rand_ready = 1;
-    for (int i = 0; i < 16; i++) push_block(48'h1000 + 48'(32 * i));
+    for (int i = 0; i < LINE_BLOCKS; i++) push_block(48'h1000 + 48'(WIN * i));
     drain("miss_merge");
     for (int i = 0; i < 8; i++) begin
       if (ar_count[38'(('h1000+64*i)>>6)] != 1) begin
@@ -575,7 +580,7 @@ module tb_fetch;
       $display("ERROR: no interleaved R beats seen");
       errors++;
     end
-    for (int i = 0; i < 16; i++) push_block(48'h1000 + 48'(32 * i));
+    for (int i = 0; i < LINE_BLOCKS; i++) push_block(48'h1000 + 48'(WIN * i));
     drain("miss_merge refetch");
     for (int i = 0; i < 8; i++)
     if (ar_count[38'(('h1000+64*i)>>6)] != 1) begin
@@ -591,7 +596,7 @@ module tb_fetch;
       replays = way_replays;
       force_way_valid = 1;
       force_way = 2'd3;
-      for (int i = 0; i < 6; i++) push_block(48'h1000 + 48'(32 * i));
+      for (int i = 0; i < 6; i++) push_block(48'h1000 + 48'(WIN * i));
       drain("way_replay");
       force_way_valid = 0;
       if (way_replays - replays < 6) begin
@@ -652,10 +657,10 @@ module tb_fetch;
 
     // redirect discards younger blocks
     e0 = errors;
-    for (int i = 0; i < 10; i++) push_block(48'h2000 + 48'(32 * i));
+    for (int i = 0; i < 10; i++) push_block(48'h2000 + 48'(WIN * i));
     repeat (6) @(posedge clk);
     redirect(ptr_inc(ptr_inc(expected.size() ? expected[0].ptr : next_ptr)), 1'b1, 1'b0);
-    for (int i = 0; i < 4; i++) push_block(48'h3000 + 48'(32 * i));
+    for (int i = 0; i < 4; i++) push_block(48'h3000 + 48'(WIN * i));
     drain("redirect");
     report("redirect", e0);
 

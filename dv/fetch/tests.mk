@@ -16,4 +16,17 @@ $(FETCH_BUILD)/tb_fetch/Vtb_fetch: $(FETCH_RTL) $(FETCH_DV) rtl/include/hf_defs.
 		--top-module tb_fetch -Mdir $(FETCH_BUILD)/tb_fetch -o Vtb_fetch \
 		$(FETCH_RTL) $(FETCH_DV)
 
+# Build E. It stays out of TESTS until hf_fetch drives the icache with VA[12:6] and
+# VA[5:4], the set and window of E.
+.PHONY: test-fetch-e
+test-fetch-e: $(FETCH_BUILD)/tb_fetch_e/Vtb_fetch
+	$(FETCH_BUILD)/tb_fetch_e/Vtb_fetch +verilator+rand+reset+2 +verilator+seed+7
+
+$(FETCH_BUILD)/tb_fetch_e/Vtb_fetch: $(FETCH_RTL) $(FETCH_DV) rtl/include/hf_defs.vh dv/fetch/tests.mk
+	mkdir -p $(FETCH_BUILD)
+	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -Irtl/include \
+		--x-assign unique --x-initial unique +define+HF_BUILD_E \
+		--top-module tb_fetch -Mdir $(FETCH_BUILD)/tb_fetch_e -o Vtb_fetch \
+		$(FETCH_RTL) $(FETCH_DV)
+
 TESTS += test-fetch
