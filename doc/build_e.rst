@@ -68,6 +68,83 @@ Row of ``Sj``      ``b[6:0] ^ b[13:7] ^ Fj[6:0] ^ {6'b0, Fj[7]}``, with the 8-bi
 A window of E holds at most eight instructions, so a block never needs more than one delivery group of
 eight micro-ops and two groups of four at rename.
 
+Decode
+------
+
+The decode side of E is ``hf_uopc`` with four decoders. The instruction
+buffer holds three blocks of eight parcels and issues up to four
+instructions a cycle, from at most two blocks, into the D1 lane registers.
+The micro-op queue keeps the 32 entries of P. Its banks are as wide as a
+delivered block, so the delivery stage writes a block of up to eight
+micro-ops in one cycle, and rename reads four.
+
+=====================  ==============================  ==============================
+Part                   P                               E
+=====================  ==============================  ==============================
+Decoders, D1 lanes     8                               4
+Instruction buffer     3 blocks of 16 parcels          3 blocks of 8 parcels
+Micro-op queue         32 entries, 16 banks of 2 rows  32 entries, 8 banks of 4 rows
+Delivered block        up to 16 micro-ops              up to 8 micro-ops
+=====================  ==============================  ==============================
+
+D0 issues a group when the queue count plus the micro-ops in D1 is at most
+the queue depth less the lane count (24 in P, 28 in E). The delivery stage
+writes its block when the queue can hold that block and the next one. The
+queue depth and the width of its position are ``HF_UOPQ_DEPTH`` and
+``HF_UOPQ_POS_W``.
+
+``hf_uopc`` selects its micro-op store with a generate block on
+``HF_LB_UOPS``, which is 0 in P. Block ``g_cache`` holds ``hf_uopc_fill``
+and ``hf_uopc_cache`` of P, and block ``g_loop`` holds ``hf_lbuf`` of E.
+The inputs ``uc_lk_taken``, ``uc_lk_target``, ``uc_lk_ptr``,
+``uc_lk_issue``, ``uc_lk_issue_lb`` and ``pred_flush`` exist in both builds
+and are unused in P.
+
+Record check
+~~~~~~~~~~~~
+
+In E the delivery stage registers the record's taken flag and target
+(``cmp_taken``, ``cmp_target``) with the block. It fails the block when the
+final end differs from ``cmp_end``, the final direction from
+``cmp_taken``, or, for a taken block, the final target from
+``cmp_target``. The line checks of P apply as well. The record check
+catches an override after the IF0 lookup that the line checks accept: a
+new target of an indirect jump, an exit at the window end that becomes not
+taken, or an exit moved to an earlier branch with the same target. In P the
+check is not built and ``line_taken`` and ``line_target`` are tied low.
+
+Events
+~~~~~~
+
+==========================  ====  ==================================  ==================================
+Bit of ``events``           Bit   P                                   E
+==========================  ====  ==================================  ==================================
+``HF_EVD_UC_HIT``           0     Block written by the delivery       As in P
+                                  stage (``pop``)
+``HF_EVD_UC_FILL``          1     Line filled                         ``ev_capture`` of ``hf_lbuf``
+``HF_EVD_UC_INVAL``         2     Invalidate cycle (``uc_inv_all``)   ``ev_discard`` of ``hf_lbuf``
+``HF_EVD_LB_END_MISMATCH``  3     Low                                 ``ev_end_mismatch``
+``HF_EVD_LB_END_REDIRECT``  4     Low                                 ``ev_end_redirect``
+``HF_EVD_LB_END_FLUSH``     5     Low                                 ``ev_end_flush``
+``HF_EVD_LB_END_DISCARD``   6     Low                                 ``ev_end_discard``
+==========================  ====  ==================================  ==================================
+
+Unit tests
+~~~~~~~~~~
+
+``make test-uopc-e`` runs ``hf_uopc`` of E with the assertions of the
+decode side and of the loop buffer bound in. It sends 200 straight-line
+blocks of 16-bit and 32-bit instructions through the decoders under random
+rename back-pressure and compares every micro-op at rename. It then
+captures a two-block loop, whose first block holds a ``BEQ`` and ends with
+an indirect jump, supplies its blocks through the delivery stage and
+compares their micro-ops at rename. The record check is driven with a
+changed target, direction and end of the first block, each of which the
+line checks accept, and with a cut end of the second block. Ends of supply
+by predictor flush, redirect and discard are counted from ``events``.
+``make test-dec-e`` runs the decoder testbench of P with the E definitions.
+The predecode and decode testbench (``tb_pdec``) runs in P only.
+
 Loop buffer
 -----------
 
@@ -374,13 +451,16 @@ connections are these:
 ``dl_fail``                                ``fail`` of ``hf_uopc_deliver``
 ``lk_taken``, ``lk_target``, ``lk_ptr``,   New ``uc_lk_*`` ports of ``hf_uopc`` and
 ``lk_issue``, ``lk_issue_lb``              ``hf_fetch``
-``pred_flush``                             New port, from ``hf_bpu``
+``pred_flush``                             New port, the predictor-flush start of
+                                           ``hf_ctl``, wired in ``hf_ifu``
 ``ev_*``                                   ``events`` bits ``HF_EVD_UC_FILL``
                                            (captures), ``HF_EVD_UC_INVAL`` (discards)
                                            and ``HF_EVD_LB_END_*``
 =========================================  ===========================================
 
-The integration also needs the following outside ``hf_lbuf``. ``hf_fetch``
+In E ``uc_lk_pair_way`` is zero, and ``uc_rd_set``, ``uc_rd_pair`` and
+``uc_rd_pair_way`` are not used. The integration also needs the following
+outside ``hf_lbuf``. ``hf_fetch``
 presents the FTQ head's direction and target at IF0, raises ``lk_issue``
 and ``lk_issue_lb`` from its IF0 issue, keeps the record index of a
 loop-buffer block in its fetch-buffer entry and issues a buffered block

@@ -233,14 +233,15 @@ module tb_uopc_e;
     return i;
   endfunction
 
-  function automatic insn_t bne_back(input logic [VA_W-1:0] pc, input logic [VA_W-1:0] target);
+  function automatic insn_t branch(input logic [VA_W-1:0] pc, input logic [VA_W-1:0] target,
+                                   input bit not_equal);
     insn_t i;
     int imm;
     imm = int'(target) - int'(pc);
     i.parcel = int'(pc[OFF_W:1]);
-    i.bits = {imm[12], imm[10:5], 5'd2, 5'd1, 3'b001, imm[4:1], imm[11], 7'b1100011};
+    i.bits = {imm[12], imm[10:5], 5'd2, 5'd1, 2'b00, not_equal, imm[4:1], imm[11], 7'b1100011};
     i.wide = 1'b1;
-    i.uop = '{pc, '0, `HF_OP_BNE, 6'd0, 32'(imm), 1'b0, 1'b0};
+    i.uop = '{pc, '0, not_equal ? `HF_OP_BNE : `HF_OP_BEQ, 6'd0, 32'(imm), 1'b0, 1'b0};
     return i;
   endfunction
 
@@ -397,8 +398,9 @@ module tb_uopc_e;
     predecode(b);
   endtask
 
-  // Loop body: A at 0x4000 ends with jalr x0 at parcel 6 taken to B, B at 0x4010 ends
-  // with a bne at parcel 2 back to A. A's target is known only from its record.
+  // Loop body: A at 0x4000 holds a beq to B at parcel 4 and ends with jalr x0 at parcel
+  // 6 taken to B, B at 0x4010 ends with a bne at parcel 2 back to A. The end, direction
+  // and target of A can each change in a way that the line checks accept.
   localparam logic [VA_W-1:0] HEAD = 48'h4000;
   localparam logic [VA_W-1:0] SECOND = 48'h4010;
   block_t block_a;
@@ -413,7 +415,7 @@ module tb_uopc_e;
     block_a.insns.push_back(addi(HEAD, 10, 100));
     block_a.insns.push_back(c_addi(HEAD + 4, 11, 5));
     block_a.insns.push_back(c_addi(HEAD + 6, 12, 6));
-    block_a.insns.push_back(addi(HEAD + 8, 13, 101));
+    block_a.insns.push_back(branch(HEAD + 8, SECOND, 1'b0));
     block_a.insns.push_back(jump_reg(HEAD + 12));
     block_b.start = SECOND;
     block_b.end_parcel = 3;
@@ -422,7 +424,7 @@ module tb_uopc_e;
     block_b.insns.delete();
     block_b.insns.push_back(c_addi(SECOND, 14, 7));
     block_b.insns.push_back(c_addi(SECOND + 2, 15, 8));
-    block_b.insns.push_back(bne_back(SECOND + 4, HEAD));
+    block_b.insns.push_back(branch(SECOND + 4, HEAD, 1'b1));
   endtask
 
   // One block from the loop buffer: IF0 lookup and issue, IF1 read, IF2 take with the
@@ -529,17 +531,19 @@ module tb_uopc_e;
     drain();
     if (hits != 4) fail_check($sformatf("%0d blocks supplied, want 4", hits));
 
-    // record check: target, direction and end that the line checks accept
+    // record check: a target, a direction and an end that the line checks accept, then
+    // a cut end of B
     fails_before = end_mismatch;
     supply(block_a, 0, 1, 7, 1, 48'h5000, 0);
     supply(block_a, 0, 1, 7, 0, 48'h0, 0);
+    supply(block_a, 0, 1, 5, 1, SECOND, 0);
     supply(block_a, 0, 1, 7, 1, SECOND, 1);
     supply(block_b, 1, 1, 1, 0, 48'h0, 0);
     supply(block_a, 0, 1, 7, 1, SECOND, 1);
     supply(block_b, 1, 1, 3, 1, HEAD, 1);
     drain();
-    if (end_mismatch - fails_before != 3) begin
-      fail_check($sformatf("%0d ends of supply by mismatch, want 3", end_mismatch - fails_before));
+    if (end_mismatch - fails_before != 4) begin
+      fail_check($sformatf("%0d ends of supply by mismatch, want 4", end_mismatch - fails_before));
     end
 
     // ends of supply by predictor flush and by redirect, then a discard
