@@ -255,7 +255,7 @@
 `define HF_SIZES_VALUE 32'h0060_05A8
 `endif
 
-// rename port and micro-op queue; the queue is rows of one bank per block micro-op
+// rename port and micro-op queue, which has a bank for each micro-op of a block
 `ifdef HF_BUILD_E
 `define HF_DEC_W 4
 `else
