@@ -122,17 +122,23 @@ module hf_ctl (
 
   // The busy inputs are registered so that STATUS is read from flops of this unit in the access
   // phase. The register comes out of reset set, because the initialization sweep starts there.
+  // The predictor reports busy two cycles after the request pulse at the earliest, and
+  // later when the request waits, so the request is held until busy is seen.
   reg pred_busy_reg;
+  reg pred_flush_wait_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       pred_busy_reg <= 1'b1;
+      pred_flush_wait_reg <= 1'b0;
     end else begin
       pred_busy_reg <= init_busy | pred_flush_busy;
+      pred_flush_wait_reg <= (pred_flush_wait_reg | pred_flush_req_reg) & ~pred_flush_busy;
     end
   end
 
   wire fence_busy = ~fence_state_reg[FENCE_IDLE];
-  wire [DATA_W-1:0] status_value = {30'd0, fence_busy, pred_busy_reg | pred_flush_req_reg};
+  wire pred_status = pred_busy_reg | pred_flush_req_reg | pred_flush_wait_reg;
+  wire [DATA_W-1:0] status_value = {30'd0, fence_busy, pred_status};
 
   // write decode of the held address
   reg ctrl_write;

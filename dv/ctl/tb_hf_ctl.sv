@@ -426,6 +426,45 @@ module tb_hf_ctl;
     finish_test("ctl_pred_flush");
   endtask
 
+  // STATUS[0] read in every cycle from the request on, by back-to-back transfers, while the
+  // predictor raises busy a given number of cycles after the request pulse
+  task automatic test_status_after_request(int busy_delay);
+    int busy_at;
+    do_reset(2);
+    busy_at = -1;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = ADDR_CMD;
+    pwdata = 32'h1;
+    @(negedge clk);
+    penable = 1'b1;
+    for (int n = 0; n < busy_delay + 6; n++) begin
+      @(negedge clk);
+      if (pred_flush_req) busy_at = cycle + busy_delay;
+      if (busy_at >= 0 && cycle >= busy_at) pred_flush_busy = 1'b1;
+      // setup of a STATUS read, then its access phase
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = ADDR_STATUS;
+      @(negedge clk);
+      if (pred_flush_req) busy_at = cycle + busy_delay;
+      if (busy_at >= 0 && cycle >= busy_at) pred_flush_busy = 1'b1;
+      penable = 1'b1;
+      #4;
+      check($sformatf("STATUS[0] in read %0d after the request", n), prdata[0], 1'b1);
+    end
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    check("busy raised by the model", pred_flush_busy, 1'b1);
+    pred_flush_busy = 1'b0;
+    repeat (2) @(negedge clk);
+    read_expect(ADDR_STATUS, 32'd0, 1'b0);
+    finish_test($sformatf("ctl_status_after_request_%0d", busy_delay));
+  endtask
+
   // a fence request held until ready; returns the cycles from request to each output
   task automatic run_fence(logic kind, logic addr_valid, logic [VA_W-1:0] addr, logic asid_valid,
                            logic [ASID_W-1:0] asid, int redirect_at, output int hold_at,
@@ -590,6 +629,8 @@ module tb_hf_ctl;
     test_counters();
     test_count_lag();
     test_pred_flush();
+    test_status_after_request(1);
+    test_status_after_request(5);
     test_fences();
     test_reset_in_access();
     if (errors != 0) begin
