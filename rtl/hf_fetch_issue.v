@@ -209,7 +209,8 @@ module hf_fetch_issue #(
   endgenerate
 
   wire issue_uc = lk_uc || lb_reuse;
-  wire issue_open = !issue_uc && !(uc_lk_hit && uc_allowed);
+  wire store_ok = lb_keep ? issue_uc_ok : uc_lk_hit && uc_allowed;
+  wire issue_open = !issue_uc && !store_ok;
   assign uc_lk_issue = issue_any && !lb_keep;
   assign uc_lk_issue_lb = uc_lk_issue && lk_uc;
 
