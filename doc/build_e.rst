@@ -54,7 +54,8 @@ Index              E
 =================  ===============================================================
 Block address      ``a`` = start with ``a[15:13] = start[15:13] ^ start[3:1]``,
                    ``b = a[47:4]``
-BTB set            ``a[13:4] ^ {a[3:1], 7'b0}``
+BTB set            ``start[13:4] ^ {start[3:1], 7'b0}``
+BTB tag            ``start[25:14] ^ start[37:26]``, with start parcel ``start[3:1]``
 Bimodal row        ``b[11:0]``
 Row of ``Ti``      ``b[7:0] ^ b[15:8] ^ fold(Li, 8) ^ p8(i)``, where
                    ``p8 = p[7:0] ^ p[15:8]`` of the path history with bits at and
@@ -63,10 +64,88 @@ Tag of ``Ti``      as in P, with E's ``Li`` and ``Wi``
 Row of ``S0``      ``b[6:0] ^ b[13:7]``
 Row of ``Sj``      ``b[6:0] ^ b[13:7] ^ Fj[6:0] ^ {6'b0, Fj[7]}``, with the 8-bit
                    index folds of ``T1`` to ``T3`` (4, 13 and 40 branches)
+Loop tag           ``q[16:1] ^ q[32:17]`` with ``q = {start[47:4], o, 1'b0}`` for
+                   the branch at parcel ``o``
 =================  ===============================================================
+
+As in P, the BTB and the loop predictor take the start address itself and
+only the direction tables and the corrector take ``a``. The BTB tag keeps
+the 24 address bits directly above the set index, so no address bit below
+bit 38 is left out of both. The path history takes ``addr[1] ^ addr[5]`` of
+the last parcel of a taken block, as in P.
 
 A window of E holds at most eight instructions, so a block never needs more than one delivery group of
 eight micro-ops and two groups of four at rename.
+
+Prediction side
+---------------
+
+The predictor units read every size from ``rtl/include/hf_defs.vh`` and
+have no build switch of their own. ``hf_tage`` and ``hf_ghist`` take the
+history lengths and tag widths from ``HF_TAGE_HIST_LIST`` and
+``HF_TAGE_TAG_LIST``. The index rules above are formed from
+``HF_WIN_OFF_W``, ``HF_OFF_W`` and ``HF_TAGE_ROW_W``, so the P expressions
+are unchanged. The global history buffer is 256 bits with an 8-bit head
+(``HF_GHIST_LEN``, ``HF_GHIST_PTR_W``), and the checkpoint rows hold the
+folds of the four tagged tables only. Return addresses, fall-through
+addresses and the next sequential window are formed on the 16-byte window.
+
+Without ITTAGE
+~~~~~~~~~~~~~~
+
+``hf_bpu_pred`` instantiates ``hf_ittage`` in a generate block on
+``HF_ITTAGE_TABLES != 0``. In E the block is empty and the ITTAGE responses
+are tied off: no read is requested, ``hold`` is low, no table provides and
+no training update is offered. A block whose exit is a ``JALR`` or
+``ICALL`` then takes the target of its BTB slot, and a ``RET`` takes the
+return-stack top, or the target of its BTB slot when the stack holds no
+live entry. Training writes the final target of a taken indirect exit into
+its BTB slot, as P does for every indirect exit.
+
+The metadata widths are those of P. The ITTAGE field of the predictor
+metadata (160 bits above the TAGE and BTB fields) is written as zero, so
+its read flag is clear and no update follows. The ITTAGE fold bus of
+``hf_ghist`` is ``HF_ITTAGE_FOLDS_BUS_W`` wide, a single bit tied low in E
+and 125 bits in P. The request signals that the ITTAGE monitor binds to
+(``itt_req_valid``, ``itt_req_pc`` and the responses) exist in both builds
+and stay idle in E.
+
+TAGE metadata
+~~~~~~~~~~~~~
+
+The field of table ``Ti`` holds a 9-bit index (8 bits used in E, the top
+bit zero), the computed tag and the two entries of the row read, each entry
+being the tag, ``ctr`` and ``u``. Fields are packed from bit 37, so a field
+is ``19 + 3 Wi`` bits and ``T1`` to ``T4`` start at bits 37, 80, 126 and 175
+in E. Bits 227 to 437 are zero in E. The slot fields, the bimodal fields,
+the corrector and loop fields and their positions are those of P.
+
+Unit tests of E
+~~~~~~~~~~~~~~~
+
+The unit testbenches of the predictor compile with ``+define+HF_BUILD_E``
+and check the E units against their own reference models, which state the
+E history lengths, tag widths and parcel positions themselves.
+
+=======================  =====================================================
+Target                   Unit and checks
+=======================  =====================================================
+``test-tage-smoke-e``    ``hf_tage``: indices, tags, metadata, provider,
+                         alternate, training, allocation and decay
+``test-tage-sc-e``       ``hf_tage_sc``: rows from the 8-bit folds, sums,
+                         flips and training
+``test-tage-loop-e``     ``hf_tage_loop``: tags on 8-parcel windows, lookup,
+                         speculative step, repair and training
+``test-ghist-smoke-e``   ``hf_ghist``: every fold against the bit history,
+                         and the ITTAGE fold bus at zero
+``test-btb-e``           ``hf_btb``: set, tag and start parcel, slot merge,
+                         cut on the last parcel 7, write queue
+``test-ubtb-e``          ``hf_ubtb`` with 3-bit ends
+``test-ras-e``           ``hf_ras`` compiled in E
+=======================  =====================================================
+
+``test-bpu`` and the transaction-level testbenches ``test-tage``,
+``test-ghist`` and ``test-ftq`` run in P only.
 
 Loop buffer
 -----------

@@ -6,11 +6,12 @@ module tb_hf_ubtb;
   localparam int VaW = `HF_VA_W;
   localparam int Entries = `HF_UBTB_ENTRIES;
   localparam int WatchdogCycles = 100000;
+  localparam int OffW = `HF_OFF_W;
 
   typedef logic [VaW-1:0] addr_t;
 
   typedef struct packed {
-    bit [3:0] end_off;
+    bit [OffW-1:0] end_off;
     bit taken;
     addr_t target;
     bit [2:0] cfi;
@@ -112,7 +113,7 @@ module tb_hf_ubtb;
   logic lk_valid;
   addr_t lk_pc;
   wire lk_hit;
-  wire [3:0] lk_end;
+  wire [OffW-1:0] lk_end;
   wire lk_taken;
   wire [VaW-1:0] lk_target;
   wire [2:0] lk_cfi;
@@ -238,7 +239,7 @@ module tb_hf_ubtb;
   function automatic pred_t random_pred(bit has_br);
     pred_t p;
     p.taken = $urandom % 4 != 0 || !has_br;
-    p.end_off = p.taken ? 4'($urandom) : 4'd15;
+    p.end_off = p.taken ? OffW'($urandom) : {OffW{1'b1}};
     p.target = p.taken ? addr_t'({$urandom, $urandom}) & 48'h0000_ffff_fffe : '0;
     p.cfi = p.taken ? 3'(1 + $urandom % 6) : `HF_CFI_NONE;
     p.hcnt = has_br ? 2'(1 + $urandom % 2) : 2'd0;
