@@ -11,6 +11,13 @@ module tb_bpu;
   localparam DEPTH = `HF_FTQ_DEPTH;
   localparam WATCHDOG = 20000;
   localparam SWEEP_CYCLES = 1024;
+  localparam WIN_W = `HF_WIN_OFF_W;
+  localparam WIN_BYTES = `HF_WIN_BYTES;
+  localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
+  // the second branch of the mispredicted block and the later jump of a two-jump window
+  localparam [OFF_W-1:0] LATE_PARCEL = OFF_W'(`HF_PARCELS / 2);
+  // last window below 2^47
+  localparam [VA_W-1:0] TOP_WINDOW = 48'h7fff_ffff_ffff >> WIN_W << WIN_W;
 
   localparam [VA_W-1:0] RESET_PC = 48'h0000_8000_0000;
   localparam [VA_W-1:0] RESTART_PC = 48'h0000_8000_1000;
@@ -419,7 +426,7 @@ module tb_bpu;
     tr_target = target;
     tr_cfi = cfi;
     tr_pd_valid = 2'b01;
-    tr_pd_off = {4'd0, off};
+    tr_pd_off = {{OFF_W{1'b0}}, off};
     tr_pd_cfi = {`HF_CFI_NONE, cfi};
     tr_pd_rvc = {1'b0, rvc};
     tr_pd_target = {48'd0, target};
@@ -480,7 +487,7 @@ module tb_bpu;
     if (alloc_cycle.size() > 2) begin
       check(alloc_pc_log[0] == RESTART_PC, $sformatf("first block at %h", alloc_pc_log[0]));
       check(alloc_cycle[1] == alloc_cycle[0] + 1, "second block not one cycle after the first");
-      check(alloc_pc_log[1] == RESTART_PC + 32, "second block not sequential");
+      check(alloc_pc_log[1] == RESTART_PC + WIN_BYTES, "second block not sequential");
     end
     report("reset_sweep_restart", start_errors);
   endtask
@@ -494,7 +501,7 @@ module tb_bpu;
     check(alloc_cycle.size() >= 17, $sformatf("only %0d blocks in 20 cycles", alloc_cycle.size()));
     for (int i = 1; i < alloc_cycle.size(); i++) begin
       if (i >= 2) check(alloc_cycle[i] == alloc_cycle[i-1] + 1, "gap in sequential allocation");
-      check(alloc_pc_log[i] == {alloc_pc_log[i-1][VA_W-1:5] + 1'b1, 5'd0},
+      check(alloc_pc_log[i] == {alloc_pc_log[i-1][VA_W-1:WIN_W] + 1'b1, {WIN_W{1'b0}}},
             "sequential block address");
       check(!alloc_taken_log[i], "taken prediction on an empty micro-BTB");
     end
@@ -565,20 +572,20 @@ module tb_bpu;
     int at;
     logic [PTR_W-1:0] p;
     int i1;
-    // a block with not-taken branches at parcels 2 and 8, mispredicted at 8
+    // a block with not-taken branches at parcel 2 and a later parcel, mispredicted at the later
     clear_logs();
     restart(X_PC, at);
     wait_cycles(8);
     p = alloc_ptr_log[1];
     entry_slot_valid[p[PTR_W-2:0]] = 2'b11;
-    entry_slot_off[p[PTR_W-2:0]] = {4'd8, 4'd2};
+    entry_slot_off[p[PTR_W-2:0]] = {LATE_PARCEL, OFF_W'(2)};
     entry_slot_cfi[p[PTR_W-2:0]] = {`HF_CFI_BR, `HF_CFI_BR};
     clear_logs();
     @(negedge clk);
     be_rd_valid = 1'b1;
     be_rd_kind = `HF_RDK_MISPRED;
     be_rd_ptr = p;
-    be_rd_offset = 4'd8;
+    be_rd_offset = LATE_PARCEL;
     be_rd_rvc = 1'b0;
     be_rd_first = 1'b0;
     be_rd_cfi = `HF_CFI_BR;
@@ -594,7 +601,8 @@ module tb_bpu;
     #1;
     check(rd_valid && rd_keep && rd_mispred && rd_flush_self && rd_ptr == p,
           "mispredict broadcast");
-    check(rd_end == 4'd9 && rd_taken && rd_cfi == `HF_CFI_BR, "mispredict end or direction");
+    check(rd_end == LATE_PARCEL + 1'b1 && rd_taken && rd_cfi == `HF_CFI_BR,
+          "mispredict end or direction");
     check(rd_hcnt == 2'd2 && rd_hbits == 2'b10, $sformatf("repair bits %0d/%b", rd_hcnt, rd_hbits));
     check(!drop_valid, "fetch dropped again in cycle 1");
     wait_cycles(7);
@@ -828,14 +836,15 @@ module tb_bpu;
     priv = mode_priv;
     satp = mode_satp;
     clear_logs();
-    restart(last_good - 64, at);
+    restart(last_good - 2 * WIN_BYTES, at);
     wait_cycles(12);
     n = alloc_cycle.size();
     check(n == 4, $sformatf("%0d blocks allocated", n));
     if (n == 4) begin
       check(!alloc_bad_log[0] && !alloc_bad_log[1] && !alloc_bad_log[2], "valid block marked bad");
       check(alloc_pc_log[2] == last_good, "last valid block");
-      check(alloc_bad_log[3] && alloc_pc_log[3] == last_good + 32, "block past the range not bad");
+      check(alloc_bad_log[3] && alloc_pc_log[3] == last_good + WIN_BYTES,
+            "block past the range not bad");
       check(!alloc_ovf_log[0] && !alloc_ovf_log[1] && !alloc_ovf_log[2],
             "48-bit overflow on a valid block");
       check(alloc_ovf_log[3] == past_ovf, $sformatf("48-bit overflow %0d past the range, expected %0d",
@@ -854,12 +863,12 @@ module tb_bpu;
     priv = 2'd0;
     satp = {4'd9, 60'd0};
     clear_logs();
-    restart_signed(48'hffff_ffff_ffc0, at);
+    restart_signed(48'h0 - 2 * WIN_BYTES, at);
     wait_cycles(12);
     n = alloc_cycle.size();
     check(n >= 8, $sformatf("%0d blocks allocated", n));
     if (n >= 4) begin
-      check(alloc_pc_log[2] == 48'h0 && alloc_pc_log[3] == 48'h20, "blocks after the wrap");
+      check(alloc_pc_log[2] == 48'h0 && alloc_pc_log[3] == WIN_BYTES, "blocks after the wrap");
       for (int i = 0; i < n; i++)
         check(!alloc_bad_log[i] && !alloc_ovf_log[i], "block across 2^64 marked bad");
     end
@@ -939,16 +948,16 @@ module tb_bpu;
       priv = 2'd0;
       satp = {4'd9, 60'd0};
       clear_logs();
-      restart(48'h7fff_ffff_ff80, at);
+      restart(TOP_WINDOW - 3 * WIN_BYTES, at);
       wait_cycles(8);
       p = alloc_ptr_log[3];
-      check(alloc_pc_log[3] == 48'h7fff_ffff_ffe0, "last valid block");
+      check(alloc_pc_log[3] == TOP_WINDOW, "last valid block");
       entry_slot_valid[p[PTR_W-2:0]] = 2'b00;
       clear_logs();
       @(negedge clk);
       er_valid = 1'b1;
       er_ptr = p;
-      er_end = kind == 0 ? 4'd5 : 4'd15;
+      er_end = kind == 0 ? OFF_W'(5) : LAST_PARCEL;
       er_taken = kind == 0;
       er_target = kind == 0 ? 48'h8000_0000_0100 : 48'h8000_0000_0000;
       er_cfi = kind == 0 ? `HF_CFI_JAL : `HF_CFI_NONE;
@@ -1037,9 +1046,11 @@ module tb_bpu;
     t_pred_flush(1'b1);
     t_early_wait(1'b0);
     t_early_wait(1'b1);
-    t_bad_sequential("bad_sequential_bare", 2'd3, 64'd0, 48'h0fff_ffff_ffe0, 1'b0);
-    t_bad_sequential("bad_sequential_sv39", 2'd1, {4'd8, 60'd0}, 48'h003f_ffff_ffe0, 1'b0);
-    t_bad_sequential("bad_sequential_sv48", 2'd0, {4'd9, 60'd0}, 48'h7fff_ffff_ffe0, 1'b1);
+    t_bad_sequential("bad_sequential_bare", 2'd3, 64'd0, 48'h0fff_ffff_ffff >> WIN_W << WIN_W,
+                     1'b0);
+    t_bad_sequential("bad_sequential_sv39", 2'd1, {4'd8, 60'd0},
+                     48'h003f_ffff_ffff >> WIN_W << WIN_W, 1'b0);
+    t_bad_sequential("bad_sequential_sv48", 2'd0, {4'd9, 60'd0}, TOP_WINDOW, 1'b1);
     t_wrap_sequential();
     t_crossing_jump("crossing_jump_up", 48'h7fff_ffff_ff00, 48'h8000_0000_0100, 1'b1);
     t_crossing_jump("crossing_jump_down", 48'h8000_0000_0100, 48'h7fff_ffff_ff00, 1'b1);
@@ -1134,7 +1145,7 @@ module tb_bpu;
       tr_target = target[k];
       tr_cfi = `HF_CFI_JAL;
       tr_pd_valid = 2'b01;
-      tr_pd_off = {4'd0, off[k]};
+      tr_pd_off = {{OFF_W{1'b0}}, off[k]};
       tr_pd_cfi = {`HF_CFI_NONE, `HF_CFI_JAL};
       tr_pd_rvc = 2'b00;
       tr_pd_target = {48'd0, target[k]};
@@ -1302,7 +1313,13 @@ module tb_bpu;
     localparam [VA_W-1:0] INNER_LEAF = 48'h0000_8000_c800;
     localparam [VA_W-1:0] TRAINED = 48'h0000_8000_9000;
     localparam [VA_W-1:0] ENTRY = 48'h0000_8000_a000;
+`ifdef HF_BUILD_E
+    // These trainings carry no prediction read, so every allocation takes way 0, and in E
+    // a400 shares the BTB set of INNER + 8.
+    localparam [VA_W-1:0] ENTRY2 = 48'h0000_8000_a600;
+`else
     localparam [VA_W-1:0] ENTRY2 = 48'h0000_8000_a400;
+`endif
     int start_errors = errors;
     int at;
     // each loop is entered by a call that never returns, so the stack holds a live entry
@@ -1344,7 +1361,7 @@ module tb_bpu;
     logic [VA_W-1:0] target[] = new[N];
     for (int k = 0; k < N; k++) begin
       start[k] = 48'h0000_8000_a000 + 48'h400 * k;
-      off[k] = OFF_W'(k + 3);
+      off[k] = OFF_W'((k + 3) % (`HF_PARCELS - 1));
       target[k] = 48'h0000_8001_0000 + 48'h140 * k;
     end
     restart(X_PC, at);
@@ -1394,8 +1411,9 @@ module tb_bpu;
     localparam [VA_W-1:0] FAR = 48'h0000_8000_e000;
     int start_errors = errors;
     int at;
-    train_jumps(BLOCK, 4'd9, FAR, 2'b11, {4'd8, 4'd2}, {FAR, NEAR});
-    train_jumps(BLOCK + 48'd8, 4'd9, FAR, 2'b01, {4'd0, 4'd8}, {48'd0, FAR});
+    train_jumps(BLOCK, LATE_PARCEL + 1'b1, FAR, 2'b11, {LATE_PARCEL, OFF_W'(2)}, {FAR, NEAR});
+    train_jumps(BLOCK + 48'd8, LATE_PARCEL + 1'b1, FAR, 2'b01, {OFF_W'(0), LATE_PARCEL},
+                {48'd0, FAR});
 
     clear_logs();
     rd_target_at.delete();

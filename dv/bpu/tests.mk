@@ -20,3 +20,18 @@ test-bpu:
 	$(BPU_BUILD)/real/tb_bpu $(BPU_RUN)
 
 TESTS += test-bpu
+
+# the same two runs on build E, without ITTAGE in the real neighbours
+BPU_E_NEIGHBOURS := rtl/ram/hf_ram_1r1w.v rtl/hf_ras.v $(wildcard rtl/hf_ghist*.v) $(wildcard rtl/hf_tage*.v)
+
+.PHONY: test-bpu-e
+test-bpu-e:
+	mkdir -p $(BPU_BUILD)_e
+	$(VERILATOR) $(BPU_VFLAGS) +define+HF_BUILD_E --top-module tb_bpu --Mdir $(BPU_BUILD)_e/stub -o tb_bpu \
+	  $(BPU_CORE) dv/bpu/tb_bpu_stubs.sv $(BPU_TB) > $(BPU_BUILD)_e/build_stub.log
+	$(BPU_BUILD)_e/stub/tb_bpu $(BPU_RUN)
+	$(VERILATOR) $(BPU_VFLAGS) +define+HF_BUILD_E --top-module tb_bpu --Mdir $(BPU_BUILD)_e/real -o tb_bpu \
+	  $(BPU_CORE) $(BPU_E_NEIGHBOURS) $(BPU_TB) dv/ram/hf_ram_rdw_checker.sv > $(BPU_BUILD)_e/build_real.log
+	$(BPU_BUILD)_e/real/tb_bpu $(BPU_RUN)
+
+TESTS += test-bpu-e
