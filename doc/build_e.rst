@@ -142,10 +142,13 @@ Target                   Unit and checks
                          cut on the last parcel 7, write queue
 ``test-ubtb-e``          ``hf_ubtb`` with 3-bit ends
 ``test-ras-e``           ``hf_ras`` compiled in E
+``test-bpu-e``           ``hf_bpu`` with timing stubs and with the real E
+                         neighbours: redirect timing, sequential windows of
+                         16 bytes, 48-bit overflow, returns, training
 =======================  =====================================================
 
-``test-bpu`` and the transaction-level testbenches ``test-tage``,
-``test-ghist`` and ``test-ftq`` run in P only.
+The transaction-level testbenches ``test-tage``, ``test-ghist`` and
+``test-ftq`` run in P only, and ``hf_ftq`` has no unit test in E.
 
 Loop buffer
 -----------
