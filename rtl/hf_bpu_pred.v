@@ -386,7 +386,7 @@ module hf_bpu_pred (
 
   wire [TAGE_META_W-1:0] tr_tage_meta = tr_meta[0+:TAGE_META_W];
   wire [BTB_META_W-1:0] tr_btb_meta = tr_meta[TAGE_META_W+:BTB_META_W];
-  // only the read flag is looked at without ITTAGE
+  // not read in a build without ITTAGE
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ITT_META_W-1:0] tr_itt_meta = tr_meta[TAGE_META_W+BTB_META_W+:ITT_META_W];
   /* verilator lint_on UNUSEDSIGNAL */
