@@ -100,9 +100,13 @@ whose end falls inside an instruction, or a taken block whose end holds no
 control transfer, is redirected early to the next window (``VA[47:4] + 1``)
 with end parcel 7. The parcel ranks are formed in two groups of four.
 
-The unit tests of E are ``make test-icache-e`` (the icache testbench with
-``HF_BUILD_E``) and ``make test-pdec-e`` (the predecode testbench with
-``HF_BUILD_E``, through the decoders of ``hf_uopc``).
+The icache and predecode testbenches build for E with ``HF_BUILD_E``
+(``make test-icache-e``, ``make test-pdec-e``). The predecode testbench of E
+checks each record at the predecode port against the program, one
+instruction for each start up to the block's end, with the word, fault,
+cause and predicted-taken flag that the decoders would turn into a micro-op.
+``make test-pdec-record`` runs the same check in P. ``make test-fetch-e``
+builds the fetch testbench for E.
 
 Loop buffer
 -----------

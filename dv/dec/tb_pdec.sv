@@ -851,9 +851,7 @@ module tb_pdec;
     end
   end
 
-`ifdef TB_PDEC_RECORD
-  assign m_uop_ready = 1'b0;
-`else
+`ifndef TB_PDEC_RECORD
   always @(posedge clk) m_uop_ready <= latency_check || $urandom_range(0, 9) < 7;
 `endif
 

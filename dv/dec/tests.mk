@@ -42,4 +42,4 @@ $(DEC_BUILD)/tb_pdec_record/tb_pdec: $(PDEC_REC_DV) rtl/hf_pdec.v rtl/include/hf
 	$(VERILATOR) $(DEC_VFLAGS) +define+TB_PDEC_RECORD --top-module tb_pdec \
 		-Mdir $(DEC_BUILD)/tb_pdec_record -o tb_pdec $(PDEC_REC_DV) rtl/hf_pdec.v
 
-TESTS += test-dec
+TESTS += test-dec test-pdec-e test-pdec-record

@@ -564,7 +564,8 @@ module tb_fetch;
     do_reset();
     e0 = errors;
     rand_ready = 1;
-    for (int i = 0; i < LINE_BLOCKS; i++) push_block(48'h1000 + 48'(WIN * i));
+    // two blocks a line in both builds, so that refills overlap and their beats interleave
+    for (int i = 0; i < 16; i++) push_block(48'h1000 + 48'(32 * i));
     drain("miss_merge");
     for (int i = 0; i < 8; i++) begin
       if (ar_count[38'(('h1000+64*i)>>6)] != 1) begin
@@ -580,6 +581,7 @@ module tb_fetch;
       $display("ERROR: no interleaved R beats seen");
       errors++;
     end
+    // every window of the eight lines
     for (int i = 0; i < LINE_BLOCKS; i++) push_block(48'h1000 + 48'(WIN * i));
     drain("miss_merge refetch");
     for (int i = 0; i < 8; i++)
