@@ -375,9 +375,10 @@ keeps accepting its beats and completes as above.
 Build E
 ~~~~~~~
 
-Build E keeps the ports, the timing and every rule above, with 128 sets and
-16-byte windows. The set index is ``VA[12:6]``, so only bit 12 comes from the
-virtual address, and a line holds four windows.
+The icache of build E holds 32 KiB in 4 ways of 128 sets with 64-byte lines
+and delivers 16-byte windows. It keeps the timing and every rule above. The
+set index is ``VA[12:6]``, so only bit 12 comes from the virtual address, and
+a line holds four windows. Three ports change width:
 
 =========  ===============  ======================================================
 Port       Width in E       Description

@@ -1077,6 +1077,25 @@ module tb_pdec;
                        cause: `HF_XC_IAF, tval_next: 0});
     drain("fault on a straddle");
 
+    // a taken jal that straddles two windows, predicted by the block that starts in the second
+    restart_all();
+    base = 48'h27000;
+    fill(base, base + WIN - 2);
+    put32(base + WIN - 2, jal(int'(48'h28000 - (base + WIN - 2)), 0));
+    fill(base + WIN + 2, base + 2 * WIN);
+    fill(48'h28000, 48'h28000 + WIN);
+    send(make_block(base, LAST, 0, 0, 0));
+    expected[expected.size()-1].pred_taken = 1;
+    b = make_block(base + WIN, OFF_W'(0), 1, 48'h28000, 0);
+    send(b);
+    writeback_expected[b.ptr].slot_valid = 2'b01;
+    writeback_expected[b.ptr].off[0] = '0;
+    writeback_expected[b.ptr].cfi[0] = `HF_CFI_JAL;
+    writeback_expected[b.ptr].rvc[0] = 1;
+    writeback_expected[b.ptr].target[0] = 48'h28000;
+    send(make_block(48'h28000, LAST, 0, 0, 0));
+    drain("taken jump across two windows");
+
     // random paths through branches, jumps and straddles, short enough that no pointer is reused
     restart_all();
     for (int round = 0; round < 6; round++) random_path(40);
