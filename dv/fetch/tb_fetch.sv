@@ -11,6 +11,8 @@ module tb_fetch;
   localparam OFF_W = `HF_OFF_W;
   // blocks of one window each that cover eight lines
   localparam LINE_BLOCKS = 512 / WIN;
+  // address step between lines of the same set
+  localparam SET_SPAN = `HF_IC_SETS * 64;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -611,6 +613,28 @@ module tb_fetch;
       end
     end
     report("way_replay", e0);
+
+    // Sequential blocks through a line held in way 3 and the next line, held in way 0. Once
+    // both are cached, every predicted way is right: the same-line rule, the next-line table
+    // and the set table each name the way that holds the window.
+    e0 = errors;
+    begin
+      int replays;
+      for (int k = 1; k <= 3; k++) push_block(48'h5400 + 48'(k * SET_SPAN));
+      drain("way_sequence fill");
+      for (int i = 0; i < 128 / WIN; i++) push_block(48'h5400 + 48'(WIN * i));
+      drain("way_sequence first");
+      replays = way_replays;
+      repeat (2) begin
+        for (int i = 0; i < 128 / WIN; i++) push_block(48'h5400 + 48'(WIN * i));
+      end
+      drain("way_sequence again");
+      if (way_replays != replays) begin
+        $display("ERROR: %0d way replays on cached sequential lines", way_replays - replays);
+        errors++;
+      end
+    end
+    report("way_sequence", e0);
 
     // error response: faults, nothing installed
     e0 = errors;
