@@ -73,26 +73,14 @@ Fetch, icache and predecode
 
 A block of E is fetched as one 16-byte window, ``VA[47:4]``, and its parcels
 are ``VA[3:1]``. The fetch pipeline, the ITLB, the miss buffers, the AXI4
-master and prefetch keep the timing and rules of P. The icache sets and the
-window position in the line are set by ``HF_IC_SET_W`` and ``HF_IC_WIN_W``
-in the definitions.
-
-=======================  ==================================  ==================================
-Item                     P                                   E
-=======================  ==================================  ==================================
-Set index                ``VA[13:6]``, two virtual bits      ``VA[12:6]``, one virtual bit
-Window of the line       ``VA[5]`` (``rd_half``, 1 bit)      ``VA[5:4]`` (``rd_half``, 2 bits)
-Tag array of each way    256 x 32                            128 x 32
-Data arrays of each way  two of 256 x 256 (half lines)       two of 128 x 256 (half lines)
-Data enabled by a read   one half line, the window           one half line, of which the
-                                                             window is half
-Set way table            256 entries                         128 entries
-Next-line way table      1,024 entries                       512 entries
-=======================  ==================================  ==================================
+master and prefetch keep the timing and rules of P. The icache of E, with
+its port widths and arrays, is described in the Fetch units document
+(section hf_icache, Build E). Its sets and the position of a window in its
+line come from ``HF_IC_SET_W`` and ``HF_IC_WIN_W`` in the definitions.
 
 A sequential block lies in the line of the block before it unless its window
-is the first of a line (``VA[5:4]`` zero in E), and only then is the
-next-line table read or written.
+is the first of a line (``VA[5:4]`` zero in E). Only such a block takes its
+way from the next-line way table, and only its delivery writes the table.
 
 Predecode scans eight parcels. A 32-bit instruction that starts at parcel 7
 straddles into the next window and is stitched as in P. A not-taken block

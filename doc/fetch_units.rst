@@ -402,9 +402,9 @@ Fetch pipeline
 --------------
 
 ``hf_fetch`` takes blocks from the FTQ head and delivers them in FTQ order,
-either as one window per block (32 bytes in P, 16 in E) to predecode or, on a micro-op cache
-hit, to the delivery stage of the micro-op cache in ``hf_uopc``. It contains
-the following modules:
+either as one window per block (32 bytes in P, 16 in E) to predecode or, on
+a micro-op cache hit, to the delivery stage of the micro-op cache in
+``hf_uopc``. It contains the following modules:
 
 =====================  ========================================================
 Module                 Contents
@@ -516,8 +516,7 @@ in one line, and the next-line way table's entry for the previous block's set
 and way when the block starts a new line. The previous block's way is its
 predicted way until IF2 finds its line, and its hit way from then on. The
 next-line table holds a valid bit and a way for each of the 1,024 lines (512
-in E). It
-is read in the block's IF0 from flops that hold the set and way of the
+in E). It is read in the block's IF0 from flops that hold the set and way of the
 previously dequeued block, and it is written when IF2 delivers a block that
 starts the line after the one delivered before it.
 
@@ -545,8 +544,8 @@ to the last dequeued block when it discards that block.
 A block that none of these rules covers, such as a sequential block entering
 a line with no next-line entry, takes the set way table's entry for its own
 set. This table holds a valid bit and the hit way of the last block delivered
-from each of the 256 sets (128 in E), and it is written whenever IF2 delivers a block
-without a fault. It is read in IF0 with the block's start address. Its
+from each of the 256 sets (128 in E), and it is written whenever IF2
+delivers a block without a fault. It is read in IF0 with the block's start address. Its
 valid bits are cleared only by reset, because a stale way costs a reread and
 nothing else.
 
