@@ -851,9 +851,7 @@ module tb_pdec;
     end
   end
 
-`ifdef TB_PDEC_RECORD
-  assign m_uop_ready = 1'b0;
-`else
+`ifndef TB_PDEC_RECORD
   always @(posedge clk) m_uop_ready <= latency_check || $urandom_range(0, 9) < 7;
 `endif
 
@@ -1078,6 +1076,25 @@ module tb_pdec;
     expected.push_back('{pc: base + WIN + 2, ptr: b.ptr, rvc: 0, pred_taken: 0, xcpt: 1,
                        cause: `HF_XC_IAF, tval_next: 0});
     drain("fault on a straddle");
+
+    // a taken jal that straddles two windows, predicted by the block that starts in the second
+    restart_all();
+    base = 48'h27000;
+    fill(base, base + WIN - 2);
+    put32(base + WIN - 2, jal(int'(48'h28000 - (base + WIN - 2)), 0));
+    fill(base + WIN + 2, base + 2 * WIN);
+    fill(48'h28000, 48'h28000 + WIN);
+    send(make_block(base, LAST, 0, 0, 0));
+    expected[expected.size()-1].pred_taken = 1;
+    b = make_block(base + WIN, OFF_W'(0), 1, 48'h28000, 0);
+    send(b);
+    writeback_expected[b.ptr].slot_valid = 2'b01;
+    writeback_expected[b.ptr].off[0] = '0;
+    writeback_expected[b.ptr].cfi[0] = `HF_CFI_JAL;
+    writeback_expected[b.ptr].rvc[0] = 1;
+    writeback_expected[b.ptr].target[0] = 48'h28000;
+    send(make_block(48'h28000, LAST, 0, 0, 0));
+    drain("taken jump across two windows");
 
     // random paths through branches, jumps and straddles, short enough that no pointer is reused
     restart_all();

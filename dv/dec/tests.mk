@@ -53,4 +53,4 @@ $(DEC_BUILD)/tb_decode_e/tb_decode: dv/dec/tb_decode.sv rtl/hf_uopc_decode.v rtl
 	$(VERILATOR) $(DEC_VFLAGS) +define+HF_BUILD_E --top-module tb_decode -Mdir $(DEC_BUILD)/tb_decode_e -o tb_decode \
 		dv/dec/tb_decode.sv rtl/hf_uopc_decode.v rtl/hf_uopc_decode_operand.v rtl/hf_uopc_rvc.v
 
-TESTS += test-dec test-dec-e
+TESTS += test-dec test-dec-e test-pdec-e test-pdec-record

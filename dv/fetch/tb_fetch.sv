@@ -11,6 +11,8 @@ module tb_fetch;
   localparam OFF_W = `HF_OFF_W;
   // blocks of one window each that cover eight lines
   localparam LINE_BLOCKS = 512 / WIN;
+  // address step between lines of the same set
+  localparam SET_SPAN = `HF_IC_SETS * 64;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -564,7 +566,8 @@ module tb_fetch;
     do_reset();
     e0 = errors;
     rand_ready = 1;
-    for (int i = 0; i < LINE_BLOCKS; i++) push_block(48'h1000 + 48'(WIN * i));
+    // two blocks a line in both builds, so that refills overlap and their beats interleave
+    for (int i = 0; i < 16; i++) push_block(48'h1000 + 48'(32 * i));
     drain("miss_merge");
     for (int i = 0; i < 8; i++) begin
       if (ar_count[38'(('h1000+64*i)>>6)] != 1) begin
@@ -580,6 +583,7 @@ module tb_fetch;
       $display("ERROR: no interleaved R beats seen");
       errors++;
     end
+    // every window of the eight lines
     for (int i = 0; i < LINE_BLOCKS; i++) push_block(48'h1000 + 48'(WIN * i));
     drain("miss_merge refetch");
     for (int i = 0; i < 8; i++)
@@ -609,6 +613,28 @@ module tb_fetch;
       end
     end
     report("way_replay", e0);
+
+    // Sequential blocks through a line held in way 3 and the next line, held in way 0. Once
+    // both are cached, every predicted way is right: the same-line rule, the next-line table
+    // and the set table each name the way that holds the window.
+    e0 = errors;
+    begin
+      int replays;
+      for (int k = 1; k <= 3; k++) push_block(48'h5400 + 48'(k * SET_SPAN));
+      drain("way_sequence fill");
+      for (int i = 0; i < 128 / WIN; i++) push_block(48'h5400 + 48'(WIN * i));
+      drain("way_sequence first");
+      replays = way_replays;
+      repeat (2) begin
+        for (int i = 0; i < 128 / WIN; i++) push_block(48'h5400 + 48'(WIN * i));
+      end
+      drain("way_sequence again");
+      if (way_replays != replays) begin
+        $display("ERROR: %0d way replays on cached sequential lines", way_replays - replays);
+        errors++;
+      end
+    end
+    report("way_sequence", e0);
 
     // error response: faults, nothing installed
     e0 = errors;
