@@ -245,6 +245,18 @@ module tb_uopc_e;
     return i;
   endfunction
 
+  // c.bnez x8, offset
+  function automatic insn_t c_bnez(input logic [VA_W-1:0] pc, input logic [VA_W-1:0] target);
+    insn_t i;
+    int imm;
+    imm = int'(target) - int'(pc);
+    i.parcel = int'(pc[OFF_W:1]);
+    i.bits = {16'h0, 3'b111, imm[8], imm[4:3], 3'd0, imm[7:6], imm[2:1], imm[5], 2'b01};
+    i.wide = 1'b0;
+    i.uop = '{pc, '0, `HF_OP_BNE, 6'd0, 32'(imm), 1'b1, 1'b0};
+    return i;
+  endfunction
+
   // jalr x0, 0(x5)
   function automatic insn_t jump_reg(input logic [VA_W-1:0] pc);
     insn_t i;
@@ -295,11 +307,11 @@ module tb_uopc_e;
     #1 pd_valid = 1'b0;
   endtask
 
-  // rename takes what is shown, under random back-pressure when asked
-  bit stall_rename = 1'b0;
+  // rename takes what is shown, ready in the given percentage of cycles
+  int ready_percent = 100;
 
   always @(negedge clk) begin
-    m_uop_ready <= !stall_rename || ($urandom_range(0, 3) != 0);
+    m_uop_ready <= $urandom_range(0, 99) < ready_percent;
   end
 
   always @(posedge clk) begin
@@ -350,6 +362,12 @@ module tb_uopc_e;
       end_flush += int'(events[`HF_EVD_LB_END_FLUSH]);
       end_discard += int'(events[`HF_EVD_LB_END_DISCARD]);
     end
+  end
+
+  int queue_peak = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(dut.queue_count) > queue_peak) queue_peak = int'(dut.queue_count);
   end
 
   task automatic drain();
@@ -503,7 +521,7 @@ module tb_uopc_e;
     #1;
 
     // decode path: straight-line windows, some starting inside the window
-    stall_rename = 1'b1;
+    ready_percent = 75;
     va = 48'h2000;
     for (int n = 0; n < 200; n++) begin
       if ($urandom_range(0, 4) == 0) va = window_of(va) + VA_W'(2 * $urandom_range(0, PARCELS - 1));
@@ -512,7 +530,7 @@ module tb_uopc_e;
       va = window_of(va) + `HF_WIN_BYTES;
     end
     drain();
-    stall_rename = 1'b0;
+    ready_percent = 100;
     $display("decode path: %0d micro-ops renamed", renamed);
 
     // capture: the trigger B, then A and B through the decoders
@@ -566,13 +584,31 @@ module tb_uopc_e;
     #1;
     supply(block_a, 0, 0, 7, 1, SECOND, 1);
     drain();
+    // a body of one block of eight compressed instructions, the width of a queue row,
+    // supplied under rename back-pressure
+    b.start = 48'h6000;
+    b.end_parcel = 7;
+    b.taken = 1'b1;
+    b.target = 48'h6000;
+    b.insns.delete();
+    for (int n = 0; n < 7; n++) b.insns.push_back(c_addi(48'h6000 + VA_W'(2 * n), 20 + n, 9 + n));
+    b.insns.push_back(c_bnez(48'h600e, 48'h6000));
+    decode_block(b);
+    decode_block(b);
+    drain();
+    if (captures != 2) fail_check($sformatf("%0d captures after the second loop, want 2", captures));
+    ready_percent = 15;
+    for (int n = 0; n < 12; n++) supply(b, 0, 1, 7, 1, 48'h6000, 1);
+    drain();
+    ready_percent = 100;
+
     if (end_flush != 1) fail_check($sformatf("%0d ends of supply by flush, want 1", end_flush));
     if (end_redirect != 1) fail_check($sformatf("%0d ends of supply by redirect, want 1", end_redirect));
     if (end_discard != 1) fail_check($sformatf("%0d ends of supply by discard, want 1", end_discard));
     if (discards != 1) fail_check($sformatf("%0d bodies discarded, want 1", discards));
 
-    $display("tb_uopc_e: %0d micro-ops renamed, %0d blocks supplied, %0d captures",
-             renamed, hits, captures);
+    $display("tb_uopc_e: %0d micro-ops renamed, %0d blocks supplied, %0d captures, queue peak %0d",
+             renamed, hits, captures, queue_peak);
     if (errors == 0) $display("PASS tb_uopc_e");
     else $display("FAIL tb_uopc_e: %0d errors", errors);
     $finish;
