@@ -485,6 +485,7 @@ module tb_uopc_e;
     @(posedge clk);
     #1 uc_rd_valid = 1'b0;
     if (!uc_cmp_ok) fail_check($sformatf("record %0d not usable at IF2", record));
+    if (uc_busy) fail_check("take while the delivery stage holds a block");
     uc_take = 1'b1;
     uc_take_ptr = ptr;
     uc_if2_va = b.start;
@@ -497,7 +498,8 @@ module tb_uopc_e;
     #1 uc_take = 1'b0;
     ue_final = 1'b0;
     wait_cycles = 0;
-    while (!uc_pop && !uc_fail && wait_cycles < 50) begin
+    // the stage waits for queue room while rename is slow
+    while (!uc_pop && !uc_fail && wait_cycles < 2000) begin
       @(posedge clk);
       #1 wait_cycles++;
     end
