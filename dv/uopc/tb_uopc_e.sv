@@ -1,7 +1,6 @@
 `include "hf_defs.vh"
 
-// hf_uopc of build E: blocks through the four decoders, a loop captured into the loop
-// buffer, supplied through the delivery stage, and the record check at delivery
+// hf_uopc of build E and its loop buffer, fed by models of predecode, fetch and the FTQ
 module tb_uopc_e;
 
   localparam int PTR_W = `HF_FTQ_PTR_W;
