@@ -140,8 +140,11 @@ captures a two-block loop, whose first block holds a ``BEQ`` and ends with
 an indirect jump, supplies its blocks through the delivery stage and
 compares their micro-ops at rename. The record check is driven with a
 changed target, direction and end of the first block, each of which the
-line checks accept, and with a cut end of the second block. Ends of supply
-by predictor flush, redirect and discard are counted from ``events``.
+line checks accept, and with a cut end of the second block. A redirect of
+every block drops a loop-buffer block held in the delivery stage. A body of
+one block of eight compressed instructions is supplied while rename is
+ready in 15% of cycles, which fills the queue. Ends of supply by predictor
+flush, redirect and discard are counted from ``events``.
 ``make test-dec-e`` runs the decoder testbench of P with the E definitions.
 The predecode and decode testbench (``tb_pdec``) runs in P only.
 

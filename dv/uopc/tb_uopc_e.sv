@@ -512,6 +512,54 @@ module tb_uopc_e;
     #1;
   endtask
 
+  // a block dropped by a redirect of every block while the delivery stage holds it
+  task automatic supply_dropped(input block_t b, input int record);
+    logic [PTR_W-1:0] ptr;
+    ptr = next_ptr;
+    next_ptr = ptr_after(next_ptr);
+    uc_lk_va = b.start;
+    uc_lk_end = b.end_parcel[OFF_W-1:0];
+    uc_lk_taken = b.taken;
+    uc_lk_target = b.target;
+    uc_lk_ptr = ptr;
+    #1;
+    if (!uc_lk_hit || uc_lk_way != record[WAY_W-1:0]) begin
+      fail_check($sformatf("lookup %h before the drop", b.start));
+    end
+    uc_rd_way = uc_lk_way;
+    uc_lk_issue = 1'b1;
+    uc_lk_issue_lb = 1'b1;
+    @(posedge clk);
+    #1 uc_lk_issue = 1'b0;
+    uc_lk_issue_lb = 1'b0;
+    uc_rd_valid = 1'b1;
+    @(posedge clk);
+    #1 uc_rd_valid = 1'b0;
+    uc_take = 1'b1;
+    uc_take_ptr = ptr;
+    uc_if2_va = b.start;
+    uc_take_end = b.end_parcel[OFF_W-1:0];
+    ue_final = 1'b1;
+    ue_end = b.end_parcel[OFF_W-1:0];
+    ue_taken = b.taken;
+    ue_target = b.target;
+    @(posedge clk);
+    #1 uc_take = 1'b0;
+    ue_final = 1'b0;
+    rd_valid = 1'b1;
+    rd_all = 1'b1;
+    #1;
+    if (uc_pop || uc_fail) fail_check("dropped block decided at delivery");
+    @(posedge clk);
+    #1 rd_valid = 1'b0;
+    rd_all = 1'b0;
+    repeat (8) begin
+      if (uc_busy || uc_pop || uc_fail) fail_check("dropped block still in the delivery stage");
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
   initial begin
     block_t b;
     logic [VA_W-1:0] va;
@@ -578,6 +626,9 @@ module tb_uopc_e;
     #1 rd_valid = 1'b0;
     rd_keep = 1'b0;
     supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    drain();
+    supply_dropped(block_b, 1);
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
     uc_inv_all = 1'b1;
     @(posedge clk);
     #1 uc_inv_all = 1'b0;
@@ -604,7 +655,7 @@ module tb_uopc_e;
     ready_percent = 100;
 
     if (end_flush != 1) fail_check($sformatf("%0d ends of supply by flush, want 1", end_flush));
-    if (end_redirect != 1) fail_check($sformatf("%0d ends of supply by redirect, want 1", end_redirect));
+    if (end_redirect != 2) fail_check($sformatf("%0d ends of supply by redirect, want 2", end_redirect));
     if (end_discard != 1) fail_check($sformatf("%0d ends of supply by discard, want 1", end_discard));
     if (discards != 1) fail_check($sformatf("%0d bodies discarded, want 1", discards));
 
