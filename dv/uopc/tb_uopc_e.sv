@@ -1,7 +1,6 @@
 `include "hf_defs.vh"
 
-// hf_uopc of build E: blocks through the four decoders, a loop captured into the loop
-// buffer, supplied through the delivery stage, and the record check at delivery
+// hf_uopc of build E and its loop buffer, fed by models of predecode, fetch and the FTQ
 module tb_uopc_e;
 
   localparam int PTR_W = `HF_FTQ_PTR_W;
@@ -245,6 +244,18 @@ module tb_uopc_e;
     return i;
   endfunction
 
+  // c.bnez x8, offset
+  function automatic insn_t c_bnez(input logic [VA_W-1:0] pc, input logic [VA_W-1:0] target);
+    insn_t i;
+    int imm;
+    imm = int'(target) - int'(pc);
+    i.parcel = int'(pc[OFF_W:1]);
+    i.bits = {16'h0, 3'b111, imm[8], imm[4:3], 3'd0, imm[7:6], imm[2:1], imm[5], 2'b01};
+    i.wide = 1'b0;
+    i.uop = '{pc, '0, `HF_OP_BNE, 6'd0, 32'(imm), 1'b1, 1'b0};
+    return i;
+  endfunction
+
   // jalr x0, 0(x5)
   function automatic insn_t jump_reg(input logic [VA_W-1:0] pc);
     insn_t i;
@@ -295,11 +306,11 @@ module tb_uopc_e;
     #1 pd_valid = 1'b0;
   endtask
 
-  // rename takes what is shown, under random back-pressure when asked
-  bit stall_rename = 1'b0;
+  // rename takes what is shown, ready in the given percentage of cycles
+  int ready_percent = 100;
 
   always @(negedge clk) begin
-    m_uop_ready <= !stall_rename || ($urandom_range(0, 3) != 0);
+    m_uop_ready <= $urandom_range(0, 99) < ready_percent;
   end
 
   always @(posedge clk) begin
@@ -350,6 +361,12 @@ module tb_uopc_e;
       end_flush += int'(events[`HF_EVD_LB_END_FLUSH]);
       end_discard += int'(events[`HF_EVD_LB_END_DISCARD]);
     end
+  end
+
+  int queue_peak = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(dut.queue_count) > queue_peak) queue_peak = int'(dut.queue_count);
   end
 
   task automatic drain();
@@ -467,6 +484,7 @@ module tb_uopc_e;
     @(posedge clk);
     #1 uc_rd_valid = 1'b0;
     if (!uc_cmp_ok) fail_check($sformatf("record %0d not usable at IF2", record));
+    if (uc_busy) fail_check("take while the delivery stage holds a block");
     uc_take = 1'b1;
     uc_take_ptr = ptr;
     uc_if2_va = b.start;
@@ -479,7 +497,8 @@ module tb_uopc_e;
     #1 uc_take = 1'b0;
     ue_final = 1'b0;
     wait_cycles = 0;
-    while (!uc_pop && !uc_fail && wait_cycles < 50) begin
+    // the stage waits for queue room while rename is slow
+    while (!uc_pop && !uc_fail && wait_cycles < 2000) begin
       @(posedge clk);
       #1 wait_cycles++;
     end
@@ -493,6 +512,54 @@ module tb_uopc_e;
     #1;
   endtask
 
+  // a block dropped by a redirect of every block while the delivery stage holds it
+  task automatic supply_dropped(input block_t b, input int record);
+    logic [PTR_W-1:0] ptr;
+    ptr = next_ptr;
+    next_ptr = ptr_after(next_ptr);
+    uc_lk_va = b.start;
+    uc_lk_end = b.end_parcel[OFF_W-1:0];
+    uc_lk_taken = b.taken;
+    uc_lk_target = b.target;
+    uc_lk_ptr = ptr;
+    #1;
+    if (!uc_lk_hit || uc_lk_way != record[WAY_W-1:0]) begin
+      fail_check($sformatf("lookup %h before the drop", b.start));
+    end
+    uc_rd_way = uc_lk_way;
+    uc_lk_issue = 1'b1;
+    uc_lk_issue_lb = 1'b1;
+    @(posedge clk);
+    #1 uc_lk_issue = 1'b0;
+    uc_lk_issue_lb = 1'b0;
+    uc_rd_valid = 1'b1;
+    @(posedge clk);
+    #1 uc_rd_valid = 1'b0;
+    uc_take = 1'b1;
+    uc_take_ptr = ptr;
+    uc_if2_va = b.start;
+    uc_take_end = b.end_parcel[OFF_W-1:0];
+    ue_final = 1'b1;
+    ue_end = b.end_parcel[OFF_W-1:0];
+    ue_taken = b.taken;
+    ue_target = b.target;
+    @(posedge clk);
+    #1 uc_take = 1'b0;
+    ue_final = 1'b0;
+    rd_valid = 1'b1;
+    rd_all = 1'b1;
+    #1;
+    if (uc_pop || uc_fail) fail_check("dropped block decided at delivery");
+    @(posedge clk);
+    #1 rd_valid = 1'b0;
+    rd_all = 1'b0;
+    repeat (8) begin
+      if (uc_busy || uc_pop || uc_fail) fail_check("dropped block still in the delivery stage");
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
   initial begin
     block_t b;
     logic [VA_W-1:0] va;
@@ -503,7 +570,7 @@ module tb_uopc_e;
     #1;
 
     // decode path: straight-line windows, some starting inside the window
-    stall_rename = 1'b1;
+    ready_percent = 75;
     va = 48'h2000;
     for (int n = 0; n < 200; n++) begin
       if ($urandom_range(0, 4) == 0) va = window_of(va) + VA_W'(2 * $urandom_range(0, PARCELS - 1));
@@ -512,7 +579,7 @@ module tb_uopc_e;
       va = window_of(va) + `HF_WIN_BYTES;
     end
     drain();
-    stall_rename = 1'b0;
+    ready_percent = 100;
     $display("decode path: %0d micro-ops renamed", renamed);
 
     // capture: the trigger B, then A and B through the decoders
@@ -559,6 +626,9 @@ module tb_uopc_e;
     #1 rd_valid = 1'b0;
     rd_keep = 1'b0;
     supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    drain();
+    supply_dropped(block_b, 1);
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
     uc_inv_all = 1'b1;
     @(posedge clk);
     #1 uc_inv_all = 1'b0;
@@ -566,13 +636,31 @@ module tb_uopc_e;
     #1;
     supply(block_a, 0, 0, 7, 1, SECOND, 1);
     drain();
+    // a body of one block of eight compressed instructions, the width of a queue row,
+    // supplied under rename back-pressure
+    b.start = 48'h6000;
+    b.end_parcel = 7;
+    b.taken = 1'b1;
+    b.target = 48'h6000;
+    b.insns.delete();
+    for (int n = 0; n < 7; n++) b.insns.push_back(c_addi(48'h6000 + VA_W'(2 * n), 20 + n, 9 + n));
+    b.insns.push_back(c_bnez(48'h600e, 48'h6000));
+    decode_block(b);
+    decode_block(b);
+    drain();
+    if (captures != 2) fail_check($sformatf("%0d captures after the second loop, want 2", captures));
+    ready_percent = 15;
+    for (int n = 0; n < 12; n++) supply(b, 0, 1, 7, 1, 48'h6000, 1);
+    drain();
+    ready_percent = 100;
+
     if (end_flush != 1) fail_check($sformatf("%0d ends of supply by flush, want 1", end_flush));
-    if (end_redirect != 1) fail_check($sformatf("%0d ends of supply by redirect, want 1", end_redirect));
+    if (end_redirect != 2) fail_check($sformatf("%0d ends of supply by redirect, want 2", end_redirect));
     if (end_discard != 1) fail_check($sformatf("%0d ends of supply by discard, want 1", end_discard));
     if (discards != 1) fail_check($sformatf("%0d bodies discarded, want 1", discards));
 
-    $display("tb_uopc_e: %0d micro-ops renamed, %0d blocks supplied, %0d captures",
-             renamed, hits, captures);
+    $display("tb_uopc_e: %0d micro-ops renamed, %0d blocks supplied, %0d captures, queue peak %0d",
+             renamed, hits, captures, queue_peak);
     if (errors == 0) $display("PASS tb_uopc_e");
     else $display("FAIL tb_uopc_e: %0d errors", errors);
     $finish;
