@@ -208,8 +208,10 @@ module hf_fetch_issue #(
     end
   endgenerate
 
+  // A kept block sent through the icache always counts as open, because a kept
+  // block behind it would expect no straddle and fail in the delivery stage.
   wire issue_uc = lk_uc || lb_reuse;
-  wire store_ok = lb_keep ? issue_uc_ok : uc_lk_hit && uc_allowed;
+  wire store_ok = !lb_keep && uc_lk_hit && uc_allowed;
   wire issue_open = !issue_uc && !store_ok;
   assign uc_lk_issue = issue_any && !lb_keep;
   assign uc_lk_issue_lb = uc_lk_issue && lk_uc;
