@@ -54,7 +54,8 @@ Index              E
 =================  ===============================================================
 Block address      ``a`` = start with ``a[15:13] = start[15:13] ^ start[3:1]``,
                    ``b = a[47:4]``
-BTB set            ``a[13:4] ^ {a[3:1], 7'b0}``
+BTB set            ``start[13:4] ^ {start[3:1], 7'b0}``
+BTB tag            ``start[25:14] ^ start[37:26]``, with start parcel ``start[3:1]``
 Bimodal row        ``b[11:0]``
 Row of ``Ti``      ``b[7:0] ^ b[15:8] ^ fold(Li, 8) ^ p8(i)``, where
                    ``p8 = p[7:0] ^ p[15:8]`` of the path history with bits at and
@@ -63,10 +64,199 @@ Tag of ``Ti``      as in P, with E's ``Li`` and ``Wi``
 Row of ``S0``      ``b[6:0] ^ b[13:7]``
 Row of ``Sj``      ``b[6:0] ^ b[13:7] ^ Fj[6:0] ^ {6'b0, Fj[7]}``, with the 8-bit
                    index folds of ``T1`` to ``T3`` (4, 13 and 40 branches)
+Loop tag           ``q[16:1] ^ q[32:17]`` with ``q = {start[47:4], o, 1'b0}`` for
+                   the branch at parcel ``o``
 =================  ===============================================================
+
+As in P, the BTB and the loop predictor take the start address itself and
+only the direction tables and the corrector take ``a``. The BTB tag keeps
+the 24 address bits directly above the set index, so no address bit below
+bit 38 is left out of both. The path history takes ``addr[1] ^ addr[5]`` of
+the last parcel of a taken block, as in P.
 
 A window of E holds at most eight instructions, so a block never needs more than one delivery group of
 eight micro-ops and two groups of four at rename.
+
+Fetch, icache and predecode
+---------------------------
+
+A block of E is fetched as one 16-byte window, ``VA[47:4]``, and its parcels
+are ``VA[3:1]``. The fetch pipeline, the ITLB, the miss buffers, the AXI4
+master and prefetch keep the timing and rules of P. The icache of E, with
+its port widths and arrays, is described in the Fetch units document
+(section hf_icache, Build E). Its sets and the position of a window in its
+line come from ``HF_IC_SET_W`` and ``HF_IC_WIN_W`` in the definitions.
+
+A sequential block lies in the line of the block before it unless its window
+is the first of a line (``VA[5:4]`` zero in E). Only such a block takes its
+way from the next-line way table, and only its delivery writes the table.
+
+Predecode scans eight parcels. A 32-bit instruction that starts at parcel 7
+straddles into the next window and is stitched as in P. A not-taken block
+whose end falls inside an instruction, or a taken block whose end holds no
+control transfer, is redirected early to the next window (``VA[47:4] + 1``)
+with end parcel 7. The parcel ranks are formed in two groups of four.
+
+The icache and predecode testbenches build for E with ``HF_BUILD_E``
+(``make test-icache-e``, ``make test-pdec-e``). The predecode testbench of E
+checks each record at the predecode port against the program, one
+instruction for each start up to the block's end, with the word, fault,
+cause and predicted-taken flag that the decoders would turn into a micro-op.
+``make test-pdec-record`` runs the same check in P. ``make test-fetch-e``
+builds the fetch testbench for E.
+
+Decode
+------
+
+The decode side of E is ``hf_uopc`` with four decoders. The instruction
+buffer holds three blocks of eight parcels and issues up to four
+instructions a cycle, from at most two blocks, into the D1 lane registers.
+The micro-op queue keeps the 32 entries of P. Its banks are as wide as a
+delivered block, so the delivery stage writes a block of up to eight
+micro-ops in one cycle, and rename reads four.
+
+=====================  ==============================  ==============================
+Part                   P                               E
+=====================  ==============================  ==============================
+Decoders, D1 lanes     8                               4
+Instruction buffer     3 blocks of 16 parcels          3 blocks of 8 parcels
+Micro-op queue         32 entries, 16 banks of 2 rows  32 entries, 8 banks of 4 rows
+Delivered block        up to 16 micro-ops              up to 8 micro-ops
+=====================  ==============================  ==============================
+
+D0 issues a group when the queue count plus the micro-ops in D1 is at most
+the queue depth less the lane count (24 in P, 28 in E). The delivery stage
+writes its block when the queue can hold that block and the next one. The
+queue depth and the width of its position are ``HF_UOPQ_DEPTH`` and
+``HF_UOPQ_POS_W``.
+
+``hf_uopc`` selects its micro-op store with a generate block on
+``HF_LB_UOPS``, which is 0 in P. Block ``g_cache`` holds ``hf_uopc_fill``
+and ``hf_uopc_cache`` of P, and block ``g_loop`` holds ``hf_lbuf`` of E.
+The inputs ``uc_lk_taken``, ``uc_lk_target``, ``uc_lk_ptr``,
+``uc_lk_issue``, ``uc_lk_issue_lb`` and ``pred_flush`` exist in both builds
+and are unused in P.
+
+Record check
+~~~~~~~~~~~~
+
+In E the delivery stage registers the record's taken flag and target
+(``cmp_taken``, ``cmp_target``) with the block. It fails the block when the
+final end differs from ``cmp_end``, the final direction from
+``cmp_taken``, or, for a taken block, the final target from
+``cmp_target``. The line checks of P apply as well. The record check
+catches an override after the IF0 lookup that the line checks accept: a
+new target of an indirect jump, an exit at the window end that becomes not
+taken, or an exit moved to an earlier branch with the same target. In P the
+check is not built and ``line_taken`` and ``line_target`` are tied low.
+
+Events
+~~~~~~
+
+==========================  ====  ==================================  ==================================
+Bit of ``events``           Bit   P                                   E
+==========================  ====  ==================================  ==================================
+``HF_EVD_UC_HIT``           0     Block written by the delivery       As in P
+                                  stage (``pop``)
+``HF_EVD_UC_FILL``          1     Line filled                         ``ev_capture`` of ``hf_lbuf``
+``HF_EVD_UC_INVAL``         2     Invalidate cycle (``uc_inv_all``)   ``ev_discard`` of ``hf_lbuf``
+``HF_EVD_LB_END_MISMATCH``  3     Low                                 ``ev_end_mismatch``
+``HF_EVD_LB_END_REDIRECT``  4     Low                                 ``ev_end_redirect``
+``HF_EVD_LB_END_FLUSH``     5     Low                                 ``ev_end_flush``
+``HF_EVD_LB_END_DISCARD``   6     Low                                 ``ev_end_discard``
+==========================  ====  ==================================  ==================================
+
+Unit tests
+~~~~~~~~~~
+
+``make test-uopc-e`` runs ``hf_uopc`` of E with the assertions of the
+decode side and of the loop buffer bound in. It sends 200 straight-line
+blocks of 16-bit and 32-bit instructions through the decoders under random
+rename back-pressure and compares every micro-op at rename. It then
+captures a two-block loop, whose first block holds a ``BEQ`` and ends with
+an indirect jump, supplies its blocks through the delivery stage and
+compares their micro-ops at rename. The record check is driven with a
+changed target, direction and end of the first block, each of which the
+line checks accept, and with a cut end of the second block. A redirect of
+every block drops a loop-buffer block held in the delivery stage. A body of
+one block of eight compressed instructions is supplied while rename is
+ready in 15% of cycles, which fills the queue. Ends of supply by predictor
+flush, redirect and discard are counted from ``events``.
+``make test-dec-e`` runs the decoder testbench of P with the E definitions.
+The predecode and decode testbench (``tb_pdec``) runs in P only.
+
+Prediction side
+---------------
+
+The predictor units read every size from ``rtl/include/hf_defs.vh`` and
+have no build switch of their own. ``hf_tage`` and ``hf_ghist`` take the
+history lengths and tag widths from ``HF_TAGE_HIST_LIST`` and
+``HF_TAGE_TAG_LIST``. The index rules above are formed from
+``HF_WIN_OFF_W``, ``HF_OFF_W`` and ``HF_TAGE_ROW_W``, so the P expressions
+are unchanged. The global history buffer is 256 bits with an 8-bit head
+(``HF_GHIST_LEN``, ``HF_GHIST_PTR_W``), and the checkpoint rows hold the
+folds of the four tagged tables only. Return addresses, fall-through
+addresses and the next sequential window are formed on the 16-byte window.
+
+Without ITTAGE
+~~~~~~~~~~~~~~
+
+``hf_bpu_pred`` instantiates ``hf_ittage`` in a generate block on
+``HF_ITTAGE_TABLES != 0``. In E the block is empty and the ITTAGE responses
+are tied off: no read is requested, ``hold`` is low, no table provides and
+no training update is offered. A block whose exit is a ``JALR`` or
+``ICALL`` then takes the target of its BTB slot, and a ``RET`` takes the
+return-stack top, or the target of its BTB slot when the stack holds no
+live entry. Training writes the final target of a taken indirect exit into
+its BTB slot, as P does for every indirect exit.
+
+The metadata widths are those of P. The ITTAGE field of the predictor
+metadata (160 bits above the TAGE and BTB fields) is written as zero, so
+its read flag is clear and no update follows. The ITTAGE fold bus of
+``hf_ghist`` is ``HF_ITTAGE_FOLDS_BUS_W`` wide, a single bit tied low in E
+and 125 bits in P. The request signals that the ITTAGE monitor binds to
+(``itt_req_valid``, ``itt_req_pc`` and the responses) exist in both builds
+and stay idle in E.
+
+TAGE metadata
+~~~~~~~~~~~~~
+
+The field of table ``Ti`` holds a 9-bit index (8 bits used in E, the top
+bit zero), the computed tag and the two entries of the row read, each entry
+being the tag, ``ctr`` and ``u``. Fields are packed from bit 37, so a field
+is ``19 + 3 Wi`` bits and ``T1`` to ``T4`` start at bits 37, 80, 126 and 175
+in E. Bits 227 to 437 are zero in E. The slot fields, the bimodal fields,
+the corrector and loop fields and their positions are those of P.
+
+Unit tests of E
+~~~~~~~~~~~~~~~
+
+The unit testbenches of the predictor compile with ``+define+HF_BUILD_E``
+and check the E units against their own reference models, which state the
+E history lengths, tag widths and parcel positions themselves.
+
+=======================  =====================================================
+Target                   Unit and checks
+=======================  =====================================================
+``test-tage-smoke-e``    ``hf_tage``: indices, tags, metadata, provider,
+                         alternate, training, allocation and decay
+``test-tage-sc-e``       ``hf_tage_sc``: rows from the 8-bit folds, sums,
+                         flips and training
+``test-tage-loop-e``     ``hf_tage_loop``: tags on 8-parcel windows, lookup,
+                         speculative step, repair and training
+``test-ghist-smoke-e``   ``hf_ghist``: every fold against the bit history,
+                         and the ITTAGE fold bus at zero
+``test-btb-e``           ``hf_btb``: set, tag and start parcel, slot merge,
+                         cut on the last parcel 7, write queue
+``test-ubtb-e``          ``hf_ubtb`` with 3-bit ends
+``test-ras-e``           ``hf_ras`` compiled in E
+``test-bpu-e``           ``hf_bpu`` with timing stubs and with the real E
+                         neighbours: redirect timing, sequential windows of
+                         16 bytes, 48-bit overflow, returns, training
+=======================  =====================================================
+
+The transaction-level testbenches ``test-tage``, ``test-ghist`` and
+``test-ftq`` run in P only, and ``hf_ftq`` has no unit test in E.
 
 Loop buffer
 -----------
@@ -374,13 +564,16 @@ connections are these:
 ``dl_fail``                                ``fail`` of ``hf_uopc_deliver``
 ``lk_taken``, ``lk_target``, ``lk_ptr``,   New ``uc_lk_*`` ports of ``hf_uopc`` and
 ``lk_issue``, ``lk_issue_lb``              ``hf_fetch``
-``pred_flush``                             New port, from ``hf_bpu``
+``pred_flush``                             New port, the predictor-flush start of
+                                           ``hf_ctl``, wired in ``hf_ifu``
 ``ev_*``                                   ``events`` bits ``HF_EVD_UC_FILL``
                                            (captures), ``HF_EVD_UC_INVAL`` (discards)
                                            and ``HF_EVD_LB_END_*``
 =========================================  ===========================================
 
-The integration also needs the following outside ``hf_lbuf``. ``hf_fetch``
+In E ``uc_lk_pair_way`` is zero, and ``uc_rd_set``, ``uc_rd_pair`` and
+``uc_rd_pair_way`` are not used. The integration also needs the following
+outside ``hf_lbuf``. ``hf_fetch``
 presents the FTQ head's direction and target at IF0, raises ``lk_issue``
 and ``lk_issue_lb`` from its IF0 issue, keeps the record index of a
 loop-buffer block in its fetch-buffer entry and issues a buffered block

@@ -3,7 +3,11 @@
 module tb_hf_ctl;
 
   localparam int WATCHDOG_CYCLES = 20000;
+`ifdef HF_BUILD_E
+  localparam int COUNTERS = 28;
+`else
   localparam int COUNTERS = 24;
+`endif
   localparam int VA_W = `HF_VA_W;
   localparam int ASID_W = `HF_ASID_W;
   localparam int EV_W = `HF_EV_W;
@@ -14,10 +18,22 @@ module tb_hf_ctl;
   localparam logic [11:0] ADDR_CTRL = 12'h008;
   localparam logic [11:0] ADDR_CMD = 12'h00C;
   localparam logic [11:0] ADDR_STATUS = 12'h010;
+  localparam logic [11:0] ADDR_SIZES = 12'h014;
   localparam logic [11:0] ADDR_COUNT = 12'h100;
   localparam logic [31:0] ID_VALUE = 32'h4846_0001;
+`ifdef HF_BUILD_E
+  localparam logic [31:0] CONFIG_VALUE = (32'd4 << 0) | (32'd16 << 4) | (32'd4 << 12) |
+      (32'd32 << 16);
+  localparam logic [31:0] SIZES_VALUE = 32'h0003_0094;
+  localparam logic [11:0] FIRST_UNMAPPED_COUNT = 12'h1E0;
+  localparam int UC_UOPS = 8;
+`else
   localparam logic [31:0] CONFIG_VALUE = (32'd8 << 0) | (32'd32 << 4) | (32'd4 << 12) |
       (32'd64 << 16) | (32'd1 << 24);
+  localparam logic [31:0] SIZES_VALUE = 32'h0060_05A8;
+  localparam logic [11:0] FIRST_UNMAPPED_COUNT = 12'h1C0;
+  localparam int UC_UOPS = 16;
+`endif
   localparam logic [31:0] CTRL_RESET = 32'h0000_0007;
 
   logic clk;
@@ -56,7 +72,7 @@ module tb_hf_ctl;
   logic [EV_W-1:0] events_ftq;
   logic [EV_W-1:0] events_fetch;
   logic [EV_W-1:0] events_dec;
-  logic [4:0] uc_delivered;
+  logic [`HF_UC_CNT_W-1:0] uc_delivered;
   logic [3:0] dec_delivered;
 
   initial clk = 1'b0;
@@ -207,6 +223,7 @@ module tb_hf_ctl;
     do_reset(3);
     read_expect(ADDR_ID, ID_VALUE, 1'b0);
     read_expect(ADDR_CONFIG, CONFIG_VALUE, 1'b0);
+    read_expect(ADDR_SIZES, SIZES_VALUE, 1'b0);
     read_expect(ADDR_CTRL, CTRL_RESET, 1'b0);
     read_expect(ADDR_CMD, 32'd0, 1'b0);
     read_expect(ADDR_STATUS, 32'd0, 1'b0);
@@ -224,15 +241,18 @@ module tb_hf_ctl;
 
   task automatic test_errors_cases();
     logic [11:0] unmapped[9];
-    unmapped = '{12'h014, 12'h0FC, 12'h1C0, 12'h1FC, 12'h200, 12'hFFC, 12'h001, 12'h00A, 12'h102};
+    unmapped = '{12'h018, 12'h0FC, FIRST_UNMAPPED_COUNT, 12'h1FC, 12'h200, 12'hFFC, 12'h001,
+                 12'h00A, 12'h102};
     do_reset(2);
     // writes to read-only registers change nothing
     write_expect(ADDR_ID, 32'h1234_5678, 1'b1);
     write_expect(ADDR_CONFIG, 32'h1234_5678, 1'b1);
+    write_expect(ADDR_SIZES, 32'h1234_5678, 1'b1);
     write_expect(ADDR_STATUS, 32'h3, 1'b1);
     write_expect(ADDR_COUNT, 32'h1, 1'b1);
     write_expect(ADDR_COUNT + 12'h074, 32'h1, 1'b1);
     read_expect(ADDR_ID, ID_VALUE, 1'b0);
+    read_expect(ADDR_SIZES, SIZES_VALUE, 1'b0);
     read_expect(ADDR_COUNT, 32'd0, 1'b0);
     read_expect(ADDR_COUNT + 12'h074, 32'd0, 1'b0);
     // unmapped addresses
@@ -274,17 +294,28 @@ module tb_hf_ctl;
       events_fetch[`HF_EVF_UC_MISS] = round < 17;
       events_dec[`HF_EVD_UC_FILL] = round < 18;
       events_dec[`HF_EVD_UC_INVAL] = round < 19;
-      uc_delivered = round < 4 ? 5'd16 : 5'd0;
+      uc_delivered = round < 4 ? `HF_UC_CNT_W'(UC_UOPS) : '0;
       dec_delivered = round < 5 ? 4'd8 : round == 5 ? 4'd3 : 4'd0;
       events_fetch[`HF_EVF_PF_ISSUE] = round < 6;
       events_fetch[`HF_EVF_PF_USED] = round < 7;
       events_fetch[`HF_EVF_PF_EVICT] = round < 4;
       events_fetch[`HF_EVF_PF_DROP] = round >= 2 && round < 9;
       events_fetch[`HF_EVF_MISS_STALL] = round < 19;
+`ifdef HF_BUILD_E
+      events_dec[`HF_EVD_LB_END_MISMATCH] = round < 2;
+      events_dec[`HF_EVD_LB_END_REDIRECT] = round >= 4 && round < 9;
+      events_dec[`HF_EVD_LB_END_FLUSH] = round == 7;
+      events_dec[`HF_EVD_LB_END_DISCARD] = round >= 10;
+`endif
     end
     @(negedge clk);
     idle_inputs();
+`ifdef HF_BUILD_E
+    expected = '{3, 7, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 14, 15, 16, 17, 18, 19, 32, 43, 6, 7, 11,
+                 19, 2, 5, 1, 10};
+`else
     expected = '{3, 7, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 14, 15, 16, 17, 18, 19, 64, 43, 6, 7, 11, 19};
+`endif
     for (int n = 0; n < COUNTERS; n++) begin
       read_counter(n, value);
       check($sformatf("counter %0d", n), value, 64'(expected[n]));
@@ -393,6 +424,45 @@ module tb_hf_ctl;
     check("one-cycle request", pred_flush_req, 1'b0);
     check("flush request from a context switch", flush_pulses - pulses_before, 1);
     finish_test("ctl_pred_flush");
+  endtask
+
+  // STATUS[0] read in every cycle from the request on, by back-to-back transfers, while the
+  // predictor raises busy a given number of cycles after the request pulse
+  task automatic test_status_after_request(int busy_delay);
+    int busy_at;
+    do_reset(2);
+    busy_at = -1;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = ADDR_CMD;
+    pwdata = 32'h1;
+    @(negedge clk);
+    penable = 1'b1;
+    for (int n = 0; n < busy_delay + 6; n++) begin
+      @(negedge clk);
+      if (pred_flush_req) busy_at = cycle + busy_delay;
+      if (busy_at >= 0 && cycle >= busy_at) pred_flush_busy = 1'b1;
+      // setup of a STATUS read, then its access phase
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = ADDR_STATUS;
+      @(negedge clk);
+      if (pred_flush_req) busy_at = cycle + busy_delay;
+      if (busy_at >= 0 && cycle >= busy_at) pred_flush_busy = 1'b1;
+      penable = 1'b1;
+      #4;
+      check($sformatf("STATUS[0] in read %0d after the request", n), prdata[0], 1'b1);
+    end
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    check("busy raised by the model", pred_flush_busy, 1'b1);
+    pred_flush_busy = 1'b0;
+    repeat (2) @(negedge clk);
+    read_expect(ADDR_STATUS, 32'd0, 1'b0);
+    finish_test($sformatf("ctl_status_after_request_%0d", busy_delay));
   endtask
 
   // a fence request held until ready; returns the cycles from request to each output
@@ -559,6 +629,8 @@ module tb_hf_ctl;
     test_counters();
     test_count_lag();
     test_pred_flush();
+    test_status_after_request(1);
+    test_status_after_request(5);
     test_fences();
     test_reset_in_access();
     if (errors != 0) begin
