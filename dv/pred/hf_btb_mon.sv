@@ -66,13 +66,13 @@ module hf_btb_mon (
         continue;
       end
       if (!slot.valid) continue;
-      if (resp_slot_off[4*k+:4] !== slot.off || resp_slot_cfi[3*k+:3] !== slot.cfi ||
+      if (resp_slot_off[OffW*k+:OffW] !== OffW'(slot.off) || resp_slot_cfi[3*k+:3] !== slot.cfi ||
           resp_slot_rvc[k] !== slot.rvc)
         report($sformatf(
                "pc %h slot %0d: parcel %0d kind %0d rvc %b, model %0d %0d %b",
                r.pc,
                k,
-               resp_slot_off[4*k+:4],
+               resp_slot_off[OffW*k+:OffW],
                resp_slot_cfi[3*k+:3],
                resp_slot_rvc[k],
                slot.off,
@@ -117,8 +117,9 @@ module hf_btb_mon (
   function automatic string port_transfers(int start, int block_end);
     string text = "";
     for (int k = 0; k < Slots; k++)
-    if (upd_pd_valid[k] && upd_pd_off[4*k+:4] >= start && upd_pd_off[4*k+:4] <= block_end)
-      text = {text, $sformatf(" %0d:%0d:%b", upd_pd_off[4*k+:4], upd_pd_cfi[3*k+:3], upd_pd_rvc[k])};
+    if (upd_pd_valid[k] && upd_pd_off[OffW*k+:OffW] >= start && upd_pd_off[OffW*k+:OffW] <= block_end)
+      text = {text, $sformatf(" %0d:%0d:%b", upd_pd_off[OffW*k+:OffW], upd_pd_cfi[3*k+:3],
+                              upd_pd_rvc[k])};
     return text;
   endfunction
 
@@ -126,7 +127,7 @@ module hf_btb_mon (
     string text = "";
     for (int k = 0; k < Slots; k++)
     if (o.pd_valid[k])
-      text = {text, $sformatf(" %0d:%0d:%b", o.pd_off[4*k+:4], o.pd_cfi[3*k+:3], o.pd_rvc[k])};
+      text = {text, $sformatf(" %0d:%0d:%b", o.pd_off[OffW*k+:OffW], o.pd_cfi[3*k+:3], o.pd_rvc[k])};
     return text;
   endfunction
 
@@ -137,7 +138,7 @@ module hf_btb_mon (
     int match = -1;
     foreach (btb_expect[i])
     if (btb_expect[i].read.meta == upd_meta &&
-        btb_expect[i].read.pc[`HF_VA_W-1:5] == upd_pc[`HF_VA_W-1:5]) begin
+        window_of(btb_expect[i].read.pc) == window_of(upd_pc)) begin
       match = i;
       break;
     end
@@ -160,7 +161,7 @@ module hf_btb_mon (
                    upd_next_way);
       return;
     end
-    if (upd_pc !== o.start || upd_end !== 4'(o.block_end) || upd_taken !== o.taken ||
+    if (upd_pc !== o.start || upd_end !== OffW'(o.block_end) || upd_taken !== o.taken ||
         (o.taken && upd_target !== o.target) ||
         port_transfers(o.start_parcel, o.block_end) != stream_transfers(o))
       train_error($sformatf(
@@ -212,7 +213,7 @@ module hf_btb_mon (
       else if (upd_valid && upd_ready) begin
         match = -1;
         foreach (awaiting[i])
-        if (awaiting[i].meta == upd_meta && awaiting[i].pc[`HF_VA_W-1:5] == upd_pc[`HF_VA_W-1:5]) begin
+        if (awaiting[i].meta == upd_meta && window_of(awaiting[i].pc) == window_of(upd_pc)) begin
           match = i;
           break;
         end

@@ -5,13 +5,13 @@
 
   class hf_ittage_read;
     va_t pc;
-    int unsigned rows[IttTables];
-    bit [8:0] tags[IttTables];
-    bit rd_valid[IttTables];
-    bit [8:0] rd_tag[IttTables];
-    bit [1:0] rd_conf[IttTables];
-    bit rd_u[IttTables];
-    va_t rd_target[IttTables];
+    int unsigned rows[IttSize];
+    bit [8:0] tags[IttSize];
+    bit rd_valid[IttSize];
+    bit [8:0] rd_tag[IttSize];
+    bit [1:0] rd_conf[IttSize];
+    bit rd_u[IttSize];
+    va_t rd_target[IttSize];
     va_t base;
     int provider;
     int alternate;
@@ -22,11 +22,11 @@
   endclass
 
   class hf_ittage_model;
-    bit valid[IttTables][IttRows];
-    bit [8:0] tag[IttTables][IttRows];
-    bit [1:0] conf[IttTables][IttRows];
-    bit u[IttTables][IttRows];
-    va_t target[IttTables][IttRows];
+    bit valid[IttSize][IttRows];
+    bit [8:0] tag[IttSize][IttRows];
+    bit [1:0] conf[IttSize][IttRows];
+    bit u[IttSize][IttRows];
+    va_t target[IttSize][IttRows];
     int unsigned fail_count;
     int unsigned allocations;
     int unsigned resets_of_u;
@@ -48,7 +48,7 @@
     endfunction
 
     // table i of the port at [25*i +: 25] as {index fold G8, tag fold G9, tag fold G8}
-    function hf_ittage_read predict(va_t pc, bit [IttTables*25-1:0] folds, va_t base);
+    function hf_ittage_read predict(va_t pc, bit [IttSize*25-1:0] folds, va_t base);
       hf_ittage_read r = new();
       bit [VaW-6:0] b = pc[VaW-1:5];
       r.pc = pc;

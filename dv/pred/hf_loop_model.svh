@@ -77,7 +77,7 @@
 
     // the branch of a slot lies at its parcel in the block's window
     static function bit [15:0] tag_of(va_t start, bit [3:0] offset);
-      bit [VaW-1:0] p = {start[VaW-1:5], offset, 1'b0};
+      va_t p = (window_of(start) << WinOffW) | (va_t'(offset[OffW-1:0]) << 1);
       return p[16:1] ^ p[32:17];
     endfunction
 
@@ -86,14 +86,14 @@
       return -1;
     endfunction
 
-    function hf_loop_lookup lookup(va_t start, bit [4*Slots-1:0] offsets);
+    function hf_loop_lookup lookup(va_t start, bit [OffW*Slots-1:0] offsets);
       hf_loop_lookup l = new();
       l.pc = start;
       l.hit = '0;
       l.used = '0;
       l.taken = '0;
       for (int k = 0; k < Slots; k++) begin
-        l.offset[k] = offsets[4*k+:4];
+        l.offset[k] = 4'(offsets[OffW*k+:OffW]);
         l.tag[k] = tag_of(start, l.offset[k]);
         l.entry[k] = find(l.tag[k]);
         if (l.entry[k] < 0) continue;

@@ -6,7 +6,7 @@ module hf_loop_mon (
     input wire sweep_valid,
     input wire req_valid,
     input wire [`HF_VA_W-1:0] req_pc,
-    input wire [4*`HF_BTB_SLOTS-1:0] req_slot_off,
+    input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] req_slot_off,
     input wire [`HF_BTB_SLOTS-1:0] resp_hit,
     input wire [`HF_BTB_SLOTS-1:0] resp_used,
     input wire [`HF_BTB_SLOTS-1:0] resp_taken,
@@ -65,8 +65,8 @@ module hf_loop_mon (
     lookup_now = null;
     if (!clear_seen) begin
       if (spec_valid && !req_valid) report("speculative step without a lookup");
-      if (spec_valid && spec_mask == 2'b11 && req_slot_off[3:0] == req_slot_off[7:4])
-        report($sformatf("pc %h: both history slots at offset %0d", req_pc, req_slot_off[3:0]));
+      if (spec_valid && spec_mask == 2'b11 && req_slot_off[0+:OffW] == req_slot_off[OffW+:OffW])
+        report($sformatf("pc %h: both history slots at offset %0d", req_pc, req_slot_off[0+:OffW]));
       if (req_valid) begin
         lookup_now = model.lookup(req_pc, req_slot_off);
         mon_checks++;
@@ -121,17 +121,15 @@ module hf_loop_mon (
   task automatic check_final();
     bit [Slots-1:0] expected;
     va_t start;
-    if (tage_f2_read != null) begin
-      start = tage_f2_read.pc;
-      start[16:13] = start[16:13] ^ start[4:1];
-    end
+    // the parcel fold of the block address undoes itself
+    if (tage_f2_read != null) start = block_address(tage_f2_read.pc);
     if (tage_f2_time != edge_time || tage_f2_read == null || start != lookup_now.pc) begin
       report($sformatf("loop lookup of %h at %0t, last TAGE result of %h at %0t", lookup_now.pc,
                        edge_time, tage_f2_read == null ? '0 : tage_f2_read.pc, tage_f2_time));
       return;
     end
     if (sc_f2_time != edge_time || sc_f2_read == null ||
-        sc_f2_read.pc[VaW-1:5] != tage_f2_read.pc[VaW-1:5]) begin
+        window_of(sc_f2_read.pc) != window_of(tage_f2_read.pc)) begin
       report($sformatf("loop lookup of %h at %0t, last corrector result of %h at %0t",
                        lookup_now.pc, edge_time, sc_f2_read == null ? '0 : sc_f2_read.pc,
                        sc_f2_time));

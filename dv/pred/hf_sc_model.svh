@@ -34,7 +34,7 @@
     hf_pred_build build;
 
     function new(hf_pred_build build = null);
-      this.build = build != null ? build : hf_pred_build::p();
+      this.build = build != null ? build : hf_pred_build::native();
       reset();
     endfunction
 
@@ -54,17 +54,19 @@
       return null;
     endfunction
 
-    // fold j-1 of the port is the index fold of TAGE table j, 9 bits in P and 8 in E
-    static function int unsigned row_of(va_t pc, int table_index, bit [26:0] folds,
+    // fold j-1 of the port is the index fold of TAGE table j, 9 bits in P and 8 in E, in fields
+    // of the compiled fold width
+    static function int unsigned row_of(va_t pc, int table_index,
+                                        bit [(ScTables-1)*TageRowW-1:0] folds,
                                         hf_pred_build build = null);
       bit [VaW-5:0] b;
       bit [6:0] row;
       bit [8:0] fold;
-      if (build == null) build = hf_pred_build::p();
+      if (build == null) build = hf_pred_build::native();
       b = build.block(pc);
       row = b[6:0] ^ b[13:7];
       if (table_index == 0) return row;
-      fold = folds[9*(table_index-1)+:9];
+      fold = 9'(folds[TageRowW*(table_index-1)+:TageRowW]);
       if (build.row_width == 8) return row ^ fold[6:0] ^ {6'b0, fold[7]};
       return row ^ fold[6:0] ^ {5'b0, fold[8:7]};
     endfunction
@@ -79,7 +81,7 @@
       return value < 0 ? -value : value;
     endfunction
 
-    function hf_sc_read predict(va_t pc, bit [26:0] folds);
+    function hf_sc_read predict(va_t pc, bit [(ScTables-1)*TageRowW-1:0] folds);
       hf_sc_read r = new();
       r.pc = pc;
       r.theta = theta;

@@ -61,7 +61,7 @@ module hf_sc_mon (
       end
       in_flight[1] = in_flight[0];
       in_flight[0] = null;
-      if (req_valid) in_flight[0] = model.predict(req_pc, 27'(req_fold));
+      if (req_valid) in_flight[0] = model.predict(req_pc, req_fold);
 
       // the update waits for the TAGE monitor's view of the same edge
       update_seen = upd_valid;

@@ -21,6 +21,16 @@ package hf_tlm_pkg;
   localparam int UbtbEntries = `HF_UBTB_ENTRIES;
   localparam int RasDepth = `HF_RAS_DEPTH;
   localparam int FailMax = 255;
+  localparam int WinOffW = `HF_WIN_OFF_W;
+  localparam int OffW = `HF_OFF_W;
+  localparam int Parcels = `HF_PARCELS;
+  localparam int LastParcel = Parcels - 1;
+
+  // a build description holds up to the eight tables of P, whichever build is compiled
+  localparam int BuildTables = 8;
+
+  // E has no ITTAGE; its arrays keep one table so that the declarations stay legal
+  localparam int IttSize = IttTables > 0 ? IttTables : 1;
 
   typedef bit [VaW-1:0] va_t;
   typedef bit [PtrW-1:0] ptr_t;
@@ -34,11 +44,20 @@ package hf_tlm_pkg;
   int unsigned train_errors;
 
   // the address the direction and target predictors index with: the start with its parcel
-  // folded into bits 16:13
+  // folded into bits 16:13 (P) or 15:13 (E)
   function automatic va_t block_address(va_t start);
     va_t a = start;
-    a[16:13] = a[16:13] ^ start[4:1];
+    a[12+OffW:13] = a[12+OffW:13] ^ start[OffW:1];
     return a;
+  endfunction
+
+  // the window of an address and its parcel in it
+  function automatic bit [VaW-1:0] window_of(va_t pc);
+    return pc >> WinOffW;
+  endfunction
+
+  function automatic int parcel_of(va_t pc);
+    return int'(pc[OffW:1]);
   endfunction
 
   function automatic int tage_hist_len(int table_index);
@@ -69,13 +88,14 @@ package hf_tlm_pkg;
     return 8 << table_index;
   endfunction
 
-  // predictor sizes of a build, P unless +pred_build=E; arrays keep P's dimensions and a smaller
-  // build uses their low tables and rows
+  // predictor sizes of a build, the compiled one unless +pred_build names another; the model
+  // arrays have the compiled build's dimensions, so a P compile also runs E in its low tables
+  // and rows, and an E compile runs E only
   class hf_pred_build;
     string name;
     int tage_tables;
-    int hist_len[TageTables];
-    int tag_width[TageTables];
+    int hist_len[BuildTables];
+    int tag_width[BuildTables];
     int ittage_tables;
     int window_bytes;
     int tage_rows;
@@ -85,15 +105,15 @@ package hf_tlm_pkg;
     static function hf_pred_build p();
       hf_pred_build b = new();
       b.name = "P";
-      b.tage_tables = TageTables;
-      for (int i = 0; i < TageTables; i++) begin
+      b.tage_tables = 8;
+      for (int i = 0; i < BuildTables; i++) begin
         b.hist_len[i]  = tage_hist_len(i);
         b.tag_width[i] = tage_tag_width(i);
       end
-      b.ittage_tables = IttTables;
+      b.ittage_tables = 5;
       b.window_bytes = 32;
-      b.tage_rows = TageRows;
-      b.row_width = TageRowW;
+      b.tage_rows = 512;
+      b.row_width = 9;
 
       // the P baseline counts the bimodal and tagged tables only, as its recorded figures did
       b.corrector_loop_bits = 0;
@@ -112,8 +132,8 @@ package hf_tlm_pkg;
       end
       b.ittage_tables = 0;
       b.window_bytes = 16;
-      b.tage_rows = TageRows / 2;
-      b.row_width = TageRowW - 1;
+      b.tage_rows = 256;
+      b.row_width = 8;
 
       // corrector rows of four 6-bit counters, and loop entries of valid, tag, dir, trip, spec,
       // iter, conf, age, clean and last with its valid bit, both as in P
@@ -123,19 +143,43 @@ package hf_tlm_pkg;
       return b;
     endfunction
 
-    static function hf_pred_build from_plusargs();
-      string choice;
-      if (!$value$plusargs("pred_build=%s", choice)) choice = "P";
-      if (choice == "E" || choice == "e") return e();
-      if (choice != "P" && choice != "p") $fatal(1, "unknown +pred_build=%s", choice);
+    // the build the definitions select
+    static function hf_pred_build native();
+`ifdef HF_BUILD_E
+      return e();
+`else
       return p();
+`endif
     endfunction
 
-    // block address of the predictor indices; E folds start[3:1] into a[15:13]
-    function bit [VaW-5:0] block(va_t pc);
-      va_t a = pc;
-      if (window_bytes == 32) return {1'b0, pc[VaW-1:5]};
-      a[15:13] = pc[15:13] ^ pc[3:1];
+    static function hf_pred_build from_plusargs();
+      string choice;
+      hf_pred_build b;
+      if (!$value$plusargs("pred_build=%s", choice)) return native();
+      if (choice == "E" || choice == "e") b = e();
+      else if (choice == "P" || choice == "p") b = p();
+      else $fatal(1, "unknown +pred_build=%s", choice);
+      if (!b.fits()) $fatal(1, "build %s does not fit the compiled model arrays", b.name);
+      return b;
+    endfunction
+
+    // the model arrays take this build's tables, rows and histories
+    function bit fits();
+      return tage_tables <= TageTables && tage_rows <= TageRows && row_width <= TageRowW &&
+          ittage_tables <= IttTables && hist_len[tage_tables-1] <= HistLen;
+    endfunction
+
+    // block address a of a block start
+    function va_t address(va_t start);
+      va_t a = start;
+      if (window_bytes == 32) a[16:13] = start[16:13] ^ start[4:1];
+      else a[15:13] = start[15:13] ^ start[3:1];
+      return a;
+    endfunction
+
+    // b of the index rules, from a block address (the req_pc of the tables)
+    function bit [VaW-5:0] block(va_t a);
+      if (window_bytes == 32) return {1'b0, a[VaW-1:5]};
       return a[VaW-1:4];
     endfunction
 
@@ -224,13 +268,13 @@ package hf_tlm_pkg;
     bit [TageTables*TagMax-1:0] tag1;
     bit [TageTables*TagMax-1:0] tag2;
     bit [PathW-1:0] path;
-    bit [IttTables*8-1:0] it_idx;
-    bit [IttTables*IttTagW-1:0] it_tag1;
-    bit [IttTables*IttTagW-1:0] it_tag2;
+    bit [IttSize*8-1:0] it_idx;
+    bit [IttSize*IttTagW-1:0] it_tag1;
+    bit [IttSize*IttTagW-1:0] it_tag2;
     hf_pred_build build;
 
     function new(hf_pred_build build = null);
-      this.build = build != null ? build : hf_pred_build::p();
+      this.build = build != null ? build : hf_pred_build::native();
     endfunction
 
     function void compute(hf_hist hist);
@@ -383,7 +427,8 @@ package hf_tlm_pkg;
     int tables;
 
     function new(hf_pred_build build = null);
-      this.build = build != null ? build : hf_pred_build::p();
+      this.build = build != null ? build : hf_pred_build::native();
+      if (!this.build.fits()) $fatal(1, "TAGE model of build %s in a smaller compile", this.build.name);
       tables = this.build.tage_tables;
       reset();
       decay_low_next = 0;
@@ -428,7 +473,7 @@ package hf_tlm_pkg;
       int width;
       int length;
       int keep;
-      if (build == null) build = hf_pred_build::p();
+      if (build == null) build = hf_pred_build::native();
       b = build.block(pc);
       width = build.row_width;
       length = build.hist_len[table_index];
@@ -446,7 +491,7 @@ package hf_tlm_pkg;
       int width;
       bit [TagMax-1:0] mask;
       bit [TagMax:0] value;
-      if (build == null) build = hf_pred_build::p();
+      if (build == null) build = hf_pred_build::native();
       b = build.block(pc);
       width = build.tag_width[table_index];
       mask = (TagMax'(1) << width) - 1'b1;
@@ -708,13 +753,19 @@ package hf_tlm_pkg;
       rr = 0;
     endfunction
 
-    // entries belong to a block start, so the start parcel is folded into the set
+    // entries belong to a block start, so the start parcel is folded into the set; E indexes
+    // with the block address
     static function int unsigned set_of(va_t pc);
-      return pc[14:5] ^ {pc[4:1], 6'b0};
+      va_t a = block_address(pc);
+      if (WinOffW == 5) return pc[14:5] ^ {pc[4:1], 6'b0};
+      return a[13:4] ^ {a[3:1], 7'b0};
     endfunction
 
+    // the tag of E lies above its set bits, as in P; its rule is not written down for E
     static function bit [BtbTagW-1:0] tag_of(va_t pc);
-      return pc[26:15] ^ pc[38:27];
+      va_t a = block_address(pc);
+      if (WinOffW == 5) return pc[26:15] ^ pc[38:27];
+      return a[25:14] ^ a[37:26];
     endfunction
 
     function hf_btb_read predict(va_t pc);
@@ -724,7 +775,7 @@ package hf_tlm_pkg;
       r.way = -1;
       for (int w = 0; w < BtbWays; w++) begin
         r.valid[w] = ways[s][w].valid;
-        if (ways[s][w].valid && ways[s][w].tag == tag_of(pc) && ways[s][w].start == pc[4:1]) begin
+        if (ways[s][w].valid && ways[s][w].tag == tag_of(pc) && ways[s][w].start == pc[OffW:1]) begin
           if (r.way < 0) r.way = w;
           else r.ambiguous = 1;
         end
@@ -761,23 +812,23 @@ package hf_tlm_pkg;
 
     // the entry training writes, or null when nothing is written
     static function hf_btb_entry form(hf_btb_read r, va_t pc, bit [3:0] block_end, bit taken, va_t target,
-                               bit [Slots-1:0] pd_valid, bit [Slots*4-1:0] pd_off,
+                               bit [Slots-1:0] pd_valid, bit [Slots*OffW-1:0] pd_off,
                                bit [Slots*3-1:0] pd_cfi, bit [Slots-1:0] pd_rvc,
                                bit [Slots*VaW-1:0] pd_target, bit next_way_valid,
                                bit [1:0] next_way, bit way_known = 1);
       hf_btb_slot list[$];
       hf_btb_entry entry = new();
-      int start = pc[4:1];
+      int start = parcel_of(pc);
       bit any_new = 0;
 
       // predecoded transfers of the block
       for (int k = 0; k < Slots; k++) begin
         hf_btb_slot slot;
         int last;
-        if (!pd_valid[k] || pd_off[4*k+:4] < start || pd_off[4*k+:4] > block_end) continue;
+        if (!pd_valid[k] || pd_off[OffW*k+:OffW] < start || pd_off[OffW*k+:OffW] > block_end) continue;
         slot = new();
         slot.valid = 1;
-        slot.off = pd_off[4*k+:4];
+        slot.off = pd_off[OffW*k+:OffW];
         slot.cfi = pd_cfi[3*k+:3];
         slot.rvc = pd_rvc[k];
         last = slot.off + (slot.rvc ? 0 : 1);
@@ -817,14 +868,15 @@ package hf_tlm_pkg;
 
       entry.valid = 1;
       entry.tag   = tag_of(pc);
-      entry.start = pc[4:1];
+      entry.start = pc[OffW:1];
 
-      // cut after slot 1 once an exit past it was taken, uncut by a block that runs to parcel 15
+      // cut after slot 1 once an exit past it was taken, uncut by a block that runs to the
+      // last parcel
       entry.cut = 0;
       if (list.size() == Slots) begin
         int slot1_end = list[1].off + (list[1].rvc ? 0 : 1);
-        if (slot1_end < 15 && taken && block_end > slot1_end) entry.cut = 1;
-        else if (!taken && block_end == 15) entry.cut = 0;
+        if (slot1_end < LastParcel && taken && block_end > slot1_end) entry.cut = 1;
+        else if (!taken && block_end == LastParcel) entry.cut = 0;
         else
           entry.cut = r.hit && r.entry.cut && r.entry.slot[1].valid &&
               r.entry.slot[1].off == list[1].off && r.entry.slot[1].rvc == list[1].rvc;
@@ -851,10 +903,11 @@ package hf_tlm_pkg;
 
     // a not-taken block without transfers up to its end clears an entry that names one there
     static function bit clears(hf_btb_read r, bit [3:0] block_end, bit taken,
-                               bit [Slots-1:0] pd_valid, bit [Slots*4-1:0] pd_off, int start);
+                               bit [Slots-1:0] pd_valid, bit [Slots*OffW-1:0] pd_off, int start);
       if (taken || !r.hit) return 0;
       for (int k = 0; k < Slots; k++)
-      if (pd_valid[k] && pd_off[4*k+:4] >= start && pd_off[4*k+:4] <= block_end) return 0;
+      if (pd_valid[k] && pd_off[OffW*k+:OffW] >= start && pd_off[OffW*k+:OffW] <= block_end)
+        return 0;
       for (int k = 0; k < Slots; k++)
       if (r.entry.slot[k].valid && r.entry.slot[k].off <= block_end) return 1;
       return 0;
@@ -882,13 +935,13 @@ package hf_tlm_pkg;
     endfunction
 
     function void update(hf_btb_read r, va_t pc, bit [3:0] block_end, bit taken, va_t target,
-                         bit [Slots-1:0] pd_valid, bit [Slots*4-1:0] pd_off,
+                         bit [Slots-1:0] pd_valid, bit [Slots*OffW-1:0] pd_off,
                          bit [Slots*3-1:0] pd_cfi, bit [Slots-1:0] pd_rvc,
                          bit [Slots*VaW-1:0] pd_target, bit next_way_valid, bit [1:0] next_way);
       hf_btb_entry entry = form(r, pc, block_end, taken, target, pd_valid, pd_off, pd_cfi, pd_rvc,
                                 pd_target, next_way_valid, next_way);
       if (entry != null) write(r, entry);
-      else if (clears(r, block_end, taken, pd_valid, pd_off, pc[4:1])) clear(r);
+      else if (clears(r, block_end, taken, pd_valid, pd_off, parcel_of(pc))) clear(r);
     endfunction
   endclass
 
@@ -1092,6 +1145,32 @@ package hf_tlm_pkg;
   `include "hf_ittage_model.svh"
 
   // ---------------------------------------------------------------
+  // exit target at F2
+
+  // the slot of a BTB read that ends at the block's end with the exit's kind, or -1
+  function automatic int exit_slot(hf_btb_read r, int block_end, bit [2:0] cfi);
+    if (r == null || !r.hit) return -1;
+    for (int k = 0; k < Slots; k++)
+    if (r.entry.slot[k].valid && r.entry.slot[k].cfi == cfi &&
+        r.entry.slot[k].off + (r.entry.slot[k].rvc ? 0 : 1) == block_end)
+      return k;
+    return -1;
+  endfunction
+
+  // A return takes a live stack top. An indirect jump takes the ITTAGE target in a build with
+  // ITTAGE, which is itself the slot target without a provider. Every other exit, and every
+  // indirect jump of a build without ITTAGE, takes the slot target.
+  function automatic va_t exit_target(hf_pred_build build, hf_btb_slot slot, bit ras_live,
+                                      va_t ras_top, hf_ittage_read itt);
+    if (slot.cfi == `HF_CFI_RET && ras_live) return ras_top;
+    if ((slot.cfi == `HF_CFI_JALR || slot.cfi == `HF_CFI_ICALL) && build.ittage_tables > 0) begin
+      if (itt == null) $fatal(1, "indirect exit of build %s without an ITTAGE read", build.name);
+      return itt.target;
+    end
+    return slot.target;
+  endfunction
+
+  // ---------------------------------------------------------------
   // commit stream and training expectations
 
   class hf_commit_insn;
@@ -1113,7 +1192,7 @@ package hf_tlm_pkg;
   endclass
 
   function automatic bit is_straddler(hf_commit_insn insn);
-    return insn.pc[4:1] == 4'hf && !insn.rvc && insn.cfi != `HF_CFI_NONE;
+    return parcel_of(insn.pc) == LastParcel && !insn.rvc && insn.cfi != `HF_CFI_NONE;
   endfunction
 
   // what training must see of a committed block, from its instructions alone
@@ -1127,7 +1206,7 @@ package hf_tlm_pkg;
     va_t target;
     bit known;
     bit [Slots-1:0] pd_valid;
-    bit [Slots*4-1:0] pd_off;
+    bit [Slots*OffW-1:0] pd_off;
     bit [Slots*3-1:0] pd_cfi;
     bit [Slots-1:0] pd_rvc;
     bit [Slots*VaW-1:0] pd_target;
@@ -1227,10 +1306,11 @@ package hf_tlm_pkg;
     hf_commit_insn insns[$];
     int count = 0;
     insns = block.insns;
-    if (block.straddle != null && start[4:1] == 0 && block.straddle.pc[VaW-1:5] == start[VaW-1:5])
+    if (block.straddle != null && parcel_of(start) == 0 &&
+        window_of(block.straddle.pc) == window_of(start))
       insns.push_front(block.straddle);
     o.start = start;
-    o.start_parcel = start[4:1];
+    o.start_parcel = parcel_of(start);
     o.pd_valid = '0;
     o.pd_off = '0;
     o.pd_cfi = '0;
@@ -1239,10 +1319,10 @@ package hf_tlm_pkg;
     o.known = block.next_known && insns.size() > 0;
     if (insns.size() == 0) return o;
     last = insns[$];
-    o.block_end = last.pc[4:1] + parcels_of(last.rvc) - 1;
-    if (o.block_end > 15) o.block_end = 15;
+    o.block_end = parcel_of(last.pc) + parcels_of(last.rvc) - 1;
+    if (o.block_end > LastParcel) o.block_end = LastParcel;
     o.exit_cfi = last.cfi;
-    o.exit_parcel = last.pc[4:1];
+    o.exit_parcel = parcel_of(last.pc);
     o.taken = last.cfi != `HF_CFI_NONE &&
         (last.cfi != `HF_CFI_BR || last.next_pc != last.pc + 2 * parcels_of(last.rvc));
     if (last.cfi != `HF_CFI_NONE && last.cfi != `HF_CFI_BR &&
@@ -1252,17 +1332,17 @@ package hf_tlm_pkg;
     if (is_straddler(last)) begin
       o.taken = 0;
       o.exit_cfi = `HF_CFI_NONE;
-      o.target = {last.pc[VaW-1:5] + 1'b1, 5'd0};
+      o.target = (window_of(last.pc) + 1'b1) << WinOffW;
     end
 
     // transfers that predecode reports and training keeps
     foreach (insns[i]) begin
       hf_commit_insn insn = insns[i];
       if (insn.cfi == `HF_CFI_NONE || count == Slots) continue;
-      if (insn.pc[VaW-1:5] != start[VaW-1:5] || insn.pc[4:1] < o.start_parcel) continue;
-      if (insn.pc[4:1] + parcels_of(insn.rvc) - 1 > 15) continue;
+      if (window_of(insn.pc) != window_of(start) || parcel_of(insn.pc) < o.start_parcel) continue;
+      if (parcel_of(insn.pc) + parcels_of(insn.rvc) - 1 > LastParcel) continue;
       o.pd_valid[count] = 1'b1;
-      o.pd_off[4*count+:4] = insn.pc[4:1];
+      o.pd_off[OffW*count+:OffW] = OffW'(parcel_of(insn.pc));
       o.pd_cfi[3*count+:3] = insn.cfi;
       o.pd_rvc[count] = insn.rvc;
       o.pd_target[VaW*count+:VaW] = insn.target;

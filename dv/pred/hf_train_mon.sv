@@ -33,8 +33,8 @@ module hf_train_mon (
     if (snap.btb == null) return;
     o = block_outcome(block, snap.btb.pc);
     foreach (block.insns[i])
-    if (block.insns[i].pc[VaW-1:5] != snap.btb.pc[VaW-1:5] ||
-        (i == 0 && block.insns[i].pc[4:1] < snap.btb.pc[4:1]))
+    if (window_of(block.insns[i].pc) != window_of(snap.btb.pc) ||
+        (i == 0 && parcel_of(block.insns[i].pc) < parcel_of(snap.btb.pc)))
       train_error($sformatf("block %s predicted at %h holds committed pc %h", ptr_str(block.ptr),
                             snap.btb.pc, block.insns[i].pc));
 

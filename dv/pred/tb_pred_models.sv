@@ -14,19 +14,23 @@ module tb_pred_models;
     end
   endfunction
 
-  // statistical corrector
-  task automatic check_sc();
-    hf_sc_model sc = new();
+  // statistical corrector; P's folds of T1 to T3 are 9 bits wide, E's 8
+  task automatic check_sc(hf_pred_build build);
+    hf_sc_model sc = new(build);
     hf_sc_read r;
     va_t pc = 48'h0000_8000_1240;
-    bit [26:0] folds = {9'h1a5, 9'h03c, 9'h111};
+    bit [(ScTables-1)*TageRowW-1:0] folds = '0;
+    int fold_values[3] = '{'h111, 'h03c, 'h1a5};
     int row;
 
+    foreach (fold_values[j])
+      folds[TageRowW*j+:TageRowW] = TageRowW'(fold_values[j] & ((1 << build.row_width) - 1));
     r = sc.predict(pc, folds);
     expect_int("sc initial sum", r.sum[0][0], 4);
     expect_int("sc initial flip", r.flip[0][0], 0);
     expect_int("sc initial theta", sc.theta, 32);
-    row = (pc[11:5] ^ pc[18:12]) ^ 7'h11 ^ 7'((9'h111 >> 7) & 3);
+    if (build.row_width == 9) row = (pc[11:5] ^ pc[18:12]) ^ 7'h11 ^ 7'((9'h111 >> 7) & 3);
+    else row = (pc[10:4] ^ pc[17:11]) ^ 7'h11 ^ 7'((8'h11 >> 7) & 1);
     expect_int("sc row of S1", r.rows[1], row);
 
     // TAGE said not taken and was right: SC direction wrong, counters step down, TC up
@@ -55,7 +59,8 @@ module tb_pred_models;
     expect_int("sc sum of outcome 1", r.sum[0][1], 4 * -39);
     expect_int("sc flips a taken TAGE prediction", r.flip[1][0], 1);
 
-    // two updates of one row from reads made before either: the second steps the first's write
+    // two updates of one row from reads made before either: the second steps the first's write.
+    // Windows further on (32 bytes each, 16 apart in E) fall into other rows.
     sc.reset();
     begin
       hf_sc_read first;
@@ -93,23 +98,27 @@ module tb_pred_models;
   endtask
 
   // loop predictor
+  // The loop branch lies at parcel 9 (P) or 5 (E) and a second branch at parcel 3. Their tags
+  // are p[16:1] ^ p[32:17] of the branch address p, 0x8000_2012 or 0x8000_200a and 0x8000_2006.
   task automatic check_loop();
     hf_loop_model lp = new();
     hf_loop_lookup l;
     va_t pc = 48'h0000_8000_2000;
-    bit [7:0] offsets = {4'd9, 4'd3};
+    int far = Parcels == 16 ? 9 : 5;
+    bit [2*OffW-1:0] offsets = {OffW'(far), OffW'(3)};
     ptr_t ptr = 0;
     int trip = 6;
     int first;
     int second;
 
-    // a loop branch at parcel 9 in slot 1, taken trip times and then not taken; TAGE always says taken
+    // a loop branch in slot 1, taken trip times and then not taken; TAGE always says taken
     l = lp.lookup(pc, offsets);
     expect_int("loop miss", l.hit, 0);
     lp.update(l, 2'b10, 2'b00, 2'b10);
     expect_int("loop allocation on a TAGE miss", lp.allocations, 1);
     expect_int("loop entry direction", lp.entries[0].dir, 1);
-    expect_int("loop entry tag from the branch address", lp.entries[0].tag, 16'h5009);
+    expect_int("loop entry tag from the branch address", lp.entries[0].tag,
+               Parcels == 16 ? 16'h5009 : 16'h5005);
     expect_int("loop pointer advanced", lp.pointer, 1);
 
     for (int round = 0; round < 5; round++) begin
@@ -133,11 +142,11 @@ module tb_pred_models;
     expect_int("loop trip count", lp.entries[0].trip, trip);
     expect_int("loop confidence", lp.entries[0].conf, 3);
 
-    // the same branch as slot 0 of a block that starts at parcel 5 hits the same entry
-    l = lp.lookup(pc + 48'd10, {4'd12, 4'd9});
+    // the same branch as slot 0 of a block that starts at parcel 5 (P) or 1 (E) hits the same entry
+    l = lp.lookup(pc + 48'(2 * (far - 4)), {OffW'(Parcels == 16 ? 12 : 7), OffW'(far)});
     expect_int("loop hit from another block", l.hit, 2'b01);
     expect_int("loop entry of another block", l.entry[0], 0);
-    l = lp.lookup(pc + 48'h20, offsets);
+    l = lp.lookup(pc + 48'(Parcels * 2), offsets);
     expect_int("loop miss in the next window", l.hit, 0);
 
     // a repair restores the checkpoint and steps with the corrected bit
@@ -214,7 +223,7 @@ module tb_pred_models;
     va_t pc = 48'h0000_8000_3040;
     va_t base = 48'h0000_8000_5000;
     va_t dest = 48'h0000_8000_6000;
-    bit [IttTables*25-1:0] folds = '0;
+    bit [IttSize*25-1:0] folds = '0;
 
     for (int i = 0; i < IttTables; i++) folds[25*i+:25] = 25'(i * 25'h0123457);
     r = it.predict(pc, folds, base);
@@ -279,7 +288,8 @@ module tb_pred_models;
     hf_tage_model tage = new(build);
     hf_sc_model sc = new(build);
     hf_tage_read r;
-    va_t pc = 48'h0000_8000_124a;
+    va_t start = 48'h0000_8000_124a;
+    va_t pc = build.address(start);
     int set_bits[8] = '{0, 3, 4, 12, 13, 39, 127, 128};
     int idx_fold[4] = '{'h09, 'h09, 'ha9, 'h29};
     int tag_fold1[4] = '{'h09, 'h011, 'h215, 'h01f};
@@ -288,17 +298,22 @@ module tb_pred_models;
     int tags[4] = '{'h3f, 'h127, 'h123, 'h611};
     int allocated;
 
+    expect_int("E block address", pc, 48'h0000_8000_b24a);
+    if (hf_pred_build::native().name == "E")
+      expect_int("E block address is the package's", block_address(start), pc);
     hist.clear();
     foreach (set_bits[n]) hist.dirs[set_bits[n]] = 1'b1;
     hist.path = 16'ha5c3;
     folds.compute(hist);
     for (int i = 0; i < 4; i++) begin
-      expect_int($sformatf("E index fold of T%0d", i + 1), folds.idx[9*i+:9], idx_fold[i]);
+      expect_int($sformatf("E index fold of T%0d", i + 1), folds.idx[TageRowW*i+:TageRowW],
+                 idx_fold[i]);
       expect_int($sformatf("E tag fold of T%0d", i + 1), folds.tag1[TagMax*i+:TagMax], tag_fold1[i]);
       expect_int($sformatf("E second tag fold of T%0d", i + 1), folds.tag2[TagMax*i+:TagMax],
                  tag_fold2[i]);
     end
-    expect_int("E folds of absent tables", folds.idx[TageTables*TageRowW-1:4*TageRowW], 0);
+    if (TageTables > 4)
+      expect_int("E folds of absent tables", folds.idx >> (4 * TageRowW), 0);
 
     // p8 is 0x03 for T1, 0xc6 for T2 and 0x66 above, b[7:0] ^ b[15:8] is 0x2f
     r = tage.predict(pc, folds.idx, folds.tag1, folds.tag2, folds.path);
@@ -311,7 +326,7 @@ module tb_pred_models;
 
     // the corrector tables take the index folds of T1 to T3
     begin
-      hf_sc_read c = sc.predict(pc, folds.idx[26:0]);
+      hf_sc_read c = sc.predict(pc, folds.idx[(ScTables-1)*TageRowW-1:0]);
       expect_int("E row of S0", c.rows[0], 'h32);
       expect_int("E row of S1", c.rows[1], 'h3b);
       expect_int("E row of S2", c.rows[2], 'h3b);
@@ -332,6 +347,107 @@ module tb_pred_models;
     expect_int("E no allocation above T4", tage.allocations, allocated);
     expect_int("E no failure above T4", tage.alloc_failures, 0);
     expect_int("E T4 counter stepped", tage.ctr[3][rows[3]][0], 3);
+
+    // start 0x7fff_e00e has start[15:13] = start[3:1] = 7, so a[15:13] = 0 and b = 0x7ff_f000;
+    // with no history and no path every row is b[7:0] ^ b[15:8] = 0xf0 and every tag 0
+    start = 48'h0000_7fff_e00e;
+    pc = build.address(start);
+    expect_int("E block address with a cleared fold", pc, 48'h0000_7fff_000e);
+    hist.clear();
+    folds.compute(hist);
+    tage.reset();
+    r = tage.predict(pc, folds.idx, folds.tag1, folds.tag2, folds.path);
+    for (int i = 0; i < 4; i++) begin
+      expect_int($sformatf("E row of T%0d without history", i + 1), r.rows[i], 'hf0);
+      expect_int($sformatf("E tag of T%0d without history", i + 1), r.tags[i], 0);
+    end
+    expect_int("E bimodal row at b[11:0] = 0", r.bim_row, 0);
+    expect_int("E row of S0 at b[13:7]", sc.predict(pc, '0).rows[0], 'h60);
+
+    // a path of all ones enters T1 in its four low bits only: p8 = 0x0f
+    hist.path = 16'hffff;
+    folds.compute(hist);
+    r = tage.predict(pc, folds.idx, folds.tag1, folds.tag2, folds.path);
+    expect_int("E row of T1 with a four-bit path", r.rows[0], 'hff);
+    expect_int("E row of T2 with a 13-bit path", r.rows[1], 'hf0 ^ ('hff ^ 'h1f));
+    expect_int("E row of T3 with a full path", r.rows[2], 'hf0);
+  endtask
+
+  // BTB sets and tags of E from the block address: the set is a[13:4] ^ {a[3:1], 7'b0}, and the
+  // tag a[25:14] ^ a[37:26], the bits above the set as in P
+  task automatic check_btb_e();
+    expect_int("E BTB set of 0x8000_124a", hf_btb_model::set_of(48'h0000_8000_124a), 'h1a4);
+    expect_int("E BTB tag of 0x8000_124a", hf_btb_model::tag_of(48'h0000_8000_124a), 'h022);
+    expect_int("E BTB set of 0x7fff_e00e", hf_btb_model::set_of(48'h0000_7fff_e00e), 'h380);
+    expect_int("E BTB tag of 0x7fff_e00e", hf_btb_model::tag_of(48'h0000_7fff_e00e), 'hfe3);
+  endtask
+
+  // exit targets at F2 from a trained BTB entry: an indirect jump takes its slot target when the
+  // build has no ITTAGE, a return the live stack top, else the slot target as well
+  task automatic check_exit(hf_pred_build build);
+    hf_btb_model btb = new();
+    hf_ras_model ras = new();
+    hf_btb_read r;
+    va_t start = 48'h0000_8000_4000;
+    va_t jump_target = 48'h0000_8000_6100;
+    va_t slot_return = 48'h0000_8000_7200;
+    va_t stack_return = 48'h0000_8000_0408;
+    va_t top;
+    int k;
+
+    // a JALR at parcel 2, taken to jump_target, trained into the entry of start
+    r = btb.predict(start);
+    expect_int("exit: cold BTB misses", r.hit, 0);
+    btb.update(r, start, 4'd3, 1'b1, jump_target, 2'b01, {OffW'(0), OffW'(2)},
+               {3'd0, 3'(`HF_CFI_JALR)}, 2'b00, {48'h0, 48'h0}, 1'b0, 2'd0);
+    r = btb.predict(start);
+    expect_int("exit: trained BTB hits", r.hit, 1);
+    k = exit_slot(r, 3, `HF_CFI_JALR);
+    expect_int("exit: JALR in slot 0", k, 0);
+    expect_int("exit: JALR slot target is the block's final target", r.entry.slot[0].target,
+               jump_target);
+    if (build.ittage_tables == 0)
+      expect_int("exit: JALR takes the BTB target without ITTAGE",
+                 exit_target(build, r.entry.slot[k], 1'b1, stack_return, null), jump_target);
+    expect_int("exit: no slot for a RET at that end", exit_slot(r, 3, `HF_CFI_RET), -1);
+
+    // a compressed RET at parcel 5 of the next window's block, whose slot holds the last target
+    start = start + 48'(2 * Parcels);
+    r = btb.predict(start);
+    btb.update(r, start, 4'd5, 1'b1, slot_return, 2'b01, {OffW'(0), OffW'(5)},
+               {3'd0, 3'(`HF_CFI_RET)}, 2'b01, {48'h0, 48'h0}, 1'b0, 2'd0);
+    r = btb.predict(start);
+    k = exit_slot(r, 5, `HF_CFI_RET);
+    expect_int("exit: RET in slot 0", k, 0);
+    expect_int("exit: RET slot keeps the final target", r.entry.slot[0].target, slot_return);
+
+    // the stack holds a return address after a call, and none after its return
+    ras.predict_op(ptr_t'(1), 1'b1, 1'b0, stack_return);
+    expect_int("exit: stack live after a call", ras.top(top), 1);
+    expect_int("exit: RET takes the live stack top",
+               exit_target(build, r.entry.slot[k], ras.top(top), top, null), stack_return);
+    ras.predict_op(ptr_t'(2), 1'b0, 1'b1, '0);
+    expect_int("exit: stack empty after the return", ras.empty(), 1);
+    expect_int("exit: RET on an empty stack takes the slot target",
+               exit_target(build, r.entry.slot[k], ras.top(top), top, null), slot_return);
+  endtask
+
+  // the definitions the RTL is compiled with against the sizes of the native build
+  task automatic check_definitions();
+    hf_pred_build native = hf_pred_build::native();
+    bit [TageTables*11-1:0] lengths = `HF_TAGE_HIST_LIST;
+    bit [TageTables*4-1:0] widths = `HF_TAGE_TAG_LIST;
+    expect_int("compiled tagged tables", TageTables, native.tage_tables);
+    expect_int("compiled tagged rows", TageRows, native.tage_rows);
+    expect_int("compiled index fold width", TageRowW, native.row_width);
+    expect_int("compiled ITTAGE tables", IttTables, native.ittage_tables);
+    expect_int("compiled window bytes", `HF_WIN_BYTES, native.window_bytes);
+    expect_int("compiled parcels", Parcels, native.window_bytes / 2);
+    for (int i = 0; i < TageTables; i++) begin
+      expect_int($sformatf("compiled history of T%0d", i + 1), lengths[11*i+:11], native.hist_len[i]);
+      expect_int($sformatf("compiled tag width of T%0d", i + 1), widths[4*i+:4], native.tag_width[i]);
+    end
+    expect_int("compiled history buffer", HistLen, native.name == "E" ? 256 : 1024);
   endtask
 
   // return stack: live count, overflow and the empty stack
@@ -367,12 +483,15 @@ module tb_pred_models;
 
   initial begin
     hf_pred_build build = hf_pred_build::from_plusargs();
-    $display("pred models: build %s", build.name);
+    $display("pred models: build %s, compiled for %s", build.name, hf_pred_build::native().name);
     check_sizes(build);
+    check_definitions();
     if (build.name == "E") check_build_e(build);
+    if (hf_pred_build::native().name == "E") check_btb_e();
     check_ras();
-    check_sc();
+    check_sc(build);
     check_loop();
+    check_exit(build);
     if (build.ittage_tables > 0) check_ittage();
     $display("pred models: %0d checks, %0d errors", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "model self-test failed");

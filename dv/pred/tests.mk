@@ -38,6 +38,13 @@ $(PRED_BUILD)/models/Vtb_pred_models: dv/pred/tb_pred_models.sv $(PRED_PKG) $(wi
 	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) --top-module tb_pred_models --Mdir $(@D) -o Vtb_pred_models \
 		$(PRED_PKG) dv/pred/tb_pred_models.sv
 
-test-pred-models: $(PRED_BUILD)/models/Vtb_pred_models
+# the same models compiled with the definitions of E
+$(PRED_BUILD)/models_e/Vtb_pred_models: dv/pred/tb_pred_models.sv $(PRED_PKG) $(wildcard dv/pred/*.svh)
+	mkdir -p $(PRED_BUILD)
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) +define+HF_BUILD_E --top-module tb_pred_models \
+		--Mdir $(@D) -o Vtb_pred_models $(PRED_PKG) dv/pred/tb_pred_models.sv
+
+test-pred-models: $(PRED_BUILD)/models/Vtb_pred_models $(PRED_BUILD)/models_e/Vtb_pred_models
 	$<
 	$< +pred_build=E
+	$(PRED_BUILD)/models_e/Vtb_pred_models

@@ -43,4 +43,7 @@ module hf_ittage_checker (
 
 endmodule
 
+// build E has no ITTAGE unit to bind to
+`ifndef HF_BUILD_E
 bind hf_ittage hf_ittage_checker u_ittage_checker (.*);
+`endif

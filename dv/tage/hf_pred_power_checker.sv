@@ -28,14 +28,10 @@ module hf_pred_power_checker #(
   // no bimodal, tagged, corrector or ITTAGE read without an issued block
   a_tage_read_issued :
   assert property (@(posedge clk) disable iff (!rst_n) tage_req |-> issue_valid);
-  a_itt_read_issued :
-  assert property (@(posedge clk) disable iff (!rst_n) itt_req |-> issue_valid);
 
   // blocks the micro-BTB marks free of a kind skip that kind's tables
   a_no_tage_read_free :
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid && free_of_br |-> !tage_req);
-  a_no_itt_read_free :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid && free_of_ind |-> !itt_req);
 
   // The same rule against the micro-BTB lookup itself, kept per FTQ entry from the allocation,
   // so that a wrong flag in the block record is caught. A block issues in its allocation cycle
@@ -53,19 +49,30 @@ module hf_pred_power_checker #(
   a_no_tage_read_lookup_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_valid && !issue_rec[R_BAD] && lookup_free_of_br |-> !tage_req);
-  a_no_itt_read_lookup_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid && !issue_rec[R_BAD] && lookup_free_of_ind |-> !itt_req);
 
   c_tage_skipped :
   cover property (@(posedge clk) disable iff (!rst_n) issue_valid && free_of_br);
-  c_itt_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && free_of_ind);
-  c_itt_read :
-  cover property (@(posedge clk) disable iff (!rst_n) itt_req);
-  c_itt_skipped_lookup :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      issue_valid && !issue_rec[R_BAD] && lookup_free_of_ind);
+
+  // the ITTAGE rules, in the builds that have ITTAGE
+  generate
+    if (`HF_ITTAGE_TABLES > 0) begin : g_ittage
+      a_itt_read_issued :
+      assert property (@(posedge clk) disable iff (!rst_n) itt_req |-> issue_valid);
+      a_no_itt_read_free :
+      assert property (@(posedge clk) disable iff (!rst_n) issue_valid && free_of_ind |-> !itt_req);
+      a_no_itt_read_lookup_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          issue_valid && !issue_rec[R_BAD] && lookup_free_of_ind |-> !itt_req);
+
+      c_itt_skipped :
+      cover property (@(posedge clk) disable iff (!rst_n) issue_valid && free_of_ind);
+      c_itt_read :
+      cover property (@(posedge clk) disable iff (!rst_n) itt_req);
+      c_itt_skipped_lookup :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          issue_valid && !issue_rec[R_BAD] && lookup_free_of_ind);
+    end
+  endgenerate
 
 endmodule
 
@@ -88,5 +95,9 @@ bind hf_bpu hf_pred_power_checker #(
     .issue_valid(s1_in_valid),
     .issue_rec(s1_in_rec),
     .tage_req(u_pred.u_tage.req_valid),
+`ifdef HF_BUILD_E
+    .itt_req(1'b0)
+`else
     .itt_req(u_pred.u_ittage.req_valid)
+`endif
 );
