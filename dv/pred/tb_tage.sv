@@ -41,13 +41,14 @@ package tb_tage_pkg;
     static function tage_ctx place(va_t pc, int unsigned rows[TageTables],
                                    bit [TagMax-1:0] tags[TageTables]);
       tage_ctx ctx = new();
-      bit [VaW-6:0] b = pc[VaW-1:5];
+      hf_pred_build build = hf_pred_build::native();
+      bit [VaW-5:0] b = build.block(pc);
       ctx.pc = pc;
       ctx.phist = '0;
       for (int i = 0; i < TageTables; i++) begin
         bit [TageRowW-1:0] row = rows[i];
-        bit [  TagMax-1:0] mask = (TagMax'(1) << tage_tag_width(i)) - 1'b1;
-        ctx.fold_idx[TageRowW*i+:TageRowW] = row ^ b[8:0] ^ b[17:9];
+        bit [  TagMax-1:0] mask = (TagMax'(1) << build.tag_width[i]) - 1'b1;
+        ctx.fold_idx[TageRowW*i+:TageRowW] = row ^ TageRowW'(b) ^ TageRowW'(b >> TageRowW);
         ctx.fold_tag1[TagMax*i+:TagMax] = (tags[i] ^ TagMax'(b)) & mask;
         ctx.fold_tag2[TagMax*i+:TagMax] = '0;
       end
@@ -393,6 +394,10 @@ module tb_tage;
     foreach (rows[i]) rows[i] = row;
   endfunction
 
+  // the two longest tables, T7 and T8 in P, T3 and T4 in E
+  localparam int Next = TageTables - 2;
+  localparam int Last = TageTables - 1;
+
   // a context whose tables all miss except where tags are given as zero
   function automatic tage_ctx ctx_at(va_t pc, int unsigned row, bit [TagMax-1:0] other_tag,
                                      int t7_row = -1, bit [TagMax-1:0] t7_tag = '1, int t8_row = -1,
@@ -404,12 +409,12 @@ module tb_tage;
       tags[i] = other_tag;
     end
     if (t7_row >= 0) begin
-      rows[6] = t7_row;
-      tags[6] = t7_tag;
+      rows[Next] = t7_row;
+      tags[Next] = t7_tag;
     end
     if (t8_row >= 0) begin
-      rows[7] = t8_row;
-      tags[7] = t8_tag;
+      rows[Last] = t8_row;
+      tags[Last] = t8_tag;
     end
     return tage_ctx::place(pc, rows, tags);
   endfunction
@@ -510,7 +515,7 @@ module tb_tage;
       env.predict(probe_h, read);
       env.train(read, 2'b10, 2'b00);
     end
-    if (env.model.u[7][40][0] != 1 || env.model.u[7][50][1] != 2 || env.model.fail_count != 0)
+    if (env.model.u[Last][40][0] != 1 || env.model.u[Last][50][1] != 2 || env.model.fail_count != 0)
       problem = "model setup broken";
 
     // 254 failed allocations
@@ -552,14 +557,14 @@ module tb_tage;
       );
     // the decay reaches E's queued increment, and H's row is rewritten from its remembered write,
     // which the decay cleared as well
-    if (env.model.decays != 1 || env.model.u[7][40][0] != 0 || env.model.u[7][50][1] != 0)
+    if (env.model.decays != 1 || env.model.u[Last][40][0] != 0 || env.model.u[Last][50][1] != 0)
       problem = {problem, " model decay scenario broken"};
 
     // E is allocated over; H is probed for the monitor's comparison only
     env.predict(probe_e, read);
     env.train(read, 2'b01, 2'b01);
     env.predict(probe_e, read);
-    if (read.provider[0] != 7) problem = {problem, " model probe E"};
+    if (read.provider[0] != Last) problem = {problem, " model probe E"};
     env.predict(probe_h, read);
     env.train(read, 2'b10, 2'b10);
     env.predict(probe_h, read);

@@ -27,6 +27,17 @@ $(PRED_BUILD)/ftq/Vtb_ftq: dv/pred/tb_ftq.sv $(PRED_DEPS)
 test-tage: $(PRED_BUILD)/tage/Vtb_tage
 	set -e; for seed in $(PRED_SEEDS); do $< +seed=$$seed $(PRED_RUN); done
 
+# hf_tage and its monitor at the sizes of E
+$(PRED_BUILD)/tage_e/Vtb_tage: dv/pred/tb_tage.sv dv/pred/hf_tage_mon.sv $(PRED_DEPS)
+	mkdir -p $(PRED_BUILD)
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) +define+HF_BUILD_E --top-module tb_tage --Mdir $(@D) \
+		-o Vtb_tage $(PRED_PKG) dv/pred/hf_tage_mon.sv dv/pred/tb_tage.sv rtl/hf_tage.v
+
+.PHONY: test-tage-e
+TESTS += test-tage-e
+test-tage-e: $(PRED_BUILD)/tage_e/Vtb_tage
+	set -e; for seed in $(PRED_SEEDS); do $< +seed=$$seed $(PRED_RUN); done
+
 test-ghist: $(PRED_BUILD)/ghist/Vtb_ghist
 	set -e; for seed in $(PRED_SEEDS); do $< +seed=$$seed $(PRED_RUN); done
 
@@ -48,3 +59,37 @@ test-pred-models: $(PRED_BUILD)/models/Vtb_pred_models $(PRED_BUILD)/models_e/Vt
 	$<
 	$< +pred_build=E
 	$(PRED_BUILD)/models_e/Vtb_pred_models
+
+# TAGE-SC-L of the models against a same-storage gshare on the branch kernels, with every
+# branch known and trained at once; build P is printed beside E as the calibration against the
+# top-level figure of P
+PRED_TRACE_VFLAGS := --binary -O3 -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred
+PRED_TRACE_SRC := dv/pred/hf_tlm_pkg.sv dv/pred/tb_pred_trace.sv
+PRED_TRACE_DEPS := $(PRED_TRACE_SRC) $(wildcard dv/pred/*.svh) rtl/include/hf_defs.vh
+
+.PHONY: test-pred-gshare
+TESTS += test-pred-gshare
+
+$(PRED_BUILD)/trace_p/Vtb_pred_trace: $(PRED_TRACE_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_TRACE_VFLAGS) --top-module tb_pred_trace --Mdir $(@D) \
+		-o Vtb_pred_trace $(PRED_TRACE_SRC) > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+
+$(PRED_BUILD)/trace_e/Vtb_pred_trace: $(PRED_TRACE_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_TRACE_VFLAGS) +define+HF_BUILD_E --top-module tb_pred_trace \
+		--Mdir $(@D) -o Vtb_pred_trace $(PRED_TRACE_SRC) > $(@D)/build.log 2>&1 \
+		|| { tail -20 $(@D)/build.log; exit 1; }
+
+test-pred-gshare: $(PRED_BUILD)/trace_p/Vtb_pred_trace $(PRED_BUILD)/trace_e/Vtb_pred_trace \
+		$(PROGS_BRANCH:%=$(PROGS_OUT)/%.trace)
+	set -e; for b in p e; do for p in $(PROGS_BRANCH); do \
+		$(PRED_BUILD)/trace_$$b/Vtb_pred_trace +trace=$(PROGS_OUT)/$$p.trace +name=$$p; done; done \
+		| tee $(PRED_BUILD)/gshare.log | grep '^TRACE'
+	awk '/^RESULT/ { runs[$$3]++; tage[$$3] += $$5; gsh[$$3] += $$6 } \
+		END { for (b in runs) if (runs[b] != $(words $(PROGS_BRANCH)) || gsh[b] == 0) { print "test-pred-gshare: build " b " not measured"; exit 1 } \
+		if (runs["P"] == 0 || runs["E"] == 0) { print "test-pred-gshare: a build is missing"; exit 1 } \
+		printf "  model of P, TAGE-SC-L conditional mispredicts vs same-storage gshare: %d / %d = %.1f%%\n", tage["P"], gsh["P"], 100 * tage["P"] / gsh["P"]; \
+		printf "  model of E, TAGE-SC-L conditional mispredicts vs same-storage gshare: %d / %d = %.1f%% (target at most 60%%) %s\n", \
+			tage["E"], gsh["E"], 100 * tage["E"] / gsh["E"], tage["E"] <= 0.6 * gsh["E"] ? "met" : "missed" }' \
+		$(PRED_BUILD)/gshare.log
