@@ -131,7 +131,10 @@ package tb_tage_pkg;
       vif.upd_meta <= '0;
     endtask
 
+    // The inputs of the last tick are withdrawn first, because they would otherwise be taken at
+    // one more edge before the reset and repeat an update the monitor has already matched.
     task reset_and_sweep(int reset_cycles = 4);
+      idle_inputs();
       @(negedge vif.clk);
       vif.rst_n <= 0;
       idle_inputs();

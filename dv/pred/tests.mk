@@ -93,3 +93,20 @@ test-pred-gshare: $(PRED_BUILD)/trace_p/Vtb_pred_trace $(PRED_BUILD)/trace_e/Vtb
 		printf "  model of E, TAGE-SC-L conditional mispredicts vs same-storage gshare: %d / %d = %.1f%% (target at most 60%%) %s\n", \
 			tage["E"], gsh["E"], 100 * tage["E"] / gsh["E"], tage["E"] <= 0.6 * gsh["E"] ? "met" : "missed" }' \
 		$(PRED_BUILD)/gshare.log
+
+# hf_btb sets and tags against the model, in the build of the definitions and in E
+$(PRED_BUILD)/btb_index/Vtb_btb_index: dv/pred/tb_btb_index.sv dv/pred/hf_btb_mon.sv $(PRED_DEPS)
+	mkdir -p $(PRED_BUILD)
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) --top-module tb_btb_index --Mdir $(@D) -o Vtb_btb_index \
+		$(PRED_PKG) dv/pred/hf_btb_mon.sv dv/pred/tb_btb_index.sv rtl/hf_btb.v
+
+$(PRED_BUILD)/btb_index_e/Vtb_btb_index: dv/pred/tb_btb_index.sv dv/pred/hf_btb_mon.sv $(PRED_DEPS)
+	mkdir -p $(PRED_BUILD)
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) +define+HF_BUILD_E --top-module tb_btb_index --Mdir $(@D) \
+		-o Vtb_btb_index $(PRED_PKG) dv/pred/hf_btb_mon.sv dv/pred/tb_btb_index.sv rtl/hf_btb.v
+
+.PHONY: test-btb-index
+TESTS += test-btb-index
+test-btb-index: $(PRED_BUILD)/btb_index/Vtb_btb_index $(PRED_BUILD)/btb_index_e/Vtb_btb_index
+	$(PRED_BUILD)/btb_index/Vtb_btb_index $(PRED_RUN)
+	$(PRED_BUILD)/btb_index_e/Vtb_btb_index $(PRED_RUN)
