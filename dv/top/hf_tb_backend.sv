@@ -28,6 +28,7 @@ interface hf_tb_backend_if (
   int axi_outstanding;
   int ptw_outstanding;
   logic [63:0] satp;
+  logic [1:0] priv;
 endinterface
 
 class hf_tb_backend;
@@ -128,6 +129,13 @@ class hf_tb_backend;
   longint unsigned next_switch_cycle;
   // set by a switch until the walks it found in flight have answered
   bit switch_drain;
+
+  // privilege or translation-mode switches, each with a flush redirect, ctx_period cycles apart
+  int ctx_kind;
+  int ctx_switch_max;
+  int ctx_switches;
+  int ctx_period;
+  longint unsigned next_ctx_cycle;
 
   // progress
   longint unsigned cycle;
@@ -287,6 +295,11 @@ class hf_tb_backend;
     asid_switches_with_walks = 0;
     next_switch_cycle = 0;
     switch_drain = 0;
+    ctx_kind = 0;
+    ctx_switch_max = 0;
+    ctx_switches = 0;
+    ctx_period = 1500;
+    next_ctx_cycle = 0;
     ooo_pairs = 0;
     ooo_candidates = 0;
     cycle = 0;
@@ -549,7 +562,7 @@ class hf_tb_backend;
     return -1;
   endfunction
 
-  function void present(bit [1:0] kind, ptr_t ptr, bit [3:0] offset, bit rvc, bit first,
+  function void present(bit [1:0] kind, ptr_t ptr, bit [`HF_OFF_W-1:0] offset, bit rvc, bit first,
                         bit [2:0] cfi, bit taken, bit [63:0] target, bit ptr_known, ptr_t next_ptr);
     if (uop_log)
       $display(
@@ -630,7 +643,7 @@ class hf_tb_backend;
       blocks[b].delivered -= removed;
       blocks[b].closed = 1;
     end
-    present(kind, r.ftq, r.pc[4:1], r.rvc, r.first, 0, 0, r.pc, 1,
+    present(kind, r.ftq, hf_tb_scoreboard::parcel_of(r.pc), r.rvc, r.first, 0, 0, r.pc, 1,
             r.first ? r.ftq : hf_tb_scoreboard::ptr_next(r.ftq));
     exp_idx = r.idx;
     trace_done = 0;
@@ -650,9 +663,9 @@ class hf_tb_backend;
     saved_good = last_good;
     saved_wrong = wrong_uop;
     // a straddling branch is rewritten into the block after it, so fetch resumes two blocks on
-    present(`HF_RDK_MISPRED, wrong_branch.ftq, wrong_branch.pc[4:1], wrong_branch.rvc,
+    present(`HF_RDK_MISPRED, wrong_branch.ftq, hf_tb_scoreboard::parcel_of(wrong_branch.pc), wrong_branch.rvc,
             wrong_branch.first, `HF_CFI_BR, taken, target, 1,
-            wrong_branch.pc[4:1] == 4'hf && !wrong_branch.rvc ?
+            hf_tb_scoreboard::last_parcel(wrong_branch.pc) && !wrong_branch.rvc ?
             hf_tb_scoreboard::ptr_next(hf_tb_scoreboard::ptr_next(wrong_branch.ftq)) :
             hf_tb_scoreboard::ptr_next(wrong_branch.ftq));
     last_good = saved_good;
@@ -686,9 +699,9 @@ class hf_tb_backend;
       bit taken;
       // a jump is taken even when its target is its own fall-through address
       taken = last_good.cfi != `HF_CFI_BR || target != last_good.pc + (last_good.rvc ? 2 : 4);
-      present(`HF_RDK_MISPRED, last_good.ftq, last_good.pc[4:1], last_good.rvc, last_good.first,
+      present(`HF_RDK_MISPRED, last_good.ftq, hf_tb_scoreboard::parcel_of(last_good.pc), last_good.rvc, last_good.first,
               last_good.cfi, taken, target, 1,
-              last_good.pc[4:1] == 4'hf && !last_good.rvc ?
+              hf_tb_scoreboard::last_parcel(last_good.pc) && !last_good.rvc ?
               hf_tb_scoreboard::ptr_next(hf_tb_scoreboard::ptr_next(last_good.ftq)) :
               hf_tb_scoreboard::ptr_next(last_good.ftq));
       if (ooo_follow) ooo_next_cycle++;
@@ -698,7 +711,7 @@ class hf_tb_backend;
       repair_holds[last_good.idx] = 1;
       burst_armed = $urandom_range(0, 99) < burst_pct;
     end else begin
-      present(`HF_RDK_REPLAY, wrong_uop.ftq, wrong_uop.pc[4:1], wrong_uop.rvc, wrong_uop.first, 0,
+      present(`HF_RDK_REPLAY, wrong_uop.ftq, hf_tb_scoreboard::parcel_of(wrong_uop.pc), wrong_uop.rvc, wrong_uop.first, 0,
               0, target, 1, wrong_uop.first ? wrong_uop.ftq : hf_tb_scoreboard::ptr_next(
               wrong_uop.ftq));
       replays++;
@@ -713,7 +726,7 @@ class hf_tb_backend;
   function int pick_latency_candidate();
     int picks[$];
     if (lat_mode == 1) begin
-      foreach (pending[i]) if (!pending[i].rvc && pending[i].pc[4:1] == 4'hf) picks.push_back(i);
+      foreach (pending[i]) if (!pending[i].rvc && hf_tb_scoreboard::last_parcel(pending[i].pc)) picks.push_back(i);
       if (picks.size() == 0 || $urandom_range(0, 3) == 0) foreach (pending[i]) picks.push_back(i);
     end else if (lat_mode == 3) begin
       // a block start or window-end 32-bit instruction whose icache set has since delivered
@@ -722,14 +735,21 @@ class hf_tb_backend;
       if (exp_idx < trace_pc.size() / 10) return -1;
       foreach (pending[i]) begin
         bit stale;
-        if (!pending[i].first && !(!pending[i].rvc && pending[i].pc[4:1] == 4'hf)) continue;
+        if (!pending[i].first && !(!pending[i].rvc && hf_tb_scoreboard::last_parcel(pending[i].pc))) continue;
         stale = 0;
         for (int j = i + 1; j < pending.size(); j++) begin
           if (pending[j].pc[63:6] == pending[i].pc[63:6]) stale = 0;
-          else if (pending[j].pc[13:6] == pending[i].pc[13:6]) stale = 1;
+          else if (pending[j].pc[6+:$clog2(`HF_IC_SETS)] == pending[i].pc[6+:$clog2(`HF_IC_SETS)])
+            stale = 1;
         end
         if (stale) picks.push_back(i);
       end
+    end else if (lat_mode == 4) begin
+      // the loop head, the block that a captured body starts with
+      foreach (pending[i])
+      if (pending[i].first && pending[i].pc == trace_pc[0] && hot_start.exists(pending[i].pc) &&
+          hot_start[pending[i].pc] >= 8)
+        picks.push_back(i);
     end else begin
       foreach (pending[i])
       if (pending[i].first && hot_start.exists(pending[i].pc) && hot_start[pending[i].pc] >= 4)
@@ -794,7 +814,7 @@ class hf_tb_backend;
           insn.cfi == `HF_CFI_NONE)
         overwritten_branches++;
       // the exit iteration of a block that ended at its taken branch before
-      if (taken_exit_parcel.exists(start) && taken_exit_parcel[start] == int'(insn.pc[4:1]) &&
+      if (taken_exit_parcel.exists(start) && taken_exit_parcel[start] == int'(hf_tb_scoreboard::parcel_of(insn.pc)) &&
           insn.cfi == `HF_CFI_BR && !taken && i + 1 < record.insns.size())
         loop_exit_blocks++;
       committed_cfi[pc] = insn.cfi;
@@ -802,7 +822,7 @@ class hf_tb_backend;
     end
     if (record.insns[$].cfi == `HF_CFI_BR && record.next_known &&
         record.insns[$].next_pc != record.insns[$].pc + (record.insns[$].rvc ? 2 : 4))
-      taken_exit_parcel[start] = record.insns[$].pc[4:1];
+      taken_exit_parcel[start] = hf_tb_scoreboard::parcel_of(record.insns[$].pc);
   endfunction
 
   // the block's instructions as the predictor models train on them
@@ -811,7 +831,7 @@ class hf_tb_backend;
     record.ptr = b.ptr;
     record.next_known = b.first_idx + b.delivered < trace_pc.size();
     if (b.first_idx > 0 && trace_insn[b.first_idx-1][1:0] == 2'b11 &&
-        trace_pc[b.first_idx-1][4:1] == 4'hf && refdec.cfi_of(trace_insn[b.first_idx-1]) != `HF_CFI_NONE) begin
+        hf_tb_scoreboard::last_parcel(trace_pc[b.first_idx-1]) && refdec.cfi_of(trace_insn[b.first_idx-1]) != `HF_CFI_NONE) begin
       hf_tlm_pkg::hf_commit_insn s = new();
       uop_t u;
       int unsigned i = b.first_idx - 1;
@@ -974,6 +994,12 @@ class hf_tb_backend;
       // cycles later and may be answered within a few more
       next_switch_cycle = cycle + 1;
       switch_drain = 1;
+    end else if (ctx_switches < ctx_switch_max && cycle >= next_ctx_cycle && !wrong_pending &&
+                 !fault_pending && flush_candidate()) begin
+      send_refetch(`HF_RDK_FLUSH, 0);
+      switch_context();
+      ctx_switches++;
+      next_ctx_cycle = cycle + ctx_period;
     end else if (bad_active) begin
       if (cycle >= bad_until) begin
         if (!bad_seen) fail($sformatf("no fault micro-op for invalid target %h", bad_target));
@@ -1021,7 +1047,7 @@ class hf_tb_backend;
       if (position >= 0) begin
         if (lat_full && full) lat_full_samples++;
         retire_hold = 0;
-        lat_straddle = !pending[position].rvc && pending[position].pc[4:1] == 4'hf;
+        lat_straddle = !pending[position].rvc && hf_tb_scoreboard::last_parcel(pending[position].pc);
         send_refetch(`HF_RDK_REPLAY, position);
         lat_pending = 1;
         lat_cycle = cycle;
@@ -1042,6 +1068,17 @@ class hf_tb_backend;
     end
 
     commit();
+  endfunction
+
+  // Privilege steps M, S, U and back in Bare mode, where fetch is untranslated at every level.
+  // The translation mode alternates between Sv39 and Sv48 under one ASID and one page table.
+  function void switch_context();
+    if (ctx_kind == 0) begin
+      vif.priv = vif.priv == `HF_PRIV_M ? `HF_PRIV_S : vif.priv == `HF_PRIV_S ? `HF_PRIV_U :
+          `HF_PRIV_M;
+      machine_mode = vif.priv == `HF_PRIV_M;
+    end else
+      vif.satp[63:60] = vif.satp[63:60] == `HF_SATP_SV39 ? `HF_SATP_SV48 : `HF_SATP_SV39;
   endfunction
 
   function void take(uop_t u);

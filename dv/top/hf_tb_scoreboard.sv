@@ -54,6 +54,15 @@ class hf_tb_scoreboard;
     return p + 1;
   endfunction
 
+  // window parcel of an address, and whether it is the window's last parcel
+  static function bit [`HF_OFF_W-1:0] parcel_of(bit [63:0] pc);
+    return pc[`HF_WIN_OFF_W-1:1];
+  endfunction
+
+  static function bit last_parcel(bit [63:0] pc);
+    return pc[`HF_WIN_OFF_W-1:1] == `HF_OFF_W'(`HF_PARCELS - 1);
+  endfunction
+
   static function bit [47:0] pc_of(uop_t u);
     return u[`HF_UOP_PC_LSB+:`HF_UOP_PC_W];
   endfunction
@@ -164,7 +173,7 @@ class hf_tb_scoreboard;
     last_ends_block = u[`HF_UOP_PRED_TAKEN] ||
         (u[`HF_UOP_XCPT] && u[`HF_UOP_XC_LSB+:`HF_XC_W] != `HF_XC_ILL);
     last_next_pc = pc + (u[`HF_UOP_RVC] ? 48'd2 : 48'd4);
-    last_straddle = u[`HF_UOP_PRED_TAKEN] && !u[`HF_UOP_RVC] && pc[4:1] == 4'hf;
+    last_straddle = u[`HF_UOP_PRED_TAKEN] && !u[`HF_UOP_RVC] && last_parcel(64'(pc));
     await_first = 0;
   endfunction
 

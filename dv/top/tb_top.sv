@@ -9,13 +9,14 @@ module tb_top;
   localparam bit [11:0] AddrCtrl = 12'h008;
   localparam bit [11:0] AddrCmd = 12'h00c;
   localparam bit [11:0] AddrStatus = 12'h010;
+  localparam bit [11:0] AddrSizes = 12'h014;
   localparam bit [11:0] AddrCounter = 12'h100;
   localparam bit [11:0] AddrUnmapped = 12'h020;
 
   logic clk;
   logic rst_n;
   logic [63:0] reset_pc;
-  logic [1:0] priv;
+  wire [1:0] priv;
   wire [63:0] satp;
   logic context_switch;
 
@@ -192,6 +193,7 @@ module tb_top;
   assign bif.axi_outstanding = axi_outstanding;
   assign bif.ptw_outstanding = ptw_outstanding;
   assign satp = bif.satp;
+  assign priv = bif.priv;
 
   // the memory model reads other address spaces than the current one as zero
   always @(bif.satp) u_l2.current_space = int'(bif.satp[59:44]) - 5;
@@ -349,7 +351,11 @@ module tb_top;
     value[11:4] = `HF_WIN_BYTES;
     value[15:12] = `HF_IC_WAYS;
     value[23:16] = `HF_IC_SETS * `HF_IC_WAYS * `HF_IC_LINE_BYTES / 1024;
+`ifdef HF_BUILD_E
+    value[24] = 1'b0;
+`else
     value[24] = 1'b1;
+`endif
     return value;
   endfunction
 
@@ -387,6 +393,9 @@ module tb_top;
     apb_expect(AddrStatus, 32'h1, 32'h1, "STATUS[0] during the initial sweep");
     apb_expect(AddrConfig, 32'hffff_ffff, config_value(), "CONFIG");
     apb_expect(AddrCtrl, 32'hffff_ffff, `HF_CTRL_RESET, "CTRL reset value");
+`ifdef HF_BUILD_E
+    apb_expect(AddrSizes, 32'hffff_ffff, 32'h0003_0094, "SIZES");
+`endif
     apb_xfer(1, AddrId, 32'h1234_5678, data, err);
     if (!err) port_error("write to ID completed without pslverr");
     apb_expect(AddrId, 32'hffff_ffff, IdValue, "ID after a refused write");
@@ -817,7 +826,7 @@ module tb_top;
     int taken_instances = 0;
     int repaired = 0;
     for (int i = be.trace_pc.size() / 2; i + 1 < be.trace_pc.size(); i++) begin
-      if (be.trace_pc[i][4:1] != 4'hf || be.trace_insn[i][1:0] != 2'b11) continue;
+      if (!hf_tb_scoreboard::last_parcel(be.trace_pc[i]) || be.trace_insn[i][1:0] != 2'b11) continue;
       if (sb.refdec.cfi_of(be.trace_insn[i]) != `HF_CFI_BR) continue;
       if (be.trace_pc[i+1] == be.trace_pc[i] + 4) continue;
       taken_instances++;
@@ -834,6 +843,7 @@ module tb_top;
   bit early_window_read;
   bit way_prediction = 1;
   bit uop_cache_on = 0;
+  bit lb_enabled = 1;
 
   // early redirects while delivery runs from an instruction at early_from to the next one at
   // early_to; early_from is taken at its occurrence early_skip after the first entry at early_after
@@ -958,8 +968,13 @@ module tb_top;
       all_uops = uc_uops + decoded_uops;
       $display("METRIC %s uc_share uc=%0d total=%0d", run_name, uc_uops, all_uops);
       if (all_uops == 0 || uc_uops * 100 < 85 * all_uops)
+`ifdef HF_BUILD_E
+        port_error($sformatf("loop-buffer share %0d of %0d micro-ops, below 85%%", uc_uops,
+                             all_uops), 1);
+`else
         port_error($sformatf("micro-op cache share %0d of %0d micro-ops, below 85%%", uc_uops,
                              all_uops), 1);
+`endif
     end
     if (test_name == "prefetch") begin
       longint unsigned stall_cycles;
@@ -1003,13 +1018,16 @@ module tb_top;
     end
     if (test_name == "way_cost") check_way_cost(ic_misses);
     if (test_name == "override_lag") check_override_lag(ic_misses, way_reads);
-    if (test_name == "lat_uc_hit" || test_name == "lat_uc") begin
+    if (test_name == "lat_uc_hit" || test_name == "lat_uc" || test_name == "lat_lb") begin
       if (uc_blocks == 0) port_error("counter 14 shows no block from the micro-op cache", 1);
       else if (be.lat_samples == 0) port_error("no redirect latency was sampled", 1);
       else if (be.lat_max > 5)
         port_error($sformatf("redirect to rename took %0d cycles on a micro-op cache hit",
                              be.lat_max), 1);
     end
+`ifdef HF_BUILD_E
+    check_loop_buffer();
+`endif
     if (measure) begin
       gshare.run(be.trace_pc, be.trace_insn, sb.refdec);
       $display("METRIC %s cond_miss tage=%0d cnt2=%0d gshare=%0d branches=%0d gshare_bits=%0d",
@@ -1018,6 +1036,79 @@ module tb_top;
       $display("METRIC %s dataway blocks=%0d reads=%0d", run_name, blocks_started, way_reads);
     end
   endtask
+
+`ifdef HF_BUILD_E
+  // Counters 16, 17 and 24 to 27 count the events of hf_lbuf, so they must equal the events its
+  // reference model expects from the same inputs. The other bounds follow from the counter
+  // definitions: a body is supplied only after a capture, a window holds at most eight
+  // instructions, and a discard or an end by predictor flush needs a cause that the backend sent.
+  task automatic check_loop_buffer();
+    int numbers[9] = '{14, 16, 17, 18, 19, 24, 25, 26, 27};
+    longint unsigned value[int];
+    longint unsigned causes;
+    int bound;
+    foreach (numbers[i]) read_counter(numbers[i], value[numbers[i]]);
+    $display({"METRIC %s loop_buffer supplied=%0d captures=%0d discards=%0d uops=%0d decoded=%0d ",
+              "end_mismatch=%0d end_redirect=%0d end_flush=%0d end_discard=%0d hits=%0d issued=%0d"},
+             run_name, value[14], value[16], value[17], value[18], value[19], value[24], value[25],
+             value[26], value[27], hf_tb_lbuf_pkg::hits, hf_tb_lbuf_pkg::issued_lb);
+    $display("LBUF MODEL: %0d cycles checked, %0d mismatches", hf_tb_lbuf_pkg::checks,
+             hf_tb_lbuf_pkg::mismatches);
+    if (hf_tb_lbuf_pkg::mismatches != 0)
+      port_error($sformatf("hf_lbuf differs from its model in %0d cycles",
+                           hf_tb_lbuf_pkg::mismatches), 1);
+    foreach (numbers[i]) begin
+      int n = numbers[i];
+      if (!hf_tb_lbuf_pkg::expected.exists(n)) continue;
+      if (value[n] != hf_tb_lbuf_pkg::expected[n])
+        port_error($sformatf("counter %0d reads %0d, the loop buffer model expects %0d (the unit raised %0d)",
+                             n, value[n], hf_tb_lbuf_pkg::expected[n], hf_tb_lbuf_pkg::raised[n]), 1);
+    end
+
+    if (value[18] > 8 * value[14])
+      port_error($sformatf("counter 18 reads %0d micro-ops for %0d loop-buffer blocks", value[18],
+                           value[14]), 1);
+    if (value[14] > 0 && value[16] == 0)
+      port_error($sformatf("%0d loop-buffer blocks without a capture", value[14]), 1);
+    causes = be.fences_done + be.asid_switches + be.ctx_switches;
+    if (value[17] > causes)
+      port_error($sformatf("counter 17 reads %0d discards for %0d fences and context switches",
+                           value[17], causes), 1);
+    if (value[26] > be.pflushes_done)
+      port_error($sformatf("counter 26 reads %0d ends by predictor flush for %0d flushes", value[26],
+                           be.pflushes_done), 1);
+    if (!lb_enabled && (value[14] != 0 || value[16] != 0 || value[18] != 0))
+      port_error($sformatf("loop buffer active with CTRL[0] clear: counters 14, 16, 18 read %0d, %0d, %0d",
+                           value[14], value[16], value[18]), 1);
+
+    // requirements of the directed loop programs
+    if ($value$plusargs("lb_capture=%d", bound)) begin
+      if (bound == 0 && (value[16] != 0 || value[14] != 0))
+        port_error($sformatf("a body over the limits was captured (counter 16 %0d, counter 14 %0d)",
+                             value[16], value[14]), 1);
+      if (bound != 0) at_least("captures (counter 16)", value[16], 1);
+    end
+    if ($value$plusargs("min_lb_blocks=%d", bound))
+      at_least("blocks from the loop buffer (counter 14)", value[14], bound);
+    if ($value$plusargs("min_lb_pct=%d", bound)) begin
+      $display("COVERAGE %s loop-buffer share %0d of %0d micro-ops, bound %0d%%", run_name, value[18],
+               value[18] + value[19], bound);
+      if (value[18] * 100 < longint'(bound) * (value[18] + value[19]))
+        port_error($sformatf("loop-buffer share %0d of %0d micro-ops, below %0d%%", value[18],
+                             value[18] + value[19], bound), 1);
+    end
+    if ($value$plusargs("min_discards=%d", bound))
+      at_least("bodies discarded (counter 17)", value[17], bound);
+    if ($value$plusargs("min_end_mismatch=%d", bound))
+      at_least("ends of supply by mismatch (counter 24)", value[24], bound);
+    if ($value$plusargs("min_end_redirect=%d", bound))
+      at_least("ends of supply by redirect (counter 25)", value[25], bound);
+    if ($value$plusargs("min_end_flush=%d", bound))
+      at_least("ends of supply by predictor flush (counter 26)", value[26], bound);
+    if ($value$plusargs("min_end_discard=%d", bound))
+      at_least("ends of supply by discard (counter 27)", value[27], bound);
+  endtask
+`endif
 
   // A wrong way costs one cycle, or two when a line is installed in its compare cycle, so the
   // run may take at most that much longer to reach its last micro-op than the same run with
@@ -1143,13 +1234,13 @@ module tb_top;
     be.asid = 16'h0005;
     if (satp_mode == 0) begin
       bif.satp = '0;
-      priv = `HF_PRIV_M;
+      bif.priv = `HF_PRIV_M;
     end else begin
       bif.satp = {4'(satp_mode), be.asid, 44'h0008_0400};
-      priv = `HF_PRIV_S;
+      bif.priv = `HF_PRIV_S;
     end
-    if ($value$plusargs("priv=%d", value)) priv = 2'(value);
-    be.machine_mode = priv == `HF_PRIV_M;
+    if ($value$plusargs("priv=%d", value)) bif.priv = 2'(value);
+    be.machine_mode = bif.priv == `HF_PRIV_M;
 
     be.start_pc = be.trace_pc[0];
     reset_pc = be.trace_pc[0];
@@ -1207,11 +1298,12 @@ module tb_top;
         be.retire_min = 1;
         be.retire_max = 2;
       end
-      "lat_ic", "lat_uc", "lat_uc_hit", "lat_way": begin
+      "lat_ic", "lat_uc", "lat_uc_hit", "lat_way", "lat_lb": begin
         be.ready_pct  = 100;
         be.retire_min = 8;
         be.retire_max = 30;
-        be.lat_mode   = test_name == "lat_ic" ? 1 : test_name == "lat_way" ? 3 : 2;
+        be.lat_mode   = test_name == "lat_ic" ? 1 : test_name == "lat_way" ? 3 :
+            test_name == "lat_lb" ? 4 : 2;
         be.lat_full   = $test$plusargs("lat_full");
       end
       "way_cost": begin
@@ -1232,7 +1324,14 @@ module tb_top;
         be.retire_min = 1;
         be.retire_max = 6;
       end
-      "rasovf", "ras_empty", "decay", "kernel", "straddle_loop", "uc": ;
+      "rasovf", "ras_empty", "decay", "kernel", "straddle_loop", "uc", "lb": ;
+      "ctx": begin
+        string kind;
+        if (!$value$plusargs("ctx_kind=%s", kind)) kind = "priv";
+        be.ctx_kind = kind == "mode" ? 1 : 0;
+        be.ctx_switch_max = 4;
+        be.next_ctx_cycle = 2000;
+      end
       "topedge": begin
         bit [63:0] edge_page;
         bit [63:0] top_page;
@@ -1294,12 +1393,15 @@ module tb_top;
     rst_n <= 1'b1;
     apb_expect(AddrId, 32'hffff_ffff, IdValue, "ID in the first cycle after reset");
     check_registers();
-    if (test_name == "lat_ic" || test_name == "lat_way")
+    if (test_name == "lat_ic" || test_name == "lat_way") begin
       apb_write(AddrCtrl, `HF_CTRL_RESET & ~(32'h1 << `HF_CTRL_UC_EN));
+      lb_enabled = 0;
+    end
     if ($value$plusargs("ctrl=%h", value)) begin
       apb_write(AddrCtrl, 32'(value));
       way_prediction = value[`HF_CTRL_WAYPRED_EN];
       uop_cache_on = value[`HF_CTRL_UC_EN];
+      lb_enabled = value[`HF_CTRL_UC_EN];
     end
     if (test_name == "prefetch") begin
       if (!$value$plusargs("prefetch=%d", value)) value = 1;
@@ -1434,6 +1536,11 @@ module tb_top;
                              switches_without_walk), 1);
     end
     if (test_name == "straddle_loop" && be.done && !be.failed) check_straddle_branch();
+    if (test_name == "ctx") begin
+      $display("NOTE %s %0d context switches", run_name, be.ctx_switches);
+      if (be.ctx_switches < be.ctx_switch_max && !be.failed)
+        be.fail($sformatf("only %0d context switches", be.ctx_switches));
+    end
 
     if (!be.done && !be.failed) be.fail("test ended before the program completed");
     if (sb.checked == 0 && !be.failed) be.fail("no micro-op was checked");
@@ -1477,7 +1584,7 @@ module tb_top;
         port_error($sformatf("%0d icache way rereads in the rate window", window_rereads), 1);
     end
     if (test_name == "lat_ic" || test_name == "lat_uc" || test_name == "lat_uc_hit" ||
-        test_name == "lat_way")
+        test_name == "lat_way" || test_name == "lat_lb")
       $display(
           "METRIC %s latency samples=%0d max=%0d mean=%0.2f straddle_samples=%0d straddle_max=%0d",
           run_name,
@@ -1515,7 +1622,11 @@ module tb_top;
 
     sb = new;
     be = new(bif, sb);
+`ifdef HF_BUILD_E
+    gshare = new(hf_tlm_pkg::hf_pred_build::e());
+`else
     gshare = new;
+`endif
     if (!$value$plusargs("test=%s", test_name)) test_name = "run";
     if (!$value$plusargs("name=%s", run_name)) run_name = test_name;
 
@@ -1536,6 +1647,16 @@ module tb_top;
             !directed.gen_ras_alternate(gen_dir, "ras_alternate", 400, 2) ||
             !directed.gen_ras_alternate(gen_dir, "ras_alternate_near", 800, 0) ||
             !directed.gen_ret_way(gen_dir, 400))
+          finish_test(0);
+      end
+      begin
+        hf_tb_loops loops = new();
+        if (!loops.gen_call(gen_dir, 1500) || !loops.gen_mismatch(gen_dir, 1000, 5) ||
+            !loops.gen_straight(gen_dir, "lb_max_uops", 48, 200) ||
+            !loops.gen_straight(gen_dir, "lb_over_uops", 49, 200) ||
+            !loops.gen_chain(gen_dir, "lb_max_blocks", 16, 200) ||
+            !loops.gen_chain(gen_dir, "lb_over_blocks", 17, 200) ||
+            !loops.gen_straddle(gen_dir, 300))
           finish_test(0);
       end
       finish_test(1);

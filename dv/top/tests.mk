@@ -19,9 +19,10 @@ TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_
 	dv/dec/dec_bind.sv dv/dec/hf_uc_power_checker.sv dv/ram/hf_array_power_checker.sv \
 	dv/ram/hf_ram_rdw_checker.sv \
 	dv/top/hf_power_mon.sv dv/tage/hf_ittage_checker.sv dv/tage/hf_pred_power_checker.sv
-TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) dv/top/hf_tb_refdec.sv dv/top/hf_tb_directed.sv \
+TOP_TB := dv/top/hf_tb_refdec.sv dv/top/hf_tb_directed.sv dv/top/hf_tb_loops.sv \
 	dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \
 	dv/top/hf_tb_backend.sv dv/top/tb_top.sv
+TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 
 # known failures are reported as XFAIL and do not fail the target, one reason each
 # decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
@@ -400,3 +401,249 @@ test-top: $(TOP_FIRST:%=$(TOP_LOGS_DIR)/%.log) $(TOP_LOGS)
 		"$$TOP_SUMMARY_AWK" $(TOP_LOGS)
 
 TESTS += test-top
+
+# build E: the same testbench on rtl/hf_ifu_e.f, four rename lanes, 16-byte windows and the loop
+# buffer, in a build folder of its own
+TOP_E_F := rtl/hf_ifu_e.f
+TOP_E_BUILD := $(BUILD)/top_e
+TOP_E_BIN := $(TOP_E_BUILD)/obj/Vtb_top
+TOP_E_LOGS_DIR := $(TOP_E_BUILD)/logs
+TOP_E_GEN := $(TOP_E_BUILD)/gen
+TOP_E_RTL := $(shell grep -v '^+' $(TOP_E_F) 2>/dev/null)
+
+# E has no ITTAGE and no micro-op cache arrays, so their monitors and checkers are left out; the
+# loop buffer brings its own checker and the reference model that the top-level monitor runs
+TOP_E_PRED := $(filter-out dv/pred/hf_ittage_mon.sv,$(TOP_PRED))
+TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv dv/dec/hf_uc_power_checker.sv,$(TOP_CHECKERS)) \
+	dv/lbuf/hf_lbuf_checker.sv dv/lbuf/hf_lbuf_model.sv dv/top/hf_tb_lbuf_mon.sv
+TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
+
+# known failures of build E, one reason each
+TOP_E_XFAIL ?=
+
+TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
+
+$(TOP_E_BIN): $(TOP_E_SRC) $(TOP_MODELS) $(TOP_E_RTL) $(TOP_E_F) rtl/include/hf_defs.vh $(wildcard dv/pred/*.svh)
+	@mkdir -p $(TOP_E_BUILD)
+	$(VERILATOR) $(TOP_E_VFLAGS) -j $(TOP_JOBS) -f $(TOP_E_F) $(TOP_MODELS) $(TOP_E_SRC) \
+		> $(TOP_E_BUILD)/verilator.log 2>&1 || { tail -40 $(TOP_E_BUILD)/verilator.log; exit 1; }
+
+$(TOP_E_GEN)/.done: $(TOP_E_BIN)
+	@mkdir -p $(TOP_E_GEN)
+	$(TOP_E_BIN) +test=gen +gen_dir=$(TOP_E_GEN) > $(TOP_E_GEN)/gen.log 2>&1 || { cat $(TOP_E_GEN)/gen.log; exit 1; }
+	@touch $@
+
+TOP_E_GEN_ARGS = +trace=$(TOP_E_GEN)/$(1).trace +mem=$(TOP_E_GEN)/$(1).mem
+
+# name, seed, plusargs, prerequisites
+define TOP_E_TEST
+$(TOP_E_LOGS_DIR)/$(1).log: $(TOP_E_BIN) $(4)
+	@mkdir -p $(TOP_E_LOGS_DIR)
+	@echo "  top-e $(1)"
+	@timeout $(TOP_TIMEOUT) $(TOP_E_BIN) +verilator+rand+reset+2 +verilator+seed+$(2) +name=$(1) $(3) \
+		> $$@.tmp 2>&1; echo "EXIT $$$$?" >> $$@.tmp; mv $$@.tmp $$@
+TOP_E_LOGS += $(TOP_E_LOGS_DIR)/$(1).log
+endef
+
+# a program of dv/tests/cases or a generated one
+TOP_E_PROG = $(eval $(call TOP_E_TEST,$(1),$(2),$(3) $(call TOP_PROG_ARGS,$(4)),$(call TOP_PROG_DEPS,$(4))))
+TOP_E_SYNTH = $(eval $(call TOP_E_TEST,$(1),$(2),$(3) $(call TOP_E_GEN_ARGS,$(4)),$(TOP_E_GEN)/.done))
+
+# loop buffer: a body with calls, a block that leaves the body's shape, redirects, fences, context
+# switches and predictor flushes during supply, bodies at and past the limits, CTRL[0] clear
+$(call TOP_E_SYNTH,lb_call,503,+test=lb +lb_capture=1 +min_lb_pct=85,lb_call)
+$(call TOP_E_SYNTH,lb_call_sv39,509,+test=lb +satp_mode=8 +lb_capture=1 +min_lb_pct=85,lb_call)
+$(call TOP_E_SYNTH,lb_mismatch,521,+test=lb +lb_capture=1 +min_end_mismatch=20,lb_mismatch)
+$(call TOP_E_SYNTH,lb_redirect,523,+test=lb +inject_period=40 +lb_capture=1 +min_end_redirect=10,lb_call)
+$(call TOP_E_SYNTH,lb_fencei,541,+test=fence +min_discards=1 +min_end_discard=1,lb_call)
+$(call TOP_E_SYNTH,lb_sfence_sv39,547,+test=fence +satp_mode=8 +min_discards=1 +min_end_discard=1,lb_call)
+$(call TOP_E_SYNTH,lb_asid_sv39,557,+test=asid +satp_mode=8 +ptw_lat_max=60 +min_discards=1,lb_call)
+$(call TOP_E_SYNTH,lb_mode_sv39,563,+test=ctx +ctx_kind=mode +satp_mode=8 +min_discards=1,lb_call)
+$(call TOP_E_SYNTH,lb_priv,569,+test=ctx +ctx_kind=priv +min_discards=1,lb_call)
+$(call TOP_E_SYNTH,lb_pflush,571,+test=pflush +min_end_flush=1,lb_call)
+$(call TOP_E_SYNTH,lb_max_uops,577,+test=lb +lb_capture=1 +min_lb_pct=80,lb_max_uops)
+$(call TOP_E_SYNTH,lb_over_uops,587,+test=lb +lb_capture=0,lb_over_uops)
+$(call TOP_E_SYNTH,lb_max_blocks,593,+test=lb +lb_capture=1 +min_lb_pct=80,lb_max_blocks)
+$(call TOP_E_SYNTH,lb_over_blocks,599,+test=lb +lb_capture=0,lb_over_blocks)
+$(call TOP_E_SYNTH,lb_off,601,+test=lb +ctrl=6,lb_call)
+$(call TOP_E_SYNTH,lb_straddle,607,+test=lb +lb_capture=1 +min_lb_pct=80,lb_straddle)
+
+# block rate and redirect latency; a loop-buffer hit takes the bound of a micro-op cache hit
+$(call TOP_E_SYNTH,rate_jchain8,103,+test=rate,jchain8)
+$(call TOP_E_SYNTH,rate_jchain128,107,+test=rate,jchain128)
+$(call TOP_E_SYNTH,lat_ic_straddle,109,+test=lat_ic,straddle)
+$(call TOP_E_SYNTH,lat_ic_full,347,+test=lat_ic +lat_full,straddle)
+$(call TOP_E_SYNTH,lat_lb,613,+test=lat_lb,lb_straddle)
+
+# loop kernels for the loop-buffer share, every program in machine mode
+$(foreach p,$(PROGS_LOOP),$(call TOP_E_PROG,kernel_$(p),151,+test=kernel,$(p)))
+$(foreach p,$(PROGS_LOOP),$(call TOP_E_PROG,bare_$(p),131,+test=run,$(p)))
+$(foreach p,$(PROGS_BRANCH),$(call TOP_E_PROG,bare_$(p),127,+test=run +ready_pct=100,$(p)))
+$(foreach p,$(PROGS) $(PROGS_GEN) loop_straddle ras_deep big_code top_edge,$(call TOP_E_PROG,bare_$(p),137,+test=run,$(p)))
+
+# translated fetch
+$(foreach p,loops rvc_edge pages loop_straddle gen_7,$(call TOP_E_PROG,sv39_$(p),23,+test=run +satp_mode=8,$(p)))
+$(foreach p,branchy pages gen_11,$(call TOP_E_PROG,sv48_$(p),29,+test=run +satp_mode=9,$(p)))
+$(call TOP_E_PROG,sv39_super_dispatch,31,+test=run +satp_mode=8 +ptw_superpage=1,dispatch)
+
+# backpressure, random redirects, redirect order
+$(call TOP_E_PROG,stall_recurse,37,+test=run +ready_pct=30,recurse)
+$(call TOP_E_PROG,stall_sv48_gen_7,193,+test=run +satp_mode=9 +ready_pct=30,gen_7)
+$(foreach p,branchy dispatch gen_3,$(call TOP_E_PROG,inject_$(p),41,+test=run +inject_period=40,$(p)))
+$(call TOP_E_PROG,inject_sv39_rvc_edge,43,+test=run +satp_mode=8 +inject_period=25,rvc_edge)
+$(call TOP_E_PROG,ooo_branchy,131,+test=ooo,branchy)
+$(call TOP_E_PROG,ooo_sv39_dispatch,137,+test=ooo +satp_mode=8,dispatch)
+$(call TOP_E_PROG,redirects_dispatch,281,+test=redirects,dispatch)
+$(call TOP_E_PROG,redirects_sv39_gen_3,353,+test=redirects +satp_mode=8 +ready_pct=50 +ptw_lat_max=60 \
+	+axi_lat_min=20 +axi_lat_max=60,gen_3)
+
+# reset under traffic, fences, predictor flushes, address-space switches
+$(call TOP_E_PROG,reset_sv39_pages,47,+test=reset +satp_mode=8 +ptw_lat_max=60,pages)
+$(call TOP_E_PROG,reset_bare_pages,53,+test=reset,pages)
+$(call TOP_E_PROG,reset_redirect0_bare_pages,359,+test=reset +reset_redirect_gap=0,pages)
+$(call TOP_E_PROG,reset_redirect1_sv39_pages,361,+test=reset +satp_mode=8 +reset_redirect_gap=1,pages)
+$(call TOP_E_PROG,fence_branchy,59,+test=fence,branchy)
+$(call TOP_E_PROG,sfence_sv39_pages,61,+test=fence +satp_mode=8,pages)
+$(call TOP_E_PROG,pflush_branchy,67,+test=pflush,branchy)
+$(call TOP_E_PROG,pflush_restart_dispatch,293,+test=pflush +pflush_restart,dispatch)
+$(call TOP_E_PROG,asid_sv39_branchy,191,+test=asid +satp_mode=8 +ptw_lat_max=60,branchy)
+
+# fetch faults and invalid fetch addresses
+$(call TOP_E_PROG,axierr_pages,71,+test=fault +axi_err_page=$(call TOP_FAULT_PAGE,pages),pages)
+$(call TOP_E_PROG,decerr_rvc_edge,73,+test=fault +axi_decerr_page=$(call TOP_FAULT_PAGE,rvc_edge),rvc_edge)
+$(call TOP_E_PROG,ptwpf_sv39_pages,79,+test=fault +satp_mode=8 +ptw_pf_page=$(call TOP_FAULT_PAGE,pages),pages)
+$(call TOP_E_PROG,ptwaf_sv48_pages,83,+test=fault +satp_mode=9 +ptw_af_page=$(call TOP_FAULT_PAGE,pages),pages)
+$(call TOP_E_PROG,ptwnox_sv39_loops,89,+test=fault +satp_mode=8 +ptw_nox_page=$(call TOP_FAULT_PAGE,loops),loops)
+$(call TOP_E_PROG,badpc_bare_loops,97,+test=badpc,loops)
+$(call TOP_E_PROG,badpc_sv39_loops,101,+test=badpc +satp_mode=8,loops)
+$(call TOP_E_PROG,badreset_bare_loops,367,+test=badpc +bad_reset,loops)
+$(call TOP_E_PROG,badreset_sv48_loops,373,+test=badpc +bad_reset +satp_mode=9,loops)
+$(eval $(call TOP_E_TEST,runoff_bare,167,+test=runoff,))
+$(eval $(call TOP_E_TEST,runoff_sv39,173,+test=runoff +satp_mode=8,))
+$(eval $(call TOP_E_TEST,runoff_sv48,179,+test=runoff +satp_mode=9,))
+$(eval $(call TOP_E_TEST,runoff_straddle_bare,263,+test=runoff_straddle,))
+$(eval $(call TOP_E_TEST,runoff_straddle_sv39,269,+test=runoff_straddle +satp_mode=8,))
+$(eval $(call TOP_E_TEST,badjump_sv48,181,+test=badjump +satp_mode=9,))
+$(eval $(call TOP_E_TEST,crossjump_up_sv48,311,+test=crossjump +satp_mode=9,))
+$(eval $(call TOP_E_TEST,crossjump_down_sv48,313,+test=crossjump +down +satp_mode=9,))
+$(eval $(call TOP_E_TEST,directjump_sv48,317,+test=directjump +satp_mode=9,))
+$(eval $(call TOP_E_TEST,wrap_sv48,331,+test=wrap +satp_mode=9,))
+
+# self-modifying code, page remap, top of the valid range
+$(call TOP_E_PROG,smc_fencei,163,+test=smc +stores=$(PROGS_OUT)/smc_fencei.stores,smc_fencei)
+$(call TOP_E_PROG,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores,smc_fencei)
+$(foreach m,bare:0 sv39:8,$(call TOP_E_PROG,smc_btb_$(word 1,$(subst :, ,$(m))),307,+test=smc \
+	+satp_mode=$(word 2,$(subst :, ,$(m))) +require_overwrite +stores=$(PROGS_OUT)/smc_btb.stores \
+	+early_after=$(call TOP_NM,smc_btb,round_b) +early_from=$(call TOP_NM,smc_btb,patch_area) +early_skip=8 \
+	+early_to=$(call TOP_NM,smc_btb,round_c) +early_max=8,smc_btb))
+$(call TOP_E_PROG,smc_remap_sv39,197,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_remap.stores \
+	+remap_page=$(call TOP_NM,smc_remap,remap_page) +remap_alt=$(call TOP_NM,smc_remap,remap_alt),smc_remap)
+$(foreach m,bare:0 sv39:8 sv48:9,$(call TOP_E_PROG,topedge_$(word 1,$(subst :, ,$(m))),199,+test=topedge \
+	+satp_mode=$(word 2,$(subst :, ,$(m))) +edge_page=$(call TOP_NM,top_edge,edge_page),top_edge))
+
+# return stack, straddling back edges, prefetch
+$(call TOP_E_PROG,rasovf_recurse,139,+test=rasovf,recurse)
+$(call TOP_E_PROG,rasovf_ras_deep,211,+test=rasovf,ras_deep)
+$(call TOP_E_SYNTH,rasovf_exact,337,+test=rasovf +ras_exact,ras_overflow)
+$(call TOP_E_SYNTH,ras_empty,389,+test=ras_empty,ras_empty)
+$(call TOP_E_SYNTH,straddle_loop,157,+test=straddle_loop,straddle_branch)
+$(call TOP_E_PROG,straddle_loop_progs,223,+test=straddle_loop,loop_straddle)
+$(call TOP_E_PROG,prefetch_off,163,+test=prefetch +axi_lat_min=40 +axi_lat_max=60 +prefetch=0,big_code)
+$(call TOP_E_PROG,prefetch_on,163,+test=prefetch +axi_lat_min=40 +axi_lat_max=60 +prefetch=1,big_code)
+
+.PHONY: $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%)
+$(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%): test-top-e-%: $(TOP_E_LOGS_DIR)/%.log
+	@grep -q "^PASS $*$$" $< && grep -q "^EXIT 0$$" $< || { tail -5 $<; exit 1; }
+
+define TOP_E_SUMMARY_AWK
+function field(line, key,    parts, i, kv, n) {
+  n = split(line, parts, " ")
+  for (i = 1; i <= n; i++) {
+    split(parts[i], kv, "=")
+    if (kv[1] == key) return kv[2] + 0
+  }
+  return -1
+}
+function verdict(ok) { return ok ? "met" : "MISS" }
+FNR == 1 {
+  name = FILENAME; sub(/.*\//, "", name); sub(/\.log$$/, "", name)
+  order[++count] = name; passed[name] = 0; exited[name] = -1
+}
+$$1 == "PASS" && $$2 == name { passed[name] = 1 }
+$$1 == "EXIT" { exited[name] = $$2 + 0 }
+$$1 == "COVERAGE-MISS" { coverage[name] = $$0 }
+$$1 == "METRIC" { metric[name, $$3] = $$0 }
+END {
+  split(xfail, listed, " ")
+  for (i in listed) known[listed[i]] = 1
+  pass = 0; fail = 0; xf = 0
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (passed[t] && exited[t] == 0) { state = "PASS"; pass++ }
+    else if (t in known) { state = "XFAIL"; xf++ }
+    else { state = "FAIL"; fail++ }
+    printf "%-28s %s\n", t, state
+    if (t in coverage) print "  " coverage[t]
+  }
+
+  print ""
+  print "Build E, measured by make test-top-e:"
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (t !~ /^kernel_/) continue
+    m = metric[t, "uc_share"]
+    if (field(m, "total") > 0)
+      printf "  micro-ops from the loop buffer, kernel %s: %d / %d = %.1f%% (target at least 85%%) %s\n", substr(t, 8), field(m, "uc"), field(m, "total"), 100 * field(m, "uc") / field(m, "total"), verdict(field(m, "uc") >= 0.85 * field(m, "total"))
+    else printf "  micro-ops from the loop buffer, kernel %s: not measured, %s did not read counters 18 and 19\n", substr(t, 8), t
+  }
+  runs = 0; blocks = 0; reads = 0
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (t !~ /^bare_/ || !passed[t] || metric[t, "dataway"] == "") continue
+    runs++
+    blocks += field(metric[t, "dataway"], "blocks"); reads += field(metric[t, "dataway"], "reads")
+  }
+  if (runs > 0 && blocks > 0)
+    printf "  icache data-way reads per fetch block: %d / %d = %.3f over %d programs (target at most 1.2) %s\n", reads, blocks, reads / blocks, runs, verdict(reads / blocks <= 1.2)
+  else print "  icache data-way reads per fetch block: not measured, no passing machine-mode run"
+  m = metric["rate_jchain8", "block_rate"]
+  if (passed["rate_jchain8"] && field(m, "blocks") > 0)
+    printf "  micro-BTB taken branches: %.3f cycles per block over %d blocks (target 1 block per cycle) %s\n", field(m, "cycles") / field(m, "blocks"), field(m, "blocks"), verdict(field(m, "cycles") <= field(m, "blocks"))
+  else print "  micro-BTB taken branches: not measured, rate_jchain8 did not pass"
+  m = metric["rate_jchain128", "block_rate"]
+  if (passed["rate_jchain128"] && field(m, "blocks") > 0)
+    printf "  main-BTB-only taken branches: %.2f bubbles per block (target at most 2) %s\n", field(m, "cycles") / field(m, "blocks") - 1, verdict(field(m, "cycles") / field(m, "blocks") - 1 <= 2)
+  else print "  main-BTB-only taken branches: not measured, rate_jchain128 did not pass"
+  m = metric["lat_ic_straddle", "latency"]
+  if (passed["lat_ic_straddle"] && field(m, "samples") > 0)
+    printf "  redirect to rename, icache hit: max %d cycles over %d redirects, max %d over %d at a window-end 32-bit instruction (target at most 8) %s\n", field(m, "max"), field(m, "samples"), field(m, "straddle_max"), field(m, "straddle_samples"), verdict(field(m, "max") <= 8)
+  else print "  redirect to rename, icache hit: not measured, lat_ic_straddle did not pass"
+  m = metric["lat_lb", "latency"]
+  if (passed["lat_lb"] && field(m, "samples") > 0)
+    printf "  redirect to rename, loop-buffer hit: max %d cycles over %d redirects to the loop head (target at most 5) %s\n", field(m, "max"), field(m, "samples"), verdict(field(m, "max") <= 5)
+  else print "  redirect to rename, loop-buffer hit: not measured, lat_lb did not pass"
+  m = metric["prefetch_off", "prefetch"]; n = metric["prefetch_on", "prefetch"]
+  if (passed["prefetch_off"] && passed["prefetch_on"] && field(m, "insns") > 0 && field(n, "insns") > 0)
+    printf "  demand-miss stall cycles per 1,000 instructions, prefetch off %.1f, on %.1f (no requirement figure) %s\n", 1000 * field(m, "stall") / field(m, "insns"), 1000 * field(n, "stall") / field(n, "insns"), verdict(field(n, "stall") / field(n, "insns") < field(m, "stall") / field(m, "insns"))
+  print "  loop buffer counters (14 blocks, 16 captures, 17 discards, 24 to 27 ends by mismatch, redirect, flush, discard):"
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    m = metric[t, "loop_buffer"]
+    if (t !~ /^lb_/ && t !~ /^kernel_/) continue
+    if (m == "") { printf "    %-24s no counters read\n", t; continue }
+    printf "    %-24s %d %d %d %d %d %d %d\n", t, field(m, "supplied"), field(m, "captures"), field(m, "discards"), field(m, "end_mismatch"), field(m, "end_redirect"), field(m, "end_flush"), field(m, "end_discard")
+  }
+
+  print ""
+  if (xf > 0) printf "top-e: %d known failures listed in TOP_E_XFAIL\n", xf
+  printf "top-e: %d passed, %d failed\n", pass, fail
+  exit (fail > 0 ? 1 : 0)
+}
+endef
+export TOP_E_SUMMARY_AWK
+
+TOP_E_FIRST := lb_call lb_mismatch lb_fencei lb_pflush bare_br_sort bare_br_interp bare_br_hash prefetch_off
+
+.PHONY: test-top-e
+test-top-e: $(TOP_E_FIRST:%=$(TOP_E_LOGS_DIR)/%.log) $(TOP_E_LOGS)
+	@awk -v xfail="$(TOP_E_XFAIL)" "$$TOP_E_SUMMARY_AWK" $(TOP_E_LOGS)

@@ -1,0 +1,196 @@
+`include "hf_defs.vh"
+
+// loop buffer of build E against its reference model, at the ports of hf_lbuf inside the design
+
+package hf_tb_lbuf_pkg;
+
+  int unsigned checks;
+  int unsigned mismatches;
+
+  // events expected by the model since the last reset, by counter
+  longint unsigned expected[int];
+
+  // the events the unit itself raised, for the report
+  longint unsigned raised[int];
+
+  // lookups that hit and blocks issued from the body
+  longint unsigned hits;
+  longint unsigned issued_lb;
+
+  localparam int Counters[6] = '{16, 17, 24, 25, 26, 27};
+
+  function automatic void clear();
+    foreach (Counters[i]) begin
+      expected[Counters[i]] = 0;
+      raised[Counters[i]] = 0;
+    end
+    hits = 0;
+    issued_lb = 0;
+  endfunction
+
+endpackage
+
+module hf_tb_lbuf_mon
+  import hf_lbuf_model_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic [1:0] priv,
+    input logic [63:0] satp,
+    input logic pred_flush,
+    input logic fence_hold,
+    input logic inv_all,
+    input logic rd_valid,
+    input logic rd_all,
+    input logic rd_keep,
+    input logic rd_flush_self,
+    input logic [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input logic [`HF_VA_W-1:0] lk_va,
+    input logic [`HF_OFF_W-1:0] lk_end,
+    input logic lk_taken,
+    input logic [`HF_VA_W-1:0] lk_target,
+    input logic lk_hit,
+    input logic [`HF_LB_REC_W-1:0] lk_index,
+    input logic lk_issue,
+    input logic lk_issue_lb,
+    input logic [`HF_FTQ_PTR_W-1:0] lk_ptr,
+    input logic read_valid,
+    input logic [`HF_LB_REC_W-1:0] read_index,
+    input logic cmp_ok,
+    input logic [`HF_UC_BLOCK_UOPS-1:0] cmp_mask,
+    input logic [`HF_UC_BLOCK_UOPS*`HF_UC_SLOT_W-1:0] cmp_uops,
+    input logic [`HF_OFF_W-1:0] cmp_end,
+    input logic cmp_skip,
+    input logic cmp_dangle,
+    input logic [`HF_PARCELS-1:0] cmp_cfi_end,
+    input logic cmp_jal_valid,
+    input logic [`HF_OFF_W-1:0] cmp_jal_end,
+    input logic cmp_taken,
+    input logic [`HF_VA_W-1:0] cmp_target,
+    input logic dl_fail,
+    input logic [`HF_DEC_W-1:0] lane_valid,
+    input logic [`HF_DEC_W*`HF_UOP_W-1:0] lane_uop,
+    input logic [`HF_DEC_W-1:0] lane_last,
+    input logic [`HF_DEC_W*`HF_OFF_W-1:0] lane_start,
+    input logic ev_capture,
+    input logic ev_discard,
+    input logic ev_end_mismatch,
+    input logic ev_end_redirect,
+    input logic ev_end_flush,
+    input logic ev_end_discard
+);
+
+  lb_model model;
+  int unsigned printed;
+
+  initial begin
+    model = new();
+    hf_tb_lbuf_pkg::clear();
+    printed = 0;
+  end
+
+  function automatic void mismatch(string what);
+    hf_tb_lbuf_pkg::mismatches++;
+    if (printed < 20) $display("[%0t] ERROR loop buffer %s", $time, what);
+    printed++;
+  endfunction
+
+  function automatic lb_in sample();
+    lb_in in = new();
+    in.rst_n = rst_n === 1'b1;
+    in.enable = enable === 1'b1;
+    in.priv = priv;
+    in.satp = satp;
+    in.pred_flush = pred_flush === 1'b1;
+    in.fence_hold = fence_hold === 1'b1;
+    in.inv_all = inv_all === 1'b1;
+    in.rd_valid = rd_valid === 1'b1;
+    in.rd_all = rd_all === 1'b1;
+    in.rd_keep = rd_keep === 1'b1;
+    in.rd_flush_self = rd_flush_self === 1'b1;
+    in.rd_ptr = rd_ptr;
+    in.lk_va = lk_va;
+    in.lk_end = lk_end;
+    in.lk_taken = lk_taken === 1'b1;
+    in.lk_target = lk_target;
+    in.lk_issue = lk_issue === 1'b1;
+    in.lk_issue_lb = lk_issue_lb === 1'b1;
+    in.lk_ptr = lk_ptr;
+    in.read_valid = read_valid === 1'b1;
+    in.read_index = read_index;
+    in.dl_fail = dl_fail === 1'b1;
+    for (int i = 0; i < Lanes; i++) begin
+      in.lane_valid[i] = lane_valid[i] === 1'b1;
+      in.lane_uop[i] = lane_uop[i*UopW+:UopW];
+      in.lane_last[i] = lane_last[i] === 1'b1;
+      in.lane_start[i] = lane_start[i*OffW+:OffW];
+    end
+    return in;
+  endfunction
+
+  function automatic void compare(lb_in in, lb_out o);
+    string at;
+    string suspect;
+    at = $sformatf("cycle %0t", $time);
+    suspect = model.fresh_suspect > 0 ? " (model: body completed within one group)" :
+        model.refetch_suspect > 0 ? " (model: block refetched with a dropped pointer)" : "";
+    hf_tb_lbuf_pkg::checks++;
+    if (lk_hit !== o.lk_hit)
+      mismatch($sformatf("%s: lk_hit %b, model %b at %h end %0d taken %b%s", at, lk_hit, o.lk_hit,
+                         in.lk_va, in.lk_end, in.lk_taken, suspect));
+    if (in.rst_n && lk_index !== o.lk_index)
+      mismatch($sformatf("%s: lk_index %0d, model %0d%s", at, lk_index, o.lk_index, suspect));
+    if (cmp_ok !== o.cmp_ok)
+      mismatch($sformatf("%s: cmp_ok %b, model %b%s", at, cmp_ok, o.cmp_ok, suspect));
+    if (o.cmp_ok && cmp_ok === 1'b1) begin
+      lb_record r = o.cmp;
+      bit [BlockUops-1:0] mask = BlockUops'((1 << r.slots.size()) - 1);
+      bit slots_ok = 1;
+      foreach (r.slots[j]) if (cmp_uops[j*SlotW+:SlotW] !== r.slots[j]) slots_ok = 0;
+      if (cmp_mask !== mask || cmp_end !== r.block_end || cmp_skip !== r.skip ||
+          cmp_dangle !== r.dangle || cmp_cfi_end !== r.cfi_end || cmp_jal_valid !== r.jal_valid ||
+          (r.jal_valid && cmp_jal_end !== r.jal_end) || cmp_taken !== r.taken ||
+          (r.taken && cmp_target[VaW-1:1] !== r.target[VaW-1:1]) || !slots_ok)
+        mismatch($sformatf("%s: record read differs from the model's %s%s", at, r.show(), suspect));
+    end
+    if (ev_capture !== o.ev_capture || ev_discard !== o.ev_discard ||
+        ev_end_mismatch !== o.ev_end[END_MISMATCH] || ev_end_redirect !== o.ev_end[END_REDIRECT] ||
+        ev_end_flush !== o.ev_end[END_FLUSH] || ev_end_discard !== o.ev_end[END_DISCARD])
+      mismatch($sformatf("%s: events %b%b %b%b%b%b, model %b%b %b%b%b%b%s", at, ev_capture,
+                         ev_discard, ev_end_mismatch, ev_end_redirect, ev_end_flush, ev_end_discard,
+                         o.ev_capture, o.ev_discard, o.ev_end[END_MISMATCH],
+                         o.ev_end[END_REDIRECT], o.ev_end[END_FLUSH], o.ev_end[END_DISCARD],
+                         suspect));
+  endfunction
+
+  // counters are cleared by reset, and an event is counted in the cycle after it is raised
+  always @(posedge clk) begin
+    lb_in in;
+    lb_out o;
+    in = sample();
+    o = model.outputs(in);
+    if (!in.rst_n) hf_tb_lbuf_pkg::clear();
+    else begin
+      compare(in, o);
+      hf_tb_lbuf_pkg::expected[16] += o.ev_capture;
+      hf_tb_lbuf_pkg::expected[17] += o.ev_discard;
+      hf_tb_lbuf_pkg::expected[24] += o.ev_end[END_MISMATCH];
+      hf_tb_lbuf_pkg::expected[25] += o.ev_end[END_REDIRECT];
+      hf_tb_lbuf_pkg::expected[26] += o.ev_end[END_FLUSH];
+      hf_tb_lbuf_pkg::expected[27] += o.ev_end[END_DISCARD];
+      hf_tb_lbuf_pkg::raised[16] += ev_capture === 1'b1;
+      hf_tb_lbuf_pkg::raised[17] += ev_discard === 1'b1;
+      hf_tb_lbuf_pkg::raised[24] += ev_end_mismatch === 1'b1;
+      hf_tb_lbuf_pkg::raised[25] += ev_end_redirect === 1'b1;
+      hf_tb_lbuf_pkg::raised[26] += ev_end_flush === 1'b1;
+      hf_tb_lbuf_pkg::raised[27] += ev_end_discard === 1'b1;
+      if (o.lk_hit) hf_tb_lbuf_pkg::hits++;
+      if (in.lk_issue && in.lk_issue_lb) hf_tb_lbuf_pkg::issued_lb++;
+    end
+    model.update(in);
+  end
+
+endmodule
+
+bind hf_lbuf hf_tb_lbuf_mon u_tb_lbuf_mon (.*);
