@@ -240,6 +240,95 @@ at most 8 early redirects (counter 7), read at the ninth pass and at the
 start of the next round. A stale entry that training does not clear raises
 one in every pass.
 
+Build E
+-------
+
+``make test-top-e`` runs the same testbench on ``rtl/hf_ifu_e.f`` in
+``build/top_e``, with four rename lanes and 16-byte windows. It runs the
+hand-written, kernel and generated programs in machine mode, the translated,
+backpressure, random-redirect, reset, fence, fault and invalid-address runs
+of ``make test-top``, the block-rate and icache latency programs and the
+loop-buffer programs below. The micro-op cache tests (``uc_*``,
+``lat_uc_*``), the way-prediction cost and stale-way tests and the decay and
+return-rate tests of build P are not run in E, because their programs are
+built around the sets and tags of the micro-op cache, the 64 KiB icache or
+the eight tagged tables. The ITTAGE monitor and checker and the micro-op
+cache power checker are left out of the E build.
+
+Every E run binds ``dv/top/hf_tb_lbuf_mon.sv`` to ``hf_lbuf``. It runs the
+loop-buffer reference model of ``dv/lbuf`` on the unit's own inputs in every
+cycle, compares the lookup, the record read and the six event outputs with
+it, and sums the events the model expects. At the end of the run the
+testbench reads counters 14 to 19 and 24 to 27 over APB and requires
+counters 16, 17 and 24 to 27 to equal those sums. It also requires at most
+eight micro-ops from the loop buffer per loop-buffer block (counters 18 and
+14), a capture before any loop-buffer block, no more discards (counter 17)
+than fences and context switches sent, no more ends by predictor flush
+(counter 26) than flushes, and counters 14, 16 and 18 at zero in a run with
+CTRL[0] clear.
+
+The loop programs are written by ``dv/top/hf_tb_loops.sv`` in the
+``+test=gen`` run. Each leaves its loop into 1 KiB of compressed addi, so
+fetch past the end of the trace meets no backward transfer.
+
+==============  =============================================================
+Program         Construction
+==============  =============================================================
+lb_call         1,500 iterations of six blocks and 13 micro-ops: two calls,
+                each to a leaf of its own with a compressed return, and a
+                compressed back edge in the window after the first
+lb_mismatch     1,000 iterations of two windows; a forward branch in the
+                second skips two addi in every fifth iteration
+lb_max_uops     200 iterations of 48 compressed instructions in six windows,
+                the last a jump back to the head
+lb_over_uops    As ``lb_max_uops`` with 49 instructions
+lb_max_blocks   200 iterations of 16 windows, each an addi and a jump to the
+                next window, the last jump back to the head
+lb_over_blocks  As ``lb_max_blocks`` with 17 windows
+lb_straddle     300 iterations of four windows with a 32-bit addi across each
+                of the first three window ends and a jal back
+==============  =============================================================
+
+================  ================  ==================================================
+Test              Program           Stimulus and requirement
+================  ================  ==================================================
+lb_call           lb_call           A capture, and at least 85% of micro-ops from the
+                                    loop buffer (counters 18 and 19)
+lb_call_sv39      lb_call           As ``lb_call``, under Sv39
+lb_mismatch       lb_mismatch       At least 20 ends of supply by mismatch (counter 24)
+lb_redirect       lb_call           A replay or flush every 40 cycles on average; at
+                                    least 10 ends by redirect (counter 25)
+lb_fencei         lb_call           Four ``fence.i`` from the backend; a discarded body
+                                    (counter 17) and an end by discard (counter 27)
+lb_sfence_sv39    lb_call           As ``lb_fencei`` with ``sfence.vma`` under Sv39
+lb_asid_sv39      lb_call           Four ASID switches with a flush; a discarded body
+lb_mode_sv39      lb_call           Four switches between Sv39 and Sv48 with a flush;
+                                    a discarded body
+lb_priv           lb_call           Four privilege switches (M, S, U) in Bare mode with
+                                    a flush; a discarded body
+lb_pflush         lb_call           A predictor flush by CMD[0] and one by
+                                    ``context_switch``; an end by predictor flush
+                                    (counter 26)
+lb_max_uops       lb_max_uops       A capture, at least 80% of micro-ops from the loop
+                                    buffer
+lb_over_uops      lb_over_uops      No capture and no loop-buffer block
+lb_max_blocks     lb_max_blocks     As ``lb_max_uops``
+lb_over_blocks    lb_over_blocks    As ``lb_over_uops``
+lb_off            lb_call           CTRL[0] clear; no capture and no loop-buffer block
+lb_straddle       lb_straddle       A capture, at least 80% from the loop buffer
+lat_lb            lb_straddle       Replays of the loop head; at most 5 cycles from
+                                    the redirect to the first micro-op at rename
+================  ================  ==================================================
+
+Every ``lb_*`` test also runs the scoreboard, so no block may be lost,
+duplicated or reordered at any end of supply. The summary of
+``make test-top-e`` prints the loop-buffer share of the three loop kernels
+(``kernel_lp_*``, target at least 85%), the icache data-way reads per fetch
+block over the machine-mode runs (at most 1.2), the block rate of
+``rate_jchain8`` (one block per cycle) and the bubbles of ``rate_jchain128``
+(at most two), and the redirect latencies of ``lat_ic_straddle`` (at most 8
+cycles) and ``lat_lb`` (at most 5).
+
 Runtime
 -------
 

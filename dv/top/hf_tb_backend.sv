@@ -121,6 +121,7 @@ class hf_tb_backend;
   bit satp_switch_pending;
   int unsigned satp_switch_idx;
   bit [63:0] satp_switch_value;
+  int satp_switches;
 
   // address-space switches with a flush, each to a new ASID, preferably with a walk in flight
   int asid_switch_max;
@@ -290,6 +291,7 @@ class hf_tb_backend;
     runoff_restart_idx = 0;
     runoff_done = 0;
     satp_switch_pending = 0;
+    satp_switches = 0;
     asid_switch_max = 0;
     asid_switches = 0;
     asid_switches_with_walks = 0;
@@ -978,6 +980,7 @@ class hf_tb_backend;
       satp_switch_pending = 0;
       send_restart(trace_pc[satp_switch_idx], satp_switch_idx);
       vif.satp = satp_switch_value;
+      satp_switches++;
       runoff_restart_idx = satp_switch_idx;
     end else if (asid_switches < asid_switch_max && cycle >= next_switch_cycle &&
                  !wrong_pending && !fault_pending && !switch_drain &&

@@ -1070,7 +1070,7 @@ module tb_top;
                            value[14]), 1);
     if (value[14] > 0 && value[16] == 0)
       port_error($sformatf("%0d loop-buffer blocks without a capture", value[14]), 1);
-    causes = be.fences_done + be.asid_switches + be.ctx_switches;
+    causes = be.fences_done + be.asid_switches + be.ctx_switches + be.satp_switches;
     if (value[17] > causes)
       port_error($sformatf("counter 17 reads %0d discards for %0d fences and context switches",
                            value[17], causes), 1);
