@@ -395,6 +395,8 @@ module tb_top;
     apb_expect(AddrCtrl, 32'hffff_ffff, `HF_CTRL_RESET, "CTRL reset value");
 `ifdef HF_BUILD_E
     apb_expect(AddrSizes, 32'hffff_ffff, 32'h0003_0094, "SIZES");
+`else
+    apb_expect(AddrSizes, 32'hffff_ffff, 32'h0060_05a8, "SIZES");
 `endif
     apb_xfer(1, AddrId, 32'h1234_5678, data, err);
     if (!err) port_error("write to ID completed without pslverr");
