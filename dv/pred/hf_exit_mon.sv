@@ -65,6 +65,11 @@ module hf_exit_mon (
           expected = exit_target(build, r.entry.slot[k], live_seen, top_seen, null);
           mon_checks++;
           checked[cfi_seen]++;
+          // the first exit of each kind is named, as runs that fail elsewhere end without the summary
+          if (checked[cfi_seen] == 1)
+            $display("EXIT MONITOR %m: first exit of kind %0d at %0t, block %s at %h to %h (%s)",
+                     cfi_seen, $time, ptr_str(ptr_seen), pc_seen, target_seen,
+                     cfi_seen == `HF_CFI_RET && live_seen ? "stack top" : "BTB slot");
           if (r.entry.slot[k].target_known && target_seen !== expected)
             report($sformatf("block %s at %h: exit kind %0d at parcel %0d targets %h, model %h (%s)",
                              ptr_str(ptr_seen), pc_seen, cfi_seen, end_seen, target_seen, expected,

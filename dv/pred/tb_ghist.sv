@@ -8,9 +8,10 @@ interface tb_ghist_if (
   logic [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag1;
   logic [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag2;
   logic [`HF_PHIST_W-1:0] phist;
-  logic [`HF_ITTAGE_TABLES*8-1:0] it_fold_idx;
-  logic [`HF_ITTAGE_TABLES*`HF_ITTAGE_TAG_W-1:0] it_fold_tag1;
-  logic [`HF_ITTAGE_TABLES*`HF_ITTAGE_TAG_W-1:0] it_fold_tag2;
+  // one table's width in a build without ITTAGE, held at zero
+  logic [((`HF_ITTAGE_TABLES == 0) ? 1 : `HF_ITTAGE_TABLES)*8-1:0] it_fold_idx;
+  logic [((`HF_ITTAGE_TABLES == 0) ? 1 : `HF_ITTAGE_TABLES)*`HF_ITTAGE_TAG_W-1:0] it_fold_tag1;
+  logic [((`HF_ITTAGE_TABLES == 0) ? 1 : `HF_ITTAGE_TABLES)*`HF_ITTAGE_TAG_W-1:0] it_fold_tag2;
   logic spec_valid;
   logic [`HF_FTQ_PTR_W-1:0] spec_ptr;
   logic [1:0] spec_cnt;
@@ -336,11 +337,11 @@ package tb_ghist_pkg;
           error($sformatf("fold_tag2 %h, model %h", vif.fold_tag2, expect_folds.tag2));
         if (vif.phist !== expect_folds.path)
           error($sformatf("phist %h, model %h", vif.phist, expect_folds.path));
-        if (vif.it_fold_idx !== expect_folds.it_idx)
+        if (IttTables > 0 && vif.it_fold_idx[IttSize*8-1:0] !== expect_folds.it_idx)
           error($sformatf("it_fold_idx %h, model %h", vif.it_fold_idx, expect_folds.it_idx));
-        if (vif.it_fold_tag1 !== expect_folds.it_tag1)
+        if (IttTables > 0 && vif.it_fold_tag1[IttSize*IttTagW-1:0] !== expect_folds.it_tag1)
           error($sformatf("it_fold_tag1 %h, model %h", vif.it_fold_tag1, expect_folds.it_tag1));
-        if (vif.it_fold_tag2 !== expect_folds.it_tag2)
+        if (IttTables > 0 && vif.it_fold_tag2[IttSize*IttTagW-1:0] !== expect_folds.it_tag2)
           error($sformatf("it_fold_tag2 %h, model %h", vif.it_fold_tag2, expect_folds.it_tag2));
       end
 
@@ -458,7 +459,12 @@ module tb_ghist;
   tb_ghist_if bus (.clk(clk));
 
   // ITTAGE folds, table t at [25 t +: 25] as {tag fold 8, tag fold 9, index fold 8}
-  wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] itt_folds;
+  wire [`HF_ITTAGE_FOLDS_BUS_W-1:0] itt_folds;
+  if (`HF_ITTAGE_TABLES == 0) begin : g_no_itt
+    assign bus.it_fold_idx = '0;
+    assign bus.it_fold_tag1 = '0;
+    assign bus.it_fold_tag2 = '0;
+  end
   for (genvar t = 0; t < `HF_ITTAGE_TABLES; t++) begin : g_itt
     assign bus.it_fold_idx[8*t+:8] = itt_folds[25*t+:8];
     assign bus.it_fold_tag1[9*t+:9] = itt_folds[25*t+8+:9];

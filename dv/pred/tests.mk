@@ -41,6 +41,17 @@ test-tage-e: $(PRED_BUILD)/tage_e/Vtb_tage
 test-ghist: $(PRED_BUILD)/ghist/Vtb_ghist
 	set -e; for seed in $(PRED_SEEDS); do $< +seed=$$seed $(PRED_RUN); done
 
+# hf_ghist with E's 256-bit buffer, four tables and 8-bit index folds
+$(PRED_BUILD)/ghist_e/Vtb_ghist: dv/pred/tb_ghist.sv $(PRED_DEPS)
+	mkdir -p $(PRED_BUILD)
+	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) +define+HF_BUILD_E --top-module tb_ghist --Mdir $(@D) \
+		-o Vtb_ghist $(PRED_PKG) dv/pred/tb_ghist.sv rtl/hf_ghist.v
+
+.PHONY: test-ghist-e
+TESTS += test-ghist-e
+test-ghist-e: $(PRED_BUILD)/ghist_e/Vtb_ghist
+	set -e; for seed in $(PRED_SEEDS); do $< +seed=$$seed $(PRED_RUN); done
+
 test-ftq: $(PRED_BUILD)/ftq/Vtb_ftq
 	set -e; for seed in $(PRED_SEEDS); do $< +seed=$$seed $(PRED_RUN); done
 
