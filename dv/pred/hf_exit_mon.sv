@@ -53,6 +53,7 @@ module hf_exit_mon (
       hf_btb_read r;
       int k;
       va_t expected;
+      string source;
       r = btb_f2_time == edge_time ? btb_f2_read : null;
       if (r == null) report($sformatf("block %s: taken F2 of %h without a BTB read", ptr_str(ptr_seen),
                                       pc_seen));
@@ -63,17 +64,17 @@ module hf_exit_mon (
         if (k < 0) without_slot++;
         else begin
           expected = exit_target(build, r.entry.slot[k], live_seen, top_seen, null);
+          source = cfi_seen == `HF_CFI_RET && live_seen ? "stack top" : "BTB slot";
           mon_checks++;
           checked[cfi_seen]++;
           // the first exit of each kind is named, as runs that fail elsewhere end without the summary
           if (checked[cfi_seen] == 1)
             $display("EXIT MONITOR %m: first exit of kind %0d at %0t, block %s at %h to %h (%s)",
-                     cfi_seen, $time, ptr_str(ptr_seen), pc_seen, target_seen,
-                     cfi_seen == `HF_CFI_RET && live_seen ? "stack top" : "BTB slot");
+                     cfi_seen, $time, ptr_str(ptr_seen), pc_seen, target_seen, source);
           if (r.entry.slot[k].target_known && target_seen !== expected)
             report($sformatf("block %s at %h: exit kind %0d at parcel %0d targets %h, model %h (%s)",
                              ptr_str(ptr_seen), pc_seen, cfi_seen, end_seen, target_seen, expected,
-                             cfi_seen == `HF_CFI_RET && live_seen ? "stack top" : "BTB slot"));
+                             source));
         end
       end
     end
