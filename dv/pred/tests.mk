@@ -55,13 +55,15 @@ test-ghist-e: $(PRED_BUILD)/ghist_e/Vtb_ghist
 test-ftq: $(PRED_BUILD)/ftq/Vtb_ftq
 	set -e; for seed in $(PRED_SEEDS); do $< +seed=$$seed $(PRED_RUN); done
 
-$(PRED_BUILD)/models/Vtb_pred_models: dv/pred/tb_pred_models.sv $(PRED_PKG) $(wildcard dv/pred/*.svh)
+$(PRED_BUILD)/models/Vtb_pred_models: dv/pred/tb_pred_models.sv $(PRED_PKG) $(wildcard dv/pred/*.svh) \
+		rtl/include/hf_defs.vh
 	mkdir -p $(PRED_BUILD)
 	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) --top-module tb_pred_models --Mdir $(@D) -o Vtb_pred_models \
 		$(PRED_PKG) dv/pred/tb_pred_models.sv
 
 # the same models compiled with the definitions of E
-$(PRED_BUILD)/models_e/Vtb_pred_models: dv/pred/tb_pred_models.sv $(PRED_PKG) $(wildcard dv/pred/*.svh)
+$(PRED_BUILD)/models_e/Vtb_pred_models: dv/pred/tb_pred_models.sv $(PRED_PKG) $(wildcard dv/pred/*.svh) \
+		rtl/include/hf_defs.vh
 	mkdir -p $(PRED_BUILD)
 	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) +define+HF_BUILD_E --top-module tb_pred_models \
 		--Mdir $(@D) -o Vtb_pred_models $(PRED_PKG) dv/pred/tb_pred_models.sv

@@ -98,6 +98,6 @@ bind hf_bpu hf_pred_power_checker #(
 `ifdef HF_BUILD_E
     .itt_req(1'b0)
 `else
-    .itt_req(u_pred.u_ittage.req_valid)
+    .itt_req(u_pred.g_ittage.u_ittage.req_valid)
 `endif
 );
