@@ -132,7 +132,7 @@ module hf_tb_lbuf_mon
   function automatic void compare(lb_in in, lb_out o);
     string at;
     string suspect;
-    at = $sformatf("cycle %0t", $time);
+    at = $sformatf("at %0t", $time);
     suspect = model.fresh_suspect > 0 ? " (model: body completed within one group)" :
         model.refetch_suspect > 0 ? " (model: block refetched with a dropped pointer)" : "";
     hf_tb_lbuf_pkg::checks++;

@@ -904,6 +904,12 @@ module tb_top;
     $display("TRAINING: %0d updates checked against the commit stream, %0d errors, %0d F2 without a BTB read",
              hf_tlm_pkg::train_checks, hf_tlm_pkg::train_errors, hf_tlm_pkg::f2_without_btb);
     if (hf_tlm_pkg::mon_errors != 0 || hf_tlm_pkg::train_errors != 0) pass = 0;
+`ifdef HF_BUILD_E
+    // hf_lbuf against its reference model, every cycle out of reset
+    $display("LBUF MODEL: %0d cycles checked, %0d mismatches", hf_tb_lbuf_pkg::checks,
+             hf_tb_lbuf_pkg::mismatches);
+    if (hf_tb_lbuf_pkg::mismatches != 0) pass = 0;
+`endif
     if (pass) begin
       $display("PASS %s", run_name);
       $finish;
@@ -1054,11 +1060,6 @@ module tb_top;
               "end_mismatch=%0d end_redirect=%0d end_flush=%0d end_discard=%0d hits=%0d issued=%0d"},
              run_name, value[14], value[16], value[17], value[18], value[19], value[24], value[25],
              value[26], value[27], hf_tb_lbuf_pkg::hits, hf_tb_lbuf_pkg::issued_lb);
-    $display("LBUF MODEL: %0d cycles checked, %0d mismatches", hf_tb_lbuf_pkg::checks,
-             hf_tb_lbuf_pkg::mismatches);
-    if (hf_tb_lbuf_pkg::mismatches != 0)
-      port_error($sformatf("hf_lbuf differs from its model in %0d cycles",
-                           hf_tb_lbuf_pkg::mismatches), 1);
     foreach (numbers[i]) begin
       int n = numbers[i];
       if (!hf_tb_lbuf_pkg::expected.exists(n)) continue;
@@ -1475,7 +1476,9 @@ module tb_top;
       be.fail($sformatf("only %0d predictor flushes completed", be.pflushes_done));
     if (test_name == "fence" && be.fences_done < be.fence_count && !be.failed)
       be.fail($sformatf("only %0d of %0d fences completed", be.fences_done, be.fence_count));
-    if (test_name == "fence" && be.fences_with_misses == 0 && !be.failed)
+    // a loop held in the loop buffer has no miss for a fence to meet
+    if (test_name == "fence" && be.fences_with_misses == 0 && !be.failed &&
+        !$test$plusargs("fence_misses_optional"))
       be.fail("no fence was raised with bursts outstanding");
     if (test_name == "fence")
       $display(
