@@ -413,11 +413,12 @@ TOP_E_RTL := $(shell grep -v '^+' $(TOP_E_F) 2>/dev/null)
 
 # E has no ITTAGE and no micro-op cache arrays, so their monitors and checkers are left out. The
 # read-during-write checker goes too, because its bind of the micro-op cache names arrays that E
-# does not elaborate. The loop buffer brings its own checker and the reference model that the
-# top-level monitor runs.
+# does not elaborate, and so does the history checker, whose reference folds hold the history
+# lengths and tag widths of P. The loop buffer brings its own checker and the reference model
+# that the top-level monitor runs.
 TOP_E_PRED := $(filter-out dv/pred/hf_ittage_mon.sv,$(TOP_PRED))
 TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv dv/dec/hf_uc_power_checker.sv \
-	dv/ram/hf_ram_rdw_checker.sv,$(TOP_CHECKERS)) \
+	dv/ram/hf_ram_rdw_checker.sv dv/ghist/hf_ghist_checker.sv,$(TOP_CHECKERS)) \
 	dv/lbuf/hf_lbuf_checker.sv dv/lbuf/hf_lbuf_model.sv dv/top/hf_tb_lbuf_mon.sv
 TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 
@@ -426,7 +427,8 @@ TOP_E_XFAIL ?=
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
-$(TOP_E_BIN): $(TOP_E_SRC) $(TOP_MODELS) $(TOP_E_RTL) $(TOP_E_F) rtl/include/hf_defs.vh $(wildcard dv/pred/*.svh)
+$(TOP_E_BIN): $(TOP_E_SRC) $(TOP_MODELS) $(TOP_E_RTL) $(TOP_E_F) rtl/include/hf_defs.vh $(wildcard dv/pred/*.svh) \
+		dv/top/tests.mk
 	@mkdir -p $(TOP_E_BUILD)
 	$(VERILATOR) $(TOP_E_VFLAGS) -j $(TOP_JOBS) -f $(TOP_E_F) $(TOP_MODELS) $(TOP_E_SRC) \
 		> $(TOP_E_BUILD)/verilator.log 2>&1 || { tail -40 $(TOP_E_BUILD)/verilator.log; exit 1; }
