@@ -86,7 +86,7 @@ module hf_pdec_checker (
   // a straddle is completed only by the next window, from its first parcel
   a_stitch_sequential :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stitch && accept |-> fp_pc == {hold_pc_reg[`HF_VA_W-1:5] + 1'b1, 5'd0});
+      stitch && accept |-> fp_pc == {hold_pc_reg[`HF_VA_W-1:`HF_WIN_OFF_W] + 1'b1, `HF_WIN_OFF_W'd0});
 
   // one early redirect per block
   a_early_once :

@@ -998,8 +998,11 @@ class hf_tb_backend;
       next_switch_cycle = cycle + 1;
       switch_drain = 1;
     end else if (ctx_switches < ctx_switch_max && cycle >= next_ctx_cycle && !wrong_pending &&
-                 !fault_pending && flush_candidate()) begin
-      send_refetch(`HF_RDK_FLUSH, 0);
+                 !fault_pending && pending.size() > 0) begin
+      // commits trail a loop that runs a block a cycle, so the switch restarts when no
+      // flush can name the oldest micro-op
+      if (flush_candidate()) send_refetch(`HF_RDK_FLUSH, 0);
+      else send_restart(trace_pc[pending[0].idx], pending[0].idx);
       switch_context();
       ctx_switches++;
       next_ctx_cycle = cycle + ctx_period;
@@ -1075,13 +1078,18 @@ class hf_tb_backend;
 
   // Privilege steps M, S, U and back in Bare mode, where fetch is untranslated at every level.
   // The translation mode alternates between Sv39 and Sv48 under one ASID and one page table.
+  // An ASID step moves to the next address space of the walker, as the asid test does.
   function void switch_context();
     if (ctx_kind == 0) begin
       vif.priv = vif.priv == `HF_PRIV_M ? `HF_PRIV_S : vif.priv == `HF_PRIV_S ? `HF_PRIV_U :
           `HF_PRIV_M;
       machine_mode = vif.priv == `HF_PRIV_M;
-    end else
+    end else if (ctx_kind == 1)
       vif.satp[63:60] = vif.satp[63:60] == `HF_SATP_SV39 ? `HF_SATP_SV48 : `HF_SATP_SV39;
+    else begin
+      vif.satp[59:44] = vif.satp[59:44] + 1'b1;
+      vif.satp[43:0] = vif.satp[43:0] + 1'b1;
+    end
   endfunction
 
   function void take(uop_t u);

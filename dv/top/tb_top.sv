@@ -1056,8 +1056,7 @@ module tb_top;
     longint unsigned causes;
     int bound;
     foreach (numbers[i]) read_counter(numbers[i], value[numbers[i]]);
-    $display({"METRIC %s loop_buffer supplied=%0d captures=%0d discards=%0d uops=%0d decoded=%0d ",
-              "end_mismatch=%0d end_redirect=%0d end_flush=%0d end_discard=%0d hits=%0d issued=%0d"},
+    $display("METRIC %s loop_buffer supplied=%0d captures=%0d discards=%0d uops=%0d decoded=%0d end_mismatch=%0d end_redirect=%0d end_flush=%0d end_discard=%0d hits=%0d issued=%0d",
              run_name, value[14], value[16], value[17], value[18], value[19], value[24], value[25],
              value[26], value[27], hf_tb_lbuf_pkg::hits, hf_tb_lbuf_pkg::issued_lb);
     foreach (numbers[i]) begin
@@ -1331,9 +1330,13 @@ module tb_top;
       "ctx": begin
         string kind;
         if (!$value$plusargs("ctx_kind=%s", kind)) kind = "priv";
-        be.ctx_kind = kind == "mode" ? 1 : 0;
+        be.ctx_kind = kind == "mode" ? 1 : kind == "asid" ? 2 : 0;
         be.ctx_switch_max = 4;
         be.next_ctx_cycle = 2000;
+        if (kind == "asid") begin
+          u_ptw.spaces = 1;
+          u_l2.poison_other_spaces = 1;
+        end
       end
       "topedge": begin
         bit [63:0] edge_page;

@@ -462,7 +462,7 @@ $(call TOP_E_SYNTH,lb_mismatch,521,+test=lb +lb_capture=1 +min_end_mismatch=20,l
 $(call TOP_E_SYNTH,lb_redirect,523,+test=lb +inject_period=40 +lb_capture=1 +min_end_redirect=10,lb_call)
 $(call TOP_E_SYNTH,lb_fencei,541,+test=fence +fence_misses_optional +min_discards=1 +min_end_discard=1,lb_call)
 $(call TOP_E_SYNTH,lb_sfence_sv39,547,+test=fence +fence_misses_optional +satp_mode=8 +min_discards=1 +min_end_discard=1,lb_call)
-$(call TOP_E_SYNTH,lb_asid_sv39,557,+test=asid +satp_mode=8 +ptw_lat_max=60 +min_discards=1,lb_call)
+$(call TOP_E_SYNTH,lb_asid_sv39,557,+test=ctx +ctx_kind=asid +satp_mode=8 +ptw_lat_max=60 +min_discards=1,lb_call)
 $(call TOP_E_SYNTH,lb_mode_sv39,563,+test=ctx +ctx_kind=mode +satp_mode=8 +min_discards=1,lb_call)
 $(call TOP_E_SYNTH,lb_priv,569,+test=ctx +ctx_kind=priv +min_discards=1,lb_call)
 $(call TOP_E_SYNTH,lb_pflush,571,+test=pflush +min_end_flush=1,lb_call)
