@@ -253,7 +253,10 @@ loop-buffer programs below. The micro-op cache tests (``uc_*``,
 return-rate tests of build P are not run in E, because their programs are
 built around the sets and tags of the micro-op cache, the 64 KiB icache or
 the eight tagged tables. The ITTAGE monitor and checker and the micro-op
-cache power checker are left out of the E build.
+cache power checker are left out of the E build, and so are the history
+checker, whose reference folds hold the history lengths and tag widths of P,
+and the read-during-write checker, whose bind of the micro-op cache names
+arrays that E does not elaborate.
 
 Every E run binds ``dv/top/hf_tb_lbuf_mon.sv`` to ``hf_lbuf``. It runs the
 loop-buffer reference model of ``dv/lbuf`` on the unit's own inputs in every
@@ -301,11 +304,12 @@ lb_redirect       lb_call           A replay or flush every 40 cycles on average
 lb_fencei         lb_call           Four ``fence.i`` from the backend; a discarded body
                                     (counter 17) and an end by discard (counter 27)
 lb_sfence_sv39    lb_call           As ``lb_fencei`` with ``sfence.vma`` under Sv39
-lb_asid_sv39      lb_call           Four ASID switches with a flush; a discarded body
-lb_mode_sv39      lb_call           Four switches between Sv39 and Sv48 with a flush;
-                                    a discarded body
-lb_priv           lb_call           Four privilege switches (M, S, U) in Bare mode with
-                                    a flush; a discarded body
+lb_asid_sv39      lb_call           Four ASID switches to new address spaces; a
+                                    discarded body
+lb_mode_sv39      lb_call           Four switches between Sv39 and Sv48; a discarded
+                                    body
+lb_priv           lb_call           Four privilege switches (M, S, U) in Bare mode; a
+                                    discarded body
 lb_pflush         lb_call           A predictor flush by CMD[0] and one by
                                     ``context_switch``; an end by predictor flush
                                     (counter 26)
@@ -316,10 +320,14 @@ lb_max_blocks     lb_max_blocks     As ``lb_max_uops``
 lb_over_blocks    lb_over_blocks    As ``lb_over_uops``
 lb_off            lb_call           CTRL[0] clear; no capture and no loop-buffer block
 lb_straddle       lb_straddle       A capture, at least 80% from the loop buffer
-lat_lb            lb_straddle       Replays of the loop head; at most 5 cycles from
-                                    the redirect to the first micro-op at rename
+lat_lb            lb_call           Replays of the loop head; at most 5 cycles from
+                                    the redirect to the first micro-op at rename, and
+                                    at least half the micro-ops from the loop buffer
 ================  ================  ==================================================
 
+A context switch comes with a flush redirect that names the oldest
+delivered micro-op when every older block is committed. Commits trail a loop
+that runs a block a cycle, so most switches come with a restart instead.
 Every ``lb_*`` test also runs the scoreboard, so no block may be lost,
 duplicated or reordered at any end of supply. The summary of
 ``make test-top-e`` prints the loop-buffer share of the three loop kernels

@@ -185,6 +185,8 @@ module hf_tb_lbuf_mon
       hf_tb_lbuf_pkg::raised[25] += ev_end_redirect === 1'b1;
       hf_tb_lbuf_pkg::raised[26] += ev_end_flush === 1'b1;
       hf_tb_lbuf_pkg::raised[27] += ev_end_discard === 1'b1;
+      if (ev_capture === 1'b1 && $test$plusargs("lb_poll"))
+        $display("EVENT [%0t] ev_capture, %0d raised", $time, hf_tb_lbuf_pkg::raised[16]);
       if (o.lk_hit) hf_tb_lbuf_pkg::hits++;
       if (in.lk_issue && in.lk_issue_lb) hf_tb_lbuf_pkg::issued_lb++;
     end

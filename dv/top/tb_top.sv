@@ -1046,6 +1046,23 @@ module tb_top;
   endtask
 
 `ifdef HF_BUILD_E
+  // counter 16 against the captures raised so far, printed when the two part, for locating a
+  // lost count (+lb_poll)
+  task automatic poll_captures();
+    bit [31:0] low;
+    longint unsigned raised_before;
+    longint unsigned raised_after;
+    forever begin
+      raised_before = hf_tb_lbuf_pkg::raised[16];
+      apb_read(AddrCounter + 12'(8 * 16), low);
+      raised_after = hf_tb_lbuf_pkg::raised[16];
+      if (longint'(low) < raised_before || longint'(low) > raised_after)
+        $display("POLL [%0d] counter 16 reads %0d, hf_lbuf raised %0d to %0d", tb_cycle, low,
+                 raised_before, raised_after);
+      repeat (20) @(posedge clk);
+    end
+  endtask
+
   // Counters 16, 17 and 24 to 27 count the events of hf_lbuf, so they must equal the events its
   // reference model expects from the same inputs. The other bounds follow from the counter
   // definitions: a body is supplied only after a capture, a window holds at most eight
@@ -1459,6 +1476,9 @@ module tb_top;
               apb_expect(AddrId, 32'hffff_ffff, IdValue, "ID in the first cycle after reset");
               apb_expect(AddrStatus, 32'h1, 32'h1, "STATUS[0] during the sweep after reset");
             end
+`ifdef HF_BUILD_E
+            if ($test$plusargs("lb_poll")) fork poll_captures(); join_none
+`endif
             if ($test$plusargs("early_from")) count_early_redirects();
             if (test_name == "ret_rate" || $test$plusargs("quiet_window")) count_window_overrides();
             if (test_name == "ret_way") count_window_rereads();

@@ -478,7 +478,7 @@ $(call TOP_E_SYNTH,rate_jchain8,103,+test=rate,jchain8)
 $(call TOP_E_SYNTH,rate_jchain128,107,+test=rate,jchain128)
 $(call TOP_E_SYNTH,lat_ic_straddle,109,+test=lat_ic,straddle)
 $(call TOP_E_SYNTH,lat_ic_full,347,+test=lat_ic +lat_full,straddle)
-$(call TOP_E_SYNTH,lat_lb,613,+test=lat_lb,lb_straddle)
+$(call TOP_E_SYNTH,lat_lb,613,+test=lat_lb +min_lb_pct=50,lb_call)
 
 # loop kernels for the loop-buffer share, every program in machine mode
 $(foreach p,$(PROGS_LOOP),$(call TOP_E_PROG,kernel_$(p),151,+test=kernel,$(p)))
