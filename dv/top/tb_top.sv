@@ -1070,18 +1070,28 @@ module tb_top;
   task automatic check_loop_buffer();
     int numbers[9] = '{14, 16, 17, 18, 19, 24, 25, 26, 27};
     longint unsigned value[int];
+    longint unsigned at_start[int];
+    longint unsigned at_end[int];
     longint unsigned causes;
     int bound;
-    foreach (numbers[i]) read_counter(numbers[i], value[numbers[i]]);
+
+    // fetch goes on until the FTQ fills, so each count is bracketed by the model's sums at the
+    // start and the end of its own read
+    foreach (numbers[i]) begin
+      int n = numbers[i];
+      if (hf_tb_lbuf_pkg::expected.exists(n)) at_start[n] = hf_tb_lbuf_pkg::expected[n];
+      read_counter(n, value[n]);
+      if (hf_tb_lbuf_pkg::expected.exists(n)) at_end[n] = hf_tb_lbuf_pkg::expected[n];
+    end
     $display("METRIC %s loop_buffer supplied=%0d captures=%0d discards=%0d uops=%0d decoded=%0d end_mismatch=%0d end_redirect=%0d end_flush=%0d end_discard=%0d hits=%0d issued=%0d",
              run_name, value[14], value[16], value[17], value[18], value[19], value[24], value[25],
              value[26], value[27], hf_tb_lbuf_pkg::hits, hf_tb_lbuf_pkg::issued_lb);
     foreach (numbers[i]) begin
       int n = numbers[i];
-      if (!hf_tb_lbuf_pkg::expected.exists(n)) continue;
-      if (value[n] != hf_tb_lbuf_pkg::expected[n])
-        port_error($sformatf("counter %0d reads %0d, the loop buffer model expects %0d (the unit raised %0d)",
-                             n, value[n], hf_tb_lbuf_pkg::expected[n], hf_tb_lbuf_pkg::raised[n]), 1);
+      if (!at_start.exists(n)) continue;
+      if (value[n] < at_start[n] || value[n] > at_end[n])
+        port_error($sformatf("counter %0d reads %0d, the loop buffer model expects %0d to %0d (the unit raised %0d)",
+                             n, value[n], at_start[n], at_end[n], hf_tb_lbuf_pkg::raised[n]), 1);
     end
 
     if (value[18] > 8 * value[14])
