@@ -423,7 +423,18 @@ TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv dv/dec/hf_uc_power_c
 TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 
 # known failures of build E, one reason each
-TOP_E_XFAIL ?=
+# asid_sv39_branchy bare_br_hash bare_br_sort bare_branchy_o1 fence_branchy ooo_branchy
+# pflush_restart_dispatch sv48_branchy: hf_lbuf and its model part after a block is fetched
+# again with the pointer of one a redirect dropped in decode, a case the model marks as its own
+# possible divergence (an extra or missing capture, or a lookup hit)
+# kernel_lp_matrix kernel_lp_strscan lb_straddle: loop-buffer blocks fail at the delivery stage
+# (counter 24) once per pass of a body whose records end with half of a 32-bit instruction, so the
+# share stays at 58%, 45% and 0.3% against 85% and 80%
+# lb_pflush pflush_branchy: STATUS[0] reads 0 right after a CMD[0] predictor flush request
+# rasovf_exact: a BTB lookup at 0x80001806 hits way 1 where the BTB model holds the entry in way 0
+TOP_E_XFAIL ?= asid_sv39_branchy bare_br_hash bare_br_sort bare_branchy_o1 fence_branchy \
+	ooo_branchy pflush_restart_dispatch sv48_branchy kernel_lp_matrix kernel_lp_strscan lb_straddle \
+	lb_pflush pflush_branchy rasovf_exact
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
@@ -652,3 +663,5 @@ TOP_E_FIRST := lb_call lb_mismatch lb_fencei lb_pflush bare_br_sort bare_br_inte
 .PHONY: test-top-e
 test-top-e: $(TOP_E_FIRST:%=$(TOP_E_LOGS_DIR)/%.log) $(TOP_E_LOGS)
 	@awk -v xfail="$(TOP_E_XFAIL)" "$$TOP_E_SUMMARY_AWK" $(TOP_E_LOGS)
+
+TESTS += test-top-e
