@@ -337,6 +337,28 @@ block over the machine-mode runs (at most 1.2), the block rate of
 (at most two), and the redirect latencies of ``lat_ic_straddle`` (at most 8
 cycles) and ``lat_lb`` (at most 5).
 
+The first full run of ``make test-top-e``, on the design branches of build E
+merged with this testbench, passed 97 of its 111 tests. The other 14 are
+listed in ``TOP_E_XFAIL`` with their reasons. Its figures:
+
+==========================================  ============  ========================
+Figure (test)                               Target        Measured
+==========================================  ============  ========================
+Loop-buffer micro-ops (kernel_lp_checksum)  at least 85%  96.4%
+Loop-buffer micro-ops (kernel_lp_matrix)    at least 85%  58.1%
+Loop-buffer micro-ops (kernel_lp_strscan)   at least 85%  45.1%
+Data-way reads per block (bare_*)           at most 1.2   0.999 over 21 programs
+Micro-BTB taken branches (rate_jchain8)     1 per cycle   1.000 cycles per block
+Main-BTB-only branches (rate_jchain128)     at most 2     2.00 bubbles
+Redirect, icache hit (lat_ic_straddle)      at most 8     8 cycles
+Redirect, loop-buffer hit (lat_lb)          at most 5     5 cycles
+==========================================  ============  ========================
+
+The two loop kernels below the target lose their loop-buffer blocks at the
+delivery stage (counter 24: 368 and 333 ends by mismatch), as ``lb_straddle``
+does once in every pass (308 in 300 passes), whose first three records end
+with the first half of a 32-bit addi.
+
 Runtime
 -------
 
