@@ -132,7 +132,7 @@ module hf_tb_lbuf_mon
   function automatic void compare(lb_in in, lb_out o);
     string at;
     string suspect;
-    at = $sformatf("cycle %0t", $time);
+    at = $sformatf("at %0t", $time);
     suspect = model.fresh_suspect > 0 ? " (model: body completed within one group)" :
         model.refetch_suspect > 0 ? " (model: block refetched with a dropped pointer)" : "";
     hf_tb_lbuf_pkg::checks++;
@@ -185,6 +185,8 @@ module hf_tb_lbuf_mon
       hf_tb_lbuf_pkg::raised[25] += ev_end_redirect === 1'b1;
       hf_tb_lbuf_pkg::raised[26] += ev_end_flush === 1'b1;
       hf_tb_lbuf_pkg::raised[27] += ev_end_discard === 1'b1;
+      if (ev_capture === 1'b1 && $test$plusargs("lb_poll"))
+        $display("EVENT [%0t] ev_capture, %0d raised", $time, hf_tb_lbuf_pkg::raised[16]);
       if (o.lk_hit) hf_tb_lbuf_pkg::hits++;
       if (in.lk_issue && in.lk_issue_lb) hf_tb_lbuf_pkg::issued_lb++;
     end

@@ -904,6 +904,12 @@ module tb_top;
     $display("TRAINING: %0d updates checked against the commit stream, %0d errors, %0d F2 without a BTB read",
              hf_tlm_pkg::train_checks, hf_tlm_pkg::train_errors, hf_tlm_pkg::f2_without_btb);
     if (hf_tlm_pkg::mon_errors != 0 || hf_tlm_pkg::train_errors != 0) pass = 0;
+`ifdef HF_BUILD_E
+    // hf_lbuf against its reference model, every cycle out of reset
+    $display("LBUF MODEL: %0d cycles checked, %0d mismatches", hf_tb_lbuf_pkg::checks,
+             hf_tb_lbuf_pkg::mismatches);
+    if (hf_tb_lbuf_pkg::mismatches != 0) pass = 0;
+`endif
     if (pass) begin
       $display("PASS %s", run_name);
       $finish;
@@ -1040,6 +1046,23 @@ module tb_top;
   endtask
 
 `ifdef HF_BUILD_E
+  // counter 16 against the captures raised so far, printed when the two part, for locating a
+  // lost count (+lb_poll)
+  task automatic poll_captures();
+    bit [31:0] low;
+    longint unsigned raised_before;
+    longint unsigned raised_after;
+    forever begin
+      raised_before = hf_tb_lbuf_pkg::raised[16];
+      apb_read(AddrCounter + 12'(8 * 16), low);
+      raised_after = hf_tb_lbuf_pkg::raised[16];
+      if (longint'(low) < raised_before || longint'(low) > raised_after)
+        $display("POLL [%0d] counter 16 reads %0d, hf_lbuf raised %0d to %0d", tb_cycle, low,
+                 raised_before, raised_after);
+      repeat (20) @(posedge clk);
+    end
+  endtask
+
   // Counters 16, 17 and 24 to 27 count the events of hf_lbuf, so they must equal the events its
   // reference model expects from the same inputs. The other bounds follow from the counter
   // definitions: a body is supplied only after a capture, a window holds at most eight
@@ -1047,24 +1070,28 @@ module tb_top;
   task automatic check_loop_buffer();
     int numbers[9] = '{14, 16, 17, 18, 19, 24, 25, 26, 27};
     longint unsigned value[int];
+    longint unsigned at_start[int];
+    longint unsigned at_end[int];
     longint unsigned causes;
     int bound;
-    foreach (numbers[i]) read_counter(numbers[i], value[numbers[i]]);
-    $display({"METRIC %s loop_buffer supplied=%0d captures=%0d discards=%0d uops=%0d decoded=%0d ",
-              "end_mismatch=%0d end_redirect=%0d end_flush=%0d end_discard=%0d hits=%0d issued=%0d"},
-             run_name, value[14], value[16], value[17], value[18], value[19], value[24], value[25],
-             value[26], value[27], hf_tb_lbuf_pkg::hits, hf_tb_lbuf_pkg::issued_lb);
-    $display("LBUF MODEL: %0d cycles checked, %0d mismatches", hf_tb_lbuf_pkg::checks,
-             hf_tb_lbuf_pkg::mismatches);
-    if (hf_tb_lbuf_pkg::mismatches != 0)
-      port_error($sformatf("hf_lbuf differs from its model in %0d cycles",
-                           hf_tb_lbuf_pkg::mismatches), 1);
+
+    // fetch goes on until the FTQ fills, so each count is bracketed by the model's sums at the
+    // start and the end of its own read
     foreach (numbers[i]) begin
       int n = numbers[i];
-      if (!hf_tb_lbuf_pkg::expected.exists(n)) continue;
-      if (value[n] != hf_tb_lbuf_pkg::expected[n])
-        port_error($sformatf("counter %0d reads %0d, the loop buffer model expects %0d (the unit raised %0d)",
-                             n, value[n], hf_tb_lbuf_pkg::expected[n], hf_tb_lbuf_pkg::raised[n]), 1);
+      if (hf_tb_lbuf_pkg::expected.exists(n)) at_start[n] = hf_tb_lbuf_pkg::expected[n];
+      read_counter(n, value[n]);
+      if (hf_tb_lbuf_pkg::expected.exists(n)) at_end[n] = hf_tb_lbuf_pkg::expected[n];
+    end
+    $display("METRIC %s loop_buffer supplied=%0d captures=%0d discards=%0d uops=%0d decoded=%0d end_mismatch=%0d end_redirect=%0d end_flush=%0d end_discard=%0d hits=%0d issued=%0d",
+             run_name, value[14], value[16], value[17], value[18], value[19], value[24], value[25],
+             value[26], value[27], hf_tb_lbuf_pkg::hits, hf_tb_lbuf_pkg::issued_lb);
+    foreach (numbers[i]) begin
+      int n = numbers[i];
+      if (!at_start.exists(n)) continue;
+      if (value[n] < at_start[n] || value[n] > at_end[n])
+        port_error($sformatf("counter %0d reads %0d, the loop buffer model expects %0d to %0d (the unit raised %0d)",
+                             n, value[n], at_start[n], at_end[n], hf_tb_lbuf_pkg::raised[n]), 1);
     end
 
     if (value[18] > 8 * value[14])
@@ -1330,9 +1357,13 @@ module tb_top;
       "ctx": begin
         string kind;
         if (!$value$plusargs("ctx_kind=%s", kind)) kind = "priv";
-        be.ctx_kind = kind == "mode" ? 1 : 0;
+        be.ctx_kind = kind == "mode" ? 1 : kind == "asid" ? 2 : 0;
         be.ctx_switch_max = 4;
         be.next_ctx_cycle = 2000;
+        if (kind == "asid") begin
+          u_ptw.spaces = 1;
+          u_l2.poison_other_spaces = 1;
+        end
       end
       "topedge": begin
         bit [63:0] edge_page;
@@ -1455,6 +1486,9 @@ module tb_top;
               apb_expect(AddrId, 32'hffff_ffff, IdValue, "ID in the first cycle after reset");
               apb_expect(AddrStatus, 32'h1, 32'h1, "STATUS[0] during the sweep after reset");
             end
+`ifdef HF_BUILD_E
+            if ($test$plusargs("lb_poll")) fork poll_captures(); join_none
+`endif
             if ($test$plusargs("early_from")) count_early_redirects();
             if (test_name == "ret_rate" || $test$plusargs("quiet_window")) count_window_overrides();
             if (test_name == "ret_way") count_window_rereads();
@@ -1475,7 +1509,9 @@ module tb_top;
       be.fail($sformatf("only %0d predictor flushes completed", be.pflushes_done));
     if (test_name == "fence" && be.fences_done < be.fence_count && !be.failed)
       be.fail($sformatf("only %0d of %0d fences completed", be.fences_done, be.fence_count));
-    if (test_name == "fence" && be.fences_with_misses == 0 && !be.failed)
+    // a loop held in the loop buffer has no miss for a fence to meet
+    if (test_name == "fence" && be.fences_with_misses == 0 && !be.failed &&
+        !$test$plusargs("fence_misses_optional"))
       be.fail("no fence was raised with bursts outstanding");
     if (test_name == "fence")
       $display(
