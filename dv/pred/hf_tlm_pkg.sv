@@ -753,19 +753,15 @@ package hf_tlm_pkg;
       rr = 0;
     endfunction
 
-    // entries belong to a block start, so the start parcel is folded into the set; E indexes
-    // with the block address
+    // entries belong to a block start, so the start parcel is folded into the set
     static function int unsigned set_of(va_t pc);
-      va_t a = block_address(pc);
       if (WinOffW == 5) return pc[14:5] ^ {pc[4:1], 6'b0};
-      return a[13:4] ^ {a[3:1], 7'b0};
+      return pc[13:4] ^ {pc[3:1], 7'b0};
     endfunction
 
-    // the tag of E lies above its set bits, as in P; its rule is not written down for E
     static function bit [BtbTagW-1:0] tag_of(va_t pc);
-      va_t a = block_address(pc);
       if (WinOffW == 5) return pc[26:15] ^ pc[38:27];
-      return a[25:14] ^ a[37:26];
+      return pc[25:14] ^ pc[37:26];
     endfunction
 
     function hf_btb_read predict(va_t pc);

@@ -49,11 +49,12 @@ module tb_btb_index;
   int unsigned reads;
   int unsigned misses;
 
-  // the set of a start by the rule the E table does not take: the start itself instead of the
-  // block address
-  function automatic int unsigned start_set(va_t start);
+  // the set of a start by the rule the E table does not take: the block address, whose bits
+  // 15:13 carry the start parcel, instead of the start itself
+  function automatic int unsigned other_set(va_t start);
+    va_t a = block_address(start);
     if (WinOffW == 5) return hf_btb_model::set_of(start);
-    return start[13:4] ^ {start[3:1], 7'b0};
+    return a[13:4] ^ {a[3:1], 7'b0};
   endfunction
 
   task automatic idle();
@@ -126,7 +127,7 @@ module tb_btb_index;
   endtask
 
   function automatic int unsigned set_by(va_t start, bit by_model);
-    return by_model ? hf_btb_model::set_of(start) : start_set(start);
+    return by_model ? hf_btb_model::set_of(start) : other_set(start);
   endfunction
 
   // Five starts of one set by one rule, the last of them in another set by the other rule, so

@@ -373,13 +373,14 @@ module tb_pred_models;
     expect_int("E row of T3 with a full path", r.rows[2], 'hf0);
   endtask
 
-  // BTB sets and tags of E from the block address: the set is a[13:4] ^ {a[3:1], 7'b0}, and the
-  // tag a[25:14] ^ a[37:26], the bits above the set as in P
+  // BTB sets and tags of E from the start address, whose parcel the block address would move
+  // into bits 15:13: the set is start[13:4] ^ {start[3:1], 7'b0}, the tag start[25:14] ^
+  // start[37:26]
   task automatic check_btb_e();
-    expect_int("E BTB set of 0x8000_124a", hf_btb_model::set_of(48'h0000_8000_124a), 'h1a4);
-    expect_int("E BTB tag of 0x8000_124a", hf_btb_model::tag_of(48'h0000_8000_124a), 'h022);
-    expect_int("E BTB set of 0x7fff_e00e", hf_btb_model::set_of(48'h0000_7fff_e00e), 'h380);
-    expect_int("E BTB tag of 0x7fff_e00e", hf_btb_model::tag_of(48'h0000_7fff_e00e), 'hfe3);
+    expect_int("E BTB set of 0x8000_124a", hf_btb_model::set_of(48'h0000_8000_124a), 'h3a4);
+    expect_int("E BTB tag of 0x8000_124a", hf_btb_model::tag_of(48'h0000_8000_124a), 'h020);
+    expect_int("E BTB set of 0x7fff_e00e", hf_btb_model::set_of(48'h0000_7fff_e00e), 'h180);
+    expect_int("E BTB tag of 0x7fff_e00e", hf_btb_model::tag_of(48'h0000_7fff_e00e), 'hfe0);
   endtask
 
   // exit targets at F2 from a trained BTB entry: an indirect jump takes its slot target when the

@@ -118,12 +118,8 @@ $(PRED_BUILD)/btb_index_e/Vtb_btb_index: dv/pred/tb_btb_index.sv dv/pred/hf_btb_
 	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) +define+HF_BUILD_E --top-module tb_btb_index --Mdir $(@D) \
 		-o Vtb_btb_index $(PRED_PKG) dv/pred/hf_btb_mon.sv dv/pred/tb_btb_index.sv rtl/hf_btb.v
 
-.PHONY: test-btb-index test-btb-index-e
+.PHONY: test-btb-index
 TESTS += test-btb-index
-test-btb-index: $(PRED_BUILD)/btb_index/Vtb_btb_index
-	$< $(PRED_RUN)
-
-# a known failure, outside make test: hf_btb of E takes its set from the start, not from the
-# block address of the index rules
-test-btb-index-e: $(PRED_BUILD)/btb_index_e/Vtb_btb_index
-	$< $(PRED_RUN)
+test-btb-index: $(PRED_BUILD)/btb_index/Vtb_btb_index $(PRED_BUILD)/btb_index_e/Vtb_btb_index
+	$(PRED_BUILD)/btb_index/Vtb_btb_index $(PRED_RUN)
+	$(PRED_BUILD)/btb_index_e/Vtb_btb_index $(PRED_RUN)
