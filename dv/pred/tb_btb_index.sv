@@ -1,7 +1,5 @@
 `include "hf_defs.vh"
 
-// hf_btb against its monitor on blocks chosen by their set and tag: more blocks of one set than
-// it has ways, and a block that aliases a trained one by set, tag and parcel
 module tb_btb_index;
   import hf_tlm_pkg::*;
 

@@ -1,6 +1,5 @@
 `include "hf_defs.vh"
 
-// TAGE-SC-L of the models against a gshare of the same storage on one commit trace
 module tb_pred_trace;
   import hf_tlm_pkg::*;
 
