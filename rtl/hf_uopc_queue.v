@@ -33,8 +33,10 @@ module hf_uopc_queue (
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
 
-  // entry j is row j / BANKS of bank j % BANKS
-  reg [  UOP_W-1:0] entry_reg [0:DEPTH-1];
+  // Entry j is row j / BANKS of bank j % BANKS. The entries are one vector so that synthesis keeps
+  // them as flops with their own row enables instead of inferring a memory, which the flow
+  // refuses above 4,096 bits.
+  reg [DEPTH*UOP_W-1:0] entry_reg;
   reg [  DEPTH-1:0] valid_reg;
   reg [  POS_W-1:0] head_reg;
   reg [GROUP_W-1:0] shown_reg;
@@ -114,7 +116,7 @@ module hf_uopc_queue (
     for (b = 0; b < BANKS; b = b + 1) begin
       for (r = 0; r < ROWS; r = r + 1) begin
         if (bank_write[b] && write_row[b] == r[ROW_W-1:0]) begin
-          entry_reg[BANKS*r+b] <= bank_in[UOP_W*b+:UOP_W];
+          entry_reg[UOP_W*(BANKS*r+b)+:UOP_W] <= bank_in[UOP_W*b+:UOP_W];
         end
       end
     end
@@ -133,7 +135,7 @@ module hf_uopc_queue (
       bank_out[UOP_W*b+:UOP_W] = {UOP_W{1'b0}};
       for (r = 0; r < ROWS; r = r + 1) begin
         if (read_row[b] == r[ROW_W-1:0]) begin
-          bank_out[UOP_W*b+:UOP_W] = entry_reg[BANKS*r+b];
+          bank_out[UOP_W*b+:UOP_W] = entry_reg[UOP_W*(BANKS*r+b)+:UOP_W];
         end
       end
     end
@@ -181,7 +183,7 @@ module hf_uopc_queue (
     bank_live = live_rot[BANK_W];
     for (j = 0; j < DEPTH; j = j + 1) begin
       written[j] = bank_live[j%BANKS] && write_row[j%BANKS] == j[POS_W-1:BANK_W];
-      entry_ptr = entry_reg[j][FTQ_LSB+:PTR_W];
+      entry_ptr = entry_reg[UOP_W*j+FTQ_LSB+:PTR_W];
       offset   = j[POS_W-1:0] - head_reg;
       taken[j] = take && {1'b0, offset} < {{POS_W - GROUP_W + 1{1'b0}}, group};
       kill[j]  = dropped(entry_ptr);
