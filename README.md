@@ -4,7 +4,10 @@ Husum-IFU is the instruction-fetch front end of an RV64GC performance core.
 A decoupled prediction pipeline writes fetch blocks into a 48-entry fetch
 target queue, and a fetch pipeline translates, reads, predecodes and decodes
 them into up to eight micro-ops per cycle at the rename port. The RTL is
-hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
+hand-written Verilog-2005 for one 400 MHz clock on ASAP7. It ships in two
+builds from the same RTL: build P (`rtl/hf_ifu_p.f`) for the performance
+core, as drawn below, and build E (`rtl/hf_ifu_e.f`) for the efficiency
+core.
 
 ```
                  backend redirect, block commit, fences
@@ -19,6 +22,11 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
    hf_ctl: APB registers, event counters,   walker      read master
            fence and predictor-flush sequencing
 ```
+
+In build E the same units are four wide at the rename port, fetch 16-byte
+windows, read a 32 KiB icache and four tagged tables, have no ITTAGE, and
+`hf_uopc` holds the 48-micro-op loop buffer `hf_lbuf` in place of the
+micro-op cache arrays and fill path.
 
 ## Features
 
@@ -64,14 +72,34 @@ hand-written Verilog-2005 for one 400 MHz clock on ASAP7.
 - Simulation models of the RAM wrappers return X for a read of a row
   written in the same cycle, as the macros do, and a bound checker fails any
   run that uses such data.
-- APB registers, 24 64-bit event counters and a C register header
-  (`sw/hf_ifu_regs.h`).
+- APB registers, 64-bit event counters (24 in P, 28 in E) and a C register
+  header (`sw/hf_ifu_regs.h`). CONFIG and SIZES tell the builds apart and
+  give their sizes.
+
+Build E differs from P in these sizes and units (`doc/build_e.rst`):
+
+| | P | E |
+|---|---|---|
+| Rename width, decoders | 8 | 4 |
+| Fetch window | 32 bytes | 16 bytes |
+| Icache | 64 KiB, 4 ways, 256 sets | 32 KiB, 4 ways, 128 sets |
+| Tagged tables | 8 x 1,024 entries, histories 4 to 640 | 4 x 512 entries, histories 4, 13, 40, 128 |
+| Global history buffer | 1,024 bits | 256 bits |
+| Indirect targets | ITTAGE, 5 tables | BTB target; returns from the stack |
+| Micro-op store | micro-op cache, 1,536 micro-ops | loop buffer, 48 micro-ops |
+
+The loop buffer captures the blocks of a loop whose body fits in 48
+micro-ops and 16 blocks, calls and returns included, once a predicted-taken
+backward branch or jump repeats it. While it supplies, each block from the
+FTQ must match its captured record at IF0, and the ITLB, icache, predecode
+and decoders stay idle. A mismatch, any redirect and a predictor flush end
+supply; fences and changes of address space, translation mode or privilege
+also discard the body.
 
 The specification is `doc/interface.rst`; the microarchitecture is described
 in `doc/architecture.rst`, the fetch units in `doc/fetch_units.rst`, the
 design review in `doc/design_review.rst`, synthesis in `doc/synthesis.rst`,
-the sizes and loop buffer of build E, which is not built yet, in
-`doc/build_e.rst`,
+the sizes and loop buffer of build E in `doc/build_e.rst`,
 mutation testing in `doc/mutants.rst` and the top-level test programs with
 their runtimes in `doc/test_programs.rst`.
 
@@ -83,16 +111,16 @@ The test command, which `.ci/run` calls after installing its packages, is
 make lint test elab
 ```
 
-`make lint` runs Verilator `-Wall` and slang on build P, and on the loop
-buffer `hf_lbuf` with the file list of build E (`rtl/hf_ifu_e.f`). `make test` runs the
+`make lint` runs Verilator `-Wall` and slang on both builds. `make test` runs the
 unit testbenches, the reference-model testbenches of the predictors and the
 FTQ, the icache and ITLB testbenches, and the class-based top-level testbench,
-which runs the programs in `dv/tests/cases` against their Spike commit logs.
-`make test` also runs the mutation rows that have joined CI. `make elab`
-reads the whole design into Yosys, and `hf_lbuf` of build E after it, and
-fails on a latch, a combinational loop, or an undriven or multiply driven
-net. `make synth` and `make mutants` (every
-mutation row) run outside CI.
+which runs the programs in `dv/tests/cases` against their Spike commit logs,
+in build P (`make test-top`) and in build E (`make test-top-e`). Unit
+testbenches whose sizes differ between the builds also run in E (the
+targets ending in `-e`). `make test` also runs the mutation rows that have
+joined CI. `make elab` reads both builds into Yosys and fails on a latch, a
+combinational loop, or an undriven or multiply driven net. `make synth`,
+`make synth-e` and `make mutants` (every mutation row) run outside CI.
 
 The test programs are of four kinds. Hand-written programs exercise
 decode, traps, pages and instruction boundaries. Branch kernels (`br_sort`,
