@@ -17,6 +17,13 @@ package hf_tb_lbuf_pkg;
   longint unsigned hits;
   longint unsigned issued_lb;
 
+  // records presented at IF2, those that end in the next window, and delivery-stage failures,
+  // also those whose last presented record ended in the next window
+  longint unsigned reads;
+  longint unsigned dangle_reads;
+  longint unsigned fails;
+  longint unsigned fails_after_dangle;
+
   localparam int Counters[6] = '{16, 17, 24, 25, 26, 27};
 
   function automatic void clear();
@@ -26,6 +33,10 @@ package hf_tb_lbuf_pkg;
     end
     hits = 0;
     issued_lb = 0;
+    reads = 0;
+    dangle_reads = 0;
+    fails = 0;
+    fails_after_dangle = 0;
   endfunction
 
 endpackage
@@ -83,6 +94,7 @@ module hf_tb_lbuf_mon
 
   lb_model model;
   int unsigned printed;
+  bit last_dangle;
 
   initial begin
     model = new();
@@ -187,6 +199,15 @@ module hf_tb_lbuf_mon
       hf_tb_lbuf_pkg::raised[27] += ev_end_discard === 1'b1;
       if (ev_capture === 1'b1 && $test$plusargs("lb_poll"))
         $display("EVENT [%0t] ev_capture, %0d raised", $time, hf_tb_lbuf_pkg::raised[16]);
+      if (cmp_ok === 1'b1) begin
+        hf_tb_lbuf_pkg::reads++;
+        hf_tb_lbuf_pkg::dangle_reads += cmp_dangle === 1'b1;
+        last_dangle = cmp_dangle === 1'b1;
+      end
+      if (dl_fail === 1'b1) begin
+        hf_tb_lbuf_pkg::fails++;
+        hf_tb_lbuf_pkg::fails_after_dangle += last_dangle;
+      end
       if (o.lk_hit) hf_tb_lbuf_pkg::hits++;
       if (in.lk_issue && in.lk_issue_lb) hf_tb_lbuf_pkg::issued_lb++;
     end

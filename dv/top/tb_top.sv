@@ -1086,6 +1086,9 @@ module tb_top;
     $display("METRIC %s loop_buffer supplied=%0d captures=%0d discards=%0d uops=%0d decoded=%0d end_mismatch=%0d end_redirect=%0d end_flush=%0d end_discard=%0d hits=%0d issued=%0d",
              run_name, value[14], value[16], value[17], value[18], value[19], value[24], value[25],
              value[26], value[27], hf_tb_lbuf_pkg::hits, hf_tb_lbuf_pkg::issued_lb);
+    $display("METRIC %s loop_buffer_reads reads=%0d dangling=%0d fails=%0d fails_after_dangling=%0d",
+             run_name, hf_tb_lbuf_pkg::reads, hf_tb_lbuf_pkg::dangle_reads, hf_tb_lbuf_pkg::fails,
+             hf_tb_lbuf_pkg::fails_after_dangle);
     foreach (numbers[i]) begin
       int n = numbers[i];
       if (!at_start.exists(n)) continue;
