@@ -253,10 +253,9 @@ loop-buffer programs below. The micro-op cache tests (``uc_*``,
 return-rate tests of build P are not run in E, because their programs are
 built around the sets and tags of the micro-op cache, the 64 KiB icache or
 the eight tagged tables. The ITTAGE monitor and checker and the micro-op
-cache power checker are left out of the E build, and so are the history
-checker, whose reference folds hold the history lengths and tag widths of P,
-and the read-during-write checker, whose bind of the micro-op cache names
-arrays that E does not elaborate.
+cache power checker are left out of the E build, and so is the
+read-during-write checker, whose bind of the micro-op cache names arrays that
+E does not elaborate.
 
 Every E run binds ``dv/top/hf_tb_lbuf_mon.sv`` to ``hf_lbuf``. It runs the
 loop-buffer reference model of ``dv/lbuf`` on the unit's own inputs in every

@@ -413,12 +413,11 @@ TOP_E_RTL := $(shell grep -v '^+' $(TOP_E_F) 2>/dev/null)
 
 # E has no ITTAGE and no micro-op cache arrays, so their monitors and checkers are left out. The
 # read-during-write checker goes too, because its bind of the micro-op cache names arrays that E
-# does not elaborate, and so does the history checker, whose reference folds hold the history
-# lengths and tag widths of P. The loop buffer brings its own checker and the reference model
-# that the top-level monitor runs.
+# does not elaborate. The loop buffer brings its own checker and the reference model that the
+# top-level monitor runs.
 TOP_E_PRED := $(filter-out dv/pred/hf_ittage_mon.sv,$(TOP_PRED))
 TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv dv/dec/hf_uc_power_checker.sv \
-	dv/ram/hf_ram_rdw_checker.sv dv/ghist/hf_ghist_checker.sv,$(TOP_CHECKERS)) \
+	dv/ram/hf_ram_rdw_checker.sv,$(TOP_CHECKERS)) \
 	dv/lbuf/hf_lbuf_checker.sv dv/lbuf/hf_lbuf_model.sv dv/top/hf_tb_lbuf_mon.sv
 TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 
