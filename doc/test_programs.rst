@@ -336,8 +336,8 @@ block over the machine-mode runs (at most 1.2), the block rate of
 (at most two), and the redirect latencies of ``lat_ic_straddle`` (at most 8
 cycles) and ``lat_lb`` (at most 5).
 
-The first full run of ``make test-top-e``, on the design branches of build E
-merged with this testbench, passed 97 of its 111 tests. The other 14 are
+The last full run of ``make test-top-e``, on the design branches of build E
+merged with this testbench, passed 99 of its 111 tests. The other 12 are
 listed in ``TOP_E_XFAIL`` with their reasons. Its figures:
 
 ==========================================  ============  ========================
@@ -353,10 +353,12 @@ Redirect, icache hit (lat_ic_straddle)      at most 8     8 cycles
 Redirect, loop-buffer hit (lat_lb)          at most 5     5 cycles
 ==========================================  ============  ========================
 
-The two loop kernels below the target lose their loop-buffer blocks at the
-delivery stage (counter 24: 368 and 333 ends by mismatch), as ``lb_straddle``
-does once in every pass (308 in 300 passes), whose first three records end
-with the first half of a 32-bit addi.
+The testbench counts the records that hf_lbuf presents at IF2 and the
+delivery-stage failures that follow a record ending with the first half of a
+32-bit instruction. In ``kernel_lp_strscan`` 1,372 of the 1,376 failures
+follow such a record, and in ``lb_straddle``, whose first three records end
+that way, all 307. ``kernel_lp_matrix`` has one failure, and its supply ends
+368 times at an IF0 mismatch and 414 times at a redirect.
 
 Runtime
 -------
