@@ -1,7 +1,5 @@
 `include "hf_defs.vh"
 
-// loop buffer of build E against its reference model, at the ports of hf_lbuf inside the design
-
 package hf_tb_lbuf_pkg;
 
   int unsigned checks;

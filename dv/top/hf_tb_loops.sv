@@ -1,13 +1,12 @@
 `include "hf_defs.vh"
 
-// synthetic loops for the loop buffer of build E; they run in build P as well. Every program
-// leaves its loop into 1 KiB of compressed addi, so fetch past the end of the trace meets no
-// backward transfer that could capture a body of its own.
 class hf_tb_loops extends hf_tb_directed;
 
   localparam bit [63:0] Head = 64'h8000_0000;
   localparam int WindowBytes = `HF_WIN_BYTES;
 
+  // Every loop exits into 1 KiB of addi, so fetch past the end of the trace meets no backward
+  // transfer that could capture a body of its own.
   function void trailer(bit [63:0] va);
     void'(pad(va, 512, CAddiA1));
   endfunction
