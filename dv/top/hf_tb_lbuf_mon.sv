@@ -94,6 +94,28 @@ module hf_tb_lbuf_mon
   int unsigned printed;
   bit last_dangle;
 
+  // inputs and model state in every cycle between two times in ns (+lb_trace=A:B)
+  longint trace_from = -1;
+  longint trace_to = -1;
+  initial begin
+    string range;
+    if ($value$plusargs("lb_trace=%s", range)) void'($sscanf(range, "%d:%d", trace_from, trace_to));
+  end
+
+  function automatic void trace(lb_in in);
+    string lanes = "";
+    for (int l = 0; l < Lanes; l++)
+      if (in.lane_valid[l])
+        lanes = {lanes, $sformatf(" %0d:%h%s", uop_ptr(in.lane_uop[l]), uop_pc(in.lane_uop[l]),
+                                  in.lane_last[l] ? "L" : "")};
+    $display("LBTRACE %0t: state %s e %0d run %0d sp %0d/%0d | rd %0d all %0d keep %0d self %0d ptr %0d | flush %0d fence %0d inv %0d | lk %h e%0d t%0d issue %0d lb %0d ptr %0d hit %0d | read %0d/%0d | fail %0d | lanes%s",
+             $time, model.state.name(), model.e, model.running, model.supply_ptr_valid,
+             model.supply_ptr, in.rd_valid, in.rd_all, in.rd_keep, in.rd_flush_self, in.rd_ptr,
+             in.pred_flush, in.fence_hold, in.inv_all, in.lk_va, in.lk_end, in.lk_taken,
+             in.lk_issue, in.lk_issue_lb, in.lk_ptr, lk_hit, in.read_valid, in.read_index,
+             in.dl_fail, lanes);
+  endfunction
+
   initial begin
     model = new();
     hf_tb_lbuf_pkg::clear();
@@ -179,6 +201,7 @@ module hf_tb_lbuf_mon
     lb_in in;
     lb_out o;
     in = sample();
+    if ($time >= trace_from && $time <= trace_to) trace(in);
     o = model.outputs(in);
     if (!in.rst_n) hf_tb_lbuf_pkg::clear();
     else begin
