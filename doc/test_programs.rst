@@ -267,7 +267,10 @@ eight micro-ops from the loop buffer per loop-buffer block (counters 18 and
 14), a capture before any loop-buffer block, no more discards (counter 17)
 than fences and context switches sent, no more ends by predictor flush
 (counter 26) than flushes, and counters 14, 16 and 18 at zero in a run with
-CTRL[0] clear.
+CTRL[0] clear. Because fetch goes on until the FTQ fills after the last
+commit, each counter is compared with the model's sums taken at the start and
+at the end of its own APB read. With ``+lb_trace=A:B`` the monitor prints the
+unit's inputs and the model's state in every cycle from A to B ns.
 
 The loop programs are written by ``dv/top/hf_tb_loops.sv`` in the
 ``+test=gen`` run. Each leaves its loop into 1 KiB of compressed addi, so
