@@ -253,10 +253,9 @@ loop-buffer programs below. The micro-op cache tests (``uc_*``,
 return-rate tests of build P are not run in E, because their programs are
 built around the sets and tags of the micro-op cache, the 64 KiB icache or
 the eight tagged tables. The ITTAGE monitor and checker and the micro-op
-cache power checker are left out of the E build, and so are the history
-checker, whose reference folds hold the history lengths and tag widths of P,
-and the read-during-write checker, whose bind of the micro-op cache names
-arrays that E does not elaborate.
+cache power checker are left out of the E build, and so is the
+read-during-write checker, whose bind of the micro-op cache names arrays that
+E does not elaborate.
 
 Every E run binds ``dv/top/hf_tb_lbuf_mon.sv`` to ``hf_lbuf``. It runs the
 loop-buffer reference model of ``dv/lbuf`` on the unit's own inputs in every
@@ -268,7 +267,10 @@ eight micro-ops from the loop buffer per loop-buffer block (counters 18 and
 14), a capture before any loop-buffer block, no more discards (counter 17)
 than fences and context switches sent, no more ends by predictor flush
 (counter 26) than flushes, and counters 14, 16 and 18 at zero in a run with
-CTRL[0] clear.
+CTRL[0] clear. Because fetch goes on until the FTQ fills after the last
+commit, each counter is compared with the model's sums taken at the start and
+at the end of its own APB read. With ``+lb_trace=A:B`` the monitor prints the
+unit's inputs and the model's state in every cycle from A to B ns.
 
 The loop programs are written by ``dv/top/hf_tb_loops.sv`` in the
 ``+test=gen`` run. Each leaves its loop into 1 KiB of compressed addi, so
@@ -337,8 +339,8 @@ block over the machine-mode runs (at most 1.2), the block rate of
 (at most two), and the redirect latencies of ``lat_ic_straddle`` (at most 8
 cycles) and ``lat_lb`` (at most 5).
 
-The first full run of ``make test-top-e``, on the design branches of build E
-merged with this testbench, passed 97 of its 111 tests. The other 14 are
+The last full run of ``make test-top-e``, on the design branches of build E
+merged with this testbench, passed 99 of its 111 tests. The other 12 are
 listed in ``TOP_E_XFAIL`` with their reasons. Its figures:
 
 ==========================================  ============  ========================
@@ -354,10 +356,12 @@ Redirect, icache hit (lat_ic_straddle)      at most 8     8 cycles
 Redirect, loop-buffer hit (lat_lb)          at most 5     5 cycles
 ==========================================  ============  ========================
 
-The two loop kernels below the target lose their loop-buffer blocks at the
-delivery stage (counter 24: 368 and 333 ends by mismatch), as ``lb_straddle``
-does once in every pass (308 in 300 passes), whose first three records end
-with the first half of a 32-bit addi.
+The testbench counts the records that hf_lbuf presents at IF2 and the
+delivery-stage failures that follow a record ending with the first half of a
+32-bit instruction. In ``kernel_lp_strscan`` 1,372 of the 1,376 failures
+follow such a record, and in ``lb_straddle``, whose first three records end
+that way, all 307. ``kernel_lp_matrix`` has one failure, and its supply ends
+368 times at an IF0 mismatch and 414 times at a redirect.
 
 Runtime
 -------

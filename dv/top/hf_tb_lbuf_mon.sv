@@ -1,7 +1,5 @@
 `include "hf_defs.vh"
 
-// loop buffer of build E against its reference model, at the ports of hf_lbuf inside the design
-
 package hf_tb_lbuf_pkg;
 
   int unsigned checks;
@@ -17,6 +15,13 @@ package hf_tb_lbuf_pkg;
   longint unsigned hits;
   longint unsigned issued_lb;
 
+  // records presented at IF2, those that end in the next window, and delivery-stage failures,
+  // also those whose last presented record ended in the next window
+  longint unsigned reads;
+  longint unsigned dangle_reads;
+  longint unsigned fails;
+  longint unsigned fails_after_dangle;
+
   localparam int Counters[6] = '{16, 17, 24, 25, 26, 27};
 
   function automatic void clear();
@@ -26,6 +31,10 @@ package hf_tb_lbuf_pkg;
     end
     hits = 0;
     issued_lb = 0;
+    reads = 0;
+    dangle_reads = 0;
+    fails = 0;
+    fails_after_dangle = 0;
   endfunction
 
 endpackage
@@ -83,6 +92,29 @@ module hf_tb_lbuf_mon
 
   lb_model model;
   int unsigned printed;
+  bit last_dangle;
+
+  // inputs and model state in every cycle between two times in ns (+lb_trace=A:B)
+  longint trace_from = -1;
+  longint trace_to = -1;
+  initial begin
+    string range;
+    if ($value$plusargs("lb_trace=%s", range)) void'($sscanf(range, "%d:%d", trace_from, trace_to));
+  end
+
+  function automatic void trace(lb_in in);
+    string lanes = "";
+    for (int l = 0; l < Lanes; l++)
+      if (in.lane_valid[l])
+        lanes = {lanes, $sformatf(" %0d:%h%s", uop_ptr(in.lane_uop[l]), uop_pc(in.lane_uop[l]),
+                                  in.lane_last[l] ? "L" : "")};
+    $display("LBTRACE %0t: state %s e %0d run %0d sp %0d/%0d | rd %0d all %0d keep %0d self %0d ptr %0d | flush %0d fence %0d inv %0d | lk %h e%0d t%0d issue %0d lb %0d ptr %0d hit %0d | read %0d/%0d | fail %0d | lanes%s",
+             $time, model.state.name(), model.e, model.running, model.supply_ptr_valid,
+             model.supply_ptr, in.rd_valid, in.rd_all, in.rd_keep, in.rd_flush_self, in.rd_ptr,
+             in.pred_flush, in.fence_hold, in.inv_all, in.lk_va, in.lk_end, in.lk_taken,
+             in.lk_issue, in.lk_issue_lb, in.lk_ptr, lk_hit, in.read_valid, in.read_index,
+             in.dl_fail, lanes);
+  endfunction
 
   initial begin
     model = new();
@@ -169,6 +201,7 @@ module hf_tb_lbuf_mon
     lb_in in;
     lb_out o;
     in = sample();
+    if ($time >= trace_from && $time <= trace_to) trace(in);
     o = model.outputs(in);
     if (!in.rst_n) hf_tb_lbuf_pkg::clear();
     else begin
@@ -187,6 +220,15 @@ module hf_tb_lbuf_mon
       hf_tb_lbuf_pkg::raised[27] += ev_end_discard === 1'b1;
       if (ev_capture === 1'b1 && $test$plusargs("lb_poll"))
         $display("EVENT [%0t] ev_capture, %0d raised", $time, hf_tb_lbuf_pkg::raised[16]);
+      if (cmp_ok === 1'b1) begin
+        hf_tb_lbuf_pkg::reads++;
+        hf_tb_lbuf_pkg::dangle_reads += cmp_dangle === 1'b1;
+        last_dangle = cmp_dangle === 1'b1;
+      end
+      if (dl_fail === 1'b1) begin
+        hf_tb_lbuf_pkg::fails++;
+        hf_tb_lbuf_pkg::fails_after_dangle += last_dangle;
+      end
       if (o.lk_hit) hf_tb_lbuf_pkg::hits++;
       if (in.lk_issue && in.lk_issue_lb) hf_tb_lbuf_pkg::issued_lb++;
     end

@@ -413,28 +413,27 @@ TOP_E_RTL := $(shell grep -v '^+' $(TOP_E_F) 2>/dev/null)
 
 # E has no ITTAGE and no micro-op cache arrays, so their monitors and checkers are left out. The
 # read-during-write checker goes too, because its bind of the micro-op cache names arrays that E
-# does not elaborate, and so does the history checker, whose reference folds hold the history
-# lengths and tag widths of P. The loop buffer brings its own checker and the reference model
-# that the top-level monitor runs.
+# does not elaborate. The loop buffer brings its own checker and the reference model that the
+# top-level monitor runs.
 TOP_E_PRED := $(filter-out dv/pred/hf_ittage_mon.sv,$(TOP_PRED))
 TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv dv/dec/hf_uc_power_checker.sv \
-	dv/ram/hf_ram_rdw_checker.sv dv/ghist/hf_ghist_checker.sv,$(TOP_CHECKERS)) \
+	dv/ram/hf_ram_rdw_checker.sv,$(TOP_CHECKERS)) \
 	dv/lbuf/hf_lbuf_checker.sv dv/lbuf/hf_lbuf_model.sv dv/top/hf_tb_lbuf_mon.sv
 TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 
 # known failures of build E, one reason each
 # asid_sv39_branchy bare_br_hash bare_br_sort bare_branchy_o1 fence_branchy ooo_branchy
-# pflush_restart_dispatch sv48_branchy: hf_lbuf and its model part after a block is fetched
-# again with the pointer of one a redirect dropped in decode, a case the model marks as its own
-# possible divergence (an extra or missing capture, or a lookup hit)
-# kernel_lp_matrix kernel_lp_strscan lb_straddle: loop-buffer blocks fail at the delivery stage
-# (counter 24) once per pass of a body whose records end with half of a 32-bit instruction, so the
-# share stays at 58%, 45% and 0.3% against 85% and 80%
-# lb_pflush pflush_branchy: STATUS[0] reads 0 right after a CMD[0] predictor flush request
-# rasovf_exact: a BTB lookup at 0x80001806 hits way 1 where the BTB model holds the entry in way 0
+# pflush_branchy pflush_restart_dispatch sv48_branchy: hf_lbuf and its model part after a block is
+# fetched again with the pointer of one a redirect dropped in decode, a case the model marks as
+# its own possible divergence (an extra or missing capture, or a lookup hit)
+# kernel_lp_strscan lb_straddle: the delivery stage fails a loop-buffer block after nearly every
+# read of a record that ends with the first half of a 32-bit instruction (1,372 of 1,376 and 307
+# of 307 failures), so the loop-buffer share is 45.1% and 0.3% against 85% and 80%
+# kernel_lp_matrix: loop-buffer share 58.1% against 85%; supply ends 368 times at an IF0 mismatch
+# and 414 times at a redirect, with one delivery-stage failure
 TOP_E_XFAIL ?= asid_sv39_branchy bare_br_hash bare_br_sort bare_branchy_o1 fence_branchy \
-	ooo_branchy pflush_restart_dispatch sv48_branchy kernel_lp_matrix kernel_lp_strscan lb_straddle \
-	lb_pflush pflush_branchy rasovf_exact
+	ooo_branchy pflush_branchy pflush_restart_dispatch sv48_branchy kernel_lp_strscan lb_straddle \
+	kernel_lp_matrix
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
