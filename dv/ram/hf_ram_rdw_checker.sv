@@ -137,6 +137,7 @@ bind hf_tage_sc hf_ram_rdw_checker #(
     })
 );
 
+`ifndef HF_BUILD_E
 // micro-op cache data ways, taken by IF2 in the cycle after their read while the
 // compare is valid, which a fill of the way and set being read clears
 bind hf_uopc_cache hf_ram_rdw_checker #(
@@ -181,6 +182,7 @@ bind hf_uopc_cache hf_ram_rdw_checker #(
     }),
     .used({6{cmp_valid}})
 );
+`endif
 
 // Icache tags are compared while a compare is valid, also after a reread that left
 // them idle. A data way counts only when it hit and was read in its half.

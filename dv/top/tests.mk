@@ -411,13 +411,12 @@ TOP_E_LOGS_DIR := $(TOP_E_BUILD)/logs
 TOP_E_GEN := $(TOP_E_BUILD)/gen
 TOP_E_RTL := $(shell grep -v '^+' $(TOP_E_F) 2>/dev/null)
 
-# E has no ITTAGE and no micro-op cache arrays, so their monitors and checkers are left out. The
-# read-during-write checker goes too, because its bind of the micro-op cache names arrays that E
-# does not elaborate. The loop buffer brings its own checker and the reference model that the
-# top-level monitor runs.
+# E has no ITTAGE, so its monitor and checker are left out. The read-during-write checker leaves
+# out its bind of the micro-op cache arrays in E, and the micro-op cache power checker holds for
+# loop-buffer blocks, which fetch issues as micro-op cache blocks. The loop buffer brings its own
+# checker and the reference model that the top-level monitor runs.
 TOP_E_PRED := $(filter-out dv/pred/hf_ittage_mon.sv,$(TOP_PRED))
-TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv dv/dec/hf_uc_power_checker.sv \
-	dv/ram/hf_ram_rdw_checker.sv,$(TOP_CHECKERS)) \
+TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv,$(TOP_CHECKERS)) \
 	dv/lbuf/hf_lbuf_checker.sv dv/lbuf/hf_lbuf_model.sv dv/top/hf_tb_lbuf_mon.sv
 TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 
