@@ -252,10 +252,12 @@ loop-buffer programs below. The micro-op cache tests (``uc_*``,
 ``lat_uc_*``), the way-prediction cost and stale-way tests and the decay and
 return-rate tests of build P are not run in E, because their programs are
 built around the sets and tags of the micro-op cache, the 64 KiB icache or
-the eight tagged tables. The ITTAGE monitor and checker and the micro-op
-cache power checker are left out of the E build, and so is the
-read-during-write checker, whose bind of the micro-op cache names arrays that
-E does not elaborate.
+the eight tagged tables. The ITTAGE monitor and checker are left out of the E build,
+and the read-during-write checker binds every array but those of the
+micro-op cache. The micro-op cache power checker is bound in E as in P: a
+loop-buffer block is issued as a micro-op cache block, so the checker
+requires the icache tag and data arrays, the ITLB lookup, predecode and the
+decoder input registers to stay idle for it.
 
 Every E run binds ``dv/top/hf_tb_lbuf_mon.sv`` to ``hf_lbuf``. It runs the
 loop-buffer reference model of ``dv/lbuf`` on the unit's own inputs in every
