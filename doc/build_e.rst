@@ -4,11 +4,11 @@ Build E
 Build E is the front end of the efficiency core: four-wide, with 16-byte
 fetch windows, a 32 KiB icache, four tagged tables, no ITTAGE and a 48
 micro-op loop buffer in place of the micro-op cache. It is built from the
-same RTL as build P. Its RTL, its file list and its tests are not written
-yet, except for the transaction-level predictor models, which run with E's
-sizes in ``make test-pred-models``. This document fixes the sizes, the index
-rules and the loop buffer, and was read by a reviewer with no part in it
-(design review cases T14 to T17, all applied below).
+same RTL as build P, from the file list ``rtl/hf_ifu_e.f``, and is tested
+by the unit targets ending in ``-e`` and by ``make test-top-e``. This
+document gives the sizes, the index rules and the loop buffer. Its first
+version was read by a reviewer with no part in it (design review cases T14
+to T17, all applied below).
 
 Build selection
 ---------------
@@ -21,7 +21,7 @@ history lengths and tag widths of both builds (``HF_TAGE_HIST_LIST``,
 ``HF_TAGE_TAG_LIST``), the CONFIG bit 24 and SIZES values and the loop
 buffer sizes (``HF_LB_*``). No unit exists in two copies. Units whose
 structure differs between the builds (no ITTAGE, loop buffer in place of the
-micro-op cache) will be selected by a generate block on a size macro, not by a
+micro-op cache) are selected by a generate block on a size macro, not by a
 second file.
 
 =======================  ==============================  ===================================

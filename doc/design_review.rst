@@ -1122,7 +1122,8 @@ Build E and its loop buffer
 
 The sizes of build E and the loop buffer (``doc/build_e.rst``) were read by a
 reviewer with no part in them before any RTL of E was written. Every fix
-below is in the document. No RTL of E exists yet.
+below is in the document, and the RTL of E follows it except T16, which
+waits for the registered fetch head.
 
 .. list-table::
    :header-rows: 1
@@ -1143,7 +1144,8 @@ below is in the document. No RTL of E exists yet.
      - The fetch-buffer entry of a loop-buffer block keeps its record
        index, and a block issued again reads that record without a lookup
        and without moving the index.
-     - Not built
+     - ``test-fetch-lb-e`` (a held block is not looked up again and reads
+       its record), ``make test-top-e``
    * - T15
      - The tagged-row, corrector-row and BTB-set rules were not given for
        E's 8-bit folds and 16-byte windows, so no model of E could be
@@ -1163,7 +1165,8 @@ below is in the document. No RTL of E exists yet.
      - The new SIZES register was not said to exist in build P.
      - low
      - SIZES exists in both builds, with its value for each.
-     - Not built
+     - ``test-ctl`` and ``test-ctl-e`` (SIZES in both builds), the SIZES
+       check of ``make test-top`` and ``make test-top-e``
    * - L1
      - A trigger with the tail of the captured body, arriving from an
        iteration fetched through the icache before the body was usable,
