@@ -85,7 +85,7 @@ module hf_lbuf_capture (
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
       wire [UOP_W-1:0] uop = lane_uop[UOP_W*gl+:UOP_W];
       wire [PTR_W-1:0] ptr = uop[`HF_UOP_FTQ_LSB+:PTR_W];
-      wire named_now = rd_valid && !younger(rd_ptr, ptr);
+      wire named_now = rd_valid && (rd_all || !younger(rd_ptr, ptr));
       wire same_block = ptr == lane_uop[`HF_UOP_FTQ_LSB+:PTR_W];
 
       assign unused_lane[gl] = uop[0];
@@ -296,6 +296,24 @@ module hf_lbuf_capture (
 
   wire named_trail = rd_valid && (rd_all || !younger(rd_ptr, trail_ptr_reg));
 
+  // A lane that a redirect names or that holds a fault abandons the capture after its own
+  // checks, so an overflow is kept only when no older lane of the cycle did so. This keeps
+  // the tail of a wrong-path group out of the overflow tail, which only reset clears.
+  reg [LANES-1:0] lane_stop;
+  reg [LANES-1:0] stop_below;
+
+  always @* begin : stops
+    integer k;
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_stop[k] = c_valid_reg[k] && (c_named_reg[k] || c_slot_reg[k][S_XCPT] ||
+          rd_valid && (rd_all || !younger(rd_ptr, c_ptr_reg[k])));
+    end
+    stop_below[0] = 1'b0;
+    for (k = 1; k < LANES; k = k + 1) begin
+      stop_below[k] = stop_below[k-1] || lane_stop[k-1];
+    end
+  end
+
   // a block named while any of its lanes was in D1 or C is no trigger
   wire trail_continues = trail_reg && c_valid_reg[0] && c_ptr_reg[0] == trail_ptr_reg;
   wire [1:0] block_named = {seg_named[1], seg_named[0] || (trail_continues && trail_named_reg)};
@@ -343,8 +361,12 @@ module hf_lbuf_capture (
     reg [POS_W:0] filled;
     reg [POS_W-1:0] count;
     reg complete_here;
+    reg [POS_W:0] spare;
+    reg [LANE_W-1:0] over_lane;
     reg unused_count;
     unused_count = 1'b0;
+    spare = {(POS_W + 1) {1'b0}};
+    over_lane = {LANE_W{1'b0}};
     state_next = state_reg;
     head_next = head_reg;
     tail_next = tail_reg;
@@ -391,9 +413,11 @@ module hf_lbuf_capture (
             state_next = EMPTY;
           end else if (rec_count_next == RECORDS[REC_W:0]) begin
             state_next = EMPTY;
-            ovf_valid_next = 1'b1;
-            ovf_tail_next = tail_next;
-            overflow_now = 1'b1;
+            if (!stop_below[seg_lo[s]]) begin
+              ovf_valid_next = 1'b1;
+              ovf_tail_next = tail_next;
+              overflow_now = 1'b1;
+            end
           end else begin
             open_next = 1'b1;
             open_ptr_next = seg_ptr;
@@ -407,16 +431,20 @@ module hf_lbuf_capture (
           end
         end
         filled = slot_count_next + {{(POS_W + 1 - LANE_CNT_W) {1'b0}}, seg_count[s]};
+        spare = UOPS[POS_W:0] - slot_count_next;
+        over_lane = seg_lo[s] + spare[LANE_W-1:0];
         if (state_next == CAPTURING) begin
           newest_next = seg_ptr;
           newest_from = s == 0 ? 3'b010 : 3'b100;
-          if (seg_fault[s] || seg_named[s]) begin
+          if (filled > UOPS[POS_W:0]) begin
             state_next = EMPTY;
-          end else if (filled > UOPS[POS_W:0]) begin
+            if (!stop_below[over_lane]) begin
+              ovf_valid_next = 1'b1;
+              ovf_tail_next = tail_next;
+              overflow_now = 1'b1;
+            end
+          end else if (seg_fault[s] || seg_named[s]) begin
             state_next = EMPTY;
-            ovf_valid_next = 1'b1;
-            ovf_tail_next = tail_next;
-            overflow_now = 1'b1;
           end else begin
             seg_append[s] = 1'b1;
             slot_count_next = filled;
@@ -483,6 +511,7 @@ module hf_lbuf_capture (
     if (state_next != CAPTURING) begin
       open_next = 1'b0;
     end
+    unused_count = unused_count ^ ^spare[POS_W:LANE_W];
   end
 
   always @(posedge clk) begin
