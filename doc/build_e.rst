@@ -486,6 +486,16 @@ completed in C whose completing block is not named in that cycle, also
 when a younger block of the same group then starts a capture that replaces
 it.
 
+The lanes in C are checked in program order. A lane that a redirect names,
+in D1 or in C, or that holds a fault micro-op abandons the capture after its
+own checks. An overflow is therefore kept as the overflow tail when it is
+found at such a lane or at an older one, and not when an older lane of the
+cycle has already abandoned the capture. The overflow is found at the first
+lane of a block that would be record 17, or at the lane that would be the
+49th micro-op. Because the overflow tail is cleared by reset only, this rule
+keeps the lanes of a wrong path behind a redirect from barring a loop that
+fits.
+
 The loop buffer is supplying, for the capture rules, while a loop-buffer
 block that is younger than the trigger may still read its record. A
 pointer register holds the FTQ pointer of the last block issued with
