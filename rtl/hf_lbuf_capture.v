@@ -85,7 +85,7 @@ module hf_lbuf_capture (
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
       wire [UOP_W-1:0] uop = lane_uop[UOP_W*gl+:UOP_W];
       wire [PTR_W-1:0] ptr = uop[`HF_UOP_FTQ_LSB+:PTR_W];
-      wire named_now = rd_valid && (rd_all || !younger(rd_ptr, ptr));
+      wire named_now = rd_valid && !younger(rd_ptr, ptr);
       wire same_block = ptr == lane_uop[`HF_UOP_FTQ_LSB+:PTR_W];
 
       assign unused_lane[gl] = uop[0];
