@@ -162,10 +162,11 @@ slowly without it.
 
 ## Measured results
 
-All figures except the clock are printed by `make test-top` in the last
-full run of `make lint test elab` on the landed design. The clock is measured by `make synth-hf_ifu`
-(`doc/synthesis.rst`). The branch kernels are `br_sort`, `br_interp` and
-`br_hash`; the loop kernels are `lp_checksum`, `lp_matrix` and `lp_strscan`.
+Build P: all figures except the clock are printed by `make test-top` in the
+last full run of `make lint test elab` on the landed design. The clock is
+measured by `make synth-hf_ifu` (`doc/synthesis.rst`). The branch kernels are
+`br_sort`, `br_interp` and `br_hash`; the loop kernels are `lp_checksum`,
+`lp_matrix` and `lp_strscan`.
 
 | Target | Required | Measured | |
 |---|---|---|---|
@@ -187,23 +188,27 @@ demand-miss stall cycles per 1,000 instructions on code larger than the
 icache with the L2 model at a long latency: 1,464 with prefetch off and 379
 with it on.
 
+Build E: the figures are printed by `make test-top-e`, except the predictor
+figure, which `make test-pred-gshare` prints from the transaction-level
+model of E's TAGE-SC-L (the RTL matches that model branch for branch in the
+E runs), and the clock. The redirect-latency targets are those of build P
+and are shown for comparison.
+
+| Target | Required | Measured | |
+|---|---|---|---|
+| Taken branches hitting the micro-BTB | 1 block per cycle | 1.000 (`rate_jchain8`) | met |
+| Taken branch known only to the main BTB | at most 2 bubbles | 2.00 (`rate_jchain128`) | met |
+| Redirect to first micro-op, icache hit | at most 8 cycles | 8 (`lat_ic_straddle`, `lat_ic_full`) | met |
+| Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 5, for redirects to the loop head (`lat_lb`) | met |
+| Micro-ops from the loop buffer on the loop kernels | at least 85% | LB_SHARE | LB_VERDICT |
+| Icache data-way reads per fetch block | at most 1.2 | 0.999 | met |
+| TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`) | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | E_CLOCK | E_CLOCK_VERDICT |
+
 ## Known issues
 
 Features not built:
 
-- Build E. Its sizes and index rules are designed and were read by a
-  reviewer (`doc/build_e.rst`, design review cases T14 to T17 and L1), the
-  predictor models run at E's sizes in `make test-pred-models`, and the
-  definitions select E's sizes under `HF_BUILD_E`. The loop buffer
-  `hf_lbuf` is built and passes `make test-lbuf` and `make test-lbuf-smoke`,
-  but it is not instantiated: `hf_uopc`, `hf_fetch`, `hf_uopc_deliver`,
-  `hf_ctl` and the predictors have no build-E form yet (Build E, section
-  Connection), so `hf_ifu` does not elaborate with `rtl/hf_ifu_e.f` and the
-  loop-buffer share of the loop kernels is not measured.
-- The IF0 lookup of `hf_lbuf` answers `lk_hit` in the cycle of its inputs,
-  a path from a unit input to a unit output that the timing budget does not
-  allow (-265.4 ps at WC, `make synth-hf_lbuf`), as the micro-op cache
-  lookup of P does. It needs the fetch head one cycle ahead of IF0.
 - No SymbiYosys proofs and no coverage measurement exist yet.
 - The fetch entry for IF0 is not taken from a register. A plan that reads
   the next FTQ entry a cycle ahead was read by a reviewer twice (design
