@@ -1180,6 +1180,49 @@ waits for the registered fetch head.
        own tail.
      - ``make test-lbuf-smoke`` (both cases), ``make test-lbuf`` (fresh)
 
+Loop-buffer overflow in an abandoning cycle
+-------------------------------------------
+
+The rule that keeps an overflow tail only when no older lane of the capture
+cycle abandons the capture (Build E, Cycle rules) was written after its RTL,
+when top-level runs showed wrong-path lanes behind a redirect setting the
+overflow tail. It was then read by a reviewer with no part in it, with the
+loop-buffer section and ``hf_lbuf_capture.v``. Neither fault below is fixed,
+and both cost loop-buffer supply only: no block is lost, duplicated or
+reordered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L2
+     - A backend redirect names the first wrong-path lane in the cycle that
+       lane overflows the body (the 49th micro-op or the 17th record). The
+       lane abandons the capture only after its own checks, so the overflow
+       tail is kept and a loop of 12 micro-ops with that tail is barred until
+       reset.
+     - medium
+     - Proposed, not built: a lane that the redirect drops abandons the
+       capture before its own checks; only a fault lane or a lane of a kept
+       block abandons after them.
+     - Not covered
+   * - L3
+     - The overflow tail is cleared by reset only, but an overflow often
+       lies on a path that never returns to the tail: a backend redirect that
+       arrives cycles after the overflowing lanes, or a loop whose tail is
+       appended not taken in its last iteration, after which the capture runs
+       on into the code after the loop.
+     - high
+     - Proposed, not built: a tail appended not taken abandons the capture
+       without an overflow, and the overflow tail is forgotten after a fixed
+       number of barred triggers, or held pending until its block commits.
+     - Not covered
+
 Micro-op cache restaging
 ------------------------
 

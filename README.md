@@ -315,6 +315,19 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   while a synthesis run shared it (69 processor-minutes, so about 35 minutes
   on two cores).
 
+Targets missed in build E (figures from `make test-top-e`,
+`make test-pred-gshare` and `make synth-e-hf_ifu`):
+
+- LB_ISSUE
+- The model of E's TAGE-SC-L mispredicts 73.7% as many conditional
+  branches as a gshare of E's predictor storage (2^14 counters for 60,352
+  bits) on the three branch kernels, against at most 60% (`br_sort` 17,278
+  against 22,832, `br_interp` 1,503 against 1,616, `br_hash` 5,691 against
+  8,750), with every branch known and trained at once. The same model of P
+  gives 68.0%. One attempt was made, the E sizes as specified; the reasons
+  given for P above apply.
+- E_CLOCK_ISSUE
+
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
 - `rate_ret` and `rate_ret_near`: above.
@@ -339,6 +352,16 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   pushed into, held in or drained from a table's write queue, and none of
   the three decays of `decay_rows` (`make build/top/logs/decay_rows.log`)
   hits any of them.
+
+Failing tests of build E, listed in `TOP_E_XFAIL` (dv/top/tests.mk) with
+their reasons:
+
+- `asid_sv39_branchy`: a block at 0x80000264, fetched through the icache
+  and not the loop buffer, reaches rename as an illegal instruction (op
+  254, cause 2), and the BTB monitor then stops the run. The cause is not
+  found. It is a wrong micro-op at rename, so build E cannot be released
+  with it.
+- E_XFAIL_SHARE
 
 Weaknesses:
 
@@ -529,3 +552,32 @@ Weaknesses:
   which `make test` does not run again. Row m29 is killed only by the decode
   latency that the redirect budget leaves (four cycles from predecode to
   rename), because the mutation delays micro-ops and changes nothing else.
+- Build E: the lookup outputs of `hf_fetch` for the loop buffer
+  (`uc_lk_issue`, `uc_lk_issue_lb`, `uc_lk_target`, `uc_lk_ptr`) are
+  combinational from the drop broadcast and from `uc_lk_hit`, as `uc_lk_va`
+  is in P; `make synth-e-hf_fetch` gives -1,019.4 ps at WC on 111 output
+  ports under the unit budget. `hf_fetch_issue` keeps its own copy of the
+  four fetch-buffer targets (192 flops) for that lookup.
+- Build E: an icache read enables a 256-bit half-line array for a 128-bit
+  window, and the 128-row arrays fill half of each 256-row macro.
+- Build E: `hf_lbuf_capture` does not treat a lane in D1 as named by a
+  redirect with `rd_all` whose pointer is older than `rd_ptr`, while the
+  build E description and the loop-buffer model do. No run has shown a
+  difference.
+- Build E: the overflow rule of a capture cycle in which a redirect or a
+  fault abandons the capture (Build E, Cycle rules) was written after its
+  RTL, and a reviewer then found two faults that are not fixed (design
+  review cases L2 and L3): the first wrong-path lane that a redirect names
+  can still set the overflow tail, and an overflow tail is kept until reset
+  even when the overflow lay on a path that never returns to the tail (a
+  late backend redirect, or a loop that exits during the capture). Either
+  bars a loop that fits from the loop buffer until reset. `make test-lbuf`
+  has no case for the rule; the top-level runs that found it
+  (`fence_branchy`, `pflush_restart_dispatch`) pass with it.
+- Build E: the loop-buffer redirect latency is measured only for redirects
+  to the loop head (`lat_lb`). `hf_ftq` has no unit test in E, and the FTQ
+  testbench runs in P only.
+- Build E: `make test-lbuf` stops each test after 300 s of wall-clock time
+  and counts it as failed with no verdict, so a mutation run could count a
+  wall-clock time-out as a kill; the loop-buffer rows name single tests
+  without that limit.
