@@ -839,9 +839,16 @@ delivery stage requires the line's skip flag to equal that expectation, and an
 icache block with the expectation is passed to predecode with ``fp_skip``,
 which starts the boundary chain at parcel 1. When the previous block went
 through the icache, predecode knows whether it holds a straddle. The delivery
-stage fails while predecode waits for a straddle, so the block goes through
-the icache and is stitched there. The record is cleared when a redirect
-discards the last block. The fetch buffer keeps the record and forms the
+stage fails while predecode waits for a straddle and the fetch output queue is
+empty, so the block goes through the icache and is stitched there. Blocks
+leave fetch in FTQ order and the stage holds the fetch head, so with the queue
+empty the held block is the one before the stage's block and needs its
+window. A straddle that predecode holds while a window is still queued
+belongs to an older block and is completed by that window. The stage then
+keeps its block and delivers it once predecode and the decoders have
+drained, which is the normal case of a loop body whose last block starts
+with the second half of a 32-bit instruction. The record is cleared when a
+redirect discards the last block. The fetch buffer keeps the record and forms the
 skip expectation of the next head block one cycle ahead, from the record and
 the head as they stand after the cycle, so ``uc_head_skip`` and ``fp_skip``
 leave a flop.

@@ -390,6 +390,11 @@ module hf_uopc (
   // delivery stage of micro-op cache blocks, behind every older block in the decoders
   wire [5:0] queue_count;
   wire decode_busy = outq_busy || pdec_busy || !ibuf_empty || |d1_valid_reg;
+
+  // A straddle held in predecode needs the stage's block only when no older window is
+  // left in the output queue. Blocks leave fetch in FTQ order and the stage holds the
+  // fetch head, so a window still queued is the one the held block waits for.
+  wire straddle_forbid = pdec_wait && !outq_busy;
   wire [UC_UOPS-1:0] uc_out_valid;
   wire [UC_UOPS*UOP_W-1:0] uc_out_uop;
   wire [CNT_W-1:0] uc_out_count;
@@ -421,7 +426,7 @@ module hf_uopc (
       .line_taken(cmp_taken),
       .line_target(cmp_target),
       .head_skip(uc_head_skip),
-      .head_forbid(pdec_wait),
+      .head_forbid(straddle_forbid),
       .ue_final(ue_final),
       .ue_end(ue_end),
       .ue_taken(ue_taken),

@@ -35,6 +35,9 @@ module tb_uopc_e;
   logic [PTR_W-1:0] rd_ptr = '0;
   logic uc_inv_all = 1'b0;
   logic pred_flush = 1'b0;
+  logic outq_busy = 1'b0;
+  logic pdec_busy = 1'b0;
+  logic pdec_wait = 1'b0;
 
   // fetch side of the loop buffer and the delivery stage
   logic [VA_W-1:0] uc_lk_va = '0;
@@ -119,9 +122,9 @@ module tb_uopc_e;
       .uc_take_ptr(uc_take_ptr),
       .uc_take_end(uc_take_end),
       .uc_head_skip(1'b0),
-      .outq_busy(1'b0),
-      .pdec_busy(1'b0),
-      .pdec_wait(1'b0),
+      .outq_busy(outq_busy),
+      .pdec_busy(pdec_busy),
+      .pdec_wait(pdec_wait),
       .uc_busy(uc_busy),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
@@ -363,6 +366,11 @@ module tb_uopc_e;
     end
   end
 
+  // the delivery stage must not fail for a straddle that a queued window completes
+  always @(posedge clk) begin
+    if (rst_n && uc_fail && outq_busy) fail_check("delivery stage failed with a window queued");
+  end
+
   int queue_peak = 0;
 
   always @(posedge clk) begin
@@ -512,6 +520,25 @@ module tb_uopc_e;
     #1;
   endtask
 
+  // Predecode holds a straddle while an older window waits in the output queue. The window
+  // reaches predecode after the given cycles. When it completes the straddle, predecode then
+  // drains; otherwise it holds the straddle of that window, which needs the stage's block.
+  task automatic straddle_ahead(input int cycles, input bit own_window);
+    outq_busy = 1'b1;
+    pdec_busy = 1'b1;
+    pdec_wait = 1'b1;
+    fork
+      begin
+        repeat (cycles) @(posedge clk);
+        #1 outq_busy = 1'b0;
+        if (!own_window) begin
+          pdec_busy = 1'b0;
+          pdec_wait = 1'b0;
+        end
+      end
+    join_none
+  endtask
+
   // a block dropped by a redirect of every block while the delivery stage holds it
   task automatic supply_dropped(input block_t b, input int record);
     logic [PTR_W-1:0] ptr;
@@ -653,6 +680,16 @@ module tb_uopc_e;
     for (int n = 0; n < 12; n++) supply(b, 0, 1, 7, 1, 48'h6000, 1);
     drain();
     ready_percent = 100;
+
+    // a straddle of older blocks in predecode, then one that needs the stage's block
+    straddle_ahead(12, 0);
+    supply(b, 0, 1, 7, 1, 48'h6000, 1);
+    straddle_ahead(12, 1);
+    supply(b, 0, 1, 7, 1, 48'h6000, 0);
+    pdec_busy = 1'b0;
+    pdec_wait = 1'b0;
+    supply(b, 0, 1, 7, 1, 48'h6000, 1);
+    drain();
 
     if (end_flush != 1) fail_check($sformatf("%0d ends of supply by flush, want 1", end_flush));
     if (end_redirect != 2) fail_check($sformatf("%0d ends of supply by redirect, want 2", end_redirect));
