@@ -350,6 +350,12 @@ when the body completes and after every end of supply.
   final, with the same checks. A block whose final end, direction or target
   differs from the record fails, goes through the icache as a failed
   micro-op cache block does, and ends supply.
+* The loop head that follows a pass fetched through the icache can reach
+  the delivery stage while predecode still waits for the window of the
+  pass's last block, which completes a 32-bit instruction of the block
+  before it. The head is held until predecode and the decoders have
+  drained, as described in the Fetch units document (section Straddles),
+  and fails only when the straddle needs its own window.
 * On delivery the record's first two control transfers are written into the
   block's FTQ entry, as predecode would.
 
