@@ -299,20 +299,24 @@ module hf_lbuf_capture (
   // A lane that a redirect names or that holds a fault abandons the capture after its own
   // checks, so an overflow is kept only when no older lane of the cycle did so. This keeps
   // the tail of a wrong-path group out of the overflow tail, which only reset clears.
-  reg [LANES-1:0] lane_stop;
-  reg [LANES-1:0] stop_below;
+  wire [LANES-1:0] lane_stop;
+  wire [LANES-1:0] stop_below;
+  genvar gk;
 
-  always @* begin : stops
-    integer k;
-    for (k = 0; k < LANES; k = k + 1) begin
-      lane_stop[k] = c_valid_reg[k] && (c_named_reg[k] || c_slot_reg[k][S_XCPT] ||
-          rd_valid && (rd_all || !younger(rd_ptr, c_ptr_reg[k])));
+  generate
+    for (gk = 0; gk < LANES; gk = gk + 1) begin : g_stop
+      assign lane_stop[gk] = c_valid_reg[gk] && (c_named_reg[gk] || c_slot_reg[gk][S_XCPT] ||
+          rd_valid && (rd_all || !younger(rd_ptr, c_ptr_reg[gk])));
+      if (gk == 0) begin : g_first
+        assign stop_below[gk] = 1'b0;
+      end else begin : g_later
+        assign stop_below[gk] = stop_below[gk-1] || lane_stop[gk-1];
+      end
     end
-    stop_below[0] = 1'b0;
-    for (k = 1; k < LANES; k = k + 1) begin
-      stop_below[k] = stop_below[k-1] || lane_stop[k-1];
-    end
-  end
+  endgenerate
+
+  // the youngest lane has no younger lane to stop
+  wire unused_last_stop = lane_stop[LANES-1];
 
   // a block named while any of its lanes was in D1 or C is no trigger
   wire trail_continues = trail_reg && c_valid_reg[0] && c_ptr_reg[0] == trail_ptr_reg;
