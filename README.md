@@ -200,7 +200,7 @@ and are shown for comparison.
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 (`rate_jchain128`) | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 (`lat_ic_straddle`, `lat_ic_full`) | met |
 | Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 5, for redirects to the loop head (`lat_lb`) | met |
-| Micro-ops from the loop buffer on the loop kernels | at least 85% | LB_SHARE | LB_VERDICT |
+| Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.5%, 58.1%, 65.9% | missed |
 | Icache data-way reads per fetch block | at most 1.2 | 0.999 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`) | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | E_CLOCK | E_CLOCK_VERDICT |
@@ -318,7 +318,15 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 Targets missed in build E (figures from `make test-top-e`,
 `make test-pred-gshare` and `make synth-e-hf_ifu`):
 
-- LB_ISSUE
+- The loop buffer supplies 58.1% of the micro-ops of `lp_matrix` and 65.9%
+  of `lp_strscan`, against at least 85% (`lp_checksum` 96.5%). Supply ends
+  at IF0 lookup misses and at redirects (368 and 580 ends by mismatch, 414
+  and 304 by redirect, with one and nine delivery-stage failures): the
+  inner loop of `lp_matrix` runs eight iterations and is captured again 80
+  times, and `lp_strscan` mispredicts its data-dependent branches. One
+  attempt was made, which removed the false delivery-stage failures behind a
+  straddle of an older block (`lp_strscan` 45.1% before, `lb_straddle` 0.3%
+  before and 98.6% after).
 - The model of E's TAGE-SC-L mispredicts 73.7% as many conditional
   branches as a gshare of E's predictor storage (2^14 counters for 60,352
   bits) on the three branch kernels, against at most 60% (`br_sort` 17,278
@@ -361,7 +369,7 @@ their reasons:
   254, cause 2), and the BTB monitor then stops the run. The cause is not
   found. It is a wrong micro-op at rename, so build E cannot be released
   with it.
-- E_XFAIL_SHARE
+- `kernel_lp_matrix` and `kernel_lp_strscan`: the loop-buffer share above.
 
 Weaknesses:
 
@@ -557,7 +565,11 @@ Weaknesses:
   combinational from the drop broadcast and from `uc_lk_hit`, as `uc_lk_va`
   is in P; `make synth-e-hf_fetch` gives -1,019.4 ps at WC on 111 output
   ports under the unit budget. `hf_fetch_issue` keeps its own copy of the
-  four fetch-buffer targets (192 flops) for that lookup.
+  four fetch-buffer targets (192 flops) for that lookup, and in both builds
+  a buffered block that the drop broadcast of the cycle drops is no longer
+  offered for issue, so the late broadcast now selects the source of the
+  IF0 lookup, against the rule of the timing budget that a late input only
+  clears valid bits.
 - Build E: an icache read enables a 256-bit half-line array for a 128-bit
   window, and the 128-row arrays fill half of each 256-row macro.
 - Build E: `hf_lbuf_capture` does not treat a lane in D1 as named by a
