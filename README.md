@@ -229,7 +229,7 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 - TAGE-SC-L mispredicts 70.8% as many conditional branches as the
   same-storage gshare on the three branch kernels, against at most 60%
   (`br_sort` 17,997 against 24,260, `br_interp` 1,061 against 1,558,
-  `br_hash` 5,692 against 9,113). Three attempts were made. Cutting blocks
+  `br_hash` 5,672 against 9,113). Three attempts were made. Cutting blocks
   after their second branch took the figure from 154.8% to 73.2%, and
   training the corrector from its recent row writes, as the tagged tables
   already were, took it to about 71%. A branch-by-branch analysis of the
@@ -570,6 +570,10 @@ Weaknesses:
   offered for issue, so the late broadcast now selects the source of the
   IF0 lookup, against the rule of the timing budget that a late input only
   clears valid bits.
+- Build E: the IF0 lookup of `hf_lbuf` answers `lk_hit` in the cycle of its
+  inputs, a path from a unit input to a unit output that the timing budget
+  does not allow (-265.4 ps at WC, `make synth-hf_lbuf`), as the micro-op
+  cache lookup of P does. It needs the fetch head one cycle ahead of IF0.
 - Build E: an icache read enables a 256-bit half-line array for a 128-bit
   window, and the 128-row arrays fill half of each 256-row macro.
 - Build E: `hf_lbuf_capture` does not treat a lane in D1 as named by a
