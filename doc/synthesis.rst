@@ -258,6 +258,50 @@ merge meet at WC. The largest units in cells are ``hf_tage`` (144,102),
 (54,436), ``hf_btb`` (52,078) and ``hf_ittage`` (49,178), summed over each
 unit's modules in ``synth_stat.txt``.
 
+Build E is synthesized with ``make synth-e-hf_ifu``, the same flow,
+constraints and clock on the file list ``rtl/hf_ifu_e.f``, with its reports
+under ``build/syn/reports/asap7/hf_ifu/e``. Its first attempt, on commit
+4d2acd5, stopped in Yosys because the 32 entries of the micro-op queue were
+inferred as one memory of 4,384 bits, above the flow's limit of 4,096
+(``SYNTH_MEMORY_MAX_BITS``). The entries are now one vector of flops, which
+applies to build P as well. The run on commit edc13f1 gives 731,702 cells
+and 62 macros, a worst setup slack of -2,406.4 ps at WC (26.3 million ps
+total) and -43.7 ps at BC (7,640.6 ps total), and hold met at both corners
+(+34.4 ps at WC, +2.9 ps at BC). The reset paths give -3,108.2 ps at WC and
+-771.8 ps at BC before their buffer tree. The worst path is the early
+redirect loop of run 6, from the early-redirect valid of
+``hf_uopc_deliver`` through the redirect merge, the FTQ and F2 back into the
+delivery stage, continued in E through the IF0 lookup of ``hf_fetch_issue``
+into the end-of-supply event registers of ``hf_lbuf``, which are counted
+inside ``u_uopc``. Units with failing endpoints, by worst slack at WC:
+
+==============================  ==========  ========  ==========  ========
+Unit                            WC (ps)     Failing   BC (ps)     Failing
+==============================  ==========  ========  ==========  ========
+``u_uopc``                      -2,406.4    2,181     -43.7       317
+``u_fetch/u_track/u_buffer``    -1,589.8    373       352.5       0
+``u_uopc/u_queue``              -1,366.3    4,422     465.3       0
+``u_fetch/u_issue``             -1,159.2    292       562.3       0
+``u_uopc/u_deliver``            -1,021.7    1,426     627.6       0
+``u_fetch/u_track/u_waypred``   -978.6      80        644.3       0
+``u_ftq/u_train``               -875.7      183       561.9       0
+``u_ftq/u_train/u_meta``        -872.7      16        533.0       0
+``u_ftq/u_train/u_pd``          -815.2      2         556.6       0
+``u_fetch/u_track``             -795.8      10        732.0       0
+``u_fetch/u_track/u_outq``      -785.5      3         736.7       0
+``u_fetch``                     -717.8      2         771.3       0
+``u_ftq``                       -602.7      3,713     469.2       0
+``u_ctl``                       -600.9      5         828.3       0
+``u_bpu/u_ras``                 -561.1      4,897     616.0       0
+``u_bpu/u_pred/u_tage``         -481.5      27,810    444.8       0
+``u_bpu/u_ubtb``                -402.2      5,766     1,062.3     0
+``u_bpu/u_ghist``               -311.2      379       592.0       0
+``u_bpu/u_pred/u_btb``          -305.4      720       504.8       0
+``u_bpu/u_pred``                -145.0      71        774.3       0
+``u_bpu/u_sweep``               -18.9       1         704.7       0
+(top level)                     -13.9       2         707.8       0
+==============================  ==========  ========  ==========  ========
+
 Run 5 is ``make synth-hf_ifu`` on commit b961101, which has the restaged
 TAGE, control unit, fetch pipeline, FTQ, prediction side and micro-op cache
 units but not the restaged decode side: 994,837 cells and 170 macros, worst

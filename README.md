@@ -203,7 +203,7 @@ and are shown for comparison.
 | Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.5%, 58.1%, 65.9% | missed |
 | Icache data-way reads per fetch block | at most 1.2 | 0.999 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`) | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | E_CLOCK | E_CLOCK_VERDICT |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,406.4 ps at WC and -43.7 ps at BC, hold met (`make synth-e-hf_ifu`, commit edc13f1) | missed |
 
 ## Known issues
 
@@ -334,7 +334,14 @@ Targets missed in build E (figures from `make test-top-e`,
   8,750), with every branch known and trained at once. The same model of P
   gives 68.0%. One attempt was made, the E sizes as specified; the reasons
   given for P above apply.
-- E_CLOCK_ISSUE
+- Build E misses the clock: `make synth-e-hf_ifu` (commit edc13f1) gives
+  731,702 cells, 62 macros, -2,406.4 ps at WC and -43.7 ps at BC, with hold
+  met, on the early-redirect loop of build P continued through the
+  loop-buffer lookup into its end-of-supply events. The failing units are
+  those of P, with the loop buffer counted in `hf_uopc` (-2,406.4 ps), and
+  are listed in `doc/synthesis.rst`. This is the first whole-design run of
+  E that finished; the timing work of P has not yet been applied to the
+  paths that E adds.
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
