@@ -341,29 +341,29 @@ block over the machine-mode runs (at most 1.2), the block rate of
 (at most two), and the redirect latencies of ``lat_ic_straddle`` (at most 8
 cycles) and ``lat_lb`` (at most 5).
 
-The last full run of ``make test-top-e``, on the design branches of build E
-merged with this testbench, passed 99 of its 111 tests. The other 12 are
-listed in ``TOP_E_XFAIL`` with their reasons. Its figures:
+The last full run of ``make test-top-e``, in ``.ci/run`` on the landed
+design, passed 108 of its 111 tests. The other three are listed in
+``TOP_E_XFAIL`` with their reasons. Its figures:
 
 ==========================================  ============  ========================
 Figure (test)                               Target        Measured
 ==========================================  ============  ========================
-Loop-buffer micro-ops (kernel_lp_checksum)  at least 85%  96.4%
+Loop-buffer micro-ops (kernel_lp_checksum)  at least 85%  96.5%
 Loop-buffer micro-ops (kernel_lp_matrix)    at least 85%  58.1%
-Loop-buffer micro-ops (kernel_lp_strscan)   at least 85%  45.1%
-Data-way reads per block (bare_*)           at most 1.2   0.999 over 21 programs
+Loop-buffer micro-ops (kernel_lp_strscan)   at least 85%  65.9%
+Data-way reads per block (bare_*)           at most 1.2   0.927 over 24 programs
 Micro-BTB taken branches (rate_jchain8)     1 per cycle   1.000 cycles per block
 Main-BTB-only branches (rate_jchain128)     at most 2     2.00 bubbles
 Redirect, icache hit (lat_ic_straddle)      at most 8     8 cycles
 Redirect, loop-buffer hit (lat_lb)          at most 5     5 cycles
 ==========================================  ============  ========================
 
-The testbench counts the records that hf_lbuf presents at IF2 and the
-delivery-stage failures that follow a record ending with the first half of a
-32-bit instruction. In ``kernel_lp_strscan`` 1,372 of the 1,376 failures
-follow such a record, and in ``lb_straddle``, whose first three records end
-that way, all 307. ``kernel_lp_matrix`` has one failure, and its supply ends
-368 times at an IF0 mismatch and 414 times at a redirect.
+The testbench counts the ends of supply by cause from counters 24 to 27. In
+``kernel_lp_matrix`` supply ends 368 times at a mismatch and 414 times at a
+redirect, with one delivery-stage failure, and in ``kernel_lp_strscan`` 580
+and 304 times, with nine. ``lb_straddle``, whose first three records end
+with the first half of a 32-bit instruction, takes 98.6% of its micro-ops
+from the loop buffer.
 
 Runtime
 -------

@@ -174,9 +174,9 @@ measured by `make synth-hf_ifu` (`doc/synthesis.rst`). The branch kernels are
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles, also at a 32-bit instruction in the last parcel of its window, after a stale way and with a full FTQ at the redirect (`lat_ic_full`) | met |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (`lat_uc_hit`, `lat_uc_straddle`, `lat_uc_cold_ubtb`) | met |
-| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 94.1%, 97.1%, 98.7% | met |
-| Icache data-way reads per fetch block | at most 1.2 | 0.075 | met |
-| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.8% | missed |
+| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 94.1%, 97.1%, 99.0% | met |
+| Icache data-way reads per fetch block | at most 1.2 | 0.074 | met |
+| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.4% | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,623.5 ps (run 6), -2,363.9 ps (run 5), -2,204.0 ps before the restaging (run 4); BC setup and hold at both corners met in run 6 | missed |
 
 `make test-top` also prints the array reads per block of every predictor
@@ -201,7 +201,7 @@ and are shown for comparison.
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 (`lat_ic_straddle`, `lat_ic_full`) | met |
 | Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 5, for redirects to the loop head (`lat_lb`) | met |
 | Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.5%, 58.1%, 65.9% | missed |
-| Icache data-way reads per fetch block | at most 1.2 | 0.999 | met |
+| Icache data-way reads per fetch block | at most 1.2 | 0.927 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`) | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,406.4 ps at WC and -43.7 ps at BC, hold met (`make synth-e-hf_ifu`, commit edc13f1) | missed |
 
@@ -226,10 +226,10 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   programs reads BTB bank 0, so the BTB write queue fills and drains only in
   cycles where a prediction read is held (214 and 256 such cycles in the
   rate window).
-- TAGE-SC-L mispredicts 70.8% as many conditional branches as the
+- TAGE-SC-L mispredicts 70.4% as many conditional branches as the
   same-storage gshare on the three branch kernels, against at most 60%
-  (`br_sort` 17,997 against 24,260, `br_interp` 1,061 against 1,558,
-  `br_hash` 5,672 against 9,113). Three attempts were made. Cutting blocks
+  (`br_sort` 17,868 against 24,260, `br_interp` 1,061 against 1,558,
+  `br_hash` 5,648 against 9,113). Three attempts were made. Cutting blocks
   after their second branch took the figure from 154.8% to 73.2%, and
   training the corrector from its recent row writes, as the tagged tables
   already were, took it to about 71%. A branch-by-branch analysis of the
