@@ -294,8 +294,11 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 | `hf_bpu` (own logic) | -12.9 | -1,280.4 (before the restaging) |
 | `hf_lbuf` (build E only) | not in run 6 | -265.4 |
 
-- `make test` on two cores still takes much longer than the ten-minute aim,
-  about 26 minutes by an estimate from processor seconds. The parts were
+- `make test` takes much longer than the ten-minute aim. The last
+  `.ci/run`, with the top-level suite of build E added, took 17 minutes on
+  the 8-core machine with nothing else running, and 122 processor-minutes,
+  so about an hour on two cores, inside the two-hour limit. The figures
+  below are from an earlier measurement of build P alone. The parts were
   measured one after another on the shared 8-core machine at a load of 6 to
   27, which inflates every figure: the 20 unit targets (each `make test-*`,
   two at a time) 1,111 s, `make -j2 TOP_JOBS=2 test-top` 670 s of runs after
@@ -311,9 +314,7 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   `--prof-cfuncs` and `perf`) is flat: the design takes 60 to 65% of the
   time (`hf_tage_bank` 12%, `hf_ftq` 6%, `hf_itlb` 4.5%, `hf_ghist` under
   1%), Verilator's assertion control 8.5% and the predictor monitors and
-  models about 10%. The last `.ci/run` took 12 minutes on the 8-core machine
-  while a synthesis run shared it (69 processor-minutes, so about 35 minutes
-  on two cores).
+  models about 10%.
 
 Targets missed in build E (figures from `make test-top-e`,
 `make test-pred-gshare` and `make synth-e-hf_ifu`):
