@@ -379,6 +379,9 @@ and ``hf_uopc_queue.v``). They were run with ``dv/mutants/run.sh --jobs 2
 ``tb_pdec`` build of ``test-dec``, three by the micro-op queue checker and m41
 by the micro-op stream, so they name ``test-dec-pdec``.
 
+The last ``.ci/run`` on the landed design ran every joined row: 30 were
+killed, m17 was counted equivalent by its proof file and m37 was waived.
+
 CI time
 ~~~~~~~
 
