@@ -62,6 +62,10 @@
     int unsigned frees;
     int unsigned confident;
 
+    // rule options for trace studies; the defaults are the specified loop predictor
+    int unsigned conf_max = 3; // confirmations of the trip count before the entry is used
+    bit never_used;            // entries are trained but never override
+
     function new();
       foreach (entries[i]) entries[i] = new();
       foreach (ckpt[i, k]) ckpt[i][k] = new();
@@ -98,7 +102,7 @@
         l.entry[k] = find(l.tag[k]);
         if (l.entry[k] < 0) continue;
         l.hit[k] = 1;
-        l.used[k] = entries[l.entry[k]].conf == 3 && entries[l.entry[k]].clean;
+        l.used[k] = entries[l.entry[k]].conf == conf_max && entries[l.entry[k]].clean && !never_used;
         l.taken[k] = entries[l.entry[k]].spec == entries[l.entry[k]].trip ?
             !entries[l.entry[k]].dir : entries[l.entry[k]].dir;
       end
@@ -138,8 +142,8 @@
             if (entry.iter >= LoopCountMax) free(e);
           end else begin
             if (entry.iter == entry.trip) begin
-              if (entry.conf < 3) entry.conf++;
-              if (entry.conf == 3) confident++;
+              if (entry.conf < conf_max) entry.conf++;
+              if (entry.conf == conf_max) confident++;
             end else begin
               entry.trip = entry.iter;
               entry.conf = 0;

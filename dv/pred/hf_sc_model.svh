@@ -3,6 +3,7 @@
 
   localparam int ScTables = 4;
   localparam int ScRows = 128;
+  localparam int ScRowsMax = 2 * ScRows;
   localparam int ScThetaInit = 32;
 
   typedef bit signed [5:0] sc_ctr_t;
@@ -13,6 +14,7 @@
     // counters read, by table, TAGE outcome and slot
     sc_ctr_t ctr[ScTables][2][Slots];
     int sum[Slots][2];
+    int bias[Slots][2];
     bit [Slots-1:0] flip[2];
     int unsigned theta;
     bit [127:0] meta;
@@ -25,13 +27,22 @@
   endclass
 
   class hf_sc_model;
-    sc_ctr_t ctr[ScTables][ScRows][2][Slots];
+    sc_ctr_t ctr[ScTables][ScRowsMax][2][Slots];
     hf_sc_row_write recent[ScTables][$];
     int unsigned theta;
     int tc;
     int unsigned row_writes;
     int unsigned theta_steps;
     hf_pred_build build;
+
+    // rule options for trace studies; the defaults are the specified corrector
+    int tage_bias[Slots][2]; // added to the sums, set by the caller before each prediction
+    int theta_init = ScThetaInit;
+    bit double_rows;         // 256 rows a table, the eighth row bit from b[14] and the fold's top bit
+    bit conf_in_bias;        // the bias table row also takes a weak-TAGE flag, set by the caller
+    bit tage_weak;
+    bit local_input;         // the last table takes a 12-bit history of the block's own branches
+    bit [11:0] local_hist[64];
 
     function new(hf_pred_build build = null);
       this.build = build != null ? build : hf_pred_build::native();
@@ -40,9 +51,11 @@
 
     function void reset();
       for (int j = 0; j < ScTables; j++)
-      for (int r = 0; r < ScRows; r++)
+      for (int r = 0; r < ScRowsMax; r++)
       for (int o = 0; o < 2; o++) for (int k = 0; k < Slots; k++) ctr[j][r][o][k] = '0;
-      theta = ScThetaInit;
+      theta = theta_init;
+      foreach (local_hist[i]) local_hist[i] = '0;
+      foreach (tage_bias[k, o]) tage_bias[k][o] = 0;
       tc = 0;
       foreach (recent[j]) recent[j].delete();
     endfunction
@@ -74,7 +87,7 @@
     static function int sum_of(hf_sc_read r, int k, int o);
       int total = 0;
       for (int j = 0; j < ScTables; j++) total += 2 * int'(r.ctr[j][o][k]) + 1;
-      return total;
+      return total + r.bias[k][o];
     endfunction
 
     static function int magnitude(int value);
@@ -85,8 +98,20 @@
       hf_sc_read r = new();
       r.pc = pc;
       r.theta = theta;
+      r.bias = tage_bias;
       for (int j = 0; j < ScTables; j++) begin
         r.rows[j] = row_of(pc, j, folds, build);
+        if (conf_in_bias && j == 0 && tage_weak) r.rows[j] ^= ScRows / 2;
+        if (double_rows) begin
+          bit [VaW-5:0] b = build.block(pc);
+          bit [TageRowW-1:0] fold = j > 0 ? folds[TageRowW*(j-1)+:TageRowW] : '0;
+          r.rows[j] += ScRows * (b[14] ^ fold[TageRowW-1]);
+        end
+        if (local_input && j == ScTables - 1) begin
+          bit [VaW-5:0] b = build.block(pc);
+          bit [11:0] h = local_hist[b[5:0]];
+          r.rows[j] = (b[6:0] ^ h[6:0] ^ {2'b0, h[11:7]}) & (ScRows - 1);
+        end
         for (int o = 0; o < 2; o++) for (int k = 0; k < Slots; k++) r.ctr[j][o][k] = ctr[j][r.rows[j]][o][k];
       end
       for (int o = 0; o < 2; o++) r.flip[o] = '0;
@@ -148,6 +173,12 @@
             end else tc--;
           end
         end
+      end
+
+      if (local_input) begin
+        bit [VaW-5:0] b = build.block(r.pc);
+        for (int k = 0; k < Slots; k++)
+        if (mask[k]) local_hist[b[5:0]] = {local_hist[b[5:0]][10:0], outcome[k]};
       end
 
       if (!write) return;

@@ -426,6 +426,17 @@ package hf_tlm_pkg;
     hf_pred_build build;
     int tables;
 
+    // rule options for trace studies; the defaults are the specified predictor, which the RTL
+    // and the bound monitors follow
+    int alloc_rule;       // 0 lowest free table, 1 second free table every other time, 2 two tables
+    bit alt_train;        // train the alternate too while the provider is new
+    bit use_alt_by_table; // one use-alt counter a provider table
+    bit path_in_index = 1;
+    int alloc_throttle;   // 1 no allocation above a weak provider, 2 half of those skipped
+    bit bim_shared;       // the slots of a bimodal row share one hysteresis bit
+    bit [3:0] use_alt_table[TageTables];
+    bit [15:0] alloc_lfsr;
+
     function new(hf_pred_build build = null);
       this.build = build != null ? build : hf_pred_build::native();
       if (!this.build.fits()) $fatal(1, "TAGE model of build %s in a smaller compile", this.build.name);
@@ -446,6 +457,8 @@ package hf_tlm_pkg;
       fail_count = 0;
       decay_low_next = 0;
       use_alt = 4'd8;
+      foreach (use_alt_table[i]) use_alt_table[i] = 4'd8;
+      alloc_lfsr = 16'hace1;
       foreach (recent[i]) recent[i].delete();
     endfunction
 
@@ -509,7 +522,7 @@ package hf_tlm_pkg;
       r.serial = serial++;
       r.bim_row = b[11:0];
       for (int i = 0; i < tables; i++) begin
-        r.rows[i] = row_of(pc, i, fold_idx, phist, build);
+        r.rows[i] = row_of(pc, i, fold_idx, path_in_index ? phist : '0, build);
         r.tags[i] = tag_of(pc, i, fold_tag1, fold_tag2, build);
         for (int k = 0; k < Slots; k++) begin
           r.rd_tag[i][k] = tag[i][r.rows[i]][k];
@@ -531,7 +544,8 @@ package hf_tlm_pkg;
         r.pred[k] = r.provider[k] >= 0 ? r.rd_ctr[r.provider[k]][k] >= 4 : r.rd_bim[k] >= 2;
         r.new_provider[k] = r.provider[k] >= 0 && r.rd_u[r.provider[k]][k] == 2'd0 &&
             (r.rd_ctr[r.provider[k]][k] == 3'd3 || r.rd_ctr[r.provider[k]][k] == 3'd4);
-        r.alt_used[k] = r.new_provider[k] && use_alt >= 4'd8;
+        r.alt_used[k] = r.new_provider[k] &&
+            (use_alt_by_table ? use_alt_table[r.provider[k]] : use_alt) >= 4'd8;
         r.taken[k] = r.alt_used[k] ? r.alt_pred[k] : r.pred[k];
         r.provided[k] = r.provider[k] >= 0;
       end
@@ -587,26 +601,61 @@ package hf_tlm_pkg;
         end else begin
           new_bim[k]  = step2(new_bim[k], taken);
           bim_written = 1;
+          if (bim_shared) for (int j = 0; j < Slots; j++) new_bim[j][0] = new_bim[k][0];
+        end
+
+        // alternate of a new provider
+        if (alt_train && r.new_provider[k]) begin
+          if (r.alternate[k] >= 0) begin
+            new_ctr[r.alternate[k]][k] = step_ctr(new_ctr[r.alternate[k]][k], taken);
+            row_written[r.alternate[k]] = 1;
+          end else begin
+            new_bim[k] = step2(new_bim[k], taken);
+            bim_written = 1;
+          end
         end
 
         // alternate choice for new providers
-        if (r.new_provider[k] && r.pred[k] != r.alt_pred[k])
+        if (r.new_provider[k] && r.pred[k] != r.alt_pred[k]) begin
+          if (use_alt_by_table) begin
+            bit [3:0] v = use_alt_table[p];
+            use_alt_table[p] = r.alt_pred[k] == taken ? (v == 4'd15 ? v : v + 1'b1) :
+                (v == 4'd0 ? v : v - 1'b1);
+          end else
           use_alt = r.alt_pred[k] == taken ? (use_alt == 4'd15 ? use_alt : use_alt + 1'b1) :
               (use_alt == 4'd0 ? use_alt : use_alt - 1'b1);
+        end
 
         // allocation when the TAGE direction was wrong
+        if (alloc_throttle != 0 && p >= 0 && (r.rd_ctr[p][k] == 3'd3 || r.rd_ctr[p][k] == 3'd4)) begin
+          alloc_lfsr = {alloc_lfsr[14:0], alloc_lfsr[15] ^ alloc_lfsr[13] ^ alloc_lfsr[12] ^ alloc_lfsr[10]};
+          if (alloc_throttle == 1 || alloc_lfsr[0]) continue;
+        end
         if (r.taken[k] != taken && p != tables - 1) begin
+          int second = -1;
           for (int i = p + 1; i < tables; i++) begin
             if (new_u[i][k] == 2'd0) begin
-              alloc_table = i;
-              break;
+              if (alloc_table < 0) alloc_table = i;
+              else if (second < 0) second = i;
             end
+          end
+          if (alloc_rule != 0) alloc_lfsr = {alloc_lfsr[14:0],
+                                             alloc_lfsr[15] ^ alloc_lfsr[13] ^ alloc_lfsr[12] ^ alloc_lfsr[10]};
+          if (alloc_rule == 1 && second >= 0 && alloc_lfsr[0]) begin
+            alloc_table = second;
+            second = -1;
           end
           if (alloc_table >= 0) begin
             new_tag[alloc_table][k] = r.tags[alloc_table];
             new_ctr[alloc_table][k] = taken ? 3'd4 : 3'd3;
             new_u[alloc_table][k] = 2'd0;
             row_written[alloc_table] = 1;
+            if (alloc_rule == 2 && second >= 0) begin
+              new_tag[second][k] = r.tags[second];
+              new_ctr[second][k] = taken ? 3'd4 : 3'd3;
+              new_u[second][k] = 2'd0;
+              row_written[second] = 1;
+            end
             if (fail_count > 0) fail_count--;
             allocations++;
           end else begin

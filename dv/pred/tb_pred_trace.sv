@@ -37,6 +37,13 @@ module tb_pred_trace;
   bit [31:0] gshare_history;
   int unsigned gshare_mispredicts;
 
+  // rule options of the study (plusargs), all off by default
+  int sc_tage_weight;
+  bit sc_weak_only;
+  bit loop_gate;
+  int loop_gate_count;
+  string options = "";
+
   function automatic bit [2:0] cfi_of(bit [31:0] insn);
     bit link_rd;
     bit link_rs1;
@@ -73,6 +80,13 @@ module tb_pred_trace;
     gshare_history = ((gshare_history << 1) | taken) & mask;
   endfunction
 
+  // the counter behind the TAGE direction of a slot, centred on zero (-7 to 7)
+  function automatic int tage_centred(hf_tage_read t, int k);
+    int source = t.alt_used[k] ? t.alternate[k] : t.provider[k];
+    if (source >= 0) return 2 * int'(t.rd_ctr[source][k]) - 7;
+    return 2 * (2 * int'(t.rd_bim[k]) - 3);
+  endfunction
+
   // Predict and train one block at once, with every branch of it known. The conditional
   // branches among its transfers are its history bits, in order.
   function automatic void close_block(bit taken_exit, int end_parcel);
@@ -98,13 +112,31 @@ module tb_pred_trace;
     end
     folds.compute(hist);
     t = tage.predict(a, folds.idx, folds.tag1, folds.tag2, folds.path);
+    for (int k = 0; k < Slots; k++) begin
+      int centred = tage_centred(t, k);
+      sc.tage_bias[k][0] = sc_tage_weight * centred;
+      sc.tage_bias[k][1] = sc_tage_weight * centred;
+    end
+    // one row per block, so the flag is that of the block's first conditional branch
+    sc.tage_weak = 0;
+    for (int k = Slots - 1; k >= 0; k--)
+    if (mask[k]) sc.tage_weak = tage_centred(t, k) > -5 && tage_centred(t, k) < 5;
     c = sc.predict(a, folds.idx[(ScTables-1)*TageRowW-1:0]);
     l = loop_pred.lookup(start, offsets);
     for (int k = 0; k < Slots; k++) begin
+      bit flip;
+      bit override;
       if (!mask[k]) continue;
-      tage_sc[k] = t.taken[k] ^ c.flip[t.taken[k]][k];
-      final_dir[k] = l.hit[k] && l.used[k] ? l.taken[k] : tage_sc[k];
-      if (l.hit[k] && l.used[k]) loop_used++;
+      flip = c.flip[t.taken[k]][k];
+      if (sc_weak_only && (tage_centred(t, k) == 7 || tage_centred(t, k) == -7)) flip = 0;
+      tage_sc[k] = t.taken[k] ^ flip;
+      override = l.hit[k] && l.used[k] && (!loop_gate || loop_gate_count >= 0);
+      if (loop_gate && l.hit[k] && l.used[k] && l.taken[k] != tage_sc[k]) begin
+        if (l.taken[k] == outcome[k]) loop_gate_count = loop_gate_count < 63 ? loop_gate_count + 1 : 63;
+        else loop_gate_count = loop_gate_count > -64 ? loop_gate_count - 1 : -64;
+      end
+      final_dir[k] = override ? l.taken[k] : tage_sc[k];
+      if (override) loop_used++;
       branches++;
       if (final_dir[k] != outcome[k]) begin
         mispredicts++;
@@ -196,6 +228,73 @@ module tb_pred_trace;
     if (open) close_block(0, LastParcel);
   endtask
 
+  task automatic read_options();
+    int value;
+    if ($value$plusargs("alloc_rule=%d", value)) begin
+      tage.alloc_rule = value;
+      options = {options, $sformatf(" alloc_rule=%0d", value)};
+    end
+    if ($value$plusargs("alloc_throttle=%d", value)) begin
+      tage.alloc_throttle = value;
+      options = {options, $sformatf(" alloc_throttle=%0d", value)};
+    end
+    if ($test$plusargs("alt_train")) begin
+      tage.alt_train = 1;
+      options = {options, " alt_train"};
+    end
+    if ($test$plusargs("use_alt_by_table")) begin
+      tage.use_alt_by_table = 1;
+      options = {options, " use_alt_by_table"};
+    end
+    if ($test$plusargs("no_path")) begin
+      tage.path_in_index = 0;
+      options = {options, " no_path"};
+    end
+    if ($value$plusargs("sc_tage_weight=%d", value)) begin
+      sc_tage_weight = value;
+      options = {options, $sformatf(" sc_tage_weight=%0d", value)};
+    end
+    if ($value$plusargs("sc_theta=%d", value)) begin
+      sc.theta_init = value;
+      sc.theta = value;
+      options = {options, $sformatf(" sc_theta=%0d", value)};
+    end
+    if ($test$plusargs("sc_conf_in_bias")) begin
+      sc.conf_in_bias = 1;
+      options = {options, " sc_conf_in_bias"};
+    end
+    if ($test$plusargs("bim_shared")) begin
+      tage.bim_shared = 1;
+      options = {options, " bim_shared"};
+    end
+    if ($test$plusargs("sc_double_rows")) begin
+      sc.double_rows = 1;
+      options = {options, " sc_double_rows"};
+    end
+    if ($test$plusargs("sc_local")) begin
+      sc.local_input = 1;
+      options = {options, " sc_local"};
+    end
+    if ($test$plusargs("sc_weak_only")) begin
+      sc_weak_only = 1;
+      options = {options, " sc_weak_only"};
+    end
+    if ($value$plusargs("loop_conf=%d", value)) begin
+      loop_pred.conf_max = value;
+      options = {options, $sformatf(" loop_conf=%0d", value)};
+    end
+    if ($test$plusargs("loop_off")) begin
+      loop_pred.never_used = 1;
+      options = {options, " loop_off"};
+    end
+    if ($test$plusargs("loop_gate")) begin
+      loop_gate = 1;
+      loop_gate_count = -1;
+      options = {options, " loop_gate"};
+    end
+    if (options != "") $display("TRACE options:%s", options);
+  endtask
+
   initial begin
     string path;
     string name;
@@ -221,6 +320,7 @@ module tb_pred_trace;
     tage = new(build);
     sc = new(build);
     loop_pred = new();
+    read_options();
     ptr = '0;
     gshare_bits = build.gshare_index_bits();
     gshare = new[1 << gshare_bits];

@@ -123,3 +123,34 @@ TESTS += test-btb-index
 test-btb-index: $(PRED_BUILD)/btb_index/Vtb_btb_index $(PRED_BUILD)/btb_index_e/Vtb_btb_index
 	$(PRED_BUILD)/btb_index/Vtb_btb_index $(PRED_RUN)
 	$(PRED_BUILD)/btb_index_e/Vtb_btb_index $(PRED_RUN)
+
+# direction-rule options of the model on the branch kernels in E, one row per option set; the
+# first row is the specified predictor, and every row is an option of the trace testbench
+PRED_RULES_E := specified \
+	alloc_random/+alloc_rule=1 alloc_two/+alloc_rule=2 alloc_throttle/+alloc_throttle=1 \
+	alloc_throttle_half/+alloc_throttle=2 alt_train/+alt_train use_alt_by_table/+use_alt_by_table \
+	no_path/+no_path bim_shared/+bim_shared loop_never/+loop_off loop_conf7/+loop_conf=7 \
+	loop_gate/+loop_gate sc_tage_weight1/+sc_tage_weight=1 sc_tage_weight2/+sc_tage_weight=2 \
+	sc_tage_weight4/+sc_tage_weight=4 sc_tage_weight8/+sc_tage_weight=8 sc_weak_only/+sc_weak_only \
+	sc_theta8/+sc_theta=8 sc_theta16/+sc_theta=16 sc_theta64/+sc_theta=64 \
+	sc_conf_in_bias/+sc_conf_in_bias sc_double_rows/+sc_double_rows sc_local/+sc_local \
+	two_weak/+alloc_rule=2,+sc_weak_only two_theta16/+alloc_rule=2,+sc_theta=16 \
+	two_weak_theta16/+alloc_rule=2,+sc_weak_only,+sc_theta=16 \
+	two_weak_theta16_gate/+alloc_rule=2,+sc_weak_only,+sc_theta=16,+loop_gate \
+	two_weak_theta16_local/+alloc_rule=2,+sc_weak_only,+sc_theta=16,+sc_local \
+	two_weak_theta16_double/+alloc_rule=2,+sc_weak_only,+sc_theta=16,+sc_double_rows
+
+.PHONY: pred-rules-e
+pred-rules-e: $(PRED_BUILD)/trace_e/Vtb_pred_trace $(PROGS_BRANCH:%=$(PROGS_OUT)/%.trace)
+	set -e; for row in $(PRED_RULES_E); do \
+		label=$${row%%/*}; args=$$(echo "$${row#$$label}" | sed 's#^/##; s#,# #g'); \
+		for p in $(PROGS_BRANCH); do \
+			$< +trace=$(PROGS_OUT)/$$p.trace +name=$$p $$args | grep '^RESULT' | sed "s#^#$$label #"; \
+		done; \
+	done > $(PRED_BUILD)/rules_e.log
+	awk '{ rows[$$1] += 0; if (!($$1 in order)) { order[$$1] = ++n; names[n] = $$1 } \
+		tage[$$1] += $$6; gsh[$$1] += $$7; runs[$$1]++; detail[$$1] = detail[$$1] sprintf(" %s %d/%d", $$3, $$6, $$7) } \
+		END { if (n == 0) { print "pred-rules-e: no result"; exit 1 } \
+		for (i = 1; i <= n; i++) { r = names[i]; if (runs[r] != $(words $(PROGS_BRANCH)) || gsh[r] == 0) { print "pred-rules-e: " r " not measured"; exit 1 } \
+		printf "  %-28s %6d / %6d = %5.1f%%%s\n", r, tage[r], gsh[r], 100 * tage[r] / gsh[r], detail[r] } }' \
+		$(PRED_BUILD)/rules_e.log
