@@ -228,6 +228,129 @@ is ``19 + 3 Wi`` bits and ``T1`` to ``T4`` start at bits 37, 80, 126 and 175
 in E. Bits 227 to 437 are zero in E. The slot fields, the bimodal fields,
 the corrector and loop fields and their positions are those of P.
 
+Direction rule options
+~~~~~~~~~~~~~~~~~~~~~~
+
+Both builds follow the TAGE, corrector and loop rules of the interface
+specification, and the bound monitors and the RTL use them with no option
+set. The trace testbench of the predictor models (``tb_pred_trace``) also
+takes plusargs that change one rule each, so that a rule can be measured on
+the branch kernels before the RTL is changed. ``make pred-rules-e`` runs
+every option set of ``PRED_RULES_E`` in E and prints the TAGE-SC-L
+mispredicts against the same-storage gshare of ``make test-pred-gshare``.
+The figures below were printed by ``make pred-rules-e``. None of the options
+exists in the RTL.
+
+=========================  ==================================================
+Plusarg                    Rule
+=========================  ==================================================
+``+alloc_rule=1``          Every other allocation, chosen by a 16-bit LFSR,
+                           takes the second-lowest candidate whose ``u`` is
+                           zero, when there is one
+``+alloc_rule=2``          The two lowest candidates whose ``u`` is zero are
+                           allocated
+``+alloc_throttle=1``      No allocation when the provider's ``ctr`` is 3 or 4
+``+alloc_throttle=2``      Half of those allocations are skipped (LFSR)
+``+alt_train``             A new provider's alternate (or the bimodal counter)
+                           also steps toward the outcome
+``+use_alt_by_table``      One ``use_alt`` counter for each provider table
+``+no_path``               The path history is left out of the row index
+``+bim_shared``            The two slots of a bimodal row share the low
+                           (hysteresis) bit, 4,096 bits less storage
+``+loop_off``              Loop entries are trained but never used
+``+loop_conf=7``           An entry is used after seven confirmations of its
+                           trip count instead of three
+``+loop_gate``             A 7-bit counter (-1 after reset), stepped toward the
+                           loop entry's success when a used entry and the
+                           TAGE-SC direction differ, must be 0 or more for the
+                           loop direction to be taken
+``+sc_tage_weight=W``      The sums include ``W`` times the counter behind the
+                           TAGE direction, centred on zero (``2 ctr - 7``, or
+                           twice ``2 c - 3`` for a bimodal counter ``c``)
+``+sc_weak_only``          No reversal of a direction whose tagged counter is
+                           0 or 7
+``+sc_theta=N``            ``theta`` starts at ``N`` instead of 32
+``+sc_conf_in_bias``       Bit 6 of the ``S0`` row is inverted when the counter
+                           behind the TAGE direction of the block's first
+                           branch is weak (``ctr`` 2 to 5, bimodal 1 or 2)
+``+sc_double_rows``        256 rows a corrector table, 6,144 bits more storage
+``+sc_local``              ``S3`` is indexed by a 12-bit history of the
+                           block's own branches (64 entries), 768 bits more
+                           storage
+=========================  ==================================================
+
+Storage added by an option stays below 65,536 bits, so the gshare keeps its
+2^14 counters. The gshare is the largest power of two that fits the storage,
+which favours options that add storage. The gshare mispredicts 22,832
+(``br_sort``), 1,616 (``br_interp``) and 8,750 (``br_hash``) times, 33,198
+in total.
+
+========================================================================  =============  =============  =============  ======  ======
+Options                                                                   ``br_sort``    ``br_interp``  ``br_hash``    Total   Ratio
+========================================================================  =============  =============  =============  ======  ======
+none (specified)                                                          17,278         1,503          5,691          24,472  73.7%
+``+alloc_rule=1``                                                         17,310         1,229          5,708          24,247  73.0%
+``+alloc_rule=2``                                                         17,225         1,240          5,697          24,162  72.8%
+``+alloc_throttle=1``                                                     17,361         1,495          5,785          24,641  74.2%
+``+alloc_throttle=2``                                                     17,345         1,478          5,763          24,586  74.1%
+``+alt_train``                                                            17,393         1,483          5,754          24,630  74.2%
+``+use_alt_by_table``                                                     17,313         1,524          5,682          24,519  73.9%
+``+no_path``                                                              17,416         1,239          5,943          24,598  74.1%
+``+bim_shared``                                                           17,267         1,497          5,730          24,494  73.8%
+``+loop_off``                                                             17,780         1,487          5,869          25,136  75.7%
+``+loop_conf=7``                                                          17,469         1,498          5,767          24,734  74.5%
+``+loop_gate``                                                            17,282         1,487          5,701          24,470  73.7%
+``+sc_tage_weight=1``                                                     17,283         1,501          5,715          24,499  73.8%
+``+sc_tage_weight=2``                                                     17,300         1,430          5,710          24,440  73.6%
+``+sc_tage_weight=4``                                                     17,266         1,460          5,698          24,424  73.6%
+``+sc_tage_weight=8``                                                     17,336         1,442          5,672          24,450  73.6%
+``+sc_weak_only``                                                         17,277         1,364          5,685          24,326  73.3%
+``+sc_theta=8``                                                           17,284         1,588          5,674          24,546  73.9%
+``+sc_theta=16``                                                          17,190         1,570          5,653          24,413  73.5%
+``+sc_theta=64``                                                          17,402         1,346          5,717          24,465  73.7%
+``+sc_conf_in_bias``                                                      17,335         1,460          5,688          24,483  73.7%
+``+sc_double_rows``                                                       17,240         1,507          5,713          24,460  73.7%
+``+sc_local``                                                             17,204         1,336          5,705          24,245  73.0%
+``+alloc_rule=2`` ``+sc_weak_only``                                       17,214         1,237          5,700          24,151  72.7%
+``+alloc_rule=2`` ``+sc_theta=16``                                        17,175         1,229          5,651          24,055  72.5%
+``+alloc_rule=2`` ``+sc_weak_only`` ``+sc_theta=16``                      17,164         1,228          5,656          24,048  72.4%
+``+alloc_rule=2`` ``+sc_weak_only`` ``+sc_theta=16`` ``+loop_gate``       17,167         1,211          5,657          24,035  72.4%
+``+alloc_rule=2`` ``+sc_weak_only`` ``+sc_theta=16`` ``+sc_local``        17,233         1,204          5,639          24,076  72.5%
+``+alloc_rule=2`` ``+sc_weak_only`` ``+sc_theta=16`` ``+sc_double_rows``  17,158         1,225          5,658          24,041  72.4%
+========================================================================  =============  =============  =============  ======  ======
+
+Every option alone lowers the ratio by less than one point. Three options
+together (two allocations, no reversal of a saturated direction and
+``theta`` starting at 16) give 24,048 mispredicts, 72.4%, and the loop gate
+takes 13 more off that. Most of the gain is on ``br_interp``, where the
+second allocation relieves the four small tables. The gain is 1.3 points and
+the target of at most 60% stays missed, so the rules below are not built.
+
+Rules of the three-option set
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The option set ``+alloc_rule=2 +sc_weak_only +sc_theta=16`` replaces three
+rules of the interface specification and leaves every other rule as it is.
+
+TAGE training step 3 becomes: when the TAGE direction was wrong and the
+provider is not the last table, the tables above the provider (all tables
+without a provider) are the candidates. The lowest candidate whose ``u`` is
+zero is allocated, and so is the next higher candidate whose ``u`` is zero
+when there is one. Each allocated entry takes its tag, ``ctr`` 4 for taken
+and 3 for not taken, and ``u`` 0. The allocation-failure counter steps down
+once, saturating at 0. Step 4 is unchanged and applies only when no
+candidate was allocated.
+
+The corrector reverses the TAGE direction ``o`` of slot ``k`` only when the
+SC direction differs from ``o``, ``|S(k, o)| >= theta`` and the tagged
+counter behind the TAGE direction is neither 0 nor 7. That counter is the
+alternate's for a new provider whose alternate was used and the provider's
+otherwise. A direction taken from the bimodal counter can always be
+reversed. Training of the corrector is unchanged and uses ``S`` and ``theta``
+as before.
+
+After reset and after a predictor flush ``theta`` is 16.
+
 Unit tests of E
 ~~~~~~~~~~~~~~~
 

@@ -333,8 +333,13 @@ Targets missed in build E (figures from `make test-top-e`,
   bits) on the three branch kernels, against at most 60% (`br_sort` 17,278
   against 22,832, `br_interp` 1,503 against 1,616, `br_hash` 5,691 against
   8,750), with every branch known and trained at once. The same model of P
-  gives 68.0%. One attempt was made, the E sizes as specified; the reasons
-  given for P above apply.
+  gives 68.0%. Two attempts were made. The first was the E sizes as
+  specified. The second measured 28 sets of rule options of the model
+  (`make pred-rules-e`, Build E, "Direction rule options"): no
+  option alone lowers the figure by a point, and the best set (two
+  allocations, no corrector reversal of a saturated counter, `theta`
+  starting at 16) gives 72.4%, mostly on `br_interp`. Those rules are
+  written down but not built, and the reasons given for P above apply.
 - Build E misses the clock: `make synth-e-hf_ifu` (commit edc13f1) gives
   731,702 cells, 62 macros, -2,406.4 ps at WC and -43.7 ps at BC, with hold
   met, on the early-redirect loop of build P continued through the
