@@ -324,32 +324,7 @@ together (two allocations, no reversal of a saturated direction and
 ``theta`` starting at 16) give 24,048 mispredicts, 72.4%, and the loop gate
 takes 13 more off that. Most of the gain is on ``br_interp``, where the
 second allocation relieves the four small tables. The gain is 1.3 points and
-the target of at most 60% stays missed, so the rules below are not built.
-
-Rules of the three-option set
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The option set ``+alloc_rule=2 +sc_weak_only +sc_theta=16`` replaces three
-rules of the interface specification and leaves every other rule as it is.
-
-TAGE training step 3 becomes: when the TAGE direction was wrong and the
-provider is not the last table, the tables above the provider (all tables
-without a provider) are the candidates. The lowest candidate whose ``u`` is
-zero is allocated, and so is the next higher candidate whose ``u`` is zero
-when there is one. Each allocated entry takes its tag, ``ctr`` 4 for taken
-and 3 for not taken, and ``u`` 0. The allocation-failure counter steps down
-once, saturating at 0. Step 4 is unchanged and applies only when no
-candidate was allocated.
-
-The corrector reverses the TAGE direction ``o`` of slot ``k`` only when the
-SC direction differs from ``o``, ``|S(k, o)| >= theta`` and the tagged
-counter behind the TAGE direction is neither 0 nor 7. That counter is the
-alternate's for a new provider whose alternate was used and the provider's
-otherwise. A direction taken from the bimodal counter can always be
-reversed. Training of the corrector is unchanged and uses ``S`` and ``theta``
-as before.
-
-After reset and after a predictor flush ``theta`` is 16.
+the target of at most 60% stays missed, so none of the options is built.
 
 Unit tests of E
 ~~~~~~~~~~~~~~~

@@ -338,8 +338,8 @@ Targets missed in build E (figures from `make test-top-e`,
   (`make pred-rules-e`, Build E, "Direction rule options"): no
   option alone lowers the figure by a point, and the best set (two
   allocations, no corrector reversal of a saturated counter, `theta`
-  starting at 16) gives 72.4%, mostly on `br_interp`. Those rules are
-  written down but not built, and the reasons given for P above apply.
+  starting at 16) gives 72.4%, mostly on `br_interp`. The options exist
+  only in the model, and the reasons given for P above apply.
 - Build E misses the clock: `make synth-e-hf_ifu` (commit edc13f1) gives
   731,702 cells, 62 macros, -2,406.4 ps at WC and -43.7 ps at BC, with hold
   met, on the early-redirect loop of build P continued through the
