@@ -224,6 +224,22 @@ addi with ``tval_next`` set. The block holding that addi can never come
 from the micro-op cache, because a block with a fault micro-op is not
 filled; the blocks before it do.
 
+Address-space switches
+----------------------
+
+``asid_sv39_branchy`` (both builds) and ``lb_asid_sv39`` (build E) start at
+ASID 5 and step the ASID four times. The walker maps the program window of
+ASID 5 + n (n from 0 to 4) into a physical region of its own, with the
+scrambled page numbers of ASID 5 raised by n x 0x80_0000, and the memory
+model returns zeros for every burst into a region other than that of the
+current ASID. A block fetched through a translation of an earlier ASID
+therefore reaches rename as an illegal instruction. Both tests require a
+refill in the region of the last ASID (cover point
+``refill_in_last_space``), which holds only when the walker and the memory
+model agree on that region. ``asid_sv39_branchy`` also requires a switch
+with a walk in flight and a walk after every switch before the next
+delivery.
+
 Self-modifying code
 -------------------
 

@@ -44,6 +44,7 @@ module hf_tb_axi_l2 (
   int current_space = 0;
   bit poison_other_spaces = 0;
   int poisoned_bursts;
+  int current_space_bursts;
 
   // burst table, one entry per id
   bit burst_poisoned[IDS];
@@ -157,6 +158,7 @@ module hf_tb_axi_l2 (
         burst_poisoned[s_axi_arid] = poison_other_spaces && space_of(s_axi_araddr) >= 0 &&
             space_of(s_axi_araddr) != current_space;
         if (burst_poisoned[s_axi_arid]) poisoned_bursts++;
+        if (poison_other_spaces && space_of(s_axi_araddr) == current_space) current_space_bursts++;
         bursts_accepted++;
       end
       s_axi_arready <= $urandom_range(99) < arready_pct;

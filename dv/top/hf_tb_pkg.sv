@@ -65,9 +65,11 @@ package hf_tb_pkg;
     return SCRAMBLE_PPN_2M | (32'(permute12(index)) << SUPER_PAGE_BITS);
   endfunction
 
-  // address spaces after a switch map the window to further 4 KiB regions, one per ASID step
-  localparam int SPACES = 3;
-  localparam logic [31:0] SPACE_STRIDE = 32'h0100_0000;
+  // address spaces after a switch map the window to further 4 KiB regions, one per ASID step.
+  // The asid and ctx tests step from ASID 5 four times, so five spaces keep every step in a space
+  // of its own; the stride keeps the last one below SCRAMBLE_PPN_2M.
+  localparam int SPACES = 5;
+  localparam logic [31:0] SPACE_STRIDE = 32'h0080_0000;
 
   // physical pages that stand in for other pages, and stores to apply to the memory model
   logic [31:0] alias_page[logic [31:0]];
@@ -80,6 +82,14 @@ package hf_tb_pkg;
 
   // walker remaps requested by the backend: {vpn, vpn whose leaf it takes}
   logic [71:0] remap_queue[$];
+
+  // space of an ASID, for the walker and the memory model alike: ASID 5 + n maps the window into
+  // space n, an ASID outside the spaces into space 0
+  function automatic int space_of_asid(input logic [15:0] asid);
+    int space;
+    space = int'(asid) - 5;
+    return space > 0 && space < SPACES ? space : 0;
+  endfunction
 
   // address space of a scrambled physical page, or -1
   function automatic int space_of(input logic [43:0] pa);

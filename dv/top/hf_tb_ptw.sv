@@ -186,8 +186,8 @@ module hf_tb_ptw (
         entry = lookup(slot_vpn[tag]);
         if (spaces && entry.level == LEVEL_4K && space_of({entry.ppn, 12'h0}) == 0) begin
           int space;
-          space = int'(slot_satp[tag][59:44]) - 5;
-          if (space > 0 && space < SPACES) entry.ppn = entry.ppn + 32'(space) * SPACE_STRIDE;
+          space = space_of_asid(slot_satp[tag][59:44]);
+          entry.ppn = entry.ppn + 32'(space) * SPACE_STRIDE;
         end
         if (slot_satp[tag] != satp) stale_answers++;
         s_ptw_rsp_valid <= 1'b1;

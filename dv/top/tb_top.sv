@@ -196,11 +196,12 @@ module tb_top;
   assign priv = bif.priv;
 
   // the memory model reads other address spaces than the current one as zero
-  always @(bif.satp) u_l2.current_space = int'(bif.satp[59:44]) - 5;
+  always @(bif.satp) u_l2.current_space = hf_tb_pkg::space_of_asid(bif.satp[59:44]);
 
   // walks and delivered micro-ops after each address-space switch; a new ASID has no ITLB entry,
   // so fetch under it must walk before it delivers anything
   int unsigned walks_at_switch;
+  int unsigned bursts_at_switch;
   longint unsigned uops_at_switch;
   longint unsigned uops_seen;
   int switches_seen;
@@ -218,6 +219,7 @@ module tb_top;
                u_ptw.walks_accepted - walks_at_switch);
     switches_seen++;
     walks_at_switch = u_ptw.walks_accepted;
+    bursts_at_switch = u_l2.current_space_bursts;
     uops_at_switch = uops_seen;
   end
 
@@ -1576,6 +1578,9 @@ module tb_top;
         port_error($sformatf("%0d address-space switches were followed by delivery without a walk",
                              switches_without_walk), 1);
     end
+    // a refill under the last ASID shows that the walker and the memory model agree on its space
+    if (u_l2.poison_other_spaces)
+      cover_point("refill_in_last_space", u_l2.current_space_bursts - bursts_at_switch, 1);
     if (test_name == "straddle_loop" && be.done && !be.failed) check_straddle_branch();
     if (test_name == "ctx") begin
       $display("NOTE %s %0d context switches", run_name, be.ctx_switches);

@@ -421,12 +421,10 @@ TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv,$(TOP_CHECKERS)) \
 TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 
 # known failures of build E, one reason each
-# asid_sv39_branchy: a block at 0x80000264 fetched through the icache, not the loop buffer, reaches
-# rename as an illegal instruction (op 254, cause 2), and the BTB monitor then stops the run
 # kernel_lp_matrix kernel_lp_strscan: loop-buffer share 58.1% and 65.9% against 85%; supply ends
 # at IF0 lookup misses and redirects (368 and 580 ends by mismatch, 414 and 304 by redirect), with
 # one and nine delivery-stage failures
-TOP_E_XFAIL ?= asid_sv39_branchy kernel_lp_matrix kernel_lp_strscan
+TOP_E_XFAIL ?= kernel_lp_matrix kernel_lp_strscan
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 

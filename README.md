@@ -372,11 +372,6 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 Failing tests of build E, listed in `TOP_E_XFAIL` (dv/top/tests.mk) with
 their reasons:
 
-- `asid_sv39_branchy`: a block at 0x80000264, fetched through the icache
-  and not the loop buffer, reaches rename as an illegal instruction (op
-  254, cause 2), and the BTB monitor then stops the run. The cause is not
-  found. It is a wrong micro-op at rename, so build E cannot be released
-  with it.
 - `kernel_lp_matrix` and `kernel_lp_strscan`: the loop-buffer share above.
 
 Weaknesses:
