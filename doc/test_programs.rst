@@ -232,9 +232,9 @@ ASID 5 and step the ASID four times. The walker maps the program window of
 ASID 5 + n (n from 0 to 4) into a physical region of its own, with the
 scrambled page numbers of ASID 5 raised by n x 0x80_0000, and the memory
 model returns zeros for every burst into a region other than that of the
-current ASID. A block fetched through a translation of an earlier ASID
-therefore reaches rename as an illegal instruction. Both tests require a
-refill in the region of the last ASID (cover point
+current ASID. A refill through a translation of an earlier ASID therefore
+returns zeros, which reach rename as illegal instructions. Both tests
+require a refill in the region of the last ASID (cover point
 ``refill_in_last_space``), which holds only when the walker and the memory
 model agree on that region. ``asid_sv39_branchy`` also requires a switch
 with a walk in flight and a walk after every switch before the next
