@@ -358,8 +358,12 @@ block over the machine-mode runs (at most 1.2), the block rate of
 cycles) and ``lat_lb`` (at most 5).
 
 The last full run of ``make test-top-e``, in ``.ci/run`` on the landed
-design, passed 108 of its 111 tests. The other three are listed in
-``TOP_E_XFAIL`` with their reasons. Its figures:
+design, passed 108 of its 111 tests. Two of the other three,
+``kernel_lp_matrix`` and ``kernel_lp_strscan``, are listed in
+``TOP_E_XFAIL`` with their reasons. The third, ``asid_sv39_branchy``, failed
+because the walker and the memory model disagreed on the region of ASIDs 8
+and 9 (Address-space switches, above), and passes since that was corrected.
+The figures of that run:
 
 ==========================================  ============  ========================
 Figure (test)                               Target        Measured
