@@ -145,6 +145,7 @@ module hf_ghist (
 
   wire rec_from_ckpt = rec_src == `HF_GHIST_REC_CKPT;
   wire rec_from_commit = rec_src == `HF_GHIST_REC_COMMIT;
+  wire rec_from_clear = !rec_from_ckpt && !rec_from_commit;
   wire rec_read_ckpt = rec_valid && rec_from_ckpt;
 
   // The block of a restore cycle issues from the restored folds. An override
@@ -218,8 +219,9 @@ module hf_ghist (
   reg sel_pathbit_reg;
   reg [1:0] sel_bits_reg;
 
-  wire next_rec_done = rec_from_commit && cm_valid;
-  wire [1:0] next_cnt = rec_valid ? (next_rec_done ? 2'd0 : bit_count(
+  // a clear shifts nothing in, whatever its count, so both copies stay empty and aligned
+  wire next_rec_none = (rec_from_commit && cm_valid) || rec_from_clear;
+  wire [1:0] next_cnt = rec_valid ? (next_rec_none ? 2'd0 : bit_count(
       rec_cnt
   )) : ovr_fire ? bit_count(
       ovr_cnt
@@ -241,7 +243,7 @@ module hf_ghist (
       sel_keep_reg <= {COPIES{!rec_valid && !ovr_fire}};
       sel_one_reg <= {TABLES{next_cnt == 2'd1}};
       sel_two_reg <= {TABLES{next_cnt == 2'd2}};
-      sel_taken_reg <= rec_valid ? rec_taken && !next_rec_done : ovr_fire ? ovr_taken :
+      sel_taken_reg <= rec_valid ? rec_taken && !next_rec_none : ovr_fire ? ovr_taken :
           spec_take && spec_taken;
     end
   end
@@ -439,9 +441,9 @@ module hf_ghist (
     if (rec_valid) begin
       rec_ckpt_reg <= rec_from_ckpt;
       rec_commit_reg <= rec_from_commit;
-      rec_clear_reg <= !rec_from_ckpt && !rec_from_commit;
+      rec_clear_reg <= rec_from_clear;
       rec_cm_reg <= cm_valid;
-      rec_cnt_reg <= rec_cnt;
+      rec_cnt_reg <= rec_from_clear ? 2'd0 : rec_cnt;
       rec_bits_reg <= rec_bits;
     end
     cm_evict_reg <= cm_evict;

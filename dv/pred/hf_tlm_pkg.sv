@@ -352,7 +352,9 @@ package hf_tlm_pkg;
             commit.clear();
           end
         endcase
-        restored.shift(rec_cnt, rec_bits, rec_taken, rec_pathbit);
+        // a restart names no block, so its bit fields are ignored
+        if (rec_src != `HF_GHIST_REC_CLEAR)
+          restored.shift(rec_cnt, rec_bits, rec_taken, rec_pathbit);
         spec = restored;
       end else begin
         if (ovr_valid) begin

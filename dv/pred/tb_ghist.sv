@@ -220,6 +220,8 @@ package tb_ghist_pkg;
             $fatal(1, "ghist testbench names no live block");
           if (cycle - live[act.rec_block].spec_cycle < 4)
             $fatal(1, "ghist testbench names a block too young");
+          if (!act.rec_keep && (act.rec_h.cnt != 0 || act.rec_h.taken))
+            $fatal(1, "ghist testbench shifts bits of a discarded block");
           rec_ptr = live[act.rec_block].ptr;
           next_ptr = act.rec_keep ? ptr_inc(rec_ptr) : rec_ptr;
           live[act.rec_block].final_h = act.rec_h;
@@ -428,6 +430,9 @@ package tb_ghist_pkg;
             end
           end
         endcase
+        // A discarded block has no corrected bits. A restart keeps its random bits, which
+        // the unit must ignore.
+        if (act.rec_src != `HF_GHIST_REC_CLEAR && !act.rec_keep) act.rec_h.set(0, 2'b00);
         return act;
       end
       if (can_override() && $urandom_range(99) < knobs.ovr_pct) begin
@@ -628,6 +633,52 @@ module tb_ghist;
     finish_test("flush_restart", errors_before, checks_before);
   endtask
 
+  // Bits on a restart are ignored. Otherwise they reach the speculative copy alone, and a flush
+  // followed by a restore of the flushed block mixes the two copies' heads.
+  task automatic test_restart_bits();
+    int errors_before = env.errors, checks_before = env.checks;
+    ghist_action act;
+    env.reset();
+    for (int n = 0; n < 6; n++) env.spec_block(2, n[1:0], 1, n[0]);
+    env.idle(4);
+    act = new();
+    act.rec = 1;
+    act.rec_src = `HF_GHIST_REC_CLEAR;
+    act.rec_h.set(2, 2'b11, 1, 1);
+    env.tick(act);
+    env.idle(3);
+    for (int n = 0; n < 8; n++) env.spec_block(n[0] ? 2'd2 : 2'd1, n[1:0] ^ 2'b01, n[1], n[0]);
+    env.idle(4);
+    for (int n = 0; n < 3; n++) begin
+      act = new();
+      act.cm = 1;
+      env.tick(act);
+    end
+
+    // flush of the oldest block, then a restore of its checkpoint
+    act = new();
+    act.rec = 1;
+    act.rec_src = `HF_GHIST_REC_COMMIT;
+    act.rec_block = 0;
+    act.rec_keep = 1;
+    act.rec_h.set(2, 2'b10, 0, 0);
+    env.tick(act);
+    env.idle(3);
+    for (int n = 0; n < 3; n++) env.spec_block(2, 2'b11, 1, n[0]);
+    env.idle(4);
+    act = new();
+    act.rec = 1;
+    act.rec_src = `HF_GHIST_REC_CKPT;
+    act.rec_block = 0;
+    act.rec_keep = 1;
+    act.rec_h.set(1, 2'b01, 1, 1);
+    env.tick(act);
+    env.idle(3);
+    for (int n = 0; n < 4; n++) env.spec_block(2, n[1:0], 0, 0);
+    env.idle(2);
+    finish_test("restart_bits", errors_before, checks_before);
+  endtask
+
   // the override cycle shows the checkpoint of the F2 block with its final bits
   task automatic test_override();
     int errors_before = env.errors, checks_before = env.checks;
@@ -704,6 +755,7 @@ module tb_ghist;
     if (!$value$plusargs("only=%s", only)) only = "";
     if (only == "" || only == "older_after_younger") test_older_after_younger();
     if (only == "" || only == "flush_restart") test_flush();
+    if (only == "" || only == "restart_bits") test_restart_bits();
     if (only == "" || only == "override") test_override();
     if (only == "" || only == "long_history") test_long_history();
     if (only == "" || only == "random_a") test_random("random_a", seed * 11 + 1, 20000, 0);
