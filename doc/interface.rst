@@ -751,13 +751,20 @@ predicted. A mispredict or replay of block ``B`` restores the history before
 prediction with parcels before the named instruction as not taken, followed
 by the named instruction's direction if it is a conditional branch, keeping
 the last two. A flush restores the committed history (the bits of every
-committed block) and shifts in the same corrected bits of ``B``. A restart
-clears both copies.
+committed block) and shifts in the same corrected bits of ``B``. A replay or
+flush that names the first instruction of ``B`` discards ``B``, whose
+corrected bits are then empty, so nothing is shifted in. A restart clears both
+copies and shifts in nothing. ``hf_ghist`` receives a restart as a clear
+(``rec_src`` 2) and ignores ``rec_cnt``, ``rec_bits``, ``rec_taken`` and
+``rec_pathbit`` with it.
 
 The committed bits of a block always equal the bits of its last speculative
-prediction or repair, because both come from its FTQ entry. When a flush and
-the commit of the flushed block arrive in one cycle, the flush restores the
-committed history as it stood before that commit.
+prediction or repair, because both come from its FTQ entry. Every bit of the
+speculative history is thus a bit of a committed block or of a block still in
+the FTQ, and a restore from a checkpoint or from the commit copy gives folds
+equal to the folds of the restored history. When a flush and the commit of
+the flushed block arrive in one cycle, the flush restores the committed
+history as it stood before that commit.
 
 TAGE
 ~~~~
