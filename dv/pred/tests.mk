@@ -16,10 +16,10 @@ $(PRED_BUILD)/tage/Vtb_tage: dv/pred/tb_tage.sv dv/pred/hf_tage_mon.sv $(PRED_DE
 	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) --top-module tb_tage --Mdir $(@D) -o Vtb_tage \
 		$(PRED_PKG) dv/pred/hf_tage_mon.sv dv/pred/tb_tage.sv rtl/hf_tage.v
 
-$(PRED_BUILD)/ghist/Vtb_ghist: dv/pred/tb_ghist.sv $(PRED_DEPS)
+$(PRED_BUILD)/ghist/Vtb_ghist: dv/pred/tb_ghist.sv dv/ghist/hf_ghist_checker.sv $(PRED_DEPS)
 	mkdir -p $(PRED_BUILD)
 	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) --top-module tb_ghist --Mdir $(@D) -o Vtb_ghist \
-		$(PRED_PKG) dv/pred/tb_ghist.sv rtl/hf_ghist.v
+		$(PRED_PKG) dv/ghist/hf_ghist_checker.sv dv/pred/tb_ghist.sv rtl/hf_ghist.v
 
 $(PRED_BUILD)/ftq/Vtb_ftq: dv/pred/tb_ftq.sv $(PRED_DEPS)
 	mkdir -p $(PRED_BUILD)
@@ -44,10 +44,10 @@ test-ghist: $(PRED_BUILD)/ghist/Vtb_ghist
 	set -e; for seed in $(GHIST_SEEDS); do $< +seed=$$seed $(PRED_RUN); done
 
 # hf_ghist with E's 256-bit buffer, four tables and 8-bit index folds
-$(PRED_BUILD)/ghist_e/Vtb_ghist: dv/pred/tb_ghist.sv $(PRED_DEPS)
+$(PRED_BUILD)/ghist_e/Vtb_ghist: dv/pred/tb_ghist.sv dv/ghist/hf_ghist_checker.sv $(PRED_DEPS)
 	mkdir -p $(PRED_BUILD)
 	$(VERILATOR) $(UNIT_VFLAGS) $(PRED_VFLAGS) +define+HF_BUILD_E --top-module tb_ghist --Mdir $(@D) \
-		-o Vtb_ghist $(PRED_PKG) dv/pred/tb_ghist.sv rtl/hf_ghist.v
+		-o Vtb_ghist $(PRED_PKG) dv/ghist/hf_ghist_checker.sv dv/pred/tb_ghist.sv rtl/hf_ghist.v
 
 .PHONY: test-ghist-e
 TESTS += test-ghist-e
