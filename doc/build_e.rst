@@ -353,8 +353,9 @@ Target                   Unit and checks
                          16 bytes, 48-bit overflow, returns, training
 =======================  =====================================================
 
-The transaction-level testbenches ``test-tage``, ``test-ghist`` and
-``test-ftq`` run in P only, and ``hf_ftq`` has no unit test in E.
+The transaction-level testbenches also run in E as ``test-tage-e`` and
+``test-ghist-e``. ``test-ftq`` runs in P only, and ``hf_ftq`` has no unit
+test in E.
 
 Loop buffer
 -----------

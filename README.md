@@ -547,11 +547,6 @@ Weaknesses:
 - `ret_way` (design review case T28) passes with the change it covers. Its
   run on the design without that change was not completed, so it has not
   been shown to fail there.
-- `test-ghist` passes on its fixed seeds (1 and 2), but seeds 4, 6, 8, 9 and
-  10 of the same testbench fail, on the starting commit as well: after a
-  flush of the oldest block and a later checkpoint restore of the same block,
-  the fold of the shortest tables differs from the model in one evicted bit.
-  Whether the history unit or the model is wrong has not been found.
 - `lat_ic_full` meets 8 cycles with retirement held until delivery stops.
   When the oldest block cannot commit after the redirect either (design
   review case PT2), the second block after the redirect waits for an entry
