@@ -145,6 +145,10 @@ module hf_bpu (
   wire be_take;
   wire er_take;
   wire ovr_win;
+  wire rd_base_valid;
+  wire rd_base_all;
+  wire rd_base_keep;
+  wire [`HF_FTQ_PTR_W-1:0] rd_base_ptr;
   wire be_mispred;
   wire be_flush;
   wire be_restart;
@@ -250,6 +254,10 @@ module hf_bpu (
       .rd_hbits(rd_hbits),
       .rd_mispred(rd_mispred),
       .rd_exit_next(rd_exit_next),
+      .rd_base_valid(rd_base_valid),
+      .rd_base_all(rd_base_all),
+      .rd_base_keep(rd_base_keep),
+      .rd_base_ptr(rd_base_ptr),
       .drop_valid(drop_valid),
       .drop_all(drop_all),
       .drop_keep(drop_keep),
@@ -424,6 +432,12 @@ module hf_bpu (
       .rd_all(rd_all),
       .rd_keep(rd_keep),
       .rd_ptr(rd_ptr),
+      .rd_early(er_take),
+      .rd_early_ptr(lk_ptr),
+      .rd_base_valid(rd_base_valid),
+      .rd_base_all(rd_base_all),
+      .rd_base_keep(rd_base_keep),
+      .rd_base_ptr(rd_base_ptr),
       .fold_idx(fold_idx),
       .fold_tag1(fold_tag1),
       .fold_tag2(fold_tag2),

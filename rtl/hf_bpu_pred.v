@@ -13,6 +13,12 @@ module hf_bpu_pred (
     input wire rd_all,
     input wire rd_keep,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire rd_early,
+    input wire [`HF_FTQ_PTR_W-1:0] rd_early_ptr,
+    input wire rd_base_valid,
+    input wire rd_base_all,
+    input wire rd_base_keep,
+    input wire [`HF_FTQ_PTR_W-1:0] rd_base_ptr,
     input wire [`HF_TAGE_TABLES*`HF_TAGE_ROW_W-1:0] fold_idx,
     input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag1,
     input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] fold_tag2,
@@ -161,7 +167,14 @@ module hf_bpu_pred (
   wire s2_hit = s2_rec_reg[R_HIT];
   wire s2_itt = ITT_ON && !s2_bad && !(s2_hit && !s2_rec_reg[R_HAS_IND]);
   wire [OFF_W-1:0] s2_start = s2_pc[1+:OFF_W];
-  wire s2_live = s2_valid_reg && !discarded(s2_ptr);
+
+  // The F2 block is tested against the early redirect and against the rest of the
+  // broadcast apart, and the early redirect's take selects last, because it waits for
+  // the FTQ read and f2_valid drives the FTQ write and the delivery stage.
+  wire s2_drop_early = younger(s2_ptr, rd_early_ptr);
+  wire s2_drop_base = rd_base_valid && (rd_base_all || younger(s2_ptr, rd_base_ptr) ||
+      (s2_ptr == rd_base_ptr && !rd_base_keep));
+  wire s2_live = s2_valid_reg && !(rd_early ? s2_drop_early : s2_drop_base);
 
   // table responses
   wire btb_hit;

@@ -74,6 +74,10 @@ module hf_bpu_redirect (
     output wire [1:0] rd_hbits,
     output wire rd_mispred,
     output wire rd_exit_next,
+    output wire rd_base_valid,
+    output wire rd_base_all,
+    output wire rd_base_keep,
+    output wire [`HF_FTQ_PTR_W-1:0] rd_base_ptr,
     output wire drop_valid,
     output wire drop_all,
     output wire drop_keep,
@@ -291,24 +295,31 @@ module hf_bpu_redirect (
   assign cm_hold_valid = be_take && be_keep;
   assign cm_hold_ptr = be_ptr;
 
-  // predictor-side broadcast: the registered backend redirect, else predecode, else F2
-  assign rd_valid = be_valid_reg || er_take || ovr_win;
-  assign rd_all = be_valid_reg && be_all_reg;
-  assign rd_keep = be_valid_reg ? be_keep_reg : 1'b1;
+  // Predictor-side broadcast: the registered backend redirect, else predecode, else F2.
+  // An early redirect is never taken beside a registered one, so the broadcast is formed
+  // without it and er_take, which waits for the FTQ read, selects last.
+  assign rd_base_valid = be_valid_reg || (rst_n && ovr_pending);
+  assign rd_base_all = be_valid_reg && be_all_reg;
+  assign rd_base_keep = be_valid_reg ? be_keep_reg : 1'b1;
+  assign rd_base_ptr = be_valid_reg ? be_ptr_reg : ovr_ptr;
+
+  assign rd_valid = er_take || rd_base_valid;
+  assign rd_all = !er_take && rd_base_all;
+  assign rd_keep = er_take || rd_base_keep;
   assign rd_flush_self = be_valid_reg;
-  assign rd_ptr = be_valid_reg ? be_ptr_reg : er_take ? er_cur_ptr : ovr_ptr;
-  assign rd_end = be_valid_reg ? be_end_reg : er_take ? er_cur_end : ovr_end;
-  assign rd_taken = be_valid_reg ? be_taken_reg : er_take ? er_cur_taken : ovr_taken;
-  assign rd_target = be_valid_reg ? be_target_reg : er_take ? er_cur_target : ovr_target;
-  assign rd_cfi = be_valid_reg ? be_cfi_reg : er_take ? er_cfi_out : ovr_cfi;
-  assign rd_hcnt = be_valid_reg ? be_hcnt_reg : er_take ? er_hcnt : ovr_hcnt;
-  assign rd_hbits = be_valid_reg ? be_hbits_reg : er_take ? er_hbits : ovr_hbits;
+  assign rd_ptr = er_take ? er_cur_ptr : rd_base_ptr;
+  assign rd_end = er_take ? er_cur_end : be_valid_reg ? be_end_reg : ovr_end;
+  assign rd_taken = er_take ? er_cur_taken : be_valid_reg ? be_taken_reg : ovr_taken;
+  assign rd_target = er_take ? er_cur_target : be_valid_reg ? be_target_reg : ovr_target;
+  assign rd_cfi = er_take ? er_cfi_out : be_valid_reg ? be_cfi_reg : ovr_cfi;
+  assign rd_hcnt = er_take ? er_hcnt : be_valid_reg ? be_hcnt_reg : ovr_hcnt;
+  assign rd_hbits = er_take ? er_hbits : be_valid_reg ? be_hbits_reg : ovr_hbits;
   assign rd_mispred = be_valid_reg && be_mispred_reg;
   assign rd_exit_next = be_valid_reg && be_exit_next_reg;
 
   // Fetch, predecode, decode and the queue hold nothing older than a block the backend
   // names, so they drop everything on the port valid alone.
-  assign drop_valid = be_take || er_take || ovr_win;
+  assign drop_valid = be_take || er_take || (rst_n && ovr_pending && !be_valid_reg);
   assign drop_all = be_take;
   assign drop_keep = !be_take;
   assign drop_self = be_take;

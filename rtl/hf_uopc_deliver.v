@@ -313,7 +313,8 @@ module hf_uopc_deliver (
   wire [PTR_W-1:0] next_ptr = ptr_next(ptr_reg);
   wire [PTR_W-1:0] take_next_ptr = ptr_next(take_ptr);
   wire f2_here = f2_valid && f2_ptr == ptr_reg;
-  wire f2_next_here = f2_valid && f2_ptr == next_ptr;
+  wire f2_next_match = f2_ptr == next_ptr;
+  wire f2_next_here = f2_valid && f2_next_match;
   wire f2_take_here = f2_valid && f2_ptr == take_ptr;
   wire f2_take_next = f2_valid && f2_ptr == take_next_ptr;
   wire f2_exit = f2_taken && f2_end == 0;
@@ -358,15 +359,19 @@ module hf_uopc_deliver (
   // its first half waits for that block's final prediction. That prediction is taken
   // from F2 in the cycle F2 writes it, which is the delivery cycle of a redirect target
   // at a straddle, so this path from the F2 inputs to the queue write is kept.
-  wire next_known = f2_next_here || next_valid_reg;
+
+  // The checks are formed once with the F2 prediction and once with the registered one,
+  // and f2_valid, which follows this cycle's redirect, picks between them at the outputs.
   wire next_exit = f2_next_here ? f2_exit : next_exit_reg;
-  wire [VA_W-1:0] next_target = f2_next_here ? f2_target : next_target_reg;
   wire straddle_kept = dangle_reg && final_end == LAST;
   wire straddle_direct = straddle_cfi_reg == `HF_CFI_BR || straddle_cfi_reg == `HF_CFI_JAL ||
       straddle_cfi_reg == `HF_CFI_CALL;
-  wire straddle_wrong = straddle_kept && (next_exit ? straddle_cfi_reg == `HF_CFI_NONE ||
-      (straddle_direct && straddle_target_reg != next_target) :
-      straddle_cfi_reg == `HF_CFI_JAL || straddle_cfi_reg == `HF_CFI_CALL);
+  wire straddle_jump = straddle_cfi_reg == `HF_CFI_JAL || straddle_cfi_reg == `HF_CFI_CALL;
+  wire straddle_wrong_f2 = straddle_kept && (f2_exit ? straddle_cfi_reg == `HF_CFI_NONE ||
+      (straddle_direct && straddle_target_reg != f2_target) : straddle_jump);
+  wire straddle_wrong_held = straddle_kept && (next_exit_reg ?
+      straddle_cfi_reg == `HF_CFI_NONE ||
+      (straddle_direct && straddle_target_reg != next_target_reg) : straddle_jump);
   wire straddle_taken = straddle_kept && next_exit;
 
   // a not-taken block cut short must end where an instruction of the line ends
@@ -475,21 +480,30 @@ module hf_uopc_deliver (
   reg room_reg;
   wire skip_expected = head_skip_reg || (last_straddle_reg && last_straddle_ptr_reg == ptr_reg);
   wire straddle_ok = !forbid_reg && skip_reg == skip_expected;
-  wire checks_ok = !record_wrong && (jump_cut ? jump_known && straddle_ok :
-      covered && !bogus && !jump_before && !target_wrong && straddle_ok && !straddle_wrong &&
-      !cut_inside);
+  wire checks_common = !record_wrong && (jump_cut ? jump_known && straddle_ok :
+      covered && !bogus && !jump_before && !target_wrong && straddle_ok && !cut_inside);
+  wire checks_ok_f2 = checks_common && (jump_cut || !straddle_wrong_f2);
+  wire checks_ok_held = checks_common && (jump_cut || !straddle_wrong_held);
 
   // A redirect that keeps this block does not hold it. Only an override can name it
   // and keep it, and its end, direction and target are those F2 wrote the cycle before.
   wire stage_dropped = dropped(ptr_reg);
   wire quiet = !stage_dropped && !fence_hold;
-  wire ready = valid_reg && final_known && (!straddle_kept || next_known);
-  wire decided = ready && quiet;
-  wire write_ready = ready && checks_ok && !decode_busy_reg && room_reg;
+  wire ready_f2 = valid_reg && final_known;
+  wire ready_held = ready_f2 && (!straddle_kept || next_valid_reg);
+  wire write_ready_f2 = ready_f2 && checks_ok_f2 && !decode_busy_reg && room_reg;
+  wire write_ready_held = ready_held && checks_ok_held && !decode_busy_reg && room_reg;
+  wire fail_f2 = ready_f2 && quiet && !checks_ok_f2;
+  wire fail_held = ready_held && quiet && !checks_ok_held;
+
+  // f2_next_here, with f2_valid last
+  wire write_ready_match = f2_next_match ? write_ready_f2 : write_ready_held;
+  wire fail_match = f2_next_match ? fail_f2 : fail_held;
+  wire write_ready = f2_valid ? write_ready_match : write_ready_held;
 
   assign busy = valid_reg;
   assign pop = write_ready && quiet;
-  assign fail = decided && !checks_ok;
+  assign fail = f2_valid ? fail_match : fail_held;
   assign dangle = straddle_kept;
 
   // While the stage holds a block, fetch passes no older block to the decoders, so they
