@@ -1227,6 +1227,75 @@ The same run on the changed RTL was stopped unfinished after an hour of
 synthesis on the shared machine, so there is no after figure for
 ``hf_bpu``, ``u_ras`` or ``u_f0``.
 
+Early-redirect loop
+-------------------
+
+The worst path of build E (commit edc13f1) leaves the early-redirect
+register of ``hf_uopc_deliver`` and reads the FTQ's final bit at the named
+pointer (``lk_final``), which decides ``er_take`` in ``hf_bpu_redirect``.
+``er_take`` then selected the broadcast pointer, the F2 stage of
+``hf_bpu_pred`` compared its block with that pointer to form ``f2_valid``,
+and the delivery stage compared ``f2_valid`` and the F2 prediction with its
+straddle record before ``pop`` and ``fail``, which ``hf_fetch_issue`` and
+``hf_lbuf`` use in the same cycle. The changes below keep every port's value
+in every cycle and move the late signal to the end of each unit's logic:
+
+* ``hf_bpu_redirect`` forms the broadcast of the registered backend
+  redirect and the override (``rd_base_*``) without the early redirect, which
+  can never be taken beside the registered one, and ``er_take`` selects last
+  in ``rd_valid``, ``rd_ptr`` and the other broadcast fields.
+* ``hf_bpu_pred`` compares the F2 pointer with the early-redirect pointer and
+  with the rest of the broadcast apart, and ``er_take`` picks one of the two
+  results for ``f2_valid``.
+* ``hf_uopc_deliver`` forms its straddle check, ``pop`` and ``fail`` once
+  with the F2 prediction of the next block and once with the registered one,
+  and ``f2_valid`` selects between them at the outputs.
+
+The unit runs of build E were made on commit 052e168 (before) and on
+commit 3cae5ce (after), WC setup unless named. The probe figures are the
+worst WC slack between the named ports of the same netlists after the same
+electrical repair, read with OpenSTA. Every unit input arrives at 625 ps in
+these runs, so a path from an input to an output is negative however short
+it is, and the gain shows as a shorter path behind the late input.
+
+========================================  ==============  ==============
+Figure                                    Before          After
+========================================  ==============  ==============
+``make synth-e-hf_uopc_deliver`` cells    13,705          14,606
+Worst setup slack                         -821.6 ps       -701.5 ps
+Total negative setup slack                -18,187.7 ps    -12,901.8 ps
+Worst from ``f2_valid``                   -754.2 ps       -424.8 ps
+Worst to ``pop``, to ``fail``             -762.4, -657.9  -646.0, -482.4
+BC setup, hold WC and BC                  -394.6, met     -330.8, met
+``make synth-e-hf_bpu_redirect`` cells    1,781           1,901
+Worst setup slack                         -758.3 ps       -762.0 ps
+Worst to ``rd_valid``                     -255.5 ps       -114.8 ps
+Worst to ``rd_ptr``                       -344.5 ps       -313.8 ps
+Worst from ``lk_final``                   -308.0 ps       -285.5 ps
+``make synth-e-hf_bpu_pred`` cells        262,112         263,108
+Worst setup slack                         -1,049.7 ps     -1,051.5 ps
+Total negative setup slack                -350,245.2 ps   -222,108.5 ps
+Early-redirect take to ``f2_valid``       -295.6 ps       -153.3 ps
+Hold WC, BC                               +29.2, -1.5 ps  +32.2, +5.2 ps
+========================================  ==============  ==============
+
+Before the change the early-redirect take reached ``f2_valid`` of
+``hf_bpu_pred`` through ``rd_ptr``, after it through ``rd_early``. The worst
+paths of ``hf_bpu_redirect`` (``be_rd_offset`` to ``rec_ptr``) and of
+``hf_bpu_pred`` (the F2 start register of ``hf_tage`` to ``ovr_fire``) are
+not on the loop and did not change. The worst path of the delivery stage now
+runs from ``rd_ptr`` through the drop compare of its own block to
+``out_valid``. The hold figure of -1.5 ps at BC is that of the unchanged RTL.
+
+The loop is not cut by these changes. Three parts of it remain. The FTQ
+read of the final bit takes about 400 ps, because ``lk_ptr`` also selects
+the start address and slots of the entry, and a read of its own needs a new
+port of ``hf_ftq`` and ``hf_bpu``. ``f2_valid`` still drives about 32 loads
+across ``hf_bpu_pred``, ``hf_ftq`` and ``hf_uopc_deliver`` from one gate.
+``pop`` and ``fail`` are still used by ``hf_fetch_issue`` and ``hf_lbuf`` in
+the same cycle, about 1,860 ps of the path of commit edc13f1, more than the
+budget leaves after any output of the delivery stage.
+
 Loop buffer of build E
 ----------------------
 
