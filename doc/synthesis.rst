@@ -1252,9 +1252,11 @@ in every cycle and move the late signal to the end of each unit's logic:
   and ``f2_valid`` selects between them at the outputs.
 
 The unit runs of build E were made on commit 052e168 (before) and on
-commit 3cae5ce (after), WC setup unless named. The probe figures are the
-worst WC slack between the named ports of the same netlists after the same
-electrical repair, read with OpenSTA. Every unit input arrives at 625 ps in
+commit 3cae5ce (after), WC setup unless named. The figures from or to a
+named port are the worst WC slack of the same netlists after the same
+electrical repair, read by an OpenSTA query run through the flow's ``run``
+step. That query is not part of the repository or of any make target. Every
+unit input arrives at 625 ps in
 these runs, so a path from an input to an output is negative however short
 it is, and the gain shows as a shorter path behind the late input.
 
