@@ -1281,6 +1281,12 @@ Early-redirect take to ``f2_valid``       -295.6 ps       -153.3 ps
 Hold WC, BC                               +29.2, -1.5 ps  +32.2, +5.2 ps
 ========================================  ==============  ==============
 
+In build P, ``make synth-hf_uopc_deliver`` on the same two commits gives
+20,926 and 20,939 cells, a worst setup slack of -782.2 ps and -687.1 ps
+(-26,949.4 ps and -23,939.0 ps total) and -381.6 ps and -327.5 ps at BC,
+with hold met. The worst path moved from ``f2_ptr`` to ``rd_ptr``, as in E.
+``hf_bpu_redirect`` and ``hf_bpu_pred`` were not run for P.
+
 Before the change the early-redirect take reached ``f2_valid`` of
 ``hf_bpu_pred`` through ``rd_ptr``, after it through ``rd_early``. The worst
 paths of ``hf_bpu_redirect`` (``be_rd_offset`` to ``rec_ptr``) and of
