@@ -1285,7 +1285,11 @@ In build P, ``make synth-hf_uopc_deliver`` on the same two commits gives
 20,926 and 20,939 cells, a worst setup slack of -782.2 ps and -687.1 ps
 (-26,949.4 ps and -23,939.0 ps total) and -381.6 ps and -327.5 ps at BC,
 with hold met. The worst path moved from ``f2_ptr`` to ``rd_ptr``, as in E.
-``hf_bpu_redirect`` and ``hf_bpu_pred`` were not run for P.
+``make synth-hf_bpu_redirect`` gives 1,823 and 1,968 cells and a worst
+setup slack of -724.2 ps and -752.8 ps, both on the backend port's path
+to ``rec_cnt`` and ``rec_ptr``, which did not change. The worst path to
+``rd_valid`` went from -262.9 ps to -145.5 ps and to ``rd_ptr`` from
+-308.1 ps to -314.9 ps. ``hf_bpu_pred`` was not run for P.
 
 Before the change the early-redirect take reached ``f2_valid`` of
 ``hf_bpu_pred`` through ``rd_ptr``, after it through ``rd_early``. The worst
