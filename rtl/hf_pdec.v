@@ -73,9 +73,6 @@ module hf_pdec (
   localparam HI_W = VA_W - 22;
   localparam WIN_LSB = `HF_WIN_OFF_W;
 
-  // pe_cfi is not needed: the exit kind is taken from the decoded instruction
-  wire unused_pe_cfi = ^pe_cfi;
-
   // pointer age
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
@@ -120,6 +117,12 @@ module hf_pdec (
         end
       end
     end
+  endfunction
+
+  // return-stack push and pop of an exit kind
+  function [1:0] stack_op;
+    input [CFI_W-1:0] k;
+    stack_op = {k == `HF_CFI_CALL || k == `HF_CFI_ICALL, k == `HF_CFI_RET};
   endfunction
 
   // direct offset of the instruction, 21 bits signed
@@ -390,10 +393,15 @@ module hf_pdec (
   wire jump_found = jump_any && (run_out || jump_end < pred_end ||
       (!pred_taken && jump_end == pred_end));
   wire target_wrong = pred_taken && exit_direct && !target_same[pred_end];
-  wire early_fire = !fp_fault && (jump_found || run_out || target_wrong);
+  // A stale entry can name the right end and target with another stack operation (a jump
+  // patched into a call). An indirect exit keeps its predicted target.
+  wire op_wrong = pred_taken && exit_kind != `HF_CFI_NONE &&
+      stack_op(exit_kind) != stack_op(pe_cfi);
+  wire early_fire = !fp_fault && (jump_found || run_out || target_wrong || op_wrong);
   wire [OFF_W-1:0] early_end = jump_found ? jump_end : run_out ? LAST[OFF_W-1:0] : pred_end;
   wire early_taken = jump_found || !run_out;
-  wire [VA_W-1:0] early_target = jump_found ? end_target[jump_end] : run_out ? next_base : exit_target;
+  wire [VA_W-1:0] early_target = jump_found ? end_target[jump_end] : run_out ? next_base :
+      exit_direct ? exit_target : pred_target;
   wire [CFI_W-1:0] early_cfi = jump_found ? end_kind[jump_end] : run_out ? `HF_CFI_NONE : exit_kind;
 
   // first two control transfers for the ftq

@@ -24,6 +24,7 @@ module tb_pdec;
     logic [OFF_W-1:0] last;
     bit taken;
     logic [VA_W-1:0] target;
+    logic [2:0] cfi;
     bit fault;
     logic [3:0] cause;
     int final_delay;
@@ -116,6 +117,7 @@ module tb_pdec;
   logic [OFF_W-1:0] ftq_end[64];
   bit ftq_taken[64];
   logic [VA_W-1:0] ftq_target[64];
+  logic [2:0] ftq_cfi[64];
   int ftq_delay[64];
 
   assign rd_valid = restart || er_valid;
@@ -158,7 +160,7 @@ module tb_pdec;
       .pe_end(ftq_end[pe_ptr[5:0]]),
       .pe_taken(ftq_taken[pe_ptr[5:0]]),
       .pe_target(ftq_target[pe_ptr[5:0]]),
-      .pe_cfi(3'd0),
+      .pe_cfi(ftq_cfi[pe_ptr[5:0]]),
       .pe_va_bad(1'b0),
       .er_valid(er_valid),
       .er_ptr(er_ptr),
@@ -493,7 +495,8 @@ module tb_pdec;
   endfunction
 
   function automatic block_t make_block(logic [VA_W-1:0] pc, logic [OFF_W-1:0] last, bit taken,
-                                        logic [VA_W-1:0] target, int final_delay);
+                                        logic [VA_W-1:0] target, int final_delay,
+                                        logic [2:0] cfi = `HF_CFI_NONE);
     block_t b;
     b = '{default: '0};
     b.ptr = allocate();
@@ -501,6 +504,7 @@ module tb_pdec;
     b.last = last;
     b.taken = taken;
     b.target = taken ? target : window_base(pc) + 2 * (last + 1);
+    b.cfi = taken ? cfi : `HF_CFI_NONE;
     b.final_delay = final_delay;
     return b;
   endfunction
@@ -595,6 +599,7 @@ module tb_pdec;
     ftq_end[b.ptr[5:0]] = b.last;
     ftq_taken[b.ptr[5:0]] = b.taken;
     ftq_target[b.ptr[5:0]] = b.target;
+    ftq_cfi[b.ptr[5:0]] = b.cfi;
     ftq_delay[b.ptr[5:0]] = b.final_delay;
   endfunction
 
@@ -620,6 +625,7 @@ module tb_pdec;
       ftq_end[er_ptr[5:0]] = er_end;
       ftq_taken[er_ptr[5:0]] = er_taken;
       ftq_target[er_ptr[5:0]] = er_target;
+      ftq_cfi[er_ptr[5:0]] = er_cfi;
     end
   end
 
@@ -898,6 +904,8 @@ module tb_pdec;
     int kind;
     int delay;
     bit wide;
+    logic [2:0] exit_cfi;
+    logic [VA_W-1:0] exit_target;
     pc = take_window() + 2 * $urandom_range(0, PARCELS - 4);
     first = pc;
     for (int n = 0; n < count; n++) begin
@@ -921,12 +929,42 @@ module tb_pdec;
           default: put16(exit_pc, c_branch(int'(target - exit_pc)));
         endcase
         void'(fill_mixed(exit_pc + (wide ? 4 : 2), base + WIN, 1, 0));
-        send(make_block(pc, parcel_of(exit_pc) + (wide ? 1'b1 : 1'b0), 1, target, delay));
+        classify(exit_pc, exit_cfi, exit_target);
+        send(make_block(pc, parcel_of(exit_pc) + (wide ? 1'b1 : 1'b0), 1, target, delay, exit_cfi));
         pc = target;
         first = target;
       end
     end
     drain("random path");
+  endtask
+
+  // A taken exit at the given last parcel, predicted with pred_cfi. The early redirect keeps
+  // the end and target and carries the decoded kind when the two differ in their return-stack
+  // operation.
+  task automatic stack_case(logic [VA_W-1:0] pc, logic [OFF_W-1:0] last,
+                            logic [VA_W-1:0] target, logic [2:0] pred_cfi,
+                            logic [2:0] decoded_cfi, bit redirect, string phase);
+    block_t b;
+    fill(target, target + WIN);
+    b = make_block(pc, last, 1, target, 0, pred_cfi);
+    if (redirect) begin
+      b.expect_early = 1;
+      b.early_end = last;
+      b.early_taken = 1;
+      b.early_target = target;
+      b.early_cfi = decoded_cfi;
+      enter(b);
+      fetch_queue.push_back(b);
+      path.push_back(b);
+      expect_block(b);
+      early_wanted++;
+      send(make_block(target, LAST, 0, 0, 0), 0);
+      next_ptr = b.ptr + 1'b1;
+    end else begin
+      send(b);
+    end
+    send(make_block(target, LAST, 0, 0, 0));
+    drain(phase);
   endtask
 
   task automatic restart_all();
@@ -980,7 +1018,7 @@ module tb_pdec;
     put32(48'h2006, jal(32'h1000, 0));
     fill(48'h200a, 48'h2000 + WIN);
     fill(48'h3006, 48'h3000 + WIN);
-    send(make_block(48'h2000, OFF_W'(4), 1, 48'h3006, 0));
+    send(make_block(48'h2000, OFF_W'(4), 1, 48'h3006, 0, `HF_CFI_JAL));
     send(make_block(48'h3006, LAST, 0, 0, 0));
     drain("taken jump");
 
@@ -1011,7 +1049,7 @@ module tb_pdec;
     // taken exit predicted where no control transfer ends
     fill(48'h6000, 48'h6000 + WIN);
     fill(48'h6000 + WIN, 48'h6000 + 2 * WIN);
-    b = make_block(48'h6000, OFF_W'(6), 1, 48'h7000, 0);
+    b = make_block(48'h6000, OFF_W'(6), 1, 48'h7000, 0, `HF_CFI_JAL);
     b.expect_early = 1;
     b.early_end = LAST;
     b.early_taken = 0;
@@ -1034,7 +1072,7 @@ module tb_pdec;
     put32(48'h8002, jal(32'h0ffe, 0));
     fill(48'h8006, 48'h8000 + WIN);
     fill(48'h9000, 48'h9000 + WIN);
-    b = make_block(48'h8000, OFF_W'(2), 1, 48'h9100, 0);
+    b = make_block(48'h8000, OFF_W'(2), 1, 48'h9100, 0, `HF_CFI_JAL);
     b.expect_early = 1;
     b.early_end = OFF_W'(2);
     b.early_taken = 1;
@@ -1050,6 +1088,38 @@ module tb_pdec;
     next_ptr = b.ptr + 1'b1;
     send(make_block(48'h9000, LAST, 0, 0, 0));
     drain("early redirect for a wrong target");
+
+    // exits of the right end and target whose return-stack operation differs
+    fill(48'h30000, 48'h30004);
+    put32(48'h30004, jal(32'h0ffc, 1));
+    fill(48'h30008, 48'h30000 + WIN);
+    stack_case(48'h30000, OFF_W'(3), 48'h31000, `HF_CFI_JAL, `HF_CFI_CALL, 1,
+               "early redirect for a call predicted as a jump");
+    fill(48'h32000, 48'h32004);
+    put32(48'h32004, jal(32'h0ffc, 0));
+    fill(48'h32008, 48'h32000 + WIN);
+    stack_case(48'h32000, OFF_W'(3), 48'h33000, `HF_CFI_CALL, `HF_CFI_JAL, 1,
+               "early redirect for a jump predicted as a call");
+    fill(48'h34000, 48'h34004);
+    put16(48'h34004, c_jr(0, 5'd1));
+    fill(48'h34006, 48'h34000 + WIN);
+    stack_case(48'h34000, OFF_W'(2), 48'h35000, `HF_CFI_JALR, `HF_CFI_RET, 1,
+               "early redirect for a return predicted as an indirect jump");
+    fill(48'h36000, 48'h36004);
+    put32(48'h36004, jalr(5'd0, 5'd6));
+    fill(48'h36008, 48'h36000 + WIN);
+    stack_case(48'h36000, OFF_W'(3), 48'h37000, `HF_CFI_RET, `HF_CFI_JALR, 1,
+               "early redirect for an indirect jump predicted as a return");
+    fill(48'h38000, 48'h38004);
+    put16(48'h38004, c_jr(1, 5'd6));
+    fill(48'h38006, 48'h38000 + WIN);
+    stack_case(48'h38000, OFF_W'(2), 48'h39000, `HF_CFI_CALL, `HF_CFI_ICALL, 0,
+               "no early redirect for an indirect call predicted as a call");
+    fill(48'h3a000, 48'h3a004);
+    put32(48'h3a004, jalr(5'd0, 5'd6));
+    fill(48'h3a008, 48'h3a000 + WIN);
+    stack_case(48'h3a000, OFF_W'(3), 48'h3b000, `HF_CFI_JAL, `HF_CFI_JALR, 0,
+               "no early redirect for an indirect jump predicted as a jump");
 
     // fetch fault on a window
     restart_all();
@@ -1086,7 +1156,7 @@ module tb_pdec;
     fill(48'h28000, 48'h28000 + WIN);
     send(make_block(base, LAST, 0, 0, 0));
     expected[expected.size()-1].pred_taken = 1;
-    b = make_block(base + WIN, OFF_W'(0), 1, 48'h28000, 0);
+    b = make_block(base + WIN, OFF_W'(0), 1, 48'h28000, 0, `HF_CFI_JAL);
     send(b);
     writeback_expected[b.ptr].slot_valid = 2'b01;
     writeback_expected[b.ptr].off[0] = '0;
@@ -1203,7 +1273,8 @@ module tb_pdec;
     put32(base + CUT_JAL, jal(int'(48'h24000 - (base + CUT_JAL)), 0));
     fill(base + CUT_JAL + 4, base + 48'h40);
     send(make_block(base, CUT_END, 0, 0, 0));
-    send(make_block(base + 2 * CUT_END + 2, parcel_of(base + CUT_JAL) + 1'b1, 1, 48'h24000, 0));
+    send(make_block(base + 2 * CUT_END + 2, parcel_of(base + CUT_JAL) + 1'b1, 1, 48'h24000, 0,
+                    `HF_CFI_JAL));
     fill(48'h24000, 48'h24000 + WIN);
     send(make_block(48'h24000, LAST, 0, 0, 0));
     drain("jal after a cut end");
