@@ -748,8 +748,8 @@ that a redirect of the same cycle cancels, to keep the late redirect off it.
 
 The delivery stage holds the head block of the fetch buffer, which is not
 popped until the stage writes the queue. It keeps the block's final end,
-direction and target in registers, loaded in the take cycle from F2 when F2
-writes the block in that cycle and otherwise from the FTQ entry read at the
+direction, target and exit kind in registers, loaded in the take cycle from
+F2 when F2 writes the block in that cycle and otherwise from the FTQ entry read at the
 taken pointer (``ue_*``), and later from F2 when it writes the block. It
 delivers when the block is final, no fence is present, no redirect drops the
 block, the decoders, predecode and the fetch output queue were empty in the
@@ -767,9 +767,13 @@ FTQ through the predecode write-back port. IF2 adds the exit targets for the
 end that fetch saw and for the first two control transfers of the line, which
 are the only exits F2 can predict for the block, and the delivery stage
 compares the final target of a direct exit with the one for the final end. A
-taken final end at none of them fails the check. A failed check marks the
-entry uncacheable and the fetch buffer issues the block again from IF0. A copy
-of the block issued before the failure is not taken into the stage again.
+taken final end at none of them fails the check. So does a taken final exit
+whose instruction in the line has another return-stack operation than the
+final exit kind, and a straddling transfer kept at the line's end whose
+operation differs from that of the next block's final exit at parcel 0. A
+failed check marks the entry uncacheable and the fetch buffer issues the
+block again from IF0. A copy of the block issued before the failure is not
+taken into the stage again.
 
 While the delivery stage holds the head, the next block may only follow it
 into the stage in the cycle the head leaves, so a sequence of hits delivers

@@ -560,7 +560,23 @@ prediction and redirects from IF3 when:
   instruction ends at that end: the block runs to parcel 15 not taken,
   unless the first rule applies, which then uses parcel 15 as the end;
 * the predicted exit is a direct control transfer whose target differs from
-  the decoded one: the block keeps its end with the decoded target.
+  the decoded one: the block keeps its end with the decoded target;
+* the predicted exit is taken and the control transfer that ends at the
+  predicted end has another return-stack operation than the predicted exit
+  kind, where ``CALL`` and ``ICALL`` push, ``RET`` pops and the other kinds
+  do neither: the block keeps its end, takes the decoded kind and takes the
+  decoded target for a direct transfer or keeps the predicted one for an
+  indirect transfer.
+
+Every early redirect of block ``B`` rewrites the end, direction, target and
+exit kind of ``B`` in the FTQ, discards every younger block and restarts
+prediction at the new target. In the cycle after the redirect the return
+stack is restored to the stack ``B`` saw at F2 and ``B``'s corrected push or
+pop is applied, so the blocks after ``B`` are predicted again from the right
+stack. A jump patched into a call of the same offset is therefore corrected
+at its first run. Training then writes the decoded kind into ``B``'s BTB
+slot, and a micro-BTB entry that still holds the old kind is rewritten when
+F2 overrides it at the next prediction of ``B`` after that training.
 
 The BTB entry that named a branch where there is none, or cut a block
 inside an instruction, is rewritten or cleared at training from the
@@ -1216,8 +1232,9 @@ holds, and through the icache and the decoders otherwise:
 * The filled block passes the checks of the early redirect section against
   the final prediction: no ``JAL`` or ``CALL`` before the exit (at or before
   the end when the block is not taken), a taken exit ends at a control
-  transfer, a not-taken block that ends before parcel 15 ends at an
-  instruction, and a direct exit has the predicted target. A block that fails is fetched through
+  transfer with the predicted return-stack operation, a not-taken block that
+  ends before parcel 15 ends at an instruction, and a direct exit has the
+  predicted target. A block that fails is fetched through
   the icache, where predecode raises the early redirect and the BTB and
   micro-BTB are corrected as for any other block.
 * The filled block starts where icache fetch would start: one parcel in when

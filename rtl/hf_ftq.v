@@ -94,10 +94,12 @@ module hf_ftq (
     output wire [`HF_OFF_W-1:0] ue_end,
     output wire ue_taken,
     output wire [`HF_VA_W-1:0] ue_target,
+    output wire [`HF_CFI_W-1:0] ue_cfi,
     output wire un_final,
     output wire [`HF_OFF_W-1:0] un_end,
     output wire un_taken,
     output wire [`HF_VA_W-1:0] un_target,
+    output wire [`HF_CFI_W-1:0] un_cfi,
     input wire pw_valid,
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] pw_ptr,
@@ -571,6 +573,7 @@ module hf_ftq (
   assign ue_end = end_reg[ue_index];
   assign ue_taken = taken_reg[ue_index];
   assign ue_target = target_reg[ue_index];
+  assign ue_cfi = cfi_reg[ue_index];
 
   // the entry after it, final only once allocated
   wire [PTR_W-1:0] un_ptr = ptr_inc(ue_ptr);
@@ -579,6 +582,7 @@ module hf_ftq (
   assign un_end = end_reg[un_index];
   assign un_taken = taken_reg[un_index];
   assign un_target = target_reg[un_index];
+  assign un_cfi = cfi_reg[un_index];
 
   // The commit view holds the entry at the next commit pointer, loaded with this cycle's
   // writes to it, so the commit outputs leave flops except for a rewrite of this cycle.

@@ -264,10 +264,12 @@ module hf_ifu (
   wire [OFF_W-1:0] ue_end;
   wire ue_taken;
   wire [VA_W-1:0] ue_target;
+  wire [CFI_W-1:0] ue_cfi;
   wire un_final;
   wire [OFF_W-1:0] un_end;
   wire un_taken;
   wire [VA_W-1:0] un_target;
+  wire [CFI_W-1:0] un_cfi;
   wire uc_straddle_valid;
   wire [PTR_W-1:0] uc_straddle_ptr;
   wire [CFI_W-1:0] uc_straddle_cfi;
@@ -588,10 +590,12 @@ module hf_ifu (
       .ue_end(ue_end),
       .ue_taken(ue_taken),
       .ue_target(ue_target),
+      .ue_cfi(ue_cfi),
       .un_final(un_final),
       .un_end(un_end),
       .un_taken(un_taken),
       .un_target(un_target),
+      .un_cfi(un_cfi),
       .pw_valid(pw_valid),
       .pw_ptr(pw_ptr),
       .pw_slot_valid(pw_slot_valid),
@@ -879,15 +883,18 @@ module hf_ifu (
       .ue_end(ue_end),
       .ue_taken(ue_taken),
       .ue_target(ue_target),
+      .ue_cfi(ue_cfi),
       .un_final(un_final),
       .un_end(un_end),
       .un_taken(un_taken),
       .un_target(un_target),
+      .un_cfi(un_cfi),
       .f2_valid(f2_valid),
       .f2_ptr(f2_ptr),
       .f2_end(f2_end),
       .f2_taken(f2_taken),
       .f2_target(f2_target),
+      .f2_cfi(f2_cfi),
       .uw_valid(uw_valid),
       .uw_ptr(uw_ptr),
       .uw_slot_valid(uw_slot_valid),

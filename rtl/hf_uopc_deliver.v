@@ -29,15 +29,18 @@ module hf_uopc_deliver (
     input wire [`HF_OFF_W-1:0] ue_end,
     input wire ue_taken,
     input wire [`HF_VA_W-1:0] ue_target,
+    input wire [`HF_CFI_W-1:0] ue_cfi,
     input wire un_final,
     input wire [`HF_OFF_W-1:0] un_end,
     input wire un_taken,
     input wire [`HF_VA_W-1:0] un_target,
+    input wire [`HF_CFI_W-1:0] un_cfi,
     input wire f2_valid,
     input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
     input wire [`HF_OFF_W-1:0] f2_end,
     input wire f2_taken,
     input wire [`HF_VA_W-1:0] f2_target,
+    input wire [`HF_CFI_W-1:0] f2_cfi,
     input wire decode_busy,
     input wire [5:0] queue_count,
     output wire busy,
@@ -102,6 +105,14 @@ module hf_uopc_deliver (
     input [SLOT_W-1:0] stored;
     begin
       slot_last = {1'b0, stored[S_PARCEL+:OFF_W]} + {{OFF_W{1'b0}}, !stored[S_RVC]};
+    end
+  endfunction
+
+  // return-stack push and pop of an exit kind
+  function automatic [1:0] stack_op;
+    input [CFI_W-1:0] k;
+    begin
+      stack_op = {k == `HF_CFI_CALL || k == `HF_CFI_ICALL, k == `HF_CFI_RET};
     end
   endfunction
 
@@ -306,9 +317,11 @@ module hf_uopc_deliver (
   reg [OFF_W-1:0] final_end_reg;
   reg final_taken_reg;
   reg [VA_W-1:0] final_target_reg;
+  reg [CFI_W-1:0] final_cfi_reg;
   reg next_valid_reg;
   reg next_exit_reg;
   reg [VA_W-1:0] next_target_reg;
+  reg [CFI_W-1:0] next_cfi_reg;
 
   wire [PTR_W-1:0] next_ptr = ptr_next(ptr_reg);
   wire [PTR_W-1:0] take_next_ptr = ptr_next(take_ptr);
@@ -342,10 +355,12 @@ module hf_uopc_deliver (
       final_end_reg <= take && !f2_take_here ? ue_end : f2_end;
       final_taken_reg <= take && !f2_take_here ? ue_taken : f2_taken;
       final_target_reg <= take && !f2_take_here ? ue_target : f2_target;
+      final_cfi_reg <= take && !f2_take_here ? ue_cfi : f2_cfi;
     end
     if (take ? f2_take_next || un_final : f2_next_here) begin
       next_exit_reg   <= take && !f2_take_next ? un_taken && un_end == 0 : f2_exit;
       next_target_reg <= take && !f2_take_next ? un_target : f2_target;
+      next_cfi_reg <= take && !f2_take_next ? un_cfi : f2_cfi;
     end
   end
 
@@ -361,23 +376,28 @@ module hf_uopc_deliver (
   wire next_known = f2_next_here || next_valid_reg;
   wire next_exit = f2_next_here ? f2_exit : next_exit_reg;
   wire [VA_W-1:0] next_target = f2_next_here ? f2_target : next_target_reg;
+  wire [CFI_W-1:0] next_cfi = f2_next_here ? f2_cfi : next_cfi_reg;
   wire straddle_kept = dangle_reg && final_end == LAST;
   wire straddle_direct = straddle_cfi_reg == `HF_CFI_BR || straddle_cfi_reg == `HF_CFI_JAL ||
       straddle_cfi_reg == `HF_CFI_CALL;
   wire straddle_wrong = straddle_kept && (next_exit ? straddle_cfi_reg == `HF_CFI_NONE ||
-      (straddle_direct && straddle_target_reg != next_target) :
+      (straddle_direct && straddle_target_reg != next_target) ||
+      stack_op(straddle_cfi_reg) != stack_op(next_cfi) :
       straddle_cfi_reg == `HF_CFI_JAL || straddle_cfi_reg == `HF_CFI_CALL);
   wire straddle_taken = straddle_kept && next_exit;
 
   // a not-taken block cut short must end where an instruction of the line ends
   reg end_found;
+  reg [CFI_W-1:0] end_kind;
 
   always @* begin : end_scan
     integer j;
     end_found = 1'b0;
+    end_kind = `HF_CFI_NONE;
     for (j = 0; j < UOPS; j = j + 1) begin
       if (mask_reg[j] && slot_last(uops_reg[SLOT_W*j+:SLOT_W]) == {1'b0, final_end}) begin
         end_found = 1'b1;
+        end_kind = uops_reg[SLOT_W*j+S_CFI+:CFI_W];
       end
     end
   end
@@ -413,6 +433,8 @@ module hf_uopc_deliver (
   wire fetch_exit = final_end == exit_end_reg && exit_found_reg &&
       !(exit_direct_reg && exit_target_reg != final_target);
   wire target_wrong = final_taken && !skip_exit && !fetch_exit && !alt_exit;
+  wire op_wrong = final_taken && !skip_exit && end_kind != `HF_CFI_NONE &&
+      stack_op(end_kind) != stack_op(final_cfi_reg);
 
   // A line that ends at a jump before the final end is delivered up to the jump and
   // redirects the block there, so the checks above do not apply to it.
@@ -476,8 +498,8 @@ module hf_uopc_deliver (
   wire skip_expected = head_skip_reg || (last_straddle_reg && last_straddle_ptr_reg == ptr_reg);
   wire straddle_ok = !forbid_reg && skip_reg == skip_expected;
   wire checks_ok = !record_wrong && (jump_cut ? jump_known && straddle_ok :
-      covered && !bogus && !jump_before && !target_wrong && straddle_ok && !straddle_wrong &&
-      !cut_inside);
+      covered && !bogus && !jump_before && !target_wrong && !op_wrong && straddle_ok &&
+      !straddle_wrong && !cut_inside);
 
   // A redirect that keeps this block does not hold it. Only an override can name it
   // and keep it, and its end, direction and target are those F2 wrote the cycle before.
