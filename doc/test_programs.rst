@@ -240,6 +240,17 @@ at most 8 early redirects (counter 7), read at the ninth pass and at the
 start of the next round. A stale entry that training does not clear raises
 one in every pass.
 
+``smc_call`` (``dv/tests/cases/smc_call.S``) runs a site 40 times whose
+block sets ``ra`` by hand and ends at a plain jump to a leaf, which returns
+past the jump. It then sets the jump's ``rd`` to ``ra`` with a store and
+``fence.i``, which turns it into a call of the same offset and target, and
+runs the site 600 times more. The return-stack monitor checks the push and
+pop of every committed block, so the first runs of the patched call pass
+only when the stale jump in the BTB and micro-BTB is redirected from
+predecode or failed by the delivery stage. ``+quiet_window`` requires that
+no F2 override happens in the rate window, once the micro-BTB holds the
+call. The run is part of both suites.
+
 Build E
 -------
 

@@ -32,10 +32,7 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # target of its BTB slot when the call sites alternate, every block of the program reads BTB
 # bank 0, so the write queue drains only while prediction reads are held (214 and 256 held
 # cycles, 1.15 and 1.16 cycles a block against 1)
-# smc_call: the first call after the patch is still predicted and committed as a jump, because
-# predecode raises no early redirect for an exit of the right end and target whose stack operation
-# differs, so the return-stack monitor stops the run at its commit (the rate window shows no override)
-TOP_XFAIL ?= decay_branchy_o1 decay_rows rate_ret rate_ret_near smc_call
+TOP_XFAIL ?= decay_branchy_o1 decay_rows rate_ret rate_ret_near
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -544,6 +541,8 @@ $(foreach m,bare:0 sv39:8,$(call TOP_E_PROG,smc_btb_$(word 1,$(subst :, ,$(m))),
 	+satp_mode=$(word 2,$(subst :, ,$(m))) +require_overwrite +stores=$(PROGS_OUT)/smc_btb.stores \
 	+early_after=$(call TOP_NM,smc_btb,round_b) +early_from=$(call TOP_NM,smc_btb,patch_area) +early_skip=8 \
 	+early_to=$(call TOP_NM,smc_btb,round_c) +early_max=8,smc_btb))
+# a jump patched into a call of the same offset, with a leaf after it: no override once trained
+$(call TOP_E_PROG,smc_call,421,+test=smc +quiet_window +stores=$(PROGS_OUT)/smc_call.stores,smc_call)
 $(call TOP_E_PROG,smc_remap_sv39,197,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_remap.stores \
 	+remap_page=$(call TOP_NM,smc_remap,remap_page) +remap_alt=$(call TOP_NM,smc_remap,remap_alt),smc_remap)
 $(foreach m,bare:0 sv39:8 sv48:9,$(call TOP_E_PROG,topedge_$(word 1,$(subst :, ,$(m))),199,+test=topedge \

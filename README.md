@@ -537,13 +537,18 @@ Weaknesses:
   micro-op queue from it, a stated timing exception that fails by 831.6 ps
   alone; `lat_uc_straddle` and `lat_uc_hit` keep 5 cycles, but it was not
   checked that their redirects include that case.
-- A jump patched into a call of the same offset (`smc_call`) is still
-  predicted and committed as a jump the first time it runs, because
-  predecode raises no early redirect for an exit whose end and target are
-  right but whose return-stack operation differs. The return-stack monitor
-  stops the run at that commit, so `smc_call` is a known failure. Once the
-  BTB has learnt the call, F2 overrides the stale micro-BTB entry once, and
-  the run shows no override in its rate window (design review case T27).
+- An early redirect for another return-stack operation at an indirect exit
+  keeps the predicted target, but `hf_bpu` still derives the 48-bit
+  overflow of every early-redirect target as it does for a direct target.
+  Under Sv48 such a target in the other half of the address space with bit
+  46 unlike bit 47 would start a block marked invalid, against the
+  interface specification (Invalid fetch addresses). No test reaches it.
+- The delivery stage fails a micro-op cache or loop-buffer block whose exit
+  has another return-stack operation than the final prediction, so that
+  predecode redirects it. `smc_call` reaches the check for a block's own
+  exit; the same check of a straddling transfer against the next block's
+  exit has no directed test, and in the cycle F2 writes that block it adds
+  a 3-bit compare to the path of design review case U1.
 - `ret_way` (design review case T28) passes with the change it covers. Its
   run on the design without that change was not completed, so it has not
   been shown to fail there.
