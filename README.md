@@ -378,6 +378,10 @@ their reasons:
   found. It is a wrong micro-op at rename, so build E cannot be released
   with it.
 - `kernel_lp_matrix` and `kernel_lp_strscan`: the loop-buffer share above.
+- `smc_call`: the `fence.i` of the program meets no refill in flight in E,
+  so the cover point `program_fence_with_misses`, which every `smc` run
+  requires, is not hit. The return-stack, training and predictor monitors
+  and the rate window (no F2 override) pass.
 
 Weaknesses:
 
