@@ -1234,9 +1234,9 @@ holds, and through the icache and the decoders otherwise:
   the end when the block is not taken), a taken exit ends at a control
   transfer with the predicted return-stack operation, a not-taken block that
   ends before parcel 15 ends at an instruction, and a direct exit has the
-  predicted target. A block that fails is fetched through
-  the icache, where predecode raises the early redirect and the BTB and
-  micro-BTB are corrected as for any other block.
+  predicted target. A block that fails is fetched through the icache, where
+  predecode raises the early redirect and the BTB and micro-BTB are
+  corrected as for any other block.
 * The filled block starts where icache fetch would start: one parcel in when
   the previous block was delivered from the micro-op cache and ends with the
   first half of a 32-bit instruction, and at the start address otherwise.

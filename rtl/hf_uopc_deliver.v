@@ -360,7 +360,7 @@ module hf_uopc_deliver (
     if (take ? f2_take_next || un_final : f2_next_here) begin
       next_exit_reg   <= take && !f2_take_next ? un_taken && un_end == 0 : f2_exit;
       next_target_reg <= take && !f2_take_next ? un_target : f2_target;
-      next_cfi_reg <= take && !f2_take_next ? un_cfi : f2_cfi;
+      next_cfi_reg    <= take && !f2_take_next ? un_cfi : f2_cfi;
     end
   end
 

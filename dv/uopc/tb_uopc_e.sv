@@ -62,6 +62,7 @@ module tb_uopc_e;
   logic [OFF_W-1:0] ue_end = '0;
   logic ue_taken = 1'b0;
   logic [VA_W-1:0] ue_target = '0;
+  logic [`HF_CFI_W-1:0] ue_cfi = `HF_CFI_NONE;
   logic uc_busy;
   logic uc_pop;
   logic uc_fail;
@@ -134,7 +135,7 @@ module tb_uopc_e;
       .ue_end(ue_end),
       .ue_taken(ue_taken),
       .ue_target(ue_target),
-      .ue_cfi(`HF_CFI_NONE),
+      .ue_cfi(ue_cfi),
       .un_final(1'b0),
       .un_end('0),
       .un_taken(1'b0),
@@ -270,6 +271,21 @@ module tb_uopc_e;
     i.wide = 1'b1;
     i.uop = '{pc, '0, `HF_OP_JALR, 6'd0, 32'd0, 1'b0, 1'b0};
     return i;
+  endfunction
+
+  // kind of the instruction that ends at a parcel, as F2 predicts it for a trained block
+  function automatic logic [`HF_CFI_W-1:0] kind_at(input block_t b, input int end_parcel);
+    logic [31:0] w;
+    kind_at = `HF_CFI_NONE;
+    foreach (b.insns[n]) begin
+      w = b.insns[n].bits;
+      if (b.insns[n].parcel + (b.insns[n].wide ? 1 : 0) != end_parcel) continue;
+      if (!b.insns[n].wide) kind_at = w[15:13] == 3'b111 ? `HF_CFI_BR : `HF_CFI_NONE;
+      else if (w[6:0] == 7'b1100011) kind_at = `HF_CFI_BR;
+      else if (w[6:0] == 7'b1100111)
+        kind_at = (w[11:7] == 5'd1 || w[11:7] == 5'd5) ? `HF_CFI_ICALL :
+            (w[19:15] == 5'd1 || w[19:15] == 5'd5) ? `HF_CFI_RET : `HF_CFI_JALR;
+    end
   endfunction
 
   // micro-ops of a block up to an end, with its pointer and the exit flag
@@ -456,10 +472,12 @@ module tb_uopc_e;
   endtask
 
   // One block from the loop buffer: IF0 lookup and issue, IF1 read, IF2 take with the
-  // FTQ's final end, direction and target, then the delivery stage's answer.
+  // FTQ's final end, direction, target and exit kind, then the delivery stage's answer.
+  // The kind is that of the instruction at the final end unless final_cfi gives one.
   task automatic supply(input block_t b, input int record, input bit want_hit,
                         input int final_end, input bit final_taken,
-                        input logic [VA_W-1:0] final_target, input bit want_pop);
+                        input logic [VA_W-1:0] final_target, input bit want_pop,
+                        input int final_cfi = -1);
     logic [PTR_W-1:0] ptr;
     int wait_cycles;
     ptr = next_ptr;
@@ -504,6 +522,8 @@ module tb_uopc_e;
     ue_end = final_end[OFF_W-1:0];
     ue_taken = final_taken;
     ue_target = final_target;
+    ue_cfi = !final_taken ? `HF_CFI_NONE : final_cfi >= 0 ? final_cfi[`HF_CFI_W-1:0] :
+        kind_at(b, final_end);
     @(posedge clk);
     #1 uc_take = 1'b0;
     ue_final = 1'b0;
@@ -573,6 +593,7 @@ module tb_uopc_e;
     ue_end = b.end_parcel[OFF_W-1:0];
     ue_taken = b.taken;
     ue_target = b.target;
+    ue_cfi = b.taken ? kind_at(b, b.end_parcel) : `HF_CFI_NONE;
     @(posedge clk);
     #1 uc_take = 1'b0;
     ue_final = 1'b0;
@@ -641,6 +662,18 @@ module tb_uopc_e;
     drain();
     if (end_mismatch - fails_before != 4) begin
       fail_check($sformatf("%0d ends of supply by mismatch, want 4", end_mismatch - fails_before));
+    end
+
+    // A's exit is a return; a final prediction of a plain indirect jump there has the right
+    // end and target but no pop, so the delivery stage fails the block
+    fails_before = end_mismatch;
+    supply(block_a, 0, 1, 7, 1, SECOND, 0, `HF_CFI_JALR);
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    drain();
+    if (end_mismatch - fails_before != 1) begin
+      fail_check($sformatf("%0d ends of supply by mismatch after a stale exit kind, want 1",
+                           end_mismatch - fails_before));
     end
 
     // ends of supply by predictor flush and by redirect, then a discard
