@@ -234,6 +234,18 @@ $(eval $(call TOP_TEST,smc_call,421,+test=smc +quiet_window +stores=$(PROGS_OUT)
 	$(call TOP_PROG_ARGS,smc_call),$(call TOP_PROG_DEPS,smc_call)))
 $(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
 
+# generated programs of further seeds, address-space and translation-mode switches on more
+# programs; the failures are listed in TOP_XFAIL below
+# bare_gen_123: a block that the micro-op cache has already delivered reads the icache tags again
+# (a_delivered_no_icache at cycle 5,661)
+# asid_sv39_loops, ctx_asid_gen_104: after an ASID switch a block reaches rename as illegal
+# instructions (op 254, cause 2), fetched from a line of the previous address space
+$(eval $(call TOP_TEST,bare_gen_123,1123,+test=run $(call TOP_PROG_ARGS,gen_123),$(call TOP_PROG_DEPS,gen_123)))
+$(eval $(call TOP_TEST,asid_sv39_loops,6201,+test=asid +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
+$(eval $(call TOP_TEST,ctx_asid_gen_104,7001,+test=ctx +ctx_kind=asid +satp_mode=8 $(call TOP_PROG_ARGS,gen_104),$(call TOP_PROG_DEPS,gen_104)))
+$(eval $(call TOP_TEST,ctx_mode_branchy,7101,+test=ctx +ctx_kind=mode +satp_mode=8 $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
+TOP_XFAIL += bare_gen_123 asid_sv39_loops ctx_asid_gen_104
+
 # one top-level test as a target that fails with it, for a mutant row that a top-level test kills
 .PHONY: $(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%)
 $(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%): test-top-%: $(TOP_LOGS_DIR)/%.log
@@ -558,6 +570,20 @@ $(call TOP_E_SYNTH,straddle_loop,157,+test=straddle_loop,straddle_branch)
 $(call TOP_E_PROG,straddle_loop_progs,223,+test=straddle_loop,loop_straddle)
 $(call TOP_E_PROG,prefetch_off,163,+test=prefetch +axi_lat_min=40 +axi_lat_max=60 +prefetch=0,big_code)
 $(call TOP_E_PROG,prefetch_on,163,+test=prefetch +axi_lat_min=40 +axi_lat_max=60 +prefetch=1,big_code)
+
+# generated programs of further seeds, with stalls on every channel and mode switches, and an
+# address-space switch on a generated program; the failures are listed in TOP_E_XFAIL below
+# bare_gen_117, bare_gen_115: predecode completes the first half of a 32-bit instruction at a
+# window end with a window that is not the next one (a_stitch_sequential at cycles 5,901 and 7,592)
+# asid_sv39_gen_101: after an ASID switch a block reaches rename as illegal instructions (op 254,
+# cause 2), as in asid_sv39_branchy
+$(call TOP_E_PROG,bare_gen_117,1117,+test=run,gen_117)
+$(call TOP_E_PROG,bare_gen_115,1115,+test=run,gen_115)
+$(call TOP_E_PROG,asid_sv39_gen_101,6101,+test=asid +satp_mode=8 +ptw_lat_max=60,gen_101)
+$(call TOP_E_PROG,ctx_mode_gen_125,7225,+test=ctx +ctx_kind=mode +satp_mode=8,gen_125)
+$(call TOP_E_PROG,stall_sv48_gen_124,9624,+test=run +satp_mode=9 +ready_pct=20 +axi_arready_pct=30 \
+	+axi_lat_max=40 +ptw_ready_pct=40,gen_124)
+TOP_E_XFAIL += bare_gen_117 bare_gen_115 asid_sv39_gen_101
 
 .PHONY: $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%)
 $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%): test-top-e-%: $(TOP_E_LOGS_DIR)/%.log
