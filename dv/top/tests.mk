@@ -236,10 +236,12 @@ $(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROG
 
 # generated programs of further seeds, address-space and translation-mode switches on more
 # programs; the failures are listed in TOP_XFAIL below
-# bare_gen_123: a block that the micro-op cache has already delivered reads the icache tags again
-# (a_delivered_no_icache at cycle 5,661)
+# bare_gen_123: fetch issues a block again through the icache two cycles after it entered the
+# micro-op cache delivery stage, between replays of the block before it (a_delivered_no_icache
+# at cycle 5,661)
 # asid_sv39_loops, ctx_asid_gen_104: after an ASID switch a block reaches rename as illegal
-# instructions (op 254, cause 2), fetched from a line of the previous address space
+# instructions (op 254, cause 2), so its line came from a burst that the memory model answered
+# with zeros, a burst to a page of another address space than the current one
 $(eval $(call TOP_TEST,bare_gen_123,1123,+test=run $(call TOP_PROG_ARGS,gen_123),$(call TOP_PROG_DEPS,gen_123)))
 $(eval $(call TOP_TEST,asid_sv39_loops,6201,+test=asid +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 $(eval $(call TOP_TEST,ctx_asid_gen_104,7001,+test=ctx +ctx_kind=asid +satp_mode=8 $(call TOP_PROG_ARGS,gen_104),$(call TOP_PROG_DEPS,gen_104)))
@@ -573,8 +575,10 @@ $(call TOP_E_PROG,prefetch_on,163,+test=prefetch +axi_lat_min=40 +axi_lat_max=60
 
 # generated programs of further seeds, with stalls on every channel and mode switches, and an
 # address-space switch on a generated program; the failures are listed in TOP_E_XFAIL below
-# bare_gen_117, bare_gen_115: predecode completes the first half of a 32-bit instruction at a
-# window end with a window that is not the next one (a_stitch_sequential at cycles 5,901 and 7,592)
+# bare_gen_117, bare_gen_115: after an override that keeps the block of a straddling transfer's
+# second half, fetch still delivers that block with its old end and the next window, and predecode
+# completes the first half of a 32-bit instruction at the end of that stale window with the block
+# reissued at the transfer's target (a_stitch_sequential at cycles 5,901 and 7,592)
 # asid_sv39_gen_101: after an ASID switch a block reaches rename as illegal instructions (op 254,
 # cause 2), as in asid_sv39_branchy
 $(call TOP_E_PROG,bare_gen_117,1117,+test=run,gen_117)
