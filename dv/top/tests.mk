@@ -573,21 +573,21 @@ $(call TOP_E_PROG,straddle_loop_progs,223,+test=straddle_loop,loop_straddle)
 $(call TOP_E_PROG,prefetch_off,163,+test=prefetch +axi_lat_min=40 +axi_lat_max=60 +prefetch=0,big_code)
 $(call TOP_E_PROG,prefetch_on,163,+test=prefetch +axi_lat_min=40 +axi_lat_max=60 +prefetch=1,big_code)
 
-# generated programs of further seeds, with stalls on every channel and mode switches, and an
-# address-space switch on a generated program; the failures are listed in TOP_E_XFAIL below
-# bare_gen_117, bare_gen_115: after an override that keeps the block of a straddling transfer's
-# second half, fetch still delivers that block with its old end and the next window, and predecode
-# completes the first half of a 32-bit instruction at the end of that stale window with the block
-# reissued at the transfer's target (a_stitch_sequential at cycles 5,901 and 7,592)
+# generated programs of further seeds, at full rename bandwidth, with stalls on every channel and
+# with translation-mode and address-space switches; the failures are listed in TOP_E_XFAIL below
+# bare_gen_117, fast_gen_126: after a predictor redirect that keeps a block and gives it a taken
+# end, fetch still delivers the block with its old end and the next window under the following
+# pointer, and predecode completes the first half of a 32-bit instruction at the end of that stale
+# window with the block reissued at the new target (a_stitch_sequential at cycles 5,901 and 3,501)
 # asid_sv39_gen_101: after an ASID switch a block reaches rename as illegal instructions (op 254,
 # cause 2), as in asid_sv39_branchy
 $(call TOP_E_PROG,bare_gen_117,1117,+test=run,gen_117)
-$(call TOP_E_PROG,bare_gen_115,1115,+test=run,gen_115)
+$(call TOP_E_PROG,fast_gen_126,12126,+test=run +ready_pct=100 +axi_lat_min=2 +axi_lat_max=8,gen_126)
 $(call TOP_E_PROG,asid_sv39_gen_101,6101,+test=asid +satp_mode=8 +ptw_lat_max=60,gen_101)
 $(call TOP_E_PROG,ctx_mode_gen_125,7225,+test=ctx +ctx_kind=mode +satp_mode=8,gen_125)
 $(call TOP_E_PROG,stall_sv48_gen_124,9624,+test=run +satp_mode=9 +ready_pct=20 +axi_arready_pct=30 \
 	+axi_lat_max=40 +ptw_ready_pct=40,gen_124)
-TOP_E_XFAIL += bare_gen_117 bare_gen_115 asid_sv39_gen_101
+TOP_E_XFAIL += bare_gen_117 fast_gen_126 asid_sv39_gen_101
 
 .PHONY: $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%)
 $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%): test-top-e-%: $(TOP_E_LOGS_DIR)/%.log
