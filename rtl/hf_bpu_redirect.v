@@ -168,9 +168,11 @@ module hf_bpu_redirect (
   wire [VA_W-1:0] er_cur_target = er_wait_reg ? er_wait_target_reg : er_target;
   wire [CFI_W-1:0] er_cur_cfi = er_wait_reg ? er_wait_cfi_reg : er_cfi;
 
-  // Every early-redirect target is a direct target or a fall-through of the named block, so
-  // its 48-bit overflow follows from the block's sign and the target's top two bits.
-  assign er_target_ovf = lk_start_pc[VA_W-1] != er_cur_target[VA_W-1] &&
+  // A direct target or a fall-through takes its 48-bit overflow from the block's sign and the
+  // target's top two bits. An indirect exit keeps its predicted target, which never overflows.
+  wire er_indirect = er_cur_taken && (er_cur_cfi == `HF_CFI_JALR ||
+      er_cur_cfi == `HF_CFI_ICALL || er_cur_cfi == `HF_CFI_RET);
+  assign er_target_ovf = !er_indirect && lk_start_pc[VA_W-1] != er_cur_target[VA_W-1] &&
       er_cur_target[VA_W-1] != er_cur_target[VA_W-2];
 
   // Source priority on the predictor side. The port itself is not used here: an early

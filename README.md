@@ -542,11 +542,8 @@ Weaknesses:
   alone; `lat_uc_straddle` and `lat_uc_hit` keep 5 cycles, but it was not
   checked that their redirects include that case.
 - An early redirect for another return-stack operation at an indirect exit
-  keeps the predicted target, but `hf_bpu` still derives the 48-bit
-  overflow of every early-redirect target as it does for a direct target.
-  Under Sv48 such a target in the other half of the address space with bit
-  46 unlike bit 47 would start a block marked invalid, against the
-  interface specification (Invalid fetch addresses). No test reaches it.
+  keeps the predicted target, which is never treated as overflowed. No test
+  reaches such a target above 2^47.
 - The delivery stage fails a micro-op cache or loop-buffer block whose exit
   has another return-stack operation than the final prediction, so that
   predecode redirects it. `smc_call` reaches the check for a block's own
