@@ -232,18 +232,15 @@ $(eval $(call TOP_TEST,smc_call,421,+test=smc +quiet_window +stores=$(PROGS_OUT)
 $(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores $(call TOP_PROG_ARGS,smc_fencei),$(call TOP_PROG_DEPS,smc_fencei)))
 
 # generated programs of further seeds, address-space and translation-mode switches on more
-# programs; the failures are listed in TOP_XFAIL below
+# programs; the failure is listed in TOP_XFAIL below
 # bare_gen_103: fetch issues a block again through the icache two cycles after it entered the
 # micro-op cache delivery stage, between replays of the block before it (a_delivered_no_icache
 # at cycle 4,866; gen_123 fails the same way at cycle 5,661 with seed 1123)
-# asid_sv39_loops, ctx_asid_gen_104: after an ASID switch a block reaches rename as illegal
-# instructions (op 254, cause 2), so its line came from a burst that the memory model answered
-# with zeros, a burst to a page of another address space than the current one
 $(eval $(call TOP_TEST,bare_gen_103,14103,+test=run $(call TOP_PROG_ARGS,gen_103),$(call TOP_PROG_DEPS,gen_103)))
 $(eval $(call TOP_TEST,asid_sv39_loops,6201,+test=asid +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 $(eval $(call TOP_TEST,ctx_asid_gen_104,7001,+test=ctx +ctx_kind=asid +satp_mode=8 $(call TOP_PROG_ARGS,gen_104),$(call TOP_PROG_DEPS,gen_104)))
 $(eval $(call TOP_TEST,ctx_mode_branchy,7101,+test=ctx +ctx_kind=mode +satp_mode=8 $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
-TOP_XFAIL += bare_gen_103 asid_sv39_loops ctx_asid_gen_104
+TOP_XFAIL += bare_gen_103
 
 # one top-level test as a target that fails with it, for a mutant row that a top-level test kills
 .PHONY: $(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%)
@@ -578,15 +575,13 @@ $(call TOP_E_PROG,prefetch_on,163,+test=prefetch +axi_lat_min=40 +axi_lat_max=60
 # end, fetch still delivers the block with its old end and the next window under the following
 # pointer, and predecode completes the first half of a 32-bit instruction at the end of that stale
 # window with the block reissued at the new target (a_stitch_sequential at cycles 5,901 and 3,501)
-# asid_sv39_gen_101: after an ASID switch a block reaches rename as illegal instructions (op 254,
-# cause 2), as in asid_sv39_branchy
 $(call TOP_E_PROG,bare_gen_117,1117,+test=run,gen_117)
 $(call TOP_E_PROG,fast_gen_126,12126,+test=run +ready_pct=100 +axi_lat_min=2 +axi_lat_max=8,gen_126)
 $(call TOP_E_PROG,asid_sv39_gen_101,6101,+test=asid +satp_mode=8 +ptw_lat_max=60,gen_101)
 $(call TOP_E_PROG,ctx_mode_gen_125,7225,+test=ctx +ctx_kind=mode +satp_mode=8,gen_125)
 $(call TOP_E_PROG,stall_sv48_gen_124,9624,+test=run +satp_mode=9 +ready_pct=20 +axi_arready_pct=30 \
 	+axi_lat_max=40 +ptw_ready_pct=40,gen_124)
-TOP_E_XFAIL += bare_gen_117 fast_gen_126 asid_sv39_gen_101
+TOP_E_XFAIL += bare_gen_117 fast_gen_126
 
 .PHONY: $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%)
 $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%): test-top-e-%: $(TOP_E_LOGS_DIR)/%.log
