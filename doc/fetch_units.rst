@@ -553,7 +553,10 @@ A block that took its way from the block ahead of it in the same line (never
 the first block after a redirect) takes that block's hit way when IF2 finds
 it: in the fetch buffer, unless the block
 has found its own way, and in IF1 when the block is held there behind the
-reread of the block ahead.
+reread of the block ahead. A block that a redirect drops in IF1 is not held,
+and the block issued in that cycle replaces it. The new block may carry the
+dropped block's pointer, slot and epoch, so a dropped copy left in IF1 would
+be fetched and delivered as the new block.
 
 Delivered blocks wait in a four-entry output queue for ``fp_ready``. Issue
 into IF1 is allowed only while the queue and the two stages cannot overflow

@@ -117,12 +117,14 @@ module hf_fetch_issue #(
   assign if1_kill   = dropped(if1_ptr_reg) || fence_hold;
   assign if1_icache = if1_valid_reg && !if1_fault_reg && !if1_uc_reg;
   assign if1_read   = if1_icache && !if1_kill;
-  wire if1_hold = (if1_read && !ic_rd_ready) || (if1_valid_reg && !if1_kill && reread);
+  wire if1_reread_hold = if1_valid_reg && !if1_kill && reread;
+  wire if1_hold = (if1_read && !ic_rd_ready) || if1_reread_hold;
   assign if1_advance = if1_valid_reg && !if1_hold;
   // without the reread, such a block goes straight back to IF1
   assign replay_now  = head_fail && if2_way_miss && !if1_hold;
-  // a block held behind the reread that took its way from the IF2 block reads the hit way
-  wire if1_inherit_hit = reread && if1_inherit_reg && if1_slot_reg == if2_slot + 1'b1;
+  // A block held behind the reread that took its way from the IF2 block reads the hit way.
+  // A block killed in IF1 is not held, so the block issued in its place must load.
+  wire if1_inherit_hit = if1_reread_hold && if1_inherit_reg && if1_slot_reg == if2_slot + 1'b1;
 
   // IF0 selection
   wire [3:0] in_flight = {1'b0, out_count} + {3'd0, if1_valid_reg} + {3'd0, if2_valid};

@@ -310,6 +310,9 @@ module tb_fetch;
   bit walk_lifo;
   int walk_order[$];
   int rand_ready;
+  bit [1:0] last_hw_way;
+
+  always @(posedge clk) if (hw_valid) last_hw_way <= hw_way;
 
   always @(negedge clk) begin
     #2;
@@ -689,6 +692,54 @@ module tb_fetch;
     for (int i = 0; i < 4; i++) push_block(48'h3000 + 48'(WIN * i));
     drain("redirect");
     report("redirect", e0);
+
+    // A redirect that keeps the block rereading its way in IF2 drops the block behind it in
+    // IF1, and the FTQ offers a new block under the dropped pointer in the same cycle.
+    e0 = errors;
+    begin
+      bit [PTR_W-1:0] kept;
+      bit [1:0] way;
+      int cycles;
+      push_block(48'h7000);
+      drain("reread_redirect fill");
+      way = last_hw_way;
+      force_way_valid = 1;
+      force_way = way + 2'd1;
+      push_block(48'h7000);
+      kept = ftq[$].ptr;
+      force_way_valid = 0;
+      push_block(48'h7000 + 48'(WIN));
+      cycles = 0;
+      @(negedge clk);
+      while (!(dut.reread && dut.u_issue.if1_valid_reg && dut.if1_ptr_reg == ptr_inc(kept) &&
+               dut.if2_ptr_reg == kept) && cycles < 50) begin
+        @(negedge clk);
+        cycles++;
+      end
+      if (cycles >= 50) begin
+        $display("ERROR: reread_redirect: no reread with the next block in IF1");
+        errors++;
+      end else begin
+        rd_valid <= 1;
+        rd_all <= 0;
+        rd_keep <= 1;
+        rd_flush_self <= 0;
+        rd_ptr <= kept;
+        for (int i = expected.size() - 1; i >= 0; i--)
+          if (younger(expected[i].ptr, kept)) expected.delete(i);
+        next_ptr = ptr_inc(kept);
+        push_block(48'h7000 + 48'(2 * WIN) + 48'h400);
+        fq_valid <= 1;
+        fq_ptr <= ftq[0].ptr;
+        fq_start_pc <= ftq[0].pc;
+        fq_va_bad <= 0;
+        fq_way_valid <= 0;
+        @(negedge clk);
+        rd_valid <= 0;
+      end
+      drain("reread_redirect");
+    end
+    report("reread_redirect", e0);
 
     // invalid fetch addresses among good blocks
     e0 = errors;
