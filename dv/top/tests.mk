@@ -574,10 +574,6 @@ $(call TOP_E_PROG,prefetch_on,163,+test=prefetch +axi_lat_min=40 +axi_lat_max=60
 
 # generated programs of further seeds, at full rename bandwidth, with stalls on every channel and
 # with translation-mode and address-space switches; the failures are listed in TOP_E_XFAIL below
-# bare_gen_117, fast_gen_126: after a predictor redirect that keeps a block and gives it a taken
-# end, fetch still delivers the block with its old end and the next window under the following
-# pointer, and predecode completes the first half of a 32-bit instruction at the end of that stale
-# window with the block reissued at the new target (a_stitch_sequential at cycles 5,901 and 3,501)
 # asid_sv39_gen_101: after an ASID switch a block reaches rename as illegal instructions (op 254,
 # cause 2), as in asid_sv39_branchy
 $(call TOP_E_PROG,bare_gen_117,1117,+test=run,gen_117)
@@ -586,7 +582,7 @@ $(call TOP_E_PROG,asid_sv39_gen_101,6101,+test=asid +satp_mode=8 +ptw_lat_max=60
 $(call TOP_E_PROG,ctx_mode_gen_125,7225,+test=ctx +ctx_kind=mode +satp_mode=8,gen_125)
 $(call TOP_E_PROG,stall_sv48_gen_124,9624,+test=run +satp_mode=9 +ready_pct=20 +axi_arready_pct=30 \
 	+axi_lat_max=40 +ptw_ready_pct=40,gen_124)
-TOP_E_XFAIL += bare_gen_117 fast_gen_126 asid_sv39_gen_101
+TOP_E_XFAIL += asid_sv39_gen_101
 
 .PHONY: $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%)
 $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%): test-top-e-%: $(TOP_E_LOGS_DIR)/%.log
