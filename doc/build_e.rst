@@ -293,9 +293,10 @@ Block records  Up to 16 records in flops: start address (bits 47:1), skip flag,
                stored. It is the start of the next record, or of record 0 for
                the last
 Body state     Record count, expected record index, state (empty, capturing,
-               captured), head, tail, overflow tail, fresh flag, the context of
-               the capture (privilege, translation mode, ASID), the next slot of
-               the ring and the pointer of the last loop-buffer block issued
+               captured), head, tail, overflow tail and its count of barred
+               triggers, candidate tail, fresh flag, the context of the capture
+               (privilege, translation mode, ASID), the next slot of the ring
+               and the pointer of the last loop-buffer block issued
 =============  ==================================================================
 
 Capture
@@ -310,22 +311,37 @@ that leaves D1 with its last micro-op.
   address. The trigger's target is the loop head and its exit is the loop
   tail.
 * A trigger in state empty or captured, while the loop buffer is not
-  supplying, starts a capture unless its tail equals the tail of the last
-  capture that overflowed, or the body is fresh and the trigger's tail
-  equals the body's tail. The old body is discarded. A body is fresh from
-  its completion until an IF0 issue in state captured of a block that
-  starts at record 0's start. Without this rule the tail of an iteration
-  that was fetched through the icache before the body was usable would
-  capture the loop again before supply could start, at every completion.
+  supplying, starts a capture unless one of the rules below refuses it, and
+  the old body is then discarded. The rules are applied in this order.
+
+  * The body is fresh and the trigger's tail equals the body's tail. A body
+    is fresh from its completion until an IF0 issue in state captured of a
+    block that starts at record 0's start. Without this rule the tail of an
+    iteration that was fetched through the icache before the body was
+    usable would capture the loop again before supply could start, at every
+    completion.
+  * The trigger's tail equals the overflow tail, the tail of the last
+    capture that overflowed. Such a trigger is barred. The overflow tail is
+    forgotten at its 16th barred trigger, so a loop that was barred by an
+    overflow on a path that never returned to its tail is tried again.
+  * In state captured, the trigger is not confirmed. A trigger is confirmed
+    when the candidate holds its tail, and otherwise it becomes the
+    candidate. An issue with ``lk_issue_lb`` clears the candidate. A body
+    in use is therefore replaced only by a loop that runs twice through the
+    icache without a loop-buffer block between its triggers, and the back
+    edge of an outer loop, whose body would overflow, does not discard the
+    body of the inner loop at every outer iteration.
 * In state capturing, every block that leaves the decoders is appended, the
   first of them only if it starts at the head. A block that is appended and
   ends at the tail, taken to the head, completes the body (state captured).
   Calls and returns inside the body are appended like any other block.
 * A capture is abandoned (state empty) when the next block does not start at
   the head, when the body would exceed 48 micro-ops or 16 blocks (its tail is
-  then kept as the overflow tail), when a block contains a fault micro-op,
-  when a redirect names or discards a block of the capture before it
-  completes, and on every event that discards the body (below).
+  then kept as the overflow tail), when the tail instruction is appended and
+  not predicted taken (the loop has left its last iteration), when a block
+  contains a fault micro-op, when a redirect names or discards a block of
+  the capture before it completes, and on every event that discards the
+  body (below).
 
 Supply
 ~~~~~~
@@ -492,15 +508,34 @@ completed in C whose completing block is not named in that cycle, also
 when a younger block of the same group then starts a capture that replaces
 it.
 
-The lanes in C are checked in program order. A lane that a redirect names,
-in D1 or in C, or that holds a fault micro-op abandons the capture after its
-own checks. An overflow is therefore kept as the overflow tail when it is
-found at such a lane or at an older one, and not when an older lane of the
-cycle has already abandoned the capture. The overflow is found at the first
-lane of a block that would be record 17, or at the lane that would be the
-49th micro-op. Because the overflow tail is cleared by reset only, this rule
-keeps the lanes of a wrong path behind a redirect from barring a loop that
-fits.
+The lanes in C are checked in program order. The overflow is found at the
+first lane of a block that would be record 17, or at the lane that would be
+the 49th micro-op. A lane abandons the capture before its own checks when a
+redirect drops its block, in D1 or in C, or when its ``pc`` is the tail and
+it is not predicted taken. A redirect drops a block when ``rd_all`` is set,
+when ``rd_ptr`` is older than the block's pointer, or when ``rd_ptr`` is the
+block's pointer and ``rd_flush_self`` is set or ``rd_keep`` is clear. A lane
+of a block that a redirect names and keeps, or a lane that holds a fault
+micro-op, abandons the capture after its own checks. An overflow sets the
+overflow tail only when neither its own lane nor an older lane of the cycle
+has abandoned the capture before it, so the lanes of a wrong path behind a
+redirect and the code after a loop's last iteration never set it.
+
+An overflow loads the capture's tail into the overflow tail and clears its
+count of barred triggers. A trigger is barred when the rules of the fresh
+body, of supply and of naming let it start a capture and its tail equals
+the overflow tail. It starts no capture and counts one barred trigger, and
+the 16th barred trigger clears the overflow tail. A later overflow replaces
+the overflow tail and restarts the count.
+
+The candidate is a tail with a valid bit. A trigger in state captured that
+is not refused by the fresh body, supply, naming or the overflow tail starts
+a capture when the candidate is valid and holds its tail. Otherwise it sets
+the valid bit and loads its tail. Within a group the older block acts
+first, so two triggers with one tail in one group start a capture. Reset,
+a discard event, the start of a capture and an issue with ``lk_issue_lb``
+clear the valid bit. No trigger is examined in a cycle with
+``lk_issue_lb``, so the clear and the load never meet.
 
 The loop buffer is supplying, for the capture rules, while a loop-buffer
 block that is younger than the trigger may still read its record. A
@@ -556,7 +591,7 @@ captured and the state is still captured. The slots appended in C, in
 state capturing or in the cycle a capture starts, are written into the
 banks in the next cycle, and no read is made in a cycle with such a write
 (``cmp_ok`` is then low in the cycle after). A read therefore never meets a
-write. The overflow tail is cleared by reset only. The assertions of the unit are in
+write. The assertions of the unit are in
 ``dv/lbuf/hf_lbuf_checker.sv``, which binds itself to every ``hf_lbuf``.
 
 Connection
