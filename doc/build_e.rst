@@ -347,15 +347,21 @@ Supply
 ~~~~~~
 
 In state captured the loop buffer expects record ``e``, which is record 0
-when the body completes and after every end of supply.
+when the body completes and after an end of supply in a cycle without an
+IF0 issue.
 
 * IF0 looks the block up: a hit needs the block's start address, its
   current FTQ end and taken flag, and for a taken record its target, to
   equal those of record ``e``. A hit is a loop-buffer block. It issues into IF1 with the
   ITLB, the icache arrays, predecode and the decoders idle, and ``e``
   advances, wrapping to 0 after the last record. A miss goes through the
-  icache and sets ``e`` to 0. The lookup takes the fetch head from the
-  registered FTQ read of the fetch pipeline, so it starts from flops.
+  icache, ends supply and sets ``e`` to the first record that starts at the
+  block's FTQ target (its fall-through when it is not taken), or to 0 when
+  no record starts there. Supply can then resume with the next block, so a
+  pass that leaves the body, or enters it other than at the head after a
+  redirect, loses only the blocks that miss. The lookup takes the fetch head
+  from the registered FTQ read of the fetch pipeline, so it starts from
+  flops.
 * The fetch-buffer entry of a loop-buffer block keeps its record index. A
   block issued again from the fetch buffer (behind a delivery-stage head
   that waits, or after a replay) reads that record, is not looked up
@@ -371,14 +377,21 @@ when the body completes and after every end of supply.
   pass's last block, which completes a 32-bit instruction of the block
   before it. The head is held until predecode and the decoders have
   drained, as described in the Fetch units document (section Straddles),
-  and fails only when the straddle needs its own window.
+  and fails only when the straddle needs its own window. IF0 does not send
+  a block that starts at parcel 0 to the loop buffer behind an icache block
+  that is not taken and ends at its last parcel, as in P. In E such a block
+  that hit and went through the icache counts as an icache block for the
+  next one as well, because fetch does not see whether its record ends with
+  the first half of a 32-bit instruction.
 * On delivery the record's first two control transfers are written into the
   block's FTQ entry, as predecode would.
 
-Supply ends (``e`` = 0, the body is kept) on a mismatch at IF0 or in the
-delivery stage, on every redirect (backend, early, delivery-stage or
-override, whether or not it discards a loop-buffer block), and on a
-predictor flush. The body is discarded (state empty) on acceptance of
+Supply ends (the body is kept) on a mismatch at IF0 or in the delivery
+stage, on every redirect (backend, early, delivery-stage or override,
+whether or not it discards a loop-buffer block), and on a predictor flush.
+The next ``e`` is then 0, or the one that an IF0 issue of the same cycle
+sets. A block issued in that cycle is looked up against ``e`` like any
+other, so it hits only when it matches its record. The body is discarded (state empty) on acceptance of
 ``fence.i`` or ``sfence.vma``, on a change of ``satp`` MODE or ASID or of
 ``priv``, and on clearing CTRL[0]. No block is lost, duplicated or
 reordered at an end of supply, because every loop-buffer block is a
@@ -558,12 +571,18 @@ the state is the state at the start of the cycle:
 ==============================================  =========================================
 Condition                                       Next ``e``
 ==============================================  =========================================
-Reset, any end of supply or discard, a body     0
-completed, state not captured
+Reset, a discard event, a body completed,       0
+state not captured
 ``lk_issue`` with ``lk_issue_lb``               ``e + 1``, or 0 after the last record
-``lk_issue`` without ``lk_issue_lb``            0
+``lk_issue`` without ``lk_issue_lb``            The first record whose start equals
+                                                ``lk_target[47:1]``, or 0 when none does
+``rd_valid``, ``pred_flush`` or ``dl_fail``     0
 Otherwise                                       ``e``
 ==============================================  =========================================
+
+The search for ``lk_target`` covers records 0 to the last record of the
+body and ends at the register of ``e``. It does not reach ``lk_hit``, which
+still compares only record ``e``.
 
 The ends of supply are ``rd_valid``, ``pred_flush`` and ``dl_fail`` in a
 cycle, and ``lk_issue`` without ``lk_issue_lb``. The discard events are
@@ -652,8 +671,10 @@ Timing
 ~~~~~~
 
 The loop buffer follows the timing budget. Its IF0 lookup compares one
-record chosen by a registered index, so no path searches the records. The
-capture side takes the block leaving D1 from the decode registers.
+record chosen by a registered index, so no path to ``lk_hit`` searches the
+records. The search of the record starts for ``lk_target`` after a miss
+runs beside that compare and ends at the register of ``e``. The capture
+side takes the block leaving D1 from the decode registers.
 
 Redirect timeline of E
 ~~~~~~~~~~~~~~~~~~~~~~

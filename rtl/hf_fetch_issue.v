@@ -158,8 +158,8 @@ module hf_fetch_issue #(
   // A block behind an icache block that runs to its window end may have to
   // finish a straddle that predecode holds, which fails in the delivery stage,
   // so it goes through the icache. The record names the block issued last, so
-  // a rewind of the issue order clears it. A block sent this way does not set
-  // it again, which keeps a straight run behind it in the micro-op cache.
+  // a rewind of the issue order clears it. In P a block sent this way does not
+  // set it again, which keeps a straight run behind it in the micro-op cache.
   wire after_open = prev_open_reg && uc_lk_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
   wire uc_allowed = fb_next ? issue_uc_ok : !fq_va_bad;
   wire lk_uc = uc_lk_hit && uc_allowed && !after_open;
@@ -172,6 +172,7 @@ module hf_fetch_issue #(
   wire lb_keep;
   wire lb_reuse;
   wire [UC_WAY_W-1:0] lb_reuse_index;
+  wire hit_closed;
 
   generate
     if (`HF_LB_UOPS > 0) begin : g_lb_slots
@@ -201,17 +202,22 @@ module hf_fetch_issue #(
       assign lb_keep = fb_next && lb_held_reg[issue_slot];
       assign lb_reuse = lb_keep && issue_uc_ok && !after_open;
       assign lb_reuse_index = lb_index_reg[issue_slot];
+
+      // Fetch does not see whether a record ends with the first half of a 32-bit instruction,
+      // so a block that hit and still went through the icache counts as open.
+      assign hit_closed = 1'b0;
     end else begin : g_no_lb_slots
       assign lb_keep = 1'b0;
       assign lb_reuse = 1'b0;
       assign lb_reuse_index = {UC_WAY_W{1'b0}};
+      assign hit_closed = uc_lk_hit && uc_allowed;
     end
   endgenerate
 
   // A kept block sent through the icache always counts as open, because a kept
   // block behind it would expect no straddle and fail in the delivery stage.
   wire issue_uc = lk_uc || lb_reuse;
-  wire store_ok = !lb_keep && uc_lk_hit && uc_allowed;
+  wire store_ok = !lb_keep && hit_closed;
   wire issue_open = !issue_uc && !store_ok;
   assign uc_lk_issue = issue_any && !lb_keep;
   assign uc_lk_issue_lb = uc_lk_issue && lk_uc;

@@ -198,16 +198,36 @@ module hf_lbuf (
       (!expect_taken || lk_target[VA_W-1:1] == expect_target);
   assign lk_index = expect_reg;
 
+  // A block that misses names the first record its FTQ target starts, or record 0, where
+  // supply can resume with the next block. The search ends at expect_reg, not at lk_hit.
+  reg [REC_W-1:0] rejoin_index;
+
+  always @* begin : rejoin
+    integer r;
+    rejoin_index = {REC_W{1'b0}};
+    for (r = RECORDS - 1; r >= 0; r = r - 1) begin
+      if (r[REC_W-1:0] <= last_record &&
+          record_reg[r][`HF_LB_R_START+:START_W] == lk_target[VA_W-1:1]) begin
+        rejoin_index = r[REC_W-1:0];
+      end
+    end
+  end
+
   // ends of supply
   wire mismatch = (lk_issue && !lk_issue_lb) || dl_fail;
   wire supply_end = rd_valid || pred_flush || mismatch;
-  wire expect_clear = supply_end || discard || completed || !captured;
+  wire expect_clear = discard || completed || !captured;
 
+  // an issue sets the next record also in a cycle that ends supply
   always @(posedge clk) begin
     if (!rst_n || expect_clear) begin
       expect_reg <= {REC_W{1'b0}};
     end else if (lk_issue && lk_issue_lb) begin
       expect_reg <= after(expect_reg);
+    end else if (lk_issue) begin
+      expect_reg <= rejoin_index;
+    end else if (supply_end) begin
+      expect_reg <= {REC_W{1'b0}};
     end
   end
 

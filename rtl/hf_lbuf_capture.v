@@ -71,6 +71,7 @@ module hf_lbuf_capture (
   reg [LANES-1:0] c_valid_reg;
   reg [LANES-1:0] c_last_reg;
   reg [LANES-1:0] c_named_reg;
+  reg [LANES-1:0] c_dropped_reg;
   reg [LANES-1:0] c_first_reg;
   reg [LANES-1:0] c_taken_reg;
   reg [OFF_W-1:0] c_start_reg[0:LANES-1];
@@ -85,7 +86,7 @@ module hf_lbuf_capture (
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
       wire [UOP_W-1:0] uop = lane_uop[UOP_W*gl+:UOP_W];
       wire [PTR_W-1:0] ptr = uop[`HF_UOP_FTQ_LSB+:PTR_W];
-      wire named_now = rd_valid && !younger(rd_ptr, ptr);
+      wire named_now = rd_valid && (rd_all || !younger(rd_ptr, ptr));
       wire same_block = ptr == lane_uop[`HF_UOP_FTQ_LSB+:PTR_W];
 
       assign unused_lane[gl] = uop[0];
@@ -102,6 +103,7 @@ module hf_lbuf_capture (
         if (lane_valid[gl]) begin
           c_last_reg[gl] <= lane_last[gl];
           c_named_reg[gl] <= named_now;
+          c_dropped_reg[gl] <= dropped(ptr);
           c_first_reg[gl] <= same_block;
           c_taken_reg[gl] <= uop[`HF_UOP_PRED_TAKEN];
           c_start_reg[gl] <= lane_start[OFF_W*gl+:OFF_W];
@@ -127,6 +129,9 @@ module hf_lbuf_capture (
   reg [PTR_W-1:0] newest_reg;
   reg ovf_valid_reg;
   reg [START_W-1:0] ovf_tail_reg;
+  reg [3:0] ovf_barred_reg;
+  reg cand_valid_reg;
+  reg [START_W-1:0] cand_tail_reg;
 
   // block being appended
   reg open_reg;
@@ -296,17 +301,21 @@ module hf_lbuf_capture (
 
   wire named_trail = rd_valid && (rd_all || !younger(rd_ptr, trail_ptr_reg));
 
-  // A lane that a redirect names or that holds a fault abandons the capture after its own
-  // checks, so an overflow is kept only when no older lane of the cycle did so. This keeps
-  // the tail of a wrong-path group out of the overflow tail, which only reset clears.
+  // A lane that a redirect names and keeps, or that holds a fault, abandons the capture after
+  // its own checks. A dropped lane and a tail that is not taken abandon it before them, so
+  // neither a wrong path nor the code after a loop's last iteration sets the overflow tail.
   wire [LANES-1:0] lane_stop;
   wire [LANES-1:0] stop_below;
+  wire [LANES-1:0] lane_drop;
+  wire [LANES-1:0] lane_taken;
   genvar gk;
 
   generate
     for (gk = 0; gk < LANES; gk = gk + 1) begin : g_stop
       assign lane_stop[gk] = c_valid_reg[gk] && (c_named_reg[gk] || c_slot_reg[gk][S_XCPT] ||
           rd_valid && (rd_all || !younger(rd_ptr, c_ptr_reg[gk])));
+      assign lane_drop[gk] = c_valid_reg[gk] && (c_dropped_reg[gk] || dropped(c_ptr_reg[gk]));
+      assign lane_taken[gk] = c_taken_reg[gk] && !lane_end[gk][OFF_W];
       if (gk == 0) begin : g_first
         assign stop_below[gk] = 1'b0;
       end else begin : g_later
@@ -339,6 +348,9 @@ module hf_lbuf_capture (
   reg [PTR_W-1:0] newest_next;
   reg ovf_valid_next;
   reg [START_W-1:0] ovf_tail_next;
+  reg [3:0] ovf_barred_next;
+  reg cand_valid_next;
+  reg [START_W-1:0] cand_tail_next;
   reg open_next;
   reg [PTR_W-1:0] open_ptr_next;
   reg [START_W-1:0] open_start_next;
@@ -367,10 +379,16 @@ module hf_lbuf_capture (
     reg complete_here;
     reg [POS_W:0] spare;
     reg [LANE_W-1:0] over_lane;
+    reg [LANES-1:0] quit;
+    reg [LANES-1:0] upto;
+    reg trigger_ok;
     reg unused_count;
+    integer k;
     unused_count = 1'b0;
     spare = {(POS_W + 1) {1'b0}};
     over_lane = {LANE_W{1'b0}};
+    upto = {LANES{1'b0}};
+    trigger_ok = 1'b0;
     state_next = state_reg;
     head_next = head_reg;
     tail_next = tail_reg;
@@ -380,6 +398,9 @@ module hf_lbuf_capture (
     newest_next = newest_reg;
     ovf_valid_next = ovf_valid_reg;
     ovf_tail_next = ovf_tail_reg;
+    ovf_barred_next = ovf_barred_reg;
+    cand_valid_next = cand_valid_reg;
+    cand_tail_next = cand_tail_reg;
     open_next = open_reg;
     open_ptr_next = open_ptr_reg;
     open_start_next = open_start_reg;
@@ -408,6 +429,11 @@ module hf_lbuf_capture (
       seg_new = s == 1 || !(open_reg && seg_ptr == open_ptr_reg);
       complete_here = 1'b0;
 
+      // lanes that abandon before their own checks, with the tail of the capture in force
+      for (k = 0; k < LANES; k = k + 1) begin
+        quit[k] = seg_lanes[s][k] && (lane_drop[k] || c_pc_reg[k] == tail_next && !lane_taken[k]);
+      end
+
       // append
       if (seg_any[s] && state_next == CAPTURING) begin
         if (seg_new) begin
@@ -417,9 +443,10 @@ module hf_lbuf_capture (
             state_next = EMPTY;
           end else if (rec_count_next == RECORDS[REC_W:0]) begin
             state_next = EMPTY;
-            if (!stop_below[seg_lo[s]]) begin
+            if (!stop_below[seg_lo[s]] && !quit[seg_lo[s]]) begin
               ovf_valid_next = 1'b1;
               ovf_tail_next = tail_next;
+              ovf_barred_next = 4'd0;
               overflow_now = 1'b1;
             end
           end else begin
@@ -437,17 +464,21 @@ module hf_lbuf_capture (
         filled = slot_count_next + {{(POS_W + 1 - LANE_CNT_W) {1'b0}}, seg_count[s]};
         spare = UOPS[POS_W:0] - slot_count_next;
         over_lane = seg_lo[s] + spare[LANE_W-1:0];
+        for (k = 0; k < LANES; k = k + 1) begin
+          upto[k] = k <= over_lane;
+        end
         if (state_next == CAPTURING) begin
           newest_next = seg_ptr;
           newest_from = s == 0 ? 3'b010 : 3'b100;
           if (filled > UOPS[POS_W:0]) begin
             state_next = EMPTY;
-            if (!stop_below[over_lane]) begin
+            if (!stop_below[over_lane] && !(|(quit & upto))) begin
               ovf_valid_next = 1'b1;
               ovf_tail_next = tail_next;
+              ovf_barred_next = 4'd0;
               overflow_now = 1'b1;
             end
-          end else if (seg_fault[s] || seg_named[s]) begin
+          end else if (seg_fault[s] || seg_named[s] || |quit) begin
             state_next = EMPTY;
           end else begin
             seg_append[s] = 1'b1;
@@ -487,9 +518,28 @@ module hf_lbuf_capture (
 
       // A trigger with the tail of a fresh body leaves it in place. CTRL[0] is not looked
       // at here but through the discard, because it arrives too late to steer the lanes.
-      if (seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING &&
+      trigger_ok = seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING &&
           !(state_next == CAPTURED && (fresh || completed_now) && exit_pc[s] == tail_next) &&
-          exit_taken[s] && exit_backward[s] && !block_named[s] && !supplying[s] && !(ovf_valid_next && exit_pc[s] == ovf_tail_next)) begin
+          exit_taken[s] && exit_backward[s] && !block_named[s] && !supplying[s];
+
+      // barred by the overflow tail, which its 16th barred trigger forgets
+      if (trigger_ok && ovf_valid_next && exit_pc[s] == ovf_tail_next) begin
+        ovf_barred_next = ovf_barred_next + 1'b1;
+        if (ovf_barred_next == 4'd0) begin
+          ovf_valid_next = 1'b0;
+        end
+        trigger_ok = 1'b0;
+      end
+
+      // a captured body is replaced only by a trigger that repeats as the candidate
+      if (trigger_ok && state_next == CAPTURED && !(cand_valid_next && cand_tail_next == exit_pc[s])) begin
+        cand_valid_next = 1'b1;
+        cand_tail_next = exit_pc[s];
+        trigger_ok = 1'b0;
+      end
+
+      if (trigger_ok) begin
+        cand_valid_next = 1'b0;
         state_next = CAPTURING;
         head_next = exit_target[s];
         tail_next = exit_pc[s];
@@ -552,8 +602,21 @@ module hf_lbuf_capture (
       open_jal_valid_reg <= open_jal_valid_next;
       open_jal_end_reg <= open_jal_end_next;
     end
-    if (overflow_now) begin
+    if (!discard && overflow_now) begin
       ovf_tail_reg <= ovf_tail_next;
+    end
+    if (!discard) begin
+      ovf_barred_reg <= ovf_barred_next;
+      cand_tail_reg  <= cand_tail_next;
+    end
+  end
+
+  // candidate trigger; no trigger is examined in a cycle with lk_issue_lb
+  always @(posedge clk) begin
+    if (!rst_n || discard || lk_issue_lb) begin
+      cand_valid_reg <= 1'b0;
+    end else begin
+      cand_valid_reg <= cand_valid_next;
     end
   end
 

@@ -193,6 +193,9 @@ package hf_lbuf_model_pkg;
     ptr_t capture_youngest;
     bit overflow_valid;
     va_t overflow_tail;
+    int overflow_barred;
+    bit candidate_valid;
+    va_t candidate_tail;
     lb_open open;
 
     // lanes registered at the end of D1, with a mark for a redirect that named them there
@@ -201,6 +204,7 @@ package hf_lbuf_model_pkg;
     bit c_last[Lanes];
     off_t c_start[Lanes];
     bit c_named[Lanes];
+    bit c_dropped[Lanes];
 
     // supplying pointer
     bit supply_ptr_valid;
@@ -238,6 +242,9 @@ package hf_lbuf_model_pkg;
     int n_blocked_fresh;
     int n_blocked_issue;
     int n_blocked_named;
+    int n_blocked_candidate;
+    int n_overflow_forgotten;
+    int n_rejoin;
     int n_read_skipped;
     int max_body_uops;
     int max_body_blocks;
@@ -254,6 +261,8 @@ package hf_lbuf_model_pkg;
       context_reg = 0;
       body_context = 0;
       overflow_valid = 0;
+      overflow_barred = 0;
+      candidate_valid = 0;
       open = null;
       foreach (c_valid[i]) c_valid[i] = 0;
       supply_ptr_valid = 0;
@@ -303,6 +312,7 @@ package hf_lbuf_model_pkg;
       if (overflow) begin
         overflow_valid = 1;
         overflow_tail = tail;
+        overflow_barred = 0;
       end
       state = LB_EMPTY;
       records.delete();
@@ -347,13 +357,15 @@ package hf_lbuf_model_pkg;
         uop_t u;
         ptr_t p;
         bit named;
+        bit new_block;
         if (!c_valid[i]) continue;
         u = c_uop[i];
         p = uop_ptr(u);
         named = c_named[i] || in.names(p);
 
         // a new block
-        if (open == null || open.ptr != p) begin
+        new_block = open == null || open.ptr != p;
+        if (new_block) begin
           if (open != null && state == LB_CAPTURING) abandon("unfinished block");
           open = new();
           open.ptr = p;
@@ -365,7 +377,6 @@ package hf_lbuf_model_pkg;
           open.skip = uop_parcel(u) != c_start[i];
           if (state == LB_CAPTURING) begin
             if (first_pending && open.start != head) abandon("first block not at the head");
-            else if (records.size() == Records) abandon("over 16 blocks", 1);
             first_pending = 0;
           end
         end
@@ -373,10 +384,16 @@ package hf_lbuf_model_pkg;
         open.named |= c_named[i] || in.names(p) && !last_here.exists(p);
         open.uops.push_back(u);
 
+        // a dropped lane and a tail that is not taken abandon before the lane's own checks
         if (state == LB_CAPTURING) begin
           appended = 1;
           capture_youngest = p;
-          if (body_uops == BodyUops) abandon("over 48 micro-ops", 1);
+          if (c_dropped[i] || in.drops(p)) abandon("redirect");
+          else if (uop_pc(u) == tail && !(uop_taken(u) && !uop_dangles(u))) abandon("loop exit");
+        end
+        if (state == LB_CAPTURING) begin
+          if (new_block && records.size() == Records) abandon("over 16 blocks", 1);
+          else if (body_uops == BodyUops) abandon("over 48 micro-ops", 1);
           else body_uops++;
           if (uop_fault(u)) abandon("fault micro-op");
           if (named) abandon("redirect");
@@ -405,15 +422,28 @@ package hf_lbuf_model_pkg;
             n_blocked_named++;
           end else if (state != LB_CAPTURING && is_trigger(u)) begin
             if (supply_ptr_valid && younger(supply_ptr, p)) n_blocked_supplying++;
-            else if (overflow_valid && overflow_tail == uop_pc(u)) n_blocked_overflow++;
             else if (in.lk_issue && in.lk_issue_lb) n_blocked_issue++;
             else if (fresh && state == LB_CAPTURED && tail == uop_pc(u)) begin
               n_blocked_fresh++;
               if (fresh_one_group) fresh_suspect = 2000;
             end
+            else if (overflow_valid && overflow_tail == uop_pc(u)) begin
+              n_blocked_overflow++;
+              overflow_barred++;
+              if (overflow_barred == 16) begin
+                overflow_valid = 0;
+                n_overflow_forgotten++;
+              end
+            end
+            else if (state == LB_CAPTURED && !(candidate_valid && candidate_tail == uop_pc(u))) begin
+              n_blocked_candidate++;
+              candidate_valid = 1;
+              candidate_tail = uop_pc(u);
+            end
             else begin
               n_trigger++;
               started = 1;
+              candidate_valid = 0;
               if (completed) ev_capture_replaced_reg = 1;
               state = LB_CAPTURING;
               records.delete();
@@ -438,6 +468,7 @@ package hf_lbuf_model_pkg;
       bit completed = 0;
       bit started = 0;
       bit captured_before = state == LB_CAPTURED;
+      lb_record body_before[$] = body;
       va_t head_start = captured_before ? body[0].start : '0;
       lb_end_e cause;
 
@@ -518,9 +549,22 @@ package hf_lbuf_model_pkg;
       ev_capture_reg = completed;
       ev_discard_reg = discard && captured_before;
 
-      // expected record; the state row reads the state at the start of the cycle
-      if (discard || end_event || completed || !captured_before) e = 0;
-      else if (in.lk_issue && in.lk_issue_lb) e = (e + 1) % body.size();
+      // No trigger is examined in a cycle with lk_issue_lb, so its clear comes last.
+      if (discard || in.lk_issue && in.lk_issue_lb) candidate_valid = 0;
+
+      // expected record; the state row reads the state at the start of the cycle, and a block
+      // that misses names the first record that starts at its FTQ target
+      if (discard || completed || !captured_before) e = 0;
+      else if (in.lk_issue && in.lk_issue_lb) e = (e + 1) % body_before.size();
+      else if (in.lk_issue) begin
+        e = 0;
+        foreach (body_before[k])
+          if (body_before[k].start[VaW-1:1] == in.lk_target[VaW-1:1]) begin
+            e = k;
+            if (k != 0) n_rejoin++;
+            break;
+          end
+      end else if (end_event) e = 0;
 
       // supplying pointer: redirect and lanes first, then the issue, then the clears
       if (supply_ptr_valid && in.drops(supply_ptr)) supply_ptr = in.rd_ptr;
@@ -540,6 +584,7 @@ package hf_lbuf_model_pkg;
         c_last[i] = in.lane_last[i];
         c_start[i] = in.lane_start[i];
         c_named[i] = in.lane_valid[i] && in.names(uop_ptr(in.lane_uop[i]));
+        c_dropped[i] = in.lane_valid[i] && in.drops(uop_ptr(in.lane_uop[i]));
       end
 
       context_reg = context_of(in.priv, in.satp);

@@ -1176,6 +1176,8 @@ module tb_lbuf;
     need_model("first block not at the head", env.model.n_abandon["first block not at the head"], 1);
 
     // a block whose last micro-op never comes (its end was cut after issue) inside a capture
+    env.drain();
+    clear_body();
     l = simple_loop(42, '{3, 3, 2});
     env.path.push_back(l.body[2]);
     c = l.body[1].copy();
@@ -1192,6 +1194,7 @@ module tb_lbuf;
       ptr_t p = env.ptr;
       lb_in in;
       l = simple_loop(36 + k, '{2, 3, 2});
+      clear_body();
       env.raw = 1;
       raw_cycle(lanes_of('{l.body[2]}, '{p}));
       raw_cycle(lanes_of('{l.body[0]}, '{next_ptr(p)}));
@@ -1213,6 +1216,7 @@ module tb_lbuf;
       ptr_t p = env.ptr;
       lb_in in;
       l = simple_loop(39 + k, '{2, 3, 2});
+      clear_body();
       env.raw = 1;
       raw_cycle(lanes_of('{l.body[2]}, '{p}));
       raw_cycle(lanes_of('{l.body[0]}, '{next_ptr(p)}));
@@ -1310,6 +1314,17 @@ module tb_lbuf;
     env.step();
   endtask
 
+  // CTRL[0] clear for a cycle empties the body, so the next trigger starts a capture without
+  // waiting to be confirmed
+  task automatic clear_body();
+    bit raw = env.raw;
+    env.raw = 1;
+    env.enable = 0;
+    raw_cycle(env.blank());
+    env.enable = 1;
+    env.raw = raw;
+  endtask
+
   function automatic lb_in lanes_of(lb_code c[$], ptr_t p[$]);
     lb_in in = env.blank();
     int k = 0;
@@ -1333,9 +1348,11 @@ module tb_lbuf;
   task automatic fresh_issue_case(int n, int issue_at);
     lb_loop l = simple_loop(n, '{2});
     lb_code b = l.body[0];
-    ptr_t p = env.ptr;
+    ptr_t p;
     lb_in in;
     int blocked = env.model.n_blocked_fresh;
+    clear_body();
+    p = env.ptr;
     env.raw = 1;
     in = lanes_of('{b, b}, '{p, next_ptr(p)});
     if (issue_at == 0) begin
@@ -1414,7 +1431,9 @@ module tb_lbuf;
     env.reset(2);
     env.raw = 1;
     for (int k = 0; k < 6; k++) begin
-      int captures = env.model.n_capture;
+      int captures;
+      clear_body();
+      captures = env.model.n_capture;
       l = simple_loop(60 + k, '{3, 2});
       p = env.ptr;
       raw_cycle(lanes_of('{l.body[1]}, '{p}));
@@ -1460,7 +1479,9 @@ module tb_lbuf;
     env.raw = 1;
     env.sb.override_kind = "refetched_block";
     for (int k = 0; k < 4; k++) begin
-      int captures = env.model.n_capture;
+      int captures;
+      clear_body();
+      captures = env.model.n_capture;
       l = simple_loop(70 + k, '{3, 4});
       p = env.ptr;
       part = l.body[1].copy();
@@ -1534,6 +1555,195 @@ module tb_lbuf;
     need_model("tails named between their groups", env.model.n_blocked_named, 3);
   endtask
 
+  // Straight blocks of four micro-ops, one window each, for a path that overflows a capture.
+  function automatic lb_code straight_block(int n, int k);
+    return make_block(region(n) + va_t'(2 * Parcels * k), 4, EXIT_FALL, 0, "straight");
+  endfunction
+
+  // A capture of a loop that fits runs off on a path of 48 micro-ops, and a redirect drops the
+  // lane that would be the 49th in its D1 or C cycle. The overflow tail is not set, so the loop
+  // is captured at its next trigger.
+  task automatic drop_case(int n, bit in_d1);
+    lb_loop l = simple_loop(n, '{4, 4, 4});
+    int captures;
+    int blocked;
+    ptr_t p;
+    lb_in in;
+    clear_body();
+    blocked = env.model.n_blocked_overflow;
+    p = env.ptr;
+    env.raw = 1;
+    raw_cycle(lanes_of('{l.body[2]}, '{p}));
+    p = next_ptr(p);
+    raw_cycle(lanes_of('{l.body[0]}, '{p}));
+    for (int k = 0; k < 11; k++) begin
+      p = next_ptr(p);
+      raw_cycle(lanes_of('{straight_block(n + 200, k)}, '{p}));
+    end
+
+    // the 49th micro-op in D1, then in C, with the redirect that drops it in one of the two
+    in = lanes_of('{straight_block(n + 200, 11)}, '{next_ptr(p)});
+    if (in_d1) begin
+      in.rd_valid = 1;
+      in.rd_keep = 1;
+      in.rd_ptr = p;
+    end
+    raw_cycle(in);
+    in = env.blank();
+    in.lk_va = va_t'({$urandom, $urandom});
+    if (!in_d1) begin
+      in.rd_valid = 1;
+      in.rd_keep = 1;
+      in.rd_ptr = p;
+    end
+    raw_cycle(in);
+    env.ptr = next_ptr(next_ptr(p));
+    env.raw = 0;
+    env.run(3);
+    if (env.model.state != LB_EMPTY || env.model.overflow_valid && env.model.overflow_tail ==
+        hf_lbuf_model_pkg::uop_pc(l.body[2].uops[$]))
+      env.sb.fail("directed", $sformatf("drop %0d: the model kept the overflow tail", in_d1));
+
+    // the loop itself
+    captures = env.model.n_capture;
+    env.push_loop(l, 6);
+    env.drain();
+    if (env.model.n_capture == captures || env.model.n_blocked_overflow != blocked)
+      env.sb.fail("directed", $sformatf("drop %0d: the loop was not captured at once", in_d1));
+    env.sb.count("drop_case");
+  endtask
+
+  task automatic test_overflow_drop();
+    env.reset(2);
+    drop_case(90, 0);
+    drop_case(91, 1);
+    drop_case(92, 0);
+    need("drop_case", 3);
+    need("ev_capture", 3);
+  endtask
+
+  // An overflow on a path that never returns to the tail, here with a redirect after the
+  // overflowing lanes, bars the loop for 16 triggers, and the 17th captures it. A loop that
+  // leaves its last iteration during its capture does not overflow.
+  task automatic test_overflow_late();
+    lb_loop l;
+    int captures;
+    int blocked;
+    env.reset(2);
+
+    // the late redirect
+    l = simple_loop(93, '{4, 4, 4});
+    clear_body();
+    env.push_loop(l, 1, 0);
+    env.path.push_back(l.body[0]);
+    for (int k = 0; k < 12; k++) env.path.push_back(straight_block(293, k));
+    env.drain();
+    env.redirect_all(env.next_in());
+    env.run(4);
+    if (!env.model.overflow_valid)
+      env.sb.fail("directed", "late: the wrong path did not overflow the capture");
+    blocked = env.model.n_blocked_overflow;
+    captures = env.model.n_capture;
+    env.push_loop(l, 30);
+    env.drain();
+    need_model("barred triggers before the overflow tail is forgotten",
+               env.model.n_blocked_overflow - blocked, 16);
+    need_model("overflow tails forgotten", env.model.n_overflow_forgotten, 1);
+    if (env.model.n_capture == captures)
+      env.sb.fail("directed", "late: the loop was not captured after its barred triggers");
+
+    // the exit of the last iteration inside the capture
+    for (int k = 0; k < 3; k++) begin
+      l = simple_loop(94 + k, '{3, 4, 2});
+      clear_body();
+      blocked = env.model.n_blocked_overflow;
+      env.push_loop(l, 2);
+      env.push_straight(region(294 + k), 14);
+      env.drain();
+      captures = env.model.n_capture;
+      env.push_loop(l, 6);
+      env.drain();
+      if (env.model.n_capture == captures || env.model.n_blocked_overflow != blocked)
+        env.sb.fail("directed", $sformatf("exit %0d: the loop was not captured at once", k));
+    end
+    need_model("captures left at the loop exit", env.model.n_abandon["loop exit"], 3);
+  endtask
+
+  // A trigger that is not confirmed leaves a body in use in place: the back edge of an outer
+  // loop comes once per pass of the inner loop, which the loop buffer supplies in between. A
+  // new loop that runs through the icache twice replaces the body.
+  task automatic test_confirm();
+    lb_loop inner = simple_loop(97, '{3, 2});
+    lb_loop outer = simple_loop(98, '{2});
+    lb_loop next = simple_loop(99, '{2, 4});
+    int captures;
+    int refused;
+    env.reset(2);
+    env.issue_pct = 100;
+    settle(inner, 8);
+    env.drain();
+    captures = env.model.n_capture;
+    refused = env.model.n_blocked_candidate;
+
+    // straight blocks after the back edge keep inner blocks from issuing before it is examined
+    env.max_flight = 4;
+    for (int k = 0; k < 6; k++) begin
+      env.path.push_back(outer.body[0]);
+      env.push_straight(region(198), 4);
+      env.push_loop(inner, 8);
+    end
+    env.drain();
+    env.max_flight = 10;
+    if (env.model.n_capture != captures)
+      env.sb.fail("directed", "confirm: the outer back edge replaced the inner body");
+    need_model("outer triggers left unconfirmed", env.model.n_blocked_candidate - refused, 5);
+    need("issue_lb", 60);
+    env.push_loop(next, 6);
+    env.drain();
+    if (env.model.n_capture != captures + 1)
+      env.sb.fail("directed", "confirm: a new loop did not replace the body");
+    env.issue_pct = 80;
+  endtask
+
+  // A trigger in D1 with a redirect that has rd_all set and rd_ptr younger than the trigger
+  // is named, so it starts no capture.
+  task automatic test_named_all();
+    lb_loop l;
+    lb_in in;
+    ptr_t p;
+    int named;
+    env.reset(2);
+    for (int k = 0; k < 3; k++) begin
+      l = simple_loop(110 + k, '{2, 3});
+      clear_body();
+      named = env.model.n_blocked_named;
+      p = env.ptr;
+      env.raw = 1;
+      in = lanes_of('{l.body[1]}, '{p});
+      in.rd_valid = 1;
+      in.rd_all = 1;
+      in.rd_keep = 1;
+      in.rd_ptr = next_ptr(next_ptr(p));
+      raw_cycle(in);
+      p = next_ptr(next_ptr(next_ptr(p)));
+      raw_cycle(lanes_of('{l.body[0]}, '{p}));
+      p = next_ptr(p);
+      raw_cycle(lanes_of('{l.body[1]}, '{p}));
+      p = next_ptr(p);
+      raw_cycle(lanes_of('{l.body[0]}, '{p}));
+      p = next_ptr(p);
+      raw_cycle(lanes_of('{l.body[1]}, '{p}));
+      env.ptr = next_ptr(p);
+      raw_cycle(env.blank());
+      raw_cycle(env.blank());
+      env.raw = 0;
+      if (env.model.n_blocked_named != named + 1)
+        env.sb.fail("directed", $sformatf("named_all %0d: the trigger was not named", k));
+    end
+    env.run(3);
+    need("ev_capture", 3);
+  endtask
+
   task automatic test_random(int phases = 40);
     env.reset(3);
     for (int phase = 0; phase < phases; phase++) begin
@@ -1593,6 +1803,7 @@ module tb_lbuf;
     need("ev_END_MISMATCH", 5);
     need("ev_END_REDIRECT", 5);
     need_model("trigger held while supplying", env.model.n_blocked_supplying, 2);
+    need_model("misses that name a later record", env.model.n_rejoin, 5);
   endtask
 
   initial begin
@@ -1626,6 +1837,10 @@ module tb_lbuf;
       "reuse": test_reuse();
       "refetch": test_refetch();
       "gap": test_gap();
+      "overflow_drop": test_overflow_drop();
+      "overflow_late": test_overflow_late();
+      "confirm": test_confirm();
+      "named_all": test_named_all();
       "reset": test_reset();
       "random": test_random();
       "soak": test_random(400);
