@@ -324,13 +324,17 @@ that leaves D1 with its last micro-op.
     capture that overflowed. Such a trigger is barred. The overflow tail is
     forgotten at its 16th barred trigger, so a loop that was barred by an
     overflow on a path that never returned to its tail is tried again.
-  * In state captured, the trigger is not confirmed. A trigger is confirmed
-    when the candidate holds its tail, and otherwise it becomes the
-    candidate. An issue with ``lk_issue_lb`` clears the candidate. A body
-    in use is therefore replaced only by a loop that runs twice through the
-    icache without a loop-buffer block between its triggers, and the back
-    edge of an outer loop, whose body would overflow, does not discard the
-    body of the inner loop at every outer iteration.
+  * In state captured, the trigger's loop overlaps the body's and the
+    trigger is not confirmed. The loops overlap when the trigger's head is
+    at or below the body's tail and its tail at or above the body's head. A
+    trigger is confirmed when the candidate holds its tail, and otherwise it
+    becomes the candidate. An issue with ``lk_issue_lb`` clears the
+    candidate. A body in use is therefore replaced by an overlapping loop
+    only when that loop runs twice through the icache without a loop-buffer
+    block between its triggers, and the back edge of an enclosing loop,
+    whose body would overflow, does not discard the body of the inner loop
+    at every outer iteration. A loop elsewhere replaces the body at its
+    first trigger.
 * In state capturing, every block that leaves the decoders is appended, the
   first of them only if it starts at the head. A block that is appended and
   ends at the tail, taken to the head, completes the body (state captured).
@@ -542,9 +546,11 @@ the 16th barred trigger clears the overflow tail. A later overflow replaces
 the overflow tail and restarts the count.
 
 The candidate is a tail with a valid bit. A trigger in state captured that
-is not refused by the fresh body, supply, naming or the overflow tail starts
-a capture when the candidate is valid and holds its tail. Otherwise it sets
-the valid bit and loads its tail. Within a group the older block acts
+is not refused by the fresh body, supply, naming or the overflow tail, and
+whose head is at or below the body's tail and whose tail is at or above the
+body's head, starts a capture when the candidate is valid and holds its
+tail. Otherwise it sets the valid bit and loads its tail. Head and tail are
+compared as addresses (bits 47:1). Within a group the older block acts
 first, so two triggers with one tail in one group start a capture. Reset,
 a discard event, the start of a capture and an issue with ``lk_issue_lb``
 clear the valid bit. No trigger is examined in a cycle with

@@ -531,8 +531,9 @@ module hf_lbuf_capture (
         trigger_ok = 1'b0;
       end
 
-      // a captured body is replaced only by a trigger that repeats as the candidate
-      if (trigger_ok && state_next == CAPTURED && !(cand_valid_next && cand_tail_next == exit_pc[s])) begin
+      // a captured body is replaced by a loop that overlaps it only when its trigger repeats
+      if (trigger_ok && state_next == CAPTURED && exit_target[s] <= tail_next &&
+          exit_pc[s] >= head_next && !(cand_valid_next && cand_tail_next == exit_pc[s])) begin
         cand_valid_next = 1'b1;
         cand_tail_next = exit_pc[s];
         trigger_ok = 1'b0;

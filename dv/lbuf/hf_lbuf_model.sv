@@ -435,7 +435,8 @@ package hf_lbuf_model_pkg;
                 n_overflow_forgotten++;
               end
             end
-            else if (state == LB_CAPTURED && !(candidate_valid && candidate_tail == uop_pc(u))) begin
+            else if (state == LB_CAPTURED && uop_target(u) <= tail && uop_pc(u) >= head &&
+                     !(candidate_valid && candidate_tail == uop_pc(u))) begin
               n_blocked_candidate++;
               candidate_valid = 1;
               candidate_tail = uop_pc(u);

@@ -1669,13 +1669,16 @@ module tb_lbuf;
     need_model("captures left at the loop exit", env.model.n_abandon["loop exit"], 3);
   endtask
 
-  // A trigger that is not confirmed leaves a body in use in place: the back edge of an outer
-  // loop comes once per pass of the inner loop, which the loop buffer supplies in between. A
-  // new loop that runs through the icache twice replaces the body.
+  // A trigger whose loop overlaps the body and that is not confirmed leaves a body in use in
+  // place: the back edge of an enclosing loop comes once per pass of the inner loop, which the
+  // loop buffer supplies in between. A loop elsewhere replaces the body at its first trigger,
+  // and an overlapping one that runs through the icache twice at its second.
   task automatic test_confirm();
     lb_loop inner = simple_loop(97, '{3, 2});
-    lb_loop outer = simple_loop(98, '{2});
+    lb_code outer = make_block(region(97) + va_t'(48'h300), 2, EXIT_TAIL,
+                               region(97) - va_t'(48'h40), "outer");
     lb_loop next = simple_loop(99, '{2, 4});
+    lb_loop around = simple_loop(97, '{2});
     int captures;
     int refused;
     env.reset(2);
@@ -1688,7 +1691,7 @@ module tb_lbuf;
     // straight blocks after the back edge keep inner blocks from issuing before it is examined
     env.max_flight = 4;
     for (int k = 0; k < 6; k++) begin
-      env.path.push_back(outer.body[0]);
+      env.path.push_back(outer);
       env.push_straight(region(198), 4);
       env.push_loop(inner, 8);
     end
@@ -1698,10 +1701,28 @@ module tb_lbuf;
       env.sb.fail("directed", "confirm: the outer back edge replaced the inner body");
     need_model("outer triggers left unconfirmed", env.model.n_blocked_candidate - refused, 5);
     need("issue_lb", 60);
+
+    // a loop elsewhere
+    refused = env.model.n_blocked_candidate;
     env.push_loop(next, 6);
     env.drain();
-    if (env.model.n_capture != captures + 1)
-      env.sb.fail("directed", "confirm: a new loop did not replace the body");
+    if (env.model.n_capture != captures + 1 || env.model.n_blocked_candidate != refused)
+      env.sb.fail("directed", "confirm: a loop elsewhere did not replace the body at once");
+
+    // a one-block loop on the inner loop's tail block, with more instructions and a later tail
+    around.body[0] = make_block(inner.body[1].start, inner.body[1].uops.size() + 3, EXIT_TAIL,
+                                inner.body[1].start, "tail");
+    around.head = inner.body[1].start;
+    around.tail_exit = around.body[0].copy();
+    around.tail_exit.taken = 0;
+    around.tail_exit.uops[$][`HF_UOP_PRED_TAKEN] = 0;
+    refused = env.model.n_blocked_candidate;
+    env.push_loop(inner, 4);
+    env.drain();
+    env.push_loop(around, 6);
+    env.drain();
+    if (env.model.n_capture != captures + 3 || env.model.n_blocked_candidate != refused + 1)
+      env.sb.fail("directed", "confirm: an overlapping loop did not replace the body at its second trigger");
     env.issue_pct = 80;
   endtask
 
