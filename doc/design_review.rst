@@ -1177,8 +1177,10 @@ waits for the registered fetch head.
      - high
      - A body is fresh from its completion until an IF0 issue in state
        captured at its head. Only a fresh body refuses a trigger with its
-       own tail.
-     - ``make test-lbuf-smoke`` (both cases), ``make test-lbuf`` (fresh)
+       own tail. Once the body is not fresh, such a trigger starts a capture
+       when it is confirmed, as any trigger whose loop overlaps the body.
+     - ``make test-lbuf-smoke`` (both cases), ``make test-lbuf`` (fresh,
+       confirm)
 
 Loop-buffer overflow in an abandoning cycle
 -------------------------------------------
@@ -1187,9 +1189,10 @@ The rule that keeps an overflow tail only when no older lane of the capture
 cycle abandons the capture (Build E, Cycle rules) was written after its RTL,
 when top-level runs showed wrong-path lanes behind a redirect setting the
 overflow tail. It was then read by a reviewer with no part in it, with the
-loop-buffer section and ``hf_lbuf_capture.v``. Neither fault below is fixed,
-and both cost loop-buffer supply only: no block is lost, duplicated or
-reordered.
+loop-buffer section and ``hf_lbuf_capture.v``. Both faults cost loop-buffer
+supply only: no block is lost, duplicated or reordered. Both are fixed in
+the description of build E and in the RTL, as the reviewer proposed, with
+the overflow tail forgotten after 16 barred triggers.
 
 .. list-table::
    :header-rows: 1
@@ -1207,10 +1210,13 @@ reordered.
        tail is kept and a loop of 12 micro-ops with that tail is barred until
        reset.
      - medium
-     - Proposed, not built: a lane that the redirect drops abandons the
-       capture before its own checks; only a fault lane or a lane of a kept
-       block abandons after them.
-     - Not covered
+     - A lane that a redirect drops, in D1 or in C, abandons the capture
+       before its own checks, so its overflow is not kept. Only a fault lane
+       or a lane of a block that the redirect names and keeps abandons after
+       them.
+     - ``make test-lbuf`` (overflow_drop: the drop in the C cycle and in the
+       D1 cycle of the 49th micro-op, then the loop captured at its next
+       trigger; it fails when dropped lanes are treated as before)
    * - L3
      - The overflow tail is cleared by reset only, but an overflow often
        lies on a path that never returns to the tail: a backend redirect that
@@ -1218,10 +1224,14 @@ reordered.
        appended not taken in its last iteration, after which the capture runs
        on into the code after the loop.
      - high
-     - Proposed, not built: a tail appended not taken abandons the capture
-       without an overflow, and the overflow tail is forgotten after a fixed
-       number of barred triggers, or held pending until its block commits.
-     - Not covered
+     - A tail appended not taken abandons the capture before its own checks,
+       so no overflow follows it, and the overflow tail is forgotten at its
+       16th barred trigger. The commit of the tail's block is not seen by the
+       loop buffer, so the pending form was not taken.
+     - ``make test-lbuf`` (overflow_late: an overflow followed by a late
+       redirect bars the loop for 16 triggers and the next one captures it,
+       and three loops that leave during their capture are captured at
+       their next entry; it fails without either part of the fix)
 
 Micro-op cache restaging
 ------------------------
