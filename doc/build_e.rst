@@ -395,9 +395,9 @@ stage, on every redirect (backend, early, delivery-stage or override,
 whether or not it discards a loop-buffer block), and on a predictor flush.
 The next ``e`` is then 0, or the one that an IF0 issue of the same cycle
 sets. A block issued in that cycle is looked up against ``e`` like any
-other, so it hits only when it matches its record. The body is discarded (state empty) on acceptance of
-``fence.i`` or ``sfence.vma``, on a change of ``satp`` MODE or ASID or of
-``priv``, and on clearing CTRL[0]. No block is lost, duplicated or
+other, so it hits only when it matches its record. The body is discarded
+(state empty) on acceptance of ``fence.i`` or ``sfence.vma``, on a change of
+``satp`` MODE or ASID or of ``priv``, and on clearing CTRL[0]. No block is lost, duplicated or
 reordered at an end of supply, because every loop-buffer block is a
 micro-op cache block to fetch and to the delivery stage, and those rules
 already hold for them.
