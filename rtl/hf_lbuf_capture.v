@@ -87,6 +87,7 @@ module hf_lbuf_capture (
       wire [UOP_W-1:0] uop = lane_uop[UOP_W*gl+:UOP_W];
       wire [PTR_W-1:0] ptr = uop[`HF_UOP_FTQ_LSB+:PTR_W];
       wire named_now = rd_valid && (rd_all || !younger(rd_ptr, ptr));
+      wire dropped_now = dropped(ptr);
       wire same_block = ptr == lane_uop[`HF_UOP_FTQ_LSB+:PTR_W];
 
       assign unused_lane[gl] = uop[0];
@@ -103,7 +104,7 @@ module hf_lbuf_capture (
         if (lane_valid[gl]) begin
           c_last_reg[gl] <= lane_last[gl];
           c_named_reg[gl] <= named_now;
-          c_dropped_reg[gl] <= dropped(ptr);
+          c_dropped_reg[gl] <= dropped_now;
           c_first_reg[gl] <= same_block;
           c_taken_reg[gl] <= uop[`HF_UOP_PRED_TAKEN];
           c_start_reg[gl] <= lane_start[OFF_W*gl+:OFF_W];

@@ -1072,7 +1072,8 @@ module tb_lbuf;
     need("issue_lb", 200);
   endtask
 
-  // a tail that overflowed starts no capture again until reset; another loop still does
+  // a tail that overflowed starts no capture again for 16 barred triggers or until reset; another
+  // loop still does
   task automatic test_overflow();
     lb_loop big;
     lb_loop other;
