@@ -303,8 +303,9 @@ module hf_lbuf_capture (
   wire named_trail = rd_valid && (rd_all || !younger(rd_ptr, trail_ptr_reg));
 
   // A lane that a redirect names and keeps, or that holds a fault, abandons the capture after
-  // its own checks. A dropped lane and a tail that is not taken abandon it before them, so
-  // neither a wrong path nor the code after a loop's last iteration sets the overflow tail.
+  // its own checks. A lane dropped in D1 and a tail that is not taken abandon it before them,
+  // so neither a wrong path nor the code after a loop's last iteration sets the overflow tail.
+  // A drop in C arrives late, so it only keeps the overflow tail as it was (ovf_dropped).
   wire [LANES-1:0] lane_stop;
   wire [LANES-1:0] stop_below;
   wire [LANES-1:0] lane_drop;
@@ -315,7 +316,7 @@ module hf_lbuf_capture (
     for (gk = 0; gk < LANES; gk = gk + 1) begin : g_stop
       assign lane_stop[gk] = c_valid_reg[gk] && (c_named_reg[gk] || c_slot_reg[gk][S_XCPT] ||
           rd_valid && (rd_all || !younger(rd_ptr, c_ptr_reg[gk])));
-      assign lane_drop[gk] = c_valid_reg[gk] && (c_dropped_reg[gk] || dropped(c_ptr_reg[gk]));
+      assign lane_drop[gk] = c_valid_reg[gk] && c_dropped_reg[gk];
       assign lane_taken[gk] = c_taken_reg[gk] && !lane_end[gk][OFF_W];
       if (gk == 0) begin : g_first
         assign stop_below[gk] = 1'b0;
@@ -364,6 +365,7 @@ module hf_lbuf_capture (
   reg started_now;
   reg completed_now;
   reg overflow_now;
+  reg ovf_from;
   reg [1:0] write_record;
   reg [REC_W-1:0] write_index[0:1];
   reg [R_W-1:0] write_data[0:1];
@@ -416,6 +418,7 @@ module hf_lbuf_capture (
     newest_from = 3'b001;
     completed_from = 3'b000;
     overflow_now = 1'b0;
+    ovf_from = 1'b0;
     filled = {(POS_W + 1) {1'b0}};
     count = {POS_W{1'b0}};
     write_record = 2'b00;
@@ -449,6 +452,7 @@ module hf_lbuf_capture (
               ovf_tail_next = tail_next;
               ovf_barred_next = 4'd0;
               overflow_now = 1'b1;
+              ovf_from = s[0];
             end
           end else begin
             open_next = 1'b1;
@@ -478,6 +482,7 @@ module hf_lbuf_capture (
               ovf_tail_next = tail_next;
               ovf_barred_next = 4'd0;
               overflow_now = 1'b1;
+              ovf_from = s[0];
             end
           end else if (seg_fault[s] || seg_named[s] || |quit) begin
             state_next = EMPTY;
@@ -570,6 +575,9 @@ module hf_lbuf_capture (
     unused_count = unused_count ^ ^spare[POS_W:LANE_W];
   end
 
+  // a redirect in C that drops the overflowing lane drops every younger lane as well
+  wire ovf_dropped = overflow_now && dropped(ovf_from ? seg_ptr1 : seg_ptr0);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= EMPTY;
@@ -581,7 +589,9 @@ module hf_lbuf_capture (
     end else begin
       state_reg <= state_next;
       open_reg <= open_next;
-      ovf_valid_reg <= ovf_valid_next;
+      if (!ovf_dropped) begin
+        ovf_valid_reg <= ovf_valid_next;
+      end
     end
   end
 
@@ -604,12 +614,14 @@ module hf_lbuf_capture (
       open_jal_valid_reg <= open_jal_valid_next;
       open_jal_end_reg <= open_jal_end_next;
     end
-    if (!discard && overflow_now) begin
+    if (!discard && overflow_now && !ovf_dropped) begin
       ovf_tail_reg <= ovf_tail_next;
     end
-    if (!discard) begin
+    if (!discard && !ovf_dropped) begin
       ovf_barred_reg <= ovf_barred_next;
-      cand_tail_reg  <= cand_tail_next;
+    end
+    if (!discard) begin
+      cand_tail_reg <= cand_tail_next;
     end
   end
 

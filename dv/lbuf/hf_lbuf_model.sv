@@ -245,6 +245,8 @@ package hf_lbuf_model_pkg;
     int n_blocked_candidate;
     int n_overflow_forgotten;
     int n_rejoin;
+    int n_overflows;
+    int n_overflow_dropped;
     int n_read_skipped;
     int max_body_uops;
     int max_body_blocks;
@@ -313,6 +315,7 @@ package hf_lbuf_model_pkg;
         overflow_valid = 1;
         overflow_tail = tail;
         overflow_barred = 0;
+        n_overflows++;
       end
       state = LB_EMPTY;
       records.delete();
@@ -350,6 +353,12 @@ package hf_lbuf_model_pkg;
     // C: the lanes registered in the cycle before
     function void append_lanes(lb_in in, output bit completed, output bit started);
       bit last_here[ptr_t];
+      bit ovf_valid_before = overflow_valid;
+      va_t ovf_tail_before = overflow_tail;
+      int ovf_barred_before = overflow_barred;
+      int overflows_before = n_overflows;
+      ptr_t ovf_ptr;
+      bit ovf_found = 0;
       completed = 0;
       started = 0;
       for (int i = 0; i < Lanes; i++) if (c_valid[i] && c_last[i]) last_here[uop_ptr(c_uop[i])] = 1;
@@ -384,11 +393,11 @@ package hf_lbuf_model_pkg;
         open.named |= c_named[i] || in.names(p) && !last_here.exists(p);
         open.uops.push_back(u);
 
-        // a dropped lane and a tail that is not taken abandon before the lane's own checks
+        // a lane dropped in D1 and a tail that is not taken abandon before the lane's own checks
         if (state == LB_CAPTURING) begin
           appended = 1;
           capture_youngest = p;
-          if (c_dropped[i] || in.drops(p)) abandon("redirect");
+          if (c_dropped[i]) abandon("redirect");
           else if (uop_pc(u) == tail && !(uop_taken(u) && !uop_dangles(u))) abandon("loop exit");
         end
         if (state == LB_CAPTURING) begin
@@ -397,6 +406,10 @@ package hf_lbuf_model_pkg;
           else body_uops++;
           if (uop_fault(u)) abandon("fault micro-op");
           if (named) abandon("redirect");
+        end
+        if (!ovf_found && n_overflows != overflows_before) begin
+          ovf_found = 1;
+          ovf_ptr = p;
         end
 
         if (open.refetched && (state == LB_CAPTURING || c_last[i] && is_trigger(u)))
@@ -459,6 +472,15 @@ package hf_lbuf_model_pkg;
           end
           open = null;
         end
+      end
+
+      // A redirect in C that drops the overflowing lane comes too late to steer the lanes, and
+      // leaves the overflow tail and its count as they were before the cycle.
+      if (ovf_found && in.drops(ovf_ptr)) begin
+        overflow_valid = ovf_valid_before;
+        overflow_tail = ovf_tail_before;
+        overflow_barred = ovf_barred_before;
+        n_overflow_dropped++;
       end
     endfunction
 
