@@ -528,15 +528,20 @@ it.
 The lanes in C are checked in program order. The overflow is found at the
 first lane of a block that would be record 17, or at the lane that would be
 the 49th micro-op. A lane abandons the capture before its own checks when a
-redirect drops its block, in D1 or in C, or when its ``pc`` is the tail and
+redirect in its D1 cycle drops its block, or when its ``pc`` is the tail and
 it is not predicted taken. A redirect drops a block when ``rd_all`` is set,
 when ``rd_ptr`` is older than the block's pointer, or when ``rd_ptr`` is the
 block's pointer and ``rd_flush_self`` is set or ``rd_keep`` is clear. A lane
 of a block that a redirect names and keeps, or a lane that holds a fault
 micro-op, abandons the capture after its own checks. An overflow sets the
 overflow tail only when neither its own lane nor an older lane of the cycle
-has abandoned the capture before it, so the lanes of a wrong path behind a
-redirect and the code after a loop's last iteration never set it.
+has abandoned the capture before it. A redirect in the C cycle arrives too
+late to steer the lanes, so a lane that it drops abandons the capture at
+the end of the cycle, and when it drops the lane at which the overflow is
+found (and with it every younger lane), the overflow tail and its count of
+barred triggers keep their values from before the cycle. The lanes of a
+wrong path behind a redirect and the code after a loop's last iteration
+therefore never set the overflow tail.
 
 An overflow loads the capture's tail into the overflow tail and clears its
 count of barred triggers. A trigger is barred when the rules of the fresh

@@ -1210,10 +1210,11 @@ the overflow tail forgotten after 16 barred triggers.
        tail is kept and a loop of 12 micro-ops with that tail is barred until
        reset.
      - medium
-     - A lane that a redirect drops, in D1 or in C, abandons the capture
-       before its own checks, so its overflow is not kept. Only a fault lane
-       or a lane of a block that the redirect names and keeps abandons after
-       them.
+     - A lane that a redirect drops in its D1 cycle abandons the capture
+       before its own checks, so its overflow is not kept, and a drop in the
+       C cycle of the overflowing lane leaves the overflow tail as it was.
+       Only a fault lane or a lane of a block that the redirect names and
+       keeps abandons after its checks.
      - ``make test-lbuf`` (overflow_drop: the drop in the C cycle and in the
        D1 cycle of the 49th micro-op, then the loop captured at its next
        trigger; it fails when dropped lanes are treated as before)

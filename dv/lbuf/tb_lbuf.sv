@@ -1582,12 +1582,14 @@ module tb_lbuf;
       raw_cycle(lanes_of('{straight_block(n + 200, k)}, '{p}));
     end
 
-    // the 49th micro-op in D1, then in C, with the redirect that drops it in one of the two
+    // the 49th micro-op in D1, then in C, with the redirect that drops it in one of the two; in
+    // D1 it names that block alone
     in = lanes_of('{straight_block(n + 200, 11)}, '{next_ptr(p)});
     if (in_d1) begin
       in.rd_valid = 1;
       in.rd_keep = 1;
-      in.rd_ptr = p;
+      in.rd_flush_self = 1;
+      in.rd_ptr = next_ptr(p);
     end
     raw_cycle(in);
     in = env.blank();
