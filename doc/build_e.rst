@@ -392,9 +392,10 @@ Block records  Up to 16 records in flops: start address (bits 47:1), skip flag,
                stored. It is the start of the next record, or of record 0 for
                the last
 Body state     Record count, expected record index, state (empty, capturing,
-               captured), head, tail, overflow tail, fresh flag, the context of
-               the capture (privilege, translation mode, ASID), the next slot of
-               the ring and the pointer of the last loop-buffer block issued
+               captured), head, tail, overflow tail and its count of barred
+               triggers, candidate tail, fresh flag, the context of the capture
+               (privilege, translation mode, ASID), the next slot of the ring
+               and the pointer of the last loop-buffer block issued
 =============  ==================================================================
 
 Capture
@@ -409,36 +410,61 @@ that leaves D1 with its last micro-op.
   address. The trigger's target is the loop head and its exit is the loop
   tail.
 * A trigger in state empty or captured, while the loop buffer is not
-  supplying, starts a capture unless its tail equals the tail of the last
-  capture that overflowed, or the body is fresh and the trigger's tail
-  equals the body's tail. The old body is discarded. A body is fresh from
-  its completion until an IF0 issue in state captured of a block that
-  starts at record 0's start. Without this rule the tail of an iteration
-  that was fetched through the icache before the body was usable would
-  capture the loop again before supply could start, at every completion.
+  supplying, starts a capture unless one of the rules below refuses it, and
+  the old body is then discarded. The rules are applied in this order.
+
+  * The body is fresh and the trigger's tail equals the body's tail. A body
+    is fresh from its completion until an IF0 issue in state captured of a
+    block that starts at record 0's start. Without this rule the tail of an
+    iteration that was fetched through the icache before the body was
+    usable would capture the loop again before supply could start, at every
+    completion.
+  * The trigger's tail equals the overflow tail, the tail of the last
+    capture that overflowed. Such a trigger is barred. The overflow tail is
+    forgotten at its 16th barred trigger, so a loop that was barred by an
+    overflow on a path that never returned to its tail is tried again.
+  * In state captured, the trigger's loop overlaps the body's and the
+    trigger is not confirmed. The loops overlap when the trigger's head is
+    at or below the body's tail and its tail at or above the body's head. A
+    trigger is confirmed when the candidate holds its tail, and otherwise it
+    becomes the candidate. An issue with ``lk_issue_lb`` clears the
+    candidate. A body in use is therefore replaced by an overlapping loop
+    only when that loop runs twice through the icache without a loop-buffer
+    block between its triggers, and the back edge of an enclosing loop,
+    whose body would overflow, does not discard the body of the inner loop
+    at every outer iteration. A loop elsewhere replaces the body at its
+    first trigger.
 * In state capturing, every block that leaves the decoders is appended, the
   first of them only if it starts at the head. A block that is appended and
   ends at the tail, taken to the head, completes the body (state captured).
   Calls and returns inside the body are appended like any other block.
 * A capture is abandoned (state empty) when the next block does not start at
   the head, when the body would exceed 48 micro-ops or 16 blocks (its tail is
-  then kept as the overflow tail), when a block contains a fault micro-op,
-  when a redirect names or discards a block of the capture before it
-  completes, and on every event that discards the body (below).
+  then kept as the overflow tail), when the tail instruction is appended and
+  not predicted taken (the loop has left its last iteration), when a block
+  contains a fault micro-op, when a redirect names or discards a block of
+  the capture before it completes, and on every event that discards the
+  body (below).
 
 Supply
 ~~~~~~
 
 In state captured the loop buffer expects record ``e``, which is record 0
-when the body completes and after every end of supply.
+when the body completes and after an end of supply in a cycle without an
+IF0 issue.
 
 * IF0 looks the block up: a hit needs the block's start address, its
   current FTQ end and taken flag, and for a taken record its target, to
   equal those of record ``e``. A hit is a loop-buffer block. It issues into IF1 with the
   ITLB, the icache arrays, predecode and the decoders idle, and ``e``
   advances, wrapping to 0 after the last record. A miss goes through the
-  icache and sets ``e`` to 0. The lookup takes the fetch head from the
-  registered FTQ read of the fetch pipeline, so it starts from flops.
+  icache, ends supply and sets ``e`` to the first record that starts at the
+  block's FTQ target (its fall-through when it is not taken), or to 0 when
+  no record starts there. Supply can then resume with the next block, so a
+  pass that leaves the body, or enters it other than at the head after a
+  redirect, loses only the blocks that miss. The lookup takes the fetch head
+  from the registered FTQ read of the fetch pipeline, so it starts from
+  flops.
 * The fetch-buffer entry of a loop-buffer block keeps its record index. A
   block issued again from the fetch buffer (behind a delivery-stage head
   that waits, or after a replay) reads that record, is not looked up
@@ -454,16 +480,23 @@ when the body completes and after every end of supply.
   pass's last block, which completes a 32-bit instruction of the block
   before it. The head is held until predecode and the decoders have
   drained, as described in the Fetch units document (section Straddles),
-  and fails only when the straddle needs its own window.
+  and fails only when the straddle needs its own window. IF0 does not send
+  a block that starts at parcel 0 to the loop buffer behind an icache block
+  that is not taken and ends at its last parcel, as in P. In E such a block
+  that hit and went through the icache counts as an icache block for the
+  next one as well, because fetch does not see whether its record ends with
+  the first half of a 32-bit instruction.
 * On delivery the record's first two control transfers are written into the
   block's FTQ entry, as predecode would.
 
-Supply ends (``e`` = 0, the body is kept) on a mismatch at IF0 or in the
-delivery stage, on every redirect (backend, early, delivery-stage or
-override, whether or not it discards a loop-buffer block), and on a
-predictor flush. The body is discarded (state empty) on acceptance of
-``fence.i`` or ``sfence.vma``, on a change of ``satp`` MODE or ASID or of
-``priv``, and on clearing CTRL[0]. No block is lost, duplicated or
+Supply ends (the body is kept) on a mismatch at IF0 or in the delivery
+stage, on every redirect (backend, early, delivery-stage or override,
+whether or not it discards a loop-buffer block), and on a predictor flush.
+The next ``e`` is then 0, or the one that an IF0 issue of the same cycle
+sets. A block issued in that cycle is looked up against ``e`` like any
+other, so it hits only when it matches its record. The body is discarded
+(state empty) on acceptance of ``fence.i`` or ``sfence.vma``, on a change of
+``satp`` MODE or ASID or of ``priv``, and on clearing CTRL[0]. No block is lost, duplicated or
 reordered at an end of supply, because every loop-buffer block is a
 micro-op cache block to fetch and to the delivery stage, and those rules
 already hold for them.
@@ -591,15 +624,41 @@ completed in C whose completing block is not named in that cycle, also
 when a younger block of the same group then starts a capture that replaces
 it.
 
-The lanes in C are checked in program order. A lane that a redirect names,
-in D1 or in C, or that holds a fault micro-op abandons the capture after its
-own checks. An overflow is therefore kept as the overflow tail when it is
-found at such a lane or at an older one, and not when an older lane of the
-cycle has already abandoned the capture. The overflow is found at the first
-lane of a block that would be record 17, or at the lane that would be the
-49th micro-op. Because the overflow tail is cleared by reset only, this rule
-keeps the lanes of a wrong path behind a redirect from barring a loop that
-fits.
+The lanes in C are checked in program order. The overflow is found at the
+first lane of a block that would be record 17, or at the lane that would be
+the 49th micro-op. A lane abandons the capture before its own checks when a
+redirect in its D1 cycle drops its block, or when its ``pc`` is the tail and
+it is not predicted taken. A redirect drops a block when ``rd_all`` is set,
+when ``rd_ptr`` is older than the block's pointer, or when ``rd_ptr`` is the
+block's pointer and ``rd_flush_self`` is set or ``rd_keep`` is clear. A lane
+of a block that a redirect names and keeps, or a lane that holds a fault
+micro-op, abandons the capture after its own checks. An overflow sets the
+overflow tail only when neither its own lane nor an older lane of the cycle
+has abandoned the capture before it. A redirect in the C cycle arrives too
+late to steer the lanes, so a lane that it drops abandons the capture at
+the end of the cycle, and when it drops the lane at which the overflow is
+found (and with it every younger lane), the overflow tail and its count of
+barred triggers keep their values from before the cycle. The lanes of a
+wrong path behind a redirect and the code after a loop's last iteration
+therefore never set the overflow tail.
+
+An overflow loads the capture's tail into the overflow tail and clears its
+count of barred triggers. A trigger is barred when the rules of the fresh
+body, of supply and of naming let it start a capture and its tail equals
+the overflow tail. It starts no capture and counts one barred trigger, and
+the 16th barred trigger clears the overflow tail. A later overflow replaces
+the overflow tail and restarts the count.
+
+The candidate is a tail with a valid bit. A trigger in state captured that
+is not refused by the fresh body, supply, naming or the overflow tail, and
+whose head is at or below the body's tail and whose tail is at or above the
+body's head, starts a capture when the candidate is valid and holds its
+tail. Otherwise it sets the valid bit and loads its tail. Head and tail are
+compared as addresses (bits 47:1). Within a group the older block acts
+first, so two triggers with one tail in one group start a capture. Reset,
+a discard event, the start of a capture and an issue with ``lk_issue_lb``
+clear the valid bit. No trigger is examined in a cycle with
+``lk_issue_lb``, so the clear and the load never meet.
 
 The loop buffer is supplying, for the capture rules, while a loop-buffer
 block that is younger than the trigger may still read its record. A
@@ -622,12 +681,18 @@ the state is the state at the start of the cycle:
 ==============================================  =========================================
 Condition                                       Next ``e``
 ==============================================  =========================================
-Reset, any end of supply or discard, a body     0
-completed, state not captured
+Reset, a discard event, a body completed,       0
+state not captured
 ``lk_issue`` with ``lk_issue_lb``               ``e + 1``, or 0 after the last record
-``lk_issue`` without ``lk_issue_lb``            0
+``lk_issue`` without ``lk_issue_lb``            The first record whose start equals
+                                                ``lk_target[47:1]``, or 0 when none does
+``rd_valid``, ``pred_flush`` or ``dl_fail``     0
 Otherwise                                       ``e``
 ==============================================  =========================================
+
+The search for ``lk_target`` covers records 0 to the last record of the
+body and ends at the register of ``e``. It does not reach ``lk_hit``, which
+still compares only record ``e``.
 
 The ends of supply are ``rd_valid``, ``pred_flush`` and ``dl_fail`` in a
 cycle, and ``lk_issue`` without ``lk_issue_lb``. The discard events are
@@ -655,7 +720,7 @@ captured and the state is still captured. The slots appended in C, in
 state capturing or in the cycle a capture starts, are written into the
 banks in the next cycle, and no read is made in a cycle with such a write
 (``cmp_ok`` is then low in the cycle after). A read therefore never meets a
-write. The overflow tail is cleared by reset only. The assertions of the unit are in
+write. The assertions of the unit are in
 ``dv/lbuf/hf_lbuf_checker.sv``, which binds itself to every ``hf_lbuf``.
 
 Connection
@@ -716,8 +781,10 @@ Timing
 ~~~~~~
 
 The loop buffer follows the timing budget. Its IF0 lookup compares one
-record chosen by a registered index, so no path searches the records. The
-capture side takes the block leaving D1 from the decode registers.
+record chosen by a registered index, so no path to ``lk_hit`` searches the
+records. The search of the record starts for ``lk_target`` after a miss
+runs beside that compare and ends at the register of ``e``. The capture
+side takes the block leaving D1 from the decode registers.
 
 Redirect timeline of E
 ~~~~~~~~~~~~~~~~~~~~~~
