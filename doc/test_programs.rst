@@ -278,56 +278,90 @@ The loop programs are written by ``dv/top/hf_tb_loops.sv`` in the
 ``+test=gen`` run. Each leaves its loop into 1 KiB of compressed addi, so
 fetch past the end of the trace meets no backward transfer.
 
-==============  =============================================================
-Program         Construction
-==============  =============================================================
-lb_call         1,500 iterations of six blocks and 13 micro-ops: two calls,
-                each to a leaf of its own with a compressed return, and a
-                compressed back edge in the window after the first
-lb_mismatch     1,000 iterations of two windows; a forward branch in the
-                second skips two addi in every fifth iteration
-lb_max_uops     200 iterations of 48 compressed instructions in six windows,
-                the last a jump back to the head
-lb_over_uops    As ``lb_max_uops`` with 49 instructions
-lb_max_blocks   200 iterations of 16 windows, each an addi and a jump to the
-                next window, the last jump back to the head
-lb_over_blocks  As ``lb_max_blocks`` with 17 windows
-lb_straddle     300 iterations of four windows with a 32-bit addi across each
-                of the first three window ends and a jal back
-==============  =============================================================
+======================  =============================================================
+Program                 Construction
+======================  =============================================================
+lb_call                 1,500 iterations of six blocks and 13 micro-ops: two calls,
+                        each to a leaf of its own with a compressed return, and a
+                        compressed back edge in the window after the first
+lb_mismatch             1,000 iterations of two windows; a forward branch in the
+                        second skips two addi in every fifth iteration
+lb_max_uops             200 iterations of 48 compressed instructions in six windows,
+                        the last a jump back to the head
+lb_over_uops            As ``lb_max_uops`` with 49 instructions
+lb_max_blocks           200 iterations of 16 windows, each an addi and a jump to the
+                        next window, the last jump back to the head
+lb_over_blocks          As ``lb_max_blocks`` with 17 windows
+lb_straddle             300 iterations of four windows with a 32-bit addi across each
+                        of the first three window ends and a jal back
+lb_exit_overflow        A loop of 12 micro-ops in two windows, run for 40 rounds of
+                        two iterations that leave through the tail not taken into 56
+                        addi and an indirect jump back to the head, then for 300
+                        iterations. The branch at the head is taken in the first
+                        iteration of each round only, so no body of the second
+                        iteration is supplied there
+lb_wrong_path_overflow  A loop of 20 micro-ops in three windows with an exit branch
+                        in the third, run for 200 rounds of two iterations, then for
+                        300. The exit leads to two addi and an indirect jump, which
+                        goes to 60 addi and a jump back in every second round, so in
+                        the next round it is predicted there. The second iteration
+                        skips zero to three addi at random, which moves the 49th
+                        micro-op of a capture across the four decoder lanes
+======================  =============================================================
 
-================  ================  ==================================================
-Test              Program           Stimulus and requirement
-================  ================  ==================================================
-lb_call           lb_call           A capture, and at least 85% of micro-ops from the
-                                    loop buffer (counters 18 and 19)
-lb_call_sv39      lb_call           As ``lb_call``, under Sv39
-lb_mismatch       lb_mismatch       At least 20 ends of supply by mismatch (counter 24)
-lb_redirect       lb_call           A replay or flush every 40 cycles on average; at
-                                    least 10 ends by redirect (counter 25)
-lb_fencei         lb_call           Four ``fence.i`` from the backend; a discarded body
-                                    (counter 17) and an end by discard (counter 27)
-lb_sfence_sv39    lb_call           As ``lb_fencei`` with ``sfence.vma`` under Sv39
-lb_asid_sv39      lb_call           Four ASID switches to new address spaces; a
-                                    discarded body
-lb_mode_sv39      lb_call           Four switches between Sv39 and Sv48; a discarded
-                                    body
-lb_priv           lb_call           Four privilege switches (M, S, U) in Bare mode; a
-                                    discarded body
-lb_pflush         lb_call           A predictor flush by CMD[0] and one by
-                                    ``context_switch``; an end by predictor flush
-                                    (counter 26)
-lb_max_uops       lb_max_uops       A capture, at least 80% of micro-ops from the loop
-                                    buffer
-lb_over_uops      lb_over_uops      No capture and no loop-buffer block
-lb_max_blocks     lb_max_blocks     As ``lb_max_uops``
-lb_over_blocks    lb_over_blocks    As ``lb_over_uops``
-lb_off            lb_call           CTRL[0] clear; no capture and no loop-buffer block
-lb_straddle       lb_straddle       A capture, at least 80% from the loop buffer
-lat_lb            lb_call           Replays of the loop head; at most 5 cycles from
-                                    the redirect to the first micro-op at rename, and
-                                    at least half the micro-ops from the loop buffer
-================  ================  ==================================================
+======================  ======================  ==================================================
+Test                    Program                 Stimulus and requirement
+======================  ======================  ==================================================
+lb_call                 lb_call                 A capture, and at least 85% of micro-ops from the
+                                                loop buffer (counters 18 and 19)
+lb_call_sv39            lb_call                 As ``lb_call``, under Sv39
+lb_mismatch             lb_mismatch             At least 20 ends of supply by mismatch (counter 24)
+lb_redirect             lb_call                 A replay or flush every 40 cycles on average; at
+                                                least 10 ends by redirect (counter 25)
+lb_fencei               lb_call                 Four ``fence.i`` from the backend; a discarded body
+                                                (counter 17) and an end by discard (counter 27)
+lb_sfence_sv39          lb_call                 As ``lb_fencei`` with ``sfence.vma`` under Sv39
+lb_asid_sv39            lb_call                 Four ASID switches to new address spaces; a
+                                                discarded body
+lb_mode_sv39            lb_call                 Four switches between Sv39 and Sv48; a discarded
+                                                body
+lb_priv                 lb_call                 Four privilege switches (M, S, U) in Bare mode; a
+                                                discarded body
+lb_pflush               lb_call                 A predictor flush by CMD[0] and one by
+                                                ``context_switch``; an end by predictor flush
+                                                (counter 26)
+lb_max_uops             lb_max_uops             A capture, at least 80% of micro-ops from the loop
+                                                buffer
+lb_over_uops            lb_over_uops            No capture and no loop-buffer block
+lb_max_blocks           lb_max_blocks           As ``lb_max_uops``
+lb_over_blocks          lb_over_blocks          As ``lb_over_uops``
+lb_off                  lb_call                 CTRL[0] clear; no capture and no loop-buffer block
+lb_straddle             lb_straddle             A capture, at least 80% from the loop buffer
+lat_lb                  lb_call                 Replays of the loop head; at most 5 cycles from
+                                                the redirect to the first micro-op at rename, and
+                                                at least half the micro-ops from the loop buffer
+lb_exit_overflow        lb_exit_overflow        A capture and at least 400 loop-buffer blocks in the
+                                                last round and the 300 iterations after it
+lb_wrong_path_overflow  lb_wrong_path_overflow  A capture and at least 600 loop-buffer blocks in the
+                                                last round and the 300 iterations after it
+reset_lb_supply         lb_call                 Reset in the cycle after the 200th block issued from
+                                                the loop buffer; after it, as ``lb_call``
+reset_lb_capture        lb_call                 Reset after a cycle in which a capture appended
+                                                lanes; after it, as ``lb_call``
+======================  ======================  ==================================================
+
+The two overflow tests read counters 14 and 16 when rename reaches the last
+round of two iterations (the trace entry in the ``.phase`` file beside the
+program) and again at the end. The last round cannot capture a body of the
+later loop, so the difference shows whether that loop was captured and
+supplied after the overflows of the rounds. Every E run prints the
+overflows that the reference model found, those in a cycle whose redirect
+names a lane in C, and the triggers it refused for the overflow tail.
+
+Both reset tests assert reset for six cycles, read ID over APB in the first
+cycle after it and restart fetch in that cycle, as the other reset tests do.
+The program then runs again from its start, and the counters, which reset
+clears, must show a new capture and the share of ``lb_call``.
 
 A context switch comes with a flush redirect that names the oldest
 delivered micro-op when every older block is committed. Commits trail a loop

@@ -22,6 +22,16 @@ package hf_tb_lbuf_pkg;
   longint unsigned fails;
   longint unsigned fails_after_dangle;
 
+  // captures abandoned at the 49th micro-op or the 17th block, those in a cycle whose redirect
+  // names a lane in C, and triggers refused because their tail overflowed before
+  int unsigned overflows;
+  int unsigned overflows_named;
+  int unsigned barred_overflow;
+
+  // a block issues from the body, or a capture appends lanes, in this cycle
+  bit issuing;
+  bit appending;
+
   localparam int Counters[6] = '{16, 17, 24, 25, 26, 27};
 
   function automatic void clear();
@@ -31,6 +41,9 @@ package hf_tb_lbuf_pkg;
     end
     hits = 0;
     issued_lb = 0;
+    overflows = 0;
+    overflows_named = 0;
+    barred_overflow = 0;
     reads = 0;
     dangle_reads = 0;
     fails = 0;
@@ -92,6 +105,8 @@ module hf_tb_lbuf_mon
 
   lb_model model;
   int unsigned printed;
+  int overflows;
+  bit named;
   bit last_dangle;
 
   // inputs and model state in every cycle between two times in ns (+lb_trace=A:B)
@@ -232,8 +247,36 @@ module hf_tb_lbuf_mon
       if (o.lk_hit) hf_tb_lbuf_pkg::hits++;
       if (in.lk_issue && in.lk_issue_lb) hf_tb_lbuf_pkg::issued_lb++;
     end
+    hf_tb_lbuf_pkg::issuing = in.rst_n && in.lk_issue && in.lk_issue_lb;
+    hf_tb_lbuf_pkg::appending = in.rst_n && model.state == LB_CAPTURING && lanes_in_c();
+    named = in.rd_valid && named_in_c(in);
+    overflows = overflow_count();
     model.update(in);
+    if (in.rst_n && overflow_count() > overflows) begin
+      hf_tb_lbuf_pkg::overflows++;
+      hf_tb_lbuf_pkg::overflows_named += named;
+      if (hf_tb_lbuf_pkg::overflows <= 20)
+        $display("NOTE loop-buffer overflow at %0t, tail %h%s", $time, model.overflow_tail,
+                 named ? ", a redirect names a lane in C" : "");
+    end
+    if (in.rst_n) hf_tb_lbuf_pkg::barred_overflow = model.n_blocked_overflow;
   end
+
+  function automatic int overflow_count();
+    return (model.n_abandon.exists("over 48 micro-ops") ? model.n_abandon["over 48 micro-ops"] : 0) +
+        (model.n_abandon.exists("over 16 blocks") ? model.n_abandon["over 16 blocks"] : 0);
+  endfunction
+
+  function automatic bit lanes_in_c();
+    foreach (model.c_valid[i]) if (model.c_valid[i]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit named_in_c(lb_in in);
+    foreach (model.c_valid[i])
+      if (model.c_valid[i] && (model.c_named[i] || in.names(uop_ptr(model.c_uop[i])))) return 1;
+    return 0;
+  endfunction
 
 endmodule
 

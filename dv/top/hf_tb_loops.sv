@@ -11,6 +11,18 @@ class hf_tb_loops extends hf_tb_directed;
     void'(pad(va, 512, CAddiA1));
   endfunction
 
+  // trace entry at which the measured part of a two-part program starts, written beside it
+  int phase_start;
+
+  function bit write_phase(string dir, string name);
+    int fd;
+    if (!write(dir, name)) return 0;
+    fd = $fopen({dir, "/", name, ".phase"}, "w");
+    $fwrite(fd, "%0d\n", phase_start);
+    $fclose(fd);
+    return 1;
+  endfunction
+
   function void call(bit [63:0] va, bit [63:0] target);
     place(va, hf_tb_refdec::enc_j(21'(target - va), 5'd1));
   endfunction
@@ -108,6 +120,101 @@ class hf_tb_loops extends hf_tb_directed;
     trailer(pc);
     for (int r = 0; r < rounds; r++) walk(Head, jump);
     return write(dir, "lb_straddle");
+  endfunction
+
+  // A loop of 12 micro-ops in two windows. Each of the rounds enters it with the branch at the
+  // head taken, so the first block differs from the body, runs two iterations and leaves through
+  // the tail not taken into 56 addi and an indirect jump back. A capture started at the first tail
+  // runs on past the second into the addi. The same loop then runs 300 iterations.
+  function bit gen_exit_overflow(string dir, int rounds);
+    bit [63:0] tail = Head + 22;
+    bit [63:0] exit_jump = Head + 24 + 2 * 56;
+    bit [63:0] after = Head + 64'h400;
+    clear();
+    cbranch(Head, Head + 4, 1);
+    void'(pad(Head + 2, 10, CAddiA0));
+    cbranch(tail, Head, 1);
+    void'(pad(tail + 2, 56, CAddiA1));
+    place(exit_jump, CJrA4);
+    trailer(after);
+    for (int r = 0; r <= rounds; r++) begin
+      bit last = r == rounds;
+      if (r == rounds - 1) phase_start = pcs.size();
+      walk(Head, Head);
+      walk(Head + 4, tail);
+      for (int i = 1; i < (last ? 300 : 2); i++) walk(Head, tail);
+      walk(tail + 2, exit_jump);
+    end
+    walk(after, after + 6);
+    return write_phase(dir, "lb_exit_overflow");
+  endfunction
+
+  // A loop of three windows and 19 micro-ops with an exit branch in its second window. Each
+  // round runs two iterations, the first entered with the branch at the head taken, and the
+  // second leaves through the exit into two addi and an indirect jump. Every second round that
+  // jump goes to 60 addi and a jump back, so in the next round it is predicted there, and the
+  // capture started at the first tail of the round appends the 60 addi as its wrong path until
+  // the mispredict. The second iteration skips zero to three addi at random, which moves the
+  // 49th micro-op of that capture across the decoder lanes. Until 40 rounds before the end, a
+  // round starts with two iterations of a 50 micro-op loop whose capture overflows, so that the
+  // overflow tail is another one again and the next round can capture. The loop then runs 300
+  // iterations.
+  function bit gen_wrong_path_overflow(string dir, int rounds);
+    bit [63:0] second = Head + WindowBytes;
+    bit [63:0] third = Head + 2 * WindowBytes;
+    bit [63:0] exit_branch = second + 4;
+    bit [63:0] tail = third + 4;
+    bit [63:0] leave = Head + 64'h40;
+    bit [63:0] far = Head + 64'h100;
+    bit [63:0] back = far + 2 * 60;
+    bit [63:0] decoy = Head + 64'h200;
+    bit [63:0] decoy_tail = decoy + 2 * 49;
+    bit [63:0] after = Head + 64'h400;
+    bit [31:0] seed = 32'h1234_5678;
+    clear();
+    cbranch(Head, Head + 4, 1);
+    place(Head + 2, CAddiA0);
+    cbranch(Head + 4, Head + 10, 1);
+    void'(pad(Head + 6, 5, CAddiA0));
+    void'(pad(second, 2, CAddiA1));
+    cbranch(exit_branch, leave, 0);
+    void'(pad(exit_branch + 2, 5, CAddiA1));
+    void'(pad(third, 2, CAddiA2));
+    cbranch(tail, Head, 1);
+    void'(pad(leave, 2, CAddiA0));
+    place(leave + 4, CJrA4);
+    void'(pad(far, 60, CAddiA1));
+    place(back, CJrA5);
+    void'(pad(decoy, 49, CAddiA2));
+    cbranch(decoy_tail, decoy, 1);
+    place(decoy_tail + 2, CJrA4);
+    trailer(after);
+    for (int r = 0; r <= rounds; r++) begin
+      bit last = r == rounds;
+      if (r == rounds - 1) phase_start = pcs.size();
+      if (r < rounds - 40) begin
+        walk(decoy, decoy_tail);
+        walk(decoy, decoy_tail + 2);
+      end
+
+      // first iteration, entered past the addi at the head
+      walk(Head, Head);
+      walk(Head + 4, tail);
+      for (int i = 1; i < (last ? 300 : 1); i++) walk(Head, tail);
+
+      // last iteration, skipping one, two or three addi at random
+      seed = seed * 32'd1103515245 + 32'd12345;
+      if (seed[16] && !last) walk(Head, Head);
+      else walk(Head, Head + 2);
+      if (seed[17] && !last) begin
+        walk(Head + 4, Head + 4);
+        walk(Head + 10, exit_branch);
+      end else walk(Head + 4, exit_branch);
+      walk(leave, leave + 4);
+      if (r % 2 == 1 && !last) walk(far, back);
+    end
+    walk(after, after + 6);
+    return write_phase(dir, "lb_wrong_path_overflow");
   endfunction
 
 endclass

@@ -386,6 +386,30 @@ module tb_top;
     rst_n <= 1'b1;
   endtask
 
+`ifdef HF_BUILD_E
+  // reset asserted in the cycle after the 200th block issued from the loop buffer (supply), or
+  // after a cycle in which a capture appended lanes (capture)
+  task automatic reset_in_loop_buffer(string when);
+    longint unsigned deadline;
+    deadline = tb_cycle + 20000;
+    do begin
+      @(negedge clk);
+      #2;
+    end while (!(tb_cycle > deadline ||
+                 when == "supply" && hf_tb_lbuf_pkg::issued_lb >= 200 && hf_tb_lbuf_pkg::issuing ||
+                 when == "capture" && hf_tb_lbuf_pkg::appending));
+    if (tb_cycle > deadline) begin
+      port_error($sformatf("the loop buffer reached no %s to reset in", when), 1);
+      return;
+    end
+    $display("NOTE %s reset during loop-buffer %s at trace entry %0d, %0d blocks issued from it",
+             run_name, when, be.exp_idx, hf_tb_lbuf_pkg::issued_lb);
+    rst_n <= 1'b0;
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+`endif
+
   // register checks while the predictor arrays are swept
   task automatic check_registers();
     bit [31:0] data;
@@ -1063,6 +1087,30 @@ module tb_top;
     end
   endtask
 
+  // counters 14 and 16 at the trace entry given in +phase_file, where the measured part of a
+  // two-part loop program starts
+  bit phase_read;
+  longint unsigned phase_blocks;
+  longint unsigned phase_captures;
+
+  task automatic read_phase_counters(string path);
+    int fd;
+    int start;
+    fd = $fopen(path, "r");
+    if (fd == 0 || $fscanf(fd, "%d", start) != 1) begin
+      port_error($sformatf("no trace entry in %s", path), 1);
+      return;
+    end
+    $fclose(fd);
+    while (!(be.exp_idx >= start || be.done || be.failed)) @(posedge clk);
+    if (be.exp_idx < start) return;
+    read_counter(14, phase_blocks);
+    read_counter(16, phase_captures);
+    phase_read = 1;
+    $display("NOTE %s counters 14 and 16 read %0d and %0d at trace entry %0d", run_name,
+             phase_blocks, phase_captures, be.exp_idx);
+  endtask
+
   // Counters 16, 17 and 24 to 27 count the events of hf_lbuf, so they must equal the events its
   // reference model expects from the same inputs. The other bounds follow from the counter
   // definitions: a body is supplied only after a capture, a window holds at most eight
@@ -1139,6 +1187,19 @@ module tb_top;
       at_least("ends of supply by predictor flush (counter 26)", value[26], bound);
     if ($value$plusargs("min_end_discard=%d", bound))
       at_least("ends of supply by discard (counter 27)", value[27], bound);
+    if ($test$plusargs("phase_file")) begin
+      if (!phase_read) port_error("counters 14 and 16 were not read where the measured part starts", 1);
+      else begin
+        if ($value$plusargs("min_phase_captures=%d", bound))
+          at_least("captures in the measured part (counter 16)", value[16] - phase_captures, bound);
+        if ($value$plusargs("min_phase_blocks=%d", bound))
+          at_least("loop-buffer blocks in the measured part (counter 14)", value[14] - phase_blocks,
+                   bound);
+      end
+    end
+    $display("COVERAGE %s loop-buffer overflows %0d, %0d of them in a cycle whose redirect names a lane in C; %0d triggers refused for the overflow tail",
+             run_name, hf_tb_lbuf_pkg::overflows, hf_tb_lbuf_pkg::overflows_named,
+             hf_tb_lbuf_pkg::barred_overflow);
   endtask
 `endif
 
@@ -1243,6 +1304,7 @@ module tb_top;
 
   task automatic run_test();
     string trace_file;
+    string path;
     int value;
     bit [63:0] page;
     int satp_mode;
@@ -1470,6 +1532,12 @@ module tb_top;
               reset_at_redirect(value);
               apb_expect(AddrId, 32'hffff_ffff, IdValue, "ID in the first cycle after reset");
               apb_expect(AddrStatus, 32'h1, 32'h1, "STATUS[0] during the sweep after reset");
+`ifdef HF_BUILD_E
+            end else if (test_name == "reset" && $value$plusargs("reset_lb=%s", path)) begin
+              reset_in_loop_buffer(path);
+              apb_expect(AddrId, 32'hffff_ffff, IdValue, "ID in the first cycle after reset");
+              apb_expect(AddrStatus, 32'h1, 32'h1, "STATUS[0] during the sweep after reset");
+`endif
             end else if (test_name == "reset") begin
               longint unsigned deadline;
               bit walks;
@@ -1491,6 +1559,7 @@ module tb_top;
             end
 `ifdef HF_BUILD_E
             if ($test$plusargs("lb_poll")) fork poll_captures(); join_none
+            if ($value$plusargs("phase_file=%s", path)) fork read_phase_counters(path); join_none
 `endif
             if ($test$plusargs("early_from")) count_early_redirects();
             if (test_name == "ret_rate" || $test$plusargs("quiet_window")) count_window_overrides();
@@ -1697,7 +1766,8 @@ module tb_top;
             !loops.gen_straight(gen_dir, "lb_over_uops", 49, 200) ||
             !loops.gen_chain(gen_dir, "lb_max_blocks", 16, 200) ||
             !loops.gen_chain(gen_dir, "lb_over_blocks", 17, 200) ||
-            !loops.gen_straddle(gen_dir, 300))
+            !loops.gen_straddle(gen_dir, 300) || !loops.gen_exit_overflow(gen_dir, 40) ||
+            !loops.gen_wrong_path_overflow(gen_dir, 200))
           finish_test(0);
       end
       finish_test(1);

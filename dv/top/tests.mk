@@ -239,25 +239,22 @@ $(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROG
 $(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%): test-top-%: $(TOP_LOGS_DIR)/%.log
 	@grep -q "^PASS $*$$" $< && grep -q "^EXIT 0$$" $< || { tail -5 $<; exit 1; }
 
-define TOP_SUMMARY_AWK
-function field(line, key,    parts, i, kv) {
-  n_parts = split(line, parts, " ")
-  for (i = 1; i <= n_parts; i++) {
+# One line a run and the tallies of both summaries. Every log named on the command line is listed,
+# also one that is empty, so a log without its PASS and EXIT 0 lines always counts as a failure.
+define TOP_RUNS_AWK
+function field(line, key,    parts, i, kv, n) {
+  n = split(line, parts, " ")
+  for (i = 1; i <= n; i++) {
     split(parts[i], kv, "=")
     if (kv[1] == key) return kv[2] + 0
   }
   return -1
 }
-function verdict(value, limit) { return value <= limit ? "met" : "MISS" }
-FNR == 1 {
-  name = FILENAME; sub(/.*\//, "", name); sub(/\.log$$/, "", name)
-  order[++count] = name; passed[name] = 0; exited[name] = -1
+function log_name(path) {
+  sub(/.*\//, "", path); sub(/\.log$$/, "", path)
+  return path
 }
-$$1 == "PASS" && $$2 == name { passed[name] = 1 }
-$$1 == "EXIT" { exited[name] = $$2 + 0 }
-$$1 == "COVERAGE-MISS" { coverage[name] = $$0 }
-$$1 == "METRIC" { metric[name, $$3] = $$0 }
-END {
+function list_runs(    i, t, state) {
   split(xfail, listed, " ")
   for (i in listed) known[listed[i]] = 1
   pass = 0; fail = 0; xf = 0
@@ -269,6 +266,25 @@ END {
     printf "%-28s %s\n", t, state
     if (t in coverage) print "  " coverage[t]
   }
+}
+BEGIN {
+  for (i = 1; i < ARGC; i++) {
+    name = log_name(ARGV[i])
+    order[++count] = name; passed[name] = 0; exited[name] = -1
+  }
+}
+FNR == 1 { name = log_name(FILENAME) }
+$$1 == "PASS" && $$2 == name { passed[name] = 1 }
+$$1 == "EXIT" { exited[name] = $$2 + 0 }
+$$1 == "COVERAGE-MISS" { coverage[name] = $$0 }
+$$1 == "METRIC" { metric[name, $$3] = $$0 }
+endef
+
+define TOP_SUMMARY_AWK
+$(TOP_RUNS_AWK)
+function verdict(value, limit) { return value <= limit ? "met" : "MISS" }
+END {
+  list_runs()
 
   print ""
   print "Measured by make test-top:"
@@ -475,6 +491,12 @@ $(call TOP_E_SYNTH,lb_max_blocks,593,+test=lb +lb_capture=1 +min_lb_pct=80,lb_ma
 $(call TOP_E_SYNTH,lb_over_blocks,599,+test=lb +lb_capture=0,lb_over_blocks)
 $(call TOP_E_SYNTH,lb_off,601,+test=lb +ctrl=6,lb_call)
 $(call TOP_E_SYNTH,lb_straddle,607,+test=lb +lb_capture=1 +min_lb_pct=80,lb_straddle)
+# overflows on a path that leaves the loop: past a tail not taken, and down a wrong path up to the
+# mispredict; the same loop must then be captured and supplied
+TOP_E_PHASE = +phase_file=$(TOP_E_GEN)/$(1).phase +min_phase_captures=1 +min_phase_blocks=$(2)
+$(call TOP_E_SYNTH,lb_exit_overflow,641,+test=lb $(call TOP_E_PHASE,lb_exit_overflow,400),lb_exit_overflow)
+TOP_E_WRONG_PATH := lb_wrong_path_overflow
+$(call TOP_E_SYNTH,$(TOP_E_WRONG_PATH),643,+test=lb $(call TOP_E_PHASE,$(TOP_E_WRONG_PATH),600),$(TOP_E_WRONG_PATH))
 
 # block rate and redirect latency; a loop-buffer hit takes the bound of a micro-op cache hit
 $(call TOP_E_SYNTH,rate_jchain8,103,+test=rate,jchain8)
@@ -510,6 +532,8 @@ $(call TOP_E_PROG,reset_sv39_pages,47,+test=reset +satp_mode=8 +ptw_lat_max=60,p
 $(call TOP_E_PROG,reset_bare_pages,53,+test=reset,pages)
 $(call TOP_E_PROG,reset_redirect0_bare_pages,359,+test=reset +reset_redirect_gap=0,pages)
 $(call TOP_E_PROG,reset_redirect1_sv39_pages,361,+test=reset +satp_mode=8 +reset_redirect_gap=1,pages)
+$(call TOP_E_SYNTH,reset_lb_supply,619,+test=reset +reset_lb=supply +lb_capture=1 +min_lb_pct=85,lb_call)
+$(call TOP_E_SYNTH,reset_lb_capture,631,+test=reset +reset_lb=capture +lb_capture=1 +min_lb_pct=85,lb_call)
 $(call TOP_E_PROG,fence_branchy,59,+test=fence,branchy)
 $(call TOP_E_PROG,sfence_sv39_pages,61,+test=fence +satp_mode=8,pages)
 $(call TOP_E_PROG,pflush_branchy,67,+test=pflush,branchy)
@@ -564,35 +588,10 @@ $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%): test-top-e-%: $(TOP_E_LOGS_D
 	@grep -q "^PASS $*$$" $< && grep -q "^EXIT 0$$" $< || { tail -5 $<; exit 1; }
 
 define TOP_E_SUMMARY_AWK
-function field(line, key,    parts, i, kv, n) {
-  n = split(line, parts, " ")
-  for (i = 1; i <= n; i++) {
-    split(parts[i], kv, "=")
-    if (kv[1] == key) return kv[2] + 0
-  }
-  return -1
-}
+$(TOP_RUNS_AWK)
 function verdict(ok) { return ok ? "met" : "MISS" }
-FNR == 1 {
-  name = FILENAME; sub(/.*\//, "", name); sub(/\.log$$/, "", name)
-  order[++count] = name; passed[name] = 0; exited[name] = -1
-}
-$$1 == "PASS" && $$2 == name { passed[name] = 1 }
-$$1 == "EXIT" { exited[name] = $$2 + 0 }
-$$1 == "COVERAGE-MISS" { coverage[name] = $$0 }
-$$1 == "METRIC" { metric[name, $$3] = $$0 }
 END {
-  split(xfail, listed, " ")
-  for (i in listed) known[listed[i]] = 1
-  pass = 0; fail = 0; xf = 0
-  for (i = 1; i <= count; i++) {
-    t = order[i]
-    if (passed[t] && exited[t] == 0) { state = "PASS"; pass++ }
-    else if (t in known) { state = "XFAIL"; xf++ }
-    else { state = "FAIL"; fail++ }
-    printf "%-28s %s\n", t, state
-    if (t in coverage) print "  " coverage[t]
-  }
+  list_runs()
 
   print ""
   print "Build E, measured by make test-top-e:"
