@@ -299,14 +299,23 @@ lb_exit_overflow        A loop of 12 micro-ops in two windows, run for 40 rounds
                         addi and an indirect jump back to the head, then for 300
                         iterations. The branch at the head is taken in the first
                         iteration of each round only, so no body of the second
-                        iteration is supplied there
-lb_wrong_path_overflow  A loop of 20 micro-ops in three windows with an exit branch
-                        in the third, run for 200 rounds of two iterations, then for
-                        300. The exit leads to two addi and an indirect jump, which
-                        goes to 60 addi and a jump back in every second round, so in
-                        the next round it is predicted there. The second iteration
-                        skips zero to three addi at random, which moves the 49th
-                        micro-op of a capture across the four decoder lanes
+                        iteration is supplied there. A loop of four micro-ops runs
+                        16 times before the 300 iterations
+lb_wrong_path_overflow  A loop of 19 micro-ops in three windows whose exit branch is
+                        its second or third instruction, run for 200 rounds of two
+                        iterations, then for 300. The exit leads to an indirect jump,
+                        which goes to the next round in even rounds and to 60 addi
+                        and a jump back in odd ones, so it is always mispredicted and
+                        the capture of the second iteration appends the code at the
+                        predicted target as its wrong path. Branches before and after
+                        the exit skip addi at random, so the capture holds four to
+                        seven micro-ops when its wrong path starts. All but the last
+                        40 rounds start with two iterations of a loop of 50
+                        micro-ops, whose capture overflows and so replaces the
+                        overflow tail, and the last 40 with four iterations of a
+                        loop of four micro-ops, whose capture replaces any body that
+                        a wrong path completed. That loop runs 16 times before the
+                        300 iterations
 ======================  =============================================================
 
 ======================  ======================  ==================================================
@@ -340,20 +349,21 @@ lb_straddle             lb_straddle             A capture, at least 80% from the
 lat_lb                  lb_call                 Replays of the loop head; at most 5 cycles from
                                                 the redirect to the first micro-op at rename, and
                                                 at least half the micro-ops from the loop buffer
-lb_exit_overflow        lb_exit_overflow        A capture and at least 400 loop-buffer blocks in the
-                                                last round and the 300 iterations after it
-lb_wrong_path_overflow  lb_wrong_path_overflow  A capture and at least 600 loop-buffer blocks in the
-                                                last round and the 300 iterations after it
+lb_exit_overflow        lb_exit_overflow        A capture and at least 400 loop-buffer blocks from the
+                                                ninth iteration of the four micro-op loop on
+lb_wrong_path_overflow  lb_wrong_path_overflow  A capture and at least 600 loop-buffer blocks from the
+                                                ninth iteration of the four micro-op loop on
 reset_lb_supply         lb_call                 Reset in the cycle after the 200th block issued from
                                                 the loop buffer; after it, as ``lb_call``
 reset_lb_capture        lb_call                 Reset after a cycle in which a capture appended
                                                 lanes; after it, as ``lb_call``
 ======================  ======================  ==================================================
 
-The two overflow tests read counters 14 and 16 when rename reaches the last
-round of two iterations (the trace entry in the ``.phase`` file beside the
-program) and again at the end. The last round cannot capture a body of the
-later loop, so the difference shows whether that loop was captured and
+The two overflow tests read counters 14 and 16 when rename reaches the ninth
+iteration of the four micro-op loop (the trace entry in the ``.phase`` file
+beside the program) and again at the end. That loop's capture replaces any
+body that a wrong path of the rounds completed in the shape of the later
+loop, so the difference shows whether the later loop was captured and
 supplied after the overflows of the rounds. Every E run prints the
 overflows that the reference model found, those in a cycle whose redirect
 names a lane in C, and the triggers it refused for the overflow tail.
@@ -374,6 +384,44 @@ block over the machine-mode runs (at most 1.2), the block rate of
 ``rate_jchain8`` (one block per cycle) and the bubbles of ``rate_jchain128``
 (at most two), and the redirect latencies of ``lat_ic_straddle`` (at most 8
 cycles) and ``lat_lb`` (at most 5).
+
+The required tests of the loop buffer and the runs of ``make test-top-e``
+that cover them are listed below. A run covers a cause only where it
+requires the counter named, and the scoreboard checks the micro-op stream in
+every run. The self-modifying and remap runs show that a captured body was
+discarded at a fence, not which loop it held.
+
+=======================================  ==================================  =====================================
+Requirement                              Runs                                Checked by
+=======================================  ==================================  =====================================
+End of supply by mismatch                ``lb_mismatch``                     Counter 24, at least 20
+End by backend redirect                  ``lb_redirect``                     Counter 25, at least 10
+End by early redirect                    none                                Not separated from other redirects,
+                                                                             because counter 25 counts every kind
+End by ``fence.i``                       ``lb_fencei``                       Counters 17 and 27, at least 1
+End by ``sfence.vma``                    ``lb_sfence_sv39``                  Counters 17 and 27, at least 1
+End by ASID change                       ``lb_asid_sv39``                    Counter 17, at least 1
+End by MODE change                       ``lb_mode_sv39``                    Counter 17, at least 1
+End by privilege change                  ``lb_priv``                         Counter 17, at least 1
+End by predictor flush                   ``lb_pflush``                       Counter 26, at least 1
+Self-modifying code, loop captured       ``smc_fencei``,                     A capture, and a captured body
+                                         ``smc_sv39_fencei``,                discarded at a fence of the program
+                                         ``smc_btb_bare``, ``smc_btb_sv39``  (counters 16 and 17)
+Page remap, loop captured                ``smc_remap_sv39``                  As above
+Body with a call                         ``lb_call``, ``lb_call_sv39``       A capture, share at least 85%
+Body one micro-op or block over          ``lb_over_uops``,                   No capture and no loop-buffer block
+                                         ``lb_over_blocks``
+Body at the limits                       ``lb_max_uops``, ``lb_max_blocks``  A capture, share at least 80%
+Overflow on a path that leaves the loop  ``lb_exit_overflow``,               The later loop captured and supplied
+                                         ``lb_wrong_path_overflow``
+Reset alone                              every run                           ID read in the first cycle after it
+Reset in mid-traffic                     ``reset_bare_pages``,               ID read and a restart in the first
+                                         ``reset_sv39_pages``,               cycle after it, then the whole
+                                         ``reset_redirect0_bare_pages``,     program
+                                         ``reset_redirect1_sv39_pages``
+Reset during supply and capture          ``reset_lb_supply``,                As above, then a capture and the
+                                         ``reset_lb_capture``                share of ``lb_call``
+=======================================  ==================================  =====================================
 
 The last full run of ``make test-top-e``, in ``.ci/run`` on the landed
 design, passed 108 of its 111 tests. The other three are listed in

@@ -255,7 +255,7 @@ module hf_tb_lbuf_mon
     if (in.rst_n && overflow_count() > overflows) begin
       hf_tb_lbuf_pkg::overflows++;
       hf_tb_lbuf_pkg::overflows_named += named;
-      if (hf_tb_lbuf_pkg::overflows <= 20)
+      if (hf_tb_lbuf_pkg::overflows <= 64)
         $display("NOTE loop-buffer overflow at %0t, tail %h%s", $time, model.overflow_tail,
                  named ? ", a redirect names a lane in C" : "");
     end

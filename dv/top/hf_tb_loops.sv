@@ -23,6 +23,25 @@ class hf_tb_loops extends hf_tb_directed;
     return 1;
   endfunction
 
+  // A loop of four micro-ops and an indirect jump on, whose capture replaces any body left by a
+  // wrong path. Before the measured part it runs 16 times, and that part starts at its ninth
+  // iteration, after the capture and far enough ahead of the next one.
+  localparam bit [63:0] Settle = Head + 64'h300;
+
+  function void place_settle();
+    void'(pad(Settle, 3, CAddiA2));
+    cbranch(Settle + 6, Settle, 1);
+    place(Settle + 8, CJrA5);
+  endfunction
+
+  function void walk_settle(int iterations = 16);
+    for (int i = 0; i < iterations; i++) begin
+      if (iterations == 16 && i == 8) phase_start = pcs.size();
+      walk(Settle, Settle + 6);
+    end
+    walk(Settle + 8, Settle + 8);
+  endfunction
+
   function void call(bit [63:0] va, bit [63:0] target);
     place(va, hf_tb_refdec::enc_j(21'(target - va), 5'd1));
   endfunction
@@ -136,10 +155,11 @@ class hf_tb_loops extends hf_tb_directed;
     cbranch(tail, Head, 1);
     void'(pad(tail + 2, 56, CAddiA1));
     place(exit_jump, CJrA4);
+    place_settle();
     trailer(after);
     for (int r = 0; r <= rounds; r++) begin
       bit last = r == rounds;
-      if (r == rounds - 1) phase_start = pcs.size();
+      if (last) walk_settle();
       walk(Head, Head);
       walk(Head + 4, tail);
       for (int i = 1; i < (last ? 300 : 2); i++) walk(Head, tail);
@@ -149,22 +169,25 @@ class hf_tb_loops extends hf_tb_directed;
     return write_phase(dir, "lb_exit_overflow");
   endfunction
 
-  // A loop of three windows and 19 micro-ops with an exit branch in its second window. Each
-  // round runs two iterations, the first entered with the branch at the head taken, and the
-  // second leaves through the exit into two addi and an indirect jump. Every second round that
-  // jump goes to 60 addi and a jump back, so in the next round it is predicted there, and the
-  // capture started at the first tail of the round appends the 60 addi as its wrong path until
-  // the mispredict. The second iteration skips zero to three addi at random, which moves the
-  // 49th micro-op of that capture across the decoder lanes. Until 40 rounds before the end, a
-  // round starts with two iterations of a 50 micro-op loop whose capture overflows, so that the
-  // overflow tail is another one again and the next round can capture. The loop then runs 300
+  // A loop of three windows and 19 micro-ops whose exit branch is its second or third
+  // instruction. Each round runs two iterations, and the second leaves through the exit into
+  // code that ends in an indirect jump. The jump goes to the next round in even rounds and to 60
+  // addi and a jump back in odd ones, so it is always mispredicted, and the capture started at
+  // the tail of the first iteration appends the code at the predicted target as its wrong path
+  // until the mispredict. A branch before the exit and one after it skip addi at random, so the
+  // capture holds four to seven micro-ops when its wrong path starts. Until 40 rounds before the
+  // end, a round starts with two iterations of a 50 micro-op loop whose capture overflows, so
+  // that the overflow tail is another one again and the next round can capture. The last 40
+  // rounds start with four iterations of the short loop instead, so that no body left by a wrong
+  // path supplies the first iteration and every round starts a capture. The loop then runs 300
   // iterations.
   function bit gen_wrong_path_overflow(string dir, int rounds);
+    bit [63:0] exit_branch = Head + 4;
     bit [63:0] second = Head + WindowBytes;
     bit [63:0] third = Head + 2 * WindowBytes;
-    bit [63:0] exit_branch = second + 4;
     bit [63:0] tail = third + 4;
     bit [63:0] leave = Head + 64'h40;
+    bit [63:0] jump = leave + 6;
     bit [63:0] far = Head + 64'h100;
     bit [63:0] back = far + 2 * 60;
     bit [63:0] decoy = Head + 64'h200;
@@ -172,45 +195,42 @@ class hf_tb_loops extends hf_tb_directed;
     bit [63:0] after = Head + 64'h400;
     bit [31:0] seed = 32'h1234_5678;
     clear();
-    cbranch(Head, Head + 4, 1);
+    cbranch(Head, exit_branch, 1);
     place(Head + 2, CAddiA0);
-    cbranch(Head + 4, Head + 10, 1);
-    void'(pad(Head + 6, 5, CAddiA0));
-    void'(pad(second, 2, CAddiA1));
     cbranch(exit_branch, leave, 0);
-    void'(pad(exit_branch + 2, 5, CAddiA1));
+    void'(pad(exit_branch + 2, 5, CAddiA0));
+    void'(pad(second, 8, CAddiA1));
     void'(pad(third, 2, CAddiA2));
     cbranch(tail, Head, 1);
-    void'(pad(leave, 2, CAddiA0));
-    place(leave + 4, CJrA4);
+    cbranch(leave, jump, 1);
+    void'(pad(leave + 2, 2, CAddiA0));
+    place(jump, CJrA4);
     void'(pad(far, 60, CAddiA1));
     place(back, CJrA5);
     void'(pad(decoy, 49, CAddiA2));
     cbranch(decoy_tail, decoy, 1);
     place(decoy_tail + 2, CJrA4);
+    place_settle();
     trailer(after);
     for (int r = 0; r <= rounds; r++) begin
       bit last = r == rounds;
-      if (r == rounds - 1) phase_start = pcs.size();
+      if (last) walk_settle();
       if (r < rounds - 40) begin
         walk(decoy, decoy_tail);
         walk(decoy, decoy_tail + 2);
-      end
+      end else if (!last) walk_settle(4);
+      for (int i = 0; i < (last ? 300 : 1); i++) walk(Head, tail);
 
-      // first iteration, entered past the addi at the head
-      walk(Head, Head);
-      walk(Head + 4, tail);
-      for (int i = 1; i < (last ? 300 : 1); i++) walk(Head, tail);
-
-      // last iteration, skipping one, two or three addi at random
+      // last iteration, skipping addi at random
       seed = seed * 32'd1103515245 + 32'd12345;
-      if (seed[16] && !last) walk(Head, Head);
-      else walk(Head, Head + 2);
+      if (seed[16] && !last) begin
+        walk(Head, Head);
+        walk(exit_branch, exit_branch);
+      end else walk(Head, exit_branch);
       if (seed[17] && !last) begin
-        walk(Head + 4, Head + 4);
-        walk(Head + 10, exit_branch);
-      end else walk(Head + 4, exit_branch);
-      walk(leave, leave + 4);
+        walk(leave, leave);
+        walk(jump, jump);
+      end else walk(leave, jump);
       if (r % 2 == 1 && !last) walk(far, back);
     end
     walk(after, after + 6);

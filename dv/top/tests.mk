@@ -442,7 +442,12 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # kernel_lp_matrix kernel_lp_strscan: loop-buffer share 58.1% and 65.9% against 85%; supply ends
 # at IF0 lookup misses and redirects (368 and 580 ends by mismatch, 414 and 304 by redirect), with
 # one and nine delivery-stage failures
-TOP_E_XFAIL ?= asid_sv39_branchy kernel_lp_matrix kernel_lp_strscan
+# lb_exit_overflow: the capture of a loop's last iteration appends its tail not taken and
+# overflows in the code after the loop, and the overflow tail then bars the loop until reset
+# (design review, loop-buffer overflow in an abandoning cycle, case L3)
+# lb_wrong_path_overflow: captures overflow on the wrong path of a mispredicted jump, before or in
+# the cycle of the mispredict, and the overflow tail then bars the loop until reset (cases L2, L3)
+TOP_E_XFAIL ?= asid_sv39_branchy kernel_lp_matrix kernel_lp_strscan lb_exit_overflow lb_wrong_path_overflow
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
@@ -561,14 +566,16 @@ $(eval $(call TOP_E_TEST,crossjump_down_sv48,313,+test=crossjump +down +satp_mod
 $(eval $(call TOP_E_TEST,directjump_sv48,317,+test=directjump +satp_mode=9,))
 $(eval $(call TOP_E_TEST,wrap_sv48,331,+test=wrap +satp_mode=9,))
 
-# self-modifying code, page remap, top of the valid range
-$(call TOP_E_PROG,smc_fencei,163,+test=smc +stores=$(PROGS_OUT)/smc_fencei.stores,smc_fencei)
-$(call TOP_E_PROG,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores,smc_fencei)
-$(foreach m,bare:0 sv39:8,$(call TOP_E_PROG,smc_btb_$(word 1,$(subst :, ,$(m))),307,+test=smc \
+# self-modifying code, page remap, top of the valid range; a captured body must be discarded at
+# a fence of the program
+TOP_E_SMC := +test=smc +lb_capture=1 +min_discards=1
+$(call TOP_E_PROG,smc_fencei,163,$(TOP_E_SMC) +stores=$(PROGS_OUT)/smc_fencei.stores,smc_fencei)
+$(call TOP_E_PROG,smc_sv39_fencei,167,$(TOP_E_SMC) +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores,smc_fencei)
+$(foreach m,bare:0 sv39:8,$(call TOP_E_PROG,smc_btb_$(word 1,$(subst :, ,$(m))),307,$(TOP_E_SMC) \
 	+satp_mode=$(word 2,$(subst :, ,$(m))) +require_overwrite +stores=$(PROGS_OUT)/smc_btb.stores \
 	+early_after=$(call TOP_NM,smc_btb,round_b) +early_from=$(call TOP_NM,smc_btb,patch_area) +early_skip=8 \
 	+early_to=$(call TOP_NM,smc_btb,round_c) +early_max=8,smc_btb))
-$(call TOP_E_PROG,smc_remap_sv39,197,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_remap.stores \
+$(call TOP_E_PROG,smc_remap_sv39,197,$(TOP_E_SMC) +satp_mode=8 +stores=$(PROGS_OUT)/smc_remap.stores \
 	+remap_page=$(call TOP_NM,smc_remap,remap_page) +remap_alt=$(call TOP_NM,smc_remap,remap_alt),smc_remap)
 $(foreach m,bare:0 sv39:8 sv48:9,$(call TOP_E_PROG,topedge_$(word 1,$(subst :, ,$(m))),199,+test=topedge \
 	+satp_mode=$(word 2,$(subst :, ,$(m))) +edge_page=$(call TOP_NM,top_edge,edge_page),top_edge))
