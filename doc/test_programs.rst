@@ -324,7 +324,9 @@ Test                    Program                 Stimulus and requirement
 lb_call                 lb_call                 A capture, and at least 85% of micro-ops from the
                                                 loop buffer (counters 18 and 19)
 lb_call_sv39            lb_call                 As ``lb_call``, under Sv39
-lb_mismatch             lb_mismatch             At least 20 ends of supply by mismatch (counter 24)
+lb_mismatch             lb_mismatch             At least 20 ends of supply by mismatch (counter 24),
+                                                and at least 20 more ends by redirect (counter 25)
+                                                than redirects sent by the backend
 lb_redirect             lb_call                 A replay or flush every 40 cycles on average; at
                                                 least 10 ends by redirect (counter 25)
 lb_fencei               lb_call                 Four ``fence.i`` from the backend; a discarded body
@@ -389,15 +391,19 @@ The required tests of the loop buffer and the runs of ``make test-top-e``
 that cover them are listed below. A run covers a cause only where it
 requires the counter named, and the scoreboard checks the micro-op stream in
 every run. The self-modifying and remap runs show that a captured body was
-discarded at a fence, not which loop it held.
+discarded at a fence, not which loop it held. A backend redirect ends at
+most one supply, so the ends by redirect beyond the redirects that the
+backend sent were ended by redirects of the front end.
 
 =======================================  ==================================  =====================================
 Requirement                              Runs                                Checked by
 =======================================  ==================================  =====================================
 End of supply by mismatch                ``lb_mismatch``                     Counter 24, at least 20
 End by backend redirect                  ``lb_redirect``                     Counter 25, at least 10
-End by early redirect                    none                                Not separated from other redirects,
-                                                                             because counter 25 counts every kind
+End by early redirect                    ``lb_mismatch``                     Counter 25 less the backend's
+                                                                             redirects, at least 20 (early,
+                                                                             delivery-stage and override redirects
+                                                                             are not told apart)
 End by ``fence.i``                       ``lb_fencei``                       Counters 17 and 27, at least 1
 End by ``sfence.vma``                    ``lb_sfence_sv39``                  Counters 17 and 27, at least 1
 End by ASID change                       ``lb_asid_sv39``                    Counter 17, at least 1

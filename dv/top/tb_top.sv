@@ -1187,6 +1187,11 @@ module tb_top;
       at_least("ends of supply by predictor flush (counter 26)", value[26], bound);
     if ($value$plusargs("min_end_discard=%d", bound))
       at_least("ends of supply by discard (counter 27)", value[27], bound);
+    // a backend redirect ends at most one supply, so the ends by redirect beyond the redirects
+    // sent were ended by redirects of the front end (early, delivery-stage or override)
+    if ($value$plusargs("min_end_frontend=%d", bound))
+      at_least("ends of supply by a front-end redirect (counter 25 less backend redirects)",
+               value[25] > be.redirects_sent ? value[25] - be.redirects_sent : 0, bound);
     if ($test$plusargs("phase_file")) begin
       if (!phase_read) port_error("counters 14 and 16 were not read where the measured part starts", 1);
       else begin

@@ -482,7 +482,7 @@ TOP_E_SYNTH = $(eval $(call TOP_E_TEST,$(1),$(2),$(3) $(call TOP_E_GEN_ARGS,$(4)
 # switches and predictor flushes during supply, bodies at and past the limits, CTRL[0] clear
 $(call TOP_E_SYNTH,lb_call,503,+test=lb +lb_capture=1 +min_lb_pct=85,lb_call)
 $(call TOP_E_SYNTH,lb_call_sv39,509,+test=lb +satp_mode=8 +lb_capture=1 +min_lb_pct=85,lb_call)
-$(call TOP_E_SYNTH,lb_mismatch,521,+test=lb +lb_capture=1 +min_end_mismatch=20,lb_mismatch)
+$(call TOP_E_SYNTH,lb_mismatch,521,+test=lb +lb_capture=1 +min_end_mismatch=20 +min_end_frontend=20,lb_mismatch)
 $(call TOP_E_SYNTH,lb_redirect,523,+test=lb +inject_period=40 +lb_capture=1 +min_end_redirect=10,lb_call)
 $(call TOP_E_SYNTH,lb_fencei,541,+test=fence +fence_misses_optional +min_discards=1 +min_end_discard=1,lb_call)
 $(call TOP_E_SYNTH,lb_sfence_sv39,547,+test=fence +fence_misses_optional +satp_mode=8 +min_discards=1 +min_end_discard=1,lb_call)
