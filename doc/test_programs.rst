@@ -368,7 +368,15 @@ body that a wrong path of the rounds completed in the shape of the later
 loop, so the difference shows whether the later loop was captured and
 supplied after the overflows of the rounds. Every E run prints the
 overflows that the reference model found, those in a cycle whose redirect
-names a lane in C, and the triggers it refused for the overflow tail.
+names a lane in C, and the triggers it refused for the overflow tail. Under
+the rules before the fix of the design review's cases L2 and L3, both tests
+failed: ``lb_exit_overflow`` overflowed once past the tail not taken and then
+refused 338 triggers, and ``lb_wrong_path_overflow`` overflowed 38 times on
+wrong paths, once in the cycle of the redirect that named the overflowing
+lane. Under the fixed rules the model finds no overflow in either test, and
+the number of wrong-path captures that reach a 49th micro-op is not counted,
+so whether ``lb_wrong_path_overflow`` still reaches the case of L2 is not
+known.
 
 Both reset tests assert reset for six cycles, read ID over APB in the first
 cycle after it and restart fetch in that cycle, as the other reset tests do.

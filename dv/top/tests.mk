@@ -442,12 +442,7 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # kernel_lp_matrix kernel_lp_strscan: loop-buffer share 58.1% and 65.9% against 85%; supply ends
 # at IF0 lookup misses and redirects (368 and 580 ends by mismatch, 414 and 304 by redirect), with
 # one and nine delivery-stage failures
-# lb_exit_overflow: the capture of a loop's last iteration appends its tail not taken and
-# overflows in the code after the loop, and the overflow tail then bars the loop until reset
-# (design review, loop-buffer overflow in an abandoning cycle, case L3)
-# lb_wrong_path_overflow: captures overflow on the wrong path of a mispredicted jump, before or in
-# the cycle of the mispredict, and the overflow tail then bars the loop until reset (cases L2, L3)
-TOP_E_XFAIL ?= asid_sv39_branchy kernel_lp_matrix kernel_lp_strscan lb_exit_overflow lb_wrong_path_overflow
+TOP_E_XFAIL ?= asid_sv39_branchy kernel_lp_matrix kernel_lp_strscan
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
