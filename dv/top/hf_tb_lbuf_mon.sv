@@ -28,6 +28,10 @@ package hf_tb_lbuf_pkg;
   int unsigned overflows_named;
   int unsigned barred_overflow;
 
+  // captures whose 49th micro-op or 17th block is the oldest lane in C that a redirect names,
+  // counted from the lanes whatever the rule of that case
+  int unsigned limit_at_named;
+
   // a block issues from the body, or a capture appends lanes, in this cycle
   bit issuing;
   bit appending;
@@ -43,6 +47,7 @@ package hf_tb_lbuf_pkg;
     issued_lb = 0;
     overflows = 0;
     overflows_named = 0;
+    limit_at_named = 0;
     barred_overflow = 0;
     reads = 0;
     dangle_reads = 0;
@@ -251,6 +256,8 @@ module hf_tb_lbuf_mon
     hf_tb_lbuf_pkg::appending = in.rst_n && model.state == LB_CAPTURING && lanes_in_c();
     named = in.rd_valid && named_in_c(in);
     overflows = overflow_count();
+    if (in.rst_n && model.state == LB_CAPTURING && limit_at_named_lane(in))
+      hf_tb_lbuf_pkg::limit_at_named++;
     model.update(in);
     if (in.rst_n && overflow_count() > overflows) begin
       hf_tb_lbuf_pkg::overflows++;
@@ -269,6 +276,28 @@ module hf_tb_lbuf_mon
 
   function automatic bit lanes_in_c();
     foreach (model.c_valid[i]) if (model.c_valid[i]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit limit_at_named_lane(lb_in in);
+    int uops = model.body_uops;
+    int blocks = model.records.size();
+    bit open_valid = model.open != null;
+    ptr_t open_ptr = open_valid ? model.open.ptr : '0;
+    foreach (model.c_valid[i]) begin
+      ptr_t p;
+      bit limit;
+      bit lane_named;
+      if (!model.c_valid[i]) continue;
+      p = uop_ptr(model.c_uop[i]);
+      limit = uops == BodyUops || (!open_valid || open_ptr != p) && blocks == Records;
+      lane_named = model.c_named[i] || in.names(p);
+      if (limit || lane_named) return limit && lane_named;
+      open_valid = 1;
+      open_ptr = p;
+      uops++;
+      if (model.c_last[i]) blocks++;
+    end
     return 0;
   endfunction
 

@@ -1202,9 +1202,9 @@ module tb_top;
                    bound);
       end
     end
-    $display("COVERAGE %s loop-buffer overflows %0d, %0d of them in a cycle whose redirect names a lane in C; %0d triggers refused for the overflow tail",
+    $display("COVERAGE %s loop-buffer overflows %0d, %0d of them in a cycle whose redirect names a lane in C; %0d triggers refused for the overflow tail; %0d captures whose oldest named lane in a cycle was the 49th micro-op or began the 17th block",
              run_name, hf_tb_lbuf_pkg::overflows, hf_tb_lbuf_pkg::overflows_named,
-             hf_tb_lbuf_pkg::barred_overflow);
+             hf_tb_lbuf_pkg::barred_overflow, hf_tb_lbuf_pkg::limit_at_named);
   endtask
 `endif
 
@@ -1771,9 +1771,12 @@ module tb_top;
             !loops.gen_straight(gen_dir, "lb_over_uops", 49, 200) ||
             !loops.gen_chain(gen_dir, "lb_max_blocks", 16, 200) ||
             !loops.gen_chain(gen_dir, "lb_over_blocks", 17, 200) ||
-            !loops.gen_straddle(gen_dir, 300) || !loops.gen_exit_overflow(gen_dir, 40) ||
-            !loops.gen_wrong_path_overflow(gen_dir, 200))
+            !loops.gen_straddle(gen_dir, 300) || !loops.gen_exit_overflow(gen_dir, 40))
           finish_test(0);
+`ifdef HF_BUILD_E
+        // placed for the 16-byte windows of E
+        if (!loops.gen_wrong_path_overflow(gen_dir, 200)) finish_test(0);
+`endif
       end
       finish_test(1);
     end else begin
