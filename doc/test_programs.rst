@@ -374,9 +374,13 @@ failed: ``lb_exit_overflow`` overflowed once past the tail not taken and then
 refused 338 triggers, and ``lb_wrong_path_overflow`` overflowed 38 times on
 wrong paths, once in the cycle of the redirect that named the overflowing
 lane. Under the fixed rules the model finds no overflow in either test, and
-the number of wrong-path captures that reach a 49th micro-op is not counted,
-so whether ``lb_wrong_path_overflow`` still reaches the case of L2 is not
-known.
+no capture of ``lb_wrong_path_overflow`` has the 49th micro-op or the first
+lane of a 17th block as the oldest lane that a redirect names in its cycle,
+so that test no longer reaches the case of L2. A trigger in state captured
+must now be confirmed by a second trigger with its tail, and a round holds
+one trigger of the loop, which keeps the loop from starting a capture in a
+round that begins with a body held. The captures of the rounds were not
+counted on their own. Every E run prints the count above.
 
 Both reset tests assert reset for six cycles, read ID over APB in the first
 cycle after it and restart fetch in that cycle, as the other reset tests do.
