@@ -306,56 +306,114 @@ The loop programs are written by ``dv/top/hf_tb_loops.sv`` in the
 ``+test=gen`` run. Each leaves its loop into 1 KiB of compressed addi, so
 fetch past the end of the trace meets no backward transfer.
 
-==============  =============================================================
-Program         Construction
-==============  =============================================================
-lb_call         1,500 iterations of six blocks and 13 micro-ops: two calls,
-                each to a leaf of its own with a compressed return, and a
-                compressed back edge in the window after the first
-lb_mismatch     1,000 iterations of two windows; a forward branch in the
-                second skips two addi in every fifth iteration
-lb_max_uops     200 iterations of 48 compressed instructions in six windows,
-                the last a jump back to the head
-lb_over_uops    As ``lb_max_uops`` with 49 instructions
-lb_max_blocks   200 iterations of 16 windows, each an addi and a jump to the
-                next window, the last jump back to the head
-lb_over_blocks  As ``lb_max_blocks`` with 17 windows
-lb_straddle     300 iterations of four windows with a 32-bit addi across each
-                of the first three window ends and a jal back
-==============  =============================================================
+======================  =============================================================
+Program                 Construction
+======================  =============================================================
+lb_call                 1,500 iterations of six blocks and 13 micro-ops: two calls,
+                        each to a leaf of its own with a compressed return, and a
+                        compressed back edge in the window after the first
+lb_mismatch             1,000 iterations of two windows; a forward branch in the
+                        second skips two addi in every fifth iteration
+lb_max_uops             200 iterations of 48 compressed instructions in six windows,
+                        the last a jump back to the head
+lb_over_uops            As ``lb_max_uops`` with 49 instructions
+lb_max_blocks           200 iterations of 16 windows, each an addi and a jump to the
+                        next window, the last jump back to the head
+lb_over_blocks          As ``lb_max_blocks`` with 17 windows
+lb_straddle             300 iterations of four windows with a 32-bit addi across each
+                        of the first three window ends and a jal back
+lb_exit_overflow        A loop of 12 micro-ops in two windows, run for 40 rounds of
+                        two iterations that leave through the tail not taken into 56
+                        addi and an indirect jump back to the head, then for 300
+                        iterations. The branch at the head is taken in the first
+                        iteration of each round only, so no body of the second
+                        iteration is supplied there. A loop of four micro-ops runs
+                        16 times before the 300 iterations
+lb_wrong_path_overflow  A loop of 19 micro-ops in three windows whose exit branch is
+                        its second or third instruction, run for 200 rounds of two
+                        iterations, then for 300. The exit leads to an indirect jump,
+                        which goes to the next round in even rounds and to 60 addi
+                        and a jump back in odd ones, so it is always mispredicted and
+                        the capture of the second iteration appends the code at the
+                        predicted target as its wrong path. Branches before and after
+                        the exit skip addi at random, so the capture holds four to
+                        seven micro-ops when its wrong path starts. All but the last
+                        40 rounds start with two iterations of a loop of 50
+                        micro-ops, whose capture overflows and so replaces the
+                        overflow tail, and the last 40 with four iterations of a
+                        loop of four micro-ops, whose capture replaces any body that
+                        a wrong path completed. That loop runs 16 times before the
+                        300 iterations
+======================  =============================================================
 
-================  ================  ==================================================
-Test              Program           Stimulus and requirement
-================  ================  ==================================================
-lb_call           lb_call           A capture, and at least 85% of micro-ops from the
-                                    loop buffer (counters 18 and 19)
-lb_call_sv39      lb_call           As ``lb_call``, under Sv39
-lb_mismatch       lb_mismatch       At least 20 ends of supply by mismatch (counter 24)
-lb_redirect       lb_call           A replay or flush every 40 cycles on average; at
-                                    least 10 ends by redirect (counter 25)
-lb_fencei         lb_call           Four ``fence.i`` from the backend; a discarded body
-                                    (counter 17) and an end by discard (counter 27)
-lb_sfence_sv39    lb_call           As ``lb_fencei`` with ``sfence.vma`` under Sv39
-lb_asid_sv39      lb_call           Four ASID switches to new address spaces; a
-                                    discarded body
-lb_mode_sv39      lb_call           Four switches between Sv39 and Sv48; a discarded
-                                    body
-lb_priv           lb_call           Four privilege switches (M, S, U) in Bare mode; a
-                                    discarded body
-lb_pflush         lb_call           A predictor flush by CMD[0] and one by
-                                    ``context_switch``; an end by predictor flush
-                                    (counter 26)
-lb_max_uops       lb_max_uops       A capture, at least 80% of micro-ops from the loop
-                                    buffer
-lb_over_uops      lb_over_uops      No capture and no loop-buffer block
-lb_max_blocks     lb_max_blocks     As ``lb_max_uops``
-lb_over_blocks    lb_over_blocks    As ``lb_over_uops``
-lb_off            lb_call           CTRL[0] clear; no capture and no loop-buffer block
-lb_straddle       lb_straddle       A capture, at least 80% from the loop buffer
-lat_lb            lb_call           Replays of the loop head; at most 5 cycles from
-                                    the redirect to the first micro-op at rename, and
-                                    at least half the micro-ops from the loop buffer
-================  ================  ==================================================
+======================  ======================  ==================================================
+Test                    Program                 Stimulus and requirement
+======================  ======================  ==================================================
+lb_call                 lb_call                 A capture, and at least 85% of micro-ops from the
+                                                loop buffer (counters 18 and 19)
+lb_call_sv39            lb_call                 As ``lb_call``, under Sv39
+lb_mismatch             lb_mismatch             At least 20 ends of supply by mismatch (counter 24),
+                                                and at least 20 more ends by redirect (counter 25)
+                                                than redirects sent by the backend
+lb_redirect             lb_call                 A replay or flush every 40 cycles on average; at
+                                                least 10 ends by redirect (counter 25)
+lb_fencei               lb_call                 Four ``fence.i`` from the backend; a discarded body
+                                                (counter 17) and an end by discard (counter 27)
+lb_sfence_sv39          lb_call                 As ``lb_fencei`` with ``sfence.vma`` under Sv39
+lb_asid_sv39            lb_call                 Four ASID switches to new address spaces; a
+                                                discarded body
+lb_mode_sv39            lb_call                 Four switches between Sv39 and Sv48; a discarded
+                                                body
+lb_priv                 lb_call                 Four privilege switches (M, S, U) in Bare mode; a
+                                                discarded body
+lb_pflush               lb_call                 A predictor flush by CMD[0] and one by
+                                                ``context_switch``; an end by predictor flush
+                                                (counter 26)
+lb_max_uops             lb_max_uops             A capture, at least 80% of micro-ops from the loop
+                                                buffer
+lb_over_uops            lb_over_uops            No capture and no loop-buffer block
+lb_max_blocks           lb_max_blocks           As ``lb_max_uops``
+lb_over_blocks          lb_over_blocks          As ``lb_over_uops``
+lb_off                  lb_call                 CTRL[0] clear; no capture and no loop-buffer block
+lb_straddle             lb_straddle             A capture, at least 80% from the loop buffer
+lat_lb                  lb_call                 Replays of the loop head; at most 5 cycles from
+                                                the redirect to the first micro-op at rename, and
+                                                at least half the micro-ops from the loop buffer
+lb_exit_overflow        lb_exit_overflow        A capture and at least 400 loop-buffer blocks from the
+                                                ninth iteration of the four micro-op loop on
+lb_wrong_path_overflow  lb_wrong_path_overflow  A capture and at least 600 loop-buffer blocks from the
+                                                ninth iteration of the four micro-op loop on
+reset_lb_supply         lb_call                 Reset in the cycle after the 200th block issued from
+                                                the loop buffer; after it, as ``lb_call``
+reset_lb_capture        lb_call                 Reset after a cycle in which a capture appended
+                                                lanes; after it, as ``lb_call``
+======================  ======================  ==================================================
+
+The two overflow tests read counters 14 and 16 when rename reaches the ninth
+iteration of the four micro-op loop (the trace entry in the ``.phase`` file
+beside the program) and again at the end. That loop's capture replaces any
+body that a wrong path of the rounds completed in the shape of the later
+loop, so the difference shows whether the later loop was captured and
+supplied after the overflows of the rounds. Every E run prints the
+overflows that the reference model found, those in a cycle whose redirect
+names a lane in C, and the triggers it refused for the overflow tail. Under
+the rules before the fix of the design review's cases L2 and L3, both tests
+failed: ``lb_exit_overflow`` overflowed once past the tail not taken and then
+refused 338 triggers, and ``lb_wrong_path_overflow`` overflowed 38 times on
+wrong paths, once in the cycle of the redirect that named the overflowing
+lane. Under the fixed rules the model finds no overflow in either test, and
+no capture of ``lb_wrong_path_overflow`` has the 49th micro-op or the first
+lane of a 17th block as the oldest lane that a redirect names in its cycle,
+so that test no longer reaches the case of L2. A trigger in state captured
+must now be confirmed by a second trigger with its tail, and a round holds
+one trigger of the loop, which keeps the loop from starting a capture in a
+round that begins with a body held. The captures of the rounds were not
+counted on their own. Every E run prints the count above.
+
+Both reset tests assert reset for six cycles, read ID over APB in the first
+cycle after it and restart fetch in that cycle, as the other reset tests do.
+The program then runs again from its start, and the counters, which reset
+clears, must show a new capture and the share of ``lb_call``.
 
 A context switch comes with a flush redirect that names the oldest
 delivered micro-op when every older block is committed. Commits trail a loop
@@ -368,6 +426,48 @@ block over the machine-mode runs (at most 1.2), the block rate of
 ``rate_jchain8`` (one block per cycle) and the bubbles of ``rate_jchain128``
 (at most two), and the redirect latencies of ``lat_ic_straddle`` (at most 8
 cycles) and ``lat_lb`` (at most 5).
+
+The required tests of the loop buffer and the runs of ``make test-top-e``
+that cover them are listed below. A run covers a cause only where it
+requires the counter named, and the scoreboard checks the micro-op stream in
+every run. The self-modifying and remap runs show that a captured body was
+discarded at a fence, not which loop it held. A backend redirect ends at
+most one supply, so the ends by redirect beyond the redirects that the
+backend sent were ended by redirects of the front end.
+
+=======================================  ==================================  =====================================
+Requirement                              Runs                                Checked by
+=======================================  ==================================  =====================================
+End of supply by mismatch                ``lb_mismatch``                     Counter 24, at least 20
+End by backend redirect                  ``lb_redirect``                     Counter 25, at least 10
+End by early redirect                    ``lb_mismatch``                     Counter 25 less the backend's
+                                                                             redirects, at least 20 (early,
+                                                                             delivery-stage and override redirects
+                                                                             are not told apart)
+End by ``fence.i``                       ``lb_fencei``                       Counters 17 and 27, at least 1
+End by ``sfence.vma``                    ``lb_sfence_sv39``                  Counters 17 and 27, at least 1
+End by ASID change                       ``lb_asid_sv39``                    Counter 17, at least 1
+End by MODE change                       ``lb_mode_sv39``                    Counter 17, at least 1
+End by privilege change                  ``lb_priv``                         Counter 17, at least 1
+End by predictor flush                   ``lb_pflush``                       Counter 26, at least 1
+Self-modifying code, loop captured       ``smc_fencei``,                     A capture, and a captured body
+                                         ``smc_sv39_fencei``,                discarded at a fence of the program
+                                         ``smc_btb_bare``, ``smc_btb_sv39``  (counters 16 and 17)
+Page remap, loop captured                ``smc_remap_sv39``                  As above
+Body with a call                         ``lb_call``, ``lb_call_sv39``       A capture, share at least 85%
+Body one micro-op or block over          ``lb_over_uops``,                   No capture and no loop-buffer block
+                                         ``lb_over_blocks``
+Body at the limits                       ``lb_max_uops``, ``lb_max_blocks``  A capture, share at least 80%
+Overflow on a path that leaves the loop  ``lb_exit_overflow``,               The later loop captured and supplied
+                                         ``lb_wrong_path_overflow``
+Reset alone                              every run                           ID read in the first cycle after it
+Reset in mid-traffic                     ``reset_bare_pages``,               ID read and a restart in the first
+                                         ``reset_sv39_pages``,               cycle after it, then the whole
+                                         ``reset_redirect0_bare_pages``,     program
+                                         ``reset_redirect1_sv39_pages``
+Reset during supply and capture          ``reset_lb_supply``,                As above, then a capture and the
+                                         ``reset_lb_capture``                share of ``lb_call``
+=======================================  ==================================  =====================================
 
 The last full run of ``make test-top-e``, in ``.ci/run`` on the landed
 design, passed 108 of its 111 tests. Two of the other three,

@@ -11,6 +11,37 @@ class hf_tb_loops extends hf_tb_directed;
     void'(pad(va, 512, CAddiA1));
   endfunction
 
+  // trace entry at which the measured part of a two-part program starts, written beside it
+  int phase_start;
+
+  function bit write_phase(string dir, string name);
+    int fd;
+    if (!write(dir, name)) return 0;
+    fd = $fopen({dir, "/", name, ".phase"}, "w");
+    $fwrite(fd, "%0d\n", phase_start);
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // A loop of four micro-ops and an indirect jump on, whose capture replaces any body left by a
+  // wrong path. Before the measured part it runs 16 times, and that part starts at its ninth
+  // iteration, after the capture and far enough ahead of the next one.
+  localparam bit [63:0] Settle = Head + 64'h300;
+
+  function void place_settle();
+    void'(pad(Settle, 3, CAddiA2));
+    cbranch(Settle + 6, Settle, 1);
+    place(Settle + 8, CJrA5);
+  endfunction
+
+  function void walk_settle(int iterations = 16);
+    for (int i = 0; i < iterations; i++) begin
+      if (iterations == 16 && i == 8) phase_start = pcs.size();
+      walk(Settle, Settle + 6);
+    end
+    walk(Settle + 8, Settle + 8);
+  endfunction
+
   function void call(bit [63:0] va, bit [63:0] target);
     place(va, hf_tb_refdec::enc_j(21'(target - va), 5'd1));
   endfunction
@@ -108,6 +139,102 @@ class hf_tb_loops extends hf_tb_directed;
     trailer(pc);
     for (int r = 0; r < rounds; r++) walk(Head, jump);
     return write(dir, "lb_straddle");
+  endfunction
+
+  // A loop of 12 micro-ops in two windows. Each of the rounds enters it with the branch at the
+  // head taken, so the first block differs from the body, runs two iterations and leaves through
+  // the tail not taken into 56 addi and an indirect jump back. A capture started at the first tail
+  // runs on past the second into the addi. The same loop then runs 300 iterations.
+  function bit gen_exit_overflow(string dir, int rounds);
+    bit [63:0] tail = Head + 22;
+    bit [63:0] exit_jump = Head + 24 + 2 * 56;
+    bit [63:0] after = Head + 64'h400;
+    clear();
+    cbranch(Head, Head + 4, 1);
+    void'(pad(Head + 2, 10, CAddiA0));
+    cbranch(tail, Head, 1);
+    void'(pad(tail + 2, 56, CAddiA1));
+    place(exit_jump, CJrA4);
+    place_settle();
+    trailer(after);
+    for (int r = 0; r <= rounds; r++) begin
+      bit last = r == rounds;
+      if (last) walk_settle();
+      walk(Head, Head);
+      walk(Head + 4, tail);
+      for (int i = 1; i < (last ? 300 : 2); i++) walk(Head, tail);
+      walk(tail + 2, exit_jump);
+    end
+    walk(after, after + 6);
+    return write_phase(dir, "lb_exit_overflow");
+  endfunction
+
+  // A loop of three windows and 19 micro-ops whose exit branch is its second or third
+  // instruction. Each round runs two iterations, and the second leaves through the exit into
+  // code that ends in an indirect jump. The jump goes to the next round in even rounds and to 60
+  // addi and a jump back in odd ones, so it is always mispredicted, and the capture started at
+  // the tail of the first iteration appends the code at the predicted target as its wrong path
+  // until the mispredict. A branch before the exit and one after it skip addi at random, so the
+  // capture holds four to seven micro-ops when its wrong path starts. Until 40 rounds before the
+  // end, a round starts with two iterations of a 50 micro-op loop whose capture overflows, so
+  // that the overflow tail is another one again and the next round can capture. The last 40
+  // rounds start with four iterations of the short loop instead, so that no body left by a wrong
+  // path supplies the first iteration and every round starts a capture. The loop then runs 300
+  // iterations.
+  function bit gen_wrong_path_overflow(string dir, int rounds);
+    bit [63:0] exit_branch = Head + 4;
+    bit [63:0] second = Head + WindowBytes;
+    bit [63:0] third = Head + 2 * WindowBytes;
+    bit [63:0] tail = third + 4;
+    bit [63:0] leave = Head + 64'h40;
+    bit [63:0] jump = leave + 6;
+    bit [63:0] far = Head + 64'h100;
+    bit [63:0] back = far + 2 * 60;
+    bit [63:0] decoy = Head + 64'h200;
+    bit [63:0] decoy_tail = decoy + 2 * 49;
+    bit [63:0] after = Head + 64'h400;
+    bit [31:0] seed = 32'h1234_5678;
+    clear();
+    cbranch(Head, exit_branch, 1);
+    place(Head + 2, CAddiA0);
+    cbranch(exit_branch, leave, 0);
+    void'(pad(exit_branch + 2, 5, CAddiA0));
+    void'(pad(second, 8, CAddiA1));
+    void'(pad(third, 2, CAddiA2));
+    cbranch(tail, Head, 1);
+    cbranch(leave, jump, 1);
+    void'(pad(leave + 2, 2, CAddiA0));
+    place(jump, CJrA4);
+    void'(pad(far, 60, CAddiA1));
+    place(back, CJrA5);
+    void'(pad(decoy, 49, CAddiA2));
+    cbranch(decoy_tail, decoy, 1);
+    place(decoy_tail + 2, CJrA4);
+    place_settle();
+    trailer(after);
+    for (int r = 0; r <= rounds; r++) begin
+      bit last = r == rounds;
+      if (last) walk_settle();
+      if (r < rounds - 40) begin
+        walk(decoy, decoy_tail);
+        walk(decoy, decoy_tail + 2);
+      end else if (!last) walk_settle(4);
+      for (int i = 0; i < (last ? 300 : 1); i++) walk(Head, tail);
+
+      // last iteration, skipping addi at random
+      seed = seed * 32'd1103515245 + 32'd12345;
+      if (seed[16] && !last) begin
+        walk(Head, Head);
+        walk(exit_branch, exit_branch);
+      end else walk(Head, exit_branch);
+      if (seed[17] && !last) begin
+        walk(leave, leave);
+        walk(jump, jump);
+      end else walk(leave, jump);
+      if (r % 2 == 1 && !last) walk(far, back);
+    end
+    walk(after, after + 6);
+    return write_phase(dir, "lb_wrong_path_overflow");
   endfunction
 
 endclass

@@ -247,25 +247,22 @@ TOP_XFAIL += bare_gen_103
 $(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%): test-top-%: $(TOP_LOGS_DIR)/%.log
 	@grep -q "^PASS $*$$" $< && grep -q "^EXIT 0$$" $< || { tail -5 $<; exit 1; }
 
-define TOP_SUMMARY_AWK
-function field(line, key,    parts, i, kv) {
-  n_parts = split(line, parts, " ")
-  for (i = 1; i <= n_parts; i++) {
+# One line a run and the tallies of both summaries. Every log named on the command line is listed,
+# also one that is empty, so a log without its PASS and EXIT 0 lines always counts as a failure.
+define TOP_RUNS_AWK
+function field(line, key,    parts, i, kv, n) {
+  n = split(line, parts, " ")
+  for (i = 1; i <= n; i++) {
     split(parts[i], kv, "=")
     if (kv[1] == key) return kv[2] + 0
   }
   return -1
 }
-function verdict(value, limit) { return value <= limit ? "met" : "MISS" }
-FNR == 1 {
-  name = FILENAME; sub(/.*\//, "", name); sub(/\.log$$/, "", name)
-  order[++count] = name; passed[name] = 0; exited[name] = -1
+function log_name(path) {
+  sub(/.*\//, "", path); sub(/\.log$$/, "", path)
+  return path
 }
-$$1 == "PASS" && $$2 == name { passed[name] = 1 }
-$$1 == "EXIT" { exited[name] = $$2 + 0 }
-$$1 == "COVERAGE-MISS" { coverage[name] = $$0 }
-$$1 == "METRIC" { metric[name, $$3] = $$0 }
-END {
+function list_runs(    i, t, state) {
   split(xfail, listed, " ")
   for (i in listed) known[listed[i]] = 1
   pass = 0; fail = 0; xf = 0
@@ -277,6 +274,25 @@ END {
     printf "%-28s %s\n", t, state
     if (t in coverage) print "  " coverage[t]
   }
+}
+BEGIN {
+  for (i = 1; i < ARGC; i++) {
+    name = log_name(ARGV[i])
+    order[++count] = name; passed[name] = 0; exited[name] = -1
+  }
+}
+FNR == 1 { name = log_name(FILENAME) }
+$$1 == "PASS" && $$2 == name { passed[name] = 1 }
+$$1 == "EXIT" { exited[name] = $$2 + 0 }
+$$1 == "COVERAGE-MISS" { coverage[name] = $$0 }
+$$1 == "METRIC" { metric[name, $$3] = $$0 }
+endef
+
+define TOP_SUMMARY_AWK
+$(TOP_RUNS_AWK)
+function verdict(value, limit) { return value <= limit ? "met" : "MISS" }
+END {
+  list_runs()
 
   print ""
   print "Measured by make test-top:"
@@ -429,9 +445,9 @@ TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv,$(TOP_CHECKERS)) \
 TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 
 # known failures of build E, one reason each
-# kernel_lp_matrix kernel_lp_strscan: loop-buffer share 58.1% and 65.9% against 85%; supply ends
-# at IF0 lookup misses and redirects (368 and 580 ends by mismatch, 414 and 304 by redirect), with
-# one and nine delivery-stage failures
+# kernel_lp_matrix kernel_lp_strscan: loop-buffer share 84.8% and 77.8% against 85%; the j-loop
+# code around each inner pass of lp_matrix cannot fit in 48 micro-ops, and the blocks after each
+# non-letter of lp_strscan end with a straddle and go through the icache behind it
 # smc_call: the program's fence.i meets no refill in flight in E, a cover point that every smc run
 # requires; the return-stack, training and predictor monitors and the rate window pass
 TOP_E_XFAIL ?= kernel_lp_matrix kernel_lp_strscan smc_call
@@ -469,7 +485,7 @@ TOP_E_SYNTH = $(eval $(call TOP_E_TEST,$(1),$(2),$(3) $(call TOP_E_GEN_ARGS,$(4)
 # switches and predictor flushes during supply, bodies at and past the limits, CTRL[0] clear
 $(call TOP_E_SYNTH,lb_call,503,+test=lb +lb_capture=1 +min_lb_pct=85,lb_call)
 $(call TOP_E_SYNTH,lb_call_sv39,509,+test=lb +satp_mode=8 +lb_capture=1 +min_lb_pct=85,lb_call)
-$(call TOP_E_SYNTH,lb_mismatch,521,+test=lb +lb_capture=1 +min_end_mismatch=20,lb_mismatch)
+$(call TOP_E_SYNTH,lb_mismatch,521,+test=lb +lb_capture=1 +min_end_mismatch=20 +min_end_frontend=20,lb_mismatch)
 $(call TOP_E_SYNTH,lb_redirect,523,+test=lb +inject_period=40 +lb_capture=1 +min_end_redirect=10,lb_call)
 $(call TOP_E_SYNTH,lb_fencei,541,+test=fence +fence_misses_optional +min_discards=1 +min_end_discard=1,lb_call)
 $(call TOP_E_SYNTH,lb_sfence_sv39,547,+test=fence +fence_misses_optional +satp_mode=8 +min_discards=1 +min_end_discard=1,lb_call)
@@ -483,6 +499,12 @@ $(call TOP_E_SYNTH,lb_max_blocks,593,+test=lb +lb_capture=1 +min_lb_pct=80,lb_ma
 $(call TOP_E_SYNTH,lb_over_blocks,599,+test=lb +lb_capture=0,lb_over_blocks)
 $(call TOP_E_SYNTH,lb_off,601,+test=lb +ctrl=6,lb_call)
 $(call TOP_E_SYNTH,lb_straddle,607,+test=lb +lb_capture=1 +min_lb_pct=80,lb_straddle)
+# overflows on a path that leaves the loop: past a tail not taken, and down a wrong path up to the
+# mispredict; the same loop must then be captured and supplied
+TOP_E_PHASE = +phase_file=$(TOP_E_GEN)/$(1).phase +min_phase_captures=1 +min_phase_blocks=$(2)
+$(call TOP_E_SYNTH,lb_exit_overflow,641,+test=lb $(call TOP_E_PHASE,lb_exit_overflow,400),lb_exit_overflow)
+TOP_E_WRONG_PATH := lb_wrong_path_overflow
+$(call TOP_E_SYNTH,$(TOP_E_WRONG_PATH),643,+test=lb $(call TOP_E_PHASE,$(TOP_E_WRONG_PATH),600),$(TOP_E_WRONG_PATH))
 
 # block rate and redirect latency; a loop-buffer hit takes the bound of a micro-op cache hit
 $(call TOP_E_SYNTH,rate_jchain8,103,+test=rate,jchain8)
@@ -518,6 +540,8 @@ $(call TOP_E_PROG,reset_sv39_pages,47,+test=reset +satp_mode=8 +ptw_lat_max=60,p
 $(call TOP_E_PROG,reset_bare_pages,53,+test=reset,pages)
 $(call TOP_E_PROG,reset_redirect0_bare_pages,359,+test=reset +reset_redirect_gap=0,pages)
 $(call TOP_E_PROG,reset_redirect1_sv39_pages,361,+test=reset +satp_mode=8 +reset_redirect_gap=1,pages)
+$(call TOP_E_SYNTH,reset_lb_supply,619,+test=reset +reset_lb=supply +lb_capture=1 +min_lb_pct=85,lb_call)
+$(call TOP_E_SYNTH,reset_lb_capture,631,+test=reset +reset_lb=capture +lb_capture=1 +min_lb_pct=85,lb_call)
 $(call TOP_E_PROG,fence_branchy,59,+test=fence,branchy)
 $(call TOP_E_PROG,sfence_sv39_pages,61,+test=fence +satp_mode=8,pages)
 $(call TOP_E_PROG,pflush_branchy,67,+test=pflush,branchy)
@@ -545,16 +569,18 @@ $(eval $(call TOP_E_TEST,crossjump_down_sv48,313,+test=crossjump +down +satp_mod
 $(eval $(call TOP_E_TEST,directjump_sv48,317,+test=directjump +satp_mode=9,))
 $(eval $(call TOP_E_TEST,wrap_sv48,331,+test=wrap +satp_mode=9,))
 
-# self-modifying code, page remap, top of the valid range
-$(call TOP_E_PROG,smc_fencei,163,+test=smc +stores=$(PROGS_OUT)/smc_fencei.stores,smc_fencei)
-$(call TOP_E_PROG,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores,smc_fencei)
-$(foreach m,bare:0 sv39:8,$(call TOP_E_PROG,smc_btb_$(word 1,$(subst :, ,$(m))),307,+test=smc \
+# self-modifying code, page remap, top of the valid range; a captured body must be discarded at
+# a fence of the program
+TOP_E_SMC := +test=smc +lb_capture=1 +min_discards=1
+$(call TOP_E_PROG,smc_fencei,163,$(TOP_E_SMC) +stores=$(PROGS_OUT)/smc_fencei.stores,smc_fencei)
+$(call TOP_E_PROG,smc_sv39_fencei,167,$(TOP_E_SMC) +satp_mode=8 +stores=$(PROGS_OUT)/smc_fencei.stores,smc_fencei)
+$(foreach m,bare:0 sv39:8,$(call TOP_E_PROG,smc_btb_$(word 1,$(subst :, ,$(m))),307,$(TOP_E_SMC) \
 	+satp_mode=$(word 2,$(subst :, ,$(m))) +require_overwrite +stores=$(PROGS_OUT)/smc_btb.stores \
 	+early_after=$(call TOP_NM,smc_btb,round_b) +early_from=$(call TOP_NM,smc_btb,patch_area) +early_skip=8 \
 	+early_to=$(call TOP_NM,smc_btb,round_c) +early_max=8,smc_btb))
 # a jump patched into a call of the same offset, with a leaf after it: no override once trained
 $(call TOP_E_PROG,smc_call,421,+test=smc +quiet_window +stores=$(PROGS_OUT)/smc_call.stores,smc_call)
-$(call TOP_E_PROG,smc_remap_sv39,197,+test=smc +satp_mode=8 +stores=$(PROGS_OUT)/smc_remap.stores \
+$(call TOP_E_PROG,smc_remap_sv39,197,$(TOP_E_SMC) +satp_mode=8 +stores=$(PROGS_OUT)/smc_remap.stores \
 	+remap_page=$(call TOP_NM,smc_remap,remap_page) +remap_alt=$(call TOP_NM,smc_remap,remap_alt),smc_remap)
 $(foreach m,bare:0 sv39:8 sv48:9,$(call TOP_E_PROG,topedge_$(word 1,$(subst :, ,$(m))),199,+test=topedge \
 	+satp_mode=$(word 2,$(subst :, ,$(m))) +edge_page=$(call TOP_NM,top_edge,edge_page),top_edge))
@@ -583,35 +609,10 @@ $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%): test-top-e-%: $(TOP_E_LOGS_D
 	@grep -q "^PASS $*$$" $< && grep -q "^EXIT 0$$" $< || { tail -5 $<; exit 1; }
 
 define TOP_E_SUMMARY_AWK
-function field(line, key,    parts, i, kv, n) {
-  n = split(line, parts, " ")
-  for (i = 1; i <= n; i++) {
-    split(parts[i], kv, "=")
-    if (kv[1] == key) return kv[2] + 0
-  }
-  return -1
-}
+$(TOP_RUNS_AWK)
 function verdict(ok) { return ok ? "met" : "MISS" }
-FNR == 1 {
-  name = FILENAME; sub(/.*\//, "", name); sub(/\.log$$/, "", name)
-  order[++count] = name; passed[name] = 0; exited[name] = -1
-}
-$$1 == "PASS" && $$2 == name { passed[name] = 1 }
-$$1 == "EXIT" { exited[name] = $$2 + 0 }
-$$1 == "COVERAGE-MISS" { coverage[name] = $$0 }
-$$1 == "METRIC" { metric[name, $$3] = $$0 }
 END {
-  split(xfail, listed, " ")
-  for (i in listed) known[listed[i]] = 1
-  pass = 0; fail = 0; xf = 0
-  for (i = 1; i <= count; i++) {
-    t = order[i]
-    if (passed[t] && exited[t] == 0) { state = "PASS"; pass++ }
-    else if (t in known) { state = "XFAIL"; xf++ }
-    else { state = "FAIL"; fail++ }
-    printf "%-28s %s\n", t, state
-    if (t in coverage) print "  " coverage[t]
-  }
+  list_runs()
 
   print ""
   print "Build E, measured by make test-top-e:"
