@@ -200,7 +200,7 @@ and are shown for comparison.
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 (`rate_jchain128`) | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 (`lat_ic_straddle`, `lat_ic_full`) | met |
 | Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 5, for redirects to the loop head (`lat_lb`) | met |
-| Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.5%, 58.1%, 65.9% | missed |
+| Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.5%, 84.8%, 77.8% | missed |
 | Icache data-way reads per fetch block | at most 1.2 | 0.927 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`) | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,406.4 ps at WC and -43.7 ps at BC, hold met (`make synth-e-hf_ifu`, commit edc13f1) | missed |
@@ -319,15 +319,19 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 Targets missed in build E (figures from `make test-top-e`,
 `make test-pred-gshare` and `make synth-e-hf_ifu`):
 
-- The loop buffer supplies 58.1% of the micro-ops of `lp_matrix` and 65.9%
-  of `lp_strscan`, against at least 85% (`lp_checksum` 96.5%). Supply ends
-  at IF0 lookup misses and at redirects (368 and 580 ends by mismatch, 414
-  and 304 by redirect, with one and nine delivery-stage failures): the
-  inner loop of `lp_matrix` runs eight iterations and is captured again 80
-  times, and `lp_strscan` mispredicts its data-dependent branches. One
-  attempt was made, which removed the false delivery-stage failures behind a
-  straddle of an older block (`lp_strscan` 45.1% before, `lb_straddle` 0.3%
-  before and 98.6% after).
+- The loop buffer supplies 84.8% of the micro-ops of `lp_matrix` and 77.8%
+  of `lp_strscan`, against at least 85% (`lp_checksum` 96.5%). Two attempts
+  were made. The first removed the false delivery-stage failures behind a
+  straddle of an older block (`lp_strscan` 45.1% to 65.9%, `lp_matrix`
+  58.1%). The second resumes supply after a miss at the record that starts
+  at the missing block's target, and lets a loop that overlaps the body
+  replace it only when its trigger repeats, so the outer loops of
+  `lp_matrix` no longer discard the inner body (80 captures before, 21
+  after). What remains in `lp_matrix` is the code of the j loop around each
+  inner pass (about 14 micro-ops a pass), which cannot fit in 48 micro-ops
+  beside the inner loop. In `lp_strscan` the blocks after each non-letter
+  end with the first half of a 32-bit instruction and go through the icache
+  behind it, and 241 data-dependent branches are mispredicted.
 - The model of E's TAGE-SC-L mispredicts 73.7% as many conditional
   branches as a gshare of E's predictor storage (2^14 counters for 60,352
   bits) on the three branch kernels, against at most 60% (`br_sort` 17,278
@@ -585,20 +589,30 @@ Weaknesses:
   cache lookup of P does. It needs the fetch head one cycle ahead of IF0.
 - Build E: an icache read enables a 256-bit half-line array for a 128-bit
   window, and the 128-row arrays fill half of each 256-row macro.
-- Build E: `hf_lbuf_capture` does not treat a lane in D1 as named by a
-  redirect with `rd_all` whose pointer is older than `rd_ptr`, while the
-  build E description and the loop-buffer model do. No run has shown a
-  difference.
-- Build E: the overflow rule of a capture cycle in which a redirect or a
-  fault abandons the capture (Build E, Cycle rules) was written after its
-  RTL, and a reviewer then found two faults that are not fixed (design
-  review cases L2 and L3): the first wrong-path lane that a redirect names
-  can still set the overflow tail, and an overflow tail is kept until reset
-  even when the overflow lay on a path that never returns to the tail (a
-  late backend redirect, or a loop that exits during the capture). Either
-  bars a loop that fits from the loop buffer until reset. `make test-lbuf`
-  has no case for the rule; the top-level runs that found it
-  (`fence_branchy`, `pflush_restart_dispatch`) pass with it.
+- Build E: an overflow tail is forgotten only at its 16th barred trigger, so
+  a loop barred by an overflow on a path that never returned to its tail
+  loses up to 16 passes. Under the trigger confirmation rule
+  `lb_wrong_path_overflow` no longer makes the 49th micro-op the oldest lane
+  that a redirect drops, so the fix of design review case L2 is covered by
+  `make test-lbuf` (`overflow_drop`) and by no top-level run.
+- Build E: `make synth-e-hf_lbuf` gave -689.8 ps at WC (24 failing
+  endpoints, 22 of them also at BC, worst -156.5 ps) on the loop-buffer
+  changes before their last commit, which moved the drop of the capture
+  cycle off the lane steering, against -265.4 ps before the changes. It was
+  not run again.
+- Build E: the ends of supply by an early redirect are checked in
+  `lb_mismatch` only as front-end ends beyond the backend's redirects, so
+  early, delivery-stage and override redirects are not told apart. The
+  self-modifying-code and remap runs of E show that a captured body is
+  discarded at a program fence, not that the body held the modified loop.
+- The top-level testbench reads counter 14 before counter 18 while the loop
+  buffer may still supply, so its bound of eight micro-ops a block can fail
+  falsely under rename backpressure (`lb_max_uops` with seeds 742 and 743 at
+  `+ready_pct=25`, not in the suite). The address-space tests make their
+  switches early in a run (cycles 5,500 to 8,550 in `asid_sv39_branchy`),
+  so switches late in a run or during a refill are not exercised, and on
+  short programs the `asid` and `ctx` tests end before their switches and
+  fail, so only longer programs run them.
 - Build E: the loop-buffer redirect latency is measured only for redirects
   to the loop head (`lat_lb`). `hf_ftq` has no unit test in E, and the FTQ
   testbench runs in P only.
