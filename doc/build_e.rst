@@ -415,7 +415,8 @@ that leaves D1 with its last micro-op.
 
   * The body is fresh and the trigger's tail equals the body's tail. A body
     is fresh from its completion until an IF0 issue in state captured of a
-    block that starts at record 0's start. Without this rule the tail of an
+    block that starts at record 0's start, the start of another capture, a
+    discard or reset. Without this rule the tail of an
     iteration that was fetched through the icache before the body was
     usable would capture the loop again before supply could start, at every
     completion.

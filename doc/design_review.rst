@@ -1234,6 +1234,126 @@ the overflow tail forgotten after 16 barred triggers.
        and three loops that leave during their capture are captured at
        their next entry; it fails without either part of the fix)
 
+Loop-buffer resume and trigger confirmation
+-------------------------------------------
+
+The rules that resume supply after a miss at the record that starts at the
+missing block's target, confirm a trigger whose loop overlaps the body, and
+forget an overflow tail at its 16th barred trigger (Build E, Loop buffer)
+were read by a reviewer with no part in them, with the requirements and the
+fetch, redirect and micro-op cache sections, after their RTL had been
+written. The reviewer found no case that loses, duplicates or reorders a
+block, delivers stale micro-ops or hangs. Every fault below costs supply
+only. None is fixed in the RTL, and L6 was a fault of the text only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L4
+     - A loop whose shape changes while part of its body still matches
+       (a branch of record 0 turns not taken, so each pass is A', B, C with
+       C still a hit) never triggers again, because its only backward
+       transfer is now a loop-buffer block. A' and B go through the icache
+       at every pass although the new shape fits.
+     - medium
+     - Proposed, not built: mark a pass in which the block at record e's
+       start misses and a later block of the pass hits, and discard the
+       body at the second marked pass in a row.
+     - Not covered
+   * - L5
+     - An enclosing loop that fits (28 micro-ops around a captured inner
+       loop of 4 micro-ops) is never captured while the inner loop
+       supplies, because the inner hits clear the candidate between two
+       outer triggers, so at most 12 of its 28 micro-ops come from the
+       loop buffer.
+     - medium
+     - Proposed, not built: a trigger whose loop encloses the body starts a
+       capture without confirmation, and an overflow then bars it.
+     - Not covered
+   * - L6
+     - The fresh flag outlives its body. After a fresh body's loop exits
+       and another loop's capture is abandoned (state empty, tail register
+       holding the new tail), every trigger of the new loop is refused as
+       fresh until some other capture completes.
+     - medium
+     - The RTL already clears the flag at the start of a capture, at a
+       discard and at reset, so only the text was wrong, and it now says
+       so. A fresh flag with an abandoned capture in state empty is not
+       reached, because the abandoned capture cleared it when it started.
+     - ``make test-lbuf`` (``confirm``, ``overflow_late``), not this
+       sequence as such
+   * - L7
+     - The overflow tail survives a discard, so after an ASID change or a
+       fence.i a loop that fits with the same tail address is barred for 16
+       triggers.
+     - low
+     - Proposed, not built: clear the overflow tail and its count at every
+       discard.
+     - Not covered
+   * - L8
+     - The reset values of the overflow tail's count, the state, the fresh
+       flag and the supply pointer's valid bit are not stated.
+     - low
+     - Not fixed in the text. The RTL resets the state, the overflow
+       tail's valid bit, the fresh flag and the supply pointer's valid bit,
+       so an overflow before a reset bars nothing after it. The barred
+       count is not reset and is read only while the overflow tail is
+       valid.
+     - Not covered
+   * - L9
+     - A trigger named only in the capture cycle of its last lane still
+       starts a capture, and the text does not say what it does to the
+       candidate and the barred count.
+     - low
+     - Not fixed in the text.
+     - Not covered
+   * - L10
+     - A loop left by a taken branch out of its range ("beqz a0, out") after
+       two passes appends the code after the loop until the 49th micro-op,
+       which bars that 12-micro-op loop for 16 triggers. A backend redirect
+       after the capture cycle of the overflowing lanes does the same.
+     - low
+     - Proposed, not built: an overflow after a taken ``BR`` or ``JAL`` out
+       of the range from head to tail does not set the overflow tail.
+     - Not covered
+   * - L11
+     - The resume search takes the first record with the matching start, so
+       in a body that calls one function twice a miss after the second call
+       resumes at the first return record and one more block misses.
+     - low
+     - Proposed, not built: search from the expected record onward.
+     - Not covered
+   * - L12
+     - After a redirect into the middle of a body of four full windows, the
+       first block misses and ends at its last parcel, so the parcel rule
+       sends the two hitting blocks after it through the icache too.
+     - low
+     - Proposed, not built: the record's dangle flag goes to fetch with
+       ``lk_hit``, so that only a dangling record carries the condition on.
+     - Not covered
+   * - L13
+     - The overlap test ignores calls, so an outer loop that calls the
+       function holding the captured inner loop discards it at its first
+       trigger and, once it overflows, repeats this every 17 outer passes.
+     - low
+     - Proposed, not built: count a barred trigger only when no loop-buffer
+       block was issued since the previous trigger.
+     - Not covered
+   * - L14
+     - The text says every lane of the capture cycle advances the slot ring.
+       If invalid lanes did, a block split across two D1 groups would get
+       slots that are not contiguous.
+     - low
+     - Not fixed in the text. The RTL advances the ring by the valid lanes
+       of the cycle.
+     - Not covered
+
 Micro-op cache restaging
 ------------------------
 

@@ -595,6 +595,13 @@ Weaknesses:
   `lb_wrong_path_overflow` no longer makes the 49th micro-op the oldest lane
   that a redirect drops, so the fix of design review case L2 is covered by
   `make test-lbuf` (`overflow_drop`) and by no top-level run.
+- Build E: a reviewer with no part in them read the resume and
+  confirmation rules of the loop buffer after their RTL and found three
+  faults of medium severity that are not fixed (design review cases L4 and
+  L5, and L6 in the text only) and seven of low severity. Each costs
+  supply only: a loop whose shape changes while part of its body still
+  hits is never captured again (L4), and an enclosing loop that fits is not
+  captured while its inner loop supplies (L5).
 - Build E: `make synth-e-hf_lbuf` gave -689.8 ps at WC (24 failing
   endpoints, 22 of them also at BC, worst -156.5 ps) on the loop-buffer
   changes before their last commit, which moved the drop of the capture
