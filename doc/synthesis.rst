@@ -302,6 +302,44 @@ Unit                            WC (ps)     Failing   BC (ps)     Failing
 (top level)                     -13.9       2         707.8       0
 ==============================  ==========  ========  ==========  ========
 
+Two more runs of ``make synth-e-hf_ifu`` were made. Commit 052e168 adds
+only the loop-buffer overflow rule to edc13f1 and gives 729,999 cells, 62
+macros, -2,340.7 ps at WC (26.4 million ps total), +21.1 ps at BC and hold
+met, on the same loop into the record registers of ``hf_lbuf``. The second
+attempt at the clock is commit 03aa1d9, with the early redirect selected
+last in the redirect broadcast, the F2 discard and the delivery checks
+(Early-redirect loop below). It gives 732,468 cells and 62 macros, -1,869.8
+ps at WC (14.9 million ps total) and -15.0 ps at BC (3,852.6 ps total, all
+in ``u_uopc``), with hold met at both corners (+34.4 ps at WC, +2.9 ps at
+BC). The reset paths give -2,541.9 ps at WC and -564.9 ps at BC before
+their buffer tree. The worst path still starts at the early-redirect valid
+of ``hf_uopc_deliver`` and runs through the redirect merge, the FTQ read of
+the redirected entry, F0's restart with the micro-BTB, the FTQ's allocation
+bypass to IF0 and the IF0 lookup of ``hf_fetch_issue`` and ``hf_lbuf`` into
+the loop buffer's record registers. The return-stack check of the delivery
+stage, the fetch issue fix and the loop-buffer changes that followed
+03aa1d9 were not synthesized as a whole design. Units with failing
+endpoints on 03aa1d9, by worst slack at WC:
+
+==============================  ==========  ========  ==========  ========
+Unit                            WC (ps)     Failing   BC (ps)     Failing
+==============================  ==========  ========  ==========  ========
+``u_uopc``                      -1,869.8    2,181     -15.0       533
+``u_fetch/u_track/u_buffer``    -696.9      340       368.1       0
+``u_fetch/u_issue``             -599.9      280       573.5       0
+``u_bpu/u_pred/u_tage``         -448.3      25,599    458.4       0
+``u_uopc/u_queue``              -425.7      4,422     505.0       0
+``u_ftq``                       -378.4      1,478     472.1       0
+``u_bpu/u_pred/u_btb``          -284.8      709       511.4       0
+``u_uopc/u_deliver``            -283.5      1,117     567.1       0
+``u_ftq/u_train``               -162.0      180       575.0       0
+``u_ftq/u_train/u_meta``        -159.1      16        546.2       0
+``u_bpu/u_ghist``               -121.6      296       597.0       0
+``u_fetch/u_track/u_waypred``   -114.3      24        655.1       0
+``u_ftq/u_train/u_pd``          -101.5      2         569.8       0
+``u_bpu/u_ras``                 -70.3       887       619.7       0
+==============================  ==========  ========  ==========  ========
+
 Run 5 is ``make synth-hf_ifu`` on commit b961101, which has the restaged
 TAGE, control unit, fetch pipeline, FTQ, prediction side and micro-op cache
 units but not the restaged decode side: 994,837 cells and 170 macros, worst

@@ -202,8 +202,8 @@ and are shown for comparison.
 | Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 5, for redirects to the loop head (`lat_lb`) | met |
 | Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.5%, 84.8%, 77.8% | missed |
 | Icache data-way reads per fetch block | at most 1.2 | 0.927 | met |
-| TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`) | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,406.4 ps at WC and -43.7 ps at BC, hold met (`make synth-e-hf_ifu`, commit edc13f1) | missed |
+| TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,869.8 ps at WC and -15.0 ps at BC, hold met (`make synth-e-hf_ifu`, commit 03aa1d9) | missed |
 
 ## Known issues
 
@@ -344,14 +344,21 @@ Targets missed in build E (figures from `make test-top-e`,
   allocations, no corrector reversal of a saturated counter, `theta`
   starting at 16) gives 72.4%, mostly on `br_interp`. The options exist
   only in the model, and the reasons given for P above apply.
-- Build E misses the clock: `make synth-e-hf_ifu` (commit edc13f1) gives
-  731,702 cells, 62 macros, -2,406.4 ps at WC and -43.7 ps at BC, with hold
-  met, on the early-redirect loop of build P continued through the
-  loop-buffer lookup into its end-of-supply events. The failing units are
-  those of P, with the loop buffer counted in `hf_uopc` (-2,406.4 ps), and
-  are listed in `doc/synthesis.rst`. This is the first whole-design run of
-  E that finished; the timing work of P has not yet been applied to the
-  paths that E adds.
+- Build E misses the clock after two attempts. `make synth-e-hf_ifu` gave
+  -2,406.4 ps at WC on commit edc13f1 and -2,340.7 ps on 052e168. The
+  second attempt selects the early redirect last in the redirect broadcast,
+  the F2 discard and the delivery checks, without moving any event to
+  another cycle, and gives 732,468 cells, 62 macros, -1,869.8 ps at WC
+  (14.9 million ps total) and -15.0 ps at BC, with hold met at both corners
+  (commit 03aa1d9). The worst path still runs from the early-redirect valid
+  of `hf_uopc_deliver` through the redirect merge, the FTQ, F0 and the
+  micro-BTB and the FTQ's allocation bypass into the IF0 lookup of the loop
+  buffer. Cutting it needs an architecture change that was not built: the
+  early redirect taken from a register a cycle later, as the backend
+  redirect is, or the registered fetch head. The failing units are listed
+  in `doc/synthesis.rst`. The changes after 03aa1d9 (the return-stack check
+  of the delivery stage, the fetch issue fix, the loop-buffer rules) were
+  not synthesized as a whole design.
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
 
