@@ -456,6 +456,17 @@ back to IF1 with the hit way and is delivered two cycles late. A block that
 is not at the head records the hit way and reads only that way when it is
 issued again, also when it is issued in the cycle of its own compare.
 
+Blocks are issued from the buffer in FTQ order. A block that fails at the
+head, or waits behind a head held by the micro-op cache delivery stage, sends
+the issue order back to itself. A block taken from the FTQ while buffered
+blocks are still to be issued (behind a block waiting for a refill, for
+example) is only a probe and is issued again in its turn. A block taken in
+the cycle of a redirect that drops every buffered block still to be issued
+is next in order and is issued once. A second copy right behind it would be
+sent back with it at every failure, and the younger block issued after both
+copies could then reach the delivery stage while the issue order fetches it
+again through the icache.
+
 The buffer holds consecutive FTQ blocks, and the FTQ depth (48) is a
 multiple of its four entries, so a block is kept in the entry named by bits
 1:0 of its FTQ pointer and bits 3:2 serve as its epoch. A new block's entry

@@ -128,7 +128,6 @@ module hf_fetch_buffer #(
   wire issue_status_ok = fb_status_reg[issue_slot] == ST_READY ||
       fb_status_reg[issue_slot] == ST_FAULT;
   assign candidate = fb_issue_reg < fb_count_reg && issue_status_ok;
-  wire streaming = fb_issue_reg == fb_count_reg;
   assign full = fb_count_reg >= FB_DEPTH;
 
   // read ports
@@ -157,7 +156,10 @@ module hf_fetch_buffer #(
   // head, count and issue pointer
   wire [2:0] issue_a = uc_fail ? 3'd0 : head_fail ?
       {2'd0, pop} + {2'd0, head_held} + {2'd0, replay_now} : fb_issue_reg + {2'd0, issue_fb};
-  wire issue_step = issue_new && streaming && !head_fail && !uc_fail;
+  // A block taken from the FTQ counts as issued when no surviving buffered block
+  // is still to issue, also when a redirect of the same cycle has just dropped
+  // them. Otherwise it is a probe and is issued again in order.
+  wire issue_step = issue_new && !head_fail && !uc_fail;
 
   // next head, kept count, issue count and issue slot for s survivors
   localparam STEP_W = 2 * FB_W + 6;
@@ -172,7 +174,7 @@ module hf_fetch_buffer #(
       left = fence_hold ? 3'd0 : survivors - {2'd0, pop};
       head_n = left == 3'd0 ? alloc_slot : fb_head_reg + {{(FB_W - 1) {1'b0}}, pop};
       issued = fence_hold ? 3'd0 : (issue_a < survivors ? issue_a : survivors);
-      stepped = issued + {2'd0, issue_step};
+      stepped = issued + {2'd0, issue_step && issue_a >= survivors};
       after_pop = (pop && stepped != 3'd0) ? stepped - 3'd1 : stepped;
       advance = {head_n, left, after_pop, head_n + after_pop[FB_W-1:0]};
     end

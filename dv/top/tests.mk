@@ -233,9 +233,6 @@ $(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROG
 
 # generated programs of further seeds, address-space and translation-mode switches on more
 # programs; the failures are listed in TOP_XFAIL below
-# bare_gen_103: fetch issues a block again through the icache two cycles after it entered the
-# micro-op cache delivery stage, between replays of the block before it (a_delivered_no_icache
-# at cycle 4,866; gen_123 fails the same way at cycle 5,661 with seed 1123)
 # asid_sv39_loops, ctx_asid_gen_104: after an ASID switch a block reaches rename as illegal
 # instructions (op 254, cause 2), so its line came from a burst that the memory model answered
 # with zeros, a burst to a page of another address space than the current one
@@ -243,7 +240,7 @@ $(eval $(call TOP_TEST,bare_gen_103,14103,+test=run $(call TOP_PROG_ARGS,gen_103
 $(eval $(call TOP_TEST,asid_sv39_loops,6201,+test=asid +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 $(eval $(call TOP_TEST,ctx_asid_gen_104,7001,+test=ctx +ctx_kind=asid +satp_mode=8 $(call TOP_PROG_ARGS,gen_104),$(call TOP_PROG_DEPS,gen_104)))
 $(eval $(call TOP_TEST,ctx_mode_branchy,7101,+test=ctx +ctx_kind=mode +satp_mode=8 $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
-TOP_XFAIL += bare_gen_103 asid_sv39_loops ctx_asid_gen_104
+TOP_XFAIL += asid_sv39_loops ctx_asid_gen_104
 
 # one top-level test as a target that fails with it, for a mutant row that a top-level test kills
 .PHONY: $(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%)
