@@ -237,6 +237,7 @@ $(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROG
 # instructions (op 254, cause 2), so its line came from a burst that the memory model answered
 # with zeros, a burst to a page of another address space than the current one
 $(eval $(call TOP_TEST,bare_gen_103,14103,+test=run $(call TOP_PROG_ARGS,gen_103),$(call TOP_PROG_DEPS,gen_103)))
+$(eval $(call TOP_TEST,inject_sv39_gen_141,15141,+test=run +satp_mode=8 +inject_period=10 +ready_pct=60 $(call TOP_PROG_ARGS,gen_141),$(call TOP_PROG_DEPS,gen_141)))
 $(eval $(call TOP_TEST,asid_sv39_loops,6201,+test=asid +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 $(eval $(call TOP_TEST,ctx_asid_gen_104,7001,+test=ctx +ctx_kind=asid +satp_mode=8 $(call TOP_PROG_ARGS,gen_104),$(call TOP_PROG_DEPS,gen_104)))
 $(eval $(call TOP_TEST,ctx_mode_branchy,7101,+test=ctx +ctx_kind=mode +satp_mode=8 $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
