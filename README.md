@@ -619,6 +619,13 @@ Weaknesses:
   early, delivery-stage and override redirects are not told apart. The
   self-modifying-code and remap runs of E show that a captured body is
   discarded at a program fence, not that the body held the modified loop.
+- The fetch buffer now counts a block taken from the FTQ in a redirect cycle
+  as issued, so it is no longer issued twice (found by `bare_gen_103` and
+  `inject_sv39_gen_141`, which have no unit-level counterpart in
+  `make test-fetch`). The change slows `way_cost_off` by 5,408 cycles
+  (87,235 against 81,827) with its demand icache reads unchanged, and
+  `way_cost` still meets its bound against it. The cause of the slowdown is
+  not found.
 - The top-level testbench reads counter 14 before counter 18 while the loop
   buffer may still supply, so its bound of eight micro-ops a block can fail
   falsely under rename backpressure (`lb_max_uops` with seeds 742 and 743 at
