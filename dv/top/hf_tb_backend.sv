@@ -761,9 +761,12 @@ class hf_tb_backend;
     return picks[$urandom_range(0, picks.size()-1)];
   endfunction
 
-  // a fence holds retirement, so the flush after it has an instruction to name
+  // A fence holds retirement, so the flush after it has an instruction to name. A predictor
+  // flush request holds it too, because commits trail a loop that runs a block a cycle and would
+  // otherwise never reach the block of the oldest micro-op.
   function void retire();
-    if (fence_busy || fence_wait_redirect || program_fence_waiting || retire_hold) return;
+    if (fence_busy || fence_wait_redirect || program_fence_waiting || retire_hold || pflush_request)
+      return;
     while (pending.size() > 0 && pending[0].due <= cycle) begin
       record_t r;
       int b;
