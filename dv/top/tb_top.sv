@@ -361,11 +361,16 @@ module tb_top;
     return value;
   endfunction
 
-  task automatic reset_cycles(int n);
-    @(posedge clk);
+  // reset from now for n rising edges
+  task automatic hold_reset(int n);
     rst_n <= 1'b0;
     repeat (n) @(posedge clk);
     rst_n <= 1'b1;
+  endtask
+
+  task automatic reset_cycles(int n);
+    @(posedge clk);
+    hold_reset(n);
   endtask
 
   // reset asserted in the cycle in which a backend redirect is presented (gap 0) or in the next
@@ -383,9 +388,7 @@ module tb_top;
     $display("NOTE %s reset %0d cycles after a redirect, at trace entry %0d", run_name, gap,
              be.exp_idx);
     if (gap > 0) @(posedge clk);
-    rst_n <= 1'b0;
-    repeat (6) @(posedge clk);
-    rst_n <= 1'b1;
+    hold_reset(6);
   endtask
 
 `ifdef HF_BUILD_E
@@ -406,9 +409,7 @@ module tb_top;
     end
     $display("NOTE %s reset during loop-buffer %s at trace entry %0d, %0d blocks issued from it",
              run_name, when, be.exp_idx, hf_tb_lbuf_pkg::issued_lb);
-    rst_n <= 1'b0;
-    repeat (6) @(posedge clk);
-    rst_n <= 1'b1;
+    hold_reset(6);
   endtask
 `endif
 
