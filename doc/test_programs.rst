@@ -265,8 +265,7 @@ pop of every committed block, so the first runs of the patched call pass
 only when the stale jump in the BTB and micro-BTB is redirected from
 predecode or failed by the delivery stage. ``+quiet_window`` requires that
 no F2 override happens in the rate window, once the micro-BTB holds the
-call. The run is part of both suites; in build E it is a known failure,
-because its ``fence.i`` meets no refill in flight there.
+call. The run is part of both suites.
 
 Build E
 -------

@@ -445,9 +445,7 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # kernel_lp_matrix kernel_lp_strscan: loop-buffer share 84.8% and 77.8% against 85%; the j-loop
 # code around each inner pass of lp_matrix cannot fit in 48 micro-ops, and the blocks after each
 # non-letter of lp_strscan end with a straddle and go through the icache behind it
-# smc_call: the program's fence.i meets no refill in flight in E, a cover point that every smc run
-# requires; the return-stack, training and predictor monitors and the rate window pass
-TOP_E_XFAIL ?= kernel_lp_matrix kernel_lp_strscan smc_call
+TOP_E_XFAIL ?= kernel_lp_matrix kernel_lp_strscan
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 

@@ -389,10 +389,6 @@ Failing tests of build E, listed in `TOP_E_XFAIL` (dv/top/tests.mk) with
 their reasons:
 
 - `kernel_lp_matrix` and `kernel_lp_strscan`: the loop-buffer share above.
-- `smc_call`: the `fence.i` of the program meets no refill in flight in E,
-  so the cover point `program_fence_with_misses`, which every `smc` run
-  requires, is not hit. The return-stack, training and predictor monitors
-  and the rate window (no F2 override) pass.
 
 Weaknesses:
 
