@@ -389,6 +389,15 @@ Failing tests of build E, listed in `TOP_E_XFAIL` (dv/top/tests.mk) with
 their reasons:
 
 - `kernel_lp_matrix` and `kernel_lp_strscan`: the loop-buffer share above.
+- `bare_br_sort` passed before the loop-buffer rules of the second share
+  attempt and fails with them. All 571,041 micro-ops match Spike and the
+  predictor monitors pass, but the RTL and the loop-buffer model disagree on
+  which loop is captured after an overflow: from cycle 66,248 the model
+  captures the outer loop (trigger at 0x1c4) and the RTL the inner loop
+  (trigger at 0x1b0), 179 mismatches in all, and counter 16 reads one
+  capture more than the model allows. Which side follows Build E, Loop
+  buffer, is not found; a different overflow tail or barred-trigger count
+  on the two sides is suspected.
 
 Weaknesses:
 
