@@ -469,20 +469,20 @@ Reset during supply and capture          ``reset_lb_supply``,                As 
 =======================================  ==================================  =====================================
 
 The last full run of ``make test-top-e``, in ``.ci/run`` on the landed
-design, passed 108 of its 111 tests. Two of the other three,
-``kernel_lp_matrix`` and ``kernel_lp_strscan``, are listed in
-``TOP_E_XFAIL`` with their reasons. The third, ``asid_sv39_branchy``, failed
-because the walker and the memory model disagreed on the region of ASIDs 8
-and 9 (Address-space switches, above), and passes since that was corrected.
+design, passed 118 of its 121 tests. The other three, ``kernel_lp_matrix``,
+``kernel_lp_strscan`` and ``bare_br_sort``, are listed in ``TOP_E_XFAIL``
+with their reasons. ``asid_sv39_branchy`` failed in the run before because
+the walker and the memory model disagreed on the region of ASIDs 8 and 9
+(Address-space switches, above), and passes since that was corrected.
 The figures of that run:
 
 ==========================================  ============  ========================
 Figure (test)                               Target        Measured
 ==========================================  ============  ========================
 Loop-buffer micro-ops (kernel_lp_checksum)  at least 85%  96.5%
-Loop-buffer micro-ops (kernel_lp_matrix)    at least 85%  58.1%
-Loop-buffer micro-ops (kernel_lp_strscan)   at least 85%  65.9%
-Data-way reads per block (bare_*)           at most 1.2   0.927 over 24 programs
+Loop-buffer micro-ops (kernel_lp_matrix)    at least 85%  84.8%
+Loop-buffer micro-ops (kernel_lp_strscan)   at least 85%  77.8%
+Data-way reads per block (bare_*)           at most 1.2   0.905 over 24 programs
 Micro-BTB taken branches (rate_jchain8)     1 per cycle   1.000 cycles per block
 Main-BTB-only branches (rate_jchain128)     at most 2     2.00 bubbles
 Redirect, icache hit (lat_ic_straddle)      at most 8     8 cycles
@@ -490,9 +490,8 @@ Redirect, loop-buffer hit (lat_lb)          at most 5     5 cycles
 ==========================================  ============  ========================
 
 The testbench counts the ends of supply by cause from counters 24 to 27. In
-``kernel_lp_matrix`` supply ends 368 times at a mismatch and 414 times at a
-redirect, with one delivery-stage failure, and in ``kernel_lp_strscan`` 580
-and 304 times, with nine. ``lb_straddle``, whose first three records end
+``kernel_lp_matrix`` supply ends 264 times at a mismatch and 615 times at a
+redirect, and in ``kernel_lp_strscan`` 291 and 474 times. ``lb_straddle``, whose first three records end
 with the first half of a 32-bit instruction, takes 98.6% of its micro-ops
 from the loop buffer.
 

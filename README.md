@@ -175,8 +175,8 @@ measured by `make synth-hf_ifu` (`doc/synthesis.rst`). The branch kernels are
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles, also at a 32-bit instruction in the last parcel of its window, after a stale way and with a full FTQ at the redirect (`lat_ic_full`) | met |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (`lat_uc_hit`, `lat_uc_straddle`, `lat_uc_cold_ubtb`) | met |
 | Micro-ops from the micro-op cache on the loop kernels | at least 85% | 94.1%, 97.1%, 99.0% | met |
-| Icache data-way reads per fetch block | at most 1.2 | 0.074 | met |
-| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.4% | missed |
+| Icache data-way reads per fetch block | at most 1.2 | 0.083 | met |
+| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.5% | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,623.5 ps (run 6), -2,363.9 ps (run 5), -2,204.0 ps before the restaging (run 4); BC setup and hold at both corners met in run 6 | missed |
 
 `make test-top` also prints the array reads per block of every predictor
@@ -201,7 +201,7 @@ and are shown for comparison.
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 (`lat_ic_straddle`, `lat_ic_full`) | met |
 | Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 5, for redirects to the loop head (`lat_lb`) | met |
 | Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.5%, 84.8%, 77.8% | missed |
-| Icache data-way reads per fetch block | at most 1.2 | 0.927 | met |
+| Icache data-way reads per fetch block | at most 1.2 | 0.905 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,869.8 ps at WC and -15.0 ps at BC, hold met (`make synth-e-hf_ifu`, commit 03aa1d9) | missed |
 
@@ -226,10 +226,10 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   programs reads BTB bank 0, so the BTB write queue fills and drains only in
   cycles where a prediction read is held (214 and 256 such cycles in the
   rate window).
-- TAGE-SC-L mispredicts 70.4% as many conditional branches as the
+- TAGE-SC-L mispredicts 70.5% as many conditional branches as the
   same-storage gshare on the three branch kernels, against at most 60%
-  (`br_sort` 17,868 against 24,260, `br_interp` 1,061 against 1,558,
-  `br_hash` 5,648 against 9,113). Three attempts were made. Cutting blocks
+  (`br_sort` 17,886 against 24,260, `br_interp` 1,063 against 1,558,
+  `br_hash` 5,689 against 9,113). Three attempts were made. Cutting blocks
   after their second branch took the figure from 154.8% to 73.2%, and
   training the corrector from its recent row writes, as the tagged tables
   already were, took it to about 71%. A branch-by-branch analysis of the
@@ -295,8 +295,8 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 | `hf_lbuf` (build E only) | not in run 6 | -265.4 |
 
 - `make test` takes much longer than the ten-minute aim. The last
-  `.ci/run`, with the top-level suite of build E added, took 17 minutes on
-  the 8-core machine with nothing else running, and 122 processor-minutes,
+  `.ci/run` took 18 minutes on the 8-core machine with a whole-design
+  synthesis run finished and nothing else running, and 121 processor-minutes,
   so about an hour on two cores, inside the two-hour limit. The figures
   below are from an earlier measurement of build P alone. The parts were
   measured one after another on the shared 8-core machine at a load of 6 to
