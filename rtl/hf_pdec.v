@@ -76,6 +76,7 @@ module hf_pdec (
   // pointer age
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
+  `include "hf_cfi_stack.vh"
 
   function link_reg;
     input [4:0] r;
@@ -117,12 +118,6 @@ module hf_pdec (
         end
       end
     end
-  endfunction
-
-  // return-stack push and pop of an exit kind
-  function [1:0] stack_op;
-    input [CFI_W-1:0] k;
-    stack_op = {k == `HF_CFI_CALL || k == `HF_CFI_ICALL, k == `HF_CFI_RET};
   endfunction
 
   // direct offset of the instruction, 21 bits signed

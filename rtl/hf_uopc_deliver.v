@@ -98,6 +98,7 @@ module hf_uopc_deliver (
 
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
+  `include "hf_cfi_stack.vh"
 
   wire unused_offset = ^take_va[`HF_WIN_OFF_W-1:0];
 
@@ -105,14 +106,6 @@ module hf_uopc_deliver (
     input [SLOT_W-1:0] stored;
     begin
       slot_last = {1'b0, stored[S_PARCEL+:OFF_W]} + {{OFF_W{1'b0}}, !stored[S_RVC]};
-    end
-  endfunction
-
-  // return-stack push and pop of an exit kind
-  function automatic [1:0] stack_op;
-    input [CFI_W-1:0] k;
-    begin
-      stack_op = {k == `HF_CFI_CALL || k == `HF_CFI_ICALL, k == `HF_CFI_RET};
     end
   endfunction
 
