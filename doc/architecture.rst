@@ -644,9 +644,10 @@ Cycle   Icache hit
 7       First micro-op of N at rename
 ======  ====================================================================
 
-A redirect to a 32-bit instruction at parcel 15 of its window waits at IF3
-for N+1, which is predecoded in cycle 5 and stitched there, so its first
-micro-op reaches rename in cycle 8. This case sets the 8-cycle figure of
+A first block that ends with the first half of a 32-bit instruction at
+parcel 15 waits at IF3 for N+1, which is predecoded in cycle 5, so its first
+micro-op reaches rename in cycle 8. A redirect to that instruction itself is
+such a case, and it sets the 8-cycle figure of
 ``make test-top`` (``lat_ic_straddle``).
 
 ======  ====================================================================

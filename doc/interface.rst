@@ -83,7 +83,7 @@ m_uop_data         out     8 x 137    Lane ``i`` at bits ``[137*i +: 137]``
 
 A group is transferred when ``m_uop_ready`` is high and at least one lane is
 valid. While ``m_uop_ready`` is low the group is held unchanged unless a
-redirect arrives, which may withdraw it. Lane 0 is the oldest micro-op.
+redirect arrives or a fence is accepted, either of which may withdraw it. Lane 0 is the oldest micro-op.
 Micro-ops appear in program order as predicted. A group may hold micro-ops of
 several blocks.
 
@@ -120,19 +120,25 @@ tval_next       136      The fault lies in the instruction's second parcel
 
 The immediate is the sign-extended 32-bit immediate of the base-ISA format
 (I, S, B, U with the low 12 bits zero, J). For shifts it is the shift amount.
-For CSR instructions ``imm[11:0]`` is the CSR address and the 5-bit immediate
-of the ``*I`` forms is placed in the ``rs1`` field with ``rs1_en`` low. For
-``FENCE`` it holds ``fm``, ``pred`` and ``succ`` in bits 11:0 as encoded. For
-atomics ``imm[1:0]`` is ``{aq, rl}``. Compressed instructions carry the fields
-of their 32-bit expansion. Unused fields are zero.
+For CSR instructions ``imm[11:0]`` is the CSR address and ``imm[31:12]`` is
+zero, and the 5-bit immediate of the ``*I`` forms is placed in the ``rs1``
+field with ``rs1_en`` low. For ``FENCE`` it holds ``fm``, ``pred`` and
+``succ`` in bits 11:0 as encoded, with bits 31:12 zero. For atomics
+``imm[1:0]`` is ``{aq, rl}``. ``rs2`` and ``rs2_en`` are zero where the rs2
+field of the encoding selects the operation (FSQRT, FCVT, FMV, FCLASS, LR).
+Compressed instructions carry the fields of their 32-bit expansion. Unused
+fields are zero.
 
 For an instruction whose fetch failed, ``op`` is 254, ``xcpt`` is set and
 ``cause`` is 1 or 12. Its ``imm[15:0]`` holds bits 63:48 of the
 instruction's address and ``imm[31:16]`` is zero, so the address is
-``{imm[15:0], pc}``. The trap value is that address, or that address plus 2
-when ``tval_next`` is set. For an illegal encoding ``op`` is 254, ``cause`` is 2 and
-``imm`` holds the raw instruction bits (16 bits zero-extended for a compressed
-encoding). A fetch fault (cause 1 or 12) ends its block, so its micro-op is
+``{imm[15:0], pc}``. Every other field of a fetch-fault micro-op is zero.
+The trap value is that address, or that address plus 2 when ``tval_next`` is
+set. For an illegal encoding ``op`` is 254, ``xcpt`` is set, ``cause`` is 2
+and ``imm`` holds the raw instruction bits (16 bits zero-extended for a
+compressed encoding). An encoding of 48 bits or more is an illegal
+instruction of 32 bits: ``imm`` holds its first 32 bits, and the next
+instruction starts 4 bytes later. A fetch fault (cause 1 or 12) ends its block, so its micro-op is
 the last of the block that is delivered. An illegal-instruction micro-op does
 not end its block; the instructions after it are delivered as predicted. Decoding follows the RISC-V unprivileged specification for RV64GC
 (I, M, A, F, D, C, Zicsr, Zifencei) plus ``MRET``, ``SRET``, ``WFI`` and
@@ -289,8 +295,8 @@ The oldest block in fetch that waits on a line leaves the fetch stage for
 predecode at most 12 cycles after the last R beat of that line, not counting
 cycles in which predecode does not accept a block. A block whose translation
 has been replaced in the ITLB in the meantime is walked again first and is
-exempt. With no other traffic the block enters predecode 4 cycles after the
-last beat.
+exempt. With no other traffic the block leaves the fetch stage 4 cycles after
+the last beat, and its first micro-op reaches rename 8 cycles after it.
 
 Fetch-directed prefetch
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -319,7 +325,8 @@ the access phase) and no strobes. Reads of write-only fields return zero.
 A write to an unmapped address or to a read-only register completes with
 ``PSLVERR`` and changes nothing. A read of an unmapped address returns zero
 with ``PSLVERR``. A read returns the register as it stands in the access
-phase. ``PRDATA`` and ``PSLVERR`` are zero outside the access phase.
+phase. ``PRDATA`` and ``PSLVERR`` are zero outside the access phase. An
+address that is not a multiple of 4 is unmapped.
 
 ==========  ========  ======  =========================================================
 Address     Name      Access  Fields
@@ -329,7 +336,8 @@ Address     Name      Access  Fields
                               [23:16] icache KiB, [24] micro-op cache (0 loop buffer)
 0x008       CTRL      RW      [0] micro-op cache enable, [1] way prediction enable,
                               [2] prefetch enable, [3] predictor flush on
-                              ``context_switch``; reset 0x7
+                              ``context_switch``; bits 31:4 read as zero and ignore
+                              writes; reset 0x7
 0x00C       CMD       WO      [0] predictor flush, [1] clear counters
 0x010       STATUS    RO      [0] predictor initialization or flush in progress,
                               [1] fence in progress
@@ -349,7 +357,8 @@ cleared with the counters.
 ===  =============================================================================
 n    Counted event
 ===  =============================================================================
-0    Committed blocks
+0    Committed blocks (a commit is an event of the cycle after the port presents it,
+     or of the cycle after that when a redirect names the same block in that cycle)
 1    Conditional branches in the history bits of committed blocks
 2    Mispredict redirects of conditional branches
 3    Mispredict redirects of returns
@@ -359,7 +368,7 @@ n    Counted event
 7    Early redirects from predecode
 8    Fetch blocks started at IF0
 9    Icache accesses
-10   Icache misses (one per miss-buffer allocation)
+10   Icache misses (one per miss-buffer allocation by a demand access)
 11   Icache data-way reads (one or four per access, one per reread of a way)
 12   ITLB misses
 13   Way-mispredict replays
@@ -394,13 +403,13 @@ Reset
 transfer: ``m_uop_valid``, ``m_axi_arvalid``, ``m_ptw_req_valid``,
 ``s_fence_ready`` and ``s_apb_pready`` are low, and backend inputs are
 ignored. The AXI slave, the walker and the backend share this reset, so no
-response to a request made before reset arrives after it. Control state and
-valid bits are reset. Predictor arrays are then written to their initial
+response to a request made before reset arrives after it. One cycle of
+``rst_n`` low is enough. Control state and valid bits are reset. Predictor arrays are then written to their initial
 state by a sweep of 1,024 cycles, during which STATUS[0] reads 1.
 
 In the first cycle after reset the block accepts an APB access and a
-restart redirect. Fetch starts when the sweep ends, at the restart target if
-one was given and at ``reset_pc`` otherwise.
+restart redirect. Fetch starts when the sweep ends, at the target of the
+last restart if one was given and at ``reset_pc`` otherwise.
 
 Predictor flush
 ---------------
@@ -432,7 +441,9 @@ Fence with misses outstanding                  Bursts complete on AXI; their lin
 Fence with walks outstanding                   Responses of stale walks are dropped
 ``satp`` change with walks outstanding         Their responses are dropped; the pages are
                                                walked again under the new ``satp``
-Two misses to one line                         The second merges into the first buffer
+Two misses to one line at one virtual index    The second merges into the first buffer; at
+                                               two indexes (a synonym of the VIPT cache)
+                                               each takes its own buffer and burst
 Demand miss to a line being prefetched         It waits for the prefetch burst; no second
                                                burst, and counter 21 counts it
 Prefetch and demand fetch of the icache tags   The demand fetch goes first; the prefetch
@@ -441,8 +452,9 @@ Prediction read and update on one bank         The read goes first; the update i
                                                visible to reads one cycle after acceptance
 Decay in the cycle of another update           See the TAGE rules below
 APB access during the sweep                    Served normally
-Redirect during the sweep                      Only a restart is recorded; fetch starts when the
-                                               sweep ends
+Redirect during the sweep                      The backend sends no redirect other than a
+                                               restart; the last restart is recorded and
+                                               fetch starts when the sweep ends
 =============================================  ===============================================
 
 Build E

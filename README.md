@@ -581,8 +581,10 @@ Weaknesses:
   from a few seconds to half a minute.
 - Mutation testing (`doc/mutants.rst`): every row except m32 runs in
   `make test`; m32 is killed only by a top-level run (`bare_dispatch`) and
-  runs in `make mutants`. No row is waived, and m17 counts as equivalent by its proof file,
-  which `make test` does not run again. Row m29 is killed only by the decode
+  runs in `make mutants`. Row m37 is the one waived row: it differs only
+  when `lk_issue_lb` is high without `lk_issue`, which the port rules of
+  `hf_lbuf` forbid. Row m17 counts as equivalent by its proof file, which
+  `make test` does not run again. Row m29 is killed only by the decode
   latency that the redirect budget leaves (four cycles from predecode to
   rename), because the mutation delays micro-ops and changes nothing else.
 - Build E: the lookup outputs of `hf_fetch` for the loop buffer
