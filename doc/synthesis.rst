@@ -1683,6 +1683,6 @@ Limitations
 
 The timing run sees pin capacitances only. No wire load or parasitic
 estimate is applied, so the slack figures are optimistic by the wire delay of
-the placed design, and the hold figures assume an ideal clock. Placement and
-routing (``make pnr``) are not run by ``make synth``. A full ``make synth``
+the placed design, and the hold figures assume an ideal clock. No placement and routing target
+exists, and the synthesized netlist is not simulated. A full ``make synth``
 runs ``hf_ifu`` and eight units and takes several hours on a shared machine.

@@ -210,6 +210,11 @@ and are shown for comparison.
 Features not built:
 
 - No SymbiYosys proofs and no coverage measurement exist yet.
+- There is no `make pnr`: the design has not been placed and routed, so
+  there are no routed timing, DRC or hold figures and no clock tree. The
+  synthesized netlist has not been simulated, neither in a top-level test
+  nor from unknown values in Icarus to check that every control output is
+  known after reset.
 - The fetch entry for IF0 is not taken from a register. A plan that reads
   the next FTQ entry a cycle ahead was read by a reviewer twice (design
   review cases T8, T9 and Q1 to Q4) and corrected, but it is not built, so
