@@ -564,9 +564,12 @@ ev_end_discard    out  1        Counter 27
 ================  ===  =======  =====================================================
 
 The ``lk_*`` outputs are a compare of the ``lk_*`` inputs with record
-``e``, selected by the registered ``e``. Without ``enable``, in reset, in
-any state but captured, or while the registered context differs from the
-body's, ``lk_hit`` is low. A hit needs ``lk_va[47:1]`` equal to the record's
+``e``, selected by the registered ``e``. Without ``enable``, in any state
+but captured, or while the registered context differs from the body's,
+``lk_hit`` is low. Reset is not part of the compare. It empties the body at
+the end of its first cycle, so ``lk_hit`` and ``cmp_ok`` are low from the
+second cycle of a reset on, and in the first they reach only state that is
+reset in the same cycle. A hit needs ``lk_va[47:1]`` equal to the record's
 start, ``lk_end`` and ``lk_taken`` equal to the record's, and, when the
 record is taken, ``lk_target[47:1]`` equal to its target. The skip flag is
 not part of the lookup. The delivery stage compares it with the skip that

@@ -180,21 +180,27 @@ A path from an input straight to an output of ``hf_ifu`` therefore has
 no such path. There are no multicycle paths.
 
 Besides the input delay of ``cmp_tag`` above, which applies to unit runs of
-``hf_icache`` only, one timing exception is applied, by ``syn/timing.tcl``
-rather than the constraints file: paths from ``rst_n`` are timed first, their worst setup
-slack at each corner is written to the summary row, and they are then set
-false for the remaining figures. Before placement the synchronous reset is
-one unbuffered net to every flop, so its slack says nothing about the logic.
-``make pnr`` reads the same constraints file without the exception and times
-the reset with its buffer tree in place.
+``hf_icache`` only, there is no timing exception. ``rst_n`` is timed as any
+other input and its paths count in every figure. It reaches only the
+synchronous reset terms of flops, at the end of their next-state logic, and
+the final gates that hold ``m_uop_valid``, ``m_axi_arvalid``,
+``m_axi_rready``, ``m_ptw_req_valid``, ``s_fence_ready`` and
+``s_apb_pready`` low in reset. No select, enable or handshake of the design
+is formed from it, so an input or a valid bit seen in a reset cycle loads
+only flops whose own reset wins in that cycle, or data registers that no
+valid bit names afterwards. At ``hf_ifu`` the path from ``rst_n`` to those
+outputs has the 250 ps of any path from an input to an output. The reset net
+is buffered by the electrical repair alone, without the wire delay of a
+placed tree, as are all other nets of the run.
 
 Results
 -------
 
 ``make synth`` writes one row per design to ``build/syn/summary.txt``: the
 cell count, the macro count, the worst slack and the total negative slack in
-ps for setup and hold at WC and at BC, and the worst setup slack of the
-reset paths at WC and at BC. A negative figure is a violation.
+ps for setup and hold at WC and at BC, and then the worst setup and hold
+slack of the paths from ``rst_n`` at WC and at BC, which the figures before
+them already include. A negative figure is a violation.
 ``make synth-hf_ifu`` writes the same row to
 ``build/syn/reports/asap7/hf_ifu/base/hf_summary.txt``.
 
@@ -208,8 +214,8 @@ An earlier start of run 6 on commit e1b3d29 was lost unfinished when the
 machine was shut down. The run gives 911,578 cells and 169 macros, a worst
 setup slack of -1,623.5 ps at WC (24.3 million ps total, against 29.1
 million in run 5) and +392.4 ps at BC, and hold met at both corners
-(+37.4 ps at WC, +3.0 ps at BC). The reset paths give -2,377.3 ps at WC and
--384.9 ps at BC before their buffer tree. The worst path starts at the
+(+37.4 ps at WC, +3.0 ps at BC). The reset paths, left out of these
+figures, give -2,377.3 ps at WC and -384.9 ps at BC. The worst path starts at the
 early-redirect valid of ``hf_uopc_deliver``, runs through the redirect
 merge of ``hf_bpu_redirect``, the FTQ read of the redirected entry, the F2
 logic of ``hf_bpu_pred`` and the F2 inputs of ``hf_uopc_deliver`` (the
@@ -267,8 +273,8 @@ inferred as one memory of 4,384 bits, above the flow's limit of 4,096
 applies to build P as well. The run on commit edc13f1 gives 731,702 cells
 and 62 macros, a worst setup slack of -2,406.4 ps at WC (26.3 million ps
 total) and -43.7 ps at BC (7,640.6 ps total), and hold met at both corners
-(+34.4 ps at WC, +2.9 ps at BC). The reset paths give -3,108.2 ps at WC and
--771.8 ps at BC before their buffer tree. The worst path is the early
+(+34.4 ps at WC, +2.9 ps at BC). The reset paths, left out of these
+figures, give -3,108.2 ps at WC and -771.8 ps at BC. The worst path is the early
 redirect loop of run 6, from the early-redirect valid of
 ``hf_uopc_deliver`` through the redirect merge, the FTQ and F2 back into the
 delivery stage, continued in E through the IF0 lookup of ``hf_fetch_issue``
@@ -311,8 +317,8 @@ last in the redirect broadcast, the F2 discard and the delivery checks
 (Early-redirect loop below). It gives 732,468 cells and 62 macros, -1,869.8
 ps at WC (14.9 million ps total) and -15.0 ps at BC (3,852.6 ps total, all
 in ``u_uopc``), with hold met at both corners (+34.4 ps at WC, +2.9 ps at
-BC). The reset paths give -2,541.9 ps at WC and -564.9 ps at BC before
-their buffer tree. The worst path still starts at the early-redirect valid
+BC). The reset paths, left out of these figures, give -2,541.9 ps at
+WC and -564.9 ps at BC. The worst path still starts at the early-redirect valid
 of ``hf_uopc_deliver`` and runs through the redirect merge, the FTQ read of
 the redirected entry, F0's restart with the micro-BTB, the FTQ's allocation
 bypass to IF0 and the IF0 lookup of ``hf_fetch_issue`` and ``hf_lbuf`` into
@@ -1390,7 +1396,7 @@ allow (-265.4 ps from ``enable``, -225 ps to -238 ps from ``lk_va`` and
 ``lk_end`` in the other runs). The record side of the compare leaves flops
 of ``hf_lbuf``. The path goes away only with the FTQ head one cycle ahead of
 IF0 (design review cases T8, T9 and T16). The reset paths (-306.7 ps at WC,
--144.0 ps at BC) are reported apart, as for the other units.
+-144.0 ps at BC) were left out of these figures.
 
 Unit run of the corrector
 -------------------------

@@ -178,9 +178,9 @@ module hf_bpu_redirect (
   // Source priority on the predictor side. The port itself is not used here: an early
   // redirect or override in the arrival cycle names a younger block and is replaced by
   // the registered backend redirect in the next cycle.
-  assign be_take = rst_n && be_rd_valid;
-  assign er_take = rst_n && er_any && !be_valid_reg && lk_final;
-  assign ovr_win = rst_n && ovr_pending && !be_valid_reg && !er_take;
+  assign be_take = be_rd_valid;
+  assign er_take = er_any && !be_valid_reg && lk_final;
+  assign ovr_win = ovr_pending && !be_valid_reg && !er_take;
 
   // The backend names blocks older than any predecode request, and an override
   // names a block older than a waiting one, so both discard it.
@@ -300,7 +300,7 @@ module hf_bpu_redirect (
   // Predictor-side broadcast: the registered backend redirect, else predecode, else F2.
   // An early redirect is never taken beside a registered one, so the broadcast is formed
   // without it and er_take, which waits for the FTQ read, selects last.
-  assign rd_base_valid = be_valid_reg || (rst_n && ovr_pending);
+  assign rd_base_valid = be_valid_reg || ovr_pending;
   assign rd_base_all = be_valid_reg && be_all_reg;
   assign rd_base_keep = be_valid_reg ? be_keep_reg : 1'b1;
   assign rd_base_ptr = be_valid_reg ? be_ptr_reg : ovr_ptr;
@@ -321,7 +321,7 @@ module hf_bpu_redirect (
 
   // Fetch, predecode, decode and the queue hold nothing older than a block the backend
   // names, so they drop everything on the port valid alone.
-  assign drop_valid = be_take || er_take || (rst_n && ovr_pending && !be_valid_reg);
+  assign drop_valid = be_take || er_take || (ovr_pending && !be_valid_reg);
   assign drop_all = be_take;
   assign drop_keep = !be_take;
   assign drop_self = be_take;

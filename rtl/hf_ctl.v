@@ -102,7 +102,7 @@ module hf_ctl (
     end
   end
 
-  wire apb_access = rst_n & s_apb_psel & s_apb_penable;
+  wire apb_access = s_apb_psel & s_apb_penable;
   wire apb_write = apb_access & s_apb_pwrite;
 
   reg [CTRL_W-1:0] ctrl_reg;

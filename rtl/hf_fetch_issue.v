@@ -128,12 +128,12 @@ module hf_fetch_issue #(
 
   // IF0 selection
   wire [3:0] in_flight = {1'b0, out_count} + {3'd0, if1_valid_reg} + {3'd0, if2_valid};
-  wire can_issue = rst_n && !fence_hold && !if1_hold && !replay_now && in_flight < OUT_DEPTH;
+  wire can_issue = !fence_hold && !if1_hold && !replay_now && in_flight < OUT_DEPTH;
   // A backend redirect reaches the FTQ one cycle after it drops everything here, so
   // nothing is taken from the FTQ in its arrival cycle. Otherwise the FTQ already
   // presents a surviving block in a redirect cycle, and the new block is not checked
   // against rd_*.
-  assign fq_ready  = rst_n && !fence_hold && !fb_full && !(rd_valid && rd_all);
+  assign fq_ready  = !fence_hold && !fb_full && !(rd_valid && rd_all);
   assign new_alloc = fq_valid && fq_ready;
   // a buffered block that the redirect of this cycle drops is not issued
   wire fb_next = fb_candidate && !dropped(issue_ptr);

@@ -371,7 +371,7 @@ module hf_icache (
 
   // Install way, chosen in the cycle of the last beat from the set's state as that
   // cycle leaves it, which is the state at the start of the install cycle.
-  wire next_done = m_axi_rvalid && rst_n && ms_beats_left_one[m_axi_rid];
+  wire next_done = m_axi_rvalid && ms_beats_left_one[m_axi_rid];
   wire [SET_W-1:0] next_set = ms_sets[m_axi_rid*SET_W+:SET_W];
   wire next_inst_here = done_fill && inst_set == next_set;
   wire [WAYS-1:0] next_valid = inv_all ? {WAYS{1'b0}} :

@@ -152,7 +152,7 @@ module hf_icache_mshr (
   assign held = held_reg;
 
   // refill beats
-  wire r_fire = m_axi_rvalid && rst_n;
+  wire r_fire = m_axi_rvalid;
   wire r_last_beat = r_fire && beat_reg[m_axi_rid] == LAST_BEAT;
   wire r_error = m_axi_rerror;
 

@@ -192,7 +192,7 @@ module hf_lbuf (
   wire expect_taken = expect_record[`HF_LB_R_TAKEN];
   wire unused_expect = ^expect_record[R_W-1:`HF_LB_R_DANGLE] ^ expect_record[`HF_LB_R_SKIP];
 
-  assign lk_hit = rst_n && enable && captured && context_reg == body_context_reg &&
+  assign lk_hit = enable && captured && context_reg == body_context_reg &&
       lk_va[VA_W-1:1] == expect_record[`HF_LB_R_START+:START_W] &&
       lk_end == expect_record[`HF_LB_R_END+:OFF_W] && lk_taken == expect_taken &&
       (!expect_taken || lk_target[VA_W-1:1] == expect_target);
@@ -350,7 +350,7 @@ module hf_lbuf (
     end
   end
 
-  assign cmp_ok = rst_n && read_ok_reg && captured;
+  assign cmp_ok = read_ok_reg && captured;
   assign cmp_mask = mask_out;
   assign cmp_uops = uops_out;
   assign cmp_end = end_reg;

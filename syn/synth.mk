@@ -17,7 +17,7 @@ synth-units: SYN_RUN := $(SYN_UNITS)
 synth synth-units:
 	mkdir -p $(SYN_DIR)
 	-$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 -k $(SYN_RUN:%=synth-%)
-	@echo "design cells macros wc_setup_wns wc_setup_tns wc_hold_wns wc_hold_tns bc_setup_wns bc_setup_tns bc_hold_wns bc_hold_tns wc_reset_setup bc_reset_setup" > $(SYN_DIR)/summary.txt
+	@echo "design cells macros wc_setup_wns wc_setup_tns wc_hold_wns wc_hold_tns bc_setup_wns bc_setup_tns bc_hold_wns bc_hold_tns wc_reset_setup wc_reset_hold bc_reset_setup bc_reset_hold" > $(SYN_DIR)/summary.txt
 	@for design in $(SYN_RUN); do \
 	  row=$(SYN_DIR)/reports/asap7/$$design/base/hf_summary.txt; \
 	  if [ -s $$row ]; then cat $$row; \
@@ -33,7 +33,7 @@ SYN_E_RUN ?= hf_ifu hf_bpu hf_tage hf_ghist hf_ftq hf_fetch hf_pdec hf_uopc hf_l
 synth-e:
 	mkdir -p $(SYN_DIR)
 	-$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 -k $(SYN_E_RUN:%=synth-e-%)
-	@echo "design cells macros wc_setup_wns wc_setup_tns wc_hold_wns wc_hold_tns bc_setup_wns bc_setup_tns bc_hold_wns bc_hold_tns wc_reset_setup bc_reset_setup" > $(SYN_DIR)/summary_e.txt
+	@echo "design cells macros wc_setup_wns wc_setup_tns wc_hold_wns wc_hold_tns bc_setup_wns bc_setup_tns bc_hold_wns bc_hold_tns wc_reset_setup wc_reset_hold bc_reset_setup bc_reset_hold" > $(SYN_DIR)/summary_e.txt
 	@for design in $(SYN_E_RUN); do \
 	  row=$(SYN_DIR)/reports/asap7/$$design/e/hf_summary.txt; \
 	  if [ -s $$row ]; then cat $$row; \

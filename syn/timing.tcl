@@ -30,17 +30,18 @@ if { [file size $report.setup] != 0 } {
   error "check_setup reported problems for $design, see $report.setup"
 }
 
-# The reset has no buffer tree before placement, so its paths are reported apart and
-# then left out of the slack figures. make pnr times them with the tree in place.
+# Paths from rst_n are timed with all others. Their worst setup and hold slack per
+# corner are also given apart, as the reset columns of the summary row.
 set reset_row {}
 foreach corner $::env(CORNERS) {
-  set reset_paths [find_timing_paths -scenes $corner -path_delay max -from [get_ports rst_n]]
-  if { [llength $reset_paths] == 0 } {
-    error "no timed path from rst_n at $corner"
+  foreach min_max {max min} {
+    set reset_paths [find_timing_paths -scenes $corner -path_delay $min_max -from [get_ports rst_n]]
+    if { [llength $reset_paths] == 0 } {
+      error "no timed path from rst_n at $corner"
+    }
+    lappend reset_row [format %.1f [get_property [lindex $reset_paths 0] slack]]
   }
-  lappend reset_row [format %.1f [get_property [lindex $reset_paths 0] slack]]
 }
-set_false_path -from [get_ports rst_n]
 
 # worst slack and total negative slack per corner, setup then hold
 set row [list $design $cell_count $macro_count]
@@ -61,6 +62,8 @@ foreach corner $::env(CORNERS) {
       -format summary >> $report
     report_checks -scenes $corner -path_delay $min_max -format full_clock \
       -fields {fanout input_pin} -digits 1 >> $report
+    report_checks -scenes $corner -path_delay $min_max -from [get_ports rst_n] \
+      -format full_clock -fields {fanout input_pin} -digits 1 >> $report
 
     if { $corner == "WC" && $min_max == "max" } {
       foreach path_end [find_timing_paths -scenes $corner -path_delay max -group_path_count 3] {

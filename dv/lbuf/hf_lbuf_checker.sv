@@ -49,8 +49,11 @@ module hf_lbuf_checker (
   a_index_in_body :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == CAPTURED |-> lk_index <= last_record);
+  // reset empties the body at the end of its first cycle
+  bit reset_before = 1'b0;
+  always_ff @(posedge clk) reset_before <= !rst_n;
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !lk_hit && !cmp_ok);
+  assert property (@(posedge clk) !rst_n && reset_before |-> !lk_hit && !cmp_ok);
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({lk_hit, cmp_ok, ev_capture, ev_discard, ev_end_mismatch, ev_end_redirect,

@@ -289,7 +289,7 @@ package hf_lbuf_model_pkg;
     endfunction
 
     function bit hit(lb_in in);
-      return in.rst_n && in.enable && state == LB_CAPTURED && context_reg == body_context &&
+      return in.enable && state == LB_CAPTURED && context_reg == body_context &&
           record_matches(body[e], in);
     endfunction
 
@@ -298,7 +298,7 @@ package hf_lbuf_model_pkg;
       lb_out o = new();
       o.lk_hit = hit(in);
       o.lk_index = RecW'(e);
-      o.cmp_ok = in.rst_n && read_pending && state == LB_CAPTURED;
+      o.cmp_ok = read_pending && state == LB_CAPTURED;
       o.cmp = read_record;
       o.ev_capture = in.rst_n && ev_capture_reg;
       o.ev_discard = in.rst_n && ev_discard_reg;

@@ -754,10 +754,11 @@ package hf_lbuf_tb_pkg;
         in.read_valid = $urandom_range(1);
         drive(in);
         #2;
-        if (vif.lk_hit !== 1'b0) sb.fail("reset", $sformatf("lk_hit %b in reset", vif.lk_hit));
-        if (vif.cmp_ok !== 1'b0) sb.fail("reset", $sformatf("cmp_ok %b in reset", vif.cmp_ok));
-
-        // the events of the cycle before reset may still show in its first cycle
+        // the state and events of the cycle before reset may still show in its first cycle
+        if (i > 0 && vif.lk_hit !== 1'b0)
+          sb.fail("reset", $sformatf("lk_hit %b in reset", vif.lk_hit));
+        if (i > 0 && vif.cmp_ok !== 1'b0)
+          sb.fail("reset", $sformatf("cmp_ok %b in reset", vif.cmp_ok));
         if (i > 0 && {vif.ev_capture, vif.ev_discard, vif.ev_end_mismatch, vif.ev_end_redirect,
                       vif.ev_end_flush, vif.ev_end_discard} !== 6'b0)
           sb.fail("reset", "an event output is high in reset");

@@ -268,11 +268,10 @@ module tb_top;
     ((bif.uop_valid & (bif.uop_valid + 1'b1)) == 0))
   else port_error($sformatf("rename lanes not contiguous: %b", bif.uop_valid));
 
+  // from the first cycle of a reset, also one asserted in mid-traffic
   a_quiet_in_reset :
-  assert property (@(posedge clk) (rst_n === 1'b0 && $past(
-      rst_n
-  ) === 1'b0) |-> (bif.uop_valid == 0 && !m_axi_arvalid && !m_ptw_req_valid && !bif.fence_ready &&
-                   !s_apb_pready))
+  assert property (@(posedge clk) rst_n === 1'b0 |-> (bif.uop_valid == 0 && !m_axi_arvalid &&
+                   !m_ptw_req_valid && !bif.fence_ready && !s_apb_pready))
   else port_error("a port is active while reset is asserted");
 
   a_apb_no_wait :
