@@ -1684,6 +1684,42 @@ which selects ``fp_ptr`` unless a block waits for its straddle. Both are
 paths from an input to an output. Taking them off needs the FTQ read for
 predecode one cycle ahead of IF3, which changes ``hf_fetch`` and ``hf_ftq``.
 
+Unit runs with the reset paths
+------------------------------
+
+The units whose use of ``rst_n`` was taken out of their selects and enables
+were run alone on main d711311 and on commit 6ffdae8, both with the timing
+script that includes the reset paths. Figures are the worst slack in ps,
+then the reset columns of the summary row (setup / hold):
+
+===================  =======  ========  =======  ========  =======  ================  ===============
+Run                  Commit   WC setup  WC hold  BC setup  BC hold  Reset WC          Reset BC
+===================  =======  ========  =======  ========  =======  ================  ===============
+``synth-hf_ctl``     d711311  393.9     27.9     521.8     24.5     554.4 / 64.4      591.4 / 36.8
+``synth-hf_ctl``     6ffdae8  393.9     27.9     521.8     24.5     531.1 / 48.8      579.7 / 28.5
+``synth-hf_bpu``     d711311  -1,907.6  37.2     -907.6    5.2      -1,907.6 / 237.2  -907.6 / 144.4
+``synth-hf_bpu``     6ffdae8  -1,480.9  35.4     -717.5    5.1      463.7 / 229.1     1,085.3 / 140.9
+``synth-hf_fetch``   d711311  -1,001.1  27.9     -672.4    24.6     -418.8 / 59.1     -197.8 / 41.3
+``synth-hf_fetch``   6ffdae8  -978.0    27.9     -662.7    24.6     434.1 / 56.2      534.2 / 39.2
+``synth-e-hf_lbuf``  d711311  -562.0    24.0     -152.3    22.6     -262.7 / 44.3     -125.2 / 32.7
+``synth-e-hf_lbuf``  6ffdae8  -573.4    24.0     -149.5    22.6     1,337.8 / 40.9    1,487.0 / 31.8
+===================  =======  ========  =======  ========  =======  ================  ===============
+
+On main the worst reset paths ran from ``rst_n`` through the redirect merge,
+F0 and the micro-BTB to ``alloc_target`` (``hf_bpu``), through the IF0 issue
+to ``uc_lk_issue_lb`` (``hf_fetch``) and into ``lk_hit`` (``hf_lbuf``). Now
+every reset path meets at both corners. The worst ones end at
+``s_fence_ready`` (``hf_ctl``), at ``m_axi_arvalid`` (``hf_fetch``), at a
+``context_reg`` flop (``hf_lbuf``) and at the BTB valid bits (``hf_bpu``).
+Yosys folds the reset of the BTB valid bits into their write enables, so
+that path passes the set decode of ``hf_btb``. The return stack entries are
+mapped the same way. The negative figures left are paths from an input to
+an output or from the late drop broadcast, which the budget of a unit run
+does not allow: ``er_valid`` to ``alloc_target`` (``hf_bpu``),
+``rd_flush_self`` to ``uc_lk_issue_lb`` (``hf_fetch``), ``rd_valid`` to the
+end-of-supply event registers and ``lk_target`` to ``lk_hit``
+(``hf_lbuf``). ``hf_ifu`` was not run.
+
 Limitations
 -----------
 
