@@ -754,11 +754,9 @@ cache block. IF1 reads the head way and, for a two-way block, its partner,
 with the read enable of no other way. IF2 compares the full tag, start and
 part bits of both lines. A mismatch (a partial-tag alias or a line replaced
 since the lookup) marks the fetch-buffer entry uncacheable and the block is
-issued again through the icache. The data macros leave a read undefined when
-the same row is written in that cycle, so a read of a way and set that a fill
-writes in the IF1 cycle sets a flag that fails the compare in the same way.
-The flag is set by any fill in its write cycle to that set and way, also one
-that a redirect of the same cycle cancels, to keep the late redirect off it.
+issued again through the icache. A fill never writes a way and set that IF1
+reads in its write cycle (see Fill below), so every read returns a whole
+line.
 
 The delivery stage holds the head block of the fetch buffer, which is not
 popped until the stage writes the queue. It keeps the block's final end,
@@ -924,11 +922,26 @@ the cycle after it (the write cycle), so a redirect, fence or invalidate in
 either cycle cancels the fill. A collector whose block ends without a marked last lane (its
 end was cut after it was issued) is freed when the next block starts.
 
-The victim for a fill is chosen in the set of the block: lines of the same
-block (same partial tag and start) are replaced first, then invalid ways,
-then the way of a round-robin pointer that advances on every fill that
-evicted a valid line. A two-way block takes two ways. Evicting one way of a
-pair invalidates its partner.
+A fill is dropped when its set holds a line of the same block (same partial
+tag and start) with the same skip flag that ends at or beyond the fill's
+end or has its jump flag set. That line already serves every lookup the fill
+would serve, and rewriting it would fail the reads of a loop that runs from
+it. A block of another window or context whose partial tag and start alias
+those of a held line is dropped in the same way, and its lookups fail the
+full-tag compare and go through the icache until the held line is replaced.
+
+Otherwise the victim is chosen in the set of the block: lines of the same
+block are replaced first, then invalid ways, then the way of a round-robin
+pointer that advances on every fill that evicted a valid line. A two-way
+block takes two ways. Evicting one way of a pair invalidates its partner.
+
+The data macros leave a read undefined when its row is written in the same
+cycle, so the ways that IF1 reads in the fill's set are never free, and a
+line of the same block in such a way is only invalidated. A fill whose
+round-robin victim is being read (for a two-way block, either of the two
+ways it may evict) is dropped and advances the pointer. This check uses the
+pointer rather than the victim choice, which comes late in the cycle, so it
+may drop a two-way block whose second way would have been free.
 
 ``fence_hold`` clears the D2 lanes, the collectors, a registered fill
 request and the delivery stage, and the invalidate cycle clears every valid

@@ -1264,9 +1264,12 @@ reports that transfer at parcel 0, on either path.
 
 A block is filled when its last micro-op leaves the decoders if CTRL[0] is
 set, none of its micro-ops is a fault micro-op, and no redirect named or
-discarded it and no fence was accepted while it was decoded. A fill replaces
-every earlier fill of the same block. Fills are a performance matter and may
-be skipped (at most one block is filled per cycle).
+discarded it and no fence was accepted while it was decoded. A block is not
+filled again while the cache holds a fill of it from the same first parcel
+that ends at or beyond its end, so a running loop's blocks are filled once.
+Any other fill replaces every earlier fill of the same block. Fills are a
+performance matter and may be skipped (at most one block is filled per
+cycle).
 
 Blocks reach rename in FTQ order, whichever path each takes. A block
 delivered from the micro-op cache waits until every older block has left the
@@ -1274,6 +1277,7 @@ decoders. On acceptance of ``fence.i`` or ``sfence.vma`` every block is
 invalidated in the invalidate cycle, and a block decoded before the fence is
 never filled after it. Clearing CTRL[0] stops lookups and fills; blocks
 already filled stay valid and are used again when CTRL[0] is set.
+Setting CTRL[0] never makes a loop take more cycles than with CTRL[0] clear.
 
 From a backend redirect in cycle 0 to the first micro-op at rename on a
 micro-op cache hit takes at most 5 cycles when rename is ready.

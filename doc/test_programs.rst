@@ -151,9 +151,10 @@ reached:
   cache.
 * ``uc_straddle``: at least 100 blocks from the micro-op cache and 100
   through the icache.
-* ``uc_alias``: at least 79 blocks through the icache, one for each switch
-  between the two loops, because a fill replaces the line of the block with
-  the same partial tag and start, and at least 80 from the micro-op cache.
+* ``uc_alias``: at least 79 blocks through the icache, because the loop
+  filled first keeps its lines, the other loop's fills are dropped as fills
+  of the same partial tag and start, and its blocks fail the full-tag
+  compare, and at least 80 from the micro-op cache.
 
 ``lat_way_stale`` replays a block start or the window-end addi of
 ``stale_way`` after the other line of its set has reached rename, so the

@@ -224,9 +224,6 @@ module hf_uopc_cache (
   wire [PTAG_W-1:0] fill_ptag = req_ptag_reg;
   wire fill_two = |req_mask_reg[`HF_UC_BLOCK_UOPS-1:LINE_UOPS];
 
-  // a block that a redirect of either cycle names or discards is not filled
-  wire do_fill = req_valid_reg && enable && !inv_all && !fence_hold && !named(req_ptr_reg);
-
   // A line that ends at a JAL or CALL serves a block predicted past that end, because the
   // delivery stage ends the block at the jump and redirects as predecode would.
   wire fill_jump = req_jal_valid_reg && req_jal_end_reg == req_end_reg && !req_dangle_reg;
@@ -234,9 +231,12 @@ module hf_uopc_cache (
   reg [WAYS-1:0] set_valid;
   reg [WAYS-1:0] set_tail;
   reg [WAYS-1:0] set_pair;
+  reg [WAYS-1:0] set_skip;
+  reg [WAYS-1:0] set_jump;
   reg [WAYS*WAY_W-1:0] set_link;
   reg [WAYS*PTAG_W-1:0] set_ptag;
   reg [WAYS*OFF_W-1:0] set_start;
+  reg [WAYS*OFF_W-1:0] set_end;
 
   always @* begin : set_read
     integer w;
@@ -245,10 +245,13 @@ module hf_uopc_cache (
     set_link  = {WAYS * WAY_W{1'b0}};
     set_ptag  = {WAYS * PTAG_W{1'b0}};
     set_start = {WAYS * OFF_W{1'b0}};
+    set_end   = {WAYS * OFF_W{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
       set_valid[w] = |(valid_reg[SETS*w+:SETS] & req_set_hot_reg);
       set_tail[w]  = |(tail_reg[SETS*w+:SETS] & req_set_hot_reg);
       set_pair[w]  = |(pair_reg[SETS*w+:SETS] & req_set_hot_reg);
+      set_skip[w]  = |(skip_reg[SETS*w+:SETS] & req_set_hot_reg);
+      set_jump[w]  = |(jump_reg[SETS*w+:SETS] & req_set_hot_reg);
       for (t = 0; t < SETS; t = t + 1) begin
         e = line_index(t[SET_W-1:0], w[WAY_W-1:0]);
         set_link[WAY_W*w+:WAY_W] = set_link[WAY_W*w+:WAY_W] |
@@ -257,25 +260,45 @@ module hf_uopc_cache (
             ({PTAG_W{req_set_hot_reg[t]}} & ptag_reg[PTAG_W*e+:PTAG_W]);
         set_start[OFF_W*w+:OFF_W] = set_start[OFF_W*w+:OFF_W] |
             ({OFF_W{req_set_hot_reg[t]}} & start_reg[OFF_W*e+:OFF_W]);
+        set_end[OFF_W*w+:OFF_W] = set_end[OFF_W*w+:OFF_W] |
+            ({OFF_W{req_set_hot_reg[t]}} & end_reg[OFF_W*e+:OFF_W]);
       end
     end
   end
 
+  // ways of the fill's set that IF1 reads in the write cycle
+  reg [WAYS-1:0] read_ways;
+
+  always @* begin : ways_read
+    integer w;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      read_ways[w] = rd_valid && rd_set == fill_set &&
+          (rd_way == w[WAY_W-1:0] || (rd_pair && rd_pair_way == w[WAY_W-1:0]));
+    end
+  end
+
   reg [WAYS-1:0] same;
+  reg [WAYS-1:0] held;
   reg [WAYS-1:0] free;
   reg free_any;
   reg free_two;
   reg [WAY_W-1:0] first_free;
   reg [WAY_W-1:0] second_free;
 
+  // A line of the same block that ends at or beyond the fill's end, with the same skip
+  // flag, already serves every lookup the fill would, so the fill is dropped. Rewriting
+  // it would fail the reads of a loop that runs from it.
   always @* begin : victims
     integer w;
     for (w = 0; w < WAYS; w = w + 1) begin
       same[w] = set_valid[w] && !set_tail[w] && set_ptag[PTAG_W*w+:PTAG_W] == fill_ptag &&
           set_start[OFF_W*w+:OFF_W] == req_va_reg[OFF_W:1];
+      held[w] = same[w] && set_skip[w] == req_skip_reg &&
+          (set_end[OFF_W*w+:OFF_W] >= req_end_reg || set_jump[w]);
     end
     for (w = 0; w < WAYS; w = w + 1) begin
-      free[w] = !set_valid[w] || same[w] || (set_pair[w] && same[set_link[WAY_W*w+:WAY_W]]);
+      free[w] = (!set_valid[w] || same[w] || (set_pair[w] && same[set_link[WAY_W*w+:WAY_W]])) &&
+          !read_ways[w];
     end
     free_any = 1'b0;
     free_two = 1'b0;
@@ -296,6 +319,19 @@ module hf_uopc_cache (
   wire [WAY_W-1:0] spare_way = victim_reg != head_way ? victim_reg : victim_next;
   wire [WAY_W-1:0] tail_way = free_two ? second_free : spare_way;
   wire evict = !free_any || (fill_two && !free_two);
+
+  // The data macros leave a read undefined when its row is written in that cycle, so a
+  // fill never writes a way that IF1 reads. Free ways exclude them, and a fill whose
+  // round-robin victim is read is dropped and moves the pointer on. The check uses the
+  // pointer, not the late victim choice, and may drop a fill whose second victim was free.
+  wire victim_read = |(read_ways & ({{(WAYS - 1) {1'b0}}, 1'b1} << victim_reg));
+  wire next_read = |(read_ways & ({{(WAYS - 1) {1'b0}}, 1'b1} << victim_next));
+  wire evict_read = evict && (victim_read || (fill_two && next_read));
+
+  // a block that a redirect of either cycle names or discards is not filled
+  wire fill_live = req_valid_reg && enable && !inv_all && !fence_hold && !named(req_ptr_reg);
+  wire fill_new = fill_live && !(|held);
+  wire do_fill = fill_new && !evict_read;
 
   // a replaced line that was half of a pair takes its partner with it
   wire head_partner = do_fill && set_valid[head_way] && set_pair[head_way];
@@ -338,6 +374,8 @@ module hf_uopc_cache (
       if (evict) begin
         victim_reg <= victim_next;
       end
+    end else if (fill_new) begin
+      victim_reg <= victim_next;
     end
   end
 
@@ -391,7 +429,6 @@ module hf_uopc_cache (
   reg [WAYS-1:0] read_tail_hot_reg;
   reg read_pair_reg;
   reg read_valid_reg;
-  reg read_set_filled_reg;
   wire [LINE_W-1:0] way_data[0:WAYS-1];
 
   always @(posedge clk) begin
@@ -402,43 +439,15 @@ module hf_uopc_cache (
     end
   end
 
-  // A fill of a way and set being read leaves the read data undefined on the macro,
-  // so the compare of that read fails and the block is fetched through the icache.
-  // The late redirect is kept off this flag, so a fill it cancels fails the compare too.
-  reg [WAYS-1:0] read_ways;
-
-  always @* begin : ways_read
-    integer w;
-    for (w = 0; w < WAYS; w = w + 1) begin
-      read_ways[w] = rd_way == w[WAY_W-1:0] || (rd_pair && rd_pair_way == w[WAY_W-1:0]);
-    end
-  end
-
-  // The ways are compared in IF2 from registers, because the written ways come late from
-  // the victim choice.
-  wire read_set_filled = rd_valid && req_valid_reg && enable && rd_set == fill_set;
-  reg [WAYS-1:0] read_ways_reg;
-  reg [WAYS-1:0] written_ways_reg;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       read_valid_reg <= 1'b0;
-      read_set_filled_reg <= 1'b0;
     end else begin
       read_valid_reg <= rd_valid;
-      read_set_filled_reg <= read_set_filled;
     end
   end
 
-  always @(posedge clk) begin
-    if (read_set_filled) begin
-      read_ways_reg <= read_ways;
-      written_ways_reg <= head_here | tail_here;
-    end
-  end
-
-  wire read_filled = read_set_filled_reg && |(read_ways_reg & written_ways_reg);
-  wire cmp_valid = read_valid_reg && !read_filled;
+  wire cmp_valid = read_valid_reg;
 
   genvar g;
   generate

@@ -138,8 +138,8 @@ bind hf_tage_sc hf_ram_rdw_checker #(
 );
 
 `ifndef HF_BUILD_E
-// micro-op cache data ways, taken by IF2 in the cycle after their read while the
-// compare is valid, which a fill of the way and set being read clears
+// micro-op cache data ways, taken by IF2 in every cycle after a read, because a fill
+// never writes a way and set that is being read
 bind hf_uopc_cache hf_ram_rdw_checker #(
     .NAME      ("uopc_cache.u_data"),
     .LANES     (6),

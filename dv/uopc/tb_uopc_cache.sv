@@ -122,7 +122,7 @@ module tb_uopc_cache;
   int pairs = 0;
   int after_hits = 0;
   int jump_hits = 0;
-  int fill_collisions = 0;
+  int dropped_refills = 0;
 
   // data ways read and written in the current cycle, seen at the wrappers
   wire [5:0] data_re = {
@@ -141,6 +141,15 @@ module tb_uopc_cache;
     dut.g_way[1].u_data.we,
     dut.g_way[0].u_data.we
   };
+  wire [5:0] data_same_row = {
+    dut.g_way[5].u_data.raddr == dut.g_way[5].u_data.waddr,
+    dut.g_way[4].u_data.raddr == dut.g_way[4].u_data.waddr,
+    dut.g_way[3].u_data.raddr == dut.g_way[3].u_data.waddr,
+    dut.g_way[2].u_data.raddr == dut.g_way[2].u_data.waddr,
+    dut.g_way[1].u_data.raddr == dut.g_way[1].u_data.waddr,
+    dut.g_way[0].u_data.raddr == dut.g_way[0].u_data.waddr
+  };
+  wire data_collide = |(data_re & data_we & data_same_row);
 
   // the newest fill of every block, keyed by context and start address
   block_t model[string];
@@ -180,8 +189,19 @@ module tb_uopc_cache;
     fill_jal_end = b.jal_end;
   endtask
 
-  // the request is registered and written in the next cycle
+  // a line of the same block serves every lookup of a new fill when it has the same skip
+  // flag and ends at or beyond the new end
+  function automatic bit covers(block_t line, block_t b);
+    return line.skip == b.skip && (line.block_end >= b.block_end || ends_at_jump(line));
+  endfunction
+
+  // The request is registered and written in the next cycle. A fill is dropped only when
+  // the newest fill of its block covers it; that line may have been evicted since, which
+  // this model does not follow.
   task automatic fill(block_t b);
+    string key;
+    bit written;
+    key = key_of(b.va, b.priv, b.satp);
     @(negedge clk);
     drive_fill(b);
     #1;
@@ -192,12 +212,13 @@ module tb_uopc_cache;
     @(posedge clk);
     #1;
     fill_valid = 1'b0;
-    if (!ev_fill && enable) begin
-      $display("ERROR fill of %h not reported", b.va);
+    written = ev_fill;
+    if (!written && enable && !(model.exists(key) && covers(model[key], b))) begin
+      $display("ERROR fill of %h dropped, and no earlier fill of the block covers it", b.va);
       errors++;
     end
     @(posedge clk);
-    if (enable) model[key_of(b.va, b.priv, b.satp)] = b;
+    if (written) model[key] = b;
   endtask
 
   // IF0 lookup, IF1 read, IF2 compare; returns the lookup hit and the full check
@@ -220,57 +241,69 @@ module tb_uopc_cache;
     ok = hit && cmp_ok;
   endtask
 
-  // IF1 reads the block at va while the next block is filled in the same cycle
-  task automatic read_beside_fill(input string name, input logic [VA_W-1:0] va,
-                                  input block_t b, input bit expect_collision);
-    block_t candidates[$];
-    string key;
-    bit collided;
+  // A block looked up in IF0, read in IF1 and compared in IF2 in every cycle, as a running
+  // loop does, while the fill port takes one block of the list every gap cycles from cycle
+  // first on. Every read must pass its compare with one of the lines in lines, and no fill
+  // may write a row that is read in its cycle.
+  task automatic run_loop(input string name, input logic [VA_W-1:0] va,
+                          input logic [OFF_W-1:0] block_end, input block_t lines[$],
+                          input block_t refills[$], input int first, input int gap,
+                          input int cycles, output int fills);
+    logic hit_q;
+    logic [WAY_W-1:0] way_q;
+    logic pair_q;
+    logic [WAY_W-1:0] pair_way_q;
+    logic read_q;
+    int reads;
+    int failed;
+    int missed;
+    int wrong;
+    int collided;
     bit matched;
-    key = key_of(va, priv, satp);
-    if (model.exists(key)) candidates.push_back(model[key]);
-    @(negedge clk);
-    drive_fill(b);
-    @(negedge clk);
-    fill_valid = 1'b0;
-    lk_va = va;
-    lk_end = va[4:1];
-    #1;
-    if (!lk_hit) begin
-      $display("ERROR %s: block %h missed at lookup", name, va);
-      errors++;
-    end
-    rd_valid = lk_hit;
-    rd_set = va[SET_W+4:5];
-    rd_way = lk_way;
-    rd_pair = lk_pair;
-    rd_pair_way = lk_pair_way;
-    #1;
-    collided = |(data_re & data_we) && rd_set == b.va[SET_W+4:5];
-    @(negedge clk);
-    rd_valid = 1'b0;
-    cmp_va = va;
-    model[key_of(b.va, b.priv, b.satp)] = b;
-    #1;
-    if (collided != expect_collision) begin
-      $display("ERROR %s: fill beside the read %s a way being read", name,
-               collided ? "wrote" : "did not write");
-      errors++;
-    end
-    if (collided) fill_collisions++;
-    if (collided && cmp_ok) begin
-      $display("ERROR %s: line read while its way was filled passed the compare", name);
-      errors++;
-    end else if (!collided && !cmp_ok) begin
-      $display("ERROR %s: compare failed beside a fill of another line", name);
-      errors++;
-    end else if (cmp_ok) begin
-      matched = 0;
-      foreach (candidates[i]) if (line_matches(candidates[i], va, va[4:1])) matched = 1;
-      if (!matched) begin
-        $display("ERROR %s: line delivered for %h is not the one filled", name, va);
-        errors++;
+    hit_q = 1'b0;
+    read_q = 1'b0;
+    reads = 0;
+    failed = 0;
+    missed = 0;
+    wrong = 0;
+    collided = 0;
+    fills = 0;
+    for (int c = 0; c < cycles + 2; c++) begin
+      @(negedge clk);
+      cmp_va = va;
+      rd_valid = hit_q;
+      rd_set = va[SET_W+4:5];
+      rd_way = way_q;
+      rd_pair = pair_q;
+      rd_pair_way = pair_way_q;
+      lk_va = va;
+      lk_end = block_end;
+      if (c >= first && c < cycles && (c - first) % gap == 0 && refills.size() > 0)
+        drive_fill(refills.pop_front());
+      else fill_valid = 1'b0;
+      #1;
+      if (read_q) begin
+        reads++;
+        matched = 0;
+        foreach (lines[i]) if (line_matches(lines[i], va, block_end)) matched = 1;
+        if (!cmp_ok) failed++;
+        else if (!matched) wrong++;
       end
+      if (ev_fill) fills++;
+      if (data_collide) collided++;
+      if (c < cycles && !lk_hit) missed++;
+      read_q = rd_valid;
+      hit_q = c < cycles && lk_hit;
+      way_q = lk_way;
+      pair_q = lk_pair;
+      pair_way_q = lk_pair_way;
+    end
+    rd_valid = 1'b0;
+    fill_valid = 1'b0;
+    if (failed != 0 || wrong != 0 || missed != 0 || collided != 0 || reads != cycles) begin
+      $display("ERROR %s: %0d reads in %0d cycles, %0d lookups missed, %0d compares failed, %0d lines wrong, %0d fills wrote a row being read",
+               name, reads, cycles, missed, failed, wrong, collided);
+      errors++;
     end
   endtask
 
@@ -387,6 +420,26 @@ module tb_uopc_cache;
         $display("ERROR alias %h: lookup hit %b, full check %b (expected 1, 0)", alias_va, hit, ok);
         errors++;
       end
+
+      // a fill of the alias that the held line covers is dropped as one of the same block
+      b = model[key_of(va, priv, satp)];
+      b.va = alias_va;
+      @(negedge clk);
+      drive_fill(b);
+      @(negedge clk);
+      fill_valid = 1'b0;
+      #1;
+      if (ev_fill) begin
+        $display("ERROR alias %h: fill written over the line of %h that covers it", alias_va, va);
+        errors++;
+      end
+      access(alias_va, b.block_end, hit, ok);
+      if (!hit || ok) begin
+        $display("ERROR alias %h after its fill: lookup hit %b, full check %b (expected 1, 0)",
+                 alias_va, hit, ok);
+        errors++;
+      end
+      check(va, va[4:1]);
     end
 
     // a change of privilege or address space misses
@@ -527,48 +580,114 @@ module tb_uopc_cache;
     model.delete();
     foreach (pool[i]) check(pool[i], pool[i][4:1]);
 
-    // fills of the set being read, in the read cycle, into the ways read and beside them
+    // A running loop reads its blocks in every cycle while their copies still in the decoders
+    // are filled. A copy that the line already covers is dropped, and no fill writes a row
+    // that is read in its cycle, so every read passes.
     begin
-      block_t b;
-      logic [VA_W-1:0] pair_va;
-      logic [VA_W-1:0] line_va;
-      pair_va = 48'h0000_0000_b280;
-      line_va = 48'h0000_0000_c284;
-      b = random_block(pair_va);
-      b.count = 12;
-      fill(b);
-      b = random_block(line_va);
-      b.count = 4;
-      fill(b);
-      b = random_block(line_va);
-      b.count = 5;
-      read_beside_fill("head way", line_va, b, 1);
-      check(line_va, line_va[4:1]);
-      b = random_block(pair_va);
-      b.count = 3;
-      fill(b);
-      b = random_block(line_va);
-      b.count = 10;
-      read_beside_fill("tail way", line_va, b, 1);
-      check(line_va, line_va[4:1]);
-      b = random_block(line_va);
-      b.count = 14;
-      read_beside_fill("both ways of a pair", line_va, b, 1);
-      check(line_va, line_va[4:1]);
-      b = random_block(48'h0000_0000_d288);
-      b.count = 2;
-      read_beside_fill("other way of the set", line_va, b, 0);
-      check(48'h0000_0000_d288, 4'd4);
-      b = random_block(48'h0000_0000_b2a0);
-      b.count = 6;
-      read_beside_fill("same way of another set", pair_va, b, 0);
-      check(48'h0000_0000_b2a0, 4'd0);
-      check(line_va, line_va[4:1]);
-      check(pair_va, pair_va[4:1]);
-      if (fill_collisions != 3) begin
-        $display("ERROR %0d of 3 reads met a fill of their way", fill_collisions);
+      block_t a;
+      block_t p;
+      block_t short_line;
+      block_t long_line;
+      block_t n;
+      block_t lines[$];
+      block_t refills[$];
+      logic [VA_W-1:0] ring[$];
+      int fills;
+
+      a = random_block(48'h0000_0000_c284);
+      a.block_end = 4'd9;
+      a.count = 6;
+      for (int i = 6; i < UOPS; i++) a.uops[SLOT_W*i+:SLOT_W] = '0;
+      fill(a);
+      lines = {a};
+      refills = {};
+      for (int k = 0; k < 12; k++) begin
+        n = a;
+        if (k % 2 == 1) n.block_end = 4'd7;
+        refills.push_back(n);
+      end
+      run_loop("one-block loop refilled", a.va, 4'd9, lines, refills, 0, 3, 40, fills);
+      if (fills != 0) begin
+        $display("ERROR one-block loop refilled: %0d fills of a block whose line covers them", fills);
         errors++;
       end
+      dropped_refills += 12 - fills;
+
+      p = random_block(48'h0000_0000_b280);
+      p.skip = 1'b0;
+      p.block_end = 4'd15;
+      p.count = 12;
+      for (int i = 12; i < UOPS; i++) p.uops[SLOT_W*i+:SLOT_W] = '0;
+      fill(p);
+      lines = {p};
+      refills = {p, p, p, p, p, p, p, p};
+      run_loop("two-way block refilled", p.va, 4'd11, lines, refills, 0, 2, 24, fills);
+      if (fills != 0) begin
+        $display("ERROR two-way block refilled: %0d fills of a block whose line covers them", fills);
+        errors++;
+      end
+      dropped_refills += 8 - fills;
+
+      // a longer copy replaces the line, in a way that is not being read
+      short_line = random_block(48'h0000_0000_d288);
+      short_line.block_end = 4'd5;
+      short_line.count = 3;
+      for (int i = 3; i < UOPS; i++) short_line.uops[SLOT_W*i+:SLOT_W] = '0;
+      fill(short_line);
+      long_line = random_block(short_line.va);
+      long_line.block_end = 4'd12;
+      long_line.count = 8;
+      for (int i = 8; i < UOPS; i++) long_line.uops[SLOT_W*i+:SLOT_W] = '0;
+      lines = {short_line, long_line};
+      refills = {long_line};
+      run_loop("longer copy beside its read", short_line.va, 4'd5, lines, refills, 6, 1, 16,
+               fills);
+      if (fills != 1) begin
+        $display("ERROR longer copy beside its read: %0d fills, expected 1", fills);
+        errors++;
+      end
+      model[key_of(long_line.va, long_line.priv, long_line.satp)] = long_line;
+      check(long_line.va, 4'd12);
+
+      // a new block of the set beside a read of another way
+      n = random_block(48'h0000_0000_e290);
+      n.count = 2;
+      lines = {a};
+      refills = {n};
+      run_loop("new block beside the read", a.va, 4'd9, lines, refills, 4, 1, 12, fills);
+      if (fills != 1) begin
+        $display("ERROR new block beside the read: %0d fills, expected 1", fills);
+        errors++;
+      end
+      model[key_of(n.va, n.priv, n.satp)] = n;
+      check(n.va, n.block_end);
+      check(a.va, 4'd9);
+      check(p.va, 4'd11);
+
+      // Set 21 full of one-way blocks, one of them read in every cycle while new blocks of
+      // the set are filled. A fill whose round-robin victim is the way being read is dropped.
+      for (int k = 0; k < 6; k++) begin
+        n = random_block(48'h0000_0001_02a0 + 48'(k * 1024));
+        n.count = 4;
+        fill(n);
+        ring.push_back(n.va);
+      end
+      lines = {model[key_of(ring[2], priv, satp)]};
+      refills = {};
+      for (int k = 0; k < 8; k++) begin
+        n = random_block(48'h0000_0002_02a0 + 48'(k * 1024));
+        n.count = 4;
+        refills.push_back(n);
+      end
+      run_loop("full set, read beside evictions", ring[2], ring[2][4:1], lines, refills, 0, 3,
+               26, fills);
+      if (fills < 6 || fills > 7) begin
+        $display("ERROR full set, read beside evictions: %0d of 8 fills written, expected 6 or 7",
+                 fills);
+        errors++;
+      end
+      dropped_refills += 8 - fills;
+      check(ring[2], ring[2][4:1]);
     end
 
     // disabled: no hit, no fill
@@ -584,8 +703,8 @@ module tb_uopc_cache;
       end
     end
 
-    $display("tb_uopc_cache: %0d hits, %0d misses, %0d partial-tag aliases, %0d two-line hits, %0d hits at parcel 1 from a line that starts one parcel in, %0d hits past a line's end at a jump",
-             hits, misses, aliases, pairs, after_hits, jump_hits);
+    $display("tb_uopc_cache: %0d hits, %0d misses, %0d partial-tag aliases, %0d two-line hits, %0d hits at parcel 1 from a line that starts one parcel in, %0d hits past a line's end at a jump, %0d fills dropped beside running reads",
+             hits, misses, aliases, pairs, after_hits, jump_hits, dropped_refills);
     if (hits < 500 || pairs < 50 || after_hits < 5 || jump_hits < 5) begin
       $display("ERROR too few hits to be a test");
       errors++;
