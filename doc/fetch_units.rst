@@ -488,15 +488,17 @@ pipeline drives the buffer's bit of ``hold`` while the block is in the fetch
 buffer with status ready, so the buffer stays held and the block's next read
 takes its data from the buffer. Installs into the same set in the meantime
 cannot make it miss again. A block at the head of the fetch buffer that
-waits on a refill is pushed into the output queue at most 12 cycles after
-the refill's last R beat, not counting cycles in which the output queue
-holds a block that predecode does not take. The exception is a block whose
-translation has left the ITLB in the meantime and must be walked again.
-The bound is checked by ``a_refill_delivery_bound`` in
-``dv/fetch/hf_refill_checker.sv``, and the largest value seen is printed at
-the end of every run that has one. Without other traffic the block is pushed
-4 cycles after the last beat: woken in the cycle after it, issued, read and
-compared in the next three. Each install in between holds IF1 for a cycle.
+waits on a refill is pushed into the output queue, or delivered from the
+micro-op cache, at most 12 cycles after the refill's last R beat, not
+counting cycles in which the output queue holds a block that predecode does
+not take or the delivery stage holds the block. The exception is a block
+whose translation has left the ITLB in the meantime and must be walked
+again. The bound is checked by ``a_refill_delivery_bound`` in
+``dv/fetch/hf_refill_checker.sv``. The largest value seen, and the largest
+with the delivery-stage cycles counted, are printed at the end of every run
+that has one. Without other traffic the block is pushed 4 cycles after the
+last beat: woken in the cycle after it, issued, read and compared in the
+next three. Each install in between holds IF1 for a cycle.
 
 Prefetch probes (below) share the ITLB lookup and the tag port. A probe is
 issued only in a cycle in which IF1 holds no block that reads the icache,

@@ -285,12 +285,13 @@ instruction in the line (cause 1).
 
 A block that waits for a refill takes its instructions from the miss buffer,
 so installs into the same set after its refill cannot make it miss again.
-The oldest block in fetch that waits on a line leaves the fetch stage for
-predecode at most 12 cycles after the last R beat of that line, not counting
-cycles in which predecode does not accept a block. A block whose translation
-has been replaced in the ITLB in the meantime is walked again first and is
-exempt. With no other traffic the block enters predecode 4 cycles after the
-last beat.
+The oldest block in fetch that waits on a line leaves the fetch stage, for
+predecode or from the micro-op cache, at most 12 cycles after the last R beat
+of that line. Cycles in which predecode does not accept a block are not
+counted, nor are cycles in which the block has hit in the micro-op cache and
+waits to be delivered. A block whose translation has been replaced in the
+ITLB in the meantime is walked again first and is exempt. With no other
+traffic the block enters predecode 4 cycles after the last beat.
 
 Fetch-directed prefetch
 ~~~~~~~~~~~~~~~~~~~~~~~

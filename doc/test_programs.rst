@@ -135,6 +135,13 @@ ras_alternate       A leaf is called from two call sites in turn and returns
                     Every block ends in a taken transfer; 400 rounds.
 ras_alternate_near  As ``ras_alternate``, with the return in the leaf's
                     first block, right after the call; 800 rounds.
+refill_calls        Six functions 32 KiB apart, in one BTB set and one
+                    icache set, are called in turn from a loop at
+                    0x8000_0820. Each runs from the second window of a line
+                    into the next line and returns there, every other one
+                    after a jal over part of it. The first windows and the
+                    loop overfill one micro-op cache set and the second
+                    windows fill another; 400 rounds.
 ==================  =========================================================
 
 The tests read counters 7, 14 and 15 at the end and require lower bounds
@@ -155,6 +162,14 @@ reached:
   filled first keeps its lines, the other loop's fills are dropped as fills
   of the same partial tag and start, and its blocks fail the full-tag
   compare, and at least 80 from the micro-op cache.
+
+``refill_calls`` runs with rename ready in 90% of cycles and stalls of 5 to
+80 cycles started in 3 cycles in 1,000, and with AXI latencies of 4 to 60
+cycles. A second window then follows a first window fetched through the
+icache, misses, and after its refill hits in the micro-op cache and waits in
+the delivery stage for the older blocks that rename holds. The refill
+delivery bound does not count that wait, and the test requires a block whose
+delivery, with the wait, came at least 13 cycles after the last beat.
 
 ``lat_way_stale`` replays a block start or the window-end addi of
 ``stale_way`` after the other line of its set has reached rename, so the

@@ -86,7 +86,8 @@ bind hf_fetch hf_refill_checker u_refill_checker (
     .fl_install(ic_fl_install),
     .fence_hold(fence_hold),
     .fp_valid(fp_valid),
-    .fp_ready(fp_ready)
+    .fp_ready(fp_ready),
+    .stage_hold(uc_busy && !uc_pop && !uc_fail)
 );
 
 bind hf_fetch hf_prefetch_checker u_prefetch_checker (

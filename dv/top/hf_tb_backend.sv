@@ -63,6 +63,12 @@ class hf_tb_backend;
 
   // settings
   int ready_pct;
+  // rename stalls: started in a cycle with this chance in 1,000, each stall_min to stall_max
+  // cycles long
+  int stall_permille;
+  int stall_min;
+  int stall_max;
+  int stall_left;
   int retire_min;
   int retire_max;
   int inject_period;
@@ -243,6 +249,10 @@ class hf_tb_backend;
     this.sb = sb;
     refdec = sb.refdec;
     ready_pct = 100;
+    stall_permille = 0;
+    stall_min = 5;
+    stall_max = 80;
+    stall_left = 0;
     retire_min = 1;
     retire_max = 8;
     inject_period = 0;
@@ -940,7 +950,10 @@ class hf_tb_backend;
     burst_armed = 0;
     redirect_now = 0;
     drive_idle();
-    vif.uop_ready = $urandom_range(0, 99) < ready_pct;
+    if (stall_left == 0 && stall_permille > 0 && $urandom_range(0, 999) < stall_permille)
+      stall_left = $urandom_range(stall_min, stall_max);
+    vif.uop_ready = stall_left == 0 && $urandom_range(0, 99) < ready_pct;
+    if (stall_left > 0) stall_left--;
     retire();
     if (hold) return;
 

@@ -510,6 +510,50 @@ class hf_tb_directed;
     return write(dir, "ras_overflow");
   endfunction
 
+  // Six functions 32 KiB apart share a BTB set and an icache set, and are called in turn from a
+  // loop at 0x80000820. A function runs through its first window, the second half of a line, into
+  // the next line and returns from there. The first windows and the loop share one micro-op cache
+  // set, one block more than its ways, and the second windows fill another. So a second window
+  // usually follows a first window fetched through the icache, is sent to the icache itself, waits
+  // for its refill and then hits in the micro-op cache. Odd functions jump over part of it.
+  function bit gen_refill_calls(string dir, int rounds);
+    bit [63:0] main = 64'h8000_0820;
+    bit [63:0] functions[$];
+    clear();
+    for (int k = 0; k < 6; k++) functions.push_back(64'h8000_1020 + 64'h8000 * k);
+    for (int k = 0; k < 6; k++)
+      place(main + 4 * k, hf_tb_refdec::enc_j(21'(functions[k] - main - 4 * k), 5'd1));
+    jal(main + 24, main);
+    foreach (functions[k]) begin
+      bit [63:0] second = functions[k] + 32;
+      void'(pad(functions[k], 16, CAddiA0));
+      if (k % 2 == 1) begin
+        void'(pad(second, 4, CAddiA1));
+        jal(second + 8, second + 16);
+        void'(pad(second + 12, 2, CAddiA2));
+        place(second + 16, 32'(CRet));
+      end else begin
+        void'(pad(second, 10, CAddiA1));
+        place(second + 20, 32'(CRet));
+      end
+    end
+    for (int r = 0; r < rounds; r++) begin
+      foreach (functions[k]) begin
+        bit [63:0] second = functions[k] + 32;
+        walk(main + 4 * k, main + 4 * k);
+        walk(functions[k], functions[k] + 30);
+        if (k % 2 == 1) begin
+          walk(second, second + 8);
+          walk(second + 16, second + 16);
+        end else begin
+          walk(second, second + 20);
+        end
+      end
+      walk(main + 24, main + 24);
+    end
+    return write(dir, "refill_calls");
+  endfunction
+
   // A call from M to the leaf F returns through the stack and leaves it empty. M then jumps to G
   // without a call, so the return of G always pops an empty stack and always goes to R, the
   // target its BTB slot learns. The stale entries hold M + 4 or nothing, never R.

@@ -953,6 +953,7 @@ module tb_top;
     longint unsigned way_reads;
     longint unsigned ic_misses;
     longint unsigned uc_blocks;
+    int bound;
     be.hold = 1;
     repeat (120) @(posedge clk);
     foreach (hf_tlm_pkg::tage_expect[i])
@@ -994,6 +995,9 @@ module tb_top;
              hf_tlm_pkg::tage_allocations, hf_tlm_pkg::tage_alloc_failures, hf_tlm_pkg::tage_decays);
     if (test_name == "kernel") cover_point("loop_exit_iteration", be.loop_exit_blocks, 1);
     if (test_name == "uc") check_uc_counts(uc_blocks);
+    if ($value$plusargs("min_refill_wait=%d", bound))
+      at_least("cycles from a refill to its block's delivery, with the delivery-stage wait",
+               longint'(u_ifu.u_fetch.u_refill_checker.worst_waited), bound);
     if (test_name == "kernel") begin
       longint unsigned uc_uops;
       longint unsigned decoded_uops;
@@ -1350,6 +1354,9 @@ module tb_top;
     if ($value$plusargs("ready_pct=%d", value)) be.ready_pct = value;
     else be.ready_pct = 75;
     if ($value$plusargs("inject_period=%d", value)) be.inject_period = value;
+    if ($value$plusargs("stall_permille=%d", value)) be.stall_permille = value;
+    if ($value$plusargs("stall_min=%d", value)) be.stall_min = value;
+    if ($value$plusargs("stall_max=%d", value)) be.stall_max = value;
     if ($test$plusargs("directed_aliases")) hf_tb_directed::map_aliases();
     if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
     else max_cycles = 64'd60 * be.trace_pc.size() + 100000;
@@ -1767,7 +1774,7 @@ module tb_top;
             !directed.gen_override_lag(gen_dir, 12) || !directed.gen_ras_empty(gen_dir, 300) ||
             !directed.gen_ras_alternate(gen_dir, "ras_alternate", 400, 2) ||
             !directed.gen_ras_alternate(gen_dir, "ras_alternate_near", 800, 0) ||
-            !directed.gen_ret_way(gen_dir, 400))
+            !directed.gen_ret_way(gen_dir, 400) || !directed.gen_refill_calls(gen_dir, 400))
           finish_test(0);
       end
       begin
