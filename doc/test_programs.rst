@@ -135,6 +135,30 @@ ras_alternate       A leaf is called from two call sites in turn and returns
                     Every block ends in a taken transfer; 400 rounds.
 ras_alternate_near  As ``ras_alternate``, with the return in the leaf's
                     first block, right after the call; 800 rounds.
+straddle_jal6       Six windows 0x80 apart, each fifteen compressed addi
+                    and a jal at parcel 15 to the next window, the last to
+                    the first; 300 rounds.
+straddle_chain      As ``straddle_jal6`` with five windows, of which the
+                    third ends with a 32-bit addi across its window end and
+                    a c.j after it. The fifth jumps to a window of seven
+                    addi and a c.j back to the first; 300 rounds.
+straddle_ring       A window of fifteen addi ends with a jal at parcel 15
+                    into a chain of 48 windows in micro-op cache sets 2 and
+                    3, each fourteen addi and a jump to the next. A branch
+                    in set 2 runs the chain twice and returns; 10 rounds. A
+                    set keeps three chain blocks of 15 micro-ops, so no
+                    chain block hits, and the micro-BTB holds every block.
+loop_two_window     Twelve 32-bit addi from 0x8000_0000 and a bne back to
+                    the start, taken 299 times in 300, then a jal back;
+                    3 rounds.
+loop_three_window   A loop of 29 instructions over three windows (13, 14 and
+                    2 micro-ops) closed by a c.bnez, taken 157 times in
+                    158, then four instructions and a jal back; 2 rounds.
+                    The instructions are a fixed random mix.
+straddle_windows    A loop of 60 compressed and 32-bit addi closed by an
+                    always-taken c.bnez, in which every 32-byte window ends
+                    with a 32-bit addi at parcel 15 across the window end;
+                    400 trips.
 ==================  =========================================================
 
 The tests read counters 7, 14 and 15 at the end and require lower bounds
@@ -212,6 +236,54 @@ prediction read was held (``read_holds``) and in which the BTB write queue was
 full (``btb_holds``).
 ``lat_uc_straddle`` requires at most 5 cycles for every sampled redirect, as
 ``lat_uc_hit`` does.
+
+``lat_ic_full_straddle`` (both builds) runs ``straddle_windows`` with the
+micro-op cache off. Before each latency redirect the backend holds
+retirement for 300 cycles, so the FTQ fills, and then replays a later
+instruction of the youngest block delivered. That block is the
+second-youngest in the FTQ, because the youngest waits in predecode for the
+second half of its last instruction. Retirement resumes in the redirect
+cycle, so the oldest block commits in the cycle after it and the next one a
+cycle later. The test requires at most 8 cycles to the first micro-op at
+rename, and at least 20 redirects each after delivery stopped on a full FTQ,
+to a later instruction of the youngest block, and with the first commits in
+cycles 1 and 2.
+
+``uc_stale_straddle_ctrl`` runs ``straddle_chain`` and clears and sets
+CTRL[0] in turn every 600 cycles from the first micro-op.
+``uc_stale_straddle_ring`` runs ``straddle_ring`` with the micro-op cache
+on. In both, a block delivered from the micro-op cache ends with the first
+half of a 32-bit instruction, and more than 96 blocks go through the icache
+before the next micro-op cache delivery, so the FTQ pointer of the block
+after it is taken again by a later block. The testbench watches the delivery
+stage's pops, the FTQ allocations and the blocks accepted by predecode in
+``hf_ifu``, and counts a reuse when a block with that next pointer reaches
+predecode at least 48 allocations after the straddle reached rename, with no
+micro-op cache delivery in between. The tests require at least one reuse
+(three in ``uc_stale_straddle_ring``) and check the micro-op stream. The
+scoreboard requires every block to start at the predicted successor of the
+micro-op before it, which is its fall-through, or the target of a direct
+transfer with ``pred_taken`` set, so a parcel skipped at the start of a block
+fails the run even where the backend model would repair the path.
+
+``uc_straddle_commit`` runs ``straddle_jal6`` with the micro-op cache on,
+rename always ready and every micro-op retired in the cycle after it reaches
+rename. With ``+prompt_empty_commit`` the backend model commits the empty
+block after a straddling jal with ``pred_taken`` right after the jal's block,
+as the Block commit section of the interface specification describes,
+instead of when the next block's first micro-op arrives. The FTQ checker
+then requires that no predecode write reaches the empty block after its
+commit.
+
+``rate_jchain1``, ``rate_jchain2`` and ``rate_jchain4`` run chains of one,
+two and four jal blocks 64 bytes apart (one is ``jal x0, 0`` alone) with
+CTRL 0x7 and require at most one cycle per block in the rate window.
+``uc_loop_share`` runs ``loop_two_window`` and requires at least 85% of
+micro-ops from the micro-op cache (counters 18 and 19). ``uc_cost_off`` runs
+``loop_three_window`` with CTRL 0x6, rename always ready, retirement 8 cycles
+after delivery and AXI latencies of 16 cycles, and ``uc_cost`` runs it the
+same way with CTRL 0x7. ``uc_cost`` fails when its cycles from the first to
+the last micro-op at rename exceed those of ``uc_cost_off``.
 
 Which path each block took is not visible at the ports, so the path
 combinations of ``uc_straddle`` and the alias replay of ``uc_alias`` are
@@ -321,6 +393,13 @@ lb_max_blocks           200 iterations of 16 windows, each an addi and a jump to
 lb_over_blocks          As ``lb_max_blocks`` with 17 windows
 lb_straddle             300 iterations of four windows with a 32-bit addi across each
                         of the first three window ends and a jal back
+lb_stale_straddle       A dispatch at 0x8000_0000 enters loop A and loop B in turn,
+                        8 rounds. Loop A runs 30 times over four blocks at
+                        0x8001_0046 to 0x8001_010e, and the third ends with a jal
+                        at the last parcel of its 16-byte window. Loop B runs 25
+                        times over four blocks at 0x8001_0342 to 0x8001_03d2 with a
+                        call to a leaf at 0x8001_0400. The code is a fixed random
+                        instruction mix
 lb_exit_overflow        A loop of 12 micro-ops in two windows, run for 40 rounds of
                         two iterations that leave through the tail not taken into 56
                         addi and an indirect jump back to the head, then for 300
@@ -375,6 +454,9 @@ lb_max_blocks           lb_max_blocks           As ``lb_max_uops``
 lb_over_blocks          lb_over_blocks          As ``lb_over_uops``
 lb_off                  lb_call                 CTRL[0] clear; no capture and no loop-buffer block
 lb_straddle             lb_straddle             A capture, at least 80% from the loop buffer
+lb_stale_straddle       lb_stale_straddle       A block with the pointer after a straddle from the
+                                                loop buffer reaches predecode before the next
+                                                loop-buffer block, as in ``uc_stale_straddle_ring``
 lat_lb                  lb_call                 Replays of the loop head; at most 5 cycles from
                                                 the redirect to the first micro-op at rename, and
                                                 at least half the micro-ops from the loop buffer

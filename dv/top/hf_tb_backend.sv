@@ -218,6 +218,19 @@ class hf_tb_backend;
   longint unsigned hold_start;
   longint unsigned last_uop_cycle;
   int lat_full_samples;
+  // retirement held for lat_hold cycles before each latency redirect instead, and a redirect
+  // that names a later instruction of the youngest block delivered
+  int lat_hold;
+  bit lat_youngest;
+  int lat_youngest_samples;
+  // latency redirects whose first two commits came in the cycle after and the one after that
+  int lat_commit_watch;
+  int lat_commit_pattern;
+
+  // the empty block after a straddling transfer with pred_taken is committed right after the
+  // transfer's block, not when the next block's first micro-op arrives
+  bit prompt_empty_commit;
+  longint unsigned first_uop_cycle;
 
   // block rate window
   bit in_window;
@@ -326,6 +339,13 @@ class hf_tb_backend;
     hold_start = 0;
     last_uop_cycle = 0;
     lat_full_samples = 0;
+    lat_hold = 0;
+    lat_youngest = 0;
+    lat_youngest_samples = 0;
+    lat_commit_watch = 0;
+    lat_commit_pattern = 0;
+    prompt_empty_commit = 0;
+    first_uop_cycle = 0;
     window_cycles = 0;
     window_blocks = 0;
     next_fence_cycle = 0;
@@ -750,6 +770,11 @@ class hf_tb_backend;
         end
         if (stale) picks.push_back(i);
       end
+    end else if (lat_youngest) begin
+      // a later instruction of the youngest block delivered, so the redirect keeps that block
+      // and frees only the entries after it
+      foreach (pending[i])
+      if (!pending[i].first && blocks.size() > 0 && pending[i].ftq == blocks[$].ptr) picks.push_back(i);
     end else if (lat_mode == 4) begin
       // the loop head, the block that a captured body starts with
       foreach (pending[i])
@@ -906,6 +931,11 @@ class hf_tb_backend;
       end
       hf_tlm_pkg::ras_expect.push_back(ras);
     end
+    if (lat_commit_watch == 2) lat_commit_watch = cycle == lat_cycle + 1 ? 1 : 0;
+    else if (lat_commit_watch == 1) begin
+      if (cycle == lat_cycle + 2) lat_commit_pattern++;
+      lat_commit_watch = 0;
+    end
     if (redirect_now && vif.redirect_ptr == blocks[0].ptr) begin
       same_cycle_commits++;
       if (vif.redirect_kind == `HF_RDK_MISPRED) mispredict_commits++;
@@ -1049,16 +1079,23 @@ class hf_tb_backend;
     end else if (lat_mode != 0 && cycle >= next_lat_cycle && !trace_done) begin
       int position;
       bit full;
-      if (lat_full && !retire_hold) begin
+      if ((lat_full || lat_hold > 0) && !retire_hold) begin
         retire_hold = 1;
         hold_start = cycle;
         last_uop_cycle = cycle;
       end
       full = cycle - last_uop_cycle >= 20;
       position = -1;
-      if (!lat_full || full || cycle - hold_start > 400) position = pick_latency_candidate();
+      if (lat_hold > 0 ? cycle - hold_start >= lat_hold : !lat_full || full || cycle - hold_start > 400)
+        position = pick_latency_candidate();
+      if (position < 0 && lat_youngest && cycle - hold_start > lat_hold + 100) begin
+        lat_youngest = 0;
+        position = pick_latency_candidate();
+        lat_youngest = 1;
+      end else if (position >= 0 && lat_youngest) lat_youngest_samples++;
       if (position >= 0) begin
-        if (lat_full && full) lat_full_samples++;
+        if ((lat_full || lat_hold > 0) && full) lat_full_samples++;
+        lat_commit_watch = 2;
         retire_hold = 0;
         lat_straddle = !pending[position].rvc && hf_tb_scoreboard::last_parcel(pending[position].pc);
         send_refetch(`HF_RDK_REPLAY, position);
@@ -1120,6 +1157,7 @@ class hf_tb_backend;
     sb.order(u);
     check_fetch_address(u);
     last_uop_cycle = cycle;
+    if (first_uop_cycle == 0) first_uop_cycle = cycle;
     if (cycle < quiet_until)
       sb.error($sformatf("micro-op at pc %h within %0d cycles after a fetch fault", pc,
                          quiet_after_fault));
@@ -1242,6 +1280,19 @@ class hf_tb_backend;
       else blocks[$].delivered++;
     end
     pending.push_back(r);
+    if (prompt_empty_commit && u[`HF_UOP_PRED_TAKEN] && !r.rvc && r.cfi != `HF_CFI_NONE &&
+        hf_tb_scoreboard::last_parcel(r.pc)) begin
+      block_t nb;
+      blocks[$].closed = 1;
+      nb.ptr = hf_tb_scoreboard::ptr_next(r.ftq);
+      nb.first_idx = exp_idx + 1;
+      nb.delivered = 0;
+      nb.retired = 0;
+      nb.closed = 1;
+      blocks.push_back(nb);
+      tail_ptr = nb.ptr;
+      tail_valid = 1;
+    end
     last_good = r;
     have_last_good = 1;
     exp_idx++;

@@ -150,6 +150,180 @@ class hf_tb_directed;
     return 1;
   endfunction
 
+  // parcels from va, one instruction per 16-bit parcel or pair of parcels by the length bits
+  function void place_parcels(bit [63:0] va, bit [15:0] parcels[$]);
+    int k = 0;
+    while (k < parcels.size()) begin
+      if (parcels[k][1:0] == 2'b11) begin
+        place(va + 2 * k, {parcels[k+1], parcels[k]});
+        k += 2;
+      end else begin
+        place(va + 2 * k, 32'(parcels[k]));
+        k++;
+      end
+    end
+  endfunction
+
+  // Windows 0x80 apart, each fifteen compressed addi and a jal at parcel 15 to the next window,
+  // so the block after each jal holds no micro-op. With a plain block the last window jumps to a
+  // window of seven addi and a c.j back to the first, and window 2 ends with a 32-bit addi across
+  // the window end and a c.j after it instead of the jal. Without it the last jal goes to the
+  // first window.
+  function bit gen_straddle_jal(string dir, string name, int windows, bit plain, int rounds);
+    bit [63:0] base = 64'h8000_0000;
+    bit [63:0] tail = base + 64'h80 * windows;
+    clear();
+    for (int w = 0; w < windows; w++) begin
+      bit [63:0] start = base + 64'h80 * w;
+      bit [63:0] next = w + 1 < windows ? start + 64'h80 : plain ? tail : base;
+      void'(pad(start, 15, CAddiA0));
+      if (plain && w == 2) begin
+        place(start + 30, AddiA3);
+        cj(start + 34, next);
+      end else jal(start + 30, next);
+    end
+    if (plain) begin
+      void'(pad(tail, 7, CAddiA1));
+      cj(tail + 14, base);
+    end
+    for (int r = 0; r < rounds; r++) begin
+      for (int w = 0; w < windows; w++) begin
+        bit [63:0] start = base + 64'h80 * w;
+        walk(start, plain && w == 2 ? start + 34 : start + 30);
+      end
+      if (plain) walk(tail, tail + 14);
+    end
+    return write(dir, name);
+  endfunction
+
+  // A window of addi that ends with a jal at parcel 15 leads into a chain of 48 windows in the
+  // micro-op cache sets 2 and 3, two to a line and 24 to a set, run twice through a branch in
+  // set 2, then back. Each chain window holds 15 micro-ops, so a set keeps three of them and no
+  // chain block is delivered from the micro-op cache, and the micro-BTB holds every block, so no
+  // F2 override discards one.
+  function bit gen_straddle_ring(string dir, int rounds);
+    bit [63:0] head = 64'h8000_0000;
+    bit [63:0] turn = 64'h8000_f840;
+    bit [63:0] chain[$];
+    clear();
+    for (int k = 0; k < 48; k++) chain.push_back(64'h8001_0040 + 64'h400 * (k / 2) + 64'h20 * (k % 2));
+    void'(pad(head, 15, CAddiA0));
+    jal(head + 30, chain[0]);
+    foreach (chain[k]) begin
+      void'(pad(chain[k], 14, CAddiA1));
+      if (k + 1 < chain.size()) cj(chain[k] + 28, chain[k+1]);
+      else jal(chain[k] + 28, turn);
+    end
+    place(turn, hf_tb_refdec::enc_b(13'(chain[0] - turn), 5'd0, 5'd8, 3'b001));
+    jal(turn + 4, head);
+    for (int r = 0; r < rounds; r++) begin
+      walk(head, head + 30);
+      for (int pass = 0; pass < 2; pass++) begin
+        foreach (chain[k]) walk(chain[k], chain[k] + 28);
+        walk(turn, pass == 0 ? turn : turn + 4);
+      end
+    end
+    return write(dir, "straddle_ring");
+  endfunction
+
+  // Loop A of four blocks, whose third ends with a jal across its window end, and loop B of five
+  // blocks with a call, entered in turn from a dispatch at 0x8000_0000. The parcels place the
+  // jal at the last parcel of a 16-byte window.
+  function bit gen_lb_stale_straddle(string dir, int rounds, int trips_a, int trips_b);
+    clear();
+    place_parcels(64'h8000_0000, '{16'h006f, 16'h0461, 16'h006f, 16'h33e1, 16'hf06f, 16'hff9f});
+    place_parcels(64'h8001_0046, '{16'h881b, 16'hf307, 16'h39d3, 16'h5a02, 16'h2f9e, 16'h006f,
+                                   16'h0340});
+    place_parcels(64'h8001_0084, '{16'h7d53, 16'hc216, 16'hada3, 16'h2e46, 16'hc750, 16'h006f,
+                                   16'h0380});
+    place_parcels(64'h8001_00c6, '{16'h0bda, 16'h8c53, 16'hf208, 16'h2a22, 16'h006f, 16'h0320});
+    place_parcels(64'h8001_0100, '{16'h4aad, 16'h3093, 16'h4008, 16'h6a73, 16'hd997, 16'h9ee3,
+                                   16'hf241, 16'hf06f, 16'hef7e});
+    place_parcels(64'h8001_0342, '{16'h0e8d, 16'hbc13, 16'hf5c3, 16'h7ede, 16'h006f, 16'h0360});
+    place_parcels(64'h8001_0380, '{16'h6a8e, 16'h50a4, 16'h1bc3, 16'hc8c6, 16'h00ef, 16'h0780,
+                                   16'h006f, 16'h0380});
+    place_parcels(64'h8001_03c4, '{16'h1b47, 16'hdbef, 16'h06d3, 16'hc205, 16'hc524, 16'h9ae3,
+                                   16'hf641, 16'hf06f, 16'hc37e});
+    place_parcels(64'h8001_0400, '{16'h8817, 16'h00d7, 16'h8082});
+    for (int r = 0; r < rounds; r++) begin
+      walk(64'h8000_0000, 64'h8000_0000);
+      for (int t = 0; t < trips_a; t++) begin
+        walk(64'h8001_0046, 64'h8001_0050);
+        walk(64'h8001_0084, 64'h8001_008e);
+        walk(64'h8001_00c6, 64'h8001_00ce);
+        walk(64'h8001_0100, 64'h8001_010a);
+      end
+      walk(64'h8001_010e, 64'h8001_010e);
+      walk(64'h8000_0004, 64'h8000_0004);
+      for (int t = 0; t < trips_b; t++) begin
+        walk(64'h8001_0342, 64'h8001_034a);
+        walk(64'h8001_0380, 64'h8001_0388);
+        walk(64'h8001_0400, 64'h8001_0404);
+        walk(64'h8001_038c, 64'h8001_038c);
+        walk(64'h8001_03c4, 64'h8001_03ce);
+      end
+      walk(64'h8001_03d2, 64'h8001_03d2);
+      walk(64'h8000_0008, 64'h8000_0008);
+    end
+    return write(dir, "lb_stale_straddle");
+  endfunction
+
+  // twelve 32-bit addi from a window start, a bne back to the start and a jal back after it
+  function bit gen_loop_two_window(string dir, int rounds, int trips);
+    bit [63:0] head = 64'h8000_0000;
+    clear();
+    for (int k = 0; k < 12; k++) place(head + 4 * k, AddiA3);
+    place(head + 48, hf_tb_refdec::enc_b(13'(-48), 5'd0, 5'd8, 3'b001));
+    jal(head + 52, head);
+    for (int r = 0; r < rounds; r++) begin
+      for (int t = 0; t < trips; t++) walk(head, head + 48);
+      walk(head + 52, head + 52);
+    end
+    return write(dir, "loop_two_window");
+  endfunction
+
+  // A loop over three windows of 13, 14 and 2 micro-ops closed by a c.bnez, then four
+  // instructions and a jal back to the top
+  function bit gen_loop_three_window(string dir, int rounds, int trips);
+    bit [63:0] head = 64'h8000_0000;
+    clear();
+    place_parcels(head, '{16'h2a44, 16'hbff3, 16'h914e, 16'h485a, 16'h87f6, 16'h7241, 16'hf49c,
+                          16'h5fc1, 16'hfc42, 16'he320, 16'hb20c, 16'h08cc, 16'hb02f, 16'h197e,
+                          16'h4e17, 16'ha65e, 16'hd474, 16'hbd5a, 16'h0095, 16'h97c1, 16'h4c0c,
+                          16'h97d3, 16'h2191, 16'hc0b4, 16'h490a, 16'h878d, 16'h7e5c, 16'h1356,
+                          16'had73, 16'h8991, 16'h829d, 16'hff9a, 16'hc85e, 16'hffdd, 16'hb5c3,
+                          16'h50de, 16'hee17, 16'h049e, 16'h2290, 16'hf06f, 16'hfb3f});
+    for (int r = 0; r < rounds; r++) begin
+      for (int t = 0; t < trips; t++) walk(head, head + 64'h42);
+      walk(head + 64'h44, head + 64'h4e);
+    end
+    return write(dir, "loop_three_window");
+  endfunction
+
+  // A loop of insns instructions closed by a c.bnez, in which every 32-byte window ends with a
+  // 32-bit addi at parcel 15 across the window end. The instructions before it are compressed or
+  // 32-bit addi in a fixed pseudo-random order.
+  function bit gen_straddle_windows(string dir, string name, int insns, int trips);
+    bit [63:0] head = 64'h8000_0000;
+    bit [63:0] va = head;
+    bit [31:0] state = 32'h1d87_2b41;
+    clear();
+    for (int n = 0; n < insns - 1; n++) begin
+      int parcel = int'(va[4:1]);
+      state = state * 1103515245 + 12345;
+      if (parcel == 15 || parcel < 14 && state[16]) begin
+        place(va, AddiA3);
+        va += 4;
+      end else begin
+        place(va, 32'(state[17] ? CAddiA0 : CAddiA1));
+        va += 2;
+      end
+    end
+    cbranch(va, head, 1);
+    for (int t = 0; t < trips; t++) walk(head, va);
+    return write(dir, name);
+  endfunction
+
   // A1 and A2 end in a taken indirect jump. A1' and A2' share their BTB set and tag but not their
   // micro-BTB tag, and hold no control transfer where the jump is: in A1' a compressed addi ends
   // at that parcel, in A2' a 32-bit addi covers it. The aliases are too far for a direct jump.

@@ -19,6 +19,11 @@ class hf_tb_scoreboard;
   bit first_ptr_known;
   bit last_straddle;
   bit [`HF_FTQ_PTR_W-1:0] first_ptr;
+  // address of the next micro-op as predicted: the fall-through, or the target of a direct
+  // transfer predicted taken
+  bit successor_known;
+  bit [47:0] successor_pc;
+  bit [47:0] last_pc;
 
   function new();
     refdec = new;
@@ -26,6 +31,7 @@ class hf_tb_scoreboard;
     errors = 0;
     max_print = 10;
     have_last = 0;
+    successor_known = 0;
     last_ftq = 0;
     last_ends_block = 0;
     last_next_pc = 0;
@@ -164,6 +170,15 @@ class hf_tb_scoreboard;
               ftq[5:0],
               last_next_pc
               ));
+      else if (ftq != last_ftq && successor_known && pc != successor_pc)
+        error($sformatf(
+              "program order: block %0d.%0d starts at pc %h, the predicted successor of pc %h is %h",
+              ftq[6],
+              ftq[5:0],
+              pc,
+              last_pc,
+              successor_pc
+              ));
     end
     if (u[`HF_UOP_PRED_TAKEN] && cfi_of(u) == `HF_CFI_NONE)
       error($sformatf("pred_taken on a micro-op without control transfer: %s", fmt_uop(u)));
@@ -173,6 +188,15 @@ class hf_tb_scoreboard;
     last_ends_block = u[`HF_UOP_PRED_TAKEN] ||
         (u[`HF_UOP_XCPT] && u[`HF_UOP_XC_LSB+:`HF_XC_W] != `HF_XC_ILL);
     last_next_pc = pc + (u[`HF_UOP_RVC] ? 48'd2 : 48'd4);
+    last_pc = pc;
+    successor_known = 1;
+    successor_pc = last_next_pc;
+    if (u[`HF_UOP_XCPT] && u[`HF_UOP_XC_LSB+:`HF_XC_W] != `HF_XC_ILL) successor_known = 0;
+    else if (u[`HF_UOP_PRED_TAKEN]) begin
+      successor_known = cfi_of(u) == `HF_CFI_BR || cfi_of(u) == `HF_CFI_JAL ||
+          cfi_of(u) == `HF_CFI_CALL;
+      successor_pc = pc + 48'(signed'(u[`HF_UOP_IMM_LSB+:`HF_UOP_IMM_W]));
+    end
     last_straddle = u[`HF_UOP_PRED_TAKEN] && !u[`HF_UOP_RVC] && last_parcel(64'(pc));
     await_first = 0;
   endfunction

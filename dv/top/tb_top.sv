@@ -235,6 +235,46 @@ module tb_top;
       window_btb_holds <= window_btb_holds + 1;
   end
 
+  // A block delivered from the micro-op cache (the loop buffer in E) that ends with the first half
+  // of a 32-bit instruction arms a watch on the pointer after it, until the next such delivery. A
+  // block that reaches predecode with that pointer, at least 48 allocations later, reuses it.
+  bit straddle_watch;
+  bit [`HF_FTQ_PTR_W-1:0] last_pop_ptr;
+  bit pop_seen;
+  bit [`HF_FTQ_PTR_W-1:0] straddle_next_ptr;
+  int unsigned allocs_since_straddle;
+  int unsigned straddle_reuses;
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      straddle_watch <= 0;
+      pop_seen <= 0;
+    end else begin
+      if (straddle_watch && u_ifu.alloc_valid && u_ifu.alloc_ready)
+        allocs_since_straddle <= allocs_since_straddle + 1;
+      if (u_ifu.uc_pop) begin
+        straddle_watch <= 0;
+        pop_seen <= 1;
+        last_pop_ptr <= u_ifu.u_uopc.u_deliver.ptr_reg;
+      end else if (straddle_watch && u_ifu.u_pdec.accept && u_ifu.fp_ptr == straddle_next_ptr &&
+                   allocs_since_straddle >= 48) begin
+        straddle_reuses <= straddle_reuses + 1;
+        straddle_watch <= 0;
+      end else if (pop_seen && bif.uop_ready === 1'b1 && bif.redirect_valid !== 1'b1) begin
+        for (int i = 0; i < `HF_DEC_W; i++) begin
+          bit [`HF_UOP_W-1:0] u;
+          u = bif.uop_data[i*`HF_UOP_W+:`HF_UOP_W];
+          if (bif.uop_valid[i] === 1'b1 && hf_tb_scoreboard::ftq_of(u) == last_pop_ptr &&
+              !u[`HF_UOP_RVC] && hf_tb_scoreboard::last_parcel(64'(hf_tb_scoreboard::pc_of(u)))) begin
+            straddle_watch <= 1;
+            pop_seen <= 0;
+            straddle_next_ptr <= hf_tb_scoreboard::ptr_next(last_pop_ptr);
+            allocs_since_straddle <= 0;
+          end
+        end
+      end
+    end
+  end
+
   function automatic void port_error(string msg, bit always_print = 0);
     port_errors++;
     if (port_errors <= 20 || always_print) $display("[%0t] ERROR %s", $time, msg);
@@ -1020,12 +1060,31 @@ module tb_top;
         port_error($sformatf("counter 23 reads %0d stall cycles in a run of %0d cycles",
                              stall_cycles, be.cycle), 1);
     end
-    if (test_name == "lat_ic" && be.lat_full) begin
-      $display("METRIC %s full_ftq samples=%0d", run_name, be.lat_full_samples);
+    if (test_name == "lat_ic" && (be.lat_full || be.lat_hold > 0)) begin
+      $display("METRIC %s full_ftq samples=%0d youngest=%0d commits_in_cycles_1_2=%0d", run_name,
+               be.lat_full_samples, be.lat_youngest_samples, be.lat_commit_pattern);
       at_least("redirects after delivery stopped on a full FTQ", be.lat_full_samples, 20);
+      if (be.lat_youngest)
+        at_least("redirects to a later instruction of the youngest block", be.lat_youngest_samples, 20);
+      if (be.lat_hold > 0)
+        at_least("redirects with the first commits in cycles 1 and 2", be.lat_commit_pattern, 20);
       if (be.lat_max > 8)
         port_error($sformatf("redirect to rename took %0d cycles on an icache hit with a full FTQ",
                              be.lat_max), 1);
+    end
+    if (test_name == "loop_cycles") begin
+      longint unsigned cycles;
+      longint unsigned base_cycles;
+      cycles = be.trace_done_cycle - be.first_uop_cycle;
+      $display("METRIC %s loop_cycles cycles=%0d first=%0d last=%0d", run_name, cycles,
+               be.first_uop_cycle, be.trace_done_cycle);
+      if ($test$plusargs("base_cycles")) begin
+        if (!$value$plusargs("base_cycles=%d", base_cycles) || base_cycles == 0)
+          port_error("no cycle count from the run with CTRL[0] clear", 1);
+        else if (cycles > base_cycles)
+          port_error($sformatf("%0d cycles from the first to the last micro-op, %0d with CTRL[0] clear",
+                               cycles, base_cycles), 1);
+      end
     end
     if (test_name == "lat_way") begin
       longint unsigned way_replays;
@@ -1283,6 +1342,16 @@ module tb_top;
       at_least("early redirects (counter 7)", early, bound);
     if ($value$plusargs("min_loop_exits=%d", bound))
       at_least("loop exit iterations past the cached back edge", be.loop_exit_blocks, bound);
+    if ($value$plusargs("min_uc_pct=%d", bound)) begin
+      longint unsigned uc_uops;
+      longint unsigned decoded_uops;
+      read_counter(18, uc_uops);
+      read_counter(19, decoded_uops);
+      $display("METRIC %s uc_share uc=%0d total=%0d", run_name, uc_uops, uc_uops + decoded_uops);
+      if (uc_uops + decoded_uops == 0 || uc_uops * 100 < longint'(bound) * (uc_uops + decoded_uops))
+        port_error($sformatf("micro-op cache share %0d of %0d micro-ops, below %0d%%", uc_uops,
+                             uc_uops + decoded_uops, bound), 1);
+    end
   endtask
 
   function automatic void at_least(string what, longint unsigned value, int bound);
@@ -1292,6 +1361,22 @@ module tb_top;
       port_error($sformatf("%s: %0d, below %0d", what, value, bound), 1);
     end
   endfunction
+
+  // CTRL[0] cleared and set again in turn every period cycles from the first micro-op, until
+  // delivery passes nine tenths of the trace, so no write is cut off at the end of the test
+  bit [31:0] ctrl_value = `HF_CTRL_RESET;
+  int ctrl_toggles;
+  task automatic toggle_ctrl(int period);
+    while (!(be.first_uop_cycle != 0 || be.failed || be.done)) @(posedge clk);
+    forever begin
+      repeat (period) @(posedge clk);
+      if (be.failed || be.done || be.exp_idx >= be.trace_pc.size() * 9 / 10) break;
+      ctrl_value[`HF_CTRL_UC_EN] = !ctrl_value[`HF_CTRL_UC_EN];
+      apb_write(AddrCtrl, ctrl_value);
+      ctrl_toggles++;
+      $display("NOTE %s CTRL written %h at trace entry %0d", run_name, ctrl_value, be.exp_idx);
+    end
+  endtask
 
   // predictor flush, by CMD[0] or by context_switch with CTRL[3]
   task automatic predictor_flush(bit by_context);
@@ -1407,6 +1492,13 @@ module tb_top;
         be.lat_mode   = test_name == "lat_ic" ? 1 : test_name == "lat_way" ? 3 :
             test_name == "lat_lb" ? 4 : 2;
         be.lat_full   = $test$plusargs("lat_full");
+        be.lat_youngest = $test$plusargs("lat_youngest");
+        if ($value$plusargs("lat_hold=%d", value)) be.lat_hold = value;
+      end
+      "loop_cycles": begin
+        be.ready_pct  = 100;
+        be.retire_min = 8;
+        be.retire_max = 8;
       end
       "way_cost": begin
         be.ready_pct  = 100;
@@ -1490,6 +1582,10 @@ module tb_top;
       end
     endcase
 
+    if ($value$plusargs("retire_min=%d", value)) be.retire_min = value;
+    if ($value$plusargs("retire_max=%d", value)) be.retire_max = value;
+    be.prompt_empty_commit = $test$plusargs("prompt_empty_commit");
+
     fork
       be.run();
     join_none
@@ -1504,6 +1600,7 @@ module tb_top;
       lb_enabled = 0;
     end
     if ($value$plusargs("ctrl=%h", value)) begin
+      ctrl_value = 32'(value);
       apb_write(AddrCtrl, 32'(value));
       way_prediction = value[`HF_CTRL_WAYPRED_EN];
       uop_cache_on = value[`HF_CTRL_UC_EN];
@@ -1569,6 +1666,7 @@ module tb_top;
             if ($test$plusargs("lb_poll")) fork poll_captures(); join_none
             if ($value$plusargs("phase_file=%s", path)) fork read_phase_counters(path); join_none
 `endif
+            if ($value$plusargs("ctrl_toggle=%d", value)) fork toggle_ctrl(value); join_none
             if ($test$plusargs("early_from")) count_early_redirects();
             if (test_name == "ret_rate" || $test$plusargs("quiet_window")) count_window_overrides();
             if (test_name == "ret_way") count_window_rereads();
@@ -1657,6 +1755,11 @@ module tb_top;
     if (u_l2.poison_other_spaces)
       cover_point("refill_in_last_space", u_l2.current_space_bursts - bursts_at_switch, 1);
     if (test_name == "straddle_loop" && be.done && !be.failed) check_straddle_branch();
+    if ($value$plusargs("min_straddle_reuse=%d", value)) begin
+      if ($test$plusargs("ctrl_toggle")) $display("NOTE %s %0d writes of CTRL[0]", run_name, ctrl_toggles);
+      at_least("reuses of the pointer after a straddle delivered from the micro-op cache",
+               straddle_reuses, value);
+    end
     if (test_name == "ctx") begin
       $display("NOTE %s %0d context switches", run_name, be.ctx_switches);
       if (be.ctx_switches < be.ctx_switch_max && !be.failed)
@@ -1684,6 +1787,12 @@ module tb_top;
       else if (window_overrides != 0)
         port_error($sformatf("%0d F2 overrides in the rate window, where every block hits the micro-BTB",
                              window_overrides), 1);
+      if (be.window_blocks == 0) port_error("no block was delivered in the rate window", 1);
+      else if (be.window_cycles > be.window_blocks)
+        port_error($sformatf("%0d cycles for %0d blocks in the rate window, above 1 cycle per block",
+                             be.window_cycles, be.window_blocks), 1);
+    end
+    if (test_name == "rate" && $test$plusargs("one_block_per_cycle")) begin
       if (be.window_blocks == 0) port_error("no block was delivered in the rate window", 1);
       else if (be.window_cycles > be.window_blocks)
         port_error($sformatf("%0d cycles for %0d blocks in the rate window, above 1 cycle per block",
@@ -1738,6 +1847,8 @@ module tb_top;
     window_full = 0;
     window_read_holds = 0;
     window_btb_holds = 0;
+    straddle_reuses = 0;
+    ctrl_toggles = 0;
     uops_seen = 0;
     switches_seen = -1;
 
@@ -1755,6 +1866,9 @@ module tb_top;
       if (!$value$plusargs("gen_dir=%s", gen_dir)) gen_dir = ".";
       gen_jump_chain(gen_dir, "jchain8", 8, 4000);
       gen_jump_chain(gen_dir, "jchain128", 128, 4096);
+      gen_jump_chain(gen_dir, "jchain1", 1, 4000);
+      gen_jump_chain(gen_dir, "jchain2", 2, 4000);
+      gen_jump_chain(gen_dir, "jchain4", 4, 4000);
       gen_straddle_loop(gen_dir, "straddle", 200);
       gen_straddle_branch(gen_dir, "straddle_branch", 40, 25);
       begin
@@ -1767,7 +1881,13 @@ module tb_top;
             !directed.gen_override_lag(gen_dir, 12) || !directed.gen_ras_empty(gen_dir, 300) ||
             !directed.gen_ras_alternate(gen_dir, "ras_alternate", 400, 2) ||
             !directed.gen_ras_alternate(gen_dir, "ras_alternate_near", 800, 0) ||
-            !directed.gen_ret_way(gen_dir, 400))
+            !directed.gen_ret_way(gen_dir, 400) ||
+            !directed.gen_straddle_jal(gen_dir, "straddle_chain", 5, 1, 300) ||
+            !directed.gen_straddle_jal(gen_dir, "straddle_jal6", 6, 0, 300) ||
+            !directed.gen_straddle_ring(gen_dir, 10) || !directed.gen_lb_stale_straddle(gen_dir, 8, 30, 25) ||
+            !directed.gen_loop_two_window(gen_dir, 3, 300) ||
+            !directed.gen_loop_three_window(gen_dir, 2, 158) ||
+            !directed.gen_straddle_windows(gen_dir, "straddle_windows", 60, 400))
           finish_test(0);
       end
       begin

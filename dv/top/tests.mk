@@ -32,7 +32,21 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # target of its BTB slot when the call sites alternate, every block of the program reads BTB
 # bank 0, so the write queue drains only while prediction reads are held (214 and 256 held
 # cycles, 1.15 and 1.16 cycles a block against 1)
-TOP_XFAIL ?= decay_branchy_o1 decay_rows rate_ret rate_ret_near
+# uc_stale_straddle_ctrl: the delivery stage's record of a straddle from the micro-op cache outlives
+# a write that clears CTRL[0] and is applied to the later block that takes the next FTQ pointer,
+# which then starts a parcel late or is replaced by the recorded jump (8 stream errors)
+# uc_straddle_commit: predecode writes back the transfers of the empty block after a straddling jal
+# delivered from the micro-op cache after the backend has committed that block (FTQ checker)
+# rate_jchain1, rate_jchain2, rate_jchain4: with CTRL 0x7 the blocks of a running jal loop are filled
+# again and again, and each fill fails the read of the loop in its cycle (4,000 cycles for 1,600
+# blocks)
+# uc_loop_share: 10,158 of 12,139 micro-ops (83.7%) from the micro-op cache, for the same cause
+# uc_cost: 1,953 cycles with CTRL[0] set against 1,335 with it clear; the delivery stage holds
+# each large block for a cycle and the fetch block behind it is issued again
+# lat_ic_full_straddle: 9 cycles; the new first block ends with the first half of a 32-bit
+# instruction and waits in predecode for the next block, which waits for training to free an entry
+TOP_XFAIL ?= decay_branchy_o1 decay_rows rate_ret rate_ret_near uc_stale_straddle_ctrl \
+	uc_straddle_commit rate_jchain1 rate_jchain2 rate_jchain4 uc_loop_share uc_cost lat_ic_full_straddle
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -193,6 +207,34 @@ $(eval $(call TOP_TEST,uc_straddle_ptwpf_sv39,251,+test=fault +satp_mode=8 +ptw_
 	$(call TOP_GEN_ARGS,uc_straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,uc_alias,257,+test=uc +directed_aliases +min_ic_blocks=79 +min_uc_blocks=80 \
 	$(call TOP_GEN_ARGS,uc_alias),$(TOP_GEN)/.done))
+
+# a straddle delivered from the micro-op cache whose next pointer is reused by a block through the
+# icache, behind writes that clear and set CTRL[0] and behind a chain that no set can hold; the
+# empty block after a straddling jal committed right after the jal's block
+$(eval $(call TOP_TEST,uc_stale_straddle_ctrl,431,+test=uc +ctrl_toggle=600 +min_straddle_reuse=1 \
+	$(call TOP_GEN_ARGS,straddle_chain),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,uc_stale_straddle_ring,433,+test=uc +min_straddle_reuse=3 \
+	$(call TOP_GEN_ARGS,straddle_ring),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,uc_straddle_commit,439,+test=uc +ready_pct=100 +retire_min=1 +retire_max=1 \
+	+prompt_empty_commit +min_uc_blocks=1000 $(call TOP_GEN_ARGS,straddle_jal6),$(TOP_GEN)/.done))
+
+# micro-op cache on a running loop: taken chains of one, two and four blocks at one block per
+# cycle, the share of a two-window loop, and a loop of large blocks no slower than with CTRL[0]
+# clear, whose cycle count is the base
+$(foreach n,1 2 4,$(eval $(call TOP_TEST,rate_jchain$(n),443,+test=rate +ctrl=7 +one_block_per_cycle \
+	$(call TOP_GEN_ARGS,jchain$(n)),$(TOP_GEN)/.done)))
+$(eval $(call TOP_TEST,uc_loop_share,449,+test=uc +min_uc_pct=85 $(call TOP_GEN_ARGS,loop_two_window),$(TOP_GEN)/.done))
+TOP_UC_COST_ARGS := +test=loop_cycles +axi_lat_min=16 +axi_lat_max=16 $(call TOP_GEN_ARGS,loop_three_window)
+TOP_UC_COST_BASE = $$$$(awk '$$$$1 == "METRIC" && $$$$2 == "uc_cost_off" && $$$$3 == "loop_cycles" \
+	{ for (i = 4; i <= NF; i++) if ($$$$i ~ /^cycles=/) print substr($$$$i, 8) }' $(TOP_LOGS_DIR)/uc_cost_off.log)
+$(eval $(call TOP_TEST,uc_cost_off,457,$(TOP_UC_COST_ARGS) +ctrl=6,$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,uc_cost,457,$(TOP_UC_COST_ARGS) +ctrl=7 +base_cycles=$(TOP_UC_COST_BASE),\
+	$(TOP_GEN)/.done $(TOP_LOGS_DIR)/uc_cost_off.log))
+
+# a replay into a full FTQ that names a later instruction of the youngest block delivered, in a
+# loop whose every window ends with a 32-bit instruction at parcel 15
+$(eval $(call TOP_TEST,lat_ic_full_straddle,461,+test=lat_ic +lat_hold=300 +lat_youngest \
+	$(call TOP_GEN_ARGS,straddle_windows),$(TOP_GEN)/.done))
 
 # micro-op cache share on the loop kernels, straddling back edge, prefetch
 $(foreach p,$(PROGS_LOOP),$(eval $(call TOP_TEST,kernel_$(p),151,+test=kernel $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
@@ -448,7 +490,11 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # bare_br_sort: after the loop-buffer resume, confirmation and overflow-tail rules, the RTL and the
 # loop-buffer model disagree on which loop is captured after an overflow (179 mismatches from cycle
 # 66,248, counter 16 one above the model); all 571,041 micro-ops check and the predictor monitors pass
-TOP_E_XFAIL ?= kernel_lp_matrix kernel_lp_strscan bare_br_sort
+# lat_ic_full_straddle: 9 cycles, for the cause given for build P
+# lb_stale_straddle: the record of the jal that ends loop A's third block outlives loop B, which runs
+# through the icache, and is applied to the leaf block that takes the next FTQ pointer; the leaf's
+# two micro-ops never reach rename (8 stream errors)
+TOP_E_XFAIL ?= kernel_lp_matrix kernel_lp_strscan bare_br_sort lat_ic_full_straddle lb_stale_straddle
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
@@ -510,6 +556,11 @@ $(call TOP_E_SYNTH,rate_jchain128,107,+test=rate,jchain128)
 $(call TOP_E_SYNTH,lat_ic_straddle,109,+test=lat_ic,straddle)
 $(call TOP_E_SYNTH,lat_ic_full,347,+test=lat_ic +lat_full,straddle)
 $(call TOP_E_SYNTH,lat_lb,613,+test=lat_lb +min_lb_pct=50,lb_call)
+$(call TOP_E_SYNTH,lat_ic_full_straddle,461,+test=lat_ic +lat_hold=300 +lat_youngest,straddle_windows)
+
+# a straddle delivered from the loop buffer whose next pointer is reused by a block of a loop
+# that runs through the icache
+$(call TOP_E_SYNTH,lb_stale_straddle,647,+test=lb +min_straddle_reuse=1,lb_stale_straddle)
 
 # loop kernels for the loop-buffer share, every program in machine mode
 $(foreach p,$(PROGS_LOOP),$(call TOP_E_PROG,kernel_$(p),151,+test=kernel,$(p)))
