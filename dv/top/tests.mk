@@ -37,16 +37,12 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # which then starts a parcel late or is replaced by the recorded jump (8 stream errors)
 # uc_straddle_commit: predecode writes back the transfers of the empty block after a straddling jal
 # delivered from the micro-op cache after the backend has committed that block (FTQ checker)
-# rate_jchain1, rate_jchain2, rate_jchain4: with CTRL 0x7 the blocks of a running jal loop are filled
-# again and again, and each fill fails the read of the loop in its cycle (4,000 cycles for 1,600
-# blocks)
-# uc_loop_share: 10,158 of 12,139 micro-ops (83.7%) from the micro-op cache, for the same cause
 # uc_cost: 1,953 cycles with CTRL[0] set against 1,335 with it clear; the delivery stage holds
 # each large block for a cycle and the fetch block behind it is issued again
 # lat_ic_full_straddle: 9 cycles; the new first block ends with the first half of a 32-bit
 # instruction and waits in predecode for the next block, which waits for training to free an entry
 TOP_XFAIL ?= decay_branchy_o1 decay_rows rate_ret rate_ret_near uc_stale_straddle_ctrl \
-	uc_straddle_commit rate_jchain1 rate_jchain2 rate_jchain4 uc_loop_share uc_cost lat_ic_full_straddle
+	uc_straddle_commit uc_cost lat_ic_full_straddle
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
