@@ -488,15 +488,17 @@ pipeline drives the buffer's bit of ``hold`` while the block is in the fetch
 buffer with status ready, so the buffer stays held and the block's next read
 takes its data from the buffer. Installs into the same set in the meantime
 cannot make it miss again. A block at the head of the fetch buffer that
-waits on a refill is pushed into the output queue at most 12 cycles after
-the refill's last R beat, not counting cycles in which the output queue
-holds a block that predecode does not take. The exception is a block whose
-translation has left the ITLB in the meantime and must be walked again.
-The bound is checked by ``a_refill_delivery_bound`` in
-``dv/fetch/hf_refill_checker.sv``, and the largest value seen is printed at
-the end of every run that has one. Without other traffic the block is pushed
-4 cycles after the last beat: woken in the cycle after it, issued, read and
-compared in the next three. Each install in between holds IF1 for a cycle.
+waits on a refill is pushed into the output queue, or delivered from the
+micro-op cache, at most 12 cycles after the refill's last R beat, not
+counting cycles in which the output queue holds a block that predecode does
+not take or the delivery stage holds the block. The exception is a block
+whose translation has left the ITLB in the meantime and must be walked
+again. The bound is checked by ``a_refill_delivery_bound`` in
+``dv/fetch/hf_refill_checker.sv``. The largest value seen, and the largest
+with the delivery-stage cycles counted, are printed at the end of every run
+that has one. Without other traffic the block is pushed 4 cycles after the
+last beat: woken in the cycle after it, issued, read and compared in the
+next three. Each install in between holds IF1 for a cycle.
 
 Prefetch probes (below) share the ITLB lookup and the tag port. A probe is
 issued only in a cycle in which IF1 holds no block that reads the icache,
@@ -754,11 +756,9 @@ cache block. IF1 reads the head way and, for a two-way block, its partner,
 with the read enable of no other way. IF2 compares the full tag, start and
 part bits of both lines. A mismatch (a partial-tag alias or a line replaced
 since the lookup) marks the fetch-buffer entry uncacheable and the block is
-issued again through the icache. The data macros leave a read undefined when
-the same row is written in that cycle, so a read of a way and set that a fill
-writes in the IF1 cycle sets a flag that fails the compare in the same way.
-The flag is set by any fill in its write cycle to that set and way, also one
-that a redirect of the same cycle cancels, to keep the late redirect off it.
+issued again through the icache. A fill never writes a way and set that IF1
+reads in its write cycle (see Fill below), so every read returns a whole
+line.
 
 The delivery stage holds the head block of the fetch buffer, which is not
 popped until the stage writes the queue. It keeps the block's final end,
@@ -924,11 +924,26 @@ the cycle after it (the write cycle), so a redirect, fence or invalidate in
 either cycle cancels the fill. A collector whose block ends without a marked last lane (its
 end was cut after it was issued) is freed when the next block starts.
 
-The victim for a fill is chosen in the set of the block: lines of the same
-block (same partial tag and start) are replaced first, then invalid ways,
-then the way of a round-robin pointer that advances on every fill that
-evicted a valid line. A two-way block takes two ways. Evicting one way of a
-pair invalidates its partner.
+A fill is dropped when its set holds a line of the same block (same partial
+tag and start) with the same skip flag that ends at or beyond the fill's
+end or has its jump flag set. That line already serves every lookup the fill
+would serve, and rewriting it would fail the reads of a loop that runs from
+it. A block of another window or context whose partial tag and start alias
+those of a held line is dropped in the same way, and its lookups fail the
+full-tag compare and go through the icache until the held line is replaced.
+
+Otherwise the victim is chosen in the set of the block: lines of the same
+block are replaced first, then invalid ways, then the way of a round-robin
+pointer that advances on every fill that evicted a valid line. A two-way
+block takes two ways. Evicting one way of a pair invalidates its partner.
+
+The data macros leave a read undefined when its row is written in the same
+cycle, so the ways that IF1 reads in the fill's set are never free, and a
+line of the same block in such a way is only invalidated. A fill whose
+round-robin victim is being read (for a two-way block, either of the two
+ways it may evict) is dropped and advances the pointer. This check uses the
+pointer rather than the victim choice, which comes late in the cycle, so it
+may drop a two-way block whose second way would have been free.
 
 ``fence_hold`` clears the D2 lanes, the collectors, a registered fill
 request and the delivery stage, and the invalidate cycle clears every valid
