@@ -290,11 +290,12 @@ redirect with the fields it needs from the named FTQ entry (start address
 and F2 slots), read through a port of its own that the other redirect
 sources do not use. In the next cycle the registered redirect is broadcast
 to the FTQ and the prediction pipeline in place of any other source. The
-FTQ's full test already takes its rewind, so the first block is allocated in
-that cycle even from a full queue. An early redirect or override of the
-arrival cycle names a younger block. It still acts on the prediction side in
-that cycle and is replaced in the next, and one raised in the next cycle is
-dropped. A second backend redirect in the next cycle is registered in turn
+FTQ's full test takes its rewind and the reserve of two entries (section
+Fetch target queue), so the first block is allocated in that cycle and the
+block after it in the next cycle even when the queue was full. An early
+redirect or override of the arrival cycle names a younger block. It still
+acts on the prediction side in that cycle and is replaced in the next, and
+one raised in the next cycle is dropped. A second backend redirect in the next cycle is registered in turn
 and applied one cycle after the first.
 
 A stage whose blocks are all kept goes on in the redirect cycle, unless the
@@ -418,13 +419,6 @@ queue was full and none accepted an update in cycle 0, which leaves room for
 the read of block N+1 in cycle 2. The decision reads flops only. A block
 whose reads are held for another reason is still allocated, and the restored
 state is registered for its later issue.
-
-Training in cycles 0 and 1 frees an FTQ entry by cycle 2 when the oldest
-block has committed by cycle 0. A redirect into a full FTQ whose named block
-is the second youngest needs that entry for block N+1, because the rewind
-frees only the one that N takes in cycle 1. When the oldest block commits
-later, as after retirement held until delivery stops, N+1 waits for its
-training and is allocated in cycle 3 or later.
 
 Predecode accepts a block at IF3 only after F2 or a redirect has written its
 FTQ entry, so the early-redirect rules are always applied to the final
@@ -563,6 +557,29 @@ cycle from being used. Training is offered only from a loaded view, so a
 write that lands on an entry waiting for training delays that training by
 two cycles and changes nothing else.
 
+The full test keeps two entries in reserve for the blocks N and N+1 after a
+backend redirect. In the broadcast cycle of a registered backend redirect it
+tests the enqueue pointer after the rewind against 48 blocks, and in the
+next cycle, which a register marks, the enqueue register against 48 blocks.
+In every other cycle it reads a flag registered with the pointers, which is
+set when the next enqueue pointer lies 46 or more entries past the next
+train pointer. A redirect that keeps the youngest block frees no entry, and
+the first micro-op after a redirect needs N+1 when N ends with the first half
+of a 32-bit instruction, so the reserve holds two entries. Ordinary
+allocation stops at 46 blocks, so the reserve refills as training frees
+entries. A redirect finds it in use only when it arrives before training
+has freed the entries that N and N+1 of an earlier backend redirect took
+from it and names one of them, which needs retirement held across both
+redirects. N or N+1 then waits for training.
+
+No early redirect or override is broadcast in the two reserve cycles. One
+raised in the arrival cycle of the backend redirect or in the next cycle is
+dropped, and N reaches F2 only in cycle 3 and IF3 in cycle 4. A second
+backend redirect in the cycle after the first is broadcast a cycle later,
+rewinds the queue again and opens its own two cycles. A flush redirect that
+starts a predictor flush allocates nothing in them, and the queue holds no
+block when the sweep ends.
+
 The prefetch offer is formed from the registered fetch, prefetch and
 enqueue pointers and from the takes of the cycle (Fetch units, section
 Prefetch).
@@ -620,35 +637,43 @@ in the fetch units section.
 Redirect to rename
 ~~~~~~~~~~~~~~~~~~
 
-The tables below follow the first block N of a backend redirect through
-fetch. Cycle 0 is the cycle the port valid is asserted, and a count ends in
-the cycle the micro-op is shown to rename. N is allocated in cycle 1 and IF0
-takes it from the FTQ in the same cycle, through the bypass from allocation.
+The tables below follow the first block N of a backend redirect, and the
+block N+1 after it, through fetch. Cycle 0 is the cycle the port valid is
+asserted, and a count ends in the cycle the micro-op is shown to rename. N is
+allocated in cycle 1 and N+1 in cycle 2, from the reserve of the FTQ when the
+queue is full, so neither waits for a commit or a training. IF0 takes each
+block from the FTQ in its allocation cycle, through the bypass from
+allocation.
 
-======  ====================================================================
-Cycle   Icache hit
-======  ====================================================================
-0       Port valid clears every valid bit of fetch, predecode, decode, the
-        delivery stage and the micro-op queue. No block is taken from the
-        FTQ. F0 loads the target and the redirect is registered
-1       Registered redirect broadcast and FTQ rewind. F0 allocates N and
-        IF0 takes it: micro-op cache partial tags (miss), ITLB and icache
-        addresses, all four data ways
-2       IF1: ITLB lookup, icache tag and data reads. F1 of N, and F0
-        allocates N+1, which enters IF0
-3       IF2: tag compare, window into the output queue. F2 of N writes its
-        FTQ entry, so N is final
-4       IF3: predecode of N, record register loaded
-5       D0: final-end gating and alignment from the record register
+======  ==================================================  ====================
+Cycle   Block N, icache hit                                 Block N+1
+======  ==================================================  ====================
+0       Port valid clears every valid bit of fetch,
+        predecode, decode, the delivery stage and the
+        micro-op queue. No block is taken from the FTQ.
+        F0 loads the target and the redirect is registered
+1       Registered redirect broadcast and FTQ rewind. F0
+        allocates N and IF0 takes it: micro-op cache
+        partial tags (miss), ITLB and icache addresses,
+        all four data ways
+2       IF1: ITLB lookup, icache tag and data reads. F1     F0 allocates N+1,
+        of N                                                which enters IF0
+3       IF2: tag compare, window into the output queue.     IF1
+        F2 of N writes its FTQ entry, so N is final
+4       IF3: predecode of N, record register loaded         IF2; F2 of N+1
+5       D0: final-end gating and alignment from the record  IF3: predecode of
+        register                                            N+1
 6       D1: decode, micro-op queue write
 7       First micro-op of N at rename
-======  ====================================================================
+======  ==================================================  ====================
 
 A first block that ends with the first half of a 32-bit instruction at
-parcel 15 waits at IF3 for N+1, which is predecoded in cycle 5, so its first
-micro-op reaches rename in cycle 8. A redirect to that instruction itself is
-such a case, and it sets the 8-cycle figure of
-``make test-top`` (``lat_ic_straddle``).
+parcel 15 waits at IF3 for N+1, so it is loaded into the record register
+with N+1 in cycle 5 and its first micro-op reaches rename in cycle 8. A
+redirect to that instruction itself is such a case, and it sets the 8-cycle
+figure of ``make test-top`` (``lat_ic_straddle``). Because N+1 takes the
+reserve, the same count holds when the FTQ is full at the redirect and the
+backend commits late or not at all (``lat_ic_full``).
 
 ======  ====================================================================
 Cycle   Micro-op cache hit

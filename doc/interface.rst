@@ -1221,9 +1221,14 @@ The FTQ holds 48 blocks between prediction and training. A block is
 allocated at F0, delivered to fetch in allocation order, written by F2, by
 predecode and by redirects, committed by the backend in order, and trained
 one block per cycle. An entry is freed only when its training update has been
-accepted. A full FTQ holds F0. No block is lost, duplicated or reordered
-between allocation, delivery to rename and training, except those a redirect
-discards.
+accepted. No block is lost, duplicated or reordered between allocation,
+delivery to rename and training, except those a redirect discards.
+
+Two entries are kept in reserve for the first blocks after a backend
+redirect. The FTQ is full when it holds 46 blocks, except in the cycle after
+a backend redirect arrives, in which the queue is rewound, and in the cycle
+after that, when it is full at 48 blocks. The count in the rewind cycle is
+taken after the rewind. A full FTQ holds F0.
 
 Micro-ops of a block pass to rename only after F2 has written the block.
 Micro-ops past the block's final end are dropped at that point, and a block
