@@ -557,28 +557,34 @@ cycle from being used. Training is offered only from a loaded view, so a
 write that lands on an entry waiting for training delays that training by
 two cycles and changes nothing else.
 
-The full test keeps two entries in reserve for the blocks N and N+1 after a
-backend redirect. In the broadcast cycle of a registered backend redirect it
-tests the enqueue pointer after the rewind against 48 blocks, and in the
-next cycle, which a register marks, the enqueue register against 48 blocks.
-In every other cycle it reads a flag registered with the pointers, which is
-set when the next enqueue pointer lies 46 or more entries past the next
-train pointer. A redirect that keeps the youngest block frees no entry, and
-the first micro-op after a redirect needs N+1 when N ends with the first half
-of a 32-bit instruction, so the reserve holds two entries. Ordinary
-allocation stops at 46 blocks, so the reserve refills as training frees
-entries. A redirect finds it in use only when it arrives before training
-has freed the entries that N and N+1 of an earlier backend redirect took
-from it and names one of them, which needs retirement held across both
-redirects. N or N+1 then waits for training.
+The full test keeps two entries in reserve for the first two blocks, N and
+N+1, after a backend redirect. At the broadcast of a registered backend
+redirect the FTQ registers the pointer it rewinds to, which N takes, and
+sets a reserve flag. In the broadcast cycle the test compares the enqueue
+pointer after the rewind with 48 blocks. In later cycles it compares the
+enqueue register with 48 blocks when the flag is set and the register equals
+the pointer of N or of N+1, and otherwise it reads a flag registered with the
+pointers, which is set when the next enqueue pointer lies 46 or more entries
+past the next train pointer. The reserve flag is cleared when the train
+pointer passes N, at a predictor flush and at reset. Because the pointer and
+not the cycle admits the reserve, a block that replaces N+1 after an
+override or early redirect of N takes it as well. Those rewinds are left out
+of the full test in their own cycle, so with a full queue that block is
+allocated in the cycle after the broadcast.
 
-No early redirect or override is broadcast in the two reserve cycles. One
-raised in the arrival cycle of the backend redirect or in the next cycle is
-dropped, and N reaches F2 only in cycle 3 and IF3 in cycle 4. A second
-backend redirect in the cycle after the first is broadcast a cycle later,
-rewinds the queue again and opens its own two cycles. A flush redirect that
-starts a predictor flush allocates nothing in them, and the queue holds no
-block when the sweep ends.
+A redirect that keeps the youngest block frees no entry, and the first
+micro-op after a redirect needs N+1 when N ends with the first half of a
+32-bit instruction, so the reserve holds two entries. Ordinary allocation
+stops at 46 blocks, so the reserve refills as training frees entries. A
+redirect finds it in use when it names N or N+1 of an earlier backend
+redirect before the oldest blocks have trained and freed two entries, as
+behind a load miss at the head of the backend. Its first or second block
+then waits for training, and that redirect misses every latency figure.
+
+A second backend redirect replaces the registered pointer with its own, and
+one in the cycle after the first is broadcast a cycle later. A flush
+redirect that starts a predictor flush allocates nothing before the sweep,
+and the queue holds no block when the sweep ends.
 
 The prefetch offer is formed from the registered fetch, prefetch and
 enqueue pointers and from the takes of the cycle (Fetch units, section
@@ -673,7 +679,8 @@ with N+1 in cycle 5 and its first micro-op reaches rename in cycle 8. A
 redirect to that instruction itself is such a case, and it sets the 8-cycle
 figure of ``make test-top`` (``lat_ic_straddle``). Because N+1 takes the
 reserve, the same count holds when the FTQ is full at the redirect and the
-backend commits late or not at all (``lat_ic_full``).
+backend commits late or not at all, as long as the reserve is free
+(``lat_ic_full``).
 
 ======  ====================================================================
 Cycle   Micro-op cache hit

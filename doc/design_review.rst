@@ -802,8 +802,8 @@ on in the arrival cycle of a backend or predecode redirect. It also gave an
 empty return stack its prediction. The plan was read by a reviewer with no
 part in it, who worked the cases below through it without simulation. The
 history register, the split repair, the live count and training in the
-arrival cycle showed no fault. Every fault below is fixed in the RTL except
-PT2, which is listed in the README known issues.
+arrival cycle showed no fault. Every fault below is fixed in the RTL. PT2
+was fixed later by the FTQ reserve (section FTQ reserve).
 
 .. list-table::
    :header-rows: 1
@@ -830,13 +830,12 @@ PT2, which is listed in the README known issues.
        at the arrival. The oldest block commits in cycle 0, can train from
        cycle 1 only, which was quiet, and N+1 was allocated in cycle 3.
      - high
-     - Not fixed. Training is also offered in cycle 1 when no queue was
-       full and none took an update in cycle 0, which keeps room for the
-       read of N+1 in cycle 2 and helps when the oldest block commits by
-       cycle 0. In ``lat_ic_full`` it commits later and the bound is still
-       missed. The reserve of two FTQ entries that the review proposed is
-       not built.
-     - ``test-top`` (lat_ic_full, known failure in the README)
+     - Training is also offered in cycle 1 when no queue was full and none
+       took an update in cycle 0, which keeps room for the read of N+1 in
+       cycle 2. That helps only when the oldest block commits by cycle 0.
+       The FTQ keeps two entries in reserve for N and N+1 (section FTQ
+       reserve), so neither waits for a commit.
+     - ``test-ftq`` (reserve), ``test-top`` (lat_ic_full)
    * - PT3
      - A mispredict redirects to a block ending in a return that hits the
        micro-BTB. The top register still holds the wrong-path top in
@@ -1386,3 +1385,63 @@ RTL.
        ``hf_uopc_deliver``.
      - ``test-top`` (lat_uc_straddle and lat_uc_hit keep 5 cycles; it
        was not checked that their redirects include this case)
+
+FTQ reserve
+-----------
+
+A replay into a full FTQ whose first block N ends with the first half of a
+32-bit instruction at parcel 15 reached rename in cycle 9, because the
+rewind freed only the entry that N took and N+1 waited for the oldest block
+to commit and train. A plan kept two FTQ entries in reserve for the first
+two blocks after a backend redirect, with ordinary allocation stopping at 46
+blocks. The plan was read by a reviewer with no part in it, who worked the
+cases below through it without simulation. The case of the first block,
+a redirect that keeps the youngest block, restarts, a second backend
+redirect in the next cycles, predictor flushes and the micro-op cache
+straddle path showed no fault. FR1 and FR2 are fixed, and FR3 is listed in
+the README known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FR1
+     - A redirect keeps the youngest block of a queue at 46, so N and N+1
+       take the reserve in cycles 1 and 2. F2 of N overrides in cycle 3
+       and rewinds the queue to N+1 in cycle 4. The reserve is open only
+       in cycles 1 and 2, so the block that replaces N+1 waits for
+       training, and N, which ends with a first half, waits with it. An
+       early redirect of N does the same.
+     - medium
+     - The reserve is admitted by pointer instead of by cycle. The FTQ
+       registers the pointer of N at the backend broadcast, and an
+       allocation into the pointer of N or N+1 finds the queue full only
+       at 48 blocks until N has been trained. The replacing block is
+       allocated in the cycle after the broadcast.
+     - ``test-ftq`` (reserve, round with an override of N)
+   * - FR2
+     - The plan said that an early redirect or override raised in the
+       arrival cycle of a backend redirect is dropped, where the Redirects
+       section says that it acts on the prediction side in that cycle and
+       is replaced in the next.
+     - low
+     - The sentence is removed, because the pointer rule of FR1 does not
+       depend on which cycles those redirects can take.
+     - Architecture, section Fetch target queue
+   * - FR3
+     - The plan said that a redirect finds the reserve in use only with
+       retirement held across two redirects. A load miss at the head of
+       the backend is enough: the queue is at 46, a mispredict keeps the
+       youngest block, so N and N+1 fill it to 48, and a second mispredict
+       names N+1 before the head retires. Its first block waits for
+       training, and every latency figure is missed for that redirect.
+     - low
+     - Not fixed, because a larger reserve only moves the limit to more
+       redirects in a row. The case is stated in the architecture and
+       listed in the README known issues.
+     - Not covered by a test

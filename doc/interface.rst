@@ -1224,11 +1224,14 @@ one block per cycle. An entry is freed only when its training update has been
 accepted. No block is lost, duplicated or reordered between allocation,
 delivery to rename and training, except those a redirect discards.
 
-Two entries are kept in reserve for the first blocks after a backend
-redirect. The FTQ is full when it holds 46 blocks, except in the cycle after
-a backend redirect arrives, in which the queue is rewound, and in the cycle
-after that, when it is full at 48 blocks. The count in the rewind cycle is
-taken after the rewind. A full FTQ holds F0.
+Two entries are kept in reserve for the first two blocks after a backend
+redirect. The FTQ is full when it holds 46 blocks, except for an allocation
+into the pointer that the last backend redirect rewound the queue to or the
+pointer after it, which finds the FTQ full only at 48 blocks, until the block
+at the first of these pointers has been trained. A backend redirect rewinds
+the queue in the cycle after it arrives, and the count in that cycle is
+taken after the rewind. In the cycle of an early redirect or override the
+count is taken before its rewind. A full FTQ holds F0.
 
 Micro-ops of a block pass to rename only after F2 has written the block.
 Micro-ops past the block's final end are dropped at that point, and a block
