@@ -278,10 +278,20 @@ module hf_ftq (
     end
   endfunction
 
+  // Two entries are kept for the first two blocks after a backend redirect, at the pointer
+  // the broadcast rewinds to and the one after it. Every other allocation stops at 46 blocks.
+  localparam [IDX_W:0] RESERVE_LIMIT = DEPTH - 2;
+  reg reserve_valid_reg;
+  reg [PTR_W-1:0] reserve_first_reg;
+  reg [PTR_W-1:0] reserve_second_reg;
+  reg near_full_reg;
+  wire reserve_open = reserve_valid_reg &&
+      (enq_reg == reserve_first_reg || enq_reg == reserve_second_reg);
+
   // allocation
   wire full_enq = full_at(enq_reg);
   wire full_rd = rd_all ? full_at(commit_reg) : rd_keep ? full_at(rd_ptr_inc) : full_at(rd_ptr);
-  wire full = rd_flush_self ? full_rd : full_enq;
+  wire full = rd_flush_self ? full_rd : reserve_open ? full_enq : near_full_reg;
   wire alloc_fire = alloc_valid & ~full;
   wire [PTR_W-1:0] enq_next = alloc_fire ? ptr_inc(enq_now) : enq_now;
 
@@ -382,6 +392,28 @@ module hf_ftq (
       commit_reg <= commit_next;
       train_reg <= train_next;
       pf_reg <= pf_next;
+    end
+  end
+
+  // reserve, ending once the first reserved block has trained
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_valid_reg <= 1'b0;
+      near_full_reg <= 1'b0;
+    end else begin
+      if (rd_flush_self) begin
+        reserve_valid_reg <= 1'b1;
+      end else if (pred_flush || (train_fire && train_reg == reserve_first_reg)) begin
+        reserve_valid_reg <= 1'b0;
+      end
+      near_full_reg <= lap_distance(enq_next, train_next) >= RESERVE_LIMIT;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_flush_self) begin
+      reserve_first_reg  <= rd_enq;
+      reserve_second_reg <= ptr_inc(rd_enq);
     end
   end
 

@@ -115,6 +115,10 @@ module hf_ftq_checker (
   // A commit of the block that the backend redirect of this cycle rewrites is applied in the
   // next cycle, together with the registered rewrite.
   logic ref_wait_reg;
+  // the pointer of the first block after the last backend rewind, whose entry and the next may
+  // fill the queue past 46 blocks until that block has trained
+  logic ref_reserve_valid;
+  ptr_t ref_reserve_ptr;
   wire ref_wait_now = be_commit_valid && cm_hold_valid && cm_hold_ptr == ref_commit;
   wire commit_eff = (be_commit_valid && !ref_wait_now) || ref_wait_reg;
 
@@ -122,11 +126,14 @@ module hf_ftq_checker (
   ptr_t enq_now;
   ptr_t enq_view;
   ptr_t fetch_now;
+  int alloc_limit;
   always_comb begin
     commit_next = commit_eff ? ptr_inc(ref_commit) : ref_commit;
     enq_now = ref_enq;
     if (rd_valid) enq_now = rd_all ? ref_commit : rd_keep ? ptr_inc(rd_ptr) : rd_ptr;
     enq_view = (rd_valid && rd_flush_self) ? enq_now : ref_enq;
+    alloc_limit = ((rd_valid && rd_flush_self) || (ref_reserve_valid &&
+        (ref_enq == ref_reserve_ptr || ref_enq == ptr_inc(ref_reserve_ptr)))) ? DEPTH : DEPTH - 2;
     // distances from the train pointer also order two pointers a whole queue apart
     fetch_now = (rd_valid && occupancy(ref_fetch, ref_train) > occupancy(enq_now, ref_train)) ?
         enq_now : ref_fetch;
@@ -144,6 +151,7 @@ module hf_ftq_checker (
       ref_commit <= '0;
       ref_train <= '0;
       ref_wait_reg <= 1'b0;
+      ref_reserve_valid <= 1'b0;
       seq_count = 0;
       last_fetch_seq = 0;
       last_commit_seq = 0;
@@ -155,7 +163,7 @@ module hf_ftq_checker (
       automatic int   cidx = int'(ref_commit[IDX_W-1:0]);
 
       // allocation, after the rewind of a registered backend redirect of this cycle
-      assert (alloc_ready == (occupancy(enq_view, ref_train) < DEPTH))
+      assert (alloc_ready == (occupancy(enq_view, ref_train) < alloc_limit))
       else
         $error(
             "ftq: alloc_ready %0d with %0d entries held", alloc_ready, occupancy(enq_view, ref_train)
@@ -302,6 +310,12 @@ module hf_ftq_checker (
       ref_commit <= commit_next;
       ref_train <= train_after;
       ref_wait_reg <= ref_wait_now;
+      if (rd_valid && rd_flush_self) begin
+        ref_reserve_valid <= 1'b1;
+        ref_reserve_ptr <= enq_now;
+      end else if (pred_flush || (train_fire && tr_ptr == ref_reserve_ptr)) begin
+        ref_reserve_valid <= 1'b0;
+      end
     end
   end
 

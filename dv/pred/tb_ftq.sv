@@ -290,6 +290,9 @@ package tb_ftq_pkg;
     // model: every entry not yet freed, oldest first
     ftq_entry q[$];
     ptr_t enq_ptr;
+    // the two pointers after the last backend rewind may fill the queue to the last entry
+    bit reserve_valid;
+    ptr_t reserve_first;
     longint serial;
     ftq_entry f2_q[$];
     ftq_entry hw_q[$];
@@ -423,6 +426,7 @@ package tb_ftq_pkg;
       hw_due.delete();
       pw_due.delete();
       enq_ptr = '0;
+      reserve_valid = 0;
       alloc_starved = 0;
       tr_starved = 0;
       ev_commit_expected = 0;
@@ -535,6 +539,7 @@ package tb_ftq_pkg;
           random_rewrite(plan);
           plan.rd_mispred = plan.rd_keep && (plan.rd_entry.mispred || $urandom_range(1));
         end
+        plan.rd_backend = plan.rd && $urandom_range(1);
       end
 
       // final prediction, sometimes on the block the redirect rewrites
@@ -791,6 +796,7 @@ package tb_ftq_pkg;
       ptr_t expect_alloc_ptr;
       bit bypass;
       bit full;
+      bit reserve_open;
       bit alloc_done;
       int named;
 
@@ -807,7 +813,9 @@ package tb_ftq_pkg;
           if (entry != null) expect_alloc_ptr = entry.ptr;
         end else expect_alloc_ptr = plan.rd_keep ? ptr_inc(plan.rd_entry.ptr) : plan.rd_entry.ptr;
       end
-      full = live_count() >= FtqDepth;
+      reserve_open = plan.rd ? plan.rd_backend : reserve_valid &&
+          (enq_ptr == reserve_first || enq_ptr == ptr_inc(reserve_first));
+      full = live_count() >= (reserve_open ? FtqDepth : FtqDepth - 2);
       if (vif.alloc_ready === 1'b1 && full && !plan.rd)
         error($sformatf("alloc_ready high with %0d entries held", live_count()));
       if (vif.alloc_ready !== 1'b1 && !full && !plan.pred_flush) alloc_starved++;
@@ -1024,8 +1032,14 @@ package tb_ftq_pkg;
       // model update: redirect, F2 write, allocation, delivery, fetch writes, commit, training
       if (vif.tr_valid === 1'b1 && plan.tr_ready && !plan.pred_flush && candidate != null &&
           vif.tr_ptr === candidate.ptr) begin
+        if (reserve_valid && candidate.ptr == reserve_first) reserve_valid = 0;
         void'(q.pop_front());
         counts["trained"]++;
+      end
+      if (plan.pred_flush) reserve_valid = 0;
+      if (plan.rd && plan.rd_backend) begin
+        reserve_valid = 1;
+        reserve_first = expect_alloc_ptr;
       end
       if (plan.rd) begin
         counts[plan.rd_all?"rd_all" : plan.rd_keep?"rd_keep" : "rd_drop"]++;
@@ -1060,6 +1074,7 @@ package tb_ftq_pkg;
         counts["f2"]++;
       end
       if (alloc_done) begin
+        if (live_count() >= FtqDepth - 2) counts["reserve"]++;
         entry = plan.alloc_entry;
         entry.ptr = expect_alloc_ptr;
         entry.alloc_cycle = cycle;
@@ -1336,7 +1351,7 @@ module tb_ftq;
     env.force_tr_ready = 0;
   endtask
 
-  // 48 blocks fill the queue, the 49th waits for a training to free an entry
+  // 46 blocks fill the queue, the 47th waits for a training to free an entry
   task automatic test_full();
     int errors_before = env.errors, checks_before = env.checks;
     string problem = "";
@@ -1348,19 +1363,44 @@ module tb_ftq;
     env.tr_ready_value = 0;
     allocated = env.counts["alloc"];
     env.run(80);
-    if (env.counts["alloc"] - allocated != FtqDepth)
+    if (env.counts["alloc"] - allocated != FtqDepth - 2)
       problem = $sformatf(
           "%0d allocations into an empty queue with nothing freed", env.counts["alloc"] - allocated
       );
     env.commit_on = 1;
     env.run(30);
-    if (env.q.size() != FtqDepth) problem = {problem, " model did not stay full"};
+    if (env.q.size() != FtqDepth - 2) problem = {problem, " model did not stay full"};
     env.tr_ready_value = 1;
     env.run(40);
     env.force_tr_ready = 0;
     env.drain();
     env.check_events("full");
     finish_test("full", errors_before, checks_before, problem);
+  endtask
+
+  // Ordinary allocation stops at 46 blocks. A backend redirect that keeps the youngest block lets
+  // the next two fill the queue to 48, with nothing committed or trained.
+  task automatic fill_whole_queue(ref string problem);
+    ftq_plan plan;
+    env.commit_on = 0;
+    env.force_tr_ready = 1;
+    env.tr_ready_value = 0;
+    env.run(120);
+    if (env.q.size() != FtqDepth - 2 || !env.q[$].final_done) begin
+      problem = {problem, " queue not filled to 46"};
+      return;
+    end
+    plan = new();
+    plan.rd = 1;
+    plan.rd_keep = 1;
+    plan.rd_backend = 1;
+    plan.rd_entry = env.q[$];
+    env.random_rewrite(plan);
+    plan.alloc = 1;
+    plan.alloc_entry = env.new_entry();
+    env.tick(plan);
+    env.run(40);
+    if (env.q.size() != FtqDepth) problem = {problem, " queue not filled to 48"};
   endtask
 
   // A full queue whose 48 blocks have all been fetched and none committed, so enqueue and fetch
@@ -1373,10 +1413,7 @@ module tb_ftq;
     for (int round = 0; round < 2; round++) begin
       env.reset();
       calm_knobs();
-      env.commit_on = 0;
-      env.force_tr_ready = 1;
-      env.tr_ready_value = 0;
-      env.run(120);
+      fill_whole_queue(problem);
       if (env.q.size() != FtqDepth || env.first_undelivered() != null)
         problem = {problem, $sformatf(" round %0d: queue not full and fetched", round)};
       plan = new();
@@ -1407,11 +1444,7 @@ module tb_ftq;
     int allocated;
     env.reset();
     calm_knobs();
-    env.commit_on = 0;
-    env.force_tr_ready = 1;
-    env.tr_ready_value = 0;
-    env.run(120);
-    if (env.q.size() != FtqDepth) problem = "queue not full";
+    fill_whole_queue(problem);
     named = null;
     foreach (env.q[i]) if (named == null && i >= 8 && env.q[i].final_done) named = env.q[i];
     if (named == null) problem = {problem, " no final block to redirect"};
@@ -1438,6 +1471,88 @@ module tb_ftq;
     env.drain();
     env.check_events("full_backend");
     finish_test("full_backend", errors_before, checks_before, problem);
+  endtask
+
+  // A backend redirect into a queue that ordinary allocation has filled gets its first two blocks
+  // in the broadcast cycle and the cycle after it, whatever the backend commits: naming the
+  // second-youngest block with the oldest committed in the broadcast cycle, naming the youngest
+  // block, which frees no entry, and naming the second-youngest with nothing committed. In the
+  // last round an override of the first block discards the second, and the block that replaces
+  // it is allocated in the cycle after the override.
+  task automatic test_reserve();
+    int errors_before = env.errors, checks_before = env.checks;
+    string problem = "";
+    ftq_plan plan;
+    ftq_entry first;
+    int allocated;
+    for (int round = 0; round < 4; round++) begin
+      env.reset();
+      calm_knobs();
+      env.commit_on = 0;
+      env.force_tr_ready = 1;
+      env.tr_ready_value = 0;
+      env.run(120);
+      if (env.q.size() < FtqDepth - 2 || !env.q[$].final_done || !env.q[$-1].final_done) begin
+        problem = {problem, $sformatf(" round %0d: queue not filled", round)};
+        continue;
+      end
+      plan = new();
+      plan.rd = 1;
+      plan.rd_keep = 1;
+      plan.rd_backend = 1;
+      plan.rd_entry = round == 1 || round == 3 ? env.q[$] : env.q[$-1];
+      env.random_rewrite(plan);
+      plan.alloc = 1;
+      plan.alloc_entry = env.new_entry();
+      plan.tr_ready = 0;
+      if (round < 2) begin
+        plan.commit = 1;
+        plan.commit_entry = env.oldest_uncommitted();
+      end
+      allocated = env.counts["alloc"];
+      env.tick(plan);
+      first = env.q[$];
+      plan = new();
+      plan.alloc = 1;
+      plan.alloc_entry = env.new_entry();
+      plan.tr_ready = round != 3;
+      env.tick(plan);
+      if (env.counts["alloc"] - allocated != 2)
+        problem = {problem, $sformatf(
+            " round %0d: %0d of the two blocks after the redirect allocated in cycles 1 and 2",
+            round, env.counts["alloc"] - allocated)};
+      if (round == 3) begin
+        plan = new();
+        plan.alloc = 1;
+        plan.alloc_entry = env.new_entry();
+        if (env.f2_q.size() > 0 && env.f2_q[0] == first) begin
+          plan.f2 = 1;
+          plan.f2_entry = first;
+          env.random_f2(plan);
+        end else problem = {problem, " round 3: first block not waiting for F2"};
+        env.tick(plan);
+        plan = new();
+        plan.rd = 1;
+        plan.rd_keep = 1;
+        plan.rd_entry = first;
+        env.random_rewrite(plan);
+        plan.alloc = 1;
+        plan.alloc_entry = env.new_entry();
+        env.tick(plan);
+        plan = new();
+        plan.alloc = 1;
+        plan.alloc_entry = env.new_entry();
+        env.tick(plan);
+        if (env.counts["alloc"] - allocated != 3)
+          problem = {problem, " round 3: no block in place of the second after the override"};
+      end
+      env.commit_on = 1;
+      env.tr_ready_value = 1;
+      env.run(100);
+      env.force_tr_ready = 0;
+      env.drain();
+    end
+    finish_test("reserve", errors_before, checks_before, problem);
   endtask
 
   // an allocation into an empty queue reaches fetch in its own cycle
@@ -1553,11 +1668,11 @@ module tb_ftq;
     env.drain();
     env.check_events(name);
     $display(
-        "ftq.%s: alloc %0d%% fq %0d%% commit %0d%% tr %0d%% rd %0d%%; %0d alloc, %0d bypass, %0d f2, %0d keep, %0d drop, %0d all, %0d straddle, %0d commit, %0d trained",
+        "ftq.%s: alloc %0d%% fq %0d%% commit %0d%% tr %0d%% rd %0d%%; %0d alloc, %0d bypass, %0d f2, %0d keep, %0d drop, %0d all, %0d straddle, %0d commit, %0d trained, %0d from the reserve",
         name, env.knobs.alloc_pct, env.knobs.fq_pct, env.knobs.commit_pct, env.knobs.tr_pct,
         env.knobs.rd_pct, env.counts["alloc"], env.counts["bypass"], env.counts["f2"],
         env.counts["rd_keep"], env.counts["rd_drop"], env.counts["rd_all"], env.counts["sw"],
-        env.counts["commit"], env.counts["trained"]);
+        env.counts["commit"], env.counts["trained"], env.counts["reserve"]);
     finish_test(name, errors_before, checks_before);
   endtask
 
@@ -1576,6 +1691,7 @@ module tb_ftq;
     if (only == "" || only == "full") test_full();
     if (only == "" || only == "full_restart") test_full_restart();
     if (only == "" || only == "full_backend") test_full_backend();
+    if (only == "" || only == "reserve") test_reserve();
     if (only == "" || only == "bypass") test_bypass();
     if (only == "" || only == "commit_redirect") test_commit_redirect();
     if (only == "" || only == "train_backpressure") test_train_backpressure();
