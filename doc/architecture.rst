@@ -721,3 +721,12 @@ fence, invalidates in the next cycle and completes one cycle later. Fetch stays
 held until the backend's next redirect. A predictor flush waits for the next
 flush redirect, lets the named block commit, then sweeps the predictor arrays
 for 1,024 cycles and restarts fetch at the saved target.
+
+hf_bpu_sweep sees a flush request in the cycle it is made, so that a flush
+redirect of the same cycle takes it. hf_ctl decodes a CMD[0] write in the
+setup phase into a register that is high in the access phase, and the
+``context_switch`` port reaches hf_bpu_sweep directly, gated only by
+CTRL[3], as a late input that enables the state register. The registered
+request of hf_ctl, a cycle later, serves STATUS and the loop buffer. A
+request made while a flush is under way joins it, except in the last cycle
+of its sweep, when it waits for the next flush redirect.

@@ -415,13 +415,15 @@ Predictor flush
 ---------------
 
 A predictor flush is requested by CMD[0] or, when CTRL[3] is set, by a
-``context_switch`` pulse. The request waits for the next flush redirect. The
-front end then holds prediction, takes the commit of the block named by that
-redirect if the redirect kept it, drops entries that are committed but not
-trained, clears the micro-BTB, the BTB valid bits, the return stack and both
-copies of the history, sweeps every predictor array to its initial state in
-1,024 cycles, and starts fetch at the saved redirect target. STATUS[0] is set
-from the request until the cycle after fetch restarts.
+``context_switch`` pulse. The request is taken by the first flush redirect in
+the cycle of the CMD[0] access phase or the ``context_switch`` pulse, or
+later. The front end then holds prediction, takes the commit of the block
+named by that redirect if the redirect kept it, drops entries that are
+committed but not trained, clears the micro-BTB, the BTB valid bits, the
+return stack and both copies of the history, sweeps every predictor array to
+its initial state in 1,024 cycles, and starts fetch at the saved redirect
+target. STATUS[0] is set from the request until the cycle after fetch
+restarts.
 
 Outcomes where requests meet
 ----------------------------
@@ -455,6 +457,11 @@ APB access during the sweep                    Served normally
 Redirect during the sweep                      The backend sends no redirect other than a
                                                restart; the last restart is recorded and
                                                fetch starts when the sweep ends
+Predictor flush request and a flush redirect   The redirect takes the request
+in one cycle
+Predictor flush request while an earlier one   It joins the earlier one, except in the last
+waits for its flush redirect or sweeps         cycle of the sweep, where it waits for the
+                                               next flush redirect
 =============================================  ===============================================
 
 Build E

@@ -116,10 +116,11 @@ module hf_bpu (
     input wire tr_next_way_valid,
     input wire [1:0] tr_next_way,
     input wire [`HF_BPU_META_W-1:0] tr_meta,
-    input wire pred_flush_req,
+    input wire pred_flush_cmd,
+    input wire context_switch,
     output wire pred_flush_busy,
     output wire init_busy,
-    // no control bit affects prediction
+    // only the context-switch flush enable is used here
     // verilator lint_off UNUSEDSIGNAL
     input wire [31:0] cfg_ctrl,
     // verilator lint_on UNUSEDSIGNAL
@@ -299,7 +300,9 @@ module hf_bpu (
       .reset_pc(reset_pc[VA_W-1:0]),
       .reset_bad(reset_bad),
       .reset_ovf(reset_ovf),
-      .pred_flush_req(pred_flush_req),
+      .pred_flush_cmd(pred_flush_cmd),
+      .context_switch(context_switch),
+      .ctx_flush_en(cfg_ctrl[`HF_CTRL_CTXFLUSH_EN]),
       .be_take(be_take),
       .be_flush(be_flush),
       .be_restart(be_restart),

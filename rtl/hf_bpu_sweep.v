@@ -6,7 +6,9 @@ module hf_bpu_sweep (
     input wire [`HF_VA_W-1:0] reset_pc,
     input wire reset_bad,
     input wire reset_ovf,
-    input wire pred_flush_req,
+    input wire pred_flush_cmd,
+    input wire context_switch,
+    input wire ctx_flush_en,
     input wire be_take,
     input wire be_flush,
     input wire be_restart,
@@ -55,9 +57,15 @@ module hf_bpu_sweep (
   assign f0_run = sys_state_reg == SYS_RUN || sys_state_reg == SYS_WAIT_RD;
   wire flush_needs_commit = be_keep && !(cm_valid && cm_ptr == be_rd_ptr);
 
+  // The request is seen in the access phase of the CMD write or the cycle of the pulse, so a
+  // flush redirect of that cycle already takes it.
+  wire flush_request = pred_flush_cmd || (context_switch && ctx_flush_en);
+  wire flush_armed = sys_state_reg == SYS_WAIT_RD ||
+      (sys_state_reg == SYS_RUN && (flush_request || flush_pending_reg));
+
   // a restart while the front end is held only replaces the start address
   wire save_start = be_take && ((be_restart && !f0_run) || sys_state_reg == SYS_WAIT_CM ||
-      (sys_state_reg == SYS_WAIT_RD && be_flush));
+      (flush_armed && be_flush));
 
   always @* begin
     sys_state_next = sys_state_reg;
@@ -67,14 +75,11 @@ module hf_bpu_sweep (
           sys_state_next = SYS_RUN;
         end
       end
-      SYS_RUN: begin
-        if (pred_flush_req || flush_pending_reg) begin
-          sys_state_next = SYS_WAIT_RD;
-        end
-      end
-      SYS_WAIT_RD: begin
-        if (be_take && be_flush) begin
+      SYS_RUN, SYS_WAIT_RD: begin
+        if (flush_armed && be_take && be_flush) begin
           sys_state_next = flush_needs_commit ? SYS_WAIT_CM : SYS_CLEAR;
+        end else if (flush_armed) begin
+          sys_state_next = SYS_WAIT_RD;
         end
       end
       SYS_WAIT_CM: begin
@@ -102,14 +107,16 @@ module hf_bpu_sweep (
     end else begin
       sys_state_reg <= sys_state_next;
       sweep_cnt_reg <= sweeping ? sweep_cnt_reg + 1'b1 : {SWEEP_W{1'b0}};
-      if (sys_state_reg == SYS_RUN && sys_state_next == SYS_WAIT_RD) begin
+      if (sys_state_reg == SYS_RUN && flush_armed) begin
         flush_busy_reg <= 1'b1;
         flush_pending_reg <= 1'b0;
       end else begin
         if (sweep_done) begin
           flush_busy_reg <= 1'b0;
         end
-        if (pred_flush_req && !flush_busy_reg) begin
+        // A request during a flush joins it, except in the last sweep cycle, where it would
+        // find the flush already finished.
+        if (flush_request && (!flush_busy_reg || sweep_done)) begin
           flush_pending_reg <= 1'b1;
         end
       end

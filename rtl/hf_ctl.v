@@ -30,6 +30,7 @@ module hf_ctl (
     output wire [`HF_ASID_W-1:0] tlb_flush_asid,
     output wire uc_inv_all,
     output wire pred_flush_req,
+    output wire pred_flush_cmd,
     input wire pred_flush_busy,
     input wire init_busy,
     output wire [31:0] cfg_ctrl,
@@ -122,8 +123,8 @@ module hf_ctl (
 
   // The busy inputs are registered so that STATUS is read from flops of this unit in the access
   // phase. The register comes out of reset set, because the initialization sweep starts there.
-  // The predictor reports busy two cycles after the request pulse at the earliest, and
-  // later when the request waits, so the request is held until busy is seen.
+  // The predictor reports busy from the cycle of the request pulse at the earliest, and later
+  // when the request waits, so the request is held until busy is seen.
   reg pred_busy_reg;
   reg pred_flush_wait_reg;
   always @(posedge clk) begin
@@ -231,8 +232,21 @@ module hf_ctl (
     end
   end
 
+  // CMD[0] decoded in the setup phase, so the predictor sees the request in the access phase
+  // from a flop
+  reg pred_flush_cmd_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pred_flush_cmd_reg <= 1'b0;
+    end else begin
+      pred_flush_cmd_reg <= apb_setup & s_apb_pwrite & (s_apb_paddr == ADDR_CMD) &
+          s_apb_pwdata[CMD_PRED_FLUSH];
+    end
+  end
+
   assign cfg_ctrl = {{(DATA_W - CTRL_W) {1'b0}}, ctrl_reg};
   assign pred_flush_req = pred_flush_req_reg;
+  assign pred_flush_cmd = pred_flush_cmd_reg;
 
   // event counters
   wire [INC_W-1:0] event_inc[0:COUNTERS-1];

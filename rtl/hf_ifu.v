@@ -382,6 +382,7 @@ module hf_ifu (
   wire [`HF_ASID_W-1:0] tlb_flush_asid;
   wire uc_inv_all;
   wire pred_flush_req;
+  wire pred_flush_cmd;
   wire pred_flush_busy;
   wire bpu_init_busy;
   wire [31:0] cfg_ctrl;
@@ -498,7 +499,8 @@ module hf_ifu (
       .tr_next_way_valid(tr_next_way_valid),
       .tr_next_way(tr_next_way),
       .tr_meta(tr_meta),
-      .pred_flush_req(pred_flush_req),
+      .pred_flush_cmd(pred_flush_cmd),
+      .context_switch(context_switch),
       .pred_flush_busy(pred_flush_busy),
       .init_busy(bpu_init_busy),
       .cfg_ctrl(cfg_ctrl),
@@ -940,6 +942,7 @@ module hf_ifu (
       .tlb_flush_asid(tlb_flush_asid),
       .uc_inv_all(uc_inv_all),
       .pred_flush_req(pred_flush_req),
+      .pred_flush_cmd(pred_flush_cmd),
       .pred_flush_busy(pred_flush_busy),
       .init_busy(bpu_init_busy),
       .cfg_ctrl(cfg_ctrl),

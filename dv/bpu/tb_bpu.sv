@@ -9,7 +9,7 @@ module tb_bpu;
   localparam CFI_W = `HF_CFI_W;
   localparam SLOTS = `HF_BTB_SLOTS;
   localparam DEPTH = `HF_FTQ_DEPTH;
-  localparam WATCHDOG = 20000;
+  localparam WATCHDOG = 30000;
   localparam SWEEP_CYCLES = 1024;
   localparam WIN_W = `HF_WIN_OFF_W;
   localparam WIN_BYTES = `HF_WIN_BYTES;
@@ -122,7 +122,9 @@ module tb_bpu;
   logic [SLOTS*VA_W-1:0] tr_pd_target;
   logic tr_next_way_valid;
   logic [1:0] tr_next_way;
-  logic pred_flush_req;
+  logic pred_flush_cmd;
+  logic context_switch;
+  logic [31:0] cfg_ctrl;
   wire pred_flush_busy;
   wire init_busy;
   wire [`HF_EV_W-1:0] events;
@@ -232,10 +234,11 @@ module tb_bpu;
       .tr_next_way_valid(tr_next_way_valid),
       .tr_next_way(tr_next_way),
       .tr_meta('0),
-      .pred_flush_req(pred_flush_req),
+      .pred_flush_cmd(pred_flush_cmd),
+      .context_switch(context_switch),
       .pred_flush_busy(pred_flush_busy),
       .init_busy(init_busy),
-      .cfg_ctrl(`HF_CTRL_RESET),
+      .cfg_ctrl(cfg_ctrl),
       .events(events)
   );
 
@@ -381,7 +384,9 @@ module tb_bpu;
     tr_pd_target = '0;
     tr_next_way_valid = 1'b0;
     tr_next_way = 2'd0;
-    pred_flush_req = 1'b0;
+    pred_flush_cmd = 1'b0;
+    context_switch = 1'b0;
+    cfg_ctrl = `HF_CTRL_RESET;
     alloc_ready = 1'b1;
   endtask
 
@@ -741,9 +746,9 @@ module tb_bpu;
     check(alloc_taken_log.size() > 0 && alloc_taken_log[0],
           "W not predicted taken before the flush");
     @(negedge clk);
-    pred_flush_req = 1'b1;
+    pred_flush_cmd = 1'b1;
     @(negedge clk);
-    pred_flush_req = 1'b0;
+    pred_flush_cmd = 1'b0;
     wait_cycles(3);
     check(pred_flush_busy, "flush not busy after the request");
     check(alloc_valid, "prediction stopped before the flush redirect");
@@ -774,6 +779,70 @@ module tb_bpu;
     report(kept ? "pred_flush_kept" : "pred_flush", start_errors);
   endtask
 
+
+  // A flush redirect in the cycle of the request (a), or one or two cycles after it, takes the
+  // request: the access phase of a CMD[0] write, or a context_switch pulse with CTRL[3] set. A
+  // pulse with CTRL[3] clear requests nothing, and its flush sweeps nothing.
+  task automatic t_pred_flush_gap(input int gap, input int source);
+    int start_errors = errors;
+    int at;
+    int sweep_at;
+    int restarted;
+    bit expect_sweep;
+    string name;
+    logic [PTR_W-1:0] p;
+    clear_logs();
+    expect_sweep = source != 2;
+    cfg_ctrl = `HF_CTRL_RESET;
+    cfg_ctrl[`HF_CTRL_CTXFLUSH_EN] = source == 1;
+    restart(W_PC, at);
+    wait_cycles(6);
+    p = alloc_ptr;
+    for (int k = 0; k <= 2; k++) begin
+      @(negedge clk);
+      pred_flush_cmd = k == 0 && source == 0;
+      context_switch = k == 0 && source != 0;
+      be_rd_valid = k == gap;
+      if (k == gap) begin
+        be_rd_kind = `HF_RDK_FLUSH;
+        be_rd_ptr = p;
+        be_rd_offset = 4'd0;
+        be_rd_rvc = 1'b0;
+        be_rd_first = 1'b1;
+        be_rd_cfi = `HF_CFI_NONE;
+        be_rd_taken = 1'b0;
+        be_rd_target = {16'd0, F_PC};
+      end
+    end
+    @(negedge clk);
+    be_rd_valid = 1'b0;
+    sweep_at = -1;
+    repeat (8) begin
+      @(negedge clk);
+      if (init_busy && sweep_at < 0) sweep_at = cycle;
+    end
+    if (expect_sweep)
+      check(sweep_at >= 0, $sformatf(
+            "no sweep after a flush redirect %0d cycles after the request", gap));
+    else check(sweep_at < 0 && !pred_flush_busy, "sweep without a request");
+    if (expect_sweep && sweep_at < 0) begin
+      // the request still waits, so a later flush completes it
+      backend(`HF_RDK_FLUSH, alloc_ptr, 4'd0, 1'b0, 1'b1, `HF_CFI_NONE, 1'b0, {16'd0, F_PC}, at);
+      wait_cycles(4);
+    end
+    while (init_busy) @(negedge clk);
+    restarted = alloc_cycle.size();
+    if (sweep_at >= 0)
+      check(busy_count == SWEEP_CYCLES, $sformatf("flush sweep of %0d cycles", busy_count));
+    wait_cycles(4);
+    check(!pred_flush_busy, "flush still busy after the sweep");
+    if (expect_sweep)
+      check(alloc_cycle.size() > restarted && alloc_pc_log[restarted] == F_PC,
+            "fetch did not restart at the target");
+    cfg_ctrl = `HF_CTRL_RESET;
+    name = source == 0 ? "cmd" : source == 1 ? "ctx" : "ctx_off";
+    report($sformatf("pred_flush_gap%0d_%s", gap, name), start_errors);
+  endtask
 
   // table-read holds keep a block from F2; its early redirect waits for the F2 write
   task automatic t_early_wait(input bit dropped);
@@ -1044,6 +1113,9 @@ module tb_bpu;
     t_pred_flush(1'b0);
     t_override("override_after_flush");
     t_pred_flush(1'b1);
+    for (int source = 0; source < 2; source++)
+    for (int gap = 0; gap <= 2; gap++) t_pred_flush_gap(gap, source);
+    t_pred_flush_gap(0, 2);
     t_early_wait(1'b0);
     t_early_wait(1'b1);
     t_bad_sequential("bad_sequential_bare", 2'd3, 64'd0, 48'h0fff_ffff_ffff >> WIN_W << WIN_W,

@@ -5,6 +5,9 @@ module hf_ctl_checker (
     input logic rst_n,
     input logic s_apb_psel,
     input logic s_apb_penable,
+    input logic s_apb_pwrite,
+    input logic [11:0] s_apb_paddr,
+    input logic [31:0] s_apb_pwdata,
     input logic [31:0] s_apb_prdata,
     input logic s_apb_pready,
     input logic s_apb_pslverr,
@@ -15,7 +18,9 @@ module hf_ctl_checker (
     input logic ic_inv_all,
     input logic ic_nofill_all,
     input logic tlb_flush_valid,
-    input logic uc_inv_all
+    input logic uc_inv_all,
+    input logic pred_flush_cmd,
+    input logic pred_flush_req
 );
 
   // nothing is accepted in reset
@@ -26,6 +31,12 @@ module hf_ctl_checker (
       s_apb_psel && s_apb_penable |-> s_apb_pready);
   assert property (@(posedge clk) disable iff (!rst_n)
       !(s_apb_psel && s_apb_penable) |-> !s_apb_pslverr && s_apb_prdata == '0);
+
+  // a CMD[0] write is seen by the predictor in its access phase and by the request a cycle later
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pred_flush_cmd == (s_apb_psel && s_apb_penable && s_apb_pwrite && s_apb_paddr == 12'h00C &&
+                         s_apb_pwdata[0]));
+  assert property (@(posedge clk) disable iff (!rst_n) pred_flush_cmd |=> pred_flush_req);
 
   // fence: hold, then one invalidate cycle, then ready
   assert property (@(posedge clk) disable iff (!rst_n) uc_inv_all |-> fence_hold && $past(

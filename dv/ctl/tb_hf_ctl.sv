@@ -65,6 +65,7 @@ module tb_hf_ctl;
   wire [ASID_W-1:0] tlb_flush_asid;
   wire uc_inv_all;
   wire pred_flush_req;
+  wire pred_flush_cmd;
   logic pred_flush_busy;
   logic init_busy;
   wire [31:0] cfg_ctrl;
@@ -108,6 +109,7 @@ module tb_hf_ctl;
       .tlb_flush_asid(tlb_flush_asid),
       .uc_inv_all(uc_inv_all),
       .pred_flush_req(pred_flush_req),
+      .pred_flush_cmd(pred_flush_cmd),
       .pred_flush_busy(pred_flush_busy),
       .init_busy(init_busy),
       .cfg_ctrl(cfg_ctrl),
@@ -123,6 +125,7 @@ module tb_hf_ctl;
   int errors;
   int test_errors;
   int flush_pulses;
+  int cmd_pulses;
 
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -134,6 +137,7 @@ module tb_hf_ctl;
   end
 
   always @(posedge clk) if (rst_n && pred_flush_req) flush_pulses <= flush_pulses + 1;
+  always @(posedge clk) if (rst_n && pred_flush_cmd) cmd_pulses <= cmd_pulses + 1;
 
   task automatic check(string what, logic [63:0] got, logic [63:0] expected);
     if (got !== expected) begin
@@ -395,11 +399,14 @@ module tb_hf_ctl;
 
   task automatic test_pred_flush();
     int pulses_before;
+    int cmd_before;
     do_reset(2);
     pulses_before = flush_pulses;
+    cmd_before = cmd_pulses;
     write_expect(ADDR_CMD, 32'h1, 1'b0);
     @(negedge clk);
     check("flush request from CMD", flush_pulses - pulses_before, 1);
+    check("CMD[0] seen by the predictor", cmd_pulses - cmd_before, 1);
     // the request is seen in STATUS until the predictor reports busy
     pred_flush_busy = 1'b1;
     read_expect(ADDR_STATUS, 32'd1, 1'b0);
@@ -629,6 +636,7 @@ module tb_hf_ctl;
     test_counters();
     test_count_lag();
     test_pred_flush();
+    test_status_after_request(0);
     test_status_after_request(1);
     test_status_after_request(5);
     test_fences();
