@@ -638,7 +638,8 @@ Micro-BTB
 64 entries, fully associative, tagged by start address bits 24:1. An entry
 holds the block's end, direction, target, exit kind, history bits, target
 icache way, and three flags: the block contains a conditional branch, the
-block contains an indirect jump, the block's exit is a ``RET``. The target of
+block contains an indirect jump (a considered ``JALR`` or ``ICALL`` slot,
+including one after a ``BR`` exit), the block's exit is a ``RET``. The target of
 a not-taken entry is the block's fall-through, and that of a ``RET`` exit is
 the F2 target (the return-stack top, or the BTB slot target when the stack
 held no live entry). A hit predicts the entry, and the next block starts at

@@ -271,7 +271,8 @@ module hf_bpu_pred (
       hist0 ? {1'b0, slot_taken[0]} : hist1 ? {1'b0, slot_taken[1]} : 2'd0;
 
   wire fin_has_br = hist0 || hist1;
-  wire fin_has_ind = (cons[0] && slot_ind[0]) || (cons[1] && slot_ind[1] && !exit0);
+  // an indirect slot after a taken branch still marks the block, so its exit iteration reads ITTAGE
+  wire fin_has_ind = (cons[0] && slot_ind[0]) || (cons[1] && slot_ind[1]);
   wire fin_has_ret = (cons[0] && slot_ret[0]) || (cons[1] && slot_ret[1] && !exit0);
 
   wire [VA_W-1:0] fin_ret_addr = {s2_pc[VA_W-1:WIN_W], {WIN_W{1'b0}}} +

@@ -218,6 +218,42 @@ class hf_tb_directed;
     return write(dir, "uc_loop_exit");
   endfunction
 
+  // A loop head block holds a filler, the inner loop's backward branch and a jalr x0, 0(x7), whose
+  // target (one of two) follows a random branch run before the inner loop, trips branches back in
+  // the history. Each pass starts at the random branch and returns to it from either target.
+  function bit gen_ind_loop(string dir, string name, int trips, int passes);
+    bit [63:0] top = 64'h8000_0000;
+    bit [63:0] head = top + 64;
+    bit [63:0] jump = head + 4;
+    bit [63:0] target[2];
+    bit [31:0] lcg = 32'h1234_5678;
+    clear();
+    target[0] = top + 128;
+    target[1] = top + 192;
+    place(top, 32'(CAddiA0));
+    cbranch(top + 2, top + 8, 1);
+    void'(pad(top + 4, 2, CAddiA1));
+    cj(top + 8, head);
+    place(head, 32'(CAddiA2));
+    cbranch(head + 2, head, 1);
+    place(jump, hf_tb_refdec::enc_i(12'd0, 5'd7, 3'b000, 5'd0, 7'b1100111));
+    cj(target[0], top);
+    cj(target[1], top);
+    for (int n = 0; n < passes; n++) begin
+      bit taken;
+      lcg = lcg * 32'd1103515245 + 32'd12345;
+      taken = lcg[16];
+      if (taken) begin
+        walk(top, top + 2);
+        walk(top + 8, top + 8);
+      end else walk(top, top + 8);
+      for (int t = 0; t < trips; t++) walk(head, head + 2);
+      walk(jump, jump);
+      walk(target[taken], target[taken]);
+    end
+    return write(dir, name);
+  endfunction
+
   // Sixty windows chained by jumps, each with a compressed branch and a jump at positions that
   // differ from window to window, so FTQ entries are reused by blocks with other branch positions.
   function bit gen_ftq_reuse(string dir, int rounds);

@@ -851,6 +851,31 @@ module tb_top;
   endtask
 
   // after warm-up, the straddling back edge must be predicted taken
+  // the jalr of an ind_loop program, one per pass, mispredicted at most ind_miss_max times
+  localparam bit [63:0] IndLoopJump = 64'h8000_0044;
+  int ind_loop_trips[3] = '{6, 30, 60};
+
+  task automatic check_indirect_misses();
+    int jumps = 0;
+    int missed = 0;
+    int bound;
+    if (!$value$plusargs("ind_miss_max=%d", bound)) begin
+      be.fail("ind_loop needs +ind_miss_max");
+      return;
+    end
+    foreach (be.trace_pc[i]) begin
+      if (be.trace_pc[i] != IndLoopJump) continue;
+      jumps++;
+      if (be.mispredicted.exists(i)) missed++;
+    end
+    $display("METRIC %s indirect_jump jumps=%0d mispredicted=%0d bound=%0d", run_name, jumps, missed,
+             bound);
+    if (jumps == 0) be.fail("no indirect jump in the trace");
+    else if (missed > bound)
+      be.fail($sformatf("indirect jump behind the loop branch mispredicted %0d of %0d times",
+                        missed, jumps));
+  endtask
+
   task automatic check_straddle_branch();
     int taken_instances = 0;
     int repaired = 0;
@@ -1426,7 +1451,7 @@ module tb_top;
         be.retire_min = 1;
         be.retire_max = 6;
       end
-      "rasovf", "ras_empty", "decay", "kernel", "straddle_loop", "uc", "lb": ;
+      "rasovf", "ras_empty", "decay", "kernel", "straddle_loop", "uc", "lb", "ind_loop": ;
       "ctx": begin
         string kind;
         if (!$value$plusargs("ctx_kind=%s", kind)) kind = "priv";
@@ -1657,6 +1682,7 @@ module tb_top;
     if (u_l2.poison_other_spaces)
       cover_point("refill_in_last_space", u_l2.current_space_bursts - bursts_at_switch, 1);
     if (test_name == "straddle_loop" && be.done && !be.failed) check_straddle_branch();
+    if (test_name == "ind_loop" && be.done && !be.failed) check_indirect_misses();
     if (test_name == "ctx") begin
       $display("NOTE %s %0d context switches", run_name, be.ctx_switches);
       if (be.ctx_switches < be.ctx_switch_max && !be.failed)
@@ -1769,6 +1795,13 @@ module tb_top;
             !directed.gen_ras_alternate(gen_dir, "ras_alternate_near", 800, 0) ||
             !directed.gen_ret_way(gen_dir, 400))
           finish_test(0);
+      end
+      begin
+        hf_tb_directed directed = new();
+        foreach (ind_loop_trips[i])
+          if (!directed.gen_ind_loop(gen_dir, $sformatf("ind_loop_%0d", ind_loop_trips[i]),
+                                     ind_loop_trips[i], 500))
+            finish_test(0);
       end
       begin
         hf_tb_loops loops = new();

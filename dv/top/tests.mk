@@ -177,6 +177,10 @@ $(eval $(call TOP_TEST,rate_ret,401,+test=ret_rate $(call TOP_GEN_ARGS,ras_alter
 $(eval $(call TOP_TEST,rate_ret_near,409,+test=ret_rate $(call TOP_GEN_ARGS,ras_alternate_near),$(TOP_GEN)/.done))
 # a micro-BTB return to two call sites whose lines lie in different icache ways, micro-op cache off
 $(eval $(call TOP_TEST,ret_way,419,+test=ret_way +ctrl=2 $(call TOP_GEN_ARGS,ret_way),$(TOP_GEN)/.done))
+# an indirect jump in the block of an inner loop's back edge, its target following a branch that
+# many loop branches precede; ITTAGE must learn it, in 500 passes
+$(foreach d,6 30 60,$(eval $(call TOP_TEST,ind_loop_$(d),421,+test=ind_loop +ind_miss_max=25 \
+	$(call TOP_GEN_ARGS,ind_loop_$(d)),$(TOP_GEN)/.done)))
 
 # micro-op cache path: a predicted exit on a non-branch, the loop exit iteration, FTQ entries reused
 # by cached blocks, a straddle across blocks of both paths with faults on its second half, and a
