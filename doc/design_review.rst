@@ -835,7 +835,8 @@ was fixed later by the FTQ reserve (section FTQ reserve).
        cycle 2. That helps only when the oldest block commits by cycle 0.
        The FTQ keeps two entries in reserve for N and N+1 (section FTQ
        reserve), so neither waits for a commit.
-     - ``test-ftq`` (reserve), ``test-top`` (lat_ic_full)
+     - ``test-ftq`` (reserve), ``test-top`` (lat_ic_full,
+       lat_ic_full_straddle)
    * - PT3
      - A mispredict redirects to a block ending in a return that hits the
        micro-BTB. The top register still holds the wrong-path top in

@@ -211,9 +211,14 @@ per way replay. Which block read four data ways is not visible at the ports,
 so the four-way rule after an override is not checked.
 
 ``lat_ic_full`` runs the redirects of ``lat_ic_straddle`` after holding
-retirement until delivery has stopped for 20 cycles, so that the FTQ is full
-when the redirect arrives, and requires at most 8 cycles and at least 20
-such redirects. ``rasovf_exact`` runs ``ras_overflow`` and requires that no return
+retirement until delivery has stopped for 20 cycles, so that the FTQ holds
+the 46 blocks of ordinary allocation when the redirect arrives, and requires
+at most 8 cycles and at least 20 such redirects. ``ind_loop_6``,
+``ind_loop_30`` and ``ind_loop_60`` run the program ``ind_loop`` with an inner
+loop of 6, 30 or 60 trips. The loop's head block holds a filler, the backward
+branch and a ``jalr`` whose target, one of two, follows a random branch run
+before the inner loop. Each test requires at most 25 mispredicts of the
+``jalr`` in its 500 passes. ``rasovf_exact`` runs ``ras_overflow`` and requires that no return
 in the second half of the trace mispredicts unless the 32-entry stack model
 predicts it wrong. Every ``rasovf`` test also requires that a return past an
 overflow whose target none of its earlier instances had is mispredicted,
@@ -712,9 +717,12 @@ lat_way_stale_uc                  22,320       9,691        3  fail
 crossjump_up_sv48                     24       3,070        2  pass
 crossjump_down_sv48                   24       3,087        1  pass
 directjump_sv48                      212       3,254        2  pass
-lat_ic_full                       11,678       6,219        3  fail
+lat_ic_full                       11,517       6,773        1  pass
 reset_redirect0_bare_pages         2,556       4,380        2  pass
 reset_redirect1_sv39_pages         2,556       4,577        2  pass
 badreset_bare_loops               18,652      11,315        3  pass
 badreset_sv48_loops               18,652      11,368        7  pass
+ind_loop_6                         8,982       9,878        2  pass
+ind_loop_30                       32,982      27,476        5  pass
+ind_loop_60                       62,982      55,324       10  pass
 ==========================  ============  ==========  =======  =======

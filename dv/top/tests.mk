@@ -43,8 +43,9 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # uc_loop_share: 10,158 of 12,139 micro-ops (83.7%) from the micro-op cache, for the same cause
 # uc_cost: 1,953 cycles with CTRL[0] set against 1,335 with it clear; the delivery stage holds
 # each large block for a cycle and the fetch block behind it is issued again
-# lat_ic_full_straddle: 9 cycles; the new first block ends with the first half of a 32-bit
-# instruction and waits in predecode for the next block, which waits for training to free an entry
+# lat_ic_full_straddle: 9 cycles at its first latency redirect, which the backend sends two cycles
+# after the program's first micro-op, with 37 blocks in the FTQ and the loop not yet run once; each
+# of the 72 redirects into a full FTQ takes 8 cycles
 TOP_XFAIL ?= decay_branchy_o1 decay_rows rate_ret rate_ret_near uc_stale_straddle_ctrl \
 	uc_straddle_commit rate_jchain1 rate_jchain2 rate_jchain4 uc_loop_share uc_cost lat_ic_full_straddle
 
@@ -494,11 +495,10 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # bare_br_sort: after the loop-buffer resume, confirmation and overflow-tail rules, the RTL and the
 # loop-buffer model disagree on which loop is captured after an overflow (179 mismatches from cycle
 # 66,248, counter 16 one above the model); all 571,041 micro-ops check and the predictor monitors pass
-# lat_ic_full_straddle: 9 cycles, for the cause given for build P
 # lb_stale_straddle: the record of the jal that ends loop A's third block outlives loop B, which runs
 # through the icache, and is applied to the leaf block that takes the next FTQ pointer; the leaf's
 # two micro-ops never reach rename (8 stream errors)
-TOP_E_XFAIL ?= kernel_lp_matrix kernel_lp_strscan bare_br_sort lat_ic_full_straddle lb_stale_straddle
+TOP_E_XFAIL ?= kernel_lp_matrix kernel_lp_strscan bare_br_sort lb_stale_straddle
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
