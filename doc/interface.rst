@@ -417,13 +417,15 @@ Predictor flush
 ---------------
 
 A predictor flush is requested by CMD[0] or, when CTRL[3] is set, by a
-``context_switch`` pulse. The request waits for the next flush redirect. The
-front end then holds prediction, takes the commit of the block named by that
-redirect if the redirect kept it, drops entries that are committed but not
-trained, clears the micro-BTB, the BTB valid bits, the return stack and both
-copies of the history, sweeps every predictor array to its initial state in
-1,024 cycles, and starts fetch at the saved redirect target. STATUS[0] is set
-from the request until the cycle after fetch restarts.
+``context_switch`` pulse. The request is taken by the first flush redirect in
+the cycle of the CMD[0] access phase or the ``context_switch`` pulse, or
+later. The front end then holds prediction, takes the commit of the block
+named by that redirect if the redirect kept it, drops entries that are
+committed but not trained, clears the micro-BTB, the BTB valid bits, the
+return stack and both copies of the history, sweeps every predictor array to
+its initial state in 1,024 cycles, and starts fetch at the saved redirect
+target. STATUS[0] is set from the request until the cycle after fetch
+restarts.
 
 Outcomes where requests meet
 ----------------------------
@@ -457,6 +459,11 @@ APB access during the sweep                    Served normally
 Redirect during the sweep                      The backend sends no redirect other than a
                                                restart; the last restart is recorded and
                                                fetch starts when the sweep ends
+Predictor flush request and a flush redirect   The redirect takes the request
+in one cycle
+Predictor flush request while an earlier one   It joins the earlier one, except in the last
+waits for its flush redirect or sweeps         cycle of the sweep, where it waits for the
+                                               next flush redirect
 =============================================  ===============================================
 
 Build E
@@ -633,7 +640,8 @@ Micro-BTB
 64 entries, fully associative, tagged by start address bits 24:1. An entry
 holds the block's end, direction, target, exit kind, history bits, target
 icache way, and three flags: the block contains a conditional branch, the
-block contains an indirect jump, the block's exit is a ``RET``. The target of
+block contains an indirect jump (a considered ``JALR`` or ``ICALL`` slot,
+including one after a ``BR`` exit), the block's exit is a ``RET``. The target of
 a not-taken entry is the block's fall-through, and that of a ``RET`` exit is
 the F2 target (the return-stack top, or the BTB slot target when the stack
 held no live entry). A hit predicts the entry, and the next block starts at
@@ -1223,9 +1231,17 @@ The FTQ holds 48 blocks between prediction and training. A block is
 allocated at F0, delivered to fetch in allocation order, written by F2, by
 predecode and by redirects, committed by the backend in order, and trained
 one block per cycle. An entry is freed only when its training update has been
-accepted. A full FTQ holds F0. No block is lost, duplicated or reordered
-between allocation, delivery to rename and training, except those a redirect
-discards.
+accepted. No block is lost, duplicated or reordered between allocation,
+delivery to rename and training, except those a redirect discards.
+
+Two entries are kept in reserve for the first two blocks after a backend
+redirect. The FTQ is full when it holds 46 blocks, except for an allocation
+into the pointer that the last backend redirect rewound the queue to or the
+pointer after it, which finds the FTQ full only at 48 blocks, until the block
+at the first of these pointers has been trained. A backend redirect rewinds
+the queue in the cycle after it arrives, and the count in that cycle is
+taken after the rewind. In the cycle of an early redirect or override the
+count is taken before its rewind. A full FTQ holds F0.
 
 Micro-ops of a block pass to rename only after F2 has written the block.
 Micro-ops past the block's final end are dropped at that point, and a block
