@@ -9,6 +9,54 @@ log into the trace the backend replays, together with a file of committed
 stores, and fails when a program retires more instructions than its limit
 or a branch kernel runs fewer than 100,000 conditional branches.
 
+Verdicts
+--------
+
+The testbench prints every failure on a line that starts with ``FAILURE`` and
+its class, at least the first 20 of each class, and ends the run with one
+verdict line: ``PASS``, ``XFAIL`` or ``FAIL`` with the count of each class.
+A checker assertion stops the run with the simulator's own error line, which
+names the assertion.
+
+===============  ==============================================================
+Class            Failure
+===============  ==============================================================
+scoreboard       A micro-op or the delivery order differs from the Spike trace,
+                 or a fault or quiet period at rename is wrong
+port             A port or register rule, or a counter against the backend's
+                 count of the same events
+watchdog         No retirement for 20,000 cycles, the cycle limit, or a fence
+                 that never completes
+predictor_model  A predictor monitor or the training check differs from the
+                 transaction-level model
+lbuf_model       The loop buffer or counters 16, 17 and 24 to 27 differ from the
+                 loop-buffer model (build E)
+cover            A required cover point or lower bound on a count not reached
+rate             Block rate over the rate window above its bound
+share            Micro-ops from the micro-op cache or loop buffer below the bound
+latency          Redirect to rename above its bound
+mispredict       Mispredicts, overrides, early redirects or way rereads above
+                 the bound of the test
+cycles           A run slower than its base run
+setup            The test was given wrong or missing arguments or files
+checker          Errors counted by the simulator in a run that was allowed to go
+                 on past them
+===============  ==============================================================
+
+``TOP_XFAIL`` and ``TOP_E_XFAIL`` list known failures as ``run:class``, with
+several classes separated by commas and a checker assertion given by its
+label (``a_...``). A listed run gets its classes as ``+known``, and a listed
+assertion raises the simulator's error limit so that the run goes on to its
+end. The testbench prints ``XFAIL`` only when every failure is of a listed
+class. The summary counts a run as XFAIL only when it is listed, its log holds
+that verdict and ``EXIT 0``, and every failure class and assertion label in
+the log is listed. A scoreboard mismatch, another assertion, a hang, a
+missing verdict or EXIT line and the time-out therefore fail the run. The
+summary prints the classes it found beside every run that did not pass.
+``TOP_PLUSARGS`` adds plusargs to every run: ``+watchdog=N`` shortens the
+watchdog and ``+corrupt_uop=N`` makes the expected value of the Nth checked
+micro-op wrong, which shows that a listed run still fails on another class.
+
 Generator
 ---------
 

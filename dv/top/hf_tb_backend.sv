@@ -332,10 +332,11 @@ class hf_tb_backend;
     clear_state();
   endfunction
 
-  function void fail(string reason);
+  // a failure that stops the run, by class
+  function void fail(string kind, string reason);
     if (!failed) fail_reason = reason;
     failed = 1;
-    sb.error(reason);
+    hf_tb_pkg::failure(kind, reason, 1);
   endfunction
 
   // micro-ops at invalid fetch addresses: one fault, then nothing until the next redirect
@@ -640,7 +641,7 @@ class hf_tb_backend;
     while (pending.size() > position) void'(pending.pop_back());
     b = find_block(r.ftq);
     if (b < 0) begin
-      fail($sformatf("backend lost the block of pc %h", r.pc));
+      fail("scoreboard", $sformatf("backend lost the block of pc %h", r.pc));
       return;
     end
     while (blocks.size() > b + 1) void'(blocks.pop_back());
@@ -776,7 +777,7 @@ class hf_tb_backend;
       int b;
       r = pending.pop_front();
       b = find_block(r.ftq);
-      if (b < 0) fail($sformatf("retired micro-op at pc %h has no block", r.pc));
+      if (b < 0) fail("scoreboard", $sformatf("retired micro-op at pc %h has no block", r.pc));
       else blocks[b].retired++;
       retired_total++;
       last_retire_cycle = cycle;
@@ -945,9 +946,9 @@ class hf_tb_backend;
     if (hold) return;
 
     if (cycle - last_retire_cycle > watchdog_limit && !done)
-      fail($sformatf("no micro-op retired for %0d cycles", watchdog_limit));
+      fail("watchdog", $sformatf("no micro-op retired for %0d cycles", watchdog_limit));
     if (fence_busy && cycle - fence_start_cycle > 20000 && !done)
-      fail("fence not completed within 20000 cycles");
+      fail("watchdog", "fence not completed within 20000 cycles");
 
     if (program_fence_waiting && (vif.axi_outstanding > 0 || cycle >= program_fence_deadline)) begin
       program_fence_waiting = 0;
@@ -1015,7 +1016,8 @@ class hf_tb_backend;
       next_ctx_cycle = cycle + ctx_period;
     end else if (bad_active) begin
       if (cycle >= bad_until) begin
-        if (!bad_seen) fail($sformatf("no fault micro-op for invalid target %h", bad_target));
+        if (!bad_seen)
+          fail("scoreboard", $sformatf("no fault micro-op for invalid target %h", bad_target));
         bad_active = 0;
         send_restart(start_pc, 0);
       end
@@ -1238,7 +1240,8 @@ class hf_tb_backend;
       else hot_start[r.pc] = 1;
       if (in_window) window_blocks++;
     end else begin
-      if (blocks.size() == 0 || blocks[$].ptr != r.ftq) fail("backend block list out of step");
+      if (blocks.size() == 0 || blocks[$].ptr != r.ftq)
+        fail("scoreboard", "backend block list out of step");
       else blocks[$].delivered++;
     end
     pending.push_back(r);
@@ -1289,9 +1292,10 @@ class hf_tb_backend;
         (blocks.size() == 0 || cycle - trace_done_cycle > 2000))
       done = 1;
     if (runoff_mode && trace_done && !runoff_seen && cycle - trace_done_cycle > 3000 && !failed)
-      fail($sformatf("no fault micro-op at %h after the last instruction before it", runoff_pc));
+      fail("scoreboard", $sformatf("no fault micro-op at %h after the last instruction before it",
+                                   runoff_pc));
     if (trace_done && fault_page_cause.size() > 0 && !done && !fault_pending)
-      fail("program completed without the expected fault micro-op");
+      fail("scoreboard", "program completed without the expected fault micro-op");
 
     if (redirect_now || vif.uop_ready !== 1'b1) return;
     valid = vif.uop_valid;

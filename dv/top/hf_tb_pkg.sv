@@ -166,4 +166,19 @@ package hf_tb_pkg;
     return entries.size() != 0;
   endfunction
 
+  // Failures of the run by class. Each is printed on a line that starts with its class, the first
+  // 20 of a class unless the caller prints always (1) or leaves the line out (-1), and the
+  // known-failure lists of the test targets waive by class.
+  string run_name;
+  int unsigned failures[string];
+
+  function automatic void failure(input string kind, input string msg, input int print = 0);
+    if (!failures.exists(kind)) failures[kind] = 0;
+    failures[kind]++;
+    if (print > 0 || print == 0 && failures[kind] <= 20)
+      $display("FAILURE %s %s: [%0t] %s", kind, run_name, $time, msg);
+    else if (print == 0 && failures[kind] == 21)
+      $display("FAILURE %s %s: further failures of this class not printed", kind, run_name);
+  endfunction
+
 endpackage

@@ -8,6 +8,9 @@ class hf_tb_scoreboard;
   int unsigned checked;
   int unsigned errors;
   int unsigned max_print;
+  // checked micro-op whose expected value is made wrong on purpose (+corrupt_uop), to show that
+  // a mismatch fails a run whose other failures are listed
+  int unsigned corrupt_at;
 
   // delivery order since the last redirect
   bit have_last;
@@ -25,6 +28,7 @@ class hf_tb_scoreboard;
     checked = 0;
     errors = 0;
     max_print = 10;
+    if (!$value$plusargs("corrupt_uop=%d", corrupt_at)) corrupt_at = 0;
     have_last = 0;
     last_ftq = 0;
     last_ends_block = 0;
@@ -44,9 +48,10 @@ class hf_tb_scoreboard;
     kind = msg.substr(0, (msg.len() < 16 ? msg.len() : 16) - 1);
     if (!kind_count.exists(kind)) kind_count[kind] = 0;
     kind_count[kind]++;
-    if (kind_count[kind] <= max_print) $display("[%0t] ERROR %s", $time, msg);
-    else if (kind_count[kind] == max_print + 1)
-      $display("[%0t] ERROR further errors of this kind not printed", $time);
+    hf_tb_pkg::failure("scoreboard", msg, kind_count[kind] <= max_print ? 1 : -1);
+    if (kind_count[kind] == max_print + 1)
+      $display("FAILURE scoreboard %s: [%0t] further failures of this kind not printed",
+               hf_tb_pkg::run_name, $time);
   endfunction
 
   static function bit [`HF_FTQ_PTR_W-1:0] ptr_next(bit [`HF_FTQ_PTR_W-1:0] p);
@@ -185,6 +190,7 @@ class hf_tb_scoreboard;
     checked++;
     if (fault_cause != 0) exp = refdec.fetch_fault(pc, fault_cause, fault_second);
     else exp = refdec.decode(pc, insn);
+    if (checked == corrupt_at) exp[`HF_UOP_IMM_LSB] = ~exp[`HF_UOP_IMM_LSB];
     mask = '1;
     mask[`HF_UOP_FTQ_LSB+:`HF_FTQ_PTR_W] = '0;
     mask[`HF_UOP_PRED_TAKEN] = 1'b0;

@@ -2,6 +2,8 @@
 
 module tb_top;
 
+  import "DPI-C" function int hf_tb_sim_errors();
+
   localparam int ClockHalf = 5;
   localparam bit [31:0] IdValue = 32'h4846_0001;
   localparam bit [11:0] AddrId = 12'h000;
@@ -237,7 +239,12 @@ module tb_top;
 
   function automatic void port_error(string msg, bit always_print = 0);
     port_errors++;
-    if (port_errors <= 20 || always_print) $display("[%0t] ERROR %s", $time, msg);
+    hf_tb_pkg::failure("port", msg, always_print ? 1 : 0);
+  endfunction
+
+  // a failure of the class given, printed always
+  function automatic void failure(string kind, string msg);
+    hf_tb_pkg::failure(kind, msg, 1);
   endfunction
 
   // port rules
@@ -382,7 +389,7 @@ module tb_top;
       #2;
     end while (!(be.redirect_now || tb_cycle > deadline));
     if (!be.redirect_now) begin
-      port_error("no backend redirect came to reset at", 1);
+      failure("cover", "no backend redirect came to reset at");
       return;
     end
     $display("NOTE %s reset %0d cycles after a redirect, at trace entry %0d", run_name, gap,
@@ -404,7 +411,7 @@ module tb_top;
                  when == "supply" && hf_tb_lbuf_pkg::issued_lb >= 200 && hf_tb_lbuf_pkg::issuing ||
                  when == "capture" && hf_tb_lbuf_pkg::appending));
     if (tb_cycle > deadline) begin
-      port_error($sformatf("the loop buffer reached no %s to reset in", when), 1);
+      failure("cover", $sformatf("the loop buffer reached no %s to reset in", when));
       return;
     end
     $display("NOTE %s reset during loop-buffer %s at trace entry %0d, %0d blocks issued from it",
@@ -763,12 +770,13 @@ module tb_top;
     // where no return shares a BTB entry, a trained return whose entry was not overwritten
     // must not mispredict
     if ($test$plusargs("ras_exact") && late_right_repaired != 0)
-      be.fail($sformatf("%0d returns in the second half of the trace mispredicted with a correct stack entry",
-                        late_right_repaired));
+      failure("mispredict", $sformatf(
+              "%0d returns in the second half of the trace mispredicted with a correct stack entry",
+              late_right_repaired));
     // a return past the overflow is predicted from its BTB slot, which can only hold a target
     // the return has gone to before, so a new target must be repaired
     if (overwritten_missed != 0)
-      be.fail($sformatf(
+      failure("mispredict", $sformatf(
               "%0d of %0d returns to an overwritten entry went to a new target without a repair; the stack holds more than 32",
               overwritten_missed, overwritten_returns));
   endtask
@@ -817,7 +825,7 @@ module tb_top;
     cover_point("return_with_empty_stack", trained_returns, 1);
     cover_point("f2_pop_of_empty_stack", hf_tlm_pkg::ras_empty_pops, 1);
     if (trained_repaired != 0)
-      be.fail($sformatf(
+      failure("mispredict", $sformatf(
               "%0d of %0d returns with an empty stack and a trained BTB slot were repaired",
               trained_repaired, trained_returns));
   endtask
@@ -863,10 +871,11 @@ module tb_top;
     end
     $display("METRIC %s straddle_branch taken=%0d mispredicted=%0d", run_name, taken_instances,
              repaired);
-    if (taken_instances == 0) be.fail("no taken straddling branch in the second half");
+    if (taken_instances == 0) failure("cover", "no taken straddling branch in the second half");
     else if (repaired * 20 > taken_instances)
-      be.fail($sformatf("%0d of %0d taken straddling back edges mispredicted after warm-up",
-                        repaired, taken_instances));
+      failure("mispredict", $sformatf(
+              "%0d of %0d taken straddling back edges mispredicted after warm-up", repaired,
+              taken_instances));
   endtask
 
   bit early_window_read;
@@ -888,7 +897,7 @@ module tb_top;
     longint unsigned early_end;
     if (!$value$plusargs("early_from=%h", from_pc) || !$value$plusargs("early_to=%h", to_pc) ||
         !$value$plusargs("early_max=%d", limit)) begin
-      port_error("+early_from needs +early_to and +early_max", 1);
+      failure("setup", "+early_from needs +early_to and +early_max");
       return;
     end
     from_idx = 0;
@@ -902,7 +911,7 @@ module tb_top;
     to_idx = from_idx;
     while (to_idx < be.trace_pc.size() && be.trace_pc[to_idx] != to_pc) to_idx++;
     if (to_idx >= be.trace_pc.size()) begin
-      port_error($sformatf("no trace entry at %h after one at %h", to_pc, from_pc), 1);
+      failure("setup", $sformatf("no trace entry at %h after one at %h", to_pc, from_pc));
       return;
     end
     while (!(be.exp_idx > from_idx || be.failed)) @(posedge clk);
@@ -913,35 +922,79 @@ module tb_top;
     $display("METRIC %s early_window from=%h to=%h early_redirects=%0d limit=%0d", run_name,
              from_pc, to_pc, early_end - early_start, limit);
     if (early_end - early_start > longint'(limit))
-      port_error($sformatf("%0d early redirects from %h to %h, more than %0d", early_end - early_start,
-                           from_pc, to_pc, limit), 1);
+      failure("mispredict", $sformatf("%0d early redirects from %h to %h, more than %0d",
+                                      early_end - early_start, from_pc, to_pc, limit));
   endtask
 
   // cover points, each printed, and a miss fails the test when the test requires the point
   function automatic void cover_point(string point, longint unsigned hits, bit required);
     $display("COVERAGE %s %s hits=%0d", run_name, point, hits);
     if (hits == 0) $display("COVERAGE-MISS %s %s%s", run_name, point, required ? "" : " (not required)");
-    if (hits == 0 && required) be.fail($sformatf("cover point %s not hit", point));
+    if (hits == 0 && required) failure("cover", $sformatf("cover point %s not hit", point));
   endfunction
 
-  task automatic finish_test(bit pass);
+  // classes listed as known failures of this run (+known=a,b); a checker assertion label stands
+  // for the simulator's error count, whose labels the summary matches in the log
+  bit known_kinds[string];
+
+  function automatic void read_known();
+    string list;
+    string item;
+    bit assertion_known;
+    if (!$value$plusargs("known=%s", list)) return;
+    item = "";
+    foreach (list[i]) begin
+      if (list[i] == ",") begin
+        known_kinds[item] = 1;
+        item = "";
+      end else item = {item, list.substr(i, i)};
+    end
+    if (item != "") known_kinds[item] = 1;
+    foreach (known_kinds[kind]) if (kind.substr(0, 1) == "a_") assertion_known = 1;
+    if (assertion_known) known_kinds["checker"] = 1;
+  endfunction
+
+  task automatic finish_test();
+    string tally;
+    int unknown;
+    int sim_errors;
     // predictor models bound to hf_tage, hf_btb, hf_ubtb and hf_ras
     $display("PRED MONITORS: %0d checks, %0d mismatches", hf_tlm_pkg::mon_checks,
              hf_tlm_pkg::mon_errors);
     $display("TRAINING: %0d updates checked against the commit stream, %0d errors, %0d F2 without a BTB read",
              hf_tlm_pkg::train_checks, hf_tlm_pkg::train_errors, hf_tlm_pkg::f2_without_btb);
-    if (hf_tlm_pkg::mon_errors != 0 || hf_tlm_pkg::train_errors != 0) pass = 0;
+    if (hf_tlm_pkg::mon_errors != 0 || hf_tlm_pkg::train_errors != 0)
+      failure("predictor_model", $sformatf("%0d monitor mismatches, %0d training errors",
+                                           hf_tlm_pkg::mon_errors, hf_tlm_pkg::train_errors));
 `ifdef HF_BUILD_E
     // hf_lbuf against its reference model, every cycle out of reset
     $display("LBUF MODEL: %0d cycles checked, %0d mismatches", hf_tb_lbuf_pkg::checks,
              hf_tb_lbuf_pkg::mismatches);
-    if (hf_tb_lbuf_pkg::mismatches != 0) pass = 0;
+    if (hf_tb_lbuf_pkg::mismatches != 0)
+      failure("lbuf_model", $sformatf("%0d cycles differ from the loop-buffer model",
+                                      hf_tb_lbuf_pkg::mismatches));
 `endif
-    if (pass) begin
+    // checker assertions and monitor errors, which reach this point only when the run was given
+    // a higher error limit than the default of one
+    sim_errors = hf_tb_sim_errors();
+    if (sim_errors != 0)
+      failure("checker", $sformatf("%0d assertion or monitor errors reported by the simulator",
+                                   sim_errors));
+
+    tally = "";
+    unknown = 0;
+    foreach (hf_tb_pkg::failures[kind]) begin
+      tally = {tally, $sformatf(" %s=%0d", kind, hf_tb_pkg::failures[kind])};
+      if (!known_kinds.exists(kind)) unknown++;
+    end
+    if (hf_tb_pkg::failures.size() == 0) begin
       $display("PASS %s", run_name);
       $finish;
+    end else if (unknown == 0) begin
+      $display("XFAIL %s: only known issues failed:%s", run_name, tally);
+      $finish;
     end else begin
-      $display("FAIL %s", run_name);
+      $display("FAIL %s:%s", run_name, tally);
       $fatal(1, "test %s failed", run_name);
     end
   endtask
@@ -1004,11 +1057,11 @@ module tb_top;
       $display("METRIC %s uc_share uc=%0d total=%0d", run_name, uc_uops, all_uops);
       if (all_uops == 0 || uc_uops * 100 < 85 * all_uops)
 `ifdef HF_BUILD_E
-        port_error($sformatf("loop-buffer share %0d of %0d micro-ops, below 85%%", uc_uops,
-                             all_uops), 1);
+        failure("share", $sformatf("loop-buffer share %0d of %0d micro-ops, below 85%%", uc_uops,
+                                   all_uops));
 `else
-        port_error($sformatf("micro-op cache share %0d of %0d micro-ops, below 85%%", uc_uops,
-                             all_uops), 1);
+        failure("share", $sformatf("micro-op cache share %0d of %0d micro-ops, below 85%%", uc_uops,
+                                   all_uops));
 `endif
     end
     if (test_name == "prefetch") begin
@@ -1024,8 +1077,8 @@ module tb_top;
       $display("METRIC %s full_ftq samples=%0d", run_name, be.lat_full_samples);
       at_least("redirects after delivery stopped on a full FTQ", be.lat_full_samples, 20);
       if (be.lat_max > 8)
-        port_error($sformatf("redirect to rename took %0d cycles on an icache hit with a full FTQ",
-                             be.lat_max), 1);
+        failure("latency", $sformatf(
+                "redirect to rename took %0d cycles on an icache hit with a full FTQ", be.lat_max));
     end
     if (test_name == "lat_way") begin
       longint unsigned way_replays;
@@ -1046,19 +1099,20 @@ module tb_top;
       else if (way_replays != 0)
         port_error($sformatf("counter 13 reads %0d way replays with way prediction off",
                              way_replays), 1);
-      if (be.lat_samples < 50) port_error($sformatf("only %0d redirect latencies sampled",
-                                                    be.lat_samples), 1);
+      if (be.lat_samples < 50)
+        failure("cover", $sformatf("only %0d redirect latencies sampled", be.lat_samples));
       else if (be.lat_max > 8)
-        port_error($sformatf("redirect to rename took %0d cycles on an icache hit", be.lat_max), 1);
+        failure("latency", $sformatf("redirect to rename took %0d cycles on an icache hit",
+                                     be.lat_max));
     end
     if (test_name == "way_cost") check_way_cost(ic_misses);
     if (test_name == "override_lag") check_override_lag(ic_misses, way_reads);
     if (test_name == "lat_uc_hit" || test_name == "lat_uc" || test_name == "lat_lb") begin
-      if (uc_blocks == 0) port_error("counter 14 shows no block from the micro-op cache", 1);
-      else if (be.lat_samples == 0) port_error("no redirect latency was sampled", 1);
+      if (uc_blocks == 0) failure("cover", "counter 14 shows no block from the micro-op cache");
+      else if (be.lat_samples == 0) failure("cover", "no redirect latency was sampled");
       else if (be.lat_max > 5)
-        port_error($sformatf("redirect to rename took %0d cycles on a micro-op cache hit",
-                             be.lat_max), 1);
+        failure("latency", $sformatf("redirect to rename took %0d cycles on a micro-op cache hit",
+                                     be.lat_max));
     end
 `ifdef HF_BUILD_E
     check_loop_buffer();
@@ -1101,7 +1155,7 @@ module tb_top;
     int start;
     fd = $fopen(path, "r");
     if (fd == 0 || $fscanf(fd, "%d", start) != 1) begin
-      port_error($sformatf("no trace entry in %s", path), 1);
+      failure("setup", $sformatf("no trace entry in %s", path));
       return;
     end
     $fclose(fd);
@@ -1144,8 +1198,9 @@ module tb_top;
       int n = numbers[i];
       if (!at_start.exists(n)) continue;
       if (value[n] < at_start[n] || value[n] > at_end[n])
-        port_error($sformatf("counter %0d reads %0d, the loop buffer model expects %0d to %0d (the unit raised %0d)",
-                             n, value[n], at_start[n], at_end[n], hf_tb_lbuf_pkg::raised[n]), 1);
+        failure("lbuf_model", $sformatf(
+                "counter %0d reads %0d, the loop buffer model expects %0d to %0d (the unit raised %0d)",
+                n, value[n], at_start[n], at_end[n], hf_tb_lbuf_pkg::raised[n]));
     end
 
     if (value[18] > 8 * value[14])
@@ -1177,8 +1232,8 @@ module tb_top;
       $display("COVERAGE %s loop-buffer share %0d of %0d micro-ops, bound %0d%%", run_name, value[18],
                value[18] + value[19], bound);
       if (value[18] * 100 < longint'(bound) * (value[18] + value[19]))
-        port_error($sformatf("loop-buffer share %0d of %0d micro-ops, below %0d%%", value[18],
-                             value[18] + value[19], bound), 1);
+        failure("share", $sformatf("loop-buffer share %0d of %0d micro-ops, below %0d%%", value[18],
+                                   value[18] + value[19], bound));
     end
     if ($value$plusargs("min_discards=%d", bound))
       at_least("bodies discarded (counter 17)", value[17], bound);
@@ -1196,7 +1251,8 @@ module tb_top;
       at_least("ends of supply by a front-end redirect (counter 25 less backend redirects)",
                value[25] > be.redirects_sent ? value[25] - be.redirects_sent : 0, bound);
     if ($test$plusargs("phase_file")) begin
-      if (!phase_read) port_error("counters 14 and 16 were not read where the measured part starts", 1);
+      if (!phase_read)
+        failure("setup", "counters 14 and 16 were not read where the measured part starts");
       else begin
         if ($value$plusargs("min_phase_captures=%d", bound))
           at_least("captures in the measured part (counter 16)", value[16] - phase_captures, bound);
@@ -1232,7 +1288,7 @@ module tb_top;
     if ($value$plusargs("min_replays=%d", bound))
       at_least("way replays (counter 13)", way_replays, bound);
     if (!$value$plusargs("base_cycles=%d", base_cycles) || base_cycles == 0) begin
-      port_error("way_cost run without +base_cycles from the run with way prediction off", 1);
+      failure("setup", "way_cost run without +base_cycles from the run with way prediction off");
       return;
     end
     extra = longint'(be.trace_done_cycle) - longint'(base_cycles);
@@ -1240,8 +1296,8 @@ module tb_top;
     $display("METRIC %s way_cost base=%0d extra=%0d per_replay=%0.3f allowed=%0d", run_name,
              base_cycles, extra, way_replays ? real'(extra) / way_replays : 0.0, allowed);
     if (extra > longint'(allowed))
-      port_error($sformatf("%0d way replays cost %0d cycles at rename, above %0d", way_replays,
-                           extra, allowed), 1);
+      failure("cycles", $sformatf("%0d way replays cost %0d cycles at rename, above %0d",
+                                  way_replays, extra, allowed));
   endtask
 
   // Which blocks read four data ways is not visible at the ports, so the way rules after an
@@ -1289,7 +1345,7 @@ module tb_top;
     $display("COVERAGE %s %s hits=%0d bound=%0d", run_name, what, value, bound);
     if (value < longint'(bound)) begin
       $display("COVERAGE-MISS %s %s", run_name, what);
-      port_error($sformatf("%s: %0d, below %0d", what, value, bound), 1);
+      failure("cover", $sformatf("%s: %0d, below %0d", what, value, bound));
     end
   endfunction
 
@@ -1328,8 +1384,8 @@ module tb_top;
     else if (test_name == "directjump") build_directjump();
     else if (test_name == "wrap") build_wrap();
     else if (!$value$plusargs("trace=%s", trace_file) || !be.load_trace(trace_file)) begin
-      $display("ERROR trace file missing or empty: %s", trace_file);
-      finish_test(0);
+      failure("setup", $sformatf("trace file missing or empty: %s", trace_file));
+      finish_test();
     end
 
     // translation and privilege
@@ -1351,6 +1407,7 @@ module tb_top;
     else be.ready_pct = 75;
     if ($value$plusargs("inject_period=%d", value)) be.inject_period = value;
     if ($test$plusargs("directed_aliases")) hf_tb_directed::map_aliases();
+    if ($value$plusargs("watchdog=%d", value)) be.watchdog_limit = value;
     if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
     else max_cycles = 64'd60 * be.trace_pc.size() + 100000;
     measure = 0;
@@ -1379,8 +1436,8 @@ module tb_top;
       "pflush": be.pflush_restart = $test$plusargs("pflush_restart");
       "fault": begin
         if (be.fault_page_cause.size() == 0) begin
-          $display("ERROR fault test without a fault page plusarg");
-          finish_test(0);
+          failure("setup", "fault test without a fault page plusarg");
+          finish_test();
         end
       end
       "badpc": begin
@@ -1442,8 +1499,8 @@ module tb_top;
         bit [63:0] edge_page;
         bit [63:0] top_page;
         if (!$value$plusargs("edge_page=%h", edge_page)) begin
-          $display("ERROR topedge test without +edge_page");
-          finish_test(0);
+          failure("setup", "topedge test without +edge_page");
+          finish_test();
         end
         top_page = satp_mode == 0 ? 64'h0000_0fff_ffff_f000 :
             satp_mode == 8 ? 64'h0000_003f_ffff_f000 : 64'h0000_7fff_ffff_f000;
@@ -1459,8 +1516,8 @@ module tb_top;
         void'($value$plusargs("remap_page=%h", be.remap_page));
         void'($value$plusargs("remap_alt=%h", be.remap_alt));
         if (!$value$plusargs("stores=%s", stores_file) || !be.load_stores(stores_file)) begin
-          $display("ERROR smc test without a readable +stores file");
-          finish_test(0);
+          failure("setup", "smc test without a readable +stores file");
+          finish_test();
         end
         be.program_fences = 1;
         be.retire_min = 4;
@@ -1485,8 +1542,8 @@ module tb_top;
       // the default retirement, slow enough that training finds the hit way of the next block
       "ret_way": ;
       default: begin
-        $display("ERROR unknown test %s", test_name);
-        finish_test(0);
+        failure("setup", $sformatf("unknown test %s", test_name));
+        finish_test();
       end
     endcase
 
@@ -1527,7 +1584,7 @@ module tb_top;
           end
           begin
             while (!(tb_cycle > max_cycles)) @(posedge clk);
-            be.fail($sformatf(
+            be.fail("watchdog", $sformatf(
                     "cycle limit %0d reached at trace entry %0d of %0d",
                     max_cycles,
                     be.exp_idx,
@@ -1586,13 +1643,14 @@ module tb_top;
     join
 
     if (test_name == "pflush" && be.pflushes_done < 2 && !be.failed)
-      be.fail($sformatf("only %0d predictor flushes completed", be.pflushes_done));
+      failure("cover", $sformatf("only %0d predictor flushes completed", be.pflushes_done));
     if (test_name == "fence" && be.fences_done < be.fence_count && !be.failed)
-      be.fail($sformatf("only %0d of %0d fences completed", be.fences_done, be.fence_count));
+      failure("cover", $sformatf("only %0d of %0d fences completed", be.fences_done,
+                                 be.fence_count));
     // a loop held in the loop buffer has no miss for a fence to meet
     if (test_name == "fence" && be.fences_with_misses == 0 && !be.failed &&
         !$test$plusargs("fence_misses_optional"))
-      be.fail("no fence was raised with bursts outstanding");
+      failure("cover", "no fence was raised with bursts outstanding");
     if (test_name == "fence")
       $display(
           "NOTE %s %0d fences, %0d with bursts outstanding",
@@ -1613,21 +1671,21 @@ module tb_top;
       cover_point("refetch_and_commit_of_one_block", be.refetch_commits, 1);
     end
     if ($test$plusargs("early_from") && !early_window_read && !be.failed)
-      be.fail("the early-redirect window was not read before the test ended");
+      failure("cover", "the early-redirect window was not read before the test ended");
     if (test_name == "pflush" && be.pflush_restart)
       cover_point("restart_after_flush_redirect", be.pflush_restarts, 1);
     if (test_name == "ooo") begin
       $display("NOTE %s %0d younger mispredicts sent ahead of an older one, %0d candidates",
                run_name, be.ooo_pairs, be.ooo_candidates);
       if (be.ooo_pairs < 10 && !be.failed)
-        be.fail($sformatf("only %0d out-of-order mispredict pairs", be.ooo_pairs));
+        failure("cover", $sformatf("only %0d out-of-order mispredict pairs", be.ooo_pairs));
     end
     if (test_name == "rasovf" && be.done && !be.failed) check_return_stack();
     if (test_name == "ras_empty" && be.done && !be.failed) check_empty_returns();
     if ((test_name == "runoff" || test_name == "badjump" || test_name == "crossjump" ||
          test_name == "directjump") && be.runoff_done < be.runoff_rounds && !be.failed)
-      be.fail($sformatf("only %0d of %0d faults at %h", be.runoff_done, be.runoff_rounds,
-                        be.runoff_pc));
+      failure("cover", $sformatf("only %0d of %0d faults at %h", be.runoff_done, be.runoff_rounds,
+                                 be.runoff_pc));
     if (test_name == "topedge")
       cover_point("fault_at_invalid_fetch_address", be.invalid_faults, 1);
     if (test_name == "smc") begin
@@ -1645,7 +1703,7 @@ module tb_top;
                run_name, be.asid_switches, be.asid_switches_with_walks, u_ptw.stale_answers,
                u_l2.poisoned_bursts);
       if (be.asid_switches < be.asid_switch_max && !be.failed)
-        be.fail($sformatf("only %0d address-space switches", be.asid_switches));
+        failure("cover", $sformatf("only %0d address-space switches", be.asid_switches));
       cover_point("switch_with_walk_in_flight", be.asid_switches_with_walks, 1);
       if (u_ptw.walks_accepted == walks_at_switch && uops_seen > uops_at_switch)
         switches_without_walk++;
@@ -1660,49 +1718,52 @@ module tb_top;
     if (test_name == "ctx") begin
       $display("NOTE %s %0d context switches", run_name, be.ctx_switches);
       if (be.ctx_switches < be.ctx_switch_max && !be.failed)
-        be.fail($sformatf("only %0d context switches", be.ctx_switches));
+        failure("cover", $sformatf("only %0d context switches", be.ctx_switches));
     end
 
-    if (!be.done && !be.failed) be.fail("test ended before the program completed");
-    if (sb.checked == 0 && !be.failed) be.fail("no micro-op was checked");
+    if (!be.done && !be.failed) be.fail("watchdog", "test ended before the program completed");
+    if (sb.checked == 0 && !be.failed) be.fail("scoreboard", "no micro-op was checked");
     if (!be.failed) report_end(measure);
 
-    if (test_name == "rate" || test_name == "ret_rate")
+    // block rate over the window, bounded by +max_bubbles cycles a block above one
+    if (test_name == "rate" || test_name == "ret_rate" || $test$plusargs("max_bubbles")) begin
+      int bubbles;
+      bit bounded;
+      bounded = $value$plusargs("max_bubbles=%d", bubbles);
       $display(
-          "METRIC %s block_rate cycles=%0d blocks=%0d allocs=%0d ftq_full=%0d read_holds=%0d btb_holds=%0d",
-          run_name,
-          be.window_cycles,
-          be.window_blocks,
-          window_allocs,
-          window_full,
-          window_read_holds,
-          window_btb_holds
-      );
+          "METRIC %s block_rate cycles=%0d blocks=%0d allocs=%0d ftq_full=%0d read_holds=%0d btb_holds=%0d max_bubbles=%0d",
+          run_name, be.window_cycles, be.window_blocks, window_allocs, window_full,
+          window_read_holds, window_btb_holds, bounded ? bubbles : -1);
+      if (be.window_blocks == 0) failure("cover", "no block was delivered in the rate window");
+      else if (bounded && be.window_cycles > be.window_blocks * (1 + bubbles))
+        failure("rate", $sformatf(
+                "%0d cycles for %0d blocks in the rate window (%0.3f a block), above %0d a block",
+                be.window_cycles, be.window_blocks, real'(be.window_cycles) / be.window_blocks,
+                1 + bubbles));
+    end
     if (test_name == "ret_rate") begin
       $display("METRIC %s window_overrides overrides=%0d", run_name, window_overrides);
-      if (!window_overrides_read) port_error("counter 6 was not read around the rate window", 1);
+      if (!window_overrides_read) failure("setup", "counter 6 was not read around the rate window");
       else if (window_overrides != 0)
-        port_error($sformatf("%0d F2 overrides in the rate window, where every block hits the micro-BTB",
-                             window_overrides), 1);
-      if (be.window_blocks == 0) port_error("no block was delivered in the rate window", 1);
-      else if (be.window_cycles > be.window_blocks)
-        port_error($sformatf("%0d cycles for %0d blocks in the rate window, above 1 cycle per block",
-                             be.window_cycles, be.window_blocks), 1);
+        failure("mispredict", $sformatf(
+                "%0d F2 overrides in the rate window, where every block hits the micro-BTB",
+                window_overrides));
     end
     // no F2 override in the rate window of a program whose blocks all hit the micro-BTB there
     if ($test$plusargs("quiet_window")) begin
       $display("METRIC %s window_overrides overrides=%0d", run_name, window_overrides);
-      if (!window_overrides_read) port_error("counter 6 was not read around the rate window", 1);
+      if (!window_overrides_read) failure("setup", "counter 6 was not read around the rate window");
       else if (window_overrides != 0)
-        port_error($sformatf("%0d F2 overrides in the rate window", window_overrides), 1);
+        failure("mispredict", $sformatf("%0d F2 overrides in the rate window", window_overrides));
     end
     // a return whose target comes from the stage record or the stack top sends no way, so fetch
     // takes the set's last hit way, which is right for both return lines once they are filled
     if (test_name == "ret_way") begin
       $display("METRIC %s window_rereads rereads=%0d", run_name, window_rereads);
-      if (!window_rereads_read) port_error("counter 13 was not read around the rate window", 1);
+      if (!window_rereads_read) failure("setup", "counter 13 was not read around the rate window");
       else if (window_rereads != 0)
-        port_error($sformatf("%0d icache way rereads in the rate window", window_rereads), 1);
+        failure("mispredict", $sformatf("%0d icache way rereads in the rate window",
+                                        window_rereads));
     end
     if (test_name == "lat_ic" || test_name == "lat_uc" || test_name == "lat_uc_hit" ||
         test_name == "lat_way" || test_name == "lat_lb")
@@ -1719,7 +1780,7 @@ module tb_top;
     if (be.failed) $display("ERROR %s: %s", run_name, be.fail_reason);
     $display("RESULT %s checked=%0d errors=%0d port_errors=%0d", run_name, sb.checked, sb.errors,
              port_errors);
-    finish_test(!be.failed && sb.errors == 0 && port_errors == 0);
+    finish_test();
   endtask
 
   initial begin
@@ -1750,6 +1811,8 @@ module tb_top;
 `endif
     if (!$value$plusargs("test=%s", test_name)) test_name = "run";
     if (!$value$plusargs("name=%s", run_name)) run_name = test_name;
+    hf_tb_pkg::run_name = run_name;
+    read_known();
 
     if (test_name == "gen") begin
       if (!$value$plusargs("gen_dir=%s", gen_dir)) gen_dir = ".";
@@ -1768,7 +1831,7 @@ module tb_top;
             !directed.gen_ras_alternate(gen_dir, "ras_alternate", 400, 2) ||
             !directed.gen_ras_alternate(gen_dir, "ras_alternate_near", 800, 0) ||
             !directed.gen_ret_way(gen_dir, 400))
-          finish_test(0);
+          failure("setup", "a directed program was not written");
       end
       begin
         hf_tb_loops loops = new();
@@ -1778,13 +1841,14 @@ module tb_top;
             !loops.gen_chain(gen_dir, "lb_max_blocks", 16, 200) ||
             !loops.gen_chain(gen_dir, "lb_over_blocks", 17, 200) ||
             !loops.gen_straddle(gen_dir, 300) || !loops.gen_exit_overflow(gen_dir, 40))
-          finish_test(0);
+          failure("setup", "a loop program was not written");
 `ifdef HF_BUILD_E
         // placed for the 16-byte windows of E
-        if (!loops.gen_wrong_path_overflow(gen_dir, 200)) finish_test(0);
+        if (!loops.gen_wrong_path_overflow(gen_dir, 200))
+          failure("setup", "a loop program was not written");
 `endif
       end
-      finish_test(1);
+      finish_test();
     end else begin
       run_test();
     end

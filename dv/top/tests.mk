@@ -21,18 +21,35 @@ TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_
 	dv/top/hf_power_mon.sv dv/tage/hf_ittage_checker.sv dv/tage/hf_pred_power_checker.sv
 TOP_TB := dv/top/hf_tb_refdec.sv dv/top/hf_tb_directed.sv dv/top/hf_tb_loops.sv \
 	dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \
-	dv/top/hf_tb_backend.sv dv/top/tb_top.sv
+	dv/top/hf_tb_backend.sv dv/top/tb_top.sv dv/top/hf_tb_sim.cpp
 TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 
-# known failures are reported as XFAIL and do not fail the target, one reason each
-# decay_branchy_o1: no TAGE allocation fails at the top level, so no usefulness decay happens
-# decay_rows: three decays happen, none in the update of an allocation, a required cover point;
-# the target's window holds one branch, so no slot 1 can allocate in the decaying update
-# rate_ret, rate_ret_near: no F2 override in the rate window, but every return rewrites the
+# Known failures, each listed as run:class[,class] with its reason. A listed run is reported
+# XFAIL and does not fail the target only when it ran to its end and every failure it printed is
+# of a listed class; any other failure, a checker assertion not listed, a hang or the time-out
+# still fails it. Classes are those of the FAILURE lines of the testbench (scoreboard, port,
+# watchdog, predictor_model, lbuf_model, cover, rate, share, latency, mispredict, cycles, setup)
+# and the labels of checker assertions (a_*), for which the run gets an error limit that lets it
+# go on to its end.
+# decay_branchy_o1 (cover): no TAGE allocation fails at the top level, so no usefulness decay
+# happens
+# decay_rows (cover): three decays happen, none in the update of an allocation, a required cover
+# point; the target's window holds one branch, so no slot 1 can allocate in the decaying update
+# rate_ret, rate_ret_near (rate): no F2 override in the rate window, but every return rewrites the
 # target of its BTB slot when the call sites alternate, every block of the program reads BTB
 # bank 0, so the write queue drains only while prediction reads are held (214 and 256 held
 # cycles, 1.15 and 1.16 cycles a block against 1)
-TOP_XFAIL ?= decay_branchy_o1 decay_rows rate_ret rate_ret_near
+TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover rate_ret:rate rate_ret_near:rate
+
+# the listed classes of run $(1) in list $(2), as plusargs
+comma := ,
+TOP_KNOWN = $(patsubst $(1):%,%,$(filter $(1):%,$(2)))
+TOP_KNOWN_ARGS = $(if $(call TOP_KNOWN,$(1),$(2)),+known=$(call TOP_KNOWN,$(1),$(2)) \
+	$(if $(filter a_%,$(subst $(comma), ,$(call TOP_KNOWN,$(1),$(2)))),+verilator+error+limit+1000000))
+
+# plusargs added to every run, for debugging and for showing that a listed run still fails on
+# an unlisted class (+watchdog=N, +corrupt_uop=N)
+TOP_PLUSARGS ?=
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -63,6 +80,7 @@ $(TOP_LOGS_DIR)/$(1).log: $(TOP_BIN) $(4)
 	@mkdir -p $(TOP_LOGS_DIR)
 	@echo "  top $(1)"
 	@timeout $(TOP_TIMEOUT) $(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$(2) +name=$(1) $(3) \
+		$$(call TOP_KNOWN_ARGS,$(1),$$(TOP_XFAIL)) $$(TOP_PLUSARGS) \
 		> $$@.tmp 2>&1; echo "EXIT $$$$?" >> $$@.tmp; mv $$@.tmp $$@
 TOP_LOGS += $(TOP_LOGS_DIR)/$(1).log
 endef
@@ -173,8 +191,8 @@ $(eval $(call TOP_TEST,rasovf_ras_deep,211,+test=rasovf $(call TOP_PROG_ARGS,ras
 # one block per cycle, with its return two blocks after the call and in the block after it
 $(eval $(call TOP_TEST,ras_empty,389,+test=ras_empty $(call TOP_GEN_ARGS,ras_empty),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,ras_empty_overflow,397,+test=ras_empty $(call TOP_GEN_ARGS,ras_overflow),$(TOP_GEN)/.done))
-$(eval $(call TOP_TEST,rate_ret,401,+test=ret_rate $(call TOP_GEN_ARGS,ras_alternate),$(TOP_GEN)/.done))
-$(eval $(call TOP_TEST,rate_ret_near,409,+test=ret_rate $(call TOP_GEN_ARGS,ras_alternate_near),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,rate_ret,401,+test=ret_rate +max_bubbles=0 $(call TOP_GEN_ARGS,ras_alternate),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,rate_ret_near,409,+test=ret_rate +max_bubbles=0 $(call TOP_GEN_ARGS,ras_alternate_near),$(TOP_GEN)/.done))
 # a micro-BTB return to two call sites whose lines lie in different icache ways, micro-op cache off
 $(eval $(call TOP_TEST,ret_way,419,+test=ret_way +ctrl=2 $(call TOP_GEN_ARGS,ret_way),$(TOP_GEN)/.done))
 
@@ -244,8 +262,9 @@ $(eval $(call TOP_TEST,ctx_mode_branchy,7101,+test=ctx +ctx_kind=mode +satp_mode
 $(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%): test-top-%: $(TOP_LOGS_DIR)/%.log
 	@grep -q "^PASS $*$$" $< && grep -q "^EXIT 0$$" $< || { tail -5 $<; exit 1; }
 
-# One line a run and the tallies of both summaries. Every log named on the command line is listed,
-# also one that is empty, so a log without its PASS and EXIT 0 lines always counts as a failure.
+# One line a run with the failure classes its log shows, and the tallies of both summaries. Every
+# log named on the command line is listed, also one that is empty, so a log without a verdict and
+# an EXIT line always counts as a failure.
 define TOP_RUNS_AWK
 function field(line, key,    parts, i, kv, n) {
   n = split(line, parts, " ")
@@ -259,16 +278,38 @@ function log_name(path) {
   sub(/.*\//, "", path); sub(/\.log$$/, "", path)
   return path
 }
-function list_runs(    i, t, state) {
-  split(xfail, listed, " ")
-  for (i in listed) known[listed[i]] = 1
+function add_kind(run, kind) {
+  if ((run, kind) in kind_seen) return
+  kind_seen[run, kind] = 1
+  kinds[run] = kinds[run] " " kind
+}
+function list_runs(    i, j, n, c, t, k, entry, parts, seen, bad, state) {
+  n = split(xfail, listed, " ")
+  for (i = 1; i <= n; i++) {
+    entry = listed[i]
+    k = index(entry, ":")
+    t = k ? substr(entry, 1, k - 1) : entry
+    known[t] = 1
+    if (!k) continue
+    c = split(substr(entry, k + 1), parts, ",")
+    for (j = 1; j <= c; j++) {
+      waived[t, parts[j]] = 1
+      if (parts[j] ~ /^a_/) waived[t, "checker"] = 1
+    }
+  }
   pass = 0; fail = 0; xf = 0
   for (i = 1; i <= count; i++) {
     t = order[i]
-    if (passed[t] && exited[t] == 0) { state = "PASS"; pass++ }
-    else if (t in known) { state = "XFAIL"; xf++ }
+    if (exited[t] < 0) add_kind(t, "no-exit-line")
+    else if (exited[t] == 124) add_kind(t, "time-out")
+    if (!passed[t] && !xfailed[t] && !judged[t]) add_kind(t, "incomplete")
+    bad = 0
+    c = split(kinds[t], seen, " ")
+    for (j = 1; j <= c; j++) if (!((t, seen[j]) in waived)) bad++
+    if (passed[t] && exited[t] == 0 && c == 0) { state = "PASS"; pass++ }
+    else if ((t in known) && xfailed[t] && exited[t] == 0 && c > 0 && bad == 0) { state = "XFAIL"; xf++ }
     else { state = "FAIL"; fail++ }
-    printf "%-28s %s\n", t, state
+    printf "%-28s %s%s\n", t, state, c ? "  " substr(kinds[t], 2) : ""
     if (t in coverage) print "  " coverage[t]
   }
 }
@@ -280,6 +321,14 @@ BEGIN {
 }
 FNR == 1 { name = log_name(FILENAME) }
 $$1 == "PASS" && $$2 == name { passed[name] = 1 }
+$$1 == "XFAIL" && $$2 == name ":" { xfailed[name] = 1 }
+$$1 == "FAIL" && ($$2 == name || $$2 == name ":") { judged[name] = 1 }
+$$1 == "FAILURE" { add_kind(name, $$2) }
+/%Error: .*Assertion failed in / {
+  label = $$0; sub(/.*Assertion failed in /, "", label); sub(/:.*/, "", label); sub(/.*[.]/, "", label)
+  add_kind(name, label)
+}
+/%Error/ && !/Assertion failed in / && !/Verilog [$$]stop/ { add_kind(name, "error") }
 $$1 == "EXIT" { exited[name] = $$2 + 0 }
 $$1 == "COVERAGE-MISS" { coverage[name] = $$0 }
 $$1 == "METRIC" { metric[name, $$3] = $$0 }
@@ -441,14 +490,15 @@ TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv,$(TOP_CHECKERS)) \
 	dv/lbuf/hf_lbuf_checker.sv dv/lbuf/hf_lbuf_model.sv dv/top/hf_tb_lbuf_mon.sv
 TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 
-# known failures of build E, one reason each
-# kernel_lp_matrix kernel_lp_strscan: loop-buffer share 84.8% and 77.8% against 85%; the j-loop
-# code around each inner pass of lp_matrix cannot fit in 48 micro-ops, and the blocks after each
-# non-letter of lp_strscan end with a straddle and go through the icache behind it
-# bare_br_sort: after the loop-buffer resume, confirmation and overflow-tail rules, the RTL and the
-# loop-buffer model disagree on which loop is captured after an overflow (179 mismatches from cycle
-# 66,248, counter 16 one above the model); all 571,041 micro-ops check and the predictor monitors pass
-TOP_E_XFAIL ?= kernel_lp_matrix kernel_lp_strscan bare_br_sort
+# known failures of build E, listed as in TOP_XFAIL
+# kernel_lp_matrix kernel_lp_strscan (share): loop-buffer share 84.8% and 77.8% against 85%; the
+# j-loop code around each inner pass of lp_matrix cannot fit in 48 micro-ops, and the blocks after
+# each non-letter of lp_strscan end with a straddle and go through the icache behind it
+# bare_br_sort (lbuf_model): after the loop-buffer resume, confirmation and overflow-tail rules,
+# the RTL and the loop-buffer model disagree on which loop is captured after an overflow (179
+# mismatches from cycle 66,248, counter 16 one above the model); all 571,041 micro-ops check and
+# the predictor monitors pass
+TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share bare_br_sort:lbuf_model
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
@@ -471,6 +521,7 @@ $(TOP_E_LOGS_DIR)/$(1).log: $(TOP_E_BIN) $(4)
 	@mkdir -p $(TOP_E_LOGS_DIR)
 	@echo "  top-e $(1)"
 	@timeout $(TOP_TIMEOUT) $(TOP_E_BIN) +verilator+rand+reset+2 +verilator+seed+$(2) +name=$(1) $(3) \
+		$$(call TOP_KNOWN_ARGS,$(1),$$(TOP_E_XFAIL)) $$(TOP_PLUSARGS) \
 		> $$@.tmp 2>&1; echo "EXIT $$$$?" >> $$@.tmp; mv $$@.tmp $$@
 TOP_E_LOGS += $(TOP_E_LOGS_DIR)/$(1).log
 endef
