@@ -502,6 +502,8 @@ reordered at an end of supply, because every loop-buffer block is a
 micro-op cache block to fetch and to the delivery stage, and those rules
 already hold for them.
 
+Setting CTRL[0] never makes a loop take more cycles than with CTRL[0] clear.
+
 Ports
 ~~~~~
 

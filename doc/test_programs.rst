@@ -183,6 +183,22 @@ ras_alternate       A leaf is called from two call sites in turn and returns
                     Every block ends in a taken transfer; 400 rounds.
 ras_alternate_near  As ``ras_alternate``, with the return in the leaf's
                     first block, right after the call; 800 rounds.
+cbr_loop1, 3, 7     A one-block loop at 0x8000_0000 of one, three or seven
+                    compressed addi and a ``c.bnez`` always taken back to
+                    its start; 4,000 blocks.
+bne_chain2, 4, 8    Two, four or eight blocks 64 bytes apart, each a
+                    compressed addi and a 32-bit ``bne`` always taken to the
+                    next block, the last back to the first; 4,000 blocks.
+ind_loop6, 30, 60   The head block at 0x8000_0000 holds a compressed addi,
+                    the ``c.bnez`` back edge of an inner loop of 6, 30 or 60
+                    iterations and ``jalr x0, 0(x7)``. The jump goes to one
+                    of two targets, which return to the head through a block
+                    whose branch takes a pseudo-random direction, and the
+                    next jump goes to the first target after a taken one, so
+                    the target follows that branch 6, 30 or 60 branches
+                    back; 500 passes.
+ind_own6, 30, 60    As ``ind_loopN``, with a ``jal`` after the back edge to
+                    the jump in a block of its own at 0x8000_0100.
 ==================  =========================================================
 
 The tests read counters 7, 14 and 15 at the end and require lower bounds
@@ -258,6 +274,25 @@ one cycle per block delivered and no F2 override (counter 6). The block-rate
 line of their logs also counts the cycles of the rate window in which a
 prediction read was held (``read_holds``) and in which the BTB write queue was
 full (``btb_holds``).
+
+Every block-rate test runs with rename always ready and retirement one or two
+cycles after delivery, measures the cycles and first micro-ops of blocks at
+rename over the rate window, and fails above the bound it is given as
+``+max_bubbles``: one cycle per block (no bubble) for blocks that hit the
+micro-BTB, three (two bubbles) for ``rate_jchain128``, whose 128 blocks only
+the main BTB holds. ``rate_jchain8`` and ``rate_jchain128`` run chains of
+``j``, ``rate_ret`` and ``rate_ret_near`` returns from two call sites, and
+``rate_cbrN`` and ``rate_bchainN`` taken conditional branches in
+``cbr_loopN`` and ``bne_chainN`` with the micro-op cache off (CTRL 0x6). The
+summary lists every block rate under its target.
+
+``ind_loop_d6``, ``ind_loop_d30`` and ``ind_loop_d60`` count the mispredicts
+of the indirect jump of ``ind_loopN`` over its 500 passes
+(``+mispredict_pc``) and fail above 25, because the jump's target follows a
+branch well inside ITTAGE's histories. ``ind_own_d6`` to ``ind_own_d60`` run
+the same jump in a block of its own under the same bound. Counter 4 is read
+beside the count; these programs hold no other indirect jump.
+
 ``lat_uc_straddle`` requires at most 5 cycles for every sampled redirect, as
 ``lat_uc_hit`` does.
 
@@ -324,10 +359,15 @@ hand-written, kernel and generated programs in machine mode, the translated,
 backpressure, random-redirect, reset, fence, fault and invalid-address runs
 of ``make test-top``, the block-rate and icache latency programs and the
 loop-buffer programs below. The micro-op cache tests (``uc_*``,
-``lat_uc_*``), the way-prediction cost and stale-way tests and the decay and
-return-rate tests of build P are not run in E, because their programs are
-built around the sets and tags of the micro-op cache, the 64 KiB icache or
-the eight tagged tables. The ITTAGE monitor and checker are left out of the E build,
+``lat_uc_*``), the way-prediction cost and stale-way tests, the decay tests
+and the indirect-jump tests of build P are not run in E, because their
+programs are built around the sets and tags of the micro-op cache, the 64 KiB
+icache or the eight tagged tables, or need ITTAGE. The block-rate tests of P,
+the return rates included, run in E as well, and the conditional-branch ones
+also with the loop buffer on (CTRL 0x7, ``rate_cbrN_lb`` and
+``rate_bchainN_lb``). ``bare_gen_115`` runs the generated program of seed 115
+(simulation seed 1115) beside ``fast_gen_126``. The ITTAGE monitor and
+checker are left out of the E build,
 and the read-during-write checker binds every array but those of the
 micro-op cache. The micro-op cache power checker is bound in E as in P: a
 loop-buffer block is issued as a micro-op cache block, so the checker
@@ -391,6 +431,18 @@ lb_wrong_path_overflow  A loop of 19 micro-ops in three windows whose exit branc
                         loop of four micro-ops, whose capture replaces any body that
                         a wrong path completed. That loop runs 16 times before the
                         300 iterations
+lb_edge_straddle        20,000 instructions of a fixed sequence of 16-bit and 32-bit
+                        instructions: an inner loop of nine instructions whose 32-bit
+                        ``bne`` at 0x8000_002E starts at the last parcel of its
+                        window and runs 16 times, in a middle loop of 8 closed by a
+                        ``bne`` at 0x8000_003C, in an outer loop closed by a ``jal``
+                        at 0x8000_004E
+lb_stale_body           3,000 instructions of a fixed sequence: a loop of three blocks
+                        (six instructions with a forward ``beq`` at 0x8000_000C that
+                        is never taken, five to the end of the next window, and the
+                        back-edge ``bne`` at 0x8000_0020), 200 iterations, then a
+                        ``jal`` at 0x8000_0024 to 0x8000_0030 and one at
+                        0x8000_003C back to the head
 ======================  =============================================================
 
 ======================  ======================  ==================================================
@@ -434,7 +486,24 @@ reset_lb_supply         lb_call                 Reset in the cycle after the 200
                                                 the loop buffer; after it, as ``lb_call``
 reset_lb_capture        lb_call                 Reset after a cycle in which a capture appended
                                                 lanes; after it, as ``lb_call``
+lb_edge_straddle        lb_edge_straddle        CTRL 0x7, rename ready in 95% of cycles; at least
+                                                85% of micro-ops from the loop buffer, the
+                                                requirement for loop kernels
+lb_stale_off_N          lb_stale_body           Start N of 40 (seed 70N): CTRL 0x6, rename ready
+                                                in 95% of cycles in stalls of 5 to 80 cycles,
+                                                retirement 4 cycles after delivery, and each
+                                                mispredict resolved 3 cycles after its first
+                                                wrong-path micro-op at rename
+lb_stale_on_N           lb_stale_body           As ``lb_stale_off_N`` with CTRL 0x7; at most the
+                                                cycles of ``lb_stale_off_N`` from the first
+                                                micro-op at rename to the last
 ======================  ======================  ==================================================
+
+``lb_stale_on_N`` takes the cycle count of ``lb_stale_off_N`` from its
+``trace_cycles`` line as ``+base_cycles``, and a missing count fails it. The
+rename stalls of both runs are drawn once a cycle from a stream of their own,
+seeded at the start of the run, and retirement and mispredict resolution take
+fixed times, so the two runs of a start differ only in CTRL[0].
 
 The two overflow tests read counters 14 and 16 when rename reaches the ninth
 iteration of the four micro-op loop (the trace entry in the ``.phase`` file
@@ -469,10 +538,12 @@ Every ``lb_*`` test also runs the scoreboard, so no block may be lost,
 duplicated or reordered at any end of supply. The summary of
 ``make test-top-e`` prints the loop-buffer share of the three loop kernels
 (``kernel_lp_*``, target at least 85%), the icache data-way reads per fetch
-block over the machine-mode runs (at most 1.2), the block rate of
-``rate_jchain8`` (one block per cycle) and the bubbles of ``rate_jchain128``
-(at most two), and the redirect latencies of ``lat_ic_straddle`` (at most 8
-cycles) and ``lat_lb`` (at most 5).
+block over the machine-mode runs (at most 1.2), every block rate under its
+target (one block per cycle, or at most two bubbles for ``rate_jchain128``),
+the loop-buffer share of ``lb_edge_straddle``, the starts of
+``lb_stale_body`` that were slower with CTRL[0] set, and the redirect
+latencies of ``lat_ic_straddle`` (at most 8 cycles) and ``lat_lb`` (at most
+5).
 
 The required tests of the loop buffer and the runs of ``make test-top-e``
 that cover them are listed below. A run covers a cause only where it
@@ -683,4 +754,17 @@ reset_redirect0_bare_pages         2,556       4,380        2  pass
 reset_redirect1_sv39_pages         2,556       4,577        2  pass
 badreset_bare_loops               18,652      11,315        3  pass
 badreset_sv48_loops               18,652      11,368        7  pass
+rate_cbr1                          8,000       9,177        4  fail
+rate_cbr3                         16,000       9,183        5  fail
+rate_cbr7                         32,000       9,188        5  fail
+rate_bchain2                       8,000       5,236        1  pass
+rate_bchain4                       8,000       9,258        6  fail
+rate_bchain8                       8,000       9,334        5  fail
+ind_loop_d6                        9,000      11,490        7  fail
+ind_loop_d30                      33,000      28,634       16  fail
+ind_loop_d60                      63,000      56,247       22  fail
+ind_own_d6                         9,500      10,749        2  pass
+ind_own_d30                       33,500      27,803        5  pass
+ind_own_d60                       63,500      55,233       10  pass
+bare_gen_123                      21,400      15,023        3  pass
 ==========================  ============  ==========  =======  =======

@@ -63,8 +63,19 @@ class hf_tb_backend;
 
   // settings
   int ready_pct;
+  // With stall_max set, rename is held in stalls of stall_min to stall_max cycles, as often as
+  // leaves it ready in ready_pct of cycles. The stalls come from a stream of their own, drawn
+  // once a cycle from a seed taken before the backend starts, so two runs of one seed see the
+  // same stalls in the same cycles whatever the front end does.
+  int stall_min;
+  int stall_max;
+  int stall_left;
+  bit [31:0] stall_state;
   int retire_min;
   int retire_max;
+  // cycles from the first wrong-path micro-op at rename to the redirect that resolves it
+  int resolve_min;
+  int resolve_max;
   int inject_period;
   int fence_period;
   int fence_count;
@@ -157,6 +168,9 @@ class hf_tb_backend;
   longint unsigned last_retire_cycle;
   bit trace_done;
   longint unsigned trace_done_cycle;
+  // first cycle with a correct-path micro-op at rename
+  longint unsigned trace_start_cycle;
+  bit trace_started;
   bit done;
   bit hold;
   bit failed;
@@ -243,8 +257,13 @@ class hf_tb_backend;
     this.sb = sb;
     refdec = sb.refdec;
     ready_pct = 100;
+    stall_min = 0;
+    stall_max = 0;
+    stall_left = 0;
     retire_min = 1;
     retire_max = 8;
+    resolve_min = 0;
+    resolve_max = 6;
     inject_period = 0;
     fence_period = 0;
     fence_count = 0;
@@ -474,6 +493,7 @@ class hf_tb_backend;
     wrong_branch_valid = 0;
     ooo_sent = 0;
     trace_done = 0;
+    trace_started = 0;
     fence_busy = 0;
     fence_wait_redirect = 0;
     pflush_sent = 0;
@@ -934,6 +954,31 @@ class hf_tb_backend;
     end
   endfunction
 
+  function bit [31:0] next_stall_draw();
+    stall_state ^= stall_state << 13;
+    stall_state ^= stall_state >> 17;
+    stall_state ^= stall_state << 5;
+    return stall_state;
+  endfunction
+
+  function bit rename_ready();
+    real start_rate;
+    bit [31:0] draw;
+    if (stall_max == 0) return $urandom_range(0, 99) < ready_pct;
+    draw = next_stall_draw();
+    if (stall_left > 0) begin
+      stall_left--;
+      return 0;
+    end
+    start_rate = ready_pct <= 0 ? 1.0 :
+        (100.0 - ready_pct) / (ready_pct * (stall_min + stall_max) / 2.0);
+    if (draw % 1_000_000 < int'(start_rate * 1.0e6)) begin
+      stall_left = stall_min - 1 + int'(next_stall_draw() % (stall_max - stall_min + 1));
+      return 0;
+    end
+    return 1;
+  endfunction
+
   function void step(bit first_cycle);
     bit [1:0] kind;
     bit burst;
@@ -941,7 +986,7 @@ class hf_tb_backend;
     burst_armed = 0;
     redirect_now = 0;
     drive_idle();
-    vif.uop_ready = $urandom_range(0, 99) < ready_pct;
+    vif.uop_ready = rename_ready();
     retire();
     if (hold) return;
 
@@ -1200,12 +1245,16 @@ class hf_tb_backend;
       wrong_uop.first = !have_last_good || wrong_uop.ftq != last_good.ftq;
       wrong_uop.rvc = u[`HF_UOP_RVC];
       wrong_uop.cfi = hf_tb_scoreboard::cfi_of(u);
-      wrong_due = cycle + $urandom_range(0, 6);
+      wrong_due = cycle + $urandom_range(resolve_min, resolve_max);
       return;
     end
 
     cause = fault_of(exp_idx, second);
     void'(sb.compare(u, trace_pc[exp_idx], trace_insn[exp_idx], cause, second));
+    if (!trace_started) begin
+      trace_started = 1;
+      trace_start_cycle = cycle;
+    end
     delivered_taken[exp_idx] = u[`HF_UOP_PRED_TAKEN];
     repair_holds.delete(exp_idx);
 

@@ -18,6 +18,7 @@ class hf_tb_directed;
   localparam bit [15:0] CJrA4 = 16'h8702;
   localparam bit [15:0] CJrA5 = 16'h8782;
   localparam bit [15:0] CRet = 16'h8082;
+  localparam bit [31:0] JrT2 = 32'h0003_8067;
 
   hf_tb_refdec refdec;
   bit [31:0] code[bit [63:0]];
@@ -593,6 +594,73 @@ class hf_tb_directed;
       walk(site_b + 4, site_b + 4);
     end
     return write(dir, "ret_way");
+  endfunction
+
+  // A one-block loop: fillers compressed addi and a c.bnez taken back to the first, blocks times.
+  function bit gen_branch_loop(string dir, string name, int fillers, int blocks);
+    bit [63:0] base = 64'h8000_0000;
+    clear();
+    void'(pad(base, fillers, CAddiA0));
+    cbranch(base + 2 * fillers, base, 1);
+    for (int b = 0; b < blocks; b++) walk(base, base + 2 * fillers);
+    return write(dir, name);
+  endfunction
+
+  // Blocks 64 bytes apart, each a compressed addi and a 32-bit bne taken to the next, the last
+  // back to the first.
+  function bit gen_branch_chain(string dir, string name, int blocks, int rounds);
+    bit [63:0] base = 64'h8000_0000;
+    clear();
+    for (int b = 0; b < blocks; b++) begin
+      bit [63:0] start = base + 64 * b;
+      bit [63:0] next = b + 1 < blocks ? start + 64 : base;
+      place(start, CAddiA0);
+      place(start + 2, hf_tb_refdec::enc_b(13'(next - start - 2), 5'd9, 5'd8, 3'b001));
+    end
+    for (int r = 0; r < rounds; r++)
+      for (int b = 0; b < blocks; b++) walk(base + 64 * b, base + 64 * b + 2);
+    return write(dir, name);
+  endfunction
+
+  // The head block holds a filler, the back edge of an inner loop of trips iterations and then
+  // jalr x0, 0(x7), or with own_block a jal to that jump in a block of its own. The jump goes to
+  // one of two targets, and each returns to the head through a choice block whose branch takes a
+  // random direction; the next jump goes to the first target after a taken choice, trips
+  // branches later. The trace starts at the choice block.
+  function bit gen_indirect_loop(string dir, string name, int trips, int passes, bit own_block);
+    bit [63:0] head = 64'h8000_0000;
+    bit [63:0] jump = own_block ? head + 64'h100 : head + 4;
+    bit [63:0] target_taken = head + 64'h400;
+    bit [63:0] target_not = head + 64'h800;
+    bit [63:0] choice = head + 64'hc00;
+    bit [63:0] choice_taken = choice + 64'h40;
+    bit [31:0] state = 32'h6a09_e667;
+    clear();
+    place(head, CAddiA0);
+    cbranch(head + 2, head, 1);
+    if (own_block) jal(head + 4, jump);
+    place(jump, JrT2);
+    place(target_taken, CAddiA1);
+    jal(target_taken + 2, choice);
+    place(target_not, CAddiA2);
+    jal(target_not + 2, choice);
+    place(choice, CAddiA0);
+    cbranch(choice + 2, choice_taken, 1);
+    jal(choice + 4, head);
+    jal(choice_taken, head);
+    for (int p = 0; p < passes; p++) begin
+      bit taken;
+      state = state * 32'd1103515245 + 32'd12345;
+      taken = state[16];
+      walk(choice, choice + 2);
+      if (taken) walk(choice_taken, choice_taken);
+      else walk(choice + 4, choice + 4);
+      for (int t = 0; t < trips; t++) walk(head, head + 2);
+      if (own_block) walk(head + 4, head + 4);
+      walk(jump, jump);
+      walk(taken ? target_taken : target_not, (taken ? target_taken : target_not) + 2);
+    end
+    return write(dir, name);
   endfunction
 
 endclass

@@ -1300,6 +1300,52 @@ module tb_top;
                                   way_replays, extra, allowed));
   endtask
 
+  // Cycles from the first correct-path micro-op at rename to the last, against those of a run of
+  // the same seed with other settings (+base_cycles, from its trace_cycles line).
+  task automatic check_base_cycles();
+    longint unsigned base_cycles;
+    longint unsigned cycles;
+    if (!$value$plusargs("base_cycles=%d", base_cycles) || base_cycles == 0) begin
+      failure("setup", "+base_cycles without the cycle count of the base run");
+      return;
+    end
+    cycles = be.trace_done_cycle - be.trace_start_cycle;
+    $display("METRIC %s base_cycles cycles=%0d base=%0d", run_name, cycles, base_cycles);
+    if (cycles > base_cycles)
+      failure("cycles", $sformatf(
+              "%0d cycles from the first micro-op to the last, the base run took %0d", cycles,
+              base_cycles));
+  endtask
+
+  // mispredicts of the instruction at +mispredict_pc, at most +max_mispredicts; counter 4 is read
+  // beside them, which counts the indirect jumps other than returns
+  task automatic check_pc_mispredicts();
+    bit [63:0] pc;
+    int bound;
+    int instances;
+    int repaired;
+    longint unsigned indirect;
+    if (!$value$plusargs("mispredict_pc=%h", pc) ||
+        !$value$plusargs("max_mispredicts=%d", bound)) begin
+      failure("setup", "+mispredict_pc needs +max_mispredicts");
+      return;
+    end
+    instances = 0;
+    repaired = 0;
+    foreach (be.trace_pc[i])
+    if (be.trace_pc[i] == pc) begin
+      instances++;
+      if (be.mispredicted.exists(i)) repaired++;
+    end
+    read_counter(4, indirect);
+    $display("METRIC %s pc_mispredicts pc=%h instances=%0d mispredicted=%0d counter4=%0d bound=%0d",
+             run_name, pc, instances, repaired, indirect, bound);
+    if (instances == 0) failure("setup", $sformatf("no trace entry at %h", pc));
+    else if (repaired > bound)
+      failure("mispredict", $sformatf("%0d of %0d instances at %h mispredicted, above %0d",
+                                      repaired, instances, pc, bound));
+  endtask
+
   // Which blocks read four data ways is not visible at the ports, so the way rules after an
   // override are not checked here. Counter 11 must still lie between one and four reads per
   // access, plus one read for each reread, of which there is at most one per way replay.
@@ -1408,6 +1454,10 @@ module tb_top;
     if ($value$plusargs("inject_period=%d", value)) be.inject_period = value;
     if ($test$plusargs("directed_aliases")) hf_tb_directed::map_aliases();
     if ($value$plusargs("watchdog=%d", value)) be.watchdog_limit = value;
+    if ($value$plusargs("stall_min=%d", value)) be.stall_min = value;
+    if ($value$plusargs("stall_max=%d", value)) be.stall_max = value;
+    // drawn only for stalls, so that the random streams of other runs stay as they were
+    if (be.stall_max != 0) be.stall_state = $urandom | 32'h1;
     if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
     else max_cycles = 64'd60 * be.trace_pc.size() + 100000;
     measure = 0;
@@ -1546,6 +1596,11 @@ module tb_top;
         finish_test();
       end
     endcase
+
+    if ($value$plusargs("retire_min=%d", value)) be.retire_min = value;
+    if ($value$plusargs("retire_max=%d", value)) be.retire_max = value;
+    if ($value$plusargs("resolve_min=%d", value)) be.resolve_min = value;
+    if ($value$plusargs("resolve_max=%d", value)) be.resolve_max = value;
 
     fork
       be.run();
@@ -1777,11 +1832,23 @@ module tb_top;
           be.lat_straddle_max
       );
 
+    if (be.trace_done)
+      $display("METRIC %s trace_cycles cycles=%0d first=%0d last=%0d", run_name,
+               be.trace_done_cycle - be.trace_start_cycle, be.trace_start_cycle,
+               be.trace_done_cycle);
+    if (test_name != "way_cost" && $test$plusargs("base_cycles") && !be.failed) check_base_cycles();
+    if ($test$plusargs("mispredict_pc") && be.done && !be.failed) check_pc_mispredicts();
+
     if (be.failed) $display("ERROR %s: %s", run_name, be.fail_reason);
     $display("RESULT %s checked=%0d errors=%0d port_errors=%0d", run_name, sb.checked, sb.errors,
              port_errors);
     finish_test();
   endtask
+
+  // fillers of the one-block branch loops (and, by position, chains of two, four and eight
+  // blocks), and the trip counts of the loop ahead of the indirect jump
+  int branch_shapes[3] = '{1, 3, 7};
+  int ittage_trips[3] = '{6, 30, 60};
 
   initial begin
     string gen_dir;
@@ -1832,6 +1899,20 @@ module tb_top;
             !directed.gen_ras_alternate(gen_dir, "ras_alternate_near", 800, 0) ||
             !directed.gen_ret_way(gen_dir, 400))
           failure("setup", "a directed program was not written");
+        foreach (branch_shapes[i])
+          if (!directed.gen_branch_loop(gen_dir, $sformatf("cbr_loop%0d", branch_shapes[i]),
+                                        branch_shapes[i], 4000) ||
+              !directed.gen_branch_chain(gen_dir, $sformatf("bne_chain%0d", 2 << i), 2 << i,
+                                         4000 / (2 << i)))
+            failure("setup", "a block-rate program was not written");
+`ifndef HF_BUILD_E
+        foreach (ittage_trips[i])
+          if (!directed.gen_indirect_loop(gen_dir, $sformatf("ind_loop%0d", ittage_trips[i]),
+                                          ittage_trips[i], 500, 0) ||
+              !directed.gen_indirect_loop(gen_dir, $sformatf("ind_own%0d", ittage_trips[i]),
+                                          ittage_trips[i], 500, 1))
+            failure("setup", "an indirect-jump program was not written");
+`endif
       end
       begin
         hf_tb_loops loops = new();
@@ -1840,7 +1921,8 @@ module tb_top;
             !loops.gen_straight(gen_dir, "lb_over_uops", 49, 200) ||
             !loops.gen_chain(gen_dir, "lb_max_blocks", 16, 200) ||
             !loops.gen_chain(gen_dir, "lb_over_blocks", 17, 200) ||
-            !loops.gen_straddle(gen_dir, 300) || !loops.gen_exit_overflow(gen_dir, 40))
+            !loops.gen_straddle(gen_dir, 300) || !loops.gen_exit_overflow(gen_dir, 40) ||
+            !loops.gen_edge_straddle(gen_dir, 20000) || !loops.gen_stale_body(gen_dir, 3000))
           failure("setup", "a loop program was not written");
 `ifdef HF_BUILD_E
         // placed for the 16-byte windows of E

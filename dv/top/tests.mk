@@ -39,7 +39,16 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # target of its BTB slot when the call sites alternate, every block of the program reads BTB
 # bank 0, so the write queue drains only while prediction reads are held (214 and 256 held
 # cycles, 1.15 and 1.16 cycles a block against 1)
-TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover rate_ret:rate rate_ret_near:rate
+# rate_cbr1, rate_cbr3, rate_cbr7, rate_bchain4, rate_bchain8 (rate): a tagged or bimodal table
+# drains its write queue only in a cycle without a prediction read of the written bank; every
+# block of a one-block loop, or of a chain whose rows share bit 0, reads one bank, so each commit
+# update holds prediction for a cycle (2.000 cycles a block against 1)
+# ind_loop_d6, ind_loop_d30, ind_loop_d60 (mispredict): while the loop branch is taken the
+# micro-BTB entry of the head block is written without the indirect flag, so the exit iteration
+# reads no ITTAGE table and the jump takes its BTB target (244 to 248 of 500 mispredicted)
+TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover rate_ret:rate rate_ret_near:rate \
+	rate_cbr1:rate rate_cbr3:rate rate_cbr7:rate rate_bchain4:rate rate_bchain8:rate \
+	ind_loop_d6:mispredict ind_loop_d30:mispredict ind_loop_d60:mispredict
 
 # the listed classes of run $(1) in list $(2), as plusargs
 comma := ,
@@ -123,8 +132,14 @@ $(eval $(call TOP_TEST,badreset_bare_loops,367,+test=badpc +bad_reset $(call TOP
 $(eval $(call TOP_TEST,badreset_sv48_loops,373,+test=badpc +bad_reset +satp_mode=9 $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 
 # synthetic programs for the block-rate and redirect-latency figures
-$(eval $(call TOP_TEST,rate_jchain8,103,+test=rate $(call TOP_GEN_ARGS,jchain8),$(TOP_GEN)/.done))
-$(eval $(call TOP_TEST,rate_jchain128,107,+test=rate $(call TOP_GEN_ARGS,jchain128),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,rate_jchain8,103,+test=rate +max_bubbles=0 $(call TOP_GEN_ARGS,jchain8),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,rate_jchain128,107,+test=rate +max_bubbles=2 $(call TOP_GEN_ARGS,jchain128),$(TOP_GEN)/.done))
+# taken conditional branches that hit the micro-BTB, micro-op cache off: a one-block loop of one,
+# three or seven fillers and a c.bnez, and chains of two, four and eight bne blocks
+$(foreach n,1 3 7,$(eval $(call TOP_TEST,rate_cbr$(n),43$(n),+test=rate +ctrl=6 +max_bubbles=0 \
+	$(call TOP_GEN_ARGS,cbr_loop$(n)),$(TOP_GEN)/.done)))
+$(foreach n,2 4 8,$(eval $(call TOP_TEST,rate_bchain$(n),44$(n),+test=rate +ctrl=6 +max_bubbles=0 \
+	$(call TOP_GEN_ARGS,bne_chain$(n)),$(TOP_GEN)/.done)))
 $(eval $(call TOP_TEST,lat_ic_straddle,109,+test=lat_ic $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_ic_full,347,+test=lat_ic +lat_full $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,lat_uc_straddle,113,+test=lat_uc $(call TOP_GEN_ARGS,straddle),$(TOP_GEN)/.done))
@@ -193,6 +208,12 @@ $(eval $(call TOP_TEST,ras_empty,389,+test=ras_empty $(call TOP_GEN_ARGS,ras_emp
 $(eval $(call TOP_TEST,ras_empty_overflow,397,+test=ras_empty $(call TOP_GEN_ARGS,ras_overflow),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,rate_ret,401,+test=ret_rate +max_bubbles=0 $(call TOP_GEN_ARGS,ras_alternate),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,rate_ret_near,409,+test=ret_rate +max_bubbles=0 $(call TOP_GEN_ARGS,ras_alternate_near),$(TOP_GEN)/.done))
+# an indirect jump in the block of an inner loop's back edge, whose target follows a branch d
+# branches back (d = 6, 30, 60), and the same jump in a block of its own after a jal
+$(foreach d,6 30 60,$(eval $(call TOP_TEST,ind_loop_d$(d),45$(d),+test=run +mispredict_pc=80000004 \
+	+max_mispredicts=25 $(call TOP_GEN_ARGS,ind_loop$(d)),$(TOP_GEN)/.done)))
+$(foreach d,6 30 60,$(eval $(call TOP_TEST,ind_own_d$(d),46$(d),+test=run +mispredict_pc=80000100 \
+	+max_mispredicts=25 $(call TOP_GEN_ARGS,ind_own$(d)),$(TOP_GEN)/.done)))
 # a micro-BTB return to two call sites whose lines lie in different icache ways, micro-op cache off
 $(eval $(call TOP_TEST,ret_way,419,+test=ret_way +ctrl=2 $(call TOP_GEN_ARGS,ret_way),$(TOP_GEN)/.done))
 
@@ -252,6 +273,7 @@ $(eval $(call TOP_TEST,smc_sv39_fencei,167,+test=smc +satp_mode=8 +stores=$(PROG
 # generated programs of further seeds, address-space and translation-mode switches on more
 # programs
 $(eval $(call TOP_TEST,bare_gen_103,14103,+test=run $(call TOP_PROG_ARGS,gen_103),$(call TOP_PROG_DEPS,gen_103)))
+$(eval $(call TOP_TEST,bare_gen_123,1123,+test=run $(call TOP_PROG_ARGS,gen_123),$(call TOP_PROG_DEPS,gen_123)))
 $(eval $(call TOP_TEST,inject_sv39_gen_141,15141,+test=run +satp_mode=8 +inject_period=10 +ready_pct=60 $(call TOP_PROG_ARGS,gen_141),$(call TOP_PROG_DEPS,gen_141)))
 $(eval $(call TOP_TEST,asid_sv39_loops,6201,+test=asid +satp_mode=8 +ptw_lat_max=60 $(call TOP_PROG_ARGS,loops),$(call TOP_PROG_DEPS,loops)))
 $(eval $(call TOP_TEST,ctx_asid_gen_104,7001,+test=ctx +ctx_kind=asid +satp_mode=8 $(call TOP_PROG_ARGS,gen_104),$(call TOP_PROG_DEPS,gen_104)))
@@ -277,6 +299,30 @@ function field(line, key,    parts, i, kv, n) {
 function log_name(path) {
   sub(/.*\//, "", path); sub(/\.log$$/, "", path)
   return path
+}
+# whether every failure class in the log of run t is one of allowed, so that its figure stands
+function only(t, allowed,    c, j, seen) {
+  c = split(kinds[t], seen, " ")
+  for (j = 1; j <= c; j++) if (index(" " allowed " ", " " seen[j] " ") == 0) return 0
+  return 1
+}
+# block rate of every run with a bound, under the target of that bound
+function print_rates(bubbles, title,    i, t, m, rate, shown) {
+  print "  " title ":"
+  shown = 0
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    m = metric[t, "block_rate"]
+    if (m == "" || field(m, "max_bubbles") != bubbles) continue
+    shown++
+    if (!only(t, "rate") || field(m, "blocks") <= 0) {
+      printf "    %-24s not measured, the run failed:%s\n", t, kinds[t]
+      continue
+    }
+    rate = field(m, "cycles") / field(m, "blocks")
+    printf "    %-24s %.3f cycles per block over %d blocks, %d cycles with prediction reads held %s\n", t, rate, field(m, "blocks"), field(m, "read_holds"), (field(m, "cycles") <= field(m, "blocks") * (1 + bubbles) ? "met" : "MISS")
+  }
+  if (!shown) print "    not measured, no run with this bound"
 }
 function add_kind(run, kind) {
   if ((run, kind) in kind_seen) return
@@ -392,18 +438,15 @@ END {
       printf "    %-16s %.3f per %s block (%d reads)\n", k, rsum[k] / rsum[kind "_blocks"], kind, rsum[k]
     }
   } else print "  array reads per block: not measured, no passing machine-mode run printed them"
-  m = metric["rate_jchain8", "block_rate"]
-  if (passed["rate_jchain8"] && field(m, "blocks") > 0)
-    printf "  micro-BTB taken branches: %.3f cycles per block, %d allocations in %d cycles (target 1 block per cycle) %s\n", field(m, "cycles") / field(m, "blocks"), field(m, "allocs"), field(m, "cycles"), verdict(field(m, "cycles") / field(m, "blocks"), 1)
-  else print "  micro-BTB taken branches: not measured, rate_jchain8 did not pass"
-  m = metric["rate_ret", "block_rate"]
-  if (field(m, "blocks") > 0)
-    printf "  micro-BTB returns from two call sites in turn: %.3f cycles per block, %d F2 overrides in the window (target 1 block per cycle) %s\n", field(m, "cycles") / field(m, "blocks"), field(metric["rate_ret", "window_overrides"], "overrides"), verdict(field(m, "cycles") / field(m, "blocks"), 1)
-  else print "  micro-BTB returns from two call sites in turn: not measured, rate_ret printed no block rate"
-  m = metric["rate_jchain128", "block_rate"]
-  if (passed["rate_jchain128"] && field(m, "blocks") > 0)
-    printf "  main-BTB-only taken branches: %.2f bubbles per block (target at most 2) %s\n", field(m, "cycles") / field(m, "blocks") - 1, verdict(field(m, "cycles") / field(m, "blocks") - 1, 2)
-  else print "  main-BTB-only taken branches: not measured, rate_jchain128 did not pass"
+  print_rates(0, "micro-BTB taken branches, target 1 block per cycle")
+  print_rates(2, "main-BTB-only taken branches, target at most 2 bubbles (3 cycles per block)")
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    m = metric[t, "pc_mispredicts"]
+    if (m == "") continue
+    if (!only(t, "mispredict")) printf "  indirect jump mispredicts, %s: not measured, the run failed:%s\n", t, kinds[t]
+    else printf "  indirect jump mispredicts, %s: %d of %d (counter 4 %d; the test allows %d) %s\n", t, field(m, "mispredicted"), field(m, "instances"), field(m, "counter4"), field(m, "bound"), verdict(field(m, "mispredicted"), field(m, "bound"))
+  }
   m = metric["lat_ic_straddle", "latency"]
   if (passed["lat_ic_straddle"] && field(m, "samples") > 0 && field(m, "straddle_samples") > 0)
     printf "  redirect to rename, icache hit: max %d cycles over %d redirects, max %d over %d at a window-end 32-bit instruction (target at most 8) %s\n", field(m, "max"), field(m, "samples"), field(m, "straddle_max"), field(m, "straddle_samples"), verdict(field(m, "max"), 8)
@@ -498,7 +541,21 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # the RTL and the loop-buffer model disagree on which loop is captured after an overflow (179
 # mismatches from cycle 66,248, counter 16 one above the model); all 571,041 micro-ops check and
 # the predictor monitors pass
-TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share bare_br_sort:lbuf_model
+# rate_cbr1, 3, 7 and rate_bchain2, 4, 8, also with _lb (rate): as in P, a table's write queue
+# drains only in a cycle without a prediction read of its bank (2.000 cycles a block)
+# rate_ret_near (rate): as in P (1.240 cycles a block); rate_ret (rate): with the loop buffer on
+# the body captured from the call sites ends supply by mismatch 1,410 times and the FTQ is full in
+# 3,360 of the 4,800 cycles of the window (3.333 cycles a block; 1.148 with CTRL 0x6)
+# lb_edge_straddle (share): a taken 32-bit back edge that starts at the last parcel of a window
+# ends the next block, which holds no micro-op, so no trigger is seen and the inner loop is never
+# captured (0 of 20,311 micro-ops from the loop buffer)
+# lb_stale_on_N (cycles): every start takes 2 cycles more with CTRL[0] set, one at the first
+# supply and one at the first pass after the loop exits; in starts 10, 27 and 36 a body captured
+# from a pass that mispredicted the back edge stays, and supply ends by mismatch at every
+# iteration (2,280 cycles against 809, 2,414 against 880, 2,331 against 906)
+TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share bare_br_sort:lbuf_model \
+	$(foreach t,cbr1 cbr3 cbr7 bchain2 bchain4 bchain8,rate_$(t):rate rate_$(t)_lb:rate) \
+	rate_ret:rate rate_ret_near:rate lb_edge_straddle:share $(TOP_E_STARTS:%=lb_stale_on_%:cycles)
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
@@ -548,6 +605,21 @@ $(call TOP_E_SYNTH,lb_max_blocks,593,+test=lb +lb_capture=1 +min_lb_pct=80,lb_ma
 $(call TOP_E_SYNTH,lb_over_blocks,599,+test=lb +lb_capture=0,lb_over_blocks)
 $(call TOP_E_SYNTH,lb_off,601,+test=lb +ctrl=6,lb_call)
 $(call TOP_E_SYNTH,lb_straddle,607,+test=lb +lb_capture=1 +min_lb_pct=80,lb_straddle)
+# an inner loop whose 32-bit back edge starts at the last parcel of its window, share as for the
+# loop kernels
+$(call TOP_E_SYNTH,lb_edge_straddle,653,+test=lb +ctrl=7 +ready_pct=95 +min_lb_pct=85,lb_edge_straddle)
+# CTRL[0] set must not make a loop slower than with it clear: 40 starts of lb_stale_body, each run
+# with CTRL[0] clear and then with it set on the same seed, so with the same rename stalls of 5 to
+# 80 cycles in the same cycles, and with fixed retirement and mispredict resolution
+TOP_E_STARTS := $(shell seq 1 40)
+TOP_E_STALE_ARGS := +test=lb +ready_pct=95 +stall_min=5 +stall_max=80 +retire_min=4 +retire_max=4 \
+	+resolve_min=3 +resolve_max=3
+TOP_E_CYCLES = $$$$(awk '$$$$1 == "METRIC" && $$$$3 == "trace_cycles" \
+	{ for (i = 4; i <= NF; i++) if ($$$$i ~ /^cycles=/) print substr($$$$i, 8) }' $(TOP_E_LOGS_DIR)/$(1).log)
+$(foreach n,$(TOP_E_STARTS),$(call TOP_E_SYNTH,lb_stale_off_$(n),70$(n),$(TOP_E_STALE_ARGS) +ctrl=6,lb_stale_body))
+$(foreach n,$(TOP_E_STARTS),$(eval $(call TOP_E_TEST,lb_stale_on_$(n),70$(n),$(TOP_E_STALE_ARGS) +ctrl=7 \
+	+base_cycles=$(call TOP_E_CYCLES,lb_stale_off_$(n)) $(call TOP_E_GEN_ARGS,lb_stale_body),\
+	$(TOP_E_GEN)/.done $(TOP_E_LOGS_DIR)/lb_stale_off_$(n).log)))
 # overflows on a path that leaves the loop: past a tail not taken, and down a wrong path up to the
 # mispredict; the same loop must then be captured and supplied
 TOP_E_PHASE = +phase_file=$(TOP_E_GEN)/$(1).phase +min_phase_captures=1 +min_phase_blocks=$(2)
@@ -556,8 +628,15 @@ TOP_E_WRONG_PATH := lb_wrong_path_overflow
 $(call TOP_E_SYNTH,$(TOP_E_WRONG_PATH),643,+test=lb $(call TOP_E_PHASE,$(TOP_E_WRONG_PATH),600),$(TOP_E_WRONG_PATH))
 
 # block rate and redirect latency; a loop-buffer hit takes the bound of a micro-op cache hit
-$(call TOP_E_SYNTH,rate_jchain8,103,+test=rate,jchain8)
-$(call TOP_E_SYNTH,rate_jchain128,107,+test=rate,jchain128)
+$(call TOP_E_SYNTH,rate_jchain8,103,+test=rate +max_bubbles=0,jchain8)
+$(call TOP_E_SYNTH,rate_jchain128,107,+test=rate +max_bubbles=2,jchain128)
+$(call TOP_E_SYNTH,rate_ret,401,+test=ret_rate +max_bubbles=0,ras_alternate)
+$(call TOP_E_SYNTH,rate_ret_near,409,+test=ret_rate +max_bubbles=0,ras_alternate_near)
+# taken conditional branches as in P, with the loop buffer off (CTRL 0x6) and on (_lb, CTRL 0x7)
+$(foreach n,1 3 7,$(call TOP_E_SYNTH,rate_cbr$(n),43$(n),+test=rate +ctrl=6 +max_bubbles=0,cbr_loop$(n)))
+$(foreach n,1 3 7,$(call TOP_E_SYNTH,rate_cbr$(n)_lb,43$(n),+test=rate +ctrl=7 +max_bubbles=0,cbr_loop$(n)))
+$(foreach n,2 4 8,$(call TOP_E_SYNTH,rate_bchain$(n),44$(n),+test=rate +ctrl=6 +max_bubbles=0,bne_chain$(n)))
+$(foreach n,2 4 8,$(call TOP_E_SYNTH,rate_bchain$(n)_lb,44$(n),+test=rate +ctrl=7 +max_bubbles=0,bne_chain$(n)))
 $(call TOP_E_SYNTH,lat_ic_straddle,109,+test=lat_ic,straddle)
 $(call TOP_E_SYNTH,lat_ic_full,347,+test=lat_ic +lat_full,straddle)
 $(call TOP_E_SYNTH,lat_lb,613,+test=lat_lb +min_lb_pct=50,lb_call)
@@ -647,6 +726,7 @@ $(call TOP_E_PROG,prefetch_on,163,+test=prefetch +axi_lat_min=40 +axi_lat_max=60
 # generated programs of further seeds, at full rename bandwidth, with stalls on every channel and
 # with translation-mode and address-space switches
 $(call TOP_E_PROG,bare_gen_117,1117,+test=run,gen_117)
+$(call TOP_E_PROG,bare_gen_115,1115,+test=run,gen_115)
 $(call TOP_E_PROG,fast_gen_126,12126,+test=run +ready_pct=100 +axi_lat_min=2 +axi_lat_max=8,gen_126)
 $(call TOP_E_PROG,asid_sv39_gen_101,6101,+test=asid +satp_mode=8 +ptw_lat_max=60,gen_101)
 $(call TOP_E_PROG,ctx_mode_gen_125,7225,+test=ctx +ctx_kind=mode +satp_mode=8,gen_125)
@@ -683,14 +763,8 @@ END {
   if (runs > 0 && blocks > 0)
     printf "  icache data-way reads per fetch block: %d / %d = %.3f over %d programs (target at most 1.2) %s\n", reads, blocks, reads / blocks, runs, verdict(reads / blocks <= 1.2)
   else print "  icache data-way reads per fetch block: not measured, no passing machine-mode run"
-  m = metric["rate_jchain8", "block_rate"]
-  if (passed["rate_jchain8"] && field(m, "blocks") > 0)
-    printf "  micro-BTB taken branches: %.3f cycles per block over %d blocks (target 1 block per cycle) %s\n", field(m, "cycles") / field(m, "blocks"), field(m, "blocks"), verdict(field(m, "cycles") <= field(m, "blocks"))
-  else print "  micro-BTB taken branches: not measured, rate_jchain8 did not pass"
-  m = metric["rate_jchain128", "block_rate"]
-  if (passed["rate_jchain128"] && field(m, "blocks") > 0)
-    printf "  main-BTB-only taken branches: %.2f bubbles per block (target at most 2) %s\n", field(m, "cycles") / field(m, "blocks") - 1, verdict(field(m, "cycles") / field(m, "blocks") - 1 <= 2)
-  else print "  main-BTB-only taken branches: not measured, rate_jchain128 did not pass"
+  print_rates(0, "micro-BTB taken branches, target 1 block per cycle")
+  print_rates(2, "main-BTB-only taken branches, target at most 2 bubbles (3 cycles per block)")
   m = metric["lat_ic_straddle", "latency"]
   if (passed["lat_ic_straddle"] && field(m, "samples") > 0)
     printf "  redirect to rename, icache hit: max %d cycles over %d redirects, max %d over %d at a window-end 32-bit instruction (target at most 8) %s\n", field(m, "max"), field(m, "samples"), field(m, "straddle_max"), field(m, "straddle_samples"), verdict(field(m, "max") <= 8)
@@ -702,11 +776,27 @@ END {
   m = metric["prefetch_off", "prefetch"]; n = metric["prefetch_on", "prefetch"]
   if (passed["prefetch_off"] && passed["prefetch_on"] && field(m, "insns") > 0 && field(n, "insns") > 0)
     printf "  demand-miss stall cycles per 1,000 instructions, prefetch off %.1f, on %.1f (no requirement figure) %s\n", 1000 * field(m, "stall") / field(m, "insns"), 1000 * field(n, "stall") / field(n, "insns"), verdict(field(n, "stall") / field(n, "insns") < field(m, "stall") / field(m, "insns"))
+  m = metric["lb_edge_straddle", "loop_buffer"]
+  if (only("lb_edge_straddle", "share") && field(m, "uops") + field(m, "decoded") > 0)
+    printf "  micro-ops from the loop buffer, lb_edge_straddle: %d / %d = %.1f%% (target at least 85%%) %s\n", field(m, "uops"), field(m, "uops") + field(m, "decoded"), 100 * field(m, "uops") / (field(m, "uops") + field(m, "decoded")), verdict(field(m, "uops") >= 0.85 * (field(m, "uops") + field(m, "decoded")))
+  else print "  micro-ops from the loop buffer, lb_edge_straddle: not measured, the run failed:" kinds["lb_edge_straddle"]
+  starts = 0; slower = 0; unmeasured = 0; worst = 0
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (t !~ /^lb_stale_on_/) continue
+    starts++
+    m = metric[t, "base_cycles"]
+    if (m == "" || !only(t, "cycles")) { unmeasured++; continue }
+    if (field(m, "cycles") > field(m, "base")) slower++
+    if (worst == 0 || field(m, "cycles") / field(m, "base") > worst) { worst = field(m, "cycles") / field(m, "base"); worst_run = t; worst_line = m }
+  }
+  if (starts == 0) print "  CTRL[0] set against clear, lb_stale_body: not measured, no lb_stale_on_ run"
+  else printf "  CTRL[0] set against clear, lb_stale_body: %d of %d starts slower with it set, %d not measured, worst %s %d cycles against %d (requirement never slower) %s\n", slower, starts, unmeasured, worst_run, field(worst_line, "cycles"), field(worst_line, "base"), verdict(slower == 0 && unmeasured == 0)
   print "  loop buffer counters (14 blocks, 16 captures, 17 discards, 24 to 27 ends by mismatch, redirect, flush, discard):"
   for (i = 1; i <= count; i++) {
     t = order[i]
     m = metric[t, "loop_buffer"]
-    if (t !~ /^lb_/ && t !~ /^kernel_/) continue
+    if (t !~ /^lb_/ && t !~ /^kernel_/ || t ~ /^lb_stale_/) continue
     if (m == "") { printf "    %-24s no counters read\n", t; continue }
     printf "    %-24s %d %d %d %d %d %d %d\n", t, field(m, "supplied"), field(m, "captures"), field(m, "discards"), field(m, "end_mismatch"), field(m, "end_redirect"), field(m, "end_flush"), field(m, "end_discard")
   }
