@@ -328,8 +328,10 @@ module hf_ftq_checker (
 
   always @(posedge clk) begin
     if (rst_n) begin
+      a_writeback_after_commit :
       assert (!(pw_valid && awaits_training(pw_ptr)))
       else $error("ftq: predecode write-back to %h after its commit", pw_ptr);
+      a_straddle_after_commit :
       assert (!(sw_valid && awaits_training(sw_ptr)))
       else $error("ftq: straddle write to %h after its commit", sw_ptr);
     end
