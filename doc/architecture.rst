@@ -140,9 +140,9 @@ F0        Micro-BTB lookup and next-address select in one cycle; FTQ
           allocation; array addresses for the BTB and the tagged and bimodal
           tables from the history as it stands; the micro-BTB's history bits
           registered in hf_ghist
-F1        Array reads; write-queue forwarding; the history shifted by the
-          bits registered at F0; TAGE tag compares, provider and alternate,
-          corrector threshold compares
+F1        Array reads; the same-row bypass of the training write; the
+          history shifted by the bits registered at F0; TAGE tag compares,
+          provider and alternate, corrector threshold compares
 F2        BTB tag compares, final block prediction, RAS,
           FTQ write of the prediction and its metadata, override decision
 ========  ====================================================================
@@ -407,17 +407,11 @@ copy and never from those registers, and the buffer bits it wrote lie at or
 above the restored head. No recovery input and no macro output reaches a 1,024-to-1
 tap multiplexer, which sees only registered heads plus a two-bit count.
 
-Training updates are offered to the BTB and the tagged tables only when
-their write queues have room, and never in a cycle that can issue a read for
-one of the first two blocks after a redirect, so that neither is held. Those
-are the broadcast cycle of an override and the cycle after it. The arrival
-cycle of a backend or predecode redirect issues no read, so every queue
-drains an entry there and an update accepted in that cycle at most replaces
-it. In cycle 1 the first block reads, and an update is offered only when no
-queue was full and none accepted an update in cycle 0, which leaves room for
-the read of block N+1 in cycle 2. The decision reads flops only. A block
-whose reads are held for another reason is still allocated, and the restored
-state is registered for its later issue.
+A training update is offered in every cycle in which a committed block
+waits for training and no sweep runs, and the BTB, the TAGE tables and
+ITTAGE each accept it in that cycle. No training write needs a cycle free of
+prediction reads (Global history and TAGE, below), so no prediction read is
+ever held and every block issues its reads in its allocation cycle.
 
 Training in cycles 0 and 1 frees an FTQ entry by cycle 2 when the oldest
 block has committed by cycle 0. A redirect into a full FTQ whose named block
@@ -429,7 +423,7 @@ training and is allocated in cycle 3 or later.
 Predecode accepts a block at IF3 only after F2 or a redirect has written its
 FTQ entry, so the early-redirect rules are always applied to the final
 prediction. After a redirect the first block's F2 is in cycle 3 and its IF3
-in cycle 4, so this costs nothing unless a read hold delays F2. hf_bpu also
+in cycle 4, so this costs nothing. hf_bpu also
 takes an early redirect only when the named block is final and otherwise
 keeps it in a one-entry register, which a backend redirect or override that
 discards the block empties.
@@ -508,26 +502,68 @@ blocks and is the source for flushes.
 The BTB is trained from predecode: predecode writes the first two control
 transfers of each block into its FTQ entry, and training writes the entry of
 the block's start address from those inside the block and the old slots
-after its end. An entry that would not change is not rewritten,
-which keeps the BTB write queue free for prediction reads in tight loops.
+after its end. An entry that would not change is not rewritten, which
+saves the write.
 
-The tagged tables are single-port arrays in two banks with short write queues.
-Prediction reads have priority and forward from queued writes, so reads and
-updates never collide and an update is visible one cycle after it is
-accepted. Updates are computed from the values read at prediction and carried
-in the FTQ metadata, so training needs no read. A row written since that read
-is taken instead from the table's last eight writes, which are kept in flops,
-because in a tight loop several blocks of one row train before any of them is
-read again. The corrector tables keep their own last eight writes for the
-same reason. Their arrays have separate read and write ports, and an update
-row is written in the cycle after the update is accepted, so a prediction
-read in the update's own cycle finds the old row. Because a read in the
-write cycle of its row returns an undefined word, the written row is
-registered with a same-row flag and replaces the array data in F1.
-Usefulness decay clears one bit plane of every table in one
-cycle through per-row stale flags. The flags are set in the cycle after the
-decay, and a read in that cycle takes the pending plane with them, so every
-read after the decay sees it.
+Every array that training writes (the BTB ways and the tagged, bimodal,
+corrector and ITTAGE tables) has a read port and a separate write port
+(``hf_ram_1r1w``), so prediction reads and training writes never compete
+for an array. Each unit accepts at most one update a cycle and has one
+write register. An update accepted in cycle ``t`` is computed in ``t``,
+loaded into the write register and written to the array in ``t + 1``. A
+prediction read in ``t`` therefore finds the old row and every read from
+``t + 1`` on the new one. A read in the write cycle of its own row would
+return an undefined word, so the F0 read address is compared with the write
+register, and on a match the registered row replaces the array data in F1.
+The BTB compares set and way. The bimodal table keeps four banks by row
+bits 1:0, so that the sweep initializes its 4,096 rows in 1,024 cycles, and
+compares the whole 12-bit row. The write register drives the write port
+through the multiplexer that selects the sweep, and the single compare at
+F0 takes the place of the search of a write queue. In F1 a tagged table
+selects among four 128-row macro groups where it selected between two
+banks, one multiplexer level more ahead of the tag compare.
+
+The sweep writes through the same port. No update is accepted while it
+runs, and a write still in the register when it starts is dropped, because
+the sweep rewrites every row (the BTB sweep clears every valid bit
+instead).
+
+Updates are computed from the values read at prediction and carried in the
+FTQ metadata, so training needs no read. A row written since that read is
+taken instead from the table's last eight writes, which are kept in flops,
+because in a tight loop several blocks of one row train before any of them
+is read again. The corrector tables keep their own last eight writes for the
+same reason.
+
+Usefulness decay clears one bit plane of every table in one cycle through
+per-row stale flags. The flags are set in the cycle after the decay, and a
+read in that cycle takes the pending plane with them, so every read after
+the decay sees it. A row's flags clear when the row is written. A decay
+triggered by the update in the write register's load cycle clears its plane
+in the loaded row, because the decay follows that update's own writes. A
+row written in the cycle of a later decay is flagged by that decay at the
+end of the next cycle, like every other row. For an update ``U`` of row
+``r`` accepted in cycle ``t``:
+
+=========  ===============================================================
+Cycle      Tagged table
+=========  ===============================================================
+``t``      ``U``'s row is formed and loaded into the write register, with
+           the plane of a decay triggered in ``t`` cleared. A read of ``r``
+           returns the old row, masked by the flags
+``t + 1``  The row is written and ``r``'s flags clear, unless the
+           pending plane of a decay of ``t`` sets every flag, which the
+           row already carries. A read of ``r`` takes the registered row
+           unmasked in F1. A decay triggered in ``t + 1`` is not seen by
+           this read
+``t + 2``  A read of ``r`` takes the array row, masked by the flags and by
+           the pending plane of a decay of ``t + 1``, which sets every flag
+           at the end of ``t + 2``
+=========  ===============================================================
+
+Two updates of one row in consecutive cycles are written in order, in
+``t + 1`` and ``t + 2``, and the second is formed from the first's row
+through the last eight writes.
 
 The TAGE provider and alternate are selected in F1 from the rows as read and
 held for F2, so the TAGE directions leave flops at F2. ITTAGE does the same,

@@ -203,7 +203,7 @@ Without ITTAGE
 
 ``hf_bpu_pred`` instantiates ``hf_ittage`` in a generate block on
 ``HF_ITTAGE_TABLES != 0``. In E the block is empty and the ITTAGE responses
-are tied off: no read is requested, ``hold`` is low, no table provides and
+are tied off: no read is requested, no table provides and
 no training update is offered. A block whose exit is a ``JALR`` or
 ``ICALL`` then takes the target of its BTB slot, and a ``RET`` takes the
 return-stack top, or the target of its BTB slot when the stack holds no

@@ -437,8 +437,8 @@ Demand miss to a line being prefetched         It waits for the prefetch burst; 
                                                burst, and counter 21 counts it
 Prefetch and demand fetch of the icache tags   The demand fetch goes first; the prefetch
 in one cycle                                   waits for a cycle without one
-Prediction read and update on one bank         The read goes first; the update is queued and
-                                               visible to reads one cycle after acceptance
+Prediction read and update of one row          Both are served; the read does not see the
+                                               update, and every read of a later cycle does
 Decay in the cycle of another update           See the TAGE rules below
 APB access during the sweep                    Served normally
 Redirect during the sweep                      Only a restart is recorded; fetch starts when the
@@ -733,15 +733,10 @@ Read (``req_valid``)            Made in cycle ``t``, answered on the ``resp_*``
                                 ports in cycle ``t + 2``, which hold their value
                                 until the next answer. The read sees every update
                                 accepted before cycle ``t``
-``hold``                        High while four accepted updates wait to be
-                                written. No read may be made while it is high
-Update (``upd_valid``)          Accepted when ``upd_ready`` is high, which is
-                                when fewer than four updates wait and no sweep
-                                runs. One update is accepted per cycle. A
-                                valid bit is set or cleared at acceptance
-Write order                     Updates are written in acceptance order. The
-                                oldest waiting update is written in every cycle
-                                in which no read is made to its bank (set bit 0)
+Update (``upd_valid``)          Accepted in every cycle in which it is high,
+                                which is never during the sweep. A valid bit is
+                                set or cleared at acceptance, and the entry is
+                                written in the next cycle
 Sweep                           ``sweep_valid`` clears the valid bits of set
                                 ``sweep_idx``; the sweep covers every set
 ==============================  ==================================================
@@ -855,8 +850,8 @@ its old value. An update accepted in cycle ``t`` is applied
 in full, including any decay it triggers, before every prediction read of
 cycle ``t + 1``; a prediction read in cycle ``t`` does not see it. One
 update is accepted per cycle. A decay clears the plane in the entries as they stand when it is
-applied, including writes still queued in the arrays; a row written by a
-later update holds exactly what that update computed.
+applied, including rows accepted but not yet written to the arrays; a row
+written by a later update holds exactly what that update computed.
 
 A decay also clears the plane in the remembered writes. After reset and
 after a predictor flush every tagged entry holds tag 0, ``ctr`` 3 and ``u``
@@ -1033,7 +1028,7 @@ or ``ICALL`` and whose ITTAGE tables were read. With ``t`` the final target:
    the writes of the update, and the counter returns to 0.
 
 Entries are written whole from the values read at prediction, with the same
-banking, write queue and visibility as the TAGE tables. After reset and after
+write timing and visibility as the TAGE tables. After reset and after
 a predictor flush every entry is invalid with ``u`` 0 and the failure counter
 is 0.
 
@@ -1043,9 +1038,9 @@ Predictor unit ports
 The testbench monitors the predictor units at their own ports. A read
 request of ``hf_tage``, ``hf_tage_sc`` or ``hf_ittage`` in cycle ``t``
 returns its result in cycle ``t + 2`` (F2) and sees every update accepted
-before cycle ``t``. The loop predictor answers a lookup in the same cycle. An update is accepted in a cycle
-where ``upd_valid`` and ``upd_ready`` are high. No request is made while
-``hold`` is high or during the sweep. The metadata a result returns comes
+before cycle ``t``. The loop predictor answers a lookup in the same cycle. An update is accepted in every
+cycle in which ``upd_valid`` is high. No request or update is made during
+the sweep, and no unit ever holds a request. The metadata a result returns comes
 back unchanged with the update of that block. Besides the ports listed, every
 unit has ``clk``, ``rst_n`` and ``sweep_valid``, and those with arrays have
 ``sweep_idx``.
@@ -1138,13 +1133,11 @@ sweep_valid       in   1      Initialization sweep in progress
 req_valid         in   1      Read request
 req_pc            in   48     Block address (see TAGE)
 req_folds         in   125    Table ``i`` at ``[25*i +: 25]`` as ``{G8, G9, G8}``
-hold              out  1      A write queue is full; no request may be made
 resp_hit          out  1      F2: a table provides
 resp_alt_hit      out  1      F2: a lower table hits as well
 resp_target       out  48     F2: the provider's target
 resp_meta         out  160    F2: metadata, without the base target
-upd_valid         in   1      Update request
-upd_ready         out  1      Update accepted when both are high
+upd_valid         in   1      Update, accepted in its cycle
 upd_target        in   48     Final target of the block
 upd_meta          in   160    Metadata of the block
 ================  ===  =====  ====================================================

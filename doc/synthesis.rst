@@ -96,10 +96,7 @@ The single-port wrapper ``hf_ram_sp`` maps an array onto macros when it holds
 from 2,048 bits, because a flop array with a separate read and write port
 costs about 5.6 cells a bit: each of the four 128 x 24 corrector tables was
 17,178 cells in flops and is one ``fakeregfile_128x64`` now. Smaller arrays
-stay in flops. The flow refuses any other memory above 4,096 bits. The
-bimodal banks (1,024 rows of 4 bits each) sit exactly at the limit and are
-built from two ``fakeram_512x8`` macros each, half of whose width is unused,
-rather than from 4,096 flops and a 1,024-to-1 read multiplexer per bit.
+stay in flops. The flow refuses any other memory above 4,096 bits.
 
 ======================  ==========  ==============================
 Macro                   Words x     Used by
@@ -117,14 +114,34 @@ Macro                   Words x     Used by
 ``fakeregfile_128x64``  128 x 64    ``hf_ram_1r1w``
 ======================  ==========  ==============================
 
+Every predictor array that training writes uses ``hf_ram_1r1w``, which
+tiles these arrays from ``fakeregfile_128x64`` in 128-row groups, padded to
+a multiple of 64 bits. A read enables one 128-row
+group. The bimodal banks (1,024 rows of 4 bits each) use 4 of the 64 bits
+and take 8 macros each. Packing 16 rows into a word would need a write mask
+and would make a read of another row of the written word undefined.
+
+========================  =====================  ==========  ==========
+Array                     Rows x bits            Macros P    Macros E
+========================  =====================  ==========  ==========
+BTB ways                  4 x 1,024 x 140 (137)  96          96
+Tagged tables             512 x 26 to 36         32          8
+                          (256 x 26 to 32)
+Bimodal banks             4 x 1,024 x 4          32          32
+ITTAGE tables             5 x 256 x 59           10          none
+Corrector tables          4 x 128 x 24           4           4
+========================  =====================  ==========  ==========
+
+Build E's figures are in parentheses where they differ.
+
 The flop models used in simulation behave as the macros do where the macros
 leave a result undefined. A one-read-one-write wrapper returns X for a read
 of the row written in the same cycle, and a single-port wrapper returns X
 after a write. The checker ``dv/ram/hf_ram_rdw_checker.sv`` is bound to
 every wrapper user that can meet these cases (the FTQ metadata, the history
 checkpoints, the corrector tables, the micro-op cache data, the icache
-arrays, the BTB ways and the tagged and bimodal banks) and fails a run in
-which the user takes such data, so no design path relies on an order of
+arrays, the BTB ways and the tagged, bimodal and ITTAGE tables) and fails a
+run in which the user takes such data, so no design path relies on an order of
 read and write inside an array.
 
 Corners
@@ -1430,15 +1447,15 @@ state per row are needed, and a single-port macro cannot set a bit in every
 row in one cycle. Keeping the state in the array rows would need a sweep that
 rewrites every row after a decay, and that sweep competes with prediction
 reads, so the decay would no longer take effect in one cycle. The flags
-therefore stay in flops, arranged per bank: the written row's flags are
+therefore stay in flops, arranged per table: the written row's flags are
 cleared through a decoded index, the sweep's initialization writes clear them
 (so they need no reset), and the read takes one flag per plane through a
-256-to-1 multiplexer. They cost about 6,750 cells per table.
+512-to-1 multiplexer (256-to-1 in E). They cost about 6,750 cells per table.
 
 The BTB valid bits (1,024 sets of 4 ways, 4,096 flops) sit exactly at the flop
 limit and are read through a 1,024-to-1 multiplexer per way. They could move
-into the BTB entries, written to zero by the sweep, if the write queue is
-emptied at the start of a sweep; this has not been done.
+into the BTB entries, written to zero by the sweep through the write port;
+this has not been done.
 
 Array enables
 -------------
@@ -1450,18 +1467,17 @@ Array                     Enabled by
 ========================  ==================================================
 Micro-BTB match           A lookup (``lk_valid``); without one the match
                           vector and the read multiplexer stay at zero
-BTB ways                  A read enables the four ways of its bank, a queued
-                          write the one way it writes
-Bimodal and tagged banks  A read, a sweep write or the drain of a queued
-                          write
+BTB ways                  A read enables its set's 128-row group in the four
+                          ways, a write that group in the one way it writes
+Tagged, bimodal and       A read, a sweep write or a training write, each in
+ITTAGE tables             the 128-row group of its row (one bimodal bank)
 Icache tag and data       A fetch read (one data way when a way is
                           predicted) or a refill install
 ========================  ==================================================
 
-Pipeline and queue registers load only for a valid access: the F1 forwarding
-registers of the BTB and the TAGE banks load only when the read hits a queued
-write, and a write-queue entry loads only when a write moves into it or a
-decay clears it. These rules are checked by the bound assertions of
+Pipeline and write registers load only for a valid access: the F1 bypass
+registers of the BTB and the tables load only when a read meets the write of
+its row, and a write register loads only for an accepted update. These rules are checked by the bound assertions of
 ``dv/ram/hf_array_power_checker.sv`` in ``make test-bpu``,
 ``make test-tage-table`` and ``make test-top``.
 
