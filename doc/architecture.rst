@@ -22,8 +22,8 @@ Unit               Contents
 hf_ifu             Top level of build P
 hf_bpu             Prediction pipeline top; instantiates the four parts below,
                    the micro-BTB, the history and the return stack
-hf_bpu_f0          Next-address selection, F0 allocation and the pending block of
-                   a held table read
+hf_bpu_f0          Next-address selection, F0 allocation and the predictor read
+                   request
 hf_bpu_pred        F1 and F2: the BTB and TAGE, final block prediction, override
                    decision, FTQ write and training requests
 hf_bpu_redirect    Redirect arbitration, the registered backend redirect,
@@ -508,7 +508,9 @@ saves the write.
 Every array that training writes (the BTB ways and the tagged, bimodal,
 corrector and ITTAGE tables) has a read port and a separate write port
 (``hf_ram_1r1w``), so prediction reads and training writes never compete
-for an array. Each unit accepts at most one update a cycle and has one
+for an array. This is how ``hf_tage`` keeps prediction reads and commit
+updates from colliding. The banks of the arrays are their 128-row macro
+groups, of which a read enables one. Each unit accepts at most one update a cycle and has one
 write register. An update accepted in cycle ``t`` is computed in ``t``,
 loaded into the write register and written to the array in ``t + 1``. A
 prediction read in ``t`` therefore finds the old row and every read from
@@ -517,16 +519,22 @@ return an undefined word, so the F0 read address is compared with the write
 register, and on a match the registered row replaces the array data in F1.
 The BTB compares set and way. The bimodal table keeps four banks by row
 bits 1:0, so that the sweep initializes its 4,096 rows in 1,024 cycles, and
-compares the whole 12-bit row. The write register drives the write port
-through the multiplexer that selects the sweep, and the single compare at
-F0 takes the place of the search of a write queue. In F1 a tagged table
+compares the whole 12-bit row. The single compare at F0 takes the place of
+the search of a write queue.
+
+A macro write pin driven straight from a flop misses the macros' 50 ps hold
+time at BC, and a register alone does not help (Fetch target queue, below).
+Every write pin of these arrays is therefore driven from the write register
+through the multiplexer that selects the sweep, one gate, as the corrector's
+pins were in run 6 of the whole design, which met hold at BC (Synthesis,
+section Results). The BTB sweep writes a zero entry into every way of its set for
+the same reason, besides clearing the valid bits. In F1 a tagged table
 selects among four 128-row macro groups where it selected between two
 banks, one multiplexer level more ahead of the tag compare.
 
 The sweep writes through the same port. No update is accepted while it
 runs, and a write still in the register when it starts is dropped, because
-the sweep rewrites every row (the BTB sweep clears every valid bit
-instead).
+the sweep rewrites every row.
 
 Updates are computed from the values read at prediction and carried in the
 FTQ metadata, so training needs no read. A row written since that read is
@@ -550,7 +558,9 @@ Cycle      Tagged table
 =========  ===============================================================
 ``t``      ``U``'s row is formed and loaded into the write register, with
            the plane of a decay triggered in ``t`` cleared. A read of ``r``
-           returns the old row, masked by the flags
+           returns the old row: the array row masked by the flags, or the
+           write register's row unmasked when the update of ``t - 1``
+           wrote ``r``
 ``t + 1``  The row is written and ``r``'s flags clear, unless the
            pending plane of a decay of ``t`` sets every flag, which the
            row already carries. A read of ``r`` takes the registered row

@@ -345,7 +345,8 @@ Target                   Unit and checks
 ``test-ghist-smoke-e``   ``hf_ghist``: every fold against the bit history,
                          and the ITTAGE fold bus at zero
 ``test-btb-e``           ``hf_btb``: set, tag and start parcel, slot merge,
-                         cut on the last parcel 7, write queue
+                         cut on the last parcel 7, reads beside training
+                         writes
 ``test-ubtb-e``          ``hf_ubtb`` with 3-bit ends
 ``test-ras-e``           ``hf_ras`` compiled in E
 ``test-bpu-e``           ``hf_bpu`` with timing stubs and with the real E

@@ -215,7 +215,9 @@ part was built later, to the fixes recorded in rows R1, R4 and R6.
        window-end 32-bit target reaches rename in cycle 9.
      - medium
      - No training update is offered in a redirect or override cycle or
-       the cycle after it, and only to a queue with room.
+       the cycle after it, and only to a queue with room. Superseded by
+       the separate write ports of Training writes beside prediction
+       reads: no read is held and training is offered in every cycle.
      - ``test-top`` (lat_ic_straddle)
    * - R4
      - A 32-bit instruction at the last parcel below an invalid address
@@ -835,7 +837,8 @@ PT2, which is listed in the README known issues.
        read of N+1 in cycle 2 and helps when the oldest block commits by
        cycle 0. In ``lat_ic_full`` it commits later and the bound is still
        missed. The reserve of two FTQ entries that the review proposed is
-       not built.
+       not built. Since the separate write ports of Training writes beside
+       prediction reads, training is offered in every cycle.
      - ``test-top`` (lat_ic_full, known failure in the README)
    * - PT3
      - A mispredict redirects to a block ending in a return that hits the
@@ -1386,3 +1389,54 @@ RTL.
        ``hf_uopc_deliver``.
      - ``test-top`` (lat_uc_straddle and lat_uc_hit keep 5 cycles; it
        was not checked that their redirects include this case)
+
+Training writes beside prediction reads
+---------------------------------------
+
+The tagged and bimodal tables, ITTAGE and the BTB wrote training updates
+from queues that drained only in cycles without a prediction read of the
+written bank, so a one-block loop or a chain of blocks on one bank held
+prediction every other cycle. A plan moved every array that training writes
+onto separate read and write ports, with one write register per unit, a
+write in the cycle after acceptance and a same-row bypass, and removed the
+holds and the training offer rules. The plan was read by a reviewer with no
+part in it, who worked reads and writes of one row, consecutive updates of
+one row, decays in each cycle of a write, BTB sets and ways, ITTAGE and the
+sweeps through it without simulation and found no fault in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - The BTB sweep clears valid bits only, so the write address and data
+       pins of its macros come straight from the write register, which
+       misses the 50 ps hold time of the macros at BC.
+     - medium
+     - The BTB sweep also writes a zero entry into every way of its set,
+       so every write pin of the predictor arrays passes the sweep
+       multiplexer, as the corrector's pins did in the whole-design run
+       that met hold at BC.
+     - ``make synth-hf_btb`` (hold slack at BC)
+   * - W2
+     - The requirements call ``hf_tage`` banked so that prediction reads
+       and commit updates never collide, and the plan removed the banks of
+       the tagged tables without saying how that is still met.
+     - low
+     - The architecture states that the separate write port keeps reads and
+       updates apart and that the 128-row macro groups are the banks.
+     - Architecture, section Global history and TAGE
+   * - W3
+     - Stale texts: the units table named the pending block of a held read,
+       the E test list a BTB write queue, design review rows R3 and PT2 the
+       removed offer rules, and the decay table's first row left out a read
+       of a row that the previous update writes.
+     - low
+     - All four texts corrected.
+     - Documents only
+
