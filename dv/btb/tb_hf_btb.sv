@@ -468,6 +468,56 @@ module tb_hf_btb;
     finish_test("btb_queue_full_hold", start);
   endtask
 
+  // Returns from two call sites in turn: a read in every cycle on two windows of one bank while
+  // every training rewrites the return's target. No read may be held and no update refused.
+  task automatic test_reads_beside_training();
+    int start = board.errors;
+    int holds_before;
+    int refused_before;
+    int reads = 0;
+    int updates = 0;
+    addr_t ret_window = 48'h0000_8000_0400;
+    addr_t call_window = 48'h0000_8000_0000;
+    addr_t site[2] = '{48'h0000_8000_000a, 48'h0000_8000_0014};
+    xfer_t ret = '{RetAt, `HF_CFI_RET, 1'b1, 48'h0};
+    reset_and_sweep();
+    train(ret_window, RetAt, 1'b1, site[0], '{ret});
+    train(call_window, 4'd5, 1'b1, ret_window, '{'{4'd4, `HF_CFI_CALL, 1'b0, ret_window}});
+    read_all('{ret_window, call_window});
+    holds_before = hold_cycles;
+    refused_before = full_cycles;
+    fork
+      begin
+        repeat (400) begin
+          @(negedge clk);
+          req_valid = !hold;
+          req_pc = reads % 2 ? call_window : ret_window;
+          reads += !hold;
+        end
+        @(negedge clk);
+        req_valid = 1'b0;
+      end
+      begin
+        repeat (4) @(negedge clk);
+        repeat (300) begin
+          drive_update(make_update(ret_window, RetAt, 1'b1, site[updates%2], '{ret}, 2'd1));
+          wait_accept();
+          updates++;
+        end
+        upd_valid = 1'b0;
+      end
+    join
+    settle();
+    read_all('{ret_window, call_window});
+    if (hold_cycles != holds_before)
+      board.fail($sformatf("%0d cycles of held reads beside training", hold_cycles - holds_before));
+    if (full_cycles != refused_before)
+      board.fail($sformatf("%0d cycles of refused updates", full_cycles - refused_before));
+    $display("  reads beside training: %0d reads, %0d updates, %0d held, %0d refused", reads,
+             updates, hold_cycles - holds_before, full_cycles - refused_before);
+    finish_test("btb_reads_beside_training", start);
+  endtask
+
   // random reads and trainings over a few sets, every response checked; a block has up to four
   // transfers, predecode reports the first two, and the exit may lie after them
   task automatic test_random(int count);
@@ -535,6 +585,7 @@ module tb_hf_btb;
     test_block_rules();
     test_partial_tag_alias();
     test_queue_full();
+    test_reads_beside_training();
     test_random(1500);
     $display("  %0d responses checked (%0d hits of cut entries, %0d slots with a target way)",
              board.checks, board.cut_hits, board.way_slots);

@@ -9,6 +9,7 @@ module tb_hf_tage;
   localparam WIN_W = `HF_WIN_OFF_W;
   localparam META_W = `HF_TAGE_META_W;
   localparam CYCLES = 40000;
+  localparam STREAM_CYCLES = 3000;
   localparam WATCHDOG = 60000;
 
   // the layout the design documents for its metadata
@@ -293,6 +294,10 @@ module tb_hf_tage;
   int provided = 0;
   int hold_cycles = 0;
   bit accepted = 0;
+  int stream_reads = 0;
+  int stream_updates = 0;
+  int stream_held = 0;
+  int stream_refused = 0;
 
   initial begin
     void'($urandom(32'd7));
@@ -331,8 +336,11 @@ module tb_hf_tage;
     end
     sweep_valid = 0;
 
-    while (cycle < CYCLES) begin
+    // A one-block loop closes the run: a read of the same rows in every cycle and an update of
+    // those rows in every cycle, which no table may answer with a hold or a refused update.
+    while (cycle < CYCLES + STREAM_CYCLES) begin
       automatic bit crafted_phase = (cycle / 2000) % 4 == 2;
+      automatic bit stream = cycle >= CYCLES;
       @(negedge clk);
       cycle++;
 
@@ -361,15 +369,15 @@ module tb_hf_tage;
       // update: held until accepted
       if (accepted) upd_valid = 0;
       accepted = 0;
-      if (!upd_valid && meta_fifo.size() > 0 && $urandom_range(99) < 70) begin
+      if (!upd_valid && meta_fifo.size() > 0 && (stream || $urandom_range(99) < 70)) begin
         automatic bit [META_W-1:0] m = meta_fifo.pop_front();
         upd_mask  = 2'($urandom_range(3, 1));
-        upd_taken = 2'($urandom);
-        if (crafted_phase && $urandom_range(99) < 80) begin
+        upd_taken = stream ? {1'b0, $urandom_range(15) != 0} : 2'($urandom);
+        if (crafted_phase && !stream && $urandom_range(99) < 80) begin
           upd_mask = 2'b01;
           m = craft_failure(m, upd_taken[0]);
         end
-        if ($urandom_range(99) < 2) m[0] = 0;
+        if (!stream && $urandom_range(99) < 2) m[0] = 0;
         upd_meta  = m;
         upd_valid = 1;
       end
@@ -378,10 +386,14 @@ module tb_hf_tage;
       // request
       req_valid = 0;
       if (hold) hold_cycles++;
-      if (!hold && $urandom_range(99) < 85) begin
-        automatic int f = $urandom_range(7);
+      if (stream && hold) begin
+        stream_held++;
+        if (stream_held <= 3) fail($sformatf("read of the loop block held in cycle %0d", cycle));
+      end
+      if (!hold && (stream || $urandom_range(99) < 85)) begin
+        automatic int f = stream ? 0 : $urandom_range(7);
         req_valid = 1;
-        req_pc = pc_pool[$urandom_range(31)];
+        req_pc = pc_pool[stream ? 0 : $urandom_range(31)];
         req_fold_idx = fidx_pool[f];
         req_fold_tag1 = ftag1_pool[f];
         req_fold_tag2 = ftag2_pool[f];
@@ -389,11 +401,17 @@ module tb_hf_tage;
         exp_valid[0] = 1;
         exp_meta[0] = predict(req_pc, req_fold_idx, req_fold_tag1, req_fold_tag2, req_phist);
         preds++;
+        stream_reads += stream;
+      end
+      if (stream && upd_valid && !upd_ready) begin
+        stream_refused++;
+        if (stream_refused <= 3) fail($sformatf("update of the loop block refused in cycle %0d", cycle));
       end
       if (upd_valid && upd_ready) begin
         accepted = 1;
         train(upd_mask, upd_taken, upd_meta);
         updates++;
+        stream_updates += stream;
       end
       if (cycle > WATCHDOG) begin
         $display("FAIL tb_hf_tage: watchdog");
@@ -405,6 +423,10 @@ module tb_hf_tage;
         "tb_hf_tage: %0d reads checked, %0d updates, %0d provided slots, %0d allocations, %0d failures, %0d decays, %0d hold cycles",
         checks, updates, provided, allocations, failures, decays, hold_cycles);
     $display("tb_hf_tage: %0d alternate uses, %0d forwarded rows", alt_uses, forwards);
+    $display("tb_hf_tage: one-block loop of %0d cycles, %0d reads, %0d updates, %0d held reads, %0d refused updates",
+             STREAM_CYCLES, stream_reads, stream_updates, stream_held, stream_refused);
+    if (stream_reads < STREAM_CYCLES - 2 || stream_updates < STREAM_CYCLES - 4)
+      fail("the one-block loop did not read and update in every cycle");
     if (decays < 2) fail("fewer than two decays exercised");
     if (alt_uses == 0 || forwards == 0) fail("no alternate use or no forwarded row exercised");
     if (errors == 0) begin
