@@ -337,7 +337,9 @@ E history lengths, tag widths and parcel positions themselves.
 Target                   Unit and checks
 =======================  =====================================================
 ``test-tage-smoke-e``    ``hf_tage``: indices, tags, metadata, provider,
-                         alternate, training, allocation and decay
+                         alternate, training, allocation and decay, and a
+                         one-block loop that reads and trains its rows in
+                         every cycle
 ``test-tage-sc-e``       ``hf_tage_sc``: rows from the 8-bit folds, sums,
                          flips and training
 ``test-tage-loop-e``     ``hf_tage_loop``: tags on 8-parcel windows, lookup,

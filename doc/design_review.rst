@@ -208,8 +208,8 @@ part was built later, to the fixes recorded in rows R1, R4 and R6.
      - high
      - Predecode accepts a block only once its FTQ entry is final, and
        hf_bpu takes an early redirect only for a final block.
-     - ``test-bpu`` (early_wait tests with forced holds), ``test-dec``
-       (tb_pdec with late F2 writes)
+     - ``test-bpu`` (early_wait tests, an early redirect of a block in
+       F1), ``test-dec`` (tb_pdec with late F2 writes)
    * - R3
      - A full write queue holds the first block after a redirect, so a
        window-end 32-bit target reaches rename in cycle 9.

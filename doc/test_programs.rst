@@ -206,10 +206,7 @@ pop of an empty stack seen by the return-stack monitor, are required.
 ``rate_ret`` and ``rate_ret_near`` run ``ras_alternate`` and
 ``ras_alternate_near`` with rename always ready and require, over the rate
 window of the jump chains (trace entries two fifths to four fifths), at most
-one cycle per block delivered and no F2 override (counter 6). The block-rate
-line of their logs also counts the cycles of the rate window in which a
-prediction read was held (``read_holds``) and in which the BTB write queue was
-full (``btb_holds``).
+one cycle per block delivered and no F2 override (counter 6).
 ``lat_uc_straddle`` requires at most 5 cycles for every sampled redirect, as
 ``lat_uc_hit`` does.
 

@@ -325,7 +325,6 @@ module hf_bpu (
 
   // next-address select and allocation
 
-  wire read_hold;
   wire s1_in_valid;
   wire [REC_W-1:0] s1_in_rec;
   wire f0_lookup;
@@ -368,7 +367,6 @@ module hf_bpu (
       .ovr_ovf(ovr_ovf),
       .ovr_way_valid(ovr_way_valid),
       .ovr_way(ovr_way),
-      .read_hold(read_hold),
       .lookup_valid(f0_lookup),
       .lookup_pc(f0_pc),
       .ub_hit_raw(ub_hit_raw),
@@ -426,9 +424,7 @@ module hf_bpu (
       .sweep_idx(sweep_idx),
       .issue_valid(s1_in_valid),
       .issue_rec(s1_in_rec),
-      .read_hold(read_hold),
       .rd_valid(rd_valid),
-      .rd_arrive(drop_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
       .rd_ptr(rd_ptr),

@@ -26,7 +26,6 @@ module hf_bpu_f0 (
     input wire ovr_ovf,
     input wire ovr_way_valid,
     input wire [1:0] ovr_way,
-    input wire read_hold,
     output wire lookup_valid,
     output wire [`HF_VA_W-1:0] lookup_pc,
     input wire ub_hit_raw,
@@ -68,8 +67,7 @@ module hf_bpu_f0 (
   // F0 modes
   localparam [1:0] F0_RUN = 2'd0;
   localparam [1:0] F0_FIRST = 2'd1;
-  localparam [1:0] F0_READ = 2'd2;
-  localparam [1:0] F0_STOP = 2'd3;
+  localparam [1:0] F0_STOP = 2'd2;
 
   `include "hf_bpu_rec.vh"
   `include "hf_bpu_start.vh"
@@ -98,7 +96,6 @@ module hf_bpu_f0 (
   reg bad_next;
   reg ovf_reg;
   reg ovf_next;
-  reg [REC_W-1:0] pend_reg;
 
   wire [1:0] f0_mode = ovr_win ? F0_RUN : f0_mode_reg;
   wire [VA_W-1:0] pc_f0 = ovr_win ? ovr_target : pc_reg;
@@ -169,16 +166,12 @@ module hf_bpu_f0 (
     alloc_ptr
   };
 
-  // A block whose table reads are held is still allocated and issues its reads
-  // from pend_reg later, so alloc_valid never depends on the table holds. The
-  // first block after a redirect issues in its allocation cycle like any other.
+  // every allocated block issues its predictor reads in its allocation cycle
   assign alloc_valid = f0_run && f0_alloc_mode && !be_take && !er_take;
   wire alloc_fire = alloc_valid && alloc_ready;
-  wire issue_direct = alloc_fire && !read_hold;
-  wire issue_pending = f0_run && f0_mode == F0_READ && !read_hold && !be_take && !er_take;
 
-  assign issue_valid = issue_direct || issue_pending;
-  assign issue_rec   = issue_pending ? pend_reg : f0_rec;
+  assign issue_valid = alloc_fire;
+  assign issue_rec   = f0_rec;
 
   // return address of an issued call, as F2 forms it
   wire [CFI_W-1:0] issue_cfi = issue_rec[R_CFI+:CFI_W];
@@ -266,9 +259,7 @@ module hf_bpu_f0 (
           if (alloc_fire) begin
             ovf_next = f0_next_ovf;
           end
-          if (alloc_fire && read_hold) begin
-            f0_mode_next = F0_READ;
-          end else if (alloc_fire && bad_f0) begin
+          if (alloc_fire && bad_f0) begin
             f0_mode_next = F0_STOP;
           end
         end
@@ -276,12 +267,7 @@ module hf_bpu_f0 (
           if (alloc_fire) begin
             pc_next = f0_next_pc;
             ovf_next = f0_next_ovf;
-            f0_mode_next = read_hold ? F0_READ : bad_f0 ? F0_STOP : F0_RUN;
-          end
-        end
-        F0_READ: begin
-          if (issue_pending) begin
-            f0_mode_next = pend_reg[R_BAD] ? F0_STOP : F0_RUN;
+            f0_mode_next = bad_f0 ? F0_STOP : F0_RUN;
           end
         end
         default: begin
@@ -309,9 +295,6 @@ module hf_bpu_f0 (
   always @(posedge clk) begin
     if (pc_load) begin
       pc_reg <= pc_next;
-    end
-    if (alloc_fire && !issue_direct) begin
-      pend_reg <= f0_rec;
     end
   end
 

@@ -7,9 +7,7 @@ module hf_bpu_pred (
     input wire [9:0] sweep_idx,
     input wire issue_valid,
     input wire [`HF_BPU_REC_W-1:0] issue_rec,
-    output wire read_hold,
     input wire rd_valid,
-    input wire rd_arrive,
     input wire rd_all,
     input wire rd_keep,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
@@ -424,70 +422,19 @@ module hf_bpu_pred (
     tr_br_exit && upd_mask[0] && at_exit[0] && !(upd_mask[1] && at_exit[1])
   };
 
-  // Updates are offered only to a queue with room, and never in a cycle that can issue a read
-  // for one of the first two blocks after a redirect, so that neither is held. These are the
-  // broadcast of an override and the cycle after it. The arrival cycle of a backend or
-  // predecode redirect issues no read, so each queue drains an entry there and an update at
-  // most replaces it. In the cycle after that arrival the first block reads, and an update is
-  // offered only if no queue was full and none took an update in the arrival cycle, which
-  // leaves room for the second block's read.
-  reg btb_done_reg;
-  reg tage_done_reg;
-  reg itt_done_reg;
-  reg ovr_quiet_reg;
-  reg arrival_reg;
-  reg arrival_busy_reg;
-  wire btb_hold;
-  wire tage_hold;
-  wire itt_hold;
-  wire btb_upd_ready;
-  wire tage_upd_ready;
-  wire itt_upd_ready;
-  wire train_quiet = ovr_pending_reg || ovr_quiet_reg || (arrival_reg && arrival_busy_reg);
+  // Every predictor takes the update of a block in the cycle it is offered, outside the sweep.
   wire tage_need = |upd_mask;
   wire itt_need = ITT_ON && tr_itt_meta[0] && tr_taken &&
       (tr_cfi == `HF_CFI_JALR || tr_cfi == `HF_CFI_ICALL);
-  wire btb_upd_valid = tr_valid && !btb_done_reg && !sweeping && !train_quiet && !btb_hold;
-  wire tage_upd_valid = tr_valid && tage_need && !tage_done_reg && !sweeping && !train_quiet &&
-      !tage_hold;
-  wire itt_upd_valid = tr_valid && itt_need && !itt_done_reg && !sweeping && !train_quiet &&
-      !itt_hold;
-  wire btb_sent = btb_done_reg || (btb_upd_valid && btb_upd_ready);
-  wire tage_sent = !tage_need || tage_done_reg || (tage_upd_valid && tage_upd_ready);
-  wire itt_sent = !itt_need || itt_done_reg || (itt_upd_valid && itt_upd_ready);
-  assign tr_ready = !sweeping && btb_sent && tage_sent && itt_sent;
-  wire tr_fire = tr_valid && tr_ready;
-
-  wire upd_sent = (btb_upd_valid && btb_upd_ready) || (tage_upd_valid && tage_upd_ready) ||
-      (itt_upd_valid && itt_upd_ready);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ovr_quiet_reg <= 1'b0;
-      arrival_reg <= 1'b0;
-      arrival_busy_reg <= 1'b0;
-    end else begin
-      ovr_quiet_reg <= ovr_pending_reg;
-      arrival_reg <= rd_arrive;
-      arrival_busy_reg <= read_hold || upd_sent;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || tr_fire || !tr_valid) begin
-      btb_done_reg  <= 1'b0;
-      tage_done_reg <= 1'b0;
-      itt_done_reg  <= 1'b0;
-    end else begin
-      btb_done_reg  <= btb_done_reg || (btb_upd_valid && btb_upd_ready);
-      tage_done_reg <= tage_done_reg || (tage_upd_valid && tage_upd_ready);
-      itt_done_reg  <= itt_done_reg || (itt_upd_valid && itt_upd_ready);
-    end
-  end
+  assign tr_ready = !sweeping;
+  wire btb_upd_valid = tr_valid && !sweeping;
+  wire tage_upd_valid = tr_valid && tage_need && !sweeping;
+  // not read in a build without ITTAGE
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire itt_upd_valid = tr_valid && itt_need && !sweeping;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // predictors
-
-  assign read_hold = btb_hold || tage_hold || itt_hold;
 
   hf_btb u_btb (
       .clk(clk),
@@ -496,7 +443,6 @@ module hf_bpu_pred (
       .sweep_idx(sweep_idx),
       .req_valid(issue_valid && !issue_rec[R_BAD]),
       .req_pc(issue_rec[R_PC+:VA_W]),
-      .hold(btb_hold),
       .resp_hit(btb_hit),
       .resp_way(btb_way),
       .resp_slot_valid(btb_slot_valid),
@@ -511,7 +457,6 @@ module hf_bpu_pred (
       .resp_cut(btb_cut),
       .resp_meta(btb_meta),
       .upd_valid(btb_upd_valid),
-      .upd_ready(btb_upd_ready),
       .upd_pc(tr_start_pc),
       .upd_end(tr_end),
       .upd_taken(tr_taken),
@@ -537,7 +482,6 @@ module hf_bpu_pred (
       .req_fold_tag1(fold_tag1),
       .req_fold_tag2(fold_tag2),
       .req_phist(phist),
-      .hold(tage_hold),
       .resp_taken(tage_taken),
       .resp_provided(tage_provided),
       .resp_final(tage_final),
@@ -552,7 +496,6 @@ module hf_bpu_pred (
       .rep_cnt(loop_rep_cnt),
       .rep_bits(loop_rep_bits),
       .upd_valid(tage_upd_valid),
-      .upd_ready(tage_upd_ready),
       .upd_mask(upd_mask),
       .upd_taken(upd_taken),
       .upd_meta(tr_tage_meta)
@@ -576,23 +519,19 @@ module hf_bpu_pred (
           .req_valid(itt_req_valid),
           .req_pc(itt_req_pc),
           .req_folds(itt_folds),
-          .hold(itt_hold),
           .resp_hit(itt_hit),
           .resp_alt_hit(itt_alt_hit),
           .resp_target(itt_row_target),
           .resp_meta(itt_row_meta),
           .upd_valid(itt_upd_valid),
-          .upd_ready(itt_upd_ready),
           .upd_target(tr_target),
           .upd_meta(tr_itt_meta)
       );
     end else begin : g_no_ittage
-      assign itt_hold = 1'b0;
       assign itt_hit = 1'b0;
       assign itt_alt_hit = 1'b0;
       assign itt_row_target = {VA_W{1'b0}};
       assign itt_row_meta = {ITT_META_W{1'b0}};
-      assign itt_upd_ready = 1'b0;
     end
   endgenerate
 

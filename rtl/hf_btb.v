@@ -7,7 +7,6 @@ module hf_btb (
     input wire [9:0] sweep_idx,
     input wire req_valid,
     input wire [`HF_VA_W-1:0] req_pc,
-    output wire hold,
     output wire resp_hit,
     output wire [1:0] resp_way,
     output wire [`HF_BTB_SLOTS-1:0] resp_slot_valid,
@@ -22,7 +21,6 @@ module hf_btb (
     output wire resp_cut,
     output wire [`HF_BTB_META_W-1:0] resp_meta,
     input wire upd_valid,
-    output wire upd_ready,
     input wire [`HF_VA_W-1:0] upd_pc,
     input wire [`HF_OFF_W-1:0] upd_end,
     input wire upd_taken,
@@ -47,9 +45,6 @@ module hf_btb (
   localparam WIN_W = `HF_WIN_OFF_W;
   localparam TAG_LSB = WIN_W + SET_W;
   localparam TAG_W = `HF_BTB_TAG_W;
-  localparam BANKS = 2;
-  localparam ROWS = SETS / BANKS;
-  localparam ROW_W = SET_W - 1;
   localparam META_W = `HF_BTB_META_W;
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
 
@@ -79,11 +74,6 @@ module hf_btb (
   localparam M_ENTRY = M_VALID + WAYS;
   localparam M_USED = M_ENTRY + ENTRY_W;
 
-  // write queue
-  localparam QDEPTH = 4;
-  localparam QPTR_W = 2;
-  localparam QCNT_W = 3;
-
   // the tag hashes the 24 address bits above the set index only
   // verilator lint_off UNUSEDSIGNAL
   function [TAG_W-1:0] tag_of;
@@ -102,64 +92,34 @@ module hf_btb (
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // valid bits and write queue state
+  // valid bits and the write register
   reg [WAYS-1:0] valid_reg[0:SETS-1];
   reg [1:0] rr_reg;
-  reg [SET_W-1:0] q_set_reg[0:QDEPTH-1];
-  reg [1:0] q_way_reg[0:QDEPTH-1];
-  reg [ENTRY_W-1:0] q_data_reg[0:QDEPTH-1];
-  reg [QPTR_W-1:0] q_head_reg;
-  reg [QPTR_W-1:0] q_tail_reg;
-  reg [QCNT_W-1:0] q_count_reg;
-
+  reg write_valid_reg;
+  reg [SET_W-1:0] write_set_reg;
+  reg [1:0] write_way_reg;
+  reg [ENTRY_W-1:0] write_data_reg;
 
   // read request (F0)
   wire [SET_W-1:0] req_set = set_of(req_pc);
-  wire req_bank = req_set[0];
-  wire [ROW_W-1:0] req_row = req_set[SET_W-1:1];
 
-  // queue head drains when its bank is not read
-  wire q_empty = q_count_reg == {QCNT_W{1'b0}};
-  wire q_full = q_count_reg == QDEPTH[QCNT_W-1:0];
-  wire [SET_W-1:0] head_set = q_set_reg[q_head_reg];
-  wire [1:0] head_way = q_way_reg[q_head_reg];
-  wire drain = !q_empty && !(req_valid && req_bank == head_set[0]);
+  // An accepted entry is written in the next cycle, and the sweep writes zero entries, so
+  // that every write pin passes the sweep multiplexer. Driven straight from the write
+  // register, the pins would miss the macros' hold time at the fast corner.
+  wire [WAYS-1:0] ram_we;
+  wire [SET_W-1:0] ram_waddr = sweep_valid ? sweep_idx : write_set_reg;
+  wire [ENTRY_W-1:0] ram_wdata = sweep_valid ? {ENTRY_W{1'b0}} : write_data_reg;
 
-  assign hold = q_full;
-  assign upd_ready = !q_full && !sweep_valid;
-
-  // forward queued writes to the read, youngest last
-  reg [WAYS-1:0] fwd_hit;
-  reg [ENTRY_W-1:0] fwd_data[0:WAYS-1];
-  reg [QPTR_W-1:0] q_idx;
-  always @* begin : forward
-    integer i;
-    integer k;
-    for (k = 0; k < WAYS; k = k + 1) begin
-      fwd_hit[k]  = 1'b0;
-      fwd_data[k] = {ENTRY_W{1'b0}};
-    end
-    for (i = 0; i < QDEPTH; i = i + 1) begin
-      q_idx = q_head_reg + i[QPTR_W-1:0];
-      if (i < q_count_reg && q_set_reg[q_idx] == req_set) begin
-        for (k = 0; k < WAYS; k = k + 1) begin
-          if (q_way_reg[q_idx] == k[1:0]) begin
-            fwd_hit[k]  = 1'b1;
-            fwd_data[k] = q_data_reg[q_idx];
-          end
-        end
-      end
-    end
-  end
+  // a read of the set and way being written takes the written entry
+  wire [WAYS-1:0] bypass = ram_we & {WAYS{ram_waddr == req_set}};
 
   // F1 stage registers
   reg s1_valid_reg;
-  reg s1_bank_reg;
   reg [TAG_W-1:0] s1_tag_reg;
   reg [OFF_W-1:0] s1_start_reg;
   reg [WAYS-1:0] s1_vbits_reg;
-  reg [WAYS-1:0] s1_fwd_hit_reg;
-  reg [ENTRY_W-1:0] s1_fwd_data_reg[0:WAYS-1];
+  reg [WAYS-1:0] s1_bypass_reg;
+  reg [ENTRY_W-1:0] s1_bypass_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -169,49 +129,43 @@ module hf_btb (
     end
   end
 
-  always @(posedge clk) begin : s1_capture
-    integer k;
+  always @(posedge clk) begin
     if (req_valid) begin
-      s1_bank_reg <= req_bank;
       s1_tag_reg <= tag_of(req_pc);
       s1_start_reg <= req_pc[1+:OFF_W];
       s1_vbits_reg <= valid_reg[req_set];
-      s1_fwd_hit_reg <= fwd_hit;
+      s1_bypass_reg <= bypass;
     end
-    for (k = 0; k < WAYS; k = k + 1) begin
-      if (req_valid && fwd_hit[k]) begin
-        s1_fwd_data_reg[k] <= fwd_data[k];
-      end
+    if (req_valid && |bypass) begin
+      s1_bypass_data_reg <= ram_wdata;
     end
   end
 
-  // arrays, one per bank and way
-  wire [ENTRY_W-1:0] ram_rdata[0:BANKS*WAYS-1];
+  // arrays, one per way
+  wire [ENTRY_W-1:0] ram_rdata[0:WAYS-1];
   wire [ENTRY_W-1:0] upd_entry;
   wire upd_write;
   wire [SET_W-1:0] upd_set = set_of(upd_pc);
   wire [1:0] upd_way;
 
-  genvar gb;
   genvar gw;
   generate
-    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
-      for (gw = 0; gw < WAYS; gw = gw + 1) begin : g_way
-        wire read_here = req_valid && req_bank == gb;
-        wire write_here = drain && head_set[0] == gb && head_way == gw;
-        hf_ram_sp #(
-            .DEPTH (ROWS),
-            .WIDTH (ENTRY_W),
-            .ADDR_W(ROW_W)
-        ) u_ram (
-            .clk(clk),
-            .en(read_here || write_here),
-            .we(write_here),
-            .addr(read_here ? req_row : head_set[SET_W-1:1]),
-            .wdata(q_data_reg[q_head_reg]),
-            .rdata(ram_rdata[gb*WAYS+gw])
-        );
-      end
+    for (gw = 0; gw < WAYS; gw = gw + 1) begin : g_way
+      assign ram_we[gw] = sweep_valid || (write_valid_reg && write_way_reg == gw);
+
+      hf_ram_1r1w #(
+          .DEPTH (SETS),
+          .WIDTH (ENTRY_W),
+          .ADDR_W(SET_W)
+      ) u_ram (
+          .clk  (clk),
+          .re   (req_valid),
+          .raddr(req_set),
+          .rdata(ram_rdata[gw]),
+          .we   (ram_we[gw]),
+          .waddr(ram_waddr),
+          .wdata(ram_wdata)
+      );
     end
   endgenerate
 
@@ -223,7 +177,7 @@ module hf_btb (
   always @* begin : tag_compare
     integer k;
     for (k = 0; k < WAYS; k = k + 1) begin
-      s1_entry[k] = s1_fwd_hit_reg[k] ? s1_fwd_data_reg[k] : ram_rdata[(s1_bank_reg?WAYS : 0)+k];
+      s1_entry[k] = s1_bypass_reg[k] ? s1_bypass_data_reg : ram_rdata[k];
       s1_match[k] = s1_vbits_reg[k] && s1_entry[k][E_TAG+:TAG_W] == s1_tag_reg &&
           s1_entry[k][E_START+:OFF_W] == s1_start_reg;
     end
@@ -374,7 +328,7 @@ module hf_btb (
   end
 
   assign upd_entry = {new_cut, ft_way, ft_valid, merged[1], merged[0], start_off, tag_of(upd_pc)};
-  // an unchanged entry is not rewritten, which keeps the queue free for taken loops
+  // an unchanged entry is not rewritten
   assign upd_write = |new_in && !(meta_hit && upd_entry == old_entry);
 
   // write way
@@ -394,8 +348,7 @@ module hf_btb (
 
   assign upd_way = meta_hit ? meta_way : free_found ? free_way : rr_reg;
 
-  wire upd_fire = upd_valid && upd_ready;
-  wire enq = upd_fire && upd_write;
+  wire enq = upd_valid && upd_write;
   wire alloc = enq && !meta_hit;
   // An entry that names a transfer inside a not-taken block where predecode
   // found none is stale. One whose slots all lie after the block's end is
@@ -407,23 +360,15 @@ module hf_btb (
       old_inside[i] = old_slot[i][S_VALID] && old_slot[i][S_OFF+:OFF_W] <= upd_end;
     end
   end
-  wire drop = upd_fire && meta_hit && !(|new_in) && !upd_taken && |old_inside;
+  wire drop = upd_valid && meta_hit && !(|new_in) && !upd_taken && |old_inside;
 
-  // queue pointers and round robin
+  // write register and round robin
   always @(posedge clk) begin
     if (!rst_n) begin
-      q_head_reg <= {QPTR_W{1'b0}};
-      q_tail_reg <= {QPTR_W{1'b0}};
-      q_count_reg <= {QCNT_W{1'b0}};
+      write_valid_reg <= 1'b0;
       rr_reg <= 2'd0;
     end else begin
-      if (drain) begin
-        q_head_reg <= q_head_reg + 1'b1;
-      end
-      if (enq) begin
-        q_tail_reg <= q_tail_reg + 1'b1;
-      end
-      q_count_reg <= q_count_reg + {{(QCNT_W - 1) {1'b0}}, enq} - {{(QCNT_W - 1) {1'b0}}, drain};
+      write_valid_reg <= enq;
       if (sweep_valid) begin
         rr_reg <= 2'd0;
       end else if (alloc) begin
@@ -434,13 +379,13 @@ module hf_btb (
 
   always @(posedge clk) begin
     if (enq) begin
-      q_set_reg[q_tail_reg]  <= upd_set;
-      q_way_reg[q_tail_reg]  <= upd_way;
-      q_data_reg[q_tail_reg] <= upd_entry;
+      write_set_reg  <= upd_set;
+      write_way_reg  <= upd_way;
+      write_data_reg <= upd_entry;
     end
   end
 
-  // Valid bits are set at acceptance, so reads from the next cycle see the queued entry.
+  // Valid bits are set at acceptance, so reads from the next cycle see the entry.
   always @(posedge clk) begin : valid_bits
     integer i;
     if (!rst_n) begin

@@ -11,13 +11,11 @@ module hf_ittage (
     input wire [`HF_VA_W-1:0] req_pc,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] req_folds,
-    output wire hold,
     output wire resp_hit,
     output wire resp_alt_hit,
     output wire [`HF_VA_W-1:0] resp_target,
     output wire [`HF_ITTAGE_META_W-1:0] resp_meta,
     input wire upd_valid,
-    output wire upd_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`HF_VA_W-1:0] upd_target,
     input wire [`HF_ITTAGE_META_W-1:0] upd_meta
@@ -31,7 +29,6 @@ module hf_ittage (
   localparam ROWS = `HF_ITTAGE_ROWS;
   localparam TGT_W = `HF_VA_W - 1;
   localparam META_W = `HF_ITTAGE_META_W;
-  localparam QUEUE_DEPTH = 4;
 
   // entry fields, lsb first
   localparam E_TARGET = 0;
@@ -78,7 +75,7 @@ module hf_ittage (
   reg [ROWS-1:0] u_reg[0:TABLES-1];
 
   // update decode
-  wire upd_go = upd_valid && upd_ready && upd_meta[META_READ];
+  wire upd_go = upd_valid && upd_meta[META_READ];
   wire [TABLES*IDX_W-1:0] upd_idx = upd_meta[META_IDX+:TABLES*IDX_W];
   wire [TABLES*TAG_W-1:0] upd_tag = upd_meta[META_TAG+:TABLES*TAG_W];
   wire upd_prov_hit = upd_meta[META_PROV_HIT];
@@ -90,7 +87,6 @@ module hf_ittage (
   wire upd_correct = upd_pred == upd_target[`HF_VA_W-1:1];
   wire upd_alloc_allowed = !upd_correct && !(upd_prov_hit && upd_prov_table == TABLES - 1);
 
-  wire [TABLES-1:0] table_full;
   wire [TABLES-1:0] upd_write;
   wire [TABLES*ENTRY_W-1:0] upd_entry;
   wire [TABLES-1:0] cand;
@@ -98,7 +94,7 @@ module hf_ittage (
   wire [TABLES-1:0] alloc = free & (~free + 1'b1);
   wire alloc_fail = |cand && !(|free);
 
-  wire init = sweep_valid && sweep_idx[9:IDX_W-1] == {(11 - IDX_W) {1'b0}};
+  wire init = sweep_valid && sweep_idx[9:IDX_W] == {(10 - IDX_W) {1'b0}};
 
   genvar t;
   generate
@@ -111,21 +107,19 @@ module hf_ittage (
       assign f0_tag[TAG_W*t+:TAG_W] = block[8:0] ^ tag_fold9 ^ {tag_fold8, 1'b0};
 
       hf_ittage_table #(
-          .ENTRY_W(ENTRY_W),
-          .DEPTH  (QUEUE_DEPTH)
+          .ENTRY_W(ENTRY_W)
       ) u_table (
           .clk       (clk),
           .rst_n     (rst_n),
           .flush     (sweep_valid),
           .init_valid(init),
-          .init_addr (sweep_idx[IDX_W-2:0]),
+          .init_addr (sweep_idx[IDX_W-1:0]),
           .rd_valid  (req_valid),
           .rd_idx    (f0_idx[IDX_W*t+:IDX_W]),
           .rd_entry  (f1_entry[ENTRY_W*t+:ENTRY_W]),
           .wr_valid  (upd_write[t]),
           .wr_idx    (upd_idx[IDX_W*t+:IDX_W]),
-          .wr_entry  (upd_entry[ENTRY_W*t+:ENTRY_W]),
-          .full      (table_full[t])
+          .wr_entry  (upd_entry[ENTRY_W*t+:ENTRY_W])
       );
 
       // training of this table
@@ -154,10 +148,6 @@ module hf_ittage (
       assign upd_entry[ENTRY_W*t+:ENTRY_W] = new_entry;
     end
   endgenerate
-
-  // a full queue stops reads so that it drains
-  assign hold = |table_full;
-  assign upd_ready = !hold;
 
   // allocation-failure counter and decay
   reg [7:0] fail_count_reg;

@@ -17,7 +17,6 @@ module hf_tage (
     input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] req_fold_tag2,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`HF_PHIST_W-1:0] req_phist,
-    output wire hold,
     output wire [`HF_BTB_SLOTS-1:0] resp_taken,
     output wire [`HF_BTB_SLOTS-1:0] resp_provided,
     output wire [`HF_BTB_SLOTS-1:0] resp_final,
@@ -32,7 +31,6 @@ module hf_tage (
     input wire [1:0] rep_cnt,
     input wire [1:0] rep_bits,
     input wire upd_valid,
-    output wire upd_ready,
     input wire [`HF_BTB_SLOTS-1:0] upd_mask,
     input wire [`HF_BTB_SLOTS-1:0] upd_taken,
     // the spare bits between and above the fields are not read
@@ -49,7 +47,6 @@ module hf_tage (
   localparam ROW_MAX = 2 * ENTRY_MAX;
   localparam BIM_W = `HF_BIM_ROW_W;
   localparam META_W = `HF_TAGE_META_W;
-  localparam QUEUE_DEPTH = 4;
   localparam OFF_W = `HF_OFF_W;
   localparam OFFS = 1 << OFF_W;
 
@@ -148,15 +145,13 @@ module hf_tage (
   wire upd_bim_write;
   wire [3:0] upd_bim_row;
   wire [BIM_W-1:0] upd_bim_idx = upd_meta[META_BIM_IDX+:BIM_W];
-  wire [TABLES-1:0] table_full;
-  wire bim_full;
   reg decay;
   reg decay_low_reg;
 
-  wire init_tables = sweep_valid && sweep_idx[9:8] == 2'b00;
+  wire init_tables = sweep_valid && sweep_idx[9:IDX_W] == {(10 - IDX_W) {1'b0}};
 
-  // an update is taken when the tables accept it
-  wire upd_go = upd_valid && upd_ready && upd_meta[META_READ];
+  // every update is accepted in its cycle; one without a table read trains nothing
+  wire upd_go = upd_valid && upd_meta[META_READ];
 
   // F1 compare results, slot-major
   wire [SLOTS*TABLES-1:0] hit;
@@ -216,14 +211,13 @@ module hf_tage (
       end
 
       hf_tage_table #(
-          .TAG_W(TAG_W),
-          .DEPTH(QUEUE_DEPTH)
+          .TAG_W(TAG_W)
       ) u_table (
           .clk        (clk),
           .rst_n      (rst_n),
           .flush      (sweep_valid),
           .init_valid (init_tables),
-          .init_addr  (sweep_idx[IDX_W-2:0]),
+          .init_addr  (sweep_idx[IDX_W-1:0]),
           .rd_valid   (req_valid),
           .rd_idx     (f0_idx[IDX_W*t+:IDX_W]),
           .rd_row     (f1_row[ROW_MAX*t+:ROW_BITS]),
@@ -231,8 +225,7 @@ module hf_tage (
           .wr_idx     (upd_idx[IDX_W*t+:IDX_W]),
           .wr_row     (upd_row[ROW_MAX*t+:ROW_BITS]),
           .decay_valid(decay),
-          .decay_low  (decay_low_reg),
-          .full       (table_full[t])
+          .decay_low  (decay_low_reg)
       );
 
       // F2 metadata fields of this table
@@ -291,9 +284,7 @@ module hf_tage (
     end
   endgenerate
 
-  hf_tage_bim #(
-      .DEPTH(QUEUE_DEPTH)
-  ) u_bim (
+  hf_tage_bim u_bim (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (sweep_valid),
@@ -304,13 +295,8 @@ module hf_tage (
       .rd_row    (f1_bim_row),
       .wr_valid  (upd_bim_write),
       .wr_idx    (upd_bim_idx),
-      .wr_row    (upd_bim_row),
-      .full      (bim_full)
+      .wr_row    (upd_bim_row)
   );
-
-  // a full queue stops reads so that it drains
-  assign hold = |table_full || bim_full;
-  assign upd_ready = !hold;
 
   // F1 and F2 registers
   always @(posedge clk) begin

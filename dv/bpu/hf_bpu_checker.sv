@@ -14,7 +14,6 @@ module hf_bpu_checker (
     input wire alloc_taken,
     input wire [`HF_OFF_W-1:0] alloc_end,
     input wire s1_in_valid,
-    input wire read_hold,
     input wire f2_valid,
     input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
     input wire [`HF_OFF_W-1:0] f2_end,
@@ -115,7 +114,7 @@ module hf_bpu_checker (
   a_ovr_alloc_target :
   assert property (ovr_win && alloc_valid |-> alloc_start_pc == rd_target);
   a_ovr_reads_same_cycle :
-  assert property (ovr_win && alloc_valid && alloc_ready && !read_hold |-> s1_in_valid);
+  assert property (ovr_win && alloc_valid && alloc_ready |-> s1_in_valid);
 
   // F2 writes
   a_f2_hist_form :
@@ -143,7 +142,7 @@ module hf_bpu_checker (
       alloc_va_ovf
   )));
   a_alloc_issues :
-  assert property (alloc_valid && alloc_ready && !read_hold |-> s1_in_valid);
+  assert property (alloc_valid && alloc_ready |-> s1_in_valid);
   a_no_reads_on_redirect :
   assert property (be_take || er_take |-> !s1_in_valid);
   a_overflow_is_bad :
@@ -172,13 +171,10 @@ bind hf_bpu hf_bpu_checker u_checker (
 module hf_bpu_train_checker (
     input wire clk,
     input wire rst_n,
-    input wire pred_flush_busy,
     input wire tr_valid,
     input wire tr_ready,
     input wire btb_upd_valid,
-    input wire btb_upd_ready,
     input wire tage_upd_valid,
-    input wire tage_upd_ready,
     input wire [`HF_BTB_SLOTS-1:0] upd_mask
 );
 
@@ -186,39 +182,21 @@ module hf_bpu_train_checker (
   endclocking
   default disable iff (!rst_n);
 
-  a_btb_upd_held :
-  assert property (btb_upd_valid && !btb_upd_ready && !pred_flush_busy |=> btb_upd_valid);
-  a_tage_upd_held :
-  assert property (tage_upd_valid && !tage_upd_ready && !pred_flush_busy |=> tage_upd_valid);
-  a_tage_upd_mask :
-  assert property (tage_upd_valid |-> upd_mask != '0);
-
-  // every training block reaches the BTB exactly once
-  logic btb_sent;
-  always_ff @(posedge clk) begin
-    if (!rst_n || (tr_valid && tr_ready) || !tr_valid) begin
-      btb_sent <= 1'b0;
-    end else if (btb_upd_valid && btb_upd_ready) begin
-      btb_sent <= 1'b1;
-    end
-  end
-
-  a_btb_upd_once :
-  assert property (btb_upd_valid && btb_upd_ready |-> !btb_sent);
-  a_tr_fire_after_btb :
-  assert property (tr_valid && tr_ready |-> btb_sent || (btb_upd_valid && btb_upd_ready));
+  // every training block reaches the BTB, and the TAGE when it trains a slot, in the cycle
+  // training takes it
+  a_btb_upd_with_fire :
+  assert property (btb_upd_valid == (tr_valid && tr_ready));
+  a_tage_upd_with_fire :
+  assert property (tage_upd_valid |-> tr_valid && tr_ready && upd_mask != '0);
 
 endmodule
 
 bind hf_bpu hf_bpu_train_checker u_train_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .pred_flush_busy(pred_flush_busy),
     .tr_valid(tr_valid),
     .tr_ready(tr_ready),
     .btb_upd_valid(u_pred.btb_upd_valid),
-    .btb_upd_ready(u_pred.btb_upd_ready),
     .tage_upd_valid(u_pred.tage_upd_valid),
-    .tage_upd_ready(u_pred.tage_upd_ready),
     .upd_mask(u_pred.upd_mask)
 );

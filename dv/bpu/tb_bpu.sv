@@ -775,7 +775,7 @@ module tb_bpu;
   endtask
 
 
-  // table-read holds keep a block from F2; its early redirect waits for the F2 write
+  // an early redirect of a block still in F1 waits for the block's F2 write
   task automatic t_early_wait(input bit dropped);
     int start_errors = errors;
     int at;
@@ -785,12 +785,9 @@ module tb_bpu;
     restart(X_PC, at);
     wait_cycles(6);
     @(negedge clk);
-    force u_dut.u_pred.tage_hold = 1'b1;
-    clear_logs();
-    wait_cycles(3);
-    check(alloc_cycle.size() == 1, $sformatf("%0d blocks allocated under a hold", alloc_cycle.size()));
+    check(alloc_cycle.size() > 0 && alloc_cycle[alloc_cycle.size()-1] == cycle - 1,
+          "no block allocated in the cycle before");
     p = alloc_ptr_log[alloc_ptr_log.size()-1];
-    @(negedge clk);
     er_valid = 1'b1;
     er_ptr = p;
     er_end = 4'd5;
@@ -799,28 +796,31 @@ module tb_bpu;
     er_cfi = `HF_CFI_JAL;
     #1;
     check(!rd_valid, "early redirect taken before the F2 write");
-    @(negedge clk);
-    er_valid = 1'b0;
-    wait_cycles(4);
-    check(rd_cycle.size() == 0, "early redirect taken while the block is held");
     if (dropped) begin
-      backend(`HF_RDK_MISPRED, p, 4'd2, 1'b1, 1'b0, `HF_CFI_BR, 1'b1, {16'd0, T_PC}, at);
-      release u_dut.u_pred.tage_hold;
+      // the backend redirect arrives in the F2 cycle, while the early redirect waits
+      fork
+        begin
+          @(negedge clk);
+          er_valid = 1'b0;
+        end
+        backend(`HF_RDK_MISPRED, p, 4'd2, 1'b1, 1'b0, `HF_CFI_BR, 1'b1, {16'd0, T_PC}, at);
+      join
       wait_cycles(10);
       check(rd_cycle.size() == 1 && rd_cycle[0] == at, "waiting early redirect not dropped");
       report("early_wait_dropped", start_errors);
       return;
     end
     @(negedge clk);
-    release u_dut.u_pred.tage_hold;
-    while (!(f2_valid && f2_ptr == p)) @(negedge clk);
+    er_valid = 1'b0;
+    check(f2_valid && f2_ptr == p, "block not at F2 in the cycle after the early redirect");
     f2_at = cycle;
     check(!rd_valid, "early redirect in the F2 cycle of its block");
     @(negedge clk);
     check(rd_valid && rd_ptr == p && rd_keep && !rd_flush_self && rd_end == 4'd5 && rd_taken &&
           rd_target == F_PC && rd_cfi == `HF_CFI_JAL, "waiting early redirect fields");
     wait_cycles(4);
-    check(rd_cycle.size() == 1 && rd_cycle[0] == f2_at + 1, "early redirect not one cycle after F2");
+    check(count_rd_between(f2_at - 2, f2_at + 4) == 1 && first_rd_after(f2_at - 2) == f2_at + 1,
+          "early redirect not one cycle after F2");
     check(find_alloc(f2_at + 2) >= 0 && alloc_pc_log[find_alloc(f2_at+2)] == F_PC,
           "early redirect target not allocated");
     report("early_wait_for_f2", start_errors);

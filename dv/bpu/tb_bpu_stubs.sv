@@ -13,7 +13,6 @@ module hf_tage (
     input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] req_fold_tag1,
     input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] req_fold_tag2,
     input wire [`HF_PHIST_W-1:0] req_phist,
-    output wire hold,
     output wire [`HF_BTB_SLOTS-1:0] resp_taken,
     output wire [`HF_BTB_SLOTS-1:0] resp_provided,
     output wire [`HF_BTB_SLOTS-1:0] resp_final,
@@ -28,19 +27,16 @@ module hf_tage (
     input wire [1:0] rep_cnt,
     input wire [1:0] rep_bits,
     input wire upd_valid,
-    output wire upd_ready,
     input wire [`HF_BTB_SLOTS-1:0] upd_mask,
     input wire [`HF_BTB_SLOTS-1:0] upd_taken,
     input wire [`HF_TAGE_META_W-1:0] upd_meta
 );
   logic [1:0] read_q;
   always_ff @(posedge clk) read_q <= {read_q[0], req_valid && rst_n};
-  assign hold = 1'b0;
   assign resp_taken = '0;
   assign resp_provided = '0;
   assign resp_final = '0;
   assign resp_meta = {{(`HF_TAGE_META_W - 1) {1'b0}}, read_q[1]};
-  assign upd_ready = 1'b1;
 endmodule
 
 module hf_ittage (
@@ -51,24 +47,20 @@ module hf_ittage (
     input wire req_valid,
     input wire [`HF_VA_W-1:0] req_pc,
     input wire [`HF_ITTAGE_FOLDS_BUS_W-1:0] req_folds,
-    output wire hold,
     output wire resp_hit,
     output wire resp_alt_hit,
     output wire [`HF_VA_W-1:0] resp_target,
     output wire [`HF_ITTAGE_META_W-1:0] resp_meta,
     input wire upd_valid,
-    output wire upd_ready,
     input wire [`HF_VA_W-1:0] upd_target,
     input wire [`HF_ITTAGE_META_W-1:0] upd_meta
 );
   logic [1:0] read_q;
   always_ff @(posedge clk) read_q <= {read_q[0], req_valid && rst_n};
-  assign hold = 1'b0;
   assign resp_hit = 1'b0;
   assign resp_alt_hit = 1'b0;
   assign resp_target = '0;
   assign resp_meta = {{(`HF_ITTAGE_META_W - 1) {1'b0}}, read_q[1]};
-  assign upd_ready = 1'b1;
 endmodule
 
 module hf_ghist (

@@ -2,8 +2,8 @@ BPU_BUILD := $(BUILD)/bpu
 BPU_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Irtl/include
 BPU_RUN := +verilator+rand+reset+2 +verilator+seed+1
-BPU_CORE := rtl/ram/hf_ram_sp.v rtl/hf_ubtb.v rtl/hf_btb.v $(wildcard rtl/hf_bpu*.v)
-BPU_NEIGHBOURS := rtl/ram/hf_ram_1r1w.v rtl/hf_ras.v $(wildcard rtl/hf_ghist*.v) \
+BPU_CORE := rtl/ram/hf_ram_1r1w.v rtl/hf_ubtb.v rtl/hf_btb.v $(wildcard rtl/hf_bpu*.v)
+BPU_NEIGHBOURS := rtl/hf_ras.v $(wildcard rtl/hf_ghist*.v) \
   $(wildcard rtl/hf_tage*.v) $(wildcard rtl/hf_ittage*.v)
 BPU_TB := dv/bpu/hf_bpu_checker.sv dv/ram/hf_array_power_checker.sv dv/bpu/tb_bpu.sv
 
@@ -22,7 +22,7 @@ test-bpu:
 TESTS += test-bpu
 
 # the same two runs on build E, without ITTAGE in the real neighbours
-BPU_E_NEIGHBOURS := rtl/ram/hf_ram_1r1w.v rtl/hf_ras.v $(wildcard rtl/hf_ghist*.v) $(wildcard rtl/hf_tage*.v)
+BPU_E_NEIGHBOURS := rtl/hf_ras.v $(wildcard rtl/hf_ghist*.v) $(wildcard rtl/hf_tage*.v)
 
 .PHONY: test-bpu-e
 test-bpu-e:

@@ -27,7 +27,6 @@ module tb_hf_btb;
   logic [9:0] sweep_idx;
   logic req_valid;
   addr_t req_pc;
-  wire hold;
   wire resp_hit;
   wire [1:0] resp_way;
   wire [Slots-1:0] resp_slot_valid;
@@ -42,7 +41,6 @@ module tb_hf_btb;
   wire resp_cut;
   wire [MetaW-1:0] resp_meta;
   logic upd_valid;
-  wire upd_ready;
   addr_t upd_pc;
   logic [OffW-1:0] upd_end;
   logic upd_taken;
@@ -63,7 +61,6 @@ module tb_hf_btb;
       .sweep_idx(sweep_idx),
       .req_valid(req_valid),
       .req_pc(req_pc),
-      .hold(hold),
       .resp_hit(resp_hit),
       .resp_way(resp_way),
       .resp_slot_valid(resp_slot_valid),
@@ -78,7 +75,6 @@ module tb_hf_btb;
       .resp_cut(resp_cut),
       .resp_meta(resp_meta),
       .upd_valid(upd_valid),
-      .upd_ready(upd_ready),
       .upd_pc(upd_pc),
       .upd_end(upd_end),
       .upd_taken(upd_taken),
@@ -97,9 +93,8 @@ module tb_hf_btb;
   btb_scoreboard board = new();
 
   int cycle = 0;
-  int hold_cycles;
-  int full_cycles;
   int errors = 0;
+  int bypass_reads = 0;
 
   // last prediction read of every window, for the training that follows it
   btb_read seen[addr_t];
@@ -111,30 +106,10 @@ module tb_hf_btb;
     $fatal(1, "FAIL watchdog: %0d cycles", WatchdogCycles);
   end
 
-  // Write queue of the port rules: hold while four accepted updates wait, ready while fewer
-  // wait and no sweep runs, and the oldest waiting update is written in a cycle without a read
-  // to its bank (set bit 0).
-  localparam int QueueDepth = 4;
-  bit waiting_bank[$];
-  int queue_checks = 0;
-  int queue_full_cycles = 0;
-
+  // reads of the set written in their cycle, which take the written entry
   always @(posedge clk) begin
-    if (!rst_n) begin
-      waiting_bank.delete();
-    end else begin
-      queue_checks++;
-      if (waiting_bank.size() == QueueDepth) queue_full_cycles++;
-      if (hold !== (waiting_bank.size() == QueueDepth))
-        board.fail($sformatf("cycle %0d: hold %b with %0d updates waiting", cycle, hold,
-                             waiting_bank.size()));
-      if (upd_ready !== (waiting_bank.size() < QueueDepth && !sweep_valid))
-        board.fail($sformatf("cycle %0d: upd_ready %b with %0d updates waiting", cycle, upd_ready,
-                             waiting_bank.size()));
-      if (waiting_bank.size() != 0 && !(req_valid && set_of(req_pc) % 2 == waiting_bank[0]))
-        void'(waiting_bank.pop_front());
-      if (upd_valid && upd_ready) waiting_bank.push_back(set_of(upd_pc) % 2);
-    end
+    if (rst_n && req_valid && u_dut.write_valid_reg && u_dut.write_set_reg == set_of(req_pc))
+      bypass_reads++;
   end
 
   // responses come two cycles after the read, which never sees an update of its own cycle
@@ -153,13 +128,8 @@ module tb_hf_btb;
       end
       in_flight[1] = in_flight[0];
       in_flight[0] = null;
-      if (req_valid) begin
-        if (hold) board.fail($sformatf("read issued in cycle %0d while hold is high", cycle));
-        in_flight[0] = model.predict(req_pc, cycle);
-      end
-      if (hold) hold_cycles++;
-      if (upd_valid && !upd_ready) full_cycles++;
-      if (upd_valid && upd_ready) begin
+      if (req_valid) in_flight[0] = model.predict(req_pc, cycle);
+      if (upd_valid) begin
         if (pending == null) board.fail("update accepted with nothing pending");
         else model.update(pending);
         pending = null;
@@ -205,10 +175,9 @@ module tb_hf_btb;
     seen.delete();
   endtask
 
-  // one prediction read, waiting out a hold
+  // one prediction read
   task automatic read(addr_t pc);
     @(negedge clk);
-    while (hold) @(negedge clk);
     req_valid = 1'b1;
     req_pc = pc;
     @(negedge clk);
@@ -248,13 +217,9 @@ module tb_hf_btb;
     return u;
   endfunction
 
-  // ready is sampled before the edge, and the task returns at the negedge after acceptance
+  // an update is accepted at the next edge, and the task returns at the negedge after it
   task automatic wait_accept();
-    bit accepted;
-    do begin
-      accepted = upd_ready;
-      @(negedge clk);
-    end while (!accepted);
+    @(negedge clk);
   endtask
 
   task automatic drive_update(btb_update u);
@@ -328,7 +293,6 @@ module tb_hf_btb;
     drive_update(u);
     req_valid = 1'b1;
     req_pc = w;
-    if (!upd_ready) board.fail("update refused with an empty queue");
     @(negedge clk);
     upd_valid = 1'b0;
     @(negedge clk);
@@ -418,62 +382,11 @@ module tb_hf_btb;
     finish_test("btb_partial_tag_alias", start);
   endtask
 
-  // reads every cycle while trainings stream in: the write queue fills and prediction holds
-  task automatic test_queue_full();
-    int start = board.errors;
-    int holds_before;
-    int full_before;
-    addr_t hot = 48'h0000_8000_2000;
-    addr_t pcs[$];
-    btb_update updates[$];
-    reset_and_sweep();
-    for (int n = 0; n < 12; n++) begin
-      pcs.push_back(48'h0000_8000_4000 + 48'h20 * n);
-      read(pcs[n]);
-    end
-    read(hot);
-    settle();
-    foreach (pcs[n])
-      updates.push_back(make_update(pcs[n], 4'd1, 1'b1, 48'h0000_9000_0000 + 48'h100 * n,
-                                    '{jal(4'd0, 48'h0000_9000_0000 + 48'h100 * n)}, 2'(n)));
-    holds_before = hold_cycles;
-    full_before = full_cycles;
-    fork
-      begin
-        // back-to-back updates
-        @(negedge clk);
-        foreach (updates[n]) begin
-          drive_update(updates[n]);
-          wait_accept();
-        end
-        upd_valid = 1'b0;
-      end
-      begin
-        // a read in every cycle that hold allows, on the updated windows and the hot one
-        repeat (40) begin
-          @(negedge clk);
-          req_valid = !hold;
-          req_pc = ($urandom % 2) ? hot : pcs[$urandom % pcs.size()];
-        end
-        @(negedge clk);
-        req_valid = 1'b0;
-      end
-    join
-    settle();
-    read_all(pcs);
-    if (hold_cycles == holds_before) board.fail("hold never asserted");
-    if (full_cycles == full_before) board.fail("update never refused");
-    $display("  queue: %0d hold cycles, %0d refused update cycles", hold_cycles - holds_before,
-             full_cycles - full_before);
-    finish_test("btb_queue_full_hold", start);
-  endtask
-
   // Returns from two call sites in turn: a read in every cycle on two windows of one bank while
-  // every training rewrites the return's target. No read may be held and no update refused.
+  // every training rewrites the return's target, each update seen by the reads that follow it.
   task automatic test_reads_beside_training();
     int start = board.errors;
-    int holds_before;
-    int refused_before;
+    int bypass_before;
     int reads = 0;
     int updates = 0;
     addr_t ret_window = 48'h0000_8000_0400;
@@ -484,23 +397,27 @@ module tb_hf_btb;
     train(ret_window, RetAt, 1'b1, site[0], '{ret});
     train(call_window, 4'd5, 1'b1, ret_window, '{'{4'd4, `HF_CFI_CALL, 1'b0, ret_window}});
     read_all('{ret_window, call_window});
-    holds_before = hold_cycles;
-    refused_before = full_cycles;
+    bypass_before = bypass_reads;
     fork
       begin
         repeat (400) begin
           @(negedge clk);
-          req_valid = !hold;
+          req_valid = 1'b1;
           req_pc = reads % 2 ? call_window : ret_window;
-          reads += !hold;
+          reads++;
         end
         @(negedge clk);
         req_valid = 1'b0;
       end
       begin
         repeat (4) @(negedge clk);
+        // each update takes the site its prediction read did not hold, so it always writes
         repeat (300) begin
-          drive_update(make_update(ret_window, RetAt, 1'b1, site[updates%2], '{ret}, 2'd1));
+          btb_update u = make_update(ret_window, RetAt, 1'b1, site[0], '{ret}, 2'd1);
+          if (u.seen.entry.slot[0].target == site[0]) begin
+            u.target = site[1];
+          end
+          drive_update(u);
           wait_accept();
           updates++;
         end
@@ -509,12 +426,9 @@ module tb_hf_btb;
     join
     settle();
     read_all('{ret_window, call_window});
-    if (hold_cycles != holds_before)
-      board.fail($sformatf("%0d cycles of held reads beside training", hold_cycles - holds_before));
-    if (full_cycles != refused_before)
-      board.fail($sformatf("%0d cycles of refused updates", full_cycles - refused_before));
-    $display("  reads beside training: %0d reads, %0d updates, %0d held, %0d refused", reads,
-             updates, hold_cycles - holds_before, full_cycles - refused_before);
+    if (bypass_reads == bypass_before) board.fail("no read met the write of its set");
+    $display("  reads beside training: %0d reads, %0d updates, %0d reads of the set being written",
+             reads, updates, bypass_reads - bypass_before);
     finish_test("btb_reads_beside_training", start);
   endtask
 
@@ -584,13 +498,10 @@ module tb_hf_btb;
     test_refill_after_eviction();
     test_block_rules();
     test_partial_tag_alias();
-    test_queue_full();
     test_reads_beside_training();
     test_random(1500);
     $display("  %0d responses checked (%0d hits of cut entries, %0d slots with a target way)",
              board.checks, board.cut_hits, board.way_slots);
-    $display("  write queue checked in %0d cycles, %0d of them full", queue_checks,
-             queue_full_cycles);
     if (board.errors != 0 || board.checks < 500) begin
       $display("FAIL tb_hf_btb: %0d mismatches, %0d checks", board.errors, board.checks);
       $fatal(1);

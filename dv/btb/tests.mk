@@ -1,7 +1,7 @@
 BTB_BUILD := $(BUILD)/btb
 BTB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Irtl/include
-BTB_RTL := rtl/ram/hf_ram_sp.v rtl/hf_btb.v
+BTB_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_btb.v
 BTB_DV := dv/btb/hf_btb_tb_pkg.sv dv/ram/hf_array_power_checker.sv dv/ram/hf_ram_rdw_checker.sv \
 	dv/btb/tb_hf_btb.sv
 

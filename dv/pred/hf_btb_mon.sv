@@ -7,7 +7,6 @@ module hf_btb_mon (
     input wire [9:0] sweep_idx,
     input wire req_valid,
     input wire [`HF_VA_W-1:0] req_pc,
-    input wire hold,
     input wire resp_hit,
     input wire [1:0] resp_way,
     input wire [`HF_BTB_SLOTS-1:0] resp_slot_valid,
@@ -22,7 +21,6 @@ module hf_btb_mon (
     input wire resp_cut,
     input wire [`HF_BTB_META_W-1:0] resp_meta,
     input wire upd_valid,
-    input wire upd_ready,
     input wire [`HF_VA_W-1:0] upd_pc,
     input wire [`HF_OFF_W-1:0] upd_end,
     input wire upd_taken,
@@ -193,7 +191,6 @@ module hf_btb_mon (
       end
       sweeping <= sweep_valid;
       if (sweep_valid && (req_valid || upd_valid)) report("request or update during the sweep");
-      if (req_valid && hold) report("req_valid issued while hold is high");
 
       // responses two cycles after the read
       if (in_flight[1] != null) begin
@@ -209,8 +206,8 @@ module hf_btb_mon (
       if (req_valid && !sweep_valid) in_flight[0] = model.predict(req_pc);
 
       // training, checked against the commit stream when there is one
-      if (upd_valid && upd_ready && commit_stream_on) train_from_commits();
-      else if (upd_valid && upd_ready) begin
+      if (upd_valid && commit_stream_on) train_from_commits();
+      else if (upd_valid) begin
         match = -1;
         foreach (awaiting[i])
         if (awaiting[i].meta == upd_meta && window_of(awaiting[i].pc) == window_of(upd_pc)) begin

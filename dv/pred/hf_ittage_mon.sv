@@ -7,13 +7,11 @@ module hf_ittage_mon (
     input wire req_valid,
     input wire [`HF_VA_W-1:0] req_pc,
     input wire [`HF_ITTAGE_TABLES*`HF_ITTAGE_FOLDS_W-1:0] req_folds,
-    input wire hold,
     input wire [`HF_VA_W-1:0] resp_base,
     input wire resp_hit,
     input wire [`HF_VA_W-1:0] resp_target,
     input wire [`HF_ITTAGE_META_W-1:0] resp_meta,
     input wire upd_valid,
-    input wire upd_ready,
     input wire [`HF_VA_W-1:0] upd_target,
     input wire [`HF_ITTAGE_META_W-1:0] upd_meta
 );
@@ -35,8 +33,6 @@ module hf_ittage_mon (
       awaiting.delete();
       model.reset();
     end else begin
-      if (req_valid && hold) report("req_valid issued while hold is high");
-
       // the base target arrives with the result, so the read is formed at F2 from the state the
       // request saw; updates of the two cycles in between are excluded by replaying them
       if (have_request[1]) begin
@@ -61,7 +57,7 @@ module hf_ittage_mon (
       have_request[0] = req_valid;
       if (req_valid) snapshot_read[0] = model.predict(req_pc, 125'(req_folds), '0);
 
-      if (upd_valid && upd_ready) train();
+      if (upd_valid) train();
     end
   end
 

@@ -37,13 +37,11 @@ bind hf_bpu_pred hf_ittage_mon u_ittage_mon (
     .req_valid(itt_req_valid),
     .req_pc(itt_req_pc),
     .req_folds(itt_folds),
-    .hold(itt_hold),
     .resp_base({itt_base, 1'b0}),
     .resp_hit(itt_hit),
     .resp_target(itt_target),
     .resp_meta(itt_meta),
     .upd_valid(itt_upd_valid),
-    .upd_ready(itt_upd_ready),
     .upd_target(tr_target),
     .upd_meta(tr_itt_meta)
 );

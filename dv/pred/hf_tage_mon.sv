@@ -11,12 +11,10 @@ module hf_tage_mon (
     input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] req_fold_tag1,
     input wire [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] req_fold_tag2,
     input wire [`HF_PHIST_W-1:0] req_phist,
-    input wire hold,
     input wire [`HF_BTB_SLOTS-1:0] resp_taken,
     input wire [`HF_BTB_SLOTS-1:0] resp_provided,
     input wire [`HF_TAGE_META_W-1:0] resp_meta,
     input wire upd_valid,
-    input wire upd_ready,
     input wire [`HF_BTB_SLOTS-1:0] upd_mask,
     input wire [`HF_BTB_SLOTS-1:0] upd_taken,
     input wire [`HF_TAGE_META_W-1:0] upd_meta
@@ -102,7 +100,6 @@ module hf_tage_mon (
       end
       sweeping <= sweep_valid;
       if (sweep_valid && (req_valid || upd_valid)) report("request or update during the sweep");
-      if (req_valid && hold) report("req_valid issued while hold is high");
 
       // responses two cycles after the read
       if (in_flight[1] != null) begin
@@ -131,11 +128,11 @@ module hf_tage_mon (
       if (req_valid && !sweep_valid)
         in_flight[0] = model.predict(req_pc, req_fold_idx, req_fold_tag1, req_fold_tag2, req_phist);
 
-      if (!(upd_valid && upd_ready)) alloc_last = 0;
+      if (!upd_valid) alloc_last = 0;
 
       // update, checked against the commit stream when there is one
-      if (upd_valid && upd_ready && upd_meta[0] && commit_stream_on) train_from_commits();
-      else if (upd_valid && upd_ready && upd_meta[0]) begin
+      if (upd_valid && upd_meta[0] && commit_stream_on) train_from_commits();
+      else if (upd_valid && upd_meta[0]) begin
         match = -1;
         foreach (awaiting[i])
         if (awaiting[i].meta == upd_meta) begin

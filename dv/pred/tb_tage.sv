@@ -12,12 +12,10 @@ interface tb_tage_if (
   logic [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] req_fold_tag1;
   logic [`HF_TAGE_TABLES*`HF_TAGE_TAG_MAX-1:0] req_fold_tag2;
   logic [`HF_PHIST_W-1:0] req_phist;
-  logic hold;
   logic [`HF_BTB_SLOTS-1:0] resp_taken;
   logic [`HF_BTB_SLOTS-1:0] resp_provided;
   logic [`HF_TAGE_META_W-1:0] resp_meta;
   logic upd_valid;
-  logic upd_ready;
   logic [`HF_BTB_SLOTS-1:0] upd_mask;
   logic [`HF_BTB_SLOTS-1:0] upd_taken;
   logic [`HF_TAGE_META_W-1:0] upd_meta;
@@ -183,13 +181,8 @@ package tb_tage_pkg;
         vif.req_fold_tag2 <= req.ctx.fold_tag2;
         vif.req_phist <= req.ctx.phist;
       end
-      #1;
-      accepted = upd != null && vif.upd_ready === 1'b1;
-      if (req != null && (vif.hold !== 1'b0 || (req.with_update != null && !accepted))) begin
-        vif.req_valid <= 0;
-        req = null;
-      end
-      #1;
+      #2;
+      accepted = upd != null;
 
       // responses of reads issued two cycles ago
       if (in_flight[1] != null) check_response(in_flight[1]);
@@ -352,12 +345,10 @@ module tb_tage;
       .req_fold_tag1(bus.req_fold_tag1),
       .req_fold_tag2(bus.req_fold_tag2),
       .req_phist(bus.req_phist),
-      .hold(bus.hold),
       .resp_taken(bus.resp_taken),
       .resp_provided(bus.resp_provided),
       .resp_meta(bus.resp_meta),
       .upd_valid(bus.upd_valid),
-      .upd_ready(bus.upd_ready),
       .upd_mask(bus.upd_mask),
       .upd_taken(bus.upd_taken),
       .upd_meta(bus.upd_meta)

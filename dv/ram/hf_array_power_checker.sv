@@ -7,54 +7,51 @@ module hf_btb_power_checker #(
     input wire rst_n,
     input wire sweep_valid,
     input wire req_valid,
-    input wire req_bank,
-    input wire drain,
-    input wire head_bank,
-    input wire [1:0] head_way,
-    input wire [3:0] fwd_hit,
-    input wire [7:0] ram_en,
-    input wire [7:0] ram_we,
-    input wire [4*ENTRY_W-1:0] fwd_data_regs
+    input wire enq,
+    input wire write_valid_reg,
+    input wire [1:0] write_way_reg,
+    input wire [3:0] bypass,
+    input wire [3:0] ram_re,
+    input wire [3:0] ram_we,
+    input wire [ENTRY_W-1:0] write_data_reg,
+    input wire [ENTRY_W-1:0] bypass_data_reg
 );
 
-  wire [7:0] read_expected = !req_valid ? 8'h00 : req_bank ? 8'hf0 : 8'h0f;
-  wire [7:0] write_expected = drain ? 8'h01 << {head_bank, head_way} : 8'h00;
+  wire [3:0] write_expected = sweep_valid ? 4'hf : write_valid_reg ? 4'h1 << write_way_reg : 4'h0;
 
-  // a read enables the four ways of its bank, a drain the one way it writes
+  // a read enables the four ways, a write the one way it writes, the sweep all four
   a_btb_read_enables :
-  assert property (@(posedge clk) disable iff (!rst_n) (ram_en & ~ram_we) == read_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) ram_re == {4{req_valid}});
   a_btb_write_enables :
   assert property (@(posedge clk) disable iff (!rst_n) ram_we == write_expected);
 
-  // a forwarding register loads only for a read that hits the queue in its way
-  genvar way;
-  generate
-    for (way = 0; way < 4; way = way + 1) begin : g_way
-      a_btb_forward_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !(req_valid && fwd_hit[way]) |=> $stable(fwd_data_regs[way*ENTRY_W+:ENTRY_W]));
-    end
-  endgenerate
+  // the write register loads only for an accepted update, the bypass register only for a
+  // read of the set and way being written
+  a_btb_write_register_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !enq |=> $stable(write_data_reg));
+  a_btb_bypass_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(req_valid && |bypass) |=> $stable(bypass_data_reg));
 
   // the cases above must all occur
   int idle_cycles;
   int read_cycles;
-  int drain_beside_read;
-  int reads_without_forward;
+  int write_beside_read;
+  int bypassed_reads;
   always @(posedge clk) begin
     if (rst_n && !sweep_valid) begin
-      if (!req_valid && !drain) idle_cycles++;
+      if (!req_valid && !write_valid_reg) idle_cycles++;
       if (req_valid) read_cycles++;
-      if (req_valid && drain) drain_beside_read++;
-      if (req_valid && fwd_hit == 4'b0000) reads_without_forward++;
+      if (req_valid && write_valid_reg) write_beside_read++;
+      if (req_valid && |bypass) bypassed_reads++;
     end
   end
 
   final begin
-    $display("POWER btb: %0d idle cycles, %0d reads (%0d without forwarding), %0d drains beside a read",
-             idle_cycles, read_cycles, reads_without_forward, drain_beside_read);
-    if (read_cycles > 0 && (idle_cycles == 0 || reads_without_forward == 0))
-      $error("power checks of the BTB saw no idle cycle or no unforwarded read");
+    $display("POWER btb: %0d idle cycles, %0d reads (%0d bypassed), %0d writes beside a read",
+             idle_cycles, read_cycles, bypassed_reads, write_beside_read);
+    if (read_cycles > 0 && (idle_cycles == 0 || read_cycles == bypassed_reads))
+      $error("power checks of the BTB saw no idle cycle or no read from the arrays");
   end
 
 endmodule
@@ -93,23 +90,31 @@ module hf_ubtb_power_checker #(
 endmodule
 
 module hf_tage_bank_power_checker #(
-    parameter DEPTH = 4
+    parameter DATA_W = 8
 ) (
     input wire clk,
     input wire rst_n,
     input wire init_valid,
     input wire rd_valid,
-    input wire drain_valid,
-    input wire ram_en,
-    input wire [DEPTH-1:0] valid_reg
+    input wire wr_valid,
+    input wire same_row,
+    input wire write_valid_reg,
+    input wire ram_re,
+    input wire ram_we,
+    input wire [DATA_W-1:0] write_data_reg,
+    input wire [DATA_W-1:0] bypass_data_reg
 );
 
-  // the array is enabled only for a sweep write, a read or the drain of a queued write
-  a_bank_enable :
+  // the array is read only for a read and written only by the sweep or the write register
+  a_bank_read_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_re == rd_valid);
+  a_bank_write_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_we == (init_valid || write_valid_reg));
+  a_bank_write_register_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_valid |=> $stable(write_data_reg));
+  a_bank_bypass_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_en == (init_valid || rd_valid || drain_valid));
-  a_bank_drain_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> valid_reg[0]);
+      !(rd_valid && same_row) |=> $stable(bypass_data_reg));
 
 endmodule
 
@@ -120,32 +125,14 @@ bind hf_btb hf_btb_power_checker #(
     .rst_n(rst_n),
     .sweep_valid(sweep_valid),
     .req_valid(req_valid),
-    .req_bank(req_bank),
-    .drain(drain),
-    .head_bank(head_set[0]),
-    .head_way(head_way),
-    .fwd_hit(fwd_hit),
-    .ram_en({
-      g_bank[1].g_way[3].u_ram.en,
-      g_bank[1].g_way[2].u_ram.en,
-      g_bank[1].g_way[1].u_ram.en,
-      g_bank[1].g_way[0].u_ram.en,
-      g_bank[0].g_way[3].u_ram.en,
-      g_bank[0].g_way[2].u_ram.en,
-      g_bank[0].g_way[1].u_ram.en,
-      g_bank[0].g_way[0].u_ram.en
-    }),
-    .ram_we({
-      g_bank[1].g_way[3].u_ram.we,
-      g_bank[1].g_way[2].u_ram.we,
-      g_bank[1].g_way[1].u_ram.we,
-      g_bank[1].g_way[0].u_ram.we,
-      g_bank[0].g_way[3].u_ram.we,
-      g_bank[0].g_way[2].u_ram.we,
-      g_bank[0].g_way[1].u_ram.we,
-      g_bank[0].g_way[0].u_ram.we
-    }),
-    .fwd_data_regs({s1_fwd_data_reg[3], s1_fwd_data_reg[2], s1_fwd_data_reg[1], s1_fwd_data_reg[0]})
+    .enq(enq),
+    .write_valid_reg(write_valid_reg),
+    .write_way_reg(write_way_reg),
+    .bypass(bypass),
+    .ram_re({g_way[3].u_ram.re, g_way[2].u_ram.re, g_way[1].u_ram.re, g_way[0].u_ram.re}),
+    .ram_we({g_way[3].u_ram.we, g_way[2].u_ram.we, g_way[1].u_ram.we, g_way[0].u_ram.we}),
+    .write_data_reg(write_data_reg),
+    .bypass_data_reg(s1_bypass_data_reg)
 );
 
 bind hf_ubtb hf_ubtb_power_checker #(
@@ -154,5 +141,17 @@ bind hf_ubtb hf_ubtb_power_checker #(
 ) u_ubtb_power_checker (.*);
 
 bind hf_tage_bank hf_tage_bank_power_checker #(
-    .DEPTH(DEPTH)
-) u_bank_power_checker (.*);
+    .DATA_W(DATA_W)
+) u_bank_power_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_valid(init_valid),
+    .rd_valid(rd_valid),
+    .wr_valid(wr_valid),
+    .same_row(same_row),
+    .write_valid_reg(write_valid_reg),
+    .ram_re(u_ram.re),
+    .ram_we(u_ram.we),
+    .write_data_reg(write_data_reg),
+    .bypass_data_reg(bypass_data_reg)
+);

@@ -257,73 +257,34 @@ bind hf_icache hf_ram_rdw_checker #(
     })
 );
 
-// BTB ways, one port each: the data is compared while F1 holds a read of the way's
-// bank and no queued write is forwarded in its place
+// BTB ways: the data is compared while F1 holds a read and the written entry is not
+// bypassed in its place
 bind hf_btb hf_ram_rdw_checker #(
-    .NAME       ("btb"),
-    .LANES      (8),
-    .ADDR_W     (ROW_W),
-    .SINGLE_PORT(1)
+    .NAME  ("btb"),
+    .LANES (4),
+    .ADDR_W(SET_W)
 ) u_ram_rdw_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .re({
-      g_bank[1].g_way[3].u_ram.en && !g_bank[1].g_way[3].u_ram.we,
-      g_bank[1].g_way[2].u_ram.en && !g_bank[1].g_way[2].u_ram.we,
-      g_bank[1].g_way[1].u_ram.en && !g_bank[1].g_way[1].u_ram.we,
-      g_bank[1].g_way[0].u_ram.en && !g_bank[1].g_way[0].u_ram.we,
-      g_bank[0].g_way[3].u_ram.en && !g_bank[0].g_way[3].u_ram.we,
-      g_bank[0].g_way[2].u_ram.en && !g_bank[0].g_way[2].u_ram.we,
-      g_bank[0].g_way[1].u_ram.en && !g_bank[0].g_way[1].u_ram.we,
-      g_bank[0].g_way[0].u_ram.en && !g_bank[0].g_way[0].u_ram.we
-    }),
-    .raddr({
-      g_bank[1].g_way[3].u_ram.addr,
-      g_bank[1].g_way[2].u_ram.addr,
-      g_bank[1].g_way[1].u_ram.addr,
-      g_bank[1].g_way[0].u_ram.addr,
-      g_bank[0].g_way[3].u_ram.addr,
-      g_bank[0].g_way[2].u_ram.addr,
-      g_bank[0].g_way[1].u_ram.addr,
-      g_bank[0].g_way[0].u_ram.addr
-    }),
-    .we({
-      g_bank[1].g_way[3].u_ram.en && g_bank[1].g_way[3].u_ram.we,
-      g_bank[1].g_way[2].u_ram.en && g_bank[1].g_way[2].u_ram.we,
-      g_bank[1].g_way[1].u_ram.en && g_bank[1].g_way[1].u_ram.we,
-      g_bank[1].g_way[0].u_ram.en && g_bank[1].g_way[0].u_ram.we,
-      g_bank[0].g_way[3].u_ram.en && g_bank[0].g_way[3].u_ram.we,
-      g_bank[0].g_way[2].u_ram.en && g_bank[0].g_way[2].u_ram.we,
-      g_bank[0].g_way[1].u_ram.en && g_bank[0].g_way[1].u_ram.we,
-      g_bank[0].g_way[0].u_ram.en && g_bank[0].g_way[0].u_ram.we
-    }),
-    .waddr({
-      g_bank[1].g_way[3].u_ram.addr,
-      g_bank[1].g_way[2].u_ram.addr,
-      g_bank[1].g_way[1].u_ram.addr,
-      g_bank[1].g_way[0].u_ram.addr,
-      g_bank[0].g_way[3].u_ram.addr,
-      g_bank[0].g_way[2].u_ram.addr,
-      g_bank[0].g_way[1].u_ram.addr,
-      g_bank[0].g_way[0].u_ram.addr
-    }),
-    .used({{4{s1_valid_reg && s1_bank_reg}} & ~s1_fwd_hit_reg,
-           {4{s1_valid_reg && !s1_bank_reg}} & ~s1_fwd_hit_reg})
+    .re({g_way[3].u_ram.re, g_way[2].u_ram.re, g_way[1].u_ram.re, g_way[0].u_ram.re}),
+    .raddr({g_way[3].u_ram.raddr, g_way[2].u_ram.raddr, g_way[1].u_ram.raddr, g_way[0].u_ram.raddr}),
+    .we({g_way[3].u_ram.we, g_way[2].u_ram.we, g_way[1].u_ram.we, g_way[0].u_ram.we}),
+    .waddr({g_way[3].u_ram.waddr, g_way[2].u_ram.waddr, g_way[1].u_ram.waddr, g_way[0].u_ram.waddr}),
+    .used({4{s1_valid_reg}} & ~s1_bypass_reg)
 );
 
-// tagged and bimodal banks, one port: the read data leaves only in the cycle after a
-// read, unless a queued write is forwarded in its place
+// tagged, bimodal and ITTAGE tables: the read data leaves only in the cycle after a read,
+// unless the written row is bypassed in its place
 bind hf_tage_bank hf_ram_rdw_checker #(
-    .NAME       ("tage_bank"),
-    .ADDR_W     (ADDR_W),
-    .SINGLE_PORT(1),
-    .AFTER_READ (1)
+    .NAME      ("tage_bank"),
+    .ADDR_W    (ADDR_W),
+    .AFTER_READ(1)
 ) u_ram_rdw_checker (
     .clk  (clk),
     .rst_n(rst_n),
-    .re   (u_ram.en && !u_ram.we),
-    .raddr(u_ram.addr),
-    .we   (u_ram.en && u_ram.we),
-    .waddr(u_ram.addr),
-    .used (!fwd_reg)
+    .re   (u_ram.re),
+    .raddr(u_ram.raddr),
+    .we   (u_ram.we),
+    .waddr(u_ram.waddr),
+    .used (!bypass_reg)
 );

@@ -18,7 +18,7 @@ module tb_tage_table;
   logic rst_n;
   logic flush;
   logic init_valid;
-  logic [IDX_W-2:0] init_addr;
+  logic [IDX_W-1:0] init_addr;
   logic rd_valid;
   logic [IDX_W-1:0] rd_idx;
   logic [ROW_BITS-1:0] rd_row;
@@ -27,13 +27,11 @@ module tb_tage_table;
   logic [ROW_BITS-1:0] wr_row;
   logic decay_valid;
   logic decay_low;
-  logic full;
 
   always #5 clk = ~clk;
 
   hf_tage_table #(
-      .TAG_W(TAG_W),
-      .DEPTH(4)
+      .TAG_W(TAG_W)
   ) dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -47,8 +45,7 @@ module tb_tage_table;
       .wr_idx     (wr_idx),
       .wr_row     (wr_row),
       .decay_valid(decay_valid),
-      .decay_low  (decay_low),
-      .full       (full)
+      .decay_low  (decay_low)
   );
 
   logic [ROW_BITS-1:0] model[ROWS];
@@ -57,9 +54,13 @@ module tb_tage_table;
   int errors;
   int reads;
   int decays;
-  int full_cycles;
   int stale_reads;
+  int bypass_reads;
+  int decay_write_reads;
   bit [ROWS-1:0] decayed;
+  // rows accepted in the previous cycle, which the table writes in this one
+  bit last_write;
+  logic [IDX_W-1:0] last_idx;
 
   function automatic logic [ROW_BITS-1:0] random_row();
     return ROW_BITS'({$urandom, $urandom});
@@ -75,21 +76,22 @@ module tb_tage_table;
 
   // a sweep of the init phase, as the predictor runs it after reset and on a flush
   task automatic sweep();
-    for (int row = 0; row < ROWS / 2; row++) begin
+    for (int row = 0; row < ROWS; row++) begin
       @(negedge clk);
       idle();
       flush = 1;
       init_valid = 1;
-      init_addr = (IDX_W - 1)'(row);
+      init_addr = IDX_W'(row);
     end
     @(negedge clk);
     idle();
     foreach (model[row]) model[row] = {ENTRY_INIT, ENTRY_INIT};
     decayed = '0;
     expect_valid = 0;
+    last_write = 0;
   endtask
 
-  // rows drawn from a few hot rows, so that reads meet queued writes
+  // rows drawn from a few hot rows, so that reads meet the writes of their rows
   function automatic logic [IDX_W-1:0] pick_row();
     if ($urandom % 4 != 0) return IDX_W'($urandom % 8) ^ IDX_W'(9'h0a4);
     return IDX_W'($urandom);
@@ -110,12 +112,12 @@ module tb_tage_table;
       end
       expect_valid = 0;
       idle();
-      if (full) full_cycles++;
 
-      // a full queue holds reads and updates, as the predictor does
-      rd_valid = !full && ($urandom % 100) < read_pct;
+      rd_valid = ($urandom % 100) < read_pct;
       rd_idx = pick_row();
-      wr_valid = !full && ($urandom % 100) < write_pct;
+      // half the reads that follow a write take its row
+      if (last_write && $urandom % 2 == 0) rd_idx = last_idx;
+      wr_valid = ($urandom % 100) < write_pct;
       wr_idx = pick_row();
       wr_row = random_row();
       decay_valid = ($urandom % 1000) < decay_per_mille;
@@ -126,7 +128,11 @@ module tb_tage_table;
         expected = model[rd_idx];
         expect_valid = 1;
         if (decayed[rd_idx]) stale_reads++;
+        if (last_write && rd_idx == last_idx) bypass_reads++;
+        if (last_write && rd_idx == last_idx && decay_valid) decay_write_reads++;
       end
+      last_write = wr_valid;
+      last_idx = wr_idx;
       if (wr_valid) begin
         model[wr_idx] = wr_row;
         decayed[wr_idx] = 0;
@@ -149,23 +155,23 @@ module tb_tage_table;
     rst_n = 1;
     sweep();
 
-    // reads take the array most cycles, so writes wait in the queue
+    // reads in most cycles beside writes in many
     traffic(CYCLES / 3, 90, 40, 20);
     traffic(CYCLES / 3, 40, 60, 5);
     sweep();
     traffic(CYCLES / 3, 70, 50, 50);
 
-    if (decays < 100 || full_cycles == 0 || stale_reads < 1000) begin
+    if (decays < 100 || stale_reads < 1000 || bypass_reads < 1000 || decay_write_reads == 0) begin
       errors++;
-      $display("FAIL tage_table: weak stimulus, %0d decays, %0d full cycles, %0d stale reads",
-               decays, full_cycles, stale_reads);
+      $display("FAIL tage_table: weak stimulus, %0d decays, %0d stale reads, %0d reads of the row being written, %0d of them beside a decay",
+               decays, stale_reads, bypass_reads, decay_write_reads);
     end
     if (errors != 0) begin
       $display("FAIL tage_table: %0d mismatches in %0d reads", errors, reads);
       $fatal(1);
     end
-    $display("PASS tage_table: %0d reads, %0d decays, %0d reads of decayed rows, %0d full cycles",
-             reads, decays, stale_reads, full_cycles);
+    $display("PASS tage_table: %0d reads, %0d decays, %0d reads of decayed rows, %0d reads of the row being written (%0d beside a decay)",
+             reads, decays, stale_reads, bypass_reads, decay_write_reads);
     $finish;
   end
 

@@ -16,7 +16,7 @@ test-tage-table:
 	mkdir -p $(RAM_BUILD)/tage_table
 	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert -Wno-fatal -Irtl/include --top-module tb_tage_table \
 	  --x-assign unique --x-initial unique --Mdir $(RAM_BUILD)/tage_table -o tb_tage_table \
-	  rtl/ram/hf_ram_sp.v rtl/hf_tage_bank.v rtl/hf_tage_table.v dv/tage/hf_tage_checker.sv \
+	  rtl/ram/hf_ram_1r1w.v rtl/hf_tage_bank.v rtl/hf_tage_table.v dv/tage/hf_tage_checker.sv \
 	  dv/ram/hf_array_power_checker.sv \
 	  dv/ram/tb_tage_table.sv > $(RAM_BUILD)/tage_table/build.log
 	$(RAM_BUILD)/tage_table/tb_tage_table +verilator+rand+reset+2 +verilator+seed+3

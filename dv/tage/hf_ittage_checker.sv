@@ -5,11 +5,7 @@ module hf_ittage_checker (
     input wire rst_n,
     input wire sweep_valid,
     input wire req_valid,
-    input wire hold,
     input wire upd_valid,
-    input wire upd_ready,
-    input wire [`HF_VA_W-1:0] upd_target,
-    input wire [`HF_ITTAGE_META_W-1:0] upd_meta,
     input wire [`HF_ITTAGE_META_W-1:0] resp_meta,
     input wire f2_valid_reg,
     input wire [7:0] fail_count_reg,
@@ -21,13 +17,6 @@ module hf_ittage_checker (
   assert property (@(posedge clk) disable iff (!rst_n) sweep_valid |-> !req_valid);
   a_no_upd_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_valid |-> !upd_valid);
-  a_no_req_on_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !req_valid);
-  a_upd_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      upd_valid && !upd_ready |=> upd_valid && $stable(upd_target) && $stable(upd_meta));
-  a_ready_is_not_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_ready == !hold);
 
   // response timing
   a_resp_two_cycles :

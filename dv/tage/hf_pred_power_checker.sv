@@ -33,18 +33,15 @@ module hf_pred_power_checker #(
   a_no_tage_read_free :
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid && free_of_br |-> !tage_req);
 
-  // The same rule against the micro-BTB lookup itself, kept per FTQ entry from the allocation,
-  // so that a wrong flag in the block record is caught. A block issues in its allocation cycle
-  // or later from the pending register.
-  reg [2:0] lookup_reg[0:(1<<PTR_W)-1];
+  // The same rule against the micro-BTB lookup itself, so that a wrong flag in the block record
+  // is caught. A block issues its reads in its allocation cycle.
   wire [PTR_W-1:0] issue_ptr = issue_rec[R_PTR+:PTR_W];
-  wire [2:0] alloc_lookup = {lookup_hit, lookup_has_br, lookup_has_ind};
-  wire [2:0] issue_lookup = alloc_fire && alloc_ptr == issue_ptr ? alloc_lookup :
-      lookup_reg[issue_ptr];
-  wire lookup_free_of_br = issue_lookup[2] && !issue_lookup[1];
-  wire lookup_free_of_ind = issue_lookup[2] && !issue_lookup[0];
+  wire lookup_free_of_br = lookup_hit && !lookup_has_br;
+  wire lookup_free_of_ind = lookup_hit && !lookup_has_ind;
 
-  always @(posedge clk) if (alloc_fire) lookup_reg[alloc_ptr] <= alloc_lookup;
+  a_issue_at_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid |-> alloc_fire && alloc_ptr == issue_ptr);
 
   a_no_tage_read_lookup_free :
   assert property (@(posedge clk) disable iff (!rst_n)

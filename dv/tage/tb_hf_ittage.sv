@@ -3,6 +3,7 @@
 module tb_hf_ittage;
 
   localparam CYCLES = 100000;
+  localparam STREAM_CYCLES = 3000;
   localparam META_W = `HF_ITTAGE_META_W;
   localparam TABLES = 5;
 
@@ -13,14 +14,12 @@ module tb_hf_ittage;
   bit req_valid = 0;
   bit [`HF_VA_W-1:0] req_pc = 0;
   bit [TABLES*25-1:0] req_folds = 0;
-  wire hold;
   bit [`HF_VA_W-1:0] resp_base = 0;
   wire resp_hit;
   wire resp_alt_hit;
   wire [`HF_VA_W-1:0] resp_target;
   wire [META_W-1:0] resp_meta;
   bit upd_valid = 0;
-  wire upd_ready;
   bit [`HF_VA_W-1:0] upd_target = 0;
   bit [META_W-1:0] upd_meta = 0;
 
@@ -35,7 +34,6 @@ module tb_hf_ittage;
   bit [46:0] e_target[TABLES][256];
   bit e_u[TABLES][256];
   int fail_count;
-  bit refused;
 
   // one read as the reference saw it
   typedef struct {
@@ -58,6 +56,8 @@ module tb_hf_ittage;
   int hits = 0;
   int allocs = 0;
   int decays = 0;
+  int stream_reads = 0;
+  int stream_updates = 0;
 
   task automatic fail(string what);
     errors++;
@@ -204,10 +204,14 @@ module tb_hf_ittage;
     end
     sweep_valid = 0;
 
-    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+    // The run ends with one indirect jump in a one-block loop: a read of the same rows in every
+    // cycle and an update of them in every cycle.
+    for (int cycle = 0; cycle < CYCLES + STREAM_CYCLES; cycle++) begin
+      bit stream;
       read_t r;
       bit [`HF_VA_W-1:0] final_target;
       bit [META_W-1:0] final_meta;
+      stream = cycle >= CYCLES;
       // F2: the base target is given in the response cycle
       if (stage_valid[1]) begin
         r = stage[1];
@@ -235,42 +239,43 @@ module tb_hf_ittage;
       stage_valid[0] = 0;
 
       // a read sees updates accepted before this cycle
-      req_valid = !hold && $urandom_range(0, 3) != 0;
-      req_pc = pc_pool[$urandom_range(0, 63)];
-      req_folds = fold_pool[$urandom_range(0, 15)];
+      req_valid = stream || $urandom_range(0, 3) != 0;
+      req_pc = pc_pool[stream ? 0 : $urandom_range(0, 63)];
+      req_folds = fold_pool[stream ? 0 : $urandom_range(0, 15)];
+      stream_reads += stream && req_valid;
       if (req_valid) begin
         stage[0] = lookup(req_pc, req_folds);
         for (int t = 0; t < TABLES; t++) seen[0][t] = entry_of(t, stage[0].idx[t]);
         stage_valid[0] = 1;
       end
 
-      // a refused update is held unchanged
-      if (!refused) begin
-        upd_valid = waiting.size() > 8 || (waiting.size() > 0 && $urandom_range(0, 2) == 0);
-        if (upd_valid) begin
-          r = waiting[0];
-          // targets follow the index most of the time
-          upd_target = $urandom_range(0, 3) != 0 ? target_pool[r.idx[0] % 6] :
-              target_pool[$urandom_range(0, 5)];
-          if (cycle >= CYCLES - 20000 && cycle < CYCLES - 10000 && $urandom_range(0, 9) != 0) begin
-            r = craft_failure(r);
-            waiting[0] = r;
-            upd_target = {r.target + 47'd1, 1'b0};
-          end
-          upd_meta = r.meta;
+      // updates are accepted in their cycle
+      upd_valid = waiting.size() > 8 || (waiting.size() > 0 && (stream || $urandom_range(0, 2) == 0));
+      if (upd_valid) begin
+        r = waiting[0];
+        // targets follow the index most of the time
+        upd_target = $urandom_range(0, 3) != 0 ? target_pool[r.idx[0] % 6] :
+            target_pool[$urandom_range(0, 5)];
+        if (cycle >= CYCLES - 20000 && cycle < CYCLES - 10000 && $urandom_range(0, 9) != 0) begin
+          r = craft_failure(r);
+          waiting[0] = r;
+          upd_target = {r.target + 47'd1, 1'b0};
         end
-      end else r = waiting[0];
-      #1;
-      refused = upd_valid && !upd_ready;
-      if (upd_valid && upd_ready) begin
+        upd_meta = r.meta;
         void'(waiting.pop_front());
         train(r, upd_target[47:1]);
+        stream_updates += stream;
       end
+      #1;
       @(negedge clk);
     end
 
     $display("tb_hf_ittage: %0d checks, %0d hits, %0d allocations, %0d decays, %0d errors",
              checks, hits, allocs, decays, errors);
+    $display("tb_hf_ittage: one-block loop of %0d cycles, %0d reads, %0d updates", STREAM_CYCLES,
+             stream_reads, stream_updates);
+    if (stream_reads < STREAM_CYCLES || stream_updates < STREAM_CYCLES - 3)
+      fail("the one-block loop did not read and update in every cycle");
     if (checks < CYCLES / 2 || hits == 0 || allocs == 0 || decays < 2)
       fail("stimulus reached too little");
     if (errors == 0) $display("PASS tb_hf_ittage");

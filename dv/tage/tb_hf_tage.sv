@@ -41,12 +41,10 @@ module tb_hf_tage;
   bit [TABLES*TAG_MAX-1:0] req_fold_tag1 = 0;
   bit [TABLES*TAG_MAX-1:0] req_fold_tag2 = 0;
   bit [15:0] req_phist = 0;
-  wire hold;
   wire [1:0] resp_taken;
   wire [1:0] resp_provided;
   wire [META_W-1:0] resp_meta;
   bit upd_valid = 0;
-  wire upd_ready;
   bit [1:0] upd_mask = 0;
   bit [1:0] upd_taken = 0;
   bit [META_W-1:0] upd_meta = 0;
@@ -285,6 +283,23 @@ module tb_hf_tage;
     return meta;
   endfunction
 
+  // a slot without a provider whose prediction is wrong: it allocates when one of its entries has
+  // u at zero, and fails when none has
+  function automatic bit [META_W-1:0] craft_slot(bit [META_W-1:0] meta, int s, bit o, bit fails);
+    int f = META_SLOT_LSB + META_SLOT_W * s;
+    meta[f]   = 0;
+    meta[f+1+:3] = 0;
+    meta[f+8] = !o;
+    meta[f+9] = !o;
+    meta[META_NEW+s] = 0;
+    meta[META_ALT_USED+s] = 0;
+    for (int t = 0; t < TABLES; t++) begin
+      int e = meta_lsb[t] + 9 + tag_w[t] + s * (tag_w[t] + 5);
+      meta[e+:2] = fails ? 2'($urandom_range(3, 1)) : 2'd0;
+    end
+    return meta;
+  endfunction
+
   bit [META_W-1:0] exp_meta[2];
   bit exp_valid[2];
   bit [META_W-1:0] meta_fifo[$];
@@ -292,12 +307,9 @@ module tb_hf_tage;
   int preds = 0;
   int updates = 0;
   int provided = 0;
-  int hold_cycles = 0;
-  bit accepted = 0;
   int stream_reads = 0;
   int stream_updates = 0;
-  int stream_held = 0;
-  int stream_refused = 0;
+  bit decay_next = 0;
 
   initial begin
     void'($urandom(32'd7));
@@ -337,7 +349,7 @@ module tb_hf_tage;
     sweep_valid = 0;
 
     // A one-block loop closes the run: a read of the same rows in every cycle and an update of
-    // those rows in every cycle, which no table may answer with a hold or a refused update.
+    // those rows in every cycle, each update seen by the read of the next cycle.
     while (cycle < CYCLES + STREAM_CYCLES) begin
       automatic bit crafted_phase = (cycle / 2000) % 4 == 2;
       automatic bit stream = cycle >= CYCLES;
@@ -366,16 +378,24 @@ module tb_hf_tage;
       exp_meta[1]  = exp_meta[0];
       exp_valid[0] = 0;
 
-      // update: held until accepted
-      if (accepted) upd_valid = 0;
-      accepted = 0;
-      if (!upd_valid && meta_fifo.size() > 0 && (stream || $urandom_range(99) < 70)) begin
+      // update, accepted in its cycle
+      upd_valid = 0;
+      if (meta_fifo.size() > 0 && (stream || decay_next || $urandom_range(99) < 70)) begin
         automatic bit [META_W-1:0] m = meta_fifo.pop_front();
         upd_mask  = 2'($urandom_range(3, 1));
         upd_taken = stream ? {1'b0, $urandom_range(15) != 0} : 2'($urandom);
-        if (crafted_phase && !stream && $urandom_range(99) < 80) begin
+        if (crafted_phase && !stream && ref_fail == 254 && !decay_next) begin
+          // The next failure decays. Either slot 0 fails and slot 1 allocates in this update,
+          // or slot 0 allocates and slot 1 fails here, and the decay follows in the next cycle,
+          // while the allocated row is written.
+          upd_mask = 2'b11;
+          decay_next = $urandom_range(1);
+          m = craft_slot(m, 0, upd_taken[0], !decay_next);
+          m = craft_slot(m, 1, upd_taken[1], decay_next);
+        end else if (decay_next || (crafted_phase && !stream && $urandom_range(99) < 80)) begin
           upd_mask = 2'b01;
           m = craft_failure(m, upd_taken[0]);
+          decay_next = 0;
         end
         if (!stream && $urandom_range(99) < 2) m[0] = 0;
         upd_meta  = m;
@@ -385,12 +405,7 @@ module tb_hf_tage;
 
       // request
       req_valid = 0;
-      if (hold) hold_cycles++;
-      if (stream && hold) begin
-        stream_held++;
-        if (stream_held <= 3) fail($sformatf("read of the loop block held in cycle %0d", cycle));
-      end
-      if (!hold && (stream || $urandom_range(99) < 85)) begin
+      if (stream || $urandom_range(99) < 85) begin
         automatic int f = stream ? 0 : $urandom_range(7);
         req_valid = 1;
         req_pc = pc_pool[stream ? 0 : $urandom_range(31)];
@@ -403,12 +418,7 @@ module tb_hf_tage;
         preds++;
         stream_reads += stream;
       end
-      if (stream && upd_valid && !upd_ready) begin
-        stream_refused++;
-        if (stream_refused <= 3) fail($sformatf("update of the loop block refused in cycle %0d", cycle));
-      end
-      if (upd_valid && upd_ready) begin
-        accepted = 1;
+      if (upd_valid) begin
         train(upd_mask, upd_taken, upd_meta);
         updates++;
         stream_updates += stream;
@@ -420,11 +430,11 @@ module tb_hf_tage;
     end
 
     $display(
-        "tb_hf_tage: %0d reads checked, %0d updates, %0d provided slots, %0d allocations, %0d failures, %0d decays, %0d hold cycles",
-        checks, updates, provided, allocations, failures, decays, hold_cycles);
+        "tb_hf_tage: %0d reads checked, %0d updates, %0d provided slots, %0d allocations, %0d failures, %0d decays",
+        checks, updates, provided, allocations, failures, decays);
     $display("tb_hf_tage: %0d alternate uses, %0d forwarded rows", alt_uses, forwards);
-    $display("tb_hf_tage: one-block loop of %0d cycles, %0d reads, %0d updates, %0d held reads, %0d refused updates",
-             STREAM_CYCLES, stream_reads, stream_updates, stream_held, stream_refused);
+    $display("tb_hf_tage: one-block loop of %0d cycles, %0d reads, %0d updates",
+             STREAM_CYCLES, stream_reads, stream_updates);
     if (stream_reads < STREAM_CYCLES - 2 || stream_updates < STREAM_CYCLES - 4)
       fail("the one-block loop did not read and update in every cycle");
     if (decays < 2) fail("fewer than two decays exercised");

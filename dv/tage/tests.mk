@@ -1,5 +1,5 @@
 TAGE_BUILD := $(BUILD)/tage
-TAGE_RTL := rtl/ram/hf_ram_sp.v rtl/ram/hf_ram_1r1w.v rtl/hf_tage_bank.v rtl/hf_tage_table.v rtl/hf_tage_fwd.v rtl/hf_tage_train.v rtl/hf_tage_select.v \
+TAGE_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_tage_bank.v rtl/hf_tage_table.v rtl/hf_tage_fwd.v rtl/hf_tage_train.v rtl/hf_tage_select.v \
 	rtl/hf_tage_bim.v rtl/hf_tage_sc.v rtl/hf_tage_loop.v rtl/hf_tage.v dv/ram/hf_ram_rdw_checker.sv
 TAGE_VFLAGS := --binary --timing --assert -Wno-fatal -Irtl/include -O2 \
 	--x-assign unique --x-initial unique
@@ -21,7 +21,8 @@ PRED_UNIT_VFLAGS := --binary --timing --assert -Wno-fatal -Irtl/include -O2 \
 PRED_UNIT_RUN := +verilator+rand+reset+2 +verilator+seed+1
 SC_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_tage_fwd.v rtl/hf_tage_sc.v dv/ram/hf_ram_rdw_checker.sv
 LOOP_RTL := rtl/hf_tage_loop.v
-ITTAGE_RTL := rtl/ram/hf_ram_sp.v rtl/hf_tage_bank.v rtl/hf_ittage_table.v rtl/hf_ittage.v
+ITTAGE_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_tage_bank.v rtl/hf_ittage_table.v rtl/hf_ittage.v \
+	dv/ram/hf_ram_rdw_checker.sv
 
 $(TAGE_BUILD)/sc/tb: $(SC_RTL) dv/tage/tb_hf_tage_sc.sv rtl/include/hf_defs.vh
 	mkdir -p $(@D)

@@ -176,8 +176,6 @@ module tb_top;
   int unsigned ptw_outstanding;
   longint unsigned window_allocs;
   longint unsigned window_full;
-  longint unsigned window_read_holds;
-  longint unsigned window_btb_holds;
 
   // outstanding bursts and walks
   always @(posedge clk) begin
@@ -229,10 +227,6 @@ module tb_top;
       window_allocs <= window_allocs + 1;
     if (be != null && be.in_window && u_ifu.alloc_valid && !u_ifu.alloc_ready)
       window_full <= window_full + 1;
-    if (be != null && be.in_window && u_ifu.u_bpu.read_hold)
-      window_read_holds <= window_read_holds + 1;
-    if (be != null && be.in_window && u_ifu.u_bpu.u_pred.btb_hold)
-      window_btb_holds <= window_btb_holds + 1;
   end
 
   function automatic void port_error(string msg, bit always_print = 0);
@@ -1669,14 +1663,12 @@ module tb_top;
 
     if (test_name == "rate" || test_name == "ret_rate")
       $display(
-          "METRIC %s block_rate cycles=%0d blocks=%0d allocs=%0d ftq_full=%0d read_holds=%0d btb_holds=%0d",
+          "METRIC %s block_rate cycles=%0d blocks=%0d allocs=%0d ftq_full=%0d",
           run_name,
           be.window_cycles,
           be.window_blocks,
           window_allocs,
-          window_full,
-          window_read_holds,
-          window_btb_holds
+          window_full
       );
     if (test_name == "ret_rate") begin
       $display("METRIC %s window_overrides overrides=%0d", run_name, window_overrides);
@@ -1736,8 +1728,6 @@ module tb_top;
     port_errors = 0;
     window_allocs = 0;
     window_full = 0;
-    window_read_holds = 0;
-    window_btb_holds = 0;
     uops_seen = 0;
     switches_seen = -1;
 
