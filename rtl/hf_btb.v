@@ -103,6 +103,10 @@ module hf_btb (
   // read request (F0)
   wire [SET_W-1:0] req_set = set_of(req_pc);
 
+  // The read address reaches the 96 macro pins of the ways through a gate of this unit, so
+  // that the flow buffers that net here and the req_pc input drives only a few loads.
+  wire [SET_W-1:0] read_set = req_set & {SET_W{req_valid}};
+
   // An accepted entry is written in the next cycle, and the sweep writes zero entries, so
   // that every write pin passes the sweep multiplexer. Driven straight from the write
   // register, the pins would miss the macros' hold time at the fast corner.
@@ -160,7 +164,7 @@ module hf_btb (
       ) u_ram (
           .clk  (clk),
           .re   (req_valid),
-          .raddr(req_set),
+          .raddr(read_set),
           .rdata(ram_rdata[gw]),
           .we   (ram_we[gw]),
           .waddr(ram_waddr),

@@ -51,6 +51,11 @@ module hf_tage_bank #(
   wire [DATA_W-1:0] ram_wdata = init_valid ? init_data : write_data_reg;
   wire [DATA_W-1:0] ram_rdata;
 
+  // The read address passes a gate of the bank, so that the flow buffers the net to the macro
+  // pins here. An address taken straight from an input, as the bimodal row is, would drive the
+  // pins of every bank from that input.
+  wire [ADDR_W-1:0] ram_raddr = rd_addr & {ADDR_W{rd_valid}};
+
   hf_ram_1r1w #(
       .DEPTH (ROWS),
       .WIDTH (DATA_W),
@@ -58,7 +63,7 @@ module hf_tage_bank #(
   ) u_ram (
       .clk  (clk),
       .re   (rd_valid),
-      .raddr(rd_addr),
+      .raddr(ram_raddr),
       .rdata(ram_rdata),
       .we   (ram_we),
       .waddr(ram_waddr),
