@@ -1435,6 +1435,38 @@ ports. The BC hold misses of both runs start at ``req_fold`` and pass one
 XOR of the row hash before the macro read address, so they depend on the
 30 ps minimum input delay and the ideal clock, not on the change.
 
+Unit runs of the predictor arrays
+---------------------------------
+
+``make synth-hf_btb`` and ``make synth-hf_tage`` were run on main e658b6c,
+whose arrays are single-port banks with write queues, and on commit
+2207b2d, whose arrays have separate read and write ports (architecture,
+section Global history and TAGE).
+
+====================================  ============  ============  ============  ============
+Figure                                BTB e658b6c   BTB 2207b2d   TAGE e658b6c  TAGE 2207b2d
+====================================  ============  ============  ============  ============
+Cells                                 50,517        48,027        144,223       116,567
+Macros                                16            96            28            68
+Worst setup slack                     -55.0 ps      +341.7 ps     -500.5 ps     -494.4 ps
+Total negative setup slack            -55.0 ps      0             -24,790.7 ps  -9,427.7 ps
+Worst hold slack                      +53.6 ps      +37.0 ps      +27.6 ps      +29.1 ps
+Worst setup slack, BC                 -25.0 ps      +551.9 ps     -244.3 ps     -234.4 ps
+Worst hold slack, BC                  +27.2 ps      +27.2 ps      -2.3 ps       -1.6 ps
+====================================  ============  ============  ============  ============
+
+The only failing path of the BTB on e658b6c ran from ``sweep_valid`` to
+``upd_ready``, a port that is gone. The failing TAGE paths of both runs
+start at the BTB slot offset input (``f2_slot_off``) and end at the loop
+fields of the metadata (Unit runs of TAGE and the control unit, above), and
+the BC hold misses of both are the corrector's read addresses from
+``req_fold_idx``. No write pin of the new arrays appears among the hold
+paths, so the write registers behind the sweep multiplexer meet the macros'
+hold time. A first run of the BTB with the read address taken straight from
+``req_pc`` gave -1,234.7 ps, because that input drove the address pins of
+all 96 macros and a unit port cannot be buffered. The address now passes a
+gate of the unit (``hf_btb``, ``hf_tage_bank``).
+
 Arrays kept in flops
 --------------------
 
