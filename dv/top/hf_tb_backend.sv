@@ -63,8 +63,19 @@ class hf_tb_backend;
 
   // settings
   int ready_pct;
+  // With stall_max set, rename is held in stalls of stall_min to stall_max cycles, as often as
+  // leaves it ready in ready_pct of cycles. The stalls come from a stream of their own, drawn
+  // once a cycle from a seed taken before the backend starts, so two runs of one seed see the
+  // same stalls in the same cycles whatever the front end does.
+  int stall_min;
+  int stall_max;
+  int stall_left;
+  bit [31:0] stall_state;
   int retire_min;
   int retire_max;
+  // cycles from the first wrong-path micro-op at rename to the redirect that resolves it
+  int resolve_min;
+  int resolve_max;
   int inject_period;
   int fence_period;
   int fence_count;
@@ -157,6 +168,9 @@ class hf_tb_backend;
   longint unsigned last_retire_cycle;
   bit trace_done;
   longint unsigned trace_done_cycle;
+  // first cycle with a correct-path micro-op at rename
+  longint unsigned trace_start_cycle;
+  bit trace_started;
   bit done;
   bit hold;
   bit failed;
@@ -243,8 +257,13 @@ class hf_tb_backend;
     this.sb = sb;
     refdec = sb.refdec;
     ready_pct = 100;
+    stall_min = 0;
+    stall_max = 0;
+    stall_left = 0;
     retire_min = 1;
     retire_max = 8;
+    resolve_min = 0;
+    resolve_max = 6;
     inject_period = 0;
     fence_period = 0;
     fence_count = 0;
@@ -332,10 +351,11 @@ class hf_tb_backend;
     clear_state();
   endfunction
 
-  function void fail(string reason);
+  // a failure that stops the run, by class
+  function void fail(string kind, string reason);
     if (!failed) fail_reason = reason;
     failed = 1;
-    sb.error(reason);
+    hf_tb_pkg::failure(kind, reason, 1);
   endfunction
 
   // micro-ops at invalid fetch addresses: one fault, then nothing until the next redirect
@@ -473,6 +493,7 @@ class hf_tb_backend;
     wrong_branch_valid = 0;
     ooo_sent = 0;
     trace_done = 0;
+    trace_started = 0;
     fence_busy = 0;
     fence_wait_redirect = 0;
     pflush_sent = 0;
@@ -640,7 +661,7 @@ class hf_tb_backend;
     while (pending.size() > position) void'(pending.pop_back());
     b = find_block(r.ftq);
     if (b < 0) begin
-      fail($sformatf("backend lost the block of pc %h", r.pc));
+      fail("scoreboard", $sformatf("backend lost the block of pc %h", r.pc));
       return;
     end
     while (blocks.size() > b + 1) void'(blocks.pop_back());
@@ -776,7 +797,7 @@ class hf_tb_backend;
       int b;
       r = pending.pop_front();
       b = find_block(r.ftq);
-      if (b < 0) fail($sformatf("retired micro-op at pc %h has no block", r.pc));
+      if (b < 0) fail("scoreboard", $sformatf("retired micro-op at pc %h has no block", r.pc));
       else blocks[b].retired++;
       retired_total++;
       last_retire_cycle = cycle;
@@ -933,6 +954,31 @@ class hf_tb_backend;
     end
   endfunction
 
+  function bit [31:0] next_stall_draw();
+    stall_state ^= stall_state << 13;
+    stall_state ^= stall_state >> 17;
+    stall_state ^= stall_state << 5;
+    return stall_state;
+  endfunction
+
+  function bit rename_ready();
+    real start_rate;
+    bit [31:0] draw;
+    if (stall_max == 0) return $urandom_range(0, 99) < ready_pct;
+    draw = next_stall_draw();
+    if (stall_left > 0) begin
+      stall_left--;
+      return 0;
+    end
+    start_rate = ready_pct <= 0 ? 1.0 :
+        (100.0 - ready_pct) / (ready_pct * (stall_min + stall_max) / 2.0);
+    if (draw % 1_000_000 < int'(start_rate * 1.0e6)) begin
+      stall_left = stall_min - 1 + int'(next_stall_draw() % (stall_max - stall_min + 1));
+      return 0;
+    end
+    return 1;
+  endfunction
+
   function void step(bit first_cycle);
     bit [1:0] kind;
     bit burst;
@@ -940,14 +986,14 @@ class hf_tb_backend;
     burst_armed = 0;
     redirect_now = 0;
     drive_idle();
-    vif.uop_ready = $urandom_range(0, 99) < ready_pct;
+    vif.uop_ready = rename_ready();
     retire();
     if (hold) return;
 
     if (cycle - last_retire_cycle > watchdog_limit && !done)
-      fail($sformatf("no micro-op retired for %0d cycles", watchdog_limit));
+      fail("watchdog", $sformatf("no micro-op retired for %0d cycles", watchdog_limit));
     if (fence_busy && cycle - fence_start_cycle > 20000 && !done)
-      fail("fence not completed within 20000 cycles");
+      fail("watchdog", "fence not completed within 20000 cycles");
 
     if (program_fence_waiting && (vif.axi_outstanding > 0 || cycle >= program_fence_deadline)) begin
       program_fence_waiting = 0;
@@ -1015,7 +1061,8 @@ class hf_tb_backend;
       next_ctx_cycle = cycle + ctx_period;
     end else if (bad_active) begin
       if (cycle >= bad_until) begin
-        if (!bad_seen) fail($sformatf("no fault micro-op for invalid target %h", bad_target));
+        if (!bad_seen)
+          fail("scoreboard", $sformatf("no fault micro-op for invalid target %h", bad_target));
         bad_active = 0;
         send_restart(start_pc, 0);
       end
@@ -1198,12 +1245,16 @@ class hf_tb_backend;
       wrong_uop.first = !have_last_good || wrong_uop.ftq != last_good.ftq;
       wrong_uop.rvc = u[`HF_UOP_RVC];
       wrong_uop.cfi = hf_tb_scoreboard::cfi_of(u);
-      wrong_due = cycle + $urandom_range(0, 6);
+      wrong_due = cycle + $urandom_range(resolve_min, resolve_max);
       return;
     end
 
     cause = fault_of(exp_idx, second);
     void'(sb.compare(u, trace_pc[exp_idx], trace_insn[exp_idx], cause, second));
+    if (!trace_started) begin
+      trace_started = 1;
+      trace_start_cycle = cycle;
+    end
     delivered_taken[exp_idx] = u[`HF_UOP_PRED_TAKEN];
     repair_holds.delete(exp_idx);
 
@@ -1238,7 +1289,8 @@ class hf_tb_backend;
       else hot_start[r.pc] = 1;
       if (in_window) window_blocks++;
     end else begin
-      if (blocks.size() == 0 || blocks[$].ptr != r.ftq) fail("backend block list out of step");
+      if (blocks.size() == 0 || blocks[$].ptr != r.ftq)
+        fail("scoreboard", "backend block list out of step");
       else blocks[$].delivered++;
     end
     pending.push_back(r);
@@ -1289,9 +1341,10 @@ class hf_tb_backend;
         (blocks.size() == 0 || cycle - trace_done_cycle > 2000))
       done = 1;
     if (runoff_mode && trace_done && !runoff_seen && cycle - trace_done_cycle > 3000 && !failed)
-      fail($sformatf("no fault micro-op at %h after the last instruction before it", runoff_pc));
+      fail("scoreboard", $sformatf("no fault micro-op at %h after the last instruction before it",
+                                   runoff_pc));
     if (trace_done && fault_page_cause.size() > 0 && !done && !fault_pending)
-      fail("program completed without the expected fault micro-op");
+      fail("scoreboard", "program completed without the expected fault micro-op");
 
     if (redirect_now || vif.uop_ready !== 1'b1) return;
     valid = vif.uop_valid;
