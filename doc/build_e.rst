@@ -203,7 +203,7 @@ Without ITTAGE
 
 ``hf_bpu_pred`` instantiates ``hf_ittage`` in a generate block on
 ``HF_ITTAGE_TABLES != 0``. In E the block is empty and the ITTAGE responses
-are tied off: no read is requested, ``hold`` is low, no table provides and
+are tied off: no read is requested, no table provides and
 no training update is offered. A block whose exit is a ``JALR`` or
 ``ICALL`` then takes the target of its BTB slot, and a ``RET`` takes the
 return-stack top, or the target of its BTB slot when the stack holds no
@@ -337,7 +337,9 @@ E history lengths, tag widths and parcel positions themselves.
 Target                   Unit and checks
 =======================  =====================================================
 ``test-tage-smoke-e``    ``hf_tage``: indices, tags, metadata, provider,
-                         alternate, training, allocation and decay
+                         alternate, training, allocation and decay, and a
+                         one-block loop that reads and trains its rows in
+                         every cycle
 ``test-tage-sc-e``       ``hf_tage_sc``: rows from the 8-bit folds, sums,
                          flips and training
 ``test-tage-loop-e``     ``hf_tage_loop``: tags on 8-parcel windows, lookup,
@@ -345,7 +347,8 @@ Target                   Unit and checks
 ``test-ghist-smoke-e``   ``hf_ghist``: every fold against the bit history,
                          and the ITTAGE fold bus at zero
 ``test-btb-e``           ``hf_btb``: set, tag and start parcel, slot merge,
-                         cut on the last parcel 7, write queue
+                         cut on the last parcel 7, reads beside training
+                         writes
 ``test-ubtb-e``          ``hf_ubtb`` with 3-bit ends
 ``test-ras-e``           ``hf_ras`` compiled in E
 ``test-bpu-e``           ``hf_bpu`` with timing stubs and with the real E

@@ -178,8 +178,6 @@ module tb_top;
   int unsigned ptw_outstanding;
   longint unsigned window_allocs;
   longint unsigned window_full;
-  longint unsigned window_read_holds;
-  longint unsigned window_btb_holds;
 
   // outstanding bursts and walks
   always @(posedge clk) begin
@@ -231,10 +229,6 @@ module tb_top;
       window_allocs <= window_allocs + 1;
     if (be != null && be.in_window && u_ifu.alloc_valid && !u_ifu.alloc_ready)
       window_full <= window_full + 1;
-    if (be != null && be.in_window && u_ifu.u_bpu.read_hold)
-      window_read_holds <= window_read_holds + 1;
-    if (be != null && be.in_window && u_ifu.u_bpu.u_pred.btb_hold)
-      window_btb_holds <= window_btb_holds + 1;
   end
 
   // A block delivered from the micro-op cache (the loop buffer in E) that ends with the first half
@@ -907,7 +901,7 @@ module tb_top;
     int missed = 0;
     int bound;
     if (!$value$plusargs("ind_miss_max=%d", bound)) begin
-      be.fail("ind_loop needs +ind_miss_max");
+      be.fail("setup", "ind_loop needs +ind_miss_max");
       return;
     end
     foreach (be.trace_pc[i]) begin
@@ -917,9 +911,9 @@ module tb_top;
     end
     $display("METRIC %s indirect_jump jumps=%0d mispredicted=%0d bound=%0d", run_name, jumps, missed,
              bound);
-    if (jumps == 0) be.fail("no indirect jump in the trace");
+    if (jumps == 0) be.fail("setup", "no indirect jump in the trace");
     else if (missed > bound)
-      be.fail($sformatf("indirect jump behind the loop branch mispredicted %0d of %0d times",
+      be.fail("mispredict", $sformatf("indirect jump behind the loop branch mispredicted %0d of %0d times",
                         missed, jumps));
   endtask
 
@@ -1917,9 +1911,9 @@ module tb_top;
       bit bounded;
       bounded = $value$plusargs("max_bubbles=%d", bubbles);
       $display(
-          "METRIC %s block_rate cycles=%0d blocks=%0d allocs=%0d ftq_full=%0d read_holds=%0d btb_holds=%0d max_bubbles=%0d",
+          "METRIC %s block_rate cycles=%0d blocks=%0d allocs=%0d ftq_full=%0d max_bubbles=%0d",
           run_name, be.window_cycles, be.window_blocks, window_allocs, window_full,
-          window_read_holds, window_btb_holds, bounded ? bubbles : -1);
+          bounded ? bubbles : -1);
       if (be.window_blocks == 0) failure("cover", "no block was delivered in the rate window");
       else if (bounded && be.window_cycles > be.window_blocks * (1 + bubbles))
         failure("rate", $sformatf(
@@ -2001,8 +1995,6 @@ module tb_top;
     port_errors = 0;
     window_allocs = 0;
     window_full = 0;
-    window_read_holds = 0;
-    window_btb_holds = 0;
     straddle_reuses = 0;
     ctrl_toggles = 0;
     uops_seen = 0;

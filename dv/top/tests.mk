@@ -35,10 +35,6 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # happens
 # decay_rows (cover): three decays happen, none in the update of an allocation, a required cover
 # point; the target's window holds one branch, so no slot 1 can allocate in the decaying update
-# rate_ret, rate_ret_near (rate): no F2 override in the rate window, but every return rewrites the
-# target of its BTB slot when the call sites alternate, every block of the program reads BTB
-# bank 0, so the write queue drains only while prediction reads are held (214 and 256 held
-# cycles, 1.15 and 1.16 cycles a block against 1)
 # uc_stale_straddle_ctrl (scoreboard): the delivery stage's record of a straddle from the micro-op
 # cache outlives a write that clears CTRL[0] and is applied to the later block that takes the next
 # FTQ pointer, which then starts a parcel late or is replaced by the recorded jump (8 stream errors)
@@ -50,16 +46,7 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # lat_ic_full_straddle (latency): 9 cycles at its first latency redirect, which the backend sends
 # two cycles after the program's first micro-op, with 37 blocks in the FTQ and the loop not yet run
 # once; each of the 72 redirects into a full FTQ takes 8 cycles
-# rate_cbr1, rate_cbr3, rate_cbr7, rate_bchain4, rate_bchain8 (rate): a tagged or bimodal table
-# drains its write queue only in a cycle without a prediction read of the written bank; every
-# block of a one-block loop, or of a chain whose rows share bit 0, reads one bank, so each commit
-# update holds prediction for a cycle (2.000 cycles a block against 1)
-# ind_loop_d6, ind_loop_d30, ind_loop_d60 (mispredict): while the loop branch is taken the
-# micro-BTB entry of the head block is written without the indirect flag, so the exit iteration
-# reads no ITTAGE table and the jump takes its BTB target (244 to 248 of 500 mispredicted)
-TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover rate_ret:rate rate_ret_near:rate \
-	rate_cbr1:rate rate_cbr3:rate rate_cbr7:rate rate_bchain4:rate rate_bchain8:rate \
-	ind_loop_d6:mispredict ind_loop_d30:mispredict ind_loop_d60:mispredict \
+TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover \
 	uc_stale_straddle_ctrl:scoreboard uc_straddle_commit:a_writeback_after_commit uc_cost:cycles \
 	lat_ic_full_straddle:latency
 
@@ -371,7 +358,7 @@ function print_rates(bubbles, title,    i, t, m, rate, shown) {
       continue
     }
     rate = field(m, "cycles") / field(m, "blocks")
-    printf "    %-24s %.3f cycles per block over %d blocks, %d cycles with prediction reads held %s\n", t, rate, field(m, "blocks"), field(m, "read_holds"), (field(m, "cycles") <= field(m, "blocks") * (1 + bubbles) ? "met" : "MISS")
+    printf "    %-24s %.3f cycles per block over %d blocks %s\n", t, rate, field(m, "blocks"), (field(m, "cycles") <= field(m, "blocks") * (1 + bubbles) ? "met" : "MISS")
   }
   if (!shown) print "    not measured, no run with this bound"
 }
@@ -592,11 +579,12 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # the RTL and the loop-buffer model disagree on which loop is captured after an overflow (179
 # mismatches from cycle 66,248, counter 16 one above the model); all 571,041 micro-ops check and
 # the predictor monitors pass
-# rate_cbr1, 3, 7 and rate_bchain2, 4, 8, also with _lb (rate): as in P, a table's write queue
-# drains only in a cycle without a prediction read of its bank (2.000 cycles a block)
-# rate_ret_near (rate): as in P (1.240 cycles a block); rate_ret (rate): with the loop buffer on
-# the body captured from the call sites ends supply by mismatch 1,410 times and the FTQ is full in
-# 3,360 of the 4,800 cycles of the window (3.333 cycles a block; 1.148 with CTRL 0x6)
+# rate_cbr7, rate_cbr7_lb (rate): each block holds eight micro-ops and build E renames four a
+# cycle, so the FTQ is full in half the cycles of the window (2.000 cycles a block); no prediction
+# read is held
+# rate_ret (rate): with the loop buffer on the body captured from the call sites ends supply by
+# mismatch 1,410 times and the FTQ is full in 3,360 of the 4,800 cycles of the window (3.333
+# cycles a block; 1.148 with CTRL 0x6)
 # lb_edge_straddle (share): a taken 32-bit back edge that starts at the last parcel of a window
 # ends the next block, which holds no micro-op, so no trigger is seen and the inner loop is never
 # captured (0 of 20,311 micro-ops from the loop buffer)
@@ -608,8 +596,8 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # from a pass that mispredicted the back edge stays, and supply ends by mismatch at every
 # iteration (2,280 cycles against 809, 2,414 against 880, 2,331 against 906)
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share bare_br_sort:lbuf_model \
-	$(foreach t,cbr1 cbr3 cbr7 bchain2 bchain4 bchain8,rate_$(t):rate rate_$(t)_lb:rate) \
-	rate_ret:rate rate_ret_near:rate lb_edge_straddle:share lb_stale_straddle:scoreboard $(TOP_E_STARTS:%=lb_stale_on_%:cycles)
+	rate_cbr7:rate rate_cbr7_lb:rate rate_ret:rate lb_edge_straddle:share \
+	lb_stale_straddle:scoreboard $(TOP_E_STARTS:%=lb_stale_on_%:cycles)
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
