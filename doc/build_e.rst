@@ -126,7 +126,8 @@ Delivered block        up to 16 micro-ops              up to 8 micro-ops
 
 D0 issues a group when the queue count plus the micro-ops in D1 is at most
 the queue depth less the lane count (24 in P, 28 in E). The delivery stage
-writes its block when the queue can hold that block and the next one. The
+writes its block when the queue can hold it, counted at the end of the cycle
+before with that cycle's writes and rename reads. The
 queue depth and the width of its position are ``HF_UOPQ_DEPTH`` and
 ``HF_UOPQ_POS_W``.
 

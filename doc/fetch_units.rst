@@ -458,7 +458,8 @@ issued again, also when it is issued in the cycle of its own compare.
 
 Blocks are issued from the buffer in FTQ order. A block that fails at the
 head, or waits behind a head held by the micro-op cache delivery stage, sends
-the issue order back to itself. A block taken from the FTQ while buffered
+the issue order back to itself, unless IF2 holds it behind a head that waits
+for queue room (section Micro-op cache). A block taken from the FTQ while buffered
 blocks are still to be issued (behind a block waiting for a refill, for
 example) is only a probe and is issued again in its turn. A block taken in
 the cycle of a redirect that drops every buffered block still to be issued
@@ -767,8 +768,10 @@ F2 when F2 writes the block in that cycle and otherwise from the FTQ entry read 
 taken pointer (``ue_*``), and later from F2 when it writes the block. It
 delivers when the block is final, no fence is present, no redirect drops the
 block, the decoders, predecode and the fetch output queue were empty in the
-cycle before, and the queue had room for the whole line in the cycle before,
-counting the micro-ops the stage wrote then. While the stage holds a block,
+cycle before, and the queue has room for the whole line. The room flag is
+registered from the count at the end of the cycle before: the queue count of
+that cycle, plus the micro-ops written into the queue in it, less those rename
+took from it in it. While the stage holds a block,
 fetch passes no older block to the output queue, so the decoders only drain
 and their state of the cycle before is safe to use. The skip expectation of
 the block is registered at take, from ``head_skip`` of fetch or, when the
@@ -791,7 +794,49 @@ taken into the stage again.
 
 While the delivery stage holds the head, the next block may only follow it
 into the stage in the cycle the head leaves, so a sequence of hits delivers
-one block per cycle. A block behind a waiting head is issued again.
+one block per cycle. A block behind a head that waits is issued again,
+except in the case below.
+
+When the stage holds a block and its room flag is low, both known from its
+registers at the start of the cycle, a micro-op cache block right behind the
+head in IF2 is held there instead of failing, because the head cannot leave
+before the next cycle and a block issued again from IF0 would leave the stage
+empty for two cycles after it. IF2 keeps its registers, IF1 keeps its block
+and makes no array read, IF0 issues no block, and the micro-op cache data
+ways of the IF2 block are read again, addressed from copies of its way
+fields that IF2 keeps, so that its compare is repeated in the next cycle.
+The read address is selected by the two registers alone, and the late
+redirect only decides whether the IF2 and IF1 blocks are kept. The held
+block is then taken into the stage in the cycle the head leaves, as before.
+A loop-buffer block of E is held the same way and reads its record again.
+
+======  ===========================  ==========================  =============
+Cycle   Delivery stage               IF2                         IF1
+======  ===========================  ==========================  =============
+w       Head waits, room flag low    Next block held, its ways   Block held,
+                                     read again                  no read
+w+1     Room flag high: head         Compare repeated, next      Reads
+        written, next block taken    block handed over
+w+2     Next block written           Block from IF1 compared     Next block
+======  ===========================  ==========================  =============
+
+While the room flag stays low (rename does not take), the hold repeats with
+one data read per cycle, which the failure and issue it replaces also made.
+The hold ends without a hand-over in these cases:
+
+* A redirect or a fence drops the IF2 block: it is not kept, as without
+  the hold, and a block in IF1 that the redirect drops is killed there.
+* The head fails its checks in the held cycle: the stage is empty in the
+  next cycle, the held block is no longer behind a held head, and the fetch
+  buffer issues again from the head, as after every failure.
+* The head waits for anything other than room (its F2 write, the decoders
+  or a straddle in predecode): the block behind it fails and is issued again,
+  as before.
+* A fill writes the held block's set and way in the cycle of the second
+  read: its compare fails and it is issued again through the icache, as for
+  any such read.
+
+An icache block behind a waiting head is not held and is issued again.
 
 Lines that end at a jump
 ~~~~~~~~~~~~~~~~~~~~~~~~

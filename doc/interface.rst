@@ -1274,6 +1274,7 @@ decoders. On acceptance of ``fence.i`` or ``sfence.vma`` every block is
 invalidated in the invalidate cycle, and a block decoded before the fence is
 never filled after it. Clearing CTRL[0] stops lookups and fills; blocks
 already filled stay valid and are used again when CTRL[0] is set.
+Setting CTRL[0] never makes a loop take more cycles than with CTRL[0] clear.
 
 From a backend redirect in cycle 0 to the first micro-op at rename on a
 micro-op cache hit takes at most 5 cycles when rename is ready.
