@@ -937,8 +937,11 @@ as its first at parcel 0. The delivery stage expects a skip line for that
 pointer and writes the transfer as the first slot of the block's write-back.
 In the cycle after the earlier block is delivered, the transfer alone is
 also written into the next block's FTQ entry (``sw_valid``). The record is
-cleared by a fence, by the next delivery and by a redirect that discards or
-names the next block.
+cleared by a fence, by the next delivery, by a redirect that discards the
+next block and when the next block reaches the predecode record register
+(``pd_valid`` with its pointer). A next block fetched through the icache
+therefore takes the record with it, and a later block that is given the same
+FTQ pointer does not match it.
 
 A block that keeps the first half waits in the delivery stage until the next
 FTQ entry is allocated and final (``un_final`` at take, or F2). The next

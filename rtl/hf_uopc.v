@@ -447,6 +447,8 @@ module hf_uopc (
       .f2_target(f2_target),
       .f2_cfi(f2_cfi),
       .decode_busy(decode_busy),
+      .pd_valid(pd_valid),
+      .pd_ptr(pd_ptr),
       .queue_count(queue_count),
       .busy(uc_busy),
       .pop(uc_pop),

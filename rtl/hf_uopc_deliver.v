@@ -42,6 +42,8 @@ module hf_uopc_deliver (
     input wire [`HF_VA_W-1:0] f2_target,
     input wire [`HF_CFI_W-1:0] f2_cfi,
     input wire decode_busy,
+    input wire pd_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] pd_ptr,
     input wire [5:0] queue_count,
     output wire busy,
     output wire pop,
@@ -666,7 +668,11 @@ module hf_uopc_deliver (
 
   // Straddling transfer of the last block delivered, kept for the block after it on either
   // path. The record names that block, because the fetch buffer's direction of the
-  // delivered block is the one predicted at F0.
+  // delivered block is the one predicted at F0. The record also ends when that block
+  // reaches the predecode record register, so that a block fetched through the icache
+  // does not leave it to a later block with the same pointer.
+  wire straddle_used = pd_valid && pd_ptr == last_straddle_ptr_reg;
+
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
       last_straddle_reg <= 1'b0;
@@ -674,7 +680,7 @@ module hf_uopc_deliver (
     end else if (pop) begin
       last_straddle_reg <= straddle_kept;
       last_straddle_cfi_reg <= straddle_kept ? straddle_cfi_reg : `HF_CFI_NONE;
-    end else if (dropped(last_straddle_ptr_reg)) begin
+    end else if (dropped(last_straddle_ptr_reg) || straddle_used) begin
       last_straddle_reg <= 1'b0;
     end
   end

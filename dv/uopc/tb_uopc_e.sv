@@ -63,9 +63,16 @@ module tb_uopc_e;
   logic ue_taken = 1'b0;
   logic [VA_W-1:0] ue_target = '0;
   logic [`HF_CFI_W-1:0] ue_cfi = `HF_CFI_NONE;
+  logic un_final = 1'b0;
+  logic [OFF_W-1:0] un_end = '0;
+  logic un_taken = 1'b0;
+  logic [VA_W-1:0] un_target = '0;
+  logic [`HF_CFI_W-1:0] un_cfi = `HF_CFI_NONE;
   logic uc_busy;
   logic uc_pop;
   logic uc_fail;
+  logic uc_straddle_valid;
+  logic [PTR_W-1:0] uc_straddle_ptr;
 
   // rename port
   logic [LANES-1:0] m_uop_valid;
@@ -136,13 +143,13 @@ module tb_uopc_e;
       .ue_taken(ue_taken),
       .ue_target(ue_target),
       .ue_cfi(ue_cfi),
-      .un_final(1'b0),
-      .un_end('0),
-      .un_taken(1'b0),
-      .un_target('0),
-      .un_cfi('0),
-      .uc_straddle_valid(),
-      .uc_straddle_ptr(),
+      .un_final(un_final),
+      .un_end(un_end),
+      .un_taken(un_taken),
+      .un_target(un_target),
+      .un_cfi(un_cfi),
+      .uc_straddle_valid(uc_straddle_valid),
+      .uc_straddle_ptr(uc_straddle_ptr),
       .uc_straddle_cfi(),
       .uc_straddle_target(),
       .sw_valid(),
@@ -611,6 +618,84 @@ module tb_uopc_e;
     end
   endtask
 
+  // Loop of two blocks: A at 0x7000 ends with a 32-bit addi at its last parcel, and B at
+  // 0x7010 starts one parcel in and ends with a c.bnez back to A. A is supplied from the loop
+  // buffer, which leaves the stage's straddle record for B, and B then passes predecode from
+  // the icache. After 96 more blocks the FTQ pointer of B comes round again, on a supplied A.
+  localparam logic [VA_W-1:0] STRADDLE_HEAD = 48'h7000;
+  localparam logic [VA_W-1:0] STRADDLE_NEXT = 48'h7010;
+
+  task automatic supply_with_next(input block_t a, input block_t next);
+    un_final = 1'b1;
+    un_end = next.end_parcel[OFF_W-1:0];
+    un_taken = next.taken;
+    un_target = next.target;
+    un_cfi = next.taken ? kind_at(next, next.end_parcel) : `HF_CFI_NONE;
+    supply(a, 0, 1, PARCELS - 1, 1'b0, '0, 1);
+    un_final = 1'b0;
+  endtask
+
+  task automatic stale_straddle();
+    block_t a;
+    block_t next;
+    block_t b;
+    logic [PTR_W-1:0] record_ptr;
+    logic [VA_W-1:0] va;
+    a.start = STRADDLE_HEAD;
+    a.end_parcel = PARCELS - 1;
+    a.taken = 1'b0;
+    a.target = '0;
+    a.insns.delete();
+    for (int n = 0; n < PARCELS - 1; n++) a.insns.push_back(c_addi(STRADDLE_HEAD + VA_W'(2 * n), 1 + n, 3));
+    a.insns.push_back(addi(STRADDLE_HEAD + VA_W'(2 * (PARCELS - 1)), 9, 77));
+    next.start = STRADDLE_NEXT;
+    next.end_parcel = PARCELS - 1;
+    next.taken = 1'b1;
+    next.target = STRADDLE_HEAD;
+    next.insns.delete();
+    for (int n = 1; n < PARCELS - 1; n++) next.insns.push_back(c_addi(STRADDLE_NEXT + VA_W'(2 * n), 10 + n, 4));
+    next.insns.push_back(c_bnez(STRADDLE_NEXT + VA_W'(2 * (PARCELS - 1)), STRADDLE_HEAD));
+
+    // end the running supply, then capture the loop from B's back edge
+    #1 pred_flush = 1'b1;
+    @(posedge clk);
+    #1 pred_flush = 1'b0;
+    decode_block(next);
+    decode_block(a);
+    decode_block(next);
+    drain();
+
+    supply_with_next(a, next);
+    record_ptr = next_ptr;
+    if (!uc_straddle_valid || uc_straddle_ptr != record_ptr) begin
+      fail_check($sformatf("no straddle record for pointer %h after a supplied first half", record_ptr));
+    end
+    decode_block(next);
+    repeat (2) @(posedge clk);
+    #1;
+    if (uc_straddle_valid) begin
+      fail_check($sformatf("straddle record for pointer %h kept after its block passed predecode",
+                           uc_straddle_ptr));
+    end
+
+    // straight-line blocks through the decoders until B's pointer comes round
+    va = 48'h9000;
+    while (next_ptr != record_ptr) begin
+      b = random_block(va);
+      decode_block(b);
+      va = window_of(va) + `HF_WIN_BYTES;
+    end
+    drain();
+    #1 pred_flush = 1'b1;
+    @(posedge clk);
+    #1 pred_flush = 1'b0;
+
+    // A again, now with B's old pointer: it starts at its first parcel and must be delivered
+    supply_with_next(a, next);
+    decode_block(next);
+    drain();
+  endtask
+
   initial begin
     block_t b;
     logic [VA_W-1:0] va;
@@ -731,6 +816,8 @@ module tb_uopc_e;
     if (end_redirect != 2) fail_check($sformatf("%0d ends of supply by redirect, want 2", end_redirect));
     if (end_discard != 1) fail_check($sformatf("%0d ends of supply by discard, want 1", end_discard));
     if (discards != 1) fail_check($sformatf("%0d bodies discarded, want 1", discards));
+
+    stale_straddle();
 
     $display("tb_uopc_e: %0d micro-ops renamed, %0d blocks supplied, %0d captures, queue peak %0d",
              renamed, hits, captures, queue_peak);
