@@ -1386,3 +1386,62 @@ RTL.
        ``hf_uopc_deliver``.
      - ``test-top`` (lat_uc_straddle and lat_uc_hit keep 5 cycles; it
        was not checked that their redirects include this case)
+
+Micro-op cache delivery rate
+----------------------------
+
+A plan for build P made the room flag of the micro-op cache delivery stage
+count the micro-ops rename takes in the cycle, and held a micro-op cache
+block in IF2 behind a head that waits for room, with its line read again,
+instead of failing it and issuing it again from IF0. The plan was read by a
+reviewer with no part in it, who worked redirects, fences, failures of the
+head, fills of the re-read way, loop-buffer blocks of E and long rename
+stalls through it without simulation. UD1 (b), UD2 and UD3 are fixed in the
+plan. UD1 (a) is not, and is listed in the README known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - UD1
+     - The rule that setting CTRL[0] never slows a loop down fails in two
+       cases the plan leaves. (a) An icache block right behind a micro-op
+       cache head fails in the cycle the head leaves and is issued again.
+       (b) A micro-op cache block behind a head that waits for the decoders
+       to drain fails and is issued again. A loop of blocks that alternate
+       between a thrashing micro-op cache set and hits takes several cycles
+       a pair more with CTRL[0] set.
+     - medium
+     - (b) The hold also applies while the head waits for the decoders or
+       for its own final prediction, which the stage knows from its
+       registers. (a) Not fixed: holding an icache block needs a reread of
+       its line or two pops of the fetch buffer in a cycle. Listed in the
+       README known issues.
+     - (b) ``test-top`` runs of the loops of the Test programs document;
+       (a) no test
+   * - UD2
+     - The hold's select reaches the micro-op cache read address, the IF1
+       icache read, the ITLB lookup and answer registers and IF0's issue
+       through ``hf_fetch_issue``, a path from a unit input to unit outputs
+       that the timing budget forbids.
+     - medium
+     - An icache block in IF1 makes its read and lookup and loads the ITLB
+       answer registers in the held cycle anyway, and repeats them in the
+       next. The remaining paths (IF0's issue and the read port select) are
+       a stated timing exception, with an input delay of 150 ps on
+       ``uc_wait`` in unit runs of ``hf_fetch``.
+     - ``make synth-hf_fetch``
+   * - UD3
+     - The exact room flag subtracts rename's take, which follows
+       ``m_uop_ready``, a backend input arriving at 1,000 ps, through an
+       adder and a compare.
+     - low
+     - Two flags are formed ahead from the queue count and the group shown
+       to rename, with and without that group, and ``m_uop_ready`` selects
+       between them at the flop.
+     - ``test-dec``, ``test-uopc-e``, ``test-top``

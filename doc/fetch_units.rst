@@ -771,7 +771,9 @@ block, the decoders, predecode and the fetch output queue were empty in the
 cycle before, and the queue has room for the whole line. The room flag is
 registered from the count at the end of the cycle before: the queue count of
 that cycle, plus the micro-ops written into the queue in it, less those rename
-took from it in it. While the stage holds a block,
+took from it in it. Two flags are formed ahead from the queue count and the
+group the queue shows to rename, one with the group taken and one without,
+and ``m_uop_ready`` selects between them at the flop. While the stage holds a block,
 fetch passes no older block to the output queue, so the decoders only drain
 and their state of the cycle before is safe to use. The skip expectation of
 the block is registered at take, from ``head_skip`` of fetch or, when the
@@ -797,26 +799,31 @@ into the stage in the cycle the head leaves, so a sequence of hits delivers
 one block per cycle. A block behind a head that waits is issued again,
 except in the case below.
 
-When the stage holds a block and its room flag is low, both known from its
-registers at the start of the cycle, a micro-op cache block right behind the
-head in IF2 is held there instead of failing, because the head cannot leave
-before the next cycle and a block issued again from IF0 would leave the stage
-empty for two cycles after it. IF2 keeps its registers, IF1 keeps its block
-and makes no array read, IF0 issues no block, and the micro-op cache data
-ways of the IF2 block are read again, addressed from copies of its way
-fields that IF2 keeps, so that its compare is repeated in the next cycle.
-The read address is selected by the two registers alone, and the late
-redirect only decides whether the IF2 and IF1 blocks are kept. The held
-block is then taken into the stage in the cycle the head leaves, as before.
-A loop-buffer block of E is held the same way and reads its record again.
+When the stage holds a block that cannot leave in the cycle, known from its
+registers at the start of the cycle (the room flag is low, the decoders were
+busy in the cycle before, or the block's final prediction is not yet
+written), a micro-op cache block right behind the head in IF2 is held there
+instead of failing. A block issued again from IF0 would leave the stage
+empty for two cycles after the head leaves. The hold flag is the stage's
+wait flag, a function of those registers, and the IF2 registers that mark a
+micro-op cache block right behind the head. Under it IF2 keeps its
+registers, IF1 keeps its block, IF0 issues no block, and the micro-op cache
+read port reads the data ways of the IF2 block again, from copies of its way
+fields that IF2 keeps, so that its compare is repeated in the next cycle. An
+icache block in IF1 still makes its ITLB lookup and icache read and loads
+the ITLB answer registers, which no micro-op cache block in IF2 uses, and
+repeats them in the next cycle. The late redirect only decides whether the
+IF2 and IF1 blocks are kept. The held block is then taken into the stage in
+the cycle the head leaves, as before. A loop-buffer block of E is held the
+same way and reads its record again.
 
 ======  ===========================  ==========================  =============
 Cycle   Delivery stage               IF2                         IF1
 ======  ===========================  ==========================  =============
-w       Head waits, room flag low    Next block held, its ways   Block held,
-                                     read again                  no read
-w+1     Room flag high: head         Compare repeated, next      Reads
-        written, next block taken    block handed over
+w       Head waits (wait flag)       Next block held, its ways   Block held
+                                     read again
+w+1     Head written, next block     Compare repeated, next      Reads
+        taken                        block handed over
 w+2     Next block written           Block from IF1 compared     Next block
 ======  ===========================  ==========================  =============
 
@@ -829,14 +836,17 @@ The hold ends without a hand-over in these cases:
 * The head fails its checks in the held cycle: the stage is empty in the
   next cycle, the held block is no longer behind a held head, and the fetch
   buffer issues again from the head, as after every failure.
-* The head waits for anything other than room (its F2 write, the decoders
-  or a straddle in predecode): the block behind it fails and is issued again,
-  as before.
+* The head waits for the next block's prediction of a straddle: the block
+  behind it fails and is issued again, as before, because F2 can write that
+  prediction in the same cycle and let the head leave.
 * A fill writes the held block's set and way in the cycle of the second
   read: its compare fails and it is issued again through the icache, as for
   any such read.
 
-An icache block behind a waiting head is not held and is issued again.
+An icache block behind a micro-op cache head is not held. It fails in the
+cycle the head leaves, because the fetch buffer pops one block a cycle, and
+is issued again. A loop that alternates blocks of the two paths is therefore
+slower with CTRL[0] set, which the README lists among the known issues.
 
 Lines that end at a jump
 ~~~~~~~~~~~~~~~~~~~~~~~~

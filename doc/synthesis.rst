@@ -167,6 +167,9 @@ Input delay, ``cmp_tag`` of     110 ps    Timing exception of the microarchitect
 ``hf_icache`` alone                       budget): driven by the answer register of
                                           ``hf_itlb`` with no logic between, whose output
                                           settles at 108.7 ps at WC in ``make synth-hf_itlb``
+Input delay, ``uc_wait`` of     150 ps    Timing exception of the microarchitecture (Timing
+``hf_fetch`` alone                        budget): two gates after registers of
+                                          ``hf_uopc_deliver``
 Output delay, maximum, unit     1,625 ps  Outputs settle by 625 ps; 1,000 ps on ``m_*`` ports
 Input delay, minimum            30 ps     A neighbouring flop with no logic after it (FF
                                           clock-to-output of ``DFFHQNx1`` is about 34 ps)
