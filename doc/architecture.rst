@@ -563,6 +563,17 @@ fast corner is shorter than the macro's hold time of 50 ps. A register in
 front of the macro would not help, since its own clock-to-output is the
 same.
 
+A predecode or delivery-stage write-back, or an icache hit-way write, that
+arrives after its block has been committed is dropped in ``hf_ifu`` before
+the FTQ's ports, and so is one in the cycle of that commit. Only a block that
+holds no micro-op after a straddling transfer can be committed before its
+own write-back, because it is fetched after the micro-op of the transfer
+has been delivered from the micro-op cache or the loop buffer, and the
+backend commits it right after that micro-op's block. Its one transfer is
+already in its entry from the straddle write, which training then reads. A
+late write would otherwise mark the training view of a committed entry
+stale, or land in the entry of a later block once the entry is freed.
+
 Training and commit see the queue through registered views, loaded at the
 end of each cycle with the entry at the next train or commit pointer. The
 commit view takes the allocation, redirect and F2 writes of the cycle to its

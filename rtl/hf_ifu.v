@@ -91,6 +91,8 @@ module hf_ifu (
   localparam CFI_W = `HF_CFI_W;
   localparam SLOTS = `HF_BTB_SLOTS;
   localparam META_W = `HF_BPU_META_W;
+  localparam IDX_W = `HF_FTQ_IDX_W;
+  localparam DEPTH = `HF_FTQ_DEPTH;
 
   // ftq allocation (F0)
   wire alloc_valid;
@@ -304,7 +306,6 @@ module hf_ifu (
   wire [SLOTS-1:0] pw_slot_rvc;
   wire [SLOTS*VA_W-1:0] pw_slot_target;
 
-  assign pw_valid = pd_pw_valid || uw_valid;
   assign pw_ptr = uw_valid ? uw_ptr : pd_pw_ptr;
   assign pw_slot_valid = uw_valid ? uw_slot_valid : pd_pw_slot_valid;
   assign pw_slot_off = uw_valid ? uw_slot_off : pd_pw_slot_off;
@@ -315,6 +316,35 @@ module hf_ifu (
   wire hw_valid;
   wire [PTR_W-1:0] hw_ptr;
   wire [1:0] hw_way;
+  wire fetch_hw_valid;
+
+  // Write-backs that come after their block's commit are dropped. Only a block that holds no
+  // micro-op after a straddling transfer can be committed before predecode or the delivery
+  // stage has written it back, and its one transfer is already in its entry from the straddle
+  // write. Such a write would land on an entry waiting for training, or on a later block.
+  // The pointers are ordered by their distance from the train pointer, as in the FTQ.
+  function automatic [IDX_W:0] train_distance;
+    input [PTR_W-1:0] ptr;
+    input [PTR_W-1:0] train;
+    begin
+      if (ptr[PTR_W-1] == train[PTR_W-1]) begin
+        train_distance = {1'b0, ptr[IDX_W-1:0]} - {1'b0, train[IDX_W-1:0]};
+      end else begin
+        train_distance = {1'b0, ptr[IDX_W-1:0]} + DEPTH[IDX_W:0] - {1'b0, train[IDX_W-1:0]};
+      end
+    end
+  endfunction
+
+  wire [IDX_W:0] commit_distance = train_distance(cm_ptr, tr_ptr);
+  wire [IDX_W:0] pw_distance = train_distance(pw_ptr, tr_ptr);
+  wire [IDX_W:0] hw_distance = train_distance(hw_ptr, tr_ptr);
+  wire pw_open = pw_distance < DEPTH[IDX_W:0] && (pw_distance > commit_distance ||
+      (pw_distance == commit_distance && !cm_valid));
+  wire hw_open = hw_distance < DEPTH[IDX_W:0] && (hw_distance > commit_distance ||
+      (hw_distance == commit_distance && !cm_valid));
+
+  assign pw_valid = (pd_pw_valid || uw_valid) && pw_open;
+  assign hw_valid = fetch_hw_valid && hw_open;
 
   // early redirect
   wire pd_er_valid;
@@ -671,7 +701,7 @@ module hf_ifu (
       .rd_keep(drop_keep),
       .rd_flush_self(drop_self),
       .rd_ptr(drop_ptr),
-      .hw_valid(hw_valid),
+      .hw_valid(fetch_hw_valid),
       .hw_ptr(hw_ptr),
       .hw_way(hw_way),
       .fp_valid(fp_valid),
