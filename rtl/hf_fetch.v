@@ -61,6 +61,7 @@ module hf_fetch (
     output wire uc_head_skip,
     output wire outq_busy,
     input wire uc_busy,
+    input wire uc_wait,
     input wire uc_pop,
     input wire uc_fail,
     input wire uc_dangle,
@@ -203,6 +204,8 @@ module hf_fetch (
   wire reread_ok;
   wire reread;
   wire head_fail;
+  wire uc_hold;
+  wire if1_lookup_done;
 
   wire [2:0] out_count;
 
@@ -277,6 +280,7 @@ module hf_fetch (
       .reread(reread),
       .hit_way(ic_cmp_way),
       .ic_rd_ready(ic_rd_ready),
+      .uc_hold(uc_hold),
       .new_alloc(new_alloc),
       .issue_fb(issue_fb),
       .issue_new(issue_new),
@@ -293,6 +297,7 @@ module hf_fetch (
       .if1_read(if1_read),
       .if1_icache(if1_icache),
       .if1_advance(if1_advance),
+      .if1_lookup_done(if1_lookup_done),
       .uc_lk_va(uc_lk_va),
       .uc_lk_end(uc_lk_end),
       .uc_lk_taken(uc_lk_taken),
@@ -404,6 +409,8 @@ module hf_fetch (
       .reread(reread),
       .ic_hold(ic_hold),
       .uc_busy(uc_busy),
+      .uc_wait(uc_wait),
+      .uc_hold(uc_hold),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),
@@ -471,7 +478,9 @@ module hf_fetch (
 
   // The answer registers load with the IF2 registers of an icache block and with a
   // probe read, and hold through a reread, whose second compare needs the same tag.
-  wire tlb_load = (if1_advance && !reread && !if1_uc_reg) || pf_read;
+  // They also load for an icache block that IF1 holds behind a held micro-op cache
+  // block, which uses none of them, so the hold reaches no ITLB input.
+  wire tlb_load = (if1_lookup_done && !reread && !if1_uc_reg) || pf_read;
 
   hf_itlb u_itlb (
       .clk(clk),

@@ -32,6 +32,7 @@ module hf_fetch_if2 #(
     input wire ic_cmp_way_read,
     input wire ic_cmp_reread,
     input wire uc_busy,
+    input wire uc_hold,
     input wire uc_pop,
     input wire uc_fail,
     input wire uc_cmp_ok,
@@ -63,10 +64,12 @@ module hf_fetch_if2 #(
   reg if2_fault_reg;
 
   // IF1 to IF2
+  wire uc_held;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       if2_valid_reg <= 1'b0;
-    end else if (!ic_cmp_reread) begin
+    end else if (!ic_cmp_reread && !uc_held) begin
       if2_valid_reg <= if2_enter;
     end
   end
@@ -110,7 +113,10 @@ module hf_fetch_if2 #(
   // again. The delivery stage applies the redirect and the fence to the hand-over
   // itself, so the late drop broadcast reaches no output here.
   assign uc_take   = present && if2_uc_reg && turn && uc_cmp_ok && !slot_no_uc;
-  wire next_wait = live && uc_busy && !uc_pop && !uc_fail && after_head;
+  // A block behind a head that waits stays here while its line is read again, and fails only
+  // when the head waits for something the registers did not show or the compare failed.
+  assign uc_held   = uc_hold && live && uc_cmp_ok;
+  wire next_wait = live && uc_busy && !uc_pop && !uc_fail && after_head && !uc_held;
   assign head_fail = (live && turn && !deliver && !uc_take && !ic_cmp_reread) || next_wait;
   assign pop = deliver || uc_pop;
   assign head_held = uc_busy && !uc_pop && !uc_fail;

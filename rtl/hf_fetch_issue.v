@@ -63,6 +63,7 @@ module hf_fetch_issue #(
     input wire reread,
     input wire [1:0] hit_way,
     input wire ic_rd_ready,
+    input wire uc_hold,
     output wire new_alloc,
     output wire issue_fb,
     output wire issue_new,
@@ -79,6 +80,7 @@ module hf_fetch_issue #(
     output wire if1_read,
     output wire if1_icache,
     output wire if1_advance,
+    output wire if1_lookup_done,
     output wire [`HF_VA_W-1:0] uc_lk_va,
     output wire [`HF_OFF_W-1:0] uc_lk_end,
     output wire uc_lk_taken,
@@ -118,8 +120,14 @@ module hf_fetch_issue #(
   assign if1_icache = if1_valid_reg && !if1_fault_reg && !if1_uc_reg;
   assign if1_read   = if1_icache && !if1_kill;
   wire if1_reread_hold = if1_valid_reg && !if1_kill && reread;
-  wire if1_hold = (if1_read && !ic_rd_ready) || if1_reread_hold;
+  wire if1_own_hold = (if1_read && !ic_rd_ready) || if1_reread_hold;
+  // Behind a micro-op cache block held in IF2 the block waits here, and the read port reads
+  // the IF2 block instead. An icache block still makes its ITLB lookup and icache read, and
+  // makes them again in the next cycle.
+  wire if1_uc_hold = if1_valid_reg && !if1_kill && uc_hold;
+  wire if1_hold = if1_own_hold || if1_uc_hold;
   assign if1_advance = if1_valid_reg && !if1_hold;
+  assign if1_lookup_done = if1_valid_reg && !if1_own_hold;
   // without the reread, such a block goes straight back to IF1
   assign replay_now  = head_fail && if2_way_miss && !if1_hold;
   // A block held behind the reread that took its way from the IF2 block reads the hit way.
@@ -300,15 +308,30 @@ module hf_fetch_issue #(
     end
   end
 
+  // way fields of the IF2 block, for its second read while it is held
+  reg [UC_WAY_W-1:0] if2_uc_way_reg;
+  reg if2_uc_pair_reg;
+  reg [UC_WAY_W-1:0] if2_uc_pair_way_reg;
+
+  always @(posedge clk) begin
+    if (if1_advance && !reread && !uc_hold) begin
+      if2_uc_way_reg <= if1_uc_way_reg;
+      if2_uc_pair_reg <= if1_uc_pair_reg;
+      if2_uc_pair_way_reg <= if1_uc_pair_way_reg;
+    end
+  end
+
   // IF1 array reads
   assign ic_rd_ways = if1_one_way_reg ? (4'b0001 << if1_way_reg) : 4'b1111;
 
   // Micro-op cache data read in place of the icache and ITLB. A block dropped in
   // its IF1 cycle still reads, so the enable leaves flops, and it never reaches IF2.
-  assign uc_rd_valid = if1_valid_reg && if1_uc_reg;
-  assign uc_rd_set = if1_va_reg[UC_SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
-  assign uc_rd_way = if1_uc_way_reg;
-  assign uc_rd_pair = if1_uc_pair_reg;
-  assign uc_rd_pair_way = if1_uc_pair_way_reg;
+  // A held IF2 block takes the port.
+  assign uc_rd_valid = uc_hold || (if1_valid_reg && if1_uc_reg);
+  assign uc_rd_set = uc_hold ? if2_va[UC_SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W] :
+      if1_va_reg[UC_SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
+  assign uc_rd_way = uc_hold ? if2_uc_way_reg : if1_uc_way_reg;
+  assign uc_rd_pair = uc_hold ? if2_uc_pair_reg : if1_uc_pair_reg;
+  assign uc_rd_pair_way = uc_hold ? if2_uc_pair_way_reg : if1_uc_pair_way_reg;
 
 endmodule

@@ -93,6 +93,8 @@ module hf_fetch_track #(
     output wire reread,
     output wire [`HF_IC_MSHR-1:0] ic_hold,
     input wire uc_busy,
+    input wire uc_wait,
+    output wire uc_hold,
     input wire uc_pop,
     input wire uc_fail,
     input wire uc_dangle,
@@ -145,7 +147,8 @@ module hf_fetch_track #(
   wire pop;
   // the icache reports the need, and performs the reread under the same two inputs
   assign reread = ic_cmp_reread && reread_ok && ic_cmp_valid;
-  wire if2_load = if1_advance && !reread;
+  // a block killed in IF1 behind a held IF2 block is dropped there
+  wire if2_load = if1_advance && !reread && !uc_hold;
 
   // predicted way of a new block
   hf_fetch_waypred u_waypred (
@@ -298,6 +301,7 @@ module hf_fetch_track #(
       .ic_cmp_way_read(ic_cmp_way_read),
       .ic_cmp_reread(reread),
       .uc_busy(uc_busy),
+      .uc_hold(uc_hold),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_cmp_ok(uc_cmp_ok),
@@ -321,6 +325,11 @@ module hf_fetch_track #(
       .head_held(head_held),
       .pop(pop)
   );
+
+  // A micro-op cache block right behind a head that cannot leave in this cycle is held in
+  // IF2. The flag selects the micro-op cache read port, so it is formed from registers.
+  assign uc_hold = uc_wait && if2_valid_reg && if2_uc_reg && if2_slot_ok && if2_after_head &&
+      !if2_no_uc;
 
   // hand-over to the micro-op cache delivery stage
   assign uc_if2_va = if2_va_reg;

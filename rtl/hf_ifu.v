@@ -258,6 +258,7 @@ module hf_ifu (
   wire pdec_busy;
   wire pdec_wait;
   wire uc_busy;
+  wire uc_wait;
   wire uc_pop;
   wire uc_fail;
   wire uc_dangle;
@@ -739,6 +740,7 @@ module hf_ifu (
       .uc_head_skip(uc_head_skip),
       .outq_busy(outq_busy),
       .uc_busy(uc_busy),
+      .uc_wait(uc_wait),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),
@@ -893,6 +895,7 @@ module hf_ifu (
       .pdec_busy(pdec_busy),
       .pdec_wait(pdec_wait),
       .uc_busy(uc_busy),
+      .uc_wait(uc_wait),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),

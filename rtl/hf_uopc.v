@@ -57,6 +57,7 @@ module hf_uopc (
     input wire pdec_busy,
     input wire pdec_wait,
     output wire uc_busy,
+    output wire uc_wait,
     output wire uc_pop,
     output wire uc_fail,
     output wire uc_dangle,
@@ -392,6 +393,7 @@ module hf_uopc (
 
   // delivery stage of micro-op cache blocks, behind every older block in the decoders
   wire [5:0] queue_count;
+  wire [3:0] queue_show;
   wire decode_busy = outq_busy || pdec_busy || !ibuf_empty || |d1_valid_reg;
 
   // A straddle held in predecode needs the stage's block only when no older window is
@@ -450,7 +452,10 @@ module hf_uopc (
       .pd_valid(pd_valid),
       .pd_ptr(pd_ptr),
       .queue_count(queue_count),
+      .queue_show(queue_show),
+      .rename_ready(m_uop_ready),
       .busy(uc_busy),
+      .waiting(uc_wait),
       .pop(uc_pop),
       .fail(uc_fail),
       .dangle(uc_dangle),
@@ -497,6 +502,7 @@ module hf_uopc (
       .rd_ptr(rd_ptr),
       .fence_hold(fence_hold),
       .count(queue_count),
+      .show_count(queue_show),
       .m_uop_valid(m_uop_valid),
       .m_uop_ready(m_uop_ready),
       .m_uop_data(m_uop_data)

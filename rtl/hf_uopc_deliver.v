@@ -45,7 +45,10 @@ module hf_uopc_deliver (
     input wire pd_valid,
     input wire [`HF_FTQ_PTR_W-1:0] pd_ptr,
     input wire [5:0] queue_count,
+    input wire [3:0] queue_show,
+    input wire rename_ready,
     output wire busy,
+    output wire waiting,
     output wire pop,
     output wire fail,
     output wire dangle,
@@ -520,6 +523,8 @@ module hf_uopc_deliver (
   wire write_ready = f2_valid ? write_ready_match : write_ready_held;
 
   assign busy = valid_reg;
+  // the held block cannot leave in this cycle, known from registers alone
+  assign waiting = valid_reg && (!room_reg || decode_busy_reg || !final_valid_reg);
   assign pop = write_ready && quiet;
   assign fail = f2_valid ? fail_match : fail_held;
   assign dangle = straddle_kept;
@@ -536,10 +541,16 @@ module hf_uopc_deliver (
     end
   end
 
+  // Room in the next cycle, counted after this cycle's writes and rename reads. The group
+  // rename is shown is known from queue registers, so both answers are formed ahead and the
+  // late rename ready only selects one.
   wire [CNT_W-1:0] next_count = take ? take_count : line_count_reg;
   wire [CNT_W-1:0] written_count = write_ready ? keep_count : {CNT_W{1'b0}};
   wire [6:0] room_need = {1'b0, queue_count} + {{(7 - CNT_W) {1'b0}}, written_count} +
       {{(7 - CNT_W) {1'b0}}, next_count};
+  wire [6:0] read_limit = QUEUE_DEPTH[6:0] + {3'd0, queue_show};
+  wire room_kept = room_need <= QUEUE_DEPTH;
+  wire room_read = room_need <= read_limit;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -549,7 +560,7 @@ module hf_uopc_deliver (
     end else begin
       decode_busy_reg <= decode_busy;
       forbid_reg <= head_forbid;
-      room_reg <= room_need <= QUEUE_DEPTH;
+      room_reg <= rename_ready ? room_read : room_kept;
     end
   end
 

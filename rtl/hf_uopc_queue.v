@@ -12,6 +12,7 @@ module hf_uopc_queue (
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
     input wire fence_hold,
     output wire [5:0] count,
+    output wire [3:0] show_count,
     output wire [`HF_DEC_W-1:0] m_uop_valid,
     input wire m_uop_ready,
     output wire [`HF_DEC_W*`HF_UOP_W-1:0] m_uop_data
@@ -65,6 +66,7 @@ module hf_uopc_queue (
   wire take = m_uop_ready && group != 0 && !fence_hold;
 
   assign m_uop_valid = rst_n ? ~({LANES{1'b1}} << group) : {LANES{1'b0}};
+  assign show_count = group;
 
   reg [CNT_W-1:0] in_count;
 

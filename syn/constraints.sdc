@@ -34,6 +34,12 @@ if {$::env(DESIGN_NAME) != "hf_ifu"} {
   if {$::env(DESIGN_NAME) == "hf_icache"} {
     set_input_delay -max 110 -clock clk [get_ports {cmp_tag[*]}]
   }
+  # Timing exception: uc_wait of hf_fetch is two gates after registers of
+  # hf_uopc_deliver and selects the micro-op cache read port and IF0's issue in the
+  # same cycle (architecture, Timing budget).
+  if {$::env(DESIGN_NAME) == "hf_fetch"} {
+    set_input_delay -max 150 -clock clk [get_ports {uc_wait}]
+  }
   set port_outputs [get_ports -quiet {m_* s_apb_* s_fence_ready}]
   set_output_delay -max 1625 -clock clk [all_outputs]
   if {[llength $port_outputs] > 0} {

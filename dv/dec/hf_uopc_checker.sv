@@ -18,7 +18,9 @@ module hf_uopc_checker (
     input logic [`HF_DEC_W*`HF_UOP_W-1:0] m_uop_data,
     input logic [5:0] queue_count,
     input logic [3:0] d1_count,
-    input logic [`HF_DEC_W-1:0] d1_valid_reg
+    input logic [`HF_DEC_W-1:0] d1_valid_reg,
+    input logic uc_wait,
+    input logic uc_pop
 );
 
   localparam int LANES = `HF_DEC_W;
@@ -72,6 +74,10 @@ module hf_uopc_checker (
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= `HF_UOPQ_DEPTH);
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count + d1_count <= `HF_UOPQ_DEPTH + LANES);
+
+  // fetch holds its IF2 block on the wait flag, which must never show in a delivery cycle
+  a_wait_no_delivery :
+  assert property (@(posedge clk) disable iff (!rst_n) uc_wait |-> !uc_pop);
 
   // A predecode record that is the head of D0 while a redirect names and keeps it issues
   // nothing in that cycle and moves into the buffer.

@@ -254,6 +254,7 @@ module tb_pdec;
       .pdec_busy(pdec_busy),
       .pdec_wait(pdec_wait),
       .uc_busy(),
+      .uc_wait(),
       .uc_pop(),
       .uc_fail(),
       .uc_dangle(),

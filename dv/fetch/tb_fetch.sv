@@ -139,6 +139,7 @@ module tb_fetch;
       .uc_head_skip(),
       .outq_busy(),
       .uc_busy(1'b0),
+      .uc_wait(1'b0),
       .uc_pop(1'b0),
       .uc_fail(1'b0),
       .uc_dangle(1'b0),

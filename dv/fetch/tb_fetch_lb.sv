@@ -121,6 +121,7 @@ module tb_fetch_lb;
       .uc_head_skip(),
       .outq_busy(outq_busy),
       .uc_busy(uc_busy),
+      .uc_wait(stage_valid && !uc_pop && !uc_fail),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(1'b0),
@@ -196,6 +197,7 @@ module tb_fetch_lb;
   int lookups;
   int lb_issues;
   int reuses;
+  int second_reads;
   int lb_delivered;
   int ic_delivered;
   int fails;
@@ -352,19 +354,21 @@ module tb_fetch_lb;
       else if (uc_lk_issue && uc_lk_issue_lb) expect_index <= (expect_index + 1) % RECORDS;
       else if (uc_lk_issue) expect_index <= 0;
 
-      // IF1 read of the record index that the block was issued with
+      // IF1 read of the record index that the block was issued with, or the second read of
+      // the IF2 block that waits behind the stage
       read_reg <= uc_rd_valid;
       uc_cmp_ok <= uc_rd_valid && captured;
       if (uc_rd_valid) begin
+        logic [PTR_W-1:0] reader;
+        reader = dut.uc_hold ? dut.if2_ptr_reg : dut.u_issue.if1_ptr_reg;
+        if (dut.uc_hold) second_reads++;
         read_index_reg <= uc_rd_way;
-        read_ptr_reg <= dut.u_issue.if1_ptr_reg;
-        if (!lb_index.exists(dut.u_issue.if1_ptr_reg)) begin
-          error($sformatf("record read for pointer %0d, which issued without a hit",
-                          dut.u_issue.if1_ptr_reg));
-        end else if (lb_index[dut.u_issue.if1_ptr_reg] != int'(uc_rd_way)) begin
-          error($sformatf("pointer %0d reads record %0d, issued with %0d",
-                          dut.u_issue.if1_ptr_reg, uc_rd_way,
-                          lb_index[dut.u_issue.if1_ptr_reg]));
+        read_ptr_reg <= reader;
+        if (!lb_index.exists(reader)) begin
+          error($sformatf("record read for pointer %0d, which issued without a hit", reader));
+        end else if (lb_index[reader] != int'(uc_rd_way)) begin
+          error($sformatf("pointer %0d reads record %0d, issued with %0d", reader, uc_rd_way,
+                          lb_index[reader]));
         end
       end
       // a read that the model refuses sends the block through the icache
@@ -524,9 +528,10 @@ module tb_fetch_lb;
 
     $display("lookups %0d, loop-buffer issues %0d, second issues without a lookup %0d",
              lookups, lb_issues, reuses);
+    $display("second reads of a block held in IF2 behind the stage %0d", second_reads);
     $display("delivered %0d from the loop buffer, %0d through the icache, %0d failed",
              lb_delivered, ic_delivered, fails);
-    if (lb_delivered == 0 || reuses == 0 || fails == 0 || ic_delivered == 0) begin
+    if (lb_delivered == 0 || reuses == 0 || fails == 0 || ic_delivered == 0 || second_reads == 0) begin
       error("a path of the test was not exercised");
     end
     if (errors != 0) begin

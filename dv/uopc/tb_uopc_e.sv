@@ -134,6 +134,7 @@ module tb_uopc_e;
       .pdec_busy(pdec_busy),
       .pdec_wait(pdec_wait),
       .uc_busy(uc_busy),
+      .uc_wait(),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(),
