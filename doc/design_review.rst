@@ -1422,8 +1422,7 @@ plan. UD1 (a) is not, and is listed in the README known issues.
        registers. (a) Not fixed: holding an icache block needs a reread of
        its line or two pops of the fetch buffer in a cycle. Listed in the
        README known issues.
-     - (b) ``test-top`` runs of the loops of the Test programs document;
-       (a) no test
+     - (b) ``test-top`` (uc_cost against uc_cost_off); (a) no test
    * - UD2
      - The hold's select reaches the micro-op cache read address, the IF1
        icache read, the ITLB lookup and answer registers and IF0's issue
@@ -1444,4 +1443,5 @@ plan. UD1 (a) is not, and is listed in the README known issues.
      - Two flags are formed ahead from the queue count and the group shown
        to rename, with and without that group, and ``m_uop_ready`` selects
        between them at the flop.
-     - ``test-dec``, ``test-uopc-e``, ``test-top``
+     - ``test-uopc-e``, ``test-top`` (uc_cost; ``a_queue_bound`` of the
+       micro-op cache checker in every run)

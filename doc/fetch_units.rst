@@ -807,7 +807,9 @@ instead of failing. A block issued again from IF0 would leave the stage
 empty for two cycles after the head leaves. The hold flag is the stage's
 wait flag, a function of those registers, and the IF2 registers that mark a
 micro-op cache block right behind the head. Under it IF2 keeps its
-registers, IF1 keeps its block, IF0 issues no block, and the micro-op cache
+registers, IF1 keeps its block, IF0 issues no block (also when a redirect
+kills the IF1 block in that cycle, which keeps the redirect off the flag's
+path), and the micro-op cache
 read port reads the data ways of the IF2 block again, from copies of its way
 fields that IF2 keeps, so that its compare is repeated in the next cycle. An
 icache block in IF1 still makes its ITLB lookup and icache read and loads

@@ -204,7 +204,8 @@ module hf_fetch (
   wire reread_ok;
   wire reread;
   wire head_fail;
-  wire uc_hold;
+  wire way_replay;
+  wire uc_behind;
   wire if1_lookup_done;
 
   wire [2:0] out_count;
@@ -273,14 +274,15 @@ module hf_fetch (
       .if2_cause(if2_cause_reg),
       .if2_end(if2_end),
       .if2_taken(if2_taken),
-      .if2_way_miss(if2_way_miss),
+      .way_replay(way_replay),
       .if2_hit(if2_hit),
       .head_fail(head_fail),
       .uc_fail(uc_fail),
       .reread(reread),
       .hit_way(ic_cmp_way),
       .ic_rd_ready(ic_rd_ready),
-      .uc_hold(uc_hold),
+      .uc_wait(uc_wait),
+      .uc_behind(uc_behind),
       .new_alloc(new_alloc),
       .issue_fb(issue_fb),
       .issue_new(issue_new),
@@ -381,6 +383,7 @@ module hf_fetch (
       .if2_hit(if2_hit),
       .deliver(deliver),
       .head_fail(head_fail),
+      .way_replay(way_replay),
       .head_wait_miss(head_wait_miss),
       .out_count(out_count),
       .tlb_hit(tlb_hit),
@@ -410,7 +413,7 @@ module hf_fetch (
       .ic_hold(ic_hold),
       .uc_busy(uc_busy),
       .uc_wait(uc_wait),
-      .uc_hold(uc_hold),
+      .uc_behind(uc_behind),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),

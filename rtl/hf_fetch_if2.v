@@ -53,6 +53,7 @@ module hf_fetch_if2 #(
     output wire reread_ok,
     output wire uc_take,
     output wire head_fail,
+    output wire way_replay,
     output wire head_held,
     output wire pop
 );
@@ -116,8 +117,11 @@ module hf_fetch_if2 #(
   // A block behind a head that waits stays here while its line is read again, and fails only
   // when the head waits for something the registers did not show or the compare failed.
   assign uc_held   = uc_hold && live && uc_cmp_ok;
-  wire next_wait = live && uc_busy && !uc_pop && !uc_fail && after_head && !uc_held;
-  assign head_fail = (live && turn && !deliver && !uc_take && !ic_cmp_reread) || next_wait;
+  wire behind_wait = live && uc_busy && !uc_pop && !uc_fail && after_head;
+  wire turn_fail = live && turn && !deliver && !uc_take && !ic_cmp_reread;
+  assign head_fail = turn_fail || (behind_wait && !uc_held);
+  // an icache block that missed its way is never held, so its replay leaves out the late hold
+  assign way_replay = (turn_fail || behind_wait) && way_miss;
   assign pop = deliver || uc_pop;
   assign head_held = uc_busy && !uc_pop && !uc_fail;
 

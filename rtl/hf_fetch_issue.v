@@ -56,14 +56,15 @@ module hf_fetch_issue #(
     input wire [`HF_XC_W-1:0] if2_cause,
     input wire [`HF_OFF_W-1:0] if2_end,
     input wire if2_taken,
-    input wire if2_way_miss,
+    input wire way_replay,
     input wire if2_hit,
     input wire head_fail,
     input wire uc_fail,
     input wire reread,
     input wire [1:0] hit_way,
     input wire ic_rd_ready,
-    input wire uc_hold,
+    input wire uc_wait,
+    input wire uc_behind,
     output wire new_alloc,
     output wire issue_fb,
     output wire issue_new,
@@ -124,19 +125,25 @@ module hf_fetch_issue #(
   // Behind a micro-op cache block held in IF2 the block waits here, and the read port reads
   // the IF2 block instead. An icache block still makes its ITLB lookup and icache read, and
   // makes them again in the next cycle.
+  wire uc_hold = uc_wait && uc_behind;
   wire if1_uc_hold = if1_valid_reg && !if1_kill && uc_hold;
   wire if1_hold = if1_own_hold || if1_uc_hold;
   assign if1_advance = if1_valid_reg && !if1_hold;
   assign if1_lookup_done = if1_valid_reg && !if1_own_hold;
-  // without the reread, such a block goes straight back to IF1
-  assign replay_now  = head_fail && if2_way_miss && !if1_hold;
+  // without the reread, such a block goes straight back to IF1; a held IF2 block is never
+  // one that missed its way
+  assign replay_now  = way_replay && !if1_own_hold;
   // A block held behind the reread that took its way from the IF2 block reads the hit way.
   // A block killed in IF1 is not held, so the block issued in its place must load.
   wire if1_inherit_hit = if1_reread_hold && if1_inherit_reg && if1_slot_reg == if2_slot + 1'b1;
 
   // IF0 selection
   wire [3:0] in_flight = {1'b0, out_count} + {3'd0, if1_valid_reg} + {3'd0, if2_valid};
-  wire can_issue = rst_n && !fence_hold && !if1_hold && !replay_now && in_flight < OUT_DEPTH;
+  // IF0 stays idle under the wait flag also when a redirect kills the IF1 block, so that the
+  // late flag meets the issue at one gate and never the kill.
+  wire uc_stop = if1_valid_reg && uc_behind;
+  wire can_issue = rst_n && !fence_hold && !if1_own_hold && !replay_now && in_flight < OUT_DEPTH &&
+      !(uc_wait && uc_stop);
   // A backend redirect reaches the FTQ one cycle after it drops everything here, so
   // nothing is taken from the FTQ in its arrival cycle. Otherwise the FTQ already
   // presents a surviving block in a redirect cycle, and the new block is not checked

@@ -65,6 +65,7 @@ module hf_fetch_track #(
     output wire if2_hit,
     output wire deliver,
     output wire head_fail,
+    output wire way_replay,
     output wire head_wait_miss,
     output wire [2:0] out_count,
     input wire tlb_hit,
@@ -94,7 +95,7 @@ module hf_fetch_track #(
     output wire [`HF_IC_MSHR-1:0] ic_hold,
     input wire uc_busy,
     input wire uc_wait,
-    output wire uc_hold,
+    output wire uc_behind,
     input wire uc_pop,
     input wire uc_fail,
     input wire uc_dangle,
@@ -145,6 +146,7 @@ module hf_fetch_track #(
   wire uc_take_now;
   wire head_held;
   wire pop;
+  wire uc_hold;
   // the icache reports the need, and performs the reread under the same two inputs
   assign reread = ic_cmp_reread && reread_ok && ic_cmp_valid;
   // a block killed in IF1 behind a held IF2 block is dropped there
@@ -322,14 +324,15 @@ module hf_fetch_track #(
       .reread_ok(reread_ok),
       .uc_take(uc_take_now),
       .head_fail(head_fail),
+      .way_replay(way_replay),
       .head_held(head_held),
       .pop(pop)
   );
 
   // A micro-op cache block right behind a head that cannot leave in this cycle is held in
   // IF2. The flag selects the micro-op cache read port, so it is formed from registers.
-  assign uc_hold = uc_wait && if2_valid_reg && if2_uc_reg && if2_slot_ok && if2_after_head &&
-      !if2_no_uc;
+  assign uc_behind = if2_valid_reg && if2_uc_reg && if2_slot_ok && if2_after_head && !if2_no_uc;
+  assign uc_hold = uc_wait && uc_behind;
 
   // hand-over to the micro-op cache delivery stage
   assign uc_if2_va = if2_va_reg;

@@ -360,8 +360,8 @@ module tb_fetch_lb;
       uc_cmp_ok <= uc_rd_valid && captured;
       if (uc_rd_valid) begin
         logic [PTR_W-1:0] reader;
-        reader = dut.uc_hold ? dut.if2_ptr_reg : dut.u_issue.if1_ptr_reg;
-        if (dut.uc_hold) second_reads++;
+        reader = dut.u_issue.uc_hold ? dut.if2_ptr_reg : dut.u_issue.if1_ptr_reg;
+        if (dut.u_issue.uc_hold) second_reads++;
         read_index_reg <= uc_rd_way;
         read_ptr_reg <= reader;
         if (!lb_index.exists(reader)) begin

@@ -32,21 +32,14 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # target of its BTB slot when the call sites alternate, every block of the program reads BTB
 # bank 0, so the write queue drains only while prediction reads are held (214 and 256 held
 # cycles, 1.15 and 1.16 cycles a block against 1)
-# uc_stale_straddle_ctrl: the delivery stage's record of a straddle from the micro-op cache outlives
-# a write that clears CTRL[0] and is applied to the later block that takes the next FTQ pointer,
-# which then starts a parcel late or is replaced by the recorded jump (8 stream errors)
-# uc_straddle_commit: predecode writes back the transfers of the empty block after a straddling jal
-# delivered from the micro-op cache after the backend has committed that block (FTQ checker)
 # rate_jchain1, rate_jchain2, rate_jchain4: with CTRL 0x7 the blocks of a running jal loop are filled
 # again and again, and each fill fails the read of the loop in its cycle (4,000 cycles for 1,600
 # blocks)
 # uc_loop_share: 10,158 of 12,139 micro-ops (83.7%) from the micro-op cache, for the same cause
-# uc_cost: 1,953 cycles with CTRL[0] set against 1,335 with it clear; the delivery stage holds
-# each large block for a cycle and the fetch block behind it is issued again
 # lat_ic_full_straddle: 9 cycles; the new first block ends with the first half of a 32-bit
 # instruction and waits in predecode for the next block, which waits for training to free an entry
-TOP_XFAIL ?= decay_branchy_o1 decay_rows rate_ret rate_ret_near uc_stale_straddle_ctrl \
-	uc_straddle_commit rate_jchain1 rate_jchain2 rate_jchain4 uc_loop_share uc_cost lat_ic_full_straddle
+TOP_XFAIL ?= decay_branchy_o1 decay_rows rate_ret rate_ret_near rate_jchain1 rate_jchain2 \
+	rate_jchain4 uc_loop_share lat_ic_full_straddle
 
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred \
@@ -491,10 +484,7 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # loop-buffer model disagree on which loop is captured after an overflow (179 mismatches from cycle
 # 66,248, counter 16 one above the model); all 571,041 micro-ops check and the predictor monitors pass
 # lat_ic_full_straddle: 9 cycles, for the cause given for build P
-# lb_stale_straddle: the record of the jal that ends loop A's third block outlives loop B, which runs
-# through the icache, and is applied to the leaf block that takes the next FTQ pointer; the leaf's
-# two micro-ops never reach rename (8 stream errors)
-TOP_E_XFAIL ?= kernel_lp_matrix kernel_lp_strscan bare_br_sort lat_ic_full_straddle lb_stale_straddle
+TOP_E_XFAIL ?= kernel_lp_matrix kernel_lp_strscan bare_br_sort lat_ic_full_straddle
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
