@@ -1434,7 +1434,8 @@ plan. UD1 (a) is not, and is listed in the README known issues.
        next. The remaining paths (IF0's issue and the read port select) are
        a stated timing exception, with an input delay of 150 ps on
        ``uc_wait`` in unit runs of ``hf_fetch``.
-     - ``make synth-hf_fetch``
+     - ``make synth-hf_fetch`` (the ``uc_wait`` paths end 19.3 ps past
+       the output budget, listed in the README known issues)
    * - UD3
      - The exact room flag subtracts rename's take, which follows
        ``m_uop_ready``, a backend input arriving at 1,000 ps, through an

@@ -961,6 +961,31 @@ output staging, which changes ``hf_prefetch`` (translation decided in P2),
 ``hf_fetch_if2`` (no translation registers), ``hf_fetch_track`` and
 ``hf_fetch``. Those units were not synthesized again after the merge.
 
+Delivery-stage wait flag
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hold of a micro-op cache block in IF2 behind a waiting head adds the
+input ``uc_wait`` to ``hf_fetch``, timed with an input delay of 150 ps
+(Constraints). ``make synth-hf_fetch`` at WC, on commit e658b6c before the
+hold and on commit 021da12 with it:
+
+===========================  ============  ============
+Figure                       e658b6c       021da12
+===========================  ============  ============
+Cells                        131,752       131,529
+Worst setup slack            -1,001.1 ps   -1,015.0 ps
+Total negative setup slack   -85,704.5 ps  -82,723.2 ps
+Worst setup slack, BC        -672.4 ps     -679.6 ps
+===========================  ============  ============
+
+The worst path of both runs starts at the drop broadcast (``rd_flush_self``)
+and ends at ``uc_lk_issue_lb``. The paths from ``uc_wait`` end at
+``uc_lk_issue_lb`` at 644.3 ps and at ``uc_lk_issue`` at 631.5 ps, 19.3 ps
+and 6.5 ps past the 625 ps of the output budget, through the IF2 failure
+(``head_fail``) that the hold suppresses and IF0's issue. The micro-op cache
+read port settles at 329.5 ps. Hold is met at both corners (+27.9 ps at WC
+and +24.6 ps at BC in both runs).
+
 FTQ restaging
 -------------
 
