@@ -18,6 +18,7 @@ class hf_tb_directed;
   localparam bit [15:0] CJrA4 = 16'h8702;
   localparam bit [15:0] CJrA5 = 16'h8782;
   localparam bit [15:0] CRet = 16'h8082;
+  localparam bit [31:0] JrT2 = 32'h0003_8067;
 
   hf_tb_refdec refdec;
   bit [31:0] code[bit [63:0]];
@@ -392,6 +393,42 @@ class hf_tb_directed;
     return write(dir, "uc_loop_exit");
   endfunction
 
+  // A loop head block holds a filler, the inner loop's backward branch and a jalr x0, 0(x7), whose
+  // target (one of two) follows a random branch run before the inner loop, trips branches back in
+  // the history. Each pass starts at the random branch and returns to it from either target.
+  function bit gen_ind_loop(string dir, string name, int trips, int passes);
+    bit [63:0] top = 64'h8000_0000;
+    bit [63:0] head = top + 64;
+    bit [63:0] jump = head + 4;
+    bit [63:0] target[2];
+    bit [31:0] lcg = 32'h1234_5678;
+    clear();
+    target[0] = top + 128;
+    target[1] = top + 192;
+    place(top, 32'(CAddiA0));
+    cbranch(top + 2, top + 8, 1);
+    void'(pad(top + 4, 2, CAddiA1));
+    cj(top + 8, head);
+    place(head, 32'(CAddiA2));
+    cbranch(head + 2, head, 1);
+    place(jump, hf_tb_refdec::enc_i(12'd0, 5'd7, 3'b000, 5'd0, 7'b1100111));
+    cj(target[0], top);
+    cj(target[1], top);
+    for (int n = 0; n < passes; n++) begin
+      bit taken;
+      lcg = lcg * 32'd1103515245 + 32'd12345;
+      taken = lcg[16];
+      if (taken) begin
+        walk(top, top + 2);
+        walk(top + 8, top + 8);
+      end else walk(top, top + 8);
+      for (int t = 0; t < trips; t++) walk(head, head + 2);
+      walk(jump, jump);
+      walk(target[taken], target[taken]);
+    end
+    return write(dir, name);
+  endfunction
+
   // Sixty windows chained by jumps, each with a compressed branch and a jump at positions that
   // differ from window to window, so FTQ entries are reused by blocks with other branch positions.
   function bit gen_ftq_reuse(string dir, int rounds);
@@ -684,6 +721,50 @@ class hf_tb_directed;
     return write(dir, "ras_overflow");
   endfunction
 
+  // Six functions 32 KiB apart share a BTB set and an icache set, and are called in turn from a
+  // loop at 0x80000820. A function runs through its first window, the second half of a line, into
+  // the next line and returns from there. The first windows and the loop share one micro-op cache
+  // set, one block more than its ways, and the second windows fill another. So a second window
+  // usually follows a first window fetched through the icache, is sent to the icache itself, waits
+  // for its refill and then hits in the micro-op cache. Odd functions jump over part of it.
+  function bit gen_refill_calls(string dir, int rounds);
+    bit [63:0] main = 64'h8000_0820;
+    bit [63:0] functions[$];
+    clear();
+    for (int k = 0; k < 6; k++) functions.push_back(64'h8000_1020 + 64'h8000 * k);
+    for (int k = 0; k < 6; k++)
+      place(main + 4 * k, hf_tb_refdec::enc_j(21'(functions[k] - main - 4 * k), 5'd1));
+    jal(main + 24, main);
+    foreach (functions[k]) begin
+      bit [63:0] second = functions[k] + 32;
+      void'(pad(functions[k], 16, CAddiA0));
+      if (k % 2 == 1) begin
+        void'(pad(second, 4, CAddiA1));
+        jal(second + 8, second + 16);
+        void'(pad(second + 12, 2, CAddiA2));
+        place(second + 16, 32'(CRet));
+      end else begin
+        void'(pad(second, 10, CAddiA1));
+        place(second + 20, 32'(CRet));
+      end
+    end
+    for (int r = 0; r < rounds; r++) begin
+      foreach (functions[k]) begin
+        bit [63:0] second = functions[k] + 32;
+        walk(main + 4 * k, main + 4 * k);
+        walk(functions[k], functions[k] + 30);
+        if (k % 2 == 1) begin
+          walk(second, second + 8);
+          walk(second + 16, second + 16);
+        end else begin
+          walk(second, second + 20);
+        end
+      end
+      walk(main + 24, main + 24);
+    end
+    return write(dir, "refill_calls");
+  endfunction
+
   // A call from M to the leaf F returns through the stack and leaves it empty. M then jumps to G
   // without a call, so the return of G always pops an empty stack and always goes to R, the
   // target its BTB slot learns. The stale entries hold M + 4 or nothing, never R.
@@ -767,6 +848,73 @@ class hf_tb_directed;
       walk(site_b + 4, site_b + 4);
     end
     return write(dir, "ret_way");
+  endfunction
+
+  // A one-block loop: fillers compressed addi and a c.bnez taken back to the first, blocks times.
+  function bit gen_branch_loop(string dir, string name, int fillers, int blocks);
+    bit [63:0] base = 64'h8000_0000;
+    clear();
+    void'(pad(base, fillers, CAddiA0));
+    cbranch(base + 2 * fillers, base, 1);
+    for (int b = 0; b < blocks; b++) walk(base, base + 2 * fillers);
+    return write(dir, name);
+  endfunction
+
+  // Blocks 64 bytes apart, each a compressed addi and a 32-bit bne taken to the next, the last
+  // back to the first.
+  function bit gen_branch_chain(string dir, string name, int blocks, int rounds);
+    bit [63:0] base = 64'h8000_0000;
+    clear();
+    for (int b = 0; b < blocks; b++) begin
+      bit [63:0] start = base + 64 * b;
+      bit [63:0] next = b + 1 < blocks ? start + 64 : base;
+      place(start, CAddiA0);
+      place(start + 2, hf_tb_refdec::enc_b(13'(next - start - 2), 5'd9, 5'd8, 3'b001));
+    end
+    for (int r = 0; r < rounds; r++)
+      for (int b = 0; b < blocks; b++) walk(base + 64 * b, base + 64 * b + 2);
+    return write(dir, name);
+  endfunction
+
+  // The head block holds a filler, the back edge of an inner loop of trips iterations and then
+  // jalr x0, 0(x7), or with own_block a jal to that jump in a block of its own. The jump goes to
+  // one of two targets, and each returns to the head through a choice block whose branch takes a
+  // random direction; the next jump goes to the first target after a taken choice, trips
+  // branches later. The trace starts at the choice block.
+  function bit gen_indirect_loop(string dir, string name, int trips, int passes, bit own_block);
+    bit [63:0] head = 64'h8000_0000;
+    bit [63:0] jump = own_block ? head + 64'h100 : head + 4;
+    bit [63:0] target_taken = head + 64'h400;
+    bit [63:0] target_not = head + 64'h800;
+    bit [63:0] choice = head + 64'hc00;
+    bit [63:0] choice_taken = choice + 64'h40;
+    bit [31:0] state = 32'h6a09_e667;
+    clear();
+    place(head, CAddiA0);
+    cbranch(head + 2, head, 1);
+    if (own_block) jal(head + 4, jump);
+    place(jump, JrT2);
+    place(target_taken, CAddiA1);
+    jal(target_taken + 2, choice);
+    place(target_not, CAddiA2);
+    jal(target_not + 2, choice);
+    place(choice, CAddiA0);
+    cbranch(choice + 2, choice_taken, 1);
+    jal(choice + 4, head);
+    jal(choice_taken, head);
+    for (int p = 0; p < passes; p++) begin
+      bit taken;
+      state = state * 32'd1103515245 + 32'd12345;
+      taken = state[16];
+      walk(choice, choice + 2);
+      if (taken) walk(choice_taken, choice_taken);
+      else walk(choice + 4, choice + 4);
+      for (int t = 0; t < trips; t++) walk(head, head + 2);
+      if (own_block) walk(head + 4, head + 4);
+      walk(jump, jump);
+      walk(taken ? target_taken : target_not, (taken ? target_taken : target_not) + 2);
+    end
+    return write(dir, name);
   endfunction
 
 endclass
