@@ -61,6 +61,7 @@ module hf_fetch (
     output wire uc_head_skip,
     output wire outq_busy,
     input wire uc_busy,
+    input wire uc_wait,
     input wire uc_pop,
     input wire uc_fail,
     input wire uc_dangle,
@@ -203,6 +204,9 @@ module hf_fetch (
   wire reread_ok;
   wire reread;
   wire head_fail;
+  wire way_replay;
+  wire uc_behind;
+  wire if1_lookup_done;
 
   wire [2:0] out_count;
 
@@ -270,13 +274,15 @@ module hf_fetch (
       .if2_cause(if2_cause_reg),
       .if2_end(if2_end),
       .if2_taken(if2_taken),
-      .if2_way_miss(if2_way_miss),
+      .way_replay(way_replay),
       .if2_hit(if2_hit),
       .head_fail(head_fail),
       .uc_fail(uc_fail),
       .reread(reread),
       .hit_way(ic_cmp_way),
       .ic_rd_ready(ic_rd_ready),
+      .uc_wait(uc_wait),
+      .uc_behind(uc_behind),
       .new_alloc(new_alloc),
       .issue_fb(issue_fb),
       .issue_new(issue_new),
@@ -293,6 +299,7 @@ module hf_fetch (
       .if1_read(if1_read),
       .if1_icache(if1_icache),
       .if1_advance(if1_advance),
+      .if1_lookup_done(if1_lookup_done),
       .uc_lk_va(uc_lk_va),
       .uc_lk_end(uc_lk_end),
       .uc_lk_taken(uc_lk_taken),
@@ -376,6 +383,7 @@ module hf_fetch (
       .if2_hit(if2_hit),
       .deliver(deliver),
       .head_fail(head_fail),
+      .way_replay(way_replay),
       .head_wait_miss(head_wait_miss),
       .out_count(out_count),
       .tlb_hit(tlb_hit),
@@ -404,6 +412,8 @@ module hf_fetch (
       .reread(reread),
       .ic_hold(ic_hold),
       .uc_busy(uc_busy),
+      .uc_wait(uc_wait),
+      .uc_behind(uc_behind),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),
@@ -471,7 +481,9 @@ module hf_fetch (
 
   // The answer registers load with the IF2 registers of an icache block and with a
   // probe read, and hold through a reread, whose second compare needs the same tag.
-  wire tlb_load = (if1_advance && !reread && !if1_uc_reg) || pf_read;
+  // They also load for an icache block that IF1 holds behind a held micro-op cache
+  // block, which uses none of them, so the hold reaches no ITLB input.
+  wire tlb_load = (if1_lookup_done && !reread && !if1_uc_reg) || pf_read;
 
   hf_itlb u_itlb (
       .clk(clk),

@@ -42,8 +42,13 @@ module hf_uopc_deliver (
     input wire [`HF_VA_W-1:0] f2_target,
     input wire [`HF_CFI_W-1:0] f2_cfi,
     input wire decode_busy,
+    input wire pd_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] pd_ptr,
     input wire [5:0] queue_count,
+    input wire [3:0] queue_show,
+    input wire rename_ready,
     output wire busy,
+    output wire waiting,
     output wire pop,
     output wire fail,
     output wire dangle,
@@ -518,6 +523,8 @@ module hf_uopc_deliver (
   wire write_ready = f2_valid ? write_ready_match : write_ready_held;
 
   assign busy = valid_reg;
+  // the held block cannot leave in this cycle, known from registers alone
+  assign waiting = valid_reg && (!room_reg || decode_busy_reg || !final_valid_reg);
   assign pop = write_ready && quiet;
   assign fail = f2_valid ? fail_match : fail_held;
   assign dangle = straddle_kept;
@@ -534,10 +541,16 @@ module hf_uopc_deliver (
     end
   end
 
+  // Room in the next cycle, counted after this cycle's writes and rename reads. The group
+  // rename is shown is known from queue registers, so both answers are formed ahead and the
+  // late rename ready only selects one.
   wire [CNT_W-1:0] next_count = take ? take_count : line_count_reg;
   wire [CNT_W-1:0] written_count = write_ready ? keep_count : {CNT_W{1'b0}};
   wire [6:0] room_need = {1'b0, queue_count} + {{(7 - CNT_W) {1'b0}}, written_count} +
       {{(7 - CNT_W) {1'b0}}, next_count};
+  wire [6:0] read_limit = QUEUE_DEPTH[6:0] + {3'd0, queue_show};
+  wire room_kept = room_need <= QUEUE_DEPTH;
+  wire room_read = room_need <= read_limit;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -547,7 +560,7 @@ module hf_uopc_deliver (
     end else begin
       decode_busy_reg <= decode_busy;
       forbid_reg <= head_forbid;
-      room_reg <= room_need <= QUEUE_DEPTH;
+      room_reg <= rename_ready ? room_read : room_kept;
     end
   end
 
@@ -666,7 +679,11 @@ module hf_uopc_deliver (
 
   // Straddling transfer of the last block delivered, kept for the block after it on either
   // path. The record names that block, because the fetch buffer's direction of the
-  // delivered block is the one predicted at F0.
+  // delivered block is the one predicted at F0. The record also ends when that block
+  // reaches the predecode record register, so that a block fetched through the icache
+  // does not leave it to a later block with the same pointer.
+  wire straddle_used = pd_valid && pd_ptr == last_straddle_ptr_reg;
+
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
       last_straddle_reg <= 1'b0;
@@ -674,7 +691,7 @@ module hf_uopc_deliver (
     end else if (pop) begin
       last_straddle_reg <= straddle_kept;
       last_straddle_cfi_reg <= straddle_kept ? straddle_cfi_reg : `HF_CFI_NONE;
-    end else if (dropped(last_straddle_ptr_reg)) begin
+    end else if (dropped(last_straddle_ptr_reg) || straddle_used) begin
       last_straddle_reg <= 1'b0;
     end
   end

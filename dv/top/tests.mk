@@ -35,19 +35,10 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # happens
 # decay_rows (cover): three decays happen, none in the update of an allocation, a required cover
 # point; the target's window holds one branch, so no slot 1 can allocate in the decaying update
-# uc_stale_straddle_ctrl (scoreboard): the delivery stage's record of a straddle from the micro-op
-# cache outlives a write that clears CTRL[0] and is applied to the later block that takes the next
-# FTQ pointer, which then starts a parcel late or is replaced by the recorded jump (8 stream errors)
-# uc_straddle_commit (a_writeback_after_commit): predecode writes back the transfers of the empty
-# block after a straddling jal delivered from the micro-op cache after the backend has committed
-# that block (FTQ checker)
-# uc_cost (cycles): 1,953 cycles with CTRL[0] set against 1,335 with it clear; the delivery stage
-# holds each large block for a cycle and the fetch block behind it is issued again
 # lat_ic_full_straddle (latency): 9 cycles at its first latency redirect, which the backend sends
 # two cycles after the program's first micro-op, with 37 blocks in the FTQ and the loop not yet run
 # once; each of the 72 redirects into a full FTQ takes 8 cycles
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover \
-	uc_stale_straddle_ctrl:scoreboard uc_straddle_commit:a_writeback_after_commit uc_cost:cycles \
 	lat_ic_full_straddle:latency
 
 # the listed classes of run $(1) in list $(2), as plusargs
@@ -588,16 +579,13 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # lb_edge_straddle (share): a taken 32-bit back edge that starts at the last parcel of a window
 # ends the next block, which holds no micro-op, so no trigger is seen and the inner loop is never
 # captured (0 of 20,311 micro-ops from the loop buffer)
-# lb_stale_straddle (scoreboard): the record of the jal that ends loop A's third block outlives
-# loop B, which runs through the icache, and is applied to the leaf block that takes the next FTQ
-# pointer; the leaf's two micro-ops never reach rename (8 stream errors)
 # lb_stale_on_N (cycles): every start takes 2 cycles more with CTRL[0] set, one at the first
 # supply and one at the first pass after the loop exits; in starts 10, 27 and 36 a body captured
 # from a pass that mispredicted the back edge stays, and supply ends by mismatch at every
 # iteration (2,280 cycles against 809, 2,414 against 880, 2,331 against 906)
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share bare_br_sort:lbuf_model \
 	rate_cbr7:rate rate_cbr7_lb:rate rate_ret:rate lb_edge_straddle:share \
-	lb_stale_straddle:scoreboard $(TOP_E_STARTS:%=lb_stale_on_%:cycles)
+	$(TOP_E_STARTS:%=lb_stale_on_%:cycles)
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
