@@ -134,8 +134,8 @@ queue depth and the width of its position are ``HF_UOPQ_DEPTH`` and
 ``HF_LB_UOPS``, which is 0 in P. Block ``g_cache`` holds ``hf_uopc_fill``
 and ``hf_uopc_cache`` of P, and block ``g_loop`` holds ``hf_lbuf`` of E.
 The inputs ``uc_lk_taken``, ``uc_lk_target``, ``uc_lk_ptr``,
-``uc_lk_issue``, ``uc_lk_issue_lb`` and ``pred_flush`` exist in both builds
-and are unused in P.
+``uc_lk_issue``, ``uc_lk_issue_lb``, ``pred_flush``, ``be_rd_*`` and
+``be_commit_*`` exist in both builds and are unused in P.
 
 Record check
 ~~~~~~~~~~~~
@@ -366,6 +366,8 @@ check as the micro-op cache, and its blocks pass the same delivery stage
 ``hf_uopc_deliver``, so ``hf_fetch``, the delivery checks, the FTQ write-back
 of branch positions and the ordering against the decoders are shared with P.
 
+Setting CTRL[0] never makes a loop take more cycles than with CTRL[0] clear.
+
 Storage
 ~~~~~~~
 
@@ -390,25 +392,30 @@ Block records  Up to 16 records in flops: start address (bits 47:1), skip flag,
                a control transfer ends, the end of the first ``JAL`` or ``CALL``,
                first slot and micro-op count. The target of a record is not
                stored. It is the start of the next record, or of record 0 for
-               the last
+               the last. The record after a straddling transfer holds no
+               micro-op
 Body state     Record count, expected record index, state (empty, capturing,
                captured), head, tail, overflow tail and its count of barred
                triggers, candidate tail, fresh flag, the context of the capture
-               (privilege, translation mode, ASID), the next slot of the ring
-               and the pointer of the last loop-buffer block issued
+               (privilege, translation mode, ASID), the next slot of the ring,
+               the pointer of the last loop-buffer block issued, the pointer of
+               the newest block of the capture with its watch flag, and the
+               miss flag of supply
 =============  ==================================================================
 
 Capture
 ~~~~~~~
 
-Blocks leave the decoders in FTQ order. The loop buffer watches the block
+Blocks leave the decoders in FTQ order. The loop buffer examines the block
 that leaves D1 with its last micro-op.
 
 * A trigger is a block that is not a loop-buffer block, whose final exit is
   a predicted-taken conditional branch or ``JAL`` (not a call, return or
   indirect jump) whose target is at or below the exit instruction's
   address. The trigger's target is the loop head and its exit is the loop
-  tail.
+  tail. The exit can be a straddling transfer, which the block after it
+  predicts: its micro-op is the last of the block, dangles into the next
+  window and has ``pred_taken`` set.
 * A trigger in state empty or captured, while the loop buffer is not
   supplying, starts a capture unless one of the rules below refuses it, and
   the old body is then discarded. The rules are applied in this order.
@@ -437,8 +444,15 @@ that leaves D1 with its last micro-op.
     first trigger.
 * In state capturing, every block that leaves the decoders is appended, the
   first of them only if it starts at the head. A block that is appended and
-  ends at the tail, taken to the head, completes the body (state captured).
-  Calls and returns inside the body are appended like any other block.
+  whose last micro-op is the tail instruction with ``pred_taken`` set
+  completes the body (state captured). Calls and returns inside the body are
+  appended like any other block.
+* A block whose last micro-op is a straddling transfer with ``pred_taken``
+  set is followed in the body by a record of the block after it, which holds
+  no micro-op. That record is the block as the FTQ holds it: it starts at
+  parcel 0 of the next window with the skip flag set and ends there, taken.
+  It counts towards the 16 blocks, and its FTQ pointer is the one after the
+  straddling block's.
 * A capture is abandoned (state empty) when the next block does not start at
   the head, when the body would exceed 48 micro-ops or 16 blocks (its tail is
   then kept as the overflow tail), when the tail instruction is appended and
@@ -446,6 +460,11 @@ that leaves D1 with its last micro-op.
   contains a fault micro-op, when a redirect names or discards a block of
   the capture before it completes, and on every event that discards the
   body (below).
+* After completion the body is watched until its newest block commits. A
+  backend redirect in that time that names the newest block or an older one,
+  or restarts, empties the body. No other redirect can name a block that
+  has left the decoders, so a body never describes a path that a redirect
+  has discarded.
 
 Supply
 ~~~~~~
@@ -502,6 +521,16 @@ reordered at an end of supply, because every loop-buffer block is a
 micro-op cache block to fetch and to the delivery stage, and those rules
 already hold for them.
 
+A body that keeps missing is emptied. A block that issues at IF0 while a
+supply runs, without a hit and with no other end of supply in its cycle, is
+a miss. A miss sets the miss flag, and an issue of the last record from the
+loop buffer, which completes a pass, clears it. A miss while the flag is set
+empties the body, so the next trigger of the loop that runs starts a capture
+without confirmation. A body whose loop changed shape, or that was captured
+on a path that a later pass leaves, therefore lasts at most two passes that
+miss. A loop exit costs one miss, and the next entry keeps the body when its
+first pass completes. An entry that leaves after a single pass empties it.
+
 Ports
 ~~~~~
 
@@ -526,6 +555,11 @@ rd_all            in   1        The broadcast drops every block
 rd_keep           in   1        The named block is kept
 rd_flush_self     in   1        The named block is dropped as well
 rd_ptr            in   7        Named block
+be_rd_valid       in   1        A backend redirect arrives (``s_redirect_valid``)
+be_rd_kind        in   2        Its kind (``s_redirect_kind``)
+be_rd_ptr         in   7        Its named block (``s_redirect_ptr``)
+be_commit_valid   in   1        A block commits (``s_commit_valid``)
+be_commit_ptr     in   7        The committed block (``s_commit_ptr``)
 lk_va             in   48       IF0: start address of the FTQ head
 lk_end            in   3        IF0: its end parcel from the FTQ
 lk_taken          in   1        IF0: its direction from the FTQ
@@ -565,9 +599,10 @@ ev_end_discard    out  1        Counter 27
 
 The ``lk_*`` outputs are a compare of the ``lk_*`` inputs with record
 ``e``, selected by the registered ``e``. Without ``enable``, in reset, in
-any state but captured, or while the registered context differs from the
-body's, ``lk_hit`` is low. A hit needs ``lk_va[47:1]`` equal to the record's
-start, ``lk_end`` and ``lk_taken`` equal to the record's, and, when the
+any state but captured, while the registered context differs from the
+body's, or in a cycle that empties the body, ``lk_hit`` is low. A hit needs
+``lk_va[47:1]`` equal to the record's start, ``lk_end`` and ``lk_taken``
+equal to the record's, and, when the
 record is taken, ``lk_target[47:1]`` equal to its target. The skip flag is
 not part of the lookup. The delivery stage compares it with the skip that
 ``hf_fetch`` expects, as it does for a micro-op cache line. The record's
@@ -590,13 +625,18 @@ for a 32-bit instruction), or parcel 7 with the dangle flag when that end
 lies in the next window, the taken flag from ``pred_taken`` of its last
 micro-op when it does not dangle, a bit of ``cfi_end`` at the end parcel
 of every micro-op with a control-transfer kind that ends in the window,
-and the end of its first ``JAL`` or ``CALL`` that ends in the window. A
-redirect that drops a block ends it, so lanes with its pointer that arrive
-later form a new block. A block is a trigger when it is taken and its last
-micro-op is a ``BR`` or ``JAL`` with an immediate of zero or less. Its head
-is that micro-op's ``pc`` plus the immediate, and its tail is that ``pc``.
-A block completes the body when it is taken and its last micro-op's ``pc``
-is the tail.
+and the end of its first ``JAL`` or ``CALL`` that ends in the window. When
+its last micro-op dangles and has ``pred_taken`` set, a second record
+follows it at the next index, written in the same cycle: start
+``{pc[47:4] + 1, 3'b0}`` (bits 47:1), skip flag set, end parcel 0, taken,
+dangle flag clear, no ``cfi_end`` bit, no ``JAL`` and a count of zero. Its
+pointer is the one after the block's. A redirect that drops a block ends
+it, so lanes with its pointer that arrive later form a new block. A block is
+a trigger when its last micro-op has ``pred_taken`` set and is a ``BR`` or
+``JAL`` with an immediate of zero or less, whether it dangles or not. Its
+head is that micro-op's ``pc`` plus the immediate, and its tail is that
+``pc``. A block completes the body when its last micro-op's ``pc`` is the
+tail and has ``pred_taken`` set.
 
 The capture side registers the four D1 lanes and appends them in the next
 cycle (C). A body completed by lanes presented in cycle ``t`` is appended
@@ -614,9 +654,13 @@ that completes a body is not a trigger.
 A block is named by a redirect in a cycle from the one in which its first
 lane is in D1 to the one in which its last lane is in C, including cycles
 between its groups, when ``rd_valid`` is high with ``rd_all`` set or
-``rd_ptr`` at the block's pointer or older. A capture is abandoned by a
-redirect with ``rd_all``, or with ``rd_ptr`` at or older than the pointer of
-the trigger or of an appended block, in any cycle before the body
+``rd_ptr`` at the block's pointer or older. A second record belongs to the
+capture from the C cycle of its block's last lane on, and in that cycle
+``rd_ptr`` at its pointer names the block as well. A redirect of that
+pointer before then is an early redirect from predecode, whose outcome
+``pred_taken`` already carries. A capture is abandoned by a redirect with
+``rd_all``, or with ``rd_ptr`` at or older than the pointer of the trigger
+or of an appended block or second record, in any cycle before the body
 completes. A named block starts no capture, except that a block named only
 in the C cycle of its last lane starts a capture that is abandoned in the
 same cycle, so a captured body is discarded. That redirect arrives too late
@@ -626,10 +670,11 @@ when a younger block of the same group then starts a capture that replaces
 it.
 
 The lanes in C are checked in program order. The overflow is found at the
-first lane of a block that would be record 17, or at the lane that would be
-the 49th micro-op. A lane abandons the capture before its own checks when a
+first lane of a block that would be record 17, at the last lane of a block
+whose second record would be record 17, or at the lane that would be the
+49th micro-op. A lane abandons the capture before its own checks when a
 redirect in its D1 cycle drops its block, or when its ``pc`` is the tail and
-it is not predicted taken. A redirect drops a block when ``rd_all`` is set,
+its ``pred_taken`` is clear. A redirect drops a block when ``rd_all`` is set,
 when ``rd_ptr`` is older than the block's pointer, or when ``rd_ptr`` is the
 block's pointer and ``rd_flush_self`` is set or ``rd_keep`` is clear. A lane
 of a block that a redirect names and keeps, or a lane that holds a fault
@@ -676,6 +721,30 @@ younger than the trigger's, nor in a cycle with ``lk_issue_lb``, because
 that block is younger than every lane in C and holds an index into the
 body that the capture would replace.
 
+The newest pointer holds the pointer of the youngest block of the capture
+(the trigger, an appended block or a second record). At completion the
+watch flag is set. The loop buffer registers ``be_rd_valid``,
+``be_rd_kind``, ``be_rd_ptr``, ``be_commit_valid`` and ``be_commit_ptr``.
+In the cycle after a backend redirect, the registered redirect hits the
+body when the watch flag is set and its kind is restart or its pointer is
+at or older than the newest pointer. ``lk_hit`` is then low, and the body
+is emptied at the end of that cycle unless a capture starts in it. A
+registered commit of the newest pointer clears the watch flag at the end of
+the cycle, after that check. Reset, a discard event, the start of a capture
+and an emptying clear the flag. A backend redirect in the cycle a body
+completes is therefore checked against the completing block.
+
+A miss of the body is an IF0 issue without ``lk_issue_lb`` while ``lk_hit``
+is low and a supply runs, in a cycle without ``rd_valid``, ``pred_flush``
+or ``dl_fail``. It sets the miss flag at the end of its cycle. An issue with
+``lk_issue_lb`` while ``e`` is the last record clears the flag, as do reset,
+a discard event, the start or completion of a capture and an emptying. A
+miss while the flag is set is registered, and in the next cycle ``lk_hit``
+is low and the body is emptied at the end of the cycle unless a capture
+starts in it. Both kinds of emptying set the state to empty without a
+discard event. The lanes in C of that cycle are appended and examined as
+usual.
+
 ``e`` changes at the end of a cycle, with the first matching row, where
 the state is the state at the start of the cycle:
 
@@ -707,13 +776,13 @@ cycle are neither appended nor examined as triggers.
 
 A supply runs from an issue with ``lk_issue_lb`` to the next end of supply,
 discard event or start of a capture, which counts one end of supply by the
-first matching cause: discard (a discard event or the start of a capture,
-which replaces the body), predictor flush, redirect, mismatch (``dl_fail``
-or an issue without ``lk_issue_lb``). An event in a cycle with no supply
-running counts nothing. An issue with ``lk_issue_lb`` in a cycle with an end of
+first matching cause: discard (a discard event, the start of a capture,
+which replaces the body, or an emptying), predictor flush, redirect,
+mismatch (``dl_fail`` or an issue without ``lk_issue_lb``). An event in a
+cycle with no supply running counts nothing. An issue with ``lk_issue_lb`` in a cycle with an end of
 supply or discard event starts no supply. Counter 17 counts a discard event
-that empties a captured body. A capture that replaces a captured body is
-not counted there.
+that empties a captured body. A capture that replaces a captured body and
+an emptying by a backend redirect or by misses are not counted there.
 
 IF1 reads the slots of ``read_index`` in state captured, and IF2 presents
 them in the next cycle. ``cmp_ok`` is high when the read was made in state
@@ -747,6 +816,10 @@ connections are these:
 ``lk_issue``, ``lk_issue_lb``              ``hf_fetch``
 ``pred_flush``                             New port, the predictor-flush start of
                                            ``hf_ctl``, wired in ``hf_ifu``
+``be_rd_*``, ``be_commit_*``               Ports of ``hf_uopc`` of the same names,
+                                           wired in ``hf_ifu`` to ``s_redirect_valid``,
+                                           ``s_redirect_kind``, ``s_redirect_ptr``,
+                                           ``s_commit_valid`` and ``s_commit_ptr``
 ``ev_*``                                   ``events`` bits ``HF_EVD_UC_FILL``
                                            (captures), ``HF_EVD_UC_INVAL`` (discards)
                                            and ``HF_EVD_LB_END_*``
@@ -785,7 +858,10 @@ The loop buffer follows the timing budget. Its IF0 lookup compares one
 record chosen by a registered index, so no path to ``lk_hit`` searches the
 records. The search of the record starts for ``lk_target`` after a miss
 runs beside that compare and ends at the register of ``e``. The capture
-side takes the block leaving D1 from the decode registers.
+side takes the block leaving D1 from the decode registers. The backend
+redirect and commit ports are registered before their compare with the
+newest pointer, and a miss is registered before it empties the body, so
+the gate that these add to ``lk_hit`` starts from flops.
 
 Redirect timeline of E
 ~~~~~~~~~~~~~~~~~~~~~~
