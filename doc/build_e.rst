@@ -398,9 +398,9 @@ Body state     Record count, expected record index, state (empty, capturing,
                captured), head, tail, overflow tail and its count of barred
                triggers, candidate tail, fresh flag, the context of the capture
                (privilege, translation mode, ASID), the next slot of the ring,
-               the pointer of the last loop-buffer block issued, the pointer of
-               the newest block of the capture with its watch flag, and the
-               miss flag of supply
+               the pointer of the last loop-buffer block issued, the pointers of
+               the newest block and of the tail's block with the watch flag,
+               and the miss and pass flags of supply
 =============  ==================================================================
 
 Capture
@@ -464,7 +464,10 @@ that leaves D1 with its last micro-op.
   backend redirect in that time that names the newest block or an older one,
   or restarts, empties the body. No other redirect can name a block that
   has left the decoders, so a body never describes a path that a redirect
-  has discarded.
+  has discarded. The one exception is a mispredict of the tail instruction
+  in the completing block, the exit of a loop whose last pass completed the
+  body: every record still describes its block as executed, and the body is
+  kept.
 
 Supply
 ~~~~~~
@@ -523,13 +526,17 @@ already hold for them.
 
 A body that keeps missing is emptied. A block that issues at IF0 while a
 supply runs, without a hit and with no other end of supply in its cycle, is
-a miss. A miss sets the miss flag, and an issue of the last record from the
-loop buffer, which completes a pass, clears it. A miss while the flag is set
-empties the body, so the next trigger of the loop that runs starts a capture
-without confirmation. A body whose loop changed shape, or that was captured
-on a path that a later pass leaves, therefore lasts at most two passes that
-miss. A loop exit costs one miss, and the next entry keeps the body when its
-first pass completes. An entry that leaves after a single pass empties it.
+a miss. A miss sets the miss flag. A clean pass clears it: an issue of the
+last record from the loop buffer in a supply that has run since an issue of
+record 0 from the loop buffer, so that every block of the pass hit. A miss
+while the flag is set empties the body, so the next trigger of the loop
+that runs starts a capture without confirmation. A body whose loop changed
+shape, or that was captured on a path that a later pass leaves, therefore
+lasts at most two passes that miss, even when the records after the miss
+still hit. A loop exit costs one miss, and the next entry keeps the body
+when its first pass is clean. An entry that leaves after a single pass
+empties it, and so does a loop whose other path of an ``if`` misses in two
+passes in a row, which is then captured again.
 
 Ports
 ~~~~~
@@ -558,6 +565,7 @@ rd_ptr            in   7        Named block
 be_rd_valid       in   1        A backend redirect arrives (``s_redirect_valid``)
 be_rd_kind        in   2        Its kind (``s_redirect_kind``)
 be_rd_ptr         in   7        Its named block (``s_redirect_ptr``)
+be_rd_offset      in   3        Its instruction's parcel (``s_redirect_offset``)
 be_commit_valid   in   1        A block commits (``s_commit_valid``)
 be_commit_ptr     in   7        The committed block (``s_commit_ptr``)
 lk_va             in   48       IF0: start address of the FTQ head
@@ -630,7 +638,8 @@ its last micro-op dangles and has ``pred_taken`` set, a second record
 follows it at the next index, written in the same cycle: start
 ``{pc[47:4] + 1, 3'b0}`` (bits 47:1), skip flag set, end parcel 0, taken,
 dangle flag clear, no ``cfi_end`` bit, no ``JAL`` and a count of zero. Its
-pointer is the one after the block's. A redirect that drops a block ends
+pointer is the one after the block's. Each of the two blocks of a group can
+have a second record, so up to four records are written in a cycle. A redirect that drops a block ends
 it, so lanes with its pointer that arrive later form a new block. A block is
 a trigger when its last micro-op has ``pred_taken`` set and is a ``BR`` or
 ``JAL`` with an immediate of zero or less, whether it dangles or not. Its
@@ -671,8 +680,8 @@ it.
 
 The lanes in C are checked in program order. The overflow is found at the
 first lane of a block that would be record 17, at the last lane of a block
-whose second record would be record 17, or at the lane that would be the
-49th micro-op. A lane abandons the capture before its own checks when a
+whose second record would be record 17 (after that lane's own checks), or
+at the lane that would be the 49th micro-op. A lane abandons the capture before its own checks when a
 redirect in its D1 cycle drops its block, or when its ``pc`` is the tail and
 its ``pred_taken`` is clear. A redirect drops a block when ``rd_all`` is set,
 when ``rd_ptr`` is older than the block's pointer, or when ``rd_ptr`` is the
@@ -723,11 +732,16 @@ body that the capture would replace.
 
 The newest pointer holds the pointer of the youngest block of the capture
 (the trigger, an appended block or a second record). At completion the
-watch flag is set. The loop buffer registers ``be_rd_valid``,
-``be_rd_kind``, ``be_rd_ptr``, ``be_commit_valid`` and ``be_commit_ptr``.
-In the cycle after a backend redirect, the registered redirect hits the
-body when the watch flag is set and its kind is restart or its pointer is
-at or older than the newest pointer. ``lk_hit`` is then low, and the body
+watch flag is set, and the tail pointer takes the pointer of the completing
+block, the one before its second record for a straddling tail. The loop
+buffer registers ``be_rd_valid``, ``be_rd_kind``, ``be_rd_ptr``,
+``be_rd_offset``, ``be_commit_valid`` and ``be_commit_ptr``. In the cycle
+after a backend redirect, the registered redirect hits the body when the
+watch flag is set and its kind is restart or its pointer is at or older
+than the newest pointer, unless it is a mispredict whose pointer is the
+tail pointer and whose offset is the tail's parcel (``tail[3:1]``). A
+mispredict of a straddling tail names that block at parcel 7, before the
+remap to the block after it. ``lk_hit`` is then low, and the body
 is emptied at the end of that cycle unless a capture starts in it. A
 registered commit of the newest pointer clears the watch flag at the end of
 the cycle, after that check. Reset, a discard event, the start of a capture
@@ -737,11 +751,15 @@ completes is therefore checked against the completing block.
 A miss of the body is an IF0 issue without ``lk_issue_lb`` while ``lk_hit``
 is low and a supply runs, in a cycle without ``rd_valid``, ``pred_flush``
 or ``dl_fail``. It sets the miss flag at the end of its cycle. An issue with
-``lk_issue_lb`` while ``e`` is the last record clears the flag, as do reset,
-a discard event, the start or completion of a capture and an emptying. A
-miss while the flag is set is registered, and in the next cycle ``lk_hit``
-is low and the body is emptied at the end of the cycle unless a capture
-starts in it. Both kinds of emptying set the state to empty without a
+``lk_issue_lb`` while ``e`` is the last record, in a cycle without
+``rd_valid``, ``pred_flush`` or ``dl_fail``, clears the flag when the pass
+flag is set or ``e`` is 0. The pass flag is set by an issue with
+``lk_issue_lb`` while ``e`` is 0 that leaves the supply running, and is
+cleared whenever the supply ends. Reset, a discard event, the start or
+completion of a capture and an emptying clear the miss flag. A miss while
+the flag is set, in a cycle without a discard event or the start of a
+capture, is registered, and in the next cycle ``lk_hit`` is low and the
+body is emptied at the end of the cycle unless a capture starts in it. Both kinds of emptying set the state to empty without a
 discard event. The lanes in C of that cycle are appended and examined as
 usual.
 
@@ -819,7 +837,8 @@ connections are these:
 ``be_rd_*``, ``be_commit_*``               Ports of ``hf_uopc`` of the same names,
                                            wired in ``hf_ifu`` to ``s_redirect_valid``,
                                            ``s_redirect_kind``, ``s_redirect_ptr``,
-                                           ``s_commit_valid`` and ``s_commit_ptr``
+                                           ``s_redirect_offset``, ``s_commit_valid``
+                                           and ``s_commit_ptr``
 ``ev_*``                                   ``events`` bits ``HF_EVD_UC_FILL``
                                            (captures), ``HF_EVD_UC_INVAL`` (discards)
                                            and ``HF_EVD_LB_END_*``

@@ -1262,10 +1262,9 @@ only. None is fixed in the RTL, and L6 was a fault of the text only.
        transfer is now a loop-buffer block. A' and B go through the icache
        at every pass although the new shape fits.
      - medium
-     - Proposed, not built: mark a pass in which the block at record e's
-       start misses and a later block of the pass hits, and discard the
-       body at the second marked pass in a row.
-     - Not covered
+     - Fixed by the miss flag of Build E, Loop buffer (case L15), not by
+       the marking first proposed.
+     - ``make test-lbuf`` (stale)
    * - L5
      - An enclosing loop that fits (28 micro-ops around a captured inner
        loop of 4 micro-ops) is never captured while the inner loop
@@ -1386,3 +1385,57 @@ RTL.
        ``hf_uopc_deliver``.
      - ``test-top`` (lat_uc_straddle and lat_uc_hit keep 5 cycles; it
        was not checked that their redirects include this case)
+
+Loop-buffer straddles, watch and misses
+---------------------------------------
+
+The rules that capture a loop whose back edge straddles a window end, watch
+a completed body until its newest block commits, and empty a body that
+keeps missing (Build E, Loop buffer) were read by a reviewer with no part in
+them, with the requirements, the straddle and delivery-stage sections and
+the loop-buffer RTL, before their RTL was written. Every fault below costs
+supply only, and each is fixed in the text and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L15
+     - Body [A taken to C, C], then A turns not taken: each pass is A', B,
+       C. A' misses and sets the miss flag, B misses with no supply
+       running, and C hits the last record, which cleared the flag. The
+       body is never emptied, C is never a trigger, and A' and B go
+       through the decoders at every pass, slower than with CTRL[0] clear.
+     - medium
+     - Only a clean pass clears the flag: the last record issued from the
+       loop buffer in a supply that has run since record 0 was issued
+       from it. A loop whose ``if`` takes its other side in two passes in
+       a row is captured again.
+     - ``make test-lbuf`` (stale, with a bridge block and without)
+   * - L16
+     - Block X ends in lane 0, and block A in lanes 1 to 3 ends with a
+       straddling ``JAL`` predicted taken. X's record, A's record and the
+       second record after A fall in one C cycle, one more than the two
+       record writes of the loop buffer.
+     - low
+     - Each of the two blocks of a group writes its record and, after a
+       straddling transfer, a second record, so up to four records are
+       written in a cycle. The 16-record limit counts all of them.
+     - ``make test-lbuf`` (straddle, two second records in one body, and
+       the 16-record limit with a second record)
+   * - L17
+     - A loop with a trip count of 2 completes its body on its last pass,
+       and the backend's mispredict of the tail names the completing block
+       while it is watched, so a body whose records are right is emptied
+       at every entry with that trip count.
+     - low
+     - A mispredict that names the completing block at the tail's parcel
+       (``s_redirect_offset``) leaves the body in place. A straddling tail
+       is named at parcel 7 of its own block.
+     - ``make test-lbuf`` (watch, the tail's mispredict of a plain and of
+       a straddling tail)
