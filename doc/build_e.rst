@@ -400,7 +400,7 @@ Body state     Record count, expected record index, state (empty, capturing,
                (privilege, translation mode, ASID), the next slot of the ring,
                the pointer of the last loop-buffer block issued, the pointers of
                the newest block and of the tail's block with the watch flag,
-               and the miss and pass flags of supply
+               the miss count and the pass flag of supply
 =============  ==================================================================
 
 Capture
@@ -526,17 +526,18 @@ already hold for them.
 
 A body that keeps missing is emptied. A block that issues at IF0 while a
 supply runs, without a hit and with no other end of supply in its cycle, is
-a miss. A miss sets the miss flag. A clean pass clears it: an issue of the
-last record from the loop buffer in a supply that has run since an issue of
-record 0 from the loop buffer, so that every block of the pass hit. A miss
-while the flag is set empties the body, so the next trigger of the loop
-that runs starts a capture without confirmation. A body whose loop changed
-shape, or that was captured on a path that a later pass leaves, therefore
-lasts at most two passes that miss, even when the records after the miss
-still hit. A loop exit costs one miss, and the next entry keeps the body
-when its first pass is clean. An entry that leaves after a single pass
-empties it, and so does a loop whose other path of an ``if`` misses in two
-passes in a row, which is then captured again.
+a miss. The misses are counted, and a clean pass clears the count: an issue
+of the last record from the loop buffer in a supply that has run since an
+issue of record 0 from the loop buffer, so that every block of the pass
+hit. The fourth miss without a clean pass empties the body, so the next
+trigger of the loop that runs starts a capture without confirmation. A body
+whose loop changed shape, or that was captured on a path that a later pass
+leaves, therefore lasts at most four passes that miss, even when the
+records after the miss still hit. A loop exit costs one miss, and the next
+entry clears the count when its first pass is clean. A limit of two misses
+would also empty the body of a loop whose ``if`` goes the other way in two
+passes in a row, which is common, and of a loop whose exit the predictor
+has not yet learned.
 
 Ports
 ~~~~~
@@ -750,15 +751,15 @@ completes is therefore checked against the completing block.
 
 A miss of the body is an IF0 issue without ``lk_issue_lb`` while ``lk_hit``
 is low and a supply runs, in a cycle without ``rd_valid``, ``pred_flush``
-or ``dl_fail``. It sets the miss flag at the end of its cycle. An issue with
+or ``dl_fail``. It adds one to the miss count at the end of its cycle. An issue with
 ``lk_issue_lb`` while ``e`` is the last record, in a cycle without
-``rd_valid``, ``pred_flush`` or ``dl_fail``, clears the flag when the pass
+``rd_valid``, ``pred_flush`` or ``dl_fail``, clears the count when the pass
 flag is set or ``e`` is 0. The pass flag is set by an issue with
 ``lk_issue_lb`` while ``e`` is 0 that leaves the supply running, and is
 cleared whenever the supply ends. Reset, a discard event, the start or
-completion of a capture and an emptying clear the miss flag. A miss while
-the flag is set, in a cycle without a discard event or the start of a
-capture, is registered, and in the next cycle ``lk_hit`` is low and the
+completion of a capture and an emptying clear the count, which saturates
+at 3. A miss while the count is 3, in a cycle without a discard event or
+the start of a capture, is registered, and in the next cycle ``lk_hit`` is low and the
 body is emptied at the end of the cycle unless a capture starts in it. Both kinds of emptying set the state to empty without a
 discard event. The lanes in C of that cycle are appended and examined as
 usual.

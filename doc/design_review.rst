@@ -1262,8 +1262,8 @@ only. None is fixed in the RTL, and L6 was a fault of the text only.
        transfer is now a loop-buffer block. A' and B go through the icache
        at every pass although the new shape fits.
      - medium
-     - Fixed by the miss flag of Build E, Loop buffer (case L15), not by
-       the marking first proposed.
+     - Fixed by the miss count of Build E, Loop buffer (cases L15 and
+       L18), not by the marking first proposed.
      - ``make test-lbuf`` (stale)
    * - L5
      - An enclosing loop that fits (28 micro-ops around a captured inner
@@ -1412,10 +1412,9 @@ supply only, and each is fixed in the text and the RTL.
        body is never emptied, C is never a trigger, and A' and B go
        through the decoders at every pass, slower than with CTRL[0] clear.
      - medium
-     - Only a clean pass clears the flag: the last record issued from the
-       loop buffer in a supply that has run since record 0 was issued
-       from it. A loop whose ``if`` takes its other side in two passes in
-       a row is captured again.
+     - Only a clean pass clears the miss count: the last record issued
+       from the loop buffer in a supply that has run since record 0 was
+       issued from it.
      - ``make test-lbuf`` (stale, with a bridge block and without)
    * - L16
      - Block X ends in lane 0, and block A in lanes 1 to 3 ends with a
@@ -1439,3 +1438,15 @@ supply only, and each is fixed in the text and the RTL.
        is named at parcel 7 of its own block.
      - ``make test-lbuf`` (watch, the tail's mispredict of a plain and of
        a straddling tail)
+   * - L18
+     - Found in the top-level runs after the review, with the body emptied
+       at the second miss: the word count of ``lp_strscan``, whose ``if``
+       goes either way in two passes in a row, lost its body 79 times and
+       fell from 77.8% to 69.7% of its micro-ops from the loop buffer, and
+       ``lb_straddle`` lost a right body whose back edge the predictor had
+       not yet learned.
+     - medium
+     - The body is emptied at the fourth miss without a clean pass.
+       ``lp_strscan`` then loses it three times (77.3%).
+     - ``kernel_lp_strscan`` of ``make test-top-e`` (share printed),
+       ``make test-lbuf`` (stale)

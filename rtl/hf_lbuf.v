@@ -14,6 +14,12 @@ module hf_lbuf (
     input wire rd_keep,
     input wire rd_flush_self,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire be_rd_valid,
+    input wire [`HF_RDK_W-1:0] be_rd_kind,
+    input wire [`HF_FTQ_PTR_W-1:0] be_rd_ptr,
+    input wire [`HF_OFF_W-1:0] be_rd_offset,
+    input wire be_commit_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] be_commit_ptr,
     input wire [`HF_VA_W-1:0] lk_va,
     input wire [`HF_OFF_W-1:0] lk_end,
     input wire lk_taken,
@@ -66,6 +72,7 @@ module hf_lbuf (
   localparam R_W = `HF_LB_R_W;
   localparam START_W = VA_W - 1;
   localparam CTX_W = ASID_W + 4;
+  localparam [1:0] MISS_LIMIT = 2'd3;
 
   localparam [1:0] EMPTY = 2'd0;
   localparam [1:0] CAPTURED = 2'd2;
@@ -97,7 +104,11 @@ module hf_lbuf (
   wire started;
   wire completed;
   wire body_done;
+  wire emptying;
+  wire emptied;
+  wire stale;
   wire [1:0] rec_we;
+  wire [1:0] rec_second;
   wire [2*REC_W-1:0] rec_widx;
   wire [2*R_W-1:0] rec_wdata;
   wire may_append;
@@ -120,6 +131,13 @@ module hf_lbuf (
       .rd_keep(rd_keep),
       .rd_flush_self(rd_flush_self),
       .rd_ptr(rd_ptr),
+      .be_rd_valid(be_rd_valid),
+      .be_rd_kind(be_rd_kind),
+      .be_rd_ptr(be_rd_ptr),
+      .be_rd_offset(be_rd_offset),
+      .be_commit_valid(be_commit_valid),
+      .be_commit_ptr(be_commit_ptr),
+      .stale(stale),
       .lk_issue_lb(lk_issue_lb),
       .lk_ptr(lk_ptr),
       .lane_valid(lane_valid),
@@ -131,7 +149,10 @@ module hf_lbuf (
       .started(started),
       .completed(completed),
       .body_done(body_done),
+      .emptying(emptying),
+      .emptied(emptied),
       .rec_we(rec_we),
+      .rec_second(rec_second),
       .rec_widx(rec_widx),
       .rec_wdata(rec_wdata),
       .may_append(may_append),
@@ -149,13 +170,36 @@ module hf_lbuf (
   // block records
   reg [R_W-1:0] record_reg[0:RECORDS-1];
 
+  // The block after a straddling transfer starts at parcel 0 of the next window, holds no
+  // micro-op and ends there, taken. Its record follows the straddling block's.
+  reg [R_W-1:0] second_data[0:1];
+  reg [REC_W-1:0] second_index[0:1];
+
+  always @* begin : second_records
+    integer s;
+    reg [START_W-OFF_W-1:0] window;
+    for (s = 0; s < 2; s = s + 1) begin
+      window = rec_wdata[R_W*s+`HF_LB_R_START+OFF_W+:START_W-OFF_W];
+      second_index[s] = rec_widx[REC_W*s+:REC_W] + 1'b1;
+      second_data[s] = {R_W{1'b0}};
+      second_data[s][`HF_LB_R_START+:START_W] = {window + 1'b1, {OFF_W{1'b0}}};
+      second_data[s][`HF_LB_R_SKIP] = 1'b1;
+      second_data[s][`HF_LB_R_TAKEN] = 1'b1;
+    end
+  end
+
+  // the up to four records of a cycle have distinct indices
   always @(posedge clk) begin : records
     integer r;
     for (r = 0; r < RECORDS; r = r + 1) begin
       if (rec_we[1] && rec_widx[REC_W+:REC_W] == r[REC_W-1:0]) begin
         record_reg[r] <= rec_wdata[R_W+:R_W];
+      end else if (rec_second[1] && second_index[1] == r[REC_W-1:0]) begin
+        record_reg[r] <= second_data[1];
       end else if (rec_we[0] && rec_widx[0+:REC_W] == r[REC_W-1:0]) begin
         record_reg[r] <= rec_wdata[0+:R_W];
+      end else if (rec_second[0] && second_index[0] == r[REC_W-1:0]) begin
+        record_reg[r] <= second_data[0];
       end
     end
   end
@@ -192,7 +236,7 @@ module hf_lbuf (
   wire expect_taken = expect_record[`HF_LB_R_TAKEN];
   wire unused_expect = ^expect_record[R_W-1:`HF_LB_R_DANGLE] ^ expect_record[`HF_LB_R_SKIP];
 
-  assign lk_hit = rst_n && enable && captured && context_reg == body_context_reg &&
+  assign lk_hit = rst_n && enable && captured && context_reg == body_context_reg && !emptying &&
       lk_va[VA_W-1:1] == expect_record[`HF_LB_R_START+:START_W] &&
       lk_end == expect_record[`HF_LB_R_END+:OFF_W] && lk_taken == expect_taken &&
       (!expect_taken || lk_target[VA_W-1:1] == expect_target);
@@ -231,13 +275,53 @@ module hf_lbuf (
     end
   end
 
+  // a capture that replaces the body, or an emptying, ends a running supply as a discard does
+  wire body_lost = discard || started || emptied;
+
   always @(posedge clk) begin
-    if (!rst_n || supply_end || discard || started) begin
+    if (!rst_n || supply_end || body_lost) begin
       supply_reg <= 1'b0;
     end else if (lk_issue && lk_issue_lb) begin
       supply_reg <= 1'b1;
     end
   end
+
+  // Misses while a supply runs are counted, and a clean pass, every block from record 0 to
+  // the last from the loop buffer, clears the count. The fourth miss empties the body in the
+  // next cycle; a loop whose ifs go either way often misses in two passes in a row.
+  reg pass_reg;
+  reg [1:0] misses_reg;
+  reg stale_reg;
+  wire other_end = rd_valid || pred_flush || dl_fail;
+  wire miss = supply_reg && lk_issue && !lk_issue_lb && !lk_hit && !other_end;
+  wire clean_pass = lk_issue && lk_issue_lb && captured && expect_reg == last_record &&
+      (pass_reg || expect_reg == {REC_W{1'b0}}) && !other_end;
+
+  always @(posedge clk) begin
+    if (!rst_n || supply_end || body_lost) begin
+      pass_reg <= 1'b0;
+    end else if (lk_issue && lk_issue_lb && expect_reg == {REC_W{1'b0}}) begin
+      pass_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || body_lost || completed || clean_pass) begin
+      misses_reg <= 2'd0;
+    end else if (miss && misses_reg != MISS_LIMIT) begin
+      misses_reg <= misses_reg + 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stale_reg <= 1'b0;
+    end else begin
+      stale_reg <= miss && misses_reg == MISS_LIMIT && !discard && !started;
+    end
+  end
+
+  assign stale = stale_reg;
 
   // The slot writes of C reach the banks one cycle later, which keeps the lane steering
   // of C off the bank flops. A read in that cycle is not made, and no lookup can hit
@@ -366,8 +450,6 @@ module hf_lbuf (
   reg ev_capture_reg;
   reg ev_discard_reg;
   reg [3:0] ev_end_reg;
-  // a capture that replaces the body ends a running supply as a discard does
-  wire body_lost = discard || started;
   wire supply_stops = supply_reg && (supply_end || body_lost);
 
   always @(posedge clk) begin

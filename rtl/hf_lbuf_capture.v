@@ -11,6 +11,13 @@ module hf_lbuf_capture (
     input wire rd_keep,
     input wire rd_flush_self,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire be_rd_valid,
+    input wire [`HF_RDK_W-1:0] be_rd_kind,
+    input wire [`HF_FTQ_PTR_W-1:0] be_rd_ptr,
+    input wire [`HF_OFF_W-1:0] be_rd_offset,
+    input wire be_commit_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] be_commit_ptr,
+    input wire stale,
     input wire lk_issue_lb,
     input wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
     input wire [`HF_DEC_W-1:0] lane_valid,
@@ -22,7 +29,10 @@ module hf_lbuf_capture (
     output wire started,
     output wire completed,
     output wire body_done,
+    output wire emptying,
+    output wire emptied,
     output wire [1:0] rec_we,
+    output wire [1:0] rec_second,
     output wire [2*`HF_LB_REC_W-1:0] rec_widx,
     output wire [2*`HF_LB_R_W-1:0] rec_wdata,
     output wire may_append,
@@ -35,6 +45,8 @@ module hf_lbuf_capture (
   localparam UOP_W = `HF_UOP_W;
   localparam OFF_W = `HF_OFF_W;
   localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam IDX_W = `HF_FTQ_IDX_W;
+  localparam [IDX_W-1:0] LAST_INDEX = `HF_FTQ_DEPTH - 1;
   localparam VA_W = `HF_VA_W;
   localparam SLOT_W = `HF_UC_SLOT_W;
   localparam CFI_W = `HF_CFI_W;
@@ -66,6 +78,13 @@ module hf_lbuf_capture (
 
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
+
+  function automatic [PTR_W-1:0] ptr_next;
+    input [PTR_W-1:0] ptr;
+    begin
+      ptr_next = ptr[IDX_W-1:0] == LAST_INDEX ? {~ptr[PTR_W-1], {IDX_W{1'b0}}} : ptr + 1'b1;
+    end
+  endfunction
 
   // C: the D1 lanes, registered
   reg [LANES-1:0] c_valid_reg;
@@ -153,6 +172,26 @@ module hf_lbuf_capture (
   // last loop-buffer block issued, which may still read its record
   reg issued_valid_reg;
   reg [PTR_W-1:0] issued_ptr_reg;
+
+  // watch of a completed body until its newest block commits
+  reg watch_reg;
+  reg [PTR_W-1:0] tail_ptr_reg;
+  reg be_valid_reg;
+  reg [`HF_RDK_W-1:0] be_kind_reg;
+  reg [PTR_W-1:0] be_ptr_reg;
+  reg [OFF_W-1:0] be_offset_reg;
+  reg commit_valid_reg;
+  reg [PTR_W-1:0] commit_ptr_reg;
+
+  // A mispredict of the tail in the completing block is the loop's exit, and the body it
+  // completed still describes every block as executed.
+  wire tail_exit = be_kind_reg == `HF_RDK_MISPRED && be_ptr_reg == tail_ptr_reg &&
+      be_offset_reg == tail_reg[OFF_W-1:0];
+  wire watch_named = watch_reg && be_valid_reg && !tail_exit &&
+      (be_kind_reg == `HF_RDK_RESTART || !younger(be_ptr_reg, newest_reg));
+  wire commit_newest = commit_valid_reg && commit_ptr_reg == newest_reg;
+
+  assign emptying = state_reg == CAPTURED && (watch_named || stale);
 
   // lane facts
   reg [OFF_W:0] lane_end[0:LANES-1];
@@ -255,6 +294,7 @@ module hf_lbuf_capture (
   // exit facts at the last lane and start facts at the first lane of each segment
   wire [1:0] exit_dangle;
   wire [1:0] exit_taken;
+  wire [1:0] exit_predicted;
   wire [1:0] exit_backward;
   wire [OFF_W-1:0] exit_end[0:1];
   wire [START_W-1:0] exit_pc[0:1];
@@ -279,6 +319,7 @@ module hf_lbuf_capture (
       assign exit_dangle[gs] = hi_end[OFF_W];
       assign exit_end[gs] = hi_end[OFF_W] ? {OFF_W{1'b1}} : hi_end[OFF_W-1:0];
       assign exit_taken[gs] = c_taken_reg[seg_hi[gs]] && !hi_end[OFF_W];
+      assign exit_predicted[gs] = c_taken_reg[seg_hi[gs]];
       assign exit_backward[gs] = (hi_kind == `HF_CFI_BR || hi_kind == `HF_CFI_JAL) &&
           (hi_imm[IMM_W-1] || hi_imm == {IMM_W{1'b0}});
       assign exit_pc[gs] = c_pc_reg[seg_hi[gs]];
@@ -292,12 +333,18 @@ module hf_lbuf_capture (
   wire [PTR_W-1:0] seg_ptr0 = c_ptr_reg[0];
   wire [PTR_W-1:0] seg_ptr1 = c_ptr_reg[seg_lo[1]];
 
+  // A straddling transfer predicted taken is the exit of the block after it, which holds no
+  // micro-op and follows the segment as a second record with the next pointer.
+  wire [1:0] exit_second = seg_last & exit_dangle & exit_predicted;
+  wire [PTR_W-1:0] seg_end0 = exit_second[0] ? ptr_next(seg_ptr0) : seg_ptr0;
+  wire [PTR_W-1:0] seg_end1 = exit_second[1] ? ptr_next(seg_ptr1) : seg_ptr1;
+
   // A redirect that names these blocks or older ones abandons the capture at the end of
   // the cycle. It arrives late, so it never decides where the lanes of the cycle go.
   wire named_newest = rd_valid && (rd_all || !younger(rd_ptr, newest_reg));
   wire [1:0] seg_redirected = {
-    rd_valid && (rd_all || !younger(rd_ptr, seg_ptr1)),
-    rd_valid && (rd_all || !younger(rd_ptr, seg_ptr0))
+    rd_valid && (rd_all || !younger(rd_ptr, seg_end1)),
+    rd_valid && (rd_all || !younger(rd_ptr, seg_end0))
   };
 
   wire named_trail = rd_valid && (rd_all || !younger(rd_ptr, trail_ptr_reg));
@@ -309,7 +356,6 @@ module hf_lbuf_capture (
   wire [LANES-1:0] lane_stop;
   wire [LANES-1:0] stop_below;
   wire [LANES-1:0] lane_drop;
-  wire [LANES-1:0] lane_taken;
   genvar gk;
 
   generate
@@ -317,7 +363,6 @@ module hf_lbuf_capture (
       assign lane_stop[gk] = c_valid_reg[gk] && (c_named_reg[gk] || c_slot_reg[gk][S_XCPT] ||
           rd_valid && (rd_all || !younger(rd_ptr, c_ptr_reg[gk])));
       assign lane_drop[gk] = c_valid_reg[gk] && c_dropped_reg[gk];
-      assign lane_taken[gk] = c_taken_reg[gk] && !lane_end[gk][OFF_W];
       if (gk == 0) begin : g_first
         assign stop_below[gk] = 1'b0;
       end else begin : g_later
@@ -364,9 +409,12 @@ module hf_lbuf_capture (
   reg [OFF_W-1:0] open_jal_end_next;
   reg started_now;
   reg completed_now;
+  reg emptied_now;
+  reg [PTR_W-1:0] tail_ptr_next;
   reg overflow_now;
   reg ovf_from;
   reg [1:0] write_record;
+  reg [1:0] write_second;
   reg [REC_W-1:0] write_index[0:1];
   reg [R_W-1:0] write_data[0:1];
   reg [1:0] seg_append;
@@ -415,6 +463,8 @@ module hf_lbuf_capture (
     open_jal_end_next = open_jal_end_reg;
     started_now = 1'b0;
     completed_now = 1'b0;
+    emptied_now = 1'b0;
+    tail_ptr_next = tail_ptr_reg;
     newest_from = 3'b001;
     completed_from = 3'b000;
     overflow_now = 1'b0;
@@ -422,6 +472,7 @@ module hf_lbuf_capture (
     filled = {(POS_W + 1) {1'b0}};
     count = {POS_W{1'b0}};
     write_record = 2'b00;
+    write_second = 2'b00;
     seg_append = 2'b00;
     for (s = 0; s < 2; s = s + 1) begin
       write_index[s] = {REC_W{1'b0}};
@@ -435,7 +486,7 @@ module hf_lbuf_capture (
 
       // lanes that abandon before their own checks, with the tail of the capture in force
       for (k = 0; k < LANES; k = k + 1) begin
-        quit[k] = seg_lanes[s][k] && (lane_drop[k] || c_pc_reg[k] == tail_next && !lane_taken[k]);
+        quit[k] = seg_lanes[s][k] && (lane_drop[k] || c_pc_reg[k] == tail_next && !c_taken_reg[k]);
       end
 
       // append
@@ -513,11 +564,30 @@ module hf_lbuf_capture (
           unused_count = ^count[POS_W-1:CNT_W];
           rec_count_next = rec_count_next + 1'b1;
           open_next = 1'b0;
-          if (exit_taken[s] && exit_pc[s] == tail_next) begin
+
+          // the second record, found after the lane's own checks
+          if (exit_second[s]) begin
+            if (rec_count_next == RECORDS[REC_W:0]) begin
+              state_next = EMPTY;
+              if (!stop_below[seg_hi[s]] && !lane_stop[seg_hi[s]]) begin
+                ovf_valid_next = 1'b1;
+                ovf_tail_next = tail_next;
+                ovf_barred_next = 4'd0;
+                overflow_now = 1'b1;
+                ovf_from = s[0];
+              end
+            end else begin
+              write_second[s] = 1'b1;
+              rec_count_next = rec_count_next + 1'b1;
+              newest_next = s == 0 ? seg_end0 : seg_end1;
+            end
+          end
+          if (state_next == CAPTURING && exit_predicted[s] && exit_pc[s] == tail_next) begin
             state_next = CAPTURED;
             completed_now = 1'b1;
             completed_from = s == 0 ? 3'b010 : 3'b100;
             complete_here = 1'b1;
+            tail_ptr_next = seg_ptr;
           end
         end
       end
@@ -526,7 +596,7 @@ module hf_lbuf_capture (
       // at here but through the discard, because it arrives too late to steer the lanes.
       trigger_ok = seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING &&
           !(state_next == CAPTURED && (fresh || completed_now) && exit_pc[s] == tail_next) &&
-          exit_taken[s] && exit_backward[s] && !block_named[s] && !supplying[s];
+          exit_predicted[s] && exit_backward[s] && !block_named[s] && !supplying[s];
 
       // barred by the overflow tail, which its 16th barred trigger forgets
       if (trigger_ok && ovf_valid_next && exit_pc[s] == ovf_tail_next) begin
@@ -553,7 +623,7 @@ module hf_lbuf_capture (
         rec_count_next = {(REC_W + 1) {1'b0}};
         slot_count_next = {(POS_W + 1) {1'b0}};
         first_pending_next = 1'b1;
-        newest_next = seg_ptr;
+        newest_next = s == 0 ? seg_end0 : seg_end1;
         newest_from = s == 0 ? 3'b010 : 3'b100;
         open_next = 1'b0;
         started_now = 1'b1;
@@ -567,6 +637,12 @@ module hf_lbuf_capture (
     end
     if (|(completed_from &{seg_redirected, 1'b0})) begin
       completed_now = 1'b0;
+    end
+
+    // a body named by the backend or stale goes unless a capture replaced it
+    if (emptying && !started_now) begin
+      state_next = EMPTY;
+      emptied_now = 1'b1;
     end
 
     if (state_next != CAPTURING) begin
@@ -622,6 +698,44 @@ module hf_lbuf_capture (
     end
     if (!discard) begin
       cand_tail_reg <= cand_tail_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || discard) begin
+      watch_reg <= 1'b0;
+    end else if (body_done) begin
+      watch_reg <= 1'b1;
+    end else if (started_now || emptied_now || commit_newest) begin
+      watch_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (body_done) begin
+      tail_ptr_reg <= tail_ptr_next;
+    end
+  end
+
+  // backend redirect and commit ports, registered
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      be_valid_reg <= 1'b0;
+      commit_valid_reg <= 1'b0;
+    end else begin
+      be_valid_reg <= be_rd_valid;
+      commit_valid_reg <= be_commit_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (be_rd_valid) begin
+      be_kind_reg <= be_rd_kind;
+      be_ptr_reg <= be_rd_ptr;
+      be_offset_reg <= be_rd_offset;
+    end
+    if (be_commit_valid) begin
+      commit_ptr_reg <= be_commit_ptr;
     end
   end
 
@@ -718,7 +832,9 @@ module hf_lbuf_capture (
   assign started = started_now && !discard;
   assign completed = completed_now && !discard;
   assign body_done = completed_now && state_next == CAPTURED && !discard;
+  assign emptied = emptied_now && !discard;
   assign rec_we = discard ? 2'b00 : write_record;
+  assign rec_second = discard ? 2'b00 : write_second;
   assign rec_widx = {write_index[1], write_index[0]};
   assign rec_wdata = {write_data[1], write_data[0]};
   assign bank_we = we;

@@ -24,6 +24,8 @@ module hf_lbuf_checker (
     input logic started,
     input logic completed,
     input logic discard,
+    input logic emptying,
+    input logic emptied,
     input logic [`HF_LB_BANKS-1:0] bank_we,
     input logic [`HF_LB_BANKS-1:0] bank_re,
     input logic [`HF_LB_BANKS-1:0] write_we_reg,
@@ -99,18 +101,32 @@ module hf_lbuf_checker (
   a_start_not_discarded :
   assert property (@(posedge clk) disable iff (!rst_n) started || completed |-> !discard);
 
-  // a captured body takes consecutive slots of the ring and at most 48 of them
+  // a body named by the backend or stale supplies nothing in its last cycle
+  a_no_hit_emptying :
+  assert property (@(posedge clk) disable iff (!rst_n) emptying |-> !lk_hit);
+  a_emptied_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) emptied |=> state == 2'd0);
+
+  // A captured body takes consecutive slots of the ring and at most 48 of them. A record
+  // without slots follows a dangling one and is the block that predicts its straddle taken.
   logic packed_ok;
   always_comb begin
     logic [POS_W:0] next_first;
     logic [POS_W:0] total;
+    logic empty;
     packed_ok  = 1'b1;
     next_first = {1'b0, record_reg[0][`HF_LB_R_FIRST+:POS_W]};
     total = '0;
+    if (record_reg[0][`HF_LB_R_COUNT+:CNT_W] == 0) packed_ok = 1'b0;
     for (int r = 0; r < `HF_LB_RECORDS; r++) begin
       if (r <= last_record) begin
-        if (record_reg[r][`HF_LB_R_FIRST+:POS_W] != next_first[POS_W-1:0]) packed_ok = 1'b0;
-        if (record_reg[r][`HF_LB_R_COUNT+:CNT_W] == 0) packed_ok = 1'b0;
+        empty = record_reg[r][`HF_LB_R_COUNT+:CNT_W] == 0;
+        if (!empty && record_reg[r][`HF_LB_R_FIRST+:POS_W] != next_first[POS_W-1:0])
+          packed_ok = 1'b0;
+        if (empty && (r == 0 || !record_reg[r == 0 ? 0 : r-1][`HF_LB_R_DANGLE] ||
+                      !record_reg[r][`HF_LB_R_SKIP] || !record_reg[r][`HF_LB_R_TAKEN] ||
+                      record_reg[r][`HF_LB_R_DANGLE] || record_reg[r][`HF_LB_R_END+:`HF_OFF_W] != 0))
+          packed_ok = 1'b0;
         next_first = next_first + record_reg[r][`HF_LB_R_COUNT+:CNT_W];
         if (next_first >= `HF_LB_UOPS) next_first = next_first - `HF_LB_UOPS;
         total = total + record_reg[r][`HF_LB_R_COUNT+:CNT_W];

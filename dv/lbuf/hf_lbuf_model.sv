@@ -38,6 +38,11 @@ package hf_lbuf_model_pkg;
     return a[PtrW-1] != b[PtrW-1] ? a[PtrW-2:0] < b[PtrW-2:0] : a[PtrW-2:0] > b[PtrW-2:0];
   endfunction
 
+  function automatic ptr_t ptr_after(ptr_t p);
+    if (p[PtrW-2:0] == `HF_FTQ_DEPTH - 1) return {~p[PtrW-1], {(PtrW - 1) {1'b0}}};
+    return p + 1;
+  endfunction
+
   // micro-op fields
   function automatic va_t uop_pc(uop_t u);
     return u[`HF_UOP_PC_LSB+:`HF_UOP_PC_W];
@@ -126,6 +131,12 @@ package hf_lbuf_model_pkg;
     bit rd_keep;
     bit rd_flush_self;
     ptr_t rd_ptr;
+    bit be_rd_valid;
+    bit [1:0] be_rd_kind;
+    ptr_t be_rd_ptr;
+    off_t be_rd_offset;
+    bit be_commit_valid;
+    ptr_t be_commit_ptr;
     va_t lk_va;
     off_t lk_end;
     bit lk_taken;
@@ -198,6 +209,22 @@ package hf_lbuf_model_pkg;
     va_t candidate_tail;
     lb_open open;
 
+    // watch of a completed body until its newest block commits, backend port registered
+    bit watch;
+    bit be_valid_reg;
+    bit [1:0] be_kind_reg;
+    ptr_t be_ptr_reg;
+    off_t be_offset_reg;
+    ptr_t tail_block_ptr;
+    bit commit_valid_reg;
+    ptr_t commit_ptr_reg;
+
+    // misses of a supplying body since its last clean pass, and a supply that has issued
+    // record 0
+    int misses;
+    bit stale_reg;
+    bit from_head;
+
     // lanes registered at the end of D1, with a mark for a redirect that named them there
     bit c_valid[Lanes];
     uop_t c_uop[Lanes];
@@ -247,6 +274,11 @@ package hf_lbuf_model_pkg;
     int n_rejoin;
     int n_overflows;
     int n_overflow_dropped;
+    int n_second_records;
+    int n_emptied_redirect;
+    int n_emptied_stale;
+    int n_misses;
+    int n_watch_committed;
     int n_read_skipped;
     int max_body_uops;
     int max_body_blocks;
@@ -266,6 +298,12 @@ package hf_lbuf_model_pkg;
       overflow_barred = 0;
       candidate_valid = 0;
       open = null;
+      watch = 0;
+      be_valid_reg = 0;
+      commit_valid_reg = 0;
+      misses = 0;
+      stale_reg = 0;
+      from_head = 0;
       foreach (c_valid[i]) c_valid[i] = 0;
       supply_ptr_valid = 0;
       running = 0;
@@ -290,7 +328,20 @@ package hf_lbuf_model_pkg;
 
     function bit hit(lb_in in);
       return in.rst_n && in.enable && state == LB_CAPTURED && context_reg == body_context &&
-          record_matches(body[e], in);
+          !emptying() && record_matches(body[e], in);
+    endfunction
+
+    // a registered backend redirect that names the newest block of a watched body or an older
+    // one, or a registered second miss, empties the body at the end of this cycle
+    function bit watch_named();
+      bit tail_exit = be_kind_reg == `HF_RDK_MISPRED && be_ptr_reg == tail_block_ptr &&
+          be_offset_reg == tail[OffW:1];
+      return state == LB_CAPTURED && watch && be_valid_reg && !tail_exit &&
+          (be_kind_reg == `HF_RDK_RESTART || !younger(be_ptr_reg, capture_youngest));
+    endfunction
+
+    function bit emptying();
+      return watch_named() || state == LB_CAPTURED && stale_reg;
     endfunction
 
     // outputs of the cycle, from the state at its start and the inputs
@@ -323,8 +374,26 @@ package hf_lbuf_model_pkg;
 
     function bit is_trigger(uop_t u);
       bit [2:0] cfi = uop_cfi(u);
-      return uop_taken(u) && !uop_dangles(u) && (cfi == `HF_CFI_BR || cfi == `HF_CFI_JAL) &&
-          uop_imm(u) <= 0;
+      return uop_taken(u) && (cfi == `HF_CFI_BR || cfi == `HF_CFI_JAL) && uop_imm(u) <= 0;
+    endfunction
+
+    // a straddling transfer that the next block predicts taken
+    function bit straddles_taken(uop_t u);
+      return uop_taken(u) && uop_dangles(u);
+    endfunction
+
+    // the block after a straddling transfer, as the FTQ holds it: no micro-op, end 0, taken
+    function lb_record second_record(uop_t last);
+      lb_record r = new();
+      r.start = {uop_pc(last)[VaW-1:OffW+1] + 1'b1, {(OffW + 1) {1'b0}}};
+      r.skip = 1;
+      r.block_end = 0;
+      r.taken = 1;
+      r.dangle = 0;
+      r.cfi_end = 0;
+      r.jal_valid = 0;
+      r.jal_end = 0;
+      return r;
     endfunction
 
     function lb_record close_record(lb_open b);
@@ -398,7 +467,7 @@ package hf_lbuf_model_pkg;
           appended = 1;
           capture_youngest = p;
           if (c_dropped[i]) abandon("redirect");
-          else if (uop_pc(u) == tail && !(uop_taken(u) && !uop_dangles(u))) abandon("loop exit");
+          else if (uop_pc(u) == tail && !uop_taken(u)) abandon("loop exit");
         end
         if (state == LB_CAPTURING) begin
           if (new_block && records.size() == Records) abandon("over 16 blocks", 1);
@@ -407,10 +476,6 @@ package hf_lbuf_model_pkg;
           if (uop_fault(u)) abandon("fault micro-op");
           if (named) abandon("redirect");
         end
-        if (!ovf_found && n_overflows != overflows_before) begin
-          ovf_found = 1;
-          ovf_ptr = p;
-        end
 
         if (open.refetched && (state == LB_CAPTURING || c_last[i] && is_trigger(u)))
           refetch_suspect = 2000;
@@ -418,10 +483,21 @@ package hf_lbuf_model_pkg;
           bit completes = 0;
           if (state == LB_CAPTURING) begin
             records.push_back(close_record(open));
-            if (uop_pc(u) == tail && uop_taken(u) && !uop_dangles(u)) completes = 1;
+
+            // the block after a straddling transfer, found after the lane's own checks
+            if (straddles_taken(u)) begin
+              if (records.size() == Records) abandon("over 16 blocks", 1);
+              else begin
+                records.push_back(second_record(u));
+                capture_youngest = ptr_after(p);
+                n_second_records++;
+              end
+            end
+            if (state == LB_CAPTURING && uop_pc(u) == tail && uop_taken(u)) completes = 1;
           end
           if (completes) begin
             state = LB_CAPTURED;
+            tail_block_ptr = p;
             body = records;
             records = {};
             foreach (body[k]) body[k].target = body[(k + 1) % body.size()].start;
@@ -465,12 +541,16 @@ package hf_lbuf_model_pkg;
               tail = uop_pc(u);
               first_pending = 1;
               body_uops = 0;
-              capture_youngest = p;
+              capture_youngest = straddles_taken(u) ? ptr_after(p) : p;
               body_context = context_reg;
               if (named) abandon("redirect at the trigger");
             end
           end
           open = null;
+        end
+        if (!ovf_found && n_overflows != overflows_before) begin
+          ovf_found = 1;
+          ovf_ptr = p;
         end
       end
 
@@ -494,6 +574,12 @@ package hf_lbuf_model_pkg;
       lb_record body_before[$] = body;
       va_t head_start = captured_before ? body[0].start : '0;
       lb_end_e cause;
+      bit empty_now;
+      bit emptied = 0;
+      bit commit_hit;
+      bit miss;
+      bit pass;
+      bit stale_next;
 
       if (!in.rst_n) begin
         reset();
@@ -504,6 +590,14 @@ package hf_lbuf_model_pkg;
       discard = in.fence_hold || in.inv_all || !in.enable ||
           (state != LB_EMPTY && context_reg != body_context);
       end_event = in.rd_valid || in.pred_flush || in.dl_fail || (in.lk_issue && !in.lk_issue_lb);
+
+      // from the state at the start of the cycle
+      empty_now = emptying();
+      commit_hit = watch && commit_valid_reg && commit_ptr_reg == capture_youngest;
+      miss = in.lk_issue && !in.lk_issue_lb && !hit(in) && running && !in.rd_valid &&
+          !in.pred_flush && !in.dl_fail;
+      pass = captured_before && in.lk_issue && in.lk_issue_lb && e == body_before.size() - 1 &&
+          (from_head || e == 0) && !in.rd_valid && !in.pred_flush && !in.dl_fail;
 
       // IF1 read, presented in the next cycle; no read is made while appended slots are written
       read_pending = in.read_valid && state == LB_CAPTURED && !written_reg;
@@ -529,6 +623,15 @@ package hf_lbuf_model_pkg;
           abandon("redirect");
         end
 
+        // a watched body named by the backend, or one that missed four times, unless replaced
+        if (empty_now && !started) begin
+          if (watch_named()) n_emptied_redirect++;
+          else n_emptied_stale++;
+          state = LB_EMPTY;
+          body.delete();
+          emptied = 1;
+        end
+
         // an open block is named between its groups as well
         if (open != null && in.names(open.ptr)) open.named = 1;
 
@@ -546,15 +649,20 @@ package hf_lbuf_model_pkg;
       end
 
       // ends of supply and their cause; a capture start replaces the body
-      if (discard || started) cause = END_DISCARD;
+      if (discard || started || emptied) cause = END_DISCARD;
       else if (in.pred_flush) cause = END_FLUSH;
       else if (in.rd_valid) cause = END_REDIRECT;
       else if (end_event) cause = END_MISMATCH;
       else cause = END_NONE;
       ev_end_reg = running ? cause : END_NONE;
       if (running && cause != END_NONE) n_end[cause]++;
-      if (cause != END_NONE) running = 0;
-      else if (in.lk_issue && in.lk_issue_lb) running = 1;
+      if (cause != END_NONE) begin
+        running = 0;
+        from_head = 0;
+      end else if (in.lk_issue && in.lk_issue_lb) begin
+        running = 1;
+        if (e == 0) from_head = 1;
+      end
 
       // a body is fresh from its completion, within the group too, until the head issues at IF0
       if (!completed && captured_before && in.lk_issue && in.lk_va[VaW-1:1] == head_start[VaW-1:1])
@@ -571,6 +679,27 @@ package hf_lbuf_model_pkg;
       written_reg = appended;
       ev_capture_reg = completed;
       ev_discard_reg = discard && captured_before;
+
+      // the watch runs from completion until the newest block commits
+      if (discard || started || emptied) watch = 0;
+      else if (commit_hit) begin
+        watch = 0;
+        n_watch_committed++;
+      end
+      if (completed) watch = 1;
+
+      // the fourth miss while supplying without a clean pass empties the body
+      if (miss) n_misses++;
+      stale_next = miss && misses == 3 && !discard && !started;
+      if (miss && misses < 3) misses++;
+      if (pass || discard || started || completed || emptied) misses = 0;
+      stale_reg = stale_next;
+      be_valid_reg = in.be_rd_valid;
+      be_kind_reg = in.be_rd_kind;
+      be_ptr_reg = in.be_rd_ptr;
+      be_offset_reg = in.be_rd_offset;
+      commit_valid_reg = in.be_commit_valid;
+      commit_ptr_reg = in.be_commit_ptr;
 
       // No trigger is examined in a cycle with lk_issue_lb, so its clear comes last.
       if (discard || in.lk_issue && in.lk_issue_lb) candidate_valid = 0;

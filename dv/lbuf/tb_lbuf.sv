@@ -17,6 +17,12 @@ interface hf_lbuf_if (
   logic rd_keep;
   logic rd_flush_self;
   logic [PtrW-1:0] rd_ptr;
+  logic be_rd_valid;
+  logic [1:0] be_rd_kind;
+  logic [PtrW-1:0] be_rd_ptr;
+  logic [OffW-1:0] be_rd_offset;
+  logic be_commit_valid;
+  logic [PtrW-1:0] be_commit_ptr;
   logic [VaW-1:0] lk_va;
   logic [OffW-1:0] lk_end;
   logic lk_taken;
@@ -96,6 +102,7 @@ package hf_lbuf_tb_pkg;
     bit lb;
     int index;
     longint ready;
+    longint left_at;
     int sent;
   endclass
 
@@ -215,6 +222,30 @@ package hf_lbuf_tb_pkg;
     return c;
   endfunction
 
+  // A block whose last instruction is a 32-bit branch or jump at the last parcel that the next
+  // block predicts taken to target
+  function automatic lb_code straddle_block(va_t window, int n, va_t target, bit [2:0] cfi);
+    lb_code c = make_dangle(window, n, 1);
+    uop_t u = c.uops[$];
+    u[`HF_UOP_CFI_LSB+:3] = cfi;
+    u[`HF_UOP_IMM_LSB+:32] = 32'(target - hf_lbuf_model_pkg::uop_pc(u));
+    c.uops[$] = u;
+    c.name = "straddle";
+    return c;
+  endfunction
+
+  // the block after a straddling transfer predicted taken: no micro-op, end 0, taken
+  function automatic lb_code after_block(va_t window, va_t target);
+    lb_code c = new();
+    c.start = window + va_t'(2 * Parcels);
+    c.skip = 1;
+    c.block_end = 0;
+    c.taken = 1;
+    c.target = target;
+    c.name = "after";
+    return c;
+  endfunction
+
   // A loop: its blocks in path order (a call adds the callee after the caller), the tail last.
   class lb_loop;
     lb_code body[$];
@@ -300,6 +331,9 @@ package hf_lbuf_tb_pkg;
     // path ahead of IF0 and blocks between IF0 and D1 or delivery
     lb_code path[$];
     lb_flight flight[$];
+
+    // blocks that have left delivery or decode, oldest first, until they commit
+    lb_flight left[$];
     ptr_t ptr;
     ptr_t last_ptr;
     bit last_valid;
@@ -318,6 +352,9 @@ package hf_lbuf_tb_pkg;
     int max_flight = 10;
     int max_lanes = Lanes;
     int peek_pct = 30;
+    int commit_pct = 60;
+    int commit_delay = 6;
+    int backend_older_pct = 0;
 
     bit followup;
     ptr_t followup_ptr;
@@ -375,6 +412,12 @@ package hf_lbuf_tb_pkg;
       vif.rd_keep <= in.rd_keep;
       vif.rd_flush_self <= in.rd_flush_self;
       vif.rd_ptr <= in.rd_ptr;
+      vif.be_rd_valid <= in.be_rd_valid;
+      vif.be_rd_kind <= in.be_rd_kind;
+      vif.be_rd_ptr <= in.be_rd_ptr;
+      vif.be_rd_offset <= in.be_rd_offset;
+      vif.be_commit_valid <= in.be_commit_valid;
+      vif.be_commit_ptr <= in.be_commit_ptr;
       vif.lk_va <= in.lk_va;
       vif.lk_end <= in.lk_end;
       vif.lk_taken <= in.lk_taken;
@@ -438,6 +481,7 @@ package hf_lbuf_tb_pkg;
         sb.count("cmp_checked");
         if (r.dangle) sb.count("cmp_dangle");
         if (r.skip) sb.count("cmp_skip");
+        if (r.slots.size() == 0) sb.count("cmp_empty");
         if (r.jal_valid) sb.count("cmp_jal");
       end
       if (vif.ev_capture !== o.ev_capture)
@@ -496,18 +540,60 @@ package hf_lbuf_tb_pkg;
     endfunction
 
     // The backend port drops every block in its arrival cycle, and its registered copy is
-    // broadcast with the named block in the next cycle.
+    // broadcast with the named block in the next cycle. The backend redirect port names the
+    // youngest block that has left and not committed, or with backend_older_pct an older one
+    // or a restart.
     function void redirect_all(lb_in in);
+      int named = left.size() - 1;
+      bit restart = 0;
+      if (left.size() > 0 && $urandom_range(99) < backend_older_pct) begin
+        named = $urandom_range(left.size() - 1);
+        restart = $urandom_range(7) == 0;
+      end
+      if (named >= 0) backend_redirect(in, named, restart, 1);
+      else begin
+        in.rd_valid = 1;
+        in.rd_all = 1;
+        in.rd_keep = 1;
+        in.rd_flush_self = 0;
+        in.rd_ptr = last_valid ? last_ptr : ptr;
+        refetch(0);
+        ptr = last_valid ? next_ptr(last_ptr) : ptr;
+        d1_open = 0;
+        followup = 1;
+        followup_ptr = in.rd_ptr;
+      end
+    endfunction
+
+    // A mispredict of left[named] keeps it and discards the younger blocks; a restart discards
+    // every block. Discarded blocks are fetched again unless the test gives the path after.
+    function void backend_redirect(lb_in in, int named, bit restart, bit again);
+      int from = restart ? 0 : named + 1;
       in.rd_valid = 1;
       in.rd_all = 1;
       in.rd_keep = 1;
       in.rd_flush_self = 0;
-      in.rd_ptr = last_valid ? last_ptr : ptr;
-      refetch(0);
-      ptr = last_valid ? next_ptr(last_ptr) : ptr;
+      in.be_rd_valid = 1;
+      in.be_rd_kind = restart ? `HF_RDK_RESTART : `HF_RDK_MISPRED;
+      in.be_rd_ptr = left[named].ptr;
+      in.be_rd_offset = left[named].code.uops.size() > 0 ?
+          hf_lbuf_model_pkg::uop_parcel(left[named].code.uops[$]) : '0;
+      in.rd_ptr = left[named].ptr;
+      if (again) refetch(0);
+      else begin
+        flight.delete();
+        d1_open = 0;
+      end
+      for (int i = left.size() - 1; i >= from; i--) if (again) path.push_front(left[i].code);
+      if (!restart) begin
+        last_ptr = left[named].ptr;
+        ptr = next_ptr(last_ptr);
+      end else ptr = next_ptr(last_ptr);
+      while (left.size() > from) void'(left.pop_back());
       d1_open = 0;
       followup = 1;
       followup_ptr = in.rd_ptr;
+      sb.count(restart ? "backend_restart" : "backend_named");
     endfunction
 
     // random redirects of every kind
@@ -577,6 +663,13 @@ package hf_lbuf_tb_pkg;
         refetch(0);
         d1_open = 0;
       end
+      if (!raw && left.size() > 0 && cycle >= left[0].left_at + commit_delay &&
+          $urandom_range(99) < commit_pct) begin
+        in.be_commit_valid = 1;
+        in.be_commit_ptr = left[0].ptr;
+        void'(left.pop_front());
+        sb.count("commit");
+      end
 
       // IF1 read of the block issued or replayed at IF0 in the cycle before
       in.read_valid = read_next;
@@ -595,6 +688,8 @@ package hf_lbuf_tb_pkg;
           end else begin
             last_ptr = flight[0].ptr;
             last_valid = 1;
+            flight[0].left_at = cycle;
+            left.push_back(flight[0]);
             void'(flight.pop_front());
             sb.count("delivered");
           end
@@ -622,6 +717,8 @@ package hf_lbuf_tb_pkg;
             if (f.sent == f.code.uops.size()) begin
               last_ptr = f.ptr;
               last_valid = 1;
+              f.left_at = cycle;
+              if (live) left.push_back(f);
               flight.delete(i);
               d1_open = 0;
             end else begin
@@ -767,6 +864,7 @@ package hf_lbuf_tb_pkg;
       end
       path.delete();
       flight.delete();
+      left.delete();
       d1_open = 0;
       read_next = 0;
       last_valid = 0;
@@ -810,6 +908,12 @@ module tb_lbuf;
       .rd_keep(ifc.rd_keep),
       .rd_flush_self(ifc.rd_flush_self),
       .rd_ptr(ifc.rd_ptr),
+      .be_rd_valid(ifc.be_rd_valid),
+      .be_rd_kind(ifc.be_rd_kind),
+      .be_rd_ptr(ifc.be_rd_ptr),
+      .be_rd_offset(ifc.be_rd_offset),
+      .be_commit_valid(ifc.be_commit_valid),
+      .be_commit_ptr(ifc.be_commit_ptr),
       .lk_va(ifc.lk_va),
       .lk_end(ifc.lk_end),
       .lk_taken(ifc.lk_taken),
@@ -1150,22 +1254,24 @@ module tb_lbuf;
       env.sb.fail("directed", "a call, indirect jump or return started a capture");
     env.sb.count("rules_not_trigger");
 
-    // a tail that dangles into the next window is not taken, even when the next block predicts
-    // the branch taken, so it is no trigger
+    // a straddling backward branch that the next block predicts not taken is no trigger
     begin
       lb_code head;
       lb_code d;
       int triggers = env.model.n_trigger;
       va_t w = region(35);
       head = make_block(w, 2, EXIT_FWD, w + va_t'(2 * Parcels), "head");
-      d = make_dangle(w + va_t'(2 * Parcels), 5, 1);
+      d = straddle_block(w + va_t'(2 * Parcels), 5, w, `HF_CFI_BR);
+      d.uops[$][`HF_UOP_PRED_TAKEN] = 0;
       for (int n = 0; n < 8; n++) begin
         env.path.push_back(head);
         env.path.push_back(d);
+        env.path.push_back(make_skip(w + va_t'(4 * Parcels), 2, w + va_t'(8 * Parcels)));
+        env.path.push_back(make_block(w + va_t'(8 * Parcels), 2, EXIT_RET, w, "return"));
       end
       env.drain();
       if (env.model.n_trigger != triggers)
-        env.sb.fail("directed", "a dangling branch predicted taken started a capture");
+        env.sb.fail("directed", "a straddling branch predicted not taken started a capture");
     end
 
     // a trigger followed by a block that is not at the head
@@ -1342,6 +1448,18 @@ module tb_lbuf;
     in.lk_va = va_t'({$urandom, $urandom});
     return in;
   endfunction
+
+  // one block in D1 groups of up to four lanes, one group a cycle
+  task automatic raw_block(lb_code c, ptr_t p);
+    for (int first = 0; first < c.uops.size(); first += Lanes) begin
+      lb_code part = c.copy();
+      lb_in in;
+      part.uops = c.uops[first:(first + Lanes < c.uops.size() ? first + Lanes : c.uops.size()) - 1];
+      in = lanes_of('{part}, '{p});
+      if (first + Lanes < c.uops.size()) in.lane_last[Lanes-1] = 0;
+      raw_cycle(in);
+    end
+  endtask
 
   // A one-block loop whose trigger and completing block share a D1 group, with the head
   // issued at IF0 in the cycle before the body completes (state not captured then), in the
@@ -1768,6 +1886,291 @@ module tb_lbuf;
     need("ev_capture", 3);
   endtask
 
+  // Loops whose back edge or a forward jump is a 32-bit transfer across a window end. The block
+  // after it, which predicts it, holds no micro-op and gets a record of its own.
+  task automatic straddle_case(int n, int kind);
+    va_t w = region(n);
+    lb_code body[$];
+    lb_code last_exit[$];
+    int captures = env.model.n_capture;
+    int second = env.model.n_second_records;
+    case (kind)
+      0: begin
+        // a head block and the straddling back edge
+        body.push_back(make_block(w, 3, EXIT_FWD, w + va_t'(4 * Parcels), "head"));
+        body.push_back(straddle_block(w + va_t'(4 * Parcels), 5, w, `HF_CFI_BR));
+        body.push_back(after_block(w + va_t'(4 * Parcels), w));
+      end
+      1: begin
+        // one block, its own head, with a JAL back
+        body.push_back(straddle_block(w, 6, w, `HF_CFI_JAL));
+        body.push_back(after_block(w, w));
+      end
+      2: begin
+        // a straddling forward JAL inside the body
+        body.push_back(make_block(w, 2, EXIT_FWD, w + va_t'(4 * Parcels), "head"));
+        body.push_back(straddle_block(w + va_t'(4 * Parcels), 5, w + va_t'(12 * Parcels),
+                                      `HF_CFI_JAL));
+        body.push_back(after_block(w + va_t'(4 * Parcels), w + va_t'(12 * Parcels)));
+        body.push_back(make_block(w + va_t'(12 * Parcels), 3, EXIT_TAIL, w, "tail"));
+      end
+      default: begin
+        // both, with two records that hold no micro-op
+        body.push_back(make_block(w, 2, EXIT_FWD, w + va_t'(4 * Parcels), "head"));
+        body.push_back(straddle_block(w + va_t'(4 * Parcels), 5, w + va_t'(12 * Parcels),
+                                      `HF_CFI_JAL));
+        body.push_back(after_block(w + va_t'(4 * Parcels), w + va_t'(12 * Parcels)));
+        body.push_back(straddle_block(w + va_t'(12 * Parcels), 5, w, `HF_CFI_BR));
+        body.push_back(after_block(w + va_t'(12 * Parcels), w));
+      end
+    endcase
+
+    // the last iteration leaves at the tail
+    if (kind == 2) begin
+      lb_code t = body[$].copy();
+      t.taken = 0;
+      t.uops[$][`HF_UOP_PRED_TAKEN] = 0;
+      t.target = w + va_t'(12 * Parcels) + va_t'(2 * (int'(t.block_end) + 1));
+      last_exit.push_back(t);
+    end else begin
+      lb_code a = body[body.size() - 2].copy();
+      a.uops[$][`HF_UOP_PRED_TAKEN] = 0;
+      last_exit.push_back(a);
+      last_exit.push_back(make_skip(body[$].start, 2, region(n + 300)));
+    end
+    for (int k = 0; k < 20; k++)
+      for (int i = 0; i < body.size(); i++) begin
+        if (k == 19 && i >= body.size() - (kind == 2 ? 1 : 2)) break;
+        env.path.push_back(body[i]);
+      end
+    foreach (last_exit[i]) env.path.push_back(last_exit[i]);
+    env.push_straight(region(n + 300), 2);
+    env.drain();
+    if (env.model.n_capture == captures)
+      env.sb.fail("directed", $sformatf("straddle %0d: the loop was not captured", kind));
+    if (env.model.n_second_records == second)
+      env.sb.fail("directed", $sformatf("straddle %0d: no record after the straddle", kind));
+    env.sb.count("straddle_case");
+  endtask
+
+  // A straddling back edge whose block would be the 16th record: the block after it is the 17th,
+  // so the body overflows, and one block fewer fits.
+  task automatic straddle_limit_case(int n, int blocks);
+    va_t w = region(n);
+    lb_code body[$];
+    int captures = env.model.n_capture;
+    int overflows = env.model.n_abandon.exists("over 16 blocks") ? env.model.n_abandon["over 16 blocks"] : 0;
+    clear_body();
+    for (int b = 0; b < blocks - 2; b++)
+      body.push_back(make_block(w + va_t'(2 * Parcels * b), 2, EXIT_FWD,
+                                w + va_t'(2 * Parcels * (b + 1)), "chain"));
+    body.push_back(straddle_block(w + va_t'(2 * Parcels * (blocks - 2)), 5, w, `HF_CFI_BR));
+    body.push_back(after_block(w + va_t'(2 * Parcels * (blocks - 2)), w));
+    for (int k = 0; k < 6; k++) foreach (body[i]) env.path.push_back(body[i]);
+    env.path.push_back(make_block(region(n + 300), 2, EXIT_RET, region(n + 301), "out"));
+    env.drain();
+    if (blocks > Records) begin
+      if (env.model.n_capture != captures ||
+          env.model.n_abandon["over 16 blocks"] == overflows)
+        env.sb.fail("directed", $sformatf("straddle limit %0d: the body did not overflow", blocks));
+    end else if (env.model.n_capture == captures)
+      env.sb.fail("directed", $sformatf("straddle limit %0d: the body was not captured", blocks));
+    env.sb.count("straddle_limit");
+  endtask
+
+  task automatic test_straddle();
+    env.reset(2);
+    for (int k = 0; k < 4; k++) straddle_case(130 + k, k);
+    straddle_limit_case(140, Records);
+    straddle_limit_case(141, Records + 1);
+    need("straddle_case", 4);
+    need("straddle_limit", 2);
+    need("cmp_empty", 20);
+    need("issue_lb", 150);
+  endtask
+
+  // A body completed in C is watched until its newest block commits. A backend redirect that
+  // names that block or an older one, or restarts, empties it in the next cycle. Kinds: 0 an
+  // appended block, 1 the trigger, 2 the newest block away from the tail, 3 a restart, 4 a
+  // younger block, 5 the newest block's pointer again once it has committed and the pointers
+  // have wrapped, 6 in the cycle the body completes, 7 a straddling tail named through the
+  // block after it, 8 a mispredict of the tail, 9 of a straddling tail, 10 a replay at the tail.
+  task automatic watch_case(int n, int kind);
+    lb_loop l = simple_loop(n, '{2, 3, 2});
+    lb_code tail = l.body[2];
+    lb_code after;
+    ptr_t p[$];
+    ptr_t named;
+    off_t tail_parcel;
+    lb_in in;
+    bit straddle = kind == 7 || kind == 9;
+    bit stands = kind == 4 || kind == 5 || kind == 8 || kind == 9;
+    if (straddle) begin
+      tail = straddle_block(l.body[2].start, 5, l.head, `HF_CFI_BR);
+      after = after_block(l.body[2].start, l.head);
+    end
+    clear_body();
+
+    // trigger, head, second block, completing block, a younger block; with a straddling tail
+    // the trigger and the completing block each have the block after them
+    p.push_back(env.ptr);
+    p.push_back(next_ptr(straddle ? next_ptr(p[0]) : p[0]));
+    p.push_back(next_ptr(p[1]));
+    p.push_back(next_ptr(p[2]));
+    p.push_back(next_ptr(straddle ? next_ptr(p[3]) : p[3]));
+    tail_parcel = hf_lbuf_model_pkg::uop_parcel(tail.uops[$]);
+    env.raw = 1;
+    raw_block(tail, p[0]);
+    raw_cycle(lanes_of('{l.body[0]}, '{p[1]}));
+    raw_cycle(lanes_of('{l.body[1]}, '{p[2]}));
+    raw_block(tail, p[3]);
+    named = kind == 0 ? p[2] : kind == 1 ? p[0] : kind == 4 ? p[4] :
+        kind == 7 ? next_ptr(p[3]) : p[3];
+    in = env.blank();
+    in.lk_va = va_t'({$urandom, $urandom});
+    if (kind != 6) begin
+      raw_cycle(in);
+      in = env.blank();
+      in.lk_va = va_t'({$urandom, $urandom});
+    end
+    if (kind == 5) begin
+      // commit the body's blocks, then run the pointers once round the queue
+      for (int i = 0; i < 4; i++) begin
+        in.be_commit_valid = 1;
+        in.be_commit_ptr = p[i];
+        raw_cycle(in);
+        in = env.blank();
+        in.lk_va = va_t'({$urandom, $urandom});
+      end
+      for (int i = 0; i < `HF_FTQ_DEPTH; i++) named = next_ptr(named);
+    end
+    in.rd_valid = 1;
+    in.rd_all = 1;
+    in.rd_keep = 1;
+    in.be_rd_valid = 1;
+    in.be_rd_kind = kind == 3 ? `HF_RDK_RESTART : kind == 10 ? `HF_RDK_REPLAY : `HF_RDK_MISPRED;
+    in.be_rd_ptr = named;
+    in.be_rd_offset = kind >= 8 ? tail_parcel : tail_parcel ^ 3'd1;
+    raw_cycle(in);
+
+    // the head looked up in the cycle after the redirect and in the one after that
+    for (int i = 0; i < 2; i++) begin
+      in = env.blank();
+      in.lk_va = l.body[0].start;
+      in.lk_end = l.body[0].block_end;
+      in.lk_taken = l.body[0].taken;
+      in.lk_target = l.body[0].target;
+      raw_cycle(in);
+    end
+    env.ptr = next_ptr(p[4]);
+    env.raw = 0;
+    if ((env.model.state == LB_CAPTURED) != stands)
+      env.sb.fail("directed", $sformatf("watch %0d: the model %s the body", kind,
+                                        stands ? "emptied" : "kept"));
+    env.sb.count(stands ? "watch_stands" : "watch_emptied");
+  endtask
+
+  task automatic test_watch();
+    env.reset(2);
+    for (int k = 0; k < 11; k++) watch_case(150 + k, k);
+    need("watch_emptied", 7);
+    need("watch_stands", 4);
+    need_model("bodies emptied by a backend redirect", env.model.n_emptied_redirect, 6);
+  endtask
+
+  // A capture triggered by an outer back edge completes on a pass that predicts the inner
+  // loop's back-edge block to end at a later jump, and the backend's mispredict of that block
+  // arrives after the completion. The inner loop then runs and must be captured and supplied.
+  task automatic test_wrong_pass();
+    va_t w = region(160);
+    lb_code first = make_block(w, 6, EXIT_FALL, 0, "first");
+    lb_code second = make_block(w + va_t'(2 * Parcels), 5, EXIT_FALL, 0, "second");
+    lb_code back = make_block(w + va_t'(4 * Parcels), 1, EXIT_TAIL, w, "back");
+    lb_code wrong = make_block(w + va_t'(4 * Parcels), 2, EXIT_FWD, w + va_t'(6 * Parcels), "wrong");
+    lb_code outer = make_block(w + va_t'(6 * Parcels), 3, EXIT_TAIL, w, "outer");
+    lb_code back_exit = back.copy();
+    int issued;
+    int named;
+    env.reset(2);
+    back_exit.taken = 0;
+    back_exit.uops[$][`HF_UOP_PRED_TAKEN] = 0;
+    back_exit.target = w + va_t'(4 * Parcels) + va_t'(2 * (int'(back.block_end) + 1));
+    for (int k = 0; k < 4; k++) begin
+      clear_body();
+
+      // nothing commits before the mispredict, which names a block of the pass
+      env.commit_pct = 0;
+      env.path.push_back(outer);
+      env.path.push_back(first);
+      env.path.push_back(second);
+      env.path.push_back(wrong);
+      env.path.push_back(outer);
+      while (env.path.size() > 0 || env.flight.size() > 0) env.step();
+      env.run(3);
+      named = -1;
+      foreach (env.left[i]) if (env.left[i].code == wrong) named = i;
+      if (env.model.state != LB_CAPTURED || named < 0) begin
+        env.sb.fail("directed", $sformatf("wrong pass %0d: no body from the wrong pass", k));
+        break;
+      end
+      env.backend_redirect(env.next_in(), named, 0, 0);
+      env.commit_pct = 60;
+      env.run(2);
+      issued = env.model.n_issue_lb;
+      for (int i = 0; i < 30; i++) begin
+        env.path.push_back(first);
+        env.path.push_back(second);
+        env.path.push_back(i == 29 ? back_exit : back);
+      end
+      env.push_straight(back_exit.target, 2);
+      env.drain();
+      if (env.model.n_issue_lb - issued < 40)
+        env.sb.fail("directed", $sformatf("wrong pass %0d: %0d loop-buffer blocks", k,
+                                          env.model.n_issue_lb - issued));
+      env.sb.count("wrong_pass");
+    end
+    need("wrong_pass", 4);
+    need_model("bodies emptied by a backend redirect", env.model.n_emptied_redirect, 4);
+  endtask
+
+  // A captured loop changes shape at its first block while the rest still hits, so each pass
+  // misses once and the loop's back edge is a loop-buffer block. The body is emptied at the
+  // fourth miss and the new shape is captured and supplied.
+  task automatic test_stale();
+    lb_loop l;
+    exit_e kinds[$] = '{EXIT_FWD, EXIT_FWD};
+    lb_code changed;
+    lb_code bridge;
+    int captures;
+    int issued;
+    env.reset(2);
+    env.issue_pct = 100;
+    for (int k = 0; k < 4; k++) begin
+      va_t w = region(170 + k);
+      l = new(w, '{4, 3, 2}, kinds, 0, 0);
+      changed = make_block(w, 5, EXIT_FALL, 0, "changed");
+      bridge = make_block(w + va_t'(2 * Parcels), 2, EXIT_FWD, l.body[1].start, "bridge");
+      clear_body();
+      settle(l, 8);
+      env.drain();
+      captures = env.model.n_capture;
+      issued = env.model.n_issue_lb;
+      for (int i = 0; i < 16; i++) begin
+        env.path.push_back(changed);
+        if (l.body[1].start != bridge.start) env.path.push_back(bridge);
+        env.path.push_back(l.body[1]);
+        env.path.push_back(i == 15 ? l.tail_exit : l.body[2]);
+      end
+      env.drain();
+      if (env.model.n_capture == captures)
+        env.sb.fail("directed", $sformatf("stale %0d: the new shape was not captured", k));
+      env.sb.count("stale_case");
+    end
+    env.issue_pct = 80;
+    need("stale_case", 4);
+    need_model("bodies emptied after four misses", env.model.n_emptied_stale, 4);
+  endtask
+
   task automatic test_random(int phases = 40);
     env.reset(3);
     for (int phase = 0; phase < phases; phase++) begin
@@ -1790,6 +2193,8 @@ module tb_lbuf;
       env.deliver_wait_pct = $urandom_range(50);
       env.max_flight = $urandom_range(12, 2);
       env.fence_pct = $urandom_range(1) ? $urandom_range(4, 1) : 0;
+      env.commit_pct = $urandom_range(90, 10);
+      env.backend_older_pct = $urandom_range(1) ? $urandom_range(80) : 0;
       env.push_straight(region(600 + phase), $urandom_range(3));
       env.push_loop(l, $urandom_range(40, 5));
       if (phase % 4 == 3) begin
@@ -1826,6 +2231,8 @@ module tb_lbuf;
     need("ev_discard", 2);
     need("ev_END_MISMATCH", 5);
     need("ev_END_REDIRECT", 5);
+    need("commit", 200);
+    need("backend_named", 3);
     need_model("trigger held while supplying", env.model.n_blocked_supplying, 2);
     need_model("misses that name a later record", env.model.n_rejoin, 5);
   endtask
@@ -1865,6 +2272,10 @@ module tb_lbuf;
       "overflow_late": test_overflow_late();
       "confirm": test_confirm();
       "named_all": test_named_all();
+      "straddle": test_straddle();
+      "watch": test_watch();
+      "wrong_pass": test_wrong_pass();
+      "stale": test_stale();
       "reset": test_reset();
       "random": test_random();
       "soak": test_random(400);
@@ -1879,6 +2290,9 @@ module tb_lbuf;
     $display("lbuf.%s: model captures %0d, triggers %0d, abandoned %p, ends %p, discards %0d",
              test_name, env.model.n_capture, env.model.n_trigger, env.model.n_abandon,
              env.model.n_end, env.model.n_discard);
+    $display("lbuf.%s: model second records %0d, emptied by a backend redirect %0d, after four misses %0d, watches ended by commit %0d",
+             test_name, env.model.n_second_records, env.model.n_emptied_redirect,
+             env.model.n_emptied_stale, env.model.n_watch_committed);
     foreach (env.sb.bad[kind]) begin
       if (known_list.exists(kind)) known += env.sb.bad[kind];
       kinds = {kinds, $sformatf(" %s=%0d", kind, env.sb.bad[kind])};

@@ -73,6 +73,12 @@ module hf_tb_lbuf_mon
     input logic rd_keep,
     input logic rd_flush_self,
     input logic [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input logic be_rd_valid,
+    input logic [1:0] be_rd_kind,
+    input logic [`HF_FTQ_PTR_W-1:0] be_rd_ptr,
+    input logic [`HF_OFF_W-1:0] be_rd_offset,
+    input logic be_commit_valid,
+    input logic [`HF_FTQ_PTR_W-1:0] be_commit_ptr,
     input logic [`HF_VA_W-1:0] lk_va,
     input logic [`HF_OFF_W-1:0] lk_end,
     input logic lk_taken,
@@ -162,6 +168,12 @@ module hf_tb_lbuf_mon
     in.rd_keep = rd_keep === 1'b1;
     in.rd_flush_self = rd_flush_self === 1'b1;
     in.rd_ptr = rd_ptr;
+    in.be_rd_valid = be_rd_valid === 1'b1;
+    in.be_rd_kind = be_rd_kind;
+    in.be_rd_ptr = be_rd_ptr;
+    in.be_rd_offset = be_rd_offset;
+    in.be_commit_valid = be_commit_valid === 1'b1;
+    in.be_commit_ptr = be_commit_ptr;
     in.lk_va = lk_va;
     in.lk_end = lk_end;
     in.lk_taken = lk_taken === 1'b1;
@@ -268,6 +280,10 @@ module hf_tb_lbuf_mon
     end
     if (in.rst_n) hf_tb_lbuf_pkg::barred_overflow = model.n_blocked_overflow;
   end
+
+  final
+    $display("NOTE loop-buffer model: %0d records after a straddling transfer, %0d bodies emptied by a backend redirect, %0d emptied after four misses",
+             model.n_second_records, model.n_emptied_redirect, model.n_emptied_stale);
 
   function automatic int overflow_count();
     return (model.n_abandon.exists("over 48 micro-ops") ? model.n_abandon["over 48 micro-ops"] : 0) +
