@@ -327,12 +327,12 @@ package hf_lbuf_model_pkg;
     endfunction
 
     function bit hit(lb_in in);
-      return in.rst_n && in.enable && state == LB_CAPTURED && context_reg == body_context &&
+      return in.enable && state == LB_CAPTURED && context_reg == body_context &&
           !emptying() && record_matches(body[e], in);
     endfunction
 
     // a registered backend redirect that names the newest block of a watched body or an older
-    // one, or a registered second miss, empties the body at the end of this cycle
+    // one, or a registered fourth miss, empties the body at the end of this cycle
     function bit watch_named();
       bit tail_exit = be_kind_reg == `HF_RDK_MISPRED && be_ptr_reg == tail_block_ptr &&
           be_offset_reg == tail[OffW:1];
@@ -349,7 +349,7 @@ package hf_lbuf_model_pkg;
       lb_out o = new();
       o.lk_hit = hit(in);
       o.lk_index = RecW'(e);
-      o.cmp_ok = in.rst_n && read_pending && state == LB_CAPTURED;
+      o.cmp_ok = read_pending && state == LB_CAPTURED;
       o.cmp = read_record;
       o.ev_capture = in.rst_n && ev_capture_reg;
       o.ev_discard = in.rst_n && ev_discard_reg;
