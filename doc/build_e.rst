@@ -536,8 +536,8 @@ leaves, therefore lasts at most four passes that miss, even when the
 records after the miss still hit. A loop exit costs one miss, and the next
 entry clears the count when its first pass is clean. A limit of two misses
 would also empty the body of a loop whose ``if`` goes the other way in two
-passes in a row, which is common, and of a loop whose exit the predictor
-has not yet learned.
+passes in a row, which is common, and of a loop whose blocks the
+predictor has not yet learned.
 
 Ports
 ~~~~~
