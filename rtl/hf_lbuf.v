@@ -109,6 +109,7 @@ module hf_lbuf (
   wire stale;
   wire [1:0] rec_we;
   wire [1:0] rec_second;
+  wire [2*START_W-1:0] rec_second_start;
   wire [2*REC_W-1:0] rec_widx;
   wire [2*R_W-1:0] rec_wdata;
   wire may_append;
@@ -153,6 +154,7 @@ module hf_lbuf (
       .emptied(emptied),
       .rec_we(rec_we),
       .rec_second(rec_second),
+      .rec_second_start(rec_second_start),
       .rec_widx(rec_widx),
       .rec_wdata(rec_wdata),
       .may_append(may_append),
@@ -173,33 +175,40 @@ module hf_lbuf (
   // The block after a straddling transfer starts at parcel 0 of the next window, holds no
   // micro-op and ends there, taken. Its record follows the straddling block's.
   reg [R_W-1:0] second_data[0:1];
-  reg [REC_W-1:0] second_index[0:1];
+  reg [RECORDS-1:0] first_sel[0:1];
+  reg [RECORDS-1:0] second_sel[0:1];
 
   always @* begin : second_records
     integer s;
-    reg [START_W-OFF_W-1:0] window;
     for (s = 0; s < 2; s = s + 1) begin
-      window = rec_wdata[R_W*s+`HF_LB_R_START+OFF_W+:START_W-OFF_W];
-      second_index[s] = rec_widx[REC_W*s+:REC_W] + 1'b1;
       second_data[s] = {R_W{1'b0}};
-      second_data[s][`HF_LB_R_START+:START_W] = {window + 1'b1, {OFF_W{1'b0}}};
+      second_data[s][`HF_LB_R_START+:START_W] = rec_second_start[START_W*s+:START_W];
       second_data[s][`HF_LB_R_SKIP] = 1'b1;
       second_data[s][`HF_LB_R_TAKEN] = 1'b1;
     end
   end
 
-  // the up to four records of a cycle have distinct indices
+  // The up to four records of a cycle have distinct indices, so the writes are one-hot selects
+  // rather than a priority chain, and a second record's select is its block's shifted by one.
+  always @* begin : write_selects
+    integer s;
+    integer r;
+    for (s = 0; s < 2; s = s + 1) begin
+      for (r = 0; r < RECORDS; r = r + 1) begin
+        first_sel[s][r] = rec_we[s] && rec_widx[REC_W*s+:REC_W] == r[REC_W-1:0];
+        second_sel[s][r] = rec_second[s] && r > 0 &&
+            rec_widx[REC_W*s+:REC_W] == r[REC_W-1:0] - 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin : records
     integer r;
     for (r = 0; r < RECORDS; r = r + 1) begin
-      if (rec_we[1] && rec_widx[REC_W+:REC_W] == r[REC_W-1:0]) begin
-        record_reg[r] <= rec_wdata[R_W+:R_W];
-      end else if (rec_second[1] && second_index[1] == r[REC_W-1:0]) begin
-        record_reg[r] <= second_data[1];
-      end else if (rec_we[0] && rec_widx[0+:REC_W] == r[REC_W-1:0]) begin
-        record_reg[r] <= rec_wdata[0+:R_W];
-      end else if (rec_second[0] && second_index[0] == r[REC_W-1:0]) begin
-        record_reg[r] <= second_data[0];
+      if (first_sel[0][r] || first_sel[1][r] || second_sel[0][r] || second_sel[1][r]) begin
+        record_reg[r] <= ({R_W{first_sel[0][r]}} & rec_wdata[0+:R_W]) |
+            ({R_W{first_sel[1][r]}} & rec_wdata[R_W+:R_W]) |
+            ({R_W{second_sel[0][r]}} & second_data[0]) | ({R_W{second_sel[1][r]}} & second_data[1]);
       end
     end
   end

@@ -33,6 +33,7 @@ module hf_lbuf_capture (
     output wire emptied,
     output wire [1:0] rec_we,
     output wire [1:0] rec_second,
+    output wire [2*(`HF_VA_W-1)-1:0] rec_second_start,
     output wire [2*`HF_LB_REC_W-1:0] rec_widx,
     output wire [2*`HF_LB_R_W-1:0] rec_wdata,
     output wire may_append,
@@ -336,6 +337,10 @@ module hf_lbuf_capture (
   // A straddling transfer predicted taken is the exit of the block after it, which holds no
   // micro-op and follows the segment as a second record with the next pointer.
   wire [1:0] exit_second = seg_last & exit_dangle & exit_predicted;
+
+  // its start, from the straddling micro-op's own window, which the block lies in
+  wire [START_W-OFF_W-1:0] second_window0 = exit_pc[0][START_W-1:OFF_W] + 1'b1;
+  wire [START_W-OFF_W-1:0] second_window1 = exit_pc[1][START_W-1:OFF_W] + 1'b1;
   wire [PTR_W-1:0] seg_end0 = exit_second[0] ? ptr_next(seg_ptr0) : seg_ptr0;
   wire [PTR_W-1:0] seg_end1 = exit_second[1] ? ptr_next(seg_ptr1) : seg_ptr1;
 
@@ -835,6 +840,7 @@ module hf_lbuf_capture (
   assign emptied = emptied_now && !discard;
   assign rec_we = discard ? 2'b00 : write_record;
   assign rec_second = discard ? 2'b00 : write_second;
+  assign rec_second_start = {second_window1, {OFF_W{1'b0}}, second_window0, {OFF_W{1'b0}}};
   assign rec_widx = {write_index[1], write_index[0]};
   assign rec_wdata = {write_data[1], write_data[0]};
   assign bank_we = we;
