@@ -22,8 +22,8 @@ Unit               Contents
 hf_ifu             Top level of build P
 hf_bpu             Prediction pipeline top; instantiates the four parts below,
                    the micro-BTB, the history and the return stack
-hf_bpu_f0          Next-address selection, F0 allocation and the pending block of
-                   a held table read
+hf_bpu_f0          Next-address selection, F0 allocation and the predictor read
+                   request
 hf_bpu_pred        F1 and F2: the BTB and TAGE, final block prediction, override
                    decision, FTQ write and training requests
 hf_bpu_redirect    Redirect arbitration, the registered backend redirect,
@@ -140,9 +140,9 @@ F0        Micro-BTB lookup and next-address select in one cycle; FTQ
           allocation; array addresses for the BTB and the tagged and bimodal
           tables from the history as it stands; the micro-BTB's history bits
           registered in hf_ghist
-F1        Array reads; write-queue forwarding; the history shifted by the
-          bits registered at F0; TAGE tag compares, provider and alternate,
-          corrector threshold compares
+F1        Array reads; the same-row bypass of the training write; the
+          history shifted by the bits registered at F0; TAGE tag compares,
+          provider and alternate, corrector threshold compares
 F2        BTB tag compares, final block prediction, RAS,
           FTQ write of the prediction and its metadata, override decision
 ========  ====================================================================
@@ -290,11 +290,12 @@ redirect with the fields it needs from the named FTQ entry (start address
 and F2 slots), read through a port of its own that the other redirect
 sources do not use. In the next cycle the registered redirect is broadcast
 to the FTQ and the prediction pipeline in place of any other source. The
-FTQ's full test already takes its rewind, so the first block is allocated in
-that cycle even from a full queue. An early redirect or override of the
-arrival cycle names a younger block. It still acts on the prediction side in
-that cycle and is replaced in the next, and one raised in the next cycle is
-dropped. A second backend redirect in the next cycle is registered in turn
+FTQ's full test takes its rewind and the reserve of two entries (section
+Fetch target queue), so the first block is allocated in that cycle and the
+block after it in the next cycle even when the queue was full. An early
+redirect or override of the arrival cycle names a younger block. It still
+acts on the prediction side in that cycle and is replaced in the next, and
+one raised in the next cycle is dropped. A second backend redirect in the next cycle is registered in turn
 and applied one cycle after the first.
 
 A stage whose blocks are all kept goes on in the redirect cycle, unless the
@@ -407,29 +408,16 @@ copy and never from those registers, and the buffer bits it wrote lie at or
 above the restored head. No recovery input and no macro output reaches a 1,024-to-1
 tap multiplexer, which sees only registered heads plus a two-bit count.
 
-Training updates are offered to the BTB and the tagged tables only when
-their write queues have room, and never in a cycle that can issue a read for
-one of the first two blocks after a redirect, so that neither is held. Those
-are the broadcast cycle of an override and the cycle after it. The arrival
-cycle of a backend or predecode redirect issues no read, so every queue
-drains an entry there and an update accepted in that cycle at most replaces
-it. In cycle 1 the first block reads, and an update is offered only when no
-queue was full and none accepted an update in cycle 0, which leaves room for
-the read of block N+1 in cycle 2. The decision reads flops only. A block
-whose reads are held for another reason is still allocated, and the restored
-state is registered for its later issue.
-
-Training in cycles 0 and 1 frees an FTQ entry by cycle 2 when the oldest
-block has committed by cycle 0. A redirect into a full FTQ whose named block
-is the second youngest needs that entry for block N+1, because the rewind
-frees only the one that N takes in cycle 1. When the oldest block commits
-later, as after retirement held until delivery stops, N+1 waits for its
-training and is allocated in cycle 3 or later.
+A training update is offered in every cycle in which a committed block
+waits for training and no sweep runs, and the BTB, the TAGE tables and
+ITTAGE each accept it in that cycle. No training write needs a cycle free of
+prediction reads (Global history and TAGE, below), so no prediction read is
+ever held and every block issues its reads in its allocation cycle.
 
 Predecode accepts a block at IF3 only after F2 or a redirect has written its
 FTQ entry, so the early-redirect rules are always applied to the final
 prediction. After a redirect the first block's F2 is in cycle 3 and its IF3
-in cycle 4, so this costs nothing unless a read hold delays F2. hf_bpu also
+in cycle 4, so this costs nothing. hf_bpu also
 takes an early redirect only when the named block is final and otherwise
 keeps it in a one-entry register, which a backend redirect or override that
 discards the block empties.
@@ -508,26 +496,78 @@ blocks and is the source for flushes.
 The BTB is trained from predecode: predecode writes the first two control
 transfers of each block into its FTQ entry, and training writes the entry of
 the block's start address from those inside the block and the old slots
-after its end. An entry that would not change is not rewritten,
-which keeps the BTB write queue free for prediction reads in tight loops.
+after its end. An entry that would not change is not rewritten, which
+saves the write.
 
-The tagged tables are single-port arrays in two banks with short write queues.
-Prediction reads have priority and forward from queued writes, so reads and
-updates never collide and an update is visible one cycle after it is
-accepted. Updates are computed from the values read at prediction and carried
-in the FTQ metadata, so training needs no read. A row written since that read
-is taken instead from the table's last eight writes, which are kept in flops,
-because in a tight loop several blocks of one row train before any of them is
-read again. The corrector tables keep their own last eight writes for the
-same reason. Their arrays have separate read and write ports, and an update
-row is written in the cycle after the update is accepted, so a prediction
-read in the update's own cycle finds the old row. Because a read in the
-write cycle of its row returns an undefined word, the written row is
-registered with a same-row flag and replaces the array data in F1.
-Usefulness decay clears one bit plane of every table in one
-cycle through per-row stale flags. The flags are set in the cycle after the
-decay, and a read in that cycle takes the pending plane with them, so every
-read after the decay sees it.
+Every array that training writes (the BTB ways and the tagged, bimodal,
+corrector and ITTAGE tables) has a read port and a separate write port
+(``hf_ram_1r1w``), so prediction reads and training writes never compete
+for an array. This is how ``hf_tage`` keeps prediction reads and commit
+updates from colliding. The banks of the arrays are their 128-row macro
+groups, of which a read enables one. Each unit accepts at most one update a cycle and has one
+write register. An update accepted in cycle ``t`` is computed in ``t``,
+loaded into the write register and written to the array in ``t + 1``. A
+prediction read in ``t`` therefore finds the old row and every read from
+``t + 1`` on the new one. A read in the write cycle of its own row would
+return an undefined word, so the F0 read address is compared with the write
+register, and on a match the registered row replaces the array data in F1.
+The BTB compares set and way. The bimodal table keeps four banks by row
+bits 1:0, so that the sweep initializes its 4,096 rows in 1,024 cycles, and
+compares the whole 12-bit row. The single compare at F0 takes the place of
+the search of a write queue.
+
+A macro write pin driven straight from a flop misses the macros' 50 ps hold
+time at BC, and a register alone does not help (Fetch target queue, below).
+Every write pin of these arrays is therefore driven from the write register
+through the multiplexer that selects the sweep, one gate, as the corrector's
+pins were in run 6 of the whole design, which met hold at BC (Synthesis,
+section Results). The BTB sweep writes a zero entry into every way of its set for
+the same reason, besides clearing the valid bits. In F1 a tagged table
+selects among four 128-row macro groups where it selected between two
+banks, one multiplexer level more ahead of the tag compare.
+
+The sweep writes through the same port. No update is accepted while it
+runs, and a write still in the register when it starts is dropped, because
+the sweep rewrites every row.
+
+Updates are computed from the values read at prediction and carried in the
+FTQ metadata, so training needs no read. A row written since that read is
+taken instead from the table's last eight writes, which are kept in flops,
+because in a tight loop several blocks of one row train before any of them
+is read again. The corrector tables keep their own last eight writes for the
+same reason.
+
+Usefulness decay clears one bit plane of every table in one cycle through
+per-row stale flags. The flags are set in the cycle after the decay, and a
+read in that cycle takes the pending plane with them, so every read after
+the decay sees it. A row's flags clear when the row is written. A decay
+triggered by the update in the write register's load cycle clears its plane
+in the loaded row, because the decay follows that update's own writes. A
+row written in the cycle of a later decay is flagged by that decay at the
+end of the next cycle, like every other row. For an update ``U`` of row
+``r`` accepted in cycle ``t``:
+
+=========  ===============================================================
+Cycle      Tagged table
+=========  ===============================================================
+``t``      ``U``'s row is formed and loaded into the write register, with
+           the plane of a decay triggered in ``t`` cleared. A read of ``r``
+           returns the old row: the array row masked by the flags, or the
+           write register's row unmasked when the update of ``t - 1``
+           wrote ``r``
+``t + 1``  The row is written and ``r``'s flags clear, unless the
+           pending plane of a decay of ``t`` sets every flag, which the
+           row already carries. A read of ``r`` takes the registered row
+           unmasked in F1. A decay triggered in ``t + 1`` is not seen by
+           this read
+``t + 2``  A read of ``r`` takes the array row, masked by the flags and by
+           the pending plane of a decay of ``t + 1``, which sets every flag
+           at the end of ``t + 2``
+=========  ===============================================================
+
+Two updates of one row in consecutive cycles are written in order, in
+``t + 1`` and ``t + 2``, and the second is formed from the first's row
+through the last eight writes.
 
 The TAGE provider and alternate are selected in F1 from the rows as read and
 held for F2, so the TAGE directions leave flops at F2. ITTAGE does the same,
@@ -562,6 +602,35 @@ read again, which also keeps the undefined read of a row written in the same
 cycle from being used. Training is offered only from a loaded view, so a
 write that lands on an entry waiting for training delays that training by
 two cycles and changes nothing else.
+
+The full test keeps two entries in reserve for the first two blocks, N and
+N+1, after a backend redirect. At the broadcast of a registered backend
+redirect the FTQ registers the pointer it rewinds to, which N takes, and
+sets a reserve flag. In the broadcast cycle the test compares the enqueue
+pointer after the rewind with 48 blocks. In later cycles it compares the
+enqueue register with 48 blocks when the flag is set and the register equals
+the pointer of N or of N+1, and otherwise it reads a flag registered with the
+pointers, which is set when the next enqueue pointer lies 46 or more entries
+past the next train pointer. The reserve flag is cleared when the train
+pointer passes N, at a predictor flush and at reset. Because the pointer and
+not the cycle admits the reserve, a block that replaces N+1 after an
+override or early redirect of N takes it as well. Those rewinds are left out
+of the full test in their own cycle, so with a full queue that block is
+allocated in the cycle after the broadcast.
+
+A redirect that keeps the youngest block frees no entry, and the first
+micro-op after a redirect needs N+1 when N ends with the first half of a
+32-bit instruction, so the reserve holds two entries. Ordinary allocation
+stops at 46 blocks, so the reserve refills as training frees entries. A
+redirect finds it in use when it names N or N+1 of an earlier backend
+redirect before the oldest blocks have trained and freed two entries, as
+behind a load miss at the head of the backend. Its first or second block
+then waits for training, and that redirect misses every latency figure.
+
+A second backend redirect replaces the registered pointer with its own, and
+one in the cycle after the first is broadcast a cycle later. A flush
+redirect that starts a predictor flush allocates nothing before the sweep,
+and the queue holds no block when the sweep ends.
 
 The prefetch offer is formed from the registered fetch, prefetch and
 enqueue pointers and from the takes of the cycle (Fetch units, section
@@ -620,35 +689,44 @@ in the fetch units section.
 Redirect to rename
 ~~~~~~~~~~~~~~~~~~
 
-The tables below follow the first block N of a backend redirect through
-fetch. Cycle 0 is the cycle the port valid is asserted, and a count ends in
-the cycle the micro-op is shown to rename. N is allocated in cycle 1 and IF0
-takes it from the FTQ in the same cycle, through the bypass from allocation.
+The tables below follow the first block N of a backend redirect, and the
+block N+1 after it, through fetch. Cycle 0 is the cycle the port valid is
+asserted, and a count ends in the cycle the micro-op is shown to rename. N is
+allocated in cycle 1 and N+1 in cycle 2, from the reserve of the FTQ when the
+queue is full, so neither waits for a commit or a training. IF0 takes each
+block from the FTQ in its allocation cycle, through the bypass from
+allocation.
 
-======  ====================================================================
-Cycle   Icache hit
-======  ====================================================================
-0       Port valid clears every valid bit of fetch, predecode, decode, the
-        delivery stage and the micro-op queue. No block is taken from the
-        FTQ. F0 loads the target and the redirect is registered
-1       Registered redirect broadcast and FTQ rewind. F0 allocates N and
-        IF0 takes it: micro-op cache partial tags (miss), ITLB and icache
-        addresses, all four data ways
-2       IF1: ITLB lookup, icache tag and data reads. F1 of N, and F0
-        allocates N+1, which enters IF0
-3       IF2: tag compare, window into the output queue. F2 of N writes its
-        FTQ entry, so N is final
-4       IF3: predecode of N, record register loaded
-5       D0: final-end gating and alignment from the record register
+======  ==================================================  ====================
+Cycle   Block N, icache hit                                 Block N+1
+======  ==================================================  ====================
+0       Port valid clears every valid bit of fetch,
+        predecode, decode, the delivery stage and the
+        micro-op queue. No block is taken from the FTQ.
+        F0 loads the target and the redirect is registered
+1       Registered redirect broadcast and FTQ rewind. F0
+        allocates N and IF0 takes it: micro-op cache
+        partial tags (miss), ITLB and icache addresses,
+        all four data ways
+2       IF1: ITLB lookup, icache tag and data reads. F1     F0 allocates N+1,
+        of N                                                which enters IF0
+3       IF2: tag compare, window into the output queue.     IF1
+        F2 of N writes its FTQ entry, so N is final
+4       IF3: predecode of N, record register loaded         IF2; F2 of N+1
+5       D0: final-end gating and alignment from the record  IF3: predecode of
+        register                                            N+1
 6       D1: decode, micro-op queue write
 7       First micro-op of N at rename
-======  ====================================================================
+======  ==================================================  ====================
 
 A first block that ends with the first half of a 32-bit instruction at
-parcel 15 waits at IF3 for N+1, which is predecoded in cycle 5, so its first
-micro-op reaches rename in cycle 8. A redirect to that instruction itself is
-such a case, and it sets the 8-cycle figure of
-``make test-top`` (``lat_ic_straddle``).
+parcel 15 waits at IF3 for N+1, so it is loaded into the record register
+with N+1 in cycle 5 and its first micro-op reaches rename in cycle 8. A
+redirect to that instruction itself is such a case, and it sets the 8-cycle
+figure of ``make test-top`` (``lat_ic_straddle``). Because N+1 takes the
+reserve, the same count holds when the FTQ is full at the redirect and the
+backend commits late or not at all, as long as the reserve is free
+(``lat_ic_full``).
 
 ======  ====================================================================
 Cycle   Micro-op cache hit
@@ -689,3 +767,12 @@ fence, invalidates in the next cycle and completes one cycle later. Fetch stays
 held until the backend's next redirect. A predictor flush waits for the next
 flush redirect, lets the named block commit, then sweeps the predictor arrays
 for 1,024 cycles and restarts fetch at the saved target.
+
+hf_bpu_sweep sees a flush request in the cycle it is made, so that a flush
+redirect of the same cycle takes it. hf_ctl decodes a CMD[0] write in the
+setup phase into a register that is high in the access phase, and the
+``context_switch`` port reaches hf_bpu_sweep directly, gated only by
+CTRL[3], as a late input that enables the state register. The registered
+request of hf_ctl, a cycle later, serves STATUS and the loop buffer. A
+request made while a flush is under way joins it, except in the last cycle
+of its sweep, when it waits for the next flush redirect.

@@ -208,14 +208,16 @@ part was built later, to the fixes recorded in rows R1, R4 and R6.
      - high
      - Predecode accepts a block only once its FTQ entry is final, and
        hf_bpu takes an early redirect only for a final block.
-     - ``test-bpu`` (early_wait tests with forced holds), ``test-dec``
-       (tb_pdec with late F2 writes)
+     - ``test-bpu`` (early_wait tests, an early redirect of a block in
+       F1), ``test-dec`` (tb_pdec with late F2 writes)
    * - R3
      - A full write queue holds the first block after a redirect, so a
        window-end 32-bit target reaches rename in cycle 9.
      - medium
      - No training update is offered in a redirect or override cycle or
-       the cycle after it, and only to a queue with room.
+       the cycle after it, and only to a queue with room. Superseded by
+       the separate write ports of Training writes beside prediction
+       reads: no read is held and training is offered in every cycle.
      - ``test-top`` (lat_ic_straddle)
    * - R4
      - A 32-bit instruction at the last parcel below an invalid address
@@ -802,8 +804,8 @@ on in the arrival cycle of a backend or predecode redirect. It also gave an
 empty return stack its prediction. The plan was read by a reviewer with no
 part in it, who worked the cases below through it without simulation. The
 history register, the split repair, the live count and training in the
-arrival cycle showed no fault. Every fault below is fixed in the RTL except
-PT2, which is listed in the README known issues.
+arrival cycle showed no fault. Every fault below is fixed in the RTL. PT2
+was fixed later by the FTQ reserve (section FTQ reserve).
 
 .. list-table::
    :header-rows: 1
@@ -830,13 +832,12 @@ PT2, which is listed in the README known issues.
        at the arrival. The oldest block commits in cycle 0, can train from
        cycle 1 only, which was quiet, and N+1 was allocated in cycle 3.
      - high
-     - Not fixed. Training is also offered in cycle 1 when no queue was
-       full and none took an update in cycle 0, which keeps room for the
-       read of N+1 in cycle 2 and helps when the oldest block commits by
-       cycle 0. In ``lat_ic_full`` it commits later and the bound is still
-       missed. The reserve of two FTQ entries that the review proposed is
-       not built.
-     - ``test-top`` (lat_ic_full, known failure in the README)
+     - Training is offered in every cycle since the separate write ports
+       of section Training writes beside prediction reads, and the FTQ
+       keeps two entries in reserve for N and N+1 (section FTQ reserve),
+       so neither waits for a commit.
+     - ``test-ftq`` (reserve), ``test-top`` (lat_ic_full,
+       lat_ic_full_straddle)
    * - PT3
      - A mispredict redirects to a block ending in a return that hits the
        micro-BTB. The top register still holds the wrong-path top in
@@ -1385,6 +1386,116 @@ RTL.
        ``hf_uopc_deliver``.
      - ``test-top`` (lat_uc_straddle and lat_uc_hit keep 5 cycles; it
        was not checked that their redirects include this case)
+
+FTQ reserve
+-----------
+
+A replay into a full FTQ whose first block N ends with the first half of a
+32-bit instruction at parcel 15 reached rename in cycle 9, because the
+rewind freed only the entry that N took and N+1 waited for the oldest block
+to commit and train. A plan kept two FTQ entries in reserve for the first
+two blocks after a backend redirect, with ordinary allocation stopping at 46
+blocks. The plan was read by a reviewer with no part in it, who worked the
+cases below through it without simulation. The case of the first block,
+a redirect that keeps the youngest block, restarts, a second backend
+redirect in the next cycles, predictor flushes and the micro-op cache
+straddle path showed no fault. FR1 and FR2 are fixed, and FR3 is listed in
+the README known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FR1
+     - A redirect keeps the youngest block of a queue at 46, so N and N+1
+       take the reserve in cycles 1 and 2. F2 of N overrides in cycle 3
+       and rewinds the queue to N+1 in cycle 4. The reserve is open only
+       in cycles 1 and 2, so the block that replaces N+1 waits for
+       training, and N, which ends with a first half, waits with it. An
+       early redirect of N does the same.
+     - medium
+     - The reserve is admitted by pointer instead of by cycle. The FTQ
+       registers the pointer of N at the backend broadcast, and an
+       allocation into the pointer of N or N+1 finds the queue full only
+       at 48 blocks until N has been trained. The replacing block is
+       allocated in the cycle after the broadcast.
+     - ``test-ftq`` (reserve, round with an override of N)
+   * - FR2
+     - The plan said that an early redirect or override raised in the
+       arrival cycle of a backend redirect is dropped, where the Redirects
+       section says that it acts on the prediction side in that cycle and
+       is replaced in the next.
+     - low
+     - The sentence is removed, because the pointer rule of FR1 does not
+       depend on which cycles those redirects can take.
+     - Architecture, section Fetch target queue
+   * - FR3
+     - The plan said that a redirect finds the reserve in use only with
+       retirement held across two redirects. A load miss at the head of
+       the backend is enough: the queue is at 46, a mispredict keeps the
+       youngest block, so N and N+1 fill it to 48, and a second mispredict
+       names N+1 before the head retires. Its first block waits for
+       training, and every latency figure is missed for that redirect.
+     - low
+     - Not fixed, because a larger reserve only moves the limit to more
+       redirects in a row. The case is stated in the architecture and
+       listed in the README known issues.
+     - Not covered by a test
+
+Training writes beside prediction reads
+---------------------------------------
+
+The tagged and bimodal tables, ITTAGE and the BTB wrote training updates
+from queues that drained only in cycles without a prediction read of the
+written bank, so a one-block loop or a chain of blocks on one bank held
+prediction every other cycle. A plan moved every array that training writes
+onto separate read and write ports, with one write register per unit, a
+write in the cycle after acceptance and a same-row bypass, and removed the
+holds and the training offer rules. The plan was read by a reviewer with no
+part in it, who worked reads and writes of one row, consecutive updates of
+one row, decays in each cycle of a write, BTB sets and ways, ITTAGE and the
+sweeps through it without simulation and found no fault in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - The BTB sweep clears valid bits only, so the write address and data
+       pins of its macros come straight from the write register, which
+       misses the 50 ps hold time of the macros at BC.
+     - medium
+     - The BTB sweep also writes a zero entry into every way of its set,
+       so every write pin of the predictor arrays passes the sweep
+       multiplexer, as the corrector's pins did in the whole-design run
+       that met hold at BC.
+     - ``make synth-hf_btb`` (hold slack at BC)
+   * - W2
+     - The requirements call ``hf_tage`` banked so that prediction reads
+       and commit updates never collide, and the plan removed the banks of
+       the tagged tables without saying how that is still met.
+     - low
+     - The architecture states that the separate write port keeps reads and
+       updates apart and that the 128-row macro groups are the banks.
+     - Architecture, section Global history and TAGE
+   * - W3
+     - Stale texts: the units table named the pending block of a held read,
+       the E test list a BTB write queue, design review rows R3 and PT2 the
+       removed offer rules, and the decay table's first row left out a read
+       of a row that the previous update writes.
+     - low
+     - All four texts corrected.
+     - Documents only
 
 Loop-buffer straddles, watch and misses
 ---------------------------------------

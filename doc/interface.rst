@@ -291,12 +291,14 @@ instruction in the line (cause 1).
 
 A block that waits for a refill takes its instructions from the miss buffer,
 so installs into the same set after its refill cannot make it miss again.
-The oldest block in fetch that waits on a line leaves the fetch stage for
-predecode at most 12 cycles after the last R beat of that line, not counting
-cycles in which predecode does not accept a block. A block whose translation
-has been replaced in the ITLB in the meantime is walked again first and is
-exempt. With no other traffic the block leaves the fetch stage 4 cycles after
-the last beat, and its first micro-op reaches rename 8 cycles after it.
+The oldest block in fetch that waits on a line leaves the fetch stage, for
+predecode or from the micro-op cache, at most 12 cycles after the last R beat
+of that line. Cycles in which predecode does not accept a block are not
+counted, nor are cycles in which the block has hit in the micro-op cache and
+waits to be delivered. A block whose translation has been replaced in the
+ITLB in the meantime is walked again first and is exempt. With no other
+traffic the block leaves the fetch stage 4 cycles after the last beat, and
+its first micro-op reaches rename 8 cycles after it.
 
 Fetch-directed prefetch
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -415,13 +417,15 @@ Predictor flush
 ---------------
 
 A predictor flush is requested by CMD[0] or, when CTRL[3] is set, by a
-``context_switch`` pulse. The request waits for the next flush redirect. The
-front end then holds prediction, takes the commit of the block named by that
-redirect if the redirect kept it, drops entries that are committed but not
-trained, clears the micro-BTB, the BTB valid bits, the return stack and both
-copies of the history, sweeps every predictor array to its initial state in
-1,024 cycles, and starts fetch at the saved redirect target. STATUS[0] is set
-from the request until the cycle after fetch restarts.
+``context_switch`` pulse. The request is taken by the first flush redirect in
+the cycle of the CMD[0] access phase or the ``context_switch`` pulse, or
+later. The front end then holds prediction, takes the commit of the block
+named by that redirect if the redirect kept it, drops entries that are
+committed but not trained, clears the micro-BTB, the BTB valid bits, the
+return stack and both copies of the history, sweeps every predictor array to
+its initial state in 1,024 cycles, and starts fetch at the saved redirect
+target. STATUS[0] is set from the request until the cycle after fetch
+restarts.
 
 Outcomes where requests meet
 ----------------------------
@@ -448,13 +452,18 @@ Demand miss to a line being prefetched         It waits for the prefetch burst; 
                                                burst, and counter 21 counts it
 Prefetch and demand fetch of the icache tags   The demand fetch goes first; the prefetch
 in one cycle                                   waits for a cycle without one
-Prediction read and update on one bank         The read goes first; the update is queued and
-                                               visible to reads one cycle after acceptance
+Prediction read and update of one row          Both are served; the read does not see the
+                                               update, and every read of a later cycle does
 Decay in the cycle of another update           See the TAGE rules below
 APB access during the sweep                    Served normally
 Redirect during the sweep                      The backend sends no redirect other than a
                                                restart; the last restart is recorded and
                                                fetch starts when the sweep ends
+Predictor flush request and a flush redirect   The redirect takes the request
+in one cycle
+Predictor flush request while an earlier one   It joins the earlier one, except in the last
+waits for its flush redirect or sweeps         cycle of the sweep, where it waits for the
+                                               next flush redirect
 =============================================  ===============================================
 
 Build E
@@ -631,7 +640,8 @@ Micro-BTB
 64 entries, fully associative, tagged by start address bits 24:1. An entry
 holds the block's end, direction, target, exit kind, history bits, target
 icache way, and three flags: the block contains a conditional branch, the
-block contains an indirect jump, the block's exit is a ``RET``. The target of
+block contains an indirect jump (a considered ``JALR`` or ``ICALL`` slot,
+including one after a ``BR`` exit), the block's exit is a ``RET``. The target of
 a not-taken entry is the block's fall-through, and that of a ``RET`` exit is
 the F2 target (the return-stack top, or the BTB slot target when the stack
 held no live entry). A hit predicts the entry, and the next block starts at
@@ -745,15 +755,10 @@ Read (``req_valid``)            Made in cycle ``t``, answered on the ``resp_*``
                                 ports in cycle ``t + 2``, which hold their value
                                 until the next answer. The read sees every update
                                 accepted before cycle ``t``
-``hold``                        High while four accepted updates wait to be
-                                written. No read may be made while it is high
-Update (``upd_valid``)          Accepted when ``upd_ready`` is high, which is
-                                when fewer than four updates wait and no sweep
-                                runs. One update is accepted per cycle. A
-                                valid bit is set or cleared at acceptance
-Write order                     Updates are written in acceptance order. The
-                                oldest waiting update is written in every cycle
-                                in which no read is made to its bank (set bit 0)
+Update (``upd_valid``)          Accepted in every cycle in which it is high,
+                                which is never during the sweep. A valid bit is
+                                set or cleared at acceptance, and the entry is
+                                written in the next cycle
 Sweep                           ``sweep_valid`` clears the valid bits of set
                                 ``sweep_idx``; the sweep covers every set
 ==============================  ==================================================
@@ -867,8 +872,8 @@ its old value. An update accepted in cycle ``t`` is applied
 in full, including any decay it triggers, before every prediction read of
 cycle ``t + 1``; a prediction read in cycle ``t`` does not see it. One
 update is accepted per cycle. A decay clears the plane in the entries as they stand when it is
-applied, including writes still queued in the arrays; a row written by a
-later update holds exactly what that update computed.
+applied, including rows accepted but not yet written to the arrays; a row
+written by a later update holds exactly what that update computed.
 
 A decay also clears the plane in the remembered writes. After reset and
 after a predictor flush every tagged entry holds tag 0, ``ctr`` 3 and ``u``
@@ -1045,7 +1050,7 @@ or ``ICALL`` and whose ITTAGE tables were read. With ``t`` the final target:
    the writes of the update, and the counter returns to 0.
 
 Entries are written whole from the values read at prediction, with the same
-banking, write queue and visibility as the TAGE tables. After reset and after
+write timing and visibility as the TAGE tables. After reset and after
 a predictor flush every entry is invalid with ``u`` 0 and the failure counter
 is 0.
 
@@ -1055,9 +1060,9 @@ Predictor unit ports
 The testbench monitors the predictor units at their own ports. A read
 request of ``hf_tage``, ``hf_tage_sc`` or ``hf_ittage`` in cycle ``t``
 returns its result in cycle ``t + 2`` (F2) and sees every update accepted
-before cycle ``t``. The loop predictor answers a lookup in the same cycle. An update is accepted in a cycle
-where ``upd_valid`` and ``upd_ready`` are high. No request is made while
-``hold`` is high or during the sweep. The metadata a result returns comes
+before cycle ``t``. The loop predictor answers a lookup in the same cycle. An update is accepted in every
+cycle in which ``upd_valid`` is high. No request or update is made during
+the sweep, and no unit ever holds a request. The metadata a result returns comes
 back unchanged with the update of that block. Besides the ports listed, every
 unit has ``clk``, ``rst_n`` and ``sweep_valid``, and those with arrays have
 ``sweep_idx``.
@@ -1150,13 +1155,11 @@ sweep_valid       in   1      Initialization sweep in progress
 req_valid         in   1      Read request
 req_pc            in   48     Block address (see TAGE)
 req_folds         in   125    Table ``i`` at ``[25*i +: 25]`` as ``{G8, G9, G8}``
-hold              out  1      A write queue is full; no request may be made
 resp_hit          out  1      F2: a table provides
 resp_alt_hit      out  1      F2: a lower table hits as well
 resp_target       out  48     F2: the provider's target
 resp_meta         out  160    F2: metadata, without the base target
-upd_valid         in   1      Update request
-upd_ready         out  1      Update accepted when both are high
+upd_valid         in   1      Update, accepted in its cycle
 upd_target        in   48     Final target of the block
 upd_meta          in   160    Metadata of the block
 ================  ===  =====  ====================================================
@@ -1221,9 +1224,17 @@ The FTQ holds 48 blocks between prediction and training. A block is
 allocated at F0, delivered to fetch in allocation order, written by F2, by
 predecode and by redirects, committed by the backend in order, and trained
 one block per cycle. An entry is freed only when its training update has been
-accepted. A full FTQ holds F0. No block is lost, duplicated or reordered
-between allocation, delivery to rename and training, except those a redirect
-discards.
+accepted. No block is lost, duplicated or reordered between allocation,
+delivery to rename and training, except those a redirect discards.
+
+Two entries are kept in reserve for the first two blocks after a backend
+redirect. The FTQ is full when it holds 46 blocks, except for an allocation
+into the pointer that the last backend redirect rewound the queue to or the
+pointer after it, which finds the FTQ full only at 48 blocks, until the block
+at the first of these pointers has been trained. A backend redirect rewinds
+the queue in the cycle after it arrives, and the count in that cycle is
+taken after the rewind. In the cycle of an early redirect or override the
+count is taken before its rewind. A full FTQ holds F0.
 
 Micro-ops of a block pass to rename only after F2 has written the block.
 Micro-ops past the block's final end are dropped at that point, and a block
@@ -1276,9 +1287,12 @@ reports that transfer at parcel 0, on either path.
 
 A block is filled when its last micro-op leaves the decoders if CTRL[0] is
 set, none of its micro-ops is a fault micro-op, and no redirect named or
-discarded it and no fence was accepted while it was decoded. A fill replaces
-every earlier fill of the same block. Fills are a performance matter and may
-be skipped (at most one block is filled per cycle).
+discarded it and no fence was accepted while it was decoded. A block is not
+filled again while the cache holds a fill of it from the same first parcel
+that ends at or beyond its end, so a running loop's blocks are filled once.
+Any other fill replaces every earlier fill of the same block. Fills are a
+performance matter and may be skipped (at most one block is filled per
+cycle).
 
 Blocks reach rename in FTQ order, whichever path each takes. A block
 delivered from the micro-op cache waits until every older block has left the
@@ -1286,6 +1300,7 @@ decoders. On acceptance of ``fence.i`` or ``sfence.vma`` every block is
 invalidated in the invalidate cycle, and a block decoded before the fence is
 never filled after it. Clearing CTRL[0] stops lookups and fills; blocks
 already filled stay valid and are used again when CTRL[0] is set.
+Setting CTRL[0] never makes a loop take more cycles than with CTRL[0] clear.
 
 From a backend redirect in cycle 0 to the first micro-op at rename on a
 micro-op cache hit takes at most 5 cycles when rename is ready.

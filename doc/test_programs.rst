@@ -9,6 +9,54 @@ log into the trace the backend replays, together with a file of committed
 stores, and fails when a program retires more instructions than its limit
 or a branch kernel runs fewer than 100,000 conditional branches.
 
+Verdicts
+--------
+
+The testbench prints every failure on a line that starts with ``FAILURE`` and
+its class, at least the first 20 of each class, and ends the run with one
+verdict line: ``PASS``, ``XFAIL`` or ``FAIL`` with the count of each class.
+A checker assertion stops the run with the simulator's own error line, which
+names the assertion.
+
+===============  ==============================================================
+Class            Failure
+===============  ==============================================================
+scoreboard       A micro-op or the delivery order differs from the Spike trace,
+                 or a fault or quiet period at rename is wrong
+port             A port or register rule, or a counter against the backend's
+                 count of the same events
+watchdog         No retirement for 20,000 cycles, the cycle limit, or a fence
+                 that never completes
+predictor_model  A predictor monitor or the training check differs from the
+                 transaction-level model
+lbuf_model       The loop buffer or counters 16, 17 and 24 to 27 differ from the
+                 loop-buffer model (build E)
+cover            A required cover point or lower bound on a count not reached
+rate             Block rate over the rate window above its bound
+share            Micro-ops from the micro-op cache or loop buffer below the bound
+latency          Redirect to rename above its bound
+mispredict       Mispredicts, overrides, early redirects or way rereads above
+                 the bound of the test
+cycles           A run slower than its base run
+setup            The test was given wrong or missing arguments or files
+checker          Errors counted by the simulator in a run that was allowed to go
+                 on past them
+===============  ==============================================================
+
+``TOP_XFAIL`` and ``TOP_E_XFAIL`` list known failures as ``run:class``, with
+several classes separated by commas and a checker assertion given by its
+label (``a_...``). A listed run gets its classes as ``+known``, and a listed
+assertion raises the simulator's error limit so that the run goes on to its
+end. The testbench prints ``XFAIL`` only when every failure is of a listed
+class. The summary counts a run as XFAIL only when it is listed, its log holds
+that verdict and ``EXIT 0``, and every failure class and assertion label in
+the log is listed. A scoreboard mismatch, another assertion, a hang, a
+missing verdict or EXIT line and the time-out therefore fail the run. The
+summary prints the classes it found beside every run that did not pass.
+``TOP_PLUSARGS`` adds plusargs to every run: ``+watchdog=N`` shortens the
+watchdog and ``+corrupt_uop=N`` makes the expected value of the Nth checked
+micro-op wrong, which shows that a listed run still fails on another class.
+
 Generator
 ---------
 
@@ -135,6 +183,53 @@ ras_alternate       A leaf is called from two call sites in turn and returns
                     Every block ends in a taken transfer; 400 rounds.
 ras_alternate_near  As ``ras_alternate``, with the return in the leaf's
                     first block, right after the call; 800 rounds.
+straddle_jal6       Six windows 0x80 apart, each fifteen compressed addi
+                    and a jal at parcel 15 to the next window, the last to
+                    the first; 300 rounds.
+straddle_chain      As ``straddle_jal6`` with five windows, of which the
+                    third ends with a 32-bit addi across its window end and
+                    a c.j after it. The fifth jumps to a window of seven
+                    addi and a c.j back to the first; 300 rounds.
+straddle_ring       A window of fifteen addi ends with a jal at parcel 15
+                    into a chain of 48 windows in micro-op cache sets 2 and
+                    3, each fourteen addi and a jump to the next. A branch
+                    in set 2 runs the chain twice and returns; 10 rounds. A
+                    set keeps three chain blocks of 15 micro-ops, so no
+                    chain block hits, and the micro-BTB holds every block.
+loop_two_window     Twelve 32-bit addi from 0x8000_0000 and a bne back to
+                    the start, taken 299 times in 300, then a jal back;
+                    3 rounds.
+loop_three_window   A loop of 29 instructions over three windows (13, 14 and
+                    2 micro-ops) closed by a c.bnez, taken 157 times in
+                    158, then four instructions and a jal back; 2 rounds.
+                    The instructions are a fixed random mix.
+straddle_windows    A loop of 60 compressed and 32-bit addi closed by an
+                    always-taken c.bnez, in which every 32-byte window ends
+                    with a 32-bit addi at parcel 15 across the window end;
+                    400 trips.
+refill_calls        Six functions 32 KiB apart, in one BTB set and one
+                    icache set, are called in turn from a loop at
+                    0x8000_0820. Each runs from the second window of a line
+                    into the next line and returns there, every other one
+                    after a jal over part of it. The first windows and the
+                    loop overfill one micro-op cache set and the second
+                    windows fill another; 400 rounds.
+cbr_loop1, 3, 7     A one-block loop at 0x8000_0000 of one, three or seven
+                    compressed addi and a ``c.bnez`` always taken back to
+                    its start; 4,000 blocks.
+bne_chain2, 4, 8    Two, four or eight blocks 64 bytes apart, each a
+                    compressed addi and a 32-bit ``bne`` always taken to the
+                    next block, the last back to the first; 4,000 blocks.
+ind_loop6, 30, 60   The head block at 0x8000_0000 holds a compressed addi,
+                    the ``c.bnez`` back edge of an inner loop of 6, 30 or 60
+                    iterations and ``jalr x0, 0(x7)``. The jump goes to one
+                    of two targets, which return to the head through a block
+                    whose branch takes a pseudo-random direction, and the
+                    next jump goes to the first target after a taken one, so
+                    the target follows that branch 6, 30 or 60 branches
+                    back; 500 passes.
+ind_own6, 30, 60    As ``ind_loopN``, with a ``jal`` after the back edge to
+                    the jump in a block of its own at 0x8000_0100.
 ==================  =========================================================
 
 The tests read counters 7, 14 and 15 at the end and require lower bounds
@@ -151,9 +246,18 @@ reached:
   cache.
 * ``uc_straddle``: at least 100 blocks from the micro-op cache and 100
   through the icache.
-* ``uc_alias``: at least 79 blocks through the icache, one for each switch
-  between the two loops, because a fill replaces the line of the block with
-  the same partial tag and start, and at least 80 from the micro-op cache.
+* ``uc_alias``: at least 79 blocks through the icache, because the loop
+  filled first keeps its lines, the other loop's fills are dropped as fills
+  of the same partial tag and start, and its blocks fail the full-tag
+  compare, and at least 80 from the micro-op cache.
+
+``refill_calls`` runs with rename ready in 90% of cycles and stalls of 5 to
+80 cycles started in 3 cycles in 1,000, and with AXI latencies of 4 to 60
+cycles. A second window then follows a first window fetched through the
+icache, misses, and after its refill hits in the micro-op cache and waits in
+the delivery stage for the older blocks that rename holds. The refill
+delivery bound does not count that wait, and the test requires a block whose
+delivery, with the wait, came at least 13 cycles after the last beat.
 
 ``lat_way_stale`` replays a block start or the window-end addi of
 ``stale_way`` after the other line of its set has reached rename, so the
@@ -187,9 +291,14 @@ per way replay. Which block read four data ways is not visible at the ports,
 so the four-way rule after an override is not checked.
 
 ``lat_ic_full`` runs the redirects of ``lat_ic_straddle`` after holding
-retirement until delivery has stopped for 20 cycles, so that the FTQ is full
-when the redirect arrives, and requires at most 8 cycles and at least 20
-such redirects. ``rasovf_exact`` runs ``ras_overflow`` and requires that no return
+retirement until delivery has stopped for 20 cycles, so that the FTQ holds
+the 46 blocks of ordinary allocation when the redirect arrives, and requires
+at most 8 cycles and at least 20 such redirects. ``ind_loop_6``,
+``ind_loop_30`` and ``ind_loop_60`` run the program ``ind_loop`` with an inner
+loop of 6, 30 or 60 trips. The loop's head block holds a filler, the backward
+branch and a ``jalr`` whose target, one of two, follows a random branch run
+before the inner loop. Each test requires at most 25 mispredicts of the
+``jalr`` in its 500 passes. ``rasovf_exact`` runs ``ras_overflow`` and requires that no return
 in the second half of the trace mispredicts unless the 32-entry stack model
 predicts it wrong. Every ``rasovf`` test also requires that a return past an
 overflow whose target none of its earlier instances had is mispredicted,
@@ -206,12 +315,76 @@ pop of an empty stack seen by the return-stack monitor, are required.
 ``rate_ret`` and ``rate_ret_near`` run ``ras_alternate`` and
 ``ras_alternate_near`` with rename always ready and require, over the rate
 window of the jump chains (trace entries two fifths to four fifths), at most
-one cycle per block delivered and no F2 override (counter 6). The block-rate
-line of their logs also counts the cycles of the rate window in which a
-prediction read was held (``read_holds``) and in which the BTB write queue was
-full (``btb_holds``).
+one cycle per block delivered and no F2 override (counter 6).
+
+Every block-rate test runs with rename always ready and retirement one or two
+cycles after delivery, measures the cycles and first micro-ops of blocks at
+rename over the rate window, and fails above the bound it is given as
+``+max_bubbles``: one cycle per block (no bubble) for blocks that hit the
+micro-BTB, three (two bubbles) for ``rate_jchain128``, whose 128 blocks only
+the main BTB holds. ``rate_jchain8`` and ``rate_jchain128`` run chains of
+``j``, ``rate_ret`` and ``rate_ret_near`` returns from two call sites, and
+``rate_cbrN`` and ``rate_bchainN`` taken conditional branches in
+``cbr_loopN`` and ``bne_chainN`` with the micro-op cache off (CTRL 0x6). The
+summary lists every block rate under its target.
+
+``ind_loop_d6``, ``ind_loop_d30`` and ``ind_loop_d60`` count the mispredicts
+of the indirect jump of ``ind_loopN`` over its 500 passes
+(``+mispredict_pc``) and fail above 25, because the jump's target follows a
+branch well inside ITTAGE's histories. ``ind_own_d6`` to ``ind_own_d60`` run
+the same jump in a block of its own under the same bound. Counter 4 is read
+beside the count; these programs hold no other indirect jump.
+
 ``lat_uc_straddle`` requires at most 5 cycles for every sampled redirect, as
 ``lat_uc_hit`` does.
+
+``lat_ic_full_straddle`` (both builds) runs ``straddle_windows`` with the
+micro-op cache off. Before each latency redirect the backend holds
+retirement for 300 cycles, so the FTQ fills, and then replays a later
+instruction of the youngest block delivered. That block is the
+second-youngest in the FTQ, because the youngest waits in predecode for the
+second half of its last instruction. Retirement resumes in the redirect
+cycle, so the oldest block commits in the cycle after it and the next one a
+cycle later. The test requires at most 8 cycles to the first micro-op at
+rename, and at least 20 redirects each after delivery stopped on a full FTQ,
+to a later instruction of the youngest block, and with the first commits in
+cycles 1 and 2.
+
+``uc_stale_straddle_ctrl`` runs ``straddle_chain`` and clears and sets
+CTRL[0] in turn every 600 cycles from the first micro-op.
+``uc_stale_straddle_ring`` runs ``straddle_ring`` with the micro-op cache
+on. In both, a block delivered from the micro-op cache ends with the first
+half of a 32-bit instruction, and more than 96 blocks go through the icache
+before the next micro-op cache delivery, so the FTQ pointer of the block
+after it is taken again by a later block. The testbench watches the delivery
+stage's pops, the FTQ allocations and the blocks accepted by predecode in
+``hf_ifu``, and counts a reuse when a block with that next pointer reaches
+predecode at least 48 allocations after the straddle reached rename, with no
+micro-op cache delivery in between. The tests require at least one reuse
+(three in ``uc_stale_straddle_ring``) and check the micro-op stream. The
+scoreboard requires every block to start at the predicted successor of the
+micro-op before it, which is its fall-through, or the target of a direct
+transfer with ``pred_taken`` set, so a parcel skipped at the start of a block
+fails the run even where the backend model would repair the path.
+
+``uc_straddle_commit`` runs ``straddle_jal6`` with the micro-op cache on,
+rename always ready and every micro-op retired in the cycle after it reaches
+rename. With ``+prompt_empty_commit`` the backend model commits the empty
+block after a straddling jal with ``pred_taken`` right after the jal's block,
+as the Block commit section of the interface specification describes,
+instead of when the next block's first micro-op arrives. The FTQ checker
+then requires that no predecode write reaches the empty block after its
+commit.
+
+``rate_jchain1``, ``rate_jchain2`` and ``rate_jchain4`` run chains of one,
+two and four jal blocks 64 bytes apart (one is ``jal x0, 0`` alone) with
+CTRL 0x7 and require at most one cycle per block in the rate window.
+``uc_loop_share`` runs ``loop_two_window`` and requires at least 85% of
+micro-ops from the micro-op cache (counters 18 and 19). ``uc_cost_off`` runs
+``loop_three_window`` with CTRL 0x6, rename always ready, retirement 8 cycles
+after delivery and AXI latencies of 16 cycles, and ``uc_cost`` runs it the
+same way with CTRL 0x7. ``uc_cost`` fails when its cycles from the first to
+the last micro-op at rename exceed those of ``uc_cost_off``.
 
 Which path each block took is not visible at the ports, so the path
 combinations of ``uc_straddle`` and the alias replay of ``uc_alias`` are
@@ -276,10 +449,15 @@ hand-written, kernel and generated programs in machine mode, the translated,
 backpressure, random-redirect, reset, fence, fault and invalid-address runs
 of ``make test-top``, the block-rate and icache latency programs and the
 loop-buffer programs below. The micro-op cache tests (``uc_*``,
-``lat_uc_*``), the way-prediction cost and stale-way tests and the decay and
-return-rate tests of build P are not run in E, because their programs are
-built around the sets and tags of the micro-op cache, the 64 KiB icache or
-the eight tagged tables. The ITTAGE monitor and checker are left out of the E build,
+``lat_uc_*``), the way-prediction cost and stale-way tests, the decay tests
+and the indirect-jump tests of build P are not run in E, because their
+programs are built around the sets and tags of the micro-op cache, the 64 KiB
+icache or the eight tagged tables, or need ITTAGE. The block-rate tests of P,
+the return rates included, run in E as well, and the conditional-branch ones
+also with the loop buffer on (CTRL 0x7, ``rate_cbrN_lb`` and
+``rate_bchainN_lb``). ``bare_gen_115`` runs the generated program of seed 115
+(simulation seed 1115) beside ``fast_gen_126``. The ITTAGE monitor and
+checker are left out of the E build,
 and the read-during-write checker binds every array but those of the
 micro-op cache. The micro-op cache power checker is bound in E as in P: a
 loop-buffer block is issued as a micro-op cache block, so the checker
@@ -321,6 +499,13 @@ lb_max_blocks           200 iterations of 16 windows, each an addi and a jump to
 lb_over_blocks          As ``lb_max_blocks`` with 17 windows
 lb_straddle             300 iterations of four windows with a 32-bit addi across each
                         of the first three window ends and a jal back
+lb_stale_straddle       A dispatch at 0x8000_0000 enters loop A and loop B in turn,
+                        8 rounds. Loop A runs 30 times over four blocks at
+                        0x8001_0046 to 0x8001_010e, and the third ends with a jal
+                        at the last parcel of its 16-byte window. Loop B runs 25
+                        times over four blocks at 0x8001_0342 to 0x8001_03d2 with a
+                        call to a leaf at 0x8001_0400. The code is a fixed random
+                        instruction mix
 lb_exit_overflow        A loop of 12 micro-ops in two windows, run for 40 rounds of
                         two iterations that leave through the tail not taken into 56
                         addi and an indirect jump back to the head, then for 300
@@ -343,6 +528,18 @@ lb_wrong_path_overflow  A loop of 19 micro-ops in three windows whose exit branc
                         loop of four micro-ops, whose capture replaces any body that
                         a wrong path completed. That loop runs 16 times before the
                         300 iterations
+lb_edge_straddle        20,000 instructions of a fixed sequence of 16-bit and 32-bit
+                        instructions: an inner loop of nine instructions whose 32-bit
+                        ``bne`` at 0x8000_002E starts at the last parcel of its
+                        window and runs 16 times, in a middle loop of 8 closed by a
+                        ``bne`` at 0x8000_003C, in an outer loop closed by a ``jal``
+                        at 0x8000_004E
+lb_stale_body           3,000 instructions of a fixed sequence: a loop of three blocks
+                        (six instructions with a forward ``beq`` at 0x8000_000C that
+                        is never taken, five to the end of the next window, and the
+                        back-edge ``bne`` at 0x8000_0020), 200 iterations, then a
+                        ``jal`` at 0x8000_0024 to 0x8000_0030 and one at
+                        0x8000_003C back to the head
 ======================  =============================================================
 
 ======================  ======================  ==================================================
@@ -375,6 +572,9 @@ lb_max_blocks           lb_max_blocks           As ``lb_max_uops``
 lb_over_blocks          lb_over_blocks          As ``lb_over_uops``
 lb_off                  lb_call                 CTRL[0] clear; no capture and no loop-buffer block
 lb_straddle             lb_straddle             A capture, at least 80% from the loop buffer
+lb_stale_straddle       lb_stale_straddle       A block with the pointer after a straddle from the
+                                                loop buffer reaches predecode before the next
+                                                loop-buffer block, as in ``uc_stale_straddle_ring``
 lat_lb                  lb_call                 Replays of the loop head; at most 5 cycles from
                                                 the redirect to the first micro-op at rename, and
                                                 at least half the micro-ops from the loop buffer
@@ -386,7 +586,24 @@ reset_lb_supply         lb_call                 Reset in the cycle after the 200
                                                 the loop buffer; after it, as ``lb_call``
 reset_lb_capture        lb_call                 Reset after a cycle in which a capture appended
                                                 lanes; after it, as ``lb_call``
+lb_edge_straddle        lb_edge_straddle        CTRL 0x7, rename ready in 95% of cycles; at least
+                                                85% of micro-ops from the loop buffer, the
+                                                requirement for loop kernels
+lb_stale_off_N          lb_stale_body           Start N of 40 (seed 70N): CTRL 0x6, rename ready
+                                                in 95% of cycles in stalls of 5 to 80 cycles,
+                                                retirement 4 cycles after delivery, and each
+                                                mispredict resolved 3 cycles after its first
+                                                wrong-path micro-op at rename
+lb_stale_on_N           lb_stale_body           As ``lb_stale_off_N`` with CTRL 0x7; at most the
+                                                cycles of ``lb_stale_off_N`` from the first
+                                                micro-op at rename to the last
 ======================  ======================  ==================================================
+
+``lb_stale_on_N`` takes the cycle count of ``lb_stale_off_N`` from its
+``trace_cycles`` line as ``+base_cycles``, and a missing count fails it. The
+rename stalls of both runs are drawn once a cycle from a stream of their own,
+seeded at the start of the run, and retirement and mispredict resolution take
+fixed times, so the two runs of a start differ only in CTRL[0].
 
 The two overflow tests read counters 14 and 16 when rename reaches the ninth
 iteration of the four micro-op loop (the trace entry in the ``.phase`` file
@@ -421,10 +638,12 @@ Every ``lb_*`` test also runs the scoreboard, so no block may be lost,
 duplicated or reordered at any end of supply. The summary of
 ``make test-top-e`` prints the loop-buffer share of the three loop kernels
 (``kernel_lp_*``, target at least 85%), the icache data-way reads per fetch
-block over the machine-mode runs (at most 1.2), the block rate of
-``rate_jchain8`` (one block per cycle) and the bubbles of ``rate_jchain128``
-(at most two), and the redirect latencies of ``lat_ic_straddle`` (at most 8
-cycles) and ``lat_lb`` (at most 5).
+block over the machine-mode runs (at most 1.2), every block rate under its
+target (one block per cycle, or at most two bubbles for ``rate_jchain128``),
+the loop-buffer share of ``lb_edge_straddle``, the starts of
+``lb_stale_body`` that were slower with CTRL[0] set, and the redirect
+latencies of ``lat_ic_straddle`` (at most 8 cycles) and ``lat_lb`` (at most
+5).
 
 The required tests of the loop buffer and the runs of ``make test-top-e``
 that cover them are listed below. A run covers a cause only where it
@@ -630,9 +849,25 @@ lat_way_stale_uc                  22,320       9,691        3  fail
 crossjump_up_sv48                     24       3,070        2  pass
 crossjump_down_sv48                   24       3,087        1  pass
 directjump_sv48                      212       3,254        2  pass
-lat_ic_full                       11,678       6,219        3  fail
+lat_ic_full                       11,517       6,773        1  pass
 reset_redirect0_bare_pages         2,556       4,380        2  pass
 reset_redirect1_sv39_pages         2,556       4,577        2  pass
 badreset_bare_loops               18,652      11,315        3  pass
 badreset_sv48_loops               18,652      11,368        7  pass
+ind_loop_6                         8,982       9,878        2  pass
+ind_loop_30                       32,982      27,476        5  pass
+ind_loop_60                       62,982      55,324       10  pass
+rate_cbr1                          8,000       9,177        4  fail
+rate_cbr3                         16,000       9,183        5  fail
+rate_cbr7                         32,000       9,188        5  fail
+rate_bchain2                       8,000       5,236        1  pass
+rate_bchain4                       8,000       9,258        6  fail
+rate_bchain8                       8,000       9,334        5  fail
+ind_loop_d6                        9,000      11,490        7  fail
+ind_loop_d30                      33,000      28,634       16  fail
+ind_loop_d60                      63,000      56,247       22  fail
+ind_own_d6                         9,500      10,749        2  pass
+ind_own_d30                       33,500      27,803        5  pass
+ind_own_d60                       63,500      55,233       10  pass
+bare_gen_123                      21,400      15,023        3  pass
 ==========================  ============  ==========  =======  =======

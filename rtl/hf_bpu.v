@@ -116,10 +116,11 @@ module hf_bpu (
     input wire tr_next_way_valid,
     input wire [1:0] tr_next_way,
     input wire [`HF_BPU_META_W-1:0] tr_meta,
-    input wire pred_flush_req,
+    input wire pred_flush_cmd,
+    input wire context_switch,
     output wire pred_flush_busy,
     output wire init_busy,
-    // no control bit affects prediction
+    // only the context-switch flush enable is used here
     // verilator lint_off UNUSEDSIGNAL
     input wire [31:0] cfg_ctrl,
     // verilator lint_on UNUSEDSIGNAL
@@ -299,7 +300,9 @@ module hf_bpu (
       .reset_pc(reset_pc[VA_W-1:0]),
       .reset_bad(reset_bad),
       .reset_ovf(reset_ovf),
-      .pred_flush_req(pred_flush_req),
+      .pred_flush_cmd(pred_flush_cmd),
+      .context_switch(context_switch),
+      .ctx_flush_en(cfg_ctrl[`HF_CTRL_CTXFLUSH_EN]),
       .be_take(be_take),
       .be_flush(be_flush),
       .be_restart(be_restart),
@@ -325,7 +328,6 @@ module hf_bpu (
 
   // next-address select and allocation
 
-  wire read_hold;
   wire s1_in_valid;
   wire [REC_W-1:0] s1_in_rec;
   wire f0_lookup;
@@ -368,7 +370,6 @@ module hf_bpu (
       .ovr_ovf(ovr_ovf),
       .ovr_way_valid(ovr_way_valid),
       .ovr_way(ovr_way),
-      .read_hold(read_hold),
       .lookup_valid(f0_lookup),
       .lookup_pc(f0_pc),
       .ub_hit_raw(ub_hit_raw),
@@ -426,9 +427,7 @@ module hf_bpu (
       .sweep_idx(sweep_idx),
       .issue_valid(s1_in_valid),
       .issue_rec(s1_in_rec),
-      .read_hold(read_hold),
       .rd_valid(rd_valid),
-      .rd_arrive(drop_valid),
       .rd_all(rd_all),
       .rd_keep(rd_keep),
       .rd_ptr(rd_ptr),

@@ -9,7 +9,7 @@ module tb_bpu;
   localparam CFI_W = `HF_CFI_W;
   localparam SLOTS = `HF_BTB_SLOTS;
   localparam DEPTH = `HF_FTQ_DEPTH;
-  localparam WATCHDOG = 20000;
+  localparam WATCHDOG = 30000;
   localparam SWEEP_CYCLES = 1024;
   localparam WIN_W = `HF_WIN_OFF_W;
   localparam WIN_BYTES = `HF_WIN_BYTES;
@@ -122,7 +122,9 @@ module tb_bpu;
   logic [SLOTS*VA_W-1:0] tr_pd_target;
   logic tr_next_way_valid;
   logic [1:0] tr_next_way;
-  logic pred_flush_req;
+  logic pred_flush_cmd;
+  logic context_switch;
+  logic [31:0] cfg_ctrl;
   wire pred_flush_busy;
   wire init_busy;
   wire [`HF_EV_W-1:0] events;
@@ -232,10 +234,11 @@ module tb_bpu;
       .tr_next_way_valid(tr_next_way_valid),
       .tr_next_way(tr_next_way),
       .tr_meta('0),
-      .pred_flush_req(pred_flush_req),
+      .pred_flush_cmd(pred_flush_cmd),
+      .context_switch(context_switch),
       .pred_flush_busy(pred_flush_busy),
       .init_busy(init_busy),
-      .cfg_ctrl(`HF_CTRL_RESET),
+      .cfg_ctrl(cfg_ctrl),
       .events(events)
   );
 
@@ -381,7 +384,9 @@ module tb_bpu;
     tr_pd_target = '0;
     tr_next_way_valid = 1'b0;
     tr_next_way = 2'd0;
-    pred_flush_req = 1'b0;
+    pred_flush_cmd = 1'b0;
+    context_switch = 1'b0;
+    cfg_ctrl = `HF_CTRL_RESET;
     alloc_ready = 1'b1;
   endtask
 
@@ -741,9 +746,9 @@ module tb_bpu;
     check(alloc_taken_log.size() > 0 && alloc_taken_log[0],
           "W not predicted taken before the flush");
     @(negedge clk);
-    pred_flush_req = 1'b1;
+    pred_flush_cmd = 1'b1;
     @(negedge clk);
-    pred_flush_req = 1'b0;
+    pred_flush_cmd = 1'b0;
     wait_cycles(3);
     check(pred_flush_busy, "flush not busy after the request");
     check(alloc_valid, "prediction stopped before the flush redirect");
@@ -775,7 +780,71 @@ module tb_bpu;
   endtask
 
 
-  // table-read holds keep a block from F2; its early redirect waits for the F2 write
+  // A flush redirect in the cycle of the request (a), or one or two cycles after it, takes the
+  // request: the access phase of a CMD[0] write, or a context_switch pulse with CTRL[3] set. A
+  // pulse with CTRL[3] clear requests nothing, and its flush sweeps nothing.
+  task automatic t_pred_flush_gap(input int gap, input int source);
+    int start_errors = errors;
+    int at;
+    int sweep_at;
+    int restarted;
+    bit expect_sweep;
+    string name;
+    logic [PTR_W-1:0] p;
+    clear_logs();
+    expect_sweep = source != 2;
+    cfg_ctrl = `HF_CTRL_RESET;
+    cfg_ctrl[`HF_CTRL_CTXFLUSH_EN] = source == 1;
+    restart(W_PC, at);
+    wait_cycles(6);
+    p = alloc_ptr;
+    for (int k = 0; k <= 2; k++) begin
+      @(negedge clk);
+      pred_flush_cmd = k == 0 && source == 0;
+      context_switch = k == 0 && source != 0;
+      be_rd_valid = k == gap;
+      if (k == gap) begin
+        be_rd_kind = `HF_RDK_FLUSH;
+        be_rd_ptr = p;
+        be_rd_offset = 4'd0;
+        be_rd_rvc = 1'b0;
+        be_rd_first = 1'b1;
+        be_rd_cfi = `HF_CFI_NONE;
+        be_rd_taken = 1'b0;
+        be_rd_target = {16'd0, F_PC};
+      end
+    end
+    @(negedge clk);
+    be_rd_valid = 1'b0;
+    sweep_at = -1;
+    repeat (8) begin
+      @(negedge clk);
+      if (init_busy && sweep_at < 0) sweep_at = cycle;
+    end
+    if (expect_sweep)
+      check(sweep_at >= 0, $sformatf(
+            "no sweep after a flush redirect %0d cycles after the request", gap));
+    else check(sweep_at < 0 && !pred_flush_busy, "sweep without a request");
+    if (expect_sweep && sweep_at < 0) begin
+      // the request still waits, so a later flush completes it
+      backend(`HF_RDK_FLUSH, alloc_ptr, 4'd0, 1'b0, 1'b1, `HF_CFI_NONE, 1'b0, {16'd0, F_PC}, at);
+      wait_cycles(4);
+    end
+    while (init_busy) @(negedge clk);
+    restarted = alloc_cycle.size();
+    if (sweep_at >= 0)
+      check(busy_count == SWEEP_CYCLES, $sformatf("flush sweep of %0d cycles", busy_count));
+    wait_cycles(4);
+    check(!pred_flush_busy, "flush still busy after the sweep");
+    if (expect_sweep)
+      check(alloc_cycle.size() > restarted && alloc_pc_log[restarted] == F_PC,
+            "fetch did not restart at the target");
+    cfg_ctrl = `HF_CTRL_RESET;
+    name = source == 0 ? "cmd" : source == 1 ? "ctx" : "ctx_off";
+    report($sformatf("pred_flush_gap%0d_%s", gap, name), start_errors);
+  endtask
+
+  // an early redirect of a block still in F1 waits for the block's F2 write
   task automatic t_early_wait(input bit dropped);
     int start_errors = errors;
     int at;
@@ -785,12 +854,9 @@ module tb_bpu;
     restart(X_PC, at);
     wait_cycles(6);
     @(negedge clk);
-    force u_dut.u_pred.tage_hold = 1'b1;
-    clear_logs();
-    wait_cycles(3);
-    check(alloc_cycle.size() == 1, $sformatf("%0d blocks allocated under a hold", alloc_cycle.size()));
+    check(alloc_cycle.size() > 0 && alloc_cycle[alloc_cycle.size()-1] == cycle - 1,
+          "no block allocated in the cycle before");
     p = alloc_ptr_log[alloc_ptr_log.size()-1];
-    @(negedge clk);
     er_valid = 1'b1;
     er_ptr = p;
     er_end = 4'd5;
@@ -799,28 +865,31 @@ module tb_bpu;
     er_cfi = `HF_CFI_JAL;
     #1;
     check(!rd_valid, "early redirect taken before the F2 write");
-    @(negedge clk);
-    er_valid = 1'b0;
-    wait_cycles(4);
-    check(rd_cycle.size() == 0, "early redirect taken while the block is held");
     if (dropped) begin
-      backend(`HF_RDK_MISPRED, p, 4'd2, 1'b1, 1'b0, `HF_CFI_BR, 1'b1, {16'd0, T_PC}, at);
-      release u_dut.u_pred.tage_hold;
+      // the backend redirect arrives in the F2 cycle, while the early redirect waits
+      fork
+        begin
+          @(negedge clk);
+          er_valid = 1'b0;
+        end
+        backend(`HF_RDK_MISPRED, p, 4'd2, 1'b1, 1'b0, `HF_CFI_BR, 1'b1, {16'd0, T_PC}, at);
+      join
       wait_cycles(10);
       check(rd_cycle.size() == 1 && rd_cycle[0] == at, "waiting early redirect not dropped");
       report("early_wait_dropped", start_errors);
       return;
     end
     @(negedge clk);
-    release u_dut.u_pred.tage_hold;
-    while (!(f2_valid && f2_ptr == p)) @(negedge clk);
+    er_valid = 1'b0;
+    check(f2_valid && f2_ptr == p, "block not at F2 in the cycle after the early redirect");
     f2_at = cycle;
     check(!rd_valid, "early redirect in the F2 cycle of its block");
     @(negedge clk);
     check(rd_valid && rd_ptr == p && rd_keep && !rd_flush_self && rd_end == 4'd5 && rd_taken &&
           rd_target == F_PC && rd_cfi == `HF_CFI_JAL, "waiting early redirect fields");
     wait_cycles(4);
-    check(rd_cycle.size() == 1 && rd_cycle[0] == f2_at + 1, "early redirect not one cycle after F2");
+    check(count_rd_between(f2_at - 2, f2_at + 4) == 1 && first_rd_after(f2_at - 2) == f2_at + 1,
+          "early redirect not one cycle after F2");
     check(find_alloc(f2_at + 2) >= 0 && alloc_pc_log[find_alloc(f2_at+2)] == F_PC,
           "early redirect target not allocated");
     report("early_wait_for_f2", start_errors);
@@ -1044,6 +1113,9 @@ module tb_bpu;
     t_pred_flush(1'b0);
     t_override("override_after_flush");
     t_pred_flush(1'b1);
+    for (int source = 0; source < 2; source++)
+    for (int gap = 0; gap <= 2; gap++) t_pred_flush_gap(gap, source);
+    t_pred_flush_gap(0, 2);
     t_early_wait(1'b0);
     t_early_wait(1'b1);
     t_bad_sequential("bad_sequential_bare", 2'd3, 64'd0, 48'h0fff_ffff_ffff >> WIN_W << WIN_W,

@@ -63,8 +63,22 @@ class hf_tb_backend;
 
   // settings
   int ready_pct;
+  // Rename stalls. With stall_permille set, a stall of stall_min to stall_max cycles starts
+  // with that chance in 1,000 in a ready cycle, beside the random ready of ready_pct. Otherwise,
+  // with stall_max set, rename is held in stalls of stall_min to stall_max cycles, as often as
+  // leaves it ready in ready_pct of cycles. Those stalls come from a stream of their own, drawn
+  // once a cycle from a seed taken before the backend starts, so two runs of one seed see the
+  // same stalls in the same cycles whatever the front end does.
+  int stall_permille;
+  int stall_min;
+  int stall_max;
+  int stall_left;
+  bit [31:0] stall_state;
   int retire_min;
   int retire_max;
+  // cycles from the first wrong-path micro-op at rename to the redirect that resolves it
+  int resolve_min;
+  int resolve_max;
   int inject_period;
   int fence_period;
   int fence_count;
@@ -157,6 +171,9 @@ class hf_tb_backend;
   longint unsigned last_retire_cycle;
   bit trace_done;
   longint unsigned trace_done_cycle;
+  // first cycle with a correct-path micro-op at rename
+  longint unsigned trace_start_cycle;
+  bit trace_started;
   bit done;
   bit hold;
   bit failed;
@@ -218,6 +235,19 @@ class hf_tb_backend;
   longint unsigned hold_start;
   longint unsigned last_uop_cycle;
   int lat_full_samples;
+  // retirement held for lat_hold cycles before each latency redirect instead, and a redirect
+  // that names a later instruction of the youngest block delivered
+  int lat_hold;
+  bit lat_youngest;
+  int lat_youngest_samples;
+  // latency redirects whose first two commits came in the cycle after and the one after that
+  int lat_commit_watch;
+  int lat_commit_pattern;
+
+  // the empty block after a straddling transfer with pred_taken is committed right after the
+  // transfer's block, not when the next block's first micro-op arrives
+  bit prompt_empty_commit;
+  longint unsigned first_uop_cycle;
 
   // block rate window
   bit in_window;
@@ -243,8 +273,14 @@ class hf_tb_backend;
     this.sb = sb;
     refdec = sb.refdec;
     ready_pct = 100;
+    stall_permille = 0;
+    stall_min = 0;
+    stall_max = 0;
+    stall_left = 0;
     retire_min = 1;
     retire_max = 8;
+    resolve_min = 0;
+    resolve_max = 6;
     inject_period = 0;
     fence_period = 0;
     fence_count = 0;
@@ -326,16 +362,24 @@ class hf_tb_backend;
     hold_start = 0;
     last_uop_cycle = 0;
     lat_full_samples = 0;
+    lat_hold = 0;
+    lat_youngest = 0;
+    lat_youngest_samples = 0;
+    lat_commit_watch = 0;
+    lat_commit_pattern = 0;
+    prompt_empty_commit = 0;
+    first_uop_cycle = 0;
     window_cycles = 0;
     window_blocks = 0;
     next_fence_cycle = 0;
     clear_state();
   endfunction
 
-  function void fail(string reason);
+  // a failure that stops the run, by class
+  function void fail(string kind, string reason);
     if (!failed) fail_reason = reason;
     failed = 1;
-    sb.error(reason);
+    hf_tb_pkg::failure(kind, reason, 1);
   endfunction
 
   // micro-ops at invalid fetch addresses: one fault, then nothing until the next redirect
@@ -473,6 +517,7 @@ class hf_tb_backend;
     wrong_branch_valid = 0;
     ooo_sent = 0;
     trace_done = 0;
+    trace_started = 0;
     fence_busy = 0;
     fence_wait_redirect = 0;
     pflush_sent = 0;
@@ -640,7 +685,7 @@ class hf_tb_backend;
     while (pending.size() > position) void'(pending.pop_back());
     b = find_block(r.ftq);
     if (b < 0) begin
-      fail($sformatf("backend lost the block of pc %h", r.pc));
+      fail("scoreboard", $sformatf("backend lost the block of pc %h", r.pc));
       return;
     end
     while (blocks.size() > b + 1) void'(blocks.pop_back());
@@ -750,6 +795,11 @@ class hf_tb_backend;
         end
         if (stale) picks.push_back(i);
       end
+    end else if (lat_youngest) begin
+      // a later instruction of the youngest block delivered, so the redirect keeps that block
+      // and frees only the entries after it
+      foreach (pending[i])
+      if (!pending[i].first && blocks.size() > 0 && pending[i].ftq == blocks[$].ptr) picks.push_back(i);
     end else if (lat_mode == 4) begin
       // the loop head, the block that a captured body starts with
       foreach (pending[i])
@@ -776,7 +826,7 @@ class hf_tb_backend;
       int b;
       r = pending.pop_front();
       b = find_block(r.ftq);
-      if (b < 0) fail($sformatf("retired micro-op at pc %h has no block", r.pc));
+      if (b < 0) fail("scoreboard", $sformatf("retired micro-op at pc %h has no block", r.pc));
       else blocks[b].retired++;
       retired_total++;
       last_retire_cycle = cycle;
@@ -906,6 +956,11 @@ class hf_tb_backend;
       end
       hf_tlm_pkg::ras_expect.push_back(ras);
     end
+    if (lat_commit_watch == 2) lat_commit_watch = cycle == lat_cycle + 1 ? 1 : 0;
+    else if (lat_commit_watch == 1) begin
+      if (cycle == lat_cycle + 2) lat_commit_pattern++;
+      lat_commit_watch = 0;
+    end
     if (redirect_now && vif.redirect_ptr == blocks[0].ptr) begin
       same_cycle_commits++;
       if (vif.redirect_kind == `HF_RDK_MISPRED) mispredict_commits++;
@@ -933,6 +988,39 @@ class hf_tb_backend;
     end
   endfunction
 
+  function bit [31:0] next_stall_draw();
+    stall_state ^= stall_state << 13;
+    stall_state ^= stall_state >> 17;
+    stall_state ^= stall_state << 5;
+    return stall_state;
+  endfunction
+
+  function bit rename_ready();
+    real start_rate;
+    bit [31:0] draw;
+    bit ready;
+    if (stall_permille > 0) begin
+      if (stall_left == 0 && $urandom_range(0, 999) < stall_permille)
+        stall_left = $urandom_range(stall_min, stall_max);
+      ready = stall_left == 0 && $urandom_range(0, 99) < ready_pct;
+      if (stall_left > 0) stall_left--;
+      return ready;
+    end
+    if (stall_max == 0) return $urandom_range(0, 99) < ready_pct;
+    draw = next_stall_draw();
+    if (stall_left > 0) begin
+      stall_left--;
+      return 0;
+    end
+    start_rate = ready_pct <= 0 ? 1.0 :
+        (100.0 - ready_pct) / (ready_pct * (stall_min + stall_max) / 2.0);
+    if (draw % 1_000_000 < int'(start_rate * 1.0e6)) begin
+      stall_left = stall_min - 1 + int'(next_stall_draw() % (stall_max - stall_min + 1));
+      return 0;
+    end
+    return 1;
+  endfunction
+
   function void step(bit first_cycle);
     bit [1:0] kind;
     bit burst;
@@ -940,14 +1028,14 @@ class hf_tb_backend;
     burst_armed = 0;
     redirect_now = 0;
     drive_idle();
-    vif.uop_ready = $urandom_range(0, 99) < ready_pct;
+    vif.uop_ready = rename_ready();
     retire();
     if (hold) return;
 
     if (cycle - last_retire_cycle > watchdog_limit && !done)
-      fail($sformatf("no micro-op retired for %0d cycles", watchdog_limit));
+      fail("watchdog", $sformatf("no micro-op retired for %0d cycles", watchdog_limit));
     if (fence_busy && cycle - fence_start_cycle > 20000 && !done)
-      fail("fence not completed within 20000 cycles");
+      fail("watchdog", "fence not completed within 20000 cycles");
 
     if (program_fence_waiting && (vif.axi_outstanding > 0 || cycle >= program_fence_deadline)) begin
       program_fence_waiting = 0;
@@ -1015,7 +1103,8 @@ class hf_tb_backend;
       next_ctx_cycle = cycle + ctx_period;
     end else if (bad_active) begin
       if (cycle >= bad_until) begin
-        if (!bad_seen) fail($sformatf("no fault micro-op for invalid target %h", bad_target));
+        if (!bad_seen)
+          fail("scoreboard", $sformatf("no fault micro-op for invalid target %h", bad_target));
         bad_active = 0;
         send_restart(start_pc, 0);
       end
@@ -1049,16 +1138,23 @@ class hf_tb_backend;
     end else if (lat_mode != 0 && cycle >= next_lat_cycle && !trace_done) begin
       int position;
       bit full;
-      if (lat_full && !retire_hold) begin
+      if ((lat_full || lat_hold > 0) && !retire_hold) begin
         retire_hold = 1;
         hold_start = cycle;
         last_uop_cycle = cycle;
       end
       full = cycle - last_uop_cycle >= 20;
       position = -1;
-      if (!lat_full || full || cycle - hold_start > 400) position = pick_latency_candidate();
+      if (lat_hold > 0 ? cycle - hold_start >= lat_hold : !lat_full || full || cycle - hold_start > 400)
+        position = pick_latency_candidate();
+      if (position < 0 && lat_youngest && cycle - hold_start > lat_hold + 100) begin
+        lat_youngest = 0;
+        position = pick_latency_candidate();
+        lat_youngest = 1;
+      end else if (position >= 0 && lat_youngest) lat_youngest_samples++;
       if (position >= 0) begin
-        if (lat_full && full) lat_full_samples++;
+        if ((lat_full || lat_hold > 0) && full) lat_full_samples++;
+        lat_commit_watch = 2;
         retire_hold = 0;
         lat_straddle = !pending[position].rvc && hf_tb_scoreboard::last_parcel(pending[position].pc);
         send_refetch(`HF_RDK_REPLAY, position);
@@ -1120,6 +1216,7 @@ class hf_tb_backend;
     sb.order(u);
     check_fetch_address(u);
     last_uop_cycle = cycle;
+    if (first_uop_cycle == 0) first_uop_cycle = cycle;
     if (cycle < quiet_until)
       sb.error($sformatf("micro-op at pc %h within %0d cycles after a fetch fault", pc,
                          quiet_after_fault));
@@ -1198,12 +1295,16 @@ class hf_tb_backend;
       wrong_uop.first = !have_last_good || wrong_uop.ftq != last_good.ftq;
       wrong_uop.rvc = u[`HF_UOP_RVC];
       wrong_uop.cfi = hf_tb_scoreboard::cfi_of(u);
-      wrong_due = cycle + $urandom_range(0, 6);
+      wrong_due = cycle + $urandom_range(resolve_min, resolve_max);
       return;
     end
 
     cause = fault_of(exp_idx, second);
     void'(sb.compare(u, trace_pc[exp_idx], trace_insn[exp_idx], cause, second));
+    if (!trace_started) begin
+      trace_started = 1;
+      trace_start_cycle = cycle;
+    end
     delivered_taken[exp_idx] = u[`HF_UOP_PRED_TAKEN];
     repair_holds.delete(exp_idx);
 
@@ -1238,10 +1339,24 @@ class hf_tb_backend;
       else hot_start[r.pc] = 1;
       if (in_window) window_blocks++;
     end else begin
-      if (blocks.size() == 0 || blocks[$].ptr != r.ftq) fail("backend block list out of step");
+      if (blocks.size() == 0 || blocks[$].ptr != r.ftq)
+        fail("scoreboard", "backend block list out of step");
       else blocks[$].delivered++;
     end
     pending.push_back(r);
+    if (prompt_empty_commit && u[`HF_UOP_PRED_TAKEN] && !r.rvc && r.cfi != `HF_CFI_NONE &&
+        hf_tb_scoreboard::last_parcel(r.pc)) begin
+      block_t nb;
+      blocks[$].closed = 1;
+      nb.ptr = hf_tb_scoreboard::ptr_next(r.ftq);
+      nb.first_idx = exp_idx + 1;
+      nb.delivered = 0;
+      nb.retired = 0;
+      nb.closed = 1;
+      blocks.push_back(nb);
+      tail_ptr = nb.ptr;
+      tail_valid = 1;
+    end
     last_good = r;
     have_last_good = 1;
     exp_idx++;
@@ -1289,9 +1404,10 @@ class hf_tb_backend;
         (blocks.size() == 0 || cycle - trace_done_cycle > 2000))
       done = 1;
     if (runoff_mode && trace_done && !runoff_seen && cycle - trace_done_cycle > 3000 && !failed)
-      fail($sformatf("no fault micro-op at %h after the last instruction before it", runoff_pc));
+      fail("scoreboard", $sformatf("no fault micro-op at %h after the last instruction before it",
+                                   runoff_pc));
     if (trace_done && fault_page_cause.size() > 0 && !done && !fault_pending)
-      fail("program completed without the expected fault micro-op");
+      fail("scoreboard", "program completed without the expected fault micro-op");
 
     if (redirect_now || vif.uop_ready !== 1'b1) return;
     valid = vif.uop_valid;

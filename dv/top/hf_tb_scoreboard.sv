@@ -8,6 +8,9 @@ class hf_tb_scoreboard;
   int unsigned checked;
   int unsigned errors;
   int unsigned max_print;
+  // checked micro-op whose expected value is made wrong on purpose (+corrupt_uop), to show that
+  // a mismatch fails a run whose other failures are listed
+  int unsigned corrupt_at;
 
   // delivery order since the last redirect
   bit have_last;
@@ -19,13 +22,20 @@ class hf_tb_scoreboard;
   bit first_ptr_known;
   bit last_straddle;
   bit [`HF_FTQ_PTR_W-1:0] first_ptr;
+  // address of the next micro-op as predicted: the fall-through, or the target of a direct
+  // transfer predicted taken
+  bit successor_known;
+  bit [47:0] successor_pc;
+  bit [47:0] last_pc;
 
   function new();
     refdec = new;
     checked = 0;
     errors = 0;
     max_print = 10;
+    if (!$value$plusargs("corrupt_uop=%d", corrupt_at)) corrupt_at = 0;
     have_last = 0;
+    successor_known = 0;
     last_ftq = 0;
     last_ends_block = 0;
     last_next_pc = 0;
@@ -44,9 +54,10 @@ class hf_tb_scoreboard;
     kind = msg.substr(0, (msg.len() < 16 ? msg.len() : 16) - 1);
     if (!kind_count.exists(kind)) kind_count[kind] = 0;
     kind_count[kind]++;
-    if (kind_count[kind] <= max_print) $display("[%0t] ERROR %s", $time, msg);
-    else if (kind_count[kind] == max_print + 1)
-      $display("[%0t] ERROR further errors of this kind not printed", $time);
+    hf_tb_pkg::failure("scoreboard", msg, kind_count[kind] <= max_print ? 1 : -1);
+    if (kind_count[kind] == max_print + 1)
+      $display("FAILURE scoreboard %s: [%0t] further failures of this kind not printed",
+               hf_tb_pkg::run_name, $time);
   endfunction
 
   static function bit [`HF_FTQ_PTR_W-1:0] ptr_next(bit [`HF_FTQ_PTR_W-1:0] p);
@@ -164,6 +175,15 @@ class hf_tb_scoreboard;
               ftq[5:0],
               last_next_pc
               ));
+      else if (ftq != last_ftq && successor_known && pc != successor_pc)
+        error($sformatf(
+              "program order: block %0d.%0d starts at pc %h, the predicted successor of pc %h is %h",
+              ftq[6],
+              ftq[5:0],
+              pc,
+              last_pc,
+              successor_pc
+              ));
     end
     if (u[`HF_UOP_PRED_TAKEN] && cfi_of(u) == `HF_CFI_NONE)
       error($sformatf("pred_taken on a micro-op without control transfer: %s", fmt_uop(u)));
@@ -173,6 +193,15 @@ class hf_tb_scoreboard;
     last_ends_block = u[`HF_UOP_PRED_TAKEN] ||
         (u[`HF_UOP_XCPT] && u[`HF_UOP_XC_LSB+:`HF_XC_W] != `HF_XC_ILL);
     last_next_pc = pc + (u[`HF_UOP_RVC] ? 48'd2 : 48'd4);
+    last_pc = pc;
+    successor_known = 1;
+    successor_pc = last_next_pc;
+    if (u[`HF_UOP_XCPT] && u[`HF_UOP_XC_LSB+:`HF_XC_W] != `HF_XC_ILL) successor_known = 0;
+    else if (u[`HF_UOP_PRED_TAKEN]) begin
+      successor_known = cfi_of(u) == `HF_CFI_BR || cfi_of(u) == `HF_CFI_JAL ||
+          cfi_of(u) == `HF_CFI_CALL;
+      successor_pc = pc + 48'(signed'(u[`HF_UOP_IMM_LSB+:`HF_UOP_IMM_W]));
+    end
     last_straddle = u[`HF_UOP_PRED_TAKEN] && !u[`HF_UOP_RVC] && last_parcel(64'(pc));
     await_first = 0;
   endfunction
@@ -185,6 +214,7 @@ class hf_tb_scoreboard;
     checked++;
     if (fault_cause != 0) exp = refdec.fetch_fault(pc, fault_cause, fault_second);
     else exp = refdec.decode(pc, insn);
+    if (checked == corrupt_at) exp[`HF_UOP_IMM_LSB] = ~exp[`HF_UOP_IMM_LSB];
     mask = '1;
     mask[`HF_UOP_FTQ_LSB+:`HF_FTQ_PTR_W] = '0;
     mask[`HF_UOP_PRED_TAKEN] = 1'b0;
