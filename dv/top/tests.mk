@@ -588,16 +588,18 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # lb_edge_straddle (share): a taken 32-bit back edge that starts at the last parcel of a window
 # ends the next block, which holds no micro-op, so no trigger is seen and the inner loop is never
 # captured (0 of 20,311 micro-ops from the loop buffer)
-# lb_stale_straddle (scoreboard): the record of the jal that ends loop A's third block outlives
-# loop B, which runs through the icache, and is applied to the leaf block that takes the next FTQ
-# pointer; the leaf's two micro-ops never reach rename (8 stream errors)
+# lb_stale_straddle (cover): the block after the jal that ends loop A's third block is now a
+# record of loop A's body and is delivered from the loop buffer, which clears the delivery stage's
+# record of the straddle, so no pointer after a straddle is reused and the program no longer
+# reaches the case it was written for (a stale record applied to the block that takes the next
+# FTQ pointer, 8 stream errors before the loop buffer captured that block)
 # lb_stale_on_N (cycles): every start takes 2 cycles more with CTRL[0] set, one at the first
 # supply and one at the first pass after the loop exits; in starts 10, 27 and 36 a body captured
 # from a pass that mispredicted the back edge stays, and supply ends by mismatch at every
 # iteration (2,280 cycles against 809, 2,414 against 880, 2,331 against 906)
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share bare_br_sort:lbuf_model \
 	rate_cbr7:rate rate_cbr7_lb:rate rate_ret:rate lb_edge_straddle:share \
-	lb_stale_straddle:scoreboard $(TOP_E_STARTS:%=lb_stale_on_%:cycles)
+	lb_stale_straddle:cover $(TOP_E_STARTS:%=lb_stale_on_%:cycles)
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
