@@ -698,9 +698,12 @@ micro-op, abandons the capture after its own checks. An overflow sets the
 overflow tail only when neither its own lane nor an older lane of the cycle
 has abandoned the capture before it. A redirect in the C cycle arrives too
 late to steer the lanes, so a lane that it drops abandons the capture at
-the end of the cycle, and when it drops the lane at which the overflow is
-found (and with it every younger lane), the overflow tail and its count of
-barred triggers keep their values from before the cycle. The lanes of a
+the end of the cycle. The lanes of that cycle are appended and examined as
+triggers as without the redirect, and a lane that it names counts as
+abandoned after its own checks for the overflow tail of the lanes after it.
+When the redirect drops the lane at which the overflow is found (and with
+it every younger lane), the overflow tail and its count of barred triggers
+keep their values from before the cycle. The lanes of a
 wrong path behind a redirect and the code after a loop's last iteration
 therefore never set the overflow tail.
 

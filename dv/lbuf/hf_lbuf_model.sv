@@ -428,6 +428,11 @@ package hf_lbuf_model_pkg;
       int overflows_before = n_overflows;
       ptr_t ovf_ptr;
       bit ovf_found = 0;
+
+      // A redirect in C comes too late to steer the lanes: they are appended and examined as
+      // without it, and the capture is abandoned at the end of the cycle. A lane it names counts
+      // as abandoned after its own checks for the overflow tail of the lanes after it.
+      bit stopped = 0;
       completed = 0;
       started = 0;
       for (int i = 0; i < Lanes; i++) if (c_valid[i] && c_last[i]) last_here[uop_ptr(c_uop[i])] = 1;
@@ -470,11 +475,12 @@ package hf_lbuf_model_pkg;
           else if (uop_pc(u) == tail && !uop_taken(u)) abandon("loop exit");
         end
         if (state == LB_CAPTURING) begin
-          if (new_block && records.size() == Records) abandon("over 16 blocks", 1);
-          else if (body_uops == BodyUops) abandon("over 48 micro-ops", 1);
+          if (new_block && records.size() == Records) abandon("over 16 blocks", !stopped);
+          else if (body_uops == BodyUops) abandon("over 48 micro-ops", !stopped);
           else body_uops++;
           if (uop_fault(u)) abandon("fault micro-op");
-          if (named) abandon("redirect");
+          if (c_named[i]) abandon("redirect");
+          if (named) stopped = 1;
         end
 
         if (open.refetched && (state == LB_CAPTURING || c_last[i] && is_trigger(u)))
@@ -486,7 +492,7 @@ package hf_lbuf_model_pkg;
 
             // the block after a straddling transfer, found after the lane's own checks
             if (straddles_taken(u)) begin
-              if (records.size() == Records) abandon("over 16 blocks", 1);
+              if (records.size() == Records) abandon("over 16 blocks", !stopped);
               else begin
                 records.push_back(second_record(u));
                 capture_youngest = ptr_after(p);
@@ -543,7 +549,6 @@ package hf_lbuf_model_pkg;
               body_uops = 0;
               capture_youngest = straddles_taken(u) ? ptr_after(p) : p;
               body_context = context_reg;
-              if (named) abandon("redirect at the trigger");
             end
           end
           open = null;
