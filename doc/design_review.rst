@@ -1558,6 +1558,6 @@ supply only, and each is fixed in the text and the RTL.
        not yet learned.
      - medium
      - The body is emptied at the fourth miss without a clean pass.
-       ``lp_strscan`` then loses it three times (77.3%).
+       ``lp_strscan`` then loses it three times (77.4%).
      - ``kernel_lp_strscan`` of ``make test-top-e`` (share printed),
        ``make test-lbuf`` (stale)
