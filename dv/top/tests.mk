@@ -563,29 +563,22 @@ TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv,$(TOP_CHECKERS)) \
 TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 
 # known failures of build E, listed as in TOP_XFAIL
-# kernel_lp_matrix kernel_lp_strscan (share): loop-buffer share 84.8% and 77.8% against 85%; the
+# kernel_lp_matrix kernel_lp_strscan (share): loop-buffer share 84.8% and 77.4% against 85%; the
 # j-loop code around each inner pass of lp_matrix cannot fit in 48 micro-ops, and the blocks after
 # each non-letter of lp_strscan end with a straddle and go through the icache behind it
-# bare_br_sort (lbuf_model): after the loop-buffer resume, confirmation and overflow-tail rules,
-# the RTL and the loop-buffer model disagree on which loop is captured after an overflow (179
-# mismatches from cycle 66,248, counter 16 one above the model); all 571,041 micro-ops check and
-# the predictor monitors pass
 # rate_cbr7, rate_cbr7_lb (rate): each block holds eight micro-ops and build E renames four a
 # cycle, so the FTQ is full in half the cycles of the window (2.000 cycles a block); no prediction
 # read is held
-# rate_ret (rate): with the loop buffer on the body captured from the call sites ends supply by
-# mismatch 1,410 times and the FTQ is full in 3,360 of the 4,800 cycles of the window (3.333
-# cycles a block; 1.148 with CTRL 0x6)
-# lb_edge_straddle (share): a taken 32-bit back edge that starts at the last parcel of a window
-# ends the next block, which holds no micro-op, so no trigger is seen and the inner loop is never
-# captured (0 of 20,311 micro-ops from the loop buffer)
+# lb_stale_straddle (cover): the block after the jal that ends loop A's third block is now a
+# record of loop A's body and is delivered from the loop buffer, which clears the delivery stage's
+# record of the straddle, so no pointer after a straddle is reused and the program no longer
+# reaches the case it was written for (a stale record applied to the block that takes the next
+# FTQ pointer, 8 stream errors before the loop buffer captured that block)
 # lb_stale_on_N (cycles): every start takes 2 cycles more with CTRL[0] set, one at the first
-# supply and one at the first pass after the loop exits; in starts 10, 27 and 36 a body captured
-# from a pass that mispredicted the back edge stays, and supply ends by mismatch at every
-# iteration (2,280 cycles against 809, 2,414 against 880, 2,331 against 906)
-TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share bare_br_sort:lbuf_model \
-	rate_cbr7:rate rate_cbr7_lb:rate rate_ret:rate lb_edge_straddle:share \
-	$(TOP_E_STARTS:%=lb_stale_on_%:cycles)
+# supply and one at the first pass after the loop exits, where the delivery stage holds the loop
+# head until the decoders drain
+TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
+	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover $(TOP_E_STARTS:%=lb_stale_on_%:cycles)
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
