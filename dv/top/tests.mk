@@ -39,9 +39,10 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # delivered from the micro-op cache after the backend has committed that block (FTQ checker)
 # uc_cost: 1,953 cycles with CTRL[0] set against 1,335 with it clear; the delivery stage holds
 # each large block for a cycle and the fetch block behind it is issued again
-# lat_ic_full_straddle: 9 cycles at its first latency redirect, which the backend sends two cycles
-# after the program's first micro-op, with 37 blocks in the FTQ and the loop not yet run once; each
-# of the 72 redirects into a full FTQ takes 8 cycles
+# lat_ic_full_straddle: 9 cycles at its first latency redirect, sent right after the program's first
+# micro-op while lines past the loop are still refilled; both lines of the redirect hit, but a
+# refill installs in cycle 3 and holds the IF1 read of N+1 for a cycle (an install in cycle 2
+# delays N the same way); each of the 72 redirects into a full FTQ takes 8 cycles
 TOP_XFAIL ?= decay_branchy_o1 decay_rows rate_ret rate_ret_near uc_stale_straddle_ctrl \
 	uc_straddle_commit uc_cost lat_ic_full_straddle
 
