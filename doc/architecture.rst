@@ -728,6 +728,13 @@ reserve, the same count holds when the FTQ is full at the redirect and the
 backend commits late or not at all, as long as the reserve is free
 (``lat_ic_full``).
 
+An install takes the icache arrays for a cycle and holds the IF1 read in that
+cycle. A refill that completed in cycle 2 or 3 would therefore delay N or N+1
+and add a cycle to the count. The fetch pipeline marks the IF1 reads of N and
+N+1, and the icache keeps a completion waiting while such a read is made, for
+at most two cycles, so the counts above hold with refills in flight
+(``lat_ic_refill``).
+
 ======  ====================================================================
 Cycle   Micro-op cache hit
 ======  ====================================================================

@@ -186,6 +186,8 @@ rst_n               in   1      Synchronous reset, active low
 rd_valid            in   1      Read the four tags and the data of ``rd_ways``
 rd_ready            out  1      Low in the completion cycle of a buffer that installs (see
                                 Refill); no read then, nor in a reread cycle
+rd_protect          in   1      IF1 holds the first block of a redirect or its successor;
+                                completions wait (see Refill)
 rd_set              in   8      ``VA[13:6]``
 rd_half             in   1      ``VA[5]``: the window of the line
 rd_ways             in   4      Data ways to read (one or all four)
@@ -323,8 +325,16 @@ cycle. ``ARVALID`` is low while ``rst_n`` is low and ``RREADY``
 equals ``rst_n``.
 
 R beats are accepted in any interleaving of IDs and counted per buffer; beat
-``k`` holds bytes ``16k`` to ``16k+15`` of the line. One cycle after the
-fourth beat of a buffer, ``fl_valid`` pulses for it. In that cycle, if no
+``k`` holds bytes ``16k`` to ``16k+15`` of the line. In the cycle after its
+fourth beat a buffer enters a three-entry completion queue, in the order of
+the last beats. The head of the queue completes in a cycle in which
+``rd_protect`` is low, or in which it has waited two cycles in the queue, and
+``fl_valid`` pulses for it in that cycle. Without ``rd_protect`` a buffer
+therefore completes one cycle after its fourth beat, and never later than
+three cycles after it. The queue cannot overflow, because at most one buffer
+enters it in a cycle and none stays in it for more than three cycles.
+
+In the completion cycle, if no
 beat had an error and the buffer is not no-fill, the line is written into
 the set it was allocated for, its valid bit is set, ``fl_install`` is high
 and ``rd_ready`` is low. With an error, ``fl_error`` is high and nothing is
@@ -499,6 +509,18 @@ with the delivery-stage cycles counted, are printed at the end of every run
 that has one. Without other traffic the block is pushed 4 cycles after the
 last beat: woken in the cycle after it, issued, read and compared in the
 next three. Each install in between holds IF1 for a cycle.
+
+``rd_protect`` comes from a register that is loaded with every block that
+enters IF1. It is set for a block taken from the FTQ that is the first block
+of a backend redirect, or that follows such a block in sequence (in the same
+window or the next one, behind a block without a taken branch), and cleared
+for every other block, a replay or a block issued again from the fetch
+buffer included. It is driven high only while that block reads the icache
+from IF1 (not for a micro-op cache hit or a fault). An install waits while
+these two blocks are read, so a refill that completes right after a redirect
+does not delay the redirect's first micro-op (see Redirect to rename in the
+architecture). A block woken by the refill is delayed by the same two cycles
+at most, within the 12-cycle bound above.
 
 Prefetch probes (below) share the ITLB lookup and the tag port. A probe is
 issued only in a cycle in which IF1 holds no block that reads the icache,
