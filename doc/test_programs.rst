@@ -207,6 +207,9 @@ straddle_windows    A loop of 60 compressed and 32-bit addi closed by an
                     always-taken c.bnez, in which every 32-byte window ends
                     with a 32-bit addi at parcel 15 across the window end;
                     400 trips.
+refill_windows      64 KiB of windows as in ``straddle_windows`` from
+                    0x8000_0000, run once, so that every line is refilled
+                    while fetch runs through it.
 refill_calls        Six functions 32 KiB apart, in one BTB set and one
                     icache set, are called in turn from a loop at
                     0x8000_0820. Each runs from the second window of a line
@@ -349,6 +352,15 @@ cycle later. The test requires at most 8 cycles to the first micro-op at
 rename, and at least 20 redirects each after delivery stopped on a full FTQ,
 to a later instruction of the youngest block, and with the first commits in
 cycles 1 and 2.
+
+``lat_ic_refill`` runs ``refill_windows`` with the micro-op cache off and
+prefetch on, and sends a latency redirect every 48 cycles, as
+``lat_ic_straddle`` does. A redirect is an icache hit when the first two
+demand tag compares after it (those of N and N+1) both hit. The test
+requires at most 8 cycles for every icache-hit redirect, and at least 20
+icache-hit redirects with the last R beat of a refill in cycle 1 or 2, at
+least 5 of them in each of the two cycles. Every ``lat_ic`` run prints the
+samples and the largest latency of each class (``latency_class``).
 
 ``uc_stale_straddle_ctrl`` runs ``straddle_chain`` and clears and sets
 CTRL[0] in turn every 600 cycles from the first micro-op.

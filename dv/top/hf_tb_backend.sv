@@ -27,6 +27,10 @@ interface hf_tb_backend_if (
   logic [`HF_ASID_W-1:0] fence_asid;
   int axi_outstanding;
   int ptw_outstanding;
+  // last R beat of a refill, and an icache compare of a demand read, with its outcome
+  logic refill_last;
+  logic ic_compare;
+  logic ic_hit;
   logic [63:0] satp;
   logic [1:0] priv;
 endinterface
@@ -243,6 +247,21 @@ class hf_tb_backend;
   // latency redirects whose first two commits came in the cycle after and the one after that
   int lat_commit_watch;
   int lat_commit_pattern;
+  // A latency sample counts as an icache hit when the first two demand compares after the
+  // redirect, those of N and N+1, both hit. Hits are also sorted by a refill's last R beat in
+  // cycle 1 or 2, which would install in cycle 2 or 3, on the IF1 read of N or N+1.
+  bit lat_refill;
+  int lat_compares;
+  bit lat_ic_miss;
+  bit [2:0] lat_refill_at;
+  int lat_hit_samples;
+  int lat_hit_max;
+  int lat_miss_samples;
+  int lat_miss_max;
+  int lat_near_samples;
+  int lat_near_max;
+  int lat_near1_samples;
+  int lat_near2_samples;
 
   // the empty block after a straddling transfer with pred_taken is committed right after the
   // transfer's block, not when the next block's first micro-op arrives
@@ -367,6 +386,15 @@ class hf_tb_backend;
     lat_youngest_samples = 0;
     lat_commit_watch = 0;
     lat_commit_pattern = 0;
+    lat_refill = 0;
+    lat_hit_samples = 0;
+    lat_hit_max = 0;
+    lat_miss_samples = 0;
+    lat_miss_max = 0;
+    lat_near_samples = 0;
+    lat_near_max = 0;
+    lat_near1_samples = 0;
+    lat_near2_samples = 0;
     prompt_empty_commit = 0;
     first_uop_cycle = 0;
     window_cycles = 0;
@@ -1160,6 +1188,9 @@ class hf_tb_backend;
         send_refetch(`HF_RDK_REPLAY, position);
         lat_pending = 1;
         lat_cycle = cycle;
+        lat_compares = 0;
+        lat_ic_miss = 0;
+        lat_refill_at = 0;
         next_lat_cycle = cycle + lat_gap;
         injections++;
       end
@@ -1232,6 +1263,23 @@ class hf_tb_backend;
         lat_straddle_samples++;
         if (latency > lat_straddle_max) lat_straddle_max = latency;
       end
+      if (lat_compares > 0 && !lat_ic_miss) begin
+        lat_hit_samples++;
+        if (latency > lat_hit_max) lat_hit_max = latency;
+        if (lat_refill_at[2:1] != 0) begin
+          lat_near_samples++;
+          if (latency > lat_near_max) lat_near_max = latency;
+        end
+        if (lat_refill_at[1]) lat_near1_samples++;
+        if (lat_refill_at[2]) lat_near2_samples++;
+      end else begin
+        lat_miss_samples++;
+        if (latency > lat_miss_max) lat_miss_max = latency;
+      end
+      if (latency > 8)
+        $display("LATENCY %0d cycles=%0d pc=%h icache_hit=%0d last_beat_0=%0d 1=%0d 2=%0d",
+                 lat_cycle, latency, pc, lat_compares > 0 && !lat_ic_miss, lat_refill_at[0],
+                 lat_refill_at[1], lat_refill_at[2]);
     end
 
     if (pflush_check) begin
@@ -1393,6 +1441,14 @@ class hf_tb_backend;
                "micro-ops valid at rename %0d cycles after the fence completed",
                cycle - fence_ready_cycle
                ));
+    end
+
+    // outcome of the first two blocks of a latency redirect
+    if (lat_pending && cycle <= lat_cycle + 2 && vif.refill_last === 1'b1)
+      lat_refill_at[cycle-lat_cycle] = 1;
+    if (lat_pending && cycle >= lat_cycle + 2 && lat_compares < 2 && vif.ic_compare === 1'b1) begin
+      lat_compares++;
+      if (vif.ic_hit !== 1'b1) lat_ic_miss = 1;
     end
 
     // window for the block-rate figures

@@ -325,6 +325,30 @@ class hf_tb_directed;
     return write(dir, name);
   endfunction
 
+  // Straight-line windows as in straddle_windows over the given number of bytes, run once, so
+  // that every line is refilled while fetch runs through it. A jal back to the start closes the
+  // code and is never reached.
+  function bit gen_refill_windows(string dir, string name, int bytes);
+    bit [63:0] head = 64'h8000_0000;
+    bit [63:0] va = head;
+    bit [31:0] state = 32'h5a3c_96e1;
+    clear();
+    while (va < head + 64'(bytes)) begin
+      int parcel = int'(va[4:1]);
+      state = state * 1103515245 + 12345;
+      if (parcel == 15 || parcel < 14 && state[16]) begin
+        place(va, AddiA3);
+        va += 4;
+      end else begin
+        place(va, 32'(state[17] ? CAddiA0 : CAddiA1));
+        va += 2;
+      end
+    end
+    walk(head, va - 2);
+    jal(va, head);
+    return write(dir, name);
+  endfunction
+
   // A1 and A2 end in a taken indirect jump. A1' and A2' share their BTB set and tag but not their
   // micro-BTB tag, and hold no control transfer where the jump is: in A1' a compressed addi ends
   // at that parcel, in A2' a 32-bit addi covers it. The aliases are too far for a direct jump.

@@ -192,6 +192,9 @@ module tb_top;
   end
   assign bif.axi_outstanding = axi_outstanding;
   assign bif.ptw_outstanding = ptw_outstanding;
+  assign bif.refill_last = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  assign bif.ic_compare = u_ifu.u_fetch.u_icache.demand;
+  assign bif.ic_hit = u_ifu.u_fetch.u_icache.cmp_hit;
   assign satp = bif.satp;
   assign priv = bif.priv;
 
@@ -1147,6 +1150,24 @@ module tb_top;
         failure("latency", $sformatf(
                 "redirect to rename took %0d cycles on an icache hit with a full FTQ", be.lat_max));
     end
+    if (test_name == "lat_ic") begin
+      $display({"METRIC %s latency_class hit=%0d hit_max=%0d miss=%0d miss_max=%0d ",
+                "refill_1_2=%0d refill_1_2_max=%0d refill_1=%0d refill_2=%0d"}, run_name,
+               be.lat_hit_samples, be.lat_hit_max, be.lat_miss_samples, be.lat_miss_max,
+               be.lat_near_samples, be.lat_near_max, be.lat_near1_samples, be.lat_near2_samples);
+      if (be.lat_refill) begin
+        at_least("icache-hit redirects with a refill's last R beat in cycle 1 or 2",
+                 be.lat_near_samples, 20);
+        at_least("icache-hit redirects with a refill's last R beat in cycle 1",
+                 be.lat_near1_samples, 5);
+        at_least("icache-hit redirects with a refill's last R beat in cycle 2",
+                 be.lat_near2_samples, 5);
+        if (be.lat_hit_max > 8)
+          failure("latency", $sformatf(
+                  "redirect to rename took %0d cycles on an icache hit with refills completing",
+                  be.lat_hit_max));
+      end
+    end
     if (test_name == "loop_cycles") begin
       longint unsigned cycles;
       longint unsigned base_cycles;
@@ -1624,6 +1645,7 @@ module tb_top;
             test_name == "lat_lb" ? 4 : 2;
         be.lat_full   = $test$plusargs("lat_full");
         be.lat_youngest = $test$plusargs("lat_youngest");
+        be.lat_refill = $test$plusargs("lat_refill");
         if ($value$plusargs("lat_hold=%d", value)) be.lat_hold = value;
       end
       "loop_cycles": begin
@@ -2038,6 +2060,7 @@ module tb_top;
             !directed.gen_loop_two_window(gen_dir, 3, 300) ||
             !directed.gen_loop_three_window(gen_dir, 2, 158) ||
             !directed.gen_straddle_windows(gen_dir, "straddle_windows", 60, 400) ||
+            !directed.gen_refill_windows(gen_dir, "refill_windows", 65536) ||
             !directed.gen_refill_calls(gen_dir, 400))
           failure("setup", "a directed program was not written");
         foreach (branch_shapes[i])

@@ -49,7 +49,7 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # cycle 2 delays N the same way); each of the 72 redirects into a full FTQ takes 8 cycles
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover \
 	uc_stale_straddle_ctrl:scoreboard uc_straddle_commit:a_writeback_after_commit uc_cost:cycles \
-	lat_ic_full_straddle:latency
+	lat_ic_full_straddle:latency lat_ic_refill:latency
 
 # the listed classes of run $(1) in list $(2), as plusargs
 comma := ,
@@ -271,6 +271,9 @@ $(eval $(call TOP_TEST,uc_cost,457,$(TOP_UC_COST_ARGS) +ctrl=7 +base_cycles=$(TO
 # loop whose every window ends with a 32-bit instruction at parcel 15
 $(eval $(call TOP_TEST,lat_ic_full_straddle,461,+test=lat_ic +lat_hold=300 +lat_youngest \
 	$(call TOP_GEN_ARGS,straddle_windows),$(TOP_GEN)/.done))
+# redirects into straight-line code that is refilled as it runs, so that refills complete in the
+# first cycles after many of them
+$(eval $(call TOP_TEST,lat_ic_refill,463,+test=lat_ic +lat_refill $(call TOP_GEN_ARGS,refill_windows),$(TOP_GEN)/.done))
 
 # micro-op cache share on the loop kernels, straddling back edge, prefetch
 $(foreach p,$(PROGS_LOOP),$(eval $(call TOP_TEST,kernel_$(p),151,+test=kernel $(call TOP_PROG_ARGS,$(p)),$(call TOP_PROG_DEPS,$(p)))))
