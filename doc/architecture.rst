@@ -108,7 +108,16 @@ therefore time ``cmp_tag`` as the output of a register (see the synthesis
 document, Constraints), and the compare outputs must still settle by
 625 ps. The reread paths behind them end at register enables and array
 enables inside ``hf_fetch`` and are timed from register to register by
-``make synth-hf_fetch``, which contains both units. No other input of
+``make synth-hf_fetch``, which contains both units.
+
+``rd_protect`` of ``hf_icache`` is the second exception. It is high while
+IF1 reads the first block of a backend redirect or the block after it, and
+it holds a refill completion in that cycle, so it reaches ``rd_ready``,
+``fl_valid``, ``fl_install``, ``fl_error``, ``cmp_reread``, ``cmp_wait`` and
+``cmp_id`` in the cycle it is high. A register in the cache would need the
+IF1 load enable, which depends on ``rd_ready``. ``hf_fetch`` therefore
+drives the input straight from a register, and unit runs of ``hf_icache``
+time it as a register output, as ``cmp_tag``. No other input of
 ``hf_icache`` or ``hf_itlb`` reaches an output of its unit.
 
 A late input is used in its arrival cycle only to clear valid bits, to
@@ -733,7 +742,10 @@ cycle. A refill that completed in cycle 2 or 3 would therefore delay N or N+1
 and add a cycle to the count. The fetch pipeline marks the IF1 reads of N and
 N+1, and the icache keeps a completion waiting while such a read is made, for
 at most two cycles, so the counts above hold with refills in flight
-(``lat_ic_refill``).
+(``lat_ic_refill``). Because the wait is limited, a completion can still take
+the read of N or N+1 when a second backend redirect follows within three
+cycles, or when IF1 holds N for another reason, and the count then grows by
+a cycle.
 
 ======  ====================================================================
 Cycle   Micro-op cache hit

@@ -1448,6 +1448,100 @@ the README known issues.
        listed in the README known issues.
      - Not covered by a test
 
+Refill installs after a redirect
+--------------------------------
+
+A replay whose blocks N and N+1 both hit reached rename in cycle 9 when a
+refill installed in cycle 2 or 3, because the install takes the icache
+arrays and holds the IF1 read of N or N+1 for a cycle. A plan let an install
+wait while IF1 reads the first block of a redirect or its sequential
+successor, with completions held in a two-entry queue and installed with
+their wake-up. The plan was read by a reviewer with no part in it, who
+worked the cases below through it and the RTL without simulation. The
+single redirect, an install in cycle 4, a full FTQ, redirects one cycle
+apart, fence.i and reset with a completion waiting, a demand merge into a
+waiting prefetch, two waiting completions for one set and a micro-op cache
+hit on N showed no fault. Every fault below is fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IC1
+     - R beats of different IDs interleave, so completions can arrive in
+       consecutive cycles. Two backend redirects four cycles apart protect
+       cycles 2, 3, 6 and 7, and five arrivals from cycle 2 leave a third
+       completion waiting in cycle 6 with no entry. Early redirects on cold
+       code repeat the pattern without a backend redirect, and an IF1 hold
+       of N makes three protected cycles in a row. A lost completion never
+       wakes its blocks and fetch hangs.
+     - high
+     - A completion waits at most two cycles, which bounds the queue at
+       three entries, one a cycle of waiting. Only backend redirects
+       protect their blocks. A completion that has waited two cycles
+       installs in a protected read, so a second backend redirect within
+       three cycles can still take 9 cycles, as the architecture states.
+     - ``test-icache`` (protect, random), checker assertions
+       ``a_completion_bound`` and ``a_completion_order``
+   * - IC2
+     - The flag reaches ``rd_ready``, ``fl_valid``, ``cmp_reread``,
+       ``cmp_wait`` and ``cmp_id`` in its own cycle, a unit input to unit
+       output path that the timing budget does not allow.
+     - medium
+     - ``rd_protect`` is driven by a register of ``hf_fetch`` with no
+       logic between and is the second timing exception of ``hf_icache``,
+       stated in the timing budget and the synthesis constraints with its
+       reason.
+     - Not covered: ``make synth`` was not run for the change
+   * - IC3
+     - Without a limit a completion waits longer than two cycles. With
+       redirects protecting cycles 2, 3, 6 and 7 and arrivals in cycles 2
+       to 4, the third completion installs in cycle 8, four cycles late.
+     - low
+     - Fixed by the limit of IC1. Fetch units states the wait of two
+       cycles once.
+     - ``test-icache`` (protect), ``a_completion_bound``
+   * - IC4
+     - The planned flag also covered the first blocks of F2 overrides and
+       predecode redirects, which the 8-cycle figure does not cover, and it
+       was taken at the FTQ dequeue, not at issue into IF1.
+     - low
+     - The flag is set only after a backend redirect. It is loaded into
+       IF1 with the first issue of the block, and a block dequeued while
+       IF1 is held keeps it in its fetch buffer entry until then.
+     - ``test-top`` (lat_ic_refill, lat_ic_full_straddle)
+   * - IC5
+     - The file list left out the fetch files that carry the flag, the
+       port table and the timing documents.
+     - low
+     - The port is in the ``hf_icache`` port table and the exception in
+       the architecture and synthesis documents. Build E shares the RTL
+       and runs the same unit and top-level tests.
+     - Documents only
+   * - IC6
+     - If ``rd_ready`` fell whenever a completion waits, a protected N
+       would hold in IF1 and keep the completion waiting, for ever.
+     - low
+     - ``rd_ready`` is low only in the cycle in which the head of the
+       queue completes with an install, as the port table states, and the
+       merge search retries only for that buffer.
+     - ``test-icache`` (model checks ``rd_ready`` every cycle),
+       ``a_stall_on_install``
+   * - IC7
+     - A last beat in cycle 0 installs in cycle 1, which costs nothing, so
+       a test that counts last beats in cycles 0 to 2 can pass without a
+       single qualifying redirect.
+     - low
+     - The test counts icache-hit redirects with a last beat in cycle 1
+       or 2 and requires at least 20 of them and at least 5 for each of
+       the two cycles.
+     - ``test-top`` (lat_ic_refill)
+
 Training writes beside prediction reads
 ---------------------------------------
 

@@ -332,7 +332,10 @@ the last beats. The head of the queue completes in a cycle in which
 ``fl_valid`` pulses for it in that cycle. Without ``rd_protect`` a buffer
 therefore completes one cycle after its fourth beat, and never later than
 three cycles after it. The queue cannot overflow, because at most one buffer
-enters it in a cycle and none stays in it for more than three cycles.
+enters it in a cycle and none stays in it for more than three cycles. The
+icache checker asserts these rules (``a_completion_queued``,
+``a_completion_prompt``, ``a_protect_waits``, ``a_completion_bound``,
+``a_completion_order``).
 
 In the completion cycle, if no
 beat had an error and the buffer is not no-fill, the line is written into
@@ -510,17 +513,18 @@ that has one. Without other traffic the block is pushed 4 cycles after the
 last beat: woken in the cycle after it, issued, read and compared in the
 next three. Each install in between holds IF1 for a cycle.
 
-``rd_protect`` comes from a register that is loaded with every block that
-enters IF1. It is set for a block taken from the FTQ that is the first block
-of a backend redirect, or that follows such a block in sequence (in the same
-window or the next one, behind a block without a taken branch), and cleared
-for every other block, a replay or a block issued again from the fetch
-buffer included. It is driven high only while that block reads the icache
-from IF1 (not for a micro-op cache hit or a fault). An install waits while
-these two blocks are read, so a refill that completes right after a redirect
-does not delay the redirect's first micro-op (see Redirect to rename in the
-architecture). A block woken by the refill is delayed by the same two cycles
-at most, within the 12-cycle bound above.
+``rd_protect`` is driven by a register that is loaded with every block that
+enters IF1 and kept while IF1 holds it. It is set for the first issue of a
+block that is the first block of a backend redirect, or that follows such a
+block in sequence (in the same window or the next one, behind a block
+without a taken branch). A block dequeued while IF1 is held keeps the flag
+in its fetch buffer entry until it is issued. The register is clear for
+every other block, for the first block of a predecode or F2 redirect, for a
+replay and for a block issued again after a miss or a walk. An install waits
+while these two blocks are in IF1, so a refill that completes right after a
+redirect does not delay the redirect's first micro-op (see Redirect to
+rename in the architecture). A block woken by the refill is delayed by two
+cycles at most, within the 12-cycle bound above.
 
 Prefetch probes (below) share the ITLB lookup and the tag port. A probe is
 issued only in a cycle in which IF1 holds no block that reads the icache,

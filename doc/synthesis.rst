@@ -184,6 +184,10 @@ Input delay, ``cmp_tag`` of     110 ps    Timing exception of the microarchitect
 ``hf_icache`` alone                       budget): driven by the answer register of
                                           ``hf_itlb`` with no logic between, whose output
                                           settles at 108.7 ps at WC in ``make synth-hf_itlb``
+Input delay, ``rd_protect`` of  110 ps    Timing exception of the microarchitecture (Timing
+``hf_icache`` alone                       budget): driven by a register of ``hf_fetch`` with
+                                          no logic between; the figure of ``cmp_tag`` is
+                                          used, not a measurement of this register
 Output delay, maximum, unit     1,625 ps  Outputs settle by 625 ps; 1,000 ps on ``m_*`` ports
 Input delay, minimum            30 ps     A neighbouring flop with no logic after it (FF
                                           clock-to-output of ``DFFHQNx1`` is about 34 ps)
@@ -196,8 +200,8 @@ A path from an input straight to an output of ``hf_ifu`` therefore has
 250 ps, and one through a unit run alone has none, because the budget allows
 no such path. There are no multicycle paths.
 
-Besides the input delay of ``cmp_tag`` above, which applies to unit runs of
-``hf_icache`` only, there is no timing exception. ``rst_n`` is timed as any
+Besides the input delays of ``cmp_tag`` and ``rd_protect`` above, which apply
+to unit runs of ``hf_icache`` only, there is no timing exception. ``rst_n`` is timed as any
 other input and its paths count in every figure. It reaches only the
 synchronous reset terms of flops, at the end of their next-state logic, and
 the final gates that hold ``m_uop_valid``, ``m_axi_arvalid``,

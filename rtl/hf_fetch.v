@@ -210,6 +210,9 @@ module hf_fetch (
   wire new_way_valid;
   wire [1:0] new_way;
   wire new_way_inherit;
+  wire new_protect;
+  reg [FB_DEPTH-1:0] protect_slot_reg;
+  reg if1_protect_reg;
 
   wire [XC_W-1:0] bad_cause = translate ? `HF_XC_IPF : `HF_XC_IAF;
 
@@ -364,6 +367,7 @@ module hf_fetch (
       .new_way_valid(new_way_valid),
       .new_way(new_way),
       .new_way_inherit(new_way_inherit),
+      .new_protect(new_protect),
       .if2_valid_reg(if2_valid_reg),
       .if2_slot_reg(if2_slot_reg),
       .if2_epoch_reg(if2_epoch_reg),
@@ -508,6 +512,37 @@ module hf_fetch (
       .ev_miss(tlb_ev_miss)
   );
 
+  // protected blocks dequeued into the fetch buffer and not yet issued
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      protect_slot_reg <= {FB_DEPTH{1'b0}};
+    end else begin
+      if (issue_fb) begin
+        protect_slot_reg[issue_slot] <= 1'b0;
+      end
+      if (new_alloc) begin
+        protect_slot_reg[fq_ptr[FB_W-1:0]] <= new_protect && !issue_new;
+      end
+    end
+  end
+
+  // Protected IF1 block, loaded and cleared with the IF1 registers of hf_fetch_issue. The
+  // register drives rd_protect with no gate after it, because the icache turns the input into
+  // rd_ready and fl_valid in the same cycle (a timing exception like cmp_tag).
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if1_protect_reg <= 1'b0;
+    end else if (replay_now) begin
+      if1_protect_reg <= 1'b0;
+    end else if (issue_fb) begin
+      if1_protect_reg <= protect_slot_reg[issue_slot];
+    end else if (issue_new) begin
+      if1_protect_reg <= new_protect;
+    end else if (if1_advance) begin
+      if1_protect_reg <= 1'b0;
+    end
+  end
+
   hf_icache u_icache (
       .clk(clk),
       .rst_n(rst_n),
@@ -517,6 +552,7 @@ module hf_fetch (
       .rd_half(tlb_lk_va[5:`HF_WIN_OFF_W]),
       .rd_ways(ic_rd_ways),
       .rd_probe(!ic_rd_valid),
+      .rd_protect(if1_protect_reg),
       .pf_room(ic_pf_room),
       .cmp_valid(pf_cmp_probe ? pf_cmp_valid && pf_active : ic_cmp_valid),
       .cmp_tag(tlb_ppn),

@@ -17,6 +17,7 @@ module hf_fetch_waypred (
     output wire new_way_valid,
     output wire [1:0] new_way,
     output wire new_way_inherit,
+    output wire new_protect,
     input wire resolve,
     input wire [`HF_FTQ_PTR_W-1:0] resolve_ptr,
     input wire deliver,
@@ -45,6 +46,7 @@ module hf_fetch_waypred (
   reg last_valid_reg;
   reg [PTR_W-1:0] last_ptr_reg;
   reg last_all_reg;
+  reg last_first_reg;
   reg [WIN_MSB:0] last_win_reg;
   reg last_taken_reg;
   reg [SET_W-1:0] last_set_reg;
@@ -74,6 +76,7 @@ module hf_fetch_waypred (
   // a redirect whose first block is not yet allocated
   reg redirect_reg;
   reg redirect_all_reg;
+  reg redirect_backend_reg;
   reg [PTR_W-1:0] redirect_ptr_reg;
 
   // predicted way of a new block
@@ -110,6 +113,12 @@ module hf_fetch_waypred (
   assign new_way_inherit = !fq_way_valid && !first_block &&
       (same_window || (seq_block && same_line));
 
+  // The first block of a backend redirect and its sequential successor keep refill installs
+  // off their IF1 reads. The flag leaves out the drop input of this cycle, which may pass only
+  // one gate, so a block dequeued beside an early redirect after a backend one is flagged too.
+  wire first_backend = redirect_reg && redirect_backend_reg;
+  assign new_protect = first_backend || (last_first_reg && (same_window || seq_block));
+
   always @(posedge clk) begin
     if (!rst_n) begin
       redirect_reg <= 1'b0;
@@ -123,6 +132,7 @@ module hf_fetch_waypred (
   always @(posedge clk) begin
     if (rd_valid) begin
       redirect_all_reg <= rd_all || !rd_keep;
+      redirect_backend_reg <= rd_all;
       redirect_ptr_reg <= rd_ptr;
     end
   end
@@ -149,6 +159,7 @@ module hf_fetch_waypred (
       last_way_valid_reg <= new_way_valid;
       last_way_reg <= new_way;
       last_all_reg <= first_all;
+      last_first_reg <= first_backend;
     end else if (last_resolve) begin
       last_way_valid_reg <= 1'b1;
       last_way_reg <= hit_way;

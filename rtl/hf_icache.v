@@ -9,6 +9,7 @@ module hf_icache (
     input wire [`HF_IC_WIN_W-1:0] rd_half,
     input wire [`HF_IC_WAYS-1:0] rd_ways,
     input wire rd_probe,
+    input wire rd_protect,
     output wire pf_room,
     input wire cmp_valid,
     input wire [`HF_PPN_W-1:0] cmp_tag,
@@ -100,8 +101,9 @@ module hf_icache (
   wire done_nofill;
   wire done_error;
   wire done_prefetch;
-  wire [MSHRS-1:0] ms_beats_left_one;
   wire [MSHRS*SET_W-1:0] ms_sets;
+  wire ms_ahead_valid;
+  wire [SET_W-1:0] ms_ahead_set;
   wire [HALF_W-1:0] inst_lo;
   wire [HALF_W-1:0] inst_hi;
   // verilator lint_off UNUSEDSIGNAL
@@ -313,8 +315,10 @@ module hf_icache (
       .alloc(ms_alloc),
       .alloc_prefetch(ms_alloc_prefetch),
       .merge_demand(ms_merge_demand),
-      .beats_left_one(ms_beats_left_one),
       .sets(ms_sets),
+      .protect(rd_protect),
+      .ahead_valid(ms_ahead_valid),
+      .ahead_set(ms_ahead_set),
       .done_valid(done_valid),
       .done_id(done_id),
       .done_tag(done_tag),
@@ -369,10 +373,11 @@ module hf_icache (
     end
   end
 
-  // Install way, chosen in the cycle of the last beat from the set's state as that
-  // cycle leaves it, which is the state at the start of the install cycle.
-  wire next_done = m_axi_rvalid && ms_beats_left_one[m_axi_rid];
-  wire [SET_W-1:0] next_set = ms_sets[m_axi_rid*SET_W+:SET_W];
+  // Install way of the buffer that heads the completion queue next, chosen from the
+  // set's state as this cycle leaves it, which is the state at the start of the
+  // install cycle. A head that keeps waiting has its way chosen again.
+  wire next_done = ms_ahead_valid;
+  wire [SET_W-1:0] next_set = ms_ahead_set;
   wire next_inst_here = done_fill && inst_set == next_set;
   wire [WAYS-1:0] next_valid = inv_all ? {WAYS{1'b0}} :
       line_valid_reg[next_set] | ({WAYS{next_inst_here}} & (4'b0001 << inst_way));

@@ -20,8 +20,10 @@ module hf_icache_mshr (
     input wire alloc,
     input wire alloc_prefetch,
     input wire merge_demand,
-    output wire [`HF_IC_MSHR-1:0] beats_left_one,
     output wire [`HF_IC_MSHR*`HF_IC_SET_W-1:0] sets,
+    input wire protect,
+    output wire ahead_valid,
+    output wire [`HF_IC_SET_W-1:0] ahead_set,
     output wire done_valid,
     output wire [`HF_AXI_ID_W-1:0] done_id,
     output wire [`HF_PPN_W-1:0] done_tag,
@@ -61,6 +63,9 @@ module hf_icache_mshr (
   localparam MSHRS = `HF_IC_MSHR;
   localparam ID_W = `HF_AXI_ID_W;
   localparam LINE_OFF_W = 6;
+  localparam QUEUE = 3;
+  localparam AGE_W = 2;
+  localparam [AGE_W-1:0] AGE_LIMIT = 2'd2;
 
   localparam AXI_LEN = 8'd3;
   localparam AXI_SIZE = 3'd4;
@@ -81,9 +86,10 @@ module hf_icache_mshr (
   reg [1:0] beat_reg[0:MSHRS-1];
   reg [BEAT_W-1:0] data_reg[0:MSHRS*BEATS-1];
 
-  // completion, one cycle after the last beat
-  reg done_reg;
-  reg [ID_W-1:0] done_id_reg;
+  // completion queue, oldest at entry 0
+  reg [QUEUE-1:0] queue_valid_reg;
+  reg [ID_W-1:0] queue_id_reg[0:QUEUE-1];
+  reg [AGE_W-1:0] queue_age_reg[0:QUEUE-1];
 
   // read address channel
   reg ar_valid_reg;
@@ -130,7 +136,12 @@ module hf_icache_mshr (
 
   assign match_any = |busy_match;
   assign match_id = busy_id;
-  assign match_done = done_reg && busy_match[done_id_reg];
+  // A completion waits while IF1 reads the first two blocks of a redirect, at most two cycles,
+  // so the queue of three never overflows.
+  wire done_now = queue_valid_reg[0] && (!protect || queue_age_reg[0] == AGE_LIMIT);
+  wire [ID_W-1:0] head_id = queue_id_reg[0];
+
+  assign match_done = done_now && busy_match[head_id];
   assign match_prefetch = busy_prefetch;
   assign held_hit = |held_match;
   assign held_way = held_way_or;
@@ -139,15 +150,15 @@ module hf_icache_mshr (
   assign room = free_count >= 4'd2;
 
   // completion
-  assign done_valid = done_reg;
-  assign done_id = done_id_reg;
-  assign done_tag = tag_reg[done_id_reg];
-  assign done_set = set_reg[done_id_reg];
-  assign done_nofill = nofill_reg[done_id_reg];
-  assign done_error = error_reg[done_id_reg];
-  assign done_prefetch = prefetch_reg[done_id_reg];
-  assign done_lo = {data_reg[{done_id_reg, 2'd1}], data_reg[{done_id_reg, 2'd0}]};
-  assign done_hi = {data_reg[{done_id_reg, 2'd3}], data_reg[{done_id_reg, 2'd2}]};
+  assign done_valid = done_now;
+  assign done_id = head_id;
+  assign done_tag = tag_reg[head_id];
+  assign done_set = set_reg[head_id];
+  assign done_nofill = nofill_reg[head_id];
+  assign done_error = error_reg[head_id];
+  assign done_prefetch = prefetch_reg[head_id];
+  assign done_lo = {data_reg[{head_id, 2'd1}], data_reg[{head_id, 2'd0}]};
+  assign done_hi = {data_reg[{head_id, 2'd3}], data_reg[{head_id, 2'd2}]};
   assign busy = busy_reg;
   assign held = held_reg;
 
@@ -156,12 +167,63 @@ module hf_icache_mshr (
   wire r_last_beat = r_fire && beat_reg[m_axi_rid] == LAST_BEAT;
   wire r_error = m_axi_rerror;
 
-  // per buffer, for the install way that the parent chooses a cycle ahead and for
-  // the held data that it selects
+  // completion queue after this cycle's completion and last beat
+  reg [QUEUE-1:0] kept_valid;
+  reg [ID_W-1:0] kept_id[0:QUEUE-1];
+  reg [AGE_W-1:0] kept_age[0:QUEUE-1];
+  reg [QUEUE-1:0] push_here;
+  integer e;
+
+  always @(*) begin
+    for (e = 0; e < QUEUE; e = e + 1) begin
+      if (!done_now) begin
+        kept_valid[e] = queue_valid_reg[e];
+        kept_id[e] = queue_id_reg[e];
+        kept_age[e] = queue_age_reg[e];
+      end else if (e < QUEUE - 1) begin
+        kept_valid[e] = queue_valid_reg[e+1];
+        kept_id[e] = queue_id_reg[e+1];
+        kept_age[e] = queue_age_reg[e+1];
+      end else begin
+        kept_valid[e] = 1'b0;
+        kept_id[e] = queue_id_reg[e];
+        kept_age[e] = queue_age_reg[e];
+      end
+    end
+    push_here[0] = r_last_beat && !kept_valid[0];
+    for (e = 1; e < QUEUE; e = e + 1) begin
+      push_here[e] = r_last_beat && !kept_valid[e] && kept_valid[e-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_valid_reg <= {QUEUE{1'b0}};
+    end else begin
+      queue_valid_reg <= kept_valid | push_here;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < QUEUE; e = e + 1) begin
+      if (push_here[e]) begin
+        queue_id_reg[e]  <= m_axi_rid;
+        queue_age_reg[e] <= {AGE_W{1'b0}};
+      end else begin
+        queue_id_reg[e]  <= kept_id[e];
+        queue_age_reg[e] <= kept_age[e] + {{(AGE_W - 1) {1'b0}}, kept_valid[e]};
+      end
+    end
+  end
+
+  // the head of the next cycle, for the install way that the parent chooses a cycle ahead
+  assign ahead_valid = kept_valid[0] || r_last_beat;
+  assign ahead_set = kept_valid[0] ? set_reg[kept_id[0]] : set_reg[m_axi_rid];
+
+  // per buffer, for the held data that the parent selects
   genvar n;
   generate
     for (n = 0; n < MSHRS; n = n + 1) begin : g_ahead
-      assign beats_left_one[n] = beat_reg[n] == LAST_BEAT;
       assign sets[n*SET_W+:SET_W] = set_reg[n];
       assign tags[n*TAG_W+:TAG_W] = tag_reg[n];
       assign lines[n*BEAT_W*BEATS+:BEAT_W*BEATS] = {
@@ -227,13 +289,7 @@ module hf_icache_mshr (
       error_reg <= {MSHRS{1'b0}};
       prefetch_reg <= {MSHRS{1'b0}};
       ar_pending_reg <= {MSHRS{1'b0}};
-      done_reg <= 1'b0;
-      done_id_reg <= {ID_W{1'b0}};
     end else begin
-      done_reg <= r_last_beat;
-      if (r_last_beat) begin
-        done_id_reg <= m_axi_rid;
-      end
       for (b = 0; b < MSHRS; b = b + 1) begin
         if (alloc && lowest_free == b[ID_W-1:0]) begin
           busy_reg[b] <= 1'b1;
@@ -242,7 +298,7 @@ module hf_icache_mshr (
           prefetch_reg[b] <= alloc_prefetch;
           ar_pending_reg[b] <= !ar_load_new;
         end else begin
-          if (done_reg && done_id_reg == b[ID_W-1:0]) begin
+          if (done_now && head_id == b[ID_W-1:0]) begin
             busy_reg[b] <= 1'b0;
             held_reg[b] <= done_install;
           end else if (inv_all || !hold[b]) begin
@@ -282,7 +338,7 @@ module hf_icache_mshr (
       set_reg[lowest_free] <= key_set;
     end
     if (done_install) begin
-      way_reg[done_id_reg] <= done_way;
+      way_reg[head_id] <= done_way;
     end
     if (r_fire) begin
       data_reg[{m_axi_rid, beat_reg[m_axi_rid]}] <= m_axi_rdata;

@@ -31,8 +31,10 @@ if {$::env(DESIGN_NAME) != "hf_ifu"} {
   # hf_itlb with no logic between, because the IF2 tag compare cannot wait for a
   # register (architecture, Timing budget). It arrives as that register does, 108.7 ps
   # at WC with its load in make synth-hf_itlb, and the compare outputs keep 625 ps.
+  # rd_protect is a register of hf_fetch with no logic between, and holds a refill
+  # completion, with rd_ready and fl_valid, in the cycle it is high
   if {$::env(DESIGN_NAME) == "hf_icache"} {
-    set_input_delay -max 110 -clock clk [get_ports {cmp_tag[*]}]
+    set_input_delay -max 110 -clock clk [get_ports {cmp_tag[*] rd_protect}]
   }
   set port_outputs [get_ports -quiet {m_* s_apb_* s_fence_ready}]
   set_output_delay -max 1625 -clock clk [all_outputs]

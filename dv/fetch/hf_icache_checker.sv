@@ -6,6 +6,7 @@ module hf_icache_checker (
     input wire rd_valid,
     input wire rd_ready,
     input wire rd_probe,
+    input wire rd_protect,
     input wire [`HF_IC_WAYS-1:0] rd_ways,
     input wire cmp_reread,
     input wire cmp_valid,
@@ -17,6 +18,7 @@ module hf_icache_checker (
     input wire cmp_alloc,
     input wire [`HF_AXI_ID_W-1:0] cmp_id,
     input wire fl_valid,
+    input wire [`HF_AXI_ID_W-1:0] fl_id,
     input wire fl_install,
     input wire fl_error,
     input wire [`HF_IC_MSHR-1:0] busy_reg,
@@ -134,6 +136,49 @@ module hf_icache_checker (
   a_read_ways_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       read && !rd_probe |-> $countones(data_en) == $countones(rd_ways) && tag_en == '1);
+  // completion queue: a buffer waits from the cycle after its last beat, for at most two
+  // cycles and only while rd_protect is high, and buffers complete in the order of their last beats
+  reg [IDS-1:0] queued;
+  reg [1:0] waited[0:IDS-1];
+  reg overdue;
+  reg older_waits;
+  integer q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+    end else begin
+      for (q = 0; q < IDS; q = q + 1) begin
+        if (fl_valid && fl_id == q) queued[q] <= 1'b0;
+        else if (queued[q]) waited[q] <= waited[q] + 2'd1;
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) begin
+        queued[m_axi_rid] <= 1'b1;
+        waited[m_axi_rid] <= 2'd0;
+      end
+    end
+  end
+
+  always @(*) begin
+    overdue = 1'b0;
+    older_waits = 1'b0;
+    for (q = 0; q < IDS; q = q + 1) begin
+      if (queued[q] && waited[q] == 2'd2 && !(fl_valid && fl_id == q)) overdue = 1'b1;
+      if (queued[q] && waited[q] > waited[fl_id]) older_waits = 1'b1;
+    end
+  end
+
+  a_completion_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_valid |-> queued[fl_id]);
+  a_completion_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !overdue);
+  a_completion_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_protect && |queued |-> fl_valid);
+  a_protect_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_protect && fl_valid |-> waited[fl_id] == 2'd2);
+  a_completion_order :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_valid |-> !older_waits);
   a_install_clean :
   assert property (@(posedge clk) disable iff (!rst_n) fl_install |-> fl_valid && !fl_error);
 

@@ -305,6 +305,7 @@ module tb_fetch;
   int last_rid;
   int last_driven;
   int merges;
+  int protect_waits;
   int way_replays;
   int max_walks;
   bit walk_lifo;
@@ -435,6 +436,9 @@ module tb_fetch;
         end
       end
       if (dut.u_icache.ms_merge_demand) merges++;
+      if (dut.u_icache.rd_protect && dut.u_icache.u_mshr.queue_valid_reg[0] &&
+          !dut.u_icache.done_valid)
+        protect_waits++;
       if (events[`HF_EVF_WAY_REPLAY]) way_replays++;
 
       // ftq dequeue
@@ -445,8 +449,8 @@ module tb_fetch;
       end
       if (dut.ic_ev_pf_issue) prefetches++;
 
-      // scoreboard
-      if (fp_valid && fp_ready) begin
+      // scoreboard; predecode drops a block taken in the cycle of a backend redirect
+      if (fp_valid && fp_ready && !(rd_valid && rd_all)) begin
         bit fault;
         bit [3:0] cause;
         bit [WIN*8-1:0] data;
@@ -494,6 +498,25 @@ module tb_fetch;
     @(negedge clk);
     #1;
     rd_valid <= 0;
+  endtask
+
+  // a backend redirect drops every block in fetch
+  task automatic backend_redirect(input bit [PTR_W-1:0] ptr);
+    @(negedge clk);
+    #1;
+    rd_valid <= 1;
+    rd_all <= 1;
+    rd_keep <= 1;
+    rd_flush_self <= 0;
+    rd_ptr <= ptr;
+    expected.delete();
+    for (int i = ftq.size() - 1; i >= 0; i--) if (younger(ftq[i].ptr, ptr)) ftq.delete(i);
+    if (pf_next > ftq.size()) pf_next = ftq.size();
+    next_ptr = ptr_inc(ptr);
+    @(negedge clk);
+    #1;
+    rd_valid <= 0;
+    rd_all <= 0;
   endtask
 
   task automatic do_reset();
@@ -692,6 +715,35 @@ module tb_fetch;
     for (int i = 0; i < 4; i++) push_block(48'h3000 + 48'(WIN * i));
     drain("redirect");
     report("redirect", e0);
+
+    // Backend redirects behind blocks whose refills are still in flight, so that installs meet
+    // the IF1 reads of the first blocks after the redirect and must wait for them.
+    e0 = errors;
+    begin
+      int waits_before;
+      waits_before = protect_waits;
+      for (int round = 0; round < 64; round++) begin
+        int seen;
+        bit [PTR_W-1:0] kept;
+        kept = next_ptr;
+        seen = delivered;
+        push_block(48'h3000);
+        for (int i = 0; i < 6; i++) push_block(48'h5_0000 + 48'(round * 'h200) + 48'(64 * i));
+        wait (delivered > seen);
+        repeat (1 + round % 13) @(posedge clk);
+        backend_redirect(kept);
+        for (int i = 1; i < 4; i++) push_block(48'h3000 + 48'(WIN * i));
+        drain("backend_redirect");
+      end
+      if (protect_waits - waits_before < 10) begin
+        $display("ERROR: backend_redirect: %0d cycles of a completion waiting for a protected read, expected at least 10",
+                 protect_waits - waits_before);
+        errors++;
+      end
+      $display("tb_fetch: %0d cycles of a completion waiting for a protected read",
+               protect_waits - waits_before);
+    end
+    report("backend_redirect", e0);
 
     // A redirect that keeps the block rereading its way in IF2 drops the block behind it in
     // IF1, and the FTQ offers a new block under the dropped pointer in the same cycle.

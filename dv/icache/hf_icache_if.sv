@@ -11,6 +11,7 @@ interface hf_icache_if (
   logic [`HF_IC_WIN_W-1:0] rd_half;
   logic [`HF_IC_WAYS-1:0] rd_ways;
   logic rd_probe;
+  logic rd_protect;
   logic pf_room;
 
   logic cmp_valid;

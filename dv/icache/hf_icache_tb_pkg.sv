@@ -68,6 +68,7 @@ package hf_icache_tb_pkg;
     win_t half;
     bit [Ways-1:0] ways = '1;
     bit probe;
+    bit protect;
     tag_t tag;
     bit live = 1;
     bit inv_all;
@@ -84,6 +85,7 @@ package hf_icache_tb_pkg;
     win_t rd_half;
     bit [Ways-1:0] rd_ways;
     bit rd_probe;
+    bit rd_protect;
     bit pf_room;
     bit cmp_valid;
     tag_t cmp_tag;
@@ -143,6 +145,9 @@ package hf_icache_tb_pkg;
     set_t bset[Buffers];
     int beats[Buffers];
     beat_t bdata[Buffers][Beats];
+    // completion queue, oldest first, with the cycles each buffer has waited in it
+    int done_q[$];
+    int done_age[$];
     int completing;
 
     bit [2:0] ar_id[$];
@@ -213,6 +218,8 @@ package hf_icache_tb_pkg;
         beats[i] = 0;
       end
       completing = -1;
+      done_q.delete();
+      done_age.delete();
       ar_id.delete();
       ar_addr.delete();
       ar_born.delete();
@@ -272,14 +279,16 @@ package hf_icache_tb_pkg;
     endfunction
 
     function bit idle();
-      return busy_count() == 0 && ar_id.size() == 0 && completing < 0 && pf_drain == 0;
+      return busy_count() == 0 && ar_id.size() == 0 && done_q.size() == 0 && pf_drain == 0;
     endfunction
 
     function void predict(ic_cycle c);
       int m;
       int f;
 
-      // completion
+      // completion: the head waits while rd_protect is high, two cycles at most
+      completing = -1;
+      if (done_q.size() > 0 && (!c.rd_protect || done_age[0] >= 2)) completing = done_q[0];
       e_fl_valid = 0;
       e_fl_install = 0;
       e_fl_error = 0;
@@ -428,7 +437,10 @@ package hf_icache_tb_pkg;
         busy[completing] = 0;
         nofill[completing] = 0;
         completing = -1;
+        void'(done_q.pop_front());
+        void'(done_age.pop_front());
       end
+      foreach (done_age[i]) done_age[i]++;
 
       // prefetched lines invalidated unused are counted one per cycle
       if (pf_drain > 0) pf_drain--;
@@ -467,7 +479,14 @@ package hf_icache_tb_pkg;
           bdata[c.rid][beats[c.rid]] = c.rdata;
           err[c.rid] |= c.rresp[1];
           beats[c.rid]++;
-          if (beats[c.rid] == Beats) completing = c.rid;
+          if (beats[c.rid] == Beats) begin
+            done_q.push_back(c.rid);
+            done_age.push_back(0);
+            if (done_q.size() > 3) begin
+              model_errors++;
+              $display("[%0d] MODEL completion queue holds %0d buffers", c.cycle, done_q.size());
+            end
+          end
         end
       end
 
@@ -674,6 +693,11 @@ package hf_icache_tb_pkg;
       check_axi(c);
 
       if (c.inv_all) count("inv_all");
+      if (c.rd_protect && model.done_q.size() > 0) begin
+        if (model.completing < 0) count("protect_wait");
+        else count("protect_forced");
+      end
+      if (model.done_q.size() == 3) count("queue_three");
       if (c.nofill_all) begin
         count("nofill_all");
         if (model.busy_count() > 0) count("nofill_busy");
@@ -907,6 +931,7 @@ package hf_icache_tb_pkg;
     int nofill_pct = 0;
     int pool_pct = 90;
     int probe_pct = 0;
+    int protect_pct = 0;
 
     // hold of filled buffers: a buffer that a live miss waited on is kept for a few
     // cycles after its install, as a woken block keeps it until it leaves fetch
@@ -942,6 +967,7 @@ package hf_icache_tb_pkg;
       c.rd_half = vif.rd_half;
       c.rd_ways = vif.rd_ways;
       c.rd_probe = vif.rd_probe;
+      c.rd_protect = vif.rd_protect;
       c.pf_room = vif.pf_room;
       c.cmp_valid = vif.cmp_valid;
       c.cmp_tag = vif.cmp_tag;
@@ -992,6 +1018,7 @@ package hf_icache_tb_pkg;
       vif.rd_half = op.half;
       vif.rd_ways = op.ways;
       vif.rd_probe = op.probe;
+      vif.rd_protect = op.protect;
       for (int i = 0; i < Buffers; i++)
         vif.hold[i] = keep_forced[i] || keep_until[i] > cycle ||
             $urandom_range(99) < hold_noise_pct;
@@ -1099,6 +1126,7 @@ package hf_icache_tb_pkg;
       op.half = win_t'($urandom);
       op.ways = $urandom_range(99) < one_way_pct ? 4'(1 << $urandom_range(3)) : '1;
       op.probe = $urandom_range(99) < probe_pct;
+      op.protect = $urandom_range(99) < protect_pct;
       op.live = $urandom_range(99) < live_pct;
       op.inv_all = $urandom_range(999) < inv_pct;
       op.nofill_all = op.inv_all ? $urandom_range(3) != 0 : $urandom_range(999) < nofill_pct;

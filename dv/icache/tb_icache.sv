@@ -6,6 +6,7 @@ bind hf_icache hf_icache_checker u_icache_checker (
     .rd_valid(rd_valid),
     .rd_ready(rd_open),
     .rd_probe(rd_probe),
+    .rd_protect(rd_protect),
     .rd_ways(rd_ways),
     .cmp_reread(reread),
     .cmp_valid(cmp_valid),
@@ -26,6 +27,7 @@ bind hf_icache hf_icache_checker u_icache_checker (
     .cmp_alloc(alloc_demand),
     .cmp_id(cmp_id),
     .fl_valid(fl_valid),
+    .fl_id(fl_id),
     .fl_install(done_fill),
     .fl_error(fl_error),
     .busy_reg(ms_busy),
@@ -71,6 +73,7 @@ module tb_icache;
       .rd_half(ifc.rd_half),
       .rd_ways(ifc.rd_ways),
       .rd_probe(ifc.rd_probe),
+      .rd_protect(ifc.rd_protect),
       .pf_room(ifc.pf_room),
       .cmp_valid(ifc.cmp_valid),
       .cmp_tag(ifc.cmp_tag),
@@ -154,7 +157,7 @@ module tb_icache;
 
   task automatic wait_completion();
     int n = 0;
-    while (env.model.completing < 0 && n < 2000) begin
+    while (env.model.done_q.size() == 0 && n < 2000) begin
       env.idle();
       n++;
     end
@@ -520,6 +523,7 @@ module tb_icache;
       env.inv_pct = $urandom_range(3) == 0 ? $urandom_range(6) : 0;
       env.nofill_pct = $urandom_range(3) == 0 ? $urandom_range(6) : 0;
       env.probe_pct = $urandom_range(3) == 0 ? 0 : $urandom_range(40);
+      env.protect_pct = $urandom_range(3) == 0 ? 0 : $urandom_range(60);
       env.hold_max = $urandom_range(30, 1);
       env.make_pools($urandom_range(20, 3), $urandom_range(30, 5));
       env.run_random(5000);
@@ -543,6 +547,38 @@ module tb_icache;
     need("pf_used_hit", 5);
     need("pf_used_merge", 5);
     need("pf_evict", 5);
+    need("protect_wait", 100);
+  endtask
+
+  // Completions meet rd_protect: fast bursts of many buffers, so that last beats come in
+  // consecutive cycles, under runs of rd_protect long enough to fill the completion queue and
+  // force its head out, with reads, probes, fences and resets beside them.
+  task automatic test_protect();
+    env.reset(2);
+    env.slave.ar_ready_pct = 100;
+    env.slave.beat_pct = 100;
+    env.slave.lat_min = 0;
+    env.slave.lat_max = 6;
+    env.read_pct = 90;
+    env.pool_pct = 90;
+    env.probe_pct = 20;
+    env.hold_max = 4;
+    env.make_pools(8, 30);
+    for (int phase = 0; phase < 6; phase++) begin
+      env.protect_pct = phase % 2 == 0 ? 95 : 50;
+      env.inv_pct = phase == 3 ? 4 : 0;
+      env.nofill_pct = phase == 4 ? 6 : 0;
+      env.run_random(3000);
+      if (phase == 2) env.reset(1);
+    end
+    env.protect_pct = 0;
+    env.drain();
+
+    need("protect_wait", 500);
+    need("protect_forced", 100);
+    need("queue_three", 20);
+    need("install", 200);
+    need("merge", 20);
   endtask
 
   // a woken block reads its line from the buffer after installs have evicted it
@@ -736,6 +772,7 @@ module tb_icache;
       "fence": test_fence();
       "reset": test_reset();
       "random": test_random();
+      "protect": test_protect();
       default: begin
         $display("FAIL %s.%s: unknown test", Unit, test_name);
         $fatal(1);

@@ -3,7 +3,7 @@ ICACHE_E_BUILD := $(BUILD)/icache_e
 ICACHE_RTL := rtl/ram/hf_ram_sp.v rtl/ram/hf_ram_1r1w.v rtl/hf_icache_mshr.v rtl/hf_icache.v
 ICACHE_DV := dv/icache/hf_icache_if.sv dv/icache/hf_icache_tb_pkg.sv dv/fetch/hf_icache_checker.sv \
 	dv/ram/hf_ram_rdw_checker.sv dv/icache/tb_icache.sv
-ICACHE_TESTS := basic merge axi victim held prefetch error fence reset random
+ICACHE_TESTS := basic merge axi victim held prefetch error fence reset random protect
 ICACHE_RUN := +verilator+rand+reset+2 +verilator+seed+11
 
 # Known issues of the RTL. A test whose only mismatches fall in these classes reports XFAIL and

@@ -1151,10 +1151,12 @@ module tb_top;
                 "redirect to rename took %0d cycles on an icache hit with a full FTQ", be.lat_max));
     end
     if (test_name == "lat_ic") begin
-      $display({"METRIC %s latency_class hit=%0d hit_max=%0d miss=%0d miss_max=%0d ",
-                "refill_1_2=%0d refill_1_2_max=%0d refill_1=%0d refill_2=%0d"}, run_name,
-               be.lat_hit_samples, be.lat_hit_max, be.lat_miss_samples, be.lat_miss_max,
-               be.lat_near_samples, be.lat_near_max, be.lat_near1_samples, be.lat_near2_samples);
+      $display("METRIC %s latency_class %s %s", run_name,
+               $sformatf("hit=%0d hit_max=%0d miss=%0d miss_max=%0d", be.lat_hit_samples,
+                         be.lat_hit_max, be.lat_miss_samples, be.lat_miss_max),
+               $sformatf("refill_1_2=%0d refill_1_2_max=%0d refill_1=%0d refill_2=%0d",
+                         be.lat_near_samples, be.lat_near_max, be.lat_near1_samples,
+                         be.lat_near2_samples));
       if (be.lat_refill) begin
         at_least("icache-hit redirects with a refill's last R beat in cycle 1 or 2",
                  be.lat_near_samples, 20);

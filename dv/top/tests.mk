@@ -43,13 +43,8 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # that block (FTQ checker)
 # uc_cost (cycles): 1,953 cycles with CTRL[0] set against 1,335 with it clear; the delivery stage
 # holds each large block for a cycle and the fetch block behind it is issued again
-# lat_ic_full_straddle (latency): 9 cycles at its first latency redirect, sent right after the
-# program's first micro-op while lines past the loop are still refilled; both lines of the redirect
-# hit, but a refill installs in cycle 3 and holds the IF1 read of N+1 for a cycle (an install in
-# cycle 2 delays N the same way); each of the 72 redirects into a full FTQ takes 8 cycles
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover \
-	uc_stale_straddle_ctrl:scoreboard uc_straddle_commit:a_writeback_after_commit uc_cost:cycles \
-	lat_ic_full_straddle:latency lat_ic_refill:latency
+	uc_stale_straddle_ctrl:scoreboard uc_straddle_commit:a_writeback_after_commit uc_cost:cycles
 
 # the listed classes of run $(1) in list $(2), as plusargs
 comma := ,
