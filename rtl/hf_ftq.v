@@ -187,19 +187,7 @@ module hf_ftq (
     end
   endfunction
 
-  // Pointers are ordered by their distance from the train pointer. A full queue puts the
-  // enqueue pointer one lap ahead of it, where the wrap-bit compare cannot tell the order.
-  function [IDX_W:0] lap_distance;
-    input [PTR_W-1:0] ptr;
-    input [PTR_W-1:0] base;
-    begin
-      if (ptr[PTR_W-1] == base[PTR_W-1]) begin
-        lap_distance = {1'b0, ptr[IDX_W-1:0]} - {1'b0, base[IDX_W-1:0]};
-      end else begin
-        lap_distance = {1'b0, ptr[IDX_W-1:0]} + DEPTH[IDX_W:0] - {1'b0, base[IDX_W-1:0]};
-      end
-    end
-  endfunction
+  `include "hf_ftq_lap.vh"
 
   // entry fields
   reg [VA_W-1:0] start_pc_reg[0:DEPTH-1];

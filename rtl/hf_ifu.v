@@ -323,22 +323,11 @@ module hf_ifu (
   // micro-op after a straddling transfer can be committed before predecode or the delivery
   // stage has written it back, and its one transfer is already in its entry from the straddle
   // write. Such a write would land on an entry waiting for training, or on a later block.
-  // The pointers are ordered by their distance from the train pointer, as in the FTQ.
-  function automatic [IDX_W:0] train_distance;
-    input [PTR_W-1:0] ptr;
-    input [PTR_W-1:0] train;
-    begin
-      if (ptr[PTR_W-1] == train[PTR_W-1]) begin
-        train_distance = {1'b0, ptr[IDX_W-1:0]} - {1'b0, train[IDX_W-1:0]};
-      end else begin
-        train_distance = {1'b0, ptr[IDX_W-1:0]} + DEPTH[IDX_W:0] - {1'b0, train[IDX_W-1:0]};
-      end
-    end
-  endfunction
+  `include "hf_ftq_lap.vh"
 
-  wire [IDX_W:0] commit_distance = train_distance(cm_ptr, tr_ptr);
-  wire [IDX_W:0] pw_distance = train_distance(pw_ptr, tr_ptr);
-  wire [IDX_W:0] hw_distance = train_distance(hw_ptr, tr_ptr);
+  wire [IDX_W:0] commit_distance = lap_distance(cm_ptr, tr_ptr);
+  wire [IDX_W:0] pw_distance = lap_distance(pw_ptr, tr_ptr);
+  wire [IDX_W:0] hw_distance = lap_distance(hw_ptr, tr_ptr);
   wire pw_open = pw_distance < DEPTH[IDX_W:0] && (pw_distance > commit_distance ||
       (pw_distance == commit_distance && !cm_valid));
   wire hw_open = hw_distance < DEPTH[IDX_W:0] && (hw_distance > commit_distance ||
