@@ -66,8 +66,10 @@ Synthesis is hierarchical (``SYNTH_HIERARCHICAL``): every module above the
 platform's keep size of 1,000 gate equivalents keeps its own netlist and is
 mapped by ABC on its own, and the rest is flattened into its parent. ABC on
 the flattened ``hf_ifu`` (430,050 generic gates) ran for almost two hours
-without finishing, while the hierarchical run completes in 75 minutes and
-2.5 GB. ``make synth-hf_ifu`` on main 2b5f5a2 spent its time as follows:
+without finishing, while the hierarchical run completes in about 75
+minutes. Its Yosys step peaked at 18.3 GB in run 7, so it needs a machine
+with that much free memory; two earlier starts of run 7 were stopped by the
+kernel's out-of-memory handler while other builds ran. ``make synth-hf_ifu`` on main 2b5f5a2 spent its time as follows:
 
 ==================================  =======  ===================================
 Step                                Minutes  Largest parts
@@ -228,6 +230,24 @@ them already include. A negative figure is a violation.
 ``make synth-hf_ifu`` writes the same row to
 ``build/syn/reports/asap7/hf_ifu/base/hf_summary.txt``.
 
+Run 7 is ``make synth-hf_ifu`` on commit 0bfb6e4, the first whole-design
+run with the reset paths timed. It has the micro-op cache fill rule and the
+reset changes but none of the later changes (separate write ports of the
+predictor arrays, the FTQ reserve, the delivery-stage hold, the refill
+protection of a redirect's first reads, the loop-buffer rules). It gives
+927,857 cells and 169 macros, a worst setup slack of -931.3 ps at WC (11.9
+million ps total) and -38.5 ps at BC, and hold met at both corners (+37.4 ps
+at WC, +3.0 ps at BC). The worst path runs from the bimodal index register of
+``hf_tage`` at F2 into the issue slot of the fetch buffer. The reset paths
+give -414.0 ps at WC and -38.5 ps at BC for setup (the BC figure of the
+whole run is this path) and +275.1 ps and +167.3 ps for hold: ``rst_n``
+arrives at 1,000 ps and reaches the gates that hold ``m_uop_valid``,
+``m_axi_arvalid`` and ``s_fence_ready`` low in reset, whose output delay
+leaves 250 ps for the path. Units with the most failing endpoints at WC are
+``hf_tage`` (12,128, worst -558.0 ps), ``hf_btb`` (4,569, -66.9 ps),
+``hf_uopc_queue`` (4,422, -806.8 ps), ``hf_bpu_pred`` (3,466, -547.3 ps),
+``hf_uopc`` (2,888, -281.1 ps) and ``hf_ftq`` (2,313, -424.7 ps).
+
 Run 6 is ``make synth-hf_ifu`` on commit b5f74f2, which has the restaged
 fetch pipeline, ITLB answer registers, icache output staging, FTQ views,
 prediction side and micro-op cache, and the instruction buffer and banked
@@ -238,8 +258,8 @@ An earlier start of run 6 on commit e1b3d29 was lost unfinished when the
 machine was shut down. The run gives 911,578 cells and 169 macros, a worst
 setup slack of -1,623.5 ps at WC (24.3 million ps total, against 29.1
 million in run 5) and +392.4 ps at BC, and hold met at both corners
-(+37.4 ps at WC, +3.0 ps at BC). The reset paths, left out of these
-figures, give -2,377.3 ps at WC and -384.9 ps at BC. The worst path starts at the
+(+37.4 ps at WC, +3.0 ps at BC). Its reset paths were left out of these
+figures and gave -2,377.3 ps at WC and -384.9 ps at BC. The worst path starts at the
 early-redirect valid of ``hf_uopc_deliver``, runs through the redirect
 merge of ``hf_bpu_redirect``, the FTQ read of the redirected entry, the F2
 logic of ``hf_bpu_pred`` and the F2 inputs of ``hf_uopc_deliver`` (the

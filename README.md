@@ -35,13 +35,15 @@ micro-op cache arrays and fill path.
   way of each target. A block that has exited past its second branch is cut
   after it, so the later branches of a window get blocks of their own.
 - TAGE-SC-L: an 8K-entry bimodal base and eight tagged tables (histories 4
-  to 640) with write queues that forward to prediction reads, allocation only
+  to 640) on arrays with separate read and write ports, so training never
+  holds a prediction read, allocation only
   over entries with zero usefulness, one-cycle usefulness decay and the
   alternate prediction for newly allocated entries; a statistical corrector
   (bias table and three history tables, adaptive threshold) and a 32-entry
   loop predictor with checkpointed iteration counts.
 - ITTAGE with five tagged tables (histories 8 to 128) over the BTB target
-  for indirect jumps and calls.
+  for indirect jumps and calls, read also for a jump behind a taken branch
+  of its block.
 - 1,024-bit circular global history with folded histories kept by eviction
   and insertion, a 48-entry checkpoint store that also holds the bits the
   next insertions evict, and a commit copy for flushes. The first block after
@@ -223,14 +225,6 @@ Features not built:
 
 Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 
-- Micro-BTB returns from two call sites in turn run at 1.15 cycles a block
-  (`rate_ret`) and 1.16 with the return right after the call
-  (`rate_ret_near`), against one block per cycle, with no F2 override in
-  either. Training rewrites the target of the return's BTB slot at every
-  return whose address differs from the last one, and every block of these
-  programs reads BTB bank 0, so the BTB write queue fills and drains only in
-  cycles where a prediction read is held (214 and 256 such cycles in the
-  rate window).
 - TAGE-SC-L mispredicts 70.5% as many conditional branches as the
   same-storage gshare on the three branch kernels, against at most 60%
   (`br_sort` 17,886 against 24,260, `br_interp` 1,063 against 1,558,
@@ -365,9 +359,11 @@ Targets missed in build E (figures from `make test-top-e`,
   of the delivery stage, the fetch issue fix, the loop-buffer rules) were
   not synthesized as a whole design.
 
-Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
+Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons.
+Each listing names the failure class it waives (a missed bound, a cover
+point, one checker assertion), and a listed run that fails in any other way,
+hangs or times out still fails `make test`:
 
-- `rate_ret` and `rate_ret_near`: above.
 - `decay_branchy_o1` and `decay_rows`: the requirement asks for a usefulness
   decay in the cycle of an allocation, reached by a random top-level run and
   shown by a cover point. No allocation fails in `decay_branchy_o1`. The
@@ -386,7 +382,7 @@ Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons:
   639 alone, so a failing target needs a new stretch of about 310 history
   bits, 155 cycles or more at two history bits a block, for every failure.
   The bound TAGE checker also covers a decay while an allocated row is
-  pushed into, held in or drained from a table's write queue, and none of
+  accepted or written to a table, and none of
   the three decays of `decay_rows` (`make build/top/logs/decay_rows.log`)
   hits any of them.
 
@@ -394,15 +390,23 @@ Failing tests of build E, listed in `TOP_E_XFAIL` (dv/top/tests.mk) with
 their reasons:
 
 - `kernel_lp_matrix` and `kernel_lp_strscan`: the loop-buffer share above.
-- `bare_br_sort` passed before the loop-buffer rules of the second share
-  attempt and fails with them. All 571,041 micro-ops match Spike and the
-  predictor monitors pass, but the RTL and the loop-buffer model disagree on
-  which loop is captured after an overflow: from cycle 66,248 the model
-  captures the outer loop (trigger at 0x1c4) and the RTL the inner loop
-  (trigger at 0x1b0), 179 mismatches in all, and counter 16 reads one
-  capture more than the model allows. Which side follows Build E, Loop
-  buffer, is not found; a different overflow tail or barred-trigger count
-  on the two sides is suspected.
+- `rate_cbr7` and `rate_cbr7_lb`: each block of this loop holds eight
+  micro-ops and build E renames four a cycle, so the FTQ is full in half the
+  cycles of the window and the rate is 2.000 cycles a block. No prediction
+  read is held.
+- `lb_stale_straddle` (cover): after the straddle rules of the loop buffer
+  the block after the straddle of loop A is captured and delivered from the
+  loop buffer, so no FTQ pointer after a straddle is reused and the program
+  no longer reaches the stale straddle record it was written for. It needs
+  a new program.
+- `lb_stale_on_1` to `lb_stale_on_40` (cycles): with CTRL[0] set every start
+  takes 2 cycles more than with it clear, against the Loop buffer section of
+  the Build E document. One cycle is lost at the first supply and one at
+  the first pass after the loop exits, where the delivery stage holds the
+  loop head until the decoders drain and fetch stops behind it. Hand runs
+  with `+ctrl=6` and `+ctrl=7` show the same on larger programs
+  (`lb_edge_straddle` 7,707 against 7,049 cycles, `lp_strscan` 13,653
+  against 12,028).
 
 Weaknesses:
 
@@ -518,18 +522,33 @@ Weaknesses:
 - The flop models of the RAM wrappers return X for a read of a row written
   in the same cycle, and after any write of a single-port array, as the
   macros leave it undefined. The bound checker `dv/ram/hf_ram_rdw_checker.sv`
-  fails a run that uses such data. The corrector writes an update one cycle after accepting it and bypasses
-  a row written in the cycle of its read, and the data ways of
-  `hf_uopc_cache` fail the compare of a read whose way and set a fill
-  writes in the same cycle, the checker taking their data as used only
-  while that compare is valid. The `test-uopc` case of such a fill relies on
-  that checker to catch a use of the undefined line, because the random word
-  that replaces X in a 2-state simulation fails the full-tag compare as well,
-  so the testbench's own checks cannot tell a fixed cache from one without
-  the flag. The checker of the tagged and bimodal banks of `hf_tage_bank`
-  takes their data as used in every cycle after a read that was not
-  forwarded from the write queue, because the bank does not see whether its
-  table uses it.
+  fails a run that uses such data. The predictor arrays write an update one
+  cycle after accepting it and replace a row written in the cycle of its
+  read by the registered row, and a micro-op cache fill never writes a way
+  that IF1 reads. The checker of the tagged and bimodal banks of
+  `hf_tage_bank` takes their data as used in every cycle after a read that
+  the registered row did not replace, because the bank does not see whether
+  its table uses it.
+- The predictor arrays that training writes are built from
+  `fakeregfile_128x64` tiles: 174 macros in P and 140 in E (54 and 30
+  before the separate write ports), and the bimodal banks use 4 of the 64
+  bits of a word.
+- A micro-op cache fill is dropped when a held line of the same partial tag
+  and start covers it, so of two partial-tag aliases only the one filled
+  first is served from the micro-op cache until its line is replaced. A
+  fill whose round-robin victim is being read is dropped.
+- Setting CTRL[0] can still make a loop slower in build P, against the
+  Micro-op cache section of the specification: an icache block right
+  behind a micro-op cache head fails when the head leaves and is issued
+  again (design review case UD1 a), and one-block loops took 2 to 3 cycles
+  more per run in hand runs, at the switch from the decoders to the
+  micro-op cache. No test in the suite shows either. The hold of a micro-op
+  cache block behind a waiting head ends 19.3 ps past the output budget of
+  `hf_fetch` at `uc_lk_issue_lb` (`make synth-hf_fetch`).
+- An empty block after a straddling transfer that waits on a refill can, by
+  reasoning, be committed and its FTQ entry reused before it reaches
+  predecode, which would then read the new block's prediction. No test
+  reaches this case.
 - The ITLB answers from registers loaded in IF1, and the icache tag compare
   in IF2 takes the physical tag straight from them, a stated timing
   exception (`cmp_tag`). Alone, `make synth-hf_itlb` meets the budget
@@ -574,11 +593,19 @@ Weaknesses:
 - `ret_way` (design review case T28) passes with the change it covers. Its
   run on the design without that change was not completed, so it has not
   been shown to fail there.
-- `lat_ic_full` meets 8 cycles with retirement held until delivery stops.
-  When the oldest block cannot commit after the redirect either (design
-  review case PT2), the second block after the redirect waits for an entry
-  without a bound; keeping two FTQ entries in reserve would meet the bound
-  and is not built, and no test holds retirement that long.
+- Two FTQ entries are kept for the first two blocks after a backend
+  redirect, so a redirect into a full FTQ meets the latency bound even with
+  retirement held. A backend redirect that names one of those two blocks
+  before the oldest blocks have trained (behind a load miss at the head,
+  for example) finds them in use, and its first or second block waits for
+  training (design review case FR3). No test reaches this case.
+- A refill completion waits at most two cycles for the IF1 reads of the
+  first two blocks of a backend redirect, so a second backend redirect
+  within three cycles, or a first block held in IF1 for another reason, can
+  still take 9 cycles on an icache hit. No test sends such redirects. The
+  wait flag `rd_protect` is a second input-delay exception of `hf_icache`
+  (110 ps, the figure of `cmp_tag`, not a measurement), and no synthesis run
+  has timed it.
 - The build-E gshare of the predictor models counts the corrector and loop
   storage, while the build-P gshare counts the bimodal and tagged tables
   only; both round to the same power of two as they would the other way.
@@ -614,18 +641,14 @@ Weaknesses:
   `lb_wrong_path_overflow` no longer makes the 49th micro-op the oldest lane
   that a redirect drops, so the fix of design review case L2 is covered by
   `make test-lbuf` (`overflow_drop`) and by no top-level run.
-- Build E: a reviewer with no part in them read the resume and
-  confirmation rules of the loop buffer after their RTL and found three
-  faults of medium severity that are not fixed (design review cases L4 and
-  L5, and L6 in the text only) and seven of low severity. Each costs
-  supply only: a loop whose shape changes while part of its body still
-  hits is never captured again (L4), and an enclosing loop that fits is not
-  captured while its inner loop supplies (L5).
-- Build E: `make synth-e-hf_lbuf` gave -689.8 ps at WC (24 failing
-  endpoints, 22 of them also at BC, worst -156.5 ps) on the loop-buffer
-  changes before their last commit, which moved the drop of the capture
-  cycle off the lane steering, against -265.4 ps before the changes. It was
-  not run again.
+- Build E: an enclosing loop that fits is not captured while its inner
+  loop supplies (design review case L5, not fixed). A body that keeps
+  missing is emptied at its fourth miss without a clean pass between, and a
+  body is watched until its newest block commits, so a body from a
+  mispredicted pass no longer stays (case L4 and the cases L15 to L18).
+- Build E: `make synth-e-hf_lbuf` gives -600.7 ps at WC and 71,918 cells
+  after the straddle, watch and miss rules (-573.4 ps and 68,834 cells
+  before them), worst path from `rd_valid` into the capture's open pointer.
 - Build E: the ends of supply by an early redirect are checked in
   `lb_mismatch` only as front-end ends beyond the backend's redirects, so
   early, delivery-stage and override redirects are not told apart. The
