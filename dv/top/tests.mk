@@ -46,9 +46,12 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # lat_ic_full_straddle (latency): 9 cycles at its first latency redirect, which the backend sends
 # two cycles after the program's first micro-op, with 37 blocks in the FTQ and the loop not yet run
 # once; each of the 72 redirects into a full FTQ takes 8 cycles
+# pflush_inject_branchy (scoreboard): testbench fault. The backend still injects redirects while it
+# writes CMD[0] and reads STATUS, so an injected flush in the access phase takes the request and
+# sweeps, and the backend's own flush after the restart is an ordinary one (6 cycles to rename)
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover \
 	uc_stale_straddle_ctrl:scoreboard uc_straddle_commit:a_writeback_after_commit uc_cost:cycles \
-	lat_ic_full_straddle:latency
+	lat_ic_full_straddle:latency pflush_inject_branchy:scoreboard
 
 # the listed classes of run $(1) in list $(2), as plusargs
 comma := ,
@@ -178,6 +181,8 @@ $(eval $(call TOP_TEST,redirects_dispatch,281,+test=redirects $(call TOP_PROG_AR
 $(eval $(call TOP_TEST,redirects_sv39_gen_3,353,+test=redirects +satp_mode=8 +ready_pct=50 +ptw_lat_max=60 \
 	+axi_lat_min=20 +axi_lat_max=60 $(call TOP_PROG_ARGS,gen_3),$(call TOP_PROG_DEPS,gen_3)))
 $(eval $(call TOP_TEST,pflush_restart_dispatch,293,+test=pflush +pflush_restart $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
+# a predictor flush requested while redirects are injected
+$(eval $(call TOP_TEST,pflush_inject_branchy,71,+test=pflush +inject_period=10 $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
 $(eval $(call TOP_TEST,rasovf_recurse,139,+test=rasovf $(call TOP_PROG_ARGS,recurse),$(call TOP_PROG_DEPS,recurse)))
 $(eval $(call TOP_TEST,decay_branchy_o1,149,+test=decay $(call TOP_PROG_ARGS,branchy_o1),$(call TOP_PROG_DEPS,branchy_o1)))
 $(eval $(call TOP_TEST,decay_rows,271,+test=decay $(call TOP_GEN_ARGS,decay_rows),$(TOP_GEN)/.done))
@@ -595,9 +600,14 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # supply and one at the first pass after the loop exits; in starts 10, 27 and 36 a body captured
 # from a pass that mispredicted the back edge stays, and supply ends by mismatch at every
 # iteration (2,280 cycles against 809, 2,414 against 880, 2,331 against 906)
+# pflush_inject_branchy (scoreboard): the testbench fault given for build P (8 cycles to rename)
+# pflush_lb_off_branchy, reset_lb_off_loops (port): testbench fault. The end-of-run check takes
+# CTRL[0] from +ctrl, but the second predictor flush writes CTRL to 0xF and a reset returns it to
+# 0x7, so the loop buffer is rightly enabled after them
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share bare_br_sort:lbuf_model \
 	rate_cbr7:rate rate_cbr7_lb:rate rate_ret:rate lb_edge_straddle:share \
-	lb_stale_straddle:scoreboard $(TOP_E_STARTS:%=lb_stale_on_%:cycles)
+	lb_stale_straddle:scoreboard $(TOP_E_STARTS:%=lb_stale_on_%:cycles) \
+	pflush_inject_branchy:scoreboard pflush_lb_off_branchy:port reset_lb_off_loops:port
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
@@ -721,6 +731,10 @@ $(call TOP_E_PROG,fence_branchy,59,+test=fence,branchy)
 $(call TOP_E_PROG,sfence_sv39_pages,61,+test=fence +satp_mode=8,pages)
 $(call TOP_E_PROG,pflush_branchy,67,+test=pflush,branchy)
 $(call TOP_E_PROG,pflush_restart_dispatch,293,+test=pflush +pflush_restart,dispatch)
+# a predictor flush under injected redirects; a flush and a reset with the loop buffer off
+$(call TOP_E_PROG,pflush_inject_branchy,71,+test=pflush +inject_period=10,branchy)
+$(call TOP_E_PROG,pflush_lb_off_branchy,67,+test=pflush +ctrl=6,branchy)
+$(call TOP_E_PROG,reset_lb_off_loops,53,+test=reset +ctrl=6,loops)
 $(call TOP_E_PROG,asid_sv39_branchy,191,+test=asid +satp_mode=8 +ptw_lat_max=60,branchy)
 
 # fetch faults and invalid fetch addresses
