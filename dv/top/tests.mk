@@ -49,12 +49,15 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # pflush_inject_branchy (scoreboard): testbench fault. The backend still injects redirects while it
 # writes CMD[0] and reads STATUS, so an injected flush in the access phase takes the request and
 # sweeps, and the backend's own flush after the restart is an ordinary one (6 cycles to rename)
-# redirects_sv39_gen_2081 (cover): no older mispredict resolves in the cycle after a younger one
-# (30 resolve later); rename is ready in 30% of cycles with stalls of 5 to 40 cycles, and the 23,039
-# micro-ops checked show no error
+# redirects_sv39_gen_2081, redirects_sv48_gen_2176 (cover): no older mispredict resolves in the
+# cycle after a younger one (30 and 0 resolve later) under rename stalls of 5 to 40 and 5 to 80
+# cycles; the 23,039 and 22,429 micro-ops checked show no error
+# redirects_retire_gen_2193 (cover): retirement 20 to 80 cycles after delivery trails every
+# resolve, so no block commits in the cycle of a mispredict that names it
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover \
 	uc_stale_straddle_ctrl:scoreboard uc_straddle_commit:a_writeback_after_commit uc_cost:cycles \
-	lat_ic_full_straddle:latency pflush_inject_branchy:scoreboard redirects_sv39_gen_2081:cover
+	lat_ic_full_straddle:latency pflush_inject_branchy:scoreboard redirects_sv39_gen_2081:cover \
+	redirects_sv48_gen_2176:cover redirects_retire_gen_2193:cover
 
 # the listed classes of run $(1) in list $(2), as plusargs
 comma := ,
@@ -185,6 +188,10 @@ $(eval $(call TOP_TEST,redirects_sv39_gen_3,353,+test=redirects +satp_mode=8 +re
 	+axi_lat_min=20 +axi_lat_max=60 $(call TOP_PROG_ARGS,gen_3),$(call TOP_PROG_DEPS,gen_3)))
 $(eval $(call TOP_TEST,redirects_sv39_gen_2081,20567,+test=redirects +satp_mode=8 +ready_pct=30 +stall_min=5 \
 	+stall_max=40 $(call TOP_PROG_ARGS,gen_2081),$(call TOP_PROG_DEPS,gen_2081)))
+$(eval $(call TOP_TEST,redirects_sv48_gen_2176,21232,+test=redirects +satp_mode=9 +ready_pct=100 +stall_min=5 \
+	+stall_max=80 $(call TOP_PROG_ARGS,gen_2176),$(call TOP_PROG_DEPS,gen_2176)))
+$(eval $(call TOP_TEST,redirects_retire_gen_2193,21351,+test=redirects +retire_min=20 +retire_max=80 \
+	$(call TOP_PROG_ARGS,gen_2193),$(call TOP_PROG_DEPS,gen_2193)))
 $(eval $(call TOP_TEST,pflush_restart_dispatch,293,+test=pflush +pflush_restart $(call TOP_PROG_ARGS,dispatch),$(call TOP_PROG_DEPS,dispatch)))
 # a predictor flush requested while redirects are injected
 $(eval $(call TOP_TEST,pflush_inject_branchy,71,+test=pflush +inject_period=10 $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
