@@ -613,13 +613,17 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # from a pass that mispredicted the back edge stays, and supply ends by mismatch at every
 # iteration (2,280 cycles against 809, 2,414 against 880, 2,331 against 906)
 # pflush_inject_branchy (scoreboard): the testbench fault given for build P (8 cycles to rename)
+# redirects_retire_gen_2200 (cover): retirement 1 to 2 cycles after delivery leaves no redirect in
+# the cycle after another, so three cover points of the redirects test are missed; the 20,484
+# micro-ops checked show no error
 # pflush_lb_off_branchy, reset_lb_off_loops (port): testbench fault. The end-of-run check takes
 # CTRL[0] from +ctrl, but the second predictor flush writes CTRL to 0xF and a reset returns it to
 # 0x7, so the loop buffer is rightly enabled after them
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share bare_br_sort:lbuf_model \
 	rate_cbr7:rate rate_cbr7_lb:rate rate_ret:rate lb_edge_straddle:share \
 	lb_stale_straddle:scoreboard $(TOP_E_STARTS:%=lb_stale_on_%:cycles) \
-	pflush_inject_branchy:scoreboard pflush_lb_off_branchy:port reset_lb_off_loops:port
+	pflush_inject_branchy:scoreboard pflush_lb_off_branchy:port reset_lb_off_loops:port \
+	redirects_retire_gen_2200:cover
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
@@ -747,6 +751,7 @@ $(call TOP_E_PROG,pflush_restart_dispatch,293,+test=pflush +pflush_restart,dispa
 $(call TOP_E_PROG,pflush_inject_branchy,71,+test=pflush +inject_period=10,branchy)
 $(call TOP_E_PROG,pflush_lb_off_branchy,67,+test=pflush +ctrl=6,branchy)
 $(call TOP_E_PROG,reset_lb_off_loops,53,+test=reset +ctrl=6,loops)
+$(call TOP_E_PROG,redirects_retire_gen_2200,22927,+test=redirects +retire_min=1 +retire_max=2,gen_2200)
 $(call TOP_E_PROG,asid_sv39_branchy,191,+test=asid +satp_mode=8 +ptw_lat_max=60,branchy)
 
 # fetch faults and invalid fetch addresses
