@@ -190,6 +190,9 @@ class hf_tb_backend;
   int fences_with_misses;
   bit pflush_request;
   bit pflush_sent;
+  // set from the CMD[0] write or the CTRL write before the context_switch pulse until the
+  // backend's own flush redirect, so that no other flush redirect takes the request
+  bit pflush_quiet;
   bit pflush_check;
   longint unsigned pflush_cycle;
   int pflushes_done;
@@ -349,6 +352,7 @@ class hf_tb_backend;
     failed = 0;
     fail_reason = "";
     pflush_request = 0;
+    pflush_quiet = 0;
     fences_done = 0;
     fences_with_misses = 0;
     pflushes_done = 0;
@@ -522,6 +526,7 @@ class hf_tb_backend;
     fence_wait_redirect = 0;
     pflush_sent = 0;
     pflush_check = 0;
+    pflush_quiet = 0;
     bad_active = 0;
     bad_seen = 0;
     lat_pending = 0;
@@ -1077,7 +1082,7 @@ class hf_tb_backend;
       vif.satp = satp_switch_value;
       satp_switches++;
       runoff_restart_idx = satp_switch_idx;
-    end else if (asid_switches < asid_switch_max && cycle >= next_switch_cycle &&
+    end else if (asid_switches < asid_switch_max && cycle >= next_switch_cycle && !pflush_quiet &&
                  !wrong_pending && !fault_pending && !switch_drain &&
                  (vif.ptw_outstanding > 0 || (cycle >= next_switch_cycle + 3000 && flush_candidate()))) begin
       if (vif.ptw_outstanding > 0) asid_switches_with_walks++;
@@ -1092,7 +1097,7 @@ class hf_tb_backend;
       // cycles later and may be answered within a few more
       next_switch_cycle = cycle + 1;
       switch_drain = 1;
-    end else if (ctx_switches < ctx_switch_max && cycle >= next_ctx_cycle && !wrong_pending &&
+    end else if (ctx_switches < ctx_switch_max && cycle >= next_ctx_cycle && !wrong_pending && !pflush_quiet &&
                  !fault_pending && pending.size() > 0) begin
       // commits trail a loop that runs a block a cycle, so the switch restarts when no
       // flush can name the oldest micro-op
@@ -1116,7 +1121,7 @@ class hf_tb_backend;
         send_restart(trace_pc[exp_idx<trace_pc.size()?exp_idx : 0], exp_idx);
       else if (cycle >= fence_due + 64)
         send_restart(trace_pc[exp_idx<trace_pc.size()?exp_idx : 0], exp_idx);
-    end else if (burst && !fault_pending && pending.size() > 0) begin
+    end else if (burst && !pflush_quiet && !fault_pending && pending.size() > 0) begin
       if ($urandom_range(0, 1) && flush_candidate()) send_refetch(`HF_RDK_FLUSH, 0);
       else send_refetch(`HF_RDK_REPLAY, $urandom_range(0, pending.size() - 1));
       injections++;
@@ -1131,6 +1136,7 @@ class hf_tb_backend;
       pflush_restart_due = pflush_restart;
       pflush_idx = exp_idx;
       pflush_request = 0;
+      pflush_quiet = 0;
       pflush_sent = 1;
       pflush_check = 1;
       pflush_cycle = cycle;
@@ -1163,14 +1169,14 @@ class hf_tb_backend;
         next_lat_cycle = cycle + lat_gap;
         injections++;
       end
-    end else if (inject_period > 0 && pending.size() > 0 && $urandom_range(
+    end else if (inject_period > 0 && !pflush_quiet && pending.size() > 0 && $urandom_range(
             1, inject_period
         ) == 1) begin
       if ($urandom_range(0, 1) && flush_candidate()) send_refetch(`HF_RDK_FLUSH, 0);
       else send_refetch(`HF_RDK_REPLAY, $urandom_range(0, pending.size() - 1));
       injections++;
       burst_armed = $urandom_range(0, 99) < burst_pct;
-    end else if (fence_period > 0 && fences_done < fence_count && cycle >= next_fence_cycle &&
+    end else if (fence_period > 0 && !pflush_quiet && fences_done < fence_count && cycle >= next_fence_cycle &&
                  (vif.axi_outstanding > 0 || cycle >= next_fence_cycle + 300) && pending.size() > 0 &&
                  !trace_done) begin
       start_fence(fence_vma);

@@ -328,6 +328,28 @@ module tb_top;
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) bif.fence_ready |=> !bif.fence_ready)
   else port_error("s_fence_ready longer than one cycle");
 
+  // CTRL as the design holds it, from the testbench's own writes and resets
+  bit [31:0] ctrl_held = `HF_CTRL_RESET;
+  bit lb_watch;
+  bit lb_on_seen;
+  bit lb_off_reported;
+
+  always @(posedge clk) if (!rst_n) ctrl_held = `HF_CTRL_RESET;
+
+`ifdef HF_BUILD_E
+  // checked from the end of the setup writes, with CTRL written before fetch starts
+  always @(negedge clk) begin
+    if (lb_watch && rst_n && ctrl_held[`HF_CTRL_UC_EN]) lb_on_seen = 1;
+    if (lb_watch && rst_n && !ctrl_held[`HF_CTRL_UC_EN] && !lb_off_reported &&
+        (hf_tb_lbuf_pkg::issuing || hf_tb_lbuf_pkg::appending)) begin
+      lb_off_reported = 1;
+      port_error($sformatf("loop buffer active with CTRL[0] clear: %s at trace entry %0d",
+                           hf_tb_lbuf_pkg::issuing ? "a block issued" : "a capture appended",
+                           be.exp_idx), 1);
+    end
+  end
+`endif
+
   // apb master, driven on the falling edge
   task automatic apb_xfer(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
                           output bit [31:0] rdata, output bit err);
@@ -351,6 +373,7 @@ module tb_top;
     rdata = s_apb_prdata;
     err   = s_apb_pslverr === 1'b1;
     @(posedge clk);
+    if (write && addr == AddrCtrl && !err) ctrl_held = wdata;
     s_apb_psel <= 1'b0;
     s_apb_penable <= 1'b0;
     s_apb_pwrite <= 1'b0;
@@ -939,7 +962,6 @@ module tb_top;
   bit early_window_read;
   bit way_prediction = 1;
   bit uop_cache_on = 0;
-  bit lb_enabled = 1;
 
   // early redirects while delivery runs from an instruction at early_from to the next one at
   // early_to; early_from is taken at its occurrence early_skip after the first entry at early_after
@@ -1296,7 +1318,7 @@ module tb_top;
     if (value[26] > be.pflushes_done)
       port_error($sformatf("counter 26 reads %0d ends by predictor flush for %0d flushes", value[26],
                            be.pflushes_done), 1);
-    if (!lb_enabled && (value[14] != 0 || value[16] != 0 || value[18] != 0))
+    if (!lb_on_seen && (value[14] != 0 || value[16] != 0 || value[18] != 0))
       port_error($sformatf("loop buffer active with CTRL[0] clear: counters 14, 16, 18 read %0d, %0d, %0d",
                            value[14], value[16], value[18]), 1);
 
@@ -1504,6 +1526,7 @@ module tb_top;
 
   // predictor flush, by CMD[0] or by context_switch with CTRL[3]
   task automatic predictor_flush(bit by_context);
+    be.pflush_quiet = 1;
     if (by_context) begin
       apb_write(AddrCtrl, `HF_CTRL_RESET | (32'h1 << `HF_CTRL_CTXFLUSH_EN));
       @(negedge clk);
@@ -1730,14 +1753,12 @@ module tb_top;
     check_registers();
     if (test_name == "lat_ic" || test_name == "lat_way") begin
       apb_write(AddrCtrl, `HF_CTRL_RESET & ~(32'h1 << `HF_CTRL_UC_EN));
-      lb_enabled = 0;
     end
     if ($value$plusargs("ctrl=%h", value)) begin
       ctrl_value = 32'(value);
       apb_write(AddrCtrl, 32'(value));
       way_prediction = value[`HF_CTRL_WAYPRED_EN];
       uop_cache_on = value[`HF_CTRL_UC_EN];
-      lb_enabled = value[`HF_CTRL_UC_EN];
     end
     if (test_name == "prefetch") begin
       if (!$value$plusargs("prefetch=%d", value)) value = 1;
@@ -1747,6 +1768,7 @@ module tb_top;
       apb_expect(AddrCtrl, 32'h1 << `HF_CTRL_PREFETCH_EN, prefetch_on << `HF_CTRL_PREFETCH_EN,
                  "CTRL[2] after the prefetch setting");
     end
+    lb_watch = 1;
 
     // the inner fork keeps disable fork away from the backend process
     fork
@@ -1997,6 +2019,10 @@ module tb_top;
     window_full = 0;
     straddle_reuses = 0;
     ctrl_toggles = 0;
+    ctrl_held = `HF_CTRL_RESET;
+    lb_watch = 0;
+    lb_on_seen = 0;
+    lb_off_reported = 0;
     uops_seen = 0;
     switches_seen = -1;
 

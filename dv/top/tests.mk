@@ -46,9 +46,6 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # lat_ic_full_straddle (latency): 9 cycles at its first latency redirect, which the backend sends
 # two cycles after the program's first micro-op, with 37 blocks in the FTQ and the loop not yet run
 # once; each of the 72 redirects into a full FTQ takes 8 cycles
-# pflush_inject_branchy (scoreboard): testbench fault. The backend still injects redirects while it
-# writes CMD[0] and reads STATUS, so an injected flush in the access phase takes the request and
-# sweeps, and the backend's own flush after the restart is an ordinary one (6 cycles to rename)
 # redirects_sv39_gen_2081, redirects_sv48_gen_2176 (cover): no older mispredict resolves in the
 # cycle after a younger one (30 and 0 resolve later) under rename stalls of 5 to 40 and 5 to 80
 # cycles; the 23,039 and 22,429 micro-ops checked show no error
@@ -56,7 +53,7 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # resolve, so no block commits in the cycle of a mispredict that names it
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover \
 	uc_stale_straddle_ctrl:scoreboard uc_straddle_commit:a_writeback_after_commit uc_cost:cycles \
-	lat_ic_full_straddle:latency pflush_inject_branchy:scoreboard redirects_sv39_gen_2081:cover \
+	lat_ic_full_straddle:latency redirects_sv39_gen_2081:cover \
 	redirects_sv48_gen_2176:cover redirects_retire_gen_2193:cover
 
 # the listed classes of run $(1) in list $(2), as plusargs
@@ -612,17 +609,12 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # supply and one at the first pass after the loop exits; in starts 10, 27 and 36 a body captured
 # from a pass that mispredicted the back edge stays, and supply ends by mismatch at every
 # iteration (2,280 cycles against 809, 2,414 against 880, 2,331 against 906)
-# pflush_inject_branchy (scoreboard): the testbench fault given for build P (8 cycles to rename)
 # redirects_retire_gen_2200 (cover): retirement 1 to 2 cycles after delivery leaves no redirect in
 # the cycle after another, so three cover points of the redirects test are missed; the 20,484
 # micro-ops checked show no error
-# pflush_lb_off_branchy, reset_lb_off_loops (port): testbench fault. The end-of-run check takes
-# CTRL[0] from +ctrl, but the second predictor flush writes CTRL to 0xF and a reset returns it to
-# 0x7, so the loop buffer is rightly enabled after them
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share bare_br_sort:lbuf_model \
 	rate_cbr7:rate rate_cbr7_lb:rate rate_ret:rate lb_edge_straddle:share \
 	lb_stale_straddle:scoreboard $(TOP_E_STARTS:%=lb_stale_on_%:cycles) \
-	pflush_inject_branchy:scoreboard pflush_lb_off_branchy:port reset_lb_off_loops:port \
 	redirects_retire_gen_2200:cover
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
