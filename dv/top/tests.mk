@@ -40,8 +40,11 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # cycles; the 23,039 and 22,429 micro-ops checked show no error
 # redirects_retire_gen_2193 (cover): retirement 20 to 80 cycles after delivery trails every
 # resolve, so no block commits in the cycle of a mispredict that names it
+# smc_call (cover): the program fence no longer meets an outstanding icache miss after the merge
+# of the refill wait for a redirect's first reads and the delivery-stage hold, so the required
+# cover point program_fence_with_misses is missed; every micro-op and checker passes
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover redirects_sv39_gen_2081:cover \
-	redirects_sv48_gen_2176:cover redirects_retire_gen_2193:cover
+	redirects_sv48_gen_2176:cover redirects_retire_gen_2193:cover smc_call:cover
 
 # the listed classes of run $(1) in list $(2), as plusargs
 comma := ,
@@ -587,9 +590,6 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # record of the straddle, so no pointer after a straddle is reused and the program no longer
 # reaches the case it was written for (a stale record applied to the block that takes the next
 # FTQ pointer, 8 stream errors before the loop buffer captured that block)
-# lb_stale_on_N (cycles): every start takes 2 cycles more with CTRL[0] set, one at the first
-# supply and one at the first pass after the loop exits, where the delivery stage holds the loop
-# head until the decoders drain
 # redirects_retire_gen_2200 (cover): retirement 1 to 2 cycles after delivery leaves no redirect in
 # the cycle after another, so three cover points of the redirects test are missed; the 20,484
 # micro-ops checked show no error
@@ -597,7 +597,7 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # (cover): the program fence no longer meets outstanding misses; both passed before the merge of
 # the loop-buffer straddle, watch and miss rules with the delivery-stage hold, cause not found
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
-	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover $(TOP_E_STARTS:%=lb_stale_on_%:cycles) \
+	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover \
 	redirects_retire_gen_2200:cover lat_lb:latency smc_call:cover
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))

@@ -172,23 +172,25 @@ measured by `make synth-hf_ifu` (`doc/synthesis.rst`). The branch kernels are
 
 | Target | Required | Measured | |
 |---|---|---|---|
-| Taken branches hitting the micro-BTB | 1 block per cycle | 1.00 block per cycle; 1.15 for returns from two call sites in turn (`rate_ret`) | missed |
-| Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles | met |
-| Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles, also at a 32-bit instruction in the last parcel of its window, after a stale way and with a full FTQ at the redirect (`lat_ic_full`) | met |
+| Taken branches hitting the micro-BTB | 1 block per cycle | 1.000 on jumps, one-block loops closed by a taken `c.bnez`, chains of taken `bne` and returns from two call sites in turn (`rate_jchain8`, `rate_cbr1/3/7`, `rate_bchain2/4/8`, `rate_ret`, `rate_ret_near`; a one-block `jal` loop and chains of two and four with the micro-op cache on in `rate_jchain1/2/4`) | met |
+| Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles (`rate_jchain128`) | met |
+| Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles, also at a 32-bit instruction in the last parcel of its window, after a stale way, with a full FTQ at the redirect, with a first block that ends with the first half of a 32-bit instruction in a full FTQ, and with refills completing in the cycles of the first reads (`lat_ic_full`, `lat_ic_full_straddle`, `lat_ic_refill`) | met |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (`lat_uc_hit`, `lat_uc_straddle`, `lat_uc_cold_ubtb`) | met |
-| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 94.1%, 97.1%, 99.0% | met |
-| Icache data-way reads per fetch block | at most 1.2 | 0.083 | met |
-| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.5% | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,623.5 ps (run 6), -2,363.9 ps (run 5), -2,204.0 ps before the restaging (run 4); BC setup and hold at both corners met in run 6 | missed |
+| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.7%, 97.6%, 98.9% | met |
+| Icache data-way reads per fetch block | at most 1.2 | 0.079 | met |
+| TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.8% | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -931.3 ps at WC and -38.5 ps at BC with the reset paths timed, hold met at both corners (run 7, commit 0bfb6e4, before the later RTL changes); -1,623.5 ps in run 6 with the reset paths left out | missed |
 
 `make test-top` also prints the array reads per block of every predictor
 structure and of the icache and micro-op cache (the bimodal, tagged and
-corrector tables are read for 0.85 of predicted blocks, each ITTAGE table for
-0.27, the BTB's four ways for every block), the mispredicts of a straddling
-32-bit loop back edge (0 of 487 taken instances after warm-up), and the
-demand-miss stall cycles per 1,000 instructions on code larger than the
-icache with the L2 model at a long latency: 1,464 with prefetch off and 379
-with it on.
+corrector tables are read for 0.855 of predicted blocks, each ITTAGE table
+for 0.277, the BTB's four ways for every block), the mispredicts of an
+indirect jump behind the taken back edge of an inner loop (5, 9 and 10 of
+500 for inner loops of 6, 30 and 60 iterations, `ind_loop_d6/30/60`), the
+mispredicts of a straddling 32-bit loop back edge (0 of 487 taken instances
+after warm-up), and the demand-miss stall cycles per 1,000 instructions on
+code larger than the icache with the L2 model at a long latency: 1,470 with
+prefetch off and 378 with it on.
 
 Build E: the figures are printed by `make test-top-e`, except the predictor
 figure, which `make test-pred-gshare` prints from the transaction-level
@@ -198,12 +200,12 @@ and are shown for comparison.
 
 | Target | Required | Measured | |
 |---|---|---|---|
-| Taken branches hitting the micro-BTB | 1 block per cycle | 1.000 (`rate_jchain8`) | met |
+| Taken branches hitting the micro-BTB | 1 block per cycle | 1.000 on jumps, returns from two call sites, one-block loops of one and three fillers closed by `c.bnez` and chains of taken `bne` (`rate_jchain8`, `rate_ret`, `rate_ret_near`, `rate_cbr1`, `rate_cbr3`, `rate_bchain2/4/8`, also with the loop buffer on); 2.000 for a block of eight micro-ops, which four rename lanes cannot take in one cycle (`rate_cbr7`) | missed |
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 (`rate_jchain128`) | met |
-| Redirect to first micro-op, icache hit | at most 8 cycles | 8 (`lat_ic_straddle`, `lat_ic_full`) | met |
-| Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 5, for redirects to the loop head (`lat_lb`) | met |
-| Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.5%, 84.8%, 77.8% | missed |
-| Icache data-way reads per fetch block | at most 1.2 | 0.905 | met |
+| Redirect to first micro-op, icache hit | at most 8 cycles | 8 (`lat_ic_straddle`, `lat_ic_full`, `lat_ic_full_straddle`) | met |
+| Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 7 at one redirect of 288 to the loop head (`lat_lb`, known failure) | missed |
+| Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.4%, 84.9%, 77.8%; 86.4% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
+| Icache data-way reads per fetch block | at most 1.2 | 0.891 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,869.8 ps at WC and -15.0 ps at BC, hold met (`make synth-e-hf_ifu`, commit 03aa1d9) | missed |
 
@@ -225,10 +227,10 @@ Features not built:
 
 Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 
-- TAGE-SC-L mispredicts 70.5% as many conditional branches as the
+- TAGE-SC-L mispredicts 70.8% as many conditional branches as the
   same-storage gshare on the three branch kernels, against at most 60%
-  (`br_sort` 17,886 against 24,260, `br_interp` 1,063 against 1,558,
-  `br_hash` 5,689 against 9,113). Three attempts were made. Cutting blocks
+  (`br_sort` 17,981 against 24,260, `br_interp` 1,077 against 1,558,
+  `br_hash` 5,675 against 9,113). Three attempts were made. Cutting blocks
   after their second branch took the figure from 154.8% to 73.2%, and
   training the corrector from its recent row writes, as the tagged tables
   already were, took it to about 71%. A branch-by-branch analysis of the
@@ -293,10 +295,20 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 | `hf_bpu` (own logic) | -12.9 | -1,280.4 (before the restaging) |
 | `hf_lbuf` (build E only) | not in run 6 | -265.4 |
 
-- `make test` takes much longer than the ten-minute aim. The last
-  `.ci/run` took 18 minutes on the 8-core machine with a whole-design
-  synthesis run finished and nothing else running, and 121 processor-minutes,
-  so about an hour on two cores, inside the two-hour limit. The figures
+- The reset paths are timed at both corners with no exception, and
+  `rst_n` is kept out of data selects and enables. Alone, `make synth-hf_bpu`,
+  `synth-hf_fetch`, `synth-hf_ctl` and `synth-e-hf_lbuf` meet them (worst
+  +434.1 ps at WC). In the whole design (run 7) they fail by -414.0 ps at WC
+  and -38.5 ps at BC: `rst_n` arrives at 1,000 ps and must reach the gates
+  that hold `m_uop_valid`, `m_axi_arvalid` and `s_fence_ready` low in every
+  reset cycle, and the output delay leaves 250 ps for that path. The later
+  RTL changes (separate write ports, FTQ reserve, delivery-stage hold,
+  refill wait, loop-buffer rules) have not been synthesized as a whole
+  design, because the run needs 18 GB and about 75 minutes.
+
+- `make test` takes longer than the ten-minute aim. The last `.ci/run`
+  took 11.5 minutes on the 8-core machine and 70 processor-minutes, so about
+  35 minutes on two cores, inside the two-hour limit. The figures
   below are from an earlier measurement of build P alone. The parts were
   measured one after another on the shared 8-core machine at a load of 6 to
   27, which inflates every figure: the 20 unit targets (each `make test-*`,
@@ -318,8 +330,8 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 Targets missed in build E (figures from `make test-top-e`,
 `make test-pred-gshare` and `make synth-e-hf_ifu`):
 
-- The loop buffer supplies 84.8% of the micro-ops of `lp_matrix` and 77.8%
-  of `lp_strscan`, against at least 85% (`lp_checksum` 96.5%). Two attempts
+- The loop buffer supplies 84.9% of the micro-ops of `lp_matrix` and 77.8%
+  of `lp_strscan`, against at least 85% (`lp_checksum` 96.4%). Two attempts
   were made. The first removed the false delivery-stage failures behind a
   straddle of an older block (`lp_strscan` 45.1% to 65.9%, `lp_matrix`
   58.1%). The second resumes supply after a miss at the record that starts
@@ -399,14 +411,18 @@ their reasons:
   loop buffer, so no FTQ pointer after a straddle is reused and the program
   no longer reaches the stale straddle record it was written for. It needs
   a new program.
-- `lb_stale_on_1` to `lb_stale_on_40` (cycles): with CTRL[0] set every start
-  takes 2 cycles more than with it clear, against the Loop buffer section of
-  the Build E document. One cycle is lost at the first supply and one at
-  the first pass after the loop exits, where the delivery stage holds the
-  loop head until the decoders drain and fetch stops behind it. Hand runs
-  with `+ctrl=6` and `+ctrl=7` show the same on larger programs
-  (`lb_edge_straddle` 7,707 against 7,049 cycles, `lp_strscan` 13,653
-  against 12,028).
+- `lat_lb` (latency): one redirect to the loop head of 288 takes 7 cycles
+  against 5, and `smc_call` (cover, also in build P) no longer reaches its
+  required cover point of a program fence with misses outstanding. Both
+  passed before this session's merges of the loop-buffer watch and miss
+  rules, the delivery-stage hold and the refill wait; the causes are not
+  confirmed. A loop-buffer redirect that the new watch rule turns into a
+  supply from the icache is one candidate for `lat_lb`.
+- The hunt runs `redirects_retire_gen_2200` (E) and
+  `redirects_sv39_gen_2081`, `redirects_sv48_gen_2176` and
+  `redirects_retire_gen_2193` (P) miss cover points of the redirects test
+  because their rename stalls or retirement settings keep the cases from
+  meeting; every micro-op of them checks.
 
 Weaknesses:
 
@@ -646,6 +662,12 @@ Weaknesses:
   missing is emptied at its fourth miss without a clean pass between, and a
   body is watched until its newest block commits, so a body from a
   mispredicted pass no longer stays (case L4 and the cases L15 to L18).
+- Build E: in hand runs before the delivery-stage hold was merged, setting
+  CTRL[0] made `lb_edge_straddle` (7,707 against 7,049 cycles) and
+  `lp_strscan` (13,653 against 12,028) slower, against the Loop buffer
+  section of the Build E document. On the merged design `lb_stale_on_1` to
+  `lb_stale_on_40` are never slower than with CTRL[0] clear; the larger
+  programs were not measured again.
 - Build E: `make synth-e-hf_lbuf` gives -600.7 ps at WC and 71,918 cells
   after the straddle, watch and miss rules (-573.4 ps and 68,834 cells
   before them), worst path from `rd_valid` into the capture's open pointer.
