@@ -40,9 +40,8 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # cycles; the 23,039 and 22,429 micro-ops checked show no error
 # redirects_retire_gen_2193 (cover): retirement 20 to 80 cycles after delivery trails every
 # resolve, so no block commits in the cycle of a mispredict that names it
-# smc_call (cover): the program fence no longer meets an outstanding icache miss after the merge
-# of the refill wait for a redirect's first reads and the delivery-stage hold, so the required
-# cover point program_fence_with_misses is missed; every micro-op and checker passes
+# smc_call (cover): the cold line after the program fence is filled before the fence retires, so
+# the required cover point program_fence_with_misses is missed; every micro-op and checker passes
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover redirects_sv39_gen_2081:cover \
 	redirects_sv48_gen_2176:cover redirects_retire_gen_2193:cover smc_call:cover
 
@@ -593,9 +592,11 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # redirects_retire_gen_2200 (cover): retirement 1 to 2 cycles after delivery leaves no redirect in
 # the cycle after another, so three cover points of the redirects test are missed; the 20,484
 # micro-ops checked show no error
-# lat_lb (latency): one redirect to the loop head of 288 takes 7 cycles against 5, and smc_call
-# (cover): the program fence no longer meets outstanding misses; both passed before the merge of
-# the loop-buffer straddle, watch and miss rules with the delivery-stage hold, cause not found
+# lat_lb (latency): one redirect to the loop head of 288 takes 7 cycles against 5; it comes the
+# cycle after a capture completes, while the body is watched, so it empties the body and the
+# block is fetched through the icache
+# smc_call (cover): the cold line after the program fence is filled before the fence retires, so
+# no fence meets an outstanding miss
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover \
 	redirects_retire_gen_2200:cover lat_lb:latency smc_call:cover

@@ -412,12 +412,16 @@ their reasons:
   no longer reaches the stale straddle record it was written for. It needs
   a new program.
 - `lat_lb` (latency): one redirect to the loop head of 288 takes 7 cycles
-  against 5, and `smc_call` (cover, also in build P) no longer reaches its
-  required cover point of a program fence with misses outstanding. Both
-  passed before this session's merges of the loop-buffer watch and miss
-  rules, the delivery-stage hold and the refill wait; the causes are not
-  confirmed. A loop-buffer redirect that the new watch rule turns into a
-  supply from the icache is one candidate for `lat_lb`.
+  against 5. It is sent the cycle after the body's capture completes, while
+  the body is still watched until its newest block commits, so by the
+  watch rule it empties the body and the block is fetched through the icache
+  (an icache hit, inside that bound of 8). The test picks the loop head
+  without regard to the watch. `smc_call` (cover, also in build P) no longer
+  reaches its required cover point of a program fence with misses
+  outstanding: the cold line after the fence is now requested and filled
+  before the fence retires. A testbench change that samples no redirect
+  during the watch and runs E's `smc_call` with an L2 latency of 20 to 40
+  cycles passes both in E; it is not in the suite.
 - The hunt runs `redirects_retire_gen_2200` (E) and
   `redirects_sv39_gen_2081`, `redirects_sv48_gen_2176` and
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
