@@ -306,9 +306,9 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   refill wait, loop-buffer rules) have not been synthesized as a whole
   design, because the run needs 18 GB and about 75 minutes.
 
-- `make test` takes longer than the ten-minute aim. The last `.ci/run`
-  took 11.5 minutes on the 8-core machine and 70 processor-minutes, so about
-  35 minutes on two cores, inside the two-hour limit. The figures
+- `make test` takes about the ten-minute aim on eight cores only. The last
+  `.ci/run` took 9.5 minutes on the 8-core machine and 66 processor-minutes,
+  so about 35 minutes on two cores, inside the two-hour limit. The figures
   below are from an earlier measurement of build P alone. The parts were
   measured one after another on the shared 8-core machine at a load of 6 to
   27, which inflates every figure: the 20 unit targets (each `make test-*`,
