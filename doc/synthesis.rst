@@ -67,7 +67,7 @@ platform's keep size of 1,000 gate equivalents keeps its own netlist and is
 mapped by ABC on its own, and the rest is flattened into its parent. ABC on
 the flattened ``hf_ifu`` (430,050 generic gates) ran for almost two hours
 without finishing, while the hierarchical run completes in about 75
-minutes. Its Yosys step peaked at 18.3 GB in run 7, so it needs a machine
+minutes. Its Yosys step peaked at 18.3 GB in run 7 and 17.2 GB in run 8, so it needs a machine
 with that much free memory; two earlier starts of run 7 were stopped by the
 kernel's out-of-memory handler while other builds ran. ``make synth-hf_ifu`` on main 2b5f5a2 spent its time as follows:
 
@@ -229,6 +229,23 @@ slack of the paths from ``rst_n`` at WC and at BC, which the figures before
 them already include. A negative figure is a violation.
 ``make synth-hf_ifu`` writes the same row to
 ``build/syn/reports/asap7/hf_ifu/base/hf_summary.txt``.
+
+Run 8 is ``make synth-hf_ifu`` on commit c29443e, which has every RTL
+change of run 7 and the later ones (separate write ports of the predictor
+arrays, the FTQ reserve, the delivery-stage hold, the refill protection of a
+redirect's first reads, the loop-buffer rules). Its Yosys step took 51
+minutes and peaked at 17.2 GB. It gives 855,148 cells and 289 macros, a
+worst setup slack of -1,116.0 ps at WC (11.8 million ps total) and +9.3 ps
+at BC, and hold met at both corners (+37.4 ps at WC, +2.9 ps at BC). The
+worst path is that of run 7, from the bimodal index register of ``hf_tage``
+at F2 into the issue slot of the fetch buffer. The reset paths give
+-290.0 ps at WC and +9.3 ps at BC for setup and +178.2 ps and +112.3 ps for
+hold. Units with the worst setup slack at WC are the fetch buffer
+(-1,116.0 ps, 359 failing endpoints), ``hf_uopc_queue`` (-847.7 ps, 4,422),
+``hf_ftq_train`` (-766.0 ps, 186), ``hf_fetch_issue`` (-727.3 ps, 250),
+``hf_uopc`` (-653.4 ps, 13,953), ``hf_uopc_deliver`` (-615.4 ps, 1,932),
+``hf_ftq`` (-568.7 ps, 1,409) and ``hf_tage`` (-505.6 ps, 1,176). Every unit
+meets setup at BC.
 
 Run 7 is ``make synth-hf_ifu`` on commit 0bfb6e4, the first whole-design
 run with the reset paths timed. It has the micro-op cache fill rule and the

@@ -179,7 +179,7 @@ measured by `make synth-hf_ifu` (`doc/synthesis.rst`). The branch kernels are
 | Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.7%, 97.6%, 98.9% | met |
 | Icache data-way reads per fetch block | at most 1.2 | 0.079 | met |
 | TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.8% | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -931.3 ps at WC and -38.5 ps at BC with the reset paths timed, hold met at both corners (run 7, commit 0bfb6e4, before the later RTL changes); -1,623.5 ps in run 6 with the reset paths left out | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,116.0 ps at WC and +9.3 ps at BC with the reset paths timed, hold met at both corners (run 8, commit c29443e); -931.3 ps in run 7 | missed |
 
 `make test-top` also prints the array reads per block of every predictor
 structure and of the icache and micro-op cache (the bimodal, tagged and
@@ -256,7 +256,11 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   b961101) gave -2,363.9 ps. Run 6 (commit b5f74f2, without the later
   decode change and the STATUS fix) gives 911,578 cells, 169 macros and
   -1,623.5 ps at WC (24.3 million ps total), with setup at BC and hold at
-  both corners met. Its worst path runs from the early-redirect valid of
+  both corners met. Runs 7 and 8, with the reset paths timed, give
+  -931.3 ps (commit 0bfb6e4) and -1,116.0 ps (commit c29443e, 855,148 cells,
+  289 macros), both on a path from the bimodal index register of `hf_tage`
+  at F2 into the issue slot of the fetch buffer. Run 6's worst path runs
+  from the early-redirect valid of
   `hf_uopc_deliver` through the redirect merge, the FTQ read of the
   redirected entry and F2 back into the delivery stage and the fetch
   buffer, the loop that the registered fetch head and a registered early
@@ -298,13 +302,10 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 - The reset paths are timed at both corners with no exception, and
   `rst_n` is kept out of data selects and enables. Alone, `make synth-hf_bpu`,
   `synth-hf_fetch`, `synth-hf_ctl` and `synth-e-hf_lbuf` meet them (worst
-  +434.1 ps at WC). In the whole design (run 7) they fail by -414.0 ps at WC
-  and -38.5 ps at BC: `rst_n` arrives at 1,000 ps and must reach the gates
-  that hold `m_uop_valid`, `m_axi_arvalid` and `s_fence_ready` low in every
-  reset cycle, and the output delay leaves 250 ps for that path. The later
-  RTL changes (separate write ports, FTQ reserve, delivery-stage hold,
-  refill wait, loop-buffer rules) have not been synthesized as a whole
-  design, because the run needs 18 GB and about 75 minutes.
+  +434.1 ps at WC). In the whole design (run 8) they fail by -290.0 ps at WC
+  and meet at BC (+9.3 ps): `rst_n` arrives at 1,000 ps and must reach the
+  gates that hold `m_uop_valid`, `m_axi_arvalid` and `s_fence_ready` low in
+  every reset cycle, and the output delay leaves 250 ps for that path.
 
 - `make test` takes about the ten-minute aim on eight cores only. The last
   `.ci/run` took 9.5 minutes on the 8-core machine and 66 processor-minutes,
