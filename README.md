@@ -251,7 +251,7 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 - The clock is missed. The design was restaged to the timing budget of
   `doc/architecture.rst` (unit outputs from flops settled by 625 ps, no path
   through three units, a late input only clears valid bits), with 250 ps of
-  setup uncertainty for wire delay, and two whole-design runs of `make
+  setup uncertainty for wire delay, and the four whole-design runs of `make
   synth-hf_ifu` after the restaging still fail setup at WC. Run 5 (commit
   b961101) gave -2,363.9 ps. Run 6 (commit b5f74f2, without the later
   decode change and the STATUS fix) gives 911,578 cells, 169 macros and
