@@ -488,7 +488,10 @@ than fences and context switches sent, no more ends by predictor flush
 (counter 26) than flushes, and counters 14, 16 and 18 at zero in a run with
 CTRL[0] clear. Because fetch goes on until the FTQ fills after the last
 commit, each counter is compared with the model's sums taken at the start and
-at the end of its own APB read. With ``+lb_trace=A:B`` the monitor prints the
+at the end of its own APB read. The monitor prints the head, tail, records
+and micro-ops of the first 16 bodies captured, at the end of the run how
+often each body was captured, and how many triggers the model refused under
+each rule. With ``+lb_trace=A:B`` the monitor prints the
 unit's inputs and the model's state in every cycle from A to B ns.
 
 The loop programs are written by ``dv/top/hf_tb_loops.sv`` in the
@@ -552,6 +555,32 @@ lb_stale_body           3,000 instructions of a fixed sequence: a loop of three 
                         back-edge ``bne`` at 0x8000_0020), 200 iterations, then a
                         ``jal`` at 0x8000_0024 to 0x8000_0030 and one at
                         0x8000_003C back to the head
+lb_nest                 5,502 instructions of a fixed sequence: an inner loop of
+                        ``c.fldsp``, ``c.fsd`` and a ``bne`` at 0x8000_0016, seven
+                        passes, in an outer loop of 36 passes from a ``c.ld`` and an
+                        ``fmadd.s`` at 0x8000_000A, closed by a ``bne`` at
+                        0x8000_001C, in an endless loop closed by a ``j`` at
+                        0x8000_0026
+lb_nest_fixed_N         An outer loop around an inner loop drawn from seed N (1 to
+                        16): 1 to 4 instructions, the outer head and 1 to 6
+                        instructions, the inner loop of 1 to 7 instructions and its
+                        back edge, 0 to 5 instructions and the outer back edge, then
+                        1 to 4 instructions and a jump to the start. Instructions are
+                        16-bit and 32-bit integer, load, store, move and
+                        ``fmadd.s``, a back edge is a ``c.bnez`` or a ``bne`` and
+                        the jump a ``c.j`` or a ``jal``. The outer loop runs 4 to 40
+                        passes and the inner loop 2 to 12 in each. Shapes are drawn
+                        until one outer pass fits 48 micro-ops and 16 blocks. The
+                        trace ends after the first taken transfer at or past 5,500
+                        instructions
+lb_nest_vary_N          As ``lb_nest_fixed_N`` from seed 100 + N (1 to 8), with the
+                        inner trip count drawn for every outer pass from ``a`` to
+                        ``a + d`` (``a`` 2 to 6, ``d`` 2 to 6); the pass with the
+                        most inner passes fits
+lb_nest_over_N          As ``lb_nest_fixed_N`` from seed 200 + N (1 to 6), with 4 to
+                        24 instructions before and after the inner loop and 3 to 12
+                        inner passes, drawn until one outer pass exceeds 48
+                        micro-ops or 16 blocks
 ======================  =============================================================
 
 ======================  ======================  ==================================================
@@ -609,6 +638,24 @@ lb_stale_off_N          lb_stale_body           Start N of 40 (seed 70N): CTRL 0
 lb_stale_on_N           lb_stale_body           As ``lb_stale_off_N`` with CTRL 0x7; at most the
                                                 cycles of ``lb_stale_off_N`` from the first
                                                 micro-op at rename to the last
+lb_nest_off             lb_nest                 Seed 661, CTRL 0x6, rename always ready,
+                                                retirement in the cycle after delivery, and each
+                                                mispredict resolved 2 cycles after its first
+                                                wrong-path micro-op at rename
+lb_nest_on              lb_nest                 As ``lb_nest_off`` with CTRL 0x7; at most the
+                                                cycles of ``lb_nest_off`` over the 4,000
+                                                instructions after the first 1,500, and at least
+                                                85% of the micro-ops of that span from the loop
+                                                buffer
+lb_nest_fixed_off_N     lb_nest_fixed_N         As ``lb_nest_off`` with seed 81N
+lb_nest_fixed_on_N      lb_nest_fixed_N         As ``lb_nest_on`` with seed 81N, without the
+                                                share
+lb_nest_vary_off_N      lb_nest_vary_N          As ``lb_nest_off`` with seed 82N
+lb_nest_vary_on_N       lb_nest_vary_N          As ``lb_nest_fixed_on_N`` with seed 82N
+lb_nest_over_off_N      lb_nest_over_N          As ``lb_nest_off`` with seed 83N
+lb_nest_over_on_N       lb_nest_over_N          As ``lb_nest_fixed_on_N`` with seed 83N; the
+                                                loop-buffer share of the span at least the
+                                                percentage in ``lb_nest_over_N.bound``
 ======================  ======================  ==================================================
 
 ``lb_stale_on_N`` takes the cycle count of ``lb_stale_off_N`` from its
@@ -616,6 +663,23 @@ lb_stale_on_N           lb_stale_body           As ``lb_stale_off_N`` with CTRL 
 rename stalls of both runs are drawn once a cycle from a stream of their own,
 seeded at the start of the run, and retirement and mispredict resolution take
 fixed times, so the two runs of a start differ only in CTRL[0].
+
+The nested-loop runs measure a span (``+measure_after=1500``,
+``+measure_count=4000``) from the cycle in which the 1,500th instruction of
+the trace reaches rename to the cycle of the 5,500th, and ``lb_nest_on_*``
+takes the cycle count of its ``_off`` run from the ``trace_cycles`` line of
+that span. The runs with a share bound read counters 14, 15, 18, 19 and 24
+at both ends of the span and print the differences in a ``span_share``
+line. The bound of ``lb_nest_over_N`` is half the share of the span's
+instructions that lie in inner passes other than the first and the last of
+their outer pass, which the generator writes beside the program. The inner
+loop of these programs can be held while the outer pass overflows, and those
+passes can then hit. A trace of these programs ends at a taken transfer,
+because the backend commits a block cut short by the end of the trace
+without its later instructions, while the front end trains the block with
+the branch it delivered, and the TAGE monitor then stops the run with an
+update that no committed block explains. The 62 runs take 28 seconds at two
+at a time (``make -j2``), 1.6 seconds at most each.
 
 The two overflow tests read counters 14 and 16 when rename reaches the ninth
 iteration of the four micro-op loop (the trace entry in the ``.phase`` file
@@ -653,7 +717,8 @@ duplicated or reordered at any end of supply. The summary of
 block over the machine-mode runs (at most 1.2), every block rate under its
 target (one block per cycle, or at most two bubbles for ``rate_jchain128``),
 the loop-buffer share of ``lb_edge_straddle``, the starts of
-``lb_stale_body`` that were slower with CTRL[0] set, and the redirect
+``lb_stale_body`` and of the nested-loop programs that were slower with
+CTRL[0] set, the loop-buffer share of ``lb_nest`` over its span, and the redirect
 latencies of ``lat_ic_straddle`` (at most 8 cycles) and ``lat_lb`` (at most
 5).
 

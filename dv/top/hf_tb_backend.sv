@@ -175,9 +175,15 @@ class hf_tb_backend;
   longint unsigned last_retire_cycle;
   bit trace_done;
   longint unsigned trace_done_cycle;
-  // first cycle with a correct-path micro-op at rename
+  // first cycle with a correct-path micro-op at rename, or with the measure_after-th instruction
+  // of the trace, so that the cycles to the end are those of the instructions after it
   longint unsigned trace_start_cycle;
   bit trace_started;
+  int unsigned measure_after;
+  // cycle of instruction measure_after + measure_count, or of the last when measure_count is 0
+  int unsigned measure_count;
+  longint unsigned measure_end_cycle;
+  bit measure_ended;
   bit done;
   bit hold;
   bit failed;
@@ -401,6 +407,8 @@ class hf_tb_backend;
     lat_near2_samples = 0;
     prompt_empty_commit = 0;
     first_uop_cycle = 0;
+    measure_after = 0;
+    measure_count = 0;
     window_cycles = 0;
     window_blocks = 0;
     next_fence_cycle = 0;
@@ -550,6 +558,7 @@ class hf_tb_backend;
     ooo_sent = 0;
     trace_done = 0;
     trace_started = 0;
+    measure_ended = 0;
     fence_busy = 0;
     fence_wait_redirect = 0;
     pflush_sent = 0;
@@ -1355,7 +1364,7 @@ class hf_tb_backend;
 
     cause = fault_of(exp_idx, second);
     void'(sb.compare(u, trace_pc[exp_idx], trace_insn[exp_idx], cause, second));
-    if (!trace_started) begin
+    if (!trace_started && exp_idx + 1 >= measure_after) begin
       trace_started = 1;
       trace_start_cycle = cycle;
     end
@@ -1428,6 +1437,11 @@ class hf_tb_backend;
       if (faults_seen >= fault_stop) done = 1;
     end
 
+    if (!measure_ended && (exp_idx == trace_pc.size() ||
+                           measure_count != 0 && exp_idx == measure_after + measure_count)) begin
+      measure_ended = 1;
+      measure_end_cycle = cycle;
+    end
     if (exp_idx == trace_pc.size()) begin
       trace_done = 1;
       trace_done_cycle = cycle;

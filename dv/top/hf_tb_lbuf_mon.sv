@@ -117,6 +117,8 @@ module hf_tb_lbuf_mon
   lb_model model;
   int unsigned printed;
   int overflows;
+  int captures;
+  int bodies[string];
   bit named;
   bit last_dangle;
 
@@ -268,9 +270,18 @@ module hf_tb_lbuf_mon
     hf_tb_lbuf_pkg::appending = in.rst_n && model.state == LB_CAPTURING && lanes_in_c();
     named = in.rd_valid && named_in_c(in);
     overflows = overflow_count();
+    captures = model.n_capture;
     if (in.rst_n && model.state == LB_CAPTURING && limit_at_named_lane(in))
       hf_tb_lbuf_pkg::limit_at_named++;
     model.update(in);
+    if (in.rst_n && model.n_capture > captures) begin
+      string body;
+      body = $sformatf("head %h tail %h, %0d records, %0d micro-ops", model.head, model.tail,
+                       model.body.size(), model.body_uops);
+      if (model.n_capture <= 16) $display("NOTE loop-buffer capture at %0t, %s", $time, body);
+      if (bodies.exists(body)) bodies[body]++;
+      else bodies[body] = 1;
+    end
     if (in.rst_n && overflow_count() > overflows) begin
       hf_tb_lbuf_pkg::overflows++;
       hf_tb_lbuf_pkg::overflows_named += named;
@@ -281,9 +292,15 @@ module hf_tb_lbuf_mon
     if (in.rst_n) hf_tb_lbuf_pkg::barred_overflow = model.n_blocked_overflow;
   end
 
-  final
+  final begin
     $display("NOTE loop-buffer model: %0d records after a straddling transfer, %0d bodies emptied by a backend redirect, %0d emptied after four misses",
              model.n_second_records, model.n_emptied_redirect, model.n_emptied_stale);
+    $display("NOTE loop-buffer model: %0d captures started, triggers refused %0d while supplying, %0d in an issue cycle, %0d as fresh, %0d for the overflow tail, %0d as unconfirmed overlapping loops, %0d as named",
+             model.n_trigger, model.n_blocked_supplying, model.n_blocked_issue,
+             model.n_blocked_fresh, model.n_blocked_overflow, model.n_blocked_candidate,
+             model.n_blocked_named);
+    foreach (bodies[body]) $display("NOTE loop-buffer bodies captured: %0d of %s", bodies[body], body);
+  end
 
   function automatic int overflow_count();
     return (model.n_abandon.exists("over 48 micro-ops") ? model.n_abandon["over 48 micro-ops"] : 0) +

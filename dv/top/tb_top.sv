@@ -1242,6 +1242,7 @@ module tb_top;
     end
 `ifdef HF_BUILD_E
     check_loop_buffer();
+    if ($test$plusargs("min_span_lb_pct") || $test$plusargs("min_span_lb_file")) check_span_share();
 `endif
     if (measure) begin
       gshare.run(be.trace_pc, be.trace_insn, sb.refdec);
@@ -1292,6 +1293,56 @@ module tb_top;
     phase_read = 1;
     $display("NOTE %s counters 14 and 16 read %0d and %0d at trace entry %0d", run_name,
              phase_blocks, phase_captures, be.exp_idx);
+  endtask
+
+  // counters 14, 15, 18, 19 and 24 where the measured span starts and where it ends
+  int span_numbers[5] = '{14, 15, 18, 19, 24};
+  longint unsigned span_count[int];
+  bit span_read;
+
+  task automatic read_span_counters();
+    longint unsigned at_start[int];
+    while (!(be.trace_started || be.failed)) @(posedge clk);
+    if (be.failed) return;
+    foreach (span_numbers[i]) read_counter(span_numbers[i], at_start[span_numbers[i]]);
+    while (!(be.measure_ended || be.failed)) @(posedge clk);
+    if (be.failed) return;
+    foreach (span_numbers[i]) begin
+      read_counter(span_numbers[i], span_count[span_numbers[i]]);
+      span_count[span_numbers[i]] -= at_start[span_numbers[i]];
+    end
+    span_read = 1;
+  endtask
+
+  // loop-buffer share of the micro-ops in the measured span, at least +min_span_lb_pct or the
+  // percentage in the file of +min_span_lb_file
+  task automatic check_span_share();
+    string path;
+    int fd;
+    int bound;
+    bit found;
+    found = $value$plusargs("min_span_lb_pct=%d", bound);
+    if (!found && $value$plusargs("min_span_lb_file=%s", path)) begin
+      fd = $fopen(path, "r");
+      found = fd != 0 && $fscanf(fd, "%d", bound) == 1;
+      if (fd != 0) $fclose(fd);
+    end
+    if (!found) begin
+      failure("setup", "no bound of the loop-buffer share of the measured span");
+      return;
+    end
+    if (!span_read) begin
+      failure("setup", "the loop-buffer counters were not read at both ends of the measured span");
+      return;
+    end
+    $display("METRIC %s span_share lb_uops=%0d decoded=%0d lb_blocks=%0d icache_blocks=%0d end_mismatch=%0d bound=%0d",
+             run_name, span_count[18], span_count[19], span_count[14], span_count[15],
+             span_count[24], bound);
+    if (span_count[18] + span_count[19] == 0 ||
+        span_count[18] * 100 < longint'(bound) * (span_count[18] + span_count[19]))
+      failure("share", $sformatf(
+              "loop-buffer share %0d of %0d micro-ops over the measured span, below %0d%%",
+              span_count[18], span_count[18] + span_count[19], bound));
   endtask
 
   // Counters 16, 17 and 24 to 27 count the events of hf_lbuf, so they must equal the events its
@@ -1426,8 +1477,9 @@ module tb_top;
                                   way_replays, extra, allowed));
   endtask
 
-  // Cycles from the first correct-path micro-op at rename to the last, against those of a run of
-  // the same seed with other settings (+base_cycles, from its trace_cycles line).
+  // Cycles from the first correct-path micro-op at rename to the last, or over the span that
+  // +measure_after and +measure_count give, against those of a run of the same seed with other
+  // settings (+base_cycles, from its trace_cycles line).
   task automatic check_base_cycles();
     longint unsigned base_cycles;
     longint unsigned cycles;
@@ -1435,11 +1487,11 @@ module tb_top;
       failure("setup", "+base_cycles without the cycle count of the base run");
       return;
     end
-    cycles = be.trace_done_cycle - be.trace_start_cycle;
+    cycles = be.measure_end_cycle - be.trace_start_cycle;
     $display("METRIC %s base_cycles cycles=%0d base=%0d", run_name, cycles, base_cycles);
     if (cycles > base_cycles)
       failure("cycles", $sformatf(
-              "%0d cycles from the first micro-op to the last, the base run took %0d", cycles,
+              "%0d cycles over the measured span, the base run took %0d", cycles,
               base_cycles));
   endtask
 
@@ -1765,10 +1817,19 @@ module tb_top;
     be.prompt_empty_commit = $test$plusargs("prompt_empty_commit");
     if ($value$plusargs("resolve_min=%d", value)) be.resolve_min = value;
     if ($value$plusargs("resolve_max=%d", value)) be.resolve_max = value;
+    if ($value$plusargs("measure_after=%d", value)) be.measure_after = value;
+    if ($value$plusargs("measure_count=%d", value)) be.measure_count = value;
 
     fork
       be.run();
     join_none
+`ifdef HF_BUILD_E
+    // outside the fork below, whose end would cut a read at the end of the trace
+    if ($test$plusargs("min_span_lb_pct") || $test$plusargs("min_span_lb_file"))
+      fork
+        read_span_counters();
+      join_none
+`endif
 
     // reset alone, then an APB access in the first cycle after it
     repeat (10) @(posedge clk);
@@ -2011,8 +2072,8 @@ module tb_top;
 
     if (be.trace_done)
       $display("METRIC %s trace_cycles cycles=%0d first=%0d last=%0d", run_name,
-               be.trace_done_cycle - be.trace_start_cycle, be.trace_start_cycle,
-               be.trace_done_cycle);
+               be.measure_end_cycle - be.trace_start_cycle, be.trace_start_cycle,
+               be.measure_end_cycle);
     if (test_name != "way_cost" && $test$plusargs("base_cycles") && !be.failed) check_base_cycles();
     if ($test$plusargs("mispredict_pc") && be.done && !be.failed) check_pc_mispredicts();
 
@@ -2026,6 +2087,10 @@ module tb_top;
   // blocks), and the trip counts of the loop ahead of the indirect jump
   int branch_shapes[3] = '{1, 3, 7};
   int ittage_trips[3] = '{6, 30, 60};
+
+  // nested loop programs, measured over the instructions after NestSpanStart (+measure_after)
+  localparam int NestLength = 5500;
+  localparam int NestSpanStart = 1500;
 
   initial begin
     string gen_dir;
@@ -2129,6 +2194,25 @@ module tb_top;
           failure("setup", "a loop program was not written");
 `endif
       end
+`ifdef HF_BUILD_E
+      begin
+        hf_tb_nest nest = new();
+        if (!nest.gen_nest(gen_dir, NestLength))
+          failure("setup", "a nested loop program was not written");
+        for (int n = 1; n <= 16; n++)
+          if (!nest.gen_random(gen_dir, $sformatf("lb_nest_fixed_%0d", n), hf_tb_nest::Fixed, n,
+                               NestLength, NestSpanStart))
+            failure("setup", "a nested loop program was not written");
+        for (int n = 1; n <= 8; n++)
+          if (!nest.gen_random(gen_dir, $sformatf("lb_nest_vary_%0d", n), hf_tb_nest::Varying,
+                               100 + n, NestLength, NestSpanStart))
+            failure("setup", "a nested loop program was not written");
+        for (int n = 1; n <= 6; n++)
+          if (!nest.gen_random(gen_dir, $sformatf("lb_nest_over_%0d", n), hf_tb_nest::Overflow,
+                               200 + n, NestLength, NestSpanStart))
+            failure("setup", "a nested loop program was not written");
+      end
+`endif
       finish_test();
     end else begin
       run_test();

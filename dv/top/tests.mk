@@ -20,7 +20,7 @@ TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_
 	dv/ram/hf_ram_rdw_checker.sv \
 	dv/top/hf_power_mon.sv dv/tage/hf_ittage_checker.sv dv/tage/hf_pred_power_checker.sv
 TOP_TB := dv/top/hf_tb_refdec.sv dv/top/hf_tb_directed.sv dv/top/hf_tb_loops.sv \
-	dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \
+	dv/top/hf_tb_nest.sv dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \
 	dv/top/hf_tb_backend.sv dv/top/tb_top.sv dv/top/hf_tb_sim.cpp
 TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 
@@ -597,9 +597,26 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # block is fetched through the icache
 # smc_call (cover): the cold line after the program fence is filled before the fence retires, so
 # no fence meets an outstanding miss
+# lb_nest_on (cycles, share), lb_nest_fixed_on_1 to _16, lb_nest_vary_on_1 to _8 and
+# lb_nest_over_on_1 to _6 (cycles): every start is slower with CTRL[0] set, by 0.3% to 59%. In
+# lb_nest, lb_nest_fixed 1, 3 to 7, 9, 11, 12 and 14 and lb_nest_vary 1 to 6 only the inner loop
+# is ever captured, and the enclosing loop, which fits, is refused as an unconfirmed overlapping
+# loop or while the inner loop supplies. Every outer pass ends the supply by a mismatch at the
+# inner exit and runs through the icache to the second inner pass. In lb_nest, the one traced,
+# the exit block, the outer head and the first inner block are issued twice through the icache,
+# and the loop-buffer blocks behind them wait for the decoders. lb_nest takes 2,179 cycles
+# against 1,864, with 56.4% of its micro-ops from the loop buffer against 85%. In lb_nest_over the
+# outer loop cannot fit and the inner loop is held and supplied as specified, and the same
+# changes between the icache and the loop buffer make every start slower. In lb_nest_fixed 2, 8,
+# 10, 13, 15 and 16 and lb_nest_vary 7 and 8 the outer loop is captured, in fixed 8, 15 and 16
+# and vary 7 again and again (up to 96 captures), and in fixed 13 it supplies 94.5% of the
+# micro-ops and the run is still 3.2% slower. Where those cycles go is not found.
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover \
-	redirects_retire_gen_2200:cover lat_lb:latency smc_call:cover
+	redirects_retire_gen_2200:cover lat_lb:latency smc_call:cover \
+	lb_nest_on:cycles,share $(foreach n,$(shell seq 1 16),lb_nest_fixed_on_$(n):cycles) \
+	$(foreach n,$(shell seq 1 8),lb_nest_vary_on_$(n):cycles) \
+	$(foreach n,$(shell seq 1 6),lb_nest_over_on_$(n):cycles)
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
@@ -664,6 +681,27 @@ $(foreach n,$(TOP_E_STARTS),$(call TOP_E_SYNTH,lb_stale_off_$(n),70$(n),$(TOP_E_
 $(foreach n,$(TOP_E_STARTS),$(eval $(call TOP_E_TEST,lb_stale_on_$(n),70$(n),$(TOP_E_STALE_ARGS) +ctrl=7 \
 	+base_cycles=$(call TOP_E_CYCLES,lb_stale_off_$(n)) $(call TOP_E_GEN_ARGS,lb_stale_body),\
 	$(TOP_E_GEN)/.done $(TOP_E_LOGS_DIR)/lb_stale_off_$(n).log)))
+# Nested loops, each run with CTRL 0x6 and then 0x7 on one seed, with rename always ready, each
+# block committed as soon as its micro-ops are delivered and every mispredict resolved two cycles
+# after it reaches rename. The 4,000 instructions after the first 1,500 must take no more cycles
+# with CTRL[0] set. lb_nest is a loop of seven passes inside one of 36, and its loop-buffer share
+# over those instructions must meet the 85% of loop kernels. The random programs are outer loops
+# around inner loops that fit the loop buffer, with fixed and with varying inner trip counts, and
+# outer loops that overflow it, whose inner loop must supply at least the share in the .bound file
+# beside the program.
+TOP_E_NEST_ARGS := +test=lb +ready_pct=100 +retire_min=1 +retire_max=1 +resolve_min=2 +resolve_max=2 \
+	+measure_after=1500 +measure_count=4000
+# base name, suffix of the start, seed, plusargs of the run with CTRL[0] set
+TOP_E_NEST = $(call TOP_E_SYNTH,$(1)_off$(2),$(3),$(TOP_E_NEST_ARGS) +ctrl=6,$(1)$(2)) \
+	$(eval $(call TOP_E_TEST,$(1)_on$(2),$(3),$(TOP_E_NEST_ARGS) +ctrl=7 \
+	+base_cycles=$(call TOP_E_CYCLES,$(1)_off$(2)) $(4) $(call TOP_E_GEN_ARGS,$(1)$(2)),\
+	$(TOP_E_GEN)/.done $(TOP_E_LOGS_DIR)/$(1)_off$(2).log))
+$(call TOP_E_NEST,lb_nest,,661,+min_span_lb_pct=85)
+$(foreach n,$(shell seq 1 16),$(call TOP_E_NEST,lb_nest_fixed,_$(n),81$(n)))
+$(foreach n,$(shell seq 1 8),$(call TOP_E_NEST,lb_nest_vary,_$(n),82$(n)))
+$(foreach n,$(shell seq 1 6),$(call TOP_E_NEST,lb_nest_over,_$(n),83$(n),\
+	+min_span_lb_file=$(TOP_E_GEN)/lb_nest_over_$(n).bound))
+
 # overflows on a path that leaves the loop: past a tail not taken, and down a wrong path up to the
 # mispredict; the same loop must then be captured and supplied
 TOP_E_PHASE = +phase_file=$(TOP_E_GEN)/$(1).phase +min_phase_captures=1 +min_phase_blocks=$(2)
@@ -794,6 +832,21 @@ $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%): test-top-e-%: $(TOP_E_LOGS_D
 define TOP_E_SUMMARY_AWK
 $(TOP_RUNS_AWK)
 function verdict(ok) { return ok ? "met" : "MISS" }
+# runs with CTRL[0] set whose names start with prefix, against their base runs with it clear
+function print_starts(prefix, title,    i, t, m, starts, slower, unmeasured, worst, worst_run, worst_line) {
+  starts = 0; slower = 0; unmeasured = 0; worst = 0
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (index(t, prefix) != 1 || t ~ /_off/) continue
+    starts++
+    m = metric[t, "base_cycles"]
+    if (m == "" || !only(t, "cycles share")) { unmeasured++; continue }
+    if (field(m, "cycles") > field(m, "base")) slower++
+    if (worst == 0 || field(m, "cycles") / field(m, "base") > worst) { worst = field(m, "cycles") / field(m, "base"); worst_run = t; worst_line = m }
+  }
+  if (starts == 0) print "  CTRL[0] set against clear, " title ": not measured, no run"
+  else printf "  CTRL[0] set against clear, %s: %d of %d starts slower with it set, %d not measured, worst %s %d cycles against %d (requirement never slower) %s\n", title, slower, starts, unmeasured, worst_run, field(worst_line, "cycles"), field(worst_line, "base"), verdict(slower == 0 && unmeasured == 0)
+}
 END {
   list_runs()
 
@@ -834,23 +887,17 @@ END {
   if (only("lb_edge_straddle", "share") && field(m, "uops") + field(m, "decoded") > 0)
     printf "  micro-ops from the loop buffer, lb_edge_straddle: %d / %d = %.1f%% (target at least 85%%) %s\n", field(m, "uops"), field(m, "uops") + field(m, "decoded"), 100 * field(m, "uops") / (field(m, "uops") + field(m, "decoded")), verdict(field(m, "uops") >= 0.85 * (field(m, "uops") + field(m, "decoded")))
   else print "  micro-ops from the loop buffer, lb_edge_straddle: not measured, the run failed:" kinds["lb_edge_straddle"]
-  starts = 0; slower = 0; unmeasured = 0; worst = 0
-  for (i = 1; i <= count; i++) {
-    t = order[i]
-    if (t !~ /^lb_stale_on_/) continue
-    starts++
-    m = metric[t, "base_cycles"]
-    if (m == "" || !only(t, "cycles")) { unmeasured++; continue }
-    if (field(m, "cycles") > field(m, "base")) slower++
-    if (worst == 0 || field(m, "cycles") / field(m, "base") > worst) { worst = field(m, "cycles") / field(m, "base"); worst_run = t; worst_line = m }
-  }
-  if (starts == 0) print "  CTRL[0] set against clear, lb_stale_body: not measured, no lb_stale_on_ run"
-  else printf "  CTRL[0] set against clear, lb_stale_body: %d of %d starts slower with it set, %d not measured, worst %s %d cycles against %d (requirement never slower) %s\n", slower, starts, unmeasured, worst_run, field(worst_line, "cycles"), field(worst_line, "base"), verdict(slower == 0 && unmeasured == 0)
+  print_starts("lb_stale_on_", "lb_stale_body")
+  print_starts("lb_nest", "nested loops (lb_nest runs)")
+  m = metric["lb_nest_on", "span_share"]
+  if (only("lb_nest_on", "cycles share") && field(m, "lb_uops") + field(m, "decoded") > 0)
+    printf "  micro-ops from the loop buffer, lb_nest, 4,000 instructions after the first 1,500: %d / %d = %.1f%% (target at least 85%%) %s\n", field(m, "lb_uops"), field(m, "lb_uops") + field(m, "decoded"), 100 * field(m, "lb_uops") / (field(m, "lb_uops") + field(m, "decoded")), verdict(field(m, "lb_uops") >= 0.85 * (field(m, "lb_uops") + field(m, "decoded")))
+  else print "  micro-ops from the loop buffer, lb_nest: not measured, the run failed:" kinds["lb_nest_on"]
   print "  loop buffer counters (14 blocks, 16 captures, 17 discards, 24 to 27 ends by mismatch, redirect, flush, discard):"
   for (i = 1; i <= count; i++) {
     t = order[i]
     m = metric[t, "loop_buffer"]
-    if (t !~ /^lb_/ && t !~ /^kernel_/ || t ~ /^lb_stale_/) continue
+    if (t !~ /^lb_/ && t !~ /^kernel_/ || t ~ /^lb_stale_/ || t ~ /^lb_nest/) continue
     if (m == "") { printf "    %-24s no counters read\n", t; continue }
     printf "    %-24s %d %d %d %d %d %d %d\n", t, field(m, "supplied"), field(m, "captures"), field(m, "discards"), field(m, "end_mismatch"), field(m, "end_redirect"), field(m, "end_flush"), field(m, "end_discard")
   }

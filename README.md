@@ -422,6 +422,20 @@ their reasons:
   before the fence retires. A testbench change that samples no redirect
   during the watch and runs E's `smc_call` with an L2 latency of 20 to 40
   cycles passes both in E; it is not in the suite.
+- `lb_nest_on`, `lb_nest_fixed_on_1` to `_16`, `lb_nest_vary_on_1` to `_8`
+  and `lb_nest_over_on_1` to `_6` (cycles, and share for `lb_nest_on`):
+  against the Loop buffer section of the Build E document, each of these 31
+  nested-loop starts takes more cycles with CTRL[0] set than with it clear,
+  by 0.3% to 59% over the 4,000 instructions after the first 1,500.
+  `lb_nest`, an inner loop of seven passes in an outer loop of 36, takes
+  2,179 cycles against 1,864 and draws 56.4% of its micro-ops from the loop
+  buffer against 85% (`make test-top-e`). In `lb_nest` and 16 of the random
+  starts whose outer loop fits, only the inner loop is ever captured (design
+  review case L5), so every outer pass leaves the body at the inner exit and
+  runs through the icache. In the six starts whose outer loop overflows, the
+  inner loop is held and supplied as specified and the runs are still
+  slower. In eight starts the outer loop is captured, in four of them again
+  and again, and where their cycles go is not found.
 - The hunt runs `redirects_retire_gen_2200` (E) and
   `redirects_sv39_gen_2081`, `redirects_sv48_gen_2176` and
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
@@ -675,6 +689,12 @@ Weaknesses:
 - Build E: `make synth-e-hf_lbuf` gives -600.7 ps at WC and 71,918 cells
   after the straddle, watch and miss rules (-573.4 ps and 68,834 cells
   before them), worst path from `rd_valid` into the capture's open pointer.
+- The top-level backend commits a block cut short by the end of its trace
+  without the instructions after the cut, while the front end trains the
+  block with the branches it delivered, so a trace that ends inside a block
+  before a branch stops in the TAGE monitor. The nested-loop programs end
+  at a taken transfer. `lb_stale_body` and `lb_edge_straddle` are cut at a
+  fixed count and pass.
 - Build E: the ends of supply by an early redirect are checked in
   `lb_mismatch` only as front-end ends beyond the backend's redirects, so
   early, delivery-stage and override redirects are not told apart. The
