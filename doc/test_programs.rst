@@ -38,6 +38,8 @@ latency          Redirect to rename above its bound
 mispredict       Mispredicts, overrides, early redirects or way rereads above
                  the bound of the test
 cycles           A run slower than its base run
+idle             An icache access, data-way read or walk that a rename hold
+                 does not allow
 setup            The test was given wrong or missing arguments or files
 checker          Errors counted by the simulator in a run that was allowed to go
                  on past them
@@ -384,7 +386,9 @@ rename always ready and every micro-op retired in the cycle after it reaches
 rename. With ``+prompt_empty_commit`` the backend model commits the empty
 block after a straddling jal with ``pred_taken`` right after the jal's block,
 as the Block commit section of the interface specification describes,
-instead of when the next block's first micro-op arrives. The FTQ checker
+instead of when the next block's first micro-op arrives. The model does so
+only for a direct transfer that the trace takes, because the block of a
+mispredicted transfer must not commit before the mispredict names it. The FTQ checker
 then requires that no predecode write reaches the empty block after its
 commit.
 
@@ -408,6 +412,91 @@ straddle across the page end ends the pass with a fault micro-op at the
 addi with ``tval_next`` set. The block holding that addi can never come
 from the micro-op cache, because a block with a fault micro-op is not
 filled; the blocks before it do.
+
+Straddling back edges and rename holds
+--------------------------------------
+
+The programs of these tests are written by ``dv/top/hf_tb_straddle.sv`` in
+the ``+test=gen`` run of each build, so the random loops follow the window of
+the build.
+
+==================  =========================================================
+Program             Construction
+==================  =========================================================
+edge_loop           53 parcels from 0x8000_0000 (below). The loop runs from
+                    0x8000_000e to a ``bne`` at 0x8000_005e, taken 262
+                    times a pass, and a ``jal`` at 0x8000_0066 goes back to
+                    the start. In P the last instruction of every window of
+                    the loop, the ``bne`` included, starts at parcel 15, so
+                    an iteration is four blocks, the last of them the empty
+                    block after the ``bne``. 6,000 trace entries.
+edge_random_N       A random loop of seed N (1 to 30). Up to six fillers
+                    lead into a body of one to four windows, whose back edge
+                    starts at the last parcel of its window: a ``bne`` that
+                    runs 20 to 300 iterations a pass, or in about a quarter
+                    of the seeds a ``jal`` that never exits. Up to four fillers and
+                    a ``jal`` back to the start follow the ``bne``. Fillers
+                    are compressed ``addi`` or 32-bit ``addi`` and ``addw``,
+                    so window ends inside the body are crossed at random.
+                    The generator prints each loop's start, back edge,
+                    windows and trip count. 6,000 trace entries.
+fault_call_35, 41   35 or 41 32-bit ``addi`` from 0x8000_0000 and a call to
+                    the last window of page 0x8000_4000. The trace ends at
+                    the call's target.
+==================  =========================================================
+
+The parcels of ``edge_loop``, from 0x8000_0000::
+
+   159c 2a6a eeba 16c5 6d15 a036 028e 0793 f295 4893 a084 722a 33c6 a6d3 1918 eab7
+   80a2 019b d2a9 ba97 813d cfd3 0300 1770 a597 4288 e983 6ea7 769d ae83 3d34 2593
+   419d 1d0a f5c8 5e03 40ce d8b0 6b37 de1d 77cd 01de 4539 bae0 ea37 1d9a 8c2e 98e3
+   fa62 3d17 6785 f06f f9bf
+
+Every run below has rename always ready, retires each micro-op in the cycle
+after it reaches rename, commits the empty block after a taken straddling
+transfer right after the transfer's block (``+prompt_empty_commit``), and
+resolves each mispredict in the cycle after its first wrong-path micro-op
+reaches rename. All of them run in both builds except ``hold_walk_sv48_F``,
+which runs in P only.
+
+========================  ===============  ==========================================
+Test                      Program          Stimulus and requirement
+========================  ===============  ==========================================
+edge_loop_off             edge_loop        CTRL 0x6; the cycles from trace entry
+                                           1,500 at rename to entry 5,500 are the base
+edge_loop_on              edge_loop        CTRL 0x7, same seed; at most the base cycles
+edge_random_off_N         edge_random_N    As ``edge_loop_off`` (seed 47N)
+edge_random_on_N          edge_random_N    As ``edge_loop_on``
+hold_idle_H               edge_loop        CTRL 0x7; rename held for 1,400 cycles from
+                                           trace entry H (3,000 to 3,025 in steps of
+                                           5, points spread over one iteration).
+                                           Counters 9 and 11 must not rise between
+                                           reads 400 cycles into the hold and at its end
+hold_walk_sv48_F          fault_call_F     Sv48, the walker answers page 0x80004 with
+                                           a page fault; three passes, each ended by
+                                           the fault micro-op and a restart. Rename is
+                                           held for 1,700 cycles from the second
+                                           fault. From the restart in the hold, once a
+                                           walk of the page has faulted, no further
+                                           walk of it may be accepted before the hold
+                                           ends
+========================  ===============  ==========================================
+
+The span runs print counters 14 to 16 over the measured entries beside the
+cycles (``span`` line), and the off run's cycle count reaches the on run as
+``+base_span``. A missing count fails the on run. The hold runs read
+counters 6, 7, 9 and 11 at both points and print them with the walks of the
+faulting page (``hold`` line). A faulting walk installs nothing, so a later
+walk of the page is allowed only for a block that a redirect brings. A hold
+test that sees such a walk together with an override or early redirect
+(counters 6 and 7, read also in the first cycles of the hold) fails as
+``setup`` instead of judging it. Every hold test
+also requires a group waiting at rename at the end of the hold. With 41
+``addi`` the call's block follows a waiting micro-op cache block and the
+block at the call's target is fetched behind both, while with 35 the call's
+block is the waiting block and the target follows it right away. Whether the
+target block is walked in the hold at all is not required and is printed as
+a cover point.
 
 Address-space switches
 ----------------------

@@ -267,7 +267,9 @@ class hf_tb_backend;
   int lat_near2_samples;
 
   // the empty block after a straddling transfer with pred_taken is committed right after the
-  // transfer's block, not when the next block's first micro-op arrives
+  // transfer's block, not when the next block's first micro-op arrives. Only a direct transfer
+  // that the trace takes qualifies, because the transfer's block must not commit ahead of the
+  // mispredict that would name it.
   bit prompt_empty_commit;
   longint unsigned first_uop_cycle;
 
@@ -1398,8 +1400,10 @@ class hf_tb_backend;
       else blocks[$].delivered++;
     end
     pending.push_back(r);
-    if (prompt_empty_commit && u[`HF_UOP_PRED_TAKEN] && !r.rvc && r.cfi != `HF_CFI_NONE &&
-        hf_tb_scoreboard::last_parcel(r.pc)) begin
+    if (prompt_empty_commit && u[`HF_UOP_PRED_TAKEN] && !r.rvc &&
+        (r.cfi == `HF_CFI_BR || r.cfi == `HF_CFI_JAL || r.cfi == `HF_CFI_CALL) &&
+        hf_tb_scoreboard::last_parcel(r.pc) && exp_idx + 1 < trace_pc.size() &&
+        trace_pc[exp_idx+1] != r.pc + 4) begin
       block_t nb;
       blocks[$].closed = 1;
       nb.ptr = hf_tb_scoreboard::ptr_next(r.ftq);

@@ -1697,6 +1697,7 @@ module tb_top;
         be.retire_max = 6;
       end
       "rasovf", "ras_empty", "decay", "kernel", "straddle_loop", "uc", "lb", "ind_loop": ;
+      "span", "hold": ;
       "ctx": begin
         string kind;
         if (!$value$plusargs("ctx_kind=%s", kind)) kind = "priv";
@@ -1765,6 +1766,7 @@ module tb_top;
     be.prompt_empty_commit = $test$plusargs("prompt_empty_commit");
     if ($value$plusargs("resolve_min=%d", value)) be.resolve_min = value;
     if ($value$plusargs("resolve_max=%d", value)) be.resolve_max = value;
+    if ($value$plusargs("fault_stop=%d", value)) be.fault_stop = value;
 
     fork
       be.run();
@@ -1846,6 +1848,8 @@ module tb_top;
             if ($value$plusargs("phase_file=%s", path)) fork read_phase_counters(path); join_none
 `endif
             if ($value$plusargs("ctrl_toggle=%d", value)) fork toggle_ctrl(value); join_none
+            if ($test$plusargs("span_from")) fork measure_span(); join_none
+            if ($test$plusargs("hold_cycles")) fork hold_rename(); join_none
             if ($test$plusargs("early_from")) count_early_redirects();
             if (test_name == "ret_rate" || $test$plusargs("quiet_window")) count_window_overrides();
             if (test_name == "ret_way") count_window_rereads();
@@ -2014,6 +2018,8 @@ module tb_top;
                be.trace_done_cycle - be.trace_start_cycle, be.trace_start_cycle,
                be.trace_done_cycle);
     if (test_name != "way_cost" && $test$plusargs("base_cycles") && !be.failed) check_base_cycles();
+    if ($test$plusargs("span_from") && !be.failed) check_span();
+    if ($test$plusargs("hold_cycles") && !be.failed) check_hold();
     if ($test$plusargs("mispredict_pc") && be.done && !be.failed) check_pc_mispredicts();
 
     if (be.failed) $display("ERROR %s: %s", run_name, be.fail_reason);
@@ -2022,10 +2028,183 @@ module tb_top;
     finish_test();
   endtask
 
+  // Cycles over trace entries span_from to span_from + span_count, from the cycle the first of
+  // them has reached rename to the cycle the last has. Counters 14 to 16 are read at both ends.
+  bit span_done;
+  longint unsigned span_first;
+  longint unsigned span_last;
+  longint unsigned span_counts[2][3];
+
+  task automatic measure_span();
+    int from;
+    int count;
+    if (!$value$plusargs("span_from=%d", from) || !$value$plusargs("span_count=%d", count)) begin
+      failure("setup", "+span_from needs +span_count");
+      return;
+    end
+    while (!(be.exp_idx >= from || be.failed || be.done)) @(posedge clk);
+    span_first = tb_cycle;
+    for (int n = 0; n < 3; n++) read_counter(14 + n, span_counts[0][n]);
+    while (!(be.exp_idx >= from + count || be.failed || be.done)) @(posedge clk);
+    if (be.exp_idx < from + count) return;
+    span_last = tb_cycle;
+    for (int n = 0; n < 3; n++) read_counter(14 + n, span_counts[1][n]);
+    span_done = 1;
+  endtask
+
+  task automatic check_span();
+    longint unsigned cycles;
+    longint unsigned base;
+    if (!span_done) begin
+      failure("setup", "the measured span of trace entries was not reached");
+      return;
+    end
+    cycles = span_last - span_first;
+    $display("METRIC %s span cycles=%0d uc_blocks=%0d ic_blocks=%0d fills=%0d", run_name, cycles,
+             span_counts[1][0] - span_counts[0][0], span_counts[1][1] - span_counts[0][1],
+             span_counts[1][2] - span_counts[0][2]);
+    if (!$test$plusargs("base_span")) return;
+    if (!$value$plusargs("base_span=%d", base) || base == 0) begin
+      failure("setup", "+base_span without the cycle count of the run with CTRL[0] clear");
+      return;
+    end
+    if (cycles > base)
+      failure("cycles", $sformatf("%0d cycles over the span, %0d with CTRL[0] clear", cycles, base));
+  endtask
+
+  // Rename is held for hold_cycles from trace entry hold_at, or from the fault micro-op numbered
+  // hold_fault. Counters 6, 7, 9 and 11 are read 400 cycles in and at the end of the hold, and
+  // counters 6 and 7 also from its first cycle.
+  bit hold_done;
+  longint unsigned hold_redirects[2];
+  bit hold_group_waiting;
+  longint unsigned hold_start;
+  longint unsigned hold_counts[2][4];
+  int hold_numbers[4] = '{6, 7, 9, 11};
+
+  // walks of the faulting page (+ptw_pf_page) from the restart after the hold's fault
+  bit walk_watch;
+  bit walk_armed;
+  bit walk_tag_watched[2];
+  bit [`HF_VPN_W-1:0] walk_page;
+  int unsigned page_walks;
+  int unsigned page_faults;
+  int unsigned page_rewalks;
+
+  always @(posedge clk) begin
+    if (!walk_watch) walk_tag_watched = '{0, 0};
+    else if (rst_n === 1'b1) begin
+      if (s_ptw_rsp_valid && walk_tag_watched[s_ptw_rsp_id]) begin
+        walk_tag_watched[s_ptw_rsp_id] = 0;
+        if (s_ptw_rsp_status == `HF_PTW_PF) begin
+          walk_armed = 1;
+          page_faults++;
+        end
+      end
+      if (m_ptw_req_valid && m_ptw_req_ready && m_ptw_req_vpn == walk_page) begin
+        walk_tag_watched[m_ptw_req_id] = 1;
+        page_walks++;
+        if (walk_armed) begin
+          page_rewalks++;
+          if (page_rewalks <= 5)
+            $display("NOTE %s walk of page %h requested %0d cycles into the hold after its fault",
+                     run_name, walk_page, tb_cycle - hold_start);
+        end
+      end
+    end
+  end
+
+  task automatic hold_rename();
+    int at;
+    int cycles;
+    int saved;
+    int unsigned restarts;
+    if (!$value$plusargs("hold_cycles=%d", cycles) || cycles < 500) begin
+      failure("setup", "+hold_cycles of at least 500 is needed");
+      return;
+    end
+    if ($value$plusargs("hold_at=%d", at))
+      while (!(be.exp_idx >= at || be.failed || be.done)) @(posedge clk);
+    else if ($value$plusargs("hold_fault=%d", at))
+      while (!(be.faults_seen >= at || be.failed || be.done)) @(posedge clk);
+    else begin
+      failure("setup", "+hold_cycles needs +hold_at or +hold_fault");
+      return;
+    end
+    if (be.failed || be.done) return;
+
+    saved = be.ready_pct;
+    be.ready_pct = 0;
+    hold_start = tb_cycle;
+    restarts = be.restarts;
+    $display("NOTE %s rename held from cycle %0d at trace entry %0d", run_name, hold_start,
+             be.exp_idx);
+
+    // The reads run beside the wait for the fault's restart, which opens the walk watch, so that
+    // no early walk escapes it.
+    fork
+      begin
+        read_counter(6, hold_redirects[0]);
+        read_counter(7, hold_redirects[1]);
+      end
+    join_none
+    if ($test$plusargs("hold_fault") && $value$plusargs("ptw_pf_page=%h", walk_page)) begin
+      while (!(be.restarts != restarts || tb_cycle > hold_start + 50)) @(posedge clk);
+      walk_watch = 1;
+    end
+
+    while (tb_cycle < hold_start + 400) @(posedge clk);
+    foreach (hold_numbers[n]) read_counter(hold_numbers[n], hold_counts[0][n]);
+    while (tb_cycle < hold_start + cycles) @(posedge clk);
+    hold_group_waiting = bif.uop_valid != 0;
+    foreach (hold_numbers[n]) read_counter(hold_numbers[n], hold_counts[1][n]);
+    walk_watch = 0;
+    be.ready_pct = saved;
+    hold_done = 1;
+  endtask
+
+  task automatic check_hold();
+    longint unsigned rise[4];
+    longint unsigned redirects;
+    if (!hold_done) begin
+      failure("setup", "rename was not held");
+      return;
+    end
+    foreach (rise[n]) rise[n] = hold_counts[1][n] - hold_counts[0][n];
+    redirects = hold_counts[1][0] + hold_counts[1][1] - hold_redirects[0] - hold_redirects[1];
+    $display("METRIC %s hold overrides=%0d early=%0d whole_hold_redirects=%0d accesses=%0d way_reads=%0d page_walks=%0d page_faults=%0d rewalks=%0d",
+             run_name, rise[0], rise[1], redirects, rise[2], rise[3], page_walks, page_faults,
+             page_rewalks);
+    if (!hold_group_waiting) failure("cover", "no group waited at rename at the end of the hold");
+
+    // rename held and the queues full, so no icache array is read
+    if ($test$plusargs("hold_idle") && (rise[2] != 0 || rise[3] != 0))
+      failure("idle", $sformatf(
+              "%0d icache accesses and %0d data-way reads from 400 cycles into the hold to its end",
+              rise[2], rise[3]));
+
+    // A faulting walk installs nothing, so only a new block that a redirect brings may walk the
+    // page again. Counters 6 and 7 count the front-end redirects from the first cycle of the hold.
+    if ($test$plusargs("hold_fault")) begin
+      cover_point("faulting walk of the page during the hold", page_faults, 0);
+      if (page_rewalks != 0 && redirects != 0)
+        failure("setup", $sformatf("%0d overrides and early redirects in the hold, so walks after the fault are not judged",
+                                   redirects));
+      else if (page_rewalks != 0)
+        failure("idle", $sformatf("%0d walks of page %h after its walk faulted, of %0d in the hold",
+                                  page_rewalks, walk_page, page_walks));
+    end
+  endtask
+
   // fillers of the one-block branch loops (and, by position, chains of two, four and eight
   // blocks), and the trip counts of the loop ahead of the indirect jump
   int branch_shapes[3] = '{1, 3, 7};
   int ittage_trips[3] = '{6, 30, 60};
+
+  // random straddle loops, one per start of the edge_random runs, and the addi ahead of each call
+  // into the faulting page
+  localparam int EdgeStarts = 30;
+  int fault_call_fillers[2] = '{35, 41};
 
   initial begin
     string gen_dir;
@@ -2128,6 +2307,18 @@ module tb_top;
         if (!loops.gen_wrong_path_overflow(gen_dir, 200))
           failure("setup", "a loop program was not written");
 `endif
+      end
+      begin
+        hf_tb_straddle edges = new();
+        if (!edges.gen_edge_loop(gen_dir, 6000))
+          failure("setup", "a straddle program was not written");
+        foreach (fault_call_fillers[i])
+          if (!edges.gen_fault_call(gen_dir, $sformatf("fault_call_%0d", fault_call_fillers[i]),
+                                    fault_call_fillers[i]))
+            failure("setup", "a straddle program was not written");
+        for (int n = 1; n <= EdgeStarts; n++)
+          if (!edges.gen_edge_random(gen_dir, $sformatf("edge_random_%0d", n), n, 6000))
+            failure("setup", "a random straddle loop was not written");
       end
       finish_test();
     end else begin

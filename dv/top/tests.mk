@@ -20,6 +20,7 @@ TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_
 	dv/ram/hf_ram_rdw_checker.sv \
 	dv/top/hf_power_mon.sv dv/tage/hf_ittage_checker.sv dv/tage/hf_pred_power_checker.sv
 TOP_TB := dv/top/hf_tb_refdec.sv dv/top/hf_tb_directed.sv dv/top/hf_tb_loops.sv \
+	dv/top/hf_tb_straddle.sv \
 	dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \
 	dv/top/hf_tb_backend.sv dv/top/tb_top.sv dv/top/hf_tb_sim.cpp
 TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
@@ -42,8 +43,20 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # resolve, so no block commits in the cycle of a mispredict that names it
 # smc_call (cover): the cold line after the program fence is filled before the fence retires, so
 # the required cover point program_fence_with_misses is missed; every micro-op and checker passes
+# edge_loop_on, edge_random_on_1 to 30 (cycles): with CTRL[0] set each loop takes 1.46 to 2.61 times
+# the cycles of its run with CTRL[0] clear (edge_loop 1,332 against 592). The empty block after the
+# straddling back edge is never filled, goes through the icache in every iteration (counter 15)
+# and holds the next cached block in the delivery stage until it has left the decoders.
+# hold_idle_3005, 3010, 3015 (idle): with rename held, the icache block behind a held micro-op
+# cache block reads the icache and one data way in every cycle (1,000 of the last 1,000 held
+# cycles) or in every third (333); holds from the other three points read nothing
+# hold_walk_sv48_41 (idle): the faulting block behind the held micro-op cache blocks looks up the
+# ITLB in every held cycle, so each fault response is followed by a new walk of the page (109
+# walks after the first fault in 1,700 held cycles)
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover redirects_sv39_gen_2081:cover \
-	redirects_sv48_gen_2176:cover redirects_retire_gen_2193:cover smc_call:cover
+	redirects_sv48_gen_2176:cover redirects_retire_gen_2193:cover smc_call:cover \
+	edge_loop_on:cycles $(foreach n,$(shell seq 1 30),edge_random_on_$(n):cycles) \
+	hold_idle_3005:idle hold_idle_3010:idle hold_idle_3015:idle hold_walk_sv48_41:idle
 
 # the listed classes of run $(1) in list $(2), as plusargs
 comma := ,
@@ -323,6 +336,41 @@ $(eval $(call TOP_TEST,asid_sv39_loops,6201,+test=asid +satp_mode=8 +ptw_lat_max
 $(eval $(call TOP_TEST,ctx_asid_gen_104,7001,+test=ctx +ctx_kind=asid +satp_mode=8 $(call TOP_PROG_ARGS,gen_104),$(call TOP_PROG_DEPS,gen_104)))
 $(eval $(call TOP_TEST,ctx_mode_branchy,7101,+test=ctx +ctx_kind=mode +satp_mode=8 $(call TOP_PROG_ARGS,branchy),$(call TOP_PROG_DEPS,branchy)))
 
+# Loops whose back edge is a 32-bit transfer across a window end, each run with CTRL[0] clear
+# and then set on the same seed: rename always ready, each block committed in the cycle after its
+# last micro-op (the empty block after a straddling transfer right after it), and each mispredict
+# resolved in the cycle after its wrong path reaches rename. The run with CTRL[0] set may take no
+# more cycles than the other over trace entries 1,500 to 5,500.
+TOP_SPAN_ARGS := +test=span +ready_pct=100 +retire_min=1 +retire_max=1 +prompt_empty_commit \
+	+resolve_min=0 +resolve_max=0 +span_from=1500 +span_count=4000
+TOP_SPAN_BASE = $$$$(awk '$$$$1 == "METRIC" && $$$$3 == "span" \
+	{ for (i = 4; i <= NF; i++) if ($$$$i ~ /^cycles=/) print substr($$$$i, 8) }' $(2)/$(1).log)
+$(eval $(call TOP_TEST,edge_loop_off,467,$(TOP_SPAN_ARGS) +ctrl=6 $(call TOP_GEN_ARGS,edge_loop),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,edge_loop_on,467,$(TOP_SPAN_ARGS) +ctrl=7 \
+	+base_span=$(call TOP_SPAN_BASE,edge_loop_off,$(TOP_LOGS_DIR)) $(call TOP_GEN_ARGS,edge_loop),\
+	$(TOP_GEN)/.done $(TOP_LOGS_DIR)/edge_loop_off.log))
+# 30 random loops of that kind, one per start, written by the +test=gen run
+TOP_EDGE_STARTS := $(shell seq 1 30)
+$(foreach n,$(TOP_EDGE_STARTS),$(eval $(call TOP_TEST,edge_random_off_$(n),47$(n),$(TOP_SPAN_ARGS) +ctrl=6 \
+	$(call TOP_GEN_ARGS,edge_random_$(n)),$(TOP_GEN)/.done)))
+$(foreach n,$(TOP_EDGE_STARTS),$(eval $(call TOP_TEST,edge_random_on_$(n),47$(n),$(TOP_SPAN_ARGS) +ctrl=7 \
+	+base_span=$(call TOP_SPAN_BASE,edge_random_off_$(n),$(TOP_LOGS_DIR)) $(call TOP_GEN_ARGS,edge_random_$(n)),\
+	$(TOP_GEN)/.done $(TOP_LOGS_DIR)/edge_random_off_$(n).log)))
+# Rename held for 1,400 cycles in edge_loop with CTRL 0x7, from six points of one iteration: no
+# icache access and no data-way read (counters 9 and 11) in the last 1,000 of them
+TOP_HOLD_ARGS := +test=hold +ready_pct=100 +retire_min=1 +retire_max=1 +prompt_empty_commit \
+	+resolve_min=0 +resolve_max=0
+TOP_HOLD_POINTS := 3000 3005 3010 3015 3020 3025
+$(foreach h,$(TOP_HOLD_POINTS),$(eval $(call TOP_TEST,hold_idle_$(h),487,$(TOP_HOLD_ARGS) +ctrl=7 +hold_at=$(h) \
+	+hold_cycles=1400 +hold_idle $(call TOP_GEN_ARGS,edge_loop),$(TOP_GEN)/.done)))
+# Sv48, straight code of 35 or 41 32-bit addi and a call into page 0x80004, which the walker
+# answers with a page fault; three passes, and rename held for 1,700 cycles from the fault that
+# ends the second. Once a walk of the page has faulted in the hold, no further walk of it may be
+# requested before the hold ends.
+$(foreach f,35 41,$(eval $(call TOP_TEST,hold_walk_sv48_$(f),491,$(TOP_HOLD_ARGS) +satp_mode=9 \
+	+ptw_pf_page=80004 +fault_stop=3 +hold_fault=2 +hold_cycles=1700 $(call TOP_GEN_ARGS,fault_call_$(f)),\
+	$(TOP_GEN)/.done)))
+
 # one top-level test as a target that fails with it, for a mutant row that a top-level test kills
 .PHONY: $(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%)
 $(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%): test-top-%: $(TOP_LOGS_DIR)/%.log
@@ -597,9 +645,16 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # block is fetched through the icache
 # smc_call (cover): the cold line after the program fence is filled before the fence retires, so
 # no fence meets an outstanding miss
+# edge_random_on_1, 2, 4, 5, 9, 11 to 14, 20 to 22, 25, 26 (cycles): with the loop buffer on these
+# loops take 1 to 481 cycles more over the span than with CTRL[0] clear. In 4 and 14 the block
+# that starts one parcel in, after a 32-bit instruction across a window end inside the body,
+# reaches rename 3 or 4 cycles after the block before it in every iteration the loop buffer
+# supplies (one or two with CTRL[0] clear); in 9 and 20 about two cycles a pass are lost where the
+# loop exits and is entered again; the others were not traced
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover \
-	redirects_retire_gen_2200:cover lat_lb:latency smc_call:cover
+	redirects_retire_gen_2200:cover lat_lb:latency smc_call:cover \
+	$(foreach n,1 2 4 5 9 11 12 13 14 20 21 22 25 26,edge_random_on_$(n):cycles)
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
@@ -786,6 +841,19 @@ $(call TOP_E_PROG,asid_sv39_gen_101,6101,+test=asid +satp_mode=8 +ptw_lat_max=60
 $(call TOP_E_PROG,ctx_mode_gen_125,7225,+test=ctx +ctx_kind=mode +satp_mode=8,gen_125)
 $(call TOP_E_PROG,stall_sv48_gen_124,9624,+test=run +satp_mode=9 +ready_pct=20 +axi_arready_pct=30 \
 	+axi_lat_max=40 +ptw_ready_pct=40,gen_124)
+
+# loops whose back edge straddles a window end, CTRL[0] set against clear as in P, and rename held
+# in edge_loop with the loop buffer on
+$(eval $(call TOP_E_TEST,edge_loop_off,467,$(TOP_SPAN_ARGS) +ctrl=6 $(call TOP_E_GEN_ARGS,edge_loop),$(TOP_E_GEN)/.done))
+$(eval $(call TOP_E_TEST,edge_loop_on,467,$(TOP_SPAN_ARGS) +ctrl=7 \
+	+base_span=$(call TOP_SPAN_BASE,edge_loop_off,$(TOP_E_LOGS_DIR)) $(call TOP_E_GEN_ARGS,edge_loop),\
+	$(TOP_E_GEN)/.done $(TOP_E_LOGS_DIR)/edge_loop_off.log))
+$(foreach n,$(TOP_EDGE_STARTS),$(call TOP_E_SYNTH,edge_random_off_$(n),47$(n),$(TOP_SPAN_ARGS) +ctrl=6,edge_random_$(n)))
+$(foreach n,$(TOP_EDGE_STARTS),$(eval $(call TOP_E_TEST,edge_random_on_$(n),47$(n),$(TOP_SPAN_ARGS) +ctrl=7 \
+	+base_span=$(call TOP_SPAN_BASE,edge_random_off_$(n),$(TOP_E_LOGS_DIR)) $(call TOP_E_GEN_ARGS,edge_random_$(n)),\
+	$(TOP_E_GEN)/.done $(TOP_E_LOGS_DIR)/edge_random_off_$(n).log)))
+$(foreach h,$(TOP_HOLD_POINTS),$(call TOP_E_SYNTH,hold_idle_$(h),487,$(TOP_HOLD_ARGS) +ctrl=7 +hold_at=$(h) \
+	+hold_cycles=1400 +hold_idle,edge_loop))
 
 .PHONY: $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%)
 $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%): test-top-e-%: $(TOP_E_LOGS_DIR)/%.log

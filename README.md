@@ -397,6 +397,28 @@ hangs or times out still fails `make test`:
   accepted or written to a table, and none of
   the three decays of `decay_rows` (`make build/top/logs/decay_rows.log`)
   hits any of them.
+- `edge_loop_on` and `edge_random_on_1` to `edge_random_on_30` (cycles):
+  setting CTRL[0] makes every loop whose back edge is a 32-bit transfer
+  across a window end slower, against the Micro-op cache section of the
+  interface specification. Over trace entries 1,500 to 5,500 the loops take
+  1.46 to 2.61 times the cycles of the same run with CTRL[0] clear
+  (`edge_loop` 1,332 against 592). The empty block after the back edge is
+  never filled (counter 16) and goes through the icache in every iteration
+  (counter 15, 148 blocks in `edge_loop`), and the next block, delivered
+  from the micro-op cache, must wait until it has left the decoders.
+- `hold_idle_3005`, `hold_idle_3010` and `hold_idle_3015` (idle): with
+  rename held in `edge_loop` and CTRL 0x7, the icache is accessed and one
+  data way read in every one of the last 1,000 held cycles (3005, 3010) or
+  in every third (3015), against the requirement that idle arrays are held
+  by enables. Holds started at the other three points of the iteration
+  (3000, 3020, 3025) read nothing.
+- `hold_walk_sv48_41` (idle): a block in a page that the walker answers with
+  a page fault, fetched behind held micro-op cache blocks while rename holds,
+  is walked again after every fault response (110 walks of the page in
+  1,700 held cycles). With the call's block itself waiting
+  (`hold_walk_sv48_35`) the page is walked once. Both runs also access the
+  icache in most held cycles (counter 9 rises by 867 and 1,300 from 400
+  cycles into the hold to its end), which they print and do not check.
 
 Failing tests of build E, listed in `TOP_E_XFAIL` (dv/top/tests.mk) with
 their reasons:
@@ -427,6 +449,16 @@ their reasons:
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
   because their rename stalls or retirement settings keep the cases from
   meeting; every micro-op of them checks.
+- `edge_random_on_1`, 2, 4, 5, 9, 11 to 14, 20 to 22, 25 and 26 (cycles):
+  with the loop buffer on, 14 of the 30 random loops of the straddle tests
+  take 1 to 481 cycles more over the measured span than with CTRL[0] clear,
+  against the Loop buffer section of the Build E document. Of the runs
+  traced at rename, 4 and 14 deliver the block that starts one parcel in,
+  after a 32-bit instruction across a window end inside the body, 3 or 4
+  cycles after the block before it in every iteration that the loop buffer
+  supplies, where it takes one or two cycles with CTRL[0] clear. In 9 and
+  20 the difference, about two cycles a pass, falls where the loop exits
+  and is entered again. The other runs were not traced.
 
 Weaknesses:
 
