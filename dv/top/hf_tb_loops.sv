@@ -237,21 +237,6 @@ class hf_tb_loops extends hf_tb_directed;
     return write_phase(dir, "lb_wrong_path_overflow");
   endfunction
 
-  // code from the head, given as parcels; a parcel whose low bits are 11 starts a 32-bit
-  // instruction
-  function void place_parcels(bit [15:0] parcels[]);
-    int k = 0;
-    while (k < parcels.size()) begin
-      if (parcels[k][1:0] == 2'b11) begin
-        place(Head + 2 * k, {parcels[k+1], parcels[k]});
-        k += 2;
-      end else begin
-        place(Head + 2 * k, 32'(parcels[k]));
-        k++;
-      end
-    end
-  endfunction
-
   // the trace cut to its first count instructions
   function void cut(int count);
     while (pcs.size() > count) begin
@@ -264,15 +249,14 @@ class hf_tb_loops extends hf_tb_directed;
   // window and runs 16 times, in a middle loop of 8 closed by a bne at 0x3c, in an outer loop
   // closed by a jal at 0x4e.
   function bit gen_edge_straddle(string dir, int count);
-    bit [15:0] parcels[] = '{
+    clear();
+    place_parcels(Head, '{
         16'h3229, 16'h51b5, 16'hda14, 16'h2653, 16'hc01a, 16'h9e03, 16'hf6b2, 16'h7299,
         16'h45c3, 16'h20c4, 16'h54a6, 16'h22c3, 16'hfa4e, 16'hbda7, 16'hc756, 16'h9a53,
         16'he206, 16'hc993, 16'hc8f3, 16'h4203, 16'h0e81, 16'h2223, 16'hc6a6, 16'h91e3,
         16'hfe62, 16'h8073, 16'h1353, 16'h0843, 16'hf016, 16'h3d8c, 16'h92e3, 16'hfc83,
         16'h8e13, 16'h9254, 16'h2a13, 16'h4261, 16'h3273, 16'h98f9, 16'h0eee, 16'hf06f,
-        16'hfb3f};
-    clear();
-    place_parcels(parcels);
+        16'hfb3f});
     while (pcs.size() < count) begin
       for (int m = 0; m < 8; m++) begin
         walk(Head, Head + 'h0e);
@@ -289,13 +273,12 @@ class hf_tb_loops extends hf_tb_directed;
   // to the last parcel of the next window, and the back-edge bne at 0x20, 200 iterations. A jal at
   // 0x24 then goes to 0x30 and a jal at 0x3c back to the head.
   function bit gen_stale_body(string dir, int count);
-    bit [15:0] parcels[] = '{
+    clear();
+    place_parcels(Head, '{
         16'h8f23, 16'hc793, 16'h01aa, 16'h98ce, 16'h12a2, 16'h7dda, 16'h8e63, 16'h00a4,
         16'h150a, 16'h6683, 16'h61c5, 16'ha797, 16'h92ec, 16'hb9b4, 16'h27d3, 16'hc20e,
         16'h90e3, 16'hfe62, 16'h006f, 16'h00c0, 16'h2bd1, 16'h694a, 16'hb9a7, 16'hd6bc,
-        16'h90d5, 16'h4e9a, 16'h71b7, 16'hec73, 16'ha747, 16'h4a11, 16'hf06f, 16'hfc5f};
-    clear();
-    place_parcels(parcels);
+        16'h90d5, 16'h4e9a, 16'h71b7, 16'hec73, 16'ha747, 16'h4a11, 16'hf06f, 16'hfc5f});
     while (pcs.size() < count) begin
       for (int i = 0; i < 200; i++) walk(Head, Head + 'h20);
       walk(Head + 'h24, Head + 'h24);

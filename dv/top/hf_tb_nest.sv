@@ -198,12 +198,11 @@ class hf_tb_nest extends hf_tb_loops;
   // passes from a c.ld and an fmadd.s at 0x0a, closed by a bne at 0x1c, inside an endless
   // loop closed by a j at 0x26.
   function bit gen_nest(string dir, int count);
-    bit [15:0] parcels[] = '{
+    clear();
+    place_parcels(Head, '{
         16'hdd62, 16'hff8a, 16'h3c40, 16'h0125, 16'ha692, 16'h6b14, 16'hf2c3, 16'he975,
         16'hb4e2, 16'h249a, 16'hbc74, 16'h9ee3, 16'hfe83, 16'h525a, 16'h97e3, 16'hfe62,
-        16'hb3c0, 16'h85de, 16'h61e4, 16'hf06f, 16'hfdbf};
-    clear();
-    place_parcels(parcels);
+        16'hb3c0, 16'h85de, 16'h61e4, 16'hf06f, 16'hfdbf});
     while (pcs.size() <= count) begin
       walk(Head, Head + 'h08);
       for (int o = 0; o < 36; o++) begin
