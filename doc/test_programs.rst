@@ -59,6 +59,41 @@ summary prints the classes it found beside every run that did not pass.
 watchdog and ``+corrupt_uop=N`` makes the expected value of the Nth checked
 micro-op wrong, which shows that a listed run still fails on another class.
 
+Measured spans
+--------------
+
+Every run that completes its trace prints a ``span`` line with the cycles
+from the first correct-path micro-op at rename to the last trace entry.
+``+span_from=N`` and ``+span_count=M`` move the span to the cycles in which
+trace entries N and N + M (counted from 1) reach rename. Such a run also
+reads counters 14, 15, 16, 18 and 19, and in build E counter 24, at both ends
+of the span and prints their differences in the same line. The counters are
+read over APB once each end is reached, so their differences cover the span
+shifted by the few cycles of the reads. A run whose trace ends before entry
+N + M fails as ``setup``.
+
+``+base_span=C`` gives the span cycles of a base run on the same seed, taken
+from its ``span`` line, and the run fails as ``cycles`` when its own span
+takes more. A missing or zero count fails as ``setup``. In build E,
+``+min_span_lb_pct=P`` or ``+min_span_lb_file=F`` (a file holding P) bounds
+the loop-buffer share of the span, counter 18 against counters 18 and 19
+together, and a run below the bound fails as ``share``.
+
+============  ========================================================
+Field         Value
+============  ========================================================
+cycles        Cycles from the first end of the span to the second
+first, last   Backend cycles of the two ends
+base          ``+base_span``, when given
+uc_blocks     Counter 14 over the span
+ic_blocks     Counter 15
+fills         Counter 16
+uc_uops       Counter 18
+decoded       Counter 19
+end_mismatch  Counter 24 (build E)
+share_bound   The share bound, when given (build E)
+============  ========================================================
+
 Generator
 ---------
 
@@ -482,9 +517,8 @@ hold_walk_sv48_F          fault_call_F     Sv48, the walker answers page 0x80004
                                            ends
 ========================  ===============  ==========================================
 
-The span runs print counters 14 to 16 over the measured entries beside the
-cycles (``span`` line), and the off run's cycle count reaches the on run as
-``+base_span``. A missing count fails the on run. The hold runs read
+The span runs measure trace entries 1,500 to 5,500, and each on run takes
+the cycles of its off run as ``+base_span``. The hold runs read
 counters 6, 7, 9 and 11 at both points and print them with the walks of the
 faulting page (``hold`` line). A faulting walk installs nothing, so a later
 walk of the page is allowed only for a block that a redirect brings. A hold
@@ -747,19 +781,14 @@ lb_nest_over_on_N       lb_nest_over_N          As ``lb_nest_fixed_on_N`` with s
                                                 percentage in ``lb_nest_over_N.bound``
 ======================  ======================  ==================================================
 
-``lb_stale_on_N`` takes the cycle count of ``lb_stale_off_N`` from its
-``trace_cycles`` line as ``+base_cycles``, and a missing count fails it. The
-rename stalls of both runs are drawn once a cycle from a stream of their own,
+``lb_stale_on_N`` takes the span cycles of ``lb_stale_off_N`` over the whole
+trace as ``+base_span``. The rename stalls of both runs are drawn once a cycle from a stream of their own,
 seeded at the start of the run, and retirement and mispredict resolution take
 fixed times, so the two runs of a start differ only in CTRL[0].
 
-The nested-loop runs measure a span (``+measure_after=1500``,
-``+measure_count=4000``) from the cycle in which the 1,500th instruction of
-the trace reaches rename to the cycle of the 5,500th, and ``lb_nest_on_*``
-takes the cycle count of its ``_off`` run from the ``trace_cycles`` line of
-that span. The runs with a share bound read counters 14, 15, 18, 19 and 24
-at both ends of the span and print the differences in a ``span_share``
-line. The bound of ``lb_nest_over_N`` is half the share of the span's
+The nested-loop runs measure trace entries 1,500 to 5,500
+(``+span_from=1500``, ``+span_count=4000``), and ``lb_nest_on_*`` takes the
+span cycles of its ``_off`` run as ``+base_span``. The bound of ``lb_nest_over_N`` is half the share of the span's
 instructions that lie in inner passes other than the first and the last of
 their outer pass, which the generator writes beside the program. The inner
 loop of these programs can be held while the outer pass overflows, and those

@@ -175,15 +175,15 @@ class hf_tb_backend;
   longint unsigned last_retire_cycle;
   bit trace_done;
   longint unsigned trace_done_cycle;
-  // first cycle with a correct-path micro-op at rename, or with the measure_after-th instruction
-  // of the trace, so that the cycles to the end are those of the instructions after it
-  longint unsigned trace_start_cycle;
-  bit trace_started;
-  int unsigned measure_after;
-  // cycle of instruction measure_after + measure_count, or of the last when measure_count is 0
-  int unsigned measure_count;
-  longint unsigned measure_end_cycle;
-  bit measure_ended;
+  // The measured span runs from the cycle in which trace entry span_from reaches rename, counted
+  // from 1 (the first entry when 0), to the cycle of entry span_from + span_count, or of the last
+  // entry when span_count is 0.
+  int unsigned span_from;
+  int unsigned span_count;
+  bit span_started;
+  bit span_ended;
+  longint unsigned span_start_cycle;
+  longint unsigned span_end_cycle;
   bit done;
   bit hold;
   bit failed;
@@ -409,8 +409,8 @@ class hf_tb_backend;
     lat_near2_samples = 0;
     prompt_empty_commit = 0;
     first_uop_cycle = 0;
-    measure_after = 0;
-    measure_count = 0;
+    span_from = 0;
+    span_count = 0;
     window_cycles = 0;
     window_blocks = 0;
     next_fence_cycle = 0;
@@ -559,8 +559,8 @@ class hf_tb_backend;
     wrong_branch_valid = 0;
     ooo_sent = 0;
     trace_done = 0;
-    trace_started = 0;
-    measure_ended = 0;
+    span_started = 0;
+    span_ended = 0;
     fence_busy = 0;
     fence_wait_redirect = 0;
     pflush_sent = 0;
@@ -1366,9 +1366,9 @@ class hf_tb_backend;
 
     cause = fault_of(exp_idx, second);
     void'(sb.compare(u, trace_pc[exp_idx], trace_insn[exp_idx], cause, second));
-    if (!trace_started && exp_idx + 1 >= measure_after) begin
-      trace_started = 1;
-      trace_start_cycle = cycle;
+    if (!span_started && exp_idx + 1 >= span_from) begin
+      span_started = 1;
+      span_start_cycle = cycle;
     end
     delivered_taken[exp_idx] = u[`HF_UOP_PRED_TAKEN];
     repair_holds.delete(exp_idx);
@@ -1441,10 +1441,10 @@ class hf_tb_backend;
       if (faults_seen >= fault_stop) done = 1;
     end
 
-    if (!measure_ended && (exp_idx == trace_pc.size() ||
-                           measure_count != 0 && exp_idx == measure_after + measure_count)) begin
-      measure_ended = 1;
-      measure_end_cycle = cycle;
+    if (!span_ended && (span_count == 0 ? exp_idx == trace_pc.size() :
+                        exp_idx == span_from + span_count)) begin
+      span_ended = 1;
+      span_end_cycle = cycle;
     end
     if (exp_idx == trace_pc.size()) begin
       trace_done = 1;

@@ -1242,7 +1242,6 @@ module tb_top;
     end
 `ifdef HF_BUILD_E
     check_loop_buffer();
-    if ($test$plusargs("min_span_lb_pct") || $test$plusargs("min_span_lb_file")) check_span_share();
 `endif
     if (measure) begin
       gshare.run(be.trace_pc, be.trace_insn, sb.refdec);
@@ -1293,56 +1292,6 @@ module tb_top;
     phase_read = 1;
     $display("NOTE %s counters 14 and 16 read %0d and %0d at trace entry %0d", run_name,
              phase_blocks, phase_captures, be.exp_idx);
-  endtask
-
-  // counters 14, 15, 18, 19 and 24 where the measured span starts and where it ends
-  int span_numbers[5] = '{14, 15, 18, 19, 24};
-  longint unsigned span_count[int];
-  bit span_read;
-
-  task automatic read_span_counters();
-    longint unsigned at_start[int];
-    while (!(be.trace_started || be.failed)) @(posedge clk);
-    if (be.failed) return;
-    foreach (span_numbers[i]) read_counter(span_numbers[i], at_start[span_numbers[i]]);
-    while (!(be.measure_ended || be.failed)) @(posedge clk);
-    if (be.failed) return;
-    foreach (span_numbers[i]) begin
-      read_counter(span_numbers[i], span_count[span_numbers[i]]);
-      span_count[span_numbers[i]] -= at_start[span_numbers[i]];
-    end
-    span_read = 1;
-  endtask
-
-  // loop-buffer share of the micro-ops in the measured span, at least +min_span_lb_pct or the
-  // percentage in the file of +min_span_lb_file
-  task automatic check_span_share();
-    string path;
-    int fd;
-    int bound;
-    bit found;
-    found = $value$plusargs("min_span_lb_pct=%d", bound);
-    if (!found && $value$plusargs("min_span_lb_file=%s", path)) begin
-      fd = $fopen(path, "r");
-      found = fd != 0 && $fscanf(fd, "%d", bound) == 1;
-      if (fd != 0) $fclose(fd);
-    end
-    if (!found) begin
-      failure("setup", "no bound of the loop-buffer share of the measured span");
-      return;
-    end
-    if (!span_read) begin
-      failure("setup", "the loop-buffer counters were not read at both ends of the measured span");
-      return;
-    end
-    $display("METRIC %s span_share lb_uops=%0d decoded=%0d lb_blocks=%0d icache_blocks=%0d end_mismatch=%0d bound=%0d",
-             run_name, span_count[18], span_count[19], span_count[14], span_count[15],
-             span_count[24], bound);
-    if (span_count[18] + span_count[19] == 0 ||
-        span_count[18] * 100 < longint'(bound) * (span_count[18] + span_count[19]))
-      failure("share", $sformatf(
-              "loop-buffer share %0d of %0d micro-ops over the measured span, below %0d%%",
-              span_count[18], span_count[18] + span_count[19], bound));
   endtask
 
   // Counters 16, 17 and 24 to 27 count the events of hf_lbuf, so they must equal the events its
@@ -1475,24 +1424,6 @@ module tb_top;
     if (extra > longint'(allowed))
       failure("cycles", $sformatf("%0d way replays cost %0d cycles at rename, above %0d",
                                   way_replays, extra, allowed));
-  endtask
-
-  // Cycles from the first correct-path micro-op at rename to the last, or over the span that
-  // +measure_after and +measure_count give, against those of a run of the same seed with other
-  // settings (+base_cycles, from its trace_cycles line).
-  task automatic check_base_cycles();
-    longint unsigned base_cycles;
-    longint unsigned cycles;
-    if (!$value$plusargs("base_cycles=%d", base_cycles) || base_cycles == 0) begin
-      failure("setup", "+base_cycles without the cycle count of the base run");
-      return;
-    end
-    cycles = be.measure_end_cycle - be.trace_start_cycle;
-    $display("METRIC %s base_cycles cycles=%0d base=%0d", run_name, cycles, base_cycles);
-    if (cycles > base_cycles)
-      failure("cycles", $sformatf(
-              "%0d cycles over the measured span, the base run took %0d", cycles,
-              base_cycles));
   endtask
 
   // mispredicts of the instruction at +mispredict_pc, at most +max_mispredicts; counter 4 is read
@@ -1818,20 +1749,18 @@ module tb_top;
     be.prompt_empty_commit = $test$plusargs("prompt_empty_commit");
     if ($value$plusargs("resolve_min=%d", value)) be.resolve_min = value;
     if ($value$plusargs("resolve_max=%d", value)) be.resolve_max = value;
-    if ($value$plusargs("measure_after=%d", value)) be.measure_after = value;
-    if ($value$plusargs("measure_count=%d", value)) be.measure_count = value;
+    if ($value$plusargs("span_from=%d", value)) be.span_from = value;
+    if ($value$plusargs("span_count=%d", value)) be.span_count = value;
     if ($value$plusargs("fault_stop=%d", value)) be.fault_stop = value;
 
     fork
       be.run();
     join_none
-`ifdef HF_BUILD_E
     // outside the fork below, whose end would cut a read at the end of the trace
-    if ($test$plusargs("min_span_lb_pct") || $test$plusargs("min_span_lb_file"))
+    if ($test$plusargs("span_from"))
       fork
         read_span_counters();
       join_none
-`endif
 
     // reset alone, then an APB access in the first cycle after it
     repeat (10) @(posedge clk);
@@ -1909,7 +1838,6 @@ module tb_top;
             if ($value$plusargs("phase_file=%s", path)) fork read_phase_counters(path); join_none
 `endif
             if ($value$plusargs("ctrl_toggle=%d", value)) fork toggle_ctrl(value); join_none
-            if ($test$plusargs("span_from")) fork measure_span(); join_none
             if ($test$plusargs("hold_cycles")) fork hold_rename(); join_none
             if ($test$plusargs("early_from")) count_early_redirects();
             if (test_name == "ret_rate" || $test$plusargs("quiet_window")) count_window_overrides();
@@ -2074,12 +2002,8 @@ module tb_top;
           be.lat_straddle_max
       );
 
-    if (be.trace_done)
-      $display("METRIC %s trace_cycles cycles=%0d first=%0d last=%0d", run_name,
-               be.measure_end_cycle - be.trace_start_cycle, be.trace_start_cycle,
-               be.measure_end_cycle);
-    if (test_name != "way_cost" && $test$plusargs("base_cycles") && !be.failed) check_base_cycles();
-    if ($test$plusargs("span_from") && !be.failed) check_span();
+    report_span();
+    if (!be.failed) check_span();
     if ($test$plusargs("hold_cycles") && !be.failed) check_hold();
     if ($test$plusargs("mispredict_pc") && be.done && !be.failed) check_pc_mispredicts();
 
@@ -2089,48 +2013,100 @@ module tb_top;
     finish_test();
   endtask
 
-  // Cycles over trace entries span_from to span_from + span_count, from the cycle the first of
-  // them has reached rename to the cycle the last has. Counters 14 to 16 are read at both ends.
-  bit span_done;
-  longint unsigned span_first;
-  longint unsigned span_last;
-  longint unsigned span_counts[2][3];
+  // counters where the measured span starts and where it ends
+`ifdef HF_BUILD_E
+  int span_numbers[6] = '{14, 15, 18, 19, 24, 16};
+`else
+  int span_numbers[5] = '{14, 15, 18, 19, 16};
+`endif
+  longint unsigned span_counters[int];
+  bit span_read;
 
-  task automatic measure_span();
-    int from;
-    int count;
-    if (!$value$plusargs("span_from=%d", from) || !$value$plusargs("span_count=%d", count)) begin
-      failure("setup", "+span_from needs +span_count");
-      return;
+  task automatic read_span_counters();
+    longint unsigned at_start[int];
+    while (!(be.span_started || be.failed)) @(posedge clk);
+    if (be.failed) return;
+    foreach (span_numbers[i]) read_counter(span_numbers[i], at_start[span_numbers[i]]);
+    while (!(be.span_ended || be.failed)) @(posedge clk);
+    if (be.failed) return;
+    foreach (span_numbers[i]) begin
+      read_counter(span_numbers[i], span_counters[span_numbers[i]]);
+      span_counters[span_numbers[i]] -= at_start[span_numbers[i]];
     end
-    while (!(be.exp_idx >= from || be.failed || be.done)) @(posedge clk);
-    span_first = tb_cycle;
-    for (int n = 0; n < 3; n++) read_counter(14 + n, span_counts[0][n]);
-    while (!(be.exp_idx >= from + count || be.failed || be.done)) @(posedge clk);
-    if (be.exp_idx < from + count) return;
-    span_last = tb_cycle;
-    for (int n = 0; n < 3; n++) read_counter(14 + n, span_counts[1][n]);
-    span_done = 1;
+    span_read = 1;
   endtask
 
+  // loop-buffer share bound of the span, from +min_span_lb_pct or the file of +min_span_lb_file
+  function automatic bit span_share_bound(output int bound);
+    string path;
+    int fd;
+    bound = 0;
+    if ($value$plusargs("min_span_lb_pct=%d", bound)) return 1;
+    if (!$value$plusargs("min_span_lb_file=%s", path)) return 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 0;
+    if ($fscanf(fd, "%d", bound) != 1) bound = -1;
+    $fclose(fd);
+    return bound >= 0;
+  endfunction
+
+  task automatic report_span();
+    string line;
+    longint unsigned base;
+`ifdef HF_BUILD_E
+    int bound;
+`endif
+    if (!be.span_ended) return;
+    line = $sformatf("METRIC %s span cycles=%0d first=%0d last=%0d", run_name,
+                     be.span_end_cycle - be.span_start_cycle, be.span_start_cycle,
+                     be.span_end_cycle);
+    if ($value$plusargs("base_span=%d", base)) line = {line, $sformatf(" base=%0d", base)};
+    if (span_read)
+      line = {line, $sformatf(" uc_blocks=%0d ic_blocks=%0d fills=%0d uc_uops=%0d decoded=%0d",
+                              span_counters[14], span_counters[15], span_counters[16],
+                              span_counters[18], span_counters[19])};
+`ifdef HF_BUILD_E
+    if (span_read) line = {line, $sformatf(" end_mismatch=%0d", span_counters[24])};
+    if (span_share_bound(bound)) line = {line, $sformatf(" share_bound=%0d", bound)};
+`endif
+    $display("%s", line);
+  endtask
+
+  // Cycles over the span against those of a run of the same seed with other settings
+  // (+base_span, from the span line of that run), and in E the loop-buffer share of the span.
   task automatic check_span();
     longint unsigned cycles;
     longint unsigned base;
-    if (!span_done) begin
+    int bound;
+    bit share;
+`ifdef HF_BUILD_E
+    share = $test$plusargs("min_span_lb_pct") || $test$plusargs("min_span_lb_file");
+`else
+    share = 0;
+`endif
+    if (!$test$plusargs("span_from") && !$test$plusargs("base_span") && !share) return;
+    if (!be.span_ended) begin
       failure("setup", "the measured span of trace entries was not reached");
       return;
     end
-    cycles = span_last - span_first;
-    $display("METRIC %s span cycles=%0d uc_blocks=%0d ic_blocks=%0d fills=%0d", run_name, cycles,
-             span_counts[1][0] - span_counts[0][0], span_counts[1][1] - span_counts[0][1],
-             span_counts[1][2] - span_counts[0][2]);
-    if (!$test$plusargs("base_span")) return;
-    if (!$value$plusargs("base_span=%d", base) || base == 0) begin
-      failure("setup", "+base_span without the cycle count of the run with CTRL[0] clear");
-      return;
+    cycles = be.span_end_cycle - be.span_start_cycle;
+    if ($test$plusargs("base_span")) begin
+      if (!$value$plusargs("base_span=%d", base) || base == 0)
+        failure("setup", "+base_span without the cycle count of the base run");
+      else if (cycles > base)
+        failure("cycles", $sformatf("%0d cycles over the span, the base run took %0d", cycles,
+                                    base));
     end
-    if (cycles > base)
-      failure("cycles", $sformatf("%0d cycles over the span, %0d with CTRL[0] clear", cycles, base));
+    if (!share) return;
+    if (!span_share_bound(bound))
+      failure("setup", "no bound of the loop-buffer share of the measured span");
+    else if (!span_read)
+      failure("setup", "the loop-buffer counters were not read at both ends of the measured span");
+    else if (span_counters[18] + span_counters[19] == 0 ||
+             span_counters[18] * 100 < longint'(bound) * (span_counters[18] + span_counters[19]))
+      failure("share", $sformatf(
+              "loop-buffer share %0d of %0d micro-ops over the measured span, below %0d%%",
+              span_counters[18], span_counters[18] + span_counters[19], bound));
   endtask
 
   // Rename is held for hold_cycles from trace entry hold_at, or from the fault micro-op numbered
@@ -2262,7 +2238,7 @@ module tb_top;
   int branch_shapes[3] = '{1, 3, 7};
   int ittage_trips[3] = '{6, 30, 60};
 
-  // nested loop programs, measured over the instructions after NestSpanStart (+measure_after)
+  // nested loop programs, measured over the instructions after NestSpanStart (+span_from)
   localparam int NestLength = 5500;
   localparam int NestSpanStart = 1500;
   // random straddle loops, one per start of the edge_random runs, and the addi ahead of each call

@@ -729,11 +729,9 @@ $(call TOP_E_SYNTH,lb_edge_straddle,653,+test=lb +ctrl=7 +ready_pct=95 +min_lb_p
 TOP_E_STARTS := $(shell seq 1 40)
 TOP_E_STALE_ARGS := +test=lb +ready_pct=95 +stall_min=5 +stall_max=80 +retire_min=4 +retire_max=4 \
 	+resolve_min=3 +resolve_max=3
-TOP_E_CYCLES = $$$$(awk '$$$$1 == "METRIC" && $$$$3 == "trace_cycles" \
-	{ for (i = 4; i <= NF; i++) if ($$$$i ~ /^cycles=/) print substr($$$$i, 8) }' $(TOP_E_LOGS_DIR)/$(1).log)
 $(foreach n,$(TOP_E_STARTS),$(call TOP_E_SYNTH,lb_stale_off_$(n),70$(n),$(TOP_E_STALE_ARGS) +ctrl=6,lb_stale_body))
 $(foreach n,$(TOP_E_STARTS),$(eval $(call TOP_E_TEST,lb_stale_on_$(n),70$(n),$(TOP_E_STALE_ARGS) +ctrl=7 \
-	+base_cycles=$(call TOP_E_CYCLES,lb_stale_off_$(n)) $(call TOP_E_GEN_ARGS,lb_stale_body),\
+	+base_span=$(call TOP_SPAN_BASE,lb_stale_off_$(n),$(TOP_E_LOGS_DIR)) $(call TOP_E_GEN_ARGS,lb_stale_body),\
 	$(TOP_E_GEN)/.done $(TOP_E_LOGS_DIR)/lb_stale_off_$(n).log)))
 # Nested loops, each run with CTRL 0x6 and then 0x7 on one seed, with rename always ready, each
 # block committed as soon as its micro-ops are delivered and every mispredict resolved two cycles
@@ -744,11 +742,11 @@ $(foreach n,$(TOP_E_STARTS),$(eval $(call TOP_E_TEST,lb_stale_on_$(n),70$(n),$(T
 # outer loops that overflow it, whose inner loop must supply at least the share in the .bound file
 # beside the program.
 TOP_E_NEST_ARGS := +test=lb +ready_pct=100 +retire_min=1 +retire_max=1 +resolve_min=2 +resolve_max=2 \
-	+measure_after=1500 +measure_count=4000
+	+span_from=1500 +span_count=4000
 # base name, suffix of the start, seed, plusargs of the run with CTRL[0] set
 TOP_E_NEST = $(call TOP_E_SYNTH,$(1)_off$(2),$(3),$(TOP_E_NEST_ARGS) +ctrl=6,$(1)$(2)) \
 	$(eval $(call TOP_E_TEST,$(1)_on$(2),$(3),$(TOP_E_NEST_ARGS) +ctrl=7 \
-	+base_cycles=$(call TOP_E_CYCLES,$(1)_off$(2)) $(4) $(call TOP_E_GEN_ARGS,$(1)$(2)),\
+	+base_span=$(call TOP_SPAN_BASE,$(1)_off$(2),$(TOP_E_LOGS_DIR)) $(4) $(call TOP_E_GEN_ARGS,$(1)$(2)),\
 	$(TOP_E_GEN)/.done $(TOP_E_LOGS_DIR)/$(1)_off$(2).log))
 $(call TOP_E_NEST,lb_nest,,661,+min_span_lb_pct=85)
 $(foreach n,$(shell seq 1 16),$(call TOP_E_NEST,lb_nest_fixed,_$(n),81$(n)))
@@ -906,8 +904,8 @@ function print_starts(prefix, title,    i, t, m, starts, slower, unmeasured, wor
     t = order[i]
     if (index(t, prefix) != 1 || t ~ /_off/) continue
     starts++
-    m = metric[t, "base_cycles"]
-    if (m == "" || !only(t, "cycles share")) { unmeasured++; continue }
+    m = metric[t, "span"]
+    if (field(m, "base") <= 0 || !only(t, "cycles share")) { unmeasured++; continue }
     if (field(m, "cycles") > field(m, "base")) slower++
     if (worst == 0 || field(m, "cycles") / field(m, "base") > worst) { worst = field(m, "cycles") / field(m, "base"); worst_run = t; worst_line = m }
   }
@@ -956,9 +954,9 @@ END {
   else print "  micro-ops from the loop buffer, lb_edge_straddle: not measured, the run failed:" kinds["lb_edge_straddle"]
   print_starts("lb_stale_on_", "lb_stale_body")
   print_starts("lb_nest", "nested loops (lb_nest runs)")
-  m = metric["lb_nest_on", "span_share"]
-  if (only("lb_nest_on", "cycles share") && field(m, "lb_uops") + field(m, "decoded") > 0)
-    printf "  micro-ops from the loop buffer, lb_nest, 4,000 instructions after the first 1,500: %d / %d = %.1f%% (target at least 85%%) %s\n", field(m, "lb_uops"), field(m, "lb_uops") + field(m, "decoded"), 100 * field(m, "lb_uops") / (field(m, "lb_uops") + field(m, "decoded")), verdict(field(m, "lb_uops") >= 0.85 * (field(m, "lb_uops") + field(m, "decoded")))
+  m = metric["lb_nest_on", "span"]
+  if (only("lb_nest_on", "cycles share") && field(m, "uc_uops") + field(m, "decoded") > 0)
+    printf "  micro-ops from the loop buffer, lb_nest, 4,000 instructions after the first 1,500: %d / %d = %.1f%% (target at least 85%%) %s\n", field(m, "uc_uops"), field(m, "uc_uops") + field(m, "decoded"), 100 * field(m, "uc_uops") / (field(m, "uc_uops") + field(m, "decoded")), verdict(field(m, "uc_uops") >= 0.85 * (field(m, "uc_uops") + field(m, "decoded")))
   else print "  micro-ops from the loop buffer, lb_nest: not measured, the run failed:" kinds["lb_nest_on"]
   print "  loop buffer counters (14 blocks, 16 captures, 17 discards, 24 to 27 ends by mismatch, redirect, flush, discard):"
   for (i = 1; i <= count; i++) {
