@@ -573,7 +573,13 @@ pop of every committed block, so the first runs of the patched call pass
 only when the stale jump in the BTB and micro-BTB is redirected from
 predecode or failed by the delivery stage. ``+quiet_window`` requires that
 no F2 override happens in the rate window, once the micro-BTB holds the
-call. The run is part of both suites.
+call. The backend holds a program's ``fence.i`` at retirement for up to
+300 cycles until a burst is outstanding, and the smc tests require one fence
+that meets one (cover point ``program_fence_with_misses``). The code after
+the fence is a cold line, so ``smc_call`` runs with an L2 latency of 40 to
+60 cycles, which keeps its refill outstanding when the fence retires. At
+the default latency of 0 to 16 cycles the line is filled first in both
+builds. The run is part of both suites.
 
 Build E
 -------
@@ -739,9 +745,11 @@ lb_straddle             lb_straddle             A capture, at least 80% from the
 lb_stale_straddle       lb_stale_straddle       A block with the pointer after a straddle from the
                                                 loop buffer reaches predecode before the next
                                                 loop-buffer block, as in ``uc_stale_straddle_ring``
-lat_lb                  lb_call                 Replays of the loop head; at most 5 cycles from
-                                                the redirect to the first micro-op at rename, and
-                                                at least half the micro-ops from the loop buffer
+lat_lb                  lb_call                 Replays of the loop head; at least 250 whose first
+                                                block the loop buffer supplies, each at most 5
+                                                cycles from the redirect to the first micro-op at
+                                                rename, and at least half the micro-ops from the
+                                                loop buffer
 lb_exit_overflow        lb_exit_overflow        A capture and at least 400 loop-buffer blocks from the
                                                 ninth iteration of the four micro-op loop on
 lb_wrong_path_overflow  lb_wrong_path_overflow  A capture and at least 600 loop-buffer blocks from the
@@ -781,18 +789,28 @@ lb_nest_over_on_N       lb_nest_over_N          As ``lb_nest_fixed_on_N`` with s
                                                 percentage in ``lb_nest_over_N.bound``
 ======================  ======================  ==================================================
 
+``lat_lb`` samples a replay only when the loop-buffer monitor sees the block
+of its first micro-op looked up and issued from the loop buffer after the
+replay, with no delivery-stage failure between that issue and the micro-op
+at rename. A replay sent while a newly captured body is still watched until
+its newest block commits empties the body, and its block is fetched through
+the icache. Such replays are counted apart in a ``NOTE`` line with their
+largest latency and are not held to the 5 cycles. In ``make test-top-e`` one
+of the 288 replays is of that kind and takes 7 cycles.
+
 ``lb_stale_on_N`` takes the span cycles of ``lb_stale_off_N`` over the whole
-trace as ``+base_span``. The rename stalls of both runs are drawn once a cycle from a stream of their own,
-seeded at the start of the run, and retirement and mispredict resolution take
-fixed times, so the two runs of a start differ only in CTRL[0].
+trace as ``+base_span``. The rename stalls of both runs are drawn once a
+cycle from a stream of their own, seeded at the start of the run, and
+retirement and mispredict resolution take fixed times, so the two runs of a
+start differ only in CTRL[0].
 
 The nested-loop runs measure trace entries 1,500 to 5,500
 (``+span_from=1500``, ``+span_count=4000``), and ``lb_nest_on_*`` takes the
-span cycles of its ``_off`` run as ``+base_span``. The bound of ``lb_nest_over_N`` is half the share of the span's
-instructions that lie in inner passes other than the first and the last of
-their outer pass, which the generator writes beside the program. The inner
-loop of these programs can be held while the outer pass overflows, and those
-passes can then hit. A trace of these programs ends at a taken transfer,
+span cycles of its ``_off`` run as ``+base_span``. The bound of
+``lb_nest_over_N`` is half the share of the span's instructions that lie in
+inner passes other than the first and the last of their outer pass, which
+the generator writes beside the program. The inner loop of these programs
+can be held while the outer pass overflows, and those passes can then hit. A trace of these programs ends at a taken transfer,
 because the backend commits a block cut short by the end of the trace
 without its later instructions, while the front end trains the block with
 the branch it delivered, and the TAGE monitor then stops the run with an

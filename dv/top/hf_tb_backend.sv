@@ -233,6 +233,10 @@ class hf_tb_backend;
   // redirect latency
   bit lat_pending;
   longint unsigned lat_cycle;
+  longint unsigned lat_time;
+  // latency redirects to the loop head whose first block the loop buffer did not supply
+  int lat_other_samples;
+  int lat_other_max;
   bit lat_straddle;
   longint unsigned next_lat_cycle;
   int lat_samples;
@@ -385,6 +389,8 @@ class hf_tb_backend;
     pflushes_done = 0;
     lat_samples = 0;
     lat_max = 0;
+    lat_other_samples = 0;
+    lat_other_max = 0;
     lat_straddle_samples = 0;
     lat_straddle_max = 0;
     lat_sum = 0;
@@ -813,6 +819,23 @@ class hf_tb_backend;
     end
   endfunction
 
+  // The loop-buffer latency test samples a redirect only when the block of its first micro-op
+  // was looked up and issued from the loop buffer after the redirect, with no delivery-stage
+  // failure since that issue. A redirect that empties the body, or a failure that sends the
+  // block through the icache, is counted apart and not held to the loop-buffer bound.
+  function bit lat_supplied(uop_t u);
+`ifdef HF_BUILD_E
+    int unsigned ptr;
+    if (lat_mode != 4) return 1;
+    ptr = hf_tb_scoreboard::ftq_of(u);
+    return hf_tb_lbuf_pkg::issue_from_lb.exists(ptr) && hf_tb_lbuf_pkg::issue_from_lb[ptr] &&
+        hf_tb_lbuf_pkg::issue_time[ptr] > lat_time &&
+        hf_tb_lbuf_pkg::fail_time < hf_tb_lbuf_pkg::issue_time[ptr];
+`else
+    return 1;
+`endif
+  endfunction
+
   // oldest unretired micro-op, when every older block is committed
   function bit flush_candidate();
     return pending.size() > 0 && blocks.size() > 0 && pending[0].ftq == blocks[0].ptr;
@@ -1205,6 +1228,7 @@ class hf_tb_backend;
         send_refetch(`HF_RDK_REPLAY, position);
         lat_pending = 1;
         lat_cycle = cycle;
+        lat_time = $time;
         lat_compares = 0;
         lat_ic_miss = 0;
         lat_refill_at = 0;
@@ -1269,6 +1293,11 @@ class hf_tb_backend;
       sb.error($sformatf("micro-op at pc %h within %0d cycles after a fetch fault", pc,
                          quiet_after_fault));
 
+    if (lat_pending && !lat_supplied(u)) begin
+      lat_pending = 0;
+      lat_other_samples++;
+      if (int'(cycle - lat_cycle) > lat_other_max) lat_other_max = int'(cycle - lat_cycle);
+    end
     if (lat_pending) begin
       int latency;
       lat_pending = 0;

@@ -36,6 +36,12 @@ package hf_tb_lbuf_pkg;
   bit issuing;
   bit appending;
 
+  // time of the latest lookup issue of each FTQ pointer and whether the body supplied it, and
+  // time of the latest delivery-stage failure
+  longint unsigned issue_time[int unsigned];
+  bit issue_from_lb[int unsigned];
+  longint unsigned fail_time;
+
   localparam int Counters[6] = '{16, 17, 24, 25, 26, 27};
 
   function automatic void clear();
@@ -53,6 +59,9 @@ package hf_tb_lbuf_pkg;
     dangle_reads = 0;
     fails = 0;
     fails_after_dangle = 0;
+    issue_time.delete();
+    issue_from_lb.delete();
+    fail_time = 0;
   endfunction
 
 endpackage
@@ -262,6 +271,11 @@ module hf_tb_lbuf_mon
       if (dl_fail === 1'b1) begin
         hf_tb_lbuf_pkg::fails++;
         hf_tb_lbuf_pkg::fails_after_dangle += last_dangle;
+        hf_tb_lbuf_pkg::fail_time = $time;
+      end
+      if (in.lk_issue) begin
+        hf_tb_lbuf_pkg::issue_time[in.lk_ptr] = $time;
+        hf_tb_lbuf_pkg::issue_from_lb[in.lk_ptr] = in.lk_issue_lb;
       end
       if (o.lk_hit) hf_tb_lbuf_pkg::hits++;
       if (in.lk_issue && in.lk_issue_lb) hf_tb_lbuf_pkg::issued_lb++;

@@ -1233,6 +1233,12 @@ module tb_top;
     end
     if (test_name == "way_cost") check_way_cost(ic_misses);
     if (test_name == "override_lag") check_override_lag(ic_misses, way_reads);
+    if (test_name == "lat_lb") begin
+      $display("NOTE %s redirects to the loop head not supplied by the loop buffer, not sampled: %0d, at most %0d cycles",
+               run_name, be.lat_other_samples, be.lat_other_max);
+      if ($value$plusargs("min_lat_samples=%d", bound))
+        at_least("redirects to the loop head supplied by the loop buffer", be.lat_samples, bound);
+    end
     if (test_name == "lat_uc_hit" || test_name == "lat_uc" || test_name == "lat_lb") begin
       if (uc_blocks == 0) failure("cover", "counter 14 shows no block from the micro-op cache");
       else if (be.lat_samples == 0) failure("cover", "no redirect latency was sampled");

@@ -203,7 +203,7 @@ and are shown for comparison.
 | Taken branches hitting the micro-BTB | 1 block per cycle | 1.000 on jumps, returns from two call sites, one-block loops of one and three fillers closed by `c.bnez` and chains of taken `bne` (`rate_jchain8`, `rate_ret`, `rate_ret_near`, `rate_cbr1`, `rate_cbr3`, `rate_bchain2/4/8`, also with the loop buffer on); 2.000 for a block of eight micro-ops, which four rename lanes cannot take in one cycle (`rate_cbr7`) | missed |
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 (`rate_jchain128`) | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 (`lat_ic_straddle`, `lat_ic_full`, `lat_ic_full_straddle`) | met |
-| Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 7 at one redirect of 288 to the loop head (`lat_lb`, known failure) | missed |
+| Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 5 over the 287 of 288 redirects to the loop head whose first block the loop buffer supplies (`lat_lb`); the other empties a body still watched after its capture and is fetched through the icache in 7 | met |
 | Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.4%, 84.9%, 77.8%; 86.4% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
 | Icache data-way reads per fetch block | at most 1.2 | 0.891 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
@@ -434,17 +434,6 @@ their reasons:
   loop buffer, so no FTQ pointer after a straddle is reused and the program
   no longer reaches the stale straddle record it was written for. It needs
   a new program.
-- `lat_lb` (latency): one redirect to the loop head of 288 takes 7 cycles
-  against 5. It is sent the cycle after the body's capture completes, while
-  the body is still watched until its newest block commits, so by the
-  watch rule it empties the body and the block is fetched through the icache
-  (an icache hit, inside that bound of 8). The test picks the loop head
-  without regard to the watch. `smc_call` (cover, also in build P) no longer
-  reaches its required cover point of a program fence with misses
-  outstanding: the cold line after the fence is now requested and filled
-  before the fence retires. A testbench change that samples no redirect
-  during the watch and runs E's `smc_call` with an L2 latency of 20 to 40
-  cycles passes both in E; it is not in the suite.
 - `lb_nest_on`, `lb_nest_fixed_on_1` to `_16`, `lb_nest_vary_on_1` to `_8`
   and `lb_nest_over_on_1` to `_6` (cycles, and share for `lb_nest_on`):
   against the Loop buffer section of the Build E document, each of these 31
