@@ -22,6 +22,12 @@ module hf_uopc (
     input wire rd_keep,
     input wire rd_flush_self,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire bp_rd_valid,
+    input wire bp_rd_all,
+    input wire bp_rd_keep,
+    input wire bp_rd_flush_self,
+    input wire [`HF_FTQ_PTR_W-1:0] bp_rd_ptr,
+    input wire bp_rd_mispred,
     input wire fence_hold,
     input wire uc_inv_all,
     input wire [1:0] priv,
@@ -259,16 +265,31 @@ module hf_uopc (
       wire fill_jal_valid;
       wire [OFF_W-1:0] fill_jal_end;
 
+      // A block that starts with the second half of a straddling transfer and ends at
+      // parcel 0 holds no micro-op, so it is filled from its predecode record.
+      wire empty_block = pd_pc[OFF_W:1] == {OFF_W{1'b0}} && pd_end == {OFF_W{1'b0}} &&
+          !pd_start[0] && !(|pd_fault);
+      wire empty_valid = pd_valid && pd_ready && !fence_hold && empty_block;
+      wire empty_dropped = dropped(pd_ptr) || (rd_valid && pd_ptr == rd_ptr);
+
+      // Fills follow the redirect as the predictors see it, where a backend redirect
+      // arrives one cycle late and names the block it rewrites, rather than the drop
+      // broadcast, which discards every block in its arrival cycle.
       hf_uopc_fill u_fill (
           .clk(clk),
           .rst_n(rst_n),
-          .rd_valid(rd_valid),
-          .rd_all(rd_all),
-          .rd_keep(rd_keep),
-          .rd_flush_self(rd_flush_self),
-          .rd_ptr(rd_ptr),
+          .rd_valid(bp_rd_valid),
+          .rd_all(bp_rd_all),
+          .rd_keep(bp_rd_keep),
+          .rd_flush_self(bp_rd_flush_self),
+          .rd_ptr(bp_rd_ptr),
+          .rd_mispred(bp_rd_mispred),
           .fence_hold(fence_hold),
           .inv_all(uc_inv_all),
+          .empty_valid(empty_valid),
+          .empty_dropped(empty_dropped),
+          .empty_ptr(pd_ptr),
+          .empty_va(pd_pc),
           .lane_valid(d1_live),
           .lane_uop(d1_uop),
           .lane_last(d1_last_reg),
@@ -315,9 +336,10 @@ module hf_uopc (
           .cmp_cfi_end(cmp_cfi_end),
           .cmp_jal_valid(cmp_jal_valid),
           .cmp_jal_end(cmp_jal_end),
-          .redirect_valid(rd_valid),
-          .redirect_all(rd_all),
-          .redirect_ptr(rd_ptr),
+          .redirect_valid(bp_rd_valid),
+          .redirect_all(bp_rd_all),
+          .redirect_ptr(bp_rd_ptr),
+          .redirect_mispred(bp_rd_mispred),
           .fence_hold(fence_hold),
           .fill_valid(fill_valid),
           .fill_ptr(fill_ptr),
@@ -341,6 +363,9 @@ module hf_uopc (
     end else begin : g_loop
       wire [`HF_UC_WAY_W-1:0] lk_index;
       wire unused_cache_ports = ^{uc_rd_set, uc_rd_pair, uc_rd_pair_way};
+      wire unused_fill_redirect = ^{
+        bp_rd_valid, bp_rd_all, bp_rd_keep, bp_rd_flush_self, bp_rd_ptr, bp_rd_mispred
+      };
 
       hf_lbuf u_lbuf (
           .clk(clk),
@@ -403,10 +428,12 @@ module hf_uopc (
     end
   endgenerate
 
-  // delivery stage of micro-op cache blocks, behind every older block in the decoders
+  // Delivery stage of micro-op cache blocks, behind every older block in the decoders.
+  // D1 is left out: with the rest of the decoders empty in a cycle, D0 issued nothing
+  // then, so D1 is empty when the stage writes in the next cycle.
   wire [5:0] queue_count;
   wire [3:0] queue_show;
-  wire decode_busy = outq_busy || pdec_busy || !ibuf_empty || |d1_valid_reg;
+  wire decode_busy = outq_busy || pdec_busy || !ibuf_empty;
 
   // A straddle held in predecode needs the stage's block only when no older window is
   // left in the output queue. Blocks leave fetch in FTQ order and the stage holds the
@@ -461,6 +488,7 @@ module hf_uopc (
       .f2_target(f2_target),
       .f2_cfi(f2_cfi),
       .decode_busy(decode_busy),
+      .d1_count(d1_count),
       .pd_valid(pd_valid),
       .pd_ptr(pd_ptr),
       .queue_count(queue_count),

@@ -30,6 +30,7 @@ module hf_uopc_cache (
     input wire redirect_valid,
     input wire redirect_all,
     input wire [`HF_FTQ_PTR_W-1:0] redirect_ptr,
+    input wire redirect_mispred,
     input wire fence_hold,
     input wire fill_valid,
     input wire [`HF_FTQ_PTR_W-1:0] fill_ptr,
@@ -168,10 +169,12 @@ module hf_uopc_cache (
 
   `include "hf_ftq_ptr.vh"
 
+  // a backend mispredict keeps the fill of the block it names
   function automatic named;
     input [`HF_FTQ_PTR_W-1:0] ptr;
     begin
-      named = redirect_valid && (redirect_all || younger(ptr, redirect_ptr) || ptr == redirect_ptr);
+      named = redirect_valid && (redirect_all || younger(ptr, redirect_ptr) ||
+                                 (ptr == redirect_ptr && !redirect_mispred));
     end
   endfunction
 
@@ -328,7 +331,7 @@ module hf_uopc_cache (
   wire next_read = |(read_ways & ({{(WAYS - 1) {1'b0}}, 1'b1} << victim_next));
   wire evict_read = evict && (victim_read || (fill_two && next_read));
 
-  // a block that a redirect of either cycle names or discards is not filled
+  // a redirect of the request or the write cycle cancels the fill
   wire fill_live = req_valid_reg && enable && !inv_all && !fence_hold && !named(req_ptr_reg);
   wire fill_new = fill_live && !(|held);
   wire do_fill = fill_new && !evict_read;

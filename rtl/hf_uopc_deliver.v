@@ -42,6 +42,7 @@ module hf_uopc_deliver (
     input wire [`HF_VA_W-1:0] f2_target,
     input wire [`HF_CFI_W-1:0] f2_cfi,
     input wire decode_busy,
+    input wire [3:0] d1_count,
     input wire pd_valid,
     input wire [`HF_FTQ_PTR_W-1:0] pd_ptr,
     input wire [5:0] queue_count,
@@ -541,13 +542,14 @@ module hf_uopc_deliver (
     end
   end
 
-  // Room in the next cycle, counted after this cycle's writes and rename reads. The group
-  // rename is shown is known from queue registers, so both answers are formed ahead and the
-  // late rename ready only selects one.
+  // Room in the next cycle, counted after this cycle's writes by the stage or D1 and
+  // rename reads. The group rename is shown is known from queue registers, so both answers
+  // are formed ahead and the late rename ready only selects one. Lanes of D1 that a
+  // redirect drops are counted too.
   wire [CNT_W-1:0] next_count = take ? take_count : line_count_reg;
   wire [CNT_W-1:0] written_count = write_ready ? keep_count : {CNT_W{1'b0}};
   wire [6:0] room_need = {1'b0, queue_count} + {{(7 - CNT_W) {1'b0}}, written_count} +
-      {{(7 - CNT_W) {1'b0}}, next_count};
+      {3'd0, d1_count} + {{(7 - CNT_W) {1'b0}}, next_count};
   wire [6:0] read_limit = QUEUE_DEPTH[6:0] + {3'd0, queue_show};
   wire room_kept = room_need <= QUEUE_DEPTH;
   wire room_read = room_need <= read_limit;

@@ -8,8 +8,13 @@ module hf_uopc_fill (
     input wire rd_keep,
     input wire rd_flush_self,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire rd_mispred,
     input wire fence_hold,
     input wire inv_all,
+    input wire empty_valid,
+    input wire empty_dropped,
+    input wire [`HF_FTQ_PTR_W-1:0] empty_ptr,
+    input wire [`HF_VA_W-1:0] empty_va,
     input wire [`HF_DEC_W-1:0] lane_valid,
     input wire [`HF_DEC_W*`HF_UOP_W-1:0] lane_uop,
     input wire [`HF_DEC_W-1:0] lane_last,
@@ -42,7 +47,24 @@ module hf_uopc_fill (
   localparam COLLECTORS = 2;
 
   `include "hf_ftq_ptr.vh"
-  `include "hf_ftq_drop.vh"
+
+  // A backend mispredict rewrites the block it names to end at the mispredicted
+  // instruction, and the micro-ops decoded for that block stay valid, so the block is
+  // still filled. Any other redirect stops the fill of the block it names.
+  function automatic discarded;
+    input [PTR_W-1:0] ptr;
+    begin
+      discarded = rd_valid && (rd_all || younger(ptr, rd_ptr) ||
+                               (ptr == rd_ptr && (!rd_keep || (rd_flush_self && !rd_mispred))));
+    end
+  endfunction
+
+  function automatic named;
+    input [PTR_W-1:0] ptr;
+    begin
+      named = rd_valid && ptr == rd_ptr && !rd_mispred;
+    end
+  endfunction
 
   // D2: the decoded lanes are registered before collection, with the redirect of their
   // D1 cycle that names their block
@@ -109,7 +131,7 @@ module hf_uopc_fill (
   always @* begin : lane_redirect
     integer k;
     for (k = 0; k < LANES; k = k + 1) begin
-      d1_named[k] = rd_valid && lane_uop[UOP_W*k+FTQ_LSB+:PTR_W] == rd_ptr;
+      d1_named[k] = named(lane_uop[UOP_W*k+FTQ_LSB+:PTR_W]);
     end
   end
 
@@ -133,8 +155,8 @@ module hf_uopc_fill (
   end
 
   // a redirect of the D2 cycle drops a block's lanes, and the second block with the first
-  wire first_drop = dropped(lane_ptr[0]);
-  wire second_drop = dropped(lane_ptr[second_lo[2:0]]);
+  wire first_drop = discarded(lane_ptr[0]);
+  wire second_drop = discarded(lane_ptr[second_lo[2:0]]);
   wire first_any = d2_valid_reg[0] && !first_drop;
   wire second_any = second_held && !second_drop;
   wire [LANES-1:0] in_first = first_drop ? {LANES{1'b0}} : held_first;
@@ -169,7 +191,7 @@ module hf_uopc_fill (
   always @* begin : abort_scan
     integer c;
     for (c = 0; c < COLLECTORS; c = c + 1) begin
-      abort[c] = dropped(ptr_reg[c]) || (rd_valid && ptr_reg[c] == rd_ptr);
+      abort[c] = discarded(ptr_reg[c]) || named(ptr_reg[c]);
     end
   end
 
@@ -177,24 +199,56 @@ module hf_uopc_fill (
   wire write_index = !done_reg[0];
   wire write_now = |done_reg;
 
+  // A block that holds no micro-op (the block after a straddling transfer that ends at
+  // parcel 0) waits here for a cycle in which no collector writes. A second one that
+  // comes while it waits is not filled. The drop broadcast of the capture cycle is late,
+  // so it only decides the valid bit.
+  reg empty_reg;
+  reg [PTR_W-1:0] empty_ptr_reg;
+  reg [BASE_W-1:0] empty_base_reg;
+  wire empty_write = empty_reg && !write_now;
+  wire empty_load = empty_valid && (!empty_reg || empty_write);
+  wire empty_cancel = discarded(empty_ptr_reg) || named(empty_ptr_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || fence_hold || inv_all) begin
+      empty_reg <= 1'b0;
+    end else if (empty_load) begin
+      empty_reg <= !empty_dropped;
+    end else if (empty_write || empty_cancel) begin
+      empty_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (empty_load) begin
+      empty_ptr_reg  <= empty_ptr;
+      empty_base_reg <= empty_va[VA_W-1:`HF_WIN_OFF_W];
+    end
+  end
+
+  wire unused_empty_va = ^empty_va[`HF_WIN_OFF_W-1:0];
+
   // A redirect or fence in the write cycle cancels the write in the cache, so that the
-  // write request leaves flops only.
-  assign fill_valid = write_now && !bad_reg[write_index];
-  assign fill_ptr = ptr_reg[write_index];
-  assign fill_va = {base_reg[write_index], start_reg[write_index], 1'b0};
+  // write request leaves flops only. An empty block's line starts at parcel 0 with the
+  // skip flag, ends at parcel 0 and holds nothing.
+  assign fill_valid = write_now ? !bad_reg[write_index] : empty_reg;
+  assign fill_ptr = write_now ? ptr_reg[write_index] : empty_ptr_reg;
+  assign fill_va = write_now ? {base_reg[write_index], start_reg[write_index], 1'b0} :
+      {empty_base_reg, {OFF_W{1'b0}}, 1'b0};
   assign fill_uops = uops_reg[write_index];
-  assign fill_end = end_reg[write_index];
-  assign fill_skip = skip_reg[write_index];
-  assign fill_dangle = dangle_reg[write_index];
-  assign fill_cfi_end = cfi_end_reg[write_index];
-  assign fill_jal_valid = jal_valid_reg[write_index];
+  assign fill_end = write_now ? end_reg[write_index] : {OFF_W{1'b0}};
+  assign fill_skip = !write_now || skip_reg[write_index];
+  assign fill_dangle = write_now && dangle_reg[write_index];
+  assign fill_cfi_end = write_now ? cfi_end_reg[write_index] : {PARCELS{1'b0}};
+  assign fill_jal_valid = write_now && jal_valid_reg[write_index];
   assign fill_jal_end = jal_end_reg[write_index];
 
   reg [SLOTS-1:0] mask_out;
   always @* begin : mask_build
     integer k;
     for (k = 0; k < SLOTS; k = k + 1) begin
-      mask_out[k] = k < count_reg[write_index];
+      mask_out[k] = write_now && k < count_reg[write_index];
     end
   end
   assign fill_mask = mask_out;
@@ -205,9 +259,8 @@ module hf_uopc_fill (
   wire first_new = first_any && !continues;
 
   // lanes of a block that a redirect in this cycle rewrites are not collected
-  wire first_named = (rd_valid && lane_ptr[0] == rd_ptr) || d2_named_reg[0];
-  wire second_named = (rd_valid && lane_ptr[second_lo[2:0]] == rd_ptr) ||
-      d2_named_reg[second_lo[2:0]];
+  wire first_named = named(lane_ptr[0]) || d2_named_reg[0];
+  wire second_named = named(lane_ptr[second_lo[2:0]]) || d2_named_reg[second_lo[2:0]];
   wire first_has = !first_named && (continues ? open_has_reg : |avail);
   wire first_index = continues ? open_index_reg : !avail[0];
   wire [COLLECTORS-1:0] avail_second = avail & ~((first_new && first_has) ?
@@ -246,7 +299,7 @@ module hf_uopc_fill (
     end
   end
 
-  wire open_dropped = dropped(open_ptr_reg);
+  wire open_dropped = discarded(open_ptr_reg);
 
   // new slot images and block facts
   reg [SLOTS*SLOT_W-1:0] uops_next[0:COLLECTORS-1];

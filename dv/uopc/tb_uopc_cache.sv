@@ -99,6 +99,7 @@ module tb_uopc_cache;
       .redirect_valid(redirect_valid),
       .redirect_all(redirect_all),
       .redirect_ptr(redirect_ptr),
+      .redirect_mispred(1'b0),
       .fence_hold(fence_hold),
       .fill_valid(fill_valid),
       .fill_ptr(fill_ptr),

@@ -34,3 +34,24 @@ $(UOPC_BUILD)/tb_uopc_e/Vtb_uopc_e: $(UOPC_E_DV) $(UOPC_E_RTL) rtl/include/hf_de
 		$(UOPC_E_DV) $(UOPC_E_RTL)
 
 TESTS += test-uopc-e
+
+# hf_uopc of build P with the micro-op cache, under the decode checkers
+UOPC_P_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_uopc_rvc.v rtl/hf_uopc_decode_operand.v rtl/hf_uopc_decode.v \
+	rtl/hf_uopc_ibuf.v rtl/hf_uopc_queue.v rtl/hf_uopc_target.v rtl/hf_uopc_deliver.v rtl/hf_uopc_fill.v \
+	rtl/hf_uopc_cache.v rtl/hf_uopc.v
+UOPC_P_DV := dv/uopc/tb_uopc_p.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
+	dv/ram/hf_ram_rdw_checker.sv
+
+.PHONY: test-uopc-p
+test-uopc-p: $(UOPC_BUILD)/tb_uopc_p/Vtb_uopc_p
+	$(UOPC_BUILD)/tb_uopc_p/Vtb_uopc_p +verilator+rand+reset+2 +verilator+seed+29 | tee $(UOPC_BUILD)/tb_uopc_p.log
+	@grep -q '^PASS tb_uopc_p' $(UOPC_BUILD)/tb_uopc_p.log
+
+$(UOPC_BUILD)/tb_uopc_p/Vtb_uopc_p: $(UOPC_P_DV) $(UOPC_P_RTL) rtl/include/hf_defs.vh dv/uopc/tests.mk
+	mkdir -p $(UOPC_BUILD)
+	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -Irtl/include \
+		--x-assign unique --x-initial unique \
+		--top-module tb_uopc_p -Mdir $(UOPC_BUILD)/tb_uopc_p -o Vtb_uopc_p \
+		$(UOPC_P_DV) $(UOPC_P_RTL)
+
+TESTS += test-uopc-p
