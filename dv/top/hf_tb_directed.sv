@@ -227,6 +227,39 @@ class hf_tb_directed;
     return write(dir, "straddle_ring");
   endfunction
 
+  // As straddle_ring, with the head window ending in a bne at parcel 15 that is never taken,
+  // so the block after the straddle holds thirteen addi and a jal to the chain. That
+  // block, the chain and the turn lie in micro-op cache sets 1 and 2, so none of them hits
+  // and the block after the straddle goes through the icache behind the head's line.
+  function bit gen_straddle_fall_ring(string dir, int rounds);
+    bit [63:0] head = 64'h8000_0000;
+    bit [63:0] next = head + 64'h20;
+    bit [63:0] turn = 64'h8000_f820;
+    bit [63:0] chain[$];
+    clear();
+    for (int k = 0; k < 48; k++) chain.push_back(64'h8001_0020 + 64'h400 * (k / 2) + 64'h20 * (k % 2));
+    void'(pad(head, 15, CAddiA0));
+    place(head + 30, hf_tb_refdec::enc_b(13'(head - (head + 30)), 5'd10, 5'd10, 3'b001));
+    void'(pad(next + 2, 13, CAddiA1));
+    jal(next + 28, chain[0]);
+    foreach (chain[k]) begin
+      void'(pad(chain[k], 14, CAddiA1));
+      if (k + 1 < chain.size()) cj(chain[k] + 28, chain[k+1]);
+      else jal(chain[k] + 28, turn);
+    end
+    place(turn, hf_tb_refdec::enc_b(13'(chain[0] - turn), 5'd0, 5'd8, 3'b001));
+    jal(turn + 4, head);
+    for (int r = 0; r < rounds; r++) begin
+      walk(head, head + 30);
+      walk(next + 2, next + 28);
+      for (int pass = 0; pass < 2; pass++) begin
+        foreach (chain[k]) walk(chain[k], chain[k] + 28);
+        walk(turn, pass == 0 ? turn : turn + 4);
+      end
+    end
+    return write(dir, "straddle_fall_ring");
+  endfunction
+
   // Loop A of four blocks, whose third ends with a jal across its window end, and loop B of five
   // blocks with a call, entered in turn from a dispatch at 0x8000_0000. The parcels place the
   // jal at the last parcel of a 16-byte window.

@@ -2327,7 +2327,8 @@ module tb_top;
             !directed.gen_ret_way(gen_dir, 400) ||
             !directed.gen_straddle_jal(gen_dir, "straddle_chain", 5, 1, 300) ||
             !directed.gen_straddle_jal(gen_dir, "straddle_jal6", 6, 0, 300) ||
-            !directed.gen_straddle_ring(gen_dir, 10) || !directed.gen_lb_stale_straddle(gen_dir, 8, 30, 25) ||
+            !directed.gen_straddle_ring(gen_dir, 10) || !directed.gen_straddle_fall_ring(gen_dir, 10) ||
+            !directed.gen_lb_stale_straddle(gen_dir, 8, 30, 25) ||
             !directed.gen_loop_two_window(gen_dir, 3, 300) ||
             !directed.gen_loop_three_window(gen_dir, 2, 158) ||
             !directed.gen_straddle_windows(gen_dir, "straddle_windows", 60, 400) ||

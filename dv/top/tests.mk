@@ -42,20 +42,15 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # resolve, so no block commits in the cycle of a mispredict that names it
 # smc_call (cover): the cold line after the program fence is filled before the fence retires, so
 # the required cover point program_fence_with_misses is missed; every micro-op and checker passes
-# edge_loop_on, edge_random_on_1 to 30 (cycles): with CTRL[0] set each loop takes 1.46 to 2.61 times
-# the cycles of its run with CTRL[0] clear (edge_loop 1,332 against 592). The empty block after the
-# straddling back edge is never filled, goes through the icache in every iteration (counter 15)
-# and holds the next cached block in the delivery stage until it has left the decoders.
-# hold_idle_3005, 3010, 3015 (idle): with rename held, the icache block behind a held micro-op
-# cache block reads the icache and one data way in every cycle (1,000 of the last 1,000 held
-# cycles) or in every third (333); holds from the other three points read nothing
 # hold_walk_sv48_41 (idle): the faulting block behind the held micro-op cache blocks looks up the
 # ITLB in every held cycle, so each fault response is followed by a new walk of the page (109
 # walks after the first fault in 1,700 held cycles)
+# uc_stale_straddle_empty (cover): the block after the head's straddling jal holds no micro-op and
+# is delivered from the micro-op cache behind the jal's block, which ends the stage's straddle
+# record, so no pointer after a straddle delivered from the micro-op cache is reused (0 of 3)
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover redirects_sv39_gen_2081:cover \
 	redirects_sv48_gen_2176:cover redirects_retire_gen_2193:cover smc_call:cover \
-	edge_loop_on:cycles $(foreach n,$(shell seq 1 30),edge_random_on_$(n):cycles) \
-	hold_idle_3005:idle hold_idle_3010:idle hold_idle_3015:idle hold_walk_sv48_41:idle
+	hold_walk_sv48_41:idle uc_stale_straddle_empty:cover
 
 # the listed classes of run $(1) in list $(2), as plusargs
 comma := ,
@@ -259,11 +254,14 @@ $(eval $(call TOP_TEST,uc_alias,257,+test=uc +directed_aliases +min_ic_blocks=79
 	$(call TOP_GEN_ARGS,uc_alias),$(TOP_GEN)/.done))
 
 # a straddle delivered from the micro-op cache whose next pointer is reused by a block through the
-# icache, behind writes that clear and set CTRL[0] and behind a chain that no set can hold; the
-# empty block after a straddling jal committed right after the jal's block
+# icache, behind writes that clear and set CTRL[0] and behind a chain that no set can hold (after a
+# bne that falls through, and after a jal whose empty block is delivered from the micro-op cache);
+# the empty block after a straddling jal committed right after the jal's block
 $(eval $(call TOP_TEST,uc_stale_straddle_ctrl,431,+test=uc +ctrl_toggle=600 +min_straddle_reuse=1 \
 	$(call TOP_GEN_ARGS,straddle_chain),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,uc_stale_straddle_ring,433,+test=uc +min_straddle_reuse=3 \
+	$(call TOP_GEN_ARGS,straddle_fall_ring),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,uc_stale_straddle_empty,433,+test=uc +min_straddle_reuse=3 \
 	$(call TOP_GEN_ARGS,straddle_ring),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,uc_straddle_commit,439,+test=uc +ready_pct=100 +retire_min=1 +retire_max=1 \
 	+prompt_empty_commit +min_uc_blocks=1000 $(call TOP_GEN_ARGS,straddle_jal6),$(TOP_GEN)/.done))
@@ -658,19 +656,19 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # 10, 13, 15 and 16 and lb_nest_vary 7 and 8 the outer loop is captured, in fixed 8, 15 and 16
 # and vary 7 again and again (up to 96 captures), and in fixed 13 it supplies 94.5% of the
 # micro-ops and the run is still 3.2% slower. Where those cycles go is not found.
-# edge_random_on_1, 2, 4, 5, 9, 11 to 14, 20 to 22, 25, 26 (cycles): with the loop buffer on these
-# loops take 1 to 481 cycles more over the span than with CTRL[0] clear. In 4 and 14 the block
-# that starts one parcel in, after a 32-bit instruction across a window end inside the body,
-# reaches rename 3 or 4 cycles after the block before it in every iteration the loop buffer
-# supplies (one or two with CTRL[0] clear); in 9 and 20 about two cycles a pass are lost where the
-# loop exits and is entered again; the others were not traced
+# edge_random_on_4, 9, 11, 13, 14, 20, 21, 25 (cycles): with the loop buffer on these loops take 4
+# to 478 cycles more over the span than with CTRL[0] clear. In 4 and 14 the block that starts one
+# parcel in, after a 32-bit instruction across a window end inside the body, reaches rename 3 or 4
+# cycles after the block before it in every iteration the loop buffer supplies (one or two with
+# CTRL[0] clear); in 9 and 20 about two cycles a pass are lost where the loop exits and is entered
+# again; the others were not traced
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover \
 	redirects_retire_gen_2200:cover lat_lb:latency smc_call:cover \
 	lb_nest_on:cycles,share $(foreach n,$(shell seq 1 16),lb_nest_fixed_on_$(n):cycles) \
 	$(foreach n,$(shell seq 1 8),lb_nest_vary_on_$(n):cycles) \
 	$(foreach n,$(shell seq 1 6),lb_nest_over_on_$(n):cycles) \
-	$(foreach n,1 2 4 5 9 11 12 13 14 20 21 22 25 26,edge_random_on_$(n):cycles)
+	$(foreach n,4 9 11 13 14 20 21 25,edge_random_on_$(n):cycles)
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
