@@ -1715,3 +1715,80 @@ supply only, and each is fixed in the text and the RTL.
        ``lp_strscan`` then loses it three times (77.4%).
      - ``kernel_lp_strscan`` of ``make test-top-e`` (share printed),
        ``make test-lbuf`` (stale)
+
+Micro-op cache blocks that hold no micro-op
+-------------------------------------------
+
+A plan for build P filled the block after a straddling transfer that ends
+at parcel 0, which holds no micro-op and so never reached the fill path,
+and let the delivery stage write in the cycle after the last D1 write. The
+plan was read by a reviewer with no part in it, who also built it into a
+private copy of the design and ran the top-level runs that need no program
+build. UE1 and UE2 are fixed. UE3 and UE4 need changes to the IF0 and IF2
+rules of ``hf_fetch`` and are listed in the README known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - UE1
+     - In hand runs of the ``loop_cycles`` test with mispredicts resolved in
+       the cycle after rename, the loop of ``edge_loop`` took 1,115 cycles
+       with CTRL 0x7 against 1,102 with 0x6, and 16 of 24 random straddle
+       loops were slower by 6 to 15 cycles. The backend mispredict of a
+       straddling branch reached the fill path as the drop of every block,
+       so the fill of the block with the first half was cancelled in every
+       warm-up iteration, although the redirect rewrites the next block.
+     - high
+     - The fill path follows the redirect broadcast of ``hf_bpu``, where a
+       backend redirect arrives one cycle later with the pointer of the
+       block it rewrites. A mispredict keeps the fills of that block and
+       of every older one. Over the whole run ``edge_loop_on`` then takes
+       931 cycles against 938, and 28 of the 30 ``edge_random`` loops take
+       no more cycles with CTRL[0] set. The other two are listed in the
+       README known issues.
+     - ``make test-uopc-p`` (backend redirects after the last micro-op),
+       ``edge_loop_on`` and ``edge_random_on_1`` to ``_30``
+   * - UE2
+     - ``uc_stale_straddle_ring`` fails its cover point of three pointer
+       reuses after a straddle delivered from the micro-op cache (0),
+       because the empty block after the head's ``JAL`` is now delivered
+       from the micro-op cache and ends the stage's straddle record.
+     - medium
+     - The run uses a new program whose head ends with a ``BNE`` across its
+       window end that is never taken, so the block after it holds
+       micro-ops in a set that no block keeps (6 reuses). The old program
+       stays as ``uc_stale_straddle_empty``, a known failure.
+     - ``uc_stale_straddle_ring``
+   * - UE3
+     - A loop exit whose block after the straddle the micro-BTB predicts
+       taken at parcel 0 hits the empty line at IF0. F2 then predicts the
+       exit, the final end lies past the line's end, and the block fails
+       in the delivery stage and is issued again through the icache,
+       where without the line it went there at once.
+     - low
+     - Not fixed. Sending the block to the icache from IF2 when the end
+       written by F2 passes the line's end is a change of ``hf_fetch``. One
+       failure per such exit, listed in the README known issues.
+     - Not seen in the ``edge_*`` runs of P or in hand runs of straddle
+       loops, counted with a probe of the delivery stage outside the suite.
+       In most of them the block after the straddle is served by the longer
+       line of its fall-through pass, which a mispredict now keeps
+   * - UE4
+     - A block that hits in the lookup and is sent through the icache by
+       the IF0 straddle rule does not set that rule's condition, so the
+       empty line after it can be tried with a skip expectation of 0 and
+       fails in the delivery stage.
+     - low
+     - Not fixed. Sending every hit on a line with the skip flag through
+       the icache behind an open icache block is a change of ``hf_fetch``.
+       Listed in the README known issues.
+     - ``edge_random_on_27`` shows one failure of the empty line with a
+       skip expectation of 0 in its second pass, seen with a probe of the
+       delivery stage outside the suite. Whether the block before it went
+       through the icache by the IF0 rule was not traced

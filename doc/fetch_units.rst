@@ -793,11 +793,14 @@ direction, target and exit kind in registers, loaded in the take cycle from
 F2 when F2 writes the block in that cycle and otherwise from the FTQ entry read at the
 taken pointer (``ue_*``), and later from F2 when it writes the block. It
 delivers when the block is final, no fence is present, no redirect drops the
-block, the decoders, predecode and the fetch output queue were empty in the
-cycle before, and the queue has room for the whole line. The room flag is
-registered from the count at the end of the cycle before: the queue count of
-that cycle, plus the micro-ops written into the queue in it, less those rename
-took from it in it. Two flags are formed ahead from the queue count and the
+block, the instruction buffer, predecode and the fetch output queue were
+empty in the cycle before, and the queue has room for the whole line. D0 then
+issued nothing in the cycle before, so the D1 lanes are empty when the stage
+writes, and the stage can write in the cycle after D1's last write. The room
+flag is registered from the count at the end of the cycle before: the queue
+count of that cycle, plus the micro-ops that the stage or D1 wrote into the
+queue in it, less those rename took from it in it. D1 lanes that a redirect
+drops are counted as well. Two flags are formed ahead from the queue count and the
 group the queue shows to rename, one with the group taken and one without,
 and ``m_uop_ready`` selects between them at the flop. While the stage holds a block,
 fetch passes no older block to the output queue, so the decoders only drain
@@ -805,8 +808,8 @@ and their state of the cycle before is safe to use. The skip expectation of
 the block is registered at take, from ``head_skip`` of fetch or, when the
 block before leaves the stage in the take cycle, from the stage's own
 straddle record. A block whose F2 write comes while it waits is therefore
-delivered one cycle after that write, and a block behind icache blocks one
-cycle after the decoders empty. It writes up to 16 micro-ops into the queue
+delivered one cycle after that write, and a block behind icache blocks in the
+cycle after D1's last write. It writes up to 16 micro-ops into the queue
 in one cycle and, one cycle later, the first two control transfers into the
 FTQ through the predecode write-back port. IF2 adds the exit targets for the
 end that fetch saw and for the first two control transfers of the line, which
@@ -826,9 +829,9 @@ one block per cycle. A block behind a head that waits is issued again,
 except in the case below.
 
 When the stage holds a block that cannot leave in the cycle, known from its
-registers at the start of the cycle (the room flag is low, the decoders were
-busy in the cycle before, or the block's final prediction is not yet
-written), a micro-op cache block right behind the head in IF2 is held there
+registers at the start of the cycle (the room flag is low, predecode, the
+instruction buffer or the fetch output queue held a block in the cycle
+before, or the block's final prediction is not yet written), a micro-op cache block right behind the head in IF2 is held there
 instead of failing. A block issued again from IF0 would leave the stage
 empty for two cycles after the head leaves. The hold flag is the stage's
 wait flag, a function of those registers, and the IF2 registers that mark a
@@ -902,9 +905,11 @@ kind, together with the usual write-back of the block's first two
 transfers. hf_bpu handles it as one from predecode. ``hf_ifu`` merges the
 two sources with a multiplexer selected by the delivery stage's valid flop,
 as it merges the two write-back ports. The two are never valid in one
-cycle, because the stage writes the queue only while the fetch output
-queue, predecode and the decoders are empty, and each raises its early
-redirect with its write-back, which ``a_one_position_writer`` keeps apart.
+cycle. Each raises its early redirect with its write-back, predecode in the
+cycle after it takes a block from the fetch output queue and the stage in
+the cycle after its write, and the stage writes only when the output queue,
+predecode and the instruction buffer were empty in the cycle before. The
+checker ``a_one_position_writer`` keeps the two write-backs apart.
 A block behind the delivered one may enter the stage in the delivery cycle
 and is dropped by the broadcast before it can be written.
 
@@ -1010,6 +1015,41 @@ the cycle after it (the write cycle), so a redirect, fence or invalidate in
 either cycle cancels the fill. A collector whose block ends without a marked last lane (its
 end was cut after it was issued) is freed when the next block starts.
 
+The collectors, the waiting empty block below and the fill request follow
+the redirect broadcast of ``hf_bpu`` (``rd_*``), not the drop broadcast that
+fetch and decode use. A backend redirect reaches them in the cycle after its
+arrival, with the pointer of the block it rewrites after the straddle
+conversion, and the redirect of the arrival cycle does not act on them. The
+D1 lanes of the arrival cycle are dropped by the drop broadcast, so a block
+cut there has no last lane and is never sent. A mispredict keeps the fill of the block it names and of every older block,
+because their decoded micro-ops stay valid. This keeps, in particular, the
+block that holds the first half of a mispredicted straddling transfer,
+which the backend resolves as soon as that micro-op reaches rename. Every
+other redirect cancels the fill of the block it names as well as of the
+blocks it discards. A fill written in the arrival cycle of a backend
+redirect that discards its block stays, which costs a line and nothing
+else, because a line holds only what decode produced from its window.
+
+A block that holds no micro-op, the block after a straddling transfer that
+starts at parcel 0 and ends there, reaches no collector. ``hf_uopc`` takes it
+from the predecode record in the cycle the instruction buffer accepts the
+record: ``pd_start[0]`` and ``pd_end`` are zero, the block starts at parcel 0
+and no parcel of its record has a fetch fault. It is not taken while
+``fence_hold`` is asserted or when the drop broadcast of that cycle names or
+discards it. The block waits in a register of ``hf_uopc_fill`` for a cycle in
+which no collector sends a block, and another such block that arrives while
+it waits is not filled. The register is cleared by ``fence_hold``, an
+invalidate and a redirect that names or discards the block, with the same
+exception for a mispredict that names it. Its line has the skip flag, start
+and end parcel 0, an empty valid mask and no transfer, dangle or jump flag.
+It is looked up like any other skip line, so it hits only with an end of 0
+and is delivered only behind a block delivered from the micro-op cache with
+the first half of the straddle. The delivery stage takes it for one cycle,
+writes no micro-op, and its write-back reports the straddling transfer at
+parcel 0 from the stage's straddle record. With such a line a loop whose back
+edge straddles a window end leaves no block to the icache path in its
+iterations.
+
 A fill is dropped when its set holds a line of the same block (same partial
 tag and start) with the same skip flag that ends at or beyond the fill's
 end or has its jump flag set. That line already serves every lookup the fill
@@ -1031,10 +1071,10 @@ ways it may evict) is dropped and advances the pointer. This check uses the
 pointer rather than the victim choice, which comes late in the cycle, so it
 may drop a two-way block whose second way would have been free.
 
-``fence_hold`` clears the D2 lanes, the collectors, a registered fill
-request and the delivery stage, and the invalidate cycle clears every valid
-bit and the same registers, so nothing decoded before a fence is filled
-after it.
+``fence_hold`` clears the D2 lanes, the collectors, the waiting empty
+block, a registered fill request and the delivery stage, and the invalidate
+cycle clears every valid bit and the same registers, so nothing decoded
+before a fence is filled after it.
 
 Power
 ~~~~~

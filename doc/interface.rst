@@ -1286,13 +1286,23 @@ that follows one delivered with the first half of a straddling transfer
 reports that transfer at parcel 0, on either path.
 
 A block is filled when its last micro-op leaves the decoders if CTRL[0] is
-set, none of its micro-ops is a fault micro-op, and no redirect named or
-discarded it and no fence was accepted while it was decoded. A block is not
-filled again while the cache holds a fill of it from the same first parcel
-that ends at or beyond its end, so a running loop's blocks are filled once.
-Any other fill replaces every earlier fill of the same block. Fills are a
-performance matter and may be skipped (at most one block is filled per
-cycle).
+set, none of its micro-ops is a fault micro-op, no fence was accepted while
+it was decoded, and no redirect discarded it or named it while it was
+decoded. A backend mispredict that names the block is the exception: it
+rewrites the block's end and leaves its micro-ops as decoded, so the block
+is still filled. A block is not filled again while the cache holds a fill of
+it from the same first parcel that ends at or beyond its end, so a running
+loop's blocks are filled once. Any other fill replaces every earlier fill of
+the same block. Fills are a performance matter and may be skipped (at most
+one block is filled per cycle).
+
+A block after a straddling transfer that ends at parcel 0 holds no
+micro-op. It is filled under the same conditions when it enters the
+decoders, unless the fetch of its window faulted. The fill starts one
+parcel in and ends at parcel 0, so the conditions above deliver it only
+behind a block delivered from the micro-op cache with the first half of the
+transfer. It then delivers no micro-op, and its exit is the straddling
+transfer, which was checked with the block before it.
 
 Blocks reach rename in FTQ order, whichever path each takes. A block
 delivered from the micro-op cache waits until every older block has left the

@@ -198,6 +198,12 @@ straddle_ring       A window of fifteen addi ends with a jal at parcel 15
                     in set 2 runs the chain twice and returns; 10 rounds. A
                     set keeps three chain blocks of 15 micro-ops, so no
                     chain block hits, and the micro-BTB holds every block.
+straddle_fall_ring  As ``straddle_ring`` with the head's window ending in a
+                    bne at parcel 15 that is never taken, so the block
+                    after it starts one parcel in and holds thirteen addi
+                    and a jal to the chain. That block, the chain and the
+                    branch that turns lie in sets 1 and 2, so none of them
+                    hits; 10 rounds.
 loop_two_window     Twelve 32-bit addi from 0x8000_0000 and a bne back to
                     the start, taken 299 times in 300, then a jal back;
                     3 rounds.
@@ -366,16 +372,20 @@ samples and the largest latency of each class (``latency_class``).
 
 ``uc_stale_straddle_ctrl`` runs ``straddle_chain`` and clears and sets
 CTRL[0] in turn every 600 cycles from the first micro-op.
-``uc_stale_straddle_ring`` runs ``straddle_ring`` with the micro-op cache
-on. In both, a block delivered from the micro-op cache ends with the first
-half of a 32-bit instruction, and more than 96 blocks go through the icache
+``uc_stale_straddle_ring`` runs ``straddle_fall_ring`` with the micro-op
+cache on. In both, a block delivered from the micro-op cache ends with the
+first half of a 32-bit instruction, and more than 96 blocks go through the icache
 before the next micro-op cache delivery, so the FTQ pointer of the block
 after it is taken again by a later block. The testbench watches the delivery
 stage's pops, the FTQ allocations and the blocks accepted by predecode in
 ``hf_ifu``, and counts a reuse when a block with that next pointer reaches
 predecode at least 48 allocations after the straddle reached rename, with no
 micro-op cache delivery in between. The tests require at least one reuse
-(three in ``uc_stale_straddle_ring``) and check the micro-op stream. The
+(three in ``uc_stale_straddle_ring``) and check the micro-op stream.
+``uc_stale_straddle_empty`` runs ``straddle_ring`` with the same bound of
+three. There the block after the head's jal holds no micro-op and is
+delivered from the micro-op cache once it has been filled, so the run
+reaches no reuse and is a known failure. The
 scoreboard requires every block to start at the predicted successor of the
 micro-op before it, which is its fall-through, or the target of a direct
 transfer with ``pred_taken`` set, so a parcel skipped at the start of a block

@@ -398,28 +398,28 @@ hangs or times out still fails `make test`:
   accepted or written to a table, and none of
   the three decays of `decay_rows` (`make build/top/logs/decay_rows.log`)
   hits any of them.
-- `edge_loop_on` and `edge_random_on_1` to `edge_random_on_30` (cycles):
-  setting CTRL[0] makes every loop whose back edge is a 32-bit transfer
-  across a window end slower, against the Micro-op cache section of the
-  interface specification. Over trace entries 1,500 to 5,500 the loops take
-  1.46 to 2.61 times the cycles of the same run with CTRL[0] clear
-  (`edge_loop` 1,332 against 592). The empty block after the back edge is
-  never filled (counter 16) and goes through the icache in every iteration
-  (counter 15, 148 blocks in `edge_loop`), and the next block, delivered
-  from the micro-op cache, must wait until it has left the decoders.
-- `hold_idle_3005`, `hold_idle_3010` and `hold_idle_3015` (idle): with
-  rename held in `edge_loop` and CTRL 0x7, the icache is accessed and one
-  data way read in every one of the last 1,000 held cycles (3005, 3010) or
-  in every third (3015), against the requirement that idle arrays are held
-  by enables. Holds started at the other three points of the iteration
-  (3000, 3020, 3025) read nothing.
 - `hold_walk_sv48_41` (idle): a block in a page that the walker answers with
   a page fault, fetched behind held micro-op cache blocks while rename holds,
   is walked again after every fault response (110 walks of the page in
   1,700 held cycles). With the call's block itself waiting
   (`hold_walk_sv48_35`) the page is walked once. Both runs also access the
   icache in most held cycles (counter 9 rises by 867 and 1,300 from 400
-  cycles into the hold to its end), which they print and do not check.
+  cycles into the hold to its end), which they print and do not check,
+  against the requirement that idle arrays are held by enables: the icache
+  block behind a held micro-op cache block makes its icache read and ITLB
+  lookup in every held cycle. `hold_idle_3005`, `hold_idle_3010` and
+  `hold_idle_3015` showed the same reads in `edge_loop` and now pass only
+  because every block of that loop, the empty block after its straddling
+  back edge included, is delivered from the micro-op cache, so no icache
+  block waits behind a held one.
+- `uc_stale_straddle_empty` (cover): the program `straddle_ring`, which
+  `uc_stale_straddle_ring` ran before, no longer reaches its case. The
+  block after the head's straddling `jal` holds no micro-op and is now
+  delivered from the micro-op cache behind the `jal`'s block, which ends
+  the delivery stage's straddle record, so no FTQ pointer after a straddle
+  is reused (0 against at least 3). `uc_stale_straddle_ring` runs
+  `straddle_fall_ring` instead, whose block after the straddle holds
+  micro-ops and goes through the icache (6 reuses).
 
 Failing tests of build E, listed in `TOP_E_XFAIL` (dv/top/tests.mk) with
 their reasons:
@@ -464,16 +464,20 @@ their reasons:
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
   because their rename stalls or retirement settings keep the cases from
   meeting; every micro-op of them checks.
-- `edge_random_on_1`, 2, 4, 5, 9, 11 to 14, 20 to 22, 25 and 26 (cycles):
-  with the loop buffer on, 14 of the 30 random loops of the straddle tests
-  take 1 to 481 cycles more over the measured span than with CTRL[0] clear,
-  against the Loop buffer section of the Build E document. Of the runs
-  traced at rename, 4 and 14 deliver the block that starts one parcel in,
-  after a 32-bit instruction across a window end inside the body, 3 or 4
-  cycles after the block before it in every iteration that the loop buffer
-  supplies, where it takes one or two cycles with CTRL[0] clear. In 9 and
-  20 the difference, about two cycles a pass, falls where the loop exits
-  and is entered again. The other runs were not traced.
+- `edge_random_on_4`, 9, 11, 13, 14, 20, 21 and 25 (cycles): with the loop
+  buffer on, 8 of the 30 random loops of the straddle tests take 4 to 478
+  cycles more over the measured span than with CTRL[0] clear, against the
+  Loop buffer section of the Build E document. The runs were traced at
+  rename before the delivery stage could write in the cycle after the last
+  D1 write, which took 4 and 14 from 481 and 351 cycles more to 478 and 350
+  and let six others pass. Then 4 and 14 delivered the block that starts
+  one parcel in, after a 32-bit instruction across a window end inside the
+  body, 3 or 4 cycles after the block before it in every iteration that the
+  loop buffer supplies, where it takes one or two cycles with CTRL[0] clear.
+  In 9 and 20 the difference, about two cycles a pass, fell where the loop
+  exits and is entered again. The other runs were not traced. `edge_loop_on`
+  passes with an equal span (1,037 cycles) and takes one cycle more over
+  the whole run (1,594 against 1,593, `trace_cycles` in its log).
 
 Weaknesses:
 
@@ -605,13 +609,34 @@ Weaknesses:
   first is served from the micro-op cache until its line is replaced. A
   fill whose round-robin victim is being read is dropped.
 - Setting CTRL[0] can still make a loop slower in build P, against the
-  Micro-op cache section of the specification: an icache block right
-  behind a micro-op cache head fails when the head leaves and is issued
-  again (design review case UD1 a), and one-block loops took 2 to 3 cycles
-  more per run in hand runs, at the switch from the decoders to the
-  micro-op cache. No test in the suite shows either. The hold of a micro-op
-  cache block behind a waiting head ends 19.3 ps past the output budget of
-  `hf_fetch` at `uc_lk_issue_lb` (`make synth-hf_fetch`).
+  Micro-op cache section of the specification. The measured spans of
+  `edge_loop_on` and `edge_random_on_1` to `_30` are never longer than with
+  CTRL[0] clear, but over the whole run (`trace_cycles` in the log of each
+  run) two of the 31 take more cycles, both from one delivery-stage failure
+  in the loop's second pass.
+  `edge_random_on_19` takes 817 cycles against 809: the block that holds
+  the first half of its straddling `jal` fails and is fetched again through
+  the icache (see design review case T11 below). `edge_random_on_27` takes
+  1,105 against 1,102: the empty block after the straddle is tried from its
+  line behind a block that went through the icache and fails its skip check,
+  as in design review case UE4 (why the IF0 straddle rule let it through
+  was not traced). A loop exit whose block after the straddle the
+  micro-BTB predicts taken at parcel 0 can hit the empty line and fail once
+  F2 predicts the exit (design review case UE3); no run showed it. Each
+  needs a change of the IF0 or IF2 rules of `hf_fetch`. An icache block
+  right behind a micro-op cache head still fails when the head leaves and
+  is issued again (design review case UD1 a), so a loop that alternates
+  blocks of the two paths is slower with CTRL[0] set; no test in the suite
+  isolates it. The hold of a micro-op cache block behind a waiting head
+  ends 19.3 ps past the output budget of `hf_fetch` at `uc_lk_issue_lb`
+  (`make synth-hf_fetch`).
+- A micro-op cache block held in IF2 behind a waiting head reads its data
+  ways again in every held cycle, because its compare is formed from the
+  read of the cycle before and the ASAP7 macros leave their output
+  undefined after a clock edge with the read enable low. Reading only in
+  the cycle before the hand-over would need that cycle a cycle ahead, but
+  the head leaves on the room flag, which follows `m_uop_ready`, and on F2's
+  write, both of the held cycle itself.
 - An empty block after a straddling transfer that waits on a refill can, by
   reasoning, be committed and its FTQ entry reused before it reaches
   predecode, which would then read the new block's prediction. No test
@@ -635,8 +660,10 @@ Weaknesses:
   block still goes through the icache unless the next block ends at parcel 0
   taken. `lat_uc_straddle` samples no redirect to a window-end 32-bit
   instruction, so that case of the micro-op cache latency is not measured.
-  `hf_uopc_deliver` has no unit testbench; its cut at a jump and its early
-  redirect are exercised by the top-level tests only.
+  `make test-uopc-p` runs `hf_uopc_deliver` inside `hf_uopc` of P for the
+  straddle record, the empty block after a straddle and the write timing
+  behind the decoders; its cut at a jump and its early redirect are
+  exercised by the top-level tests only.
 - The early redirects of predecode and of the delivery stage are merged by a
   multiplexer in `hf_ifu`, a third unit on the path to `hf_bpu` (design
   review case T12).
