@@ -84,10 +84,7 @@ Sv39 and ``lk_va[47:38]`` not all equal                 hit, fault, cause 12
 An entry matches                                        hit; fault with cause 12 if the entry's
                                                         X is 0, or ``priv`` is U and U is 0, or
                                                         ``priv`` is S and U is 1
-A walk in flight, not stale, covers the page and its    ``lk_wait``, ``lk_walk_id`` = its tag
-response is not arriving this cycle
-A walk in flight, not stale, covers the page and its   retry
-response is arriving this cycle
+A walk in flight, not stale, covers the page            ``lk_wait``, ``lk_walk_id`` = its tag
 A walk can be started this cycle (below)                ``lk_wait``, ``lk_walk_id`` = the new tag
 Otherwise                                               retry
 =====================================================  ======================================
@@ -97,7 +94,12 @@ global bit is set or its ASID equals ``satp`` ASID, and its virtual page
 number equals ``lk_va[47:12]`` in the bits above its page size (level 0
 compares bits 47:12, level 1 bits 47:21, level 2 bits 47:30, level 3 bits
 47:39). A walk covers a page when its virtual page number equals
-``lk_va[47:12]`` in all 36 bits. The physical page is PTE PPN bits 31:0 with
+``lk_va[47:12]`` in all 36 bits. A walk whose response arrives in the
+lookup cycle still covers the page, and the answer names its tag, because
+``wk_done`` reports that response in the next cycle, the first in which the
+answer is seen. A caller that waits on the tag therefore never misses the
+report, and a fault response is not followed by another walk for the same
+lookup. The physical page is PTE PPN bits 31:0 with
 the bits below the page size taken from ``lk_va``; PTE PPN bits 43:32 and the
 low PPN bits of a superpage are ignored.
 

@@ -149,7 +149,6 @@ module hf_itlb (
   endgenerate
 
   wire cover_any = |walk_cover;
-  wire cover_done = |(walk_cover & rsp_now);
   wire cover_id = walk_cover[1];
   wire slot_free = !(&walk_busy_reg);
   wire free_id = walk_busy_reg[0];
@@ -161,8 +160,9 @@ module hf_itlb (
   wire answer_fault = translate ? (!canonical || perm_fault) : bare_fault;
   wire [`HF_XC_W-1:0] answer_cause = translate ? `HF_XC_IPF : `HF_XC_IAF;
   wire [PPN_W-1:0] answer_ppn = translate ? tlb_ppn : lk_va[`HF_PA_W-1:`HF_PAGE_OFF_W];
-  wire answer_wait = translate && canonical && !entry_hit &&
-      ((cover_any && !cover_done) || walk_start);
+  // A walk whose response arrives in this cycle still answers with its tag, because
+  // wk_done reports it in the next cycle, when the answer is first seen.
+  wire answer_wait = translate && canonical && !entry_hit && (cover_any || walk_start);
   wire answer_walk_id = cover_any ? cover_id : free_id;
 
   // walk response

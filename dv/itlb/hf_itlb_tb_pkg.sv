@@ -17,7 +17,7 @@ package hf_itlb_tb_pkg;
     LK_HIT,
     LK_PERM_FAULT,
     LK_WAIT_INFLIGHT,
-    LK_RETRY_ARRIVING,
+    LK_WAIT_ARRIVING,
     LK_START,
     LK_RETRY_FULL
   } lookup_e;
@@ -323,12 +323,11 @@ package hf_itlb_tb_pkg;
           e_kind  = e_fault ? LK_PERM_FAULT : LK_HIT;
           e_cause = `HF_XC_IPF;
           e_ppn   = compose_ppn(pte[i], level[i], va);
-        end else if (live >= 0 && !(c.rsp_valid && c.rsp_id == live)) begin
-          e_kind = LK_WAIT_INFLIGHT;
+        end else if (live >= 0) begin
+          // a response in the lookup cycle is reported in the next one, so the lookup waits
+          e_kind = (c.rsp_valid && c.rsp_id == live) ? LK_WAIT_ARRIVING : LK_WAIT_INFLIGHT;
           e_wait = 1;
           e_walk_id = live[0];
-        end else if (live >= 0) begin
-          e_kind = LK_RETRY_ARRIVING;
         end else begin
           int free = -1;
           for (int t = Tags - 1; t >= 0; t--) if (!busy[t]) free = t;

@@ -288,7 +288,7 @@ module tb_itlb;
     need("rsp_in_order", 3);
     need("LK_RETRY_FULL", 4);
     need("LK_WAIT_INFLIGHT", 4);
-    need("LK_RETRY_ARRIVING", 2);
+    need("LK_WAIT_ARRIVING", 2);
     need("start_without_valid", 20);
     need("rsp_pf", 3);
     need("rsp_af", 3);
