@@ -229,8 +229,12 @@ Read and compare
 A read is performed in a cycle with ``rd_valid`` and ``rd_ready`` high. It
 enables the four tag arrays and the data arrays of ``rd_ways`` for the half
 ``rd_half``, or no data array for a probe. Every other cycle, except a
-reread (below), leaves the arrays idle, and the ``cmp_*`` outputs then keep referring to the last read. The icache checker asserts these
-enables (``a_arrays_idle``, ``a_probe_reads_no_data``, ``a_read_ways_only``).
+reread (below), leaves the arrays idle. The arrays are macros whose read
+data is undefined after an idle cycle, so the ``cmp_*`` outputs are valid
+only in the cycle after a read or a reread, and the caller compares only
+then. The icache checker asserts these enables (``a_arrays_idle``,
+``a_probe_reads_no_data``, ``a_read_ways_only``), and the RAM checker
+fails a run that uses array data after an idle cycle (``a_idle_lost``).
 
 In the cycle after a read, ``cmp_hit`` is set when a way whose valid bit is
 set in that cycle holds ``cmp_tag``, or when a held miss buffer (below) holds
@@ -252,13 +256,14 @@ Reread
 hits in a way that was not among ``rd_ways``, no held buffer holds it and
 no buffer completes with an install. It depends on the compare and on flops
 of the cache only. When ``cmp_valid`` and ``cmp_reread_ok`` are also high,
-the cycle is a reread: the data array of the hit way for the same set and
-half is read, the tag arrays stay idle and no read is performed, whatever
-``rd_valid`` and ``rd_ready`` show. The caller forms the same condition and
-presents no read then. The compare of the next cycle therefore sees the
-same tags: with ``cmp_valid`` high it reports the same hit,
-``cmp_way_read`` is 1 and ``cmp_data`` comes from the reread. The checker
-asserts that a reread enables exactly one data array and no tag array
+the cycle is a reread: the four tag arrays and the data array of the hit
+way are read again for the same set and half, and no read is performed,
+whatever ``rd_valid`` and ``rd_ready`` show. The caller forms the same
+condition and presents no read then. No line is installed in a reread
+cycle, so the compare of the next cycle sees the same tags: with
+``cmp_valid`` high it reports the same hit, ``cmp_way_read`` is 1 and
+``cmp_data`` comes from the reread. The checker asserts that a reread
+enables the four tag arrays and exactly one data array
 (``a_reread_one_way``).
 
 Miss buffers

@@ -137,14 +137,21 @@ Corrector tables          4 x 128 x 24           4           4
 Build E's figures are in parentheses where they differ.
 
 The flop models used in simulation behave as the macros do where the macros
-leave a result undefined. A one-read-one-write wrapper returns X for a read
-of the row written in the same cycle, and a single-port wrapper returns X
-after a write. The checker ``dv/ram/hf_ram_rdw_checker.sv`` is bound to
-every wrapper user that can meet these cases (the FTQ metadata, the history
-checkpoints, the corrector tables, the micro-op cache data, the icache
-arrays, the BTB ways and the tagged, bimodal and ITTAGE tables) and fails a
-run in which the user takes such data, so no design path relies on an order of
-read and write inside an array.
+leave a result undefined after a write. A one-read-one-write wrapper returns
+X for a read of the row written in the same cycle, and a single-port wrapper
+returns X after a write. The checker ``dv/ram/hf_ram_rdw_checker.sv`` is
+bound to every wrapper user that can meet these cases (the FTQ metadata, the
+history checkpoints, the corrector tables, the micro-op cache data, the
+icache arrays, the BTB ways and the tagged, bimodal and ITTAGE tables) and
+fails a run in which the user takes such data, so no design path relies on
+an order of read and write inside an array.
+
+The macro models also leave the read data undefined after a cycle in which
+the macro is not enabled, where the flop models keep it. For the icache
+arrays the checker treats such an idle cycle as it treats a write
+(``a_idle_lost``), because the fetch pipeline compares their outputs only in
+the cycle after a read or a reread. It does not check idle cycles for the
+other users.
 
 Corners
 -------

@@ -172,8 +172,9 @@ module hf_icache (
       wire inst_here = done_fill && inst_way == g;
       wire data_read = rd_fire && !rd_probe && rd_ways[g];
       wire reread_here = reread && hit_way == g;
-      // one address for the three arrays of a way; the tag array is idle in a reread
-      wire [SET_W-1:0] way_addr = inst_here ? inst_set : reread_here ? rd_set_reg : rd_set;
+      // A reread reads the tags of its set again as well, because a macro output is
+      // undefined after a cycle with the macro idle.
+      wire [SET_W-1:0] way_addr = inst_here ? inst_set : reread ? rd_set_reg : rd_set;
 
       hf_ram_sp #(
           .DEPTH (SETS),
@@ -181,7 +182,7 @@ module hf_icache (
           .ADDR_W(SET_W)
       ) u_tag (
           .clk  (clk),
-          .en   (rd_fire || inst_here),
+          .en   (rd_fire || reread || inst_here),
           .we   (inst_here),
           .addr (way_addr),
           .wdata(done_tag),
@@ -247,10 +248,10 @@ module hf_icache (
     end
   end
 
-  // A reread leaves the tag arrays idle, so their read data, and with it the
-  // compare of the next cycle, still show the line. No install may take the way.
-  // The port reports the need from the compare alone, and the fetch pipeline gates
-  // it with the two inputs as the read enable does here.
+  // The compare after a reread sees the same tags, read again from the same set,
+  // because no install takes place in a reread cycle. The port reports the need from
+  // the compare alone, and the fetch pipeline gates it with the two inputs as the read
+  // enable does here.
   wire reread_want = !rd_probe_reg && |way_hit && !ms_held_hit && !(|(way_hit & rd_ways_reg)) &&
       !done_ok;
   assign reread = cmp_valid && cmp_reread_ok && reread_want;

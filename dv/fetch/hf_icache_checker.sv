@@ -126,7 +126,7 @@ module hf_icache_checker (
       !read && !fl_install && !cmp_reread |-> tag_en == '0 && data_en == '0);
   a_reread_one_way :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmp_reread |-> !read && !fl_install && tag_en == '0 && $countones(data_en) == 1);
+      cmp_reread |-> !read && !fl_install && tag_en == '1 && $countones(data_en) == 1);
   a_reread_delivers :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmp_reread ##1 cmp_valid |-> cmp_hit && cmp_way_read);

@@ -6,6 +6,10 @@
 // read data is poisoned by such a read or write and cleared by the next clean
 // read, and the assertion fires when the user consumes poisoned data. The user
 // masks a colliding read by leaving used low in the cycles that follow it.
+//
+// With IDLE_LOST a cycle in which the port neither reads nor writes leaves the read data
+// undefined as well, as the ASAP7 macro models do, so the user must take the data in
+// the cycle after its read.
 
 module hf_ram_rdw_checker #(
     parameter NAME = "ram",
@@ -13,6 +17,7 @@ module hf_ram_rdw_checker #(
     parameter ADDR_W = 6,
     parameter SINGLE_PORT = 0,
     parameter AFTER_READ = 0,
+    parameter IDLE_LOST = 0,
     parameter KNOWN = 0
 ) (
     input wire clk,
@@ -25,6 +30,7 @@ module hf_ram_rdw_checker #(
 );
 
   reg [LANES-1:0] poison_reg;
+  reg [LANES-1:0] idle_reg;
   reg [LANES-1:0] read_reg;
   int collisions[LANES];
   int masked[LANES];
@@ -36,6 +42,7 @@ module hf_ram_rdw_checker #(
       wire same_row = raddr[lane*ADDR_W+:ADDR_W] == waddr[lane*ADDR_W+:ADDR_W];
       wire collide = SINGLE_PORT ? we[lane] : re[lane] && we[lane] && same_row;
       wire clean_read = re[lane] && !collide;
+      wire port_idle = SINGLE_PORT ? !re[lane] && !we[lane] : !re[lane];
 
       // with AFTER_READ the user takes the data only in the cycle after its read
       wire consumed = used[lane] && (AFTER_READ == 0 || read_reg[lane]);
@@ -43,9 +50,11 @@ module hf_ram_rdw_checker #(
       always @(posedge clk) begin
         if (!rst_n) begin
           poison_reg[lane] <= 1'b0;
+          idle_reg[lane] <= 1'b0;
           read_reg[lane] <= 1'b0;
         end else begin
           read_reg[lane] <= re[lane];
+          idle_reg[lane] <= IDLE_LOST != 0 && port_idle;
           if (collide) begin
             poison_reg[lane] <= 1'b1;
             collisions[lane]++;
@@ -63,6 +72,9 @@ module hf_ram_rdw_checker #(
         a_rdw_masked :
         assert property (@(posedge clk) disable iff (!rst_n) !(poison_reg[lane] && consumed))
         else $error("%s lane %0d: read data of a read-during-write is used", NAME, lane);
+        a_idle_lost :
+        assert property (@(posedge clk) disable iff (!rst_n) !(idle_reg[lane] && consumed))
+        else $error("%s lane %0d: read data is used after an idle cycle", NAME, lane);
       end
     end
   endgenerate
@@ -184,13 +196,15 @@ bind hf_uopc_cache hf_ram_rdw_checker #(
 );
 `endif
 
-// Icache tags are compared while a compare is valid, also after a reread that left
-// them idle. A data way counts only when it hit and was read in its half.
+// Icache tags are compared while a compare is valid. A data way counts only when it hit
+// and was read in its half. The arrays are macros, so their data must not be used after
+// an idle cycle.
 bind hf_icache hf_ram_rdw_checker #(
     .NAME       ("icache"),
     .LANES      (12),
     .ADDR_W     (SET_W),
-    .SINGLE_PORT(1)
+    .SINGLE_PORT(1),
+    .IDLE_LOST  (1)
 ) u_array_rdw_checker (
     .clk(clk),
     .rst_n(rst_n),
