@@ -120,17 +120,18 @@ drives the input straight from a register, and unit runs of ``hf_icache``
 time it as a register output, as ``cmp_tag``. No other input of
 ``hf_icache`` or ``hf_itlb`` reaches an output of its unit.
 
-The hold of a micro-op cache block in IF2 behind a waiting head of the
-delivery stage is the second exception (Fetch units, section Micro-op
-cache). Its flag is formed from flops of ``hf_uopc_deliver`` (the wait flag)
-and of ``hf_fetch`` (the IF2 block), and ``hf_fetch_issue`` uses it in the
-same cycle for the IF1 and IF2 register enables, for IF0's issue
-(``fq_ready`` and the micro-op cache lookup) and for the micro-op cache read
-port, whose set, ways and enable it selects between the IF1 block and the
-IF2 copies. The wait flag leaves ``hf_uopc_deliver`` two gates after its
-registers, and unit runs of ``hf_fetch`` time it with the input delay of
-such an output (see the synthesis document, Constraints) rather than the
-625 ps of the budget.
+The hold of blocks behind a waiting head of the delivery stage is the
+second exception (Fetch units, sections Fetch pipeline and Micro-op cache).
+Its flag is formed from flops of ``hf_uopc_deliver`` (the wait flag) and of
+``hf_fetch`` (the IF2 block, or the IF1 block right after the head), and
+``hf_fetch_issue`` uses it in the same cycle for the IF1 and IF2 register
+enables, for IF0's issue (``fq_ready`` and the micro-op cache lookup), for
+the micro-op cache read port, whose set, ways and enable it selects between
+the IF1 block and the IF2 copies, and for the icache read enable of the IF1
+block, which a held block raises only in the cycle the flag is low. The
+wait flag leaves ``hf_uopc_deliver`` two gates after its registers, and unit
+runs of ``hf_fetch`` time it with the input delay of such an output (see the
+synthesis document, Constraints) rather than the 625 ps of the budget.
 
 A late input is used in its arrival cycle only to clear valid bits, to
 enable the registers that capture the input's own fields and to address an

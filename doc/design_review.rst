@@ -1715,3 +1715,76 @@ supply only, and each is fixed in the text and the RTL.
        ``lp_strscan`` then loses it three times (77.4%).
      - ``kernel_lp_strscan`` of ``make test-top-e`` (share printed),
        ``make test-lbuf`` (stale)
+
+Fetch holds behind a waiting head
+---------------------------------
+
+A plan for both builds kept the icache block behind a waiting head of the
+delivery stage in IF1 without repeating its ITLB lookup, icache read or page
+walk, and kept its translation and array read across the hold. The plan was
+read by a reviewer with no part in it, with the requirements, the fetch,
+ITLB and icache sections, the walker and events rules, the fetch RTL and the
+ASAP7 macro models, who worked the cases by hand without simulation. Each
+fault below is fixed in the RTL. The plan's waits of a block that retries
+for a free miss buffer or walk tag were left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FH1
+     - The plan kept the held block's tags and window in the array outputs.
+       The ASAP7 macro models set their read data to X at an edge with the
+       enable low, so the compare after a hold of more than one cycle sees
+       undefined tags and data. The reread already compared tags left idle
+       for one cycle.
+     - high
+     - A held block reads no array before the release and reads the tags
+       and its data ways in the release cycle. A reread reads the four tag
+       arrays again with the hit way. The RAM checker treats an idle cycle
+       of an icache array like a write.
+     - ``a_idle_lost`` of the icache arrays, ``a_read_leaves_if1`` and
+       ``a_reread_one_way`` in ``make test-fetch``, ``test-fetch-lb-e`` and
+       every top-level run; the ``hold_*`` cases of ``make test-fetch``
+   * - FH2
+     - A walk report for the held block's tag, or any report after a retry
+       answer, arrives in the release cycle. The block leaves IF1 with its
+       old wait answer, the fetch buffer records a wait on a tag whose
+       report has passed, and the block hangs or takes the fault of a later
+       walk of another page on that tag.
+     - high
+     - The block stays in IF1 for one more cycle when such a report comes
+       and applies it there.
+     - ``hold_walk_report_at_release``, ``hold_fault_report_at_release``
+       and ``hold_fault_report_at_release_behind_uc`` of ``make
+       test-fetch``, the walker timed to the end of holds in ``make
+       test-fetch-lb-e``, ``a_report_not_left`` of the hold checker
+   * - FH3
+     - One flag gated both the lookup and the read, so an install or a
+       reread during the hold repeated the lookup, and a lookup in the cycle
+       that reported the fault of the block's own walk walked the page
+       again. A block held by an install in its first IF1 cycle looked up
+       again in the next, when the fault of the covering walk was reported,
+       and walked the page again as well.
+     - medium
+     - A lookup flag of its own, cleared only by a report for the block, so
+       an install or a reread repeats the icache read only. A lookup that
+       meets the response of a covering walk waits on that walk's tag.
+     - ``a_lookup_once`` and ``a_no_walk_after_fault`` of the hold checker,
+       ``make test-itlb`` (``LK_WAIT_ARRIVING``), ``hold_fault*`` of
+       ``make test-fetch``
+   * - FH4
+     - The plan's load of the ITLB answer registers dropped the reread term
+       and took the late kill: a block behind a rereading block loaded its
+       translation under the second compare of that block, and the drop
+       broadcast reached the enables of the answer registers.
+     - high
+     - The answer registers load in the first IF1 cycle of an icache block
+       that is not a reread, without the kill. A killed block that loads is
+       harmless, because the next block looks up for itself.
+     - ``make test-fetch-lb-e`` (rereads under Sv39)

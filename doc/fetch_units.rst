@@ -478,8 +478,8 @@ issued again, also when it is issued in the cycle of its own compare.
 
 Blocks are issued from the buffer in FTQ order. A block that fails at the
 head, or waits behind a head held by the micro-op cache delivery stage, sends
-the issue order back to itself, unless IF2 holds it behind a head that waits
-for queue room (section Micro-op cache). A block taken from the FTQ while buffered
+the issue order back to itself, unless it is held behind a head that waits
+(Blocks held behind a waiting head, below). A block taken from the FTQ while buffered
 blocks are still to be issued (behind a block waiting for a refill, for
 example) is only a probe and is issued again in its turn. A block taken in
 the cycle of a redirect that drops every buffered block still to be issued
@@ -535,8 +535,9 @@ rename in the architecture). A block woken by the refill is delayed by two
 cycles at most, within the 12-cycle bound above.
 
 Prefetch probes (below) share the ITLB lookup and the tag port. A probe is
-issued only in a cycle in which IF1 holds no block that reads the icache,
-no reread takes place and ``rd_ready`` is high. The ITLB is then looked up
+issued only in a cycle in which IF1 holds no icache block, no reread takes
+place and ``rd_ready`` is high. An icache block that waits in IF1 keeps the
+port too, so its answer registers stay its own. The ITLB is then looked up
 with the probe's address, ``lk_valid`` low and ``lk_load`` high, so a probe
 never starts a walk. A block that a redirect kills in IF1 makes no read, but
 it keeps the lookup address and the port in that cycle, so the redirect
@@ -544,11 +545,14 @@ reaches neither. The compare of a probe takes the cycle after it, in which
 no demand compare can occur. Micro-op cache hits leave the tag port idle and
 so leave it to probes.
 
-The ITLB answer registers load with the IF2 registers of an icache block
-(the IF1 to IF2 advance without a reread) and with the tag read of a probe,
-so IF2 and P2 both read the answer of the lookup made in the cycle before.
-In a reread cycle IF1 holds and no probe reads, so the rereading block keeps
-its translation for its second compare. The reread is
+The ITLB answer registers load once for each icache block in IF1, in its
+first IF1 cycle that is not a reread, and with the tag read of a probe. IF2
+and P2 read the answer that the registers hold, which for a block that left
+IF1 at once is the lookup of the cycle before. A redirect that kills the IF1
+block does not stop the load, so the late drop stays off the enable, and the
+next block looks up for itself. In a reread cycle IF1 holds and no probe
+reads, so the rereading block keeps its translation for its second compare.
+The reread is
 ``cmp_reread && cmp_valid && cmp_reread_ok``, formed in ``hf_fetch_track``
 from the icache's report and the two inputs it drives, because the icache
 takes no read in that cycle.
@@ -638,6 +642,76 @@ This costs at most a reread or a four-way read later. Training is not held
 for the write, because the hold would make ``tr_valid`` depend on the
 ``hw_ptr`` input of ``hf_ftq``, and the timing budget allows no path from a
 unit input to a unit output.
+
+Blocks held behind a waiting head
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The micro-op cache delivery stage (the loop buffer's in E) raises its wait
+flag (``uc_wait``) from its registers when its block cannot leave in the
+cycle. Under the flag IF1 keeps its block and IF0 issues none in two cases:
+IF2 holds a micro-op cache block right after the head (section Micro-op
+cache), or IF1 holds a block right after the head that is not a micro-op
+cache block (an icache block or a fault block). The second case is
+registered in the fetch buffer from the state that follows each cycle, like
+the position flags of the IF2 block, so the hold depends on flops and the
+wait flag alone. The first cycle in which the flag is low is the release.
+A held block reads no icache array before the release. It reads the tag and
+data arrays in the release cycle, or in the first cycle after it without an
+install or a walk report for it, and enters IF2 at the end of that cycle, so
+its compare uses a read of the cycle before, as for every other block.
+
+An icache block looks up the ITLB and loads the answer registers in its
+first IF1 cycle that is not a reread. A lookup flag then keeps ``lk_valid``
+and ``lk_load`` low for it while it stays in IF1, so a hold, an install or a
+reread repeats at most the icache read. A walk report (``wk_done``) acts on
+the block while it is in IF1:
+
+=====================  =====================  ===========================================
+Answer held            Report                 Effect
+=====================  =====================  ===========================================
+``lk_wait`` on tag t   Tag t with a fault     The block becomes a fault block with the
+                                              report's cause
+``lk_wait`` on tag t   Tag t without a fault  The lookup flag clears and the block looks
+                       (fill or stale walk)   up again in the next cycle
+Retry                  Any tag                The lookup flag clears and the block looks
+                                              up again in the next cycle
+``lk_hit``             Any tag                None
+=====================  =====================  ===========================================
+
+In a cycle with such a report the block stays in IF1, also in a release
+cycle, so that it never leaves a report behind, and it leaves a cycle later
+at the earliest. A page whose walk faults is therefore walked once for the
+block that waits on it. A later block of the same page walks it again,
+because a fault installs nothing in the ITLB.
+
+A redirect or a fence that drops the held block kills it in IF1, and the
+next block issued clears the lookup flag. A redirect that keeps the block
+(an F2 override of it) changes neither its window nor its translation, so
+it keeps its answer. An install into its line, a wrong way and a miss are
+found by the compare after the release, as for any block. When the head
+leaves in the release cycle, the released block is the head of the fetch
+buffer in IF2 and is delivered from there. When the head stays (it waits for
+the next block's prediction of a straddle), or when a micro-op cache block
+held in IF2 follows the head into the stage, the released block fails behind
+that block and is issued again.
+
+=========================  ===================  ==================================================
+Register                   Module               Content
+=========================  ===================  ==================================================
+``if1_looked_reg``         ``hf_fetch_issue``   The answer registers hold the lookup of the IF1
+                                                block
+``if1_after_head_reg``     ``hf_fetch_buffer``  The block that IF1 holds is right after the head
+                                                of the fetch buffer
+=========================  ===================  ==================================================
+
+The hold checker (``dv/fetch/hf_hold_checker.sv``, in the fetch unit tests
+and every top-level run) works from the loads of the IF1 registers and the
+ITLB and walker ports. It asserts that a demand read is compared in the next
+cycle (``a_read_leaves_if1``), that an IF1 block looks up again only after a
+walk report (``a_lookup_once``), that a block whose page faulted while it was
+in IF1 starts no walk of that page (``a_no_walk_after_fault``), and that no
+block leaves IF1 waiting on a tag whose report came while it was there
+(``a_report_not_left``).
 
 Decode
 ------
@@ -845,9 +919,8 @@ kills the IF1 block in that cycle, which keeps the redirect off the flag's
 path), and the micro-op cache
 read port reads the data ways of the IF2 block again, from copies of its way
 fields that IF2 keeps, so that its compare is repeated in the next cycle. An
-icache block in IF1 still makes its ITLB lookup and icache read and loads
-the ITLB answer registers, which no micro-op cache block in IF2 uses, and
-repeats them in the next cycle. The late redirect only decides whether the
+icache block in IF1 waits without a read (section Fetch pipeline, Blocks
+held behind a waiting head). The late redirect only decides whether the
 IF2 and IF1 blocks are kept. The held block is then taken into the stage in
 the cycle the head leaves, as before. A loop-buffer block of E is held the
 same way and reads its record again.
@@ -878,10 +951,9 @@ The hold ends without a hand-over in these cases:
   read: its compare fails and it is issued again through the icache, as for
   any such read.
 
-An icache block behind a micro-op cache head is not held. It fails in the
-cycle the head leaves, because the fetch buffer pops one block a cycle, and
-is issued again. A loop that alternates blocks of the two paths is therefore
-slower with CTRL[0] set, which the README lists among the known issues.
+An icache block right behind a micro-op cache head waits in IF1 while the
+head waits and reads in the release cycle (section Fetch pipeline, Blocks
+held behind a waiting head).
 
 Lines that end at a jump
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -270,9 +270,12 @@ responses may come in either order. A walk still in flight when ``satp``
 MODE or ASID changes installs nothing: its response is dropped, and a block
 waiting on it is walked again under the new ``satp``. A fetch after the
 change is therefore never translated through a walk of the previous address
-space. A successful response carries a leaf PTE
-with V set; the ITLB checks X and U against ``priv`` itself, and a failed
-check is a page fault. Accessed and dirty bits are the walker's concern.
+space. A block whose walk is answered with a fault becomes a fault micro-op
+and its page is not walked again for it. A later block of the same page is
+walked again, because a faulting walk installs nothing. A successful
+response carries a leaf PTE with V set; the ITLB checks X and U against
+``priv`` itself, and a failed check is a page fault. Accessed and dirty bits
+are the walker's concern.
 
 AXI4 read master
 ~~~~~~~~~~~~~~~~
@@ -397,6 +400,14 @@ per cycle after the invalidation, so the count is complete 1,024 cycles
 after a ``fence.i`` at the latest. Counter 23 counts a cycle whenever the
 oldest block that fetch holds has missed in the icache and waits for its
 refill, whether or not prefetch is enabled.
+
+While a block delivered from the micro-op cache (the loop buffer in E) waits
+to be written into the micro-op queue, the block right behind it, and a
+block behind a hit held right behind it, make no icache access. Each makes
+its one access in the cycle the waiting block is written or fails. No other
+block is read more than once while the wait lasts, so a rename hold leaves
+counters 9 and 11 unchanged once every block that fetch holds has been
+read.
 
 Reset
 -----

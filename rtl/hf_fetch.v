@@ -153,7 +153,9 @@ module hf_fetch (
   wire [XC_W-1:0] if1_cause_reg;
   wire if1_uc_reg;
   wire if1_kill;
-  wire if1_read;
+  wire if1_lookup;
+  wire if1_answer_load;
+  wire if1_fetch;
   wire if1_icache;
   wire if1_advance;
   wire replay_now;
@@ -206,7 +208,7 @@ module hf_fetch (
   wire head_fail;
   wire way_replay;
   wire uc_behind;
-  wire if1_lookup_done;
+  wire if1_after_head;
 
   wire [2:0] out_count;
 
@@ -284,8 +286,16 @@ module hf_fetch (
       .reread(reread),
       .hit_way(ic_cmp_way),
       .ic_rd_ready(ic_rd_ready),
+      .tlb_hit(tlb_hit),
+      .tlb_wait(tlb_wait),
+      .tlb_walk_id(tlb_walk_id),
+      .wk_done(wk_done),
+      .wk_done_id(wk_done_id),
+      .wk_done_fault(wk_done_fault),
+      .wk_done_cause(wk_done_cause),
       .uc_wait(uc_wait),
       .uc_behind(uc_behind),
+      .if1_after_head(if1_after_head),
       .new_alloc(new_alloc),
       .issue_fb(issue_fb),
       .issue_new(issue_new),
@@ -299,10 +309,11 @@ module hf_fetch (
       .if1_cause_reg(if1_cause_reg),
       .if1_uc_reg(if1_uc_reg),
       .if1_kill(if1_kill),
-      .if1_read(if1_read),
+      .if1_lookup(if1_lookup),
+      .if1_answer_load(if1_answer_load),
+      .if1_fetch(if1_fetch),
       .if1_icache(if1_icache),
       .if1_advance(if1_advance),
-      .if1_lookup_done(if1_lookup_done),
       .uc_lk_va(uc_lk_va),
       .uc_lk_end(uc_lk_end),
       .uc_lk_taken(uc_lk_taken),
@@ -318,7 +329,7 @@ module hf_fetch (
       .ic_rd_ways(ic_rd_ways)
   );
 
-  assign ic_rd_valid = if1_read;
+  assign ic_rd_valid = if1_fetch;
 
   // fetch buffer, way prediction, IF2 and the output queue
   hf_fetch_track #(
@@ -418,6 +429,7 @@ module hf_fetch (
       .uc_busy(uc_busy),
       .uc_wait(uc_wait),
       .uc_behind(uc_behind),
+      .if1_after_head(if1_after_head),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),
@@ -483,18 +495,17 @@ module hf_fetch (
       .cmp_valid(pf_cmp_valid)
   );
 
-  // The answer registers load with the IF2 registers of an icache block and with a
-  // probe read, and hold through a reread, whose second compare needs the same tag.
-  // They also load for an icache block that IF1 holds behind a held micro-op cache
-  // block, which uses none of them, so the hold reaches no ITLB input.
-  wire tlb_load = (if1_lookup_done && !reread && !if1_uc_reg) || pf_read;
+  // The answer registers load once for each icache block in IF1 and with a probe read, and
+  // hold through a reread, whose second compare needs the same tag. A block that a redirect
+  // kills may still load, which keeps the late drop off the enable.
+  wire tlb_load = if1_answer_load || pf_read;
 
   hf_itlb u_itlb (
       .clk(clk),
       .rst_n(rst_n),
       .priv(priv),
       .satp(satp),
-      .lk_valid(if1_read),
+      .lk_valid(if1_lookup),
       .lk_load(tlb_load),
       .lk_va(tlb_lk_va),
       .lk_hit(tlb_hit),
@@ -558,7 +569,7 @@ module hf_fetch (
   hf_icache u_icache (
       .clk(clk),
       .rst_n(rst_n),
-      .rd_valid(ic_rd_valid || (pf_probe_valid && ic_pf_room)),
+      .rd_valid(ic_rd_valid || (pf_probe_valid && ic_pf_room && !if1_icache)),
       .rd_ready(ic_rd_ready),
       .rd_set(tlb_lk_va[`HF_IC_SET_W+5:6]),
       .rd_half(tlb_lk_va[5:`HF_WIN_OFF_W]),

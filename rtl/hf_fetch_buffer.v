@@ -79,6 +79,7 @@ module hf_fetch_buffer #(
     output wire if2_slot_ok,
     output wire if2_at_head,
     output wire if2_after_head,
+    output wire if1_after_head,
     output wire if2_no_uc,
     output wire [`HF_OFF_W-1:0] if2_end,
     output wire if2_taken,
@@ -387,9 +388,30 @@ module hf_fetch_buffer #(
     end
   end
 
+  // The block that IF1 holds in the next cycle is right after the head, in the same way,
+  // so that the hold behind a waiting head leaves flops.
+  reg if1_after_head_reg;
+  wire [FB_W-1:0] if1_slot_next = replay_now ? if2_slot : issue_fb ? issue_slot :
+      issue_new ? alloc_slot : if1_slot;
+  wire [EPOCH_W-1:0] if1_copy_epoch = replay_now ? if2_epoch : issue_fb ? issue_epoch :
+      issue_new ? alloc_epoch : if1_epoch;
+  wire if1_slot_alloc = new_alloc && alloc_slot == if1_slot_next;
+  wire [EPOCH_W-1:0] if1_slot_epoch = if1_slot_alloc ? alloc_epoch : fb_epoch_reg[if1_slot_next];
+  wire [FB_W-1:0] if1_offset_next = if1_slot_next - head_next;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if1_after_head_reg <= 1'b0;
+    end else begin
+      if1_after_head_reg <= if1_offset_next == {{(FB_W - 1) {1'b0}}, 1'b1} &&
+          {1'b0, if1_offset_next} < count_next && if1_slot_epoch == if1_copy_epoch;
+    end
+  end
+
   assign if2_slot_ok = if2_slot_ok_reg;
   assign if2_at_head = if2_at_head_reg;
   assign if2_after_head = if2_after_head_reg;
+  assign if1_after_head = if1_after_head_reg;
   assign if2_no_uc = if2_no_uc_reg;
   assign if2_end = if2_end_reg;
   assign if2_taken = if2_taken_reg;

@@ -63,8 +63,16 @@ module hf_fetch_issue #(
     input wire reread,
     input wire [1:0] hit_way,
     input wire ic_rd_ready,
+    input wire tlb_hit,
+    input wire tlb_wait,
+    input wire tlb_walk_id,
+    input wire wk_done,
+    input wire wk_done_id,
+    input wire wk_done_fault,
+    input wire [`HF_XC_W-1:0] wk_done_cause,
     input wire uc_wait,
     input wire uc_behind,
+    input wire if1_after_head,
     output wire new_alloc,
     output wire issue_fb,
     output wire issue_new,
@@ -78,10 +86,11 @@ module hf_fetch_issue #(
     output reg [`HF_XC_W-1:0] if1_cause_reg,
     output reg if1_uc_reg,
     output wire if1_kill,
-    output wire if1_read,
+    output wire if1_lookup,
+    output wire if1_answer_load,
+    output wire if1_fetch,
     output wire if1_icache,
     output wire if1_advance,
-    output wire if1_lookup_done,
     output wire [`HF_VA_W-1:0] uc_lk_va,
     output wire [`HF_OFF_W-1:0] uc_lk_end,
     output wire uc_lk_taken,
@@ -114,22 +123,40 @@ module hf_fetch_issue #(
   reg [UC_WAY_W-1:0] if1_uc_way_reg;
   reg if1_uc_pair_reg;
   reg [UC_WAY_W-1:0] if1_uc_pair_way_reg;
+  reg if1_looked_reg;
   reg prev_open_reg;
 
   // IF1 progress
   assign if1_kill   = dropped(if1_ptr_reg) || fence_hold;
   assign if1_icache = if1_valid_reg && !if1_fault_reg && !if1_uc_reg;
-  assign if1_read   = if1_icache && !if1_kill;
+  wire if1_read = if1_icache && !if1_kill;
+
+  // The ITLB answer registers keep the lookup of a block that stays in IF1, so the block
+  // looks up again only after a walk report that concerns it: its own tag, or any tag
+  // after a retry answer.
+  wire wake_tag = tlb_wait && wk_done && wk_done_id == tlb_walk_id;
+  wire wake_retry = !tlb_hit && !tlb_wait && wk_done;
+  wire if1_wake = if1_icache && if1_looked_reg && (wake_tag || wake_retry);
+  wire if1_wake_fault = if1_wake && wake_tag && wk_done_fault;
+  assign if1_lookup = if1_read && !if1_looked_reg;
+  assign if1_answer_load = if1_icache && !if1_looked_reg && !reread;
+
+  // A block with a report for it stays one more cycle to apply it, because it would
+  // leave the report behind in IF1.
+  wire if1_wake_hold = if1_wake && !if1_kill;
   wire if1_reread_hold = if1_valid_reg && !if1_kill && reread;
-  wire if1_own_hold = (if1_read && !ic_rd_ready) || if1_reread_hold;
-  // Behind a micro-op cache block held in IF2 the block waits here, and the read port reads
-  // the IF2 block instead. An icache block still makes its ITLB lookup and icache read, and
-  // makes them again in the next cycle.
+  wire if1_own_hold = (if1_read && !ic_rd_ready) || if1_reread_hold || if1_wake_hold;
+
+  // Behind a waiting delivery-stage head the block waits here: behind a micro-op cache block
+  // that IF2 holds, or as the block right after the head. Its array read waits for the
+  // release cycle, because the macro outputs do not last through idle cycles.
   wire uc_hold = uc_wait && uc_behind;
-  wire if1_uc_hold = if1_valid_reg && !if1_kill && uc_hold;
+  wire wait_stop = uc_behind || (if1_after_head && !if1_uc_reg);
+  wire if1_wait = uc_wait && wait_stop;
+  wire if1_uc_hold = if1_valid_reg && !if1_kill && if1_wait;
   wire if1_hold = if1_own_hold || if1_uc_hold;
   assign if1_advance = if1_valid_reg && !if1_hold;
-  assign if1_lookup_done = if1_valid_reg && !if1_own_hold;
+  assign if1_fetch   = if1_read && !if1_wait && !if1_wake;
   // without the reread, such a block goes straight back to IF1; a held IF2 block is never
   // one that missed its way
   assign replay_now  = way_replay && !if1_own_hold;
@@ -141,7 +168,7 @@ module hf_fetch_issue #(
   wire [3:0] in_flight = {1'b0, out_count} + {3'd0, if1_valid_reg} + {3'd0, if2_valid};
   // IF0 stays idle under the wait flag also when a redirect kills the IF1 block, so that the
   // late flag meets the issue at one gate and never the kill.
-  wire uc_stop = if1_valid_reg && uc_behind;
+  wire uc_stop = if1_valid_reg && wait_stop;
   wire can_issue = !fence_hold && !if1_own_hold && !replay_now && in_flight < OUT_DEPTH &&
       !(uc_wait && uc_stop);
   // A backend redirect reaches the FTQ one cycle after it drops everything here, so
@@ -267,9 +294,6 @@ module hf_fetch_issue #(
       if1_fault_reg <= 1'b0;
       if1_cause_reg <= if2_cause;
       if1_uc_reg <= 1'b0;
-    end else if (if1_inherit_hit) begin
-      if1_one_way_reg <= 1'b1;
-      if1_way_reg <= hit_way;
     end else if (issue_fb) begin
       if1_slot_reg <= issue_slot;
       if1_epoch_reg <= issue_epoch;
@@ -292,6 +316,24 @@ module hf_fetch_issue #(
       if1_fault_reg <= fq_va_bad;
       if1_cause_reg <= bad_cause;
       if1_uc_reg <= issue_uc;
+    end else begin
+      if (if1_inherit_hit) begin
+        if1_one_way_reg <= 1'b1;
+        if1_way_reg <= hit_way;
+      end
+      if (if1_wake_fault) begin
+        if1_fault_reg <= 1'b1;
+        if1_cause_reg <= wk_done_cause;
+      end
+    end
+  end
+
+  // lookup of the IF1 block loaded into the answer registers
+  always @(posedge clk) begin
+    if (!rst_n || replay_now || issue_fb || issue_new || if1_wake) begin
+      if1_looked_reg <= 1'b0;
+    end else if (if1_answer_load) begin
+      if1_looked_reg <= 1'b1;
     end
   end
 

@@ -128,3 +128,31 @@ bind hf_fetch_buffer hf_buffer_checker #(
     .fb_ptrs({fb_ptr_reg[3], fb_ptr_reg[2], fb_ptr_reg[1], fb_ptr_reg[0]}),
     .survive_is(survive_is)
 );
+
+bind hf_fetch hf_hold_checker u_hold_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .if1_load(issue_fb || issue_new || replay_now),
+    .if1_icache(if1_icache),
+    .if1_enter_if2(if1_advance && !if1_kill && if1_icache),
+    .if1_ptr(if1_ptr_reg),
+    .if1_vpn(if1_va_reg[`HF_VA_W-1:`HF_PAGE_OFF_W]),
+    .if2_valid(if2_valid_reg),
+    .if2_ptr(if2_ptr_reg),
+    .demand_read(u_icache.rd_fire && !u_icache.rd_probe),
+    .lk_valid(u_itlb.lk_valid),
+    .lk_load(u_itlb.lk_load),
+    .lk_wait(tlb_wait),
+    .lk_walk_id(tlb_walk_id),
+    .walk_start(u_itlb.walk_start),
+    .walk_vpn(u_itlb.lk_vpn),
+    .m_ptw_req_valid(m_ptw_req_valid),
+    .m_ptw_req_ready(m_ptw_req_ready),
+    .m_ptw_req_id(m_ptw_req_id),
+    .m_ptw_req_vpn(m_ptw_req_vpn),
+    .s_ptw_rsp_valid(s_ptw_rsp_valid),
+    .s_ptw_rsp_id(s_ptw_rsp_id),
+    .wk_done(wk_done),
+    .wk_done_id(wk_done_id),
+    .wk_done_fault(wk_done_fault)
+);

@@ -83,6 +83,28 @@ module tb_fetch;
   logic m_axi_rlast;
   wire [7:0] events;
 
+  // micro-op cache lookup and delivery stage, off unless a test turns them on
+  bit uc_on;
+  bit uc_pc[bit [47:0]];
+  wire [VA_W-1:0] uc_lk_va;
+  logic uc_lk_hit;
+  wire uc_rd_valid;
+  logic uc_cmp_ok;
+  wire uc_take;
+  wire [PTR_W-1:0] uc_take_ptr;
+  wire outq_busy;
+  logic stage_valid;
+  logic [PTR_W-1:0] stage_ptr;
+  logic uc_pop;
+  bit stage_release;
+  int uc_delivered;
+
+  function automatic bit uc_holds(input bit [47:0] va);
+    return uc_on && uc_pc.exists(va);
+  endfunction
+
+  always_comb uc_lk_hit = uc_holds(uc_lk_va);
+
   hf_fetch dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -120,27 +142,27 @@ module tb_fetch;
       .fp_taken(fp_taken),
       .fp_target(fp_target),
       .fp_skip(),
-      .uc_lk_va(),
+      .uc_lk_va(uc_lk_va),
       .uc_lk_end(),
-      .uc_lk_hit(1'b0),
+      .uc_lk_hit(uc_lk_hit),
       .uc_lk_way(3'd0),
       .uc_lk_pair(1'b0),
       .uc_lk_pair_way(3'd0),
-      .uc_rd_valid(),
+      .uc_rd_valid(uc_rd_valid),
       .uc_rd_set(),
       .uc_rd_way(),
       .uc_rd_pair(),
       .uc_rd_pair_way(),
       .uc_if2_va(),
-      .uc_cmp_ok(1'b0),
-      .uc_take(),
-      .uc_take_ptr(),
+      .uc_cmp_ok(uc_cmp_ok),
+      .uc_take(uc_take),
+      .uc_take_ptr(uc_take_ptr),
       .uc_take_end(),
       .uc_head_skip(),
-      .outq_busy(),
-      .uc_busy(1'b0),
-      .uc_wait(1'b0),
-      .uc_pop(1'b0),
+      .outq_busy(outq_busy),
+      .uc_busy(stage_valid),
+      .uc_wait(stage_valid && !uc_pop),
+      .uc_pop(uc_pop),
       .uc_fail(1'b0),
       .uc_dangle(1'b0),
       .fence_hold(fence_hold),
@@ -310,6 +332,8 @@ module tb_fetch;
   int way_replays;
   int max_walks;
   bit walk_lifo;
+  bit walk_hold;
+  bit walk_answer_now;
   int walk_order[$];
   int rand_ready;
   bit [1:0] last_hw_way;
@@ -350,6 +374,8 @@ module tb_fetch;
     end else begin
       for (int i = 0; i < walks.size(); i++) if (walks[i].delay <= 0 && w_pick < 0) w_pick = i;
     end
+    // a held walk is answered only when the test asks
+    if (walk_hold) w_pick = (walk_answer_now && walks.size() != 0) ? 0 : -1;
     if (w_pick >= 0 && rst_n) begin
       bit [35:0] vpn;
       vpn = walks[w_pick].vpn;
@@ -366,6 +392,9 @@ module tb_fetch;
       };
     end
 
+    // the stage writes its block once the test releases it and older blocks have left fetch
+    uc_pop <= stage_valid && stage_release && !outq_busy && rst_n;
+
     // prefetch block
     pf_valid <= pf_next < ftq.size() && pf_next < 16 && rst_n;
     if (pf_next < ftq.size()) pf_start_pc <= ftq[pf_next].pc;
@@ -378,6 +407,21 @@ module tb_fetch;
       fq_va_bad <= ftq[0].va_bad;
       fq_way_valid <= ftq[0].way_valid;
       fq_way <= ftq[0].way;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      uc_cmp_ok <= 1'b0;
+    end else begin
+      uc_cmp_ok <= uc_rd_valid;
+      if (uc_take) begin
+        stage_valid <= 1'b1;
+        stage_ptr <= uc_take_ptr;
+      end else if (uc_pop || (rd_valid && rd_all)) begin
+        stage_valid <= 1'b0;
+      end
     end
   end
 
@@ -451,6 +495,15 @@ module tb_fetch;
       if (dut.ic_ev_pf_issue) prefetches++;
 
       // scoreboard; predecode drops a block taken in the cycle of a backend redirect
+      if (uc_pop) begin
+        if (expected.size() == 0 || expected[0].ptr != stage_ptr) begin
+          $display("ERROR: micro-op cache block ptr %0d delivered out of order", stage_ptr);
+          errors++;
+        end else begin
+          void'(expected.pop_front());
+          uc_delivered++;
+        end
+      end
       if (fp_valid && fp_ready && !(rd_valid && rd_all)) begin
         bit fault;
         bit [3:0] cause;
@@ -548,6 +601,97 @@ module tb_fetch;
   task automatic report(input string name, input int errors_before);
     if (errors == errors_before) $display("PASS %s", name);
     else $display("FAIL %s (%0d errors)", name, errors - errors_before);
+  endtask
+
+  // array reads, lookups and walks while the delivery stage holds its block
+  bit hold_count;
+  int hold_accesses;
+  int hold_way_reads;
+  int hold_lookups;
+  int hold_walks;
+  int report_at_release;
+  bit [35:0] hold_vpn;
+
+  always @(posedge clk) begin
+    if (hold_count) begin
+      if (events[`HF_EVF_IC_ACCESS]) hold_accesses++;
+      if (events[`HF_EVF_WAY1]) hold_way_reads++;
+      if (events[`HF_EVF_WAY4]) hold_way_reads += 4;
+      if (dut.u_itlb.lk_valid) hold_lookups++;
+      if (m_ptw_req_valid && m_ptw_req_ready && m_ptw_req_vpn == hold_vpn) hold_walks++;
+      if (uc_pop && dut.wk_done) report_at_release++;
+    end
+  end
+
+  // A block of a page missing from the ITLB behind a micro-op cache block that the delivery
+  // stage holds for 300 cycles, right behind it or behind a second cached block held in IF2.
+  // While the stage holds, the block reads no icache way, looks its page up once and again
+  // only after a successful walk, and its page is walked once. With timed, the walker answers
+  // so that wk_done falls in the cycle the stage writes its block.
+  task automatic hold_case(input string name, input bit [35:0] vpn, input bit fault,
+                           input bit timed, input bit behind_uc);
+    int e_case;
+    e_case = errors;
+    if (fault) page_fault[vpn] = 1;
+    uc_on = 1;
+    uc_pc.delete();
+    uc_pc[48'h1002] = 1;
+    uc_pc[48'h1022] = 1;
+    stage_release = 0;
+    walk_hold = timed;
+    hold_vpn = vpn;
+    hold_accesses = 0;
+    hold_way_reads = 0;
+    hold_lookups = 0;
+    hold_walks = 0;
+    report_at_release = 0;
+    push_block(48'h1002);
+    if (behind_uc) push_block(48'h1022);
+    for (int i = 0; i < 50 && !stage_valid; i++) @(negedge clk);
+    if (!stage_valid) begin
+      $display("ERROR: %s: the delivery stage took no block", name);
+      errors++;
+    end
+    @(negedge clk);
+    hold_count = 1;
+    push_block({vpn, 12'h040});
+    if (timed) begin
+      repeat (200) @(negedge clk);
+      walk_answer_now = 1;
+      @(negedge clk);
+      walk_answer_now = 0;
+    end else begin
+      repeat (300) @(negedge clk);
+    end
+    stage_release = 1;
+    @(negedge clk);
+    hold_count = 0;
+    if (hold_accesses != 0 || hold_way_reads != 0) begin
+      $display("ERROR: %s: %0d icache accesses and %0d data-way reads while the stage holds",
+               name, hold_accesses, hold_way_reads);
+      errors++;
+    end
+    if (hold_lookups != ((fault || timed) ? 1 : 2)) begin
+      $display("ERROR: %s: %0d ITLB lookups while the stage holds, expected %0d", name,
+               hold_lookups, (fault || timed) ? 1 : 2);
+      errors++;
+    end
+    walk_hold = 0;
+    hold_count = 1;
+    drain(name);
+    hold_count = 0;
+    if (hold_walks != 1) begin
+      $display("ERROR: %s: page %h walked %0d times, expected once", name, vpn, hold_walks);
+      errors++;
+    end
+    if (timed && report_at_release != 1) begin
+      $display("ERROR: %s: the walk report did not come in the cycle the stage wrote its block",
+               name);
+      errors++;
+    end
+    stage_release = 0;
+    uc_on = 0;
+    report(name, e_case);
   endtask
 
   int failures;
@@ -862,6 +1006,15 @@ module tb_fetch;
     e0 = errors;
     bad_address_rounds(48'h0000_1000, 9);
     report("bad_address_sv39", e0);
+
+    // blocks held behind the micro-op cache delivery stage
+    hold_case("hold_walk", 36'h00010, 1'b0, 1'b0, 1'b0);
+    hold_case("hold_fault", 36'h00011, 1'b1, 1'b0, 1'b0);
+    hold_case("hold_walk_behind_uc", 36'h00012, 1'b0, 1'b0, 1'b1);
+    hold_case("hold_fault_behind_uc", 36'h00013, 1'b1, 1'b0, 1'b1);
+    hold_case("hold_walk_report_at_release", 36'h00014, 1'b0, 1'b1, 1'b0);
+    hold_case("hold_fault_report_at_release", 36'h00015, 1'b1, 1'b1, 1'b0);
+    hold_case("hold_fault_report_at_release_behind_uc", 36'h00016, 1'b1, 1'b1, 1'b1);
 
     failures = errors;
     $display("tb_fetch: %0d prefetches issued", prefetches);

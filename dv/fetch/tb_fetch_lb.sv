@@ -58,13 +58,23 @@ module tb_fetch_lb;
   logic [`HF_AXI_ID_W-1:0] m_axi_rid;
   logic [`HF_AXI_DATA_W-1:0] m_axi_rdata;
   logic m_axi_rlast;
+  logic [1:0] priv;
+  logic [63:0] satp;
+  wire [`HF_XC_W-1:0] fp_cause;
+  wire m_ptw_req_valid;
+  logic m_ptw_req_ready;
+  wire m_ptw_req_id;
+  wire [`HF_VPN_W-1:0] m_ptw_req_vpn;
+  logic s_ptw_rsp_valid;
+  logic s_ptw_rsp_id;
+  logic [1:0] s_ptw_rsp_status;
+  logic [63:0] s_ptw_rsp_pte;
 
-  // machine mode, so fetch is untranslated and the walker port stays idle
   hf_fetch dut (
       .clk(clk),
       .rst_n(rst_n),
-      .priv(`HF_PRIV_M),
-      .satp(64'd0),
+      .priv(priv),
+      .satp(satp),
       .fq_valid(fq_valid),
       .fq_ready(fq_ready),
       .fq_ptr(fq_ptr),
@@ -92,7 +102,7 @@ module tb_fetch_lb;
       .fp_pc(fp_pc),
       .fp_data(fp_data),
       .fp_fault(fp_fault),
-      .fp_cause(),
+      .fp_cause(fp_cause),
       .fp_end(),
       .fp_taken(),
       .fp_target(),
@@ -134,15 +144,15 @@ module tb_fetch_lb;
       .tlb_flush_asid_valid(1'b0),
       .tlb_flush_asid({`HF_ASID_W{1'b0}}),
       .cfg_ctrl(32'h0000_0003),
-      .m_ptw_req_valid(),
-      .m_ptw_req_ready(1'b1),
-      .m_ptw_req_id(),
-      .m_ptw_req_vpn(),
-      .s_ptw_rsp_valid(1'b0),
-      .s_ptw_rsp_id(1'b0),
-      .s_ptw_rsp_status(2'd0),
+      .m_ptw_req_valid(m_ptw_req_valid),
+      .m_ptw_req_ready(m_ptw_req_ready),
+      .m_ptw_req_id(m_ptw_req_id),
+      .m_ptw_req_vpn(m_ptw_req_vpn),
+      .s_ptw_rsp_valid(s_ptw_rsp_valid),
+      .s_ptw_rsp_id(s_ptw_rsp_id),
+      .s_ptw_rsp_status(s_ptw_rsp_status),
       .s_ptw_rsp_level(2'd0),
-      .s_ptw_rsp_pte(64'd0),
+      .s_ptw_rsp_pte(s_ptw_rsp_pte),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid(m_axi_arid),
@@ -163,6 +173,24 @@ module tb_fetch_lb;
 
   function automatic [15:0] parcel(input [`HF_PA_W-1:0] pa);
     parcel = pa[16:1] ^ {pa[24:17], pa[32:25]} ^ 16'h3c5a;
+  endfunction
+
+  // Sv39 pages: a scrambled physical page, and from 0x10000 up a page fault for every fourth
+  // page
+  function automatic [31:0] ppn_of(input [35:0] vpn);
+    ppn_of = vpn[31:0] ^ 32'h0000_7a30;
+  endfunction
+
+  function automatic bit translating();
+    translating = priv != `HF_PRIV_M;
+  endfunction
+
+  function automatic bit page_faults(input [VA_W-1:0] va);
+    page_faults = translating() && va[13:12] == 2'd0 && va[47:16] != 32'd0;
+  endfunction
+
+  function automatic [`HF_PA_W-1:0] pa_of(input [VA_W-1:0] va);
+    pa_of = translating() ? {ppn_of(va[47:12]), va[11:0]} : `HF_PA_W'(va);
   endfunction
 
   function automatic [PTR_W-1:0] ptr_next(input [PTR_W-1:0] ptr);
@@ -187,6 +215,7 @@ module tb_fetch_lb;
     body[2] = '{ptr: 0, pc: 48'h0000_0000_1044, last: 3'd3, taken: 1'b1, target: 48'h1000};
   end
 
+  int leave_pct = 8;
   block_t ftq[$];
   block_t outstanding[$];
   bit [PTR_W-1:0] next_ptr;
@@ -223,11 +252,12 @@ module tb_fetch_lb;
     block_t b;
     int pick;
     pick = $urandom % 100;
-    if (pick < 8) begin
+    if (pick < leave_pct) begin
       b = '{ptr: 0, pc: 48'h2000 + 48'(16 * ($urandom % 64)) + 48'(2 * ($urandom % 8)),
             last: 3'd7, taken: 1'b0, target: 48'h0};
+      if (translating()) b.pc[23:12] = 12'(16 + $urandom % 256);
       body_next = 0;
-    end else if (pick < 12) begin
+    end else if (pick < leave_pct + 4) begin
       b = body[0];
       b.last = 3'd4;
       b.taken = 1'b1;
@@ -260,6 +290,27 @@ module tb_fetch_lb;
   bit stage_valid;
   bit [PTR_W-1:0] stage_ptr;
   int stage_read_index;
+
+  // Long holds of the stage: no write and no failure for the length of the hold, then the
+  // block is written. With sync, walk responses wait for the end of a hold and come in its
+  // last cycle, so wk_done falls in the cycle the stage writes its block.
+  bit holds_on;
+  bit sync;
+  int hold_left;
+  int hold_age;
+  bit hold_end;
+  int holds;
+  int hold_reads;
+  int report_at_release;
+
+  // walker: one response per cycle, 2 to 30 cycles after the request
+  typedef struct {
+    bit id;
+    bit [35:0] vpn;
+    int delay;
+  } walk_t;
+  walk_t walks[$];
+  int walk_count;
 
   // AXI slave: one burst at a time, a few cycles after its address
   bit burst_valid;
@@ -295,11 +346,21 @@ module tb_fetch_lb;
     // the stage holds its block until the older icache blocks have left fetch
     uc_pop  <= 1'b0;
     uc_fail <= 1'b0;
-    if (stage_valid && rst_n && !rd_valid && !outq_busy) begin
+    if (stage_valid && rst_n && !rd_valid && !outq_busy && hold_left == 0) begin
       int pick;
       pick = $urandom % 100;
-      if (pick < 6) uc_fail <= 1'b1;
+      if (hold_end) uc_pop <= 1'b1;
+      else if (pick < 6) uc_fail <= 1'b1;
       else if (pick < 60) uc_pop <= 1'b1;
+    end
+
+    m_ptw_req_ready <= ($urandom % 3) != 0;
+    s_ptw_rsp_valid <= 1'b0;
+    if (walks.size() != 0 && rst_n && (sync && hold_left > 0 ? hold_left == 1 : walks[0].delay <= 0)) begin
+      s_ptw_rsp_valid <= 1'b1;
+      s_ptw_rsp_id <= walks[0].id;
+      s_ptw_rsp_status <= page_faults({walks[0].vpn, 12'd0}) ? `HF_PTW_PF : `HF_PTW_OK;
+      s_ptw_rsp_pte <= {10'd0, 12'd0, ppn_of(walks[0].vpn), 10'b00_1100_1011};
     end
   end
 
@@ -421,9 +482,10 @@ module tb_fetch_lb;
         if (outstanding.size() == 0 || outstanding[0].ptr != fp_ptr) begin
           error($sformatf("icache block %0d delivered out of order", fp_ptr));
         end else begin
-          window = `HF_PA_W'(outstanding[0].pc) & ~`HF_PA_W'(WIN_BYTES - 1);
+          window = pa_of(outstanding[0].pc) & ~`HF_PA_W'(WIN_BYTES - 1);
           for (int k = 0; k < WIN_BYTES / 2; k++) data[16*k+:16] = parcel(window + `HF_PA_W'(2 * k));
-          if (fp_pc != outstanding[0].pc || fp_fault || fp_data != data) begin
+          if (fp_pc != outstanding[0].pc || fp_fault != page_faults(outstanding[0].pc) ||
+              (fp_fault ? fp_cause != `HF_XC_IPF : fp_data != data)) begin
             error($sformatf("icache block %0d: pc %h fault %0d", fp_ptr, fp_pc, fp_fault));
           end
           void'(outstanding.pop_front());
@@ -449,6 +511,45 @@ module tb_fetch_lb;
       end else if (m_axi_rvalid && m_axi_rready) begin
         burst_beat <= burst_beat + 1;
         if (m_axi_rlast) burst_valid <= 1'b0;
+      end
+    end
+  end
+
+  // stage holds, icache reads late in a hold, walks
+  always @(posedge clk) begin
+    if (!rst_n || rd_valid) begin
+      hold_left <= 0;
+      hold_age <= 0;
+      hold_end <= 1'b0;
+    end else begin
+      if (uc_pop || uc_fail) hold_end <= 1'b0;
+      if (hold_end && uc_pop && dut.u_issue.if1_wake) report_at_release++;
+      if (uc_take && holds_on && (($urandom % 6) == 0 || (sync && outstanding.size() > 1 &&
+          outstanding[1].pc[47:12] != 36'd1 && ($urandom % 2) == 0))) begin
+        hold_left <= 200 + $urandom % 100;
+        hold_age <= 0;
+        holds++;
+      end else if (hold_left > 0) begin
+        hold_left <= hold_left - 1;
+        hold_age <= hold_age + 1;
+        if (hold_left == 1) hold_end <= 1'b1;
+        if (hold_age >= 100 && dut.u_icache.rd_fire && !dut.u_icache.rd_probe) begin
+          hold_reads++;
+          error($sformatf("icache read %0d cycles into a hold of the stage", hold_age));
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walks.delete();
+    end else begin
+      foreach (walks[i]) walks[i].delay--;
+      if (s_ptw_rsp_valid) void'(walks.pop_front());
+      if (m_ptw_req_valid && m_ptw_req_ready) begin
+        walks.push_back('{id: m_ptw_req_id, vpn: m_ptw_req_vpn, delay: 2 + $urandom % 29});
+        walk_count++;
       end
     end
   end
@@ -495,6 +596,8 @@ module tb_fetch_lb;
     rst_n = 1'b0;
     rd_valid = 1'b0;
     rd_all = 1'b0;
+    priv = `HF_PRIV_M;
+    satp = 64'd0;
     captured = 1'b1;
     next_ptr = '0;
     body_next = 0;
@@ -526,8 +629,26 @@ module tb_fetch_lb;
       end
     join
 
+    // long holds of the stage, untranslated, then under Sv39 with walks and page faults
+    holds_on = 1;
+    run(400);
+    restart();
+    priv = `HF_PRIV_S;
+    satp = {4'd8, 16'h0021, 44'd0};
+    leave_pct = 30;
+    run(400);
+    sync = 1;
+    run(800);
+    holds_on = 0;
+    sync = 0;
+
     $display("lookups %0d, loop-buffer issues %0d, second issues without a lookup %0d",
              lookups, lb_issues, reuses);
+    $display("%0d stage holds, %0d icache reads late in a hold, %0d walks, %0d walk reports in the cycle a hold ends",
+             holds, hold_reads, walk_count, report_at_release);
+    if (holds < 20 || walk_count == 0 || report_at_release == 0) begin
+      error("a hold case of the test was not exercised");
+    end
     $display("second reads of a block held in IF2 behind the stage %0d", second_reads);
     $display("delivered %0d from the loop buffer, %0d through the icache, %0d failed",
              lb_delivered, ic_delivered, fails);

@@ -475,6 +475,23 @@ Weaknesses:
   waits at the first page that the ITLB does not translate. Counter 22 can
   lag by up to 1,024 cycles after a `fence.i`. The replacement victim comes
   from the state at the start of the cycle.
+- A page whose walk ends in a fault is walked again by every new block of
+  that page, because a faulting walk installs nothing in the ITLB. Only the
+  block that waited on the walk is kept from walking it again.
+- A block that finds every miss buffer busy, or both walk tags busy, is
+  issued again about every third cycle until one frees, and reads the
+  icache and looks up the ITLB each time. Waits that would end this were
+  planned and not built.
+- While rename holds, a micro-op cache block that IF2 holds behind the
+  waiting head of the delivery stage (a loop-buffer block in E) reads its
+  data ways again in every held cycle. The macros keep no read data through
+  an idle cycle, so the block must read in the cycle before its hand-over,
+  which the wait flag does not show a cycle ahead.
+- The hold of a block in IF1 behind a waiting head gates the icache read
+  enable with the delivery stage's wait flag, a path within the stated
+  timing exception of the hold that no synthesis run has timed.
+- The RAM checker treats a cycle in which an array is idle as leaving its
+  read data undefined, as the macro models do, only for the icache arrays.
 - The FTQ unit testbench leaves the prefetch port unconnected and ties the
   backend arrival input of `hf_ftq` low, so the prefetch offer and its clear
   on a backend redirect (design review case T25) are checked only by the
