@@ -35,20 +35,13 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # happens
 # decay_rows (cover): three decays happen, none in the update of an allocation, a required cover
 # point; the target's window holds one branch, so no slot 1 can allocate in the decaying update
-# redirects_sv39_gen_2081, redirects_sv48_gen_2176 (cover): no older mispredict resolves in the
-# cycle after a younger one (30 and 0 resolve later) under rename stalls of 5 to 40 and 5 to 80
-# cycles; the 23,039 and 22,429 micro-ops checked show no error
 # redirects_retire_gen_2193 (cover): retirement 20 to 80 cycles after delivery trails every
 # resolve, so no block commits in the cycle of a mispredict that names it
-# hold_walk_sv48_41 (idle): the faulting block behind the held micro-op cache blocks looks up the
-# ITLB in every held cycle, so each fault response is followed by a new walk of the page (109
-# walks after the first fault in 1,700 held cycles)
 # uc_stale_straddle_empty (cover): the block after the head's straddling jal holds no micro-op and
 # is delivered from the micro-op cache behind the jal's block, which ends the stage's straddle
 # record, so no pointer after a straddle delivered from the micro-op cache is reused (0 of 3)
-TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover redirects_sv39_gen_2081:cover \
-	redirects_sv48_gen_2176:cover redirects_retire_gen_2193:cover \
-	hold_walk_sv48_41:idle uc_stale_straddle_empty:cover
+TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover redirects_retire_gen_2193:cover \
+	uc_stale_straddle_empty:cover
 
 # the listed classes of run $(1) in list $(2), as plusargs
 comma := ,

@@ -398,20 +398,6 @@ hangs or times out still fails `make test`:
   accepted or written to a table, and none of
   the three decays of `decay_rows` (`make build/top/logs/decay_rows.log`)
   hits any of them.
-- `hold_walk_sv48_41` (idle): a block in a page that the walker answers with
-  a page fault, fetched behind held micro-op cache blocks while rename holds,
-  is walked again after every fault response (110 walks of the page in
-  1,700 held cycles). With the call's block itself waiting
-  (`hold_walk_sv48_35`) the page is walked once. Both runs also access the
-  icache in most held cycles (counter 9 rises by 867 and 1,300 from 400
-  cycles into the hold to its end), which they print and do not check,
-  against the requirement that idle arrays are held by enables: the icache
-  block behind a held micro-op cache block makes its icache read and ITLB
-  lookup in every held cycle. `hold_idle_3005`, `hold_idle_3010` and
-  `hold_idle_3015` showed the same reads in `edge_loop` and now pass only
-  because every block of that loop, the empty block after its straddling
-  back edge included, is delivered from the micro-op cache, so no icache
-  block waits behind a held one.
 - `uc_stale_straddle_empty` (cover): the program `straddle_ring`, which
   `uc_stale_straddle_ring` ran before, no longer reaches its case. The
   block after the head's straddling `jal` holds no micro-op and is now
@@ -449,10 +435,9 @@ their reasons:
   slower. In eight starts the outer loop is captured, in four of them again
   and again, and where their cycles go is not found.
 - The hunt runs `redirects_retire_gen_2200` (E) and
-  `redirects_sv39_gen_2081`, `redirects_sv48_gen_2176` and
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
-  because their rename stalls or retirement settings keep the cases from
-  meeting; every micro-op of them checks.
+  because their retirement settings keep the cases from meeting; every
+  micro-op of them checks.
 - `edge_random_on_4`, 9, 11, 13, 14, 20, 21 and 25 (cycles): with the loop
   buffer on, 8 of the 30 random loops of the straddle tests take 4 to 478
   cycles more over the measured span than with CTRL[0] clear, against the
