@@ -542,6 +542,110 @@ block is the waiting block and the target follows it right away. Whether the
 target block is walked in the hold at all is not required and is printed as
 a cover point.
 
+Hunt runs under rename stalls
+-----------------------------
+
+The hunt runs (``hunt_*``, both builds) hold rename in stalls of the
+backend's stall stream while walks, page faults, refills and fences reach
+the block that waits behind a micro-op cache or loop-buffer head.
+``+stall_min`` and ``+stall_max`` give the stall lengths, and ``+ready_pct``
+sets how often stalls start. Two model options time their answers to the
+stalls. With ``+ptw_align`` the walker answers a walk accepted during a
+stall within two cycles of the first cycle in which rename is ready again.
+With ``+axi_align`` the memory model delays the first beat of a burst
+accepted during a stall so that, with no other burst on the R channel, its
+last beat comes within two cycles of that cycle. The backend publishes the
+end of each stall for both models (``rename_release_edge`` in
+``hf_tb_pkg``). A translated run with ``+ptw_align`` requires one walk
+answer in that window (cover point ``walk_answer_at_stall_end``), a run with
+``+axi_align`` one last beat (``last_beat_at_stall_end``), and a fence run
+with stalls one fence raised while rename is not ready
+(``fence_in_rename_stall``). In the fence runs ``+fence_count`` sets the
+number of fences and ``+fence_period`` the largest gap after the flush of a
+fence, and ``+fence_mix`` draws ``fence.i`` or ``sfence.vma`` for each.
+
+The program ``page_calls_N`` is written by ``dv/top/hf_tb_straddle.sv`` in
+the ``+test=gen`` run, for seeds 1 and 2. It holds 64 sections from
+0x8000_0000, each an inner loop of one to five fillers closed by a
+``c.bnez`` taken one to eleven times (left out in about a quarter of the
+sections) and a call of function k in page 0x80001 + k. A function starts
+at offset 0x100 and returns after one to four fillers. When k mod 4 is 1 it
+first jumps to a second block at offset 0x180. When k mod 4 is 3 it is
+instead a loop from offset 0xff0 of fillers and a 32-bit ``bne`` at the last
+parcel of the page, taken 2 to 19 times, so the empty block after the back
+edge and the return lie in the next page. A ``jal`` goes back to the start,
+and the trace holds three passes (2,721 and 2,455 entries a pass). The 65
+pages exceed the 48 ITLB entries, and the functions at offset 0x100 share one
+micro-op cache set in P and fall into four icache sets in P and two in E, so
+most calls are walked, miss in the icache and are fetched through it behind
+a micro-op cache or loop-buffer block. The page-end loops have the shape of
+``edge_loop`` with the block after the back edge in another page. The fault
+pages below are late in a pass, so the pages of a pass still exceed the
+ITLB.
+
+=================================  ==============  ==============================================
+Test                               Program         Stimulus
+=================================  ==============  ==============================================
+hunt_calls_sv39                    page_calls_1    Sv39, stalls of 5 to 60 cycles started so that
+                                                   rename is ready in 70% of cycles, walks and
+                                                   bursts aligned, AXI latency 8 to 40
+hunt_calls_sv48                    page_calls_2    Sv48, stalls of 20 to 120 cycles (85%),
+                                                   aligned as above
+hunt_calls_off_sv39                page_calls_1    ``hunt_calls_sv39`` on its seed with CTRL 0x6
+hunt_calls_toggle_sv48             page_calls_2    ``hunt_calls_sv48`` with CTRL[0] cleared and
+                                                   set in turn every 500 cycles
+hunt_calls_random_sv39             page_calls_2    Sv39, stalls of 5 to 60, walk latency 0 to 80
+                                                   and AXI latency 20 to 60, not aligned
+hunt_calls_pf_sv39                 page_calls_1    As ``hunt_calls_sv39``, page fault on page
+                                                   0x80039 (function 56), five passes to it
+hunt_calls_pf_next_sv48            page_calls_2    As ``hunt_calls_sv48``, page fault on page
+                                                   0x8003d, the second half of function 59's
+                                                   ``bne``, five passes
+hunt_calls_af_next_off_sv39        page_calls_1    As ``hunt_calls_sv39`` with CTRL 0x6, access
+                                                   fault on page 0x80035 (the second half of
+                                                   function 51's ``bne``), five passes
+hunt_calls_axierr_bare             page_calls_2    Bare, SLVERR on page 0x80021, five passes,
+                                                   bursts aligned
+hunt_calls_sfence_sv39             page_calls_1    24 ``sfence.vma``, retirement 20 to 80 cycles
+                                                   after delivery, otherwise as
+                                                   ``hunt_calls_sv39``
+hunt_calls_fence_mix_sv48          page_calls_2    24 fences of both kinds, otherwise as
+                                                   ``hunt_calls_sv48``
+hunt_calls_fencei_toggle_bare      page_calls_1    Bare, 24 ``fence.i``, CTRL[0] toggled every
+                                                   700 cycles, bursts aligned
+hunt_calls_hold_H_sv39, _sv48      page_calls_1    Rename held for 1,400 cycles from trace entry
+                                                   H (1,037 and 1,074 under Sv39, 1,185 and 1,222
+                                                   under Sv48) as in ``hold_idle_H``; counters 9
+                                                   and 11 must not rise in the last 1,000
+hunt_fault_call_41_sv48            fault_call_41   Sv48, page fault on page 0x80004, 60 passes,
+                                                   stalls of 5 to 60, walks aligned
+hunt_edge_loop_sfence_sv39         edge_loop       Sv39, eight ``sfence.vma``, CTRL[0] toggled
+                                                   every 900 cycles, stalls of 5 to 60 with
+                                                   rename ready in 50% of cycles, walks aligned
+hunt_pages_pf_sv48                 pages           Sv48, page fault on the page chosen as in
+                                                   ``ptwpf_sv39_pages``, 30 passes, stalls of 20
+                                                   to 120, walks aligned
+hunt_gen_7_pf_sv39                 gen_7           Sv39, the same choice of fault page, 20
+                                                   passes, stalls of 5 to 60, walks aligned
+hunt_gen_3_sfence_sv39             gen_3           Sv39, 16 ``sfence.vma``, stalls of 5 to 60,
+                                                   walks and bursts aligned
+hunt_lp_matrix_fence_mix_sv39      lp_matrix       Sv39, 30 fences of both kinds, stalls of 5 to
+                                                   60, walks aligned
+hunt_big_code_sv39                 big_code        Sv39, stalls of 5 to 60, AXI latency 40 to 60
+                                                   with bursts aligned, prefetch on
+hunt_lb_call_sfence_sv39 (E only)  lb_call         Sv39, 24 ``sfence.vma``, stalls of 5 to 60,
+                                                   walks and bursts aligned
+=================================  ==============  ==============================================
+
+Every hunt run checks the micro-op stream and runs every checker of its
+build, and the fault runs end each pass at the expected fault micro-op.
+Only the hold runs judge array reads. Their hold points 1,037, 1,185 and
+1,222 lie in page-end loops (functions 27 and 31) and 1,074 in the calling
+code. Every hunt run of both builds passes. The 47 runs (``make
+build/top/logs/hunt_<name>.log`` and ``build/top_e/logs/hunt_<name>.log``)
+take 40 to 50 s of wall-clock time per build, two or three at a time, on the
+shared 8-core machine.
+
 Address-space switches
 ----------------------
 

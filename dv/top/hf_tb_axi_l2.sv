@@ -4,6 +4,8 @@
 // +axi_lat_max=<n>       largest delay in cycles from AR acceptance to the first R beat (default 16)
 // +axi_lat_min=<n>       smallest such delay (default 0)
 // +axi_arready_pct=<p>   percentage of cycles with ARREADY high (default 70)
+// +axi_align=1           time a burst accepted during a rename stall so that, alone on the
+//                        R channel, its last beat comes within two cycles of the stall's end
 // +axi_err_page=<hex>    PA page (PA[43:12]) answered with SLVERR
 // +axi_decerr_page=<hex> PA page answered with DECERR
 module hf_tb_axi_l2 (
@@ -39,6 +41,7 @@ module hf_tb_axi_l2 (
   int lat_max = 16;
   int lat_min = 0;
   int arready_pct = 70;
+  bit align_release = 0;
 
   // fetches of another address space than the current one read as zero after a switch
   int current_space = 0;
@@ -71,6 +74,7 @@ module hf_tb_axi_l2 (
     void'($value$plusargs("axi_lat_max=%d", lat_max));
     void'($value$plusargs("axi_lat_min=%d", lat_min));
     void'($value$plusargs("axi_arready_pct=%d", arready_pct));
+    void'($value$plusargs("axi_align=%d", align_release));
     if ($value$plusargs("axi_err_page=%h", page)) page_resp[page] = RESP_SLVERR;
     if ($value$plusargs("axi_decerr_page=%h", page)) page_resp[page] = RESP_DECERR;
   end
@@ -101,6 +105,14 @@ module hf_tb_axi_l2 (
     index = longint'((prog_addr - PROG_BASE) >> 4);
     if (index >= longint'(MEM_WORDS)) return '0;
     return mem[16'(index)];
+  endfunction
+
+  // The first beat is set one edge before it is seen and the last three edges after it.
+  function automatic longint release_due(input longint due);
+    longint ahead;
+    ahead = longint'(rename_release_edge) + longint'($urandom_range(4)) - 6 -
+        longint'(clock_edges + 1);
+    return ahead >= 0 ? cycle + ahead : due;
   endfunction
 
   // random choice among bursts whose first beat is due
@@ -155,6 +167,7 @@ module hf_tb_axi_l2 (
         burst_addr[s_axi_arid] = s_axi_araddr;
         burst_beat[s_axi_arid] = 0;
         burst_due[s_axi_arid]  = cycle + longint'($urandom_range(lat_max, lat_min));
+        if (align_release) burst_due[s_axi_arid] = release_due(burst_due[s_axi_arid]);
         burst_poisoned[s_axi_arid] = poison_other_spaces && space_of(s_axi_araddr) >= 0 &&
             space_of(s_axi_araddr) != current_space;
         if (burst_poisoned[s_axi_arid]) poisoned_bursts++;

@@ -87,6 +87,8 @@ class hf_tb_backend;
   int fence_period;
   int fence_count;
   bit fence_vma;
+  // each fence a fence.i or an sfence.vma at random
+  bit fence_mix;
   bit [`HF_ASID_W-1:0] asid;
   int lat_mode;
   int lat_gap;
@@ -198,6 +200,7 @@ class hf_tb_backend;
   longint unsigned next_fence_cycle;
   int fences_done;
   int fences_with_misses;
+  int fences_in_stall;
   bit pflush_request;
   bit pflush_sent;
   // set from the CMD[0] write or the CTRL write before the context_switch pulse until the
@@ -319,6 +322,7 @@ class hf_tb_backend;
     fence_period = 0;
     fence_count = 0;
     fence_vma = 0;
+    fence_mix = 0;
     asid = 0;
     lat_mode = 0;
     lat_gap = 48;
@@ -386,6 +390,7 @@ class hf_tb_backend;
     pflush_quiet = 0;
     fences_done = 0;
     fences_with_misses = 0;
+    fences_in_stall = 0;
     pflushes_done = 0;
     lat_samples = 0;
     lat_max = 0;
@@ -1041,6 +1046,7 @@ class hf_tb_backend;
     fence_busy = 1;
     fence_start_cycle = cycle;
     if (vif.axi_outstanding > 0) fences_with_misses++;
+    if (vif.uop_ready !== 1'b1) fences_in_stall++;
     vif.fence_valid = 1'b1;
     vif.fence_kind = vma ? `HF_FENCE_VMA : `HF_FENCE_I;
     vif.fence_addr_valid = 1'b0;
@@ -1067,8 +1073,11 @@ class hf_tb_backend;
     bit [31:0] draw;
     bit ready;
     if (stall_permille > 0) begin
-      if (stall_left == 0 && $urandom_range(0, 999) < stall_permille)
+      if (stall_left == 0 && $urandom_range(0, 999) < stall_permille) begin
         stall_left = $urandom_range(stall_min, stall_max);
+        if (stall_left > 0)
+          hf_tb_pkg::rename_release_edge = hf_tb_pkg::clock_edges + 64'(stall_left) + 1;
+      end
       ready = stall_left == 0 && $urandom_range(0, 99) < ready_pct;
       if (stall_left > 0) stall_left--;
       return ready;
@@ -1083,6 +1092,7 @@ class hf_tb_backend;
         (100.0 - ready_pct) / (ready_pct * (stall_min + stall_max) / 2.0);
     if (draw % 1_000_000 < int'(start_rate * 1.0e6)) begin
       stall_left = stall_min - 1 + int'(next_stall_draw() % (stall_max - stall_min + 1));
+      hf_tb_pkg::rename_release_edge = hf_tb_pkg::clock_edges + 64'(stall_left) + 2;
       return 0;
     end
     return 1;
@@ -1245,7 +1255,7 @@ class hf_tb_backend;
     end else if (fence_period > 0 && !pflush_quiet && fences_done < fence_count && cycle >= next_fence_cycle &&
                  (vif.axi_outstanding > 0 || cycle >= next_fence_cycle + 300) && pending.size() > 0 &&
                  !trace_done) begin
-      start_fence(fence_vma);
+      start_fence(fence_mix ? 1'($urandom_range(0, 1)) : fence_vma);
     end
 
     commit();

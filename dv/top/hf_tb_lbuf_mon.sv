@@ -281,7 +281,9 @@ module hf_tb_lbuf_mon
       if (in.lk_issue && in.lk_issue_lb) hf_tb_lbuf_pkg::issued_lb++;
     end
     hf_tb_lbuf_pkg::issuing = in.rst_n && in.lk_issue && in.lk_issue_lb;
-    hf_tb_lbuf_pkg::appending = in.rst_n && model.state == LB_CAPTURING && lanes_in_c();
+    // the model appends nothing in a cycle with enable low, which discards the capture
+    hf_tb_lbuf_pkg::appending = in.rst_n && in.enable && model.state == LB_CAPTURING &&
+        lanes_in_c();
     named = in.rd_valid && named_in_c(in);
     overflows = overflow_count();
     captures = model.n_capture;

@@ -83,6 +83,12 @@ package hf_tb_pkg;
   // walker remaps requested by the backend: {vpn, vpn whose leaf it takes}
   logic [71:0] remap_queue[$];
 
+  // Rising clock edges since time 0, and the edge at which the backend's current rename stall
+  // ends (rename ready again), so that the walker and memory models can time answers to it. A
+  // process at a rising edge reads the count of the edge before.
+  longint unsigned clock_edges;
+  longint unsigned rename_release_edge;
+
   // space of an ASID, for the walker and the memory model alike: ASID 5 + n maps the window into
   // space n, an ASID outside the spaces into space 0
   function automatic int space_of_asid(input logic [15:0] asid);

@@ -7,6 +7,7 @@
 // +ptw_nox_page=<hex>   VPN mapped without X, so the ITLB must raise a page fault
 // +ptw_superpage=1      map the program window with 2 MiB leaves
 // +ptw_user=1           map every page with U set, for fetch in user mode
+// +ptw_align=1          answer a walk accepted during a rename stall within two cycles of its end
 module hf_tb_ptw (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -38,6 +39,7 @@ module hf_tb_ptw (
   int ready_pct = 80;
   bit superpage = 1'b0;
   bit user_pages = 1'b0;
+  bit align_release = 1'b0;
 
   // pages mapped although their VPN is not valid for the mode, to catch fetches that should fault
   bit force_valid[logic [35:0]];
@@ -66,6 +68,7 @@ module hf_tb_ptw (
     void'($value$plusargs("ptw_ready_pct=%d", ready_pct));
     void'($value$plusargs("ptw_superpage=%d", superpage));
     void'($value$plusargs("ptw_user=%d", user_pages));
+    void'($value$plusargs("ptw_align=%d", align_release));
     build_map(superpage);
     if ($value$plusargs("ptw_pf_page=%h", vpn)) fault_map[vpn] = `HF_PTW_PF;
     if ($value$plusargs("ptw_af_page=%h", vpn)) fault_map[vpn] = `HF_PTW_AF;
@@ -135,6 +138,15 @@ module hf_tb_ptw (
     return 1'b0;
   endfunction
 
+  // A response set at an edge is seen at the next one, so it is set one edge ahead of the
+  // offset (-2 to 2) from the end of the stall. A walk accepted too late for that keeps due.
+  function automatic longint release_due(input longint due);
+    longint ahead;
+    ahead = longint'(rename_release_edge) + longint'($urandom_range(4)) - 3 -
+        longint'(clock_edges + 1);
+    return ahead >= 0 ? cycle + ahead : due;
+  endfunction
+
   function automatic int pick_slot();
     int ready_slots[$];
     for (int tag = 0; tag < 2; tag++)
@@ -174,6 +186,7 @@ module hf_tb_ptw (
         slot_mode[m_ptw_req_id]  = satp[63:60];
         slot_satp[m_ptw_req_id]  = satp;
         slot_due[m_ptw_req_id]   = cycle + longint'($urandom_range(lat_max));
+        if (align_release) slot_due[m_ptw_req_id] = release_due(slot_due[m_ptw_req_id]);
         slot_order[m_ptw_req_id] = walk_count++;
         walks_accepted++;
       end

@@ -117,4 +117,97 @@ class hf_tb_straddle extends hf_tb_directed;
     return write(dir, name);
   endfunction
 
+  // Sections from the head, each an optional inner loop of fillers closed by a c.bnez and a call
+  // of a function in a page of its own (page 0x80001 + k for section k). The head's page and the
+  // 64 function pages exceed the 48 ITLB entries, and most functions start at offset 0x100, so
+  // they share one micro-op cache set in P and few icache sets in both builds. Every fourth
+  // function from the second jumps to a second block at offset 0x180. Every fourth from the
+  // fourth is a loop from offset 0xff0 whose 32-bit bne back edge starts at the last parcel of
+  // the page, so the empty block after it and the return lie in the next page. The trace holds
+  // whole passes, so it ends at the taken jal back to the head.
+  localparam int CallPages = 64;
+
+  function bit gen_page_calls(string dir, string name, int seed, int passes);
+    bit [63:0] va;
+    bit [63:0] loop_start[CallPages];
+    bit [63:0] loop_end[CallPages];
+    int trips[CallPages];
+    int edge_trips[CallPages];
+    bit [63:0] call_pc[CallPages];
+    bit [63:0] body[CallPages][$];
+    bit [63:0] back_pc;
+
+    clear();
+    state = 32'h5a17_c0de ^ (32'(seed) * 32'h9e37_79b9);
+    void'(draw(0, 1));
+
+    va = Head;
+    for (int k = 0; k < CallPages; k++) begin
+      bit [63:0] page = Head + 64'h1000 * (k + 1);
+      bit [63:0] entry;
+      bit [63:0] second;
+
+      // inner loop, then the call
+      trips[k] = draw(0, 3) == 0 ? 0 : draw(2, 12);
+      loop_start[k] = va;
+      if (trips[k] > 0) begin
+        for (int n = draw(1, 5); n > 0; n--) va = filler(va, va + 4);
+        loop_end[k] = va;
+        cbranch(va, loop_start[k], 1);
+        va += 2;
+      end
+      call_pc[k] = va;
+
+      // function body, as (first, last) pairs of straight runs
+      edge_trips[k] = 0;
+      if (k % 4 == 3) begin
+        entry = page + 64'hff0;
+        va = entry;
+        while (va < page + 64'hffe) va = filler(va, page + 64'hffe);
+        place(va, hf_tb_refdec::enc_b(13'(entry - va), 5'd11, 5'd10, 3'b001));
+        place(page + 64'h1002, 32'(CRet));
+        edge_trips[k] = draw(3, 20);
+        body[k] = '{entry, va, page + 64'h1002, page + 64'h1002};
+      end else if (k % 4 == 1) begin
+        entry = page + 64'h100;
+        va = entry;
+        for (int n = draw(1, 4); n > 0; n--) va = filler(va, va + 4);
+        second = page + 64'h180;
+        jal(va, second);
+        body[k] = '{entry, va};
+        va = second;
+        for (int n = draw(1, 4); n > 0; n--) va = filler(va, va + 4);
+        place(va, 32'(CRet));
+        body[k].push_back(second);
+        body[k].push_back(va);
+      end else begin
+        entry = page + 64'h100;
+        va = entry;
+        for (int n = draw(1, 4); n > 0; n--) va = filler(va, va + 4);
+        place(va, 32'(CRet));
+        body[k] = '{entry, va};
+      end
+      place(call_pc[k], hf_tb_refdec::enc_j(21'(entry - call_pc[k]), 5'd1));
+      va = call_pc[k] + 4;
+    end
+    back_pc = va;
+    jal(back_pc, Head);
+
+    for (int pass = 0; pass < passes; pass++) begin
+      for (int k = 0; k < CallPages; k++) begin
+        for (int t = 0; t < trips[k]; t++) walk(loop_start[k], loop_end[k]);
+        walk(call_pc[k], call_pc[k]);
+        if (edge_trips[k] > 0) begin
+          for (int t = 0; t < edge_trips[k]; t++) walk(body[k][0], body[k][1]);
+          walk(body[k][2], body[k][3]);
+        end else
+          for (int n = 0; n < body[k].size(); n += 2) walk(body[k][n], body[k][n+1]);
+      end
+      walk(back_pc, back_pc);
+    end
+    $display("directed program %s: %0d calls from %h to %h, %0d trace entries a pass", name,
+             CallPages, Head, back_pc, pcs.size() / passes);
+    return write(dir, name);
+  endfunction
+
 endclass

@@ -228,6 +228,7 @@ module tb_top;
 
   always @(posedge clk) begin
     tb_cycle <= tb_cycle + 1;
+    hf_tb_pkg::clock_edges <= tb_cycle + 1;
     if (be != null && be.in_window && u_ifu.alloc_valid && u_ifu.alloc_ready)
       window_allocs <= window_allocs + 1;
     if (be != null && be.in_window && u_ifu.alloc_valid && !u_ifu.alloc_ready)
@@ -331,8 +332,10 @@ module tb_top;
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) bif.fence_ready |=> !bif.fence_ready)
   else port_error("s_fence_ready longer than one cycle");
 
-  // CTRL as the design holds it, from the testbench's own writes and resets
+  // CTRL as the design holds it, from the testbench's own writes and resets, and the writes that
+  // cleared CTRL[0] during traffic
   bit [31:0] ctrl_held = `HF_CTRL_RESET;
+  int ctrl_clears;
   bit lb_watch;
   bit lb_on_seen;
   bit lb_off_reported;
@@ -340,16 +343,21 @@ module tb_top;
   always @(posedge clk) if (!rst_n) ctrl_held = `HF_CTRL_RESET;
 
 `ifdef HF_BUILD_E
-  // checked from the end of the setup writes, with CTRL written before fetch starts
+  // Checked from the end of the setup writes, with CTRL written before fetch starts. The monitor
+  // reports the cycle that ends at the rising edge, and a CTRL write takes effect at the edge that
+  // ends its access phase, so the check takes CTRL as it was held half a cycle earlier.
+  bit [31:0] ctrl_before = `HF_CTRL_RESET;
+
   always @(negedge clk) begin
     if (lb_watch && rst_n && ctrl_held[`HF_CTRL_UC_EN]) lb_on_seen = 1;
-    if (lb_watch && rst_n && !ctrl_held[`HF_CTRL_UC_EN] && !lb_off_reported &&
+    if (lb_watch && rst_n && !ctrl_before[`HF_CTRL_UC_EN] && !lb_off_reported &&
         (hf_tb_lbuf_pkg::issuing || hf_tb_lbuf_pkg::appending)) begin
       lb_off_reported = 1;
       port_error($sformatf("loop buffer active with CTRL[0] clear: %s at trace entry %0d",
                            hf_tb_lbuf_pkg::issuing ? "a block issued" : "a capture appended",
                            be.exp_idx), 1);
     end
+    ctrl_before = rst_n ? ctrl_held : `HF_CTRL_RESET;
   end
 `endif
 
@@ -1340,9 +1348,9 @@ module tb_top;
                            value[14]), 1);
     if (value[14] > 0 && value[16] == 0)
       port_error($sformatf("%0d loop-buffer blocks without a capture", value[14]), 1);
-    causes = be.fences_done + be.asid_switches + be.ctx_switches + be.satp_switches;
+    causes = be.fences_done + be.asid_switches + be.ctx_switches + be.satp_switches + ctrl_clears;
     if (value[17] > causes)
-      port_error($sformatf("counter 17 reads %0d discards for %0d fences and context switches",
+      port_error($sformatf("counter 17 reads %0d discards for %0d fences, context switches and clears of CTRL[0]",
                            value[17], causes), 1);
     if (value[26] > be.pflushes_done)
       port_error($sformatf("counter 26 reads %0d ends by predictor flush for %0d flushes", value[26],
@@ -1532,6 +1540,7 @@ module tb_top;
       ctrl_value[`HF_CTRL_UC_EN] = !ctrl_value[`HF_CTRL_UC_EN];
       apb_write(AddrCtrl, ctrl_value);
       ctrl_toggles++;
+      if (!ctrl_value[`HF_CTRL_UC_EN]) ctrl_clears++;
       $display("NOTE %s CTRL written %h at trace entry %0d", run_name, ctrl_value, be.exp_idx);
     end
   endtask
@@ -1758,6 +1767,9 @@ module tb_top;
     if ($value$plusargs("span_from=%d", value)) be.span_from = value;
     if ($value$plusargs("span_count=%d", value)) be.span_count = value;
     if ($value$plusargs("fault_stop=%d", value)) be.fault_stop = value;
+    if ($value$plusargs("fence_count=%d", value)) be.fence_count = value;
+    if ($value$plusargs("fence_period=%d", value)) be.fence_period = value;
+    be.fence_mix = $test$plusargs("fence_mix");
 
     fork
       be.run();
@@ -1877,6 +1889,18 @@ module tb_top;
           be.fences_done,
           be.fences_with_misses
       );
+
+    if ($test$plusargs("ptw_align") || $test$plusargs("axi_align")) begin
+      $display("NOTE %s %0d walks and %0d bursts accepted, %0d walk answers and %0d last beats within two cycles of the end of a rename stall",
+               run_name, u_ptw.walks_accepted, u_l2.bursts_accepted, release_walk_answers,
+               release_last_beats);
+      if ($test$plusargs("ptw_align") && satp_mode != 0)
+        cover_point("walk_answer_at_stall_end", release_walk_answers, 1);
+      if ($test$plusargs("axi_align"))
+        cover_point("last_beat_at_stall_end", release_last_beats, 1);
+    end
+    if (test_name == "fence" && be.stall_max != 0)
+      cover_point("fence_in_rename_stall", be.fences_in_stall, 1);
 
     if (test_name == "redirects") begin
       $display("NOTE %s %0d redirects in the cycle after another, %0d older mispredicts in the cycle after a younger one, %0d commits of a block named by a mispredict and %0d by a replay or flush in the same cycle",
@@ -2125,6 +2149,19 @@ module tb_top;
   longint unsigned hold_counts[2][4];
   int hold_numbers[4] = '{6, 7, 9, 11};
 
+  // walk answers and last refill beats seen within two cycles of the end of a rename stall
+  int unsigned release_walk_answers;
+  int unsigned release_last_beats;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && hf_tb_pkg::rename_release_edge != 0 &&
+        hf_tb_pkg::clock_edges + 3 >= hf_tb_pkg::rename_release_edge &&
+        hf_tb_pkg::clock_edges < hf_tb_pkg::rename_release_edge + 2) begin
+      if (s_ptw_rsp_valid) release_walk_answers++;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) release_last_beats++;
+    end
+  end
+
   // walks of the faulting page (+ptw_pf_page) from the restart after the hold's fault
   bit walk_watch;
   bit walk_armed;
@@ -2251,6 +2288,8 @@ module tb_top;
   // into the faulting page
   localparam int EdgeStarts = 30;
   int fault_call_fillers[2] = '{35, 41};
+  // seeds of the programs that call into 64 pages
+  int page_call_seeds[2] = '{1, 2};
 
   initial begin
     string gen_dir;
@@ -2268,6 +2307,7 @@ module tb_top;
     window_full = 0;
     straddle_reuses = 0;
     ctrl_toggles = 0;
+    ctrl_clears = 0;
     ctrl_held = `HF_CTRL_RESET;
     lb_watch = 0;
     lb_on_seen = 0;
@@ -2385,6 +2425,10 @@ module tb_top;
         for (int n = 1; n <= EdgeStarts; n++)
           if (!edges.gen_edge_random(gen_dir, $sformatf("edge_random_%0d", n), n, 6000))
             failure("setup", "a random straddle loop was not written");
+        foreach (page_call_seeds[i])
+          if (!edges.gen_page_calls(gen_dir, $sformatf("page_calls_%0d", page_call_seeds[i]),
+                                    page_call_seeds[i], 3))
+            failure("setup", "a page-call program was not written");
       end
       finish_test();
     end else begin

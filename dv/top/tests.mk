@@ -363,6 +363,68 @@ $(foreach f,35 41,$(eval $(call TOP_TEST,hold_walk_sv48_$(f),491,$(TOP_HOLD_ARGS
 	+ptw_pf_page=80004 +fault_stop=3 +hold_fault=2 +hold_cycles=1700 $(call TOP_GEN_ARGS,fault_call_$(f)),\
 	$(TOP_GEN)/.done)))
 
+# Hunt runs: rename stalls while walks, page faults, refills and fences reach the block held
+# behind a waiting micro-op cache or loop-buffer head, with CTRL[0] set, clear and toggled.
+# +ptw_align and +axi_align time the answer to a walk or burst accepted during a stall to its
+# end. The fault pages of page_calls lie late in a pass, so that a pass still thrashes the ITLB:
+# function 56 (80039) and the second halves of the page-end back edges of functions 59 (8003d)
+# and 51 (80035).
+HUNT_STALL := +ready_pct=70 +stall_min=5 +stall_max=60
+HUNT_LONG := +ready_pct=85 +stall_min=20 +stall_max=120
+HUNT_AXI := +axi_lat_min=8 +axi_lat_max=40 +axi_align=1
+HUNT_ALIGN := +ptw_align=1 +ptw_lat_max=40 $(HUNT_AXI)
+HUNT_FENCE := +test=fence +retire_min=20 +retire_max=80
+HUNT_HOLD := $(TOP_HOLD_ARGS) +hold_cycles=1400 +hold_idle
+
+# name, seed, plusargs, program (gen:NAME for one written by the +test=gen run); $(1) is the
+# run function of the build
+HUNT_RUNS = \
+	$(call $(1),calls_sv39,9101,+test=run +satp_mode=8 $(HUNT_STALL) $(HUNT_ALIGN),gen:page_calls_1) \
+	$(call $(1),calls_sv48,9103,+test=run +satp_mode=9 $(HUNT_LONG) $(HUNT_ALIGN),gen:page_calls_2) \
+	$(call $(1),calls_off_sv39,9101,+test=run +satp_mode=8 +ctrl=6 $(HUNT_STALL) $(HUNT_ALIGN),\
+		gen:page_calls_1) \
+	$(call $(1),calls_toggle_sv48,9107,+test=run +satp_mode=9 +ctrl_toggle=500 $(HUNT_LONG) $(HUNT_ALIGN),\
+		gen:page_calls_2) \
+	$(call $(1),calls_random_sv39,9109,+test=run +satp_mode=8 $(HUNT_STALL) +ptw_lat_max=80 \
+		+axi_lat_min=20 +axi_lat_max=60,gen:page_calls_2) \
+	$(call $(1),calls_pf_sv39,9113,+test=fault +satp_mode=8 +ptw_pf_page=80039 +fault_stop=5 \
+		$(HUNT_STALL) $(HUNT_ALIGN),gen:page_calls_1) \
+	$(call $(1),calls_pf_next_sv48,9127,+test=fault +satp_mode=9 +ptw_pf_page=8003d +fault_stop=5 \
+		$(HUNT_LONG) $(HUNT_ALIGN),gen:page_calls_2) \
+	$(call $(1),calls_af_next_off_sv39,9131,+test=fault +satp_mode=8 +ptw_af_page=80035 +fault_stop=5 \
+		+ctrl=6 $(HUNT_STALL) $(HUNT_ALIGN),gen:page_calls_1) \
+	$(call $(1),calls_axierr_bare,9137,+test=fault +axi_err_page=80021 +fault_stop=5 $(HUNT_STALL) \
+		$(HUNT_AXI),gen:page_calls_2) \
+	$(call $(1),calls_sfence_sv39,9139,$(HUNT_FENCE) +fence_count=24 +fence_period=150 +satp_mode=8 \
+		$(HUNT_STALL) $(HUNT_ALIGN),gen:page_calls_1) \
+	$(call $(1),calls_fence_mix_sv48,9149,$(HUNT_FENCE) +fence_count=24 +fence_period=150 +fence_mix \
+		+satp_mode=9 $(HUNT_LONG) $(HUNT_ALIGN),gen:page_calls_2) \
+	$(call $(1),calls_fencei_toggle_bare,9151,$(HUNT_FENCE) +fence_count=24 +fence_period=150 \
+		+ctrl_toggle=700 $(HUNT_STALL) $(HUNT_AXI),gen:page_calls_1) \
+	$(call $(1),calls_hold_1037_sv39,9157,$(HUNT_HOLD) +satp_mode=8 +hold_at=1037,gen:page_calls_1) \
+	$(call $(1),calls_hold_1074_sv39,9157,$(HUNT_HOLD) +satp_mode=8 +hold_at=1074,gen:page_calls_1) \
+	$(call $(1),calls_hold_1185_sv48,9161,$(HUNT_HOLD) +satp_mode=9 +hold_at=1185,gen:page_calls_1) \
+	$(call $(1),calls_hold_1222_sv48,9161,$(HUNT_HOLD) +satp_mode=9 +hold_at=1222,gen:page_calls_1) \
+	$(call $(1),fault_call_41_sv48,9163,+test=fault +satp_mode=9 +ptw_pf_page=80004 +fault_stop=60 \
+		$(HUNT_STALL) +ptw_align=1 +ptw_lat_max=40,gen:fault_call_41) \
+	$(call $(1),edge_loop_sfence_sv39,9167,$(HUNT_FENCE) +fence_count=8 +fence_period=60 +satp_mode=8 \
+		+ctrl_toggle=900 +ready_pct=50 +stall_min=5 +stall_max=60 +ptw_align=1 +ptw_lat_max=40,gen:edge_loop) \
+	$(call $(1),pages_pf_sv48,9173,+test=fault +satp_mode=9 +ptw_pf_page=$(call TOP_FAULT_PAGE,pages) \
+		+fault_stop=30 $(HUNT_LONG) +ptw_align=1 +ptw_lat_max=40,pages) \
+	$(call $(1),gen_7_pf_sv39,9179,+test=fault +satp_mode=8 +ptw_pf_page=$(call TOP_FAULT_PAGE,gen_7) \
+		+fault_stop=20 $(HUNT_STALL) +ptw_align=1 +ptw_lat_max=40,gen_7) \
+	$(call $(1),gen_3_sfence_sv39,9181,$(HUNT_FENCE) +fence_count=16 +fence_period=300 +satp_mode=8 \
+		$(HUNT_STALL) $(HUNT_ALIGN),gen_3) \
+	$(call $(1),lp_matrix_fence_mix_sv39,9187,$(HUNT_FENCE) +fence_count=30 +fence_period=200 \
+		+fence_mix +satp_mode=8 $(HUNT_STALL) +ptw_align=1 +ptw_lat_max=40,lp_matrix) \
+	$(call $(1),big_code_sv39,9191,+test=run +satp_mode=8 $(HUNT_STALL) +ptw_align=1 +axi_lat_min=40 \
+		+axi_lat_max=60 +axi_align=1,big_code)
+
+HUNT_P = $(if $(filter gen:%,$(4)),\
+	$(eval $(call TOP_TEST,hunt_$(1),$(2),$(3) $(call TOP_GEN_ARGS,$(4:gen:%=%)),$(TOP_GEN)/.done)),\
+	$(eval $(call TOP_TEST,hunt_$(1),$(2),$(3) $(call TOP_PROG_ARGS,$(4)),$(call TOP_PROG_DEPS,$(4)))))
+$(call HUNT_RUNS,HUNT_P)
+
 # one top-level test as a target that fails with it, for a mutant row that a top-level test kills
 .PHONY: $(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%)
 $(TOP_LOGS:$(TOP_LOGS_DIR)/%.log=test-top-%): test-top-%: $(TOP_LOGS_DIR)/%.log
@@ -878,6 +940,13 @@ $(foreach n,$(TOP_EDGE_STARTS),$(eval $(call TOP_E_TEST,edge_random_on_$(n),47$(
 	$(TOP_E_GEN)/.done $(TOP_E_LOGS_DIR)/edge_random_off_$(n).log)))
 $(foreach h,$(TOP_HOLD_POINTS),$(call TOP_E_SYNTH,hold_idle_$(h),487,$(TOP_HOLD_ARGS) +ctrl=7 +hold_at=$(h) \
 	+hold_cycles=1400 +hold_idle,edge_loop))
+
+# hunt runs of build P, and a loop-buffer body with calls under sfence.vma
+HUNT_E = $(if $(filter gen:%,$(4)),$(call TOP_E_SYNTH,hunt_$(1),$(2),$(3),$(4:gen:%=%)),\
+	$(call TOP_E_PROG,hunt_$(1),$(2),$(3),$(4)))
+$(call HUNT_RUNS,HUNT_E)
+$(call TOP_E_SYNTH,hunt_lb_call_sfence_sv39,9193,$(HUNT_FENCE) +fence_count=24 +fence_period=150 \
+	+fence_misses_optional +satp_mode=8 $(HUNT_STALL) $(HUNT_ALIGN),lb_call)
 
 .PHONY: $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%)
 $(TOP_E_LOGS:$(TOP_E_LOGS_DIR)/%.log=test-top-e-%): test-top-e-%: $(TOP_E_LOGS_DIR)/%.log
