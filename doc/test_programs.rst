@@ -297,8 +297,8 @@ reached:
   of the same partial tag and start, and its blocks fail the full-tag
   compare, and at least 80 from the micro-op cache.
 
-``refill_calls`` runs with rename ready in 90% of cycles and stalls of 5 to
-80 cycles started in 3 cycles in 1,000, and with AXI latencies of 4 to 60
+``refill_calls`` runs with rename ready in 90% of cycles and stalls of 20 to
+120 cycles started in 3 cycles in 1,000, and with AXI latencies of 4 to 60
 cycles. A second window then follows a first window fetched through the
 icache, misses, and after its refill hits in the micro-op cache and waits in
 the delivery stage for the older blocks that rename holds. The refill
