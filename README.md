@@ -176,8 +176,8 @@ measured by `make synth-hf_ifu` (`doc/synthesis.rst`). The branch kernels are
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles (`rate_jchain128`) | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles, also at a 32-bit instruction in the last parcel of its window, after a stale way, with a full FTQ at the redirect, with a first block that ends with the first half of a 32-bit instruction in a full FTQ, and with refills completing in the cycles of the first reads (`lat_ic_full`, `lat_ic_full_straddle`, `lat_ic_refill`) | met |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (`lat_uc_hit`, `lat_uc_straddle`, `lat_uc_cold_ubtb`) | met |
-| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.7%, 97.6%, 98.9% | met |
-| Icache data-way reads per fetch block | at most 1.2 | 0.079 | met |
+| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.9%, 98.1%, 98.9% | met |
+| Icache data-way reads per fetch block | at most 1.2 | 0.070 | met |
 | TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.8% | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,116.0 ps at WC and +9.3 ps at BC with the reset paths timed, hold met at both corners (run 8, commit c29443e); -931.3 ps in run 7 | missed |
 
@@ -203,9 +203,9 @@ and are shown for comparison.
 | Taken branches hitting the micro-BTB | 1 block per cycle | 1.000 on jumps, returns from two call sites, one-block loops of one and three fillers closed by `c.bnez` and chains of taken `bne` (`rate_jchain8`, `rate_ret`, `rate_ret_near`, `rate_cbr1`, `rate_cbr3`, `rate_bchain2/4/8`, also with the loop buffer on); 2.000 for a block of eight micro-ops, which four rename lanes cannot take in one cycle (`rate_cbr7`) | missed |
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 (`rate_jchain128`) | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 (`lat_ic_straddle`, `lat_ic_full`, `lat_ic_full_straddle`) | met |
-| Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 5 over the 287 of 288 redirects to the loop head whose first block the loop buffer supplies (`lat_lb`); the other empties a body still watched after its capture and is fetched through the icache in 7 | met |
-| Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.4%, 84.9%, 77.8%; 86.4% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
-| Icache data-way reads per fetch block | at most 1.2 | 0.891 | met |
+| Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 5 over the 285 redirects to the loop head whose first block the loop buffer supplies (`lat_lb`) | met |
+| Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.8%, 84.9%, 78.6%; 86.7% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
+| Icache data-way reads per fetch block | at most 1.2 | 0.853 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,869.8 ps at WC and -15.0 ps at BC, hold met (`make synth-e-hf_ifu`, commit 03aa1d9) | missed |
 
@@ -308,7 +308,8 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   every reset cycle, and the output delay leaves 250 ps for that path.
 
 - `make test` takes about the ten-minute aim on eight cores only. The last
-  `.ci/run` took 9.5 minutes on the 8-core machine and 66 processor-minutes,
+  `.ci/run` took 14 minutes on the 8-core machine while other builds ran
+  on it; the one before took 9.5 minutes and 66 processor-minutes there,
   so about 35 minutes on two cores, inside the two-hour limit. The figures
   below are from an earlier measurement of build P alone. The parts were
   measured one after another on the shared 8-core machine at a load of 6 to
@@ -331,8 +332,8 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 Targets missed in build E (figures from `make test-top-e`,
 `make test-pred-gshare` and `make synth-e-hf_ifu`):
 
-- The loop buffer supplies 84.9% of the micro-ops of `lp_matrix` and 77.8%
-  of `lp_strscan`, against at least 85% (`lp_checksum` 96.4%). Two attempts
+- The loop buffer supplies 84.9% of the micro-ops of `lp_matrix` and 78.6%
+  of `lp_strscan`, against at least 85% (`lp_checksum` 96.8%). Two attempts
   were made. The first removed the false delivery-stage failures behind a
   straddle of an older block (`lp_strscan` 45.1% to 65.9%, `lp_matrix`
   58.1%). The second resumes supply after a miss at the record that starts
