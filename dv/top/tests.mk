@@ -719,7 +719,7 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover \
 	redirects_retire_gen_2200:cover \
-	lb_nest_on:cycles,share $(foreach n,$(shell seq 1 16),lb_nest_fixed_on_$(n):cycles) \
+	lb_nest_on:cycles,share $(foreach n,$(shell seq 1 15),lb_nest_fixed_on_$(n):cycles) \
 	$(foreach n,$(shell seq 1 8),lb_nest_vary_on_$(n):cycles) \
 	$(foreach n,$(shell seq 1 6),lb_nest_over_on_$(n):cycles) \
 	$(foreach n,4 9 11 13 14 20 21 25,edge_random_on_$(n):cycles)

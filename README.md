@@ -421,20 +421,29 @@ their reasons:
   loop buffer, so no FTQ pointer after a straddle is reused and the program
   no longer reaches the stale straddle record it was written for. It needs
   a new program.
-- `lb_nest_on`, `lb_nest_fixed_on_1` to `_16`, `lb_nest_vary_on_1` to `_8`
+- `lb_nest_on`, `lb_nest_fixed_on_1` to `_15`, `lb_nest_vary_on_1` to `_8`
   and `lb_nest_over_on_1` to `_6` (cycles, and share for `lb_nest_on`):
-  against the Loop buffer section of the Build E document, each of these 31
-  nested-loop starts takes more cycles with CTRL[0] set than with it clear,
-  by 0.3% to 59% over the 4,000 instructions after the first 1,500.
-  `lb_nest`, an inner loop of seven passes in an outer loop of 36, takes
-  2,179 cycles against 1,864 and draws 56.4% of its micro-ops from the loop
-  buffer against 85% (`make test-top-e`). In `lb_nest` and 16 of the random
+  against the Loop buffer section of the Build E document, 30 of the 31
+  nested-loop starts take more cycles with CTRL[0] set than with it clear,
+  by 0.3% to 48% over the 4,000 instructions after the first 1,500
+  (`lb_nest_fixed_on_16` takes 2,154 against 2,154). `lb_nest`, an inner
+  loop of seven passes in an outer loop of 36, takes 2,028 cycles against
+  1,864 and draws 56.0% of its micro-ops from the loop buffer against 85%
+  (`make test-top-e`; 2,179 before the delivery stage could write right
+  behind the decoders and the fetch hold). In `lb_nest` and 16 of the random
   starts whose outer loop fits, only the inner loop is ever captured (design
   review case L5), so every outer pass leaves the body at the inner exit and
   runs through the icache. In the six starts whose outer loop overflows, the
-  inner loop is held and supplied as specified and the runs are still
-  slower. In eight starts the outer loop is captured, in four of them again
-  and again, and where their cycles go is not found.
+  inner loop is held and supplied as specified, and the cycles are lost at
+  each change between the loop buffer and the icache path: an icache block
+  behind a loop-buffer block in the delivery stage fails in IF2 and is
+  issued again (about 3 cycles each), and an override of a block that fetch
+  has not reached ends the supply (about 5 cycles each). A capture rule for
+  the enclosing loop (its pass measured, supply held for one pass, then
+  captured) was built and run outside main: the mean ratio of the 31 starts
+  fell from 1.19 to 1.13 and `lb_nest` took 1,953 cycles, but every start
+  stayed slower, three became slower than before and `lb_mismatch` lost its
+  cover point, so it was not landed.
 - The hunt runs `redirects_retire_gen_2200` (E) and
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
   because their retirement settings keep the cases from meeting; every
