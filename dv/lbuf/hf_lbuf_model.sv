@@ -172,6 +172,7 @@ package hf_lbuf_model_pkg;
     bit lk_hit;
     bit [RecW-1:0] lk_index;
     bit cmp_ok;
+    int cmp_index;
     lb_record cmp;
     bit ev_capture;
     bit ev_discard;
@@ -247,6 +248,7 @@ package hf_lbuf_model_pkg;
     bit appended;
     bit written_reg;
     bit read_pending;
+    int read_index_reg;
     lb_record read_record;
 
     // events of the previous cycle
@@ -350,6 +352,7 @@ package hf_lbuf_model_pkg;
       o.lk_hit = hit(in);
       o.lk_index = RecW'(e);
       o.cmp_ok = read_pending && state == LB_CAPTURED;
+      o.cmp_index = read_index_reg;
       o.cmp = read_record;
       o.ev_capture = in.rst_n && ev_capture_reg;
       o.ev_discard = in.rst_n && ev_discard_reg;
@@ -607,7 +610,11 @@ package hf_lbuf_model_pkg;
       // IF1 read, presented in the next cycle; no read is made while appended slots are written
       read_pending = in.read_valid && state == LB_CAPTURED && !written_reg;
       if (in.read_valid && state == LB_CAPTURED && written_reg) n_read_skipped++;
-      if (read_pending) read_record = body[in.read_index];
+      // a read past the last record has no model record, and the monitor reports it
+      if (read_pending) begin
+        read_index_reg = int'(in.read_index);
+        read_record = read_index_reg < body.size() ? body[read_index_reg] : null;
+      end
       if (in.lk_issue && in.lk_issue_lb) n_issue_lb++;
       if (hit(in)) n_hit++;
 

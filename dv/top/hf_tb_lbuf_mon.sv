@@ -218,7 +218,10 @@ module hf_tb_lbuf_mon
       mismatch($sformatf("%s: lk_index %0d, model %0d%s", at, lk_index, o.lk_index, suspect));
     if (cmp_ok !== o.cmp_ok)
       mismatch($sformatf("%s: cmp_ok %b, model %b%s", at, cmp_ok, o.cmp_ok, suspect));
-    if (o.cmp_ok && cmp_ok === 1'b1) begin
+    if (o.cmp_ok && cmp_ok === 1'b1 && o.cmp == null)
+      mismatch($sformatf("%s: record %0d read, past the model's body of %0d records%s", at,
+                         o.cmp_index, model.body.size(), suspect));
+    else if (o.cmp_ok && cmp_ok === 1'b1) begin
       lb_record r = o.cmp;
       bit [BlockUops-1:0] mask = BlockUops'((1 << r.slots.size()) - 1);
       bit slots_ok = 1;
