@@ -440,10 +440,14 @@ their reasons:
   issued again (about 3 cycles each), and an override of a block that fetch
   has not reached ends the supply (about 5 cycles each). A capture rule for
   the enclosing loop (its pass measured, supply held for one pass, then
-  captured) was built and run outside main: the mean ratio of the 31 starts
-  fell from 1.19 to 1.13 and `lb_nest` took 1,953 cycles, but every start
-  stayed slower, three became slower than before and `lb_mismatch` lost its
-  cover point, so it was not landed.
+  captured, and a redirect of blocks that fetch has not reached no longer
+  ending supply) was built and run outside main. On this design with it,
+  `lb_nest` takes 1,941 cycles, `lb_nest_over_on_2` 1,337 against 1,697 and
+  `lb_nest_fixed_on_8` 1,630 against 1,924, but `lb_nest_vary_on_1` takes
+  3,548 against 3,527, every start measured stays slower than with CTRL[0]
+  clear, `lb_mismatch` loses its cover point of ends of supply by front-end
+  redirects, and the testbench's loop-buffer model was not yet brought to
+  the rule, so it was not landed.
 - The hunt runs `redirects_retire_gen_2200` (E) and
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
   because their retirement settings keep the cases from meeting; every
