@@ -1273,9 +1273,16 @@ only. None is fixed in the RTL, and L6 was a fault of the text only.
        outer triggers, so at most 12 of its 28 micro-ops come from the
        loop buffer.
      - medium
-     - Proposed, not built: a trigger whose loop encloses the body starts a
-       capture without confirmation, and an overflow then bars it.
-     - Not covered
+     - Not fixed. Without confirmation alone nothing is captured, because
+       the supply rule refuses every outer trigger while inner blocks are in
+       flight. A rule that measures the enclosing loop over one pass, holds
+       supply for one pass and then captures it was reviewed (its size
+       estimate, rule order, varying inner trip counts, short outer loops,
+       sibling loops and shared overflow register needed changes) and built
+       outside the design, and it left every nested start slower than with
+       CTRL[0] clear (README known issues).
+     - ``lb_nest_on``, ``lb_nest_fixed_on_N``, ``lb_nest_vary_on_N``,
+       ``lb_nest_over_on_N`` of ``make test-top-e`` (listed)
    * - L6
      - The fresh flag outlives its body. After a fresh body's loop exits
        and another loop's capture is abandoned (state empty, tail register
