@@ -308,8 +308,8 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   every reset cycle, and the output delay leaves 250 ps for that path.
 
 - `make test` takes about the ten-minute aim on eight cores only. The last
-  `.ci/run` took 14 minutes on the 8-core machine while other builds ran
-  on it; the one before took 9.5 minutes and 66 processor-minutes there,
+  `.ci/run` took 17.5 minutes on the 8-core machine while other builds ran
+  on it; an earlier one took 9.5 minutes and 66 processor-minutes there,
   so about 35 minutes on two cores, inside the two-hour limit. The figures
   below are from an earlier measurement of build P alone. The parts were
   measured one after another on the shared 8-core machine at a load of 6 to
