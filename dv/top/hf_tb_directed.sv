@@ -197,6 +197,25 @@ class hf_tb_directed;
     return write(dir, name);
   endfunction
 
+  // chain blocks of 14 addi and a c.j, the last a jal to the turn, whose bne goes back to the
+  // chain once before the jal to head
+  function void ring_body(bit [63:0] chain[$], bit [63:0] turn, bit [63:0] head);
+    foreach (chain[k]) begin
+      void'(pad(chain[k], 14, CAddiA1));
+      if (k + 1 < chain.size()) cj(chain[k] + 28, chain[k+1]);
+      else jal(chain[k] + 28, turn);
+    end
+    place(turn, hf_tb_refdec::enc_b(13'(chain[0] - turn), 5'd0, 5'd8, 3'b001));
+    jal(turn + 4, head);
+  endfunction
+
+  function void walk_ring(bit [63:0] chain[$], bit [63:0] turn);
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (chain[k]) walk(chain[k], chain[k] + 28);
+      walk(turn, pass == 0 ? turn : turn + 4);
+    end
+  endfunction
+
   // A window of addi that ends with a jal at parcel 15 leads into a chain of 48 windows in the
   // micro-op cache sets 2 and 3, two to a line and 24 to a set, run twice through a branch in
   // set 2, then back. Each chain window holds 15 micro-ops, so a set keeps three of them and no
@@ -210,19 +229,10 @@ class hf_tb_directed;
     for (int k = 0; k < 48; k++) chain.push_back(64'h8001_0040 + 64'h400 * (k / 2) + 64'h20 * (k % 2));
     void'(pad(head, 15, CAddiA0));
     jal(head + 30, chain[0]);
-    foreach (chain[k]) begin
-      void'(pad(chain[k], 14, CAddiA1));
-      if (k + 1 < chain.size()) cj(chain[k] + 28, chain[k+1]);
-      else jal(chain[k] + 28, turn);
-    end
-    place(turn, hf_tb_refdec::enc_b(13'(chain[0] - turn), 5'd0, 5'd8, 3'b001));
-    jal(turn + 4, head);
+    ring_body(chain, turn, head);
     for (int r = 0; r < rounds; r++) begin
       walk(head, head + 30);
-      for (int pass = 0; pass < 2; pass++) begin
-        foreach (chain[k]) walk(chain[k], chain[k] + 28);
-        walk(turn, pass == 0 ? turn : turn + 4);
-      end
+      walk_ring(chain, turn);
     end
     return write(dir, "straddle_ring");
   endfunction
@@ -242,20 +252,11 @@ class hf_tb_directed;
     place(head + 30, hf_tb_refdec::enc_b(13'(head - (head + 30)), 5'd10, 5'd10, 3'b001));
     void'(pad(next + 2, 13, CAddiA1));
     jal(next + 28, chain[0]);
-    foreach (chain[k]) begin
-      void'(pad(chain[k], 14, CAddiA1));
-      if (k + 1 < chain.size()) cj(chain[k] + 28, chain[k+1]);
-      else jal(chain[k] + 28, turn);
-    end
-    place(turn, hf_tb_refdec::enc_b(13'(chain[0] - turn), 5'd0, 5'd8, 3'b001));
-    jal(turn + 4, head);
+    ring_body(chain, turn, head);
     for (int r = 0; r < rounds; r++) begin
       walk(head, head + 30);
       walk(next + 2, next + 28);
-      for (int pass = 0; pass < 2; pass++) begin
-        foreach (chain[k]) walk(chain[k], chain[k] + 28);
-        walk(turn, pass == 0 ? turn : turn + 4);
-      end
+      walk_ring(chain, turn);
     end
     return write(dir, "straddle_fall_ring");
   endfunction
