@@ -414,6 +414,20 @@ Unit                            WC (ps)     Failing   BC (ps)     Failing
 ``u_bpu/u_ras``                 -70.3       887       619.7       0
 ==============================  ==========  ========  ==========  ========
 
+The latest run of ``make synth-e-hf_ifu`` is on commit 1e641f2, which has
+the loop-buffer, delivery-stage and fetch-hold changes made after 03aa1d9.
+Its Yosys step took 21 minutes and peaked at 2.4 GB. It gives 594,176 cells
+and 172 macros, a worst setup slack of -2,298.2 ps at WC (7.6 million ps
+total) and -132.8 ps at BC (83,138.8 ps total, all in ``u_uopc``), and hold
+met at both corners (+34.4 ps at WC, +3.0 ps at BC). The reset paths give
+-197.5 ps at WC and +49.6 ps at BC for setup. The worst path starts at the
+early-redirect valid of ``hf_uopc_deliver`` again and ends at the fresh flag
+of ``hf_lbuf`` and the capture pointers of ``hf_lbuf_capture``. Units with
+the worst setup slack at WC are ``u_uopc`` (-2,298.2 ps, 2,245 failing
+endpoints), ``hf_fetch_issue`` (-841.2 ps, 293), ``hf_ftq_train`` (-730.4
+ps, 183), the fetch buffer (-729.9 ps, 381), ``hf_uopc_queue`` (-540.2 ps,
+4,422), ``hf_ftq`` (-518.8 ps, 2,727) and ``hf_tage`` (-442.8 ps, 744).
+
 Run 5 is ``make synth-hf_ifu`` on commit b961101, which has the restaged
 TAGE, control unit, fetch pipeline, FTQ, prediction side and micro-op cache
 units but not the restaged decode side: 994,837 cells and 170 macros, worst

@@ -207,7 +207,7 @@ and are shown for comparison.
 | Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.8%, 84.9%, 78.6%; 86.7% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
 | Icache data-way reads per fetch block | at most 1.2 | 0.853 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,869.8 ps at WC and -15.0 ps at BC, hold met (`make synth-e-hf_ifu`, commit 03aa1d9) | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,298.2 ps at WC and -132.8 ps at BC, hold met (`make synth-e-hf_ifu`, commit 1e641f2) | missed |
 
 ## Known issues
 
@@ -369,9 +369,11 @@ Targets missed in build E (figures from `make test-top-e`,
   buffer. Cutting it needs an architecture change that was not built: the
   early redirect taken from a register a cycle later, as the backend
   redirect is, or the registered fetch head. The failing units are listed
-  in `doc/synthesis.rst`. The changes after 03aa1d9 (the return-stack check
-  of the delivery stage, the fetch issue fix, the loop-buffer rules) were
-  not synthesized as a whole design.
+  in `doc/synthesis.rst`. A later run on commit 1e641f2, with the changes
+  made since (the return-stack check of the delivery stage, the fetch issue
+  fix, the loop-buffer rules, the fetch hold), gives -2,298.2 ps at WC and
+  -132.8 ps at BC, hold met, on the same early-redirect path into the
+  loop buffer's fresh flag and capture pointers.
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons.
 Each listing names the failure class it waives (a missed bound, a cover
