@@ -26,10 +26,11 @@ test-uopc-e: $(UOPC_BUILD)/tb_uopc_e/Vtb_uopc_e
 	$(UOPC_BUILD)/tb_uopc_e/Vtb_uopc_e +verilator+rand+reset+2 +verilator+seed+23 | tee $(UOPC_BUILD)/tb_uopc_e.log
 	@grep -q '^PASS tb_uopc_e' $(UOPC_BUILD)/tb_uopc_e.log
 
-$(UOPC_BUILD)/tb_uopc_e/Vtb_uopc_e: $(UOPC_E_DV) $(UOPC_E_RTL) rtl/include/hf_defs.vh dv/uopc/tests.mk
+$(UOPC_BUILD)/tb_uopc_e/Vtb_uopc_e: $(UOPC_E_DV) $(UOPC_E_RTL) dv/uopc/hf_uopc_tb.svh rtl/include/hf_defs.vh \
+		dv/uopc/tests.mk
 	mkdir -p $(UOPC_BUILD)
 	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -Irtl/include \
-		+define+HF_BUILD_E --x-assign unique --x-initial unique \
+		-Idv/uopc +define+HF_BUILD_E --x-assign unique --x-initial unique \
 		--top-module tb_uopc_e -Mdir $(UOPC_BUILD)/tb_uopc_e -o Vtb_uopc_e \
 		$(UOPC_E_DV) $(UOPC_E_RTL)
 
@@ -47,10 +48,11 @@ test-uopc-p: $(UOPC_BUILD)/tb_uopc_p/Vtb_uopc_p
 	$(UOPC_BUILD)/tb_uopc_p/Vtb_uopc_p +verilator+rand+reset+2 +verilator+seed+29 | tee $(UOPC_BUILD)/tb_uopc_p.log
 	@grep -q '^PASS tb_uopc_p' $(UOPC_BUILD)/tb_uopc_p.log
 
-$(UOPC_BUILD)/tb_uopc_p/Vtb_uopc_p: $(UOPC_P_DV) $(UOPC_P_RTL) rtl/include/hf_defs.vh dv/uopc/tests.mk
+$(UOPC_BUILD)/tb_uopc_p/Vtb_uopc_p: $(UOPC_P_DV) $(UOPC_P_RTL) dv/uopc/hf_uopc_tb.svh rtl/include/hf_defs.vh \
+		dv/uopc/tests.mk
 	mkdir -p $(UOPC_BUILD)
 	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -Irtl/include \
-		--x-assign unique --x-initial unique \
+		-Idv/uopc --x-assign unique --x-initial unique \
 		--top-module tb_uopc_p -Mdir $(UOPC_BUILD)/tb_uopc_p -o Vtb_uopc_p \
 		$(UOPC_P_DV) $(UOPC_P_RTL)
 
