@@ -133,6 +133,13 @@ wait flag leaves ``hf_uopc_deliver`` two gates after its registers, and unit
 runs of ``hf_fetch`` time it with the input delay of such an output (see the
 synthesis document, Constraints) rather than the 625 ps of the budget.
 
+The wait of fetch for the final prediction while the loop buffer of E
+supplies is another exception (Build E document, Loop buffer, Supply).
+``uc_supply`` leaves the supply register of ``hf_lbuf`` and ``fq_final`` a
+register of ``hf_ftq``, and ``hf_fetch_issue`` uses both in the same cycle
+for ``fq_ready``, two gates on. Unit runs of ``hf_fetch`` time them as register
+outputs, with the figure of ``cmp_tag``.
+
 A late input is used in its arrival cycle only to clear valid bits, to
 enable the registers that capture the input's own fields and to address an
 array, whose macro latches the address like a register. It passes at most

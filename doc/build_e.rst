@@ -136,7 +136,8 @@ queue depth and the width of its position are ``HF_UOPQ_DEPTH`` and
 and ``hf_uopc_cache`` of P, and block ``g_loop`` holds ``hf_lbuf`` of E.
 The inputs ``uc_lk_taken``, ``uc_lk_target``, ``uc_lk_ptr``,
 ``uc_lk_issue``, ``uc_lk_issue_lb``, ``pred_flush``, ``be_rd_*`` and
-``be_commit_*`` exist in both builds and are unused in P.
+``be_commit_*`` exist in both builds and are unused in P, and the output
+``uc_supply`` is low in P.
 
 Record check
 ~~~~~~~~~~~~
@@ -514,6 +515,31 @@ IF0 issue.
 * On delivery the record's first two control transfers are written into the
   block's FTQ entry, as predecode would.
 
+During a supply IF0 follows F0 closely, so a block can hit the record of
+the micro-BTB's end and then meet the F2 override that contradicts it, and
+it fails in the delivery stage. Fetch therefore makes the FTQ head wait for
+its final prediction while a supply runs and the wait is armed: the block
+is taken from the FTQ only once its entry is final, written by F2 or by a
+redirect, and it is looked up with its final end, direction and target.
+The block that starts a supply is not held, which keeps the redirect
+latency of a loop-buffer hit. The next block is final three cycles after
+its allocation, so the wait costs up to three cycles in each supply, and
+it is armed only where F2 overrides blocks of a loop. A redirect that
+keeps its named block (an override or an early redirect) in a cycle in
+which a supply runs arms it, and a backend redirect disarms it. A loop
+whose exits only the backend resolves therefore does not wait. Blocks that
+fetch took before the supply started, or while the wait was disarmed, are
+issued from the fetch buffer with the prediction they were taken with.
+
+The wait holds while the armed flag (``wait_armed_reg`` of
+``hf_fetch_issue``) and the supply register (``supply_running``) are set
+and the final flag of the FTQ head (``fq_final``) is low. ``fq_final`` is a
+register of ``hf_ftq`` loaded with the final flag of the next head after
+the cycle's writes, low for an entry that is allocated in the cycle or not
+yet allocated. In a cycle with a redirect it still describes the head
+from before the rewind. That redirect ends the supply, so the block that
+fetch takes in its cycle starts no supply and the next one is not held.
+
 Supply ends (the body is kept) on a mismatch at IF0 or in the delivery
 stage, on every redirect (backend, early, delivery-stage or override,
 whether or not it discards a loop-buffer block), and on a predictor flush.
@@ -583,6 +609,7 @@ lk_issue          in   1        IF0: the FTQ head issues into IF1 this cycle
 lk_issue_lb       in   1        IF0: it issues as a loop-buffer block (with
                                 ``lk_issue`` and ``lk_hit`` only)
 lk_ptr            in   7        IF0: FTQ pointer of the head
+supply_running    out  1        A supply runs (the supply register)
 read_valid        in   1        IF1: read a record's slots
 read_index        in   4        IF1: record to read
 cmp_ok            out  1        IF2: the record read in the previous cycle is usable
@@ -843,6 +870,8 @@ connections are these:
 ``dl_fail``                                ``fail`` of ``hf_uopc_deliver``
 ``lk_taken``, ``lk_target``, ``lk_ptr``,   New ``uc_lk_*`` ports of ``hf_uopc`` and
 ``lk_issue``, ``lk_issue_lb``              ``hf_fetch``
+``supply_running``                         ``uc_supply`` of ``hf_uopc``, to
+                                           ``hf_fetch``
 ``pred_flush``                             New port, the predictor-flush start of
                                            ``hf_ctl``, wired in ``hf_ifu``
 ``be_rd_*``, ``be_commit_*``               Ports of ``hf_uopc`` of the same names,
@@ -863,7 +892,9 @@ and ``lk_issue_lb`` from its IF0 issue, keeps the record index of a
 loop-buffer block in its fetch-buffer entry and issues a buffered block
 with that index and without a lookup. ``hf_uopc_deliver`` fails a block
 whose final end, direction or target (when taken) differs from
-``cmp_end``, ``cmp_taken`` and ``cmp_target``. ``hf_ctl`` maps the four
+``cmp_end``, ``cmp_taken`` and ``cmp_target``. ``hf_ftq`` drives the final flag of its
+head (``fq_final``), which ``hf_fetch`` combines with ``uc_supply`` for
+the wait of Supply. ``hf_ctl`` maps the four
 end events to counters 24 to 27, reads CONFIG bit 24 from
 ``HF_CONFIG_UOP_CACHE`` and SIZES from ``HF_SIZES_VALUE``.
 

@@ -488,6 +488,22 @@ sent back with it at every failure, and the younger block issued after both
 copies could then reach the delivery stage while the issue order fetches it
 again through the icache.
 
+In E, ``fq_ready`` is low while the loop buffer supplies (``uc_supply``),
+the wait for the final prediction is armed and the FTQ head is not final
+(``fq_final``), so the head stays in the FTQ until F2 or a redirect has
+written it (Build E document, Loop buffer, Supply). A buffered block is
+issued as usual. The three flags leave registers and reach ``fq_ready``
+through two gates, and P has none of them.
+
+==================  ===================  ============================================
+Register            Module               Content
+==================  ===================  ============================================
+``wait_armed_reg``  ``hf_fetch_issue``   The wait is armed: set by a redirect
+                                         without ``rd_all`` while ``uc_supply`` is
+                                         high, cleared by one with ``rd_all`` and by
+                                         reset
+==================  ===================  ============================================
+
 The buffer holds consecutive FTQ blocks, and the FTQ depth (48) is a
 multiple of its four entries, so a block is kept in the entry named by bits
 1:0 of its FTQ pointer and bits 3:2 serve as its epoch. A new block's entry

@@ -196,6 +196,10 @@ Input delay, ``cmp_tag`` of     110 ps    Timing exception of the microarchitect
 Input delay, ``uc_wait`` of     150 ps    Timing exception of the microarchitecture (Timing
 ``hf_fetch`` alone                        budget): two gates after registers of
                                           ``hf_uopc_deliver``
+Input delay, ``uc_supply``      110 ps    Timing exception of the microarchitecture (Timing
+and ``fq_final`` of                       budget): driven by registers of ``hf_lbuf`` and
+``hf_fetch`` alone                        ``hf_ftq`` with no logic between; the figure of
+                                          ``cmp_tag`` is used, not a measurement
 Input delay, ``rd_protect`` of  110 ps    Timing exception of the microarchitecture (Timing
 ``hf_icache`` alone                       budget): driven by a register of ``hf_fetch`` with
                                           no logic between; the figure of ``cmp_tag`` is

@@ -22,6 +22,7 @@ module hf_fetch_issue #(
     input wire [`HF_OFF_W-1:0] fq_end,
     input wire fq_taken,
     input wire [`HF_VA_W-1:0] fq_target,
+    input wire fq_final,
     input wire fb_full,
     input wire fb_candidate,
     input wire [FB_W-1:0] alloc_slot,
@@ -47,6 +48,7 @@ module hf_fetch_issue #(
     input wire [`HF_UC_WAY_W-1:0] uc_lk_way,
     input wire uc_lk_pair,
     input wire [`HF_UC_WAY_W-1:0] uc_lk_pair_way,
+    input wire uc_supply,
     input wire [2:0] out_count,
     input wire if2_valid,
     input wire [FB_W-1:0] if2_slot,
@@ -171,11 +173,18 @@ module hf_fetch_issue #(
   wire uc_stop = if1_valid_reg && wait_stop;
   wire can_issue = !fence_hold && !if1_own_hold && !replay_now && in_flight < OUT_DEPTH &&
       !(uc_wait && uc_stop);
+
+  // While the loop buffer supplies and the wait is armed, the FTQ head is taken only once F2
+  // or a redirect has written it, because IF0 runs right behind F0 then, and a block issued
+  // on the micro-BTB's end would meet the F2 override after its lookup. The operands are
+  // registers.
+  wire lb_wait;
+
   // A backend redirect reaches the FTQ one cycle after it drops everything here, so
   // nothing is taken from the FTQ in its arrival cycle. Otherwise the FTQ already
   // presents a surviving block in a redirect cycle, and the new block is not checked
   // against rd_*.
-  assign fq_ready  = !fence_hold && !fb_full && !(rd_valid && rd_all);
+  assign fq_ready  = !fence_hold && !fb_full && !(rd_valid && rd_all) && !lb_wait;
   assign new_alloc = fq_valid && fq_ready;
   // a buffered block that the redirect of this cycle drops is not issued
   wire fb_next = fb_candidate && !dropped(issue_ptr);
@@ -243,6 +252,22 @@ module hf_fetch_issue #(
         end
       end
 
+      // The wait costs up to three cycles in every supply and pays only where F2 overrides
+      // blocks of the loop. A redirect that keeps its block while a supply runs (an override
+      // or an early redirect) arms it, and a backend redirect disarms it, so a loop whose
+      // exits the backend resolves does not wait.
+      reg wait_armed_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || (rd_valid && rd_all)) begin
+          wait_armed_reg <= 1'b0;
+        end else if (rd_valid && uc_supply) begin
+          wait_armed_reg <= 1'b1;
+        end
+      end
+
+      assign lb_wait = wait_armed_reg && uc_supply && !fq_final;
+
       assign lb_keep = fb_next && lb_held_reg[issue_slot];
       assign lb_reuse = lb_keep && issue_uc_ok && !after_open;
       assign lb_reuse_index = lb_index_reg[issue_slot];
@@ -251,6 +276,8 @@ module hf_fetch_issue #(
       // so a block that hit and still went through the icache counts as open.
       assign hit_closed = 1'b0;
     end else begin : g_no_lb_slots
+      wire unused_wait = uc_supply ^ fq_final;
+      assign lb_wait = 1'b0;
       assign lb_keep = 1'b0;
       assign lb_reuse = 1'b0;
       assign lb_reuse_index = {UC_WAY_W{1'b0}};

@@ -68,6 +68,7 @@ module hf_ftq (
     output wire [`HF_VA_W-1:0] fq_target,
     output wire fq_way_valid,
     output wire [1:0] fq_way,
+    output wire fq_final,
     output wire pf_valid,
     output wire [`HF_VA_W-1:0] pf_start_pc,
     input wire pf_ready,
@@ -553,6 +554,23 @@ module hf_ftq (
       end
     end
   end
+
+  // Final flag of the fetch head, registered for the next head with this cycle's writes.
+  // In a redirect cycle it still names the head from before the rewind.
+  reg fetch_final_reg;
+  wire [IDX_W-1:0] fetch_next_index = fetch_next[IDX_W-1:0];
+  wire fetch_next_written = f2_we[fetch_next_index] || rd_we[fetch_next_index];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_final_reg <= 1'b0;
+    end else begin
+      fetch_final_reg <= fetch_next != enq_next && !alloc_we[fetch_next_index] &&
+          (final_reg[fetch_next_index] || fetch_next_written);
+    end
+  end
+
+  assign fq_final = fetch_final_reg;
 
   // read ports for repair, predecode, decode and micro-op cache delivery
   wire [IDX_W-1:0] lk_index = lk_ptr[IDX_W-1:0];

@@ -211,6 +211,7 @@ module hf_ifu (
   wire [VA_W-1:0] pf_start_pc;
   wire pf_ready;
   wire [1:0] fq_way;
+  wire fq_final;
 
   // final block end reads
   wire [PTR_W-1:0] pe_ptr;
@@ -243,6 +244,7 @@ module hf_ifu (
   wire [`HF_UC_WAY_W-1:0] uc_lk_way;
   wire uc_lk_pair;
   wire [`HF_UC_WAY_W-1:0] uc_lk_pair_way;
+  wire uc_supply;
   wire uc_rd_valid;
   wire [`HF_UC_SET_W-1:0] uc_rd_set;
   wire [`HF_UC_WAY_W-1:0] uc_rd_way;
@@ -590,6 +592,7 @@ module hf_ifu (
       .fq_target(fq_target),
       .fq_way_valid(fq_way_valid),
       .fq_way(fq_way),
+      .fq_final(fq_final),
       .pf_valid(pf_valid),
       .pf_start_pc(pf_start_pc),
       .pf_ready(pf_ready),
@@ -685,6 +688,7 @@ module hf_ifu (
       .fq_target(fq_target),
       .fq_way_valid(fq_way_valid),
       .fq_way(fq_way),
+      .fq_final(fq_final),
       .pf_valid(pf_valid),
       .pf_start_pc(pf_start_pc),
       .pf_ready(pf_ready),
@@ -718,6 +722,7 @@ module hf_ifu (
       .uc_lk_way(uc_lk_way),
       .uc_lk_pair(uc_lk_pair),
       .uc_lk_pair_way(uc_lk_pair_way),
+      .uc_supply(uc_supply),
       .uc_rd_valid(uc_rd_valid),
       .uc_rd_set(uc_rd_set),
       .uc_rd_way(uc_rd_way),
@@ -883,6 +888,7 @@ module hf_ifu (
       .uc_lk_way(uc_lk_way),
       .uc_lk_pair(uc_lk_pair),
       .uc_lk_pair_way(uc_lk_pair_way),
+      .uc_supply(uc_supply),
       .uc_rd_valid(uc_rd_valid),
       .uc_rd_set(uc_rd_set),
       .uc_rd_way(uc_rd_way),

@@ -29,6 +29,7 @@ module hf_lbuf (
     input wire lk_issue,
     input wire lk_issue_lb,
     input wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
+    output wire supply_running,
     input wire read_valid,
     input wire [`HF_LB_REC_W-1:0] read_index,
     output wire cmp_ok,
@@ -294,6 +295,8 @@ module hf_lbuf (
       supply_reg <= 1'b1;
     end
   end
+
+  assign supply_running = supply_reg;
 
   // Misses while a supply runs are counted, and a clean pass, every block from record 0 to
   // the last from the loop buffer, clears the count. The fourth miss empties the body in the

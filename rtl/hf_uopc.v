@@ -54,6 +54,7 @@ module hf_uopc (
     output wire [`HF_UC_WAY_W-1:0] uc_lk_way,
     output wire uc_lk_pair,
     output wire [`HF_UC_WAY_W-1:0] uc_lk_pair_way,
+    output wire uc_supply,
     input wire uc_rd_valid,
     input wire [`HF_UC_SET_W-1:0] uc_rd_set,
     input wire [`HF_UC_WAY_W-1:0] uc_rd_way,
@@ -360,6 +361,7 @@ module hf_uopc (
       assign cmp_target = {VA_W{1'b0}};
       assign ev_inval = uc_inv_all;
       assign ev_end = 4'd0;
+      assign uc_supply = 1'b0;
     end else begin : g_loop
       wire [`HF_UC_WAY_W-1:0] lk_index;
       wire unused_cache_ports = ^{uc_rd_set, uc_rd_pair, uc_rd_pair_way};
@@ -396,6 +398,7 @@ module hf_uopc (
           .lk_issue(uc_lk_issue),
           .lk_issue_lb(uc_lk_issue_lb),
           .lk_ptr(uc_lk_ptr),
+          .supply_running(uc_supply),
           .read_valid(uc_rd_valid),
           .read_index(uc_rd_way),
           .cmp_ok(uc_cmp_ok),

@@ -42,6 +42,12 @@ if {$::env(DESIGN_NAME) != "hf_ifu"} {
   if {$::env(DESIGN_NAME) == "hf_fetch"} {
     set_input_delay -max 150 -clock clk [get_ports {uc_wait}]
   }
+  # Timing exception: uc_supply and fq_final of hf_fetch leave registers of hf_lbuf and
+  # hf_ftq with no logic between and hold fq_ready in the same cycle during a supply of
+  # E (architecture, Timing budget). They take the figure of cmp_tag.
+  if {$::env(DESIGN_NAME) == "hf_fetch"} {
+    set_input_delay -max 110 -clock clk [get_ports {uc_supply fq_final}]
+  }
   set port_outputs [get_ports -quiet {m_* s_apb_* s_fence_ready}]
   set_output_delay -max 1625 -clock clk [all_outputs]
   if {[llength $port_outputs] > 0} {

@@ -23,8 +23,12 @@ module tb_fetch_lb;
   logic [OFF_W-1:0] fq_end;
   logic fq_taken;
   logic [VA_W-1:0] fq_target;
+  logic fq_final;
+  logic uc_supply;
   logic rd_valid;
   logic rd_all;
+  logic rd_keep;
+  logic [PTR_W-1:0] rd_ptr;
   wire fp_valid;
   logic fp_ready;
   wire [PTR_W-1:0] fp_ptr;
@@ -83,6 +87,7 @@ module tb_fetch_lb;
       .fq_end(fq_end),
       .fq_taken(fq_taken),
       .fq_target(fq_target),
+      .fq_final(fq_final),
       .fq_way_valid(1'b0),
       .fq_way(2'd0),
       .pf_valid(1'b0),
@@ -90,9 +95,9 @@ module tb_fetch_lb;
       .pf_ready(),
       .rd_valid(rd_valid),
       .rd_all(rd_all),
-      .rd_keep(1'b0),
+      .rd_keep(rd_keep),
       .rd_flush_self(1'b0),
-      .rd_ptr({PTR_W{1'b0}}),
+      .rd_ptr(rd_ptr),
       .hw_valid(),
       .hw_ptr(),
       .hw_way(),
@@ -118,6 +123,7 @@ module tb_fetch_lb;
       .uc_lk_way(uc_lk_way),
       .uc_lk_pair(1'b0),
       .uc_lk_pair_way({WAY_W{1'b0}}),
+      .uc_supply(uc_supply),
       .uc_rd_valid(uc_rd_valid),
       .uc_rd_set(),
       .uc_rd_way(uc_rd_way),
@@ -217,8 +223,17 @@ module tb_fetch_lb;
 
   int leave_pct = 8;
   block_t ftq[$];
+
+  // Blocks queued without their final prediction: the cycle of the F2 write and the shape it
+  // writes. Until then the FTQ shows the block as queued, which can be another end.
+  typedef struct {
+    int at;
+    block_t shape;
+  } late_t;
+  late_t late[bit [PTR_W-1:0]];
   block_t outstanding[$];
   bit [PTR_W-1:0] next_ptr;
+  bit [PTR_W-1:0] last_ptr;
   int body_next;
 
   int errors;
@@ -232,6 +247,12 @@ module tb_fetch_lb;
   int fails;
   int discards;
   int restarts;
+  int waits;
+  int wait_hits;
+  int wait_rewrites;
+  int start_early;
+  int unarmed;
+  int keeps;
 
   task automatic error(input string what);
     $display("ERROR %0d: %s", cycle, what);
@@ -268,6 +289,7 @@ module tb_fetch_lb;
       body_next = (body_next + 1) % RECORDS;
     end
     b.ptr = next_ptr;
+    last_ptr = next_ptr;
     next_ptr = ptr_next(next_ptr);
     return b;
   endfunction
@@ -284,6 +306,23 @@ module tb_fetch_lb;
     uc_lk_hit = captured && record_match(expect_index, uc_lk_va, uc_lk_end, uc_lk_taken,
                                          uc_lk_target);
     uc_lk_way = WAY_W'(expect_index);
+  end
+
+  // supply runs from an issue with a hit to the next end of supply, as in Build E
+  always @(posedge clk) begin
+    if (!rst_n || rd_valid || uc_fail || !captured || (uc_lk_issue && !uc_lk_issue_lb)) begin
+      uc_supply <= 1'b0;
+    end else if (uc_lk_issue && uc_lk_issue_lb) begin
+      uc_supply <= 1'b1;
+    end
+  end
+
+  // the wait for the final prediction, armed by a redirect that keeps its block in a supply
+  bit armed;
+
+  always @(posedge clk) begin
+    if (!rst_n || (rd_valid && rd_all)) armed <= 1'b0;
+    else if (rd_valid && uc_supply) armed <= 1'b1;
   end
 
   // delivery stage model
@@ -334,7 +373,13 @@ module tb_fetch_lb;
       end
     end
 
+    foreach (ftq[i]) if (late.exists(ftq[i].ptr) && cycle >= late[ftq[i].ptr].at) begin
+      if (i == 0 && uc_supply && armed && ftq[i] != late[ftq[i].ptr].shape) wait_rewrites++;
+      ftq[i] = late[ftq[i].ptr].shape;
+      late.delete(ftq[i].ptr);
+    end
     fq_valid <= ftq.size() != 0 && rst_n && !rd_valid;
+    fq_final <= ftq.size() != 0 && !late.exists(ftq[0].ptr);
     if (ftq.size() != 0) begin
       fq_ptr <= ftq[0].ptr;
       fq_start_pc <= ftq[0].pc;
@@ -411,9 +456,9 @@ module tb_fetch_lb;
       if ((dut.issue_fb || dut.issue_new) && !uc_lk_issue && dut.u_issue.issue_uc) reuses++;
 
       // expected record
-      if (rd_valid || uc_fail || !captured) expect_index <= 0;
+      if ((rd_valid && rd_all) || uc_fail || !captured) expect_index <= 0;
       else if (uc_lk_issue && uc_lk_issue_lb) expect_index <= (expect_index + 1) % RECORDS;
-      else if (uc_lk_issue) expect_index <= 0;
+      else if (uc_lk_issue || rd_valid) expect_index <= 0;
 
       // IF1 read of the record index that the block was issued with, or the second read of
       // the IF2 block that waits behind the stage
@@ -463,7 +508,7 @@ module tb_fetch_lb;
         lb_index.delete(stage_ptr);
         fails++;
       end
-      if (rd_valid) begin
+      if (rd_valid && rd_all) begin
         stage_valid <= 1'b0;
         uc_busy <= 1'b0;
       end else if (uc_take) begin
@@ -494,8 +539,27 @@ module tb_fetch_lb;
         ic_delivered++;
       end
 
+      // While a supply runs and the wait is armed, the FTQ head is taken only with its final
+      // prediction. The first block of a supply is not held.
+      if (fq_valid && uc_supply && armed && !fq_final) begin
+        waits++;
+        if (captured && record_match(expect_index, fq_start_pc, fq_end, fq_taken, fq_target)) begin
+          wait_hits++;
+        end
+      end
+      if (fq_valid && fq_ready && !fq_final) begin
+        if (uc_supply && armed) begin
+          error($sformatf("pointer %0d taken before its F2 write while a supply runs", fq_ptr));
+        end else if (uc_supply) begin
+          unarmed++;
+        end else begin
+          start_early++;
+        end
+      end
+
       // FTQ dequeue; a pointer handed out again starts without a record
       if (fq_valid && fq_ready) begin
+        late.delete(fq_ptr);
         if (!uc_lk_issue_lb || uc_lk_ptr != fq_ptr) lb_index.delete(fq_ptr);
         outstanding.push_back(ftq.pop_front());
       end
@@ -569,12 +633,62 @@ module tb_fetch_lb;
     end
   endtask
 
+  // Each block is final two or three cycles after it is queued, as F2 writes it, and the FTQ
+  // holds at most two, so fetch reaches a block before its write. A quarter of the blocks at
+  // the body's starts show another end until then.
+  function automatic block_t other_shape(input block_t b);
+    other_shape = b;
+    if (b.taken) begin
+      other_shape.last = 3'd7;
+      other_shape.taken = 1'b0;
+      other_shape.target = 48'h0;
+    end else begin
+      other_shape.last = 3'd4;
+      other_shape.taken = 1'b1;
+      other_shape.target = b.pc + 48'h10;
+    end
+  endfunction
+
+  task automatic run_late(input int blocks);
+    int start;
+    for (int n = 0; n < blocks; n++) begin
+      block_t b;
+      @(negedge clk);
+      while (ftq.size() > 1) @(negedge clk);
+      b = make_block();
+      late[b.ptr] = '{at: cycle + 2 + $urandom % 2, shape: b};
+      if (b.pc[47:12] == 36'd1 && ($urandom % 4) == 0) b = other_shape(b);
+      ftq.push_back(b);
+    end
+    start = cycle;
+    while ((ftq.size() != 0 || outstanding.size() != 0) && cycle - start < 4000) @(negedge clk);
+    if (ftq.size() != 0 || outstanding.size() != 0) begin
+      error($sformatf("%0d blocks not delivered", ftq.size() + outstanding.size()));
+    end
+  endtask
+
+  // A redirect that names the youngest block and keeps it, as an override of a block that
+  // fetch has not reached: nothing is dropped and the supply ends.
+  task automatic keep_redirect();
+    @(negedge clk);
+    rd_valid = 1'b1;
+    rd_keep = 1'b1;
+    rd_ptr = last_ptr;
+    @(posedge clk);
+    #1;
+    @(negedge clk);
+    rd_valid = 1'b0;
+    rd_keep = 1'b0;
+    keeps++;
+  endtask
+
   // restart: every block is dropped, and the stream goes on after the last pointer
   task automatic restart();
     @(negedge clk);
     rd_valid = 1'b1;
     rd_all = 1'b1;
     ftq.delete();
+    late.delete();
     @(posedge clk);
     #1;
     outstanding.delete();
@@ -596,6 +710,8 @@ module tb_fetch_lb;
     rst_n = 1'b0;
     rd_valid = 1'b0;
     rd_all = 1'b0;
+    rd_keep = 1'b0;
+    rd_ptr = '0;
     priv = `HF_PRIV_M;
     satp = 64'd0;
     captured = 1'b1;
@@ -642,6 +758,29 @@ module tb_fetch_lb;
     holds_on = 0;
     sync = 0;
 
+    // the FTQ head waits for its F2 write while a supply runs
+    restart();
+    priv = `HF_PRIV_M;
+    satp = 64'd0;
+    leave_pct = 8;
+    run_late(100);
+    fork
+      run_late(600);
+      repeat (12) begin
+        repeat (20 + $urandom % 30) @(negedge clk);
+        while (!uc_supply) @(negedge clk);
+        keep_redirect();
+      end
+    join
+    run_late(100);
+    fork
+      run_late(200);
+      begin
+        repeat (100) @(negedge clk);
+        restart();
+      end
+    join
+
     $display("lookups %0d, loop-buffer issues %0d, second issues without a lookup %0d",
              lookups, lb_issues, reuses);
     $display("%0d stage holds, %0d icache reads late in a hold, %0d walks, %0d walk reports in the cycle a hold ends",
@@ -650,6 +789,11 @@ module tb_fetch_lb;
       error("a hold case of the test was not exercised");
     end
     $display("second reads of a block held in IF2 behind the stage %0d", second_reads);
+    $display("%0d cycles with the FTQ head waiting for its F2 write, %0d of them with a hit, %0d shapes rewritten in the wait, %0d supply starts before the write, %0d blocks taken before it while the wait was disarmed, %0d keeping redirects",
+             waits, wait_hits, wait_rewrites, start_early, unarmed, keeps);
+    if (wait_hits == 0 || wait_rewrites == 0 || start_early == 0 || unarmed == 0) begin
+      error("a case of the final-prediction wait was not exercised");
+    end
     $display("delivered %0d from the loop buffer, %0d through the icache, %0d failed",
              lb_delivered, ic_delivered, fails);
     if (lb_delivered == 0 || reuses == 0 || fails == 0 || ic_delivered == 0 || second_reads == 0) begin

@@ -426,7 +426,7 @@ their reasons:
   against the Loop buffer section of the Build E document, 30 of the 31
   nested-loop starts take more cycles with CTRL[0] set than with it clear,
   by 0.3% to 48% over the 4,000 instructions after the first 1,500
-  (`lb_nest_fixed_on_16` takes 2,154 against 2,154). `lb_nest`, an inner
+  (`lb_nest_fixed_on_16` takes 2,143 against 2,154). `lb_nest`, an inner
   loop of seven passes in an outer loop of 36, takes 2,028 cycles against
   1,864 and draws 56.0% of its micro-ops from the loop buffer against 85%
   (`make test-top-e`; 2,179 before the delivery stage could write right
