@@ -469,6 +469,14 @@ their reasons:
 
 Weaknesses:
 
+- Build E's wait for the final prediction during a supply covers only
+  the FTQ head. A block that fetch took into its buffer before the supply
+  started, or while the wait was disarmed, is looked up with the prediction
+  it was taken with. The first override after each backend redirect still
+  meets a loop-buffer block, because it is the one that arms the wait. An
+  override also ends the supply, so when IF0 does not issue in the cycle of
+  the override, the overridden block is compared with record 0 and goes
+  through the icache unless it starts the body.
 - The instruction buffer holds its head block for one cycle when a redirect
   keeps and names it (an early redirect or an override), although the block
   already carries its final end. Without the hold, blocks reach rename a
