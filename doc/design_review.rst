@@ -1872,3 +1872,52 @@ for a free miss buffer or walk tag were left out.
        that is not a reread, without the kill. A killed block that loads is
        harmless, because the next block looks up for itself.
      - ``make test-fetch-lb-e`` (rereads under Sv39)
+
+Final prediction during a supply
+--------------------------------
+
+A plan for build E made a block that hits the loop buffer while a supply
+runs wait at IF0 until its FTQ entry is final, with the block that starts a
+supply exempt. It was read by a reviewer with no part in it, with the
+requirements, the loop-buffer and fetch sections, the RTL of fetch, the FTQ
+and the loop buffer, who ran the plan's scratch change on the top-level
+tests. The arming of the wait (Build E document, Loop buffer, Supply) was
+added after the review, because the wait measured slower than CTRL[0]
+clear at every supply start, and it has not been reviewed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FW1
+     - The plan held the issue but not the dequeue, so the waiting block
+       entered the fetch buffer, whose end, direction and target are
+       written only at allocation. In the cycle after the F2 write it was
+       looked up with the micro-BTB's end, hit, issued together with the
+       override that named it and failed in the delivery stage (five
+       failures of this kind in ``lb_nest``). When IF0 does not issue in
+       the override cycle, the override also sets ``e`` to 0 and the block
+       misses.
+     - high
+     - The wait holds ``fq_ready``, so the block stays in the FTQ until it
+       is final and is looked up with its final prediction. Not fixed: a
+       block already in the fetch buffer keeps the fields it was taken
+       with, and an override in a cycle without an issue still sets ``e``
+       to 0 (README weaknesses).
+     - The final-prediction phase of ``make test-fetch-lb-e``; delivery
+       failures in ``lb_nest_on`` 7 on the design before, 6 with the wait
+   * - FW2
+     - The plan's term used the lookup hit for ``can_issue``, which put the
+       IF0 lookup, the end of E's worst path, on the enables of the IF1
+       registers and the fetch buffer.
+     - medium
+     - The term is formed from registers only (the supply register of
+       ``hf_lbuf``, a final-flag register of ``hf_ftq`` and the armed
+       flag) and holds the dequeue, for a block that hits or misses.
+     - Not synthesized. The unit constraints of ``hf_fetch`` time the two
+       inputs as register outputs
