@@ -35,6 +35,7 @@ module hf_ftq_checker (
     input logic fq_ready,
     input logic [`HF_FTQ_PTR_W-1:0] fq_ptr,
     input logic [`HF_VA_W-1:0] fq_start_pc,
+    input logic fq_final,
     input logic be_commit_valid,
     input logic [`HF_FTQ_PTR_W-1:0] be_commit_ptr,
     input logic cm_hold_valid,
@@ -386,6 +387,25 @@ module hf_ftq_checker (
       rd_ptr, ref_commit
   ) || (rd_ptr == ref_commit) && (rd_keep || !commit_eff))
   else $error("ftq: redirect of %h names a committed block (commit %h)", rd_ptr, ref_commit);
+
+  // final flag of every entry: set by F2 and by a redirect that keeps its block, cleared by
+  // allocation, which wins
+  bit ref_final[DEPTH];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (ref_final[i]) ref_final[i] <= 1'b0;
+    end else begin
+      if (f2_valid) ref_final[int'(f2_ptr[IDX_W-1:0])] <= 1'b1;
+      if (rd_write) ref_final[int'(rd_ptr[IDX_W-1:0])] <= 1'b1;
+      if (alloc_fire) ref_final[int'(enq_now[IDX_W-1:0])] <= 1'b0;
+    end
+  end
+
+  // the registered final flag describes the entry at the fetch pointer, low when it is empty
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fq_final == (ref_fetch != ref_enq && ref_final[int'(ref_fetch[IDX_W-1:0])]))
+  else $error("ftq: fq_final %0d at fetch pointer %h (enqueue %h)", fq_final, ref_fetch, ref_enq);
 
 endmodule
 
