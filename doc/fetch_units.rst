@@ -676,6 +676,23 @@ data arrays in the release cycle, or in the first cycle after it without an
 install or a walk report for it, and enters IF2 at the end of that cycle, so
 its compare uses a read of the cycle before, as for every other block.
 
+An icache block or a fault block in IF1 also waits, and IF0 issues nothing,
+while the block directly ahead of it in FTQ order is a micro-op cache block
+(a loop-buffer block in E) in IF2, whatever the delivery stage does in that
+cycle. Read in that cycle, it would reach IF2 while the stage holds the
+block handed over ahead of it and fail there. The IF2 block must still be in
+the fetch buffer with its epoch and without the failure flag, and its FTQ
+successor is found by comparing bits 3:0 of the two pointers (epoch and
+slot), which step by one across the FTQ wrap because the depth is a
+multiple of 16. A compare of the slot alone would also match a block three
+entries younger after the issue order goes back. Every operand is a
+register (``if1_behind_uc`` of ``hf_fetch_track``). In the next cycle the
+IF2 block is in the stage and the IF1 block is the block right after the
+head, so it waits under the wait flag as above and reads in the release
+cycle. A block behind a micro-op cache block that IF2 held behind a waiting
+head therefore reads one cycle after that head's release, in the cycle the
+handed-over block can be written.
+
 An icache block looks up the ITLB and loads the answer registers in its
 first IF1 cycle that is not a reread. A lookup flag then keeps ``lk_valid``
 and ``lk_load`` low for it while it stays in IF1, so a hold, an install or a
@@ -706,10 +723,10 @@ next block issued clears the lookup flag. A redirect that keeps the block
 it keeps its answer. An install into its line, a wrong way and a miss are
 found by the compare after the release, as for any block. When the head
 leaves in the release cycle, the released block is the head of the fetch
-buffer in IF2 and is delivered from there. When the head stays (it waits for
-the next block's prediction of a straddle), or when a micro-op cache block
-held in IF2 follows the head into the stage, the released block fails behind
-that block and is issued again.
+buffer in IF2 and is delivered from there. When the head stays although its
+flag was low (it waits for the next block's prediction of a straddle), the
+released block fails behind it and is issued again. When the head fails,
+the released block passes IF2 as a probe and is issued again in its turn.
 
 =========================  ===================  ==================================================
 Register                   Module               Content
@@ -727,7 +744,12 @@ cycle (``a_read_leaves_if1``), that an IF1 block looks up again only after a
 walk report (``a_lookup_once``), that a block whose page faulted while it was
 in IF1 starts no walk of that page (``a_no_walk_after_fault``), and that no
 block leaves IF1 waiting on a tag whose report came while it was there
-(``a_report_not_left``).
+(``a_report_not_left``). From the FTQ pointers of IF1 and IF2 it asserts
+that an icache or fault block never leaves IF1 while its FTQ predecessor is
+a micro-op cache block in IF2 (``a_behind_uc_waits``), and that such a
+block stays in IF1 with the stage's wait low only behind that predecessor or
+for an install, a reread or a walk report (``a_hold_has_cause``). The cover
+``c_behind_uc_hold`` counts the holds behind a micro-op cache block in IF2.
 
 Decode
 ------
@@ -944,15 +966,21 @@ IF2 and IF1 blocks are kept. The held block is then taken into the stage in
 the cycle the head leaves, as before. A loop-buffer block of E is held the
 same way and reads its record again.
 
-======  ===========================  ==========================  =============
-Cycle   Delivery stage               IF2                         IF1
-======  ===========================  ==========================  =============
-w       Head waits (wait flag)       Next block held, its ways   Block held
+======  ===========================  ==========================  =============  ==============
+Cycle   Delivery stage               IF2                         IF1 (cached)   IF1 (icache)
+======  ===========================  ==========================  =============  ==============
+w       Head waits (wait flag)       Next block held, its ways   Block held     Block held
                                      read again
-w+1     Head written, next block     Compare repeated, next      Reads
+w+1     Head written, next block     Compare repeated, next      Reads          Waits
         taken                        block handed over
-w+2     Next block written           Block from IF1 compared     Next block
-======  ===========================  ==========================  =============
+w+2     Next block written           Block from IF1 compared     Next block     Reads
+w+3                                                                             Compared, head
+                                                                                of the buffer
+======  ===========================  ==========================  =============  ==============
+
+The IF1 column applies to the block behind the held one, a micro-op cache
+block or an icache (or fault) block. The icache block reads in w+2 when the
+handed-over block is written then, and otherwise waits under the wait flag.
 
 While the room flag stays low (rename does not take), the hold repeats with
 one data read per cycle, which the failure and issue it replaces also made.
@@ -971,8 +999,11 @@ The hold ends without a hand-over in these cases:
   any such read.
 
 An icache block right behind a micro-op cache head waits in IF1 while the
-head waits and reads in the release cycle (section Fetch pipeline, Blocks
-held behind a waiting head).
+head waits and reads in the release cycle, and one right behind a micro-op
+cache block in IF2 waits until that block has been handed over (section
+Fetch pipeline, Blocks held behind a waiting head). Either one reaches IF2
+after the block ahead has left the stage and is delivered from there, so it
+fails behind the stage only when the head stays with its wait flag low.
 
 Lines that end at a jump
 ~~~~~~~~~~~~~~~~~~~~~~~~

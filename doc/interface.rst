@@ -403,11 +403,14 @@ refill, whether or not prefetch is enabled.
 
 While a block delivered from the micro-op cache (the loop buffer in E) waits
 to be written into the micro-op queue, the block right behind it, and a
-block behind a hit held right behind it, make no icache access. Each makes
-its one access in the cycle the waiting block is written or fails. No other
-block is read more than once while the wait lasts, so a rename hold leaves
-counters 9 and 11 unchanged once every block that fetch holds has been
-read.
+block behind a hit held right behind it, make no icache access. The block
+right behind it makes its one access in the cycle the waiting block is
+written or fails. The block behind the held hit makes its access one cycle
+after the waiting block is written, or at most two cycles after it fails.
+When the hit then waits in the stage, the first rule applies to that block.
+No other block is read more than once while the wait lasts, so a rename hold
+leaves counters 9 and 11 unchanged once every block that fetch holds has
+been read.
 
 Reset
 -----

@@ -211,6 +211,7 @@ module hf_fetch (
   wire way_replay;
   wire uc_behind;
   wire if1_after_head;
+  wire if1_behind_uc;
 
   wire [2:0] out_count;
 
@@ -300,6 +301,7 @@ module hf_fetch (
       .uc_wait(uc_wait),
       .uc_behind(uc_behind),
       .if1_after_head(if1_after_head),
+      .if1_behind_uc(if1_behind_uc),
       .new_alloc(new_alloc),
       .issue_fb(issue_fb),
       .issue_new(issue_new),
@@ -434,6 +436,7 @@ module hf_fetch (
       .uc_wait(uc_wait),
       .uc_behind(uc_behind),
       .if1_after_head(if1_after_head),
+      .if1_behind_uc(if1_behind_uc),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),

@@ -75,6 +75,7 @@ module hf_fetch_issue #(
     input wire uc_wait,
     input wire uc_behind,
     input wire if1_after_head,
+    input wire if1_behind_uc,
     output wire new_alloc,
     output wire issue_fb,
     output wire issue_new,
@@ -154,7 +155,12 @@ module hf_fetch_issue #(
   // release cycle, because the macro outputs do not last through idle cycles.
   wire uc_hold = uc_wait && uc_behind;
   wire wait_stop = uc_behind || (if1_after_head && !if1_uc_reg);
-  wire if1_wait = uc_wait && wait_stop;
+
+  // An icache or fault block right behind a micro-op cache block in IF2 waits one cycle
+  // whatever the delivery stage does. Read now, it would reach IF2 in the cycle the stage
+  // holds the handed-over block and fail there. All operands are registers.
+  wire behind_uc_wait = !if1_uc_reg && if1_behind_uc;
+  wire if1_wait = (uc_wait && wait_stop) || behind_uc_wait;
   wire if1_uc_hold = if1_valid_reg && !if1_kill && if1_wait;
   wire if1_hold = if1_own_hold || if1_uc_hold;
   assign if1_advance = if1_valid_reg && !if1_hold;
@@ -172,7 +178,7 @@ module hf_fetch_issue #(
   // late flag meets the issue at one gate and never the kill.
   wire uc_stop = if1_valid_reg && wait_stop;
   wire can_issue = !fence_hold && !if1_own_hold && !replay_now && in_flight < OUT_DEPTH &&
-      !(uc_wait && uc_stop);
+      !(uc_wait && uc_stop) && !(if1_valid_reg && behind_uc_wait);
 
   // While the loop buffer supplies and the wait is armed, the FTQ head is taken only once F2
   // or a redirect has written it, because IF0 runs right behind F0 then, and a block issued

@@ -98,6 +98,7 @@ module hf_fetch_track #(
     input wire uc_wait,
     output wire uc_behind,
     output wire if1_after_head,
+    output wire if1_behind_uc,
     input wire uc_pop,
     input wire uc_fail,
     input wire uc_dangle,
@@ -336,7 +337,14 @@ module hf_fetch_track #(
   // A micro-op cache block right behind a head that cannot leave in this cycle is held in
   // IF2. The flag selects the micro-op cache read port, so it is formed from registers.
   assign uc_behind = if2_valid_reg && if2_uc_reg && if2_slot_ok && if2_after_head && !if2_no_uc;
-  assign uc_hold = uc_wait && uc_behind;
+  assign uc_hold   = uc_wait && uc_behind;
+
+  // The IF1 block is the FTQ successor of a micro-op cache block in IF2. Slot and epoch are
+  // compared together, because the slot alone wraps and would match a block three entries
+  // younger after the issue order goes back.
+  wire [FB_W+EPOCH_W-1:0] if2_next_position = {if2_epoch_reg, if2_slot_reg} + 1'b1;
+  assign if1_behind_uc = if2_valid_reg && if2_uc_reg && if2_slot_ok && !if2_no_uc &&
+      {if1_epoch_reg, if1_slot_reg} == if2_next_position;
 
   // hand-over to the micro-op cache delivery stage
   assign uc_if2_va = if2_va_reg;

@@ -6,9 +6,14 @@ module hf_hold_checker (
     input wire if1_load,
     input wire if1_icache,
     input wire if1_enter_if2,
+    input wire if1_leave,
+    input wire if1_stay,
+    input wire stage_wait,
+    input wire own_hold,
     input wire [`HF_FTQ_PTR_W-1:0] if1_ptr,
     input wire [`HF_VPN_W-1:0] if1_vpn,
     input wire if2_valid,
+    input wire if2_uc,
     input wire [`HF_FTQ_PTR_W-1:0] if2_ptr,
     input wire demand_read,
     input wire lk_valid,
@@ -29,6 +34,12 @@ module hf_hold_checker (
 );
 
   localparam VPN_W = `HF_VPN_W;
+  localparam PTR_W = `HF_FTQ_PTR_W;
+
+  function automatic [PTR_W-1:0] ptr_next(input [PTR_W-1:0] ptr);
+    ptr_next = ptr[PTR_W-2:0] == `HF_FTQ_DEPTH - 1 ? {~ptr[PTR_W-1], {(PTR_W - 1) {1'b0}}} :
+        ptr + 1'b1;
+  endfunction
 
   // page of every walk, from the request port
   reg [VPN_W-1:0] req_vpn[0:1];
@@ -84,5 +95,21 @@ module hf_hold_checker (
   a_report_not_left :
   assert property (@(posedge clk) disable iff (!rst_n)
       if1_enter_if2 && answered && !if1_answer && lk_wait |-> !woken_now[lk_walk_id]);
+
+  // An icache or fault block never follows its FTQ predecessor out of IF1 while that block
+  // is a micro-op cache block in IF2, and it stays in IF1 with the stage's wait low only
+  // behind such a block or for an install, a reread or a walk report.
+  wire behind_uc = if2_valid && if2_uc && if1_ptr == ptr_next(if2_ptr);
+
+  a_behind_uc_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) if1_leave |-> !behind_uc);
+
+  a_hold_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      if1_stay && !stage_wait && !own_hold |-> behind_uc);
+
+  c_behind_uc_hold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      if1_stay && !stage_wait && !own_hold && behind_uc);
 
 endmodule

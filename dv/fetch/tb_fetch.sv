@@ -97,6 +97,7 @@ module tb_fetch;
   logic [PTR_W-1:0] stage_ptr;
   logic uc_pop;
   bit stage_release;
+  bit release_random;
   int uc_delivered;
 
   function automatic bit uc_holds(input bit [47:0] va);
@@ -395,6 +396,7 @@ module tb_fetch;
     end
 
     // the stage writes its block once the test releases it and older blocks have left fetch
+    if (release_random) stage_release = ($urandom % 3) != 0;
     uc_pop <= stage_valid && stage_release && !outq_busy && rst_n;
 
     // prefetch block
@@ -532,6 +534,28 @@ module tb_fetch;
           delivered++;
         end
       end
+    end
+  end
+
+  // An icache block that reaches IF2 while the delivery stage holds a block fails there and
+  // is issued again. The stage of this testbench never stays with its wait flag low, so no
+  // such failure is allowed. Holds of an icache block right behind a micro-op cache block in
+  // IF2 are counted from the pipeline registers.
+  int behind_fails;
+  int behind_holds;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.head_fail && !dut.u_track.if2_uc_reg && stage_valid) begin
+        $display("ERROR: icache block ptr %0d failed in IF2 while the delivery stage holds ptr %0d",
+                 dut.if2_ptr_reg, stage_ptr);
+        behind_fails++;
+        errors++;
+      end
+      if (dut.u_issue.if1_valid_reg && !dut.if1_uc_reg && !dut.if1_advance && !dut.if1_kill &&
+          dut.if2_valid_reg && dut.u_track.if2_uc_reg && dut.if1_ptr_reg == ptr_inc(dut.if2_ptr_reg) &&
+          !(stage_valid && !uc_pop))
+        behind_holds++;
     end
   end
 
@@ -1018,7 +1042,43 @@ module tb_fetch;
     hold_case("hold_fault_report_at_release", 36'h00015, 1'b1, 1'b1, 1'b0);
     hold_case("hold_fault_report_at_release_behind_uc", 36'h00016, 1'b1, 1'b1, 1'b1);
 
+    // Runs of micro-op cache blocks with icache blocks between them, the stage writing after
+    // random delays. An icache block right behind a cached block waits in IF1 while that
+    // block is handed over.
+    e0 = errors;
+    begin
+      int holds_before;
+      int cached_before;
+      holds_before = behind_holds;
+      cached_before = uc_delivered;
+      uc_on = 1;
+      uc_pc.delete();
+      for (int i = 0; i < 8; i++) uc_pc[48'h1800 + 48'(WIN * i)] = 1;
+      release_random = 1;
+      for (int round = 0; round < 300; round++) begin
+        int cached;
+        int fetched;
+        cached = 1 + $urandom % 3;
+        fetched = 1 + $urandom % 2;
+        for (int i = 0; i < cached; i++) push_block(48'h1800 + 48'(WIN * ($urandom % 8)));
+        for (int i = 0; i < fetched; i++) push_block(48'h1000 + 48'(WIN * ($urandom % 16)));
+        while (ftq.size() > 8) @(negedge clk);
+      end
+      drain("behind_uc");
+      release_random = 0;
+      stage_release = 0;
+      uc_on = 0;
+      $display("tb_fetch: %0d holds of an icache block behind a micro-op cache block in IF2, %0d cached blocks delivered",
+               behind_holds - holds_before, uc_delivered - cached_before);
+      if (behind_holds == holds_before || uc_delivered == cached_before) begin
+        $display("ERROR: behind_uc: no hold behind a micro-op cache block in IF2");
+        errors++;
+      end
+    end
+    report("behind_uc", e0);
+
     failures = errors;
+    $display("tb_fetch: %0d icache blocks failed in IF2 behind the delivery stage", behind_fails);
     $display("tb_fetch: %0d prefetches issued", prefetches);
     if (failures == 0) $display("PASS tb_fetch");
     else $display("FAIL tb_fetch (%0d errors)", failures);

@@ -53,6 +53,7 @@ module tb_fetch_lb;
   logic uc_busy;
   logic uc_pop;
   logic uc_fail;
+  logic uc_stay;
   wire m_axi_arvalid;
   logic m_axi_arready;
   wire [`HF_AXI_ID_W-1:0] m_axi_arid;
@@ -137,7 +138,7 @@ module tb_fetch_lb;
       .uc_head_skip(),
       .outq_busy(outq_busy),
       .uc_busy(uc_busy),
-      .uc_wait(stage_valid && !uc_pop && !uc_fail),
+      .uc_wait(stage_valid && !uc_pop && !uc_fail && !uc_stay),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(1'b0),
@@ -253,6 +254,9 @@ module tb_fetch_lb;
   int start_early;
   int unarmed;
   int keeps;
+  bit stayed;
+  int stay_fails;
+  int behind_holds;
 
   task automatic error(input string what);
     $display("ERROR %0d: %s", cycle, what);
@@ -389,14 +393,18 @@ module tb_fetch_lb;
     end
 
     // the stage holds its block until the older icache blocks have left fetch
+    // A stay with the wait flag low is the stage's wait for the next block's prediction of
+    // a straddle, which its registers do not show.
     uc_pop  <= 1'b0;
     uc_fail <= 1'b0;
+    uc_stay <= 1'b0;
     if (stage_valid && rst_n && !rd_valid && !outq_busy && hold_left == 0) begin
       int pick;
       pick = $urandom % 100;
       if (hold_end) uc_pop <= 1'b1;
       else if (pick < 6) uc_fail <= 1'b1;
       else if (pick < 60) uc_pop <= 1'b1;
+      else if (pick < 66) uc_stay <= 1'b1;
     end
 
     m_ptw_req_ready <= ($urandom % 3) != 0;
@@ -537,6 +545,23 @@ module tb_fetch_lb;
         end
         lb_index.delete(fp_ptr);
         ic_delivered++;
+      end
+
+      // An icache block in IF2 fails behind the stage only in the cycle after a stay with the
+      // wait flag low. An icache block right behind a loop-buffer block in IF2 waits in IF1.
+      if (dut.head_fail && !dut.u_track.if2_uc_reg && uc_busy) begin
+        if (stayed) begin
+          stay_fails++;
+        end else begin
+          error($sformatf("icache block %0d failed in IF2 while the stage holds %0d",
+                          dut.if2_ptr_reg, stage_ptr));
+        end
+      end
+      stayed <= stage_valid && uc_stay;
+      if (dut.u_issue.if1_valid_reg && !dut.if1_uc_reg && !dut.if1_advance && !dut.if1_kill &&
+          dut.if2_valid_reg && dut.u_track.if2_uc_reg && dut.if1_ptr_reg == ptr_next(dut.if2_ptr_reg) &&
+          !(stage_valid && !uc_pop && !uc_fail && !uc_stay)) begin
+        behind_holds++;
       end
 
       // While a supply runs and the wait is armed, the FTQ head is taken only with its final
@@ -793,6 +818,11 @@ module tb_fetch_lb;
              waits, wait_hits, wait_rewrites, start_early, unarmed, keeps);
     if (wait_hits == 0 || wait_rewrites == 0 || start_early == 0 || unarmed == 0) begin
       error("a case of the final-prediction wait was not exercised");
+    end
+    $display("%0d holds of an icache block behind a loop-buffer block in IF2, %0d icache blocks failed in IF2 behind a stage that stayed with its wait flag low",
+             behind_holds, stay_fails);
+    if (behind_holds == 0 || stay_fails == 0) begin
+      error("a case of the hold behind a loop-buffer block was not exercised");
     end
     $display("delivered %0d from the loop buffer, %0d through the icache, %0d failed",
              lb_delivered, ic_delivered, fails);

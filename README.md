@@ -637,10 +637,12 @@ Weaknesses:
   micro-BTB predicts taken at parcel 0 can hit the empty line and fail once
   F2 predicts the exit (design review case UE3); no run showed it. Each
   needs a change of the IF0 or IF2 rules of `hf_fetch`. An icache block
-  right behind a micro-op cache head still fails when the head leaves and
-  is issued again (design review case UD1 a), so a loop that alternates
-  blocks of the two paths is slower with CTRL[0] set; no test in the suite
-  isolates it. The hold of a micro-op cache block behind a waiting head
+  right behind a micro-op cache block waits in IF1 until that block has
+  been handed over to the delivery stage (design review cases UD1 a and
+  IH1), and it still fails and is issued again when the head stays with its
+  wait flag low for a straddle. Whether a loop that alternates blocks of
+  the two paths is slower with CTRL[0] set in P was not measured. The hold
+  of a micro-op cache block behind a waiting head
   ends 19.3 ps past the output budget of `hf_fetch` at `uc_lk_issue_lb`
   (`make synth-hf_fetch`).
 - A micro-op cache block held in IF2 behind a waiting head reads its data
