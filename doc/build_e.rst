@@ -524,21 +524,25 @@ redirect, and it is looked up with its final end, direction and target.
 The block that starts a supply is not held, which keeps the redirect
 latency of a loop-buffer hit. The next block is final three cycles after
 its allocation, so the wait costs up to three cycles in each supply, and
-it is armed only where F2 overrides blocks of a loop. A redirect that
-keeps its named block (an override or an early redirect) in a cycle in
-which a supply runs arms it, and a backend redirect disarms it. A loop
-whose exits only the backend resolves therefore does not wait. Blocks that
-fetch took before the supply started, or while the wait was disarmed, are
-issued from the fetch buffer with the prediction they were taken with.
+it is armed only after F2 or predecode has redirected fetch during a
+supply. A redirect that keeps its named block (an override or an early
+redirect) in a cycle in which a supply runs arms it, and a backend redirect
+disarms it. The named block need not be a loop-buffer block, so a loop
+whose exits only the backend resolves still waits after any such redirect
+in a supply, until the next backend redirect. Blocks that fetch took before
+the supply started, or while the wait was disarmed, are issued from the
+fetch buffer with the prediction they were taken with.
 
 The wait holds while the armed flag (``wait_armed_reg`` of
-``hf_fetch_issue``) and the supply register (``supply_running``) are set
-and the final flag of the FTQ head (``fq_final``) is low. ``fq_final`` is a
-register of ``hf_ftq`` loaded with the final flag of the next head after
-the cycle's writes, low for an entry that is allocated in the cycle or not
-yet allocated. In a cycle with a redirect it still describes the head
-from before the rewind. That redirect ends the supply, so the block that
-fetch takes in its cycle starts no supply and the next one is not held.
+``hf_fetch_issue``) and the supply register (``supply_running``) are set,
+the final flag of the FTQ head (``fq_final``) is low and no redirect
+arrives. ``fq_final`` is a register of ``hf_ftq`` loaded with the final
+flag of the next head after the cycle's writes, low for an entry that is
+allocated in the cycle or not yet allocated. In a cycle with a redirect it
+still describes the head from before the rewind, and the head shown is
+F0's entry of that cycle or none, because every surviving entry up to the
+named one is final by then. The redirect ends the supply, so the wait is
+off in its cycle. The block taken then starts no supply and is not held.
 
 Supply ends (the body is kept) on a mismatch at IF0 or in the delivery
 stage, on every redirect (backend, early, delivery-stage or override,

@@ -489,11 +489,12 @@ copies could then reach the delivery stage while the issue order fetches it
 again through the icache.
 
 In E, ``fq_ready`` is low while the loop buffer supplies (``uc_supply``),
-the wait for the final prediction is armed and the FTQ head is not final
-(``fq_final``), so the head stays in the FTQ until F2 or a redirect has
-written it (Build E document, Loop buffer, Supply). A buffered block is
-issued as usual. The three flags leave registers and reach ``fq_ready``
-through two gates, and P has none of them.
+the wait for the final prediction is armed, the FTQ head is not final
+(``fq_final``) and no redirect arrives, so the head stays in the FTQ until
+F2 or a redirect has written it (Build E document, Loop buffer, Supply). A
+buffered block is issued as usual. The three flags leave registers and
+reach ``fq_ready`` through two gates beside ``rd_valid``, and P has none of
+them.
 
 ==================  ===================  ============================================
 Register            Module               Content

@@ -260,8 +260,8 @@ module hf_fetch_issue #(
 
       // The wait costs up to three cycles in every supply and pays only where F2 overrides
       // blocks of the loop. A redirect that keeps its block while a supply runs (an override
-      // or an early redirect) arms it, and a backend redirect disarms it, so a loop whose
-      // exits the backend resolves does not wait.
+      // or an early redirect) arms it, and a backend redirect disarms it. Arming only on a
+      // redirect that names a loop-buffer block measured slower in the nested-loop runs.
       reg wait_armed_reg;
 
       always @(posedge clk) begin
@@ -272,7 +272,9 @@ module hf_fetch_issue #(
         end
       end
 
-      assign lb_wait = wait_armed_reg && uc_supply && !fq_final;
+      // A redirect ends the supply, and the head it leaves is F0's new entry or none, so the
+      // wait is off in its cycle.
+      assign lb_wait = wait_armed_reg && uc_supply && !fq_final && !rd_valid;
 
       assign lb_keep = fb_next && lb_held_reg[issue_slot];
       assign lb_reuse = lb_keep && issue_uc_ok && !after_open;

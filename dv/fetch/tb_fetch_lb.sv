@@ -254,6 +254,9 @@ module tb_fetch_lb;
   int start_early;
   int unarmed;
   int keeps;
+  int keeps_named_lb;
+  int redirect_takes;
+  bit pause_push;
   bit stayed;
   int stay_fails;
   int behind_holds;
@@ -382,7 +385,7 @@ module tb_fetch_lb;
       ftq[i] = late[ftq[i].ptr].shape;
       late.delete(ftq[i].ptr);
     end
-    fq_valid <= ftq.size() != 0 && rst_n && !rd_valid;
+    fq_valid <= ftq.size() != 0 && rst_n && !(rd_valid && rd_all);
     fq_final <= ftq.size() != 0 && !late.exists(ftq[0].ptr);
     if (ftq.size() != 0) begin
       fq_ptr <= ftq[0].ptr;
@@ -573,13 +576,23 @@ module tb_fetch_lb;
         end
       end
       if (fq_valid && fq_ready && !fq_final) begin
-        if (uc_supply && armed) begin
+        if (uc_supply && armed && !rd_valid) begin
           error($sformatf("pointer %0d taken before its F2 write while a supply runs", fq_ptr));
         end else if (uc_supply) begin
           unarmed++;
         end else begin
           start_early++;
         end
+      end
+
+      // A redirect ends the supply, so the head shown in its cycle is never held for its
+      // prediction, and neither is a head while the wait is not armed.
+      if (fq_valid && rd_valid && !rd_all) begin
+        if (fq_ready) redirect_takes++;
+        else if (!dut.fb_full) error($sformatf("FTQ head %0d held in the cycle of a keeping redirect", fq_ptr));
+      end
+      if (fq_valid && !fq_ready && !dut.fb_full && !armed && !(rd_valid && rd_all)) begin
+        error($sformatf("FTQ head %0d held while the wait is not armed", fq_ptr));
       end
 
       // FTQ dequeue; a pointer handed out again starts without a record
@@ -679,7 +692,7 @@ module tb_fetch_lb;
     for (int n = 0; n < blocks; n++) begin
       block_t b;
       @(negedge clk);
-      while (ftq.size() > 1) @(negedge clk);
+      while (ftq.size() > 1 || pause_push) @(negedge clk);
       b = make_block();
       late[b.ptr] = '{at: cycle + 2 + $urandom % 2, shape: b};
       if (b.pc[47:12] == 36'd1 && ($urandom % 4) == 0) b = other_shape(b);
@@ -692,18 +705,32 @@ module tb_fetch_lb;
     end
   endtask
 
-  // A redirect that names the youngest block and keeps it, as an override of a block that
-  // fetch has not reached: nothing is dropped and the supply ends.
+  // A redirect that names the youngest block and keeps it, as an override: nothing is
+  // dropped and the supply ends. The stream stops until that block has issued from the loop
+  // buffer, or for 40 cycles, and F0's next entry is shown in the redirect cycle, not yet final.
   task automatic keep_redirect();
+    block_t b;
+    int waited;
+    pause_push = 1'b1;
+    waited = 0;
     @(negedge clk);
+    while (!(uc_supply && lb_index.exists(last_ptr)) && waited < 40) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (lb_index.exists(last_ptr)) keeps_named_lb++;
     rd_valid = 1'b1;
     rd_keep = 1'b1;
     rd_ptr = last_ptr;
+    b = make_block();
+    late[b.ptr] = '{at: cycle + 3, shape: b};
+    ftq.push_back(b);
     @(posedge clk);
     #1;
     @(negedge clk);
     rd_valid = 1'b0;
     rd_keep = 1'b0;
+    pause_push = 1'b0;
     keeps++;
   endtask
 
@@ -814,9 +841,10 @@ module tb_fetch_lb;
       error("a hold case of the test was not exercised");
     end
     $display("second reads of a block held in IF2 behind the stage %0d", second_reads);
-    $display("%0d cycles with the FTQ head waiting for its F2 write, %0d of them with a hit, %0d shapes rewritten in the wait, %0d supply starts before the write, %0d blocks taken before it while the wait was disarmed, %0d keeping redirects",
-             waits, wait_hits, wait_rewrites, start_early, unarmed, keeps);
-    if (wait_hits == 0 || wait_rewrites == 0 || start_early == 0 || unarmed == 0) begin
+    $display("%0d cycles with the FTQ head waiting for its F2 write, %0d of them with a hit, %0d shapes rewritten in the wait, %0d supply starts before the write, %0d blocks taken before it while the wait was disarmed, %0d keeping redirects, %0d of them naming a loop-buffer block, %0d heads taken in their cycle",
+             waits, wait_hits, wait_rewrites, start_early, unarmed, keeps, keeps_named_lb, redirect_takes);
+    if (wait_hits == 0 || wait_rewrites == 0 || start_early == 0 || unarmed == 0 ||
+        keeps_named_lb == 0 || redirect_takes == 0) begin
       error("a case of the final-prediction wait was not exercised");
     end
     $display("%0d holds of an icache block behind a loop-buffer block in IF2, %0d icache blocks failed in IF2 behind a stage that stayed with its wait flag low",
