@@ -1883,7 +1883,11 @@ requirements, the loop-buffer and fetch sections, the RTL of fetch, the FTQ
 and the loop buffer, who ran the plan's scratch change on the top-level
 tests. The arming of the wait (Build E document, Loop buffer, Supply) was
 added after the review, because the wait measured slower than CTRL[0]
-clear at every supply start, and it has not been reviewed.
+clear at every supply start. The wait as built, with its arming, was then
+read by a second reviewer with no part in it, with the requirements, the
+plan and its review, the verifier's nested-loop cases and the changes of
+the branch, who ran scratch changes on the top-level tests of E (cases FA1
+and FA2).
 
 .. list-table::
    :header-rows: 1
@@ -1921,3 +1925,89 @@ clear at every supply start, and it has not been reviewed.
        flag) and holds the dequeue, for a block that hits or misses.
      - Not synthesized. The unit constraints of ``hf_fetch`` time the two
        inputs as register outputs
+   * - FA1
+     - ``uc_supply`` clears only at the end of a redirect cycle, so the wait
+       held the FTQ head in the cycle of the keeping redirect that ends the
+       supply. That head is F0's new entry, so the hold changed nothing but
+       its issue cycle, and three nested loops with two inner loops or three
+       levels took one to four cycles more than with CTRL[0] clear, where
+       they had taken the same.
+     - medium
+     - The wait is off in a redirect cycle (``!rd_valid`` in ``lb_wait``).
+     - ``make test-fetch-lb-e`` (keeping redirects with F0's entry shown in
+       their cycle). The three nested loops are not in the suite, and in a
+       scratch merge with them they take their base cycles or fewer
+   * - FA2
+     - Any keeping redirect in a supply arms the wait, and only a backend
+       redirect disarms it. In nested loops whose inner exit the backend
+       resolves once an outer pass it was armed again after nearly every
+       backend redirect and held 87 to 197 blocks a run, none of which F2
+       then changed, which made those loops 18 to 31 cycles slower than
+       without the wait.
+     - medium
+     - Not fixed. Arming only on a redirect that names a loop-buffer block
+       was built and measured: with the IF1 hold of the next section both
+       armings give those loops the same cycles, fewer than on the design
+       with neither the wait nor the hold, and the narrow one made three
+       other nested starts slower, by up to 131 cycles. A disarm on a clean pass needs an output of
+       ``hf_lbuf`` and was not built. Listed in the README weaknesses.
+     - The nested loops concerned are not in the suite; measured in a
+       scratch merge only
+
+Icache block behind a micro-op cache block in IF2
+-------------------------------------------------
+
+A plan for both builds made an icache or fault block in IF1 wait while the
+block ahead of it is a micro-op cache block (a loop-buffer block in E) in
+IF2, so that it no longer reaches IF2 while the delivery stage holds the
+block handed over ahead of it. It was read by a reviewer with no part in
+it, with the requirements, the final-wait plan and its review, the fetch
+sections of the specification and the fetch RTL, who ran the plan's
+scratch prototype on top-level tests of both builds and traced the holds.
+Each fault below is fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IH1
+     - The plan compared the two fetch-buffer slot bits of the IF1 and IF2
+       blocks, which wrap. When a delivery-stage failure sent the issue
+       order back to the head H while IF2 held H+3, a micro-op cache
+       block, H waited a cycle in IF1 behind its own third successor (52
+       such holds in ``uc_bogus_exit``).
+     - medium
+     - Epoch and slot are compared together (bits 3:0 of the FTQ pointer,
+       which step by one across the FTQ wrap).
+     - ``a_hold_has_cause`` in the fetch unit tests and every top-level
+       run; with the slot compare it fires in ``make test-fetch-lb-e``
+   * - IH2
+     - The plan left three passages of the Fetch units document that the
+       hold makes false: the IF1 column of the w table, the release-cycle
+       read of a block behind a held IF2 block (it now reads one cycle
+       later) and the failure of a released block behind a held IF2 block
+       that follows the head into the stage.
+     - low
+     - The passages are rewritten (Fetch pipeline, Blocks held behind a
+       waiting head, and Micro-op cache, Lookup and delivery), and the
+       interface document's rule on icache accesses during a stage wait
+       with them.
+     - ``make test-fetch`` (behind_uc) and ``make test-fetch-lb-e``: no
+       IF2 failure of an icache block behind the stage outside the cycle
+       after a stay with the wait flag low
+   * - IH3
+     - The planned assertion and cover looked only at holds that should
+       happen, so a term that holds too often, as in IH1, passed them.
+       The hold checker had no input for the micro-op cache flag of IF2.
+     - low
+     - The checker gets ``if2_uc`` and checks both directions from FTQ
+       pointers: ``a_behind_uc_waits`` (the block never leaves IF1 behind
+       such a predecessor) and ``a_hold_has_cause`` (with the wait flag low
+       it stays only behind it, or for an install, a reread or a walk
+       report), with the cover ``c_behind_uc_hold``.
+     - The fetch unit tests and every top-level run of both builds

@@ -682,7 +682,7 @@ TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv,$(TOP_CHECKERS)) \
 TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 
 # known failures of build E, listed as in TOP_XFAIL
-# kernel_lp_matrix kernel_lp_strscan (share): loop-buffer share 84.9% and 78.6% against 85%; the
+# kernel_lp_matrix kernel_lp_strscan (share): loop-buffer share 84.2% and 77.8% against 85%; the
 # j-loop code around each inner pass of lp_matrix cannot fit in 48 micro-ops, and the blocks after
 # each non-letter of lp_strscan end with a straddle and go through the icache behind it
 # rate_cbr7, rate_cbr7_lb (rate): each block holds eight micro-ops and build E renames four a
@@ -696,33 +696,28 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # redirects_retire_gen_2200 (cover): retirement 1 to 2 cycles after delivery leaves no redirect in
 # the cycle after another, so three cover points of the redirects test are missed; the 20,484
 # micro-ops checked show no error
-# lb_nest_on (cycles, share), lb_nest_fixed_on_1 to _16, lb_nest_vary_on_1 to _8 and
-# lb_nest_over_on_1 to _6 (cycles): every start is slower with CTRL[0] set, by 0.3% to 59%. In
-# lb_nest, lb_nest_fixed 1, 3 to 7, 9, 11, 12 and 14 and lb_nest_vary 1 to 6 only the inner loop
-# is ever captured, and the enclosing loop, which fits, is refused as an unconfirmed overlapping
-# loop or while the inner loop supplies. Every outer pass ends the supply by a mismatch at the
-# inner exit and runs through the icache to the second inner pass. In lb_nest, the one traced,
-# the exit block, the outer head and the first inner block are issued twice through the icache,
-# and the loop-buffer blocks behind them wait for the decoders. lb_nest takes 2,179 cycles
-# against 1,864, with 56.4% of its micro-ops from the loop buffer against 85%. In lb_nest_over the
-# outer loop cannot fit and the inner loop is held and supplied as specified, and the same
-# changes between the icache and the loop buffer make every start slower. In lb_nest_fixed 2, 8,
-# 10, 13, 15 and 16 and lb_nest_vary 7 and 8 the outer loop is captured, in fixed 8, 15 and 16
-# and vary 7 again and again (up to 96 captures), and in fixed 13 it supplies 94.5% of the
-# micro-ops and the run is still 3.2% slower. Where those cycles go is not found.
-# edge_random_on_4, 9, 11, 13, 14, 20, 21, 25 (cycles): with the loop buffer on these loops take 4
-# to 478 cycles more over the span than with CTRL[0] clear. In 4 and 14 the block that starts one
-# parcel in, after a 32-bit instruction across a window end inside the body, reaches rename 3 or 4
-# cycles after the block before it in every iteration the loop buffer supplies (one or two with
-# CTRL[0] clear); in 9 and 20 about two cycles a pass are lost where the loop exits and is entered
-# again; the others were not traced
+# lb_nest_on (cycles, share), lb_nest_fixed_on_1, 2 and 4 to 15, lb_nest_vary_on_1 to _8 and
+# lb_nest_over_on_1 to _3, _5 and _6 (cycles): these starts are slower with CTRL[0] set, by 0.2%
+# to 23% over the span. The enclosing loop, which fits in lb_nest and most lb_nest_fixed and
+# lb_nest_vary programs, is refused while the inner loop supplies (design review case L5), so
+# every outer pass ends the supply by a mismatch at the inner exit and runs through the icache.
+# In lb_nest_over the outer loop cannot fit and the inner loop is supplied as specified. Since an
+# icache block behind a loop-buffer block in IF2 waits in IF1 instead of failing in IF2, lb_nest
+# takes 1,871 cycles against 1,864 (2,028 before), with 45.6% of its micro-ops from the loop
+# buffer against 85%. Where the remaining cycles go is not traced.
+# edge_random_on_4, 9, 11, 13, 14, 21, 25 (cycles): with the loop buffer on these loops take 4
+# to 21 cycles more over the span than with CTRL[0] clear. In 4 and 14 the block that starts one
+# parcel in, after a 32-bit instruction across a window end inside the body, reached rename 3 or
+# 4 cycles after the block before it in every iteration the loop buffer supplied (one or two with
+# CTRL[0] clear), traced before the IF1 hold; in 9 about two cycles a pass were lost where the
+# loop exits and is entered again; the others were not traced
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover \
 	redirects_retire_gen_2200:cover \
-	lb_nest_on:cycles,share $(foreach n,$(shell seq 1 15),lb_nest_fixed_on_$(n):cycles) \
+	lb_nest_on:cycles,share $(foreach n,1 2 $(shell seq 4 15),lb_nest_fixed_on_$(n):cycles) \
 	$(foreach n,$(shell seq 1 8),lb_nest_vary_on_$(n):cycles) \
-	$(foreach n,$(shell seq 1 6),lb_nest_over_on_$(n):cycles) \
-	$(foreach n,4 9 11 13 14 20 21 25,edge_random_on_$(n):cycles)
+	$(foreach n,1 2 3 5 6,lb_nest_over_on_$(n):cycles) \
+	$(foreach n,4 9 11 13 14 21 25,edge_random_on_$(n):cycles)
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 

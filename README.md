@@ -176,15 +176,15 @@ measured by `make synth-hf_ifu` (`doc/synthesis.rst`). The branch kernels are
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 bubbles (`rate_jchain128`) | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles, also at a 32-bit instruction in the last parcel of its window, after a stale way, with a full FTQ at the redirect, with a first block that ends with the first half of a 32-bit instruction in a full FTQ, and with refills completing in the cycles of the first reads (`lat_ic_full`, `lat_ic_full_straddle`, `lat_ic_refill`) | met |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (`lat_uc_hit`, `lat_uc_straddle`, `lat_uc_cold_ubtb`) | met |
-| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.9%, 98.1%, 98.9% | met |
-| Icache data-way reads per fetch block | at most 1.2 | 0.070 | met |
+| Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.7%, 98.1%, 98.8% | met |
+| Icache data-way reads per fetch block | at most 1.2 | 0.061 | met |
 | TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.8% | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,116.0 ps at WC and +9.3 ps at BC with the reset paths timed, hold met at both corners (run 8, commit c29443e); -931.3 ps in run 7 | missed |
 
 `make test-top` also prints the array reads per block of every predictor
 structure and of the icache and micro-op cache (the bimodal, tagged and
-corrector tables are read for 0.855 of predicted blocks, each ITTAGE table
-for 0.277, the BTB's four ways for every block), the mispredicts of an
+corrector tables are read for 0.856 of predicted blocks, each ITTAGE table
+for 0.275, the BTB's four ways for every block), the mispredicts of an
 indirect jump behind the taken back edge of an inner loop (5, 9 and 10 of
 500 for inner loops of 6, 30 and 60 iterations, `ind_loop_d6/30/60`), the
 mispredicts of a straddling 32-bit loop back edge (0 of 487 taken instances
@@ -204,8 +204,8 @@ and are shown for comparison.
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 (`rate_jchain128`) | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 (`lat_ic_straddle`, `lat_ic_full`, `lat_ic_full_straddle`) | met |
 | Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 5 over the 285 redirects to the loop head whose first block the loop buffer supplies (`lat_lb`) | met |
-| Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.8%, 84.9%, 78.6%; 86.7% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
-| Icache data-way reads per fetch block | at most 1.2 | 0.853 | met |
+| Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.8%, 84.2%, 77.8%; 86.8% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
+| Icache data-way reads per fetch block | at most 1.2 | 0.788 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,869.8 ps at WC and -15.0 ps at BC, hold met (`make synth-e-hf_ifu`, commit 03aa1d9) | missed |
 
@@ -332,8 +332,12 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 Targets missed in build E (figures from `make test-top-e`,
 `make test-pred-gshare` and `make synth-e-hf_ifu`):
 
-- The loop buffer supplies 84.9% of the micro-ops of `lp_matrix` and 78.6%
-  of `lp_strscan`, against at least 85% (`lp_checksum` 96.8%). Two attempts
+- The loop buffer supplies 84.2% of the micro-ops of `lp_matrix` and 77.8%
+  of `lp_strscan`, against at least 85% (`lp_checksum` 96.8%). With the IF1
+  hold of an icache block behind a loop-buffer block the two kernels take
+  15,614 and 12,512 cycles over their spans against 15,910 and 12,823
+  without it (shares 84.9% and 78.6%), but more of their blocks go through
+  the icache. Why was not traced. Two attempts
   were made. The first removed the false delivery-stage failures behind a
   straddle of an older block (`lp_strscan` 45.1% to 65.9%, `lp_matrix`
   58.1%). The second resumes supply after a miss at the record that starts
@@ -421,49 +425,40 @@ their reasons:
   loop buffer, so no FTQ pointer after a straddle is reused and the program
   no longer reaches the stale straddle record it was written for. It needs
   a new program.
-- `lb_nest_on`, `lb_nest_fixed_on_1` to `_15`, `lb_nest_vary_on_1` to `_8`
-  and `lb_nest_over_on_1` to `_6` (cycles, and share for `lb_nest_on`):
-  against the Loop buffer section of the Build E document, 30 of the 31
-  nested-loop starts take more cycles with CTRL[0] set than with it clear,
-  by 0.3% to 48% over the 4,000 instructions after the first 1,500
-  (`lb_nest_fixed_on_16` takes 2,143 against 2,154). `lb_nest`, an inner
-  loop of seven passes in an outer loop of 36, takes 2,028 cycles against
-  1,864 and draws 56.0% of its micro-ops from the loop buffer against 85%
-  (`make test-top-e`; 2,179 before the delivery stage could write right
-  behind the decoders and the fetch hold). In `lb_nest` and 16 of the random
-  starts whose outer loop fits, only the inner loop is ever captured (design
-  review case L5), so every outer pass leaves the body at the inner exit and
-  runs through the icache. In the six starts whose outer loop overflows, the
-  inner loop is held and supplied as specified, and the cycles are lost at
-  each change between the loop buffer and the icache path: an icache block
-  behind a loop-buffer block in the delivery stage fails in IF2 and is
-  issued again (about 3 cycles each), and an override of a block that fetch
-  has not reached ends the supply (about 5 cycles each). A capture rule for
-  the enclosing loop (its pass measured, supply held for one pass, then
-  captured, and a redirect of blocks that fetch has not reached no longer
-  ending supply) was built and run outside main. On this design with it,
-  `lb_nest` takes 1,941 cycles, `lb_nest_over_on_2` 1,337 against 1,697 and
-  `lb_nest_fixed_on_8` 1,630 against 1,924, but `lb_nest_vary_on_1` takes
-  3,548 against 3,527, every start measured stays slower than with CTRL[0]
-  clear, `lb_mismatch` loses its cover point of ends of supply by front-end
-  redirects, and the testbench's loop-buffer model was not yet brought to
-  the rule, so it was not landed.
+- `lb_nest_on`, `lb_nest_fixed_on_1`, `_2` and `_4` to `_15`,
+  `lb_nest_vary_on_1` to `_8` and `lb_nest_over_on_1` to `_3`, `_5` and
+  `_6` (cycles, and share for `lb_nest_on`): against the Loop buffer
+  section of the Build E document, 28 of the 31 nested-loop starts take
+  more cycles with CTRL[0] set than with it clear, by 0.2% to 23% over the
+  4,000 instructions after the first 1,500 (`make test-top-e`).
+  `lb_nest`, an inner loop of seven passes in an outer loop of 36, takes
+  1,871 cycles against 1,864 and draws 45.6% of its micro-ops from the
+  loop buffer against 85%. An enclosing loop that fits, as in `lb_nest` and
+  most random starts, is not captured while its inner loop supplies (design
+  review case L5), so every outer pass leaves the body at the inner exit
+  and runs through the icache. In the six starts whose outer loop
+  overflows, the inner loop is held and supplied as specified, and the
+  cycles are lost at the changes between the loop buffer and the icache
+  path, for example where an override of a block that fetch has not
+  reached ends the supply. Where the remaining cycles go was not traced
+  after the IF1 hold of an icache block behind a loop-buffer block (Fetch
+  units document), which took `lb_nest` from 2,028 cycles. A capture rule
+  for the enclosing loop was built and run outside main.
 - The hunt runs `redirects_retire_gen_2200` (E) and
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
   because their retirement settings keep the cases from meeting; every
   micro-op of them checks.
-- `edge_random_on_4`, 9, 11, 13, 14, 20, 21 and 25 (cycles): with the loop
-  buffer on, 8 of the 30 random loops of the straddle tests take 4 to 478
+- `edge_random_on_4`, 9, 11, 13, 14, 21 and 25 (cycles): with the loop
+  buffer on, 7 of the 30 random loops of the straddle tests take 4 to 21
   cycles more over the measured span than with CTRL[0] clear, against the
-  Loop buffer section of the Build E document. The runs were traced at
-  rename before the delivery stage could write in the cycle after the last
-  D1 write, which took 4 and 14 from 481 and 351 cycles more to 478 and 350
-  and let six others pass. Then 4 and 14 delivered the block that starts
-  one parcel in, after a 32-bit instruction across a window end inside the
-  body, 3 or 4 cycles after the block before it in every iteration that the
-  loop buffer supplies, where it takes one or two cycles with CTRL[0] clear.
-  In 9 and 20 the difference, about two cycles a pass, fell where the loop
-  exits and is entered again. The other runs were not traced. `edge_loop_on`
+  Loop buffer section of the Build E document. Traced before the IF1 hold
+  of an icache block behind a loop-buffer block, 4 and 14 delivered the
+  block that starts one parcel in, after a 32-bit instruction across a
+  window end inside the body, 3 or 4 cycles after the block before it in
+  every iteration that the loop buffer supplies, where it takes one or two
+  cycles with CTRL[0] clear, and in 9 the difference, about two cycles a
+  pass, fell where the loop exits and is entered again. The other runs
+  were not traced. `edge_loop_on`
   passes with an equal span (1,037 cycles) and takes one cycle more over
   the whole run (1,594 against 1,593, `trace_cycles` in its log).
 
@@ -476,7 +471,11 @@ Weaknesses:
   meets a loop-buffer block, because it is the one that arms the wait. An
   override also ends the supply, so when IF0 does not issue in the cycle of
   the override, the overridden block is compared with record 0 and goes
-  through the icache unless it starts the body.
+  through the icache unless it starts the body. Any keeping redirect in a
+  supply arms the wait, also one that names no loop-buffer block, and only
+  a backend redirect disarms it, so a loop whose exits the backend resolves
+  also waits for blocks that F2 does not change (design review case FA2).
+  Arming only on an override of a loop-buffer block measured slower.
 - The instruction buffer holds its head block for one cycle when a redirect
   keeps and names it (an early redirect or an override), although the block
   already carries its final end. Without the hold, blocks reach rename a
