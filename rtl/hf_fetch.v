@@ -13,6 +13,7 @@ module hf_fetch (
     input wire [`HF_OFF_W-1:0] fq_end,
     input wire fq_taken,
     input wire [`HF_VA_W-1:0] fq_target,
+    input wire fq_final,
     input wire fq_way_valid,
     input wire [1:0] fq_way,
     input wire pf_valid,
@@ -48,6 +49,7 @@ module hf_fetch (
     input wire [`HF_UC_WAY_W-1:0] uc_lk_way,
     input wire uc_lk_pair,
     input wire [`HF_UC_WAY_W-1:0] uc_lk_pair_way,
+    input wire uc_supply,
     output wire uc_rd_valid,
     output wire [`HF_UC_SET_W-1:0] uc_rd_set,
     output wire [`HF_UC_WAY_W-1:0] uc_rd_way,
@@ -209,6 +211,7 @@ module hf_fetch (
   wire way_replay;
   wire uc_behind;
   wire if1_after_head;
+  wire if1_behind_uc;
 
   wire [2:0] out_count;
 
@@ -245,6 +248,7 @@ module hf_fetch (
       .fq_end(fq_end),
       .fq_taken(fq_taken),
       .fq_target(fq_target),
+      .fq_final(fq_final),
       .fb_full(fb_full),
       .fb_candidate(fb_candidate),
       .alloc_slot(fq_ptr[FB_W-1:0]),
@@ -270,6 +274,7 @@ module hf_fetch (
       .uc_lk_way(uc_lk_way),
       .uc_lk_pair(uc_lk_pair),
       .uc_lk_pair_way(uc_lk_pair_way),
+      .uc_supply(uc_supply),
       .out_count(out_count),
       .if2_valid(if2_valid_reg),
       .if2_slot(if2_slot_reg),
@@ -296,6 +301,7 @@ module hf_fetch (
       .uc_wait(uc_wait),
       .uc_behind(uc_behind),
       .if1_after_head(if1_after_head),
+      .if1_behind_uc(if1_behind_uc),
       .new_alloc(new_alloc),
       .issue_fb(issue_fb),
       .issue_new(issue_new),
@@ -430,6 +436,7 @@ module hf_fetch (
       .uc_wait(uc_wait),
       .uc_behind(uc_behind),
       .if1_after_head(if1_after_head),
+      .if1_behind_uc(if1_behind_uc),
       .uc_pop(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),

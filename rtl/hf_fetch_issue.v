@@ -22,6 +22,7 @@ module hf_fetch_issue #(
     input wire [`HF_OFF_W-1:0] fq_end,
     input wire fq_taken,
     input wire [`HF_VA_W-1:0] fq_target,
+    input wire fq_final,
     input wire fb_full,
     input wire fb_candidate,
     input wire [FB_W-1:0] alloc_slot,
@@ -47,6 +48,7 @@ module hf_fetch_issue #(
     input wire [`HF_UC_WAY_W-1:0] uc_lk_way,
     input wire uc_lk_pair,
     input wire [`HF_UC_WAY_W-1:0] uc_lk_pair_way,
+    input wire uc_supply,
     input wire [2:0] out_count,
     input wire if2_valid,
     input wire [FB_W-1:0] if2_slot,
@@ -73,6 +75,7 @@ module hf_fetch_issue #(
     input wire uc_wait,
     input wire uc_behind,
     input wire if1_after_head,
+    input wire if1_behind_uc,
     output wire new_alloc,
     output wire issue_fb,
     output wire issue_new,
@@ -152,7 +155,12 @@ module hf_fetch_issue #(
   // release cycle, because the macro outputs do not last through idle cycles.
   wire uc_hold = uc_wait && uc_behind;
   wire wait_stop = uc_behind || (if1_after_head && !if1_uc_reg);
-  wire if1_wait = uc_wait && wait_stop;
+
+  // An icache or fault block right behind a micro-op cache block in IF2 waits one cycle
+  // whatever the delivery stage does. Read now, it would reach IF2 in the cycle the stage
+  // holds the handed-over block and fail there. All operands are registers.
+  wire behind_uc_wait = !if1_uc_reg && if1_behind_uc;
+  wire if1_wait = (uc_wait && wait_stop) || behind_uc_wait;
   wire if1_uc_hold = if1_valid_reg && !if1_kill && if1_wait;
   wire if1_hold = if1_own_hold || if1_uc_hold;
   assign if1_advance = if1_valid_reg && !if1_hold;
@@ -170,12 +178,19 @@ module hf_fetch_issue #(
   // late flag meets the issue at one gate and never the kill.
   wire uc_stop = if1_valid_reg && wait_stop;
   wire can_issue = !fence_hold && !if1_own_hold && !replay_now && in_flight < OUT_DEPTH &&
-      !(uc_wait && uc_stop);
+      !(uc_wait && uc_stop) && !(if1_valid_reg && behind_uc_wait);
+
+  // While the loop buffer supplies and the wait is armed, the FTQ head is taken only once F2
+  // or a redirect has written it, because IF0 runs right behind F0 then, and a block issued
+  // on the micro-BTB's end would meet the F2 override after its lookup. The operands are
+  // registers.
+  wire lb_wait;
+
   // A backend redirect reaches the FTQ one cycle after it drops everything here, so
   // nothing is taken from the FTQ in its arrival cycle. Otherwise the FTQ already
   // presents a surviving block in a redirect cycle, and the new block is not checked
   // against rd_*.
-  assign fq_ready  = !fence_hold && !fb_full && !(rd_valid && rd_all);
+  assign fq_ready  = !fence_hold && !fb_full && !(rd_valid && rd_all) && !lb_wait;
   assign new_alloc = fq_valid && fq_ready;
   // a buffered block that the redirect of this cycle drops is not issued
   wire fb_next = fb_candidate && !dropped(issue_ptr);
@@ -243,6 +258,24 @@ module hf_fetch_issue #(
         end
       end
 
+      // The wait costs up to three cycles in every supply and pays only where F2 overrides
+      // blocks of the loop. A redirect that keeps its block while a supply runs (an override
+      // or an early redirect) arms it, and a backend redirect disarms it. Arming only on a
+      // redirect that names a loop-buffer block measured slower in the nested-loop runs.
+      reg wait_armed_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || (rd_valid && rd_all)) begin
+          wait_armed_reg <= 1'b0;
+        end else if (rd_valid && uc_supply) begin
+          wait_armed_reg <= 1'b1;
+        end
+      end
+
+      // A redirect ends the supply, and the head it leaves is F0's new entry or none, so the
+      // wait is off in its cycle.
+      assign lb_wait = wait_armed_reg && uc_supply && !fq_final && !rd_valid;
+
       assign lb_keep = fb_next && lb_held_reg[issue_slot];
       assign lb_reuse = lb_keep && issue_uc_ok && !after_open;
       assign lb_reuse_index = lb_index_reg[issue_slot];
@@ -251,6 +284,8 @@ module hf_fetch_issue #(
       // so a block that hit and still went through the icache counts as open.
       assign hit_closed = 1'b0;
     end else begin : g_no_lb_slots
+      wire unused_wait = uc_supply ^ fq_final;
+      assign lb_wait = 1'b0;
       assign lb_keep = 1'b0;
       assign lb_reuse = 1'b0;
       assign lb_reuse_index = {UC_WAY_W{1'b0}};
