@@ -397,12 +397,16 @@ Block records  Up to 16 records in flops: start address (bits 47:1), skip flag,
                the last. The record after a straddling transfer holds no
                micro-op
 Body state     Record count, expected record index, state (empty, capturing,
-               captured), head, tail, overflow tail and its count of barred
-               triggers, candidate tail, fresh flag, the context of the capture
-               (privilege, translation mode, ASID), the next slot of the ring,
-               the pointer of the last loop-buffer block issued, the pointers of
-               the newest block and of the tail's block with the watch flag,
-               the miss count and the pass flag of supply
+               captured), head, tail, overflow tail and head and their count of
+               barred triggers, candidate tail, fresh flag, the context of the
+               capture (privilege, translation mode, ASID), the next slot of the
+               ring, the pointer of the last loop-buffer block issued, the
+               pointers of the newest block and of the tail's block with the
+               watch flag, the miss count, the pointer of the last miss and the
+               pass flag of supply
+Outer loop     The outer candidate (head, tail, FTQ pointer, committed flag),
+               the hold (head, tail, count of triggers, left flag) and the
+               around flag, described in Enclosing loops
 =============  ==================================================================
 
 Capture
@@ -418,32 +422,48 @@ that leaves D1 with its last micro-op.
   tail. The exit can be a straddling transfer, which the block after it
   predicts: its micro-op is the last of the block, dangles into the next
   window and has ``pred_taken`` set.
-* A trigger in state empty or captured, while the loop buffer is not
-  supplying, starts a capture unless one of the rules below refuses it, and
-  the old body is then discarded. The rules are applied in this order.
+* A trigger in state empty or captured starts a capture unless one of the
+  rules below decides otherwise, and the old body is then discarded. A trigger
+  that a redirect names is not examined (Cycle rules). The loops of a trigger
+  and of the body are compared by head and tail. A loop lies within another
+  when its head is at or above the other's head and its tail at or below the
+  other's tail. The rules are applied in this order, and the first that
+  matches decides.
 
-  * The body is fresh and the trigger's tail equals the body's tail. A body
-    is fresh from its completion until an IF0 issue in state captured of a
-    block that starts at record 0's start, the start of another capture, a
-    discard or reset. Without this rule the tail of an
-    iteration that was fetched through the icache before the body was
-    usable would capture the loop again before supply could start, at every
-    completion.
-  * The trigger's tail equals the overflow tail, the tail of the last
-    capture that overflowed. Such a trigger is barred. The overflow tail is
-    forgotten at its 16th barred trigger, so a loop that was barred by an
-    overflow on a path that never returned to its tail is tried again.
-  * In state captured, the trigger's loop overlaps the body's and the
-    trigger is not confirmed. The loops overlap when the trigger's head is
-    at or below the body's tail and its tail at or above the body's head. A
-    trigger is confirmed when the candidate holds its tail, and otherwise it
-    becomes the candidate. An issue with ``lk_issue_lb`` clears the
-    candidate. A body in use is therefore replaced by an overlapping loop
-    only when that loop runs twice through the icache without a loop-buffer
-    block between its triggers, and the back edge of an enclosing loop,
-    whose body would overflow, does not discard the body of the inner loop
-    at every outer iteration. A loop elsewhere replaces the body at its
-    first trigger.
+  * Fresh body. The body is fresh and the trigger's tail equals the body's
+    tail. A body is fresh from its completion until an IF0 issue in state
+    captured of a block that starts at record 0's start, the start of another
+    capture, a discard or reset. Without this rule the tail of an iteration
+    that was fetched through the icache before the body was usable would
+    capture the loop again before supply could start, at every completion.
+  * Overflow. The overflow tail is valid and the overflow loop lies within
+    the trigger's loop (the overflow loop is the head and tail of the last
+    capture that overflowed or of the last loop barred by the enclosing
+    rules). Such a trigger is barred, also while the loop buffer is
+    supplying. The overflow tail is forgotten at its 16th barred trigger, so a
+    loop that was barred on a path that never returned is tried again. A loop
+    that contains a loop that does not fit cannot fit either.
+  * Around the body. In state captured, the trigger's head is at or below the
+    body's head and its tail is above the body's tail, and the hold is clear
+    or the trigger's loop lies within the held loop. The trigger is measured,
+    held or captured as described in Enclosing loops.
+  * Inside the body. In state captured, the trigger's head is at or above the
+    body's head and its tail is below the body's tail. While the hold is set,
+    the same applies to a trigger whose loop overlaps the body or lies within
+    the held loop. Such a trigger starts nothing, so an inner loop that runs
+    through the icache after a miss never replaces the body of the loop
+    around it. A body whose loop has changed is emptied by the miss count
+    (Supply).
+  * Supply. The loop buffer is supplying (Cycle rules).
+  * Overlap. In state captured, the trigger's loop overlaps the body's and the
+    trigger is not confirmed. This covers the body's own loop and loops that
+    overlap it in part. The loops overlap when the trigger's head is at or
+    below the body's tail and its tail at or above the body's head. A trigger
+    is confirmed when the candidate holds its tail, and otherwise it becomes
+    the candidate. An issue with ``lk_issue_lb`` clears the candidate. A body
+    in use is therefore replaced by such a loop only when that loop runs twice
+    through the icache without a loop-buffer block between its triggers. A
+    loop elsewhere replaces the body at its first trigger.
 * In state capturing, every block that leaves the decoders is appended, the
   first of them only if it starts at the head. A block that is appended and
   whose last micro-op is the tail instruction with ``pred_taken`` set
@@ -470,6 +490,70 @@ that leaves D1 with its last micro-op.
   in the completing block, the exit of a loop whose last pass completed the
   body: every record still describes its block as executed, and the body is
   kept.
+
+Enclosing loops
+~~~~~~~~~~~~~~~
+
+The trigger of a loop around a supplied inner loop reaches C when the inner
+loop's blocks of the next pass are already issued from the loop buffer and
+still read the body, so it cannot start a capture at once. The loop buffer
+first measures one pass of the enclosing loop by the FTQ pointers of two of
+its triggers. When the pass fits in 16 blocks, supply is held, so that the
+rest of the pass goes through the icache, and the enclosing loop is captured
+from its next trigger that no loop-buffer block follows. The held blocks take
+the path that they take with CTRL[0] clear.
+
+The outer candidate holds the head, tail and FTQ pointer of one trigger
+around the body. The pointer is that of the trigger's last record, which for
+a straddling exit is the block after the straddling one. The distance from a
+pointer to a younger one is the younger index minus the older index, plus 48
+when the wrap bits differ. A trigger around the body is handled as follows.
+
+1. When its tail is the hold tail, it starts a capture unless the loop
+   buffer is supplying or the cycle has ``lk_issue_lb``. Then it does nothing.
+2. When the outer candidate is valid and holds its tail, the candidate is
+   cleared. When the distance from the candidate's pointer to the trigger's
+   is more than 16, the pass has more than 16 blocks and the loop is barred:
+   the overflow tail and head take its tail and head, and the count of barred
+   triggers is cleared. Otherwise, when the loop buffer is supplying or the
+   cycle has ``lk_issue_lb``, the hold is set with the trigger's head and
+   tail, and when neither holds, the trigger starts a capture.
+3. Otherwise it starts nothing, and it loads the outer candidate when the
+   candidate is not valid.
+
+The outer candidate is cleared by reset, a discard event, state empty, the
+start of a capture whose loop does not lie within the candidate's loop, its
+use in rule 2, a lane in C whose ``pc`` is the candidate's tail with
+``pred_taken`` clear (the loop was left), and an IF0 issue (``lk_issue``) of
+a block more than 32 entries younger than the candidate's pointer. A redirect
+with ``rd_all``, or with ``rd_ptr`` at or older than the candidate's pointer,
+clears it until the block of that pointer commits, which the loop buffer sees
+as its registered ``be_commit_ptr`` equal to the pointer (the committed flag,
+cleared when the candidate is loaded). A pass that fits reaches its next
+trigger before fetch is 32 blocks past the first, so every compare with the
+candidate's pointer is made within one FTQ lap.
+
+The hold has a valid bit, a head, a tail, a count of triggers and a left
+flag. While it is set, ``lk_hit`` is low and an issue without a hit is no
+miss. Setting it ends a running supply as a discard does (counter 27) and
+sets ``e`` to 0, so that fetch does not wait for blocks that cannot hit. While
+the hold is set, every trigger that is examined, starts no capture, does not
+set the hold and whose tail is not the hold tail counts one. At the 16th the
+hold is cleared and, unless the left flag is set, the held loop is barred as
+in rule 2, because a pass with 16 other triggers has at least 17 blocks. A
+lane in C whose ``pc`` is the hold tail with ``pred_taken`` clear sets the
+left flag and restarts the count at 0, unless the hold is set in that cycle.
+The hold is cleared by reset, a discard event, the start of any capture, any
+state but captured and its 16th counted trigger. Leaving the held loop does
+not clear it, so an enclosing loop of three passes is captured in its next
+entry.
+
+The around flag is set at the start of a capture by rule 1 or 2 and cleared
+at the start of any other capture. A capture with the around flag that is
+abandoned for any reason but an overflow or a discard event, and a body with
+the around flag that the watch or the miss count empties, bar the loop as in
+rule 2. The inner loop is then captured at its next trigger, and the
+enclosing loop is left alone for 16 barred triggers.
 
 Supply
 ~~~~~~
@@ -528,11 +612,16 @@ already hold for them.
 
 A body that keeps missing is emptied. A block that issues at IF0 while a
 supply runs, without a hit and with no other end of supply in its cycle, is
-a miss. The misses are counted, and a clean pass clears the count: an issue
-of the last record from the loop buffer in a supply that has run since an
-issue of record 0 from the loop buffer, so that every block of the pass
-hit. The fourth miss without a clean pass empties the body, so the next
-trigger of the loop that runs starts a capture without confirmation. A body
+a miss, unless the hold is set or the block has the FTQ pointer of the last
+counted miss (a block issued again after a delivery-stage failure). The
+misses are counted, and a clean pass clears the count: an issue of the last
+record from the loop buffer after an issue of record 0 from the loop buffer
+with no issue through the icache, delivery-stage failure or predictor flush
+between them, so that every block of the pass hit. A redirect between them
+does not spoil the pass, because F2 overrides blocks ahead of fetch about
+once a pass and a long body would otherwise have no clean pass. The fourth
+miss without a clean pass empties the body, so the next trigger of the loop
+that runs starts a capture without confirmation. A body
 whose loop changed shape, or that was captured on a path that a later pass
 leaves, therefore lasts at most four passes that miss, even when the
 records after the miss still hit. A loop exit costs one miss, and the next
@@ -708,23 +797,26 @@ keep their values from before the cycle. The lanes of a
 wrong path behind a redirect and the code after a loop's last iteration
 therefore never set the overflow tail.
 
-An overflow loads the capture's tail into the overflow tail and clears its
-count of barred triggers. A trigger is barred when the rules of the fresh
-body, of supply and of naming let it start a capture and its tail equals
-the overflow tail. It starts no capture and counts one barred trigger, and
-the 16th barred trigger clears the overflow tail. A later overflow replaces
-the overflow tail and restarts the count.
+An overflow loads the capture's tail and head into the overflow tail and
+head and clears the count of barred triggers, and so does a bar of the
+enclosing rules. A trigger that is not named and not refused as fresh is
+barred when the overflow tail is valid, its head is at or below the
+overflow head and its tail at or above the overflow tail. It starts no
+capture and counts one barred trigger, also while the loop buffer is
+supplying and in a cycle with ``lk_issue_lb``, and the 16th barred trigger
+clears the overflow tail. A later overflow or bar replaces the overflow tail
+and head and restarts the count.
 
-The candidate is a tail with a valid bit. A trigger in state captured that
-is not refused by the fresh body, supply, naming or the overflow tail, and
-whose head is at or below the body's tail and whose tail is at or above the
-body's head, starts a capture when the candidate is valid and holds its
-tail. Otherwise it sets the valid bit and loads its tail. Head and tail are
-compared as addresses (bits 47:1). Within a group the older block acts
-first, so two triggers with one tail in one group start a capture. Reset,
-a discard event, the start of a capture and an issue with ``lk_issue_lb``
-clear the valid bit. No trigger is examined in a cycle with
-``lk_issue_lb``, so the clear and the load never meet.
+Head and tail are compared as addresses (bits 47:1), in the rules of Capture
+and of Enclosing loops. Within a group the older block acts first and its
+effects on the overflow tail, the candidate, the outer candidate and the
+hold are seen by the younger block. A trigger in state captured that reaches
+the overlap rule starts a capture when the candidate is valid and holds its
+tail. Otherwise it sets the valid bit and loads its tail, so two triggers
+with one tail in one group start a capture. Reset, a discard event, the
+start of a capture and an issue with ``lk_issue_lb`` clear the valid bit. The
+overlap rule comes after the supply rule, which refuses every trigger in a
+cycle with ``lk_issue_lb``, so the clear and the load never meet.
 
 The loop buffer is supplying, for the capture rules, while a loop-buffer
 block that is younger than the trigger may still read its record. A
@@ -760,15 +852,19 @@ and an emptying clear the flag. A backend redirect in the cycle a body
 completes is therefore checked against the completing block.
 
 A miss of the body is an IF0 issue without ``lk_issue_lb`` while ``lk_hit``
-is low and a supply runs, in a cycle without ``rd_valid``, ``pred_flush``
-or ``dl_fail``. It adds one to the miss count at the end of its cycle. An issue with
-``lk_issue_lb`` while ``e`` is the last record, in a cycle without
-``rd_valid``, ``pred_flush`` or ``dl_fail``, clears the count when the pass
-flag is set or ``e`` is 0. The pass flag is set by an issue with
-``lk_issue_lb`` while ``e`` is 0 that leaves the supply running, and is
-cleared whenever the supply ends. Reset, a discard event, the start or
-completion of a capture and an emptying clear the count, which saturates
-at 3. A miss while the count is 3, in a cycle without a discard event or
+is low, a supply runs and the hold is clear, in a cycle without
+``rd_valid``, ``pred_flush`` or ``dl_fail``, whose ``lk_ptr`` is not the
+missed pointer while that pointer is valid. It adds one to the miss count
+and loads ``lk_ptr`` into the missed pointer, which becomes valid, at the
+end of its cycle. An issue with ``lk_issue_lb`` while ``e`` is the last
+record, in a cycle without ``pred_flush`` or ``dl_fail``, is a clean pass
+when the pass flag is set or ``e`` is 0. The pass flag is set by an issue
+with ``lk_issue_lb`` while ``e`` is 0, and it is cleared, with priority, by
+an issue without ``lk_issue_lb``, ``dl_fail``, ``pred_flush``, reset and the
+loss events below. A redirect does not clear it. Reset, a discard event, the
+start or completion of a capture, an emptying, the setting of the hold and a
+clean pass clear the count, which saturates at 3, and the missed pointer's
+valid bit. A miss while the count is 3, in a cycle without a discard event or
 the start of a capture, is registered, and in the next cycle ``lk_hit`` is low and the
 body is emptied at the end of the cycle unless a capture starts in it. Both kinds of emptying set the state to empty without a
 discard event. The lanes in C of that cycle are appended and examined as
@@ -781,7 +877,7 @@ the state is the state at the start of the cycle:
 Condition                                       Next ``e``
 ==============================================  =========================================
 Reset, a discard event, a body completed,       0
-state not captured
+state not captured, the hold set
 ``lk_issue`` with ``lk_issue_lb``               ``e + 1``, or 0 after the last record
 ``lk_issue`` without ``lk_issue_lb``            The first record whose start equals
                                                 ``lk_target[47:1]``, or 0 when none does
@@ -804,12 +900,13 @@ empties a body that is captured or capturing, and the lanes in C in its
 cycle are neither appended nor examined as triggers.
 
 A supply runs from an issue with ``lk_issue_lb`` to the next end of supply,
-discard event or start of a capture, which counts one end of supply by the
-first matching cause: discard (a discard event, the start of a capture,
-which replaces the body, or an emptying), predictor flush, redirect,
+discard event, start of a capture, emptying or setting of the hold, which
+counts one end of supply by the first matching cause: discard (a discard
+event, the start of a capture, which replaces the body, an emptying, or the
+setting of the hold), predictor flush, redirect,
 mismatch (``dl_fail`` or an issue without ``lk_issue_lb``). An event in a
 cycle with no supply running counts nothing. An issue with ``lk_issue_lb`` in a cycle with an end of
-supply or discard event starts no supply. Counter 17 counts a discard event
+supply, a discard event or another of these events starts no supply. Counter 17 counts a discard event
 that empties a captured body. A capture that replaces a captured body and
 an emptying by a backend redirect or by misses are not counted there.
 
@@ -891,7 +988,11 @@ runs beside that compare and ends at the register of ``e``. The capture
 side takes the block leaving D1 from the decode registers. The backend
 redirect and commit ports are registered before their compare with the
 newest pointer, and a miss is registered before it empties the body, so
-the gate that these add to ``lk_hit`` starts from flops.
+the gate that these add to ``lk_hit`` starts from flops. The hold is a
+register as well. The FTQ distance of the outer candidate is formed in C
+from the registered lane pointers, beside the overflow checks, and the
+compare of ``lk_ptr`` with the candidate's pointer at IF0 drives only the
+candidate's valid bit.
 
 Redirect timeline of E
 ~~~~~~~~~~~~~~~~~~~~~~
