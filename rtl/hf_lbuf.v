@@ -107,6 +107,8 @@ module hf_lbuf (
   wire emptying;
   wire emptied;
   wire stale;
+  wire hold;
+  wire hold_start;
   wire [1:0] rec_we;
   wire [1:0] rec_second;
   wire [2*START_W-1:0] rec_second_start;
@@ -139,6 +141,7 @@ module hf_lbuf (
       .be_commit_valid(be_commit_valid),
       .be_commit_ptr(be_commit_ptr),
       .stale(stale),
+      .lk_issue(lk_issue),
       .lk_issue_lb(lk_issue_lb),
       .lk_ptr(lk_ptr),
       .lane_valid(lane_valid),
@@ -152,6 +155,8 @@ module hf_lbuf (
       .body_done(body_done),
       .emptying(emptying),
       .emptied(emptied),
+      .hold(hold),
+      .hold_start(hold_start),
       .rec_we(rec_we),
       .rec_second(rec_second),
       .rec_second_start(rec_second_start),
@@ -245,7 +250,7 @@ module hf_lbuf (
   wire expect_taken = expect_record[`HF_LB_R_TAKEN];
   wire unused_expect = ^expect_record[R_W-1:`HF_LB_R_DANGLE] ^ expect_record[`HF_LB_R_SKIP];
 
-  assign lk_hit = enable && captured && context_reg == body_context_reg && !emptying &&
+  assign lk_hit = enable && captured && context_reg == body_context_reg && !emptying && !hold &&
       lk_va[VA_W-1:1] == expect_record[`HF_LB_R_START+:START_W] &&
       lk_end == expect_record[`HF_LB_R_END+:OFF_W] && lk_taken == expect_taken &&
       (!expect_taken || lk_target[VA_W-1:1] == expect_target);
@@ -269,7 +274,7 @@ module hf_lbuf (
   // ends of supply
   wire mismatch = (lk_issue && !lk_issue_lb) || dl_fail;
   wire supply_end = rd_valid || pred_flush || mismatch;
-  wire expect_clear = discard || completed || !captured;
+  wire expect_clear = discard || completed || !captured || hold_start;
 
   // an issue sets the next record also in a cycle that ends supply
   always @(posedge clk) begin
@@ -284,8 +289,9 @@ module hf_lbuf (
     end
   end
 
-  // a capture that replaces the body, or an emptying, ends a running supply as a discard does
-  wire body_lost = discard || started || emptied;
+  // A capture that replaces the body, an emptying or a hold ends a running supply as a discard
+  // does. A hold must end it, or the final wait of fetch would hold blocks that cannot hit.
+  wire body_lost = discard || started || emptied || hold_start;
 
   always @(posedge clk) begin
     if (!rst_n || supply_end || body_lost) begin
@@ -295,19 +301,27 @@ module hf_lbuf (
     end
   end
 
-  // Misses while a supply runs are counted, and a clean pass, every block from record 0 to
-  // the last from the loop buffer, clears the count. The fourth miss empties the body in the
-  // next cycle; a loop whose ifs go either way often misses in two passes in a row.
+  // Misses while a supply runs are counted, one a pass, and a clean pass, every block from
+  // record 0 to the last from the loop buffer, clears the count. The fourth miss empties the
+  // body in the next cycle; a loop whose ifs go either way often misses in two passes in a
+  // row. A pass starts with any issue at the head, hit or not, so a body whose first block
+  // changed still counts one miss a pass. Blocks issued again after a delivery-stage failure,
+  // and blocks whose micro-BTB shape F2 corrects, would otherwise count several misses in one
+  // pass. Redirects do not clear the pass flag, because overrides of blocks ahead of fetch
+  // come about once a pass and would leave a long body without clean passes.
   reg pass_reg;
   reg [1:0] misses_reg;
+  reg missed_reg;
   reg stale_reg;
   wire other_end = rd_valid || pred_flush || dl_fail;
-  wire miss = supply_reg && lk_issue && !lk_issue_lb && !lk_hit && !other_end;
+  wire miss = supply_reg && lk_issue && !lk_issue_lb && !lk_hit && !other_end && !hold &&
+      (!missed_reg || head_issue);
   wire clean_pass = lk_issue && lk_issue_lb && captured && expect_reg == last_record &&
-      (pass_reg || expect_reg == {REC_W{1'b0}}) && !other_end;
+      (pass_reg || expect_reg == {REC_W{1'b0}}) && !pred_flush && !dl_fail;
+  wire count_clear = body_lost || completed || clean_pass;
 
   always @(posedge clk) begin
-    if (!rst_n || supply_end || body_lost) begin
+    if (!rst_n || mismatch || pred_flush || body_lost) begin
       pass_reg <= 1'b0;
     end else if (lk_issue && lk_issue_lb && expect_reg == {REC_W{1'b0}}) begin
       pass_reg <= 1'b1;
@@ -315,10 +329,20 @@ module hf_lbuf (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || body_lost || completed || clean_pass) begin
+    if (!rst_n || count_clear) begin
       misses_reg <= 2'd0;
     end else if (miss && misses_reg != MISS_LIMIT) begin
       misses_reg <= misses_reg + 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || count_clear) begin
+      missed_reg <= 1'b0;
+    end else if (miss) begin
+      missed_reg <= 1'b1;
+    end else if (head_issue) begin
+      missed_reg <= 1'b0;
     end
   end
 

@@ -18,6 +18,7 @@ module hf_lbuf_capture (
     input wire be_commit_valid,
     input wire [`HF_FTQ_PTR_W-1:0] be_commit_ptr,
     input wire stale,
+    input wire lk_issue,
     input wire lk_issue_lb,
     input wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
     input wire [`HF_DEC_W-1:0] lane_valid,
@@ -31,6 +32,8 @@ module hf_lbuf_capture (
     output wire body_done,
     output wire emptying,
     output wire emptied,
+    output wire hold,
+    output wire hold_start,
     output wire [1:0] rec_we,
     output wire [1:0] rec_second,
     output wire [2*(`HF_VA_W-1)-1:0] rec_second_start,
@@ -79,6 +82,17 @@ module hf_lbuf_capture (
 
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
+
+  // blocks from one pointer to a younger one, at most 95
+  localparam [PTR_W-1:0] DEPTH_PTR = `HF_FTQ_DEPTH;
+  function automatic [PTR_W-1:0] ptr_gap;
+    input [PTR_W-1:0] from;
+    input [PTR_W-1:0] to;
+    begin
+      ptr_gap = {1'b0, to[IDX_W-1:0]} - {1'b0, from[IDX_W-1:0]} +
+          (from[PTR_W-1] == to[PTR_W-1] ? {PTR_W{1'b0}} : DEPTH_PTR);
+    end
+  endfunction
 
   function automatic [PTR_W-1:0] ptr_next;
     input [PTR_W-1:0] ptr;
@@ -153,6 +167,20 @@ module hf_lbuf_capture (
   reg [3:0] ovf_barred_reg;
   reg cand_valid_reg;
   reg [START_W-1:0] cand_tail_reg;
+  reg [START_W-1:0] ovf_head_reg;
+  reg hold_reg;
+  reg [START_W-1:0] hold_head_reg;
+  reg [START_W-1:0] hold_tail_reg;
+  reg [3:0] hold_count_reg;
+  reg hold_left_reg;
+  reg around_reg;
+  reg outer_valid_reg;
+  reg [START_W-1:0] outer_tail_reg;
+  reg [START_W-1:0] outer_head_reg;
+  reg [PTR_W-1:0] outer_ptr_reg;
+  reg outer_done_reg;
+  reg hold_exit;
+  reg outer_left;
 
   // block being appended
   reg open_reg;
@@ -403,6 +431,20 @@ module hf_lbuf_capture (
   reg [3:0] ovf_barred_next;
   reg cand_valid_next;
   reg [START_W-1:0] cand_tail_next;
+  reg [START_W-1:0] ovf_head_next;
+  reg hold_next;
+  reg [START_W-1:0] hold_head_next;
+  reg [START_W-1:0] hold_tail_next;
+  reg [3:0] hold_count_next;
+  reg hold_left_next;
+  reg around_next;
+  reg outer_valid_next;
+  reg [START_W-1:0] outer_tail_next;
+  reg [START_W-1:0] outer_head_next;
+  reg [PTR_W-1:0] outer_ptr_next;
+  reg outer_load;
+  reg hold_started;
+  reg bar_now;
   reg open_next;
   reg [PTR_W-1:0] open_ptr_next;
   reg [START_W-1:0] open_start_next;
@@ -438,6 +480,14 @@ module hf_lbuf_capture (
     reg [LANES-1:0] quit;
     reg [LANES-1:0] upto;
     reg trigger_ok;
+    reg examined;
+    reg held;
+    reg around;
+    reg inner;
+    reg overlap;
+    reg barred;
+    reg around_now;
+    reg hold_set;
     reg unused_count;
     integer k;
     unused_count = 1'b0;
@@ -457,6 +507,22 @@ module hf_lbuf_capture (
     ovf_barred_next = ovf_barred_reg;
     cand_valid_next = cand_valid_reg;
     cand_tail_next = cand_tail_reg;
+    ovf_head_next = ovf_head_reg;
+    hold_next = hold_reg;
+    hold_head_next = hold_head_reg;
+    hold_tail_next = hold_tail_reg;
+    hold_count_next = hold_count_reg;
+    hold_left_next = hold_left_reg;
+    around_next = around_reg;
+    outer_valid_next = outer_valid_reg;
+    outer_tail_next = outer_tail_reg;
+    outer_head_next = outer_head_reg;
+    outer_ptr_next = outer_ptr_reg;
+    outer_load = 1'b0;
+    bar_now = 1'b0;
+    around_now = 1'b0;
+    hold_set = 1'b0;
+    hold_started = 1'b0;
     open_next = open_reg;
     open_ptr_next = open_ptr_reg;
     open_start_next = open_start_reg;
@@ -506,6 +572,7 @@ module hf_lbuf_capture (
             if (!stop_below[seg_lo[s]] && !quit[seg_lo[s]]) begin
               ovf_valid_next = 1'b1;
               ovf_tail_next = tail_next;
+              ovf_head_next = head_next;
               ovf_barred_next = 4'd0;
               overflow_now = 1'b1;
               ovf_from = s[0];
@@ -536,6 +603,7 @@ module hf_lbuf_capture (
             if (!stop_below[over_lane] && !(|(quit & upto))) begin
               ovf_valid_next = 1'b1;
               ovf_tail_next = tail_next;
+              ovf_head_next = head_next;
               ovf_barred_next = 4'd0;
               overflow_now = 1'b1;
               ovf_from = s[0];
@@ -577,6 +645,7 @@ module hf_lbuf_capture (
               if (!stop_below[seg_hi[s]] && !lane_stop[seg_hi[s]]) begin
                 ovf_valid_next = 1'b1;
                 ovf_tail_next = tail_next;
+                ovf_head_next = head_next;
                 ovf_barred_next = 4'd0;
                 overflow_now = 1'b1;
                 ovf_from = s[0];
@@ -601,10 +670,18 @@ module hf_lbuf_capture (
       // at here but through the discard, because it arrives too late to steer the lanes.
       trigger_ok = seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING &&
           !(state_next == CAPTURED && (fresh || completed_now) && exit_pc[s] == tail_next) &&
-          exit_predicted[s] && exit_backward[s] && !block_named[s] && !supplying[s];
+          exit_predicted[s] && exit_backward[s] && !block_named[s];
+      examined = trigger_ok;
+      held = hold_next;
+      around_now = 1'b0;
+      hold_set = 1'b0;
+      overlap = state_next == CAPTURED && exit_target[s] <= tail_next && exit_pc[s] >= head_next;
+      around = state_next == CAPTURED && exit_target[s] <= head_next && exit_pc[s] > tail_next;
+      inner = state_next == CAPTURED && exit_target[s] >= head_next && exit_pc[s] < tail_next;
+      barred = ovf_valid_next && exit_target[s] <= ovf_head_next && exit_pc[s] >= ovf_tail_next;
 
       // barred by the overflow tail, which its 16th barred trigger forgets
-      if (trigger_ok && ovf_valid_next && exit_pc[s] == ovf_tail_next) begin
+      if (trigger_ok && barred) begin
         ovf_barred_next = ovf_barred_next + 1'b1;
         if (ovf_barred_next == 4'd0) begin
           ovf_valid_next = 1'b0;
@@ -612,16 +689,84 @@ module hf_lbuf_capture (
         trigger_ok = 1'b0;
       end
 
+      // a loop around the body: held until no loop-buffer block follows its trigger
+      if (trigger_ok && around && (!hold_next || exit_target[s] >= hold_head_next &&
+          exit_pc[s] <= hold_tail_next)) begin
+        if (hold_next && exit_pc[s] == hold_tail_next) begin
+          if (supplying[s]) begin
+            trigger_ok = 1'b0;
+          end else begin
+            around_now = 1'b1;
+          end
+        end else if (outer_valid_next && outer_tail_next == exit_pc[s]) begin
+          outer_valid_next = 1'b0;
+          if (ptr_gap(outer_ptr_next, s == 0 ? seg_end0 : seg_end1) > RECORDS[PTR_W-1:0]) begin
+            ovf_valid_next = 1'b1;
+            ovf_head_next = exit_target[s];
+            ovf_tail_next = exit_pc[s];
+            ovf_barred_next = 4'd0;
+            bar_now = 1'b1;
+            trigger_ok = 1'b0;
+          end else if (supplying[s]) begin
+            hold_next = 1'b1;
+            hold_head_next = exit_target[s];
+            hold_tail_next = exit_pc[s];
+            hold_count_next = 4'd0;
+            hold_left_next = 1'b0;
+            hold_set = 1'b1;
+            hold_started = 1'b1;
+            trigger_ok = 1'b0;
+          end else begin
+            around_now = 1'b1;
+          end
+        end else begin
+          if (!outer_valid_next) begin
+            outer_valid_next = 1'b1;
+            outer_tail_next = exit_pc[s];
+            outer_head_next = exit_target[s];
+            outer_ptr_next = s == 0 ? seg_end0 : seg_end1;
+            outer_load = 1'b1;
+          end
+          trigger_ok = 1'b0;
+        end
+      end else if (trigger_ok && (inner || hold_next && (overlap ||
+          exit_target[s] >= hold_head_next && exit_pc[s] <= hold_tail_next))) begin
+        trigger_ok = 1'b0;
+      end else if (trigger_ok && supplying[s]) begin
+        trigger_ok = 1'b0;
+      end
+
       // a captured body is replaced by a loop that overlaps it only when its trigger repeats
-      if (trigger_ok && state_next == CAPTURED && exit_target[s] <= tail_next &&
-          exit_pc[s] >= head_next && !(cand_valid_next && cand_tail_next == exit_pc[s])) begin
+      if (trigger_ok && !around_now && overlap && !(cand_valid_next && cand_tail_next == exit_pc[s])) begin
         cand_valid_next = 1'b1;
         cand_tail_next = exit_pc[s];
         trigger_ok = 1'b0;
       end
 
+      // Triggers seen while held are counted. A pass with 16 of them has 17 blocks, so the
+      // 16th releases the hold and bars the held loop, unless the loop was left and the count
+      // spans more than one pass.
+      if (examined && held && !trigger_ok && !hold_set && exit_pc[s] != hold_tail_next) begin
+        hold_count_next = hold_count_next + 1'b1;
+        if (hold_count_next == 4'd0) begin
+          hold_next = 1'b0;
+          if (!hold_left_next) begin
+            ovf_valid_next = 1'b1;
+            ovf_head_next = hold_head_next;
+            ovf_tail_next = hold_tail_next;
+            ovf_barred_next = 4'd0;
+            bar_now = 1'b1;
+          end
+        end
+      end
+
       if (trigger_ok) begin
         cand_valid_next = 1'b0;
+        hold_next = 1'b0;
+        if (!(exit_target[s] >= outer_head_next && exit_pc[s] <= outer_tail_next)) begin
+          outer_valid_next = 1'b0;
+        end
+        around_next = around_now;
         state_next = CAPTURING;
         head_next = exit_target[s];
         tail_next = exit_pc[s];
@@ -648,6 +793,29 @@ module hf_lbuf_capture (
     if (emptying && !started_now) begin
       state_next = EMPTY;
       emptied_now = 1'b1;
+      if (around_reg) begin
+        ovf_valid_next = 1'b1;
+        ovf_head_next = head_next;
+        ovf_tail_next = tail_next;
+        ovf_barred_next = 4'd0;
+        bar_now = 1'b1;
+      end
+    end
+
+    if (around_next && (state_reg == CAPTURING || started_now) && state_next == EMPTY &&
+        !overflow_now && !emptied_now) begin
+      ovf_valid_next = 1'b1;
+      ovf_head_next = head_next;
+      ovf_tail_next = tail_next;
+      ovf_barred_next = 4'd0;
+      bar_now = 1'b1;
+    end
+
+    if (state_next == EMPTY) begin
+      outer_valid_next = 1'b0;
+    end
+    if (state_next != CAPTURED) begin
+      hold_next = 1'b0;
     end
 
     if (state_next != CAPTURING) begin
@@ -695,8 +863,21 @@ module hf_lbuf_capture (
       open_jal_valid_reg <= open_jal_valid_next;
       open_jal_end_reg <= open_jal_end_next;
     end
-    if (!discard && overflow_now && !ovf_dropped) begin
+    if (!discard && (overflow_now && !ovf_dropped || bar_now)) begin
       ovf_tail_reg <= ovf_tail_next;
+      ovf_head_reg <= ovf_head_next;
+    end
+    if (!discard) begin
+      hold_head_reg <= hold_head_next;
+      hold_tail_reg <= hold_tail_next;
+      around_reg <= around_next;
+    end
+    if (!discard && hold_exit && !hold_started) begin
+      hold_count_reg <= 4'd0;
+      hold_left_reg  <= 1'b1;
+    end else if (!discard) begin
+      hold_count_reg <= hold_count_next;
+      hold_left_reg  <= hold_left_next;
     end
     if (!discard && !ovf_dropped) begin
       ovf_barred_reg <= ovf_barred_next;
@@ -741,6 +922,62 @@ module hf_lbuf_capture (
     end
     if (be_commit_valid) begin
       commit_ptr_reg <= be_commit_ptr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || discard) begin
+      hold_reg <= 1'b0;
+    end else begin
+      hold_reg <= hold_next;
+    end
+  end
+
+  // exits of the held loop and of the outer candidate's loop
+  always @* begin : loop_exits
+    integer k;
+    hold_exit  = 1'b0;
+    outer_left = 1'b0;
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (c_valid_reg[k] && !c_taken_reg[k] && c_pc_reg[k] == hold_tail_reg) begin
+        hold_exit = hold_reg;
+      end
+      if (c_valid_reg[k] && !c_taken_reg[k] && c_pc_reg[k] == outer_tail_reg) begin
+        outer_left = 1'b1;
+      end
+    end
+  end
+
+  // The candidate goes once fetch is 32 blocks past its trigger, which no pass that fits
+  // reaches before its next trigger is examined. Every compare with its pointer then stays
+  // within one lap. A redirect cannot name it after its block has committed.
+  wire outer_far = lk_issue && younger(lk_ptr, outer_ptr_reg) &&
+      ptr_gap(outer_ptr_reg, lk_ptr) > 7'd32;
+  wire outer_named = rd_valid && !outer_done_reg && (rd_all || !younger(rd_ptr, outer_ptr_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n || discard) begin
+      outer_valid_reg <= 1'b0;
+    end else if (outer_load) begin
+      outer_valid_reg <= 1'b1;
+    end else begin
+      outer_valid_reg <= outer_valid_next && !outer_left && !outer_far && !outer_named;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (outer_load) begin
+      outer_done_reg <= 1'b0;
+    end else if (commit_valid_reg && commit_ptr_reg == outer_ptr_reg) begin
+      outer_done_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (outer_load && !discard) begin
+      outer_tail_reg <= outer_tail_next;
+      outer_head_reg <= outer_head_next;
+      outer_ptr_reg  <= outer_ptr_next;
     end
   end
 
@@ -838,6 +1075,8 @@ module hf_lbuf_capture (
   assign completed = completed_now && !discard;
   assign body_done = completed_now && state_next == CAPTURED && !discard;
   assign emptied = emptied_now && !discard;
+  assign hold = hold_reg;
+  assign hold_start = hold_started && !discard;
   assign rec_we = discard ? 2'b00 : write_record;
   assign rec_second = discard ? 2'b00 : write_second;
   assign rec_second_start = {second_window1, {OFF_W{1'b0}}, second_window0, {OFF_W{1'b0}}};

@@ -299,6 +299,52 @@ package hf_lbuf_tb_pkg;
     endfunction
   endclass
 
+  // An outer loop around a one-block inner loop: a head block, the inner block, and the outer
+  // tail block in the window after the inner loop's exit. sibling adds a second inner loop
+  // after the first. Each part starts a window of its own.
+  class nest_shape;
+    lb_code head;
+    lb_code inner[2];
+    lb_code inner_exit[2];
+    lb_code tail;
+    lb_code tail_exit;
+    int loops;
+
+    function new(va_t w, int head_uops, int inner_uops, int tail_uops, bit sibling);
+      va_t at;
+      loops = sibling ? 2 : 1;
+      head = make_block(w, head_uops, EXIT_FWD, w + va_t'(2 * Parcels), "nest_head");
+      at = head.target;
+      for (int i = 0; i < loops; i++) begin
+        inner[i] = make_block(at, inner_uops, EXIT_TAIL, at, "nest_inner");
+        at += va_t'(2 * Parcels);
+        inner_exit[i] = exit_of(inner[i], "nest_inner");
+        inner_exit[i].target = at;
+      end
+      tail = make_block(at, tail_uops, EXIT_TAIL, w, "nest_tail");
+      tail_exit = exit_of(tail, "nest_exit");
+    endfunction
+
+    // the last pass of a loop leaves it at its tail, not taken
+    function lb_code exit_of(lb_code c, string name);
+      lb_code x = c.copy();
+      va_t window = {c.start[VaW-1:OffW+1], {(OffW + 1) {1'b0}}};
+      x.name = name;
+      x.taken = 0;
+      x.uops[$][`HF_UOP_PRED_TAKEN] = 0;
+      x.target = window + va_t'(2 * (int'(c.block_end) + 1));
+      return x;
+    endfunction
+
+    function int blocks(int trips);
+      return 2 + loops * trips;
+    endfunction
+
+    function int uops(int trips);
+      return head.uops.size() + tail.uops.size() + loops * trips * inner[0].uops.size();
+    endfunction
+  endclass
+
   class lb_scoreboard;
     int errors;
     int bad[string];
@@ -459,7 +505,9 @@ package hf_lbuf_tb_pkg;
         sb.fail("lk_index", $sformatf("%s: lk_index %0d, expected %0d", at, vif.lk_index, o.lk_index));
       if (vif.cmp_ok !== o.cmp_ok)
         sb.fail("cmp_ok", $sformatf("%s: cmp_ok %b, expected %b", at, vif.cmp_ok, o.cmp_ok));
-      if (o.cmp_ok && vif.cmp_ok === 1'b1) begin
+      if (o.cmp_ok && vif.cmp_ok === 1'b1 && o.cmp == null)
+        sb.fail("cmp_fields", $sformatf("%s: record %0d read past the model's body", at, o.cmp_index));
+      else if (o.cmp_ok && vif.cmp_ok === 1'b1) begin
         lb_record r = o.cmp;
         bit [BlockUops-1:0] mask = BlockUops'((1 << r.slots.size()) - 1);
         if (vif.cmp_mask !== mask || vif.cmp_end !== r.block_end || vif.cmp_skip !== r.skip ||
@@ -811,11 +859,14 @@ package hf_lbuf_tb_pkg;
           read_next_index = f.index;
           sb.count("issue_lb");
         end else sb.count("issue_icache");
+        if (head.name.substr(0, 4) == "nest_" && f.lb) sb.count({head.name, " lb"});
+        else if (head.name.substr(0, 4) == "nest_") sb.count({head.name, " icache"});
       end else if (replay) begin
         read_next = 1;
         read_next_index = replay_index;
       end
       if (o.lk_hit) sb.count("lk_hit");
+      if (vif.ev_capture === 1'b1) sb.count("dut_capture");
       if (model.read_pending && !o.cmp_ok && in.rst_n) sb.count("read_lost");
       if (model.state == LB_CAPTURED) sb.count("cycles_captured");
 
@@ -1803,12 +1854,14 @@ module tb_lbuf;
     lb_loop around = simple_loop(97, '{2});
     int captures;
     int refused;
+    int barred;
     env.reset(2);
     env.issue_pct = 100;
     settle(inner, 8);
     env.drain();
     captures = env.model.n_capture;
     refused = env.model.n_blocked_candidate;
+    barred = env.model.n_blocked_overflow;
 
     // straight blocks after the back edge keep inner blocks from issuing before it is examined
     env.max_flight = 4;
@@ -1821,7 +1874,8 @@ module tb_lbuf;
     env.max_flight = 10;
     if (env.model.n_capture != captures)
       env.sb.fail("directed", "confirm: the outer back edge replaced the inner body");
-    need_model("outer triggers left unconfirmed", env.model.n_blocked_candidate - refused, 5);
+    need_model("outer triggers refused", env.model.n_blocked_candidate - refused +
+               env.model.n_blocked_overflow - barred, 4);
     need("issue_lb", 60);
 
     // a loop elsewhere
@@ -2172,6 +2226,140 @@ module tb_lbuf;
     need_model("bodies emptied after four misses", env.model.n_emptied_stale, 4);
   endtask
 
+  function automatic void push_nest(nest_shape n, int trips, int passes, bit leave = 1);
+    for (int k = 0; k < passes; k++) begin
+      env.path.push_back(n.head);
+      for (int i = 0; i < n.loops; i++) begin
+        for (int t = 1; t < trips; t++) env.path.push_back(n.inner[i]);
+        env.path.push_back(n.inner_exit[i]);
+      end
+      env.path.push_back(leave && k == passes - 1 ? n.tail_exit : n.tail);
+    end
+  endfunction
+
+  // Loop-buffer issues of the outer head block while this case ran, which only a body of the
+  // outer loop can supply. A fitting outer loop must supply a quarter of its heads, because the
+  // declined lookups and failed deliveries of the bench can empty a short loop's body.
+  function automatic int outer_hits(int head_start);
+    return env.sb.get("nest_head lb") - head_start;
+  endfunction
+
+  task automatic nest_case(string what, nest_shape n, int trips, int passes, bit fits,
+                           int entries = 1);
+    int head_start = env.sb.get("nest_head lb");
+    int inner_start = env.sb.get("nest_inner lb");
+    int hits;
+    clear_body();
+    for (int e = 0; e < entries; e++) begin
+      push_nest(n, trips, passes);
+      env.push_straight(region(250), 2);
+    end
+    env.drain(40000);
+    hits = outer_hits(head_start);
+    env.sb.count($sformatf("nest_%s outer head hits", what), hits);
+    if (fits && hits < passes * entries / 4)
+      env.sb.fail("directed", $sformatf("nest %s: the outer loop (%0d blocks, %0d micro-ops) supplied its head %0d times in %0d passes",
+                                        what, n.blocks(trips), n.uops(trips), hits,
+                                        passes * entries));
+    if (!fits && hits != 0)
+      env.sb.fail("directed", $sformatf("nest %s: an outer loop of %0d blocks and %0d micro-ops was supplied",
+                                        what, n.blocks(trips), n.uops(trips)));
+    if (!fits && env.sb.get("nest_inner lb") - inner_start < passes * entries * trips / 2)
+      env.sb.fail("directed", $sformatf("nest %s: the inner loop lost its supply (%0d of %0d inner blocks)",
+                                        what, env.sb.get("nest_inner lb") - inner_start,
+                                        passes * entries * trips));
+    env.sb.count($sformatf("nest_%s", what));
+  endtask
+
+  task automatic round_case(nest_shape n, int trips, int rounds);
+    int head_start = env.sb.get("nest_head lb");
+    lb_code round = make_block(n.tail.start + va_t'(2 * Parcels), 2, EXIT_TAIL, n.head.start,
+                               "nest_round");
+    lb_code round_exit = n.exit_of(round, "nest_round");
+    int hits;
+    clear_body();
+    for (int r = 0; r < rounds; r++) begin
+      push_nest(n, trips, 2);
+      env.path.push_back(r == rounds - 1 ? round_exit : round);
+    end
+    env.drain(40000);
+    hits = outer_hits(head_start);
+    env.sb.count("nest_round outer head hits", hits);
+    if (hits < rounds)
+      env.sb.fail("directed", $sformatf("nest round: a round of %0d blocks supplied its head %0d times in %0d rounds",
+                                        2 * n.blocks(trips) + 1, hits, rounds));
+    env.sb.count("nest_round");
+  endtask
+
+  // Loops around a supplied inner loop: the loop buffer measures one outer pass, holds supply and
+  // captures the outer loop when it fits in 16 blocks and 48 micro-ops, and keeps supplying the
+  // inner loop when it does not.
+  task automatic test_nest();
+    nest_shape n;
+    int captures;
+    env.reset(2);
+    env.issue_pct = 100;
+
+    // the shape of lb_nest: 8 blocks, inner loop of six passes
+    n = new(region(230), 2, 3, 2, 0);
+    nest_case("issue", n, 6, 30, 1);
+
+    // once captured, inner triggers fetched through the icache keep the outer body
+    captures = env.sb.get("dut_capture");
+    push_nest(n, 6, 20);
+    env.drain();
+    if (env.sb.get("dut_capture") != captures)
+      env.sb.fail("directed", "nest: the captured outer body was replaced");
+
+    // exactly 16 blocks, then 17, which is barred at its measure
+    n = new(region(231), 2, 2, 2, 0);
+    nest_case("16_blocks", n, 14, 30, 1);
+    n = new(region(232), 2, 2, 2, 0);
+    nest_case("17_blocks", n, 15, 30, 0);
+
+    // 16 blocks and 49 micro-ops: held, the capture overflows, the inner loop is captured again
+    n = new(region(233), 5, 3, 5, 0);
+    nest_case("49_uops", n, 13, 40, 0);
+
+    // two inner loops, and three-pass outer loops that are captured at their second entry
+    n = new(region(234), 2, 2, 2, 1);
+    nest_case("sibling", n, 4, 30, 1);
+    n = new(region(235), 2, 3, 2, 0);
+    nest_case("three_passes", n, 4, 3, 1, 12);
+
+    // a three-pass outer loop with eight inner passes: the held count starts again when the
+    // held loop is left, so the second entry still captures it
+    n = new(region(237), 2, 3, 2, 0);
+    nest_case("three_passes_long", n, 8, 3, 1, 12);
+
+    // a two-pass outer loop inside a loop whose round fits: the two-pass loop never measures
+    // and must not keep the round's trigger out of the outer candidate
+    n = new(region(238), 2, 3, 2, 0);
+    round_case(n, 3, 20);
+
+    // a backend redirect and a fence during the hold and the outer capture
+    n = new(region(236), 2, 3, 2, 0);
+    clear_body();
+    push_nest(n, 5, 40);
+    for (int k = 0; k < 4; k++) begin
+      env.run(60 + 17 * k);
+      if (k % 2 == 0) env.redirect_all(env.next_in());
+      else env.fence(3);
+      env.run(6);
+      if (k % 2 == 1) env.redirect_all(env.next_in());
+    end
+    env.drain(40000);
+    env.sb.count("nest_disturbed");
+
+    env.issue_pct = 80;
+    need("nest_issue", 1);
+    need("nest_sibling", 1);
+    need("nest_three_passes", 1);
+    need("nest_three_passes_long", 1);
+    need("nest_round", 1);
+    need("nest_disturbed", 1);
+  endtask
+
   task automatic test_random(int phases = 40);
     env.reset(3);
     for (int phase = 0; phase < phases; phase++) begin
@@ -2277,6 +2465,7 @@ module tb_lbuf;
       "watch": test_watch();
       "wrong_pass": test_wrong_pass();
       "stale": test_stale();
+      "nest": test_nest();
       "reset": test_reset();
       "random": test_random();
       "soak": test_random(400);
