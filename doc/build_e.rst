@@ -402,8 +402,8 @@ Body state     Record count, expected record index, state (empty, capturing,
                capture (privilege, translation mode, ASID), the next slot of the
                ring, the pointer of the last loop-buffer block issued, the
                pointers of the newest block and of the tail's block with the
-               watch flag, the miss count, the pointer of the last miss and the
-               pass flag of supply
+               watch flag, the miss count, the missed flag and the pass flag of
+               supply
 Outer loop     The outer candidate (head, tail, FTQ pointer, committed flag),
                the hold (head, tail, count of triggers, left flag) and the
                around flag, described in Enclosing loops
@@ -612,9 +612,12 @@ already hold for them.
 
 A body that keeps missing is emptied. A block that issues at IF0 while a
 supply runs, without a hit and with no other end of supply in its cycle, is
-a miss, unless the hold is set or the block has the FTQ pointer of the last
-counted miss (a block issued again after a delivery-stage failure). The
-misses are counted, and a clean pass clears the count: an issue of the last
+a miss, unless the hold is set. Only the first miss of a pass counts, and a
+pass starts at every IF0 issue of a block at record 0's start, hit or not.
+Blocks issued again after a delivery-stage failure, and blocks whose
+micro-BTB shape F2 corrects after the lookup, would otherwise count several
+misses in one pass. The misses are counted, and a clean pass clears the
+count: an issue of the last
 record from the loop buffer after an issue of record 0 from the loop buffer
 with no issue through the icache, delivery-stage failure or predictor flush
 between them, so that every block of the pass hit. A redirect between them
@@ -853,18 +856,19 @@ completes is therefore checked against the completing block.
 
 A miss of the body is an IF0 issue without ``lk_issue_lb`` while ``lk_hit``
 is low, a supply runs and the hold is clear, in a cycle without
-``rd_valid``, ``pred_flush`` or ``dl_fail``, whose ``lk_ptr`` is not the
-missed pointer while that pointer is valid. It adds one to the miss count
-and loads ``lk_ptr`` into the missed pointer, which becomes valid, at the
-end of its cycle. An issue with ``lk_issue_lb`` while ``e`` is the last
+``rd_valid``, ``pred_flush`` or ``dl_fail``, when the missed flag is clear or
+the issued block starts at record 0's start (``lk_va[47:1]``, the head issue
+of the fresh flag). It adds one to the miss count and sets the missed flag at
+the end of its cycle. A head issue that is no miss clears the missed flag.
+An issue with ``lk_issue_lb`` while ``e`` is the last
 record, in a cycle without ``pred_flush`` or ``dl_fail``, is a clean pass
 when the pass flag is set or ``e`` is 0. The pass flag is set by an issue
 with ``lk_issue_lb`` while ``e`` is 0, and it is cleared, with priority, by
 an issue without ``lk_issue_lb``, ``dl_fail``, ``pred_flush``, reset and the
 loss events below. A redirect does not clear it. Reset, a discard event, the
 start or completion of a capture, an emptying, the setting of the hold and a
-clean pass clear the count, which saturates at 3, and the missed pointer's
-valid bit. A miss while the count is 3, in a cycle without a discard event or
+clean pass clear the count, which saturates at 3, and the missed flag. These
+clears win over a miss in the same cycle. A miss while the count is 3, in a cycle without a discard event or
 the start of a capture, is registered, and in the next cycle ``lk_hit`` is low and the
 body is emptied at the end of the cycle unless a capture starts in it. Both kinds of emptying set the state to empty without a
 discard event. The lanes in C of that cycle are appended and examined as
