@@ -1273,16 +1273,14 @@ only. None is fixed in the RTL, and L6 was a fault of the text only.
        outer triggers, so at most 12 of its 28 micro-ops come from the
        loop buffer.
      - medium
-     - Not fixed. Without confirmation alone nothing is captured, because
-       the supply rule refuses every outer trigger while inner blocks are in
-       flight. A rule that measures the enclosing loop over one pass, holds
-       supply for one pass and then captures it was reviewed (its size
-       estimate, rule order, varying inner trip counts, short outer loops,
-       sibling loops and shared overflow register needed changes) and built
-       outside the design, and it left every nested start slower than with
-       CTRL[0] clear (README known issues).
-     - ``lb_nest_on``, ``lb_nest_fixed_on_N``, ``lb_nest_vary_on_N``,
-       ``lb_nest_over_on_N`` of ``make test-top-e`` (listed)
+     - Fixed by the rules of Build E, Loop buffer, Enclosing loops (cases
+       LC1 to LC5 below). Without confirmation alone nothing is captured,
+       because the supply rule refuses every outer trigger while inner
+       blocks are in flight, so the enclosing loop is measured by the FTQ
+       distance of two of its triggers, supply is held for one pass, and the
+       loop is captured from its next trigger.
+     - ``make test-lbuf`` (nest), ``lb_nest_on`` and the ``lb_nest_*`` runs
+       of ``make test-top-e`` (cycles listed, README known issues)
    * - L6
      - The fresh flag outlives its body. After a fresh body's loop exits
        and another loop's capture is abandoned (state empty, tail register
@@ -1360,6 +1358,74 @@ only. None is fixed in the RTL, and L6 was a fault of the text only.
      - Not fixed in the text. The RTL advances the ring by the valid lanes
        of the cycle.
      - Not covered
+
+Loop-buffer enclosing loops
+---------------------------
+
+The rules that measure a loop around the body, hold supply and capture it,
+keep a body against the triggers of its inner loops, and count one miss a
+pass (Build E, Loop buffer, Enclosing loops and Supply) were read before
+their RTL by a reviewer with no part in them, with the requirements and the
+Loop buffer and fetch sections, including the wait of fetch for a block's
+final prediction during a supply. The reviewer worked the cases through the
+text and ran the unit tests with the first form of the miss count. Every fault below costs supply only. All five
+are fixed in the text and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LC1
+     - A missed flag cleared only by a loop-buffer issue of record 0 is
+       never cleared once record 0 stops hitting, so a body whose first
+       block changed is never emptied and its new shape is never captured.
+     - high
+     - A pass starts at every IF0 issue at record 0's start, hit or not,
+       and only the first miss of a pass counts. Counting misses by the
+       pointer of the last miss, as proposed, was built and emptied the
+       outer body of lb_nest_fixed_4 at every few passes under F2
+       corrections of the micro-BTB's shape.
+     - ``make test-lbuf`` (stale)
+   * - LC2
+     - The hold's count of triggers runs across the held loop's exit and
+       the next entry, so a three-pass outer loop with eight or more inner
+       passes reaches 16 before its next trigger and is barred instead of
+       captured.
+     - medium
+     - A lane at the hold tail not taken sets the left flag and restarts the
+       count, and the 16th trigger of a hold that was left releases it
+       without a bar.
+     - ``make test-lbuf`` (nest, three_passes_long)
+   * - LC3
+     - The outer candidate is reloaded by every trigger around the body, so
+       a two-pass loop takes it from the loop around it at every round and
+       a fitting round is never measured.
+     - medium
+     - A trigger around the body loads only an outer candidate that is not
+       valid.
+     - ``make test-lbuf`` (nest, round)
+   * - LC4
+     - The pointer compare of a redirect is exact within 47 entries, so an
+       override 48 to 80 entries after a committed trigger clears the outer
+       candidate under rename stalls.
+     - low
+     - Redirects do not clear the candidate once the registered commit
+       pointer has reached its pointer.
+     - Not covered by a directed case
+   * - LC5
+     - The hold lowers ``lk_hit`` but leaves the supply running, so the final
+       wait of fetch holds a head that cannot hit for up to three cycles at
+       every hold.
+     - low
+     - Setting the hold ends a running supply as a discard does and sets
+       ``e`` to 0.
+     - ``lb_nest_*`` runs of ``make test-top-e`` with the final wait, not
+       as a directed case
 
 Micro-op cache restaging
 ------------------------
