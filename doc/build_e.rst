@@ -757,8 +757,11 @@ holds at most two blocks, the rest of one and the start of the next, and
 they are appended in order within the cycle. A block whose start is
 appended while an earlier block has no last micro-op abandons the capture.
 A block is examined as a trigger in the cycle its last micro-op is
-appended, after the effects of the older block of the same group. A block
-that completes a body is not a trigger.
+appended, after the effects of the older block of the same group and of its
+own lanes. A block whose own lanes abandon the capture (an overflow or a
+fault micro-op) is therefore examined in state empty, and a tail that
+overflows counts its own trigger as the first barred one. A block that
+completes a body is not a trigger.
 
 A block is named by a redirect in a cycle from the one in which its first
 lane is in D1 to the one in which its last lane is in C, including cycles
@@ -832,9 +835,10 @@ Within a cycle the redirect and the lanes act first, and an issue with
 ``lk_issue_lb`` then loads the register, except that ``rd_all`` and
 ``fence_hold`` clear it (fetch issues no block with them).
 A trigger starts no capture while the valid bit is set and the pointer is
-younger than the trigger's, nor in a cycle with ``lk_issue_lb``, because
-that block is younger than every lane in C and holds an index into the
-body that the capture would replace.
+younger than the trigger's, both as they stand at the start of the cycle,
+nor in a cycle with ``lk_issue_lb``, because that block is younger than
+every lane in C and holds an index into the body that the capture would
+replace.
 
 The newest pointer holds the pointer of the youngest block of the capture
 (the trigger, an appended block or a second record). At completion the
@@ -895,8 +899,8 @@ still compares only record ``e``.
 
 The ends of supply are ``rd_valid``, ``pred_flush`` and ``dl_fail`` in a
 cycle, and ``lk_issue`` without ``lk_issue_lb``. The discard events are
-``fence_hold``, ``inv_all``, ``enable`` low and a registered context that
-differs from the body's. The context is ``{ASID, priv, MODE}`` registered
+``fence_hold``, ``inv_all``, ``enable`` low and, in state capturing or
+captured, a registered context that differs from the body's. The context is ``{ASID, priv, MODE}`` registered
 from ``priv`` and ``satp`` every cycle, with ASID and MODE zero in machine
 mode and in Bare mode, so a change in cycle ``t`` stops hits from
 ``t + 1`` and empties the body at the end of ``t + 1``. A discard event
