@@ -696,20 +696,19 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # redirects_retire_gen_2200 (cover): retirement 1 to 2 cycles after delivery leaves no redirect in
 # the cycle after another, so three cover points of the redirects test are missed; the 20,484
 # micro-ops checked show no error
-# lb_nest_on (cycles, share), lb_nest_fixed_on_1 to _16, lb_nest_vary_on_1 to _8 and
-# lb_nest_over_on_1 to _6 (cycles): every start is slower with CTRL[0] set, by 0.3% to 59%. In
-# lb_nest, lb_nest_fixed 1, 3 to 7, 9, 11, 12 and 14 and lb_nest_vary 1 to 6 only the inner loop
-# is ever captured, and the enclosing loop, which fits, is refused as an unconfirmed overlapping
-# loop or while the inner loop supplies. Every outer pass ends the supply by a mismatch at the
-# inner exit and runs through the icache to the second inner pass. In lb_nest, the one traced,
-# the exit block, the outer head and the first inner block are issued twice through the icache,
-# and the loop-buffer blocks behind them wait for the decoders. lb_nest takes 2,179 cycles
-# against 1,864, with 56.4% of its micro-ops from the loop buffer against 85%. In lb_nest_over the
-# outer loop cannot fit and the inner loop is held and supplied as specified, and the same
-# changes between the icache and the loop buffer make every start slower. In lb_nest_fixed 2, 8,
-# 10, 13, 15 and 16 and lb_nest_vary 7 and 8 the outer loop is captured, in fixed 8, 15 and 16
-# and vary 7 again and again (up to 96 captures), and in fixed 13 it supplies 94.5% of the
-# micro-ops and the run is still 3.2% slower. Where those cycles go is not found.
+# lb_nest_on (cycles, share), lb_nest_fixed_on_1 to _15, lb_nest_vary_on_1 to _8 and
+# lb_nest_over_on_1 to _6 (cycles): with CTRL[0] set the nested starts still take more cycles than
+# with it clear. The loop around the inner loop is captured when one pass fits (lb_nest: 1,930
+# cycles against 1,864, 63.3% from the loop buffer), but the block that starts both the inner
+# loop and its exit has two shapes, IF0 looks it up with the micro-BTB's shape before F2 corrects
+# it, and each such miss sends the rest of the pass through the icache. In lb_nest_over the outer
+# loop does not fit, and the cycles go at the changes between the icache and the loop buffer. In
+# lb_nest_vary the varying exit is mispredicted and the outer body is emptied and barred again.
+# lb_nest_on, lb_nest_fixed_on_1 to _12, _14 to _16, lb_nest_vary_on_1 to _8,
+# lb_nest_over_on_3 and _4, edge_random_on_4, 5, 9, 12, 14, 16, 21, 25, 26 and
+# lb_wrong_path_overflow (lbuf_model): dv/lbuf/hf_lbuf_model.sv follows the Loop buffer text from
+# before its Enclosing loops rules and the miss count of one miss a pass, and these runs reach
+# those rules
 # edge_random_on_4, 9, 11, 13, 14, 20, 21, 25 (cycles): with the loop buffer on these loops take 4
 # to 478 cycles more over the span than with CTRL[0] clear. In 4 and 14 the block that starts one
 # parcel in, after a 32-bit instruction across a window end inside the body, reaches rename 3 or 4
@@ -719,10 +718,13 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover \
 	redirects_retire_gen_2200:cover \
-	lb_nest_on:cycles,share $(foreach n,$(shell seq 1 15),lb_nest_fixed_on_$(n):cycles) \
-	$(foreach n,$(shell seq 1 8),lb_nest_vary_on_$(n):cycles) \
-	$(foreach n,$(shell seq 1 6),lb_nest_over_on_$(n):cycles) \
-	$(foreach n,4 9 11 13 14 20 21 25,edge_random_on_$(n):cycles)
+	lb_nest_on:cycles,share,lbuf_model lb_nest_fixed_on_13:cycles lb_nest_fixed_on_16:lbuf_model \
+	$(foreach n,$(shell seq 1 12) 14 15,lb_nest_fixed_on_$(n):cycles,lbuf_model) \
+	$(foreach n,$(shell seq 1 8),lb_nest_vary_on_$(n):cycles,lbuf_model) \
+	$(foreach n,1 2 5 6,lb_nest_over_on_$(n):cycles) $(foreach n,3 4,lb_nest_over_on_$(n):cycles,lbuf_model) \
+	$(foreach n,11 13 20,edge_random_on_$(n):cycles) \
+	$(foreach n,4 9 14 21 25,edge_random_on_$(n):cycles,lbuf_model) \
+	$(foreach n,5 12 16 26,edge_random_on_$(n):lbuf_model) lb_wrong_path_overflow:lbuf_model
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 

@@ -426,30 +426,31 @@ their reasons:
 - `lb_nest_on`, `lb_nest_fixed_on_1` to `_15`, `lb_nest_vary_on_1` to `_8`
   and `lb_nest_over_on_1` to `_6` (cycles, and share for `lb_nest_on`):
   against the Loop buffer section of the Build E document, 30 of the 31
-  nested-loop starts take more cycles with CTRL[0] set than with it clear,
-  by 0.3% to 48% over the 4,000 instructions after the first 1,500
-  (`lb_nest_fixed_on_16` takes 2,154 against 2,154). `lb_nest`, an inner
-  loop of seven passes in an outer loop of 36, takes 2,028 cycles against
-  1,864 and draws 56.0% of its micro-ops from the loop buffer against 85%
-  (`make test-top-e`; 2,179 before the delivery stage could write right
-  behind the decoders and the fetch hold). In `lb_nest` and 16 of the random
-  starts whose outer loop fits, only the inner loop is ever captured (design
-  review case L5), so every outer pass leaves the body at the inner exit and
-  runs through the icache. In the six starts whose outer loop overflows, the
-  inner loop is held and supplied as specified, and the cycles are lost at
-  each change between the loop buffer and the icache path: an icache block
-  behind a loop-buffer block in the delivery stage fails in IF2 and is
-  issued again (about 3 cycles each), and an override of a block that fetch
-  has not reached ends the supply (about 5 cycles each). A capture rule for
-  the enclosing loop (its pass measured, supply held for one pass, then
-  captured, and a redirect of blocks that fetch has not reached no longer
-  ending supply) was built and run outside main. On this design with it,
-  `lb_nest` takes 1,941 cycles, `lb_nest_over_on_2` 1,337 against 1,697 and
-  `lb_nest_fixed_on_8` 1,630 against 1,924, but `lb_nest_vary_on_1` takes
-  3,548 against 3,527, every start measured stays slower than with CTRL[0]
-  clear, `lb_mismatch` loses its cover point of ends of supply by front-end
-  redirects, and the testbench's loop-buffer model was not yet brought to
-  the rule, so it was not landed.
+  nested-loop starts still take more cycles with CTRL[0] set than with it
+  clear over the 4,000 instructions after the first 1,500
+  (`lb_nest_fixed_on_16` takes 2,154 against 2,154). The loop around a
+  supplied inner loop is now captured when one pass fits (Build E, Loop
+  buffer, Enclosing loops; design review cases L5 and LC1 to LC5).
+  `lb_nest`, an inner loop of seven passes in an outer loop of 36, takes
+  1,930 cycles against 1,864 and draws 63.3% of its micro-ops from the loop
+  buffer against 85% (`make test-top-e`; 2,028 and 56.0% before the rule).
+  The rest is lost on the fetch side: the block that starts both the inner
+  loop and its exit has two shapes, IF0 looks it up with the micro-BTB's
+  shape before F2 corrects it, and every such miss sends the rest of the
+  pass through the icache and counts against the body. In the six starts
+  whose outer loop does not fit, the inner loop is held and supplied as
+  specified, and the cycles are lost at the changes between the loop buffer
+  and the icache path. In the varying starts the exit mispredicts empty and
+  bar the outer body again.
+- Build E: the loop-buffer model `dv/lbuf/hf_lbuf_model.sv`, which the unit
+  bench and the top-level monitor run, follows the Loop buffer text from
+  before its Enclosing loops rules and the count of one miss a pass. The
+  unit tests `nest` and `soak` and the E runs `lb_nest_on`,
+  `lb_nest_fixed_on_1` to `_12`, `_14` to `_16`, `lb_nest_vary_on_1` to `_8`,
+  `lb_nest_over_on_3` and `_4`, `edge_random_on_4`, 5, 9, 12, 14, 16, 21, 25
+  and 26 and `lb_wrong_path_overflow` disagree with it (listed as
+  `lbuf_model`, and for `nest` and `soak` in `LBUF_MODEL_LAG`). The directed
+  checks of `nest` pass.
 - The hunt runs `redirects_retire_gen_2200` (E) and
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
   because their retirement settings keep the cases from meeting; every
@@ -742,11 +743,21 @@ Weaknesses:
   `lb_wrong_path_overflow` no longer makes the 49th micro-op the oldest lane
   that a redirect drops, so the fix of design review case L2 is covered by
   `make test-lbuf` (`overflow_drop`) and by no top-level run.
-- Build E: an enclosing loop that fits is not captured while its inner
-  loop supplies (design review case L5, not fixed). A body that keeps
-  missing is emptied at its fourth miss without a clean pass between, and a
-  body is watched until its newest block commits, so a body from a
-  mispredicted pass no longer stays (case L4 and the cases L15 to L18).
+- Build E: a loop around a supplied inner loop is captured only after one
+  pass has been measured and one held, so an outer loop of four passes is
+  never captured (its capture is abandoned at the exit and barred), and one
+  of three passes only in its second entry. Misses count once a pass, and a
+  pass starts at the outer head, so a captured outer body whose inner loop
+  then runs on its own counts one miss and is not emptied while the inner
+  loop runs alone, although it misses once every few inner passes. Where
+  fetch looks a block up with the micro-BTB's shape while F2 later corrects
+  it, an outer body that holds both shapes misses in most passes, is emptied
+  at its fourth miss and barred, and is captured again after 16 barred
+  triggers, so such a loop can be slower than with only the inner loop
+  captured. A body that keeps missing is emptied at its fourth miss without
+  a clean pass between, and a body is watched until its newest block
+  commits, so a body from a mispredicted pass no longer stays (case L4 and
+  the cases L15 to L18).
 - Build E: in hand runs before the delivery-stage hold was merged, setting
   CTRL[0] made `lb_edge_straddle` (7,707 against 7,049 cycles) and
   `lp_strscan` (13,653 against 12,028) slower, against the Loop buffer
