@@ -500,8 +500,8 @@ still read the body, so it cannot start a capture at once. The loop buffer
 first measures one pass of the enclosing loop by the FTQ pointers of two of
 its triggers. When the pass fits in 16 blocks, supply is held, so that the
 rest of the pass goes through the icache, and the enclosing loop is captured
-from its next trigger that no loop-buffer block follows. The held blocks take
-the path that they take with CTRL[0] clear.
+from its next trigger that no loop-buffer block follows. The held blocks
+take the path that they take with CTRL[0] clear.
 
 The outer candidate holds the head, tail and FTQ pointer of one trigger
 around the body. The pointer is that of the trigger's last record, which for
@@ -509,15 +509,17 @@ a straddling exit is the block after the straddling one. The distance from a
 pointer to a younger one is the younger index minus the older index, plus 48
 when the wrap bits differ. A trigger around the body is handled as follows.
 
-1. When its tail is the hold tail, it starts a capture unless the loop
-   buffer is supplying or the cycle has ``lk_issue_lb``. Then it does nothing.
+1. When the hold is set and its tail is the hold tail, it starts a capture
+   unless the loop buffer is supplying or the cycle has ``lk_issue_lb``. Then
+   it does nothing.
 2. When the outer candidate is valid and holds its tail, the candidate is
    cleared. When the distance from the candidate's pointer to the trigger's
    is more than 16, the pass has more than 16 blocks and the loop is barred:
    the overflow tail and head take its tail and head, and the count of barred
    triggers is cleared. Otherwise, when the loop buffer is supplying or the
    cycle has ``lk_issue_lb``, the hold is set with the trigger's head and
-   tail, and when neither holds, the trigger starts a capture.
+   tail, a count of 0 and the left flag clear (also over a hold that is
+   set), and when neither holds, the trigger starts a capture.
 3. Otherwise it starts nothing, and it loads the outer candidate when the
    candidate is not valid.
 
@@ -525,34 +527,39 @@ The outer candidate is cleared by reset, a discard event, state empty, the
 start of a capture whose loop does not lie within the candidate's loop, its
 use in rule 2, a lane in C whose ``pc`` is the candidate's tail with
 ``pred_taken`` clear (the loop was left), and an IF0 issue (``lk_issue``) of
-a block more than 32 entries younger than the candidate's pointer. A redirect
-with ``rd_all``, or with ``rd_ptr`` at or older than the candidate's pointer,
-clears it until the block of that pointer commits, which the loop buffer sees
-as its registered ``be_commit_ptr`` equal to the pointer (the committed flag,
-cleared when the candidate is loaded). A pass that fits reaches its next
-trigger before fetch is 32 blocks past the first, so every compare with the
-candidate's pointer is made within one FTQ lap.
+a block more than 32 entries younger than the candidate's pointer. A
+redirect with ``rd_all``, or with ``rd_ptr`` at or older than the
+candidate's pointer, clears it until the block of that pointer commits,
+which the loop buffer sees as its registered ``be_commit_ptr`` equal to the
+pointer (the committed flag, cleared when the candidate is loaded). The
+lane, far and redirect clears act at the end of the cycle on the candidate
+as it stood at the start of the cycle, using its pointer and committed flag
+from then, and a candidate loaded in the cycle is kept. A pass that fits
+reaches its next trigger before fetch is 32 blocks past the first, so every
+compare with the candidate's pointer is made within one FTQ lap.
 
 The hold has a valid bit, a head, a tail, a count of triggers and a left
 flag. While it is set, ``lk_hit`` is low and an issue without a hit is no
 miss. Setting it ends a running supply as a discard does (counter 27) and
-sets ``e`` to 0, so that fetch does not wait for blocks that cannot hit. While
-the hold is set, every trigger that is examined, starts no capture, does not
-set the hold and whose tail is not the hold tail counts one. At the 16th the
-hold is cleared and, unless the left flag is set, the held loop is barred as
-in rule 2, because a pass with 16 other triggers has at least 17 blocks. A
-lane in C whose ``pc`` is the hold tail with ``pred_taken`` clear sets the
-left flag and restarts the count at 0, unless the hold is set in that cycle.
-The hold is cleared by reset, a discard event, the start of any capture, any
-state but captured and its 16th counted trigger. Leaving the held loop does
-not clear it, so an enclosing loop of three passes is captured in its next
-entry.
+sets ``e`` to 0, so that fetch does not wait for blocks that cannot hit.
+While the hold is set, every trigger that is neither named nor refused as
+fresh, starts no capture, does not set the hold and whose tail is not the
+hold tail counts one. At the 16th the hold is cleared and, unless the left
+flag is set, the held loop is barred as in rule 2, because a pass with 16
+other triggers has at least 17 blocks. A lane in C whose ``pc`` is the hold
+tail with ``pred_taken`` clear sets the left flag and restarts the count at
+0, unless the hold is set in that cycle. The hold is cleared by reset, a
+discard event, the start of any capture, any state but captured and its 16th
+counted trigger. Leaving the held loop does not clear it, so an enclosing
+loop of three passes is captured in its next entry.
 
 The around flag is set at the start of a capture by rule 1 or 2 and cleared
 at the start of any other capture. A capture with the around flag that is
 abandoned for any reason but an overflow or a discard event, and a body with
 the around flag that the watch or the miss count empties, bar the loop as in
-rule 2. The inner loop is then captured at its next trigger, and the
+rule 2. A body completed in a cycle whose redirect discards it counts as
+abandoned. These bars act at the end of the cycle, after every trigger of
+the cycle. The inner loop is then captured at its next trigger, and the
 enclosing loop is left alone for 16 barred triggers.
 
 Supply
@@ -885,7 +892,7 @@ the state is the state at the start of the cycle:
 Condition                                       Next ``e``
 ==============================================  =========================================
 Reset, a discard event, a body completed,       0
-state not captured, the hold set
+state not captured, the hold set in the cycle
 ``lk_issue`` with ``lk_issue_lb``               ``e + 1``, or 0 after the last record
 ``lk_issue`` without ``lk_issue_lb``            The first record whose start equals
                                                 ``lk_target[47:1]``, or 0 when none does
