@@ -301,14 +301,15 @@ module hf_lbuf (
     end
   end
 
-  // Misses while a supply runs are counted, one a pass, and a clean pass, every block from
-  // record 0 to the last from the loop buffer, clears the count. The fourth miss empties the
-  // body in the next cycle; a loop whose ifs go either way often misses in two passes in a
-  // row. A pass starts with any issue at the head, hit or not, so a body whose first block
-  // changed still counts one miss a pass. Blocks issued again after a delivery-stage failure,
-  // and blocks whose micro-BTB shape F2 corrects, would otherwise count several misses in one
-  // pass. Redirects do not clear the pass flag, because overrides of blocks ahead of fetch
-  // come about once a pass and would leave a long body without clean passes.
+  // Misses while a supply runs are counted, and a clean pass, every block from record 0 to
+  // the last from the loop buffer, clears the count. The fourth miss empties the body in the
+  // next cycle; a loop whose ifs go either way often misses in two passes in a row.
+  // Only one miss a pass counts, and a pass starts with any issue at the head, hit or not,
+  // so a body whose first block changed still counts. Blocks issued again after a
+  // delivery-stage failure, and blocks whose micro-BTB shape F2 corrects, would otherwise
+  // count several misses in one pass. Redirects do not clear the pass flag, because
+  // overrides of blocks ahead of fetch come about once a pass and would leave a long body
+  // without clean passes.
   reg pass_reg;
   reg [1:0] misses_reg;
   reg missed_reg;
