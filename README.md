@@ -764,9 +764,15 @@ Weaknesses:
   section of the Build E document. On the merged design `lb_stale_on_1` to
   `lb_stale_on_40` are never slower than with CTRL[0] clear; the larger
   programs were not measured again.
-- Build E: `make synth-e-hf_lbuf` gives -600.7 ps at WC and 71,918 cells
-  after the straddle, watch and miss rules (-573.4 ps and 68,834 cells
-  before them), worst path from `rd_valid` into the capture's open pointer.
+- Build E: `make synth-e-hf_lbuf` gives -1,086.0 ps at WC and 78,463 cells
+  with the enclosing-loop rules (-600.7 ps and 71,918 cells before them,
+  -573.4 ps and 68,834 cells before the straddle, watch and miss rules). The
+  worst path runs from `rd_all` through the trigger decisions of both blocks
+  of a group into the overflow tail. Bars of a failed outer capture taken a
+  cycle late and the containment compared with the registered overflow loop
+  gave -922.6 ps in a trial synthesis, with the worst path then from
+  `rd_valid` into the supply register, so the depth is in the serial
+  decisions of the two blocks and is not fixed.
 - The top-level backend commits a block cut short by the end of its trace
   without the instructions after the cut, while the front end trains the
   block with the branches it delivered, so a trace that ends inside a block
