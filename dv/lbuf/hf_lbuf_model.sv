@@ -43,6 +43,22 @@ package hf_lbuf_model_pkg;
     return p + 1;
   endfunction
 
+  // FTQ entries from a to b within one lap, negative when b is older than a
+  function automatic int ptr_distance(ptr_t a, ptr_t b);
+    int d = int'(b[PtrW-2:0]) - int'(a[PtrW-2:0]);
+    if (a[PtrW-1] != b[PtrW-1]) d += `HF_FTQ_DEPTH;
+    return d;
+  endfunction
+
+  // heads and tails compare as addresses, bits 47:1
+  function automatic bit addr_le(bit [`HF_VA_W-1:0] a, bit [`HF_VA_W-1:0] b);
+    return a[`HF_VA_W-1:1] <= b[`HF_VA_W-1:1];
+  endfunction
+
+  function automatic bit addr_eq(bit [`HF_VA_W-1:0] a, bit [`HF_VA_W-1:0] b);
+    return a[`HF_VA_W-1:1] == b[`HF_VA_W-1:1];
+  endfunction
+
   // micro-op fields
   function automatic va_t uop_pc(uop_t u);
     return u[`HF_UOP_PC_LSB+:`HF_UOP_PC_W];
@@ -203,12 +219,30 @@ package hf_lbuf_model_pkg;
     bit first_pending;
     int body_uops;
     ptr_t capture_youngest;
+    ptr_t completing_youngest;
     bit overflow_valid;
+    va_t overflow_head;
     va_t overflow_tail;
     int overflow_barred;
     bit candidate_valid;
     va_t candidate_tail;
     lb_open open;
+
+    // loop around the body: outer candidate, hold, and the flag of a capture or body started
+    // by such a loop
+    bit enclosing_valid;
+    va_t enclosing_head;
+    va_t enclosing_tail;
+    ptr_t enclosing_ptr;
+    bit enclosing_committed;
+    bit enclosing_loaded;
+    bit hold;
+    va_t hold_head;
+    va_t hold_tail;
+    int hold_count;
+    bit hold_left;
+    bit hold_set;
+    bit around;
 
     // watch of a completed body until its newest block commits, backend port registered
     bit watch;
@@ -220,9 +254,11 @@ package hf_lbuf_model_pkg;
     bit commit_valid_reg;
     ptr_t commit_ptr_reg;
 
-    // misses of a supplying body since its last clean pass, and a supply that has issued
-    // record 0
+    // misses of a supplying body since its last clean pass, the pointer of the last one, and a
+    // pass that has issued record 0
     int misses;
+    bit missed_valid;
+    ptr_t missed_ptr;
     bit stale_reg;
     bit from_head;
 
@@ -272,6 +308,21 @@ package hf_lbuf_model_pkg;
     int n_blocked_issue;
     int n_blocked_named;
     int n_blocked_candidate;
+    int n_blocked_inside;
+    int n_enclosing;
+    int n_enclosing_busy;
+    int n_hold_left;
+    int n_enclosing_barred;
+    int n_holds;
+    int n_hold_waiting;
+    int n_hold_counted;
+    int n_hold_released;
+    int n_around_started;
+    int n_around_bars;
+    int n_enclosing_exit;
+    int n_enclosing_redirect;
+    int n_enclosing_far;
+    int n_misses_skipped;
     int n_overflow_forgotten;
     int n_rejoin;
     int n_overflows;
@@ -299,11 +350,17 @@ package hf_lbuf_model_pkg;
       overflow_valid = 0;
       overflow_barred = 0;
       candidate_valid = 0;
+      enclosing_valid = 0;
+      hold = 0;
+      hold_count = 0;
+      hold_left = 0;
+      around = 0;
       open = null;
       watch = 0;
       be_valid_reg = 0;
       commit_valid_reg = 0;
       misses = 0;
+      missed_valid = 0;
       stale_reg = 0;
       from_head = 0;
       foreach (c_valid[i]) c_valid[i] = 0;
@@ -329,7 +386,7 @@ package hf_lbuf_model_pkg;
     endfunction
 
     function bit hit(lb_in in);
-      return in.enable && state == LB_CAPTURED && context_reg == body_context &&
+      return in.enable && state == LB_CAPTURED && !hold && context_reg == body_context &&
           !emptying() && record_matches(body[e], in);
     endfunction
 
@@ -361,18 +418,143 @@ package hf_lbuf_model_pkg;
       return o;
     endfunction
 
+    function void bar(va_t loop_head, va_t loop_tail);
+      overflow_valid = 1;
+      overflow_head = loop_head;
+      overflow_tail = loop_tail;
+      overflow_barred = 0;
+    endfunction
+
+    // a capture of a loop around the body that fails bars that loop, unless it overflowed
     function void abandon(string why, bit overflow = 0);
       if (state != LB_CAPTURING) return;
       n_abandon[why]++;
       last_abandon = why;
       if (overflow) begin
         overflow_valid = 1;
+        overflow_head = head;
         overflow_tail = tail;
         overflow_barred = 0;
         n_overflows++;
+      end else if (around) begin
+        bar(head, tail);
+        n_around_bars++;
       end
       state = LB_EMPTY;
       records.delete();
+    endfunction
+
+    function void start_capture(uop_t u, ptr_t p, bit around_body, bit completed);
+      va_t loop_head = uop_target(u);
+      va_t loop_tail = uop_pc(u);
+      n_trigger++;
+      if (around_body) n_around_started++;
+      candidate_valid = 0;
+      hold = 0;
+      if (!(addr_le(enclosing_head, loop_head) && addr_le(loop_tail, enclosing_tail)))
+        enclosing_valid = 0;
+      around = around_body;
+      if (completed) ev_capture_replaced_reg = 1;
+      state = LB_CAPTURING;
+      records.delete();
+      head = loop_head;
+      tail = loop_tail;
+      first_pending = 1;
+      body_uops = 0;
+      capture_youngest = straddles_taken(u) ? ptr_after(p) : p;
+      body_context = context_reg;
+    endfunction
+
+    // trigger rules in order, the first that applies decides; returns 1 when a capture starts
+    function bit examine_trigger(lb_in in, uop_t u, ptr_t p, bit completed);
+      va_t h = uop_target(u);
+      va_t t = uop_pc(u);
+      ptr_t last_ptr = straddles_taken(u) ? ptr_after(p) : p;
+      bit captured = state == LB_CAPTURED;
+      bit behind_supply = supply_ptr_valid && younger(supply_ptr, p);
+      bit refused = behind_supply || in.lk_issue && in.lk_issue_lb;
+      bit held = hold;
+      bit within_hold = hold && addr_le(hold_head, h) && addr_le(t, hold_tail);
+      bit around_body = captured && addr_le(h, head) && !addr_le(t, tail);
+      bit inside_body = captured && addr_le(head, h) && !addr_le(tail, t);
+      bit overlaps = captured && addr_le(h, tail) && addr_le(head, t);
+      bit started = 0;
+      bit set_hold = 0;
+
+      if (open.named) begin
+        n_blocked_named++;
+        return 0;
+      end
+
+      if (fresh && captured && addr_eq(tail, t)) begin
+        n_blocked_fresh++;
+        if (fresh_one_group) fresh_suspect = 2000;
+      end else if (overflow_valid && addr_le(h, overflow_head) && addr_le(overflow_tail, t)) begin
+        n_blocked_overflow++;
+        overflow_barred++;
+        if (overflow_barred == 16) begin
+          overflow_valid = 0;
+          n_overflow_forgotten++;
+        end
+      end else if (around_body && (!hold || within_hold)) begin
+        if (hold && addr_eq(t, hold_tail)) begin
+          if (refused) n_hold_waiting++;
+          else started = 1;
+        end else if (enclosing_valid && addr_eq(enclosing_tail, t)) begin
+          enclosing_valid = 0;
+          if (ptr_distance(enclosing_ptr, last_ptr) > Records) begin
+            bar(h, t);
+            n_enclosing_barred++;
+          end else if (refused) set_hold = 1;
+          else started = 1;
+        end else if (!enclosing_valid) begin
+          enclosing_valid = 1;
+          enclosing_head = h;
+          enclosing_tail = t;
+          enclosing_ptr = last_ptr;
+          enclosing_committed = 0;
+          enclosing_loaded = 1;
+          n_enclosing++;
+        end else begin
+          n_enclosing_busy++;
+        end
+        if (started) start_capture(u, p, 1, completed);
+      end else if (inside_body || hold && (overlaps || within_hold)) begin
+        n_blocked_inside++;
+      end else if (behind_supply) begin
+        n_blocked_supplying++;
+      end else if (in.lk_issue && in.lk_issue_lb) begin
+        n_blocked_issue++;
+      end else if (overlaps && !(candidate_valid && addr_eq(candidate_tail, t))) begin
+        n_blocked_candidate++;
+        candidate_valid = 1;
+        candidate_tail = t;
+      end else begin
+        start_capture(u, p, 0, completed);
+        started = 1;
+      end
+
+      // the 16th other trigger of a held pass means a pass of at least 17 blocks
+      if (held && hold && !started && !set_hold && !addr_eq(t, hold_tail)) begin
+        n_hold_counted++;
+        hold_count++;
+        if (hold_count == 16) begin
+          hold = 0;
+          n_hold_released++;
+          if (!hold_left) bar(hold_head, hold_tail);
+        end
+      end
+
+      if (set_hold) begin
+        hold = 1;
+        hold_head = h;
+        hold_tail = t;
+        hold_count = 0;
+        hold_left = 0;
+        hold_set = 1;
+        n_holds++;
+      end
+      return started;
     endfunction
 
     function bit is_trigger(uop_t u);
@@ -426,6 +608,7 @@ package hf_lbuf_model_pkg;
     function void append_lanes(lb_in in, output bit completed, output bit started);
       bit last_here[ptr_t];
       bit ovf_valid_before = overflow_valid;
+      va_t ovf_head_before = overflow_head;
       va_t ovf_tail_before = overflow_tail;
       int ovf_barred_before = overflow_barred;
       int overflows_before = n_overflows;
@@ -470,6 +653,17 @@ package hf_lbuf_model_pkg;
         open.named |= c_named[i] || in.names(p) && !last_here.exists(p);
         open.uops.push_back(u);
 
+        // the loop around the body, or the held loop, was left at its tail
+        if (enclosing_valid && addr_eq(uop_pc(u), enclosing_tail) && !uop_taken(u)) begin
+          enclosing_valid = 0;
+          n_enclosing_exit++;
+        end
+        if (hold && !hold_set && addr_eq(uop_pc(u), hold_tail) && !uop_taken(u)) begin
+          hold_left = 1;
+          hold_count = 0;
+          n_hold_left++;
+        end
+
         // a lane dropped in D1 and a tail that is not taken abandon before the lane's own checks
         if (state == LB_CAPTURING) begin
           appended = 1;
@@ -507,6 +701,7 @@ package hf_lbuf_model_pkg;
           if (completes) begin
             state = LB_CAPTURED;
             tail_block_ptr = p;
+            completing_youngest = capture_youngest;
             body = records;
             records = {};
             foreach (body[k]) body[k].target = body[(k + 1) % body.size()].start;
@@ -516,43 +711,8 @@ package hf_lbuf_model_pkg;
             n_capture++;
             if (body_uops > max_body_uops) max_body_uops = body_uops;
             if (body.size() > max_body_blocks) max_body_blocks = body.size();
-          end else if (state != LB_CAPTURING && is_trigger(u) && open.named) begin
-            n_blocked_named++;
           end else if (state != LB_CAPTURING && is_trigger(u)) begin
-            if (supply_ptr_valid && younger(supply_ptr, p)) n_blocked_supplying++;
-            else if (in.lk_issue && in.lk_issue_lb) n_blocked_issue++;
-            else if (fresh && state == LB_CAPTURED && tail == uop_pc(u)) begin
-              n_blocked_fresh++;
-              if (fresh_one_group) fresh_suspect = 2000;
-            end
-            else if (overflow_valid && overflow_tail == uop_pc(u)) begin
-              n_blocked_overflow++;
-              overflow_barred++;
-              if (overflow_barred == 16) begin
-                overflow_valid = 0;
-                n_overflow_forgotten++;
-              end
-            end
-            else if (state == LB_CAPTURED && uop_target(u) <= tail && uop_pc(u) >= head &&
-                     !(candidate_valid && candidate_tail == uop_pc(u))) begin
-              n_blocked_candidate++;
-              candidate_valid = 1;
-              candidate_tail = uop_pc(u);
-            end
-            else begin
-              n_trigger++;
-              started = 1;
-              candidate_valid = 0;
-              if (completed) ev_capture_replaced_reg = 1;
-              state = LB_CAPTURING;
-              records.delete();
-              head = uop_target(u);
-              tail = uop_pc(u);
-              first_pending = 1;
-              body_uops = 0;
-              capture_youngest = straddles_taken(u) ? ptr_after(p) : p;
-              body_context = context_reg;
-            end
+            if (examine_trigger(in, u, p, completed)) started = 1;
           end
           open = null;
         end
@@ -563,9 +723,10 @@ package hf_lbuf_model_pkg;
       end
 
       // A redirect in C that drops the overflowing lane comes too late to steer the lanes, and
-      // leaves the overflow tail and its count as they were before the cycle.
+      // leaves the overflow loop and its count as they were before the cycle.
       if (ovf_found && in.drops(ovf_ptr)) begin
         overflow_valid = ovf_valid_before;
+        overflow_head = ovf_head_before;
         overflow_tail = ovf_tail_before;
         overflow_barred = ovf_barred_before;
         n_overflow_dropped++;
@@ -577,6 +738,7 @@ package hf_lbuf_model_pkg;
       bit discard;
       bit end_event;
       bit completed = 0;
+      bit capture_named = 0;
       bit started = 0;
       bit captured_before = state == LB_CAPTURED;
       lb_record body_before[$] = body;
@@ -587,6 +749,8 @@ package hf_lbuf_model_pkg;
       bit commit_hit;
       bit miss;
       bit pass;
+      bit far_issue;
+      bit enclosing_done;
       bit stale_next;
 
       if (!in.rst_n) begin
@@ -599,13 +763,22 @@ package hf_lbuf_model_pkg;
           (state != LB_EMPTY && context_reg != body_context);
       end_event = in.rd_valid || in.pred_flush || in.dl_fail || (in.lk_issue && !in.lk_issue_lb);
 
-      // from the state at the start of the cycle
+      // from the state at the start of the cycle; a block issued again with the pointer of the
+      // last miss is no miss, and a redirect does not keep a pass from being clean
       empty_now = emptying();
       commit_hit = watch && commit_valid_reg && commit_ptr_reg == capture_youngest;
-      miss = in.lk_issue && !in.lk_issue_lb && !hit(in) && running && !in.rd_valid &&
+      miss = in.lk_issue && !in.lk_issue_lb && !hit(in) && running && !hold && !in.rd_valid &&
           !in.pred_flush && !in.dl_fail;
+      if (miss && missed_valid && in.lk_ptr == missed_ptr) begin
+        miss = 0;
+        n_misses_skipped++;
+      end
       pass = captured_before && in.lk_issue && in.lk_issue_lb && e == body_before.size() - 1 &&
-          (from_head || e == 0) && !in.rd_valid && !in.pred_flush && !in.dl_fail;
+          (from_head || e == 0) && !in.pred_flush && !in.dl_fail;
+      far_issue = enclosing_valid && in.lk_issue && ptr_distance(enclosing_ptr, in.lk_ptr) > 32;
+      enclosing_done = enclosing_valid && commit_valid_reg && commit_ptr_reg == enclosing_ptr;
+      enclosing_loaded = 0;
+      hold_set = 0;
 
       // IF1 read, presented in the next cycle; no read is made while appended slots are written
       read_pending = in.read_valid && state == LB_CAPTURED && !written_reg;
@@ -628,11 +801,22 @@ package hf_lbuf_model_pkg;
           if (state == LB_CAPTURED) begin
             state = LB_EMPTY;
             body.delete();
-            completed = 0;
+            capture_named = 1;
             n_capture--;
             n_abandon["redirect"]++;
+            if (around) begin
+              bar(head, tail);
+              n_around_bars++;
+            end
           end
           abandon("redirect");
+        end
+
+        // a body completed and replaced within the group is counted only when its own block is
+        // not named
+        if (completed && !capture_named && state != LB_CAPTURED && in.names(completing_youngest)) begin
+          capture_named = 1;
+          n_capture--;
         end
 
         // a watched body named by the backend, or one that missed four times, unless replaced
@@ -642,6 +826,18 @@ package hf_lbuf_model_pkg;
           state = LB_EMPTY;
           body.delete();
           emptied = 1;
+          enclosing_valid = 0;
+          hold = 0;
+          if (around) begin
+            bar(head, tail);
+            n_around_bars++;
+          end
+        end
+
+        // a redirect of the outer candidate's trigger or an older block, until it commits
+        if (enclosing_valid && !enclosing_committed && in.names(enclosing_ptr)) begin
+          enclosing_valid = 0;
+          n_enclosing_redirect++;
         end
 
         // an open block is named between its groups as well
@@ -658,23 +854,26 @@ package hf_lbuf_model_pkg;
         records.delete();
         body.delete();
         open = null;
+        enclosing_valid = 0;
+        hold = 0;
       end
 
-      // ends of supply and their cause; a capture start replaces the body
-      if (discard || started || emptied) cause = END_DISCARD;
+      // ends of supply and their cause; a capture start replaces the body, and the hold stops hits
+      if (discard || started || emptied || hold_set) cause = END_DISCARD;
       else if (in.pred_flush) cause = END_FLUSH;
       else if (in.rd_valid) cause = END_REDIRECT;
       else if (end_event) cause = END_MISMATCH;
       else cause = END_NONE;
       ev_end_reg = running ? cause : END_NONE;
       if (running && cause != END_NONE) n_end[cause]++;
-      if (cause != END_NONE) begin
-        running = 0;
+      if (cause != END_NONE) running = 0;
+      else if (in.lk_issue && in.lk_issue_lb) running = 1;
+
+      // pass flag, cleared with priority and not by a redirect
+      if (captured_before && in.lk_issue && in.lk_issue_lb && e == 0) from_head = 1;
+      if (in.lk_issue && !in.lk_issue_lb || in.dl_fail || in.pred_flush || discard || started ||
+          completed || emptied || hold_set)
         from_head = 0;
-      end else if (in.lk_issue && in.lk_issue_lb) begin
-        running = 1;
-        if (e == 0) from_head = 1;
-      end
 
       // a body is fresh from its completion, within the group too, until the head issues at IF0
       if (!completed && captured_before && in.lk_issue && in.lk_va[VaW-1:1] == head_start[VaW-1:1])
@@ -689,7 +888,7 @@ package hf_lbuf_model_pkg;
       if (fresh_suspect > 0) fresh_suspect--;
       if (refetch_suspect > 0) refetch_suspect--;
       written_reg = appended;
-      ev_capture_reg = completed;
+      ev_capture_reg = completed && !capture_named;
       ev_discard_reg = discard && captured_before;
 
       // the watch runs from completion until the newest block commits
@@ -701,10 +900,17 @@ package hf_lbuf_model_pkg;
       if (completed) watch = 1;
 
       // the fourth miss while supplying without a clean pass empties the body
-      if (miss) n_misses++;
+      if (miss) begin
+        n_misses++;
+        missed_valid = 1;
+        missed_ptr = in.lk_ptr;
+      end
       stale_next = miss && misses == 3 && !discard && !started;
       if (miss && misses < 3) misses++;
-      if (pass || discard || started || completed || emptied) misses = 0;
+      if (pass || discard || started || completed || emptied || hold_set) begin
+        misses = 0;
+        missed_valid = 0;
+      end
       stale_reg = stale_next;
       be_valid_reg = in.be_rd_valid;
       be_kind_reg = in.be_rd_kind;
@@ -713,12 +919,24 @@ package hf_lbuf_model_pkg;
       commit_valid_reg = in.be_commit_valid;
       commit_ptr_reg = in.be_commit_ptr;
 
-      // No trigger is examined in a cycle with lk_issue_lb, so its clear comes last.
+      // The supply rule refuses every trigger of an lk_issue_lb cycle before the candidate rule,
+      // so its clear comes last.
       if (discard || in.lk_issue && in.lk_issue_lb) candidate_valid = 0;
+
+      // a candidate loaded in this cycle is not compared with this cycle's issue and commit
+      if (!enclosing_loaded) begin
+        if (far_issue && enclosing_valid) begin
+          enclosing_valid = 0;
+          n_enclosing_far++;
+        end
+        if (enclosing_done) enclosing_committed = 1;
+      end
+      if (state == LB_EMPTY) enclosing_valid = 0;
+      if (state != LB_CAPTURED) hold = 0;
 
       // expected record; the state row reads the state at the start of the cycle, and a block
       // that misses names the first record that starts at its FTQ target
-      if (discard || completed || !captured_before) e = 0;
+      if (discard || completed || !captured_before || hold_set) e = 0;
       else if (in.lk_issue && in.lk_issue_lb) e = (e + 1) % body_before.size();
       else if (in.lk_issue) begin
         e = 0;
