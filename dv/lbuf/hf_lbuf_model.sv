@@ -254,11 +254,10 @@ package hf_lbuf_model_pkg;
     bit commit_valid_reg;
     ptr_t commit_ptr_reg;
 
-    // misses of a supplying body since its last clean pass, the pointer of the last one, and a
+    // misses of a supplying body since its last clean pass, a miss counted in this pass, and a
     // pass that has issued record 0
     int misses;
-    bit missed_valid;
-    ptr_t missed_ptr;
+    bit missed;
     bit stale_reg;
     bit from_head;
 
@@ -360,7 +359,7 @@ package hf_lbuf_model_pkg;
       be_valid_reg = 0;
       commit_valid_reg = 0;
       misses = 0;
-      missed_valid = 0;
+      missed = 0;
       stale_reg = 0;
       from_head = 0;
       foreach (c_valid[i]) c_valid[i] = 0;
@@ -750,6 +749,7 @@ package hf_lbuf_model_pkg;
       bit miss;
       bit pass;
       bit far_issue;
+      bit head_issue;
       bit enclosing_done;
       bit stale_next;
 
@@ -763,13 +763,14 @@ package hf_lbuf_model_pkg;
           (state != LB_EMPTY && context_reg != body_context);
       end_event = in.rd_valid || in.pred_flush || in.dl_fail || (in.lk_issue && !in.lk_issue_lb);
 
-      // from the state at the start of the cycle; a block issued again with the pointer of the
-      // last miss is no miss, and a redirect does not keep a pass from being clean
+      // from the state at the start of the cycle; one miss a pass counts, a pass starts at
+      // every issue at the head, and a redirect does not keep a pass from being clean
       empty_now = emptying();
       commit_hit = watch && commit_valid_reg && commit_ptr_reg == capture_youngest;
+      head_issue = captured_before && in.lk_issue && in.lk_va[VaW-1:1] == head_start[VaW-1:1];
       miss = in.lk_issue && !in.lk_issue_lb && !hit(in) && running && !hold && !in.rd_valid &&
           !in.pred_flush && !in.dl_fail;
-      if (miss && missed_valid && in.lk_ptr == missed_ptr) begin
+      if (miss && missed && !head_issue) begin
         miss = 0;
         n_misses_skipped++;
       end
@@ -876,8 +877,7 @@ package hf_lbuf_model_pkg;
         from_head = 0;
 
       // a body is fresh from its completion, within the group too, until the head issues at IF0
-      if (!completed && captured_before && in.lk_issue && in.lk_va[VaW-1:1] == head_start[VaW-1:1])
-        fresh = 0;
+      if (!completed && head_issue) fresh = 0;
       if (state != LB_CAPTURED) fresh = 0;
 
       // After a known divergence the two sides agree again only from a discard on.
@@ -900,16 +900,14 @@ package hf_lbuf_model_pkg;
       if (completed) watch = 1;
 
       // the fourth miss while supplying without a clean pass empties the body
-      if (miss) begin
-        n_misses++;
-        missed_valid = 1;
-        missed_ptr = in.lk_ptr;
-      end
+      if (miss) n_misses++;
       stale_next = miss && misses == 3 && !discard && !started;
       if (miss && misses < 3) misses++;
+      if (miss) missed = 1;
+      else if (head_issue) missed = 0;
       if (pass || discard || started || completed || emptied || hold_set) begin
         misses = 0;
-        missed_valid = 0;
+        missed = 0;
       end
       stale_reg = stale_next;
       be_valid_reg = in.be_rd_valid;

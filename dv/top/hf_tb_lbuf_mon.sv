@@ -145,9 +145,9 @@ module hf_tb_lbuf_mon
       if (in.lane_valid[l])
         lanes = {lanes, $sformatf(" %0d:%h%s", uop_ptr(in.lane_uop[l]), uop_pc(in.lane_uop[l]),
                                   in.lane_last[l] ? "L" : "")};
-    $display("LBTRACE %0t: state %s e %0d run %0d sp %0d/%0d miss %0d/%0d:%0d pass %0d | outer %0d/%h/%0d/%0d hold %0d/%h/%0d/%0d | rd %0d all %0d keep %0d self %0d ptr %0d | flush %0d fence %0d inv %0d | lk %h e%0d t%0d issue %0d lb %0d ptr %0d hit %0d | read %0d/%0d | fail %0d | lanes%s",
+    $display("LBTRACE %0t: state %s e %0d run %0d sp %0d/%0d miss %0d/%0d pass %0d | outer %0d/%h/%0d/%0d hold %0d/%h/%0d/%0d | rd %0d all %0d keep %0d self %0d ptr %0d | flush %0d fence %0d inv %0d | lk %h e%0d t%0d issue %0d lb %0d ptr %0d hit %0d | read %0d/%0d | fail %0d | lanes%s",
              $time, model.state.name(), model.e, model.running, model.supply_ptr_valid,
-             model.supply_ptr, model.misses, model.missed_valid, model.missed_ptr, model.from_head,
+             model.supply_ptr, model.misses, model.missed, model.from_head,
              model.enclosing_valid, model.enclosing_tail, model.enclosing_ptr,
              model.enclosing_committed, model.hold, model.hold_tail, model.hold_count,
              model.hold_left, in.rd_valid, in.rd_all, in.rd_keep, in.rd_flush_self, in.rd_ptr,
@@ -325,7 +325,7 @@ module hf_tb_lbuf_mon
              model.n_blocked_inside, model.n_enclosing, model.n_enclosing_busy,
              model.n_enclosing_barred, model.n_holds, model.n_around_started, model.n_hold_waiting,
              model.n_around_bars);
-    $display("NOTE loop-buffer model: %0d triggers counted while held, %0d holds left at their tail, %0d released, outer candidates cleared %0d at an exit, %0d by a redirect, %0d by a far issue, %0d misses counted, %0d issued again with the last miss's pointer",
+    $display("NOTE loop-buffer model: %0d triggers counted while held, %0d holds left at their tail, %0d released, outer candidates cleared %0d at an exit, %0d by a redirect, %0d by a far issue, %0d misses counted, %0d more in a pass not counted",
              model.n_hold_counted, model.n_hold_left, model.n_hold_released, model.n_enclosing_exit,
              model.n_enclosing_redirect, model.n_enclosing_far, model.n_misses,
              model.n_misses_skipped);
