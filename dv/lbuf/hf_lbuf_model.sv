@@ -236,6 +236,10 @@ package hf_lbuf_model_pkg;
     ptr_t enclosing_ptr;
     bit enclosing_committed;
     bit enclosing_loaded;
+    bit enclosing_left;
+    bit pending_bar;
+    va_t pending_head;
+    va_t pending_tail;
     bit hold;
     va_t hold_head;
     va_t hold_tail;
@@ -424,6 +428,14 @@ package hf_lbuf_model_pkg;
       overflow_barred = 0;
     endfunction
 
+    // the bars of a failed capture or body of a loop around the body come after every trigger
+    function void bar_later(va_t loop_head, va_t loop_tail);
+      pending_bar = 1;
+      pending_head = loop_head;
+      pending_tail = loop_tail;
+      n_around_bars++;
+    endfunction
+
     // a capture of a loop around the body that fails bars that loop, unless it overflowed
     function void abandon(string why, bit overflow = 0);
       if (state != LB_CAPTURING) return;
@@ -436,8 +448,7 @@ package hf_lbuf_model_pkg;
         overflow_barred = 0;
         n_overflows++;
       end else if (around) begin
-        bar(head, tail);
-        n_around_bars++;
+        bar_later(head, tail);
       end
       state = LB_EMPTY;
       records.delete();
@@ -488,7 +499,10 @@ package hf_lbuf_model_pkg;
       if (fresh && captured && addr_eq(tail, t)) begin
         n_blocked_fresh++;
         if (fresh_one_group) fresh_suspect = 2000;
-      end else if (overflow_valid && addr_le(h, overflow_head) && addr_le(overflow_tail, t)) begin
+        return 0;
+      end
+
+      if (overflow_valid && addr_le(h, overflow_head) && addr_le(overflow_tail, t)) begin
         n_blocked_overflow++;
         overflow_barred++;
         if (overflow_barred == 16) begin
@@ -501,7 +515,8 @@ package hf_lbuf_model_pkg;
           else started = 1;
         end else if (enclosing_valid && addr_eq(enclosing_tail, t)) begin
           enclosing_valid = 0;
-          if (ptr_distance(enclosing_ptr, last_ptr) > Records) begin
+          if (ptr_distance(enclosing_ptr, last_ptr) < 0 ||
+              ptr_distance(enclosing_ptr, last_ptr) > Records) begin
             bar(h, t);
             n_enclosing_barred++;
           end else if (refused) set_hold = 1;
@@ -604,7 +619,8 @@ package hf_lbuf_model_pkg;
     endfunction
 
     // C: the lanes registered in the cycle before
-    function void append_lanes(lb_in in, output bit completed, output bit started);
+    function void append_lanes(lb_in in, bit start_enclosing_valid, va_t start_enclosing_tail,
+                               output bit completed, output bit started);
       bit last_here[ptr_t];
       bit ovf_valid_before = overflow_valid;
       va_t ovf_head_before = overflow_head;
@@ -653,10 +669,8 @@ package hf_lbuf_model_pkg;
         open.uops.push_back(u);
 
         // the loop around the body, or the held loop, was left at its tail
-        if (enclosing_valid && addr_eq(uop_pc(u), enclosing_tail) && !uop_taken(u)) begin
-          enclosing_valid = 0;
-          n_enclosing_exit++;
-        end
+        if (start_enclosing_valid && addr_eq(uop_pc(u), start_enclosing_tail) && !uop_taken(u))
+          enclosing_left = 1;
         if (hold && !hold_set && addr_eq(uop_pc(u), hold_tail) && !uop_taken(u)) begin
           hold_left = 1;
           hold_count = 0;
@@ -750,6 +764,9 @@ package hf_lbuf_model_pkg;
       bit pass;
       bit far_issue;
       bit head_issue;
+      bit start_enclosing_valid = enclosing_valid;
+      va_t start_enclosing_tail = enclosing_tail;
+      bit enclosing_named;
       bit enclosing_done;
       bit stale_next;
 
@@ -778,7 +795,10 @@ package hf_lbuf_model_pkg;
           (from_head || e == 0) && !in.pred_flush && !in.dl_fail;
       far_issue = enclosing_valid && in.lk_issue && ptr_distance(enclosing_ptr, in.lk_ptr) > 32;
       enclosing_done = enclosing_valid && commit_valid_reg && commit_ptr_reg == enclosing_ptr;
+      enclosing_named = enclosing_valid && !enclosing_committed && in.names(enclosing_ptr);
       enclosing_loaded = 0;
+      enclosing_left = 0;
+      pending_bar = 0;
       hold_set = 0;
 
       // IF1 read, presented in the next cycle; no read is made while appended slots are written
@@ -796,7 +816,7 @@ package hf_lbuf_model_pkg;
       ev_capture_replaced_reg = 0;
       appended = 0;
       if (!discard) begin
-        append_lanes(in, completed, started);
+        append_lanes(in, start_enclosing_valid, start_enclosing_tail, completed, started);
         if (in.rd_valid && (state == LB_CAPTURING || completed) &&
             (in.rd_all || capture_youngest == in.rd_ptr || younger(capture_youngest, in.rd_ptr))) begin
           if (state == LB_CAPTURED) begin
@@ -805,10 +825,7 @@ package hf_lbuf_model_pkg;
             capture_named = 1;
             n_capture--;
             n_abandon["redirect"]++;
-            if (around) begin
-              bar(head, tail);
-              n_around_bars++;
-            end
+            if (around) bar_later(head, tail);
           end
           abandon("redirect");
         end
@@ -829,17 +846,9 @@ package hf_lbuf_model_pkg;
           emptied = 1;
           enclosing_valid = 0;
           hold = 0;
-          if (around) begin
-            bar(head, tail);
-            n_around_bars++;
-          end
+          if (around) bar_later(head, tail);
         end
-
-        // a redirect of the outer candidate's trigger or an older block, until it commits
-        if (enclosing_valid && !enclosing_committed && in.names(enclosing_ptr)) begin
-          enclosing_valid = 0;
-          n_enclosing_redirect++;
-        end
+        if (pending_bar) bar(pending_head, pending_tail);
 
         // an open block is named between its groups as well
         if (open != null && in.names(open.ptr)) open.named = 1;
@@ -921,12 +930,13 @@ package hf_lbuf_model_pkg;
       // so its clear comes last.
       if (discard || in.lk_issue && in.lk_issue_lb) candidate_valid = 0;
 
-      // a candidate loaded in this cycle is not compared with this cycle's issue and commit
-      if (!enclosing_loaded) begin
-        if (far_issue && enclosing_valid) begin
-          enclosing_valid = 0;
-          n_enclosing_far++;
-        end
+      // The lane, far and redirect clears act on the candidate as it stood at the start of the
+      // cycle, and a candidate loaded in the cycle is kept.
+      if (!enclosing_loaded && enclosing_valid) begin
+        if (enclosing_left) n_enclosing_exit++;
+        else if (far_issue) n_enclosing_far++;
+        else if (enclosing_named) n_enclosing_redirect++;
+        if (enclosing_left || far_issue || enclosing_named) enclosing_valid = 0;
         if (enclosing_done) enclosing_committed = 1;
       end
       if (state == LB_EMPTY) enclosing_valid = 0;
