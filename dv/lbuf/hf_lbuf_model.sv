@@ -325,6 +325,8 @@ package hf_lbuf_model_pkg;
     int n_enclosing_exit;
     int n_enclosing_redirect;
     int n_enclosing_far;
+    int n_enclosing_kept_committed;
+    int n_enclosing_kept_loaded;
     int n_misses_skipped;
     int n_overflow_forgotten;
     int n_rejoin;
@@ -932,6 +934,9 @@ package hf_lbuf_model_pkg;
 
       // The lane, far and redirect clears act on the candidate as it stood at the start of the
       // cycle, and a candidate loaded in the cycle is kept.
+      if (enclosing_loaded && in.names(enclosing_ptr)) n_enclosing_kept_loaded++;
+      if (!enclosing_loaded && enclosing_valid && enclosing_committed && in.names(enclosing_ptr))
+        n_enclosing_kept_committed++;
       if (!enclosing_loaded && enclosing_valid) begin
         if (enclosing_left) n_enclosing_exit++;
         else if (far_issue) n_enclosing_far++;

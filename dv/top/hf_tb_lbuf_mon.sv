@@ -325,10 +325,10 @@ module hf_tb_lbuf_mon
              model.n_blocked_inside, model.n_enclosing, model.n_enclosing_busy,
              model.n_enclosing_barred, model.n_holds, model.n_around_started, model.n_hold_waiting,
              model.n_around_bars);
-    $display("NOTE loop-buffer model: %0d triggers counted while held, %0d holds left at their tail, %0d released, outer candidates cleared %0d at an exit, %0d by a redirect, %0d by a far issue, %0d misses counted, %0d more in a pass not counted",
+    $display("NOTE loop-buffer model: %0d triggers counted while held, %0d holds left at their tail, %0d released, outer candidates cleared %0d at an exit, %0d by a redirect, %0d by a far issue, kept against a redirect %0d as committed and %0d as loaded in its cycle, %0d misses counted, %0d more in a pass not counted",
              model.n_hold_counted, model.n_hold_left, model.n_hold_released, model.n_enclosing_exit,
-             model.n_enclosing_redirect, model.n_enclosing_far, model.n_misses,
-             model.n_misses_skipped);
+             model.n_enclosing_redirect, model.n_enclosing_far, model.n_enclosing_kept_committed,
+             model.n_enclosing_kept_loaded, model.n_misses, model.n_misses_skipped);
     foreach (bodies[body]) $display("NOTE loop-buffer bodies captured: %0d of %s", bodies[body], body);
   end
 
