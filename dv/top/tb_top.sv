@@ -1041,7 +1041,8 @@ module tb_top;
       end else item = {item, list.substr(i, i)};
     end
     if (item != "") known_kinds[item] = 1;
-    foreach (known_kinds[kind]) if (kind.substr(0, 1) == "a_") assertion_known = 1;
+    foreach (known_kinds[kind])
+      if (kind.substr(0, 1) == "a_" || kind == "report") assertion_known = 1;
     if (assertion_known) known_kinds["checker"] = 1;
   endfunction
 

@@ -29,8 +29,8 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # of a listed class; any other failure, a checker assertion not listed, a hang or the time-out
 # still fails it. Classes are those of the FAILURE lines of the testbench (scoreboard, port,
 # watchdog, predictor_model, lbuf_model, cover, rate, share, latency, mispredict, cycles, setup)
-# and the labels of checker assertions (a_*), for which the run gets an error limit that lets it
-# go on to its end.
+# and the labels of checker assertions (a_*) and of predictor monitor mismatches (report), for
+# which the run gets an error limit that lets it go on to its end.
 # decay_branchy_o1 (cover): no TAGE allocation fails at the top level, so no usefulness decay
 # happens
 # decay_rows (cover): three decays happen, none in the update of an allocation, a required cover
@@ -47,7 +47,7 @@ TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover redirects_retire_gen_2193:c
 comma := ,
 TOP_KNOWN = $(patsubst $(1):%,%,$(filter $(1):%,$(2)))
 TOP_KNOWN_ARGS = $(if $(call TOP_KNOWN,$(1),$(2)),+known=$(call TOP_KNOWN,$(1),$(2)) \
-	$(if $(filter a_%,$(subst $(comma), ,$(call TOP_KNOWN,$(1),$(2)))),+verilator+error+limit+1000000))
+	$(if $(filter a_% report,$(subst $(comma), ,$(call TOP_KNOWN,$(1),$(2)))),+verilator+error+limit+1000000))
 
 # plusargs added to every run, for debugging and for showing that a listed run still fails on
 # an unlisted class (+watchdog=N, +corrupt_uop=N)
@@ -488,7 +488,7 @@ function list_runs(    i, j, n, c, t, k, entry, parts, seen, bad, state) {
     c = split(substr(entry, k + 1), parts, ",")
     for (j = 1; j <= c; j++) {
       waived[t, parts[j]] = 1
-      if (parts[j] ~ /^a_/) waived[t, "checker"] = 1
+      if (parts[j] ~ /^a_/ || parts[j] == "report") waived[t, "checker"] = 1
     }
   }
   pass = 0; fail = 0; xf = 0
