@@ -107,15 +107,13 @@ class hf_tb_nest extends hf_tb_loops;
     mark(0);
   endfunction
 
-  // Blocks and micro-ops of one outer pass as a capture of the outer loop would record them: a
-  // block ends at a taken transfer and at a window end, and a taken transfer across a window
-  // end adds the empty record of the window after it.
-  function void measure(int trips, output int records, output int uops);
+  // Blocks and micro-ops of the trace as the capture of one pass would record them: a block ends
+  // at a taken transfer and at a window end, a taken transfer across a window end adds the empty
+  // record of the window after it, and the last entry is the taken back edge. The trace is
+  // emptied.
+  function void count_records(output int records, output int uops);
     bit ended;
     bit [63:0] window;
-    pcs.delete();
-    insns.delete();
-    outer_pass(trips);
     records = 0;
     ended = 1;
     window = 0;
@@ -133,6 +131,13 @@ class hf_tb_nest extends hf_tb_loops;
     pcs.delete();
     insns.delete();
     inner_body.delete();
+  endfunction
+
+  function void measure(int trips, output int records, output int uops);
+    pcs.delete();
+    insns.delete();
+    outer_pass(trips);
+    count_records(records, uops);
   endfunction
 
   // Shapes are drawn until one fits the loop buffer (48 micro-ops and 16 blocks) with its
@@ -214,6 +219,359 @@ class hf_tb_nest extends hf_tb_loops;
     end
     cut_after_taken(count);
     return write(dir, "lb_nest");
+  endfunction
+
+  typedef enum {
+    Shared,
+    Short,
+    Sibling,
+    Three,
+    Full,
+    Past,
+    Called,
+    Exit
+  } shape_t;
+
+  typedef enum {
+    Run,
+    Loop,
+    Leaf
+  } part_kind_t;
+
+  // A part of a loop body: a run of fillers, an inner loop (size is its index) or a call to a leaf
+  // of size fillers and a c.ret. first and next bound the part's code, leaf and ret the leaf's.
+  typedef struct {
+    int owner;
+    part_kind_t kind;
+    int size;
+    bit [63:0] first;
+    bit [63:0] next;
+    bit [63:0] leaf;
+    bit [63:0] ret;
+  } part_t;
+
+  // loops of a shaped nest, 0 the outermost
+  part_t parts[$];
+  bit [63:0] heads[$];
+  bit [63:0] edges[$];
+  int lows[$];
+  int highs[$];
+  int holds[$];
+  int trips_now[$];
+  int trips_left[$];
+  bit at_high;
+  int wrap_prologue;
+  int wrap_epilogue;
+
+  function void reset_nest();
+    parts.delete();
+    heads.delete();
+    edges.delete();
+    lows.delete();
+    highs.delete();
+    holds.delete();
+    trips_now.delete();
+    trips_left.delete();
+    at_high = 0;
+  endfunction
+
+  // Trip counts from low to high: drawn at every entry with hold 0, else kept for 2 to hold
+  // entries and then drawn again, different.
+  function int add_loop(int low, int high, int hold = 0);
+    heads.push_back(0);
+    edges.push_back(0);
+    lows.push_back(low);
+    highs.push_back(high);
+    holds.push_back(hold);
+    trips_now.push_back(0);
+    trips_left.push_back(0);
+    return heads.size() - 1;
+  endfunction
+
+  function void add_part(int owner, part_kind_t kind, int size);
+    part_t part;
+    if (kind == Run && size == 0) return;
+    part.owner = owner;
+    part.kind = kind;
+    part.size = size;
+    part.first = 0;
+    part.next = 0;
+    part.leaf = 0;
+    part.ret = 0;
+    parts.push_back(part);
+  endfunction
+
+  function bit innermost(int index);
+    foreach (parts[p]) if (parts[p].owner == index && parts[p].kind == Loop) return 0;
+    return 1;
+  endfunction
+
+  function bit [63:0] lay_loop(int index, bit [63:0] va);
+    heads[index] = va;
+    foreach (parts[p]) begin
+      if (parts[p].owner != index) continue;
+      parts[p].first = va;
+      case (parts[p].kind)
+        Run: va = fill(va, parts[p].size);
+        Loop: va = lay_loop(parts[p].size, va);
+        Leaf: va += 4;
+      endcase
+      parts[p].next = va;
+    end
+    edges[index] = va;
+    return back_edge(va, heads[index]);
+  endfunction
+
+  // leaves go after the jump, each a few parcels after the one before
+  function void lay_nest();
+    bit [63:0] va;
+    clear();
+    va = fill(Head, wrap_prologue);
+    va = lay_loop(0, va);
+    jump = fill(va, wrap_epilogue);
+    if (draw(0, 1) == 1) cj(jump, Head);
+    else jal(jump, Head);
+    va = after(jump);
+    foreach (parts[p]) begin
+      if (parts[p].kind != Leaf) continue;
+      va += 2 * draw(0, 8);
+      parts[p].leaf = va;
+      parts[p].ret = fill(va, parts[p].size);
+      place(parts[p].ret, CRet);
+      call(parts[p].first, parts[p].leaf);
+      va = parts[p].ret + 2;
+    end
+  endfunction
+
+  function int next_trips(int index);
+    int trips;
+    if (at_high || lows[index] == highs[index]) return highs[index];
+    if (holds[index] == 0) return draw(lows[index], highs[index]);
+    if (trips_left[index] == 0) begin
+      do trips = draw(lows[index], highs[index]); while (trips == trips_now[index]);
+      trips_now[index] = trips;
+      trips_left[index] = draw(2, holds[index]);
+    end
+    trips_left[index]--;
+    return trips_now[index];
+  endfunction
+
+  // passes 0 takes the loop's own trip count
+  function void walk_loop(int index, int passes = 0);
+    int trips = passes > 0 ? passes : next_trips(index);
+    bit inner = index > 0 && innermost(index);
+    for (int t = 0; t < trips; t++) begin
+      foreach (parts[p]) begin
+        if (parts[p].owner != index) continue;
+        case (parts[p].kind)
+          Run: walk(parts[p].first, parts[p].next - 2);
+          Loop: walk_loop(parts[p].size);
+          Leaf: begin
+            walk(parts[p].first, parts[p].first);
+            walk(parts[p].leaf, parts[p].ret);
+          end
+        endcase
+        if (!inner) mark(0);
+      end
+      walk(edges[index], edges[index]);
+      mark(inner && t > 0 && t + 1 < trips);
+    end
+  endfunction
+
+  function void walk_round();
+    walk(Head, heads[0] - 2);
+    mark(0);
+    walk_loop(0);
+    walk(after(edges[0]), jump);
+    mark(0);
+  endfunction
+
+  // one pass of the outer loop, or one round of the endless loop, with every loop at its highest
+  // trip count
+  function void measure_nest(bit round, output int records, output int uops);
+    pcs.delete();
+    insns.delete();
+    inner_body.delete();
+    at_high = 1;
+    if (round) walk_round();
+    else walk_loop(0, 1);
+    at_high = 0;
+    count_records(records, uops);
+  endfunction
+
+  function bit fits(int records, int uops);
+    return records <= 16 && uops <= 48;
+  endfunction
+
+  // Loop counts and body sizes of a shape, drawn; the outer loop is loop 0. Short takes 2, 3 or
+  // 4 outer passes by variant.
+  function void plan_shape(shape_t shape, int variant);
+    int outer;
+    int inner;
+    int middle;
+    int low;
+    reset_nest();
+    wrap_prologue = draw(1, 4);
+    wrap_epilogue = draw(1, 4);
+    case (shape)
+      Shared: begin
+        outer = add_loop(12, 40);
+        low = draw(2, 4);
+        inner = add_loop(low, low + draw(2, 4), 4);
+        add_part(outer, Run, draw(1, 6));
+        add_part(outer, Loop, inner);
+        add_part(outer, Run, draw(0, 2));
+        add_part(inner, Run, draw(1, 3));
+      end
+      Short: begin
+        outer = add_loop(2 + (variant - 1) % 3, 2 + (variant - 1) % 3);
+        low = draw(2, 6);
+        inner = add_loop(low, low);
+        add_part(outer, Run, draw(1, 4));
+        add_part(outer, Loop, inner);
+        add_part(outer, Run, draw(0, 4));
+        add_part(inner, Run, draw(1, 5));
+      end
+      Sibling: begin
+        outer = add_loop(8, 40);
+        low = draw(2, 6);
+        inner = add_loop(low, low);
+        low = draw(2, 6);
+        middle = add_loop(low, low);
+        add_part(outer, Run, draw(1, 4));
+        add_part(outer, Loop, inner);
+        add_part(outer, Run, draw(0, 4));
+        add_part(outer, Loop, middle);
+        add_part(outer, Run, draw(0, 3));
+        add_part(inner, Run, draw(1, 5));
+        add_part(middle, Run, draw(1, 5));
+      end
+      Three: begin
+        outer = add_loop(8, 24);
+        low = draw(2, 4);
+        middle = add_loop(low, low);
+        low = draw(2, 4);
+        inner = add_loop(low, low);
+        add_part(outer, Run, draw(1, 3));
+        add_part(outer, Loop, middle);
+        add_part(outer, Run, draw(0, 3));
+        add_part(middle, Run, draw(1, 3));
+        add_part(middle, Loop, inner);
+        add_part(middle, Run, draw(0, 3));
+        add_part(inner, Run, draw(1, 4));
+      end
+      Full, Past: begin
+        outer = add_loop(12, 40);
+        low = draw(2, 8);
+        inner = add_loop(low, low);
+        add_part(outer, Run, draw(1, 12));
+        add_part(outer, Loop, inner);
+        add_part(outer, Run, draw(0, 12));
+        add_part(inner, Run, draw(1, 7));
+      end
+      Called: begin
+        bit call_first = draw(0, 1) == 1;
+        outer = add_loop(12, 40);
+        low = draw(2, 6);
+        inner = add_loop(low, low);
+        add_part(outer, Run, draw(1, 4));
+        if (call_first) add_part(outer, Leaf, draw(1, 3));
+        add_part(outer, Loop, inner);
+        add_part(outer, Run, draw(0, 3));
+        if (!call_first) add_part(outer, Leaf, draw(1, 3));
+        add_part(inner, Run, draw(1, 5));
+      end
+      Exit: begin
+        outer = add_loop(12, 40);
+        low = draw(2, 4);
+        inner = add_loop(low, low + draw(3, 5));
+        add_part(outer, Run, draw(1, 4));
+        add_part(outer, Loop, inner);
+        add_part(outer, Run, draw(0, 4));
+        add_part(inner, Run, draw(1, 4));
+      end
+    endcase
+    low = draw(lows[outer], highs[outer]);
+    lows[outer] = low;
+    highs[outer] = low;
+  endfunction
+
+  // Full and Past are at the limit by micro-ops in variants 1 and 2 and by blocks in 3 and 4.
+  function bit shape_fits(shape_t shape, int variant, output bit nest_fits);
+    int records;
+    int uops;
+    measure_nest(shape == Short, records, uops);
+    nest_fits = fits(records, uops);
+    case (shape)
+      Shared: begin
+        bit [63:0] exit_end = after(edges[0]) - 1;
+        return nest_fits && heads[1] / WindowBytes == exit_end / WindowBytes;
+      end
+      Short: return 1;
+      Full: return variant <= 2 ? uops == 48 && records <= 16 : records == 16 && uops <= 48;
+      Past: return variant <= 2 ? uops == 49 && records <= 16 : records == 17 && uops <= 48;
+      default: return nest_fits;
+    endcase
+  endfunction
+
+  function string describe_loop(int index);
+    string trips;
+    if (lows[index] == highs[index]) trips = $sformatf("%0d passes", lows[index]);
+    else if (holds[index] == 0)
+      trips = $sformatf("%0d to %0d passes drawn at every entry", lows[index], highs[index]);
+    else
+      trips = $sformatf("%0d to %0d passes drawn again after 2 to %0d entries", lows[index],
+                        highs[index], holds[index]);
+    return $sformatf("loop %0d %h to %h, %s", index, heads[index][47:0], edges[index][47:0],
+                     trips);
+  endfunction
+
+  // A nest of a shape from a seed inside an endless loop, with a .bound file beside it: 85 when
+  // the nest fits the loop buffer (one pass of the outer loop at the highest trip counts, or one
+  // round of the endless loop for Short), else half the share of the span's trace entries that
+  // are inner passes other than the first and the last of their entry.
+  function bit gen_shaped(string dir, string name, shape_t shape, int variant, int unsigned seed,
+                          int count, int from);
+    int fd;
+    int able;
+    int records;
+    int uops;
+    int bound;
+    bit nest_fits;
+    bit found = 0;
+    string line;
+    string unit = shape == Short ? "a round" : "an outer pass";
+    state = seed * 32'd2654435761 | 32'h1;
+    for (int attempt = 0; attempt < 20000 && !found; attempt++) begin
+      plan_shape(shape, variant);
+      lay_nest();
+      found = shape_fits(shape, variant, nest_fits);
+    end
+    if (!found) begin
+      $display("ERROR nested loop program %s: no shape of its kind in 20000 draws", name);
+      return 0;
+    end
+    measure_nest(shape == Short, records, uops);
+
+    // one round past the count, so a taken transfer follows it
+    while (pcs.size() <= count) walk_round();
+    walk_round();
+    cut_after_taken(count);
+    able = 0;
+    for (int i = from; i < count; i++) able += inner_body[i];
+    bound = nest_fits ? 85 : 50 * able / (count - from);
+    line = $sformatf("nested loop program %s:", name);
+    foreach (heads[l]) line = {line, " ", describe_loop(l), ";"};
+    foreach (parts[p])
+      if (parts[p].kind == Leaf)
+        line = {line, $sformatf(" call at %h to %h;", parts[p].first[47:0], parts[p].leaf[47:0])};
+    $display("%s %s %0d blocks and %0d micro-ops, share bound %0d%%", line, unit, records, uops,
+             bound);
+    if (!write(dir, name)) return 0;
+    fd = $fopen({dir, "/", name, ".bound"}, "w");
+    $fwrite(fd, "%0d\n", bound);
+    $fclose(fd);
+    return 1;
   endfunction
 
 endclass

@@ -2285,6 +2285,9 @@ module tb_top;
   // nested loop programs, measured over the instructions after NestSpanStart (+span_from)
   localparam int NestLength = 5500;
   localparam int NestSpanStart = 1500;
+  // shaped nests lb_nest_<kind>_<n>, in the order of hf_tb_nest::shape_t, and their starts
+  string nest_kinds[8] = '{"shared", "short", "sibling", "three", "full", "past", "call", "exit"};
+  int nest_kind_starts[8] = '{5, 6, 5, 5, 4, 4, 5, 5};
   // random straddle loops, one per start of the edge_random runs, and the addi ahead of each call
   // into the faulting page
   localparam int EdgeStarts = 30;
@@ -2413,6 +2416,12 @@ module tb_top;
           if (!nest.gen_random(gen_dir, $sformatf("lb_nest_over_%0d", n), hf_tb_nest::Overflow,
                                200 + n, NestLength, NestSpanStart))
             failure("setup", "a nested loop program was not written");
+        foreach (nest_kinds[k])
+          for (int n = 1; n <= nest_kind_starts[k]; n++)
+            if (!nest.gen_shaped(gen_dir, $sformatf("lb_nest_%s_%0d", nest_kinds[k], n),
+                                 hf_tb_nest::shape_t'(k), n, 300 + 100 * k + n, NestLength,
+                                 NestSpanStart))
+              failure("setup", "a nested loop program was not written");
       end
 `endif
       begin

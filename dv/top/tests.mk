@@ -716,13 +716,41 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # cycles after the block before it in every iteration the loop buffer supplies (one or two with
 # CTRL[0] clear); in 9 and 20 about two cycles a pass are lost where the loop exits and is entered
 # again; the others were not traced
+# lb_nest_<kind>_on_N of the shaped nests (cycles, share): with CTRL[0] set 34 of the 39 take
+# more cycles over the span than with it clear, by 0.1% to 43% (short_on_2 passes, and
+# sibling_on_1 and 4, three_on_3 and short_on_4 take at most the cycles of their base), and none
+# of the 30 nests that fit reaches 85% from the loop buffer (0% to 65.2%). The outer loop is
+# captured in call 1, 4 and 5, three 2, 3 and 5 and shared 4, with the blocks and micro-ops that
+# the generator counts, and the endless loop in shared 5. Elsewhere only inner loops are
+# captured, as in lb_nest. The two inner loops of sibling 1, 2, 4 and 5 replace each other at
+# every outer pass (120 to 401 captures), and in sibling 1 every supply ends by a redirect (164
+# hits, 146 ends by redirect, no micro-op from the loop buffer over the span).
+# lb_nest_call_3, three_1, exit_2, shared_5 and short_4, both runs (predictor_model, report):
+# early in the run, with CTRL[0] clear as well, the block that holds the inner exit and the taken
+# outer back edge in one window is trained with BTB slot 0 (the inner back edge, not taken in
+# that block) taken, where the transaction-level model expects it not taken (three_off_1: block
+# 0.3 from 0x8000_0010, exit at 0x8000_0014, at 10,795 ns). The TAGE, corrector and loop
+# monitors then differ from their models for the rest of the run. Which side is wrong was not
+# settled.
+TOP_E_NEST_SLOW := shared_on_1 shared_on_2 shared_on_3 shared_on_4 sibling_on_2 sibling_on_3 \
+	sibling_on_5 three_on_2 three_on_4 three_on_5 call_on_1 call_on_2 call_on_4 call_on_5 \
+	exit_on_1 exit_on_3 exit_on_4 exit_on_5 full_on_1 full_on_2 full_on_3 full_on_4
+TOP_E_NEST_TRAIN := call_3 three_1 exit_2 shared_5 short_4
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover \
 	redirects_retire_gen_2200:cover \
 	lb_nest_on:cycles,share $(foreach n,$(shell seq 1 15),lb_nest_fixed_on_$(n):cycles) \
 	$(foreach n,$(shell seq 1 8),lb_nest_vary_on_$(n):cycles) \
 	$(foreach n,$(shell seq 1 6),lb_nest_over_on_$(n):cycles) \
-	$(foreach n,4 9 11 13 14 20 21 25,edge_random_on_$(n):cycles)
+	$(foreach n,4 9 11 13 14 20 21 25,edge_random_on_$(n):cycles) \
+	$(foreach r,$(TOP_E_NEST_SLOW),lb_nest_$(r):cycles$(comma)share) \
+	$(foreach r,short_on_1 short_on_3 short_on_5 short_on_6 past_on_1 past_on_2 past_on_3 past_on_4,\
+	lb_nest_$(r):cycles) \
+	lb_nest_sibling_on_1:share lb_nest_sibling_on_4:share lb_nest_three_on_3:share \
+	$(foreach r,$(TOP_E_NEST_TRAIN),lb_nest_$(subst _,_off_,$(r)):predictor_model$(comma)report) \
+	$(foreach r,$(filter-out short_4,$(TOP_E_NEST_TRAIN)),\
+	lb_nest_$(subst _,_on_,$(r)):cycles$(comma)share$(comma)predictor_model$(comma)report) \
+	lb_nest_short_on_4:share,predictor_model,report
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
@@ -805,6 +833,22 @@ $(foreach n,$(shell seq 1 16),$(call TOP_E_NEST,lb_nest_fixed,_$(n),81$(n)))
 $(foreach n,$(shell seq 1 8),$(call TOP_E_NEST,lb_nest_vary,_$(n),82$(n)))
 $(foreach n,$(shell seq 1 6),$(call TOP_E_NEST,lb_nest_over,_$(n),83$(n),\
 	+min_span_lb_file=$(TOP_E_GEN)/lb_nest_over_$(n).bound))
+# Shaped nests, run as above: an inner loop whose head block also ends at the outer back edge and
+# whose trip count is drawn again every 2 to 4 outer passes (shared), outer loops of 2, 3 and 4
+# passes (short), two inner loops in one outer loop (sibling), three levels (three), an outer
+# pass of exactly 48 micro-ops or 16 blocks (full) and of 49 or 17 (past), a call and return in
+# the outer loop (call), and an inner trip count drawn at every entry, so that its exit is
+# mispredicted (exit). The .bound file beside each program holds 85 where the nest fits the loop
+# buffer, else a bound as for lb_nest_over.
+TOP_E_NEST_BOUND = +min_span_lb_file=$(TOP_E_GEN)/lb_nest_$(1).bound
+$(foreach n,1 2 3 4 5,$(call TOP_E_NEST,lb_nest_shared,_$(n),84$(n),$(call TOP_E_NEST_BOUND,shared_$(n))))
+$(foreach n,1 2 3 4 5 6,$(call TOP_E_NEST,lb_nest_short,_$(n),85$(n),$(call TOP_E_NEST_BOUND,short_$(n))))
+$(foreach n,1 2 3 4 5,$(call TOP_E_NEST,lb_nest_sibling,_$(n),86$(n),$(call TOP_E_NEST_BOUND,sibling_$(n))))
+$(foreach n,1 2 3 4 5,$(call TOP_E_NEST,lb_nest_three,_$(n),87$(n),$(call TOP_E_NEST_BOUND,three_$(n))))
+$(foreach n,1 2 3 4,$(call TOP_E_NEST,lb_nest_full,_$(n),88$(n),$(call TOP_E_NEST_BOUND,full_$(n))))
+$(foreach n,1 2 3 4,$(call TOP_E_NEST,lb_nest_past,_$(n),89$(n),$(call TOP_E_NEST_BOUND,past_$(n))))
+$(foreach n,1 2 3 4 5,$(call TOP_E_NEST,lb_nest_call,_$(n),90$(n),$(call TOP_E_NEST_BOUND,call_$(n))))
+$(foreach n,1 2 3 4 5,$(call TOP_E_NEST,lb_nest_exit,_$(n),91$(n),$(call TOP_E_NEST_BOUND,exit_$(n))))
 
 # overflows on a path that leaves the loop: past a tail not taken, and down a wrong path up to the
 # mispredict; the same loop must then be captured and supplied

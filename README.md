@@ -466,6 +466,25 @@ their reasons:
   exits and is entered again. The other runs were not traced. `edge_loop_on`
   passes with an equal span (1,037 cycles) and takes one cycle more over
   the whole run (1,594 against 1,593, `trace_cycles` in its log).
+- The 39 shaped nested-loop pairs `lb_nest_<kind>_off_N` and `_on_N`
+  (kinds shared, short, sibling, three, full, past, call and exit) break the
+  same rule. With CTRL[0] set, 34 of the 39 nests take 0.1% to 43% more
+  cycles over the measured span than with it clear, and none of the 30
+  nests that fit the loop buffer draws 85% of its micro-ops from it (0% to
+  65.2%). Only `lb_nest_short_on_2` passes. The outer loop is captured in
+  seven of them, elsewhere only inner loops are, and the two inner loops of
+  four sibling nests replace each other at every outer pass (up to 401
+  captures). In `lb_nest_sibling_on_1` every supply ends by a redirect and
+  no micro-op of the span comes from the loop buffer.
+- `lb_nest_call_off_3`, `lb_nest_three_off_1`, `lb_nest_exit_off_2`,
+  `lb_nest_shared_off_5` and `lb_nest_short_off_4` and their `_on_` runs
+  (predictor_model): with CTRL[0] clear as well, the block that holds an
+  inner loop's exit and the taken outer back edge in one window is trained
+  early in the run with BTB slot 0, the inner back edge, taken, where the
+  predictor model expects it not taken. The TAGE, corrector and loop
+  monitors then differ from their models for the rest of the run. Which
+  side is wrong is not settled. These runs are listed with the monitor
+  label `report`, which lets them run to their end.
 
 Weaknesses:
 
