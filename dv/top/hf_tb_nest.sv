@@ -107,24 +107,44 @@ class hf_tb_nest extends hf_tb_loops;
     mark(0);
   endfunction
 
+  function bit transfer(int i);
+    bit [`HF_UOP_W-1:0] u = refdec.decode(pcs[i], insns[i]);
+    return u[`HF_UOP_CFI_LSB+:`HF_CFI_W] != `HF_CFI_NONE;
+  endfunction
+
+  // a later transfer of entry i's window reached without a taken one, which cuts the BTB entry
+  function bit transfer_follows(int i);
+    for (int j = i + 1; j < pcs.size(); j++) begin
+      if (pcs[j] / WindowBytes != pcs[i] / WindowBytes ||
+          pcs[j] != pcs[j-1] + hf_tb_refdec::insn_bytes(insns[j-1]))
+        return 0;
+      if (transfer(j)) return 1;
+    end
+    return 0;
+  endfunction
+
   // Blocks and micro-ops of the trace as the capture of one pass would record them: a block ends
-  // at a taken transfer and at a window end, a taken transfer across a window end adds the empty
-  // record of the window after it, and the last entry is the taken back edge. The trace is
-  // emptied.
+  // at a taken transfer, at a window end and after its second transfer when a third one follows
+  // in the window (a cut BTB entry), a taken transfer across a window end adds the empty record
+  // of the window after it, and the last entry is the taken back edge. The trace is emptied.
   function void count_records(output int records, output int uops);
     bit ended;
     bit [63:0] window;
+    int transfers;
     records = 0;
     ended = 1;
     window = 0;
+    transfers = 0;
     foreach (pcs[i]) begin
       int bytes = hf_tb_refdec::insn_bytes(insns[i]);
       bit taken = i + 1 == pcs.size() || pcs[i+1] != pcs[i] + bytes;
       if (ended || pcs[i] / WindowBytes != window) begin
         records++;
         window = pcs[i] / WindowBytes;
+        transfers = 0;
       end
-      ended = taken;
+      if (transfer(i)) transfers++;
+      ended = taken || transfers == 2 && transfer_follows(i);
       if (taken && bytes == 4 && pcs[i] % WindowBytes == WindowBytes - 2) records++;
     end
     uops = pcs.size();
