@@ -29,8 +29,8 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # of a listed class; any other failure, a checker assertion not listed, a hang or the time-out
 # still fails it. Classes are those of the FAILURE lines of the testbench (scoreboard, port,
 # watchdog, predictor_model, lbuf_model, cover, rate, share, latency, mispredict, cycles, setup)
-# and the labels of checker assertions (a_*), for which the run gets an error limit that lets it
-# go on to its end.
+# and the labels of checker assertions (a_*) and of predictor monitor mismatches (report), for
+# which the run gets an error limit that lets it go on to its end.
 # decay_branchy_o1 (cover): no TAGE allocation fails at the top level, so no usefulness decay
 # happens
 # decay_rows (cover): three decays happen, none in the update of an allocation, a required cover
@@ -47,7 +47,7 @@ TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover redirects_retire_gen_2193:c
 comma := ,
 TOP_KNOWN = $(patsubst $(1):%,%,$(filter $(1):%,$(2)))
 TOP_KNOWN_ARGS = $(if $(call TOP_KNOWN,$(1),$(2)),+known=$(call TOP_KNOWN,$(1),$(2)) \
-	$(if $(filter a_%,$(subst $(comma), ,$(call TOP_KNOWN,$(1),$(2)))),+verilator+error+limit+1000000))
+	$(if $(filter a_% report,$(subst $(comma), ,$(call TOP_KNOWN,$(1),$(2)))),+verilator+error+limit+1000000))
 
 # plusargs added to every run, for debugging and for showing that a listed run still fails on
 # an unlisted class (+watchdog=N, +corrupt_uop=N)
@@ -488,7 +488,7 @@ function list_runs(    i, j, n, c, t, k, entry, parts, seen, bad, state) {
     c = split(substr(entry, k + 1), parts, ",")
     for (j = 1; j <= c; j++) {
       waived[t, parts[j]] = 1
-      if (parts[j] ~ /^a_/) waived[t, "checker"] = 1
+      if (parts[j] ~ /^a_/ || parts[j] == "report") waived[t, "checker"] = 1
     }
   }
   pass = 0; fail = 0; xf = 0
@@ -696,28 +696,10 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # redirects_retire_gen_2200 (cover): retirement 1 to 2 cycles after delivery leaves no redirect in
 # the cycle after another, so three cover points of the redirects test are missed; the 20,484
 # micro-ops checked show no error
-# lb_nest_on (cycles, share), lb_nest_fixed_on_1, 2 and 4 to 15, lb_nest_vary_on_1 to _8 and
-# lb_nest_over_on_1 to _3, _5 and _6 (cycles): these starts are slower with CTRL[0] set, by 0.2%
-# to 23% over the span. The enclosing loop, which fits in lb_nest and most lb_nest_fixed and
-# lb_nest_vary programs, is refused while the inner loop supplies (design review case L5), so
-# every outer pass ends the supply by a mismatch at the inner exit and runs through the icache.
-# In lb_nest_over the outer loop cannot fit and the inner loop is supplied as specified. Since an
-# icache block behind a loop-buffer block in IF2 waits in IF1 instead of failing in IF2, lb_nest
-# takes 1,871 cycles against 1,864 (2,028 before), with 45.6% of its micro-ops from the loop
-# buffer against 85%. Where the remaining cycles go is not traced.
-# edge_random_on_4, 9, 11, 13, 14, 21, 25 (cycles): with the loop buffer on these loops take 4
-# to 21 cycles more over the span than with CTRL[0] clear. In 4 and 14 the block that starts one
-# parcel in, after a 32-bit instruction across a window end inside the body, reached rename 3 or
-# 4 cycles after the block before it in every iteration the loop buffer supplied (one or two with
-# CTRL[0] clear), traced before the IF1 hold; in 9 about two cycles a pass were lost where the
-# loop exits and is entered again; the others were not traced
+# NESTED-XFAIL-PLACEHOLDER
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover \
-	redirects_retire_gen_2200:cover \
-	lb_nest_on:cycles,share $(foreach n,1 2 $(shell seq 4 15),lb_nest_fixed_on_$(n):cycles) \
-	$(foreach n,$(shell seq 1 8),lb_nest_vary_on_$(n):cycles) \
-	$(foreach n,1 2 3 5 6,lb_nest_over_on_$(n):cycles) \
-	$(foreach n,4 9 11 13 14 21 25,edge_random_on_$(n):cycles)
+	redirects_retire_gen_2200:cover
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
@@ -800,6 +782,22 @@ $(foreach n,$(shell seq 1 16),$(call TOP_E_NEST,lb_nest_fixed,_$(n),81$(n)))
 $(foreach n,$(shell seq 1 8),$(call TOP_E_NEST,lb_nest_vary,_$(n),82$(n)))
 $(foreach n,$(shell seq 1 6),$(call TOP_E_NEST,lb_nest_over,_$(n),83$(n),\
 	+min_span_lb_file=$(TOP_E_GEN)/lb_nest_over_$(n).bound))
+# Shaped nests, run as above: an inner loop whose head block also ends at the outer back edge and
+# whose trip count is drawn again every 2 to 4 outer passes (shared), outer loops of 2, 3 and 4
+# passes (short), two inner loops in one outer loop (sibling), three levels (three), an outer
+# pass of exactly 48 micro-ops or 16 blocks (full) and of 49 or 17 (past), a call and return in
+# the outer loop (call), and an inner trip count drawn at every entry, so that its exit is
+# mispredicted (exit). The .bound file beside each program holds 85 where the nest fits the loop
+# buffer, else a bound as for lb_nest_over.
+TOP_E_NEST_BOUND = +min_span_lb_file=$(TOP_E_GEN)/lb_nest_$(1).bound
+$(foreach n,1 2 3 4 5,$(call TOP_E_NEST,lb_nest_shared,_$(n),84$(n),$(call TOP_E_NEST_BOUND,shared_$(n))))
+$(foreach n,1 2 3 4 5 6,$(call TOP_E_NEST,lb_nest_short,_$(n),85$(n),$(call TOP_E_NEST_BOUND,short_$(n))))
+$(foreach n,1 2 3 4 5,$(call TOP_E_NEST,lb_nest_sibling,_$(n),86$(n),$(call TOP_E_NEST_BOUND,sibling_$(n))))
+$(foreach n,1 2 3 4 5,$(call TOP_E_NEST,lb_nest_three,_$(n),87$(n),$(call TOP_E_NEST_BOUND,three_$(n))))
+$(foreach n,1 2 3 4,$(call TOP_E_NEST,lb_nest_full,_$(n),88$(n),$(call TOP_E_NEST_BOUND,full_$(n))))
+$(foreach n,1 2 3 4,$(call TOP_E_NEST,lb_nest_past,_$(n),89$(n),$(call TOP_E_NEST_BOUND,past_$(n))))
+$(foreach n,1 2 3 4 5,$(call TOP_E_NEST,lb_nest_call,_$(n),90$(n),$(call TOP_E_NEST_BOUND,call_$(n))))
+$(foreach n,1 2 3 4 5,$(call TOP_E_NEST,lb_nest_exit,_$(n),91$(n),$(call TOP_E_NEST_BOUND,exit_$(n))))
 
 # overflows on a path that leaves the loop: past a tail not taken, and down a wrong path up to the
 # mispredict; the same loop must then be captured and supplied
