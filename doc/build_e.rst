@@ -508,7 +508,9 @@ The outer candidate holds the head, tail and FTQ pointer of one trigger
 around the body. The pointer is that of the trigger's last record, which for
 a straddling exit is the block after the straddling one. The distance from a
 pointer to a younger one is the younger index minus the older index, plus 48
-when the wrap bits differ. A trigger around the body is handled as follows.
+when the wrap bits differ. A trigger whose pointer is older than the
+candidate's (its block was fetched again after a redirect) counts as more
+than 16 blocks away. A trigger around the body is handled as follows.
 
 1. When the hold is set and its tail is the hold tail, it starts a capture
    unless the loop buffer is supplying or the cycle has ``lk_issue_lb``. Then
@@ -1031,7 +1033,8 @@ supply by cause: mismatch, redirect, predictor flush, discard.
 Timing
 ~~~~~~
 
-The loop buffer follows the timing budget. Its IF0 lookup compares one
+The loop buffer does not meet the clock when it is synthesized alone
+(Synthesis document, Loop buffer of build E). Its IF0 lookup compares one
 record chosen by a registered index, so no path to ``lk_hit`` searches the
 records. The search of the record starts for ``lk_target`` after a miss
 runs beside that compare and ends at the register of ``e``. The capture

@@ -770,20 +770,36 @@ Weaknesses:
   `lb_wrong_path_overflow` no longer makes the 49th micro-op the oldest lane
   that a redirect drops, so the fix of design review case L2 is covered by
   `make test-lbuf` (`overflow_drop`) and by no top-level run.
-- Build E: an enclosing loop that fits is not captured while its inner
-  loop supplies (design review case L5, not fixed). A body that keeps
-  missing is emptied at its fourth miss without a clean pass between, and a
-  body is watched until its newest block commits, so a body from a
-  mispredicted pass no longer stays (case L4 and the cases L15 to L18).
+- Build E: a loop around a supplied inner loop is captured only after one
+  pass has been measured and one held, so an outer loop of four passes is
+  never captured (its capture is abandoned at the exit and barred), and one
+  of three passes only in its second entry. Misses count once a pass, and a
+  pass starts at the outer head, so a captured outer body whose inner loop
+  then runs on its own counts one miss and is not emptied while the inner
+  loop runs alone, although it misses once every few inner passes. Where
+  fetch looks a block up with the micro-BTB's shape while F2 later corrects
+  it, an outer body that holds both shapes misses in most passes, is emptied
+  at its fourth miss and barred, and is captured again after 16 barred
+  triggers, so such a loop can be slower than with only the inner loop
+  captured. A body that keeps missing is emptied at its fourth miss without
+  a clean pass between, and a body is watched until its newest block
+  commits, so a body from a mispredicted pass no longer stays (case L4 and
+  the cases L15 to L18).
 - Build E: in hand runs before the delivery-stage hold was merged, setting
   CTRL[0] made `lb_edge_straddle` (7,707 against 7,049 cycles) and
   `lp_strscan` (13,653 against 12,028) slower, against the Loop buffer
   section of the Build E document. On the merged design `lb_stale_on_1` to
   `lb_stale_on_40` are never slower than with CTRL[0] clear; the larger
   programs were not measured again.
-- Build E: `make synth-e-hf_lbuf` gives -600.7 ps at WC and 71,918 cells
-  after the straddle, watch and miss rules (-573.4 ps and 68,834 cells
-  before them), worst path from `rd_valid` into the capture's open pointer.
+- Build E: `make synth-e-hf_lbuf` gives -1,086.0 ps at WC and 78,463 cells
+  with the enclosing-loop rules (-600.7 ps and 71,918 cells before them,
+  -573.4 ps and 68,834 cells before the straddle, watch and miss rules). The
+  worst path runs from `rd_all` through the trigger decisions of both blocks
+  of a group into the overflow tail. Bars of a failed outer capture taken a
+  cycle late and the containment compared with the registered overflow loop
+  gave -922.6 ps in a trial synthesis, with the worst path then from
+  `rd_valid` into the supply register, so the depth is in the serial
+  decisions of the two blocks and is not fixed.
 - The top-level backend commits a block cut short by the end of its trace
   without the instructions after the cut, while the front end trains the
   block with the branches it delivered, so a trace that ends inside a block
