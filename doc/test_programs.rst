@@ -49,7 +49,8 @@ checker          Errors counted by the simulator in a run that was allowed to go
 several classes separated by commas and a checker assertion given by its
 label (``a_...``). A listed run gets its classes as ``+known``, and a listed
 assertion raises the simulator's error limit so that the run goes on to its
-end. The testbench prints ``XFAIL`` only when every failure is of a listed
+end. The label ``report`` does the same for the assertions of the predictor
+monitors, which stop a run at their first mismatch otherwise. The testbench prints ``XFAIL`` only when every failure is of a listed
 class. The summary counts a run as XFAIL only when it is listed, its log holds
 that verdict and ``EXIT 0``, and every failure class and assertion label in
 the log is listed. A scoreboard mismatch, another assertion, a hang, a
@@ -824,6 +825,25 @@ lb_nest_over_N          As ``lb_nest_fixed_N`` from seed 200 + N (1 to 6), with 
                         24 instructions before and after the inner loop and 3 to 12
                         inner passes, drawn until one outer pass exceeds 48
                         micro-ops or 16 blocks
+lb_nest_shared_N        Nests drawn from seed 300 + 100 k + N by kind k, built from
+                        loops, runs of 1 to 12 instructions and leaf calls, with a
+                        prologue and epilogue of 1 to 4 instructions. ``shared``
+                        (N 1 to 5): an outer loop of 12 to 40 passes around an
+                        inner loop whose head block also ends at the outer back
+                        edge, its trip count drawn again every 2 to 4 outer passes
+lb_nest_short_N         ``short`` (1 to 6): an outer loop of 2, 3 or 4 passes (N mod
+                        3) around an inner loop of fixed trip count, in the endless
+                        loop
+lb_nest_sibling_N       ``sibling`` (1 to 5): two inner loops in one outer loop
+lb_nest_three_N         ``three`` (1 to 5): three levels, one outer pass fits
+lb_nest_full_N          ``full`` (1 to 4): one outer pass of exactly 48 micro-ops (1,
+                        2) or 16 blocks (3, 4)
+lb_nest_past_N          ``past`` (1 to 4): one outer pass of 49 micro-ops (1, 2) or 17
+                        blocks (3, 4)
+lb_nest_call_N          ``call`` (1 to 5): a call and return of a leaf function in the
+                        outer loop, before or after the inner loop
+lb_nest_exit_N          ``exit`` (1 to 5): the inner trip count drawn at every entry,
+                        so its exit is mispredicted about once an outer pass
 ======================  =============================================================
 
 ======================  ======================  ==================================================
@@ -901,6 +921,15 @@ lb_nest_over_off_N      lb_nest_over_N          As ``lb_nest_off`` with seed 83N
 lb_nest_over_on_N       lb_nest_over_N          As ``lb_nest_fixed_on_N`` with seed 83N; the
                                                 loop-buffer share of the span at least the
                                                 percentage in ``lb_nest_over_N.bound``
+lb_nest_K_off_N         lb_nest_K_N             As ``lb_nest_off`` with seed 84N to 91N by kind
+                                                (shared, short, sibling, three, full, past, call,
+                                                exit)
+lb_nest_K_on_N          lb_nest_K_N             As ``lb_nest_fixed_on_N``; the loop-buffer share
+                                                of the span at least the percentage in
+                                                ``lb_nest_K_N.bound``: 85 where one outer pass (a
+                                                round of the endless loop for ``short``) fits 48
+                                                micro-ops and 16 blocks, otherwise the bound of
+                                                ``lb_nest_over_N``
 ======================  ======================  ==================================================
 
 ``lat_lb`` samples a replay only when the loop-buffer monitor sees the block
@@ -928,8 +957,8 @@ can be held while the outer pass overflows, and those passes can then hit. A tra
 because the backend commits a block cut short by the end of the trace
 without its later instructions, while the front end trains the block with
 the branch it delivered, and the TAGE monitor then stops the run with an
-update that no committed block explains. The 62 runs take 28 seconds at two
-at a time (``make -j2``), 1.6 seconds at most each.
+update that no committed block explains. The 140 runs take about 70 seconds
+at three at a time (``make -j3``).
 
 The two overflow tests read counters 14 and 16 when rename reaches the ninth
 iteration of the four micro-op loop (the trace entry in the ``.phase`` file
