@@ -432,6 +432,20 @@ endpoints), ``hf_fetch_issue`` (-841.2 ps, 293), ``hf_ftq_train`` (-730.4
 ps, 183), the fetch buffer (-729.9 ps, 381), ``hf_uopc_queue`` (-540.2 ps,
 4,422), ``hf_ftq`` (-518.8 ps, 2,727) and ``hf_tage`` (-442.8 ps, 744).
 
+A run on commit 2cf5c20 adds the capture of the loop around a supplied inner
+loop, the final-prediction wait and the IF1 hold behind a micro-op cache
+block. Its Yosys step took 27 minutes and peaked at 2.5 GB. It gives 602,865
+cells and 172 macros, a worst setup slack of -2,291.2 ps at WC (8.4 million
+ps total) and -166.8 ps at BC (83,603.1 ps total, all in ``u_uopc``), and
+hold met at both corners (+34.4 ps at WC, +3.0 ps at BC). The reset paths
+give -177.8 ps at WC and +57.2 ps at BC for setup. The worst path starts at
+the early-redirect valid of ``hf_uopc_deliver`` as before and ends at the
+overflow tail of ``hf_lbuf_capture``. The next units at WC are the fetch
+buffer (-882.1 ps, 386 failing endpoints), ``hf_fetch_issue`` (-859.8 ps,
+293), ``hf_ftq_train`` (-783.5 ps, 183) and ``hf_uopc_queue`` (-603.9 ps,
+4,422). The later commits of that work were not synthesized as a whole
+design.
+
 Run 5 is ``make synth-hf_ifu`` on commit b961101, which has the restaged
 TAGE, control unit, fetch pipeline, FTQ, prediction side and micro-op cache
 units but not the restaged decode side: 994,837 cells and 170 macros, worst

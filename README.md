@@ -207,7 +207,7 @@ and are shown for comparison.
 | Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.8%, 84.2%, 77.8%; 86.8% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
 | Icache data-way reads per fetch block | at most 1.2 | 0.788 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,298.2 ps at WC and -132.8 ps at BC, hold met (`make synth-e-hf_ifu`, commit 1e641f2) | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,291.2 ps at WC and -166.8 ps at BC, hold met (`make synth-e-hf_ifu`, commit 2cf5c20) | missed |
 
 ## Known issues
 
@@ -377,7 +377,10 @@ Targets missed in build E (figures from `make test-top-e`,
   made since (the return-stack check of the delivery stage, the fetch issue
   fix, the loop-buffer rules, the fetch hold), gives -2,298.2 ps at WC and
   -132.8 ps at BC, hold met, on the same early-redirect path into the
-  loop buffer's fresh flag and capture pointers.
+  loop buffer's fresh flag and capture pointers, and one on commit 2cf5c20
+  with the enclosing-loop capture, the final-prediction wait and the IF1
+  hold gives -2,291.2 ps at WC and -166.8 ps at BC, hold met, into the
+  overflow tail of the capture.
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons.
 Each listing names the failure class it waives (a missed bound, a cover
