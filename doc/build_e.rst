@@ -537,9 +537,13 @@ which the loop buffer sees as its registered ``be_commit_ptr`` equal to the
 pointer (the committed flag, cleared when the candidate is loaded). The
 lane, far and redirect clears act at the end of the cycle on the candidate
 as it stood at the start of the cycle, using its pointer and committed flag
-from then, and a candidate loaded in the cycle is kept. A pass that fits
-reaches its next trigger before fetch is 32 blocks past the first, so every
-compare with the candidate's pointer is made within one FTQ lap.
+from then, and a candidate loaded in the cycle is kept. An issue of a block
+older than the candidate's pointer does not clear it. Such issues follow a
+redirect that dropped the trigger in the cycle that loaded the candidate.
+Fetch then gives the candidate's pointer to a new block, and the next
+trigger with the candidate's tail is measured from that block. A pass that
+fits reaches its next trigger before fetch is 32 blocks past the first, so
+every compare with the candidate's pointer is made within one FTQ lap.
 
 The hold has a valid bit, a head, a tail, a count of triggers and a left
 flag. While it is set, ``lk_hit`` is low and an issue without a hit is no

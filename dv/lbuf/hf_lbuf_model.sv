@@ -795,7 +795,9 @@ package hf_lbuf_model_pkg;
       end
       pass = captured_before && in.lk_issue && in.lk_issue_lb && e == body_before.size() - 1 &&
           (from_head || e == 0) && !in.pred_flush && !in.dl_fail;
-      far_issue = enclosing_valid && in.lk_issue && ptr_distance(enclosing_ptr, in.lk_ptr) > 32;
+      // an older block was fetched again after a redirect and is not far
+      far_issue = enclosing_valid && in.lk_issue && younger(in.lk_ptr, enclosing_ptr) &&
+          ptr_distance(enclosing_ptr, in.lk_ptr) > 32;
       enclosing_done = enclosing_valid && commit_valid_reg && commit_ptr_reg == enclosing_ptr;
       enclosing_named = enclosing_valid && !enclosing_committed && in.names(enclosing_ptr);
       enclosing_loaded = 0;

@@ -1639,6 +1639,55 @@ module tb_lbuf;
     need("ev_capture", 6);
   endtask
 
+  // An outer trigger loads the outer candidate in the C cycle of a redirect that drops every
+  // block. The issue of the older pointer across the wrap that follows must keep it, so the
+  // next outer trigger two blocks later starts the outer capture.
+  task automatic outer_refetch_case();
+    nest_shape n = new(region(239), 2, 3, 2, 0);
+    lb_code inner = n.inner[0];
+    ptr_t p = {1'b1, {(PtrW - 1) {1'b0}}};
+    ptr_t older = {1'b0, 6'(`HF_FTQ_DEPTH - 1)};
+    int around = env.model.n_around_started;
+    lb_in in;
+    clear_body();
+
+    // the inner loop, captured from its trigger and the next pass
+    raw_cycle(lanes_of('{inner}, '{env.ptr}));
+    raw_cycle(lanes_of('{inner}, '{next_ptr(env.ptr)}));
+    raw_cycle(env.blank());
+    raw_cycle(env.blank());
+
+    // the outer tail, named by the redirect only in its C cycle
+    raw_cycle(lanes_of('{n.tail}, '{p}));
+    in = env.blank();
+    in.rd_valid = 1;
+    in.rd_all = 1;
+    in.rd_keep = 1;
+    in.rd_flush_self = 1;
+    in.rd_ptr = p;
+    raw_cycle(in);
+    in = env.blank();
+    in.lk_va = n.head.start;
+    in.lk_end = n.head.block_end;
+    in.lk_issue = 1;
+    in.lk_ptr = older;
+    raw_cycle(in);
+
+    // the outer tail again, then a lookup that the inner body would hit
+    raw_cycle(lanes_of('{n.tail}, '{next_ptr(next_ptr(p))}));
+    raw_cycle(env.blank());
+    in = env.blank();
+    in.lk_va = inner.start;
+    in.lk_end = inner.block_end;
+    in.lk_taken = 1;
+    in.lk_target = inner.start;
+    raw_cycle(in);
+    if (env.model.n_around_started != around + 1)
+      env.sb.fail("directed", "outer refetch: the outer capture did not start");
+    env.ptr = next_ptr(next_ptr(next_ptr(p)));
+    clear_body();
+  endtask
+
   // A block dropped while part of it is in decode and fetched again with the same pointer is
   // a new block. As a tail it starts a capture, and appended it holds each micro-op once.
   task automatic test_refetch();
@@ -1682,6 +1731,7 @@ module tb_lbuf;
       if (env.model.n_capture != captures + 1)
         env.sb.fail("directed", $sformatf("refetch %0d: the model did not complete the body", k));
     end
+    outer_refetch_case();
     env.raw = 0;
     env.run(3);
     env.sb.override_kind = "";

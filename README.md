@@ -785,6 +785,13 @@ Weaknesses:
   a clean pass between, and a body is watched until its newest block
   commits, so a body from a mispredicted pass no longer stays (case L4 and
   the cases L15 to L18).
+- Build E: an outer candidate loaded in the cycle of a redirect that drops
+  its trigger is kept, and fetch then gives its pointer to another block.
+  The next trigger with the candidate's tail is measured from that block, so
+  a loop whose pass does not fit can start an outer capture. The capture
+  overflows and bars the loop, and the inner body that it replaced is
+  captured again at its next trigger (`bare_br_hash`, capture started at
+  852,915 ns and overflowed at 853,065 ns).
 - Build E: in hand runs before the delivery-stage hold was merged, setting
   CTRL[0] made `lb_edge_straddle` (7,707 against 7,049 cycles) and
   `lp_strscan` (13,653 against 12,028) slower, against the Loop buffer
