@@ -430,25 +430,29 @@ their reasons:
   loop buffer, so no FTQ pointer after a straddle is reused and the program
   no longer reaches the stale straddle record it was written for. It needs
   a new program.
-- `lb_nest_on`, `lb_nest_fixed_on_1`, `_2` and `_4` to `_15`,
-  `lb_nest_vary_on_1` to `_8` and `lb_nest_over_on_1` to `_3`, `_5` and
-  `_6` (cycles, and share for `lb_nest_on`): against the Loop buffer
-  section of the Build E document, 28 of the 31 nested-loop starts take
-  more cycles with CTRL[0] set than with it clear, by 0.2% to 23% over the
-  4,000 instructions after the first 1,500 (`make test-top-e`).
-  `lb_nest`, an inner loop of seven passes in an outer loop of 36, takes
-  1,871 cycles against 1,864 and draws 45.6% of its micro-ops from the
-  loop buffer against 85%. An enclosing loop that fits, as in `lb_nest` and
-  most random starts, is not captured while its inner loop supplies (design
-  review case L5), so every outer pass leaves the body at the inner exit
-  and runs through the icache. In the six starts whose outer loop
-  overflows, the inner loop is held and supplied as specified, and the
-  cycles are lost at the changes between the loop buffer and the icache
-  path, for example where an override of a block that fetch has not
-  reached ends the supply. Where the remaining cycles go was not traced
-  after the IF1 hold of an icache block behind a loop-buffer block (Fetch
-  units document), which took `lb_nest` from 2,028 cycles. A capture rule
-  for the enclosing loop was built and run outside main.
+- `lb_nest_fixed_on_1`, `_4` and `_6` to `_16`, `lb_nest_vary_on_1` to
+  `_8`, `lb_nest_over_on_1` to `_3`, `_5` and `_6` (cycles): against the
+  Loop buffer section of the Build E document these random nested-loop
+  starts take more cycles with CTRL[0] set than with it clear over the
+  4,000 instructions after the first 1,500 (`make test-top-e`). `lb_nest`,
+  an inner loop of seven passes in an outer loop of 36, passes (1,860 cycles
+  against 1,864, 98.6% of its micro-ops from the loop buffer), as do
+  `lb_nest_fixed_on_2`, `_3` and `_5` and `lb_nest_over_on_4`. The loop
+  around the inner loop is captured in the fixed starts, which stay within
+  1.4% (1 to 23 cycles). `lb_nest_fixed_on_16` passed before the enclosing
+  loop was captured (2,154 against 2,154) and now takes 2,177: the block
+  after a straddling instruction is sent to the loop buffer behind the open
+  icache block when a keeping redirect comes in that block's issue cycle,
+  and fails in the delivery stage, and an F2 override of the inner exit in
+  the cycle it issues from the loop buffer ends the supply, so the next
+  block is looked up with the micro-BTB's shape. Clearing the open-block
+  condition only in a redirect cycle without an issue gave 2,162 and made
+  `lb_nest_fixed_on_3` and `lb_nest_over_on_4` fail, so it was not taken.
+  In the vary starts every change of the inner trip count is a backend
+  mispredict of the inner exit, and the outer body misses, is emptied and
+  barred (3.5% to 14.9% slower). In the over starts one outer pass does not
+  fit, so every pass changes from the loop buffer to the icache at the
+  inner exit (3.4% to 23% slower).
 - The hunt runs `redirects_retire_gen_2200` (E) and
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
   because their retirement settings keep the cases from meeting; every
@@ -468,14 +472,20 @@ their reasons:
   the whole run (1,594 against 1,593, `trace_cycles` in its log).
 - The 39 shaped nested-loop pairs `lb_nest_<kind>_off_N` and `_on_N`
   (kinds shared, short, sibling, three, full, past, call and exit) break the
-  same rule. With CTRL[0] set, 34 of the 39 nests take 0.1% to 43% more
-  cycles over the measured span than with it clear, and none of the 30
-  nests that fit the loop buffer draws 85% of its micro-ops from it (0% to
-  65.2%). Only `lb_nest_short_on_2` passes. The outer loop is captured in
-  seven of them, elsewhere only inner loops are, and the two inner loops of
-  four sibling nests replace each other at every outer pass (up to 401
-  captures). In `lb_nest_sibling_on_1` every supply ends by a redirect and
-  no micro-op of the span comes from the loop buffer.
+  same rule in 27 nests and the 85% share in 17 of the 30 that fit. The
+  shared and exit nests change their inner trip count every few passes or
+  at every entry, so the outer body is emptied and barred as in the vary
+  starts (3% to 16% slower, 20% to 49% from the loop buffer). In sibling 1,
+  2 and 5 the outer body of two sibling loops misses where F2 corrects the
+  micro-BTB's shape of the second sibling's block after IF0 looked it up,
+  is emptied, and the siblings replace each other (0.1% to 9.1% slower).
+  The past nests do not fit (0.5% to 19% slower). `lb_nest_call_on_1`,
+  `lb_nest_three_on_3` to `_5`, `lb_nest_full_on_1`, `_2` and `_4`,
+  `lb_nest_short_on_1` and `_6` and `lb_nest_sibling_on_3` are 1 to 62
+  cycles slower or below 85% and were not traced. `lb_nest_three_on_1`
+  also disagrees with the loop-buffer model from 24,755 ns (the unit misses
+  at 0x8000_000E where the model hits), and which side the text supports
+  was not settled.
 - `lb_nest_call_off_3`, `lb_nest_three_off_1`, `lb_nest_exit_off_2`,
   `lb_nest_shared_off_5` and `lb_nest_short_off_4` and their `_on_` runs
   (predictor_model): with CTRL[0] clear as well, the block that holds an
@@ -788,6 +798,10 @@ Weaknesses:
   a clean pass between, and a body is watched until its newest block
   commits, so a body from a mispredicted pass no longer stays (case L4 and
   the cases L15 to L18).
+- Build E: a trigger that the redirect of its own C cycle drops can still
+  load the outer candidate or set the hold, so a pass measured on a wrong
+  path can send one pass through the icache (6 of the 25 outer triggers of
+  `lb_nest_fixed_on_4` come with such a redirect).
 - Build E: an outer candidate loaded in the cycle of a redirect that drops
   its trigger is kept, and fetch then gives its pointer to another block.
   The next trigger with the candidate's tail is measured from that block, so
