@@ -260,8 +260,7 @@ module hf_fetch_issue #(
 
       // The wait costs up to three cycles in every supply and pays only where F2 overrides
       // blocks of the loop. A redirect that keeps its block while a supply runs (an override
-      // or an early redirect) arms it, and a backend redirect disarms it. Arming only on a
-      // redirect that names a loop-buffer block measured slower in the nested-loop runs.
+      // or an early redirect) arms it, and a backend redirect disarms it.
       reg wait_armed_reg;
 
       always @(posedge clk) begin
