@@ -566,8 +566,12 @@ abandoned for any reason but an overflow or a discard event, and a body with
 the around flag that the watch or the miss count empties, bar the loop as in
 rule 2. A body completed in a cycle whose redirect discards it counts as
 abandoned. These bars act at the end of the cycle, after every trigger of
-the cycle. The inner loop is then captured at its next trigger, and the
-enclosing loop is left alone for 16 barred triggers.
+the cycle. A capture abandoned by the lanes of a cycle bars its loop also
+when a younger trigger of the same cycle then starts a capture, which
+clears the around flag. When both the abandoned capture and the new one
+bar their loops in the cycle, the bar of the new one is kept. The inner
+loop is then captured at its next trigger, and the enclosing loop is left
+alone for 16 barred triggers.
 
 Supply
 ~~~~~~

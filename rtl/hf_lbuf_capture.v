@@ -445,6 +445,9 @@ module hf_lbuf_capture (
   reg outer_load;
   reg hold_started;
   reg bar_now;
+  reg abandon_bar;
+  reg [START_W-1:0] abandon_head;
+  reg [START_W-1:0] abandon_tail;
   reg open_next;
   reg [PTR_W-1:0] open_ptr_next;
   reg [START_W-1:0] open_start_next;
@@ -520,6 +523,9 @@ module hf_lbuf_capture (
     outer_ptr_next = outer_ptr_reg;
     outer_load = 1'b0;
     bar_now = 1'b0;
+    abandon_bar = 1'b0;
+    abandon_head = head_reg;
+    abandon_tail = tail_reg;
     around_now = 1'b0;
     hold_set = 1'b0;
     hold_started = 1'b0;
@@ -760,6 +766,15 @@ module hf_lbuf_capture (
         end
       end
 
+      // A capture around the body that these lanes abandoned keeps its bar when a younger
+      // trigger starts a capture and clears the around flag.
+      if (trigger_ok && around_next && (state_reg == CAPTURING || started_now) &&
+          state_next == EMPTY && !overflow_now) begin
+        abandon_bar = 1'b1;
+        abandon_head = head_next;
+        abandon_tail = tail_next;
+      end
+
       if (trigger_ok) begin
         cand_valid_next = 1'b0;
         hold_next = 1'b0;
@@ -807,6 +822,12 @@ module hf_lbuf_capture (
       ovf_valid_next = 1'b1;
       ovf_head_next = head_next;
       ovf_tail_next = tail_next;
+      ovf_barred_next = 4'd0;
+      bar_now = 1'b1;
+    end else if (abandon_bar) begin
+      ovf_valid_next = 1'b1;
+      ovf_head_next = abandon_head;
+      ovf_tail_next = abandon_tail;
       ovf_barred_next = 4'd0;
       bar_now = 1'b1;
     end
