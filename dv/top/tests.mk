@@ -728,8 +728,6 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # lb_nest_three_on_4 (cycles, share), lb_nest_three_on_5, lb_nest_full_on_1, 2 and 4,
 # lb_nest_short_on_1 and 6 (cycles), lb_nest_three_on_3 (share): 1 to 62 cycles (at most 3.9%)
 # slower or below 85% from the loop buffer; not traced
-# lb_nest_three_on_1 (lbuf_model): from 24,755 ns the unit's lk_hit is 0 where the loop-buffer
-# model expects a hit at 0x8000_000e; which side the text supports was not settled
 # lb_nest_call_3, three_1, exit_2, shared_5 and short_4, both runs (predictor_model, report):
 # early in the run, with CTRL[0] clear as well, the block that holds the inner exit and the taken
 # outer back edge in one window is trained with BTB slot 0 (the inner back edge, not taken in that
@@ -755,7 +753,7 @@ TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	$(foreach r,$(filter-out short_4 three_1,$(TOP_E_NEST_TRAIN)),\
 	lb_nest_$(subst _,_on_,$(r)):cycles$(comma)share$(comma)predictor_model$(comma)report) \
 	lb_nest_short_on_4:share,predictor_model,report \
-	lb_nest_three_on_1:cycles,share,predictor_model,report,lbuf_model
+	lb_nest_three_on_1:cycles,share,predictor_model,report
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 

@@ -482,10 +482,7 @@ their reasons:
   The past nests do not fit (0.5% to 19% slower). `lb_nest_call_on_1`,
   `lb_nest_three_on_3` to `_5`, `lb_nest_full_on_1`, `_2` and `_4`,
   `lb_nest_short_on_1` and `_6` and `lb_nest_sibling_on_3` are 1 to 62
-  cycles slower or below 85% and were not traced. `lb_nest_three_on_1`
-  also disagrees with the loop-buffer model from 24,755 ns (the unit misses
-  at 0x8000_000E where the model hits), and which side the text supports
-  was not settled.
+  cycles slower or below 85% and were not traced.
 - `lb_nest_call_off_3`, `lb_nest_three_off_1`, `lb_nest_exit_off_2`,
   `lb_nest_shared_off_5` and `lb_nest_short_off_4` and their `_on_` runs
   (predictor_model): with CTRL[0] clear as well, the block that holds an
