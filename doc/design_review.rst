@@ -2017,8 +2017,8 @@ and FA2).
        with neither the wait nor the hold, and the narrow one made three
        other nested starts slower, by up to 131 cycles. A disarm on a clean pass needs an output of
        ``hf_lbuf`` and was not built. Listed in the README weaknesses.
-     - The nested loops concerned are not in the suite; measured in a
-       scratch merge only
+     - ``lb_nest_exit_on_1``, ``_2`` and ``_5`` of ``make test-top-e``
+       (listed on cycles)
 
 Icache block behind a micro-op cache block in IF2
 -------------------------------------------------
