@@ -1989,8 +1989,9 @@ and FA2).
      - The term is formed from registers only (the supply register of
        ``hf_lbuf``, a final-flag register of ``hf_ftq`` and the armed
        flag) and holds the dequeue, for a block that hits or misses.
-     - Not synthesized. The unit constraints of ``hf_fetch`` time the two
-       inputs as register outputs
+     - The unit constraints of ``hf_fetch`` time the two inputs as register
+       outputs. The whole design of E was synthesized with the wait
+       (Synthesis document), and the wait's own paths were not looked at
    * - FA1
      - ``uc_supply`` clears only at the end of a redirect cycle, so the wait
        held the FTQ head in the cycle of the keeping redirect that ends the
@@ -2001,8 +2002,10 @@ and FA2).
      - medium
      - The wait is off in a redirect cycle (``!rd_valid`` in ``lb_wait``).
      - ``make test-fetch-lb-e`` (keeping redirects with F0's entry shown in
-       their cycle). The three nested loops are not in the suite, and in a
-       scratch merge with them they take their base cycles or fewer
+       their cycle), and ``lb_nest_sibling_on_1`` and ``_4`` and
+       ``lb_nest_three_on_3`` of ``make test-top-e``: sibling 4 and three 3
+       take their base cycles or fewer, sibling 1 takes 3 cycles more with
+       the enclosing-loop capture (listed)
    * - FA2
      - Any keeping redirect in a supply arms the wait, and only a backend
        redirect disarms it. In nested loops whose inner exit the backend
