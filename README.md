@@ -307,10 +307,10 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   gates that hold `m_uop_valid`, `m_axi_arvalid` and `s_fence_ready` low in
   every reset cycle, and the output delay leaves 250 ps for that path.
 
-- `make test` misses the ten-minute aim. The last `.ci/run` took 18.7
-  minutes and 120 processor-minutes on the 8-core machine while other
-  builds ran on it, so about an hour on two cores, inside the two-hour
-  limit (an earlier run took 66 processor-minutes). The figures
+- `make test` misses the ten-minute aim. The last `.ci/run` took 14.5
+  minutes and 106 processor-minutes on the 8-core machine, so about 55
+  minutes on two cores, inside the two-hour limit (an earlier run took 66
+  processor-minutes). The figures
   below are from an earlier measurement of build P alone. The parts were
   measured one after another on the shared 8-core machine at a load of 6 to
   27, which inflates every figure: the 20 unit targets (each `make test-*`,
