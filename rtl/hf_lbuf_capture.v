@@ -470,6 +470,19 @@ module hf_lbuf_capture (
   reg [1:0] seg_append;
   reg [2:0] completed_from;
 
+  // bar a loop as an overflow does, for the enclosing-loop rules
+  task bar_loop;
+    input [START_W-1:0] head;
+    input [START_W-1:0] tail;
+    begin
+      ovf_valid_next = 1'b1;
+      ovf_head_next = head;
+      ovf_tail_next = tail;
+      ovf_barred_next = 4'd0;
+      bar_now = 1'b1;
+    end
+  endtask
+
   always @* begin : append
     integer s;
     reg [PTR_W-1:0] seg_ptr;
@@ -707,11 +720,7 @@ module hf_lbuf_capture (
         end else if (outer_valid_next && outer_tail_next == exit_pc[s]) begin
           outer_valid_next = 1'b0;
           if (ptr_gap(outer_ptr_next, s == 0 ? seg_end0 : seg_end1) > RECORDS[PTR_W-1:0]) begin
-            ovf_valid_next = 1'b1;
-            ovf_head_next = exit_target[s];
-            ovf_tail_next = exit_pc[s];
-            ovf_barred_next = 4'd0;
-            bar_now = 1'b1;
+            bar_loop(exit_target[s], exit_pc[s]);
             trigger_ok = 1'b0;
           end else if (supplying[s]) begin
             hold_next = 1'b1;
@@ -757,11 +766,7 @@ module hf_lbuf_capture (
         if (hold_count_next == 4'd0) begin
           hold_next = 1'b0;
           if (!hold_left_next) begin
-            ovf_valid_next = 1'b1;
-            ovf_head_next = hold_head_next;
-            ovf_tail_next = hold_tail_next;
-            ovf_barred_next = 4'd0;
-            bar_now = 1'b1;
+            bar_loop(hold_head_next, hold_tail_next);
           end
         end
       end
@@ -809,27 +814,15 @@ module hf_lbuf_capture (
       state_next = EMPTY;
       emptied_now = 1'b1;
       if (around_reg) begin
-        ovf_valid_next = 1'b1;
-        ovf_head_next = head_next;
-        ovf_tail_next = tail_next;
-        ovf_barred_next = 4'd0;
-        bar_now = 1'b1;
+        bar_loop(head_next, tail_next);
       end
     end
 
     if (around_next && (state_reg == CAPTURING || started_now) && state_next == EMPTY &&
         !overflow_now && !emptied_now) begin
-      ovf_valid_next = 1'b1;
-      ovf_head_next = head_next;
-      ovf_tail_next = tail_next;
-      ovf_barred_next = 4'd0;
-      bar_now = 1'b1;
+      bar_loop(head_next, tail_next);
     end else if (abandon_bar) begin
-      ovf_valid_next = 1'b1;
-      ovf_head_next = abandon_head;
-      ovf_tail_next = abandon_tail;
-      ovf_barred_next = 4'd0;
-      bar_now = 1'b1;
+      bar_loop(abandon_head, abandon_tail);
     end
 
     if (state_next == EMPTY) begin
