@@ -844,7 +844,50 @@ lb_nest_call_N          ``call`` (1 to 5): a call and return of a leaf function 
                         outer loop, before or after the inner loop
 lb_nest_exit_N          ``exit`` (1 to 5): the inner trip count drawn at every entry,
                         so its exit is mispredicted about once an outer pass
+lb_nest_cross_N         As ``lb_nest_fixed_N`` from seed 1100 + N (1 to 4) and as
+                        ``lb_nest_over_N`` from seed 1100 + N (5 to 8), drawn until a
+                        32-bit filler of the inner body starts at the last parcel of
+                        its window and a 32-bit instruction of the outer loop's own
+                        code (its back edge included) does so too
 ======================  =============================================================
+
+The nested-loop programs are written in the ``+test=gen`` run of both builds
+and are drawn for the 16-byte windows of E in both, so the two builds run the
+same files. Three more nests are kept in ``dv/tests/cases`` as parcel lists
+from 0x8000_0000 with a loop plan (``.loops``), and ``dv/scripts/loop_plan.py``
+writes their ``.mem`` and ``.trace`` into ``build/progs``. A plan line
+``loop HEAD EDGE N...`` makes the conditional branch at EDGE, whose encoded
+target must be HEAD, taken N times at each entry and then not taken, with
+several counts used in turn from entry to entry across the rounds. Direct
+jumps are taken, and any other branch or an indirect transfer stops the
+script. The trace runs from 0x8000_0000 and is cut after the first taken
+transfer at or past 5,500 instructions. The testbench does not execute these
+programs or any other. The backend decodes each instruction only to compare
+its micro-op and takes every branch direction and target from the next trace
+entry, so the operands of the loads, stores and floating-point instructions
+are never used.
+
+=============  ================================================================
+Program        Construction
+=============  ================================================================
+lb_nest_long   83 parcels. The outer loop runs from the ``lbu`` at
+               0x8000_000C to the ``bne`` at 0x8000_0098, taken 38 times,
+               around an inner loop from 0x8000_0058 to the ``bne`` at
+               0x8000_0060, taken 7 times. Three instructions and a ``j`` to
+               0x8000_0000 follow. One outer pass is 100 instructions, 40 of
+               them inner passes
+lb_nest_turns  32 parcels. The outer loop runs from 0x8000_0000 to the ``bne``
+               at 0x8000_0038, taken 13 times, around an inner loop from
+               0x8000_0012 to the ``bne`` at 0x8000_0022, taken 3, 5, 8 and 2
+               times at its entries in turn, then a ``j`` to 0x8000_0000. An
+               outer pass is 11 instructions and 3 to 9 inner passes of five
+lb_nest_ends   27 parcels. The outer loop runs from 0x8000_000E to the ``bne``
+               at 0x8000_002E, taken 33 times, around an inner loop from
+               0x8000_0016 to the ``bne`` at 0x8000_0024, taken 6 times, then a
+               ``j`` to 0x8000_0000. The outer ``bne`` crosses the window end at
+               0x8000_0030 and the ``fsqrt.s`` at 0x8000_001E the one at
+               0x8000_0020. One outer pass is 55 instructions
+=============  ================================================================
 
 ======================  ======================  ==================================================
 Test                    Program                 Stimulus and requirement
@@ -930,6 +973,12 @@ lb_nest_K_on_N          lb_nest_K_N             As ``lb_nest_fixed_on_N``; the l
                                                 round of the endless loop for ``short``) fits 48
                                                 micro-ops and 16 blocks, otherwise the bound of
                                                 ``lb_nest_over_N``
+lb_nest_cross_off_N     lb_nest_cross_N         As ``lb_nest_off`` with seed 92N
+lb_nest_cross_on_N      lb_nest_cross_N         As ``lb_nest_fixed_on_N`` with seed 92N, and for N
+                                                5 to 8 with the share bound of ``lb_nest_over_N``
+lb_nest_P_off           lb_nest_P               As ``lb_nest_off`` with seed 931, 932 and 933 for
+                                                ``long``, ``turns`` and ``ends``
+lb_nest_P_on            lb_nest_P               As ``lb_nest_fixed_on_N``
 ======================  ======================  ==================================================
 
 ``lat_lb`` samples a replay only when the loop-buffer monitor sees the block
@@ -957,8 +1006,45 @@ can be held while the outer pass overflows, and those passes can then hit. A tra
 because the backend commits a block cut short by the end of the trace
 without its later instructions, while the front end trains the block with
 the branch it delivered, and the TAGE monitor then stops the run with an
-update that no committed block explains. The 140 runs take about 70 seconds
-at three at a time (``make -j3``).
+update that no committed block explains. The 162 runs take about 32 seconds
+at four at a time (``make -j4``).
+
+Build P runs the programs ``lb_nest_vary_N``, ``lb_nest_over_N``,
+``lb_nest_past_N``, ``lb_nest_exit_N``, ``lb_nest_cross_N``, ``lb_nest_long``,
+``lb_nest_turns`` and ``lb_nest_ends`` in pairs of the same names and seeds,
+with CTRL 0x6 and then 0x7, so with the micro-op cache off and on. The
+settings and the span are those of the E pairs, and the run with CTRL[0] set
+may take no more cycles over the span. P has no loop buffer, so no share is
+required. The 68 runs take about 12 seconds at four at a time. The summary of
+``make test-top`` prints how many of these starts were slower with CTRL[0]
+set.
+
+The new pairs gave the figures below in ``make build/top_e/logs/<run>.log``
+and ``make build/top/logs/<run>.log`` (cycles over the span, CTRL[0] set
+against clear, and the loop-buffer share of the span in E). The runs of E
+that take more cycles with CTRL[0] set are listed in ``TOP_E_XFAIL``, and the
+two P runs of ``lb_nest_exit_2`` in ``TOP_XFAIL`` for the predictor-model
+mismatch that their E runs show as well.
+
+===============  ====================  ========  ====================
+Program          E, set against clear  E share   P, set against clear
+===============  ====================  ========  ====================
+lb_nest_long     1,447 / 1,184         33.2%     936 / 938
+lb_nest_turns    1,978 / 1,822         56.3%     1,604 / 1,619
+lb_nest_ends     1,618 / 1,487         61.4%     1,324 / 1,337
+lb_nest_cross_1  2,181 / 2,184         68.1%     1,529 / 1,529
+lb_nest_cross_2  2,070 / 2,063         94.6%     1,316 / 1,328
+lb_nest_cross_3  1,777 / 1,771         47.7%     1,395 / 1,424
+lb_nest_cross_4  1,804 / 1,806         94.6%     1,285 / 1,300
+lb_nest_cross_5  1,954 / 1,886         39.8%     1,705 / 1,723
+lb_nest_cross_6  1,388 / 1,127         43.2%     934 / 941
+lb_nest_cross_7  2,993 / 2,979         49.0%     1,742 / 1,750
+lb_nest_cross_8  1,317 / 1,235         65.4%     692 / 698
+===============  ====================  ========  ====================
+
+In P every start of these programs took no more cycles with the micro-op
+cache on. ``lb_nest_exit_on_2`` ran to its end under its listed failures
+with 3,364 cycles against 3,612, and the summary counts it as not measured.
 
 The two overflow tests read counters 14 and 16 when rename reaches the ninth
 iteration of the four micro-op loop (the trace entry in the ``.phase`` file

@@ -5,8 +5,14 @@ class hf_tb_nest extends hf_tb_loops;
   typedef enum {
     Fixed,
     Varying,
-    Overflow
+    Overflow,
+    Straddled,
+    StraddledOver
   } kind_t;
+
+  // Shapes are drawn for the 16-byte windows of build E in both builds, so that P runs the same
+  // programs as E.
+  localparam int NestWindowBytes = 16;
 
   // one micro-op each: integer, load, store, move and floating-point, 16-bit and 32-bit
   localparam bit [31:0] Fillers[9] = '{
@@ -115,7 +121,7 @@ class hf_tb_nest extends hf_tb_loops;
   // a later transfer of entry i's window reached without a taken one, which cuts the BTB entry
   function bit transfer_follows(int i);
     for (int j = i + 1; j < pcs.size(); j++) begin
-      if (pcs[j] / WindowBytes != pcs[i] / WindowBytes ||
+      if (pcs[j] / NestWindowBytes != pcs[i] / NestWindowBytes ||
           pcs[j] != pcs[j-1] + hf_tb_refdec::insn_bytes(insns[j-1]))
         return 0;
       if (transfer(j)) return 1;
@@ -138,14 +144,14 @@ class hf_tb_nest extends hf_tb_loops;
     foreach (pcs[i]) begin
       int bytes = hf_tb_refdec::insn_bytes(insns[i]);
       bit taken = i + 1 == pcs.size() || pcs[i+1] != pcs[i] + bytes;
-      if (ended || pcs[i] / WindowBytes != window) begin
+      if (ended || pcs[i] / NestWindowBytes != window) begin
         records++;
-        window = pcs[i] / WindowBytes;
+        window = pcs[i] / NestWindowBytes;
         transfers = 0;
       end
       if (transfer(i)) transfers++;
       ended = taken || transfers == 2 && transfer_follows(i);
-      if (taken && bytes == 4 && pcs[i] % WindowBytes == WindowBytes - 2) records++;
+      if (taken && bytes == 4 && pcs[i] % NestWindowBytes == NestWindowBytes - 2) records++;
     end
     uops = pcs.size();
     pcs.delete();
@@ -160,32 +166,49 @@ class hf_tb_nest extends hf_tb_loops;
     count_records(records, uops);
   endfunction
 
+  // a 32-bit instruction from first to last that starts at the last parcel of its window
+  function bit crossing(bit [63:0] first, bit [63:0] last);
+    for (bit [63:0] va = first; va <= last; va = after(va))
+      if (hf_tb_refdec::insn_bytes(code[va]) == 4 && va % NestWindowBytes == NestWindowBytes - 2)
+        return 1;
+    return 0;
+  endfunction
+
+  // Straddled nests hold a 32-bit filler across a window end inside the inner body, and one across
+  // a window end in the outer loop's own code, its back edge included.
+  function bit straddled();
+    return crossing(inner_head, inner_edge - 2) &&
+        (crossing(outer_head, inner_head - 2) || crossing(after(inner_edge), outer_edge));
+  endfunction
+
   // Shapes are drawn until one fits the loop buffer (48 micro-ops and 16 blocks) with its
-  // longest inner run, or, for Overflow, until the outer pass does not fit and the inner loop
-  // runs at least three times.
+  // longest inner run, or, for Overflow and StraddledOver, until the outer pass does not fit and
+  // the inner loop runs at least three times.
   function bit draw_shape(kind_t kind);
-    for (int attempt = 0; attempt < 1000; attempt++) begin
+    bit over = kind == Overflow || kind == StraddledOver;
+    for (int attempt = 0; attempt < 20000; attempt++) begin
       int records;
       int uops;
       bit fits;
       prologue = draw(1, 4);
-      front = kind == Overflow ? draw(4, 24) : draw(1, 6);
+      front = over ? draw(4, 24) : draw(1, 6);
       inner = draw(1, 7);
-      middle = kind == Overflow ? draw(4, 24) : draw(0, 5);
+      middle = over ? draw(4, 24) : draw(0, 5);
       epilogue = draw(1, 4);
       outer_trips = draw(4, 40);
-      low_trips = kind == Overflow ? draw(3, 12) : draw(2, kind == Varying ? 6 : 12);
+      low_trips = over ? draw(3, 12) : draw(2, kind == Varying ? 6 : 12);
       high_trips = kind == Varying ? low_trips + draw(2, 6) : low_trips;
       lay_out();
+      if ((kind == Straddled || kind == StraddledOver) && !straddled()) continue;
       measure(high_trips, records, uops);
       fits = uops <= 48 && records <= 16;
-      if (kind == Overflow ? !fits : fits) return 1;
+      if (over ? !fits : fits) return 1;
     end
     return 0;
   endfunction
 
   // An outer loop around an inner loop from a seed, inside an endless loop of a few
-  // instructions. A file beside an Overflow program gives half the
+  // instructions. A file beside an Overflow or StraddledOver program gives half the
   // share of trace entries after the first from that are inner passes other than the first and
   // the last of their outer pass, the bound of its loop-buffer share.
   function bit gen_random(string dir, string name, kind_t kind, int unsigned seed, int count,
@@ -194,7 +217,7 @@ class hf_tb_nest extends hf_tb_loops;
     int able;
     state = seed * 32'd2654435761 | 32'h1;
     if (!draw_shape(kind)) begin
-      $display("ERROR nested loop program %s: no shape of its kind in 1000 draws", name);
+      $display("ERROR nested loop program %s: no shape of its kind in 20000 draws", name);
       return 0;
     end
     while (pcs.size() <= count) begin
@@ -210,7 +233,7 @@ class hf_tb_nest extends hf_tb_loops;
              inner_edge[47:0], low_trips == high_trips ? $sformatf("%0d", low_trips) :
              $sformatf("%0d to %0d", low_trips, high_trips));
     if (!write(dir, name)) return 0;
-    if (kind != Overflow) return 1;
+    if (kind != Overflow && kind != StraddledOver) return 1;
     able = 0;
     for (int i = from; i < count; i++) able += inner_body[i];
     fd = $fopen({dir, "/", name, ".bound"}, "w");
@@ -525,7 +548,7 @@ class hf_tb_nest extends hf_tb_loops;
     case (shape)
       Shared: begin
         bit [63:0] exit_end = after(edges[0]) - 1;
-        return nest_fits && heads[1] / WindowBytes == exit_end / WindowBytes;
+        return nest_fits && heads[1] / NestWindowBytes == exit_end / NestWindowBytes;
       end
       Short: return 1;
       Full: return variant <= 2 ? uops == 48 && records <= 16 : records == 16 && uops <= 48;

@@ -2399,7 +2399,7 @@ module tb_top;
           failure("setup", "a loop program was not written");
 `endif
       end
-`ifdef HF_BUILD_E
+      // nests placed for the windows of E, written in both builds
       begin
         hf_tb_nest nest = new();
         if (!nest.gen_nest(gen_dir, NestLength))
@@ -2422,8 +2422,12 @@ module tb_top;
                                  hf_tb_nest::shape_t'(k), n, 300 + 100 * k + n, NestLength,
                                  NestSpanStart))
               failure("setup", "a nested loop program was not written");
+        for (int n = 1; n <= 8; n++)
+          if (!nest.gen_random(gen_dir, $sformatf("lb_nest_cross_%0d", n),
+                               n <= 4 ? hf_tb_nest::Straddled : hf_tb_nest::StraddledOver,
+                               1100 + n, NestLength, NestSpanStart))
+            failure("setup", "a nested loop program was not written");
       end
-`endif
       begin
         hf_tb_straddle edges = new();
         if (!edges.gen_edge_loop(gen_dir, 6000))

@@ -40,8 +40,13 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # uc_stale_straddle_empty (cover): the block after the head's straddling jal holds no micro-op and
 # is delivered from the micro-op cache behind the jal's block, which ends the stage's straddle
 # record, so no pointer after a straddle delivered from the micro-op cache is reused (0 of 3)
+# lb_nest_exit_off_2, lb_nest_exit_on_2 (predictor_model, report): as in build E, the block that
+# holds the inner exit and the taken outer back edge in one window (0x8000_0000) is trained early in
+# the run with BTB slot 0 taken, where the transaction-level model expects it not taken (at 12,100
+# ns with CTRL 0x6), and the corrector and loop monitors then differ from their models
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover redirects_retire_gen_2193:cover \
-	uc_stale_straddle_empty:cover
+	uc_stale_straddle_empty:cover \
+	lb_nest_exit_off_2:predictor_model,report lb_nest_exit_on_2:predictor_model,report
 
 # the listed classes of run $(1) in list $(2), as plusargs
 comma := ,
@@ -365,6 +370,35 @@ $(foreach f,35 41,$(eval $(call TOP_TEST,hold_walk_sv48_$(f),491,$(TOP_HOLD_ARGS
 	+ptw_pf_page=80004 +fault_stop=3 +hold_fault=2 +hold_cycles=1700 $(call TOP_GEN_ARGS,fault_call_$(f)),\
 	$(TOP_GEN)/.done)))
 
+# Nests of dv/tests/cases, each a parcel list with its loop plan, which dv/scripts/loop_plan.py
+# turns into a program and its trace: an outer pass of 100 micro-ops (long), an inner trip count
+# that changes at every entry (turns) and 32-bit instructions across window ends in both bodies
+# (ends). Both builds run them.
+TOP_NEST_CASES := lb_nest_long lb_nest_turns lb_nest_ends
+define TOP_NEST_CASE
+$(PROGS_OUT)/$(1).trace $(PROGS_OUT)/$(1).mem &: $(PROGS_SRC)/$(1).loops dv/scripts/loop_plan.py
+	@mkdir -p $(PROGS_OUT)
+	$(PYTHON) dv/scripts/loop_plan.py $$< $(PROGS_OUT)/$(1)
+endef
+$(foreach p,$(TOP_NEST_CASES),$(eval $(call TOP_NEST_CASE,$(p))))
+
+# Nested loops, the programs of the build E pairs below, each run with CTRL 0x6 and then 0x7 on
+# one seed as those pairs are. The 4,000 instructions after the first 1,500 must take no more
+# cycles with the micro-op cache on.
+TOP_NEST_ARGS := +test=span +ready_pct=100 +retire_min=1 +retire_max=1 +resolve_min=2 +resolve_max=2 \
+	+span_from=1500 +span_count=4000
+# base name, suffix of the start, seed, program plusargs, prerequisites
+TOP_NEST = $(eval $(call TOP_TEST,$(1)_off$(2),$(strip $(3)),$(TOP_NEST_ARGS) +ctrl=6 $(4),$(5))) \
+	$(eval $(call TOP_TEST,$(1)_on$(2),$(strip $(3)),$(TOP_NEST_ARGS) +ctrl=7 \
+	+base_span=$(call TOP_SPAN_BASE,$(1)_off$(2),$(TOP_LOGS_DIR)) $(4),$(5) $(TOP_LOGS_DIR)/$(1)_off$(2).log))
+$(foreach p,long:931 turns:932 ends:933,$(call TOP_NEST,lb_nest_$(word 1,$(subst :, ,$(p))),,\
+	$(word 2,$(subst :, ,$(p))),$(call TOP_PROG_ARGS,lb_nest_$(word 1,$(subst :, ,$(p)))),\
+	$(call TOP_PROG_DEPS,lb_nest_$(word 1,$(subst :, ,$(p))))))
+# kind, seed prefix, starts
+$(foreach k,vary:82:8 over:83:6 past:89:4 exit:91:5 cross:92:8,$(foreach n,\
+	$(shell seq 1 $(word 3,$(subst :, ,$(k)))),$(call TOP_NEST,lb_nest_$(word 1,$(subst :, ,$(k))),_$(n),\
+	$(word 2,$(subst :, ,$(k)))$(n),$(call TOP_GEN_ARGS,lb_nest_$(word 1,$(subst :, ,$(k)))_$(n)),$(TOP_GEN)/.done)))
+
 # Hunt runs: rename stalls while walks, page faults, refills and fences reach the block held
 # behind a waiting micro-op cache or loop-buffer head, with CTRL[0] set, clear and toggled.
 # +ptw_align and +axi_align time the answer to a walk or burst accepted during a stall to its
@@ -644,6 +678,18 @@ END {
     if (t !~ /^decay_/) continue
     printf "  usefulness decay in the cycle of an allocation, %s: %s\n", t, passed[t] ? "hit" : "not hit or run failed"
   }
+  starts = 0; slower = 0; unmeasured = 0; worst = 0
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (t !~ /^lb_nest/ || t ~ /_off/) continue
+    starts++
+    m = metric[t, "span"]
+    if (field(m, "base") <= 0 || !only(t, "cycles")) { unmeasured++; continue }
+    if (field(m, "cycles") > field(m, "base")) slower++
+    if (worst == 0 || field(m, "cycles") / field(m, "base") > worst) { worst = field(m, "cycles") / field(m, "base"); worst_run = t; worst_line = m }
+  }
+  if (starts > 0)
+    printf "  CTRL[0] set against clear, nested loops (lb_nest runs): %d of %d starts slower with it set, %d not measured, worst %s %d cycles against %d (requirement never slower) %s\n", slower, starts, unmeasured, worst_run, field(worst_line, "cycles"), field(worst_line, "base"), (slower == 0 && unmeasured == 0 ? "met" : "MISS")
 
   print ""
   if (xf > 0) printf "top: %d known failures listed in TOP_XFAIL\n", xf
@@ -728,6 +774,18 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # lb_nest_three_on_4 (cycles, share), lb_nest_three_on_5, lb_nest_full_on_1, 2 and 4,
 # lb_nest_short_on_1 and 6 (cycles), lb_nest_three_on_3 (share): 1 to 62 cycles (at most 3.9%)
 # slower or below 85% from the loop buffer; not traced
+# lb_nest_long_on, lb_nest_ends_on, lb_nest_cross_on_5 to 8 (cycles): one outer pass does not fit
+# (100 and 55 micro-ops, and 42 to 112 micro-ops or more than 16 blocks in the cross starts), so
+# only the inner loop is captured and every outer pass changes from the loop buffer to the icache
+# path at the inner exit, as in lb_nest_over; 0.5% to 23% slower (1,447 cycles against 1,184 in
+# long, 1,618 against 1,487 in ends)
+# lb_nest_turns_on (cycles): the inner loop is taken 3, 5, 8 and 2 times at its entries in turn, so
+# its exit is a backend mispredict at every entry, and an outer pass with nine inner passes (56
+# micro-ops) does not fit; the inner body was captured six times and the outer body three times,
+# 1,978 cycles against 1,822
+# lb_nest_cross_on_2 and 3 (cycles): one outer pass fits and is captured, in 3 again and again (27
+# captures, 108 ends of supply by mismatch), and the runs take 7 and 6 cycles (0.3%) more; not
+# traced
 # lb_nest_call_3, three_1, exit_2, shared_5 and short_4, both runs (predictor_model, report):
 # early in the run, with CTRL[0] clear as well, the block that holds the inner exit and the taken
 # outer back edge in one window is trained with BTB slot 0 (the inner back edge, not taken in that
@@ -753,7 +811,9 @@ TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	$(foreach r,$(filter-out short_4 three_1,$(TOP_E_NEST_TRAIN)),\
 	lb_nest_$(subst _,_on_,$(r)):cycles$(comma)share$(comma)predictor_model$(comma)report) \
 	lb_nest_short_on_4:share,predictor_model,report \
-	lb_nest_three_on_1:cycles,share,predictor_model,report
+	lb_nest_three_on_1:cycles,share,predictor_model,report \
+	lb_nest_long_on:cycles lb_nest_ends_on:cycles lb_nest_turns_on:cycles \
+	$(foreach n,2 3 5 6 7 8,lb_nest_cross_on_$(n):cycles)
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
@@ -852,6 +912,20 @@ $(foreach n,1 2 3 4,$(call TOP_E_NEST,lb_nest_full,_$(n),88$(n),$(call TOP_E_NES
 $(foreach n,1 2 3 4,$(call TOP_E_NEST,lb_nest_past,_$(n),89$(n),$(call TOP_E_NEST_BOUND,past_$(n))))
 $(foreach n,1 2 3 4 5,$(call TOP_E_NEST,lb_nest_call,_$(n),90$(n),$(call TOP_E_NEST_BOUND,call_$(n))))
 $(foreach n,1 2 3 4 5,$(call TOP_E_NEST,lb_nest_exit,_$(n),91$(n),$(call TOP_E_NEST_BOUND,exit_$(n))))
+# Nests with a 32-bit filler across a window end in the inner body and a 32-bit instruction
+# across one in the outer loop's own code, drawn as lb_nest_fixed (1 to 4) and as lb_nest_over (5
+# to 8, with the share bound of lb_nest_over)
+$(foreach n,1 2 3 4,$(call TOP_E_NEST,lb_nest_cross,_$(n),92$(n)))
+$(foreach n,5 6 7 8,$(call TOP_E_NEST,lb_nest_cross,_$(n),92$(n),$(call TOP_E_NEST_BOUND,cross_$(n))))
+
+# the nests of dv/tests/cases, run as the pairs above
+TOP_E_NEST_PROG = $(call TOP_E_PROG,$(1)_off,$(2),$(TOP_E_NEST_ARGS) +ctrl=6,$(1)) \
+	$(eval $(call TOP_E_TEST,$(1)_on,$(2),$(TOP_E_NEST_ARGS) +ctrl=7 \
+	+base_span=$(call TOP_SPAN_BASE,$(1)_off,$(TOP_E_LOGS_DIR)) $(call TOP_PROG_ARGS,$(1)),\
+	$(call TOP_PROG_DEPS,$(1)) $(TOP_E_LOGS_DIR)/$(1)_off.log))
+$(call TOP_E_NEST_PROG,lb_nest_long,931)
+$(call TOP_E_NEST_PROG,lb_nest_turns,932)
+$(call TOP_E_NEST_PROG,lb_nest_ends,933)
 
 # overflows on a path that leaves the loop: past a tail not taken, and down a wrong path up to the
 # mispredict; the same loop must then be captured and supplied
