@@ -453,6 +453,17 @@ their reasons:
   barred (3.5% to 14.9% slower). In the over starts one outer pass does not
   fit, so every pass changes from the loop buffer to the icache at the
   inner exit (3.4% to 23% slower).
+- `lb_nest_long_on`, `lb_nest_turns_on`, `lb_nest_ends_on` and
+  `lb_nest_cross_on_2`, `_3` and `_5` to `_8` (cycles): the three nests of
+  `dv/tests/cases` and the random nests with 32-bit instructions across
+  window ends in both bodies take more cycles with CTRL[0] set (1,447
+  against 1,184, 1,978 against 1,822 and 1,618 against 1,487 in the first
+  three). In long, ends and cross 5 to 8 one outer pass does not fit, so
+  every pass changes from the loop buffer to the icache path at the inner
+  exit. In turns the inner exit is a backend mispredict at every entry and
+  a pass with nine inner passes does not fit. Cross 2 and 3 fit and are
+  captured but lose 7 and 6 cycles, not traced. Build P runs all of these
+  programs no slower with the micro-op cache on.
 - The hunt runs `redirects_retire_gen_2200` (E) and
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
   because their retirement settings keep the cases from meeting; every
@@ -485,7 +496,7 @@ their reasons:
   cycles slower or below 85% and were not traced.
 - `lb_nest_call_off_3`, `lb_nest_three_off_1`, `lb_nest_exit_off_2`,
   `lb_nest_shared_off_5` and `lb_nest_short_off_4` and their `_on_` runs
-  (predictor_model): with CTRL[0] clear as well, the block that holds an
+  (predictor_model), and the P runs `lb_nest_exit_off_2` and `_on_2`: with CTRL[0] clear as well, the block that holds an
   inner loop's exit and the taken outer back edge in one window is trained
   early in the run with BTB slot 0, the inner back edge, taken, where the
   predictor model expects it not taken. The TAGE, corrector and loop
