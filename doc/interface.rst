@@ -849,13 +849,18 @@ provider's prediction.
 
 A training update is made for each ``BR`` slot that was considered at
 prediction, lies at or before the block's final end, and whose tables were
-read. Its outcome is taken only for the block's taken exit. The provider,
-the alternate and their predictions are those of the prediction. The old
-value of a row is the row as written by the most recent of the last eight
-row writes of that table, when one of them wrote the row, and otherwise the
-row read at prediction. Each tagged table and the bimodal table keep their
-own last eight writes, counting every row write of an update (counter steps,
-allocations and usefulness steps). From these old values:
+read. Its outcome is taken only for the slot of the block's taken exit, when
+that exit is a ``BR``. That slot is the one whose parcel is the first parcel
+of the reported transfer that ends at the block's final end, so a compressed
+branch that ends one parcel before a compressed exit is trained not taken. An
+exit that is not among the two reported transfers trains no slot taken,
+because a slot of an entry formed from the same code cannot lie there. The
+provider, the alternate and their predictions are those of the prediction.
+The old value of a row is the row as written by the most recent of the last
+eight row writes of that table, when one of them wrote the row, and otherwise
+the row read at prediction. Each tagged table and the bimodal table keep
+their own last eight writes, counting every row write of an update (counter
+steps, allocations and usefulness steps). From these old values:
 
 #. With a provider, its ``ctr`` steps toward the outcome (saturating). If the
    alternate's prediction differs from the provider's, the provider's ``u``

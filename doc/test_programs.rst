@@ -277,6 +277,11 @@ ind_loop6, 30, 60   The head block at 0x8000_0000 holds a compressed addi,
                     back; 500 passes.
 ind_own6, 30, 60    As ``ind_loopN``, with a ``jal`` after the back edge to
                     the jump in a block of its own at 0x8000_0100.
+exit_pair           A compressed addi at 0x8000_0000 starts an outer loop,
+                    and an inner loop of a compressed addi and a ``c.bnez``
+                    follows it, with the outer ``c.bnez`` right after the
+                    inner one. The inner loop runs 5 trips a pass; 300
+                    passes.
 ==================  =========================================================
 
 The tests read counters 7, 14 and 15 at the end and require lower bounds
@@ -350,6 +355,11 @@ in the second half of the trace mispredicts unless the 32-entry stack model
 predicts it wrong. Every ``rasovf`` test also requires that a return past an
 overflow whose target none of its earlier instances had is mispredicted,
 because neither the stack nor its BTB slot can hold that target.
+
+``exit_pair`` runs with ``+test=run`` in both builds. The block that leaves
+the inner loop starts at the inner addi and takes the outer ``c.bnez``, and
+the inner ``c.bnez`` is its slot 0, not taken, ending one parcel before the
+exit. The predictor monitors fail the run when that slot is trained taken.
 
 ``ras_empty`` runs ``ras_empty``, and ``ras_empty_overflow`` runs
 ``ras_overflow``, whose last four returns of each round find the stack empty
@@ -1022,9 +1032,7 @@ set.
 The new pairs gave the figures below in ``make build/top_e/logs/<run>.log``
 and ``make build/top/logs/<run>.log`` (cycles over the span, CTRL[0] set
 against clear, and the loop-buffer share of the span in E). The runs of E
-that take more cycles with CTRL[0] set are listed in ``TOP_E_XFAIL``, and the
-two P runs of ``lb_nest_exit_2`` in ``TOP_XFAIL`` for the predictor-model
-mismatch that their E runs show as well.
+that take more cycles with CTRL[0] set are listed in ``TOP_E_XFAIL``.
 
 ===============  ====================  ========  ====================
 Program          E, set against clear  E share   P, set against clear
@@ -1043,8 +1051,7 @@ lb_nest_cross_8  1,317 / 1,235         65.4%     692 / 698
 ===============  ====================  ========  ====================
 
 In P every start of these programs took no more cycles with the micro-op
-cache on. ``lb_nest_exit_on_2`` ran to its end under its listed failures
-with 3,364 cycles against 3,612, and the summary counts it as not measured.
+cache on, ``lb_nest_exit_on_2`` 3,333 against 3,585.
 
 The two overflow tests read counters 14 and 16 when rename reaches the ninth
 iteration of the four micro-op loop (the trace entry in the ``.phase`` file

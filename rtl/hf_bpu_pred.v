@@ -403,25 +403,33 @@ module hf_bpu_pred (
   wire [ITT_META_W-1:0] tr_itt_meta = tr_meta[TAGE_META_W+BTB_META_W+:ITT_META_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The taken exit is the reported transfer that ends at the final end, and the slot at its
+  // first parcel trains taken. A slot offset alone would take a compressed branch right before a
+  // compressed exit for a 32-bit exit.
   reg [SLOTS-1:0] upd_mask;
   reg [SLOTS-1:0] at_exit;
+  reg [SLOTS-1:0] pd_at_end;
   reg [OFF_W-1:0] tr_off;
+  reg [OFF_W-1:0] pd_first;
   always @* begin : train_mask
     integer i;
+    integer j;
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      pd_first = tr_pd_off[j*OFF_W+:OFF_W];
+      pd_at_end[j] = tr_pd_valid[j] && pd_first + {{(OFF_W - 1) {1'b0}}, !tr_pd_rvc[j]} == tr_end;
+    end
     for (i = 0; i < SLOTS; i = i + 1) begin
       tr_off = tr_slot_off[i*OFF_W+:OFF_W];
       upd_mask[i] = tr_tage_meta[0] && tr_slot_valid[i] &&
           tr_slot_cfi[i*CFI_W+:CFI_W] == `HF_CFI_BR && tr_off <= tr_end;
-      at_exit[i] = tr_off == tr_end || tr_off + 1'b1 == tr_end;
+      at_exit[i] = 1'b0;
+      for (j = 0; j < SLOTS; j = j + 1)
+        if (pd_at_end[j] && tr_pd_off[j*OFF_W+:OFF_W] == tr_off) at_exit[i] = 1'b1;
     end
   end
 
-  // the taken exit is the last trained slot that ends at the final end
   wire tr_br_exit = tr_taken && tr_cfi == `HF_CFI_BR;
-  wire [SLOTS-1:0] upd_taken = {
-    tr_br_exit && upd_mask[1] && at_exit[1],
-    tr_br_exit && upd_mask[0] && at_exit[0] && !(upd_mask[1] && at_exit[1])
-  };
+  wire [SLOTS-1:0] upd_taken = {SLOTS{tr_br_exit}} & upd_mask & at_exit;
 
   // Every predictor takes the update of a block in the cycle it is offered, outside the sweep.
   wire tage_need = |upd_mask;

@@ -1402,15 +1402,19 @@ package hf_tlm_pkg;
   function automatic void tage_training(hf_btb_read btb, hf_block_outcome o,
                                         output bit [Slots-1:0] mask,
                                         output bit [Slots-1:0] outcome);
+    bit exit_reported = 0;
     mask = '0;
     outcome = '0;
     if (btb == null || !btb.hit) return;
+    // training finds the exit's first parcel among the reported transfers only
+    for (int j = 0; j < Slots; j++)
+      if (o.pd_valid[j] && int'(o.pd_off[OffW*j+:OffW]) == o.exit_parcel) exit_reported = 1;
     for (int k = 0; k < Slots; k++) begin
       hf_btb_slot slot = btb.entry.slot[k];
       if (!slot.valid || slot.cfi != `HF_CFI_BR) continue;
       if (slot.off < o.start_parcel || slot.off > o.block_end) continue;
       mask[k] = 1'b1;
-      outcome[k] = o.taken && o.exit_cfi == `HF_CFI_BR && slot.off == o.exit_parcel;
+      outcome[k] = o.taken && o.exit_cfi == `HF_CFI_BR && exit_reported && slot.off == o.exit_parcel;
     end
   endfunction
 

@@ -426,6 +426,25 @@ class hf_tb_directed;
     for (int k = first; k < first + 8; k++) windows.push_back(base + 64'h400 * k);
   endfunction
 
+  // An inner loop of a filler and a c.bnez, with the c.bnez of the outer loop right after it. The
+  // block that leaves the inner loop starts at its filler and takes the outer back edge, with the
+  // inner back edge in slot 0, not taken, ending one parcel before the exit.
+  function bit gen_exit_pair(string dir, int passes, int trips);
+    bit [63:0] outer = 64'h8000_0000;
+    bit [63:0] inner = outer + 2;
+    clear();
+    place(outer, 32'(CAddiA0));
+    place(inner, 32'(CAddiA1));
+    cbranch(inner + 2, inner, 1);
+    cbranch(inner + 4, outer, 1);
+    for (int p = 0; p < passes; p++) begin
+      walk(outer, inner + 2);
+      for (int t = 1; t < trips; t++) walk(inner, inner + 2);
+      walk(inner, inner + 4);
+    end
+    return write(dir, "exit_pair");
+  endfunction
+
   // A loop window with its back edge at parcel 10 and five instructions after it runs for a fixed
   // trip count. Every second round a thrash of its micro-op cache set drops the cached blocks, so
   // the short block is cached again before the exit iteration asks for the long one.

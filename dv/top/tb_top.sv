@@ -2359,7 +2359,7 @@ module tb_top;
             !directed.gen_loop_three_window(gen_dir, 2, 158) ||
             !directed.gen_straddle_windows(gen_dir, "straddle_windows", 60, 400) ||
             !directed.gen_refill_windows(gen_dir, "refill_windows", 65536) ||
-            !directed.gen_refill_calls(gen_dir, 400))
+            !directed.gen_refill_calls(gen_dir, 400) || !directed.gen_exit_pair(gen_dir, 300, 5))
           failure("setup", "a directed program was not written");
         foreach (branch_shapes[i])
           if (!directed.gen_branch_loop(gen_dir, $sformatf("cbr_loop%0d", branch_shapes[i]),

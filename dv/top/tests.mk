@@ -40,13 +40,8 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # uc_stale_straddle_empty (cover): the block after the head's straddling jal holds no micro-op and
 # is delivered from the micro-op cache behind the jal's block, which ends the stage's straddle
 # record, so no pointer after a straddle delivered from the micro-op cache is reused (0 of 3)
-# lb_nest_exit_off_2, lb_nest_exit_on_2 (predictor_model, report): as in build E, the block that
-# holds the inner exit and the taken outer back edge in one window (0x8000_0000) is trained early in
-# the run with BTB slot 0 taken, where the transaction-level model expects it not taken (at 12,100
-# ns with CTRL 0x6), and the corrector and loop monitors then differ from their models
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover redirects_retire_gen_2193:cover \
-	uc_stale_straddle_empty:cover \
-	lb_nest_exit_off_2:predictor_model,report lb_nest_exit_on_2:predictor_model,report
+	uc_stale_straddle_empty:cover
 
 # the listed classes of run $(1) in list $(2), as plusargs
 comma := ,
@@ -292,6 +287,10 @@ $(eval $(call TOP_TEST,straddle_loop_progs,223,+test=straddle_loop $(call TOP_PR
 TOP_PF_ARGS := +test=prefetch +axi_lat_min=40 +axi_lat_max=60 $(call TOP_PROG_ARGS,big_code)
 $(eval $(call TOP_TEST,prefetch_off,163,$(TOP_PF_ARGS) +prefetch=0,$(call TOP_PROG_DEPS,big_code)))
 $(eval $(call TOP_TEST,prefetch_on,163,$(TOP_PF_ARGS) +prefetch=1,$(call TOP_PROG_DEPS,big_code)))
+
+# an inner loop whose compressed back edge ends right before the compressed outer back edge, in the
+# block that takes the outer one, so slot 0 of that block must train not taken
+$(eval $(call TOP_TEST,exit_pair,479,+test=run $(call TOP_GEN_ARGS,exit_pair),$(TOP_GEN)/.done))
 
 # measured kernels: branch kernels at full rename bandwidth for the predictor figure, loop
 # kernels for the micro-op cache figure
@@ -764,14 +763,14 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # instruction across a window end inside the body reached rename 3 or 4 cycles after the block
 # before it in every iteration the loop buffer supplied; in 9 about two cycles a pass fell where
 # the loop exits and is entered again; the others were not traced
-# shaped nests: lb_nest_shared_on_1 to 4 and lb_nest_exit_on_1, 3, 4, 5 (cycles, share): the
-# inner trip count changes every few outer passes or at every entry, so the inner exit is
-# mispredicted and the outer body is emptied and barred as in lb_nest_vary (3% to 16% slower,
-# 20% to 49% from the loop buffer); lb_nest_sibling_on_1, 2 and 5 (cycles, share),
+# shaped nests: lb_nest_shared_on_1 to 5 and lb_nest_exit_on_1 to 5 (cycles, share): the inner
+# trip count changes every few outer passes or at every entry, so the inner exit is mispredicted
+# and the outer body is emptied and barred as in lb_nest_vary (3% to 16% slower, 20% to 55% from
+# the loop buffer); lb_nest_sibling_on_1, 2 and 5 (cycles, share),
 # lb_nest_sibling_on_3 (cycles): the outer body of two sibling loops misses where the micro-BTB's
 # shape of the second sibling's block is corrected by F2 after IF0 looked it up, is emptied, and
 # the siblings replace each other (0.1% to 9.1% slower); lb_nest_call_on_1 (cycles, share),
-# lb_nest_three_on_4 (cycles, share), lb_nest_three_on_5, lb_nest_full_on_1, 2 and 4,
+# lb_nest_three_on_1 and 4 (cycles, share), lb_nest_three_on_5, lb_nest_full_on_1, 2 and 4,
 # lb_nest_short_on_1 and 6 (cycles), lb_nest_three_on_3 (share): 1 to 62 cycles (at most 3.9%)
 # slower or below 85% from the loop buffer; not traced
 # lb_nest_long_on, lb_nest_ends_on, lb_nest_cross_on_5 to 8 (cycles): one outer pass does not fit
@@ -786,13 +785,6 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # lb_nest_cross_on_2 and 3 (cycles): one outer pass fits and is captured, in 3 again and again (27
 # captures, 108 ends of supply by mismatch), and the runs take 7 and 6 cycles (0.3%) more; not
 # traced
-# lb_nest_call_3, three_1, exit_2, shared_5 and short_4, both runs (predictor_model, report):
-# early in the run, with CTRL[0] clear as well, the block that holds the inner exit and the taken
-# outer back edge in one window is trained with BTB slot 0 (the inner back edge, not taken in that
-# block) taken, where the transaction-level model expects it not taken (three_off_1: block 0.3 from
-# 0x8000_0010, exit at 0x8000_0014, at 10,795 ns). The TAGE, corrector and loop monitors then
-# differ from their models for the rest of the run. Which side is wrong was not settled
-TOP_E_NEST_TRAIN := call_3 three_1 exit_2 shared_5 short_4
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover \
 	redirects_retire_gen_2200:cover \
@@ -801,17 +793,13 @@ TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	$(foreach n,1 2 3 5 6,lb_nest_over_on_$(n):cycles) \
 	$(foreach n,1 2 3 4,lb_nest_past_on_$(n):cycles) \
 	$(foreach n,4 9 11 13 14 21 25,edge_random_on_$(n):cycles) \
-	$(foreach n,1 2 3 4,lb_nest_shared_on_$(n):cycles,share) \
-	$(foreach n,1 3 4 5,lb_nest_exit_on_$(n):cycles,share) \
+	$(foreach n,1 2 3 4 5,lb_nest_shared_on_$(n):cycles,share) \
+	$(foreach n,1 2 3 4 5,lb_nest_exit_on_$(n):cycles,share) \
 	$(foreach n,1 2 5,lb_nest_sibling_on_$(n):cycles,share) lb_nest_sibling_on_3:cycles \
-	lb_nest_call_on_1:cycles,share lb_nest_three_on_4:cycles,share lb_nest_three_on_5:cycles \
+	lb_nest_call_on_1:cycles,share lb_nest_three_on_1:cycles,share lb_nest_three_on_4:cycles,share \
+	lb_nest_three_on_5:cycles \
 	$(foreach n,1 2 4,lb_nest_full_on_$(n):cycles) lb_nest_short_on_1:cycles lb_nest_short_on_6:cycles \
 	lb_nest_three_on_3:share \
-	$(foreach r,$(TOP_E_NEST_TRAIN),lb_nest_$(subst _,_off_,$(r)):predictor_model$(comma)report) \
-	$(foreach r,$(filter-out short_4 three_1,$(TOP_E_NEST_TRAIN)),\
-	lb_nest_$(subst _,_on_,$(r)):cycles$(comma)share$(comma)predictor_model$(comma)report) \
-	lb_nest_short_on_4:share,predictor_model,report \
-	lb_nest_three_on_1:cycles,share,predictor_model,report \
 	lb_nest_long_on:cycles lb_nest_ends_on:cycles lb_nest_turns_on:cycles \
 	$(foreach n,2 3 5 6 7 8,lb_nest_cross_on_$(n):cycles)
 
@@ -1037,6 +1025,7 @@ $(call TOP_E_PROG,rasovf_ras_deep,211,+test=rasovf,ras_deep)
 $(call TOP_E_SYNTH,rasovf_exact,337,+test=rasovf +ras_exact,ras_overflow)
 $(call TOP_E_SYNTH,ras_empty,389,+test=ras_empty,ras_empty)
 $(call TOP_E_SYNTH,straddle_loop,157,+test=straddle_loop,straddle_branch)
+$(call TOP_E_SYNTH,exit_pair,479,+test=run,exit_pair)
 $(call TOP_E_PROG,straddle_loop_progs,223,+test=straddle_loop,loop_straddle)
 $(call TOP_E_PROG,prefetch_off,163,+test=prefetch +axi_lat_min=40 +axi_lat_max=60 +prefetch=0,big_code)
 $(call TOP_E_PROG,prefetch_on,163,+test=prefetch +axi_lat_min=40 +axi_lat_max=60 +prefetch=1,big_code)

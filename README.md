@@ -486,23 +486,14 @@ their reasons:
   same rule in 27 nests and the 85% share in 17 of the 30 that fit. The
   shared and exit nests change their inner trip count every few passes or
   at every entry, so the outer body is emptied and barred as in the vary
-  starts (3% to 16% slower, 20% to 49% from the loop buffer). In sibling 1,
+  starts (3% to 16% slower, 20% to 55% from the loop buffer). In sibling 1,
   2 and 5 the outer body of two sibling loops misses where F2 corrects the
   micro-BTB's shape of the second sibling's block after IF0 looked it up,
   is emptied, and the siblings replace each other (0.1% to 9.1% slower).
   The past nests do not fit (0.5% to 19% slower). `lb_nest_call_on_1`,
-  `lb_nest_three_on_3` to `_5`, `lb_nest_full_on_1`, `_2` and `_4`,
+  `lb_nest_three_on_1` and `_3` to `_5`, `lb_nest_full_on_1`, `_2` and `_4`,
   `lb_nest_short_on_1` and `_6` and `lb_nest_sibling_on_3` are 1 to 62
   cycles slower or below 85% and were not traced.
-- `lb_nest_call_off_3`, `lb_nest_three_off_1`, `lb_nest_exit_off_2`,
-  `lb_nest_shared_off_5` and `lb_nest_short_off_4` and their `_on_` runs
-  (predictor_model), and the P runs `lb_nest_exit_off_2` and `_on_2`: with CTRL[0] clear as well, the block that holds an
-  inner loop's exit and the taken outer back edge in one window is trained
-  early in the run with BTB slot 0, the inner back edge, taken, where the
-  predictor model expects it not taken. The TAGE, corrector and loop
-  monitors then differ from their models for the rest of the run. Which
-  side is wrong is not settled. These runs are listed with the monitor
-  label `report`, which lets them run to their end.
 
 Weaknesses:
 
@@ -588,6 +579,11 @@ Weaknesses:
   one cycle after that block's delivery, keeps the old BTB and micro-BTB ways
   for its successor (design review case T26). No test measures how often
   this happens.
+- Direction training finds a block's taken exit among its two reported
+  transfers. After the code of a trained window changes, or on a BTB alias,
+  a `BR` slot at the first parcel of an exit past those two transfers is
+  trained not taken once, in the training that rewrites the BTB entry from
+  the reported transfers. No test reaches this case.
 - After a backend or predecode redirect, F0 keeps the micro-BTB entry's own
   target for a return in the first two cycles unless the block before it
   was a call (design review cases PT3 and SR3), and no directed test shows
