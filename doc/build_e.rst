@@ -1055,6 +1055,30 @@ from the registered lane pointers, beside the overflow checks, and the
 compare of ``lk_ptr`` with the candidate's pointer at IF0 drives only the
 candidate's valid bit.
 
+The IF0 issue is known late in the cycle, after the lookup of ``hf_lbuf``
+and the issue decision of ``hf_fetch_issue``, so no rule of C waits for it.
+The rules are formed twice from flops, for a cycle without an issue with
+``lk_issue_lb`` and for a cycle with one. In the second case every trigger
+is refused by the supply rule, and because that issue needs ``lk_hit`` the
+body is captured, the hold is clear and no emptying is under way.
+``lk_issue_lb`` then selects one of the two outcomes at the registers. The
+case with an issue appends nothing and starts, completes, overflows or
+empties no capture. A select is therefore needed only for the state, the
+overflow tail, the hold, the outer candidate and the around flag. The other
+body registers, the slot writes and the writes of records 0 and 1 take the
+case without an issue with ``lk_issue_lb`` in their enables. Those two are
+the only records that the block after a trigger in the same group can
+write.
+
+The candidate and the pointer of the last loop-buffer block issued take the
+issue one cycle later, with the same outcome. The candidate loads as if the
+cycle had no issue and counts as clear in the cycle after an issue, because
+no trigger reaches the overlap rule in a cycle with ``lk_issue_lb``. The
+issue and its ``lk_ptr`` are registered apart and stand for the pointer in
+the next cycle, and the pointer register takes the lane and redirect
+updates from that combined value. The two blocks of a D1 group are still
+examined one after the other, from flops.
+
 Redirect timeline of E
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -196,13 +196,18 @@ module hf_lbuf (
 
   // The up to four records of a cycle have distinct indices, so the writes are one-hot selects
   // rather than a priority chain, and a second record's select is its block's shifted by one.
+  // The writes are those of a cycle without an issue from the loop buffer. With one, no trigger
+  // starts a capture and no record is written, and the block after a trigger in the same group
+  // can only have written records 0 and 1, so lk_issue_lb drops just those two.
   always @* begin : write_selects
     integer s;
     integer r;
+    reg kept;
     for (s = 0; s < 2; s = s + 1) begin
       for (r = 0; r < RECORDS; r = r + 1) begin
-        first_sel[s][r] = rec_we[s] && rec_widx[REC_W*s+:REC_W] == r[REC_W-1:0];
-        second_sel[s][r] = rec_second[s] && r > 0 &&
+        kept = r > 1 || !lk_issue_lb;
+        first_sel[s][r] = kept && rec_we[s] && rec_widx[REC_W*s+:REC_W] == r[REC_W-1:0];
+        second_sel[s][r] = kept && rec_second[s] && r > 0 &&
             rec_widx[REC_W*s+:REC_W] == r[REC_W-1:0] - 1'b1;
       end
     end

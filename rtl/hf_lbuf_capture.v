@@ -198,9 +198,18 @@ module hf_lbuf_capture (
   reg [PTR_W-1:0] trail_ptr_reg;
   reg trail_named_reg;
 
-  // last loop-buffer block issued, which may still read its record
+  // Last loop-buffer block issued, which may still read its record. An issue is registered
+  // on its own and stands for the pointer in the next cycle, when it is the newest.
   reg issued_valid_reg;
   reg [PTR_W-1:0] issued_ptr_reg;
+  reg issue_lb_reg;
+  reg issue_new_reg;
+  reg [PTR_W-1:0] issue_ptr_reg;
+  wire issued_valid = issue_new_reg || issued_valid_reg;
+  wire [PTR_W-1:0] issued_ptr = issue_new_reg ? issue_ptr_reg : issued_ptr_reg;
+
+  // an issue of the cycle before has cleared the candidate
+  wire cand_valid = cand_valid_reg && !issue_lb_reg;
 
   // watch of a completed body until its newest block commits
   reg watch_reg;
@@ -412,434 +421,494 @@ module hf_lbuf_capture (
   wire [1:0] block_named = {seg_named[1], seg_named[0] || (trail_continues && trail_named_reg)};
 
   // A trigger starts no capture while a younger loop-buffer block may read its record.
-  // A block issued in the same cycle is younger than every lane in C.
-  wire [1:0] supplying = {
-    lk_issue_lb || issued_valid_reg && younger(issued_ptr_reg, seg_ptr1),
-    lk_issue_lb || issued_valid_reg && younger(issued_ptr_reg, seg_ptr0)
+  wire [1:0] supplied = {
+    issued_valid && younger(issued_ptr, seg_ptr1),
+    issued_valid && younger(issued_ptr, seg_ptr0)
   };
 
-  // segments appended in order, the second seeing the first one's effects
-  reg [1:0] state_next;
-  reg [START_W-1:0] head_next;
-  reg [START_W-1:0] tail_next;
-  reg [REC_W:0] rec_count_next;
-  reg [POS_W:0] slot_count_next;
-  reg first_pending_next;
-  reg [PTR_W-1:0] newest_next;
-  reg ovf_valid_next;
-  reg [START_W-1:0] ovf_tail_next;
-  reg [3:0] ovf_barred_next;
-  reg cand_valid_next;
-  reg [START_W-1:0] cand_tail_next;
-  reg [START_W-1:0] ovf_head_next;
-  reg hold_next;
-  reg [START_W-1:0] hold_head_next;
-  reg [START_W-1:0] hold_tail_next;
-  reg [3:0] hold_count_next;
-  reg hold_left_next;
-  reg around_next;
-  reg outer_valid_next;
-  reg [START_W-1:0] outer_tail_next;
-  reg [START_W-1:0] outer_head_next;
-  reg [PTR_W-1:0] outer_ptr_next;
-  reg outer_load;
-  reg hold_started;
-  reg bar_now;
-  reg abandon_bar;
-  reg [START_W-1:0] abandon_head;
-  reg [START_W-1:0] abandon_tail;
-  reg open_next;
-  reg [PTR_W-1:0] open_ptr_next;
-  reg [START_W-1:0] open_start_next;
-  reg open_skip_next;
-  reg [POS_W-1:0] open_first_next;
-  reg [POS_W-1:0] open_place_next;
-  reg [PARCELS-1:0] open_cfi_end_next;
-  reg open_jal_valid_next;
-  reg [OFF_W-1:0] open_jal_end_next;
-  reg started_now;
-  reg completed_now;
-  reg emptied_now;
-  reg [PTR_W-1:0] tail_ptr_next;
-  reg overflow_now;
-  reg ovf_from;
-  reg [1:0] write_record;
-  reg [1:0] write_second;
-  reg [REC_W-1:0] write_index[0:1];
-  reg [R_W-1:0] write_data[0:1];
-  reg [1:0] seg_append;
-  reg [2:0] completed_from;
+  // The rules of C are formed twice from flops, for a cycle without and with an issue from the
+  // loop buffer, and lk_issue_lb only selects the outcome at the registers. That issue is
+  // younger than every lane in C and refuses each trigger at the supply rule. It needs lk_hit,
+  // so in its case the body is captured, the hold clear and no emptying under way.
+  genvar gc;
+  generate
+    for (gc = 0; gc < 2; gc = gc + 1) begin : g_case
+      wire [1:0] supplying = gc == 0 ? supplied : 2'b11;
+      wire [1:0] state_in = gc == 0 ? state_reg : CAPTURED;
+      wire hold_in = gc == 0 && hold_reg;
+      wire emptying_in = gc == 0 && emptying;
 
-  // bar a loop as an overflow does, for the enclosing-loop rules
-  task bar_loop;
-    input [START_W-1:0] head;
-    input [START_W-1:0] tail;
-    begin
-      ovf_valid_next = 1'b1;
-      ovf_head_next = head;
-      ovf_tail_next = tail;
-      ovf_barred_next = 4'd0;
-      bar_now = 1'b1;
-    end
-  endtask
+      // segments appended in order, the second seeing the first one's effects
+      reg [1:0] state_next;
+      reg [START_W-1:0] head_next;
+      reg [START_W-1:0] tail_next;
+      reg [REC_W:0] rec_count_next;
+      reg [POS_W:0] slot_count_next;
+      reg first_pending_next;
+      reg [PTR_W-1:0] newest_next;
+      reg ovf_valid_next;
+      reg [START_W-1:0] ovf_tail_next;
+      reg [3:0] ovf_barred_next;
+      reg cand_valid_next;
+      reg [START_W-1:0] cand_tail_next;
+      reg [START_W-1:0] ovf_head_next;
+      reg hold_next;
+      reg [START_W-1:0] hold_head_next;
+      reg [START_W-1:0] hold_tail_next;
+      reg [3:0] hold_count_next;
+      reg hold_left_next;
+      reg around_next;
+      reg outer_valid_next;
+      reg [START_W-1:0] outer_tail_next;
+      reg [START_W-1:0] outer_head_next;
+      reg [PTR_W-1:0] outer_ptr_next;
+      reg outer_load;
+      reg hold_started;
+      reg bar_now;
+      reg abandon_bar;
+      reg [START_W-1:0] abandon_head;
+      reg [START_W-1:0] abandon_tail;
+      reg open_next;
+      reg [PTR_W-1:0] open_ptr_next;
+      reg [START_W-1:0] open_start_next;
+      reg open_skip_next;
+      reg [POS_W-1:0] open_first_next;
+      reg [POS_W-1:0] open_place_next;
+      reg [PARCELS-1:0] open_cfi_end_next;
+      reg open_jal_valid_next;
+      reg [OFF_W-1:0] open_jal_end_next;
+      reg started_now;
+      reg completed_now;
+      reg emptied_now;
+      reg [PTR_W-1:0] tail_ptr_next;
+      reg overflow_now;
+      reg ovf_from;
+      reg [1:0] write_record;
+      reg [1:0] write_second;
+      reg [REC_W-1:0] write_index[0:1];
+      reg [R_W-1:0] write_data[0:1];
+      reg [1:0] seg_append;
+      reg [2:0] completed_from;
 
-  always @* begin : append
-    integer s;
-    reg [PTR_W-1:0] seg_ptr;
-    reg [2:0] newest_from;
-    reg seg_new;
-    reg [POS_W:0] filled;
-    reg [POS_W-1:0] count;
-    reg complete_here;
-    reg [POS_W:0] spare;
-    reg [LANE_W-1:0] over_lane;
-    reg [LANES-1:0] quit;
-    reg [LANES-1:0] upto;
-    reg trigger_ok;
-    reg examined;
-    reg held;
-    reg around;
-    reg inner;
-    reg overlap;
-    reg barred;
-    reg around_now;
-    reg hold_set;
-    reg unused_count;
-    integer k;
-    unused_count = 1'b0;
-    spare = {(POS_W + 1) {1'b0}};
-    over_lane = {LANE_W{1'b0}};
-    upto = {LANES{1'b0}};
-    trigger_ok = 1'b0;
-    state_next = state_reg;
-    head_next = head_reg;
-    tail_next = tail_reg;
-    rec_count_next = rec_count_reg;
-    slot_count_next = slot_count_reg;
-    first_pending_next = first_pending_reg;
-    newest_next = newest_reg;
-    ovf_valid_next = ovf_valid_reg;
-    ovf_tail_next = ovf_tail_reg;
-    ovf_barred_next = ovf_barred_reg;
-    cand_valid_next = cand_valid_reg;
-    cand_tail_next = cand_tail_reg;
-    ovf_head_next = ovf_head_reg;
-    hold_next = hold_reg;
-    hold_head_next = hold_head_reg;
-    hold_tail_next = hold_tail_reg;
-    hold_count_next = hold_count_reg;
-    hold_left_next = hold_left_reg;
-    around_next = around_reg;
-    outer_valid_next = outer_valid_reg;
-    outer_tail_next = outer_tail_reg;
-    outer_head_next = outer_head_reg;
-    outer_ptr_next = outer_ptr_reg;
-    outer_load = 1'b0;
-    bar_now = 1'b0;
-    abandon_bar = 1'b0;
-    abandon_head = head_reg;
-    abandon_tail = tail_reg;
-    around_now = 1'b0;
-    hold_set = 1'b0;
-    hold_started = 1'b0;
-    open_next = open_reg;
-    open_ptr_next = open_ptr_reg;
-    open_start_next = open_start_reg;
-    open_skip_next = open_skip_reg;
-    open_first_next = open_first_reg;
-    open_place_next = open_place_reg;
-    open_cfi_end_next = open_cfi_end_reg;
-    open_jal_valid_next = open_jal_valid_reg;
-    open_jal_end_next = open_jal_end_reg;
-    started_now = 1'b0;
-    completed_now = 1'b0;
-    emptied_now = 1'b0;
-    tail_ptr_next = tail_ptr_reg;
-    newest_from = 3'b001;
-    completed_from = 3'b000;
-    overflow_now = 1'b0;
-    ovf_from = 1'b0;
-    filled = {(POS_W + 1) {1'b0}};
-    count = {POS_W{1'b0}};
-    write_record = 2'b00;
-    write_second = 2'b00;
-    seg_append = 2'b00;
-    for (s = 0; s < 2; s = s + 1) begin
-      write_index[s] = {REC_W{1'b0}};
-      write_data[s]  = {R_W{1'b0}};
-    end
+      // bar a loop as an overflow does, for the enclosing-loop rules
+      task bar_loop;
+        input [START_W-1:0] head;
+        input [START_W-1:0] tail;
+        begin
+          ovf_valid_next = 1'b1;
+          ovf_head_next = head;
+          ovf_tail_next = tail;
+          ovf_barred_next = 4'd0;
+          bar_now = 1'b1;
+        end
+      endtask
 
-    for (s = 0; s < 2; s = s + 1) begin
-      seg_ptr = s == 0 ? seg_ptr0 : seg_ptr1;
-      seg_new = s == 1 || !(open_reg && seg_ptr == open_ptr_reg);
-      complete_here = 1'b0;
+      always @* begin : append
+        integer s;
+        reg [PTR_W-1:0] seg_ptr;
+        reg [2:0] newest_from;
+        reg seg_new;
+        reg [POS_W:0] filled;
+        reg [POS_W-1:0] count;
+        reg complete_here;
+        reg [POS_W:0] spare;
+        reg [LANE_W-1:0] over_lane;
+        reg [LANES-1:0] quit;
+        reg [LANES-1:0] upto;
+        reg trigger_ok;
+        reg examined;
+        reg held;
+        reg around;
+        reg inner;
+        reg overlap;
+        reg barred;
+        reg around_now;
+        reg hold_set;
+        reg unused_count;
+        integer k;
+        unused_count = 1'b0;
+        spare = {(POS_W + 1) {1'b0}};
+        over_lane = {LANE_W{1'b0}};
+        upto = {LANES{1'b0}};
+        trigger_ok = 1'b0;
+        state_next = state_in;
+        head_next = head_reg;
+        tail_next = tail_reg;
+        rec_count_next = rec_count_reg;
+        slot_count_next = slot_count_reg;
+        first_pending_next = first_pending_reg;
+        newest_next = newest_reg;
+        ovf_valid_next = ovf_valid_reg;
+        ovf_tail_next = ovf_tail_reg;
+        ovf_barred_next = ovf_barred_reg;
+        cand_valid_next = cand_valid;
+        cand_tail_next = cand_tail_reg;
+        ovf_head_next = ovf_head_reg;
+        hold_next = hold_in;
+        hold_head_next = hold_head_reg;
+        hold_tail_next = hold_tail_reg;
+        hold_count_next = hold_count_reg;
+        hold_left_next = hold_left_reg;
+        around_next = around_reg;
+        outer_valid_next = outer_valid_reg;
+        outer_tail_next = outer_tail_reg;
+        outer_head_next = outer_head_reg;
+        outer_ptr_next = outer_ptr_reg;
+        outer_load = 1'b0;
+        bar_now = 1'b0;
+        abandon_bar = 1'b0;
+        abandon_head = head_reg;
+        abandon_tail = tail_reg;
+        around_now = 1'b0;
+        hold_set = 1'b0;
+        hold_started = 1'b0;
+        open_next = open_reg;
+        open_ptr_next = open_ptr_reg;
+        open_start_next = open_start_reg;
+        open_skip_next = open_skip_reg;
+        open_first_next = open_first_reg;
+        open_place_next = open_place_reg;
+        open_cfi_end_next = open_cfi_end_reg;
+        open_jal_valid_next = open_jal_valid_reg;
+        open_jal_end_next = open_jal_end_reg;
+        started_now = 1'b0;
+        completed_now = 1'b0;
+        emptied_now = 1'b0;
+        tail_ptr_next = tail_ptr_reg;
+        newest_from = 3'b001;
+        completed_from = 3'b000;
+        overflow_now = 1'b0;
+        ovf_from = 1'b0;
+        filled = {(POS_W + 1) {1'b0}};
+        count = {POS_W{1'b0}};
+        write_record = 2'b00;
+        write_second = 2'b00;
+        seg_append = 2'b00;
+        for (s = 0; s < 2; s = s + 1) begin
+          write_index[s] = {REC_W{1'b0}};
+          write_data[s]  = {R_W{1'b0}};
+        end
 
-      // lanes that abandon before their own checks, with the tail of the capture in force
-      for (k = 0; k < LANES; k = k + 1) begin
-        quit[k] = seg_lanes[s][k] && (lane_drop[k] || c_pc_reg[k] == tail_next && !c_taken_reg[k]);
-      end
+        for (s = 0; s < 2; s = s + 1) begin
+          seg_ptr = s == 0 ? seg_ptr0 : seg_ptr1;
+          seg_new = s == 1 || !(open_reg && seg_ptr == open_ptr_reg);
+          complete_here = 1'b0;
 
-      // append
-      if (seg_any[s] && state_next == CAPTURING) begin
-        if (seg_new) begin
-          if (open_next) begin
-            state_next = EMPTY;
-          end else if (first_pending_next && seg_start[s] != head_next) begin
-            state_next = EMPTY;
-          end else if (rec_count_next == RECORDS[REC_W:0]) begin
-            state_next = EMPTY;
-            if (!stop_below[seg_lo[s]] && !quit[seg_lo[s]]) begin
-              ovf_valid_next = 1'b1;
-              ovf_tail_next = tail_next;
-              ovf_head_next = head_next;
-              ovf_barred_next = 4'd0;
-              overflow_now = 1'b1;
-              ovf_from = s[0];
-            end
-          end else begin
-            open_next = 1'b1;
-            open_ptr_next = seg_ptr;
-            open_start_next = seg_start[s];
-            open_skip_next = seg_skip[s];
-            open_first_next = slot_count_next[POS_W-1:0];
-            open_place_next = lane_place[seg_lo[s]];
-            open_cfi_end_next = {PARCELS{1'b0}};
-            open_jal_valid_next = 1'b0;
-            first_pending_next = 1'b0;
+          // lanes that abandon before their own checks, with the tail of the capture in force
+          for (k = 0; k < LANES; k = k + 1) begin
+            quit[k] = seg_lanes[s][k] && (lane_drop[k] || c_pc_reg[k] == tail_next && !c_taken_reg[k]);
           end
-        end
-        filled = slot_count_next + {{(POS_W + 1 - LANE_CNT_W) {1'b0}}, seg_count[s]};
-        spare = UOPS[POS_W:0] - slot_count_next;
-        over_lane = seg_lo[s] + spare[LANE_W-1:0];
-        for (k = 0; k < LANES; k = k + 1) begin
-          upto[k] = k <= over_lane;
-        end
-        if (state_next == CAPTURING) begin
-          newest_next = seg_ptr;
-          newest_from = s == 0 ? 3'b010 : 3'b100;
-          if (filled > UOPS[POS_W:0]) begin
-            state_next = EMPTY;
-            if (!stop_below[over_lane] && !(|(quit & upto))) begin
-              ovf_valid_next = 1'b1;
-              ovf_tail_next = tail_next;
-              ovf_head_next = head_next;
-              ovf_barred_next = 4'd0;
-              overflow_now = 1'b1;
-              ovf_from = s[0];
+
+          // append
+          if (seg_any[s] && state_next == CAPTURING) begin
+            if (seg_new) begin
+              if (open_next) begin
+                state_next = EMPTY;
+              end else if (first_pending_next && seg_start[s] != head_next) begin
+                state_next = EMPTY;
+              end else if (rec_count_next == RECORDS[REC_W:0]) begin
+                state_next = EMPTY;
+                if (!stop_below[seg_lo[s]] && !quit[seg_lo[s]]) begin
+                  ovf_valid_next = 1'b1;
+                  ovf_tail_next = tail_next;
+                  ovf_head_next = head_next;
+                  ovf_barred_next = 4'd0;
+                  overflow_now = 1'b1;
+                  ovf_from = s[0];
+                end
+              end else begin
+                open_next = 1'b1;
+                open_ptr_next = seg_ptr;
+                open_start_next = seg_start[s];
+                open_skip_next = seg_skip[s];
+                open_first_next = slot_count_next[POS_W-1:0];
+                open_place_next = lane_place[seg_lo[s]];
+                open_cfi_end_next = {PARCELS{1'b0}};
+                open_jal_valid_next = 1'b0;
+                first_pending_next = 1'b0;
+              end
             end
-          end else if (seg_fault[s] || seg_named[s] || |quit) begin
-            state_next = EMPTY;
-          end else begin
-            seg_append[s] = 1'b1;
-            slot_count_next = filled;
-            open_cfi_end_next = open_cfi_end_next | seg_cfi_end[s];
-            if (!open_jal_valid_next) begin
-              open_jal_valid_next = seg_jal_valid[s];
-              open_jal_end_next   = seg_jal_end[s];
+            filled = slot_count_next + {{(POS_W + 1 - LANE_CNT_W) {1'b0}}, seg_count[s]};
+            spare = UOPS[POS_W:0] - slot_count_next;
+            over_lane = seg_lo[s] + spare[LANE_W-1:0];
+            for (k = 0; k < LANES; k = k + 1) begin
+              upto[k] = k <= over_lane;
+            end
+            if (state_next == CAPTURING) begin
+              newest_next = seg_ptr;
+              newest_from = s == 0 ? 3'b010 : 3'b100;
+              if (filled > UOPS[POS_W:0]) begin
+                state_next = EMPTY;
+                if (!stop_below[over_lane] && !(|(quit & upto))) begin
+                  ovf_valid_next = 1'b1;
+                  ovf_tail_next = tail_next;
+                  ovf_head_next = head_next;
+                  ovf_barred_next = 4'd0;
+                  overflow_now = 1'b1;
+                  ovf_from = s[0];
+                end
+              end else if (seg_fault[s] || seg_named[s] || |quit) begin
+                state_next = EMPTY;
+              end else begin
+                seg_append[s] = 1'b1;
+                slot_count_next = filled;
+                open_cfi_end_next = open_cfi_end_next | seg_cfi_end[s];
+                if (!open_jal_valid_next) begin
+                  open_jal_valid_next = seg_jal_valid[s];
+                  open_jal_end_next   = seg_jal_end[s];
+                end
+              end
+            end
+            if (seg_append[s] && seg_last[s]) begin
+              count = filled[POS_W-1:0] - open_first_next;
+              write_record[s] = 1'b1;
+              write_index[s] = rec_count_next[REC_W-1:0];
+              write_data[s][`HF_LB_R_START+:START_W] = open_start_next;
+              write_data[s][`HF_LB_R_SKIP] = open_skip_next;
+              write_data[s][`HF_LB_R_END+:OFF_W] = exit_end[s];
+              write_data[s][`HF_LB_R_TAKEN] = exit_taken[s];
+              write_data[s][`HF_LB_R_DANGLE] = exit_dangle[s];
+              write_data[s][`HF_LB_R_CFI_END+:PARCELS] = open_cfi_end_next;
+              write_data[s][`HF_LB_R_JAL_VALID] = open_jal_valid_next;
+              write_data[s][`HF_LB_R_JAL_END+:OFF_W] = open_jal_end_next;
+              write_data[s][`HF_LB_R_FIRST+:POS_W] = open_place_next;
+              write_data[s][`HF_LB_R_COUNT+:CNT_W] = count[CNT_W-1:0];
+              unused_count = ^count[POS_W-1:CNT_W];
+              rec_count_next = rec_count_next + 1'b1;
+              open_next = 1'b0;
+
+              // the second record, found after the lane's own checks
+              if (exit_second[s]) begin
+                if (rec_count_next == RECORDS[REC_W:0]) begin
+                  state_next = EMPTY;
+                  if (!stop_below[seg_hi[s]] && !lane_stop[seg_hi[s]]) begin
+                    ovf_valid_next = 1'b1;
+                    ovf_tail_next = tail_next;
+                    ovf_head_next = head_next;
+                    ovf_barred_next = 4'd0;
+                    overflow_now = 1'b1;
+                    ovf_from = s[0];
+                  end
+                end else begin
+                  write_second[s] = 1'b1;
+                  rec_count_next = rec_count_next + 1'b1;
+                  newest_next = s == 0 ? seg_end0 : seg_end1;
+                end
+              end
+              if (state_next == CAPTURING && exit_predicted[s] && exit_pc[s] == tail_next) begin
+                state_next = CAPTURED;
+                completed_now = 1'b1;
+                completed_from = s == 0 ? 3'b010 : 3'b100;
+                complete_here = 1'b1;
+                tail_ptr_next = seg_ptr;
+              end
             end
           end
-        end
-        if (seg_append[s] && seg_last[s]) begin
-          count = filled[POS_W-1:0] - open_first_next;
-          write_record[s] = 1'b1;
-          write_index[s] = rec_count_next[REC_W-1:0];
-          write_data[s][`HF_LB_R_START+:START_W] = open_start_next;
-          write_data[s][`HF_LB_R_SKIP] = open_skip_next;
-          write_data[s][`HF_LB_R_END+:OFF_W] = exit_end[s];
-          write_data[s][`HF_LB_R_TAKEN] = exit_taken[s];
-          write_data[s][`HF_LB_R_DANGLE] = exit_dangle[s];
-          write_data[s][`HF_LB_R_CFI_END+:PARCELS] = open_cfi_end_next;
-          write_data[s][`HF_LB_R_JAL_VALID] = open_jal_valid_next;
-          write_data[s][`HF_LB_R_JAL_END+:OFF_W] = open_jal_end_next;
-          write_data[s][`HF_LB_R_FIRST+:POS_W] = open_place_next;
-          write_data[s][`HF_LB_R_COUNT+:CNT_W] = count[CNT_W-1:0];
-          unused_count = ^count[POS_W-1:CNT_W];
-          rec_count_next = rec_count_next + 1'b1;
-          open_next = 1'b0;
 
-          // the second record, found after the lane's own checks
-          if (exit_second[s]) begin
-            if (rec_count_next == RECORDS[REC_W:0]) begin
-              state_next = EMPTY;
-              if (!stop_below[seg_hi[s]] && !lane_stop[seg_hi[s]]) begin
-                ovf_valid_next = 1'b1;
-                ovf_tail_next = tail_next;
-                ovf_head_next = head_next;
-                ovf_barred_next = 4'd0;
-                overflow_now = 1'b1;
-                ovf_from = s[0];
+          // A trigger with the tail of a fresh body leaves it in place. CTRL[0] is not looked
+          // at here but through the discard, because it arrives too late to steer the lanes.
+          trigger_ok = seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING &&
+              !(state_next == CAPTURED && (fresh || completed_now) && exit_pc[s] == tail_next) &&
+              exit_predicted[s] && exit_backward[s] && !block_named[s];
+          examined = trigger_ok;
+          held = hold_next;
+          around_now = 1'b0;
+          hold_set = 1'b0;
+          overlap = state_next == CAPTURED && exit_target[s] <= tail_next && exit_pc[s] >= head_next;
+          around = state_next == CAPTURED && exit_target[s] <= head_next && exit_pc[s] > tail_next;
+          inner = state_next == CAPTURED && exit_target[s] >= head_next && exit_pc[s] < tail_next;
+          barred = ovf_valid_next && exit_target[s] <= ovf_head_next && exit_pc[s] >= ovf_tail_next;
+
+          // barred by the overflow tail, which its 16th barred trigger forgets
+          if (trigger_ok && barred) begin
+            ovf_barred_next = ovf_barred_next + 1'b1;
+            if (ovf_barred_next == 4'd0) begin
+              ovf_valid_next = 1'b0;
+            end
+            trigger_ok = 1'b0;
+          end
+
+          // a loop around the body: held until no loop-buffer block follows its trigger
+          if (trigger_ok && around && (!hold_next || exit_target[s] >= hold_head_next &&
+              exit_pc[s] <= hold_tail_next)) begin
+            if (hold_next && exit_pc[s] == hold_tail_next) begin
+              if (supplying[s]) begin
+                trigger_ok = 1'b0;
+              end else begin
+                around_now = 1'b1;
+              end
+            end else if (outer_valid_next && outer_tail_next == exit_pc[s]) begin
+              outer_valid_next = 1'b0;
+              if (ptr_gap(outer_ptr_next, s == 0 ? seg_end0 : seg_end1) > RECORDS[PTR_W-1:0]) begin
+                bar_loop(exit_target[s], exit_pc[s]);
+                trigger_ok = 1'b0;
+              end else if (supplying[s]) begin
+                hold_next = 1'b1;
+                hold_head_next = exit_target[s];
+                hold_tail_next = exit_pc[s];
+                hold_count_next = 4'd0;
+                hold_left_next = 1'b0;
+                hold_set = 1'b1;
+                hold_started = 1'b1;
+                trigger_ok = 1'b0;
+              end else begin
+                around_now = 1'b1;
               end
             end else begin
-              write_second[s] = 1'b1;
-              rec_count_next = rec_count_next + 1'b1;
-              newest_next = s == 0 ? seg_end0 : seg_end1;
+              if (!outer_valid_next) begin
+                outer_valid_next = 1'b1;
+                outer_tail_next = exit_pc[s];
+                outer_head_next = exit_target[s];
+                outer_ptr_next = s == 0 ? seg_end0 : seg_end1;
+                outer_load = 1'b1;
+              end
+              trigger_ok = 1'b0;
+            end
+          end else if (trigger_ok && (inner || hold_next && (overlap ||
+              exit_target[s] >= hold_head_next && exit_pc[s] <= hold_tail_next))) begin
+            trigger_ok = 1'b0;
+          end else if (trigger_ok && supplying[s]) begin
+            trigger_ok = 1'b0;
+          end
+
+          // a captured body is replaced by a loop that overlaps it only when its trigger repeats
+          if (trigger_ok && !around_now && overlap && !(cand_valid_next && cand_tail_next == exit_pc[s])) begin
+            cand_valid_next = 1'b1;
+            cand_tail_next = exit_pc[s];
+            trigger_ok = 1'b0;
+          end
+
+          // Triggers seen while held are counted. A pass with 16 of them has 17 blocks, so the
+          // 16th releases the hold and bars the held loop, unless the loop was left and the count
+          // spans more than one pass.
+          if (examined && held && !trigger_ok && !hold_set && exit_pc[s] != hold_tail_next) begin
+            hold_count_next = hold_count_next + 1'b1;
+            if (hold_count_next == 4'd0) begin
+              hold_next = 1'b0;
+              if (!hold_left_next) begin
+                bar_loop(hold_head_next, hold_tail_next);
+              end
             end
           end
-          if (state_next == CAPTURING && exit_predicted[s] && exit_pc[s] == tail_next) begin
-            state_next = CAPTURED;
-            completed_now = 1'b1;
-            completed_from = s == 0 ? 3'b010 : 3'b100;
-            complete_here = 1'b1;
-            tail_ptr_next = seg_ptr;
+
+          // A capture around the body that these lanes abandoned keeps its bar when a younger
+          // trigger starts a capture and clears the around flag.
+          if (trigger_ok && around_next && (state_in == CAPTURING || started_now) &&
+              state_next == EMPTY && !overflow_now) begin
+            abandon_bar = 1'b1;
+            abandon_head = head_next;
+            abandon_tail = tail_next;
+          end
+
+          if (trigger_ok) begin
+            cand_valid_next = 1'b0;
+            hold_next = 1'b0;
+            if (!(exit_target[s] >= outer_head_next && exit_pc[s] <= outer_tail_next)) begin
+              outer_valid_next = 1'b0;
+            end
+            around_next = around_now;
+            state_next = CAPTURING;
+            head_next = exit_target[s];
+            tail_next = exit_pc[s];
+            rec_count_next = {(REC_W + 1) {1'b0}};
+            slot_count_next = {(POS_W + 1) {1'b0}};
+            first_pending_next = 1'b1;
+            newest_next = s == 0 ? seg_end0 : seg_end1;
+            newest_from = s == 0 ? 3'b010 : 3'b100;
+            open_next = 1'b0;
+            started_now = 1'b1;
           end
         end
-      end
 
-      // A trigger with the tail of a fresh body leaves it in place. CTRL[0] is not looked
-      // at here but through the discard, because it arrives too late to steer the lanes.
-      trigger_ok = seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING &&
-          !(state_next == CAPTURED && (fresh || completed_now) && exit_pc[s] == tail_next) &&
-          exit_predicted[s] && exit_backward[s] && !block_named[s];
-      examined = trigger_ok;
-      held = hold_next;
-      around_now = 1'b0;
-      hold_set = 1'b0;
-      overlap = state_next == CAPTURED && exit_target[s] <= tail_next && exit_pc[s] >= head_next;
-      around = state_next == CAPTURED && exit_target[s] <= head_next && exit_pc[s] > tail_next;
-      inner = state_next == CAPTURED && exit_target[s] >= head_next && exit_pc[s] < tail_next;
-      barred = ovf_valid_next && exit_target[s] <= ovf_head_next && exit_pc[s] >= ovf_tail_next;
-
-      // barred by the overflow tail, which its 16th barred trigger forgets
-      if (trigger_ok && barred) begin
-        ovf_barred_next = ovf_barred_next + 1'b1;
-        if (ovf_barred_next == 4'd0) begin
-          ovf_valid_next = 1'b0;
+        // a redirect that names a block of the capture, the trigger included
+        if ((state_next == CAPTURING || completed_now) &&
+            |(newest_from & {seg_redirected, named_newest})) begin
+          state_next = EMPTY;
         end
-        trigger_ok = 1'b0;
-      end
+        if (|(completed_from &{seg_redirected, 1'b0})) begin
+          completed_now = 1'b0;
+        end
 
-      // a loop around the body: held until no loop-buffer block follows its trigger
-      if (trigger_ok && around && (!hold_next || exit_target[s] >= hold_head_next &&
-          exit_pc[s] <= hold_tail_next)) begin
-        if (hold_next && exit_pc[s] == hold_tail_next) begin
-          if (supplying[s]) begin
-            trigger_ok = 1'b0;
-          end else begin
-            around_now = 1'b1;
+        // a body named by the backend or stale goes unless a capture replaced it
+        if (emptying_in && !started_now) begin
+          state_next = EMPTY;
+          emptied_now = 1'b1;
+          if (around_reg) begin
+            bar_loop(head_next, tail_next);
           end
-        end else if (outer_valid_next && outer_tail_next == exit_pc[s]) begin
+        end
+
+        if (around_next && (state_in == CAPTURING || started_now) && state_next == EMPTY &&
+            !overflow_now && !emptied_now) begin
+          bar_loop(head_next, tail_next);
+        end else if (abandon_bar) begin
+          bar_loop(abandon_head, abandon_tail);
+        end
+
+        if (state_next == EMPTY) begin
           outer_valid_next = 1'b0;
-          if (ptr_gap(outer_ptr_next, s == 0 ? seg_end0 : seg_end1) > RECORDS[PTR_W-1:0]) begin
-            bar_loop(exit_target[s], exit_pc[s]);
-            trigger_ok = 1'b0;
-          end else if (supplying[s]) begin
-            hold_next = 1'b1;
-            hold_head_next = exit_target[s];
-            hold_tail_next = exit_pc[s];
-            hold_count_next = 4'd0;
-            hold_left_next = 1'b0;
-            hold_set = 1'b1;
-            hold_started = 1'b1;
-            trigger_ok = 1'b0;
-          end else begin
-            around_now = 1'b1;
-          end
-        end else begin
-          if (!outer_valid_next) begin
-            outer_valid_next = 1'b1;
-            outer_tail_next = exit_pc[s];
-            outer_head_next = exit_target[s];
-            outer_ptr_next = s == 0 ? seg_end0 : seg_end1;
-            outer_load = 1'b1;
-          end
-          trigger_ok = 1'b0;
         end
-      end else if (trigger_ok && (inner || hold_next && (overlap ||
-          exit_target[s] >= hold_head_next && exit_pc[s] <= hold_tail_next))) begin
-        trigger_ok = 1'b0;
-      end else if (trigger_ok && supplying[s]) begin
-        trigger_ok = 1'b0;
-      end
-
-      // a captured body is replaced by a loop that overlaps it only when its trigger repeats
-      if (trigger_ok && !around_now && overlap && !(cand_valid_next && cand_tail_next == exit_pc[s])) begin
-        cand_valid_next = 1'b1;
-        cand_tail_next = exit_pc[s];
-        trigger_ok = 1'b0;
-      end
-
-      // Triggers seen while held are counted. A pass with 16 of them has 17 blocks, so the
-      // 16th releases the hold and bars the held loop, unless the loop was left and the count
-      // spans more than one pass.
-      if (examined && held && !trigger_ok && !hold_set && exit_pc[s] != hold_tail_next) begin
-        hold_count_next = hold_count_next + 1'b1;
-        if (hold_count_next == 4'd0) begin
+        if (state_next != CAPTURED) begin
           hold_next = 1'b0;
-          if (!hold_left_next) begin
-            bar_loop(hold_head_next, hold_tail_next);
-          end
         end
-      end
 
-      // A capture around the body that these lanes abandoned keeps its bar when a younger
-      // trigger starts a capture and clears the around flag.
-      if (trigger_ok && around_next && (state_reg == CAPTURING || started_now) &&
-          state_next == EMPTY && !overflow_now) begin
-        abandon_bar = 1'b1;
-        abandon_head = head_next;
-        abandon_tail = tail_next;
-      end
-
-      if (trigger_ok) begin
-        cand_valid_next = 1'b0;
-        hold_next = 1'b0;
-        if (!(exit_target[s] >= outer_head_next && exit_pc[s] <= outer_tail_next)) begin
-          outer_valid_next = 1'b0;
+        if (state_next != CAPTURING) begin
+          open_next = 1'b0;
         end
-        around_next = around_now;
-        state_next = CAPTURING;
-        head_next = exit_target[s];
-        tail_next = exit_pc[s];
-        rec_count_next = {(REC_W + 1) {1'b0}};
-        slot_count_next = {(POS_W + 1) {1'b0}};
-        first_pending_next = 1'b1;
-        newest_next = s == 0 ? seg_end0 : seg_end1;
-        newest_from = s == 0 ? 3'b010 : 3'b100;
-        open_next = 1'b0;
-        started_now = 1'b1;
+        unused_count = unused_count ^ ^spare[POS_W:LANE_W];
       end
-    end
 
-    // a redirect that names a block of the capture, the trigger included
-    if ((state_next == CAPTURING || completed_now) &&
-        |(newest_from & {seg_redirected, named_newest})) begin
-      state_next = EMPTY;
+      // the outcome takes these from the case without an issue only
+      wire unused_case = ^newest_next ^ ^open_ptr_next ^ ovf_from ^ ^tail_ptr_next ^
+          ^write_record ^ ^write_second ^ ^write_index[0] ^ ^write_index[1] ^ ^write_data[0] ^
+          ^write_data[1];
     end
-    if (|(completed_from &{seg_redirected, 1'b0})) begin
-      completed_now = 1'b0;
-    end
+  endgenerate
 
-    // a body named by the backend or stale goes unless a capture replaced it
-    if (emptying && !started_now) begin
-      state_next = EMPTY;
-      emptied_now = 1'b1;
-      if (around_reg) begin
-        bar_loop(head_next, tail_next);
-      end
-    end
+  // Outcome of the cycle. The case with an issue appends nothing and starts, completes and
+  // overflows no capture, so the body registers, the open block, the record writes and the
+  // slot writes take the case without an issue, gated where they would change.
+  wire [1:0] cycle_state_next = lk_issue_lb ? g_case[1].state_next : g_case[0].state_next;
+  wire body_write = !lk_issue_lb && g_case[0].state_next != EMPTY;
+  wire cycle_open_next = !lk_issue_lb && g_case[0].open_next;
+  wire [1:0] cycle_seg_append = lk_issue_lb ? 2'b00 : g_case[0].seg_append;
+  wire cycle_started_now = !lk_issue_lb && g_case[0].started_now;
+  wire cycle_completed_now = !lk_issue_lb && g_case[0].completed_now;
+  wire cycle_emptied_now = g_case[0].emptied_now;
+  wire cycle_overflow_now = g_case[0].overflow_now;
+  wire cycle_ovf_from = g_case[0].ovf_from;
 
-    if (around_next && (state_reg == CAPTURING || started_now) && state_next == EMPTY &&
-        !overflow_now && !emptied_now) begin
-      bar_loop(head_next, tail_next);
-    end else if (abandon_bar) begin
-      bar_loop(abandon_head, abandon_tail);
-    end
-
-    if (state_next == EMPTY) begin
-      outer_valid_next = 1'b0;
-    end
-    if (state_next != CAPTURED) begin
-      hold_next = 1'b0;
-    end
-
-    if (state_next != CAPTURING) begin
-      open_next = 1'b0;
-    end
-    unused_count = unused_count ^ ^spare[POS_W:LANE_W];
-  end
+  // the overflow tail, the hold and the outer candidate, which both cases change
+  wire cycle_ovf_valid_next = lk_issue_lb ? g_case[1].ovf_valid_next : g_case[0].ovf_valid_next;
+  wire [START_W-1:0] cycle_ovf_tail_next =
+      lk_issue_lb ? g_case[1].ovf_tail_next : g_case[0].ovf_tail_next;
+  wire [START_W-1:0] cycle_ovf_head_next =
+      lk_issue_lb ? g_case[1].ovf_head_next : g_case[0].ovf_head_next;
+  wire [3:0] cycle_ovf_barred_next =
+      lk_issue_lb ? g_case[1].ovf_barred_next : g_case[0].ovf_barred_next;
+  wire cycle_bar_now = lk_issue_lb ? g_case[1].bar_now : g_case[0].bar_now;
+  wire cycle_hold_next = lk_issue_lb ? g_case[1].hold_next : g_case[0].hold_next;
+  wire cycle_hold_started = lk_issue_lb ? g_case[1].hold_started : g_case[0].hold_started;
+  wire [START_W-1:0] cycle_hold_head_next =
+      lk_issue_lb ? g_case[1].hold_head_next : g_case[0].hold_head_next;
+  wire [START_W-1:0] cycle_hold_tail_next =
+      lk_issue_lb ? g_case[1].hold_tail_next : g_case[0].hold_tail_next;
+  wire [3:0] cycle_hold_count_next =
+      lk_issue_lb ? g_case[1].hold_count_next : g_case[0].hold_count_next;
+  wire cycle_hold_left_next = lk_issue_lb ? g_case[1].hold_left_next : g_case[0].hold_left_next;
+  wire cycle_around_next = lk_issue_lb ? g_case[1].around_next : g_case[0].around_next;
+  wire cycle_outer_load = lk_issue_lb ? g_case[1].outer_load : g_case[0].outer_load;
+  wire cycle_outer_valid_next =
+      lk_issue_lb ? g_case[1].outer_valid_next : g_case[0].outer_valid_next;
+  wire [START_W-1:0] cycle_outer_tail_next =
+      lk_issue_lb ? g_case[1].outer_tail_next : g_case[0].outer_tail_next;
+  wire [START_W-1:0] cycle_outer_head_next =
+      lk_issue_lb ? g_case[1].outer_head_next : g_case[0].outer_head_next;
+  wire [PTR_W-1:0] cycle_outer_ptr_next =
+      lk_issue_lb ? g_case[1].outer_ptr_next : g_case[0].outer_ptr_next;
 
   // a redirect in C that drops the overflowing lane drops every younger lane as well
-  wire ovf_dropped = overflow_now && dropped(ovf_from ? seg_ptr1 : seg_ptr0);
+  wire ovf_dropped = cycle_overflow_now && dropped(cycle_ovf_from ? seg_ptr1 : seg_ptr0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -850,54 +919,54 @@ module hf_lbuf_capture (
       state_reg <= EMPTY;
       open_reg  <= 1'b0;
     end else begin
-      state_reg <= state_next;
-      open_reg <= open_next;
+      state_reg <= cycle_state_next;
+      open_reg <= cycle_open_next;
       if (!ovf_dropped) begin
-        ovf_valid_reg <= ovf_valid_next;
+        ovf_valid_reg <= cycle_ovf_valid_next;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (!discard && |c_valid_reg && state_next != EMPTY) begin
-      head_reg <= head_next;
-      tail_reg <= tail_next;
-      rec_count_reg <= rec_count_next;
-      slot_count_reg <= slot_count_next;
-      first_pending_reg <= first_pending_next;
-      newest_reg <= newest_next;
+    if (!discard && |c_valid_reg && body_write) begin
+      head_reg <= g_case[0].head_next;
+      tail_reg <= g_case[0].tail_next;
+      rec_count_reg <= g_case[0].rec_count_next;
+      slot_count_reg <= g_case[0].slot_count_next;
+      first_pending_reg <= g_case[0].first_pending_next;
+      newest_reg <= g_case[0].newest_next;
     end
-    if (!discard && |c_valid_reg && open_next) begin
-      open_ptr_reg <= open_ptr_next;
-      open_start_reg <= open_start_next;
-      open_skip_reg <= open_skip_next;
-      open_first_reg <= open_first_next;
-      open_place_reg <= open_place_next;
-      open_cfi_end_reg <= open_cfi_end_next;
-      open_jal_valid_reg <= open_jal_valid_next;
-      open_jal_end_reg <= open_jal_end_next;
+    if (!discard && |c_valid_reg && cycle_open_next) begin
+      open_ptr_reg <= g_case[0].open_ptr_next;
+      open_start_reg <= g_case[0].open_start_next;
+      open_skip_reg <= g_case[0].open_skip_next;
+      open_first_reg <= g_case[0].open_first_next;
+      open_place_reg <= g_case[0].open_place_next;
+      open_cfi_end_reg <= g_case[0].open_cfi_end_next;
+      open_jal_valid_reg <= g_case[0].open_jal_valid_next;
+      open_jal_end_reg <= g_case[0].open_jal_end_next;
     end
-    if (!discard && (overflow_now && !ovf_dropped || bar_now)) begin
-      ovf_tail_reg <= ovf_tail_next;
-      ovf_head_reg <= ovf_head_next;
+    if (!discard && (cycle_overflow_now && !ovf_dropped || cycle_bar_now)) begin
+      ovf_tail_reg <= cycle_ovf_tail_next;
+      ovf_head_reg <= cycle_ovf_head_next;
     end
     if (!discard) begin
-      hold_head_reg <= hold_head_next;
-      hold_tail_reg <= hold_tail_next;
-      around_reg <= around_next;
+      hold_head_reg <= cycle_hold_head_next;
+      hold_tail_reg <= cycle_hold_tail_next;
+      around_reg <= cycle_around_next;
     end
-    if (!discard && hold_exit && !hold_started) begin
+    if (!discard && hold_exit && !cycle_hold_started) begin
       hold_count_reg <= 4'd0;
       hold_left_reg  <= 1'b1;
     end else if (!discard) begin
-      hold_count_reg <= hold_count_next;
-      hold_left_reg  <= hold_left_next;
+      hold_count_reg <= cycle_hold_count_next;
+      hold_left_reg  <= cycle_hold_left_next;
     end
     if (!discard && !ovf_dropped) begin
-      ovf_barred_reg <= ovf_barred_next;
+      ovf_barred_reg <= cycle_ovf_barred_next;
     end
     if (!discard) begin
-      cand_tail_reg <= cand_tail_next;
+      cand_tail_reg <= g_case[0].cand_tail_next;
     end
   end
 
@@ -906,14 +975,14 @@ module hf_lbuf_capture (
       watch_reg <= 1'b0;
     end else if (body_done) begin
       watch_reg <= 1'b1;
-    end else if (started_now || emptied_now || commit_newest) begin
+    end else if (cycle_started_now || cycle_emptied_now || commit_newest) begin
       watch_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (body_done) begin
-      tail_ptr_reg <= tail_ptr_next;
+      tail_ptr_reg <= g_case[0].tail_ptr_next;
     end
   end
 
@@ -943,7 +1012,7 @@ module hf_lbuf_capture (
     if (!rst_n || discard) begin
       hold_reg <= 1'b0;
     end else begin
-      hold_reg <= hold_next;
+      hold_reg <= cycle_hold_next;
     end
   end
 
@@ -972,15 +1041,15 @@ module hf_lbuf_capture (
   always @(posedge clk) begin
     if (!rst_n || discard) begin
       outer_valid_reg <= 1'b0;
-    end else if (outer_load) begin
+    end else if (cycle_outer_load) begin
       outer_valid_reg <= 1'b1;
     end else begin
-      outer_valid_reg <= outer_valid_next && !outer_left && !outer_far && !outer_named;
+      outer_valid_reg <= cycle_outer_valid_next && !outer_left && !outer_far && !outer_named;
     end
   end
 
   always @(posedge clk) begin
-    if (outer_load) begin
+    if (cycle_outer_load) begin
       outer_done_reg <= 1'b0;
     end else if (commit_valid_reg && commit_ptr_reg == outer_ptr_reg) begin
       outer_done_reg <= 1'b1;
@@ -988,19 +1057,27 @@ module hf_lbuf_capture (
   end
 
   always @(posedge clk) begin
-    if (outer_load && !discard) begin
-      outer_tail_reg <= outer_tail_next;
-      outer_head_reg <= outer_head_next;
-      outer_ptr_reg  <= outer_ptr_next;
+    if (cycle_outer_load && !discard) begin
+      outer_tail_reg <= cycle_outer_tail_next;
+      outer_head_reg <= cycle_outer_head_next;
+      outer_ptr_reg  <= cycle_outer_ptr_next;
     end
   end
 
-  // candidate trigger; no trigger is examined in a cycle with lk_issue_lb
+  // candidate trigger, cleared by an issue with lk_issue_lb through issue_lb_reg
   always @(posedge clk) begin
-    if (!rst_n || discard || lk_issue_lb) begin
+    if (!rst_n || discard) begin
       cand_valid_reg <= 1'b0;
     end else begin
-      cand_valid_reg <= cand_valid_next;
+      cand_valid_reg <= g_case[0].cand_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_lb_reg <= 1'b0;
+    end else begin
+      issue_lb_reg <= lk_issue_lb;
     end
   end
 
@@ -1009,17 +1086,17 @@ module hf_lbuf_capture (
   always @* begin : passed
     integer k;
     for (k = 0; k < LANES; k = k + 1) begin
-      lane_passed[k] = c_valid_reg[k] && !younger(issued_ptr_reg, c_ptr_reg[k]);
+      lane_passed[k] = c_valid_reg[k] && !younger(issued_ptr, c_ptr_reg[k]);
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || fence_hold || (rd_valid && rd_all)) begin
+      issue_new_reg <= 1'b0;
       issued_valid_reg <= 1'b0;
-    end else if (lk_issue_lb) begin
-      issued_valid_reg <= 1'b1;
-    end else if (|lane_passed) begin
-      issued_valid_reg <= 1'b0;
+    end else begin
+      issue_new_reg <= lk_issue_lb;
+      issued_valid_reg <= issued_valid && !(|lane_passed);
     end
   end
 
@@ -1048,36 +1125,40 @@ module hf_lbuf_capture (
     end
   end
 
-  wire issued_dropped = issued_valid_reg && dropped(issued_ptr_reg);
+  wire issued_dropped = issued_valid && dropped(issued_ptr);
 
   always @(posedge clk) begin
     if (lk_issue_lb) begin
-      issued_ptr_reg <= lk_ptr;
-    end else if (issued_dropped) begin
+      issue_ptr_reg <= lk_ptr;
+    end
+    if (issued_dropped) begin
       issued_ptr_reg <= rd_ptr;
+    end else if (issue_new_reg) begin
+      issued_ptr_reg <= issue_ptr_reg;
     end
   end
 
-  // slot writes at the ring places of the lanes
+  // Slot writes at the ring places of the lanes. The lanes of a cycle lie in different banks,
+  // so row and data come from every valid lane and only the enables wait for the appends.
   reg [BANKS-1:0] we;
   reg [BANKS*ROW_W-1:0] waddr;
   reg [BANKS*SLOT_W-1:0] wdata;
 
   always @* begin : slot_writes
     integer k;
-    integer s;
     reg [POS_W-1:0] position;
     we = {BANKS{1'b0}};
     waddr = {BANKS * ROW_W{1'b0}};
     wdata = {BANKS * SLOT_W{1'b0}};
-    for (s = 0; s < 2; s = s + 1) begin
-      for (k = 0; k < LANES; k = k + 1) begin
-        position = lane_place[k];
-        if (seg_append[s] && seg_lanes[s][k] && !discard) begin
-          we[position[BANK_W-1:0]] = 1'b1;
-          waddr[ROW_W*position[BANK_W-1:0]+:ROW_W] = position[POS_W-1:BANK_W];
-          wdata[SLOT_W*position[BANK_W-1:0]+:SLOT_W] = c_slot_reg[k];
-        end
+    for (k = 0; k < LANES; k = k + 1) begin
+      position = lane_place[k];
+      if (c_valid_reg[k]) begin
+        waddr[ROW_W*position[BANK_W-1:0]+:ROW_W] = position[POS_W-1:BANK_W];
+        wdata[SLOT_W*position[BANK_W-1:0]+:SLOT_W] = c_slot_reg[k];
+      end
+      if ((cycle_seg_append[0] && seg_lanes[0][k] || cycle_seg_append[1] && seg_lanes[1][k]) &&
+          !discard) begin
+        we[position[BANK_W-1:0]] = 1'b1;
       end
     end
   end
@@ -1085,17 +1166,19 @@ module hf_lbuf_capture (
   assign state = state_reg;
   assign may_append = |c_valid_reg && (state_reg == CAPTURING || |(c_valid_reg & c_last_reg));
   assign last_record = rec_count_reg[REC_W-1:0] - 1'b1;
-  assign started = started_now && !discard;
-  assign completed = completed_now && !discard;
-  assign body_done = completed_now && state_next == CAPTURED && !discard;
-  assign emptied = emptied_now && !discard;
+  assign started = cycle_started_now && !discard;
+  assign completed = cycle_completed_now && !discard;
+  assign body_done = cycle_completed_now && cycle_state_next == CAPTURED && !discard;
+  assign emptied = cycle_emptied_now && !discard;
   assign hold = hold_reg;
-  assign hold_start = hold_started && !discard;
-  assign rec_we = discard ? 2'b00 : write_record;
-  assign rec_second = discard ? 2'b00 : write_second;
+  assign hold_start = cycle_hold_started && !discard;
+  // The record writes are those of the case without an issue. The other case writes none, and
+  // hf_lbuf drops the writes that lk_issue_lb cancels, which can only be of records 0 and 1.
+  assign rec_we = discard ? 2'b00 : g_case[0].write_record;
+  assign rec_second = discard ? 2'b00 : g_case[0].write_second;
   assign rec_second_start = {second_window1, {OFF_W{1'b0}}, second_window0, {OFF_W{1'b0}}};
-  assign rec_widx = {write_index[1], write_index[0]};
-  assign rec_wdata = {write_data[1], write_data[0]};
+  assign rec_widx = {g_case[0].write_index[1], g_case[0].write_index[0]};
+  assign rec_wdata = {g_case[0].write_data[1], g_case[0].write_data[0]};
   assign bank_we = we;
   assign bank_waddr = waddr;
   assign bank_wdata = wdata;
