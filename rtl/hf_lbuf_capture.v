@@ -395,6 +395,9 @@ module hf_lbuf_capture (
   // its own checks. A lane dropped in D1 and a tail that is not taken abandon it before them,
   // so neither a wrong path nor the code after a loop's last iteration sets the overflow tail.
   // A drop in C arrives late, so it only keeps the overflow tail as it was (ovf_dropped).
+  // The lanes of a cycle are in FTQ order, so a redirect in C that names any of them names
+  // lane 0. Its part of these stops is therefore the single bit named_first, and lane_stop
+  // and stop_below hold only the parts from flops.
   wire [LANES-1:0] lane_stop;
   wire [LANES-1:0] stop_below;
   wire [LANES-1:0] lane_drop;
@@ -402,8 +405,7 @@ module hf_lbuf_capture (
 
   generate
     for (gk = 0; gk < LANES; gk = gk + 1) begin : g_stop
-      assign lane_stop[gk] = c_valid_reg[gk] && (c_named_reg[gk] || c_slot_reg[gk][S_XCPT] ||
-          rd_valid && (rd_all || !younger(rd_ptr, c_ptr_reg[gk])));
+      assign lane_stop[gk] = c_valid_reg[gk] && (c_named_reg[gk] || c_slot_reg[gk][S_XCPT]);
       assign lane_drop[gk] = c_valid_reg[gk] && c_dropped_reg[gk];
       if (gk == 0) begin : g_first
         assign stop_below[gk] = 1'b0;
@@ -416,6 +418,8 @@ module hf_lbuf_capture (
   // the youngest lane has no younger lane to stop
   wire unused_last_stop = lane_stop[LANES-1];
 
+  wire named_first = c_valid_reg[0] && rd_valid && (rd_all || !younger(rd_ptr, c_ptr_reg[0]));
+
   // a block named while any of its lanes was in D1 or C is no trigger
   wire trail_continues = trail_reg && c_valid_reg[0] && c_ptr_reg[0] == trail_ptr_reg;
   wire [1:0] block_named = {seg_named[1], seg_named[0] || (trail_continues && trail_named_reg)};
@@ -426,17 +430,20 @@ module hf_lbuf_capture (
     issued_valid && younger(issued_ptr, seg_ptr0)
   };
 
-  // The rules of C are formed twice from flops, for a cycle without and with an issue from the
-  // loop buffer, and lk_issue_lb only selects the outcome at the registers. That issue is
-  // younger than every lane in C and refuses each trigger at the supply rule. It needs lk_hit,
-  // so in its case the body is captured, the hold clear and no emptying under way.
+  // The rules of C are formed from flops for three cases, and the late inputs only select the
+  // outcome at the registers: case 0 without an issue from the loop buffer, case 2 the same
+  // with a redirect that names lane 0 (named_first), case 1 with an issue. That issue is younger
+  // than every lane in C and refuses each trigger at the supply rule. It needs lk_hit, so in
+  // case 1 the body is captured, the hold clear and no emptying under way, and no lane can
+  // overflow, which is the only use of named_first in the rules.
   genvar gc;
   generate
-    for (gc = 0; gc < 2; gc = gc + 1) begin : g_case
-      wire [1:0] supplying = gc == 0 ? supplied : 2'b11;
-      wire [1:0] state_in = gc == 0 ? state_reg : CAPTURED;
-      wire hold_in = gc == 0 && hold_reg;
-      wire emptying_in = gc == 0 && emptying;
+    for (gc = 0; gc < 3; gc = gc + 1) begin : g_case
+      wire [1:0] supplying = gc == 1 ? 2'b11 : supplied;
+      wire [1:0] state_in = gc == 1 ? CAPTURED : state_reg;
+      wire hold_in = gc != 1 && hold_reg;
+      wire emptying_in = gc != 1 && emptying;
+      wire named_in = gc == 2;
 
       // segments appended in order, the second seeing the first one's effects
       reg [1:0] state_next;
@@ -596,7 +603,8 @@ module hf_lbuf_capture (
 
           // lanes that abandon before their own checks, with the tail of the capture in force
           for (k = 0; k < LANES; k = k + 1) begin
-            quit[k] = seg_lanes[s][k] && (lane_drop[k] || c_pc_reg[k] == tail_next && !c_taken_reg[k]);
+            quit[k] = seg_lanes[s][k] &&
+                (lane_drop[k] || c_pc_reg[k] == tail_next && !c_taken_reg[k]);
           end
 
           // append
@@ -608,7 +616,8 @@ module hf_lbuf_capture (
                 state_next = EMPTY;
               end else if (rec_count_next == RECORDS[REC_W:0]) begin
                 state_next = EMPTY;
-                if (!stop_below[seg_lo[s]] && !quit[seg_lo[s]]) begin
+                if (!(stop_below[seg_lo[s]] || named_in && seg_lo[s] != 0) &&
+                    !quit[seg_lo[s]]) begin
                   ovf_valid_next = 1'b1;
                   ovf_tail_next = tail_next;
                   ovf_head_next = head_next;
@@ -639,7 +648,8 @@ module hf_lbuf_capture (
               newest_from = s == 0 ? 3'b010 : 3'b100;
               if (filled > UOPS[POS_W:0]) begin
                 state_next = EMPTY;
-                if (!stop_below[over_lane] && !(|(quit & upto))) begin
+                if (!(stop_below[over_lane] || named_in && over_lane != 0) &&
+                    !(|(quit & upto))) begin
                   ovf_valid_next = 1'b1;
                   ovf_tail_next = tail_next;
                   ovf_head_next = head_next;
@@ -681,7 +691,7 @@ module hf_lbuf_capture (
               if (exit_second[s]) begin
                 if (rec_count_next == RECORDS[REC_W:0]) begin
                   state_next = EMPTY;
-                  if (!stop_below[seg_hi[s]] && !lane_stop[seg_hi[s]]) begin
+                  if (!(stop_below[seg_hi[s]] || lane_stop[seg_hi[s]] || named_in)) begin
                     ovf_valid_next = 1'b1;
                     ovf_tail_next = tail_next;
                     ovf_head_next = head_next;
@@ -714,7 +724,8 @@ module hf_lbuf_capture (
           held = hold_next;
           around_now = 1'b0;
           hold_set = 1'b0;
-          overlap = state_next == CAPTURED && exit_target[s] <= tail_next && exit_pc[s] >= head_next;
+          overlap = state_next == CAPTURED && exit_target[s] <= tail_next &&
+              exit_pc[s] >= head_next;
           around = state_next == CAPTURED && exit_target[s] <= head_next && exit_pc[s] > tail_next;
           inner = state_next == CAPTURED && exit_target[s] >= head_next && exit_pc[s] < tail_next;
           barred = ovf_valid_next && exit_target[s] <= ovf_head_next && exit_pc[s] >= ovf_tail_next;
@@ -772,7 +783,8 @@ module hf_lbuf_capture (
           end
 
           // a captured body is replaced by a loop that overlaps it only when its trigger repeats
-          if (trigger_ok && !around_now && overlap && !(cand_valid_next && cand_tail_next == exit_pc[s])) begin
+          if (trigger_ok && !around_now && overlap &&
+              !(cand_valid_next && cand_tail_next == exit_pc[s])) begin
             cand_valid_next = 1'b1;
             cand_tail_next = exit_pc[s];
             trigger_ok = 1'b0;
@@ -865,47 +877,123 @@ module hf_lbuf_capture (
     end
   endgenerate
 
+  // outcome without an issue
+  wire base_around_next = named_first ? g_case[2].around_next : g_case[0].around_next;
+  wire base_bar_now = named_first ? g_case[2].bar_now : g_case[0].bar_now;
+  wire [START_W-1:0] base_cand_tail_next =
+      named_first ? g_case[2].cand_tail_next : g_case[0].cand_tail_next;
+  wire base_cand_valid_next = named_first ? g_case[2].cand_valid_next : g_case[0].cand_valid_next;
+  wire base_completed_now = named_first ? g_case[2].completed_now : g_case[0].completed_now;
+  wire base_emptied_now = named_first ? g_case[2].emptied_now : g_case[0].emptied_now;
+  wire base_first_pending_next =
+      named_first ? g_case[2].first_pending_next : g_case[0].first_pending_next;
+  wire [START_W-1:0] base_head_next = named_first ? g_case[2].head_next : g_case[0].head_next;
+  wire [3:0] base_hold_count_next =
+      named_first ? g_case[2].hold_count_next : g_case[0].hold_count_next;
+  wire [START_W-1:0] base_hold_head_next =
+      named_first ? g_case[2].hold_head_next : g_case[0].hold_head_next;
+  wire base_hold_left_next = named_first ? g_case[2].hold_left_next : g_case[0].hold_left_next;
+  wire base_hold_next = named_first ? g_case[2].hold_next : g_case[0].hold_next;
+  wire base_hold_started = named_first ? g_case[2].hold_started : g_case[0].hold_started;
+  wire [START_W-1:0] base_hold_tail_next =
+      named_first ? g_case[2].hold_tail_next : g_case[0].hold_tail_next;
+  wire [PTR_W-1:0] base_newest_next = named_first ? g_case[2].newest_next : g_case[0].newest_next;
+  wire [PARCELS-1:0] base_open_cfi_end_next =
+      named_first ? g_case[2].open_cfi_end_next : g_case[0].open_cfi_end_next;
+  wire [POS_W-1:0] base_open_first_next =
+      named_first ? g_case[2].open_first_next : g_case[0].open_first_next;
+  wire [OFF_W-1:0] base_open_jal_end_next =
+      named_first ? g_case[2].open_jal_end_next : g_case[0].open_jal_end_next;
+  wire base_open_jal_valid_next =
+      named_first ? g_case[2].open_jal_valid_next : g_case[0].open_jal_valid_next;
+  wire base_open_next = named_first ? g_case[2].open_next : g_case[0].open_next;
+  wire [POS_W-1:0] base_open_place_next =
+      named_first ? g_case[2].open_place_next : g_case[0].open_place_next;
+  wire [PTR_W-1:0] base_open_ptr_next =
+      named_first ? g_case[2].open_ptr_next : g_case[0].open_ptr_next;
+  wire base_open_skip_next = named_first ? g_case[2].open_skip_next : g_case[0].open_skip_next;
+  wire [START_W-1:0] base_open_start_next =
+      named_first ? g_case[2].open_start_next : g_case[0].open_start_next;
+  wire [START_W-1:0] base_outer_head_next =
+      named_first ? g_case[2].outer_head_next : g_case[0].outer_head_next;
+  wire base_outer_load = named_first ? g_case[2].outer_load : g_case[0].outer_load;
+  wire [PTR_W-1:0] base_outer_ptr_next =
+      named_first ? g_case[2].outer_ptr_next : g_case[0].outer_ptr_next;
+  wire [START_W-1:0] base_outer_tail_next =
+      named_first ? g_case[2].outer_tail_next : g_case[0].outer_tail_next;
+  wire base_outer_valid_next =
+      named_first ? g_case[2].outer_valid_next : g_case[0].outer_valid_next;
+  wire base_overflow_now = named_first ? g_case[2].overflow_now : g_case[0].overflow_now;
+  wire [3:0] base_ovf_barred_next =
+      named_first ? g_case[2].ovf_barred_next : g_case[0].ovf_barred_next;
+  wire base_ovf_from = named_first ? g_case[2].ovf_from : g_case[0].ovf_from;
+  wire [START_W-1:0] base_ovf_head_next =
+      named_first ? g_case[2].ovf_head_next : g_case[0].ovf_head_next;
+  wire [START_W-1:0] base_ovf_tail_next =
+      named_first ? g_case[2].ovf_tail_next : g_case[0].ovf_tail_next;
+  wire base_ovf_valid_next = named_first ? g_case[2].ovf_valid_next : g_case[0].ovf_valid_next;
+  wire [REC_W:0] base_rec_count_next =
+      named_first ? g_case[2].rec_count_next : g_case[0].rec_count_next;
+  wire [1:0] base_seg_append = named_first ? g_case[2].seg_append : g_case[0].seg_append;
+  wire [POS_W:0] base_slot_count_next =
+      named_first ? g_case[2].slot_count_next : g_case[0].slot_count_next;
+  wire base_started_now = named_first ? g_case[2].started_now : g_case[0].started_now;
+  wire [1:0] base_state_next = named_first ? g_case[2].state_next : g_case[0].state_next;
+  wire [START_W-1:0] base_tail_next = named_first ? g_case[2].tail_next : g_case[0].tail_next;
+  wire [PTR_W-1:0] base_tail_ptr_next =
+      named_first ? g_case[2].tail_ptr_next : g_case[0].tail_ptr_next;
+  wire [R_W-1:0] base_write_data0 =
+      named_first ? g_case[2].write_data[0] : g_case[0].write_data[0];
+  wire [R_W-1:0] base_write_data1 =
+      named_first ? g_case[2].write_data[1] : g_case[0].write_data[1];
+  wire [REC_W-1:0] base_write_index0 =
+      named_first ? g_case[2].write_index[0] : g_case[0].write_index[0];
+  wire [REC_W-1:0] base_write_index1 =
+      named_first ? g_case[2].write_index[1] : g_case[0].write_index[1];
+  wire [1:0] base_write_record = named_first ? g_case[2].write_record : g_case[0].write_record;
+  wire [1:0] base_write_second = named_first ? g_case[2].write_second : g_case[0].write_second;
+
   // Outcome of the cycle. The case with an issue appends nothing and starts, completes and
   // overflows no capture, so the body registers, the open block, the record writes and the
   // slot writes take the case without an issue, gated where they would change.
-  wire [1:0] cycle_state_next = lk_issue_lb ? g_case[1].state_next : g_case[0].state_next;
-  wire body_write = !lk_issue_lb && g_case[0].state_next != EMPTY;
-  wire cycle_open_next = !lk_issue_lb && g_case[0].open_next;
-  wire [1:0] cycle_seg_append = lk_issue_lb ? 2'b00 : g_case[0].seg_append;
-  wire cycle_started_now = !lk_issue_lb && g_case[0].started_now;
-  wire cycle_completed_now = !lk_issue_lb && g_case[0].completed_now;
-  wire cycle_emptied_now = g_case[0].emptied_now;
-  wire cycle_overflow_now = g_case[0].overflow_now;
-  wire cycle_ovf_from = g_case[0].ovf_from;
+  wire [1:0] cycle_state_next = lk_issue_lb ? g_case[1].state_next : base_state_next;
+  wire body_write = !lk_issue_lb && base_state_next != EMPTY;
+  wire cycle_open_next = !lk_issue_lb && base_open_next;
+  wire [1:0] cycle_seg_append = lk_issue_lb ? 2'b00 : base_seg_append;
+  wire cycle_started_now = !lk_issue_lb && base_started_now;
+  wire cycle_completed_now = !lk_issue_lb && base_completed_now;
+  wire cycle_emptied_now = base_emptied_now;
+  wire cycle_overflow_now = base_overflow_now;
+  wire cycle_ovf_from = base_ovf_from;
 
   // the overflow tail, the hold and the outer candidate, which both cases change
-  wire cycle_ovf_valid_next = lk_issue_lb ? g_case[1].ovf_valid_next : g_case[0].ovf_valid_next;
+  wire cycle_ovf_valid_next = lk_issue_lb ? g_case[1].ovf_valid_next : base_ovf_valid_next;
   wire [START_W-1:0] cycle_ovf_tail_next =
-      lk_issue_lb ? g_case[1].ovf_tail_next : g_case[0].ovf_tail_next;
+      lk_issue_lb ? g_case[1].ovf_tail_next : base_ovf_tail_next;
   wire [START_W-1:0] cycle_ovf_head_next =
-      lk_issue_lb ? g_case[1].ovf_head_next : g_case[0].ovf_head_next;
+      lk_issue_lb ? g_case[1].ovf_head_next : base_ovf_head_next;
   wire [3:0] cycle_ovf_barred_next =
-      lk_issue_lb ? g_case[1].ovf_barred_next : g_case[0].ovf_barred_next;
-  wire cycle_bar_now = lk_issue_lb ? g_case[1].bar_now : g_case[0].bar_now;
-  wire cycle_hold_next = lk_issue_lb ? g_case[1].hold_next : g_case[0].hold_next;
-  wire cycle_hold_started = lk_issue_lb ? g_case[1].hold_started : g_case[0].hold_started;
+      lk_issue_lb ? g_case[1].ovf_barred_next : base_ovf_barred_next;
+  wire cycle_bar_now = lk_issue_lb ? g_case[1].bar_now : base_bar_now;
+  wire cycle_hold_next = lk_issue_lb ? g_case[1].hold_next : base_hold_next;
+  wire cycle_hold_started = lk_issue_lb ? g_case[1].hold_started : base_hold_started;
   wire [START_W-1:0] cycle_hold_head_next =
-      lk_issue_lb ? g_case[1].hold_head_next : g_case[0].hold_head_next;
+      lk_issue_lb ? g_case[1].hold_head_next : base_hold_head_next;
   wire [START_W-1:0] cycle_hold_tail_next =
-      lk_issue_lb ? g_case[1].hold_tail_next : g_case[0].hold_tail_next;
+      lk_issue_lb ? g_case[1].hold_tail_next : base_hold_tail_next;
   wire [3:0] cycle_hold_count_next =
-      lk_issue_lb ? g_case[1].hold_count_next : g_case[0].hold_count_next;
-  wire cycle_hold_left_next = lk_issue_lb ? g_case[1].hold_left_next : g_case[0].hold_left_next;
-  wire cycle_around_next = lk_issue_lb ? g_case[1].around_next : g_case[0].around_next;
-  wire cycle_outer_load = lk_issue_lb ? g_case[1].outer_load : g_case[0].outer_load;
+      lk_issue_lb ? g_case[1].hold_count_next : base_hold_count_next;
+  wire cycle_hold_left_next = lk_issue_lb ? g_case[1].hold_left_next : base_hold_left_next;
+  wire cycle_around_next = lk_issue_lb ? g_case[1].around_next : base_around_next;
+  wire cycle_outer_load = lk_issue_lb ? g_case[1].outer_load : base_outer_load;
   wire cycle_outer_valid_next =
-      lk_issue_lb ? g_case[1].outer_valid_next : g_case[0].outer_valid_next;
+      lk_issue_lb ? g_case[1].outer_valid_next : base_outer_valid_next;
   wire [START_W-1:0] cycle_outer_tail_next =
-      lk_issue_lb ? g_case[1].outer_tail_next : g_case[0].outer_tail_next;
+      lk_issue_lb ? g_case[1].outer_tail_next : base_outer_tail_next;
   wire [START_W-1:0] cycle_outer_head_next =
-      lk_issue_lb ? g_case[1].outer_head_next : g_case[0].outer_head_next;
+      lk_issue_lb ? g_case[1].outer_head_next : base_outer_head_next;
   wire [PTR_W-1:0] cycle_outer_ptr_next =
-      lk_issue_lb ? g_case[1].outer_ptr_next : g_case[0].outer_ptr_next;
+      lk_issue_lb ? g_case[1].outer_ptr_next : base_outer_ptr_next;
 
   // a redirect in C that drops the overflowing lane drops every younger lane as well
   wire ovf_dropped = cycle_overflow_now && dropped(cycle_ovf_from ? seg_ptr1 : seg_ptr0);
@@ -929,22 +1017,22 @@ module hf_lbuf_capture (
 
   always @(posedge clk) begin
     if (!discard && |c_valid_reg && body_write) begin
-      head_reg <= g_case[0].head_next;
-      tail_reg <= g_case[0].tail_next;
-      rec_count_reg <= g_case[0].rec_count_next;
-      slot_count_reg <= g_case[0].slot_count_next;
-      first_pending_reg <= g_case[0].first_pending_next;
-      newest_reg <= g_case[0].newest_next;
+      head_reg <= base_head_next;
+      tail_reg <= base_tail_next;
+      rec_count_reg <= base_rec_count_next;
+      slot_count_reg <= base_slot_count_next;
+      first_pending_reg <= base_first_pending_next;
+      newest_reg <= base_newest_next;
     end
     if (!discard && |c_valid_reg && cycle_open_next) begin
-      open_ptr_reg <= g_case[0].open_ptr_next;
-      open_start_reg <= g_case[0].open_start_next;
-      open_skip_reg <= g_case[0].open_skip_next;
-      open_first_reg <= g_case[0].open_first_next;
-      open_place_reg <= g_case[0].open_place_next;
-      open_cfi_end_reg <= g_case[0].open_cfi_end_next;
-      open_jal_valid_reg <= g_case[0].open_jal_valid_next;
-      open_jal_end_reg <= g_case[0].open_jal_end_next;
+      open_ptr_reg <= base_open_ptr_next;
+      open_start_reg <= base_open_start_next;
+      open_skip_reg <= base_open_skip_next;
+      open_first_reg <= base_open_first_next;
+      open_place_reg <= base_open_place_next;
+      open_cfi_end_reg <= base_open_cfi_end_next;
+      open_jal_valid_reg <= base_open_jal_valid_next;
+      open_jal_end_reg <= base_open_jal_end_next;
     end
     if (!discard && (cycle_overflow_now && !ovf_dropped || cycle_bar_now)) begin
       ovf_tail_reg <= cycle_ovf_tail_next;
@@ -966,7 +1054,7 @@ module hf_lbuf_capture (
       ovf_barred_reg <= cycle_ovf_barred_next;
     end
     if (!discard) begin
-      cand_tail_reg <= g_case[0].cand_tail_next;
+      cand_tail_reg <= base_cand_tail_next;
     end
   end
 
@@ -982,7 +1070,7 @@ module hf_lbuf_capture (
 
   always @(posedge clk) begin
     if (body_done) begin
-      tail_ptr_reg <= g_case[0].tail_ptr_next;
+      tail_ptr_reg <= base_tail_ptr_next;
     end
   end
 
@@ -1069,7 +1157,7 @@ module hf_lbuf_capture (
     if (!rst_n || discard) begin
       cand_valid_reg <= 1'b0;
     end else begin
-      cand_valid_reg <= g_case[0].cand_valid_next;
+      cand_valid_reg <= base_cand_valid_next;
     end
   end
 
@@ -1174,11 +1262,11 @@ module hf_lbuf_capture (
   assign hold_start = cycle_hold_started && !discard;
   // The record writes are those of the case without an issue. The other case writes none, and
   // hf_lbuf drops the writes that lk_issue_lb cancels, which can only be of records 0 and 1.
-  assign rec_we = discard ? 2'b00 : g_case[0].write_record;
-  assign rec_second = discard ? 2'b00 : g_case[0].write_second;
+  assign rec_we = discard ? 2'b00 : base_write_record;
+  assign rec_second = discard ? 2'b00 : base_write_second;
   assign rec_second_start = {second_window1, {OFF_W{1'b0}}, second_window0, {OFF_W{1'b0}}};
-  assign rec_widx = {g_case[0].write_index[1], g_case[0].write_index[0]};
-  assign rec_wdata = {g_case[0].write_data[1], g_case[0].write_data[0]};
+  assign rec_widx = {base_write_index1, base_write_index0};
+  assign rec_wdata = {base_write_data1, base_write_data0};
   assign bank_we = we;
   assign bank_waddr = waddr;
   assign bank_wdata = wdata;
