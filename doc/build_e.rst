@@ -1055,20 +1055,31 @@ from the registered lane pointers, beside the overflow checks, and the
 compare of ``lk_ptr`` with the candidate's pointer at IF0 drives only the
 candidate's valid bit.
 
-The IF0 issue is known late in the cycle, after the lookup of ``hf_lbuf``
-and the issue decision of ``hf_fetch_issue``, so no rule of C waits for it.
-The rules are formed twice from flops, for a cycle without an issue with
-``lk_issue_lb`` and for a cycle with one. In the second case every trigger
-is refused by the supply rule, and because that issue needs ``lk_hit`` the
-body is captured, the hold is clear and no emptying is under way.
-``lk_issue_lb`` then selects one of the two outcomes at the registers. The
-case with an issue appends nothing and starts, completes, overflows or
-empties no capture. A select is therefore needed only for the state, the
-overflow tail, the hold, the outer candidate and the around flag. The other
-body registers, the slot writes and the writes of records 0 and 1 take the
-case without an issue with ``lk_issue_lb`` in their enables. Those two are
-the only records that the block after a trigger in the same group can
-write.
+The IF0 issue and the drop broadcast are known late in the cycle, after
+the lookup of ``hf_lbuf`` and the issue decision of ``hf_fetch_issue`` and
+after the redirect merge, so no rule of C waits for them. The rules are
+formed from flops for three cases: a cycle without an issue with
+``lk_issue_lb``, the same cycle with a redirect that names lane 0, and a
+cycle with such an issue. Within the rules the redirect of the C cycle
+only decides whether an overflow sets the overflow tail. Because the lanes
+of a cycle are in FTQ order, a redirect that names any lane names lane 0,
+so one bit stands for it. In the case with an issue every trigger is
+refused by the supply rule, and because that issue needs ``lk_hit`` the
+body is captured, the hold is clear and no emptying is under way. The
+redirect bit selects between the first two outcomes and ``lk_issue_lb``
+then selects at the registers. The redirect checks at the end of the
+cycle (a capture named by the redirect, the drop of the overflowing lane)
+act on the selected outcome as before.
+
+The case with an issue appends nothing and starts, completes, overflows or
+empties no capture. A select by ``lk_issue_lb`` is therefore needed only for
+the state, the overflow tail, the hold, the outer candidate and the around
+flag. The other body registers, the slot writes and the writes of records 0
+and 1 take the case without an issue with ``lk_issue_lb`` in their enables.
+Those two are the only records that the block after a trigger in the same
+group can write. The slot rows and data are loaded from every valid lane in
+C, because the lanes of a cycle lie in different banks, and only the bank
+enables follow the appends.
 
 The candidate and the pointer of the last loop-buffer block issued take the
 issue one cycle later, with the same outcome. The candidate loads as if the

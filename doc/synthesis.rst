@@ -446,6 +446,30 @@ buffer (-882.1 ps, 386 failing endpoints), ``hf_fetch_issue`` (-859.8 ps,
 4,422). The later commits of that work were not synthesized as a whole
 design.
 
+The report of ``make synth-e-hf_ifu`` on commit d90e496 gives 601,691
+cells and 172 macros, -2,439.8 ps at WC (8.0 million ps total) and
+-270.4 ps at BC, with hold met (+34.4 ps at WC, +3.0 ps at BC) and reset
+paths of -195.9 ps at WC and +50.3 ps at BC for setup. Its worst path
+leaves the early-redirect valid of ``hf_uopc_deliver``, reaches IF0 through
+the redirect merge, the FTQ, F0 with the micro-BTB and the FTQ's allocation
+bypass at about 2,450 ps, passes the lookup of ``hf_lbuf`` and the issue of
+``hf_fetch_issue`` (``lk_issue_lb`` at about 2,960 ps) and then spends about
+1,700 ps in the capture rules before it ends at the end-of-supply event
+registers. The capture was then restaged (Loop buffer of build E below).
+The run on the first step, commit 82bfde7, gives -1,559.7 ps at WC and
+-109.1 ps at BC, both from ``s_redirect_valid`` through the drop broadcast
+into the same rules. The run on commit 30f8ecd took 22 minutes in Yosys
+and peaked at 2.5 GB. It gives 609,194 cells and 172 macros, a worst setup
+slack of -1,138.6 ps at WC (4.4 million ps total) and +44.4 ps at BC, and
+hold met at both corners (+34.4 ps at WC, +3.0 ps at BC). The reset paths
+give -210.6 ps at WC and +44.4 ps at BC for setup. The worst path is the
+one of d90e496 up to ``lk_issue_lb`` (about 2,985 ps), which now passes only
+the select of the capture outcome and its buffer tree (about 400 ps) into
+the outer candidate's head. It still runs through more than two units in
+one cycle. The next units at WC are the fetch buffer (-940.7 ps, 378
+failing endpoints), ``hf_fetch_issue`` (-803.8 ps, 293), ``hf_ftq_train``
+(-800.1 ps, 183) and ``hf_uopc_queue`` (-622.1 ps, 4,422).
+
 Run 5 is ``make synth-hf_ifu`` on commit b961101, which has the restaged
 TAGE, control unit, fetch pipeline, FTQ, prediction side and micro-op cache
 units but not the restaged decode side: 994,837 cells and 170 macros, worst
@@ -1522,6 +1546,48 @@ allow (-265.4 ps from ``enable``, -225 ps to -238 ps from ``lk_va`` and
 of ``hf_lbuf``. The path goes away only with the FTQ head one cycle ahead of
 IF0 (design review cases T8, T9 and T16). The reset paths (-306.7 ps at WC,
 -144.0 ps at BC) were left out of these figures.
+
+The capture rules waited for ``lk_issue_lb`` through the supply rule, and
+the outcome of the first block of a D1 group was the start state of the
+second, so in the whole design the IF0 issue was followed by about
+1,700 ps of capture logic. The drop broadcast entered the same chain
+through the overflow-tail guards of the lanes. Commit 82bfde7 forms the
+rules from flops for a cycle without and with an issue, and commit 30f8ecd
+adds the case of a redirect that names lane 0, so that ``lk_issue_lb`` and
+the redirect only select outcomes (Build E document, Timing). ``make
+synth-e-hf_lbuf`` on d90e496 (before) and on 30f8ecd (after) gives the
+figures below, WC setup unless named. The figures from a named input and
+between flops are the worst WC slack of the same netlists after the same
+electrical repair, read by an OpenSTA query through the flow's ``run``
+step. That query is not part of the repository. ``lk_issue_lb`` arrives at
+625 ps and the drop broadcast at 1,000 ps.
+
+========================================  ================  ================
+Figure                                    d90e496           30f8ecd
+========================================  ================  ================
+Cells                                     77,690            86,150
+Worst setup slack                         -1,090.2 ps       -526.5 ps
+Total negative setup slack                -1.63 m ps        -0.54 m ps
+Failing endpoints                         2,490             1,793
+From ``lk_issue_lb`` into ``u_capture``   -95.8 ps          +1,205.2 ps
+From ``lk_issue_lb`` to other flops       -1.6 ps           +1,164.9 ps
+From ``rd_valid``                         -1,090.2 ps       +361.2 ps
+From ``rd_ptr``                           -815.6 ps         +539.7 ps
+Flop to flop                              -422.7 ps         -526.5 ps
+Worst setup slack, BC                     -170.7 ps         -174.6 ps
+Hold, WC and BC                           met               met
+========================================  ================  ================
+
+The logic behind ``lk_issue_lb`` went from about 1,720 ps to about 420 ps.
+The worst path is now one between flops of ``hf_lbuf_capture``, from the
+registered lanes of C through the rules of both blocks of the group to the
+overflow tail. It fails the budget by 526.5 ps and was there before
+(-422.7 ps), hidden behind the drop broadcast. The two blocks are still
+examined one after the other, and the two extra cases and their selects
+added about 100 ps to it. The one failing endpoint at BC is ``lk_hit``,
+from ``lk_target``, a path from an input to an output.
+The intermediate commit 82bfde7 gave 78,738 cells, -1,116.7 ps (from
+``rd_all``) and +1,212.0 ps from ``lk_issue_lb`` into ``u_capture``.
 
 Unit run of the corrector
 -------------------------
