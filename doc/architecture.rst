@@ -171,7 +171,8 @@ F0        Micro-BTB lookup and next-address select in one cycle; FTQ
           registered in hf_ghist
 F1        Array reads; the same-row bypass of the training write; the
           history shifted by the bits registered at F0; TAGE tag compares,
-          provider and alternate, corrector threshold compares
+          provider and alternate, corrector threshold compares; loop
+          predictor tag compares
 F2        BTB tag compares, final block prediction, RAS,
           FTQ write of the prediction and its metadata, override decision
 ========  ====================================================================
@@ -605,6 +606,20 @@ compares it with the provider's target for the metadata. The loop predictor
 forms its result for each of the 16 parcel offsets of the window from its
 registers, and the final direction of a slot is the entry of its BTB slot
 offset, which arrives late in F2.
+
+The loop predictor compares its 32 tags with the block start in F1 and
+registers the results for F2. Only an allocation changes a tag, in at most
+one entry a cycle, so the entry allocated at the end of the F1 cycle alone
+is compared in F2, with a copy of its new tag. The valid bits, counts and
+confidence are read in F2 as they stand, and the lookup gives the result of
+a compare made in F2. Whether the speculative count equals the trip count is
+kept in a register of its own, loaded with the counts. It is formed for each
+outcome of the F2 step, so the late direction selects it as it selects the
+count.
+
+hf_bpu_pred forms the target of each BTB slot (return stack, ITTAGE or BTB
+target), the return address after it and the override compare against it
+ahead of the direction, which then selects one of them or the fall-through.
 
 Fetch target queue
 ------------------

@@ -1127,6 +1127,9 @@ req_valid         in   1      F2 lookup of a block whose TAGE tables were read
 req_pc            in   48     Block start address
 req_slot_off      in   8      Parcel offset in the window of slot ``k``, at
                               ``[4*k +: 4]``
+f1_valid          in   1      The block in F1, which is looked up in the next cycle
+                              when ``req_valid`` is then high
+f1_pc             in   48     Start address of the block in F1
 resp_hit          out  2      Slot hits an entry
 resp_used         out  2      Hit that is used (``conf`` 3 and clean)
 resp_taken        out  2      Loop direction
@@ -1148,6 +1151,8 @@ upd_meta          in   48     Metadata of the block
 ================  ===  =====  ====================================================
 
 A slot that holds no branch may carry any offset and is looked up with it.
+A lookup with ``req_valid`` in cycle ``t`` needs ``f1_valid`` and the same
+address on ``f1_pc`` in cycle ``t - 1``.
 The two slots of ``spec_mask`` have different offsets when both
 are set, and so do the two slots of ``upd_mask`` at the prediction of that
 block.

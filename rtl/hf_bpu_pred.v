@@ -124,6 +124,16 @@ module hf_bpu_pred (
     end
   endfunction
 
+  // address of the parcel after the one that ends a block
+  function [VA_W-1:0] return_addr;
+    input [VA_W-WIN_W-1:0] window;
+    input [OFF_W-1:0] last;
+    begin
+      return_addr = {window, {WIN_W{1'b0}}} +
+          {{(VA_W - OFF_W - 2) {1'b0}}, {1'b0, last} + {{OFF_W{1'b0}}, 1'b1}, 1'b0};
+    end
+  endfunction
+
   // discard test against this cycle's redirect
   function discarded;
     input [PTR_W-1:0] ptr;
@@ -236,10 +246,10 @@ module hf_bpu_pred (
   wire [VA_W-1:0] next_win = next_window(s2_pc);
   wire [VA_W-1:0] fall_through = nt_cut ? {s2_pc[VA_W-1:WIN_W], slot_last[1] + 1'b1, 1'b0} :
       next_win;
-  wire [OFF_W-1:0] fin_end = fin_taken ? slot_last[exit_sel] : nt_end;
-  wire [CFI_W-1:0] fin_cfi = fin_taken ? btb_slot_cfi[exit_sel*CFI_W+:CFI_W] : `HF_CFI_NONE;
+  wire [OFF_W-1:0] fin_end = exit0 ? slot_last[0] : exit1 ? slot_last[1] : nt_end;
+  wire [CFI_W-1:0] fin_cfi = exit0 ? btb_slot_cfi[0+:CFI_W] : exit1 ? btb_slot_cfi[CFI_W+:CFI_W] :
+      `HF_CFI_NONE;
   wire fin_ret = fin_cfi == `HF_CFI_RET;
-  wire fin_ind = fin_cfi == `HF_CFI_JALR || fin_cfi == `HF_CFI_ICALL;
   // ITTAGE base: the first considered indirect slot, the exit whenever an indirect jump is
   wire itt_base_sel = !(cons[0] && slot_ind[0]);
   wire [VA_W-1:1] itt_base = btb_slot_target[itt_base_sel*VA_W+1+:VA_W-1];
@@ -256,10 +266,19 @@ module hf_bpu_pred (
     itt_meta[`HF_ITTAGE_META_TARGET+:VA_W-1] = itt_target[VA_W-1:1];
   end
 
-  // a return with no live stack entry keeps the target of its BTB slot
-  wire [VA_W-1:0] exit_target = (fin_ret && ras_live) ? ras_top :
-      (fin_ind && s2_itt) ? itt_target : btb_slot_target[exit_sel*VA_W+:VA_W];
-  wire [VA_W-1:0] fin_target = fin_taken ? exit_target : fall_through;
+  // The target of each slot is formed before the direction is known, which then selects
+  // one of them or the fall-through. A return with no live stack entry keeps the target of
+  // its BTB slot.
+  wire [SLOTS*VA_W-1:0] slot_target;
+  genvar gt;
+  generate
+    for (gt = 0; gt < SLOTS; gt = gt + 1) begin : g_slot_target
+      assign slot_target[gt*VA_W+:VA_W] = (slot_ret[gt] && ras_live) ? ras_top :
+          (slot_ind[gt] && s2_itt) ? itt_target : btb_slot_target[gt*VA_W+:VA_W];
+    end
+  endgenerate
+  wire [VA_W-1:0] fin_target = ({VA_W{exit0}} & slot_target[0+:VA_W]) |
+      ({VA_W{exit1}} & slot_target[VA_W+:VA_W]) | ({VA_W{!fin_taken}} & fall_through);
 
   // history bits of the branches up to the exit, in parcel order
   wire hist0 = cons[0] && slot_br[0];
@@ -273,8 +292,10 @@ module hf_bpu_pred (
   wire fin_has_ind = (cons[0] && slot_ind[0]) || (cons[1] && slot_ind[1]);
   wire fin_has_ret = (cons[0] && slot_ret[0]) || (cons[1] && slot_ret[1] && !exit0);
 
-  wire [VA_W-1:0] fin_ret_addr = {s2_pc[VA_W-1:WIN_W], {WIN_W{1'b0}}} +
-      {{(VA_W - OFF_W - 2) {1'b0}}, {1'b0, fin_end} + {{OFF_W{1'b0}}, 1'b1}, 1'b0};
+  // return address after each possible end, selected with the end
+  wire [VA_W-WIN_W-1:0] s2_window = s2_pc[VA_W-1:WIN_W];
+  wire [VA_W-1:0] fin_ret_addr = exit0 ? return_addr(s2_window, slot_last[0]) :
+      exit1 ? return_addr(s2_window, slot_last[1]) : return_addr(s2_window, nt_end);
 
   // icache way of the following block
   assign ub_wr_way_valid = fin_taken ? btb_slot_tway_valid[exit_sel] : btb_ft_way_valid;
@@ -297,9 +318,15 @@ module hf_bpu_pred (
   wire ft_ovf = overflow48(s2_pc[VA_W-1], fall_through[VA_W-1-:2]);
   wire fin_ovf = fin_taken ? slot_ovf[exit_sel] : ft_ovf;
 
-  // override when F0 saw a different block
-  wire target_differs = rec_ovf != fin_ovf || (fin_taken ? rec_target != exit_target :
-      rec_target != fall_through);
+  // override when F0 saw a different block, compared for each exit ahead of the direction
+  wire [SLOTS-1:0] slot_differs;
+  generate
+    for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_slot_differs
+      assign slot_differs[gs] = rec_ovf != slot_ovf[gs] || rec_target != slot_target[gs*VA_W+:VA_W];
+    end
+  endgenerate
+  wire ft_differs = rec_ovf != ft_ovf || rec_target != fall_through;
+  wire target_differs = exit0 ? slot_differs[0] : exit1 ? slot_differs[1] : ft_differs;
   // F0 keeps the stack operation of each issued block for the returns behind it, so a stale
   // exit kind (a jump patched into a call) is overridden as well.
   wire [CFI_W-1:0] rec_cfi = s2_rec_reg[R_CFI+:CFI_W];

@@ -417,7 +417,7 @@ module hf_tage (
       .upd_meta(upd_meta[META_SC+:SC_META_W])
   );
 
-  // loop predictor at F2 on the block start carried down the pipeline
+  // loop predictor on the block start carried down the pipeline, its tags compared at F1
   wire [`HF_VA_W-1:0] parcel_fold = {{(`HF_VA_W - 13 - OFF_W) {1'b0}}, req_pc[OFF_W:1], 13'd0};
   reg [`HF_VA_W-1:0] f1_start_reg;
   reg [`HF_VA_W-1:0] f2_start_reg;
@@ -448,6 +448,8 @@ module hf_tage (
       .req_valid(f2_valid_reg),
       .req_pc(f2_start_reg),
       .req_slot_off(f2_slot_off),
+      .f1_valid(f1_valid_reg),
+      .f1_pc(f1_start_reg),
       .resp_hit(loop_hit),
       .resp_used(loop_used),
       .resp_taken(loop_taken),

@@ -10,6 +10,11 @@ module hf_tage_loop (
     input wire [`HF_VA_W-1:0] req_pc,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`HF_BTB_SLOTS*`HF_OFF_W-1:0] req_slot_off,
+    input wire f1_valid,
+    // as req_pc, for the block in F1
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`HF_VA_W-1:0] f1_pc,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [`HF_BTB_SLOTS-1:0] resp_hit,
     output wire [`HF_BTB_SLOTS-1:0] resp_used,
     output wire [`HF_BTB_SLOTS-1:0] resp_taken,
@@ -77,6 +82,8 @@ module hf_tage_loop (
   reg [ENTRIES*CONF_W-1:0] conf_reg;
   reg [ENTRIES*AGE_W-1:0] age_reg;
   reg [ENTRIES-1:0] clean_reg;
+  // spec == trip, registered with the two counts
+  reg [ENTRIES-1:0] at_trip_reg;
   reg [ENTRIES-1:0] last_valid_reg;
   reg [ENTRIES*PTR_W-1:0] last_ptr_reg;
   reg [ENTRY_W-1:0] victim_reg;
@@ -90,13 +97,28 @@ module hf_tage_loop (
   // branch tags of the f2 block; the slot offset only reaches the low OFF_W tag bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`HF_VA_W-1:0] window_base = {req_pc[`HF_VA_W-1:`HF_WIN_OFF_W], {`HF_WIN_OFF_W{1'b0}}};
+  wire [`HF_VA_W-1:0] f1_base = {f1_pc[`HF_VA_W-1:`HF_WIN_OFF_W], {`HF_WIN_OFF_W{1'b0}}};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TAG_W-1:0] window_tag = window_base[16:1] ^ window_base[32:17];
+  wire [TAG_W-1:0] f1_tag = f1_base[16:1] ^ f1_base[32:17];
   wire [SLOTS*TAG_W-1:0] req_tag;
   wire [ENTRIES-1:0] near_hit;
+  wire [ENTRIES*OFF_W-1:0] near_low;
   wire [SLOTS*ENTRIES-1:0] hit_vec;
   wire [ENTRIES-1:0] usable;
   wire [ENTRIES-1:0] loop_dir;
+  wire [ENTRIES-1:0] alloc_here;
+
+  // The tags are compared with the F1 block a cycle early. Only an allocation changes a
+  // tag, at most one entry a cycle, so that entry alone is compared again at F2 from a
+  // copy of its new tag. Valid bits are read at F2.
+  reg [ENTRIES-1:0] near_reg;
+  reg [ENTRIES*OFF_W-1:0] low_reg;
+  reg [ENTRIES-1:0] fresh_reg;
+  reg [TAG_W-1:0] fresh_tag_reg;
+  wire [TAG_W-1:0] fresh_diff = fresh_tag_reg ^ window_tag;
+  wire fresh_near = req_valid && fresh_diff[TAG_W-1:OFF_W] == {(TAG_W - OFF_W) {1'b0}};
+  wire [OFF_W-1:0] fresh_low = fresh_diff[OFF_W-1:0];
 
   genvar e;
   genvar s;
@@ -106,22 +128,35 @@ module hf_tage_loop (
           window_tag ^ {{(TAG_W - OFF_W) {1'b0}}, req_slot_off[OFF_W*s+:OFF_W]};
     end
 
-    // The upper tag bits are compared from registers, so only the late BTB offsets
-    // pass through the last four-bit compare of the lookup.
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_lookup
-      wire [TAG_W-1:0] diff = tag_reg[TAG_W*e+:TAG_W] ^ window_tag;
-      assign near_hit[e] = req_valid && valid_reg[e] && diff[TAG_W-1:OFF_W] == {(TAG_W - OFF_W) {1'b0}};
+      wire [TAG_W-1:0] f1_diff = tag_reg[TAG_W*e+:TAG_W] ^ f1_tag;
+
+      always @(posedge clk) begin
+        if (f1_valid) begin
+          near_reg[e] <= f1_diff[TAG_W-1:OFF_W] == {(TAG_W - OFF_W) {1'b0}};
+          low_reg[OFF_W*e+:OFF_W] <= f1_diff[OFF_W-1:0];
+          fresh_reg[e] <= alloc_here[e];
+        end
+      end
+
+      assign near_hit[e] = valid_reg[e] && (fresh_reg[e] ? fresh_near : req_valid && near_reg[e]);
+      assign near_low[OFF_W*e+:OFF_W] = fresh_reg[e] ? fresh_low : low_reg[OFF_W*e+:OFF_W];
       assign usable[e] = &conf_reg[CONF_W*e+:CONF_W] && clean_reg[e];
-      assign loop_dir[e] = dir_reg[e] ^ (spec_reg[CNT_W*e+:CNT_W] == trip_reg[CNT_W*e+:CNT_W]);
+      assign loop_dir[e] = dir_reg[e] ^ at_trip_reg[e];
       for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
-        assign hit_vec[ENTRIES*s+e] = near_hit[e] && diff[OFF_W-1:0] == req_slot_off[OFF_W*s+:OFF_W];
+        assign hit_vec[ENTRIES*s+e] = near_hit[e] && near_low[OFF_W*e+:OFF_W] == req_slot_off[OFF_W*s+:OFF_W];
       end
     end
   endgenerate
 
-  // Lookup results for every parcel offset of the window, from registers only. The BTB slot
-  // offsets arrive late in the cycle and only select among them.
+  // Lookup results for every parcel offset of the window, from registers only but for the
+  // entry allocated in the cycle before. The BTB slot offsets arrive late in the cycle and
+  // only select among them.
   localparam OFFS = 1 << OFF_W;
+  wire [ENTRIES-1:0] kept_hit = near_reg & valid_reg & ~fresh_reg & {ENTRIES{req_valid}};
+  wire [ENTRIES-1:0] fresh_valid = fresh_reg & valid_reg;
+  wire fresh_used = |(fresh_valid & usable);
+  wire fresh_taken = |(fresh_valid & loop_dir);
   wire [OFFS-1:0] off_hit;
   wire [OFFS-1:0] off_used;
   wire [OFFS-1:0] off_taken;
@@ -130,14 +165,15 @@ module hf_tage_loop (
   genvar o;
   generate
     for (o = 0; o < OFFS; o = o + 1) begin : g_offset
-      wire [ENTRIES-1:0] offset_hits;
+      wire [ENTRIES-1:0] kept_hits;
+      wire fresh_hit = fresh_near && fresh_low == o;
       for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry_hit
-        wire [OFF_W-1:0] low = tag_reg[TAG_W*e+:OFF_W] ^ window_tag[OFF_W-1:0];
-        assign offset_hits[e] = near_hit[e] && low == o;
+        assign kept_hits[e] = kept_hit[e] && low_reg[OFF_W*e+:OFF_W] == o;
       end
-      assign off_hit[o] = |offset_hits;
-      assign off_used[o] = |(offset_hits & usable);
-      assign off_taken[o] = |(offset_hits & loop_dir);
+      wire [ENTRIES-1:0] offset_hits = kept_hits | (fresh_valid & {ENTRIES{fresh_hit}});
+      assign off_hit[o] = |kept_hits || (fresh_hit && |fresh_valid);
+      assign off_used[o] = |(kept_hits & usable) || (fresh_hit && fresh_used);
+      assign off_taken[o] = |(kept_hits & loop_dir) || (fresh_hit && fresh_taken);
 
       always @* begin : encode
         integer i;
@@ -227,6 +263,12 @@ module hf_tage_loop (
     end
   end
 
+  always @(posedge clk) begin
+    if (f1_valid) begin
+      fresh_tag_reg <= alloc_tag;
+    end
+  end
+
   // repair records of the redirected block
   wire [CKPT_IDX_W-1:0] rep_idx = rep_ptr[CKPT_IDX_W-1:0];
   reg [SLOTS-1:0] rep_rec_valid;
@@ -255,6 +297,7 @@ module hf_tage_loop (
   wire [ENTRIES-1:0] dir_next;
   wire [ENTRIES*CNT_W-1:0] trip_next;
   wire [ENTRIES*CNT_W-1:0] spec_next;
+  wire [ENTRIES-1:0] at_trip_next;
   wire [ENTRIES*CNT_W-1:0] iter_next;
   wire [ENTRIES*CONF_W-1:0] conf_next;
   wire [ENTRIES*AGE_W-1:0] age_next;
@@ -297,6 +340,7 @@ module hf_tage_loop (
       reg [SLOTS-1:0] stepped;
       reg step_dir;
       reg [CNT_W-1:0] spec_after_repair;
+      reg at_trip_e;
 
       always @* begin : entry_next
         integer k;
@@ -425,7 +469,9 @@ module hf_tage_loop (
         end
         spec_after_repair = spec_e;
 
-        // speculative step of the f2 block
+        // speculative step of the f2 block; the count compare for each outcome of the step
+        // is formed ahead, so the late direction selects it as it selects the count
+        at_trip_e = spec_e == trip_e;
         if (spec_valid && last_ptr_e[CKPT_IDX_W-1:0] == spec_idx) begin
           last_valid_e = 1'b0;
         end
@@ -434,6 +480,8 @@ module hf_tage_loop (
         end
         step_dir = |(stepped & spec_taken);
         if (|stepped && !rewritten) begin
+          at_trip_e = step_dir == dir_reg[e] ? count_step(spec_e, 1'b1) == trip_e :
+              trip_e == {CNT_W{1'b0}};
           spec_e = count_step(spec_e, step_dir == dir_reg[e]);
           last_valid_e = 1'b1;
           last_ptr_e = spec_ptr;
@@ -448,6 +496,7 @@ module hf_tage_loop (
       assign dir_next[e] = dir_e;
       assign trip_next[CNT_W*e+:CNT_W] = trip_e;
       assign spec_next[CNT_W*e+:CNT_W] = spec_e;
+      assign at_trip_next[e] = at_trip_e;
       assign iter_next[CNT_W*e+:CNT_W] = iter_e;
       assign conf_next[CONF_W*e+:CONF_W] = conf_e;
       assign age_next[AGE_W*e+:AGE_W] = age_e;
@@ -455,6 +504,7 @@ module hf_tage_loop (
       assign last_valid_next[e] = last_valid_e;
       assign last_ptr_next[PTR_W*e+:PTR_W] = last_ptr_e;
       assign spec_repaired[CNT_W*e+:CNT_W] = spec_after_repair;
+      assign alloc_here[e] = taken_here;
     end
   endgenerate
 
@@ -475,6 +525,7 @@ module hf_tage_loop (
     dir_reg <= dir_next;
     trip_reg <= trip_next;
     spec_reg <= spec_next;
+    at_trip_reg <= at_trip_next;
     iter_reg <= iter_next;
     conf_reg <= conf_next;
     age_reg <= age_next;

@@ -18,6 +18,8 @@ module tb_hf_tage_loop;
   bit req_valid = 0;
   bit [`HF_VA_W-1:0] req_pc = 0;
   bit [2*OFF_W-1:0] req_slot_off = 0;
+  bit f1_valid = 0;
+  bit [`HF_VA_W-1:0] f1_pc = 0;
   wire [1:0] resp_hit;
   wire [1:0] resp_used;
   wire [1:0] resp_taken;
@@ -50,6 +52,11 @@ module tb_hf_tage_loop;
     assert property (@(posedge clk) disable iff (!rst_n)
         req_valid |-> resp_off_taken[req_slot_off[OFF_W*k+:OFF_W]] == resp_taken[k]);
   end
+
+  // every lookup was announced at F1 in the cycle before
+  a_f1_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid |-> $past(f1_valid) && $past(f1_pc) == req_pc);
 
   always #5 clk = ~clk;
 
@@ -96,6 +103,7 @@ module tb_hf_tage_loop;
   int two_record_repairs = 0;
   int victim_trained = 0;
   int restored_allocations = 0;
+  int fresh_hits = 0;
 
   task automatic fail(string what);
     errors++;
@@ -279,6 +287,12 @@ module tb_hf_tage_loop;
   // compare the outputs, apply the cycle to the model and move to the next cycle
   task automatic finish_cycle();
     checks++;
+    for (int k = 0; k < 2; k++) begin
+      if (req_valid && exp_hit[k] && rewritten[exp_entry[k]]) begin
+        fresh_hits++;
+        break;
+      end
+    end
     if (resp_hit !== exp_hit) fail($sformatf("hit %b, expected %b", resp_hit, exp_hit));
     if (resp_used !== (exp_used & exp_hit)) fail("used");
     if ((resp_taken & exp_hit) !== (exp_dir & exp_hit)) begin
@@ -333,6 +347,13 @@ module tb_hf_tage_loop;
     offs = {single ? branch_off[w][b0] : branch_off[w][b1], branch_off[w][b0]};
   endtask
 
+  int ahead_w;
+  int ahead_b0;
+  int ahead_b1;
+  bit ahead_single;
+  bit [`HF_VA_W-1:0] ahead_start;
+  bit [2*OFF_W-1:0] ahead_offs;
+
   task automatic random_phase();
     for (int w = 0; w < WINDOWS; w++) begin
       window[w] = ({$urandom, $urandom} & 48'h7fff_ffff_ffff) >> WIN_W << WIN_W;
@@ -345,6 +366,12 @@ module tb_hf_tage_loop;
       end
     end
 
+    // the block of each cycle is drawn in the cycle before, when F1 sees it
+    random_block(ahead_w, ahead_b0, ahead_b1, ahead_single, ahead_start, ahead_offs);
+    f1_valid = $urandom_range(0, 4) != 0;
+    f1_pc = ahead_start;
+    @(negedge clk);
+
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       int w;
       int b[2];
@@ -353,10 +380,13 @@ module tb_hf_tage_loop;
       bit [7:0] offs;
 
       // lookup and step of one block
-      random_block(w, b[0], b[1], single, start, offs);
-      req_valid = $urandom_range(0, 4) != 0;
-      req_pc = start;
-      req_slot_off = offs;
+      single = ahead_single;
+      req_valid = f1_valid;
+      req_pc = ahead_start;
+      req_slot_off = ahead_offs;
+      random_block(ahead_w, ahead_b0, ahead_b1, ahead_single, ahead_start, ahead_offs);
+      f1_valid = $urandom_range(0, 4) != 0;
+      f1_pc = ahead_start;
       spec_valid = req_valid && $urandom_range(0, 5) != 0;
       spec_ptr = {1'($urandom), 6'($urandom_range(0, 47))};
       spec_mask = single ? 2'b01 : 2'($urandom_range(1, 3));
@@ -475,6 +505,9 @@ module tb_hf_tage_loop;
     int confident_at = -1;
 
     reset_all();
+    f1_valid = 1;
+    f1_pc = win;
+    @(negedge clk);
     while (outer < OUTER || commits.size() != 0) begin
       bit [OFF_W-1:0] offs[2];
       bit [1:0] is_br;
@@ -583,6 +616,10 @@ module tb_hf_tage_loop;
         #1;
       end
 
+      // the next lookup, seen at F1 now
+      f1_valid = !pending_repair && outer < OUTER;
+      f1_pc = win | (`HF_VA_W'(parcel) << 1);
+
       foreach (ent[e]) if (ent[e].valid && ent[e].tag == tag_l) holders++;
       if (holders > loop_entries_max) loop_entries_max = holders;
       foreach (ent[e])
@@ -604,10 +641,11 @@ module tb_hf_tage_loop;
   initial begin
     reset_all();
     random_phase();
-    $display("tb_hf_tage_loop: %0d checks, %0d used, %0d allocations, %0d frees, %0d two-slot steps, %0d two-record repairs, %0d victims trained in the update, %0d allocated entries repaired",
+    $display("tb_hf_tage_loop: %0d checks, %0d used, %0d allocations, %0d frees, %0d two-slot steps, %0d two-record repairs, %0d victims trained in the update, %0d allocated entries repaired, %0d hits of an entry allocated in the cycle before",
              checks, used, allocs, frees, two_slot_steps, two_record_repairs, victim_trained,
-             restored_allocations);
+             restored_allocations, fresh_hits);
     if (used == 0 || allocs == 0) fail("stimulus reached no confident entry");
+    if (fresh_hits == 0) fail("no lookup hit an entry allocated in the cycle before");
     if (two_slot_steps == 0 || two_record_repairs == 0) fail("stimulus reached no two-slot step or repair");
     directed_phase();
     if (errors == 0) $display("PASS tb_hf_tage_loop");
