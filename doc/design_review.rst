@@ -2080,3 +2080,52 @@ Each fault below is fixed.
        it stays only behind it, or for an install, a reread or a walk
        report), with the cover ``c_behind_uc_hold``.
      - The fetch unit tests and every top-level run of both builds
+
+Loop-predictor lookup in F1
+---------------------------
+
+A plan for build P moved the tag compares of the loop predictor from F2 to
+F1 and made the direction the last select of the F2 target and end in
+``hf_bpu_pred``. It was read by a reviewer with no part in it, with the
+requirements, the prediction and fetch sections of the architecture, the
+predictor and fetch RTL and the whole-design report of main, without
+simulation. The reviewer worked through an allocation into the victim in the
+F1 cycle with and without the F1 block's tag, a free, a count overflow and
+an allocation with training of the victim in one update, reset and sweep in
+the F1 cycle, a repair or clear and the step of the block ahead in the F1
+cycle, an F1 bubble, an override or redirect that discards the F1 block, the
+same start in F1 and F2, and every exit kind at either slot, and found the
+lookup and the select exact. P2 is fixed in the RTL. P1 is stated in the
+synthesis document and the README known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The plan called the part of the worst path from the delivery stage
+       to the fetch buffer the stated exception of case U1, which covers
+       only the path from the F2 inputs of ``hf_uopc_deliver`` to the queue
+       write. The path from ``pop`` and ``fail`` through ``hf_fetch`` and
+       ``hf_fetch_issue`` into the issue slot of the fetch buffer is covered
+       by no exception, and after the change the worst path of build P
+       still passes more than two units.
+     - low
+     - The remaining path is reported as a violation of the two-unit rule
+       (Synthesis, section Loop-predictor lookup in F1), not as an
+       exception. Its cut belongs to the fetch files.
+     - ``make synth-hf_ifu``
+   * - P2
+     - The new F1 registers of the loop predictor were loaded in every
+       cycle, against the rule that idle pipeline registers are held.
+     - low
+     - They load only with a valid F1 block. An F2 lookup always follows
+       such a cycle.
+     - ``make test-pred-units`` (``tb_hf_tage_loop``, which announces
+       every lookup at F1 and counts hits of an entry allocated in the
+       cycle before), ``test-tage-loop-e`` and both top-level suites

@@ -241,6 +241,30 @@ them already include. A negative figure is a violation.
 ``make synth-hf_ifu`` writes the same row to
 ``build/syn/reports/asap7/hf_ifu/base/hf_summary.txt``.
 
+Run 9 is ``make synth-hf_ifu`` on commit 3ce8e40, which moves the tag
+compares of the loop predictor to F1 and selects the F2 target by the
+direction last (section Loop-predictor lookup in F1). Its Yosys step took 47
+minutes and peaked at 17.2 GB. It gives 862,026 cells and 289 macros, a
+worst setup slack of -824.5 ps at WC (10.6 million ps total) and +1.7 ps at
+BC, and hold met at both corners (+37.4 ps at WC, +2.9 ps at BC). The reset
+paths give -307.7 ps at WC and +1.7 ps at BC for setup and +193.1 ps and
++120.4 ps for hold. The worst path now starts at the early-redirect valid of
+``hf_uopc_deliver`` and ends at the read enable of the metadata macros of
+``hf_ftq_train``. The same target on main d90e496, the commit before the
+change, gave 857,626 cells, -984.1 ps at WC (12.0 million ps total) and
++6.6 ps at BC, hold met, and -295.8 ps and +6.6 ps for the reset paths,
+with the worst path of run 8. Units with the worst setup slack at WC in
+run 9 are ``hf_ftq_train`` (-824.5 ps, 186 failing endpoints), the fetch
+buffer (-745.9 ps, 372), ``hf_fetch_issue`` (-717.6 ps, 259), ``hf_uopc``
+(-690.2 ps, 13,861), ``hf_ftq`` (-656.9 ps, 2,443), ``hf_uopc_queue``
+(-633.5 ps, 4,422) and ``hf_tage`` (-539.6 ps, 1,176). Every unit meets
+setup at BC. Against main, the paths into the BTB macros went from -153.2 to
+-368.8 ps and those into the checkpoint macro of ``hf_ghist`` from +31.1 to
+-24.2 ps. Both worst paths start at the early-redirect valid and pass the
+redirect merge, the FTQ and F0 (the BTB also ``hf_bpu_pred``'s request),
+whose RTL the change leaves as it was, so the difference comes from the
+mapping of those units.
+
 Run 8 is ``make synth-hf_ifu`` on commit c29443e, which has every RTL
 change of run 7 and the later ones (separate write ports of the predictor
 arrays, the FTQ reserve, the delivery-stage hold, the refill protection of a
@@ -1875,6 +1899,64 @@ does not allow: ``er_valid`` to ``alloc_target`` (``hf_bpu``),
 ``rd_flush_self`` to ``uc_lk_issue_lb`` (``hf_fetch``), ``rd_valid`` to the
 end-of-supply event registers and ``lk_target`` to ``lk_hit``
 (``hf_lbuf``). ``hf_ifu`` was not run.
+
+Loop-predictor lookup in F1
+---------------------------
+
+On main d90e496 the worst path of build P ran from the F2 block start in
+``hf_tage`` through the 32 tag compares of the loop predictor, the final
+direction, the F2 target of ``hf_bpu_pred``, the straddle check of
+``hf_uopc_deliver`` with the F2 prediction, its ``pop`` and ``fail``, and
+``hf_fetch_issue`` into the issue slot of the fetch buffer. Commit 3ce8e40
+compares the tags with the block in F1, keeps the equality of the
+speculative and trip counts in a register formed for each outcome of the
+step, and forms the target, end and return address of each BTB slot in
+``hf_bpu_pred`` ahead of the direction (architecture, Prediction pipeline).
+The arrival time in ps at the first cell of each unit on the worst path into
+the fetch buffer, in the two whole-design runs:
+
+==========================  ==============  ==============
+Unit on the path            main d90e496    run 9
+==========================  ==============  ==============
+``hf_tage_loop``            101             92
+``hf_tage``                 804             695
+``hf_bpu_pred``             1,072           937
+``hf_uopc_deliver``         1,576           1,351
+``hf_fetch``                2,237           1,999
+``hf_fetch_issue``          2,422           2,184
+fetch buffer                2,621           2,383
+Endpoint (slack)            3,226 (-984.1)  2,988 (-745.9)
+==========================  ==============  ==============
+
+In run 9 the path starts at the F2 valid bit of ``hf_tage`` rather than at
+the block start. It still passes six units in one cycle. The part from
+the F2 inputs of ``hf_uopc_deliver`` to the queue write is the stated
+exception of design review case U1, but the part from ``pop`` and ``fail``
+through ``hf_fetch`` and ``hf_fetch_issue`` into the fetch buffer is covered
+by no exception and breaks the rule that no path passes more than two units.
+
+The units were also run alone against the budget, on main d90e496 and on
+commit 3ce8e40 (WC setup, ps):
+
+========================================  ============  ============
+Figure                                    d90e496       3ce8e40
+========================================  ============  ============
+``make synth-hf_bpu_pred``, worst         -1,103.5      -834.9
+``make synth-hf_bpu_pred``, total         -271,131      -257,346
+``hf_bpu_pred`` ``f2_target``             -893.7        -641.6
+``make synth-hf_tage``, worst             -494.4        -591.4
+``hf_tage`` ``resp_final``                -423.5        -300.4
+``hf_tage`` register endpoints            +102.5        +77.2
+========================================  ============  ============
+
+The port figures are the worst slack into that port, timed on the netlist
+of the same run. Every failing endpoint of these unit runs is an output, as
+before. The worst path of ``hf_tage`` alone still runs
+from the ``f2_slot_off`` input to the loop fields of the metadata, a path
+from an input to an output that the budget allows no time and that got
+97 ps longer with the entry encode of the allocated entry. The worst path
+of ``hf_bpu_pred`` alone now starts at the allocation flags of the loop
+predictor and ends at ``ovr_fire``.
 
 Limitations
 -----------
