@@ -1057,19 +1057,21 @@ candidate's valid bit.
 
 The IF0 issue and the drop broadcast are known late in the cycle, after
 the lookup of ``hf_lbuf`` and the issue decision of ``hf_fetch_issue`` and
-after the redirect merge, so no rule of C waits for them. The rules are
-formed from flops for three cases: a cycle without an issue with
-``lk_issue_lb``, the same cycle with a redirect that names lane 0, and a
-cycle with such an issue. Within the rules the redirect of the C cycle
-only decides whether an overflow sets the overflow tail. Because the lanes
-of a cycle are in FTQ order, a redirect that names any lane names lane 0,
-so one bit stands for it. In the case with an issue every trigger is
-refused by the supply rule, and because that issue needs ``lk_hit`` the
-body is captured, the hold is clear and no emptying is under way. The
-redirect bit selects between the first two outcomes and ``lk_issue_lb``
-then selects at the registers. The redirect checks at the end of the
-cycle (a capture named by the redirect, the drop of the overflowing lane)
-act on the selected outcome as before.
+after the redirect merge, so no rule of C waits for them. Within the rules
+the redirect of the C cycle only decides whether an overflow sets the
+overflow tail. It names a lane when it points at the lane's block or an
+older one. A D1 group holds at most two blocks, so a redirect names both,
+only the second or neither, and it is given by two bits, one per block. The
+rules are formed from flops for four cases: a cycle without an issue with
+``lk_issue_lb`` and without a redirect, the same cycle with a redirect that
+names both blocks, the same cycle with one that names only the second
+block, and a cycle with such an issue. In the case with an issue every
+trigger is refused by the supply rule, and because that issue needs
+``lk_hit`` the body is captured, the hold is clear and no emptying is under
+way. The two redirect bits select among the first three outcomes and
+``lk_issue_lb`` then selects at the registers. The redirect checks at the
+end of the cycle (a capture named by the redirect, the drop of the
+overflowing lane) act on the selected outcome as before.
 
 The case with an issue appends nothing and starts, completes, overflows or
 empties no capture. A select by ``lk_issue_lb`` is therefore needed only for

@@ -395,9 +395,10 @@ module hf_lbuf_capture (
   // its own checks. A lane dropped in D1 and a tail that is not taken abandon it before them,
   // so neither a wrong path nor the code after a loop's last iteration sets the overflow tail.
   // A drop in C arrives late, so it only keeps the overflow tail as it was (ovf_dropped).
-  // The lanes of a cycle are in FTQ order, so a redirect in C that names any of them names
-  // lane 0. Its part of these stops is therefore the single bit named_first, and lane_stop
-  // and stop_below hold only the parts from flops.
+  // lane_stop and stop_below hold only the parts from flops. A redirect in C names a lane
+  // when it points at the lane's block or an older one, so it names either both blocks of the
+  // group, the second alone, or neither, and its part of these stops is given as one of the
+  // cases of the rules below.
   wire [LANES-1:0] lane_stop;
   wire [LANES-1:0] stop_below;
   wire [LANES-1:0] lane_drop;
@@ -418,7 +419,8 @@ module hf_lbuf_capture (
   // the youngest lane has no younger lane to stop
   wire unused_last_stop = lane_stop[LANES-1];
 
-  wire named_first = c_valid_reg[0] && rd_valid && (rd_all || !younger(rd_ptr, c_ptr_reg[0]));
+  wire named_first = c_valid_reg[0] && rd_valid && (rd_all || !younger(rd_ptr, seg_ptr0));
+  wire named_second = seg_any[1] && rd_valid && (rd_all || !younger(rd_ptr, seg_ptr1));
 
   // a block named while any of its lanes was in D1 or C is no trigger
   wire trail_continues = trail_reg && c_valid_reg[0] && c_ptr_reg[0] == trail_ptr_reg;
@@ -430,20 +432,21 @@ module hf_lbuf_capture (
     issued_valid && younger(issued_ptr, seg_ptr0)
   };
 
-  // The rules of C are formed from flops for three cases, and the late inputs only select the
-  // outcome at the registers: case 0 without an issue from the loop buffer, case 2 the same
-  // with a redirect that names lane 0 (named_first), case 1 with an issue. That issue is younger
-  // than every lane in C and refuses each trigger at the supply rule. It needs lk_hit, so in
-  // case 1 the body is captured, the hold clear and no emptying under way, and no lane can
-  // overflow, which is the only use of named_first in the rules.
+  // The rules of C are formed from flops for four cases, and the late inputs only select the
+  // outcome at the registers. Case 0 has no issue from the loop buffer and no redirect in C,
+  // case 2 a redirect that names both blocks of the group, case 3 one that names the second
+  // block alone, and case 1 an issue. That issue is younger than every lane in C and refuses
+  // each trigger at the supply rule. It needs lk_hit, so in case 1 the body is captured, the
+  // hold clear and no emptying under way, and no lane can overflow, which is the only use of
+  // the redirect in the rules.
   genvar gc;
   generate
-    for (gc = 0; gc < 3; gc = gc + 1) begin : g_case
+    for (gc = 0; gc < 4; gc = gc + 1) begin : g_case
       wire [1:0] supplying = gc == 1 ? 2'b11 : supplied;
       wire [1:0] state_in = gc == 1 ? CAPTURED : state_reg;
       wire hold_in = gc != 1 && hold_reg;
       wire emptying_in = gc != 1 && emptying;
-      wire named_in = gc == 2;
+      wire [1:0] named_in = gc == 2 ? 2'b11 : gc == 3 ? 2'b10 : 2'b00;
 
       // segments appended in order, the second seeing the first one's effects
       reg [1:0] state_next;
@@ -616,7 +619,7 @@ module hf_lbuf_capture (
                 state_next = EMPTY;
               end else if (rec_count_next == RECORDS[REC_W:0]) begin
                 state_next = EMPTY;
-                if (!(stop_below[seg_lo[s]] || named_in && seg_lo[s] != 0) &&
+                if (!(stop_below[seg_lo[s]] || named_in[0] && seg_lo[s] != 0) &&
                     !quit[seg_lo[s]]) begin
                   ovf_valid_next = 1'b1;
                   ovf_tail_next = tail_next;
@@ -648,8 +651,8 @@ module hf_lbuf_capture (
               newest_from = s == 0 ? 3'b010 : 3'b100;
               if (filled > UOPS[POS_W:0]) begin
                 state_next = EMPTY;
-                if (!(stop_below[over_lane] || named_in && over_lane != 0) &&
-                    !(|(quit & upto))) begin
+                if (!(stop_below[over_lane] || named_in[0] && over_lane != 0 ||
+                    named_in[s] && over_lane != seg_lo[s]) && !(|(quit & upto))) begin
                   ovf_valid_next = 1'b1;
                   ovf_tail_next = tail_next;
                   ovf_head_next = head_next;
@@ -691,7 +694,7 @@ module hf_lbuf_capture (
               if (exit_second[s]) begin
                 if (rec_count_next == RECORDS[REC_W:0]) begin
                   state_next = EMPTY;
-                  if (!(stop_below[seg_hi[s]] || lane_stop[seg_hi[s]] || named_in)) begin
+                  if (!(stop_below[seg_hi[s]] || lane_stop[seg_hi[s]] || named_in[s])) begin
                     ovf_valid_next = 1'b1;
                     ovf_tail_next = tail_next;
                     ovf_head_next = head_next;
@@ -878,80 +881,102 @@ module hf_lbuf_capture (
   endgenerate
 
   // outcome without an issue
-  wire base_around_next = named_first ? g_case[2].around_next : g_case[0].around_next;
-  wire base_bar_now = named_first ? g_case[2].bar_now : g_case[0].bar_now;
-  wire [START_W-1:0] base_cand_tail_next =
-      named_first ? g_case[2].cand_tail_next : g_case[0].cand_tail_next;
-  wire base_cand_valid_next = named_first ? g_case[2].cand_valid_next : g_case[0].cand_valid_next;
-  wire base_completed_now = named_first ? g_case[2].completed_now : g_case[0].completed_now;
-  wire base_emptied_now = named_first ? g_case[2].emptied_now : g_case[0].emptied_now;
-  wire base_first_pending_next =
-      named_first ? g_case[2].first_pending_next : g_case[0].first_pending_next;
-  wire [START_W-1:0] base_head_next = named_first ? g_case[2].head_next : g_case[0].head_next;
-  wire [3:0] base_hold_count_next =
-      named_first ? g_case[2].hold_count_next : g_case[0].hold_count_next;
-  wire [START_W-1:0] base_hold_head_next =
-      named_first ? g_case[2].hold_head_next : g_case[0].hold_head_next;
-  wire base_hold_left_next = named_first ? g_case[2].hold_left_next : g_case[0].hold_left_next;
-  wire base_hold_next = named_first ? g_case[2].hold_next : g_case[0].hold_next;
-  wire base_hold_started = named_first ? g_case[2].hold_started : g_case[0].hold_started;
-  wire [START_W-1:0] base_hold_tail_next =
-      named_first ? g_case[2].hold_tail_next : g_case[0].hold_tail_next;
-  wire [PTR_W-1:0] base_newest_next = named_first ? g_case[2].newest_next : g_case[0].newest_next;
-  wire [PARCELS-1:0] base_open_cfi_end_next =
-      named_first ? g_case[2].open_cfi_end_next : g_case[0].open_cfi_end_next;
-  wire [POS_W-1:0] base_open_first_next =
-      named_first ? g_case[2].open_first_next : g_case[0].open_first_next;
-  wire [OFF_W-1:0] base_open_jal_end_next =
-      named_first ? g_case[2].open_jal_end_next : g_case[0].open_jal_end_next;
-  wire base_open_jal_valid_next =
-      named_first ? g_case[2].open_jal_valid_next : g_case[0].open_jal_valid_next;
-  wire base_open_next = named_first ? g_case[2].open_next : g_case[0].open_next;
-  wire [POS_W-1:0] base_open_place_next =
-      named_first ? g_case[2].open_place_next : g_case[0].open_place_next;
-  wire [PTR_W-1:0] base_open_ptr_next =
-      named_first ? g_case[2].open_ptr_next : g_case[0].open_ptr_next;
-  wire base_open_skip_next = named_first ? g_case[2].open_skip_next : g_case[0].open_skip_next;
-  wire [START_W-1:0] base_open_start_next =
-      named_first ? g_case[2].open_start_next : g_case[0].open_start_next;
-  wire [START_W-1:0] base_outer_head_next =
-      named_first ? g_case[2].outer_head_next : g_case[0].outer_head_next;
-  wire base_outer_load = named_first ? g_case[2].outer_load : g_case[0].outer_load;
-  wire [PTR_W-1:0] base_outer_ptr_next =
-      named_first ? g_case[2].outer_ptr_next : g_case[0].outer_ptr_next;
-  wire [START_W-1:0] base_outer_tail_next =
-      named_first ? g_case[2].outer_tail_next : g_case[0].outer_tail_next;
-  wire base_outer_valid_next =
-      named_first ? g_case[2].outer_valid_next : g_case[0].outer_valid_next;
-  wire base_overflow_now = named_first ? g_case[2].overflow_now : g_case[0].overflow_now;
-  wire [3:0] base_ovf_barred_next =
-      named_first ? g_case[2].ovf_barred_next : g_case[0].ovf_barred_next;
-  wire base_ovf_from = named_first ? g_case[2].ovf_from : g_case[0].ovf_from;
-  wire [START_W-1:0] base_ovf_head_next =
-      named_first ? g_case[2].ovf_head_next : g_case[0].ovf_head_next;
-  wire [START_W-1:0] base_ovf_tail_next =
-      named_first ? g_case[2].ovf_tail_next : g_case[0].ovf_tail_next;
-  wire base_ovf_valid_next = named_first ? g_case[2].ovf_valid_next : g_case[0].ovf_valid_next;
-  wire [REC_W:0] base_rec_count_next =
-      named_first ? g_case[2].rec_count_next : g_case[0].rec_count_next;
-  wire [1:0] base_seg_append = named_first ? g_case[2].seg_append : g_case[0].seg_append;
-  wire [POS_W:0] base_slot_count_next =
-      named_first ? g_case[2].slot_count_next : g_case[0].slot_count_next;
-  wire base_started_now = named_first ? g_case[2].started_now : g_case[0].started_now;
-  wire [1:0] base_state_next = named_first ? g_case[2].state_next : g_case[0].state_next;
-  wire [START_W-1:0] base_tail_next = named_first ? g_case[2].tail_next : g_case[0].tail_next;
-  wire [PTR_W-1:0] base_tail_ptr_next =
-      named_first ? g_case[2].tail_ptr_next : g_case[0].tail_ptr_next;
-  wire [R_W-1:0] base_write_data0 =
-      named_first ? g_case[2].write_data[0] : g_case[0].write_data[0];
-  wire [R_W-1:0] base_write_data1 =
-      named_first ? g_case[2].write_data[1] : g_case[0].write_data[1];
-  wire [REC_W-1:0] base_write_index0 =
-      named_first ? g_case[2].write_index[0] : g_case[0].write_index[0];
-  wire [REC_W-1:0] base_write_index1 =
-      named_first ? g_case[2].write_index[1] : g_case[0].write_index[1];
-  wire [1:0] base_write_record = named_first ? g_case[2].write_record : g_case[0].write_record;
-  wire [1:0] base_write_second = named_first ? g_case[2].write_second : g_case[0].write_second;
+  wire base_around_next = named_first ? g_case[2].around_next :
+      named_second ? g_case[3].around_next : g_case[0].around_next;
+  wire base_bar_now = named_first ? g_case[2].bar_now :
+      named_second ? g_case[3].bar_now : g_case[0].bar_now;
+  wire [START_W-1:0] base_cand_tail_next = named_first ? g_case[2].cand_tail_next :
+      named_second ? g_case[3].cand_tail_next : g_case[0].cand_tail_next;
+  wire base_cand_valid_next = named_first ? g_case[2].cand_valid_next :
+      named_second ? g_case[3].cand_valid_next : g_case[0].cand_valid_next;
+  wire base_completed_now = named_first ? g_case[2].completed_now :
+      named_second ? g_case[3].completed_now : g_case[0].completed_now;
+  wire base_emptied_now = named_first ? g_case[2].emptied_now :
+      named_second ? g_case[3].emptied_now : g_case[0].emptied_now;
+  wire base_first_pending_next = named_first ? g_case[2].first_pending_next :
+      named_second ? g_case[3].first_pending_next : g_case[0].first_pending_next;
+  wire [START_W-1:0] base_head_next = named_first ? g_case[2].head_next :
+      named_second ? g_case[3].head_next : g_case[0].head_next;
+  wire [3:0] base_hold_count_next = named_first ? g_case[2].hold_count_next :
+      named_second ? g_case[3].hold_count_next : g_case[0].hold_count_next;
+  wire [START_W-1:0] base_hold_head_next = named_first ? g_case[2].hold_head_next :
+      named_second ? g_case[3].hold_head_next : g_case[0].hold_head_next;
+  wire base_hold_left_next = named_first ? g_case[2].hold_left_next :
+      named_second ? g_case[3].hold_left_next : g_case[0].hold_left_next;
+  wire base_hold_next = named_first ? g_case[2].hold_next :
+      named_second ? g_case[3].hold_next : g_case[0].hold_next;
+  wire base_hold_started = named_first ? g_case[2].hold_started :
+      named_second ? g_case[3].hold_started : g_case[0].hold_started;
+  wire [START_W-1:0] base_hold_tail_next = named_first ? g_case[2].hold_tail_next :
+      named_second ? g_case[3].hold_tail_next : g_case[0].hold_tail_next;
+  wire [PTR_W-1:0] base_newest_next = named_first ? g_case[2].newest_next :
+      named_second ? g_case[3].newest_next : g_case[0].newest_next;
+  wire [PARCELS-1:0] base_open_cfi_end_next = named_first ? g_case[2].open_cfi_end_next :
+      named_second ? g_case[3].open_cfi_end_next : g_case[0].open_cfi_end_next;
+  wire [POS_W-1:0] base_open_first_next = named_first ? g_case[2].open_first_next :
+      named_second ? g_case[3].open_first_next : g_case[0].open_first_next;
+  wire [OFF_W-1:0] base_open_jal_end_next = named_first ? g_case[2].open_jal_end_next :
+      named_second ? g_case[3].open_jal_end_next : g_case[0].open_jal_end_next;
+  wire base_open_jal_valid_next = named_first ? g_case[2].open_jal_valid_next :
+      named_second ? g_case[3].open_jal_valid_next : g_case[0].open_jal_valid_next;
+  wire base_open_next = named_first ? g_case[2].open_next :
+      named_second ? g_case[3].open_next : g_case[0].open_next;
+  wire [POS_W-1:0] base_open_place_next = named_first ? g_case[2].open_place_next :
+      named_second ? g_case[3].open_place_next : g_case[0].open_place_next;
+  wire [PTR_W-1:0] base_open_ptr_next = named_first ? g_case[2].open_ptr_next :
+      named_second ? g_case[3].open_ptr_next : g_case[0].open_ptr_next;
+  wire base_open_skip_next = named_first ? g_case[2].open_skip_next :
+      named_second ? g_case[3].open_skip_next : g_case[0].open_skip_next;
+  wire [START_W-1:0] base_open_start_next = named_first ? g_case[2].open_start_next :
+      named_second ? g_case[3].open_start_next : g_case[0].open_start_next;
+  wire [START_W-1:0] base_outer_head_next = named_first ? g_case[2].outer_head_next :
+      named_second ? g_case[3].outer_head_next : g_case[0].outer_head_next;
+  wire base_outer_load = named_first ? g_case[2].outer_load :
+      named_second ? g_case[3].outer_load : g_case[0].outer_load;
+  wire [PTR_W-1:0] base_outer_ptr_next = named_first ? g_case[2].outer_ptr_next :
+      named_second ? g_case[3].outer_ptr_next : g_case[0].outer_ptr_next;
+  wire [START_W-1:0] base_outer_tail_next = named_first ? g_case[2].outer_tail_next :
+      named_second ? g_case[3].outer_tail_next : g_case[0].outer_tail_next;
+  wire base_outer_valid_next = named_first ? g_case[2].outer_valid_next :
+      named_second ? g_case[3].outer_valid_next : g_case[0].outer_valid_next;
+  wire base_overflow_now = named_first ? g_case[2].overflow_now :
+      named_second ? g_case[3].overflow_now : g_case[0].overflow_now;
+  wire [3:0] base_ovf_barred_next = named_first ? g_case[2].ovf_barred_next :
+      named_second ? g_case[3].ovf_barred_next : g_case[0].ovf_barred_next;
+  wire base_ovf_from = named_first ? g_case[2].ovf_from :
+      named_second ? g_case[3].ovf_from : g_case[0].ovf_from;
+  wire [START_W-1:0] base_ovf_head_next = named_first ? g_case[2].ovf_head_next :
+      named_second ? g_case[3].ovf_head_next : g_case[0].ovf_head_next;
+  wire [START_W-1:0] base_ovf_tail_next = named_first ? g_case[2].ovf_tail_next :
+      named_second ? g_case[3].ovf_tail_next : g_case[0].ovf_tail_next;
+  wire base_ovf_valid_next = named_first ? g_case[2].ovf_valid_next :
+      named_second ? g_case[3].ovf_valid_next : g_case[0].ovf_valid_next;
+  wire [REC_W:0] base_rec_count_next = named_first ? g_case[2].rec_count_next :
+      named_second ? g_case[3].rec_count_next : g_case[0].rec_count_next;
+  wire [1:0] base_seg_append = named_first ? g_case[2].seg_append :
+      named_second ? g_case[3].seg_append : g_case[0].seg_append;
+  wire [POS_W:0] base_slot_count_next = named_first ? g_case[2].slot_count_next :
+      named_second ? g_case[3].slot_count_next : g_case[0].slot_count_next;
+  wire base_started_now = named_first ? g_case[2].started_now :
+      named_second ? g_case[3].started_now : g_case[0].started_now;
+  wire [1:0] base_state_next = named_first ? g_case[2].state_next :
+      named_second ? g_case[3].state_next : g_case[0].state_next;
+  wire [START_W-1:0] base_tail_next = named_first ? g_case[2].tail_next :
+      named_second ? g_case[3].tail_next : g_case[0].tail_next;
+  wire [PTR_W-1:0] base_tail_ptr_next = named_first ? g_case[2].tail_ptr_next :
+      named_second ? g_case[3].tail_ptr_next : g_case[0].tail_ptr_next;
+  wire [R_W-1:0] base_write_data0 = named_first ? g_case[2].write_data[0] :
+      named_second ? g_case[3].write_data[0] : g_case[0].write_data[0];
+  wire [R_W-1:0] base_write_data1 = named_first ? g_case[2].write_data[1] :
+      named_second ? g_case[3].write_data[1] : g_case[0].write_data[1];
+  wire [REC_W-1:0] base_write_index0 = named_first ? g_case[2].write_index[0] :
+      named_second ? g_case[3].write_index[0] : g_case[0].write_index[0];
+  wire [REC_W-1:0] base_write_index1 = named_first ? g_case[2].write_index[1] :
+      named_second ? g_case[3].write_index[1] : g_case[0].write_index[1];
+  wire [1:0] base_write_record = named_first ? g_case[2].write_record :
+      named_second ? g_case[3].write_record : g_case[0].write_record;
+  wire [1:0] base_write_second = named_first ? g_case[2].write_second :
+      named_second ? g_case[3].write_second : g_case[0].write_second;
 
   // Outcome of the cycle. The case with an issue appends nothing and starts, completes and
   // overflows no capture, so the body registers, the open block, the record writes and the

@@ -1845,6 +1845,105 @@ module tb_lbuf;
     need("ev_capture", 3);
   endtask
 
+  // A redirect in C that names the second block of the group and not the first, with the
+  // lanes of that block past its first one overflowing the capture. Kinds: 0 and 1 the 49th
+  // micro-op at lane 2 or 3, 2 the block straddles and its second record would be the 17th,
+  // 3 the block is a back edge around the loop, 4 the redirect names the second record of the
+  // first block. The named lanes abandon the capture after their own checks, so no overflow
+  // tail is set and the loop is captured at its next trigger.
+  task automatic named_second_case(int n, int kind);
+    lb_loop l = simple_loop(n, kind == 2 ? '{2, 2, 2} : '{4, 4, 4});
+    va_t w = region(n + 200);
+    int size = kind == 2 ? 2 : 4;
+    int cut = kind == 4 ? 4 : kind == 1 || kind == 2 ? 1 : 2;
+    int appended = kind == 1 ? 45 : 46;
+    int at = kind == 2 ? Records - 3 : 11;
+    int rest;
+    int fillers;
+    int captures;
+    int blocked;
+    lb_code x;
+    lb_code y;
+    lb_code part;
+    lb_code y_part;
+    ptr_t p;
+    ptr_t px;
+    ptr_t py;
+    lb_in in;
+
+    // the blocks of the group in C, X ending at lane 0 and Y from lane 1
+    fillers = kind == 2 ? Records - 3 : 0;
+    rest = kind == 2 ? 0 : appended - l.body[0].uops.size() - cut;
+    if (kind == 2) begin
+      y = straddle_block(w + va_t'(2 * Parcels * (at + 1)), 5, region(n + 400), `HF_CFI_JAL);
+      y.uops = y.uops[2:4];
+      y.start = hf_lbuf_model_pkg::uop_pc(y.uops[0]);
+    end else if (kind == 3) begin
+      y = make_block(w + va_t'(2 * Parcels * (at + 1)), 3, EXIT_TAIL, l.head, "around");
+    end else begin
+      y = straight_block(n + 200, at + 1);
+    end
+    if (kind == 4) x = straddle_block(w + va_t'(2 * Parcels * at), 5, y.start, `HF_CFI_JAL);
+    else x = make_block(w + va_t'(2 * Parcels * at), cut + 1, EXIT_FWD, y.start, "x");
+
+    clear_body();
+    blocked = env.model.n_blocked_overflow;
+    p = env.ptr;
+    env.raw = 1;
+    raw_cycle(lanes_of('{l.body[2]}, '{p}));
+    p = next_ptr(p);
+    raw_cycle(lanes_of('{l.body[0]}, '{p}));
+    for (int k = 0; rest > 0 || k < fillers; k++) begin
+      lb_code f = make_block(w + va_t'(2 * Parcels * k), rest > 0 && rest < size ? rest : size,
+                             EXIT_FALL, 0, "filler");
+      rest -= f.uops.size();
+      p = next_ptr(p);
+      raw_cycle(lanes_of('{f}, '{p}));
+    end
+    px = next_ptr(p);
+    py = kind == 4 ? next_ptr(next_ptr(px)) : next_ptr(px);
+    part = x.copy();
+    part.uops = x.uops[0:cut-1];
+    in = lanes_of('{part}, '{px});
+    in.lane_last[cut-1] = 0;
+    raw_cycle(in);
+    part = x.copy();
+    part.uops = x.uops[cut:cut];
+    y_part = y.copy();
+    y_part.uops = y.uops[0:Lanes-2];
+    in = lanes_of('{part, y_part}, '{px, py});
+    in.lane_last[Lanes-1] = y.uops.size() < Lanes;
+    raw_cycle(in);
+
+    // the redirect in the C cycle of that group
+    in = env.blank();
+    in.lk_va = va_t'({$urandom, $urandom});
+    in.rd_valid = 1;
+    in.rd_keep = 1;
+    in.rd_ptr = kind == 4 ? next_ptr(px) : py;
+    raw_cycle(in);
+    env.ptr = kind == 2 ? next_ptr(next_ptr(py)) : next_ptr(py);
+    env.raw = 0;
+    env.run(3);
+    if (env.model.state != LB_EMPTY || env.model.overflow_valid)
+      env.sb.fail("directed", $sformatf("named second %0d: the model kept an overflow tail", kind));
+
+    // the loop itself
+    captures = env.model.n_capture;
+    env.push_loop(l, 6);
+    env.drain();
+    if (env.model.n_capture == captures || env.model.n_blocked_overflow != blocked)
+      env.sb.fail("directed", $sformatf("named second %0d: the loop was not captured at once", kind));
+    env.sb.count("named_second_case");
+  endtask
+
+  task automatic test_named_second();
+    env.reset(2);
+    for (int k = 0; k < 5; k++) named_second_case(150 + k, k);
+    need("named_second_case", 5);
+    need("ev_capture", 5);
+  endtask
+
   // An overflow on a path that never returns to the tail, here with a redirect after the
   // overflowing lanes, bars the loop for 16 triggers, and the 17th captures it. A loop that
   // leaves its last iteration during its capture does not overflow.
@@ -2509,6 +2608,7 @@ module tb_lbuf;
       "gap": test_gap();
       "overflow_drop": test_overflow_drop();
       "overflow_late": test_overflow_late();
+      "named_second": test_named_second();
       "confirm": test_confirm();
       "named_all": test_named_all();
       "straddle": test_straddle();
