@@ -418,7 +418,7 @@ Unit                            WC (ps)     Failing   BC (ps)     Failing
 ``u_bpu/u_ras``                 -70.3       887       619.7       0
 ==============================  ==========  ========  ==========  ========
 
-The latest run of ``make synth-e-hf_ifu`` is on commit 1e641f2, which has
+A later run of ``make synth-e-hf_ifu`` is on commit 1e641f2, which has
 the loop-buffer, delivery-stage and fetch-hold changes made after 03aa1d9.
 Its Yosys step took 21 minutes and peaked at 2.4 GB. It gives 594,176 cells
 and 172 macros, a worst setup slack of -2,298.2 ps at WC (7.6 million ps
@@ -469,6 +469,19 @@ the outer candidate's head. It still runs through more than two units in
 one cycle. The next units at WC are the fetch buffer (-940.7 ps, 378
 failing endpoints), ``hf_fetch_issue`` (-803.8 ps, 293), ``hf_ftq_train``
 (-800.1 ps, 183) and ``hf_uopc_queue`` (-622.1 ps, 4,422).
+
+Commit 857ca4b adds the capture case for a redirect that names only the
+second block of a D1 group (Loop buffer of build E below). Its run of
+``make synth-e-hf_ifu`` took 17 minutes in Yosys and peaked at 2.5 GB. It
+gives 612,657 cells and 172 macros, a worst setup slack of -1,059.7 ps at
+WC (3.9 million ps total) and +57.4 ps at BC, and hold met at both corners
+(+34.4 ps at WC, +3.0 ps at BC). The reset paths give -177.1 ps at WC and
++57.4 ps at BC for setup. The worst path is again the one of d90e496 up to
+``lk_issue_lb`` (about 2,910 ps), followed by about 390 ps of the outcome
+select and its buffer tree into the head of the body. The next units at WC
+are the fetch buffer (-797.2 ps, 379 failing endpoints),
+``hf_fetch_issue`` (-757.2 ps, 292), ``hf_ftq_train`` (-738.1 ps, 183) and
+``hf_uopc_queue`` (-550.8 ps, 4,422).
 
 Run 5 is ``make synth-hf_ifu`` on commit b961101, which has the restaged
 TAGE, control unit, fetch pipeline, FTQ, prediction side and micro-op cache
@@ -1552,40 +1565,44 @@ the outcome of the first block of a D1 group was the start state of the
 second, so in the whole design the IF0 issue was followed by about
 1,700 ps of capture logic. The drop broadcast entered the same chain
 through the overflow-tail guards of the lanes. Commit 82bfde7 forms the
-rules from flops for a cycle without and with an issue, and commit 30f8ecd
-adds the case of a redirect that names lane 0, so that ``lk_issue_lb`` and
-the redirect only select outcomes (Build E document, Timing). ``make
-synth-e-hf_lbuf`` on d90e496 (before) and on 30f8ecd (after) gives the
-figures below, WC setup unless named. The figures from a named input and
-between flops are the worst WC slack of the same netlists after the same
+rules from flops for a cycle without and with an issue. Commit 30f8ecd adds
+a case for a redirect that names both blocks of the D1 group, and commit
+857ca4b one for a redirect that names only the second block, so that
+``lk_issue_lb`` and the redirect only select outcomes (Build E document,
+Timing). Without the last case a redirect that named the second block and
+not the first could set the overflow tail, which the Build E document does
+not allow (Cycle rules). ``make synth-e-hf_lbuf`` on d90e496 (before), on
+30f8ecd and on 857ca4b gives the figures below, WC setup unless named. The
+figures from a named input and between flops are the worst WC slack of the same netlists after the same
 electrical repair, read by an OpenSTA query through the flow's ``run``
 step. That query is not part of the repository. ``lk_issue_lb`` arrives at
 625 ps and the drop broadcast at 1,000 ps.
 
-========================================  ================  ================
-Figure                                    d90e496           30f8ecd
-========================================  ================  ================
-Cells                                     77,690            86,150
-Worst setup slack                         -1,090.2 ps       -526.5 ps
-Total negative setup slack                -1.63 m ps        -0.54 m ps
-Failing endpoints                         2,490             1,793
-From ``lk_issue_lb`` into ``u_capture``   -95.8 ps          +1,205.2 ps
-From ``lk_issue_lb`` to other flops       -1.6 ps           +1,164.9 ps
-From ``rd_valid``                         -1,090.2 ps       +361.2 ps
-From ``rd_ptr``                           -815.6 ps         +539.7 ps
-Flop to flop                              -422.7 ps         -526.5 ps
-Worst setup slack, BC                     -170.7 ps         -174.6 ps
-Hold, WC and BC                           met               met
-========================================  ================  ================
+========================================  ================  ================  ================
+Figure                                    d90e496           30f8ecd           857ca4b
+========================================  ================  ================  ================
+Cells                                     77,690            86,150            90,903
+Worst setup slack                         -1,090.2 ps       -526.5 ps         -561.4 ps
+Total negative setup slack                -1.63 m ps        -0.54 m ps        -0.44 m ps
+Failing endpoints                         2,490             1,793             1,793
+From ``lk_issue_lb`` into ``u_capture``   -95.8 ps          +1,205.2 ps       +1,176.8 ps
+From ``lk_issue_lb`` to other flops       -1.6 ps           +1,164.9 ps       +1,186.5 ps
+From ``rd_valid``                         -1,090.2 ps       +361.2 ps         +348.9 ps
+From ``rd_ptr``                           -815.6 ps         +539.7 ps         +446.5 ps
+Flop to flop                              -422.7 ps         -526.5 ps         -561.4 ps
+Worst setup slack, BC                     -170.7 ps         -174.6 ps         -162.8 ps
+Hold, WC and BC                           met               met               met
+========================================  ================  ================  ================
 
 The logic behind ``lk_issue_lb`` went from about 1,720 ps to about 420 ps.
 The worst path is now one between flops of ``hf_lbuf_capture``, from the
 registered lanes of C through the rules of both blocks of the group to the
-overflow tail. It fails the budget by 526.5 ps and was there before
-(-422.7 ps), hidden behind the drop broadcast. The two blocks are still
-examined one after the other, and the two extra cases and their selects
-added about 100 ps to it. The one failing endpoint at BC is ``lk_hit``,
-from ``lk_target``, a path from an input to an output.
+overflow tail (30f8ecd) or the end-of-supply event registers (857ca4b). It
+was there before (-422.7 ps), hidden behind the drop broadcast. The two
+blocks are still examined one after the other. The two cases of 30f8ecd
+and their selects added about 100 ps to it, and the fourth case and the
+second level of the redirect select another 35 ps. The one failing endpoint
+at BC is ``lk_hit``, from ``lk_target``, a path from an input to an output.
 The intermediate commit 82bfde7 gave 78,738 cells, -1,116.7 ps (from
 ``rd_all``) and +1,212.0 ps from ``lk_issue_lb`` into ``u_capture``.
 

@@ -1849,8 +1849,8 @@ module tb_lbuf;
   // lanes of that block past its first one overflowing the capture. Kinds: 0 and 1 the 49th
   // micro-op at lane 2 or 3, 2 the block straddles and its second record would be the 17th,
   // 3 the block is a back edge around the loop, 4 the redirect names the second record of the
-  // first block. The named lanes abandon the capture after their own checks, so no overflow
-  // tail is set and the loop is captured at its next trigger.
+  // first block and so drops the second block. The named lanes abandon the capture after their
+  // own checks, so no overflow tail is set and the loop is captured at its next trigger.
   task automatic named_second_case(int n, int kind);
     lb_loop l = simple_loop(n, kind == 2 ? '{2, 2, 2} : '{4, 4, 4});
     va_t w = region(n + 200);
@@ -1858,6 +1858,8 @@ module tb_lbuf;
     int cut = kind == 4 ? 4 : kind == 1 || kind == 2 ? 1 : 2;
     int appended = kind == 1 ? 45 : 46;
     int at = kind == 2 ? Records - 3 : 11;
+    string cause = kind == 2 ? "over 16 blocks" : "over 48 micro-ops";
+    int overflows = env.model.n_abandon.exists(cause) ? env.model.n_abandon[cause] : 0;
     int rest;
     int fillers;
     int captures;
@@ -1925,6 +1927,8 @@ module tb_lbuf;
     env.ptr = kind == 2 ? next_ptr(next_ptr(py)) : next_ptr(py);
     env.raw = 0;
     env.run(3);
+    if (!env.model.n_abandon.exists(cause) || env.model.n_abandon[cause] != overflows + 1)
+      env.sb.fail("directed", $sformatf("named second %0d: the capture did not overflow", kind));
     if (env.model.state != LB_EMPTY || env.model.overflow_valid)
       env.sb.fail("directed", $sformatf("named second %0d: the model kept an overflow tail", kind));
 
