@@ -241,6 +241,20 @@ them already include. A negative figure is a violation.
 ``make synth-hf_ifu`` writes the same row to
 ``build/syn/reports/asap7/hf_ifu/base/hf_summary.txt``.
 
+Run 10 is ``make synth-hf_ifu`` on commit 146522a, the RTL of run 9 with the
+direction-training change of ``hf_bpu_pred`` (the taken exit found among the
+reported transfers). Its Yosys step took 40 minutes and peaked at 17.2 GB.
+It gives 862,001 cells and 289 macros, a worst setup slack of -827.8 ps at
+WC (10.4 million ps total) and +0.8 ps at BC, and hold met at both corners
+(+37.4 ps at WC, +2.9 ps at BC). The reset paths give -310.1 ps at WC and
++0.8 ps at BC for setup and +194.1 ps and +121.0 ps for hold. The worst path
+is that of run 9, from the early-redirect valid of ``hf_uopc_deliver`` into
+the read enable of the metadata macros of ``hf_ftq_train``. Units with the
+worst setup slack at WC are ``hf_ftq_train`` (-827.8 ps, 186 failing
+endpoints), ``hf_fetch_issue`` (-720.9 ps, 259), the fetch buffer (-706.8
+ps, 372), ``hf_uopc`` (-690.2 ps, 13,861), ``hf_ftq`` (-660.2 ps, 2,423) and
+``hf_uopc_queue`` (-594.5 ps, 4,422).
+
 Run 9 is ``make synth-hf_ifu`` on commit 3ce8e40, which moves the tag
 compares of the loop predictor to F1 and selects the F2 target by the
 direction last (section Loop-predictor lookup in F1). Its Yosys step took 47

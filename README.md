@@ -179,7 +179,7 @@ measured by `make synth-hf_ifu` (`doc/synthesis.rst`). The branch kernels are
 | Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.7%, 98.1%, 98.8% | met |
 | Icache data-way reads per fetch block | at most 1.2 | 0.061 | met |
 | TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.8% | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -824.5 ps at WC and +1.7 ps at BC with the reset paths timed, hold met at both corners (run 9, commit 3ce8e40); -984.1 ps on d90e496 before it, -1,116.0 ps in run 8 and -931.3 ps in run 7 | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -827.8 ps at WC and +0.8 ps at BC with the reset paths timed, hold met at both corners (`make synth-hf_ifu`, run 10, commit 146522a); -984.1 ps on d90e496 before the restage of run 9, -1,116.0 ps in run 8 and -931.3 ps in run 7 | missed |
 
 `make test-top` also prints the array reads per block of every predictor
 structure and of the icache and micro-op cache (the bimodal, tagged and
@@ -262,7 +262,9 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   at F2 into the issue slot of the fetch buffer. Run 9 (commit 3ce8e40,
   862,026 cells) compares the loop predictor's tags in F1 and gives
   -824.5 ps, on the early-redirect path from `hf_uopc_deliver` into the
-  metadata macros of `hf_ftq_train`. Run 6's worst path runs
+  metadata macros of `hf_ftq_train`, and run 10 (commit 146522a, with the
+  direction-training change) gives -827.8 ps on the same path. Run 6's worst
+  path runs
   from the early-redirect valid of
   `hf_uopc_deliver` through the redirect merge, the FTQ read of the
   redirected entry and F2 back into the delivery stage and the fetch
@@ -637,8 +639,8 @@ Weaknesses:
   place in F1, still leaves the offset select and the entry results about
   925 ps after the clock edge (-300.4 ps). The slot offset arrives in F2, so
   the rest needs the loop result a cycle later.
-- The worst path into the fetch buffer in `make synth-hf_ifu` (run 9,
-  -745.9 ps at WC) passes `hf_tage`, `hf_bpu_pred`, `hf_uopc_deliver`,
+- The worst path into the fetch buffer in `make synth-hf_ifu` (run 10,
+  -706.8 ps at WC) passes `hf_tage`, `hf_bpu_pred`, `hf_uopc_deliver`,
   `hf_fetch`, `hf_fetch_issue` and the fetch buffer in one cycle. Design
   review case U1 states an exception only for the F2 inputs of
   `hf_uopc_deliver` up to the queue write. The part from its `pop` and
