@@ -639,8 +639,8 @@ Weaknesses:
   place in F1, still leaves the offset select and the entry results about
   925 ps after the clock edge (-300.4 ps). The slot offset arrives in F2, so
   the rest needs the loop result a cycle later.
-- The worst path into the fetch buffer in `make synth-hf_ifu` (run 10,
-  -706.8 ps at WC) passes `hf_tage`, `hf_bpu_pred`, `hf_uopc_deliver`,
+- The worst path into the fetch buffer in `make synth-hf_ifu` (run 9,
+  -745.9 ps at WC; the fetch buffer's worst slack in run 10 is -706.8 ps) passes `hf_tage`, `hf_bpu_pred`, `hf_uopc_deliver`,
   `hf_fetch`, `hf_fetch_issue` and the fetch buffer in one cycle. Design
   review case U1 states an exception only for the F2 inputs of
   `hf_uopc_deliver` up to the queue write. The part from its `pop` and
