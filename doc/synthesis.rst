@@ -521,6 +521,19 @@ are the fetch buffer (-797.2 ps, 379 failing endpoints),
 ``hf_fetch_issue`` (-757.2 ps, 292), ``hf_ftq_train`` (-738.1 ps, 183) and
 ``hf_uopc_queue`` (-550.8 ps, 4,422).
 
+The latest run of ``make synth-e-hf_ifu`` is on commit 783fdf4, which adds to
+857ca4b the RTL merged beside it: the loop-predictor lookup in F1, the F2
+exit selection and the direction-training change of the prediction side.
+It took 16 minutes in Yosys and peaked at 2.5 GB. It gives 615,342 cells and
+172 macros, a worst setup slack of -1,085.0 ps at WC (3.2 million ps total)
+and +52.3 ps at BC, and hold met at both corners (+34.4 ps at WC, +3.0 ps at
+BC). The reset paths give -190.4 ps at WC and +52.3 ps at BC for setup and
++166.7 ps and +103.9 ps for hold. The worst path runs from the
+early-redirect valid of ``hf_uopc_deliver`` into the head of the body in
+``hf_lbuf_capture``, as on 857ca4b. The next units at WC are
+``hf_fetch_issue`` (-779.7 ps, 293 failing endpoints), ``hf_ftq_train``
+(-773.1 ps, 183) and the fetch buffer (-614.8 ps, 322).
+
 Run 5 is ``make synth-hf_ifu`` on commit b961101, which has the restaged
 TAGE, control unit, fetch pipeline, FTQ, prediction side and micro-op cache
 units but not the restaged decode side: 994,837 cells and 170 macros, worst

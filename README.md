@@ -207,7 +207,7 @@ and are shown for comparison.
 | Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.8%, 84.2%, 77.8%; 86.8% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
 | Icache data-way reads per fetch block | at most 1.2 | 0.788 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -2,291.2 ps at WC and -166.8 ps at BC, hold met (`make synth-e-hf_ifu`, commit 2cf5c20) | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,085.0 ps at WC and +52.3 ps at BC with the reset paths timed, hold met at both corners (`make synth-e-hf_ifu`, commit 783fdf4); -2,439.8 ps and -270.4 ps on d90e496 before the capture was restaged | missed |
 
 ## Known issues
 
@@ -385,7 +385,12 @@ Targets missed in build E (figures from `make test-top-e`,
   loop buffer's fresh flag and capture pointers, and one on commit 2cf5c20
   with the enclosing-loop capture, the final-prediction wait and the IF1
   hold gives -2,291.2 ps at WC and -166.8 ps at BC, hold met, into the
-  overflow tail of the capture.
+  overflow tail of the capture, and d90e496 gives -2,439.8 ps and -270.4 ps.
+  The capture rules are now formed from flops for each outcome of the
+  cycle's loop-buffer issue and redirect, which only select at the
+  registers, and commit 783fdf4 gives -1,085.0 ps at WC and +52.3 ps at BC,
+  hold met. The path from the early-redirect valid to the loop-buffer issue
+  still passes more than two units in one cycle.
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons.
 Each listing names the failure class it waives (a missed bound, a cover
