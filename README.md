@@ -837,15 +837,13 @@ Weaknesses:
   section of the Build E document. On the merged design `lb_stale_on_1` to
   `lb_stale_on_40` are never slower than with CTRL[0] clear; the larger
   programs were not measured again.
-- Build E: `make synth-e-hf_lbuf` gives -1,086.0 ps at WC and 78,463 cells
-  with the enclosing-loop rules (-600.7 ps and 71,918 cells before them,
-  -573.4 ps and 68,834 cells before the straddle, watch and miss rules). The
-  worst path runs from `rd_all` through the trigger decisions of both blocks
-  of a group into the overflow tail. Bars of a failed outer capture taken a
-  cycle late and the containment compared with the registered overflow loop
-  gave -922.6 ps in a trial synthesis, with the worst path then from
-  `rd_valid` into the supply register, so the depth is in the serial
-  decisions of the two blocks and is not fixed.
+- Build E: `make synth-e-hf_lbuf` gives -561.4 ps at WC and 90,903 cells
+  on commit 857ca4b (-1,090.2 ps and 77,690 cells on d90e496). The worst
+  path is flop to flop inside `hf_lbuf_capture`, through the trigger
+  decisions of both blocks of a D1 group, which are still made one after
+  the other, into the end-of-supply event registers. `hf_lbuf_capture.v`
+  holds four cases of the capture rules in one generate loop and is 1,350
+  lines long, past the size at which a module is split.
 - The top-level backend commits a block cut short by the end of its trace
   without the instructions after the cut, while the front end trains the
   block with the branches it delivered, so a trace that ends inside a block
