@@ -842,7 +842,7 @@ Weaknesses:
   path is flop to flop inside `hf_lbuf_capture`, through the trigger
   decisions of both blocks of a D1 group, which are still made one after
   the other, into the end-of-supply event registers. `hf_lbuf_capture.v`
-  holds four cases of the capture rules in one generate loop and is 1,350
+  holds four cases of the capture rules in one generate loop and is 1,299
   lines long, past the size at which a module is split.
 - The top-level backend commits a block cut short by the end of its trace
   without the instructions after the cut, while the front end trains the
