@@ -2129,3 +2129,68 @@ synthesis document and the README known issues.
      - ``make test-pred-units`` (``tb_hf_tage_loop``, which announces
        every lookup at F1 and counts hits of an entry allocated in the
        cycle before), ``test-tage-loop-e`` and both top-level suites
+
+Capture rules of the loop buffer formed ahead
+---------------------------------------------
+
+A plan for build E formed the capture rules of ``hf_lbuf_capture`` from flops
+for a cycle with and a cycle without an issue from the loop buffer, so that
+``lk_issue_lb`` selects only at the registers, and took the candidate clear
+and the issued pointer from a register of the issue one cycle later. It was
+read by a reviewer with no part in it, with the requirements, the timing
+budget, the Loop buffer section of the Build E document, the loop-buffer and
+fetch RTL and the whole-design report, without simulation. The reviewer
+worked through a trigger refused by the issue of its cycle in either block of
+a group, an overlap trigger in the issue cycle, the issued pointer with a
+redirect, ``rd_all`` or ``fence_hold`` in the next cycle, a block issued
+again from the fetch buffer and a discard in the issue cycle, and found the
+split exact. A later step, which also split the rules by the redirect of the
+C cycle, was read by a second reviewer, who found F1 and showed it in a unit
+probe against the unit model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - The plan formed the event outputs in the next cycle from copies of
+       the cycle's values. After one cycle of reset in a cycle that ends a
+       supply or completes a body, an event output would be high in the
+       first cycle after reset, and counter 16 or 24 to 27 would read 1.
+     - medium
+     - The event registers stay flops, reset as before, and take the case
+       split at their inputs like every other register.
+     - ``make test-lbuf`` and ``make test-top-e`` (every event figure equal
+       to the run before the change)
+   * - E2
+     - The select still puts ``lk_issue_lb`` in front of about 1,800
+       register bits, so its buffer tree stays on the worst path, and the
+       redirect and discard inputs still enter the rules.
+     - low
+     - Records 2 to 15 take no select, because only records 0 and 1 can
+       differ between the cases. The residual path is stated in the
+       Synthesis document, and the redirect was given cases of its own
+       (F1).
+     - ``make synth-e-hf_ifu`` (commit 783fdf4)
+   * - F1
+     - The redirect case assumed that a redirect naming any lane of the C
+       group names lane 0. A redirect can name the group's second block
+       and keep it without naming the first. With 46 micro-ops captured
+       and the second block overflowing at its lane 2, the overflow tail
+       was set where the Cycle rules set none, and the loop was barred.
+     - medium
+     - A fourth case for a redirect that names only the second block,
+       selected ahead of the issue select.
+     - ``make test-lbuf`` (``named_second``, which fails on the step
+       before the fix)
+   * - F2
+     - The comments and the Timing section stated the false assumption of
+       F1.
+     - low
+     - Rewritten with the fix.
+     - Reading
