@@ -205,7 +205,7 @@ and are shown for comparison.
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 (`lat_ic_straddle`, `lat_ic_full`, `lat_ic_full_straddle`) | met |
 | Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 5 over the 285 redirects to the loop head whose first block the loop buffer supplies (`lat_lb`) | met |
 | Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.8%, 84.2%, 77.8%; 86.8% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
-| Icache data-way reads per fetch block | at most 1.2 | 0.788 | met |
+| Icache data-way reads per fetch block | at most 1.2 | 0.805 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,085.0 ps at WC and +52.3 ps at BC with the reset paths timed, hold met at both corners (`make synth-e-hf_ifu`, commit 783fdf4); -2,439.8 ps and -270.4 ps on d90e496 before the capture was restaged | missed |
 
@@ -312,10 +312,10 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   gates that hold `m_uop_valid`, `m_axi_arvalid` and `s_fence_ready` low in
   every reset cycle, and the output delay leaves 250 ps for that path.
 
-- `make test` misses the ten-minute aim. The last `.ci/run` took 14.5
-  minutes and 106 processor-minutes on the 8-core machine, so about 55
-  minutes on two cores, inside the two-hour limit (an earlier run took 66
-  processor-minutes). The figures
+- `make test` misses the ten-minute aim on two cores. The last `.ci/run`
+  took 9.6 minutes and 69 processor-minutes on the 8-core machine, so
+  about 35 minutes on two cores, inside the two-hour limit (earlier runs
+  took 66 and 106 processor-minutes). The figures
   below are from an earlier measurement of build P alone. The parts were
   measured one after another on the shared 8-core machine at a load of 6 to
   27, which inflates every figure: the 20 unit targets (each `make test-*`,
