@@ -1784,9 +1784,17 @@ module tb_lbuf;
   // A capture of a loop that fits runs off on a path of 48 micro-ops, and a redirect drops the
   // lane that would be the 49th in its D1 or C cycle. The overflow tail is not set, so the loop
   // is captured at its next trigger.
+  // the loop itself, once its overflowing pass is gone, captured without a bar
+  task automatic expect_captured(lb_loop l, int blocked, string what);
+    int captures = env.model.n_capture;
+    env.push_loop(l, 6);
+    env.drain();
+    if (env.model.n_capture == captures || env.model.n_blocked_overflow != blocked)
+      env.sb.fail("directed", $sformatf("%s: the loop was not captured at once", what));
+  endtask
+
   task automatic drop_case(int n, bit in_d1);
     lb_loop l = simple_loop(n, '{4, 4, 4});
-    int captures;
     int blocked;
     ptr_t p;
     lb_in in;
@@ -1827,12 +1835,7 @@ module tb_lbuf;
         hf_lbuf_model_pkg::uop_pc(l.body[2].uops[$]))
       env.sb.fail("directed", $sformatf("drop %0d: the model kept the overflow tail", in_d1));
 
-    // the loop itself
-    captures = env.model.n_capture;
-    env.push_loop(l, 6);
-    env.drain();
-    if (env.model.n_capture == captures || env.model.n_blocked_overflow != blocked)
-      env.sb.fail("directed", $sformatf("drop %0d: the loop was not captured at once", in_d1));
+    expect_captured(l, blocked, $sformatf("drop %0d", in_d1));
     env.sb.count("drop_case");
   endtask
 
@@ -1862,7 +1865,6 @@ module tb_lbuf;
     int overflows = env.model.n_abandon.exists(cause) ? env.model.n_abandon[cause] : 0;
     int rest;
     int fillers;
-    int captures;
     int blocked;
     lb_code x;
     lb_code y;
@@ -1932,12 +1934,7 @@ module tb_lbuf;
     if (env.model.state != LB_EMPTY || env.model.overflow_valid)
       env.sb.fail("directed", $sformatf("named second %0d: the model kept an overflow tail", kind));
 
-    // the loop itself
-    captures = env.model.n_capture;
-    env.push_loop(l, 6);
-    env.drain();
-    if (env.model.n_capture == captures || env.model.n_blocked_overflow != blocked)
-      env.sb.fail("directed", $sformatf("named second %0d: the loop was not captured at once", kind));
+    expect_captured(l, blocked, $sformatf("named second %0d", kind));
     env.sb.count("named_second_case");
   endtask
 
