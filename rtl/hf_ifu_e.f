@@ -43,6 +43,8 @@ rtl/hf_uopc_ibuf.v
 rtl/hf_uopc_queue.v
 rtl/hf_uopc_target.v
 rtl/hf_uopc_deliver.v
+rtl/hf_lbuf_capture_lanes.v
+rtl/hf_lbuf_capture_rules.v
 rtl/hf_lbuf_capture.v
 rtl/hf_lbuf.v
 rtl/hf_uopc.v

@@ -1,0 +1,537 @@
+`include "hf_defs.vh"
+
+module hf_lbuf_capture_rules #(
+    parameter ISSUE = 0,
+    parameter [1:0] NAMED = 2'b00,
+    parameter LANE_W = 2,
+    parameter LANE_CNT_W = 3
+) (
+    input wire fresh,
+    input wire emptying,
+    input wire [1:0] supplied,
+    input wire [1:0] block_named,
+    input wire [1:0] seg_redirected,
+    input wire named_newest,
+    input wire [`HF_DEC_W*(`HF_VA_W-1)-1:0] c_pc,
+    input wire [`HF_DEC_W-1:0] c_taken,
+    input wire [`HF_DEC_W-1:0] lane_stop,
+    input wire [`HF_DEC_W-1:0] stop_below,
+    input wire [`HF_DEC_W-1:0] lane_drop,
+    input wire [2*`HF_DEC_W-1:0] seg_lanes,
+    input wire [1:0] seg_any,
+    input wire [1:0] seg_last,
+    input wire [1:0] seg_fault,
+    input wire [1:0] seg_named,
+    input wire [2*LANE_W-1:0] seg_lo,
+    input wire [2*LANE_W-1:0] seg_hi,
+    input wire [2*LANE_CNT_W-1:0] seg_count,
+    input wire [2*`HF_PARCELS-1:0] seg_cfi_end,
+    input wire [1:0] seg_jal_valid,
+    input wire [2*`HF_OFF_W-1:0] seg_jal_end,
+    input wire [2*(`HF_VA_W-1)-1:0] seg_start,
+    input wire [1:0] seg_skip,
+    input wire [2*`HF_LB_POS_W-1:0] seg_place,
+    input wire [2*`HF_FTQ_PTR_W-1:0] seg_ptr,
+    input wire [2*`HF_FTQ_PTR_W-1:0] seg_end,
+    input wire [1:0] exit_dangle,
+    input wire [1:0] exit_taken,
+    input wire [1:0] exit_predicted,
+    input wire [1:0] exit_backward,
+    input wire [1:0] exit_second,
+    input wire [2*`HF_OFF_W-1:0] exit_end,
+    input wire [2*(`HF_VA_W-1)-1:0] exit_pc,
+    input wire [2*(`HF_VA_W-1)-1:0] exit_target,
+    input wire [1:0] state,
+    input wire [`HF_VA_W-2:0] head,
+    input wire [`HF_VA_W-2:0] tail,
+    input wire [`HF_LB_REC_W:0] rec_count,
+    input wire [`HF_LB_POS_W:0] slot_count,
+    input wire first_pending,
+    input wire [`HF_FTQ_PTR_W-1:0] newest,
+    input wire ovf_valid,
+    input wire [`HF_VA_W-2:0] ovf_tail,
+    input wire [`HF_VA_W-2:0] ovf_head,
+    input wire [3:0] ovf_barred,
+    input wire cand_valid,
+    input wire [`HF_VA_W-2:0] cand_tail,
+    input wire hold,
+    input wire [`HF_VA_W-2:0] hold_head,
+    input wire [`HF_VA_W-2:0] hold_tail,
+    input wire [3:0] hold_count,
+    input wire hold_left,
+    input wire around,
+    input wire outer_valid,
+    input wire [`HF_VA_W-2:0] outer_tail,
+    input wire [`HF_VA_W-2:0] outer_head,
+    input wire [`HF_FTQ_PTR_W-1:0] outer_ptr,
+    input wire open,
+    input wire [`HF_FTQ_PTR_W-1:0] open_ptr,
+    input wire [`HF_VA_W-2:0] open_start,
+    input wire open_skip,
+    input wire [`HF_LB_POS_W-1:0] open_first,
+    input wire [`HF_LB_POS_W-1:0] open_place,
+    input wire [`HF_PARCELS-1:0] open_cfi_end,
+    input wire open_jal_valid,
+    input wire [`HF_OFF_W-1:0] open_jal_end,
+    input wire [`HF_FTQ_PTR_W-1:0] tail_ptr,
+    output reg [1:0] state_next,
+    output reg [`HF_VA_W-2:0] head_next,
+    output reg [`HF_VA_W-2:0] tail_next,
+    output reg [`HF_LB_REC_W:0] rec_count_next,
+    output reg [`HF_LB_POS_W:0] slot_count_next,
+    output reg first_pending_next,
+    output reg [`HF_FTQ_PTR_W-1:0] newest_next,
+    output reg ovf_valid_next,
+    output reg [`HF_VA_W-2:0] ovf_tail_next,
+    output reg [`HF_VA_W-2:0] ovf_head_next,
+    output reg [3:0] ovf_barred_next,
+    output reg cand_valid_next,
+    output reg [`HF_VA_W-2:0] cand_tail_next,
+    output reg hold_next,
+    output reg [`HF_VA_W-2:0] hold_head_next,
+    output reg [`HF_VA_W-2:0] hold_tail_next,
+    output reg [3:0] hold_count_next,
+    output reg hold_left_next,
+    output reg around_next,
+    output reg outer_valid_next,
+    output reg [`HF_VA_W-2:0] outer_tail_next,
+    output reg [`HF_VA_W-2:0] outer_head_next,
+    output reg [`HF_FTQ_PTR_W-1:0] outer_ptr_next,
+    output reg open_next,
+    output reg [`HF_FTQ_PTR_W-1:0] open_ptr_next,
+    output reg [`HF_VA_W-2:0] open_start_next,
+    output reg open_skip_next,
+    output reg [`HF_LB_POS_W-1:0] open_first_next,
+    output reg [`HF_LB_POS_W-1:0] open_place_next,
+    output reg [`HF_PARCELS-1:0] open_cfi_end_next,
+    output reg open_jal_valid_next,
+    output reg [`HF_OFF_W-1:0] open_jal_end_next,
+    output reg [`HF_FTQ_PTR_W-1:0] tail_ptr_next,
+    output reg outer_load,
+    output reg hold_started,
+    output reg bar_now,
+    output reg started_now,
+    output reg completed_now,
+    output reg emptied_now,
+    output reg overflow_now,
+    output reg ovf_from,
+    output reg [1:0] seg_append,
+    output reg [1:0] write_record,
+    output reg [1:0] write_second,
+    output reg [2*`HF_LB_REC_W-1:0] write_index,
+    output reg [2*`HF_LB_R_W-1:0] write_data
+);
+
+  localparam LANES = `HF_DEC_W;
+  localparam OFF_W = `HF_OFF_W;
+  localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam START_W = `HF_VA_W - 1;
+  localparam PARCELS = `HF_PARCELS;
+  localparam UOPS = `HF_LB_UOPS;
+  localparam POS_W = `HF_LB_POS_W;
+  localparam RECORDS = `HF_LB_RECORDS;
+  localparam REC_W = `HF_LB_REC_W;
+  localparam CNT_W = `HF_UC_CNT_W;
+  localparam R_W = `HF_LB_R_W;
+
+  localparam [1:0] EMPTY = 2'd0;
+  localparam [1:0] CAPTURING = 2'd1;
+  localparam [1:0] CAPTURED = 2'd2;
+
+  `include "hf_ftq_lap.vh"
+
+  // An issue refuses every trigger at the supply rule, and it needs lk_hit, so the body is
+  // captured, the hold clear and no emptying under way.
+  wire [1:0] supplying = ISSUE ? 2'b11 : supplied;
+  wire [1:0] state_in = ISSUE ? CAPTURED : state;
+  wire hold_in = !ISSUE && hold;
+  wire emptying_in = !ISSUE && emptying;
+
+  reg abandon_bar;
+  reg [START_W-1:0] abandon_head;
+  reg [START_W-1:0] abandon_tail;
+  reg [2:0] completed_from;
+
+  // bar a loop as an overflow does, for the enclosing-loop rules
+  task bar_loop;
+    input [START_W-1:0] loop_head;
+    input [START_W-1:0] loop_tail;
+    begin
+      ovf_valid_next = 1'b1;
+      ovf_head_next = loop_head;
+      ovf_tail_next = loop_tail;
+      ovf_barred_next = 4'd0;
+      bar_now = 1'b1;
+    end
+  endtask
+
+  // segments appended in order, the second seeing the first one's effects
+  always @* begin : append
+    integer s;
+    reg [PTR_W-1:0] ptr;
+    reg [PTR_W-1:0] end_ptr;
+    reg [LANE_W-1:0] lo;
+    reg [LANE_W-1:0] hi;
+    reg [START_W-1:0] start;
+    reg [START_W-1:0] pc;
+    reg [START_W-1:0] target;
+    reg [2:0] newest_from;
+    reg seg_new;
+    reg [POS_W:0] filled;
+    reg [POS_W-1:0] count;
+    reg complete_here;
+    reg [POS_W:0] spare;
+    reg [LANE_W-1:0] over_lane;
+    reg [LANES-1:0] quit;
+    reg [LANES-1:0] upto;
+    reg trigger_ok;
+    reg examined;
+    reg held;
+    reg enclosing;
+    reg inner;
+    reg overlap;
+    reg barred;
+    reg around_now;
+    reg hold_set;
+    reg unused_count;
+    integer k;
+    unused_count = 1'b0;
+    spare = {(POS_W + 1) {1'b0}};
+    over_lane = {LANE_W{1'b0}};
+    upto = {LANES{1'b0}};
+    trigger_ok = 1'b0;
+    state_next = state_in;
+    head_next = head;
+    tail_next = tail;
+    rec_count_next = rec_count;
+    slot_count_next = slot_count;
+    first_pending_next = first_pending;
+    newest_next = newest;
+    ovf_valid_next = ovf_valid;
+    ovf_tail_next = ovf_tail;
+    ovf_barred_next = ovf_barred;
+    cand_valid_next = cand_valid;
+    cand_tail_next = cand_tail;
+    ovf_head_next = ovf_head;
+    hold_next = hold_in;
+    hold_head_next = hold_head;
+    hold_tail_next = hold_tail;
+    hold_count_next = hold_count;
+    hold_left_next = hold_left;
+    around_next = around;
+    outer_valid_next = outer_valid;
+    outer_tail_next = outer_tail;
+    outer_head_next = outer_head;
+    outer_ptr_next = outer_ptr;
+    outer_load = 1'b0;
+    bar_now = 1'b0;
+    abandon_bar = 1'b0;
+    abandon_head = head;
+    abandon_tail = tail;
+    around_now = 1'b0;
+    hold_set = 1'b0;
+    hold_started = 1'b0;
+    open_next = open;
+    open_ptr_next = open_ptr;
+    open_start_next = open_start;
+    open_skip_next = open_skip;
+    open_first_next = open_first;
+    open_place_next = open_place;
+    open_cfi_end_next = open_cfi_end;
+    open_jal_valid_next = open_jal_valid;
+    open_jal_end_next = open_jal_end;
+    started_now = 1'b0;
+    completed_now = 1'b0;
+    emptied_now = 1'b0;
+    tail_ptr_next = tail_ptr;
+    newest_from = 3'b001;
+    completed_from = 3'b000;
+    overflow_now = 1'b0;
+    ovf_from = 1'b0;
+    filled = {(POS_W + 1) {1'b0}};
+    count = {POS_W{1'b0}};
+    write_record = 2'b00;
+    write_second = 2'b00;
+    seg_append = 2'b00;
+    write_index = {2 * REC_W{1'b0}};
+    write_data = {2 * R_W{1'b0}};
+
+    for (s = 0; s < 2; s = s + 1) begin
+      ptr = seg_ptr[PTR_W*s+:PTR_W];
+      end_ptr = seg_end[PTR_W*s+:PTR_W];
+      lo = seg_lo[LANE_W*s+:LANE_W];
+      hi = seg_hi[LANE_W*s+:LANE_W];
+      start = seg_start[START_W*s+:START_W];
+      pc = exit_pc[START_W*s+:START_W];
+      target = exit_target[START_W*s+:START_W];
+      seg_new = s == 1 || !(open && ptr == open_ptr);
+      complete_here = 1'b0;
+
+      // lanes that abandon before their own checks, with the tail of the capture in force
+      for (k = 0; k < LANES; k = k + 1) begin
+        quit[k] = seg_lanes[LANES*s+k] &&
+            (lane_drop[k] || c_pc[START_W*k+:START_W] == tail_next && !c_taken[k]);
+      end
+
+      // append
+      if (seg_any[s] && state_next == CAPTURING) begin
+        if (seg_new) begin
+          if (open_next) begin
+            state_next = EMPTY;
+          end else if (first_pending_next && start != head_next) begin
+            state_next = EMPTY;
+          end else if (rec_count_next == RECORDS[REC_W:0]) begin
+            state_next = EMPTY;
+            if (!(stop_below[lo] || NAMED[0] && lo != 0) && !quit[lo]) begin
+              ovf_valid_next = 1'b1;
+              ovf_tail_next = tail_next;
+              ovf_head_next = head_next;
+              ovf_barred_next = 4'd0;
+              overflow_now = 1'b1;
+              ovf_from = s[0];
+            end
+          end else begin
+            open_next = 1'b1;
+            open_ptr_next = ptr;
+            open_start_next = start;
+            open_skip_next = seg_skip[s];
+            open_first_next = slot_count_next[POS_W-1:0];
+            open_place_next = seg_place[POS_W*s+:POS_W];
+            open_cfi_end_next = {PARCELS{1'b0}};
+            open_jal_valid_next = 1'b0;
+            first_pending_next = 1'b0;
+          end
+        end
+        filled = slot_count_next +
+            {{(POS_W + 1 - LANE_CNT_W) {1'b0}}, seg_count[LANE_CNT_W*s+:LANE_CNT_W]};
+        spare = UOPS[POS_W:0] - slot_count_next;
+        over_lane = lo + spare[LANE_W-1:0];
+        for (k = 0; k < LANES; k = k + 1) begin
+          upto[k] = k <= over_lane;
+        end
+        if (state_next == CAPTURING) begin
+          newest_next = ptr;
+          newest_from = s == 0 ? 3'b010 : 3'b100;
+          if (filled > UOPS[POS_W:0]) begin
+            state_next = EMPTY;
+            if (!(stop_below[over_lane] || NAMED[0] && over_lane != 0 ||
+                NAMED[s] && over_lane != lo) && !(|(quit & upto))) begin
+              ovf_valid_next = 1'b1;
+              ovf_tail_next = tail_next;
+              ovf_head_next = head_next;
+              ovf_barred_next = 4'd0;
+              overflow_now = 1'b1;
+              ovf_from = s[0];
+            end
+          end else if (seg_fault[s] || seg_named[s] || |quit) begin
+            state_next = EMPTY;
+          end else begin
+            seg_append[s] = 1'b1;
+            slot_count_next = filled;
+            open_cfi_end_next = open_cfi_end_next | seg_cfi_end[PARCELS*s+:PARCELS];
+            if (!open_jal_valid_next) begin
+              open_jal_valid_next = seg_jal_valid[s];
+              open_jal_end_next   = seg_jal_end[OFF_W*s+:OFF_W];
+            end
+          end
+        end
+        if (seg_append[s] && seg_last[s]) begin
+          count = filled[POS_W-1:0] - open_first_next;
+          write_record[s] = 1'b1;
+          write_index[REC_W*s+:REC_W] = rec_count_next[REC_W-1:0];
+          write_data[R_W*s+`HF_LB_R_START+:START_W] = open_start_next;
+          write_data[R_W*s+`HF_LB_R_SKIP] = open_skip_next;
+          write_data[R_W*s+`HF_LB_R_END+:OFF_W] = exit_end[OFF_W*s+:OFF_W];
+          write_data[R_W*s+`HF_LB_R_TAKEN] = exit_taken[s];
+          write_data[R_W*s+`HF_LB_R_DANGLE] = exit_dangle[s];
+          write_data[R_W*s+`HF_LB_R_CFI_END+:PARCELS] = open_cfi_end_next;
+          write_data[R_W*s+`HF_LB_R_JAL_VALID] = open_jal_valid_next;
+          write_data[R_W*s+`HF_LB_R_JAL_END+:OFF_W] = open_jal_end_next;
+          write_data[R_W*s+`HF_LB_R_FIRST+:POS_W] = open_place_next;
+          write_data[R_W*s+`HF_LB_R_COUNT+:CNT_W] = count[CNT_W-1:0];
+          unused_count = ^count[POS_W-1:CNT_W];
+          rec_count_next = rec_count_next + 1'b1;
+          open_next = 1'b0;
+
+          // the second record, found after the lane's own checks
+          if (exit_second[s]) begin
+            if (rec_count_next == RECORDS[REC_W:0]) begin
+              state_next = EMPTY;
+              if (!(stop_below[hi] || lane_stop[hi] || NAMED[s])) begin
+                ovf_valid_next = 1'b1;
+                ovf_tail_next = tail_next;
+                ovf_head_next = head_next;
+                ovf_barred_next = 4'd0;
+                overflow_now = 1'b1;
+                ovf_from = s[0];
+              end
+            end else begin
+              write_second[s] = 1'b1;
+              rec_count_next = rec_count_next + 1'b1;
+              newest_next = end_ptr;
+            end
+          end
+          if (state_next == CAPTURING && exit_predicted[s] && pc == tail_next) begin
+            state_next = CAPTURED;
+            completed_now = 1'b1;
+            completed_from = s == 0 ? 3'b010 : 3'b100;
+            complete_here = 1'b1;
+            tail_ptr_next = ptr;
+          end
+        end
+      end
+
+      // A trigger with the tail of a fresh body leaves it in place. CTRL[0] is not looked
+      // at here but through the discard, because it arrives too late to steer the lanes.
+      trigger_ok = seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING &&
+          !(state_next == CAPTURED && (fresh || completed_now) && pc == tail_next) &&
+          exit_predicted[s] && exit_backward[s] && !block_named[s];
+      examined = trigger_ok;
+      held = hold_next;
+      around_now = 1'b0;
+      hold_set = 1'b0;
+      overlap = state_next == CAPTURED && target <= tail_next && pc >= head_next;
+      enclosing = state_next == CAPTURED && target <= head_next && pc > tail_next;
+      inner = state_next == CAPTURED && target >= head_next && pc < tail_next;
+      barred = ovf_valid_next && target <= ovf_head_next && pc >= ovf_tail_next;
+
+      // barred by the overflow tail, which its 16th barred trigger forgets
+      if (trigger_ok && barred) begin
+        ovf_barred_next = ovf_barred_next + 1'b1;
+        if (ovf_barred_next == 4'd0) begin
+          ovf_valid_next = 1'b0;
+        end
+        trigger_ok = 1'b0;
+      end
+
+      // a loop around the body: held until no loop-buffer block follows its trigger
+      if (trigger_ok && enclosing && (!hold_next || target >= hold_head_next &&
+          pc <= hold_tail_next)) begin
+        if (hold_next && pc == hold_tail_next) begin
+          if (supplying[s]) begin
+            trigger_ok = 1'b0;
+          end else begin
+            around_now = 1'b1;
+          end
+        end else if (outer_valid_next && outer_tail_next == pc) begin
+          outer_valid_next = 1'b0;
+          if (lap_distance(end_ptr, outer_ptr_next) > RECORDS[PTR_W-1:0]) begin
+            bar_loop(target, pc);
+            trigger_ok = 1'b0;
+          end else if (supplying[s]) begin
+            hold_next = 1'b1;
+            hold_head_next = target;
+            hold_tail_next = pc;
+            hold_count_next = 4'd0;
+            hold_left_next = 1'b0;
+            hold_set = 1'b1;
+            hold_started = 1'b1;
+            trigger_ok = 1'b0;
+          end else begin
+            around_now = 1'b1;
+          end
+        end else begin
+          if (!outer_valid_next) begin
+            outer_valid_next = 1'b1;
+            outer_tail_next = pc;
+            outer_head_next = target;
+            outer_ptr_next = end_ptr;
+            outer_load = 1'b1;
+          end
+          trigger_ok = 1'b0;
+        end
+      end else if (trigger_ok && (inner || hold_next && (overlap ||
+          target >= hold_head_next && pc <= hold_tail_next))) begin
+        trigger_ok = 1'b0;
+      end else if (trigger_ok && supplying[s]) begin
+        trigger_ok = 1'b0;
+      end
+
+      // a captured body is replaced by a loop that overlaps it only when its trigger repeats
+      if (trigger_ok && !around_now && overlap && !(cand_valid_next && cand_tail_next == pc)) begin
+        cand_valid_next = 1'b1;
+        cand_tail_next = pc;
+        trigger_ok = 1'b0;
+      end
+
+      // Triggers seen while held are counted. A pass with 16 of them has 17 blocks, so the
+      // 16th releases the hold and bars the held loop, unless the loop was left and the count
+      // spans more than one pass.
+      if (examined && held && !trigger_ok && !hold_set && pc != hold_tail_next) begin
+        hold_count_next = hold_count_next + 1'b1;
+        if (hold_count_next == 4'd0) begin
+          hold_next = 1'b0;
+          if (!hold_left_next) begin
+            bar_loop(hold_head_next, hold_tail_next);
+          end
+        end
+      end
+
+      // A capture around the body that these lanes abandoned keeps its bar when a younger
+      // trigger starts a capture and clears the around flag.
+      if (trigger_ok && around_next && (state_in == CAPTURING || started_now) &&
+          state_next == EMPTY && !overflow_now) begin
+        abandon_bar = 1'b1;
+        abandon_head = head_next;
+        abandon_tail = tail_next;
+      end
+
+      if (trigger_ok) begin
+        cand_valid_next = 1'b0;
+        hold_next = 1'b0;
+        if (!(target >= outer_head_next && pc <= outer_tail_next)) begin
+          outer_valid_next = 1'b0;
+        end
+        around_next = around_now;
+        state_next = CAPTURING;
+        head_next = target;
+        tail_next = pc;
+        rec_count_next = {(REC_W + 1) {1'b0}};
+        slot_count_next = {(POS_W + 1) {1'b0}};
+        first_pending_next = 1'b1;
+        newest_next = end_ptr;
+        newest_from = s == 0 ? 3'b010 : 3'b100;
+        open_next = 1'b0;
+        started_now = 1'b1;
+      end
+    end
+
+    // a redirect that names a block of the capture, the trigger included
+    if ((state_next == CAPTURING || completed_now) &&
+        |(newest_from & {seg_redirected, named_newest})) begin
+      state_next = EMPTY;
+    end
+    if (|(completed_from & {seg_redirected, 1'b0})) begin
+      completed_now = 1'b0;
+    end
+
+    // a body named by the backend or stale goes unless a capture replaced it
+    if (emptying_in && !started_now) begin
+      state_next = EMPTY;
+      emptied_now = 1'b1;
+      if (around) begin
+        bar_loop(head_next, tail_next);
+      end
+    end
+
+    if (around_next && (state_in == CAPTURING || started_now) && state_next == EMPTY &&
+        !overflow_now && !emptied_now) begin
+      bar_loop(head_next, tail_next);
+    end else if (abandon_bar) begin
+      bar_loop(abandon_head, abandon_tail);
+    end
+
+    if (state_next == EMPTY) begin
+      outer_valid_next = 1'b0;
+    end
+    if (state_next != CAPTURED) begin
+      hold_next = 1'b0;
+    end
+
+    if (state_next != CAPTURING) begin
+      open_next = 1'b0;
+    end
+    unused_count = unused_count ^ ^spare[POS_W:LANE_W];
+  end
+
+endmodule
