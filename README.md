@@ -841,9 +841,12 @@ Weaknesses:
   on commit 857ca4b (-1,090.2 ps and 77,690 cells on d90e496). The worst
   path is flop to flop inside `hf_lbuf_capture`, through the trigger
   decisions of both blocks of a D1 group, which are still made one after
-  the other, into the end-of-supply event registers. `hf_lbuf_capture.v`
-  holds four cases of the capture rules in one generate loop and is 1,299
-  lines long, past the size at which a module is split.
+  the other, into the end-of-supply event registers. `hf_lbuf_capture`
+  holds the body registers and the select of the outcome. It instantiates
+  `hf_lbuf_capture_lanes`, which registers the lanes in C and forms the
+  facts of their blocks, and `hf_lbuf_capture_rules` once for each of the
+  four cases of the capture rules. The three files are 635, 453 and 537
+  lines long.
 - The top-level backend commits a block cut short by the end of its trace
   without the instructions after the cut, while the front end trains the
   block with the branches it delivered, so a trace that ends inside a block
