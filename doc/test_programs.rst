@@ -863,19 +863,22 @@ lb_nest_cross_N         As ``lb_nest_fixed_N`` from seed 1100 + N (1 to 4) and a
 
 The nested-loop programs are written in the ``+test=gen`` run of both builds
 and are drawn for the 16-byte windows of E in both, so the two builds run the
-same files. Three more nests are kept in ``dv/tests/cases`` as parcel lists
-from 0x8000_0000 with a loop plan (``.loops``), and ``dv/scripts/loop_plan.py``
-writes their ``.mem`` and ``.trace`` into ``build/progs``. A plan line
-``loop HEAD EDGE N...`` makes the conditional branch at EDGE, whose encoded
-target must be HEAD, taken N times at each entry and then not taken, with
-several counts used in turn from entry to entry across the rounds. Direct
-jumps are taken, and any other branch or an indirect transfer stops the
-script. The trace runs from 0x8000_0000 and is cut after the first taken
-transfer at or past 5,500 instructions. The testbench does not execute these
-programs or any other. The backend decodes each instruction only to compare
-its micro-op and takes every branch direction and target from the next trace
-entry, so the operands of the loads, stores and floating-point instructions
-are never used.
+same files. Sixteen more nests are kept in ``dv/tests/cases`` as parcel lists
+from 0x8000_0000 with a loop plan (``.loops``), and
+``dv/scripts/loop_plan.py`` writes their ``.mem`` and ``.trace`` into
+``build/progs``. A plan line ``loop HEAD EDGE N...`` makes the conditional
+branch at EDGE, whose encoded target must be HEAD, taken N times at each entry
+and then not taken, with several counts used in turn from entry to entry
+across the rounds. A plan line ``branch AT PATTERN`` makes the forward
+conditional branch at AT taken or not taken by the letters of PATTERN (``t``
+or ``n``), one letter each time the branch is reached, repeated across the
+rounds. Direct jumps are taken, and any other branch or an indirect transfer
+stops the script. The trace runs from 0x8000_0000 and is cut after the first
+taken transfer at or past 5,500 instructions. The testbench does not execute
+these programs or any other. The backend decodes each instruction only to
+compare its micro-op and takes every branch direction and target from the next
+trace entry, so the operands of the loads, stores and floating-point
+instructions are never used.
 
 =============  ================================================================
 Program        Construction
@@ -897,6 +900,34 @@ lb_nest_ends   27 parcels. The outer loop runs from 0x8000_000E to the ``bne``
                ``j`` to 0x8000_0000. The outer ``bne`` crosses the window end at
                0x8000_0030 and the ``fsqrt.s`` at 0x8000_001E the one at
                0x8000_0020. One outer pass is 55 instructions
+lb_nest_late   Four nests whose inner exit is a fixed trip count, which the
+               loop predictor of F2 predicts against the micro-BTB's taken
+               back edge, and whose outer pass does not fit the loop buffer.
+               The inner body has two, three, four and two blocks (``_1`` to
+               ``_4``), and is taken 9, 5, 3 and 9 times in outer passes of
+               92, 91, 65 and 84 instructions. The exit block of ``_4``
+               holds eight instructions
+lb_nest_if     Three nests whose inner loop holds a forward branch (``branch``
+               plan line) that leaves the body's usual path in every third,
+               fourth and fifth inner pass (``_1`` to ``_3``). In ``_1`` a
+               ``beq`` skips the rest of the head window and in ``_2`` a
+               ``bltu`` skips a whole window. Both rejoin at a window start.
+               In ``_3`` a ``bne`` goes to an else arm of its own window, and
+               the outer pass of 42 or 45 instructions fits the loop buffer
+lb_nest_tiny   Three nests whose inner exit runs into a chain of blocks of
+               one or two instructions before the outer back edge. The
+               blocks end at a ``c.j`` over one parcel (``_1``, eight
+               blocks), at a ``jal`` into another window (``_2``, five blocks
+               of 32-bit instructions) or hold only a ``c.j`` (``_3``, nine
+               blocks behind a one-block inner loop taken seven times)
+lb_nest_open   Three nests whose inner back edge, a ``c.bnez`` at window
+               offset 12 (``_1``, ``_2``) or a ``bne`` at offset 10 (``_3``),
+               is followed by a 32-bit instruction across the window end. The
+               exit is a fixed trip count, so F2 turns the exit block into
+               one that ends with half of that instruction, and the next
+               block starts one parcel into the next window. The outer pass
+               fits the loop buffer in ``_1`` (36 instructions) and ``_3``
+               (30) and not in ``_2`` (68)
 =============  ================================================================
 
 ======================  ======================  ==================================================
@@ -987,7 +1018,9 @@ lb_nest_cross_off_N     lb_nest_cross_N         As ``lb_nest_off`` with seed 92N
 lb_nest_cross_on_N      lb_nest_cross_N         As ``lb_nest_fixed_on_N`` with seed 92N, and for N
                                                 5 to 8 with the share bound of ``lb_nest_over_N``
 lb_nest_P_off           lb_nest_P               As ``lb_nest_off`` with seed 931, 932 and 933 for
-                                                ``long``, ``turns`` and ``ends``
+                                                ``long``, ``turns`` and ``ends``, and 941 to 953
+                                                for ``late_1`` to ``open_3`` in the order of
+                                                the programs above
 lb_nest_P_on            lb_nest_P               As ``lb_nest_fixed_on_N``
 ======================  ======================  ==================================================
 
@@ -1016,7 +1049,7 @@ can be held while the outer pass overflows, and those passes can then hit. A tra
 because the backend commits a block cut short by the end of the trace
 without its later instructions, while the front end trains the block with
 the branch it delivered, and the TAGE monitor then stops the run with an
-update that no committed block explains. The 162 runs take about 32 seconds
+update that no committed block explains. The 188 runs take about 40 seconds
 at four at a time (``make -j4``).
 
 Build P runs the programs ``lb_nest_vary_N``, ``lb_nest_over_N``,
@@ -1027,7 +1060,7 @@ settings and the span are those of the E pairs, and the run with CTRL[0] set
 may take no more cycles over the span. P has no loop buffer, so no share is
 required. The 68 runs take about 12 seconds at four at a time. The summary of
 ``make test-top`` prints how many of these starts were slower with CTRL[0]
-set.
+set. P does not run the ``late``, ``if``, ``tiny`` and ``open`` nests.
 
 The new pairs gave the figures below in ``make build/top_e/logs/<run>.log``
 and ``make build/top/logs/<run>.log`` (cycles over the span, CTRL[0] set
@@ -1048,9 +1081,22 @@ lb_nest_cross_5  1,954 / 1,886         39.8%     1,705 / 1,723
 lb_nest_cross_6  1,388 / 1,127         43.2%     934 / 941
 lb_nest_cross_7  2,993 / 2,979         49.0%     1,742 / 1,750
 lb_nest_cross_8  1,317 / 1,235         65.4%     692 / 698
+lb_nest_late_1   1,236 / 1,165         71.2%     not run
+lb_nest_late_2   1,289 / 1,235         57.3%     not run
+lb_nest_late_3   1,296 / 1,284         54.3%     not run
+lb_nest_late_4   1,277 / 1,273         72.7%     not run
+lb_nest_if_1     1,475 / 1,452         25.5%     not run
+lb_nest_if_2     1,416 / 1,414         46.1%     not run
+lb_nest_if_3     1,499 / 1,475         22.0%     not run
+lb_nest_tiny_1   1,543 / 1,524         46.3%     not run
+lb_nest_tiny_2   1,600 / 1,597         68.3%     not run
+lb_nest_tiny_3   1,287 / 1,341         57.9%     not run
+lb_nest_open_1   1,247 / 1,160         85.7%     not run
+lb_nest_open_2   1,323 / 1,211         52.4%     not run
+lb_nest_open_3   1,594 / 1,532         78.9%     not run
 ===============  ====================  ========  ====================
 
-In P every start of these programs took no more cycles with the micro-op
+In P every start of the programs it runs took no more cycles with the micro-op
 cache on, ``lb_nest_exit_on_2`` 3,333 against 3,585.
 
 The two overflow tests read counters 14 and 16 when rename reaches the ninth

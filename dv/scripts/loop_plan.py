@@ -47,10 +47,13 @@ def transfer(insn):
 
 
 # "loop HEAD EDGE N [N ...]": the branch at EDGE back to HEAD is taken N times at an entry and
-# then not, and several counts are used in turn, one an entry, across the rounds of the program
+# then not, and several counts are used in turn, one an entry, across the rounds of the program.
+# "branch AT PATTERN": the forward branch at AT is taken (t) or not (n) by the letters of PATTERN
+# in turn, one a time it is reached, across the rounds.
 def read_plan(path):
     parcels = []
     loops = {}
+    branches = {}
     for number, line in enumerate(open(path), 1):
         words = line.split("#", 1)[0].split()
         if not words:
@@ -62,13 +65,19 @@ def read_plan(path):
             head, edge = int(words[1], 16), int(words[2], 16)
             loops[edge] = {"head": head, "trips": [int(w) for w in words[3:]], "entry": 0,
                            "taken": 0}
+        elif words[0] == "branch":
+            if len(words) != 3 or set(words[2]) - set("tn"):
+                sys.exit(f"{where}: branch AT PATTERN of t and n expected")
+            branches[int(words[1], 16)] = {"pattern": words[2], "count": 0}
         elif words[0].endswith(":"):
             if int(words[0][:-1], 16) != PROG_BASE + 2 * len(parcels):
                 sys.exit(f"{where}: parcels must follow on from 0x{PROG_BASE:x} without a gap")
             parcels += [int(w, 16) for w in words[1:]]
         else:
-            sys.exit(f"{where}: neither parcels nor a loop")
-    return parcels, loops
+            sys.exit(f"{where}: neither parcels, a loop nor a branch")
+    if set(loops) & set(branches):
+        sys.exit(f"{path}: a branch is planned both as a loop and as a forward branch")
+    return parcels, loops, branches
 
 
 def main():
@@ -77,7 +86,7 @@ def main():
     parser.add_argument("out", help="output path without .mem and .trace")
     parser.add_argument("--count", type=int, default=5500)
     args = parser.parse_args()
-    parcels, loops = read_plan(args.plan)
+    parcels, loops, branches = read_plan(args.plan)
 
     code = {}
     k = 0
@@ -95,6 +104,10 @@ def main():
         kind, offset = transfer(code.get(edge, 0))
         if kind != "branch" or edge + offset != loop["head"]:
             sys.exit(f"{args.plan}: no conditional branch to {loop['head']:x} at {edge:x}")
+    for at in branches:
+        kind, offset = transfer(code.get(at, 0))
+        if kind != "branch" or offset <= 0:
+            sys.exit(f"{args.plan}: no forward conditional branch at {at:x}")
 
     # The walk is cut after the first taken transfer at or past the count, as the testbench cuts
     # its own nested-loop programs, so that no block is committed short of its transfer.
@@ -112,9 +125,14 @@ def main():
             sys.exit(f"{args.plan}: indirect jump or call at {pc:x}")
         if kind == "jump":
             next_pc = pc + offset
+        elif kind == "branch" and pc in branches:
+            branch = branches[pc]
+            if branch["pattern"][branch["count"] % len(branch["pattern"])] == "t":
+                next_pc = pc + offset
+            branch["count"] += 1
         elif kind == "branch":
             if pc not in loops:
-                sys.exit(f"{args.plan}: the branch at {pc:x} has no loop line")
+                sys.exit(f"{args.plan}: the branch at {pc:x} has neither a loop nor a branch line")
             loop = loops[pc]
             if loop["taken"] < loop["trips"][loop["entry"] % len(loop["trips"])]:
                 loop["taken"] += 1

@@ -372,8 +372,10 @@ $(foreach f,35 41,$(eval $(call TOP_TEST,hold_walk_sv48_$(f),491,$(TOP_HOLD_ARGS
 # Nests of dv/tests/cases, each a parcel list with its loop plan, which dv/scripts/loop_plan.py
 # turns into a program and its trace: an outer pass of 100 micro-ops (long), an inner trip count
 # that changes at every entry (turns) and 32-bit instructions across window ends in both bodies
-# (ends). Both builds run them.
-TOP_NEST_CASES := lb_nest_long lb_nest_turns lb_nest_ends
+# (ends), which both builds run. Only E runs the others, described with its pairs.
+TOP_E_NEST_CASES := $(foreach n,1 2 3 4,lb_nest_late_$(n)) \
+	$(foreach k,if tiny open,$(foreach n,1 2 3,lb_nest_$(k)_$(n)))
+TOP_NEST_CASES := lb_nest_long lb_nest_turns lb_nest_ends $(TOP_E_NEST_CASES)
 define TOP_NEST_CASE
 $(PROGS_OUT)/$(1).trace $(PROGS_OUT)/$(1).mem &: $(PROGS_SRC)/$(1).loops dv/scripts/loop_plan.py
 	@mkdir -p $(PROGS_OUT)
@@ -785,6 +787,16 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # lb_nest_cross_on_2 and 3 (cycles): one outer pass fits and is captured, in 3 again and again (27
 # captures, 108 ends of supply by mismatch), and the runs take 7 and 6 cycles (0.3%) more; not
 # traced
+# lb_nest_late_1_on to _4_on (cycles): every outer pass changes from the loop buffer to the icache
+# path at the inner exit that F2 predicts; a steady pass takes 27 cycles against 26 in late 1, 28
+# against 27 in late 2 and 17 to 29 against 20 in late 3, and late 4 takes 4 cycles more
+# lb_nest_if_1_on to _3_on (cycles): the inner passes that leave the body's path go through the
+# icache between loop-buffer blocks; 2 to 24 cycles (at most 1.6%) more over the span
+# lb_nest_tiny_1_on, lb_nest_tiny_2_on (cycles): the inner exit runs from the loop buffer into
+# blocks of one or two instructions through the icache; 19 and 3 cycles more over the span
+# lb_nest_open_1_on to _3_on (cycles): F2 turns the inner exit into a block that ends with a 32-bit
+# instruction across a window end, and the block one parcel into the next window fails in the
+# delivery stage in open 1 and 3; 62 to 112 cycles (4% to 9%) more over the span
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover \
 	redirects_retire_gen_2200:cover \
@@ -801,7 +813,8 @@ TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	$(foreach n,1 2 4,lb_nest_full_on_$(n):cycles) lb_nest_short_on_1:cycles lb_nest_short_on_6:cycles \
 	lb_nest_three_on_3:share \
 	lb_nest_long_on:cycles lb_nest_ends_on:cycles lb_nest_turns_on:cycles \
-	$(foreach n,2 3 5 6 7 8,lb_nest_cross_on_$(n):cycles)
+	$(foreach n,2 3 5 6 7 8,lb_nest_cross_on_$(n):cycles) \
+	$(foreach k,late_1 late_2 late_3 late_4 if_1 if_2 if_3 tiny_1 tiny_2 open_1 open_2 open_3,lb_nest_$(k)_on:cycles)
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
@@ -914,6 +927,15 @@ TOP_E_NEST_PROG = $(call TOP_E_PROG,$(1)_off,$(2),$(TOP_E_NEST_ARGS) +ctrl=6,$(1
 $(call TOP_E_NEST_PROG,lb_nest_long,931)
 $(call TOP_E_NEST_PROG,lb_nest_turns,932)
 $(call TOP_E_NEST_PROG,lb_nest_ends,933)
+# Changes between the loop-buffer and icache paths: an inner exit that F2 predicts from a fixed
+# trip count against the micro-BTB's taken back edge, in outer passes that do not fit (late, the
+# exit block of 4 holding eight instructions), an inner pass that leaves the body's path at a
+# forward branch every few passes (if), an inner exit that runs into blocks of one or two
+# instructions (tiny), and an inner exit that F2 turns into a block ending with a 32-bit
+# instruction across a window end, followed by a block that starts one parcel into the next
+# window (open).
+$(foreach p,$(join $(TOP_E_NEST_CASES),$(addprefix :,$(shell seq 941 953))),\
+	$(call TOP_E_NEST_PROG,$(word 1,$(subst :, ,$(p))),$(word 2,$(subst :, ,$(p)))))
 
 # overflows on a path that leaves the loop: past a tail not taken, and down a wrong path up to the
 # mispredict; the same loop must then be captured and supplied

@@ -474,6 +474,20 @@ their reasons:
   a pass with nine inner passes does not fit. Cross 2 and 3 fit and are
   captured but lose 7 and 6 cycles, not traced. Build P runs all of these
   programs no slower with the micro-op cache on.
+- `lb_nest_late_1_on` to `_4_on`, `lb_nest_if_1_on` to `_3_on`,
+  `lb_nest_tiny_1_on` and `_2_on` and `lb_nest_open_1_on` to `_3_on`
+  (cycles): twelve of the thirteen nests of `dv/tests/cases` written for the
+  changes between the loop-buffer and icache paths take more cycles with
+  CTRL[0] set, 2 to 112 (0.1% to 9.2%) over the span. An inner exit that F2
+  predicts from a fixed trip count costs one cycle in each steady outer pass
+  of `late_1` and `late_2` (27 against 26 and 28 against 27). In the if
+  nests the inner passes that leave the body's path go through the icache
+  between loop-buffer blocks, and in the tiny nests the inner exit runs into
+  blocks of one or two instructions. In the open nests F2 turns the inner
+  exit into a block that ends with a 32-bit instruction across a window end
+  (1,247 against 1,160, 1,323 against 1,211 and 1,594 against 1,532), and in
+  `open_1` and `open_3` loop-buffer blocks fail in the delivery stage.
+  `lb_nest_tiny_3_on` passes (1,287 against 1,341).
 - The hunt runs `redirects_retire_gen_2200` (E) and
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
   because their retirement settings keep the cases from meeting; every
