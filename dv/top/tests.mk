@@ -40,8 +40,12 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # uc_stale_straddle_empty (cover): the block after the head's straddling jal holds no micro-op and
 # is delivered from the micro-op cache behind the jal's block, which ends the stage's straddle
 # record, so no pointer after a straddle delivered from the micro-op cache is reused (0 of 3)
+# lb_nest_tiny_3_on (cycles): eight of its nine blocks of one c.j start in the window at
+# 0x8000_0020, more than the six ways of its set, and about two blocks an outer pass go through
+# the icache and are filled again (112 and 111 over the span); 1,267 cycles against 1,262, not
+# traced
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover redirects_retire_gen_2193:cover \
-	uc_stale_straddle_empty:cover
+	uc_stale_straddle_empty:cover lb_nest_tiny_3_on:cycles
 
 # the listed classes of run $(1) in list $(2), as plusargs
 comma := ,
@@ -371,8 +375,9 @@ $(foreach f,35 41,$(eval $(call TOP_TEST,hold_walk_sv48_$(f),491,$(TOP_HOLD_ARGS
 
 # Nests of dv/tests/cases, each a parcel list with its loop plan, which dv/scripts/loop_plan.py
 # turns into a program and its trace: an outer pass of 100 micro-ops (long), an inner trip count
-# that changes at every entry (turns) and 32-bit instructions across window ends in both bodies
-# (ends), which both builds run. Only E runs the others, described with its pairs.
+# that changes at every entry (turns), 32-bit instructions across window ends in both bodies
+# (ends), and the changes between the loop-buffer and icache paths described with the E pairs.
+# Both builds run all of them.
 TOP_E_NEST_CASES := $(foreach n,1 2 3 4,lb_nest_late_$(n)) \
 	$(foreach k,if tiny open,$(foreach n,1 2 3,lb_nest_$(k)_$(n)))
 TOP_NEST_CASES := lb_nest_long lb_nest_turns lb_nest_ends $(TOP_E_NEST_CASES)
@@ -395,6 +400,10 @@ TOP_NEST = $(eval $(call TOP_TEST,$(1)_off$(2),$(strip $(3)),$(TOP_NEST_ARGS) +c
 $(foreach p,long:931 turns:932 ends:933,$(call TOP_NEST,lb_nest_$(word 1,$(subst :, ,$(p))),,\
 	$(word 2,$(subst :, ,$(p))),$(call TOP_PROG_ARGS,lb_nest_$(word 1,$(subst :, ,$(p)))),\
 	$(call TOP_PROG_DEPS,lb_nest_$(word 1,$(subst :, ,$(p))))))
+# the nests of E's path changes, on the seeds of their E pairs
+$(foreach p,$(join $(TOP_E_NEST_CASES),$(addprefix :,$(shell seq 941 953))),\
+	$(call TOP_NEST,$(word 1,$(subst :, ,$(p))),,$(word 2,$(subst :, ,$(p))),\
+	$(call TOP_PROG_ARGS,$(word 1,$(subst :, ,$(p)))),$(call TOP_PROG_DEPS,$(word 1,$(subst :, ,$(p))))))
 # kind, seed prefix, starts
 $(foreach k,vary:82:8 over:83:6 past:89:4 exit:91:5 cross:92:8,$(foreach n,\
 	$(shell seq 1 $(word 3,$(subst :, ,$(k)))),$(call TOP_NEST,lb_nest_$(word 1,$(subst :, ,$(k))),_$(n),\

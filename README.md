@@ -426,6 +426,15 @@ hangs or times out still fails `make test`:
   is reused (0 against at least 3). `uc_stale_straddle_ring` runs
   `straddle_fall_ring` instead, whose block after the straddle holds
   micro-ops and goes through the icache (6 reuses).
+- `lb_nest_tiny_3_on` (cycles): against the Micro-op cache section of the
+  specification this nest of `dv/tests/cases` takes 1,267 cycles over the
+  span with CTRL[0] set against 1,262 with it clear
+  (`make build/top/logs/lb_nest_tiny_3_on.log`). Eight of its nine blocks
+  of one `c.j` start in the window at 0x8000_0020, more than the six ways
+  of a set, and about two blocks an outer pass go through the icache and
+  are filled again (112 and 111 over the span). Where the five cycles go
+  was not traced. The other twelve nests written for the changes between
+  the loop-buffer and icache paths of E run no slower with CTRL[0] set.
 
 Failing tests of build E, listed in `TOP_E_XFAIL` (dv/top/tests.mk) with
 their reasons:
@@ -487,7 +496,8 @@ their reasons:
   exit into a block that ends with a 32-bit instruction across a window end
   (1,247 against 1,160, 1,323 against 1,211 and 1,594 against 1,532), and in
   `open_1` and `open_3` loop-buffer blocks fail in the delivery stage.
-  `lb_nest_tiny_3_on` passes (1,287 against 1,341).
+  `lb_nest_tiny_3_on` passes (1,287 against 1,341). In P it is the only
+  one of the thirteen that is slower with CTRL[0] set.
 - The hunt runs `redirects_retire_gen_2200` (E) and
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
   because their retirement settings keep the cases from meeting; every
