@@ -27,6 +27,7 @@ module hf_fetch_buffer #(
     input wire issue_fb,
     input wire issue_new,
     input wire pop,
+    input wire pop_second,
     input wire head_fail,
     input wire head_held,
     input wire replay_now,
@@ -162,6 +163,10 @@ module hf_fetch_buffer #(
   // them. Otherwise it is a probe and is issued again in order.
   wire issue_step = issue_new && !head_fail && !uc_fail;
 
+  // Blocks that leave the buffer in this cycle: the head, and in E the block after it
+  // when it is delivered in the cycle the head leaves the delivery stage.
+  wire [2:0] popped = {2'd0, pop} + {2'd0, pop_second};
+
   // next head, kept count, issue count and issue slot for s survivors
   localparam STEP_W = 2 * FB_W + 6;
   function [STEP_W-1:0] advance;
@@ -172,11 +177,11 @@ module hf_fetch_buffer #(
     reg [2:0] after_pop;
     reg [FB_W-1:0] head_n;
     begin
-      left = fence_hold ? 3'd0 : survivors - {2'd0, pop};
-      head_n = left == 3'd0 ? alloc_slot : fb_head_reg + {{(FB_W - 1) {1'b0}}, pop};
+      left = fence_hold ? 3'd0 : survivors - popped;
+      head_n = left == 3'd0 ? alloc_slot : fb_head_reg + popped[FB_W-1:0];
       issued = fence_hold ? 3'd0 : (issue_a < survivors ? issue_a : survivors);
       stepped = issued + {2'd0, issue_step && issue_a >= survivors};
-      after_pop = (pop && stepped != 3'd0) ? stepped - 3'd1 : stepped;
+      after_pop = stepped > popped ? stepped - popped : 3'd0;
       advance = {head_n, left, after_pop, head_n + after_pop[FB_W-1:0]};
     end
   endfunction
@@ -427,10 +432,12 @@ module hf_fetch_buffer #(
   reg [WIN_MSB:0] dl_next_win_reg;
   reg [PTR_W-1:0] dl_ptr_reg;
   reg head_skip_reg;
+  wire [FB_W-1:0] last_slot = fb_head_reg + {{(FB_W - 1) {1'b0}}, pop_second};
+  wire last_uc = uc_pop && !pop_second;
   wire dl_valid_next = fence_hold ? 1'b0 : pop ? 1'b1 : dl_valid_reg && !dropped(dl_ptr_reg);
-  wire dl_skip_next = pop ? uc_pop && uc_dangle : dl_uc_reg && dl_dangle_reg;
-  wire [WIN_MSB:0] head_win = fb_va_reg[fb_head_reg][VA_W-1:`HF_WIN_OFF_W];
-  wire [WIN_MSB:0] dl_next_win_next = pop ? head_win + 1'b1 : dl_next_win_reg;
+  wire dl_skip_next = pop ? last_uc && uc_dangle : dl_uc_reg && dl_dangle_reg;
+  wire [WIN_MSB:0] last_win = fb_va_reg[last_slot][VA_W-1:`HF_WIN_OFF_W];
+  wire [WIN_MSB:0] dl_next_win_next = pop ? last_win + 1'b1 : dl_next_win_reg;
   wire [VA_W-1:0] head_va_next = kept == 3'd0 ? fq_start_pc : fb_va_reg[head_next];
 
   always @(posedge clk) begin
@@ -447,10 +454,10 @@ module hf_fetch_buffer #(
 
   always @(posedge clk) begin
     if (pop) begin
-      dl_uc_reg <= uc_pop;
-      dl_dangle_reg <= uc_pop && uc_dangle;
+      dl_uc_reg <= last_uc;
+      dl_dangle_reg <= last_uc && uc_dangle;
       dl_next_win_reg <= dl_next_win_next;
-      dl_ptr_reg <= fb_ptr_reg[fb_head_reg];
+      dl_ptr_reg <= fb_ptr_reg[last_slot];
     end
   end
 

@@ -34,6 +34,7 @@ module hf_fetch_if2 #(
     input wire uc_busy,
     input wire uc_hold,
     input wire uc_pop,
+    input wire uc_pop_known,
     input wire uc_fail,
     input wire uc_cmp_ok,
     output reg if2_valid_reg,
@@ -55,7 +56,8 @@ module hf_fetch_if2 #(
     output wire head_fail,
     output wire way_replay,
     output wire head_held,
-    output wire pop
+    output wire pop,
+    output wire pop_second
 );
 
   // redirect kill by ftq age
@@ -103,9 +105,24 @@ module hf_fetch_if2 #(
   assign cmp_valid = live && ic && !if2_fault_reg && tlb_ok;
 
   // While the micro-op cache delivery stage holds the head, the block behind it may
-  // only follow it into that stage, in the cycle the head leaves.
+  // only follow it into that stage, in the cycle the head leaves. In E an icache block
+  // right behind a loop-buffer head is delivered in that cycle too, when the stage knows
+  // from registers that its block leaves, and both blocks leave the fetch buffer. A
+  // redirect that drops the head drops this block as well.
   wire turn = uc_busy ? uc_pop && after_head : at_head;
-  assign deliver   = live && turn && !uc_busy && (fault || data_ok);
+  wire deliver_turn;
+
+  generate
+    if (`HF_LB_UOPS != 0) begin : g_follow
+      assign deliver_turn = uc_busy ? uc_pop_known && after_head : at_head;
+    end else begin : g_no_follow
+      wire unused_known = uc_pop_known;
+      assign deliver_turn = turn && !uc_busy;
+    end
+  endgenerate
+
+  assign deliver = live && deliver_turn && (fault || data_ok);
+  assign pop_second = deliver && uc_busy;
 
   // A head block that hit in a way it did not read has that way read in the
   // compare cycle and stays in IF2 for one more cycle, while IF1 holds.

@@ -100,6 +100,7 @@ module hf_fetch_track #(
     output wire if1_after_head,
     output wire if1_behind_uc,
     input wire uc_pop,
+    input wire uc_pop_known,
     input wire uc_fail,
     input wire uc_dangle,
     input wire uc_cmp_ok,
@@ -149,6 +150,7 @@ module hf_fetch_track #(
   wire uc_take_now;
   wire head_held;
   wire pop;
+  wire pop_second;
   wire uc_hold;
   // the icache reports the need, and performs the reread under the same two inputs
   assign reread = ic_cmp_reread && reread_ok && ic_cmp_valid;
@@ -213,6 +215,7 @@ module hf_fetch_track #(
       .issue_fb(issue_fb),
       .issue_new(issue_new),
       .pop(pop),
+      .pop_second(pop_second),
       .head_fail(head_fail),
       .head_held(head_held),
       .replay_now(replay_now),
@@ -310,6 +313,7 @@ module hf_fetch_track #(
       .uc_busy(uc_busy),
       .uc_hold(uc_hold),
       .uc_pop(uc_pop),
+      .uc_pop_known(uc_pop_known),
       .uc_fail(uc_fail),
       .uc_cmp_ok(uc_cmp_ok),
       .if2_valid_reg(if2_valid_reg),
@@ -331,7 +335,8 @@ module hf_fetch_track #(
       .head_fail(head_fail),
       .way_replay(way_replay),
       .head_held(head_held),
-      .pop(pop)
+      .pop(pop),
+      .pop_second(pop_second)
   );
 
   // A micro-op cache block right behind a head that cannot leave in this cycle is held in
@@ -341,10 +346,18 @@ module hf_fetch_track #(
 
   // The IF1 block is the FTQ successor of a micro-op cache block in IF2. Slot and epoch are
   // compared together, because the slot alone wraps and would match a block three entries
-  // younger after the issue order goes back.
-  wire [FB_W+EPOCH_W-1:0] if2_next_position = {if2_epoch_reg, if2_slot_reg} + 1'b1;
-  assign if1_behind_uc = if2_valid_reg && if2_uc_reg && if2_slot_ok && !if2_no_uc &&
-      {if1_epoch_reg, if1_slot_reg} == if2_next_position;
+  // younger after the issue order goes back. In E such a block reads at once, because a
+  // loop-buffer block leaves the delivery stage in its first cycle there, and the icache
+  // block behind it is delivered in that cycle.
+  generate
+    if (`HF_LB_UOPS != 0) begin : g_read_behind
+      assign if1_behind_uc = 1'b0;
+    end else begin : g_wait_behind
+      wire [FB_W+EPOCH_W-1:0] if2_next_position = {if2_epoch_reg, if2_slot_reg} + 1'b1;
+      assign if1_behind_uc = if2_valid_reg && if2_uc_reg && if2_slot_ok && !if2_no_uc &&
+          {if1_epoch_reg, if1_slot_reg} == if2_next_position;
+    end
+  endgenerate
 
   // hand-over to the micro-op cache delivery stage
   assign uc_if2_va = if2_va_reg;
@@ -354,8 +367,10 @@ module hf_fetch_track #(
   assign uc_head_skip = head_skip;
   assign outq_busy = out_count != 3'd0;
 
+  // A block delivered behind a delivery-stage head that leaves takes its skip from the
+  // stage's own straddle record in predecode, not from the head's expectation.
   wire [OUT_W-1:0] out_entry = {
-    head_skip,
+    head_skip && !pop_second,
     if2_va_reg,
     if2_fault ? {WIN_W{1'b0}} : ic_cmp_data,
     if2_fault,

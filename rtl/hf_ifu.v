@@ -262,6 +262,7 @@ module hf_ifu (
   wire uc_busy;
   wire uc_wait;
   wire uc_pop;
+  wire uc_pop_known;
   wire uc_fail;
   wire uc_dangle;
   wire [PTR_W-1:0] ue_ptr;
@@ -738,6 +739,7 @@ module hf_ifu (
       .uc_busy(uc_busy),
       .uc_wait(uc_wait),
       .uc_pop(uc_pop),
+      .uc_pop_known(uc_pop_known),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),
       .fence_hold(fence_hold),
@@ -906,6 +908,7 @@ module hf_ifu (
       .uc_busy(uc_busy),
       .uc_wait(uc_wait),
       .uc_pop(uc_pop),
+      .uc_pop_known(uc_pop_known),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),
       .uc_straddle_valid(uc_straddle_valid),

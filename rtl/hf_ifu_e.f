@@ -43,6 +43,7 @@ rtl/hf_uopc_ibuf.v
 rtl/hf_uopc_queue.v
 rtl/hf_uopc_target.v
 rtl/hf_uopc_deliver.v
+rtl/hf_uopc_write_queue.v
 rtl/hf_lbuf_capture.v
 rtl/hf_lbuf.v
 rtl/hf_uopc.v

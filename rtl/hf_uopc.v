@@ -72,6 +72,7 @@ module hf_uopc (
     output wire uc_busy,
     output wire uc_wait,
     output wire uc_pop,
+    output wire uc_pop_known,
     output wire uc_fail,
     output wire uc_dangle,
     output wire [`HF_FTQ_PTR_W-1:0] ue_ptr,
@@ -138,7 +139,12 @@ module hf_uopc (
 
   // D0: instruction buffer and alignment, D1 lane registers
   wire issue_allow;
+  wire head_allow;
+  wire next_allow;
   wire ibuf_empty;
+  wire d0_valid;
+  wire [PTR_W-1:0] d0_head_ptr;
+  wire [PTR_W-1:0] d0_next_ptr;
   wire [LANES-1:0] d1_valid_reg;
   wire [LANES*INSN_W-1:0] d1_insn_reg;
   wire [LANES*VA_W-1:0] d1_pc_reg;
@@ -173,6 +179,11 @@ module hf_uopc (
       .rd_ptr(rd_ptr),
       .fence_hold(fence_hold),
       .issue_allow(issue_allow),
+      .head_allow(head_allow),
+      .next_allow(next_allow),
+      .d0_valid(d0_valid),
+      .d0_head_ptr(d0_head_ptr),
+      .d0_next_ptr(d0_next_ptr),
       .d1_valid_reg(d1_valid_reg),
       .d1_insn_reg(d1_insn_reg),
       .d1_pc_reg(d1_pc_reg),
@@ -445,6 +456,8 @@ module hf_uopc (
   wire [UC_UOPS-1:0] uc_out_valid;
   wire [UC_UOPS*UOP_W-1:0] uc_out_uop;
   wire [CNT_W-1:0] uc_out_count;
+  wire [PTR_W-1:0] uc_out_ptr;
+  wire leave_open;
 
   // the FTQ entry of the block taken into the delivery stage, read in the take cycle
   assign ue_ptr = uc_take_ptr;
@@ -497,9 +510,12 @@ module hf_uopc (
       .queue_count(queue_count),
       .queue_show(queue_show),
       .rename_ready(m_uop_ready),
+      .outq_busy(outq_busy),
+      .leave_open(leave_open),
       .busy(uc_busy),
       .waiting(uc_wait),
       .pop(uc_pop),
+      .pop_known(uc_pop_known),
       .fail(uc_fail),
       .dangle(uc_dangle),
       .straddle_valid(uc_straddle_valid),
@@ -517,6 +533,7 @@ module hf_uopc (
       .out_valid(uc_out_valid),
       .out_uop(uc_out_uop),
       .out_count(uc_out_count),
+      .out_ptr(uc_out_ptr),
       .uw_valid(uw_valid),
       .uw_ptr(uw_ptr),
       .uw_slot_valid(uw_slot_valid),
@@ -526,11 +543,94 @@ module hf_uopc (
       .uw_slot_target(uw_slot_target)
   );
 
-  // Q: micro-op queue to rename, written by D1 or by the delivery stage, never both. D1
+  // Blocks of the delivery stage reach the queue from the stage itself in P. In E they
+  // leave the stage into a write queue when older blocks are still in the decoders.
+  wire uc_write;
+  wire uc_write_live;
+  wire [UC_UOPS-1:0] uc_write_valid;
+  wire [UC_UOPS*UOP_W-1:0] uc_write_uop;
+  wire [CNT_W-1:0] uc_write_count;
+
+  generate
+    if (`HF_LB_UOPS != 0) begin : g_write_queue
+      wire lanes_busy = |d1_valid_reg;
+      wire w_empty;
+      wire w_write;
+      wire w_write_live;
+      wire [UC_UOPS-1:0] w_valid;
+      wire [UC_UOPS*UOP_W-1:0] w_uop;
+      wire [CNT_W-1:0] w_count;
+      wire d0_room;
+
+      // A block that finds the decoders and the write queue empty is written at once.
+      wire decode_empty = !lanes_busy && ibuf_empty && !pdec_busy && !outq_busy;
+      wire pass_open = w_empty && decode_empty && queue_count <= QUEUE_DEPTH - UC_UOPS;
+      wire pass = uc_pop && pass_open;
+
+      hf_uopc_write_queue u_write_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rd_valid(rd_valid),
+          .rd_all(rd_all),
+          .rd_keep(rd_keep),
+          .rd_flush_self(rd_flush_self),
+          .rd_ptr(rd_ptr),
+          .fence_hold(fence_hold),
+          .push(uc_pop && !pass_open),
+          .push_ptr(uc_out_ptr),
+          .push_valid(uc_out_valid),
+          .push_uop(uc_out_uop),
+          .push_count(uc_out_count),
+          .lanes_busy(lanes_busy),
+          .d0_valid(d0_valid),
+          .d0_head_ptr(d0_head_ptr),
+          .d0_next_ptr(d0_next_ptr),
+          .pdec_busy(pdec_busy),
+          .queue_count(queue_count),
+          .empty(w_empty),
+          .open(leave_open),
+          .write(w_write),
+          .write_live(w_write_live),
+          .out_valid(w_valid),
+          .out_uop(w_uop),
+          .out_count(w_count),
+          .d0_room(d0_room),
+          .d0_head_allow(head_allow),
+          .d0_next_allow(next_allow)
+      );
+
+      assign uc_write = w_write || pass;
+      assign uc_write_live = w_write_live || pass;
+      assign uc_write_valid = w_write ? w_valid : uc_out_valid;
+      assign uc_write_uop = w_write ? w_uop : uc_out_uop;
+      assign uc_write_count = w_write ? w_count : uc_out_count;
+
+      // D1 is empty when the write queue writes, and D0's group reaches the queue behind
+      // the written block
+      assign issue_allow = w_write ? d0_room :
+          {1'b0, queue_count} + {3'd0, d1_count} <= QUEUE_DEPTH - LANES;
+    end else begin : g_stage_write
+      wire unused_d0 = ^{d0_valid, d0_head_ptr, d0_next_ptr, uc_out_ptr};
+
+      assign uc_write = uc_pop;
+      assign uc_write_live = uc_pop;
+      assign uc_write_valid = uc_out_valid;
+      assign uc_write_uop = uc_out_uop;
+      assign uc_write_count = uc_out_count;
+      assign leave_open = 1'b1;
+      assign head_allow = 1'b1;
+      assign next_allow = 1'b1;
+
+      // issue only when the queue can take a full group behind the one in D1
+      assign issue_allow = {1'b0, queue_count} + {3'd0, d1_count} <= QUEUE_DEPTH - LANES;
+    end
+  endgenerate
+
+  // Q: micro-op queue to rename, written by D1 or by the delivery side, never both. D1
   // lanes are written without looking at the redirect, which clears them in the queue.
-  wire [UC_UOPS-1:0] queue_in_valid = uc_pop ? uc_out_valid :
+  wire [UC_UOPS-1:0] queue_in_valid = uc_write ? uc_write_valid :
       {{(UC_UOPS - LANES) {1'b0}}, d1_valid_reg};
-  wire [UC_UOPS*UOP_W-1:0] queue_in_uop = uc_pop ? uc_out_uop :
+  wire [UC_UOPS*UOP_W-1:0] queue_in_uop = uc_write ? uc_write_uop :
       {{((UC_UOPS - LANES) * UOP_W) {1'b0}}, d1_uop};
 
   hf_uopc_queue u_queue (
@@ -551,14 +651,11 @@ module hf_uopc (
       .m_uop_data(m_uop_data)
   );
 
-  // issue only when the queue can take a full group behind the one in D1
-  assign issue_allow = {1'b0, queue_count} + {3'd0, d1_count} <= QUEUE_DEPTH - LANES;
-
   // events and micro-op counts
   reg [`HF_EV_W-1:0] ev;
   always @* begin
     ev = {`HF_EV_W{1'b0}};
-    ev[`HF_EVD_UC_HIT] = uc_pop;
+    ev[`HF_EVD_UC_HIT] = uc_write_live;
     ev[`HF_EVD_UC_FILL] = ev_fill;
     ev[`HF_EVD_UC_INVAL] = ev_inval;
     ev[`HF_EVD_LB_END_MISMATCH] = ev_end[0];
@@ -568,7 +665,7 @@ module hf_uopc (
   end
 
   assign events = ev;
-  assign uc_delivered = uc_out_count;
+  assign uc_delivered = uc_write_live ? uc_write_count : {CNT_W{1'b0}};
   assign dec_delivered = delivered_count;
 
 endmodule

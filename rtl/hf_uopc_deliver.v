@@ -48,9 +48,12 @@ module hf_uopc_deliver (
     input wire [5:0] queue_count,
     input wire [3:0] queue_show,
     input wire rename_ready,
+    input wire outq_busy,
+    input wire leave_open,
     output wire busy,
     output wire waiting,
     output wire pop,
+    output wire pop_known,
     output wire fail,
     output wire dangle,
     output wire straddle_valid,
@@ -68,6 +71,7 @@ module hf_uopc_deliver (
     output wire [`HF_UC_BLOCK_UOPS-1:0] out_valid,
     output reg [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] out_uop,
     output wire [`HF_UC_CNT_W-1:0] out_count,
+    output wire [`HF_FTQ_PTR_W-1:0] out_ptr,
     output wire uw_valid,
     output wire [`HF_FTQ_PTR_W-1:0] uw_ptr,
     output wire [`HF_BTB_SLOTS-1:0] uw_slot_valid,
@@ -295,7 +299,6 @@ module hf_uopc_deliver (
   reg [SLOTS*OFF_W-1:0] alt_end_reg;
   reg [SLOTS-1:0] alt_direct_reg;
   reg [SLOTS*VA_W-1:0] alt_target_reg;
-  reg [CNT_W-1:0] line_count_reg;
   reg [CFI_W-1:0] straddle_cfi_reg;
   reg [VA_W-1:0] straddle_target_reg;
   reg last_straddle_reg;
@@ -496,11 +499,10 @@ module hf_uopc_deliver (
   // expectation is taken at take unless the block before leaves the stage in that cycle,
   // when the stage's own straddle record gives it.
   reg head_skip_reg;
-  reg forbid_reg;
-  reg decode_busy_reg;
-  reg room_reg;
+  wire forbid;
+  wire leave_clear;
   wire skip_expected = head_skip_reg || (last_straddle_reg && last_straddle_ptr_reg == ptr_reg);
-  wire straddle_ok = !forbid_reg && skip_reg == skip_expected;
+  wire straddle_ok = !forbid && skip_reg == skip_expected;
   wire checks_common = !record_wrong && (jump_cut ? jump_known && straddle_ok :
       covered && !bogus && !jump_before && !target_wrong && !op_wrong && straddle_ok &&
       !cut_inside);
@@ -513,8 +515,8 @@ module hf_uopc_deliver (
   wire quiet = !stage_dropped && !fence_hold;
   wire ready_f2 = valid_reg && final_known;
   wire ready_held = ready_f2 && (!straddle_kept || next_valid_reg);
-  wire write_ready_f2 = ready_f2 && checks_ok_f2 && !decode_busy_reg && room_reg;
-  wire write_ready_held = ready_held && checks_ok_held && !decode_busy_reg && room_reg;
+  wire write_ready_f2 = ready_f2 && checks_ok_f2 && leave_clear;
+  wire write_ready_held = ready_held && checks_ok_held && leave_clear;
   wire fail_f2 = ready_f2 && quiet && !checks_ok_f2;
   wire fail_held = ready_held && quiet && !checks_ok_held;
 
@@ -525,46 +527,79 @@ module hf_uopc_deliver (
 
   assign busy = valid_reg;
   // the held block cannot leave in this cycle, known from registers alone
-  assign waiting = valid_reg && (!room_reg || decode_busy_reg || !final_valid_reg);
+  assign waiting = valid_reg && (!leave_clear || !final_valid_reg);
   assign pop = write_ready && quiet;
   assign fail = f2_valid ? fail_match : fail_held;
   assign dangle = straddle_kept;
 
-  // While the stage holds a block, fetch passes no older block to the decoders, so they
-  // only drain and the decoder state of the cycle before is safe to use.
-  reg [CNT_W-1:0] take_count;
+  generate
+    if (`HF_LB_UOPS != 0) begin : g_leave
+      // The block leaves into the write queue of hf_uopc, behind older blocks in the
+      // decoders. It waits only while fetch has a window queued for predecode, because
+      // a straddle in that window may need this block's window from the icache, and the
+      // forbid follows predecode in the same cycle. Every operand is a register.
+      wire unused_drain = ^{decode_busy, d1_count, queue_count, queue_show, rename_ready, take};
 
-  always @* begin : count_line
-    integer j;
-    take_count = {CNT_W{1'b0}};
-    for (j = 0; j < UOPS; j = j + 1) begin
-      take_count = take_count + {{(CNT_W - 1) {1'b0}}, line_mask[j]};
+      assign forbid = head_forbid;
+      assign leave_clear = leave_open && !outq_busy;
+
+      // The block leaves unless a redirect or a fence drops it, known without the F2 inputs
+      // and the drop broadcast. A straddle kept at the block's end is left out, because its
+      // checks follow the next block's F2 write of the cycle.
+      assign pop_known = ready_f2 && !straddle_kept && checks_common && leave_clear;
+    end else begin : g_drain
+      // While the stage holds a block, fetch passes no older block to the decoders, so they
+      // only drain and the decoder state of the cycle before is safe to use.
+      reg forbid_reg;
+      reg decode_busy_reg;
+      reg room_reg;
+      reg [CNT_W-1:0] line_count_reg;
+      reg [CNT_W-1:0] take_count;
+      wire unused_queue = outq_busy ^ leave_open;
+
+      always @* begin : count_line
+        integer j;
+        take_count = {CNT_W{1'b0}};
+        for (j = 0; j < UOPS; j = j + 1) begin
+          take_count = take_count + {{(CNT_W - 1) {1'b0}}, line_mask[j]};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (take) begin
+          line_count_reg <= take_count;
+        end
+      end
+
+      // Room in the next cycle, counted after this cycle's writes by the stage or D1 and
+      // rename reads. The group rename is shown is known from queue registers, so both
+      // answers are formed ahead and the late rename ready only selects one. Lanes of D1
+      // that a redirect drops are counted too.
+      wire [CNT_W-1:0] next_count = take ? take_count : line_count_reg;
+      wire [CNT_W-1:0] written_count = write_ready ? keep_count : {CNT_W{1'b0}};
+      wire [6:0] room_need = {1'b0, queue_count} + {{(7 - CNT_W) {1'b0}}, written_count} +
+          {3'd0, d1_count} + {{(7 - CNT_W) {1'b0}}, next_count};
+      wire [6:0] read_limit = QUEUE_DEPTH[6:0] + {3'd0, queue_show};
+      wire room_kept = room_need <= QUEUE_DEPTH;
+      wire room_read = room_need <= read_limit;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          decode_busy_reg <= 1'b1;
+          forbid_reg <= 1'b1;
+          room_reg <= 1'b0;
+        end else begin
+          decode_busy_reg <= decode_busy;
+          forbid_reg <= head_forbid;
+          room_reg <= rename_ready ? room_read : room_kept;
+        end
+      end
+
+      assign forbid = forbid_reg;
+      assign leave_clear = !decode_busy_reg && room_reg;
+      assign pop_known = 1'b0;
     end
-  end
-
-  // Room in the next cycle, counted after this cycle's writes by the stage or D1 and
-  // rename reads. The group rename is shown is known from queue registers, so both answers
-  // are formed ahead and the late rename ready only selects one. Lanes of D1 that a
-  // redirect drops are counted too.
-  wire [CNT_W-1:0] next_count = take ? take_count : line_count_reg;
-  wire [CNT_W-1:0] written_count = write_ready ? keep_count : {CNT_W{1'b0}};
-  wire [6:0] room_need = {1'b0, queue_count} + {{(7 - CNT_W) {1'b0}}, written_count} +
-      {3'd0, d1_count} + {{(7 - CNT_W) {1'b0}}, next_count};
-  wire [6:0] read_limit = QUEUE_DEPTH[6:0] + {3'd0, queue_show};
-  wire room_kept = room_need <= QUEUE_DEPTH;
-  wire room_read = room_need <= read_limit;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      decode_busy_reg <= 1'b1;
-      forbid_reg <= 1'b1;
-      room_reg <= 1'b0;
-    end else begin
-      decode_busy_reg <= decode_busy;
-      forbid_reg <= head_forbid;
-      room_reg <= rename_ready ? room_read : room_kept;
-    end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (take) begin
@@ -604,7 +639,6 @@ module hf_uopc_deliver (
       alt_end_reg <= alt_end;
       alt_direct_reg <= alt_direct;
       alt_target_reg <= alt_target;
-      line_count_reg <= take_count;
       straddle_cfi_reg <= line_straddle_cfi;
       straddle_target_reg <= line_straddle_target;
     end
@@ -647,6 +681,7 @@ module hf_uopc_deliver (
   end
 
   assign out_count = pop ? keep_count : {CNT_W{1'b0}};
+  assign out_ptr = ptr_reg;
 
   // early redirect of a block cut at its jump, raised as predecode raises it
   reg er_valid_reg;

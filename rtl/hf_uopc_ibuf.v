@@ -23,6 +23,11 @@ module hf_uopc_ibuf (
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
     input wire fence_hold,
     input wire issue_allow,
+    input wire head_allow,
+    input wire next_allow,
+    output wire d0_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] d0_head_ptr,
+    output wire [`HF_FTQ_PTR_W-1:0] d0_next_ptr,
     output reg [`HF_DEC_W-1:0] d1_valid_reg,
     output reg [`HF_DEC_W*`HF_INSN_W-1:0] d1_insn_reg,
     output reg [`HF_DEC_W*`HF_VA_W-1:0] d1_pc_reg,
@@ -199,9 +204,18 @@ module hf_uopc_ibuf (
   wire issue_open = !fence_hold && issue_allow;
   wire go = issue_open && !head_named;
 
-  wire head_ready = go && head_present;
-  wire head_done = go && head_fits;
-  wire next_done = go && next_fits;
+  // A block is issued only when the write queue of the delivery stage holds no older
+  // block. The next block is younger than the head, so it is allowed only with it.
+  wire head_go = go && head_allow;
+  wire next_go = head_go && next_allow;
+  wire head_ready = head_go && head_present;
+  wire head_done = head_go && head_fits;
+  wire next_done = next_go && next_fits;
+  wire next_joins = head_done && next_go && next_ready;
+
+  assign d0_valid = head_present;
+  assign d0_head_ptr = head_ptr;
+  assign d0_next_ptr = next_ptr;
 
   // rank of each remaining parcel within what is left of its block
   reg [RANK_W-1:0] head_pos[0:PARCELS-1];
@@ -299,9 +313,8 @@ module hf_uopc_ibuf (
   // either, is written with what is left of it, and is not written when nothing is.
   wire [PARCELS-1:0] head_rem_left = head_ready ? head_rem & ~head_issue : head_rem;
   wire [NUM_W-1:0] head_issued_left = head_ready ? head_issued + LANES[NUM_W-1:0] : head_issued;
-  wire [PARCELS-1:0] next_rem_left = head_done && next_ready ? next_rem & ~next_issue : next_rem;
-  wire [NUM_W-1:0] next_issued_left = head_done && next_ready ? next_issued + next_room :
-      next_issued;
+  wire [PARCELS-1:0] next_rem_left = next_joins ? next_rem & ~next_issue : next_rem;
+  wire [NUM_W-1:0] next_issued_left = next_joins ? next_issued + next_room : next_issued;
   wire [PARCELS-1:0] in_rem_left = head_in ? head_rem_left : next_in ? next_rem_left : in_elig;
   wire [NUM_W-1:0] in_issued_left = head_in ? head_issued_left : next_in ? next_issued_left :
       {NUM_W{1'b0}};
@@ -357,7 +370,7 @@ module hf_uopc_ibuf (
       rem_reg[head_slot] <= head_rem_left;
       issued_reg[head_slot] <= head_issued_left;
     end
-    if (head_done && next_ready && !next_in) begin
+    if (next_joins && !next_in) begin
       rem_reg[next_slot] <= next_rem_left;
       issued_reg[next_slot] <= next_issued_left;
     end
@@ -385,7 +398,7 @@ module hf_uopc_ibuf (
     if (!rst_n || fence_hold) begin
       d1_valid_reg <= {LANES{1'b0}};
     end else begin
-      d1_valid_reg <= go ? lane_valid & ~lane_kill : {LANES{1'b0}};
+      d1_valid_reg <= (lane_head & {LANES{head_go}} | lane_next & {LANES{next_go}}) & ~lane_kill;
     end
   end
 

@@ -22,6 +22,7 @@ module hf_uc_power_checker (
     input logic stage_valid,
     input logic [`HF_FTQ_PTR_W-1:0] stage_ptr,
     input logic uc_pop,
+    input logic uc_write,
     input logic pdec_accept,
     input logic [`HF_FTQ_PTR_W-1:0] pdec_ptr,
     input logic ibuf_write,
@@ -91,7 +92,7 @@ module hf_uc_power_checker (
 
   // the two writers of the queue and of the ftq branch positions never meet
   a_one_queue_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(uc_pop && |d1_live));
+  assert property (@(posedge clk) disable iff (!rst_n) !(uc_write && |d1_live));
   a_one_position_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !(pd_pw_valid && uw_valid));
 
@@ -143,6 +144,7 @@ module uc_power_bind;
       .stage_valid(uc_busy),
       .stage_ptr(u_uopc.u_deliver.ptr_reg),
       .uc_pop(uc_pop),
+      .uc_write(u_uopc.uc_write),
       .pdec_accept(u_pdec.accept),
       .pdec_ptr(fp_ptr),
       .ibuf_write(u_uopc.u_ibuf.write),

@@ -166,6 +166,7 @@ module tb_fetch;
       .uc_busy(stage_valid),
       .uc_wait(stage_valid && !uc_pop),
       .uc_pop(uc_pop),
+      .uc_pop_known(1'b0),
       .uc_fail(1'b0),
       .uc_dangle(1'b0),
       .fence_hold(fence_hold),

@@ -140,6 +140,7 @@ module tb_fetch_lb;
       .uc_busy(uc_busy),
       .uc_wait(stage_valid && !uc_pop && !uc_fail && !uc_stay),
       .uc_pop(uc_pop),
+      .uc_pop_known(uc_pop),
       .uc_fail(uc_fail),
       .uc_dangle(1'b0),
       .fence_hold(1'b0),
@@ -259,7 +260,8 @@ module tb_fetch_lb;
   bit pause_push;
   bit stayed;
   int stay_fails;
-  int behind_holds;
+  int follows;
+  int behind_fails;
 
   task automatic error(input string what);
     $display("ERROR %0d: %s", cycle, what);
@@ -550,21 +552,29 @@ module tb_fetch_lb;
         ic_delivered++;
       end
 
-      // An icache block in IF2 fails behind the stage only in the cycle after a stay with the
-      // wait flag low. An icache block right behind a loop-buffer block in IF2 waits in IF1.
+      // An icache block right behind a loop-buffer block in IF2 reads at once and is delivered
+      // in the cycle that block leaves the stage. It also fails in IF2 when that block stays in
+      // the stage. Any other icache block fails behind the stage only in the cycle after a stay
+      // with the wait flag low.
       if (dut.head_fail && !dut.u_track.if2_uc_reg && uc_busy) begin
         if (stayed) begin
           stay_fails++;
+        end else if (dut.if2_ptr_reg == ptr_next(stage_ptr)) begin
+          // as the head it would fail too when the stage's block leaves: a miss, a walk or a
+          // wrong way
+          if (!uc_pop) behind_fails++;
         end else begin
           error($sformatf("icache block %0d failed in IF2 while the stage holds %0d",
                           dut.if2_ptr_reg, stage_ptr));
         end
       end
       stayed <= stage_valid && uc_stay;
-      if (dut.u_issue.if1_valid_reg && !dut.if1_uc_reg && !dut.if1_advance && !dut.if1_kill &&
-          dut.if2_valid_reg && dut.u_track.if2_uc_reg && dut.if1_ptr_reg == ptr_next(dut.if2_ptr_reg) &&
-          !(stage_valid && !uc_pop && !uc_fail && !uc_stay)) begin
-        behind_holds++;
+      if (dut.u_track.pop_second) begin
+        follows++;
+        if (!uc_pop || dut.if2_ptr_reg != ptr_next(stage_ptr)) begin
+          error($sformatf("icache block %0d delivered while the stage keeps %0d", dut.if2_ptr_reg,
+                          stage_ptr));
+        end
       end
 
       // While a supply runs and the wait is armed, the FTQ head is taken only with its final
@@ -847,10 +857,10 @@ module tb_fetch_lb;
         keeps_named_lb == 0 || redirect_takes == 0) begin
       error("a case of the final-prediction wait was not exercised");
     end
-    $display("%0d holds of an icache block behind a loop-buffer block in IF2, %0d icache blocks failed in IF2 behind a stage that stayed with its wait flag low",
-             behind_holds, stay_fails);
-    if (behind_holds == 0 || stay_fails == 0) begin
-      error("a case of the hold behind a loop-buffer block was not exercised");
+    $display("%0d icache blocks delivered as their loop-buffer predecessor left the stage, %0d failed in IF2 behind it, %0d failed in IF2 behind a stage that stayed with its wait flag low",
+             follows, behind_fails, stay_fails);
+    if (follows == 0 || behind_fails == 0 || stay_fails == 0) begin
+      error("a case of an icache block behind a loop-buffer block was not exercised");
     end
     $display("delivered %0d from the loop buffer, %0d through the icache, %0d failed",
              lb_delivered, ic_delivered, fails);

@@ -231,11 +231,12 @@ module tb_uopc_e;
     pdec_wait = 1'b1;
     fork
       begin
+        // updated with the clock edge, because the stage answers in the same cycle
         repeat (cycles) @(posedge clk);
-        #1 outq_busy = 1'b0;
+        outq_busy <= 1'b0;
         if (!own_window) begin
-          pdec_busy = 1'b0;
-          pdec_wait = 1'b0;
+          pdec_busy <= 1'b0;
+          pdec_wait <= 1'b0;
         end
       end
     join_none
@@ -368,6 +369,112 @@ module tb_uopc_e;
     drain();
   endtask
 
+
+  // The stage's write-back of a block's first two transfers comes in the cycle after the
+  // block leaves the stage, also when it leaves into the write queue, and never otherwise.
+  logic pop_last = 1'b0;
+  logic [PTR_W-1:0] pop_ptr_last;
+  int queued_writebacks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (uw_valid != pop_last || (uw_valid && uw_ptr != pop_ptr_last)) begin
+        fail_check($sformatf("write-back %0d of pointer %h, block left the stage %0d", uw_valid,
+                             uw_ptr, pop_last));
+      end
+      if (uw_valid && dut.g_write_queue.u_write_queue.count_reg != 0) queued_writebacks++;
+      pop_last <= uc_pop;
+      pop_ptr_last <= dut.u_deliver.ptr_reg;
+    end
+  end
+
+  function automatic int write_queue_count();
+    return int'(dut.g_write_queue.u_write_queue.count_reg);
+  endfunction
+
+  // expected micro-ops of blocks that a redirect drops, which are the youngest
+  function automatic void drop_expected(input logic [PTR_W-1:0] kept_ptr);
+    while (expected.size() != 0 && expected[$].ptr != kept_ptr) void'(expected.pop_back());
+  endfunction
+
+  // Rename stops taking, and straight-line blocks fill the queue and stay in the decoders,
+  // so that loop-buffer blocks supplied next leave the stage into the write queue.
+  task automatic fill_decoders(inout logic [VA_W-1:0] va);
+    block_t f;
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+    #1;
+    for (int n = 0; n < 8; n++) begin
+      f = random_block(window_of(va));
+      decode_block(f);
+      va = window_of(va) + `HF_WIN_BYTES;
+    end
+    repeat (8) @(posedge clk);
+    #1;
+    if (dut.ibuf_empty && !pd_valid) fail_check("no icache block left in the decoders");
+  endtask
+
+  task automatic write_queue_cases(input block_t body);
+    block_t x;
+    logic [VA_W-1:0] va;
+    logic [PTR_W-1:0] kept;
+    int writes_before;
+    va = 48'ha000;
+
+    // Three blocks enter the queue behind the icache blocks, a younger icache block follows
+    // them, and a fourth block waits in the stage with its wait flag while the queue is full.
+    // At rename all arrive in FTQ order.
+    fill_decoders(va);
+    for (int n = 0; n < 3; n++) supply(body, 0, 1, 7, 1, 48'h6000, 1);
+    if (write_queue_count() != 3) fail_check($sformatf("write queue holds %0d blocks, want 3",
+                                                       write_queue_count()));
+    x = random_block(window_of(va));
+    va = window_of(va) + `HF_WIN_BYTES;
+    fork
+      decode_block(x);
+      supply(body, 0, 1, 7, 1, 48'h6000, 1);
+      begin
+        repeat (6) @(posedge clk);
+        #1;
+        if (!dut.uc_busy || !dut.uc_wait) fail_check("block behind a full write queue not waiting");
+        if (write_queue_count() != 3) fail_check("write queue written while older blocks wait");
+        ready_percent = 100;
+      end
+    join
+    drain();
+
+    // a redirect that keeps the second queued block drops the third and the younger ones
+    fill_decoders(va);
+    for (int n = 0; n < 3; n++) supply(body, 0, 1, 7, 1, 48'h6000, 1);
+    kept = next_ptr - 2'd2;
+    rd_valid = 1'b1;
+    rd_keep = 1'b1;
+    rd_ptr = kept;
+    @(posedge clk);
+    #1 rd_valid = 1'b0;
+    rd_keep = 1'b0;
+    drop_expected(kept);
+    next_ptr = ptr_after(kept);
+    if (write_queue_count() != 2) fail_check($sformatf("write queue holds %0d blocks after the redirect, want 2",
+                                                       write_queue_count()));
+    ready_percent = 100;
+    drain();
+
+    // a fence empties the queue with the rest of the decoders
+    writes_before = hits;
+    fill_decoders(va);
+    for (int n = 0; n < 2; n++) supply(body, 0, 1, 7, 1, 48'h6000, 1);
+    fence_hold = 1'b1;
+    repeat (2) @(posedge clk);
+    #1 fence_hold = 1'b0;
+    expected.delete();
+    if (write_queue_count() != 0) fail_check("write queue kept a block through a fence");
+    ready_percent = 100;
+    drain();
+    if (hits != writes_before) fail_check("blocks of the write queue counted after a fence");
+    if (queued_writebacks == 0) fail_check("no write-back of a block in the write queue");
+  endtask
+
   initial begin
     block_t b;
     logic [VA_W-1:0] va;
@@ -488,6 +595,8 @@ module tb_uopc_e;
     if (end_redirect != 2) fail_check($sformatf("%0d ends of supply by redirect, want 2", end_redirect));
     if (end_discard != 1) fail_check($sformatf("%0d ends of supply by discard, want 1", end_discard));
     if (discards != 1) fail_check($sformatf("%0d bodies discarded, want 1", discards));
+
+    write_queue_cases(b);
 
     stale_straddle();
 

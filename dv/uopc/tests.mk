@@ -16,10 +16,10 @@ TESTS += test-uopc
 
 # hf_uopc of build E with its loop buffer, under the decode and loop-buffer checkers
 UOPC_E_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_uopc_rvc.v rtl/hf_uopc_decode_operand.v rtl/hf_uopc_decode.v \
-	rtl/hf_uopc_ibuf.v rtl/hf_uopc_queue.v rtl/hf_uopc_target.v rtl/hf_uopc_deliver.v rtl/hf_lbuf_capture.v \
-	rtl/hf_lbuf.v rtl/hf_uopc.v
+	rtl/hf_uopc_ibuf.v rtl/hf_uopc_queue.v rtl/hf_uopc_target.v rtl/hf_uopc_deliver.v rtl/hf_uopc_write_queue.v \
+	rtl/hf_lbuf_capture.v rtl/hf_lbuf.v rtl/hf_uopc.v
 UOPC_E_DV := dv/uopc/tb_uopc_e.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
-	dv/lbuf/hf_lbuf_checker.sv
+	dv/dec/hf_write_queue_checker.sv dv/lbuf/hf_lbuf_checker.sv
 
 .PHONY: test-uopc-e
 test-uopc-e: $(UOPC_BUILD)/tb_uopc_e/Vtb_uopc_e

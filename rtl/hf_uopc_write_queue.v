@@ -1,0 +1,152 @@
+`include "hf_defs.vh"
+
+module hf_uopc_write_queue #(
+    parameter DEPTH = 3
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire rd_valid,
+    input wire rd_all,
+    input wire rd_keep,
+    input wire rd_flush_self,
+    input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire fence_hold,
+    input wire push,
+    input wire [`HF_FTQ_PTR_W-1:0] push_ptr,
+    input wire [`HF_UC_BLOCK_UOPS-1:0] push_valid,
+    input wire [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] push_uop,
+    input wire [`HF_UC_CNT_W-1:0] push_count,
+    input wire lanes_busy,
+    input wire d0_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] d0_head_ptr,
+    input wire [`HF_FTQ_PTR_W-1:0] d0_next_ptr,
+    input wire pdec_busy,
+    input wire [5:0] queue_count,
+    output wire empty,
+    output wire open,
+    output wire write,
+    output wire write_live,
+    output wire [`HF_UC_BLOCK_UOPS-1:0] out_valid,
+    output wire [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] out_uop,
+    output wire [`HF_UC_CNT_W-1:0] out_count,
+    output wire d0_room,
+    output wire d0_head_allow,
+    output wire d0_next_allow
+);
+
+  localparam UOPS = `HF_UC_BLOCK_UOPS;
+  localparam UOP_W = `HF_UOP_W;
+  localparam PTR_W = `HF_FTQ_PTR_W;
+  localparam CNT_W = `HF_UC_CNT_W;
+  localparam QUEUE_DEPTH = `HF_UOPQ_DEPTH;
+  localparam LANES = `HF_DEC_W;
+  localparam SLOT_W = $clog2(DEPTH);
+  localparam NUM_W = $clog2(DEPTH + 1);
+
+  `include "hf_ftq_ptr.vh"
+  `include "hf_ftq_drop.vh"
+
+  function [SLOT_W-1:0] slot_after;
+    input [SLOT_W-1:0] slot;
+    begin
+      slot_after = slot == DEPTH - 1 ? {SLOT_W{1'b0}} : slot + 1'b1;
+    end
+  endfunction
+
+  function [SLOT_W-1:0] slot_plus;
+    input [SLOT_W-1:0] slot;
+    input [NUM_W-1:0] steps;
+    integer i;
+    begin
+      slot_plus = slot;
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        if (i < steps) begin
+          slot_plus = slot_after(slot_plus);
+        end
+      end
+    end
+  endfunction
+
+  // entries in delivery order from the head
+  reg [SLOT_W-1:0] head_reg;
+  reg [NUM_W-1:0] count_reg;
+  reg [PTR_W-1:0] ptr_reg[0:DEPTH-1];
+  reg [UOPS-1:0] valid_reg[0:DEPTH-1];
+  reg [UOPS*UOP_W-1:0] uop_reg[0:DEPTH-1];
+  reg [CNT_W-1:0] count_uops_reg[0:DEPTH-1];
+
+  wire [SLOT_W-1:0] second = slot_after(head_reg);
+  wire [PTR_W-1:0] head_ptr = ptr_reg[head_reg];
+  wire [PTR_W-1:0] second_ptr = ptr_reg[second];
+  wire [CNT_W-1:0] head_count = count_uops_reg[head_reg];
+  wire held_one = count_reg != {NUM_W{1'b0}};
+  wire held_two = count_reg > {{(NUM_W - 1) {1'b0}}, 1'b1};
+
+  // Every block in the decode path and in the queue is older than the block in the delivery
+  // stage. The head is written once no older block is left before the decoders: D1 is empty,
+  // the head block of D0 is younger, and predecode holds nothing outside its record when D0
+  // shows no block. An older block never waits in the fetch output queue, because the stage
+  // lets no block leave while that queue holds one.
+  wire older_at_d0 = d0_valid ? younger(head_ptr, d0_head_ptr) : pdec_busy;
+  wire [6:0] room_need = {1'b0, queue_count} + {{(7 - CNT_W) {1'b0}}, head_count};
+
+  assign d0_room = room_need <= QUEUE_DEPTH - LANES;
+  assign write = held_one && !fence_hold && !lanes_busy && !older_at_d0 &&
+      room_need <= QUEUE_DEPTH;
+  assign write_live = write && !dropped(head_ptr);
+  assign empty = !held_one;
+  assign open = count_reg != DEPTH[NUM_W-1:0] || write;
+  assign out_valid = valid_reg[head_reg];
+  assign out_uop = uop_reg[head_reg];
+  assign out_count = head_count;
+
+  // D0 issues no block younger than an entry that stays unwritten after this cycle
+  wire gate_valid = write ? held_two : held_one;
+  wire [PTR_W-1:0] gate_ptr = write ? second_ptr : head_ptr;
+
+  assign d0_head_allow = !gate_valid || younger(gate_ptr, d0_head_ptr);
+  assign d0_next_allow = !gate_valid || younger(gate_ptr, d0_next_ptr);
+
+  // A redirect drops a suffix of the entries, so the survivors are counted from the head.
+  // The block pushed in a cycle is younger than every entry and is never pushed with a drop.
+  reg [DEPTH-1:0] alive;
+  reg [NUM_W-1:0] kept;
+
+  always @* begin : survivors
+    integer i;
+    reg [SLOT_W-1:0] slot;
+    kept = {NUM_W{1'b0}};
+    slot = head_reg;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      alive[i] = i < count_reg && !dropped(ptr_reg[slot]);
+      kept = kept + {{(NUM_W - 1) {1'b0}}, alive[i]};
+      slot = slot_after(slot);
+    end
+  end
+
+  wire head_leaves = write && alive[0];
+  wire [NUM_W-1:0] left = kept - {{(NUM_W - 1) {1'b0}}, head_leaves};
+  wire [SLOT_W-1:0] tail = slot_plus(head_reg, count_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || fence_hold) begin
+      head_reg  <= {SLOT_W{1'b0}};
+      count_reg <= {NUM_W{1'b0}};
+    end else begin
+      head_reg  <= head_leaves ? second : head_reg;
+      count_reg <= left + {{(NUM_W - 1) {1'b0}}, push};
+    end
+  end
+
+  // Every entry is written from the stage's outputs when it is pushed and read only from
+  // the head, so no entry moves.
+  always @(posedge clk) begin
+    if (push) begin
+      ptr_reg[tail] <= push_ptr;
+      valid_reg[tail] <= push_valid;
+      uop_reg[tail] <= push_uop;
+      count_uops_reg[tail] <= push_count;
+    end
+  end
+
+endmodule
