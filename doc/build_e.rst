@@ -125,9 +125,10 @@ Delivered block        up to 16 micro-ops              up to 8 micro-ops
 =====================  ==============================  ==============================
 
 D0 issues a group when the queue count plus the micro-ops in D1 is at most
-the queue depth less the lane count (24 in P, 28 in E). The delivery stage
-writes its block when the queue can hold it, counted at the end of the cycle
-before with that cycle's writes and rename reads. The
+the queue depth less the lane count (24 in P, 28 in E). In P the delivery
+stage writes its block when the queue can hold it, counted at the end of the
+cycle before with that cycle's writes and rename reads. E writes the stage's
+blocks through a write queue (below). The
 queue depth and the width of its position are ``HF_UOPQ_DEPTH`` and
 ``HF_UOPQ_POS_W``.
 
@@ -138,6 +139,64 @@ The inputs ``uc_lk_taken``, ``uc_lk_target``, ``uc_lk_ptr``,
 ``uc_lk_issue``, ``uc_lk_issue_lb``, ``pred_flush``, ``be_rd_*`` and
 ``be_commit_*`` exist in both builds and are unused in P, and the output
 ``uc_supply`` is low in P.
+
+Write queue
+~~~~~~~~~~~
+
+In E a loop-buffer block does not wait in the delivery stage for older
+blocks to leave the decoders. A block that passes its checks leaves the
+stage, and the fetch buffer, in its check cycle. It is written into the
+micro-op queue in that cycle when D1, the instruction buffer, predecode and
+the fetch output queue are empty, the write queue is empty and the queue
+count is at most 24. Otherwise it enters the write queue
+(``hf_uopc_write_queue``, three entries, parameter ``DEPTH``), which writes
+its head into the micro-op queue in the first cycle in which D1 holds no
+lane, the head block of D0 is younger than the head (or, with no block in
+D0, predecode holds none), and the queue count plus the head's micro-ops is
+at most 32. The queue takes a block in the cycle its head is written. Every
+block before the decoders and in the write queue is older than the block in
+the stage, because fetch releases blocks in FTQ order.
+
+D0 issues no lane of a block that is younger than an entry that stays in
+the write queue after the cycle, and in a cycle in which the write queue
+writes, its room test takes the written block's micro-ops in place of D1's
+(D1 is then empty). Redirects drop entries by pointer, and ``fence_hold``
+empties the queue. The micro-ops supplied (``uc_delivered``) are counted
+at the write into the micro-op queue, for blocks that survive their cycle.
+
+The stage keeps its block, with the wait flag raised, while fetch holds a
+window in its output queue, because a straddle in that window may need the
+block's window from the icache. Predecode's straddle wait then decides
+from its registers of the same cycle: a block fails when predecode waits
+for a straddle and the output queue is empty, as in P. Since a block leaves
+only with the output queue empty, predecode takes no block in that cycle,
+so the stage's early redirect and its write-back of the first two transfers,
+raised in the cycle after the block leaves, never meet predecode's, and the
+straddle record and straddle write keep their timing. No block older than
+a write-queue entry is ever in the output queue. The wait flag is also
+raised while the block's final prediction is missing, or while the write
+queue is full and does not write its head.
+
+======================================  ========================================
+Assertion                               Checked
+======================================  ========================================
+``a_lanes_behind_queue``                No D1 lane is younger than a held entry
+``a_nothing_older_at_write``            No older block in D1, the instruction
+                                        buffer or the predecode record at a
+                                        write
+``a_no_overflow``, ``a_count_bound``    A block enters only with room
+``a_push_in_order``                     Entries in FTQ order, none entered with
+                                        a redirect that drops it
+``a_push_with_queue_empty``             A block leaves the stage only with the
+                                        fetch output queue empty
+``a_pass_alone``                        A block written at once has no other
+                                        writer
+``a_queue_room``                        The micro-op queue never overflows
+``a_queue_order``                       Micro-ops enter the queue in FTQ order
+======================================  ========================================
+
+The checker ``dv/dec/hf_write_queue_checker.sv`` binds itself to every
+``hf_uopc`` of E.
 
 Record check
 ~~~~~~~~~~~~
@@ -158,8 +217,8 @@ Events
 ==========================  ====  ==================================  ==================================
 Bit of ``events``           Bit   P                                   E
 ==========================  ====  ==================================  ==================================
-``HF_EVD_UC_HIT``           0     Block written by the delivery       As in P
-                                  stage (``pop``)
+``HF_EVD_UC_HIT``           0     Block written by the delivery       Block of the stage written into
+                                  stage (``pop``)                     the micro-op queue
 ``HF_EVD_UC_FILL``          1     Line filled                         ``ev_capture`` of ``hf_lbuf``
 ``HF_EVD_UC_INVAL``         2     Invalidate cycle (``uc_inv_all``)   ``ev_discard`` of ``hf_lbuf``
 ``HF_EVD_LB_END_MISMATCH``  3     Low                                 ``ev_end_mismatch``
@@ -183,7 +242,13 @@ line checks accept, and with a cut end of the second block. A redirect of
 every block drops a loop-buffer block held in the delivery stage. A body of
 one block of eight compressed instructions is supplied while rename is
 ready in 15% of cycles, which fills the queue. Ends of supply by predictor
-flush, redirect and discard are counted from ``events``.
+flush, redirect and discard are counted from ``events``. With rename
+stopped and icache blocks left in the decoders, three supplied blocks
+enter the write queue, a younger icache block follows them, and a fourth
+block waits in the stage until rename resumes. All reach rename in FTQ
+order, and the write-back of each block comes in the cycle after it leaves
+the stage. A keeping redirect of the second entry drops the third, and a
+fence empties the queue without counting its blocks.
 ``make test-dec-e`` runs the decoder testbench of P with the E definitions.
 The predecode and decode testbench (``tb_pdec``) runs in P only.
 
@@ -605,9 +670,9 @@ IF0 issue.
 * The loop head that follows a pass fetched through the icache can reach
   the delivery stage while predecode still waits for the window of the
   pass's last block, which completes a 32-bit instruction of the block
-  before it. The head is held until predecode and the decoders have
-  drained, as described in the Fetch units document (section Straddles),
-  and fails only when the straddle needs its own window. IF0 does not send
+  before it. The head is held while that window is in fetch's output queue
+  (Decode, Write queue) and fails only when the straddle needs its own
+  window. IF0 does not send
   a block that starts at parcel 0 to the loop buffer behind an icache block
   that is not taken and ends at its last parcel, as in P. In E such a block
   that hit and went through the icache counts as an icache block for the

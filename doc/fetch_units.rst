@@ -677,10 +677,9 @@ data arrays in the release cycle, or in the first cycle after it without an
 install or a walk report for it, and enters IF2 at the end of that cycle, so
 its compare uses a read of the cycle before, as for every other block.
 
-An icache block or a fault block in IF1 also waits, and IF0 issues nothing,
-while the block directly ahead of it in FTQ order is a micro-op cache block
-(a loop-buffer block in E) in IF2, whatever the delivery stage does in that
-cycle. Read in that cycle, it would reach IF2 while the stage holds the
+In P an icache block or a fault block in IF1 also waits, and IF0 issues
+nothing, while the block directly ahead of it in FTQ order is a micro-op
+cache block in IF2, whatever the delivery stage does in that cycle. Read in that cycle, it would reach IF2 while the stage holds the
 block handed over ahead of it and fail there. The IF2 block must still be in
 the fetch buffer with its epoch and without the failure flag, and its FTQ
 successor is found by comparing bits 3:0 of the two pointers (epoch and
@@ -693,6 +692,22 @@ head, so it waits under the wait flag as above and reads in the release
 cycle. A block behind a micro-op cache block that IF2 held behind a waiting
 head therefore reads one cycle after that head's release, in the cycle the
 handed-over block can be written.
+
+In E the block behind a loop-buffer block in IF2 reads at once, because a
+loop-buffer block leaves the delivery stage in its first cycle unless it
+waits (Build E document, Decode, Write queue). ``if1_behind_uc`` holds it
+only when the record ends with the first half of a 32-bit instruction
+(``uc_cmp_dangle``, a register of the loop buffer), whose block the stage
+does not pass on from registers alone. In that cycle the icache block is in IF2 right after the stage's
+block, and it is delivered into the output queue when the stage's
+``pop_known`` is high: the block leaves unless a redirect or a fence drops
+it, formed from registers and the straddle wait of predecode without the
+F2 inputs or the drop broadcast, and low for a block that keeps a straddle
+at its end. The fetch buffer then releases both blocks in the cycle
+(``pop_second``), and the block delivered behind the stage's block takes its
+skip from the stage's straddle record in predecode. When the stage's block
+stays, the icache block fails in IF2 and is issued again, and it then waits
+in IF1 under the wait flag as the block right after the head.
 
 An icache block looks up the ITLB and loads the answer registers in its
 first IF1 cycle that is not a reread. A lookup flag then keeps ``lk_valid``
@@ -747,7 +762,7 @@ in IF1 starts no walk of that page (``a_no_walk_after_fault``), and that no
 block leaves IF1 waiting on a tag whose report came while it was there
 (``a_report_not_left``). From the FTQ pointers of IF1 and IF2 it asserts
 that an icache or fault block never leaves IF1 while its FTQ predecessor is
-a micro-op cache block in IF2 (``a_behind_uc_waits``), and that such a
+a micro-op cache block in IF2 (``a_behind_uc_waits``, P only), and that such a
 block stays in IF1 with the stage's wait low only behind that predecessor or
 for an install, a reread or a walk report (``a_hold_has_cause``). The cover
 ``c_behind_uc_hold`` counts the holds behind a micro-op cache block in IF2.
@@ -908,7 +923,10 @@ reads in its write cycle (see Fill below), so every read returns a whole
 line.
 
 The delivery stage holds the head block of the fetch buffer, which is not
-popped until the stage writes the queue. It keeps the block's final end,
+popped until the stage writes the queue. In E the block leaves the stage
+into a write queue instead, and the stage waits only as described in the
+Build E document (Decode, Write queue), so the drain and room rules below
+are those of P. The stage keeps the block's final end,
 direction, target and exit kind in registers, loaded in the take cycle from
 F2 when F2 writes the block in that cycle and otherwise from the FTQ entry read at the
 taken pointer (``ue_*``), and later from F2 when it writes the block. It

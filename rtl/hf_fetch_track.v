@@ -101,6 +101,7 @@ module hf_fetch_track #(
     output wire if1_behind_uc,
     input wire uc_pop,
     input wire uc_pop_known,
+    input wire uc_cmp_dangle,
     input wire uc_fail,
     input wire uc_dangle,
     input wire uc_cmp_ok,
@@ -348,14 +349,19 @@ module hf_fetch_track #(
   // compared together, because the slot alone wraps and would match a block three entries
   // younger after the issue order goes back. In E such a block reads at once, because a
   // loop-buffer block leaves the delivery stage in its first cycle there, and the icache
-  // block behind it is delivered in that cycle.
+  // block behind it is delivered in that cycle. It still waits behind a record that ends with
+  // the first half of a 32-bit instruction, whose block the stage does not pass on from
+  // registers alone.
+  wire [FB_W+EPOCH_W-1:0] if2_next_position = {if2_epoch_reg, if2_slot_reg} + 1'b1;
+  wire behind_uc = if2_valid_reg && if2_uc_reg && if2_slot_ok && !if2_no_uc &&
+      {if1_epoch_reg, if1_slot_reg} == if2_next_position;
+
   generate
     if (`HF_LB_UOPS != 0) begin : g_read_behind
-      assign if1_behind_uc = 1'b0;
+      assign if1_behind_uc = behind_uc && uc_cmp_dangle;
     end else begin : g_wait_behind
-      wire [FB_W+EPOCH_W-1:0] if2_next_position = {if2_epoch_reg, if2_slot_reg} + 1'b1;
-      assign if1_behind_uc = if2_valid_reg && if2_uc_reg && if2_slot_ok && !if2_no_uc &&
-          {if1_epoch_reg, if1_slot_reg} == if2_next_position;
+      wire unused_dangle = uc_cmp_dangle;
+      assign if1_behind_uc = behind_uc;
     end
   endgenerate
 

@@ -263,6 +263,7 @@ module hf_ifu (
   wire uc_wait;
   wire uc_pop;
   wire uc_pop_known;
+  wire uc_cmp_dangle;
   wire uc_fail;
   wire uc_dangle;
   wire [PTR_W-1:0] ue_ptr;
@@ -731,6 +732,7 @@ module hf_ifu (
       .uc_rd_pair_way(uc_rd_pair_way),
       .uc_if2_va(uc_if2_va),
       .uc_cmp_ok(uc_cmp_ok),
+      .uc_cmp_dangle(uc_cmp_dangle),
       .uc_take(uc_take),
       .uc_take_ptr(uc_take_ptr),
       .uc_take_end(uc_take_end),
@@ -898,6 +900,7 @@ module hf_ifu (
       .uc_rd_pair_way(uc_rd_pair_way),
       .uc_if2_va(uc_if2_va),
       .uc_cmp_ok(uc_cmp_ok),
+      .uc_cmp_dangle(uc_cmp_dangle),
       .uc_take(uc_take),
       .uc_take_ptr(uc_take_ptr),
       .uc_take_end(uc_take_end),

@@ -62,6 +62,7 @@ module hf_uopc (
     input wire [`HF_UC_WAY_W-1:0] uc_rd_pair_way,
     input wire [`HF_VA_W-1:0] uc_if2_va,
     output wire uc_cmp_ok,
+    output wire uc_cmp_dangle,
     input wire uc_take,
     input wire [`HF_FTQ_PTR_W-1:0] uc_take_ptr,
     input wire [`HF_OFF_W-1:0] uc_take_end,
@@ -461,6 +462,7 @@ module hf_uopc (
 
   // the FTQ entry of the block taken into the delivery stage, read in the take cycle
   assign ue_ptr = uc_take_ptr;
+  assign uc_cmp_dangle = cmp_dangle;
 
   hf_uopc_deliver u_deliver (
       .clk(clk),

@@ -98,26 +98,24 @@ module hf_hold_checker (
 
   // An icache or fault block never follows its FTQ predecessor out of IF1 while that block
   // is a micro-op cache block in IF2, and it stays in IF1 with the stage's wait low only
-  // behind such a block or for an install, a reread or a walk report. In E it follows a
-  // loop-buffer block at once and stays only for an install, a reread or a walk report.
+  // behind such a block or for an install, a reread or a walk report. In E it waits behind
+  // a loop-buffer block only when the block's record ends with the first half of a 32-bit
+  // instruction, so the first rule is left out there.
   wire behind_uc = if2_valid && if2_uc && if1_ptr == ptr_next(if2_ptr);
 
   generate
     if (`HF_LB_UOPS == 0) begin : g_wait_behind
       a_behind_uc_waits :
       assert property (@(posedge clk) disable iff (!rst_n) if1_leave |-> !behind_uc);
-
-      a_hold_has_cause :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          if1_stay && !stage_wait && !own_hold |-> behind_uc);
-
-      c_behind_uc_hold :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          if1_stay && !stage_wait && !own_hold && behind_uc);
-    end else begin : g_read_behind
-      a_hold_has_cause :
-      assert property (@(posedge clk) disable iff (!rst_n) if1_stay && !stage_wait |-> own_hold);
     end
   endgenerate
+
+  a_hold_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      if1_stay && !stage_wait && !own_hold |-> behind_uc);
+
+  c_behind_uc_hold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      if1_stay && !stage_wait && !own_hold && behind_uc);
 
 endmodule

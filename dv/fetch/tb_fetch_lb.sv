@@ -132,6 +132,7 @@ module tb_fetch_lb;
       .uc_rd_pair_way(),
       .uc_if2_va(),
       .uc_cmp_ok(uc_cmp_ok),
+      .uc_cmp_dangle(1'b0),
       .uc_take(uc_take),
       .uc_take_ptr(uc_take_ptr),
       .uc_take_end(),
