@@ -152,10 +152,13 @@ count is at most 24. Otherwise it enters the write queue
 (``hf_uopc_write_queue``, three entries, parameter ``DEPTH``), which writes
 its head into the micro-op queue in the first cycle in which D1 holds no
 lane, the head block of D0 is younger than the head (or, with no block in
-D0, predecode holds none), and the queue count plus the head's micro-ops is
-at most 32. The queue takes a block in the cycle its head is written. Every
-block before the decoders and in the write queue is older than the block in
-the stage, because fetch releases blocks in FTQ order.
+D0, predecode's hold register holds no older block), and the queue count
+plus the head's micro-ops is at most 32. Every block before the decoders
+and in the write queue is older than the block in the stage, because fetch
+releases blocks in FTQ order. The entry at the tail is loaded from the
+stage's outputs in every cycle in which the stage holds a block and an
+entry is free, and the stage's pop only steps the count, so the late pop
+reaches no entry enable.
 
 D0 issues no lane of a block that is younger than an entry that stays in
 the write queue after the cycle, and in a cycle in which the write queue
@@ -174,16 +177,32 @@ so the stage's early redirect and its write-back of the first two transfers,
 raised in the cycle after the block leaves, never meet predecode's, and the
 straddle record and straddle write keep their timing. No block older than
 a write-queue entry is ever in the output queue. The wait flag is also
-raised while the block's final prediction is missing, or while the write
-queue is full and does not write its head.
+raised while the block's final prediction is missing. A full write queue
+keeps the block in the stage as well, unless its head is written in the
+cycle, but it does not raise the flag, which comes from flops. A
+loop-buffer block behind the stage's block in IF2 then fails and is issued
+again, as behind a head that stays with its flag low in P.
+
+Both write-backs of branch positions share the one port of the FTQ, and
+``a_one_position_writer`` asserts that the stage's and predecode's never
+meet in a cycle. A block that a redirect drops from the write queue after
+its write-back leaves the positions in an FTQ entry that its next
+allocation clears.
+
+The write queue also forecasts, in the cycle a loop-buffer block is handed
+over to the stage, whether the block can leave in its first stage cycle:
+its final prediction is in the FTQ or F2 writes it in that cycle, and the
+write queue keeps a free entry even if the stage's current block enters it
+(``take_open``). Fetch uses the forecast for the icache block behind it
+(Fetch units document, Blocks held behind a waiting head).
 
 ======================================  ========================================
 Assertion                               Checked
 ======================================  ========================================
 ``a_lanes_behind_queue``                No D1 lane is younger than a held entry
 ``a_nothing_older_at_write``            No older block in D1, the instruction
-                                        buffer or the predecode record at a
-                                        write
+                                        buffer, the predecode record or its
+                                        hold register at a write
 ``a_no_overflow``, ``a_count_bound``    A block enters only with room
 ``a_push_in_order``                     Entries in FTQ order, none entered with
                                         a redirect that drops it
@@ -247,7 +266,9 @@ stopped and icache blocks left in the decoders, three supplied blocks
 enter the write queue, a younger icache block follows them, and a fourth
 block waits in the stage until rename resumes. All reach rename in FTQ
 order, and the write-back of each block comes in the cycle after it leaves
-the stage. A keeping redirect of the second entry drops the third, and a
+the stage. A keeping redirect of the second entry drops the third, a block
+in predecode's hold keeps the head back only while it is older, a redirect
+of every block in the head's write cycle leaves the block uncounted, and a
 fence empties the queue without counting its blocks.
 ``make test-dec-e`` runs the decoder testbench of P with the E definitions.
 The predecode and decode testbench (``tb_pdec``) runs in P only.

@@ -693,21 +693,25 @@ cycle. A block behind a micro-op cache block that IF2 held behind a waiting
 head therefore reads one cycle after that head's release, in the cycle the
 handed-over block can be written.
 
-In E the block behind a loop-buffer block in IF2 reads at once, because a
-loop-buffer block leaves the delivery stage in its first cycle unless it
-waits (Build E document, Decode, Write queue). ``if1_behind_uc`` holds it
-only when the record ends with the first half of a 32-bit instruction
-(``uc_cmp_dangle``, a register of the loop buffer), whose block the stage
-does not pass on from registers alone. In that cycle the icache block is in IF2 right after the stage's
-block, and it is delivered into the output queue when the stage's
-``pop_known`` is high: the block leaves unless a redirect or a fence drops
-it, formed from registers and the straddle wait of predecode without the
-F2 inputs or the drop broadcast, and low for a block that keeps a straddle
-at its end. The fetch buffer then releases both blocks in the cycle
-(``pop_second``), and the block delivered behind the stage's block takes its
-skip from the stage's straddle record in predecode. When the stage's block
-stays, the icache block fails in IF2 and is issued again, and it then waits
-in IF1 under the wait flag as the block right after the head.
+In E the block behind a loop-buffer block in IF2 reads at once when the
+write queue's forecast (``take_open``, Build E document, Decode, Write
+queue) says that the loop-buffer block can leave the delivery stage in its
+first cycle and the output queue is empty. ``if1_behind_uc`` holds it for
+one cycle otherwise, and always behind a record that ends with the first
+half of a 32-bit instruction (``uc_cmp_dangle``, a register of the loop
+buffer), whose block the stage does not pass on from registers alone. A
+block that reads at once is in IF2 right after the stage's block in that
+block's first stage cycle, and it is delivered into the output queue when
+the stage's ``pop_known`` is high: the block leaves unless a redirect or a
+fence drops it, formed from registers and the straddle wait of predecode
+without the F2 inputs or the drop broadcast, and low for a block that keeps
+a straddle at its end. The fetch buffer then releases both blocks in the
+cycle (``pop_second``), and the block delivered behind the stage's block
+takes its skip from the stage's straddle record in predecode. When the
+stage's block stays although the forecast was high (F2 did not write the
+prediction in the hand-over cycle after all), the icache block fails
+in IF2 and is issued again, and it then waits in IF1 under the wait flag as
+the block right after the head.
 
 An icache block looks up the ITLB and loads the answer registers in its
 first IF1 cycle that is not a reread. A lookup flag then keeps ``lk_valid``

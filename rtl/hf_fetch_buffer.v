@@ -432,12 +432,16 @@ module hf_fetch_buffer #(
   reg [WIN_MSB:0] dl_next_win_reg;
   reg [PTR_W-1:0] dl_ptr_reg;
   reg head_skip_reg;
-  wire [FB_W-1:0] last_slot = fb_head_reg + {{(FB_W - 1) {1'b0}}, pop_second};
+  // The window after the head and after the block behind it are formed from registers, and
+  // the late second pop only picks one.
+  wire [FB_W-1:0] after_head = fb_head_reg + 1'b1;
+  wire [WIN_MSB:0] head_win_next = fb_va_reg[fb_head_reg][VA_W-1:`HF_WIN_OFF_W] + 1'b1;
+  wire [WIN_MSB:0] after_win_next = fb_va_reg[after_head][VA_W-1:`HF_WIN_OFF_W] + 1'b1;
   wire last_uc = uc_pop && !pop_second;
   wire dl_valid_next = fence_hold ? 1'b0 : pop ? 1'b1 : dl_valid_reg && !dropped(dl_ptr_reg);
   wire dl_skip_next = pop ? last_uc && uc_dangle : dl_uc_reg && dl_dangle_reg;
-  wire [WIN_MSB:0] last_win = fb_va_reg[last_slot][VA_W-1:`HF_WIN_OFF_W];
-  wire [WIN_MSB:0] dl_next_win_next = pop ? last_win + 1'b1 : dl_next_win_reg;
+  wire [WIN_MSB:0] dl_next_win_next = !pop ? dl_next_win_reg : pop_second ? after_win_next :
+      head_win_next;
   wire [VA_W-1:0] head_va_next = kept == 3'd0 ? fq_start_pc : fb_va_reg[head_next];
 
   always @(posedge clk) begin
@@ -457,7 +461,7 @@ module hf_fetch_buffer #(
       dl_uc_reg <= last_uc;
       dl_dangle_reg <= last_uc && uc_dangle;
       dl_next_win_reg <= dl_next_win_next;
-      dl_ptr_reg <= fb_ptr_reg[last_slot];
+      dl_ptr_reg <= pop_second ? fb_ptr_reg[after_head] : fb_ptr_reg[fb_head_reg];
     end
   end
 

@@ -102,6 +102,7 @@ module hf_fetch_track #(
     input wire uc_pop,
     input wire uc_pop_known,
     input wire uc_cmp_dangle,
+    input wire uc_take_open,
     input wire uc_fail,
     input wire uc_dangle,
     input wire uc_cmp_ok,
@@ -347,20 +348,20 @@ module hf_fetch_track #(
 
   // The IF1 block is the FTQ successor of a micro-op cache block in IF2. Slot and epoch are
   // compared together, because the slot alone wraps and would match a block three entries
-  // younger after the issue order goes back. In E such a block reads at once, because a
-  // loop-buffer block leaves the delivery stage in its first cycle there, and the icache
-  // block behind it is delivered in that cycle. It still waits behind a record that ends with
-  // the first half of a 32-bit instruction, whose block the stage does not pass on from
-  // registers alone.
+  // younger after the issue order goes back. In E such a block reads at once when the
+  // loop-buffer block can leave the delivery stage in its first cycle, so that it is
+  // delivered in that cycle. Registers tell that from the block's final prediction, a free
+  // write-queue entry and an empty output queue, and a record that ends with the first half
+  // of a 32-bit instruction never passes on from registers alone.
   wire [FB_W+EPOCH_W-1:0] if2_next_position = {if2_epoch_reg, if2_slot_reg} + 1'b1;
   wire behind_uc = if2_valid_reg && if2_uc_reg && if2_slot_ok && !if2_no_uc &&
       {if1_epoch_reg, if1_slot_reg} == if2_next_position;
 
   generate
     if (`HF_LB_UOPS != 0) begin : g_read_behind
-      assign if1_behind_uc = behind_uc && uc_cmp_dangle;
+      assign if1_behind_uc = behind_uc && (uc_cmp_dangle || !uc_take_open || out_count != 3'd0);
     end else begin : g_wait_behind
-      wire unused_dangle = uc_cmp_dangle;
+      wire unused_dangle = uc_cmp_dangle ^ uc_take_open;
       assign if1_behind_uc = behind_uc;
     end
   endgenerate

@@ -259,11 +259,14 @@ module hf_ifu (
   wire outq_busy;
   wire pdec_busy;
   wire pdec_wait;
+  wire pdec_hold_valid;
+  wire [PTR_W-1:0] pdec_hold_ptr;
   wire uc_busy;
   wire uc_wait;
   wire uc_pop;
   wire uc_pop_known;
   wire uc_cmp_dangle;
+  wire uc_take_open;
   wire uc_fail;
   wire uc_dangle;
   wire [PTR_W-1:0] ue_ptr;
@@ -742,6 +745,7 @@ module hf_ifu (
       .uc_wait(uc_wait),
       .uc_pop(uc_pop),
       .uc_pop_known(uc_pop_known),
+      .uc_take_open(uc_take_open),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),
       .fence_hold(fence_hold),
@@ -838,7 +842,9 @@ module hf_ifu (
       .pd_end(pd_end),
       .pd_taken(pd_taken),
       .busy(pdec_busy),
-      .straddle_wait(pdec_wait)
+      .straddle_wait(pdec_wait),
+      .hold_valid(pdec_hold_valid),
+      .hold_ptr(pdec_hold_ptr)
   );
 
   hf_uopc u_uopc (
@@ -908,10 +914,13 @@ module hf_ifu (
       .outq_busy(outq_busy),
       .pdec_busy(pdec_busy),
       .pdec_wait(pdec_wait),
+      .pdec_hold_valid(pdec_hold_valid),
+      .pdec_hold_ptr(pdec_hold_ptr),
       .uc_busy(uc_busy),
       .uc_wait(uc_wait),
       .uc_pop(uc_pop),
       .uc_pop_known(uc_pop_known),
+      .uc_take_open(uc_take_open),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),
       .uc_straddle_valid(uc_straddle_valid),

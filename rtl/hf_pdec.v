@@ -58,7 +58,9 @@ module hf_pdec (
     output wire [`HF_OFF_W-1:0] pd_end,
     output wire pd_taken,
     output wire busy,
-    output wire straddle_wait
+    output wire straddle_wait,
+    output wire hold_valid,
+    output wire [`HF_FTQ_PTR_W-1:0] hold_ptr
 );
 
   localparam PTR_W = `HF_FTQ_PTR_W;
@@ -161,6 +163,8 @@ module hf_pdec (
 
   assign pe_ptr = hold_unresolved ? hold_ptr_reg : fp_ptr;
   assign busy = hold_valid_reg || record_valid_reg;
+  assign hold_valid = hold_valid_reg;
+  assign hold_ptr = hold_ptr_reg;
   assign straddle_wait = hold_valid_reg && hold_wait_reg && !(hold_resolved_reg && hold_taken_reg);
 
   // window scan

@@ -70,10 +70,13 @@ module hf_uopc (
     input wire outq_busy,
     input wire pdec_busy,
     input wire pdec_wait,
+    input wire pdec_hold_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] pdec_hold_ptr,
     output wire uc_busy,
     output wire uc_wait,
     output wire uc_pop,
     output wire uc_pop_known,
+    output wire uc_take_open,
     output wire uc_fail,
     output wire uc_dangle,
     output wire [`HF_FTQ_PTR_W-1:0] ue_ptr,
@@ -555,20 +558,6 @@ module hf_uopc (
 
   generate
     if (`HF_LB_UOPS != 0) begin : g_write_queue
-      wire lanes_busy = |d1_valid_reg;
-      wire w_empty;
-      wire w_write;
-      wire w_write_live;
-      wire [UC_UOPS-1:0] w_valid;
-      wire [UC_UOPS*UOP_W-1:0] w_uop;
-      wire [CNT_W-1:0] w_count;
-      wire d0_room;
-
-      // A block that finds the decoders and the write queue empty is written at once.
-      wire decode_empty = !lanes_busy && ibuf_empty && !pdec_busy && !outq_busy;
-      wire pass_open = w_empty && decode_empty && queue_count <= QUEUE_DEPTH - UC_UOPS;
-      wire pass = uc_pop && pass_open;
-
       hf_uopc_write_queue u_write_queue (
           .clk(clk),
           .rst_n(rst_n),
@@ -578,41 +567,40 @@ module hf_uopc (
           .rd_flush_self(rd_flush_self),
           .rd_ptr(rd_ptr),
           .fence_hold(fence_hold),
-          .push(uc_pop && !pass_open),
-          .push_ptr(uc_out_ptr),
-          .push_valid(uc_out_valid),
-          .push_uop(uc_out_uop),
-          .push_count(uc_out_count),
-          .lanes_busy(lanes_busy),
+          .stage_valid(uc_busy),
+          .stage_pop(uc_pop),
+          .stage_ptr(uc_out_ptr),
+          .stage_uop_valid(uc_out_valid),
+          .stage_uop(uc_out_uop),
+          .stage_count(uc_out_count),
+          .take_final(ue_final),
+          .take_ptr(uc_take_ptr),
+          .f2_ptr(f2_ptr),
+          .d1_valid(d1_valid_reg),
+          .d1_count(d1_count),
+          .ibuf_empty(ibuf_empty),
           .d0_valid(d0_valid),
           .d0_head_ptr(d0_head_ptr),
           .d0_next_ptr(d0_next_ptr),
           .pdec_busy(pdec_busy),
+          .pdec_hold_valid(pdec_hold_valid),
+          .pdec_hold_ptr(pdec_hold_ptr),
+          .outq_busy(outq_busy),
           .queue_count(queue_count),
-          .empty(w_empty),
           .open(leave_open),
-          .write(w_write),
-          .write_live(w_write_live),
-          .out_valid(w_valid),
-          .out_uop(w_uop),
-          .out_count(w_count),
-          .d0_room(d0_room),
+          .take_open(uc_take_open),
+          .write(uc_write),
+          .write_live(uc_write_live),
+          .write_valid(uc_write_valid),
+          .write_uop(uc_write_uop),
+          .write_count(uc_write_count),
+          .issue_allow(issue_allow),
           .d0_head_allow(head_allow),
           .d0_next_allow(next_allow)
       );
-
-      assign uc_write = w_write || pass;
-      assign uc_write_live = w_write_live || pass;
-      assign uc_write_valid = w_write ? w_valid : uc_out_valid;
-      assign uc_write_uop = w_write ? w_uop : uc_out_uop;
-      assign uc_write_count = w_write ? w_count : uc_out_count;
-
-      // D1 is empty when the write queue writes, and D0's group reaches the queue behind
-      // the written block
-      assign issue_allow = w_write ? d0_room :
-          {1'b0, queue_count} + {3'd0, d1_count} <= QUEUE_DEPTH - LANES;
     end else begin : g_stage_write
-      wire unused_d0 = ^{d0_valid, d0_head_ptr, d0_next_ptr, uc_out_ptr};
+      wire unused_d0 = ^{d0_valid, d0_head_ptr, d0_next_ptr, uc_out_ptr, pdec_hold_valid,
+                         pdec_hold_ptr};
 
       assign uc_write = uc_pop;
       assign uc_write_live = uc_pop;
@@ -620,6 +608,7 @@ module hf_uopc (
       assign uc_write_uop = uc_out_uop;
       assign uc_write_count = uc_out_count;
       assign leave_open = 1'b1;
+      assign uc_take_open = 1'b0;
       assign head_allow = 1'b1;
       assign next_allow = 1'b1;
 

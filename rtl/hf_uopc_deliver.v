@@ -526,8 +526,10 @@ module hf_uopc_deliver (
   wire write_ready = f2_valid ? write_ready_match : write_ready_held;
 
   assign busy = valid_reg;
-  // the held block cannot leave in this cycle, known from registers alone
-  assign waiting = valid_reg && (!leave_clear || !final_valid_reg);
+  // the held block cannot leave in this cycle, known from flops alone
+  wire wait_clear;
+
+  assign waiting = valid_reg && (!wait_clear || !final_valid_reg);
   assign pop = write_ready && quiet;
   assign fail = f2_valid ? fail_match : fail_held;
   assign dangle = straddle_kept;
@@ -542,6 +544,7 @@ module hf_uopc_deliver (
 
       assign forbid = head_forbid;
       assign leave_clear = leave_open && !outq_busy;
+      assign wait_clear = !outq_busy;
 
       // The block leaves unless a redirect or a fence drops it, known without the F2 inputs
       // and the drop broadcast. A straddle kept at the block's end is left out, because its
@@ -597,6 +600,7 @@ module hf_uopc_deliver (
 
       assign forbid = forbid_reg;
       assign leave_clear = !decode_busy_reg && room_reg;
+      assign wait_clear = leave_clear;
       assign pop_known = 1'b0;
     end
   endgenerate

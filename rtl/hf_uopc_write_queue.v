@@ -11,25 +11,34 @@ module hf_uopc_write_queue #(
     input wire rd_flush_self,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
     input wire fence_hold,
-    input wire push,
-    input wire [`HF_FTQ_PTR_W-1:0] push_ptr,
-    input wire [`HF_UC_BLOCK_UOPS-1:0] push_valid,
-    input wire [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] push_uop,
-    input wire [`HF_UC_CNT_W-1:0] push_count,
-    input wire lanes_busy,
+    input wire stage_valid,
+    input wire stage_pop,
+    input wire [`HF_FTQ_PTR_W-1:0] stage_ptr,
+    input wire [`HF_UC_BLOCK_UOPS-1:0] stage_uop_valid,
+    input wire [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] stage_uop,
+    input wire [`HF_UC_CNT_W-1:0] stage_count,
+    input wire take_final,
+    input wire [`HF_FTQ_PTR_W-1:0] take_ptr,
+    input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
+    input wire [`HF_DEC_W-1:0] d1_valid,
+    input wire [3:0] d1_count,
+    input wire ibuf_empty,
     input wire d0_valid,
     input wire [`HF_FTQ_PTR_W-1:0] d0_head_ptr,
     input wire [`HF_FTQ_PTR_W-1:0] d0_next_ptr,
     input wire pdec_busy,
+    input wire pdec_hold_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] pdec_hold_ptr,
+    input wire outq_busy,
     input wire [5:0] queue_count,
-    output wire empty,
     output wire open,
+    output wire take_open,
     output wire write,
     output wire write_live,
-    output wire [`HF_UC_BLOCK_UOPS-1:0] out_valid,
-    output wire [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] out_uop,
-    output wire [`HF_UC_CNT_W-1:0] out_count,
-    output wire d0_room,
+    output wire [`HF_UC_BLOCK_UOPS-1:0] write_valid,
+    output wire [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] write_uop,
+    output wire [`HF_UC_CNT_W-1:0] write_count,
+    output wire issue_allow,
     output wire d0_head_allow,
     output wire d0_next_allow
 );
@@ -42,6 +51,7 @@ module hf_uopc_write_queue #(
   localparam LANES = `HF_DEC_W;
   localparam SLOT_W = $clog2(DEPTH);
   localparam NUM_W = $clog2(DEPTH + 1);
+  localparam [NUM_W-1:0] FULL = DEPTH;
 
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
@@ -81,31 +91,53 @@ module hf_uopc_write_queue #(
   wire [CNT_W-1:0] head_count = count_uops_reg[head_reg];
   wire held_one = count_reg != {NUM_W{1'b0}};
   wire held_two = count_reg > {{(NUM_W - 1) {1'b0}}, 1'b1};
+  wire [SLOT_W-1:0] tail = slot_plus(head_reg, count_reg);
+
+
+  // A block that finds the decoders and the queue empty is written at once.
+  wire lanes_busy = |d1_valid;
+  wire decode_empty = !lanes_busy && ibuf_empty && !pdec_busy && !outq_busy;
+  wire pass_open = !held_one && decode_empty && queue_count <= QUEUE_DEPTH - UOPS;
+  wire pass = stage_pop && pass_open;
+  wire push = stage_pop && !pass_open;
 
   // Every block in the decode path and in the queue is older than the block in the delivery
   // stage. The head is written once no older block is left before the decoders: D1 is empty,
-  // the head block of D0 is younger, and predecode holds nothing outside its record when D0
-  // shows no block. An older block never waits in the fetch output queue, because the stage
-  // lets no block leave while that queue holds one.
-  wire older_at_d0 = d0_valid ? younger(head_ptr, d0_head_ptr) : pdec_busy;
+  // the head block of D0 is younger, and, with no block in D0, the predecode hold holds none
+  // older. An older block never waits in the fetch output queue, because the stage lets no
+  // block leave while that queue holds one.
+  wire hold_older = pdec_hold_valid && !younger(pdec_hold_ptr, head_ptr);
+  wire older_at_d0 = d0_valid ? younger(head_ptr, d0_head_ptr) : hold_older;
   wire [6:0] room_need = {1'b0, queue_count} + {{(7 - CNT_W) {1'b0}}, head_count};
-
-  assign d0_room = room_need <= QUEUE_DEPTH - LANES;
-  assign write = held_one && !fence_hold && !lanes_busy && !older_at_d0 &&
+  wire head_write = held_one && !fence_hold && !lanes_busy && !older_at_d0 &&
       room_need <= QUEUE_DEPTH;
-  assign write_live = write && !dropped(head_ptr);
-  assign empty = !held_one;
-  assign open = count_reg != DEPTH[NUM_W-1:0] || write;
-  assign out_valid = valid_reg[head_reg];
-  assign out_uop = uop_reg[head_reg];
-  assign out_count = head_count;
+
+  // The stage's block leaves into a free entry, also into the one its head frees in the cycle.
+  // A full queue is no reason of the stage's wait flag, which comes from flops.
+  assign open = count_reg != FULL || head_write;
+
+  assign write = head_write || pass;
+  assign write_live = (head_write && !dropped(head_ptr)) || pass;
+  assign write_valid = head_write ? valid_reg[head_reg] : stage_uop_valid;
+  assign write_uop = head_write ? uop_reg[head_reg] : stage_uop;
+  assign write_count = head_write ? head_count : stage_count;
+
+  // D1 is empty when the head is written, and D0's group reaches the queue behind it
+  assign issue_allow = head_write ? room_need <= QUEUE_DEPTH - LANES :
+      {1'b0, queue_count} + {3'd0, d1_count} <= QUEUE_DEPTH - LANES;
 
   // D0 issues no block younger than an entry that stays unwritten after this cycle
-  wire gate_valid = write ? held_two : held_one;
-  wire [PTR_W-1:0] gate_ptr = write ? second_ptr : head_ptr;
+  wire gate_valid = head_write ? held_two : held_one;
+  wire [PTR_W-1:0] gate_ptr = head_write ? second_ptr : head_ptr;
 
   assign d0_head_allow = !gate_valid || younger(gate_ptr, d0_head_ptr);
   assign d0_next_allow = !gate_valid || younger(gate_ptr, d0_next_ptr);
+
+  // The block handed over to the stage in this cycle will find its final prediction and a
+  // free entry in its first stage cycle, as far as registers tell. Fetch holds the icache
+  // block behind it in IF1 otherwise.
+  wire [NUM_W:0] filled = {1'b0, count_reg} + {{NUM_W{1'b0}}, stage_valid};
+  assign take_open = (take_final || f2_ptr == take_ptr) && filled < DEPTH;
 
   // A redirect drops a suffix of the entries, so the survivors are counted from the head.
   // The block pushed in a cycle is younger than every entry and is never pushed with a drop.
@@ -124,9 +156,8 @@ module hf_uopc_write_queue #(
     end
   end
 
-  wire head_leaves = write && alive[0];
+  wire head_leaves = head_write && alive[0];
   wire [NUM_W-1:0] left = kept - {{(NUM_W - 1) {1'b0}}, head_leaves};
-  wire [SLOT_W-1:0] tail = slot_plus(head_reg, count_reg);
 
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
@@ -138,14 +169,16 @@ module hf_uopc_write_queue #(
     end
   end
 
-  // Every entry is written from the stage's outputs when it is pushed and read only from
-  // the head, so no entry moves.
+  // The free entry at the tail follows the stage's block while the stage holds one, so the
+  // late pop only steps the count. No entry moves.
+  wire tail_load = stage_valid && open;
+
   always @(posedge clk) begin
-    if (push) begin
-      ptr_reg[tail] <= push_ptr;
-      valid_reg[tail] <= push_valid;
-      uop_reg[tail] <= push_uop;
-      count_uops_reg[tail] <= push_count;
+    if (tail_load) begin
+      ptr_reg[tail] <= stage_ptr;
+      valid_reg[tail] <= stage_uop_valid;
+      uop_reg[tail] <= stage_uop;
+      count_uops_reg[tail] <= stage_count;
     end
   end
 

@@ -26,6 +26,8 @@ module hf_write_queue_checker #(
     input logic [3*`HF_FTQ_PTR_W-1:0] ibuf_ptr,
     input logic pd_valid,
     input logic [`HF_FTQ_PTR_W-1:0] pd_ptr,
+    input logic hold_valid,
+    input logic [`HF_FTQ_PTR_W-1:0] hold_ptr,
     input logic [`HF_UC_BLOCK_UOPS-1:0] queue_in_valid,
     input logic [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] queue_in_uop,
     input logic [5:0] queue_count
@@ -49,7 +51,7 @@ module hf_write_queue_checker #(
     for (int i = 0; i < DEPTH; i++) entry[i] = slot_ptrs[PTR_W*((int'(head)+i)%DEPTH)+:PTR_W];
 
   // no D1 lane passes an entry that is still held, and no block older than the head is left
-  // before the queue when the head is written
+  // before the queue when the head is written, in D1, the instruction buffer or predecode
   logic lanes_behind;
   logic older_left;
   logic push_behind;
@@ -67,6 +69,7 @@ module hf_write_queue_checker #(
       if (ibuf_valid[r] && younger(entry[0], ibuf_ptr[PTR_W*r+:PTR_W])) older_left = 1'b1;
     end
     if (pd_valid && younger(entry[0], pd_ptr)) older_left = 1'b1;
+    if (hold_valid && younger(entry[0], hold_ptr)) older_left = 1'b1;
     if (|d1_valid) older_left = 1'b1;
     for (int i = 0; i < DEPTH; i++) begin
       if (i < count && !younger(push_ptr, entry[i])) push_behind = 1'b0;
@@ -156,9 +159,9 @@ bind hf_uopc hf_write_queue_checker u_write_queue_checker (
     .rd_ptr(rd_ptr),
     .fence_hold(fence_hold),
     .push(g_write_queue.u_write_queue.push),
-    .push_ptr(g_write_queue.u_write_queue.push_ptr),
-    .write(g_write_queue.w_write),
-    .pass(g_write_queue.pass),
+    .push_ptr(g_write_queue.u_write_queue.stage_ptr),
+    .write(g_write_queue.u_write_queue.head_write),
+    .pass(g_write_queue.u_write_queue.pass),
     .count(g_write_queue.u_write_queue.count_reg),
     .head(g_write_queue.u_write_queue.head_reg),
     .slot_ptrs({
@@ -173,6 +176,8 @@ bind hf_uopc hf_write_queue_checker u_write_queue_checker (
     .ibuf_ptr({u_ibuf.ptr_reg[2], u_ibuf.ptr_reg[1], u_ibuf.ptr_reg[0]}),
     .pd_valid(pd_valid),
     .pd_ptr(pd_ptr),
+    .hold_valid(pdec_hold_valid),
+    .hold_ptr(pdec_hold_ptr),
     .queue_in_valid(queue_in_valid),
     .queue_in_uop(queue_in_uop),
     .queue_count(queue_count)

@@ -159,6 +159,7 @@ module tb_fetch;
       .uc_if2_va(),
       .uc_cmp_ok(uc_cmp_ok),
       .uc_cmp_dangle(1'b0),
+      .uc_take_open(1'b0),
       .uc_take(uc_take),
       .uc_take_ptr(uc_take_ptr),
       .uc_take_end(),

@@ -133,6 +133,7 @@ module tb_fetch_lb;
       .uc_if2_va(),
       .uc_cmp_ok(uc_cmp_ok),
       .uc_cmp_dangle(1'b0),
+      .uc_take_open(take_open),
       .uc_take(uc_take),
       .uc_take_ptr(uc_take_ptr),
       .uc_take_end(),
@@ -263,6 +264,15 @@ module tb_fetch_lb;
   int stay_fails;
   int follows;
   int behind_fails;
+  int behind_holds;
+
+  // The model's stage decides at the clock edge whether its block leaves in the cycle, so
+  // that decision is known from registers for the whole cycle and serves as pop_known. The
+  // stage's forecast for a block in its hand-over cycle is drawn at random, so that the
+  // icache block behind a loop-buffer block both waits in IF1 and reads at once.
+  logic take_open;
+
+  always @(negedge clk) take_open <= ($urandom % 4) != 0;
 
   task automatic error(input string what);
     $display("ERROR %0d: %s", cycle, what);
@@ -570,6 +580,14 @@ module tb_fetch_lb;
         end
       end
       stayed <= stage_valid && uc_stay;
+      if (dut.u_issue.if1_valid_reg && !dut.if1_uc_reg && !dut.if1_advance && !dut.if1_kill &&
+          dut.if2_valid_reg && dut.u_track.if2_uc_reg && dut.if1_ptr_reg == ptr_next(dut.if2_ptr_reg) &&
+          !(stage_valid && !uc_pop && !uc_fail && !uc_stay)) begin
+        behind_holds++;
+        if (take_open && !dut.u_issue.if1_own_hold && !dut.outq_busy) begin
+          error($sformatf("icache block %0d held in IF1 behind a block forecast to leave", dut.if1_ptr_reg));
+        end
+      end
       if (dut.u_track.pop_second) begin
         follows++;
         if (!uc_pop || dut.if2_ptr_reg != ptr_next(stage_ptr)) begin
@@ -858,9 +876,9 @@ module tb_fetch_lb;
         keeps_named_lb == 0 || redirect_takes == 0) begin
       error("a case of the final-prediction wait was not exercised");
     end
-    $display("%0d icache blocks delivered as their loop-buffer predecessor left the stage, %0d failed in IF2 behind it, %0d failed in IF2 behind a stage that stayed with its wait flag low",
-             follows, behind_fails, stay_fails);
-    if (follows == 0 || behind_fails == 0 || stay_fails == 0) begin
+    $display("%0d icache blocks delivered as their loop-buffer predecessor left the stage, %0d held in IF1 behind it, %0d failed in IF2 behind it, %0d failed in IF2 behind a stage that stayed with its wait flag low",
+             follows, behind_holds, behind_fails, stay_fails);
+    if (follows == 0 || behind_holds == 0 || stay_fails == 0) begin
       error("a case of an icache block behind a loop-buffer block was not exercised");
     end
     $display("delivered %0d from the loop buffer, %0d through the icache, %0d failed",

@@ -29,6 +29,8 @@
   logic pd_taken = 1'b0;
   logic outq_busy = 1'b0;
   logic pdec_wait = 1'b0;
+  logic pdec_hold_valid = 1'b0;
+  logic [PTR_W-1:0] pdec_hold_ptr = '0;
 
   // The testbench that includes this file drives pdec_busy, because the two builds model
   // predecode differently.
@@ -172,6 +174,8 @@
       .outq_busy(outq_busy),
       .pdec_busy(pdec_busy),
       .pdec_wait(pdec_wait),
+      .pdec_hold_valid(pdec_hold_valid),
+      .pdec_hold_ptr(pdec_hold_ptr),
       .uc_busy(uc_busy),
       .uc_wait(),
       .uc_pop(uc_pop),

@@ -231,7 +231,9 @@ module tb_uopc_e;
     pdec_wait = 1'b1;
     fork
       begin
-        // updated with the clock edge, because the stage answers in the same cycle
+        // Updated with the clock edge. The stage decides from the output-queue flag of the
+        // same cycle, so a change one unit after the edge would race with the sampling of
+        // uc_pop by supply, which happens then too.
         repeat (cycles) @(posedge clk);
         outq_busy <= 1'b0;
         if (!own_window) begin
@@ -422,7 +424,8 @@ module tb_uopc_e;
     va = 48'ha000;
 
     // Three blocks enter the queue behind the icache blocks, a younger icache block follows
-    // them, and a fourth block waits in the stage with its wait flag while the queue is full.
+    // them, and a fourth block stays in the stage while the queue is full, with its wait flag
+    // low, because that flag comes from flops.
     // At rename all arrive in FTQ order.
     fill_decoders(va);
     for (int n = 0; n < 3; n++) supply(body, 0, 1, 7, 1, 48'h6000, 1);
@@ -436,7 +439,7 @@ module tb_uopc_e;
       begin
         repeat (6) @(posedge clk);
         #1;
-        if (!dut.uc_busy || !dut.uc_wait) fail_check("block behind a full write queue not waiting");
+        if (!dut.uc_busy || dut.uc_wait) fail_check("block behind a full write queue not kept, or kept with the wait flag");
         if (write_queue_count() != 3) fail_check("write queue written while older blocks wait");
         ready_percent = 100;
       end
@@ -458,6 +461,45 @@ module tb_uopc_e;
     if (write_queue_count() != 2) fail_check($sformatf("write queue holds %0d blocks after the redirect, want 2",
                                                        write_queue_count()));
     ready_percent = 100;
+    drain();
+
+    // A block in predecode's hold keeps the head in the queue only when it is older. The hold
+    // is modelled by its flags alone, so no block of it arrives.
+    fill_decoders(va);
+    supply(body, 0, 1, 7, 1, 48'h6000, 1);
+    kept = next_ptr;
+    pdec_busy = 1'b1;
+    pdec_hold_valid = 1'b1;
+    pdec_hold_ptr = kept - 2'd2;
+    ready_percent = 100;
+    writes_before = hits;
+    repeat (40) @(posedge clk);
+    #1;
+    if (write_queue_count() != 1 || hits != writes_before) fail_check("head written past an older held block");
+    pdec_hold_ptr = kept;
+    repeat (4) @(posedge clk);
+    #1;
+    if (write_queue_count() != 0) fail_check("head kept behind a younger held block");
+    pdec_busy = 1'b0;
+    pdec_hold_valid = 1'b0;
+    drain();
+
+    // a redirect of every block in the cycle the head is written: the block is not counted
+    fill_decoders(va);
+    for (int n = 0; n < 2; n++) supply(body, 0, 1, 7, 1, 48'h6000, 1);
+    writes_before = hits;
+    ready_percent = 100;
+    while (!dut.g_write_queue.u_write_queue.head_write) begin
+      @(posedge clk);
+      #1;
+    end
+    rd_valid = 1'b1;
+    rd_all = 1'b1;
+    @(posedge clk);
+    #1 rd_valid = 1'b0;
+    rd_all = 1'b0;
+    expected.delete();
+    if (write_queue_count() != 0 || hits != writes_before) fail_check("write queue after a redirect in its write cycle");
     drain();
 
     // a fence empties the queue with the rest of the decoders
