@@ -33,6 +33,7 @@ module hf_bpu (
     output wire alloc_way_valid,
     output wire [1:0] alloc_way,
     output wire f2_valid,
+    output wire f2_busy,
     output wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
     output wire [`HF_OFF_W-1:0] f2_end,
     output wire f2_taken,
@@ -62,6 +63,11 @@ module hf_bpu (
     output wire drop_keep,
     output wire drop_self,
     output wire [`HF_FTQ_PTR_W-1:0] drop_ptr,
+    output wire ovr_pending,
+    output wire ovr_shape,
+    output wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
+    output wire [`HF_OFF_W-1:0] ovr_end,
+    output wire ovr_taken,
     output wire cm_hold_valid,
     output wire [`HF_FTQ_PTR_W-1:0] cm_hold_ptr,
     output wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
@@ -173,10 +179,6 @@ module hf_bpu (
   wire rep_pop;
   wire [VA_W-1:0] rep_push_addr;
 
-  wire ovr_pending;
-  wire [PTR_W-1:0] ovr_ptr;
-  wire [OFF_W-1:0] ovr_end;
-  wire ovr_taken;
   wire [VA_W-1:0] ovr_target;
   wire ovr_ovf;
   wire [CFI_W-1:0] ovr_cfi;
@@ -450,6 +452,7 @@ module hf_bpu (
       .ras_top(ras_top),
       .ras_live(ras_live),
       .f2_valid(f2_valid),
+      .f2_busy(f2_busy),
       .f2_ptr(f2_ptr),
       .f2_pc(f2_pc),
       .f2_end(f2_end),
@@ -473,6 +476,7 @@ module hf_bpu (
       .ub_wr_has_ind(ub_wr_has_ind),
       .ub_wr_has_ret(ub_wr_has_ret),
       .ovr_pending(ovr_pending),
+      .ovr_shape(ovr_shape),
       .ovr_ptr(ovr_ptr),
       .ovr_end(ovr_end),
       .ovr_taken(ovr_taken),

@@ -33,6 +33,7 @@ module hf_bpu_pred (
     input wire [`HF_VA_W-1:0] ras_top,
     input wire ras_live,
     output wire f2_valid,
+    output wire f2_busy,
     output wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
     output wire [`HF_VA_W-1:0] f2_pc,
     output wire [`HF_OFF_W-1:0] f2_end,
@@ -56,6 +57,7 @@ module hf_bpu_pred (
     output wire ub_wr_has_ind,
     output wire ub_wr_has_ret,
     output wire ovr_pending,
+    output wire ovr_shape,
     output wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
     output wire [`HF_OFF_W-1:0] ovr_end,
     output wire ovr_taken,
@@ -340,8 +342,12 @@ module hf_bpu_pred (
   wire flags_differ = s2_rec_reg[R_HAS_BR] != fin_has_br ||
       s2_rec_reg[R_HAS_IND] != fin_has_ind || s2_rec_reg[R_HAS_RET] != fin_has_ret;
   wire override_fire = s2_live && !s2_bad && differs && !rd_valid;
+  // the end, direction or taken target changes, which a loop-buffer record cannot follow
+  wire shape_differs = s2_rec_reg[R_END+:OFF_W] != fin_end || s2_rec_reg[R_TAKEN] != fin_taken ||
+      (fin_taken && target_differs);
 
   reg ovr_pending_reg;
+  reg ovr_shape_reg;
   reg [PTR_W-1:0] ovr_ptr_reg;
   reg [OFF_W-1:0] ovr_end_reg;
   reg ovr_taken_reg;
@@ -363,6 +369,7 @@ module hf_bpu_pred (
 
   always @(posedge clk) begin
     if (override_fire) begin
+      ovr_shape_reg <= shape_differs;
       ovr_ptr_reg <= s2_ptr;
       ovr_end_reg <= fin_end;
       ovr_taken_reg <= fin_taken;
@@ -377,6 +384,7 @@ module hf_bpu_pred (
   end
 
   assign ovr_pending = ovr_pending_reg;
+  assign ovr_shape = ovr_shape_reg;
   assign ovr_ptr = ovr_ptr_reg;
   assign ovr_end = ovr_end_reg;
   assign ovr_taken = ovr_taken_reg;
@@ -391,6 +399,7 @@ module hf_bpu_pred (
 
   // FTQ write
   assign f2_valid = s2_live;
+  assign f2_busy = s2_valid_reg;
   assign f2_ptr = s2_ptr;
   assign f2_pc = s2_pc;
   assign f2_end = fin_end;

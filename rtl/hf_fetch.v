@@ -14,6 +14,7 @@ module hf_fetch (
     input wire fq_taken,
     input wire [`HF_VA_W-1:0] fq_target,
     input wire fq_final,
+    input wire fq_in_f2,
     input wire fq_way_valid,
     input wire [1:0] fq_way,
     input wire pf_valid,
@@ -24,6 +25,11 @@ module hf_fetch (
     input wire rd_keep,
     input wire rd_flush_self,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire ovr_pending,
+    input wire ovr_shape,
+    input wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
+    input wire [`HF_OFF_W-1:0] ovr_end,
+    input wire ovr_taken,
     output wire hw_valid,
     output wire [`HF_FTQ_PTR_W-1:0] hw_ptr,
     output wire [1:0] hw_way,
@@ -153,7 +159,7 @@ module hf_fetch (
   wire if1_one_way_reg;
   wire if1_fault_reg;
   wire [XC_W-1:0] if1_cause_reg;
-  wire if1_uc_reg;
+  wire if1_uc;
   wire if1_kill;
   wire if1_lookup;
   wire if1_answer_load;
@@ -249,6 +255,7 @@ module hf_fetch (
       .fq_taken(fq_taken),
       .fq_target(fq_target),
       .fq_final(fq_final),
+      .fq_in_f2(fq_in_f2),
       .fb_full(fb_full),
       .fb_candidate(fb_candidate),
       .alloc_slot(fq_ptr[FB_W-1:0]),
@@ -302,6 +309,11 @@ module hf_fetch (
       .uc_behind(uc_behind),
       .if1_after_head(if1_after_head),
       .if1_behind_uc(if1_behind_uc),
+      .ovr_pending(ovr_pending),
+      .ovr_shape(ovr_shape),
+      .ovr_ptr(ovr_ptr),
+      .ovr_end(ovr_end),
+      .ovr_taken(ovr_taken),
       .new_alloc(new_alloc),
       .issue_fb(issue_fb),
       .issue_new(issue_new),
@@ -313,7 +325,7 @@ module hf_fetch (
       .if1_one_way_reg(if1_one_way_reg),
       .if1_fault_reg(if1_fault_reg),
       .if1_cause_reg(if1_cause_reg),
-      .if1_uc_reg(if1_uc_reg),
+      .if1_uc(if1_uc),
       .if1_kill(if1_kill),
       .if1_lookup(if1_lookup),
       .if1_answer_load(if1_answer_load),
@@ -372,7 +384,7 @@ module hf_fetch (
       .if1_va_reg(if1_va_reg),
       .if1_fault_reg(if1_fault_reg),
       .if1_cause_reg(if1_cause_reg),
-      .if1_uc_reg(if1_uc_reg),
+      .if1_uc(if1_uc),
       .fb_full(fb_full),
       .fb_candidate(fb_candidate),
       .issue_slot(issue_slot),

@@ -23,6 +23,7 @@ module hf_fetch_issue #(
     input wire fq_taken,
     input wire [`HF_VA_W-1:0] fq_target,
     input wire fq_final,
+    input wire fq_in_f2,
     input wire fb_full,
     input wire fb_candidate,
     input wire [FB_W-1:0] alloc_slot,
@@ -76,6 +77,11 @@ module hf_fetch_issue #(
     input wire uc_behind,
     input wire if1_after_head,
     input wire if1_behind_uc,
+    input wire ovr_pending,
+    input wire ovr_shape,
+    input wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
+    input wire [`HF_OFF_W-1:0] ovr_end,
+    input wire ovr_taken,
     output wire new_alloc,
     output wire issue_fb,
     output wire issue_new,
@@ -87,7 +93,7 @@ module hf_fetch_issue #(
     output reg if1_one_way_reg,
     output reg if1_fault_reg,
     output reg [`HF_XC_W-1:0] if1_cause_reg,
-    output reg if1_uc_reg,
+    output wire if1_uc,
     output wire if1_kill,
     output wire if1_lookup,
     output wire if1_answer_load,
@@ -121,6 +127,7 @@ module hf_fetch_issue #(
   `include "hf_ftq_drop.vh"
 
   reg if1_valid_reg;
+  reg if1_uc_reg;
   reg [1:0] if1_way_reg;
   reg if1_inherit_reg;
   reg [UC_WAY_W-1:0] if1_uc_way_reg;
@@ -130,8 +137,10 @@ module hf_fetch_issue #(
   reg prev_open_reg;
 
   // IF1 progress
-  assign if1_kill   = dropped(if1_ptr_reg) || fence_hold;
-  assign if1_icache = if1_valid_reg && !if1_fault_reg && !if1_uc_reg;
+  wire if1_convert;
+  assign if1_uc = if1_uc_reg && !if1_convert;
+  assign if1_kill = dropped(if1_ptr_reg) || fence_hold;
+  assign if1_icache = if1_valid_reg && !if1_fault_reg && !if1_uc;
   wire if1_read = if1_icache && !if1_kill;
 
   // The ITLB answer registers keep the lookup of a block that stays in IF1, so the block
@@ -154,12 +163,12 @@ module hf_fetch_issue #(
   // that IF2 holds, or as the block right after the head. Its array read waits for the
   // release cycle, because the macro outputs do not last through idle cycles.
   wire uc_hold = uc_wait && uc_behind;
-  wire wait_stop = uc_behind || (if1_after_head && !if1_uc_reg);
+  wire wait_stop = uc_behind || (if1_after_head && !if1_uc);
 
   // An icache or fault block right behind a micro-op cache block in IF2 waits one cycle
   // whatever the delivery stage does. Read now, it would reach IF2 in the cycle the stage
   // holds the handed-over block and fail there. All operands are registers.
-  wire behind_uc_wait = !if1_uc_reg && if1_behind_uc;
+  wire behind_uc_wait = !if1_uc && if1_behind_uc;
   wire if1_wait = (uc_wait && wait_stop) || behind_uc_wait;
   wire if1_uc_hold = if1_valid_reg && !if1_kill && if1_wait;
   wire if1_hold = if1_own_hold || if1_uc_hold;
@@ -180,10 +189,9 @@ module hf_fetch_issue #(
   wire can_issue = !fence_hold && !if1_own_hold && !replay_now && in_flight < OUT_DEPTH &&
       !(uc_wait && uc_stop) && !(if1_valid_reg && behind_uc_wait);
 
-  // While the loop buffer supplies and the wait is armed, the FTQ head is taken only once F2
-  // or a redirect has written it, because IF0 runs right behind F0 then, and a block issued
-  // on the micro-BTB's end would meet the F2 override after its lookup. The operands are
-  // registers.
+  // While the loop buffer supplies and the wait is armed, the FTQ head is taken once it is
+  // final or in F2, so that an override of a block issued on the micro-BTB's end finds it in
+  // IF1 at the latest. The operands are registers.
   wire lb_wait;
 
   // A backend redirect reaches the FTQ one cycle after it drops everything here, so
@@ -219,16 +227,23 @@ module hf_fetch_issue #(
   // so it goes through the icache. The record names the block issued last, so
   // a rewind of the issue order clears it. In P a block sent this way does not
   // set it again, which keeps a straight run behind it in the micro-op cache.
-  wire after_open = prev_open_reg && uc_lk_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
+  wire open_named;
+  wire open_final;
+  wire after_open = (open_named ? open_final : prev_open_reg) &&
+      uc_lk_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
   wire uc_allowed = fb_next ? issue_uc_ok : !fq_va_bad;
-  wire lk_uc = uc_lk_hit && uc_allowed && !after_open;
+  wire lb_keep;
+  wire lk_skip;
+  wire lk_uc = uc_lk_hit && uc_allowed && !after_open && !lb_keep;
 
   // A loop-buffer block keeps its record index in its buffer slot. Issued again
   // from the buffer it is not looked up, because the loop buffer already expects
   // a later record. It reads its record, or goes through the icache when the
   // record failed or an open icache block is just ahead of it.
   wire issue_any = issue_fb || issue_new;
-  wire lb_keep;
+  wire issue_uc;
+  wire open_clear;
+  wire open_drop;
   wire lb_reuse;
   wire [UC_WAY_W-1:0] lb_reuse_index;
   wire hit_closed;
@@ -237,14 +252,33 @@ module hf_fetch_issue #(
     if (`HF_LB_UOPS > 0) begin : g_lb_slots
       wire [FB_W-1:0] lk_slot = issue_fb ? issue_slot : alloc_slot;
       reg [FB_DEPTH-1:0] lb_held_reg;
+      reg [FB_DEPTH-1:0] lb_stale_reg;
+      reg [FB_DEPTH-1:0] lb_early_reg;
       reg [UC_WAY_W-1:0] lb_index_reg[0:FB_DEPTH-1];
 
+      // An override that changes the end, direction or target of the loop-buffer block in
+      // IF1 leaves it a record that no longer matches, so the block reads the ITLB and the
+      // icache in this cycle instead. The override comes from the F2 registers, which adds a
+      // path from them through a pointer compare to the lookup address select, the port claim
+      // and the probe bar. The late drop broadcast still reaches only the read enables,
+      // through if1_kill. An override that loses to an older redirect drops the block, so the
+      // conversion never needs the broadcast itself.
+      assign if1_convert = if1_valid_reg && if1_uc_reg && ovr_pending && ovr_shape &&
+          ovr_ptr == if1_ptr_reg;
+
+      // A converted block stays out of the loop buffer: issued again, it is neither looked up
+      // nor given its record.
       always @(posedge clk) begin
         if (!rst_n) begin
-          lb_held_reg <= {FB_DEPTH{1'b0}};
+          lb_held_reg  <= {FB_DEPTH{1'b0}};
+          lb_stale_reg <= {FB_DEPTH{1'b0}};
         end else begin
+          if (if1_convert) begin
+            lb_stale_reg[if1_slot_reg] <= 1'b1;
+          end
           if (new_alloc) begin
-            lb_held_reg[alloc_slot] <= 1'b0;
+            lb_held_reg[alloc_slot]  <= 1'b0;
+            lb_stale_reg[alloc_slot] <= 1'b0;
           end
           if (uc_lk_issue) begin
             lb_held_reg[lk_slot] <= uc_lk_issue_lb;
@@ -257,6 +291,21 @@ module hf_fetch_issue #(
           lb_index_reg[lk_slot] <= uc_lk_way;
         end
       end
+
+      // A block taken in its F2 cycle during a supply shows the micro-BTB's shape. When that
+      // shape misses the loop buffer, the block goes through the icache without a lookup, so
+      // that a shape F2 then corrects counts no miss of the body and moves no record. A real
+      // miss is counted at the next block, which meets the same record. The flag is kept
+      // with the block for its issue from the fetch buffer.
+      wire take_early = uc_supply && fq_in_f2 && !fq_final && !rd_valid;
+
+      always @(posedge clk) begin
+        if (new_alloc) begin
+          lb_early_reg[alloc_slot] <= take_early;
+        end
+      end
+
+      assign lk_skip = (fb_next ? lb_early_reg[issue_slot] : take_early) && !uc_lk_hit;
 
       // The wait costs up to three cycles in every supply and pays only where F2 overrides
       // blocks of the loop. A redirect that keeps its block while a supply runs (an override
@@ -273,19 +322,63 @@ module hf_fetch_issue #(
 
       // A redirect ends the supply, and the head it leaves is F0's new entry or none, so the
       // wait is off in its cycle.
-      assign lb_wait = wait_armed_reg && uc_supply && !fq_final && !rd_valid;
+      assign lb_wait = wait_armed_reg && uc_supply && !fq_final && !fq_in_f2 && !rd_valid;
 
       assign lb_keep = fb_next && lb_held_reg[issue_slot];
-      assign lb_reuse = lb_keep && issue_uc_ok && !after_open;
+      assign lb_reuse = lb_keep && !lb_stale_reg[issue_slot] && issue_uc_ok && !after_open;
       assign lb_reuse_index = lb_index_reg[issue_slot];
+
+      // The open-block condition belongs to the block issued last. A redirect that drops that
+      // block clears it, and a block issued in the redirect cycle, which always survives it,
+      // loads it as usual. An override of the block, when it goes through the icache (also
+      // when converted in IF1), sets it from the final end and direction, which the issue
+      // did not know. The override fields are registers, so this reaches the lookup from
+      // flops.
+      reg open_valid_reg;
+      reg open_icache_reg;
+      reg [`HF_FTQ_PTR_W-1:0] open_ptr_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || uc_fail || (head_fail && !replay_now)) begin
+          open_valid_reg <= 1'b0;
+        end else if (replay_now || issue_any) begin
+          open_valid_reg <= 1'b1;
+        end else if (open_drop) begin
+          open_valid_reg <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (replay_now) begin
+          open_ptr_reg <= if2_ptr;
+          open_icache_reg <= 1'b1;
+        end else if (issue_any) begin
+          open_ptr_reg <= issue_fb ? issue_ptr : fq_ptr;
+          open_icache_reg <= !issue_uc;
+        end
+      end
+
+      assign open_clear = 1'b0;
+      assign open_drop = dropped(open_ptr_reg);
+      assign open_named = open_valid_reg && ovr_pending && ovr_ptr == open_ptr_reg &&
+          (open_icache_reg || if1_convert);
+      assign open_final = ovr_end == LAST_PARCEL && !ovr_taken;
 
       // Fetch does not see whether a record ends with the first half of a 32-bit instruction,
       // so a block that hit and still went through the icache counts as open.
       assign hit_closed = 1'b0;
     end else begin : g_no_lb_slots
-      wire unused_wait = uc_supply ^ fq_final;
+      wire unused_lb = &{
+        1'b0, uc_supply, fq_final, fq_in_f2, ovr_pending, ovr_shape, ovr_ptr, ovr_end, ovr_taken
+      };
+      assign if1_convert = 1'b0;
+      assign open_named = 1'b0;
+      assign open_final = 1'b0;
+      assign open_clear = rd_valid;
+      assign open_drop = 1'b0;
       assign lb_wait = 1'b0;
       assign lb_keep = 1'b0;
+      assign lk_skip = 1'b0;
       assign lb_reuse = 1'b0;
       assign lb_reuse_index = {UC_WAY_W{1'b0}};
       assign hit_closed = uc_lk_hit && uc_allowed;
@@ -294,10 +387,10 @@ module hf_fetch_issue #(
 
   // A kept block sent through the icache always counts as open, because a kept
   // block behind it would expect no straddle and fail in the delivery stage.
-  wire issue_uc = lk_uc || lb_reuse;
+  assign issue_uc = lk_uc || lb_reuse;
   wire store_ok = !lb_keep && hit_closed;
   wire issue_open = !issue_uc && !store_ok;
-  assign uc_lk_issue = issue_any && !lb_keep;
+  assign uc_lk_issue = issue_any && !lb_keep && !lk_skip;
   assign uc_lk_issue_lb = uc_lk_issue && lk_uc;
 
   // a block issued again in the cycle its own probe hits takes the hit way
@@ -351,6 +444,9 @@ module hf_fetch_issue #(
       if1_cause_reg <= bad_cause;
       if1_uc_reg <= issue_uc;
     end else begin
+      if (if1_convert) begin
+        if1_uc_reg <= 1'b0;
+      end
       if (if1_inherit_hit) begin
         if1_one_way_reg <= 1'b1;
         if1_way_reg <= hit_way;
@@ -372,7 +468,7 @@ module hf_fetch_issue #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || rd_valid || uc_fail || (head_fail && !replay_now)) begin
+    if (!rst_n || open_clear || uc_fail || (head_fail && !replay_now)) begin
       prev_open_reg <= 1'b0;
     end else if (replay_now) begin
       prev_open_reg <= if2_end == LAST_PARCEL && !if2_taken;
@@ -380,6 +476,10 @@ module hf_fetch_issue #(
       prev_open_reg <= issue_open && issue_end == LAST_PARCEL && !issue_taken;
     end else if (issue_new) begin
       prev_open_reg <= issue_open && fq_end == LAST_PARCEL && !fq_taken;
+    end else if (open_drop) begin
+      prev_open_reg <= 1'b0;
+    end else if (open_named) begin
+      prev_open_reg <= open_final;
     end
   end
 
@@ -410,7 +510,7 @@ module hf_fetch_issue #(
   // Micro-op cache data read in place of the icache and ITLB. A block dropped in
   // its IF1 cycle still reads, so the enable leaves flops, and it never reaches IF2.
   // A held IF2 block takes the port.
-  assign uc_rd_valid = uc_hold || (if1_valid_reg && if1_uc_reg);
+  assign uc_rd_valid = uc_hold || (if1_valid_reg && if1_uc);
   assign uc_rd_set = uc_hold ? if2_va[UC_SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W] :
       if1_va_reg[UC_SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
   assign uc_rd_way = uc_hold ? if2_uc_way_reg : if1_uc_way_reg;

@@ -15,10 +15,8 @@ module hf_ftq (
     input wire alloc_way_valid,
     input wire [1:0] alloc_way,
     input wire f2_valid,
-    // writes and reads address entries by index alone
-    // verilator lint_off UNUSEDSIGNAL
+    input wire f2_busy,
     input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
-    // verilator lint_on UNUSEDSIGNAL
     input wire [`HF_OFF_W-1:0] f2_end,
     input wire f2_taken,
     input wire [`HF_VA_W-1:0] f2_target,
@@ -69,6 +67,7 @@ module hf_ftq (
     output wire fq_way_valid,
     output wire [1:0] fq_way,
     output wire fq_final,
+    output wire fq_in_f2,
     output wire pf_valid,
     output wire [`HF_VA_W-1:0] pf_start_pc,
     input wire pf_ready,
@@ -571,6 +570,10 @@ module hf_ftq (
   end
 
   assign fq_final = fetch_final_reg;
+
+  // The head is the block in F2, which writes it at the end of this cycle. Both pointers are
+  // registers, so in a redirect cycle the flag describes the head from before the rewind.
+  assign fq_in_f2 = f2_busy && f2_ptr == fetch_reg;
 
   // read ports for repair, predecode, decode and micro-op cache delivery
   wire [IDX_W-1:0] lk_index = lk_ptr[IDX_W-1:0];

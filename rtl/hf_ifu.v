@@ -109,6 +109,7 @@ module hf_ifu (
 
   // ftq final prediction (F2)
   wire f2_valid;
+  wire f2_busy;
   wire [PTR_W-1:0] f2_ptr;
   wire [OFF_W-1:0] f2_end;
   wire f2_taken;
@@ -142,6 +143,11 @@ module hf_ifu (
   wire drop_keep;
   wire drop_self;
   wire [PTR_W-1:0] drop_ptr;
+  wire ovr_pending;
+  wire ovr_shape;
+  wire [PTR_W-1:0] ovr_ptr;
+  wire [OFF_W-1:0] ovr_end;
+  wire ovr_taken;
   wire cm_hold_valid;
   wire [PTR_W-1:0] cm_hold_ptr;
 
@@ -212,6 +218,7 @@ module hf_ifu (
   wire pf_ready;
   wire [1:0] fq_way;
   wire fq_final;
+  wire fq_in_f2;
 
   // final block end reads
   wire [PTR_W-1:0] pe_ptr;
@@ -448,6 +455,7 @@ module hf_ifu (
       .alloc_way_valid(alloc_way_valid),
       .alloc_way(alloc_way),
       .f2_valid(f2_valid),
+      .f2_busy(f2_busy),
       .f2_ptr(f2_ptr),
       .f2_end(f2_end),
       .f2_taken(f2_taken),
@@ -477,6 +485,11 @@ module hf_ifu (
       .drop_keep(drop_keep),
       .drop_self(drop_self),
       .drop_ptr(drop_ptr),
+      .ovr_pending(ovr_pending),
+      .ovr_shape(ovr_shape),
+      .ovr_ptr(ovr_ptr),
+      .ovr_end(ovr_end),
+      .ovr_taken(ovr_taken),
       .cm_hold_valid(cm_hold_valid),
       .cm_hold_ptr(cm_hold_ptr),
       .lk_ptr(lk_ptr),
@@ -544,6 +557,7 @@ module hf_ifu (
       .alloc_way_valid(alloc_way_valid),
       .alloc_way(alloc_way),
       .f2_valid(f2_valid),
+      .f2_busy(f2_busy),
       .f2_ptr(f2_ptr),
       .f2_end(f2_end),
       .f2_taken(f2_taken),
@@ -593,6 +607,7 @@ module hf_ifu (
       .fq_way_valid(fq_way_valid),
       .fq_way(fq_way),
       .fq_final(fq_final),
+      .fq_in_f2(fq_in_f2),
       .pf_valid(pf_valid),
       .pf_start_pc(pf_start_pc),
       .pf_ready(pf_ready),
@@ -689,6 +704,7 @@ module hf_ifu (
       .fq_way_valid(fq_way_valid),
       .fq_way(fq_way),
       .fq_final(fq_final),
+      .fq_in_f2(fq_in_f2),
       .pf_valid(pf_valid),
       .pf_start_pc(pf_start_pc),
       .pf_ready(pf_ready),
@@ -697,6 +713,11 @@ module hf_ifu (
       .rd_keep(drop_keep),
       .rd_flush_self(drop_self),
       .rd_ptr(drop_ptr),
+      .ovr_pending(ovr_pending),
+      .ovr_shape(ovr_shape),
+      .ovr_ptr(ovr_ptr),
+      .ovr_end(ovr_end),
+      .ovr_taken(ovr_taken),
       .hw_valid(fetch_hw_valid),
       .hw_ptr(hw_ptr),
       .hw_way(hw_way),

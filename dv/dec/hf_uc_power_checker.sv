@@ -119,7 +119,7 @@ module uc_power_bind;
       .alloc_fire(alloc_valid && alloc_ready),
       .alloc_ptr(alloc_ptr),
       .if1_valid(u_fetch.u_issue.if1_valid_reg),
-      .if1_uc(u_fetch.if1_uc_reg),
+      .if1_uc(u_fetch.if1_uc),
       .if1_ptr(u_fetch.if1_ptr_reg),
       .ic_tag_read({
         u_fetch.u_icache.g_way[3].u_tag.en && !u_fetch.u_icache.g_way[3].u_tag.we,

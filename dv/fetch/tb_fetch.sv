@@ -120,6 +120,7 @@ module tb_fetch;
       .fq_taken(fq_taken),
       .fq_target(fq_target),
       .fq_final(1'b1),
+      .fq_in_f2(1'b0),
       .fq_way_valid(fq_way_valid),
       .fq_way(fq_way),
       .pf_valid(pf_valid),
@@ -130,6 +131,11 @@ module tb_fetch;
       .rd_keep(rd_keep),
       .rd_flush_self(rd_flush_self),
       .rd_ptr(rd_ptr),
+      .ovr_pending(1'b0),
+      .ovr_shape(1'b0),
+      .ovr_ptr({`HF_FTQ_PTR_W{1'b0}}),
+      .ovr_end({`HF_OFF_W{1'b0}}),
+      .ovr_taken(1'b0),
       .hw_valid(hw_valid),
       .hw_ptr(hw_ptr),
       .hw_way(hw_way),
@@ -552,7 +558,7 @@ module tb_fetch;
         behind_fails++;
         errors++;
       end
-      if (dut.u_issue.if1_valid_reg && !dut.if1_uc_reg && !dut.if1_advance && !dut.if1_kill &&
+      if (dut.u_issue.if1_valid_reg && !dut.if1_uc && !dut.if1_advance && !dut.if1_kill &&
           dut.if2_valid_reg && dut.u_track.if2_uc_reg && dut.if1_ptr_reg == ptr_inc(dut.if2_ptr_reg) &&
           !(stage_valid && !uc_pop))
         behind_holds++;

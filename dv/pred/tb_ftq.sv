@@ -1210,6 +1210,7 @@ module tb_ftq;
       .alloc_way_valid(bus.alloc_way_valid),
       .alloc_way(bus.alloc_way),
       .f2_valid(bus.f2_valid),
+      .f2_busy(bus.f2_valid),
       .f2_ptr(bus.f2_ptr),
       .f2_end(bus.f2_end),
       .f2_taken(bus.f2_taken),
