@@ -24,11 +24,16 @@ module tb_fetch_lb;
   logic fq_taken;
   logic [VA_W-1:0] fq_target;
   logic fq_final;
+  logic fq_in_f2;
   logic uc_supply;
   logic rd_valid;
   logic rd_all;
   logic rd_keep;
   logic [PTR_W-1:0] rd_ptr;
+  logic ovr_pending;
+  logic ovr_shape;
+  logic [OFF_W-1:0] ovr_end;
+  logic ovr_taken;
   wire fp_valid;
   logic fp_ready;
   wire [PTR_W-1:0] fp_ptr;
@@ -89,6 +94,7 @@ module tb_fetch_lb;
       .fq_taken(fq_taken),
       .fq_target(fq_target),
       .fq_final(fq_final),
+      .fq_in_f2(fq_in_f2),
       .fq_way_valid(1'b0),
       .fq_way(2'd0),
       .pf_valid(1'b0),
@@ -99,6 +105,11 @@ module tb_fetch_lb;
       .rd_keep(rd_keep),
       .rd_flush_self(1'b0),
       .rd_ptr(rd_ptr),
+      .ovr_pending(ovr_pending),
+      .ovr_shape(ovr_shape),
+      .ovr_ptr(rd_ptr),
+      .ovr_end(ovr_end),
+      .ovr_taken(ovr_taken),
       .hw_valid(),
       .hw_ptr(),
       .hw_way(),
@@ -249,6 +260,10 @@ module tb_fetch_lb;
   int discards;
   int restarts;
   int waits;
+  int f2_takes;
+  block_t pending_y;
+  bit y_due;
+  int f2_stale_takes;
   int wait_hits;
   int wait_rewrites;
   int start_early;
@@ -332,6 +347,175 @@ module tb_fetch_lb;
     else if (rd_valid && uc_supply) armed <= 1'b1;
   end
 
+  // F0 of the override phase: one block a cycle, written by F2 two cycles later, and an
+  // override in the cycle after when F2 disagrees with F0. The override keeps its block and
+  // drops the younger ones, and F0's next block is shown in its cycle.
+  typedef struct {
+    int at;
+    block_t final_shape;
+    bit differs;
+    bit shape;
+    int rec_after;
+  } f2_t;
+  f2_t f2_due[bit [PTR_W-1:0]];
+  bit f0_on;
+  int f0_left;
+  bit f0_redirect;
+  bit follow_target;
+  int kept_outstanding;
+  bit drop_pending;
+  int overrides;
+  int overrides_in_if1;
+  int conversions;
+  int convert_reads;
+  int convert_delivered;
+  int history_keeps;
+  bit converted[bit [PTR_W-1:0]];
+
+  // open icache block X issued in an override's cycle, then block Y at the next window's start
+  int open_state;
+  bit [PTR_W-1:0] open_x_ptr;
+  bit [PTR_W-1:0] open_y_ptr;
+  int open_in_redirect;
+  int open_later;
+  int open_checked;
+  int open_hits_refused;
+
+  // the block issued last and whether it went through the icache, and the final shape that
+  // an override of that block gives it
+  bit last_valid;
+  bit last_icache;
+  bit [PTR_W-1:0] last_issued;
+  bit final_valid;
+  bit final_open;
+  int final_open_refused;
+  int final_closed_taken;
+
+  function automatic bit tb_dropped(input bit [PTR_W-1:0] ptr);
+    bit older;
+    older = ptr[PTR_W-1] != rd_ptr[PTR_W-1] ? ptr[PTR_W-2:0] < rd_ptr[PTR_W-2:0] :
+        ptr[PTR_W-2:0] > rd_ptr[PTR_W-2:0];
+    tb_dropped = rd_valid && (rd_all || older || (ptr == rd_ptr && !rd_keep));
+  endfunction
+
+  function automatic bit [VA_W-1:0] next_start(input block_t b);
+    next_start = b.taken ? b.target : {b.pc[VA_W-1:4], 4'd0} + VA_W'(2 * (int'(b.last) + 1));
+  endfunction
+
+  task automatic f0_push(input block_t f0_shape, input block_t final_shape, input bit shape,
+                         input bit differs);
+    f2_due[f0_shape.ptr] = '{at: cycle + 3, final_shape: final_shape, differs: differs,
+                             shape: shape, rec_after: body_next};
+    late[f0_shape.ptr] = '{at: cycle + 3, shape: final_shape};
+    ftq.push_back(f0_shape);
+  endtask
+
+  task automatic f0_step();
+    bit found;
+    bit [PTR_W-1:0] named;
+    if (f0_redirect) begin
+      rd_valid = 1'b0;
+      rd_keep = 1'b0;
+      ovr_pending = 1'b0;
+      f0_redirect = 1'b0;
+    end
+    found = 1'b0;
+    foreach (f2_due[q]) if (f2_due[q].at == cycle) begin
+      named = q;
+      found = 1'b1;
+    end
+    if (found) begin
+      f2_t due;
+      int at_ftq;
+      due = f2_due[named];
+      f2_due.delete(named);
+      if (due.differs) begin
+        rd_valid = 1'b1;
+        rd_keep = 1'b1;
+        rd_ptr = named;
+        ovr_pending = 1'b1;
+        ovr_shape = due.shape;
+        ovr_end = due.final_shape.last;
+        ovr_taken = due.final_shape.taken;
+        f0_redirect = 1'b1;
+        overrides++;
+        if (dut.u_issue.if1_valid_reg && dut.u_issue.if1_uc_reg && dut.if1_ptr_reg == named) begin
+          overrides_in_if1++;
+        end
+
+        // The FTQ rewrites the named block and rewinds. Fetch drops the younger blocks in this
+        // cycle, so the model drops them after its checks of the cycle.
+        at_ftq = -1;
+        foreach (ftq[i]) if (ftq[i].ptr == named) at_ftq = i;
+        if (at_ftq >= 0) begin
+          ftq[at_ftq] = due.final_shape;
+          while (ftq.size() > at_ftq + 1) begin
+            late.delete(ftq[$].ptr);
+            f2_due.delete(ftq[$].ptr);
+            void'(ftq.pop_back());
+          end
+        end else begin
+          kept_outstanding = 0;
+          foreach (outstanding[i]) if (outstanding[i].ptr == named) kept_outstanding = i + 1;
+          for (int i = kept_outstanding; i < outstanding.size(); i++) begin
+            late.delete(outstanding[i].ptr);
+            f2_due.delete(outstanding[i].ptr);
+          end
+          drop_pending = 1'b1;
+          foreach (ftq[i]) begin
+            late.delete(ftq[i].ptr);
+            f2_due.delete(ftq[i].ptr);
+          end
+          ftq.delete();
+        end
+        next_ptr = ptr_next(named);
+        body_next = due.rec_after;
+
+        // now and then F0's next block is an open block that misses, and the block after it
+        // starts the next window with the body's second record
+        if (open_state == 0 && ($urandom % 2) == 0 && f0_left > 1) begin
+          block_t x;
+          block_t y;
+          x = '{ptr: next_ptr, pc: 48'h1002, last: 3'd7, taken: 1'b0, target: 48'h0};
+          y = body[1];
+          y.ptr = ptr_next(next_ptr);
+          next_ptr = ptr_next(y.ptr);
+          last_ptr = y.ptr;
+          body_next = 2;
+          f0_push(x, x, 1'b0, 1'b0);
+          open_x_ptr = x.ptr;
+          open_y_ptr = y.ptr;
+          open_state = 1;
+          pending_y = y;
+          y_due = 1'b1;
+          f0_left -= 2;
+          return;
+        end
+      end
+    end
+
+    if (y_due) begin
+      f0_push(pending_y, pending_y, 1'b0, 1'b0);
+      y_due = 1'b0;
+    end else if (f0_left > 0 && ftq.size() < 3) begin
+      block_t b;
+      int pick;
+      b = make_block();
+      pick = $urandom % 100;
+      if (b.pc[47:12] == 36'd1 && pick < 12) begin
+        f0_push(b, other_shape(b), 1'b1, 1'b1);
+        f2_due[b.ptr].rec_after = 0;
+      end else if (b.pc[47:12] == 36'd1 && pick < 20) begin
+        f0_push(other_shape(b), b, 1'b1, 1'b1);
+      end else if (pick < 26) begin
+        f0_push(b, b, 1'b0, 1'b1);
+      end else begin
+        f0_push(b, b, 1'b0, 1'b0);
+      end
+      f0_left--;
+    end
+  endtask
+
   // delivery stage model
   bit stage_valid;
   bit [PTR_W-1:0] stage_ptr;
@@ -367,7 +551,7 @@ module tb_fetch_lb;
 
   always @(negedge clk) begin
     #2;
-    fp_ready <= ($urandom % 4) != 0;
+    fp_ready <= f0_on || ($urandom % 4) != 0;
     m_axi_arready <= !burst_valid && ($urandom % 3) != 0;
     m_axi_rvalid <= 1'b0;
     m_axi_rlast <= 1'b0;
@@ -385,8 +569,10 @@ module tb_fetch_lb;
       ftq[i] = late[ftq[i].ptr].shape;
       late.delete(ftq[i].ptr);
     end
+    if (f0_on && rst_n) f0_step();
     fq_valid <= ftq.size() != 0 && rst_n && !(rd_valid && rd_all);
     fq_final <= ftq.size() != 0 && !late.exists(ftq[0].ptr);
+    fq_in_f2 <= ftq.size() != 0 && late.exists(ftq[0].ptr) && late[ftq[0].ptr].at == cycle + 1;
     if (ftq.size() != 0) begin
       fq_ptr <= ftq[0].ptr;
       fq_start_pc <= ftq[0].pc;
@@ -406,7 +592,7 @@ module tb_fetch_lb;
       pick = $urandom % 100;
       if (hold_end) uc_pop <= 1'b1;
       else if (pick < 6) uc_fail <= 1'b1;
-      else if (pick < 60) uc_pop <= 1'b1;
+      else if (pick < (f0_on ? 90 : 60)) uc_pop <= 1'b1;
       else if (pick < 66) uc_stay <= 1'b1;
     end
 
@@ -430,6 +616,16 @@ module tb_fetch_lb;
       uc_cmp_ok <= 1'b0;
       expect_index <= 0;
     end else begin
+      // blocks younger than an override's block leave the model in its cycle
+      if (drop_pending) begin
+        while (outstanding.size() > kept_outstanding) begin
+          lb_index.delete(outstanding[$].ptr);
+          converted.delete(outstanding[$].ptr);
+          void'(outstanding.pop_back());
+        end
+        drop_pending = 1'b0;
+      end
+
       // lookups present the block at their pointer, and a block that issued from
       // the loop buffer is not looked up again while it keeps its record
       if (uc_lk_issue) begin
@@ -469,7 +665,15 @@ module tb_fetch_lb;
       // expected record
       if ((rd_valid && rd_all) || uc_fail || !captured) expect_index <= 0;
       else if (uc_lk_issue && uc_lk_issue_lb) expect_index <= (expect_index + 1) % RECORDS;
-      else if (uc_lk_issue || rd_valid) expect_index <= 0;
+      else if (uc_lk_issue && follow_target) begin
+        block_t b;
+        int index;
+        b = '{ptr: uc_lk_ptr, pc: uc_lk_va, last: uc_lk_end, taken: uc_lk_taken,
+              target: uc_lk_target};
+        index = 0;
+        for (int r = RECORDS - 1; r >= 0; r--) if (body[r].pc == next_start(b)) index = r;
+        expect_index <= index;
+      end else if (uc_lk_issue || rd_valid) expect_index <= 0;
 
       // IF1 read of the record index that the block was issued with, or the second read of
       // the IF2 block that waits behind the stage
@@ -481,7 +685,10 @@ module tb_fetch_lb;
         if (dut.u_issue.uc_hold) second_reads++;
         read_index_reg <= uc_rd_way;
         read_ptr_reg <= reader;
-        if (!lb_index.exists(reader)) begin
+        if (tb_dropped(reader)) begin
+        end else if (converted.exists(reader)) begin
+          error($sformatf("record read for pointer %0d after its override", reader));
+        end else if (!lb_index.exists(reader)) begin
           error($sformatf("record read for pointer %0d, which issued without a hit", reader));
         end else if (lb_index[reader] != int'(uc_rd_way)) begin
           error($sformatf("pointer %0d reads record %0d, issued with %0d", reader, uc_rd_way,
@@ -491,8 +698,95 @@ module tb_fetch_lb;
       // a read that the model refuses sends the block through the icache
       if (read_reg && !uc_cmp_ok) lb_index.delete(read_ptr_reg);
 
+      // An override that changes the shape of the loop-buffer block in IF1 sends that block
+      // through the ITLB and the icache in the same cycle. One that changes only history bits
+      // or a stack operation leaves it a loop-buffer block.
+      if (ovr_pending && rd_valid && rd_keep && !rd_all && rd_ptr == dut.if1_ptr_reg &&
+          dut.u_issue.if1_valid_reg && dut.u_issue.if1_uc_reg && !dut.if1_kill) begin
+        if (ovr_shape) begin
+          conversions++;
+          converted[rd_ptr] = 1'b1;
+          if (dut.if1_uc || !dut.u_itlb.lk_valid) begin
+            error($sformatf("pointer %0d named in IF1 by an override did not look up the ITLB",
+                            rd_ptr));
+          end
+          if (dut.u_icache.rd_fire && !dut.u_icache.rd_probe) begin
+            convert_reads++;
+          end else if (!dut.u_issue.if1_wait && dut.ic_rd_ready) begin
+            error($sformatf("pointer %0d named in IF1 by an override read no icache way", rd_ptr));
+          end
+        end else begin
+          history_keeps++;
+          if (!dut.if1_uc) error($sformatf("pointer %0d converted without a shape change", rd_ptr));
+        end
+      end
+      if (uc_take && converted.exists(uc_take_ptr)) begin
+        error($sformatf("pointer %0d handed to the delivery stage after its override", uc_take_ptr));
+      end
+
+      // The block after an open icache block that was issued in a redirect cycle does not
+      // start from the loop buffer, because the redirect kept the open block.
+      if (dut.issue_fb || dut.issue_new || dut.replay_now) begin
+        bit [PTR_W-1:0] issued;
+        issued = dut.replay_now ? dut.if2_ptr_reg : dut.issue_fb ? dut.issue_ptr : fq_ptr;
+        if (open_state == 1 && issued == open_x_ptr) begin
+          if (rd_valid && !dut.replay_now) begin
+            open_in_redirect++;
+            open_state = 2;
+          end else begin
+            open_later++;
+            open_state = 0;
+          end
+        end else if (open_state == 2 && issued == open_y_ptr && !dut.replay_now &&
+                     !uc_fail && !dut.head_fail) begin
+          open_checked++;
+          if (uc_lk_hit) open_hits_refused++;
+          if (uc_lk_issue_lb) begin
+            error($sformatf("pointer %0d issued from the loop buffer behind open icache block %0d",
+                            open_y_ptr, open_x_ptr));
+          end
+          open_state = 0;
+        end else if (open_state == 2) begin
+          open_state = 0;
+        end
+      end else if (open_state == 2 && (uc_fail || dut.head_fail)) begin
+        open_state = 0;
+      end
+
+      // After an override of the block issued last, on the icache path or sent there by the
+      // override, the next block at a window start takes the loop buffer exactly when the
+      // final shape of that block does not run to its window end.
+      if (ovr_pending && rd_valid && rd_keep && !rd_all && last_valid && rd_ptr == last_issued &&
+          (last_icache || (ovr_shape && dut.u_issue.if1_valid_reg && dut.u_issue.if1_uc_reg &&
+                           dut.if1_ptr_reg == rd_ptr))) begin
+        final_valid = 1'b1;
+        final_open = ovr_end == 3'd7 && !ovr_taken;
+      end
+      if (uc_fail || (dut.head_fail && !dut.replay_now)) begin
+        final_valid = 1'b0;
+        last_valid = 1'b0;
+      end else if (dut.issue_fb || dut.issue_new || dut.replay_now) begin
+        if (final_valid && !dut.replay_now && uc_lk_issue && uc_lk_hit &&
+            uc_lk_va[3:0] == 4'd0) begin
+          if (final_open) final_open_refused++;
+          else final_closed_taken++;
+          if (uc_lk_issue_lb == final_open) begin
+            error($sformatf("pointer %0d %0s the loop buffer behind %0d, whose final shape %0s",
+                            uc_lk_ptr, final_open ? "took" : "was refused", last_issued,
+                            final_open ? "is open" : "is closed"));
+          end
+        end
+        final_valid = 1'b0;
+        last_valid = 1'b1;
+        last_issued = dut.replay_now ? dut.if2_ptr_reg : dut.issue_fb ? dut.issue_ptr : fq_ptr;
+        last_icache = dut.replay_now || !dut.u_issue.issue_uc;
+      end else if (tb_dropped(last_issued)) begin
+        final_valid = 1'b0;
+        last_valid = 1'b0;
+      end
+
       // delivery stage
-      if (uc_take) begin
+      if (uc_take && !tb_dropped(uc_take_ptr)) begin
         bit found;
         found = 0;
         foreach (outstanding[i]) if (outstanding[i].ptr == uc_take_ptr) begin
@@ -522,7 +816,7 @@ module tb_fetch_lb;
       if (rd_valid && rd_all) begin
         stage_valid <= 1'b0;
         uc_busy <= 1'b0;
-      end else if (uc_take) begin
+      end else if (uc_take && !tb_dropped(uc_take_ptr)) begin
         stage_valid <= 1'b1;
         uc_busy <= 1'b1;
         stage_ptr <= uc_take_ptr;
@@ -532,7 +826,7 @@ module tb_fetch_lb;
       end
 
       // icache blocks
-      if (fp_valid && fp_ready) begin
+      if (fp_valid && fp_ready && !tb_dropped(fp_ptr)) begin
         bit [WIN_W-1:0] data;
         bit [`HF_PA_W-1:0] window;
         if (outstanding.size() == 0 || outstanding[0].ptr != fp_ptr) begin
@@ -547,6 +841,8 @@ module tb_fetch_lb;
           void'(outstanding.pop_front());
         end
         lb_index.delete(fp_ptr);
+        if (converted.exists(fp_ptr)) convert_delivered++;
+        converted.delete(fp_ptr);
         ic_delivered++;
       end
 
@@ -561,23 +857,26 @@ module tb_fetch_lb;
         end
       end
       stayed <= stage_valid && uc_stay;
-      if (dut.u_issue.if1_valid_reg && !dut.if1_uc_reg && !dut.if1_advance && !dut.if1_kill &&
+      if (dut.u_issue.if1_valid_reg && !dut.if1_uc && !dut.if1_advance && !dut.if1_kill &&
           dut.if2_valid_reg && dut.u_track.if2_uc_reg && dut.if1_ptr_reg == ptr_next(dut.if2_ptr_reg) &&
           !(stage_valid && !uc_pop && !uc_fail && !uc_stay)) begin
         behind_holds++;
       end
 
       // While a supply runs and the wait is armed, the FTQ head is taken only with its final
-      // prediction. The first block of a supply is not held.
-      if (fq_valid && uc_supply && armed && !fq_final) begin
+      // prediction or in the cycle F2 writes it. The first block of a supply is not held.
+      if (fq_valid && uc_supply && armed && !fq_final && !fq_in_f2) begin
         waits++;
         if (captured && record_match(expect_index, fq_start_pc, fq_end, fq_taken, fq_target)) begin
           wait_hits++;
         end
       end
       if (fq_valid && fq_ready && !fq_final) begin
-        if (uc_supply && armed && !rd_valid) begin
-          error($sformatf("pointer %0d taken before its F2 write while a supply runs", fq_ptr));
+        if (uc_supply && armed && !rd_valid && !fq_in_f2) begin
+          error($sformatf("pointer %0d taken before its F2 cycle while a supply runs", fq_ptr));
+        end else if (uc_supply && armed && !rd_valid) begin
+          f2_takes++;
+          if (late.exists(fq_ptr) && late[fq_ptr].shape != ftq[0]) f2_stale_takes++;
         end else if (uc_supply) begin
           unarmed++;
         end else begin
@@ -594,10 +893,14 @@ module tb_fetch_lb;
       if (fq_valid && !fq_ready && !dut.fb_full && !armed && !(rd_valid && rd_all)) begin
         error($sformatf("FTQ head %0d held while the wait is not armed", fq_ptr));
       end
+      if (fq_valid && !fq_ready && !dut.fb_full && fq_in_f2 && !(rd_valid && rd_all)) begin
+        error($sformatf("FTQ head %0d held in its F2 cycle", fq_ptr));
+      end
 
       // FTQ dequeue; a pointer handed out again starts without a record
       if (fq_valid && fq_ready) begin
         late.delete(fq_ptr);
+        converted.delete(fq_ptr);
         if (!uc_lk_issue_lb || uc_lk_ptr != fq_ptr) lb_index.delete(fq_ptr);
         outstanding.push_back(ftq.pop_front());
       end
@@ -722,6 +1025,10 @@ module tb_fetch_lb;
     rd_valid = 1'b1;
     rd_keep = 1'b1;
     rd_ptr = last_ptr;
+    ovr_pending = 1'b1;
+    ovr_shape = $urandom_range(1);
+    ovr_end = OFF_W'($urandom);
+    ovr_taken = $urandom_range(1);
     b = make_block();
     late[b.ptr] = '{at: cycle + 3, shape: b};
     ftq.push_back(b);
@@ -730,8 +1037,27 @@ module tb_fetch_lb;
     @(negedge clk);
     rd_valid = 1'b0;
     rd_keep = 1'b0;
+    ovr_pending = 1'b0;
     pause_push = 1'b0;
     keeps++;
+  endtask
+
+  // F0 and F2 run the stream, one block a cycle while the FTQ has room
+  task automatic run_override(input int blocks);
+    int start;
+    f0_left = blocks;
+    f0_on = 1'b1;
+    while (f0_left > 0 || y_due) @(negedge clk);
+    start = cycle;
+    while ((ftq.size() != 0 || outstanding.size() != 0 || f2_due.size() != 0) &&
+           cycle - start < 4000) begin
+      @(negedge clk);
+    end
+    if (ftq.size() != 0 || outstanding.size() != 0) begin
+      error($sformatf("%0d blocks not delivered", ftq.size() + outstanding.size()));
+    end
+    @(negedge clk);
+    f0_on = 1'b0;
   endtask
 
   // restart: every block is dropped, and the stream goes on after the last pointer
@@ -764,6 +1090,10 @@ module tb_fetch_lb;
     rd_all = 1'b0;
     rd_keep = 1'b0;
     rd_ptr = '0;
+    ovr_pending = 1'b0;
+    ovr_shape = 1'b0;
+    ovr_end = '0;
+    ovr_taken = 1'b0;
     priv = `HF_PRIV_M;
     satp = 64'd0;
     captured = 1'b1;
@@ -833,6 +1163,13 @@ module tb_fetch_lb;
       end
     join
 
+    // F0 and F2 overrides: loop-buffer blocks named in IF1 and open icache blocks issued in
+    // an override's cycle
+    restart();
+    follow_target = 1'b1;
+    run_override(1500);
+    follow_target = 1'b0;
+
     $display("lookups %0d, loop-buffer issues %0d, second issues without a lookup %0d",
              lookups, lb_issues, reuses);
     $display("%0d stage holds, %0d icache reads late in a hold, %0d walks, %0d walk reports in the cycle a hold ends",
@@ -841,11 +1178,26 @@ module tb_fetch_lb;
       error("a hold case of the test was not exercised");
     end
     $display("second reads of a block held in IF2 behind the stage %0d", second_reads);
-    $display("%0d cycles with the FTQ head waiting for its F2 write, %0d of them with a hit, %0d shapes rewritten in the wait, %0d supply starts before the write, %0d blocks taken before it while the wait was disarmed, %0d keeping redirects, %0d of them naming a loop-buffer block, %0d heads taken in their cycle",
-             waits, wait_hits, wait_rewrites, start_early, unarmed, keeps, keeps_named_lb, redirect_takes);
-    if (wait_hits == 0 || wait_rewrites == 0 || start_early == 0 || unarmed == 0 ||
-        keeps_named_lb == 0 || redirect_takes == 0) begin
+    $display("%0d cycles with the FTQ head waiting for F2, %0d of them with a hit, %0d shapes rewritten in the wait, %0d heads taken in their F2 cycle, %0d of them before F2 changed their shape, %0d supply starts before the write, %0d blocks taken before it while the wait was disarmed, %0d keeping redirects, %0d of them naming a loop-buffer block, %0d heads taken in their cycle",
+             waits, wait_hits, wait_rewrites, f2_takes, f2_stale_takes, start_early, unarmed, keeps,
+             keeps_named_lb, redirect_takes);
+    if (wait_hits == 0 || f2_takes == 0 || f2_stale_takes == 0 || start_early == 0 ||
+        unarmed == 0 || keeps_named_lb == 0 || redirect_takes == 0) begin
       error("a case of the final-prediction wait was not exercised");
+    end
+    $display("%0d overrides, %0d of them naming a loop-buffer block in IF1; %0d such blocks sent through the icache, %0d of them read in that cycle, %0d delivered; %0d left in the loop buffer by an override of history bits",
+             overrides, overrides_in_if1, conversions, convert_reads, convert_delivered,
+             history_keeps);
+    if (conversions == 0 || convert_delivered == 0 || history_keeps == 0) begin
+      error("a case of the override of a loop-buffer block in IF1 was not exercised");
+    end
+    $display("open icache blocks issued in an override's cycle %0d, later %0d; blocks after them checked %0d, %0d of them refused a loop-buffer hit",
+             open_in_redirect, open_later, open_checked, open_hits_refused);
+    $display("blocks at a window start behind an overridden icache block: %0d refused behind an open final shape, %0d from the loop buffer behind a closed one",
+             final_open_refused, final_closed_taken);
+    if (open_checked == 0 || open_hits_refused == 0 || final_open_refused == 0 ||
+        final_closed_taken == 0) begin
+      error("a case of the open block kept by an override was not exercised");
     end
     $display("%0d holds of an icache block behind a loop-buffer block in IF2, %0d icache blocks failed in IF2 behind a stage that stayed with its wait flag low",
              behind_holds, stay_fails);

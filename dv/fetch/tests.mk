@@ -2,7 +2,8 @@ FETCH_BUILD := $(BUILD)/fetch
 FETCH_RTL := rtl/ram/hf_ram_sp.v rtl/hf_itlb.v rtl/hf_icache_mshr.v rtl/hf_icache.v rtl/hf_prefetch.v rtl/hf_fetch_outq.v rtl/hf_fetch_waypred.v rtl/hf_fetch_buffer.v rtl/hf_fetch_issue.v rtl/hf_fetch_if2.v rtl/hf_fetch_track.v rtl/hf_fetch.v
 FETCH_CHECKERS := dv/fetch/hf_icache_checker.sv dv/fetch/hf_itlb_checker.sv dv/fetch/hf_refill_checker.sv \
 	dv/fetch/hf_prefetch_checker.sv dv/fetch/hf_outq_checker.sv dv/fetch/hf_buffer_checker.sv \
-	dv/fetch/hf_hold_checker.sv dv/fetch/hf_fetch_bind.sv dv/ram/hf_ram_rdw_checker.sv
+	dv/fetch/hf_hold_checker.sv dv/fetch/hf_convert_checker.sv dv/fetch/hf_fetch_bind.sv \
+	dv/ram/hf_ram_rdw_checker.sv
 FETCH_DV := $(FETCH_CHECKERS) dv/fetch/tb_fetch.sv
 
 .PHONY: test-fetch

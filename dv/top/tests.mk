@@ -14,7 +14,7 @@ TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_
 	dv/ghist/hf_ghist_checker.sv dv/ras/hf_ras_checker.sv dv/tage/hf_tage_checker.sv \
 	dv/fetch/hf_icache_checker.sv dv/fetch/hf_itlb_checker.sv dv/fetch/hf_refill_checker.sv \
 	dv/fetch/hf_prefetch_checker.sv dv/fetch/hf_outq_checker.sv dv/fetch/hf_buffer_checker.sv \
-	dv/fetch/hf_hold_checker.sv dv/fetch/hf_fetch_bind.sv \
+	dv/fetch/hf_hold_checker.sv dv/fetch/hf_convert_checker.sv dv/fetch/hf_fetch_bind.sv \
 	dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
 	dv/dec/dec_bind.sv dv/dec/hf_uc_power_checker.sv dv/ram/hf_array_power_checker.sv \
 	dv/ram/hf_ram_rdw_checker.sv \

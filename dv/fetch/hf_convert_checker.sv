@@ -1,0 +1,94 @@
+`include "hf_defs.vh"
+
+module hf_convert_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire rd_valid,
+    input wire rd_all,
+    input wire rd_keep,
+    input wire rd_flush_self,
+    input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire ovr_pending,
+    input wire ovr_shape,
+    input wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
+    input wire if1_valid,
+    input wire if1_lb,
+    input wire if1_uc,
+    input wire if1_icache,
+    input wire if1_lookup,
+    input wire if1_kill,
+    input wire if1_advance,
+    input wire [`HF_FTQ_PTR_W-1:0] if1_ptr,
+    input wire if2_valid,
+    input wire if2_uc,
+    input wire [`HF_FTQ_PTR_W-1:0] if2_ptr,
+    input wire new_alloc,
+    input wire [`HF_FTQ_PTR_W-1:0] fq_ptr,
+    input wire uc_rd_valid,
+    input wire uc_hold,
+    input wire uc_take,
+    input wire [`HF_FTQ_PTR_W-1:0] uc_take_ptr,
+    input wire demand_read
+);
+
+  localparam PTR_W = `HF_FTQ_PTR_W;
+
+  `include "hf_ftq_ptr.vh"
+  `include "hf_ftq_drop.vh"
+
+  // loop-buffer block in IF1 whose end, direction or target the override of this cycle changes
+  wire named = if1_valid && if1_lb && ovr_pending && ovr_shape && ovr_ptr == if1_ptr;
+
+  // blocks converted and not yet taken from the FTQ again
+  reg [2**PTR_W-1:0] converted;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      converted <= '0;
+    end else begin
+      if (new_alloc) converted[fq_ptr] <= 1'b0;
+      if (named && !if1_kill) converted[if1_ptr] <= 1'b1;
+    end
+  end
+
+  generate
+    if (`HF_LB_UOPS > 0) begin : g_lb
+      // The override register is the broadcast of its cycle, or an older redirect drops the
+      // block with it.
+      a_override_is_broadcast :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          named |-> rd_valid && (dropped(if1_ptr) || (rd_keep && !rd_all && rd_ptr == if1_ptr)));
+
+      a_named_reads_icache :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          named && !if1_kill |-> !if1_uc && if1_icache && if1_lookup);
+
+      a_named_not_lb_at_if2 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          named && !if1_kill && if1_advance |=> if2_valid && if2_ptr == $past(if1_ptr) && !if2_uc);
+
+      a_converted_not_taken :
+      assert property (@(posedge clk) disable iff (!rst_n) uc_take |-> !converted[uc_take_ptr]);
+
+      a_converted_no_record_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          uc_rd_valid |-> !converted[uc_hold ? if2_ptr : if1_ptr] && !(named && !uc_hold))
+      else
+        $error(
+            "convert: record read for pointer %h (hold %0d, IF1 %h, IF2 %h, named %0d)",
+            uc_hold ? if2_ptr : if1_ptr,
+            uc_hold,
+            if1_ptr,
+            if2_ptr,
+            named
+        );
+
+      c_convert :
+      cover property (@(posedge clk) disable iff (!rst_n) named && !if1_kill);
+
+      c_convert_read :
+      cover property (@(posedge clk) disable iff (!rst_n) named && !if1_kill && demand_read);
+    end
+  endgenerate
+
+endmodule
