@@ -33,7 +33,8 @@ module hf_bpu (
     output wire alloc_way_valid,
     output wire [1:0] alloc_way,
     output wire f2_valid,
-    output wire f2_busy,
+    output wire f1_live,
+    output wire [`HF_FTQ_PTR_W-1:0] f1_ptr,
     output wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
     output wire [`HF_OFF_W-1:0] f2_end,
     output wire f2_taken,
@@ -68,6 +69,7 @@ module hf_bpu (
     output wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
     output wire [`HF_OFF_W-1:0] ovr_end,
     output wire ovr_taken,
+    output wire [`HF_VA_W-1:0] ovr_target,
     output wire cm_hold_valid,
     output wire [`HF_FTQ_PTR_W-1:0] cm_hold_ptr,
     output wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
@@ -179,7 +181,6 @@ module hf_bpu (
   wire rep_pop;
   wire [VA_W-1:0] rep_push_addr;
 
-  wire [VA_W-1:0] ovr_target;
   wire ovr_ovf;
   wire [CFI_W-1:0] ovr_cfi;
   wire [1:0] ovr_hcnt;
@@ -452,7 +453,8 @@ module hf_bpu (
       .ras_top(ras_top),
       .ras_live(ras_live),
       .f2_valid(f2_valid),
-      .f2_busy(f2_busy),
+      .f1_live(f1_live),
+      .f1_ptr(f1_ptr),
       .f2_ptr(f2_ptr),
       .f2_pc(f2_pc),
       .f2_end(f2_end),

@@ -33,7 +33,8 @@ module hf_bpu_pred (
     input wire [`HF_VA_W-1:0] ras_top,
     input wire ras_live,
     output wire f2_valid,
-    output wire f2_busy,
+    output wire f1_live,
+    output wire [`HF_FTQ_PTR_W-1:0] f1_ptr,
     output wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
     output wire [`HF_VA_W-1:0] f2_pc,
     output wire [`HF_OFF_W-1:0] f2_end,
@@ -157,7 +158,7 @@ module hf_bpu_pred (
       s2_valid_reg <= 1'b0;
     end else begin
       s1_valid_reg <= issue_valid;
-      s2_valid_reg <= s1_valid_reg && !discarded(s1_rec_reg[R_PTR+:PTR_W]);
+      s2_valid_reg <= f1_live;
     end
   end
 
@@ -170,6 +171,8 @@ module hf_bpu_pred (
     end
   end
 
+  assign f1_ptr  = s1_rec_reg[R_PTR+:PTR_W];
+  assign f1_live = s1_valid_reg && !discarded(f1_ptr);
   wire [PTR_W-1:0] s2_ptr = s2_rec_reg[R_PTR+:PTR_W];
   wire [VA_W-1:0] s2_pc = s2_rec_reg[R_PC+:VA_W];
   wire s2_bad = s2_rec_reg[R_BAD];
@@ -399,7 +402,6 @@ module hf_bpu_pred (
 
   // FTQ write
   assign f2_valid = s2_live;
-  assign f2_busy = s2_valid_reg;
   assign f2_ptr = s2_ptr;
   assign f2_pc = s2_pc;
   assign f2_end = fin_end;

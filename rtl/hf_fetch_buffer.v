@@ -13,6 +13,11 @@ module hf_fetch_buffer #(
     input wire rd_keep,
     input wire rd_flush_self,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire ovr_pending,
+    input wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
+    input wire [`HF_OFF_W-1:0] ovr_end,
+    input wire ovr_taken,
+    input wire [`HF_VA_W-1:0] ovr_target,
     input wire new_alloc,
     input wire [`HF_FTQ_PTR_W-1:0] fq_ptr,
     input wire [`HF_VA_W-1:0] fq_start_pc,
@@ -323,6 +328,19 @@ module hf_fetch_buffer #(
     end
   end
 
+  // In E a block can be taken in its F2 cycle, so an override of a buffered block rewrites its
+  // end, direction and target from the override registers.
+  localparam LB_ON = `HF_LB_UOPS > 0;
+  reg [FB_DEPTH-1:0] ovr_here;
+  integer o;
+
+  always @(*) begin
+    for (o = 0; o < FB_DEPTH; o = o + 1) begin
+      ovr_here[o] = LB_ON && ovr_pending && fb_ptr_reg[o] == ovr_ptr &&
+          !(new_alloc && alloc_slot == o[FB_W-1:0]);
+    end
+  end
+
   integer t;
   always @(posedge clk) begin
     for (t = 0; t < FB_DEPTH; t = t + 1) begin
@@ -343,8 +361,15 @@ module hf_fetch_buffer #(
         fb_target_reg[t] <= fq_target;
         fb_way_valid_reg[t] <= new_way_valid;
         fb_inherit_reg[t] <= new_way_inherit;
-      end else if (st_known[t] || inherit_take[t]) begin
-        fb_way_valid_reg[t] <= 1'b1;
+      end else begin
+        if (st_known[t] || inherit_take[t]) begin
+          fb_way_valid_reg[t] <= 1'b1;
+        end
+        if (ovr_here[t]) begin
+          fb_end_reg[t] <= ovr_end;
+          fb_taken_reg[t] <= ovr_taken;
+          fb_target_reg[t] <= ovr_target;
+        end
       end
     end
   end
@@ -380,11 +405,14 @@ module hf_fetch_buffer #(
   end
 
   always @(posedge clk) begin
-    if (if2_load || new_alloc || |st_load) begin
+    if (if2_load || new_alloc || |st_load || |ovr_here) begin
       if2_no_uc_reg <= st_no_uc[if2_slot_next];
-      if2_end_reg <= if2_slot_alloc ? fq_end : fb_end_reg[if2_slot_next];
-      if2_taken_reg <= if2_slot_alloc ? fq_taken : fb_taken_reg[if2_slot_next];
-      if2_target_reg <= if2_slot_alloc ? fq_target : fb_target_reg[if2_slot_next];
+      if2_end_reg <= if2_slot_alloc ? fq_end : ovr_here[if2_slot_next] ? ovr_end :
+          fb_end_reg[if2_slot_next];
+      if2_taken_reg <= if2_slot_alloc ? fq_taken : ovr_here[if2_slot_next] ? ovr_taken :
+          fb_taken_reg[if2_slot_next];
+      if2_target_reg <= if2_slot_alloc ? fq_target : ovr_here[if2_slot_next] ? ovr_target :
+          fb_target_reg[if2_slot_next];
     end
   end
 

@@ -82,6 +82,7 @@ module hf_fetch_issue #(
     input wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
     input wire [`HF_OFF_W-1:0] ovr_end,
     input wire ovr_taken,
+    input wire [`HF_VA_W-1:0] ovr_target,
     output wire new_alloc,
     output wire issue_fb,
     output wire issue_new,
@@ -167,7 +168,8 @@ module hf_fetch_issue #(
 
   // An icache or fault block right behind a micro-op cache block in IF2 waits one cycle
   // whatever the delivery stage does. Read now, it would reach IF2 in the cycle the stage
-  // holds the handed-over block and fail there. All operands are registers.
+  // holds the handed-over block and fail there. The operands are registers and, in E, the
+  // override compare of if1_convert.
   wire behind_uc_wait = !if1_uc && if1_behind_uc;
   wire if1_wait = (uc_wait && wait_stop) || behind_uc_wait;
   wire if1_uc_hold = if1_valid_reg && !if1_kill && if1_wait;
@@ -189,9 +191,7 @@ module hf_fetch_issue #(
   wire can_issue = !fence_hold && !if1_own_hold && !replay_now && in_flight < OUT_DEPTH &&
       !(uc_wait && uc_stop) && !(if1_valid_reg && behind_uc_wait);
 
-  // While the loop buffer supplies and the wait is armed, the FTQ head is taken once it is
-  // final or in F2, so that an override of a block issued on the micro-BTB's end finds it in
-  // IF1 at the latest. The operands are registers.
+  // wait for the F2 cycle of the FTQ head
   wire lb_wait;
 
   // A backend redirect reaches the FTQ one cycle after it drops everything here, so
@@ -206,12 +206,20 @@ module hf_fetch_issue #(
   assign issue_new = can_issue && !fb_next && new_alloc;
 
   // The lookup needs the target of a buffered block, which the buffer keeps
-  // for IF2 only, so the targets are copied here by slot at allocation.
+  // for IF2 only, so the targets are copied here by slot at allocation. In E an override
+  // rewrites the copy, as it rewrites the buffer's.
+  localparam LB_ON = `HF_LB_UOPS > 0;
   reg [VA_W-1:0] lk_target_reg[0:FB_DEPTH-1];
+  reg [`HF_FTQ_PTR_W-1:0] lk_ptr_reg[0:FB_DEPTH-1];
+  wire [FB_W-1:0] ovr_slot = ovr_ptr[FB_W-1:0];
 
   always @(posedge clk) begin
+    if (LB_ON && ovr_pending && lk_ptr_reg[ovr_slot] == ovr_ptr) begin
+      lk_target_reg[ovr_slot] <= ovr_target;
+    end
     if (new_alloc) begin
       lk_target_reg[alloc_slot] <= fq_target;
+      lk_ptr_reg[alloc_slot] <= fq_ptr;
     end
   end
 
@@ -233,7 +241,6 @@ module hf_fetch_issue #(
       uc_lk_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
   wire uc_allowed = fb_next ? issue_uc_ok : !fq_va_bad;
   wire lb_keep;
-  wire lk_skip;
   wire lk_uc = uc_lk_hit && uc_allowed && !after_open && !lb_keep;
 
   // A loop-buffer block keeps its record index in its buffer slot. Issued again
@@ -244,6 +251,7 @@ module hf_fetch_issue #(
   wire issue_uc;
   wire open_clear;
   wire open_drop;
+  wire open_load;
   wire lb_reuse;
   wire [UC_WAY_W-1:0] lb_reuse_index;
   wire hit_closed;
@@ -253,21 +261,15 @@ module hf_fetch_issue #(
       wire [FB_W-1:0] lk_slot = issue_fb ? issue_slot : alloc_slot;
       reg [FB_DEPTH-1:0] lb_held_reg;
       reg [FB_DEPTH-1:0] lb_stale_reg;
-      reg [FB_DEPTH-1:0] lb_early_reg;
       reg [UC_WAY_W-1:0] lb_index_reg[0:FB_DEPTH-1];
 
-      // An override that changes the end, direction or target of the loop-buffer block in
-      // IF1 leaves it a record that no longer matches, so the block reads the ITLB and the
-      // icache in this cycle instead. The override comes from the F2 registers, which adds a
-      // path from them through a pointer compare to the lookup address select, the port claim
-      // and the probe bar. The late drop broadcast still reaches only the read enables,
-      // through if1_kill. An override that loses to an older redirect drops the block, so the
-      // conversion never needs the broadcast itself.
+      // An override that changes the shape of the loop-buffer block in IF1 sends it through
+      // the ITLB and icache in this cycle. It comes from the F2 registers, so the late
+      // broadcast still reaches only the read enables, through if1_kill.
       assign if1_convert = if1_valid_reg && if1_uc_reg && ovr_pending && ovr_shape &&
           ovr_ptr == if1_ptr_reg;
 
-      // A converted block stays out of the loop buffer: issued again, it is neither looked up
-      // nor given its record.
+      // record index of each slot
       always @(posedge clk) begin
         if (!rst_n) begin
           lb_held_reg  <= {FB_DEPTH{1'b0}};
@@ -292,24 +294,8 @@ module hf_fetch_issue #(
         end
       end
 
-      // A block taken in its F2 cycle during a supply shows the micro-BTB's shape. When that
-      // shape misses the loop buffer, the block goes through the icache without a lookup, so
-      // that a shape F2 then corrects counts no miss of the body and moves no record. A real
-      // miss is counted at the next block, which meets the same record. The flag is kept
-      // with the block for its issue from the fetch buffer.
-      wire take_early = uc_supply && fq_in_f2 && !fq_final && !rd_valid;
-
-      always @(posedge clk) begin
-        if (new_alloc) begin
-          lb_early_reg[alloc_slot] <= take_early;
-        end
-      end
-
-      assign lk_skip = (fb_next ? lb_early_reg[issue_slot] : take_early) && !uc_lk_hit;
-
-      // The wait costs up to three cycles in every supply and pays only where F2 overrides
-      // blocks of the loop. A redirect that keeps its block while a supply runs (an override
-      // or an early redirect) arms it, and a backend redirect disarms it.
+      // A redirect that keeps its block while a supply runs arms the wait, and a backend
+      // redirect disarms it.
       reg wait_armed_reg;
 
       always @(posedge clk) begin
@@ -320,28 +306,54 @@ module hf_fetch_issue #(
         end
       end
 
-      // A redirect ends the supply, and the head it leaves is F0's new entry or none, so the
-      // wait is off in its cycle.
-      assign lb_wait = wait_armed_reg && uc_supply && !fq_final && !fq_in_f2 && !rd_valid;
+      // A head in F2 is taken only when its micro-BTB shape hits, because F2 can still make
+      // one that misses the record's. This adds a path from the lookup compare to fq_ready.
+      // A redirect ends the supply, so the wait is off in its cycle.
+      wire f2_hit = fq_in_f2 && !fb_candidate && uc_lk_hit;
+      assign lb_wait = wait_armed_reg && uc_supply && !fq_final && !f2_hit && !rd_valid;
 
       assign lb_keep = fb_next && lb_held_reg[issue_slot];
       assign lb_reuse = lb_keep && !lb_stale_reg[issue_slot] && issue_uc_ok && !after_open;
       assign lb_reuse_index = lb_index_reg[issue_slot];
 
-      // The open-block condition belongs to the block issued last. A redirect that drops that
-      // block clears it, and a block issued in the redirect cycle, which always survives it,
-      // loads it as usual. An override of the block, when it goes through the icache (also
-      // when converted in IF1), sets it from the final end and direction, which the issue
-      // did not know. The override fields are registers, so this reaches the lookup from
-      // flops.
+      // The open-block condition follows the block issued last, and only a redirect that
+      // drops that block clears it.
       reg open_valid_reg;
-      reg open_icache_reg;
       reg [`HF_FTQ_PTR_W-1:0] open_ptr_reg;
+      reg [FB_DEPTH-1:0] open_issued_reg;
+      reg [FB_DEPTH-1:0] open_icache_reg;
+      wire [FB_W-1:0] open_slot = replay_now ? if2_slot : lk_slot;
+
+      // slots issued and their path
+      always @(posedge clk) begin
+        if (!rst_n || uc_fail || (head_fail && !replay_now)) begin
+          open_issued_reg <= {FB_DEPTH{1'b0}};
+        end else begin
+          if (new_alloc) begin
+            open_issued_reg[alloc_slot] <= 1'b0;
+          end
+          if (replay_now || issue_any) begin
+            open_issued_reg[open_slot] <= 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (replay_now || issue_any) begin
+          open_icache_reg[open_slot] <= replay_now || !issue_uc;
+        end
+      end
+
+      // An override of an issued block on the icache path, also one converted in IF1, makes it
+      // the block issued last, with its final shape.
+      assign open_named = ovr_pending && lk_ptr_reg[ovr_slot] == ovr_ptr &&
+          open_issued_reg[ovr_slot] && (open_icache_reg[ovr_slot] || if1_convert);
+      assign open_load = open_named && rd_valid && !rd_all && rd_keep && rd_ptr == ovr_ptr;
 
       always @(posedge clk) begin
         if (!rst_n || uc_fail || (head_fail && !replay_now)) begin
           open_valid_reg <= 1'b0;
-        end else if (replay_now || issue_any) begin
+        end else if (replay_now || issue_any || open_load) begin
           open_valid_reg <= 1'b1;
         end else if (open_drop) begin
           open_valid_reg <= 1'b0;
@@ -351,34 +363,30 @@ module hf_fetch_issue #(
       always @(posedge clk) begin
         if (replay_now) begin
           open_ptr_reg <= if2_ptr;
-          open_icache_reg <= 1'b1;
         end else if (issue_any) begin
           open_ptr_reg <= issue_fb ? issue_ptr : fq_ptr;
-          open_icache_reg <= !issue_uc;
+        end else if (open_load) begin
+          open_ptr_reg <= ovr_ptr;
         end
       end
 
       assign open_clear = 1'b0;
-      assign open_drop = dropped(open_ptr_reg);
-      assign open_named = open_valid_reg && ovr_pending && ovr_ptr == open_ptr_reg &&
-          (open_icache_reg || if1_convert);
+      assign open_drop  = open_valid_reg && dropped(open_ptr_reg);
       assign open_final = ovr_end == LAST_PARCEL && !ovr_taken;
 
       // Fetch does not see whether a record ends with the first half of a 32-bit instruction,
       // so a block that hit and still went through the icache counts as open.
       assign hit_closed = 1'b0;
     end else begin : g_no_lb_slots
-      wire unused_lb = &{
-        1'b0, uc_supply, fq_final, fq_in_f2, ovr_pending, ovr_shape, ovr_ptr, ovr_end, ovr_taken
-      };
+      wire unused_lb = &{1'b0, uc_supply, fq_final, fq_in_f2, ovr_shape, ovr_ptr, ovr_end, ovr_taken};
       assign if1_convert = 1'b0;
       assign open_named = 1'b0;
+      assign open_load = 1'b0;
       assign open_final = 1'b0;
       assign open_clear = rd_valid;
       assign open_drop = 1'b0;
       assign lb_wait = 1'b0;
       assign lb_keep = 1'b0;
-      assign lk_skip = 1'b0;
       assign lb_reuse = 1'b0;
       assign lb_reuse_index = {UC_WAY_W{1'b0}};
       assign hit_closed = uc_lk_hit && uc_allowed;
@@ -390,7 +398,7 @@ module hf_fetch_issue #(
   assign issue_uc = lk_uc || lb_reuse;
   wire store_ok = !lb_keep && hit_closed;
   wire issue_open = !issue_uc && !store_ok;
-  assign uc_lk_issue = issue_any && !lb_keep && !lk_skip;
+  assign uc_lk_issue = issue_any && !lb_keep;
   assign uc_lk_issue_lb = uc_lk_issue && lk_uc;
 
   // a block issued again in the cycle its own probe hits takes the hit way
@@ -476,10 +484,10 @@ module hf_fetch_issue #(
       prev_open_reg <= issue_open && issue_end == LAST_PARCEL && !issue_taken;
     end else if (issue_new) begin
       prev_open_reg <= issue_open && fq_end == LAST_PARCEL && !fq_taken;
+    end else if (open_load) begin
+      prev_open_reg <= open_final;
     end else if (open_drop) begin
       prev_open_reg <= 1'b0;
-    end else if (open_named) begin
-      prev_open_reg <= open_final;
     end
   end
 

@@ -15,8 +15,12 @@ module hf_ftq (
     input wire alloc_way_valid,
     input wire [1:0] alloc_way,
     input wire f2_valid,
-    input wire f2_busy,
+    input wire f1_live,
+    input wire [`HF_FTQ_PTR_W-1:0] f1_ptr,
+    // writes and reads address entries by index alone
+    // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
+    // verilator lint_on UNUSEDSIGNAL
     input wire [`HF_OFF_W-1:0] f2_end,
     input wire f2_taken,
     input wire [`HF_VA_W-1:0] f2_target,
@@ -571,9 +575,19 @@ module hf_ftq (
 
   assign fq_final = fetch_final_reg;
 
-  // The head is the block in F2, which writes it at the end of this cycle. Both pointers are
-  // registers, so in a redirect cycle the flag describes the head from before the rewind.
-  assign fq_in_f2 = f2_busy && f2_ptr == fetch_reg;
+  // The next head is the block that F1 passes to F2, which writes it at the end of the next
+  // cycle. In a redirect cycle the flag describes the head from before the rewind.
+  reg fetch_in_f2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_in_f2_reg <= 1'b0;
+    end else begin
+      fetch_in_f2_reg <= f1_live && f1_ptr == fetch_next;
+    end
+  end
+
+  assign fq_in_f2 = fetch_in_f2_reg;
 
   // read ports for repair, predecode, decode and micro-op cache delivery
   wire [IDX_W-1:0] lk_index = lk_ptr[IDX_W-1:0];

@@ -109,7 +109,8 @@ module hf_ifu (
 
   // ftq final prediction (F2)
   wire f2_valid;
-  wire f2_busy;
+  wire f1_live;
+  wire [PTR_W-1:0] f1_ptr;
   wire [PTR_W-1:0] f2_ptr;
   wire [OFF_W-1:0] f2_end;
   wire f2_taken;
@@ -148,6 +149,7 @@ module hf_ifu (
   wire [PTR_W-1:0] ovr_ptr;
   wire [OFF_W-1:0] ovr_end;
   wire ovr_taken;
+  wire [VA_W-1:0] ovr_target;
   wire cm_hold_valid;
   wire [PTR_W-1:0] cm_hold_ptr;
 
@@ -455,7 +457,8 @@ module hf_ifu (
       .alloc_way_valid(alloc_way_valid),
       .alloc_way(alloc_way),
       .f2_valid(f2_valid),
-      .f2_busy(f2_busy),
+      .f1_live(f1_live),
+      .f1_ptr(f1_ptr),
       .f2_ptr(f2_ptr),
       .f2_end(f2_end),
       .f2_taken(f2_taken),
@@ -490,6 +493,7 @@ module hf_ifu (
       .ovr_ptr(ovr_ptr),
       .ovr_end(ovr_end),
       .ovr_taken(ovr_taken),
+      .ovr_target(ovr_target),
       .cm_hold_valid(cm_hold_valid),
       .cm_hold_ptr(cm_hold_ptr),
       .lk_ptr(lk_ptr),
@@ -557,7 +561,8 @@ module hf_ifu (
       .alloc_way_valid(alloc_way_valid),
       .alloc_way(alloc_way),
       .f2_valid(f2_valid),
-      .f2_busy(f2_busy),
+      .f1_live(f1_live),
+      .f1_ptr(f1_ptr),
       .f2_ptr(f2_ptr),
       .f2_end(f2_end),
       .f2_taken(f2_taken),
@@ -718,6 +723,7 @@ module hf_ifu (
       .ovr_ptr(ovr_ptr),
       .ovr_end(ovr_end),
       .ovr_taken(ovr_taken),
+      .ovr_target(ovr_target),
       .hw_valid(fetch_hw_valid),
       .hw_ptr(hw_ptr),
       .hw_way(hw_way),

@@ -28,7 +28,11 @@ module hf_convert_checker (
     input wire uc_hold,
     input wire uc_take,
     input wire [`HF_FTQ_PTR_W-1:0] uc_take_ptr,
-    input wire demand_read
+    input wire demand_read,
+    input wire uc_supply,
+    input wire fq_final,
+    input wire fq_in_f2,
+    input wire head_hit
 );
 
   localparam PTR_W = `HF_FTQ_PTR_W;
@@ -50,6 +54,16 @@ module hf_convert_checker (
       if (named && !if1_kill) converted[if1_ptr] <= 1'b1;
     end
   end
+
+  // the wait is armed by a redirect during a supply and disarmed by one that drops everything
+  reg armed;
+
+  always @(posedge clk) begin
+    if (!rst_n || (rd_valid && rd_all)) armed <= 1'b0;
+    else if (rd_valid && uc_supply) armed <= 1'b1;
+  end
+
+  wire new_alloc_armed = new_alloc && uc_supply && armed;
 
   generate
     if (`HF_LB_UOPS > 0) begin : g_lb
@@ -82,6 +96,15 @@ module hf_convert_checker (
             if2_ptr,
             named
         );
+
+      // In an armed supply the FTQ head is taken final, or in its F2 cycle with a hit.
+      a_head_final_or_f2_hit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          new_alloc_armed && !rd_valid |-> fq_final || (fq_in_f2 && head_hit));
+
+      c_head_in_f2 :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          new_alloc_armed && !rd_valid && !fq_final);
 
       c_convert :
       cover property (@(posedge clk) disable iff (!rst_n) named && !if1_kill);

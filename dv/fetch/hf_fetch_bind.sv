@@ -190,5 +190,9 @@ bind hf_fetch hf_convert_checker u_convert_checker (
     .uc_hold(u_issue.uc_hold),
     .uc_take(uc_take),
     .uc_take_ptr(uc_take_ptr),
-    .demand_read(u_icache.rd_fire && !u_icache.rd_probe)
+    .demand_read(u_icache.rd_fire && !u_icache.rd_probe),
+    .uc_supply(uc_supply),
+    .fq_final(fq_final),
+    .fq_in_f2(fq_in_f2),
+    .head_hit(uc_lk_hit && !fb_candidate)
 );

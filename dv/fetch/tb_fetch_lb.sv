@@ -34,6 +34,7 @@ module tb_fetch_lb;
   logic ovr_shape;
   logic [OFF_W-1:0] ovr_end;
   logic ovr_taken;
+  logic [VA_W-1:0] ovr_target;
   wire fp_valid;
   logic fp_ready;
   wire [PTR_W-1:0] fp_ptr;
@@ -110,6 +111,7 @@ module tb_fetch_lb;
       .ovr_ptr(rd_ptr),
       .ovr_end(ovr_end),
       .ovr_taken(ovr_taken),
+      .ovr_target(ovr_target),
       .hw_valid(),
       .hw_ptr(),
       .hw_way(),
@@ -371,6 +373,11 @@ module tb_fetch_lb;
   int convert_delivered;
   int history_keeps;
   bit converted[bit [PTR_W-1:0]];
+  // shape that an override wrote into the fetch buffer for a block fetch has taken
+  block_t rewritten[bit [PTR_W-1:0]];
+  block_t rewrite_next;
+  int rewritten_lookups;
+  bit rewrite_due;
 
   // open icache block X issued in an override's cycle, then block Y at the next window's start
   int open_state;
@@ -387,7 +394,11 @@ module tb_fetch_lb;
   bit last_icache;
   bit [PTR_W-1:0] last_issued;
   bit final_valid;
+  // blocks issued since they were taken from the FTQ, and whether the last issue went
+  // through the icache
+  bit issued_path[bit [PTR_W-1:0]];
   bit final_open;
+  bit [PTR_W-1:0] final_ptr;
   int final_open_refused;
   int final_closed_taken;
 
@@ -396,6 +407,11 @@ module tb_fetch_lb;
     older = ptr[PTR_W-1] != rd_ptr[PTR_W-1] ? ptr[PTR_W-2:0] < rd_ptr[PTR_W-2:0] :
         ptr[PTR_W-2:0] > rd_ptr[PTR_W-2:0];
     tb_dropped = rd_valid && (rd_all || older || (ptr == rd_ptr && !rd_keep));
+  endfunction
+
+  function automatic bit in_ftq(input bit [PTR_W-1:0] ptr);
+    in_ftq = 1'b0;
+    foreach (ftq[i]) if (ftq[i].ptr == ptr) in_ftq = 1'b1;
   endfunction
 
   function automatic bit [VA_W-1:0] next_start(input block_t b);
@@ -437,6 +453,7 @@ module tb_fetch_lb;
         ovr_shape = due.shape;
         ovr_end = due.final_shape.last;
         ovr_taken = due.final_shape.taken;
+        ovr_target = due.final_shape.target;
         f0_redirect = 1'b1;
         overrides++;
         if (dut.u_issue.if1_valid_reg && dut.u_issue.if1_uc_reg && dut.if1_ptr_reg == named) begin
@@ -457,6 +474,10 @@ module tb_fetch_lb;
         end else begin
           kept_outstanding = 0;
           foreach (outstanding[i]) if (outstanding[i].ptr == named) kept_outstanding = i + 1;
+          if (kept_outstanding > 0) begin
+            rewrite_next = due.final_shape;
+            rewrite_due = 1'b1;
+          end
           for (int i = kept_outstanding; i < outstanding.size(); i++) begin
             late.delete(outstanding[i].ptr);
             f2_due.delete(outstanding[i].ptr);
@@ -637,6 +658,10 @@ module tb_fetch_lb;
           b = outstanding[i];
           found = 1;
         end
+        if (found && rewritten.exists(uc_lk_ptr)) begin
+          b = rewritten[uc_lk_ptr];
+          rewritten_lookups++;
+        end
         if (!found && fq_valid && fq_ready && fq_ptr == uc_lk_ptr) begin
           b = ftq[0];
           found = 1;
@@ -645,8 +670,8 @@ module tb_fetch_lb;
                                     uc_lk_ptr));
         else if (uc_lk_va != b.pc || uc_lk_end != b.last || uc_lk_taken != b.taken ||
                  (b.taken && uc_lk_target != b.target)) begin
-          error($sformatf("lookup of pointer %0d shows %h end %0d taken %0d target %h",
-                          uc_lk_ptr, uc_lk_va, uc_lk_end, uc_lk_taken, uc_lk_target));
+          error($sformatf("lookup of pointer %0d shows %h end %0d taken %0d target %h, not end %0d taken %0d",
+                          uc_lk_ptr, uc_lk_va, uc_lk_end, uc_lk_taken, uc_lk_target, b.last, b.taken));
         end
         if (lb_index.exists(uc_lk_ptr)) begin
           error($sformatf("pointer %0d looked up again while it holds record %0d", uc_lk_ptr,
@@ -753,18 +778,21 @@ module tb_fetch_lb;
         open_state = 0;
       end
 
-      // After an override of the block issued last, on the icache path or sent there by the
+      // After an override of an issued block on the icache path or sent there by the
       // override, the next block at a window start takes the loop buffer exactly when the
       // final shape of that block does not run to its window end.
-      if (ovr_pending && rd_valid && rd_keep && !rd_all && last_valid && rd_ptr == last_issued &&
-          (last_icache || (ovr_shape && dut.u_issue.if1_valid_reg && dut.u_issue.if1_uc_reg &&
-                           dut.if1_ptr_reg == rd_ptr))) begin
+      if (ovr_pending && rd_valid && rd_keep && !rd_all && issued_path.exists(rd_ptr) &&
+          !in_ftq(rd_ptr) &&
+          (issued_path[rd_ptr] || (ovr_shape && dut.u_issue.if1_valid_reg &&
+                                   dut.u_issue.if1_uc_reg && dut.if1_ptr_reg == rd_ptr))) begin
         final_valid = 1'b1;
         final_open = ovr_end == 3'd7 && !ovr_taken;
+        final_ptr = rd_ptr;
       end
       if (uc_fail || (dut.head_fail && !dut.replay_now)) begin
         final_valid = 1'b0;
         last_valid = 1'b0;
+        issued_path.delete();
       end else if (dut.issue_fb || dut.issue_new || dut.replay_now) begin
         if (final_valid && !dut.replay_now && uc_lk_issue && uc_lk_hit &&
             uc_lk_va[3:0] == 4'd0) begin
@@ -772,7 +800,7 @@ module tb_fetch_lb;
           else final_closed_taken++;
           if (uc_lk_issue_lb == final_open) begin
             error($sformatf("pointer %0d %0s the loop buffer behind %0d, whose final shape %0s",
-                            uc_lk_ptr, final_open ? "took" : "was refused", last_issued,
+                            uc_lk_ptr, final_open ? "took" : "was refused", final_ptr,
                             final_open ? "is open" : "is closed"));
           end
         end
@@ -780,19 +808,26 @@ module tb_fetch_lb;
         last_valid = 1'b1;
         last_issued = dut.replay_now ? dut.if2_ptr_reg : dut.issue_fb ? dut.issue_ptr : fq_ptr;
         last_icache = dut.replay_now || !dut.u_issue.issue_uc;
+        issued_path[last_issued] = last_icache;
       end else if (tb_dropped(last_issued)) begin
         final_valid = 1'b0;
         last_valid = 1'b0;
       end
 
       // delivery stage
-      if (uc_take && !tb_dropped(uc_take_ptr)) begin
+      if (uc_take && !(f0_on && tb_dropped(uc_take_ptr))) begin
         bit found;
         found = 0;
         foreach (outstanding[i]) if (outstanding[i].ptr == uc_take_ptr) begin
           found = 1;
+          // the record matches the shape the block was looked up with, before or after an
+          // override rewrote it
           if (!record_match(read_index_reg, outstanding[i].pc, outstanding[i].last,
-                            outstanding[i].taken, outstanding[i].target)) begin
+                            outstanding[i].taken, outstanding[i].target) &&
+              !(rewritten.exists(uc_take_ptr) &&
+                record_match(read_index_reg, rewritten[uc_take_ptr].pc,
+                             rewritten[uc_take_ptr].last, rewritten[uc_take_ptr].taken,
+                             rewritten[uc_take_ptr].target))) begin
             error($sformatf("pointer %0d taken with record %0d", uc_take_ptr, read_index_reg));
           end
         end
@@ -816,7 +851,7 @@ module tb_fetch_lb;
       if (rd_valid && rd_all) begin
         stage_valid <= 1'b0;
         uc_busy <= 1'b0;
-      end else if (uc_take && !tb_dropped(uc_take_ptr)) begin
+      end else if (uc_take && !(f0_on && tb_dropped(uc_take_ptr))) begin
         stage_valid <= 1'b1;
         uc_busy <= 1'b1;
         stage_ptr <= uc_take_ptr;
@@ -826,7 +861,7 @@ module tb_fetch_lb;
       end
 
       // icache blocks
-      if (fp_valid && fp_ready && !tb_dropped(fp_ptr)) begin
+      if (fp_valid && fp_ready && !(f0_on && tb_dropped(fp_ptr))) begin
         bit [WIN_W-1:0] data;
         bit [`HF_PA_W-1:0] window;
         if (outstanding.size() == 0 || outstanding[0].ptr != fp_ptr) begin
@@ -864,7 +899,8 @@ module tb_fetch_lb;
       end
 
       // While a supply runs and the wait is armed, the FTQ head is taken only with its final
-      // prediction or in the cycle F2 writes it. The first block of a supply is not held.
+      // prediction, or in the cycle F2 writes it when it hits the loop buffer and no buffered
+      // block is to issue. The first block of a supply is not held.
       if (fq_valid && uc_supply && armed && !fq_final && !fq_in_f2) begin
         waits++;
         if (captured && record_match(expect_index, fq_start_pc, fq_end, fq_taken, fq_target)) begin
@@ -875,6 +911,9 @@ module tb_fetch_lb;
         if (uc_supply && armed && !rd_valid && !fq_in_f2) begin
           error($sformatf("pointer %0d taken before its F2 cycle while a supply runs", fq_ptr));
         end else if (uc_supply && armed && !rd_valid) begin
+          if (!uc_lk_hit || dut.fb_candidate) begin
+            error($sformatf("pointer %0d taken in its F2 cycle without a hit", fq_ptr));
+          end
           f2_takes++;
           if (late.exists(fq_ptr) && late[fq_ptr].shape != ftq[0]) f2_stale_takes++;
         end else if (uc_supply) begin
@@ -893,14 +932,24 @@ module tb_fetch_lb;
       if (fq_valid && !fq_ready && !dut.fb_full && !armed && !(rd_valid && rd_all)) begin
         error($sformatf("FTQ head %0d held while the wait is not armed", fq_ptr));
       end
-      if (fq_valid && !fq_ready && !dut.fb_full && fq_in_f2 && !(rd_valid && rd_all)) begin
-        error($sformatf("FTQ head %0d held in its F2 cycle", fq_ptr));
+      if (fq_valid && !fq_ready && !dut.fb_full && fq_in_f2 && uc_lk_hit && !dut.fb_candidate &&
+          !(rd_valid && rd_all)) begin
+        error($sformatf("FTQ head %0d held in its F2 cycle with a hit", fq_ptr));
       end
 
       // FTQ dequeue; a pointer handed out again starts without a record
       if (fq_valid && fq_ready) begin
         late.delete(fq_ptr);
         converted.delete(fq_ptr);
+        rewritten.delete(fq_ptr);
+        if (!dut.issue_new) issued_path.delete(fq_ptr);
+      end
+      // the buffer takes the override's shape at the end of the override's cycle
+      if (rewrite_due) begin
+        rewritten[rewrite_next.ptr] = rewrite_next;
+        rewrite_due = 1'b0;
+      end
+      if (fq_valid && fq_ready) begin
         if (!uc_lk_issue_lb || uc_lk_ptr != fq_ptr) lb_index.delete(fq_ptr);
         outstanding.push_back(ftq.pop_front());
       end
@@ -1027,8 +1076,14 @@ module tb_fetch_lb;
     rd_ptr = last_ptr;
     ovr_pending = 1'b1;
     ovr_shape = $urandom_range(1);
-    ovr_end = OFF_W'($urandom);
-    ovr_taken = $urandom_range(1);
+    ovr_end = '0;
+    ovr_taken = 1'b0;
+    ovr_target = '0;
+    foreach (outstanding[i]) if (outstanding[i].ptr == last_ptr) begin
+      ovr_end = outstanding[i].last;
+      ovr_taken = outstanding[i].taken;
+      ovr_target = outstanding[i].target;
+    end
     b = make_block();
     late[b.ptr] = '{at: cycle + 3, shape: b};
     ftq.push_back(b);
@@ -1094,6 +1149,7 @@ module tb_fetch_lb;
     ovr_shape = 1'b0;
     ovr_end = '0;
     ovr_taken = 1'b0;
+    ovr_target = '0;
     priv = `HF_PRIV_M;
     satp = 64'd0;
     captured = 1'b1;
@@ -1191,6 +1247,8 @@ module tb_fetch_lb;
     if (conversions == 0 || convert_delivered == 0 || history_keeps == 0) begin
       error("a case of the override of a loop-buffer block in IF1 was not exercised");
     end
+    $display("lookups of a buffered block with the shape its override wrote %0d", rewritten_lookups);
+    if (rewritten_lookups == 0) error("no buffered block was looked up after its override");
     $display("open icache blocks issued in an override's cycle %0d, later %0d; blocks after them checked %0d, %0d of them refused a loop-buffer hit",
              open_in_redirect, open_later, open_checked, open_hits_refused);
     $display("blocks at a window start behind an overridden icache block: %0d refused behind an open final shape, %0d from the loop buffer behind a closed one",
