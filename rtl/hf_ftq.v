@@ -72,6 +72,7 @@ module hf_ftq (
     output wire [1:0] fq_way,
     output wire fq_final,
     output wire fq_in_f2,
+    output wire rd_ahead,
     output wire pf_valid,
     output wire [`HF_VA_W-1:0] pf_start_pc,
     input wire pf_ready,
@@ -588,6 +589,9 @@ module hf_ftq (
   end
 
   assign fq_in_f2 = fetch_in_f2_reg;
+
+  // the block a redirect names has not been taken by fetch yet
+  assign rd_ahead = !fetch_at_rd_inc;
 
   // read ports for repair, predecode, decode and micro-op cache delivery
   wire [IDX_W-1:0] lk_index = lk_ptr[IDX_W-1:0];

@@ -221,6 +221,7 @@ module hf_ifu (
   wire [1:0] fq_way;
   wire fq_final;
   wire fq_in_f2;
+  wire ftq_rd_ahead;
 
   // final block end reads
   wire [PTR_W-1:0] pe_ptr;
@@ -613,6 +614,7 @@ module hf_ifu (
       .fq_way(fq_way),
       .fq_final(fq_final),
       .fq_in_f2(fq_in_f2),
+      .rd_ahead(ftq_rd_ahead),
       .pf_valid(pf_valid),
       .pf_start_pc(pf_start_pc),
       .pf_ready(pf_ready),
@@ -886,6 +888,7 @@ module hf_ifu (
       .rd_keep(drop_keep),
       .rd_flush_self(drop_self),
       .rd_ptr(drop_ptr),
+      .lb_rd_ahead(ftq_rd_ahead),
       .bp_rd_valid(rd_valid),
       .bp_rd_all(rd_all),
       .bp_rd_keep(rd_keep),

@@ -14,6 +14,7 @@ module hf_lbuf (
     input wire rd_keep,
     input wire rd_flush_self,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire rd_ahead,
     input wire be_rd_valid,
     input wire [`HF_RDK_W-1:0] be_rd_kind,
     input wire [`HF_FTQ_PTR_W-1:0] be_rd_ptr,
@@ -277,9 +278,11 @@ module hf_lbuf (
     end
   end
 
-  // ends of supply
+  // Ends of supply. A redirect that keeps a block fetch has not taken yet drops nothing that
+  // fetch holds, so the record expected next stays right and the supply goes on.
   wire mismatch = (lk_issue && !lk_issue_lb) || dl_fail;
-  wire supply_end = rd_valid || pred_flush || mismatch;
+  wire rd_end = rd_valid && !(rd_keep && !rd_all && rd_ahead);
+  wire supply_end = rd_end || pred_flush || mismatch;
   wire expect_clear = discard || completed || !captured || hold_start;
 
   // an issue sets the next record also in a cycle that ends supply
@@ -322,7 +325,7 @@ module hf_lbuf (
   reg [1:0] misses_reg;
   reg missed_reg;
   reg stale_reg;
-  wire other_end = rd_valid || pred_flush || dl_fail;
+  wire other_end = rd_end || pred_flush || dl_fail;
   wire miss = supply_reg && lk_issue && !lk_issue_lb && !lk_hit && !other_end && !hold &&
       (!missed_reg || head_issue);
   wire clean_pass = lk_issue && lk_issue_lb && captured && expect_reg == last_record &&
@@ -505,8 +508,8 @@ module hf_lbuf (
       ev_end_reg <= {
         supply_stops && body_lost,
         supply_stops && !body_lost && pred_flush,
-        supply_stops && !body_lost && !pred_flush && rd_valid,
-        supply_stops && !body_lost && !pred_flush && !rd_valid
+        supply_stops && !body_lost && !pred_flush && rd_end,
+        supply_stops && !body_lost && !pred_flush && !rd_end
       };
     end
   end

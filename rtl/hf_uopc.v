@@ -22,6 +22,7 @@ module hf_uopc (
     input wire rd_keep,
     input wire rd_flush_self,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire lb_rd_ahead,
     input wire bp_rd_valid,
     input wire bp_rd_all,
     input wire bp_rd_keep,
@@ -253,6 +254,7 @@ module hf_uopc (
 
   generate
     if (`HF_LB_UOPS == 0) begin : g_cache
+      wire unused_rd_ahead = lb_rd_ahead;
       // micro-op cache fill from D1
       wire fill_valid;
       wire [PTR_W-1:0] fill_ptr;
@@ -383,6 +385,7 @@ module hf_uopc (
           .rd_keep(rd_keep),
           .rd_flush_self(rd_flush_self),
           .rd_ptr(rd_ptr),
+          .rd_ahead(lb_rd_ahead),
           .be_rd_valid(be_rd_valid),
           .be_rd_kind(be_rd_kind),
           .be_rd_ptr(be_rd_ptr),

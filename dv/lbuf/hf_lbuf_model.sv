@@ -147,6 +147,7 @@ package hf_lbuf_model_pkg;
     bit rd_keep;
     bit rd_flush_self;
     ptr_t rd_ptr;
+    bit rd_ahead;
     bit be_rd_valid;
     bit [1:0] be_rd_kind;
     ptr_t be_rd_ptr;
@@ -752,6 +753,7 @@ package hf_lbuf_model_pkg;
     function void update(lb_in in);
       bit discard;
       bit end_event;
+      bit rd_end;
       bit completed = 0;
       bit capture_named = 0;
       bit started = 0;
@@ -780,14 +782,16 @@ package hf_lbuf_model_pkg;
 
       discard = in.fence_hold || in.inv_all || !in.enable ||
           (state != LB_EMPTY && context_reg != body_context);
-      end_event = in.rd_valid || in.pred_flush || in.dl_fail || (in.lk_issue && !in.lk_issue_lb);
+      // a redirect that keeps a block fetch has not taken drops nothing fetch holds
+      rd_end = in.rd_valid && !(in.rd_keep && !in.rd_all && in.rd_ahead);
+      end_event = rd_end || in.pred_flush || in.dl_fail || (in.lk_issue && !in.lk_issue_lb);
 
       // from the state at the start of the cycle; one miss a pass counts, a pass starts at
       // every issue at the head, and a redirect does not keep a pass from being clean
       empty_now = emptying();
       commit_hit = watch && commit_valid_reg && commit_ptr_reg == capture_youngest;
       head_issue = captured_before && in.lk_issue && in.lk_va[VaW-1:1] == head_start[VaW-1:1];
-      miss = in.lk_issue && !in.lk_issue_lb && !hit(in) && running && !hold && !in.rd_valid &&
+      miss = in.lk_issue && !in.lk_issue_lb && !hit(in) && running && !hold && !rd_end &&
           !in.pred_flush && !in.dl_fail;
       if (miss && missed && !head_issue) begin
         miss = 0;
@@ -875,7 +879,7 @@ package hf_lbuf_model_pkg;
       // ends of supply and their cause; a capture start replaces the body, and the hold stops hits
       if (discard || started || emptied || hold_set) cause = END_DISCARD;
       else if (in.pred_flush) cause = END_FLUSH;
-      else if (in.rd_valid) cause = END_REDIRECT;
+      else if (rd_end) cause = END_REDIRECT;
       else if (end_event) cause = END_MISMATCH;
       else cause = END_NONE;
       ev_end_reg = running ? cause : END_NONE;

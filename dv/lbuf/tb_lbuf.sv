@@ -17,6 +17,7 @@ interface hf_lbuf_if (
   logic rd_keep;
   logic rd_flush_self;
   logic [PtrW-1:0] rd_ptr;
+  logic rd_ahead;
   logic be_rd_valid;
   logic [1:0] be_rd_kind;
   logic [PtrW-1:0] be_rd_ptr;
@@ -458,6 +459,7 @@ package hf_lbuf_tb_pkg;
       vif.rd_keep <= in.rd_keep;
       vif.rd_flush_self <= in.rd_flush_self;
       vif.rd_ptr <= in.rd_ptr;
+      vif.rd_ahead <= in.rd_ahead;
       vif.be_rd_valid <= in.be_rd_valid;
       vif.be_rd_kind <= in.be_rd_kind;
       vif.be_rd_ptr <= in.be_rd_ptr;
@@ -646,8 +648,17 @@ package hf_lbuf_tb_pkg;
 
     // random redirects of every kind
     function void random_redirect(lb_in in);
-      int kind = $urandom_range(4);
-      if (kind == 0 || flight.size() == 0) redirect_all(in);
+      int kind = $urandom_range(5);
+      if (kind == 5) begin
+        // an override of the next block, which fetch has not taken
+        in.rd_valid = 1;
+        in.rd_all = 0;
+        in.rd_keep = 1;
+        in.rd_flush_self = 0;
+        in.rd_ptr = ptr;
+        in.rd_ahead = 1;
+        sb.count("redirect_ahead");
+      end else if (kind == 0 || flight.size() == 0) redirect_all(in);
       else begin
         int index = $urandom_range(flight.size() - 1);
 
@@ -960,6 +971,7 @@ module tb_lbuf;
       .rd_keep(ifc.rd_keep),
       .rd_flush_self(ifc.rd_flush_self),
       .rd_ptr(ifc.rd_ptr),
+      .rd_ahead(ifc.rd_ahead),
       .be_rd_valid(ifc.be_rd_valid),
       .be_rd_kind(ifc.be_rd_kind),
       .be_rd_ptr(ifc.be_rd_ptr),

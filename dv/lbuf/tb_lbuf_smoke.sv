@@ -21,6 +21,7 @@ module tb_lbuf_smoke;
   logic rd_keep = 1'b0;
   logic rd_flush_self = 1'b0;
   logic [6:0] rd_ptr = '0;
+  logic rd_ahead = 1'b0;
   logic be_rd_valid = 1'b0;
   logic [1:0] be_rd_kind = '0;
   logic [6:0] be_rd_ptr = '0;

@@ -82,6 +82,7 @@ module hf_tb_lbuf_mon
     input logic rd_keep,
     input logic rd_flush_self,
     input logic [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input logic rd_ahead,
     input logic be_rd_valid,
     input logic [1:0] be_rd_kind,
     input logic [`HF_FTQ_PTR_W-1:0] be_rd_ptr,
@@ -182,6 +183,7 @@ module hf_tb_lbuf_mon
     in.rd_keep = rd_keep === 1'b1;
     in.rd_flush_self = rd_flush_self === 1'b1;
     in.rd_ptr = rd_ptr;
+    in.rd_ahead = rd_ahead === 1'b1;
     in.be_rd_valid = be_rd_valid === 1'b1;
     in.be_rd_kind = be_rd_kind;
     in.be_rd_ptr = be_rd_ptr;

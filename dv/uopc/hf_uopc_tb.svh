@@ -129,6 +129,7 @@
       .rd_keep(rd_keep),
       .rd_flush_self(rd_flush_self),
       .rd_ptr(rd_ptr),
+      .lb_rd_ahead(1'b0),
       .bp_rd_valid(bp_rd_valid),
       .bp_rd_all(bp_rd_all),
       .bp_rd_keep(bp_rd_keep),
