@@ -616,38 +616,60 @@ IF0 issue.
 * On delivery the record's first two control transfers are written into the
   block's FTQ entry, as predecode would.
 
-During a supply IF0 follows F0 closely, so a block can hit the record of
-the micro-BTB's end and then meet the F2 override that contradicts it, and
-it fails in the delivery stage. Fetch therefore makes the FTQ head wait for
-its final prediction while a supply runs and the wait is armed: the block
-is taken from the FTQ only once its entry is final, written by F2 or by a
-redirect, and it is looked up with its final end, direction and target.
-The block that starts a supply is not held, which keeps the redirect
-latency of a loop-buffer hit. The next block is final three cycles after
-its allocation, so the wait costs up to three cycles in each supply, and
-it is armed only after F2 or predecode has redirected fetch during a
-supply. A redirect that keeps its named block (an override or an early
-redirect) in a cycle in which a supply runs arms it, and a backend redirect
-disarms it. The named block need not be a loop-buffer block, so a loop
-whose exits only the backend resolves still waits after any such redirect
-in a supply, until the next backend redirect. Blocks that fetch took before
-the supply started, or while the wait was disarmed, are issued from the
-fetch buffer with the prediction they were taken with.
+During a supply IF0 can follow F0 closely, so a block can hit the record of
+the micro-BTB's end and then meet the F2 override that contradicts it.
+Fetch therefore holds the FTQ head while a supply runs and the wait is
+armed, until the head is in its F2 cycle and hits the loop buffer with the
+shape that F0 gave it, or until its entry is final (written by F2 or by a
+redirect). A head in F2 whose shape misses waits for its final prediction,
+because F2 can still turn it into the record's shape. IF0 therefore lags F0
+by two blocks in a supply, and a block that F2 overrides is in IF1 or still
+in the fetch buffer when the override arrives. The block that starts a
+supply is not held, which keeps the redirect latency of a loop-buffer hit.
+The wait is armed by a redirect that keeps its named block (an override or
+an early redirect) in a cycle in which a supply runs, and disarmed by a
+backend redirect. A wait in every supply, armed or not, was measured on
+the nested-loop pairs and left more of them slower than with CTRL[0] clear,
+so the arming is kept.
 
 The wait holds while the armed flag (``wait_armed_reg`` of
 ``hf_fetch_issue``) and the supply register (``supply_running``) are set,
-the final flag of the FTQ head (``fq_final``) is low and no redirect
-arrives. ``fq_final`` is a register of ``hf_ftq`` loaded with the final
-flag of the next head after the cycle's writes, low for an entry that is
-allocated in the cycle or not yet allocated. In a cycle with a redirect it
-still describes the head from before the rewind, and the head shown is
-F0's entry of that cycle or none, because every surviving entry up to the
-named one is final by then. The redirect ends the supply, so the wait is
-off in its cycle. The block taken then starts no supply and is not held.
+the final flag of the FTQ head (``fq_final``) is low, the head is not an F2
+head that hits with no buffered block to issue, and no redirect arrives.
+``fq_final`` and ``fq_in_f2`` are registers of ``hf_ftq``, loaded for the
+next head after the cycle's writes. ``fq_in_f2`` is set when the next head
+is the block that F1 passes to F2. In a cycle with a redirect both still
+describe the head from before the rewind, and the redirect ends the wait in
+its cycle. The hit of an F2 head comes from the IF0 lookup, which adds a
+path from the loop-buffer compare to ``fq_ready``.
+
+An override that changes the end, direction or target of a block
+(``ovr_shape`` of ``hf_bpu``) acts on fetch from the override registers
+(``ovr_pending``, ``ovr_ptr``, ``ovr_end``, ``ovr_taken``, ``ovr_target``)
+as follows:
+
+* A loop-buffer block in IF1 that it names becomes an icache block in that
+  cycle. It looks up the ITLB and reads the tag and data arrays with its
+  predicted way (four ways without one), no prefetch probe takes the port,
+  and it reaches IF2 as an icache block. Its fetch-buffer entry no longer
+  offers its record, so it is neither looked up again nor read from the loop
+  buffer. It counts as an icache block (counter 15), and the loop buffer
+  ends the supply on the override as on any redirect that drops a fetched
+  block. An override that changes only history bits or a return-stack
+  operation leaves the block a loop-buffer block.
+* The end, direction and target of the named block in the fetch buffer are
+  rewritten, so a block taken in its F2 cycle and issued later is looked up
+  with its final shape.
+* The open-block condition (Fetch units document, section Straddles) is set
+  from the final end and direction of the named block when that block was
+  issued through the icache or is converted by the override.
 
 Supply ends (the body is kept) on a mismatch at IF0 or in the delivery
-stage, on every redirect (backend, early, delivery-stage or override,
-whether or not it discards a loop-buffer block), and on a predictor flush.
+stage, on a redirect (backend, early, delivery-stage or override, whether
+or not it discards a loop-buffer block), and on a predictor flush. A
+redirect that keeps a block that fetch has not yet taken from the FTQ drops
+nothing that fetch holds, and the block fetch takes next is older than the
+named one, so it neither ends the supply nor changes ``e``.
 The next ``e`` is then 0, or the one that an IF0 issue of the same cycle
 sets. A block issued in that cycle is looked up against ``e`` like any
 other, so it hits only when it matches its record. The body is discarded
@@ -681,13 +703,27 @@ passes in a row, which is common, and of a loop whose blocks the
 predictor has not yet learned.
 
 Setting CTRL[0] never makes a loop take more cycles than with CTRL[0] clear.
+The following cases are known to cost cycles against that rule:
+
+* An override of a block taken while the wait is disarmed, or of the first
+  block of a supply, finds the block past IF1. It fails in the delivery
+  stage and is fetched again through the icache.
+* A supply that ends by a mismatch at IF0 with no redirect after it leaves
+  IF0 two blocks behind F0, which only a later override or a stop of F0
+  pays back.
+* An exit block that the override of Supply sends through the icache and
+  that holds more than four instructions takes D0's lanes in the cycle in
+  which the block after it would have been decoded with CTRL[0] clear.
+* An exit block whose successor is set by its own predecode early redirect
+  (a ``JAL`` that F2 does not predict after the not-taken loop branch)
+  carries the lag of the supply into that redirect.
 
 Ports
 ~~~~~
 
 ``hf_lbuf`` has the ports below. Widths are those of E, with ``HF_OFF_W``
 3, eight micro-ops a block (``HF_UC_BLOCK_UOPS``), 84-bit slots
-(``HF_UC_SLOT_W``) and four decoder lanes. ``rd_*`` is the drop broadcast
+(``HF_UC_SLOT_W``) and four decoder lanes. ``rd_*`` other than ``rd_ahead`` is the drop broadcast
 that ``hf_uopc`` receives.
 
 ================  ===  =======  =====================================================
@@ -706,6 +742,7 @@ rd_all            in   1        The broadcast drops every block
 rd_keep           in   1        The named block is kept
 rd_flush_self     in   1        The named block is dropped as well
 rd_ptr            in   7        Named block
+rd_ahead          in   1        Fetch has not taken the named block from the FTQ
 be_rd_valid       in   1        A backend redirect arrives (``s_redirect_valid``)
 be_rd_kind        in   2        Its kind (``s_redirect_kind``)
 be_rd_ptr         in   7        Its named block (``s_redirect_ptr``)
@@ -907,8 +944,8 @@ and an emptying clear the flag. A backend redirect in the cycle a body
 completes is therefore checked against the completing block.
 
 A miss of the body is an IF0 issue without ``lk_issue_lb`` while ``lk_hit``
-is low, a supply runs and the hold is clear, in a cycle without
-``rd_valid``, ``pred_flush`` or ``dl_fail``, when the missed flag is clear or
+is low, a supply runs and the hold is clear, in a cycle without a redirect
+that ends supply, ``pred_flush`` or ``dl_fail``, when the missed flag is clear or
 the issued block starts at record 0's start (``lk_va[47:1]``, the head issue
 of the fresh flag). It adds one to the miss count and sets the missed flag at
 the end of its cycle. A head issue that is no miss clears the missed flag.
@@ -945,8 +982,9 @@ The search for ``lk_target`` covers records 0 to the last record of the
 body and ends at the register of ``e``. It does not reach ``lk_hit``, which
 still compares only record ``e``.
 
-The ends of supply are ``rd_valid``, ``pred_flush`` and ``dl_fail`` in a
-cycle, and ``lk_issue`` without ``lk_issue_lb``. The discard events are
+The ends of supply are ``rd_valid`` (unless ``rd_keep``, ``rd_ahead`` and
+not ``rd_all``), ``pred_flush`` and ``dl_fail`` in a cycle, and ``lk_issue``
+without ``lk_issue_lb``. The discard events are
 ``fence_hold``, ``inv_all``, ``enable`` low and, in state capturing or
 captured, a registered context that differs from the body's. The context is ``{ASID, priv, MODE}`` registered
 from ``priv`` and ``satp`` every cycle, with ASID and MODE zero in machine
@@ -994,6 +1032,8 @@ connections are these:
 ``cmp_mask`` to ``cmp_jal_end``            ``line_*`` of ``hf_uopc_deliver``
 ``cmp_taken``, ``cmp_target``              Record check of ``hf_uopc_deliver``
 ``dl_fail``                                ``fail`` of ``hf_uopc_deliver``
+``rd_ahead``                               ``lb_rd_ahead`` of ``hf_uopc``, from
+                                           ``rd_ahead`` of ``hf_ftq``
 ``lk_taken``, ``lk_target``, ``lk_ptr``,   New ``uc_lk_*`` ports of ``hf_uopc`` and
 ``lk_issue``, ``lk_issue_lb``              ``hf_fetch``
 ``supply_running``                         ``uc_supply`` of ``hf_uopc``, to
@@ -1019,8 +1059,9 @@ loop-buffer block in its fetch-buffer entry and issues a buffered block
 with that index and without a lookup. ``hf_uopc_deliver`` fails a block
 whose final end, direction or target (when taken) differs from
 ``cmp_end``, ``cmp_taken`` and ``cmp_target``. ``hf_ftq`` drives the final flag of its
-head (``fq_final``), which ``hf_fetch`` combines with ``uc_supply`` for
-the wait of Supply. ``hf_ctl`` maps the four
+head (``fq_final``) and its F2 flag (``fq_in_f2``), which ``hf_fetch``
+combines with ``uc_supply`` for the wait of Supply, and ``rd_ahead``, which
+``hf_uopc`` passes to ``hf_lbuf``. ``hf_ctl`` maps the four
 end events to counters 24 to 27, reads CONFIG bit 24 from
 ``HF_CONFIG_UOP_CACHE`` and SIZES from ``HF_SIZES_VALUE``.
 

@@ -489,21 +489,36 @@ copies could then reach the delivery stage while the issue order fetches it
 again through the icache.
 
 In E, ``fq_ready`` is low while the loop buffer supplies (``uc_supply``),
-the wait for the final prediction is armed, the FTQ head is not final
-(``fq_final``) and no redirect arrives, so the head stays in the FTQ until
-F2 or a redirect has written it (Build E document, Loop buffer, Supply). A
-buffered block is issued as usual. The three flags leave registers and
-reach ``fq_ready`` through two gates beside ``rd_valid``, and P has none of
-them.
+the wait is armed, the FTQ head is not final (``fq_final``), it is not in
+its F2 cycle (``fq_in_f2``) with a loop-buffer hit and no buffered block to
+issue, and no redirect arrives (Build E document, Loop buffer, Supply). A
+buffered block is issued as usual. The flags leave registers, the hit comes
+from the IF0 lookup, and P has none of them.
 
-==================  ===================  ============================================
-Register            Module               Content
-==================  ===================  ============================================
-``wait_armed_reg``  ``hf_fetch_issue``   The wait is armed: set by a redirect
-                                         without ``rd_all`` while ``uc_supply`` is
-                                         high, cleared by one with ``rd_all`` and by
-                                         reset
-==================  ===================  ============================================
+An override that changes the shape of a loop-buffer block in IF1 turns it
+into an icache block in that cycle (``if1_convert``), from the override
+registers of ``hf_bpu`` and the IF1 registers. The conversion selects the
+ITLB and tag address and bars prefetch probes, and the drop broadcast
+reaches only the read enables through ``if1_kill``, as for every block.
+
+=====================  ======================  ==========================================
+Register               Module                  Content
+=====================  ======================  ==========================================
+``wait_armed_reg``     ``hf_fetch_issue``      The wait is armed: set by a redirect
+                                               without ``rd_all`` while ``uc_supply`` is
+                                               high, cleared by one with ``rd_all`` and
+                                               by reset
+``fetch_in_f2_reg``    ``hf_ftq``              The FTQ head is the block in F2
+                                               (``fq_in_f2``)
+``lb_stale_reg``       ``hf_fetch_issue``      Per entry: the block was converted, so
+                                               its record index is not used again
+``lk_ptr_reg``         ``hf_fetch_issue``      Per entry: FTQ pointer, for the override's
+                                               rewrite of the lookup target copy
+``open_ptr_reg``,      ``hf_fetch_issue``      The block issued last and whether it is
+``open_valid_reg``                             still held
+``open_issued_reg``,   ``hf_fetch_issue``      Per entry: issued since allocation, and
+``open_icache_reg``                            through the icache
+=====================  ======================  ==========================================
 
 The buffer holds consecutive FTQ blocks, and the FTQ depth (48) is a
 multiple of its four entries, so a block is kept in the entry named by bits
@@ -751,6 +766,15 @@ a micro-op cache block in IF2 (``a_behind_uc_waits``), and that such a
 block stays in IF1 with the stage's wait low only behind that predecessor or
 for an install, a reread or a walk report (``a_hold_has_cause``). The cover
 ``c_behind_uc_hold`` counts the holds behind a micro-op cache block in IF2.
+
+In E the conversion checker (``dv/fetch/hf_convert_checker.sv``) asserts
+that a conversion comes with a drop broadcast that keeps or drops its block
+(``a_override_is_broadcast``), that the converted block looks up the ITLB
+and leaves IF1 as an icache block (``a_named_reads_icache``,
+``a_named_not_lb_at_if2``), that it is never read from the loop buffer or
+handed to the delivery stage (``a_converted_no_record_read``,
+``a_converted_not_taken``), and that an armed supply takes the FTQ head only
+when it is final or an F2 head that hits (``a_head_final_or_f2_hit``).
 
 Decode
 ------
@@ -1090,8 +1114,12 @@ To avoid that failure, IF0 does not send a block that starts at parcel 0 of
 its window to the micro-op cache when the block issued before it went through
 the icache, is not taken and ends at its last parcel. Such a predecessor can
 end with a first half, and the failed attempt would cost a redirect to a
-32-bit instruction at the last parcel four cycles. The condition is cleared
-by a redirect and when a failed head block makes the fetch buffer issue
+32-bit instruction at the last parcel four cycles. In P the condition is
+cleared by a redirect. In E it is cleared only by a redirect that drops the
+block issued last, and an override of an issued block that went through the
+icache (or that the override converts) sets it from that block's final end
+and direction, also for a block issued in the override's cycle. In both
+builds it is cleared when a failed head block makes the fetch buffer issue
 from the head again, where the delivery-stage check alone applies. A way
 replay that sends the head back to IF1 sets it from the head block instead.
 A block that hit in the micro-op cache lookup and was sent through the icache
