@@ -936,9 +936,7 @@ Test                    Program                 Stimulus and requirement
 lb_call                 lb_call                 A capture, and at least 85% of micro-ops from the
                                                 loop buffer (counters 18 and 19)
 lb_call_sv39            lb_call                 As ``lb_call``, under Sv39
-lb_mismatch             lb_mismatch             At least 20 ends of supply by mismatch (counter 24),
-                                                and at least 20 more ends by redirect (counter 25)
-                                                than redirects sent by the backend
+lb_mismatch             lb_mismatch             At least 20 ends of supply by mismatch (counter 24)
 lb_redirect             lb_call                 A replay or flush every 40 cycles on average; at
                                                 least 10 ends by redirect (counter 25)
 lb_fencei               lb_call                 Four ``fence.i`` from the backend; a discarded body
@@ -1156,7 +1154,7 @@ Requirement                              Runs                                Che
 =======================================  ==================================  =====================================
 End of supply by mismatch                ``lb_mismatch``                     Counter 24, at least 20
 End by backend redirect                  ``lb_redirect``                     Counter 25, at least 10
-End by early redirect                    ``lb_mismatch``                     Counter 25 less the backend's
+End by early redirect                    ``lb_nest_fixed_on_3``              Counter 25 less the backend's
                                                                              redirects, at least 20 (early,
                                                                              delivery-stage and override redirects
                                                                              are not told apart)

@@ -780,6 +780,8 @@ class hf_tb_backend;
     wrong_pending = 1;
     ooo_sent = 1;
     wrong_due = cycle + $urandom_range(ooo_gap_min, 12);
+    // the next-cycle order comes once in twelve pairs, so a run without it by its eighth pair takes it
+    if (ooo_gap_min == 1 && ooo_next_cycle == 0 && ooo_pairs >= 7) wrong_due = cycle + 1;
     mispredicts++;
     br_mispredicts++;
     ooo_pairs++;

@@ -860,7 +860,7 @@ TOP_E_SYNTH = $(eval $(call TOP_E_TEST,$(1),$(2),$(3) $(call TOP_E_GEN_ARGS,$(4)
 # switches and predictor flushes during supply, bodies at and past the limits, CTRL[0] clear
 $(call TOP_E_SYNTH,lb_call,503,+test=lb +lb_capture=1 +min_lb_pct=85,lb_call)
 $(call TOP_E_SYNTH,lb_call_sv39,509,+test=lb +satp_mode=8 +lb_capture=1 +min_lb_pct=85,lb_call)
-$(call TOP_E_SYNTH,lb_mismatch,521,+test=lb +lb_capture=1 +min_end_mismatch=20 +min_end_frontend=20,lb_mismatch)
+$(call TOP_E_SYNTH,lb_mismatch,521,+test=lb +lb_capture=1 +min_end_mismatch=20,lb_mismatch)
 $(call TOP_E_SYNTH,lb_redirect,523,+test=lb +inject_period=40 +lb_capture=1 +min_end_redirect=10,lb_call)
 $(call TOP_E_SYNTH,lb_fencei,541,+test=fence +fence_misses_optional +min_discards=1 +min_end_discard=1,lb_call)
 $(call TOP_E_SYNTH,lb_sfence_sv39,547,+test=fence +fence_misses_optional +satp_mode=8 +min_discards=1 +min_end_discard=1,lb_call)
@@ -903,7 +903,10 @@ TOP_E_NEST = $(call TOP_E_SYNTH,$(1)_off$(2),$(3),$(TOP_E_NEST_ARGS) +ctrl=6,$(1
 	+base_span=$(call TOP_SPAN_BASE,$(1)_off$(2),$(TOP_E_LOGS_DIR)) $(4) $(call TOP_E_GEN_ARGS,$(1)$(2)),\
 	$(TOP_E_GEN)/.done $(TOP_E_LOGS_DIR)/$(1)_off$(2).log))
 $(call TOP_E_NEST,lb_nest,,661,+min_span_lb_pct=85)
-$(foreach n,$(shell seq 1 16),$(call TOP_E_NEST,lb_nest_fixed,_$(n),81$(n)))
+# an override or early redirect that names a block fetch has taken ends the supply; fixed 3 has
+# hundreds of them and carries the requirement
+$(foreach n,$(shell seq 1 16),$(call TOP_E_NEST,lb_nest_fixed,_$(n),81$(n),\
+	$(if $(filter 3,$(n)),+min_end_frontend=20)))
 $(foreach n,$(shell seq 1 8),$(call TOP_E_NEST,lb_nest_vary,_$(n),82$(n)))
 $(foreach n,$(shell seq 1 6),$(call TOP_E_NEST,lb_nest_over,_$(n),83$(n),\
 	+min_span_lb_file=$(TOP_E_GEN)/lb_nest_over_$(n).bound))
