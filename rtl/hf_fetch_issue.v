@@ -108,6 +108,7 @@ module hf_fetch_issue #(
     output wire [`HF_FTQ_PTR_W-1:0] uc_lk_ptr,
     output wire uc_lk_issue,
     output wire uc_lk_issue_lb,
+    output wire uc_lk_convert,
     output wire uc_rd_valid,
     output wire [`HF_UC_SET_W-1:0] uc_rd_set,
     output wire [`HF_UC_WAY_W-1:0] uc_rd_way,
@@ -400,6 +401,7 @@ module hf_fetch_issue #(
   wire issue_open = !issue_uc && !store_ok;
   assign uc_lk_issue = issue_any && !lb_keep;
   assign uc_lk_issue_lb = uc_lk_issue && lk_uc;
+  assign uc_lk_convert = if1_convert;
 
   // a block issued again in the cycle its own probe hits takes the hit way
   wire issue_own_hit = if2_hit && if2_slot == issue_slot;
@@ -524,5 +526,6 @@ module hf_fetch_issue #(
   assign uc_rd_way = uc_hold ? if2_uc_way_reg : if1_uc_way_reg;
   assign uc_rd_pair = uc_hold ? if2_uc_pair_reg : if1_uc_pair_reg;
   assign uc_rd_pair_way = uc_hold ? if2_uc_pair_way_reg : if1_uc_pair_way_reg;
+
 
 endmodule

@@ -250,6 +250,7 @@ module hf_ifu (
   wire [PTR_W-1:0] uc_lk_ptr;
   wire uc_lk_issue;
   wire uc_lk_issue_lb;
+  wire uc_lk_convert;
   wire uc_lk_hit;
   wire [`HF_UC_WAY_W-1:0] uc_lk_way;
   wire uc_lk_pair;
@@ -752,6 +753,7 @@ module hf_ifu (
       .uc_lk_ptr(uc_lk_ptr),
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
+      .uc_lk_convert(uc_lk_convert),
       .uc_lk_hit(uc_lk_hit),
       .uc_lk_way(uc_lk_way),
       .uc_lk_pair(uc_lk_pair),
@@ -917,6 +919,8 @@ module hf_ifu (
       .uc_lk_ptr(uc_lk_ptr),
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
+      .uc_lk_convert(uc_lk_convert),
+      .uc_lk_convert_target(ovr_target),
       .pred_flush(pred_flush_req),
       .be_rd_valid(s_redirect_valid),
       .be_rd_kind(s_redirect_kind),

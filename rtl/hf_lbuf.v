@@ -30,6 +30,8 @@ module hf_lbuf (
     input wire lk_issue,
     input wire lk_issue_lb,
     input wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
+    input wire convert_valid,
+    input wire [`HF_VA_W-1:0] convert_target,
     output wire supply_running,
     input wire read_valid,
     input wire [`HF_LB_REC_W-1:0] read_index,
@@ -86,7 +88,7 @@ module hf_lbuf (
   wire translate = priv != `HF_PRIV_M && (sv39 || sv48);
   wire [1:0] mode = translate ? {sv48, sv39} : 2'd0;
   wire [ASID_W-1:0] asid = translate ? satp[59:44] : {ASID_W{1'b0}};
-  wire unused_satp = ^satp[43:0] ^ lk_va[0] ^ lk_target[0];
+  wire unused_satp = ^satp[43:0] ^ lk_va[0] ^ lk_target[0] ^ convert_target[0];
 
   reg [CTX_W-1:0] context_reg;
   reg [CTX_W-1:0] body_context_reg;
@@ -252,8 +254,25 @@ module hf_lbuf (
   reg [REC_W-1:0] expect_reg;
   reg supply_reg;
 
-  wire [R_W-1:0] expect_record = record_reg[expect_reg];
-  wire [START_W-1:0] expect_target = record_reg[after(expect_reg)][`HF_LB_R_START+:START_W];
+  // A block that an override turns into an icache block in IF1 had hit a record that it no
+  // longer matches, so the block looked up behind it is compared with the first record that
+  // starts at the override's target, as behind any icache block. All operands are registers.
+  reg [REC_W-1:0] convert_index;
+
+  always @* begin : convert_rejoin
+    integer r;
+    convert_index = {REC_W{1'b0}};
+    for (r = RECORDS - 1; r >= 0; r = r - 1) begin
+      if (r[REC_W-1:0] <= last_record &&
+          record_reg[r][`HF_LB_R_START+:START_W] == convert_target[VA_W-1:1]) begin
+        convert_index = r[REC_W-1:0];
+      end
+    end
+  end
+
+  wire [REC_W-1:0] lookup_index = convert_valid && captured ? convert_index : expect_reg;
+  wire [R_W-1:0] expect_record = record_reg[lookup_index];
+  wire [START_W-1:0] expect_target = record_reg[after(lookup_index)][`HF_LB_R_START+:START_W];
   wire expect_taken = expect_record[`HF_LB_R_TAKEN];
   wire unused_expect = ^expect_record[R_W-1:`HF_LB_R_DANGLE] ^ expect_record[`HF_LB_R_SKIP];
 
@@ -261,7 +280,7 @@ module hf_lbuf (
       lk_va[VA_W-1:1] == expect_record[`HF_LB_R_START+:START_W] &&
       lk_end == expect_record[`HF_LB_R_END+:OFF_W] && lk_taken == expect_taken &&
       (!expect_taken || lk_target[VA_W-1:1] == expect_target);
-  assign lk_index = expect_reg;
+  assign lk_index = lookup_index;
 
   // A block that misses names the first record its FTQ target starts, or record 0, where
   // supply can resume with the next block. The search ends at expect_reg, not at lk_hit.
@@ -290,11 +309,13 @@ module hf_lbuf (
     if (!rst_n || expect_clear) begin
       expect_reg <= {REC_W{1'b0}};
     end else if (lk_issue && lk_issue_lb) begin
-      expect_reg <= after(expect_reg);
+      expect_reg <= after(lookup_index);
     end else if (lk_issue) begin
       expect_reg <= rejoin_index;
     end else if (supply_end) begin
       expect_reg <= {REC_W{1'b0}};
+    end else if (convert_valid) begin
+      expect_reg <= lookup_index;
     end
   end
 
@@ -328,14 +349,14 @@ module hf_lbuf (
   wire other_end = rd_end || pred_flush || dl_fail;
   wire miss = supply_reg && lk_issue && !lk_issue_lb && !lk_hit && !other_end && !hold &&
       (!missed_reg || head_issue);
-  wire clean_pass = lk_issue && lk_issue_lb && captured && expect_reg == last_record &&
-      (pass_reg || expect_reg == {REC_W{1'b0}}) && !pred_flush && !dl_fail;
+  wire clean_pass = lk_issue && lk_issue_lb && captured && lookup_index == last_record &&
+      (pass_reg || lookup_index == {REC_W{1'b0}}) && !pred_flush && !dl_fail;
   wire count_clear = body_lost || completed || clean_pass;
 
   always @(posedge clk) begin
     if (!rst_n || mismatch || pred_flush || body_lost) begin
       pass_reg <= 1'b0;
-    end else if (lk_issue && lk_issue_lb && expect_reg == {REC_W{1'b0}}) begin
+    end else if (lk_issue && lk_issue_lb && lookup_index == {REC_W{1'b0}}) begin
       pass_reg <= 1'b1;
     end
   end
@@ -520,5 +541,6 @@ module hf_lbuf (
   assign ev_end_redirect = ev_end_reg[1];
   assign ev_end_flush = ev_end_reg[2];
   assign ev_end_discard = ev_end_reg[3];
+
 
 endmodule

@@ -133,6 +133,7 @@ module tb_fetch_lb;
       .uc_lk_ptr(uc_lk_ptr),
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
+      .uc_lk_convert(),
       .uc_lk_hit(uc_lk_hit),
       .uc_lk_way(uc_lk_way),
       .uc_lk_pair(1'b0),

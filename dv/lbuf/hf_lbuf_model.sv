@@ -161,6 +161,8 @@ package hf_lbuf_model_pkg;
     bit lk_issue;
     bit lk_issue_lb;
     ptr_t lk_ptr;
+    bit convert_valid;
+    va_t convert_target;
     bit read_valid;
     bit [RecW-1:0] read_index;
     bit dl_fail;
@@ -391,9 +393,17 @@ package hf_lbuf_model_pkg;
       return 1;
     endfunction
 
+    // behind a block converted in IF1, the first record that starts at the override's target
+    function int lookup(lb_in in);
+      if (!in.convert_valid || state != LB_CAPTURED) return e;
+      foreach (body[k])
+        if (body[k].start[VaW-1:1] == in.convert_target[VaW-1:1]) return k;
+      return 0;
+    endfunction
+
     function bit hit(lb_in in);
       return in.enable && state == LB_CAPTURED && !hold && context_reg == body_context &&
-          !emptying() && record_matches(body[e], in);
+          !emptying() && record_matches(body[lookup(in)], in);
     endfunction
 
     // a registered backend redirect that names the newest block of a watched body or an older
@@ -413,7 +423,7 @@ package hf_lbuf_model_pkg;
     function lb_out outputs(lb_in in);
       lb_out o = new();
       o.lk_hit = hit(in);
-      o.lk_index = RecW'(e);
+      o.lk_index = RecW'(lookup(in));
       o.cmp_ok = read_pending && state == LB_CAPTURED;
       o.cmp_index = read_index_reg;
       o.cmp = read_record;
@@ -758,6 +768,7 @@ package hf_lbuf_model_pkg;
       bit capture_named = 0;
       bit started = 0;
       bit captured_before = state == LB_CAPTURED;
+      int looked_up = lookup(in);
       lb_record body_before[$] = body;
       va_t head_start = captured_before ? body[0].start : '0;
       lb_end_e cause;
@@ -797,8 +808,9 @@ package hf_lbuf_model_pkg;
         miss = 0;
         n_misses_skipped++;
       end
-      pass = captured_before && in.lk_issue && in.lk_issue_lb && e == body_before.size() - 1 &&
-          (from_head || e == 0) && !in.pred_flush && !in.dl_fail;
+      pass = captured_before && in.lk_issue && in.lk_issue_lb &&
+          looked_up == body_before.size() - 1 && (from_head || looked_up == 0) &&
+          !in.pred_flush && !in.dl_fail;
       // an older block was fetched again after a redirect and is not far
       far_issue = enclosing_valid && in.lk_issue && younger(in.lk_ptr, enclosing_ptr) &&
           ptr_distance(enclosing_ptr, in.lk_ptr) > 32;
@@ -888,7 +900,7 @@ package hf_lbuf_model_pkg;
       else if (in.lk_issue && in.lk_issue_lb) running = 1;
 
       // pass flag, cleared with priority and not by a redirect
-      if (captured_before && in.lk_issue && in.lk_issue_lb && e == 0) from_head = 1;
+      if (captured_before && in.lk_issue && in.lk_issue_lb && looked_up == 0) from_head = 1;
       if (in.lk_issue && !in.lk_issue_lb || in.dl_fail || in.pred_flush || discard || started ||
           completed || emptied || hold_set)
         from_head = 0;
@@ -956,7 +968,7 @@ package hf_lbuf_model_pkg;
       // expected record; the state row reads the state at the start of the cycle, and a block
       // that misses names the first record that starts at its FTQ target
       if (discard || completed || !captured_before || hold_set) e = 0;
-      else if (in.lk_issue && in.lk_issue_lb) e = (e + 1) % body_before.size();
+      else if (in.lk_issue && in.lk_issue_lb) e = (looked_up + 1) % body_before.size();
       else if (in.lk_issue) begin
         e = 0;
         foreach (body_before[k])
@@ -966,6 +978,7 @@ package hf_lbuf_model_pkg;
             break;
           end
       end else if (end_event) e = 0;
+      else e = looked_up;
 
       // supplying pointer: redirect and lanes first, then the issue, then the clears
       if (supply_ptr_valid && in.drops(supply_ptr)) supply_ptr = in.rd_ptr;

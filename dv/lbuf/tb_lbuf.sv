@@ -33,6 +33,8 @@ interface hf_lbuf_if (
   logic lk_issue;
   logic lk_issue_lb;
   logic [PtrW-1:0] lk_ptr;
+  logic convert_valid;
+  logic [VaW-1:0] convert_target;
   logic read_valid;
   logic [RecW-1:0] read_index;
   logic cmp_ok;
@@ -402,6 +404,7 @@ package hf_lbuf_tb_pkg;
     int commit_pct = 60;
     int commit_delay = 6;
     int backend_older_pct = 0;
+    int convert_pct = 0;
 
     bit followup;
     ptr_t followup_ptr;
@@ -473,6 +476,8 @@ package hf_lbuf_tb_pkg;
       vif.lk_issue <= in.lk_issue;
       vif.lk_issue_lb <= in.lk_issue_lb;
       vif.lk_ptr <= in.lk_ptr;
+      vif.convert_valid <= in.convert_valid;
+      vif.convert_target <= in.convert_target;
       vif.read_valid <= in.read_valid;
       vif.read_index <= in.read_index;
       vif.dl_fail <= in.dl_fail;
@@ -800,6 +805,13 @@ package hf_lbuf_tb_pkg;
           in.lk_ptr = ptr;
           in.lk_issue = issue;
 
+          // a lookup behind a block converted in IF1, which rejoins at the block's own start
+          if ($urandom_range(99) < convert_pct) begin
+            in.convert_valid = 1;
+            in.convert_target = $urandom_range(3) == 0 ? va_t'({$urandom, $urandom}) : head.start;
+            sb.count("convert_lookup");
+          end
+
           // a lookup without issue may differ from the head in one field, which moves nothing
           if (!issue && $urandom_range(1)) begin
             case ($urandom_range(6))
@@ -987,6 +999,8 @@ module tb_lbuf;
       .lk_issue(ifc.lk_issue),
       .lk_issue_lb(ifc.lk_issue_lb),
       .lk_ptr(ifc.lk_ptr),
+      .convert_valid(ifc.convert_valid),
+      .convert_target(ifc.convert_target),
       .read_valid(ifc.read_valid),
       .read_index(ifc.read_index),
       .cmp_ok(ifc.cmp_ok),
@@ -2546,6 +2560,7 @@ module tb_lbuf;
       env.fence_pct = $urandom_range(1) ? $urandom_range(4, 1) : 0;
       env.commit_pct = $urandom_range(90, 10);
       env.backend_older_pct = $urandom_range(1) ? $urandom_range(80) : 0;
+      env.convert_pct = $urandom_range(1) ? $urandom_range(8) : 0;
       env.push_straight(region(600 + phase), $urandom_range(3));
       env.push_loop(l, $urandom_range(40, 5));
       if (phase % 4 == 3) begin

@@ -37,6 +37,8 @@ module tb_lbuf_smoke;
   logic lk_issue = 1'b0;
   logic lk_issue_lb = 1'b0;
   logic [6:0] lk_ptr = '0;
+  logic convert_valid = 1'b0;
+  logic [47:0] convert_target = '0;
   logic supply_running;
   logic read_valid = 1'b0;
   logic [3:0] read_index = '0;

@@ -98,6 +98,8 @@ module hf_tb_lbuf_mon
     input logic lk_issue,
     input logic lk_issue_lb,
     input logic [`HF_FTQ_PTR_W-1:0] lk_ptr,
+    input logic convert_valid,
+    input logic [`HF_VA_W-1:0] convert_target,
     input logic read_valid,
     input logic [`HF_LB_REC_W-1:0] read_index,
     input logic cmp_ok,
@@ -197,6 +199,8 @@ module hf_tb_lbuf_mon
     in.lk_issue = lk_issue === 1'b1;
     in.lk_issue_lb = lk_issue_lb === 1'b1;
     in.lk_ptr = lk_ptr;
+    in.convert_valid = convert_valid === 1'b1;
+    in.convert_target = convert_target;
     in.read_valid = read_valid === 1'b1;
     in.read_index = read_index;
     in.dl_fail = dl_fail === 1'b1;
