@@ -270,7 +270,8 @@ module hf_lbuf (
     end
   end
 
-  wire [REC_W-1:0] lookup_index = convert_valid && captured ? convert_index : expect_reg;
+  wire convert_lookup = convert_valid && captured;
+  wire [REC_W-1:0] lookup_index = convert_lookup ? convert_index : expect_reg;
   wire [R_W-1:0] expect_record = record_reg[lookup_index];
   wire [START_W-1:0] expect_target = record_reg[after(lookup_index)][`HF_LB_R_START+:START_W];
   wire expect_taken = expect_record[`HF_LB_R_TAKEN];
@@ -298,9 +299,10 @@ module hf_lbuf (
   end
 
   // Ends of supply. A redirect that keeps a block fetch has not taken yet drops nothing that
-  // fetch holds, so the record expected next stays right and the supply goes on.
+  // fetch holds, so the record expected next stays right and the supply goes on. So does the
+  // override of a converted block, behind which the record at its target is expected.
   wire mismatch = (lk_issue && !lk_issue_lb) || dl_fail;
-  wire rd_end = rd_valid && !(rd_keep && !rd_all && rd_ahead);
+  wire rd_end = rd_valid && !(rd_keep && !rd_all && (rd_ahead || convert_valid));
   wire supply_end = rd_end || pred_flush || mismatch;
   wire expect_clear = discard || completed || !captured || hold_start;
 
@@ -341,12 +343,13 @@ module hf_lbuf (
   // delivery-stage failure, and blocks whose micro-BTB shape F2 corrects, would otherwise
   // count several misses in one pass. Redirects do not clear the pass flag, because
   // overrides of blocks ahead of fetch come about once a pass and would leave a long body
-  // without clean passes.
+  // without clean passes. The block behind a converted block is not counted, because the
+  // converted block, which the icache supplies in place of its record, is mostly a loop exit.
   reg pass_reg;
   reg [1:0] misses_reg;
   reg missed_reg;
   reg stale_reg;
-  wire other_end = rd_end || pred_flush || dl_fail;
+  wire other_end = rd_end || pred_flush || dl_fail || convert_valid;
   wire miss = supply_reg && lk_issue && !lk_issue_lb && !lk_hit && !other_end && !hold &&
       (!missed_reg || head_issue);
   wire clean_pass = lk_issue && lk_issue_lb && captured && lookup_index == last_record &&

@@ -793,8 +793,9 @@ package hf_lbuf_model_pkg;
 
       discard = in.fence_hold || in.inv_all || !in.enable ||
           (state != LB_EMPTY && context_reg != body_context);
-      // a redirect that keeps a block fetch has not taken drops nothing fetch holds
-      rd_end = in.rd_valid && !(in.rd_keep && !in.rd_all && in.rd_ahead);
+      // a redirect that keeps a block fetch has not taken drops nothing fetch holds, and the
+      // override of a converted block leaves the record at its target expected
+      rd_end = in.rd_valid && !(in.rd_keep && !in.rd_all && (in.rd_ahead || in.convert_valid));
       end_event = rd_end || in.pred_flush || in.dl_fail || (in.lk_issue && !in.lk_issue_lb);
 
       // from the state at the start of the cycle; one miss a pass counts, a pass starts at
@@ -803,7 +804,7 @@ package hf_lbuf_model_pkg;
       commit_hit = watch && commit_valid_reg && commit_ptr_reg == capture_youngest;
       head_issue = captured_before && in.lk_issue && in.lk_va[VaW-1:1] == head_start[VaW-1:1];
       miss = in.lk_issue && !in.lk_issue_lb && !hit(in) && running && !hold && !rd_end &&
-          !in.pred_flush && !in.dl_fail;
+          !in.pred_flush && !in.dl_fail && !in.convert_valid;
       if (miss && missed && !head_issue) begin
         miss = 0;
         n_misses_skipped++;
