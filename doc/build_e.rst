@@ -136,7 +136,8 @@ queue depth and the width of its position are ``HF_UOPQ_DEPTH`` and
 ``HF_LB_UOPS``, which is 0 in P. Block ``g_cache`` holds ``hf_uopc_fill``
 and ``hf_uopc_cache`` of P, and block ``g_loop`` holds ``hf_lbuf`` of E.
 The inputs ``uc_lk_taken``, ``uc_lk_target``, ``uc_lk_ptr``,
-``uc_lk_issue``, ``uc_lk_issue_lb``, ``pred_flush``, ``be_rd_*`` and
+``uc_lk_issue``, ``uc_lk_issue_lb``, ``uc_lk_convert``,
+``uc_lk_convert_target``, ``pred_flush``, ``be_rd_*`` and
 ``be_commit_*`` exist in both builds and are unused in P, and the output
 ``uc_supply`` is low in P.
 
@@ -739,9 +740,13 @@ as follows:
   predicted way (four ways without one), no prefetch probe takes the port,
   and it reaches IF2 as an icache block. Its fetch-buffer entry no longer
   offers its record, so it is neither looked up again nor read from the loop
-  buffer. It counts as an icache block (counter 15), and the loop buffer
-  ends the supply on the override as on any redirect that drops a fetched
-  block. An override that changes only history bits or a return-stack
+  buffer. It counts as an icache block (counter 15). The supply goes on,
+  and the block looked up in that cycle (F0's new entry at the override's
+  target) is compared with the first record that starts at that target,
+  or record 0 when none does, as behind a block that misses. That record
+  stays expected when no block issues in the cycle, and a block that misses
+  there is not counted as a miss, because the converted block is mostly a
+  loop exit. An override that changes only history bits or a return-stack
   operation leaves the block a loop-buffer block.
 * The end, direction and target of the named block in the fetch buffer are
   rewritten, so a block taken in its F2 cycle and issued later is looked up
@@ -755,7 +760,8 @@ stage, on a redirect (backend, early, delivery-stage or override, whether
 or not it discards a loop-buffer block), and on a predictor flush. A
 redirect that keeps a block that fetch has not yet taken from the FTQ drops
 nothing that fetch holds, and the block fetch takes next is older than the
-named one, so it neither ends the supply nor changes ``e``.
+named one, so it neither ends the supply nor changes ``e``. Nor does the
+override of a converted block.
 The next ``e`` is then 0, or the one that an IF0 issue of the same cycle
 sets. A block issued in that cycle is looked up against ``e`` like any
 other, so it hits only when it matches its record. The body is discarded
@@ -767,7 +773,7 @@ already hold for them.
 
 A body that keeps missing is emptied. A block that issues at IF0 while a
 supply runs, without a hit and with no other end of supply in its cycle, is
-a miss, unless the hold is set. Only the first miss of a pass counts, and a
+a miss, unless the hold is set or a block is converted in that cycle. Only the first miss of a pass counts, and a
 pass starts at every IF0 issue of a block at record 0's start, hit or not.
 Blocks issued again after a delivery-stage failure, and blocks whose
 micro-BTB shape F2 corrects after the lookup, would otherwise count several
@@ -839,12 +845,14 @@ lk_va             in   48       IF0: start address of the FTQ head
 lk_end            in   3        IF0: its end parcel from the FTQ
 lk_taken          in   1        IF0: its direction from the FTQ
 lk_target         in   48       IF0: its target from the FTQ
-lk_hit            out  1        IF0: the head matches record ``e``
-lk_index          out  4        IF0: ``e``
+lk_hit            out  1        IF0: the head matches record ``e`` (Supply)
+lk_index          out  4        IF0: the record compared
 lk_issue          in   1        IF0: the FTQ head issues into IF1 this cycle
 lk_issue_lb       in   1        IF0: it issues as a loop-buffer block (with
                                 ``lk_issue`` and ``lk_hit`` only)
 lk_ptr            in   7        IF0: FTQ pointer of the head
+convert_valid     in   1        IF0: an override converts the IF1 block
+convert_target    in   48       IF0: that override's target
 supply_running    out  1        A supply runs (the supply register)
 read_valid        in   1        IF1: read a record's slots
 read_index        in   4        IF1: record to read
@@ -1057,20 +1065,27 @@ Condition                                       Next ``e``
 ==============================================  =========================================
 Reset, a discard event, a body completed,       0
 state not captured, the hold set in the cycle
-``lk_issue`` with ``lk_issue_lb``               ``e + 1``, or 0 after the last record
+``lk_issue`` with ``lk_issue_lb``               The record compared plus 1, or 0 after
+                                                the last record
 ``lk_issue`` without ``lk_issue_lb``            The first record whose start equals
                                                 ``lk_target[47:1]``, or 0 when none does
-``rd_valid``, ``pred_flush`` or ``dl_fail``     0
+An end of supply by ``rd_valid``, by            0
+``pred_flush`` or by ``dl_fail``
+A conversion in IF1                             The first record whose start equals the
+                                                override's target, or 0 when none does
 Otherwise                                       ``e``
 ==============================================  =========================================
 
 The search for ``lk_target`` covers records 0 to the last record of the
 body and ends at the register of ``e``. It does not reach ``lk_hit``, which
-still compares only record ``e``.
+compares record ``e``, or in the cycle of a conversion in IF1 the record
+that a second search finds for the override's target. That search starts
+from the override's registers and the records, and its result only selects
+the record that the lookup compares.
 
-The ends of supply are ``rd_valid`` (unless ``rd_keep``, ``rd_ahead`` and
-not ``rd_all``), ``pred_flush`` and ``dl_fail`` in a cycle, and ``lk_issue``
-without ``lk_issue_lb``. The discard events are
+The ends of supply are ``rd_valid`` (unless ``rd_keep`` and not ``rd_all``
+with ``rd_ahead`` or a conversion in IF1), ``pred_flush`` and ``dl_fail`` in
+a cycle, and ``lk_issue`` without ``lk_issue_lb``. The discard events are
 ``fence_hold``, ``inv_all``, ``enable`` low and, in state capturing or
 captured, a registered context that differs from the body's. The context is ``{ASID, priv, MODE}`` registered
 from ``priv`` and ``satp`` every cycle, with ASID and MODE zero in machine
@@ -1122,6 +1137,10 @@ connections are these:
                                            ``rd_ahead`` of ``hf_ftq``
 ``lk_taken``, ``lk_target``, ``lk_ptr``,   New ``uc_lk_*`` ports of ``hf_uopc`` and
 ``lk_issue``, ``lk_issue_lb``              ``hf_fetch``
+``convert_valid``                          ``uc_lk_convert`` of ``hf_uopc``, from
+                                           ``if1_convert`` of ``hf_fetch_issue``
+``convert_target``                         ``uc_lk_convert_target`` of ``hf_uopc``,
+                                           the override target of ``hf_bpu``
 ``supply_running``                         ``uc_supply`` of ``hf_uopc``, to
                                            ``hf_fetch``
 ``pred_flush``                             New port, the predictor-flush start of
