@@ -527,5 +527,4 @@ module hf_fetch_issue #(
   assign uc_rd_pair = uc_hold ? if2_uc_pair_reg : if1_uc_pair_reg;
   assign uc_rd_pair_way = uc_hold ? if2_uc_pair_way_reg : if1_uc_pair_way_reg;
 
-
 endmodule

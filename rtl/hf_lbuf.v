@@ -545,5 +545,4 @@ module hf_lbuf (
   assign ev_end_flush = ev_end_reg[2];
   assign ev_end_discard = ev_end_reg[3];
 
-
 endmodule
