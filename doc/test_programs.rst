@@ -1154,7 +1154,7 @@ Requirement                              Runs                                Che
 =======================================  ==================================  =====================================
 End of supply by mismatch                ``lb_mismatch``                     Counter 24, at least 20
 End by backend redirect                  ``lb_redirect``                     Counter 25, at least 10
-End by early redirect                    ``lb_nest_fixed_on_3``              Counter 25 less the backend's
+End by early redirect                    ``lb_nest_fixed_on_15``             Counter 25 less the backend's
                                                                              redirects, at least 20 (early,
                                                                              delivery-stage and override redirects
                                                                              are not told apart)

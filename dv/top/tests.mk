@@ -903,10 +903,10 @@ TOP_E_NEST = $(call TOP_E_SYNTH,$(1)_off$(2),$(3),$(TOP_E_NEST_ARGS) +ctrl=6,$(1
 	+base_span=$(call TOP_SPAN_BASE,$(1)_off$(2),$(TOP_E_LOGS_DIR)) $(4) $(call TOP_E_GEN_ARGS,$(1)$(2)),\
 	$(TOP_E_GEN)/.done $(TOP_E_LOGS_DIR)/$(1)_off$(2).log))
 $(call TOP_E_NEST,lb_nest,,661,+min_span_lb_pct=85)
-# an override or early redirect that names a block fetch has taken ends the supply; fixed 3 has
+# an override or early redirect that names a block fetch has taken ends the supply; fixed 15 has
 # hundreds of them and carries the requirement
 $(foreach n,$(shell seq 1 16),$(call TOP_E_NEST,lb_nest_fixed,_$(n),81$(n),\
-	$(if $(filter 3,$(n)),+min_end_frontend=20)))
+	$(if $(filter 15,$(n)),+min_end_frontend=20)))
 $(foreach n,$(shell seq 1 8),$(call TOP_E_NEST,lb_nest_vary,_$(n),82$(n)))
 $(foreach n,$(shell seq 1 6),$(call TOP_E_NEST,lb_nest_over,_$(n),83$(n),\
 	+min_span_lb_file=$(TOP_E_GEN)/lb_nest_over_$(n).bound))
