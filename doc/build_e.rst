@@ -794,8 +794,10 @@ would also empty the body of a loop whose ``if`` goes the other way in two
 passes in a row, which is common, and of a loop whose blocks the
 predictor has not yet learned.
 
-Setting CTRL[0] never makes a loop take more cycles than with CTRL[0] clear.
-The following cases are known to cost cycles against that rule:
+Setting CTRL[0] must never make a loop take more cycles than with CTRL[0]
+clear, so a change between the two paths may cost no cycle that the icache
+path alone does not cost. The design misses this rule in the cases below,
+and the runs that still miss it are listed in the README:
 
 * An override of a block taken while the wait is disarmed, or of the first
   block of a supply, finds the block past IF1. It fails in the delivery

@@ -2194,3 +2194,138 @@ probe against the unit model.
      - low
      - Rewritten with the fix.
      - Reading
+
+Changes between the loop-buffer and icache paths
+------------------------------------------------
+
+A plan for build E let a loop-buffer block that passes the delivery stage's
+checks leave the stage into a three-entry write queue instead of holding
+fetch while older blocks drain from the decoders, released the icache block
+behind it from its IF1 hold, made the FTQ head wait during a supply for its
+F2 cycle instead of its final prediction, turned a loop-buffer block that
+an override reshapes in IF1 into an icache block, and kept the open-block
+condition across a redirect that keeps its block. It was read by a reviewer
+with no part in it, with the requirements, the plan and the Build E, Fetch
+units and architecture documents, without the RTL and without simulation
+(R rows). A trace of nine nested-loop runs on the RTL before the change
+added the wait in every supply to be measured and the order of the issue
+and the clear of the open-block record. The RTL of the write queue and of
+the fetch side was then read by two more reviewers with no part in it, with
+the plan, its amendments and the change, who ran the unit tests and
+temporary probes (W and C rows). The wait in every supply was measured and
+left more pairs slower than the armed wait, so the armed wait was kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The D0 gate compared only with the oldest write-queue entry and
+       opened in its write cycle, so a younger icache block could reach the
+       micro-op queue between two write-queue blocks.
+     - high
+     - D0 issues a block only when it is older than every entry left after
+       the cycle's write.
+     - ``make test-uopc-e``; ``a_lanes_behind_queue``, ``a_queue_order``
+   * - R2
+     - D0's room test left out the block written by the write queue in the
+       same cycle, which could put 36 micro-ops into the 32-entry queue.
+     - high
+     - The room test takes the written block's micro-ops in place of D1's.
+     - ``a_queue_room``; ``make test-uopc-e`` (rename stopped)
+   * - R3
+     - A loop-buffer block could enter the write queue while an older icache
+       block that still needed its window for a straddle waited in the
+       output queue, and each would wait for the other.
+     - high
+     - A block leaves the stage only with the fetch output queue empty, so
+       predecode's straddle wait decides as before.
+     - ``a_push_with_queue_empty``; ``make test-top-e``
+   * - R4, R12
+     - The write-back of branch positions and the early redirect of a
+       written block could meet predecode's in one cycle.
+     - high
+     - Follows from R3: the stage's write-back and redirect come in the
+       cycle after the block leaves, when predecode takes no block.
+     - ``a_one_position_writer``
+   * - R5
+     - Moving the straddle record and straddle write to the queue write
+       would overwrite the next block's write-back.
+     - medium
+     - Both stay tied to the block leaving the stage.
+     - ``make test-top-e`` (straddle runs)
+   * - R6, W2
+     - The icache block behind a loop-buffer block is not the head of the
+       fetch buffer in the stage's check cycle by the registered flags, and
+       fails in IF2 when the stage keeps its block.
+     - medium
+     - A forecast from registers in the hand-over cycle (``take_open``)
+       lets it pass; where the forecast cannot be made it waits in IF1 as
+       before. It still fails when the stage keeps a block the forecast let
+       go (listed).
+     - ``make test-fetch-lb-e``
+   * - R7
+     - The conversion put the late redirect broadcast on the ITLB and
+       icache enables and could meet a prefetch probe.
+     - medium
+     - Decided from the override registers of ``hf_bpu`` and the IF1
+       registers; no probe is issued in a conversion cycle.
+     - ``hf_convert_checker``; ``make test-fetch-lb-e``
+   * - R8
+     - An override of history bits alone would convert a block that
+       matches its record, and the open-block record was not loaded.
+     - low
+     - Only a change of end, direction or target converts; the record is
+       loaded from the final shape.
+     - ``make test-fetch-lb-e``
+   * - R9
+     - A converted exit block of more than four instructions takes D0's
+       lanes from the block after it.
+     - low
+     - None found; listed in the Build E document.
+     - ``lb_nest_late_4`` pair
+   * - R10, R11
+     - The plan's latencies were one cycle long, and the change of the
+       open-block record and the conversion would have reached build P.
+     - low
+     - Figures corrected; both are built in E only.
+     - ``make test-top`` (P figures unchanged)
+   * - W1
+     - The write queue waited for any block in predecode's hold register,
+       also a younger one.
+     - medium
+     - It waits only for an older held block.
+     - ``make test-uopc-e``
+   * - W3, W4, W5
+     - The late pop and the queue's write decision reached entry enables,
+       the wait flag and the record-read select.
+     - low
+     - Entries load from the stage's registered state; the wait flag comes
+       from flops.
+     - ``make synth-e-hf_ifu``
+   * - C1
+     - A block taken from the FTQ in its F2 cycle and issued after the
+       override kept the micro-BTB's shape in the fetch buffer.
+     - medium
+     - The override rewrites the block's shape in the buffer.
+     - ``make test-fetch-lb-e``
+   * - C2
+     - Overrides of blocks far ahead of fetch ended the supply, so blocks
+       of the next pass went through the icache.
+     - medium
+     - A redirect that keeps a block fetch has not taken does not end the
+       supply.
+     - ``lb_nest_open_1`` pair
+   * - C3
+     - The open-block record was cleared by an override that dropped the
+       blocks after the open block, and an override of it did not reload
+       it.
+     - low
+     - The record is kept for each issued block and cleared only by a
+       redirect that drops that block.
+     - ``make test-fetch-lb-e``
