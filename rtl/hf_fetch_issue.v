@@ -46,6 +46,10 @@ module hf_fetch_issue #(
     input wire new_way_inherit,
     input wire [`HF_XC_W-1:0] bad_cause,
     input wire uc_lk_hit,
+    input wire uc_lk_start,
+    input wire [`HF_OFF_W-1:0] uc_lk_rec_end,
+    input wire uc_lk_rec_taken,
+    input wire [`HF_VA_W-1:0] uc_lk_rec_target,
     input wire [`HF_UC_WAY_W-1:0] uc_lk_way,
     input wire uc_lk_pair,
     input wire [`HF_UC_WAY_W-1:0] uc_lk_pair_way,
@@ -109,6 +113,8 @@ module hf_fetch_issue #(
     output wire uc_lk_issue,
     output wire uc_lk_issue_lb,
     output wire uc_lk_convert,
+    output wire uc_lk_keep,
+    output wire uc_lk_drop,
     output wire uc_rd_valid,
     output wire [`HF_UC_SET_W-1:0] uc_rd_set,
     output wire [`HF_UC_WAY_W-1:0] uc_rd_way,
@@ -140,6 +146,8 @@ module hf_fetch_issue #(
 
   // IF1 progress
   wire if1_convert;
+  wire if1_try;
+  wire try_keep;
   assign if1_uc = if1_uc_reg && !if1_convert;
   assign if1_kill = dropped(if1_ptr_reg) || fence_hold;
   assign if1_icache = if1_valid_reg && !if1_fault_reg && !if1_uc;
@@ -238,11 +246,14 @@ module hf_fetch_issue #(
   // set it again, which keeps a straight run behind it in the micro-op cache.
   wire open_named;
   wire open_final;
-  wire after_open = (open_named ? open_final : prev_open_reg) &&
+  wire try_drop;
+  wire try_open;
+  wire after_open = (open_named ? open_final : try_drop ? try_open : prev_open_reg) &&
       uc_lk_va[`HF_WIN_OFF_W-1:0] == {`HF_WIN_OFF_W{1'b0}};
   wire uc_allowed = fb_next ? issue_uc_ok : !fq_va_bad;
   wire lb_keep;
-  wire lk_uc = uc_lk_hit && uc_allowed && !after_open && !lb_keep;
+  wire lb_try;
+  wire lk_uc = (uc_lk_hit || lb_try) && uc_allowed && !after_open && !lb_keep;
 
   // A loop-buffer block keeps its record index in its buffer slot. Issued again
   // from the buffer it is not looked up, because the loop buffer already expects
@@ -263,12 +274,6 @@ module hf_fetch_issue #(
       reg [FB_DEPTH-1:0] lb_held_reg;
       reg [FB_DEPTH-1:0] lb_stale_reg;
       reg [UC_WAY_W-1:0] lb_index_reg[0:FB_DEPTH-1];
-
-      // An override that changes the shape of the loop-buffer block in IF1 sends it through
-      // the ITLB and icache in this cycle. It comes from the F2 registers, so the late
-      // broadcast still reaches only the read enables, through if1_kill.
-      assign if1_convert = if1_valid_reg && if1_uc_reg && ovr_pending && ovr_shape &&
-          ovr_ptr == if1_ptr_reg;
 
       // record index of each slot
       always @(posedge clk) begin
@@ -307,11 +312,62 @@ module hf_fetch_issue #(
         end
       end
 
-      // A head in F2 is taken only when its micro-BTB shape hits, because F2 can still make
-      // one that misses the record's. This adds a path from the lookup compare to fq_ready.
-      // A redirect ends the supply, so the wait is off in its cycle.
-      wire f2_hit = fq_in_f2 && !fb_candidate && uc_lk_hit;
-      assign lb_wait = wait_armed_reg && uc_supply && !fq_final && !f2_hit && !rd_valid;
+      // A head in F2 is taken when its micro-BTB shape hits, or on trial when only its start
+      // matches record e, because F2 can still give it the record's shape. This adds a path
+      // from the lookup compare to fq_ready. A redirect or a trial that fails ends the supply,
+      // so the wait is off in its cycle. The override that keeps a block on trial does not end
+      // it, and the block after that one waits for its F2 cycle.
+      wire try_convert;
+      wire head_wait = wait_armed_reg && uc_supply && !fq_final && !rd_valid && !try_convert;
+      wire f2_head = fq_in_f2 && !fb_candidate;
+      wire f2_hit = f2_head && uc_lk_hit;
+      assign lb_try = head_wait && f2_head && !uc_lk_hit && uc_lk_start;
+      assign lb_wait = (head_wait && !f2_hit && !(lb_try && uc_allowed && !after_open)) || try_keep;
+
+      // A block on trial keeps the record's shape in IF1, where its override arrives. It stays
+      // a loop-buffer block only when that override gives it exactly that shape; otherwise it
+      // goes through the icache as a converted block does.
+      reg if1_try_reg;
+      reg if1_try_open_reg;
+      reg [OFF_W-1:0] if1_try_end_reg;
+      reg if1_try_taken_reg;
+      reg [VA_W-1:1] if1_try_target_reg;
+      wire try_issue = issue_new && lb_try && lk_uc;
+      wire unused_try = uc_lk_rec_target[0];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          if1_try_reg <= 1'b0;
+        end else begin
+          if1_try_reg <= try_issue;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (try_issue) begin
+          if1_try_open_reg <= fq_end == LAST_PARCEL && !fq_taken;
+          if1_try_end_reg <= uc_lk_rec_end;
+          if1_try_taken_reg <= uc_lk_rec_taken;
+          if1_try_target_reg <= uc_lk_rec_target[VA_W-1:1];
+        end
+      end
+
+      assign if1_try = if1_valid_reg && if1_uc_reg && if1_try_reg;
+      wire try_shape = ovr_pending && ovr_shape && ovr_ptr == if1_ptr_reg &&
+          ovr_end == if1_try_end_reg && ovr_taken == if1_try_taken_reg &&
+          (!ovr_taken || ovr_target[VA_W-1:1] == if1_try_target_reg);
+      assign try_keep = if1_try && try_shape;
+      assign try_convert = if1_try && !try_shape;
+      assign try_drop = try_convert && !rd_valid;
+      assign try_open = if1_try_open_reg;
+      assign uc_lk_keep = try_keep && rd_keep && !rd_all && rd_ptr == if1_ptr_reg;
+      assign uc_lk_drop = try_drop;
+
+      // An override that changes the shape of the loop-buffer block in IF1 sends it through
+      // the ITLB and icache in this cycle, and so does a failed trial. Both come from the F2
+      // registers, so the late broadcast still reaches only the read enables, through if1_kill.
+      assign if1_convert = if1_try ? try_convert :
+          if1_valid_reg && if1_uc_reg && ovr_pending && ovr_shape && ovr_ptr == if1_ptr_reg;
 
       assign lb_keep = fb_next && lb_held_reg[issue_slot];
       assign lb_reuse = lb_keep && !lb_stale_reg[issue_slot] && issue_uc_ok && !after_open;
@@ -379,8 +435,18 @@ module hf_fetch_issue #(
       // so a block that hit and still went through the icache counts as open.
       assign hit_closed = 1'b0;
     end else begin : g_no_lb_slots
-      wire unused_lb = &{1'b0, uc_supply, fq_final, fq_in_f2, ovr_shape, ovr_ptr, ovr_end, ovr_taken};
+      wire unused_lb = &{
+        1'b0, uc_supply, fq_final, fq_in_f2, ovr_shape, ovr_ptr, ovr_end, ovr_taken, uc_lk_start,
+        uc_lk_rec_end, uc_lk_rec_taken, uc_lk_rec_target, if1_try, try_keep
+      };
       assign if1_convert = 1'b0;
+      assign if1_try = 1'b0;
+      assign try_keep = 1'b0;
+      assign lb_try = 1'b0;
+      assign try_drop = 1'b0;
+      assign try_open = 1'b0;
+      assign uc_lk_keep = 1'b0;
+      assign uc_lk_drop = 1'b0;
       assign open_named = 1'b0;
       assign open_load = 1'b0;
       assign open_final = 1'b0;
@@ -401,7 +467,7 @@ module hf_fetch_issue #(
   wire issue_open = !issue_uc && !store_ok;
   assign uc_lk_issue = issue_any && !lb_keep;
   assign uc_lk_issue_lb = uc_lk_issue && lk_uc;
-  assign uc_lk_convert = if1_convert;
+  assign uc_lk_convert = if1_convert && !try_drop;
 
   // a block issued again in the cycle its own probe hits takes the hit way
   wire issue_own_hit = if2_hit && if2_slot == issue_slot;
@@ -488,6 +554,8 @@ module hf_fetch_issue #(
       prev_open_reg <= issue_open && fq_end == LAST_PARCEL && !fq_taken;
     end else if (open_load) begin
       prev_open_reg <= open_final;
+    end else if (try_drop) begin
+      prev_open_reg <= try_open;
     end else if (open_drop) begin
       prev_open_reg <= 1'b0;
     end

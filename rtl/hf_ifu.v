@@ -251,7 +251,13 @@ module hf_ifu (
   wire uc_lk_issue;
   wire uc_lk_issue_lb;
   wire uc_lk_convert;
+  wire uc_lk_keep;
+  wire uc_lk_drop;
   wire uc_lk_hit;
+  wire uc_lk_start;
+  wire [OFF_W-1:0] uc_lk_rec_end;
+  wire uc_lk_rec_taken;
+  wire [VA_W-1:0] uc_lk_rec_target;
   wire [`HF_UC_WAY_W-1:0] uc_lk_way;
   wire uc_lk_pair;
   wire [`HF_UC_WAY_W-1:0] uc_lk_pair_way;
@@ -754,7 +760,13 @@ module hf_ifu (
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
       .uc_lk_convert(uc_lk_convert),
+      .uc_lk_keep(uc_lk_keep),
+      .uc_lk_drop(uc_lk_drop),
       .uc_lk_hit(uc_lk_hit),
+      .uc_lk_start(uc_lk_start),
+      .uc_lk_rec_end(uc_lk_rec_end),
+      .uc_lk_rec_taken(uc_lk_rec_taken),
+      .uc_lk_rec_target(uc_lk_rec_target),
       .uc_lk_way(uc_lk_way),
       .uc_lk_pair(uc_lk_pair),
       .uc_lk_pair_way(uc_lk_pair_way),
@@ -921,6 +933,8 @@ module hf_ifu (
       .uc_lk_issue_lb(uc_lk_issue_lb),
       .uc_lk_convert(uc_lk_convert),
       .uc_lk_convert_target(ovr_target),
+      .uc_lk_keep(uc_lk_keep),
+      .uc_lk_drop(uc_lk_drop),
       .pred_flush(pred_flush_req),
       .be_rd_valid(s_redirect_valid),
       .be_rd_kind(s_redirect_kind),
@@ -929,6 +943,10 @@ module hf_ifu (
       .be_commit_valid(s_commit_valid),
       .be_commit_ptr(s_commit_ptr),
       .uc_lk_hit(uc_lk_hit),
+      .uc_lk_start(uc_lk_start),
+      .uc_lk_rec_end(uc_lk_rec_end),
+      .uc_lk_rec_taken(uc_lk_rec_taken),
+      .uc_lk_rec_target(uc_lk_rec_target),
       .uc_lk_way(uc_lk_way),
       .uc_lk_pair(uc_lk_pair),
       .uc_lk_pair_way(uc_lk_pair_way),

@@ -26,9 +26,15 @@ module hf_lbuf (
     input wire lk_taken,
     input wire [`HF_VA_W-1:0] lk_target,
     output wire lk_hit,
+    output wire lk_start,
+    output wire [`HF_OFF_W-1:0] lk_rec_end,
+    output wire lk_rec_taken,
+    output wire [`HF_VA_W-1:0] lk_rec_target,
     output wire [`HF_LB_REC_W-1:0] lk_index,
     input wire lk_issue,
     input wire lk_issue_lb,
+    input wire lk_keep,
+    input wire lk_drop,
     input wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
     input wire convert_valid,
     input wire [`HF_VA_W-1:0] convert_target,
@@ -277,11 +283,16 @@ module hf_lbuf (
   wire expect_taken = expect_record[`HF_LB_R_TAKEN];
   wire unused_expect = ^expect_record[R_W-1:`HF_LB_R_DANGLE] ^ expect_record[`HF_LB_R_SKIP];
 
-  assign lk_hit = enable && captured && context_reg == body_context_reg && !emptying && !hold &&
-      lk_va[VA_W-1:1] == expect_record[`HF_LB_R_START+:START_W] &&
-      lk_end == expect_record[`HF_LB_R_END+:OFF_W] && lk_taken == expect_taken &&
-      (!expect_taken || lk_target[VA_W-1:1] == expect_target);
+  assign lk_start = enable && captured && context_reg == body_context_reg && !emptying && !hold &&
+      lk_va[VA_W-1:1] == expect_record[`HF_LB_R_START+:START_W];
+  assign lk_hit = lk_start && lk_end == expect_record[`HF_LB_R_END+:OFF_W] &&
+      lk_taken == expect_taken && (!expect_taken || lk_target[VA_W-1:1] == expect_target);
   assign lk_index = lookup_index;
+
+  // shape of record e, for a block that fetch issues on its start alone
+  assign lk_rec_end = expect_record[`HF_LB_R_END+:OFF_W];
+  assign lk_rec_taken = expect_taken;
+  assign lk_rec_target = {expect_target, 1'b0};
 
   // A block that misses names the first record its FTQ target starts, or record 0, where
   // supply can resume with the next block. The search ends at expect_reg, not at lk_hit.
@@ -300,9 +311,12 @@ module hf_lbuf (
 
   // Ends of supply. A redirect that keeps a block fetch has not taken yet drops nothing that
   // fetch holds, so the record expected next stays right and the supply goes on. So does the
-  // override of a converted block, behind which the record at its target is expected.
-  wire mismatch = (lk_issue && !lk_issue_lb) || dl_fail;
-  wire rd_end = rd_valid && !(rd_keep && !rd_all && (rd_ahead || convert_valid));
+  // override of a converted block, behind which the record at its target is expected, and the
+  // override that gives a block issued on its start the record's shape (lk_keep), because
+  // that block is the newest that fetch holds. A block issued on its start that IF1 sends
+  // through the icache without a redirect (lk_drop) is a mismatch.
+  wire mismatch = (lk_issue && !lk_issue_lb) || dl_fail || lk_drop;
+  wire rd_end = rd_valid && !(rd_keep && !rd_all && (rd_ahead || convert_valid || lk_keep));
   wire supply_end = rd_end || pred_flush || mismatch;
   wire expect_clear = discard || completed || !captured || hold_start;
 
@@ -350,8 +364,8 @@ module hf_lbuf (
   reg missed_reg;
   reg stale_reg;
   wire other_end = rd_end || pred_flush || dl_fail || convert_valid;
-  wire miss = supply_reg && lk_issue && !lk_issue_lb && !lk_hit && !other_end && !hold &&
-      (!missed_reg || head_issue);
+  wire miss = supply_reg && ((lk_issue && !lk_issue_lb && !lk_hit) || lk_drop) && !other_end &&
+      !hold && (!missed_reg || head_issue);
   wire clean_pass = lk_issue && lk_issue_lb && captured && lookup_index == last_record &&
       (pass_reg || lookup_index == {REC_W{1'b0}}) && !pred_flush && !dl_fail;
   wire count_clear = body_lost || completed || clean_pass;

@@ -45,6 +45,8 @@ module hf_uopc (
     input wire uc_lk_issue_lb,
     input wire uc_lk_convert,
     input wire [`HF_VA_W-1:0] uc_lk_convert_target,
+    input wire uc_lk_keep,
+    input wire uc_lk_drop,
     input wire pred_flush,
     input wire be_rd_valid,
     input wire [`HF_RDK_W-1:0] be_rd_kind,
@@ -54,6 +56,10 @@ module hf_uopc (
     input wire [`HF_FTQ_PTR_W-1:0] be_commit_ptr,
     // verilator lint_on UNUSEDSIGNAL
     output wire uc_lk_hit,
+    output wire uc_lk_start,
+    output wire [`HF_OFF_W-1:0] uc_lk_rec_end,
+    output wire uc_lk_rec_taken,
+    output wire [`HF_VA_W-1:0] uc_lk_rec_target,
     output wire [`HF_UC_WAY_W-1:0] uc_lk_way,
     output wire uc_lk_pair,
     output wire [`HF_UC_WAY_W-1:0] uc_lk_pair_way,
@@ -381,6 +387,10 @@ module hf_uopc (
       assign ev_inval = uc_inv_all;
       assign ev_end = 4'd0;
       assign uc_supply = 1'b0;
+      assign uc_lk_start = 1'b0;
+      assign uc_lk_rec_end = {`HF_OFF_W{1'b0}};
+      assign uc_lk_rec_taken = 1'b0;
+      assign uc_lk_rec_target = {VA_W{1'b0}};
     end else begin : g_loop
       wire [`HF_UC_WAY_W-1:0] lk_index;
       wire unused_cache_ports = ^{uc_rd_set, uc_rd_pair, uc_rd_pair_way};
@@ -414,9 +424,15 @@ module hf_uopc (
           .lk_taken(uc_lk_taken),
           .lk_target(uc_lk_target),
           .lk_hit(uc_lk_hit),
+          .lk_start(uc_lk_start),
+          .lk_rec_end(uc_lk_rec_end),
+          .lk_rec_taken(uc_lk_rec_taken),
+          .lk_rec_target(uc_lk_rec_target),
           .lk_index(lk_index),
           .lk_issue(uc_lk_issue),
           .lk_issue_lb(uc_lk_issue_lb),
+          .lk_keep(uc_lk_keep),
+          .lk_drop(uc_lk_drop),
           .lk_ptr(uc_lk_ptr),
           .convert_valid(uc_lk_convert),
           .convert_target(uc_lk_convert_target),

@@ -13,6 +13,8 @@ module hf_convert_checker (
     input wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
     input wire if1_valid,
     input wire if1_lb,
+    input wire if1_try,
+    input wire try_keep,
     input wire if1_uc,
     input wire if1_icache,
     input wire if1_lookup,
@@ -32,7 +34,8 @@ module hf_convert_checker (
     input wire uc_supply,
     input wire fq_final,
     input wire fq_in_f2,
-    input wire head_hit
+    input wire head_hit,
+    input wire head_start
 );
 
   localparam PTR_W = `HF_FTQ_PTR_W;
@@ -40,8 +43,11 @@ module hf_convert_checker (
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
 
-  // loop-buffer block in IF1 whose end, direction or target the override of this cycle changes
-  wire named = if1_valid && if1_lb && ovr_pending && ovr_shape && ovr_ptr == if1_ptr;
+  // loop-buffer block in IF1 whose end, direction or target the override of this cycle changes,
+  // and a block issued on trial that no override gives the record's shape
+  wire named = if1_valid && if1_lb && !if1_try && ovr_pending && ovr_shape && ovr_ptr == if1_ptr;
+  wire failed = if1_try && !try_keep;
+  wire converting = named || failed;
 
   // blocks converted and not yet taken from the FTQ again
   reg [2**PTR_W-1:0] converted;
@@ -51,7 +57,7 @@ module hf_convert_checker (
       converted <= '0;
     end else begin
       if (new_alloc) converted[fq_ptr] <= 1'b0;
-      if (named && !if1_kill) converted[if1_ptr] <= 1'b1;
+      if (converting && !if1_kill) converted[if1_ptr] <= 1'b1;
     end
   end
 
@@ -73,34 +79,54 @@ module hf_convert_checker (
       assert property (@(posedge clk) disable iff (!rst_n)
           named |-> rd_valid && (dropped(if1_ptr) || (rd_keep && !rd_all && rd_ptr == if1_ptr)));
 
+      a_kept_trial_is_broadcast :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          try_keep |-> rd_valid && (dropped(if1_ptr) || (rd_keep && !rd_all && rd_ptr == if1_ptr)));
+
+      a_kept_trial_stays_lb :
+      assert property (@(posedge clk) disable iff (!rst_n) try_keep && !if1_kill |-> if1_uc);
+
       a_named_reads_icache :
       assert property (@(posedge clk) disable iff (!rst_n)
-          named && !if1_kill |-> !if1_uc && if1_icache && if1_lookup);
+          converting && !if1_kill |-> !if1_uc && if1_icache && if1_lookup);
 
       a_named_not_lb_at_if2 :
       assert property (@(posedge clk) disable iff (!rst_n)
-          named && !if1_kill && if1_advance |=> if2_valid && if2_ptr == $past(if1_ptr) && !if2_uc);
+          converting && !if1_kill && if1_advance |=>
+          if2_valid && if2_ptr == $past(if1_ptr) && !if2_uc);
 
       a_converted_not_taken :
       assert property (@(posedge clk) disable iff (!rst_n) uc_take |-> !converted[uc_take_ptr]);
 
       a_converted_no_record_read :
       assert property (@(posedge clk) disable iff (!rst_n)
-          uc_rd_valid |-> !converted[uc_hold ? if2_ptr : if1_ptr] && !(named && !uc_hold))
+          uc_rd_valid |-> !converted[uc_hold ? if2_ptr : if1_ptr] && !(converting && !uc_hold))
       else
         $error(
-            "convert: record read for pointer %h (hold %0d, IF1 %h, IF2 %h, named %0d)",
+            "convert: record read for pointer %h (hold %0d, IF1 %h, IF2 %h, converting %0d)",
             uc_hold ? if2_ptr : if1_ptr,
             uc_hold,
             if1_ptr,
             if2_ptr,
-            named
+            converting
         );
 
-      // In an armed supply the FTQ head is taken final, or in its F2 cycle with a hit.
+      // In an armed supply the FTQ head is taken final, or in its F2 cycle with a hit or a
+      // start that matches record e. A failed trial ends the supply in its cycle.
       a_head_final_or_f2_hit :
       assert property (@(posedge clk) disable iff (!rst_n)
-          new_alloc_armed && !rd_valid |-> fq_final || (fq_in_f2 && head_hit));
+          new_alloc_armed && !rd_valid && !failed |->
+          fq_final || (fq_in_f2 && (head_hit || head_start)));
+
+      // the block after a kept trial waits
+      a_no_take_on_keep :
+      assert property (@(posedge clk) disable iff (!rst_n) try_keep |-> !new_alloc);
+
+      c_trial_kept :
+      cover property (@(posedge clk) disable iff (!rst_n) try_keep && !if1_kill);
+
+      c_trial_failed :
+      cover property (@(posedge clk) disable iff (!rst_n) failed && !if1_kill);
 
       c_head_in_f2 :
       cover property (@(posedge clk) disable iff (!rst_n)

@@ -175,6 +175,8 @@ bind hf_fetch hf_convert_checker u_convert_checker (
     .ovr_ptr(ovr_ptr),
     .if1_valid(u_issue.if1_valid_reg),
     .if1_lb(u_issue.if1_uc_reg),
+    .if1_try(u_issue.if1_try),
+    .try_keep(u_issue.try_keep),
     .if1_uc(if1_uc),
     .if1_icache(if1_icache),
     .if1_lookup(if1_lookup),
@@ -194,5 +196,6 @@ bind hf_fetch hf_convert_checker u_convert_checker (
     .uc_supply(uc_supply),
     .fq_final(fq_final),
     .fq_in_f2(fq_in_f2),
-    .head_hit(uc_lk_hit && !fb_candidate)
+    .head_hit(uc_lk_hit && !fb_candidate),
+    .head_start(uc_lk_start && !fb_candidate)
 );

@@ -49,6 +49,12 @@ module tb_fetch_lb;
   wire uc_lk_issue;
   wire uc_lk_issue_lb;
   logic uc_lk_hit;
+  logic uc_lk_start;
+  logic [OFF_W-1:0] uc_lk_rec_end;
+  logic uc_lk_rec_taken;
+  logic [VA_W-1:0] uc_lk_rec_target;
+  wire uc_lk_keep;
+  wire uc_lk_drop;
   logic [WAY_W-1:0] uc_lk_way;
   wire uc_rd_valid;
   wire [WAY_W-1:0] uc_rd_way;
@@ -134,7 +140,13 @@ module tb_fetch_lb;
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
       .uc_lk_convert(),
+      .uc_lk_keep(uc_lk_keep),
+      .uc_lk_drop(uc_lk_drop),
       .uc_lk_hit(uc_lk_hit),
+      .uc_lk_start(uc_lk_start),
+      .uc_lk_rec_end(uc_lk_rec_end),
+      .uc_lk_rec_taken(uc_lk_rec_taken),
+      .uc_lk_rec_target(uc_lk_rec_target),
       .uc_lk_way(uc_lk_way),
       .uc_lk_pair(1'b0),
       .uc_lk_pair_way({WAY_W{1'b0}}),
@@ -343,12 +355,18 @@ module tb_fetch_lb;
   always_comb begin
     uc_lk_hit = captured && record_match(expect_index, uc_lk_va, uc_lk_end, uc_lk_taken,
                                          uc_lk_target);
+    uc_lk_start = captured && uc_lk_va[VA_W-1:1] == body[expect_index].pc[VA_W-1:1];
+    uc_lk_rec_end = body[expect_index].last;
+    uc_lk_rec_taken = body[expect_index].taken;
+    uc_lk_rec_target = body[expect_index].target;
     uc_lk_way = WAY_W'(expect_index);
   end
 
-  // supply runs from an issue with a hit to the next end of supply, as in Build E
+  // Supply runs from an issue from the loop buffer to the next end of supply, as in Build E.
+  // The override that keeps a block issued on trial does not end it, and a failed trial does.
   always @(posedge clk) begin
-    if (!rst_n || rd_valid || uc_fail || !captured || (uc_lk_issue && !uc_lk_issue_lb)) begin
+    if (!rst_n || (rd_valid && !uc_lk_keep) || uc_fail || !captured ||
+        (uc_lk_issue && !uc_lk_issue_lb) || uc_lk_drop) begin
       uc_supply <= 1'b0;
     end else if (uc_lk_issue && uc_lk_issue_lb) begin
       uc_supply <= 1'b1;
@@ -386,6 +404,20 @@ module tb_fetch_lb;
   int convert_reads;
   int convert_delivered;
   int history_keeps;
+  // blocks issued on trial and how their first IF1 cycle ended
+  int trials;
+  int trial_keeps;
+  int trial_drops;
+  int trial_redirects;
+  int trial_ends;
+  bit trial_new;
+  bit trial_due;
+  bit trial_now;
+  bit trial_kept;
+  bit [PTR_W-1:0] trial_new_ptr;
+  bit [PTR_W-1:0] trial_due_ptr;
+  int trial_new_index;
+  int trial_due_index;
   bit converted[bit [PTR_W-1:0]];
   // shape that an override wrote into the fetch buffer for a block fetch has taken
   block_t rewritten[bit [PTR_W-1:0]];
@@ -695,9 +727,20 @@ module tb_fetch_lb;
           lb_issues++;
           lb_index[uc_lk_ptr] = expect_index;
         end
+        // a trial is the FTQ head in its F2 cycle, in an armed supply, with record e's start
+        if (uc_lk_issue_lb && !uc_lk_hit) begin
+          trials++;
+          if (!(dut.issue_new && fq_in_f2 && !fq_final && uc_supply && armed && !rd_valid)) begin
+            error($sformatf("pointer %0d issued on trial outside the F2 cycle of an armed supply",
+                            uc_lk_ptr));
+          end
+          trial_new = 1'b1;
+          trial_new_ptr = uc_lk_ptr;
+          trial_new_index = expect_index;
+        end
       end
-      if (uc_lk_issue_lb && !(uc_lk_issue && uc_lk_hit)) begin
-        error("loop-buffer issue without a lookup hit");
+      if (uc_lk_issue_lb && !(uc_lk_issue && (uc_lk_hit || uc_lk_start))) begin
+        error("loop-buffer issue without a lookup hit or a matching start");
       end
       if ((dut.issue_fb || dut.issue_new) && !uc_lk_issue && dut.u_issue.issue_uc) reuses++;
 
@@ -712,7 +755,7 @@ module tb_fetch_lb;
         index = 0;
         for (int r = RECORDS - 1; r >= 0; r--) if (body[r].pc == next_start(b)) index = r;
         expect_index <= index;
-      end else if (uc_lk_issue || rd_valid) expect_index <= 0;
+      end else if (uc_lk_issue || (rd_valid && !uc_lk_keep) || uc_lk_drop) expect_index <= 0;
 
       // IF1 read of the record index that the block was issued with, or the second read of
       // the IF2 block that waits behind the stage
@@ -740,8 +783,41 @@ module tb_fetch_lb;
       // An override that changes the shape of the loop-buffer block in IF1 sends that block
       // through the ITLB and the icache in the same cycle. One that changes only history bits
       // or a stack operation leaves it a loop-buffer block.
+      // A block issued on trial stays in the loop buffer only when the override of its first
+      // IF1 cycle gives it the shape of its record, and otherwise goes through the icache.
+      trial_kept = 1'b0;
+      trial_now = trial_due && dut.u_issue.if1_valid_reg && dut.if1_ptr_reg == trial_due_ptr &&
+          !dut.if1_kill;
+      if (trial_now) begin
+        bit keep;
+        keep = ovr_pending && ovr_shape && rd_valid && rd_keep && !rd_all &&
+            rd_ptr == trial_due_ptr &&
+            record_match(trial_due_index, body[trial_due_index].pc, ovr_end, ovr_taken, ovr_target);
+        if (keep) begin
+          trial_keeps++;
+          trial_kept = 1'b1;
+          if (!dut.if1_uc || !uc_lk_keep || uc_lk_drop) begin
+            error($sformatf("pointer %0d given its record's shape left the loop buffer", rd_ptr));
+          end
+        end else begin
+          if (rd_valid) trial_redirects++;
+          else trial_drops++;
+          converted[trial_due_ptr] = 1'b1;
+          if (dut.if1_uc || uc_lk_keep || uc_lk_drop == rd_valid) begin
+            error($sformatf("pointer %0d on trial without its record's shape stayed in the loop buffer",
+                            trial_due_ptr));
+          end
+        end
+      end else if (uc_lk_keep || uc_lk_drop) begin
+        error("trial decided with no block on trial in IF1");
+      end
+      trial_due = trial_new;
+      trial_due_ptr = trial_new_ptr;
+      trial_due_index = trial_new_index;
+      trial_new = 1'b0;
+
       if (ovr_pending && rd_valid && rd_keep && !rd_all && rd_ptr == dut.if1_ptr_reg &&
-          dut.u_issue.if1_valid_reg && dut.u_issue.if1_uc_reg && !dut.if1_kill) begin
+          dut.u_issue.if1_valid_reg && dut.u_issue.if1_uc_reg && !dut.if1_kill && !trial_now) begin
         if (ovr_shape) begin
           conversions++;
           converted[rd_ptr] = 1'b1;
@@ -797,7 +873,7 @@ module tb_fetch_lb;
       // final shape of that block does not run to its window end.
       if (ovr_pending && rd_valid && rd_keep && !rd_all && issued_path.exists(rd_ptr) &&
           !in_ftq(rd_ptr) &&
-          (issued_path[rd_ptr] || (ovr_shape && dut.u_issue.if1_valid_reg &&
+          (issued_path[rd_ptr] || (ovr_shape && dut.u_issue.if1_valid_reg && !trial_kept &&
                                    dut.u_issue.if1_uc_reg && dut.if1_ptr_reg == rd_ptr))) begin
         final_valid = 1'b1;
         final_open = ovr_end == 3'd7 && !ovr_taken;
@@ -938,11 +1014,13 @@ module tb_fetch_lb;
         end
       end
       if (fq_valid && fq_ready && !fq_final) begin
-        if (uc_supply && armed && !rd_valid && !fq_in_f2) begin
+        if (trial_now && !trial_kept) begin
+          trial_ends++;
+        end else if (uc_supply && armed && !rd_valid && !fq_in_f2) begin
           error($sformatf("pointer %0d taken before its F2 cycle while a supply runs", fq_ptr));
         end else if (uc_supply && armed && !rd_valid) begin
-          if (!uc_lk_hit || dut.fb_candidate) begin
-            error($sformatf("pointer %0d taken in its F2 cycle without a hit", fq_ptr));
+          if (!(uc_lk_hit || uc_lk_start) || dut.fb_candidate) begin
+            error($sformatf("pointer %0d taken in its F2 cycle without a hit or a matching start", fq_ptr));
           end
           f2_takes++;
           if (late.exists(fq_ptr) && late[fq_ptr].shape != ftq[0]) f2_stale_takes++;
@@ -957,7 +1035,7 @@ module tb_fetch_lb;
       // prediction, and neither is a head while the wait is not armed.
       if (fq_valid && rd_valid && !rd_all) begin
         if (fq_ready) redirect_takes++;
-        else if (!dut.fb_full) error($sformatf("FTQ head %0d held in the cycle of a keeping redirect", fq_ptr));
+        else if (!dut.fb_full && !trial_kept) error($sformatf("FTQ head %0d held in the cycle of a keeping redirect", fq_ptr));
       end
       if (fq_valid && !fq_ready && !dut.fb_full && !armed && !(rd_valid && rd_all)) begin
         error($sformatf("FTQ head %0d held while the wait is not armed", fq_ptr));
@@ -1276,6 +1354,12 @@ module tb_fetch_lb;
              history_keeps);
     if (conversions == 0 || convert_delivered == 0 || history_keeps == 0) begin
       error("a case of the override of a loop-buffer block in IF1 was not exercised");
+    end
+    // the stimulus gives no override with a third shape, so trial_redirects may stay 0
+    $display("%0d blocks issued on trial: %0d kept by an override with the record's shape, %0d sent through the icache without a redirect, %0d by another redirect; %0d heads taken as a trial failed",
+             trials, trial_keeps, trial_drops, trial_redirects, trial_ends);
+    if (trial_keeps == 0 || trial_drops == 0) begin
+      error("a case of the issue on trial was not exercised");
     end
     $display("lookups of a buffered block with the shape its override wrote %0d", rewritten_lookups);
     if (rewritten_lookups == 0) error("no buffered block was looked up after its override");

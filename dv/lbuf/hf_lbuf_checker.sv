@@ -5,9 +5,12 @@ module hf_lbuf_checker (
     input logic rst_n,
     input logic enable,
     input logic lk_hit,
+    input logic lk_start,
     input logic [`HF_LB_REC_W-1:0] lk_index,
     input logic lk_issue,
     input logic lk_issue_lb,
+    input logic lk_keep,
+    input logic lk_drop,
     input logic read_valid,
     input logic [`HF_DEC_W-1:0] lane_valid,
     input logic cmp_ok,
@@ -45,7 +48,21 @@ module hf_lbuf_checker (
 
   // handshakes of the IF0 port
   a_issue_lb_on_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_issue_lb |-> lk_issue && lk_hit);
+  assert property (@(posedge clk) disable iff (!rst_n) lk_issue_lb |-> lk_issue && lk_start);
+  a_hit_has_start :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_hit |-> lk_start);
+  // a trial is decided in the cycle after its issue, and only one issued from the loop buffer
+  a_trial_decided_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk_keep || lk_drop |-> $past(lk_issue_lb && !lk_hit));
+  a_keep_or_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lk_keep && lk_drop));
+  c_trial :
+  cover property (@(posedge clk) disable iff (!rst_n) lk_issue_lb && !lk_hit);
+  c_trial_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) lk_keep);
+  c_trial_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) lk_drop);
   a_hit_needs_body :
   assert property (@(posedge clk) disable iff (!rst_n) lk_hit |-> enable && state == CAPTURED);
   a_index_in_body :

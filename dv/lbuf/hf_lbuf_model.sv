@@ -160,6 +160,8 @@ package hf_lbuf_model_pkg;
     va_t lk_target;
     bit lk_issue;
     bit lk_issue_lb;
+    bit lk_keep;
+    bit lk_drop;
     ptr_t lk_ptr;
     bit convert_valid;
     va_t convert_target;
@@ -189,6 +191,7 @@ package hf_lbuf_model_pkg;
   // outputs expected in the cycle; the compare outputs matter only with cmp_ok
   class lb_out;
     bit lk_hit;
+    bit lk_start;
     bit [RecW-1:0] lk_index;
     bit cmp_ok;
     int cmp_index;
@@ -406,6 +409,12 @@ package hf_lbuf_model_pkg;
           !emptying() && record_matches(body[lookup(in)], in);
     endfunction
 
+    // the block starts where the record it is compared with starts; fetch may issue it on trial
+    function bit starts(lb_in in);
+      return in.enable && state == LB_CAPTURED && !hold && context_reg == body_context &&
+          !emptying() && body[lookup(in)].start[VaW-1:1] == in.lk_va[VaW-1:1];
+    endfunction
+
     // a registered backend redirect that names the newest block of a watched body or an older
     // one, or a registered fourth miss, empties the body at the end of this cycle
     function bit watch_named();
@@ -423,6 +432,7 @@ package hf_lbuf_model_pkg;
     function lb_out outputs(lb_in in);
       lb_out o = new();
       o.lk_hit = hit(in);
+      o.lk_start = starts(in);
       o.lk_index = RecW'(lookup(in));
       o.cmp_ok = read_pending && state == LB_CAPTURED;
       o.cmp_index = read_index_reg;
@@ -793,18 +803,21 @@ package hf_lbuf_model_pkg;
 
       discard = in.fence_hold || in.inv_all || !in.enable ||
           (state != LB_EMPTY && context_reg != body_context);
-      // a redirect that keeps a block fetch has not taken drops nothing fetch holds, and the
-      // override of a converted block leaves the record at its target expected
-      rd_end = in.rd_valid && !(in.rd_keep && !in.rd_all && (in.rd_ahead || in.convert_valid));
-      end_event = rd_end || in.pred_flush || in.dl_fail || (in.lk_issue && !in.lk_issue_lb);
+      // a redirect that keeps a block fetch has not taken drops nothing fetch holds, the
+      // override of a converted block leaves the record at its target expected, and the
+      // override that keeps the newest block, issued on trial, drops nothing either
+      rd_end = in.rd_valid && !(in.rd_keep && !in.rd_all &&
+                                (in.rd_ahead || in.convert_valid || in.lk_keep));
+      end_event = rd_end || in.pred_flush || in.dl_fail || (in.lk_issue && !in.lk_issue_lb) ||
+          in.lk_drop;
 
       // from the state at the start of the cycle; one miss a pass counts, a pass starts at
       // every issue at the head, and a redirect does not keep a pass from being clean
       empty_now = emptying();
       commit_hit = watch && commit_valid_reg && commit_ptr_reg == capture_youngest;
       head_issue = captured_before && in.lk_issue && in.lk_va[VaW-1:1] == head_start[VaW-1:1];
-      miss = in.lk_issue && !in.lk_issue_lb && !hit(in) && running && !hold && !rd_end &&
-          !in.pred_flush && !in.dl_fail && !in.convert_valid;
+      miss = (in.lk_issue && !in.lk_issue_lb && !hit(in) || in.lk_drop) && running && !hold &&
+          !rd_end && !in.pred_flush && !in.dl_fail && !in.convert_valid;
       if (miss && missed && !head_issue) begin
         miss = 0;
         n_misses_skipped++;
@@ -902,8 +915,8 @@ package hf_lbuf_model_pkg;
 
       // pass flag, cleared with priority and not by a redirect
       if (captured_before && in.lk_issue && in.lk_issue_lb && looked_up == 0) from_head = 1;
-      if (in.lk_issue && !in.lk_issue_lb || in.dl_fail || in.pred_flush || discard || started ||
-          completed || emptied || hold_set)
+      if (in.lk_issue && !in.lk_issue_lb || in.dl_fail || in.lk_drop || in.pred_flush || discard ||
+          started || completed || emptied || hold_set)
         from_head = 0;
 
       // a body is fresh from its completion, within the group too, until the head issues at IF0

@@ -29,9 +29,15 @@ interface hf_lbuf_if (
   logic lk_taken;
   logic [VaW-1:0] lk_target;
   logic lk_hit;
+  logic lk_start;
+  logic [OffW-1:0] lk_rec_end;
+  logic lk_rec_taken;
+  logic [VaW-1:0] lk_rec_target;
   logic [RecW-1:0] lk_index;
   logic lk_issue;
   logic lk_issue_lb;
+  logic lk_keep;
+  logic lk_drop;
   logic [PtrW-1:0] lk_ptr;
   logic convert_valid;
   logic [VaW-1:0] convert_target;
@@ -475,6 +481,8 @@ package hf_lbuf_tb_pkg;
       vif.lk_target <= in.lk_target;
       vif.lk_issue <= in.lk_issue;
       vif.lk_issue_lb <= in.lk_issue_lb;
+      vif.lk_keep <= in.lk_keep;
+      vif.lk_drop <= in.lk_drop;
       vif.lk_ptr <= in.lk_ptr;
       vif.convert_valid <= in.convert_valid;
       vif.convert_target <= in.convert_target;
@@ -508,6 +516,8 @@ package hf_lbuf_tb_pkg;
                                     at, vif.lk_hit, o.lk_hit, model.state.name(), model.e, in.lk_va,
                                     in.lk_end, in.lk_taken, in.lk_target,
                                     model.state == LB_CAPTURED ? {", record ", model.body[model.e].show()} : ""));
+      if (vif.lk_start !== o.lk_start)
+        sb.fail("lk_start", $sformatf("%s: lk_start %b, expected %b", at, vif.lk_start, o.lk_start));
       if (in.rst_n && vif.lk_index !== o.lk_index)
         sb.fail("lk_index", $sformatf("%s: lk_index %0d, expected %0d", at, vif.lk_index, o.lk_index));
       if (vif.cmp_ok !== o.cmp_ok)
@@ -995,9 +1005,15 @@ module tb_lbuf;
       .lk_taken(ifc.lk_taken),
       .lk_target(ifc.lk_target),
       .lk_hit(ifc.lk_hit),
+      .lk_start(ifc.lk_start),
+      .lk_rec_end(ifc.lk_rec_end),
+      .lk_rec_taken(ifc.lk_rec_taken),
+      .lk_rec_target(ifc.lk_rec_target),
       .lk_index(ifc.lk_index),
       .lk_issue(ifc.lk_issue),
       .lk_issue_lb(ifc.lk_issue_lb),
+      .lk_keep(ifc.lk_keep),
+      .lk_drop(ifc.lk_drop),
       .lk_ptr(ifc.lk_ptr),
       .convert_valid(ifc.convert_valid),
       .convert_target(ifc.convert_target),

@@ -94,9 +94,12 @@ module hf_tb_lbuf_mon
     input logic lk_taken,
     input logic [`HF_VA_W-1:0] lk_target,
     input logic lk_hit,
+    input logic lk_start,
     input logic [`HF_LB_REC_W-1:0] lk_index,
     input logic lk_issue,
     input logic lk_issue_lb,
+    input logic lk_keep,
+    input logic lk_drop,
     input logic [`HF_FTQ_PTR_W-1:0] lk_ptr,
     input logic convert_valid,
     input logic [`HF_VA_W-1:0] convert_target,
@@ -198,6 +201,8 @@ module hf_tb_lbuf_mon
     in.lk_target = lk_target;
     in.lk_issue = lk_issue === 1'b1;
     in.lk_issue_lb = lk_issue_lb === 1'b1;
+    in.lk_keep = lk_keep === 1'b1;
+    in.lk_drop = lk_drop === 1'b1;
     in.lk_ptr = lk_ptr;
     in.convert_valid = convert_valid === 1'b1;
     in.convert_target = convert_target;
@@ -223,6 +228,9 @@ module hf_tb_lbuf_mon
     if (lk_hit !== o.lk_hit)
       mismatch($sformatf("%s: lk_hit %b, model %b at %h end %0d taken %b%s", at, lk_hit, o.lk_hit,
                          in.lk_va, in.lk_end, in.lk_taken, suspect));
+    if (lk_start !== o.lk_start)
+      mismatch($sformatf("%s: lk_start %b, model %b at %h%s", at, lk_start, o.lk_start, in.lk_va,
+                         suspect));
     if (in.rst_n && lk_index !== o.lk_index)
       mismatch($sformatf("%s: lk_index %0d, model %0d%s", at, lk_index, o.lk_index, suspect));
     if (cmp_ok !== o.cmp_ok)
