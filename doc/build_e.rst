@@ -706,12 +706,15 @@ IF0 issue.
 During a supply IF0 can follow F0 closely, so a block can hit the record of
 the micro-BTB's end and then meet the F2 override that contradicts it.
 Fetch therefore holds the FTQ head while a supply runs and the wait is
-armed, until the head is in its F2 cycle and hits the loop buffer with the
-shape that F0 gave it, or until its entry is final (written by F2 or by a
-redirect). A head in F2 whose shape misses waits for its final prediction,
-because F2 can still turn it into the record's shape. IF0 therefore lags F0
-by two blocks in a supply, and a block that F2 overrides is in IF1 or still
-in the fetch buffer when the override arrives. The block that starts a
+armed, until the head is in its F2 cycle, or until its entry is final
+(written by F2 or by a redirect). An F2 head that hits with the shape that
+F0 gave it issues as a loop-buffer block. An F2 head whose shape misses but
+whose start address is that of record ``e`` issues on trial, because F2 can
+still turn it into the record's shape. It issues as a loop-buffer block of
+record ``e``, and ``e`` advances as on a hit. An F2 head whose start differs
+waits for its final prediction. IF0 therefore lags F0 by two blocks in a
+supply, and a block that F2 overrides is in IF1 or still in the fetch
+buffer when the override arrives. The block that starts a
 supply is not held, which keeps the redirect latency of a loop-buffer hit.
 The wait is armed by a redirect that keeps its named block (an override or
 an early redirect) in a cycle in which a supply runs, and disarmed by a
@@ -729,6 +732,25 @@ is the block that F1 passes to F2. In a cycle with a redirect both still
 describe the head from before the rewind, and the redirect ends the wait in
 its cycle. The hit of an F2 head comes from the IF0 lookup, which adds a
 path from the loop-buffer compare to ``fq_ready``.
+
+A block issued on trial is decided in its first IF1 cycle, from the override
+registers and the end, direction and target of record ``e`` that fetch
+registers at the issue (``lk_rec_end``, ``lk_rec_taken``, ``lk_rec_target``).
+
+* When the override of that cycle names the block and gives it exactly the
+  record's end, direction and target, the block stays a loop-buffer block.
+  The override drops nothing that fetch holds, because the block is the
+  newest that fetch has taken, so it does not end the supply (``lk_keep``).
+  Fetch takes nothing from the FTQ in that cycle, and the block that F0
+  allocates at the override's target waits for its F2 cycle as above.
+* Otherwise the block becomes an icache block in that cycle, as a converted
+  block does (below). When no redirect arrives in that cycle, the final
+  shape is the one that F0 gave it, which missed. That ends the supply as a
+  mismatch at IF0 does and counts as a miss (``lk_drop``). ``e`` is then 0,
+  or the record that an IF0 issue of the same cycle sets, and the wait is off
+  in that cycle. The open-block condition is set from the block's own end
+  and direction. When an override of another shape names the block, it is
+  converted as below.
 
 An override that changes the end, direction or target of a block
 (``ovr_shape`` of ``hf_bpu``) acts on fetch from the override registers
@@ -848,10 +870,18 @@ lk_end            in   3        IF0: its end parcel from the FTQ
 lk_taken          in   1        IF0: its direction from the FTQ
 lk_target         in   48       IF0: its target from the FTQ
 lk_hit            out  1        IF0: the head matches record ``e`` (Supply)
+lk_start          out  1        IF0: the head starts where record ``e`` starts
+lk_rec_end        out  3        IF0: end parcel of record ``e``
+lk_rec_taken      out  1        IF0: taken flag of record ``e``
+lk_rec_target     out  48       IF0: start of the record after ``e``
 lk_index          out  4        IF0: the record compared
 lk_issue          in   1        IF0: the FTQ head issues into IF1 this cycle
 lk_issue_lb       in   1        IF0: it issues as a loop-buffer block (with
-                                ``lk_issue`` and ``lk_hit`` only)
+                                ``lk_issue`` and ``lk_start`` only)
+lk_keep           in   1        IF1: the override keeps the block issued on
+                                trial with the record's shape
+lk_drop           in   1        IF1: the block issued on trial goes through
+                                the icache without a redirect
 lk_ptr            in   7        IF0: FTQ pointer of the head
 convert_valid     in   1        IF0: an override converts the IF1 block
 convert_target    in   48       IF0: that override's target

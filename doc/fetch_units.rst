@@ -490,35 +490,47 @@ again through the icache.
 
 In E, ``fq_ready`` is low while the loop buffer supplies (``uc_supply``),
 the wait is armed, the FTQ head is not final (``fq_final``), it is not in
-its F2 cycle (``fq_in_f2``) with a loop-buffer hit and no buffered block to
-issue, and no redirect arrives (Build E document, Loop buffer, Supply). A
-buffered block is issued as usual. The flags leave registers, the hit comes
-from the IF0 lookup, and P has none of them.
+its F2 cycle (``fq_in_f2``) with a loop-buffer hit or a matching start and
+no buffered block to issue, no redirect arrives and no block issued on trial
+fails in IF1. It is also low in the cycle in which the override keeps a
+block issued on trial (Build E document, Loop buffer, Supply). A buffered
+block is issued as usual. The flags leave registers, the hit and the start
+match come from the IF0 lookup, and P has none of them.
 
 An override that changes the shape of a loop-buffer block in IF1 turns it
 into an icache block in that cycle (``if1_convert``), from the override
-registers of ``hf_bpu`` and the IF1 registers. The conversion selects the
+registers of ``hf_bpu`` and the IF1 registers. A block issued on trial is
+converted in its first IF1 cycle unless the override of that cycle gives it
+the shape of its record, which ``hf_fetch_issue`` keeps from the issue
+(``if1_try_reg`` and the record registers beside it). The conversion selects the
 ITLB and tag address and bars prefetch probes, and the drop broadcast
 reaches only the read enables through ``if1_kill``, as for every block.
 
-=====================  ======================  ==========================================
-Register               Module                  Content
-=====================  ======================  ==========================================
-``wait_armed_reg``     ``hf_fetch_issue``      The wait is armed: set by a redirect
-                                               without ``rd_all`` while ``uc_supply`` is
-                                               high, cleared by one with ``rd_all`` and
-                                               by reset
-``fetch_in_f2_reg``    ``hf_ftq``              The FTQ head is the block in F2
-                                               (``fq_in_f2``)
-``lb_stale_reg``       ``hf_fetch_issue``      Per entry: the block was converted, so
-                                               its record index is not used again
-``lk_ptr_reg``         ``hf_fetch_issue``      Per entry: FTQ pointer, for the override's
-                                               rewrite of the lookup target copy
-``open_ptr_reg``,      ``hf_fetch_issue``      The block issued last and whether it is
-``open_valid_reg``                             still held
-``open_issued_reg``,   ``hf_fetch_issue``      Per entry: issued since allocation, and
-``open_icache_reg``                            through the icache
-=====================  ======================  ==========================================
+======================  ======================  ==========================================
+Register                Module                  Content
+======================  ======================  ==========================================
+``wait_armed_reg``      ``hf_fetch_issue``      The wait is armed: set by a redirect
+                                                without ``rd_all`` while ``uc_supply`` is
+                                                high, cleared by one with ``rd_all`` and
+                                                by reset
+``if1_try_reg``         ``hf_fetch_issue``      The IF1 block was issued on trial in the
+                                                previous cycle
+``if1_try_end_reg``     ``hf_fetch_issue``      End parcel of the record of that block
+``if1_try_taken_reg``   ``hf_fetch_issue``      Taken flag of that record
+``if1_try_target_reg``  ``hf_fetch_issue``      Start of the record after it, bits 47:1
+``if1_try_open_reg``    ``hf_fetch_issue``      The block's own shape runs to its window
+                                                end not taken
+``fetch_in_f2_reg``     ``hf_ftq``              The FTQ head is the block in F2
+                                                (``fq_in_f2``)
+``lb_stale_reg``        ``hf_fetch_issue``      Per entry: the block was converted, so
+                                                its record index is not used again
+``lk_ptr_reg``          ``hf_fetch_issue``      Per entry: FTQ pointer, for the override's
+                                                rewrite of the lookup target copy
+``open_ptr_reg``,       ``hf_fetch_issue``      The block issued last and whether it is
+``open_valid_reg``                              still held
+``open_issued_reg``,    ``hf_fetch_issue``      Per entry: issued since allocation, and
+``open_icache_reg``                             through the icache
+======================  ======================  ==========================================
 
 The buffer holds consecutive FTQ blocks, and the FTQ depth (48) is a
 multiple of its four entries, so a block is kept in the entry named by bits
@@ -793,7 +805,12 @@ and leaves IF1 as an icache block (``a_named_reads_icache``,
 ``a_named_not_lb_at_if2``), that it is never read from the loop buffer or
 handed to the delivery stage (``a_converted_no_record_read``,
 ``a_converted_not_taken``), and that an armed supply takes the FTQ head only
-when it is final or an F2 head that hits (``a_head_final_or_f2_hit``).
+when it is final or an F2 head that hits or starts at record ``e``
+(``a_head_final_or_f2_hit``). A block issued on trial that the override
+keeps is the broadcast's named block, stays a loop-buffer block and holds
+the FTQ for the cycle (``a_kept_trial_is_broadcast``,
+``a_kept_trial_stays_lb``, ``a_no_take_on_keep``), and one that is not kept
+is checked as a converted block.
 
 Decode
 ------
