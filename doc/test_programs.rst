@@ -1070,30 +1070,30 @@ that take more cycles with CTRL[0] set are listed in ``TOP_E_XFAIL``.
 ===============  ====================  ========  ====================
 Program          E, set against clear  E share   P, set against clear
 ===============  ====================  ========  ====================
-lb_nest_long     1,447 / 1,184         33.2%     936 / 938
-lb_nest_turns    1,978 / 1,822         56.3%     1,604 / 1,619
-lb_nest_ends     1,618 / 1,487         61.4%     1,324 / 1,337
-lb_nest_cross_1  2,181 / 2,184         68.1%     1,529 / 1,529
-lb_nest_cross_2  2,070 / 2,063         94.6%     1,316 / 1,328
-lb_nest_cross_3  1,777 / 1,771         47.7%     1,395 / 1,424
-lb_nest_cross_4  1,804 / 1,806         94.6%     1,285 / 1,300
-lb_nest_cross_5  1,954 / 1,886         39.8%     1,705 / 1,723
-lb_nest_cross_6  1,388 / 1,127         43.2%     934 / 941
-lb_nest_cross_7  2,993 / 2,979         49.0%     1,742 / 1,750
-lb_nest_cross_8  1,317 / 1,235         65.4%     692 / 698
-lb_nest_late_1   1,236 / 1,165         71.2%     1,059 / 1,063
-lb_nest_late_2   1,289 / 1,235         57.3%     819 / 824
-lb_nest_late_3   1,296 / 1,284         54.3%     777 / 783
-lb_nest_late_4   1,277 / 1,273         72.7%     1,159 / 1,163
-lb_nest_if_1     1,475 / 1,452         25.5%     1,360 / 1,364
-lb_nest_if_2     1,416 / 1,414         46.1%     1,159 / 1,180
-lb_nest_if_3     1,499 / 1,475         22.0%     1,298 / 1,324
-lb_nest_tiny_1   1,543 / 1,524         46.3%     1,437 / 1,443
-lb_nest_tiny_2   1,600 / 1,597         68.3%     1,226 / 1,230
-lb_nest_tiny_3   1,287 / 1,341         57.9%     1,267 / 1,262
-lb_nest_open_1   1,247 / 1,160         85.7%     1,036 / 1,053
-lb_nest_open_2   1,323 / 1,211         52.4%     1,074 / 1,084
-lb_nest_open_3   1,594 / 1,532         78.9%     1,101 / 1,114
+lb_nest_long     1,263 / 1,184         34.1%     936 / 938
+lb_nest_turns    1,833 / 1,822         69.9%     1,604 / 1,619
+lb_nest_ends     1,490 / 1,487         61.5%     1,324 / 1,337
+lb_nest_cross_1  2,185 / 2,184         68.7%     1,529 / 1,529
+lb_nest_cross_2  2,065 / 2,063         94.2%     1,316 / 1,328
+lb_nest_cross_3  1,771 / 1,771         51.7%     1,395 / 1,424
+lb_nest_cross_4  1,805 / 1,806         95.5%     1,285 / 1,300
+lb_nest_cross_5  1,886 / 1,886         40.0%     1,705 / 1,723
+lb_nest_cross_6  1,135 / 1,127         48.2%     934 / 941
+lb_nest_cross_7  2,986 / 2,979         49.1%     1,742 / 1,750
+lb_nest_cross_8  1,241 / 1,235         65.6%     692 / 698
+lb_nest_late_1   1,167 / 1,165         71.4%     1,059 / 1,063
+lb_nest_late_2   1,238 / 1,235         57.0%     819 / 824
+lb_nest_late_3   1,283 / 1,284         39.2%     777 / 783
+lb_nest_late_4   1,273 / 1,273         72.7%     1,159 / 1,163
+lb_nest_if_1     1,459 / 1,452         61.2%     1,360 / 1,364
+lb_nest_if_2     1,418 / 1,414         54.0%     1,159 / 1,180
+lb_nest_if_3     1,481 / 1,475         52.0%     1,298 / 1,324
+lb_nest_tiny_1   1,534 / 1,524         44.3%     1,437 / 1,443
+lb_nest_tiny_2   1,598 / 1,597         68.4%     1,226 / 1,230
+lb_nest_tiny_3   1,285 / 1,341         57.9%     1,267 / 1,262
+lb_nest_open_1   1,154 / 1,160         91.0%     1,036 / 1,053
+lb_nest_open_2   1,213 / 1,211         52.9%     1,074 / 1,084
+lb_nest_open_3   1,531 / 1,532         83.4%     1,101 / 1,114
 ===============  ====================  ========  ====================
 
 In P only ``lb_nest_tiny_3_on`` took more cycles with the micro-op cache on,

@@ -449,85 +449,103 @@ their reasons:
   loop buffer, so no FTQ pointer after a straddle is reused and the program
   no longer reaches the stale straddle record it was written for. It needs
   a new program.
-- `lb_nest_fixed_on_1`, `_4` and `_6` to `_16`, `lb_nest_vary_on_1` to
-  `_8`, `lb_nest_over_on_1` to `_3`, `_5` and `_6` (cycles): against the
-  Loop buffer section of the Build E document these random nested-loop
-  starts take more cycles with CTRL[0] set than with it clear over the
-  4,000 instructions after the first 1,500 (`make test-top-e`). `lb_nest`,
-  an inner loop of seven passes in an outer loop of 36, passes (1,860 cycles
-  against 1,864, 98.6% of its micro-ops from the loop buffer), as do
-  `lb_nest_fixed_on_2`, `_3` and `_5` and `lb_nest_over_on_4`. The loop
-  around the inner loop is captured in the fixed starts, which stay within
-  1.4% (1 to 23 cycles). `lb_nest_fixed_on_16` passed before the enclosing
-  loop was captured (2,154 against 2,154) and now takes 2,177: the block
-  after a straddling instruction is sent to the loop buffer behind the open
-  icache block when a keeping redirect comes in that block's issue cycle,
-  and fails in the delivery stage, and an F2 override of the inner exit in
-  the cycle it issues from the loop buffer ends the supply, so the next
-  block is looked up with the micro-BTB's shape. Clearing the open-block
-  condition only in a redirect cycle without an issue gave 2,162 and made
-  `lb_nest_fixed_on_3` and `lb_nest_over_on_4` fail, so it was not taken.
+- Nested loops with CTRL[0] set (cycles): against the Loop buffer section
+  of the Build E document, 55 of the 94 nested-loop starts of
+  `make test-top-e` take more cycles over the 4,000 instructions after the
+  first 1,500 than with CTRL[0] clear. The change of the loop-buffer paths
+  (Build E document, Supply) left 47 of the 81 starts that existed before
+  it slower, against 62, and cut the excess cycles of the slower pairs among
+  the 152 pairs of E with a base run (the nests, `edge_loop`, `edge_random`
+  and `lb_stale`) from 7,823 to 2,947 in total. `lb_nest_cross_on_1` and
+  `lb_nest_short_on_3` passed before the change of the loop-buffer paths,
+  and `lb_nest_three_on_3` met the rule then (2,429 cycles against 2,429).
+  They now take 2,185 cycles against 2,184, 2,424 against 2,422 and 2,437
+  against 2,429. In `cross_1` the exit that IF1 converts behind a
+  loop-buffer block ending with the first half of a 32-bit instruction
+  waits a cycle in IF1. In `short_3` the converted exit block reaches
+  rename 2 cycles late and the span ends inside it. In `three_3` F2
+  overrides the correct exit of the micro-BTB with a wrong one, the
+  converted block is 2 cycles late, and an unarmed supply then meets an
+  override. `three_3` was listed then for its loop-buffer share
+  (14.4%), which is now 88.9%.
+- `lb_nest_fixed_on_1`, `_6`, `_7`, `_13` and `_16`, `lb_nest_vary_on_1`
+  to `_8`, `lb_nest_over_on_1`, `_2`, `_5` and `_6` and `lb_nest_past_on_1`
+  to `_3` (cycles): these random nested-loop starts take more cycles with
+  CTRL[0] set (`make test-top-e`). `lb_nest`, an inner loop of seven passes
+  in an outer loop of 36, passes (1,864 cycles against 1,864, 96.3% of its
+  micro-ops from the loop buffer), as do the other eleven fixed starts,
+  `lb_nest_over_on_3` and `_4` and `lb_nest_past_on_4`. The five fixed
+  starts take 1 to 6 cycles more (at most 0.4%) with 86% to 97% of their
+  micro-ops from the loop buffer, and where the cycles go was not traced.
   In the vary starts every change of the inner trip count is a backend
-  mispredict of the inner exit, and the outer body misses, is emptied and
-  barred (3.5% to 14.9% slower). In the over starts one outer pass does not
-  fit, so every pass changes from the loop buffer to the icache at the
-  inner exit (3.4% to 23% slower).
+  mispredict of the inner exit, which ends the supply and disarms the wait,
+  and the outer body misses, is emptied and barred (1.2% to 9.5% slower).
+  Traced before the change, most of the loss of `vary_1` came with
+  overrides of loop-buffer blocks taken while the wait was disarmed, the
+  first case that the Build E document lists. In the over and past starts
+  one outer pass does not fit, so every pass changes from the loop buffer
+  to the icache at the inner exit (1 to 10 cycles, at most 0.9%), and they
+  were not traced after the change.
 - `lb_nest_long_on`, `lb_nest_turns_on`, `lb_nest_ends_on` and
-  `lb_nest_cross_on_2`, `_3` and `_5` to `_8` (cycles): the three nests of
-  `dv/tests/cases` and the random nests with 32-bit instructions across
-  window ends in both bodies take more cycles with CTRL[0] set (1,447
-  against 1,184, 1,978 against 1,822 and 1,618 against 1,487 in the first
-  three). In long, ends and cross 5 to 8 one outer pass does not fit, so
+  `lb_nest_cross_on_2` and `_6` to `_8` (cycles): the three nests of
+  `dv/tests/cases` and four of the random nests with 32-bit instructions
+  across window ends in both bodies take more cycles with CTRL[0] set
+  (`make test-top-e`), 1,263 against 1,184, 1,833 against 1,822 and 1,490
+  against 1,487 in the first three (1,447, 1,978 and 1,618 before the
+  change of the loop-buffer paths) and 2 to 8 cycles more in the cross
+  starts. In long, ends and cross 6 to 8 one outer pass does not fit, so
   every pass changes from the loop buffer to the icache path at the inner
   exit. In turns the inner exit is a backend mispredict at every entry and
-  a pass with nine inner passes does not fit. Cross 2 and 3 fit and are
-  captured but lose 7 and 6 cycles, not traced. Build P runs all of these
-  programs no slower with the micro-op cache on.
-- `lb_nest_late_1_on` to `_4_on`, `lb_nest_if_1_on` to `_3_on`,
-  `lb_nest_tiny_1_on` and `_2_on` and `lb_nest_open_1_on` to `_3_on`
-  (cycles): twelve of the thirteen nests of `dv/tests/cases` written for the
-  changes between the loop-buffer and icache paths take more cycles with
-  CTRL[0] set, 2 to 112 (0.1% to 9.2%) over the span. An inner exit that F2
-  predicts from a fixed trip count costs one cycle in each steady outer pass
-  of `late_1` and `late_2` (27 against 26 and 28 against 27). In the if
-  nests the inner passes that leave the body's path go through the icache
-  between loop-buffer blocks, and in the tiny nests the inner exit runs into
-  blocks of one or two instructions. In the open nests F2 turns the inner
-  exit into a block that ends with a 32-bit instruction across a window end
-  (1,247 against 1,160, 1,323 against 1,211 and 1,594 against 1,532), and in
-  `open_1` and `open_3` loop-buffer blocks fail in the delivery stage.
-  `lb_nest_tiny_3_on` passes (1,287 against 1,341). In P it is the only
-  one of the thirteen that is slower with CTRL[0] set.
+  a pass with nine inner passes does not fit. Cross 2 fits and is
+  captured. None of them was traced after the change, and cross 3 and 5
+  now pass. Build P runs all of these programs no slower with the micro-op
+  cache on.
+- `lb_nest_late_1_on` and `_2_on`, `lb_nest_if_1_on` to `_3_on`,
+  `lb_nest_tiny_1_on` and `_2_on` and `lb_nest_open_2_on` (cycles): eight
+  of the thirteen nests of `dv/tests/cases` written for the changes between
+  the loop-buffer and icache paths take 1 to 10 cycles (at most 0.7%) more
+  with CTRL[0] set over the span (`make test-top-e`), where twelve took 2
+  to 112 cycles more before the change. The inner exit of the late nests
+  is a fixed trip count that F2 predicts. In the if nests the inner passes
+  that leave the body's path go through the icache between loop-buffer
+  blocks, in the tiny nests the inner exit runs into blocks of one or two
+  instructions, and in `open_2` F2 turns the inner exit into a block that
+  ends with a 32-bit instruction across a window end. Where the cycles go
+  was not traced. `late_3`, `late_4`, `open_1`, `open_3` and `tiny_3` pass
+  (1,283 against 1,284, 1,273 against 1,273, 1,154 against 1,160, 1,531
+  against 1,532 and 1,285 against 1,341). In P `lb_nest_tiny_3_on` is the
+  only one of the thirteen that is slower with CTRL[0] set.
 - The hunt runs `redirects_retire_gen_2200` (E) and
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
   because their retirement settings keep the cases from meeting; every
   micro-op of them checks.
-- `edge_random_on_4`, 9, 11, 13, 14, 21 and 25 (cycles): with the loop
-  buffer on, 7 of the 30 random loops of the straddle tests take 4 to 21
-  cycles more over the measured span than with CTRL[0] clear, against the
-  Loop buffer section of the Build E document. Traced before the IF1 hold
-  of an icache block behind a loop-buffer block, 4 and 14 delivered the
-  block that starts one parcel in, after a 32-bit instruction across a
-  window end inside the body, 3 or 4 cycles after the block before it in
-  every iteration that the loop buffer supplies, where it takes one or two
-  cycles with CTRL[0] clear, and in 9 the difference, about two cycles a
-  pass, fell where the loop exits and is entered again. The other runs
-  were not traced. `edge_loop_on`
-  passes with an equal span (1,037 cycles) and takes one cycle more over
-  the whole run (1,594 against 1,593, `trace_cycles` in its log).
+- `edge_random_on_4`, 9, 11, 14 and 21 (cycles): with the loop buffer on,
+  5 of the 30 random loops of the straddle tests take 2 to 4 cycles more
+  over the measured span than with CTRL[0] clear (`make test-top-e`),
+  against the Loop buffer section of the Build E document.
+  `edge_random_on_13` and `_25` pass since the change of the loop-buffer
+  paths. Traced before the change, 9 and 11 each lost 4 cycles at a loop
+  exit whose next block is set by the exit block's own predecode redirect,
+  which carries the lag of the supply (the last case that the Build E
+  document lists). None was traced after the change. `edge_loop_on`
+  passes with an equal span (1,037 cycles), and both of its runs take
+  2,781 cycles over the whole run (the `STATS` line of each log).
 - The 39 shaped nested-loop pairs `lb_nest_<kind>_off_N` and `_on_N`
   (kinds shared, short, sibling, three, full, past, call and exit) break the
-  same rule in 27 nests and the 85% share in 17 of the 30 that fit. The
-  shared and exit nests change their inner trip count every few passes or
-  at every entry, so the outer body is emptied and barred as in the vary
-  starts (3% to 16% slower, 20% to 55% from the loop buffer). In sibling 1,
-  2 and 5 the outer body of two sibling loops misses where F2 corrects the
-  micro-BTB's shape of the second sibling's block after IF0 looked it up,
-  is emptied, and the siblings replace each other (0.1% to 9.1% slower).
-  The past nests do not fit (0.5% to 19% slower). `lb_nest_call_on_1`,
-  `lb_nest_three_on_1` and `_3` to `_5`, `lb_nest_full_on_1`, `_2` and `_4`,
-  `lb_nest_short_on_1` and `_6` and `lb_nest_sibling_on_3` are 1 to 62
-  cycles slower or below 85% and were not traced.
+  same rule in 22 nests and the 85% share in 11 of the 30 that fit, against
+  27 and 17 before the change of the loop-buffer paths (`make test-top-e`).
+  The shared and exit nests change their inner trip count every few passes
+  or at every entry, so the outer body is emptied and barred as in the vary
+  starts (0.9% to 9.5% slower, 14.5% to 54.9% from the loop buffer).
+  `lb_nest_sibling_on_5` takes 2,097 cycles against 2,089 with 8.7% from
+  the loop buffer, as before the change, and captures 120 times over the
+  run. `lb_nest_call_on_1`, `lb_nest_three_on_1` and `_5`,
+  `lb_nest_full_on_2` and `_4` and `lb_nest_short_on_1` are 2 to 4 cycles
+  slower. None of these was traced after the change. `short_3` and
+  `three_3` are listed above and the past nests with the over starts.
+  `lb_nest_sibling_on_1` to `_3`, `lb_nest_three_on_4`, `lb_nest_full_on_1`
+  and `lb_nest_short_on_6` now pass, and `call_1` and `three_1` now meet
+  the 85% share (94.4% and 89.8%).
 
 Weaknesses:
 
