@@ -94,8 +94,10 @@ The loop buffer captures the blocks of a loop whose body fits in 48
 micro-ops and 16 blocks, calls and returns included, once a predicted-taken
 backward branch or jump repeats it. While it supplies, each block from the
 FTQ must match its captured record at IF0, and the ITLB, icache, predecode
-and decoders stay idle. A mismatch, any redirect and a predictor flush end
-supply; fences and changes of address space, translation mode or privilege
+and decoders stay idle. A block that leaves the delivery stage behind older
+blocks in the decoders waits in a three-entry write queue, so fetch is not
+held. A mismatch, a redirect that drops or reshapes a fetched block and a
+predictor flush end supply; fences and changes of address space, translation mode or privilege
 also discard the body.
 
 The specification is `doc/interface.rst`; the microarchitecture is described
@@ -204,8 +206,8 @@ and are shown for comparison.
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 (`rate_jchain128`) | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 (`lat_ic_straddle`, `lat_ic_full`, `lat_ic_full_straddle`) | met |
 | Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 5 over the 285 redirects to the loop head whose first block the loop buffer supplies (`lat_lb`) | met |
-| Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.8%, 84.2%, 77.8%; 86.8% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
-| Icache data-way reads per fetch block | at most 1.2 | 0.805 | met |
+| Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.3%, 84.3%, 77.6%; 86.5% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
+| Icache data-way reads per fetch block | at most 1.2 | 0.796 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,085.0 ps at WC and +52.3 ps at BC with the reset paths timed, hold met at both corners (`make synth-e-hf_ifu`, commit 783fdf4); -2,439.8 ps and -270.4 ps on d90e496 before the capture was restaged | missed |
 
@@ -337,8 +339,8 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 Targets missed in build E (figures from `make test-top-e`,
 `make test-pred-gshare` and `make synth-e-hf_ifu`):
 
-- The loop buffer supplies 84.2% of the micro-ops of `lp_matrix` and 77.8%
-  of `lp_strscan`, against at least 85% (`lp_checksum` 96.8%). With the IF1
+- The loop buffer supplies 84.3% of the micro-ops of `lp_matrix` and 77.6%
+  of `lp_strscan`, against at least 85% (`lp_checksum` 96.3%). With the IF1
   hold of an icache block behind a loop-buffer block the two kernels take
   15,614 and 12,512 cycles over their spans against 15,910 and 12,823
   without it (shares 84.9% and 78.6%), but more of their blocks go through
@@ -549,18 +551,13 @@ their reasons:
 
 Weaknesses:
 
-- Build E's wait for the final prediction during a supply covers only
-  the FTQ head. A block that fetch took into its buffer before the supply
-  started, or while the wait was disarmed, is looked up with the prediction
-  it was taken with. The first override after each backend redirect still
-  meets a loop-buffer block, because it is the one that arms the wait. An
-  override also ends the supply, so when IF0 does not issue in the cycle of
-  the override, the overridden block is compared with record 0 and goes
-  through the icache unless it starts the body. Any keeping redirect in a
-  supply arms the wait, also one that names no loop-buffer block, and only
-  a backend redirect disarms it, so a loop whose exits the backend resolves
-  also waits for blocks that F2 does not change (design review case FA2).
-  Arming only on an override of a loop-buffer block measured slower.
+- Build E's wait for F2 during a supply is armed only after a keeping
+  redirect in a supply and disarmed by every backend redirect, so the first
+  override after a backend redirect, and an override of the first block of
+  a supply, still meet a block past IF1. It fails in the delivery stage and
+  is fetched again through the icache. A wait in every supply measured more
+  pairs slower. A supply that ends by a mismatch at IF0 with no redirect
+  after it leaves IF0 two blocks behind F0 (Build E document, Supply).
 - The instruction buffer holds its head block for one cycle when a redirect
   keeps and names it (an early redirect or an override), although the block
   already carries its final end. Without the hold, blocks reach rename a
