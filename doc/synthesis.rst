@@ -521,7 +521,7 @@ are the fetch buffer (-797.2 ps, 379 failing endpoints),
 ``hf_fetch_issue`` (-757.2 ps, 292), ``hf_ftq_train`` (-738.1 ps, 183) and
 ``hf_uopc_queue`` (-550.8 ps, 4,422).
 
-The latest run of ``make synth-e-hf_ifu`` is on commit 783fdf4, which adds to
+A run of ``make synth-e-hf_ifu`` on commit 783fdf4, which adds to
 857ca4b the RTL merged beside it: the loop-predictor lookup in F1, the F2
 exit selection and the direction-training change of the prediction side.
 It took 16 minutes in Yosys and peaked at 2.5 GB. It gives 615,342 cells and
@@ -534,7 +534,32 @@ early-redirect valid of ``hf_uopc_deliver`` into the head of the body in
 ``hf_fetch_issue`` (-779.7 ps, 293 failing endpoints), ``hf_ftq_train``
 (-773.1 ps, 183) and the fetch buffer (-614.8 ps, 322).
 
-Run 5 is ``make synth-hf_ifu`` on commit b961101, which has the restaged
+Run 5 is ``mCommit bc23b44 splits ``hf_lbuf_capture`` into three modules and packs the
+outcome select, with the same behaviour (an equivalence check of the old and
+new module cut at every flop found no difference). Its run gives 637,766
+cells, a worst setup slack of -1,192.0 ps at WC and +42.7 ps at BC, hold met
+(+34.4 ps at WC, +3.0 ps at BC), and reset paths at -215.8 ps at WC. The
+worst path is the one of 783fdf4, now into the write enables of the loop
+buffer's slot banks.
+
+The latest run of ``make synth-e-hf_ifu`` is on commit 5f4cba4, which adds
+the changes between the loop-buffer and icache paths (Build E document,
+Decode, Write queue, and Loop buffer, Supply): the write queue, the release
+of the icache block behind a loop-buffer block, the wait for F2, the
+conversion of an overridden loop-buffer block in IF1 and the issue on trial.
+It took 16 minutes in Yosys and peaked at 2.5 GB. It gives 662,570 cells and
+172 macros, a worst setup slack of -1,332.7 ps at WC (4.0 million ps total)
+and +42.9 ps at BC, and hold met at both corners (+34.4 ps at WC, +3.0 ps at
+BC). The reset paths give -215.1 ps at WC and +42.9 ps at BC for setup and
++176.1 ps and +109.4 ps for hold. The worst path still runs from the
+early-redirect valid of ``hf_uopc_deliver`` into the loop buffer, here the
+write enables of its slot banks. The next units at WC are the fetch buffer
+(-1,269.0 ps, 575 failing endpoints), ``hf_ftq`` (-1,200.6 ps, 1,540),
+whose head now waits on the loop buffer's lookup through ``fq_ready``, and
+``hf_fetch_issue`` (-879.7 ps, 394). The changes add about 25,000
+cells.
+
+ake synth-hf_ifu`` on commit b961101, which has the restaged
 TAGE, control unit, fetch pipeline, FTQ, prediction side and micro-op cache
 units but not the restaged decode side: 994,837 cells and 170 macros, worst
 setup slack -2,363.9 ps at WC (29.1 million ps total, against 52.3 million
