@@ -125,9 +125,10 @@ Delivered block        up to 16 micro-ops              up to 8 micro-ops
 =====================  ==============================  ==============================
 
 D0 issues a group when the queue count plus the micro-ops in D1 is at most
-the queue depth less the lane count (24 in P, 28 in E). The delivery stage
-writes its block when the queue can hold it, counted at the end of the cycle
-before with that cycle's writes and rename reads. The
+the queue depth less the lane count (24 in P, 28 in E). In P the delivery
+stage writes its block when the queue can hold it, counted at the end of the
+cycle before with that cycle's writes and rename reads. E writes the stage's
+blocks through a write queue (below). The
 queue depth and the width of its position are ``HF_UOPQ_DEPTH`` and
 ``HF_UOPQ_POS_W``.
 
@@ -135,9 +136,87 @@ queue depth and the width of its position are ``HF_UOPQ_DEPTH`` and
 ``HF_LB_UOPS``, which is 0 in P. Block ``g_cache`` holds ``hf_uopc_fill``
 and ``hf_uopc_cache`` of P, and block ``g_loop`` holds ``hf_lbuf`` of E.
 The inputs ``uc_lk_taken``, ``uc_lk_target``, ``uc_lk_ptr``,
-``uc_lk_issue``, ``uc_lk_issue_lb``, ``pred_flush``, ``be_rd_*`` and
+``uc_lk_issue``, ``uc_lk_issue_lb``, ``uc_lk_convert``,
+``uc_lk_convert_target``, ``pred_flush``, ``be_rd_*`` and
 ``be_commit_*`` exist in both builds and are unused in P, and the output
 ``uc_supply`` is low in P.
+
+Write queue
+~~~~~~~~~~~
+
+In E a loop-buffer block does not wait in the delivery stage for older
+blocks to leave the decoders. A block that passes its checks leaves the
+stage, and the fetch buffer, in its check cycle. It is written into the
+micro-op queue in that cycle when D1, the instruction buffer, predecode and
+the fetch output queue are empty, the write queue is empty and the queue
+count is at most 24. Otherwise it enters the write queue
+(``hf_uopc_write_queue``, three entries, parameter ``DEPTH``), which writes
+its head into the micro-op queue in the first cycle in which D1 holds no
+lane, the head block of D0 is younger than the head (or, with no block in
+D0, predecode's hold register holds no older block), and the queue count
+plus the head's micro-ops is at most 32. Every block before the decoders
+and in the write queue is older than the block in the stage, because fetch
+releases blocks in FTQ order. The entry at the tail is loaded from the
+stage's outputs in every cycle in which the stage holds a block and an
+entry is free, and the stage's pop only steps the count, so the late pop
+reaches no entry enable.
+
+D0 issues no lane of a block that is younger than an entry that stays in
+the write queue after the cycle, and in a cycle in which the write queue
+writes, its room test takes the written block's micro-ops in place of D1's
+(D1 is then empty). Redirects drop entries by pointer, and ``fence_hold``
+empties the queue. The micro-ops supplied (``uc_delivered``) are counted
+at the write into the micro-op queue, for blocks that survive their cycle.
+
+The stage keeps its block, with the wait flag raised, while fetch holds a
+window in its output queue, because a straddle in that window may need the
+block's window from the icache. Predecode's straddle wait then decides
+from its registers of the same cycle: a block fails when predecode waits
+for a straddle and the output queue is empty, as in P. Since a block leaves
+only with the output queue empty, predecode takes no block in that cycle,
+so the stage's early redirect and its write-back of the first two transfers,
+raised in the cycle after the block leaves, never meet predecode's, and the
+straddle record and straddle write keep their timing. No block older than
+a write-queue entry is ever in the output queue. The wait flag is also
+raised while the block's final prediction is missing. A full write queue
+keeps the block in the stage as well, unless its head is written in the
+cycle, but it does not raise the flag, which comes from flops. A
+loop-buffer block behind the stage's block in IF2 then fails and is issued
+again, as behind a head that stays with its flag low in P.
+
+Both write-backs of branch positions share the one port of the FTQ, and
+``a_one_position_writer`` asserts that the stage's and predecode's never
+meet in a cycle. A block that a redirect drops from the write queue after
+its write-back leaves the positions in an FTQ entry that its next
+allocation clears.
+
+The write queue also forecasts, in the cycle a loop-buffer block is handed
+over to the stage, whether the block can leave in its first stage cycle:
+its final prediction is in the FTQ or F2 writes it in that cycle, and the
+write queue keeps a free entry even if the stage's current block enters it
+(``take_open``). Fetch uses the forecast for the icache block behind it
+(Fetch units document, Blocks held behind a waiting head).
+
+======================================  ========================================
+Assertion                               Checked
+======================================  ========================================
+``a_lanes_behind_queue``                No D1 lane is younger than a held entry
+``a_nothing_older_at_write``            No older block in D1, the instruction
+                                        buffer, the predecode record or its
+                                        hold register at a write
+``a_no_overflow``, ``a_count_bound``    A block enters only with room
+``a_push_in_order``                     Entries in FTQ order, none entered with
+                                        a redirect that drops it
+``a_push_with_queue_empty``             A block leaves the stage only with the
+                                        fetch output queue empty
+``a_pass_alone``                        A block written at once has no other
+                                        writer
+``a_queue_room``                        The micro-op queue never overflows
+``a_queue_order``                       Micro-ops enter the queue in FTQ order
+======================================  ========================================
+
+The checker ``dv/dec/hf_write_queue_checker.sv`` binds itself to every
+``hf_uopc`` of E.
 
 Record check
 ~~~~~~~~~~~~
@@ -158,8 +237,8 @@ Events
 ==========================  ====  ==================================  ==================================
 Bit of ``events``           Bit   P                                   E
 ==========================  ====  ==================================  ==================================
-``HF_EVD_UC_HIT``           0     Block written by the delivery       As in P
-                                  stage (``pop``)
+``HF_EVD_UC_HIT``           0     Block written by the delivery       Block of the stage written into
+                                  stage (``pop``)                     the micro-op queue
 ``HF_EVD_UC_FILL``          1     Line filled                         ``ev_capture`` of ``hf_lbuf``
 ``HF_EVD_UC_INVAL``         2     Invalidate cycle (``uc_inv_all``)   ``ev_discard`` of ``hf_lbuf``
 ``HF_EVD_LB_END_MISMATCH``  3     Low                                 ``ev_end_mismatch``
@@ -183,7 +262,15 @@ line checks accept, and with a cut end of the second block. A redirect of
 every block drops a loop-buffer block held in the delivery stage. A body of
 one block of eight compressed instructions is supplied while rename is
 ready in 15% of cycles, which fills the queue. Ends of supply by predictor
-flush, redirect and discard are counted from ``events``.
+flush, redirect and discard are counted from ``events``. With rename
+stopped and icache blocks left in the decoders, three supplied blocks
+enter the write queue, a younger icache block follows them, and a fourth
+block waits in the stage until rename resumes. All reach rename in FTQ
+order, and the write-back of each block comes in the cycle after it leaves
+the stage. A keeping redirect of the second entry drops the third, a block
+in predecode's hold keeps the head back only while it is older, a redirect
+of every block in the head's write cycle leaves the block uncounted, and a
+fence empties the queue without counting its blocks.
 ``make test-dec-e`` runs the decoder testbench of P with the E definitions.
 The predecode and decode testbench (``tb_pdec``) runs in P only.
 
@@ -605,9 +692,9 @@ IF0 issue.
 * The loop head that follows a pass fetched through the icache can reach
   the delivery stage while predecode still waits for the window of the
   pass's last block, which completes a 32-bit instruction of the block
-  before it. The head is held until predecode and the decoders have
-  drained, as described in the Fetch units document (section Straddles),
-  and fails only when the straddle needs its own window. IF0 does not send
+  before it. The head is held while that window is in fetch's output queue
+  (Decode, Write queue) and fails only when the straddle needs its own
+  window. IF0 does not send
   a block that starts at parcel 0 to the loop buffer behind an icache block
   that is not taken and ends at its last parcel, as in P. In E such a block
   that hit and went through the icache counts as an icache block for the
@@ -616,38 +703,87 @@ IF0 issue.
 * On delivery the record's first two control transfers are written into the
   block's FTQ entry, as predecode would.
 
-During a supply IF0 follows F0 closely, so a block can hit the record of
-the micro-BTB's end and then meet the F2 override that contradicts it, and
-it fails in the delivery stage. Fetch therefore makes the FTQ head wait for
-its final prediction while a supply runs and the wait is armed: the block
-is taken from the FTQ only once its entry is final, written by F2 or by a
-redirect, and it is looked up with its final end, direction and target.
-The block that starts a supply is not held, which keeps the redirect
-latency of a loop-buffer hit. The next block is final three cycles after
-its allocation, so the wait costs up to three cycles in each supply, and
-it is armed only after F2 or predecode has redirected fetch during a
-supply. A redirect that keeps its named block (an override or an early
-redirect) in a cycle in which a supply runs arms it, and a backend redirect
-disarms it. The named block need not be a loop-buffer block, so a loop
-whose exits only the backend resolves still waits after any such redirect
-in a supply, until the next backend redirect. Blocks that fetch took before
-the supply started, or while the wait was disarmed, are issued from the
-fetch buffer with the prediction they were taken with.
+During a supply IF0 can follow F0 closely, so a block can hit the record of
+the micro-BTB's end and then meet the F2 override that contradicts it.
+Fetch therefore holds the FTQ head while a supply runs and the wait is
+armed, until the head is in its F2 cycle, or until its entry is final
+(written by F2 or by a redirect). An F2 head that hits with the shape that
+F0 gave it issues as a loop-buffer block. An F2 head whose shape misses but
+whose start address is that of record ``e`` issues on trial, because F2 can
+still turn it into the record's shape. It issues as a loop-buffer block of
+record ``e``, and ``e`` advances as on a hit. An F2 head whose start differs
+waits for its final prediction. IF0 therefore lags F0 by two blocks in a
+supply, and a block that F2 overrides is in IF1 or still in the fetch
+buffer when the override arrives. The block that starts a
+supply is not held, which keeps the redirect latency of a loop-buffer hit.
+The wait is armed by a redirect that keeps its named block (an override or
+an early redirect) in a cycle in which a supply runs, and disarmed by a
+backend redirect. A wait in every supply, armed or not, was measured on
+the nested-loop pairs and left more of them slower than with CTRL[0] clear,
+so the arming is kept.
 
 The wait holds while the armed flag (``wait_armed_reg`` of
 ``hf_fetch_issue``) and the supply register (``supply_running``) are set,
-the final flag of the FTQ head (``fq_final``) is low and no redirect
-arrives. ``fq_final`` is a register of ``hf_ftq`` loaded with the final
-flag of the next head after the cycle's writes, low for an entry that is
-allocated in the cycle or not yet allocated. In a cycle with a redirect it
-still describes the head from before the rewind, and the head shown is
-F0's entry of that cycle or none, because every surviving entry up to the
-named one is final by then. The redirect ends the supply, so the wait is
-off in its cycle. The block taken then starts no supply and is not held.
+the final flag of the FTQ head (``fq_final``) is low, the head is not an F2
+head that hits with no buffered block to issue, and no redirect arrives.
+``fq_final`` and ``fq_in_f2`` are registers of ``hf_ftq``, loaded for the
+next head after the cycle's writes. ``fq_in_f2`` is set when the next head
+is the block that F1 passes to F2. In a cycle with a redirect both still
+describe the head from before the rewind, and the redirect ends the wait in
+its cycle. The hit of an F2 head comes from the IF0 lookup, which adds a
+path from the loop-buffer compare to ``fq_ready``.
+
+A block issued on trial is decided in its first IF1 cycle, from the override
+registers and the end, direction and target of record ``e`` that fetch
+registers at the issue (``lk_rec_end``, ``lk_rec_taken``, ``lk_rec_target``).
+
+* When the override of that cycle names the block and gives it exactly the
+  record's end, direction and target, the block stays a loop-buffer block.
+  The override drops nothing that fetch holds, because the block is the
+  newest that fetch has taken, so it does not end the supply (``lk_keep``).
+  Fetch takes nothing from the FTQ in that cycle, and the block that F0
+  allocates at the override's target waits for its F2 cycle as above.
+* Otherwise the block becomes an icache block in that cycle, as a converted
+  block does (below). When no redirect arrives in that cycle, the final
+  shape is the one that F0 gave it, which missed. That ends the supply as a
+  mismatch at IF0 does and counts as a miss (``lk_drop``). ``e`` is then 0,
+  or the record that an IF0 issue of the same cycle sets, and the wait is off
+  in that cycle. The open-block condition is set from the block's own end
+  and direction. When an override of another shape names the block, it is
+  converted as below.
+
+An override that changes the end, direction or target of a block
+(``ovr_shape`` of ``hf_bpu``) acts on fetch from the override registers
+(``ovr_pending``, ``ovr_ptr``, ``ovr_end``, ``ovr_taken``, ``ovr_target``)
+as follows:
+
+* A loop-buffer block in IF1 that it names becomes an icache block in that
+  cycle. It looks up the ITLB and reads the tag and data arrays with its
+  predicted way (four ways without one), no prefetch probe takes the port,
+  and it reaches IF2 as an icache block. Its fetch-buffer entry no longer
+  offers its record, so it is neither looked up again nor read from the loop
+  buffer. It counts as an icache block (counter 15). The supply goes on,
+  and the block looked up in that cycle (F0's new entry at the override's
+  target) is compared with the first record that starts at that target,
+  or record 0 when none does, as behind a block that misses. That record
+  stays expected when no block issues in the cycle, and a block that misses
+  there is not counted as a miss, because the converted block is mostly a
+  loop exit. An override that changes only history bits or a return-stack
+  operation leaves the block a loop-buffer block.
+* The end, direction and target of the named block in the fetch buffer are
+  rewritten, so a block taken in its F2 cycle and issued later is looked up
+  with its final shape.
+* The open-block condition (Fetch units document, section Straddles) is set
+  from the final end and direction of the named block when that block was
+  issued through the icache or is converted by the override.
 
 Supply ends (the body is kept) on a mismatch at IF0 or in the delivery
-stage, on every redirect (backend, early, delivery-stage or override,
-whether or not it discards a loop-buffer block), and on a predictor flush.
+stage, on a redirect (backend, early, delivery-stage or override, whether
+or not it discards a loop-buffer block), and on a predictor flush. A
+redirect that keeps a block that fetch has not yet taken from the FTQ drops
+nothing that fetch holds, and the block fetch takes next is older than the
+named one, so it neither ends the supply nor changes ``e``. Nor does the
+override of a converted block.
 The next ``e`` is then 0, or the one that an IF0 issue of the same cycle
 sets. A block issued in that cycle is looked up against ``e`` like any
 other, so it hits only when it matches its record. The body is discarded
@@ -659,7 +795,7 @@ already hold for them.
 
 A body that keeps missing is emptied. A block that issues at IF0 while a
 supply runs, without a hit and with no other end of supply in its cycle, is
-a miss, unless the hold is set. Only the first miss of a pass counts, and a
+a miss, unless the hold is set or a block is converted in that cycle. Only the first miss of a pass counts, and a
 pass starts at every IF0 issue of a block at record 0's start, hit or not.
 Blocks issued again after a delivery-stage failure, and blocks whose
 micro-BTB shape F2 corrects after the lookup, would otherwise count several
@@ -680,14 +816,30 @@ would also empty the body of a loop whose ``if`` goes the other way in two
 passes in a row, which is common, and of a loop whose blocks the
 predictor has not yet learned.
 
-Setting CTRL[0] never makes a loop take more cycles than with CTRL[0] clear.
+Setting CTRL[0] must never make a loop take more cycles than with CTRL[0]
+clear, so a change between the two paths may cost no cycle that the icache
+path alone does not cost. The design misses this rule in the cases below,
+and the runs that still miss it are listed in the README:
+
+* An override of a block taken while the wait is disarmed, or of the first
+  block of a supply, finds the block past IF1. It fails in the delivery
+  stage and is fetched again through the icache.
+* A supply that ends by a mismatch at IF0 with no redirect after it leaves
+  IF0 two blocks behind F0, which only a later override or a stop of F0
+  pays back.
+* An exit block that the override of Supply sends through the icache and
+  that holds more than four instructions takes D0's lanes in the cycle in
+  which the block after it would have been decoded with CTRL[0] clear.
+* An exit block whose successor is set by its own predecode early redirect
+  (a ``JAL`` that F2 does not predict after the not-taken loop branch)
+  carries the lag of the supply into that redirect.
 
 Ports
 ~~~~~
 
 ``hf_lbuf`` has the ports below. Widths are those of E, with ``HF_OFF_W``
 3, eight micro-ops a block (``HF_UC_BLOCK_UOPS``), 84-bit slots
-(``HF_UC_SLOT_W``) and four decoder lanes. ``rd_*`` is the drop broadcast
+(``HF_UC_SLOT_W``) and four decoder lanes. ``rd_*`` other than ``rd_ahead`` is the drop broadcast
 that ``hf_uopc`` receives.
 
 ================  ===  =======  =====================================================
@@ -706,6 +858,7 @@ rd_all            in   1        The broadcast drops every block
 rd_keep           in   1        The named block is kept
 rd_flush_self     in   1        The named block is dropped as well
 rd_ptr            in   7        Named block
+rd_ahead          in   1        Fetch has not taken the named block from the FTQ
 be_rd_valid       in   1        A backend redirect arrives (``s_redirect_valid``)
 be_rd_kind        in   2        Its kind (``s_redirect_kind``)
 be_rd_ptr         in   7        Its named block (``s_redirect_ptr``)
@@ -716,12 +869,22 @@ lk_va             in   48       IF0: start address of the FTQ head
 lk_end            in   3        IF0: its end parcel from the FTQ
 lk_taken          in   1        IF0: its direction from the FTQ
 lk_target         in   48       IF0: its target from the FTQ
-lk_hit            out  1        IF0: the head matches record ``e``
-lk_index          out  4        IF0: ``e``
+lk_hit            out  1        IF0: the head matches record ``e`` (Supply)
+lk_start          out  1        IF0: the head starts where record ``e`` starts
+lk_rec_end        out  3        IF0: end parcel of record ``e``
+lk_rec_taken      out  1        IF0: taken flag of record ``e``
+lk_rec_target     out  48       IF0: start of the record after ``e``
+lk_index          out  4        IF0: the record compared
 lk_issue          in   1        IF0: the FTQ head issues into IF1 this cycle
 lk_issue_lb       in   1        IF0: it issues as a loop-buffer block (with
-                                ``lk_issue`` and ``lk_hit`` only)
+                                ``lk_issue`` and ``lk_start`` only)
+lk_keep           in   1        IF1: the override keeps the block issued on
+                                trial with the record's shape
+lk_drop           in   1        IF1: the block issued on trial goes through
+                                the icache without a redirect
 lk_ptr            in   7        IF0: FTQ pointer of the head
+convert_valid     in   1        IF0: an override converts the IF1 block
+convert_target    in   48       IF0: that override's target
 supply_running    out  1        A supply runs (the supply register)
 read_valid        in   1        IF1: read a record's slots
 read_index        in   4        IF1: record to read
@@ -907,8 +1070,8 @@ and an emptying clear the flag. A backend redirect in the cycle a body
 completes is therefore checked against the completing block.
 
 A miss of the body is an IF0 issue without ``lk_issue_lb`` while ``lk_hit``
-is low, a supply runs and the hold is clear, in a cycle without
-``rd_valid``, ``pred_flush`` or ``dl_fail``, when the missed flag is clear or
+is low, a supply runs and the hold is clear, in a cycle without a redirect
+that ends supply, ``pred_flush`` or ``dl_fail``, when the missed flag is clear or
 the issued block starts at record 0's start (``lk_va[47:1]``, the head issue
 of the fresh flag). It adds one to the miss count and sets the missed flag at
 the end of its cycle. A head issue that is no miss clears the missed flag.
@@ -934,19 +1097,27 @@ Condition                                       Next ``e``
 ==============================================  =========================================
 Reset, a discard event, a body completed,       0
 state not captured, the hold set in the cycle
-``lk_issue`` with ``lk_issue_lb``               ``e + 1``, or 0 after the last record
+``lk_issue`` with ``lk_issue_lb``               The record compared plus 1, or 0 after
+                                                the last record
 ``lk_issue`` without ``lk_issue_lb``            The first record whose start equals
                                                 ``lk_target[47:1]``, or 0 when none does
-``rd_valid``, ``pred_flush`` or ``dl_fail``     0
+An end of supply by ``rd_valid``, by            0
+``pred_flush`` or by ``dl_fail``
+A conversion in IF1                             The first record whose start equals the
+                                                override's target, or 0 when none does
 Otherwise                                       ``e``
 ==============================================  =========================================
 
 The search for ``lk_target`` covers records 0 to the last record of the
 body and ends at the register of ``e``. It does not reach ``lk_hit``, which
-still compares only record ``e``.
+compares record ``e``, or in the cycle of a conversion in IF1 the record
+that a second search finds for the override's target. That search starts
+from the override's registers and the records, and its result only selects
+the record that the lookup compares.
 
-The ends of supply are ``rd_valid``, ``pred_flush`` and ``dl_fail`` in a
-cycle, and ``lk_issue`` without ``lk_issue_lb``. The discard events are
+The ends of supply are ``rd_valid`` (unless ``rd_keep`` and not ``rd_all``
+with ``rd_ahead`` or a conversion in IF1), ``pred_flush`` and ``dl_fail`` in
+a cycle, and ``lk_issue`` without ``lk_issue_lb``. The discard events are
 ``fence_hold``, ``inv_all``, ``enable`` low and, in state capturing or
 captured, a registered context that differs from the body's. The context is ``{ASID, priv, MODE}`` registered
 from ``priv`` and ``satp`` every cycle, with ASID and MODE zero in machine
@@ -994,8 +1165,14 @@ connections are these:
 ``cmp_mask`` to ``cmp_jal_end``            ``line_*`` of ``hf_uopc_deliver``
 ``cmp_taken``, ``cmp_target``              Record check of ``hf_uopc_deliver``
 ``dl_fail``                                ``fail`` of ``hf_uopc_deliver``
+``rd_ahead``                               ``lb_rd_ahead`` of ``hf_uopc``, from
+                                           ``rd_ahead`` of ``hf_ftq``
 ``lk_taken``, ``lk_target``, ``lk_ptr``,   New ``uc_lk_*`` ports of ``hf_uopc`` and
 ``lk_issue``, ``lk_issue_lb``              ``hf_fetch``
+``convert_valid``                          ``uc_lk_convert`` of ``hf_uopc``, from
+                                           ``if1_convert`` of ``hf_fetch_issue``
+``convert_target``                         ``uc_lk_convert_target`` of ``hf_uopc``,
+                                           the override target of ``hf_bpu``
 ``supply_running``                         ``uc_supply`` of ``hf_uopc``, to
                                            ``hf_fetch``
 ``pred_flush``                             New port, the predictor-flush start of
@@ -1019,8 +1196,9 @@ loop-buffer block in its fetch-buffer entry and issues a buffered block
 with that index and without a lookup. ``hf_uopc_deliver`` fails a block
 whose final end, direction or target (when taken) differs from
 ``cmp_end``, ``cmp_taken`` and ``cmp_target``. ``hf_ftq`` drives the final flag of its
-head (``fq_final``), which ``hf_fetch`` combines with ``uc_supply`` for
-the wait of Supply. ``hf_ctl`` maps the four
+head (``fq_final``) and its F2 flag (``fq_in_f2``), which ``hf_fetch``
+combines with ``uc_supply`` for the wait of Supply, and ``rd_ahead``, which
+``hf_uopc`` passes to ``hf_lbuf``. ``hf_ctl`` maps the four
 end events to counters 24 to 27, reads CONFIG bit 24 from
 ``HF_CONFIG_UOP_CACHE`` and SIZES from ``HF_SIZES_VALUE``.
 

@@ -489,21 +489,48 @@ copies could then reach the delivery stage while the issue order fetches it
 again through the icache.
 
 In E, ``fq_ready`` is low while the loop buffer supplies (``uc_supply``),
-the wait for the final prediction is armed, the FTQ head is not final
-(``fq_final``) and no redirect arrives, so the head stays in the FTQ until
-F2 or a redirect has written it (Build E document, Loop buffer, Supply). A
-buffered block is issued as usual. The three flags leave registers and
-reach ``fq_ready`` through two gates beside ``rd_valid``, and P has none of
-them.
+the wait is armed, the FTQ head is not final (``fq_final``), it is not in
+its F2 cycle (``fq_in_f2``) with a loop-buffer hit or a matching start and
+no buffered block to issue, no redirect arrives and no block issued on trial
+fails in IF1. It is also low in the cycle in which the override keeps a
+block issued on trial (Build E document, Loop buffer, Supply). A buffered
+block is issued as usual. The flags leave registers, the hit and the start
+match come from the IF0 lookup, and P has none of them.
 
-==================  ===================  ============================================
-Register            Module               Content
-==================  ===================  ============================================
-``wait_armed_reg``  ``hf_fetch_issue``   The wait is armed: set by a redirect
-                                         without ``rd_all`` while ``uc_supply`` is
-                                         high, cleared by one with ``rd_all`` and by
-                                         reset
-==================  ===================  ============================================
+An override that changes the shape of a loop-buffer block in IF1 turns it
+into an icache block in that cycle (``if1_convert``), from the override
+registers of ``hf_bpu`` and the IF1 registers. A block issued on trial is
+converted in its first IF1 cycle unless the override of that cycle gives it
+the shape of its record, which ``hf_fetch_issue`` keeps from the issue
+(``if1_try_reg`` and the record registers beside it). The conversion selects the
+ITLB and tag address and bars prefetch probes, and the drop broadcast
+reaches only the read enables through ``if1_kill``, as for every block.
+
+======================  ======================  ==========================================
+Register                Module                  Content
+======================  ======================  ==========================================
+``wait_armed_reg``      ``hf_fetch_issue``      The wait is armed: set by a redirect
+                                                without ``rd_all`` while ``uc_supply`` is
+                                                high, cleared by one with ``rd_all`` and
+                                                by reset
+``if1_try_reg``         ``hf_fetch_issue``      The IF1 block was issued on trial in the
+                                                previous cycle
+``if1_try_end_reg``     ``hf_fetch_issue``      End parcel of the record of that block
+``if1_try_taken_reg``   ``hf_fetch_issue``      Taken flag of that record
+``if1_try_target_reg``  ``hf_fetch_issue``      Start of the record after it, bits 47:1
+``if1_try_open_reg``    ``hf_fetch_issue``      The block's own shape runs to its window
+                                                end not taken
+``fetch_in_f2_reg``     ``hf_ftq``              The FTQ head is the block in F2
+                                                (``fq_in_f2``)
+``lb_stale_reg``        ``hf_fetch_issue``      Per entry: the block was converted, so
+                                                its record index is not used again
+``lk_ptr_reg``          ``hf_fetch_issue``      Per entry: FTQ pointer, for the override's
+                                                rewrite of the lookup target copy
+``open_ptr_reg``,       ``hf_fetch_issue``      The block issued last and whether it is
+``open_valid_reg``                              still held
+``open_issued_reg``,    ``hf_fetch_issue``      Per entry: issued since allocation, and
+``open_icache_reg``                             through the icache
+======================  ======================  ==========================================
 
 The buffer holds consecutive FTQ blocks, and the FTQ depth (48) is a
 multiple of its four entries, so a block is kept in the entry named by bits
@@ -677,10 +704,9 @@ data arrays in the release cycle, or in the first cycle after it without an
 install or a walk report for it, and enters IF2 at the end of that cycle, so
 its compare uses a read of the cycle before, as for every other block.
 
-An icache block or a fault block in IF1 also waits, and IF0 issues nothing,
-while the block directly ahead of it in FTQ order is a micro-op cache block
-(a loop-buffer block in E) in IF2, whatever the delivery stage does in that
-cycle. Read in that cycle, it would reach IF2 while the stage holds the
+In P an icache block or a fault block in IF1 also waits, and IF0 issues
+nothing, while the block directly ahead of it in FTQ order is a micro-op
+cache block in IF2, whatever the delivery stage does in that cycle. Read in that cycle, it would reach IF2 while the stage holds the
 block handed over ahead of it and fail there. The IF2 block must still be in
 the fetch buffer with its epoch and without the failure flag, and its FTQ
 successor is found by comparing bits 3:0 of the two pointers (epoch and
@@ -693,6 +719,26 @@ head, so it waits under the wait flag as above and reads in the release
 cycle. A block behind a micro-op cache block that IF2 held behind a waiting
 head therefore reads one cycle after that head's release, in the cycle the
 handed-over block can be written.
+
+In E the block behind a loop-buffer block in IF2 reads at once when the
+write queue's forecast (``take_open``, Build E document, Decode, Write
+queue) says that the loop-buffer block can leave the delivery stage in its
+first cycle and the output queue is empty. ``if1_behind_uc`` holds it for
+one cycle otherwise, and always behind a record that ends with the first
+half of a 32-bit instruction (``uc_cmp_dangle``, a register of the loop
+buffer), whose block the stage does not pass on from registers alone. A
+block that reads at once is in IF2 right after the stage's block in that
+block's first stage cycle, and it is delivered into the output queue when
+the stage's ``pop_known`` is high: the block leaves unless a redirect or a
+fence drops it, formed from registers and the straddle wait of predecode
+without the F2 inputs or the drop broadcast, and low for a block that keeps
+a straddle at its end. The fetch buffer then releases both blocks in the
+cycle (``pop_second``), and the block delivered behind the stage's block
+takes its skip from the stage's straddle record in predecode. When the
+stage's block stays although the forecast was high (F2 did not write the
+prediction in the hand-over cycle after all), the icache block fails
+in IF2 and is issued again, and it then waits in IF1 under the wait flag as
+the block right after the head.
 
 An icache block looks up the ITLB and loads the answer registers in its
 first IF1 cycle that is not a reread. A lookup flag then keeps ``lk_valid``
@@ -747,10 +793,24 @@ in IF1 starts no walk of that page (``a_no_walk_after_fault``), and that no
 block leaves IF1 waiting on a tag whose report came while it was there
 (``a_report_not_left``). From the FTQ pointers of IF1 and IF2 it asserts
 that an icache or fault block never leaves IF1 while its FTQ predecessor is
-a micro-op cache block in IF2 (``a_behind_uc_waits``), and that such a
+a micro-op cache block in IF2 (``a_behind_uc_waits``, P only), and that such a
 block stays in IF1 with the stage's wait low only behind that predecessor or
 for an install, a reread or a walk report (``a_hold_has_cause``). The cover
 ``c_behind_uc_hold`` counts the holds behind a micro-op cache block in IF2.
+
+In E the conversion checker (``dv/fetch/hf_convert_checker.sv``) asserts
+that a conversion comes with a drop broadcast that keeps or drops its block
+(``a_override_is_broadcast``), that the converted block looks up the ITLB
+and leaves IF1 as an icache block (``a_named_reads_icache``,
+``a_named_not_lb_at_if2``), that it is never read from the loop buffer or
+handed to the delivery stage (``a_converted_no_record_read``,
+``a_converted_not_taken``), and that an armed supply takes the FTQ head only
+when it is final or an F2 head that hits or starts at record ``e``
+(``a_head_final_or_f2_hit``). A block issued on trial that the override
+keeps is the broadcast's named block, stays a loop-buffer block and holds
+the FTQ for the cycle (``a_kept_trial_is_broadcast``,
+``a_kept_trial_stays_lb``, ``a_no_take_on_keep``), and one that is not kept
+is checked as a converted block.
 
 Decode
 ------
@@ -908,7 +968,10 @@ reads in its write cycle (see Fill below), so every read returns a whole
 line.
 
 The delivery stage holds the head block of the fetch buffer, which is not
-popped until the stage writes the queue. It keeps the block's final end,
+popped until the stage writes the queue. In E the block leaves the stage
+into a write queue instead, and the stage waits only as described in the
+Build E document (Decode, Write queue), so the drain and room rules below
+are those of P. The stage keeps the block's final end,
 direction, target and exit kind in registers, loaded in the take cycle from
 F2 when F2 writes the block in that cycle and otherwise from the FTQ entry read at the
 taken pointer (``ue_*``), and later from F2 when it writes the block. It
@@ -1090,8 +1153,12 @@ To avoid that failure, IF0 does not send a block that starts at parcel 0 of
 its window to the micro-op cache when the block issued before it went through
 the icache, is not taken and ends at its last parcel. Such a predecessor can
 end with a first half, and the failed attempt would cost a redirect to a
-32-bit instruction at the last parcel four cycles. The condition is cleared
-by a redirect and when a failed head block makes the fetch buffer issue
+32-bit instruction at the last parcel four cycles. In P the condition is
+cleared by a redirect. In E it is cleared only by a redirect that drops the
+block issued last, and an override of an issued block that went through the
+icache (or that the override converts) sets it from that block's final end
+and direction, also for a block issued in the override's cycle. In both
+builds it is cleared when a failed head block makes the fetch buffer issue
 from the head again, where the delivery-stage check alone applies. A way
 replay that sends the head back to IF1 sets it from the head block instead.
 A block that hit in the micro-op cache lookup and was sent through the icache

@@ -13,6 +13,11 @@ module hf_fetch_buffer #(
     input wire rd_keep,
     input wire rd_flush_self,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire ovr_pending,
+    input wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
+    input wire [`HF_OFF_W-1:0] ovr_end,
+    input wire ovr_taken,
+    input wire [`HF_VA_W-1:0] ovr_target,
     input wire new_alloc,
     input wire [`HF_FTQ_PTR_W-1:0] fq_ptr,
     input wire [`HF_VA_W-1:0] fq_start_pc,
@@ -27,6 +32,7 @@ module hf_fetch_buffer #(
     input wire issue_fb,
     input wire issue_new,
     input wire pop,
+    input wire pop_second,
     input wire head_fail,
     input wire head_held,
     input wire replay_now,
@@ -162,6 +168,10 @@ module hf_fetch_buffer #(
   // them. Otherwise it is a probe and is issued again in order.
   wire issue_step = issue_new && !head_fail && !uc_fail;
 
+  // Blocks that leave the buffer in this cycle: the head, and in E the block after it
+  // when it is delivered in the cycle the head leaves the delivery stage.
+  wire [2:0] popped = {2'd0, pop} + {2'd0, pop_second};
+
   // next head, kept count, issue count and issue slot for s survivors
   localparam STEP_W = 2 * FB_W + 6;
   function [STEP_W-1:0] advance;
@@ -172,11 +182,11 @@ module hf_fetch_buffer #(
     reg [2:0] after_pop;
     reg [FB_W-1:0] head_n;
     begin
-      left = fence_hold ? 3'd0 : survivors - {2'd0, pop};
-      head_n = left == 3'd0 ? alloc_slot : fb_head_reg + {{(FB_W - 1) {1'b0}}, pop};
+      left = fence_hold ? 3'd0 : survivors - popped;
+      head_n = left == 3'd0 ? alloc_slot : fb_head_reg + popped[FB_W-1:0];
       issued = fence_hold ? 3'd0 : (issue_a < survivors ? issue_a : survivors);
       stepped = issued + {2'd0, issue_step && issue_a >= survivors};
-      after_pop = (pop && stepped != 3'd0) ? stepped - 3'd1 : stepped;
+      after_pop = stepped > popped ? stepped - popped : 3'd0;
       advance = {head_n, left, after_pop, head_n + after_pop[FB_W-1:0]};
     end
   endfunction
@@ -323,6 +333,19 @@ module hf_fetch_buffer #(
     end
   end
 
+  // In E a block can be taken in its F2 cycle, so an override of a buffered block rewrites its
+  // end, direction and target from the override registers.
+  localparam LB_ON = `HF_LB_UOPS > 0;
+  reg [FB_DEPTH-1:0] ovr_here;
+  integer o;
+
+  always @(*) begin
+    for (o = 0; o < FB_DEPTH; o = o + 1) begin
+      ovr_here[o] = LB_ON && ovr_pending && fb_ptr_reg[o] == ovr_ptr &&
+          !(new_alloc && alloc_slot == o[FB_W-1:0]);
+    end
+  end
+
   integer t;
   always @(posedge clk) begin
     for (t = 0; t < FB_DEPTH; t = t + 1) begin
@@ -343,8 +366,15 @@ module hf_fetch_buffer #(
         fb_target_reg[t] <= fq_target;
         fb_way_valid_reg[t] <= new_way_valid;
         fb_inherit_reg[t] <= new_way_inherit;
-      end else if (st_known[t] || inherit_take[t]) begin
-        fb_way_valid_reg[t] <= 1'b1;
+      end else begin
+        if (st_known[t] || inherit_take[t]) begin
+          fb_way_valid_reg[t] <= 1'b1;
+        end
+        if (ovr_here[t]) begin
+          fb_end_reg[t] <= ovr_end;
+          fb_taken_reg[t] <= ovr_taken;
+          fb_target_reg[t] <= ovr_target;
+        end
       end
     end
   end
@@ -380,11 +410,14 @@ module hf_fetch_buffer #(
   end
 
   always @(posedge clk) begin
-    if (if2_load || new_alloc || |st_load) begin
+    if (if2_load || new_alloc || |st_load || |ovr_here) begin
       if2_no_uc_reg <= st_no_uc[if2_slot_next];
-      if2_end_reg <= if2_slot_alloc ? fq_end : fb_end_reg[if2_slot_next];
-      if2_taken_reg <= if2_slot_alloc ? fq_taken : fb_taken_reg[if2_slot_next];
-      if2_target_reg <= if2_slot_alloc ? fq_target : fb_target_reg[if2_slot_next];
+      if2_end_reg <= if2_slot_alloc ? fq_end : ovr_here[if2_slot_next] ? ovr_end :
+          fb_end_reg[if2_slot_next];
+      if2_taken_reg <= if2_slot_alloc ? fq_taken : ovr_here[if2_slot_next] ? ovr_taken :
+          fb_taken_reg[if2_slot_next];
+      if2_target_reg <= if2_slot_alloc ? fq_target : ovr_here[if2_slot_next] ? ovr_target :
+          fb_target_reg[if2_slot_next];
     end
   end
 
@@ -427,10 +460,16 @@ module hf_fetch_buffer #(
   reg [WIN_MSB:0] dl_next_win_reg;
   reg [PTR_W-1:0] dl_ptr_reg;
   reg head_skip_reg;
+  // The window after the head and after the block behind it are formed from registers, and
+  // the late second pop only picks one.
+  wire [FB_W-1:0] after_head = fb_head_reg + 1'b1;
+  wire [WIN_MSB:0] head_win_next = fb_va_reg[fb_head_reg][VA_W-1:`HF_WIN_OFF_W] + 1'b1;
+  wire [WIN_MSB:0] after_win_next = fb_va_reg[after_head][VA_W-1:`HF_WIN_OFF_W] + 1'b1;
+  wire last_uc = uc_pop && !pop_second;
   wire dl_valid_next = fence_hold ? 1'b0 : pop ? 1'b1 : dl_valid_reg && !dropped(dl_ptr_reg);
-  wire dl_skip_next = pop ? uc_pop && uc_dangle : dl_uc_reg && dl_dangle_reg;
-  wire [WIN_MSB:0] head_win = fb_va_reg[fb_head_reg][VA_W-1:`HF_WIN_OFF_W];
-  wire [WIN_MSB:0] dl_next_win_next = pop ? head_win + 1'b1 : dl_next_win_reg;
+  wire dl_skip_next = pop ? last_uc && uc_dangle : dl_uc_reg && dl_dangle_reg;
+  wire [WIN_MSB:0] dl_next_win_next = !pop ? dl_next_win_reg : pop_second ? after_win_next :
+      head_win_next;
   wire [VA_W-1:0] head_va_next = kept == 3'd0 ? fq_start_pc : fb_va_reg[head_next];
 
   always @(posedge clk) begin
@@ -447,10 +486,10 @@ module hf_fetch_buffer #(
 
   always @(posedge clk) begin
     if (pop) begin
-      dl_uc_reg <= uc_pop;
-      dl_dangle_reg <= uc_pop && uc_dangle;
+      dl_uc_reg <= last_uc;
+      dl_dangle_reg <= last_uc && uc_dangle;
       dl_next_win_reg <= dl_next_win_next;
-      dl_ptr_reg <= fb_ptr_reg[fb_head_reg];
+      dl_ptr_reg <= pop_second ? fb_ptr_reg[after_head] : fb_ptr_reg[fb_head_reg];
     end
   end
 

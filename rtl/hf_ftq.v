@@ -15,6 +15,8 @@ module hf_ftq (
     input wire alloc_way_valid,
     input wire [1:0] alloc_way,
     input wire f2_valid,
+    input wire f1_live,
+    input wire [`HF_FTQ_PTR_W-1:0] f1_ptr,
     // writes and reads address entries by index alone
     // verilator lint_off UNUSEDSIGNAL
     input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
@@ -69,6 +71,8 @@ module hf_ftq (
     output wire fq_way_valid,
     output wire [1:0] fq_way,
     output wire fq_final,
+    output wire fq_in_f2,
+    output wire rd_ahead,
     output wire pf_valid,
     output wire [`HF_VA_W-1:0] pf_start_pc,
     input wire pf_ready,
@@ -571,6 +575,23 @@ module hf_ftq (
   end
 
   assign fq_final = fetch_final_reg;
+
+  // The next head is the block that F1 passes to F2, which writes it at the end of the next
+  // cycle. In a redirect cycle the flag describes the head from before the rewind.
+  reg fetch_in_f2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_in_f2_reg <= 1'b0;
+    end else begin
+      fetch_in_f2_reg <= f1_live && f1_ptr == fetch_next;
+    end
+  end
+
+  assign fq_in_f2 = fetch_in_f2_reg;
+
+  // the block a redirect names has not been taken by fetch yet
+  assign rd_ahead = !fetch_at_rd_inc;
 
   // read ports for repair, predecode, decode and micro-op cache delivery
   wire [IDX_W-1:0] lk_index = lk_ptr[IDX_W-1:0];

@@ -109,6 +109,8 @@ module hf_ifu (
 
   // ftq final prediction (F2)
   wire f2_valid;
+  wire f1_live;
+  wire [PTR_W-1:0] f1_ptr;
   wire [PTR_W-1:0] f2_ptr;
   wire [OFF_W-1:0] f2_end;
   wire f2_taken;
@@ -142,6 +144,12 @@ module hf_ifu (
   wire drop_keep;
   wire drop_self;
   wire [PTR_W-1:0] drop_ptr;
+  wire ovr_pending;
+  wire ovr_shape;
+  wire [PTR_W-1:0] ovr_ptr;
+  wire [OFF_W-1:0] ovr_end;
+  wire ovr_taken;
+  wire [VA_W-1:0] ovr_target;
   wire cm_hold_valid;
   wire [PTR_W-1:0] cm_hold_ptr;
 
@@ -212,6 +220,8 @@ module hf_ifu (
   wire pf_ready;
   wire [1:0] fq_way;
   wire fq_final;
+  wire fq_in_f2;
+  wire ftq_rd_ahead;
 
   // final block end reads
   wire [PTR_W-1:0] pe_ptr;
@@ -240,7 +250,14 @@ module hf_ifu (
   wire [PTR_W-1:0] uc_lk_ptr;
   wire uc_lk_issue;
   wire uc_lk_issue_lb;
+  wire uc_lk_convert;
+  wire uc_lk_keep;
+  wire uc_lk_drop;
   wire uc_lk_hit;
+  wire uc_lk_start;
+  wire [OFF_W-1:0] uc_lk_rec_end;
+  wire uc_lk_rec_taken;
+  wire [VA_W-1:0] uc_lk_rec_target;
   wire [`HF_UC_WAY_W-1:0] uc_lk_way;
   wire uc_lk_pair;
   wire [`HF_UC_WAY_W-1:0] uc_lk_pair_way;
@@ -259,9 +276,14 @@ module hf_ifu (
   wire outq_busy;
   wire pdec_busy;
   wire pdec_wait;
+  wire pdec_hold_valid;
+  wire [PTR_W-1:0] pdec_hold_ptr;
   wire uc_busy;
   wire uc_wait;
   wire uc_pop;
+  wire uc_pop_known;
+  wire uc_cmp_dangle;
+  wire uc_take_open;
   wire uc_fail;
   wire uc_dangle;
   wire [PTR_W-1:0] ue_ptr;
@@ -448,6 +470,8 @@ module hf_ifu (
       .alloc_way_valid(alloc_way_valid),
       .alloc_way(alloc_way),
       .f2_valid(f2_valid),
+      .f1_live(f1_live),
+      .f1_ptr(f1_ptr),
       .f2_ptr(f2_ptr),
       .f2_end(f2_end),
       .f2_taken(f2_taken),
@@ -477,6 +501,12 @@ module hf_ifu (
       .drop_keep(drop_keep),
       .drop_self(drop_self),
       .drop_ptr(drop_ptr),
+      .ovr_pending(ovr_pending),
+      .ovr_shape(ovr_shape),
+      .ovr_ptr(ovr_ptr),
+      .ovr_end(ovr_end),
+      .ovr_taken(ovr_taken),
+      .ovr_target(ovr_target),
       .cm_hold_valid(cm_hold_valid),
       .cm_hold_ptr(cm_hold_ptr),
       .lk_ptr(lk_ptr),
@@ -544,6 +574,8 @@ module hf_ifu (
       .alloc_way_valid(alloc_way_valid),
       .alloc_way(alloc_way),
       .f2_valid(f2_valid),
+      .f1_live(f1_live),
+      .f1_ptr(f1_ptr),
       .f2_ptr(f2_ptr),
       .f2_end(f2_end),
       .f2_taken(f2_taken),
@@ -593,6 +625,8 @@ module hf_ifu (
       .fq_way_valid(fq_way_valid),
       .fq_way(fq_way),
       .fq_final(fq_final),
+      .fq_in_f2(fq_in_f2),
+      .rd_ahead(ftq_rd_ahead),
       .pf_valid(pf_valid),
       .pf_start_pc(pf_start_pc),
       .pf_ready(pf_ready),
@@ -689,6 +723,7 @@ module hf_ifu (
       .fq_way_valid(fq_way_valid),
       .fq_way(fq_way),
       .fq_final(fq_final),
+      .fq_in_f2(fq_in_f2),
       .pf_valid(pf_valid),
       .pf_start_pc(pf_start_pc),
       .pf_ready(pf_ready),
@@ -697,6 +732,12 @@ module hf_ifu (
       .rd_keep(drop_keep),
       .rd_flush_self(drop_self),
       .rd_ptr(drop_ptr),
+      .ovr_pending(ovr_pending),
+      .ovr_shape(ovr_shape),
+      .ovr_ptr(ovr_ptr),
+      .ovr_end(ovr_end),
+      .ovr_taken(ovr_taken),
+      .ovr_target(ovr_target),
       .hw_valid(fetch_hw_valid),
       .hw_ptr(hw_ptr),
       .hw_way(hw_way),
@@ -718,7 +759,14 @@ module hf_ifu (
       .uc_lk_ptr(uc_lk_ptr),
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
+      .uc_lk_convert(uc_lk_convert),
+      .uc_lk_keep(uc_lk_keep),
+      .uc_lk_drop(uc_lk_drop),
       .uc_lk_hit(uc_lk_hit),
+      .uc_lk_start(uc_lk_start),
+      .uc_lk_rec_end(uc_lk_rec_end),
+      .uc_lk_rec_taken(uc_lk_rec_taken),
+      .uc_lk_rec_target(uc_lk_rec_target),
       .uc_lk_way(uc_lk_way),
       .uc_lk_pair(uc_lk_pair),
       .uc_lk_pair_way(uc_lk_pair_way),
@@ -730,6 +778,7 @@ module hf_ifu (
       .uc_rd_pair_way(uc_rd_pair_way),
       .uc_if2_va(uc_if2_va),
       .uc_cmp_ok(uc_cmp_ok),
+      .uc_cmp_dangle(uc_cmp_dangle),
       .uc_take(uc_take),
       .uc_take_ptr(uc_take_ptr),
       .uc_take_end(uc_take_end),
@@ -738,6 +787,8 @@ module hf_ifu (
       .uc_busy(uc_busy),
       .uc_wait(uc_wait),
       .uc_pop(uc_pop),
+      .uc_pop_known(uc_pop_known),
+      .uc_take_open(uc_take_open),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),
       .fence_hold(fence_hold),
@@ -834,7 +885,9 @@ module hf_ifu (
       .pd_end(pd_end),
       .pd_taken(pd_taken),
       .busy(pdec_busy),
-      .straddle_wait(pdec_wait)
+      .straddle_wait(pdec_wait),
+      .hold_valid(pdec_hold_valid),
+      .hold_ptr(pdec_hold_ptr)
   );
 
   hf_uopc u_uopc (
@@ -859,6 +912,7 @@ module hf_ifu (
       .rd_keep(drop_keep),
       .rd_flush_self(drop_self),
       .rd_ptr(drop_ptr),
+      .lb_rd_ahead(ftq_rd_ahead),
       .bp_rd_valid(rd_valid),
       .bp_rd_all(rd_all),
       .bp_rd_keep(rd_keep),
@@ -877,6 +931,10 @@ module hf_ifu (
       .uc_lk_ptr(uc_lk_ptr),
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
+      .uc_lk_convert(uc_lk_convert),
+      .uc_lk_convert_target(ovr_target),
+      .uc_lk_keep(uc_lk_keep),
+      .uc_lk_drop(uc_lk_drop),
       .pred_flush(pred_flush_req),
       .be_rd_valid(s_redirect_valid),
       .be_rd_kind(s_redirect_kind),
@@ -885,6 +943,10 @@ module hf_ifu (
       .be_commit_valid(s_commit_valid),
       .be_commit_ptr(s_commit_ptr),
       .uc_lk_hit(uc_lk_hit),
+      .uc_lk_start(uc_lk_start),
+      .uc_lk_rec_end(uc_lk_rec_end),
+      .uc_lk_rec_taken(uc_lk_rec_taken),
+      .uc_lk_rec_target(uc_lk_rec_target),
       .uc_lk_way(uc_lk_way),
       .uc_lk_pair(uc_lk_pair),
       .uc_lk_pair_way(uc_lk_pair_way),
@@ -896,6 +958,7 @@ module hf_ifu (
       .uc_rd_pair_way(uc_rd_pair_way),
       .uc_if2_va(uc_if2_va),
       .uc_cmp_ok(uc_cmp_ok),
+      .uc_cmp_dangle(uc_cmp_dangle),
       .uc_take(uc_take),
       .uc_take_ptr(uc_take_ptr),
       .uc_take_end(uc_take_end),
@@ -903,9 +966,13 @@ module hf_ifu (
       .outq_busy(outq_busy),
       .pdec_busy(pdec_busy),
       .pdec_wait(pdec_wait),
+      .pdec_hold_valid(pdec_hold_valid),
+      .pdec_hold_ptr(pdec_hold_ptr),
       .uc_busy(uc_busy),
       .uc_wait(uc_wait),
       .uc_pop(uc_pop),
+      .uc_pop_known(uc_pop_known),
+      .uc_take_open(uc_take_open),
       .uc_fail(uc_fail),
       .uc_dangle(uc_dangle),
       .uc_straddle_valid(uc_straddle_valid),

@@ -22,6 +22,7 @@ module hf_uopc (
     input wire rd_keep,
     input wire rd_flush_self,
     input wire [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input wire lb_rd_ahead,
     input wire bp_rd_valid,
     input wire bp_rd_all,
     input wire bp_rd_keep,
@@ -42,6 +43,10 @@ module hf_uopc (
     input wire [`HF_FTQ_PTR_W-1:0] uc_lk_ptr,
     input wire uc_lk_issue,
     input wire uc_lk_issue_lb,
+    input wire uc_lk_convert,
+    input wire [`HF_VA_W-1:0] uc_lk_convert_target,
+    input wire uc_lk_keep,
+    input wire uc_lk_drop,
     input wire pred_flush,
     input wire be_rd_valid,
     input wire [`HF_RDK_W-1:0] be_rd_kind,
@@ -51,6 +56,10 @@ module hf_uopc (
     input wire [`HF_FTQ_PTR_W-1:0] be_commit_ptr,
     // verilator lint_on UNUSEDSIGNAL
     output wire uc_lk_hit,
+    output wire uc_lk_start,
+    output wire [`HF_OFF_W-1:0] uc_lk_rec_end,
+    output wire uc_lk_rec_taken,
+    output wire [`HF_VA_W-1:0] uc_lk_rec_target,
     output wire [`HF_UC_WAY_W-1:0] uc_lk_way,
     output wire uc_lk_pair,
     output wire [`HF_UC_WAY_W-1:0] uc_lk_pair_way,
@@ -62,6 +71,7 @@ module hf_uopc (
     input wire [`HF_UC_WAY_W-1:0] uc_rd_pair_way,
     input wire [`HF_VA_W-1:0] uc_if2_va,
     output wire uc_cmp_ok,
+    output wire uc_cmp_dangle,
     input wire uc_take,
     input wire [`HF_FTQ_PTR_W-1:0] uc_take_ptr,
     input wire [`HF_OFF_W-1:0] uc_take_end,
@@ -69,9 +79,13 @@ module hf_uopc (
     input wire outq_busy,
     input wire pdec_busy,
     input wire pdec_wait,
+    input wire pdec_hold_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] pdec_hold_ptr,
     output wire uc_busy,
     output wire uc_wait,
     output wire uc_pop,
+    output wire uc_pop_known,
+    output wire uc_take_open,
     output wire uc_fail,
     output wire uc_dangle,
     output wire [`HF_FTQ_PTR_W-1:0] ue_ptr,
@@ -138,7 +152,12 @@ module hf_uopc (
 
   // D0: instruction buffer and alignment, D1 lane registers
   wire issue_allow;
+  wire head_allow;
+  wire next_allow;
   wire ibuf_empty;
+  wire d0_valid;
+  wire [PTR_W-1:0] d0_head_ptr;
+  wire [PTR_W-1:0] d0_next_ptr;
   wire [LANES-1:0] d1_valid_reg;
   wire [LANES*INSN_W-1:0] d1_insn_reg;
   wire [LANES*VA_W-1:0] d1_pc_reg;
@@ -173,6 +192,11 @@ module hf_uopc (
       .rd_ptr(rd_ptr),
       .fence_hold(fence_hold),
       .issue_allow(issue_allow),
+      .head_allow(head_allow),
+      .next_allow(next_allow),
+      .d0_valid(d0_valid),
+      .d0_head_ptr(d0_head_ptr),
+      .d0_next_ptr(d0_next_ptr),
       .d1_valid_reg(d1_valid_reg),
       .d1_insn_reg(d1_insn_reg),
       .d1_pc_reg(d1_pc_reg),
@@ -253,6 +277,7 @@ module hf_uopc (
 
   generate
     if (`HF_LB_UOPS == 0) begin : g_cache
+      wire unused_rd_ahead = lb_rd_ahead;
       // micro-op cache fill from D1
       wire fill_valid;
       wire [PTR_W-1:0] fill_ptr;
@@ -362,6 +387,10 @@ module hf_uopc (
       assign ev_inval = uc_inv_all;
       assign ev_end = 4'd0;
       assign uc_supply = 1'b0;
+      assign uc_lk_start = 1'b0;
+      assign uc_lk_rec_end = {`HF_OFF_W{1'b0}};
+      assign uc_lk_rec_taken = 1'b0;
+      assign uc_lk_rec_target = {VA_W{1'b0}};
     end else begin : g_loop
       wire [`HF_UC_WAY_W-1:0] lk_index;
       wire unused_cache_ports = ^{uc_rd_set, uc_rd_pair, uc_rd_pair_way};
@@ -383,6 +412,7 @@ module hf_uopc (
           .rd_keep(rd_keep),
           .rd_flush_self(rd_flush_self),
           .rd_ptr(rd_ptr),
+          .rd_ahead(lb_rd_ahead),
           .be_rd_valid(be_rd_valid),
           .be_rd_kind(be_rd_kind),
           .be_rd_ptr(be_rd_ptr),
@@ -394,10 +424,18 @@ module hf_uopc (
           .lk_taken(uc_lk_taken),
           .lk_target(uc_lk_target),
           .lk_hit(uc_lk_hit),
+          .lk_start(uc_lk_start),
+          .lk_rec_end(uc_lk_rec_end),
+          .lk_rec_taken(uc_lk_rec_taken),
+          .lk_rec_target(uc_lk_rec_target),
           .lk_index(lk_index),
           .lk_issue(uc_lk_issue),
           .lk_issue_lb(uc_lk_issue_lb),
+          .lk_keep(uc_lk_keep),
+          .lk_drop(uc_lk_drop),
           .lk_ptr(uc_lk_ptr),
+          .convert_valid(uc_lk_convert),
+          .convert_target(uc_lk_convert_target),
           .supply_running(uc_supply),
           .read_valid(uc_rd_valid),
           .read_index(uc_rd_way),
@@ -445,9 +483,12 @@ module hf_uopc (
   wire [UC_UOPS-1:0] uc_out_valid;
   wire [UC_UOPS*UOP_W-1:0] uc_out_uop;
   wire [CNT_W-1:0] uc_out_count;
+  wire [PTR_W-1:0] uc_out_ptr;
+  wire leave_open;
 
   // the FTQ entry of the block taken into the delivery stage, read in the take cycle
   assign ue_ptr = uc_take_ptr;
+  assign uc_cmp_dangle = cmp_dangle;
 
   hf_uopc_deliver u_deliver (
       .clk(clk),
@@ -497,9 +538,12 @@ module hf_uopc (
       .queue_count(queue_count),
       .queue_show(queue_show),
       .rename_ready(m_uop_ready),
+      .outq_busy(outq_busy),
+      .leave_open(leave_open),
       .busy(uc_busy),
       .waiting(uc_wait),
       .pop(uc_pop),
+      .pop_known(uc_pop_known),
       .fail(uc_fail),
       .dangle(uc_dangle),
       .straddle_valid(uc_straddle_valid),
@@ -517,6 +561,7 @@ module hf_uopc (
       .out_valid(uc_out_valid),
       .out_uop(uc_out_uop),
       .out_count(uc_out_count),
+      .out_ptr(uc_out_ptr),
       .uw_valid(uw_valid),
       .uw_ptr(uw_ptr),
       .uw_slot_valid(uw_slot_valid),
@@ -526,11 +571,80 @@ module hf_uopc (
       .uw_slot_target(uw_slot_target)
   );
 
-  // Q: micro-op queue to rename, written by D1 or by the delivery stage, never both. D1
+  // Blocks of the delivery stage reach the queue from the stage itself in P. In E they
+  // leave the stage into a write queue when older blocks are still in the decoders.
+  wire uc_write;
+  wire uc_write_live;
+  wire [UC_UOPS-1:0] uc_write_valid;
+  wire [UC_UOPS*UOP_W-1:0] uc_write_uop;
+  wire [CNT_W-1:0] uc_write_count;
+
+  generate
+    if (`HF_LB_UOPS != 0) begin : g_write_queue
+      hf_uopc_write_queue u_write_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rd_valid(rd_valid),
+          .rd_all(rd_all),
+          .rd_keep(rd_keep),
+          .rd_flush_self(rd_flush_self),
+          .rd_ptr(rd_ptr),
+          .fence_hold(fence_hold),
+          .stage_valid(uc_busy),
+          .stage_pop(uc_pop),
+          .stage_ptr(uc_out_ptr),
+          .stage_uop_valid(uc_out_valid),
+          .stage_uop(uc_out_uop),
+          .stage_count(uc_out_count),
+          .take_final(ue_final),
+          .take_ptr(uc_take_ptr),
+          .f2_ptr(f2_ptr),
+          .d1_valid(d1_valid_reg),
+          .d1_count(d1_count),
+          .ibuf_empty(ibuf_empty),
+          .d0_valid(d0_valid),
+          .d0_head_ptr(d0_head_ptr),
+          .d0_next_ptr(d0_next_ptr),
+          .pdec_busy(pdec_busy),
+          .pdec_hold_valid(pdec_hold_valid),
+          .pdec_hold_ptr(pdec_hold_ptr),
+          .outq_busy(outq_busy),
+          .queue_count(queue_count),
+          .open(leave_open),
+          .take_open(uc_take_open),
+          .write(uc_write),
+          .write_live(uc_write_live),
+          .write_valid(uc_write_valid),
+          .write_uop(uc_write_uop),
+          .write_count(uc_write_count),
+          .issue_allow(issue_allow),
+          .d0_head_allow(head_allow),
+          .d0_next_allow(next_allow)
+      );
+    end else begin : g_stage_write
+      wire unused_d0 = ^{d0_valid, d0_head_ptr, d0_next_ptr, uc_out_ptr, pdec_hold_valid,
+                         pdec_hold_ptr};
+
+      assign uc_write = uc_pop;
+      assign uc_write_live = uc_pop;
+      assign uc_write_valid = uc_out_valid;
+      assign uc_write_uop = uc_out_uop;
+      assign uc_write_count = uc_out_count;
+      assign leave_open = 1'b1;
+      assign uc_take_open = 1'b0;
+      assign head_allow = 1'b1;
+      assign next_allow = 1'b1;
+
+      // issue only when the queue can take a full group behind the one in D1
+      assign issue_allow = {1'b0, queue_count} + {3'd0, d1_count} <= QUEUE_DEPTH - LANES;
+    end
+  endgenerate
+
+  // Q: micro-op queue to rename, written by D1 or by the delivery side, never both. D1
   // lanes are written without looking at the redirect, which clears them in the queue.
-  wire [UC_UOPS-1:0] queue_in_valid = uc_pop ? uc_out_valid :
+  wire [UC_UOPS-1:0] queue_in_valid = uc_write ? uc_write_valid :
       {{(UC_UOPS - LANES) {1'b0}}, d1_valid_reg};
-  wire [UC_UOPS*UOP_W-1:0] queue_in_uop = uc_pop ? uc_out_uop :
+  wire [UC_UOPS*UOP_W-1:0] queue_in_uop = uc_write ? uc_write_uop :
       {{((UC_UOPS - LANES) * UOP_W) {1'b0}}, d1_uop};
 
   hf_uopc_queue u_queue (
@@ -551,14 +665,11 @@ module hf_uopc (
       .m_uop_data(m_uop_data)
   );
 
-  // issue only when the queue can take a full group behind the one in D1
-  assign issue_allow = {1'b0, queue_count} + {3'd0, d1_count} <= QUEUE_DEPTH - LANES;
-
   // events and micro-op counts
   reg [`HF_EV_W-1:0] ev;
   always @* begin
     ev = {`HF_EV_W{1'b0}};
-    ev[`HF_EVD_UC_HIT] = uc_pop;
+    ev[`HF_EVD_UC_HIT] = uc_write_live;
     ev[`HF_EVD_UC_FILL] = ev_fill;
     ev[`HF_EVD_UC_INVAL] = ev_inval;
     ev[`HF_EVD_LB_END_MISMATCH] = ev_end[0];
@@ -568,7 +679,7 @@ module hf_uopc (
   end
 
   assign events = ev;
-  assign uc_delivered = uc_out_count;
+  assign uc_delivered = uc_write_live ? uc_write_count : {CNT_W{1'b0}};
   assign dec_delivered = delivered_count;
 
 endmodule

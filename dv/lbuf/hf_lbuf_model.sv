@@ -147,6 +147,7 @@ package hf_lbuf_model_pkg;
     bit rd_keep;
     bit rd_flush_self;
     ptr_t rd_ptr;
+    bit rd_ahead;
     bit be_rd_valid;
     bit [1:0] be_rd_kind;
     ptr_t be_rd_ptr;
@@ -159,7 +160,11 @@ package hf_lbuf_model_pkg;
     va_t lk_target;
     bit lk_issue;
     bit lk_issue_lb;
+    bit lk_keep;
+    bit lk_drop;
     ptr_t lk_ptr;
+    bit convert_valid;
+    va_t convert_target;
     bit read_valid;
     bit [RecW-1:0] read_index;
     bit dl_fail;
@@ -186,6 +191,7 @@ package hf_lbuf_model_pkg;
   // outputs expected in the cycle; the compare outputs matter only with cmp_ok
   class lb_out;
     bit lk_hit;
+    bit lk_start;
     bit [RecW-1:0] lk_index;
     bit cmp_ok;
     int cmp_index;
@@ -390,9 +396,23 @@ package hf_lbuf_model_pkg;
       return 1;
     endfunction
 
+    // behind a block converted in IF1, the first record that starts at the override's target
+    function int lookup(lb_in in);
+      if (!in.convert_valid || state != LB_CAPTURED) return e;
+      foreach (body[k])
+        if (body[k].start[VaW-1:1] == in.convert_target[VaW-1:1]) return k;
+      return 0;
+    endfunction
+
     function bit hit(lb_in in);
       return in.enable && state == LB_CAPTURED && !hold && context_reg == body_context &&
-          !emptying() && record_matches(body[e], in);
+          !emptying() && record_matches(body[lookup(in)], in);
+    endfunction
+
+    // the block starts where the record it is compared with starts; fetch may issue it on trial
+    function bit starts(lb_in in);
+      return in.enable && state == LB_CAPTURED && !hold && context_reg == body_context &&
+          !emptying() && body[lookup(in)].start[VaW-1:1] == in.lk_va[VaW-1:1];
     endfunction
 
     // a registered backend redirect that names the newest block of a watched body or an older
@@ -412,7 +432,8 @@ package hf_lbuf_model_pkg;
     function lb_out outputs(lb_in in);
       lb_out o = new();
       o.lk_hit = hit(in);
-      o.lk_index = RecW'(e);
+      o.lk_start = starts(in);
+      o.lk_index = RecW'(lookup(in));
       o.cmp_ok = read_pending && state == LB_CAPTURED;
       o.cmp_index = read_index_reg;
       o.cmp = read_record;
@@ -752,10 +773,12 @@ package hf_lbuf_model_pkg;
     function void update(lb_in in);
       bit discard;
       bit end_event;
+      bit rd_end;
       bit completed = 0;
       bit capture_named = 0;
       bit started = 0;
       bit captured_before = state == LB_CAPTURED;
+      int looked_up = lookup(in);
       lb_record body_before[$] = body;
       va_t head_start = captured_before ? body[0].start : '0;
       lb_end_e cause;
@@ -780,21 +803,28 @@ package hf_lbuf_model_pkg;
 
       discard = in.fence_hold || in.inv_all || !in.enable ||
           (state != LB_EMPTY && context_reg != body_context);
-      end_event = in.rd_valid || in.pred_flush || in.dl_fail || (in.lk_issue && !in.lk_issue_lb);
+      // a redirect that keeps a block fetch has not taken drops nothing fetch holds, the
+      // override of a converted block leaves the record at its target expected, and the
+      // override that keeps the newest block, issued on trial, drops nothing either
+      rd_end = in.rd_valid && !(in.rd_keep && !in.rd_all &&
+                                (in.rd_ahead || in.convert_valid || in.lk_keep));
+      end_event = rd_end || in.pred_flush || in.dl_fail || (in.lk_issue && !in.lk_issue_lb) ||
+          in.lk_drop;
 
       // from the state at the start of the cycle; one miss a pass counts, a pass starts at
       // every issue at the head, and a redirect does not keep a pass from being clean
       empty_now = emptying();
       commit_hit = watch && commit_valid_reg && commit_ptr_reg == capture_youngest;
       head_issue = captured_before && in.lk_issue && in.lk_va[VaW-1:1] == head_start[VaW-1:1];
-      miss = in.lk_issue && !in.lk_issue_lb && !hit(in) && running && !hold && !in.rd_valid &&
-          !in.pred_flush && !in.dl_fail;
+      miss = (in.lk_issue && !in.lk_issue_lb && !hit(in) || in.lk_drop) && running && !hold &&
+          !rd_end && !in.pred_flush && !in.dl_fail && !in.convert_valid;
       if (miss && missed && !head_issue) begin
         miss = 0;
         n_misses_skipped++;
       end
-      pass = captured_before && in.lk_issue && in.lk_issue_lb && e == body_before.size() - 1 &&
-          (from_head || e == 0) && !in.pred_flush && !in.dl_fail;
+      pass = captured_before && in.lk_issue && in.lk_issue_lb &&
+          looked_up == body_before.size() - 1 && (from_head || looked_up == 0) &&
+          !in.pred_flush && !in.dl_fail;
       // an older block was fetched again after a redirect and is not far
       far_issue = enclosing_valid && in.lk_issue && younger(in.lk_ptr, enclosing_ptr) &&
           ptr_distance(enclosing_ptr, in.lk_ptr) > 32;
@@ -875,7 +905,7 @@ package hf_lbuf_model_pkg;
       // ends of supply and their cause; a capture start replaces the body, and the hold stops hits
       if (discard || started || emptied || hold_set) cause = END_DISCARD;
       else if (in.pred_flush) cause = END_FLUSH;
-      else if (in.rd_valid) cause = END_REDIRECT;
+      else if (rd_end) cause = END_REDIRECT;
       else if (end_event) cause = END_MISMATCH;
       else cause = END_NONE;
       ev_end_reg = running ? cause : END_NONE;
@@ -884,9 +914,9 @@ package hf_lbuf_model_pkg;
       else if (in.lk_issue && in.lk_issue_lb) running = 1;
 
       // pass flag, cleared with priority and not by a redirect
-      if (captured_before && in.lk_issue && in.lk_issue_lb && e == 0) from_head = 1;
-      if (in.lk_issue && !in.lk_issue_lb || in.dl_fail || in.pred_flush || discard || started ||
-          completed || emptied || hold_set)
+      if (captured_before && in.lk_issue && in.lk_issue_lb && looked_up == 0) from_head = 1;
+      if (in.lk_issue && !in.lk_issue_lb || in.dl_fail || in.lk_drop || in.pred_flush || discard ||
+          started || completed || emptied || hold_set)
         from_head = 0;
 
       // a body is fresh from its completion, within the group too, until the head issues at IF0
@@ -952,7 +982,7 @@ package hf_lbuf_model_pkg;
       // expected record; the state row reads the state at the start of the cycle, and a block
       // that misses names the first record that starts at its FTQ target
       if (discard || completed || !captured_before || hold_set) e = 0;
-      else if (in.lk_issue && in.lk_issue_lb) e = (e + 1) % body_before.size();
+      else if (in.lk_issue && in.lk_issue_lb) e = (looked_up + 1) % body_before.size();
       else if (in.lk_issue) begin
         e = 0;
         foreach (body_before[k])
@@ -962,6 +992,7 @@ package hf_lbuf_model_pkg;
             break;
           end
       end else if (end_event) e = 0;
+      else e = looked_up;
 
       // supplying pointer: redirect and lanes first, then the issue, then the clears
       if (supply_ptr_valid && in.drops(supply_ptr)) supply_ptr = in.rd_ptr;

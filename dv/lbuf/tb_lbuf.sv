@@ -17,6 +17,7 @@ interface hf_lbuf_if (
   logic rd_keep;
   logic rd_flush_self;
   logic [PtrW-1:0] rd_ptr;
+  logic rd_ahead;
   logic be_rd_valid;
   logic [1:0] be_rd_kind;
   logic [PtrW-1:0] be_rd_ptr;
@@ -28,10 +29,18 @@ interface hf_lbuf_if (
   logic lk_taken;
   logic [VaW-1:0] lk_target;
   logic lk_hit;
+  logic lk_start;
+  logic [OffW-1:0] lk_rec_end;
+  logic lk_rec_taken;
+  logic [VaW-1:0] lk_rec_target;
   logic [RecW-1:0] lk_index;
   logic lk_issue;
   logic lk_issue_lb;
+  logic lk_keep;
+  logic lk_drop;
   logic [PtrW-1:0] lk_ptr;
+  logic convert_valid;
+  logic [VaW-1:0] convert_target;
   logic read_valid;
   logic [RecW-1:0] read_index;
   logic cmp_ok;
@@ -401,6 +410,7 @@ package hf_lbuf_tb_pkg;
     int commit_pct = 60;
     int commit_delay = 6;
     int backend_older_pct = 0;
+    int convert_pct = 0;
 
     bit followup;
     ptr_t followup_ptr;
@@ -458,6 +468,7 @@ package hf_lbuf_tb_pkg;
       vif.rd_keep <= in.rd_keep;
       vif.rd_flush_self <= in.rd_flush_self;
       vif.rd_ptr <= in.rd_ptr;
+      vif.rd_ahead <= in.rd_ahead;
       vif.be_rd_valid <= in.be_rd_valid;
       vif.be_rd_kind <= in.be_rd_kind;
       vif.be_rd_ptr <= in.be_rd_ptr;
@@ -470,7 +481,11 @@ package hf_lbuf_tb_pkg;
       vif.lk_target <= in.lk_target;
       vif.lk_issue <= in.lk_issue;
       vif.lk_issue_lb <= in.lk_issue_lb;
+      vif.lk_keep <= in.lk_keep;
+      vif.lk_drop <= in.lk_drop;
       vif.lk_ptr <= in.lk_ptr;
+      vif.convert_valid <= in.convert_valid;
+      vif.convert_target <= in.convert_target;
       vif.read_valid <= in.read_valid;
       vif.read_index <= in.read_index;
       vif.dl_fail <= in.dl_fail;
@@ -501,6 +516,8 @@ package hf_lbuf_tb_pkg;
                                     at, vif.lk_hit, o.lk_hit, model.state.name(), model.e, in.lk_va,
                                     in.lk_end, in.lk_taken, in.lk_target,
                                     model.state == LB_CAPTURED ? {", record ", model.body[model.e].show()} : ""));
+      if (vif.lk_start !== o.lk_start)
+        sb.fail("lk_start", $sformatf("%s: lk_start %b, expected %b", at, vif.lk_start, o.lk_start));
       if (in.rst_n && vif.lk_index !== o.lk_index)
         sb.fail("lk_index", $sformatf("%s: lk_index %0d, expected %0d", at, vif.lk_index, o.lk_index));
       if (vif.cmp_ok !== o.cmp_ok)
@@ -646,8 +663,17 @@ package hf_lbuf_tb_pkg;
 
     // random redirects of every kind
     function void random_redirect(lb_in in);
-      int kind = $urandom_range(4);
-      if (kind == 0 || flight.size() == 0) redirect_all(in);
+      int kind = $urandom_range(5);
+      if (kind == 5) begin
+        // an override of the next block, which fetch has not taken
+        in.rd_valid = 1;
+        in.rd_all = 0;
+        in.rd_keep = 1;
+        in.rd_flush_self = 0;
+        in.rd_ptr = ptr;
+        in.rd_ahead = 1;
+        sb.count("redirect_ahead");
+      end else if (kind == 0 || flight.size() == 0) redirect_all(in);
       else begin
         int index = $urandom_range(flight.size() - 1);
 
@@ -788,6 +814,13 @@ package hf_lbuf_tb_pkg;
           in.lk_target = head.target;
           in.lk_ptr = ptr;
           in.lk_issue = issue;
+
+          // a lookup behind a block converted in IF1, which rejoins at the block's own start
+          if ($urandom_range(99) < convert_pct) begin
+            in.convert_valid = 1;
+            in.convert_target = $urandom_range(3) == 0 ? va_t'({$urandom, $urandom}) : head.start;
+            sb.count("convert_lookup");
+          end
 
           // a lookup without issue may differ from the head in one field, which moves nothing
           if (!issue && $urandom_range(1)) begin
@@ -960,6 +993,7 @@ module tb_lbuf;
       .rd_keep(ifc.rd_keep),
       .rd_flush_self(ifc.rd_flush_self),
       .rd_ptr(ifc.rd_ptr),
+      .rd_ahead(ifc.rd_ahead),
       .be_rd_valid(ifc.be_rd_valid),
       .be_rd_kind(ifc.be_rd_kind),
       .be_rd_ptr(ifc.be_rd_ptr),
@@ -971,10 +1005,18 @@ module tb_lbuf;
       .lk_taken(ifc.lk_taken),
       .lk_target(ifc.lk_target),
       .lk_hit(ifc.lk_hit),
+      .lk_start(ifc.lk_start),
+      .lk_rec_end(ifc.lk_rec_end),
+      .lk_rec_taken(ifc.lk_rec_taken),
+      .lk_rec_target(ifc.lk_rec_target),
       .lk_index(ifc.lk_index),
       .lk_issue(ifc.lk_issue),
       .lk_issue_lb(ifc.lk_issue_lb),
+      .lk_keep(ifc.lk_keep),
+      .lk_drop(ifc.lk_drop),
       .lk_ptr(ifc.lk_ptr),
+      .convert_valid(ifc.convert_valid),
+      .convert_target(ifc.convert_target),
       .read_valid(ifc.read_valid),
       .read_index(ifc.read_index),
       .cmp_ok(ifc.cmp_ok),
@@ -2534,6 +2576,7 @@ module tb_lbuf;
       env.fence_pct = $urandom_range(1) ? $urandom_range(4, 1) : 0;
       env.commit_pct = $urandom_range(90, 10);
       env.backend_older_pct = $urandom_range(1) ? $urandom_range(80) : 0;
+      env.convert_pct = $urandom_range(1) ? $urandom_range(8) : 0;
       env.push_straight(region(600 + phase), $urandom_range(3));
       env.push_loop(l, $urandom_range(40, 5));
       if (phase % 4 == 3) begin

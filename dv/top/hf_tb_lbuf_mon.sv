@@ -82,6 +82,7 @@ module hf_tb_lbuf_mon
     input logic rd_keep,
     input logic rd_flush_self,
     input logic [`HF_FTQ_PTR_W-1:0] rd_ptr,
+    input logic rd_ahead,
     input logic be_rd_valid,
     input logic [1:0] be_rd_kind,
     input logic [`HF_FTQ_PTR_W-1:0] be_rd_ptr,
@@ -93,10 +94,15 @@ module hf_tb_lbuf_mon
     input logic lk_taken,
     input logic [`HF_VA_W-1:0] lk_target,
     input logic lk_hit,
+    input logic lk_start,
     input logic [`HF_LB_REC_W-1:0] lk_index,
     input logic lk_issue,
     input logic lk_issue_lb,
+    input logic lk_keep,
+    input logic lk_drop,
     input logic [`HF_FTQ_PTR_W-1:0] lk_ptr,
+    input logic convert_valid,
+    input logic [`HF_VA_W-1:0] convert_target,
     input logic read_valid,
     input logic [`HF_LB_REC_W-1:0] read_index,
     input logic cmp_ok,
@@ -182,6 +188,7 @@ module hf_tb_lbuf_mon
     in.rd_keep = rd_keep === 1'b1;
     in.rd_flush_self = rd_flush_self === 1'b1;
     in.rd_ptr = rd_ptr;
+    in.rd_ahead = rd_ahead === 1'b1;
     in.be_rd_valid = be_rd_valid === 1'b1;
     in.be_rd_kind = be_rd_kind;
     in.be_rd_ptr = be_rd_ptr;
@@ -194,7 +201,11 @@ module hf_tb_lbuf_mon
     in.lk_target = lk_target;
     in.lk_issue = lk_issue === 1'b1;
     in.lk_issue_lb = lk_issue_lb === 1'b1;
+    in.lk_keep = lk_keep === 1'b1;
+    in.lk_drop = lk_drop === 1'b1;
     in.lk_ptr = lk_ptr;
+    in.convert_valid = convert_valid === 1'b1;
+    in.convert_target = convert_target;
     in.read_valid = read_valid === 1'b1;
     in.read_index = read_index;
     in.dl_fail = dl_fail === 1'b1;
@@ -217,6 +228,9 @@ module hf_tb_lbuf_mon
     if (lk_hit !== o.lk_hit)
       mismatch($sformatf("%s: lk_hit %b, model %b at %h end %0d taken %b%s", at, lk_hit, o.lk_hit,
                          in.lk_va, in.lk_end, in.lk_taken, suspect));
+    if (lk_start !== o.lk_start)
+      mismatch($sformatf("%s: lk_start %b, model %b at %h%s", at, lk_start, o.lk_start, in.lk_va,
+                         suspect));
     if (in.rst_n && lk_index !== o.lk_index)
       mismatch($sformatf("%s: lk_index %0d, model %0d%s", at, lk_index, o.lk_index, suspect));
     if (cmp_ok !== o.cmp_ok)

@@ -29,6 +29,8 @@
   logic pd_taken = 1'b0;
   logic outq_busy = 1'b0;
   logic pdec_wait = 1'b0;
+  logic pdec_hold_valid = 1'b0;
+  logic [PTR_W-1:0] pdec_hold_ptr = '0;
 
   // The testbench that includes this file drives pdec_busy, because the two builds model
   // predecode differently.
@@ -129,6 +131,7 @@
       .rd_keep(rd_keep),
       .rd_flush_self(rd_flush_self),
       .rd_ptr(rd_ptr),
+      .lb_rd_ahead(1'b0),
       .bp_rd_valid(bp_rd_valid),
       .bp_rd_all(bp_rd_all),
       .bp_rd_keep(bp_rd_keep),
@@ -147,6 +150,8 @@
       .uc_lk_ptr(uc_lk_ptr),
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
+      .uc_lk_convert(1'b0),
+      .uc_lk_convert_target('0),
       .pred_flush(pred_flush),
       .be_rd_valid(1'b0),
       .be_rd_kind(2'd0),
@@ -172,6 +177,8 @@
       .outq_busy(outq_busy),
       .pdec_busy(pdec_busy),
       .pdec_wait(pdec_wait),
+      .pdec_hold_valid(pdec_hold_valid),
+      .pdec_hold_ptr(pdec_hold_ptr),
       .uc_busy(uc_busy),
       .uc_wait(),
       .uc_pop(uc_pop),
