@@ -462,7 +462,10 @@ their reasons:
   (Build E document, Supply) left 47 of the 81 starts that existed before
   it slower, against 62, and cut the excess cycles of the slower pairs among
   the 152 pairs of E with a base run (the nests, `edge_loop`, `edge_random`
-  and `lb_stale`) from 7,823 to 2,947 in total. `lb_nest_cross_on_1` and
+  and `lb_stale`) from 7,823 to 2,947 in total. The rule is missed after
+  three attempts (two earlier designs of the write queue that were not
+  merged, and this change), and these are its best figures.
+  `lb_nest_cross_on_1` and
   `lb_nest_short_on_3` passed before the change of the loop-buffer paths,
   and `lb_nest_three_on_3` met the rule then (2,429 cycles against 2,429).
   They now take 2,185 cycles against 2,184, 2,424 against 2,422 and 2,437
