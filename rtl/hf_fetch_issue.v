@@ -84,6 +84,7 @@ module hf_fetch_issue #(
     input wire ovr_pending,
     input wire ovr_shape,
     input wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
+    input wire ovr_buffered,
     input wire [`HF_OFF_W-1:0] ovr_end,
     input wire ovr_taken,
     input wire [`HF_VA_W-1:0] ovr_target,
@@ -219,16 +220,14 @@ module hf_fetch_issue #(
   // rewrites the copy, as it rewrites the buffer's.
   localparam LB_ON = `HF_LB_UOPS > 0;
   reg [VA_W-1:0] lk_target_reg[0:FB_DEPTH-1];
-  reg [`HF_FTQ_PTR_W-1:0] lk_ptr_reg[0:FB_DEPTH-1];
   wire [FB_W-1:0] ovr_slot = ovr_ptr[FB_W-1:0];
 
   always @(posedge clk) begin
-    if (LB_ON && ovr_pending && lk_ptr_reg[ovr_slot] == ovr_ptr) begin
+    if (LB_ON && ovr_pending && ovr_buffered) begin
       lk_target_reg[ovr_slot] <= ovr_target;
     end
     if (new_alloc) begin
       lk_target_reg[alloc_slot] <= fq_target;
-      lk_ptr_reg[alloc_slot] <= fq_ptr;
     end
   end
 
@@ -403,7 +402,7 @@ module hf_fetch_issue #(
 
       // An override of an issued block on the icache path, also one converted in IF1, makes it
       // the block issued last, with its final shape.
-      assign open_named = ovr_pending && lk_ptr_reg[ovr_slot] == ovr_ptr &&
+      assign open_named = ovr_pending && ovr_buffered &&
           open_issued_reg[ovr_slot] && (open_icache_reg[ovr_slot] || if1_convert);
       assign open_load = open_named && rd_valid && !rd_all && rd_keep && rd_ptr == ovr_ptr;
 
