@@ -176,8 +176,11 @@ passes. The wall-clock limit of a run is 3,600 s. It can be changed with
 Baselines and rows run in parallel, up to ``--jobs`` (or ``MUT_JOBS``) at a
 time, each in its own copy with its own build folder. Both make targets use
 two jobs, which ``MUT_CI_JOBS`` changes. ``MUT_OUT`` moves the copies and the
-result file away from ``build/mutants``. At the end the runner prints the
-wall-clock time and the processor time of the baselines and of the rows.
+result file away from ``build/mutants``. When a row is classified, its copy
+is deleted except for its log (``build/mutants/<id>/run.log``), because the
+copies with their builds would take several gigabytes. At the end the runner
+prints the wall-clock time and the processor time of the baselines and of
+the rows.
 
 Nearly all of a row's cost is the C++ compilation of its Verilator model, so
 a row does not build from nothing. ``--build-map`` (``MUT_BUILD_MAP`` in

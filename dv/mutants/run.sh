@@ -259,6 +259,11 @@ run_row() {
     fi
   fi
 
+  # the copy and its build are large; only the log of the row is kept
+  if [ -d "$dir" ]; then
+    find "$dir" -mindepth 1 -maxdepth 1 ! -name run.log -exec rm -rf {} +
+  fi
+
   seconds=$(( $(date +%s) - start ))
   printf '%-4s %-9s %-16s %-10s %5s s %5s s cpu  %s\n' "$id" "$class" "$target" "$result" "$seconds" \
     "$cpu" "${detail:0:90}"
