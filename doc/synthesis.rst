@@ -534,7 +534,7 @@ early-redirect valid of ``hf_uopc_deliver`` into the head of the body in
 ``hf_fetch_issue`` (-779.7 ps, 293 failing endpoints), ``hf_ftq_train``
 (-773.1 ps, 183) and the fetch buffer (-614.8 ps, 322).
 
-Run 5 is ``mCommit bc23b44 splits ``hf_lbuf_capture`` into three modules and packs the
+Commit bc23b44 splits ``hf_lbuf_capture`` into three modules and packs the
 outcome select, with the same behaviour (an equivalence check of the old and
 new module cut at every flop found no difference). Its run gives 637,766
 cells, a worst setup slack of -1,192.0 ps at WC and +42.7 ps at BC, hold met
@@ -542,7 +542,7 @@ cells, a worst setup slack of -1,192.0 ps at WC and +42.7 ps at BC, hold met
 worst path is the one of 783fdf4, now into the write enables of the loop
 buffer's slot banks.
 
-The latest run of ``make synth-e-hf_ifu`` is on commit 5f4cba4, which adds
+A run of ``make synth-e-hf_ifu`` on commit 5f4cba4, which adds
 the changes between the loop-buffer and icache paths (Build E document,
 Decode, Write queue, and Loop buffer, Supply): the write queue, the release
 of the icache block behind a loop-buffer block, the wait for F2, the
@@ -559,7 +559,19 @@ whose head now waits on the loop buffer's lookup through ``fq_ready``, and
 ``hf_fetch_issue`` (-879.7 ps, 394). The changes add about 25,000
 cells.
 
-ake synth-hf_ifu`` on commit b961101, which has the restaged
+The latest run of ``make synth-e-hf_ifu`` is on commit 529af94, whose RTL
+differs from 5f4cba4 only in fetch: ``hf_fetch_issue`` takes the FTQ pointer
+of an overridden block from the fetch buffer instead of a copy of its own.
+It took 17 minutes in Yosys and peaked at 2.5 GB. It gives 662,640 cells and
+172 macros, a worst setup slack of -1,378.6 ps at WC (4.0 million ps total)
+and +37.5 ps at BC, and hold met at both corners (+34.4 ps at WC, +3.0 ps at
+BC). The reset paths give -228.4 ps at WC and +37.5 ps at BC for setup and
++182.0 ps and +113.1 ps for hold. The worst path is the one of 5f4cba4, into
+the write enables of the slot banks. The next units at WC are the fetch
+buffer (-1,209.3 ps, 548 failing endpoints), ``hf_ftq`` (-1,196.3 ps, 1,533)
+and ``hf_fetch_issue`` (-876.9 ps, 366).
+
+Run 5 is ``make synth-hf_ifu`` on commit b961101, which has the restaged
 TAGE, control unit, fetch pipeline, FTQ, prediction side and micro-op cache
 units but not the restaged decode side: 994,837 cells and 170 macros, worst
 setup slack -2,363.9 ps at WC (29.1 million ps total, against 52.3 million

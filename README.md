@@ -209,7 +209,7 @@ and are shown for comparison.
 | Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.3%, 84.3%, 77.6%; 86.5% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
 | Icache data-way reads per fetch block | at most 1.2 | 0.796 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,332.7 ps at WC and +42.9 ps at BC with the reset paths timed, hold met at both corners (`make synth-e-hf_ifu`, commit 5f4cba4); -1,085.0 ps on 783fdf4 before the write queue and the changes of the loop-buffer paths | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,378.6 ps at WC and +37.5 ps at BC with the reset paths timed, hold met at both corners (`make synth-e-hf_ifu`, commit 529af94); -1,085.0 ps on 783fdf4 before the write queue and the changes of the loop-buffer paths | missed |
 
 ## Known issues
 
@@ -393,7 +393,9 @@ Targets missed in build E (figures from `make test-top-e`,
   registers, and commit 783fdf4 gives -1,085.0 ps at WC and +52.3 ps at BC,
   hold met. With the capture split into three modules (bc23b44) and the
   write queue and the other changes of the loop-buffer paths (5f4cba4) it
-  gives -1,332.7 ps at WC and +42.9 ps at BC, hold met. The path from the
+  gives -1,332.7 ps at WC and +42.9 ps at BC, hold met, and on 529af94,
+  whose fetch takes an overridden block's FTQ pointer from the fetch
+  buffer, -1,378.6 ps and +37.5 ps. The path from the
   early-redirect valid into the loop buffer still passes more than two
   units in one cycle, and the FTQ head now waits on the loop buffer's
   lookup.
