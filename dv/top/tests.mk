@@ -946,6 +946,30 @@ $(call TOP_E_NEST_PROG,lb_nest_ends,933)
 $(foreach p,$(join $(TOP_E_NEST_CASES),$(addprefix :,$(shell seq 941 953))),\
 	$(call TOP_E_NEST_PROG,$(word 1,$(subst :, ,$(p))),$(word 2,$(subst :, ,$(p)))))
 
+# Nests of dv/tests/cases built to reach the cases that the Build E document (Loop buffer,
+# Supply) lists as missing the supply rule, and an inner body with a 32-bit instruction across a
+# window end: an override of the first block of a supply (first) and of a block taken after a
+# backend redirect (unarmed), a supply ended by a mismatch at IF0 with no redirect after it
+# (mismatch), a converted exit block of eight instructions (wide), an exit whose successor comes
+# from its own early redirect (early), and an exit block that starts one parcel into its window
+# (straddle). Both builds run them as the pairs above, on seeds 954 to 959.
+TOP_PATH_CASES := $(foreach k,first unarmed mismatch wide early straddle,lb_nest_$(k))
+$(foreach p,$(TOP_PATH_CASES),$(eval $(call TOP_NEST_CASE,$(p))))
+$(foreach p,$(join $(TOP_PATH_CASES),$(addprefix :,$(shell seq 954 959))),\
+	$(call TOP_NEST,$(word 1,$(subst :, ,$(p))),,$(word 2,$(subst :, ,$(p))),\
+	$(call TOP_PROG_ARGS,$(word 1,$(subst :, ,$(p)))),$(call TOP_PROG_DEPS,$(word 1,$(subst :, ,$(p))))) \
+	$(call TOP_E_NEST_PROG,$(word 1,$(subst :, ,$(p))),$(word 2,$(subst :, ,$(p)))))
+test-top: $(foreach p,$(TOP_PATH_CASES),$(TOP_LOGS_DIR)/$(p)_off.log $(TOP_LOGS_DIR)/$(p)_on.log)
+# Known failures among them, with the figures of make test-top-e (set/clear over the span). In a
+# traced run of each, the cases of the Build E list appear in the span as built: 25 exit blocks
+# of unarmed overridden in the delivery stage while a backend redirect had disarmed the wait, 12
+# supplies of mismatch ended by a mismatch at IF0 with no redirect in the next four cycles, 45
+# converted exit blocks of eight instructions in wide and 35 exit blocks of early redirected by
+# their own predecode. How much of each loss these cases cause was not measured.
+# lb_nest_unarmed_on, lb_nest_mismatch_on, lb_nest_wide_on, lb_nest_early_on: 1,426/1,393,
+# 1,582/1,562, 1,144/1,142 and 3,366/3,223
+TOP_E_XFAIL += $(foreach k,unarmed mismatch wide early,lb_nest_$(k)_on:cycles)
+
 # overflows on a path that leaves the loop: past a tail not taken, and down a wrong path up to the
 # mispredict; the same loop must then be captured and supplied
 TOP_E_PHASE = +phase_file=$(TOP_E_GEN)/$(1).phase +min_phase_captures=1 +min_phase_blocks=$(2)
