@@ -863,7 +863,7 @@ lb_nest_cross_N         As ``lb_nest_fixed_N`` from seed 1100 + N (1 to 4) and a
 
 The nested-loop programs are written in the ``+test=gen`` run of both builds
 and are drawn for the 16-byte windows of E in both, so the two builds run the
-same files. Sixteen more nests are kept in ``dv/tests/cases`` as parcel lists
+same files. Twenty-two more nests are kept in ``dv/tests/cases`` as parcel lists
 from 0x8000_0000 with a loop plan (``.loops``), and
 ``dv/scripts/loop_plan.py`` writes their ``.mem`` and ``.trace`` into
 ``build/progs``. A plan line ``loop HEAD EDGE N...`` makes the conditional
@@ -929,6 +929,50 @@ lb_nest_open   Three nests whose inner back edge, a ``c.bnez`` at window
                fits the loop buffer in ``_1`` (36 instructions) and ``_3``
                (30) and not in ``_2`` (68)
 =============  ================================================================
+
+Six nests are built to reach the cases in which the Build E document (Loop
+buffer, Supply) says the design misses the supply rule, and an inner body
+with a 32-bit instruction across a window end. Each is an outer loop taken
+24 times around one inner loop with a fixed trip count, which F2 predicts
+from its loop predictor, and its outer pass does not fit the loop buffer.
+Except in ``lb_nest_early``, the outer code enters the inner loop with a
+``c.j`` to its head at 0x8000_0020, so the head block can hit its record.
+
+================  =============================================================
+Program           Construction
+================  =============================================================
+lb_nest_first     Two inner blocks, taken three times. The ``beq`` at
+                  0x8000_0026 in the head block is taken only in the first
+                  inner pass (``branch`` plan line), which F2 predicts and the
+                  micro-BTB does not, so F2 overrides the head block that
+                  starts the supply at every entry. 56 instructions a pass
+lb_nest_unarmed   Two inner blocks, taken four times. The ``beq`` at
+                  0x8000_0018 of the outer code is taken by a pattern of 97
+                  random letters, so its mispredicts disarm the wait before
+                  many entries, and the override of the inner exit then finds
+                  a loop-buffer block past IF1. 67 or 68 instructions a pass
+lb_nest_mismatch  As ``lb_nest_first`` with the inner loop taken five times
+                  and the ``beq`` not taken in 24 inner passes and taken in the
+                  next 24. Once the micro-BTB and F2 agree on the new shape of
+                  the head block, that block misses its record at IF0 and no
+                  redirect follows. 77 or 59 instructions a pass
+lb_nest_wide      One inner block of four instructions ending at the
+                  ``c.bnez`` at 0x8000_0026, taken nine times. The exit block
+                  holds eight instructions, and the override of the exit
+                  converts it in IF1. 69 instructions a pass
+lb_nest_early     One inner block ending at the ``c.bnez`` at 0x8000_0024,
+                  taken nine times, followed by a ``jal`` that leaves through
+                  four more ``jal`` blocks at 0x8000_0822, 0x8000_1024,
+                  0x8000_1826 and 0x8000_2028. These share the BTB set of the
+                  exit block and evict its entry in most outer passes, so F2
+                  predicts the exit without the ``jal`` and predecode redirects
+                  the exit block to it. 4,118 parcels, 56 instructions a pass
+lb_nest_straddle  Two inner blocks, taken four times. The ``fsqrt.s`` at
+                  0x8000_002E crosses the window end, and the exit block,
+                  which starts one parcel into the next window, goes through
+                  the icache behind the loop-buffer block that holds the
+                  first half. 73 instructions a pass
+================  =============================================================
 
 ======================  ======================  ==================================================
 Test                    Program                 Stimulus and requirement
@@ -1016,9 +1060,11 @@ lb_nest_cross_off_N     lb_nest_cross_N         As ``lb_nest_off`` with seed 92N
 lb_nest_cross_on_N      lb_nest_cross_N         As ``lb_nest_fixed_on_N`` with seed 92N, and for N
                                                 5 to 8 with the share bound of ``lb_nest_over_N``
 lb_nest_P_off           lb_nest_P               As ``lb_nest_off`` with seed 931, 932 and 933 for
-                                                ``long``, ``turns`` and ``ends``, and 941 to 953
+                                                ``long``, ``turns`` and ``ends``, 941 to 953
                                                 for ``late_1`` to ``open_3`` in the order of
-                                                the programs above
+                                                the programs above, and 954 to 959 for
+                                                ``first``, ``unarmed``, ``mismatch``,
+                                                ``wide``, ``early`` and ``straddle``
 lb_nest_P_on            lb_nest_P               As ``lb_nest_fixed_on_N``
 ======================  ======================  ==================================================
 
@@ -1047,18 +1093,19 @@ can be held while the outer pass overflows, and those passes can then hit. A tra
 because the backend commits a block cut short by the end of the trace
 without its later instructions, while the front end trains the block with
 the branch it delivered, and the TAGE monitor then stops the run with an
-update that no committed block explains. The 188 runs take about 40 seconds
+update that no committed block explains. The 200 runs take about 40 seconds (not timed again after the last six pairs)
 at four at a time (``make -j4``).
 
 Build P runs the programs ``lb_nest_vary_N``, ``lb_nest_over_N``,
-``lb_nest_past_N``, ``lb_nest_exit_N``, ``lb_nest_cross_N`` and the sixteen
+``lb_nest_past_N``, ``lb_nest_exit_N``, ``lb_nest_cross_N`` and the twenty-two
 nests of ``dv/tests/cases`` in pairs of the same names and seeds, with CTRL
 0x6 and then 0x7, so with the micro-op cache off and on. The settings and the
 span are those of the E pairs, and the run with CTRL[0] set may take no more
 cycles over the span. P has no loop buffer, so no share is required. The
 windows of P are 32 bytes, so a nest drawn for E can take other blocks in P,
 and every run must still reach the end of its trace with every micro-op
-checked. The 94 runs take about 16 seconds at three at a time. The summary
+checked. The 106 runs take about 16 seconds at three at a time (not timed again
+after the last six pairs). The summary
 of ``make test-top`` prints how many of these starts were slower with
 CTRL[0] set.
 

@@ -526,6 +526,19 @@ their reasons:
   (1,283 against 1,284, 1,273 against 1,273, 1,154 against 1,160, 1,531
   against 1,532 and 1,285 against 1,341). In P `lb_nest_tiny_3_on` is the
   only one of the thirteen that is slower with CTRL[0] set.
+- `lb_nest_unarmed_on`, `lb_nest_mismatch_on`, `lb_nest_wide_on` and
+  `lb_nest_early_on` (cycles): four of the six nests of `dv/tests/cases`
+  built to reach the cases of the Build E document (Loop buffer, Supply)
+  that miss the supply rule take 1,426 cycles against 1,393, 1,582 against
+  1,562, 1,144 against 1,142 and 3,366 against 3,223 with CTRL[0] set
+  (`make test-top-e`). A traced run of each shows its case in the span: 25
+  exit blocks of `unarmed` overridden in the delivery stage after a backend
+  redirect disarmed the wait, 12 supplies of `mismatch` ended by a mismatch
+  at IF0 with no redirect in the next four cycles, 45 converted exit blocks
+  of eight instructions in `wide` and 35 exit blocks of `early` redirected by
+  their own predecode. How much of each loss these cases cause was not
+  measured. `lb_nest_first_on` and `lb_nest_straddle_on` pass, and P runs
+  all six no slower with CTRL[0] set.
 - The hunt runs `redirects_retire_gen_2200` (E) and
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
   because their retirement settings keep the cases from meeting; every
