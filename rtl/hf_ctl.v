@@ -265,7 +265,8 @@ module hf_ctl (
   assign event_inc[11] = {2'd0, events_fetch[`HF_EVF_WAY4], 1'b0, events_fetch[`HF_EVF_WAY1]};
   assign event_inc[12] = {4'd0, events_fetch[`HF_EVF_TLB_MISS]};
   assign event_inc[13] = {4'd0, events_fetch[`HF_EVF_WAY_REPLAY]};
-  assign event_inc[14] = {4'd0, events_dec[`HF_EVD_UC_HIT]};
+  assign event_inc[14] = {4'd0, events_dec[`HF_EVD_UC_HIT]} +
+      {4'd0, events_dec[`HF_EVD_UC_HIT_SECOND]};
   assign event_inc[15] = {4'd0, events_fetch[`HF_EVF_UC_MISS]};
   assign event_inc[16] = {4'd0, events_dec[`HF_EVD_UC_FILL]};
   assign event_inc[17] = {4'd0, events_dec[`HF_EVD_UC_INVAL]};

@@ -578,6 +578,8 @@ module hf_uopc (
   wire [UC_UOPS-1:0] uc_write_valid;
   wire [UC_UOPS*UOP_W-1:0] uc_write_uop;
   wire [CNT_W-1:0] uc_write_count;
+  wire uc_second_live;
+  wire [CNT_W-1:0] uc_second_count;
 
   generate
     if (`HF_LB_UOPS != 0) begin : g_write_queue
@@ -617,6 +619,8 @@ module hf_uopc (
           .write_valid(uc_write_valid),
           .write_uop(uc_write_uop),
           .write_count(uc_write_count),
+          .second_live(uc_second_live),
+          .second_count(uc_second_count),
           .issue_allow(issue_allow),
           .d0_head_allow(head_allow),
           .d0_next_allow(next_allow)
@@ -630,6 +634,8 @@ module hf_uopc (
       assign uc_write_valid = uc_out_valid;
       assign uc_write_uop = uc_out_uop;
       assign uc_write_count = uc_out_count;
+      assign uc_second_live = 1'b0;
+      assign uc_second_count = {CNT_W{1'b0}};
       assign leave_open = 1'b1;
       assign uc_take_open = 1'b0;
       assign head_allow = 1'b1;
@@ -640,12 +646,31 @@ module hf_uopc (
     end
   endgenerate
 
-  // Q: micro-op queue to rename, written by D1 or by the delivery side, never both. D1
-  // lanes are written without looking at the redirect, which clears them in the queue.
-  wire [UC_UOPS-1:0] queue_in_valid = uc_write ? uc_write_valid :
-      {{(UC_UOPS - LANES) {1'b0}}, d1_valid_reg};
-  wire [UC_UOPS*UOP_W-1:0] queue_in_uop = uc_write ? uc_write_uop :
-      {{((UC_UOPS - LANES) * UOP_W) {1'b0}}, d1_uop};
+  // Q: micro-op queue to rename. D1 lanes are written without looking at the redirect, which
+  // clears them in the queue. In P the delivery stage and D1 never write in one cycle. In E the
+  // write queue's blocks follow D1's lanes in the same write.
+  wire [UC_UOPS-1:0] queue_in_valid;
+  wire [UC_UOPS*UOP_W-1:0] queue_in_uop;
+
+  generate
+    if (`HF_LB_UOPS != 0) begin : g_queue_in_merge
+      for (lane = 0; lane < UC_UOPS; lane = lane + 1) begin : g_lane
+        if (lane < LANES) begin : g_d1
+          assign queue_in_valid[lane] = d1_valid_reg[lane] || (uc_write && uc_write_valid[lane]);
+          assign queue_in_uop[UOP_W*lane+:UOP_W] = d1_valid_reg[lane] ?
+              d1_uop[UOP_W*lane+:UOP_W] : uc_write_uop[UOP_W*lane+:UOP_W];
+        end else begin : g_wide
+          assign queue_in_valid[lane] = uc_write && uc_write_valid[lane];
+          assign queue_in_uop[UOP_W*lane+:UOP_W] = uc_write_uop[UOP_W*lane+:UOP_W];
+        end
+      end
+    end else begin : g_queue_in_select
+      assign queue_in_valid = uc_write ? uc_write_valid :
+          {{(UC_UOPS - LANES) {1'b0}}, d1_valid_reg};
+      assign queue_in_uop = uc_write ? uc_write_uop :
+          {{((UC_UOPS - LANES) * UOP_W) {1'b0}}, d1_uop};
+    end
+  endgenerate
 
   hf_uopc_queue u_queue (
       .clk(clk),
@@ -670,6 +695,7 @@ module hf_uopc (
   always @* begin
     ev = {`HF_EV_W{1'b0}};
     ev[`HF_EVD_UC_HIT] = uc_write_live;
+    ev[`HF_EVD_UC_HIT_SECOND] = uc_second_live;
     ev[`HF_EVD_UC_FILL] = ev_fill;
     ev[`HF_EVD_UC_INVAL] = ev_inval;
     ev[`HF_EVD_LB_END_MISMATCH] = ev_end[0];
@@ -679,7 +705,8 @@ module hf_uopc (
   end
 
   assign events = ev;
-  assign uc_delivered = uc_write_live ? uc_write_count : {CNT_W{1'b0}};
+  assign uc_delivered = (uc_write_live ? uc_write_count : {CNT_W{1'b0}}) +
+      (uc_second_live ? uc_second_count : {CNT_W{1'b0}});
   assign dec_delivered = delivered_count;
 
 endmodule

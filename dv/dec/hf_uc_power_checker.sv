@@ -90,9 +90,11 @@ module hf_uc_power_checker (
   a_delivered_no_decoder :
   assert property (@(posedge clk) disable iff (!rst_n) d1_ok);
 
-  // the two writers of the queue and of the ftq branch positions never meet
+  // The two writers of the queue and of the ftq branch positions never meet. In E the write
+  // queue's blocks follow D1's lanes in one write, which its own checker covers.
   a_one_queue_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(uc_write && |d1_live));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      `HF_LB_UOPS == 0 |-> !(uc_write && |d1_live));
   a_one_position_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !(pd_pw_valid && uw_valid));
 

@@ -15,6 +15,9 @@ module hf_write_queue_checker #(
     input logic push,
     input logic [`HF_FTQ_PTR_W-1:0] push_ptr,
     input logic write,
+    input logic write_second,
+    input logic [`HF_UC_CNT_W-1:0] head_uops,
+    input logic [`HF_UC_CNT_W-1:0] second_uops,
     input logic pass,
     input logic [$clog2(DEPTH+1)-1:0] count,
     input logic [$clog2(DEPTH)-1:0] head,
@@ -50,15 +53,18 @@ module hf_write_queue_checker #(
   always_comb
     for (int i = 0; i < DEPTH; i++) entry[i] = slot_ptrs[PTR_W*((int'(head)+i)%DEPTH)+:PTR_W];
 
-  // no D1 lane passes an entry that is still held, and no block older than the head is left
-  // before the queue when the head is written, in D1, the instruction buffer or predecode
+  // No D1 lane passes an entry that is still held, and no block older than a written entry is
+  // left before the queue, in the instruction buffer or predecode. D1's lanes are older than
+  // every entry and are written in the same cycle, ahead of the entries.
   logic lanes_behind;
   logic older_left;
+  logic older_second;
   logic push_behind;
   always_comb begin
     lanes_behind = 1'b1;
-    older_left = 1'b0;
-    push_behind = 1'b1;
+    older_left   = 1'b0;
+    older_second = 1'b0;
+    push_behind  = 1'b1;
     for (int k = 0; k < LANES; k++) begin
       for (int i = 0; i < DEPTH; i++) begin
         if (d1_valid[k] && i < count && !younger(entry[i], d1_ptr[PTR_W*k+:PTR_W]))
@@ -67,10 +73,12 @@ module hf_write_queue_checker #(
     end
     for (int r = 0; r < 3; r++) begin
       if (ibuf_valid[r] && younger(entry[0], ibuf_ptr[PTR_W*r+:PTR_W])) older_left = 1'b1;
+      if (ibuf_valid[r] && younger(entry[1], ibuf_ptr[PTR_W*r+:PTR_W])) older_second = 1'b1;
     end
     if (pd_valid && younger(entry[0], pd_ptr)) older_left = 1'b1;
     if (hold_valid && younger(entry[0], hold_ptr)) older_left = 1'b1;
-    if (|d1_valid) older_left = 1'b1;
+    if (pd_valid && younger(entry[1], pd_ptr)) older_second = 1'b1;
+    if (hold_valid && younger(entry[1], hold_ptr)) older_second = 1'b1;
     for (int i = 0; i < DEPTH; i++) begin
       if (i < count && !younger(push_ptr, entry[i])) push_behind = 1'b0;
     end
@@ -79,7 +87,15 @@ module hf_write_queue_checker #(
   a_lanes_behind_queue :
   assert property (@(posedge clk) disable iff (!rst_n) lanes_behind);
   a_nothing_older_at_write :
-  assert property (@(posedge clk) disable iff (!rst_n) write |-> !older_left);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write |-> !older_left && (!write_second || !older_second));
+  a_second_with_head :
+  assert property (@(posedge clk) disable iff (!rst_n) write_second |-> write && count > 1);
+  // a write carries every lane of D1 and every micro-op of each written entry
+  a_write_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write |-> $countones(queue_in_valid) ==
+          $countones(d1_valid) + int'(head_uops) + (write_second ? int'(second_uops) : 0));
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> count < DEPTH || write);
   a_count_bound :
@@ -134,18 +150,29 @@ module hf_write_queue_checker #(
 
   int writes;
   int passes;
+  int seconds;
+  int behind_lanes;
   initial begin
     writes = 0;
     passes = 0;
+    seconds = 0;
+    behind_lanes = 0;
   end
   always @(posedge clk) begin
     if (rst_n) begin
-      writes <= writes + int'(write);
+      writes <= writes + int'(write) + int'(write_second);
       passes <= passes + int'(pass);
+      seconds <= seconds + int'(write_second);
+      behind_lanes <= behind_lanes + int'(write && d1_valid != 0);
     end
   end
-  final $display("hf_write_queue_checker %m: %0d blocks written from the write queue, %0d passed at once",
-                 writes, passes);
+  final begin
+    $display(
+        "hf_write_queue_checker %m: %0d blocks written from the write queue, %0d passed at once",
+        writes, passes);
+    $display("hf_write_queue_checker %m: %0d cycles with two blocks, %0d behind D1's lanes",
+             seconds, behind_lanes);
+  end
 
 endmodule
 
@@ -161,6 +188,9 @@ bind hf_uopc hf_write_queue_checker u_write_queue_checker (
     .push(g_write_queue.u_write_queue.push),
     .push_ptr(g_write_queue.u_write_queue.stage_ptr),
     .write(g_write_queue.u_write_queue.head_write),
+    .write_second(g_write_queue.u_write_queue.second_write),
+    .head_uops(g_write_queue.u_write_queue.head_count),
+    .second_uops(g_write_queue.u_write_queue.second_count),
     .pass(g_write_queue.u_write_queue.pass),
     .count(g_write_queue.u_write_queue.count_reg),
     .head(g_write_queue.u_write_queue.head_reg),

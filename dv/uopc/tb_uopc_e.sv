@@ -74,7 +74,7 @@ module tb_uopc_e;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      hits += int'(events[`HF_EVD_UC_HIT]);
+      hits += int'(events[`HF_EVD_UC_HIT]) + int'(events[`HF_EVD_UC_HIT_SECOND]);
       captures += int'(events[`HF_EVD_UC_FILL]);
       discards += int'(events[`HF_EVD_UC_INVAL]);
       end_mismatch += int'(events[`HF_EVD_LB_END_MISMATCH]);
@@ -517,6 +517,86 @@ module tb_uopc_e;
     if (queued_writebacks == 0) fail_check("no write-back of a block in the write queue");
   endtask
 
+  // Queue writes that carry D1's lanes and a loop-buffer block, and writes of two loop-buffer
+  // blocks, found from the queue input: its valid lanes from the write queue hold more than one
+  // FTQ pointer, or follow valid D1 lanes.
+  int behind_d1 = 0;
+  int two_blocks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.uc_write) begin
+      logic [PTR_W-1:0] first_ptr;
+      bit any;
+      bit two;
+      any = 1'b0;
+      two = 1'b0;
+      for (int j = 0; j < `HF_UC_BLOCK_UOPS; j++) begin
+        logic [PTR_W-1:0] p;
+        p = dut.queue_in_uop[`HF_UOP_W*j+`HF_UOP_FTQ_LSB+:PTR_W];
+        if (!dut.queue_in_valid[j] || (j < `HF_DEC_W && dut.d1_valid_reg[j])) continue;
+        if (any && p != first_ptr) two = 1'b1;
+        if (!any) first_ptr = p;
+        any = 1'b1;
+      end
+      if (any && dut.d1_valid_reg != 0) behind_d1++;
+      if (two) two_blocks++;
+    end
+  end
+
+  // Icache blocks and the two-block loop in turn: the loop's blocks wait in the write queue
+  // while the decoders take four instructions a cycle, and the head follows D1's last lanes in
+  // one write. Then both loop blocks wait behind an older block in predecode's hold and are
+  // written in one cycle when it leaves. The scoreboard checks the order at rename.
+  task automatic merged_writes();
+    block_t x;
+    logic [VA_W-1:0] va;
+    int hits_before;
+    int supplied;
+    va = 48'hc000;
+    decode_block(block_b);
+    decode_block(block_a);
+    decode_block(block_b);
+    drain();
+    if (captures != 3) fail_check($sformatf("%0d captures after the loop again, want 3", captures));
+    hits_before = hits;
+    supplied = 0;
+    for (int round = 0; round < 24; round++) begin
+      for (int n = 0; n < 4; n++) begin
+        x.start = window_of(va) + VA_W'(2 * $urandom_range(0, 2));
+        x.end_parcel = PARCELS - 1;
+        x.taken = 1'b0;
+        x.target = '0;
+        x.insns.delete();
+        for (int p = int'(x.start[OFF_W:1]); p < PARCELS; p++) begin
+          x.insns.push_back(c_addi(window_of(va) + VA_W'(2 * p), 1 + p, 2 + n));
+        end
+        decode_block(x);
+        va = window_of(va) + `HF_WIN_BYTES;
+      end
+      supply(block_a, 0, 1, 7, 1, SECOND, 1);
+      supply(block_b, 1, 1, 3, 1, HEAD, 1);
+      supplied += 2;
+    end
+    drain();
+    for (int round = 0; round < 4; round++) begin
+      pdec_busy = 1'b1;
+      pdec_hold_valid = 1'b1;
+      pdec_hold_ptr = next_ptr - 2'd2;
+      supply(block_a, 0, 1, 7, 1, SECOND, 1);
+      supply(block_b, 1, 1, 3, 1, HEAD, 1);
+      supplied += 2;
+      if (write_queue_count() != 2) fail_check("loop blocks written past an older held block");
+      pdec_busy = 1'b0;
+      pdec_hold_valid = 1'b0;
+      drain();
+    end
+    if (hits - hits_before != supplied) begin
+      fail_check($sformatf("%0d blocks supplied counted, want %0d", hits - hits_before, supplied));
+    end
+    if (behind_d1 == 0) fail_check("no write-queue block written behind D1's lanes");
+    if (two_blocks == 0) fail_check("no two write-queue blocks written in one cycle");
+  endtask
+
   initial begin
     block_t b;
     logic [VA_W-1:0] va;
@@ -640,10 +720,13 @@ module tb_uopc_e;
 
     write_queue_cases(b);
 
+    merged_writes();
+
     stale_straddle();
 
     $display("tb_uopc_e: %0d micro-ops renamed, %0d blocks supplied, %0d captures, queue peak %0d",
              renamed, hits, captures, queue_peak);
+    $display("tb_uopc_e: %0d writes behind D1's lanes, %0d of two blocks", behind_d1, two_blocks);
     if (errors == 0) $display("PASS tb_uopc_e");
     else $display("FAIL tb_uopc_e: %0d errors", errors);
     $finish;

@@ -173,6 +173,7 @@
 `define HF_EVD_LB_END_REDIRECT 4
 `define HF_EVD_LB_END_FLUSH 5
 `define HF_EVD_LB_END_DISCARD 6
+`define HF_EVD_UC_HIT_SECOND 7
 
 // control register fields
 `define HF_CTRL_UC_EN 0
