@@ -279,6 +279,7 @@ module hf_lbuf_capture (
   wire commit_newest = commit_valid_reg && commit_ptr_reg == newest_reg;
 
   assign emptying = state_reg == CAPTURED && (watch_named || stale);
+  wire emptying_named = state_reg == CAPTURED && watch_named;
 
   // a redirect that names the newest block of the capture or an older one
   wire named_newest = rd_valid && (rd_all || !younger(rd_ptr, newest_reg));
@@ -301,6 +302,7 @@ module hf_lbuf_capture (
       ) u_rules (
           .fresh(fresh),
           .emptying(emptying),
+          .emptying_named(emptying_named),
           .supplied(supplied),
           .block_named(block_named),
           .seg_redirected(seg_redirected),

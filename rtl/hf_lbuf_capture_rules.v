@@ -8,6 +8,7 @@ module hf_lbuf_capture_rules #(
 ) (
     input wire fresh,
     input wire emptying,
+    input wire emptying_named,
     input wire [1:0] supplied,
     input wire [1:0] block_named,
     input wire [1:0] seg_redirected,
@@ -146,6 +147,7 @@ module hf_lbuf_capture_rules #(
   wire [1:0] state_in = ISSUE ? CAPTURED : state;
   wire hold_in = !ISSUE && hold;
   wire emptying_in = !ISSUE && emptying;
+  wire emptying_named_in = !ISSUE && emptying_named;
 
   reg abandon_bar;
   reg [START_W-1:0] abandon_head;
@@ -505,11 +507,13 @@ module hf_lbuf_capture_rules #(
       completed_now = 1'b0;
     end
 
-    // a body named by the backend or stale goes unless a capture replaced it
+    // A body named by the backend or stale goes unless a capture replaced it. Only a named body
+    // bars the loop around it. The loop of a stale body is captured again at its next trigger,
+    // and the overflow rule bars a pass of it that does not fit.
     if (emptying_in && !started_now) begin
       state_next = EMPTY;
       emptied_now = 1'b1;
-      if (around) begin
+      if (around && emptying_named_in) begin
         bar_loop(head_next, tail_next);
       end
     end

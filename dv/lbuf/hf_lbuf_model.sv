@@ -783,6 +783,7 @@ package hf_lbuf_model_pkg;
       va_t head_start = captured_before ? body[0].start : '0;
       lb_end_e cause;
       bit empty_now;
+      bit empty_named;
       bit emptied = 0;
       bit commit_hit;
       bit miss;
@@ -814,6 +815,7 @@ package hf_lbuf_model_pkg;
       // from the state at the start of the cycle; one miss a pass counts, a pass starts at
       // every issue at the head, and a redirect does not keep a pass from being clean
       empty_now = emptying();
+      empty_named = watch_named();
       commit_hit = watch && commit_valid_reg && commit_ptr_reg == capture_youngest;
       head_issue = captured_before && in.lk_issue && in.lk_va[VaW-1:1] == head_start[VaW-1:1];
       miss = (in.lk_issue && !in.lk_issue_lb && !hit(in) || in.lk_drop) && running && !hold &&
@@ -871,16 +873,17 @@ package hf_lbuf_model_pkg;
           n_capture--;
         end
 
-        // a watched body named by the backend, or one that missed four times, unless replaced
+        // a watched body named by the backend, or one that missed four times, unless replaced;
+        // only the first bars a loop around the body
         if (empty_now && !started) begin
-          if (watch_named()) n_emptied_redirect++;
+          if (empty_named) n_emptied_redirect++;
           else n_emptied_stale++;
           state = LB_EMPTY;
           body.delete();
           emptied = 1;
           enclosing_valid = 0;
           hold = 0;
-          if (around) bar_later(head, tail);
+          if (around && empty_named) bar_later(head, tail);
         end
         if (pending_bar) bar(pending_head, pending_tail);
 

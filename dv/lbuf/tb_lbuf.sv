@@ -2483,6 +2483,32 @@ module tb_lbuf;
     env.sb.count("nest_round");
   endtask
 
+  // An inner trip count that changes at every entry, after passes of one count in which the
+  // outer loop is captured around its supplied inner loop. Each body of the outer loop then
+  // misses in the passes after its own and is emptied by the miss count, and the outer loop is
+  // captured again with a later count rather than barred.
+  task automatic vary_case(nest_shape n, int passes);
+    int head_start;
+    int emptied;
+    int hits;
+    clear_body();
+    push_nest(n, 3, 12, 0);
+    env.drain(40000);
+    head_start = env.sb.get("nest_head lb");
+    emptied = env.model.n_emptied_stale;
+    for (int k = 0; k < passes; k++) push_nest(n, 2 + k % 5, 1, k == passes - 1);
+    env.push_straight(region(250), 2);
+    env.drain(40000);
+    hits = outer_hits(head_start);
+    env.sb.count("nest_vary outer head hits", hits);
+    if (env.model.n_emptied_stale == emptied)
+      env.sb.fail("directed", "nest vary: no outer body was emptied by the miss count");
+    if (hits < passes / 2)
+      env.sb.fail("directed", $sformatf("nest vary: the outer loop supplied its head %0d times in %0d passes",
+                                        hits, passes));
+    env.sb.count("nest_vary");
+  endtask
+
   // Loops around a supplied inner loop: the loop buffer measures one outer pass, holds supply and
   // captures the outer loop when it fits in 16 blocks and 48 micro-ops, and keeps supplying the
   // inner loop when it does not.
@@ -2529,6 +2555,10 @@ module tb_lbuf;
     n = new(region(238), 2, 3, 2, 0);
     round_case(n, 3, 20);
 
+    // an inner trip count of 2 to 6 passes in turn
+    n = new(region(240), 2, 3, 2, 0);
+    vary_case(n, 80);
+
     // a backend redirect and a fence during the hold and the outer capture
     n = new(region(236), 2, 3, 2, 0);
     clear_body();
@@ -2549,6 +2579,7 @@ module tb_lbuf;
     need("nest_three_passes", 1);
     need("nest_three_passes_long", 1);
     need("nest_round", 1);
+    need("nest_vary", 1);
     need("nest_disturbed", 1);
   endtask
 
