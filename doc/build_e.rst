@@ -150,23 +150,35 @@ stage, and the fetch buffer, in its check cycle. It is written into the
 micro-op queue in that cycle when D1, the instruction buffer, predecode and
 the fetch output queue are empty, the write queue is empty and the queue
 count is at most 24. Otherwise it enters the write queue
-(``hf_uopc_write_queue``, three entries, parameter ``DEPTH``), which writes
-its head into the micro-op queue in the first cycle in which D1 holds no
-lane, the head block of D0 is younger than the head (or, with no block in
-D0, predecode's hold register holds no older block), and the queue count
-plus the head's micro-ops is at most 32. Every block before the decoders
-and in the write queue is older than the block in the stage, because fetch
-releases blocks in FTQ order. The entry at the tail is loaded from the
-stage's outputs in every cycle in which the stage holds a block and an
-entry is free, and the stage's pop only steps the count, so the late pop
-reaches no entry enable.
+(``hf_uopc_write_queue``, three entries, parameter ``DEPTH``). Every block
+before the decoders and in the write queue is older than the block in the
+stage, because fetch releases blocks in FTQ order. The entry at the tail is
+loaded from the stage's outputs in every cycle in which the stage holds a
+block and an entry is free, and the stage's pop only steps the count, so
+the late pop reaches no entry enable.
+
+The write queue writes whole entries into the micro-op queue behind the
+lanes of D1, in the same queue write of up to eight micro-ops. An entry is
+ready when no block older than it is left before D1: the head block of D0
+is younger than the entry, or, with no block in D0, predecode's hold
+register holds no older block. The head is written when it is ready, the
+micro-ops of D1 and of the head are at most eight, and the queue count plus
+those micro-ops is at most 32. The second entry is written with the head
+when it is ready as well and the micro-ops of D1, the head and the second
+entry meet the same two limits. The queue write carries D1's valid lanes
+first, then the head's micro-ops and then the second entry's, so the
+micro-ops enter the queue in FTQ order. The entries are shifted behind D1's
+lanes from their registers, and a block written at once from the stage
+keeps its own path, because D1 is then empty.
 
 D0 issues no lane of a block that is younger than an entry that stays in
-the write queue after the cycle, and in a cycle in which the write queue
-writes, its room test takes the written block's micro-ops in place of D1's
-(D1 is then empty). Redirects drop entries by pointer, and ``fence_hold``
-empties the queue. The micro-ops supplied (``uc_delivered``) are counted
-at the write into the micro-op queue, for blocks that survive their cycle.
+the write queue after the cycle. In a cycle in which the write queue
+writes, D0's room test adds the micro-ops of the written entries to those
+of D1. Redirects drop entries by pointer, and ``fence_hold`` empties the
+queue. Each block written into the micro-op queue that no redirect of its
+cycle drops raises one event bit, ``HF_EVD_UC_HIT`` for a block written at
+once or for the head and ``HF_EVD_UC_HIT_SECOND`` for the second entry, and
+its micro-ops are added to ``uc_delivered``.
 
 The stage keeps its block, with the wait flag raised, while fetch holds a
 window in its output queue, because a straddle in that window may need the
@@ -201,9 +213,13 @@ write queue keeps a free entry even if the stage's current block enters it
 Assertion                               Checked
 ======================================  ========================================
 ``a_lanes_behind_queue``                No D1 lane is younger than a held entry
-``a_nothing_older_at_write``            No older block in D1, the instruction
-                                        buffer, the predecode record or its
-                                        hold register at a write
+``a_nothing_older_at_write``            No block older than a written entry in
+                                        the instruction buffer, the predecode
+                                        record or its hold register
+``a_second_with_head``                  The second entry is written only with
+                                        the head
+``a_write_whole``                       A write carries every lane of D1 and
+                                        every micro-op of each written entry
 ``a_no_overflow``, ``a_count_bound``    A block enters only with room
 ``a_push_in_order``                     Entries in FTQ order, none entered with
                                         a redirect that drops it
@@ -237,14 +253,16 @@ Events
 ==========================  ====  ==================================  ==================================
 Bit of ``events``           Bit   P                                   E
 ==========================  ====  ==================================  ==================================
-``HF_EVD_UC_HIT``           0     Block written by the delivery       Block of the stage written into
-                                  stage (``pop``)                     the micro-op queue
+``HF_EVD_UC_HIT``           0     Block written by the delivery       Stage block or write-queue head
+                                  stage (``pop``)                     written into the micro-op queue
 ``HF_EVD_UC_FILL``          1     Line filled                         ``ev_capture`` of ``hf_lbuf``
 ``HF_EVD_UC_INVAL``         2     Invalidate cycle (``uc_inv_all``)   ``ev_discard`` of ``hf_lbuf``
 ``HF_EVD_LB_END_MISMATCH``  3     Low                                 ``ev_end_mismatch``
 ``HF_EVD_LB_END_REDIRECT``  4     Low                                 ``ev_end_redirect``
 ``HF_EVD_LB_END_FLUSH``     5     Low                                 ``ev_end_flush``
 ``HF_EVD_LB_END_DISCARD``   6     Low                                 ``ev_end_discard``
+``HF_EVD_UC_HIT_SECOND``    7     Low                                 Second write-queue entry written
+                                                                      with the head
 ==========================  ====  ==================================  ==================================
 
 Unit tests
@@ -270,7 +288,12 @@ order, and the write-back of each block comes in the cycle after it leaves
 the stage. A keeping redirect of the second entry drops the third, a block
 in predecode's hold keeps the head back only while it is older, a redirect
 of every block in the head's write cycle leaves the block uncounted, and a
-fence empties the queue without counting its blocks.
+fence empties the queue without counting its blocks. Icache blocks of up to
+eight compressed instructions and the two-block loop are then sent in turn,
+so that the head is written behind D1's lanes, and both loop blocks are held
+behind an older block in predecode's hold register and written in one cycle
+when it leaves. The testbench fails unless it sees both kinds of write at
+the queue input and counts, from event bits 0 and 7, every block supplied.
 ``make test-dec-e`` runs the decoder testbench of P with the E definitions.
 The predecode and decode testbench (``tb_pdec``) runs in P only.
 
@@ -649,16 +672,18 @@ loop of three passes is captured in its next entry.
 
 The around flag is set at the start of a capture by rule 1 or 2 and cleared
 at the start of any other capture. A capture with the around flag that is
-abandoned for any reason but an overflow or a discard event, and a body with
-the around flag that the watch or the miss count empties, bar the loop as in
-rule 2. A body completed in a cycle whose redirect discards it counts as
-abandoned. These bars act at the end of the cycle, after every trigger of
-the cycle. A capture abandoned by the lanes of a cycle bars its loop also
-when a younger trigger of the same cycle then starts a capture, which
-clears the around flag. When both the abandoned capture and the new one
-bar their loops in the cycle, the bar of the new one is kept. The inner
-loop is then captured at its next trigger, and the enclosing loop is left
-alone for 16 barred triggers.
+abandoned for any reason but an overflow or a discard event, and a body
+with the around flag that the watch empties, bar the loop as in rule 2. A
+body completed in a cycle whose redirect discards it counts as abandoned.
+These bars act at the end of the cycle, after every trigger of the cycle. A
+capture abandoned by the lanes of a cycle bars its loop also when a younger
+trigger of the same cycle then starts a capture, which clears the around
+flag. When both the abandoned capture and the new one bar their loops in
+the cycle, the bar of the new one is kept. The inner loop is then captured
+at its next trigger, and the enclosing loop is left alone for 16 barred
+triggers. A body that the miss count empties bars nothing. Its loop is
+captured again by the rules above at a later trigger, and a pass of it that
+does not fit is barred by the overflow rule.
 
 Supply
 ~~~~~~
@@ -929,9 +954,9 @@ target is the start of the next record, and that of the last record is the
 start of record 0, which is the head.
 
 Events are registered, so every ``ev_*`` output is high in the cycle after
-the cycle it describes. Counters 14, 15 and 18 count the events of P, from
-``hf_uopc_deliver`` (``pop``, ``out_count``) and ``hf_fetch``
-(``HF_EVF_UC_MISS``).
+the cycle it describes. Counters 14 and 18 count the loop-buffer blocks and
+micro-ops written into the micro-op queue (Decode, Write queue), and
+counter 15 counts ``HF_EVF_UC_MISS`` of ``hf_fetch``, as in P.
 
 Cycle rules
 ~~~~~~~~~~~

@@ -515,7 +515,7 @@ document, section Loop buffer.
 ===  =============================================================================
 n    Counted event in build E
 ===  =============================================================================
-14   Blocks delivered from the loop buffer
+14   Loop-buffer blocks written into the micro-op queue, up to two a cycle
 15   Blocks delivered through the icache while CTRL[0] is set
 16   Loop-buffer captures completed
 17   Captured loop-buffer bodies discarded

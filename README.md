@@ -96,7 +96,8 @@ backward branch or jump repeats it. While it supplies, each block from the
 FTQ must match its captured record at IF0, and the ITLB, icache, predecode
 and decoders stay idle. A block that leaves the delivery stage behind older
 blocks in the decoders waits in a three-entry write queue, so fetch is not
-held. A mismatch, a redirect that drops or reshapes a fetched block and a
+held, and up to two queued blocks a cycle are written behind the decoders'
+last micro-ops. A mismatch, a redirect that drops or reshapes a fetched block and a
 predictor flush end supply; fences and changes of address space, translation mode or privilege
 also discard the body.
 
