@@ -550,7 +550,6 @@ module hf_bpu (
 
   // history
 
-
   hf_ghist u_ghist (
       .clk(clk),
       .rst_n(rst_n),

@@ -505,7 +505,6 @@ module hf_fetch (
       .hw_way(hw_way)
   );
 
-
   // prefetch probes use the lookup and tag port in cycles without a demand read
   wire pf_probe_valid;
   wire [VA_W-1:0] pf_probe_va;

@@ -166,7 +166,6 @@ module hf_ftq (
     output wire [`HF_EV_W-1:0] events
 );
 
-
   localparam DEPTH = `HF_FTQ_DEPTH;
   localparam IDX_W = `HF_FTQ_IDX_W;
   localparam PTR_W = `HF_FTQ_PTR_W;

@@ -446,7 +446,6 @@ module hf_lbuf_capture (
   // arrives late, so it only keeps the overflow tail as it was.
   wire ovf_dropped = cycle_overflow_now && seg_dropped[cycle_next[O_OVF_FROM]];
 
-
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= EMPTY;

@@ -286,7 +286,6 @@ module hf_pdec (
   reg [21:0] offset;
   reg [22:0] low_sum;
 
-
   always @* begin : window_scan
     integer i;
     for (i = 0; i < PARCELS; i = i + 1) begin

@@ -100,7 +100,6 @@ module hf_uopc_write_queue #(
   wire held_three = count_reg > TWO;
   wire [SLOT_W-1:0] tail = slot_plus(head_reg, count_reg);
 
-
   // A block that finds the decoders and the queue empty is written at once.
   wire lanes_busy = |d1_valid;
   wire decode_empty = !lanes_busy && ibuf_empty && !pdec_busy && !outq_busy;

@@ -779,7 +779,6 @@ module tb_bpu;
     report(kept ? "pred_flush_kept" : "pred_flush", start_errors);
   endtask
 
-
   // A flush redirect in the cycle of the request (a), or one or two cycles after it, takes the
   // request: the access phase of a CMD[0] write, or a context_switch pulse with CTRL[3] set. A
   // pulse with CTRL[3] clear requests nothing, and its flush sweeps nothing.

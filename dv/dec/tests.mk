@@ -42,7 +42,6 @@ $(DEC_BUILD)/tb_pdec_record/tb_pdec: $(PDEC_REC_DV) rtl/hf_pdec.v rtl/include/hf
 	$(VERILATOR) $(DEC_VFLAGS) +define+TB_PDEC_RECORD --top-module tb_pdec \
 		-Mdir $(DEC_BUILD)/tb_pdec_record -o tb_pdec $(PDEC_REC_DV) rtl/hf_pdec.v
 
-
 # the decoders of build E, from the same testbench
 .PHONY: test-dec-e
 test-dec-e: $(DEC_BUILD)/tb_decode_e/tb_decode

@@ -371,7 +371,6 @@ module tb_uopc_e;
     drain();
   endtask
 
-
   // The stage's write-back of a block's first two transfers comes in the cycle after the
   // block leaves the stage, also when it leaves into the write queue, and never otherwise.
   logic pop_last = 1'b0;
