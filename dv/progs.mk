@@ -13,7 +13,7 @@ PROGS_BRANCH := br_sort br_interp br_hash
 PROGS_LOOP := lp_checksum lp_matrix lp_strscan
 
 # directed programs for fetch corner cases; the self-modifying ones run only in +test=smc
-PROGS_DIRECTED := loop_straddle ras_deep big_code top_edge smc_fencei smc_remap smc_btb smc_call
+PROGS_DIRECTED := loop_straddle ras_deep big_code top_edge smc_fencei smc_remap smc_btb smc_call smc_lb
 PROGS_ALL = $(PROGS) $(PROGS_BRANCH) $(PROGS_LOOP) $(PROGS_DIRECTED)
 
 # constrained-random programs, named by seed
@@ -81,6 +81,7 @@ SRC_smc_fencei := smc_fencei.S
 SRC_smc_remap := smc_remap.S
 SRC_smc_btb := smc_btb.S
 SRC_smc_call := smc_call.S
+SRC_smc_lb := smc_lb.S
 LIMIT_smc_btb := --min 1000
 
 PROGS_TRACES = $(PROGS_ALL:%=$(PROGS_OUT)/%.trace) $(PROGS_GEN:%=$(PROGS_OUT)/%.trace)

@@ -1369,6 +1369,24 @@ module tb_top;
     end
     if ($value$plusargs("min_lb_blocks=%d", bound))
       at_least("blocks from the loop buffer (counter 14)", value[14], bound);
+    // A program whose every block holds the same number of micro-ops, so counter 18 must be that
+    // number times counter 14, also when two blocks are written in one cycle. Supply goes on after
+    // the trace, so counter 18 is read between two reads of counter 14.
+    if ($value$plusargs("lb_block_uops=%d", bound)) begin
+      longint unsigned blocks_before;
+      longint unsigned block_uops;
+      longint unsigned blocks_after;
+      read_counter(14, blocks_before);
+      read_counter(18, block_uops);
+      read_counter(14, blocks_after);
+      $display("METRIC %s block_uops blocks=%0d uops=%0d blocks_after=%0d per_block=%0d", run_name,
+               blocks_before, block_uops, blocks_after, bound);
+      if (block_uops < longint'(bound) * blocks_before ||
+          block_uops > longint'(bound) * blocks_after)
+        port_error($sformatf(
+                   "counter 18 reads %0d micro-ops between reads of %0d and %0d blocks of %0d each",
+                   block_uops, blocks_before, blocks_after, bound), 1);
+    end
     if ($value$plusargs("min_lb_pct=%d", bound)) begin
       $display("COVERAGE %s loop-buffer share %0d of %0d micro-ops, bound %0d%%", run_name, value[18],
                value[18] + value[19], bound);
@@ -1509,6 +1527,19 @@ module tb_top;
       at_least("early redirects (counter 7)", early, bound);
     if ($value$plusargs("min_loop_exits=%d", bound))
       at_least("loop exit iterations past the cached back edge", be.loop_exit_blocks, bound);
+`ifndef HF_BUILD_E
+    // fences of the backend in a run without fences of the program invalidate the micro-op cache
+    // once each
+    if (be.fence_count > 0 && be.program_fences_done == 0) begin
+      longint unsigned invalidations;
+      read_counter(17, invalidations);
+      $display("METRIC %s uc_invalidations counter17=%0d fences=%0d", run_name, invalidations,
+               be.fences_done);
+      if (invalidations != be.fences_done)
+        port_error($sformatf("counter 17 reads %0d invalidations for %0d fences", invalidations,
+                             be.fences_done), 1);
+    end
+`endif
     if ($value$plusargs("min_uc_pct=%d", bound)) begin
       longint unsigned uc_uops;
       longint unsigned decoded_uops;
@@ -1876,7 +1907,8 @@ module tb_top;
 
     if (test_name == "pflush" && be.pflushes_done < 2 && !be.failed)
       failure("cover", $sformatf("only %0d predictor flushes completed", be.pflushes_done));
-    if (test_name == "fence" && be.fences_done < be.fence_count && !be.failed)
+    if ((test_name == "fence" || $test$plusargs("fence_count")) &&
+        be.fences_done < be.fence_count && !be.failed)
       failure("cover", $sformatf("only %0d of %0d fences completed", be.fences_done,
                                  be.fence_count));
     // a loop held in the loop buffer has no miss for a fence to meet

@@ -970,6 +970,143 @@ test-top: $(foreach p,$(TOP_PATH_CASES),$(TOP_LOGS_DIR)/$(p)_off.log $(TOP_LOGS_
 # 1,582/1,562, 1,144/1,142 and 3,366/3,223
 TOP_E_XFAIL += $(foreach k,unarmed mismatch wide early,lb_nest_$(k)_on:cycles)
 
+# Block-shape programs of dv/scripts/block_plans.py, turned into a trace by loop_plan.py as the
+# nests above: loops whose blocks all hold one to eight micro-ops or a mix of them (lb_lanes),
+# nests whose inner trip count changes at every entry or every few (lb_lanes_vary), one window
+# of P entered at every parcel pair, at every parcel, at six parcels of its second half or
+# before 32-bit instructions across window ends (uc_*_entries), and windows of one micro-op
+# cache set, with blocks of one and two ways, that overfill it (uc_set_ring) or fill it exactly
+# (uc_set_fit), and windows of one set whose block at parcel 0 ends at parcel 7 or 14 in turn, so
+# a line of one way and a line of two ways of one block replace each other (uc_shapes). The
+# generated parcel lists stay in the build folder.
+TOP_BLOCK_E := $(foreach n,1 2 3 4 5 6 7 8 mix vary_1 vary_2 vary_3 vary_pairs,lb_lanes_$(n))
+TOP_BLOCK_P := uc_pairs_entries uc_every_entry uc_short_entries uc_straddle_entries uc_set_ring uc_set_fit \
+	uc_shapes_fit uc_shapes_ring
+TOP_BLOCK_COUNT = $(if $(filter uc_%,$(1)),20000,6000)
+define TOP_BLOCK_CASE
+$(PROGS_OUT)/$(1).trace $(PROGS_OUT)/$(1).mem &: dv/scripts/block_plans.py dv/scripts/loop_plan.py
+	@mkdir -p $(PROGS_OUT)
+	$(PYTHON) dv/scripts/block_plans.py $(1) $(PROGS_OUT)/$(1).loops
+	$(PYTHON) dv/scripts/loop_plan.py $(PROGS_OUT)/$(1).loops $(PROGS_OUT)/$(1) --count $(call TOP_BLOCK_COUNT,$(1))
+endef
+$(foreach p,$(TOP_BLOCK_E) $(TOP_BLOCK_P),$(eval $(call TOP_BLOCK_CASE,$(p))))
+
+# P: every run checks the micro-op stream, and the bounds follow from 32 sets of six ways. The
+# six lines of uc_short_entries, of at most eight micro-ops each, fit their set under any set
+# function, so at least half of its 2,222 entry blocks must hit. uc_set_ring needs 12 ways of
+# one set, so each of its 228 passes misses at least once (counter 15). The three two-way blocks
+# of uc_set_fit take the six ways of their set; eight fence.i of the backend empty the cache, and
+# at least half of its 1,667 blocks must still hit. The same holds for the 1,819 blocks at parcel
+# 0 of uc_shapes_fit, whose long lines take the six ways of their set and serve the short blocks
+# too. Every fence of the backend must be counted once by counter 17. Which entries of the other
+# programs hit depends on the set function, so they check the stream alone.
+TOP_BLOCK_FENCES := +fence_count=8 +fence_period=300
+$(foreach p,uc_pairs_entries:1701 uc_every_entry:1703,$(eval $(call TOP_TEST,$(word 1,$(subst :, ,$(p))),\
+	$(word 2,$(subst :, ,$(p))),+test=uc $(call TOP_PROG_ARGS,$(word 1,$(subst :, ,$(p)))),\
+	$(call TOP_PROG_DEPS,$(word 1,$(subst :, ,$(p)))))))
+$(eval $(call TOP_TEST,uc_short_entries,1705,+test=uc +min_uc_blocks=1111 $(call TOP_PROG_ARGS,uc_short_entries),\
+	$(call TOP_PROG_DEPS,uc_short_entries)))
+$(eval $(call TOP_TEST,uc_straddle_entries,1707,+test=uc $(call TOP_PROG_ARGS,uc_straddle_entries),\
+	$(call TOP_PROG_DEPS,uc_straddle_entries)))
+$(eval $(call TOP_TEST,uc_set_ring,1709,+test=uc $(TOP_BLOCK_FENCES) +min_ic_blocks=228 \
+	$(call TOP_PROG_ARGS,uc_set_ring),$(call TOP_PROG_DEPS,uc_set_ring)))
+$(eval $(call TOP_TEST,uc_set_fit,1711,+test=uc $(TOP_BLOCK_FENCES) +min_uc_blocks=833 \
+	$(call TOP_PROG_ARGS,uc_set_fit),$(call TOP_PROG_DEPS,uc_set_fit)))
+$(eval $(call TOP_TEST,uc_shapes_fit,1719,+test=uc $(TOP_BLOCK_FENCES) +min_uc_blocks=909 \
+	$(call TOP_PROG_ARGS,uc_shapes_fit),$(call TOP_PROG_DEPS,uc_shapes_fit)))
+$(eval $(call TOP_TEST,uc_shapes_ring,1721,+test=uc $(TOP_BLOCK_FENCES) \
+	$(call TOP_PROG_ARGS,uc_shapes_ring),$(call TOP_PROG_DEPS,uc_shapes_ring)))
+# the ring and the pair entries again under rename stalls and injected replays and flushes
+$(eval $(call TOP_TEST,uc_set_ring_stall,1713,+test=uc $(TOP_BLOCK_FENCES) +ready_pct=70 +stall_min=5 \
+	+stall_max=60 +inject_period=40 $(call TOP_PROG_ARGS,uc_set_ring),$(call TOP_PROG_DEPS,uc_set_ring)))
+$(eval $(call TOP_TEST,uc_pairs_entries_stall,1715,+test=uc +ready_pct=70 +stall_min=5 +stall_max=60 \
+	+inject_period=40 $(call TOP_PROG_ARGS,uc_pairs_entries),$(call TOP_PROG_DEPS,uc_pairs_entries)))
+# the program of the E pair below with its patches of the body, in P
+$(eval $(call TOP_TEST,smc_lb,1717,+test=smc +axi_lat_min=40 +axi_lat_max=60 \
+	+stores=$(PROGS_OUT)/smc_lb.stores $(call TOP_PROG_ARGS,smc_lb),$(call TOP_PROG_DEPS,smc_lb)))
+TOP_BLOCK_P_RUNS := $(TOP_BLOCK_P) uc_set_ring_stall uc_pairs_entries_stall smc_lb
+test-top: $(TOP_BLOCK_P_RUNS:%=$(TOP_LOGS_DIR)/%.log)
+
+# E: each program with CTRL 0x6 and then 0x7 on one seed, as the nests above, and under stalls,
+# backpressure, injected redirects and fences of the backend. Where every block of a program
+# holds n micro-ops, counter 18 must read n times counter 14 (+lb_block_uops).
+# name, seed, plusargs of both runs, plusargs of the run with CTRL[0] set, program
+TOP_E_BLOCK_PAIR = $(call TOP_E_PROG,$(1)_off,$(2),$(3) +ctrl=6,$(5)) \
+	$(eval $(call TOP_E_TEST,$(1)_on,$(2),$(3) +ctrl=7 $(4) \
+	+base_span=$(call TOP_SPAN_BASE,$(1)_off,$(TOP_E_LOGS_DIR)) $(call TOP_PROG_ARGS,$(5)),\
+	$(call TOP_PROG_DEPS,$(5)) $(TOP_E_LOGS_DIR)/$(1)_off.log))
+TOP_E_BLOCK_UOPS = $(if $(filter 1 2 3 4 5 6 7 8,$(lastword $(subst _, ,$(1)))),+lb_block_uops=$(lastword $(subst _, ,$(1))))
+$(foreach p,$(join $(TOP_BLOCK_E),$(addprefix :,$(shell seq 1601 1613))),\
+	$(call TOP_E_BLOCK_PAIR,$(word 1,$(subst :, ,$(p))),$(word 2,$(subst :, ,$(p))),$(TOP_E_NEST_ARGS) \
+	$(call TOP_E_BLOCK_UOPS,$(word 1,$(subst :, ,$(p)))),+min_lb_blocks=100,$(word 1,$(subst :, ,$(p)))))
+# Rename stalls of 5 to 80 cycles as in lb_stale_body, and stalls of 1 to 6 cycles that leave
+# rename ready in 30% of cycles, which keep the write queue full. Both come from the stall
+# stream of their own seed, so the two runs of a pair see the same stalls in the same cycles
+# (the random ready of +ready_pct alone shares its stream with other draws and would not).
+TOP_E_PRESS_ARGS := +ready_pct=30 +stall_min=1 +stall_max=6
+$(foreach n,1 2 3 mix vary_2,$(call TOP_E_BLOCK_PAIR,lb_lanes_stall_$(n),1621,\
+	$(TOP_E_STALE_ARGS) $(call TOP_E_BLOCK_UOPS,lb_lanes_$(n)),,lb_lanes_$(n)))
+$(foreach n,1 2 3 mix vary_2 vary_pairs,$(call TOP_E_BLOCK_PAIR,lb_lanes_press_$(n),1623,+test=lb \
+	$(TOP_E_PRESS_ARGS) +retire_min=4 +retire_max=4 +resolve_min=3 +resolve_max=3 \
+	$(call TOP_E_BLOCK_UOPS,lb_lanes_$(n)),,lb_lanes_$(n)))
+# rename ready in half of the cycles, in stalls of 1 to 8 cycles, with retirement 6 cycles after
+# delivery; seeds 7618971 and 7629851 were drawn in a sweep of such pairs
+TOP_E_HALF_ARGS := +test=lb +ready_pct=50 +stall_min=1 +stall_max=8 +retire_min=6 +retire_max=6 \
+	+resolve_min=2 +resolve_max=2
+TOP_E_HALF_PAIR = $(call TOP_E_BLOCK_PAIR,lb_lanes_half_$(1),$(2),$(TOP_E_HALF_ARGS) \
+	$(call TOP_E_BLOCK_UOPS,lb_lanes_$(1)),,lb_lanes_$(1))
+$(foreach p,1:7618971 2:7618972 3:7618973 mix:7618974 vary_3:7629851,\
+	$(call TOP_E_HALF_PAIR,$(word 1,$(subst :, ,$(p))),$(word 2,$(subst :, ,$(p)))))
+# the random nests of the gen run with varying inner trip counts (lb_nest_vary) under the stalls
+# that leave rename ready in 35% of cycles, on seeds of a sweep of such pairs
+# name, seed, plusargs of both runs, program of the gen run
+TOP_E_GEN_PAIR = $(call TOP_E_SYNTH,$(1)_off,$(2),$(3) +ctrl=6,$(4)) \
+	$(eval $(call TOP_E_TEST,$(1)_on,$(2),$(3) +ctrl=7 \
+	+base_span=$(call TOP_SPAN_BASE,$(1)_off,$(TOP_E_LOGS_DIR)) $(call TOP_E_GEN_ARGS,$(4)),\
+	$(TOP_E_GEN)/.done $(TOP_E_LOGS_DIR)/$(1)_off.log))
+TOP_E_NEST_PRESS_ARGS := +test=lb +ready_pct=35 +stall_min=1 +stall_max=6 +retire_min=3 +retire_max=3 \
+	+resolve_min=2 +resolve_max=2
+$(foreach p,1:314143 2:326788 3:3814 4:319324 5:331550 6:325002 7:33648 8:319706,\
+	$(call TOP_E_GEN_PAIR,lb_nest_vary_press_$(word 1,$(subst :, ,$(p))),$(word 2,$(subst :, ,$(p))),\
+	$(TOP_E_NEST_PRESS_ARGS),lb_nest_vary_$(word 1,$(subst :, ,$(p)))))
+# eight fence.i of the backend in lb_nest_fixed_6 under the same stalls
+$(call TOP_E_SYNTH,lb_fence_nest_fixed_6,211429,+test=fence +fence_misses_optional +fence_count=8 \
+	+fence_period=300 +ready_pct=35 +stall_min=1 +stall_max=6,lb_nest_fixed_6)
+# Known failures among them, with the figures of make test-top-e (set/clear over the span):
+# lb_lanes_half_1_on, lb_lanes_half_vary_3_on (cycles): 6,920/6,899 and 3,893/3,892 with rename
+# ready in half of the cycles; before the write queue's second write and the capture change the
+# first took the same 6,920 cycles and the second 3,897; not traced
+# lb_nest_vary_press_6_on, lb_nest_vary_press_8_on (cycles): 11,139/10,951 and 9,552/9,486, as
+# before those changes; the inner exit is a backend mispredict at most entries, as in the
+# lb_nest_vary pairs at full rename bandwidth; not traced
+# lb_fence_nest_fixed_6 (lbuf_model): two cycles at 13,385 ns in which the model expects a
+# loop-buffer hit of the block at 0x8000_0012 and hf_lbuf reports none, right after a capture of
+# that one-record loop; the monitor marks the model as diverging after a block refetched with a
+# dropped pointer. The run failed the same way before those changes; not traced
+TOP_E_XFAIL += lb_lanes_half_1_on:cycles lb_lanes_half_vary_3_on:cycles \
+	lb_nest_vary_press_6_on:cycles lb_nest_vary_press_8_on:cycles lb_fence_nest_fixed_6:lbuf_model
+# backend replays and flushes every 7 cycles on average, at full rename bandwidth and under the
+# stalls above, many of them between two blocks of one queue write; a replay can start a block
+# inside a captured one, so no micro-op ratio is required
+$(foreach n,1 2 3 mix vary_pairs,$(call TOP_E_PROG,lb_lanes_inject_$(n),1625,+test=lb +ctrl=7 \
+	+inject_period=7 +lb_capture=1,lb_lanes_$(n)))
+$(foreach n,1 2 mix,$(call TOP_E_PROG,lb_lanes_inject_press_$(n),1629,+test=lb +ctrl=7 \
+	+inject_period=7 $(TOP_E_PRESS_ARGS) +lb_capture=1,lb_lanes_$(n)))
+# twelve fence.i of the backend while the loop buffer supplies, under rename stalls
+$(foreach n,2 mix,$(call TOP_E_PROG,lb_lanes_fencei_$(n),1627,+test=fence +fence_misses_optional \
+	+fence_count=12 +fence_period=200 +ready_pct=70 +stall_min=5 +stall_max=40 +min_discards=1 \
+	+min_end_discard=1 $(call TOP_E_BLOCK_UOPS,lb_lanes_$(n)),lb_lanes_$(n)))
+$(foreach n,1 mix,$(call TOP_E_PROG,lb_lanes_fencei_press_$(n),1637,+test=fence +fence_misses_optional \
+	+fence_count=12 +fence_period=200 $(TOP_E_PRESS_ARGS) +min_discards=1 +min_end_discard=1 \
+	$(call TOP_E_BLOCK_UOPS,lb_lanes_$(n)),lb_lanes_$(n)))
+# A body of blocks of one to three instructions, patched four times by the program with a store
+# and fence.i after a call that ran it 120 times: a jump becomes a c.nop, an immediate changes,
+# an addi becomes a jump, and the original comes back. Each patch meets a captured body.
+TOP_E_SMC_LB := +test=smc +lb_capture=1 +min_discards=4 +axi_lat_min=40 +axi_lat_max=60 \
+	+stores=$(PROGS_OUT)/smc_lb.stores
+$(call TOP_E_PROG,smc_lb,1631,$(TOP_E_SMC_LB),smc_lb)
+$(call TOP_E_PROG,smc_lb_stall,1633,$(TOP_E_SMC_LB) +ready_pct=60 +stall_min=5 +stall_max=40,smc_lb)
+
 # overflows on a path that leaves the loop: past a tail not taken, and down a wrong path up to the
 # mispredict; the same loop must then be captured and supplied
 TOP_E_PHASE = +phase_file=$(TOP_E_GEN)/$(1).phase +min_phase_captures=1 +min_phase_blocks=$(2)
@@ -1179,6 +1316,16 @@ END {
   else print "  micro-ops from the loop buffer, lb_edge_straddle: not measured, the run failed:" kinds["lb_edge_straddle"]
   print_starts("lb_stale_on_", "lb_stale_body")
   print_starts("lb_nest", "nested loops (lb_nest runs)")
+  starts = 0; slower = 0; unmeasured = 0
+  for (i = 1; i <= count; i++) {
+    t = order[i]
+    if (index(t, "lb_lanes_") != 1 || t !~ /_on$$/) continue
+    starts++
+    m = metric[t, "span"]
+    if (field(m, "base") <= 0 || !only(t, "cycles")) { unmeasured++; continue }
+    if (field(m, "cycles") > field(m, "base")) slower++
+  }
+  if (starts > 0) printf "  CTRL[0] set against clear, block-shape loops (lb_lanes pairs): %d of %d pairs slower with it set, %d not measured (requirement never slower) %s\n", slower, starts, unmeasured, verdict(slower == 0 && unmeasured == 0)
   m = metric["lb_nest_on", "span"]
   if (only("lb_nest_on", "cycles share") && field(m, "uc_uops") + field(m, "decoded") > 0)
     printf "  micro-ops from the loop buffer, lb_nest, 4,000 instructions after the first 1,500: %d / %d = %.1f%% (target at least 85%%) %s\n", field(m, "uc_uops"), field(m, "uc_uops") + field(m, "decoded"), 100 * field(m, "uc_uops") / (field(m, "uc_uops") + field(m, "decoded")), verdict(field(m, "uc_uops") >= 0.85 * (field(m, "uc_uops") + field(m, "decoded")))
@@ -1187,7 +1334,7 @@ END {
   for (i = 1; i <= count; i++) {
     t = order[i]
     m = metric[t, "loop_buffer"]
-    if (t !~ /^lb_/ && t !~ /^kernel_/ || t ~ /^lb_stale_/ || t ~ /^lb_nest/) continue
+    if (t !~ /^lb_/ && t !~ /^kernel_/ || t ~ /^lb_stale_/ || t ~ /^lb_nest/ || t ~ /^lb_lanes_/) continue
     if (m == "") { printf "    %-24s no counters read\n", t; continue }
     printf "    %-24s %d %d %d %d %d %d %d\n", t, field(m, "supplied"), field(m, "captures"), field(m, "discards"), field(m, "end_mismatch"), field(m, "end_redirect"), field(m, "end_flush"), field(m, "end_discard")
   }
