@@ -352,7 +352,8 @@ module hf_uopc_cache (
     for (w = 0; w < WAYS; w = w + 1) begin
       head_here[w] = head_way == w[WAY_W-1:0];
       tail_here[w] = fill_two && tail_way == w[WAY_W-1:0];
-      clear_ways[w] = same[w] || (head_partner && head_partner_way == w[WAY_W-1:0]) ||
+      clear_ways[w] = same[w] || (set_pair[w] && same[set_link[WAY_W*w+:WAY_W]]) ||
+          (head_partner && head_partner_way == w[WAY_W-1:0]) ||
           (tail_partner && tail_partner_way == w[WAY_W-1:0]);
     end
   end

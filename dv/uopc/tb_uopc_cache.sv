@@ -691,6 +691,49 @@ module tb_uopc_cache;
       check(ring[2], ring[2][4:1]);
     end
 
+    // A two-way block filled again into one lower free way leaves no second way behind. Left
+    // valid, that way would later be evicted with its old partner, by then a line of another
+    // block. All blocks lie in set 13: pairs p and a, then c, c, d fill it and d's eviction
+    // of p frees way 1, a is filled again into way 1, and e to h follow.
+    begin
+      block_t a;
+      block_t n;
+      block_t g;
+      @(negedge clk);
+      inv_all = 1'b1;
+      @(negedge clk);
+      inv_all = 1'b0;
+      model.delete();
+      for (int k = 0; k < 2; k++) begin
+        n = random_block(48'h0000_0003_01a0 + 48'(k * 1024));
+        n.skip = 1'b0;
+        n.block_end = 4'd9;
+        n.count = 12;
+        fill(n);
+        if (k == 1) a = n;
+      end
+      for (int k = 2; k < 5; k++) begin
+        n = random_block(48'h0000_0003_01a0 + 48'(k * 1024));
+        n.count = 4;
+        fill(n);
+      end
+      a.block_end = 4'd13;
+      a.count = 6;
+      for (int i = 6; i < UOPS; i++) a.uops[SLOT_W*i+:SLOT_W] = '0;
+      fill(a);
+      for (int k = 5; k < 9; k++) begin
+        n = random_block(48'h0000_0003_01a0 + 48'(k * 1024));
+        n.count = 4;
+        fill(n);
+        if (k == 7) g = n;
+      end
+      access(g.va, g.block_end, hit, ok);
+      if (!ok) begin
+        $display("ERROR block %h lost its line to the eviction of a stale second way", g.va);
+        errors++;
+      end
+    end
+
     // disabled: no hit, no fill
     enable = 1'b0;
     fill_and_hit_disabled : begin
