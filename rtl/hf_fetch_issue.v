@@ -128,12 +128,12 @@ module hf_fetch_issue #(
   localparam VA_W = `HF_VA_W;
   localparam OFF_W = `HF_OFF_W;
   localparam UC_WAY_W = `HF_UC_WAY_W;
-  localparam UC_SET_W = `HF_UC_SET_W;
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
 
   // redirect kill by ftq age
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
+  `include "hf_uc_set.vh"
 
   reg if1_valid_reg;
   reg if1_uc_reg;
@@ -584,12 +584,15 @@ module hf_fetch_issue #(
   // IF1 array reads
   assign ic_rd_ways = if1_one_way_reg ? (4'b0001 << if1_way_reg) : 4'b1111;
 
+  // micro-op cache sets of the IF1 block and of a held IF2 block
+  wire [`HF_UC_SET_W-1:0] if1_set = uc_set(if1_va_reg[`HF_UC_SET_W+`HF_WIN_OFF_W-1:2]);
+  wire [`HF_UC_SET_W-1:0] if2_set = uc_set(if2_va[`HF_UC_SET_W+`HF_WIN_OFF_W-1:2]);
+
   // Micro-op cache data read in place of the icache and ITLB. A block dropped in
   // its IF1 cycle still reads, so the enable leaves flops, and it never reaches IF2.
   // A held IF2 block takes the port.
   assign uc_rd_valid = uc_hold || (if1_valid_reg && if1_uc);
-  assign uc_rd_set = uc_hold ? if2_va[UC_SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W] :
-      if1_va_reg[UC_SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
+  assign uc_rd_set = uc_hold ? if2_set : if1_set;
   assign uc_rd_way = uc_hold ? if2_uc_way_reg : if1_uc_way_reg;
   assign uc_rd_pair = uc_hold ? if2_uc_pair_reg : if1_uc_pair_reg;
   assign uc_rd_pair_way = uc_hold ? if2_uc_pair_way_reg : if1_uc_pair_way_reg;

@@ -134,8 +134,10 @@ module hf_uopc_cache (
   // block that starts at parcel 1 of the window, such as the target of a redirect.
   localparam [OFF_W-1:0] SECOND_PARCEL = 1;
 
+  `include "hf_uc_set.vh"
+
   // lookup
-  wire [ SET_W-1:0] lk_set = lk_va[SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
+  wire [ SET_W-1:0] lk_set = uc_set(lk_va[SET_W+`HF_WIN_OFF_W-1:2]);
   wire [PTAG_W-1:0] lk_ptag = partial_tag(lk_va[VA_W-1:`HF_WIN_OFF_W+SET_W]);
   reg  [  WAYS-1:0] lk_match;
   reg  [ WAY_W-1:0] lk_first;
@@ -216,14 +218,14 @@ module hf_uopc_cache (
       req_cfi_end_reg <= fill_cfi_end;
       req_jal_valid_reg <= fill_jal_valid;
       req_jal_end_reg <= fill_jal_end;
-      req_set_hot_reg <= {{(SETS - 1) {1'b0}}, 1'b1} << fill_va[SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
+      req_set_hot_reg <= {{(SETS - 1) {1'b0}}, 1'b1} << uc_set(fill_va[SET_W+`HF_WIN_OFF_W-1:2]);
       req_ptag_reg <= partial_tag(fill_va[VA_W-1:`HF_WIN_OFF_W+SET_W]);
       req_context_reg <= context_bits;
     end
   end
 
   // fill victims: lines of the same block are replaced, then free ways, then round robin
-  wire [SET_W-1:0] fill_set = req_va_reg[SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
+  wire [SET_W-1:0] fill_set = uc_set(req_va_reg[SET_W+`HF_WIN_OFF_W-1:2]);
   wire [PTAG_W-1:0] fill_ptag = req_ptag_reg;
   wire fill_two = |req_mask_reg[`HF_UC_BLOCK_UOPS-1:LINE_UOPS];
 

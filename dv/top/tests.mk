@@ -161,9 +161,11 @@ $(eval $(call TOP_TEST,override_lag,383,+test=override_lag +ctrl=2 +axi_lat_min=
 # hit in the micro-op cache and wait in the delivery stage for older blocks, longer than the refill
 # bound of 12 cycles would allow if that wait counted. Stalls of 5 to 80 cycles stopped reaching
 # that case once the delivery stage could write right behind the decoders and a block behind a
-# waiting head was held in IF1 (11 cycles at most); stalls of 20 to 120 give 58.
+# waiting head was held in IF1 (11 cycles at most). Stalls of 20 to 120 stopped reaching it once
+# the seven call sites of one window spread over the sets of the micro-op cache (7 cycles); stalls
+# of 20 to 160 give 57 before that change and 122 after it.
 $(eval $(call TOP_TEST,refill_calls,431,+test=run +ready_pct=90 +stall_permille=3 +stall_min=20 \
-	+stall_max=120 +axi_lat_min=4 +axi_lat_max=60 +min_refill_wait=13 \
+	+stall_max=160 +axi_lat_min=4 +axi_lat_max=60 +min_refill_wait=13 \
 	$(call TOP_GEN_ARGS,refill_calls),$(TOP_GEN)/.done))
 
 # redirect order, return stack overflow, usefulness decay

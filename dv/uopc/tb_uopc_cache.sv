@@ -155,6 +155,11 @@ module tb_uopc_cache;
   // the newest fill of every block, keyed by context and start address
   block_t model[string];
 
+  // the set of a block as the Interface document gives it
+  function automatic logic [SET_W-1:0] set_of(logic [VA_W-1:0] va);
+    return va[9:5] ^ {2'b00, va[4:2]};
+  endfunction
+
   function automatic string key_of(logic [VA_W-1:0] va, logic [1:0] p, logic [63:0] s);
     return $sformatf("%0d_%h_%h", p, s[63:44], va);
   endfunction
@@ -231,7 +236,7 @@ module tb_uopc_cache;
     #1;
     hit = lk_hit;
     rd_valid = lk_hit;
-    rd_set = va[SET_W+4:5];
+    rd_set = set_of(va);
     rd_way = lk_way;
     rd_pair = lk_pair;
     rd_pair_way = lk_pair_way;
@@ -273,7 +278,7 @@ module tb_uopc_cache;
       @(negedge clk);
       cmp_va = va;
       rd_valid = hit_q;
-      rd_set = va[SET_W+4:5];
+      rd_set = set_of(va);
       rd_way = way_q;
       rd_pair = pair_q;
       rd_pair_way = pair_way_q;
@@ -651,7 +656,7 @@ module tb_uopc_cache;
       check(long_line.va, 4'd12);
 
       // a new block of the set beside a read of another way
-      n = random_block(48'h0000_0000_e290);
+      n = random_block(48'h0000_0000_e286);
       n.count = 2;
       lines = {a};
       refills = {n};

@@ -64,7 +64,7 @@ module tb_uopc_p;
     uc_lk_end = b.end_parcel[OFF_W-1:0];
     #1;
     if (!uc_lk_hit) fail_check($sformatf("lookup %h end %0d misses", b.start, b.end_parcel));
-    uc_rd_set = b.start[SET_W+`HF_WIN_OFF_W-1:`HF_WIN_OFF_W];
+    uc_rd_set = b.start[9:5] ^ {2'b00, b.start[4:2]};
     uc_rd_way = uc_lk_way;
     uc_rd_pair = uc_lk_pair;
     uc_rd_pair_way = uc_lk_pair_way;
