@@ -3,7 +3,7 @@ DEC_VFLAGS := --binary --timing -Irtl/include --x-assign unique --x-initial uniq
 DEC_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_pdec.v rtl/hf_uopc.v rtl/hf_uopc_ibuf.v rtl/hf_uopc_queue.v rtl/hf_uopc_decode.v rtl/hf_uopc_decode_operand.v \
 	rtl/hf_uopc_rvc.v rtl/hf_uopc_cache.v rtl/hf_uopc_fill.v rtl/hf_uopc_target.v rtl/hf_uopc_deliver.v
 DEC_CHECKERS := dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv dv/dec/dec_bind.sv \
-	dv/ram/hf_ram_rdw_checker.sv
+	dv/ram/hf_ram_rdw_checker.sv dv/uopc/hf_uopc_cache_checker.sv
 
 .PHONY: test-dec
 test-dec: $(DEC_BUILD)/tb_decode/tb_decode $(DEC_BUILD)/tb_pdec/tb_pdec

@@ -17,7 +17,7 @@ TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_
 	dv/fetch/hf_hold_checker.sv dv/fetch/hf_convert_checker.sv dv/fetch/hf_fetch_bind.sv \
 	dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
 	dv/dec/dec_bind.sv dv/dec/hf_uc_power_checker.sv dv/ram/hf_array_power_checker.sv \
-	dv/ram/hf_ram_rdw_checker.sv \
+	dv/ram/hf_ram_rdw_checker.sv dv/uopc/hf_uopc_cache_checker.sv \
 	dv/top/hf_power_mon.sv dv/tage/hf_ittage_checker.sv dv/tage/hf_pred_power_checker.sv
 TOP_TB := dv/top/hf_tb_refdec.sv dv/top/hf_tb_directed.sv dv/top/hf_tb_loops.sv \
 	dv/top/hf_tb_nest.sv dv/top/hf_tb_straddle.sv dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \
@@ -735,8 +735,8 @@ TOP_E_RTL := $(shell grep -v '^+' $(TOP_E_F) 2>/dev/null)
 # loop-buffer blocks, which fetch issues as micro-op cache blocks. The loop buffer brings its own
 # checker and the reference model that the top-level monitor runs.
 TOP_E_PRED := $(filter-out dv/pred/hf_ittage_mon.sv,$(TOP_PRED))
-TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv,$(TOP_CHECKERS)) \
-	dv/lbuf/hf_lbuf_checker.sv dv/lbuf/hf_lbuf_model.sv dv/top/hf_tb_lbuf_mon.sv \
+TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv dv/uopc/hf_uopc_cache_checker.sv,\
+	$(TOP_CHECKERS)) dv/lbuf/hf_lbuf_checker.sv dv/lbuf/hf_lbuf_model.sv dv/top/hf_tb_lbuf_mon.sv \
 	dv/dec/hf_write_queue_checker.sv
 TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 

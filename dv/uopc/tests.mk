@@ -1,5 +1,6 @@
 UOPC_BUILD := $(BUILD)/uopc
-UOPC_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_uopc_cache.v dv/ram/hf_ram_rdw_checker.sv
+UOPC_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_uopc_cache.v dv/ram/hf_ram_rdw_checker.sv \
+	dv/uopc/hf_uopc_cache_checker.sv
 
 .PHONY: test-uopc
 test-uopc: $(UOPC_BUILD)/tb_uopc_cache/Vtb_uopc_cache
@@ -41,7 +42,7 @@ UOPC_P_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_uopc_rvc.v rtl/hf_uopc_decode_operand
 	rtl/hf_uopc_ibuf.v rtl/hf_uopc_queue.v rtl/hf_uopc_target.v rtl/hf_uopc_deliver.v rtl/hf_uopc_fill.v \
 	rtl/hf_uopc_cache.v rtl/hf_uopc.v
 UOPC_P_DV := dv/uopc/tb_uopc_p.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
-	dv/ram/hf_ram_rdw_checker.sv
+	dv/ram/hf_ram_rdw_checker.sv dv/uopc/hf_uopc_cache_checker.sv
 
 .PHONY: test-uopc-p
 test-uopc-p: $(UOPC_BUILD)/tb_uopc_p/Vtb_uopc_p
