@@ -800,10 +800,11 @@ class hf_tb_directed;
 
   // Six functions 32 KiB apart share a BTB set and an icache set, and are called in turn from a
   // loop at 0x80000820. A function runs through its first window, the second half of a line, into
-  // the next line and returns from there. The first windows and the loop share one micro-op cache
-  // set, one block more than its ways, and the second windows fill another. So a second window
-  // usually follows a first window fetched through the icache, is sent to the icache itself, waits
-  // for its refill and then hits in the micro-op cache. Odd functions jump over part of it.
+  // the next line and returns from there. The first windows and the loop's first block share one
+  // micro-op cache set, one block more than its ways, and the second windows fill another. So a
+  // second window usually follows a first window fetched through the icache, is sent to the icache
+  // itself, waits for its refill and then hits in the micro-op cache. Odd functions jump over part
+  // of it.
   function bit gen_refill_calls(string dir, int rounds);
     bit [63:0] main = 64'h8000_0820;
     bit [63:0] functions[$];

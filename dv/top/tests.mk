@@ -40,12 +40,8 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # uc_stale_straddle_empty (cover): the block after the head's straddling jal holds no micro-op and
 # is delivered from the micro-op cache behind the jal's block, which ends the stage's straddle
 # record, so no pointer after a straddle delivered from the micro-op cache is reused (0 of 3)
-# lb_nest_tiny_3_on (cycles): eight of its nine blocks of one c.j start in the window at
-# 0x8000_0020, more than the six ways of its set, and about two blocks an outer pass go through
-# the icache and are filled again (112 and 111 over the span); 1,267 cycles against 1,262, not
-# traced
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover redirects_retire_gen_2193:cover \
-	uc_stale_straddle_empty:cover lb_nest_tiny_3_on:cycles
+	uc_stale_straddle_empty:cover
 
 # the listed classes of run $(1) in list $(2), as plusargs
 comma := ,

@@ -6,7 +6,8 @@ UOPC_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_uopc_cache.v dv/ram/hf_ram_rdw_checker.
 test-uopc: $(UOPC_BUILD)/tb_uopc_cache/Vtb_uopc_cache
 	$(UOPC_BUILD)/tb_uopc_cache/Vtb_uopc_cache +verilator+rand+reset+2 +verilator+seed+17
 
-$(UOPC_BUILD)/tb_uopc_cache/Vtb_uopc_cache: dv/uopc/tb_uopc_cache.sv $(UOPC_RTL) rtl/include/hf_defs.vh
+$(UOPC_BUILD)/tb_uopc_cache/Vtb_uopc_cache: dv/uopc/tb_uopc_cache.sv $(UOPC_RTL) rtl/include/hf_defs.vh \
+		rtl/include/hf_uc_set.vh
 	mkdir -p $(UOPC_BUILD)
 	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -Irtl/include \
 		--x-assign unique --x-initial unique \
@@ -50,7 +51,7 @@ test-uopc-p: $(UOPC_BUILD)/tb_uopc_p/Vtb_uopc_p
 	@grep -q '^PASS tb_uopc_p' $(UOPC_BUILD)/tb_uopc_p.log
 
 $(UOPC_BUILD)/tb_uopc_p/Vtb_uopc_p: $(UOPC_P_DV) $(UOPC_P_RTL) dv/uopc/hf_uopc_tb.svh rtl/include/hf_defs.vh \
-		dv/uopc/tests.mk
+		rtl/include/hf_uc_set.vh dv/uopc/tests.mk
 	mkdir -p $(UOPC_BUILD)
 	$(VERILATOR) $(UNIT_VFLAGS) --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style -Irtl/include \
 		-Idv/uopc --x-assign unique --x-initial unique \
