@@ -843,6 +843,43 @@ class hf_tb_directed;
     return write(dir, "refill_calls");
   endfunction
 
+  // Two windows 1 KiB apart, in one micro-op cache set, are each called at parcel 0 and reached
+  // through a 32-bit addi at parcel 15 of the window before, whose upper half is the c.addi at
+  // parcel 0. A call's block holds nine micro-ops and takes two ways. The block after the addi
+  // skips parcel 0, holds eight and replaces the other in one way, so each fill replaces the
+  // other fill of its block. A one-way fill of the second window then often lands in a way that
+  // the first window's fill freed, below its own two-way line.
+  function bit gen_overlap_pair(string dir, int rounds);
+    bit [63:0] main = 64'h8000_0000;
+    bit [63:0] starts[2] = '{64'h8000_04a0, 64'h8000_08a0};
+    clear();
+    foreach (starts[k]) begin
+      bit [63:0] lead_in = starts[k] - 32;
+      void'(pad(lead_in, 15, CAddiA0));
+      place(lead_in + 30, {CAddiA0, 16'h0693});
+      void'(pad(starts[k], 8, CAddiA0));
+      place(starts[k] + 16, 32'(CRet));
+      void'(pad(starts[k] + 18, 7, CAddiA1));
+    end
+    foreach (starts[k]) begin
+      place(main + 4 * k, hf_tb_refdec::enc_j(21'(starts[k] - main - 4 * k), 5'd1));
+      place(main + 8 + 4 * k, hf_tb_refdec::enc_j(21'(starts[k] - 32 - main - 8 - 4 * k), 5'd1));
+    end
+    jal(main + 16, main);
+    for (int r = 0; r < rounds; r++) begin
+      foreach (starts[k]) begin
+        walk(main + 4 * k, main + 4 * k);
+        walk(starts[k], starts[k] + 16);
+      end
+      foreach (starts[k]) begin
+        walk(main + 8 + 4 * k, main + 8 + 4 * k);
+        walk(starts[k] - 32, starts[k] + 16);
+      end
+      walk(main + 16, main + 16);
+    end
+    return write(dir, "overlap_pair");
+  endfunction
+
   // A call from M to the leaf F returns through the stack and leaves it empty. M then jumps to G
   // without a call, so the return of G always pops an empty stack and always goes to R, the
   // target its BTB slot learns. The stale entries hold M + 4 or nothing, never R.

@@ -1509,6 +1509,11 @@ module tb_top;
       at_least("early redirects (counter 7)", early, bound);
     if ($value$plusargs("min_loop_exits=%d", bound))
       at_least("loop exit iterations past the cached back edge", be.loop_exit_blocks, bound);
+`ifndef HF_BUILD_E
+    if ($value$plusargs("min_moved_pairs=%d", bound))
+      at_least("fills that replace a two-way line of their block from another head way",
+               u_ifu.u_uopc.g_cache.u_cache.u_pair_checker.moved_pairs, bound);
+`endif
     if ($value$plusargs("min_uc_pct=%d", bound)) begin
       longint unsigned uc_uops;
       longint unsigned decoded_uops;
@@ -2359,7 +2364,8 @@ module tb_top;
             !directed.gen_loop_three_window(gen_dir, 2, 158) ||
             !directed.gen_straddle_windows(gen_dir, "straddle_windows", 60, 400) ||
             !directed.gen_refill_windows(gen_dir, "refill_windows", 65536) ||
-            !directed.gen_refill_calls(gen_dir, 400) || !directed.gen_exit_pair(gen_dir, 300, 5))
+            !directed.gen_refill_calls(gen_dir, 400) || !directed.gen_exit_pair(gen_dir, 300, 5) ||
+            !directed.gen_overlap_pair(gen_dir, 200))
           failure("setup", "a directed program was not written");
         foreach (branch_shapes[i])
           if (!directed.gen_branch_loop(gen_dir, $sformatf("cbr_loop%0d", branch_shapes[i]),

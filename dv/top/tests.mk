@@ -247,6 +247,11 @@ $(eval $(call TOP_TEST,uc_straddle_ptwpf_sv39,251,+test=fault +satp_mode=8 +ptw_
 	$(call TOP_GEN_ARGS,uc_straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,uc_alias,257,+test=uc +directed_aliases +min_ic_blocks=79 +min_uc_blocks=80 \
 	$(call TOP_GEN_ARGS,uc_alias),$(TOP_GEN)/.done))
+# a block called at parcel 0 and also reached through a 32-bit addi across the window end whose
+# upper half is its first instruction, in two windows of one set: the fills of each block with and
+# without the skip flag replace each other, one of them from another head way
+$(eval $(call TOP_TEST,uc_overlap_pair,509,+test=uc +min_moved_pairs=100 \
+	$(call TOP_GEN_ARGS,overlap_pair),$(TOP_GEN)/.done))
 
 # a straddle delivered from the micro-op cache whose next pointer is reused by a block through the
 # icache, behind writes that clear and set CTRL[0] and behind a chain that no set can hold (after a

@@ -11,7 +11,11 @@ module hf_uopc_cache_checker #(
     input logic [SETS*WAYS-1:0] valid_reg,
     input logic [SETS*WAYS-1:0] tail_reg,
     input logic [SETS*WAYS-1:0] pair_reg,
-    input logic [SETS*WAYS*WAY_W-1:0] link_reg
+    input logic [SETS*WAYS*WAY_W-1:0] link_reg,
+    input logic do_fill,
+    input logic [WAYS-1:0] same,
+    input logic [WAYS-1:0] set_pair,
+    input logic [WAY_W-1:0] head_way
 );
 
   // lines are stored way-major, as in the cache
@@ -52,6 +56,18 @@ module hf_uopc_cache_checker #(
     end
   end
 
+  // fills that replace a two-way line of their own block from another head way, read by the
+  // top-level testbench as a cover point
+  int moved_pairs;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      moved_pairs <= 0;
+    end else if (do_fill && |(same & set_pair & ~(WAYS'(1) << head_way))) begin
+      moved_pairs <= moved_pairs + 1;
+    end
+  end
+
   a_pair_linked :
   assert property (@(posedge clk) disable iff (!rst_n) pairs_ok)
   else $error("micro-op cache set %0d way %0d: two-way line without its partner", bad_set, bad_way);
@@ -65,6 +81,10 @@ bind hf_uopc_cache hf_uopc_cache_checker u_pair_checker (
     .valid_reg(valid_reg),
     .tail_reg(tail_reg),
     .pair_reg(pair_reg),
-    .link_reg(link_reg)
+    .link_reg(link_reg),
+    .do_fill(do_fill),
+    .same(same),
+    .set_pair(set_pair),
+    .head_way(head_way)
 );
 `endif
