@@ -1539,6 +1539,9 @@ module tb_top;
         port_error($sformatf("counter 17 reads %0d invalidations for %0d fences", invalidations,
                              be.fences_done), 1);
     end
+    if ($value$plusargs("min_moved_pairs=%d", bound))
+      at_least("fills that replace a two-way line of their block from another head way",
+               u_ifu.u_uopc.g_cache.u_cache.u_pair_checker.moved_pairs, bound);
 `endif
     if ($value$plusargs("min_uc_pct=%d", bound)) begin
       longint unsigned uc_uops;
@@ -2391,7 +2394,8 @@ module tb_top;
             !directed.gen_loop_three_window(gen_dir, 2, 158) ||
             !directed.gen_straddle_windows(gen_dir, "straddle_windows", 60, 400) ||
             !directed.gen_refill_windows(gen_dir, "refill_windows", 65536) ||
-            !directed.gen_refill_calls(gen_dir, 400) || !directed.gen_exit_pair(gen_dir, 300, 5))
+            !directed.gen_refill_calls(gen_dir, 400) || !directed.gen_exit_pair(gen_dir, 300, 5) ||
+            !directed.gen_overlap_pair(gen_dir, 200))
           failure("setup", "a directed program was not written");
         foreach (branch_shapes[i])
           if (!directed.gen_branch_loop(gen_dir, $sformatf("cbr_loop%0d", branch_shapes[i]),

@@ -17,7 +17,7 @@ TOP_CHECKERS := dv/bpu/hf_bpu_checker.sv dv/ctl/hf_ctl_checker.sv dv/ftq/hf_ftq_
 	dv/fetch/hf_hold_checker.sv dv/fetch/hf_convert_checker.sv dv/fetch/hf_fetch_bind.sv \
 	dv/dec/hf_pdec_checker.sv dv/dec/hf_uopc_checker.sv dv/dec/hf_uopc_queue_checker.sv \
 	dv/dec/dec_bind.sv dv/dec/hf_uc_power_checker.sv dv/ram/hf_array_power_checker.sv \
-	dv/ram/hf_ram_rdw_checker.sv \
+	dv/ram/hf_ram_rdw_checker.sv dv/uopc/hf_uopc_cache_checker.sv \
 	dv/top/hf_power_mon.sv dv/tage/hf_ittage_checker.sv dv/tage/hf_pred_power_checker.sv
 TOP_TB := dv/top/hf_tb_refdec.sv dv/top/hf_tb_directed.sv dv/top/hf_tb_loops.sv \
 	dv/top/hf_tb_nest.sv dv/top/hf_tb_straddle.sv dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv \
@@ -40,12 +40,11 @@ TOP_SRC := $(TOP_PRED) $(TOP_CHECKERS) $(TOP_TB)
 # uc_stale_straddle_empty (cover): the block after the head's straddling jal holds no micro-op and
 # is delivered from the micro-op cache behind the jal's block, which ends the stage's straddle
 # record, so no pointer after a straddle delivered from the micro-op cache is reused (0 of 3)
-# lb_nest_tiny_3_on (cycles): eight of its nine blocks of one c.j start in the window at
-# 0x8000_0020, more than the six ways of its set, and about two blocks an outer pass go through
-# the icache and are filled again (112 and 111 over the span); 1,267 cycles against 1,262, not
-# traced
+# refill_calls (cover): the seven call sites of one window fall into different micro-op cache
+# sets, so with stalls of 20 to 120 cycles a block woken by its refill waits at most 7 cycles in
+# the delivery stage, below 13; refill_calls_long reaches the case
 TOP_XFAIL ?= decay_branchy_o1:cover decay_rows:cover redirects_retire_gen_2193:cover \
-	uc_stale_straddle_empty:cover lb_nest_tiny_3_on:cycles
+	uc_stale_straddle_empty:cover refill_calls:cover
 
 # the listed classes of run $(1) in list $(2), as plusargs
 comma := ,
@@ -159,11 +158,14 @@ $(eval $(call TOP_TEST,override_lag,383,+test=override_lag +ctrl=2 +axi_lat_min=
 	+min_overrides=1000 +min_misses=500 $(call TOP_GEN_ARGS,override_lag),$(TOP_GEN)/.done))
 # calls into six lines of one icache set under long rename stalls, so blocks woken by their refill
 # hit in the micro-op cache and wait in the delivery stage for older blocks, longer than the refill
-# bound of 12 cycles would allow if that wait counted. Stalls of 5 to 80 cycles stopped reaching
-# that case once the delivery stage could write right behind the decoders and a block behind a
-# waiting head was held in IF1 (11 cycles at most); stalls of 20 to 120 give 58.
+# bound of 12 cycles would allow if that wait counted. With stalls of 20 to 120 cycles the seven
+# call sites of one window fall into different micro-op cache sets and the wait reaches 7 cycles
+# (listed in TOP_XFAIL); stalls of 20 to 160 reach it
 $(eval $(call TOP_TEST,refill_calls,431,+test=run +ready_pct=90 +stall_permille=3 +stall_min=20 \
 	+stall_max=120 +axi_lat_min=4 +axi_lat_max=60 +min_refill_wait=13 \
+	$(call TOP_GEN_ARGS,refill_calls),$(TOP_GEN)/.done))
+$(eval $(call TOP_TEST,refill_calls_long,432,+test=run +ready_pct=90 +stall_permille=3 +stall_min=20 \
+	+stall_max=160 +axi_lat_min=4 +axi_lat_max=60 +min_refill_wait=13 \
 	$(call TOP_GEN_ARGS,refill_calls),$(TOP_GEN)/.done))
 
 # redirect order, return stack overflow, usefulness decay
@@ -249,6 +251,11 @@ $(eval $(call TOP_TEST,uc_straddle_ptwpf_sv39,251,+test=fault +satp_mode=8 +ptw_
 	$(call TOP_GEN_ARGS,uc_straddle),$(TOP_GEN)/.done))
 $(eval $(call TOP_TEST,uc_alias,257,+test=uc +directed_aliases +min_ic_blocks=79 +min_uc_blocks=80 \
 	$(call TOP_GEN_ARGS,uc_alias),$(TOP_GEN)/.done))
+# a block called at parcel 0 and also reached through a 32-bit addi across the window end whose
+# upper half is its first instruction, in two windows of one set: the fills of each block with and
+# without the skip flag replace each other, one of them from another head way
+$(eval $(call TOP_TEST,uc_overlap_pair,509,+test=uc +min_moved_pairs=100 \
+	$(call TOP_GEN_ARGS,overlap_pair),$(TOP_GEN)/.done))
 
 # a straddle delivered from the micro-op cache whose next pointer is reused by a block through the
 # icache, behind writes that clear and set CTRL[0] and behind a chain that no set can hold (after a
@@ -733,8 +740,8 @@ TOP_E_RTL := $(shell grep -v '^+' $(TOP_E_F) 2>/dev/null)
 # loop-buffer blocks, which fetch issues as micro-op cache blocks. The loop buffer brings its own
 # checker and the reference model that the top-level monitor runs.
 TOP_E_PRED := $(filter-out dv/pred/hf_ittage_mon.sv,$(TOP_PRED))
-TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv,$(TOP_CHECKERS)) \
-	dv/lbuf/hf_lbuf_checker.sv dv/lbuf/hf_lbuf_model.sv dv/top/hf_tb_lbuf_mon.sv \
+TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv dv/uopc/hf_uopc_cache_checker.sv,\
+	$(TOP_CHECKERS)) dv/lbuf/hf_lbuf_checker.sv dv/lbuf/hf_lbuf_model.sv dv/top/hf_tb_lbuf_mon.sv \
 	dv/dec/hf_write_queue_checker.sv
 TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 

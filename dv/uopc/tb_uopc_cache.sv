@@ -155,6 +155,11 @@ module tb_uopc_cache;
   // the newest fill of every block, keyed by context and start address
   block_t model[string];
 
+  // the set of a block as the Interface document gives it
+  function automatic logic [SET_W-1:0] set_of(logic [VA_W-1:0] va);
+    return va[9:5] ^ {2'b00, va[4:2]};
+  endfunction
+
   function automatic string key_of(logic [VA_W-1:0] va, logic [1:0] p, logic [63:0] s);
     return $sformatf("%0d_%h_%h", p, s[63:44], va);
   endfunction
@@ -231,7 +236,7 @@ module tb_uopc_cache;
     #1;
     hit = lk_hit;
     rd_valid = lk_hit;
-    rd_set = va[SET_W+4:5];
+    rd_set = set_of(va);
     rd_way = lk_way;
     rd_pair = lk_pair;
     rd_pair_way = lk_pair_way;
@@ -273,7 +278,7 @@ module tb_uopc_cache;
       @(negedge clk);
       cmp_va = va;
       rd_valid = hit_q;
-      rd_set = va[SET_W+4:5];
+      rd_set = set_of(va);
       rd_way = way_q;
       rd_pair = pair_q;
       rd_pair_way = pair_way_q;
@@ -651,7 +656,7 @@ module tb_uopc_cache;
       check(long_line.va, 4'd12);
 
       // a new block of the set beside a read of another way
-      n = random_block(48'h0000_0000_e290);
+      n = random_block(48'h0000_0000_e286);
       n.count = 2;
       lines = {a};
       refills = {n};
@@ -689,6 +694,49 @@ module tb_uopc_cache;
       end
       dropped_refills += 8 - fills;
       check(ring[2], ring[2][4:1]);
+    end
+
+    // A two-way block filled again into one lower free way leaves no second way behind. Left
+    // valid, that way would later be evicted with its old partner, by then a line of another
+    // block. All blocks lie in set 13: pairs p and a, then c, c, d fill it and d's eviction
+    // of p frees way 1, a is filled again into way 1, and e to h follow.
+    begin
+      block_t a;
+      block_t n;
+      block_t g;
+      @(negedge clk);
+      inv_all = 1'b1;
+      @(negedge clk);
+      inv_all = 1'b0;
+      model.delete();
+      for (int k = 0; k < 2; k++) begin
+        n = random_block(48'h0000_0003_01a0 + 48'(k * 1024));
+        n.skip = 1'b0;
+        n.block_end = 4'd9;
+        n.count = 12;
+        fill(n);
+        if (k == 1) a = n;
+      end
+      for (int k = 2; k < 5; k++) begin
+        n = random_block(48'h0000_0003_01a0 + 48'(k * 1024));
+        n.count = 4;
+        fill(n);
+      end
+      a.block_end = 4'd13;
+      a.count = 6;
+      for (int i = 6; i < UOPS; i++) a.uops[SLOT_W*i+:SLOT_W] = '0;
+      fill(a);
+      for (int k = 5; k < 9; k++) begin
+        n = random_block(48'h0000_0003_01a0 + 48'(k * 1024));
+        n.count = 4;
+        fill(n);
+        if (k == 7) g = n;
+      end
+      access(g.va, g.block_end, hit, ok);
+      if (!ok) begin
+        $display("ERROR block %h lost its line to the eviction of a stale second way", g.va);
+        errors++;
+      end
     end
 
     // disabled: no hit, no fill
