@@ -310,12 +310,13 @@ module tb_hf_ctl;
       events_dec[`HF_EVD_LB_END_REDIRECT] = round >= 4 && round < 9;
       events_dec[`HF_EVD_LB_END_FLUSH] = round == 7;
       events_dec[`HF_EVD_LB_END_DISCARD] = round >= 10;
+      events_dec[`HF_EVD_UC_HIT_SECOND] = round < 3;
 `endif
     end
     @(negedge clk);
     idle_inputs();
 `ifdef HF_BUILD_E
-    expected = '{3, 7, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 14, 15, 16, 17, 18, 19, 32, 43, 6, 7, 11,
+    expected = '{3, 7, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 14, 15, 19, 17, 18, 19, 32, 43, 6, 7, 11,
                  19, 2, 5, 1, 10};
 `else
     expected = '{3, 7, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 14, 15, 16, 17, 18, 19, 64, 43, 6, 7, 11, 19};

@@ -543,6 +543,21 @@ module tb_uopc_e;
     end
   end
 
+  // micro-ops supplied: the live lanes of each queue write that do not come from D1
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int supplied;
+      supplied = 0;
+      for (int j = 0; j < `HF_UC_BLOCK_UOPS; j++) begin
+        if (dut.u_queue.in_live[j] && !(j < `HF_DEC_W && dut.d1_valid_reg[j])) supplied++;
+      end
+      if (int'(dut.uc_delivered) != supplied) begin
+        fail_check($sformatf("%0d micro-ops supplied counted, %0d written", dut.uc_delivered,
+                             supplied));
+      end
+    end
+  end
+
   // Icache blocks and the two-block loop in turn: the loop's blocks wait in the write queue
   // while the decoders take four instructions a cycle, and the head follows D1's last lanes in
   // one write. Then both loop blocks wait behind an older block in predecode's hold and are
@@ -595,6 +610,177 @@ module tb_uopc_e;
     end
     if (behind_d1 == 0) fail_check("no write-queue block written behind D1's lanes");
     if (two_blocks == 0) fail_check("no two write-queue blocks written in one cycle");
+  endtask
+
+
+  // straight-line block of n compressed additions that ends at the window's last parcel
+  function automatic block_t straight(input logic [VA_W-1:0] va, input int n);
+    block_t x;
+    x.start = window_of(va) + VA_W'(2 * (PARCELS - n));
+    x.end_parcel = PARCELS - 1;
+    x.taken = 1'b0;
+    x.target = '0;
+    x.insns.delete();
+    for (int p = PARCELS - n; p < PARCELS; p++) begin
+      x.insns.push_back(c_addi(window_of(va) + VA_W'(2 * p), 1 + p, 3));
+    end
+    return x;
+  endfunction
+
+  function automatic bit head_written();
+    return dut.g_write_queue.u_write_queue.head_write;
+  endfunction
+
+  function automatic bit second_written();
+    return dut.g_write_queue.u_write_queue.second_write;
+  endfunction
+
+  // Two-entry writes at their limits. A (five micro-ops) and B (three) come from the loop
+  // buffer in loop order, X and Y are icache blocks.
+  task automatic two_entry_cases();
+    block_t x;
+    block_t y;
+    block_t f;
+    expect_t later[$];
+    logic [VA_W-1:0] va;
+    int hits_before;
+    va = 48'hd000;
+    ready_percent = 100;
+    f = straight(va, 4);
+    va = window_of(va) + `HF_WIN_BYTES;
+    decode_block(f);
+    drain();
+
+    // a redirect of every block in the cycle of a two-entry write: neither block is counted
+    pdec_busy = 1'b1;
+    pdec_hold_valid = 1'b1;
+    pdec_hold_ptr = f.ptr;
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    if (write_queue_count() != 2) fail_check("two entries not held behind the older block");
+    hits_before = hits;
+    pdec_busy = 1'b0;
+    pdec_hold_valid = 1'b0;
+    rd_valid = 1'b1;
+    rd_all = 1'b1;
+    #1;
+    if (!second_written()) fail_check("no two-entry write for the redirect case");
+    @(posedge clk);
+    #1 rd_valid = 1'b0;
+    rd_all = 1'b0;
+    expected.delete();
+    if (write_queue_count() != 0) begin
+      fail_check($sformatf("write queue holds %0d entries after a redirect of every block",
+                           write_queue_count()));
+    end
+    drain();
+    if (hits != hits_before) begin
+      fail_check($sformatf("%0d blocks counted in a two-entry write dropped by a redirect",
+                           hits - hits_before));
+    end
+
+    // X (four lanes) in D1 with B behind them as the head; A does not fit beside them, and Y,
+    // younger than A, stays in D0 until A is written
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    pdec_busy = 1'b1;
+    pdec_hold_valid = 1'b1;
+    x = straight(va, 4);
+    va = window_of(va) + `HF_WIN_BYTES;
+    x.ptr = next_ptr;
+    next_ptr = ptr_after(next_ptr);
+    pdec_hold_ptr = x.ptr;
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    if (write_queue_count() != 2) fail_check("entries not held behind X");
+    later = expected;
+    expected.delete();
+    expect_block(x, x.end_parcel, x.taken);
+    foreach (later[n]) expected.push_back(later[n]);
+    pdec_busy = 1'b0;
+    pdec_hold_valid = 1'b0;
+    predecode(x);
+    y = straight(va, 4);
+    va = window_of(va) + `HF_WIN_BYTES;
+    decode_block(y);
+    drain();
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    drain();
+
+    // X between the two entries: the queue drains from full with X in D0, so that both entries
+    // fit in one write while X is still older than the second
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+    #1;
+    for (int n = 0; n < 4; n++) begin
+      f = straight(va, 8);
+      va = window_of(va) + `HF_WIN_BYTES;
+      decode_block(f);
+    end
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    x = straight(va, 4);
+    va = window_of(va) + `HF_WIN_BYTES;
+    decode_block(x);
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    if (write_queue_count() != 2) fail_check("entries around X not held");
+    ready_percent = 100;
+    drain();
+
+    // room: queue at 26, head of five and second of three, rename stopped
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+    #1;
+    for (int n = 0; n < 4; n++) begin
+      f = straight(va, n == 3 ? 2 : 8);
+      va = window_of(va) + `HF_WIN_BYTES;
+      decode_block(f);
+    end
+    repeat (6) @(posedge clk);
+    #1;
+    if (dut.queue_count != 26) fail_check($sformatf("queue at %0d, want 26", dut.queue_count));
+    pdec_busy = 1'b1;
+    pdec_hold_valid = 1'b1;
+    pdec_hold_ptr = f.ptr;
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    pdec_busy = 1'b0;
+    pdec_hold_valid = 1'b0;
+    #1;
+    if (!head_written() || second_written()) fail_check("second entry written past the queue's room");
+    repeat (4) @(posedge clk);
+    #1 ready_percent = 100;
+    drain();
+
+    // D0's credit: queue at 22, both entries written (30), Y in D0 must wait
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+    #1;
+    for (int n = 0; n < 3; n++) begin
+      f = straight(va, n == 2 ? 6 : 8);
+      va = window_of(va) + `HF_WIN_BYTES;
+      decode_block(f);
+    end
+    repeat (6) @(posedge clk);
+    #1;
+    if (dut.queue_count != 22) fail_check($sformatf("queue at %0d, want 22", dut.queue_count));
+    pdec_busy = 1'b1;
+    pdec_hold_valid = 1'b1;
+    pdec_hold_ptr = f.ptr;
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    pdec_busy = 1'b0;
+    pdec_hold_valid = 1'b0;
+    y = straight(va, 4);
+    va = window_of(va) + `HF_WIN_BYTES;
+    fork
+      decode_block(y);
+      begin
+        #1;
+        if (!second_written() || dut.issue_allow) fail_check("D0 issues past the room of a two-entry write");
+        repeat (4) @(posedge clk);
+        #1 ready_percent = 100;
+      end
+    join
+    drain();
   endtask
 
   initial begin
@@ -721,6 +907,8 @@ module tb_uopc_e;
     write_queue_cases(b);
 
     merged_writes();
+
+    two_entry_cases();
 
     stale_straddle();
 
