@@ -387,6 +387,8 @@ module tb_uopc_e;
       if (uw_valid && dut.g_write_queue.u_write_queue.count_reg != 0) queued_writebacks++;
       pop_last <= uc_pop;
       pop_ptr_last <= dut.u_deliver.ptr_reg;
+    end else begin
+      pop_last <= 1'b0;
     end
   end
 
@@ -783,6 +785,99 @@ module tb_uopc_e;
     drain();
   endtask
 
+  // The two loop blocks wait in the write queue behind an older block in predecode's hold,
+  // which leaves in the returned cycle, so that both are written in it unless that cycle's
+  // inputs stop them.
+  task automatic two_held(output logic [PTR_W-1:0] head_ptr, output logic [PTR_W-1:0] second_ptr);
+    block_t f;
+    f = straight(48'he000, 4);
+    decode_block(f);
+    drain();
+    pdec_busy = 1'b1;
+    pdec_hold_valid = 1'b1;
+    pdec_hold_ptr = f.ptr;
+    head_ptr = next_ptr;
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    second_ptr = next_ptr;
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    if (write_queue_count() != 2) fail_check("two entries not held behind the older block");
+    pdec_busy = 1'b0;
+    pdec_hold_valid = 1'b0;
+  endtask
+
+  // Events of the write cycle: a redirect that names the second entry and drops it while the
+  // head is kept, then a fence, which also empties the loop buffer.
+  task automatic write_cycle_events();
+    logic [PTR_W-1:0] head_ptr;
+    logic [PTR_W-1:0] second_ptr;
+    int hits_before;
+    ready_percent = 100;
+
+    two_held(head_ptr, second_ptr);
+    hits_before = hits;
+    rd_valid = 1'b1;
+    rd_flush_self = 1'b1;
+    rd_ptr = second_ptr;
+    #1;
+    if (!second_written()) fail_check("no two-entry write for the redirect of the second entry");
+    @(posedge clk);
+    #1 rd_valid = 1'b0;
+    rd_flush_self = 1'b0;
+    drop_expected(head_ptr);
+    next_ptr = second_ptr;
+    if (write_queue_count() != 0) begin
+      fail_check("write queue holds an entry after its two-entry write");
+    end
+    drain();
+    if (hits - hits_before != 1) begin
+      fail_check($sformatf("%0d blocks counted for a head kept and a second dropped, want 1",
+                           hits - hits_before));
+    end
+
+    two_held(head_ptr, second_ptr);
+    hits_before = hits;
+    fence_hold = 1'b1;
+    #1;
+    if (head_written()) fail_check("write queue writes in a fence cycle");
+    @(posedge clk);
+    #1 fence_hold = 1'b0;
+    expected.delete();
+    if (write_queue_count() != 0) begin
+      fail_check("write queue kept an entry through a fence in its write cycle");
+    end
+    drain();
+    if (hits != hits_before) fail_check("blocks counted in a fence cycle");
+  endtask
+
+  // A reset in the cycle of a two-entry write, then a block from predecode in the first cycle
+  // after it. Nothing from before the reset reaches rename.
+  task automatic write_cycle_reset();
+    logic [PTR_W-1:0] head_ptr;
+    logic [PTR_W-1:0] second_ptr;
+    block_t x;
+    ready_percent = 100;
+    #1 pred_flush = 1'b1;
+    @(posedge clk);
+    #1 pred_flush = 1'b0;
+    decode_block(block_b);
+    decode_block(block_a);
+    decode_block(block_b);
+    drain();
+    two_held(head_ptr, second_ptr);
+    rst_n = 1'b0;
+    @(posedge clk);
+    #1;
+    if (m_uop_valid != 0) fail_check("micro-ops shown at rename in reset");
+    if (write_queue_count() != 0) fail_check("write queue holds an entry in reset");
+    expected.delete();
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    x = straight(48'hf000, 6);
+    decode_block(x);
+    drain();
+    if (write_queue_count() != 0) fail_check("write queue holds an entry after the reset");
+  endtask
+
   initial begin
     block_t b;
     logic [VA_W-1:0] va;
@@ -910,7 +1005,11 @@ module tb_uopc_e;
 
     two_entry_cases();
 
+    write_cycle_events();
+
     stale_straddle();
+
+    write_cycle_reset();
 
     $display("tb_uopc_e: %0d micro-ops renamed, %0d blocks supplied, %0d captures, queue peak %0d",
              renamed, hits, captures, queue_peak);
