@@ -63,6 +63,8 @@
   logic [PTR_W-1:0] uc_lk_ptr = '0;
   logic uc_lk_issue = 1'b0;
   logic uc_lk_issue_lb = 1'b0;
+  logic uc_lk_keep = 1'b0;
+  logic uc_lk_drop = 1'b0;
   logic uc_lk_hit;
   logic [WAY_W-1:0] uc_lk_way;
   logic uc_lk_pair;
@@ -150,6 +152,8 @@
       .uc_lk_ptr(uc_lk_ptr),
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
+      .uc_lk_keep(uc_lk_keep),
+      .uc_lk_drop(uc_lk_drop),
       .uc_lk_convert(1'b0),
       .uc_lk_convert_target('0),
       .pred_flush(pred_flush),
