@@ -878,6 +878,47 @@ module tb_uopc_e;
     if (write_queue_count() != 0) fail_check("write queue holds an entry after the reset");
   endtask
 
+  // Icache blocks of one to eight micro-ops and loop-buffer pairs in random turns, under random
+  // rename back-pressure, so that entries meet D1 groups of every size at the queue write.
+  task automatic random_merges(input int rounds);
+    block_t x;
+    logic [VA_W-1:0] va;
+    int two_before;
+    int behind_before;
+    va = 48'h18000;
+    two_before = two_blocks;
+    behind_before = behind_d1;
+    #1 pred_flush = 1'b1;
+    @(posedge clk);
+    #1 pred_flush = 1'b0;
+    decode_block(block_b);
+    decode_block(block_a);
+    decode_block(block_b);
+    drain();
+    for (int round = 0; round < rounds; round++) begin
+      ready_percent = $urandom_range(0, 4) == 0 ? 100 : $urandom_range(5, 40);
+      for (int n = $urandom_range(0, 5); n > 0; n--) begin
+        x = straight(va, $urandom_range(1, PARCELS));
+        decode_block(x);
+        va = window_of(va) + `HF_WIN_BYTES;
+      end
+      supply(block_a, 0, 1, 7, 1, SECOND, 1);
+      if ($urandom_range(0, 1) == 1) begin
+        x = straight(va, $urandom_range(1, PARCELS));
+        decode_block(x);
+        va = window_of(va) + `HF_WIN_BYTES;
+      end
+      supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    end
+    ready_percent = 100;
+    drain();
+    $display("random merges: %0d writes behind D1's lanes, %0d of two blocks",
+             behind_d1 - behind_before, two_blocks - two_before);
+    if (behind_d1 == behind_before || two_blocks == two_before) begin
+      fail_check("random merges wrote no block behind D1's lanes or no two blocks at once");
+    end
+  endtask
+
   initial begin
     block_t b;
     logic [VA_W-1:0] va;
@@ -1006,6 +1047,8 @@ module tb_uopc_e;
     two_entry_cases();
 
     write_cycle_events();
+
+    random_merges(200);
 
     stale_straddle();
 
