@@ -241,12 +241,16 @@ module hf_uopc (
     end
   endgenerate
 
+  // D1's valid lanes are a prefix, so their count is encoded from the last one rather than
+  // added up
   always @* begin
     d1_count = 4'd0;
     delivered_count = 4'd0;
     for (k = 0; k < LANES; k = k + 1) begin
       d1_live[k] = d1_valid_reg[k] && !fence_hold && !dropped(d1_ptr_reg[PTR_W*k+:PTR_W]);
-      d1_count = d1_count + {3'd0, d1_valid_reg[k]};
+      if (d1_valid_reg[k] && (k == LANES - 1 || !d1_valid_reg[k+1])) begin
+        d1_count = d1_count | (k[3:0] + 1'b1);
+      end
       delivered_count = delivered_count + {3'd0, delivered_reg[k]};
     end
   end
@@ -579,7 +583,7 @@ module hf_uopc (
   wire [UC_UOPS*UOP_W-1:0] uc_write_uop;
   wire [CNT_W-1:0] uc_write_count;
   wire uc_second_live;
-  wire [CNT_W-1:0] uc_second_count;
+  wire [CNT_W-1:0] uc_pair_count;
 
   generate
     if (`HF_LB_UOPS != 0) begin : g_write_queue
@@ -602,7 +606,6 @@ module hf_uopc (
           .take_ptr(uc_take_ptr),
           .f2_ptr(f2_ptr),
           .d1_valid(d1_valid_reg),
-          .d1_count(d1_count),
           .ibuf_empty(ibuf_empty),
           .d0_valid(d0_valid),
           .d0_head_ptr(d0_head_ptr),
@@ -620,7 +623,7 @@ module hf_uopc (
           .write_uop(uc_write_uop),
           .write_count(uc_write_count),
           .second_live(uc_second_live),
-          .second_count(uc_second_count),
+          .pair_count(uc_pair_count),
           .issue_allow(issue_allow),
           .d0_head_allow(head_allow),
           .d0_next_allow(next_allow)
@@ -635,7 +638,7 @@ module hf_uopc (
       assign uc_write_uop = uc_out_uop;
       assign uc_write_count = uc_out_count;
       assign uc_second_live = 1'b0;
-      assign uc_second_count = {CNT_W{1'b0}};
+      assign uc_pair_count = {CNT_W{1'b0}};
       assign leave_open = 1'b1;
       assign uc_take_open = 1'b0;
       assign head_allow = 1'b1;
@@ -705,8 +708,9 @@ module hf_uopc (
   end
 
   assign events = ev;
-  assign uc_delivered = (uc_write_live ? uc_write_count : {CNT_W{1'b0}}) +
-      (uc_second_live ? uc_second_count : {CNT_W{1'b0}});
+  // a live second entry comes only with a live head
+  assign uc_delivered = uc_second_live ? uc_pair_count :
+      uc_write_live ? uc_write_count : {CNT_W{1'b0}};
   assign dec_delivered = delivered_count;
 
 endmodule

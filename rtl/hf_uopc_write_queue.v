@@ -21,7 +21,6 @@ module hf_uopc_write_queue #(
     input wire [`HF_FTQ_PTR_W-1:0] take_ptr,
     input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
     input wire [`HF_DEC_W-1:0] d1_valid,
-    input wire [3:0] d1_count,
     input wire ibuf_empty,
     input wire d0_valid,
     input wire [`HF_FTQ_PTR_W-1:0] d0_head_ptr,
@@ -39,7 +38,7 @@ module hf_uopc_write_queue #(
     output wire [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] write_uop,
     output wire [`HF_UC_CNT_W-1:0] write_count,
     output wire second_live,
-    output wire [`HF_UC_CNT_W-1:0] second_count,
+    output wire [`HF_UC_CNT_W-1:0] pair_count,
     output wire issue_allow,
     output wire d0_head_allow,
     output wire d0_next_allow
@@ -53,8 +52,13 @@ module hf_uopc_write_queue #(
   localparam LANES = `HF_DEC_W;
   localparam SLOT_W = $clog2(DEPTH);
   localparam NUM_W = $clog2(DEPTH + 1);
-  localparam [NUM_W-1:0] FULL = DEPTH;
+  localparam PAIR_W = $clog2(2 * UOPS + 1);
+  localparam SPAN = UOPS + 1;
+  localparam ROOM_SPAN = LANES + SPAN;
+  localparam [NUM_W-1:0] ONE = 1;
   localparam [NUM_W-1:0] TWO = 2;
+  localparam [NUM_W-1:0] THREE = 3;
+  localparam [NUM_W-1:0] FULL = DEPTH;
 
   `include "hf_ftq_ptr.vh"
   `include "hf_ftq_drop.vh"
@@ -94,12 +98,10 @@ module hf_uopc_write_queue #(
   wire [PTR_W-1:0] second_ptr = ptr_reg[second];
   wire [PTR_W-1:0] third_ptr = ptr_reg[third];
   wire [CNT_W-1:0] head_count = count_uops_reg[head_reg];
-  assign second_count = count_uops_reg[second];
-  wire held_one = count_reg != {NUM_W{1'b0}};
-  wire held_two = count_reg > {{(NUM_W - 1) {1'b0}}, 1'b1};
-  wire held_three = count_reg > TWO;
+  wire held_one = count_reg >= ONE;
+  wire held_two = count_reg >= TWO;
+  wire held_three = count_reg >= THREE;
   wire [SLOT_W-1:0] tail = slot_plus(head_reg, count_reg);
-
 
   // A block that finds the decoders and the queue empty is written at once.
   wire lanes_busy = |d1_valid;
@@ -109,81 +111,184 @@ module hf_uopc_write_queue #(
   wire push = stage_pop && !pass_open;
 
   // Every block in the decode path and in the queue is older than the block in the delivery
-  // stage. An entry is written once no older block is left before the decoders but D1's lanes,
-  // which are written with it: the head block of D0 is younger, and, with no block in D0, the
-  // predecode hold holds none older. An older block never waits in the fetch output queue,
-  // because the stage lets no block leave while that queue holds one.
-  function older_left;
-    input [PTR_W-1:0] ptr;
+  // stage. An entry is written once every older block has left the decoders or sits in D1,
+  // whose lanes go first in the same write. With a block in D0 its head decides, otherwise
+  // predecode's hold. An older block never waits in the fetch output queue, because the stage
+  // lets no block leave while that queue holds one.
+  wire head_behind_d0 = younger(head_ptr, d0_head_ptr);
+  wire second_behind_d0 = younger(second_ptr, d0_head_ptr);
+  wire third_behind_d0 = younger(third_ptr, d0_head_ptr);
+  wire head_behind_hold = !younger(pdec_hold_ptr, head_ptr);
+  wire second_behind_hold = !younger(pdec_hold_ptr, second_ptr);
+  wire head_older = d0_valid ? head_behind_d0 : pdec_hold_valid && head_behind_hold;
+  wire second_older = d0_valid ? second_behind_d0 : pdec_hold_valid && second_behind_hold;
+
+  // Lane and room limits are tested on thermometer codes, which add without a carry: bit i of a
+  // code is set when the number is above i. Sums past the eight lanes of a write are alike.
+  function [SPAN-1:0] above;
+    input [CNT_W-1:0] number;
     begin
-      older_left = d0_valid ? younger(ptr, d0_head_ptr) :
-          pdec_hold_valid && !younger(pdec_hold_ptr, ptr);
+      above = ~({SPAN{1'b1}} << number);
     end
   endfunction
 
-  // D1's lanes go first in the queue write, then the head, then the second entry, each whole.
-  wire [4:0] head_lanes = {1'b0, d1_count} + {{(5 - CNT_W) {1'b0}}, head_count};
-  wire [4:0] both_lanes = head_lanes + {{(5 - CNT_W) {1'b0}}, second_count};
-  wire [6:0] head_room = {1'b0, queue_count} + {2'b0, head_lanes};
-  wire [6:0] both_room = {1'b0, queue_count} + {2'b0, both_lanes};
-  wire head_older = older_left(head_ptr);
-  wire second_older = older_left(second_ptr);
-  wire head_write = held_one && !fence_hold && !head_older && head_lanes <= UOPS &&
-      head_room <= QUEUE_DEPTH;
-  wire second_write = head_write && held_two && !second_older && both_lanes <= UOPS &&
-      both_room <= QUEUE_DEPTH;
+  function [SPAN-1:0] sum_above;
+    input [SPAN-1:0] first;
+    input [SPAN-1:0] other;
+    integer i;
+    integer j;
+    begin
+      sum_above = first | other;
+      for (i = 1; i < SPAN; i = i + 1) begin
+        for (j = 0; j < i; j = j + 1) begin
+          sum_above[i] = sum_above[i] | (first[j] & other[i-1-j]);
+        end
+      end
+    end
+  endfunction
+
+  // Bit i of free is set when the queue has i entries more than the limit free.
+  function fits_free;
+    input [SPAN-1:0] taken;
+    input [SPAN-1:0] free;
+    integer i;
+    begin
+      fits_free = free[0];
+      for (i = 0; i < SPAN - 1; i = i + 1) begin
+        if (taken[i] && !free[i+1]) begin
+          fits_free = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  wire [ROOM_SPAN-1:0] queue_free;
+
+  genvar room;
+  generate
+    for (room = 0; room < ROOM_SPAN; room = room + 1) begin : g_room
+      assign queue_free[room] = queue_count <= QUEUE_DEPTH - room;
+    end
+  endgenerate
+
+  // D1's lanes are a prefix, so their valid bits are the thermometer code of their number.
+  wire [SPAN-1:0] d1_above = {{(SPAN - LANES) {1'b0}}, d1_valid};
+  wire [LANES:0] d1_size = {d1_above[LANES-1:0], 1'b1} & ~d1_above[LANES:0];
+  wire group_fits = fits_free(d1_above, queue_free[LANES+:SPAN]);
+
+  // Each slot is tested as the head, with the slot after it as the second entry, and the head
+  // slot selects the results.
+  wire [DEPTH-1:0] slot_head_fits;
+  wire [DEPTH-1:0] slot_pair_fits;
+  wire [DEPTH-1:0] slot_group_head;
+  wire [DEPTH-1:0] slot_group_pair;
+  wire [PAIR_W-1:0] slot_pair_uops[0:DEPTH-1];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      wire [CNT_W-1:0] own_uops = count_uops_reg[entry];
+      wire [CNT_W-1:0] next_uops = count_uops_reg[(entry+1)%DEPTH];
+
+      wire [SPAN-1:0] own_above = above(own_uops);
+      wire [SPAN-1:0] pair_above = sum_above(own_above, above(next_uops));
+      wire [SPAN-1:0] head_lanes = sum_above(d1_above, own_above);
+      wire [SPAN-1:0] pair_lanes = sum_above(d1_above, pair_above);
+      wire head_room = fits_free(head_lanes, queue_free[0+:SPAN]);
+      wire pair_room = fits_free(pair_lanes, queue_free[0+:SPAN]);
+
+      assign slot_head_fits[entry] = !head_lanes[UOPS] && head_room;
+      assign slot_pair_fits[entry] = !pair_lanes[UOPS] && pair_room;
+      assign slot_group_head[entry] = fits_free(head_lanes, queue_free[LANES+:SPAN]);
+      assign slot_group_pair[entry] = fits_free(pair_lanes, queue_free[LANES+:SPAN]);
+      assign slot_pair_uops[entry] = {{(PAIR_W - CNT_W) {1'b0}}, own_uops} +
+          {{(PAIR_W - CNT_W) {1'b0}}, next_uops};
+    end
+  endgenerate
+
+  wire head_write = held_one && !fence_hold && !head_older && slot_head_fits[head_reg];
+  wire second_write = head_write && held_two && !second_older && slot_pair_fits[head_reg];
 
   // The stage's block leaves into a free entry, also into one that a write frees in the cycle.
   // A full queue is no reason of the stage's wait flag, which comes from flops.
   assign open = count_reg != FULL || head_write;
 
-  // entries shifted behind D1's lanes, from flops only
+  // second entry behind the head's lanes
   wire [UOPS-1:0] head_valid = valid_reg[head_reg];
   wire [UOPS*UOP_W-1:0] head_uop = uop_reg[head_reg];
   wire [UOPS-1:0] second_valid = valid_reg[second];
   wire [UOPS*UOP_W-1:0] second_uop = uop_reg[second];
-  reg [UOPS-1:0] merge_valid;
-  reg [UOPS*UOP_W-1:0] merge_uop;
+  wire [SPAN-1:0] head_above = above(head_count);
+  wire [UOPS-1:0] head_covers = head_above[UOPS-1:0];
+  wire [UOPS:0] head_size = {head_covers, 1'b1} & ~head_above;
 
-  always @* begin : merge
+  reg [UOPS-1:0] behind_valid;
+  reg [UOPS*UOP_W-1:0] pair_uop;
+
+  always @* begin : place_second
     integer lane;
     integer from;
-    merge_valid = {UOPS{1'b0}};
-    merge_uop   = {(UOPS * UOP_W) {1'b0}};
+    behind_valid = {UOPS{1'b0}};
+    for (lane = 0; lane < UOPS; lane = lane + 1) begin
+      pair_uop[UOP_W*lane+:UOP_W] = {UOP_W{head_covers[lane]}} & head_uop[UOP_W*lane+:UOP_W];
+      for (from = 0; from <= lane; from = from + 1) begin
+        behind_valid[lane] = behind_valid[lane] | (head_size[lane-from] & second_valid[from]);
+        pair_uop[UOP_W*lane+:UOP_W] = pair_uop[UOP_W*lane+:UOP_W] |
+            ({UOP_W{head_size[lane-from]}} & second_uop[UOP_W*from+:UOP_W]);
+      end
+    end
+  end
+
+  // both entries behind D1's lanes
+  reg [UOPS-1:0] merge_head_valid;
+  reg [UOPS-1:0] merge_second_valid;
+  reg [UOPS*UOP_W-1:0] merge_uop;
+
+  always @* begin : place_pair
+    integer lane;
+    integer from;
+    merge_head_valid = {UOPS{1'b0}};
+    merge_second_valid = {UOPS{1'b0}};
+    merge_uop = {(UOPS * UOP_W) {1'b0}};
     for (lane = 0; lane < UOPS; lane = lane + 1) begin
       for (from = 0; from <= lane; from = from + 1) begin
-        if (lane - from == {28'd0, d1_count}) begin
-          merge_valid[lane] = head_valid[from];
-          merge_uop[UOP_W*lane+:UOP_W] = head_uop[UOP_W*from+:UOP_W];
-        end
-      end
-      for (from = 0; from <= lane; from = from + 1) begin
-        if (second_write && lane - from == {27'd0, head_lanes}) begin
-          merge_valid[lane] = second_valid[from];
-          merge_uop[UOP_W*lane+:UOP_W] = second_uop[UOP_W*from+:UOP_W];
+        if (lane - from <= LANES) begin
+          merge_head_valid[lane] = merge_head_valid[lane] | (d1_size[lane-from] & head_valid[from]);
+          merge_second_valid[lane] = merge_second_valid[lane] |
+              (d1_size[lane-from] & behind_valid[from]);
+          merge_uop[UOP_W*lane+:UOP_W] = merge_uop[UOP_W*lane+:UOP_W] |
+              ({UOP_W{d1_size[lane-from]}} & pair_uop[UOP_W*from+:UOP_W]);
         end
       end
     end
   end
 
+  // The stage's block is written only with no entry held, so the held count selects the data,
+  // and the write decisions reach only the valid bits.
+  wire [UOPS-1:0] merge_valid = merge_head_valid | (merge_second_valid & {UOPS{second_write}});
+
   assign write = head_write || pass;
   assign write_live = (head_write && !dropped(head_ptr)) || pass;
-  assign write_valid = head_write ? merge_valid : stage_uop_valid;
-  assign write_uop = head_write ? merge_uop : stage_uop;
-  assign write_count = head_write ? head_count : stage_count;
+  assign write_valid = held_one ? merge_valid : stage_uop_valid;
+  assign write_uop = held_one ? merge_uop : stage_uop;
+  assign write_count = held_one ? head_count : stage_count;
   assign second_live = second_write && !dropped(second_ptr);
+  assign pair_count = slot_pair_uops[head_reg][CNT_W-1:0];
 
-  // D1's lanes are written with the entries, and D0's group reaches the queue behind them
-  wire [6:0] written_room = second_write ? both_room : head_write ? head_room :
-      {1'b0, queue_count} + {3'd0, d1_count};
-  assign issue_allow = written_room <= QUEUE_DEPTH - LANES;
+  assign issue_allow = second_write ? slot_group_pair[head_reg] :
+      head_write ? slot_group_head[head_reg] : group_fits;
 
   // D0 issues no block younger than an entry that stays unwritten after this cycle
-  wire gate_valid = second_write ? held_three : head_write ? held_two : held_one;
-  wire [PTR_W-1:0] gate_ptr = second_write ? third_ptr : head_write ? second_ptr : head_ptr;
+  wire head_gate = !held_one || head_behind_d0;
+  wire second_gate = !held_two || second_behind_d0;
+  wire third_gate = !held_three || third_behind_d0;
+  wire head_gate_next = !held_one || younger(head_ptr, d0_next_ptr);
+  wire second_gate_next = !held_two || younger(second_ptr, d0_next_ptr);
+  wire third_gate_next = !held_three || younger(third_ptr, d0_next_ptr);
 
-  assign d0_head_allow = !gate_valid || younger(gate_ptr, d0_head_ptr);
-  assign d0_next_allow = !gate_valid || younger(gate_ptr, d0_next_ptr);
+  assign d0_head_allow = second_write ? third_gate : head_write ? second_gate : head_gate;
+  assign d0_next_allow = second_write ? third_gate_next : head_write ? second_gate_next :
+      head_gate_next;
 
   // The block handed over to the stage in this cycle will find its final prediction and a
   // free entry in its first stage cycle, as far as registers tell. Fetch holds the icache

@@ -69,6 +69,10 @@ module hf_uopc_checker (
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) order_ok);
 
+  // D1's count is encoded from its last valid lane
+  a_d1_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n) (d1_valid_reg & (d1_valid_reg + 1'b1)) == 0);
+
   // queue credit
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= `HF_UOPQ_DEPTH);

@@ -17,7 +17,7 @@ module hf_write_queue_checker #(
     input logic write,
     input logic write_second,
     input logic [`HF_UC_CNT_W-1:0] head_uops,
-    input logic [`HF_UC_CNT_W-1:0] second_uops,
+    input logic [`HF_UC_CNT_W-1:0] pair_uops,
     input logic pass,
     input logic [$clog2(DEPTH+1)-1:0] count,
     input logic [$clog2(DEPTH)-1:0] head,
@@ -95,7 +95,7 @@ module hf_write_queue_checker #(
   a_write_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
       write |-> $countones(queue_in_valid) ==
-          $countones(d1_valid) + int'(head_uops) + (write_second ? int'(second_uops) : 0));
+          $countones(d1_valid) + int'(write_second ? pair_uops : head_uops));
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> count < DEPTH || write);
   a_count_bound :
@@ -190,7 +190,7 @@ bind hf_uopc hf_write_queue_checker u_write_queue_checker (
     .write(g_write_queue.u_write_queue.head_write),
     .write_second(g_write_queue.u_write_queue.second_write),
     .head_uops(g_write_queue.u_write_queue.head_count),
-    .second_uops(g_write_queue.u_write_queue.second_count),
+    .pair_uops(g_write_queue.u_write_queue.pair_count),
     .pass(g_write_queue.u_write_queue.pass),
     .count(g_write_queue.u_write_queue.count_reg),
     .head(g_write_queue.u_write_queue.head_reg),
