@@ -806,7 +806,8 @@ module tb_uopc_e;
   endtask
 
   // Events of the write cycle: a redirect that names the second entry and drops it while the
-  // head is kept, then a fence, which also empties the loop buffer.
+  // head is kept, a keeping redirect of the head, which drops the second entry's lanes in the
+  // queue, then a fence, which also empties the loop buffer.
   task automatic write_cycle_events();
     logic [PTR_W-1:0] head_ptr;
     logic [PTR_W-1:0] second_ptr;
@@ -831,6 +832,27 @@ module tb_uopc_e;
     drain();
     if (hits - hits_before != 1) begin
       fail_check($sformatf("%0d blocks counted for a head kept and a second dropped, want 1",
+                           hits - hits_before));
+    end
+
+    two_held(head_ptr, second_ptr);
+    hits_before = hits;
+    rd_valid = 1'b1;
+    rd_keep = 1'b1;
+    rd_ptr = head_ptr;
+    #1;
+    if (!second_written()) fail_check("no two-entry write for the keeping redirect of the head");
+    @(posedge clk);
+    #1 rd_valid = 1'b0;
+    rd_keep = 1'b0;
+    drop_expected(head_ptr);
+    next_ptr = ptr_after(head_ptr);
+    if (write_queue_count() != 0) begin
+      fail_check("write queue holds an entry after a keeping redirect of the head");
+    end
+    drain();
+    if (hits - hits_before != 1) begin
+      fail_check($sformatf("%0d blocks counted for a kept head and its dropped second, want 1",
                            hits - hits_before));
     end
 
