@@ -123,8 +123,9 @@ module hf_uopc_write_queue #(
   wire head_older = d0_valid ? head_behind_d0 : pdec_hold_valid && head_behind_hold;
   wire second_older = d0_valid ? second_behind_d0 : pdec_hold_valid && second_behind_hold;
 
-  // Lane and room limits are tested on thermometer codes, which add without a carry: bit i of a
-  // code is set when the number is above i. Sums past the eight lanes of a write are alike.
+  // Lane and room limits are tested on thermometer codes, in which bit i is set when the number
+  // is above i. Such codes add without a carry, and every sum past the eight lanes of a write
+  // has the same code.
   function [SPAN-1:0] above;
     input [CNT_W-1:0] number;
     begin
@@ -147,7 +148,8 @@ module hf_uopc_write_queue #(
     end
   endfunction
 
-  // Bit i of free is set when the queue has i entries more than the limit free.
+  // A sum fits when the queue has that many entries free beyond a base, and bit i of free is
+  // set when the base plus i entries are free.
   function fits_free;
     input [SPAN-1:0] taken;
     input [SPAN-1:0] free;
@@ -162,6 +164,7 @@ module hf_uopc_write_queue #(
     end
   endfunction
 
+  // free entries of the micro-op queue
   wire [ROOM_SPAN-1:0] queue_free;
 
   genvar room;
