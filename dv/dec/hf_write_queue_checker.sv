@@ -14,6 +14,8 @@ module hf_write_queue_checker #(
     input logic fence_hold,
     input logic push,
     input logic [`HF_FTQ_PTR_W-1:0] push_ptr,
+    input logic [`HF_UC_BLOCK_UOPS-1:0] push_valid,
+    input logic [`HF_UC_CNT_W-1:0] push_uops,
     input logic write,
     input logic write_second,
     input logic [`HF_UC_CNT_W-1:0] head_uops,
@@ -96,6 +98,10 @@ module hf_write_queue_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       write |-> $countones(queue_in_valid) ==
           $countones(d1_valid) + int'(write_second ? pair_uops : head_uops));
+  // the write places entries by their counts, so a block holds exactly its first lanes
+  a_push_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push |-> int'(push_uops) <= UOPS && push_valid == ~({UOPS{1'b1}} << push_uops));
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> count < DEPTH || write);
   a_count_bound :
@@ -187,6 +193,8 @@ bind hf_uopc hf_write_queue_checker u_write_queue_checker (
     .fence_hold(fence_hold),
     .push(g_write_queue.u_write_queue.push),
     .push_ptr(g_write_queue.u_write_queue.stage_ptr),
+    .push_valid(g_write_queue.u_write_queue.stage_uop_valid),
+    .push_uops(g_write_queue.u_write_queue.stage_count),
     .write(g_write_queue.u_write_queue.head_write),
     .write_second(g_write_queue.u_write_queue.second_write),
     .head_uops(g_write_queue.u_write_queue.head_count),
