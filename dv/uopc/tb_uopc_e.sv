@@ -386,6 +386,8 @@ module tb_uopc_e;
       if (uw_valid && dut.g_write_queue.u_write_queue.count_reg != 0) queued_writebacks++;
       pop_last <= uc_pop;
       pop_ptr_last <= dut.u_deliver.ptr_reg;
+    end else begin
+      pop_last <= 1'b0;
     end
   end
 
@@ -542,6 +544,21 @@ module tb_uopc_e;
     end
   end
 
+  // micro-ops supplied: the live lanes of each queue write that do not come from D1
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int supplied;
+      supplied = 0;
+      for (int j = 0; j < `HF_UC_BLOCK_UOPS; j++) begin
+        if (dut.u_queue.in_live[j] && !(j < `HF_DEC_W && dut.d1_valid_reg[j])) supplied++;
+      end
+      if (int'(dut.uc_delivered) != supplied) begin
+        fail_check($sformatf("%0d micro-ops supplied counted, %0d written", dut.uc_delivered,
+                             supplied));
+      end
+    end
+  end
+
   // Icache blocks and the two-block loop in turn: the loop's blocks wait in the write queue
   // while the decoders take four instructions a cycle, and the head follows D1's last lanes in
   // one write. Then both loop blocks wait behind an older block in predecode's hold and are
@@ -594,6 +611,333 @@ module tb_uopc_e;
     end
     if (behind_d1 == 0) fail_check("no write-queue block written behind D1's lanes");
     if (two_blocks == 0) fail_check("no two write-queue blocks written in one cycle");
+  endtask
+
+
+  // straight-line block of n compressed additions that ends at the window's last parcel
+  function automatic block_t straight(input logic [VA_W-1:0] va, input int n);
+    block_t x;
+    x.start = window_of(va) + VA_W'(2 * (PARCELS - n));
+    x.end_parcel = PARCELS - 1;
+    x.taken = 1'b0;
+    x.target = '0;
+    x.insns.delete();
+    for (int p = PARCELS - n; p < PARCELS; p++) begin
+      x.insns.push_back(c_addi(window_of(va) + VA_W'(2 * p), 1 + p, 3));
+    end
+    return x;
+  endfunction
+
+  function automatic bit head_written();
+    return dut.g_write_queue.u_write_queue.head_write;
+  endfunction
+
+  function automatic bit second_written();
+    return dut.g_write_queue.u_write_queue.second_write;
+  endfunction
+
+  // Two-entry writes at their limits. A (five micro-ops) and B (three) come from the loop
+  // buffer in loop order, X and Y are icache blocks.
+  task automatic two_entry_cases();
+    block_t x;
+    block_t y;
+    block_t f;
+    expect_t later[$];
+    logic [VA_W-1:0] va;
+    int hits_before;
+    va = 48'hd000;
+    ready_percent = 100;
+    f = straight(va, 4);
+    va = window_of(va) + `HF_WIN_BYTES;
+    decode_block(f);
+    drain();
+
+    // a redirect of every block in the cycle of a two-entry write: neither block is counted
+    pdec_busy = 1'b1;
+    pdec_hold_valid = 1'b1;
+    pdec_hold_ptr = f.ptr;
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    if (write_queue_count() != 2) fail_check("two entries not held behind the older block");
+    hits_before = hits;
+    pdec_busy = 1'b0;
+    pdec_hold_valid = 1'b0;
+    rd_valid = 1'b1;
+    rd_all = 1'b1;
+    #1;
+    if (!second_written()) fail_check("no two-entry write for the redirect case");
+    @(posedge clk);
+    #1 rd_valid = 1'b0;
+    rd_all = 1'b0;
+    expected.delete();
+    if (write_queue_count() != 0) begin
+      fail_check($sformatf("write queue holds %0d entries after a redirect of every block",
+                           write_queue_count()));
+    end
+    drain();
+    if (hits != hits_before) begin
+      fail_check($sformatf("%0d blocks counted in a two-entry write dropped by a redirect",
+                           hits - hits_before));
+    end
+
+    // X (four lanes) in D1 with B behind them as the head; A does not fit beside them, and Y,
+    // younger than A, stays in D0 until A is written
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    pdec_busy = 1'b1;
+    pdec_hold_valid = 1'b1;
+    x = straight(va, 4);
+    va = window_of(va) + `HF_WIN_BYTES;
+    x.ptr = next_ptr;
+    next_ptr = ptr_after(next_ptr);
+    pdec_hold_ptr = x.ptr;
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    if (write_queue_count() != 2) fail_check("entries not held behind X");
+    later = expected;
+    expected.delete();
+    expect_block(x, x.end_parcel, x.taken);
+    foreach (later[n]) expected.push_back(later[n]);
+    pdec_busy = 1'b0;
+    pdec_hold_valid = 1'b0;
+    predecode(x);
+    y = straight(va, 4);
+    va = window_of(va) + `HF_WIN_BYTES;
+    decode_block(y);
+    drain();
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    drain();
+
+    // X between the two entries: the queue drains from full with X in D0, so that both entries
+    // fit in one write while X is still older than the second
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+    #1;
+    for (int n = 0; n < 4; n++) begin
+      f = straight(va, 8);
+      va = window_of(va) + `HF_WIN_BYTES;
+      decode_block(f);
+    end
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    x = straight(va, 4);
+    va = window_of(va) + `HF_WIN_BYTES;
+    decode_block(x);
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    if (write_queue_count() != 2) fail_check("entries around X not held");
+    ready_percent = 100;
+    drain();
+
+    // room: queue at 26, head of five and second of three, rename stopped
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+    #1;
+    for (int n = 0; n < 4; n++) begin
+      f = straight(va, n == 3 ? 2 : 8);
+      va = window_of(va) + `HF_WIN_BYTES;
+      decode_block(f);
+    end
+    repeat (6) @(posedge clk);
+    #1;
+    if (dut.queue_count != 26) fail_check($sformatf("queue at %0d, want 26", dut.queue_count));
+    pdec_busy = 1'b1;
+    pdec_hold_valid = 1'b1;
+    pdec_hold_ptr = f.ptr;
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    pdec_busy = 1'b0;
+    pdec_hold_valid = 1'b0;
+    #1;
+    if (!head_written() || second_written()) fail_check("second entry written past the queue's room");
+    repeat (4) @(posedge clk);
+    #1 ready_percent = 100;
+    drain();
+
+    // D0's credit: queue at 22, both entries written (30), Y in D0 must wait
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+    #1;
+    for (int n = 0; n < 3; n++) begin
+      f = straight(va, n == 2 ? 6 : 8);
+      va = window_of(va) + `HF_WIN_BYTES;
+      decode_block(f);
+    end
+    repeat (6) @(posedge clk);
+    #1;
+    if (dut.queue_count != 22) fail_check($sformatf("queue at %0d, want 22", dut.queue_count));
+    pdec_busy = 1'b1;
+    pdec_hold_valid = 1'b1;
+    pdec_hold_ptr = f.ptr;
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    pdec_busy = 1'b0;
+    pdec_hold_valid = 1'b0;
+    y = straight(va, 4);
+    va = window_of(va) + `HF_WIN_BYTES;
+    fork
+      decode_block(y);
+      begin
+        #1;
+        if (!second_written() || dut.issue_allow) fail_check("D0 issues past the room of a two-entry write");
+        repeat (4) @(posedge clk);
+        #1 ready_percent = 100;
+      end
+    join
+    drain();
+  endtask
+
+  // The two loop blocks wait in the write queue behind an older block in predecode's hold,
+  // which leaves in the returned cycle, so that both are written in it unless that cycle's
+  // inputs stop them.
+  task automatic two_held(output logic [PTR_W-1:0] head_ptr, output logic [PTR_W-1:0] second_ptr);
+    block_t f;
+    f = straight(48'he000, 4);
+    decode_block(f);
+    drain();
+    pdec_busy = 1'b1;
+    pdec_hold_valid = 1'b1;
+    pdec_hold_ptr = f.ptr;
+    head_ptr = next_ptr;
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    second_ptr = next_ptr;
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    if (write_queue_count() != 2) fail_check("two entries not held behind the older block");
+    pdec_busy = 1'b0;
+    pdec_hold_valid = 1'b0;
+  endtask
+
+  // Events of the write cycle: a redirect that names the second entry and drops it while the
+  // head is kept, a keeping redirect of the head, which drops the second entry's lanes in the
+  // queue, then a fence, which also empties the loop buffer.
+  task automatic write_cycle_events();
+    logic [PTR_W-1:0] head_ptr;
+    logic [PTR_W-1:0] second_ptr;
+    int hits_before;
+    ready_percent = 100;
+
+    two_held(head_ptr, second_ptr);
+    hits_before = hits;
+    rd_valid = 1'b1;
+    rd_flush_self = 1'b1;
+    rd_ptr = second_ptr;
+    #1;
+    if (!second_written()) fail_check("no two-entry write for the redirect of the second entry");
+    @(posedge clk);
+    #1 rd_valid = 1'b0;
+    rd_flush_self = 1'b0;
+    drop_expected(head_ptr);
+    next_ptr = second_ptr;
+    if (write_queue_count() != 0) begin
+      fail_check("write queue holds an entry after its two-entry write");
+    end
+    drain();
+    if (hits - hits_before != 1) begin
+      fail_check($sformatf("%0d blocks counted for a head kept and a second dropped, want 1",
+                           hits - hits_before));
+    end
+
+    two_held(head_ptr, second_ptr);
+    hits_before = hits;
+    rd_valid = 1'b1;
+    rd_keep = 1'b1;
+    rd_ptr = head_ptr;
+    #1;
+    if (!second_written()) fail_check("no two-entry write for the keeping redirect of the head");
+    @(posedge clk);
+    #1 rd_valid = 1'b0;
+    rd_keep = 1'b0;
+    drop_expected(head_ptr);
+    next_ptr = ptr_after(head_ptr);
+    if (write_queue_count() != 0) begin
+      fail_check("write queue holds an entry after a keeping redirect of the head");
+    end
+    drain();
+    if (hits - hits_before != 1) begin
+      fail_check($sformatf("%0d blocks counted for a kept head and its dropped second, want 1",
+                           hits - hits_before));
+    end
+
+    two_held(head_ptr, second_ptr);
+    hits_before = hits;
+    fence_hold = 1'b1;
+    #1;
+    if (head_written()) fail_check("write queue writes in a fence cycle");
+    @(posedge clk);
+    #1 fence_hold = 1'b0;
+    expected.delete();
+    if (write_queue_count() != 0) begin
+      fail_check("write queue kept an entry through a fence in its write cycle");
+    end
+    drain();
+    if (hits != hits_before) fail_check("blocks counted in a fence cycle");
+  endtask
+
+  // A reset in the cycle of a two-entry write, then a block from predecode in the first cycle
+  // after it. Nothing from before the reset reaches rename.
+  task automatic write_cycle_reset();
+    logic [PTR_W-1:0] head_ptr;
+    logic [PTR_W-1:0] second_ptr;
+    block_t x;
+    ready_percent = 100;
+    #1 pred_flush = 1'b1;
+    @(posedge clk);
+    #1 pred_flush = 1'b0;
+    decode_block(block_b);
+    decode_block(block_a);
+    decode_block(block_b);
+    drain();
+    two_held(head_ptr, second_ptr);
+    rst_n = 1'b0;
+    @(posedge clk);
+    #1;
+    if (m_uop_valid != 0) fail_check("micro-ops shown at rename in reset");
+    if (write_queue_count() != 0) fail_check("write queue holds an entry in reset");
+    expected.delete();
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    x = straight(48'hf000, 6);
+    decode_block(x);
+    drain();
+    if (write_queue_count() != 0) fail_check("write queue holds an entry after the reset");
+  endtask
+
+  // Icache blocks of one to eight micro-ops and loop-buffer pairs in random turns, under random
+  // rename back-pressure, so that entries meet D1 groups of every size at the queue write.
+  task automatic random_merges(input int rounds);
+    block_t x;
+    logic [VA_W-1:0] va;
+    int two_before;
+    int behind_before;
+    va = 48'h18000;
+    two_before = two_blocks;
+    behind_before = behind_d1;
+    #1 pred_flush = 1'b1;
+    @(posedge clk);
+    #1 pred_flush = 1'b0;
+    decode_block(block_b);
+    decode_block(block_a);
+    decode_block(block_b);
+    drain();
+    for (int round = 0; round < rounds; round++) begin
+      ready_percent = $urandom_range(0, 4) == 0 ? 100 : $urandom_range(5, 40);
+      for (int n = $urandom_range(0, 5); n > 0; n--) begin
+        x = straight(va, $urandom_range(1, PARCELS));
+        decode_block(x);
+        va = window_of(va) + `HF_WIN_BYTES;
+      end
+      supply(block_a, 0, 1, 7, 1, SECOND, 1);
+      if ($urandom_range(0, 1) == 1) begin
+        x = straight(va, $urandom_range(1, PARCELS));
+        decode_block(x);
+        va = window_of(va) + `HF_WIN_BYTES;
+      end
+      supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    end
+    ready_percent = 100;
+    drain();
+    $display("random merges: %0d writes behind D1's lanes, %0d of two blocks",
+             behind_d1 - behind_before, two_blocks - two_before);
+    if (behind_d1 == behind_before || two_blocks == two_before) begin
+      fail_check("random merges wrote no block behind D1's lanes or no two blocks at once");
+    end
   endtask
 
   initial begin
@@ -721,7 +1065,15 @@ module tb_uopc_e;
 
     merged_writes();
 
+    two_entry_cases();
+
+    write_cycle_events();
+
+    random_merges(200);
+
     stale_straddle();
+
+    write_cycle_reset();
 
     $display("tb_uopc_e: %0d micro-ops renamed, %0d blocks supplied, %0d captures, queue peak %0d",
              renamed, hits, captures, queue_peak);
