@@ -167,18 +167,43 @@ those micro-ops is at most 32. The second entry is written with the head
 when it is ready as well and the micro-ops of D1, the head and the second
 entry meet the same two limits. The queue write carries D1's valid lanes
 first, then the head's micro-ops and then the second entry's, so the
-micro-ops enter the queue in FTQ order. The entries are shifted behind D1's
-lanes from their registers, and a block written at once from the stage
-keeps its own path, because D1 is then empty.
+micro-ops enter the queue in FTQ order.
 
 D0 issues no lane of a block that is younger than an entry that stays in
-the write queue after the cycle. In a cycle in which the write queue
-writes, D0's room test adds the micro-ops of the written entries to those
-of D1. Redirects drop entries by pointer, and ``fence_hold`` empties the
-queue. Each block written into the micro-op queue that no redirect of its
-cycle drops raises one event bit, ``HF_EVD_UC_HIT`` for a block written at
-once or for the head and ``HF_EVD_UC_HIT_SECOND`` for the second entry, and
-its micro-ops are added to ``uc_delivered``.
+the write queue after the cycle. That entry is the head when nothing is
+written, the second entry after a write of the head alone and the third
+after a write of two. In a cycle in which the write queue writes, D0's room
+test adds the micro-ops of the written entries to those of D1. Redirects
+drop entries by pointer, also in their write cycle, and ``fence_hold``
+empties the write queue and stops its write. Each block written into the
+micro-op queue that no redirect of its cycle drops raises one event bit,
+``HF_EVD_UC_HIT`` for a block written at once or for the head and
+``HF_EVD_UC_HIT_SECOND`` for the second entry, and its micro-ops are added
+to ``uc_delivered``.
+
+A redirect that keeps its named block can name a block that is written in
+the redirect's cycle. When it names the head in a write of two entries,
+both entries are written, and the micro-op queue clears the second entry's
+lanes by their own pointers, as it does for every lane written in a
+redirect cycle. The second entry is not counted.
+
+The write decisions and the data of the write are formed from registers.
+D1's valid bits are a prefix, so they are the thermometer code of D1's
+micro-op count, and the count of every entry is decoded into the same code.
+Thermometer codes add without a carry chain. The lane limit is read from
+the sum, and the room test compares the queue count with one constant for
+each possible sum. Both limits are formed for every slot as the head, with
+the slot after it as the second entry, and the head pointer selects the
+results. D0's room test and its gate on the oldest unwritten entry are
+formed for all three outcomes of the cycle (nothing, the head, or both
+entries written), and the write decisions select among them. The second
+entry is placed behind the head's micro-ops in every cycle, and both are
+shifted behind D1's lanes by D1's count, so the write decisions reach only
+the valid bits of the queue write. The write data are taken from the
+entries when the write queue holds one and from the stage otherwise, so a
+block written at once keeps its own path. The micro-ops supplied are the
+head's count, or the sum of both counts, which is also formed from
+registers, when the second entry is written and survives its cycle.
 
 The stage keeps its block, with the wait flag raised, while fetch holds a
 window in its output queue, because a straddle in that window may need the
@@ -217,9 +242,12 @@ Assertion                               Checked
                                         the instruction buffer, the predecode
                                         record or its hold register
 ``a_second_with_head``                  The second entry is written only with
-                                        the head
+                                        the head and only when it is held
 ``a_write_whole``                       A write carries every lane of D1 and
                                         every micro-op of each written entry
+``a_push_prefix``                       A block enters the write queue with
+                                        exactly its first lanes valid, as many
+                                        as its micro-op count
 ``a_no_overflow``, ``a_count_bound``    A block enters only with room
 ``a_push_in_order``                     Entries in FTQ order, none entered with
                                         a redirect that drops it
@@ -232,7 +260,24 @@ Assertion                               Checked
 ======================================  ========================================
 
 The checker ``dv/dec/hf_write_queue_checker.sv`` binds itself to every
-``hf_uopc`` of E.
+``hf_uopc`` of E. Three assertions of the decode checkers, which are bound
+in both builds, cover the rest of the merged write.
+
+==========================================  ========================================
+Assertion                                   Checked
+==========================================  ========================================
+``a_d1_prefix`` (``hf_uopc_checker``)       D1's valid lanes are a prefix
+``a_soft_redirect_spares_queue``            A redirect without ``rd_all`` or
+(``hf_uopc_queue_checker``)                 ``rd_flush_self`` (an early redirect or
+                                            an override) clears no entry already in
+                                            the micro-op queue
+``a_soft_redirect_clears_behind_named``     Such a redirect clears lanes written in
+(``hf_uopc_queue_checker``)                 its cycle only when a live lane of its
+                                            named block is written with them
+==========================================  ========================================
+
+``a_one_queue_writer`` of ``hf_uc_power_checker``, which forbids a write of
+the delivery stage beside live D1 lanes, holds in P only.
 
 Record check
 ~~~~~~~~~~~~
@@ -265,6 +310,9 @@ Bit of ``events``           Bit   P                                   E
                                                                       with the head
 ==========================  ====  ==================================  ==================================
 
+Counter 14 adds bits 0 and 7, so in E it can step by two in a cycle, and
+counter 18 adds the micro-ops of both blocks (``uc_delivered``).
+
 Unit tests
 ~~~~~~~~~~
 
@@ -288,12 +336,29 @@ order, and the write-back of each block comes in the cycle after it leaves
 the stage. A keeping redirect of the second entry drops the third, a block
 in predecode's hold keeps the head back only while it is older, a redirect
 of every block in the head's write cycle leaves the block uncounted, and a
-fence empties the queue without counting its blocks. Icache blocks of up to
-eight compressed instructions and the two-block loop are then sent in turn,
-so that the head is written behind D1's lanes, and both loop blocks are held
-behind an older block in predecode's hold register and written in one cycle
-when it leaves. The testbench fails unless it sees both kinds of write at
-the queue input and counts, from event bits 0 and 7, every block supplied.
+fence empties the queue without counting its blocks.
+
+Icache blocks of up to eight compressed instructions and the two-block loop
+are then sent in turn, so that the head is written behind D1's last lanes,
+and both loop blocks wait behind an older block in predecode's hold register
+and are written in one cycle when it leaves. The testbench fails unless it
+sees both kinds of write and counts, from event bits 0 and 7, every block
+supplied. Writes of two entries are driven at the room, lane and order
+limits and against D0's room test. A redirect of every block, a redirect
+that names the second entry and drops it, a redirect that keeps the head, a
+fence and a reset each meet a write of two entries in its cycle. With the
+kept head, the head reaches rename and is counted, and nothing of the second
+entry does. A block from predecode follows in the first cycle after the
+reset. The micro-ops supplied (``uc_delivered``) are compared in every cycle
+with the live lanes of the queue write that do not come from D1. Icache
+blocks of one to eight micro-ops and the two loop blocks are also sent in
+random turns for 200 rounds under random rename back-pressure, with an
+icache block between the loop blocks in half of the rounds. That case fails
+unless its rounds write an entry behind D1's lanes and two entries in one
+cycle at least once each (98 and 15 times with the seed of the target).
+``make test-ctl-e`` raises event bits 0 and 7 together in three rounds and
+bit 0 alone in thirteen, and requires counter 14 to read 19.
+
 ``make test-dec-e`` runs the decoder testbench of P with the E definitions.
 The predecode and decode testbench (``tb_pdec``) runs in P only.
 
@@ -683,7 +748,8 @@ the cycle, the bar of the new one is kept. The inner loop is then captured
 at its next trigger, and the enclosing loop is left alone for 16 barred
 triggers. A body that the miss count empties bars nothing. Its loop is
 captured again by the rules above at a later trigger, and a pass of it that
-does not fit is barred by the overflow rule.
+does not fit is barred by the overflow rule. When the watch and the miss
+count empty a body in the same cycle, the bar applies.
 
 Supply
 ~~~~~~
