@@ -273,7 +273,8 @@ Block (br_interp)       BTB entry
 
 The set index XORs the start parcel into set bits 9:6, so the blocks of one
 window fall into different sets. The predictor tables index with the start
-parcel XORed into address bits 16:13 for the same reason. The micro-BTB
+parcel XORed into address bits 16:13 for the same reason, and the micro-op
+cache folds the start parcel pair into the low bits of its set. The micro-BTB
 stores a not-taken block's fall-through as its target, so F0 follows a cut
 with no adder in its one-cycle loop, and F2 compares the target of not-taken
 blocks too, so a micro-BTB alias with a stale fall-through is overridden.

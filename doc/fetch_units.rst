@@ -930,13 +930,19 @@ the delivery stage that writes hits into the micro-op queue.
 Organisation
 ~~~~~~~~~~~~
 
-There are 32 sets of 6 ways. The tag state of each way is kept in flops: a
+There are 32 sets of 6 ways. The set of a block is formed from its start
+address by the rule of the Interface document (Micro-op cache), in the
+function of ``rtl/include/hf_uc_set.vh``. The IF0 lookup, the fill request
+and the read port (the IF1 block and a held IF2 block) use the same
+function. The tag state of each way is kept in flops: a
 valid bit, a 20-bit partial tag, the block's start and end parcels, a pair
 flag, a tail flag, a jump flag and the way of its partner. The jump flag is
 set when the line's last instruction is its first ``JAL`` or ``CALL`` and
 ends inside the window. The partial tag is
 ``VA[29:10] ^ VA[47:30] ^ {ASID, priv, mode}``, with the ASID and mode taken
-as zero without translation. The partial tags take 3,840 bits.
+as zero without translation. The partial tag leaves out ``VA[9:5]``,
+because the set and the start parcel of a line determine those bits. The
+partial tags take 3,840 bits.
 
 Each way's data is a 32 x 784-bit ``hf_ram_1r1w``, so a fill never waits for
 a read. A data line holds the full tag (``VA[47:5]``, ASID, privilege and
@@ -966,6 +972,13 @@ since the lookup) marks the fetch-buffer entry uncacheable and the block is
 issued again through the icache. A fill never writes a way and set that IF1
 reads in its write cycle (see Fill below), so every read returns a whole
 line.
+
+The set function is one XOR level on set bits 2:0. In IF0 it follows the
+selection between the fetch buffer and the FTQ head, so it is in series on
+the paths from that selection, the redirect drop of a buffered block
+included, through the lookup into ``uc_lk_hit``. The read port forms it
+from the IF1 and IF2 address registers ahead of the hold selection, and the
+fill from its request register.
 
 The delivery stage holds the head block of the fetch buffer, which is not
 popped until the stage writes the queue. In E the block leaves the stage
@@ -1255,7 +1268,9 @@ full-tag compare and go through the icache until the held line is replaced.
 Otherwise the victim is chosen in the set of the block: lines of the same
 block are replaced first, then invalid ways, then the way of a round-robin
 pointer that advances on every fill that evicted a valid line. A two-way
-block takes two ways. Evicting one way of a pair invalidates its partner.
+block takes two ways. Evicting one way of a pair invalidates its partner,
+and a fill invalidates every line of its own block in the set, both ways of
+a two-way line included, whichever ways it writes.
 
 The data macros leave a read undefined when its row is written in the same
 cycle, so the ways that IF1 reads in the fill's set are never free, and a
@@ -1269,6 +1284,15 @@ may drop a two-way block whose second way would have been free.
 block, a registered fill request and the delivery stage, and the invalidate
 cycle clears every valid bit and the same registers, so nothing decoded
 before a fence is filled after it.
+
+The bound checker ``dv/uopc/hf_uopc_cache_checker.sv`` (``a_pair_linked``)
+asserts in every cycle that each valid line of a two-way block has a valid
+partner in its set with the other part bit that links back to it, and that
+a valid one-way line is a head. It runs in ``make test-uopc``,
+``make test-uopc-p``, ``make test-dec`` and every top-level test of build P.
+It also counts the fills that replace a two-way line of their own block
+from another head way, which ``uc_overlap_pair`` requires (Top-level test
+programs document).
 
 Power
 ~~~~~

@@ -1271,7 +1271,11 @@ The micro-op cache keeps the micro-ops of decoded blocks, so that a block
 fetched again reaches rename without an icache read or decode. It holds 1,536
 micro-ops in 32 sets of 6 ways. A way holds up to 8 micro-ops, and a block of
 9 to 16 micro-ops takes two ways of its set. Blocks are looked up by their
-start address, and the set is ``VA[9:5]``.
+start address. The set of a block is ``VA[9:5] ^ {2'b00, VA[4:2]}``, the set
+of its window with the parcel pair of its start folded into the three low
+bits, so the blocks of one window are spread over up to eight sets. Parcels
+0 and 1 form one pair, so a block that starts at parcel 1 is looked up in
+the set of a block filled at parcel 0.
 
 A block is delivered from the micro-op cache only when every condition below
 holds, and through the icache and the decoders otherwise:
