@@ -175,6 +175,14 @@ uc_alias            A two-window loop at 0x8000_0000 and the same loop at
                     0xC000_0400, which has the same partial tag and set,
                     alternate in 80 visits of 12 trips. Their bodies use
                     different registers.
+overlap_pair        Two windows 1 KiB apart, in one micro-op cache set, are
+                    each called at parcel 0 and also reached through a
+                    32-bit addi at parcel 15 of the window before, whose
+                    upper half is the c.addi at parcel 0. The called block
+                    holds nine micro-ops in two ways, and the block behind
+                    the addi skips parcel 0 and holds eight in one way, so
+                    the two fills of each block replace each other; 200
+                    rounds.
 uc_cold_ubtb        72 windows in a ring, each with a branch at parcel 7 to
                     the next window, for 60 rounds; the first two rounds
                     run every branch not taken, so the cached lines reach
@@ -259,8 +267,8 @@ refill_calls        Six functions 32 KiB apart, in one BTB set and one
                     0x8000_0820. Each runs from the second window of a line
                     into the next line and returns there, every other one
                     after a jal over part of it. The first windows and the
-                    loop overfill one micro-op cache set and the second
-                    windows fill another; 400 rounds.
+                    loop's first block overfill one micro-op cache set and
+                    the second windows fill another; 400 rounds.
 cbr_loop1, 3, 7     A one-block loop at 0x8000_0000 of one, three or seven
                     compressed addi and a ``c.bnez`` always taken back to
                     its start; 4,000 blocks.
@@ -302,14 +310,25 @@ reached:
   filled first keeps its lines, the other loop's fills are dropped as fills
   of the same partial tag and start, and its blocks fail the full-tag
   compare, and at least 80 from the micro-op cache.
+* ``uc_overlap_pair``: at least 100 fills that replace a two-way line of
+  their own block from another head way, counted by the pair checker of the
+  micro-op cache (Fetch units document, Micro-op cache, Fill).
+  ``make build/top/logs/uc_overlap_pair.log`` counts 188.
 
-``refill_calls`` runs with rename ready in 90% of cycles and stalls of 20 to
-120 cycles started in 3 cycles in 1,000, and with AXI latencies of 4 to 60
-cycles. A second window then follows a first window fetched through the
-icache, misses, and after its refill hits in the micro-op cache and waits in
-the delivery stage for the older blocks that rename holds. The refill
-delivery bound does not count that wait, and the test requires a block whose
-delivery, with the wait, came at least 13 cycles after the last beat.
+``refill_calls_long`` runs ``refill_calls`` with rename ready in 90% of
+cycles and stalls of 20 to 160 cycles started in 3 cycles in 1,000, and with
+AXI latencies of 4 to 60 cycles. A second window then follows a first window
+fetched through the icache, misses, and after its refill hits in the
+micro-op cache and waits in the delivery stage for the older blocks that
+rename holds. The refill delivery bound does not count that wait, and the
+test requires a block whose delivery, with the wait, came at least 13 cycles
+after the last beat. ``refill_calls`` runs the same with stalls of 20 to 120
+cycles. Since the micro-op cache set folds in the start parcel pair, the
+loop's blocks, which start after its calls in one window, fall into
+different sets and hit, and those stalls no longer reach the case, so
+``refill_calls`` is listed as a known failure of class cover. In single runs
+(``make build/top/logs/<run>.log``) the longest wait was 7 cycles in
+``refill_calls`` and 42 in ``refill_calls_long``.
 
 ``lat_way_stale`` replays a block start or the window-end addi of
 ``stale_way`` after the other line of its set has reached rename, so the
@@ -1256,6 +1275,157 @@ The testbench counts the ends of supply by cause from counters 24 to 27. In
 redirect, and in ``kernel_lp_strscan`` 291 and 474 times. ``lb_straddle``, whose first three records end
 with the first half of a 32-bit instruction, takes 98.6% of its micro-ops
 from the loop buffer.
+
+Block-shape programs
+--------------------
+
+``dv/scripts/block_plans.py`` writes the parcel list and loop plan of each
+program below into the build folder, and ``loop_plan.py`` turns them into a
+trace and a memory image, as it does for the nests of ``dv/tests/cases``.
+The ``lb_lanes`` programs are built on the 16-byte windows of E and are 6,000
+trace entries long. The ``uc_*`` programs are built on the 32-byte windows of
+P and are 20,000 entries long. Fillers are compressed ``addi``, so every
+parcel of a filler run starts an instruction.
+
+=====================  ===========================================================
+Program                Construction
+=====================  ===========================================================
+lb_lanes_N             Every block holds N micro-ops (N from 1 to 8) and lies in a
+                       window of its own, ended by a ``c.j`` to the next block or,
+                       for a back edge, by a ``c.bnez`` at parcel 7. The head block
+                       of the outer loop is followed by an inner loop of four
+                       blocks (three for N of 5 to 8), taken 6 times at every
+                       entry, and by two more blocks, the last of which closes the
+                       outer loop of 1,000 trips. The block after the inner exit
+                       starts at parcel 0 of the next window.
+lb_lanes_mix           As above, with blocks of 1 to 8 micro-ops, an inner loop of
+                       six blocks taken 4 times and five blocks after it.
+lb_lanes_vary_N        Blocks of N micro-ops (N from 1 to 3) and an inner loop of
+                       two blocks, taken 2, 3, 4 and 5 times at its entries in
+                       turn. An outer pass holds 9 to 15 blocks and at most 45
+                       micro-ops, so it fits the loop buffer, and the body
+                       captured around the inner loop misses in every pass whose
+                       inner trip count differs from that of the captured pass.
+lb_lanes_vary_pairs    Blocks of 1 to 3 micro-ops and an inner loop of three
+                       blocks, taken 3, 3, 5, 2, 4 and 4 times in turn.
+uc_pairs_entries       One window at 0x8000_0400 of fifteen fillers and a ``c.j``
+                       at parcel 15 back to a chain of forward ``bne`` at
+                       0x8000_0300, which enters the window in turn at the first
+                       parcel of each of its eight parcel pairs.
+uc_every_entry         As ``uc_pairs_entries``, entered at all sixteen parcels.
+uc_short_entries       As ``uc_pairs_entries``, entered at parcels 8 to 13, so the
+                       six blocks hold at most eight micro-ops each.
+uc_straddle_entries    Four windows from 0x8000_0400. The first three end with a
+                       32-bit ``addi`` across the window end, and the fourth with
+                       the ``c.j`` back to the chain. The first window is entered
+                       at parcels 0, 3, 6, 9, 12, 14 and 15.
+uc_set_ring            Eight windows 1 KiB apart from 0x8000_1000, so in one
+                       micro-op cache set, each entered at parcel 0 and left by a
+                       ``jal`` to the next, the last to the first. Their blocks
+                       hold 1 to 15 micro-ops and take 12 ways together. A ``bne``
+                       in the third window runs the second and third windows
+                       again 0, 1 or 2 times in turn.
+uc_set_fit             As ``uc_set_ring`` with three windows, whose blocks of 9 to
+                       15 micro-ops take two ways each, six in all.
+uc_shapes_fit          Three windows 1 KiB apart, each entered at parcel 0. A
+                       forward ``bne`` at parcel 6 leaves by its pattern for a
+                       ``jal`` in the next window, so the block ends at parcel 7
+                       (seven micro-ops, one way) or at a ``jal`` at parcel 14
+                       (fourteen, two ways).
+uc_shapes_ring         As ``uc_shapes_fit`` with five windows, which take ten ways
+                       when every block is long.
+=====================  ===========================================================
+
+``smc_lb`` (``dv/tests/cases/smc_lb.S``) calls a loop of 40 iterations three
+times. Its body is three blocks of compressed instructions: two ended by a
+``c.j`` to the next parcel, three ended by a ``c.j`` to the third block, and
+six ended by the ``c.bnez`` back edge. The
+program then rewrites one parcel of the body with a store and ``fence.i``
+and calls the loop three times again, in four rounds: a ``c.j`` becomes a
+``c.nop`` so that the first two blocks merge, an immediate changes, an
+``addi`` becomes a jump over two instructions, and the original body
+returns, which takes three stores and fences. The code after each fence
+starts a line of its own.
+
+The runs below check the micro-op stream of every run and, in E, the
+loop-buffer model. Where every block of a program holds N micro-ops, the run
+requires counter 18 to equal N times counter 14 (``+lb_block_uops``). Supply
+goes on after the trace ends, so counter 18 is read between two reads of
+counter 14 and must lie between N times each. In P, a run whose backend
+raises fences (``+fence_count``) requires counter 17 to equal the number of
+fences completed, and every such run, in either build, requires all its
+fences to complete. In the run names of E, K is the part of the program name
+after ``lb_lanes_``, for the programs given.
+
+===============================  ====================  ==============================================
+Runs                             Programs (K)          Stimulus and requirement
+===============================  ====================  ==============================================
+lb_lanes_K_off, _on (E)          All thirteen          Each program with CTRL 0x6 and then 0x7, at
+                                                       full rename bandwidth as the nest pairs. The on
+                                                       run may take no more cycles over trace entries
+                                                       1,500 to 5,500 and needs at least 100 blocks
+                                                       from the loop buffer
+lb_lanes_stall_K_off, _on (E)    1, 2, 3, mix,         Rename stalls of 5 to 80 cycles as in
+                                 vary_2                ``lb_stale_body``. The on run may take no more
+                                                       cycles over the whole trace, here and in the
+                                                       next two kinds
+lb_lanes_press_K_off, _on (E)    1, 2, 3, mix,         Stalls of 1 to 6 cycles that leave rename ready
+                                 vary_2, vary_pairs    in 30% of cycles, so the write queue stays full
+lb_lanes_half_K_off, _on (E)     1, 2, 3, mix,         Stalls of 1 to 8 cycles with rename ready in
+                                 vary_3                half of the cycles, retirement 6 cycles after
+                                                       delivery
+lb_lanes_inject_K (E)            1, 2, 3, mix,         CTRL 0x7, backend replays and flushes every 7
+                                 vary_pairs            cycles on average; at least one capture
+lb_lanes_inject_press_K (E)      1, 2, mix             As above under the stalls of the press runs
+lb_lanes_fencei_K (E)            2, mix                Twelve ``fence.i`` of the backend under rename
+                                                       stalls; at least one body discarded and one
+                                                       supply ended by a discard
+lb_lanes_fencei_press_K (E)      1, mix                As above under the stalls of the press runs
+lb_nest_vary_press_N_off, _on    ``lb_nest_vary_N``    The eight nests of the gen run as pairs under
+(E)                                                    stalls of 1 to 6 cycles that leave rename ready
+                                                       in 35% of cycles
+lb_fence_nest_fixed_6 (E)        ``lb_nest_fixed_6``   Eight ``fence.i`` of the backend under those
+                                                       stalls
+smc_lb, smc_lb_stall (E)         ``smc_lb``            ``+test=smc``, the second under rename stalls;
+                                                       at least one capture and four bodies discarded
+                                                       (counter 17)
+uc_short_entries (P)             ``uc_short_entries``  At least 1,111 blocks from the micro-op cache,
+                                                       half of the 2,222 entry blocks, whose six lines
+                                                       fit their set under any set function
+uc_set_ring (P)                  ``uc_set_ring``       Eight ``fence.i`` of the backend; at least 228
+                                                       blocks through the icache, one in each pass,
+                                                       because the ring needs 12 ways of one set
+uc_set_fit, uc_shapes_fit (P)    ``uc_set_fit``,       Eight ``fence.i``; at least 833 and 909 blocks
+                                 ``uc_shapes_fit``     from the micro-op cache, half of the blocks at
+                                                       parcel 0
+uc_shapes_ring (P)               ``uc_shapes_ring``    Eight ``fence.i``; the micro-op stream and
+                                                       counter 17 only
+uc_pairs_entries,                The same names        The micro-op stream only, because which entries
+uc_every_entry,                                        hit depends on the set function
+uc_straddle_entries (P)
+uc_set_ring_stall,               ``uc_set_ring``,      Stalls of 5 to 60 cycles with rename ready in
+uc_pairs_entries_stall (P)       ``uc_pairs_entries``  70% of cycles and injected redirects every 40
+                                                       cycles on average, with the fences of
+                                                       ``uc_set_ring`` in the first
+smc_lb (P)                       ``smc_lb``            ``+test=smc`` with the micro-op cache
+===============================  ====================  ==============================================
+
+The summary of ``make test-top-e`` prints how many ``lb_lanes`` pairs took
+more cycles with CTRL[0] set. The runs of E that fail are listed in
+``TOP_E_XFAIL`` with their figures and reasons. Every P run above passes in
+single runs (``make build/top/logs/<run>.log``), which read the counters
+below.
+
+==================  ============================  =========  ======
+Run                 Counter                       Bound      Read
+==================  ============================  =========  ======
+uc_short_entries    14, micro-op cache blocks     1,111      6,737
+uc_set_ring         15, icache blocks             228        1,316
+uc_set_fit          14                            833        1,702
+uc_shapes_fit       14                            909        2,790
+==================  ============================  =========  ======
+
+Counter 17 read 8 for the 8 fences of the backend in each P run that has them.
 
 Runtime
 -------
