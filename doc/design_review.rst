@@ -2329,3 +2329,147 @@ left more pairs slower than the armed wait, so the armed wait was kept.
      - The record is kept for each issued block and cleared only by a
        redirect that drops that block.
      - ``make test-fetch-lb-e``
+
+Write queue, enclosing-loop bar and micro-op cache sets
+-------------------------------------------------------
+
+Four changes were read by a reviewer with no part in them:
+
+* whole-block writes of the write queue behind D1's lanes, two entries a
+  cycle;
+* no bar for an enclosing loop whose body the miss count empties;
+* in build P, the clear of both ways of a replaced two-way line;
+* in build P, the fold of a block's start parcel pair into its micro-op
+  cache set.
+
+The reviewer had the requirements, the Build E, Interface, Fetch units and
+Design review documents and the descriptions of the changes, and read the
+RTL only where those left a fact open. The cases were worked by hand.
+Verilator lint of both builds, the Yosys structural checks of build E and a
+Yosys gate-depth count of the write queue alone were run, and nothing was
+simulated. No case was found that loses, duplicates or reorders a block,
+delivers wrong micro-ops or hangs, and every fault found is low (rev rows).
+The RTL of the first two changes was then read in full by a second reviewer
+with no part in them, who ran the unit testbenches of the micro-op path and
+of the control unit, also on other seeds, and added bench cases for the
+write cycle of two entries (cr rows). Neither reviewer ran synthesis or a
+top-level suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - rev-2
+     - The write queue's second entry was steered into the queue write by
+       its write decision, which follows the room sums and the order
+       compares of both entries. Counted alone in two-input gates, the write
+       data path of ``hf_uopc_write_queue`` deepened from 26 to 44 levels,
+       and the D0 gate from 26 to 31.
+     - low
+     - The write is decided and placed from registers (Build E document,
+       Decode, Write queue). The second entry is placed behind the head's
+       micro-ops in every cycle, and its write decision gates only the
+       valid bits. Counted the same way with D1's count included, the write
+       data fell from 38 to 18 levels and the D0 gate from 34 to 22.
+     - ``make test-uopc-e`` (the same micro-op, block and write counts
+       before and after); ``make test-top-e`` (unchanged spans)
+   * - rev-3
+     - The Build E document described the write queue as writing only with
+       D1 empty, one block a cycle, and had no event bit for a second
+       block.
+     - low
+     - Decode, Write queue, its assertion table and Events are rewritten.
+     - Reading
+   * - rev-4
+     - Counter 14 can step by two in a cycle, but the control-unit test
+       never raised the second event bit, and the top-level runs bounded
+       the counter only from below.
+     - low
+     - ``tb_hf_ctl`` in E raises bits 0 and 7 together in three rounds and
+       requires counter 14 to read 19. The ``lb_lanes`` runs require
+       counter 18 to be N times counter 14 where every block holds N
+       micro-ops, so a lost second count fails them.
+     - ``make test-ctl-e``; ``make test-top-e`` (``+lb_block_uops``)
+   * - rev-5
+     - The reference model was changed to bar only at a watch emptying,
+       while the Build E document still barred the loop at a miss-count
+       emptying.
+     - low
+     - The Enclosing loops rule is rewritten, with the bar kept when the
+       watch and the miss count empty a body in the same cycle, and the
+       model follows it.
+     - ``make test-lbuf`` (nest case)
+   * - rev-6
+     - ``lb_nest_turns_on`` met the supply rule after the capture change
+       but stayed in ``TOP_E_XFAIL``, and the reasons of the
+       ``lb_nest_vary``, ``lb_nest_shared`` and ``lb_nest_exit`` runs still
+       say that the outer body is emptied and barred. A later slowdown of
+       the run would fail nothing.
+     - low
+     - Not yet fixed. The run leaves the list, and the reasons are
+       rewritten, once ``make test-top-e`` confirms the figures.
+     - ``make test-top-e`` summary
+   * - rev-7
+     - ``lb_nest_tiny_3_on`` met the supply rule with the set fold but
+       stayed in ``TOP_XFAIL`` with a reason that no longer held. The fold
+       also moved ``refill_calls`` off its case (a wait of 7 cycles against
+       13), and the change widened its stalls instead of keeping the run.
+     - low
+     - ``lb_nest_tiny_3_on`` leaves ``TOP_XFAIL``. ``refill_calls`` keeps
+       its stalls of 20 to 120 cycles and is listed as a cover failure, and
+       ``refill_calls_long`` runs with stalls of 20 to 160 cycles and
+       reaches the case.
+     - ``make test-top`` (``lb_nest_tiny_3`` pair, ``refill_calls_long``)
+   * - rev-8
+     - The Interface document gave the micro-op cache set as ``VA[9:5]``,
+       while the RTL and the unit testbenches form the folded set.
+     - low
+     - The set rule of the Interface document is rewritten.
+     - ``make test-uopc``; reading
+   * - cr-1
+     - The head's write decision waited on a count of D1's valid bits, two
+       adds and a compare, and it drives the stage's open flag, so the
+       chain reached ``pop`` and ``pop_known`` of the delivery stage and the
+       fetch-buffer pop. D0's room test selected among sums behind the
+       write decisions, and ``uc_delivered`` added two counts behind the
+       late drop compares.
+     - medium
+     - As rev-2. The limits are read from thermometer codes of D1's valid
+       bits and the entry counts, D0's room test compares the three outcomes
+       in parallel, and the supplied count selects a pair sum formed from
+       registers. The path to ``open`` fell from 21 to 18 levels.
+     - ``make test-uopc-e``; ``a_d1_prefix``, ``a_write_whole``
+   * - cr-2
+     - A redirect that keeps the head, in the cycle of a write of two
+       entries, drops the second entry's lanes in the micro-op queue.
+       ``a_soft_redirect_spares_queue`` required that no lane written in
+       such a redirect's cycle be cleared and stopped the unit testbench,
+       although the data were right. No such redirect names a write-queue
+       entry at the top level.
+     - low
+     - The assertion covers the entries already in the queue, and
+       ``a_soft_redirect_clears_behind_named`` allows cleared lanes in a
+       write only beside a live lane of the named block.
+     - ``make test-uopc-e`` (a keeping redirect of the head in a
+       two-entry write)
+   * - cr-3
+     - The shared micro-op testbench left ``uc_lk_keep`` and ``uc_lk_drop``
+       unconnected, so under random initial state the loop-buffer checker
+       failed in the first cycles on seeds other than that of the target.
+     - medium
+     - Both inputs are tied low. ``tb_uopc_e`` passes with seeds 1 to 10.
+     - ``make test-uopc-e``, ``make test-uopc-p``
+   * - cr-4
+     - ``around_reg``, ``hold_count_reg`` and ``hold_left_reg`` of
+       ``hf_lbuf_capture`` are not reset. The capture change reads the
+       around flag at one more place.
+     - low
+     - None yet. Every read comes after the start of a capture or the
+       setting of the hold, which writes them, so no wrong bar follows, but
+       the rule that control state is reset is not met.
+     - Reading
