@@ -114,6 +114,7 @@ module hf_fetch_issue #(
     output wire uc_lk_issue,
     output wire uc_lk_issue_lb,
     output wire uc_lk_convert,
+    output wire uc_lk_rejoin,
     output wire uc_lk_keep,
     output wire uc_lk_drop,
     output wire uc_rd_valid,
@@ -130,6 +131,7 @@ module hf_fetch_issue #(
   localparam UC_WAY_W = `HF_UC_WAY_W;
   localparam UC_SET_W = `HF_UC_SET_W;
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
+  localparam [`HF_FTQ_IDX_W-1:0] LAST_INDEX = `HF_FTQ_DEPTH - 1;
 
   // redirect kill by ftq age
   `include "hf_ftq_ptr.vh"
@@ -430,6 +432,18 @@ module hf_fetch_issue #(
       assign open_drop  = open_valid_reg && dropped(open_ptr_reg);
       assign open_final = ovr_end == LAST_PARCEL && !ovr_taken;
 
+      // The block looked up in the cycle of an override that changes the shape of an icache
+      // block, when it is F0's new entry at the override's target, rejoins the body at that
+      // target, because blocks that the override drops have set record e. A named loop-buffer
+      // block past IF1 fails in the delivery stage instead, and every block behind it is issued
+      // again. The override registers alone decide it, because the drop broadcast comes after
+      // the loop-buffer lookup. A backend or early redirect of the same cycle costs at most a
+      // miss.
+      wire [`HF_FTQ_PTR_W-1:0] ovr_next = ovr_ptr[`HF_FTQ_IDX_W-1:0] == LAST_INDEX ?
+          {~ovr_ptr[`HF_FTQ_PTR_W-1], {`HF_FTQ_IDX_W{1'b0}}} : ovr_ptr + 1'b1;
+      assign uc_lk_rejoin = ovr_pending && ovr_shape && ovr_buffered && open_issued_reg[ovr_slot] &&
+          open_icache_reg[ovr_slot] && uc_lk_ptr == ovr_next;
+
       // Fetch does not see whether a record ends with the first half of a 32-bit instruction,
       // so a block that hit and still went through the icache counts as open.
       assign hit_closed = 1'b0;
@@ -446,6 +460,7 @@ module hf_fetch_issue #(
       assign try_open = 1'b0;
       assign uc_lk_keep = 1'b0;
       assign uc_lk_drop = 1'b0;
+      assign uc_lk_rejoin = 1'b0;
       assign open_named = 1'b0;
       assign open_load = 1'b0;
       assign open_final = 1'b0;

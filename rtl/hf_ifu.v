@@ -251,6 +251,7 @@ module hf_ifu (
   wire uc_lk_issue;
   wire uc_lk_issue_lb;
   wire uc_lk_convert;
+  wire uc_lk_rejoin;
   wire uc_lk_keep;
   wire uc_lk_drop;
   wire uc_lk_hit;
@@ -760,6 +761,7 @@ module hf_ifu (
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
       .uc_lk_convert(uc_lk_convert),
+      .uc_lk_rejoin(uc_lk_rejoin),
       .uc_lk_keep(uc_lk_keep),
       .uc_lk_drop(uc_lk_drop),
       .uc_lk_hit(uc_lk_hit),
@@ -932,6 +934,7 @@ module hf_ifu (
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
       .uc_lk_convert(uc_lk_convert),
+      .uc_lk_rejoin(uc_lk_rejoin),
       .uc_lk_convert_target(ovr_target),
       .uc_lk_keep(uc_lk_keep),
       .uc_lk_drop(uc_lk_drop),

@@ -37,6 +37,7 @@ module hf_lbuf (
     input wire lk_drop,
     input wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
     input wire convert_valid,
+    input wire rejoin_valid,
     input wire [`HF_VA_W-1:0] convert_target,
     output wire supply_running,
     input wire read_valid,
@@ -262,21 +263,34 @@ module hf_lbuf (
 
   // A block that an override turns into an icache block in IF1 had hit a record that it no
   // longer matches, so the block looked up behind it is compared with the first record that
-  // starts at the override's target, as behind any icache block. All operands are registers.
+  // starts at the override's target, as behind any icache block. So is F0's new block in the
+  // cycle of another override that changes a shape, because blocks that the override drops
+  // have set e, but only when record e starts elsewhere and no other record starts at the
+  // target. With several, such as the inner head in each inner pass of an enclosing body, the
+  // first would put the block in the wrong pass. All operands are registers.
   reg [REC_W-1:0] convert_index;
+  reg convert_several;
 
   always @* begin : convert_rejoin
     integer r;
+    reg found;
     convert_index = {REC_W{1'b0}};
+    convert_several = 1'b0;
+    found = 1'b0;
     for (r = RECORDS - 1; r >= 0; r = r - 1) begin
       if (r[REC_W-1:0] <= last_record &&
           record_reg[r][`HF_LB_R_START+:START_W] == convert_target[VA_W-1:1]) begin
         convert_index = r[REC_W-1:0];
+        convert_several = convert_several || found;
+        found = 1'b1;
       end
     end
   end
 
-  wire convert_lookup = convert_valid && captured;
+  wire expect_elsewhere = record_reg[expect_reg][`HF_LB_R_START+:START_W] !=
+      convert_target[VA_W-1:1];
+  wire rejoin_lookup = rejoin_valid && expect_elsewhere && !convert_several;
+  wire convert_lookup = (convert_valid || rejoin_lookup) && captured;
   wire [REC_W-1:0] lookup_index = convert_lookup ? convert_index : expect_reg;
   wire [R_W-1:0] expect_record = record_reg[lookup_index];
   wire [START_W-1:0] expect_target = record_reg[after(lookup_index)][`HF_LB_R_START+:START_W];

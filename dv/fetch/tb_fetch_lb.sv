@@ -140,6 +140,7 @@ module tb_fetch_lb;
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
       .uc_lk_convert(),
+      .uc_lk_rejoin(),
       .uc_lk_keep(uc_lk_keep),
       .uc_lk_drop(uc_lk_drop),
       .uc_lk_hit(uc_lk_hit),

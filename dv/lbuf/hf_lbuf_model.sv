@@ -164,6 +164,7 @@ package hf_lbuf_model_pkg;
     bit lk_drop;
     ptr_t lk_ptr;
     bit convert_valid;
+    bit rejoin_valid;
     va_t convert_target;
     bit read_valid;
     bit [RecW-1:0] read_index;
@@ -396,9 +397,16 @@ package hf_lbuf_model_pkg;
       return 1;
     endfunction
 
-    // behind a block converted in IF1, the first record that starts at the override's target
+    // behind a block converted in IF1, and for F0's new block in the cycle of another override
+    // that changes a shape when record e starts elsewhere and no other record starts at the
+    // target, the first record that starts at the override's target
     function int lookup(lb_in in);
-      if (!in.convert_valid || state != LB_CAPTURED) return e;
+      int at_target = 0;
+      if (state != LB_CAPTURED) return e;
+      foreach (body[k]) if (body[k].start[VaW-1:1] == in.convert_target[VaW-1:1]) at_target++;
+      if (!in.convert_valid && !(in.rejoin_valid && at_target < 2 &&
+                                 body[e].start[VaW-1:1] != in.convert_target[VaW-1:1]))
+        return e;
       foreach (body[k])
         if (body[k].start[VaW-1:1] == in.convert_target[VaW-1:1]) return k;
       return 0;
@@ -995,7 +1003,7 @@ package hf_lbuf_model_pkg;
             break;
           end
       end else if (end_event) e = 0;
-      else e = looked_up;
+      else if (in.convert_valid) e = looked_up;
 
       // supplying pointer: redirect and lanes first, then the issue, then the clears
       if (supply_ptr_valid && in.drops(supply_ptr)) supply_ptr = in.rd_ptr;

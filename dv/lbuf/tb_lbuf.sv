@@ -40,6 +40,7 @@ interface hf_lbuf_if (
   logic lk_drop;
   logic [PtrW-1:0] lk_ptr;
   logic convert_valid;
+  logic rejoin_valid;
   logic [VaW-1:0] convert_target;
   logic read_valid;
   logic [RecW-1:0] read_index;
@@ -485,6 +486,7 @@ package hf_lbuf_tb_pkg;
       vif.lk_drop <= in.lk_drop;
       vif.lk_ptr <= in.lk_ptr;
       vif.convert_valid <= in.convert_valid;
+      vif.rejoin_valid <= in.rejoin_valid;
       vif.convert_target <= in.convert_target;
       vif.read_valid <= in.read_valid;
       vif.read_index <= in.read_index;
@@ -820,6 +822,11 @@ package hf_lbuf_tb_pkg;
             in.convert_valid = 1;
             in.convert_target = $urandom_range(3) == 0 ? va_t'({$urandom, $urandom}) : head.start;
             sb.count("convert_lookup");
+          end else if ($urandom_range(99) < convert_pct) begin
+            // the new block of another override, which rejoins at its own start
+            in.rejoin_valid = 1;
+            in.convert_target = $urandom_range(3) == 0 ? va_t'({$urandom, $urandom}) : head.start;
+            sb.count("rejoin_lookup");
           end
 
           // a lookup without issue may differ from the head in one field, which moves nothing
@@ -1016,6 +1023,7 @@ module tb_lbuf;
       .lk_drop(ifc.lk_drop),
       .lk_ptr(ifc.lk_ptr),
       .convert_valid(ifc.convert_valid),
+      .rejoin_valid(ifc.rejoin_valid),
       .convert_target(ifc.convert_target),
       .read_valid(ifc.read_valid),
       .read_index(ifc.read_index),
@@ -2509,6 +2517,78 @@ module tb_lbuf;
     env.sb.count("nest_vary");
   endtask
 
+  // A wrong-path block that misses during a supply names the record at its target as the next
+  // one. The override that drops it keeps the block before it, and F0's new block, the loop
+  // head, is looked up in that cycle. With rejoin_valid it is compared with the one record that
+  // starts at the override's target, otherwise with record e.
+  task automatic rejoin_case(int n, int named, bit rejoin);
+    lb_loop l = simple_loop(n, '{3, 2, 4, 2});
+    va_t away = region(n) + va_t'(48'h600);
+    lb_code wrong = make_block(away, 2, EXIT_FWD, l.body[named].start, "wrong");
+    string what = $sformatf("rejoin %0d at record %0d%s", n, named, rejoin ? "" : " without rejoin");
+    bit expect_hit = rejoin || named == 0;
+    int issued;
+    lb_in in;
+    env.path.delete();
+    env.issue_pct = 100;
+    env.max_flight = 20;
+    env.lb_decline_pct = 0;
+    env.replay_pct = 0;
+    env.dl_fail_pct = 0;
+    env.push_loop(l, 40, 0);
+    issued = env.model.n_issue_lb;
+    while (!(env.model.running && env.model.state == LB_CAPTURED &&
+             env.model.n_issue_lb > issued + 6 && env.path[0] == l.body[0]) && env.path.size() > 4)
+      env.step();
+    if (!env.model.running || env.path[0] != l.body[0]) begin
+      env.sb.fail("directed", $sformatf("%s: supply never ran", what));
+      env.drain();
+      return;
+    end
+
+    // one pass, the wrong-path block, then the head and a last pass
+    env.path.delete();
+    env.push_loop(l, 1, 0);
+    env.path.push_back(wrong);
+    env.push_loop(l, 1, 1);
+    while (env.path[0] != wrong) env.step();
+    env.step();
+    if (env.model.e != named || env.flight.size() < 2) begin
+      env.sb.fail("directed", $sformatf("%s: the miss left e at %0d", what, env.model.e));
+      env.drain();
+      return;
+    end
+
+    // the override keeps the tail before the wrong-path block and drops that block
+    in = env.next_in();
+    env.redirect_named(in, env.flight.size() - 2, 1, 0);
+    void'(env.path.pop_front());
+    in.rejoin_valid = rejoin;
+    in.convert_target = l.body[0].start;
+    env.step();
+    if (in.lk_issue_lb != expect_hit)
+      env.sb.fail("directed", $sformatf("%s: the head %s", what, in.lk_issue_lb ? "hit" : "missed"));
+    else env.sb.count(expect_hit ? "rejoin_hit" : "rejoin_stale_miss");
+    env.lb_decline_pct = 3;
+    env.replay_pct = 5;
+    env.dl_fail_pct = 1;
+    env.issue_pct = 80;
+    env.max_flight = 10;
+    env.drain();
+  endtask
+
+  task automatic test_rejoin();
+    env.reset(2);
+    for (int k = 0; k < 6; k++) begin
+      clear_body();
+      rejoin_case(240 + k, k % 3 == 2 ? 0 : 2 + k % 2, 1);
+    end
+    clear_body();
+    rejoin_case(250, 2, 0);
+    need("rejoin_hit", 6);
+    need("rejoin_stale_miss", 1);
+  endtask
+
   // Loops around a supplied inner loop: the loop buffer measures one outer pass, holds supply and
   // captures the outer loop when it fits in 16 blocks and 48 micro-ops, and keeps supplying the
   // inner loop when it does not.
@@ -2691,6 +2771,7 @@ module tb_lbuf;
       "wrong_pass": test_wrong_pass();
       "stale": test_stale();
       "nest": test_nest();
+      "rejoin": test_rejoin();
       "reset": test_reset();
       "random": test_random();
       "soak": test_random(400);

@@ -44,6 +44,7 @@ module tb_lbuf_smoke;
   logic lk_drop = 1'b0;
   logic [6:0] lk_ptr = '0;
   logic convert_valid = 1'b0;
+  logic rejoin_valid = 1'b0;
   logic [47:0] convert_target = '0;
   logic supply_running;
   logic read_valid = 1'b0;

@@ -3,7 +3,7 @@ LBUF_RTL := rtl/ram/hf_ram_1r1w.v rtl/hf_lbuf_capture_lanes.v rtl/hf_lbuf_captur
 	rtl/hf_lbuf_capture.v rtl/hf_lbuf.v
 LBUF_DV := dv/lbuf/hf_lbuf_model.sv dv/lbuf/tb_lbuf.sv dv/lbuf/hf_lbuf_checker.sv
 LBUF_TESTS := exits bodies overflow fault rules named fresh spread reuse refetch gap overflow_drop \
-	overflow_late named_second confirm named_all straddle watch wrong_pass stale nest reset random soak
+	overflow_late named_second confirm named_all straddle watch wrong_pass stale nest rejoin reset random soak
 LBUF_RUN := +verilator+rand+reset+2 +verilator+seed+19
 
 # Known issues of the RTL, as a comma-separated list of mismatch classes. A test whose only

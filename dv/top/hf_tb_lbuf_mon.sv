@@ -102,6 +102,7 @@ module hf_tb_lbuf_mon
     input logic lk_drop,
     input logic [`HF_FTQ_PTR_W-1:0] lk_ptr,
     input logic convert_valid,
+    input logic rejoin_valid,
     input logic [`HF_VA_W-1:0] convert_target,
     input logic read_valid,
     input logic [`HF_LB_REC_W-1:0] read_index,
@@ -205,6 +206,7 @@ module hf_tb_lbuf_mon
     in.lk_drop = lk_drop === 1'b1;
     in.lk_ptr = lk_ptr;
     in.convert_valid = convert_valid === 1'b1;
+    in.rejoin_valid = rejoin_valid === 1'b1;
     in.convert_target = convert_target;
     in.read_valid = read_valid === 1'b1;
     in.read_index = read_index;

@@ -151,6 +151,7 @@
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
       .uc_lk_convert(1'b0),
+      .uc_lk_rejoin(1'b0),
       .uc_lk_convert_target('0),
       .pred_flush(pred_flush),
       .be_rd_valid(1'b0),
