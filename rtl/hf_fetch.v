@@ -231,6 +231,7 @@ module hf_fetch (
   wire uc_behind;
   wire if1_after_head;
   wire if1_behind_uc;
+  wire if1_behind_dangle;
 
   wire [2:0] out_count;
 
@@ -327,6 +328,7 @@ module hf_fetch (
       .uc_behind(uc_behind),
       .if1_after_head(if1_after_head),
       .if1_behind_uc(if1_behind_uc),
+      .if1_behind_dangle(if1_behind_dangle),
       .ovr_pending(ovr_pending),
       .ovr_shape(ovr_shape),
       .ovr_ptr(ovr_ptr),
@@ -478,6 +480,7 @@ module hf_fetch (
       .uc_behind(uc_behind),
       .if1_after_head(if1_after_head),
       .if1_behind_uc(if1_behind_uc),
+      .if1_behind_dangle(if1_behind_dangle),
       .uc_pop(uc_pop),
       .uc_pop_known(uc_pop_known),
       .uc_cmp_dangle(uc_cmp_dangle),

@@ -81,6 +81,7 @@ module hf_fetch_issue #(
     input wire uc_behind,
     input wire if1_after_head,
     input wire if1_behind_uc,
+    input wire if1_behind_dangle,
     input wire ovr_pending,
     input wire ovr_shape,
     input wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
@@ -181,8 +182,9 @@ module hf_fetch_issue #(
   // An icache or fault block right behind a micro-op cache block in IF2 waits one cycle
   // whatever the delivery stage does. Read now, it would reach IF2 in the cycle the stage
   // holds the handed-over block and fail there. The operands are registers and, in E, the
-  // override compare of if1_convert.
-  wire behind_uc_wait = !if1_uc && if1_behind_uc;
+  // override compares of if1_convert and if1_final.
+  wire if1_final;
+  wire behind_uc_wait = !if1_uc && (if1_behind_uc || (if1_behind_dangle && !if1_final));
   wire if1_wait = (uc_wait && wait_stop) || behind_uc_wait;
   wire if1_uc_hold = if1_valid_reg && !if1_kill && if1_wait;
   wire if1_hold = if1_own_hold || if1_uc_hold;
@@ -370,6 +372,25 @@ module hf_fetch_issue #(
       assign if1_convert = if1_try ? try_convert :
           if1_valid_reg && if1_uc_reg && ovr_pending && ovr_shape && ovr_ptr == if1_ptr_reg;
 
+      // The IF1 block's final prediction is in the FTQ: it was final or in its F2 cycle when
+      // taken, or the override of this cycle names it. The block behind a record that ends with
+      // the first half of a 32-bit instruction reads at once only then, because the delivery
+      // stage passes that record on only with the final prediction of the block after it.
+      reg  if1_final_reg;
+      wire if1_named = ovr_pending && ovr_ptr == if1_ptr_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || replay_now || issue_fb) begin
+          if1_final_reg <= 1'b0;
+        end else if (issue_new) begin
+          if1_final_reg <= fq_final || fq_in_f2;
+        end else if (if1_named) begin
+          if1_final_reg <= 1'b1;
+        end
+      end
+
+      assign if1_final = if1_final_reg || if1_named;
+
       assign lb_keep = fb_next && lb_held_reg[issue_slot];
       assign lb_reuse = lb_keep && !lb_stale_reg[issue_slot] && issue_uc_ok && !after_open;
       assign lb_reuse_index = lb_index_reg[issue_slot];
@@ -453,6 +474,7 @@ module hf_fetch_issue #(
         uc_lk_rec_end, uc_lk_rec_taken, uc_lk_rec_target, if1_try, try_keep
       };
       assign if1_convert = 1'b0;
+      assign if1_final = 1'b0;
       assign if1_try = 1'b0;
       assign try_keep = 1'b0;
       assign lb_try = 1'b0;

@@ -105,6 +105,7 @@ module hf_fetch_track #(
     output wire uc_behind,
     output wire if1_after_head,
     output wire if1_behind_uc,
+    output wire if1_behind_dangle,
     input wire uc_pop,
     input wire uc_pop_known,
     input wire uc_cmp_dangle,
@@ -363,18 +364,21 @@ module hf_fetch_track #(
   // younger after the issue order goes back. In E such a block reads at once when the
   // loop-buffer block can leave the delivery stage in its first cycle, so that it is
   // delivered in that cycle. Registers tell that from the block's final prediction, a free
-  // write-queue entry and an empty output queue, and a record that ends with the first half
-  // of a 32-bit instruction never passes on from registers alone.
+  // write-queue entry and an empty output queue. Behind a record that ends with the first half
+  // of a 32-bit instruction the IF1 block also needs its own final prediction, which fetch
+  // adds to the hold.
   wire [FB_W+EPOCH_W-1:0] if2_next_position = {if2_epoch_reg, if2_slot_reg} + 1'b1;
   wire behind_uc = if2_valid_reg && if2_uc_reg && if2_slot_ok && !if2_no_uc &&
       {if1_epoch_reg, if1_slot_reg} == if2_next_position;
 
   generate
     if (`HF_LB_UOPS != 0) begin : g_read_behind
-      assign if1_behind_uc = behind_uc && (uc_cmp_dangle || !uc_take_open || out_count != 3'd0);
+      assign if1_behind_uc = behind_uc && (!uc_take_open || out_count != 3'd0);
+      assign if1_behind_dangle = behind_uc && uc_cmp_dangle;
     end else begin : g_wait_behind
       wire unused_dangle = uc_cmp_dangle ^ uc_take_open;
       assign if1_behind_uc = behind_uc;
+      assign if1_behind_dangle = 1'b0;
     end
   endgenerate
 

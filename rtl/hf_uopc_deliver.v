@@ -547,9 +547,10 @@ module hf_uopc_deliver (
       assign wait_clear = !outq_busy;
 
       // The block leaves unless a redirect or a fence drops it, known without the F2 inputs
-      // and the drop broadcast. A straddle kept at the block's end is left out, because its
-      // checks follow the next block's F2 write of the cycle.
-      assign pop_known = ready_f2 && !straddle_kept && checks_common && leave_clear;
+      // and the drop broadcast. A straddle kept at the block's end counts once the next
+      // block's final prediction is held here, because F2 writes that block only once until
+      // a redirect drops it.
+      assign pop_known = ready_held && checks_ok_held && leave_clear;
     end else begin : g_drain
       // While the stage holds a block, fetch passes no older block to the decoders, so they
       // only drain and the decoder state of the cycle before is safe to use.

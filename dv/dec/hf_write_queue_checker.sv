@@ -33,7 +33,15 @@ module hf_write_queue_checker #(
     input logic [`HF_FTQ_PTR_W-1:0] hold_ptr,
     input logic [`HF_UC_BLOCK_UOPS-1:0] queue_in_valid,
     input logic [`HF_UC_BLOCK_UOPS*`HF_UOP_W-1:0] queue_in_uop,
-    input logic [5:0] queue_count
+    input logic [5:0] queue_count,
+    input logic stage_valid,
+    input logic [`HF_FTQ_PTR_W-1:0] stage_ptr,
+    input logic stage_pop,
+    input logic stage_pop_known,
+    input logic next_final,
+    input logic [`HF_FTQ_PTR_W-1:0] next_ptr,
+    input logic f2_valid,
+    input logic [`HF_FTQ_PTR_W-1:0] f2_ptr
 );
 
   localparam int PTR_W = `HF_FTQ_PTR_W;
@@ -111,6 +119,16 @@ module hf_write_queue_checker #(
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       write || pass |-> queue_count + $countones(queue_in_valid) <= `HF_UOPQ_DEPTH);
+
+  // Fetch delivers the icache block behind the stage's block on pop_known, so the stage's
+  // block must then leave unless it is dropped. The prediction of the block after it, which a
+  // kept straddle needs, is written by F2 only once while the stage holds it.
+  a_known_pop_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_pop_known && !fence_hold && !dropped(stage_ptr) |-> stage_pop);
+  a_next_final_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && next_final |-> !(f2_valid && f2_ptr == next_ptr));
 
   // Micro-ops enter the queue in FTQ order. The newest block written is forgotten when a
   // redirect drops it, because older written blocks that survive are not tracked.
@@ -210,5 +228,13 @@ bind hf_uopc hf_write_queue_checker u_write_queue_checker (
     .hold_ptr(pdec_hold_ptr),
     .queue_in_valid(queue_in_valid),
     .queue_in_uop(queue_in_uop),
-    .queue_count(queue_count)
+    .queue_count(queue_count),
+    .stage_valid(u_deliver.valid_reg),
+    .stage_ptr(u_deliver.ptr_reg),
+    .stage_pop(uc_pop),
+    .stage_pop_known(uc_pop_known),
+    .next_final(u_deliver.next_valid_reg),
+    .next_ptr(u_deliver.next_ptr),
+    .f2_valid(f2_valid),
+    .f2_ptr(f2_ptr)
 );

@@ -765,8 +765,8 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # In three 3 F2 wrongly overrides the correct exit of the micro-BTB, the converted block is 2
 # cycles late, and then an unarmed supply meets an override. Three 3 was listed for its share
 # then (14.4%), which is now 88.9%
-# lb_nest_fixed_on_1, 6, 7, 13 and 16: 2,130/2,124, 1,716/1,714, 1,350/1,349, 1,113/1,109 and
-# 2,157/2,154, with 86% to 97% of the span's micro-ops from the loop buffer; not traced
+# lb_nest_fixed_on_1, 6, 7 and 16: 2,130/2,124, 1,716/1,714, 1,350/1,349 and 2,157/2,154, with
+# 86% to 97% of the span's micro-ops from the loop buffer; not traced
 # lb_nest_vary_on_1 to _8: every change of the inner trip count is a backend mispredict of the
 # inner exit, which ends the supply and disarms the wait, and the outer body misses, is emptied
 # and barred; 1.2% to 9.5% slower (3,953/3,609 in vary 6), 26% to 54% from the loop buffer. Traced
@@ -776,14 +776,13 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # changes every few outer passes or at every entry, so the inner exit is mispredicted and the
 # outer body is emptied and barred as in lb_nest_vary; shared 3.5% to 9.5% and exit 0.9% to 3.2%
 # slower, 14.5% to 54.9% from the loop buffer
-# lb_nest_over_on_1, 2, 5 and 6, lb_nest_past_on_1 to 3: one outer pass does not fit, so only the
-# inner loop is supplied and every outer pass changes from the loop buffer to the icache path at
-# the inner exit; 1,230/1,227, 1,156/1,146, 1,414/1,410 and 1,226/1,220 in over, 1,425/1,421,
-# 1,264/1,261 and 2,131/2,130 in past; not traced
-# lb_nest_long_on, lb_nest_ends_on, lb_nest_cross_on_6 to 8: one outer pass does not fit (100 and
-# 55 micro-ops in long and ends), so these change paths at the inner exit as lb_nest_over does;
-# 1,263/1,184 (34.1% from the loop buffer), 1,490/1,487, 1,135/1,127, 2,986/2,979 and
-# 1,241/1,235; not traced
+# lb_nest_over_on_1, 2, 5 and 6, lb_nest_past_on_2 and 3: one outer pass does not fit, so only
+# the inner loop is supplied and every outer pass changes from the loop buffer to the icache path
+# at the inner exit; 1,230/1,227, 1,156/1,146, 1,414/1,410 and 1,226/1,220 in over, 1,264/1,261
+# and 2,131/2,130 in past; not traced
+# lb_nest_long_on, lb_nest_ends_on, lb_nest_cross_on_8: one outer pass does not fit (100 and 55
+# micro-ops in long and ends), so these change paths at the inner exit as lb_nest_over does;
+# 1,263/1,184 (34.1% from the loop buffer), 1,490/1,487 and 1,241/1,235; not traced
 # lb_nest_turns_on: the inner loop is taken 3, 5, 8 and 2 times at its entries in turn, so its
 # exit is a backend mispredict at every entry, and an outer pass with nine inner passes (56
 # micro-ops) does not fit; 1,833/1,822 with 6 captures over the run; not traced
@@ -807,14 +806,14 @@ TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover \
 	redirects_retire_gen_2200:cover \
 	lb_nest_cross_on_1:cycles lb_nest_short_on_3:cycles lb_nest_three_on_3:cycles \
-	$(foreach n,1 6 7 13 16,lb_nest_fixed_on_$(n):cycles) \
+	$(foreach n,1 6 7 16,lb_nest_fixed_on_$(n):cycles) \
 	$(foreach n,$(shell seq 1 8),lb_nest_vary_on_$(n):cycles) \
 	$(foreach n,1 2 3 4 5,lb_nest_shared_on_$(n):cycles,share) \
 	$(foreach n,1 2 3 4 5,lb_nest_exit_on_$(n):cycles,share) \
 	$(foreach n,1 2 5 6,lb_nest_over_on_$(n):cycles) \
-	$(foreach n,1 2 3,lb_nest_past_on_$(n):cycles) \
+	$(foreach n,2 3,lb_nest_past_on_$(n):cycles) \
 	lb_nest_long_on:cycles lb_nest_ends_on:cycles \
-	$(foreach n,6 7 8,lb_nest_cross_on_$(n):cycles) \
+	lb_nest_cross_on_8:cycles \
 	lb_nest_turns_on:cycles lb_nest_cross_on_2:cycles \
 	$(foreach n,4 9 11 14 21,edge_random_on_$(n):cycles) \
 	lb_nest_sibling_on_5:cycles,share \
