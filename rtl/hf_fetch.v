@@ -53,6 +53,7 @@ module hf_fetch (
     output wire uc_lk_issue,
     output wire uc_lk_issue_lb,
     output wire uc_lk_convert,
+    output wire uc_lk_rejoin,
     output wire uc_lk_keep,
     output wire uc_lk_drop,
     input wire uc_lk_hit,
@@ -230,6 +231,7 @@ module hf_fetch (
   wire uc_behind;
   wire if1_after_head;
   wire if1_behind_uc;
+  wire if1_behind_dangle;
 
   wire [2:0] out_count;
 
@@ -326,6 +328,7 @@ module hf_fetch (
       .uc_behind(uc_behind),
       .if1_after_head(if1_after_head),
       .if1_behind_uc(if1_behind_uc),
+      .if1_behind_dangle(if1_behind_dangle),
       .ovr_pending(ovr_pending),
       .ovr_shape(ovr_shape),
       .ovr_ptr(ovr_ptr),
@@ -358,6 +361,7 @@ module hf_fetch (
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
       .uc_lk_convert(uc_lk_convert),
+      .uc_lk_rejoin(uc_lk_rejoin),
       .uc_lk_keep(uc_lk_keep),
       .uc_lk_drop(uc_lk_drop),
       .uc_rd_valid(uc_rd_valid),
@@ -476,6 +480,7 @@ module hf_fetch (
       .uc_behind(uc_behind),
       .if1_after_head(if1_after_head),
       .if1_behind_uc(if1_behind_uc),
+      .if1_behind_dangle(if1_behind_dangle),
       .uc_pop(uc_pop),
       .uc_pop_known(uc_pop_known),
       .uc_cmp_dangle(uc_cmp_dangle),

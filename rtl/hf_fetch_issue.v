@@ -81,6 +81,7 @@ module hf_fetch_issue #(
     input wire uc_behind,
     input wire if1_after_head,
     input wire if1_behind_uc,
+    input wire if1_behind_dangle,
     input wire ovr_pending,
     input wire ovr_shape,
     input wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
@@ -114,6 +115,7 @@ module hf_fetch_issue #(
     output wire uc_lk_issue,
     output wire uc_lk_issue_lb,
     output wire uc_lk_convert,
+    output wire uc_lk_rejoin,
     output wire uc_lk_keep,
     output wire uc_lk_drop,
     output wire uc_rd_valid,
@@ -129,6 +131,7 @@ module hf_fetch_issue #(
   localparam OFF_W = `HF_OFF_W;
   localparam UC_WAY_W = `HF_UC_WAY_W;
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
+  localparam [`HF_FTQ_IDX_W-1:0] LAST_INDEX = `HF_FTQ_DEPTH - 1;
 
   // redirect kill by ftq age
   `include "hf_ftq_ptr.vh"
@@ -179,8 +182,9 @@ module hf_fetch_issue #(
   // An icache or fault block right behind a micro-op cache block in IF2 waits one cycle
   // whatever the delivery stage does. Read now, it would reach IF2 in the cycle the stage
   // holds the handed-over block and fail there. The operands are registers and, in E, the
-  // override compare of if1_convert.
-  wire behind_uc_wait = !if1_uc && if1_behind_uc;
+  // override compares of if1_convert and if1_final.
+  wire if1_final;
+  wire behind_uc_wait = !if1_uc && (if1_behind_uc || (if1_behind_dangle && !if1_final));
   wire if1_wait = (uc_wait && wait_stop) || behind_uc_wait;
   wire if1_uc_hold = if1_valid_reg && !if1_kill && if1_wait;
   wire if1_hold = if1_own_hold || if1_uc_hold;
@@ -368,6 +372,25 @@ module hf_fetch_issue #(
       assign if1_convert = if1_try ? try_convert :
           if1_valid_reg && if1_uc_reg && ovr_pending && ovr_shape && ovr_ptr == if1_ptr_reg;
 
+      // The IF1 block's final prediction is in the FTQ: it was final or in its F2 cycle when
+      // taken, or the override of this cycle names it. The block behind a record that ends with
+      // the first half of a 32-bit instruction reads at once only then, because the delivery
+      // stage passes that record on only with the final prediction of the block after it.
+      reg  if1_final_reg;
+      wire if1_named = ovr_pending && ovr_ptr == if1_ptr_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || replay_now || issue_fb) begin
+          if1_final_reg <= 1'b0;
+        end else if (issue_new) begin
+          if1_final_reg <= fq_final || fq_in_f2;
+        end else if (if1_named) begin
+          if1_final_reg <= 1'b1;
+        end
+      end
+
+      assign if1_final = if1_final_reg || if1_named;
+
       assign lb_keep = fb_next && lb_held_reg[issue_slot];
       assign lb_reuse = lb_keep && !lb_stale_reg[issue_slot] && issue_uc_ok && !after_open;
       assign lb_reuse_index = lb_index_reg[issue_slot];
@@ -430,6 +453,18 @@ module hf_fetch_issue #(
       assign open_drop  = open_valid_reg && dropped(open_ptr_reg);
       assign open_final = ovr_end == LAST_PARCEL && !ovr_taken;
 
+      // The block looked up in the cycle of an override that changes the shape of an icache
+      // block, when it is F0's new entry at the override's target, rejoins the body at that
+      // target, because blocks that the override drops have set record e. A named loop-buffer
+      // block past IF1 fails in the delivery stage instead, and every block behind it is issued
+      // again. The override registers alone decide it, because the drop broadcast comes after
+      // the loop-buffer lookup. A backend or early redirect of the same cycle costs at most a
+      // miss.
+      wire [`HF_FTQ_PTR_W-1:0] ovr_next = ovr_ptr[`HF_FTQ_IDX_W-1:0] == LAST_INDEX ?
+          {~ovr_ptr[`HF_FTQ_PTR_W-1], {`HF_FTQ_IDX_W{1'b0}}} : ovr_ptr + 1'b1;
+      assign uc_lk_rejoin = ovr_pending && ovr_shape && ovr_buffered && open_issued_reg[ovr_slot] &&
+          open_icache_reg[ovr_slot] && uc_lk_ptr == ovr_next;
+
       // Fetch does not see whether a record ends with the first half of a 32-bit instruction,
       // so a block that hit and still went through the icache counts as open.
       assign hit_closed = 1'b0;
@@ -439,6 +474,7 @@ module hf_fetch_issue #(
         uc_lk_rec_end, uc_lk_rec_taken, uc_lk_rec_target, if1_try, try_keep
       };
       assign if1_convert = 1'b0;
+      assign if1_final = 1'b0;
       assign if1_try = 1'b0;
       assign try_keep = 1'b0;
       assign lb_try = 1'b0;
@@ -446,6 +482,7 @@ module hf_fetch_issue #(
       assign try_open = 1'b0;
       assign uc_lk_keep = 1'b0;
       assign uc_lk_drop = 1'b0;
+      assign uc_lk_rejoin = 1'b0;
       assign open_named = 1'b0;
       assign open_load = 1'b0;
       assign open_final = 1'b0;
