@@ -300,13 +300,33 @@ module hf_fetch_issue #(
       end
 
       // A redirect that keeps its block while a supply runs arms the wait, and a backend
-      // redirect disarms it.
+      // redirect disarms it. So does a redirect that drops the block whose IF0 miss ended the
+      // supply in the cycle before: the micro-BTB often runs past an inner exit, and the block
+      // after the exit misses one cycle before F2 overrides the exit block.
       reg wait_armed_reg;
+      reg miss_end_reg;
+      reg [`HF_FTQ_PTR_W-1:0] miss_end_ptr_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          miss_end_reg <= 1'b0;
+        end else begin
+          miss_end_reg <= uc_supply && uc_lk_issue && !uc_lk_issue_lb && !rd_valid;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (uc_lk_issue) begin
+          miss_end_ptr_reg <= uc_lk_ptr;
+        end
+      end
+
+      wire miss_end_dropped = miss_end_reg && dropped(miss_end_ptr_reg);
 
       always @(posedge clk) begin
         if (!rst_n || (rd_valid && rd_all)) begin
           wait_armed_reg <= 1'b0;
-        end else if (rd_valid && uc_supply) begin
+        end else if (rd_valid && (uc_supply || miss_end_dropped)) begin
           wait_armed_reg <= 1'b1;
         end
       end

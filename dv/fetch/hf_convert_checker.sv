@@ -32,6 +32,9 @@ module hf_convert_checker (
     input wire [`HF_FTQ_PTR_W-1:0] uc_take_ptr,
     input wire demand_read,
     input wire uc_supply,
+    input wire lk_issue,
+    input wire lk_issue_lb,
+    input wire [`HF_FTQ_PTR_W-1:0] lk_ptr,
     input wire fq_final,
     input wire fq_in_f2,
     input wire head_hit,
@@ -61,12 +64,18 @@ module hf_convert_checker (
     end
   end
 
-  // the wait is armed by a redirect during a supply and disarmed by one that drops everything
+  // The wait is armed by a redirect during a supply, or by one that drops the block whose IF0
+  // issue without a hit ended the supply in the cycle before, and disarmed by one that drops
+  // everything.
   reg armed;
+  reg miss_end;
+  reg [`HF_FTQ_PTR_W-1:0] miss_end_ptr;
 
   always @(posedge clk) begin
     if (!rst_n || (rd_valid && rd_all)) armed <= 1'b0;
-    else if (rd_valid && uc_supply) armed <= 1'b1;
+    else if (rd_valid && (uc_supply || (miss_end && dropped(miss_end_ptr)))) armed <= 1'b1;
+    miss_end <= rst_n && uc_supply && lk_issue && !lk_issue_lb && !rd_valid;
+    miss_end_ptr <= lk_ptr;
   end
 
   wire new_alloc_armed = new_alloc && uc_supply && armed;

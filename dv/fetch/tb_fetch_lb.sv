@@ -288,6 +288,8 @@ module tb_fetch_lb;
   int unarmed;
   int keeps;
   int keeps_named_lb;
+  int keeps_after_end;
+  int late_waits;
   int redirect_takes;
   bit pause_push;
   bit stayed;
@@ -373,12 +375,24 @@ module tb_fetch_lb;
     end
   end
 
-  // the wait for the final prediction, armed by a redirect that keeps its block in a supply
+  // The wait for the final prediction is armed by a redirect that keeps its block in a
+  // supply, or by one that drops the block whose IF0 issue without a hit ended the supply in
+  // the cycle before. armed_late marks an arming by the second kind alone.
   bit armed;
+  bit armed_late;
+  bit ended_by_issue;
+  bit [PTR_W-1:0] ended_ptr;
 
   always @(posedge clk) begin
-    if (!rst_n || (rd_valid && rd_all)) armed <= 1'b0;
-    else if (rd_valid && uc_supply) armed <= 1'b1;
+    if (!rst_n || (rd_valid && rd_all)) begin
+      armed <= 1'b0;
+      armed_late <= 1'b0;
+    end else if (rd_valid && (uc_supply || (ended_by_issue && tb_dropped(ended_ptr)))) begin
+      armed <= 1'b1;
+      if (!armed && !uc_supply) armed_late <= 1'b1;
+    end
+    ended_by_issue <= rst_n && uc_supply && uc_lk_issue && !uc_lk_issue_lb && !rd_valid;
+    ended_ptr <= uc_lk_ptr;
   end
 
   // F0 of the override phase: one block a cycle, written by F2 two cycles later, and an
@@ -1009,6 +1023,7 @@ module tb_fetch_lb;
       // block is to issue. The first block of a supply is not held.
       if (fq_valid && uc_supply && armed && !fq_final && !fq_in_f2) begin
         waits++;
+        if (armed_late) late_waits++;
         if (captured && record_match(expect_index, fq_start_pc, fq_end, fq_taken, fq_target)) begin
           wait_hits++;
         end
@@ -1205,6 +1220,57 @@ module tb_fetch_lb;
     keeps++;
   endtask
 
+  // In the cycle after an IF0 issue without a hit ended the supply, an override of the block
+  // before it keeps that block, without a change of shape, and drops the missed block and
+  // every younger one. This is F2's override of an exit block that the micro-BTB ran past,
+  // whose next block missed at IF0 one cycle before. The stream goes on behind the named
+  // block, from the body's head.
+  task automatic keep_after_end();
+    block_t b;
+    int waited;
+    int kept;
+    bit [PTR_W-1:0] named;
+    waited = 0;
+    @(negedge clk);
+    while (!ended_by_issue && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!ended_by_issue) return;
+    pause_push = 1'b1;
+    named = ended_ptr - 1'b1;
+    if (ended_ptr[PTR_W-2:0] == 0) named = {~ended_ptr[PTR_W-1], (PTR_W - 1)'(`HF_FTQ_DEPTH - 1)};
+    kept = 0;
+    foreach (outstanding[i]) if (outstanding[i].ptr == named) kept = i + 1;
+    if (!uc_supply) keeps_after_end++;
+    rd_valid = 1'b1;
+    rd_keep = 1'b1;
+    rd_ptr = named;
+    ovr_pending = 1'b1;
+    ovr_shape = 1'b0;
+    ovr_end = '0;
+    ovr_taken = 1'b0;
+    ovr_target = '0;
+    for (int i = kept; i < outstanding.size(); i++) late.delete(outstanding[i].ptr);
+    foreach (ftq[i]) late.delete(ftq[i].ptr);
+    ftq.delete();
+    kept_outstanding = kept;
+    drop_pending = 1'b1;
+    next_ptr = ptr_next(named);
+    body_next = 0;
+    b = make_block();
+    late[b.ptr] = '{at: cycle + 3, shape: b};
+    ftq.push_back(b);
+    @(posedge clk);
+    #1;
+    @(negedge clk);
+    rd_valid = 1'b0;
+    rd_keep = 1'b0;
+    ovr_pending = 1'b0;
+    pause_push = 1'b0;
+    keeps++;
+  endtask
+
   // F0 and F2 run the stream, one block a cycle while the FTQ has room
   task automatic run_override(input int blocks);
     int start;
@@ -1327,6 +1393,20 @@ module tb_fetch_lb;
       end
     join
 
+    // the wait armed in the cycle after a supply ended, from disarmed after each restart
+    leave_pct = 15;
+    for (int n = 0; n < 8; n++) begin
+      restart();
+      fork
+        run_late(120);
+        begin
+          repeat (10 + $urandom % 20) @(negedge clk);
+          keep_after_end();
+        end
+      join
+    end
+    leave_pct = 8;
+
     // F0 and F2 overrides: loop-buffer blocks named in IF1 and open icache blocks issued in
     // an override's cycle
     restart();
@@ -1348,6 +1428,11 @@ module tb_fetch_lb;
     if (wait_hits == 0 || f2_takes == 0 || f2_stale_takes == 0 || start_early == 0 ||
         unarmed == 0 || keeps_named_lb == 0 || redirect_takes == 0) begin
       error("a case of the final-prediction wait was not exercised");
+    end
+    $display("%0d keeping redirects in the cycle after a supply ended at IF0, %0d cycles of a later supply waiting for F2 on that arming",
+             keeps_after_end, late_waits);
+    if (keeps_after_end == 0 || late_waits == 0) begin
+      error("no wait armed in the cycle after a supply ended");
     end
     $display("%0d overrides, %0d of them naming a loop-buffer block in IF1; %0d such blocks sent through the icache, %0d of them read in that cycle, %0d delivered; %0d left in the loop buffer by an override of history bits",
              overrides, overrides_in_if1, conversions, convert_reads, convert_delivered,
