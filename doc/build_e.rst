@@ -808,10 +808,16 @@ supply, and a block that F2 overrides is in IF1 or still in the fetch
 buffer when the override arrives. The block that starts a
 supply is not held, which keeps the redirect latency of a loop-buffer hit.
 The wait is armed by a redirect that keeps its named block (an override or
-an early redirect) in a cycle in which a supply runs, and disarmed by a
-backend redirect. A wait in every supply, armed or not, was measured on
-the nested-loop pairs and left more of them slower than with CTRL[0] clear,
-so the arming is kept.
+an early redirect) in a cycle in which a supply runs, or in the cycle after
+an IF0 issue without a hit ended a supply when the redirect drops the block
+of that issue. A backend redirect disarms it. The micro-BTB often runs an
+inner loop past its exit, so the block after the exit block misses at IF0
+and ends the supply one cycle before F2 overrides the exit block. Without
+the second arming such an override would leave the wait off for every
+later pass. An override that comes two or more cycles after that miss does
+not arm the wait. A wait in every supply, armed or not, was measured on the
+nested-loop pairs and left more of them slower than with CTRL[0] clear, so
+the arming is kept.
 
 The wait holds while the armed flag (``wait_armed_reg`` of
 ``hf_fetch_issue``) and the supply register (``supply_running``) are set,

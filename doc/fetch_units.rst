@@ -511,8 +511,14 @@ Register                Module                  Content
 ======================  ======================  ==========================================
 ``wait_armed_reg``      ``hf_fetch_issue``      The wait is armed: set by a redirect
                                                 without ``rd_all`` while ``uc_supply`` is
-                                                high, cleared by one with ``rd_all`` and
-                                                by reset
+                                                high, or by one that drops the block
+                                                whose IF0 issue without a hit ended the
+                                                supply in the cycle before. Cleared by
+                                                one with ``rd_all`` and by reset
+``miss_end_reg``        ``hf_fetch_issue``      An IF0 issue without a hit ended a running
+                                                supply in the previous cycle, with no
+                                                redirect in that cycle
+``miss_end_ptr_reg``    ``hf_fetch_issue``      FTQ pointer of that issue
 ``if1_try_reg``         ``hf_fetch_issue``      The IF1 block was issued on trial in the
                                                 previous cycle
 ``if1_try_end_reg``     ``hf_fetch_issue``      End parcel of the record of that block
