@@ -451,12 +451,23 @@ module hf_lbuf_capture (
       state_reg <= EMPTY;
       open_reg <= 1'b0;
       ovf_valid_reg <= 1'b0;
+      around_reg <= 1'b0;
+      hold_count_reg <= 4'd0;
+      hold_left_reg <= 1'b1;
     end else if (discard) begin
       state_reg <= EMPTY;
       open_reg  <= 1'b0;
     end else begin
       state_reg <= cycle_state_next;
       open_reg <= cycle_open_next;
+      around_reg <= cycle_next[O_AROUND];
+      if (hold_exit && !cycle_hold_started) begin
+        hold_count_reg <= 4'd0;
+        hold_left_reg  <= 1'b1;
+      end else begin
+        hold_count_reg <= cycle_next[O_HOLD_COUNT+:4];
+        hold_left_reg  <= cycle_next[O_HOLD_LEFT];
+      end
       if (!ovf_dropped) begin
         ovf_valid_reg <= cycle_next[O_OVF_VALID];
       end
@@ -489,14 +500,6 @@ module hf_lbuf_capture (
     if (!discard) begin
       hold_head_reg <= cycle_next[O_HOLD_HEAD+:START_W];
       hold_tail_reg <= cycle_next[O_HOLD_TAIL+:START_W];
-      around_reg <= cycle_next[O_AROUND];
-    end
-    if (!discard && hold_exit && !cycle_hold_started) begin
-      hold_count_reg <= 4'd0;
-      hold_left_reg  <= 1'b1;
-    end else if (!discard) begin
-      hold_count_reg <= cycle_next[O_HOLD_COUNT+:4];
-      hold_left_reg  <= cycle_next[O_HOLD_LEFT];
     end
     if (!discard && !ovf_dropped) begin
       ovf_barred_reg <= cycle_next[O_OVF_BARRED+:4];
