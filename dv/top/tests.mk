@@ -764,69 +764,43 @@ TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 # more cycles with CTRL[0] set than with it clear, given as set/clear. The Build E document
 # (Supply) lists the cases in which the design misses that rule, and a run that was not traced is
 # not matched to one of them
-# lb_nest_cross_on_1, lb_nest_short_on_3, lb_nest_three_on_3: cross 1 and short 3 passed before
-# the change of the loop-buffer paths, and three 3 met the rule then (2,429/2,429); they now take
-# 2,185/2,184, 2,424/2,422 and 2,437/2,429. In cross 1 the exit converted in IF1 behind a
-# loop-buffer block that ends with the first half of a 32-bit instruction waits a cycle in IF1.
-# In short 3 the converted exit block reaches rename 2 cycles late and the span ends inside it.
-# In three 3 F2 wrongly overrides the correct exit of the micro-BTB, the converted block is 2
-# cycles late, and then an unarmed supply meets an override. Three 3 was listed for its share
-# then (14.4%), which is now 88.9%
-# lb_nest_fixed_on_1, 6, 7 and 16: 2,130/2,124, 1,716/1,714, 1,350/1,349 and 2,157/2,154, with
-# 86% to 97% of the span's micro-ops from the loop buffer; not traced
-# lb_nest_vary_on_1 to _8: every change of the inner trip count is a backend mispredict of the
-# inner exit, which ends the supply and disarms the wait, and the outer body misses, is emptied
-# and barred; 1.2% to 9.5% slower (3,953/3,609 in vary 6), 26% to 54% from the loop buffer. Traced
-# before the change, most of the loss of vary 1 came with overrides of loop-buffer blocks taken
-# while the wait was disarmed, the first case of the Build E list
-# lb_nest_shared_on_1 to 5 and lb_nest_exit_on_1 to 5 (cycles, share): the inner trip count
-# changes every few outer passes or at every entry, so the inner exit is mispredicted and the
-# outer body is emptied and barred as in lb_nest_vary; shared 3.5% to 9.5% and exit 0.9% to 3.2%
-# slower, 14.5% to 54.9% from the loop buffer
-# lb_nest_over_on_1, 2, 5 and 6, lb_nest_past_on_2 and 3: one outer pass does not fit, so only
-# the inner loop is supplied and every outer pass changes from the loop buffer to the icache path
-# at the inner exit; 1,230/1,227, 1,156/1,146, 1,414/1,410 and 1,226/1,220 in over, 1,264/1,261
-# and 2,131/2,130 in past; not traced
-# lb_nest_long_on, lb_nest_ends_on, lb_nest_cross_on_8: one outer pass does not fit (100 and 55
-# micro-ops in long and ends), so these change paths at the inner exit as lb_nest_over does;
-# 1,263/1,184 (34.1% from the loop buffer), 1,490/1,487 and 1,241/1,235; not traced
-# lb_nest_turns_on: the inner loop is taken 3, 5, 8 and 2 times at its entries in turn, so its
-# exit is a backend mispredict at every entry, and an outer pass with nine inner passes (56
-# micro-ops) does not fit; 1,833/1,822 with 6 captures over the run; not traced
-# lb_nest_cross_on_2: one outer pass fits and is captured; 2,065/2,063, not traced
-# edge_random_on_4, 9, 11, 14 and 21: 1,739/1,736, 4,005/4,002, 1,377/1,373, 1,128/1,126 and
-# 1,374/1,371. Traced before the change, 9 and 11 each lost 4 cycles at a loop exit whose next
-# block is set by the exit block's own predecode redirect, which carries the lag of the supply (the
-# last case of the Build E list); not traced again
-# lb_nest_sibling_on_5 (cycles, share): 2,097/2,089 with 8.7% from the loop buffer, as before the
-# change, and 120 captures over the run; not traced
+# lb_nest_fixed_on_3: 3,467/3,466. Every micro-op reaches rename as early as or earlier than with
+# the write queue writing one block a cycle behind an empty D1; entry 1,500 gains two cycles,
+# being the first loop-buffer block after an outer pass's icache blocks, and the block after it
+# waits at IF0 for its F2 cycle, so entry 5,500 gains one and the span is one cycle longer
+# lb_nest_fixed_on_1, 6 and 16: 2,126/2,124, 1,716/1,714 and 2,157/2,154, with 90% to 96% of the
+# span's micro-ops from the loop buffer; not traced
+# lb_nest_short_on_3, lb_nest_three_on_3: 2,424/2,422 and 2,437/2,429. In short 3 the converted
+# exit block reaches rename 2 cycles late and the span ends inside it. In three 3 F2 wrongly
+# overrides the correct exit of the micro-BTB and the converted block is 2 cycles late
+# lb_nest_vary_on_1, 2 and 4 to 8: every change of the inner trip count is a backend mispredict
+# of the inner exit, which ends the supply and disarms the wait, and the outer body misses until
+# the miss count empties it; it is captured again at a later trigger. 0.5% to 7.4% slower
+# (3,877/3,609 in vary 6), 28% to 51% from the loop buffer
+# lb_nest_shared_on_1 to 5 and lb_nest_exit_on_1 to 5 (cycles, share; exit 1 and 4 on share
+# only): the inner trip count changes every few outer passes or at every entry, as in
+# lb_nest_vary; shared 0.5% to 8.4% and exit up to 1.6% slower, 32% to 55% from the loop buffer
+# lb_nest_over_on_5, lb_nest_cross_on_2: 1,413/1,410 and 2,065/2,063; not traced
+# lb_nest_sibling_on_5 (cycles, share): 2,097/2,089 with 8.7% from the loop buffer; not traced
 # lb_nest_call_on_1, lb_nest_three_on_1 and 5, lb_nest_full_on_2 and 4, lb_nest_short_on_1:
-# 1,858/1,856, 3,609/3,605, 1,539/1,537, 1,305/1,303, 2,016/2,014 and 2,780/2,778; not traced
-# lb_nest_late_1_on and _2_on, lb_nest_if_1_on to _3_on, lb_nest_tiny_1_on and _2_on,
-# lb_nest_open_2_on: 1,167/1,165 and 1,238/1,235 in late, whose inner exit is a fixed trip count
-# that F2 predicts, 1,459/1,452, 1,418/1,414 and 1,481/1,475 in if, whose inner passes that leave
-# the body's path go through the icache between loop-buffer blocks, 1,534/1,524 and 1,598/1,597 in
-# tiny, whose inner exit runs into blocks of one or two instructions, and 1,213/1,211 in open 2,
-# where F2 turns the inner exit into a block that ends with a 32-bit instruction across a window
-# end; not traced
+# 1,858/1,856, 3,609/3,605, 1,539/1,537, 1,304/1,303, 2,016/2,014 and 2,780/2,778; not traced
+# lb_nest_if_1_on to _3_on, lb_nest_tiny_1_on: 1,458/1,452, 1,418/1,414 and 1,479/1,475 in if,
+# whose inner passes that leave the body's path go through the icache between loop-buffer
+# blocks, and 1,530/1,524 in tiny, whose inner exit runs into blocks of one or two instructions;
+# not traced
 TOP_E_XFAIL ?= kernel_lp_matrix:share kernel_lp_strscan:share \
 	rate_cbr7:rate rate_cbr7_lb:rate lb_stale_straddle:cover \
 	redirects_retire_gen_2200:cover \
-	lb_nest_cross_on_1:cycles lb_nest_short_on_3:cycles lb_nest_three_on_3:cycles \
-	$(foreach n,1 6 7 16,lb_nest_fixed_on_$(n):cycles) \
-	$(foreach n,$(shell seq 1 8),lb_nest_vary_on_$(n):cycles) \
+	lb_nest_fixed_on_3:cycles lb_nest_short_on_3:cycles lb_nest_three_on_3:cycles \
+	$(foreach n,1 6 16,lb_nest_fixed_on_$(n):cycles) \
+	$(foreach n,1 2 4 5 6 7 8,lb_nest_vary_on_$(n):cycles) \
 	$(foreach n,1 2 3 4 5,lb_nest_shared_on_$(n):cycles,share) \
 	$(foreach n,1 2 3 4 5,lb_nest_exit_on_$(n):cycles,share) \
-	$(foreach n,1 2 5 6,lb_nest_over_on_$(n):cycles) \
-	$(foreach n,2 3,lb_nest_past_on_$(n):cycles) \
-	lb_nest_long_on:cycles lb_nest_ends_on:cycles \
-	lb_nest_cross_on_8:cycles \
-	lb_nest_turns_on:cycles lb_nest_cross_on_2:cycles \
-	$(foreach n,4 9 11 14 21,edge_random_on_$(n):cycles) \
+	lb_nest_over_on_5:cycles lb_nest_cross_on_2:cycles \
 	lb_nest_sibling_on_5:cycles,share \
 	lb_nest_call_on_1:cycles $(foreach n,1 5,lb_nest_three_on_$(n):cycles) \
 	$(foreach n,2 4,lb_nest_full_on_$(n):cycles) lb_nest_short_on_1:cycles \
-	$(foreach k,late_1 late_2 if_1 if_2 if_3 tiny_1 tiny_2 open_2,lb_nest_$(k)_on:cycles)
+	$(foreach k,if_1 if_2 if_3 tiny_1,lb_nest_$(k)_on:cycles)
 
 TOP_E_VFLAGS := $(subst $(TOP_BUILD),$(TOP_E_BUILD),$(TOP_VFLAGS))
 
@@ -967,14 +941,12 @@ $(foreach p,$(join $(TOP_PATH_CASES),$(addprefix :,$(shell seq 954 959))),\
 	$(call TOP_E_NEST_PROG,$(word 1,$(subst :, ,$(p))),$(word 2,$(subst :, ,$(p)))))
 test-top: $(foreach p,$(TOP_PATH_CASES),$(TOP_LOGS_DIR)/$(p)_off.log $(TOP_LOGS_DIR)/$(p)_on.log)
 # Known failures among them, with the figures of make test-top-e (set/clear over the span). In a
-# traced run of each, the cases of the Build E list appear in the span as built: 25 exit blocks
-# of unarmed overridden in the delivery stage while a backend redirect had disarmed the wait, 12
-# supplies of mismatch ended by a mismatch at IF0 with no redirect in the next four cycles, 45
-# converted exit blocks of eight instructions in wide and 35 exit blocks of early redirected by
-# their own predecode. How much of each loss these cases cause was not measured.
-# lb_nest_unarmed_on, lb_nest_mismatch_on, lb_nest_wide_on, lb_nest_early_on: 1,426/1,393,
-# 1,582/1,562, 1,144/1,142 and 3,366/3,223
-TOP_E_XFAIL += $(foreach k,unarmed mismatch wide early,lb_nest_$(k)_on:cycles)
+# traced run of each, the cases of the Build E list appeared in the span: exit blocks of unarmed
+# overridden in the delivery stage while a backend redirect had disarmed the wait, and exit
+# blocks of early redirected by their own predecode. How much of each loss these cases cause was
+# not measured.
+# lb_nest_unarmed_on, lb_nest_early_on: 1,425/1,393 and 3,364/3,223
+TOP_E_XFAIL += $(foreach k,unarmed early,lb_nest_$(k)_on:cycles)
 
 # Block-shape programs of dv/scripts/block_plans.py, turned into a trace by loop_plan.py as the
 # nests above: loops whose blocks all hold one to eight micro-ops or a mix of them (lb_lanes),

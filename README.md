@@ -435,15 +435,13 @@ hangs or times out still fails `make test`:
   is reused (0 against at least 3). `uc_stale_straddle_ring` runs
   `straddle_fall_ring` instead, whose block after the straddle holds
   micro-ops and goes through the icache (6 reuses).
-- `lb_nest_tiny_3_on` (cycles): against the Micro-op cache section of the
-  specification this nest of `dv/tests/cases` takes 1,267 cycles over the
-  span with CTRL[0] set against 1,262 with it clear
-  (`make build/top/logs/lb_nest_tiny_3_on.log`). Eight of its nine blocks
-  of one `c.j` start in the window at 0x8000_0020, more than the six ways
-  of a set, and about two blocks an outer pass go through the icache and
-  are filled again (112 and 111 over the span). Where the five cycles go
-  was not traced. The other twelve nests written for the changes between
-  the loop-buffer and icache paths of E run no slower with CTRL[0] set.
+- `refill_calls` (cover): the seven call sites of its program share one
+  window, and the micro-op cache set folds each block's start parcel pair
+  into the window's set, so they fall into different sets. With rename
+  stalls of 20 to 120 cycles a block woken by its refill then waits at most
+  7 cycles in the delivery stage, against the 13 the run needs
+  (`make build/top/logs/refill_calls.log`). `refill_calls_long`, with
+  stalls of 20 to 160 cycles, reaches the case (42 cycles).
 
 Failing tests of build E, listed in `TOP_E_XFAIL` (dv/top/tests.mk) with
 their reasons:
@@ -459,125 +457,80 @@ their reasons:
   no longer reaches the stale straddle record it was written for. It needs
   a new program.
 - Nested loops with CTRL[0] set (cycles): against the Loop buffer section
-  of the Build E document, 55 of the 94 nested-loop starts of
+  of the Build E document, 38 of the 108 nested-loop starts of
   `make test-top-e` take more cycles over the 4,000 instructions after the
-  first 1,500 than with CTRL[0] clear. The change of the loop-buffer paths
-  (Build E document, Supply) left 47 of the 81 starts that existed before
-  it slower, against 62, and cut the excess cycles of the slower pairs among
-  the 152 pairs of E with a base run (the nests, `edge_loop`, `edge_random`
-  and `lb_stale`) from 7,823 to 2,947 in total. The rule is missed after
-  three attempts (two earlier designs of the write queue that were not
-  merged, and this change), and these are its best figures.
-  `lb_nest_cross_on_1` and
-  `lb_nest_short_on_3` passed before the change of the loop-buffer paths,
-  and `lb_nest_three_on_3` met the rule then (2,429 cycles against 2,429).
-  They now take 2,185 cycles against 2,184, 2,424 against 2,422 and 2,437
-  against 2,429. In `cross_1` the exit that IF1 converts behind a
-  loop-buffer block ending with the first half of a 32-bit instruction
-  waits a cycle in IF1. In `short_3` the converted exit block reaches
-  rename 2 cycles late and the span ends inside it. In `three_3` F2
-  overrides the correct exit of the micro-BTB with a wrong one, the
-  converted block is 2 cycles late, and an unarmed supply then meets an
-  override. `three_3` was listed then for its loop-buffer share
-  (14.4%), which is now 88.9%.
-- `lb_nest_fixed_on_1`, `_6`, `_7`, `_13` and `_16`, `lb_nest_vary_on_1`
-  to `_8`, `lb_nest_over_on_1`, `_2`, `_5` and `_6` and `lb_nest_past_on_1`
-  to `_3` (cycles): these random nested-loop starts take more cycles with
-  CTRL[0] set (`make test-top-e`). `lb_nest`, an inner loop of seven passes
-  in an outer loop of 36, passes (1,864 cycles against 1,864, 96.3% of its
-  micro-ops from the loop buffer), as do the other eleven fixed starts,
-  `lb_nest_over_on_3` and `_4` and `lb_nest_past_on_4`. The five fixed
-  starts take 1 to 6 cycles more (at most 0.4%) with 86% to 97% of their
-  micro-ops from the loop buffer, and where the cycles go was not traced.
-  In the vary starts every change of the inner trip count is a backend
-  mispredict of the inner exit, which ends the supply and disarms the wait,
-  and the outer body misses, is emptied and barred (1.2% to 9.5% slower).
-  Traced before the change, most of the loss of `vary_1` came with
-  overrides of loop-buffer blocks taken while the wait was disarmed, the
-  first case that the Build E document lists. In the over and past starts
-  one outer pass does not fit, so every pass changes from the loop buffer
-  to the icache at the inner exit (1 to 10 cycles, at most 0.9%), and they
-  were not traced after the change.
-- `lb_nest_long_on`, `lb_nest_turns_on`, `lb_nest_ends_on` and
-  `lb_nest_cross_on_2` and `_6` to `_8` (cycles): the three nests of
-  `dv/tests/cases` and four of the random nests with 32-bit instructions
-  across window ends in both bodies take more cycles with CTRL[0] set
-  (`make test-top-e`), 1,263 against 1,184, 1,833 against 1,822 and 1,490
-  against 1,487 in the first three (1,447, 1,978 and 1,618 before the
-  change of the loop-buffer paths) and 2 to 8 cycles more in the cross
-  starts. In long, ends and cross 6 to 8 one outer pass does not fit, so
-  every pass changes from the loop buffer to the icache path at the inner
-  exit. In turns the inner exit is a backend mispredict at every entry and
-  a pass with nine inner passes does not fit. Cross 2 fits and is
-  captured. None of them was traced after the change, and cross 3 and 5
-  now pass. Build P runs all of these programs no slower with the micro-op
-  cache on.
-- `lb_nest_late_1_on` and `_2_on`, `lb_nest_if_1_on` to `_3_on`,
-  `lb_nest_tiny_1_on` and `_2_on` and `lb_nest_open_2_on` (cycles): eight
-  of the thirteen nests of `dv/tests/cases` written for the changes between
-  the loop-buffer and icache paths take 1 to 10 cycles (at most 0.7%) more
-  with CTRL[0] set over the span (`make test-top-e`), where twelve took 2
-  to 112 cycles more before the change. The inner exit of the late nests
-  is a fixed trip count that F2 predicts. In the if nests the inner passes
-  that leave the body's path go through the icache between loop-buffer
-  blocks, in the tiny nests the inner exit runs into blocks of one or two
-  instructions, and in `open_2` F2 turns the inner exit into a block that
-  ends with a 32-bit instruction across a window end. Where the cycles go
-  was not traced. `late_3`, `late_4`, `open_1`, `open_3` and `tiny_3` pass
-  (1,283 against 1,284, 1,273 against 1,273, 1,154 against 1,160, 1,531
-  against 1,532 and 1,285 against 1,341). In P `lb_nest_tiny_3_on` is the
-  only one of the thirteen that is slower with CTRL[0] set.
-- `lb_nest_unarmed_on`, `lb_nest_mismatch_on`, `lb_nest_wide_on` and
-  `lb_nest_early_on` (cycles): four of the six nests of `dv/tests/cases`
-  built to reach the cases of the Build E document (Loop buffer, Supply)
-  that miss the supply rule take 1,426 cycles against 1,393, 1,582 against
-  1,562, 1,144 against 1,142 and 3,366 against 3,223 with CTRL[0] set
-  (`make test-top-e`). A traced run of each shows its case in the span: 25
-  exit blocks of `unarmed` overridden in the delivery stage after a backend
-  redirect disarmed the wait, 12 supplies of `mismatch` ended by a mismatch
-  at IF0 with no redirect in the next four cycles, 45 converted exit blocks
-  of eight instructions in `wide` and 35 exit blocks of `early` redirected by
-  their own predecode. How much of each loss these cases cause was not
-  measured. `lb_nest_first_on` and `lb_nest_straddle_on` pass, and P runs
-  all six no slower with CTRL[0] set.
+  first 1,500 than with CTRL[0] clear, and 40 of the 208 pairs of E with a
+  base run (the nests, `edge_loop`, `edge_random`, `lb_stale` and the
+  block-shape pairs), 2,251 cycles more in total. On the 94 starts that
+  existed before the write queue wrote whole blocks behind D1's lanes, 55
+  were slower then. The rule is missed after four attempts (two earlier
+  designs of the write queue that were not merged, the change of the
+  loop-buffer paths, and the whole-block writes with the arming, rejoin and
+  capture changes made with them), and these are its best figures. Every
+  `edge_random` start now passes.
+- `lb_nest_fixed_on_3` (cycles) passed before the whole-block writes and now
+  takes 3,467 cycles against 3,466. Traced micro-op by micro-op against the
+  design before that change, 5,363 micro-ops of the run reach rename one
+  cycle earlier, 113 two cycles earlier and none later. Entry 1,500, which
+  starts the span, is the first loop-buffer block after an outer pass's
+  icache blocks and gains two cycles, while the block after it waits at IF0
+  for its F2 cycle, so entry 5,500 gains one and the span is one cycle
+  longer. Moving that block back would undo the whole-block writes.
+- `lb_nest_fixed_on_1`, `_6` and `_16`, `lb_nest_over_on_5`,
+  `lb_nest_cross_on_2`, `lb_nest_short_on_1` and `_3`,
+  `lb_nest_three_on_1`, `_3` and `_5`, `lb_nest_full_on_2` and `_4` and
+  `lb_nest_call_on_1` (cycles) take 1 to 8 cycles more (at most 0.4%), with
+  28% to 96% of their micro-ops from the loop buffer. In `short_3` the
+  converted exit block reaches rename 2 cycles late and the span ends inside
+  it, and in `three_3` F2 overrides the correct exit of the micro-BTB with a
+  wrong one. The others were not traced.
+- `lb_nest_vary_on_1`, `_2` and `_4` to `_8`, `lb_nest_shared_on_1` to `_5`,
+  `lb_nest_exit_on_1` to `_5` and `lb_nest_sibling_on_5` (cycles, and share
+  for the shared, exit and sibling nests): the inner trip count changes
+  every few passes or at every entry. Each change is a backend mispredict of
+  the inner exit, which ends the supply and disarms the wait, and the outer
+  body misses until the miss count empties it. It is captured again at a
+  later trigger. These take up to 8.4% more cycles (`lb_nest_shared_on_1`,
+  2,835 against 2,616) with 8.7% to 54.8% of their micro-ops from the loop
+  buffer. `exit_1` and `exit_4` take no more cycles and miss only the share.
+- `lb_nest_if_1_on` to `_3_on` and `lb_nest_tiny_1_on` (cycles) take 4 to
+  6 cycles more (at most 0.4%). In the if nests the inner passes that leave
+  the body's path go through the icache between loop-buffer blocks, and in
+  `tiny_1` the inner exit runs into blocks of one or two instructions. Where
+  the cycles go was not traced.
+- `lb_nest_unarmed_on` and `lb_nest_early_on` (cycles): two of the six nests
+  of `dv/tests/cases` built to reach the cases of the Build E document
+  (Loop buffer, Supply) that miss the supply rule take 1,425 cycles against
+  1,393 and 3,364 against 3,223. A traced run of each showed its case in the
+  span: exit blocks of `unarmed` overridden in the delivery stage after a
+  backend redirect disarmed the wait, and exit blocks of `early` redirected
+  by their own predecode. `first`, `mismatch`, `wide` and `straddle` pass.
+- `lb_lanes_half_1_on` and `lb_lanes_half_vary_3_on`, and
+  `lb_nest_vary_press_6_on` and `_8_on` (cycles): block-shape loops with
+  rename ready in half of the cycles, and two varying nests under rename
+  stalls, take 6,920 cycles against 6,899, 3,893 against 3,892, 11,139
+  against 10,951 and 9,552 against 9,486 with CTRL[0] set. They fail the
+  same way on the design before the whole-block writes. Not traced.
+- `lb_fence_nest_fixed_6` (lbuf_model): with eight `fence.i` of the backend
+  under rename stalls, the loop-buffer model expects a hit for two cycles
+  at 13,385 ns, right after a capture of a one-record loop, which `hf_lbuf`
+  does not report. The model marks that point as one where it can diverge
+  (a block fetched again with a dropped pointer), so whether the model or
+  the design is wrong is not settled. Every micro-op of the run checks, and
+  seven other seeds of the same stimulus pass.
 - The hunt runs `redirects_retire_gen_2200` (E) and
   `redirects_retire_gen_2193` (P) miss cover points of the redirects test
   because their retirement settings keep the cases from meeting; every
   micro-op of them checks.
-- `edge_random_on_4`, 9, 11, 14 and 21 (cycles): with the loop buffer on,
-  5 of the 30 random loops of the straddle tests take 2 to 4 cycles more
-  over the measured span than with CTRL[0] clear (`make test-top-e`),
-  against the Loop buffer section of the Build E document.
-  `edge_random_on_13` and `_25` pass since the change of the loop-buffer
-  paths. Traced before the change, 9 and 11 each lost 4 cycles at a loop
-  exit whose next block is set by the exit block's own predecode redirect,
-  which carries the lag of the supply (the last case that the Build E
-  document lists). None was traced after the change. `edge_loop_on`
-  passes with an equal span (1,037 cycles), and both of its runs take
-  2,781 cycles over the whole run (the `STATS` line of each log).
-- The 39 shaped nested-loop pairs `lb_nest_<kind>_off_N` and `_on_N`
-  (kinds shared, short, sibling, three, full, past, call and exit) break the
-  same rule in 22 nests and the 85% share in 11 of the 30 that fit, against
-  27 and 17 before the change of the loop-buffer paths (`make test-top-e`).
-  The shared and exit nests change their inner trip count every few passes
-  or at every entry, so the outer body is emptied and barred as in the vary
-  starts (0.9% to 9.5% slower, 14.5% to 54.9% from the loop buffer).
-  `lb_nest_sibling_on_5` takes 2,097 cycles against 2,089 with 8.7% from
-  the loop buffer, as before the change, and captures 120 times over the
-  run. `lb_nest_call_on_1`, `lb_nest_three_on_1` and `_5`,
-  `lb_nest_full_on_2` and `_4` and `lb_nest_short_on_1` are 2 to 4 cycles
-  slower. None of these was traced after the change. `short_3` and
-  `three_3` are listed above and the past nests with the over starts.
-  `lb_nest_sibling_on_1` to `_3`, `lb_nest_three_on_4`, `lb_nest_full_on_1`
-  and `lb_nest_short_on_6` now pass, and `call_1` and `three_1` now meet
-  the 85% share (94.4% and 89.8%).
 
 Weaknesses:
 
-- Build E's wait for F2 during a supply is armed only after a keeping
-  redirect in a supply and disarmed by every backend redirect, so the first
-  override after a backend redirect, and an override of the first block of
-  a supply, still meet a block past IF1. It fails in the delivery stage and
+- Build E's wait for F2 during a supply is armed by a keeping redirect in a
+  supply, or by one in the next cycle that drops the block whose IF0 miss
+  ended the supply, and disarmed by every backend redirect. The first
+  override after a backend redirect that comes two or more cycles after the
+  miss that ended a supply, and an override of the first block of a supply,
+  still meet a block past IF1. It fails in the delivery stage and
   is fetched again through the icache. A wait in every supply measured more
   pairs slower. A supply that ends by a mismatch at IF0 with no redirect
   after it leaves IF0 two blocks behind F0 (Build E document, Supply).
@@ -875,10 +828,10 @@ Weaknesses:
   then runs on its own counts one miss and is not emptied while the inner
   loop runs alone, although it misses once every few inner passes. Where
   fetch looks a block up with the micro-BTB's shape while F2 later corrects
-  it, an outer body that holds both shapes misses in most passes, is emptied
-  at its fourth miss and barred, and is captured again after 16 barred
-  triggers, so such a loop can be slower than with only the inner loop
-  captured. A body that keeps missing is emptied at its fourth miss without
+  it, an outer body that holds both shapes misses in most passes and is
+  emptied at its fourth miss. Its loop is not barred and is captured again
+  at a later trigger, so such a loop can go through a capture every few
+  passes and be slower than with only the inner loop captured. A body that keeps missing is emptied at its fourth miss without
   a clean pass between, and a body is watched until its newest block
   commits, so a body from a mispredicted pass no longer stays (case L4 and
   the cases L15 to L18).
