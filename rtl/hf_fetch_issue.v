@@ -131,7 +131,6 @@ module hf_fetch_issue #(
   localparam OFF_W = `HF_OFF_W;
   localparam UC_WAY_W = `HF_UC_WAY_W;
   localparam [OFF_W-1:0] LAST_PARCEL = {OFF_W{1'b1}};
-  localparam [`HF_FTQ_IDX_W-1:0] LAST_INDEX = `HF_FTQ_DEPTH - 1;
 
   // redirect kill by ftq age
   `include "hf_ftq_ptr.vh"
@@ -453,17 +452,30 @@ module hf_fetch_issue #(
       assign open_drop  = open_valid_reg && dropped(open_ptr_reg);
       assign open_final = ovr_end == LAST_PARCEL && !ovr_taken;
 
-      // The block looked up in the cycle of an override that changes the shape of an icache
-      // block, when it is F0's new entry at the override's target, rejoins the body at that
-      // target, because blocks that the override drops have set record e. A named loop-buffer
-      // block past IF1 fails in the delivery stage instead, and every block behind it is issued
-      // again. The override registers alone decide it, because the drop broadcast comes after
-      // the loop-buffer lookup. A backend or early redirect of the same cycle costs at most a
-      // miss.
-      wire [`HF_FTQ_PTR_W-1:0] ovr_next = ovr_ptr[`HF_FTQ_IDX_W-1:0] == LAST_INDEX ?
-          {~ovr_ptr[`HF_FTQ_PTR_W-1], {`HF_FTQ_IDX_W{1'b0}}} : ovr_ptr + 1'b1;
+      // In the cycle of an override that changes the shape of an issued icache block, F0's new
+      // block at the override's target is looked up against the record that starts there,
+      // because blocks that the override drops have moved record e. A named loop-buffer block
+      // past IF1 fails in the delivery stage instead, and every block behind it is issued
+      // again. The flag is formed from registers so that the loop buffer's record select waits
+      // on no broadcast. The override is the broadcast when no backend restart was taken last
+      // cycle, and with no buffered candidate at or before the named block the block looked up
+      // is F0's at the pointer after it. An early redirect that pre-empts the override names
+      // the overridden block or an older one, and a backend redirect that arrives drops every
+      // block. Either stops F0's allocation and drops every buffered block after the overridden
+      // one, so no block issues under the flag then.
+      reg restart_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          restart_reg <= 1'b0;
+        end else begin
+          restart_reg <= rd_valid && rd_all;
+        end
+      end
+
+      wire older_candidate = fb_candidate && !younger(issue_ptr, ovr_ptr);
       assign uc_lk_rejoin = ovr_pending && ovr_shape && ovr_buffered && open_issued_reg[ovr_slot] &&
-          open_icache_reg[ovr_slot] && uc_lk_ptr == ovr_next;
+          open_icache_reg[ovr_slot] && !restart_reg && !older_candidate;
 
       // Fetch does not see whether a record ends with the first half of a 32-bit instruction,
       // so a block that hit and still went through the icache counts as open.

@@ -264,10 +264,11 @@ module hf_lbuf (
   // A block that an override turns into an icache block in IF1 had hit a record that it no
   // longer matches, so the block looked up behind it is compared with the first record that
   // starts at the override's target, as behind any icache block. So is F0's new block in the
-  // cycle of another override that changes a shape, because blocks that the override drops
-  // have set e, but only when record e starts elsewhere and no other record starts at the
-  // target. With several, such as the inner head in each inner pass of an enclosing body, the
-  // first would put the block in the wrong pass. All operands are registers.
+  // cycle of another override that changes a shape (rejoin_valid), because blocks that the
+  // override drops have moved e, but only when at most one record starts at the target. With
+  // several, such as the inner head in each inner pass of an enclosing body, the first would
+  // put the block in the wrong pass. The search takes registers only. The rejoin flag is a
+  // register term too, while convert_valid waits on the fetch broadcast through a failed trial.
   reg [REC_W-1:0] convert_index;
   reg convert_several;
 
@@ -287,9 +288,7 @@ module hf_lbuf (
     end
   end
 
-  wire expect_elsewhere = record_reg[expect_reg][`HF_LB_R_START+:START_W] !=
-      convert_target[VA_W-1:1];
-  wire rejoin_lookup = rejoin_valid && expect_elsewhere && !convert_several;
+  wire rejoin_lookup = rejoin_valid && !convert_several;
   wire convert_lookup = (convert_valid || rejoin_lookup) && captured;
   wire [REC_W-1:0] lookup_index = convert_lookup ? convert_index : expect_reg;
   wire [R_W-1:0] expect_record = record_reg[lookup_index];

@@ -26,6 +26,10 @@ module hf_convert_checker (
     input wire [`HF_FTQ_PTR_W-1:0] if2_ptr,
     input wire new_alloc,
     input wire [`HF_FTQ_PTR_W-1:0] fq_ptr,
+    input wire uc_lk_issue,
+    input wire uc_lk_issue_lb,
+    input wire uc_lk_rejoin,
+    input wire [`HF_FTQ_PTR_W-1:0] uc_lk_ptr,
     input wire uc_rd_valid,
     input wire uc_hold,
     input wire uc_take,
@@ -70,6 +74,26 @@ module hf_convert_checker (
   end
 
   wire new_alloc_armed = new_alloc && uc_supply && armed;
+
+  // blocks whose last issue went through the icache, as IF1 shows them
+  reg [2**PTR_W-1:0] icache_issued;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      icache_issued <= '0;
+    end else begin
+      if (new_alloc) icache_issued[fq_ptr] <= 1'b0;
+      if (if1_valid) icache_issued[if1_ptr] <= !if1_lb;
+    end
+  end
+
+  // an override of such a block that changes its shape and is the broadcast that keeps it
+  wire ovr_icache = icache_issued[ovr_ptr] || (if1_valid && !if1_lb && if1_ptr == ovr_ptr);
+  wire ovr_keeps = ovr_pending && ovr_shape && rd_valid && rd_keep && !rd_all && !rd_flush_self &&
+      rd_ptr == ovr_ptr;
+  wire [PTR_W-1:0] ovr_next = ovr_ptr[PTR_W-2:0] == `HF_FTQ_DEPTH - 1 ?
+      {~ovr_ptr[PTR_W-1], {(PTR_W - 1) {1'b0}}} : ovr_ptr + 1'b1;
+  wire rejoin = uc_lk_rejoin && uc_lk_issue;
 
   generate
     if (`HF_LB_UOPS > 0) begin : g_lb
@@ -121,6 +145,26 @@ module hf_convert_checker (
       // the block after a kept trial waits
       a_no_take_on_keep :
       assert property (@(posedge clk) disable iff (!rst_n) try_keep |-> !new_alloc);
+
+      // a rejoin looks up the block after the overridden icache block, with the override as
+      // the broadcast
+      a_rejoin_after_override :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rejoin |-> ovr_keeps && ovr_icache && uc_lk_ptr == ovr_next)
+      else
+        $error(
+            "convert: rejoin for pointer %h (override %h, keeps %0d, icache %0d)",
+            uc_lk_ptr,
+            ovr_ptr,
+            ovr_keeps,
+            ovr_icache
+        );
+
+      c_rejoin :
+      cover property (@(posedge clk) disable iff (!rst_n) rejoin);
+
+      c_rejoin_hit :
+      cover property (@(posedge clk) disable iff (!rst_n) rejoin && uc_lk_issue_lb);
 
       c_trial_kept :
       cover property (@(posedge clk) disable iff (!rst_n) try_keep && !if1_kill);

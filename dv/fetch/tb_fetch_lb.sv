@@ -55,6 +55,7 @@ module tb_fetch_lb;
   logic [VA_W-1:0] uc_lk_rec_target;
   wire uc_lk_keep;
   wire uc_lk_drop;
+  wire uc_lk_rejoin;
   logic [WAY_W-1:0] uc_lk_way;
   wire uc_rd_valid;
   wire [WAY_W-1:0] uc_rd_way;
@@ -140,7 +141,7 @@ module tb_fetch_lb;
       .uc_lk_issue(uc_lk_issue),
       .uc_lk_issue_lb(uc_lk_issue_lb),
       .uc_lk_convert(),
-      .uc_lk_rejoin(),
+      .uc_lk_rejoin(uc_lk_rejoin),
       .uc_lk_keep(uc_lk_keep),
       .uc_lk_drop(uc_lk_drop),
       .uc_lk_hit(uc_lk_hit),
@@ -424,6 +425,7 @@ module tb_fetch_lb;
   block_t rewritten[bit [PTR_W-1:0]];
   block_t rewrite_next;
   int rewritten_lookups;
+  int rejoins;
   bit rewrite_due;
 
   // open icache block X issued in an override's cycle, then block Y at the next window's start
@@ -700,6 +702,7 @@ module tb_fetch_lb;
         block_t b;
         bit found;
         lookups++;
+        if (uc_lk_rejoin) rejoins++;
         found = 0;
         foreach (outstanding[i]) if (outstanding[i].ptr == uc_lk_ptr) begin
           b = outstanding[i];
@@ -1364,6 +1367,8 @@ module tb_fetch_lb;
     end
     $display("lookups of a buffered block with the shape its override wrote %0d", rewritten_lookups);
     if (rewritten_lookups == 0) error("no buffered block was looked up after its override");
+    $display("lookups at an override's target behind an overridden icache block %0d", rejoins);
+    if (rejoins == 0) error("no lookup rejoined at an override's target");
     $display("open icache blocks issued in an override's cycle %0d, later %0d; blocks after them checked %0d, %0d of them refused a loop-buffer hit",
              open_in_redirect, open_later, open_checked, open_hits_refused);
     $display("blocks at a window start behind an overridden icache block: %0d refused behind an open final shape, %0d from the loop buffer behind a closed one",

@@ -398,15 +398,13 @@ package hf_lbuf_model_pkg;
     endfunction
 
     // behind a block converted in IF1, and for F0's new block in the cycle of another override
-    // that changes a shape when record e starts elsewhere and no other record starts at the
-    // target, the first record that starts at the override's target
+    // that changes a shape when at most one record starts at the target, the first record that
+    // starts at the override's target
     function int lookup(lb_in in);
       int at_target = 0;
       if (state != LB_CAPTURED) return e;
       foreach (body[k]) if (body[k].start[VaW-1:1] == in.convert_target[VaW-1:1]) at_target++;
-      if (!in.convert_valid && !(in.rejoin_valid && at_target < 2 &&
-                                 body[e].start[VaW-1:1] != in.convert_target[VaW-1:1]))
-        return e;
+      if (!in.convert_valid && !(in.rejoin_valid && at_target < 2)) return e;
       foreach (body[k])
         if (body[k].start[VaW-1:1] == in.convert_target[VaW-1:1]) return k;
       return 0;

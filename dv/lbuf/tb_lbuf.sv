@@ -2577,6 +2577,70 @@ module tb_lbuf;
     env.drain();
   endtask
 
+  // The same in a captured nest with three inner passes, whose inner block starts records 1 to
+  // 3. The wrong-path block behind the first inner pass names the tail, record 4. F0's new block
+  // at the override's target is the second inner pass, and with rejoin_valid it must still be
+  // compared with record e and miss, because the first record at the target is another pass.
+  task automatic rejoin_several_case(int n);
+    nest_shape nest = new(region(n), 2, 3, 2, 0);
+    va_t away = region(n) + va_t'(48'h600);
+    lb_code wrong = make_block(away, 2, EXIT_FWD, nest.tail.start, "wrong");
+    string what = $sformatf("rejoin %0d with three records at the target", n);
+    int issued;
+    lb_in in;
+    env.path.delete();
+    env.issue_pct = 100;
+    env.max_flight = 20;
+    env.lb_decline_pct = 0;
+    env.replay_pct = 0;
+    env.dl_fail_pct = 0;
+    push_nest(nest, 3, 40, 0);
+    issued = env.model.n_issue_lb;
+    while (!(env.model.running && env.model.state == LB_CAPTURED && env.model.body.size() == 5 &&
+             env.model.n_issue_lb > issued + 10 && env.path[0] == nest.head) &&
+           env.path.size() > 6)
+      env.step();
+    if (!env.model.running || env.model.body.size() != 5 || env.path[0] != nest.head) begin
+      env.sb.fail("directed", $sformatf("%s: the outer body never supplied", what));
+      env.drain();
+      return;
+    end
+
+    // the head and one inner pass, the wrong-path block, then the rest of the outer pass
+    env.path.delete();
+    env.path.push_back(nest.head);
+    env.path.push_back(nest.inner[0]);
+    env.path.push_back(wrong);
+    env.path.push_back(nest.inner[0]);
+    env.path.push_back(nest.inner_exit[0]);
+    env.path.push_back(nest.tail);
+    push_nest(nest, 3, 1, 1);
+    while (env.path[0] != wrong) env.step();
+    env.step();
+    if (env.model.e != 4 || env.flight.size() < 2) begin
+      env.sb.fail("directed", $sformatf("%s: the miss left e at %0d", what, env.model.e));
+      env.drain();
+      return;
+    end
+
+    // the override keeps the first inner pass and drops the wrong-path block
+    in = env.next_in();
+    env.redirect_named(in, env.flight.size() - 2, 1, 0);
+    void'(env.path.pop_front());
+    in.rejoin_valid = 1;
+    in.convert_target = nest.inner[0].start;
+    env.step();
+    if (!in.lk_issue) env.sb.fail("directed", $sformatf("%s: the inner block did not issue", what));
+    else if (in.lk_issue_lb) env.sb.fail("directed", $sformatf("%s: the inner block hit", what));
+    else env.sb.count("rejoin_several_miss");
+    env.lb_decline_pct = 3;
+    env.replay_pct = 5;
+    env.dl_fail_pct = 1;
+    env.issue_pct = 80;
+    env.max_flight = 10;
+    env.drain();
+  endtask
+
   task automatic test_rejoin();
     env.reset(2);
     for (int k = 0; k < 6; k++) begin
@@ -2585,8 +2649,13 @@ module tb_lbuf;
     end
     clear_body();
     rejoin_case(250, 2, 0);
+    for (int k = 0; k < 2; k++) begin
+      clear_body();
+      rejoin_several_case(251 + k);
+    end
     need("rejoin_hit", 6);
     need("rejoin_stale_miss", 1);
+    need("rejoin_several_miss", 2);
   endtask
 
   // Loops around a supplied inner loop: the loop buffer measures one outer pass, holds supply and
