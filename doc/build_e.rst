@@ -257,6 +257,12 @@ Assertion                               Checked
                                         writer
 ``a_queue_room``                        The micro-op queue never overflows
 ``a_queue_order``                       Micro-ops enter the queue in FTQ order
+``a_known_pop_leaves``                  A stage block with ``pop_known`` leaves
+                                        in that cycle unless a redirect or a
+                                        fence drops it
+``a_next_final_once``                   F2 does not write the block after the
+                                        stage's block while the stage holds
+                                        that block's final prediction
 ======================================  ========================================
 
 The checker ``dv/dec/hf_write_queue_checker.sv`` binds itself to every
@@ -867,6 +873,27 @@ as follows:
   there is not counted as a miss, because the converted block is mostly a
   loop exit. An override that changes only history bits or a return-stack
   operation leaves the block a loop-buffer block.
+* When it names an icache block that fetch has issued, the blocks that it
+  drops can have moved ``e``. A block behind the micro-BTB's exit that
+  missed, for example, set ``e`` to the record at its fall-through. In the
+  override's cycle the block looked up is therefore compared with the
+  record that starts at the override's target, or record 0 when none does,
+  as behind a converted block (``uc_lk_rejoin`` of ``hf_fetch_issue``).
+  This rejoin takes place only when at most one record starts at the
+  target. With several records at the target (the inner head in each inner
+  pass of an enclosing body) the first of them can be in the wrong pass, so
+  ``e`` is kept. An override that names a loop-buffer block past IF1 does
+  not rejoin, because that block fails in the delivery stage and every
+  block behind it is issued again. ``uc_lk_rejoin`` is formed from
+  registers only: the override registers, the named entry's flags
+  (``ovr_buffered``, ``open_issued_reg``, ``open_icache_reg``), a backend
+  redirect in the previous cycle (``restart_reg``) and the absence of a
+  buffered block at or before the named block. When the override is the
+  broadcast of its cycle, the block looked up is then F0's new block at the
+  pointer after the named block. A backend redirect in the override's cycle
+  drops every block, and an early redirect that pre-empts the override
+  names the overridden block or an older one and stops F0's allocation, so
+  no block issues under the flag in either case.
 * The end, direction and target of the named block in the fetch buffer are
   rewritten, so a block taken in its F2 cycle and issued later is looked up
   with its final shape.
@@ -981,7 +1008,11 @@ lk_drop           in   1        IF1: the block issued on trial goes through
                                 the icache without a redirect
 lk_ptr            in   7        IF0: FTQ pointer of the head
 convert_valid     in   1        IF0: an override converts the IF1 block
-convert_target    in   48       IF0: that override's target
+convert_target    in   48       IF0: the target of the override of
+                                ``convert_valid`` or ``rejoin_valid``
+rejoin_valid      in   1        IF0: the cycle of an override of an issued
+                                icache block that changes its shape, with no
+                                block at or before it left to issue
 supply_running    out  1        A supply runs (the supply register)
 read_valid        in   1        IF1: read a record's slots
 read_index        in   4        IF1: record to read
@@ -1207,10 +1238,12 @@ Otherwise                                       ``e``
 
 The search for ``lk_target`` covers records 0 to the last record of the
 body and ends at the register of ``e``. It does not reach ``lk_hit``, which
-compares record ``e``, or in the cycle of a conversion in IF1 the record
-that a second search finds for the override's target. That search starts
-from the override's registers and the records, and its result only selects
-the record that the lookup compares.
+compares record ``e``, or the record that a second search finds for the
+override's target in the cycle of a conversion in IF1 or of a rejoin
+(``rejoin_valid`` while at most one record starts at ``convert_target``).
+That search starts from the override's registers and the records, and its
+result only selects the record that the lookup compares. A rejoin does not
+change ``e`` in a cycle without an IF0 issue.
 
 The ends of supply are ``rd_valid`` (unless ``rd_keep`` and not ``rd_all``
 with ``rd_ahead`` or a conversion in IF1), ``pred_flush`` and ``dl_fail`` in
@@ -1270,6 +1303,8 @@ connections are these:
                                            ``if1_convert`` of ``hf_fetch_issue``
 ``convert_target``                         ``uc_lk_convert_target`` of ``hf_uopc``,
                                            the override target of ``hf_bpu``
+``rejoin_valid``                           ``uc_lk_rejoin`` of ``hf_uopc``, from
+                                           ``uc_lk_rejoin`` of ``hf_fetch_issue``
 ``supply_running``                         ``uc_supply`` of ``hf_uopc``, to
                                            ``hf_fetch``
 ``pred_flush``                             New port, the predictor-flush start of
@@ -1319,7 +1354,13 @@ Timing
 The loop buffer does not meet the clock when it is synthesized alone
 (Synthesis document, Loop buffer of build E). Its IF0 lookup compares one
 record chosen by a registered index, so no path to ``lk_hit`` searches the
-records. The search of the record starts for ``lk_target`` after a miss
+records. The exception is the cycle of a conversion in IF1 or of a rejoin,
+in which the search of the override's target, from the override registers
+and the records, selects the record compared. The select of a rejoin also
+waits for the flag of several records at the target and for
+``rejoin_valid``, which comes from registers. The select of a conversion
+waits for the fetch broadcast through the drop of a failed trial
+(``uc_lk_convert``). The search of the record starts for ``lk_target`` after a miss
 runs beside that compare and ends at the register of ``e``. The capture
 side takes the block leaving D1 from the decode registers. The backend
 redirect and commit ports are registered before their compare with the

@@ -2473,3 +2473,86 @@ top-level suite.
        setting of the hold, which writes them, so no wrong bar follows, but
        the rule that control state is reset is not met.
      - Reading
+
+Supply-wait arming and rejoin at an override's target
+-----------------------------------------------------
+
+Two further changes of build E were read by a reviewer with no part in
+them: the arming of the supply wait by a redirect that drops the block
+whose IF0 miss ended a supply, and the rejoin of F0's new block at the
+target of an override of an issued icache block. The reviewer had the
+requirements, the Build E, Fetch units and Design review documents and the
+descriptions of the changes, read the RTL where they left a fact open, ran
+the fetch and loop-buffer unit testbenches on copies, and traced the input
+cone of the loop buffer's record select in Yosys. An earlier form of the
+rejoin, which used the drop broadcast, was read in the first review of the
+section above (rev-1, rev-9 and rev-10).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - rev-1, rv2-3
+     - The rejoin flag was formed with the drop broadcast and the rewound
+       fetch pointer, so the record that the IF0 lookup compares waited for
+       the redirect merge, against the Timing section.
+     - low
+     - The flag is formed from the override registers, the fetch-buffer
+       flags of the named block, a register of a backend redirect in the
+       previous cycle and a compare of pointer registers.
+     - ``make test-fetch-lb-e`` (``a_rejoin_after_override``);
+       ``make test-top-e``
+   * - rv2-1
+     - With the wait disarmed and IF0 issuing each block in F0's cycle, the
+       block after the exit block misses and ends the supply, and F2's
+       override of the exit block reaches fetch two cycles later. No supply
+       runs then, so the wait stays disarmed and the exit block fails in
+       the delivery stage in every pass.
+     - medium
+     - None yet. The arming covers an override in the cycle right after
+       the miss, the case of ``lb_nest_sibling_on_4``. Keeping the miss
+       flag for two cycles was proposed and not built.
+     - Not covered; the known issues list it
+   * - rv2-2
+     - The commit that first armed the wait described a wider rule than
+       the one built, and a comment read as if that redirect disarmed it.
+     - low
+     - The Build E and Fetch units documents and the comment state the
+       rule as built.
+     - Reading
+   * - rv2-4
+     - A compare of record ``e``'s start with the override target sat on
+       the path into the record select although it changed no result.
+     - low
+     - Removed, in the RTL and in the loop-buffer model.
+     - ``make test-lbuf``
+   * - rev-10, rv2-5
+     - No assertion or cover checked when fetch raises the rejoin, the
+       fetch testbench left it unconnected, and no loop-buffer case had
+       several records at the target.
+     - low
+     - ``a_rejoin_after_override``, ``c_rejoin`` and ``c_rejoin_hit`` in
+       the conversion checker, the flag connected and counted in
+       ``tb_fetch_lb``, and two ``lbuf.rejoin`` cases with three records at
+       the target. The terms for an older buffered block and a restart in
+       the previous cycle are still reached by no unit case.
+     - ``make test-fetch-lb-e``, ``make test-lbuf``
+   * - rv2-6
+     - When no block issues in the override's cycle, the rejoin is lost and
+       a block at a target other than the head misses.
+     - low
+     - None. It costs a supply and is not slower than with CTRL[0] clear.
+     - Not covered
+   * - rev-9, rv2-7
+     - The Fetch units and Build E documents lacked the read of the block
+       behind a record that ends with a first half, the rejoin port and
+       ``if1_final_reg``, and ``lb_nest_cross_on_1`` stayed listed with a
+       stale reason.
+     - low
+     - Documents amended, the run taken off ``TOP_E_XFAIL``.
+     - Reading; ``make test-top-e``

@@ -519,6 +519,11 @@ Register                Module                  Content
                                                 supply in the previous cycle, with no
                                                 redirect in that cycle
 ``miss_end_ptr_reg``    ``hf_fetch_issue``      FTQ pointer of that issue
+``if1_final_reg``       ``hf_fetch_issue``      The final prediction of the IF1 block is
+                                                in the FTQ
+``restart_reg``         ``hf_fetch_issue``      A backend redirect arrived in the
+                                                previous cycle, so the FTQ rewinds in
+                                                this one
 ``if1_try_reg``         ``hf_fetch_issue``      The IF1 block was issued on trial in the
                                                 previous cycle
 ``if1_try_end_reg``     ``hf_fetch_issue``      End parcel of the record of that block
@@ -729,22 +734,33 @@ handed-over block can be written.
 In E the block behind a loop-buffer block in IF2 reads at once when the
 write queue's forecast (``take_open``, Build E document, Decode, Write
 queue) says that the loop-buffer block can leave the delivery stage in its
-first cycle and the output queue is empty. ``if1_behind_uc`` holds it for
-one cycle otherwise, and always behind a record that ends with the first
-half of a 32-bit instruction (``uc_cmp_dangle``, a register of the loop
-buffer), whose block the stage does not pass on from registers alone. A
-block that reads at once is in IF2 right after the stage's block in that
+first cycle and the output queue is empty. ``if1_behind_uc`` of
+``hf_fetch_track`` holds it for one cycle otherwise. Behind a record that
+ends with the first half of a 32-bit instruction (``uc_cmp_dangle``, a
+register of the loop buffer) the block must also hold its own final
+prediction, because the stage passes such a record on only with the final
+prediction of the block after it. ``if1_behind_dangle`` of
+``hf_fetch_track`` marks that case, and ``hf_fetch_issue`` holds the block
+while its final flag (``if1_final``) is low. The flag is loaded at the issue
+from ``fq_final`` or ``fq_in_f2`` of the FTQ head, is set by an override
+that names the IF1 block, and is cleared for a block issued from the fetch
+buffer and for a replay.
+
+A block that reads at once is in IF2 right after the stage's block in that
 block's first stage cycle, and it is delivered into the output queue when
 the stage's ``pop_known`` is high: the block leaves unless a redirect or a
-fence drops it, formed from registers and the straddle wait of predecode
-without the F2 inputs or the drop broadcast, and low for a block that keeps
-a straddle at its end. The fetch buffer then releases both blocks in the
+fence drops it. ``pop_known`` is formed from registers and the straddle
+wait of predecode, without the F2 inputs or the drop broadcast. For a block
+that keeps a straddle at its end it also needs the final prediction of the
+next block held in the stage (``next_valid_reg``) and the straddle checks
+against that prediction. F2 writes that prediction only once until a
+redirect drops the block. The fetch buffer then releases both blocks in the
 cycle (``pop_second``), and the block delivered behind the stage's block
 takes its skip from the stage's straddle record in predecode. When the
 stage's block stays although the forecast was high (F2 did not write the
-prediction in the hand-over cycle after all), the icache block fails
-in IF2 and is issued again, and it then waits in IF1 under the wait flag as
-the block right after the head.
+prediction in the hand-over cycle after all), the icache block fails in IF2
+and is issued again, and it then waits in IF1 under the wait flag as the
+block right after the head.
 
 An icache block looks up the ITLB and loads the answer registers in its
 first IF1 cycle that is not a reread. A lookup flag then keeps ``lk_valid``
@@ -816,7 +832,13 @@ when it is final or an F2 head that hits or starts at record ``e``
 keeps is the broadcast's named block, stays a loop-buffer block and holds
 the FTQ for the cycle (``a_kept_trial_is_broadcast``,
 ``a_kept_trial_stays_lb``, ``a_no_take_on_keep``), and one that is not kept
-is checked as a converted block.
+is checked as a converted block. A lookup with ``uc_lk_rejoin`` and an
+issue takes place only in the cycle of an override with ``ovr_shape`` that
+is the broadcast and keeps its block, when the named block went through the
+icache at its last issue in IF1, and it is the lookup of the pointer after
+that block (``a_rejoin_after_override``). The covers ``c_rejoin`` and
+``c_rejoin_hit`` count such lookups and those of them that hit, and
+``make test-fetch-lb-e`` fails when there are none.
 
 Decode
 ------

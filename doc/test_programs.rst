@@ -1133,37 +1133,42 @@ and ``make build/top/logs/<run>.log`` (cycles over the span, CTRL[0] set
 against clear, and the loop-buffer share of the span in E). The runs of E
 that take more cycles with CTRL[0] set are listed in ``TOP_E_XFAIL``.
 
-===============  ====================  ========  ====================
-Program          E, set against clear  E share   P, set against clear
-===============  ====================  ========  ====================
-lb_nest_long     1,263 / 1,184         34.1%     936 / 938
-lb_nest_turns    1,833 / 1,822         69.9%     1,604 / 1,619
-lb_nest_ends     1,490 / 1,487         61.5%     1,324 / 1,337
-lb_nest_cross_1  2,185 / 2,184         68.7%     1,529 / 1,529
-lb_nest_cross_2  2,065 / 2,063         94.2%     1,316 / 1,328
-lb_nest_cross_3  1,771 / 1,771         51.7%     1,395 / 1,424
-lb_nest_cross_4  1,805 / 1,806         95.5%     1,285 / 1,300
-lb_nest_cross_5  1,886 / 1,886         40.0%     1,705 / 1,723
-lb_nest_cross_6  1,135 / 1,127         48.2%     934 / 941
-lb_nest_cross_7  2,986 / 2,979         49.1%     1,742 / 1,750
-lb_nest_cross_8  1,241 / 1,235         65.6%     692 / 698
-lb_nest_late_1   1,167 / 1,165         71.4%     1,059 / 1,063
-lb_nest_late_2   1,238 / 1,235         57.0%     819 / 824
-lb_nest_late_3   1,283 / 1,284         39.2%     777 / 783
-lb_nest_late_4   1,273 / 1,273         72.7%     1,159 / 1,163
-lb_nest_if_1     1,459 / 1,452         61.2%     1,360 / 1,364
-lb_nest_if_2     1,418 / 1,414         54.0%     1,159 / 1,180
-lb_nest_if_3     1,481 / 1,475         52.0%     1,298 / 1,324
-lb_nest_tiny_1   1,534 / 1,524         44.3%     1,437 / 1,443
-lb_nest_tiny_2   1,598 / 1,597         68.4%     1,226 / 1,230
-lb_nest_tiny_3   1,285 / 1,341         57.9%     1,267 / 1,262
-lb_nest_open_1   1,154 / 1,160         91.0%     1,036 / 1,053
-lb_nest_open_2   1,213 / 1,211         52.9%     1,074 / 1,084
-lb_nest_open_3   1,531 / 1,532         83.4%     1,101 / 1,114
-===============  ====================  ========  ====================
+================  ====================  ========  ====================
+Program           E, set against clear  E share   P, set against clear
+================  ====================  ========  ====================
+lb_nest_long      1,173 / 1,184         34.1%     936 / 938
+lb_nest_turns     1,821 / 1,822         80.2%     1,604 / 1,619
+lb_nest_ends      1,482 / 1,487         61.5%     1,324 / 1,337
+lb_nest_cross_1   2,183 / 2,184         68.7%     1,529 / 1,529
+lb_nest_cross_2   2,065 / 2,063         94.2%     1,316 / 1,328
+lb_nest_cross_3   1,767 / 1,771         96.2%     1,395 / 1,424
+lb_nest_cross_4   1,805 / 1,806         95.9%     1,285 / 1,300
+lb_nest_cross_5   1,884 / 1,886         40.0%     1,705 / 1,723
+lb_nest_cross_6   1,127 / 1,127         48.4%     934 / 941
+lb_nest_cross_7   2,978 / 2,979         49.1%     1,742 / 1,750
+lb_nest_cross_8   1,234 / 1,235         65.6%     692 / 698
+lb_nest_late_1    1,165 / 1,165         71.5%     1,059 / 1,063
+lb_nest_late_2    1,233 / 1,235         56.9%     819 / 824
+lb_nest_late_3    1,279 / 1,284         52.7%     777 / 783
+lb_nest_late_4    1,269 / 1,273         72.7%     1,159 / 1,163
+lb_nest_if_1      1,458 / 1,452         61.2%     1,360 / 1,364
+lb_nest_if_2      1,418 / 1,414         53.4%     1,159 / 1,180
+lb_nest_if_3      1,479 / 1,475         59.2%     1,298 / 1,324
+lb_nest_tiny_1    1,530 / 1,524         44.3%     1,437 / 1,443
+lb_nest_tiny_2    1,596 / 1,597         68.4%     1,226 / 1,230
+lb_nest_tiny_3    1,285 / 1,341         57.9%     1,256 / 1,262
+lb_nest_open_1    1,155 / 1,160         97.9%     1,036 / 1,053
+lb_nest_open_2    1,210 / 1,211         53.1%     1,074 / 1,084
+lb_nest_open_3    1,530 / 1,532         92.0%     1,101 / 1,114
+lb_nest_first     1,466 / 1,466         23.9%     959 / 970
+lb_nest_unarmed   1,425 / 1,393         53.1%     909 / 978
+lb_nest_mismatch  1,561 / 1,562         36.8%     1,099 / 1,179
+lb_nest_wide      1,142 / 1,142         38.6%     959 / 966
+lb_nest_early     3,364 / 3,223         17.8%     3,180 / 3,233
+lb_nest_straddle  1,046 / 1,060         55.7%     635 / 642
+================  ====================  ========  ====================
 
-In P only ``lb_nest_tiny_3_on`` took more cycles with the micro-op cache on,
-and it is listed in ``TOP_XFAIL``. Every other start took as many or fewer,
+In P every start took as many cycles or fewer with the micro-op cache on,
 ``lb_nest_exit_on_2`` for example 3,333 against 3,585.
 
 The two overflow tests read counters 14 and 16 when rename reaches the ninth

@@ -746,7 +746,7 @@ TOP_E_CHECKERS := $(filter-out dv/tage/hf_ittage_checker.sv dv/uopc/hf_uopc_cach
 TOP_E_SRC := $(TOP_E_PRED) $(TOP_E_CHECKERS) $(TOP_TB)
 
 # known failures of build E, listed as in TOP_XFAIL, with the figures of make test-top-e
-# kernel_lp_matrix kernel_lp_strscan (share): loop-buffer share 84.3% and 77.6% against 85%; the
+# kernel_lp_matrix kernel_lp_strscan (share): loop-buffer share 84.8% and 79.1% against 85%; the
 # j-loop code around each inner pass of lp_matrix cannot fit in 48 micro-ops, and the blocks after
 # each non-letter of lp_strscan end with a straddle and go through the icache behind it
 # rate_cbr7, rate_cbr7_lb (rate): each block holds eight micro-ops and build E renames four a

@@ -180,7 +180,7 @@ measured by `make synth-hf_ifu` (`doc/synthesis.rst`). The branch kernels are
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 cycles, also at a 32-bit instruction in the last parcel of its window, after a stale way, with a full FTQ at the redirect, with a first block that ends with the first half of a 32-bit instruction in a full FTQ, and with refills completing in the cycles of the first reads (`lat_ic_full`, `lat_ic_full_straddle`, `lat_ic_refill`) | met |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (`lat_uc_hit`, `lat_uc_straddle`, `lat_uc_cold_ubtb`) | met |
 | Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.7%, 98.1%, 98.8% | met |
-| Icache data-way reads per fetch block | at most 1.2 | 0.061 | met |
+| Icache data-way reads per fetch block | at most 1.2 | 0.052 | met |
 | TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.8% | missed |
 | Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -827.8 ps at WC and +0.8 ps at BC with the reset paths timed, hold met at both corners (`make synth-hf_ifu`, run 10, commit 146522a); -984.1 ps on d90e496 before the restage of run 9, -1,116.0 ps in run 8 and -931.3 ps in run 7 | missed |
 
@@ -207,10 +207,10 @@ and are shown for comparison.
 | Taken branch known only to the main BTB | at most 2 bubbles | 2.00 (`rate_jchain128`) | met |
 | Redirect to first micro-op, icache hit | at most 8 cycles | 8 (`lat_ic_straddle`, `lat_ic_full`, `lat_ic_full_straddle`) | met |
 | Redirect to first micro-op, loop-buffer hit | at most 5 cycles | 5 over the 285 redirects to the loop head whose first block the loop buffer supplies (`lat_lb`) | met |
-| Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.3%, 84.3%, 77.6%; 86.5% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
-| Icache data-way reads per fetch block | at most 1.2 | 0.796 | met |
+| Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.3%, 84.8%, 79.1%; 86.5% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
+| Icache data-way reads per fetch block | at most 1.2 | 0.791 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,378.6 ps at WC and +37.5 ps at BC with the reset paths timed, hold met at both corners (`make synth-e-hf_ifu`, commit 529af94); -1,085.0 ps on 783fdf4 before the write queue and the changes of the loop-buffer paths | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,523.8 ps at WC and -26.9 ps at BC with the reset paths timed, hold met at both corners (`make synth-e-hf_ifu`, commit 91aa6ab, before the rejoin flag was formed from registers); -1,431.7 ps and +37.7 ps on a3934db, -1,378.6 ps on 529af94 before the whole-block writes, -1,085.0 ps on 783fdf4 before the write queue and the changes of the loop-buffer paths | missed |
 
 ## Known issues
 
@@ -340,7 +340,7 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
 Targets missed in build E (figures from `make test-top-e`,
 `make test-pred-gshare` and `make synth-e-hf_ifu`):
 
-- The loop buffer supplies 84.3% of the micro-ops of `lp_matrix` and 77.6%
+- The loop buffer supplies 84.8% of the micro-ops of `lp_matrix` and 79.1%
   of `lp_strscan`, against at least 85% (`lp_checksum` 96.3%). With the IF1
   hold of an icache block behind a loop-buffer block the two kernels take
   15,614 and 12,512 cycles over their spans against 15,910 and 12,823
@@ -396,7 +396,13 @@ Targets missed in build E (figures from `make test-top-e`,
   write queue and the other changes of the loop-buffer paths (5f4cba4) it
   gives -1,332.7 ps at WC and +42.9 ps at BC, hold met, and on 529af94,
   whose fetch takes an overridden block's FTQ pointer from the fetch
-  buffer, -1,378.6 ps and +37.5 ps. The path from the
+  buffer, -1,378.6 ps and +37.5 ps. With the whole-block writes of the
+  write queue (a3934db) it gives 679,760 cells, -1,431.7 ps and +37.7 ps,
+  and with the rejoin and the read behind a first half (91aa6ab, with the
+  rejoin flag still formed from the drop broadcast) 677,196 cells,
+  -1,523.8 ps at WC and -26.9 ps at BC, hold met, with the fetch buffer at
+  -1,426.7 ps, the FTQ at -1,337.0 ps and `hf_fetch_issue` at -1,032.3 ps.
+  The path from the
   early-redirect valid into the loop buffer still passes more than two
   units in one cycle, and the FTQ head now waits on the loop buffer's
   lookup.
