@@ -2411,8 +2411,8 @@ top-level suite.
        say that the outer body is emptied and barred. A later slowdown of
        the run would fail nothing.
      - low
-     - Not yet fixed. The run leaves the list, and the reasons are
-       rewritten, once ``make test-top-e`` confirms the figures.
+     - The run and the other runs that now pass left the list, and the
+       reasons were rewritten from the figures of ``make test-top-e``.
      - ``make test-top-e`` summary
    * - rev-7
      - ``lb_nest_tiny_3_on`` met the supply rule with the set fold but
@@ -2469,10 +2469,8 @@ top-level suite.
        ``hf_lbuf_capture`` are not reset. The capture change reads the
        around flag at one more place.
      - low
-     - None yet. Every read comes after the start of a capture or the
-       setting of the hold, which writes them, so no wrong bar follows, but
-       the rule that control state is reset is not met.
-     - Reading
+     - The three registers reset with the capture state.
+     - ``make test-lbuf``; the top-level runs from random initial state
 
 Supply-wait arming and rejoin at an override's target
 -----------------------------------------------------
