@@ -316,8 +316,9 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   every reset cycle, and the output delay leaves 250 ps for that path.
 
 - `make test` misses the ten-minute aim on two cores. The last `.ci/run`
-  (commit 05df004) took 9.8 minutes and 70 processor-minutes on the 8-core
-  machine, so about 35 minutes on two cores, inside the two-hour limit
+  (commit edad5f2, in a fresh clone with an empty HOME) took 10.2 minutes
+  and 66 processor-minutes on the 8-core machine, with 9.0 GB in its build
+  folder, so about 33 minutes on two cores, inside the two-hour limit
   (earlier runs took 69, 66 and 106 processor-minutes). The figures
   below are from an earlier measurement of build P alone. The parts were
   measured one after another on the shared 8-core machine at a load of 6 to
