@@ -210,7 +210,7 @@ and are shown for comparison.
 | Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.3%, 84.8%, 79.1%; 86.5% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
 | Icache data-way reads per fetch block | at most 1.2 | 0.791 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,523.8 ps at WC and -26.9 ps at BC with the reset paths timed, hold met at both corners (`make synth-e-hf_ifu`, commit 91aa6ab, before the rejoin flag was formed from registers); -1,431.7 ps and +37.7 ps on a3934db, -1,378.6 ps on 529af94 before the whole-block writes, -1,085.0 ps on 783fdf4 before the write queue and the changes of the loop-buffer paths | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,372.6 ps at WC and +52.5 ps at BC with the reset paths timed, hold met at both corners (`make synth-e-hf_ifu`, commit edad5f2); -1,523.8 ps on 91aa6ab, whose rejoin flag came from the drop broadcast, -1,378.6 ps on 529af94 before the whole-block writes, -1,085.0 ps on 783fdf4 before the write queue and the changes of the loop-buffer paths | missed |
 
 ## Known issues
 
@@ -403,6 +403,10 @@ Targets missed in build E (figures from `make test-top-e`,
   rejoin flag still formed from the drop broadcast) 677,196 cells,
   -1,523.8 ps at WC and -26.9 ps at BC, hold met, with the fetch buffer at
   -1,426.7 ps, the FTQ at -1,337.0 ps and `hf_fetch_issue` at -1,032.3 ps.
+  With the rejoin flag formed from registers (edad5f2) it gives 677,517
+  cells, 172 macros, -1,372.6 ps at WC (4.7 million ps total) and +52.5 ps
+  at BC, hold met, with the fetch buffer at -1,318.4 ps, the FTQ at
+  -1,233.0 ps and `hf_fetch_issue` at -907.5 ps.
   The path from the
   early-redirect valid into the loop buffer still passes more than two
   units in one cycle, and the FTQ head now waits on the loop buffer's
