@@ -636,6 +636,32 @@ module tb_uopc_e;
     return dut.g_write_queue.u_write_queue.second_write;
   endfunction
 
+  // The two loop blocks held in the write queue behind an older block in predecode's hold
+  task automatic supply_pair_held(input block_t older);
+    pdec_busy = 1'b1;
+    pdec_hold_valid = 1'b1;
+    pdec_hold_ptr = older.ptr;
+    supply(block_a, 0, 1, 7, 1, SECOND, 1);
+    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+  endtask
+
+  // Rename stopped, icache blocks of eight micro-ops and a last one of last_size fill the
+  // micro-op queue to want entries
+  task automatic fill_queue(ref logic [VA_W-1:0] va, input int blocks, input int last_size,
+                            input int want, output block_t last);
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+    #1;
+    for (int n = 0; n < blocks; n++) begin
+      last = straight(va, n == blocks - 1 ? last_size : 8);
+      va = window_of(va) + `HF_WIN_BYTES;
+      decode_block(last);
+    end
+    repeat (6) @(posedge clk);
+    #1;
+    if (dut.queue_count != want) fail_check($sformatf("queue at %0d, want %0d", dut.queue_count, want));
+  endtask
+
   // Two-entry writes at their limits. A (five micro-ops) and B (three) come from the loop
   // buffer in loop order, X and Y are icache blocks.
   task automatic two_entry_cases();
@@ -653,11 +679,7 @@ module tb_uopc_e;
     drain();
 
     // a redirect of every block in the cycle of a two-entry write: neither block is counted
-    pdec_busy = 1'b1;
-    pdec_hold_valid = 1'b1;
-    pdec_hold_ptr = f.ptr;
-    supply(block_a, 0, 1, 7, 1, SECOND, 1);
-    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    supply_pair_held(f);
     if (write_queue_count() != 2) fail_check("two entries not held behind the older block");
     hits_before = hits;
     pdec_busy = 1'b0;
@@ -727,22 +749,8 @@ module tb_uopc_e;
     drain();
 
     // room: queue at 26, head of five and second of three, rename stopped
-    ready_percent = 0;
-    repeat (2) @(posedge clk);
-    #1;
-    for (int n = 0; n < 4; n++) begin
-      f = straight(va, n == 3 ? 2 : 8);
-      va = window_of(va) + `HF_WIN_BYTES;
-      decode_block(f);
-    end
-    repeat (6) @(posedge clk);
-    #1;
-    if (dut.queue_count != 26) fail_check($sformatf("queue at %0d, want 26", dut.queue_count));
-    pdec_busy = 1'b1;
-    pdec_hold_valid = 1'b1;
-    pdec_hold_ptr = f.ptr;
-    supply(block_a, 0, 1, 7, 1, SECOND, 1);
-    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    fill_queue(va, 4, 2, 26, f);
+    supply_pair_held(f);
     pdec_busy = 1'b0;
     pdec_hold_valid = 1'b0;
     #1;
@@ -752,22 +760,8 @@ module tb_uopc_e;
     drain();
 
     // D0's credit: queue at 22, both entries written (30), Y in D0 must wait
-    ready_percent = 0;
-    repeat (2) @(posedge clk);
-    #1;
-    for (int n = 0; n < 3; n++) begin
-      f = straight(va, n == 2 ? 6 : 8);
-      va = window_of(va) + `HF_WIN_BYTES;
-      decode_block(f);
-    end
-    repeat (6) @(posedge clk);
-    #1;
-    if (dut.queue_count != 22) fail_check($sformatf("queue at %0d, want 22", dut.queue_count));
-    pdec_busy = 1'b1;
-    pdec_hold_valid = 1'b1;
-    pdec_hold_ptr = f.ptr;
-    supply(block_a, 0, 1, 7, 1, SECOND, 1);
-    supply(block_b, 1, 1, 3, 1, HEAD, 1);
+    fill_queue(va, 3, 6, 22, f);
+    supply_pair_held(f);
     pdec_busy = 1'b0;
     pdec_hold_valid = 1'b0;
     y = straight(va, 4);
