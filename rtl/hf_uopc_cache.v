@@ -194,6 +194,9 @@ module hf_uopc_cache (
   reg req_jal_valid_reg;
   reg [OFF_W-1:0] req_jal_end_reg;
   reg [SETS-1:0] req_set_hot_reg;
+  // write address of the data macros only, so that their 78 address pins do not load
+  // the set compare of the victim choice
+  reg [SET_W-1:0] write_set_reg;
   reg [PTAG_W-1:0] req_ptag_reg;
   reg [ASID_W+3:0] req_context_reg;
   wire unused_req = req_va_reg[0];
@@ -219,6 +222,7 @@ module hf_uopc_cache (
       req_jal_valid_reg <= fill_jal_valid;
       req_jal_end_reg <= fill_jal_end;
       req_set_hot_reg <= {{(SETS - 1) {1'b0}}, 1'b1} << uc_set(fill_va[SET_W+`HF_WIN_OFF_W-1:2]);
+      write_set_reg <= uc_set(fill_va[SET_W+`HF_WIN_OFF_W-1:2]);
       req_ptag_reg <= partial_tag(fill_va[VA_W-1:`HF_WIN_OFF_W+SET_W]);
       req_context_reg <= context_bits;
     end
@@ -284,11 +288,7 @@ module hf_uopc_cache (
 
   reg [WAYS-1:0] same;
   reg [WAYS-1:0] held;
-  reg [WAYS-1:0] free;
-  reg free_any;
-  reg free_two;
-  reg [WAY_W-1:0] first_free;
-  reg [WAY_W-1:0] second_free;
+  reg [WAYS-1:0] replaceable;
 
   // A line of the same block that ends at or beyond the fill's end, with the same skip
   // flag, already serves every lookup the fill would, so the fill is dropped. Rewriting
@@ -302,35 +302,73 @@ module hf_uopc_cache (
           (set_end[OFF_W*w+:OFF_W] >= req_end_reg || set_jump[w]);
     end
     for (w = 0; w < WAYS; w = w + 1) begin
-      free[w] = (!set_valid[w] || same[w] || (set_pair[w] && same[set_link[WAY_W*w+:WAY_W]])) &&
-          !read_ways[w];
-    end
-    free_any = 1'b0;
-    free_two = 1'b0;
-    first_free = {WAY_W{1'b0}};
-    second_free = {WAY_W{1'b0}};
-    for (w = WAYS - 1; w >= 0; w = w - 1) begin
-      if (free[w]) begin
-        second_free = first_free;
-        free_two = free_any;
-        first_free = w[WAY_W-1:0];
-        free_any = 1'b1;
-      end
+      replaceable[w] = !set_valid[w] || same[w] || (set_pair[w] && same[set_link[WAY_W*w+:WAY_W]]);
     end
   end
 
+  // partner of each way's line, one-hot
+  reg [WAYS-1:0] partner_hot[0:WAYS-1];
+
+  always @* begin : partners
+    integer w;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      partner_hot[w] = {{(WAYS - 1) {1'b0}}, set_valid[w] && set_pair[w]} <<
+          set_link[WAY_W*w+:WAY_W];
+    end
+  end
+
+  // The victim choice is kept in one-hot form from the ways read to the write enables,
+  // because the read port inputs arrive late in the cycle.
+  wire [WAYS-1:0] free = replaceable & ~read_ways;
+  wire [WAYS-1:0] victim_hot = {{(WAYS - 1) {1'b0}}, 1'b1} << victim_reg;
+  wire [WAYS-1:0] next_hot = {victim_hot[WAYS-2:0], victim_hot[WAYS-1]};
   wire [WAY_W-1:0] victim_next = victim_reg == LAST_WAY ? {WAY_W{1'b0}} : victim_reg + 1'b1;
-  wire [WAY_W-1:0] head_way = free_any ? first_free : victim_reg;
-  wire [WAY_W-1:0] spare_way = victim_reg != head_way ? victim_reg : victim_next;
-  wire [WAY_W-1:0] tail_way = free_two ? second_free : spare_way;
+  reg [WAYS-1:0] first_hot;
+  reg [WAYS-1:0] second_hot;
+
+  always @* begin : free_order
+    integer w;
+    reg [WAYS-1:0] below;
+    reg [WAYS-1:0] rest_below;
+    below = {WAYS{1'b0}};
+    rest_below = {WAYS{1'b0}};
+    for (w = 1; w < WAYS; w = w + 1) begin
+      below[w] = below[w-1] || free[w-1];
+    end
+    first_hot = free & ~below;
+    for (w = 1; w < WAYS; w = w + 1) begin
+      rest_below[w] = rest_below[w-1] || (free[w-1] && below[w-1]);
+    end
+    second_hot = free & below & ~rest_below;
+  end
+
+  wire free_any = |free;
+  wire free_two = |second_hot;
+  wire [WAYS-1:0] head_hot = free_any ? first_hot : victim_hot;
+  wire [WAYS-1:0] spare_hot = |(victim_hot & head_hot) ? next_hot : victim_hot;
+  wire [WAYS-1:0] tail_hot = free_two ? second_hot : spare_hot;
+  wire [WAYS-1:0] tail_written = {WAYS{fill_two}} & tail_hot;
   wire evict = !free_any || (fill_two && !free_two);
+
+  reg [WAY_W-1:0] head_way;
+  reg [WAY_W-1:0] tail_way;
+
+  always @* begin : way_numbers
+    integer w;
+    head_way = {WAY_W{1'b0}};
+    tail_way = {WAY_W{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      head_way = head_way | ({WAY_W{head_hot[w]}} & w[WAY_W-1:0]);
+      tail_way = tail_way | ({WAY_W{tail_hot[w]}} & w[WAY_W-1:0]);
+    end
+  end
 
   // The data macros leave a read undefined when its row is written in that cycle, so a
   // fill never writes a way that IF1 reads. Free ways exclude them, and a fill whose
   // round-robin victim is read is dropped and moves the pointer on. The check uses the
   // pointer, not the late victim choice, and may drop a fill whose second victim was free.
-  wire victim_read = |(read_ways & ({{(WAYS - 1) {1'b0}}, 1'b1} << victim_reg));
-  wire next_read = |(read_ways & ({{(WAYS - 1) {1'b0}}, 1'b1} << victim_next));
+  wire victim_read = |(read_ways & victim_hot);
+  wire next_read = |(read_ways & next_hot);
   wire evict_read = evict && (victim_read || (fill_two && next_read));
 
   // a redirect of the request or the write cycle cancels the fill
@@ -338,36 +376,30 @@ module hf_uopc_cache (
   wire fill_new = fill_live && !(|held);
   wire do_fill = fill_new && !evict_read;
 
-  // a replaced line that was half of a pair takes its partner with it
-  wire head_partner = do_fill && set_valid[head_way] && set_pair[head_way];
-  wire tail_partner = do_fill && fill_two && set_valid[tail_way] && set_pair[tail_way];
-  wire [WAY_W-1:0] head_partner_way = set_link[WAY_W*head_way+:WAY_W];
-  wire [WAY_W-1:0] tail_partner_way = set_link[WAY_W*tail_way+:WAY_W];
-
-  // ways of the set written and cleared by this fill
-  reg [WAYS-1:0] head_here;
-  reg [WAYS-1:0] tail_here;
+  // ways of the set written and cleared by this fill, where a replaced line that was half
+  // of a pair takes its partner with it
   reg [WAYS-1:0] clear_ways;
 
   always @* begin : fill_ways
     integer w;
+    clear_ways = {WAYS{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
-      head_here[w] = head_way == w[WAY_W-1:0];
-      tail_here[w] = fill_two && tail_way == w[WAY_W-1:0];
-      clear_ways[w] = same[w] || (set_pair[w] && same[set_link[WAY_W*w+:WAY_W]]) ||
-          (head_partner && head_partner_way == w[WAY_W-1:0]) ||
-          (tail_partner && tail_partner_way == w[WAY_W-1:0]);
+      clear_ways[w] = same[w] || (set_pair[w] && same[set_link[WAY_W*w+:WAY_W]]);
+    end
+    for (w = 0; w < WAYS; w = w + 1) begin
+      clear_ways = clear_ways | ({WAYS{head_hot[w] || tail_written[w]}} & partner_hot[w]);
     end
   end
 
+  wire [WAYS-1:0] write_ways = {WAYS{do_fill}} & (head_hot | tail_written);
   reg [LINES-1:0] clear_lines;
-  reg [LINES-1:0] set_lines;
+  reg [LINES-1:0] write_lines;
 
-  always @* begin : fill_valid_bits
+  always @* begin : fill_lines
     integer w;
     for (w = 0; w < WAYS; w = w + 1) begin
       clear_lines[SETS*w+:SETS] = {SETS{clear_ways[w]}} & req_set_hot_reg;
-      set_lines[SETS*w+:SETS]   = {SETS{head_here[w] || tail_here[w]}} & req_set_hot_reg;
+      write_lines[SETS*w+:SETS] = {SETS{write_ways[w]}} & req_set_hot_reg;
     end
   end
 
@@ -376,7 +408,7 @@ module hf_uopc_cache (
       valid_reg  <= {LINES{1'b0}};
       victim_reg <= {WAY_W{1'b0}};
     end else if (do_fill) begin
-      valid_reg <= (valid_reg & ~clear_lines) | set_lines;
+      valid_reg <= (valid_reg & ~clear_lines) | write_lines;
       if (evict) begin
         victim_reg <= victim_next;
       end
@@ -392,15 +424,15 @@ module hf_uopc_cache (
     for (w = 0; w < WAYS; w = w + 1) begin
       for (t = 0; t < SETS; t = t + 1) begin
         e = line_index(t[SET_W-1:0], w[WAY_W-1:0]);
-        if (do_fill && set_lines[e]) begin
-          tail_reg[e] <= !head_here[w];
+        if (write_lines[e]) begin
+          tail_reg[e] <= !head_hot[w];
           pair_reg[e] <= fill_two;
           ptag_reg[PTAG_W*e+:PTAG_W] <= fill_ptag;
           start_reg[OFF_W*e+:OFF_W] <= req_va_reg[OFF_W:1];
           skip_reg[e] <= req_skip_reg;
           end_reg[OFF_W*e+:OFF_W] <= req_end_reg;
           jump_reg[e] <= fill_jump;
-          link_reg[WAY_W*e+:WAY_W] <= head_here[w] ? tail_way : head_way;
+          link_reg[WAY_W*e+:WAY_W] <= head_hot[w] ? tail_way : head_way;
         end
       end
     end
@@ -459,8 +491,11 @@ module hf_uopc_cache (
   generate
     for (g = 0; g < WAYS; g = g + 1) begin : g_way
       wire read_this = rd_valid && (rd_way == g || (rd_pair && rd_pair_way == g));
-      wire write_head = do_fill && head_way == g;
-      wire write_tail = do_fill && fill_two && tail_way == g;
+
+      // The read address of a way is held at zero while the way is not read. This keeps
+      // the macros of idle ways still and gives each bit of rd_set one gate per way
+      // instead of the address pins of all 78 macros.
+      wire [SET_W-1:0] read_set = {SET_W{read_this}} & rd_set;
 
       hf_ram_1r1w #(
           .DEPTH (SETS),
@@ -469,11 +504,11 @@ module hf_uopc_cache (
       ) u_data (
           .clk(clk),
           .re(read_this),
-          .raddr(rd_set),
+          .raddr(read_set),
           .rdata(way_data[g]),
-          .we(write_head || write_tail),
-          .waddr(fill_set),
-          .wdata(write_head ? head_image : tail_image)
+          .we(write_ways[g]),
+          .waddr(write_set_reg),
+          .wdata(head_hot[g] ? head_image : tail_image)
       );
     end
   endgenerate
