@@ -59,9 +59,10 @@ module hf_uopc_queue (
   assign count = count_reg;
   wire [POS_W-1:0] tail = head_reg + occupied[POS_W-1:0];
 
-  // group at the rename port, held while stalled
-  wire [GROUP_W-1:0] avail = occupied > LANES ? LANES[GROUP_W-1:0] : occupied[GROUP_W-1:0];
-  wire [GROUP_W-1:0] group = shown_reg != 0 ? shown_reg : avail;
+  // Group at the rename port, held while stalled. The entries available to rename are
+  // registered a cycle ahead, so that the group leaves flops.
+  reg [GROUP_W-1:0] avail_reg;
+  wire [GROUP_W-1:0] group = shown_reg != 0 ? shown_reg : avail_reg;
   wire flush = rd_valid && (rd_all || rd_flush_self);
   wire take = m_uop_ready && group != 0 && !fence_hold;
 
@@ -192,14 +193,43 @@ module hf_uopc_queue (
     end
   end
 
+  // The valid bits run from the head without a gap, so the entries available are the run
+  // of valid bits at the head, up to the lanes. Both heads are tried, and the late rename
+  // ready picks one.
+  function [GROUP_W-1:0] run_at;
+    input [DEPTH-1:0] bits;
+    input [POS_W-1:0] start;
+    integer k;
+    reg [POS_W-1:0] position;
+    reg [LANES:0] run;
+    begin
+      run[LANES] = 1'b0;
+      for (k = 0; k < LANES; k = k + 1) begin
+        position = start + k[POS_W-1:0];
+        run[k] = bits[position];
+      end
+      run_at = {GROUP_W{1'b0}};
+      for (k = 0; k < LANES; k = k + 1) begin
+        if (run[k] && !run[k+1]) begin
+          run_at = run_at | (k[GROUP_W-1:0] + 1'b1);
+        end
+      end
+    end
+  endfunction
+
+  wire [DEPTH-1:0] valid_next = valid_reg & ~taken & ~kill | written;
+  wire [POS_W-1:0] head_after = head_reg + {{POS_W - GROUP_W{1'b0}}, group};
+
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
       valid_reg <= {DEPTH{1'b0}};
+      avail_reg <= {GROUP_W{1'b0}};
       count_reg <= {CNT_W{1'b0}};
       head_reg  <= {POS_W{1'b0}};
       shown_reg <= {GROUP_W{1'b0}};
     end else begin
-      valid_reg <= valid_reg & ~taken & ~kill | written;
+      valid_reg <= valid_next;
+      avail_reg <= take ? run_at(valid_next, head_after) : run_at(valid_next, head_reg);
       count_reg <= occupied + in_count - (take ? {{CNT_W - GROUP_W{1'b0}}, group} : {CNT_W{1'b0}});
       head_reg  <= head_reg + (take ? {{POS_W - GROUP_W{1'b0}}, group} : {POS_W{1'b0}});
       shown_reg <= !flush && group != 0 && !m_uop_ready ? group : {GROUP_W{1'b0}};
