@@ -816,14 +816,36 @@ module hf_uopc_deliver (
     end
   end
 
+  // direct targets, added before the register so that the write-back leaves flops
+  wire [SLOTS*VA_W-1:0] slot_sum;
+  reg  [SLOTS*VA_W-1:0] slot_target;
+
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
+      hf_uopc_target u_slot_target (
+          .base(base_reg),
+          .parcel(slot_off[OFF_W*g+:OFF_W]),
+          .imm(slot_imm[IMM_W*g+:IMM_W]),
+          .target(slot_sum[VA_W*g+:VA_W])
+      );
+    end
+  endgenerate
+
+  always @* begin : targets
+    integer i;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      slot_target[VA_W*i+:VA_W] = slot_valid[i] && slot_cfi[CFI_W*i+:CFI_W] <= `HF_CFI_CALL ?
+          slot_sum[VA_W*i+:VA_W] : {VA_W{1'b0}};
+    end
+  end
+
   reg uw_valid_reg;
   reg [PTR_W-1:0] uw_ptr_reg;
-  reg [BASE_W-1:0] uw_base_reg;
   reg [SLOTS-1:0] uw_slot_valid_reg;
   reg [SLOTS*OFF_W-1:0] uw_slot_off_reg;
   reg [SLOTS*CFI_W-1:0] uw_slot_cfi_reg;
   reg [SLOTS-1:0] uw_slot_rvc_reg;
-  reg [SLOTS*IMM_W-1:0] uw_slot_imm_reg;
+  reg [SLOTS*VA_W-1:0] uw_slot_target_reg;
   reg uw_straddle_reg;
   reg [CFI_W-1:0] uw_straddle_cfi_reg;
   reg [VA_W-1:0] uw_straddle_target_reg;
@@ -841,37 +863,13 @@ module hf_uopc_deliver (
   always @(posedge clk) begin
     if (pop) begin
       uw_ptr_reg <= ptr_reg;
-      uw_base_reg <= base_reg;
       uw_slot_valid_reg <= slot_valid;
       uw_slot_off_reg <= slot_off;
       uw_slot_cfi_reg <= slot_cfi;
       uw_slot_rvc_reg <= slot_rvc;
-      uw_slot_imm_reg <= slot_imm;
+      uw_slot_target_reg <= slot_target;
       uw_straddle_cfi_reg <= last_straddle_cfi_reg;
       uw_straddle_target_reg <= last_straddle_target_reg;
-    end
-  end
-
-  // direct targets, added after the register
-  wire [SLOTS*VA_W-1:0] slot_sum;
-  reg  [SLOTS*VA_W-1:0] target_sum;
-
-  generate
-    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
-      hf_uopc_target u_slot_target (
-          .base(uw_base_reg),
-          .parcel(uw_slot_off_reg[OFF_W*g+:OFF_W]),
-          .imm(uw_slot_imm_reg[IMM_W*g+:IMM_W]),
-          .target(slot_sum[VA_W*g+:VA_W])
-      );
-    end
-  endgenerate
-
-  always @* begin : targets
-    integer i;
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      target_sum[VA_W*i+:VA_W] = uw_slot_valid_reg[i] &&
-          uw_slot_cfi_reg[CFI_W*i+:CFI_W] <= `HF_CFI_CALL ? slot_sum[VA_W*i+:VA_W] : {VA_W{1'b0}};
     end
   end
 
@@ -887,7 +885,7 @@ module hf_uopc_deliver (
   assign uw_slot_cfi = uw_straddle_reg ? {uw_slot_cfi_reg[0+:CFI_W], uw_straddle_cfi_reg} :
       uw_slot_cfi_reg;
   assign uw_slot_rvc = uw_straddle_reg ? {uw_slot_rvc_reg[0], 1'b1} : uw_slot_rvc_reg;
-  assign uw_slot_target = uw_straddle_reg ? {target_sum[0+:VA_W], straddle_slot_target} :
-      target_sum;
+  assign uw_slot_target = uw_straddle_reg ? {uw_slot_target_reg[0+:VA_W], straddle_slot_target} :
+      uw_slot_target_reg;
 
 endmodule
