@@ -156,9 +156,9 @@ module hf_uopc (
   wire head_allow;
   wire next_allow;
   wire ibuf_empty;
-  wire d0_valid;
-  wire [PTR_W-1:0] d0_head_ptr;
-  wire [PTR_W-1:0] d0_next_ptr;
+  wire ibuf_one;
+  wire [PTR_W-1:0] ibuf_head_ptr;
+  wire [PTR_W-1:0] ibuf_next_ptr;
   wire [LANES-1:0] d1_valid_reg;
   wire [LANES*INSN_W-1:0] d1_insn_reg;
   wire [LANES*VA_W-1:0] d1_pc_reg;
@@ -195,9 +195,9 @@ module hf_uopc (
       .issue_allow(issue_allow),
       .head_allow(head_allow),
       .next_allow(next_allow),
-      .d0_valid(d0_valid),
-      .d0_head_ptr(d0_head_ptr),
-      .d0_next_ptr(d0_next_ptr),
+      .held_one(ibuf_one),
+      .held_head_ptr(ibuf_head_ptr),
+      .held_next_ptr(ibuf_next_ptr),
       .d1_valid_reg(d1_valid_reg),
       .d1_insn_reg(d1_insn_reg),
       .d1_pc_reg(d1_pc_reg),
@@ -609,9 +609,11 @@ module hf_uopc (
           .f2_ptr(f2_ptr),
           .d1_valid(d1_valid_reg),
           .ibuf_empty(ibuf_empty),
-          .d0_valid(d0_valid),
-          .d0_head_ptr(d0_head_ptr),
-          .d0_next_ptr(d0_next_ptr),
+          .ibuf_one(ibuf_one),
+          .ibuf_head_ptr(ibuf_head_ptr),
+          .ibuf_next_ptr(ibuf_next_ptr),
+          .pd_valid(pd_valid),
+          .pd_ptr(pd_ptr),
           .pdec_busy(pdec_busy),
           .pdec_hold_valid(pdec_hold_valid),
           .pdec_hold_ptr(pdec_hold_ptr),
@@ -631,7 +633,7 @@ module hf_uopc (
           .d0_next_allow(next_allow)
       );
     end else begin : g_stage_write
-      wire unused_d0 = ^{d0_valid, d0_head_ptr, d0_next_ptr, uc_out_ptr, pdec_hold_valid,
+      wire unused_d0 = ^{ibuf_one, ibuf_head_ptr, ibuf_next_ptr, uc_out_ptr, pdec_hold_valid,
                          pdec_hold_ptr};
 
       assign uc_write = uc_pop;

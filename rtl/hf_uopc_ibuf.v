@@ -25,9 +25,9 @@ module hf_uopc_ibuf (
     input wire issue_allow,
     input wire head_allow,
     input wire next_allow,
-    output wire d0_valid,
-    output wire [`HF_FTQ_PTR_W-1:0] d0_head_ptr,
-    output wire [`HF_FTQ_PTR_W-1:0] d0_next_ptr,
+    output wire held_one,
+    output wire [`HF_FTQ_PTR_W-1:0] held_head_ptr,
+    output wire [`HF_FTQ_PTR_W-1:0] held_next_ptr,
     output reg [`HF_DEC_W-1:0] d1_valid_reg,
     output reg [`HF_DEC_W*`HF_INSN_W-1:0] d1_insn_reg,
     output reg [`HF_DEC_W*`HF_VA_W-1:0] d1_pc_reg,
@@ -118,9 +118,12 @@ module hf_uopc_ibuf (
   wire none_held = !(|valid_reg);
   wire one_held = count == 2'd1;
 
-  // the outputs leave flops of their own, away from the fan-out of the valid bits
+  // the outputs leave flops of their own, away from the fan-out of the valid bits and the
+  // head, which is kept one-hot for them
   reg ready_reg;
   reg empty_reg;
+  reg one_reg;
+  reg [DEPTH-1:0] head_hot_reg;
 
   assign pd_ready = ready_reg;
   assign empty = empty_reg;
@@ -158,8 +161,8 @@ module hf_uopc_ibuf (
   wire head_present = head_in ? pd_valid : 1'b1;
   wire next_ready = next_in ? pd_valid : !none_held && !one_held;
 
-  wire [PTR_W-1:0] head_ptr = head_in ? pd_ptr : ptr_reg[head_slot];
-  wire [PTR_W-1:0] next_ptr = next_in ? pd_ptr : ptr_reg[next_slot];
+  wire [PTR_W-1:0] head_ptr = head_in ? pd_ptr : held_head_ptr;
+  wire [PTR_W-1:0] next_ptr = next_in ? pd_ptr : held_next_ptr;
   wire [BASE_W-1:0] head_base = head_in ? pd_pc[VA_W-1:WIN_W] : base_reg[head_slot];
   wire [BASE_W-1:0] next_base = next_in ? pd_pc[VA_W-1:WIN_W] : base_reg[next_slot];
   wire [OFF_W-1:0] head_start = head_in ? pd_pc[OFF_W:1] : start_reg[head_slot];
@@ -213,9 +216,23 @@ module hf_uopc_ibuf (
   wire next_done = next_go && next_fits;
   wire next_joins = head_done && next_go && next_ready;
 
-  assign d0_valid = head_present;
-  assign d0_head_ptr = head_ptr;
-  assign d0_next_ptr = next_ptr;
+  // D0's blocks as held here, without the record, so that these outputs leave flops
+  reg [PTR_W-1:0] hot_head_ptr;
+  reg [PTR_W-1:0] hot_next_ptr;
+
+  always @* begin : held_select
+    integer r;
+    hot_head_ptr = {PTR_W{1'b0}};
+    hot_next_ptr = {PTR_W{1'b0}};
+    for (r = 0; r < DEPTH; r = r + 1) begin
+      hot_head_ptr = hot_head_ptr | ({PTR_W{head_hot_reg[r]}} & ptr_reg[r]);
+      hot_next_ptr = hot_next_ptr | ({PTR_W{head_hot_reg[r]}} & ptr_reg[(r+1)%DEPTH]);
+    end
+  end
+
+  assign held_one = one_reg;
+  assign held_head_ptr = hot_head_ptr;
+  assign held_next_ptr = hot_next_ptr;
 
   // rank of each remaining parcel within what is left of its block
   reg [RANK_W-1:0] head_pos[0:PARCELS-1];
@@ -349,18 +366,23 @@ module hf_uopc_ibuf (
   end
 
   wire [DEPTH-1:0] valid_next = (valid_reg & ~freed | written) & ~kill;
+  wire [SLOT_W-1:0] head_after = slot_after(head_reg, {1'b0, head_step});
 
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
       head_reg  <= {SLOT_W{1'b0}};
+      head_hot_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1};
       valid_reg <= {DEPTH{1'b0}};
       ready_reg <= 1'b1;
       empty_reg <= 1'b1;
+      one_reg   <= 1'b0;
     end else begin
-      head_reg  <= slot_after(head_reg, {1'b0, head_step});
+      head_reg  <= head_after;
+      head_hot_reg <= {{(DEPTH - 1) {1'b0}}, 1'b1} << head_after;
       valid_reg <= valid_next;
       ready_reg <= !(&valid_next);
       empty_reg <= !(|valid_next);
+      one_reg   <= {1'b0, valid_next[0]} + {1'b0, valid_next[1]} + {1'b0, valid_next[2]} == 2'd1;
     end
   end
 

@@ -22,9 +22,11 @@ module hf_uopc_write_queue #(
     input wire [`HF_FTQ_PTR_W-1:0] f2_ptr,
     input wire [`HF_DEC_W-1:0] d1_valid,
     input wire ibuf_empty,
-    input wire d0_valid,
-    input wire [`HF_FTQ_PTR_W-1:0] d0_head_ptr,
-    input wire [`HF_FTQ_PTR_W-1:0] d0_next_ptr,
+    input wire ibuf_one,
+    input wire [`HF_FTQ_PTR_W-1:0] ibuf_head_ptr,
+    input wire [`HF_FTQ_PTR_W-1:0] ibuf_next_ptr,
+    input wire pd_valid,
+    input wire [`HF_FTQ_PTR_W-1:0] pd_ptr,
     input wire pdec_busy,
     input wire pdec_hold_valid,
     input wire [`HF_FTQ_PTR_W-1:0] pdec_hold_ptr,
@@ -110,14 +112,32 @@ module hf_uopc_write_queue #(
   wire pass = stage_pop && pass_open;
   wire push = stage_pop && !pass_open;
 
+  // D0's head and next block, where predecode's record follows the entries of the
+  // instruction buffer. Each age is compared with both and picked after the compare.
+  wire d0_valid = !ibuf_empty || pd_valid;
+
+  function behind_d0;
+    input [PTR_W-1:0] ptr;
+    begin
+      behind_d0 = ibuf_empty ? younger(ptr, pd_ptr) : younger(ptr, ibuf_head_ptr);
+    end
+  endfunction
+
+  function behind_d0_next;
+    input [PTR_W-1:0] ptr;
+    begin
+      behind_d0_next = ibuf_one ? younger(ptr, pd_ptr) : younger(ptr, ibuf_next_ptr);
+    end
+  endfunction
+
   // Every block in the decode path and in the queue is older than the block in the delivery
   // stage. An entry is written once every older block has left the decoders or sits in D1,
   // whose lanes go first in the same write. With a block in D0 its head decides, otherwise
   // predecode's hold. An older block never waits in the fetch output queue, because the stage
   // lets no block leave while that queue holds one.
-  wire head_behind_d0 = younger(head_ptr, d0_head_ptr);
-  wire second_behind_d0 = younger(second_ptr, d0_head_ptr);
-  wire third_behind_d0 = younger(third_ptr, d0_head_ptr);
+  wire head_behind_d0 = behind_d0(head_ptr);
+  wire second_behind_d0 = behind_d0(second_ptr);
+  wire third_behind_d0 = behind_d0(third_ptr);
   wire head_behind_hold = !younger(pdec_hold_ptr, head_ptr);
   wire second_behind_hold = !younger(pdec_hold_ptr, second_ptr);
   wire head_older = d0_valid ? head_behind_d0 : pdec_hold_valid && head_behind_hold;
@@ -285,9 +305,9 @@ module hf_uopc_write_queue #(
   wire head_gate = !held_one || head_behind_d0;
   wire second_gate = !held_two || second_behind_d0;
   wire third_gate = !held_three || third_behind_d0;
-  wire head_gate_next = !held_one || younger(head_ptr, d0_next_ptr);
-  wire second_gate_next = !held_two || younger(second_ptr, d0_next_ptr);
-  wire third_gate_next = !held_three || younger(third_ptr, d0_next_ptr);
+  wire head_gate_next = !held_one || behind_d0_next(head_ptr);
+  wire second_gate_next = !held_two || behind_d0_next(second_ptr);
+  wire third_gate_next = !held_three || behind_d0_next(third_ptr);
 
   assign d0_head_allow = second_write ? third_gate : head_write ? second_gate : head_gate;
   assign d0_next_allow = second_write ? third_gate_next : head_write ? second_gate_next :
