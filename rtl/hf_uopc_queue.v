@@ -59,10 +59,22 @@ module hf_uopc_queue (
   assign count = count_reg;
   wire [POS_W-1:0] tail = head_reg + occupied[POS_W-1:0];
 
-  // Group at the rename port, held while stalled. The entries available to rename are
-  // registered a cycle ahead, so that the group leaves flops.
-  reg [GROUP_W-1:0] avail_reg;
-  wire [GROUP_W-1:0] group = shown_reg != 0 ? shown_reg : avail_reg;
+  // Group at the rename port, held while stalled. The run of valid entries at the head,
+  // up to the lanes, is registered a cycle ahead, so that the group leaves flops.
+  reg [LANES-1:0] run_reg;
+  reg [GROUP_W-1:0] avail;
+
+  always @* begin : run_count
+    integer k;
+    avail = {GROUP_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (run_reg[k] && (k == LANES - 1 || !run_reg[k+1])) begin
+        avail = avail | (k[GROUP_W-1:0] + 1'b1);
+      end
+    end
+  end
+
+  wire [GROUP_W-1:0] group = shown_reg != 0 ? shown_reg : avail;
   wire flush = rd_valid && (rd_all || rd_flush_self);
   wire take = m_uop_ready && group != 0 && !fence_hold;
 
@@ -193,43 +205,46 @@ module hf_uopc_queue (
     end
   end
 
-  // The valid bits run from the head without a gap, so the entries available are the run
-  // of valid bits at the head, up to the lanes. Both heads are tried, and the late rename
-  // ready picks one.
-  function [GROUP_W-1:0] run_at;
-    input [DEPTH-1:0] bits;
-    input [POS_W-1:0] start;
+  // The valid bits run from the head without a gap, and this cycle's writes land right
+  // after the old entries (a redirect that clears an old entry clears every write too).
+  // The run at the next head is therefore the surviving entries there, followed by the
+  // writes. It is formed for both heads, and the late rename ready picks one.
+  wire [POS_W-1:0] head_after = head_reg + {{POS_W - GROUP_W{1'b0}}, group};
+  wire [CNT_W-1:0] behind_after = occupied - {{CNT_W - GROUP_W{1'b0}}, group};
+  reg [LANES-1:0] run_stay;
+  reg [LANES-1:0] run_after;
+
+  always @* begin : run_scan
+    integer i;
     integer k;
-    reg [POS_W-1:0] position;
-    reg [LANES:0] run;
-    begin
-      run[LANES] = 1'b0;
-      for (k = 0; k < LANES; k = k + 1) begin
-        position = start + k[POS_W-1:0];
-        run[k] = bits[position];
-      end
-      run_at = {GROUP_W{1'b0}};
-      for (k = 0; k < LANES; k = k + 1) begin
-        if (run[k] && !run[k+1]) begin
-          run_at = run_at | (k[GROUP_W-1:0] + 1'b1);
+    reg [POS_W-1:0] stay_position;
+    reg [POS_W-1:0] after_position;
+    for (k = 0; k < LANES; k = k + 1) begin
+      stay_position = head_reg + k[POS_W-1:0];
+      after_position = head_after + k[POS_W-1:0];
+      run_stay[k] = valid_reg[stay_position] && !kill[stay_position];
+      run_after[k] = valid_reg[after_position] && !kill[after_position];
+      for (i = 0; i <= k; i = i + 1) begin
+        if (occupied == k[CNT_W-1:0] - i[CNT_W-1:0]) begin
+          run_stay[k] = run_stay[k] || in_live[i];
+        end
+        if (behind_after == k[CNT_W-1:0] - i[CNT_W-1:0]) begin
+          run_after[k] = run_after[k] || in_live[i];
         end
       end
     end
-  endfunction
-
-  wire [DEPTH-1:0] valid_next = valid_reg & ~taken & ~kill | written;
-  wire [POS_W-1:0] head_after = head_reg + {{POS_W - GROUP_W{1'b0}}, group};
+  end
 
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
       valid_reg <= {DEPTH{1'b0}};
-      avail_reg <= {GROUP_W{1'b0}};
+      run_reg   <= {LANES{1'b0}};
       count_reg <= {CNT_W{1'b0}};
       head_reg  <= {POS_W{1'b0}};
       shown_reg <= {GROUP_W{1'b0}};
     end else begin
-      valid_reg <= valid_next;
-      avail_reg <= take ? run_at(valid_next, head_after) : run_at(valid_next, head_reg);
+      valid_reg <= valid_reg & ~taken & ~kill | written;
+      run_reg   <= take ? run_after : run_stay;
       count_reg <= occupied + in_count - (take ? {{CNT_W - GROUP_W{1'b0}}, group} : {CNT_W{1'b0}});
       head_reg  <= head_reg + (take ? {{POS_W - GROUP_W{1'b0}}, group} : {POS_W{1'b0}});
       shown_reg <= !flush && group != 0 && !m_uop_ready ? group : {GROUP_W{1'b0}};
