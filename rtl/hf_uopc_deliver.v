@@ -384,9 +384,6 @@ module hf_uopc_deliver (
   wire straddle_direct = straddle_cfi_reg == `HF_CFI_BR || straddle_cfi_reg == `HF_CFI_JAL ||
       straddle_cfi_reg == `HF_CFI_CALL;
   wire straddle_jump = straddle_cfi_reg == `HF_CFI_JAL || straddle_cfi_reg == `HF_CFI_CALL;
-  wire straddle_wrong_f2 = straddle_kept && (f2_exit ? straddle_cfi_reg == `HF_CFI_NONE ||
-      (straddle_direct && straddle_target_reg != f2_target) ||
-      stack_op(straddle_cfi_reg) != stack_op(f2_cfi) : straddle_jump);
   wire straddle_wrong_held = straddle_kept && (next_exit_reg ?
       straddle_cfi_reg == `HF_CFI_NONE ||
       (straddle_direct && straddle_target_reg != next_target_reg) ||
@@ -506,8 +503,16 @@ module hf_uopc_deliver (
   wire checks_common = !record_wrong && (jump_cut ? jump_known && straddle_ok :
       covered && !bogus && !jump_before && !target_wrong && !op_wrong && straddle_ok &&
       !cut_inside);
-  wire checks_ok_f2 = checks_common && (jump_cut || !straddle_wrong_f2);
   wire checks_ok_held = checks_common && (jump_cut || !straddle_wrong_held);
+
+  // With the F2 prediction the straddle check is split, so that the target compare, its
+  // deepest term, enters last.
+  wire straddle_open = straddle_kept && !jump_cut;
+  wire straddle_wrong_kind = straddle_open && (f2_exit ? straddle_cfi_reg == `HF_CFI_NONE ||
+      stack_op(straddle_cfi_reg) != stack_op(f2_cfi) : straddle_jump);
+  wire straddle_target_checked = straddle_open && f2_exit && straddle_direct;
+  wire straddle_target_wrong = straddle_target_checked && straddle_target_reg != f2_target;
+  wire checks_ok_kind = checks_common && !straddle_wrong_kind;
 
   // A redirect that keeps this block does not hold it. Only an override can name it
   // and keep it, and its end, direction and target are those F2 wrote the cycle before.
@@ -515,12 +520,13 @@ module hf_uopc_deliver (
   wire quiet = !stage_dropped && !fence_hold;
   wire ready_f2 = valid_reg && final_known;
   wire ready_held = ready_f2 && (!straddle_kept || next_valid_reg);
-  wire write_ready_f2 = ready_f2 && checks_ok_f2 && leave_clear;
+  wire write_ready_kind = ready_f2 && checks_ok_kind && leave_clear;
   wire write_ready_held = ready_held && checks_ok_held && leave_clear;
-  wire fail_f2 = ready_f2 && quiet && !checks_ok_f2;
+  wire fail_f2 = ready_f2 && quiet && (!checks_ok_kind || straddle_target_wrong);
   wire fail_held = ready_held && quiet && !checks_ok_held;
 
   // f2_next_here, with f2_valid last
+  wire write_ready_f2 = write_ready_kind && !straddle_target_wrong;
   wire write_ready_match = f2_next_match ? write_ready_f2 : write_ready_held;
   wire fail_match = f2_next_match ? fail_f2 : fail_held;
   wire write_ready = f2_valid ? write_ready_match : write_ready_held;
