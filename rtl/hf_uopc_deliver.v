@@ -384,9 +384,6 @@ module hf_uopc_deliver (
   wire straddle_direct = straddle_cfi_reg == `HF_CFI_BR || straddle_cfi_reg == `HF_CFI_JAL ||
       straddle_cfi_reg == `HF_CFI_CALL;
   wire straddle_jump = straddle_cfi_reg == `HF_CFI_JAL || straddle_cfi_reg == `HF_CFI_CALL;
-  wire straddle_wrong_f2 = straddle_kept && (f2_exit ? straddle_cfi_reg == `HF_CFI_NONE ||
-      (straddle_direct && straddle_target_reg != f2_target) ||
-      stack_op(straddle_cfi_reg) != stack_op(f2_cfi) : straddle_jump);
   wire straddle_wrong_held = straddle_kept && (next_exit_reg ?
       straddle_cfi_reg == `HF_CFI_NONE ||
       (straddle_direct && straddle_target_reg != next_target_reg) ||
@@ -506,8 +503,16 @@ module hf_uopc_deliver (
   wire checks_common = !record_wrong && (jump_cut ? jump_known && straddle_ok :
       covered && !bogus && !jump_before && !target_wrong && !op_wrong && straddle_ok &&
       !cut_inside);
-  wire checks_ok_f2 = checks_common && (jump_cut || !straddle_wrong_f2);
   wire checks_ok_held = checks_common && (jump_cut || !straddle_wrong_held);
+
+  // With the F2 prediction the straddle check is split, so that the target compare, its
+  // deepest term, enters last.
+  wire straddle_open = straddle_kept && !jump_cut;
+  wire straddle_wrong_kind = straddle_open && (f2_exit ? straddle_cfi_reg == `HF_CFI_NONE ||
+      stack_op(straddle_cfi_reg) != stack_op(f2_cfi) : straddle_jump);
+  wire straddle_target_checked = straddle_open && f2_exit && straddle_direct;
+  wire straddle_target_wrong = straddle_target_checked && straddle_target_reg != f2_target;
+  wire checks_ok_kind = checks_common && !straddle_wrong_kind;
 
   // A redirect that keeps this block does not hold it. Only an override can name it
   // and keep it, and its end, direction and target are those F2 wrote the cycle before.
@@ -515,12 +520,13 @@ module hf_uopc_deliver (
   wire quiet = !stage_dropped && !fence_hold;
   wire ready_f2 = valid_reg && final_known;
   wire ready_held = ready_f2 && (!straddle_kept || next_valid_reg);
-  wire write_ready_f2 = ready_f2 && checks_ok_f2 && leave_clear;
+  wire write_ready_kind = ready_f2 && checks_ok_kind && leave_clear;
   wire write_ready_held = ready_held && checks_ok_held && leave_clear;
-  wire fail_f2 = ready_f2 && quiet && !checks_ok_f2;
+  wire fail_f2 = ready_f2 && quiet && (!checks_ok_kind || straddle_target_wrong);
   wire fail_held = ready_held && quiet && !checks_ok_held;
 
   // f2_next_here, with f2_valid last
+  wire write_ready_f2 = write_ready_kind && !straddle_target_wrong;
   wire write_ready_match = f2_next_match ? write_ready_f2 : write_ready_held;
   wire fail_match = f2_next_match ? fail_f2 : fail_held;
   wire write_ready = f2_valid ? write_ready_match : write_ready_held;
@@ -816,14 +822,36 @@ module hf_uopc_deliver (
     end
   end
 
+  // direct targets, added before the register so that the write-back leaves flops
+  wire [SLOTS*VA_W-1:0] slot_sum;
+  reg  [SLOTS*VA_W-1:0] slot_target;
+
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
+      hf_uopc_target u_slot_target (
+          .base(base_reg),
+          .parcel(slot_off[OFF_W*g+:OFF_W]),
+          .imm(slot_imm[IMM_W*g+:IMM_W]),
+          .target(slot_sum[VA_W*g+:VA_W])
+      );
+    end
+  endgenerate
+
+  always @* begin : targets
+    integer i;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      slot_target[VA_W*i+:VA_W] = slot_valid[i] && slot_cfi[CFI_W*i+:CFI_W] <= `HF_CFI_CALL ?
+          slot_sum[VA_W*i+:VA_W] : {VA_W{1'b0}};
+    end
+  end
+
   reg uw_valid_reg;
   reg [PTR_W-1:0] uw_ptr_reg;
-  reg [BASE_W-1:0] uw_base_reg;
   reg [SLOTS-1:0] uw_slot_valid_reg;
   reg [SLOTS*OFF_W-1:0] uw_slot_off_reg;
   reg [SLOTS*CFI_W-1:0] uw_slot_cfi_reg;
   reg [SLOTS-1:0] uw_slot_rvc_reg;
-  reg [SLOTS*IMM_W-1:0] uw_slot_imm_reg;
+  reg [SLOTS*VA_W-1:0] uw_slot_target_reg;
   reg uw_straddle_reg;
   reg [CFI_W-1:0] uw_straddle_cfi_reg;
   reg [VA_W-1:0] uw_straddle_target_reg;
@@ -841,37 +869,13 @@ module hf_uopc_deliver (
   always @(posedge clk) begin
     if (pop) begin
       uw_ptr_reg <= ptr_reg;
-      uw_base_reg <= base_reg;
       uw_slot_valid_reg <= slot_valid;
       uw_slot_off_reg <= slot_off;
       uw_slot_cfi_reg <= slot_cfi;
       uw_slot_rvc_reg <= slot_rvc;
-      uw_slot_imm_reg <= slot_imm;
+      uw_slot_target_reg <= slot_target;
       uw_straddle_cfi_reg <= last_straddle_cfi_reg;
       uw_straddle_target_reg <= last_straddle_target_reg;
-    end
-  end
-
-  // direct targets, added after the register
-  wire [SLOTS*VA_W-1:0] slot_sum;
-  reg  [SLOTS*VA_W-1:0] target_sum;
-
-  generate
-    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
-      hf_uopc_target u_slot_target (
-          .base(uw_base_reg),
-          .parcel(uw_slot_off_reg[OFF_W*g+:OFF_W]),
-          .imm(uw_slot_imm_reg[IMM_W*g+:IMM_W]),
-          .target(slot_sum[VA_W*g+:VA_W])
-      );
-    end
-  endgenerate
-
-  always @* begin : targets
-    integer i;
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      target_sum[VA_W*i+:VA_W] = uw_slot_valid_reg[i] &&
-          uw_slot_cfi_reg[CFI_W*i+:CFI_W] <= `HF_CFI_CALL ? slot_sum[VA_W*i+:VA_W] : {VA_W{1'b0}};
     end
   end
 
@@ -887,7 +891,7 @@ module hf_uopc_deliver (
   assign uw_slot_cfi = uw_straddle_reg ? {uw_slot_cfi_reg[0+:CFI_W], uw_straddle_cfi_reg} :
       uw_slot_cfi_reg;
   assign uw_slot_rvc = uw_straddle_reg ? {uw_slot_rvc_reg[0], 1'b1} : uw_slot_rvc_reg;
-  assign uw_slot_target = uw_straddle_reg ? {target_sum[0+:VA_W], straddle_slot_target} :
-      target_sum;
+  assign uw_slot_target = uw_straddle_reg ? {uw_slot_target_reg[0+:VA_W], straddle_slot_target} :
+      uw_slot_target_reg;
 
 endmodule

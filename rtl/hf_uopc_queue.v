@@ -59,24 +59,27 @@ module hf_uopc_queue (
   assign count = count_reg;
   wire [POS_W-1:0] tail = head_reg + occupied[POS_W-1:0];
 
-  // group at the rename port, held while stalled
-  wire [GROUP_W-1:0] avail = occupied > LANES ? LANES[GROUP_W-1:0] : occupied[GROUP_W-1:0];
+  // Group at the rename port, held while stalled. The run of valid entries at the head,
+  // up to the lanes, is registered a cycle ahead, so that the group leaves flops.
+  reg [LANES-1:0] run_reg;
+  reg [GROUP_W-1:0] avail;
+
+  always @* begin : run_count
+    integer k;
+    avail = {GROUP_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (run_reg[k] && (k == LANES - 1 || !run_reg[k+1])) begin
+        avail = avail | (k[GROUP_W-1:0] + 1'b1);
+      end
+    end
+  end
+
   wire [GROUP_W-1:0] group = shown_reg != 0 ? shown_reg : avail;
   wire flush = rd_valid && (rd_all || rd_flush_self);
   wire take = m_uop_ready && group != 0 && !fence_hold;
 
   assign m_uop_valid = rst_n ? ~({LANES{1'b1}} << group) : {LANES{1'b0}};
   assign show_count = group;
-
-  reg [CNT_W-1:0] in_count;
-
-  always @* begin : input_count
-    integer i;
-    in_count = {CNT_W{1'b0}};
-    for (i = 0; i < BANKS; i = i + 1) begin
-      in_count = in_count + {{CNT_W - 1{1'b0}}, in_valid[i]};
-    end
-  end
 
   // write rotator: lane i to bank (tail + i) mod BANKS
   reg [BANKS*UOP_W-1:0] rot_uop[0:BANK_W];
@@ -192,15 +195,61 @@ module hf_uopc_queue (
     end
   end
 
+  // The valid bits run from the head without a gap, and this cycle's writes land right
+  // after the old entries (a redirect that clears an old entry clears every write too).
+  // The run at the next head is therefore the surviving entries there, followed by the
+  // writes. It is formed for both heads, and the late rename ready picks one.
+  wire [POS_W-1:0] head_after = head_reg + {{POS_W - GROUP_W{1'b0}}, group};
+  wire [CNT_W-1:0] behind_after = occupied - {{CNT_W - GROUP_W{1'b0}}, group};
+  reg [LANES-1:0] run_stay;
+  reg [LANES-1:0] run_after;
+
+  always @* begin : run_scan
+    integer i;
+    integer k;
+    reg [POS_W-1:0] stay_position;
+    reg [POS_W-1:0] after_position;
+    for (k = 0; k < LANES; k = k + 1) begin
+      stay_position = head_reg + k[POS_W-1:0];
+      after_position = head_after + k[POS_W-1:0];
+      run_stay[k] = valid_reg[stay_position] && !kill[stay_position];
+      run_after[k] = valid_reg[after_position] && !kill[after_position];
+      for (i = 0; i <= k; i = i + 1) begin
+        if (occupied == k[CNT_W-1:0] - i[CNT_W-1:0]) begin
+          run_stay[k] = run_stay[k] || in_live[i];
+        end
+        if (behind_after == k[CNT_W-1:0] - i[CNT_W-1:0]) begin
+          run_after[k] = run_after[k] || in_live[i];
+        end
+      end
+    end
+  end
+
+  // The input lanes are a prefix, so the credit after this cycle's writes is formed for
+  // every number of lanes and picked by the last valid lane, after the late valid bits.
+  wire [CNT_W-1:0] count_kept = occupied - (take ? {{CNT_W - GROUP_W{1'b0}}, group} : {CNT_W{1'b0}});
+  wire [BANKS:0] in_size = {in_valid, 1'b1} & ~{1'b0, in_valid};
+  reg [CNT_W-1:0] count_next;
+
+  always @* begin : count_written
+    integer n;
+    count_next = {CNT_W{1'b0}};
+    for (n = 0; n <= BANKS; n = n + 1) begin
+      count_next = count_next | ({CNT_W{in_size[n]}} & (count_kept + n[CNT_W-1:0]));
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
       valid_reg <= {DEPTH{1'b0}};
+      run_reg   <= {LANES{1'b0}};
       count_reg <= {CNT_W{1'b0}};
       head_reg  <= {POS_W{1'b0}};
       shown_reg <= {GROUP_W{1'b0}};
     end else begin
       valid_reg <= valid_reg & ~taken & ~kill | written;
-      count_reg <= occupied + in_count - (take ? {{CNT_W - GROUP_W{1'b0}}, group} : {CNT_W{1'b0}});
+      run_reg   <= take ? run_after : run_stay;
+      count_reg <= count_next;
       head_reg  <= head_reg + (take ? {{POS_W - GROUP_W{1'b0}}, group} : {POS_W{1'b0}});
       shown_reg <= !flush && group != 0 && !m_uop_ready ? group : {GROUP_W{1'b0}};
     end
