@@ -514,7 +514,6 @@ module hf_fetch (
   wire pf_probe_valid;
   wire [VA_W-1:0] pf_probe_va;
   wire pf_cmp_probe;
-  wire pf_cmp_valid;
   wire ic_pf_room;
   wire ic_ev_pf_issue;
   wire ic_ev_pf_used;
@@ -544,9 +543,11 @@ module hf_fetch (
       .wk_done(wk_done),
       .probe_valid(pf_probe_valid),
       .probe_va(pf_probe_va),
-      .cmp_probe(pf_cmp_probe),
-      .cmp_valid(pf_cmp_valid)
+      .cmp_probe(pf_cmp_probe)
   );
+
+  // a probe compares only a translated page
+  wire pf_cmp_valid = pf_cmp_probe && tlb_hit && !tlb_fault;
 
   // The answer registers load once for each icache block in IF1 and with a probe read, and
   // hold through a reread, whose second compare needs the same tag. A block that a redirect

@@ -15,8 +15,7 @@ module hf_prefetch (
     input wire wk_done,
     output wire probe_valid,
     output wire [`HF_VA_W-1:0] probe_va,
-    output wire cmp_probe,
-    output wire cmp_valid
+    output wire cmp_probe
 );
 
   localparam VA_W = `HF_VA_W;
@@ -116,8 +115,8 @@ module hf_prefetch (
     end
   end
 
-  // hf_fetch cancels the compare in a cycle that stops prefetch
+  // hf_fetch qualifies the compare with the ITLB answer and cancels it in a cycle that
+  // stops prefetch
   assign cmp_probe = cmp_probe_reg;
-  assign cmp_valid = cmp_probe_reg && translated;
 
 endmodule
