@@ -162,12 +162,15 @@ module hf_fetch_buffer #(
   wire [EPOCH_W-1:0] alloc_epoch = fq_ptr[FB_W+EPOCH_W-1:FB_W];
 
   // head, count and issue pointer
-  wire [2:0] issue_a = uc_fail ? 3'd0 : head_fail ?
-      {2'd0, pop} + {2'd0, head_held} + {2'd0, replay_now} : fb_issue_reg + {2'd0, issue_fb};
+  // The issue count is formed for each IF0 outcome (nothing, a buffered block, a block
+  // from the FTQ) and the outcome selects last, because it waits on the drop broadcast.
+  wire [2:0] issue_fail = {2'd0, pop} + {2'd0, head_held} + {2'd0, replay_now};
+  wire [2:0] issue_a = uc_fail ? 3'd0 : head_fail ? issue_fail : fb_issue_reg;
+  wire [2:0] issue_a_fb = uc_fail ? 3'd0 : head_fail ? issue_fail : fb_issue_reg + 3'd1;
   // A block taken from the FTQ counts as issued when no surviving buffered block
   // is still to issue, also when a redirect of the same cycle has just dropped
   // them. Otherwise it is a probe and is issued again in order.
-  wire issue_step = issue_new && !head_fail && !uc_fail;
+  wire issue_step = !head_fail && !uc_fail;
 
   // Blocks that leave the buffer in this cycle: the head, and in E the block after it
   // when it is delivered in the cycle the head leaves the delivery stage.
@@ -177,6 +180,8 @@ module hf_fetch_buffer #(
   localparam STEP_W = 2 * FB_W + 6;
   function [STEP_W-1:0] advance;
     input [2:0] survivors;
+    input [2:0] issue_count;
+    input take_new;
     reg [2:0] left;
     reg [2:0] issued;
     reg [2:0] stepped;
@@ -185,8 +190,8 @@ module hf_fetch_buffer #(
     begin
       left = fence_hold ? 3'd0 : survivors - popped;
       head_n = left == 3'd0 ? alloc_slot : fb_head_reg + popped[FB_W-1:0];
-      issued = fence_hold ? 3'd0 : (issue_a < survivors ? issue_a : survivors);
-      stepped = issued + {2'd0, issue_step && issue_a >= survivors};
+      issued = fence_hold ? 3'd0 : (issue_count < survivors ? issue_count : survivors);
+      stepped = issued + {2'd0, take_new && issue_count >= survivors};
       after_pop = stepped > popped ? stepped - popped : 3'd0;
       advance = {head_n, left, after_pop, head_n + after_pop[FB_W-1:0]};
     end
@@ -197,7 +202,9 @@ module hf_fetch_buffer #(
   // selects among the results above, so the redirect comes last.
   reg [FB_DEPTH-1:0] alive;
   reg [FB_DEPTH:0] survive_is;
-  reg [STEP_W-1:0] step;
+  reg [STEP_W-1:0] step_none;
+  reg [STEP_W-1:0] step_fb;
+  reg [STEP_W-1:0] step_new;
   integer i;
 
   always @(*) begin
@@ -209,11 +216,18 @@ module hf_fetch_buffer #(
       survive_is[i] = alive[i-1] && !alive[i];
     end
     survive_is[FB_DEPTH] = alive[FB_DEPTH-1];
-    step = {STEP_W{1'b0}};
+    step_none = {STEP_W{1'b0}};
+    step_fb = {STEP_W{1'b0}};
+    step_new = {STEP_W{1'b0}};
     for (i = 0; i <= FB_DEPTH; i = i + 1) begin
-      step = step | ({STEP_W{survive_is[i]}} & advance(i[2:0]));
+      step_none = step_none | ({STEP_W{survive_is[i]}} & advance(i[2:0], issue_a, 1'b0));
+      step_fb   = step_fb | ({STEP_W{survive_is[i]}} & advance(i[2:0], issue_a_fb, 1'b0));
+      step_new  = step_new | ({STEP_W{survive_is[i]}} & advance(i[2:0], issue_a, issue_step));
     end
   end
+
+  // issue_fb and issue_new never come together
+  wire [STEP_W-1:0] step = issue_fb ? step_fb : issue_new ? step_new : step_none;
 
   wire [FB_W-1:0] head_next = step[STEP_W-1-:FB_W];
   wire [2:0] kept = step[FB_W+5-:3];
@@ -413,15 +427,28 @@ module hf_fetch_buffer #(
     end
   end
 
+  // The copy is formed from the IF1 slot and from the IF2 slot, and the IF2 load, which
+  // waits on the drop broadcast, selects last.
+  localparam SHAPE_W = OFF_W + 1 + VA_W;
+  function [SHAPE_W:0] slot_copy;
+    input [FB_W-1:0] slot;
+    begin
+      if (new_alloc && alloc_slot == slot) begin
+        slot_copy = {st_no_uc[slot], fq_end, fq_taken, fq_target};
+      end else if (ovr_here[slot]) begin
+        slot_copy = {st_no_uc[slot], ovr_end, ovr_taken, ovr_target};
+      end else begin
+        slot_copy = {st_no_uc[slot], fb_end_reg[slot], fb_taken_reg[slot], fb_target_reg[slot]};
+      end
+    end
+  endfunction
+
+  wire [SHAPE_W:0] if1_copy = slot_copy(if1_slot);
+  wire [SHAPE_W:0] if2_copy = slot_copy(if2_slot);
+
   always @(posedge clk) begin
     if (if2_load || new_alloc || |st_load || |ovr_here) begin
-      if2_no_uc_reg <= st_no_uc[if2_slot_next];
-      if2_end_reg <= if2_slot_alloc ? fq_end : ovr_here[if2_slot_next] ? ovr_end :
-          fb_end_reg[if2_slot_next];
-      if2_taken_reg <= if2_slot_alloc ? fq_taken : ovr_here[if2_slot_next] ? ovr_taken :
-          fb_taken_reg[if2_slot_next];
-      if2_target_reg <= if2_slot_alloc ? fq_target : ovr_here[if2_slot_next] ? ovr_target :
-          fb_target_reg[if2_slot_next];
+      {if2_no_uc_reg, if2_end_reg, if2_taken_reg, if2_target_reg} <= if2_load ? if1_copy : if2_copy;
     end
   end
 
