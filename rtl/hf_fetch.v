@@ -148,7 +148,6 @@ module hf_fetch (
   wire [FB_W-1:0] issue_slot;
   wire [EPOCH_W-1:0] issue_epoch;
   wire [PTR_W-1:0] issue_ptr;
-  wire ovr_buffered;
   wire [VA_W-1:0] issue_va;
   wire [OFF_W-1:0] issue_end;
   wire issue_taken;
@@ -277,7 +276,6 @@ module hf_fetch (
       .issue_slot(issue_slot),
       .issue_epoch(issue_epoch),
       .issue_ptr(issue_ptr),
-      .ovr_buffered(ovr_buffered),
       .issue_va(issue_va),
       .issue_end(issue_end),
       .issue_taken(issue_taken),
@@ -420,7 +418,6 @@ module hf_fetch (
       .issue_slot(issue_slot),
       .issue_epoch(issue_epoch),
       .issue_ptr(issue_ptr),
-      .ovr_buffered(ovr_buffered),
       .issue_va(issue_va),
       .issue_end(issue_end),
       .issue_taken(issue_taken),

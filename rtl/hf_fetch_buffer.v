@@ -72,7 +72,6 @@ module hf_fetch_buffer #(
     output wire [FB_W-1:0] issue_slot,
     output wire [EPOCH_W-1:0] issue_epoch,
     output wire [`HF_FTQ_PTR_W-1:0] issue_ptr,
-    output wire ovr_buffered,
     output wire [`HF_VA_W-1:0] issue_va,
     output wire [`HF_OFF_W-1:0] issue_end,
     output wire issue_taken,
@@ -353,8 +352,6 @@ module hf_fetch_buffer #(
   localparam LB_ON = `HF_LB_UOPS > 0;
   reg [FB_DEPTH-1:0] ovr_here;
 
-  // the slot of the override's pointer holds its block
-  assign ovr_buffered = fb_ptr_reg[ovr_ptr[FB_W-1:0]] == ovr_ptr;
   integer o;
 
   always @(*) begin

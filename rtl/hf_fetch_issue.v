@@ -85,7 +85,6 @@ module hf_fetch_issue #(
     input wire ovr_pending,
     input wire ovr_shape,
     input wire [`HF_FTQ_PTR_W-1:0] ovr_ptr,
-    input wire ovr_buffered,
     input wire [`HF_OFF_W-1:0] ovr_end,
     input wire ovr_taken,
     input wire [`HF_VA_W-1:0] ovr_target,
@@ -220,10 +219,14 @@ module hf_fetch_issue #(
 
   // The lookup needs the target of a buffered block, which the buffer keeps
   // for IF2 only, so the targets are copied here by slot at allocation. In E an override
-  // rewrites the copy, as it rewrites the buffer's.
+  // rewrites the copy, as it rewrites the buffer's. The pointers are copied too, so that
+  // the override's slot is compared here and not behind an output of the buffer.
   localparam LB_ON = `HF_LB_UOPS > 0;
   reg [VA_W-1:0] lk_target_reg[0:FB_DEPTH-1];
+  reg [`HF_FTQ_PTR_W-1:0] lk_ptr_reg[0:FB_DEPTH-1];
   wire [FB_W-1:0] ovr_slot = ovr_ptr[FB_W-1:0];
+  // the slot of the override's pointer holds its block
+  wire ovr_buffered = lk_ptr_reg[ovr_slot] == ovr_ptr;
 
   always @(posedge clk) begin
     if (LB_ON && ovr_pending && ovr_buffered) begin
@@ -231,6 +234,7 @@ module hf_fetch_issue #(
     end
     if (new_alloc) begin
       lk_target_reg[alloc_slot] <= fq_target;
+      lk_ptr_reg[alloc_slot] <= fq_ptr;
     end
   end
 
