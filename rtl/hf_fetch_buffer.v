@@ -162,10 +162,12 @@ module hf_fetch_buffer #(
 
   // head, count and issue pointer
   // The issue count is formed for each IF0 outcome (nothing, a buffered block, a block
-  // from the FTQ) and the outcome selects last, because it waits on the drop broadcast.
-  wire [2:0] issue_fail = {2'd0, pop} + {2'd0, head_held} + {2'd0, replay_now};
+  // from the FTQ, a replay) and the outcome selects last, because it waits on the drop
+  // broadcast.
+  wire [2:0] issue_fail = {2'd0, pop} + {2'd0, head_held};
   wire [2:0] issue_a = uc_fail ? 3'd0 : head_fail ? issue_fail : fb_issue_reg;
   wire [2:0] issue_a_fb = uc_fail ? 3'd0 : head_fail ? issue_fail : fb_issue_reg + 3'd1;
+  wire [2:0] issue_a_replay = uc_fail ? 3'd0 : head_fail ? issue_fail + 3'd1 : fb_issue_reg;
   // A block taken from the FTQ counts as issued when no surviving buffered block
   // is still to issue, also when a redirect of the same cycle has just dropped
   // them. Otherwise it is a probe and is issued again in order.
@@ -175,35 +177,47 @@ module hf_fetch_buffer #(
   // when it is delivered in the cycle the head leaves the delivery stage.
   wire [2:0] popped = {2'd0, pop} + {2'd0, pop_second};
 
-  // next head, kept count, issue count and issue slot for s survivors
-  localparam STEP_W = 2 * FB_W + 6;
-  function [STEP_W-1:0] advance;
+  // next head and kept count for s survivors
+  function [FB_W+2:0] advance_head;
+    input [2:0] survivors;
+    reg [2:0] left;
+    begin
+      left = fence_hold ? 3'd0 : survivors - popped;
+      advance_head = {left == 3'd0 ? alloc_slot : fb_head_reg + popped[FB_W-1:0], left};
+    end
+  endfunction
+
+  // next issue count and issue slot for s survivors and the issue count of one outcome
+  function [FB_W+2:0] advance_issue;
     input [2:0] survivors;
     input [2:0] issue_count;
     input take_new;
     reg [2:0] left;
+    reg [FB_W-1:0] head_n;
     reg [2:0] issued;
     reg [2:0] stepped;
     reg [2:0] after_pop;
-    reg [FB_W-1:0] head_n;
     begin
       left = fence_hold ? 3'd0 : survivors - popped;
       head_n = left == 3'd0 ? alloc_slot : fb_head_reg + popped[FB_W-1:0];
       issued = fence_hold ? 3'd0 : (issue_count < survivors ? issue_count : survivors);
       stepped = issued + {2'd0, take_new && issue_count >= survivors};
       after_pop = stepped > popped ? stepped - popped : 3'd0;
-      advance = {head_n, left, after_pop, head_n + after_pop[FB_W-1:0]};
+      advance_issue = {after_pop, head_n + after_pop[FB_W-1:0]};
     end
   endfunction
 
   // The dropped blocks are a suffix of the buffer, because its pointers are
   // consecutive. Each entry is tested on its own and the survivor count only
   // selects among the results above, so the redirect comes last.
+  localparam STEP_W = FB_W + 3;
   reg [FB_DEPTH-1:0] alive;
   reg [FB_DEPTH:0] survive_is;
+  reg [STEP_W-1:0] head_step;
   reg [STEP_W-1:0] step_none;
   reg [STEP_W-1:0] step_fb;
   reg [STEP_W-1:0] step_new;
+  reg [STEP_W-1:0] step_replay;
   integer i;
 
   always @(*) begin
@@ -215,24 +229,30 @@ module hf_fetch_buffer #(
       survive_is[i] = alive[i-1] && !alive[i];
     end
     survive_is[FB_DEPTH] = alive[FB_DEPTH-1];
+    head_step = {STEP_W{1'b0}};
     step_none = {STEP_W{1'b0}};
     step_fb = {STEP_W{1'b0}};
     step_new = {STEP_W{1'b0}};
+    step_replay = {STEP_W{1'b0}};
     for (i = 0; i <= FB_DEPTH; i = i + 1) begin
-      step_none = step_none | ({STEP_W{survive_is[i]}} & advance(i[2:0], issue_a, 1'b0));
-      step_fb   = step_fb | ({STEP_W{survive_is[i]}} & advance(i[2:0], issue_a_fb, 1'b0));
-      step_new  = step_new | ({STEP_W{survive_is[i]}} & advance(i[2:0], issue_a, issue_step));
+      head_step = head_step | ({STEP_W{survive_is[i]}} & advance_head(i[2:0]));
+      step_none = step_none | ({STEP_W{survive_is[i]}} & advance_issue(i[2:0], issue_a, 1'b0));
+      step_fb = step_fb | ({STEP_W{survive_is[i]}} & advance_issue(i[2:0], issue_a_fb, 1'b0));
+      step_new = step_new | ({STEP_W{survive_is[i]}} & advance_issue(i[2:0], issue_a, issue_step));
+      step_replay = step_replay |
+          ({STEP_W{survive_is[i]}} & advance_issue(i[2:0], issue_a_replay, 1'b0));
     end
   end
 
-  // issue_fb and issue_new never come together
-  wire [STEP_W-1:0] step = issue_fb ? step_fb : issue_new ? step_new : step_none;
+  // a replay, issue_fb and issue_new never come together
+  wire [STEP_W-1:0] issue_step_next = replay_now ? step_replay : issue_fb ? step_fb :
+      issue_new ? step_new : step_none;
 
-  wire [FB_W-1:0] head_next = step[STEP_W-1-:FB_W];
-  wire [2:0] kept = step[FB_W+5-:3];
+  wire [FB_W-1:0] head_next = head_step[STEP_W-1-:FB_W];
+  wire [2:0] kept = head_step[2:0];
   wire [2:0] count_next = kept + {2'd0, new_alloc};
-  wire [2:0] issue_d = step[FB_W+2-:3];
-  wire [FB_W-1:0] issue_slot_next = step[FB_W-1:0];
+  wire [2:0] issue_d = issue_step_next[STEP_W-1-:3];
+  wire [FB_W-1:0] issue_slot_next = issue_step_next[FB_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
