@@ -148,7 +148,6 @@ module hf_fetch (
   wire [FB_W-1:0] issue_slot;
   wire [EPOCH_W-1:0] issue_epoch;
   wire [PTR_W-1:0] issue_ptr;
-  wire ovr_buffered;
   wire [VA_W-1:0] issue_va;
   wire [OFF_W-1:0] issue_end;
   wire issue_taken;
@@ -277,7 +276,6 @@ module hf_fetch (
       .issue_slot(issue_slot),
       .issue_epoch(issue_epoch),
       .issue_ptr(issue_ptr),
-      .ovr_buffered(ovr_buffered),
       .issue_va(issue_va),
       .issue_end(issue_end),
       .issue_taken(issue_taken),
@@ -420,7 +418,6 @@ module hf_fetch (
       .issue_slot(issue_slot),
       .issue_epoch(issue_epoch),
       .issue_ptr(issue_ptr),
-      .ovr_buffered(ovr_buffered),
       .issue_va(issue_va),
       .issue_end(issue_end),
       .issue_taken(issue_taken),
@@ -514,7 +511,6 @@ module hf_fetch (
   wire pf_probe_valid;
   wire [VA_W-1:0] pf_probe_va;
   wire pf_cmp_probe;
-  wire pf_cmp_valid;
   wire ic_pf_room;
   wire ic_ev_pf_issue;
   wire ic_ev_pf_used;
@@ -544,9 +540,11 @@ module hf_fetch (
       .wk_done(wk_done),
       .probe_valid(pf_probe_valid),
       .probe_va(pf_probe_va),
-      .cmp_probe(pf_cmp_probe),
-      .cmp_valid(pf_cmp_valid)
+      .cmp_probe(pf_cmp_probe)
   );
+
+  // a probe compares only a translated page
+  wire pf_cmp_valid = pf_cmp_probe && tlb_hit && !tlb_fault;
 
   // The answer registers load once for each icache block in IF1 and with a probe read, and
   // hold through a reread, whose second compare needs the same tag. A block that a redirect
