@@ -194,8 +194,8 @@ module hf_uopc_cache (
   reg req_jal_valid_reg;
   reg [OFF_W-1:0] req_jal_end_reg;
   reg [SETS-1:0] req_set_hot_reg;
-  // write address of the data macros only, so that their 78 address pins do not load
-  // the set compare of the victim choice
+  // write address of the data macros only, so that their address pins do not load the
+  // set compare of the victim choice
   reg [SET_W-1:0] write_set_reg;
   reg [PTAG_W-1:0] req_ptag_reg;
   reg [ASID_W+3:0] req_context_reg;
@@ -319,12 +319,12 @@ module hf_uopc_cache (
 
   // The victim choice is kept in one-hot form from the ways read to the write enables,
   // because the read port inputs arrive late in the cycle.
-  wire [WAYS-1:0] free = replaceable & ~read_ways;
-  wire [WAYS-1:0] victim_hot = {{(WAYS - 1) {1'b0}}, 1'b1} << victim_reg;
-  wire [WAYS-1:0] next_hot = {victim_hot[WAYS-2:0], victim_hot[WAYS-1]};
+  wire [ WAYS-1:0] free = replaceable & ~read_ways;
+  wire [ WAYS-1:0] victim_hot = {{(WAYS - 1) {1'b0}}, 1'b1} << victim_reg;
+  wire [ WAYS-1:0] next_hot = {victim_hot[WAYS-2:0], victim_hot[WAYS-1]};
   wire [WAY_W-1:0] victim_next = victim_reg == LAST_WAY ? {WAY_W{1'b0}} : victim_reg + 1'b1;
-  reg [WAYS-1:0] first_hot;
-  reg [WAYS-1:0] second_hot;
+  reg  [ WAYS-1:0] first_hot;
+  reg  [ WAYS-1:0] second_hot;
 
   always @* begin : free_order
     integer w;
@@ -391,9 +391,9 @@ module hf_uopc_cache (
     end
   end
 
-  wire [WAYS-1:0] write_ways = {WAYS{do_fill}} & (head_hot | tail_written);
-  reg [LINES-1:0] clear_lines;
-  reg [LINES-1:0] write_lines;
+  wire [ WAYS-1:0] write_ways = {WAYS{do_fill}} & (head_hot | tail_written);
+  reg  [LINES-1:0] clear_lines;
+  reg  [LINES-1:0] write_lines;
 
   always @* begin : fill_lines
     integer w;
@@ -494,7 +494,7 @@ module hf_uopc_cache (
 
       // The read address of a way is held at zero while the way is not read. This keeps
       // the macros of idle ways still and gives each bit of rd_set one gate per way
-      // instead of the address pins of all 78 macros.
+      // instead of the address pins of every macro.
       wire [SET_W-1:0] read_set = {SET_W{read_this}} & rd_set;
 
       hf_ram_1r1w #(
