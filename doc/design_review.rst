@@ -2554,3 +2554,688 @@ section above (rev-1, rev-9 and rev-10).
      - low
      - Documents amended, the run taken off ``TOP_E_XFAIL``.
      - Reading; ``make test-top-e``
+
+Port-timing plans for the unit budget
+-------------------------------------
+
+Six plans moved the cycle in which unit ports are driven or used, so that no
+path runs from a unit input to a unit output (Architecture, section Timing
+budget). They cover the prediction units, the delivery stage and its
+neighbours, the fetch units, predecode with the loop buffer, the micro-op
+cache and the FTQ. A reviewer with no part in the plans read them against the
+requirements, the Architecture, the Interface specification and the earlier
+sections of this document, and read the RTL of the units concerned, the
+synthesis constraints and the logs of the latency runs where a claim needed
+checking. The reviewer ran no simulation and no synthesis, rechecked timing
+by arithmetic on the budget only, and did not measure the plans' synthesis
+figures again. None of the plans is built.
+
+The arithmetic took late inputs at 1,000 ps and other unit inputs at 625 ps,
+with unit outputs settled by 625 ps. An output that depends in its cycle on
+any input of its unit breaks the rule whatever its depth, also when that
+input leaves a flop of another unit (``pe_final``, ``pd_ready``,
+``lk_final``, ``fence_hold``, ``uc_pop``). Several plans counted such inputs
+as flops and so kept the path they set out to remove. A change was not
+accepted when it needs a new timing exception on a real path, softens a check
+or changes the specified behaviour at the ports.
+
+The cycle counts below are those logged for the current RTL. In
+``make test-top``, lat_uc_hit, lat_uc_straddle and lat_uc_cold_ubtb reach
+rename in 5 cycles (limit 5), lat_ic_straddle, lat_ic_full and lat_ic_refill
+in 8 (limit 8), and rate_jchain128 shows at most 2 bubbles (limit 2). In
+``make test-top-e``, lat_lb reaches rename in 5 cycles (limit 5).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 36
+
+   * - Plan
+     - Case
+     - Verdict
+   * - Prediction units
+     - Backend redirect sent straight to the FTQ hold, drop and allocation
+       outputs
+     - Unsound as written, sound with pt-R1 and pt-R2
+   * -
+     - Early redirect taken from a register
+     - Unsound (pt-R3 to pt-R5)
+   * -
+     - Micro-BTB lookup into the FTQ allocation
+     - Unsound (pt-R6)
+   * -
+     - F2 prediction written to the FTQ and the delivery stage at F3
+     - Unsound (pt-R7, pt-R8)
+   * -
+     - Loop fields of ``hf_tage`` from the BTB slot offsets
+     - Sound with pt-R9
+   * -
+     - Translation mode registered for ``alloc_va_bad``
+     - Unsound (pt-R10)
+   * - Delivery stage and neighbours
+     - Leave decision, the drop
+     - Unsound as written, sound with pt-R11 and pt-R12
+   * -
+     - Leave decision, F2 of the next block (case U1), registered next
+       prediction
+     - A miss of the 5-cycle target, acceptable only when listed (pt-R13)
+   * -
+     - Leave decision, F2 of the next block, the straddling micro-op
+       written a cycle later
+     - Unsound (pt-R14)
+   * -
+     - Leave decision, terms of build E
+     - Unsound (pt-R15, pt-R16)
+   * -
+     - Write queue of build E
+     - Unsound (pt-R17)
+   * -
+     - Events, micro-op counts and wires through ``hf_uopc``
+     - Events unsound (pt-R18), the ``ue_ptr`` wire sound
+   * - Fetch units
+     - IF0 selection and lookup
+     - Unsound (pt-F1 to pt-F5)
+   * -
+     - Hand-over to the delivery stage
+     - Sound with pt-F6
+   * -
+     - Build E, override of the IF1 loop-buffer block
+     - Registered compare unsound (pt-F7), read of every block rejected
+       (pt-F8)
+   * -
+     - Sub-units alone
+     - Sound as text, with ``new_way`` depending on the IF0 case
+   * - Predecode and loop buffer
+     - ``fp_ready`` and ``pe_ptr`` of ``hf_pdec``
+     - Unsound (pt-D1 to pt-D4)
+   * -
+     - IF0 lookup outputs of ``hf_lbuf``
+     - Unsound as a cure (pt-D5)
+   * - Micro-op cache
+     - IF0 lookup, address sent a cycle ahead
+     - Unsound as written (pt-U1, pt-U2)
+   * -
+     - IF0 lookup, result registered
+     - Misses the 5-cycle target, as the plan says
+   * -
+     - IF2 full-tag check
+     - Sound with pt-U3
+   * -
+     - Fill event
+     - Sound with pt-U4
+   * - FTQ
+     - Reads by an input pointer from registered views
+     - Unsound as written (pt-Q1 to pt-Q3)
+   * -
+     - Allocation bypass and rewind into IF0
+     - Unsound (pt-Q4)
+   * -
+     - Commit outputs from registers
+     - Unsound (pt-Q5)
+   * -
+     - ``tr_valid`` without ``pred_flush``
+     - Sound with pt-Q6
+   * -
+     - Hold at the macro pins of ``hf_ftq_train``
+     - Unsound (pt-Q7)
+
+The reviewer found no fault in these cases:
+
+* the micro-BTB rate of one block a cycle and the two-bubble main-BTB rate
+  with the micro-BTB, IF0 and allocation changes, because every block moves
+  by the same cycle;
+* a full FTQ with its reserve under the micro-BTB and IF0 changes;
+* a backend redirect one cycle before or after an early redirect taken from
+  a register, which keeps today's arbitration;
+* the fill event of the micro-op cache apart from pt-U4;
+* the fetch sub-units against the stated ``cmp_tag`` exception.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 7 30 21
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - pt-R1
+     - The commit hold moves to ``hf_ftq`` with only ``be_rd_valid`` and
+       ``be_rd_ptr``, so the straddle remap and ``be_keep`` are lost. A
+       mispredicted 32-bit transfer at parcel 15 of A, with B allocated at
+       parcel 0: A's commit arrives with the redirect in cycle 0 and is held
+       naming A, and B's commit arrives in cycle 1. ``commit_fire`` takes one
+       commit in cycle 1, so B's commit is lost and ``commit_reg`` lags from
+       then on.
+     - high
+     - Not built; ``hf_ftq`` forms the hold from the port with the terms
+       ``hf_bpu_redirect`` uses now (kind, first, offset, rvc and its own
+       next-entry allocation test), so the held pointer is B in the remap
+       case.
+     - Not covered
+   * - pt-R2
+     - The plan does not say that the F0 issue inside ``hf_bpu``
+       (``alloc_fire`` with the checkpoint row, table reads, return-stack
+       stages and ``pc_load``) still excludes ``be_take``, nor that
+       ``hf_ftq`` must not fold ``be_rd_valid`` into ``alloc_ready``, which
+       would be a new path from a 1,000 ps input to an output.
+     - low
+     - Not built; the plan states both. ``hf_bpu`` keeps ``be_take`` on its
+       own issue, and ``hf_ftq`` gates only its own enqueue with the port
+       valid.
+     - Not covered
+   * - pt-R3
+     - Taking the early redirect from ``er_wait_reg`` still uses
+       ``lk_final``, an input of ``hf_bpu``, in the take cycle, and
+       ``er_hcnt``, ``er_hbits``, ``rec_pathbit``, ``er_target_ovf`` and
+       ``er_ret_addr`` are formed from ``lk_start_pc`` and ``lk_slot_*`` of
+       that cycle. ``rd_*``, ``drop_*``, ``alloc_valid`` and ``f1_live``
+       stay paths from input to output. One more register in
+       ``hf_uopc_deliver`` changes nothing at the ports of ``hf_bpu``.
+     - medium
+     - Not built; everything the broadcast uses is registered. ``hf_ftq``
+       loads an lk view from ``er_ptr``, taken from the source, in the
+       arrival cycle, and ``hf_bpu`` registers the final flag and the
+       derived fields in the next cycle and broadcasts from its own flops.
+       That costs two cycles per early redirect, which the plan must state.
+     - Not covered
+   * - pt-R4
+     - A delayed early redirect lets wrong-path micro-ops reach rename. The
+       delivery stage pops X, a line cut at a jump, in cycle p, and
+       ``er_valid_reg`` is seen in p+1, where ``er_take`` now drops the
+       fall-through block Y. With the broadcast in p+2 (p+3 with pt-R3), Y
+       pops in p+1, is written to the micro-op queue and is shown to rename
+       in p+2, because ``hf_uopc_queue`` shows its group from ``valid_reg``
+       without a drop mask.
+     - high
+     - Not built; the delivery stage holds every younger block from its own
+       flop while an early redirect is raised and not yet broadcast, or the
+       queue masks the shown group with the pending early redirect.
+       Redirects raised by predecode have two cycles of slack and must be
+       checked again for a delay of two cycles.
+     - Not covered
+   * - pt-R5
+     - The added cycles move the figure of a backend redirect to a line
+       that ends at a jump (Fetch units, section Lines that end at a jump,
+       and case Q3), and the plan does not restate it.
+     - low
+     - Not built; the figure is restated. No target of the requirements
+       covers it.
+     - Not covered
+   * - pt-R6
+     - Both options for the micro-BTB lookup fail. A stated exception is
+       not accepted, and the extra cycle takes the micro-op cache hit from
+       today's 5 cycles to 6 (limit 5, the plan counted 4 to 5), lat_lb to
+       6 (limit 5) and lat_ic_straddle to 9 (limit 8). A redirect path that
+       skips the bypass is the registered fetch head (T8, Q1 to Q4), which
+       the plan does not describe and which has open faults (pt-F1 to
+       pt-F4).
+     - medium
+     - Not built; no fix inside this case. ``alloc_*`` is listed as a
+       miss, or is taken up with the registered fetch head once pt-F1 to
+       pt-F4 are resolved.
+     - ``make test-top`` (lat_uc_hit, lat_ic_straddle) and
+       ``make test-top-e`` (lat_lb) measure the added cycle
+   * - pt-R7
+     - Writing the F2 result at F3 delays every first block. On a micro-op
+       cache hit, N's final prediction arrives from F3 in cycle 4 and the
+       stage can only register it (using it at once is the U1 path again),
+       so rename sees N in cycle 6 (limit 5). Through the icache, predecode
+       accepts N at IF3 only when its entry is final, at the end of cycle
+       4, so 7 cycles become 8, and the straddle case waits for N+1's F3
+       write in cycle 5 and takes 9 (limit 8). The U1 case with the
+       registered next prediction (pt-R13) becomes 7.
+     - medium
+     - Not built; no fix keeps both the rule and the targets. The ``f2_*``
+       paths are listed as a miss.
+     - lat_uc_hit and lat_ic_straddle of ``make test-top`` measure the
+       added cycle
+   * - pt-R8
+     - ``f2_meta`` and the F2 slots become bare flop outputs of ``hf_bpu``
+       written straight into the macros of ``hf_ftq_train``. Such a pin
+       misses the 50 ps macro hold at BC and a register does not help
+       (Architecture, sections Fetch target queue and Global history and
+       TAGE), so the whole design loses the hold margin it has today.
+     - medium
+     - Not built; one gate between flop and macro pin in ``hf_ftq_train``
+       (the write select, as the BTB arrays have), with the BC hold figure
+       from ``make synth-hf_ifu``.
+     - Not covered
+   * - pt-R9
+     - The loop tag formed at training from the block start and the slot
+       offset must use the F2 slot offsets held in the FTQ
+       (``tr_slot_off``) and the window of ``tr_start_pc``. The predecoded
+       offsets (``tr_pd_off``) differ after a BTB miss or a cut and would
+       train another entry, against the rule that every commit update uses
+       the tags of its prediction. ``hf_tage`` also still needs the F2 slot
+       offsets, into registers only, to step the speculative counts of the
+       entries it used.
+     - low
+     - Not built; the plan states both, and the ``hf_tage`` interface
+       table, its monitor and the loop-predictor model change together.
+     - Not covered
+   * - pt-R10
+     - Registering ``priv`` and ``satp`` drops the port rule that they may
+       change while no fetch block is outstanding. A predictor sweep ends in
+       cycle t with no block in the FTQ, ``satp`` changes from Bare to Sv39
+       in t+1 and F0 allocates the saved target in t+1. Today the block is
+       checked under Sv39. With the registered mode it is checked under
+       Bare, so a start that is invalid only under Sv39 is fetched as valid.
+     - medium
+     - Not built; the port rule is kept. Without a change that keeps it,
+       ``alloc_va_bad`` (-573.6 ps in ``make synth-hf_bpu``) is listed as a
+       miss.
+     - Not covered
+   * - pt-R11
+     - The claim that the write queue of build E already clears every lane
+       against the drop is false for the block being pushed. With ``pop``
+       no longer gated by ``quiet`` and the decoders busy (``pass_open``
+       low), an override in cycle t names an older block and drops X in the
+       stage. X is pushed in t, the drop is gone in t+1, and X stays alive
+       and is later written to the queue and shown to rename. Its FTQ
+       pointer is handed out again, so no later drop by pointer is certain
+       to remove it.
+     - high
+     - Not built; the push and the pass in ``hf_uopc_write_queue`` are
+       qualified with ``!dropped(stage_ptr)``, a late input clearing a valid
+       bit, or the write queue keeps a pop gated by ``quiet``. The P write
+       is already covered by ``in_live`` of ``hf_uopc_queue``.
+     - Not covered
+   * - pt-R12
+     - ``quiet`` also holds ``fence_hold``, and the plan masks ``pop`` and
+       ``fail`` in ``hf_fetch`` only with its own view of the drop. The
+       stage's own registers behind ``pop`` (``er_valid_reg``,
+       ``sw_valid_reg``, ``uw_valid_reg``, ``head_skip_reg``) must keep the
+       pop gated by ``quiet``, or a dropped block writes the FTQ entry that
+       is handed out again. ``hf_uopc_deliver`` is also missing from the
+       constraints' list of units whose ``rd_*`` ports arrive at 1,000 ps,
+       although its ``rd_all`` is the port valid, so its figure of
+       -709.2 ps in ``make synth-e-hf_uopc_deliver`` is optimistic.
+     - low
+     - Not built; the plan states the ``fence_hold`` mask and the internal
+       pop. Adding ``hf_uopc_deliver`` to that list tightens a check and is
+       allowed.
+     - Not covered
+   * - pt-R13
+     - With the registered next prediction only, a backend redirect to a
+       block whose line keeps a first half reaches rename in cycle 6 (limit
+       5). lat_uc_straddle samples no such redirect (``straddle_samples=0``)
+       and case U1 notes that its redirects were not checked for this case,
+       so neither today's 5 cycles nor the 6 is measured.
+     - medium
+     - Not built; acceptable only as a listed miss, with a test that
+       samples the case, kept and listed if it fails.
+     - Not covered (lat_uc_straddle samples no such redirect)
+   * - pt-R14
+     - Delivering the block without its straddling micro-op, and that
+       micro-op alone a cycle later, fails twice. A redirect to the 32-bit
+       instruction at parcel 15 itself starts a block whose line holds only
+       that micro-op, so nothing is delivered in cycle 4 and it reaches
+       rename in cycle 6. When the straddle check of the second write fails
+       (B's parcel-0 prediction disagrees), the block goes through the
+       icache, which delivers its earlier micro-ops a second time, so rename
+       sees them twice.
+     - high
+     - Not built; rejected. A partial refetch would be a new feature.
+     - Not covered
+   * - pt-R15
+     - ``head_forbid`` is named as a cause into ``pop_known`` and not
+       treated. In build E the forbid is an input and reaches ``pop``,
+       ``fail`` and ``pop_known`` in its cycle. Registering it as build P
+       does is unsafe in E: predecode can start holding a first half that
+       needs the stage block's window in the cycle the stale forbid lets
+       that block leave from the loop buffer, and predecode then waits for a
+       window that the icache never fetches.
+     - medium
+     - Not built; the forbid is formed a cycle ahead from predecode's
+       next-state hold (a new output of ``hf_pdec`` from its registers), so
+       the stage reads a flop equal to today's value, or the path is
+       listed.
+     - Not covered
+   * - pt-R16
+     - ``leave_open`` (``count_reg != FULL || head_write``) registered as a
+       plain copy loses a block. With one free entry in cycle t, the stage
+       pushes X in t and the copy says open in t+1, while the queue is full
+       and ``head_write`` is low because D0 holds an older block. Y then pops
+       into the full queue. ``tail_load`` uses the real flag and does not
+       load Y, while the count steps past FULL, so Y is lost and the count
+       no longer matches the entries.
+     - high
+     - Not built; the flag is formed as build P forms ``room_reg``, from the
+       count after this cycle's push and leaves, and resets closed.
+     - Not covered
+   * - pt-R17
+     - Judging the write queue only inside ``hf_uopc`` changes the budget's
+       definition of a unit as a module with its own file (Architecture,
+       section Timing budget), which needs a review of that text. Both
+       options leave ``stage_pop`` through ``pass`` to ``write``,
+       ``write_valid`` and ``write_live`` in the cycle of the pop, across
+       the delivery stage, the write queue and the micro-op queue, and the
+       drop case does not register ``pop``.
+     - medium
+     - Not built; the stage's pass write reaches ``hf_uopc_queue`` as in
+       build P, selected there with a registered ``pass_open``, the drop is
+       applied in the queue (``in_live``), and the write queue forms its
+       own outputs from registers.
+     - Not covered
+   * - pt-R18
+     - Registering the events in ``hf_uopc`` in front of the register of
+       ``hf_ctl`` moves them at the APB port. Counters 14, 17 and 18 count
+       two cycles after the event instead of one, and an event of the cycle
+       of a CMD[1] write reaches ``hf_ctl`` a cycle after the clear and
+       survives it (Interface specification, section APB slave).
+     - medium
+     - Not built; ``hf_ctl`` adds the registered bits without a second
+       register and masks them with its own registered copy of the clear,
+       as for the fill event (pt-U4, pt-X2).
+     - Not covered
+   * - pt-F1
+     - The plan kills a presented block in IF1 with ``if1_kill =
+       dropped(if1_ptr_reg) || fence_hold``, which tests the drop of the IF1
+       cycle, while a backend drop exists only in its arrival cycle. A
+       backend redirect in cycle 0 while the head register presents an old
+       block issues that block in cycle 0. It enters IF1 in cycle 1 with no
+       drop active and is fetched and delivered ahead of N.
+     - high
+     - Not built; the IF1 valid bit is cleared at the end of the presenting
+       cycle with that cycle's drop (a late input clearing a valid bit), and
+       the buffer's issue step does not count the block.
+     - Not covered
+   * - pt-F2
+     - Case Q1 has the two restart blocks read the ITLB and the icache on a
+       micro-op cache hit and changes the power checker. That contradicts
+       the requirement that the icache and decoders are clock-enabled off
+       on a hit, and softens a check. The lookup plans of the micro-op cache
+       and the loop buffer rest on the same rule.
+     - medium
+     - Not built; a restart lookup that meets the rule without the icache
+       read, or the ``lk_*`` paths listed as a miss.
+     - Not covered
+   * - pt-F3
+     - Case Q2 lets no restart block hit the loop buffer. lat_lb samples
+       only redirects whose first block the loop buffer supplies and
+       requires 250 of them, so it loses every sample and fails, and the
+       5-cycle loop-buffer target is no longer met.
+     - medium
+     - Not built; Q2 is rejected as it stands. The first block must be able
+       to hit the loop buffer within 5 cycles.
+     - ``make test-top-e`` (lat_lb) measures the case
+   * - pt-F4
+     - Outputs are still reached from inputs. ``fq_ready`` follows
+       ``fence_hold`` and, in build E, the lookup answer (``uc_lk_hit``,
+       ``uc_lk_start`` through ``f2_hit`` and ``lb_try`` into ``lb_wait``),
+       which stays an input even when ``hf_lbuf`` registers it, and the
+       override fields of ``hf_bpu`` through ``try_keep``. ``uc_lk_issue``
+       follows ``fence_hold``, and ``uc_pop`` and ``uc_fail`` through
+       ``turn``, ``turn_fail`` or ``behind_wait``, ``way_replay``,
+       ``replay_now`` and ``can_issue`` (the path of case P1).
+     - medium
+     - Not built; each AND moves into the capturing unit. ``hf_ftq`` gates
+       its fetch pointer with ``fence_hold`` and the hit terms, the micro-op
+       cache or loop buffer gates its own index registers, and ``hf_fetch``
+       keeps internal copies for its registers. The cut of P1 for
+       ``uc_pop`` and ``uc_fail`` must be planned here.
+     - Not covered
+   * - pt-F5
+     - The IF0 case relies on the lookup address a cycle ahead from the
+       micro-op cache plan, which does not exist for N (pt-U1).
+     - medium
+     - Not built; as pt-U1.
+     - Not covered
+   * - pt-F6
+     - The first option for the hand-over, in which the delivery stage
+       returns the take, puts ``uc_cmp_ok`` and the stage's pop on a take
+       output of ``hf_uopc_deliver``, again a path from input to output.
+       Only the second option, a copy of the decision in ``hf_fetch``,
+       holds, and two copies of one decision can diverge (``slot_no_uc``,
+       fence, drop).
+     - low
+     - Not built; the second option only, with an assertion that the take
+       in ``hf_fetch`` equals the stage's take in every cycle.
+     - Not covered
+   * - pt-F7
+     - ``if1_ptr_next`` and the try shape for the next cycle are next-state
+       values of IF0's issue, which depends in its cycle on ``fq_*``,
+       ``uc_lk_hit``, ``uc_lk_rec_*``, ``rd_*``, ``uc_wait`` and
+       ``replay_now``. They become new outputs reached from inputs, and the
+       path from ``hf_ftq`` or ``hf_lbuf`` through ``hf_fetch`` to
+       ``hf_bpu`` crosses three units.
+     - medium
+     - Not built; ``hf_bpu`` compares F2's block with the candidates known
+       from flops at the start of the cycle (the IF1 block and the block IF0
+       presents from its register) and registers both results, and
+       ``hf_fetch`` picks with its own registered issue flag. The try shape
+       then comes from a registered loop-buffer lookup.
+     - Not covered
+   * - pt-F8
+     - Reading the loop buffer for a block whose data are discarded needs a
+       stated exception to the power rule, which softens a requirement and
+       its checker.
+     - medium
+     - Not built; rejected.
+     - Not covered
+   * - pt-D1
+     - ``head_ptr_next`` of ``hf_fetch_outq`` follows its pop, which takes
+       ``fp_accept`` from ``hf_pdec``, the drop broadcast (``rd_*`` at
+       1,000 ps) and ``fence_hold``, and ``pe_ptr_next`` of ``hf_pdec``
+       takes ``head_ptr_next`` and the next state of the hold. Two new
+       paths from input to output replace the one removed, the path from
+       ``hf_fetch_outq`` through ``hf_pdec`` to ``hf_ftq`` crosses three
+       units, and a late input selects an FTQ row in its arrival cycle.
+     - medium
+     - Not built; ``hf_ftq`` keeps views for the pointers known from flops
+       at the start of the cycle (hold pointer, output-queue head, the entry
+       after it, the IF2 block), each with the F2 write bypass, and
+       ``hf_pdec`` selects among them with its own registered state.
+     - Not covered
+   * - pt-D2
+     - ``fp_accept`` formed from flops only still uses ``pe_final``, a
+       register of ``hf_ftq``, and ``pd_ready``, a register of
+       ``hf_uopc_ibuf``. Both are inputs of ``hf_pdec``, so ``fp_accept``
+       still runs from input to output.
+     - medium
+     - Not built; ``hf_pdec`` sends only its own register terms.
+       ``hf_fetch_outq`` ANDs ``pe_final``, ``pd_ready``, the drop and
+       ``fence_hold`` into its own pop, and ``hf_pdec`` forms the same
+       accept for its registers.
+     - Not covered
+   * - pt-D3
+     - The next pointer is taken as the hold's next state or the
+       output-queue head after this cycle's pop, which leaves out a push
+       into an empty queue. That is N after every backend redirect, pushed
+       at IF2 in cycle 3 and checked at IF3 in cycle 4. The view is loaded
+       for the stale pointer in the head slot, so N is checked against
+       another entry's end, direction and target, or it waits a cycle
+       (icache hit 8, straddle 9).
+     - high
+     - Not built; the IF2 block is a candidate, as in pt-D1.
+     - Not covered
+   * - pt-D4
+     - The plan says that a redirect cycle pops nothing, as now, but a
+       redirect that spares both blocks (``rd_hold`` low) pops today. If
+       ``hf_fetch_outq`` stops its pop on any ``rd_valid``, keeping
+       redirects gain a cycle. If the view is cleared on any drop rather
+       than a drop of its own pointer, a surviving block loses a cycle.
+     - low
+     - Not built; today's ``rd_hold`` is applied exactly (it needs the hold
+       pointer of ``hf_pdec`` as a register output), and the view is
+       cleared only when its pointer is dropped.
+     - Not covered
+   * - pt-D5
+     - The cure proposed for the IF0 lookup outputs of ``hf_lbuf`` is the
+       registered fetch head. Its restart rule loses lat_lb (pt-F3), and the
+       address a cycle ahead exists for N only as the late port target
+       (pt-U1).
+     - medium
+     - Not built; as pt-F3 and pt-U1, or the ``lk_*`` outputs of
+       ``hf_lbuf`` are listed as a miss.
+     - Not covered
+   * - pt-U1
+     - ``lk_next_va``, said to be formed from the FTQ read and issue
+       registers one stage earlier, exists nowhere as a value formed from
+       flops. For N after a backend redirect the only earlier source is
+       ``s_redirect_target`` in cycle 0, a late input that may address a
+       macro but not select the 32-to-1 partial-tag flops. For a block
+       bypassed from allocation while fetch has caught up, the start in the
+       cycle before is F0's next-address select inside ``hf_bpu``. In
+       general the next IF0 block follows this cycle's issue decision
+       (``rd_*``, ``replay_now``, ``uc_wait``, ``fq_valid``), so
+       ``lk_next_va`` is a path from input to output of ``hf_fetch`` and
+       ``lk_*`` cannot stay the same cycle for cycle. With the registered
+       fetch head only N remains: its select and compare in cycle 1 miss
+       (``ptag_reg`` to ``lk_way`` alone is -115.9 ps in
+       ``make synth-hf_uopc_cache``), and a cycle later rename sees it in
+       cycle 6 (limit 5).
+     - medium
+     - Not built; N gets a path that meets the rule (for example partial
+       tags for the lookup in a macro addressed by the port target in cycle
+       0, as the late-input rule allows, with figures), or ``lk_*`` is
+       listed as a miss.
+     - Not covered
+   * - pt-U2
+     - The registered copy of the set must also follow ``uc_inv_all``
+       (``fence.i``, ``sfence.vma``) and reset. Only fills are named.
+     - low
+     - Not built; the copy reloads or clears on an invalidation and resets
+       invalid.
+     - Not covered
+   * - pt-U3
+     - The premise that ``satp`` and ``priv`` change only behind a fence
+       that squashes fetch and invalidates the cache is wrong, because the
+       interface also allows a change with a flush or restart redirect or
+       with no block outstanding. The conclusion holds, because a flush or
+       restart drops every IF1 and IF2 block in the change cycle and
+       otherwise none is outstanding. ``rd_va`` adds 48 outputs to the
+       ``uc_wait`` paths, which already end 19.3 ps past the output budget
+       (UD2).
+     - low
+     - Not built; the reason is restated and the ``rd_va`` figure is given
+       under the existing ``uc_wait`` input delay.
+     - Not covered
+   * - pt-U4
+     - The rule that ``hf_ctl`` masks the registered event in the clear
+       cycle is ambiguous, because the event of the clear cycle arrives one
+       cycle after the clear.
+     - low
+     - Not built; the event is masked with the registered copy of the clear
+       in ``hf_ctl``, as in pt-R18, with one rule for every event registered
+       at its source.
+     - Not covered
+   * - pt-Q1
+     - Reading the backend repair fields (bl) a cycle later delays B's
+       corrected history bits (``hcnt`` and ``hbits`` from the F2 slots) and
+       the straddle remap (``bl_next_alloc``) to cycle 2. N issues its table
+       reads in cycle 1 from folds that already hold B's bits
+       (Architecture, section Redirect timing and history restore), so N
+       moves to cycle 2: micro-op cache hit 6, icache 8 and straddle 9
+       (limits 5 and 8).
+     - medium
+     - Not built; bl stays a listed miss, or the repair fields are read from
+       a macro copy addressed by the port pointer (allowed for a late
+       input), with figures.
+     - lat_uc_hit and lat_ic_straddle of ``make test-top`` measure the
+       added cycle
+   * - pt-Q2
+     - A reader that sends the pointer it will present in t+1 sends a
+       next-state value formed from inputs: the take pointer (IF1 advance
+       by ``ic_rd_ready``, reread, ``uc_wait``), pe (pt-D1) and lk
+       (``er_valid`` of the cycle). Each is a new path from input to output
+       in ``hf_fetch``, ``hf_pdec`` or ``hf_bpu``.
+     - medium
+     - Not built; views are loaded for candidate pointers known from flops
+       (the IF1 and IF2 blocks for ue and un, the list of pt-D1 for pe,
+       ``er_ptr`` straight from the source for lk), and the reader selects
+       with its own registers or into them.
+     - Not covered
+   * - pt-Q3
+     - ``hf_ifu`` ties ``de_ptr`` to zero, so ``de_*`` has no reader in the
+       whole design and fails only in the unit run.
+     - low
+     - Not built; the port is removed instead of given a view.
+     - Not covered
+   * - pt-Q4
+     - Both options for the allocation bypass and the rewind into IF0 fail.
+       A stated exception is not accepted, and the extra cycle misses the
+       5- and 8-cycle targets and lat_lb. The registered fetch head (T8, Q1
+       to Q4), the only candidate, is not mentioned.
+     - medium
+     - Not built; listed as a miss, or planned with the IF0 case of the
+       fetch units once pt-F1 to pt-F4 are resolved.
+     - ``make test-top`` (lat_uc_hit, lat_ic_straddle) and
+       ``make test-top-e`` (lat_lb) measure the added cycle
+   * - pt-Q5
+     - With ``cm_*`` a cycle late, the commit of the block before the
+       flushed one, arriving in cycle -1, reaches ``hf_ghist`` in cycle 0,
+       the flush's arrival cycle. ``hf_ghist`` takes a commit in that cycle
+       as the flushed block's own (``next_rec_none``), so cycle 1 shifts in
+       none of the flushed block's bits. The evict bits registered in cycle
+       0 also come from a commit copy without that commit, while cycle 1
+       restores the copy with it. The speculative history breaks the fold
+       invariant and the branch-for-branch match with the model.
+     - high
+     - Not built; the pending registered commit is forwarded into the
+       cycle-0 capture of ``hf_ghist`` and told apart from the flushed
+       block's own commit, and the sweep start (STATUS[0] moves a cycle)
+       and the committed copy of the return stack are reviewed again.
+     - Not covered
+   * - pt-Q6
+     - ``tr_valid`` offered in the ``pred_flush`` cycle is safe only if
+       every training consumer (BTB, tagged, bimodal, corrector and loop
+       tables, ITTAGE) refuses it in that cycle. ``hf_ftq`` already lets
+       ``pred_flush`` win its train pointer.
+     - low
+     - Not built; the refusal is stated and asserted for each consumer.
+     - Not covered
+   * - pt-Q7
+     - The macros of ``hf_ftq_train`` are written straight from ``f2_meta``
+       and ``pw_slot_*`` and miss the 50 ps hold at the 30 ps minimum input
+       delay of the constraints (by 14.9 ps at WC and 22.8 ps at BC in
+       ``make synth-hf_ftq``). Leaving this to hold repair in layout or to
+       a later ruling leaves ``make synth`` failing or softens the check.
+       The Architecture already gives the cure, and the F2 change of the
+       prediction units takes the margin of the whole design too (pt-R8).
+     - medium
+     - Not built; the macro pins of ``hf_ftq_train`` are driven through a
+       write select, one gate, and hold is met at BC in the unit run.
+     - Not covered
+   * - pt-X1
+     - The IF0 case of the fetch units, the IF0 lookup of the micro-op
+       cache, the lookup of the loop buffer, the micro-BTB case of the
+       prediction units and the allocation case of the FTQ all rest on the
+       registered fetch head, and none shows how N meets both the rule and
+       the 5- and 8-cycle counts. The corrected plan (Q1, Q2) answers with a
+       power exception and a loop-buffer miss, which are not accepted
+       (pt-F2, pt-F3).
+     - medium
+     - Not built; one plan for IF0 that covers N and N+1 in both builds,
+       reviewed before any of these cases is built. Until then the IF0 and
+       allocation paths are a listed miss.
+     - Not covered
+   * - pt-X2
+     - The delivery-stage plan and the micro-op cache plan change the event
+       path of ``hf_ctl`` for the ``events_dec`` bits in two different
+       ways.
+     - low
+     - Not built; one rule. Events registered at their source enter the
+       adder without the register of ``hf_ctl`` and are masked by its
+       registered clear.
+     - Not covered
+   * - pt-X3
+     - No plan gives reset values for its new registers (views, copies,
+       registered flags), while the requirements ask that the synthesized
+       netlist, started from X in Icarus, leaves reset with every control
+       output known.
+     - low
+     - Not built; every new valid bit or flag resets (views not final,
+       copies invalid, the leave flag of build E closed and its busy flag
+       set, as ``g_drain`` does).
+     - Not covered
+   * - pt-X4
+     - The exception of case U1, on which the delivery-stage and F2 plans
+       lean, appears neither in the Timing budget of the Architecture nor
+       in the synthesis constraints, and no run samples a redirect to a
+       parcel-15 straddle, so the case is neither excepted nor measured.
+     - low
+     - Not built; the text of the exception is settled, and a test that
+       samples the case is added and listed if it fails.
+     - Not covered (lat_uc_straddle samples no such redirect,
+       ``straddle_samples=0``)
