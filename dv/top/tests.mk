@@ -84,7 +84,7 @@ define TOP_TEST
 $(TOP_LOGS_DIR)/$(1).log: $(TOP_BIN) $(4)
 	@mkdir -p $(TOP_LOGS_DIR)
 	@echo "  top $(1)"
-	@timeout $(TOP_TIMEOUT) $(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$(2) +name=$(1) $(3) \
+	@timeout $(TOP_TIMEOUT) $(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$(strip $(2)) +name=$(1) $(3) \
 		$$(call TOP_KNOWN_ARGS,$(1),$$(TOP_XFAIL)) $$(TOP_PLUSARGS) \
 		> $$@.tmp 2>&1; echo "EXIT $$$$?" >> $$@.tmp; mv $$@.tmp $$@
 TOP_LOGS += $(TOP_LOGS_DIR)/$(1).log
@@ -822,7 +822,7 @@ define TOP_E_TEST
 $(TOP_E_LOGS_DIR)/$(1).log: $(TOP_E_BIN) $(4)
 	@mkdir -p $(TOP_E_LOGS_DIR)
 	@echo "  top-e $(1)"
-	@timeout $(TOP_TIMEOUT) $(TOP_E_BIN) +verilator+rand+reset+2 +verilator+seed+$(2) +name=$(1) $(3) \
+	@timeout $(TOP_TIMEOUT) $(TOP_E_BIN) +verilator+rand+reset+2 +verilator+seed+$(strip $(2)) +name=$(1) $(3) \
 		$$(call TOP_KNOWN_ARGS,$(1),$$(TOP_E_XFAIL)) $$(TOP_PLUSARGS) \
 		> $$@.tmp 2>&1; echo "EXIT $$$$?" >> $$@.tmp; mv $$@.tmp $$@
 TOP_E_LOGS += $(TOP_E_LOGS_DIR)/$(1).log
