@@ -229,7 +229,8 @@ module hf_ftq (
   // A commit of the block that the backend redirect of this cycle rewrites waits one cycle,
   // so that it sees the rewrite, which lands from the registered redirect in the next cycle.
   reg cm_wait_reg;
-  wire cm_wait_now = be_commit_valid && cm_hold_valid && cm_hold_ptr == commit_reg;
+  wire cm_hold_match = cm_hold_valid && cm_hold_ptr == commit_reg;
+  wire cm_wait_now = be_commit_valid && cm_hold_match;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -240,7 +241,7 @@ module hf_ftq (
   end
 
   // redirect rewind, visible to allocation and fetch in the same cycle
-  wire commit_fire = (be_commit_valid && !cm_wait_now) || cm_wait_reg;
+  wire commit_fire = (be_commit_valid && !cm_hold_match) || cm_wait_reg;
   wire [PTR_W-1:0] commit_next = commit_fire ? ptr_inc(commit_reg) : commit_reg;
   // no commit arrives while a registered restart is applied, so the restart takes the
   // commit pointer from its register and the commit port stays off the fetch path
@@ -249,26 +250,39 @@ module hf_ftq (
   wire [PTR_W-1:0] enq_now = rd_valid ? rd_enq : enq_reg;
   wire rd_write = rd_valid & ~rd_all & rd_keep;
 
-  // Fetch has caught up with the rewound enqueue pointer when it is at or past it. The
-  // three rewind targets are compared in parallel, so the redirect fields only select.
-  wire [IDX_W:0] fetch_lap = lap_distance(fetch_reg, train_reg);
-  wire fetch_at_commit = fetch_lap >= lap_distance(commit_reg, train_reg);
-  wire fetch_at_rd = fetch_lap >= lap_distance(rd_ptr, train_reg);
-  wire fetch_at_rd_inc = fetch_lap >= lap_distance(rd_ptr_inc, train_reg);
-  wire fetch_at_rd_enq = rd_all ? fetch_at_commit : rd_keep ? fetch_at_rd_inc : fetch_at_rd;
-  wire [PTR_W-1:0] fetch_now = (rd_valid && fetch_at_rd_enq) ? rd_enq : fetch_reg;
-
-  // The registered backend redirect rewinds the queue a cycle after its arrival, so the
-  // full test and the backend lookup take its rewind, to let the first block allocate in
-  // that cycle. Early redirects and overrides name younger blocks and are left out.
-  wire [PTR_W-1:0] enq_view = rd_flush_self ? rd_enq : enq_reg;
-
   function full_at;
     input [PTR_W-1:0] ptr;
     begin
       full_at = (ptr[IDX_W-1:0] == train_reg[IDX_W-1:0]) && (ptr[PTR_W-1] != train_reg[PTR_W-1]);
     end
   endfunction
+
+  // Fetch has caught up with the rewound enqueue pointer when it is at or past it. The
+  // compare is made from registers for every pointer value, and for the value after it, so
+  // the redirect pointer only selects a bit.
+  localparam PTR_CODES = 1 << PTR_W;
+  wire [IDX_W:0] fetch_lap = lap_distance(fetch_reg, train_reg);
+  wire [PTR_CODES-1:0] fetch_reached;
+  wire [PTR_CODES-1:0] fetch_reached_inc;
+  wire [PTR_CODES-1:0] full_for;
+  wire [PTR_CODES-1:0] full_for_inc;
+  genvar code;
+
+  generate
+    for (code = 0; code < PTR_CODES; code = code + 1) begin : g_code
+      localparam [PTR_W-1:0] CODE = code;
+      assign fetch_reached[code] = fetch_lap >= lap_distance(CODE, train_reg);
+      assign fetch_reached_inc[code] = fetch_reached[ptr_inc(CODE)];
+      assign full_for[code] = full_at(CODE);
+      assign full_for_inc[code] = full_for[ptr_inc(CODE)];
+    end
+  endgenerate
+
+  wire fetch_at_commit = fetch_lap >= lap_distance(commit_reg, train_reg);
+  wire fetch_at_rd = fetch_reached[rd_ptr];
+  wire fetch_at_rd_inc = fetch_reached_inc[rd_ptr];
+  wire fetch_at_rd_enq = rd_all ? fetch_at_commit : rd_keep ? fetch_at_rd_inc : fetch_at_rd;
+  wire [PTR_W-1:0] fetch_now = (rd_valid && fetch_at_rd_enq) ? rd_enq : fetch_reg;
 
   // Two entries are kept for the first two blocks after a backend redirect, at the pointer
   // the broadcast rewinds to and the one after it. Every other allocation stops at 46 blocks.
@@ -282,7 +296,7 @@ module hf_ftq (
 
   // allocation
   wire full_enq = full_at(enq_reg);
-  wire full_rd = rd_all ? full_at(commit_reg) : rd_keep ? full_at(rd_ptr_inc) : full_at(rd_ptr);
+  wire full_rd = rd_all ? full_at(commit_reg) : rd_keep ? full_for_inc[rd_ptr] : full_for[rd_ptr];
   wire full = rd_flush_self ? full_rd : reserve_open ? full_enq : near_full_reg;
   wire alloc_fire = alloc_valid & ~full;
   wire [PTR_W-1:0] enq_next = alloc_fire ? ptr_inc(enq_now) : enq_now;
@@ -417,6 +431,7 @@ module hf_ftq (
   wire [IDX_W-1:0] hw_index = hw_ptr[IDX_W-1:0];
 
   wire [DEPTH-1:0] entry_one = {{(DEPTH - 1) {1'b0}}, 1'b1};
+
   wire [DEPTH-1:0] alloc_we = alloc_fire ? entry_one << alloc_index : {DEPTH{1'b0}};
   wire [DEPTH-1:0] f2_we = f2_valid ? entry_one << f2_index : {DEPTH{1'b0}};
   wire [DEPTH-1:0] rd_we = rd_write ? entry_one << rd_index : {DEPTH{1'b0}};
@@ -609,7 +624,15 @@ module hf_ftq (
   assign bl_slot_valid = slot_valid_reg[bl_index];
   assign bl_slot_off = slot_off_reg[bl_index];
   assign bl_slot_cfi = slot_cfi_reg[bl_index];
-  assign bl_next_alloc = ptr_inc(bl_ptr) != enq_view;
+
+  // The registered backend redirect rewinds the queue a cycle after its arrival, so the
+  // full test and the backend lookup take its rewind, to let the first block allocate in
+  // that cycle. Early redirects and overrides name younger blocks and are left out. The
+  // lookup compares with each rewind source apart, and the redirect fields select last.
+  wire [PTR_W-1:0] bl_ptr_inc = ptr_inc(bl_ptr);
+  wire bl_at_rd = rd_all ? bl_ptr_inc == commit_reg : rd_keep ? bl_ptr_inc == rd_ptr_inc :
+      bl_ptr_inc == rd_ptr;
+  assign bl_next_alloc = !(rd_flush_self ? bl_at_rd : bl_ptr_inc == enq_reg);
 
   assign pe_final = final_reg[pe_index];
   assign pe_end = end_reg[pe_index];
@@ -633,14 +656,29 @@ module hf_ftq (
   assign ue_target = target_reg[ue_index];
   assign ue_cfi = cfi_reg[ue_index];
 
-  // the entry after it, final only once allocated
-  wire [PTR_W-1:0] un_ptr = ptr_inc(ue_ptr);
-  wire [IDX_W-1:0] un_index = un_ptr[IDX_W-1:0];
-  assign un_final = final_reg[un_index] && un_ptr != enq_reg;
-  assign un_end = end_reg[un_index];
-  assign un_taken = taken_reg[un_index];
-  assign un_target = target_reg[un_index];
-  assign un_cfi = cfi_reg[un_index];
+  // The entry after it, final only once allocated. Its fields are read by the same index
+  // from the entries rotated by one, so the increment stays off the read path.
+  reg [DEPTH-1:0] un_final_row;
+  reg [DEPTH-1:0] un_taken_row;
+  reg [OFF_W-1:0] un_end_row[0:DEPTH-1];
+  reg [VA_W-1:0] un_target_row[0:DEPTH-1];
+  reg [CFI_W-1:0] un_cfi_row[0:DEPTH-1];
+
+  always @* begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      un_final_row[i] = final_reg[(i+1)%DEPTH];
+      un_taken_row[i] = taken_reg[(i+1)%DEPTH];
+      un_end_row[i] = end_reg[(i+1)%DEPTH];
+      un_target_row[i] = target_reg[(i+1)%DEPTH];
+      un_cfi_row[i] = cfi_reg[(i+1)%DEPTH];
+    end
+  end
+
+  assign un_final = un_final_row[ue_index] && ptr_inc(ue_ptr) != enq_reg;
+  assign un_end = un_end_row[ue_index];
+  assign un_taken = un_taken_row[ue_index];
+  assign un_target = un_target_row[ue_index];
+  assign un_cfi = un_cfi_row[ue_index];
 
   // The commit view holds the entry at the next commit pointer, loaded with this cycle's
   // writes to it, so the commit outputs leave flops except for a rewrite of this cycle.
@@ -702,8 +740,6 @@ module hf_ftq (
   // commit, seeing a rewrite of the same block in this cycle
   wire commit_rewrite = rd_write && (rd_ptr == commit_reg);
   wire [OFF_W-1:0] commit_end = commit_rewrite ? rd_end : cv_end_reg;
-  wire [LINE_W-1:0] commit_line_next = cv_line_next_reg;
-  wire [OFF_W-1:0] commit_end_next = commit_end + 1'b1;
 
   assign cm_valid = commit_fire;
   assign cm_ptr = commit_reg;
@@ -713,10 +749,27 @@ module hf_ftq (
   assign cm_cfi = commit_rewrite ? rd_cfi : cv_cfi_reg;
   assign cm_mispred = cv_mispred_reg | (commit_rewrite & rd_mispred);
   assign cm_exit_pc = {cv_line_reg, commit_end, 1'b0};
-  wire commit_exit_next = commit_rewrite ? rd_exit_next : cv_exit_next_reg;
-  assign cm_ret_addr = commit_exit_next ? {commit_line_next, {(WIN_OFF_W - 2) {1'b0}}, 2'b10} :
-      (commit_end == LAST_PARCEL) ? {commit_line_next, {WIN_OFF_W{1'b0}}} :
-      {cv_line_reg, commit_end_next, 1'b0};
+
+  // the return address of the view and that of a rewrite are formed apart and selected last
+  function [VA_W-1:0] return_address;
+    input exit_next;
+    input [OFF_W-1:0] exit_end;
+    reg [OFF_W-1:0] exit_end_next;
+    begin
+      exit_end_next = exit_end + 1'b1;
+      if (exit_next) begin
+        return_address = {cv_line_next_reg, {(WIN_OFF_W - 2) {1'b0}}, 2'b10};
+      end else if (exit_end == LAST_PARCEL) begin
+        return_address = {cv_line_next_reg, {WIN_OFF_W{1'b0}}};
+      end else begin
+        return_address = {cv_line_reg, exit_end_next, 1'b0};
+      end
+    end
+  endfunction
+
+  wire [VA_W-1:0] view_ret_addr = return_address(cv_exit_next_reg, cv_end_reg);
+  wire [VA_W-1:0] rewrite_ret_addr = return_address(rd_exit_next, rd_end);
+  assign cm_ret_addr = commit_rewrite ? rewrite_ret_addr : view_ret_addr;
 
   // training view of the oldest committed entry
   // A flush moves the train pointer to the commit pointer, which the late commit port
