@@ -250,39 +250,21 @@ module hf_ftq (
   wire [PTR_W-1:0] enq_now = rd_valid ? rd_enq : enq_reg;
   wire rd_write = rd_valid & ~rd_all & rd_keep;
 
+  // Fetch has caught up with the rewound enqueue pointer when it is at or past it. The
+  // three rewind targets are compared in parallel, so the redirect fields only select.
+  wire [IDX_W:0] fetch_lap = lap_distance(fetch_reg, train_reg);
+  wire fetch_at_commit = fetch_lap >= lap_distance(commit_reg, train_reg);
+  wire fetch_at_rd = fetch_lap >= lap_distance(rd_ptr, train_reg);
+  wire fetch_at_rd_inc = fetch_lap >= lap_distance(rd_ptr_inc, train_reg);
+  wire fetch_at_rd_enq = rd_all ? fetch_at_commit : rd_keep ? fetch_at_rd_inc : fetch_at_rd;
+  wire [PTR_W-1:0] fetch_now = (rd_valid && fetch_at_rd_enq) ? rd_enq : fetch_reg;
+
   function full_at;
     input [PTR_W-1:0] ptr;
     begin
       full_at = (ptr[IDX_W-1:0] == train_reg[IDX_W-1:0]) && (ptr[PTR_W-1] != train_reg[PTR_W-1]);
     end
   endfunction
-
-  // Fetch has caught up with the rewound enqueue pointer when it is at or past it. The
-  // compare is made from registers for every pointer value, and for the value after it, so
-  // the redirect pointer only selects a bit.
-  localparam PTR_CODES = 1 << PTR_W;
-  wire [IDX_W:0] fetch_lap = lap_distance(fetch_reg, train_reg);
-  wire [PTR_CODES-1:0] fetch_reached;
-  wire [PTR_CODES-1:0] fetch_reached_inc;
-  wire [PTR_CODES-1:0] full_for;
-  wire [PTR_CODES-1:0] full_for_inc;
-  genvar code;
-
-  generate
-    for (code = 0; code < PTR_CODES; code = code + 1) begin : g_code
-      localparam [PTR_W-1:0] CODE = code;
-      assign fetch_reached[code] = fetch_lap >= lap_distance(CODE, train_reg);
-      assign fetch_reached_inc[code] = fetch_reached[ptr_inc(CODE)];
-      assign full_for[code] = full_at(CODE);
-      assign full_for_inc[code] = full_for[ptr_inc(CODE)];
-    end
-  endgenerate
-
-  wire fetch_at_commit = fetch_lap >= lap_distance(commit_reg, train_reg);
-  wire fetch_at_rd = fetch_reached[rd_ptr];
-  wire fetch_at_rd_inc = fetch_reached_inc[rd_ptr];
-  wire fetch_at_rd_enq = rd_all ? fetch_at_commit : rd_keep ? fetch_at_rd_inc : fetch_at_rd;
-  wire [PTR_W-1:0] fetch_now = (rd_valid && fetch_at_rd_enq) ? rd_enq : fetch_reg;
 
   // Two entries are kept for the first two blocks after a backend redirect, at the pointer
   // the broadcast rewinds to and the one after it. Every other allocation stops at 46 blocks.
@@ -296,7 +278,7 @@ module hf_ftq (
 
   // allocation
   wire full_enq = full_at(enq_reg);
-  wire full_rd = rd_all ? full_at(commit_reg) : rd_keep ? full_for_inc[rd_ptr] : full_for[rd_ptr];
+  wire full_rd = rd_all ? full_at(commit_reg) : rd_keep ? full_at(rd_ptr_inc) : full_at(rd_ptr);
   wire full = rd_flush_self ? full_rd : reserve_open ? full_enq : near_full_reg;
   wire alloc_fire = alloc_valid & ~full;
   wire [PTR_W-1:0] enq_next = alloc_fire ? ptr_inc(enq_now) : enq_now;
@@ -431,7 +413,6 @@ module hf_ftq (
   wire [IDX_W-1:0] hw_index = hw_ptr[IDX_W-1:0];
 
   wire [DEPTH-1:0] entry_one = {{(DEPTH - 1) {1'b0}}, 1'b1};
-
   wire [DEPTH-1:0] alloc_we = alloc_fire ? entry_one << alloc_index : {DEPTH{1'b0}};
   wire [DEPTH-1:0] f2_we = f2_valid ? entry_one << f2_index : {DEPTH{1'b0}};
   wire [DEPTH-1:0] rd_we = rd_write ? entry_one << rd_index : {DEPTH{1'b0}};
