@@ -229,7 +229,8 @@ module hf_ftq (
   // A commit of the block that the backend redirect of this cycle rewrites waits one cycle,
   // so that it sees the rewrite, which lands from the registered redirect in the next cycle.
   reg cm_wait_reg;
-  wire cm_wait_now = be_commit_valid && cm_hold_valid && cm_hold_ptr == commit_reg;
+  wire cm_hold_match = cm_hold_valid && cm_hold_ptr == commit_reg;
+  wire cm_wait_now = be_commit_valid && cm_hold_match;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -240,7 +241,7 @@ module hf_ftq (
   end
 
   // redirect rewind, visible to allocation and fetch in the same cycle
-  wire commit_fire = (be_commit_valid && !cm_wait_now) || cm_wait_reg;
+  wire commit_fire = (be_commit_valid && !cm_hold_match) || cm_wait_reg;
   wire [PTR_W-1:0] commit_next = commit_fire ? ptr_inc(commit_reg) : commit_reg;
   // no commit arrives while a registered restart is applied, so the restart takes the
   // commit pointer from its register and the commit port stays off the fetch path
@@ -257,11 +258,6 @@ module hf_ftq (
   wire fetch_at_rd_inc = fetch_lap >= lap_distance(rd_ptr_inc, train_reg);
   wire fetch_at_rd_enq = rd_all ? fetch_at_commit : rd_keep ? fetch_at_rd_inc : fetch_at_rd;
   wire [PTR_W-1:0] fetch_now = (rd_valid && fetch_at_rd_enq) ? rd_enq : fetch_reg;
-
-  // The registered backend redirect rewinds the queue a cycle after its arrival, so the
-  // full test and the backend lookup take its rewind, to let the first block allocate in
-  // that cycle. Early redirects and overrides name younger blocks and are left out.
-  wire [PTR_W-1:0] enq_view = rd_flush_self ? rd_enq : enq_reg;
 
   function full_at;
     input [PTR_W-1:0] ptr;
@@ -609,7 +605,15 @@ module hf_ftq (
   assign bl_slot_valid = slot_valid_reg[bl_index];
   assign bl_slot_off = slot_off_reg[bl_index];
   assign bl_slot_cfi = slot_cfi_reg[bl_index];
-  assign bl_next_alloc = ptr_inc(bl_ptr) != enq_view;
+
+  // The registered backend redirect rewinds the queue a cycle after its arrival, so the
+  // full test and the backend lookup take its rewind, to let the first block allocate in
+  // that cycle. Early redirects and overrides name younger blocks and are left out. The
+  // lookup compares with each rewind source apart, and the redirect fields select last.
+  wire [PTR_W-1:0] bl_ptr_inc = ptr_inc(bl_ptr);
+  wire bl_at_rd = rd_all ? bl_ptr_inc == commit_reg : rd_keep ? bl_ptr_inc == rd_ptr_inc :
+      bl_ptr_inc == rd_ptr;
+  assign bl_next_alloc = !(rd_flush_self ? bl_at_rd : bl_ptr_inc == enq_reg);
 
   assign pe_final = final_reg[pe_index];
   assign pe_end = end_reg[pe_index];
@@ -633,14 +637,29 @@ module hf_ftq (
   assign ue_target = target_reg[ue_index];
   assign ue_cfi = cfi_reg[ue_index];
 
-  // the entry after it, final only once allocated
-  wire [PTR_W-1:0] un_ptr = ptr_inc(ue_ptr);
-  wire [IDX_W-1:0] un_index = un_ptr[IDX_W-1:0];
-  assign un_final = final_reg[un_index] && un_ptr != enq_reg;
-  assign un_end = end_reg[un_index];
-  assign un_taken = taken_reg[un_index];
-  assign un_target = target_reg[un_index];
-  assign un_cfi = cfi_reg[un_index];
+  // The entry after it, final only once allocated. Its fields are read by the same index
+  // from the entries rotated by one, so the increment stays off the read path.
+  reg [DEPTH-1:0] un_final_row;
+  reg [DEPTH-1:0] un_taken_row;
+  reg [OFF_W-1:0] un_end_row[0:DEPTH-1];
+  reg [VA_W-1:0] un_target_row[0:DEPTH-1];
+  reg [CFI_W-1:0] un_cfi_row[0:DEPTH-1];
+
+  always @* begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      un_final_row[i] = final_reg[(i+1)%DEPTH];
+      un_taken_row[i] = taken_reg[(i+1)%DEPTH];
+      un_end_row[i] = end_reg[(i+1)%DEPTH];
+      un_target_row[i] = target_reg[(i+1)%DEPTH];
+      un_cfi_row[i] = cfi_reg[(i+1)%DEPTH];
+    end
+  end
+
+  assign un_final = un_final_row[ue_index] && ptr_inc(ue_ptr) != enq_reg;
+  assign un_end = un_end_row[ue_index];
+  assign un_taken = un_taken_row[ue_index];
+  assign un_target = un_target_row[ue_index];
+  assign un_cfi = un_cfi_row[ue_index];
 
   // The commit view holds the entry at the next commit pointer, loaded with this cycle's
   // writes to it, so the commit outputs leave flops except for a rewrite of this cycle.
@@ -702,8 +721,6 @@ module hf_ftq (
   // commit, seeing a rewrite of the same block in this cycle
   wire commit_rewrite = rd_write && (rd_ptr == commit_reg);
   wire [OFF_W-1:0] commit_end = commit_rewrite ? rd_end : cv_end_reg;
-  wire [LINE_W-1:0] commit_line_next = cv_line_next_reg;
-  wire [OFF_W-1:0] commit_end_next = commit_end + 1'b1;
 
   assign cm_valid = commit_fire;
   assign cm_ptr = commit_reg;
@@ -713,10 +730,27 @@ module hf_ftq (
   assign cm_cfi = commit_rewrite ? rd_cfi : cv_cfi_reg;
   assign cm_mispred = cv_mispred_reg | (commit_rewrite & rd_mispred);
   assign cm_exit_pc = {cv_line_reg, commit_end, 1'b0};
-  wire commit_exit_next = commit_rewrite ? rd_exit_next : cv_exit_next_reg;
-  assign cm_ret_addr = commit_exit_next ? {commit_line_next, {(WIN_OFF_W - 2) {1'b0}}, 2'b10} :
-      (commit_end == LAST_PARCEL) ? {commit_line_next, {WIN_OFF_W{1'b0}}} :
-      {cv_line_reg, commit_end_next, 1'b0};
+
+  // the return address of the view and that of a rewrite are formed apart and selected last
+  function [VA_W-1:0] return_address;
+    input exit_next;
+    input [OFF_W-1:0] exit_end;
+    reg [OFF_W-1:0] exit_end_next;
+    begin
+      exit_end_next = exit_end + 1'b1;
+      if (exit_next) begin
+        return_address = {cv_line_next_reg, {(WIN_OFF_W - 2) {1'b0}}, 2'b10};
+      end else if (exit_end == LAST_PARCEL) begin
+        return_address = {cv_line_next_reg, {WIN_OFF_W{1'b0}}};
+      end else begin
+        return_address = {cv_line_reg, exit_end_next, 1'b0};
+      end
+    end
+  endfunction
+
+  wire [VA_W-1:0] view_ret_addr = return_address(cv_exit_next_reg, cv_end_reg);
+  wire [VA_W-1:0] rewrite_ret_addr = return_address(rd_exit_next, rd_end);
+  assign cm_ret_addr = commit_rewrite ? rewrite_ret_addr : view_ret_addr;
 
   // training view of the oldest committed entry
   // A flush moves the train pointer to the commit pointer, which the late commit port
