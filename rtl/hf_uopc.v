@@ -672,10 +672,11 @@ module hf_uopc (
         end
       end
     end else begin : g_queue_in_select
-      assign queue_in_valid = uc_write ? uc_write_valid :
+      // D1's lanes select the data, so that the late pop reaches only the valid bits
+      assign queue_in_valid = {UC_UOPS{uc_write}} & uc_write_valid |
           {{(UC_UOPS - LANES) {1'b0}}, d1_valid_reg};
-      assign queue_in_uop = uc_write ? uc_write_uop :
-          {{((UC_UOPS - LANES) * UOP_W) {1'b0}}, d1_uop};
+      assign queue_in_uop = |d1_valid_reg ? {{((UC_UOPS - LANES) * UOP_W) {1'b0}}, d1_uop} :
+          uc_write_uop;
     end
   endgenerate
 
