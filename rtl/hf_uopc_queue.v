@@ -81,16 +81,6 @@ module hf_uopc_queue (
   assign m_uop_valid = rst_n ? ~({LANES{1'b1}} << group) : {LANES{1'b0}};
   assign show_count = group;
 
-  reg [CNT_W-1:0] in_count;
-
-  always @* begin : input_count
-    integer i;
-    in_count = {CNT_W{1'b0}};
-    for (i = 0; i < BANKS; i = i + 1) begin
-      in_count = in_count + {{CNT_W - 1{1'b0}}, in_valid[i]};
-    end
-  end
-
   // write rotator: lane i to bank (tail + i) mod BANKS
   reg [BANKS*UOP_W-1:0] rot_uop[0:BANK_W];
   reg [BANKS-1:0] rot_valid[0:BANK_W];
@@ -235,6 +225,20 @@ module hf_uopc_queue (
     end
   end
 
+  // The input lanes are a prefix, so the credit after this cycle's writes is formed for
+  // every number of lanes and picked by the last valid lane, after the late valid bits.
+  wire [CNT_W-1:0] count_kept = occupied - (take ? {{CNT_W - GROUP_W{1'b0}}, group} : {CNT_W{1'b0}});
+  wire [BANKS:0] in_size = {in_valid, 1'b1} & ~{1'b0, in_valid};
+  reg [CNT_W-1:0] count_next;
+
+  always @* begin : count_written
+    integer n;
+    count_next = {CNT_W{1'b0}};
+    for (n = 0; n <= BANKS; n = n + 1) begin
+      count_next = count_next | ({CNT_W{in_size[n]}} & (count_kept + n[CNT_W-1:0]));
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || fence_hold) begin
       valid_reg <= {DEPTH{1'b0}};
@@ -245,7 +249,7 @@ module hf_uopc_queue (
     end else begin
       valid_reg <= valid_reg & ~taken & ~kill | written;
       run_reg   <= take ? run_after : run_stay;
-      count_reg <= occupied + in_count - (take ? {{CNT_W - GROUP_W{1'b0}}, group} : {CNT_W{1'b0}});
+      count_reg <= count_next;
       head_reg  <= head_reg + (take ? {{POS_W - GROUP_W{1'b0}}, group} : {POS_W{1'b0}});
       shown_reg <= !flush && group != 0 && !m_uop_ready ? group : {GROUP_W{1'b0}};
     end
