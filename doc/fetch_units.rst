@@ -1432,8 +1432,9 @@ enables the read when the request meets ``pf_room``. The probe is counted,
 and compared in P2, only when the port was free and prefetch was not stopped
 in that cycle. A read made in a cycle that stops prefetch therefore reads
 the tags and loads the ITLB answer registers, and its line becomes the last
-line probed when P2 finds it translated, but no compare follows. ``hf_fetch``
-also applies the stop of the compare cycle to the compare valid, so
-``hf_prefetch`` drives its outputs from flops and the stop only clears valid
-bits.
+line probed when P2 finds it translated, but no compare follows.
+``hf_prefetch`` drives only the P2 flop (``cmp_probe``), and ``hf_fetch``
+forms the icache's compare valid from it, the ITLB answer (a hit without a
+fault) and the stop of the compare cycle, so ``hf_prefetch`` drives its
+outputs from flops and the answer and the stop only clear valid bits.
 
