@@ -154,6 +154,7 @@ module hf_bpu (
   wire be_take;
   wire er_take;
   wire ovr_win;
+  wire ovr_base_win;
   wire rd_base_valid;
   wire rd_base_all;
   wire rd_base_keep;
@@ -236,6 +237,7 @@ module hf_bpu (
       .be_take(be_take),
       .er_take(er_take),
       .ovr_win(ovr_win),
+      .ovr_base_win(ovr_base_win),
       .be_mispred(be_mispred),
       .be_flush(be_flush),
       .be_restart(be_restart),
@@ -369,6 +371,7 @@ module hf_bpu (
       .rd_target(rd_target),
       .er_target_ovf(er_target_ovf),
       .ovr_win(ovr_win),
+      .ovr_base_win(ovr_base_win),
       .ovr_target(ovr_target),
       .ovr_ovf(ovr_ovf),
       .ovr_way_valid(ovr_way_valid),

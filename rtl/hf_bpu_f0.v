@@ -22,6 +22,7 @@ module hf_bpu_f0 (
     input wire [`HF_VA_W-1:0] rd_target,
     input wire er_target_ovf,
     input wire ovr_win,
+    input wire ovr_base_win,
     input wire [`HF_VA_W-1:0] ovr_target,
     input wire ovr_ovf,
     input wire ovr_way_valid,
@@ -97,11 +98,14 @@ module hf_bpu_f0 (
   reg ovf_reg;
   reg ovf_next;
 
-  wire [1:0] f0_mode = ovr_win ? F0_RUN : f0_mode_reg;
-  wire [VA_W-1:0] pc_f0 = ovr_win ? ovr_target : pc_reg;
+  // The lookup starts from the override taken without the early redirect, which arrives late
+  // and differs from it only in a cycle that takes the early redirect. That cycle allocates
+  // nothing and loads the redirect, so its lookup, mode and stack top are never used.
+  wire [1:0] f0_mode = ovr_base_win ? F0_RUN : f0_mode_reg;
+  wire [VA_W-1:0] pc_f0 = ovr_base_win ? ovr_target : pc_reg;
   wire untranslated = priv == `HF_PRIV_M || satp[63:60] == `HF_SATP_BARE;
   wire sv39 = satp[63:60] == `HF_SATP_SV39;
-  wire ovf_f0 = ovr_win ? ovr_ovf : ovf_reg;
+  wire ovf_f0 = ovr_base_win ? ovr_ovf : ovf_reg;
   wire mode_bad_f0 = mode_bad(pc_f0[VA_W-1:38], untranslated, sv39);
   wire bad_f0 = (f0_mode == F0_FIRST && bad_reg) || mode_bad_f0 || ovf_f0;
   wire f0_alloc_mode = f0_mode == F0_RUN || f0_mode == F0_FIRST;
@@ -125,13 +129,13 @@ module hf_bpu_f0 (
   reg redirect1_reg;
   reg redirect2_reg;
 
-  wire push1 = push1_reg && !ovr_win;
-  wire pop1 = pop1_reg && !ovr_win;
-  wire push2 = push2_reg && !ovr_win;
-  wire pop2 = pop2_reg && !ovr_win;
+  wire push1 = push1_reg && !ovr_base_win;
+  wire pop1 = pop1_reg && !ovr_base_win;
+  wire push2 = push2_reg && !ovr_base_win;
+  wire pop2 = pop2_reg && !ovr_base_win;
 
   // the stack top register is repaired and searched in the two cycles after a redirect
-  wire top_ready = ovr_win || !(redirect1_reg || redirect2_reg);
+  wire top_ready = ovr_base_win || !(redirect1_reg || redirect2_reg);
   wire top_unchanged = (pop1 && push2) || (!pop1 && !push2 && !pop2);
   wire spec_live = push1 || (!pop1 && push2) || (top_unchanged && ras_live && top_ready);
   wire [VA_W-1:0] spec_top = push1 ? ret1_reg : (!pop1 && push2) ? ret2_reg : ras_top;
@@ -229,8 +233,8 @@ module hf_bpu_f0 (
   reg next_way_valid_reg;
   reg [1:0] next_way_reg;
 
-  assign alloc_way_valid = ovr_win ? ovr_way_valid : f0_mode == F0_RUN && next_way_valid_reg;
-  assign alloc_way = ovr_win ? ovr_way : next_way_reg;
+  assign alloc_way_valid = ovr_base_win ? ovr_way_valid : f0_mode == F0_RUN && next_way_valid_reg;
+  assign alloc_way = ovr_base_win ? ovr_way : next_way_reg;
 
   always @* begin
     f0_mode_next = f0_mode;

@@ -452,9 +452,11 @@ module hf_bpu_pred (
   always @* begin : train_mask
     integer i;
     integer j;
+    // the compares for both instruction sizes are formed apart and the size selects
     for (j = 0; j < SLOTS; j = j + 1) begin
       pd_first = tr_pd_off[j*OFF_W+:OFF_W];
-      pd_at_end[j] = tr_pd_valid[j] && pd_first + {{(OFF_W - 1) {1'b0}}, !tr_pd_rvc[j]} == tr_end;
+      pd_at_end[j] = tr_pd_valid[j] && (tr_pd_rvc[j] ? pd_first == tr_end :
+          pd_first + 1'b1 == tr_end);
     end
     for (i = 0; i < SLOTS; i = i + 1) begin
       tr_off = tr_slot_off[i*OFF_W+:OFF_W];

@@ -52,6 +52,7 @@ module hf_bpu_redirect (
     output wire be_take,
     output wire er_take,
     output wire ovr_win,
+    output wire ovr_base_win,
     output wire be_mispred,
     output wire be_flush,
     output wire be_restart,
@@ -180,7 +181,8 @@ module hf_bpu_redirect (
   // the registered backend redirect in the next cycle.
   assign be_take = be_rd_valid;
   assign er_take = er_any && !be_valid_reg && lk_final;
-  assign ovr_win = ovr_pending && !be_valid_reg && !er_take;
+  assign ovr_base_win = ovr_pending && !be_valid_reg;
+  assign ovr_win = ovr_base_win && !er_take;
 
   // The backend names blocks older than any predecode request, and an override
   // names a block older than a waiting one, so both discard it.

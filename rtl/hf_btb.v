@@ -157,6 +157,10 @@ module hf_btb (
     for (gw = 0; gw < WAYS; gw = gw + 1) begin : g_way
       assign ram_we[gw] = sweep_valid || (write_valid_reg && write_way_reg == gw);
 
+      // Each way takes its write address through a gate of its own, so that no single gate
+      // drives the address pins of all ways.
+      wire [SET_W-1:0] way_waddr = ram_waddr & {SET_W{ram_we[gw]}};
+
       hf_ram_1r1w #(
           .DEPTH (SETS),
           .WIDTH (ENTRY_W),
@@ -167,7 +171,7 @@ module hf_btb (
           .raddr(read_set),
           .rdata(ram_rdata[gw]),
           .we   (ram_we[gw]),
-          .waddr(ram_waddr),
+          .waddr(way_waddr),
           .wdata(ram_wdata)
       );
     end

@@ -160,6 +160,10 @@ module hf_ghist (
   wire ckpt_re = rec_read_ckpt || f2_valid_reg;
   wire [CKPT_ADDR_W-1:0] ckpt_raddr = rec_read_ckpt ? rec_ptr[CKPT_ADDR_W-1:0] : f2_ptr_reg;
 
+  // The write address passes a gate of this unit, because the pointer input alone reaches the
+  // macro pins too early for their hold time at the fast corner.
+  wire [CKPT_ADDR_W-1:0] ckpt_waddr = spec_ptr[CKPT_ADDR_W-1:0] & {CKPT_ADDR_W{spec_take}};
+
   hf_ram_1r1w #(
       .DEPTH (`HF_FTQ_DEPTH),
       .WIDTH (CKPT_W),
@@ -170,7 +174,7 @@ module hf_ghist (
       .raddr(ckpt_raddr),
       .rdata(ckpt_rdata),
       .we   (spec_take),
-      .waddr(spec_ptr[CKPT_ADDR_W-1:0]),
+      .waddr(ckpt_waddr),
       .wdata(ckpt_wdata)
   );
 

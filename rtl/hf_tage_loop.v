@@ -117,7 +117,8 @@ module hf_tage_loop (
   reg [ENTRIES-1:0] fresh_reg;
   reg [TAG_W-1:0] fresh_tag_reg;
   wire [TAG_W-1:0] fresh_diff = fresh_tag_reg ^ window_tag;
-  wire fresh_near = req_valid && fresh_diff[TAG_W-1:OFF_W] == {(TAG_W - OFF_W) {1'b0}};
+  wire fresh_match = fresh_diff[TAG_W-1:OFF_W] == {(TAG_W - OFF_W) {1'b0}};
+  wire fresh_near = req_valid && fresh_match;
   wire [OFF_W-1:0] fresh_low = fresh_diff[OFF_W-1:0];
 
   genvar e;
@@ -151,9 +152,10 @@ module hf_tage_loop (
 
   // Lookup results for every parcel offset of the window, from registers only but for the
   // entry allocated in the cycle before. The BTB slot offsets arrive late in the cycle and
-  // only select among them.
+  // only select among them. The request valid, a register of wide fanout, gates the results
+  // per offset rather than every entry compare.
   localparam OFFS = 1 << OFF_W;
-  wire [ENTRIES-1:0] kept_hit = near_reg & valid_reg & ~fresh_reg & {ENTRIES{req_valid}};
+  wire [ENTRIES-1:0] kept_hit = near_reg & valid_reg & ~fresh_reg;
   wire [ENTRIES-1:0] fresh_valid = fresh_reg & valid_reg;
   wire fresh_used = |(fresh_valid & usable);
   wire fresh_taken = |(fresh_valid & loop_dir);
@@ -166,14 +168,14 @@ module hf_tage_loop (
   generate
     for (o = 0; o < OFFS; o = o + 1) begin : g_offset
       wire [ENTRIES-1:0] kept_hits;
-      wire fresh_hit = fresh_near && fresh_low == o;
+      wire fresh_hit = fresh_match && fresh_low == o;
       for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry_hit
         assign kept_hits[e] = kept_hit[e] && low_reg[OFF_W*e+:OFF_W] == o;
       end
       wire [ENTRIES-1:0] offset_hits = kept_hits | (fresh_valid & {ENTRIES{fresh_hit}});
-      assign off_hit[o] = |kept_hits || (fresh_hit && |fresh_valid);
-      assign off_used[o] = |(kept_hits & usable) || (fresh_hit && fresh_used);
-      assign off_taken[o] = |(kept_hits & loop_dir) || (fresh_hit && fresh_taken);
+      assign off_hit[o] = req_valid && (|kept_hits || (fresh_hit && |fresh_valid));
+      assign off_used[o] = req_valid && (|(kept_hits & usable) || (fresh_hit && fresh_used));
+      assign off_taken[o] = req_valid && (|(kept_hits & loop_dir) || (fresh_hit && fresh_taken));
 
       always @* begin : encode
         integer i;
@@ -183,6 +185,7 @@ module hf_tage_loop (
             off_entry[ENTRY_W*o+:ENTRY_W] = off_entry[ENTRY_W*o+:ENTRY_W] | i[ENTRY_W-1:0];
           end
         end
+        off_entry[ENTRY_W*o+:ENTRY_W] = off_entry[ENTRY_W*o+:ENTRY_W] & {ENTRY_W{req_valid}};
       end
     end
   endgenerate
@@ -238,15 +241,24 @@ module hf_tage_loop (
   // Allocation is tried by the first slot that trains without a hit and whose TAGE-SC
   // direction was wrong. Slots have different tags, so a hit of a later slot can only be
   // lost to that allocation, which then excludes any other try.
+  // The recorded hit and the held tags come from the metadata alone, so the late mask and
+  // outcome join them only in the last gates.
+  reg [SLOTS-1:0] recorded_hit;
   reg [SLOTS-1:0] alloc_try;
   reg [SLOTS-1:0] alloc;
   always @* begin : allocation
     integer k;
+    integer i;
     reg tried;
     tried = 1'b0;
     for (k = 0; k < SLOTS; k = k + 1) begin
-      alloc_try[k] = upd_active[k] && !(|upd_match[ENTRIES*k+:ENTRIES]) &&
-          upd_final[k] != upd_taken[k] && !tried;
+      recorded_hit[k] = 1'b0;
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (upd_entry[ENTRY_W*k+:ENTRY_W] == i[ENTRY_W-1:0]) begin
+          recorded_hit[k] = upd_hit[k] && upd_held[ENTRIES*k+i];
+        end
+      end
+      alloc_try[k] = upd_active[k] && !recorded_hit[k] && upd_final[k] != upd_taken[k] && !tried;
       alloc[k] = alloc_try[k] && !(|upd_held[ENTRIES*k+:ENTRIES]);
       tried = tried || alloc_try[k];
     end
@@ -320,7 +332,6 @@ module hf_tage_loop (
       reg [TAG_W-1:0] tag_e;
       reg dir_e;
       reg [CNT_W-1:0] trip_e;
-      reg [CNT_W-1:0] spec_e;
       reg [CNT_W-1:0] iter_e;
       reg [CONF_W-1:0] conf_e;
       reg [AGE_W-1:0] age_e;
@@ -336,11 +347,10 @@ module hf_tage_loop (
       reg free_used;
       reg age_step;
       reg [CNT_W-1:0] iter_inc;
-      reg [CNT_W-1:0] spec_restored;
+      reg iter_counted;
+      reg iter_restart;
       reg [SLOTS-1:0] stepped;
       reg step_dir;
-      reg [CNT_W-1:0] spec_after_repair;
-      reg at_trip_e;
 
       always @* begin : entry_next
         integer k;
@@ -379,7 +389,6 @@ module hf_tage_loop (
         tag_e = tag_reg[TAG_W*e+:TAG_W];
         dir_e = dir_reg[e];
         trip_e = trip_reg[CNT_W*e+:CNT_W];
-        spec_e = spec_reg[CNT_W*e+:CNT_W];
         iter_e = iter_reg[CNT_W*e+:CNT_W];
         conf_e = conf_reg[CONF_W*e+:CONF_W];
         age_e = age_reg[AGE_W*e+:AGE_W];
@@ -391,6 +400,8 @@ module hf_tage_loop (
         free_used = was_used && was_pred != outcome;
         age_step = was_used && !free_used && direction_tage != outcome;
         iter_inc = iter_e + 1'b1;
+        iter_counted = |trained && !free_used && outcome == dir_e;
+        iter_restart = |trained && !free_used && outcome != dir_e;
         if (|trained) begin
           if (free_used) begin
             valid_e   = 1'b0;
@@ -431,7 +442,6 @@ module hf_tage_loop (
           tag_e = alloc_tag;
           dir_e = !alloc_outcome;
           trip_e = {CNT_W{1'b0}};
-          spec_e = {CNT_W{1'b0}};
           iter_e = {CNT_W{1'b0}};
           conf_e = {CONF_W{1'b0}};
           age_e = AGE_MAX;
@@ -442,17 +452,7 @@ module hf_tage_loop (
 
         // repair; counts stepped by discarded blocks cannot be restored, so those entries
         // are not used until a step starts their count again
-        spec_restored = spec_e;
-        for (k = 0; k < SLOTS; k = k + 1) begin
-          if (rep_rec_valid[k] && rep_rec_entry[ENTRY_W*k+:ENTRY_W] == e) begin
-            spec_restored = rep_rec_spec[CNT_W*k+:CNT_W];
-            if (rep_rec_step[k]) begin
-              spec_restored = count_step(spec_restored, rep_rec_bit[k] == dir_e);
-            end
-          end
-        end
         if (rep_valid && rep_clear) begin
-          spec_e  = iter_e;
           clean_e = 1'b0;
         end else if (rep_valid) begin
           if (last_valid_e && younger(last_ptr_e, rep_ptr)) begin
@@ -460,18 +460,14 @@ module hf_tage_loop (
           end
           for (k = 0; k < SLOTS; k = k + 1) begin
             if (rep_rec_valid[k] && rep_rec_entry[ENTRY_W*k+:ENTRY_W] == e) begin
-              spec_e = spec_restored;
               clean_e = 1'b1;
               last_valid_e = 1'b1;
               last_ptr_e = rep_ptr;
             end
           end
         end
-        spec_after_repair = spec_e;
 
-        // speculative step of the f2 block; the count compare for each outcome of the step
-        // is formed ahead, so the late direction selects it as it selects the count
-        at_trip_e = spec_e == trip_e;
+        // speculative step of the f2 block
         if (spec_valid && last_ptr_e[CKPT_IDX_W-1:0] == spec_idx) begin
           last_valid_e = 1'b0;
         end
@@ -480,9 +476,6 @@ module hf_tage_loop (
         end
         step_dir = |(stepped & spec_taken);
         if (|stepped && !rewritten) begin
-          at_trip_e = step_dir == dir_reg[e] ? count_step(spec_e, 1'b1) == trip_e :
-              trip_e == {CNT_W{1'b0}};
-          spec_e = count_step(spec_e, step_dir == dir_reg[e]);
           last_valid_e = 1'b1;
           last_ptr_e = spec_ptr;
           if (step_dir != dir_reg[e]) begin
@@ -491,19 +484,67 @@ module hf_tage_loop (
         end
       end
 
+      // The speculative count after training, allocation, repair and step. Every count it
+      // can take is formed from registers, and the training and allocation of this cycle,
+      // which follow the update inputs late in the cycle, only select among them.
+      reg rec_hit;
+      reg rec_bit;
+      reg [CNT_W-1:0] rec_up;
+      reg [CNT_W-1:0] rec_zero;
+      always @* begin : repair_counts
+        integer k;
+        rec_hit  = 1'b0;
+        rec_bit  = 1'b0;
+        rec_up   = {CNT_W{1'b0}};
+        rec_zero = {CNT_W{1'b0}};
+        for (k = 0; k < SLOTS; k = k + 1) begin
+          if (rep_rec_valid[k] && rep_rec_entry[ENTRY_W*k+:ENTRY_W] == e) begin
+            rec_hit  = 1'b1;
+            rec_bit  = rep_rec_bit[k];
+            rec_up   = rep_rec_step[k] ? count_step(rep_rec_spec[CNT_W*k+:CNT_W], 1'b1) :
+                rep_rec_spec[CNT_W*k+:CNT_W];
+            rec_zero = rep_rec_step[k] ? {CNT_W{1'b0}} : rep_rec_spec[CNT_W*k+:CNT_W];
+          end
+        end
+      end
+
+      wire [CNT_W-1:0] spec_old = spec_reg[CNT_W*e+:CNT_W];
+      wire [CNT_W-1:0] iter_old = iter_reg[CNT_W*e+:CNT_W];
+      wire [CNT_W-1:0] iter_up = iter_old + 1'b1;
+      wire rep_restart = rep_valid && rep_clear;
+
+      // counts before the step; a restart takes the iteration count, a restored record the
+      // checkpoint stepped by its recorded bit against the direction after allocation
+      wire [CNT_W-1:0] iter_final = taken_here ? {CNT_W{1'b0}} : iter_counted ? iter_up :
+          iter_restart ? {CNT_W{1'b0}} : iter_old;
+      wire [CNT_W-1:0] rec_final = rec_bit == dir_e ? rec_up : rec_zero;
+      wire [CNT_W-1:0] spec_before = rep_restart ? iter_final : rec_hit ? rec_final :
+          taken_here ? {CNT_W{1'b0}} : spec_old;
+
+      // the same counts stepped up; a stepped entry was not rewritten, so it kept its direction
+      wire [CNT_W-1:0] rec_kept = rec_bit == dir_reg[e] ? rec_up : rec_zero;
+      wire [CNT_W-1:0] spec_up = rep_restart ? (iter_counted ? count_step(iter_up, 1'b1) :
+          iter_restart ? {{(CNT_W - 1) {1'b0}}, 1'b1} : count_step(iter_old, 1'b1)) :
+          rec_hit ? count_step(rec_kept, 1'b1) : count_step(spec_old, 1'b1);
+
+      wire step_live = |stepped && !rewritten;
+      wire [CNT_W-1:0] spec_final = !step_live ? spec_before :
+          step_dir == dir_reg[e] ? spec_up : {CNT_W{1'b0}};
+
+      assign spec_repaired[CNT_W*e+:CNT_W] = spec_before;
+      assign spec_next[CNT_W*e+:CNT_W] = spec_final;
+      assign at_trip_next[e] = spec_final == trip_e;
+
       assign valid_next[e] = valid_e;
       assign tag_next[TAG_W*e+:TAG_W] = tag_e;
       assign dir_next[e] = dir_e;
       assign trip_next[CNT_W*e+:CNT_W] = trip_e;
-      assign spec_next[CNT_W*e+:CNT_W] = spec_e;
-      assign at_trip_next[e] = at_trip_e;
       assign iter_next[CNT_W*e+:CNT_W] = iter_e;
       assign conf_next[CONF_W*e+:CONF_W] = conf_e;
       assign age_next[AGE_W*e+:AGE_W] = age_e;
       assign clean_next[e] = clean_e;
       assign last_valid_next[e] = last_valid_e;
       assign last_ptr_next[PTR_W*e+:PTR_W] = last_ptr_e;
-      assign spec_repaired[CNT_W*e+:CNT_W] = spec_after_repair;
       assign alloc_here[e] = taken_here;
     end
   endgenerate

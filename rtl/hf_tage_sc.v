@@ -176,6 +176,10 @@ module hf_tage_sc (
       wire [DATA_W-1:0] ram_wdata = init ? {DATA_W{1'b0}} : write_rows_reg[DATA_W*j+:DATA_W];
       wire [DATA_W-1:0] ram_rdata;
 
+      // The read address passes a gate of this unit, so that a row hash one gate after the
+      // fold input still meets the macro's hold time at the fast corner.
+      wire [ROW_W-1:0] read_idx = f0_idx[ROW_W*j+:ROW_W] & {ROW_W{req_valid}};
+
       hf_ram_1r1w #(
           .DEPTH (ROWS),
           .WIDTH (DATA_W),
@@ -183,7 +187,7 @@ module hf_tage_sc (
       ) u_ram (
           .clk  (clk),
           .re   (req_valid),
-          .raddr(f0_idx[ROW_W*j+:ROW_W]),
+          .raddr(read_idx),
           .rdata(ram_rdata),
           .we   (ram_we),
           .waddr(ram_waddr),
