@@ -185,7 +185,9 @@ Input delay, maximum, unit      625 ps    Timing budget of the architecture; 1,0
                                           from the backend and the bus masters (``be_*``,
                                           ``s_*``, ``m_axi_*``, ``priv``, ``satp``) and on the
                                           drop broadcast of ``hf_fetch``, ``hf_pdec``,
-                                          ``hf_uopc``, ``hf_uopc_ibuf`` and ``hf_uopc_queue``
+                                          ``hf_uopc``, ``hf_uopc_ibuf``, ``hf_uopc_deliver``,
+                                          ``hf_uopc_write_queue``, ``hf_uopc_queue``,
+                                          ``hf_lbuf`` and ``hf_lbuf_capture``
                                           (``rd_valid``, ``rd_all``, ``rd_keep``,
                                           ``rd_flush_self``), which carries the backend
                                           redirect

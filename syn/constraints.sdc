@@ -23,8 +23,9 @@ if {$::env(DESIGN_NAME) != "hf_ifu"} {
 
   # the drop broadcast carries the backend redirect into fetch, predecode and
   # decode, where it arrives with the backend port, and reaches the instruction
-  # buffer and the micro-op queue straight from the ports of hf_uopc
-  if {[lsearch -exact {hf_fetch hf_pdec hf_uopc hf_uopc_ibuf hf_uopc_queue hf_lbuf hf_lbuf_capture} $::env(DESIGN_NAME)] >= 0} {
+  # buffer, the delivery stage, the write queue and the micro-op queue straight
+  # from the ports of hf_uopc
+  if {[lsearch -exact {hf_fetch hf_pdec hf_uopc hf_uopc_ibuf hf_uopc_deliver hf_uopc_write_queue hf_uopc_queue hf_lbuf hf_lbuf_capture} $::env(DESIGN_NAME)] >= 0} {
     set_input_delay -max 1000 -clock clk [get_ports {rd_valid rd_all rd_keep rd_flush_self}]
   }
   # Timing exception: cmp_tag of hf_icache is driven by the answer register of
