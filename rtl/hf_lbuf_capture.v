@@ -284,6 +284,64 @@ module hf_lbuf_capture (
   // a redirect that names the newest block of the capture or an older one
   wire named_newest = rd_valid && (rd_all || !younger(rd_ptr, newest_reg));
 
+  // Exit compares of both segments against every value that the rules can compare them
+  // with in a cycle: the body, bar, hold, outer and candidate registers and the first
+  // segment's exit, which the second segment meets where the first one wrote it. They are
+  // formed here from flops, once for the four cases, and the rules only select them.
+  localparam T_REFS = 7;
+  localparam P_REFS = 8;
+  reg [START_W-1:0] target_ref[0:T_REFS-1];
+  reg [START_W-1:0] pc_ref[0:P_REFS-1];
+  reg [2*T_REFS-1:0] target_lt;
+  reg [2*T_REFS-1:0] target_eq;
+  reg [2*P_REFS-1:0] pc_lt;
+  reg [2*P_REFS-1:0] pc_eq;
+  reg [3:0] start_eq;
+  reg [2*LANES-1:0] lane_pc_eq;
+
+  always @* begin : exit_compares
+    integer s;
+    integer r;
+    integer k;
+    reg [START_W-1:0] target;
+    reg [START_W-1:0] pc;
+    reg [START_W-1:0] start;
+    target_ref[0] = head_reg;
+    target_ref[1] = tail_reg;
+    target_ref[2] = exit_target[0+:START_W];
+    target_ref[3] = exit_pc[0+:START_W];
+    target_ref[4] = ovf_head_reg;
+    target_ref[5] = hold_head_reg;
+    target_ref[6] = outer_head_reg;
+    pc_ref[0] = head_reg;
+    pc_ref[1] = tail_reg;
+    pc_ref[2] = exit_target[0+:START_W];
+    pc_ref[3] = exit_pc[0+:START_W];
+    pc_ref[4] = ovf_tail_reg;
+    pc_ref[5] = hold_tail_reg;
+    pc_ref[6] = outer_tail_reg;
+    pc_ref[7] = cand_tail_reg;
+    for (s = 0; s < 2; s = s + 1) begin
+      target = exit_target[START_W*s+:START_W];
+      pc = exit_pc[START_W*s+:START_W];
+      start = seg_start[START_W*s+:START_W];
+      for (r = 0; r < T_REFS; r = r + 1) begin
+        target_lt[T_REFS*s+r] = target < target_ref[r];
+        target_eq[T_REFS*s+r] = target == target_ref[r];
+      end
+      for (r = 0; r < P_REFS; r = r + 1) begin
+        pc_lt[P_REFS*s+r] = pc < pc_ref[r];
+        pc_eq[P_REFS*s+r] = pc == pc_ref[r];
+      end
+      start_eq[2*s] = start == head_reg;
+      start_eq[2*s+1] = start == exit_target[0+:START_W];
+    end
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_pc_eq[k] = c_pc[START_W*k+:START_W] == tail_reg;
+      lane_pc_eq[LANES+k] = c_pc[START_W*k+:START_W] == exit_pc[0+:START_W];
+    end
+  end
+
   // The rules of C are formed from flops for four cases, and the late inputs only select the
   // outcome at the registers. Case 0 has no issue from the loop buffer and no redirect in C,
   // case 2 a redirect that names both blocks of the group, case 3 one that names the second
@@ -298,7 +356,9 @@ module hf_lbuf_capture (
           .ISSUE(gc == 1),
           .NAMED(gc == 2 ? 2'b11 : gc == 3 ? 2'b10 : 2'b00),
           .LANE_W(LANE_W),
-          .LANE_CNT_W(LANE_CNT_W)
+          .LANE_CNT_W(LANE_CNT_W),
+          .T_REFS(T_REFS),
+          .P_REFS(P_REFS)
       ) u_rules (
           .fresh(fresh),
           .emptying(emptying),
@@ -307,7 +367,6 @@ module hf_lbuf_capture (
           .block_named(block_named),
           .seg_redirected(seg_redirected),
           .named_newest(named_newest),
-          .c_pc(c_pc),
           .c_taken(c_taken),
           .lane_stop(lane_stop),
           .stop_below(stop_below),
@@ -369,6 +428,12 @@ module hf_lbuf_capture (
           .open_jal_valid(open_jal_valid_reg),
           .open_jal_end(open_jal_end_reg),
           .tail_ptr(tail_ptr_reg),
+          .target_lt(target_lt),
+          .target_eq(target_eq),
+          .pc_lt(pc_lt),
+          .pc_eq(pc_eq),
+          .start_eq(start_eq),
+          .lane_pc_eq(lane_pc_eq),
           .state_next(outcome[O_STATE+:2]),
           .head_next(outcome[O_HEAD+:START_W]),
           .tail_next(outcome[O_TAIL+:START_W]),

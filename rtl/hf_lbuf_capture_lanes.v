@@ -99,17 +99,48 @@ module hf_lbuf_capture_lanes #(
 
   // C: the D1 lanes, registered
   reg [LANES-1:0] c_valid_reg;
-  reg [LANES-1:0] c_last_reg;
   reg [LANES-1:0] c_named_reg;
   reg [LANES-1:0] c_dropped_reg;
-  reg [LANES-1:0] c_first_reg;
   reg [LANES-1:0] c_taken_reg;
   reg [OFF_W-1:0] c_start_reg[0:LANES-1];
   reg [SLOT_W-1:0] c_slot_reg[0:LANES-1];
   reg [START_W-1:0] c_pc_reg[0:LANES-1];
   reg [PTR_W-1:0] c_ptr_reg[0:LANES-1];
 
+  // facts of each lane, formed in D1 and registered with it
+  wire [SLOT_W-1:0] d1_slot[0:LANES-1];
+  wire [START_W-1:0] d1_pc[0:LANES-1];
+  wire [LANES-1:0] d1_first;
+  wire [LANES-1:0] d1_named;
+  reg [OFF_W:0] d1_end[0:LANES-1];
+  reg [CFI_W-1:0] d1_kind[0:LANES-1];
+  reg [START_W-1:0] d1_target[0:LANES-1];
+  reg [LANES-1:0] d1_backward;
+  reg [OFF_W:0] c_end_reg[0:LANES-1];
+  reg [START_W-1:0] c_target_reg[0:LANES-1];
+  reg [START_W-OFF_W-1:0] c_window_next_reg[0:LANES-1];
+  reg [PTR_W-1:0] c_ptr_next_reg[0:LANES-1];
+  reg [LANES-1:0] c_backward_reg;
+  reg [LANES-1:0] c_skip_reg;
+
   wire [LANES-1:0] unused_lane;
+  reg [LANES-1:0] unused_target;
+
+  always @* begin : d1_lane_facts
+    integer k;
+    reg [IMM_W-1:0] imm;
+    reg [VA_W-1:0] sum;
+    for (k = 0; k < LANES; k = k + 1) begin
+      d1_end[k] = {1'b0, d1_slot[k][OFF_W-1:0]} + {{OFF_W{1'b0}}, !d1_slot[k][S_RVC]};
+      d1_kind[k] = d1_slot[k][S_CFI+:CFI_W];
+      imm = d1_slot[k][S_IMM+:IMM_W];
+      sum = {d1_pc[k], 1'b0} + {{(VA_W - IMM_W) {imm[IMM_W-1]}}, imm};
+      d1_target[k] = sum[VA_W-1:1];
+      unused_target[k] = sum[0];
+      d1_backward[k] = (d1_kind[k] == `HF_CFI_BR || d1_kind[k] == `HF_CFI_JAL) &&
+          (imm[IMM_W-1] || imm == {IMM_W{1'b0}});
+    end
+  end
 
   genvar gl;
   generate
@@ -119,8 +150,15 @@ module hf_lbuf_capture_lanes #(
       wire named_now = rd_valid && (rd_all || !younger(rd_ptr, ptr));
       wire dropped_now = dropped(ptr);
       wire same_block = ptr == lane_uop[`HF_UOP_FTQ_LSB+:PTR_W];
+      wire [SLOT_W-1:0] slot = {
+        uop[UOP_W-1:`HF_UOP_PRED_TAKEN+1], uop[`HF_UOP_PRED_TAKEN-1:`HF_UOP_OP_LSB], uop[OFF_W:1]
+      };
 
       assign unused_lane[gl] = uop[0];
+      assign d1_slot[gl] = slot;
+      assign d1_pc[gl] = uop[VA_W-1:1];
+      assign d1_first[gl] = same_block;
+      assign d1_named[gl] = named_now;
 
       always @(posedge clk) begin
         if (!rst_n || fence_hold) begin
@@ -132,19 +170,19 @@ module hf_lbuf_capture_lanes #(
 
       always @(posedge clk) begin
         if (lane_valid[gl]) begin
-          c_last_reg[gl] <= lane_last[gl];
           c_named_reg[gl] <= named_now;
           c_dropped_reg[gl] <= dropped_now;
-          c_first_reg[gl] <= same_block;
           c_taken_reg[gl] <= uop[`HF_UOP_PRED_TAKEN];
           c_start_reg[gl] <= lane_start[OFF_W*gl+:OFF_W];
-          c_slot_reg[gl] <= {
-            uop[UOP_W-1:`HF_UOP_PRED_TAKEN+1],
-            uop[`HF_UOP_PRED_TAKEN-1:`HF_UOP_OP_LSB],
-            uop[OFF_W:1]
-          };
+          c_slot_reg[gl] <= slot;
           c_pc_reg[gl] <= uop[VA_W-1:1];
           c_ptr_reg[gl] <= ptr;
+          c_end_reg[gl] <= d1_end[gl];
+          c_target_reg[gl] <= d1_target[gl];
+          c_window_next_reg[gl] <= d1_pc[gl][START_W-1:OFF_W] + 1'b1;
+          c_ptr_next_reg[gl] <= ptr_next(ptr);
+          c_backward_reg[gl] <= d1_backward[gl];
+          c_skip_reg[gl] <= slot[OFF_W-1:0] != lane_start[OFF_W*gl+:OFF_W];
         end
       end
 
@@ -154,18 +192,6 @@ module hf_lbuf_capture_lanes #(
 
   assign c_valid = c_valid_reg;
   assign c_taken = c_taken_reg;
-
-  // lane facts
-  reg [OFF_W:0] lane_end[0:LANES-1];
-  reg [CFI_W-1:0] lane_kind[0:LANES-1];
-
-  always @* begin : lane_facts
-    integer k;
-    for (k = 0; k < LANES; k = k + 1) begin
-      lane_end[k]  = {1'b0, c_slot_reg[k][OFF_W-1:0]} + {{OFF_W{1'b0}}, !c_slot_reg[k][S_RVC]};
-      lane_kind[k] = c_slot_reg[k][S_CFI+:CFI_W];
-    end
-  end
 
   // The slots are a ring that every lane in C advances by one, appended or not, so a lane's
   // slot never depends on the capture decisions of its own cycle.
@@ -197,58 +223,116 @@ module hf_lbuf_capture_lanes #(
     end
   end
 
-  // segments: the lanes of lane 0's block, then those of the block after it
+  // Segments: the lanes of lane 0's block, then those of the block after it. They are
+  // formed in D1 from the lanes entering C, so that C starts the capture rules from flops.
+  reg [LANES-1:0] d1_lanes_of[0:1];
+  reg [1:0] d1_any;
+  reg [1:0] d1_last;
+  reg [1:0] d1_fault;
+  reg [1:0] d1_named_seg;
+  reg [1:0] d1_second;
+  reg [LANE_W-1:0] d1_lo[0:1];
+  reg [LANE_W-1:0] d1_hi[0:1];
+  reg [LANE_CNT_W-1:0] d1_count[0:1];
+  reg [PARCELS-1:0] d1_cfi_end[0:1];
+  reg [1:0] d1_jal_valid;
+  reg [OFF_W-1:0] d1_jal_end[0:1];
+
+  always @* begin : d1_segments
+    integer s;
+    integer k;
+    for (k = 0; k < LANES; k = k + 1) begin
+      d1_lanes_of[0][k] = lane_valid[k] && lane_valid[0] && d1_first[k];
+      d1_lanes_of[1][k] = lane_valid[k] && !d1_lanes_of[0][k];
+    end
+    for (s = 0; s < 2; s = s + 1) begin
+      d1_any[s] = |d1_lanes_of[s];
+      d1_last[s] = |(d1_lanes_of[s] & lane_last);
+      d1_fault[s] = 1'b0;
+      d1_named_seg[s] = |(d1_lanes_of[s] & d1_named);
+      d1_lo[s] = {LANE_W{1'b0}};
+      d1_hi[s] = {LANE_W{1'b0}};
+      d1_count[s] = {LANE_CNT_W{1'b0}};
+      d1_cfi_end[s] = {PARCELS{1'b0}};
+      d1_jal_valid[s] = 1'b0;
+      d1_jal_end[s] = {OFF_W{1'b0}};
+      for (k = LANES - 1; k >= 0; k = k - 1) begin
+        if (d1_lanes_of[s][k]) begin
+          d1_lo[s] = k[LANE_W-1:0];
+          d1_count[s] = d1_count[s] + 1'b1;
+          if (d1_slot[k][S_XCPT]) begin
+            d1_fault[s] = 1'b1;
+          end
+          if (d1_kind[k] != `HF_CFI_NONE && !d1_end[k][OFF_W]) begin
+            d1_cfi_end[s][d1_end[k][OFF_W-1:0]] = 1'b1;
+          end
+          if ((d1_kind[k] == `HF_CFI_JAL || d1_kind[k] == `HF_CFI_CALL) && !d1_end[k][OFF_W]) begin
+            d1_jal_valid[s] = 1'b1;
+            d1_jal_end[s]   = d1_end[k][OFF_W-1:0];
+          end
+        end
+      end
+      for (k = 0; k < LANES; k = k + 1) begin
+        if (d1_lanes_of[s][k]) begin
+          d1_hi[s] = k[LANE_W-1:0];
+        end
+      end
+      // a straddling transfer predicted taken is the exit of the block after it
+      d1_second[s] = d1_last[s] && d1_end[d1_hi[s]][OFF_W] &&
+          lane_uop[UOP_W*d1_hi[s]+`HF_UOP_PRED_TAKEN];
+    end
+  end
+
+  // The segment registers clear with the lanes, and a segment with no lanes points its first
+  // and last lane at lane 0, as the encoded lane numbers do.
   reg [LANES-1:0] lanes_of[0:1];
   reg [1:0] any;
   reg [1:0] last;
   reg [1:0] fault;
   reg [1:0] named;
+  reg [1:0] second_of;
   reg [LANE_W-1:0] lo[0:1];
   reg [LANE_W-1:0] hi[0:1];
+  reg [LANES-1:0] lo_sel[0:1];
+  reg [LANES-1:0] hi_sel[0:1];
   reg [LANE_CNT_W-1:0] count[0:1];
   reg [PARCELS-1:0] cfi_end[0:1];
   reg [1:0] jal_valid;
   reg [OFF_W-1:0] jal_end[0:1];
 
-  always @* begin : segments
+  always @(posedge clk) begin : segment_regs
     integer s;
-    integer k;
-    for (k = 0; k < LANES; k = k + 1) begin
-      lanes_of[0][k] = c_valid_reg[k] && c_valid_reg[0] && c_first_reg[k];
-      lanes_of[1][k] = c_valid_reg[k] && !lanes_of[0][k];
-    end
     for (s = 0; s < 2; s = s + 1) begin
-      any[s] = |lanes_of[s];
-      last[s] = |(lanes_of[s] & c_last_reg);
-      fault[s] = 1'b0;
-      named[s] = |(lanes_of[s] & c_named_reg);
-      lo[s] = {LANE_W{1'b0}};
-      hi[s] = {LANE_W{1'b0}};
-      count[s] = {LANE_CNT_W{1'b0}};
-      cfi_end[s] = {PARCELS{1'b0}};
-      jal_valid[s] = 1'b0;
-      jal_end[s] = {OFF_W{1'b0}};
-      for (k = LANES - 1; k >= 0; k = k - 1) begin
-        if (lanes_of[s][k]) begin
-          lo[s] = k[LANE_W-1:0];
-          count[s] = count[s] + 1'b1;
-          if (c_slot_reg[k][S_XCPT]) begin
-            fault[s] = 1'b1;
-          end
-          if (lane_kind[k] != `HF_CFI_NONE && !lane_end[k][OFF_W]) begin
-            cfi_end[s][lane_end[k][OFF_W-1:0]] = 1'b1;
-          end
-          if ((lane_kind[k] == `HF_CFI_JAL || lane_kind[k] == `HF_CFI_CALL) &&
-              !lane_end[k][OFF_W]) begin
-            jal_valid[s] = 1'b1;
-            jal_end[s]   = lane_end[k][OFF_W-1:0];
-          end
-        end
-      end
-      for (k = 0; k < LANES; k = k + 1) begin
-        if (lanes_of[s][k]) begin
-          hi[s] = k[LANE_W-1:0];
-        end
+      if (!rst_n || fence_hold) begin
+        lanes_of[s] <= {LANES{1'b0}};
+        lo[s] <= {LANE_W{1'b0}};
+        hi[s] <= {LANE_W{1'b0}};
+        lo_sel[s] <= {{LANES - 1{1'b0}}, 1'b1};
+        hi_sel[s] <= {{LANES - 1{1'b0}}, 1'b1};
+        count[s] <= {LANE_CNT_W{1'b0}};
+        cfi_end[s] <= {PARCELS{1'b0}};
+        jal_end[s] <= {OFF_W{1'b0}};
+        any[s] <= 1'b0;
+        last[s] <= 1'b0;
+        fault[s] <= 1'b0;
+        named[s] <= 1'b0;
+        second_of[s] <= 1'b0;
+        jal_valid[s] <= 1'b0;
+      end else begin
+        lanes_of[s] <= d1_lanes_of[s];
+        lo[s] <= d1_lo[s];
+        hi[s] <= d1_hi[s];
+        lo_sel[s] <= {{LANES - 1{1'b0}}, 1'b1} << d1_lo[s];
+        hi_sel[s] <= {{LANES - 1{1'b0}}, 1'b1} << d1_hi[s];
+        count[s] <= d1_count[s];
+        cfi_end[s] <= d1_cfi_end[s];
+        jal_end[s] <= d1_jal_end[s];
+        any[s] <= d1_any[s];
+        last[s] <= d1_last[s];
+        fault[s] <= d1_fault[s];
+        named[s] <= d1_named_seg[s];
+        second_of[s] <= d1_second[s];
+        jal_valid[s] <= d1_jal_valid[s];
       end
     end
   end
@@ -260,58 +344,88 @@ module hf_lbuf_capture_lanes #(
   assign seg_jal_valid = jal_valid;
 
   // exit facts at the last lane and start facts at the first lane of each segment
+  reg [OFF_W:0] hi_end[0:1];
+  reg [1:0] hi_taken;
+  reg [1:0] hi_backward;
+  reg [START_W-1:0] hi_pc[0:1];
+  reg [START_W-1:0] hi_target[0:1];
+  reg [START_W-OFF_W-1:0] hi_window_next[0:1];
+  reg [START_W-1:0] lo_pc[0:1];
+  reg [OFF_W-1:0] lo_start[0:1];
+  reg [1:0] lo_skip;
+  reg [PTR_W-1:0] lo_ptr[0:1];
+  reg [PTR_W-1:0] lo_ptr_next[0:1];
+  reg [POS_W-1:0] lo_place[0:1];
+
+  always @* begin : lane_selects
+    integer s;
+    integer k;
+    for (s = 0; s < 2; s = s + 1) begin
+      hi_end[s] = {OFF_W + 1{1'b0}};
+      hi_taken[s] = 1'b0;
+      hi_backward[s] = 1'b0;
+      hi_pc[s] = {START_W{1'b0}};
+      hi_target[s] = {START_W{1'b0}};
+      hi_window_next[s] = {START_W - OFF_W{1'b0}};
+      lo_pc[s] = {START_W{1'b0}};
+      lo_start[s] = {OFF_W{1'b0}};
+      lo_skip[s] = 1'b0;
+      lo_ptr[s] = {PTR_W{1'b0}};
+      lo_ptr_next[s] = {PTR_W{1'b0}};
+      lo_place[s] = {POS_W{1'b0}};
+      for (k = 0; k < LANES; k = k + 1) begin
+        hi_end[s] = hi_end[s] | ({OFF_W + 1{hi_sel[s][k]}} & c_end_reg[k]);
+        hi_taken[s] = hi_taken[s] | (hi_sel[s][k] && c_taken_reg[k]);
+        hi_backward[s] = hi_backward[s] | (hi_sel[s][k] && c_backward_reg[k]);
+        hi_pc[s] = hi_pc[s] | ({START_W{hi_sel[s][k]}} & c_pc_reg[k]);
+        hi_target[s] = hi_target[s] | ({START_W{hi_sel[s][k]}} & c_target_reg[k]);
+        hi_window_next[s] = hi_window_next[s] |
+            ({START_W - OFF_W{hi_sel[s][k]}} & c_window_next_reg[k]);
+        lo_pc[s] = lo_pc[s] | ({START_W{lo_sel[s][k]}} & c_pc_reg[k]);
+        lo_start[s] = lo_start[s] | ({OFF_W{lo_sel[s][k]}} & c_start_reg[k]);
+        lo_skip[s] = lo_skip[s] | (lo_sel[s][k] && c_skip_reg[k]);
+        lo_ptr[s] = lo_ptr[s] | ({PTR_W{lo_sel[s][k]}} & c_ptr_reg[k]);
+        lo_ptr_next[s] = lo_ptr_next[s] | ({PTR_W{lo_sel[s][k]}} & c_ptr_next_reg[k]);
+        lo_place[s] = lo_place[s] | ({POS_W{lo_sel[s][k]}} & lane_place[k]);
+      end
+    end
+  end
+
   wire [PTR_W-1:0] ptr_of[0:1];
-  wire [START_W-1:0] last_pc[0:1];
 
   genvar gs;
   generate
     for (gs = 0; gs < 2; gs = gs + 1) begin : g_seg
-      wire [SLOT_W-1:0] hi_slot = c_slot_reg[hi[gs]];
-      wire [SLOT_W-1:0] lo_slot = c_slot_reg[lo[gs]];
-      wire [OFF_W:0] hi_end = lane_end[hi[gs]];
-      wire [CFI_W-1:0] hi_kind = lane_kind[hi[gs]];
-      wire [IMM_W-1:0] hi_imm = hi_slot[S_IMM+:IMM_W];
-      wire [START_W-1:0] lo_pc = c_pc_reg[lo[gs]];
-      wire [OFF_W-1:0] lo_start = c_start_reg[lo[gs]];
-      wire [VA_W-1:0] hi_pc = {c_pc_reg[hi[gs]], 1'b0};
-      wire [VA_W-1:0] target = hi_pc + {{(VA_W - IMM_W) {hi_imm[IMM_W-1]}}, hi_imm};
-      wire unused_bits = ^hi_slot ^ ^lo_slot ^ ^lo_pc[OFF_W-1:0] ^ target[0];
-
       // A straddling transfer predicted taken is the exit of the block after it, which holds
-      // no micro-op and follows the segment as a second record with the next pointer.
-      wire second = last[gs] && hi_end[OFF_W] && c_taken_reg[hi[gs]];
-
-      // its start, from the straddling micro-op's own window, which the block lies in
-      wire [START_W-OFF_W-1:0] second_window = last_pc[gs][START_W-1:OFF_W] + 1'b1;
-
-      assign exit_dangle[gs] = hi_end[OFF_W];
-      assign exit_end[OFF_W*gs+:OFF_W] = hi_end[OFF_W] ? {OFF_W{1'b1}} : hi_end[OFF_W-1:0];
-      assign exit_taken[gs] = c_taken_reg[hi[gs]] && !hi_end[OFF_W];
-      assign exit_predicted[gs] = c_taken_reg[hi[gs]];
-      assign exit_backward[gs] = (hi_kind == `HF_CFI_BR || hi_kind == `HF_CFI_JAL) &&
-          (hi_imm[IMM_W-1] || hi_imm == {IMM_W{1'b0}});
-      assign last_pc[gs] = c_pc_reg[hi[gs]];
-      assign exit_pc[START_W*gs+:START_W] = last_pc[gs];
-      assign exit_target[START_W*gs+:START_W] = target[VA_W-1:1];
-      assign seg_start[START_W*gs+:START_W] = {lo_pc[START_W-1:OFF_W], lo_start};
-      assign seg_skip[gs] = lo_slot[OFF_W-1:0] != lo_start;
+      // no micro-op and follows the segment as a second record with the next pointer. Its
+      // start is the window after the straddling micro-op's own.
+      assign exit_dangle[gs] = hi_end[gs][OFF_W];
+      assign exit_end[OFF_W*gs+:OFF_W] = hi_end[gs][OFF_W] ? {OFF_W{1'b1}} :
+          hi_end[gs][OFF_W-1:0];
+      assign exit_taken[gs] = hi_taken[gs] && !hi_end[gs][OFF_W];
+      assign exit_predicted[gs] = hi_taken[gs];
+      assign exit_backward[gs] = hi_backward[gs];
+      assign exit_pc[START_W*gs+:START_W] = hi_pc[gs];
+      assign exit_target[START_W*gs+:START_W] = hi_target[gs];
+      assign seg_start[START_W*gs+:START_W] = {lo_pc[gs][START_W-1:OFF_W], lo_start[gs]};
+      assign seg_skip[gs] = lo_skip[gs];
       assign seg_lanes[LANES*gs+:LANES] = lanes_of[gs];
       assign seg_lo[LANE_W*gs+:LANE_W] = lo[gs];
       assign seg_hi[LANE_W*gs+:LANE_W] = hi[gs];
       assign seg_count[LANE_CNT_W*gs+:LANE_CNT_W] = count[gs];
       assign seg_cfi_end[PARCELS*gs+:PARCELS] = cfi_end[gs];
       assign seg_jal_end[OFF_W*gs+:OFF_W] = jal_end[gs];
-      assign seg_place[POS_W*gs+:POS_W] = lane_place[lo[gs]];
+      assign seg_place[POS_W*gs+:POS_W] = lo_place[gs];
       assign seg_ptr[PTR_W*gs+:PTR_W] = ptr_of[gs];
-      assign seg_end[PTR_W*gs+:PTR_W] = second ? ptr_next(ptr_of[gs]) : ptr_of[gs];
-      assign exit_second[gs] = second;
-      assign second_start[START_W*gs+:START_W] = {second_window, {OFF_W{1'b0}}};
+      assign seg_end[PTR_W*gs+:PTR_W] = second_of[gs] ? lo_ptr_next[gs] : ptr_of[gs];
+      assign exit_second[gs] = second_of[gs];
+      assign second_start[START_W*gs+:START_W] = {hi_window_next[gs], {OFF_W{1'b0}}};
     end
   endgenerate
 
   // the pointer of a segment is that of its first lane
   assign ptr_of[0] = c_ptr_reg[0];
-  assign ptr_of[1] = c_ptr_reg[lo[1]];
+  assign ptr_of[1] = lo_ptr[1];
 
   // A lane that a redirect names and keeps, or that holds a fault, abandons the capture after
   // its own checks. A lane dropped in D1 and a tail that is not taken abandon it before them,

@@ -4,7 +4,9 @@ module hf_lbuf_capture_rules #(
     parameter ISSUE = 0,
     parameter [1:0] NAMED = 2'b00,
     parameter LANE_W = 2,
-    parameter LANE_CNT_W = 3
+    parameter LANE_CNT_W = 3,
+    parameter T_REFS = 7,
+    parameter P_REFS = 8
 ) (
     input wire fresh,
     input wire emptying,
@@ -13,7 +15,6 @@ module hf_lbuf_capture_rules #(
     input wire [1:0] block_named,
     input wire [1:0] seg_redirected,
     input wire named_newest,
-    input wire [`HF_DEC_W*(`HF_VA_W-1)-1:0] c_pc,
     input wire [`HF_DEC_W-1:0] c_taken,
     input wire [`HF_DEC_W-1:0] lane_stop,
     input wire [`HF_DEC_W-1:0] stop_below,
@@ -75,6 +76,12 @@ module hf_lbuf_capture_rules #(
     input wire open_jal_valid,
     input wire [`HF_OFF_W-1:0] open_jal_end,
     input wire [`HF_FTQ_PTR_W-1:0] tail_ptr,
+    input wire [2*T_REFS-1:0] target_lt,
+    input wire [2*T_REFS-1:0] target_eq,
+    input wire [2*P_REFS-1:0] pc_lt,
+    input wire [2*P_REFS-1:0] pc_eq,
+    input wire [3:0] start_eq,
+    input wire [2*`HF_DEC_W-1:0] lane_pc_eq,
     output reg [1:0] state_next,
     output reg [`HF_VA_W-2:0] head_next,
     output reg [`HF_VA_W-2:0] tail_next,
@@ -141,6 +148,62 @@ module hf_lbuf_capture_rules #(
 
   `include "hf_ftq_lap.vh"
 
+  // References of the exit compares, which the parent forms from flops for both segments.
+  // The second segment meets the first one's exit where the first segment wrote it.
+  localparam T_HEAD = 0;
+  localparam T_TAIL = 1;
+  localparam T_TARGET0 = 2;
+  localparam T_PC0 = 3;
+  localparam T_OVF_HEAD = 4;
+  localparam T_HOLD_HEAD = 5;
+  localparam T_OUTER_HEAD = 6;
+  localparam P_HEAD = 0;
+  localparam P_TAIL = 1;
+  localparam P_TARGET0 = 2;
+  localparam P_PC0 = 3;
+  localparam P_OVF_TAIL = 4;
+  localparam P_HOLD_TAIL = 5;
+  localparam P_OUTER_TAIL = 6;
+  localparam P_CAND_TAIL = 7;
+
+  // where the overflow tail stands: its registers, the body, the first exit or the hold
+  localparam [1:0] OVF_REGS = 2'd0;
+  localparam [1:0] OVF_BODY = 2'd1;
+  localparam [1:0] OVF_EXIT0 = 2'd2;
+  localparam [1:0] OVF_HOLD = 2'd3;
+
+  function automatic target_le;
+    input integer seg;
+    input integer ref_index;
+    begin
+      target_le = target_lt[T_REFS*seg+ref_index] || target_eq[T_REFS*seg+ref_index];
+    end
+  endfunction
+
+  function automatic target_ge;
+    input integer seg;
+    input integer ref_index;
+    begin
+      target_ge = !target_lt[T_REFS*seg+ref_index];
+    end
+  endfunction
+
+  function automatic pc_le;
+    input integer seg;
+    input integer ref_index;
+    begin
+      pc_le = pc_lt[P_REFS*seg+ref_index] || pc_eq[P_REFS*seg+ref_index];
+    end
+  endfunction
+
+  function automatic pc_same;
+    input integer seg;
+    input integer ref_index;
+    begin
+      pc_same = pc_eq[P_REFS*seg+ref_index];
+    end
+  endfunction
+
   // An issue refuses every trigger at the supply rule, and it needs lk_hit, so the body is
   // captured, the hold clear and no emptying under way.
   wire [1:0] supplying = ISSUE ? 2'b11 : supplied;
@@ -155,10 +218,24 @@ module hf_lbuf_capture_rules #(
   reg [2:0] completed_from;
 
   // bar a loop as an overflow does, for the enclosing-loop rules
+  // where the slot count stands: its register, after the first segment's append, or zero
+  // after a trigger, with the fills of all three formed from the register
+  localparam [1:0] SLOTS_REG = 2'd0;
+  localparam [1:0] SLOTS_AFTER0 = 2'd1;
+  localparam [1:0] SLOTS_ZERO = 2'd2;
+  wire [POS_W:0] seg_uops[0:1];
+  assign seg_uops[0] = {{(POS_W + 1 - LANE_CNT_W) {1'b0}}, seg_count[0+:LANE_CNT_W]};
+  assign seg_uops[1] = {{(POS_W + 1 - LANE_CNT_W) {1'b0}}, seg_count[LANE_CNT_W+:LANE_CNT_W]};
+  wire [POS_W:0] slots_after0 = slot_count + seg_uops[0];
+
+  reg [1:0] ovf_ref;
+
   task bar_loop;
     input [START_W-1:0] loop_head;
     input [START_W-1:0] loop_tail;
+    input [1:0] loop_ref;
     begin
+      ovf_ref = loop_ref;
       ovf_valid_next = 1'b1;
       ovf_head_next = loop_head;
       ovf_tail_next = loop_tail;
@@ -196,8 +273,24 @@ module hf_lbuf_capture_rules #(
     reg around_now;
     reg hold_set;
     reg unused_count;
+    reg body_exit0;
+    reg hold_exit0;
+    reg outer_exit0;
+    reg cand_exit0;
+    reg at_tail;
+    reg [1:0] slots_ref;
+    integer head_t;
+    integer tail_t;
+    integer head_p;
+    integer tail_p;
     integer k;
     unused_count = 1'b0;
+    body_exit0 = 1'b0;
+    hold_exit0 = 1'b0;
+    outer_exit0 = 1'b0;
+    cand_exit0 = 1'b0;
+    ovf_ref = OVF_REGS;
+    slots_ref = SLOTS_REG;
     spare = {(POS_W + 1) {1'b0}};
     over_lane = {LANE_W{1'b0}};
     upto = {LANES{1'b0}};
@@ -268,11 +361,16 @@ module hf_lbuf_capture_rules #(
       target = exit_target[START_W*s+:START_W];
       seg_new = s == 1 || !(open && ptr == open_ptr);
       complete_here = 1'b0;
+      head_t = body_exit0 ? T_TARGET0 : T_HEAD;
+      tail_t = body_exit0 ? T_PC0 : T_TAIL;
+      head_p = body_exit0 ? P_TARGET0 : P_HEAD;
+      tail_p = body_exit0 ? P_PC0 : P_TAIL;
+      at_tail = pc_same(s, tail_p);
 
       // lanes that abandon before their own checks, with the tail of the capture in force
       for (k = 0; k < LANES; k = k + 1) begin
         quit[k] = seg_lanes[LANES*s+k] &&
-            (lane_drop[k] || c_pc[START_W*k+:START_W] == tail_next && !c_taken[k]);
+            (lane_drop[k] || lane_pc_eq[LANES*body_exit0+k] && !c_taken[k]);
       end
 
       // append
@@ -280,7 +378,7 @@ module hf_lbuf_capture_rules #(
         if (seg_new) begin
           if (open_next) begin
             state_next = EMPTY;
-          end else if (first_pending_next && start != head_next) begin
+          end else if (first_pending_next && !start_eq[2*s+body_exit0]) begin
             state_next = EMPTY;
           end else if (rec_count_next == RECORDS[REC_W:0]) begin
             state_next = EMPTY;
@@ -288,6 +386,7 @@ module hf_lbuf_capture_rules #(
               ovf_valid_next = 1'b1;
               ovf_tail_next = tail_next;
               ovf_head_next = head_next;
+              ovf_ref = body_exit0 ? OVF_EXIT0 : OVF_BODY;
               ovf_barred_next = 4'd0;
               overflow_now = 1'b1;
               ovf_from = s[0];
@@ -304,9 +403,20 @@ module hf_lbuf_capture_rules #(
             first_pending_next = 1'b0;
           end
         end
-        filled = slot_count_next +
-            {{(POS_W + 1 - LANE_CNT_W) {1'b0}}, seg_count[LANE_CNT_W*s+:LANE_CNT_W]};
-        spare = UOPS[POS_W:0] - slot_count_next;
+        case (slots_ref)
+          SLOTS_REG: begin
+            filled = slot_count + seg_uops[s];
+            spare  = UOPS[POS_W:0] - slot_count;
+          end
+          SLOTS_AFTER0: begin
+            filled = slots_after0 + seg_uops[s];
+            spare  = UOPS[POS_W:0] - slots_after0;
+          end
+          default: begin
+            filled = seg_uops[s];
+            spare  = UOPS[POS_W:0];
+          end
+        endcase
         over_lane = lo + spare[LANE_W-1:0];
         for (k = 0; k < LANES; k = k + 1) begin
           upto[k] = k <= over_lane;
@@ -321,6 +431,7 @@ module hf_lbuf_capture_rules #(
               ovf_valid_next = 1'b1;
               ovf_tail_next = tail_next;
               ovf_head_next = head_next;
+              ovf_ref = body_exit0 ? OVF_EXIT0 : OVF_BODY;
               ovf_barred_next = 4'd0;
               overflow_now = 1'b1;
               ovf_from = s[0];
@@ -330,6 +441,7 @@ module hf_lbuf_capture_rules #(
           end else begin
             seg_append[s] = 1'b1;
             slot_count_next = filled;
+            slots_ref = SLOTS_AFTER0;
             open_cfi_end_next = open_cfi_end_next | seg_cfi_end[PARCELS*s+:PARCELS];
             if (!open_jal_valid_next) begin
               open_jal_valid_next = seg_jal_valid[s];
@@ -363,6 +475,7 @@ module hf_lbuf_capture_rules #(
                 ovf_valid_next = 1'b1;
                 ovf_tail_next = tail_next;
                 ovf_head_next = head_next;
+                ovf_ref = body_exit0 ? OVF_EXIT0 : OVF_BODY;
                 ovf_barred_next = 4'd0;
                 overflow_now = 1'b1;
                 ovf_from = s[0];
@@ -373,7 +486,7 @@ module hf_lbuf_capture_rules #(
               newest_next = end_ptr;
             end
           end
-          if (state_next == CAPTURING && exit_predicted[s] && pc == tail_next) begin
+          if (state_next == CAPTURING && exit_predicted[s] && at_tail) begin
             state_next = CAPTURED;
             completed_now = 1'b1;
             completed_from = s == 0 ? 3'b010 : 3'b100;
@@ -386,16 +499,22 @@ module hf_lbuf_capture_rules #(
       // A trigger with the tail of a fresh body leaves it in place. CTRL[0] is not looked
       // at here but through the discard, because it arrives too late to steer the lanes.
       trigger_ok = seg_any[s] && seg_last[s] && !complete_here && state_next != CAPTURING &&
-          !(state_next == CAPTURED && (fresh || completed_now) && pc == tail_next) &&
+          !(state_next == CAPTURED && (fresh || completed_now) && at_tail) &&
           exit_predicted[s] && exit_backward[s] && !block_named[s];
       examined = trigger_ok;
       held = hold_next;
       around_now = 1'b0;
       hold_set = 1'b0;
-      overlap = state_next == CAPTURED && target <= tail_next && pc >= head_next;
-      enclosing = state_next == CAPTURED && target <= head_next && pc > tail_next;
-      inner = state_next == CAPTURED && target >= head_next && pc < tail_next;
-      barred = ovf_valid_next && target <= ovf_head_next && pc >= ovf_tail_next;
+      overlap = state_next == CAPTURED && target_le(s, tail_t) && !pc_lt[P_REFS*s+head_p];
+      enclosing = state_next == CAPTURED && target_le(s, head_t) && !pc_le(s, tail_p);
+      inner = state_next == CAPTURED && target_ge(s, head_t) && pc_lt[P_REFS*s+tail_p];
+      case (ovf_ref)
+        OVF_REGS: barred = target_le(s, T_OVF_HEAD) && !pc_lt[P_REFS*s+P_OVF_TAIL];
+        OVF_BODY: barred = target_le(s, T_HEAD) && !pc_lt[P_REFS*s+P_TAIL];
+        OVF_EXIT0: barred = target_le(s, T_TARGET0) && !pc_lt[P_REFS*s+P_PC0];
+        default: barred = target_le(s, T_HOLD_HEAD) && !pc_lt[P_REFS*s+P_HOLD_TAIL];
+      endcase
+      barred = ovf_valid_next && barred;
 
       // barred by the overflow tail, which its 16th barred trigger forgets
       if (trigger_ok && barred) begin
@@ -407,23 +526,26 @@ module hf_lbuf_capture_rules #(
       end
 
       // a loop around the body: held until no loop-buffer block follows its trigger
-      if (trigger_ok && enclosing && (!hold_next || target >= hold_head_next &&
-          pc <= hold_tail_next)) begin
-        if (hold_next && pc == hold_tail_next) begin
+      if (trigger_ok && enclosing && (!hold_next ||
+          target_ge(s, hold_exit0 ? T_TARGET0 : T_HOLD_HEAD) &&
+          pc_le(s, hold_exit0 ? P_PC0 : P_HOLD_TAIL))) begin
+        if (hold_next && pc_same(s, hold_exit0 ? P_PC0 : P_HOLD_TAIL)) begin
           if (supplying[s]) begin
             trigger_ok = 1'b0;
           end else begin
             around_now = 1'b1;
           end
-        end else if (outer_valid_next && outer_tail_next == pc) begin
+        end else if (outer_valid_next && pc_same(s, outer_exit0 ? P_PC0 : P_OUTER_TAIL)) begin
           outer_valid_next = 1'b0;
           if (lap_distance(end_ptr, outer_ptr_next) > RECORDS[PTR_W-1:0]) begin
-            bar_loop(target, pc);
+            // only the first segment's bar meets a later compare
+            bar_loop(target, pc, OVF_EXIT0);
             trigger_ok = 1'b0;
           end else if (supplying[s]) begin
             hold_next = 1'b1;
             hold_head_next = target;
             hold_tail_next = pc;
+            hold_exit0 = 1'b1;
             hold_count_next = 4'd0;
             hold_left_next = 1'b0;
             hold_set = 1'b1;
@@ -437,34 +559,39 @@ module hf_lbuf_capture_rules #(
             outer_valid_next = 1'b1;
             outer_tail_next = pc;
             outer_head_next = target;
+            outer_exit0 = 1'b1;
             outer_ptr_next = end_ptr;
             outer_load = 1'b1;
           end
           trigger_ok = 1'b0;
         end
       end else if (trigger_ok && (inner || hold_next && (overlap ||
-          target >= hold_head_next && pc <= hold_tail_next))) begin
+          target_ge(s, hold_exit0 ? T_TARGET0 : T_HOLD_HEAD) &&
+          pc_le(s, hold_exit0 ? P_PC0 : P_HOLD_TAIL)))) begin
         trigger_ok = 1'b0;
       end else if (trigger_ok && supplying[s]) begin
         trigger_ok = 1'b0;
       end
 
       // a captured body is replaced by a loop that overlaps it only when its trigger repeats
-      if (trigger_ok && !around_now && overlap && !(cand_valid_next && cand_tail_next == pc)) begin
+      if (trigger_ok && !around_now && overlap &&
+          !(cand_valid_next && pc_same(s, cand_exit0 ? P_PC0 : P_CAND_TAIL))) begin
         cand_valid_next = 1'b1;
         cand_tail_next = pc;
+        cand_exit0 = 1'b1;
         trigger_ok = 1'b0;
       end
 
       // Triggers seen while held are counted. A pass with 16 of them has 17 blocks, so the
       // 16th releases the hold and bars the held loop, unless the loop was left and the count
       // spans more than one pass.
-      if (examined && held && !trigger_ok && !hold_set && pc != hold_tail_next) begin
+      if (examined && held && !trigger_ok && !hold_set &&
+          !pc_same(s, hold_exit0 ? P_PC0 : P_HOLD_TAIL)) begin
         hold_count_next = hold_count_next + 1'b1;
         if (hold_count_next == 4'd0) begin
           hold_next = 1'b0;
           if (!hold_left_next) begin
-            bar_loop(hold_head_next, hold_tail_next);
+            bar_loop(hold_head_next, hold_tail_next, hold_exit0 ? OVF_EXIT0 : OVF_HOLD);
           end
         end
       end
@@ -481,15 +608,18 @@ module hf_lbuf_capture_rules #(
       if (trigger_ok) begin
         cand_valid_next = 1'b0;
         hold_next = 1'b0;
-        if (!(target >= outer_head_next && pc <= outer_tail_next)) begin
+        if (!(target_ge(s, outer_exit0 ? T_TARGET0 : T_OUTER_HEAD) &&
+            pc_le(s, outer_exit0 ? P_PC0 : P_OUTER_TAIL))) begin
           outer_valid_next = 1'b0;
         end
         around_next = around_now;
         state_next = CAPTURING;
         head_next = target;
         tail_next = pc;
+        body_exit0 = 1'b1;
         rec_count_next = {(REC_W + 1) {1'b0}};
         slot_count_next = {(POS_W + 1) {1'b0}};
+        slots_ref = SLOTS_ZERO;
         first_pending_next = 1'b1;
         newest_next = end_ptr;
         newest_from = s == 0 ? 3'b010 : 3'b100;
@@ -514,15 +644,15 @@ module hf_lbuf_capture_rules #(
       state_next = EMPTY;
       emptied_now = 1'b1;
       if (around && emptying_named_in) begin
-        bar_loop(head_next, tail_next);
+        bar_loop(head_next, tail_next, OVF_BODY);
       end
     end
 
     if (around_next && (state_in == CAPTURING || started_now) && state_next == EMPTY &&
         !overflow_now && !emptied_now) begin
-      bar_loop(head_next, tail_next);
+      bar_loop(head_next, tail_next, OVF_BODY);
     end else if (abandon_bar) begin
-      bar_loop(abandon_head, abandon_tail);
+      bar_loop(abandon_head, abandon_tail, OVF_BODY);
     end
 
     if (state_next == EMPTY) begin
