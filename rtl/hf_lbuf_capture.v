@@ -120,10 +120,14 @@ module hf_lbuf_capture (
   wire [LANES-1:0] c_valid;
   wire [LANES-1:0] c_taken;
   wire [LANES*START_W-1:0] c_pc;
+  wire [LANES*START_W-1:0] c_target;
+  wire [LANES*START_W-1:0] c_start;
   wire [LANES-1:0] lane_stop;
   wire [LANES-1:0] stop_below;
   wire [LANES-1:0] lane_drop;
   wire [2*LANES-1:0] seg_lanes;
+  wire [2*LANES-1:0] seg_lo_sel;
+  wire [2*LANES-1:0] seg_hi_sel;
   wire [1:0] seg_any;
   wire [1:0] seg_last;
   wire [1:0] seg_fault;
@@ -178,10 +182,14 @@ module hf_lbuf_capture (
       .c_valid(c_valid),
       .c_taken(c_taken),
       .c_pc(c_pc),
+      .c_target(c_target),
+      .c_start(c_start),
       .lane_stop(lane_stop),
       .stop_below(stop_below),
       .lane_drop(lane_drop),
       .seg_lanes(seg_lanes),
+      .seg_lo_sel(seg_lo_sel),
+      .seg_hi_sel(seg_hi_sel),
       .seg_any(seg_any),
       .seg_last(seg_last),
       .seg_fault(seg_fault),
@@ -287,11 +295,31 @@ module hf_lbuf_capture (
   // Exit compares of both segments against every value that the rules can compare them
   // with in a cycle: the body, bar, hold, outer and candidate registers and the first
   // segment's exit, which the second segment meets where the first one wrote it. They are
-  // formed here from flops, once for the four cases, and the rules only select them.
+  // made for every lane from flops, once for the four cases, and the one-hot first and last
+  // lanes of each segment select them, so that the rules only select among results. The
+  // first segment's exit is compared only from later lanes, where the second segment's
+  // last lane lies whenever the rules look at such a compare.
   localparam T_REFS = 7;
   localparam P_REFS = 8;
-  reg [START_W-1:0] target_ref[0:T_REFS-1];
-  reg [START_W-1:0] pc_ref[0:P_REFS-1];
+  localparam T_LANE_REFS = 5;
+  localparam P_LANE_REFS = 6;
+  reg [START_W-1:0] target_ref[0:T_LANE_REFS-1];
+  reg [START_W-1:0] pc_ref[0:P_LANE_REFS-1];
+  reg [T_LANE_REFS-1:0] lane_target_lt[0:LANES-1];
+  reg [T_LANE_REFS-1:0] lane_target_eq[0:LANES-1];
+  reg [P_LANE_REFS-1:0] lane_pc_lt[0:LANES-1];
+  reg [P_LANE_REFS-1:0] lane_pc_eq_ref[0:LANES-1];
+  reg [LANES-1:0] lane_start_eq;
+  // a later lane k against an earlier lane j, at [LANES*k+j]
+  reg [LANES*LANES-1:0] pair_target_lt_target;
+  reg [LANES*LANES-1:0] pair_target_eq_target;
+  reg [LANES*LANES-1:0] pair_target_lt_pc;
+  reg [LANES*LANES-1:0] pair_target_eq_pc;
+  reg [LANES*LANES-1:0] pair_pc_lt_target;
+  reg [LANES*LANES-1:0] pair_pc_eq_target;
+  reg [LANES*LANES-1:0] pair_pc_lt_pc;
+  reg [LANES*LANES-1:0] pair_pc_eq_pc;
+  reg [LANES*LANES-1:0] pair_start_eq_target;
   reg [2*T_REFS-1:0] target_lt;
   reg [2*T_REFS-1:0] target_eq;
   reg [2*P_REFS-1:0] pc_lt;
@@ -299,46 +327,141 @@ module hf_lbuf_capture (
   reg [3:0] start_eq;
   reg [2*LANES-1:0] lane_pc_eq;
 
-  always @* begin : exit_compares
-    integer s;
-    integer r;
+  always @* begin : lane_compares
     integer k;
+    integer j;
+    integer r;
     reg [START_W-1:0] target;
     reg [START_W-1:0] pc;
     reg [START_W-1:0] start;
     target_ref[0] = head_reg;
     target_ref[1] = tail_reg;
-    target_ref[2] = exit_target[0+:START_W];
-    target_ref[3] = exit_pc[0+:START_W];
-    target_ref[4] = ovf_head_reg;
-    target_ref[5] = hold_head_reg;
-    target_ref[6] = outer_head_reg;
+    target_ref[2] = ovf_head_reg;
+    target_ref[3] = hold_head_reg;
+    target_ref[4] = outer_head_reg;
     pc_ref[0] = head_reg;
     pc_ref[1] = tail_reg;
-    pc_ref[2] = exit_target[0+:START_W];
-    pc_ref[3] = exit_pc[0+:START_W];
-    pc_ref[4] = ovf_tail_reg;
-    pc_ref[5] = hold_tail_reg;
-    pc_ref[6] = outer_tail_reg;
-    pc_ref[7] = cand_tail_reg;
+    pc_ref[2] = ovf_tail_reg;
+    pc_ref[3] = hold_tail_reg;
+    pc_ref[4] = outer_tail_reg;
+    pc_ref[5] = cand_tail_reg;
+    pair_target_lt_target = {LANES * LANES{1'b0}};
+    pair_target_eq_target = {LANES * LANES{1'b0}};
+    pair_target_lt_pc = {LANES * LANES{1'b0}};
+    pair_target_eq_pc = {LANES * LANES{1'b0}};
+    pair_pc_lt_target = {LANES * LANES{1'b0}};
+    pair_pc_eq_target = {LANES * LANES{1'b0}};
+    pair_pc_lt_pc = {LANES * LANES{1'b0}};
+    pair_pc_eq_pc = {LANES * LANES{1'b0}};
+    pair_start_eq_target = {LANES * LANES{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      target = c_target[START_W*k+:START_W];
+      pc = c_pc[START_W*k+:START_W];
+      start = c_start[START_W*k+:START_W];
+      for (r = 0; r < T_LANE_REFS; r = r + 1) begin
+        lane_target_lt[k][r] = target < target_ref[r];
+        lane_target_eq[k][r] = target == target_ref[r];
+      end
+      for (r = 0; r < P_LANE_REFS; r = r + 1) begin
+        lane_pc_lt[k][r] = pc < pc_ref[r];
+        lane_pc_eq_ref[k][r] = pc == pc_ref[r];
+      end
+      lane_start_eq[k] = start == head_reg;
+      for (j = 0; j < k; j = j + 1) begin
+        pair_target_lt_target[LANES*k+j] = target < c_target[START_W*j+:START_W];
+        pair_target_eq_target[LANES*k+j] = target == c_target[START_W*j+:START_W];
+        pair_target_lt_pc[LANES*k+j] = target < c_pc[START_W*j+:START_W];
+        pair_target_eq_pc[LANES*k+j] = target == c_pc[START_W*j+:START_W];
+        pair_pc_lt_target[LANES*k+j] = pc < c_target[START_W*j+:START_W];
+        pair_pc_eq_target[LANES*k+j] = pc == c_target[START_W*j+:START_W];
+        pair_pc_lt_pc[LANES*k+j] = pc < c_pc[START_W*j+:START_W];
+        pair_pc_eq_pc[LANES*k+j] = pc == c_pc[START_W*j+:START_W];
+        pair_start_eq_target[LANES*k+j] = start == c_target[START_W*j+:START_W];
+      end
+    end
+  end
+
+  // rule references: 0 head, 1 tail, 2 and 3 the first exit, then the lane references
+  function automatic [1:0] target_order;
+    input integer seg;
+    input integer ref_index;
+    integer k;
+    integer j;
+    begin
+      target_order = 2'b00;
+      for (k = 0; k < LANES; k = k + 1) begin
+        if (ref_index == 2 || ref_index == 3) begin
+          for (j = 0; j < k; j = j + 1) begin
+            if (seg_hi_sel[LANES*seg+k] && seg_hi_sel[j]) begin
+              target_order = target_order | (ref_index == 2 ?
+                  {pair_target_lt_target[LANES*k+j], pair_target_eq_target[LANES*k+j]} :
+                  {pair_target_lt_pc[LANES*k+j], pair_target_eq_pc[LANES*k+j]});
+            end
+          end
+        end else if (seg_hi_sel[LANES*seg+k]) begin
+          target_order = target_order | {lane_target_lt[k][ref_index < 2 ? ref_index : ref_index - 2],
+              lane_target_eq[k][ref_index < 2 ? ref_index : ref_index - 2]};
+        end
+      end
+    end
+  endfunction
+
+  function automatic [1:0] pc_order;
+    input integer seg;
+    input integer ref_index;
+    integer k;
+    integer j;
+    begin
+      pc_order = 2'b00;
+      for (k = 0; k < LANES; k = k + 1) begin
+        if (ref_index == 2 || ref_index == 3) begin
+          for (j = 0; j < k; j = j + 1) begin
+            if (seg_hi_sel[LANES*seg+k] && seg_hi_sel[j]) begin
+              pc_order = pc_order | (ref_index == 2 ?
+                  {pair_pc_lt_target[LANES*k+j], pair_pc_eq_target[LANES*k+j]} :
+                  {pair_pc_lt_pc[LANES*k+j], pair_pc_eq_pc[LANES*k+j]});
+            end
+          end
+        end else if (seg_hi_sel[LANES*seg+k]) begin
+          pc_order = pc_order | {lane_pc_lt[k][ref_index < 2 ? ref_index : ref_index - 2],
+              lane_pc_eq_ref[k][ref_index < 2 ? ref_index : ref_index - 2]};
+        end
+      end
+    end
+  endfunction
+
+  always @* begin : exit_compares
+    integer s;
+    integer r;
+    integer k;
+    integer j;
+    reg [1:0] order;
     for (s = 0; s < 2; s = s + 1) begin
-      target = exit_target[START_W*s+:START_W];
-      pc = exit_pc[START_W*s+:START_W];
-      start = seg_start[START_W*s+:START_W];
       for (r = 0; r < T_REFS; r = r + 1) begin
-        target_lt[T_REFS*s+r] = target < target_ref[r];
-        target_eq[T_REFS*s+r] = target == target_ref[r];
+        order = target_order(s, r);
+        target_lt[T_REFS*s+r] = order[1];
+        target_eq[T_REFS*s+r] = order[0];
       end
       for (r = 0; r < P_REFS; r = r + 1) begin
-        pc_lt[P_REFS*s+r] = pc < pc_ref[r];
-        pc_eq[P_REFS*s+r] = pc == pc_ref[r];
+        order = pc_order(s, r);
+        pc_lt[P_REFS*s+r] = order[1];
+        pc_eq[P_REFS*s+r] = order[0];
       end
-      start_eq[2*s] = start == head_reg;
-      start_eq[2*s+1] = start == exit_target[0+:START_W];
+      start_eq[2*s] = |(seg_lo_sel[LANES*s+:LANES] & lane_start_eq);
+      start_eq[2*s+1] = 1'b0;
+      for (k = 0; k < LANES; k = k + 1) begin
+        for (j = 0; j < k; j = j + 1) begin
+          start_eq[2*s+1] = start_eq[2*s+1] ||
+              seg_lo_sel[LANES*s+k] && seg_hi_sel[j] && pair_start_eq_target[LANES*k+j];
+        end
+      end
     end
     for (k = 0; k < LANES; k = k + 1) begin
-      lane_pc_eq[k] = c_pc[START_W*k+:START_W] == tail_reg;
-      lane_pc_eq[LANES+k] = c_pc[START_W*k+:START_W] == exit_pc[0+:START_W];
+      lane_pc_eq[k] = lane_pc_eq_ref[k][1];
+      lane_pc_eq[LANES+k] = 1'b0;
+      for (j = 0; j < k; j = j + 1) begin
+        lane_pc_eq[LANES+k] = lane_pc_eq[LANES+k] || seg_hi_sel[j] && pair_pc_eq_pc[LANES*k+j];
+      end
     end
   end
 

@@ -23,10 +23,14 @@ module hf_lbuf_capture_lanes #(
     output wire [`HF_DEC_W-1:0] c_valid,
     output wire [`HF_DEC_W-1:0] c_taken,
     output wire [`HF_DEC_W*(`HF_VA_W-1)-1:0] c_pc,
+    output wire [`HF_DEC_W*(`HF_VA_W-1)-1:0] c_target,
+    output wire [`HF_DEC_W*(`HF_VA_W-1)-1:0] c_start,
     output wire [`HF_DEC_W-1:0] lane_stop,
     output wire [`HF_DEC_W-1:0] stop_below,
     output wire [`HF_DEC_W-1:0] lane_drop,
     output wire [2*`HF_DEC_W-1:0] seg_lanes,
+    output wire [2*`HF_DEC_W-1:0] seg_lo_sel,
+    output wire [2*`HF_DEC_W-1:0] seg_hi_sel,
     output wire [1:0] seg_any,
     output wire [1:0] seg_last,
     output wire [1:0] seg_fault,
@@ -187,6 +191,8 @@ module hf_lbuf_capture_lanes #(
       end
 
       assign c_pc[START_W*gl+:START_W] = c_pc_reg[gl];
+      assign c_target[START_W*gl+:START_W] = c_target_reg[gl];
+      assign c_start[START_W*gl+:START_W] = {c_pc_reg[gl][START_W-1:OFF_W], c_start_reg[gl]};
     end
   endgenerate
 
@@ -410,6 +416,8 @@ module hf_lbuf_capture_lanes #(
       assign seg_start[START_W*gs+:START_W] = {lo_pc[gs][START_W-1:OFF_W], lo_start[gs]};
       assign seg_skip[gs] = lo_skip[gs];
       assign seg_lanes[LANES*gs+:LANES] = lanes_of[gs];
+      assign seg_lo_sel[LANES*gs+:LANES] = lo_sel[gs];
+      assign seg_hi_sel[LANES*gs+:LANES] = hi_sel[gs];
       assign seg_lo[LANE_W*gs+:LANE_W] = lo[gs];
       assign seg_hi[LANE_W*gs+:LANE_W] = hi[gs];
       assign seg_count[LANE_CNT_W*gs+:LANE_CNT_W] = count[gs];
