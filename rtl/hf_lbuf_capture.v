@@ -671,7 +671,10 @@ module hf_lbuf_capture (
       first_pending_reg <= cycle_next[O_FIRST_PENDING];
       newest_reg <= cycle_next[O_NEWEST+:PTR_W];
     end
-    if (!discard && |c_valid && cycle_open_next) begin
+    // The open block's fields load with every group of lanes rather than wait for the rules'
+    // open decision. A closed block leaves them unread until the next block opens, which
+    // sets them all, the end of its first jump at its first append.
+    if (!discard && |c_valid) begin
       open_ptr_reg <= cycle_next[O_OPEN_PTR+:PTR_W];
       open_start_reg <= cycle_next[O_OPEN_START+:START_W];
       open_skip_reg <= cycle_next[O_OPEN_SKIP];
