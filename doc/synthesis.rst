@@ -82,13 +82,13 @@ Netlist and database                1
 Timing run                          5        ``check_setup`` 3
 ==================================  =======  ===================================
 
-The timing run first applies the flow's electrical repair (``repair_design``,
-gate sizing and buffering for slew and capacitance limits), as the flow does
-before placement, so that a minimum-size gate driving a wide enable is not
-reported as logic depth. On ``hf_ifu`` it resizes about 260 gates and takes
-6.5 minutes. The netlist is not written back. No setup repair
-(``repair_timing``) is run, so the slacks are those of the RTL structure
-with ABC's area mapping.
+The timing run first applies the flow's electrical repair (``repair_design``)
+for slew and capacitance limits, as the flow does before placement. On the
+unplaced netlist it only resizes gates and inserts no buffers, so a net that
+drives many pins is timed unbuffered (section Electrical repair below). On
+``hf_ifu`` it resizes about 260 gates and takes 6.5 minutes. The netlist is
+not written back. No setup repair (``repair_timing``) is run, so the slacks
+are those of the RTL structure with ABC's area mapping.
 
 Macros
 ------
@@ -228,9 +228,9 @@ the final gates that hold ``m_uop_valid``, ``m_axi_arvalid``,
 is formed from it, so an input or a valid bit seen in a reset cycle loads
 only flops whose own reset wins in that cycle, or data registers that no
 valid bit names afterwards. At ``hf_ifu`` the path from ``rst_n`` to those
-outputs has the 250 ps of any path from an input to an output. The reset net
-is buffered by the electrical repair alone, without the wire delay of a
-placed tree, as are all other nets of the run.
+outputs has the 250 ps of any path from an input to an output. The
+electrical repair adds no buffer to the reset net, and no wire delay of a
+placed tree is applied to it, as to every other net of the run.
 
 Results
 -------
@@ -1878,17 +1878,18 @@ lookup answer leaves its registers at 108.7 ps.
 ``make synth-hf_icache`` on each step (WC setup unless named; 12 macros in
 every run):
 
-Commit     Cells   Worst slack  Total         Failing    BC setup  Hold WC / BC
-                   (ps)         negative      endpoints  (ps)      (ps)
-                                slack (ps)
-b4b97d2    64,198  -684.5       not recorded  274        -329.0    met
-d7e9e87    65,842  -486.0       -34,851.9     267        +88.2     +35.7 / +0.9
-d418aa3    62,761  -207.5       -49,069.3     263        +166.7    +37.8 / +2.1
-db0b638    63,071  -95.0        -19,045.5     not        +191.1    +32.8 / -0.7
-                                              counted
-4e9504f    62,329  -122.8       -22,719.2     not        +187.1    +38.5 / +2.1
-                                              counted
-7257a70    61,862  -116.1       -25,108.2     258        +155.5    +32.5 / +2.1
+=======  ======  ===========  ============  ===========  ========  ============
+Commit   Cells   Worst slack  Total         Failing      BC setup  Hold WC / BC
+                 (ps)         negative      endpoints    (ps)      (ps)
+                              slack (ps)
+=======  ======  ===========  ============  ===========  ========  ============
+b4b97d2  64,198  -684.5       not recorded  274          -329.0    met
+d7e9e87  65,842  -486.0       -34,851.9     267          +88.2     +35.7 / +0.9
+d418aa3  62,761  -207.5       -49,069.3     263          +166.7    +37.8 / +2.1
+db0b638  63,071  -95.0        -19,045.5     not counted  +191.1    +32.8 / -0.7
+4e9504f  62,329  -122.8       -22,719.2     not counted  +187.1    +38.5 / +2.1
+7257a70  61,862  -116.1       -25,108.2     258          +155.5    +32.5 / +2.1
+=======  ======  ===========  ============  ===========  ========  ============
 
 The steps change the following:
 
@@ -1920,53 +1921,60 @@ and the held data takes until 741 ps. The runs of db0b638 and 4e9504f
 differ only in the array addresses, and their worst slacks by 27.8 ps, which
 is the variation of the area mapping, since it is not driven by the port
 budget.
+
 Decode and predecode unit runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The decode side was synthesized alone with the budget at the unit ports
-after the changes below, on commit 3ce1adc. The before figures are the runs
+after the changes below, on commit 3ce1adc, with
+``make synth-hf_uopc_ibuf SYN_UNITS=hf_uopc_ibuf`` and
+``make synth-hf_pdec SYN_UNITS=hf_pdec``. The before figures are the runs
 given above: ``hf_uopc_ibuf`` on the decode restaging change and ``hf_pdec``
 on commit b4b97d2. The drop broadcast (``rd_valid``, ``rd_all``,
 ``rd_keep``, ``rd_flush_self``) arrives at 1,000 ps in every run, except
 the before run of ``hf_uopc_ibuf`` (625 ps); it comes straight from the
 ports of ``hf_uopc``.
 
-Run and figure (WC unless named)    Before        After         Worst path after
-``make synth-hf_uopc_ibuf           32,821        30,965
-SYN_UNITS=hf_uopc_ibuf`` cells
-``hf_uopc_ibuf`` worst setup        -653.0 ps     +495.2 ps     ``pd_end`` through the lane
-                                                                select to ``d1_tval_next_reg``
-``hf_uopc_ibuf`` total negative     not recorded  0
-``hf_uopc_ibuf`` BC setup, hold     not recorded  +575.2 ps,
-                                                  +26.9 ps
-``make synth-hf_pdec                19,416        32,135
-SYN_UNITS=hf_pdec`` cells
-``hf_pdec`` worst setup             -1,741.4 ps   -705.7 ps     ``rd_keep`` to ``fp_ready``
-``hf_pdec`` total negative          not recorded  -1,535.9 ps
-``hf_pdec`` failing endpoints       1,378         8             ``fp_ready`` and seven bits of
-                                                                ``pe_ptr``
-``hf_pdec`` register endpoints      -154.9 ps     +353.0 ps     ``fp_data`` through the starts
-                                                                and early-redirect checks to
-                                                                ``hold_end_reg``
-``hf_pdec`` BC setup, hold          -848.8 ps,    -533.0 ps,
-                                    met           +26.9 ps
+================================  ============  ===========  ==============================
+Run and figure (WC unless named)  Before        After        Worst path after
+================================  ============  ===========  ==============================
+``hf_uopc_ibuf`` cells            32,821        30,965
+``hf_uopc_ibuf`` worst setup      -653.0 ps     +495.2 ps    ``pd_end`` through the lane
+                                                             select to ``d1_tval_next_reg``
+``hf_uopc_ibuf`` total negative   not recorded  0
+``hf_uopc_ibuf`` BC setup, hold   not recorded  +575.2 ps,
+                                                +26.9 ps
+``hf_pdec`` cells                 19,416        32,135
+``hf_pdec`` worst setup           -1,741.4 ps   -705.7 ps    ``rd_keep`` to ``fp_ready``
+``hf_pdec`` total negative        not recorded  -1,535.9 ps
+``hf_pdec`` failing endpoints     1,378         8            ``fp_ready`` and seven bits of
+                                                             ``pe_ptr``
+``hf_pdec`` register endpoints    -154.9 ps     +353.0 ps    ``fp_data`` through the starts
+                                                             and early-redirect checks to
+                                                             ``hold_end_reg``
+``hf_pdec`` BC setup, hold        -848.8 ps,    -533.0 ps,
+                                  met           +26.9 ps
+================================  ============  ===========  ==============================
 
 ``make synth-hf_uopc SYN_UNITS=hf_uopc`` was run on commit e1b3d29 and on
 commit 3ce1adc, with the worst setup slack at WC per sub-unit
 (``hf_units.txt``):
 
-Figure (WC unless named)               Commit e1b3d29    Commit 3ce1adc
-Cells, macros                          268,192, 78       266,767, 78
-Worst setup slack                      -1,505.7 ps       -1,501.0 ps
-Total negative setup slack             -16.35 million    -13.35 million
-Hold WC, BC                            +40.7, +11.2 ps   +40.9, +10.5 ps
-Setup BC                               -882.7 ps         -903.3 ps
-``hf_uopc`` own logic and decoders     -1,459.8 ps (69)  -1,501.0 ps (85)
-``u_ibuf``                             -654.7 ps (826)   +471.5 ps (0)
-``u_queue``                            -268.8 ps (4,365) -102.2 ps (1,157)
-``u_fill``                             -170.4 ps         -148.1 ps
-``u_cache``                            -1,505.7 ps       -1,289.2 ps
-``u_deliver``                          +291.0 ps         +246.6 ps
+==================================  =================  =================
+Figure (WC unless named)            Commit e1b3d29     Commit 3ce1adc
+==================================  =================  =================
+Cells, macros                       268,192, 78        266,767, 78
+Worst setup slack                   -1,505.7 ps        -1,501.0 ps
+Total negative setup slack          -16.35 million     -13.35 million
+Hold WC, BC                         +40.7, +11.2 ps    +40.9, +10.5 ps
+Setup BC                            -882.7 ps          -903.3 ps
+``hf_uopc`` own logic and decoders  -1,459.8 ps (69)   -1,501.0 ps (85)
+``u_ibuf``                          -654.7 ps (826)    +471.5 ps (0)
+``u_queue``                         -268.8 ps (4,365)  -102.2 ps (1,157)
+``u_fill``                          -170.4 ps          -148.1 ps
+``u_cache``                         -1,505.7 ps        -1,289.2 ps
+``u_deliver``                       +291.0 ps          +246.6 ps
+==================================  =================  =================
 
 The failing endpoints of ``hf_uopc``'s own level are its lookup outputs
 (``uc_lk_*``), reached from ``priv`` through the partial-tag compare of
@@ -2106,6 +2114,345 @@ from an input to an output that the budget allows no time and that got
 97 ps longer with the entry encode of the allocated entry. The worst path
 of ``hf_bpu_pred`` alone now starts at the allocation flags of the loop
 predictor and ends at ``ovr_fire``.
+
+Units alone on main 8f99ea3 and after restaging
+-----------------------------------------------
+
+The units below were synthesized alone against the unit budget of the
+Constraints table, on main 8f99ea3 and on the commit that restaged them.
+Every change keeps the value of each port in every cycle. Run is the make
+target, so ``synth-hf_ftq`` is ``make synth-hf_ftq`` on build P and
+``synth-e-hf_ftq`` the same unit on build E. WC and BC are the worst setup
+slack in ps at each corner, Failing is the number of failing setup endpoints
+at WC, and the cell count includes the macros. An empty cell was not
+recorded. Hold is met at both corners unless named. The commits were merged
+afterwards, and the merged RTL was not run unit by unit again. Build P's
+``hf_ifu`` was not synthesized on these commits.
+
+Micro-op cache path
+~~~~~~~~~~~~~~~~~~~
+
+The after figures of ``hf_uopc_cache`` are from commit cafec3a, the others
+from commit 3fb63e7.
+
+===============================  =======  =======  ========  ========  =======  ======  =======  =======
+Run                              Cells    Cells    WC        WC        BC       BC      Failing  Failing
+                                 8f99ea3  after    8f99ea3   after     8f99ea3  after   8f99ea3  after
+===============================  =======  =======  ========  ========  =======  ======  =======  =======
+``synth-hf_uopc_cache``          71,099   70,436   -2,372.4  -1,147.8  -952.3   -741.2  11,138   11
+``synth-hf_uopc_queue``          60,890   67,527   -309.3    +233.7    +174.0   +437.9  4        0
+``synth-e-hf_uopc_queue``        33,945   37,926   -295.3    +301.0    +180.7   +467.6           0
+``synth-hf_uopc_ibuf``           31,278   31,370   -240.4    +373.8    -116.8   +504.3  15       0
+``synth-e-hf_uopc_ibuf``         12,851   12,783   -212.0    +375.7    -102.7   +504.3  15       0
+``synth-hf_uopc_deliver``        19,554   20,376   -658.2    -672.7    -313.9   -316.0  110      39
+``synth-e-hf_uopc_deliver``      14,304   14,860   -709.2    -708.6    -336.1   -337.4  51       24
+``synth-e-hf_uopc_write_queue``  31,899   31,653   -620.4    -648.9    -302.7   -317.0  1,116    1,116
+``synth-hf_uopc``                260,903  268,959  -2,347.7  -2,441.2  -943.7   -975.8
+===============================  =======  =======  ========  ========  =======  ======  =======  =======
+
+* ``hf_uopc_cache`` keeps the fill's victim choice one-hot from the ways
+  read to the tag and macro write enables. Each way's macros take a read
+  address gated by that way's read enable, and the macro write address comes
+  from a register that feeds nothing else. On 8f99ea3 the ``rd_set`` input
+  drove the set compare and the address pins of all 78 data macros on one
+  unbuffered net (Electrical repair below). The total negative slack went
+  from -10,625,671 ps to -11,032 ps, and hold stays at +33.8 ps at WC and
+  +3.4 ps at BC.
+* ``hf_uopc_queue`` registers the group shown to rename a cycle ahead, as the
+  run of surviving entries followed by the written lanes, and picks the
+  credit after the writes by the last valid lane.
+* ``hf_uopc_ibuf`` drives D0's view from flops of its own. In build E the
+  write queue takes ``pd_valid`` and ``pd_ptr`` itself.
+* ``hf_uopc_deliver`` adds the write-back targets before their register,
+  which removes the 71 failing paths to ``uw_slot_target``, and takes the
+  48-bit F2 target compare last in the leave decision. A Yosys equivalence
+  proof (``equiv_make``, ``equiv_simple``, ``equiv_induct``) shows the second
+  change keeps the unit's behaviour. The total negative slack of build P
+  went from -36,611 ps to -22,364.8 ps.
+* ``hf_uopc`` selects the queue's input data by D1's lanes in build P, as
+  build E already did, so the stage's ``pop`` reaches only the valid bits.
+
+The delivery-stage and write-queue runs were made before commit 4ebc973,
+which gives their drop broadcast (``rd_valid``, ``rd_all``, ``rd_keep``,
+``rd_flush_self``) 1,000 ps, as at the other receivers inside ``hf_uopc``.
+They were not run again after it.
+
+``hf_uopc_fill`` did not change. ``make synth-hf_uopc_fill`` gives 63,243
+cells, +116.9 ps at WC and +383.6 ps at BC, with hold +35.3 ps at WC and
++27.4 ps at BC.
+
+Commit 3fb63e7 does not contain cafec3a, so the worst path of
+``make synth-hf_uopc`` there is still the one of 8f99ea3, from
+``uc_rd_set`` through the unbuffered set net into the fill event
+(``events[1]``). Inside that run ``u_queue`` meets with +146.0 ps (-62.0 ps
+and 35 failing endpoints on 8f99ea3), ``u_deliver`` has +530.6 ps and
+``u_ibuf`` +406.5 ps. ``hf_uopc`` was not run on a commit that holds both
+changes.
+
+The endpoints left fail on paths from a unit input to a unit output:
+
+* ``hf_uopc_cache``: the IF0 lookup outputs ``lk_hit``, ``lk_way``,
+  ``lk_pair`` and ``lk_pair_way`` (-1,147.8 ps from ``lk_va``, ``priv`` and
+  ``satp``), the IF2 tag check ``cmp_ok`` (-993.0 ps) and ``cmp_skip``
+  (-162.6 ps) from ``cmp_va``, ``priv`` and ``satp``, and the fill event
+  ``ev_fill`` (-647.5 ps from ``rd_valid``). ``ev_fill`` also fails by
+  939.2 ps from the cache's own request registers, because the victim choice
+  and the fill decision do not settle by 625 ps. That part is a path from
+  flops to an output, which the budget allows and which still misses.
+* ``hf_uopc_deliver``: the F2 inputs and the drop broadcast to ``pop``,
+  ``fail`` and ``out_valid`` (design review case U1).
+* ``hf_uopc_write_queue``: the write outputs from the ``queue_count`` input.
+* ``hf_uopc``: ``rd_keep`` to ``uc_pop`` (-870.6 ps), ``uc_fail``,
+  ``uc_delivered`` and the hit event, and two ports wired straight from an
+  input (``ue_ptr``, -63.5 ps, and the invalidate event, -48.9 ps).
+
+FTQ
+~~~
+
+The after figures are from commit 74444fb.
+
+==================  =======  =======  =======  ======  =======  ======  =======  =======
+Run                 Cells    Cells    WC       WC      BC       BC      Failing  Failing
+                    8f99ea3  after    8f99ea3  after   8f99ea3  after   8f99ea3  after
+==================  =======  =======  =======  ======  =======  ======  =======  =======
+``synth-hf_ftq``    109,322  106,896  -881.4   -875.9  -495.4   -456.3  543      543
+``synth-e-hf_ftq``  107,561  105,510  -988.1   -957.0  -501.6   -458.5  533      533
+==================  =======  =======  =======  ======  =======  ======  =======  =======
+
+The return address of a rewritten commit is formed beside that of the commit
+view and selected last, the commit valid takes a hold match formed
+beforehand, the backend lookup compares the entry after ``bl_ptr`` with each
+rewind source apart, and the entry after the delivery stage's is read from
+rotated rows. The old and new ``hf_ftq`` were run in lockstep on random
+inputs for 400,000 cycles with three seeds in each build, with no output
+differing. That script is not in the repository.
+
+Every failing endpoint in both builds is an output of ``hf_ftq`` reached from
+its inputs (the worst is ``rd_ptr`` to ``fq_target``), and ``hf_ftq_train``
+meets setup inside the run by 105 ps or more. Hold fails in both runs and
+both builds by 14.9 ps at WC and 22.8 ps at BC. The write data of the
+training macros come straight from the ``f2_meta`` and ``pw_slot_*`` inputs,
+whose minimum input delay of 30 ps is shorter than the 50 ps hold time of
+the macros.
+
+Fetch units
+~~~~~~~~~~~
+
+The after figures are from commit 6e8d590. The after cells, BC figures and
+failing endpoints of the sub-unit runs are read from the reports of those
+runs.
+
+===========================  =======  =======  ========  ========  =======  ======  =======  =======
+Run                          Cells    Cells    WC        WC        BC       BC      Failing  Failing
+                             8f99ea3  after    8f99ea3   after     8f99ea3  after   8f99ea3  after
+===========================  =======  =======  ========  ========  =======  ======  =======  =======
+``synth-hf_fetch``           125,095  127,859  -948.7    -895.2    -649.8   -627.6  112      112
+``synth-e-hf_fetch``         104,864  104,884  -1,082.2  -1,041.2  -715.1   -701.3  116      116
+``synth-hf_fetch_buffer``             5,759    -360.6    +144.2    -171.3   +392.3  1        0
+``synth-e-hf_fetch_buffer``           6,347    -304.9    +140.1             +388.8  1        0
+``synth-hf_prefetch``        578      562      -81.5     +229.8    -37.8    +440.2           0
+``synth-hf_fetch_issue``              2,212    -518.5    -540.1             -259.6           133
+``synth-e-hf_fetch_issue``            3,639    -681.3    -637.5             -311.2           140
+``synth-hf_fetch_track``              35,610   -576.5    -576.8             -276.8           15
+``synth-e-hf_fetch_track``            23,363   -543.8    -552.4             -267.1           16
+===========================  =======  =======  ========  ========  =======  ======  =======  =======
+
+``hf_fetch_if2``, ``hf_fetch_waypred`` and ``hf_fetch_outq`` have the same
+RTL on both commits:
+
+============================  ======  ======  ======  =======
+Run                           Cells   WC      BC      Failing
+============================  ======  ======  ======  =======
+``synth-hf_fetch_if2``        313     -326.2  -155.0  16
+``synth-e-hf_fetch_if2``      317     -325.6  -157.0  17
+``synth-hf_fetch_waypred``    22,531  -567.7  -274.4  5
+``synth-e-hf_fetch_waypred``  11,929  -542.7  -259.0  5
+``synth-hf_fetch_outq``       1,644   +262.7  +452.0  0
+============================  ======  ======  ======  =======
+
+* The fetch buffer forms its head, count and issue slot for each IF0 outcome
+  and for a replay, and ``issue_fb``, ``issue_new`` and ``replay_now`` pick
+  one at the end. The IF2 copies are formed from the IF1 and the IF2 slot
+  and picked by ``if2_load``. Yosys equivalence proofs on every register and
+  output, in both builds, show the module unchanged under the rule, kept by
+  ``hf_fetch_issue``, that no two of ``replay_now``, ``issue_fb`` and
+  ``issue_new`` are high together.
+* ``hf_fetch_issue`` finds the override's buffered block from its own copy of
+  the slot pointers (24 flops in build E, none in P), so the fetch buffer no
+  longer has an output reached from ``ovr_ptr``.
+* ``hf_prefetch`` drives ``cmp_probe`` from its flop, and ``hf_fetch`` ANDs
+  the ITLB answer into the icache's ``cmp_valid``, which the icache sees
+  unchanged in every cycle.
+
+Every register endpoint of ``hf_fetch`` meets in both builds. The failing
+endpoints are outputs reached from inputs: the IF0 selection and lookup
+(``uc_lk_*``, worst ``rd_flush_self`` to ``uc_lk_issue``), ``fq_ready``,
+``uc_take``, ``uc_rd_valid`` and in build E the convert, drop, keep and
+rejoin flags. The worst paths of the sub-unit runs also run from an input
+to an output.
+
+Prediction side
+~~~~~~~~~~~~~~~
+
+The after figures are from commit 03afb06.
+
+====================  =======  =======  ========  ======  =======  ======  =======  =======
+Run                   Cells    Cells    WC        WC      BC       BC      Failing  Failing
+                      8f99ea3  after    8f99ea3   after   8f99ea3  after   8f99ea3  after
+====================  =======  =======  ========  ======  =======  ======  =======  =======
+``synth-hf_bpu``      318,251  321,407  -1,468.3  -840.4  -702.4   -593.9  3,304    235
+``synth-e-hf_bpu``    211,472  215,591  -1,436.2  -886.3  -689.4   -589.6           231
+``synth-hf_tage``     119,808  123,864  -591.4    -558.6  -284.8   -270.6           26
+``synth-e-hf_tage``            78,081             -526.9           -255.0           24
+``synth-hf_ghist``    54,668   54,247   +64.8     +76.6            +250.4           0
+``synth-e-hf_ghist``           14,046             +81.0            +252.7           0
+====================  =======  =======  ========  ======  =======  ======  =======  =======
+
+Hold of ``make synth-hf_bpu`` is +35.5 and +34.5 ps at WC and +5.5 and
++5.1 ps at BC. In build E the BC hold went from -3.4 ps to +5.5 ps, and that
+of ``make synth-hf_tage`` from -1.6 ps to +4.7 ps. The other units were run
+on 03afb06 only. WC E is ``make synth-e-<unit>`` where build E has the unit:
+
+===================  ======  ======  ======  ======  =======  =======  =======  =============================================
+Unit                 Cells   WC      WC      BC      BC hold  BC hold  Failing  Worst path
+                                     E                        E
+===================  ======  ======  ======  ======  =======  =======  =======  =============================================
+``hf_btb``           47,798  +382.2  +369.8  +552.0  +27.2    +27.2    0
+``hf_ras``           36,667  +369.9          +504.6  +27.3             0
+``hf_ittage``        17,401  +451.2          +546.5  +9.2              0
+``hf_bpu_sweep``     454     +301.0          +472.6  +27.3             0
+``hf_tage_bim``      1,248   +198.9          +309.4  +19.4             0
+``hf_tage_table``    5,685   +261.6  +300.8  +335.7  +0.2     +3.7     0
+``hf_tage_sc``       11,376  +380.5  +340.6  +555.9  -3.9     -4.4     0        ``req_valid`` to the macro read enable (hold)
+``hf_bpu_f0``        2,034   -911.6  -894.6  -625.0  +27.4    +27.4    278      ``satp`` to ``issue_rec``
+``hf_bpu_redirect``  1,977   -765.4  -771.1  -564.5  +25.5    +25.0    144      ``be_rd_rvc`` to ``rec_ptr``
+``hf_tage_loop``     43,391  -901.4  -852.6  -431.1  +34.2    +34.2    86       ``req_pc`` to ``resp_meta``
+``hf_tage_train``    2,063   -610.8  -619.9  -293.7  +31.7    +31.7    31       ``upd_idx`` to ``wr_row``
+``hf_ubtb``          31,373  -613.3  -646.6  -295.8  +40.2    +36.8    67       ``lk_pc`` to ``lk_hit``
+===================  ======  ======  ======  ======  =======  =======  =======  =============================================
+
+* ``hf_bpu_f0`` starts the micro-BTB lookup, the mode and the stack top from
+  the override without the early redirect (``ovr_base_win``), so the early
+  redirect no longer reaches the micro-BTB compare, the read requests or the
+  array addresses.
+* ``hf_tage_loop`` gates its lookup results with the request valid at the
+  end, decides an allocation from the recorded hit and forms every value of
+  the speculative count from registers, so training and allocation only
+  select.
+* ``hf_bpu_pred`` compares a trained slot's end for each instruction size
+  apart.
+* ``hf_btb`` gates each way's write address on its own, ``hf_ghist`` its
+  checkpoint write address with the write enable and ``hf_tage_sc`` its read
+  address with the request. One gate drove the address pins of all 96 BTB
+  macros before.
+
+The F0 change is not exact at the ports. In a cycle that takes an early
+redirect while an override is pending, F0 now looks up the override target,
+which allocates nothing. The micro-BTB array reads counted by
+``make test-top`` rise by one in some runs, and the loop-buffer hit count of
+``bare_br_hash`` and ``smc_btb_sv39`` in build E differs by one. Verdicts
+and cycle counts are unchanged.
+
+Inside ``make synth-hf_bpu`` and ``make synth-e-hf_bpu`` every sub-unit meets
+setup at WC. The failing endpoints are ports of ``hf_bpu``, reached from its
+inputs (``satp`` to ``alloc_target``, -840.4 ps) or from registers inside
+it (``rd_flush_self`` of the redirect merge to ``alloc_target``, -838.0 ps
+in build P and the worst path in build E). The latter are paths from flops
+to an output, which the budget allows and which still miss. Alone,
+``hf_bpu_f0``, ``hf_bpu_redirect``, ``hf_tage_loop``, ``hf_tage_train``
+(combinational) and ``hf_ubtb`` fail only on paths from an input to an
+output, and ``hf_tage`` fails only on 26 outputs, all reached from
+``f2_slot_off`` (the worst into the loop fields of ``resp_meta``).
+``hf_ubtb`` answers ``lk_hit`` from ``lk_pc`` in the cycle of the lookup,
+which is the one-cycle micro-BTB loop.
+
+``hf_tage_select`` cannot be timed alone. It is combinational and has no
+``rst_n``, and ``syn/timing.tcl`` stops with "no timed path from rst_n".
+
+Predecode, loop buffer and fetch arrays
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop-buffer figures after are from commit 514a234. ``make
+synth-e-hf_lbuf`` failed at 1,301 endpoints of ``hf_lbuf`` and 555 of its
+capture module on 8f99ea3, and fails at 57 and 95 after.
+
+=========================  =======  =======  ========  ========  =======  ======  =======  =======
+Run                        Cells    Cells    WC        WC        BC       BC      Failing  Failing
+                           8f99ea3  after    8f99ea3   after     8f99ea3  after   8f99ea3  after
+=========================  =======  =======  ========  ========  =======  ======  =======  =======
+``synth-e-hf_lbuf``        113,619  103,779  -1,141.4  -1,142.5  -554.5   -555.4  1,856    152
+``synth-hf_lbuf_capture``  67,947   58,121   -2,241.6  -1,436.4  -801.9   -693.0  1,440    271
+=========================  =======  =======  ========  ========  =======  ======  =======  =======
+
+The capture module forms the segment facts of a D1 group in D1 and registers
+them with the lanes, compares every lane's exit with the body, bar, hold,
+outer and candidate registers and with the earlier lanes before the lane
+select, and loads the open block's fields with every group of lanes. Its
+worst path between flops went from -833.7 ps to -87.1 ps, from
+``head_reg`` through the start compare and the rules of both segments into
+``ovf_tail_reg`` and ``ovf_head_reg``. These are its 95 failing endpoints
+inside ``hf_lbuf``, paths between flops that still miss. Alone its worst
+path runs from ``head_reg`` to its ``body_done`` output. The 57 endpoints of
+``hf_lbuf`` are the IF0 lookup outputs (``lk_hit``, ``lk_start``,
+``lk_rec_*``, ``lk_index``) reached from the fetch head and
+``convert_target`` in the same cycle.
+
+``hf_pdec``, ``hf_icache``, ``hf_itlb`` and ``hf_ctl`` have the same RTL on
+8f99ea3 and after. Their runs on 8f99ea3:
+
+=====================  ======  ======  ======  =======  ====================================================
+Run                    Cells   WC      BC      Failing  Worst path
+=====================  ======  ======  ======  =======  ====================================================
+``synth-hf_pdec``      32,379  -690.9  -525.5  8        ``rd_keep`` to ``fp_ready``
+``synth-e-hf_pdec``    16,719  -689.8  -524.2  8        ``rd_keep`` to ``fp_ready``
+``synth-hf_icache``    56,620  -104.4          264      ``cmp_tag`` or the tag array to ``cmp_*``
+``synth-e-hf_icache``  45,821  -143.5  +173.2  129      ``rd_set_reg`` through the tag array to ``cmp_data``
+``synth-hf_itlb``      31,055  +116.8  +556.4  0        ``s_ptw_rsp_id`` to the entry registers
+``synth-hf_ctl``       17,065  +393.9  +521.8  0        ``fence_state_reg`` to ``ic_nofill_all``
+``synth-e-hf_ctl``     19,486  +393.9  +521.8  0        ``fence_state_reg`` to ``ic_nofill_all``
+=====================  ======  ======  ======  =======  ====================================================
+
+The failing endpoints of ``hf_pdec`` are ``fp_ready`` and seven bits of
+``pe_ptr`` (-125.2 ps from ``fp_ptr``), outputs reached from inputs. Those of
+``hf_icache`` are its compare outputs. The paths from ``cmp_tag`` are
+outputs reached from an input, but the paths from the tag array and its
+address register end at an output from flops and macros, which the budget
+allows, and they miss.
+
+Failing endpoints left
+~~~~~~~~~~~~~~~~~~~~~~
+
+Nearly every failing endpoint left in these runs is a unit output reached
+from a unit input in the same cycle. The budget gives such a path no time,
+so it fails whatever its depth, and only a change of the cycle in which a
+port is driven or used can remove it. Plans for these changes were reviewed
+(Design review, section Port-timing plans for the unit budget), and none is
+built. The paths from flops that still miss are ``ev_fill`` of
+``hf_uopc_cache``, the outputs of ``hf_bpu`` from the redirect merge, the
+capture module of ``hf_lbuf`` and the compare outputs of ``hf_icache`` from
+the tag array.
+
+Electrical repair
+~~~~~~~~~~~~~~~~~
+
+The timing step's ``repair_design`` inserts no buffers on the unplaced
+netlist. In ``make synth-hf_uopc_cache`` on cafec3a it finds 45 slew and
+5 capacitance violations and repairs them by resizing 16 gates. A net that
+drives many macro pins is therefore timed unbuffered. On 8f99ea3 the
+``rd_set`` input of ``hf_uopc_cache`` drove 78 macro address pins besides
+the set compare, and the net alone cost 1,252.7 ps. The changes of
+``hf_uopc_cache``, ``hf_btb``, ``hf_ghist`` and ``hf_tage_sc`` above give
+each such group of macro pins a gate of its own.
+
+Hold at BC
+~~~~~~~~~~
+
+Two units miss hold alone. ``hf_ftq`` misses by 22.8 ps at BC (14.9 ps at
+WC) on the write data of its training macros, and ``hf_tage_sc`` by 3.9 ps
+in build P and 4.4 ps in build E, on the path from ``req_valid`` straight to
+the read enable of its macros. Both run from a unit input, at the 30 ps
+minimum input delay, to macro pins through little or no logic, and the hold
+time of the FTQ's macros is 50 ps.
 
 Limitations
 -----------
