@@ -273,47 +273,66 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   redirected entry and F2 back into the delivery stage and the fetch
   buffer, the loop that the registered fetch head and a registered early
   redirect would cut. Every unit with failing endpoints in run 6 is below,
-  with its worst setup slack at WC there and its best figure alone against
-  the budget (`make synth-<unit>`, `doc/synthesis.rst`) where one exists.
-  A unit that meets alone fails in the design on paths that enter it from
-  another unit in the same cycle.
+  with its worst setup slack at WC there and its latest figure alone against
+  the budget, from `make synth-<unit>` on the commit named (build E's
+  `make synth-e-<unit>` in parentheses). The Synthesis document gives these
+  runs in section "Units alone on main 8f99ea3 and after restaging". Nearly
+  every endpoint that fails alone is an output reached from an input in the
+  same cycle, which only a change of the cycle in which a port is driven or
+  used can remove. Plans for those changes were reviewed (Design review,
+  "Port-timing plans for the unit budget"), and none is built. A unit that
+  meets alone fails in the design on paths that enter it from another unit
+  in the same cycle.
 
-| Unit | Run 6, in the design (ps) | Alone, best (ps) |
-|---|---|---|
-| `hf_fetch_buffer` | -1,623.5 | +109.3 |
-| `hf_uopc_queue` | -1,590.2 | +205.4 (-102.2 inside `make synth-hf_uopc` on the later decode change) |
-| `hf_uopc_deliver` | -1,208.5 | -831.6 (stated exception of case U1) |
-| `hf_fetch_issue` | -1,126.4 | -481.2 |
-| `hf_fetch_waypred` | -1,051.0 | -527.2 |
-| `hf_fetch` (own logic) | -1,017.3 | -883.2 (whole `hf_fetch`) |
-| `hf_fetch_outq` | -993.5 | +262.7 |
-| `hf_fetch_track` | -934.5 | -543.9 |
-| `hf_ftq_train` and its arrays | -854.2 | not run alone |
-| `hf_ctl` | -750.0 | +393.9 |
-| `hf_ras` | -700.1 | -365.3 (inside `make synth-hf_bpu`, before its last change) |
-| `hf_ftq` | -675.0 | -1,004.6 |
-| `hf_uopc_ibuf` | -656.7 | +495.2 |
-| `hf_tage` | -644.6 | -524.0 |
-| `hf_ittage` | -632.0 | +365.7 |
-| `hf_ghist` | -427.2 | +49.0 |
-| `hf_ubtb` | -411.6 | not run alone |
-| `hf_btb` | -266.9 | not run alone |
-| `hf_uopc_fill` | -247.4 | +233.0 |
-| `hf_ifu` (top-level logic) | -179.8 | |
-| `hf_bpu_sweep` | -176.7 | not run alone |
-| `hf_bpu_pred` | -55.8 | not run alone |
-| `hf_bpu_f0` | -45.0 | not run alone |
-| `hf_pdec` | -22.8 | -705.7 |
-| `hf_bpu` (own logic) | -12.9 | -1,280.4 (before the restaging) |
-| `hf_lbuf` (build E only) | not in run 6 | -265.4 |
+| Unit | Run 6, in the design (ps) | Alone (ps) | Commit |
+|---|---|---|---|
+| `hf_fetch_buffer` | -1,623.5 | +144.2 (+140.1) | 6e8d590 |
+| `hf_uopc_queue` | -1,590.2 | +233.7 (+301.0), and +146.0 inside `make synth-hf_uopc` | 3fb63e7 |
+| `hf_uopc_deliver` | -1,208.5 | -672.7 (-708.6), inputs to outputs (case U1), run before its drop broadcast took 1,000 ps | 3fb63e7 |
+| `hf_fetch_issue` | -1,126.4 | -540.1 (-637.5) | 6e8d590 |
+| `hf_fetch_waypred` | -1,051.0 | -567.7 (-542.7) | 6e8d590 |
+| `hf_fetch` (own logic) | -1,017.3 | -895.2 (-1,041.2), whole `hf_fetch` | 6e8d590 |
+| `hf_fetch_outq` | -993.5 | +262.7 (+262.7) | 6e8d590 |
+| `hf_fetch_track` | -934.5 | -576.8 (-552.4) | 6e8d590 |
+| `hf_ftq_train` and its arrays | -854.2 | met inside `make synth-hf_ftq` (+105 or more) | 74444fb |
+| `hf_ctl` | -750.0 | +393.9 (+393.9) | 8f99ea3 |
+| `hf_ras` | -700.1 | +369.9 | 03afb06 |
+| `hf_ftq` | -675.0 | -875.9 (-957.0), hold -22.8 at BC | 74444fb |
+| `hf_uopc_ibuf` | -656.7 | +373.8 (+375.7) | 3fb63e7 |
+| `hf_tage` | -644.6 | -558.6 (-526.9) | 03afb06 |
+| `hf_ittage` | -632.0 | +451.2 | 03afb06 |
+| `hf_ghist` | -427.2 | +76.6 (+81.0) | 03afb06 |
+| `hf_ubtb` | -411.6 | -613.3 (-646.6) | 03afb06 |
+| `hf_btb` | -266.9 | +382.2 (+369.8) | 03afb06 |
+| `hf_uopc_fill` | -247.4 | +116.9 | 8f99ea3, cafec3a |
+| `hf_ifu` (top-level logic) | -179.8 | | |
+| `hf_bpu_sweep` | -176.7 | +301.0 | 03afb06 |
+| `hf_bpu_pred` | -55.8 | -834.9, not run alone after its later changes | 3ce8e40 |
+| `hf_bpu_f0` | -45.0 | -911.6 (-894.6), inputs to outputs | 03afb06 |
+| `hf_pdec` | -22.8 | -690.9 (-689.8) | 8f99ea3 |
+| `hf_bpu` (own logic) | -12.9 | -840.4 (-886.3), whole `hf_bpu` | 03afb06 |
+| `hf_lbuf` (build E only) | not in run 6 | (-1,142.5) | 514a234 |
 
 - The reset paths are timed at both corners with no exception, and
-  `rst_n` is kept out of data selects and enables. Alone, `make synth-hf_bpu`,
-  `synth-hf_fetch`, `synth-hf_ctl` and `synth-e-hf_lbuf` meet them (worst
-  +434.1 ps at WC). In the whole design (run 8) they fail by -290.0 ps at WC
+  `rst_n` is kept out of data selects and enables. Alone, `make synth-hf_bpu`
+  (03afb06), `synth-hf_fetch` (6e8d590), `synth-hf_ctl` (8f99ea3) and
+  `synth-e-hf_lbuf` (514a234) meet them (worst +406.7 ps at WC, in
+  `hf_fetch`). In the whole design (run 8) they fail by -290.0 ps at WC
   and meet at BC (+9.3 ps): `rst_n` arrives at 1,000 ps and must reach the
   gates that hold `m_uop_valid`, `m_axi_arvalid` and `s_fence_ready` low in
   every reset cycle, and the output delay leaves 250 ps for that path.
+- Alone, two units miss hold at BC. `hf_ftq` misses by 22.8 ps (14.9 ps at
+  WC, `make synth-hf_ftq` and `make synth-e-hf_ftq`, commit 74444fb) on the
+  write data of its training macros, which come straight from the `f2_meta`
+  and `pw_slot_*` inputs, and the 30 ps minimum input delay of the unit
+  budget is shorter than the 50 ps hold time of the macros. `hf_tage_sc`
+  misses by 3.9 ps (4.4 ps in build E, `make synth-hf_tage_sc`, commit
+  03afb06) from `req_valid` to the read enable of its macros.
+- The timing step's electrical repair (`repair_design`) inserts no buffers
+  on the unplaced netlist, so a net that drives many pins is timed
+  unbuffered in every synthesis figure. The 78 macro address pins that
+  `rd_set` drove on one net cost 1,252.7 ps in `make synth-hf_uopc_cache`
+  on 8f99ea3.
 
 - `make test` misses the ten-minute aim on two cores. The last `.ci/run`
   (commit edad5f2, in a fresh clone with an empty HOME) took 10.2 minutes
@@ -627,12 +646,29 @@ Weaknesses:
   no call between them also take the entry's target. The override and
   redirect cases of the speculative stack top at F0 (SR2, SR3) have no
   directed test.
-- `make synth-hf_bpu` on the changed RTL was stopped unfinished, so the
-  return-stack search moved to the cycle after a repair (`u_ras` -365.3 ps
-  on 48 endpoints before it) has no measured figure.
+- Alone, `make synth-hf_bpu` (commit 03afb06) fails the budget by 840.4 ps
+  at WC on 235 ports of `hf_bpu` (886.3 ps on 231 in build E), with every
+  sub-unit met inside it. The failing paths start at inputs or at registers
+  inside `hf_bpu`: `rd_flush_self` of the redirect merge reaches
+  `alloc_target` with -838.0 ps in build P and is the worst path of build E,
+  a path from flops to an output that the budget allows and that still
+  misses. Alone, `hf_bpu_f0` (-911.6 ps), `hf_bpu_redirect` (-765.4 ps),
+  `hf_tage_loop` (-901.4 ps) and `hf_tage_train` (-610.8 ps) fail only on
+  paths from an input to an output. `hf_tage_select` cannot be timed alone,
+  because it has no `rst_n` and the timing step stops with "no timed path
+  from rst_n".
 - The one-cycle micro-BTB loop runs from `hf_bpu_f0` through `hf_ubtb` and
   back in one cycle, against the rule of the timing budget that a unit has no
-  path from an input to an output.
+  path from an input to an output. Alone, `make synth-hf_ubtb` (commit
+  03afb06) fails by 613.3 ps at WC from `lk_pc` to `lk_hit` (646.6 ps in
+  build E).
+- Since commit 03afb06, F0 starts its micro-BTB lookup from the override
+  without the early redirect, so in a cycle that takes an early redirect
+  while an override is pending it looks up the override target, and
+  allocates nothing from it.
+  The micro-BTB array reads printed by `make test-top` rise by one in some
+  runs, and the loop-buffer hit count of `bare_br_hash` and `smc_btb_sv39`
+  in build E differs by one. Verdicts and cycle counts are unchanged.
 - A block that an override keeps while predecode loads it into its record
   register in the redirect cycle (design review cases T4 and D1) is checked
   by `a_kept_load` of the predecode checker, and a record that is D0's head
@@ -663,13 +699,12 @@ Weaknesses:
 - Loop predictor tags fold branch address bits 32:1, so loop branches 8 GiB
   apart alias. The loop monitor prints how often a branch hits in the other
   slot than before, but asserts nothing on it.
-- Alone (`make synth-hf_tage`, commit 3ce8e40), `hf_tage` fails the timing
-  budget only in the loop predictor's F2 outputs: the loop fields of the
-  metadata are formed from the BTB slot offset input in the same cycle
-  (-591.4 ps at WC), and the final direction, whose tag compares now take
-  place in F1, still leaves the offset select and the entry results about
-  925 ps after the clock edge (-300.4 ps). The slot offset arrives in F2, so
-  the rest needs the loop result a cycle later.
+- Alone (`make synth-hf_tage`, commit 03afb06), `hf_tage` fails the timing
+  budget only on 26 outputs, all reached from the BTB slot offset input
+  `f2_slot_off` in the same cycle, the worst into the loop fields of the
+  metadata (-558.6 ps at WC, -591.4 ps on 8f99ea3, -526.9 ps in build E).
+  The slot offset arrives in F2, so these paths need the loop result a cycle
+  later.
 - The worst path into the fetch buffer in `make synth-hf_ifu` (run 9,
   -745.9 ps at WC; the fetch buffer's worst slack in run 10 is -706.8 ps) passes `hf_tage`, `hf_bpu_pred`, `hf_uopc_deliver`,
   `hf_fetch`, `hf_fetch_issue` and the fetch buffer in one cycle. Design
@@ -678,8 +713,7 @@ Weaknesses:
   `fail` into the fetch buffer breaks the rule of the timing budget that no
   path passes more than two units, and no register cuts it yet.
 - Early redirects from predecode still reach the prediction side from the
-  FTQ read in their own cycle, and in `make synth-hf_bpu` the worst path of
-  the loop predictor starts at the early-redirect valid.
+  FTQ read in their own cycle.
 - Fetch trailing the FTQ at a backend redirect (design review case RR1) is
   reached only at random (`redirects_sv39_gen_3`, `inject_*`), and no
   top-level test sends a backend redirect in the cycle of an override;
@@ -725,7 +759,7 @@ Weaknesses:
   the two paths is slower with CTRL[0] set in P was not measured. The hold
   of a micro-op cache block behind a waiting head
   ends 19.3 ps past the output budget of `hf_fetch` at `uc_lk_issue_lb`
-  (`make synth-hf_fetch`).
+  (`make synth-hf_fetch`, commit 021da12, not read again since).
 - A micro-op cache block held in IF2 behind a waiting head reads its data
   ways again in every held cycle, because its compare is formed from the
   read of the cycle before and the ASAP7 macros leave their output
@@ -739,18 +773,22 @@ Weaknesses:
   reaches this case.
 - The ITLB answers from registers loaded in IF1, and the icache tag compare
   in IF2 takes the physical tag straight from them, a stated timing
-  exception (`cmp_tag`). Alone, `make synth-hf_itlb` meets the budget
-  (+135.0 ps at WC), and `make synth-hf_icache` fails it by 116.1 ps at the
-  compare outputs (`cmp_data`). A block woken by a refill waits one cycle
+  exception (`cmp_tag`). Alone on 8f99ea3, whose ITLB and icache RTL is
+  unchanged since, `make synth-hf_itlb` meets the budget (+116.8 ps at WC),
+  and `make synth-hf_icache` fails it by 104.4 ps at WC on 264 compare
+  outputs (143.5 ps on 129 in build E). Those paths start at `cmp_tag` or at
+  the tag array and its address register, so part of them run from flops and
+  macros to an output and miss. A block woken by a refill waits one cycle
   more than before for its ITLB answer, and prefetch probes one block every
   two cycles and resumes two cycles after a redirect.
-- Predecode's `fp_ready` depends on the FTQ's `pe_final`, on `pd_ready`
-  and on the late drop broadcast, and its `pe_ptr` selects `fp_ptr` unless
-  a block waits for its straddle, so both are paths from an input to an
-  output. Alone (`make synth-hf_pdec SYN_UNITS=hf_pdec`), `hf_pdec` fails
-  the budget by -705.7 ps at WC at `fp_ready` and by up to -151.4 ps at
-  `pe_ptr`, its only failing endpoints. Removing them needs the FTQ read
-  for predecode one cycle ahead of IF3, in `hf_fetch` and `hf_ftq`.
+- Predecode's `fp_ready` depends on the FTQ's `pe_final`, on `pd_ready` and
+  on the late drop broadcast, and its `pe_ptr` selects `fp_ptr` unless a
+  block waits for its straddle, so both are paths from an input to an
+  output. Alone (`make synth-hf_pdec`, 8f99ea3, RTL unchanged since),
+  `hf_pdec` fails the budget by 690.9 ps at WC at `fp_ready` (from
+  `rd_keep`) and by up to 125.2 ps at `pe_ptr` (from `fp_ptr`), its only
+  eight failing endpoints (689.8 ps in build E). Removing them needs the FTQ
+  read for predecode one cycle ahead of IF3, in `hf_fetch` and `hf_ftq`.
 - A 32-bit `JAL` or `CALL` that straddles into the next window is not cut by
   the micro-op cache delivery stage (design review case T11), so such a
   block still goes through the icache unless the next block ends at parcel 0
@@ -764,12 +802,21 @@ Weaknesses:
   multiplexer in `hf_ifu`, a third unit on the path to `hf_bpu` (design
   review case T12).
 - The micro-op cache lookup outputs to `hf_fetch` are combinational from the
-  IF0 address, and its tag state stays in flops for that reason (-1,141.0 ps
-  at WC in `make synth-hf_uopc_cache`, all on the 11 paths from an input to
-  an output). `hf_uopc_deliver` takes the next block's final prediction
-  from F2 in the cycle F2 writes it (design review case U1) and writes the
-  micro-op queue from it, a stated timing exception that fails by 831.6 ps
-  alone; `lat_uc_straddle` and `lat_uc_hit` keep 5 cycles, but it was not
+  IF0 address, and its tag state stays in flops for that reason. Alone,
+  `make synth-hf_uopc_cache` (commit cafec3a) fails by 1,147.8 ps at WC on
+  11 outputs (the lookup outputs, `cmp_ok`, `cmp_skip` and `ev_fill`), which
+  are reached from inputs in the same cycle. `ev_fill` also fails by
+  939.2 ps from the cache's own request registers, because the victim
+  choice and the fill decision do not settle within the output budget.
+  `make synth-hf_uopc` was not run on a commit that holds cafec3a. On
+  commit 3fb63e7, without it, `hf_uopc` fails by 2,441.2 ps at WC from
+  `uc_rd_set` into the fill event, and by 870.6 ps from `rd_keep` to
+  `uc_pop`, a path from an input to an output. `hf_uopc_deliver` takes the
+  next block's final prediction from F2 in the cycle F2 writes it (design
+  review case U1) and writes the micro-op queue from it, a stated timing
+  exception that fails by 672.7 ps alone (`make synth-hf_uopc_deliver`,
+  commit 3fb63e7, run before its drop broadcast took 1,000 ps and not run
+  again). `lat_uc_straddle` and `lat_uc_hit` keep 5 cycles, but it was not
   checked that their redirects include that case.
 - An early redirect for another return-stack operation at an indirect exit
   keeps the predicted target, which is never treated as overflowed. No test
@@ -812,17 +859,18 @@ Weaknesses:
 - Build E: the lookup outputs of `hf_fetch` for the loop buffer
   (`uc_lk_issue`, `uc_lk_issue_lb`, `uc_lk_target`, `uc_lk_ptr`) are
   combinational from the drop broadcast and from `uc_lk_hit`, as `uc_lk_va`
-  is in P; `make synth-e-hf_fetch` gives -1,019.4 ps at WC on 111 output
-  ports under the unit budget. `hf_fetch_issue` keeps its own copy of the
-  four fetch-buffer targets (192 flops) for that lookup, and in both builds
-  a buffered block that the drop broadcast of the cycle drops is no longer
-  offered for issue, so the late broadcast now selects the source of the
-  IF0 lookup, against the rule of the timing budget that a late input only
-  clears valid bits.
+  is in P; `make synth-e-hf_fetch` gives -1,041.2 ps at WC on 116 output
+  ports under the unit budget (commit 6e8d590). `hf_fetch_issue` keeps its
+  own copy of the four fetch-buffer targets (192 flops) for that lookup, and
+  in both builds a buffered block that the drop broadcast of the cycle drops
+  is no longer offered for issue, so the late broadcast now selects the
+  source of the IF0 lookup, against the rule of the timing budget that a
+  late input only clears valid bits.
 - Build E: the IF0 lookup of `hf_lbuf` answers `lk_hit` in the cycle of its
   inputs, a path from a unit input to a unit output that the timing budget
-  does not allow (-265.4 ps at WC, `make synth-hf_lbuf`), as the micro-op
-  cache lookup of P does. It needs the fetch head one cycle ahead of IF0.
+  does not allow (-1,142.5 ps at WC on 57 outputs, `make synth-e-hf_lbuf`,
+  commit 514a234), as the micro-op cache lookup of P does. It needs the
+  fetch head one cycle ahead of IF0.
 - Build E: an icache read enables a 256-bit half-line array for a 128-bit
   window, and the 128-row arrays fill half of each 256-row macro.
 - Build E: an overflow tail is forgotten only at its 16th barred trigger, so
@@ -863,15 +911,16 @@ Weaknesses:
   section of the Build E document. On the merged design `lb_stale_on_1` to
   `lb_stale_on_40` are never slower than with CTRL[0] clear; the larger
   programs were not measured again.
-- Build E: `make synth-e-hf_lbuf` gives -561.4 ps at WC and 90,903 cells
-  on commit 857ca4b (-1,090.2 ps and 77,690 cells on d90e496). The worst
-  path is flop to flop inside `hf_lbuf_capture`, through the trigger
-  decisions of both blocks of a D1 group, which are still made one after
-  the other, into the end-of-supply event registers. `hf_lbuf_capture`
+- Build E: `make synth-e-hf_lbuf` gives 103,779 cells on commit 514a234
+  (113,619 on 8f99ea3). Besides the 57 lookup outputs above, 95 register
+  endpoints of `hf_lbuf_capture` fail, worst -87.1 ps at WC (-833.7 ps on
+  8f99ea3), flop to flop from `head_reg` through the start compare and the
+  rules of both segments of a D1 group, which are still applied one after
+  the other, into `ovf_tail_reg` and `ovf_head_reg`. `hf_lbuf_capture`
   holds the body registers and the select of the outcome. It instantiates
   `hf_lbuf_capture_lanes`, which registers the lanes in C and forms the
   facts of their blocks, and `hf_lbuf_capture_rules` once for each of the
-  four cases of the capture rules. The three files are 635, 453 and 537
+  four cases of the capture rules. The three files are 830, 575 and 671
   lines long.
 - The top-level backend commits a block cut short by the end of its trace
   without the instructions after the cut, while the front end trains the
