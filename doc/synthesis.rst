@@ -2308,10 +2308,11 @@ Run                   Cells    Cells    WC        WC      BC       BC      Faili
 ``synth-e-hf_ghist``           14,046             +81.0            +252.7           0
 ====================  =======  =======  ========  ======  =======  ======  =======  =======
 
-Hold of ``make synth-hf_bpu`` is +35.5 and +34.5 ps at WC and +5.5 and
-+5.1 ps at BC. In build E the BC hold went from -3.4 ps to +5.5 ps, and that
-of ``make synth-hf_tage`` from -1.6 ps to +4.7 ps. The other units were run
-on 03afb06 only. WC E is ``make synth-e-<unit>`` where build E has the unit:
+Hold of ``make synth-hf_bpu`` was +35.5 ps at WC and +5.5 ps at BC on
+8f99ea3 and is +34.5 ps and +5.1 ps after. In build E the BC hold went from
+-3.4 ps to +5.5 ps, and that of ``make synth-hf_tage`` from -1.6 ps to
++4.7 ps. The other units were run on 03afb06 only. The E columns are from
+``make synth-e-<unit>``, and an empty E cell was not run:
 
 ===================  ======  ======  ======  ======  =======  =======  =======  =============================================
 Unit                 Cells   WC      WC      BC      BC hold  BC hold  Failing  Worst path
@@ -2346,9 +2347,9 @@ Unit                 Cells   WC      WC      BC      BC hold  BC hold  Failing  
   address with the request. One gate drove the address pins of all 96 BTB
   macros before.
 
-The F0 change is not exact at the ports. In a cycle that takes an early
-redirect while an override is pending, F0 now looks up the override target,
-which allocates nothing. The micro-BTB array reads counted by
+The new F0 differs from the old one in one case. In a cycle that takes an
+early redirect while an override is pending, F0 now looks up the override
+target, which allocates nothing. The micro-BTB array reads counted by
 ``make test-top`` rise by one in some runs, and the loop-buffer hit count of
 ``bare_br_hash`` and ``smc_btb_sv39`` in build E differs by one. Verdicts
 and cycle counts are unchanged.
@@ -2372,9 +2373,9 @@ which is the one-cycle micro-BTB loop.
 Predecode, loop buffer and fetch arrays
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The loop-buffer figures after are from commit 514a234. ``make
-synth-e-hf_lbuf`` failed at 1,301 endpoints of ``hf_lbuf`` and 555 of its
-capture module on 8f99ea3, and fails at 57 and 95 after.
+The loop-buffer figures after are from commit 514a234.
+``make synth-e-hf_lbuf`` failed at 1,301 endpoints of ``hf_lbuf`` and 555
+of its capture module on 8f99ea3, and fails at 57 and 95 after.
 
 =========================  =======  =======  ========  ========  =======  ======  =======  =======
 Run                        Cells    Cells    WC        WC        BC       BC      Failing  Failing
@@ -2437,12 +2438,12 @@ Electrical repair
 
 The timing step's ``repair_design`` inserts no buffers on the unplaced
 netlist. In ``make synth-hf_uopc_cache`` on cafec3a it finds 45 slew and
-5 capacitance violations and repairs them by resizing 16 gates. A net that
-drives many macro pins is therefore timed unbuffered. On 8f99ea3 the
+5 capacitance violations and resizes 16 gates, with no buffer added. A net
+that drives many macro pins is therefore timed unbuffered. On 8f99ea3 the
 ``rd_set`` input of ``hf_uopc_cache`` drove 78 macro address pins besides
 the set compare, and the net alone cost 1,252.7 ps. The changes of
-``hf_uopc_cache``, ``hf_btb``, ``hf_ghist`` and ``hf_tage_sc`` above give
-each such group of macro pins a gate of its own.
+``hf_uopc_cache`` and ``hf_btb`` above give each such group of macro pins a
+gate of its own.
 
 Hold at BC
 ~~~~~~~~~~
