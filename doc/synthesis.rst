@@ -1878,18 +1878,18 @@ lookup answer leaves its registers at 108.7 ps.
 ``make synth-hf_icache`` on each step (WC setup unless named; 12 macros in
 every run):
 
-=======  ======  ===========  ============  ===========  ========  ============
-Commit   Cells   Worst slack  Total         Failing      BC setup  Hold WC / BC
-                 (ps)         negative      endpoints    (ps)      (ps)
-                              slack (ps)
-=======  ======  ===========  ============  ===========  ========  ============
-b4b97d2  64,198  -684.5       not recorded  274          -329.0    met
-d7e9e87  65,842  -486.0       -34,851.9     267          +88.2     +35.7 / +0.9
-d418aa3  62,761  -207.5       -49,069.3     263          +166.7    +37.8 / +2.1
-db0b638  63,071  -95.0        -19,045.5     not counted  +191.1    +32.8 / -0.7
-4e9504f  62,329  -122.8       -22,719.2     not counted  +187.1    +38.5 / +2.1
-7257a70  61,862  -116.1       -25,108.2     258          +155.5    +32.5 / +2.1
-=======  ======  ===========  ============  ===========  ========  ============
+=========  ======  ===========  ============  ===========  ========  ============
+Commit     Cells   Worst slack  Total         Failing      BC setup  Hold WC / BC
+                   (ps)         negative      endpoints    (ps)      (ps)
+                                slack (ps)
+=========  ======  ===========  ============  ===========  ========  ============
+b4b97d2    64,198  -684.5       not recorded  274          -329.0    met
+d7e9e87    65,842  -486.0       -34,851.9     267          +88.2     +35.7 / +0.9
+d418aa3    62,761  -207.5       -49,069.3     263          +166.7    +37.8 / +2.1
+db0b638    63,071  -95.0        -19,045.5     not counted  +191.1    +32.8 / -0.7
+4e9504f    62,329  -122.8       -22,719.2     not counted  +187.1    +38.5 / +2.1
+7257a70    61,862  -116.1       -25,108.2     258          +155.5    +32.5 / +2.1
+=========  ======  ===========  ============  ===========  ========  ============
 
 The steps change the following:
 
