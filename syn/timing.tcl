@@ -1,9 +1,10 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# Slew and capacitance repair by gate sizing and buffering, as the flow does before
-# placement, so that a minimum-size gate driving a wide enable is not counted as logic
-# depth. The netlist is not written back.
+# Slew and capacitance repair, as the flow does before placement, so that a
+# minimum-size gate driving a wide enable is not counted as logic depth. Without
+# placement it only sizes gates and inserts no buffer, so a net with many loads is
+# timed unbuffered. The netlist is not written back.
 repair_design
 
 set design $::env(DESIGN_NAME)
