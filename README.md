@@ -182,7 +182,7 @@ measured by `make synth-hf_ifu` (`doc/synthesis.rst`). The branch kernels are
 | Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.7%, 98.1%, 98.8% | met |
 | Icache data-way reads per fetch block | at most 1.2 | 0.052 | met |
 | TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.8% | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -827.8 ps at WC and +0.8 ps at BC with the reset paths timed, hold met at both corners (`make synth-hf_ifu`, run 10, commit 146522a); -984.1 ps on d90e496 before the restage of run 9, -1,116.0 ps in run 8 and -931.3 ps in run 7 | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -827.8 ps at WC and +0.8 ps at BC with the reset paths timed, hold met at both corners (`make synth-hf_ifu`, commit 146522a, not run on the current RTL); units alone in the Known issues | missed |
 
 `make test-top` also prints the array reads per block of every predictor
 structure and of the icache and micro-op cache (the bimodal, tagged and
@@ -210,7 +210,7 @@ and are shown for comparison.
 | Micro-ops from the loop buffer on the loop kernels | at least 85% | 96.3%, 84.8%, 79.1%; 86.5% on a loop whose back edge straddles a window (`lb_edge_straddle`) | missed |
 | Icache data-way reads per fetch block | at most 1.2 | 0.791 | met |
 | TAGE-SC-L mispredicts relative to a gshare of E's predictor storage on the branch kernels | at most 60% | 73.7% (model, `make test-pred-gshare`; 72.4% with the best rule options, not built) | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,372.6 ps at WC and +52.5 ps at BC with the reset paths timed, hold met at both corners (`make synth-e-hf_ifu`, commit edad5f2); -1,523.8 ps on 91aa6ab, whose rejoin flag came from the drop broadcast, -1,378.6 ps on 529af94 before the whole-block writes, -1,085.0 ps on 783fdf4 before the write queue and the changes of the loop-buffer paths | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -1,042.3 ps at WC and +24.8 ps at BC with the reset paths timed, hold met at both corners (`make synth-e-hf_ifu`, commit fe30398); -1,372.6 ps on 8f99ea3 | missed |
 
 ## Known issues
 
@@ -251,67 +251,53 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   about 1%. The loop override gains 42 mispredicts on `br_sort` and loses 33
   on `br_interp` and 76 on `br_hash`, and it never catches the eight-step
   hash-chain exit of `br_hash` that a model without speculation catches.
-- The clock is missed. The design was restaged to the timing budget of
-  `doc/architecture.rst` (unit outputs from flops settled by 625 ps, no path
-  through three units, a late input only clears valid bits), with 250 ps of
-  setup uncertainty for wire delay, and the four whole-design runs of `make
-  synth-hf_ifu` after the restaging still fail setup at WC. Run 5 (commit
-  b961101) gave -2,363.9 ps. Run 6 (commit b5f74f2, without the later
-  decode change and the STATUS fix) gives 911,578 cells, 169 macros and
-  -1,623.5 ps at WC (24.3 million ps total), with setup at BC and hold at
-  both corners met. Runs 7 and 8, with the reset paths timed, give
-  -931.3 ps (commit 0bfb6e4) and -1,116.0 ps (commit c29443e, 855,148 cells,
-  289 macros), both on a path from the bimodal index register of `hf_tage`
-  at F2 into the issue slot of the fetch buffer. Run 9 (commit 3ce8e40,
-  862,026 cells) compares the loop predictor's tags in F1 and gives
-  -824.5 ps, on the early-redirect path from `hf_uopc_deliver` into the
-  metadata macros of `hf_ftq_train`, and run 10 (commit 146522a, with the
-  direction-training change) gives -827.8 ps on the same path. Run 6's worst
-  path runs
-  from the early-redirect valid of
-  `hf_uopc_deliver` through the redirect merge, the FTQ read of the
-  redirected entry and F2 back into the delivery stage and the fetch
-  buffer, the loop that the registered fetch head and a registered early
-  redirect would cut. Every unit with failing endpoints in run 6 is below,
-  with its worst setup slack at WC there and its latest figure alone against
-  the budget, from `make synth-<unit>` on the commit named (build E's
-  `make synth-e-<unit>` in parentheses). The Synthesis document gives these
-  runs in section "Units alone on main 8f99ea3 and after restaging". Nearly
-  every endpoint that fails alone is an output reached from an input in the
-  same cycle, which only a change of the cycle in which a port is driven or
-  used can remove. Plans for those changes were reviewed (Design review,
-  "Port-timing plans for the unit budget"), and none is built. A unit that
-  meets alone fails in the design on paths that enter it from another unit
-  in the same cycle.
+- The clock is missed in both builds. `make synth` checks the whole design
+  against 2,500 ps with 250 ps of setup uncertainty, and each unit alone
+  against the timing budget of `doc/architecture.rst` (unit outputs
+  settled by 625 ps, no path from a unit input to a unit output, a late
+  input only clears valid bits). Build P's whole design was last
+  synthesized on commit 146522a (`make synth-hf_ifu`, 862,001 cells,
+  289 macros): -827.8 ps at WC and +0.8 ps at BC, hold met, on the
+  early-redirect path from `hf_uopc_deliver` into the metadata macros of
+  `hf_ftq_train`. It was not run on the RTL of this README, because it
+  needs about 18 GB for 75 minutes. Build E's whole design is in the item
+  below. The table gives every unit with failing endpoints, with its worst
+  setup slack at WC inside build E's whole design on commit fe30398 (`make
+  synth-e-hf_ifu`) and its latest figure alone against the budget, from
+  `make synth-<unit>` on the commit named (build E's `make synth-e-<unit>`
+  in parentheses). The Synthesis document gives the unit runs in section
+  "Units alone on main 8f99ea3 and after restaging". Nearly every endpoint
+  that fails alone is an output reached from an input in the same cycle,
+  which only a change of the cycle in which a port is driven or used can
+  remove. Plans for those changes were reviewed (Design review, "Port-timing
+  plans for the unit budget"); every one was found unsound or missing a
+  target as written, and none is built.
 
-| Unit | Run 6, in the design (ps) | Alone (ps) | Commit |
+| Unit | In the design, E (ps) | Alone (ps) | Commit |
 |---|---|---|---|
-| `hf_fetch_buffer` | -1,623.5 | +144.2 (+140.1) | 6e8d590 |
-| `hf_uopc_queue` | -1,590.2 | +233.7 (+301.0), and +146.0 inside `make synth-hf_uopc` | 3fb63e7 |
-| `hf_uopc_deliver` | -1,208.5 | -672.7 (-708.6), inputs to outputs (case U1), run before its drop broadcast took 1,000 ps | 3fb63e7 |
-| `hf_fetch_issue` | -1,126.4 | -540.1 (-637.5) | 6e8d590 |
-| `hf_fetch_waypred` | -1,051.0 | -567.7 (-542.7) | 6e8d590 |
-| `hf_fetch` (own logic) | -1,017.3 | -895.2 (-1,041.2), whole `hf_fetch` | 6e8d590 |
-| `hf_fetch_outq` | -993.5 | +262.7 (+262.7) | 6e8d590 |
-| `hf_fetch_track` | -934.5 | -576.8 (-552.4) | 6e8d590 |
-| `hf_ftq_train` and its arrays | -854.2 | met inside `make synth-hf_ftq` (+105 or more) | 74444fb |
-| `hf_ctl` | -750.0 | +393.9 (+393.9) | 8f99ea3 |
-| `hf_ras` | -700.1 | +369.9 | 03afb06 |
-| `hf_ftq` | -675.0 | -875.9 (-957.0), hold -22.8 at BC | 74444fb |
-| `hf_uopc_ibuf` | -656.7 | +373.8 (+375.7) | 3fb63e7 |
-| `hf_tage` | -644.6 | -558.6 (-526.9) | 03afb06 |
-| `hf_ittage` | -632.0 | +451.2 | 03afb06 |
-| `hf_ghist` | -427.2 | +76.6 (+81.0) | 03afb06 |
-| `hf_ubtb` | -411.6 | -613.3 (-646.6) | 03afb06 |
-| `hf_btb` | -266.9 | +382.2 (+369.8) | 03afb06 |
-| `hf_uopc_fill` | -247.4 | +116.9 | 8f99ea3, cafec3a |
-| `hf_ifu` (top-level logic) | -179.8 | | |
-| `hf_bpu_sweep` | -176.7 | +301.0 | 03afb06 |
-| `hf_bpu_pred` | -55.8 | -834.9, not run alone after its later changes | 3ce8e40 |
-| `hf_bpu_f0` | -45.0 | -911.6 (-894.6), inputs to outputs | 03afb06 |
-| `hf_pdec` | -22.8 | -690.9 (-689.8) | 8f99ea3 |
-| `hf_bpu` (own logic) | -12.9 | -840.4 (-886.3), whole `hf_bpu` | 03afb06 |
-| `hf_lbuf` (build E only) | not in run 6 | (-1,142.5) | 514a234 |
+| `hf_uopc` with `hf_lbuf` (E) | -1,042.3 | (-1,142.5) for `hf_lbuf` | 514a234 |
+| `hf_fetch_buffer` | -914.1 | +144.2 (+140.1) | 6e8d590 |
+| `hf_ftq` | -795.1 | -875.9 (-957.0), hold -22.8 at BC | 74444fb |
+| `hf_ftq_train` and its arrays | -660.4 | met inside `make synth-hf_ftq` (+105 or more) | 74444fb |
+| `hf_fetch` (own logic) | -562.9 | -895.2 (-1,041.2), whole `hf_fetch` | 6e8d590 |
+| `hf_fetch_issue` | -527.0 | -540.1 (-637.5) | 6e8d590 |
+| `hf_fetch_waypred` | -422.4 | -567.7 (-542.7) | 6e8d590 |
+| `hf_btb` | -291.2 | +382.2 (+369.8) | 03afb06 |
+| `hf_ghist` | -240.8 | +76.6 (+81.0) | 03afb06 |
+| `hf_ifu` (top-level logic) | -239.4 | | |
+| `hf_ras` | -196.0 | +369.9 | 03afb06 |
+| `hf_tage` | -137.1 | -558.6 (-526.9) | 03afb06 |
+| `hf_uopc_queue` | -109.2 | +233.7 (+301.0), and +146.0 inside `make synth-hf_uopc` | 3fb63e7 |
+| `hf_bpu_sweep` | -4.7 | +301.0 | 03afb06 |
+| `hf_uopc_deliver` | +39.3 | -672.7 (-708.6), inputs to outputs (case U1), run before its drop broadcast took 1,000 ps | 3fb63e7 |
+| `hf_fetch_track` | met | -576.8 (-552.4) | 6e8d590 |
+| `hf_ubtb` | met | -613.3 (-646.6) | 03afb06 |
+| `hf_bpu_f0` | met | -911.6 (-894.6), inputs to outputs | 03afb06 |
+| `hf_bpu_pred` | met | -834.9, not run alone after its later changes | 3ce8e40 |
+| `hf_bpu` (own logic) | met | -840.4 (-886.3), whole `hf_bpu` | 03afb06 |
+| `hf_pdec` | met | -690.9 (-689.8) | 8f99ea3 |
+| `hf_uopc_cache` (P only) | | -1,147.8 | cafec3a |
+| `hf_icache` | met | -104.4 (-143.5) | 8f99ea3 |
 
 - The reset paths are timed at both corners with no exception, and
   `rst_n` is kept out of data selects and enables. Alone, `make synth-hf_bpu`
@@ -389,47 +375,18 @@ Targets missed in build E (figures from `make test-top-e`,
   allocations, no corrector reversal of a saturated counter, `theta`
   starting at 16) gives 72.4%, mostly on `br_interp`. The options exist
   only in the model, and the reasons given for P above apply.
-- Build E misses the clock after two attempts. `make synth-e-hf_ifu` gave
-  -2,406.4 ps at WC on commit edc13f1 and -2,340.7 ps on 052e168. The
-  second attempt selects the early redirect last in the redirect broadcast,
-  the F2 discard and the delivery checks, without moving any event to
-  another cycle, and gives 732,468 cells, 62 macros, -1,869.8 ps at WC
-  (14.9 million ps total) and -15.0 ps at BC, with hold met at both corners
-  (commit 03aa1d9). The worst path still runs from the early-redirect valid
-  of `hf_uopc_deliver` through the redirect merge, the FTQ, F0 and the
-  micro-BTB and the FTQ's allocation bypass into the IF0 lookup of the loop
-  buffer. Cutting it needs an architecture change that was not built: the
-  early redirect taken from a register a cycle later, as the backend
-  redirect is, or the registered fetch head. The failing units are listed
-  in `doc/synthesis.rst`. A later run on commit 1e641f2, with the changes
-  made since (the return-stack check of the delivery stage, the fetch issue
-  fix, the loop-buffer rules, the fetch hold), gives -2,298.2 ps at WC and
-  -132.8 ps at BC, hold met, on the same early-redirect path into the
-  loop buffer's fresh flag and capture pointers, and one on commit 2cf5c20
-  with the enclosing-loop capture, the final-prediction wait and the IF1
-  hold gives -2,291.2 ps at WC and -166.8 ps at BC, hold met, into the
-  overflow tail of the capture, and d90e496 gives -2,439.8 ps and -270.4 ps.
-  The capture rules are now formed from flops for each outcome of the
-  cycle's loop-buffer issue and redirect, which only select at the
-  registers, and commit 783fdf4 gives -1,085.0 ps at WC and +52.3 ps at BC,
-  hold met. With the capture split into three modules (bc23b44) and the
-  write queue and the other changes of the loop-buffer paths (5f4cba4) it
-  gives -1,332.7 ps at WC and +42.9 ps at BC, hold met, and on 529af94,
-  whose fetch takes an overridden block's FTQ pointer from the fetch
-  buffer, -1,378.6 ps and +37.5 ps. With the whole-block writes of the
-  write queue (a3934db) it gives 679,760 cells, -1,431.7 ps and +37.7 ps,
-  and with the rejoin and the read behind a first half (91aa6ab, with the
-  rejoin flag still formed from the drop broadcast) 677,196 cells,
-  -1,523.8 ps at WC and -26.9 ps at BC, hold met, with the fetch buffer at
-  -1,426.7 ps, the FTQ at -1,337.0 ps and `hf_fetch_issue` at -1,032.3 ps.
-  With the rejoin flag formed from registers (edad5f2) it gives 677,517
-  cells, 172 macros, -1,372.6 ps at WC (4.7 million ps total) and +52.5 ps
-  at BC, hold met, with the fetch buffer at -1,318.4 ps, the FTQ at
-  -1,233.0 ps and `hf_fetch_issue` at -907.5 ps.
-  The path from the
-  early-redirect valid into the loop buffer still passes more than two
-  units in one cycle, and the FTQ head now waits on the loop buffer's
-  lookup.
+- Build E misses the clock. `make synth-e-hf_ifu` on commit fe30398 gives
+  670,960 cells, 172 macros, -1,042.3 ps at WC (2.2 million ps total) and
+  +24.8 ps at BC, hold met at both corners, with the reset paths at
+  -239.4 ps at WC. Its worst path runs from the backend redirect port
+  (`s_redirect_valid`) into the write enables of the loop buffer's record
+  rows. On 8f99ea3, before the unit restaging listed above, it gave
+  677,517 cells and -1,372.6 ps at WC (4.7 million ps total), from the
+  early-redirect valid of `hf_uopc_deliver` into the same registers. The
+  remaining paths cross several units in one cycle (the redirect merge,
+  the FTQ, F0 and the micro-BTB, the FTQ's allocation bypass and the IF0
+  lookup of the loop buffer), which the registered fetch head or another
+  port-timing change would cut; none is built.
 
 Failing tests, listed in `TOP_XFAIL` (dv/top/tests.mk) with their reasons.
 Each listing names the failure class it waives (a missed bound, a cover
