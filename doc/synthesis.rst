@@ -561,7 +561,7 @@ whose head now waits on the loop buffer's lookup through ``fq_ready``, and
 ``hf_fetch_issue`` (-879.7 ps, 394). The changes add about 25,000
 cells.
 
-The latest run of ``make synth-e-hf_ifu`` is on commit 529af94, whose RTL
+A run of ``make synth-e-hf_ifu`` on commit 529af94, whose RTL
 differs from 5f4cba4 only in fetch: ``hf_fetch_issue`` takes the FTQ pointer
 of an overridden block from the fetch buffer instead of a copy of its own.
 It took 17 minutes in Yosys and peaked at 2.5 GB. It gives 662,640 cells and
@@ -572,6 +572,42 @@ BC). The reset paths give -228.4 ps at WC and +37.5 ps at BC for setup and
 the write enables of the slot banks. The next units at WC are the fetch
 buffer (-1,209.3 ps, 548 failing endpoints), ``hf_ftq`` (-1,196.3 ps, 1,533)
 and ``hf_fetch_issue`` (-876.9 ps, 366).
+
+The latest run of ``make synth-e-hf_ifu`` is on commit fe30398, which has
+the unit restaging of section "Units alone on main 8f99ea3 and after
+restaging". On main 8f99ea3 the same target gave 677,517 cells, a worst
+setup slack of -1,372.6 ps at WC (4.7 million ps total) and +52.5 ps at BC.
+On fe30398 its Yosys step took 64 minutes on the loaded machine and peaked
+at 4.5 GB. It gives 670,960 cells and 172 macros, a worst setup slack of
+-1,042.3 ps at WC (2.2 million ps total) and +24.8 ps at BC, and hold met
+at both corners (+34.4 ps at WC, +3.0 ps at BC). The reset paths give
+-239.4 ps at WC and +24.8 ps at BC for setup and +179.3 ps and +111.5 ps
+for hold. The worst path runs from ``s_redirect_valid`` into the write
+enables of the loop buffer's record rows. Units with failing endpoints at
+WC:
+
+===============================  ==========  ========
+Unit                             WC (ps)     Failing
+===============================  ==========  ========
+``u_uopc`` (with ``hf_lbuf``)    -1,042.3    1,605
+``u_fetch/u_track/u_buffer``     -914.1      584
+``u_ftq``                        -795.1      466
+``u_ftq/u_train/u_meta``         -660.4      16
+``u_ftq/u_train/u_pd``           -655.2      4
+``u_ftq/u_train``                -646.7      183
+``u_fetch``                      -562.9      6
+``u_fetch/u_issue``              -527.0      403
+``u_fetch/u_track/u_waypred``    -422.4      59
+``u_bpu/u_pred/u_btb``           -291.2      672
+``u_bpu/u_ghist``                -240.8      350
+(top)                            -239.4      9
+``u_bpu/u_ras``                  -196.0      1,536
+``u_bpu/u_pred/u_tage``          -137.1      228
+``u_uopc/u_queue``               -109.2      4,407
+``u_bpu/u_sweep``                -4.7        1
+===============================  ==========  ========
+
+Build P's whole design was not synthesized on this RTL.
 
 Run 5 is ``make synth-hf_ifu`` on commit b961101, which has the restaged
 TAGE, control unit, fetch pipeline, FTQ, prediction side and micro-op cache
