@@ -25,6 +25,7 @@ all: lint test elab
 -include dv/progs.mk
 -include dv/*/tests.mk
 include syn/synth.mk
+include syn/pnr.mk
 
 RTL_E_F := rtl/hf_ifu_e.f
 

@@ -16,7 +16,8 @@ export VERILOG_FILES ?= $(HF_RTL_FILES) \
                         $(HF_ROOT)/rtl/ram/hf_ram_sp_asap7.v \
                         $(HF_ROOT)/rtl/ram/hf_ram_1r1w_asap7.v
 export VERILOG_INCLUDE_DIRS = $(HF_ROOT)/rtl/include
-export VERILOG_DEFINES = -D HF_ASAP7_MACROS $(patsubst +define+%,-D %,$(filter +define+%,$(HF_LIST)))
+export VERILOG_DEFINES = -D HF_ASAP7_MACROS $(patsubst +define+%,-D %,$(filter +define+%,$(HF_LIST))) \
+                         $(if $(HF_LAYOUT_REDUCED),-D HF_LAYOUT_REDUCED)
 export SDC_FILE = $(HF_ROOT)/syn/constraints.sdc
 
 # synthesis
@@ -42,3 +43,7 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# layout
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60

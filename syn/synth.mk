@@ -9,38 +9,43 @@ SYN_ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
 
 .PHONY: synth synth-units synth-e
 
-# at most two runs at once to bound memory use, and a failed design does not
-# stop the others, so the summary covers every design and then fails on any
-# missing result or negative slack
-synth: SYN_RUN := $(SYN_DESIGNS)
-synth-units: SYN_RUN := $(SYN_UNITS)
-synth synth-units:
-	mkdir -p $(SYN_DIR)
-	-$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 -k $(SYN_RUN:%=synth-%)
-	@echo "design cells macros wc_setup_wns wc_setup_tns wc_hold_wns wc_hold_tns bc_setup_wns bc_setup_tns bc_hold_wns bc_hold_tns wc_reset_setup wc_reset_hold bc_reset_setup bc_reset_hold" > $(SYN_DIR)/summary.txt
-	@for design in $(SYN_RUN); do \
-	  row=$(SYN_DIR)/reports/asap7/$$design/base/hf_summary.txt; \
-	  if [ -s $$row ]; then cat $$row; \
-	  else echo "$$design FAILED: $$(grep -m1 -E '^Error|\[ERROR|: error:' $(SYN_DIR)/$$design.log)"; fi; \
-	done >> $(SYN_DIR)/summary.txt
-	@cat $(SYN_DIR)/summary.txt
-	@! grep -q -e FAILED -e '^hf_.* -[0-9]' $(SYN_DIR)/summary.txt
+SYN_HEADER = build design cells macros wc_setup_wns wc_setup_tns wc_hold_wns wc_hold_tns \
+             bc_setup_wns bc_setup_tns bc_hold_wns bc_hold_tns wc_reset_setup wc_reset_hold \
+             bc_reset_setup bc_reset_hold
 
-# Build E runs under the flow variant e, beside the P runs of the same module, and
-# reports in summary_e.txt. synth-e-hf_ifu is the E variant of synth-hf_ifu.
+# Build E runs under the flow variant e, beside the P runs of the same module.
+# synth-e-hf_ifu is the E variant of synth-hf_ifu.
 SYN_E_RUN ?= hf_ifu hf_bpu hf_tage hf_ghist hf_ftq hf_fetch hf_pdec hf_uopc hf_lbuf \
              hf_uopc_deliver hf_ctl
-synth-e:
+
+# Each design writes its summary row apart, and a missing row names the first
+# error of its log. $(1) is the build, $(2) the designs, $(3) the flow variant
+# and $(4) the log suffix.
+define syn_rows
+for design in $(2); do \
+  row=$(SYN_DIR)/reports/asap7/$$design/$(3)/hf_summary.txt; \
+  if [ -s $$row ]; then sed '1s/^/$(1) /' $$row; \
+  else echo "$(1) $$design FAILED: $$(grep -m1 -E '^Error|\[ERROR|: error:' $(SYN_DIR)/$$design$(4).log)"; fi; \
+done
+endef
+
+# At most two runs at once to bound memory use, and a failed design does not
+# stop the others, so the summary covers every design of both builds and then
+# fails on any missing result or negative slack. The whole design of P runs
+# first because it takes longest.
+synth: SYN_P_RUN := $(SYN_DESIGNS)
+synth: SYN_E_DESIGNS := $(SYN_E_RUN)
+synth-units: SYN_P_RUN := $(SYN_UNITS)
+synth-e: SYN_E_DESIGNS := $(SYN_E_RUN)
+synth synth-units synth-e:
 	mkdir -p $(SYN_DIR)
-	-$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 -k $(SYN_E_RUN:%=synth-e-%)
-	@echo "design cells macros wc_setup_wns wc_setup_tns wc_hold_wns wc_hold_tns bc_setup_wns bc_setup_tns bc_hold_wns bc_hold_tns wc_reset_setup wc_reset_hold bc_reset_setup bc_reset_hold" > $(SYN_DIR)/summary_e.txt
-	@for design in $(SYN_E_RUN); do \
-	  row=$(SYN_DIR)/reports/asap7/$$design/e/hf_summary.txt; \
-	  if [ -s $$row ]; then cat $$row; \
-	  else echo "$$design FAILED: $$(grep -m1 -E '^Error|\[ERROR|: error:' $(SYN_DIR)/$${design}_e.log)"; fi; \
-	done >> $(SYN_DIR)/summary_e.txt
-	@cat $(SYN_DIR)/summary_e.txt
-	@! grep -q -e FAILED -e '^hf_.* -[0-9]' $(SYN_DIR)/summary_e.txt
+	-$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 -k \
+	  $(SYN_P_RUN:%=synth-%) $(SYN_E_DESIGNS:%=synth-e-%)
+	@echo "$(strip $(SYN_HEADER))" > $(SYN_DIR)/summary.txt
+	@$(call syn_rows,P,$(SYN_P_RUN),base,) >> $(SYN_DIR)/summary.txt
+	@$(call syn_rows,E,$(SYN_E_DESIGNS),e,_e) >> $(SYN_DIR)/summary.txt
+	@cat $(SYN_DIR)/summary.txt
+	@! grep -q -E -e ' FAILED' -e '^[PE] hf_.* -[0-9]' $(SYN_DIR)/summary.txt
 
 SYN_ORFS_E = $(SYN_ORFS) FLOW_VARIANT=e HF_FILE_LIST=rtl/hf_ifu_e.f
 

@@ -461,4 +461,32 @@
 `define HF_OP_FMV_D_X 8'd160
 `define HF_OP_FAULT 8'd254
 
+// reduced sizes of the layouts past the cell limit
+`ifdef HF_LAYOUT_REDUCED
+`undef HF_FTQ_DEPTH
+`define HF_FTQ_DEPTH 16
+`undef HF_UBTB_ENTRIES
+`define HF_UBTB_ENTRIES 16
+`undef HF_RAS_DEPTH
+`undef HF_RAS_PTR_W
+`define HF_RAS_DEPTH 8
+`define HF_RAS_PTR_W 3
+`undef HF_LOOP_ENTRIES
+`define HF_LOOP_ENTRIES 8
+`undef HF_UC_SETS
+`undef HF_UC_SET_W
+`define HF_UC_SETS 8
+`define HF_UC_SET_W 3
+`ifdef HF_BUILD_E
+`undef HF_LB_UOPS
+`undef HF_LB_POS_W
+`undef HF_LB_ROWS
+`undef HF_LB_ROW_W
+`define HF_LB_UOPS 24
+`define HF_LB_POS_W 5
+`define HF_LB_ROWS 3
+`define HF_LB_ROW_W 2
+`endif
+`endif
+
 `endif
