@@ -10,9 +10,10 @@ PNR_P_LAYOUTS := p-hf_ctl p-hf_ubtb p-hf_ras p-hf_btb p-hf_ittage p-hf_bpu_f0 p-
                  p-hf_prefetch p-hf_fetch_issue p-hf_fetch_track p-hf_pdec p-hf_uopc_decode \
                  p-hf_uopc_ibuf p-hf_uopc_queue pr-hf_uopc_cache p-hf_uopc_fill p-hf_uopc_deliver
 PNR_E_LAYOUTS := e-hf_ctl e-hf_ubtb e-hf_btb e-hf_bpu_f0 e-hf_bpu_redirect e-hf_tage_loop \
-                 e-hf_tage_sc e-hf_tage_table e-hf_tage_train er-hf_ghist er-hf_ftq e-hf_icache \
+                 e-hf_tage_sc e-hf_tage_table e-hf_tage_train e-hf_ghist er-hf_ftq e-hf_icache \
                  e-hf_fetch_issue e-hf_fetch_track e-hf_pdec e-hf_uopc_ibuf e-hf_uopc_queue \
-                 e-hf_uopc_write_queue e-hf_uopc_deliver er-hf_lbuf
+                 e-hf_uopc_write_queue e-hf_uopc_deliver e-hf_lbuf_capture_lanes \
+                 e-hf_lbuf_capture_rules
 PNR_LAYOUTS ?= $(PNR_P_LAYOUTS) $(PNR_E_LAYOUTS)
 PNR_JOBS ?= 2
 PNR_CORES ?= 4
@@ -40,12 +41,13 @@ PNR_GATE_CHECKS ?= gate-reset gate-top
 # and then fails on any missing row, negative slack, violation or open net
 pnr:
 	mkdir -p $(PNR_DIR)
-	-$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(PNR_JOBS) -k $(PNR_LAYOUTS:%=pnr-%)
+	$(if $(PNR_LAYOUTS),-$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(PNR_JOBS) -k \
+	  $(PNR_LAYOUTS:%=pnr-%))
 	@echo "$(strip $(PNR_HEADER))" > $(PNR_DIR)/summary.txt
 	@for layout in $(PNR_LAYOUTS); do \
 	  if [ -s $(PNR_DIR)/$$layout.row ]; then cat $(PNR_DIR)/$$layout.row; \
 	  else echo "$$layout FAILED: $$(grep -h -m1 -E '^Error|\[ERROR|: error:|Command exited' \
-	    $(PNR_DIR)/$$layout.log $(PNR_DIR)/$$layout.time 2>/dev/null)"; fi; \
+	    $(PNR_DIR)/$$layout.log $(PNR_DIR)/$$layout.time 2>/dev/null | head -1)"; fi; \
 	done >> $(PNR_DIR)/summary.txt
 	@for check in $(PNR_GATE_CHECKS); do \
 	  if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $$check > $(PNR_DIR)/$$check.log 2>&1; \
