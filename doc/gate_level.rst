@@ -17,7 +17,7 @@ Target              Runs
 ``gate-reset``      ``gate-reset-p`` and ``gate-reset-e``
 ``gate-reset-<b>``  The reset check on the netlist of build ``<b>`` (``p`` or ``e``)
 ``gate-top``        ``gate-top-p`` and ``gate-top-e``
-``gate-top-<b>``    The cell check, the flattening and the top-level program on the
+``gate-top-<b>``    The cell check, the Verilator build and the top-level program on the
                     netlist of build ``<b>``
 ==================  ==============================================================
 
@@ -84,17 +84,22 @@ Top-level program on the netlist
 --------------------------------
 
 Verilator does not read the platform's cell models, whose flops are
-user-defined primitives. The netlist is therefore read by Yosys together with
-the WC Liberty files of the standard cells (``read_liberty
--ignore_miss_func``), flattened onto the cells' Liberty functions, and written
-again as ``build/gate/<b>/netlist.v`` (``dv/gate/flatten.tcl``). The macros stay
-instances and take their Liberty pin lists. A cell whose function is missing
-leaves a net undriven and stops the flattening at Yosys's ``check -assert``.
+user-defined primitives. Yosys reads the WC Liberty files of the standard cells
+(``read_liberty -ignore_miss_func``) and writes each cell's Liberty function as a
+Verilog module, which takes the place of the cell model. Before the build,
+``dv/gate/cell_check.py`` compares the Liberty function of every cell type that
+the netlist uses with the platform's Verilog model of the cell in Icarus: every
+input vector of a combinational cell and 256 random clocked steps of a flop. A
+cell without a Liberty function, or a single differing output, fails the
+target.
 
-Before the flattening, ``dv/gate/cell_check.py`` compares the Liberty function
-of every cell type that the netlist uses with the platform's Verilog model of
-the cell in Icarus: every input vector of a combinational cell and 256 random
-clocked steps of a flop. A single differing output fails the target.
+The netlist keeps the module hierarchy of the hierarchical synthesis (81
+modules in build E). Read whole, it took Verilator more than 10 GB before
+elaboration had finished, so it is built with ``--hierarchical`` instead
+(``dv/gate/gate.vlt``). ``dv/gate/split_netlist.py`` writes every module of
+the netlist and every Liberty cell to a file of its own name, found through
+Verilator's ``-y`` search, so that each module is verilated on its own with
+only the cells it uses. The top module is renamed ``hf_ifu_netlist``.
 
 ``dv/gate/hf_ifu_gate.sv`` places the netlist under the module name
 ``hf_ifu`` that ``tb_top`` instantiates. ``tb_top`` reads a few signals inside
@@ -107,18 +112,48 @@ the trace and no port rule of ``tb_top`` or of the AXI and walker models failed.
 
 The following testbench parts need the RTL hierarchy and are left out:
 
-==========================================  =========================================
-Left out                                    Reason
-==========================================  =========================================
-Bound checkers of the units (``dv/*/``      Bound to RTL modules that the flattened
-``hf_*_checker.sv`` of the top-level         netlist does not contain
-build)
-Predictor monitors (``dv/pred/*_mon.sv``)   Compare internal predictor state with the
-                                            transaction-level model
-Power monitor (``dv/top/hf_power_mon.sv``)  Counts array enables inside the units
-Loop-buffer monitor (E)                     Runs the loop-buffer model on internal
-                                            signals; its package is kept
-==========================================  =========================================
+=============================  ==================================================
+Left out                       Reason
+=============================  ==================================================
+Bound checkers of the units    Bound to RTL modules and their internal signals,
+                               which the netlist does not contain
+Predictor monitors             Compare internal predictor state with the
+                               transaction-level model
+Power monitor                  Counts array enables inside the units
+Loop-buffer monitor (E)        Runs the loop-buffer model on internal signals,
+                               only its package is kept
+=============================  ==================================================
+
+The checkers are the ``hf_*_checker.sv`` files of ``TOP_CHECKERS`` and
+``TOP_E_CHECKERS`` in ``dv/top/tests.mk``, the monitors are ``dv/pred/*_mon.sv``,
+``dv/top/hf_power_mon.sv`` and ``dv/top/hf_tb_lbuf_mon.sv``. What remains is
+``tb_top`` with its port assertions, the backend model and scoreboard, and the
+AXI and walker models with their own protocol checks.
 
 The predictor models therefore report no checks on the netlist, and the
 figures that the top-level suite takes from them are not measured here.
+
+Results
+-------
+
+The netlist of build E was synthesized by ``make synth-e-hf_ifu`` from commit
+8f99ea3 and holds 677,517 cell and module instances, 172 of them macros
+(140 ``fakeregfile_128x64``, 20 ``fakeregfile_64x64``, 8 ``fakeram7_256x256``
+and 4 ``fakeram7_256x32``). No netlist of build P was available when these
+runs were made, so ``gate-reset-p`` and ``gate-top-p`` have not been run.
+
+==================  =====  ==================================================  ============
+Target              Build  Result                                              Time, memory
+==================  =====  ==================================================  ============
+``gate-reset-e``    E      Passed. Every control output known from the first   5.7 min,
+                           edge, 5 AR requests, one of them for the line of    7.0 GB
+                           ``reset_pc``, STATUS and ID read as specified
+``gate-top-e``      E      See below
+``gate-reset-p``    P      Not run, no netlist
+``gate-top-p``      P      Not run, no netlist
+==================  =====  ==================================================  ============
+
+The same testbench run once by hand on the RTL of build E in Verilator, from
+random initial state, also made 5 AR requests. The time of ``gate-reset-e`` covers the Icarus compile and the simulation, and
+the memory is the peak resident size of either. The cell check passed on the 68
+cell types of the E netlist (910 vectors).

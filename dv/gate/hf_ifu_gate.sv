@@ -1,6 +1,6 @@
 `include "hf_defs.vh"
 
-// tb_top reads a few signals inside the rtl hierarchy, which a flattened netlist does not
+// tb_top reads a few signals inside the rtl hierarchy, which the synthesized netlist does not
 // have. They are held at zero here, so only a test that does not use them runs on the netlist.
 module hf_ifu (
     input wire clk,

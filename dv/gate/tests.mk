@@ -2,7 +2,7 @@ FLOW_HOME ?= /opt/orfs/flow
 GATE_BUILD := $(BUILD)/gate
 GATE_SYN := $(BUILD)/syn/results/asap7/hf_ifu
 GATE_TIMEOUT ?= 3600
-GATE_JOBS ?= 4
+GATE_JOBS ?= 3
 
 # netlists of make synth (P) and make synth-e-hf_ifu (E)
 GATE_NETLIST_p := $(GATE_SYN)/base/1_2_yosys.v
@@ -18,8 +18,8 @@ GATE_CELL_LIBS := $(addprefix $(GATE_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120
 	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
 GATE_MACRO_MODELS := dv/ram/hf_fakeram_models.v
 
-# one program of the top-level suite, with the seed of its run there; the bound checkers and
-# predictor monitors need the RTL hierarchy and are left out
+# one program of the top-level suite, with the seed of its run there, and the testbench without
+# the bound checkers and predictor monitors, which need the RTL hierarchy
 GATE_PROG := fp_amo
 GATE_SEED_p := 11
 GATE_SEED_e := 137
@@ -28,8 +28,11 @@ GATE_TB_p := dv/pred/hf_tlm_pkg.sv dv/top/hf_tb_pkg.sv dv/top/hf_tb_axi_l2.sv dv
 	dv/top/hf_tb_straddle.sv dv/top/hf_tb_scoreboard.sv dv/top/hf_tb_gshare.sv dv/top/hf_tb_backend.sv \
 	dv/top/tb_top.sv dv/top/hf_tb_sim.cpp
 GATE_TB_e := dv/lbuf/hf_lbuf_model.sv dv/top/hf_tb_lbuf_mon.sv $(GATE_TB_p)
+# The generated C++ of a netlist is compiled without optimization to shorten its build, because
+# the program runs for only a few thousand cycles.
 GATE_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique --timescale 1ns/1ps \
-	-Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred --top-module tb_top
+	--hierarchical -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred --top-module tb_top \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 .PHONY: gate-reset gate-top
 gate-reset: gate-reset-p gate-reset-e
@@ -43,6 +46,12 @@ $(GATE_BUILD)/liberty_cells.v: $(GATE_CELL_LIBS)
 	@mkdir -p $(GATE_BUILD)
 	TMPDIR=/tmp $(YOSYS) -q -l $(GATE_BUILD)/liberty_cells.log \
 		-p "$(foreach lib,$^,read_liberty -ignore_miss_func $(lib);) write_verilog -noattr $@"
+
+# the Liberty function of each cell as a module of its own
+$(GATE_BUILD)/cells/.done: $(GATE_BUILD)/liberty_cells.v dv/gate/split_netlist.py
+	rm -rf $(GATE_BUILD)/cells
+	$(PYTHON) dv/gate/split_netlist.py $< $(GATE_BUILD)/cells
+	@touch $@
 
 define GATE_RULES
 # reset from unknown state, in Icarus with the platform's cell models
@@ -70,19 +79,18 @@ $(GATE_BUILD)/$(1)/cells.log: $(GATE_NETLIST_$(1)) $(GATE_BUILD)/liberty_cells.v
 		|| { cat $$@.tmp; exit 1; }
 	mv $$@.tmp $$@
 
-# the netlist flattened onto the Liberty functions, so that Verilator can read it
-$(GATE_BUILD)/$(1)/netlist.v: $(GATE_NETLIST_$(1)) dv/gate/flatten.tcl $(GATE_CELL_LIBS) $(GATE_BUILD)/$(1)/cells.log
-	GATE_NETLIST=$(GATE_NETLIST_$(1)) GATE_OUT=$$@.tmp GATE_CELL_LIBS="$(GATE_CELL_LIBS)" \
-	GATE_MACRO_LIBS="$$$$(grep -o -E '^ *fake(ram|regfile)[0-9a-z_]+ ' $(GATE_NETLIST_$(1)) | sort -u \
-		| sed 's|^ *\([a-z0-9_]*\) |$(GATE_LIB_DIR)/\1.lib|')" \
-	TMPDIR=/tmp $(YOSYS) -q -l $(GATE_BUILD)/$(1)/netlist.log -c dv/gate/flatten.tcl \
-		|| { tail -20 $(GATE_BUILD)/$(1)/netlist.log; exit 1; }
-	mv $$@.tmp $$@
+# one file per module, the netlist's top renamed hf_ifu_netlist, so that each block of the
+# hierarchical Verilator build reads its own module and the Liberty models of its cells
+$(GATE_BUILD)/$(1)/netlist/.done: $(GATE_NETLIST_$(1)) dv/gate/split_netlist.py $(GATE_BUILD)/$(1)/cells.log
+	rm -rf $(GATE_BUILD)/$(1)/netlist
+	$(PYTHON) dv/gate/split_netlist.py --rename hf_ifu hf_ifu_netlist $(GATE_NETLIST_$(1)) $(GATE_BUILD)/$(1)/netlist
+	@touch $$@
 
-$(GATE_BUILD)/$(1)/obj/Vtb_top: $(GATE_BUILD)/$(1)/netlist.v dv/gate/hf_ifu_gate.sv $(GATE_MACRO_MODELS) \
-		$(GATE_TB_$(1)) rtl/include/hf_defs.vh $(wildcard dv/pred/*.svh)
+$(GATE_BUILD)/$(1)/obj/Vtb_top: $(GATE_BUILD)/$(1)/netlist/.done $(GATE_BUILD)/cells/.done dv/gate/gate.vlt \
+		dv/gate/hf_ifu_gate.sv $(GATE_MACRO_MODELS) $(GATE_TB_$(1)) rtl/include/hf_defs.vh $(wildcard dv/pred/*.svh)
 	$(VERILATOR) $(GATE_VFLAGS) $(GATE_DEFINES_$(1)) -j $(GATE_JOBS) -Mdir $(GATE_BUILD)/$(1)/obj -o Vtb_top \
-		$(GATE_BUILD)/$(1)/netlist.v dv/gate/hf_ifu_gate.sv $(GATE_MACRO_MODELS) $(GATE_TB_$(1)) \
+		-y $(GATE_BUILD)/$(1)/netlist -y $(GATE_BUILD)/cells +libext+.v dv/gate/gate.vlt \
+		dv/gate/hf_ifu_gate.sv $(GATE_MACRO_MODELS) $(GATE_TB_$(1)) \
 		> $(GATE_BUILD)/$(1)/verilator.log 2>&1 || { tail -40 $(GATE_BUILD)/$(1)/verilator.log; exit 1; }
 
 $(GATE_BUILD)/$(1)/top.log: $(GATE_BUILD)/$(1)/obj/Vtb_top $(PROGS_OUT)/$(GATE_PROG).trace $(PROGS_OUT)/$(GATE_PROG).mem
