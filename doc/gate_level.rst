@@ -94,14 +94,20 @@ cell without a Liberty function, or a single differing output, fails the
 target.
 
 The netlist keeps the module hierarchy of the hierarchical synthesis (81
-modules in build E). Read whole, it took Verilator more than 10 GB before
-elaboration had finished, so it is built with ``--hierarchical`` instead
-(``dv/gate/gate.vlt``). ``dv/gate/split_netlist.py`` writes every module of
-the netlist and every Liberty cell to a file of its own name, found through
-Verilator's ``-y`` search, so that each module is verilated on its own with
-only the cells it uses. The top module is renamed ``hf_ifu_netlist``.
+modules in build E). Flattened onto the Liberty functions and read whole, the E
+netlist took Verilator 10.8 GB before it was stopped, still before
+elaboration. It is therefore built as a library of its own
+(``--lib-create hf_ifu_gatelib``) with ``--hierarchical``, in which every
+submodule of the netlist is verilated in a run of its own
+(``dv/gate/gate.vlt``). ``dv/gate/split_netlist.py`` writes every module of the
+netlist and every Liberty cell to a file of its own name, found through
+Verilator's ``-y`` search, and renames the top module ``hf_ifu_netlist``. The
+library is built without the testbench, because Verilator refuses a
+hierarchical block beside the testbench's timing controls. The testbench is
+then built against the library's wrapper module. The C++ of the netlist is
+compiled without optimization.
 
-``dv/gate/hf_ifu_gate.sv`` places the netlist under the module name
+``dv/gate/hf_ifu_gate.sv`` places the library under the module name
 ``hf_ifu`` that ``tb_top`` instantiates. ``tb_top`` reads a few signals inside
 the RTL hierarchy, which the wrapper holds at zero. They are used by the
 redirect-latency, block-rate and micro-op cache runs, so only a plain program
@@ -153,7 +159,14 @@ Target              Build  Result                                              T
 ``gate-top-p``      P      Not run, no netlist
 ==================  =====  ==================================================  ============
 
-The same testbench run once by hand on the RTL of build E in Verilator, from
-random initial state, also made 5 AR requests. The time of ``gate-reset-e`` covers the Icarus compile and the simulation, and
-the memory is the peak resident size of either. The cell check passed on the 68
-cell types of the E netlist (910 vectors).
+``gate-reset-e`` was run on commit 10346c3 of these files, whose reset check is
+unchanged since. Its time covers the Icarus compile and the simulation, and its
+memory is the peak resident size, which is the compile's. The cell check passed
+on the 68 cell types of the E netlist (910 vectors).
+
+The same testbench, run once by hand on the RTL of build E in Verilator from
+random initial state, also made 5 AR requests. The E netlist run by hand with
+``+reset_cycles=0`` (``vvp -n build/gate/e/reset.vvp +reset_cycles=0``) failed
+as it must, with 3,608 errors: ``m_uop_valid``, ``m_axi_arvalid`` and
+``m_ptw_req_valid`` stayed unknown for all 1,200 cycles. That simulation alone
+took 4.2 minutes and 2.6 GB.

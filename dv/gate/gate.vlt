@@ -1,5 +1,4 @@
 `verilator_config
 
-// every module of the netlist is verilated on its own, which bounds the memory of each run
-hier_block -module "hf_ifu_netlist"
+// every submodule of the netlist is verilated on its own, which bounds the memory of each run
 hier_block -module "*$hf_ifu.*"

@@ -73,7 +73,7 @@ module hf_ifu (
     output wire s_apb_pslverr
 );
 
-  hf_ifu_netlist u_netlist (
+  hf_ifu_gatelib u_netlist (
       .clk(clk),
       .rst_n(rst_n),
       .reset_pc(reset_pc),

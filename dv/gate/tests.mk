@@ -30,9 +30,11 @@ GATE_TB_p := dv/pred/hf_tlm_pkg.sv dv/top/hf_tb_pkg.sv dv/top/hf_tb_axi_l2.sv dv
 GATE_TB_e := dv/lbuf/hf_lbuf_model.sv dv/top/hf_tb_lbuf_mon.sv $(GATE_TB_p)
 # The generated C++ of a netlist is compiled without optimization to shorten its build, because
 # the program runs for only a few thousand cycles.
-GATE_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique --timescale 1ns/1ps \
-	--hierarchical -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred --top-module tb_top \
+GATE_LIB_VFLAGS := --cc --build --hierarchical --lib-create hf_ifu_gatelib --x-assign unique \
+	--x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module hf_ifu_netlist \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+GATE_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	-Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/pred --top-module tb_top
 
 .PHONY: gate-reset gate-top
 gate-reset: gate-reset-p gate-reset-e
@@ -86,11 +88,20 @@ $(GATE_BUILD)/$(1)/netlist/.done: $(GATE_NETLIST_$(1)) dv/gate/split_netlist.py 
 	$(PYTHON) dv/gate/split_netlist.py --rename hf_ifu hf_ifu_netlist $(GATE_NETLIST_$(1)) $(GATE_BUILD)/$(1)/netlist
 	@touch $$@
 
-$(GATE_BUILD)/$(1)/obj/Vtb_top: $(GATE_BUILD)/$(1)/netlist/.done $(GATE_BUILD)/cells/.done dv/gate/gate.vlt \
-		dv/gate/hf_ifu_gate.sv $(GATE_MACRO_MODELS) $(GATE_TB_$(1)) rtl/include/hf_defs.vh $(wildcard dv/pred/*.svh)
-	$(VERILATOR) $(GATE_VFLAGS) $(GATE_DEFINES_$(1)) -j $(GATE_JOBS) -Mdir $(GATE_BUILD)/$(1)/obj -o Vtb_top \
+# The netlist becomes a library of its own, built without the testbench, because a hierarchical
+# block cannot be built beside the testbench's timing controls.
+$(GATE_BUILD)/$(1)/lib/libhf_ifu_gatelib.a: $(GATE_BUILD)/$(1)/netlist/.done $(GATE_BUILD)/cells/.done \
+		dv/gate/gate.vlt $(GATE_MACRO_MODELS)
+	rm -rf $(GATE_BUILD)/$(1)/lib
+	$(VERILATOR) $(GATE_LIB_VFLAGS) -j $(GATE_JOBS) -Mdir $(GATE_BUILD)/$(1)/lib \
 		-y $(GATE_BUILD)/$(1)/netlist -y $(GATE_BUILD)/cells +libext+.v dv/gate/gate.vlt \
-		dv/gate/hf_ifu_gate.sv $(GATE_MACRO_MODELS) $(GATE_TB_$(1)) \
+		$(GATE_BUILD)/$(1)/netlist/hf_ifu_netlist.v $(GATE_MACRO_MODELS) \
+		> $(GATE_BUILD)/$(1)/verilator_lib.log 2>&1 || { tail -40 $(GATE_BUILD)/$(1)/verilator_lib.log; exit 1; }
+
+$(GATE_BUILD)/$(1)/obj/Vtb_top: $(GATE_BUILD)/$(1)/lib/libhf_ifu_gatelib.a dv/gate/hf_ifu_gate.sv \
+		$(GATE_TB_$(1)) rtl/include/hf_defs.vh $(wildcard dv/pred/*.svh)
+	$(VERILATOR) $(GATE_VFLAGS) $(GATE_DEFINES_$(1)) -j $(GATE_JOBS) -Mdir $(GATE_BUILD)/$(1)/obj -o Vtb_top \
+		dv/gate/hf_ifu_gate.sv $(GATE_BUILD)/$(1)/lib/hf_ifu_gatelib.sv $(abspath $$<) $(GATE_TB_$(1)) \
 		> $(GATE_BUILD)/$(1)/verilator.log 2>&1 || { tail -40 $(GATE_BUILD)/$(1)/verilator.log; exit 1; }
 
 $(GATE_BUILD)/$(1)/top.log: $(GATE_BUILD)/$(1)/obj/Vtb_top $(PROGS_OUT)/$(GATE_PROG).trace $(PROGS_OUT)/$(GATE_PROG).mem
