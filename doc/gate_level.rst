@@ -154,7 +154,7 @@ Target              Build  Result                                              T
 ``gate-reset-e``    E      Passed. Every control output known from the first   5.7 min,
                            edge, 5 AR requests, one of them for the line of    7.0 GB
                            ``reset_pc``, STATUS and ID read as specified
-``gate-top-e``      E      See below
+``gate-top-e``      E      Not completed, see below
 ``gate-reset-p``    P      Not run, no netlist
 ``gate-top-p``      P      Not run, no netlist
 ==================  =====  ==================================================  ============
@@ -170,3 +170,11 @@ random initial state, also made 5 AR requests. The E netlist run by hand with
 as it must, with 3,608 errors: ``m_uop_valid``, ``m_axi_arvalid`` and
 ``m_ptw_req_valid`` stayed unknown for all 1,200 cycles. That simulation alone
 took 4.2 minutes and 2.6 GB.
+
+``gate-top-e`` did not complete in the session that wrote these targets. The
+cell check passed, and the library build of the E netlist with
+``GATE_JOBS=3`` was still verilating its blocks when the session ended: its
+planning run held 6.4 GB throughout, and each block run took about 4 GB and
+about a minute and a half, because every block run parses the whole netlist.
+No figure of the program on the netlist exists yet, so the top-level test on a
+synthesized netlist is not shown to pass for either build.

@@ -125,7 +125,26 @@ testbenches whose sizes differ between the builds also run in E (the
 targets ending in `-e`). `make test` also runs the mutation rows that have
 joined CI. `make elab` reads both builds into Yosys and fails on a latch, a
 combinational loop, or an undriven or multiply driven net. `make synth`,
-`make synth-e` and `make mutants` (every mutation row) run outside CI.
+`make pnr`, `make gate-reset`, `make gate-top` and `make mutants` (every
+mutation row) run outside CI.
+
+`make synth` synthesizes the whole design of both builds and a list of
+units of each alone, and fails on any missing result or negative slack
+(`doc/synthesis.rst`). `make pnr` lays out the units one by one with
+OpenROAD-flow-scripts, because the whole design (over 670,000 cells in
+either build) is far past the 40,000 cells that a layout handles here:
+28 layouts of build P and 21 of build E, each a module with its children,
+units past that size at the reduced sizes of `HF_LAYOUT_REDUCED` (FTQ,
+micro-BTB, return stack, loop predictor, micro-op cache sets and loop
+buffer) or split into their child modules. Each layout must route every
+net with no router violation and no negative setup or hold slack at WC
+and BC. `make pnr` then runs the gate-level checks on the netlists of
+`make synth`: `gate-reset` starts each build's netlist from unknown state
+in Icarus and checks that every control output is known through reset,
+and `gate-top` runs one top-level program on it in Verilator. The layout
+flow is described in `doc/layout.rst` and the gate-level checks in
+`doc/gate_level.rst`. A layout takes 10 to over 120 minutes on four cores,
+so the whole of `make pnr` takes many hours.
 
 The test programs are of four kinds. Hand-written programs exercise
 decode, traps, pages and instruction boundaries. Branch kernels (`br_sort`,
@@ -217,11 +236,32 @@ and are shown for comparison.
 Features not built:
 
 - No SymbiYosys proofs and no coverage measurement exist yet.
-- There is no `make pnr`: the design has not been placed and routed, so
-  there are no routed timing, DRC or hold figures and no clock tree. The
-  synthesized netlist has not been simulated, neither in a top-level test
-  nor from unknown values in Icarus to check that every control output is
-  known after reset.
+- `make pnr` has not been run as a whole and does not pass. Of its 49
+  layouts, the ones run are listed in `doc/layout.rst` (Results) with their
+  commit: `p-hf_ctl` and `p-hf_tage_table` pass every check, and every
+  other layout run misses setup on a path from a unit input to a unit
+  output, which the timing budget does not allow (`p-hf_bpu_f0` -804.2 ps
+  at WC, `p-hf_bpu_redirect` -728.5 ps, `e-hf_fetch_issue` -583.0 ps,
+  `p-hf_tage_select` -304.1 ps, `p-hf_prefetch` -104.6 ps, the last on RTL
+  before the prefetch change that removes that path), or was stopped in
+  the setup repair after clock-tree synthesis (`pr-hf_ftq` at -894.3 ps,
+  `p-hf_itlb` at -222.2 ps). The layouts were run on the RTL of main
+  8f99ea3; none was run again after the unit restaging. The units that
+  fail alone in the synthesis table above will fail their layouts for the
+  same paths.
+- The own logic of `hf_ifu`, `hf_bpu`, `hf_bpu_pred`, `hf_tage`,
+  `hf_fetch`, `hf_uopc`, `hf_lbuf` and `hf_lbuf_capture` (the logic
+  outside their child instances) is in no layout: these modules are many
+  times 40,000 cells with their children even at the reduced sizes, and
+  laying out a parent with its children as macros needs the flow's
+  hierarchical mode, which is not set up. `hf_lbuf`'s own logic is 47,101
+  cells in build E.
+- Gate-level checks: `gate-reset-e` passed on the netlist of build E from
+  commit 8f99ea3 (every control output known from the first edge). No
+  netlist of build P was made in the session that wrote the checks, so
+  `gate-reset-p` and `gate-top-p` were not run, and `gate-top-e` did not
+  finish (the Verilator build of the 677,517-cell netlist ran out of time),
+  so no top-level program has been shown to pass on a synthesized netlist.
 - The fetch entry for IF0 is not taken from a register. A plan that reads
   the next FTQ entry a cycle ahead was read by a reviewer twice (design
   review cases T8, T9 and Q1 to Q4) and corrected, but it is not built, so
