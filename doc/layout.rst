@@ -93,7 +93,7 @@ synthesis of each layout.
 
 The list ``PNR_LAYOUTS`` holds 28 layouts of P and 21 of E. Every unit of
 the architecture is in one or more of them, and every module of both file lists
-except the six in Modules not laid out has its own logic in at least one.
+except the eight in Modules not laid out has its own logic in at least one.
 
 ==================================  ==============================================
 Unit                                Layouts (P, then E)
@@ -287,7 +287,7 @@ at WC was -226.8 ps (total -740,591 ps), from ``satp`` into the address-space
 register ``space_last_reg``. The repair after clock-tree synthesis brought
 the total to -1,856 ps in 2 hours but left the worst path at -222.2 ps, and
 the run was then stopped. Without placement, ``make synth-hf_itlb``
-met the budget (+135.0 ps at WC in the known issues of the README). The
+met the budget (+116.8 ps at WC on commit 8f99ea3, as the README gives). The
 cause of the loss in layout was not traced.
 
 ``pr-hf_ftq`` misses setup. It was stopped in the setup repair after clock-tree

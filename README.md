@@ -201,7 +201,7 @@ measured by `make synth-hf_ifu` (`doc/synthesis.rst`). The branch kernels are
 | Micro-ops from the micro-op cache on the loop kernels | at least 85% | 98.7%, 98.1%, 98.8% | met |
 | Icache data-way reads per fetch block | at most 1.2 | 0.052 | met |
 | TAGE-SC-L mispredicts relative to same-storage gshare on the branch kernels | at most 60% | 70.8% | missed |
-| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -827.8 ps at WC and +0.8 ps at BC with the reset paths timed, hold met at both corners (`make synth-hf_ifu`, commit 146522a, not run on the current RTL); units alone in the Known issues | missed |
+| Clock at the ASAP7 slow corner (WC) | 2,500 ps, no negative slack | worst setup slack -844.3 ps at WC and +54.5 ps at BC with the reset paths timed, hold met at both corners (`make synth-hf_ifu`, commit 522279b); units alone in the Known issues | missed |
 
 `make test-top` also prints the array reads per block of every predictor
 structure and of the icache and micro-op cache (the bimodal, tagged and
@@ -295,12 +295,15 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   against 2,500 ps with 250 ps of setup uncertainty, and each unit alone
   against the timing budget of `doc/architecture.rst` (unit outputs
   settled by 625 ps, no path from a unit input to a unit output, a late
-  input only clears valid bits). Build P's whole design was last
-  synthesized on commit 146522a (`make synth-hf_ifu`, 862,001 cells,
-  289 macros): -827.8 ps at WC and +0.8 ps at BC, hold met, on the
-  early-redirect path from `hf_uopc_deliver` into the metadata macros of
-  `hf_ftq_train`. It was not run on the RTL of this README, because it
-  needs about 18 GB for 75 minutes. Build E's whole design is in the item
+  input only clears valid bits). `make synth-hf_ifu` on commit 522279b
+  gives 870,649 cells and 289 macros, -844.3 ps at WC (1.86 million ps
+  total) and +54.5 ps at BC, hold met (+29.8 ps at WC, +3.0 ps at BC), and
+  -183.2 ps at WC and +54.5 ps at BC on the reset paths. Its worst path
+  runs from the early-redirect valid of `hf_uopc_deliver` through the
+  redirect merge and the FTQ twice and into the read enables of the
+  metadata macros of `hf_ftq_train`, three units in one cycle, which the
+  timing budget does not allow. Commit 146522a gave -827.8 ps on the same
+  path. Build E's whole design is in the item
   below. The table gives every unit with failing endpoints, with its worst
   setup slack at WC inside build E's whole design on commit fe30398 (`make
   synth-e-hf_ifu`) and its latest figure alone against the budget, from
@@ -361,10 +364,11 @@ Targets missed (figures from `make test-top` and `make synth-hf_ifu`):
   on 8f99ea3.
 
 - `make test` misses the ten-minute aim on two cores. The last `.ci/run`
-  (commit edad5f2, in a fresh clone with an empty HOME) took 10.2 minutes
-  and 66 processor-minutes on the 8-core machine, with 9.0 GB in its build
-  folder, so about 33 minutes on two cores, inside the two-hour limit
-  (earlier runs took 69, 66 and 106 processor-minutes). The figures
+  (commit 522279b, in a fresh clone with an empty HOME) passed in 14.7
+  minutes on the 8-core machine. Its processor time was not recorded; the
+  last run that recorded it (commit edad5f2, 10.2 minutes) took 66
+  processor-minutes with 9.0 GB in its build folder, about 33 minutes on
+  two cores, inside the two-hour limit. The figures
   below are from an earlier measurement of build P alone. The parts were
   measured one after another on the shared 8-core machine at a load of 6 to
   27, which inflates every figure: the 20 unit targets (each `make test-*`,
